@@ -1,0 +1,194 @@
+Unit interfaces
+===============
+
+This chapter fixes the boundaries between the units of ``gft_switch``. The
+types named here are in the package ``gft_pkg``. Every unit takes the build
+configuration as ``parameter gft_cfg_t CFG = GftCfgBuild`` and the structs
+it exchanges as type parameters whose defaults are the package types. Every
+unit runs on ``clk`` with the active-low asynchronous reset ``rst_n``.
+
+Indexing
+--------
+
+A build has N ports (``CFG.num_ports``). The CPU port is port index N and
+mask bit N of every port mask. Contexts are numbered as follows.
+
+=====================  =========================  ======================
+Context                Index                      Exists when
+=====================  =========================  ======================
+Express or whole MAC   p (0 to N-1)               always
+Preemptable MAC        N + p                      ``merge_mask[p]``
+CPU injection          2N                         always
+=====================  =========================  ======================
+
+Arrays of per-context signals are sized ``gft_num_ctx(CFG)`` (2N + 1), and
+the entries of contexts that do not exist are tied off at the top. Arrays of
+per-port signals are sized N + 1 where the CPU port takes part, else N.
+
+Broadcasts
+----------
+
+==================  =====================  ====================================
+Signal              Type                   Meaning
+==================  =====================  ====================================
+``now``             ``gft_now_t``          Time of this cycle (PTP, linear ns,
+                                           coarse tick and its one-cycle pulse)
+``step``            ``gft_step_t``         Two-phase step of the time base
+``sw_cfg``          ``gft_sw_cfg_t``       Switch-wide configuration
+``port_cfg[p]``     ``gft_port_cfg_t``     Configuration of port p
+``dec_valid, dec``  ``gft_decision_t``     One decision, for context ``dec.ctx``
+``enq_rsp_valid``   ``gft_enq_rsp_t``      Admission result for ``ctx``
+==================  =====================  ====================================
+
+Word streams
+------------
+
+A word stream carries ``gft_word_t``. Lane 0 (bits 7:0) holds the first
+byte. ``keep`` is contiguous from lane 0 and is all ones except on the last
+word. ``bad`` and ``err`` are meaningful on the last word (``eof``). A
+receive-side stream has ``valid`` only, because the ports cannot be stopped,
+and its consumer takes every word. A transmit-side stream has ``valid`` and
+``ready``. A receive stream comes with ``stamp`` (``gft_ptp_time_t``), valid
+with the first word, the PTP time of the delimiter word corrected by the
+port's receive latency.
+
+Handshakes
+----------
+
+``valid``/``ready`` pairs follow the usual rule: a transfer happens in a
+cycle where both are high, and a raised ``valid`` stays high with stable
+data until the transfer. A ``valid`` without ``ready`` is a pulse that the
+receiver must take. A request with a fixed-latency answer (``PsfpLatency``,
+``FrerLatency``) returns its answer exactly that many cycles after the
+request cycle.
+
+Receive path
+------------
+
+``gft_mac_rx`` (one per port, parameter ``MergeCapable``)
+  Inputs ``rx_data``, ``rx_ctrl``, ``rx_valid``, ``now``, ``port_cfg``.
+  Outputs ``out_valid``, ``out`` (``gft_mac_word_t``) and ``out_stamp``.
+  The FCS is checked and removed. On a merge-capable port every delimiter of
+  the fragment format is passed on in ``delim`` and ``mcrc`` tells that the
+  last four bytes matched the mCRC. On any other port a delimiter other than
+  the SFD ends the frame with ``RxCode``. While ``port_cfg.soft_reset`` is
+  high, a frame in flight ends at once with ``RxAbort`` and nothing more is
+  passed on.
+
+``gft_mms_rx`` (merge-capable ports)
+  Input: the ``gft_mac_rx`` stream. Outputs: an express stream and a
+  preemptable stream of ``gft_word_t``, each with ``valid`` and ``stamp``.
+
+``gft_parser`` (one per context, parameter ``Ctx``)
+  Inputs: the context's stream (``in_valid``, ``in``, ``in_stamp``), and for
+  the CPU context ``in_meta`` (``gft_cpu_meta_t``, valid with the first
+  word). Outputs ``hdr_valid``, ``hdr`` with input ``hdr_ready`` (at least
+  two headers are buffered), and ``ts_valid``, ``ts`` (``gft_ts_entry_t``)
+  for each gPTP event message. Exactly one header event leaves for every
+  first word, with ``slot`` toggling from frame to frame of the context,
+  starting at 0 after reset.
+
+``gft_cpu_port``
+  AXI-Stream slave ``s_tdata``, ``s_tkeep``, ``s_tlast``, ``s_tvalid``,
+  ``s_tready`` and master ``m_*``. Injection produces the CPU context's
+  receive stream and ``inj_meta``. Extraction takes the CPU egress stream
+  (``gft_word_t`` and ``gft_edit_t``, ``valid``/``ready``).
+
+Header pipeline
+---------------
+
+``gft_fwd_pipe``
+  Inputs ``hdr_valid[ctx]``, ``hdr[ctx]``, outputs ``hdr_ready[ctx]``. It
+  serves one header every two cycles, cut-through classes first, and
+  produces ``dec_valid``, ``dec`` for every header it takes. It contains the
+  classifier, the FDB and the VLAN table, and talks to the stream filter and
+  to FRER through the request ports below. It has one table command port
+  (``tbl_*``) each for the FDB, the VLAN table and the stream table.
+
+``gft_psfp``
+  ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
+  (``gft_psfp_rsp_t``) ``PsfpLatency`` cycles later. Input ``sg_open`` is the
+  stream gate states. One table command port.
+
+``gft_frer``
+  Header side: ``req_valid``, ``req`` (``gft_frer_req_t``) answered by
+  ``rsp`` (``gft_frer_rsp_t``) ``FrerLatency`` cycles later. End side, per
+  context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
+  (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
+  ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). One table
+  command port.
+
+A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
+when its frame ends, good or bad. After the verdict, a passed copy is
+enqueued and then sends one done message with ``admitted``. A copy that is
+not passed sends no done message.
+
+Buffer
+------
+
+``gft_ing_writer`` (one per context)
+  Takes the context's stream, the decision broadcast and ``port_cfg``. It
+  allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
+  memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
+  its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
+  a frame's end until that frame's decision has arrived.
+
+``gft_cell_mgr``
+  Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
+  ``alloc_rsp``), frame table writes and reads, next-pointer reads for the
+  readers, reference count increments (``ref_add``) and decrements
+  (``ref_dec_*``), and the free-cell count.
+
+``gft_queue_mgr``
+  Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
+  broadcast ``enq_rsp``; heads ``qhead[port][class]`` (``gft_qhead_t``);
+  dequeue ``deq_valid[port]``, ``deq_tc[port]``.
+
+``gft_pkt_mem``
+  Write requests per context and read requests per egress context, served
+  on the access wheel, with registered read data.
+
+``gft_egr_reader`` (one per egress context)
+  Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
+  table row and the cells, and produces a transmit stream (``gft_word_t``)
+  with ``gft_edit_t`` on its first word. It drops its reference at the end.
+
+Transmit path
+-------------
+
+``gft_egr_sched`` (one per port and one for the CPU port)
+  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now`` and
+  the transmitter's state. Outputs the dequeue and the pick.
+
+``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
+  Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
+  ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+
+Time and gates
+--------------
+
+``gft_timebase``
+  Input ``ctl`` (``gft_tb_ctl_t``) and ``step_ready`` from every gate engine.
+  Outputs ``now``, ``step`` and ``pps``.
+
+``gft_gate_engine`` (one per port, one for stream gates)
+  Inputs ``now``, ``step``, the admin write port (``gcl_wr_valid``,
+  ``gcl_wr_ready``, ``gcl_wr`` of ``gft_gcl_write_t``) and the commit from
+  ``gft_gcl_commit``. Outputs ``gate`` (``gft_gate_status_t``), ``status``
+  (``gft_commit_status_t``) and ``step_ready``.
+
+``gft_ts_fifo``
+  ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,
+  ``count``.
+
+Registers
+---------
+
+``gft_apb_bridge`` carries each APB access into the core as ``req_valid``,
+``req`` (``gft_reg_req_t``) and returns ``rsp_valid``, ``rsp``
+(``gft_reg_rsp_t``). ``gft_regs`` decodes the register map and drives the
+configuration broadcasts, the table command ports (``gft_tbl_req_t`` and
+``gft_tbl_rsp_t`` with ``valid``/``ready`` on the request), the GCL admin
+writes, the commits and the time base control. ``gft_irq_ctrl`` collects the
+interrupt sources.

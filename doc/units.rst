@@ -192,3 +192,127 @@ configuration broadcasts, the table command ports (``gft_tbl_req_t`` and
 ``gft_tbl_rsp_t`` with ``valid``/``ready`` on the request), the GCL admin
 writes, the commits and the time base control. ``gft_irq_ctrl`` collects the
 interrupt sources.
+
+Shared rules
+------------
+
+The rules below are used by more than one unit and by the specification.
+
+* ``gft_crc32`` folds the kept bytes of one word into a running CRC-32
+  (IEEE 802.3, reflected, as zlib's ``crc32``). A frame's FCS is the
+  complement of the CRC over all its bytes, sent least significant byte
+  first. A stomped FCS is the correct FCS with every bit inverted.
+* The receive stamp is the PTP time of the cycle in which the delimiter word
+  is received, less ``rx_latency_ns``. The transmit stamp is the PTP time of
+  the cycle in which the delimiter word is sent, plus ``tx_latency_ns``.
+* A hash key for the FDB and the stream table is eight bytes: the MAC
+  address in wire order followed by the VID as two bytes, most significant
+  first (upper four bits zero). The FDB bucket and bank 0 of the stream
+  table use the low bits of CRC-32 of the key (zlib ``crc32``). Bank 1 of the
+  stream table uses the low bits of CRC-16/CCITT-FALSE of the key
+  (polynomial 0x1021, initial value 0xFFFF, as ``binascii.crc_hqx(key,
+  0xFFFF)``). The FDB has ``fdb_entries / fdb_ways`` buckets, and each
+  stream table bank has ``num_streams / 2`` buckets of four ways.
+* An R-tag is six bytes: EtherType 0xF1C1, two reserved zero bytes and the
+  sequence number, most significant byte first. It follows the VLAN tag when
+  there is one, else the source address.
+
+CPU port metadata
+-----------------
+
+Each injected packet starts with one metadata word ahead of the frame
+bytes. Frames are injected and extracted without FCS, and ``tdata[7:0]``
+carries the first byte of each word.
+
+=========  ========================================================
+Bits       Injection metadata word
+=========  ========================================================
+31         Directed: send to the mask below, else forward normally
+24         Capture the transmit timestamp
+22:20      Traffic class of a directed frame
+16:0       Destination port mask of a directed frame
+=========  ========================================================
+
+Each extracted packet starts with three metadata words.
+
+=====  ===========================================================
+Word   Extraction metadata
+=====  ===========================================================
+0      Bits 10:0 frame length, 20:16 source port, 25:24 trap reason
+1      Receive stamp, seconds, bits 31:0
+2      Receive stamp, nanoseconds
+=====  ===========================================================
+
+Table command formats
+---------------------
+
+Each table command port takes ``gft_tbl_req_t`` and answers with one
+``gft_tbl_rsp_t``. Field positions are bit ranges of ``data``. Unused bits
+are written as zero and read as zero.
+
+FDB (``gft_fwd_pipe``, FDB port):
+
+=============  ===========  ================================================
+Operation      ``index``    ``data``
+=============  ===========  ================================================
+``TblAdd``     unused       47:0 MAC, 59:48 VID, 76:60 port mask, 77 static.
+                            An existing entry of the key is replaced. ``err``
+                            when the bucket has no free way.
+``TblDelete``  unused       47:0 MAC, 59:48 VID. ``err`` when absent.
+``TblRead``    bucket x     As for ``TblAdd``, plus 78 valid and 79 age.
+               ways + way
+``TblFlush``   unused       0 set: static entries too, else dynamic only.
+=============  ===========  ================================================
+
+VLAN table (``gft_fwd_pipe``, VLAN port): ``TblWrite`` and ``TblRead`` at
+``index`` = VID, with 16:0 member mask and 33:17 untagged mask.
+
+Stream table (``gft_fwd_pipe``, stream port):
+
+=============  ==============  =============================================
+Operation      ``index``       ``data``
+=============  ==============  =============================================
+``TblAdd``     unused          47:0 DMAC, 59:48 VID, 67:60 stream, 70:68
+                               class, 71 class valid. An existing entry of
+                               the key is replaced. ``err`` when both
+                               buckets and the stash are full.
+``TblDelete``  unused          47:0 DMAC, 59:48 VID. ``err`` when absent.
+``TblRead``    slot            As for ``TblAdd``, plus 72 valid. Bank b,
+                               bucket k, way w is slot b x 4096 + k x 4 + w.
+                               Stash entry i is slot 0x4000 + i.
+``TblWrite``   0x8000 + rule   Masked rule: 47:0 DMAC, 59:48 VID, 62:60 PCP,
+                               67:63 port, 115:68 DMAC mask, 127:116 VID
+                               mask, 130:128 PCP mask, 131 match the port,
+                               139:132 stream, 142:140 class, 143 class
+                               valid, 144 valid. A rule matches when every
+                               masked field is equal, and the lowest
+                               matching rule wins. Hash entries are looked
+                               up first.
+``TblRead``    0x8000 + rule   As written.
+=============  ==============  =============================================
+
+Stream filter (``gft_psfp``): ``TblWrite`` and ``TblRead`` at ``index`` =
+stream, with 10:0 max SDU in bytes without FCS (0 for none), 14:11 stream
+gate, 15 gate used, 16 valid, 48:17 CIR in kbit/s, 72:49 CBS in bytes,
+96:73 EIR in kbit/s, 120:97 EBS in bytes, 121 meter used.
+
+FRER (``gft_frer``):
+
+=============  ====================  ========================================
+Operation      ``index``             ``data``
+=============  ====================  ========================================
+``TblWrite``   stream                1:0 mode (0 off, 1 PASS, 2 SPLIT, 3
+                                     RECOVER), 18:2 split port mask, 25:19
+                                     history length (2 to the build's
+                                     history), 41:26 reset time in ticks (0
+                                     for none), 42 keep the R-tag on egress.
+                                     Writing a row resets its recovery state
+                                     to take-any and its sequence generator
+                                     to 0.
+``TblRead``    stream                As written.
+``TblRead``    0x8000 + stream x 8   63:0 counter c: 0 passed, 1 discarded,
+               + c                   2 out of order, 3 rogue, 4 lost, 5
+                                     resets, 6 latent errors.
+``TblWrite``   0x8000 + stream x 8   Clears counter c.
+               + c
+=============  ====================  ========================================

@@ -24,7 +24,7 @@ package gft_pkg;
   localparam int unsigned VidW = 12;
   localparam int unsigned TickW = 16;
   localparam int unsigned GclIdxW = 10;
-  localparam int unsigned TblDataW = 128;
+  localparam int unsigned TblDataW = 192;
 
   // Frame sizes in bytes, FCS included
   localparam int unsigned MinFrameBytes = 64;

@@ -316,6 +316,7 @@ package gft_pkg;
     gft_drop_e          reason;
     logic [MaskW-1:0]   dest;
     logic [ClassW-1:0]  tc;
+    logic               in_tagged;
     logic [VidW-1:0]    vid;
     logic [2:0]         pcp;
     logic [MaskW-1:0]   untag;
@@ -466,6 +467,14 @@ package gft_pkg;
     logic [31:0]      ext_ns;
     logic [GclIdxW:0] len;
   } gft_commit_t;
+
+  // Commit handed to one engine, with the change time already resolved
+  typedef struct packed {
+    gft_lin_ns_t      change;
+    logic [31:0]      cycle_ns;
+    logic [31:0]      ext_ns;
+    logic [GclIdxW:0] len;
+  } gft_swap_t;
 
   typedef struct packed {
     logic          pending;

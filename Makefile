@@ -38,8 +38,7 @@ lint:
 	@bash scripts/lint.sh $(CONFIGS)
 
 elab:
-	@test -f $(RTL_F) || { echo "elab: $(RTL_F) missing"; exit 1; }
-	$(call ELAB_RUN,$(RTL_F),$(TOP),)
+	@bash scripts/elab.sh $(CONFIGS)
 
 model:
 	@bash scripts/model.sh

@@ -75,7 +75,11 @@ module gft_ram_1p #(
       end
     end
 
-    assign rdata = row_rdata[row_sel_q][Width-1:0];
+    if (Rows > 1) begin : g_row_mux
+      assign rdata = row_rdata[row_sel_q][Width-1:0];
+    end else begin : g_row_single
+      assign rdata = row_rdata[0][Width-1:0];
+    end
   end
 
 `ifndef SYNTHESIS

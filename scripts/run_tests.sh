@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Run the unit tests in the simulator
+
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+log_dir=${BUILD_DIR:-build}/test
+known_file=dv/known_issues.txt
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$log_dir"
+
+# List every unit and build to run
+cases=()
+for unit in "$@"; do
+  builds=(GftCfgDefault)
+  if [[ -f dv/unit/$unit/builds ]]; then
+    mapfile -t builds < <(grep -v '^#' "dv/unit/$unit/builds" | grep -v '^$')
+  fi
+  for build in "${builds[@]}"; do
+    cases+=("$unit:$build")
+  done
+done
+
+if [[ ${#cases[@]} -eq 0 ]]; then
+  echo "test: no unit tests found"
+  exit 1
+fi
+
+# Run one case and classify it from its exit code and closing line
+run_case() {
+  local id=$1 unit=${1%%:*} build=${1##*:}
+  local log=$log_dir/${unit}.${build}.log
+  make -s unit U="$unit" CFG="$build" SEED="${SEED:-1}" >"$log" 2>&1
+  local rc=$?
+  local tally
+  tally=$(grep -E "^tb_${unit}: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
+  if [[ $rc -eq 0 && -n $tally && $tally =~ ", 0 failed"$ ]]; then
+    echo "PASS $id ($tally)"
+  elif [[ -z $tally ]]; then
+    echo "FAIL $id (exit $rc, no closing line, see $log)"
+  else
+    echo "FAIL $id (exit $rc, $tally, see $log)"
+  fi
+}
+export -f run_case
+export log_dir
+
+echo "test: ${#cases[@]} cases on $jobs jobs"
+results=$(printf '%s\n' "${cases[@]}" | xargs -P "$jobs" -I{} bash -c 'run_case {}' | sort)
+echo "$results"
+
+# Tally, with listed known issues reported but not failing
+passed=0
+failed=0
+known=0
+while read -r verdict id _; do
+  [[ -z $verdict ]] && continue
+  if [[ $verdict == PASS ]]; then
+    passed=$((passed + 1))
+  elif [[ -f $known_file ]] && grep -q "^$id " "$known_file"; then
+    known=$((known + 1))
+    echo "known issue: $id"
+  else
+    failed=$((failed + 1))
+  fi
+done <<<"$results"
+
+echo "test: $known failing cases are listed known issues"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL faults.
+
+draw: picks lines once with shuf and writes dv/mutants.tsv. Later draws only
+add rows. run: applies each row of an enabled unit to a copy of the tree and
+runs the row's test there. A row is killed when its test fails or its cycle
+watchdog fires. A row that does not build is reported as such and is no kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+ENABLED = os.path.join(ROOT, "dv", "mutants_enabled.txt")
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+]
+
+CONTROL_WORDS = ("if ", "if(", "state", "valid", "ready", "case", "? ")
+
+
+def design_files():
+    files = []
+    with open(os.path.join(ROOT, "rtl", "gft.f")) as handle:
+        for line in handle:
+            path = line.strip()
+            if not path or path.startswith("#"):
+                continue
+            if "/common/" in path or "/mem/" in path:
+                continue
+            files.append(path)
+    return files
+
+
+def candidate_lines(path):
+    """Lines of logic that an operator can change, outside assertions."""
+    result = []
+    in_assert = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if in_assert:
+                if stripped.startswith("`endif"):
+                    in_assert = False
+                continue
+            if stripped.startswith("//") or not stripped:
+                continue
+            code = text.split("//")[0]
+            if any(old in code for old, _ in OPERATORS):
+                result.append((path, number, text.rstrip("\n")))
+    return result
+
+
+def pick_fault(text):
+    code = text.split("//")[0]
+    for old, new in OPERATORS:
+        if old in code:
+            index = code.index(old)
+            return text[:index] + new + text[index + len(old):]
+    return None
+
+
+def test_for(path):
+    """The first unit test whose file list holds the file."""
+    unit_dir = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_dir)):
+        file_list = os.path.join(unit_dir, unit, "files.f")
+        if not os.path.exists(file_list):
+            continue
+        with open(file_list) as handle:
+            if path in (line.strip() for line in handle):
+                return unit
+    return ""
+
+
+def shuf(lines, count, seed):
+    """Draw with shuf from a fixed random source."""
+    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    out = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source=" + source],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line faults applied to copies of the RTL\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    rows = [row for row in read_table()]
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = []
+    for path in design_files():
+        for item in candidate_lines(path):
+            if (item[0], str(item[1])) not in taken:
+                candidates.append(item)
+    control = [c for c in candidates if any(w in c[2] for w in CONTROL_WORDS)]
+    data = [c for c in candidates if c not in control]
+    keys = {f"{p}:{n}": (p, n, t) for p, n, t in candidates}
+    half = args.count // 2
+    chosen = shuf([f"{p}:{n}" for p, n, _ in control], half, args.seed)
+    chosen += shuf([f"{p}:{n}" for p, n, _ in data], args.count - half, args.seed + "d")
+    next_id = len(rows) + 1
+    for key in chosen:
+        path, number, text = keys[key]
+        new = pick_fault(text)
+        kind = "control" if any(w in text for w in CONTROL_WORDS) else "data"
+        rows.append({
+            "id": f"M{next_id:02d}",
+            "file": path,
+            "line": str(number),
+            "kind": kind,
+            "old": text.strip(),
+            "new": new.strip(),
+            "test": test_for(path),
+            "waiver": "",
+        })
+        next_id += 1
+    write_table(rows)
+    print(f"mutants: table holds {len(rows)} rows")
+
+
+def copy_tree(destination):
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True,
+                           text=True, check=True).stdout.split()
+    for name in files:
+        target = os.path.join(destination, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, name), target)
+
+
+def run_row(row):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(work)
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    result = subprocess.run(
+        ["make", "-s", "unit", f"U={row['test']}", "BUILD_DIR=" + os.path.join(work, "build")],
+        cwd=work, capture_output=True, text=True, timeout=900)
+    output = result.stdout + result.stderr
+    tally = re.findall(r"^tb_\w+: (\d+) passed, (\d+) failed$", output, re.M)
+    if not re.search(r"^tb_\w+:", output, re.M):
+        return "no build"
+    if "watchdog" in output:
+        return "killed"
+    if result.returncode != 0 or (tally and int(tally[-1][1]) > 0):
+        return "killed"
+    return "survived"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: no table")
+        return 1
+    enabled = set()
+    if os.path.exists(ENABLED):
+        with open(ENABLED) as handle:
+            enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    selected = [row for row in rows if row["test"] in enabled]
+    print(f"mutants: {len(selected)} of {len(rows)} rows belong to enabled units")
+    killed = survived = waived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
+        verdicts = list(pool.map(run_row, selected))
+    for row, verdict in zip(selected, verdicts):
+        if verdict == "survived" and row["waiver"]:
+            waived += 1
+            verdict = "survived, waived: " + row["waiver"]
+        elif verdict == "survived":
+            survived += 1
+        elif verdict == "killed":
+            killed += 1
+        else:
+            survived += 1
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} by {row['test']}: {verdict}")
+    print(f"mutants: {killed} killed, {survived} not killed, {waived} waived")
+    print(f"{killed + waived} passed, {survived} failed")
+    return 0 if survived == 0 and waived <= 2 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="greenfield")
+    sub.add_parser("run")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

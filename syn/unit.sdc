@@ -1,0 +1,11 @@
+# Unit timing constraints, one core clock
+
+create_clock -name clk -period 12.5 [get_ports clk]
+set_clock_uncertainty 0.25 [get_clocks clk]
+
+# Every other port is timed against the core clock
+set_input_delay -clock clk -max 5.0 [all_inputs]
+set_input_delay -clock clk -min 0.5 [all_inputs]
+set_output_delay -clock clk -max 5.0 [all_outputs]
+set_output_delay -clock clk -min 0.5 [all_outputs]
+set_load 0.01 [all_outputs]

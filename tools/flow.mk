@@ -24,3 +24,20 @@ tools-check:
 	  command -v $$tool >/dev/null || { echo "tools-check: $$tool missing"; exit 1; }; \
 	done
 	@echo "tools-check: all present"
+
+# Synthesis of one unit or the top at the slow corner, with every SRAM macro library
+PDK_ROOT ?= /opt/pdk
+IHP_REF := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+STD_SLOW := $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SRAM_SLOW := $(sort $(wildcard $(IHP_REF)/sg13g2_sram/lib/*_slow_1p08V_125C.lib))
+IHP_LEFS := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+SYNTH_TOP ?= gft_switch
+SYNTH_SDC ?= syn/unit.sdc
+
+.PHONY: synth-one
+synth-one:
+	@mkdir -p build/syn build/elab
+	@grep -v '^#' rtl/gft.f | grep -v '^$$' | grep -v '_stubs.sv' >build/elab/design.f
+	$(SYNTH) --top $(SYNTH_TOP) --lib $(STD_SLOW) $(addprefix --lib ,$(SRAM_SLOW)) \
+	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_SDC) --same-polarity --threads $$(nproc) \
+	  -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) -o build/syn/$(SYNTH_TOP).v -f build/elab/design.f

@@ -1,0 +1,242 @@
+// APB to core register bridge
+
+module gft_apb_bridge
+  import gft_pkg::*;
+#(
+    parameter type req_t = gft_reg_req_t,
+    parameter type rsp_t = gft_reg_rsp_t,
+    parameter int unsigned SyncStages = 2,
+    parameter int unsigned RspCycles = 16
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        pclk,
+    input  logic        presetn,
+    input  logic [15:0] paddr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        req_valid,
+    output req_t        req,
+    input  logic        rsp_valid,
+    input  rsp_t        rsp
+);
+
+  localparam int unsigned DrainW = $clog2(RspCycles + 1);
+
+  typedef enum logic [1:0] {
+    ApbIdle,
+    ApbWait,
+    ApbDone
+  } apb_state_e;
+
+  // Either reset holds both halves. Assertion is asynchronous in both
+  // domains and each release is synchronized to the local clock, so the two
+  // toggles always leave reset at zero together.
+  logic both_rst_n;
+  logic apb_rst_n;
+  logic core_rst_n;
+
+  assign both_rst_n = rst_n & presetn;
+
+  gft_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b0)
+  ) u_apb_reset (
+      .clk  (pclk),
+      .rst_n(both_rst_n),
+      .d    (1'b1),
+      .q    (apb_rst_n)
+  );
+
+  gft_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b0)
+  ) u_core_reset (
+      .clk  (clk),
+      .rst_n(both_rst_n),
+      .d    (1'b1),
+      .q    (core_rst_n)
+  );
+
+  // APB half
+  apb_state_e apb_state;
+  logic req_toggle;
+  logic ack_toggle;
+  logic ack_sync;
+  logic core_up;
+  logic core_up_sync;
+  logic apb_start;
+  logic apb_refuse;
+  logic apb_ack;
+  req_t req_hold;
+  rsp_t rsp_hold;
+  logic [31:0] rdata_q;
+  logic err_q;
+
+  gft_sync #(
+      .Width     (2),
+      .Stages    (SyncStages),
+      .ResetValue(2'b00)
+  ) u_to_apb (
+      .clk  (pclk),
+      .rst_n(apb_rst_n),
+      .d    ({core_up, ack_toggle}),
+      .q    ({core_up_sync, ack_sync})
+  );
+
+  assign apb_start = psel && (apb_state == ApbIdle) && core_up_sync;
+  assign apb_refuse = psel && penable && (apb_state == ApbIdle) && !core_up_sync;
+  assign apb_ack = (apb_state == ApbWait) && (ack_sync == req_toggle);
+
+  // Step the APB access
+  always_ff @(posedge pclk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      apb_state <= ApbIdle;
+      req_toggle <= 1'b0;
+      rdata_q <= '0;
+      err_q <= 1'b0;
+    end else begin
+      unique case (apb_state)
+        ApbIdle: begin
+          if (apb_start) begin
+            req_toggle <= ~req_toggle;
+            apb_state  <= ApbWait;
+          end
+        end
+        ApbWait: begin
+          if (apb_ack) begin
+            rdata_q   <= (req_hold.write || rsp_hold.err) ? '0 : rsp_hold.rdata;
+            err_q     <= rsp_hold.err;
+            apb_state <= ApbDone;
+          end
+        end
+        ApbDone: begin
+          apb_state <= ApbIdle;
+        end
+        default: begin
+          apb_state <= ApbIdle;
+        end
+      endcase
+    end
+  end
+
+  // Hold the access for the core
+  always_ff @(posedge pclk) begin
+    if (apb_start) begin
+      req_hold.write <= pwrite;
+      req_hold.addr  <= paddr;
+      req_hold.wdata <= pwdata;
+      req_hold.strb  <= pwrite ? pstrb : 4'b0000;
+    end
+  end
+
+  assign pready  = (apb_state == ApbDone) || apb_refuse;
+  assign pslverr = (apb_state == ApbDone) ? err_q : apb_refuse;
+  assign prdata  = (apb_state == ApbDone) ? rdata_q : '0;
+
+  // Core half
+  logic req_sync;
+  logic req_seen;
+  logic busy;
+  logic [DrainW-1:0] drain_count;
+  logic req_new;
+
+  gft_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b0)
+  ) u_to_core (
+      .clk  (clk),
+      .rst_n(core_rst_n),
+      .d    (req_toggle),
+      .q    (req_sync)
+  );
+
+  // Responses to requests issued before a reset can still arrive for up to
+  // RspCycles after it, so the core half drains that long before it accepts
+  // anything and ignores a response it is not waiting for.
+  assign core_up = (drain_count == DrainW'(RspCycles));
+  assign req_new = (req_sync != req_seen) && core_up && !busy;
+
+  // Issue the request and return its response
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      req_seen <= 1'b0;
+      ack_toggle <= 1'b0;
+      busy <= 1'b0;
+      drain_count <= '0;
+      req_valid <= 1'b0;
+    end else begin
+      if (!core_up) begin
+        drain_count <= drain_count + 1'b1;
+      end
+
+      req_valid <= req_new;
+      if (req_new) begin
+        req_seen <= req_sync;
+        busy <= 1'b1;
+      end
+
+      if (busy && rsp_valid) begin
+        ack_toggle <= ~ack_toggle;
+        busy <= 1'b0;
+      end
+    end
+  end
+
+  // Capture request and response data
+  always_ff @(posedge clk) begin
+    if (req_new) begin
+      req <= req_hold;
+    end
+    if (busy && rsp_valid) begin
+      rsp_hold <= rsp;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [DrainW:0] wait_cycles;
+
+  // Count the cycles of an outstanding request
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wait_cycles <= '0;
+    end else if (busy && !rsp_valid) begin
+      wait_cycles <= wait_cycles + 1'b1;
+    end else begin
+      wait_cycles <= '0;
+    end
+  end
+
+  response_in_time :
+  assert property (@(posedge clk) disable iff (!core_rst_n) wait_cycles <= (DrainW + 1)'(RspCycles))
+  else $error("gft_apb_bridge: no response within %0d cycles", RspCycles);
+
+  no_stray_response :
+  assert property (@(posedge clk) disable iff (!core_rst_n) (core_up && rsp_valid) |-> busy)
+  else $error("gft_apb_bridge: response without a request");
+
+  request_after_drain :
+  assert property (@(posedge clk) disable iff (!core_rst_n) (req_sync != req_seen) |-> core_up);
+
+  request_is_pulse :
+  assert property (@(posedge clk) disable iff (!core_rst_n) req_valid |=> !req_valid);
+
+  apb_enable_with_select :
+  assert property (@(posedge pclk) disable iff (!apb_rst_n) penable |-> psel);
+
+  apb_held_while_waiting :
+  assert property (@(posedge pclk) disable iff (!apb_rst_n)
+      (apb_state == ApbWait) |-> (psel && (paddr == req_hold.addr) && (pwrite == req_hold.write)))
+  else $error("gft_apb_bridge: APB access changed before it completed");
+`endif
+
+endmodule

@@ -1,0 +1,397 @@
+// Port MAC receiver
+
+module gft_mac_rx
+  import gft_pkg::*;
+#(
+    // The receiver has no build-dependent logic
+    /* verilator lint_off UNUSEDPARAM */
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter bit MergeCapable = 1'b0,
+    parameter type now_t = gft_now_t,
+    parameter type port_cfg_t = gft_port_cfg_t,
+    parameter type mac_word_t = gft_mac_word_t
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic          [31:0] rx_data,
+    input  logic          [ 3:0] rx_ctrl,
+    input  logic                 rx_valid,
+    // Only the PTP time and the port's enable, reset and latency are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  now_t                 now,
+    input  port_cfg_t            port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                 out_valid,
+    output mac_word_t            out,
+    output gft_ptp_time_t        out_stamp
+);
+
+  // Frame limits in words of four bytes, FCS included
+  localparam int unsigned WordCountW = 9;
+  localparam int unsigned MaxWords = MaxFrameBytes / 4;
+  localparam int unsigned ByteCountW = WordCountW + 2;
+  localparam logic [29:0] NsPerSecond = 30'd1_000_000_000;
+
+  // CRC register left by a frame followed by its own FCS
+  localparam logic [31:0] GoodResidue = 32'hdebb_20e3;
+
+  // Fold the mCRC pattern into the residue, because the CRC is linear
+  function automatic logic [31:0] residue_shift(logic [31:0] pattern);
+    logic [31:0] crc;
+    crc = '0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      if (crc[0] ^ pattern[bit_index]) crc = (crc >> 1) ^ 32'hedb8_8320;
+      else crc = crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  localparam logic [31:0] McrcResidue = GoodResidue ^ residue_shift(McrcXor);
+
+  typedef enum logic [1:0] {
+    StateIdle,
+    StatePreamble,
+    StateData
+  } state_e;
+
+  function automatic logic is_smd(logic [7:0] delim);
+    return delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3,
+                         DelimCont0, DelimCont1, DelimCont2, DelimCont3};
+  endfunction
+
+  function automatic logic [3:0] keep_of(logic [2:0] count);
+    case (count)
+      3'd0: return 4'b0000;
+      3'd1: return 4'b0001;
+      3'd2: return 4'b0011;
+      3'd3: return 4'b0111;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  state_e state;
+  logic [7:0] delim;
+  logic merge_frame;
+  logic limited;
+  logic delim_error;
+  logic [WordCountW-1:0] words;
+  logic [31:0] crc;
+  logic sof_sent;
+  gft_ptp_time_t stamp;
+
+  // Two held words: the FCS can span both
+  logic hold0_valid;
+  logic hold1_valid;
+  logic [31:0] hold0;
+  logic [31:0] hold1;
+
+  // Last word of a frame, sent the cycle after its end
+  logic tail_valid;
+  logic [31:0] tail_data;
+  logic [3:0] tail_keep;
+  logic tail_sof;
+  logic tail_code;
+  logic tail_oversize;
+  logic tail_runt;
+  logic tail_merge;
+  logic [7:0] tail_delim;
+
+  logic halt;
+  assign halt = port_cfg.soft_reset || !port_cfg.enable;
+
+  // Decode the port word
+  logic start_word;
+  logic start_good;
+  logic preamble_good;
+  logic [2:0] first_ctrl;
+  logic end_is_terminate;
+  logic [7:0] rx_delim;
+  logic delim_known;
+
+  assign start_word = rx_ctrl[0] && rx_data[7:0] == CodeStart;
+  assign start_good = start_word && rx_ctrl[3:1] == 3'b000 && rx_data[31:8] == {3{BytePreamble}};
+  assign preamble_good = rx_ctrl == 4'b0000 && rx_data[23:0] == {3{BytePreamble}};
+  assign rx_delim = rx_data[31:24];
+  assign delim_known = rx_delim == DelimExpress || (MergeCapable && is_smd(rx_delim));
+
+  always_comb begin
+    first_ctrl = 3'd4;
+    for (int lane = 3; lane >= 0; lane--) begin
+      if (rx_ctrl[lane]) first_ctrl = 3'(lane);
+    end
+  end
+
+  always_comb begin
+    end_is_terminate = 1'b0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (first_ctrl == 3'(lane)) end_is_terminate = rx_data[8*lane+:8] == CodeTerminate;
+    end
+  end
+
+  // Classify the cycle
+  logic data_cycle;
+  logic word_full;
+  logic at_limit;
+  logic frame_oversize;
+  logic frame_end;
+  logic frame_abort;
+  logic delim_cycle;
+
+  assign data_cycle = rx_valid && !halt && state == StateData;
+  assign word_full = first_ctrl == 3'd4;
+  assign at_limit = limited && 32'(words) == MaxWords;
+  assign frame_oversize = data_cycle && at_limit && !rx_ctrl[0];
+  assign frame_end = data_cycle && (!word_full || frame_oversize);
+  assign frame_abort = halt && state == StateData;
+  assign delim_cycle = rx_valid && !halt && state == StatePreamble && preamble_good;
+
+  // Fold this word into the CRC
+  logic [ 3:0] crc_keep;
+  logic [31:0] crc_next;
+
+  assign crc_keep = keep_of(first_ctrl);
+
+  gft_crc32 u_crc32 (
+      .crc_in (crc),
+      .data   (rx_data),
+      .keep   (crc_keep),
+      .crc_out(crc_next)
+  );
+
+  // Bytes held at the end and the bytes that go out
+  logic [3:0] end_bytes;
+  logic [3:0] end_out_bytes;
+  logic [2:0] end_data_lanes;
+  logic [ByteCountW-1:0] frame_bytes;
+
+  assign end_data_lanes = frame_oversize ? 3'd0 : first_ctrl;
+  assign end_bytes = {hold1_valid, 2'b00} + {hold0_valid, 2'b00} + {1'b0, end_data_lanes};
+  assign end_out_bytes = frame_oversize ? end_bytes : (end_bytes > 4'd4) ? end_bytes - 4'd4 : 4'd0;
+  assign frame_bytes = {words, 2'b00} + ByteCountW'(first_ctrl);
+
+  // Correct the delimiter time by the receive latency
+  gft_ptp_time_t stamp_next;
+  logic [30:0] ns_diff;
+
+  assign ns_diff = {1'b0, now.ptp.ns} - 31'(port_cfg.rx_latency_ns);
+  always_comb begin
+    stamp_next = now.ptp;
+    if (ns_diff[30]) begin
+      stamp_next.sec = now.ptp.sec - 48'd1;
+      stamp_next.ns  = ns_diff[29:0] + NsPerSecond;
+    end else begin
+      stamp_next.ns = ns_diff[29:0];
+    end
+  end
+
+  // Receive state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= StateIdle;
+      delim <= '0;
+      merge_frame <= 1'b0;
+      limited <= 1'b0;
+      delim_error <= 1'b0;
+      words <= '0;
+      crc <= '1;
+      stamp <= '0;
+    end else begin
+      case (state)
+        StateIdle: begin
+          if (rx_valid && !halt && start_good) state <= StatePreamble;
+        end
+        StatePreamble: begin
+          if (halt) begin
+            state <= StateIdle;
+          end else if (rx_valid) begin
+            if (preamble_good) state <= StateData;
+            else if (start_good) state <= StatePreamble;
+            else state <= StateIdle;
+          end
+        end
+        default: begin
+          if (halt) begin
+            state <= StateIdle;
+          end else if (frame_end) begin
+            // A Start in place of Terminate also opens the next frame
+            if (!frame_oversize && first_ctrl == 3'd0 && start_good) state <= StatePreamble;
+            else state <= StateIdle;
+          end
+        end
+      endcase
+
+      if (delim_cycle) begin
+        delim <= rx_delim;
+        merge_frame <= MergeCapable && is_smd(rx_delim);
+        limited <= !(MergeCapable && is_smd(rx_delim));
+        delim_error <= !delim_known;
+        words <= '0;
+        crc <= '1;
+        stamp <= stamp_next;
+      end else if (data_cycle && !frame_oversize) begin
+        crc <= crc_next;
+        if (word_full && words != '1) words <= words + 1'b1;
+      end
+    end
+  end
+
+  // Held words, tail and output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold0_valid <= 1'b0;
+      hold1_valid <= 1'b0;
+      hold0 <= '0;
+      hold1 <= '0;
+      sof_sent <= 1'b0;
+      tail_valid <= 1'b0;
+      tail_data <= '0;
+      tail_keep <= '0;
+      tail_sof <= 1'b0;
+      tail_code <= 1'b0;
+      tail_oversize <= 1'b0;
+      tail_runt <= 1'b0;
+      tail_merge <= 1'b0;
+      tail_delim <= '0;
+      out_valid <= 1'b0;
+      out <= '0;
+      out_stamp <= '0;
+    end else begin
+      out_valid  <= 1'b0;
+      tail_valid <= 1'b0;
+
+      if (tail_valid) begin
+        out_valid <= 1'b1;
+        out.word.sof <= tail_sof;
+        out.word.eof <= 1'b1;
+        out.word.keep <= tail_keep;
+        out.word.data <= tail_data;
+        out.delim <= tail_delim;
+        out.mcrc <= 1'b0;
+        if (tail_sof) out_stamp <= stamp;
+        if (tail_code) begin
+          out.word.bad <= 1'b1;
+          out.word.err <= RxCode;
+        end else if (tail_oversize) begin
+          out.word.bad <= 1'b1;
+          out.word.err <= RxOversize;
+        end else if (tail_runt) begin
+          out.word.bad <= 1'b1;
+          out.word.err <= RxRunt;
+        end else if (crc == GoodResidue) begin
+          out.word.bad <= 1'b0;
+          out.word.err <= RxOk;
+        end else if (tail_merge && crc == McrcResidue) begin
+          out.word.bad <= 1'b0;
+          out.word.err <= RxOk;
+          out.mcrc <= 1'b1;
+        end else begin
+          out.word.bad <= 1'b1;
+          out.word.err <= RxFcs;
+        end
+      end
+
+      if (frame_abort) begin
+        // Close a started frame with the oldest held word
+        if (sof_sent) begin
+          out_valid <= 1'b1;
+          out.word.sof <= 1'b0;
+          out.word.eof <= 1'b1;
+          out.word.keep <= 4'b1111;
+          out.word.data <= hold0;
+          out.word.bad <= 1'b1;
+          out.word.err <= RxAbort;
+          out.delim <= delim;
+          out.mcrc <= 1'b0;
+        end
+        hold0_valid <= 1'b0;
+        hold1_valid <= 1'b0;
+        sof_sent <= 1'b0;
+      end else if (delim_cycle) begin
+        hold0_valid <= 1'b0;
+        hold1_valid <= 1'b0;
+        sof_sent <= 1'b0;
+      end else if (frame_end) begin
+        hold0_valid <= 1'b0;
+        hold1_valid <= 1'b0;
+        tail_delim <= delim;
+        tail_code <= delim_error || (!frame_oversize && !end_is_terminate);
+        tail_oversize <= frame_oversize;
+        tail_runt <= limited && frame_bytes < ByteCountW'(MinFrameBytes);
+        tail_merge <= merge_frame;
+        if (end_out_bytes > 4'd4) begin
+          out_valid <= 1'b1;
+          out.word.sof <= !sof_sent;
+          out.word.eof <= 1'b0;
+          out.word.keep <= 4'b1111;
+          out.word.data <= hold0;
+          out.word.bad <= 1'b0;
+          out.word.err <= RxOk;
+          out.delim <= delim;
+          out.mcrc <= 1'b0;
+          if (!sof_sent) out_stamp <= stamp;
+          tail_valid <= 1'b1;
+          tail_data  <= hold1;
+          tail_keep  <= keep_of(3'(end_out_bytes - 4'd4));
+          tail_sof   <= 1'b0;
+        end else if (end_out_bytes != 4'd0) begin
+          tail_valid <= 1'b1;
+          tail_data  <= hold0;
+          tail_keep  <= keep_of(3'(end_out_bytes));
+          tail_sof   <= !sof_sent;
+        end
+        sof_sent <= 1'b0;
+      end else if (data_cycle) begin
+        if (hold1_valid) begin
+          out_valid <= 1'b1;
+          out.word.sof <= !sof_sent;
+          out.word.eof <= 1'b0;
+          out.word.keep <= 4'b1111;
+          out.word.data <= hold0;
+          out.word.bad <= 1'b0;
+          out.word.err <= RxOk;
+          out.delim <= delim;
+          out.mcrc <= 1'b0;
+          if (!sof_sent) out_stamp <= stamp;
+          sof_sent <= 1'b1;
+          hold0 <= hold1;
+          hold1 <= rx_data;
+        end else if (hold0_valid) begin
+          hold1_valid <= 1'b1;
+          hold1 <= rx_data;
+        end else begin
+          hold0_valid <= 1'b1;
+          hold0 <= rx_data;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The tail and a streamed word never meet in one cycle
+  tail_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_valid |-> !(data_cycle && hold1_valid))
+  else $error("gft_mac_rx: tail and data word collide");
+
+  keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out.word.keep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  keep_full_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out.word.eof |-> out.word.keep == 4'b1111 && !out.word.bad);
+
+  second_held_implies_first :
+  assert property (@(posedge clk) disable iff (!rst_n) hold1_valid |-> hold0_valid);
+
+  mcrc_on_good_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out.mcrc |-> out.word.eof && !out.word.bad);
+
+  if (!MergeCapable) begin : g_no_mcrc
+    mcrc_only_merge :
+    assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !out.mcrc);
+  end
+`endif
+
+endmodule

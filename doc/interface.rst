@@ -2,9 +2,592 @@ Greenfield-TSN interface specification
 ======================================
 
 Greenfield-TSN (``gft_switch``) is an N-port 1 Gb/s time-sensitive Ethernet
-switch with one CPU port. This document describes what you see at its ports
-and registers. The types and constants it names are those of the package
-``gft_pkg``, and N is the build's port count (``CFG.num_ports``).
+switch with one CPU port, built for PLC backplanes. Frames are received on
+32-bit port words, stored whole in a 128 KiB shared buffer of 128-byte
+cells, forwarded by VLAN and FDB lookup, filtered and deduplicated per
+stream, queued per egress port and class, and sent under the control of
+per-port gate control lists with a length-aware guard band. A PTP time base
+runs the gates and stamps gPTP frames. Software configures the switch over
+APB and sends and receives frames through the AXI-Stream CPU port.
+
+This document describes what you see at the switch's ports and registers.
+It is written so that you can build the reference model and the tests from
+it without reading the RTL. The types and constants it names are those of
+the package ``gft_pkg``. N is the build's port count (``CFG.num_ports``),
+C its class count and L a stream's FRER history length. The chapter Unit
+interfaces at the end fixes the boundaries between the units.
+
+Release contents
+----------------
+
+The first release contains the store-and-forward path. Features marked
+"later" are specified here so that the interfaces do not change when they
+arrive, but they are not in this release and the tests must not expect
+them.
+
+====================================================  ==============
+Feature                                               Release
+====================================================  ==============
+Port MAC, FCS, length checks, pacing and idle count   this release
+VLAN classification, FDB with learning and aging      this release
+Trapping of link-local and gPTP frames                this release
+Stream identification (hash and masked rules)         this release
+Stream filter: stream gates and max SDU               this release
+FRER sequence generation, split and recovery          this release
+FRER counters passed, discarded, out of order,        this release
+rogue, lost
+Buffer admission, queues, maximum residence time      this release
+Gate control lists, guard band, strict priority       this release
+Time base, timestamp FIFOs, PPS                       this release
+Registers, interrupts, CPU port                       this release
+Basic per-port counters (see Counters)                this release
+Cut-through                                           later
+Preemption with fragmentation and reassembly          later
+Credit-based shaper                                   later
+Meters                                                later
+FRER reset timer and latent error test                later
+RMON counters beyond the basic set                    later
+====================================================  ==============
+
+Top-level ports
+---------------
+
+Every signal except the APB group is in the core clock domain ``clk``
+(80 MHz, 12.5 ns). The APB slave runs on ``pclk``. Both resets are
+active-low, asserted asynchronously and released synchronously to their
+own clock by the integrator. Every output is driven from a flop.
+
+=========================  =========  =================  ============================================
+Signal                     Direction  Width              Meaning
+=========================  =========  =================  ============================================
+``clk``                    in         1                  Core clock
+``rst_n``                  in         1                  Core reset
+``rx_data[p]``             in         N x 32             Receive word of port p, lane 0 in bits 7:0
+``rx_ctrl[p]``             in         N x 4              Bit i set: lane i holds a control code
+``rx_valid[p]``            in         N                  Receive word present
+``tx_data[p]``             out        N x 32             Transmit word of port p
+``tx_ctrl[p]``             out        N x 4              Bit i set: lane i holds a control code
+``tx_valid[p]``            out        N                  Transmit word present
+``s_tdata``                in         32                 Injection, ``tdata[7:0]`` is the first byte
+``s_tkeep``                in         4                  Injection byte enables
+``s_tlast``                in         1                  Last word of an injected packet
+``s_tvalid``               in         1                  Injection word valid
+``s_tready``               out        1                  Injection word taken
+``m_tdata``                out        32                 Extraction data
+``m_tkeep``                out        4                  Extraction byte enables
+``m_tlast``                out        1                  Last word of an extracted packet
+``m_tvalid``               out        1                  Extraction word valid
+``m_tready``               in         1                  Extraction word taken
+``irq``                    out        1                  Interrupt, level, active high
+``pps``                    out        1                  One-cycle pulse when the PTP seconds change
+``pclk``                   in         1                  APB clock
+``presetn``                in         1                  APB reset
+``paddr``                  in         16                 Byte address
+``psel``, ``penable``      in         1 each             APB phases
+``pwrite``                 in         1                  Write
+``pwdata``                 in         32                 Write data
+``pstrb``                  in         4                  Write byte enables
+``prdata``                 out        32                 Read data
+``pready``                 out        1                  Access complete
+``pslverr``                out        1                  Access failed
+=========================  =========  =================  ============================================
+
+The per-port signals are packed arrays indexed by port, for example
+``logic [N-1:0][31:0] rx_data``. The switch takes every receive word in the
+cycle it is valid and cannot stop a port. The AXI-Stream ports follow the
+usual rules: a word moves in a cycle where ``tvalid`` and ``tready`` are
+both high, and a raised ``tvalid`` keeps its data stable until then.
+
+Port words
+----------
+
+A port word carries four byte lanes. Lane 0 is bits 7:0 of the data and
+goes first on the wire. A lane whose ``ctrl`` bit is set holds one of the
+control codes below, and any other value in a control lane is an Error.
+
+===========  =====  =============================================================
+Code         Value  Use
+===========  =====  =============================================================
+Idle         0x07   Fills the gap between frames
+Start        0xFB   Begins a frame, always in lane 0
+Terminate    0xFD   Follows the last byte of a frame (FCS included)
+Error        0xFE   Marks the frame bad
+===========  =====  =============================================================
+
+A frame on the wire is a Start in lane 0, six preamble bytes of 0x55 and a
+delimiter byte, so the delimiter is lane 3 of the word after the Start.
+The frame's bytes follow from lane 0 of the next word, the FCS last, and a
+Terminate takes the lane after the last FCS byte. Lanes after the Terminate
+hold Idle. For example, a 64-byte frame takes a Start word, a preamble word
+ending in the delimiter, 16 data words and a word with Terminate in lane 0
+and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every frame
+in this release. The other delimiters belong to the fragment format (see
+Preemption).
+
+Receive
+~~~~~~~
+
+Receive words arrive at most one per cycle, with ``rx_valid`` high, and at
+31.25 Mwords/s on average at 1 Gb/s. Cycles without ``rx_valid`` carry
+nothing and do not count. Outside a frame, every word other than one with a
+Start in lane 0 is ignored. The preamble bytes are not checked. The frame
+length is the number of bytes between the delimiter and the Terminate, FCS
+included. A frame ends bad when any of the following holds, and the first
+matching reason in this order is its error code:
+
+==============  ===============================================================
+Error code      Cause
+==============  ===============================================================
+``RxAbort``     The port was put in soft reset during the frame.
+``RxCode``      An Error code, a control code other than Terminate, a Start, or
+                a delimiter other than the SFD was received before the
+                Terminate. A Start in lane 0 ends the frame and begins a new
+                one, and any other control code ends the frame (it has no
+                Terminate).
+``RxOversize``  The length is above 2,000 bytes.
+``RxRunt``      The length is below 64 bytes.
+``RxFcs``       The FCS is wrong.
+==============  ===============================================================
+
+The FCS is the complement of the CRC-32 of the frame's bytes before the
+FCS, sent least significant byte first (zlib's ``crc32``). A stomped FCS is
+the correct FCS with every bit inverted, and a receiver sees it as
+``RxFcs``. A bad frame is dropped at its end, counted in the counter of its
+error code and as ``DropRxError``.
+
+The receive stamp of a frame is the PTP time of the cycle in which its
+delimiter word was received, less the port's ``RX_LATENCY_NS``.
+
+Transmit
+~~~~~~~~
+
+A transmitter sends a word, frame or Idle, in exactly 25 of every 64
+cycles. A six-bit count a starts at 0 when the port leaves reset and takes
+the value (a + 25) mod 64 every cycle, and ``tx_valid`` is high in each
+cycle where a + 25 is 64 or more. Idle words are valid words too, so
+``tx_valid`` follows this pattern whether or not a frame is being sent, and
+it is low only while the port is in reset. The PCS takes every valid word.
+
+The gap after a frame, counted in bytes from the Terminate up to the next
+Start, averages exactly 12 bytes, and every Start is in lane 0. A deficit
+count d between 0 and 3 is kept for this. It is 0 when the port leaves
+reset. For a frame of L bytes (FCS included) let r = L mod 4.
+
+* If r is 0 the gap is 12 bytes.
+* If d + r is 3 or less, the gap is 12 - r bytes and d becomes d + r.
+* Otherwise the gap is 16 - r bytes and d becomes d + r - 4.
+
+A frame may start after a longer gap when nothing is ready to send. The
+transmit stamp of a frame is the PTP time of the cycle in which its
+delimiter word is sent, plus the port's ``TX_LATENCY_NS``. At 1 Gb/s a
+frame of L bytes holds the wire for (8 + L) x 8 ns, which this document
+calls its wire time.
+
+Forwarding
+----------
+
+Classification
+~~~~~~~~~~~~~~
+
+A frame whose EtherType field (bytes 12 and 13) is 0x8100 is tagged, and
+its tag gives the PCP, the DEI and the VID. Only one tag is parsed. An
+untagged frame takes the port's ``PVID`` and ``DEFAULT_PCP``, and a frame
+tagged with VID 0 takes the ``PVID`` and its own PCP. A frame with VID
+0xFFF is dropped (``DropVlan``). The traffic class is the port's
+``PORT_PCP_MAP`` entry for the PCP unless the frame's stream sets a class.
+When the port's ``INGRESS_FILTER`` is set and the port is not in the VLAN's
+member mask, the frame is dropped (``DropVlan``).
+
+Trapping
+~~~~~~~~
+
+A frame received on port 0 to N-1 whose EtherType (after the tag, if any)
+is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
+destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
+with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
+unedited, is not learned and does not take part in stream filtering or
+FRER. Injected frames are never trapped. ``TrapLearnMiss`` is not produced
+in this release.
+
+Forwarding database
+~~~~~~~~~~~~~~~~~~~
+
+The FDB holds 4,096 entries in 1,024 buckets of four ways. An entry holds
+a MAC address and a VID as its key, a port mask (one bit for a unicast
+entry, any bits for a multicast entry, bit N for the CPU port), a static
+flag and an age bit. The bucket of a key is given by the hash in Shared
+rules of the chapter Unit interfaces.
+
+The destination lookup uses the destination address and the frame's VID.
+On a hit the frame goes to the entry's mask. On a miss, and for the
+broadcast address without an entry, it is flooded to the VLAN's member
+mask. The final mask is that mask, limited to the VLAN's members and to
+ports that are enabled and not in soft reset, less the ingress port. An
+empty final mask drops the frame (``DropNoDest``).
+
+When ``LEARN_EN`` is set, every frame with a unicast source address that is
+not trapped, not directed and not dropped by the VLAN checks places a
+learning request in an eight-entry queue when its header is classified, so
+a frame that later ends bad can still be learned. A request that finds the
+queue full is dropped and counted in ``SW_LEARN_DROPS``. A request is
+served as one read and at most one write of the source address's bucket:
+
+* a static entry of the key is left as it is,
+* a dynamic entry of the key gets the ingress port as its mask and its age
+  bit set,
+* otherwise a new dynamic entry with its age bit set goes into the lowest
+  free way, and when there is none the request is dropped and counted.
+
+When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
+ticks, in order and wrapping after the last. In each valid dynamic entry it
+clears a set age bit or removes the entry when the bit is already clear, so
+an entry not refreshed is removed between one and two sweeps after its last
+refresh. Static entries are never aged or learned over.
+
+VLAN table
+~~~~~~~~~~
+
+The VLAN table holds for each VID a member mask and an untagged mask
+(bit N for the CPU port). A copy leaves a port in the untagged mask without
+a VLAN tag and any other port with a tag that carries the classified PCP,
+the received DEI (0 for a frame received untagged) and the classified VID.
+The table is all zero after ``rst_n``, so no VID has members until software
+writes it.
+
+Stream identification
+~~~~~~~~~~~~~~~~~~~~~
+
+Every frame that is not trapped or directed is looked up in the stream
+table with its destination address and VID. A miss is tried against the
+masked rules, and the lowest matching rule wins. A match gives the stream
+number, and the stream's class replaces the frame's class when its class
+valid bit is set. The hash table has two banks of ``num_streams / 2``
+buckets of four ways and a stash of eight entries. An add goes to the
+emptier of its two buckets (bank 0 on a tie), then to the stash, and is
+refused only when all three are full.
+
+Frame edits
+~~~~~~~~~~~
+
+Each copy is edited on its way out. The VLAN tag is pushed, rewritten or
+removed as above. An R-tag (see Shared rules) is inserted after the VLAN
+tag, or after the source address when the copy leaves untagged, or is
+removed. The FCS is computed anew. A copy shorter than 64 bytes after its
+edits is padded with zero bytes ahead of the FCS up to 64 bytes. Edits can
+lengthen a copy to 2,010 bytes, which is sent as it is.
+
+CPU port
+--------
+
+The CPU port is port index N. Each injected packet is one metadata word
+followed by the frame without its FCS. The last word has ``tlast`` set and
+``tkeep`` filled from bit 0, and every other word has all four bytes. The
+metadata formats are given in CPU port metadata of the chapter Unit
+interfaces.
+
+A directed frame goes to the ports in its mask (bit N is ignored) in the
+class it names, without lookup, learning, VLAN checks, stream filtering,
+FRER or VLAN edits. Any other injected frame is forwarded like a frame
+received on port N, with port N's VLAN and PCP settings, and never back to
+the CPU port. An injected frame shorter than 60 bytes is dropped
+(``DropShort``), and one longer than 1,996 bytes is dropped as
+``RxOversize``. When the capture bit is set, each port that sends the
+frame pushes a transmit timestamp entry.
+
+Frames reach the CPU when they are trapped or when port N is in their
+final mask. Each extracted packet is three metadata words followed by the
+frame without its FCS, as edited for the CPU port (a trapped frame is not
+edited). Extracted frames leave in strict priority of their class, and the
+CPU port has no gates. ``s_tready`` is low during ``rst_n`` and while the
+CPU port is in soft reset or disabled.
+
+Stream filter
+-------------
+
+A frame of a stream whose stream filter row is valid is checked twice. At
+classification, when the row's gate used bit is set and its stream gate is
+closed, the frame is dropped (``DropStreamGate``). At its end, when the max
+SDU is not 0 and the frame's received length without FCS is larger, it is
+dropped (``DropMaxSdu``). A frame dropped by the stream filter takes no part
+in FRER and draws no sequence number. The stream gates are the 16 gate bits
+of gate engine N.
+
+FRER
+----
+
+The FRER row of a stream sets its mode.
+
+=======  ==========================================================================
+Mode     Behaviour
+=======  ==========================================================================
+0 off    No FRER function.
+1 PASS   The frame passes unchanged, and nothing is counted.
+2 SPLIT  A sequence number is drawn for each frame of the stream that passes the
+         stream filter, starting at 0 after the row is written and wrapping at
+         65,535. The destination mask is replaced by the split mask, less the
+         ingress port and ports disabled or in soft reset, and every copy has an
+         R-tag with the number inserted. A frame that already has an R-tag keeps
+         it and draws no number.
+3        Recovery as below. Copies leave with the R-tag removed unless the row's
+RECOVER  keep bit is set. A frame without an R-tag passes without recovery.
+=======  ==========================================================================
+
+Recovery state
+~~~~~~~~~~~~~~
+
+A RECOVER stream has a committed state: a recovery number R, a history of L
+bits h[0] to h[L-1] where h[i] tells that number R - i was committed, and a
+take-any flag, set when the row is written. For a sequence number s let d
+be s - R taken modulo 65,536 as a signed value from -32,768 to 32,767.
+Against the committed state, s is
+
+* new when take-any is set, or when 0 < d < L, or when -L < d <= 0 and
+  h[-d] is clear,
+* a duplicate when -L < d <= 0 and h[-d] is set,
+* rogue when d >= L or d <= -L.
+
+Committing s passes one copy of s and updates the state as follows, and
+only a commit changes R, the history or take-any.
+
+* With take-any set, R becomes s, only h[0] is set and take-any clears.
+* With 0 < d, the history shifts up by d and h[0] is set. Every clear bit
+  shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
+  numbers that never entered the window count as lost too. R becomes s.
+* With -L < d <= 0, h[-d] is set.
+* With d <= -L, nothing changes.
+
+A commit without take-any and with d other than 1 counts as out of order.
+
+Copies and records
+~~~~~~~~~~~~~~~~~~
+
+Each ingress context has two records, one for each frame slot, so two
+paths can hold different pending numbers of one stream at the same time. A
+copy's record lives from its header until its outcome is final. At header
+time a copy of a RECOVER stream with an R-tag is checked against the
+committed state and then against the records of every context for the same
+stream and number.
+
+=========================================  =========================================
+Finding at header time                     Result
+=========================================  =========================================
+Rogue                                      Discarded (``DropFrerRogue``)
+Duplicate                                  Discarded (``DropFrerDuplicate``)
+New, no record of s                        Accepted: stored, record made
+New, one record of s                       Parked: stored, record made
+New, two records of s                      Discarded (``DropFrerDuplicate``)
+=========================================  =========================================
+
+Accepted and parked copies are store-and-forward copies, and each is
+decided at its own end.
+
+==========================================================  =================================
+Finding at the copy's end                                   Result
+==========================================================  =================================
+Ended bad, truncated or over max SDU                        Not passed, record released
+Good, s now a duplicate                                     Discarded, counted discarded
+Good, s now behind the window (d <= -L)                     Discarded, counted rogue
+Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then as
+                                                            the two rows below
+Good, the other copy of s was committed                     Discarded, counted discarded
+Good otherwise                                              Passed
+==========================================================  =================================
+
+A passed copy is enqueued. If at least one of its copies was admitted, s is
+committed and the record released, else the record is released without a
+commit. The following outcomes fall out of these rules and are the ones
+tests should aim at:
+
+* An accepted copy that ends bad, is over max SDU or has no copy admitted
+  releases s, and a parked copy of s then passes at its own good end.
+* A parked copy that ends good while the accepted copy of s is still
+  arriving is passed and committed, and the accepted copy is discarded at
+  its end.
+* A header whose number is pending but not yet committed never moves the
+  window, so a corrupted number of a frame that ends bad has no effect.
+
+The counters move only when an outcome is final: passed at each commit,
+discarded and rogue at each discard, out of order and lost at commits.
+FRER counters 5 (resets) and 6 (latent errors) read zero in this release.
+
+Buffer admission
+----------------
+
+Cells are charged to the frame's ingress port from the frame's first cell,
+and to its class from its decision on (the cells already held are charged
+at once). Let the shared pool be the sum over the classes of the cells that
+each class holds beyond ``CLASS_RESERVE``. A request for a cell, or the
+class charge at the decision, is granted when all of the following hold:
+
+* a free cell exists,
+* the ingress port holds fewer cells than its ``PORT_CELL_LIMIT``,
+* after the decision: the class holds fewer cells than ``CLASS_RESERVE``,
+  or the frame is green and the shared pool holds fewer cells than
+  ``SHARED_LIMIT``.
+
+Yellow frames are thereby kept out of the shared pool. No frame is yellow
+in this release, because yellow comes only from a meter. A frame refused at
+its first cell is dropped whole as ``DropPortCells``, and one refused at its
+decision as ``DropClassCells`` (also when no cell was free). A frame refused
+at a later cell is truncated, marked bad and dropped at its end as
+``DropTruncated``. Cells return to the free list when the last admitted
+copy has left and the writer has finished.
+
+At its end a good frame is enqueued to every port of its final mask in one
+step. Each copy is admitted when its class queue holds fewer frames than
+``QUEUE_LIMIT`` (at most 64), else it is dropped as ``DropQueueFull``. A
+frame with no admitted copy is freed. When ``MAX_RESIDENCE`` is not 0, a copy
+whose age at dequeue, (tick now - tick of its receive stamp) modulo 65,536,
+is above ``MAX_RESIDENCE`` is dropped (``DropResidence``). The tick counts
+up by one every ``TICK_DIV`` cycles from 0 after ``rst_n``.
+
+Drop reasons
+~~~~~~~~~~~~
+
+Every dropped frame or copy is counted once, at the port named below, in
+``DROP_r`` and in ``IRQ_DROP``.
+
+=========================  ======  =====================================  ================
+Reason                     r       Cause                                  Counted at
+=========================  ======  =====================================  ================
+``DropRxError``            1       Frame ended bad                        ingress
+``DropVlan``               2       VID 0xFFF or ingress filter            ingress
+``DropNoDest``             3       Empty final mask                       ingress
+``DropStreamGate``         4       Stream gate closed                     ingress
+``DropMaxSdu``             5       Over the stream's max SDU              ingress
+``DropMeter``              6       Red (later)                            ingress
+``DropFrerDuplicate``      7       FRER duplicate                         ingress
+``DropFrerRogue``          8       FRER rogue                             ingress
+``DropPortCells``          9       Port cell limit at the first cell      ingress
+``DropClassCells``         10      Class reserve and shared pool          ingress
+``DropQueueFull``          11      Class queue full                       egress
+``DropResidence``          12      Older than the maximum residence       egress
+``DropTruncated``          13      Refused a later cell                   ingress
+``DropSoftReset``          14      Ingress or egress port in soft reset   that port
+``DropShort``              15      Injected frame under 60 bytes          CPU port
+=========================  ======  =====================================  ================
+
+Egress scheduling
+-----------------
+
+Each port has one queue per class, served in FIFO order. A class is
+eligible when its queue holds a frame, its gate is open and its head frame
+fits before the gate closes. The highest eligible class is sent first
+(class C-1 is the highest). A class whose head does not fit does not block
+a lower class that fits. The CPU port has no gates.
+
+Guard band
+~~~~~~~~~~
+
+A frame fits when P + W + 25 ns is at or before the time its class's gate
+next closes, where W is the frame's wire time after its edits and P is its
+projected first byte. P is the latest of the time now plus the worst delay
+from pick to wire (at most 32 cycles, 400 ns) and the end of the frame on
+the wire plus its gap, and the port starts the frame no later than P. The
+25 ns margin covers 1,000 ppm of rate change over the longest frame. The
+next frame is picked while the current one is still being sent, so back to
+back frames run at line rate. For verification this gives two checks:
+
+* no byte of a frame is on the wire after its gate has closed,
+* a frame whose gate stays open from 400 ns ahead of the moment it could
+  start until after that start plus its wire time plus 25 ns is never held
+  back by its gate.
+
+Time base
+---------
+
+The time base keeps PTP seconds (48 bits) and nanoseconds (30 bits) with a
+32-bit fraction and starts at 0 after ``rst_n``. Every cycle it adds the
+increment of ``TB_INCR_NS`` and ``TB_INCR_FRAC``, carrying into the seconds
+at 10^9 ns. ``pps`` pulses in the first cycle of each new second. A slew
+moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
+top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A new slew
+replaces what is left of the last one. A step or a load is applied in two
+phases: it stays pending (``STEP_BUSY``) while every gate engine computes
+its position on the new timeline, and in the cycle when all are ready the
+time and every engine change together. A slew or a rate change needs no
+such preparation. The tick used by aging, residence and FRER timers counts
+clock cycles and does not follow steps.
+
+Timestamps
+~~~~~~~~~~
+
+A frame received on port p that ends good, whose EtherType after any tag is
+0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
+3 pushes an entry into port p's receive FIFO. The entry holds its receive
+stamp, its sequenceId (PTP header bytes 30 and 31, most significant first)
+and its messageType. A frame injected with the capture bit pushes an entry
+into the transmit FIFO of each port that sends it, with its transmit stamp,
+and with the sequenceId and messageType read the same way, or zero for a
+frame that is not a PTP message. Each FIFO holds ``ts_fifo_depth`` (4)
+entries. An entry that finds its FIFO full is lost and sets ``OVERFLOW``.
+
+Gate control lists
+------------------
+
+Each port has a gate engine for its class gates, and engine N drives the
+stream gates. An engine has an operational list that runs and an admin list
+that software writes. Without a committed list every gate is open and hold
+is clear.
+
+Running a list
+~~~~~~~~~~~~~~
+
+An operational list has n entries, a cycle time T and a change time S0,
+the start of its first cycle. Cycle k starts at Sk = S0 + k T. Entry i
+starts at Sk plus the sum of the intervals of entries 0 to i-1 and lasts
+until the next entry starts or Sk+1, whichever is first. An entry that
+would start at or after Sk+1 is skipped (the list is truncated), and the
+last entry lasts until Sk+1 when the intervals add up to less than T (it is
+stretched). While an entry lasts, the gates are its gate bits. SET_AND_HOLD
+sets hold and SET_AND_RELEASE clears it, and SET leaves it. Each change
+takes effect in the first cycle whose time is at or after its time, so it
+is late by less than one cycle. Intervals below 100 ns are not supported.
+
+Commit and swap
+~~~~~~~~~~~~~~~
+
+A commit copies the admin length, base, cycle time and extension of the
+engine and resolves the change time S0. A base time that is still ahead
+when the commit is resolved is used as it stands. A base time that has
+passed is advanced by the smallest whole number of cycles that puts it at
+or after the time of resolution plus 2,000 ns. The commit is resolved
+between the start and the end of the ``GCL_COMMIT`` access, so a test can
+expect the following:
+
+* a base at or after the end of the access is used as it stands,
+* a base before the start of the access is advanced, the swap lands within
+  one cycle time after the end of the access plus 2,000 ns, and S0 differs
+  from the base by a multiple of T.
+
+The old list runs until S0 and is cut there. When S0 falls inside an old
+cycle that started less than the commit's extension before S0, that old
+cycle does not start, and the state at the end of the previous old cycle
+is held from its end until S0 (its last entry is stretched). With no old
+list the gates stay open until S0. In the first cycle at or after S0 the
+banks are exchanged, the new list starts with entry 0 and the status
+reports the swap. The admin bank then holds the old operational list, so
+software writes a complete list before the next commit. A commit issued
+while a step is pending is resolved after the step applies.
+
+Step
+~~~~
+
+After a step or load each engine is where the running list would be on the
+new timeline: cycle k = floor((t - S0) / T) and the entry of t - Sk within
+it, with truncation, stretch and extension as above. A backward step is
+handled like a forward one, and no gate is forced closed. A pending change
+time S0 is a PTP time and stays one across a step, so a forward step past
+it swaps the lists in the step's cycle.
+
+The guard band looks past a pending change time into the new list, so a
+swap resolved at least one longest frame time (16.2 us) ahead never closes
+a gate on a frame already picked. A frame on the wire when a nearer swap or
+a step closes its gate should be ended
+before the change with a stomped FCS, keep its cells and be sent again
+whole when its gate next allows. This is not built in this release: the
+frame completes across the change, and bytes can then leave after the
+gate's new close (see Known issues).
 
 Registers
 ---------
@@ -457,3 +1040,263 @@ preempt_cfg(port, express_tc_mask, min_frag)
   0, 1, 2, 3 for min_frag 64, 128, 192, 256. Error: a port that is not
   merge capable. Preemption is not in this release: the register is stored
   and read back, and every frame is sent whole as an express frame.
+
+Resets
+------
+
+Each reset can be asserted alone. While the logic behind a port is in
+reset, that port accepts no transfer: receive words are ignored,
+``tx_valid`` is low, ``s_tready`` and ``m_tvalid`` are low, and APB accesses
+end with PSLVERR.
+
+===============  ===========================================================  ==============================
+Reset            Effect                                                       Kept
+===============  ===========================================================  ==============================
+``rst_n``        Every register returns to its reset value. Counters, the     Nothing in the core
+                 buffer, queues, timestamp FIFOs and learning queue are
+                 emptied, the time returns to 0 and every gate engine loses
+                 its lists. Both halves of the APB bridge are held in
+                 reset. After the release every table is cleared by the
+                 hardware, one row per cycle, and ``TBL_STATUS.BUSY`` reads
+                 1 until the last table is clear (at most 5,000 cycles).
+``presetn``      Both halves of the APB bridge are held in reset.             Every register, table, counter
+                                                                              and frame, and the time
+Soft reset of    Frames in flight on the port end as errors, its queued       The port's registers and
+port p           copies are dropped, and its MAC, contexts and timestamp      counters, the rest of the
+                 FIFOs are then held in reset (see below).                    switch
+===============  ===========================================================  ==============================
+
+APB across resets
+~~~~~~~~~~~~~~~~~
+
+Each reset is carried into the other clock domain and holds both halves of
+the bridge. An access in progress when ``rst_n`` is asserted ends with
+PSLVERR and has no effect. An access in progress when ``presetn`` is
+asserted is abandoned: whether its write took effect, or its read popped a
+FIFO or latched a counter, is free. After either reset is released,
+accesses end with PSLVERR until both halves are out of reset, which takes
+at most four cycles of each clock, and the first access after that
+completes normally. A table command issued before the tables are clear ends
+with PSLVERR because ``BUSY`` is set.
+
+Port soft reset
+~~~~~~~~~~~~~~~
+
+Setting ``SOFT_RESET`` of port p does the following in order. The port is
+removed from every final mask and split mask. A frame being received on p
+ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
+on p ends in the next valid word, which holds Error in every lane, and
+every copy queued for p is dropped (``DropSoftReset`` at p). When every
+frame of p has released its cells, ``PORT_STATUS.IN_RESET`` reads 1, and
+the port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
+``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
+and the deficit count restart at 0, and the receiver waits for the next
+Start. The same applies to the CPU port, whose packet in extraction ends
+with ``tlast`` on its next word.
+
+Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes
+the port from final masks. Copies already queued are still sent. Every
+port is disabled after ``rst_n``.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests can meet on one address
+or resource, or says that the order is free.
+
+======================================  =======================================================
+Meeting                                 Outcome
+======================================  =======================================================
+Table command against a lookup of the   A lookup sees the entry either wholly before or wholly
+same entry                              after the command, never a mix. Which one is free for
+                                        a header classified while ``BUSY`` is set; a header
+                                        classified after ``BUSY`` clears sees the new entry.
+Learning against a CPU command on one   Both are complete read-modify-writes of the bucket, so
+FDB entry                               the later sees the earlier. Pending learning requests
+                                        are served before CPU commands, so a CPU add replaces
+                                        a learned entry and a static entry is never learned
+                                        over. A learning request queued while the command is
+                                        busy can land before or after it.
+Aging against learning or a CPU         Served one at a time on the same bucket, in the order
+command                                 learning, aging, CPU. Each sees the last write.
+Commit against a running list           The old list runs until the change time, and the swap
+                                        changes every gate in one cycle. A second commit while
+                                        one is pending ends with PSLVERR.
+Entry write against a pending commit    Ends with PSLVERR.
+Step against a pending commit           A commit written during a step is resolved after the
+                                        step. A change time already resolved stays a PTP time.
+Two member copies of one sequence       Headers are classified one at a time. Which copy is
+number                                  accepted and which is parked is free, and the outcome
+                                        (one copy delivered if any ends good and is admitted)
+                                        is not.
+FRER header check against a commit of   The FRER state is a pipelined read-modify-write with a
+the same stream                         bypass, so each sees every earlier update.
+Multicast copies against admission      All copies of one frame are judged in one step, each
+                                        against its own queue. Cells are charged once per
+                                        frame. Frames ending in the same cycle are enqueued
+                                        one per cycle in an order that is free, and each sees
+                                        the counts left by the one before.
+Timestamp push against a pop            Both happen. A pop of an empty FIFO in the cycle of a
+                                        push may return either.
+Counter update against a counter read   A low-word read returns the value at that moment and
+                                        latches the matching high word.
+Interrupt set against its W1C           The bit stays set.
+Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
+the port                                dropped and counted. After that the port is in no mask.
+======================================  =======================================================
+
+Later releases
+--------------
+
+The features in this section are not in this release. They are specified
+so that the interfaces and the reference model can be prepared.
+
+Cut-through
+~~~~~~~~~~~
+
+Each express-capable ingress context (an uplink or the express MAC of a
+merge-capable port) passes its words through a delay line of ``CT_DELAY``
+cycles, and the delayed stream is offered to every egress port. A copy cuts
+through when its class is in ``CT_MASK``, its egress context is idle at the
+start time (the delimiter word's cycle plus ``CT_DELAY``, less the
+preamble), its class queue is empty, no higher class is eligible and its
+gate fits the class's max SDU from that time. Such a copy goes from
+delimiter in to delimiter out in at most 1.0 us with its gate open and
+egress idle, on every build. Any other copy is stored and forwarded. A
+cut-through copy is not enqueued again. A cut-through copy whose frame ends
+bad, whose ingress port is reset, or that runs past its stream's max SDU
+is truncated and leaves with a stomped FCS. Frames from the CPU and from
+preemptable contexts never cut through. For FRER, a number is committed
+whenever any cut-through copy of it leaves with a good FCS.
+
+Preemption
+~~~~~~~~~~
+
+A merge-capable port with ``PREEMPT_EN`` set sends the classes in
+``EXPRESS_MASK`` as express frames and the others as preemptable frames.
+A preemptable frame is sent as one or more mPackets. Each mPacket is a
+Start, six preamble bytes, a delimiter and its bytes, a check value and a
+Terminate. The gap between mPackets follows the transmit rules above.
+
+==============  ===============  ==================================================
+mPacket         Delimiter        Bytes after the delimiter
+==============  ===============  ==================================================
+Express frame   SMD-E 0xD5       Frame bytes, FCS
+First fragment  SMD-Sf           Frame bytes, check value
+Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
+==============  ===============  ==================================================
+
+The frame number f (0 to 3) counts the preemptable frames started on the
+port, modulo 4. SMD-S0 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0
+to SMD-C3 are 0x61, 0x52, 0x9E and 0x2A. The first continuation of a frame
+has fragment count 1, and each next one adds 1 modulo 4. The fragment count
+byte for 0 to 3 is 0xE6, 0x4C, 0x7F and 0xB3. The check value of an mPacket
+is computed like an FCS over that mPacket's bytes after its delimiter (the
+fragment count byte included) and sent least significant byte first. In the
+final mPacket of a frame it is sent as it is, and in any other mPacket it is
+XORed with ``McrcXor`` (0x0000FFFF), which inverts its first two bytes on
+the wire. A preemptable frame that is not preempted is one mPacket with
+SMD-Sf and its normal FCS.
+
+An express frame may end the current mPacket once the mPacket holds at
+least the ``MIN_FRAG`` size (64, 128, 192 or 256 bytes after the delimiter,
+check value included) and at least 60 bytes of the frame remain. The
+preemptable frame resumes with a continuation after the express traffic.
+SET_AND_HOLD stops the preemptable frame at its next allowed boundary and
+starts no preemptable mPacket until SET_AND_RELEASE. A preemptable frame
+starts or resumes only if all of it that remains fits before its class's
+gate closes. A remainder stranded by express traffic is abandoned, the
+receiver discards it at the next frame's SMD-S, and the frame is sent again
+whole from its cells when its gate next allows. Uplinks carry whole frames
+only.
+
+The receiver reassembles one frame at a time and passes express frames
+between fragments straight through. A reassembly is discarded and counted
+as ``RxFragment`` when a continuation arrives with no reassembly open, with
+a frame number other than the open one, or with a fragment count byte that
+is not the next one. It is also discarded when an mPacket of it ends bad,
+or when an SMD-S arrives while it is open (the new frame then starts). A
+non-final mPacket is recognised by its check value matching the FCS XOR
+``McrcXor``. The reassembled frame, its final check value counted as its
+FCS, is then checked for length as any other frame.
+
+Credit-based shaper
+~~~~~~~~~~~~~~~~~~~
+
+A class with a shaper is eligible only while its credit is 0 or more. The
+credit rises at the class's idle slope while a frame waits, falls at the
+idle slope less the port rate while the class's bytes are on the wire, is
+held while its gate is closed and returns to 0 when the queue empties with
+the credit positive. The idle slope registers will be added to the port
+block.
+
+Meters
+~~~~~~
+
+A stream filter row with its meter used bit has a two-rate, three-color,
+color-blind meter with a committed bucket (CIR, CBS) and an excess bucket
+(EIR, EBS) in bytes. The buckets are filled from the ticks elapsed since
+their last use when a frame of the stream is classified. A frame is green
+if the committed bucket is positive, else yellow if the excess bucket is
+positive, else red. Its length without FCS is taken from the bucket of its
+color at its end, so a bucket can go negative. Red frames are dropped
+(``DropMeter``), and yellow frames are kept out of the shared pool.
+
+FRER reset timer and latent error test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a RECOVER stream with a reset time has passed no copy for that many
+ticks, take-any is set and counter 5 counts one reset. The latent error
+test compares a stream's passed and discarded counts over a test period
+and counts counter 6 when they differ from the expected ratio by more than
+a threshold. Its parameters will be added to the FRER row.
+
+RMON counters
+~~~~~~~~~~~~~
+
+Counters by size band, by unicast, multicast and broadcast, and of the
+merge sublayer will be placed at 0x8000 + 0x200 p. That range is unmapped
+in this release.
+
+RAM access budget
+-----------------
+
+Each RAM is checked against its busiest use at 16 ports, with 64-byte
+frames on every port (0.30 frames per cycle) and 5 million frames per
+second from the CPU (0.06 per cycle), 0.36 headers per cycle in all. The
+ingress rate is at most 25 bytes, or 0.20 cells, per cycle.
+
+=======================  ==========  ==================================================  ==========
+RAM                      Ports       Accesses per cycle at 16 ports                      Capacity
+=======================  ==========  ==================================================  ==========
+Packet memory            2 x 1 port  Wheel of 32 cycles: each port direction gets one    1 per bank
+                                     access per bank, 0.0625 beats per cycle against a
+                                     need of 0.035 (69-byte frames, 64-byte beats)
+Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Writes:      1 + 1
+                                     link 0.20, free 0.36
+Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1
+                                     0.36
+Queue RAM, per port      1R 1W       Writes at most one enqueue per cycle, reads 0.02     1 + 1
+FDB                      1 port      Even cycles: lookup 0.36 of 0.5. Odd cycles:         1
+                                     learning (two accesses each), aging (two per
+                                     bucket), CPU
+VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
+Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
+Stream filter            1 port      Lookup 0.36, CPU in the rest (meters later: a        1
+                                     second read and a write per frame, 1R 1W)
+FRER state               1R 1W       Header update 0.36 read and write, commit 0.36       1 + 1
+                                     read and write
+GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
+                                     walker 0.125 on average, rescan and CPU writes in
+                                     the rest
+Counters                 1 port      Round-robin flush (read and write), software reads   1
+=======================  ==========  ==================================================  ==========
+
+Known issues
+------------
+
+* A near-term swap or a step can close the gate of a frame already on the
+  wire. The frame completes and can put bytes on the wire after the close.
+* The features marked "later" in Release contents are not built.
+
+.. include:: units.rst

@@ -1,0 +1,197 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations meeting on the same state, full queues, errors and
+resets in mid-operation, and the budgets recomputed. Each finding below
+shows a failing case, and the architecture and the interface specification
+were changed to fix it. A test marked "not yet written" does not exist yet
+and covers nothing so far.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-01
+     - High
+     - A 1,522-byte frame picked 12,265 ns before its gate closes reaches
+       the wire about 20 cycles later and ends after the close. Picking
+       only when the port is idle instead cuts 64-byte traffic to 80% of
+       line rate.
+     - The fit test uses the projected first byte, the MAC starts no later
+       than projected, and the next frame is picked while the current one
+       is sent (Guard band).
+     - Frames picked within one frame time of a close on every class, and
+       line rate with gates open: not yet written.
+   * - DR-02
+     - High
+     - With 1,024 entries of 244 ns and class 0 always open, a look-ahead
+       that restarts at every gate event never sees more than 4.6 us
+       ahead, so 1,522-byte class 0 frames never start.
+     - The look-ahead walker runs continuously and restarts only at a swap
+       or a step, and a second pointer rescans for a class that reopens
+       behind it.
+     - That list with class 0 at line rate and class 7 toggling: not yet
+       written.
+   * - DR-03
+     - High
+     - Nine headers arrive at once. A 64-byte frame served last ends before
+       its decision, its cells are freed and reused, and the late enqueue
+       sends another frame's bytes.
+     - The writer holds its reference from the first cell, copies are added
+       at enqueue, and a frame's end waits for its decision.
+     - Minimum frames on all ports with simultaneous headers and the cell
+       conservation assertion on: not yet written.
+   * - DR-04
+     - High
+     - Two paths without skew. Copy A of number 500 is accepted at its
+       header and then ends bad or is refused by admission, while copy B
+       was already discarded, so 500 is lost although one path delivered
+       it.
+     - Acceptance stays tentative until the copy's outcome is final, later
+       copies are parked and decided at their own end, and every
+       whole-frame drop releases the number (FRER).
+     - Zero skew with FCS errors, admission and max SDU failures on one
+       path: not yet written.
+   * - DR-05
+     - High
+     - A 1,500-byte CPU frame in a cut-through class starts on a port, then
+       ``s_tvalid`` pauses for 2 us and the copy underruns.
+     - Frames from the CPU and from preemptable contexts never cut through.
+       Cut-through is not in this release.
+     - CPU injection with long ``s_tvalid`` gaps in a cut-through class:
+       not yet written.
+   * - DR-06
+     - High
+     - A step of -1,000 ns in mid-cycle makes every engine close its gates
+       while it resynchronizes, so a frame on the wire is under a closed
+       gate and a closed stream gate drops both copies of a FRER stream.
+     - Two-phase step: engines compute their positions on the new timeline
+       and switch in the cycle the time changes, and no gate is forced
+       closed.
+     - Backward and forward steps in mid-cycle under traffic with a FRER
+       stream behind a stream gate: not yet written.
+   * - DR-07
+     - High
+     - A commit whose base is 0.5 us ahead, closer than the divider's lead,
+       swaps one whole cycle late.
+     - A base still ahead is used as it stands with entry 0 prefetched, and
+       only a passed base is advanced.
+     - Commit with a base a few cycles ahead, and with a passed base within
+       one entry of the cycle boundary: not yet written.
+   * - DR-08
+     - High
+     - A soft reset of a port in mid-frame leaves a cut-through reader on
+       another port trusting a stale frame table row, which sends 1,000
+       wrong bytes with a good FCS and leaks cells.
+     - Cut-through uses a delay line. A soft reset first ends every frame
+       in flight as an error, passes the abort down the delay line and
+       releases every reference.
+     - Soft reset of each port in mid-frame with stored copies on other
+       ports, conservation and stomp checks: not yet written.
+   * - DR-09
+     - High
+     - ``rst_n`` pulses while ``presetn`` stays high, and the core half of
+       the APB handshake either replays the held write into fresh
+       registers or completes the next access without executing it.
+     - Each reset is carried into the other domain and holds both halves of
+       the bridge, and accesses end with PSLVERR until both are out of
+       reset.
+     - ``tb_apb_bridge``: each reset alone and both together in
+       mid-access, then an access in the first cycle after, against a
+       stand-in core (passes in the simulator and in Verilator). Resets
+       under frame traffic at the top level: not yet written.
+   * - DR-10
+     - High
+     - 128 DMAC+VID streams in 64 four-way buckets overflow about 3.3
+       buckets on average, so some ``stream_add`` fails in 96% of key sets.
+     - Two four-way banks with different hashes and an eight-entry stash.
+     - The full stream count of random keys on many seeds with no failure
+       at 16, 128 and 256 streams: not yet written.
+   * - DR-11
+     - High at 16 ports
+     - At 16 ports of minimum frames the frame table needed 1.2 to 1.8
+       accesses per cycle and the meter RAM 1.2.
+     - The frame table is written once per frame and read once per copy,
+       reference counts are in flops, and meters are read at the header
+       and charged at the end.
+     - The RAM access budget of the interface specification; the line-rate
+       test on the 16-port build: not yet written.
+   * - DR-12
+     - High
+     - At 16 ports the path through the packet memory gave about 1.5 us of
+       cut-through latency, and the latency was to be measured on the
+       default build only.
+     - Cut-through takes a fixed delay line whose latency does not depend
+       on the beat width, and the target is measured on all three builds.
+       Cut-through is not in this release.
+     - The cut-through latency test on the 3-, 8- and 16-port builds: not
+       yet written.
+   * - DR-13
+     - Low
+     - The header rate left out the CPU port, which adds about 5 million
+       headers per second.
+     - The figure was corrected to about 17 million against a capacity of
+       40 million (8 ports).
+     - None needed.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 35 25
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Test or run
+   * - 1
+     - A preemptable frame that is suspended when its gate closes holds the
+       preemptable MAC, so the other preemptable classes starve until it
+       resumes.
+     - A preemptable frame starts or resumes only if all of its remainder
+       fits before its close. A remainder stranded by express traffic is
+       abandoned, discarded by the receiver at the next frame's start, and
+       sent again whole. Preemption is not in this release.
+     - Not yet written.
+   * - 2
+     - A copy whose sequence number was corrupted, and whose frame ends
+       bad, moves the FRER window at its header and makes good copies
+       rogue.
+     - The recovery number, history and take-any flag change only at a
+       commit, never at header time.
+     - Not yet written.
+   * - 3
+     - One pending number per stream is too few when two paths each have a
+       different number in flight.
+     - Each ingress context has two pending records, one per frame slot.
+     - Not yet written.
+   * - 4
+     - A list swap resolved shortly before its change time, or a PTP step,
+       closes a gate on a frame already on the wire.
+     - The frame should end before the change with a stomped FCS, keep its
+       cells and be sent again whole when its gate allows. Not built in
+       this release and listed as a known issue.
+     - Not yet written.
+   * - 5
+     - A frame delivered by cut-through can have its FRER number released
+       later, so a parked copy delivers it a second time.
+     - The number is committed whenever any cut-through copy leaves with a
+       good FCS, and the stream's max SDU truncates and stomps cut-through
+       copies. Cut-through is not in this release.
+     - Not yet written.
+   * - 6
+     - A parked copy ends good before the accepted copy of its number has
+       ended.
+     - The parked copy is passed and committed, and the accepted copy is
+       discarded at its end.
+     - Not yet written.

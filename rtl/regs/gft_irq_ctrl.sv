@@ -1,7 +1,8 @@
 // Interrupt status and enable
 
 module gft_irq_ctrl #(
-    parameter int unsigned NumSources = 32
+    parameter int unsigned NumSources = 32,
+    parameter logic [NumSources-1:0] LevelMask = '0
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -19,8 +20,10 @@ module gft_irq_ctrl #(
   logic [NumSources-1:0] status_next;
   logic [NumSources-1:0] enable_next;
 
-  // Set wins over a clear in the same cycle so that no event is lost
-  assign status_next = (status & ~(clear_we ? clear_bits : '0)) | src;
+  // Set wins over a clear in the same cycle so that no event is lost.
+  // Level bits follow their source and ignore clears.
+  assign status_next = (LevelMask & src) |
+      (~LevelMask & ((status & ~(clear_we ? clear_bits : '0)) | src));
   assign enable_next = enable_we ? ((enable & ~enable_mask) | (enable_wdata & enable_mask)) : enable;
 
   // Update status, enable and the line
@@ -47,6 +50,11 @@ module gft_irq_ctrl #(
   )) == $past(
       src
   )));
+
+  level_follows_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ((status & LevelMask) == ($past(
+      src
+  ) & LevelMask)));
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ module tb_irq_ctrl;
   import gft_pkg::*;
 
   localparam int unsigned NumSources = 45;
+  localparam logic [NumSources-1:0] LevelMask = 45'h1f_0000_00f0;
 
   typedef logic [NumSources-1:0] bits_t;
 
@@ -39,7 +40,8 @@ module tb_irq_ctrl;
   logic  irq;
 
   gft_irq_ctrl #(
-      .NumSources(NumSources)
+      .NumSources(NumSources),
+      .LevelMask (LevelMask)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -60,7 +62,8 @@ module tb_irq_ctrl;
     return value;
   endfunction
 
-  // Model: set by a source, cleared by a one written to it, set winning
+  // Model: set by a source, cleared by a one written to it, set winning;
+  // level bits copy their source
   bits_t status_model;
   bits_t enable_model;
   logic  irq_model;
@@ -68,7 +71,10 @@ module tb_irq_ctrl;
   task automatic step_model();
     bits_t cleared;
     cleared = clear_we ? clear_bits : '0;
-    status_model = (status_model & ~cleared) | src;
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      if (LevelMask[i]) status_model[i] = src[i];
+      else status_model[i] = (status_model[i] && !cleared[i]) || src[i];
+    end
     if (enable_we) enable_model = (enable_model & ~enable_mask) | (enable_wdata & enable_mask);
     irq_model = |(status_model & enable_model);
   endtask
@@ -134,6 +140,16 @@ module tb_irq_ctrl;
       step_model();
       #1;
       check(status[bit_index] && irq, "event lost against a clear");
+      if (!LevelMask[bit_index]) begin
+        @(negedge clk);
+        src = '0;
+        enable_we = 1'b0;
+        clear_we = 1'b0;
+        @(posedge clk);
+        step_model();
+        #1;
+        check(status[bit_index], "sticky bit lost after its event");
+      end
       check(status == status_model, "status after clear against event");
     end
 

@@ -140,8 +140,9 @@ Error code      Cause
 ==============  ===============================================================
 ``RxAbort``     The port was put in soft reset during the frame.
 ``RxCode``      An Error code, a control code other than Terminate, a Start, or
-                a delimiter other than the SFD was received before the
-                Terminate. A Start in lane 0 ends the frame and begins a new
+                a delimiter other than the SFD (other than those of
+                Preemption on a merge-capable port, later) was received
+                before the Terminate. A Start in lane 0 ends the frame and begins a new
                 one, and any other control code ends the frame (it has no
                 Terminate).
 ``RxOversize``  The length is above 2,000 bytes.
@@ -149,10 +150,8 @@ Error code      Cause
 ``RxFcs``       The FCS is wrong.
 ==============  ===============================================================
 
-The FCS is the complement of the CRC-32 of the frame's bytes before the
-FCS, sent least significant byte first (zlib's ``crc32``). A stomped FCS is
-the correct FCS with every bit inverted, and a receiver sees it as
-``RxFcs``. A bad frame is dropped at its end, counted in the counter of its
+The FCS and the stomped FCS are defined in Shared rules of the chapter
+Unit interfaces, and a receiver sees a stomped FCS as ``RxFcs``. A bad frame is dropped at its end, counted in the counter of its
 error code and as ``DropRxError``.
 
 The receive stamp of a frame is the PTP time of the cycle in which its
@@ -242,7 +241,8 @@ When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
 ticks, in order and wrapping after the last. In each valid dynamic entry it
 clears a set age bit or removes the entry when the bit is already clear, so
 an entry not refreshed is removed between one and two sweeps after its last
-refresh. Static entries are never aged or learned over.
+refresh. Static entries are never aged or learned over. An entry added by
+software has its age bit set.
 
 VLAN table
 ~~~~~~~~~~
@@ -427,9 +427,10 @@ class charge at the decision, is granted when all of the following hold:
 
 Yellow frames are thereby kept out of the shared pool. No frame is yellow
 in this release, because yellow comes only from a meter. A frame refused at
-its first cell is dropped whole as ``DropPortCells``, and one refused at its
-decision as ``DropClassCells`` (also when no cell was free). A frame refused
-at a later cell is truncated, marked bad and dropped at its end as
+its first cell is dropped whole, as ``DropPortCells`` when the port limit
+refused it and as ``DropClassCells`` when no cell was free. A frame refused
+at its decision is dropped whole as ``DropClassCells``. A frame refused at a
+later cell is truncated, marked bad and dropped at its end as
 ``DropTruncated``. Cells return to the free list when the last admitted
 copy has left and the writer has finished.
 
@@ -472,8 +473,8 @@ Egress scheduling
 
 Each port has one queue per class, served in FIFO order. A class is
 eligible when its queue holds a frame, its gate is open and its head frame
-fits before the gate closes. The highest eligible class is sent first
-(class C-1 is the highest). A class whose head does not fit does not block
+fits before the gate closes. The eligible class with the highest number is
+sent first. A class whose head does not fit does not block
 a lower class that fits. The CPU port has no gates.
 
 Guard band
@@ -501,13 +502,13 @@ The time base keeps PTP seconds (48 bits) and nanoseconds (30 bits) with a
 increment of ``TB_INCR_NS`` and ``TB_INCR_FRAC``, carrying into the seconds
 at 10^9 ns. ``pps`` pulses in the first cycle of each new second. A slew
 moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
-top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A new slew
-replaces what is left of the last one. A step or a load is applied in two
-phases: it stays pending (``STEP_BUSY``) while every gate engine computes
-its position on the new timeline, and in the cycle when all are ready the
-time and every engine change together. A slew or a rate change needs no
-such preparation. The tick used by aging, residence and FRER timers counts
-clock cycles and does not follow steps.
+top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
+new slew replaces what is left of the last one. A step or a load is applied
+in two phases: it stays pending (``STEP_BUSY``) while every gate engine
+computes its position on the new timeline, and in the cycle when all are
+ready the time and every engine change together. A slew or a rate change
+needs no such preparation. The tick used by aging, residence and FRER timers
+counts clock cycles and does not follow steps.
 
 Timestamps
 ~~~~~~~~~~
@@ -552,12 +553,12 @@ engine and resolves the change time S0. A base time that is still ahead
 when the commit is resolved is used as it stands. A base time that has
 passed is advanced by the smallest whole number of cycles that puts it at
 or after the time of resolution plus 2,000 ns. The commit is resolved
-between the start and the end of the ``GCL_COMMIT`` access, so a test can
-expect the following:
+no earlier than the start of the ``GCL_COMMIT`` access and no later than
+1 us after its end, so a test can expect the following:
 
-* a base at or after the end of the access is used as it stands,
+* a base at or after the end of the access plus 1 us is used as it stands,
 * a base before the start of the access is advanced, the swap lands within
-  one cycle time after the end of the access plus 2,000 ns, and S0 differs
+  one cycle time after the end of the access plus 3,000 ns, and S0 differs
   from the base by a multiple of T.
 
 The old list runs until S0 and is cut there. When S0 falls inside an old
@@ -635,7 +636,8 @@ in each of the following cases:
 
 An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
-cycles.
+cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
+cycles while its engine serves its own reads.
 
 Address map
 ~~~~~~~~~~~
@@ -938,9 +940,9 @@ k      Name                 Counts
 0      RX_FRAMES            Frames received good
 1      RX_OCTETS            Octets of good frames, from destination address to
                             FCS
-2      TX_FRAMES            Frames sent
-3      TX_OCTETS            Octets of frames sent, from destination address to
-                            FCS
+2      TX_FRAMES            Frames sent complete with a good FCS
+3      TX_OCTETS            Octets of the frames in TX_FRAMES, from destination
+                            address to FCS
 9      RX_FCS               Frames ended with ``RxFcs``
 10     RX_RUNT              Frames ended with ``RxRunt``
 11     RX_OVERSIZE          Frames ended with ``RxOversize``

@@ -142,17 +142,18 @@ Error code      Cause
 ``RxCode``      An Error code, a control code other than Terminate, a Start, or
                 a delimiter other than the SFD (other than those of
                 Preemption on a merge-capable port, later) was received
-                before the Terminate. A Start in lane 0 ends the frame and begins a new
-                one, and any other control code ends the frame (it has no
-                Terminate).
+                before the Terminate. A Start in lane 0 ends the frame
+                and begins a new one, and any other control code ends the
+                frame (it has no Terminate).
 ``RxOversize``  The length is above 2,000 bytes.
 ``RxRunt``      The length is below 64 bytes.
 ``RxFcs``       The FCS is wrong.
 ==============  ===============================================================
 
 The FCS and the stomped FCS are defined in Shared rules of the chapter
-Unit interfaces, and a receiver sees a stomped FCS as ``RxFcs``. A bad frame is dropped at its end, counted in the counter of its
-error code and as ``DropRxError``.
+Unit interfaces, and a receiver sees a stomped FCS as ``RxFcs``. A bad
+frame is dropped at its end, counted in the counter of its error code and
+as ``DropRxError``.
 
 The receive stamp of a frame is the PTP time of the cycle in which its
 delimiter word was received, less the port's ``RX_LATENCY_NS``.
@@ -308,8 +309,9 @@ A frame of a stream whose stream filter row is valid is checked twice. At
 classification, when the row's gate used bit is set and its stream gate is
 closed, the frame is dropped (``DropStreamGate``). At its end, when the max
 SDU is not 0 and the frame's received length without FCS is larger, it is
-dropped (``DropMaxSdu``). A frame dropped by the stream filter takes no part
-in FRER and draws no sequence number. The stream gates are the 16 gate bits
+dropped (``DropMaxSdu``). A frame dropped by its stream gate takes no part
+in FRER and draws no sequence number, and a FRER copy over its max SDU
+releases its number (see FRER). The stream gates are the 16 gate bits
 of gate engine N.
 
 FRER
@@ -431,8 +433,8 @@ its first cell is dropped whole, as ``DropPortCells`` when the port limit
 refused it and as ``DropClassCells`` when no cell was free. A frame refused
 at its decision is dropped whole as ``DropClassCells``. A frame refused at a
 later cell is truncated, marked bad and dropped at its end as
-``DropTruncated``. Cells return to the free list when the last admitted
-copy has left and the writer has finished.
+``DropTruncated``. Cells return to the free list when every admitted copy
+has left or been dropped and the writer has finished.
 
 At its end a good frame is enqueued to every port of its final mask in one
 step. Each copy is admitted when its class queue holds fewer frames than
@@ -474,8 +476,8 @@ Egress scheduling
 Each port has one queue per class, served in FIFO order. A class is
 eligible when its queue holds a frame, its gate is open and its head frame
 fits before the gate closes. The eligible class with the highest number is
-sent first. A class whose head does not fit does not block
-a lower class that fits. The CPU port has no gates.
+sent first. A class whose head does not fit does not block a lower class
+that fits. The CPU port has no gates.
 
 Guard band
 ~~~~~~~~~~
@@ -490,9 +492,8 @@ next frame is picked while the current one is still being sent, so back to
 back frames run at line rate. For verification this gives two checks:
 
 * no byte of a frame is on the wire after its gate has closed,
-* a frame whose gate stays open from 400 ns ahead of the moment it could
-  start until after that start plus its wire time plus 25 ns is never held
-  back by its gate.
+* on an idle port, the head frame of the highest class that has one starts
+  within 400 ns when it would fit with its first byte 400 ns from now.
 
 Time base
 ---------
@@ -557,9 +558,9 @@ no earlier than the start of the ``GCL_COMMIT`` access and no later than
 1 us after its end, so a test can expect the following:
 
 * a base at or after the end of the access plus 1 us is used as it stands,
-* a base before the start of the access is advanced, the swap lands within
-  one cycle time after the end of the access plus 3,000 ns, and S0 differs
-  from the base by a multiple of T.
+* a base before the start of the access is advanced, S0 lies at or after
+  the start of the access plus 2,000 ns and before the end of the access
+  plus 3,000 ns plus T, and S0 differs from the base by a multiple of T.
 
 The old list runs until S0 and is cut there. When S0 falls inside an old
 cycle that started less than the commit's extension before S0, that old
@@ -581,14 +582,13 @@ handled like a forward one, and no gate is forced closed. A pending change
 time S0 is a PTP time and stays one across a step, so a forward step past
 it swaps the lists in the step's cycle.
 
-The guard band looks past a pending change time into the new list, so a
-swap resolved at least one longest frame time (16.2 us) ahead never closes
-a gate on a frame already picked. A frame on the wire when a nearer swap or
-a step closes its gate should be ended
-before the change with a stomped FCS, keep its cells and be sent again
-whole when its gate next allows. This is not built in this release: the
-frame completes across the change, and bytes can then leave after the
-gate's new close (see Known issues).
+The guard band looks past a pending change time into the new list, so a swap
+resolved at least one longest frame time (16.2 us) ahead never closes a gate
+on a frame already picked. A frame on the wire when a nearer swap or a step
+closes its gate should be ended before the change with a stomped FCS, keep
+its cells and be sent again whole when its gate next allows. This is not
+built in this release: the frame completes across the change, and bytes can
+then leave after the gate's new close (see Known issues).
 
 Registers
 ---------

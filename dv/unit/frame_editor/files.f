@@ -1,0 +1,4 @@
+rtl/common/gft_pkg.sv
+rtl/mem/gft_fifo.sv
+rtl/tx/gft_frame_editor.sv
+dv/unit/frame_editor/tb_frame_editor.sv

@@ -171,7 +171,7 @@ it is low only while the port is in reset. The PCS takes every valid word.
 The gap after a frame, counted in bytes from the Terminate up to the next
 Start, averages exactly 12 bytes, and every Start is in lane 0. A deficit
 count d between 0 and 3 is kept for this. It is 0 when the port leaves
-reset. For a frame of L bytes (FCS included) let r = L mod 4.
+reset. For a frame of B bytes (FCS included) let r = B mod 4.
 
 * If r is 0 the gap is 12 bytes.
 * If d + r is 3 or less, the gap is 12 - r bytes and d becomes d + r.
@@ -180,7 +180,7 @@ reset. For a frame of L bytes (FCS included) let r = L mod 4.
 A frame may start after a longer gap when nothing is ready to send. The
 transmit stamp of a frame is the PTP time of the cycle in which its
 delimiter word is sent, plus the port's ``TX_LATENCY_NS``. At 1 Gb/s a
-frame of L bytes holds the wire for (8 + L) x 8 ns, which this document
+frame of B bytes holds the wire for (8 + B) x 8 ns, which this document
 calls its wire time.
 
 Forwarding
@@ -1072,13 +1072,14 @@ APB across resets
 ~~~~~~~~~~~~~~~~~
 
 Each reset is carried into the other clock domain and holds both halves of
-the bridge. An access in progress when ``rst_n`` is asserted ends with
-PSLVERR and has no effect. An access in progress when ``presetn`` is
-asserted is abandoned: whether its write took effect, or its read popped a
-FIFO or latched a counter, is free. After either reset is released,
-accesses end with PSLVERR until both halves are out of reset, which takes
-at most four cycles of each clock, and the first access after that
-completes normally. A table command issued before the tables are clear ends
+the bridge. An access in progress when either reset is asserted ends with
+PSLVERR and zero read data, and it is carried out at most once. After
+``rst_n`` its effect is gone with the reset. After ``presetn`` alone,
+whether its write took effect, or its read popped a FIFO or latched a
+counter, is free. Accesses during a reset end at once with PSLVERR. After
+either reset is released, accesses end with PSLVERR until both halves are
+out of reset, which takes at most eight cycles of each clock, and the
+first access after that completes normally. A table command issued before the tables are clear ends
 with PSLVERR because ``BUSY`` is set.
 
 Port soft reset

@@ -107,8 +107,9 @@ First review
        reset.
      - ``tb_apb_bridge``: each reset alone and both together in
        mid-access, then an access in the first cycle after, against a
-       stand-in core (passes in the simulator and in Verilator). Resets
-       under frame traffic at the top level: not yet written.
+       stand-in core (``make unit U=apb_bridge`` and ``make unit-vl
+       U=apb_bridge`` pass). Resets under frame traffic at the top level:
+       not yet written.
    * - DR-10
      - High
      - 128 DMAC+VID streams in 64 four-way buckets overflow about 3.3

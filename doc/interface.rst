@@ -263,7 +263,8 @@ table with its destination address and VID. A miss is tried against the
 masked rules, and the lowest matching rule wins. A match gives the stream
 number, and the stream's class replaces the frame's class when its class
 valid bit is set. The hash table has two banks of ``num_streams / 2``
-buckets of four ways and a stash of eight entries. An add goes to the
+buckets of four ways, indexed by the two hashes of Shared rules, and a
+stash of eight entries. An add goes to the
 emptier of its two buckets (bank 0 on a tie), then to the stash, and is
 refused only when all three are full.
 

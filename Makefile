@@ -13,7 +13,7 @@ include tools/flow.mk
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint test elab unit unit-vl model clean
+.PHONY: all lint test elab unit unit-vl top top-vl model clean
 
 all: lint test elab
 
@@ -30,6 +30,20 @@ unit-vl:
 	verilator --binary --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -DGFT_BUILD=$(CFG) \
 	  -Mdir $(BUILD_DIR)/vl/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o tb >/dev/null
 	$(BUILD_DIR)/vl/$(U)/tb +verilator+seed+$(SEED)
+
+# One top-level test in the simulator
+top:
+	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
+	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
+	@$(call SIM_RUN,dv/top/files.f,tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST))
+
+# One top-level test in Verilator
+top-vl:
+	@test -n "$(TEST)" || { echo "usage: make top-vl TEST=<test>"; exit 2; }
+	@mkdir -p $(BUILD_DIR)/vl/top.$(CFG)
+	verilator --binary --assert --timing -j 4 -Wno-fatal -Wno-lint -Wno-style -DGFT_BUILD=$(CFG) \
+	  -Mdir $(BUILD_DIR)/vl/top.$(CFG) -f dv/top/files.f --top-module tb_top -o tb >/dev/null
+	$(BUILD_DIR)/vl/top.$(CFG)/tb +verilator+seed+$(SEED) +test=$(TEST)
 
 test:
 	@bash scripts/run_tests.sh $(UNITS)

@@ -21,6 +21,14 @@ for unit in "$@"; do
   done
 done
 
+# Top-level tests, one line each: test name and build
+if [[ -f dv/top/tests.txt ]]; then
+  while read -r name build _; do
+    [[ -z $name || $name == \#* ]] && continue
+    cases+=("top/$name:${build:-GftCfgDefault}")
+  done <dv/top/tests.txt
+fi
+
 if [[ ${#cases[@]} -eq 0 ]]; then
   echo "test: no unit tests found"
   exit 1
@@ -29,10 +37,17 @@ fi
 # Run one case and classify it from its exit code and closing line
 run_case() {
   local id=$1 unit=${1%%:*} build=${1##*:}
-  local log=$log_dir/${unit}.${build}.log
-  make -s unit U="$unit" CFG="$build" SEED="${SEED:-1}" >"$log" 2>&1
-  local rc=$?
-  local tally
+  local log rc tally
+  if [[ $unit == top/* ]]; then
+    log=$log_dir/top.${unit#top/}.${build}.log
+    make -s top TEST="${unit#top/}" CFG="$build" SEED="${SEED:-1}" >"$log" 2>&1
+    rc=$?
+    unit=top
+  else
+    log=$log_dir/${unit}.${build}.log
+    make -s unit U="$unit" CFG="$build" SEED="${SEED:-1}" >"$log" 2>&1
+    rc=$?
+  fi
   tally=$(grep -E "^tb_${unit}: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
   if [[ $rc -eq 0 && -n $tally && $tally =~ ", 0 failed"$ ]]; then
     echo "PASS $id ($tally)"

@@ -1,0 +1,647 @@
+// Cell manager: free list, cell chains, frame table and reference counts
+
+module gft_cell_mgr
+  import gft_pkg::*;
+#(
+    parameter  gft_cfg_t    CFG         = GftCfgBuild,
+    parameter  type         alloc_req_t = gft_alloc_req_t,
+    parameter  type         alloc_rsp_t = gft_alloc_rsp_t,
+    parameter  type         ft_write_t  = gft_ft_write_t,
+    parameter  type         frame_row_t = gft_frame_row_t,
+    parameter  type         ref_add_t   = gft_ref_add_t,
+    parameter  type         port_cfg_t  = gft_port_cfg_t,
+    localparam int unsigned NumCtx      = gft_num_ctx(CFG),
+    localparam int unsigned NumEgr      = CFG.num_ports + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input port_cfg_t [CFG.num_ports-1:0] port_cfg,
+
+    // Allocation
+    input  logic       [NumCtx-1:0] alloc_valid,
+    input  alloc_req_t [NumCtx-1:0] alloc_req,
+    output logic       [NumCtx-1:0] alloc_ready,
+    output alloc_rsp_t              alloc_rsp,
+
+    // Frame table writes from the writers
+    input  logic      [NumCtx-1:0] ft_valid,
+    input  ft_write_t [NumCtx-1:0] ft_wr,
+    output logic      [NumCtx-1:0] ft_ready,
+
+    // Frame table reads for the readers
+    input  logic       [NumEgr-1:0]            ft_rd_valid,
+    input  logic       [NumEgr-1:0][CellW-1:0] ft_rd_frame,
+    output logic       [NumEgr-1:0]            ft_rd_ready,
+    output logic       [NumEgr-1:0]            ft_rd_rsp_valid,
+    output frame_row_t                         ft_rd_row,
+
+    // Next-pointer reads for the readers
+    input  logic [NumEgr-1:0]            nx_rd_valid,
+    input  logic [NumEgr-1:0][CellW-1:0] nx_rd_cell,
+    output logic [NumEgr-1:0]            nx_rd_ready,
+    output logic [NumEgr-1:0]            nx_rd_rsp_valid,
+    output logic [ CellW-1:0]            nx_rd_next,
+
+    // References
+    input  logic                             ref_add_valid,
+    input  ref_add_t                         ref_add,
+    input  logic     [NumCtx-1:0]            ref_dec_ing_valid,
+    input  logic     [NumCtx-1:0][CellW-1:0] ref_dec_ing_frame,
+    output logic     [NumCtx-1:0]            ref_dec_ing_ready,
+    input  logic     [NumEgr-1:0]            ref_dec_egr_valid,
+    input  logic     [NumEgr-1:0][CellW-1:0] ref_dec_egr_frame,
+    output logic     [NumEgr-1:0]            ref_dec_egr_ready,
+    input  logic                             ref_dec_que_valid,
+    input  logic     [ CellW-1:0]            ref_dec_que_frame,
+    output logic                             ref_dec_que_ready,
+
+    output logic [CellW:0] free_cells
+);
+
+  localparam int unsigned NumPorts = CFG.num_ports;
+  localparam int unsigned Cells = gft_num_cells(CFG);
+  localparam int unsigned CountW = CellW + 1;
+  localparam int unsigned FrameCellsW = LenW - 6;
+  localparam int unsigned RefW = $clog2(NumEgr + 2);
+  localparam int unsigned PrefetchDepth = 8;
+  localparam int unsigned FreeDepth = 4;
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+  localparam int unsigned EgrIdxW = $clog2(NumEgr);
+  localparam int unsigned DecBW = $clog2(NumEgr + 1);
+  localparam int unsigned RowBits = $bits(frame_row_t);
+
+  typedef struct packed {
+    logic [CellW-1:0]       tail;
+    logic [FrameCellsW-1:0] cells;
+    logic [PortW-1:0]       port;
+  } tail_entry_t;
+
+  // ---------------------------------------------------------------------
+  // Free list state
+
+  logic [CountW-1:0] fresh_next;
+  logic [CellW-1:0] free_head;
+  logic [CellW-1:0] free_tail;
+  logic [CountW-1:0] ram_len;
+  logic head_pending;
+
+  logic pf_push;
+  logic pf_in_ready;
+  logic [CellW-1:0] pf_in;
+  logic pf_valid;
+  logic pf_pop;
+  logic [CellW-1:0] pf_cell;
+  logic [$clog2(PrefetchDepth+1)-1:0] pf_count;
+
+  gft_fifo #(
+      .T    (logic [CellW-1:0]),
+      .Depth(PrefetchDepth)
+  ) u_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (pf_push),
+      .in_ready (pf_in_ready),
+      .in_data  (pf_in),
+      .out_valid(pf_valid),
+      .out_ready(pf_pop),
+      .out_data (pf_cell),
+      .count    (pf_count)
+  );
+
+  logic [NumEgr-1:0][CountW-1:0] held;
+
+  // ---------------------------------------------------------------------
+  // Allocation
+
+  logic none_left;
+  logic [NumCtx-1:0] limit_hit;
+  logic [NumCtx-1:0] alloc_can;
+  logic [NumCtx-1:0] alloc_grant;
+  logic [CtxIdxW-1:0] alloc_idx;
+  logic alloc_any;
+  alloc_req_t alloc_win;
+  logic alloc_ok;
+  logic link_we;
+
+  assign none_left = !pf_valid && (32'(fresh_next) == Cells) && (ram_len == '0) && !head_pending;
+
+  // Check the ingress port's cell limit
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      limit_hit[c] = 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if ((32'(alloc_req[c].port) == p) && (port_cfg[p].cell_limit != '0)
+            && (held[p] >= port_cfg[p].cell_limit)) begin
+          limit_hit[c] = 1'b1;
+        end
+      end
+      alloc_can[c] = alloc_valid[c] && (limit_hit[c] || pf_valid || none_left);
+    end
+  end
+
+  gft_buf_arb #(
+      .Width(NumCtx)
+  ) u_alloc_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (alloc_can),
+      .advance  (1'b1),
+      .grant    (alloc_grant),
+      .grant_idx(alloc_idx),
+      .any      (alloc_any)
+  );
+
+  assign alloc_ready = alloc_grant;
+  assign alloc_win = alloc_req[alloc_idx];
+  assign alloc_ok = alloc_any && pf_valid && !limit_hit[alloc_idx];
+  assign alloc_rsp.ok = alloc_ok;
+  assign alloc_rsp.cell_id = pf_valid ? pf_cell : '0;
+  assign pf_pop = alloc_ok;
+
+  // Link the new cell behind the previous one of its frame
+  assign link_we = alloc_ok && !alloc_win.first;
+
+  // ---------------------------------------------------------------------
+  // Next-pointer RAM: one write (link or free) and one read (refill or
+  // reader) per cycle
+
+  logic nx_we;
+  logic [CellW-1:0] nx_waddr;
+  logic [CellW-1:0] nx_wdata;
+  logic nx_re;
+  logic [CellW-1:0] nx_raddr;
+  logic [CellW-1:0] nx_rdata;
+
+  gft_ram_2p #(
+      .Depth(Cells),
+      .Width(CellW)
+  ) u_next (
+      .clk  (clk),
+      .we   (nx_we),
+      .waddr(nx_waddr),
+      .wdata(nx_wdata),
+      .re   (nx_re),
+      .raddr(nx_raddr),
+      .rdata(nx_rdata)
+  );
+
+  // ---------------------------------------------------------------------
+  // Free pipeline: zero counts queue up, the tail store gives the chain's
+  // tail, length and port, then one write returns the chain
+
+  logic [1:0] fq_push;
+  logic [1:0] fq_ready;
+  logic [1:0][CellW-1:0] fq_in;
+  logic [1:0] fq_valid;
+  logic [1:0] fq_pop;
+  logic [1:0][CellW-1:0] fq_frame;
+  logic fq_turn;
+
+  for (genvar q = 0; q < 2; q++) begin : g_free_queue
+    gft_fifo #(
+        .T    (logic [CellW-1:0]),
+        .Depth(FreeDepth)
+    ) u_free_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (1'b0),
+        .in_valid (fq_push[q]),
+        .in_ready (fq_ready[q]),
+        .in_data  (fq_in[q]),
+        .out_valid(fq_valid[q]),
+        .out_ready(fq_pop[q]),
+        .out_data (fq_frame[q]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // The fill level of a free queue is not needed
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  logic f1_valid;
+  logic [CellW-1:0] f1_frame;
+  logic f2_valid;
+  logic [CellW-1:0] f2_frame;
+  tail_entry_t f2_entry;
+  logic free_fire;
+  logic f2_free;
+  logic f1_move;
+  logic f1_free;
+  logic fq_take;
+  logic fq_sel;
+
+  logic ts_we;
+  logic [CellW-1:0] ts_waddr;
+  tail_entry_t ts_wdata;
+  tail_entry_t ts_rdata;
+
+  assign free_fire = f2_valid && !link_we;
+  assign f2_free   = !f2_valid || free_fire;
+  assign f1_move   = f1_valid && f2_free;
+  assign f1_free   = !f1_valid || f1_move;
+
+  // Alternate between the two free queues
+  always_comb begin
+    fq_sel = fq_turn;
+    if (!fq_valid[fq_turn]) fq_sel = !fq_turn;
+  end
+
+  assign fq_take   = f1_free && (fq_valid != '0);
+  assign fq_pop[0] = fq_take && !fq_sel;
+  assign fq_pop[1] = fq_take && fq_sel;
+
+  gft_ram_2p #(
+      .Depth(Cells),
+      .Width($bits(tail_entry_t))
+  ) u_tail_store (
+      .clk  (clk),
+      .we   (ts_we),
+      .waddr(ts_waddr),
+      .wdata(ts_wdata),
+      .re   (fq_take),
+      .raddr(fq_frame[fq_sel]),
+      .rdata(ts_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fq_turn  <= 1'b0;
+      f1_valid <= 1'b0;
+      f1_frame <= '0;
+      f2_valid <= 1'b0;
+      f2_frame <= '0;
+      f2_entry <= '0;
+    end else begin
+      if (fq_take) begin
+        fq_turn <= !fq_sel;
+      end
+      if (f1_free) begin
+        f1_valid <= fq_take;
+        f1_frame <= fq_frame[fq_sel];
+      end
+      if (f1_move) begin
+        f2_valid <= 1'b1;
+        f2_frame <= f1_frame;
+        f2_entry <= ts_rdata;
+      end else if (free_fire) begin
+        f2_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Refill of the prefetch: never-used cells first, then the RAM list
+
+  logic refill_fresh;
+  logic refill_read;
+  logic refill_last;
+  logic list_empty_append;
+
+  assign refill_fresh = pf_in_ready && (32'(fresh_next) < Cells);
+  assign refill_read = pf_in_ready && !refill_fresh && !head_pending && (ram_len >= CountW'(2));
+  assign refill_last = pf_in_ready && !refill_fresh && !head_pending && (ram_len == CountW'(1))
+      && !free_fire;
+  assign pf_push = refill_fresh || refill_read || refill_last;
+  assign pf_in = refill_fresh ? CellW'(fresh_next) : free_head;
+  assign list_empty_append = free_fire && (ram_len == '0);
+
+  // Reader next-pointer requests take the read port when the refill does not
+  logic [NumEgr-1:0] nx_grant;
+  logic [EgrIdxW-1:0] nx_idx;
+  logic nx_any;
+  logic nx_fire;
+
+  gft_buf_arb #(
+      .Width(NumEgr)
+  ) u_nx_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (nx_rd_valid),
+      .advance  (!refill_read),
+      .grant    (nx_grant),
+      .grant_idx(nx_idx),
+      .any      (nx_any)
+  );
+
+  assign nx_fire = nx_any && !refill_read;
+  assign nx_rd_ready = refill_read ? '0 : nx_grant;
+  assign nx_re = refill_read || nx_fire;
+  assign nx_raddr = refill_read ? free_head : nx_rd_cell[nx_idx];
+
+  // One write: a link has priority over a free
+  always_comb begin
+    nx_we = 1'b0;
+    nx_waddr = '0;
+    nx_wdata = '0;
+    if (link_we) begin
+      nx_we = 1'b1;
+      nx_waddr = alloc_win.prev;
+      nx_wdata = pf_cell;
+    end else if (free_fire && !list_empty_append) begin
+      nx_we = 1'b1;
+      nx_waddr = free_tail;
+      nx_wdata = f2_frame;
+    end
+  end
+
+  // Free list registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_next   <= '0;
+      free_head    <= '0;
+      free_tail    <= '0;
+      ram_len      <= '0;
+      head_pending <= 1'b0;
+    end else begin
+      if (refill_fresh) begin
+        fresh_next <= fresh_next + 1'b1;
+      end
+
+      // Take the new head straight from the RAM output
+      if (head_pending) begin
+        free_head <= nx_rdata;
+      end
+      head_pending <= refill_read;
+
+      if (list_empty_append) begin
+        free_head <= f2_frame;
+        free_tail <= f2_entry.tail;
+        ram_len   <= CountW'(f2_entry.cells);
+      end else begin
+        if (free_fire) begin
+          free_tail <= f2_entry.tail;
+        end
+        ram_len <= ram_len - CountW'(refill_read || refill_last)
+            + (free_fire ? CountW'(f2_entry.cells) : '0);
+      end
+    end
+  end
+
+  // Cells held per ingress port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumEgr; p++) begin
+        held[p] <= held[p] + CountW'(alloc_ok && (32'(alloc_win.port) == p))
+            - ((free_fire && (32'(f2_entry.port) == p)) ? CountW'(f2_entry.cells) : '0);
+      end
+    end
+  end
+
+  assign free_cells = CountW'(pf_count) + ram_len + (CountW'(Cells) - fresh_next);
+
+  // ---------------------------------------------------------------------
+  // Frame table and tail store writes
+
+  logic [NumCtx-1:0] ft_grant;
+  logic [CtxIdxW-1:0] ft_idx;
+  logic ft_any;
+  ft_write_t ft_win;
+
+  gft_buf_arb #(
+      .Width(NumCtx)
+  ) u_ft_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (ft_valid),
+      .advance  (1'b1),
+      .grant    (ft_grant),
+      .grant_idx(ft_idx),
+      .any      (ft_any)
+  );
+
+  assign ft_ready = ft_grant;
+  assign ft_win = ft_wr[ft_idx];
+  assign ts_we = ft_any;
+  assign ts_waddr = ft_win.frame;
+  assign ts_wdata.tail = ft_win.row.tail;
+  assign ts_wdata.cells = FrameCellsW'((32'(ft_win.row.len) + CellBytes - 1) / CellBytes);
+  assign ts_wdata.port = ft_win.row.src_port;
+
+  // Frame table reads for the readers
+  logic [NumEgr-1:0] ftr_grant;
+  logic [EgrIdxW-1:0] ftr_idx;
+  logic ftr_any;
+  logic [RowBits-1:0] ft_rdata;
+  logic ftr_q;
+  logic [EgrIdxW-1:0] ftr_egr_q;
+  logic ftr_rsp_q;
+  logic [EgrIdxW-1:0] ftr_rsp_egr_q;
+
+  gft_buf_arb #(
+      .Width(NumEgr)
+  ) u_ft_rd_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (ft_rd_valid),
+      .advance  (1'b1),
+      .grant    (ftr_grant),
+      .grant_idx(ftr_idx),
+      .any      (ftr_any)
+  );
+
+  assign ft_rd_ready = ftr_grant;
+
+  gft_ram_2p #(
+      .Depth(Cells),
+      .Width(RowBits)
+  ) u_frame_table (
+      .clk  (clk),
+      .we   (ft_any),
+      .waddr(ft_win.frame),
+      .wdata(ft_win.row),
+      .re   (ftr_any),
+      .raddr(ft_rd_frame[ftr_idx]),
+      .rdata(ft_rdata)
+  );
+
+  // Register the read data and name its receiver
+  logic nx_q;
+  logic [EgrIdxW-1:0] nx_egr_q;
+  logic nx_rsp_q;
+  logic [EgrIdxW-1:0] nx_rsp_egr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ftr_q         <= 1'b0;
+      ftr_egr_q     <= '0;
+      ftr_rsp_q     <= 1'b0;
+      ftr_rsp_egr_q <= '0;
+      nx_q          <= 1'b0;
+      nx_egr_q      <= '0;
+      nx_rsp_q      <= 1'b0;
+      nx_rsp_egr_q  <= '0;
+    end else begin
+      ftr_q         <= ftr_any;
+      ftr_egr_q     <= ftr_idx;
+      ftr_rsp_q     <= ftr_q;
+      ftr_rsp_egr_q <= ftr_egr_q;
+      nx_q          <= nx_fire;
+      nx_egr_q      <= nx_idx;
+      nx_rsp_q      <= nx_q;
+      nx_rsp_egr_q  <= nx_egr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ftr_q) begin
+      ft_rd_row <= ft_rdata;
+    end
+    if (nx_q) begin
+      nx_rd_next <= nx_rdata;
+    end
+  end
+
+  always_comb begin
+    ft_rd_rsp_valid = '0;
+    nx_rd_rsp_valid = '0;
+    if (ftr_rsp_q) ft_rd_rsp_valid[ftr_rsp_egr_q] = 1'b1;
+    if (nx_rsp_q) nx_rd_rsp_valid[nx_rsp_egr_q] = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference counts
+
+  logic [RefW-1:0] ref_cnt[Cells];
+
+  logic [NumCtx-1:0] deca_grant;
+  logic [CtxIdxW-1:0] deca_idx;
+  logic deca_any;
+  logic deca_fire;
+  logic [CellW-1:0] deca_frame;
+
+  gft_buf_arb #(
+      .Width(NumCtx)
+  ) u_dec_ing_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (ref_dec_ing_valid),
+      .advance  (fq_ready[0]),
+      .grant    (deca_grant),
+      .grant_idx(deca_idx),
+      .any      (deca_any)
+  );
+
+  assign deca_fire = deca_any && fq_ready[0];
+  assign deca_frame = ref_dec_ing_frame[deca_idx];
+  assign ref_dec_ing_ready = fq_ready[0] ? deca_grant : '0;
+
+  logic [NumEgr:0] decb_req;
+  logic [NumEgr:0] decb_grant;
+  logic [DecBW-1:0] decb_idx;
+  logic decb_any;
+  logic decb_fire;
+  logic [CellW-1:0] decb_frame;
+
+  assign decb_req = {ref_dec_que_valid, ref_dec_egr_valid};
+
+  gft_buf_arb #(
+      .Width(NumEgr + 1)
+  ) u_dec_egr_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (decb_req),
+      .advance  (fq_ready[1]),
+      .grant    (decb_grant),
+      .grant_idx(decb_idx),
+      .any      (decb_any)
+  );
+
+  assign decb_fire = decb_any && fq_ready[1];
+  assign decb_frame = (32'(decb_idx) == NumEgr) ? ref_dec_que_frame
+      : ref_dec_egr_frame[EgrIdxW'(decb_idx)];
+  assign ref_dec_egr_ready = fq_ready[1] ? decb_grant[NumEgr-1:0] : '0;
+  assign ref_dec_que_ready = fq_ready[1] && decb_grant[NumEgr];
+
+  // Merge the add and both decrements, which may name the same frame
+  logic set_fire;
+  logic [CellW-1:0] set_frame;
+  logic [RefW-1:0] add_new;
+  logic [RefW-1:0] deca_new;
+  logic [RefW-1:0] decb_new;
+
+  assign set_fire  = alloc_ok && alloc_win.first;
+  assign set_frame = pf_cell;
+
+  function automatic logic [RefW-1:0] merged(logic [CellW-1:0] frame);
+    logic [RefW-1:0] value;
+    value = ref_cnt[frame];
+    if (ref_add_valid && (ref_add.frame == frame)) value = value + RefW'(ref_add.count);
+    if (deca_fire && (deca_frame == frame)) value = value - 1'b1;
+    if (decb_fire && (decb_frame == frame)) value = value - 1'b1;
+    return value;
+  endfunction
+
+  assign add_new  = merged(ref_add.frame);
+  assign deca_new = merged(deca_frame);
+  assign decb_new = merged(decb_frame);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < Cells; i++) ref_cnt[i] <= '0;
+    end else begin
+      if (ref_add_valid) ref_cnt[ref_add.frame] <= add_new;
+      if (deca_fire) ref_cnt[deca_frame] <= deca_new;
+      if (decb_fire) ref_cnt[decb_frame] <= decb_new;
+      if (set_fire) ref_cnt[set_frame] <= RefW'(1);
+    end
+  end
+
+  // Queue frames whose count reaches zero
+  assign fq_push[0] = deca_fire && (deca_new == '0);
+  assign fq_in[0]   = deca_frame;
+  assign fq_push[1] = decb_fire && (decb_new == '0) && !(fq_push[0] && (deca_frame == decb_frame));
+  assign fq_in[1]   = decb_frame;
+
+`ifndef SYNTHESIS
+  // Every cell is free or held by a port
+  logic [31:0] held_sum;
+
+  always_comb begin
+    held_sum = '0;
+    for (int unsigned p = 0; p < NumEgr; p++) held_sum += 32'(held[p]);
+  end
+
+  cell_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_cells) + held_sum == Cells)
+  else $error("gft_cell_mgr: %0d free and %0d held of %0d cells", free_cells, held_sum, Cells);
+
+  no_dec_of_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(deca_fire && (ref_cnt[deca_frame] == '0)) && !(decb_fire && (ref_cnt[decb_frame] == '0)))
+  else $error("gft_cell_mgr: reference decrement of a free frame");
+
+  no_add_to_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_add_valid |-> (ref_cnt[ref_add.frame] != '0))
+  else $error("gft_cell_mgr: reference add to a free frame %0d", ref_add.frame);
+
+  set_of_free_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) set_fire |-> (ref_cnt[set_frame] == '0));
+
+  set_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) set_fire |->
+      !(ref_add_valid && (ref_add.frame == set_frame)) && !(deca_fire && (deca_frame == set_frame))
+      && !(decb_fire && (decb_frame == set_frame)));
+
+  refill_head_not_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_read |-> (free_head != free_tail));
+
+  alloc_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_ok |-> (32'(alloc_win.port) <= NumPorts));
+
+  alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid[0] && !alloc_ready[0]) |=> alloc_valid[0] && $stable(
+      alloc_req[0]
+  ));
+
+  ft_write_before_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ft_any && fq_take && (ft_win.frame == fq_frame[fq_sel])));
+`endif
+
+endmodule

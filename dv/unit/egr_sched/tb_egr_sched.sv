@@ -1,0 +1,644 @@
+// Egress scheduler unit test
+
+module tb_egr_sched;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned NumClasses = CFG.num_classes;
+  localparam int unsigned PickToWire = 30;
+  localparam int unsigned PickLead = 24;
+  localparam int unsigned ReaderMax = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $fatal(1, "tb_egr_sched: watchdog expired");
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("tb_egr_sched: error at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Time base: 12.5 ns a cycle
+  gft_now_t now;
+  always @(posedge clk) begin
+    logic [4:0] step;
+    cycle <= cycle + 1;
+    step = cycle[0] ? 5'd13 : 5'd12;
+    now.lin <= now.lin + 64'(step);
+    now.ptp.ns <= now.ptp.ns + 30'(step);
+  end
+
+  // Gate model: class c is open for a window once in every cycle of its own
+  typedef enum {
+    GatesOpen,
+    GatesCycling
+  } gate_mode_e;
+  gate_mode_e gate_mode = GatesOpen;
+
+  function automatic void gate_model(input int unsigned c, input longint unsigned at,
+                                     output bit open, output longint unsigned close);
+    longint unsigned period;
+    longint unsigned window;
+    longint unsigned offset;
+    longint unsigned phase;
+    if (gate_mode == GatesOpen) begin
+      open  = 1'b1;
+      close = at + 64'd1_000_000_000;
+      return;
+    end
+    // Windows follow one another by class and overlap by up to 1.5 us
+    period = 64'(NumClasses) * 12_500;
+    offset = 64'(c) * 12_500;
+    phase  = (at + period - offset) % period;
+    window = 64'(11_000 + 1_000 * (((at + period - offset) / period * 7 + c) % 4));
+    open   = phase < window;
+    close  = at - phase + window;
+  endfunction
+
+  gft_gate_status_t gate;
+  bit model_open[NumClasses];
+  longint unsigned model_close[NumClasses];
+  always_comb begin
+    gate = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      bit open;
+      longint unsigned close;
+      gate_model(c, now.lin, open, close);
+      model_open[c] = open;
+      model_close[c] = close;
+      gate.open[c] = open;
+      gate.open_until[c] = close[31:0];
+    end
+  end
+
+  // Queue model with a head that takes two cycles to refresh after a dequeue
+  typedef struct {
+    int unsigned id;
+    int unsigned len;
+  } entry_t;
+  entry_t queue_q[NumClasses][$];
+  int unsigned refresh[NumClasses];
+  gft_qhead_t qhead[NumClasses];
+  gft_qhead_t qhead_last[NumClasses];
+  bit open_last[NumClasses];
+  longint unsigned close_last[NumClasses];
+  longint unsigned lin_last;
+  int unsigned next_id = 1;
+
+  // Design under test with the editor and MAC behind it
+  gft_port_cfg_t port_cfg;
+  gft_port_cfg_t sched_cfg;
+  logic tx_start;
+  logic tx_free_valid;
+  logic [31:0] tx_free_ns;
+  logic deq_valid;
+  logic [ClassW-1:0] deq_tc;
+  logic pick_valid;
+  logic pick_ready;
+  gft_pick_t pick;
+  bit soft_reset = 1'b0;
+
+  assign port_cfg  = '{tx_latency_ns: 16'd100, default: '0};
+  assign sched_cfg = '{soft_reset: soft_reset, default: '0};
+
+  gft_egr_sched #(
+      .Port            (0),
+      .PickToWireCycles(PickToWire),
+      .PickLeadCycles  (PickLead)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qhead        (qhead),
+      .gate         (gate),
+      .now          (now),
+      .port_cfg     (sched_cfg),
+      .tx_start     (tx_start),
+      .tx_free_valid(tx_free_valid),
+      .tx_free_ns   (tx_free_ns),
+      .deq_valid    (deq_valid),
+      .deq_tc       (deq_tc),
+      .pick_valid   (pick_valid),
+      .pick_ready   (pick_ready),
+      .pick         (pick)
+  );
+
+  logic ed_valid;
+  logic ed_ready;
+  gft_word_t ed_word;
+  gft_edit_t ed_edit;
+  logic [LenW-1:0] ed_len;
+  logic mac_valid;
+  logic mac_ready;
+  gft_word_t mac_word;
+  gft_edit_t mac_edit;
+  logic [LenW-1:0] mac_len;
+  logic [31:0] tx_data;
+  logic [3:0] tx_ctrl;
+  logic tx_valid;
+  logic ts_valid;
+  gft_ts_entry_t ts;
+
+  gft_frame_editor #(
+      .Port(0)
+  ) u_editor (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_cfg (port_cfg),
+      .in_valid (ed_valid),
+      .in_ready (ed_ready),
+      .in       (ed_word),
+      .in_edit  (ed_edit),
+      .in_len   (ed_len),
+      .out_valid(mac_valid),
+      .out_ready(mac_ready),
+      .out      (mac_word),
+      .out_edit (mac_edit),
+      .out_len  (mac_len)
+  );
+
+  gft_mac_tx u_mac (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .port_cfg     (port_cfg),
+      .in_valid     (mac_valid),
+      .in_ready     (mac_ready),
+      .in           (mac_word),
+      .in_edit      (mac_edit),
+      .in_delim     (DelimExpress),
+      .tx_data      (tx_data),
+      .tx_ctrl      (tx_ctrl),
+      .tx_valid     (tx_valid),
+      .ts_valid     (ts_valid),
+      .ts           (ts),
+      .tx_start     (tx_start),
+      .tx_free_valid(tx_free_valid),
+      .tx_free_ns   (tx_free_ns)
+  );
+
+  // CPU instance: no gates, no MAC
+  gft_qhead_t cpu_head[NumClasses];
+  gft_qhead_t cpu_head_last[NumClasses];
+  logic cpu_deq_valid;
+  logic [ClassW-1:0] cpu_deq_tc;
+  logic cpu_pick_valid;
+  logic cpu_pick_ready;
+  gft_pick_t cpu_pick;
+  gft_gate_status_t closed_gates;
+  int unsigned cpu_picks = 0;
+
+  assign closed_gates = '0;
+
+  gft_egr_sched #(
+      .Port(CFG.num_ports)
+  ) u_cpu_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qhead        (cpu_head),
+      .gate         (closed_gates),
+      .now          (now),
+      .port_cfg     (sched_cfg),
+      .tx_start     (1'b0),
+      .tx_free_valid(1'b0),
+      .tx_free_ns   (32'h0),
+      .deq_valid    (cpu_deq_valid),
+      .deq_tc       (cpu_deq_tc),
+      .pick_valid   (cpu_pick_valid),
+      .pick_ready   (cpu_pick_ready),
+      .pick         (cpu_pick)
+  );
+
+  // Picked frames, in the order they must reach the wire
+  typedef struct {
+    int unsigned id;
+    int unsigned cls;
+    int unsigned len;
+    bit push;
+    bit insert;
+    longint unsigned ready_cycle;
+    longint unsigned pick_lin;
+    longint unsigned close;
+  } pick_rec_t;
+  pick_rec_t reader_q[$];
+  pick_rec_t wire_q[$];
+  int unsigned near_close[NumClasses];
+  int unsigned tight_picks = 0;
+  int unsigned picks_by_class[NumClasses];
+  int unsigned picks = 0;
+  int unsigned edits_pct = 0;
+  int unsigned fill_min = 60;
+  int unsigned fill_max = 1518;
+  bit fill_on = 1'b0;
+  int unsigned fill_depth = 3;
+
+  function automatic int unsigned wire_ns(int unsigned len);
+    return (len + 10 + 4 + 8) * 8;
+  endfunction
+
+  assign pick_ready = reader_q.size() < 2;
+
+  // Queues, picks and strict priority
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        qhead[c] <= '0;
+        refresh[c] = 0;
+      end
+    end else begin
+      if (deq_valid) begin
+        pick_rec_t r;
+        entry_t head;
+        int unsigned c;
+        c = int'(deq_tc);
+        check(pick_valid && pick_ready, "dequeue with a pick");
+        check(soft_reset == 1'b0, "no pick during soft reset");
+        check(queue_q[c].size() != 0, "pick from a queue that holds a frame");
+        if (queue_q[c].size() != 0) begin
+          head = queue_q[c].pop_front();
+          check(pick.frame == CellW'(head.id) && pick.len == LenW'(head.len) && int'(pick.tc) == c,
+                "pick is the head the scheduler saw");
+          check(qhead_last[c].valid, "head was valid when ranked");
+          check(open_last[c], $sformatf("class %0d gate open when ranked", c));
+          // No higher class that clearly fitted may be passed over
+          for (int h = c + 1; h < NumClasses; h++) begin
+            if (qhead_last[h].valid && open_last[h] && close_last[h] > lin_last +
+                64'(PickToWire + PickLead + 8) * 13 + 64'(wire_ns(
+                    qhead_last[h].entry.len
+                )) + 64'(15 * 8 + 200)) begin
+              check(1'b0, $sformatf("class %0d picked over class %0d", c, h));
+            end
+          end
+          r.id = head.id;
+          r.cls = c;
+          r.len = head.len;
+          r.push = ($urandom_range(99) < edits_pct);
+          r.insert = r.push;
+          r.ready_cycle = cycle + 64'($urandom_range(1) ? ReaderMax : $urandom_range(ReaderMax, 2));
+          r.pick_lin = now.lin;
+          r.close = close_last[c];
+          // Near a close: within one frame time of the last pick that still fits
+          if (gate_mode == GatesCycling && close_last[c] - lin_last < 64'(2 * wire_ns(
+                  head.len
+              )) + 64'(PickToWire) * 13)
+            near_close[c]++;
+          if (gate_mode == GatesCycling && close_last[c] - lin_last < 64'(wire_ns(
+                  head.len
+              )) + 64'(PickToWire) * 13 + 200)
+            tight_picks++;
+          picks_by_class[c]++;
+          picks++;
+          reader_q.push_back(r);
+          wire_q.push_back(r);
+        end
+        refresh[c] = 2;
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        qhead_last[c] <= qhead[c];
+        open_last[c]  <= model_open[c];
+        close_last[c] <= model_close[c];
+        if (refresh[c] != 0) begin
+          refresh[c]--;
+          qhead[c] <= '0;
+        end else if (queue_q[c].size() != 0) begin
+          qhead[c].valid <= 1'b1;
+          qhead[c].entry.frame <= CellW'(queue_q[c][0].id);
+          qhead[c].entry.len <= LenW'(queue_q[c][0].len);
+          qhead[c].entry.tick <= '0;
+        end else begin
+          qhead[c] <= '0;
+        end
+        if (fill_on && queue_q[c].size() < fill_depth) begin
+          entry_t e;
+          e.id  = next_id % 1000 + 1;
+          e.len = $urandom_range(fill_max, fill_min);
+          next_id++;
+          queue_q[c].push_back(e);
+        end
+      end
+      lin_last <= now.lin;
+    end
+  end
+
+  // Reader model: a bounded fetch delay, then one word a cycle
+  int unsigned read_pos = 0;
+  byte unsigned read_bytes[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ed_valid <= 1'b0;
+    end else begin
+      if (ed_valid && ed_ready) begin
+        read_pos += 4;
+        if (read_pos >= reader_q[0].len) begin
+          void'(reader_q.pop_front());
+          read_pos = 0;
+        end
+      end
+      if (!(ed_valid && !ed_ready)) begin
+        ed_valid <= 1'b0;
+        if (reader_q.size() != 0 && cycle >= reader_q[0].ready_cycle) begin
+          gft_word_t   w;
+          int unsigned left;
+          if (read_pos == 0) begin
+            read_bytes.delete();
+            for (int unsigned i = 0; i < reader_q[0].len; i++) read_bytes.push_back(8'($urandom));
+            read_bytes[12] = 8'h08;
+            read_bytes[13] = 8'h00;
+          end
+          left = reader_q[0].len - read_pos;
+          w = '0;
+          w.sof = read_pos == 0;
+          w.eof = left <= 4;
+          for (int unsigned lane = 0; lane < 4; lane++) begin
+            if (lane < left) begin
+              w.keep[lane] = 1'b1;
+              w.data[8*lane+:8] = read_bytes[read_pos+lane];
+            end
+          end
+          ed_word <= w;
+          begin
+            gft_edit_t e;
+            e = '0;
+            e.push = reader_q[0].push;
+            e.rtag_op = reader_q[0].insert ? RtagInsert : RtagKeep;
+            ed_edit <= e;
+          end
+          ed_len   <= LenW'(reader_q[0].len);
+          ed_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Wire monitor: length, gate close and back-to-back gaps
+  typedef enum {
+    MonIdle,
+    MonPreamble,
+    MonData
+  } mon_state_e;
+  mon_state_e mon = MonIdle;
+  int unsigned wire_len = 0;
+  int gap_bytes = -1;
+  bit check_gaps = 1'b0;
+  int unsigned gaps_checked = 0;
+  int unsigned frames_seen = 0;
+  int unsigned gate_checks = 0;
+  longint unsigned last_end = 0;
+  longint unsigned busy_start = 0;
+  longint unsigned busy_bytes = 0;
+  longint unsigned min_slack = 64'd1_000_000;
+  longint unsigned max_delay = 0;
+
+  task automatic frame_done(longint unsigned end_lin);
+    pick_rec_t r;
+    frames_seen++;
+    if (wire_q.size() == 0) begin
+      check(1'b0, "frame on the wire that was never picked");
+      return;
+    end
+    r = wire_q.pop_front();
+    check(wire_len == r.len + (r.push ? 10 : 0) + 4, $sformatf(
+          "frame %0d of %0d bytes on the wire, expected %0d",
+          r.id,
+          wire_len,
+          r.len + (r.push ? 10 : 0) + 4
+          ));
+    gate_checks++;
+    check(end_lin <= r.close, $sformatf(
+          "class %0d frame of %0d bytes ends %0d ns after its gate closed (picked %0d ns ahead)",
+          r.cls,
+          r.len,
+          longint'(end_lin - r.close),
+          longint'(r.close - r.pick_lin)
+          ));
+    busy_bytes += 64'(wire_len + 8);
+    last_end = end_lin;
+    if (gate_mode == GatesCycling && end_lin <= r.close && r.close - end_lin < min_slack)
+      min_slack = r.close - end_lin;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && tx_valid) begin
+      unique case (mon)
+        MonIdle: begin
+          if (tx_ctrl == 4'b0001 && tx_data[7:0] == CodeStart) begin
+            if (gap_bytes >= 0 && check_gaps) begin
+              gaps_checked++;
+              check(gap_bytes >= 9 && gap_bytes <= 15, $sformatf(
+                    "gap of %0d bytes at line rate", gap_bytes));
+              busy_bytes += 64'(gap_bytes);
+            end
+            if (!check_gaps || gap_bytes < 0) busy_start = now.lin;
+            // Time the pick only when the wire was free for it
+            if (wire_q.size() != 0 && wire_q[0].pick_lin > last_end + 15 * 8 &&
+                now.lin - wire_q[0].pick_lin > max_delay)
+              max_delay = now.lin - wire_q[0].pick_lin;
+            mon = MonPreamble;
+          end else begin
+            check(tx_ctrl == 4'b1111 && tx_data == {4{CodeIdle}}, "Idle between frames");
+            if (gap_bytes >= 0) gap_bytes += 4;
+          end
+        end
+        MonPreamble: begin
+          wire_len = 0;
+          mon = MonData;
+        end
+        default: begin
+          if (tx_ctrl == 4'b0000) begin
+            wire_len += 4;
+          end else begin
+            int term;
+            term = 4;
+            for (int lane = 3; lane >= 0; lane--) if (tx_ctrl[lane]) term = lane;
+            wire_len += term;
+            // Each byte of a word takes 8 ns on the wire
+            frame_done(now.lin + 64'(8 * term));
+            gap_bytes = 4 - term;
+            mon = MonIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // CPU instance: picks regardless of gates, highest class first
+  entry_t cpu_q[NumClasses][$];
+  int unsigned cpu_refresh[NumClasses];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpu_pick_ready <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        cpu_head[c] <= '0;
+        cpu_refresh[c] = 0;
+      end
+    end else begin
+      if (cpu_deq_valid) begin
+        int unsigned c;
+        c = int'(cpu_deq_tc);
+        check(cpu_pick_valid && cpu_pick_ready, "CPU dequeue with a pick");
+        check(cpu_head_last[c].valid, "CPU pick of a valid head");
+        for (int h = c + 1; h < NumClasses; h++) begin
+          check(!cpu_head_last[h].valid, $sformatf("CPU class %0d picked over %0d", c, h));
+        end
+        if (cpu_q[c].size() != 0) void'(cpu_q[c].pop_front());
+        cpu_refresh[c] = 2;
+        cpu_picks++;
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        cpu_head_last[c] <= cpu_head[c];
+        if (cpu_refresh[c] != 0) begin
+          cpu_refresh[c]--;
+          cpu_head[c] <= '0;
+        end else begin
+          cpu_head[c].valid <= cpu_q[c].size() != 0;
+          cpu_head[c].entry <= '{frame: CellW'(c), len: LenW'(64), tick: '0};
+        end
+        if (cpu_q[c].size() < 2 && $urandom_range(99) < 3) begin
+          entry_t e;
+          e.id  = c;
+          e.len = 64;
+          cpu_q[c].push_back(e);
+        end
+      end
+      cpu_pick_ready <= $urandom_range(99) < 30;
+    end
+  end
+
+  task automatic drain(int unsigned limit);
+    int unsigned n = 0;
+    fill_on = 1'b0;
+    while (n < limit) begin
+      bit empty;
+      empty = wire_q.size() == 0;
+      for (int c = 0; c < NumClasses; c++) if (queue_q[c].size() != 0) empty = 1'b0;
+      if (empty) break;
+      @(posedge clk);
+      n++;
+    end
+    check(wire_q.size() == 0, "every picked frame reached the wire");
+    repeat (40) @(posedge clk);
+  endtask
+
+  task automatic line_rate(int unsigned len, int unsigned cycles);
+    longint unsigned span;
+    int unsigned first_gap_count;
+    real ratio;
+    gate_mode = GatesOpen;
+    edits_pct = 0;
+    fill_min = len;
+    fill_max = len;
+    fill_depth = 3;
+    fill_on = 1'b1;
+    repeat (400) @(posedge clk);
+    check_gaps = 1'b1;
+    busy_bytes = 0;
+    gap_bytes = -1;
+    first_gap_count = gaps_checked;
+    repeat (cycles) @(posedge clk);
+    check_gaps = 1'b0;
+    span = last_end - busy_start;
+    ratio = real'(busy_bytes * 8) / real'(span);
+    $display("tb_egr_sched: %0d-byte frames, %0d back-to-back gaps, wire busy %0.4f", len + 4,
+             gaps_checked - first_gap_count, ratio);
+    check(gaps_checked - first_gap_count > cycles / 1000, "line rate gaps counted");
+    check(ratio > 0.995, $sformatf("line rate with %0d-byte frames: %0.4f", len + 4, ratio));
+    drain(200_000);
+  endtask
+
+  initial begin
+    void'($urandom(777));
+    now = '0;
+    now.lin = 64'd1_000_000;
+    ed_word = '0;
+    ed_edit = '0;
+    ed_len = '0;
+    lin_last = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      near_close[c] = 0;
+      picks_by_class[c] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    $display("tb_egr_sched: line rate, gates open");
+    line_rate(60, 30_000);
+    line_rate(1518, 60_000);
+
+    $display("tb_egr_sched: strict priority with gates open and edits");
+    edits_pct = 30;
+    fill_min = 60;
+    fill_max = 1518;
+    fill_depth = 2;
+    fill_on = 1'b1;
+    repeat (40_000) @(posedge clk);
+    drain(200_000);
+
+    $display("tb_egr_sched: gate windows on every class, back to back");
+    gate_mode = GatesCycling;
+    edits_pct = 30;
+    fill_min = 60;
+    fill_max = 1518;
+    fill_depth = 3;
+    fill_on = 1'b1;
+    repeat (400_000) @(posedge clk);
+    fill_on = 1'b0;
+    drain(400_000);
+    for (int c = 0; c < NumClasses; c++) begin
+      $display("tb_egr_sched: class %0d, %0d picks, %0d near a close", c, picks_by_class[c],
+               near_close[c]);
+      check(near_close[c] >= 5, $sformatf("class %0d picked near a close", c));
+    end
+
+    $display("tb_egr_sched: closest frame end was %0d ns before its close, %0d tight picks",
+             min_slack, tight_picks);
+    check(tight_picks >= 5, "picks that fit only with the pick-to-wire delay counted");
+    $display("tb_egr_sched: longest pick to Start was %0d ns, the bound is %0d ns", max_delay,
+             (PickToWire * 25 + 1) / 2);
+    check(max_delay <= (PickToWire * 25 + 1) / 2, "pick to Start within the bound");
+
+    $display("tb_egr_sched: soft reset");
+    gate_mode = GatesOpen;
+    fill_min  = 60;
+    fill_max  = 200;
+    fill_on   = 1'b1;
+    repeat (2_000) @(posedge clk);
+    @(negedge clk);
+    soft_reset = 1'b1;
+    begin
+      int unsigned picks_before;
+      picks_before = picks;
+      for (int n = 0; n < 400; n++) begin
+        @(posedge clk);
+        check(!pick_valid && !deq_valid, "quiet in soft reset");
+      end
+      check(picks == picks_before, "no pick during soft reset");
+      @(negedge clk);
+      soft_reset = 1'b0;
+      repeat (2_000) @(posedge clk);
+      check(picks > picks_before + 5, "picks resume after soft reset");
+    end
+    drain(200_000);
+
+    check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
+    $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",
+             picks, frames_seen, gate_checks, cpu_picks);
+    $display("tb_egr_sched: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_egr_sched: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,422 @@
+// CPU port unit test
+
+module tb_cpu_port;
+  import gft_pkg::*;
+
+  localparam int unsigned NumPackets = 600;
+  localparam int unsigned NumResets = 6;
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam int unsigned MinBytes = MinFrameBytes - 4;
+  localparam int unsigned MaxBytes = MaxFrameBytes - 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "tb_cpu_port: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("tb_cpu_port: ERROR %s", what);
+    end
+  endtask
+
+  // Time broadcast
+  gft_now_t now;
+
+  always @(posedge clk) begin
+    now.ptp.ns  <= now.ptp.ns + 30'd13;
+    now.ptp.sec <= now.ptp.sec + 48'(now.ptp.ns[29]);
+  end
+
+  logic [31:0] s_tdata;
+  logic [3:0] s_tkeep;
+  logic s_tlast;
+  logic s_tvalid;
+  logic s_tready;
+  logic inj_valid;
+  logic inj_ready;
+  gft_word_t inj;
+  gft_cpu_meta_t inj_meta;
+  gft_ptp_time_t inj_stamp;
+  logic xtr_valid;
+  logic xtr_ready;
+  gft_word_t xtr;
+  gft_edit_t xtr_edit;
+  logic [LenW-1:0] xtr_len;
+  logic [31:0] m_tdata;
+  logic [3:0] m_tkeep;
+  logic m_tlast;
+  logic m_tvalid;
+  logic m_tready;
+
+  gft_cpu_port u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (now),
+      .s_tdata  (s_tdata),
+      .s_tkeep  (s_tkeep),
+      .s_tlast  (s_tlast),
+      .s_tvalid (s_tvalid),
+      .s_tready (s_tready),
+      .inj_valid(inj_valid),
+      .inj_ready(inj_ready),
+      .inj      (inj),
+      .inj_meta (inj_meta),
+      .inj_stamp(inj_stamp),
+      .xtr_valid(xtr_valid),
+      .xtr_ready(xtr_ready),
+      .xtr      (xtr),
+      .xtr_edit (xtr_edit),
+      .xtr_len  (xtr_len),
+      .m_tdata  (m_tdata),
+      .m_tkeep  (m_tkeep),
+      .m_tlast  (m_tlast),
+      .m_tvalid (m_tvalid),
+      .m_tready (m_tready)
+  );
+
+  // Expected injected frame
+  class frame_c;
+    byte unsigned bytes[$];
+    logic bad;
+    gft_rx_err_e err;
+    gft_cpu_meta_t meta;
+    gft_ptp_time_t stamp;
+  endclass
+
+  // Expected extraction beat
+  typedef struct packed {
+    logic [31:0] data;
+    logic [3:0]  keep;
+    logic        last;
+  } beat_t;
+
+  frame_c expected_inj[$];
+  beat_t expected_xtr[$];
+  bit in_reset = 1;
+  int reset_epoch = 0;
+  int unsigned stats_frames = 0;
+  int unsigned stats_runt = 0;
+  int unsigned stats_oversize = 0;
+  int unsigned stats_empty = 0;
+  int unsigned stats_extracted = 0;
+
+  // Injection master: one packet, metadata first, with tvalid gaps
+  task automatic inject_packet();
+    frame_c f;
+    int length;
+    int pick;
+    logic [31:0] meta_word;
+    byte unsigned bytes[$];
+    int beats;
+    bit null_last;
+    int epoch;
+    pick = $urandom_range(99);
+    if (pick < 5) length = 0;
+    else if (pick < 20) length = $urandom_range(1, MinBytes - 1);
+    else if (pick < 30) length = $urandom_range(MaxBytes - 8, MaxBytes + 100);
+    else length = $urandom_range(MinBytes, 300);
+    repeat (length) bytes.push_back(8'($urandom));
+    meta_word = $urandom;
+    null_last = length > 0 && length % 4 == 0 && $urandom_range(3) == 0;
+
+    if (length > 0) begin
+      f = new();
+      for (int i = 0; i < length && i < int'(MaxBytes); i++) f.bytes.push_back(bytes[i]);
+      f.err = (length < int'(MinBytes)) ? RxRunt : (length > int'(MaxBytes)) ? RxOversize : RxOk;
+      f.bad = f.err != RxOk;
+      f.meta.directed = meta_word[31];
+      f.meta.ts_req = meta_word[24];
+      f.meta.tc = meta_word[22:20];
+      f.meta.dest = meta_word[16:0];
+      expected_inj.push_back(f);
+      if (f.err == RxRunt) stats_runt++;
+      else if (f.err == RxOversize) stats_oversize++;
+      else stats_frames++;
+    end else begin
+      stats_empty++;
+    end
+
+    beats = (length + 3) / 4 + (null_last ? 1 : 0);
+    epoch = reset_epoch;
+    for (int b = -1; b < beats; b++) begin
+      if ($urandom_range(3) == 0) begin
+        s_tvalid = 1'b0;
+        s_tdata  = $urandom;
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
+      if (in_reset || epoch != reset_epoch) begin
+        s_tvalid = 1'b0;
+        wait (!in_reset);
+        return;
+      end
+      s_tvalid = 1'b1;
+      s_tlast  = b == beats - 1;
+      s_tkeep  = '0;
+      s_tdata  = $urandom;
+      if (b < 0) begin
+        s_tdata = meta_word;
+        s_tkeep = 4'b1111;
+      end else begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (4 * b + lane < length) begin
+            s_tkeep[lane] = 1'b1;
+            s_tdata[8*lane+:8] = bytes[4*b+lane];
+          end
+        end
+      end
+      // Wait for the handshake
+      do begin
+        @(posedge clk);
+        if (in_reset) begin
+          @(negedge clk);
+          s_tvalid = 1'b0;
+          wait (!in_reset);
+          return;
+        end
+      end while (!s_tready);
+      if (b == 0 && f != null) f.stamp = now.ptp;
+      @(negedge clk);
+    end
+    s_tvalid = 1'b0;
+    s_tlast  = 1'b0;
+  endtask
+
+  // Extraction source: one frame with its edit, valid held until taken
+  task automatic extract_frame();
+    int length;
+    int words;
+    gft_edit_t edit;
+    byte unsigned bytes[$];
+    beat_t b;
+    int epoch;
+    length = ($urandom_range(3) == 0) ? $urandom_range(1, 2000) : $urandom_range(1, 200);
+    repeat (length) bytes.push_back(8'($urandom));
+    edit = gft_edit_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    words = (length + 3) / 4;
+    b = '{data: {6'd0, edit.trap, 3'd0, edit.src_port, 5'd0, 11'(length)}, keep: 4'hf, last: 0};
+    expected_xtr.push_back(b);
+    b = '{data: edit.stamp.sec[31:0], keep: 4'hf, last: 0};
+    expected_xtr.push_back(b);
+    b = '{data: {2'b00, edit.stamp.ns}, keep: 4'hf, last: 0};
+    expected_xtr.push_back(b);
+    for (int w = 0; w < words; w++) begin
+      b = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (4 * w + lane < length) begin
+          b.keep[lane] = 1'b1;
+          b.data[8*lane+:8] = bytes[4*w+lane];
+        end
+      end
+      b.last = w == words - 1;
+      expected_xtr.push_back(b);
+    end
+    epoch = reset_epoch;
+    for (int w = 0; w < words; w++) begin
+      if ($urandom_range(3) == 0) begin
+        xtr_valid = 1'b0;
+        xtr = gft_word_t'({$urandom, $urandom});
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
+      if (in_reset || epoch != reset_epoch) begin
+        xtr_valid = 1'b0;
+        wait (!in_reset);
+        return;
+      end
+      xtr_valid = 1'b1;
+      xtr = '0;
+      xtr.sof = w == 0;
+      xtr.eof = w == words - 1;
+      xtr.data = $urandom;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (4 * w + lane < length) begin
+          xtr.keep[lane] = 1'b1;
+          xtr.data[8*lane+:8] = bytes[4*w+lane];
+        end
+      end
+      xtr_edit = (w == 0) ? edit : gft_edit_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+      xtr_len  = (w == 0) ? LenW'(length) : LenW'($urandom);
+      do begin
+        @(posedge clk);
+        if (in_reset) begin
+          @(negedge clk);
+          xtr_valid = 1'b0;
+          wait (!in_reset);
+          return;
+        end
+      end while (!xtr_ready);
+      @(negedge clk);
+    end
+    xtr_valid = 1'b0;
+    stats_extracted++;
+  endtask
+
+  // Consumers with random stalls
+  always @(negedge clk) begin
+    inj_ready <= $urandom_range(3) != 0;
+    m_tready  <= $urandom_range(2) != 0;
+  end
+
+  // Count transfers in the first cycle out of reset
+  int unsigned since_reset = 0;
+  int unsigned first_cycle_beats = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else begin
+      since_reset <= since_reset + 1;
+      if (since_reset == 0 && s_tvalid && s_tready) first_cycle_beats++;
+    end
+  end
+
+  // Check injection output
+  byte unsigned got_bytes[$];
+  bit got_open = 0;
+  gft_cpu_meta_t got_meta;
+  gft_ptp_time_t got_stamp;
+
+  always @(posedge clk) begin
+    frame_c f;
+    if (!rst_n) begin
+      check(!s_tready, "tready high in reset");
+      check(!m_tvalid, "extraction valid in reset");
+      got_open = 0;
+    end else if (inj_valid && inj_ready) begin
+      if (inj.sof) begin
+        check(!got_open, "injected frame starts inside a frame");
+        got_bytes.delete();
+        got_meta  = inj_meta;
+        got_stamp = inj_stamp;
+        got_open  = 1;
+      end else if (!got_open) begin
+        check(0, "injected word outside a frame");
+      end
+      for (int lane = 0; lane < 4; lane++)
+      if (inj.keep[lane]) got_bytes.push_back(inj.data[8*lane+:8]);
+      if (inj.eof && got_open) begin
+        got_open = 0;
+        if (expected_inj.size() == 0) begin
+          check(0, "injected frame not expected");
+        end else begin
+          f = expected_inj.pop_front();
+          check(got_bytes == f.bytes, $sformatf(
+                "injected bytes differ (%0d, want %0d)", got_bytes.size(), f.bytes.size()));
+          check(inj.bad == f.bad && inj.err == f.err, $sformatf(
+                "injected status %0d %s, want %0d %s", inj.bad, inj.err.name(), f.bad, f.err.name()
+                ));
+          check(got_meta == f.meta, "injected metadata differs");
+          check(got_stamp == f.stamp, "injected stamp differs");
+        end
+      end
+    end
+  end
+
+  // Check extraction output
+  always @(posedge clk) begin
+    beat_t b;
+    if (rst_n && m_tvalid && m_tready) begin
+      if (expected_xtr.size() == 0) begin
+        check(0, "extraction beat not expected");
+      end else begin
+        b = expected_xtr.pop_front();
+        check({m_tdata, m_tkeep, m_tlast} == b, $sformatf(
+              "extraction beat %h %b %0d, want %h %b %0d",
+              m_tdata,
+              m_tkeep,
+              m_tlast,
+              b.data,
+              b.keep,
+              b.last
+              ));
+      end
+    end
+  end
+
+  // Traffic in both directions until the next reset
+  task automatic run_traffic(input int packets);
+    fork
+      begin
+        for (int n = 0; n < packets; n++) inject_packet();
+      end
+      begin
+        for (int n = 0; n < packets / 2; n++) extract_frame();
+      end
+    join
+  endtask
+
+  // Drop the frames a reset cuts off
+  task automatic apply_reset();
+    @(negedge clk);
+    in_reset = 1;
+    reset_epoch++;
+    rst_n = 1'b0;
+    s_tvalid = 1'b0;
+    xtr_valid = 1'b0;
+    repeat ($urandom_range(2, 5)) @(negedge clk);
+    expected_inj.delete();
+    expected_xtr.delete();
+    in_reset = 0;
+    // Offer the first beat in the first cycle out of reset
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    now = '0;
+    s_tdata = '0;
+    s_tkeep = '0;
+    s_tlast = 1'b0;
+    s_tvalid = 1'b0;
+    xtr_valid = 1'b0;
+    xtr = '0;
+    xtr_edit = '0;
+    xtr_len = '0;
+    inj_ready = 1'b0;
+    m_tready = 1'b0;
+
+    // Hold a beat offered through reset: it must not be taken
+    s_tvalid = 1'b1;
+    s_tdata = 32'h8000_0001;
+    s_tkeep = 4'b1111;
+    s_tlast = 1'b1;
+    repeat (5) @(negedge clk);
+    s_tvalid = 1'b0;
+    in_reset = 0;
+    rst_n = 1'b1;
+
+    $display("tb_cpu_port: injection and extraction with stalls");
+    run_traffic(NumPackets);
+    for (int r = 0; r < NumResets; r++) begin
+      $display("tb_cpu_port: reset %0d in mid traffic", r);
+      fork
+        run_traffic(NumPackets);
+        begin
+          repeat ($urandom_range(200, 3000)) @(negedge clk);
+          apply_reset();
+        end
+      join_any
+      wait fork;
+      run_traffic(20);
+    end
+    repeat (50) @(negedge clk);
+    check(expected_inj.size() == 0, $sformatf("%0d injected frames missing", expected_inj.size()));
+    check(expected_xtr.size() == 0, $sformatf("%0d extraction beats missing", expected_xtr.size()));
+    check(first_cycle_beats != 0, "no beat taken in the first cycle after a reset");
+    $display("tb_cpu_port: %0d beats taken in the first cycle after a reset", first_cycle_beats);
+    $display("tb_cpu_port: %0d frames, %0d runts, %0d oversize, %0d empty, %0d extracted",
+             stats_frames, stats_runt, stats_oversize, stats_empty, stats_extracted);
+    $display("tb_cpu_port: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_cpu_port: failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,353 @@
+// CPU frame injection and extraction
+
+module gft_cpu_port
+  import gft_pkg::*;
+#(
+    // The port has no build-dependent logic
+    /* verilator lint_off UNUSEDPARAM */
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type word_t = gft_word_t,
+    parameter type meta_t = gft_cpu_meta_t,
+    parameter type edit_t = gft_edit_t,
+    parameter type now_t = gft_now_t
+) (
+    input logic clk,
+    input logic rst_n,
+    // Only the PTP time is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input now_t now,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Injection
+    input  logic          [31:0] s_tdata,
+    input  logic          [ 3:0] s_tkeep,
+    input  logic                 s_tlast,
+    input  logic                 s_tvalid,
+    output logic                 s_tready,
+    output logic                 inj_valid,
+    input  logic                 inj_ready,
+    output word_t                inj,
+    output meta_t                inj_meta,
+    output gft_ptp_time_t        inj_stamp,
+
+    // Extraction
+    input  logic             xtr_valid,
+    output logic             xtr_ready,
+    // Edits are for the transmit editor; extraction uses the source, reason and stamp
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t            xtr,
+    input  edit_t            xtr_edit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic  [LenW-1:0] xtr_len,
+    output logic  [    31:0] m_tdata,
+    output logic  [     3:0] m_tkeep,
+    output logic             m_tlast,
+    output logic             m_tvalid,
+    input  logic             m_tready
+);
+
+  // Injected frames carry no FCS
+  localparam int unsigned CountW = 12;
+  localparam int unsigned MinBytes = MinFrameBytes - 4;
+  localparam int unsigned MaxBytes = MaxFrameBytes - 4;
+  localparam int unsigned WordDepth = 2;
+  // One entry per frame held or queued, rounded up to keep the FIFO count wider than its depth
+  localparam int unsigned FrameDepth = WordDepth + 2;
+
+  function automatic logic [2:0] keep_count(logic [3:0] keep);
+    case (keep)
+      4'b0001: return 3'd1;
+      4'b0011: return 3'd2;
+      4'b0111: return 3'd3;
+      4'b1111: return 3'd4;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  typedef enum logic [1:0] {
+    InjMeta,
+    InjData,
+    InjDrop
+  } inj_state_e;
+
+  typedef struct packed {
+    meta_t         meta;
+    gft_ptp_time_t stamp;
+  } frame_info_t;
+
+  inj_state_e inj_state;
+  meta_t meta;
+  logic first;
+  logic [CountW-1:0] byte_count;
+
+  // Held word: the frame's end is known only from the next beat
+  logic hold_valid;
+  logic hold_final;
+  word_t hold;
+
+  logic word_in_ready;
+  logic info_in_ready;
+  logic info_push;
+  logic word_push;
+  frame_info_t info_in;
+  frame_info_t info_out;
+
+  // Classify the beat
+  logic beat;
+  logic data_beat;
+  logic [2:0] beat_bytes;
+  logic [CountW-1:0] count_next;
+  logic beat_over;
+  logic beat_store;
+  logic hold_open;
+
+  assign hold_open  = hold_valid && !hold_final;
+  assign beat_bytes = keep_count(s_tkeep);
+  assign count_next = byte_count + CountW'(beat_bytes);
+  assign beat_over  = count_next > CountW'(MaxBytes);
+
+  always_comb begin
+    s_tready = 1'b0;
+    if (rst_n) begin
+      case (inj_state)
+        InjData: s_tready = (!hold_valid || word_in_ready) && (!first || info_in_ready);
+        default: s_tready = 1'b1;
+      endcase
+    end
+  end
+
+  assign beat = s_tvalid && s_tready;
+  assign data_beat = beat && inj_state == InjData;
+  assign beat_store = data_beat && beat_bytes != 0 && !beat_over;
+  assign word_push = hold_valid && word_in_ready && (hold_final || beat_store);
+  assign info_push = beat_store && first;
+  assign info_in = '{meta: meta, stamp: now.ptp};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_state <= InjMeta;
+      meta <= '0;
+      first <= 1'b0;
+      byte_count <= '0;
+      hold_valid <= 1'b0;
+      hold_final <= 1'b0;
+      hold <= '0;
+    end else begin
+      if (word_push) hold_valid <= 1'b0;
+
+      case (inj_state)
+        InjMeta: begin
+          if (beat) begin
+            meta.directed <= s_tdata[31];
+            meta.ts_req <= s_tdata[24];
+            meta.tc <= s_tdata[20+:ClassW];
+            meta.dest <= s_tdata[MaskW-1:0];
+            first <= 1'b1;
+            byte_count <= '0;
+            // A packet that ends on its metadata carries no frame
+            if (!s_tlast) inj_state <= InjData;
+          end
+        end
+        InjData: begin
+          if (data_beat) begin
+            if (beat_bytes != 0 && beat_over) begin
+              // Close at the limit and drop the rest of the packet
+              hold_final <= 1'b1;
+              hold.eof   <= 1'b1;
+              hold.bad   <= 1'b1;
+              hold.err   <= RxOversize;
+              inj_state  <= s_tlast ? InjMeta : InjDrop;
+            end else if (beat_bytes != 0) begin
+              hold_valid <= 1'b1;
+              hold_final <= s_tlast;
+              hold.sof <= first;
+              hold.eof <= s_tlast;
+              hold.keep <= s_tkeep;
+              hold.data <= s_tdata;
+              hold.bad <= s_tlast && count_next < CountW'(MinBytes);
+              hold.err <= (s_tlast && count_next < CountW'(MinBytes)) ? RxRunt : RxOk;
+              byte_count <= count_next;
+              first <= 1'b0;
+              if (s_tlast) inj_state <= InjMeta;
+            end else if (s_tlast) begin
+              // An empty last beat closes the held word
+              if (hold_open) begin
+                hold_final <= 1'b1;
+                hold.eof   <= 1'b1;
+                hold.bad   <= byte_count < CountW'(MinBytes);
+                hold.err   <= (byte_count < CountW'(MinBytes)) ? RxRunt : RxOk;
+              end
+              inj_state <= InjMeta;
+            end
+          end
+        end
+        default: begin
+          if (beat && s_tlast) inj_state <= InjMeta;
+        end
+      endcase
+    end
+  end
+
+  gft_fifo #(
+      .T(word_t),
+      .Depth(WordDepth)
+  ) u_word_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (word_push),
+      .in_ready (word_in_ready),
+      .in_data  (hold),
+      .out_valid(inj_valid),
+      .out_ready(inj_ready),
+      .out_data (inj),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic info_valid;
+
+  gft_fifo #(
+      .T(frame_info_t),
+      .Depth(FrameDepth)
+  ) u_info_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (info_push),
+      .in_ready (info_in_ready),
+      .in_data  (info_in),
+      .out_valid(info_valid),
+      .out_ready(inj_valid && inj_ready && inj.sof),
+      .out_data (info_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign inj_meta  = info_out.meta;
+  assign inj_stamp = info_out.stamp;
+
+  // Extraction: three metadata words, then the frame
+  typedef enum logic [1:0] {
+    XtrLength,
+    XtrSeconds,
+    XtrNanoseconds,
+    XtrData
+  } xtr_state_e;
+
+  typedef struct packed {
+    logic [31:0] data;
+    logic [3:0]  keep;
+    logic        last;
+  } beat_t;
+
+  xtr_state_e xtr_state;
+  beat_t beat_in;
+  logic beat_in_valid;
+  logic beat_in_ready;
+  beat_t beat_out;
+
+  always_comb begin
+    beat_in = '0;
+    beat_in.keep = 4'b1111;
+    case (xtr_state)
+      XtrLength: begin
+        beat_in.data[LenW-1:0] = xtr_len;
+        beat_in.data[16+:PortW] = xtr_edit.src_port;
+        beat_in.data[25:24] = xtr_edit.trap;
+      end
+      XtrSeconds: beat_in.data = xtr_edit.stamp.sec[31:0];
+      XtrNanoseconds: beat_in.data = 32'(xtr_edit.stamp.ns);
+      default: begin
+        // Send lanes past the end as zero
+        for (int lane = 0; lane < 4; lane++) begin
+          beat_in.data[8*lane+:8] = xtr.keep[lane] ? xtr.data[8*lane+:8] : 8'h00;
+        end
+        beat_in.keep = xtr.keep;
+        beat_in.last = xtr.eof;
+      end
+    endcase
+  end
+
+  assign beat_in_valid = xtr_valid;
+  assign xtr_ready = xtr_state == XtrData && beat_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xtr_state <= XtrLength;
+    end else if (xtr_valid && beat_in_ready) begin
+      case (xtr_state)
+        XtrLength: xtr_state <= XtrSeconds;
+        XtrSeconds: xtr_state <= XtrNanoseconds;
+        XtrNanoseconds: xtr_state <= XtrData;
+        default: if (xtr.eof) xtr_state <= XtrLength;
+      endcase
+    end
+  end
+
+  gft_fifo #(
+      .T(beat_t),
+      .Depth(2)
+  ) u_beat_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (beat_in_valid),
+      .in_ready (beat_in_ready),
+      .in_data  (beat_in),
+      .out_valid(m_tvalid),
+      .out_ready(m_tready),
+      .out_data (beat_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign m_tdata = beat_out.data;
+  assign m_tkeep = beat_out.keep;
+  assign m_tlast = beat_out.last;
+
+`ifndef SYNTHESIS
+  // Injection data is packed: only the last beat may be partial
+  tkeep_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tvalid && !s_tlast |-> s_tkeep inside {4'b0000, 4'b1111});
+
+  tkeep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tvalid |-> s_tkeep inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  s_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tvalid && !s_tready |=> s_tvalid && $stable(
+      {s_tdata, s_tkeep, s_tlast}
+  ));
+
+  info_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_valid && inj.sof |-> info_valid)
+  else $error("gft_cpu_port: first word without its metadata");
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_tready);
+
+  xtr_starts_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xtr_valid && xtr_state == XtrLength |-> xtr.sof);
+
+  xtr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xtr_valid && !xtr_ready |=> xtr_valid && $stable(
+      {xtr, xtr_edit, xtr_len}
+  ));
+
+  m_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      {m_tdata, m_tkeep, m_tlast}
+  ));
+`endif
+
+endmodule

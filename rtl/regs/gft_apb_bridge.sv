@@ -6,7 +6,7 @@ module gft_apb_bridge
     parameter type req_t = gft_reg_req_t,
     parameter type rsp_t = gft_reg_rsp_t,
     parameter int unsigned SyncStages = 2,
-    parameter int unsigned RspCycles = 16
+    parameter int unsigned RspCycles = 48
 ) (
     input  logic        clk,
     input  logic        rst_n,

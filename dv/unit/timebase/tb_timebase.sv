@@ -1,0 +1,360 @@
+// Time base unit test
+
+module tb_timebase;
+  import gft_pkg::*;
+
+  localparam longint unsigned NsPerSecond = 64'd1_000_000_000;
+  localparam logic [39:0] Incr12p5 = 40'h0C_8000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $fatal(1, "tb_timebase: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("tb_timebase: FAIL %s at %0t", what, $time);
+    end
+  endtask
+
+  gft_tb_ctl_t ctl;
+  logic [15:0] tick_div;
+  logic step_ready;
+  gft_now_t now;
+  gft_step_t step;
+  logic [31:0] slew_left;
+  logic pps;
+
+  gft_timebase u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl       (ctl),
+      .tick_div  (tick_div),
+      .step_ready(step_ready),
+      .now       (now),
+      .step      (step),
+      .slew_left (slew_left),
+      .pps       (pps)
+  );
+
+  // Time model, written from the time base rules
+  longint unsigned m_sec;
+  longint unsigned m_ns;
+  longint unsigned m_frac;
+  longint unsigned m_lin;
+  longint signed m_slew;
+  int unsigned m_tick;
+  int unsigned m_tick_count;
+  logic m_tick_pulse;
+  logic m_pps;
+  logic model_on = 1'b0;
+  int unsigned double_carries = 0;
+
+  // Expected step
+  logic step_expected = 1'b0;
+  longint signed step_delta;
+  int unsigned step_wait;
+  logic ready_q = 1'b0;
+  int unsigned applies = 0;
+  logic saw_pending = 1'b0;
+
+  function automatic longint signed slew_left_model();
+    longint signed magnitude;
+    magnitude = (m_slew < 0) ? -m_slew : m_slew;
+    magnitude = (magnitude + 255) / 256;
+    return (m_slew < 0) ? -magnitude : magnitude;
+  endfunction
+
+  // Compare every cycle, then advance the model by this cycle's inputs
+  always @(negedge clk) begin
+    if (model_on) begin
+      check(now.ptp.sec == 48'(m_sec), $sformatf("seconds %0d, expected %0d", now.ptp.sec, m_sec));
+      check(now.ptp.ns == 30'(m_ns), $sformatf("ns %0d, expected %0d", now.ptp.ns, m_ns));
+      check(now.lin == m_lin, $sformatf("linear %0d, expected %0d", now.lin, m_lin));
+      check(now.tick == TickW'(m_tick), $sformatf("tick %0d, expected %0d", now.tick, m_tick));
+      check(now.tick_pulse == m_tick_pulse, "tick pulse");
+      check(pps == m_pps, $sformatf("pps %0b at %0d.%09d", pps, now.ptp.sec, now.ptp.ns));
+      check(slew_left == 32'(slew_left_model()), $sformatf(
+            "slew left %0d, expected %0d", signed'(slew_left), slew_left_model()));
+
+      // Two phases: pending with the delta, then one apply after ready
+      if (step.pending) begin
+        saw_pending = 1'b1;
+        check(step_expected, "step pending without a request");
+        check(signed'(step.delta_ns) == step_delta, $sformatf(
+              "step delta %0d, expected %0d", signed'(step.delta_ns), step_delta));
+      end
+      if (step.apply) begin
+        check(step_expected && saw_pending, "step applied without a pending phase");
+        check(ready_q, "step applied before ready");
+        check(!step.pending, "pending during apply");
+        applies++;
+      end
+
+      begin
+        longint unsigned incr_now;
+        longint unsigned sum;
+        longint unsigned whole;
+        logic [127:0] full;
+        incr_now = longint'(ctl.incr);
+        if (m_slew > 0) incr_now = incr_now + (64'd1 << 24);
+        if (m_slew < 0) incr_now = incr_now - (64'd1 << 24);
+        sum = m_frac + incr_now;
+        whole = sum >> 32;
+        m_frac = sum & 64'hffff_ffff;
+        full = 128'(m_sec) * NsPerSecond + 128'(m_ns) + 128'(whole);
+        m_lin = m_lin + whole;
+        if (step.apply) begin
+          if (m_ns + whole + (longint'(step_delta) % NsPerSecond) >= 2 * NsPerSecond)
+            double_carries++;
+          full = full + 128'(signed'(step_delta));
+          m_lin = m_lin + longint'(step_delta);
+          step_expected = 1'b0;
+        end
+        m_pps = ((full / NsPerSecond) != 128'(m_sec));
+        m_sec = 64'(full / NsPerSecond) & 64'h0000_ffff_ffff_ffff;
+        m_ns  = 64'(full % NsPerSecond);
+        if (ctl.slew_req) begin
+          m_slew = longint'(signed'(ctl.slew_ns)) * 256;
+        end else if (m_slew > 0) begin
+          m_slew = m_slew - 1;
+        end else if (m_slew < 0) begin
+          m_slew = m_slew + 1;
+        end
+        if (tick_div <= 1 || m_tick_count == tick_div - 1) begin
+          m_tick = (m_tick + 1) % 65536;
+          m_tick_count = 0;
+          m_tick_pulse = 1'b1;
+        end else begin
+          m_tick_count++;
+          m_tick_pulse = 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Drive one request for one cycle
+  task automatic pulse_step(input longint signed delta_ns);
+    @(posedge clk);
+    #1;
+    ctl.step_req = 1'b1;
+    ctl.step_ns = delta_ns;
+    step_expected = 1'b1;
+    saw_pending = 1'b0;
+    step_delta = delta_ns;
+    @(posedge clk);
+    #1;
+    ctl.step_req = 1'b0;
+  endtask
+
+  task automatic pulse_load(input longint unsigned sec, input longint unsigned ns);
+    @(posedge clk);
+    #1;
+    ctl.load_req = 1'b1;
+    ctl.load_time.sec = 48'(sec);
+    ctl.load_time.ns = 30'(ns);
+    @(negedge clk);
+    // The load is a step from the time of the request cycle
+    step_expected = 1'b1;
+    saw_pending = 1'b0;
+    step_delta = longint'(sec * NsPerSecond + ns - now.lin);
+    @(posedge clk);
+    #1;
+    ctl.load_req = 1'b0;
+  endtask
+
+  // Hold ready low for a while, raise it, then wait for the apply
+  task automatic finish_step(input int unsigned hold_cycles);
+    int unsigned applies_before;
+    applies_before = applies;
+    step_ready = 1'b0;
+    repeat (hold_cycles) @(posedge clk);
+    #1;
+    step_ready = 1'b1;
+    repeat (200) begin
+      @(posedge clk);
+      if (applies != applies_before) break;
+    end
+    #1;
+    step_ready = 1'b0;
+    check(applies == applies_before + 1, "step applied exactly once");
+  endtask
+
+  task automatic set_incr(input logic [39:0] incr);
+    @(posedge clk);
+    #1;
+    ctl.incr = incr;
+  endtask
+
+  task automatic slew(input int signed ns);
+    @(posedge clk);
+    #1;
+    ctl.slew_req = 1'b1;
+    ctl.slew_ns  = ns;
+    @(posedge clk);
+    #1;
+    ctl.slew_req = 1'b0;
+  endtask
+
+  // Ready as the time base samples it
+  always @(posedge clk) ready_q = step_ready;
+
+  int unsigned cycles = 0;
+  always @(posedge clk) if (rst_n) cycles++;
+
+  int unsigned pps_count;
+  always @(negedge clk) if (model_on && pps) pps_count++;
+
+  initial begin
+    ctl = '0;
+    ctl.incr = Incr12p5;
+    tick_div = 16'd0;
+    step_ready = 1'b0;
+    m_sec = 0;
+    m_ns = 0;
+    m_frac = 0;
+    m_lin = 0;
+    m_slew = 0;
+    m_tick = 0;
+    m_tick_count = 0;
+    m_tick_pulse = 1'b0;
+    m_pps = 1'b0;
+    pps_count = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    model_on = 1'b1;
+
+    // Nominal rate: 12.5 ns per cycle
+    $display("tb_timebase: nominal rate");
+    idle(1000);
+    @(negedge clk);
+    check(now.lin == (64'(cycles) * 25) / 2, $sformatf(
+          "linear time %0d after %0d cycles", now.lin, cycles));
+
+    // Fractional increments accumulate exactly
+    $display("tb_timebase: fractional rate");
+    set_incr(40'h0C_1234_5678);
+    idle(3000);
+    set_incr(40'h0C_FFFF_FFFF);
+    idle(2000);
+    set_incr(40'h0B_0000_0001);
+    idle(2000);
+    set_incr(Incr12p5);
+
+    // Tick every cycle, then every 5 and every 80 cycles
+    $display("tb_timebase: ticks");
+    @(posedge clk);
+    #1;
+    tick_div = 16'd1;
+    idle(50);
+    #1;
+    tick_div = 16'd5;
+    idle(100);
+    #1;
+    tick_div = 16'd80;
+    idle(500);
+
+    // Seconds roll over, with a pulse on each
+    $display("tb_timebase: second roll-over");
+    pulse_load(41, 999_990_000);
+    finish_step(3);
+    idle(2000);
+    check(now.ptp.sec >= 48'd42, "seconds rolled over");
+    check(pps_count >= 2, "pps pulsed at the load and the roll-over");
+
+    // Steps of both signs, below and above one second
+    $display("tb_timebase: steps");
+    pulse_step(64'sd1000);
+    finish_step(10);
+    idle(20);
+    pulse_step(-64'sd5555);
+    finish_step(0);
+    idle(20);
+    pulse_step(64'sd3_700_000_123);
+    finish_step(90);
+    idle(20);
+    pulse_step(-64'sd2_500_000_001);
+    finish_step(7);
+    idle(20);
+    pulse_step(-64'sd999_999_950);
+    finish_step(1);
+    idle(20);
+    pulse_step(64'sd999_999_990);
+    finish_step(2);
+    idle(20);
+
+    // Ready held low keeps the step pending
+    $display("tb_timebase: ready held low");
+    pulse_step(64'sd77);
+    idle(150);
+    @(negedge clk);
+    check(step.pending, "step still pending without ready");
+    finish_step(0);
+
+    // Load a large time
+    $display("tb_timebase: load");
+    pulse_load(64'h0000_1234_5678_9abc, 123_456_789);
+    finish_step(5);
+    idle(30);
+
+    // Slew both ways, with a rate change and a replacement on the way
+    $display("tb_timebase: slew");
+    slew(100);
+    idle(12000);
+    set_incr(40'h0C_7000_0000);
+    idle(14000);
+    set_incr(Incr12p5);
+    @(negedge clk);
+    check(slew_left == 32'd0, "slew of 100 ns done after 25,600 cycles");
+    slew(-37);
+    idle(5000);
+    slew(20);
+    idle(200);
+    pulse_step(64'sd12345);
+    finish_step(3);
+    idle(6000);
+
+    // Roll over near the end of a second with a step across it
+    $display("tb_timebase: step across a second");
+    pulse_load(7, 999_999_500);
+    finish_step(0);
+    pulse_step(64'sd600);
+    finish_step(0);
+    idle(200);
+
+    // Apply a step just before a second ends, so the nanoseconds carry twice
+    $display("tb_timebase: step with a double carry");
+    for (int n = 0; n < 8; n++) begin
+      pulse_load(9 + n, 999_990_000 + 3 * n);
+      finish_step(0);
+      pulse_step(64'sd1_999_999_999);
+      do
+      @(negedge clk);
+      while (!(step.pending && now.ptp.ns >= 30'd999_999_975 && now.ptp.ns < 30'd999_999_988));
+      finish_step(0);
+      idle(2);
+    end
+    check(double_carries > 0, $sformatf("%0d steps carried two seconds", double_carries));
+
+    $display("tb_timebase: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_timebase: failed");
+    $finish;
+  end
+
+endmodule

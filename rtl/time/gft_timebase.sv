@@ -1,0 +1,266 @@
+// PTP time base
+
+module gft_timebase
+  import gft_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */
+    // The time base has no build-dependent size; CFG keeps the common form
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type tb_ctl_t = gft_tb_ctl_t,
+    parameter type now_t = gft_now_t,
+    parameter type step_t = gft_step_t
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  tb_ctl_t        ctl,
+    input  logic    [15:0] tick_div,
+    input  logic           step_ready,
+    output now_t           now,
+    output step_t          step,
+    output logic    [31:0] slew_left,
+    output logic           pps
+);
+
+  localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
+  localparam logic signed [32:0] NsPerSecondS = 33'sd1_000_000_000;
+  localparam logic signed [32:0] TwoSecondsS = 33'sd2_000_000_000;
+  // One slew share is 1/256 ns, bit 24 of the 32-bit fraction
+  localparam logic [40:0] SlewShare = 41'h0_0100_0000;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLoadMul,
+    StDivide,
+    StWait,
+    StApply
+  } step_state_e;
+
+  step_state_e state;
+  logic [47:0] sec;
+  logic [29:0] ns;
+  logic [31:0] frac;
+  gft_lin_ns_t lin;
+  logic [TickW-1:0] tick;
+  logic tick_pulse;
+  logic [15:0] tick_count;
+  logic [39:0] slew_mag;
+  logic slew_neg;
+  logic [63:0] delta;
+  gft_lin_ns_t load_lin;
+  gft_lin_ns_t lin_at_load;
+  logic [63:0] load_delta;
+
+  logic div_start;
+  logic [63:0] div_dividend;
+  logic div_busy;
+  logic div_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A 64-bit step holds fewer than 2^35 seconds
+  logic [63:0] div_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] div_remainder;
+
+  logic [40:0] incr_now;
+  logic [41:0] frac_sum;
+  logic signed [9:0] advance;
+  logic apply;
+  logic delta_neg;
+  logic signed [32:0] step_ns_part;
+  logic signed [32:0] ns_sum;
+  logic signed [2:0] sec_carry;
+  logic [29:0] ns_next;
+  logic [47:0] sec_step;
+  logic [47:0] sec_next;
+  gft_lin_ns_t lin_next;
+  logic tick_move;
+  logic [31:0] slew_round;
+
+  // Add the rate increment, with one slew share on top while a slew lasts
+  always_comb begin
+    incr_now = {1'b0, ctl.incr};
+    if (slew_mag != '0) begin
+      incr_now = slew_neg ? incr_now - SlewShare : incr_now + SlewShare;
+    end
+    frac_sum = {10'd0, frac} + {incr_now[40], incr_now};
+    advance  = signed'(frac_sum[41:32]);
+  end
+
+  // Split the step into seconds and nanoseconds
+  assign apply = (state == StApply);
+  assign delta_neg = delta[63];
+  always_comb begin
+    step_ns_part = '0;
+    if (apply) begin
+      step_ns_part = delta_neg ? -signed'({1'b0, div_remainder}) : signed'({1'b0, div_remainder});
+    end
+  end
+
+  // Carry the nanoseconds into the seconds
+  always_comb begin
+    ns_sum = signed'({3'd0, ns}) + 33'(advance) + step_ns_part;
+    if (ns_sum < 0) begin
+      ns_next   = 30'(ns_sum + NsPerSecondS);
+      sec_carry = -3'sd1;
+    end else if (ns_sum >= TwoSecondsS) begin
+      ns_next   = 30'(ns_sum - TwoSecondsS);
+      sec_carry = 3'sd2;
+    end else if (ns_sum >= NsPerSecondS) begin
+      ns_next   = 30'(ns_sum - NsPerSecondS);
+      sec_carry = 3'sd1;
+    end else begin
+      ns_next   = 30'(ns_sum);
+      sec_carry = 3'sd0;
+    end
+    sec_step = '0;
+    if (apply) begin
+      sec_step = delta_neg ? (~div_quotient[47:0] + 48'd1) : div_quotient[47:0];
+    end
+    sec_next = sec + 48'(sec_carry) + sec_step;
+    lin_next = lin + 64'(advance) + (apply ? delta : 64'd0);
+  end
+
+  // Advance the time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec  <= '0;
+      ns   <= '0;
+      frac <= '0;
+      lin  <= '0;
+      pps  <= 1'b0;
+    end else begin
+      sec  <= sec_next;
+      ns   <= ns_next;
+      frac <= frac_sum[31:0];
+      lin  <= lin_next;
+      pps  <= (sec_next != sec);
+    end
+  end
+
+  // Count ticks
+  assign tick_move = (tick_div <= 16'd1) || (tick_count == tick_div - 16'd1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick <= '0;
+      tick_count <= '0;
+      tick_pulse <= 1'b0;
+    end else begin
+      tick_pulse <= tick_move;
+      if (tick_move) begin
+        tick <= tick + 1'b1;
+        tick_count <= '0;
+      end else begin
+        tick_count <= tick_count + 16'd1;
+      end
+    end
+  end
+
+  // Count down the slew in shares
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_mag <= '0;
+      slew_neg <= 1'b0;
+    end else if (ctl.slew_req) begin
+      slew_neg <= ctl.slew_ns[31];
+      slew_mag <= {(ctl.slew_ns[31] ? (~ctl.slew_ns + 32'd1) : ctl.slew_ns), 8'd0};
+    end else if (slew_mag != '0) begin
+      slew_mag <= slew_mag - 40'd1;
+    end
+  end
+
+  // Report what is left of the slew, rounded away from zero
+  assign slew_round = 32'(({1'b0, slew_mag} + 41'd255) >> 8);
+  assign slew_left  = slew_neg ? (~slew_round + 32'd1) : slew_round;
+
+  // Split the step on the divider
+  function automatic logic [63:0] magnitude(logic [63:0] value);
+    return value[63] ? (~value + 64'd1) : value;
+  endfunction
+
+  assign load_delta = load_lin - lin_at_load;
+  assign div_start = ((state == StIdle) && ctl.step_req) || (state == StLoadMul);
+  assign div_dividend = (state == StLoadMul) ? magnitude(load_delta) : magnitude(ctl.step_ns);
+
+  gft_seq_divider #(
+      .DividendW(64),
+      .DivisorW (32)
+  ) u_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (div_start),
+      .dividend (div_dividend),
+      .divisor  (NsPerSecond),
+      .busy     (div_busy),
+      .done     (div_done),
+      .quotient (div_quotient),
+      .remainder(div_remainder)
+  );
+
+  // Run a step or a load in two phases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= StIdle;
+      delta <= '0;
+      load_lin <= '0;
+      lin_at_load <= '0;
+    end else begin
+      case (state)
+        StIdle: begin
+          if (ctl.step_req) begin
+            delta <= ctl.step_ns;
+            state <= StDivide;
+          end else if (ctl.load_req) begin
+            load_lin <= 64'(ctl.load_time.sec) * 64'(NsPerSecond) + 64'(ctl.load_time.ns);
+            lin_at_load <= lin;
+            state <= StLoadMul;
+          end
+        end
+        StLoadMul: begin
+          delta <= load_delta;
+          state <= StDivide;
+        end
+        StDivide: begin
+          if (div_done) begin
+            state <= step_ready ? StApply : StWait;
+          end
+        end
+        StWait: begin
+          if (step_ready) state <= StApply;
+        end
+        default: begin
+          state <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  assign now.ptp.sec = sec;
+  assign now.ptp.ns = ns;
+  assign now.lin = lin;
+  assign now.tick = tick;
+  assign now.tick_pulse = tick_pulse;
+  assign step.pending = (state == StDivide) || (state == StWait);
+  assign step.apply = apply;
+  assign step.delta_ns = delta;
+
+`ifndef SYNTHESIS
+  ns_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ns < 30'(NsPerSecond))
+  else $error("gft_timebase: nanoseconds %0d out of range", ns);
+
+  linear_matches_ptp :
+  assert property (@(posedge clk) disable iff (!rst_n) lin == 64'(sec) * 64'(NsPerSecond) + 64'(ns))
+  else $error("gft_timebase: linear time %0d disagrees with PTP time", lin);
+
+  apply_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |-> $past(step_ready))
+  else $error("gft_timebase: step applied before every engine was ready");
+
+  apply_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |=> !apply);
+
+  divider_idle_at_request :
+  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> !div_busy);
+`endif
+
+endmodule

@@ -40,7 +40,6 @@ module gft_ram_1p #(
     logic [Rows-1:0][Cols*TileWidth-1:0] row_rdata;
     logic [Cols*TileWidth-1:0] wdata_padded;
     logic [RowW-1:0] row_sel;
-    logic [RowW-1:0] row_sel_q;
     logic [TileAddrW-1:0] tile_addr;
 
     assign wdata_padded = (Cols * TileWidth)'(wdata);
@@ -50,13 +49,6 @@ module gft_ram_1p #(
       assign row_sel = addr[AddrW-1:TileAddrW];
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    // Remember the row of the last read
-    always_ff @(posedge clk) begin
-      if (req && !we) begin
-        row_sel_q <= row_sel;
-      end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -76,6 +68,15 @@ module gft_ram_1p #(
     end
 
     if (Rows > 1) begin : g_row_mux
+      logic [RowW-1:0] row_sel_q;
+
+      // Remember the row of the last read
+      always_ff @(posedge clk) begin
+        if (req && !we) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
       assign rdata = row_rdata[row_sel_q][Width-1:0];
     end else begin : g_row_single
       assign rdata = row_rdata[0][Width-1:0];

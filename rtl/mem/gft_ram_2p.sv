@@ -46,7 +46,6 @@ module gft_ram_2p #(
     logic [Cols*TileWidth-1:0] wdata_padded;
     logic [RowW-1:0] wrow;
     logic [RowW-1:0] rrow;
-    logic [RowW-1:0] rrow_q;
 
     assign wdata_padded = (Cols * TileWidth)'(wdata);
 
@@ -56,13 +55,6 @@ module gft_ram_2p #(
     end else begin : g_one_row
       assign wrow = '0;
       assign rrow = '0;
-    end
-
-    // Remember the row of the last read
-    always_ff @(posedge clk) begin
-      if (re) begin
-        rrow_q <= rrow;
-      end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -83,6 +75,15 @@ module gft_ram_2p #(
     end
 
     if (Rows > 1) begin : g_row_mux
+      logic [RowW-1:0] rrow_q;
+
+      // Remember the row of the last read
+      always_ff @(posedge clk) begin
+        if (re) begin
+          rrow_q <= rrow;
+        end
+      end
+
       assign rdata = row_rdata[rrow_q][Width-1:0];
     end else begin : g_row_single
       assign rdata = row_rdata[0][Width-1:0];

@@ -1,0 +1,168 @@
+// Header arbiter
+
+module gft_hdr_arb
+  import gft_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter type hdr_t = gft_hdr_t,
+    localparam int unsigned NumCtx = gft_num_ctx(CFG)
+) (
+    input  logic          clk,
+    // The assertions sample the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the cut-through mask is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gft_sw_cfg_t   sw_cfg,
+    input  gft_port_cfg_t port_cfg [CFG.num_ports+1],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          grant_en,
+    input  logic          hdr_valid[         NumCtx],
+    output logic          hdr_ready[         NumCtx],
+    input  hdr_t          hdr      [         NumCtx],
+    output logic          out_valid,
+    output hdr_t          out_hdr
+);
+
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+  localparam logic [ClassW-1:0] TopClass = ClassW'(CFG.num_classes - 1);
+
+  typedef logic [NumCtx-1:0] ctx_vec_t;
+
+  // Urgent headers: class in the cut-through mask
+  ctx_vec_t req_all;
+  ctx_vec_t req_urgent;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      logic [2:0] pcp;
+      logic [ClassW-1:0] class_id;
+      // Only the PCP map and the default PCP are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      gft_port_cfg_t cfg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      cfg = port_cfg[gft_ctx_port(CFG, ctx)];
+      pcp = hdr[ctx].vlan_tagged ? hdr[ctx].pcp : cfg.default_pcp;
+      class_id = cfg.pcp_map[pcp];
+      if (32'(class_id) >= CFG.num_classes) class_id = TopClass;
+      req_all[ctx] = hdr_valid[ctx];
+      req_urgent[ctx] = hdr_valid[ctx] && sw_cfg.ct_mask[class_id];
+    end
+  end
+
+  // Round robin within each level
+  logic [CtxIdxW-1:0] next_urgent;
+  logic [CtxIdxW-1:0] next_normal;
+  ctx_vec_t level_req;
+  logic level_urgent;
+  ctx_vec_t above;
+  ctx_vec_t pick_high;
+  ctx_vec_t pick_any;
+  ctx_vec_t grant;
+  logic [CtxIdxW-1:0] grant_index;
+
+  assign level_urgent = (req_urgent != '0);
+  assign level_req = level_urgent ? req_urgent : req_all;
+  assign above = ~((ctx_vec_t'(1) << (level_urgent ? next_urgent : next_normal)) - ctx_vec_t'(1));
+
+  // Lowest request at or above the pointer, else the lowest of all
+  assign pick_high = (level_req & above) & ~((level_req & above) - ctx_vec_t'(1));
+  assign pick_any = level_req & ~(level_req - ctx_vec_t'(1));
+  assign grant = !grant_en ? '0 : ((level_req & above) != '0) ? pick_high : pick_any;
+
+  always_comb begin
+    grant_index = '0;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (grant[ctx]) grant_index = CtxIdxW'(ctx);
+    end
+  end
+
+  always_comb begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      hdr_ready[ctx] = grant[ctx];
+    end
+  end
+
+  // Advance the pointer of the served level
+  function automatic logic [CtxIdxW-1:0] after(logic [CtxIdxW-1:0] index);
+    return (32'(index) == NumCtx - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_urgent <= '0;
+      next_normal <= '0;
+    end else if (grant != '0) begin
+      if (level_urgent) begin
+        next_urgent <= after(grant_index);
+      end else begin
+        next_normal <= after(grant_index);
+      end
+    end
+  end
+
+  // Register the granted header
+  hdr_t granted;
+
+  always_comb begin
+    granted = '0;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (grant[ctx]) granted = granted | hdr[ctx];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_hdr   <= '0;
+    end else begin
+      out_valid <= (grant != '0);
+      if (grant != '0) begin
+        out_hdr <= granted;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  else $error("gft_hdr_arb: more than one grant");
+
+  // Compare each waiting header with itself one cycle later
+  logic [NumCtx-1:0] waiting_q;
+  hdr_t waiting_hdr_q[NumCtx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        waiting_q[ctx] <= hdr_valid[ctx] && !hdr_ready[ctx];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      waiting_hdr_q[ctx] <= hdr[ctx];
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_check
+    hdr_t held;
+    hdr_t earlier;
+    assign held = hdr[ctx];
+    assign earlier = waiting_hdr_q[ctx];
+
+    grant_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_ready[ctx] |-> hdr_valid[ctx]);
+
+    header_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting_q[ctx] |-> hdr_valid[ctx] && (held == earlier))
+    else $error("gft_hdr_arb: header %0d dropped or changed while waiting", ctx);
+  end
+`endif
+
+endmodule

@@ -334,11 +334,19 @@ module gft_mms_rx
   end
 
 `ifndef SYNTHESIS
-  // The MAC leaves idle cycles between mPackets, so a frame end never meets the next word
+  // The MAC leaves two idle cycles between frames, so a frame end has drained before the next
+  // mPacket sends a word or ends
+  logic direct_send;
+  assign direct_send = (end_old && sof_sent) || (error_self && base_sof_sent) ||
+      (append && !final_end && total >= 3'd4 && base_hold_valid);
+
   flush_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush_count != 0 |-> !(append && base_hold_valid) && !end_old && !error_self)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_count != 0 |-> !direct_send)
   else $error("gft_mms_rx: frame end collides with the next mPacket");
+
+  flush_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) final_end |-> flush_count <= 2'd1)
+  else $error("gft_mms_rx: frame end overwrites the last one");
 
   pre_keep_full :
   assert property (@(posedge clk) disable iff (!rst_n)

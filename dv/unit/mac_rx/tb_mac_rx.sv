@@ -472,11 +472,20 @@ module tb_mac_rx;
     end
   endtask
 
+  // The merge sublayer relies on two idle cycles between frames
+  localparam int unsigned MinIdle = 2;
+  int unsigned since_eof[2];
+
   for (genvar port = 0; port < 2; port++) begin : g_monitor
     always @(negedge clk) begin
+      since_eof[port]++;
       if (rst_n && out_valid[port]) begin
         if (out[port].word.sof) begin
           if (got_open[port]) check(0, $sformatf("port %0d: start inside a frame", port));
+          if (since_eof[port] <= MinIdle) begin
+            check(0, $sformatf(
+                  "port %0d: frame starts %0d cycles after the last end", port, since_eof[port]));
+          end
           got_bytes[port].delete();
           got_open[port]  = 1'b1;
           got_stamp[port] = out_stamp[port];
@@ -490,6 +499,7 @@ module tb_mac_rx;
         for (int lane = 0; lane < 4; lane++) begin
           if (out[port].word.keep[lane]) got_bytes[port].push_back(out[port].word.data[8*lane+:8]);
         end
+        if (out[port].word.eof) since_eof[port] = 0;
         if (out[port].word.eof && got_open[port]) begin
           got_open[port] = 1'b0;
           received_frames[port]++;
@@ -514,6 +524,7 @@ module tb_mac_rx;
       port_cfg[port].enable = 1'b1;
       got_open[port] = 1'b0;
       received_frames[port] = 0;
+      since_eof[port] = MinIdle + 1;
     end
 
     // Check the reference CRC against the standard check value

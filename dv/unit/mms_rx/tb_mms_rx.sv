@@ -298,8 +298,9 @@ module tb_mms_rx;
       end
       in_stamp = (w == 0) ? p.stamp : {16'($urandom), $urandom, 30'($urandom)};
     end
+    // The MAC leaves at least two idle cycles between frames
     repeat ($urandom_range(
-        4, 7
+        2, 5
     )) begin
       @(negedge clk);
       in_valid = 1'b0;

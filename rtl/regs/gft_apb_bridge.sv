@@ -6,7 +6,7 @@ module gft_apb_bridge
     parameter type req_t = gft_reg_req_t,
     parameter type rsp_t = gft_reg_rsp_t,
     parameter int unsigned SyncStages = 2,
-    parameter int unsigned RspCycles = 48
+    parameter int unsigned RspCycles = 2200
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -27,7 +27,7 @@ module gft_apb_bridge
     input  rsp_t        rsp
 );
 
-  localparam int unsigned DrainW = $clog2(RspCycles + 1);
+  localparam int unsigned WaitW = $clog2(RspCycles + 1) + 1;
 
   typedef enum logic [1:0] {
     ApbIdle,
@@ -146,8 +146,9 @@ module gft_apb_bridge
   logic req_sync;
   logic req_seen;
   logic busy;
-  logic [DrainW-1:0] drain_count;
+  logic abandoned;
   logic req_new;
+  logic rsp_take;
 
   gft_sync #(
       .Width     (1),
@@ -160,34 +161,42 @@ module gft_apb_bridge
       .q    (req_sync)
   );
 
-  // Responses to requests issued before a reset can still arrive for up to
-  // RspCycles after it, so the core half drains that long before it accepts
-  // anything and ignores a response it is not waiting for.
-  assign core_up = (drain_count == DrainW'(RspCycles));
-  assign req_new = (req_sync != req_seen) && core_up && !busy;
+  assign req_new  = (req_sync != req_seen) && core_up && !busy;
+  assign rsp_take = busy && rsp_valid && !abandoned && core_rst_n;
+
+  // Issue and track the request on rst_n alone. The register block keeps
+  // running through a presetn, so a request issued just before it must still
+  // reach the block, and its answer is then dropped. The next request waits
+  // for that answer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      abandoned <= 1'b0;
+      req_valid <= 1'b0;
+    end else begin
+      req_valid <= req_new;
+      if (req_new) begin
+        busy <= 1'b1;
+      end else if (rsp_valid) begin
+        busy <= 1'b0;
+      end
+      abandoned <= busy && !rsp_valid && (abandoned || !core_rst_n);
+    end
+  end
 
   // Issue the request and return its response
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       req_seen <= 1'b0;
       ack_toggle <= 1'b0;
-      busy <= 1'b0;
-      drain_count <= '0;
-      req_valid <= 1'b0;
+      core_up <= 1'b0;
     end else begin
-      if (!core_up) begin
-        drain_count <= drain_count + 1'b1;
-      end
-
-      req_valid <= req_new;
+      core_up <= 1'b1;
       if (req_new) begin
         req_seen <= req_sync;
-        busy <= 1'b1;
       end
-
-      if (busy && rsp_valid) begin
+      if (rsp_take) begin
         ack_toggle <= ~ack_toggle;
-        busy <= 1'b0;
       end
     end
   end
@@ -197,17 +206,17 @@ module gft_apb_bridge
     if (req_new) begin
       req <= req_hold;
     end
-    if (busy && rsp_valid) begin
+    if (rsp_take) begin
       rsp_hold <= rsp;
     end
   end
 
 `ifndef SYNTHESIS
-  logic [DrainW:0] wait_cycles;
+  logic [WaitW-1:0] wait_cycles;
 
   // Count the cycles of an outstanding request
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       wait_cycles <= '0;
     end else if (busy && !rsp_valid) begin
       wait_cycles <= wait_cycles + 1'b1;
@@ -217,15 +226,12 @@ module gft_apb_bridge
   end
 
   response_in_time :
-  assert property (@(posedge clk) disable iff (!core_rst_n) wait_cycles <= (DrainW + 1)'(RspCycles))
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= WaitW'(RspCycles))
   else $error("gft_apb_bridge: no response within %0d cycles", RspCycles);
 
   no_stray_response :
-  assert property (@(posedge clk) disable iff (!core_rst_n) (core_up && rsp_valid) |-> busy)
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> busy)
   else $error("gft_apb_bridge: response without a request");
-
-  request_after_drain :
-  assert property (@(posedge clk) disable iff (!core_rst_n) (req_sync != req_seen) |-> core_up);
 
   request_is_pulse :
   assert property (@(posedge clk) disable iff (!core_rst_n) req_valid |=> !req_valid);

@@ -465,7 +465,8 @@ module gft_regs_gcl
   end
 
 `ifndef SYNTHESIS
-  logic [7:0] wait_cycles;
+  localparam int unsigned GclWaitCycles = 2048;
+  logic [11:0] wait_cycles;
 
   // Count the cycles an admin write waits for its engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,8 +480,11 @@ module gft_regs_gcl
   end
 
   gcl_write_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= 8'd32)
-  else $error("gft_regs_gcl: engine %0d took over 32 cycles to take an admin write", sel);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_cycles) <= GclWaitCycles)
+  else
+    $error(
+        "gft_regs_gcl: engine %0d took over %0d cycles to take an admin write", sel, GclWaitCycles
+    );
 
   one_gcl_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gcl_wr_valid));

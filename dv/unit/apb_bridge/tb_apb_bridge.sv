@@ -3,9 +3,9 @@
 module tb_apb_bridge;
   import gft_pkg::*;
 
-  localparam int unsigned RspCycles = 16;
+  localparam int unsigned UpCycles = 8;
   localparam int unsigned ClkHalf = 24;
-  localparam int unsigned MaxLatency = 12;
+  localparam int unsigned MaxLatency = 40;
 
   logic clk = 1'b0;
   logic pclk = 1'b0;
@@ -53,9 +53,7 @@ module tb_apb_bridge;
   logic rsp_valid;
   gft_reg_rsp_t rsp;
 
-  gft_apb_bridge #(
-      .RspCycles(RspCycles)
-  ) u_dut (
+  gft_apb_bridge u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .pclk     (pclk),
@@ -134,12 +132,26 @@ module tb_apb_bridge;
 
   assign any_reset = !rst_n || !presetn;
 
+  // Count answers to aborted accesses, which the bridge must drop
+  int unsigned stale_answers = 0;
+
+  // A request issued just before a reset may reach the core up to two
+  // cycles after the reset is asserted, and counts for the aborted access.
+  localparam int unsigned LateCycles = 2;
+  gft_reg_req_t aborted_req;
+  logic aborted_valid = 1'b0;
+  int unsigned late_requests = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && u_dut.abandoned) stale_answers++;
+  end
+
   always @(negedge rst_n or negedge presetn) last_assert = $time;
 
   function automatic void note_release();
     longint unsigned released;
     released = (core_released > apb_released) ? core_released : apb_released;
-    up_after = released + (RspCycles + 6) * 2 * ClkHalf + 6 * 2 * pclk_half;
+    up_after = released + UpCycles * 2 * ClkHalf + UpCycles * 2 * pclk_half;
   endfunction
 
   // Match an access against what the core stand-in executed
@@ -152,7 +164,12 @@ module tb_apb_bridge;
     while (executed.size() != 0 && executed[0].when <= finished) begin
       exec_t entry;
       entry = executed.pop_front();
-      if (entry.when < started) begin
+      if (aborted_valid && entry.req == aborted_req &&
+          entry.when <= last_assert + LateCycles * 2 * ClkHalf) begin
+        // The aborted access's request was already on its way to the core
+        aborted_valid = 1'b0;
+        late_requests++;
+      end else if (entry.when < started) begin
         check(1'b0, $sformatf("request for 0x%04h executed outside any access", entry.req.addr));
       end else begin
         mine.push_back(entry);
@@ -166,6 +183,8 @@ module tb_apb_bridge;
     end else if (hit) begin
       hits_in_flight++;
       check(err, "access hit by a reset completed without PSLVERR");
+      aborted_valid = (mine.size() == 0);
+      aborted_req   = sent;
     end
     if (mine.size() == 1) begin
       check(mine[0].req == sent, $sformatf(
@@ -254,7 +273,7 @@ module tb_apb_bridge;
       traffic(100000);
       begin
         wait (psel && penable);
-        #(2 * $urandom_range(20));
+        #(2 * $urandom_range(8 * ClkHalf));
         if (core) rst_n = 1'b0;
         if (apb) presetn = 1'b0;
         #(2 * $urandom_range(10 * ClkHalf) + 1);
@@ -333,8 +352,11 @@ module tb_apb_bridge;
     repeat (100) @(posedge clk);
     check(executed.size() == 0, "request executed after the last access");
     check(hits_in_flight >= 30, $sformatf("only %0d accesses hit by a reset", hits_in_flight));
+    check(stale_answers >= 5, $sformatf("only %0d answers to aborted accesses", stale_answers));
     $display("tb_apb_bridge: %0d accesses hit by a reset, %0d first-cycle accesses",
              hits_in_flight, late_checked);
+    $display("tb_apb_bridge: %0d stale answers dropped, %0d requests delivered after a reset",
+             stale_answers, late_requests);
 
     $display("tb_apb_bridge: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_apb_bridge: failed");

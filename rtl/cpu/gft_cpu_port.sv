@@ -34,7 +34,7 @@ module gft_cpu_port
     // Extraction
     input  logic             xtr_valid,
     output logic             xtr_ready,
-    // Edits are for the transmit editor; extraction uses the source, reason and stamp
+    // Extraction uses only the source port, trap reason and stamp of the edit
     /* verilator lint_off UNUSEDSIGNAL */
     input  word_t            xtr,
     input  edit_t            xtr_edit,
@@ -81,7 +81,7 @@ module gft_cpu_port
   logic first;
   logic [CountW-1:0] byte_count;
 
-  // Held word: the frame's end is known only from the next beat
+  // Hold one word until the next beat shows whether it ends the frame
   logic hold_valid;
   logic hold_final;
   word_t hold;
@@ -230,7 +230,7 @@ module gft_cpu_port
   assign inj_meta  = info_out.meta;
   assign inj_stamp = info_out.stamp;
 
-  // Extraction: three metadata words, then the frame
+  // Send three metadata words, then the frame
   typedef enum logic [1:0] {
     XtrLength,
     XtrSeconds,
@@ -311,7 +311,7 @@ module gft_cpu_port
   assign m_tlast = beat_out.last;
 
 `ifndef SYNTHESIS
-  // Injection data is packed: only the last beat may be partial
+  // Only the last injected beat may be partial
   tkeep_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_tvalid && !s_tlast |-> s_tkeep inside {4'b0000, 4'b1111});

@@ -80,7 +80,7 @@ module gft_mac_rx
   logic sof_sent;
   gft_ptp_time_t stamp;
 
-  // Two held words: the FCS can span both
+  // Hold two words, because the FCS can span both
   logic hold0_valid;
   logic hold1_valid;
   logic [31:0] hold0;

@@ -132,7 +132,7 @@ module gft_mms_rx
   assign cont_ok = open && frame_match && fragment_match;
   assign keep_now = start || (cont ? cont_ok : (pre_word && !in.word.sof && packet_keep));
 
-  // State seen by this word: a start begins from an empty frame
+  // A start begins from an empty frame
   logic base_hold_valid;
   logic base_sof_sent;
   logic [1:0] base_acc_count;

@@ -60,8 +60,11 @@ module gft_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // The check is constant when Depth + 1 is a power of two
+  /* verilator lint_off CMPCONST */
   count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth));
+  /* verilator lint_on CMPCONST */
 
   // A held request keeps its data until taken
   in_held :

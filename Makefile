@@ -13,7 +13,7 @@ include tools/flow.mk
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint test elab unit unit-vl top top-vl model clean
+.PHONY: all lint test elab unit unit-vl top top-vl model formal mutants clean
 
 all: lint test elab
 
@@ -56,6 +56,12 @@ elab:
 
 model:
 	@bash scripts/model.sh
+
+formal:
+	@bash scripts/formal.sh
+
+mutants:
+	@python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,300 @@
+// Port counter unit test
+
+module tb_rmon;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned N = CFG.num_ports;
+  localparam int unsigned NumPorts = N + 1;
+  localparam int unsigned NumCtx = 2 * N + 1;
+  localparam int unsigned NumDropSources = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $fatal(1, "tb_rmon: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_rmon: %s at %0t", what, $time);
+    end
+  endtask
+
+  logic [NumCtx-1:0] rx_valid;
+  logic [NumCtx-1:0][LenW-1:0] rx_len;
+  gft_rx_err_e rx_err[NumCtx];
+  logic [NumCtx-1:0] tx_valid;
+  logic [NumCtx-1:0][LenW-1:0] tx_len;
+  logic [NumCtx-1:0] tx_good;
+  logic [NumDropSources-1:0] drop_valid;
+  gft_drop_ev_t drop_ev[NumDropSources];
+  logic rd_valid;
+  logic [PortW-1:0] rd_port;
+  logic [4:0] rd_counter;
+  logic rd_rsp_valid;
+  logic [63:0] rd_data;
+  logic [NumPorts-1:0] drop_seen;
+
+  gft_rmon #(
+      .CFG           (CFG),
+      .NumDropSources(NumDropSources)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rx_valid    (rx_valid),
+      .rx_len      (rx_len),
+      .rx_err      (rx_err),
+      .tx_valid    (tx_valid),
+      .tx_len      (tx_len),
+      .tx_good     (tx_good),
+      .drop_valid  (drop_valid),
+      .drop_ev     (drop_ev),
+      .rd_valid    (rd_valid),
+      .rd_port     (rd_port),
+      .rd_counter  (rd_counter),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_data     (rd_data),
+      .drop_seen   (drop_seen)
+  );
+
+  // Model: 64-bit counters per port in the map's numbering
+  longint unsigned cycle = 0;
+  longint unsigned rx_free[NumPorts];
+  longint unsigned tx_free[NumPorts];
+  logic [63:0] model[NumPorts][32];
+  logic [NumPorts-1:0] model_drop;
+
+  function automatic int unsigned port_of(input int unsigned ctx);
+    if (ctx < N) return ctx;
+    if (ctx < 2 * N) return ctx - N;
+    return N;
+  endfunction
+
+  function automatic logic ctx_exists(input int unsigned ctx);
+    if (ctx < N || ctx == 2 * N) return 1'b1;
+    return CFG.merge_mask[ctx-N];
+  endfunction
+
+  function automatic void clear_model();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int k = 0; k < 32; k++) model[p][k] = '0;
+      rx_free[p] = 0;
+      tx_free[p] = 0;
+    end
+  endfunction
+
+  // Draw this cycle's events and add them to the model. A port ends at most
+  // one frame per direction per wire time, (20 + length) x 0.64 cycles.
+  int unsigned event_rate = 20;
+
+  function automatic longint unsigned wire_cycles(input int unsigned len);
+    return longint'((20 + len) * 64 / 100);
+  endfunction
+
+  task automatic draw_events();
+    model_drop = '0;
+    cycle++;
+    for (int c = 0; c < NumCtx; c++) begin
+      int unsigned p;
+      p = port_of(c);
+      rx_valid[c] = ctx_exists(c) && (cycle >= rx_free[p]) && ($urandom_range(event_rate - 1) == 0);
+      rx_err[c] = ($urandom_range(3) == 0) ? gft_rx_err_e'($urandom_range(1, 6)) : RxOk;
+      rx_len[c] = LenW'((rx_err[c] == RxOk) ? $urandom_range(64, 2000) : $urandom_range(1, 2047));
+      tx_valid[c] = ctx_exists(c) && (cycle >= tx_free[p]) && ($urandom_range(event_rate - 1) == 0);
+      tx_len[c] = LenW'($urandom_range(64, 2000));
+      tx_good[c] = ($urandom_range(7) != 0);
+      if (rx_valid[c]) begin
+        rx_free[p] = cycle + wire_cycles(rx_len[c]);
+        if (rx_err[c] == RxOk) begin
+          model[p][0] += 1;
+          model[p][1] += 64'(rx_len[c]);
+        end else begin
+          model[p][8+int'(rx_err[c])] += 1;
+        end
+      end
+      if (tx_valid[c]) begin
+        tx_free[p] = cycle + wire_cycles(tx_len[c]);
+        if (tx_good[c]) begin
+          model[p][2] += 1;
+          model[p][3] += 64'(tx_len[c]);
+        end
+      end
+    end
+    for (int s = 0; s < NumDropSources; s++) begin
+      drop_valid[s] = ($urandom_range(3) == 0);
+      drop_ev[s].port = PortW'($urandom_range(N));
+      drop_ev[s].reason = gft_drop_e'($urandom_range(15));
+      if (drop_valid[s] && drop_ev[s].reason != DropNone) begin
+        model[drop_ev[s].port][16+int'(drop_ev[s].reason)] += 1;
+        model_drop[drop_ev[s].port] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic quiet();
+    rx_valid   = '0;
+    tx_valid   = '0;
+    drop_valid = '0;
+    model_drop = '0;
+  endtask
+
+  // Reads: expected value is the model before this cycle's events
+  typedef struct {
+    int unsigned port;
+    int unsigned counter;
+    logic [63:0] expected;
+  } read_t;
+
+  read_t reads[$];
+  int unsigned bypass_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid) begin
+      check(reads.size() != 0, "answer without a read");
+      if (reads.size() != 0) begin
+        read_t r;
+        r = reads.pop_front();
+        check(rd_data == r.expected, $sformatf(
+              "port %0d counter %0d read %0d, expected %0d", r.port, r.counter, rd_data, r.expected
+              ));
+      end
+    end
+  end
+
+  logic [NumPorts-1:0] drop_expected;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(drop_seen == drop_expected, "drop_seen");
+      drop_expected <= model_drop;
+    end else begin
+      drop_expected <= '0;
+    end
+  end
+
+  task automatic run(input int unsigned cycles, input int unsigned read_gap);
+    int unsigned gap;
+    gap = 0;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      rd_valid = 1'b0;
+      if (gap == 0) begin
+        read_t r;
+        int unsigned row;
+        if ($urandom_range(2) == 0) begin
+          // Aim at a row in the flush pipeline
+          row = (32'(u_dut.sweep_row) + 2 * NumPorts * 32 - $urandom_range(1, 2)) % (NumPorts * 32);
+          bypass_reads++;
+        end else begin
+          row = $urandom_range(NumPorts * 32 - 1);
+        end
+        r.port = row / 32;
+        r.counter = row % 32;
+        r.expected = model[r.port][r.counter];
+        reads.push_back(r);
+        rd_valid = 1'b1;
+        rd_port = PortW'(r.port);
+        rd_counter = 5'(r.counter);
+        gap = $urandom_range(1, read_gap);
+      end else begin
+        gap--;
+      end
+      draw_events();
+    end
+    @(negedge clk);
+    rd_valid = 1'b0;
+    quiet();
+    repeat (5) @(negedge clk);
+  endtask
+
+  // Read every counter and compare
+  task automatic read_all();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int k = 0; k < 32; k++) begin
+        read_t r;
+        @(negedge clk);
+        r.port = p;
+        r.counter = k;
+        r.expected = model[p][k];
+        reads.push_back(r);
+        rd_valid = 1'b1;
+        rd_port = PortW'(p);
+        rd_counter = 5'(k);
+        @(negedge clk);
+        rd_valid = 1'b0;
+      end
+    end
+    repeat (5) @(negedge clk);
+    check(reads.size() == 0, "reads left unanswered");
+  endtask
+
+  initial begin
+    rd_valid = 1'b0;
+    rd_port = '0;
+    rd_counter = '0;
+    quiet();
+    for (int c = 0; c < NumCtx; c++) begin
+      rx_len[c]  = '0;
+      rx_err[c]  = RxOk;
+      tx_len[c]  = '0;
+      tx_good[c] = 1'b0;
+    end
+    for (int s = 0; s < NumDropSources; s++) drop_ev[s] = '0;
+    rst_n = 1'b0;
+    clear_model();
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    // Reads and events from the first cycle, while the first sweep clears the RAM
+    $display("tb_rmon: first sweep");
+    run(NumPorts * 32 + 100, 4);
+
+    $display("tb_rmon: random events and reads");
+    run(20000, 8);
+    read_all();
+
+    $display("tb_rmon: reads every other cycle");
+    run(20000, 1);
+    read_all();
+
+    $display("tb_rmon: heavy events");
+    event_rate = 1;
+    run(10000, 6);
+    read_all();
+    event_rate = 20;
+
+    // Reset under traffic clears every counter
+    $display("tb_rmon: reset");
+    fork
+      run(3000, 3);
+      begin
+        repeat (1500) @(posedge clk);
+        #2 rst_n = 1'b0;
+      end
+    join
+    reads.delete();
+    clear_model();
+    quiet();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    read_all();
+    run(5000, 4);
+    read_all();
+
+    check(bypass_reads > 1000, "reads aimed at the flush pipeline");
+    $display("tb_rmon: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_rmon: failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,269 @@
+// Port counters
+
+module gft_rmon
+  import gft_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter type drop_ev_t = gft_drop_ev_t,
+    parameter int unsigned NumDropSources = 4,
+    localparam int unsigned NumPorts = CFG.num_ports + 1,
+    localparam int unsigned NumCtx = 2 * CFG.num_ports + 1
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    // Frame ends per context
+    input  logic        [        NumCtx-1:0]           rx_valid,
+    input  logic        [        NumCtx-1:0][LenW-1:0] rx_len,
+    input  gft_rx_err_e                                rx_err      [        NumCtx],
+    input  logic        [        NumCtx-1:0]           tx_valid,
+    input  logic        [        NumCtx-1:0][LenW-1:0] tx_len,
+    input  logic        [        NumCtx-1:0]           tx_good,
+    // Drops from every source
+    input  logic        [NumDropSources-1:0]           drop_valid,
+    input  drop_ev_t                                   drop_ev     [NumDropSources],
+    // Counter read, answered three cycles later
+    input  logic                                       rd_valid,
+    input  logic        [         PortW-1:0]           rd_port,
+    input  logic        [               4:0]           rd_counter,
+    output logic                                       rd_rsp_valid,
+    output logic        [              63:0]           rd_data,
+    output logic        [      NumPorts-1:0]           drop_seen
+);
+
+  localparam int unsigned NumCounters = 32;
+  localparam int unsigned Rows = NumPorts * NumCounters;
+  localparam int unsigned AccW = 14;
+  localparam int unsigned PortSelW = $clog2(NumPorts);
+
+  // Pad a macro RAM to the tile depth, because the wrapper cannot tile a shallower one
+  localparam int unsigned RamDepth = (Rows <= 64) ? 64 :
+                                     (Rows <= 256) ? 256 :
+                                     (Rows <= 512) ? 512 :
+                                     (Rows <= 1024) ? 1024 : Rows;
+  localparam int unsigned RowW = $clog2(RamDepth);
+
+  // Counter numbers
+  localparam int unsigned CntRxFrames = 0;
+  localparam int unsigned CntRxOctets = 1;
+  localparam int unsigned CntTxFrames = 2;
+  localparam int unsigned CntTxOctets = 3;
+  localparam int unsigned CntRxErrBase = 8;
+  localparam int unsigned CntDropBase = 16;
+
+  typedef logic [AccW-1:0] acc_t;
+
+  function automatic logic [RowW-1:0] row_of(input int unsigned port, input int unsigned counter);
+    return RowW'(port * NumCounters + counter);
+  endfunction
+
+  // Sum the increments of this cycle per port and counter
+  acc_t [NumPorts-1:0][NumCounters-1:0] inc;
+
+  always_comb begin
+    inc = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (gft_ctx_exists(CFG, c)) begin
+        if (rx_valid[c]) begin
+          if (rx_err[c] == RxOk) begin
+            inc[gft_ctx_port(CFG, c)][CntRxFrames] = inc[gft_ctx_port(CFG, c)][CntRxFrames] +
+                acc_t'(1);
+            inc[gft_ctx_port(CFG, c)][CntRxOctets] = inc[gft_ctx_port(CFG, c)][CntRxOctets] +
+                acc_t'(rx_len[c]);
+          end else begin
+            inc[gft_ctx_port(CFG, c)][CntRxErrBase+int'(rx_err[c])] =
+                inc[gft_ctx_port(CFG, c)][CntRxErrBase+int'(rx_err[c])] + acc_t'(1);
+          end
+        end
+        if (tx_valid[c] && tx_good[c]) begin
+          inc[gft_ctx_port(CFG, c)][CntTxFrames] = inc[gft_ctx_port(CFG, c)][CntTxFrames] +
+              acc_t'(1);
+          inc[gft_ctx_port(CFG, c)][CntTxOctets] = inc[gft_ctx_port(CFG, c)][CntTxOctets] +
+              acc_t'(tx_len[c]);
+        end
+      end
+    end
+    for (int s = 0; s < NumDropSources; s++) begin
+      if (drop_valid[s] && drop_ev[s].reason != DropNone && 32'(drop_ev[s].port) < NumPorts) begin
+        inc[drop_ev[s].port][CntDropBase+int'(drop_ev[s].reason)] =
+            inc[drop_ev[s].port][CntDropBase+int'(drop_ev[s].reason)] + acc_t'(1);
+      end
+    end
+  end
+
+  // Report drops per port for the interrupt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_seen <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        drop_seen[p] <= 1'b0;
+        for (int r = 1; r < 16; r++) begin
+          if (inc[p][CntDropBase+r] != '0) drop_seen[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flush pipeline: read the row, add the accumulator, write it back
+  logic [RowW-1:0] sweep_row;
+  logic sweep_first;
+  logic sweep_go;
+  logic f1_valid;
+  logic [RowW-1:0] f1_row;
+  acc_t f1_acc;
+  logic f1_zero;
+  logic f2_valid;
+  logic [RowW-1:0] f2_row;
+  acc_t f2_acc;
+  logic f2_zero;
+  logic [63:0] f2_ram;
+  logic [63:0] f2_sum;
+
+  // Software read pipeline
+  logic [RowW-1:0] rd_row;
+  logic rd_hit_f1;
+  logic rd_hit_f2;
+  logic rd_row_valid;
+  logic r1_valid;
+  logic r1_use_ram;
+  logic [AccW:0] r1_acc;
+  logic [63:0] r1_base;
+  logic r2_valid;
+  logic r2_use_ram;
+  logic [AccW:0] r2_acc;
+  logic [63:0] r2_base;
+  logic [63:0] r2_ram;
+
+  // RAM ports
+  logic ram_re;
+  logic [RowW-1:0] ram_raddr;
+  logic [63:0] ram_rdata;
+
+  acc_t [NumPorts-1:0][NumCounters-1:0] acc;
+  logic [PortSelW-1:0] sweep_port;
+  logic [4:0] sweep_counter;
+  logic [PortSelW-1:0] read_port;
+
+  assign sweep_go = !rd_valid;
+  assign sweep_port = PortSelW'(sweep_row >> 5);
+  assign sweep_counter = sweep_row[4:0];
+  assign read_port = PortSelW'(rd_port);
+  assign rd_row = row_of(32'(rd_port), 32'(rd_counter));
+  assign rd_hit_f1 = f1_valid && (f1_row == rd_row);
+  assign rd_hit_f2 = f2_valid && (f2_row == rd_row);
+  assign rd_row_valid = !sweep_first || (rd_row < sweep_row);
+  assign f2_sum = (f2_zero ? 64'h0 : f2_ram) + 64'(f2_acc);
+
+  assign ram_re = rd_valid ? !rd_hit_f2 : 1'b1;
+  assign ram_raddr = rd_valid ? rd_row : sweep_row;
+
+  gft_ram_2p #(
+      .Depth(RamDepth),
+      .Width(64)
+  ) u_counters (
+      .clk  (clk),
+      .we   (f2_valid),
+      .waddr(f2_row),
+      .wdata(f2_sum),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  // Update the accumulators, emptying the one being flushed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int k = 0; k < NumCounters; k++) begin
+          if (sweep_go && 32'(sweep_port) == p && 32'(sweep_counter) == k) begin
+            acc[p][k] <= inc[p][k];
+          end else begin
+            acc[p][k] <= acc[p][k] + inc[p][k];
+          end
+        end
+      end
+    end
+  end
+
+  // Step the sweep and the flush stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_row <= '0;
+      sweep_first <= 1'b1;
+      f1_valid <= 1'b0;
+      f2_valid <= 1'b0;
+    end else begin
+      f1_valid <= sweep_go;
+      f2_valid <= f1_valid;
+      if (sweep_go) begin
+        if (32'(sweep_row) == Rows - 1) begin
+          sweep_row   <= '0;
+          sweep_first <= 1'b0;
+        end else begin
+          sweep_row <= sweep_row + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_go) begin
+      f1_row  <= sweep_row;
+      f1_acc  <= acc[sweep_port][sweep_counter];
+      f1_zero <= sweep_first;
+    end
+    f2_row  <= f1_row;
+    f2_acc  <= f1_acc;
+    f2_zero <= f1_zero;
+    f2_ram  <= ram_rdata;
+  end
+
+  // Answer a software read three cycles later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid <= 1'b0;
+      r2_valid <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+    end else begin
+      r1_valid <= rd_valid;
+      r2_valid <= r1_valid;
+      rd_rsp_valid <= r2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      r1_use_ram <= !rd_hit_f2 && (rd_hit_f1 ? !f1_zero : rd_row_valid);
+      r1_acc <= (AccW + 1)'(acc[read_port][rd_counter]) + (rd_hit_f1 ? (AccW + 1)'(f1_acc) : '0);
+      r1_base <= rd_hit_f2 ? f2_sum : 64'h0;
+    end
+    r2_use_ram <= r1_use_ram;
+    r2_acc <= r1_acc;
+    r2_base <= r1_base;
+    r2_ram <= ram_rdata;
+    if (r2_valid) begin
+      rd_data <= (r2_use_ram ? r2_ram : 64'h0) + r2_base + 64'(r2_acc);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Each accumulator must be flushed before it can wrap
+  for (genvar p = 0; p < NumPorts; p++) begin : g_acc_check
+    for (genvar k = 0; k < NumCounters; k++) begin : g_counter
+      accumulator_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (33'(acc[p][k]) + 33'(inc[p][k])) < (33'(1) << AccW))
+      else $error("gft_rmon: accumulator of port %0d counter %0d wrapped", p, k);
+    end
+  end
+
+  read_port_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (32'(rd_port) < NumPorts));
+
+  read_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> !rd_valid);
+`endif
+
+endmodule

@@ -8,10 +8,7 @@ module gft_fdb
     parameter type tbl_rsp_t = gft_tbl_rsp_t
 ) (
     input  logic                    clk,
-    // The assertions sample the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                    rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     // Only the tick pulse and the aging period are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  gft_now_t                now,

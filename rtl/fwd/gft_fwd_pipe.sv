@@ -15,10 +15,7 @@ module gft_fwd_pipe
     localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
     input  logic          clk,
-    // The assertions sample the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  gft_now_t      now,
     input  gft_sw_cfg_t   sw_cfg,
     // Only the classification fields are used

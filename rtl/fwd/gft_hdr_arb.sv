@@ -8,10 +8,7 @@ module gft_hdr_arb
     localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
     input  logic          clk,
-    // The assertions sample the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     // Only the cut-through mask is used
     /* verilator lint_off UNUSEDSIGNAL */
     input  gft_sw_cfg_t   sw_cfg,

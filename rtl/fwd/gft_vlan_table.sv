@@ -8,10 +8,7 @@ module gft_vlan_table
     parameter type tbl_rsp_t = gft_tbl_rsp_t
 ) (
     input  logic                 clk,
-    // The assertions sample the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                 rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                 lookup_slot,
     input  logic                 lookup_valid,
     input  logic     [ VidW-1:0] lookup_vid,

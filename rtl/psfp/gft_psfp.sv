@@ -10,10 +10,7 @@ module gft_psfp
     parameter type tbl_rsp_t = gft_tbl_rsp_t
 ) (
     input  logic                     clk,
-    // The assertions sample the reset in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                     rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                     req_valid,
     // The class is reserved for the meters
     /* verilator lint_off UNUSEDSIGNAL */

@@ -463,12 +463,12 @@ module tb_fwd_pipe;
     bit valid_next[NumCtx];
     any_valid = 0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      valid_next[ctx] = hdr_valid[ctx] && !taken[ctx];
+      valid_next[ctx] = hdr_valid[ctx] && !taken[ctx] && rst_n;
       any_valid |= valid_next[ctx];
     end
     pace_count++;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (!valid_next[ctx] && source[ctx].size() > 0) begin
+      if (!valid_next[ctx] && source[ctx].size() > 0 && rst_n) begin
         if (!pace || (!any_valid && pace_count >= pace_gap)) begin
           hdr[ctx] <= source[ctx].pop_front();
           valid_next[ctx] = 1'b1;
@@ -540,6 +540,7 @@ module tb_fwd_pipe;
   end
 
   int unsigned learn_drops = 0;
+  int unsigned lost_decisions = 0;
 
   always @(negedge clk) if (learn_drop) learn_drops++;
 
@@ -900,13 +901,65 @@ module tb_fwd_pipe;
       check(learn_drops > drops_before, "the learn queue overflowed");
     end
 
+    // Reset in mid-traffic, with a command and a header waiting from the first cycle after it
+    $display("tb_fwd_pipe: reset under traffic");
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (ctx_exists(ctx)) begin
+        for (int count = 0; count < 40; count++) source[ctx].push_back(make_header(ctx));
+      end
+    end
+    repeat (300) @(negedge clk);
+    rst_n = 1'b0;
+    lost_decisions = expect_dec.size();
+    expect_dec.delete();
+    expect_psfp.delete();
+    expect_frer.delete();
+    for (int ctx = 0; ctx < NumCtx; ctx++) source[ctx].delete();
+    vlan_member.delete();
+    vlan_untag.delete();
+    fdb_model.delete();
+    stream_model.delete();
+    rules.delete();
+    static_keys.delete();
+    repeat (3) @(negedge clk);
+    check(!dec_valid && !psfp_req_valid && !frer_req_valid, "nothing leaves during reset");
+    rst_n = 1'b1;
+    begin
+      gft_hdr_t header;
+      int unsigned taken_before;
+      header = make_header(0);
+      header.short_frame = 1'b0;
+      header.ethertype = 16'h0800;
+      header.vlan_tagged = 1'b1;
+      header.vid = vids[1];
+      header.dmac = hosts[1][0];
+      source[0].push_back(header);
+      taken_before = granted_count;
+      tbl_req_valid[TblFdb] = 1'b1;
+      tbl_req[TblFdb] = '{op: TblRead, index: 16'd5, data: '0};
+      repeat (100) @(negedge clk);
+      check(granted_count == taken_before, "no header taken before the tables clear");
+      check(!tbl_req_ready[TblFdb], "no command taken before the table clears");
+      while (!tbl_req_ready[TblFdb]) @(negedge clk);
+      @(negedge clk);
+      tbl_req_valid[TblFdb] = 1'b0;
+      while (!tbl_rsp_valid[TblFdb]) @(negedge clk);
+      check(!tbl_rsp[TblFdb].err && tbl_rsp[TblFdb].data == '0, "a cleared FDB way reads as zero");
+      wait_idle();
+      check(granted_count == taken_before + 1, "the waiting header was taken after the reset");
+    end
+
     // Every rule was exercised
     for (int rule = 1; rule <= 13; rule++) begin
       check(rule_hits[rule] > 0, $sformatf("rule %0d never decided a header", rule));
     end
     $display("tb_fwd_pipe: rule hits %p", rule_hits);
-    check(decisions == granted_count, $sformatf(
-          "%0d decisions for %0d headers", decisions, granted_count));
+    check(decisions + lost_decisions == granted_count, $sformatf(
+          "%0d decisions and %0d lost in the reset for %0d headers",
+          decisions,
+          lost_decisions,
+          granted_count
+          ));
     check(expect_psfp.size() == 0 && expect_frer.size() == 0, "every request was made");
     $display("tb_fwd_pipe: %0d decisions, latency %0d cycles", decisions, latency_seen);
     $display("tb_fwd_pipe: %0d passed, %0d failed", checks - errors, errors);

@@ -1,0 +1,936 @@
+// Buffer path test: writers, cell and queue managers, packet memory, readers
+
+module tb_buf_path;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned NumPorts = CFG.num_ports;
+  localparam int unsigned NumCtx = gft_num_ctx(CFG);
+  localparam int unsigned NumEgr = NumPorts + 1;
+  localparam int unsigned NumClasses = CFG.num_classes;
+  localparam int unsigned Cells = gft_num_cells(CFG);
+  localparam int unsigned BeatBits = gft_beat_bits(CFG);
+  localparam int unsigned Bpc = gft_beats_per_cell(CFG);
+  localparam int unsigned BeatW = (Bpc > 1) ? $clog2(Bpc) : 1;
+  localparam int unsigned CpuCtx = gft_cpu_ctx(CFG);
+  localparam int unsigned CpuPort = NumPorts;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (2000000) @(posedge clk);
+    $fatal(1, "tb_buf_path: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_buf_path: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Interconnect
+
+  gft_now_t now;
+  gft_sw_cfg_t sw_cfg;
+  gft_port_cfg_t [NumPorts-1:0] port_cfg;
+
+  logic [NumCtx-1:0] in_valid;
+  gft_word_t [NumCtx-1:0] in_word;
+  gft_ptp_time_t [NumCtx-1:0] in_stamp;
+  logic [NumCtx-1:0] in_ready;
+  logic dec_valid;
+  gft_decision_t dec;
+
+  logic [NumCtx-1:0] alloc_valid;
+  gft_alloc_req_t [NumCtx-1:0] alloc_req;
+  logic [NumCtx-1:0] alloc_ready;
+  gft_alloc_rsp_t alloc_rsp;
+  logic [NumCtx-1:0] wr_valid;
+  logic [NumCtx-1:0][CellW-1:0] wr_cell;
+  logic [NumCtx-1:0][BeatW-1:0] wr_beat;
+  logic [NumCtx-1:0][BeatBits-1:0] wr_data;
+  logic [NumCtx-1:0] wr_ack;
+  logic [NumCtx-1:0] ft_valid;
+  gft_ft_write_t [NumCtx-1:0] ft_wr;
+  logic [NumCtx-1:0] ft_ready;
+  logic [NumCtx-1:0] enq_valid;
+  gft_enq_req_t [NumCtx-1:0] enq_req;
+  logic [NumCtx-1:0] enq_ready;
+  logic enq_rsp_valid;
+  gft_enq_rsp_t enq_rsp;
+  logic [NumCtx-1:0] end_valid;
+  gft_frer_end_t [NumCtx-1:0] end_msg;
+  logic [NumCtx-1:0] end_ready;
+  logic verdict_valid;
+  gft_frer_verdict_t verdict;
+  logic [NumCtx-1:0] done_valid;
+  gft_frer_done_t [NumCtx-1:0] done_msg;
+  logic [NumCtx-1:0] done_ready;
+  logic [NumCtx-1:0] ing_dec_valid;
+  logic [NumCtx-1:0][CellW-1:0] ing_dec_frame;
+  logic [NumCtx-1:0] ing_dec_ready;
+  logic [NumCtx-1:0] wdrop_valid;
+  gft_drop_ev_t [NumCtx-1:0] wdrop;
+
+  logic ref_add_valid;
+  gft_ref_add_t ref_add;
+  gft_qhead_t [NumEgr-1:0][NumClasses-1:0] qhead;
+  logic [NumEgr-1:0] deq_valid;
+  logic [NumEgr-1:0][ClassW-1:0] deq_tc;
+  logic que_dec_valid;
+  logic [CellW-1:0] que_dec_frame;
+  logic que_dec_ready;
+  logic [NumEgr-1:0] qdrop_valid;
+  gft_drop_ev_t [NumEgr-1:0] qdrop;
+
+  logic [NumEgr-1:0] pick_valid;
+  logic [NumEgr-1:0] pick_ready;
+  gft_pick_t [NumEgr-1:0] pick;
+  logic [NumEgr-1:0] ft_rd_valid;
+  logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
+  logic [NumEgr-1:0] ft_rd_ready;
+  logic [NumEgr-1:0] ft_rd_rsp_valid;
+  gft_frame_row_t ft_rd_row;
+  logic [NumEgr-1:0] nx_rd_valid;
+  logic [NumEgr-1:0][CellW-1:0] nx_rd_cell;
+  logic [NumEgr-1:0] nx_rd_ready;
+  logic [NumEgr-1:0] nx_rd_rsp_valid;
+  logic [CellW-1:0] nx_rd_next;
+  logic [NumEgr-1:0] rd_valid;
+  logic [NumEgr-1:0][CellW-1:0] rd_cell;
+  logic [NumEgr-1:0][BeatW-1:0] rd_beat;
+  logic [NumEgr-1:0] rd_ack;
+  logic [BeatBits-1:0] rd_data;
+  logic [NumEgr-1:0] rd_data_valid;
+  logic [NumEgr-1:0] out_valid;
+  logic [NumEgr-1:0] out_ready;
+  gft_word_t [NumEgr-1:0] out_word;
+  gft_edit_t [NumEgr-1:0] out_edit;
+  logic [NumEgr-1:0][LenW-1:0] out_len;
+  logic [NumEgr-1:0] egr_dec_valid;
+  logic [NumEgr-1:0][CellW-1:0] egr_dec_frame;
+  logic [NumEgr-1:0] egr_dec_ready;
+  logic [CellW:0] free_cells;
+
+  // ---------------------------------------------------------------------
+  // Design
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_writer
+    if (gft_ctx_exists(CFG, c)) begin : g_on
+      gft_port_cfg_t writer_cfg;
+      assign writer_cfg = (c == CpuCtx) ? '0 : port_cfg[gft_ctx_port(CFG, c)];
+
+      gft_ing_writer #(
+          .CFG(CFG),
+          .Ctx(c)
+      ) u_writer (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .in_valid     (in_valid[c]),
+          .in           (in_word[c]),
+          .in_stamp     (in_stamp[c]),
+          .in_ready     (in_ready[c]),
+          .dec_valid    (dec_valid),
+          .dec          (dec),
+          .now          (now),
+          .port_cfg     (writer_cfg),
+          .alloc_valid  (alloc_valid[c]),
+          .alloc_req    (alloc_req[c]),
+          .alloc_ready  (alloc_ready[c]),
+          .alloc_rsp    (alloc_rsp),
+          .wr_valid     (wr_valid[c]),
+          .wr_cell      (wr_cell[c]),
+          .wr_beat      (wr_beat[c]),
+          .wr_data      (wr_data[c]),
+          .wr_ack       (wr_ack[c]),
+          .ft_valid     (ft_valid[c]),
+          .ft_wr        (ft_wr[c]),
+          .ft_ready     (ft_ready[c]),
+          .enq_valid    (enq_valid[c]),
+          .enq_req      (enq_req[c]),
+          .enq_ready    (enq_ready[c]),
+          .enq_rsp_valid(enq_rsp_valid),
+          .enq_rsp      (enq_rsp),
+          .end_valid    (end_valid[c]),
+          .end_msg      (end_msg[c]),
+          .end_ready    (end_ready[c]),
+          .verdict_valid(verdict_valid),
+          .verdict      (verdict),
+          .done_valid   (done_valid[c]),
+          .done_msg     (done_msg[c]),
+          .done_ready   (done_ready[c]),
+          .ref_dec_valid(ing_dec_valid[c]),
+          .ref_dec_frame(ing_dec_frame[c]),
+          .ref_dec_ready(ing_dec_ready[c]),
+          .drop_ev_valid(wdrop_valid[c]),
+          .drop_ev      (wdrop[c])
+      );
+    end else begin : g_off
+      assign in_ready[c] = 1'b0;
+      assign alloc_valid[c] = 1'b0;
+      assign alloc_req[c] = '0;
+      assign wr_valid[c] = 1'b0;
+      assign wr_cell[c] = '0;
+      assign wr_beat[c] = '0;
+      assign wr_data[c] = '0;
+      assign ft_valid[c] = 1'b0;
+      assign ft_wr[c] = '0;
+      assign enq_valid[c] = 1'b0;
+      assign enq_req[c] = '0;
+      assign end_valid[c] = 1'b0;
+      assign end_msg[c] = '0;
+      assign done_valid[c] = 1'b0;
+      assign done_msg[c] = '0;
+      assign ing_dec_valid[c] = 1'b0;
+      assign ing_dec_frame[c] = '0;
+      assign wdrop_valid[c] = 1'b0;
+      assign wdrop[c] = '0;
+    end
+  end
+
+  gft_cell_mgr #(
+      .CFG(CFG)
+  ) u_cell_mgr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_cfg         (port_cfg),
+      .alloc_valid      (alloc_valid),
+      .alloc_req        (alloc_req),
+      .alloc_ready      (alloc_ready),
+      .alloc_rsp        (alloc_rsp),
+      .ft_valid         (ft_valid),
+      .ft_wr            (ft_wr),
+      .ft_ready         (ft_ready),
+      .ft_rd_valid      (ft_rd_valid),
+      .ft_rd_frame      (ft_rd_frame),
+      .ft_rd_ready      (ft_rd_ready),
+      .ft_rd_rsp_valid  (ft_rd_rsp_valid),
+      .ft_rd_row        (ft_rd_row),
+      .nx_rd_valid      (nx_rd_valid),
+      .nx_rd_cell       (nx_rd_cell),
+      .nx_rd_ready      (nx_rd_ready),
+      .nx_rd_rsp_valid  (nx_rd_rsp_valid),
+      .nx_rd_next       (nx_rd_next),
+      .ref_add_valid    (ref_add_valid),
+      .ref_add          (ref_add),
+      .ref_dec_ing_valid(ing_dec_valid),
+      .ref_dec_ing_frame(ing_dec_frame),
+      .ref_dec_ing_ready(ing_dec_ready),
+      .ref_dec_egr_valid(egr_dec_valid),
+      .ref_dec_egr_frame(egr_dec_frame),
+      .ref_dec_egr_ready(egr_dec_ready),
+      .ref_dec_que_valid(que_dec_valid),
+      .ref_dec_que_frame(que_dec_frame),
+      .ref_dec_que_ready(que_dec_ready),
+      .free_cells       (free_cells)
+  );
+
+  gft_queue_mgr #(
+      .CFG(CFG)
+  ) u_queue_mgr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .sw_cfg       (sw_cfg),
+      .port_cfg     (port_cfg),
+      .enq_valid    (enq_valid),
+      .enq_ready    (enq_ready),
+      .enq_req      (enq_req),
+      .enq_rsp_valid(enq_rsp_valid),
+      .enq_rsp      (enq_rsp),
+      .ref_add_valid(ref_add_valid),
+      .ref_add      (ref_add),
+      .qhead        (qhead),
+      .deq_valid    (deq_valid),
+      .deq_tc       (deq_tc),
+      .ref_dec_valid(que_dec_valid),
+      .ref_dec_frame(que_dec_frame),
+      .ref_dec_ready(que_dec_ready),
+      .drop_ev_valid(qdrop_valid),
+      .drop_ev      (qdrop)
+  );
+
+  gft_pkt_mem #(
+      .CFG(CFG)
+  ) u_pkt_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (wr_valid),
+      .wr_cell      (wr_cell),
+      .wr_beat      (wr_beat),
+      .wr_data      (wr_data),
+      .wr_ack       (wr_ack),
+      .rd_valid     (rd_valid),
+      .rd_cell      (rd_cell),
+      .rd_beat      (rd_beat),
+      .rd_ack       (rd_ack),
+      .rd_data      (rd_data),
+      .rd_data_valid(rd_data_valid)
+  );
+
+  for (genvar e = 0; e < NumEgr; e++) begin : g_reader
+    gft_port_cfg_t reader_cfg;
+    assign reader_cfg = (e == CpuPort) ? '0 : port_cfg[e];
+
+    gft_egr_reader #(
+        .CFG (CFG),
+        .Port(e)
+    ) u_reader (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_cfg       (reader_cfg),
+        .pick_valid     (pick_valid[e]),
+        .pick_ready     (pick_ready[e]),
+        .pick           (pick[e]),
+        .ft_rd_valid    (ft_rd_valid[e]),
+        .ft_rd_frame    (ft_rd_frame[e]),
+        .ft_rd_ready    (ft_rd_ready[e]),
+        .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
+        .ft_rd_row      (ft_rd_row),
+        .nx_rd_valid    (nx_rd_valid[e]),
+        .nx_rd_cell     (nx_rd_cell[e]),
+        .nx_rd_ready    (nx_rd_ready[e]),
+        .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
+        .nx_rd_next     (nx_rd_next),
+        .rd_valid       (rd_valid[e]),
+        .rd_cell        (rd_cell[e]),
+        .rd_beat        (rd_beat[e]),
+        .rd_ack         (rd_ack[e]),
+        .rd_data_valid  (rd_data_valid[e]),
+        .rd_data        (rd_data),
+        .out_valid      (out_valid[e]),
+        .out_ready      (out_ready[e]),
+        .out            (out_word[e]),
+        .out_edit       (out_edit[e]),
+        .out_len        (out_len[e]),
+        .ref_dec_valid  (egr_dec_valid[e]),
+        .ref_dec_frame  (egr_dec_frame[e]),
+        .ref_dec_ready  (egr_dec_ready[e])
+    );
+  end
+
+  always @(posedge clk) now.tick <= now.tick + 1'b1;
+
+  // ---------------------------------------------------------------------
+  // Model of every frame sent, per context in order
+
+  typedef enum int {
+    OutEnqueue,
+    OutDrop
+  } outcome_e;
+
+  typedef struct {
+    int unsigned ctx;
+    int unsigned index;
+    int unsigned len;
+    byte unsigned bytes[];
+    logic bad;
+    gft_decision_t dec;
+    int unsigned tick;
+    gft_ptp_time_t stamp;
+    logic started;
+    logic good;
+    logic pass;
+    logic verdict_known;
+    logic may_truncate;
+  } frame_t;
+
+  frame_t sent[NumCtx][$];
+  int unsigned resolved[NumCtx];
+  int unsigned sent_count[NumCtx];
+
+  // Frames in the buffer by frame id, with the copies still to come out
+  frame_t stored[Cells];
+  logic [NumEgr-1:0] stored_due[Cells];
+  int unsigned pending_enq_frame[NumCtx];
+  int unsigned pending_enq_index[NumCtx];
+  logic pending_enq[NumCtx];
+  logic admitted_seen[NumCtx];
+  frame_t frame_copy[NumEgr][$];
+  int unsigned expect_frame[NumEgr][$];
+
+  int unsigned copies_due = 0;
+  int unsigned copies_out = 0;
+  int unsigned frames_enqueued = 0;
+  int unsigned frames_dropped[gft_drop_e];
+  logic truncation_allowed = 1'b0;
+
+  function automatic logic frame_good(frame_t f);
+    return !f.bad && !f.dec.drop && (f.dec.dest != '0)
+        && !((f.dec.max_sdu != '0) && (f.len > f.dec.max_sdu));
+  endfunction
+
+  function automatic gft_drop_e drop_reason(frame_t f);
+    if (f.bad) return DropRxError;
+    if (f.dec.drop) return f.dec.reason;
+    if (f.dec.dest == '0) return DropNoDest;
+    if ((f.dec.max_sdu != '0) && (f.len > f.dec.max_sdu)) return DropMaxSdu;
+    return DropFrerDuplicate;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Traffic settings
+
+  int unsigned min_len = 60;
+  int unsigned max_len = 1514;
+  int unsigned short_rate = 40;
+  int unsigned bad_rate = 5;
+  int unsigned drop_rate = 8;
+  int unsigned sdu_rate = 5;
+  int unsigned frer_rate = 20;
+  int unsigned pass_rate = 70;
+  int unsigned multicast_rate = 25;
+  int unsigned dec_delay_min = 4;
+  int unsigned dec_delay_max = 60;
+  int unsigned frames_per_ctx = 0;
+  logic lockstep = 1'b0;
+  logic sched_on = 1'b1;
+  int unsigned ready_rate = 70;
+  int unsigned phase = 0;
+  logic [NumCtx-1:0] phase_done;
+
+  function automatic gft_decision_t random_decision(int unsigned ctx, int unsigned index,
+                                                    int unsigned len);
+    gft_decision_t d;
+    logic [NumEgr-1:0] mask;
+    d = '0;
+    d.ctx = CtxW'(ctx);
+    d.slot = index[0];
+    if ($urandom_range(99) < multicast_rate) begin
+      mask = NumEgr'({$urandom, $urandom});
+    end else begin
+      mask = '0;
+      mask[$urandom_range(NumEgr-1)] = 1'b1;
+    end
+    d.dest = MaskW'(mask);
+    d.tc   = ClassW'($urandom_range(NumClasses - 1));
+    if ($urandom_range(99) < drop_rate) begin
+      d.drop   = 1'b1;
+      d.reason = ($urandom_range(1) == 0) ? DropVlan : DropMeter;
+    end
+    d.in_tagged = $urandom_range(1);
+    d.vid = VidW'($urandom);
+    d.pcp = 3'($urandom);
+    d.untag = MaskW'({$urandom, $urandom});
+    d.rtag_op = gft_rtag_op_e'($urandom_range(2));
+    d.seq = SeqW'($urandom);
+    d.trap = gft_trap_e'($urandom_range(3));
+    d.ts_req = $urandom_range(1);
+    d.yellow = $urandom_range(1);
+    if ($urandom_range(99) < sdu_rate) d.max_sdu = LenW'(min_len + $urandom_range(len));
+    if ($urandom_range(99) < frer_rate) begin
+      d.frer_role = ($urandom_range(1) == 0) ? FrerAccepted : FrerParked;
+      d.stream = StreamW'($urandom);
+    end
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Receive streams: port contexts at line rate, never stopped; the
+  // injection context as fast as it is let
+
+  typedef struct {
+    int unsigned   ctx;
+    int unsigned   due;
+    gft_decision_t dec;
+  } dec_item_t;
+
+  dec_item_t   dec_queue [NumCtx][$];
+  int unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_source
+    if (gft_ctx_exists(CFG, c)) begin : g_on
+      initial begin
+        int unsigned seen;
+        int unsigned pace;
+        seen = 0;
+        pace = 0;
+        in_valid[c] = 1'b0;
+        in_word[c] = '0;
+        in_stamp[c] = '0;
+        forever begin
+          wait (phase != seen);
+          seen = phase;
+          for (int unsigned n = 0; n < frames_per_ctx; n++) begin
+            frame_t f;
+            int unsigned words;
+            f.ctx   = c;
+            f.index = sent_count[c];
+            sent_count[c]++;
+            if (lockstep) begin
+              f.len = min_len;
+            end else if ($urandom_range(99) < short_rate) begin
+              f.len = min_len + $urandom_range(40);
+            end else begin
+              f.len = min_len + $urandom_range(max_len - min_len);
+            end
+            f.bytes = new[f.len];
+            foreach (f.bytes[i]) f.bytes[i] = 8'($urandom);
+            f.bad = ($urandom_range(99) < bad_rate);
+            f.dec = random_decision(c, f.index, f.len);
+            f.stamp = {$urandom, $urandom, $urandom};
+            f.started = 1'b0;
+            f.good = frame_good(f);
+            f.pass = 1'b0;
+            f.verdict_known = 1'b0;
+            f.may_truncate = truncation_allowed;
+            words = (f.len + 3) / 4;
+
+            // Start together with the other contexts in lockstep runs
+            if (lockstep) begin
+              while (cycle % 64 != 0) @(negedge clk);
+            end
+            sent[c].push_back(f);
+
+            for (int unsigned w = 0; w < words; w++) begin
+              gft_word_t   word;
+              int unsigned left;
+              left = f.len - 4 * w;
+              word.sof = (w == 0);
+              word.eof = (w == words - 1);
+              word.keep = (left >= 4) ? 4'hf : (left == 3) ? 4'h7 : (left == 2) ? 4'h3 : 4'h1;
+              word.data = '0;
+              for (int unsigned b = 0; b < 4 && b < left; b++) begin
+                word.data[8*b+:8] = f.bytes[4*w+b];
+              end
+              word.bad = word.eof && f.bad;
+              word.err = (word.eof && f.bad) ? RxFcs : RxOk;
+              if (c == CpuCtx) begin
+                @(negedge clk);
+                while ($urandom_range(3) == 0) @(negedge clk);
+                in_valid[c] = 1'b1;
+                in_word[c]  = word;
+                in_stamp[c] = f.stamp;
+                do @(posedge clk); while (!in_ready[c]);
+                if (w == 0) begin
+                  sent[c][sent[c].size()-1].tick = now.tick;
+                  dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
+                                         f.dec});
+                end
+                @(negedge clk);
+                in_valid[c] = 1'b0;
+              end else begin
+                // 25 words every 64 cycles, as a 1 Gb/s port; the two
+                // contexts of a merge-capable port share that rate
+                do begin
+                  @(negedge clk);
+                  in_valid[c] = 1'b0;
+                  pace += CFG.merge_mask[gft_ctx_port(CFG, c)] ? 12 : 25;
+                end while (pace < 64);
+                pace -= 64;
+                in_valid[c] = 1'b1;
+                in_word[c]  = word;
+                in_stamp[c] = f.stamp;
+                if (w == 0) begin
+                  sent[c][sent[c].size()-1].tick = now.tick;
+                  dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
+                                         f.dec});
+                end
+              end
+            end
+            @(negedge clk);
+            in_valid[c] = 1'b0;
+
+            // Gap, preamble and FCS of the wire
+            repeat (c == CpuCtx ? $urandom_range(3) : 16) @(negedge clk);
+          end
+          phase_done[c] = 1'b1;
+        end
+      end
+    end else begin : g_off
+      initial begin
+        in_valid[c] = 1'b0;
+        in_word[c]  = '0;
+        in_stamp[c] = '0;
+      end
+    end
+  end
+
+  // Decisions, at most one a cycle, each after its own due time
+  int unsigned dec_turn = 0;
+
+  always @(negedge clk) begin
+    dec_valid <= 1'b0;
+    for (int unsigned k = 0; k < NumCtx; k++) begin
+      int unsigned c;
+      c = (dec_turn + k) % NumCtx;
+      if (dec_queue[c].size() != 0 && dec_queue[c][0].due <= cycle) begin
+        dec_valid <= 1'b1;
+        dec <= dec_queue[c][0].dec;
+        void'(dec_queue[c].pop_front());
+        dec_turn = c + 1;
+        break;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // FRER stand-in: verdicts after a random delay, done messages checked
+
+  typedef struct {
+    int unsigned due;
+    gft_frer_verdict_t msg;
+  } verdict_item_t;
+
+  verdict_item_t verdicts[$];
+  int unsigned frer_ends = 0;
+  int unsigned frer_dones = 0;
+
+  always @(negedge clk) begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      end_ready[c]  <= ($urandom_range(3) != 0);
+      done_ready[c] <= ($urandom_range(3) != 0);
+    end
+    verdict_valid <= 1'b0;
+    if (verdicts.size() != 0 && verdicts[0].due <= cycle) begin
+      verdict_valid <= 1'b1;
+      verdict <= verdicts[0].msg;
+      void'(verdicts.pop_front());
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Monitors at the rising edge
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (!gft_ctx_exists(CFG, c)) continue;
+
+        // FRER end message for the oldest open frame of the context
+        if (end_valid[c] && end_ready[c]) begin
+          int unsigned i;
+          i = resolved[c];
+          frer_ends++;
+          check(i < sent[c].size(), $sformatf("ctx %0d end message without a frame", c));
+          if (i < sent[c].size()) begin
+            check(sent[c][i].dec.frer_role != FrerNone, $sformatf("ctx %0d end without role", c));
+            check(end_msg[c].slot == sent[c][i].index[0], $sformatf("ctx %0d end slot", c));
+            check(
+                end_msg[c].good == sent[c][i].good || (sent[c][i].may_truncate && !end_msg[c].good),
+                $sformatf(
+                "ctx %0d frame %0d end good %0d, model %0d", c, i, end_msg[c].good, sent[c][i].good
+                ));
+            sent[c][i].pass = ($urandom_range(99) < pass_rate);
+            sent[c][i].verdict_known = 1'b1;
+            if (!end_msg[c].good) sent[c][i].good = 1'b0;
+            verdicts.push_back('{cycle + 1 + $urandom_range(12),
+                               '{ctx: CtxW'(c), slot: end_msg[c].slot, pass: sent[c][i].pass}});
+          end
+        end
+
+        // Enqueue of the oldest open frame
+        if (enq_valid[c] && enq_ready[c]) begin
+          int unsigned i;
+          i = resolved[c];
+          check(i < sent[c].size(), $sformatf("ctx %0d enqueue without a frame", c));
+          if (i < sent[c].size()) begin
+            frame_t f;
+            f = sent[c][i];
+            check(f.good, $sformatf(
+                  "ctx %0d frame %0d enqueued but should drop (%s)", c, i, drop_reason(f).name()));
+            check(f.dec.frer_role == FrerNone || (f.verdict_known && f.pass), $sformatf(
+                  "ctx %0d frame %0d enqueued without a pass", c, i));
+            check(enq_req[c].len == LenW'(f.len), $sformatf(
+                  "ctx %0d frame %0d length %0d, model %0d", c, i, enq_req[c].len, f.len));
+            check(
+                enq_req[c].dest == f.dec.dest && enq_req[c].tc == f.dec.tc
+                  && enq_req[c].yellow == f.dec.yellow
+                  && enq_req[c].src_port == PortW'(gft_ctx_port(
+                CFG, c)) && enq_req[c].tick == TickW'(f.tick), $sformatf(
+                "ctx %0d frame %0d enqueue fields", c, i));
+            check(stored_due[enq_req[c].frame] == '0, $sformatf(
+                  "frame id %0d reused with copies still due", enq_req[c].frame));
+            pending_enq[c] = 1'b1;
+            pending_enq_frame[c] = enq_req[c].frame;
+            pending_enq_index[c] = i;
+            stored[enq_req[c].frame] = f;
+            resolved[c]++;
+            frames_enqueued++;
+          end
+        end
+
+        // Drop event of the oldest open frame
+        if (wdrop_valid[c]) begin
+          int unsigned i;
+          i = resolved[c];
+          check(i < sent[c].size(), $sformatf("ctx %0d drop without a frame", c));
+          if (i < sent[c].size()) begin
+            frame_t f;
+            gft_drop_e want;
+            f = sent[c][i];
+            want = (f.good && f.dec.frer_role != FrerNone) ? DropFrerDuplicate : drop_reason(f);
+            if (f.good && f.dec.frer_role != FrerNone) begin
+              check(f.verdict_known && !f.pass, $sformatf(
+                    "ctx %0d frame %0d dropped after a pass", c, i));
+            end
+            check(wdrop[c].reason == want || (f.may_truncate && wdrop[c].reason == DropTruncated),
+                  $sformatf(
+                  "ctx %0d frame %0d dropped for %s, model %s",
+                  c,
+                  i,
+                  wdrop[c].reason.name(),
+                  want.name()
+                  ));
+            check(wdrop[c].port == PortW'(gft_ctx_port(CFG, c)), "drop event port");
+            frames_dropped[wdrop[c].reason]++;
+            resolved[c]++;
+          end
+        end
+
+        // Done message after the admission result
+        if (done_valid[c] && done_ready[c]) begin
+          frer_dones++;
+          check(done_msg[c].slot == sent[c][pending_enq_index[c]].index[0], $sformatf(
+                "ctx %0d done slot", c));
+          check(done_msg[c].admitted == admitted_seen[c], $sformatf("ctx %0d done admitted", c));
+        end
+      end
+
+      // Admission result: these copies must come out
+      if (enq_rsp_valid) begin
+        int unsigned c;
+        c = enq_rsp.ctx;
+        check(pending_enq[c], $sformatf("response for ctx %0d without an enqueue", c));
+        if (pending_enq[c]) begin
+          pending_enq[c] = 1'b0;
+          stored_due[pending_enq_frame[c]] = NumEgr'(enq_rsp.admitted);
+          admitted_seen[c] = (enq_rsp.admitted != '0);
+          copies_due += $countones(enq_rsp.admitted);
+          check((enq_rsp.admitted & ~stored[pending_enq_frame[c]].dec.dest) == '0,
+                "admitted only destinations");
+        end
+      end
+
+      // Picks name a stored copy that is still due at that port
+      for (int unsigned e = 0; e < NumEgr; e++) begin
+        if (pick_valid[e] && pick_ready[e]) begin
+          int unsigned f;
+          f = pick[e].frame;
+          check(stored_due[f][e], $sformatf("port %0d picked frame %0d not due there", e, f));
+          stored_due[f][e] = 1'b0;
+          expect_frame[e].push_back(f);
+          frame_copy[e].push_back(stored[f]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Scheduler stand-in: highest class first, pick and dequeue together
+
+  always @(negedge clk) begin
+    for (int unsigned e = 0; e < NumEgr; e++) begin
+      pick_valid[e] = 1'b0;
+      deq_valid[e] = 1'b0;
+      deq_tc[e] = '0;
+      pick[e] = '0;
+      if (rst_n && sched_on && pick_ready[e]) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          if (qhead[e][c].valid) begin
+            pick_valid[e] = 1'b1;
+            deq_valid[e] = 1'b1;
+            deq_tc[e] = ClassW'(c);
+            pick[e].frame = qhead[e][c].entry.frame;
+            pick[e].len = qhead[e][c].entry.len;
+            pick[e].tc = ClassW'(c);
+          end
+        end
+      end
+      out_ready[e] = ($urandom_range(99) < ready_rate);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Transmit streams: bytes and edits against the model
+
+  byte unsigned got[NumEgr][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned e = 0; e < NumEgr; e++) begin
+        if (out_valid[e] && out_ready[e]) begin
+          gft_word_t w;
+          w = out_word[e];
+          check(frame_copy[e].size() != 0, $sformatf("port %0d sends with no pick", e));
+          if (frame_copy[e].size() == 0) continue;
+          if (w.sof) begin
+            frame_t f;
+            gft_edit_t x;
+            f = frame_copy[e][0];
+            x = out_edit[e];
+            check(got[e].size() == 0, $sformatf("port %0d start inside a frame", e));
+            check(out_len[e] == LenW'(f.len), $sformatf("port %0d length", e));
+            if (e == CpuPort) begin
+              check(!x.push && !x.pop && x.rtag_op == RtagKeep, "CPU copy has no edits");
+            end else begin
+              check(
+                  x.push == (!f.dec.in_tagged && !f.dec.untag[e])
+                    && x.pop == (f.dec.in_tagged && f.dec.untag[e])
+                    && x.rtag_op == f.dec.rtag_op,
+                  $sformatf("port %0d tag edits", e));
+            end
+            check(
+                x.tci == {f.dec.pcp, 1'b0, f.dec.vid} && x.seq == f.dec.seq && !x.stomp
+                  && x.ts_req == f.dec.ts_req && x.trap == f.dec.trap
+                  && x.src_port == PortW'(gft_ctx_port(
+                CFG, f.ctx)) && x.stamp == f.stamp, $sformatf("port %0d edit fields", e));
+          end
+          for (int unsigned b = 0; b < 4; b++) begin
+            if (w.keep[b]) got[e].push_back(w.data[8*b+:8]);
+          end
+          if (w.eof) begin
+            frame_t f;
+            logic   same;
+            f = frame_copy[e].pop_front();
+            void'(expect_frame[e].pop_front());
+            same = (got[e].size() == f.len);
+            for (int unsigned i = 0; same && i < f.len; i++) same = (got[e][i] == f.bytes[i]);
+            check(same, $sformatf(
+                  "port %0d frame of ctx %0d index %0d: %0d bytes, model %0d",
+                  e,
+                  f.ctx,
+                  f.index,
+                  got[e].size(),
+                  f.len
+                  ));
+            got[e].delete();
+            copies_out++;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Sequence
+
+  function automatic int unsigned active_contexts();
+    int unsigned count;
+    count = 0;
+    for (int unsigned c = 0; c < NumCtx; c++) count += gft_ctx_exists(CFG, c);
+    return count;
+  endfunction
+
+  task automatic run_phase(input int unsigned frames);
+    for (int unsigned c = 0; c < NumCtx; c++) phase_done[c] = !gft_ctx_exists(CFG, c);
+    frames_per_ctx = frames;
+    phase++;
+    wait (&phase_done);
+  endtask
+
+  function automatic logic all_resolved();
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (resolved[c] != sent[c].size()) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic any_pending();
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (pending_enq[c]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic drain(input string what);
+    int unsigned n;
+    sched_on = 1'b1;
+    n = 0;
+    while ((!all_resolved() || any_pending() || copies_out != copies_due
+            || 32'(free_cells) != Cells) && n < 200000) begin
+      @(negedge clk);
+      n++;
+    end
+    repeat (100) @(negedge clk);
+    check(all_resolved(), $sformatf("%s: every frame resolved", what));
+    check(copies_out == copies_due, $sformatf(
+          "%s: %0d copies out, %0d due", what, copies_out, copies_due));
+    check(32'(free_cells) == Cells, $sformatf("%s: %0d cells free of %0d", what, free_cells, Cells
+          ));
+    $display("tb_buf_path: %s: %0d frames enqueued, %0d copies out, %0d truncated", what,
+             frames_enqueued, copies_out, frames_dropped[DropTruncated]);
+  endtask
+
+  initial begin
+    now = '0;
+    sw_cfg = '0;
+    port_cfg = '0;
+    dec_valid = 1'b0;
+    dec = '0;
+    verdict_valid = 1'b0;
+    verdict = '0;
+    end_ready = '0;
+    done_ready = '0;
+    pick_valid = '0;
+    pick = '0;
+    deq_valid = '0;
+    deq_tc = '0;
+    out_ready = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      resolved[c] = 0;
+      sent_count[c] = 0;
+      pending_enq[c] = 1'b0;
+      admitted_seen[c] = 1'b0;
+    end
+    for (gft_drop_e r = r.first();; r = r.next()) begin
+      frames_dropped[r] = 0;
+      if (r == r.last()) break;
+    end
+    for (int unsigned i = 0; i < Cells; i++) stored_due[i] = '0;
+    sw_cfg.class_reserve = 11'd2047;
+    sw_cfg.shared_limit  = 11'd0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // Random frames from every context through the memory
+    $display("tb_buf_path: random frames on %0d contexts", NumCtx);
+    run_phase(12);
+    drain("random frames");
+
+    // Minimum frames that end together, decisions after the end
+    $display("tb_buf_path: minimum frames in lockstep, late decisions");
+    lockstep = 1'b1;
+    bad_rate = 0;
+    dec_delay_min = 30;
+    dec_delay_max = 70;
+    ready_rate = 95;
+    run_phase(25);
+    drain("lockstep minimum frames");
+
+    // Long frames with the readers stopped until cells run out
+    $display("tb_buf_path: truncation");
+    lockstep = 1'b0;
+    dec_delay_min = 4;
+    dec_delay_max = 40;
+    drop_rate = 0;
+    sdu_rate = 0;
+    frer_rate = 10;
+    short_rate = 0;
+    min_len = 1000;
+    multicast_rate = 0;
+    sched_on = 1'b0;
+    truncation_allowed = 1'b1;
+    run_phase(2 * Cells / (9 * active_contexts()) + 2);
+    check(frames_dropped[DropTruncated] != 0, "frames truncated when cells ran out");
+    drain("truncation");
+
+    $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
+    $display("tb_buf_path: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_buf_path: failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,436 @@
+// Egress reader for one egress context
+
+module gft_egr_reader
+  import gft_pkg::*;
+#(
+    parameter  gft_cfg_t    CFG         = GftCfgBuild,
+    parameter  int unsigned Port        = 0,
+    parameter  type         pick_t      = gft_pick_t,
+    parameter  type         frame_row_t = gft_frame_row_t,
+    parameter  type         word_t      = gft_word_t,
+    parameter  type         edit_t      = gft_edit_t,
+    parameter  type         port_cfg_t  = gft_port_cfg_t,
+    localparam int unsigned BeatBits    = gft_beat_bits(CFG),
+    localparam int unsigned Bpc         = gft_beats_per_cell(CFG),
+    localparam int unsigned BeatW       = (Bpc > 1) ? $clog2(Bpc) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the soft reset is used
+    input port_cfg_t port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Pick from the scheduler
+    input  logic  pick_valid,
+    output logic  pick_ready,
+    input  pick_t pick,
+
+    // Frame table row
+    output logic                   ft_rd_valid,
+    output logic       [CellW-1:0] ft_rd_frame,
+    input  logic                   ft_rd_ready,
+    input  logic                   ft_rd_rsp_valid,
+    input  frame_row_t             ft_rd_row,
+
+    // Cell chain
+    output logic             nx_rd_valid,
+    output logic [CellW-1:0] nx_rd_cell,
+    input  logic             nx_rd_ready,
+    input  logic             nx_rd_rsp_valid,
+    input  logic [CellW-1:0] nx_rd_next,
+
+    // Beats
+    output logic                rd_valid,
+    output logic [   CellW-1:0] rd_cell,
+    output logic [   BeatW-1:0] rd_beat,
+    input  logic                rd_ack,
+    input  logic                rd_data_valid,
+    input  logic [BeatBits-1:0] rd_data,
+
+    // Transmit stream
+    output logic             out_valid,
+    input  logic             out_ready,
+    output word_t            out,
+    output edit_t            out_edit,
+    output logic  [LenW-1:0] out_len,
+
+    // Reference release
+    output logic             ref_dec_valid,
+    output logic [CellW-1:0] ref_dec_frame,
+    input  logic             ref_dec_ready
+);
+
+  localparam bit IsCpu = (Port == gft_cpu_port(CFG));
+  localparam int unsigned Lanes = BeatBits / 32;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned BeatBytes = BeatBits / 8;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned DataDepth = 3;
+  localparam int unsigned DataCountW = $clog2(DataDepth + 1);
+  localparam int unsigned CellCntW = LenW - 6;
+
+  typedef enum logic [1:0] {
+    FetchIdle,
+    FetchReq,
+    FetchWait
+  } fetch_state_e;
+
+  typedef enum logic [1:0] {
+    NextIdle,
+    NextReq,
+    NextWait,
+    NextHave
+  } next_state_e;
+
+  logic soft_reset;
+  assign soft_reset = IsCpu ? 1'b0 : port_cfg.soft_reset;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The row's length, tail and tick are not edits
+  function automatic edit_t edit_of(frame_row_t row);
+    edit_t edit;
+    edit.push = 1'b0;
+    edit.pop = 1'b0;
+    edit.rtag_op = RtagKeep;
+    if (!IsCpu) begin
+      edit.push = !row.vlan_tagged && !row.untag[Port];
+      edit.pop = row.vlan_tagged && row.untag[Port];
+      edit.rtag_op = row.rtag_op;
+    end
+    edit.tci = {row.pcp, 1'b0, row.vid};
+    edit.seq = row.seq;
+    edit.stomp = row.bad;
+    edit.ts_req = row.ts_req;
+    edit.src_port = row.src_port;
+    edit.trap = row.trap;
+    edit.stamp = row.stamp;
+    return edit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------
+  // Frame records: the frame being sent and the one behind it
+
+  logic [1:0][CellW-1:0] rec_frame;
+  logic [1:0][LenW-1:0] rec_len;
+  edit_t [1:0] rec_edit;
+  logic [1:0] wr_ptr;
+  logic [1:0] rd_ptr;
+  logic [1:0] out_ptr;
+  logic [1:0] rec_count;
+  logic [1:0] rec_unread;
+  logic flushing;
+
+  assign rec_count  = wr_ptr - out_ptr;
+  assign rec_unread = wr_ptr - rd_ptr;
+
+  // ---------------------------------------------------------------------
+  // Row fetch
+
+  fetch_state_e fetch_state;
+  logic [CellW-1:0] fetch_frame;
+  logic rec_push;
+
+  assign pick_ready = (fetch_state == FetchIdle) && (rec_count < 2'd2);
+  assign ft_rd_valid = (fetch_state == FetchReq);
+  assign ft_rd_frame = fetch_frame;
+  assign rec_push = (fetch_state == FetchWait) && ft_rd_rsp_valid;
+
+  // ---------------------------------------------------------------------
+  // Read side: walk the chain and request beats
+
+  logic rs_active;
+  logic [CellW-1:0] rs_cell;
+  logic rs_cell_valid;
+  logic [BeatW-1:0] rs_beat;
+  logic [LenW-1:0] rs_beats_left;
+  logic [CellCntW-1:0] rs_cells_left;
+  next_state_e nx_state;
+  logic [CellW-1:0] rs_next;
+  logic rs_load;
+  logic rs_advance;
+  logic [1:0] inflight;
+  logic credit_ok;
+  logic beat_ack;
+  logic last_in_cell;
+
+  logic data_push;
+  logic data_valid;
+  logic data_pop;
+  logic [BeatBits-1:0] data_beat;
+  logic [DataCountW-1:0] data_count;
+
+  assign credit_ok = (32'(data_count) + 32'(inflight)) < DataDepth;
+  assign rs_load = !rs_active && (rec_unread != '0) && !flushing;
+  assign rd_valid = rs_active && rs_cell_valid && credit_ok && !flushing;
+  assign rd_cell = rs_cell;
+  assign rd_beat = rs_beat;
+  assign beat_ack = rd_valid && rd_ack;
+  assign last_in_cell = (32'(rs_beat) == Bpc - 1);
+  assign rs_advance = rs_active && !rs_cell_valid && (nx_state == NextHave);
+  assign nx_rd_valid = (nx_state == NextReq) && !flushing;
+  assign nx_rd_cell = rs_cell;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_state   <= FetchIdle;
+      fetch_frame   <= '0;
+      rec_frame     <= '0;
+      rec_len       <= '0;
+      rec_edit      <= '0;
+      wr_ptr        <= '0;
+      rd_ptr        <= '0;
+      rs_active     <= 1'b0;
+      rs_cell       <= '0;
+      rs_cell_valid <= 1'b0;
+      rs_beat       <= '0;
+      rs_beats_left <= '0;
+      rs_cells_left <= '0;
+      nx_state      <= NextIdle;
+      rs_next       <= '0;
+      inflight      <= '0;
+    end else begin
+      // Fetch the row of each pick
+      unique case (fetch_state)
+        FetchIdle: begin
+          if (pick_valid && pick_ready) begin
+            fetch_frame <= pick.frame;
+            fetch_state <= FetchReq;
+          end
+        end
+        FetchReq: begin
+          if (ft_rd_valid && ft_rd_ready) fetch_state <= FetchWait;
+        end
+        FetchWait: begin
+          if (ft_rd_rsp_valid) fetch_state <= FetchIdle;
+        end
+        default: fetch_state <= FetchIdle;
+      endcase
+
+      if (rec_push) begin
+        rec_frame[wr_ptr[0]] <= fetch_frame;
+        rec_len[wr_ptr[0]] <= ft_rd_row.len;
+        rec_edit[wr_ptr[0]] <= edit_of(ft_rd_row);
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+
+      inflight <= inflight + 2'(beat_ack) - 2'(rd_data_valid);
+
+      // Start reading the next frame
+      if (rs_load) begin
+        logic [LenW-1:0] len;
+        len = rec_len[rd_ptr[0]];
+        rs_active <= 1'b1;
+        rs_cell <= rec_frame[rd_ptr[0]];
+        rs_cell_valid <= 1'b1;
+        rs_beat <= '0;
+        rs_beats_left <= LenW'((32'(len) + BeatBytes - 1) >> BeatShift);
+        rs_cells_left <= CellCntW'((32'(len) + CellBytes - 1) / CellBytes - 1);
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+
+      // Fetch the next cell of the chain ahead of its first beat
+      unique case (nx_state)
+        NextIdle: begin
+          if (rs_active && rs_cell_valid && (rs_cells_left != '0) && !flushing) begin
+            nx_state <= NextReq;
+          end
+        end
+        NextReq: begin
+          if (flushing) begin
+            nx_state <= NextIdle;
+          end else if (nx_rd_ready) begin
+            nx_state <= NextWait;
+          end
+        end
+        NextWait: begin
+          if (nx_rd_rsp_valid) begin
+            rs_next  <= nx_rd_next;
+            nx_state <= NextHave;
+          end
+        end
+        NextHave: begin
+          if (flushing) nx_state <= NextIdle;
+        end
+        default: nx_state <= NextIdle;
+      endcase
+
+      // Step through the beats
+      if (beat_ack) begin
+        rs_beat <= last_in_cell ? '0 : rs_beat + 1'b1;
+        rs_beats_left <= rs_beats_left - 1'b1;
+        if (rs_beats_left == LenW'(1)) begin
+          rs_active <= 1'b0;
+        end else if (last_in_cell) begin
+          if (nx_state == NextHave) begin
+            rs_cell <= rs_next;
+            rs_cells_left <= rs_cells_left - 1'b1;
+            nx_state <= NextIdle;
+          end else begin
+            rs_cell_valid <= 1'b0;
+          end
+        end
+      end
+
+      if (rs_advance) begin
+        rs_cell <= rs_next;
+        rs_cell_valid <= 1'b1;
+        rs_cells_left <= rs_cells_left - 1'b1;
+        nx_state <= NextIdle;
+      end
+
+      // Abandon the read side; records are released on the output side
+      if (flushing) begin
+        rs_active <= 1'b0;
+        rs_cell_valid <= 1'b0;
+        rd_ptr <= rec_push ? wr_ptr + 1'b1 : wr_ptr;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Beat buffer
+
+  assign data_push = rd_data_valid && !flushing;
+
+  // Reads are issued against credit, so the ring never overflows
+  logic [DataDepth-1:0][BeatBits-1:0] data_ring;
+  logic [1:0] data_wr;
+  logic [1:0] data_rd;
+
+  assign data_valid = (data_count != '0);
+  assign data_beat  = data_ring[data_rd];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_wr    <= '0;
+      data_rd    <= '0;
+      data_count <= '0;
+    end else if (flushing) begin
+      data_wr    <= '0;
+      data_rd    <= '0;
+      data_count <= '0;
+    end else begin
+      if (data_push) data_wr <= (32'(data_wr) == DataDepth - 1) ? '0 : data_wr + 1'b1;
+      if (data_pop) data_rd <= (32'(data_rd) == DataDepth - 1) ? '0 : data_rd + 1'b1;
+      data_count <= data_count + DataCountW'(data_push) - DataCountW'(data_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_push) data_ring[data_wr] <= rd_data;
+  end
+
+  // ---------------------------------------------------------------------
+  // Output side: unpack words
+
+  logic [LenW-1:0] out_sent;
+  logic [LaneW-1:0] out_lane;
+  logic [LenW-1:0] remaining;
+  logic out_eof;
+  logic out_fire;
+  logic rq_push;
+  logic rq_ready;
+  logic [CellW-1:0] rq_frame;
+  logic flush_release;
+
+  assign remaining = rec_len[out_ptr[0]] - out_sent;
+  assign out_eof   = (remaining <= LenW'(4));
+  assign out_valid = (rec_count != '0) && data_valid && !flushing && (!out_eof || rq_ready);
+  assign out_fire  = out_valid && out_ready;
+  assign data_pop  = out_fire && (out_eof || (32'(out_lane) == Lanes - 1));
+
+  always_comb begin
+    out.sof = (out_sent == '0);
+    out.eof = out_eof;
+    unique case (remaining)
+      LenW'(1): out.keep = 4'b0001;
+      LenW'(2): out.keep = 4'b0011;
+      LenW'(3): out.keep = 4'b0111;
+      default:  out.keep = 4'b1111;
+    endcase
+    out.data = data_beat[32*out_lane+:32];
+    out.bad  = rec_edit[out_ptr[0]].stomp;
+    out.err  = RxOk;
+  end
+
+  assign out_edit = rec_edit[out_ptr[0]];
+  assign out_len = rec_len[out_ptr[0]];
+
+  // Release a record at its last word, or every record while flushing
+  assign flush_release = flushing && (rec_count != '0) && rq_ready;
+  assign rq_push = (out_fire && out_eof) || flush_release;
+  assign rq_frame = rec_frame[out_ptr[0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ptr  <= '0;
+      out_sent <= '0;
+      out_lane <= '0;
+      flushing <= 1'b0;
+    end else begin
+      if (out_fire) begin
+        out_sent <= out_eof ? '0 : out_sent + LenW'(4);
+        out_lane <= (out_eof || (32'(out_lane) == Lanes - 1)) ? '0 : out_lane + 1'b1;
+      end
+      if (rq_push) begin
+        out_ptr <= out_ptr + 1'b1;
+      end
+      if (flushing) begin
+        out_sent <= '0;
+        out_lane <= '0;
+      end
+
+      // Stay in the flush until every request in flight has returned
+      if (soft_reset) begin
+        flushing <= 1'b1;
+      end else if (flushing && (rec_count == '0) && (fetch_state == FetchIdle)
+                   && (inflight == '0) && (nx_state != NextWait)) begin
+        flushing <= 1'b0;
+      end
+    end
+  end
+
+  gft_fifo #(
+      .T    (logic [CellW-1:0]),
+      .Depth(2)
+  ) u_release (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (rq_push),
+      .in_ready (rq_ready),
+      .in_data  (rq_frame),
+      .out_valid(ref_dec_valid),
+      .out_ready(ref_dec_ready),
+      .out_data (ref_dec_frame),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The fill level of the release queue is not needed
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+`ifndef SYNTHESIS
+  pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick_valid && !pick_ready) |=> pick_valid && $stable(
+      pick
+  ));
+
+  out_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flushing)
+      (out_valid && !out_ready) |=> out_valid && $stable(
+      out
+  ));
+
+  data_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> (32'(data_count) < DataDepth));
+
+  row_matches_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !ft_rd_row.bad || flushing)
+  else $error("gft_egr_reader %0d: queued frame %0d is bad", Port, fetch_frame);
+`endif
+
+endmodule

@@ -1,0 +1,694 @@
+// Ingress writer for one receive context
+
+module gft_ing_writer
+  import gft_pkg::*;
+#(
+    parameter  gft_cfg_t    CFG            = GftCfgBuild,
+    parameter  int unsigned Ctx            = 0,
+    parameter  type         word_t         = gft_word_t,
+    parameter  type         decision_t     = gft_decision_t,
+    parameter  type         now_t          = gft_now_t,
+    parameter  type         port_cfg_t     = gft_port_cfg_t,
+    parameter  type         alloc_req_t    = gft_alloc_req_t,
+    parameter  type         alloc_rsp_t    = gft_alloc_rsp_t,
+    parameter  type         ft_write_t     = gft_ft_write_t,
+    parameter  type         enq_req_t      = gft_enq_req_t,
+    parameter  type         enq_rsp_t      = gft_enq_rsp_t,
+    parameter  type         frer_end_t     = gft_frer_end_t,
+    parameter  type         frer_verdict_t = gft_frer_verdict_t,
+    parameter  type         frer_done_t    = gft_frer_done_t,
+    parameter  type         drop_ev_t      = gft_drop_ev_t,
+    localparam int unsigned BeatBits       = gft_beat_bits(CFG),
+    localparam int unsigned Bpc            = gft_beats_per_cell(CFG),
+    localparam int unsigned BeatW          = (Bpc > 1) ? $clog2(Bpc) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Receive stream
+    input  logic          in_valid,
+    input  word_t         in,
+    input  gft_ptp_time_t in_stamp,
+    output logic          in_ready,
+
+    input logic      dec_valid,
+    input decision_t dec,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the tick and the soft reset are used
+    input now_t      now,
+    input port_cfg_t port_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Cells
+    output logic       alloc_valid,
+    output alloc_req_t alloc_req,
+    input  logic       alloc_ready,
+    input  alloc_rsp_t alloc_rsp,
+
+    // Beats
+    output logic                wr_valid,
+    output logic [   CellW-1:0] wr_cell,
+    output logic [   BeatW-1:0] wr_beat,
+    output logic [BeatBits-1:0] wr_data,
+    input  logic                wr_ack,
+
+    // Frame table row
+    output logic      ft_valid,
+    output ft_write_t ft_wr,
+    input  logic      ft_ready,
+
+    // Enqueue
+    output logic     enq_valid,
+    output enq_req_t enq_req,
+    input  logic     enq_ready,
+    input  logic     enq_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The refusal reason is counted by the queue manager
+    input  enq_rsp_t enq_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // FRER end protocol
+    output logic          end_valid,
+    output frer_end_t     end_msg,
+    input  logic          end_ready,
+    input  logic          verdict_valid,
+    input  frer_verdict_t verdict,
+    output logic          done_valid,
+    output frer_done_t    done_msg,
+    input  logic          done_ready,
+
+    // Own reference
+    output logic             ref_dec_valid,
+    output logic [CellW-1:0] ref_dec_frame,
+    input  logic             ref_dec_ready,
+
+    output logic     drop_ev_valid,
+    output drop_ev_t drop_ev
+);
+
+  localparam bit IsCpu = (Ctx == gft_cpu_ctx(CFG));
+  localparam int unsigned Port = gft_ctx_port(CFG, Ctx);
+  localparam int unsigned Lanes = BeatBits / 32;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned WordIdxW = $clog2(CellBytes / 4);
+  localparam int unsigned CellCntW = LenW - 6;
+  localparam int unsigned EndDepth = 2;
+
+  // A port context keeps three beat entries. At a frame end the last two
+  // beats can wait up to a whole wheel (or two behind the express context
+  // of the port) while the next frame starts after a 24-byte gap.
+  localparam int unsigned Entries = IsCpu ? 2 : 3;
+  localparam int unsigned EntW = $clog2(Entries);
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = 2;
+
+  typedef enum logic [1:0] {
+    SlotFree,
+    SlotWant,
+    SlotOk,
+    SlotBad
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    EntFree,
+    EntFill,
+    EntReady
+  } ent_state_e;
+
+  typedef enum logic [3:0] {
+    EndIdle,
+    EndRow,
+    EndFrer,
+    EndVerdict,
+    EndEnqueue,
+    EndResponse,
+    EndDone,
+    EndRelease
+  } end_state_e;
+
+  // Ended frame waiting for its decision
+  typedef struct packed {
+    logic [CellW-1:0] frame;
+    logic             has_cells;
+    logic [CellW-1:0] tail;
+    logic [LenW-1:0]  len;
+    logic             bad;
+    gft_drop_e        reason;
+    logic [TickW-1:0] tick;
+    gft_ptp_time_t    stamp;
+    logic             slot;
+  } end_rec_t;
+
+  function automatic logic [2:0] kept_bytes(logic [3:0] keep);
+    return keep[3] ? 3'd4 : keep[2] ? 3'd3 : keep[1] ? 3'd2 : keep[0] ? 3'd1 : 3'd0;
+  endfunction
+
+  logic soft_reset;
+  assign soft_reset = IsCpu ? 1'b0 : port_cfg.soft_reset;
+
+  // ---------------------------------------------------------------------
+  // Receive side registers
+
+  logic rx_open;
+  logic [WordIdxW-1:0] rx_word;
+  logic rx_slot;
+  logic [LenW-1:0] rx_len;
+  logic [TickW-1:0] rx_tick;
+  gft_ptp_time_t rx_stamp;
+  logic [SlotW-1:0] cur_slot;
+
+  ent_state_e [Entries-1:0] ent_state;
+  logic [Entries-1:0][BeatBits-1:0] ent_data;
+  logic [Entries-1:0][BeatW-1:0] ent_beat;
+  logic [Entries-1:0][SlotW-1:0] ent_slot;
+  logic [Entries-1:0] ent_last;
+  logic [Entries-1:0] ent_cell_last;
+  logic [EntW-1:0] ent_wr;
+  logic [EntW-1:0] ent_rd;
+
+  // Cells in flight, allocated in order
+  slot_state_e [Slots-1:0] slot_state;
+  logic [Slots-1:0] slot_first;
+  logic [Slots-1:0][CellW-1:0] slot_id;
+  logic [SlotW-1:0] alloc_slot;
+
+  // Allocation side of the frame whose cells are being allocated
+  logic [CellW-1:0] as_frame;
+  logic [CellW-1:0] as_tail;
+  logic as_has;
+  logic as_trunc;
+  logic [CellCntW-1:0] as_cells;
+
+  // Frame that has ended and is finishing its beats
+  logic close_valid;
+  logic close_cap;
+  logic close_done;
+  logic [LenW-1:0] close_len;
+  logic close_bad;
+  logic [TickW-1:0] close_tick;
+  gft_ptp_time_t close_stamp;
+  logic close_slot;
+  logic [CellW-1:0] close_frame;
+  logic [CellW-1:0] close_tail;
+  logic close_has;
+  logic close_trunc;
+  logic [CellCntW-1:0] close_cells;
+
+  // Word position
+  logic [WordIdxW-1:0] widx;
+  logic [LaneW-1:0] lane;
+  logic new_cell;
+  logic new_beat;
+  logic beat_done;
+  logic cell_done;
+  logic space_ok;
+  logic take;
+  logic [SlotW-1:0] next_slot;
+
+  assign widx = in.sof ? '0 : rx_word;
+  assign lane = widx[LaneW-1:0];
+  assign new_cell = (widx == '0);
+  assign new_beat = (lane == '0);
+  assign beat_done = (32'(lane) == Lanes - 1) || in.eof;
+  assign cell_done = (widx == '1) || in.eof;
+  assign next_slot = cur_slot + 1'b1;
+
+  function automatic logic [EntW-1:0] ent_next(logic [EntW-1:0] index);
+    return (32'(index) == Entries - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  always_comb begin
+    space_ok = 1'b1;
+    if (new_beat && (ent_state[ent_wr] != EntFree)) space_ok = 1'b0;
+    if (new_cell && (slot_state[next_slot] != SlotFree)) space_ok = 1'b0;
+    if (in.eof && close_valid) space_ok = 1'b0;
+  end
+
+  // Injection may wait; a port context never stalls
+  assign in_ready = IsCpu ? space_ok : 1'b1;
+  assign take = in_valid && (rx_open ? 1'b1 : (in.sof && !soft_reset)) && (IsCpu ? space_ok : 1'b1);
+
+  // ---------------------------------------------------------------------
+  // Beat writes
+
+  logic ent_ready;
+  logic ent_discard;
+  logic ent_leave;
+  logic ent_slot_ok;
+
+  assign ent_ready = (ent_state[ent_rd] == EntReady);
+  assign ent_slot_ok = (slot_state[ent_slot[ent_rd]] == SlotOk);
+  assign ent_discard = ent_ready && (slot_state[ent_slot[ent_rd]] == SlotBad);
+  assign wr_valid = ent_ready && ent_slot_ok;
+  assign wr_cell = slot_id[ent_slot[ent_rd]];
+  assign wr_beat = ent_beat[ent_rd];
+  assign wr_data = ent_data[ent_rd];
+  assign ent_leave = (wr_valid && wr_ack) || ent_discard;
+
+  // ---------------------------------------------------------------------
+  // Allocation
+
+  logic alloc_skip;
+  logic alloc_fire;
+  logic capture;
+
+  assign alloc_valid = (slot_state[alloc_slot] == SlotWant) && (slot_first[alloc_slot] || !as_trunc);
+  assign alloc_skip = (slot_state[alloc_slot] == SlotWant) && !slot_first[alloc_slot] && as_trunc;
+  assign alloc_fire = alloc_valid && alloc_ready;
+  assign alloc_req.first = slot_first[alloc_slot];
+  assign alloc_req.prev = as_tail;
+  assign alloc_req.port = PortW'(Port);
+
+  // Every cell of the closing frame has an answer once the next one to
+  // allocate is free or starts a new frame
+  assign capture = close_valid && !close_cap
+      && ((slot_state[alloc_slot] != SlotWant) || slot_first[alloc_slot]);
+
+  // ---------------------------------------------------------------------
+  // End queue
+
+  logic ef_push;
+  logic ef_in_ready;
+  end_rec_t ef_in;
+  logic ef_valid;
+  logic ef_pop;
+  end_rec_t ef;
+
+  gft_fifo #(
+      .T    (end_rec_t),
+      .Depth(EndDepth)
+  ) u_end_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (ef_push),
+      .in_ready (ef_in_ready),
+      .in_data  (ef_in),
+      .out_valid(ef_valid),
+      .out_ready(ef_pop),
+      .out_data (ef),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The fill level of this queue is not needed
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign ef_push = close_valid && close_cap && close_done && ef_in_ready;
+  assign ef_in.frame = close_frame;
+  assign ef_in.has_cells = close_has;
+  assign ef_in.tail = close_tail;
+  assign ef_in.len = (close_trunc && (32'(close_len) > 32'(close_cells) * CellBytes))
+      ? LenW'(32'(close_cells) * CellBytes) : close_len;
+  assign ef_in.bad = close_bad || close_trunc;
+  assign ef_in.reason = close_trunc ? DropTruncated : DropRxError;
+  assign ef_in.tick = close_tick;
+  assign ef_in.stamp = close_stamp;
+  assign ef_in.slot = close_slot;
+
+  // ---------------------------------------------------------------------
+  // Receive, pack and allocate
+
+  logic word_bad;
+  assign word_bad = in.bad || (in.err != RxOk);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_open       <= 1'b0;
+      rx_word       <= '0;
+      rx_slot       <= 1'b0;
+      rx_len        <= '0;
+      rx_tick       <= '0;
+      rx_stamp      <= '0;
+      cur_slot      <= '1;
+      ent_state     <= {Entries{EntFree}};
+      ent_beat      <= '0;
+      ent_slot      <= '0;
+      ent_last      <= '0;
+      ent_cell_last <= '0;
+      ent_wr        <= '0;
+      ent_rd        <= '0;
+      slot_state    <= {Slots{SlotFree}};
+      slot_first    <= '0;
+      slot_id       <= '0;
+      alloc_slot    <= '0;
+      as_frame      <= '0;
+      as_tail       <= '0;
+      as_has        <= 1'b0;
+      as_trunc      <= 1'b0;
+      as_cells      <= '0;
+      close_valid   <= 1'b0;
+      close_cap     <= 1'b0;
+      close_done    <= 1'b0;
+      close_len     <= '0;
+      close_bad     <= 1'b0;
+      close_tick    <= '0;
+      close_stamp   <= '0;
+      close_slot    <= 1'b0;
+      close_frame   <= '0;
+      close_tail    <= '0;
+      close_has     <= 1'b0;
+      close_trunc   <= 1'b0;
+      close_cells   <= '0;
+    end else begin
+      // Restart the frame slot sequence with the parser after a soft reset
+      if (soft_reset && !rx_open) begin
+        rx_slot <= 1'b0;
+      end
+
+      // Take one word
+      if (take) begin
+        logic [LenW:0] len_sum;
+        len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(kept_bytes(in.keep));
+        rx_len  <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
+        rx_word <= widx + 1'b1;
+        rx_open <= !in.eof;
+        if (in.sof) begin
+          rx_tick  <= now.tick;
+          rx_stamp <= in_stamp;
+          rx_slot  <= !rx_slot;
+        end
+
+        if (new_cell) begin
+          cur_slot <= next_slot;
+          slot_state[next_slot] <= SlotWant;
+          slot_first[next_slot] <= in.sof;
+        end
+
+        if (new_beat) begin
+          ent_beat[ent_wr] <= BeatW'(widx >> LaneW);
+          ent_slot[ent_wr] <= new_cell ? next_slot : cur_slot;
+        end
+        ent_state[ent_wr] <= beat_done ? EntReady : EntFill;
+        ent_last[ent_wr] <= in.eof;
+        ent_cell_last[ent_wr] <= cell_done;
+        if (beat_done) ent_wr <= ent_next(ent_wr);
+
+        if (in.eof) begin
+          close_valid <= 1'b1;
+          close_cap   <= 1'b0;
+          close_done  <= 1'b0;
+          close_len   <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
+          close_bad   <= word_bad;
+          close_tick  <= in.sof ? now.tick : rx_tick;
+          close_stamp <= in.sof ? in_stamp : rx_stamp;
+          close_slot  <= in.sof ? rx_slot : !rx_slot;
+        end
+      end
+
+      // Write or discard the oldest full beat
+      if (ent_leave) begin
+        ent_state[ent_rd] <= EntFree;
+        ent_rd <= ent_next(ent_rd);
+        if (ent_cell_last[ent_rd]) begin
+          slot_state[ent_slot[ent_rd]] <= SlotFree;
+        end
+        if (ent_last[ent_rd]) begin
+          close_done <= 1'b1;
+        end
+      end
+
+      // Answer of the cell manager, or a skipped cell of a truncated frame
+      if (alloc_fire) begin
+        alloc_slot <= alloc_slot + 1'b1;
+        if (alloc_rsp.ok) begin
+          as_tail <= alloc_rsp.cell_id;
+          slot_state[alloc_slot] <= SlotOk;
+          slot_id[alloc_slot] <= alloc_rsp.cell_id;
+          if (slot_first[alloc_slot]) begin
+            as_frame <= alloc_rsp.cell_id;
+            as_has   <= 1'b1;
+            as_trunc <= 1'b0;
+            as_cells <= CellCntW'(1);
+          end else begin
+            as_cells <= as_cells + 1'b1;
+          end
+        end else begin
+          slot_state[alloc_slot] <= SlotBad;
+          as_trunc <= 1'b1;
+          if (slot_first[alloc_slot]) begin
+            as_has   <= 1'b0;
+            as_cells <= '0;
+          end
+        end
+      end else if (alloc_skip) begin
+        alloc_slot <= alloc_slot + 1'b1;
+        slot_state[alloc_slot] <= SlotBad;
+      end
+
+      if (capture) begin
+        close_cap   <= 1'b1;
+        close_frame <= as_frame;
+        close_tail  <= as_tail;
+        close_has   <= as_has;
+        close_trunc <= as_trunc;
+        close_cells <= as_cells;
+      end
+
+      if (ef_push) begin
+        close_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Beat data, written in place lane by lane
+  always_ff @(posedge clk) begin
+    if (take) begin
+      ent_data[ent_wr][32*lane+:32] <= in.data;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Decisions, held by frame slot
+
+  logic [1:0] dh_valid;
+  decision_t [1:0] dh;
+  logic dec_take;
+
+  assign dec_take = dec_valid && (32'(dec.ctx) == Ctx);
+
+  // ---------------------------------------------------------------------
+  // End of frame: row, FRER, enqueue, release
+
+  end_state_e state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fields for the forwarding pipeline and FRER only
+  decision_t cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic good;
+  logic admitted;
+  logic start;
+  logic has_role;
+  logic drop_q;
+  gft_drop_e drop_reason_q;
+
+  assign start = (state == EndIdle) && ef_valid && dh_valid[ef.slot];
+  assign has_role = (cur.frer_role != FrerNone);
+
+  // Judge the frame once its decision is here
+  logic start_good;
+  gft_drop_e start_fate;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fields that judge the frame are read here
+  decision_t start_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_dec = dh[ef.slot];
+
+  always_comb begin
+    start_good = 1'b0;
+    start_fate = DropNone;
+    if (ef.bad) begin
+      start_fate = ef.reason;
+    end else if (start_dec.drop) begin
+      start_fate = start_dec.reason;
+    end else if (start_dec.dest == '0) begin
+      start_fate = DropNoDest;
+    end else if ((start_dec.max_sdu != '0) && (ef.len > start_dec.max_sdu)) begin
+      start_fate = DropMaxSdu;
+    end else begin
+      start_good = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dh_valid      <= '0;
+      dh            <= '0;
+      state         <= EndIdle;
+      cur           <= '0;
+      good          <= 1'b0;
+      admitted      <= 1'b0;
+      drop_q        <= 1'b0;
+      drop_reason_q <= DropNone;
+    end else begin
+      if (start) begin
+        dh_valid[ef.slot] <= 1'b0;
+      end
+      if (dec_take) begin
+        dh_valid[dec.slot] <= 1'b1;
+        dh[dec.slot] <= dec;
+      end
+
+      unique case (state)
+        EndIdle: begin
+          if (start) begin
+            cur <= dh[ef.slot];
+            good <= start_good;
+            drop_q <= !start_good;
+            drop_reason_q <= start_fate;
+            state <= ef.has_cells ? EndRow : EndFrer;
+          end
+        end
+        EndRow: begin
+          if (ft_ready) state <= EndFrer;
+        end
+        EndFrer: begin
+          if (!has_role) begin
+            state <= good ? EndEnqueue : EndRelease;
+          end else if (end_ready) begin
+            state <= EndVerdict;
+          end
+        end
+        EndVerdict: begin
+          if (verdict_valid && (32'(verdict.ctx) == Ctx) && (verdict.slot == ef.slot)) begin
+            if (good && verdict.pass) begin
+              state <= EndEnqueue;
+            end else begin
+              if (good) begin
+                drop_q <= 1'b1;
+                drop_reason_q <= DropFrerDuplicate;
+              end
+              state <= EndRelease;
+            end
+          end
+        end
+        EndEnqueue: begin
+          if (enq_ready) state <= EndResponse;
+        end
+        EndResponse: begin
+          if (enq_rsp_valid && (32'(enq_rsp.ctx) == Ctx)) begin
+            admitted <= (enq_rsp.admitted != '0);
+            state <= has_role ? EndDone : EndRelease;
+          end
+        end
+        EndDone: begin
+          if (done_ready) state <= EndRelease;
+        end
+        EndRelease: begin
+          if (!ef.has_cells || ref_dec_ready) state <= EndIdle;
+        end
+        default: state <= EndIdle;
+      endcase
+    end
+  end
+
+  assign ef_pop = (state == EndRelease) && (!ef.has_cells || ref_dec_ready);
+
+  // Row
+  assign ft_valid = (state == EndRow);
+  assign ft_wr.frame = ef.frame;
+  assign ft_wr.row.len = ef.len;
+  assign ft_wr.row.bad = ef.bad;
+  assign ft_wr.row.tail = ef.tail;
+  assign ft_wr.row.tick = ef.tick;
+  assign ft_wr.row.src_port = PortW'(Port);
+  assign ft_wr.row.vlan_tagged = cur.in_tagged;
+  assign ft_wr.row.vid = cur.vid;
+  assign ft_wr.row.pcp = cur.pcp;
+  assign ft_wr.row.untag = cur.untag;
+  assign ft_wr.row.rtag_op = cur.rtag_op;
+  assign ft_wr.row.seq = cur.seq;
+  assign ft_wr.row.trap = cur.trap;
+  assign ft_wr.row.ts_req = cur.ts_req;
+  assign ft_wr.row.stamp = ef.stamp;
+
+  // FRER messages
+  assign end_valid = (state == EndFrer) && has_role;
+  assign end_msg.ctx = CtxW'(Ctx);
+  assign end_msg.slot = ef.slot;
+  assign end_msg.good = good;
+  assign done_valid = (state == EndDone);
+  assign done_msg.ctx = CtxW'(Ctx);
+  assign done_msg.slot = ef.slot;
+  assign done_msg.admitted = admitted;
+
+  // Enqueue
+  assign enq_valid = (state == EndEnqueue);
+  assign enq_req.ctx = CtxW'(Ctx);
+  assign enq_req.frame = ef.frame;
+  assign enq_req.len = ef.len;
+  assign enq_req.dest = cur.dest;
+  assign enq_req.tc = cur.tc;
+  assign enq_req.src_port = PortW'(Port);
+  assign enq_req.yellow = cur.yellow;
+  assign enq_req.tick = ef.tick;
+
+  // Release and drop event
+  assign ref_dec_valid = (state == EndRelease) && ef.has_cells;
+  assign ref_dec_frame = ef.frame;
+  // Count a drop once the frame is finished with
+  assign drop_ev_valid = drop_q && ef_pop;
+  assign drop_ev.port = PortW'(Port);
+  assign drop_ev.reason = drop_reason_q;
+
+`ifndef SYNTHESIS
+  port_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!IsCpu && in_valid && (rx_open || (in.sof && !soft_reset))) |-> space_ok)
+  else $error("gft_ing_writer %0d: word lost, beat buffer, cell slot or end record busy", Ctx);
+
+  sof_only_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) (take && rx_open) |-> !in.sof)
+  else $error("gft_ing_writer %0d: start of frame inside a frame", Ctx);
+
+  end_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (close_valid && close_cap && close_done) |-> ef_in_ready || IsCpu)
+  else $error("gft_ing_writer %0d: end queue full", Ctx);
+
+  decision_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_take |-> !dh_valid[dec.slot] || (start && (ef.slot == dec.slot)))
+  else $error("gft_ing_writer %0d: decision for slot %0d while one is held", Ctx, dec.slot);
+
+  ft_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ft_valid && !ft_ready) |=> ft_valid && $stable(
+      ft_wr
+  ));
+
+  enq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (enq_valid && !enq_ready) |=> enq_valid && $stable(
+      enq_req
+  ));
+
+  end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (end_valid && !end_ready) |=> end_valid && $stable(
+      end_msg
+  ));
+
+  done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && !done_ready) |=> done_valid && $stable(
+      done_msg
+  ));
+
+  wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_valid && !wr_ack) |=> wr_valid && $stable(
+      wr_cell
+  ) && $stable(
+      wr_beat
+  ));
+
+  alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid && !alloc_ready) |=> alloc_valid && $stable(
+      alloc_req
+  ));
+`endif
+
+endmodule

@@ -484,6 +484,10 @@ module tb_fdb;
     check(seen_drops == model_drops, $sformatf(
           "learn drops %0d expected %0d", seen_drops, model_drops));
     check_keys(group);
+    cpu_add(group[5], 17'h00003, 1);
+    cpu_delete(group[5]);
+    cpu_add(group[1], 17'h00006, 0);
+    check_keys(group);
 
     // Back-to-back learns of one bucket exercise the write bypass
     $display("tb_fdb: back-to-back learns of one bucket");

@@ -43,7 +43,7 @@ module gft_ram_1p #(
     logic [TileAddrW-1:0] tile_addr;
 
     assign wdata_padded = (Cols * TileWidth)'(wdata);
-    assign tile_addr = addr[TileAddrW-1:0];
+    assign tile_addr = TileAddrW'(addr);
 
     if (Rows > 1) begin : g_row_sel
       assign row_sel = addr[AddrW-1:TileAddrW];

@@ -65,10 +65,10 @@ module gft_ram_2p #(
         ) u_tile (
             .clk  (clk),
             .we   (we && (wrow == RowW'(row))),
-            .waddr(waddr[TileAddrW-1:0]),
+            .waddr(TileAddrW'(waddr)),
             .wdata(wdata_padded[col*TileWidth+:TileWidth]),
             .re   (re && (rrow == RowW'(row))),
-            .raddr(raddr[TileAddrW-1:0]),
+            .raddr(TileAddrW'(raddr)),
             .rdata(row_rdata[row][col*TileWidth+:TileWidth])
         );
       end

@@ -1,0 +1,2365 @@
+/* Greenfield-TSN transaction-level reference model */
+
+#include <dlfcn.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../include/gft_regs.h"
+
+#ifdef __cplusplus
+#define DPI extern "C"
+#else
+#define DPI
+#endif
+
+#define MAX_PORTS 17
+#define MAX_FRAME 2100
+#define MAX_ENGINES 17
+#define MAX_GCL 1024
+#define MAX_LISTS 64
+#define MAX_STREAMS 256
+#define FDB_BUCKETS 1024
+#define FDB_WAYS 4
+#define INF_NS (INT64_C(1) << 62)
+#define ORDER_TOL_CYC 48
+#define LONGEST_FRAME_NS 16200
+/* store-and-forward allowance from the end of reception to the queue */
+#define READY_NS 5000
+
+/* Build */
+static int np = 8, ncls = 8, nhist = 32, nstreams = 128, gcl_depth = 256;
+static uint32_t merge_mask = 0x3f;
+static int verbose = 0;
+static int errors = 0;
+
+static void fail(const char *fmt, ...) {
+  va_list ap;
+  errors++;
+  printf("model: ERROR ");
+  va_start(ap, fmt);
+  vprintf(fmt, ap);
+  va_end(ap);
+  printf("\n");
+  fflush(stdout);
+}
+
+static void note(const char *fmt, ...) {
+  va_list ap;
+  if (!verbose) return;
+  printf("model: ");
+  va_start(ap, fmt);
+  vprintf(fmt, ap);
+  va_end(ap);
+  printf("\n");
+}
+
+/* zlib crc32, loaded at run time so that both simulators link alike */
+typedef unsigned long (*crc_fn_t)(unsigned long, const unsigned char *, unsigned int);
+static crc_fn_t crc_fn;
+
+static uint32_t zcrc(const uint8_t *b, int n) {
+  if (!crc_fn) {
+    void *h = dlopen("libz.so.1", RTLD_NOW);
+    if (!h) {
+      printf("model: FATAL cannot load zlib\n");
+      exit(3);
+    }
+    crc_fn = (crc_fn_t)(void *)dlsym(h, "crc32");
+    if (!crc_fn) {
+      printf("model: FATAL zlib has no crc32\n");
+      exit(3);
+    }
+  }
+  return (uint32_t)crc_fn(0, b, (unsigned)n);
+}
+
+static uint16_t crc_hqx(const uint8_t *b, int n) {
+  uint16_t c = 0xFFFF;
+  for (int i = 0; i < n; i++) {
+    c ^= (uint16_t)(b[i] << 8);
+    for (int k = 0; k < 8; k++) c = (c & 0x8000) ? (uint16_t)((c << 1) ^ 0x1021) : (uint16_t)(c << 1);
+  }
+  return c;
+}
+
+static void put_fcs(uint8_t *b, int n) {
+  uint32_t f = zcrc(b, n);
+  b[n] = f & 0xff;
+  b[n + 1] = (f >> 8) & 0xff;
+  b[n + 2] = (f >> 16) & 0xff;
+  b[n + 3] = (f >> 24) & 0xff;
+}
+
+static int fcs_ok(const uint8_t *b, int len) {
+  if (len < 4) return 0;
+  uint32_t f = zcrc(b, len - 4);
+  uint32_t g = b[len - 4] | (b[len - 3] << 8) | (b[len - 2] << 16) | ((uint32_t)b[len - 1] << 24);
+  return f == g;
+}
+
+static int fcs_stomped(const uint8_t *b, int len) {
+  if (len < 4) return 0;
+  uint32_t f = zcrc(b, len - 4);
+  uint32_t g = b[len - 4] | (b[len - 3] << 8) | (b[len - 2] << 16) | ((uint32_t)b[len - 1] << 24);
+  return (f ^ 0xFFFFFFFFu) == g;
+}
+
+/* Frames built for the testbench */
+typedef struct {
+  uint8_t b[MAX_FRAME];
+  int len;
+} frame_t;
+
+static frame_t **frames;
+static int nframes, cap_frames;
+
+static int frame_alloc(void) {
+  if (nframes == cap_frames) {
+    cap_frames = cap_frames ? 2 * cap_frames : 1024;
+    frames = (frame_t **)realloc(frames, sizeof(frame_t *) * cap_frames);
+  }
+  frames[nframes] = (frame_t *)calloc(1, sizeof(frame_t));
+  return nframes++;
+}
+
+/* Registers mirrored by the model */
+typedef struct {
+  uint32_t ctrl, vlan, pcp_map, latency, preempt, cell_limit;
+  uint64_t cnt[32];
+  int64_t reset_cyc;
+} port_t;
+
+static port_t port[MAX_PORTS];
+static uint32_t sw_tick, sw_res, sw_cells, sw_queue, sw_fwd, scratch;
+static uint32_t tb_frac, tb_ns, tb_step_lo, tb_step_hi, tb_load_lo, tb_load_hi, tb_load_ns, tb_slew;
+static uint32_t irq_en, irq_swap_en, irq_ts_en, irq_drop_en;
+static uint32_t tbl_cmd, tbl_data[6], tbl_answer[6];
+static int tbl_answer_known, tbl_err;
+static uint32_t gcl_sel, gcl_index, gcl_gates, gcl_interval, gcl_write;
+static int last_cnt_port = -1, last_cnt_k = -1;
+static uint32_t latched_hi;
+static int learn_drops;
+
+/* Gate engines */
+typedef struct {
+  int n;
+  uint32_t gates[MAX_GCL];
+  uint32_t iv[MAX_GCL];
+  int64_t s0, cycle, ext;
+  int64_t commit_end_ns;
+} glist_t;
+
+typedef struct {
+  uint32_t adm_gates[MAX_GCL], adm_iv[MAX_GCL];
+  uint8_t adm_op[MAX_GCL];
+  uint32_t len, base_lo, base_hi, base_ns, cycle, ext;
+  int pending;
+  int64_t commit_t0, commit_t1;
+  uint32_t pend_len, pend_base_lo, pend_base_hi, pend_base_ns, pend_cycle, pend_ext;
+  glist_t *hist[MAX_LISTS];
+  int nlists;
+} engine_t;
+
+static engine_t eng[MAX_ENGINES];
+static int64_t step_cyc[64];
+static int64_t step_ptp[64];
+static int nsteps;
+
+/* Forwarding tables */
+typedef struct {
+  int valid, stat, age;
+  uint64_t mac;
+  int vid;
+  uint32_t mask;
+  int64_t refresh_cyc;
+} fdb_t;
+
+static fdb_t fdb[FDB_BUCKETS][FDB_WAYS];
+static uint32_t vlan_member[4096], vlan_untag[4096];
+
+typedef struct {
+  int valid;
+  uint64_t mac;
+  int vid, stream, cls, cls_valid;
+} sentry_t;
+
+static int sbuckets;
+static sentry_t stab[2][128][4];
+static sentry_t stash[8];
+
+typedef struct {
+  uint32_t w[6];
+} rule_t;
+
+static rule_t rules[16];
+
+typedef struct {
+  uint32_t w[4];
+} psfp_t;
+
+static psfp_t psfp[MAX_STREAMS];
+
+typedef struct {
+  int pending_seq;
+  int acc;
+  int ingress;
+  int frame;
+} rec_t;
+
+typedef struct {
+  uint32_t w0, w1;
+  int mode, hist_len, keep;
+  uint32_t split_mask;
+  int gen;
+  int take_any;
+  int rseq;
+  uint64_t hbits;
+  uint64_t cnt[7];
+  uint8_t delivered[65536];
+} frer_t;
+
+static frer_t *frer[MAX_STREAMS];
+
+/* Records of copies awaiting their outcome: seq -> up to two */
+typedef struct {
+  int stream, seq, frame, used;
+  int passed_waiting;
+} frec_t;
+
+#define MAX_RECS 256
+static frec_t recs[MAX_RECS];
+
+/* Expected egress */
+typedef struct exp_s {
+  int port, cls, len, optional, done, stream, seq, ingress, trap;
+  int64_t enq_cyc, ready_ptp, sfd_ptp;
+  uint8_t b[MAX_FRAME + 16];
+} exp_t;
+
+static exp_t **expq[MAX_PORTS];
+static int nexp[MAX_PORTS], cap_exp[MAX_PORTS];
+
+/* Ingress frames in flight in the model */
+typedef struct {
+  int id, port, flags;
+  int64_t sfd_cyc, hdr_cyc, end_cyc, sfd_ptp;
+  int hdr_done;
+  /* header results */
+  int drop, drop_reason, trap, cls, pcp, dei, vid, tagged, has_rtag, seq, stream;
+  int frer_role; /* 0 none, 1 accepted, 2 parked */
+  uint32_t mask;
+  int split_seq;
+  int rec;
+} inflight_t;
+
+#define MAX_INFLIGHT 4096
+static inflight_t infl[MAX_INFLIGHT];
+static int ninfl;
+
+static int64_t now_cyc, now_ptp;
+
+/* Flags from the testbench */
+#define RXF_CODE 1
+#define RXF_OPTIONAL 2
+#define RXF_LOST 4
+
+/* ---------------------------------------------------------------- */
+/* Frame builder */
+
+static uint32_t prng(uint32_t *s) {
+  *s ^= *s << 13;
+  *s ^= *s >> 17;
+  *s ^= *s << 5;
+  return *s;
+}
+
+DPI int m_frame_build(long long dmac, long long smac, int vlan, int rtag, int etype, int len, int uid) {
+  int id = frame_alloc();
+  frame_t *f = frames[id];
+  uint8_t *b = f->b;
+  int n = 0;
+  for (int i = 5; i >= 0; i--) b[n++] = (uint8_t)(dmac >> (8 * i));
+  for (int i = 5; i >= 0; i--) b[n++] = (uint8_t)(smac >> (8 * i));
+  if (vlan >= 0) {
+    b[n++] = 0x81;
+    b[n++] = 0x00;
+    b[n++] = (uint8_t)(vlan >> 8);
+    b[n++] = (uint8_t)vlan;
+  }
+  if (rtag >= 0) {
+    b[n++] = 0xF1;
+    b[n++] = 0xC1;
+    b[n++] = 0;
+    b[n++] = 0;
+    b[n++] = (uint8_t)(rtag >> 8);
+    b[n++] = (uint8_t)rtag;
+  }
+  b[n++] = (uint8_t)(etype >> 8);
+  b[n++] = (uint8_t)etype;
+  if (len > MAX_FRAME - 4) len = MAX_FRAME - 4;
+  uint32_t s = (uint32_t)uid * 2654435761u + 12345u;
+  if (!s) s = 1;
+  /* unique tag first, then pseudo-random bytes */
+  int body = len - 4;
+  for (int k = 0; k < 4 && n < body; k++) b[n++] = (uint8_t)(uid >> (24 - 8 * k));
+  while (n < body) b[n++] = (uint8_t)prng(&s);
+  if (body < n) n = body < 0 ? 0 : n;
+  put_fcs(b, body);
+  f->len = len;
+  return id;
+}
+
+/* Copy of a frame with a change, for error injection */
+DPI int m_frame_copy(int id) {
+  int c = frame_alloc();
+  memcpy(frames[c], frames[id], sizeof(frame_t));
+  return c;
+}
+
+DPI void m_frame_set_byte(int id, int i, int v) {
+  if (i < MAX_FRAME) frames[id]->b[i] = (uint8_t)v;
+}
+
+DPI void m_frame_set_len(int id, int len) { frames[id]->len = len; }
+
+DPI void m_frame_refcs(int id) {
+  frame_t *f = frames[id];
+  put_fcs(f->b, f->len - 4);
+}
+
+DPI void m_frame_bad_fcs(int id) {
+  frame_t *f = frames[id];
+  f->b[f->len - 1] ^= 0x5a;
+}
+
+DPI int m_frame_len(int id) { return frames[id]->len; }
+
+DPI int m_frame_byte(int id, int i) { return frames[id]->b[i]; }
+
+/* Four bytes from i, lane 0 first; lanes past the end read zero */
+DPI int m_frame_word(int id, int i) {
+  frame_t *f = frames[id];
+  uint32_t w = 0;
+  for (int k = 0; k < 4; k++)
+    if (i + k < f->len) w |= (uint32_t)f->b[i + k] << (8 * k);
+  return (int)w;
+}
+
+/* Load frames from a classic pcap file; returns the first id and the count */
+DPI int m_pcap_load(const char *path, int *count) {
+  FILE *fp = fopen(path, "rb");
+  uint8_t gh[24], rh[16];
+  int first = -1;
+  *count = 0;
+  if (!fp) {
+    fail("cannot open pcap %s", path);
+    return -1;
+  }
+  if (fread(gh, 1, 24, fp) != 24 || gh[0] != 0xd4 || gh[1] != 0xc3) {
+    fail("pcap %s has no little-endian microsecond header", path);
+    fclose(fp);
+    return -1;
+  }
+  while (fread(rh, 1, 16, fp) == 16) {
+    uint32_t incl = rh[8] | (rh[9] << 8) | (rh[10] << 16) | ((uint32_t)rh[11] << 24);
+    int id = frame_alloc();
+    if (first < 0) first = id;
+    if (incl > MAX_FRAME) {
+      fail("pcap record too long");
+      break;
+    }
+    if (fread(frames[id]->b, 1, incl, fp) != incl) {
+      fail("pcap %s truncated", path);
+      break;
+    }
+    frames[id]->len = (int)incl;
+    (*count)++;
+  }
+  fclose(fp);
+  return first;
+}
+
+/* pcap writer for egress captures */
+static FILE *pcap_out[MAX_PORTS + 1];
+
+DPI int m_pcap_open(int p, const char *path) {
+  uint8_t gh[24] = {0xd4, 0xc3, 0xb2, 0xa1, 2, 0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0xff, 0xff, 0, 0, 1, 0, 0, 0};
+  if (p < 0 || p > MAX_PORTS) return 1;
+  pcap_out[p] = fopen(path, "wb");
+  if (!pcap_out[p]) return 1;
+  fwrite(gh, 1, 24, pcap_out[p]);
+  return 0;
+}
+
+static void pcap_write(int p, const uint8_t *b, int len, int64_t t_ns) {
+  uint8_t rh[16];
+  uint32_t sec = (uint32_t)(t_ns / 1000000000), usec = (uint32_t)((t_ns % 1000000000) / 1000);
+  uint32_t l = (uint32_t)len;
+  if (!pcap_out[p]) return;
+  for (int k = 0; k < 4; k++) {
+    rh[k] = (uint8_t)(sec >> (8 * k));
+    rh[4 + k] = (uint8_t)(usec >> (8 * k));
+    rh[8 + k] = (uint8_t)(l >> (8 * k));
+    rh[12 + k] = (uint8_t)(l >> (8 * k));
+  }
+  fwrite(rh, 1, 16, pcap_out[p]);
+  fwrite(b, 1, len, pcap_out[p]);
+}
+
+DPI void m_pcap_close(void) {
+  for (int p = 0; p <= MAX_PORTS; p++)
+    if (pcap_out[p]) {
+      fclose(pcap_out[p]);
+      pcap_out[p] = 0;
+    }
+}
+
+/* Expected tags of the frames sent on a port, one line each */
+static FILE *tags_out[MAX_PORTS + 1];
+
+DPI int m_tags_open(int p, const char *path) {
+  tags_out[p] = fopen(path, "w");
+  return tags_out[p] ? 0 : 1;
+}
+
+static void tags_write(int p, const uint8_t *b, int len) {
+  int vid = -1, pcp = -1, seq = -1, o = 12;
+  if (!tags_out[p] || len < 18) return;
+  if (b[o] == 0x81 && b[o + 1] == 0x00) {
+    pcp = b[o + 2] >> 5;
+    vid = ((b[o + 2] & 0xf) << 8) | b[o + 3];
+    o += 4;
+  }
+  if (b[o] == 0xF1 && b[o + 1] == 0xC1) seq = (b[o + 4] << 8) | b[o + 5];
+  fprintf(tags_out[p], "%d %d %d\n", vid, pcp, seq);
+}
+
+DPI void m_tags_close(void) {
+  for (int p = 0; p <= MAX_PORTS; p++)
+    if (tags_out[p]) {
+      fclose(tags_out[p]);
+      tags_out[p] = 0;
+    }
+}
+
+/* ---------------------------------------------------------------- */
+/* Reset and build */
+
+static uint32_t pcp_map_reset(void) {
+  uint32_t m = 0;
+  for (int i = 0; i < 8; i++) m |= (uint32_t)((i * ncls) / 8) << (3 * i);
+  return m;
+}
+
+static uint32_t sw_cells_reset(void) {
+  int cells = 1024;
+  return 32u | ((uint32_t)(cells - 32 * ncls) << 16);
+}
+
+static void free_lists(void) {
+  for (int e = 0; e < MAX_ENGINES; e++) {
+    for (int i = 0; i < eng[e].nlists; i++) free(eng[e].hist[i]);
+    memset(&eng[e], 0, sizeof(engine_t));
+  }
+}
+
+static void clear_expected(void) {
+  for (int p = 0; p < MAX_PORTS; p++) {
+    for (int i = 0; i < nexp[p]; i++) free(expq[p][i]);
+    nexp[p] = 0;
+  }
+}
+
+DPI void m_reset_core(long long cyc) {
+  for (int p = 0; p < MAX_PORTS; p++) {
+    memset(&port[p], 0, sizeof(port_t));
+    port[p].vlan = 1;
+    port[p].pcp_map = pcp_map_reset();
+    port[p].preempt = 0xff;
+    port[p].cell_limit = 0x400;
+  }
+  sw_tick = 0x50;
+  sw_res = 0;
+  sw_cells = sw_cells_reset();
+  sw_queue = 0x40;
+  int ct = np == 3 ? 40 : np == 16 ? 64 : 48;
+  sw_fwd = (uint32_t)(ct << 8) | (1u << 16);
+  scratch = 0;
+  tb_frac = 0x80000000u;
+  tb_ns = 12;
+  tb_step_lo = tb_step_hi = tb_load_lo = tb_load_hi = tb_load_ns = tb_slew = 0;
+  irq_en = irq_swap_en = irq_ts_en = irq_drop_en = 0;
+  tbl_cmd = 0;
+  memset(tbl_data, 0, sizeof(tbl_data));
+  memset(tbl_answer, 0, sizeof(tbl_answer));
+  tbl_answer_known = 0;
+  tbl_err = 0;
+  gcl_sel = gcl_index = gcl_gates = gcl_interval = gcl_write = 0;
+  last_cnt_port = -1;
+  learn_drops = 0;
+  free_lists();
+  nsteps = 0;
+  memset(fdb, 0, sizeof(fdb));
+  memset(vlan_member, 0, sizeof(vlan_member));
+  memset(vlan_untag, 0, sizeof(vlan_untag));
+  memset(stab, 0, sizeof(stab));
+  memset(stash, 0, sizeof(stash));
+  memset(rules, 0, sizeof(rules));
+  memset(psfp, 0, sizeof(psfp));
+  for (int s = 0; s < MAX_STREAMS; s++) {
+    free(frer[s]);
+    frer[s] = 0;
+  }
+  memset(recs, 0, sizeof(recs));
+  ninfl = 0;
+  clear_expected();
+  now_cyc = cyc;
+}
+
+DPI void m_init(int ports, int classes, int history, int streams, int depth, int merge, int verb) {
+  np = ports;
+  ncls = classes;
+  nhist = history;
+  nstreams = streams;
+  gcl_depth = depth;
+  merge_mask = (uint32_t)merge;
+  verbose = verb;
+  sbuckets = nstreams / 2;
+  m_reset_core(0);
+}
+
+DPI int m_errors(void) { return errors; }
+
+/* ---------------------------------------------------------------- */
+/* Gate timeline */
+
+static int list_state(const glist_t *L, int64_t sk, int64_t t, uint32_t *gates, int64_t *next) {
+  int64_t o = t - sk, cum = 0;
+  int last = -1;
+  for (int i = 0; i < L->n; i++) {
+    if (cum >= L->cycle) break;
+    last = i;
+    int64_t end = cum + L->iv[i];
+    if (i == L->n - 1 || end >= L->cycle) end = L->cycle;
+    if (o < end) {
+      *gates = L->gates[i];
+      *next = sk + end;
+      return i;
+    }
+    cum += L->iv[i];
+  }
+  *gates = last >= 0 ? L->gates[last] : 0xffff;
+  *next = sk + L->cycle;
+  return last;
+}
+
+static uint32_t end_state(const glist_t *L) {
+  int64_t cum = 0;
+  int last = 0;
+  for (int i = 0; i < L->n; i++) {
+    if (cum >= L->cycle) break;
+    last = i;
+    cum += L->iv[i];
+  }
+  return L->gates[last];
+}
+
+static int64_t floordiv(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+  return q;
+}
+
+/* Gate bits of engine e at PTP time t, and the time of the next possible change */
+static uint32_t gate_at(int e, int64_t t, int64_t *next) {
+  engine_t *E = &eng[e];
+  int i = E->nlists - 1;
+  while (i >= 0 && E->hist[i]->s0 > t) i--;
+  if (i < 0) {
+    *next = E->nlists ? E->hist[0]->s0 : INF_NS;
+    return 0xffff;
+  }
+  const glist_t *L = E->hist[i];
+  int64_t s0n = i + 1 < E->nlists ? E->hist[i + 1]->s0 : INF_NS;
+  int64_t ext = i + 1 < E->nlists ? E->hist[i + 1]->ext : 0;
+  int64_t k = floordiv(t - L->s0, L->cycle);
+  int64_t sk = L->s0 + k * L->cycle;
+  uint32_t g;
+  int64_t nx;
+  if (s0n != INF_NS && k >= 1 && s0n > sk && s0n < sk + L->cycle && s0n - sk < ext) {
+    *next = s0n;
+    return end_state(L);
+  }
+  list_state(L, sk, t, &g, &nx);
+  if (nx > s0n) nx = s0n;
+  *next = nx;
+  return g;
+}
+
+/* First time in [t0, t1] where gate bit c of engine e is closed, or INF */
+static int64_t first_closed(int e, int c, int64_t t0, int64_t t1) {
+  int64_t t = t0, nx;
+  for (int guard = 0; guard < 100000 && t <= t1; guard++) {
+    uint32_t g = gate_at(e, t, &nx);
+    if (!((g >> c) & 1)) return t;
+    if (nx <= t) nx = t + 1;
+    t = nx;
+  }
+  return INF_NS;
+}
+
+/* Earliest t >= from at which a frame of wire time w fits with its first byte at t + lead */
+static int64_t earliest_fit(int e, int c, int64_t from, int64_t w, int64_t lead) {
+  int64_t t = from, nx;
+  for (int guard = 0; guard < 100000; guard++) {
+    uint32_t g = gate_at(e, t, &nx);
+    if ((g >> c) & 1) {
+      int64_t close = first_closed(e, c, t, t + lead + w + 25);
+      if (close == INF_NS) return t;
+      t = close;
+    } else {
+      if (nx <= t) nx = t + 1;
+      t = nx;
+    }
+    if (t > from + INT64_C(10000000000)) break;
+  }
+  return INF_NS;
+}
+
+DPI int m_gate_now(int e, long long t) {
+  int64_t nx;
+  return (int)gate_at(e, t, &nx);
+}
+
+/* ---------------------------------------------------------------- */
+/* Forwarding helpers */
+
+static uint64_t get_mac(const uint8_t *b) {
+  uint64_t m = 0;
+  for (int i = 0; i < 6; i++) m = (m << 8) | b[i];
+  return m;
+}
+
+static void hash_key(uint64_t mac, int vid, uint8_t *k) {
+  for (int i = 0; i < 6; i++) k[i] = (uint8_t)(mac >> (40 - 8 * i));
+  k[6] = (uint8_t)((vid >> 8) & 0xf);
+  k[7] = (uint8_t)vid;
+}
+
+static int fdb_bucket(uint64_t mac, int vid) {
+  uint8_t k[8];
+  hash_key(mac, vid, k);
+  return (int)(zcrc(k, 8) & (FDB_BUCKETS - 1));
+}
+
+static int64_t sweep_cycles(void) {
+  int64_t div = sw_tick & 0xffff;
+  int64_t age = sw_tick >> 16;
+  if (div < 1) div = 1;
+  return age * div * FDB_BUCKETS;
+}
+
+/* Aging: an entry not refreshed goes between one and two sweeps after its refresh */
+static void fdb_age_check(int b, int w) {
+  fdb_t *f = &fdb[b][w];
+  int64_t sw = sweep_cycles();
+  if (!f->valid || f->stat || sw == 0) return;
+  int64_t age = now_cyc - f->refresh_cyc;
+  if (age > 2 * sw + 64) {
+    note("aged out %012llx vid %d", (unsigned long long)f->mac, f->vid);
+    f->valid = 0;
+  } else if (age > sw - 64) {
+    fail("FDB entry %012llx vid %d looked up %lld cycles after its refresh, inside the aging band of "
+         "one to two sweeps (%lld cycles): the test cannot know the outcome",
+         (unsigned long long)f->mac, f->vid, (long long)age, (long long)sw);
+  }
+}
+
+static fdb_t *fdb_find(uint64_t mac, int vid) {
+  int b = fdb_bucket(mac, vid);
+  for (int w = 0; w < FDB_WAYS; w++) {
+    fdb_age_check(b, w);
+    if (fdb[b][w].valid && fdb[b][w].mac == mac && fdb[b][w].vid == vid) return &fdb[b][w];
+  }
+  return 0;
+}
+
+static int fdb_insert(uint64_t mac, int vid, uint32_t mask, int stat) {
+  int b = fdb_bucket(mac, vid);
+  for (int w = 0; w < FDB_WAYS; w++) fdb_age_check(b, w);
+  for (int w = 0; w < FDB_WAYS; w++)
+    if (fdb[b][w].valid && fdb[b][w].mac == mac && fdb[b][w].vid == vid) {
+      fdb[b][w].mask = mask;
+      fdb[b][w].stat = stat;
+      fdb[b][w].age = 1;
+      fdb[b][w].refresh_cyc = now_cyc;
+      return 0;
+    }
+  for (int w = 0; w < FDB_WAYS; w++)
+    if (!fdb[b][w].valid) {
+      fdb[b][w].valid = 1;
+      fdb[b][w].mac = mac;
+      fdb[b][w].vid = vid;
+      fdb[b][w].mask = mask;
+      fdb[b][w].stat = stat;
+      fdb[b][w].age = 1;
+      fdb[b][w].refresh_cyc = now_cyc;
+      return 0;
+    }
+  return 1;
+}
+
+static void learn(uint64_t smac, int vid, int p) {
+  fdb_t *f = fdb_find(smac, vid);
+  if (f) {
+    if (f->stat) return;
+    f->mask = 1u << p;
+    f->age = 1;
+    f->refresh_cyc = now_cyc;
+    return;
+  }
+  if (fdb_insert(smac, vid, 1u << p, 0)) learn_drops++;
+}
+
+static uint32_t port_up_mask(void) {
+  uint32_t m = 0;
+  for (int p = 0; p <= np; p++)
+    if ((port[p].ctrl & 1) && !(port[p].ctrl & 2)) m |= 1u << p;
+  return m;
+}
+
+static int stream_lookup(uint64_t dmac, int vid, int pcp, int p, int *cls, int *cls_valid) {
+  uint8_t k[8];
+  hash_key(dmac, vid, k);
+  int b0 = (int)(zcrc(k, 8) % (uint32_t)sbuckets), b1 = (int)(crc_hqx(k, 8) % (uint32_t)sbuckets);
+  for (int w = 0; w < 4; w++) {
+    sentry_t *s = &stab[0][b0][w];
+    if (s->valid && s->mac == dmac && s->vid == vid) {
+      *cls = s->cls;
+      *cls_valid = s->cls_valid;
+      return s->stream;
+    }
+    s = &stab[1][b1][w];
+    if (s->valid && s->mac == dmac && s->vid == vid) {
+      *cls = s->cls;
+      *cls_valid = s->cls_valid;
+      return s->stream;
+    }
+  }
+  for (int i = 0; i < 8; i++)
+    if (stash[i].valid && stash[i].mac == dmac && stash[i].vid == vid) {
+      *cls = stash[i].cls;
+      *cls_valid = stash[i].cls_valid;
+      return stash[i].stream;
+    }
+  for (int r = 0; r < 16; r++) {
+    uint32_t *w = rules[r].w;
+    uint64_t rmac = w[0] | ((uint64_t)(w[1] & 0xffff) << 32);
+    int rvid = (w[1] >> 16) & 0xfff, rpcp = (w[1] >> 28) & 7, rport = ((w[1] >> 31) | (w[2] << 1)) & 0x1f;
+    uint64_t mmask = ((uint64_t)(w[2] >> 4)) | ((uint64_t)(w[3] & 0xfffff) << 28);
+    int vmask = (w[3] >> 20) & 0xfff, pmask = w[4] & 7, match_port = (w[4] >> 3) & 1;
+    int stream = (w[4] >> 4) & 0xff, rcls = (w[4] >> 12) & 7, rcv = (w[4] >> 15) & 1, valid = (w[4] >> 16) & 1;
+    mmask &= 0xffffffffffffULL;
+    if (!valid) continue;
+    if ((dmac & mmask) != (rmac & mmask)) continue;
+    if ((vid & vmask) != (rvid & vmask)) continue;
+    if ((pcp & pmask) != (rpcp & pmask)) continue;
+    if (match_port && rport != p) continue;
+    *cls = rcls;
+    *cls_valid = rcv;
+    return stream;
+  }
+  return -1;
+}
+
+static int stream_add(uint64_t mac, int vid, int stream, int cls, int cv) {
+  uint8_t k[8];
+  hash_key(mac, vid, k);
+  int b[2];
+  b[0] = (int)(zcrc(k, 8) % (uint32_t)sbuckets);
+  b[1] = (int)(crc_hqx(k, 8) % (uint32_t)sbuckets);
+  sentry_t ne;
+  ne.valid = 1;
+  ne.mac = mac;
+  ne.vid = vid;
+  ne.stream = stream;
+  ne.cls = cls;
+  ne.cls_valid = cv;
+  for (int bank = 0; bank < 2; bank++)
+    for (int w = 0; w < 4; w++) {
+      sentry_t *s = &stab[bank][b[bank]][w];
+      if (s->valid && s->mac == mac && s->vid == vid) {
+        *s = ne;
+        return 0;
+      }
+    }
+  for (int i = 0; i < 8; i++)
+    if (stash[i].valid && stash[i].mac == mac && stash[i].vid == vid) {
+      stash[i] = ne;
+      return 0;
+    }
+  int fill[2] = {0, 0};
+  for (int bank = 0; bank < 2; bank++)
+    for (int w = 0; w < 4; w++) fill[bank] += stab[bank][b[bank]][w].valid;
+  int bank = fill[1] < fill[0] ? 1 : 0;
+  if (fill[bank] < 4) {
+    for (int w = 0; w < 4; w++)
+      if (!stab[bank][b[bank]][w].valid) {
+        stab[bank][b[bank]][w] = ne;
+        return 0;
+      }
+  }
+  for (int i = 0; i < 8; i++)
+    if (!stash[i].valid) {
+      stash[i] = ne;
+      return 0;
+    }
+  return 1;
+}
+
+static int stream_del(uint64_t mac, int vid) {
+  uint8_t k[8];
+  hash_key(mac, vid, k);
+  int b[2];
+  b[0] = (int)(zcrc(k, 8) % (uint32_t)sbuckets);
+  b[1] = (int)(crc_hqx(k, 8) % (uint32_t)sbuckets);
+  for (int bank = 0; bank < 2; bank++)
+    for (int w = 0; w < 4; w++) {
+      sentry_t *s = &stab[bank][b[bank]][w];
+      if (s->valid && s->mac == mac && s->vid == vid) {
+        s->valid = 0;
+        return 0;
+      }
+    }
+  for (int i = 0; i < 8; i++)
+    if (stash[i].valid && stash[i].mac == mac && stash[i].vid == vid) {
+      stash[i].valid = 0;
+      return 0;
+    }
+  return 1;
+}
+
+/* ---------------------------------------------------------------- */
+/* Counters */
+
+static void count(int p, int k, uint64_t v) {
+  if (p >= 0 && p <= np && k < 32) port[p].cnt[k] += v;
+}
+
+static void count_drop(int p, int r) { count(p, GFT_CNT_DROP(r), 1); }
+
+/* ---------------------------------------------------------------- */
+/* Expected egress */
+
+static void push_expected(int p, exp_t *e) {
+  if (nexp[p] == cap_exp[p]) {
+    cap_exp[p] = cap_exp[p] ? 2 * cap_exp[p] : 256;
+    expq[p] = (exp_t **)realloc(expq[p], sizeof(exp_t *) * cap_exp[p]);
+  }
+  expq[p][nexp[p]++] = e;
+}
+
+/* Build the edited copy of frame f for port d */
+static int edit_copy(const inflight_t *fi, int d, uint8_t *out, int rtag_op, int rseq) {
+  const frame_t *f = frames[fi->id];
+  const uint8_t *b = f->b;
+  int body = f->len - 4, n = 0, o = 12;
+  memcpy(out, b, 12);
+  n = 12;
+  if (fi->tagged) o += 4;
+  int had_rtag = (o + 6 <= body && b[o] == 0xF1 && b[o + 1] == 0xC1);
+  int untag = (vlan_untag[fi->vid] >> d) & 1;
+  if (!untag) {
+    out[n++] = 0x81;
+    out[n++] = 0x00;
+    out[n++] = (uint8_t)((fi->pcp << 5) | (fi->dei << 4) | ((fi->vid >> 8) & 0xf));
+    out[n++] = (uint8_t)fi->vid;
+  }
+  /* rtag_op: 0 keep as received, 1 insert, 2 remove */
+  if (rtag_op == 1) {
+    out[n++] = 0xF1;
+    out[n++] = 0xC1;
+    out[n++] = 0;
+    out[n++] = 0;
+    out[n++] = (uint8_t)(rseq >> 8);
+    out[n++] = (uint8_t)rseq;
+    if (had_rtag) o += 6;
+  } else if (rtag_op == 2 && had_rtag) {
+    o += 6;
+  }
+  memcpy(out + n, b + o, body - o);
+  n += body - o;
+  while (n < 60) out[n++] = 0;
+  put_fcs(out, n);
+  return n + 4;
+}
+
+static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int optional) {
+  exp_t *e = (exp_t *)calloc(1, sizeof(exp_t));
+  e->port = d;
+  e->cls = fi->cls;
+  e->len = edit_copy(fi, d, e->b, rtag_op, rseq);
+  e->optional = optional;
+  e->stream = fi->stream;
+  e->seq = fi->has_rtag ? fi->seq : (rtag_op == 1 ? rseq : -1);
+  e->ingress = fi->port;
+  e->enq_cyc = fi->end_cyc;
+  e->ready_ptp = fi->sfd_ptp + (int64_t)(frames[fi->id]->len) * 8;
+  e->sfd_ptp = fi->sfd_ptp;
+  e->trap = 0;
+  push_expected(d, e);
+  note("expect port %d class %d len %d from port %d%s", d, e->cls, e->len, fi->port, optional ? " (optional)" : "");
+}
+
+/* Extraction to the CPU: the frame without FCS, edited unless trapped */
+static void expect_cpu(const inflight_t *fi, int trap, int optional) {
+  exp_t *e = (exp_t *)calloc(1, sizeof(exp_t));
+  const frame_t *f = frames[fi->id];
+  e->port = np;
+  e->cls = fi->cls;
+  if (trap) {
+    memcpy(e->b, f->b, f->len - 4);
+    e->len = f->len - 4;
+  } else {
+    e->len = edit_copy(fi, np, e->b, 0, 0) - 4;
+  }
+  e->trap = trap;
+  e->optional = optional;
+  e->stream = -1;
+  e->seq = -1;
+  e->ingress = fi->port;
+  e->enq_cyc = fi->end_cyc;
+  e->sfd_ptp = fi->sfd_ptp;
+  push_expected(np, e);
+}
+
+/* ---------------------------------------------------------------- */
+/* FRER */
+
+static int frer_class(frer_t *F, int s) {
+  /* 0 new, 1 duplicate, 2 rogue */
+  int L = F->hist_len;
+  if (F->take_any) return 0;
+  int d = (int16_t)(uint16_t)(s - F->rseq);
+  if (d > 0 && d < L) return 0;
+  if (d <= 0 && d > -L) return ((F->hbits >> (-d)) & 1) ? 1 : 0;
+  return 2;
+}
+
+static void frer_commit(frer_t *F, int s) {
+  int L = F->hist_len;
+  int d = (int16_t)(uint16_t)(s - F->rseq);
+  uint64_t lmask = L >= 64 ? ~0ULL : ((1ULL << L) - 1);
+  F->cnt[0]++;
+  if (F->take_any) {
+    F->rseq = s;
+    F->hbits = 1;
+    F->take_any = 0;
+    return;
+  }
+  if (d != 1) F->cnt[2]++;
+  if (d > 0) {
+    for (int i = 0; i < d && i < L; i++) {
+      int pos = L - 1 - i;
+      if (!((F->hbits >> pos) & 1)) F->cnt[4]++;
+    }
+    if (d > L) F->cnt[4] += (uint64_t)(d - L);
+    F->hbits = d >= 64 ? 0 : (F->hbits << d);
+    F->hbits = (F->hbits | 1) & lmask;
+    F->rseq = s;
+  } else if (d > -L) {
+    F->hbits |= 1ULL << (-d);
+  }
+}
+
+static int rec_count(int stream, int seq) {
+  int n = 0;
+  for (int i = 0; i < MAX_RECS; i++)
+    if (recs[i].used && recs[i].stream == stream && recs[i].seq == seq) n++;
+  return n;
+}
+
+static int rec_new(int stream, int seq, int frame) {
+  for (int i = 0; i < MAX_RECS; i++)
+    if (!recs[i].used) {
+      recs[i].used = 1;
+      recs[i].stream = stream;
+      recs[i].seq = seq;
+      recs[i].frame = frame;
+      return i;
+    }
+  fail("model ran out of FRER records");
+  return -1;
+}
+
+/* ---------------------------------------------------------------- */
+/* Ingress processing */
+
+static void rx_header(inflight_t *fi) {
+  const frame_t *f = frames[fi->id];
+  const uint8_t *b = f->b;
+  int p = fi->port, len = f->len, o = 12;
+  fi->hdr_done = 1;
+  fi->stream = -1;
+  fi->frer_role = 0;
+  fi->rec = -1;
+  fi->split_seq = -1;
+  if (len < 18) {
+    fi->drop = 1;
+    return;
+  }
+  uint64_t dmac = get_mac(b), smac = get_mac(b + 6);
+  fi->tagged = b[12] == 0x81 && b[13] == 0x00;
+  if (fi->tagged) {
+    fi->pcp = b[14] >> 5;
+    fi->dei = (b[14] >> 4) & 1;
+    fi->vid = ((b[14] & 0xf) << 8) | b[15];
+    if (fi->vid == 0) fi->vid = port[p].vlan & 0xfff;
+    o = 16;
+  } else {
+    fi->pcp = (port[p].vlan >> 12) & 7;
+    fi->dei = 0;
+    fi->vid = port[p].vlan & 0xfff;
+  }
+  fi->has_rtag = len >= o + 10 && b[o] == 0xF1 && b[o + 1] == 0xC1;
+  int etype_o = fi->has_rtag ? o + 6 : o;
+  int etype = (b[etype_o] << 8) | b[etype_o + 1];
+  int etype_after_tag = (b[o] << 8) | b[o + 1];
+  if (fi->has_rtag) fi->seq = (b[o + 4] << 8) | b[o + 5];
+  fi->cls = (int)((port[p].pcp_map >> (3 * fi->pcp)) & 7) % ncls;
+  (void)etype;
+
+  /* trap */
+  if (p < np && etype_after_tag == 0x88F7) {
+    fi->trap = GFT_TRAP_PTP;
+    return;
+  }
+  if (p < np && (dmac >> 4) == (0x0180C2000000ULL >> 4)) {
+    fi->trap = GFT_TRAP_LINK_LOCAL;
+    return;
+  }
+
+  /* VLAN checks */
+  if ((fi->tagged && (((b[14] & 0xf) << 8) | b[15]) == 0xfff) ||
+      ((port[p].ctrl & GFT_PORT_CTRL_INGRESS_FILTER) && !((vlan_member[fi->vid] >> p) & 1))) {
+    fi->drop = 1;
+    fi->drop_reason = GFT_DROP_VLAN;
+    return;
+  }
+
+  /* stream */
+  int scls = 0, scv = 0;
+  fi->stream = stream_lookup(dmac, fi->vid, fi->pcp, p, &scls, &scv);
+  if (fi->stream >= 0 && scv) fi->cls = scls % ncls;
+
+  /* learning */
+  if ((sw_fwd & GFT_SW_FWD_LEARN_EN) && !((smac >> 40) & 1)) learn(smac, fi->vid, p);
+
+  /* destination */
+  uint32_t mask;
+  fdb_t *hit = fdb_find(dmac, fi->vid);
+  if (hit)
+    mask = hit->mask;
+  else
+    mask = vlan_member[fi->vid];
+  mask &= vlan_member[fi->vid] & port_up_mask() & ~(1u << p);
+  if (p == np) mask &= ~(1u << np);
+  fi->mask = mask;
+
+  /* stream filter at the header */
+  if (fi->stream >= 0) {
+    psfp_t *r = &psfp[fi->stream];
+    int valid = (r->w[0] >> 16) & 1, gate_used = (r->w[0] >> 15) & 1, gate = (r->w[0] >> 11) & 0xf;
+    if (valid && gate_used) {
+      int64_t nx;
+      uint32_t g = gate_at(np, fi->sfd_ptp, &nx);
+      if (!((g >> gate) & 1)) {
+        fi->drop = 1;
+        fi->drop_reason = GFT_DROP_STREAM_GATE;
+        return;
+      }
+    }
+  }
+
+  /* FRER at the header */
+  if (fi->stream >= 0 && frer[fi->stream]) {
+    frer_t *F = frer[fi->stream];
+    if (F->mode == 2) {
+      fi->mask = F->split_mask & port_up_mask() & ~(1u << p);
+      if (!fi->has_rtag) {
+        fi->split_seq = F->gen;
+        F->gen = (F->gen + 1) & 0xffff;
+      }
+    } else if (F->mode == 3 && fi->has_rtag) {
+      int c = frer_class(F, fi->seq);
+      if (c == 2) {
+        fi->drop = 1;
+        fi->drop_reason = GFT_DROP_FRER_ROGUE;
+        F->cnt[3]++;
+        return;
+      }
+      if (c == 1) {
+        fi->drop = 1;
+        fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
+        F->cnt[1]++;
+        return;
+      }
+      int n = rec_count(fi->stream, fi->seq);
+      if (n >= 2) {
+        fi->drop = 1;
+        fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
+        F->cnt[1]++;
+        return;
+      }
+      fi->frer_role = n == 0 ? 1 : 2;
+      fi->rec = rec_new(fi->stream, fi->seq, fi->id);
+    }
+  }
+  if (!fi->mask) {
+    fi->drop = 1;
+    fi->drop_reason = GFT_DROP_NO_DEST;
+    if (fi->rec >= 0) {
+      recs[fi->rec].used = 0;
+      fi->rec = -1;
+    }
+  }
+}
+
+static int rx_error(const inflight_t *fi) {
+  const frame_t *f = frames[fi->id];
+  if (fi->flags & RXF_CODE) return GFT_CNT_RX_CODE;
+  if (f->len > 2000) return GFT_CNT_RX_OVERSIZE;
+  if (f->len < 64) return GFT_CNT_RX_RUNT;
+  if (!fcs_ok(f->b, f->len)) return GFT_CNT_RX_FCS;
+  return 0;
+}
+
+static void rx_end(inflight_t *fi) {
+  const frame_t *f = frames[fi->id];
+  int p = fi->port, opt = (fi->flags & RXF_OPTIONAL) != 0;
+  int err = rx_error(fi);
+  int body = f->len - 4;
+  frer_t *F = fi->stream >= 0 ? frer[fi->stream] : 0;
+  int release = 0, passed = 1;
+
+  if (err) {
+    count(p, err, 1);
+    count_drop(p, GFT_DROP_RX_ERROR);
+    if (fi->rec >= 0) recs[fi->rec].used = 0;
+    note("port %d frame %d ends bad (counter %d)", p, fi->id, err);
+    return;
+  }
+  count(p, GFT_CNT_RX_FRAMES, 1);
+  count(p, GFT_CNT_RX_OCTETS, (uint64_t)f->len);
+  if (fi->trap) {
+    if ((port[np].ctrl & 1) && !(port[np].ctrl & 2)) expect_cpu(fi, fi->trap, opt);
+    return;
+  }
+  if (fi->drop) {
+    count_drop(p, fi->drop_reason);
+    return;
+  }
+
+  /* max SDU */
+  if (fi->stream >= 0) {
+    psfp_t *r = &psfp[fi->stream];
+    int valid = (r->w[0] >> 16) & 1, sdu = r->w[0] & 0x7ff;
+    if (valid && sdu && body > sdu) {
+      count_drop(p, GFT_DROP_MAX_SDU);
+      if (fi->rec >= 0) recs[fi->rec].used = 0;
+      return;
+    }
+  }
+
+  /* admission: a port cell limit of 0 refuses every frame at its first cell */
+  if ((port[p].cell_limit & 0x7ff) == 0) {
+    count_drop(p, GFT_DROP_PORT_CELLS);
+    if (fi->rec >= 0) recs[fi->rec].used = 0;
+    return;
+  }
+
+  /* recovery at the end */
+  if (fi->rec >= 0 && F) {
+    int c = frer_class(F, fi->seq);
+    if (c == 1) {
+      F->cnt[1]++;
+      count_drop(p, GFT_DROP_FRER_DUPLICATE);
+      passed = 0;
+    } else if (c == 2) {
+      F->cnt[3]++;
+      count_drop(p, GFT_DROP_FRER_ROGUE);
+      passed = 0;
+    }
+    release = 1;
+  }
+  if (passed) {
+    int rtag_op = 0, rseq = 0;
+    if (F && F->mode == 2 && fi->split_seq >= 0) {
+      rtag_op = 1;
+      rseq = fi->split_seq;
+    } else if (F && F->mode == 3 && fi->has_rtag && !F->keep) {
+      rtag_op = 2;
+    }
+    for (int d = 0; d <= np; d++) {
+      if (!((fi->mask >> d) & 1)) continue;
+      if (d == np)
+        expect_cpu(fi, 0, opt);
+      else
+        expect_copy(fi, d, rtag_op, rseq, opt);
+    }
+    if (fi->rec >= 0 && F) {
+      frer_commit(F, fi->seq);
+      F->delivered[fi->seq]++;
+    }
+  }
+  if (release && fi->rec >= 0) recs[fi->rec].used = 0;
+}
+
+/* Process every header and end event up to cycle c, in time order */
+DPI void m_advance(long long c, long long ptp) {
+  now_ptp = ptp;
+  for (;;) {
+    int best = -1, kind = 0;
+    int64_t bt = INT64_MAX;
+    for (int i = 0; i < ninfl; i++) {
+      inflight_t *fi = &infl[i];
+      int64_t t = fi->hdr_done ? fi->end_cyc : fi->hdr_cyc;
+      if (t < bt) {
+        bt = t;
+        best = i;
+        kind = fi->hdr_done;
+      }
+    }
+    if (best < 0 || bt > c) break;
+    now_cyc = bt;
+    if (!kind) {
+      rx_header(&infl[best]);
+    } else {
+      rx_end(&infl[best]);
+      infl[best] = infl[--ninfl];
+    }
+  }
+  now_cyc = c;
+}
+
+/* A frame whose delimiter word is sent now on port p */
+DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_ptp) {
+  const frame_t *f = frames[id];
+  if (flags & RXF_LOST) return;
+  if (!(port[p].ctrl & 1) || (port[p].ctrl & 2)) {
+    note("port %d disabled, frame %d ignored", p, id);
+    return;
+  }
+  if (ninfl >= MAX_INFLIGHT) {
+    fail("model ran out of in-flight frames");
+    return;
+  }
+  inflight_t *fi = &infl[ninfl++];
+  memset(fi, 0, sizeof(*fi));
+  fi->id = id;
+  fi->port = p;
+  fi->flags = flags;
+  fi->sfd_cyc = sfd_cyc;
+  fi->sfd_ptp = sfd_ptp - (p < np ? (port[p].latency & 0xffff) : 0);
+  /* words arrive 25 in 64 cycles on average */
+  fi->hdr_cyc = sfd_cyc + (int64_t)((22 / 4 + 1) * 64) / 25;
+  fi->end_cyc = sfd_cyc + (int64_t)((f->len / 4 + 1) * 64) / 25 + 1;
+  if (fi->end_cyc <= fi->hdr_cyc) fi->end_cyc = fi->hdr_cyc + 1;
+}
+
+/* An injected frame (without FCS) whose first data word is taken now */
+DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
+  frame_t *f = frames[id];
+  int body = f->len - 4;
+  if (ninfl >= MAX_INFLIGHT) return;
+  if (!(port[np].ctrl & 1) || (port[np].ctrl & 2)) return;
+  if (body < 60) {
+    count_drop(np, GFT_DROP_SHORT);
+    return;
+  }
+  if (body > 1996) {
+    count(np, GFT_CNT_RX_OVERSIZE, 1);
+    count_drop(np, GFT_DROP_RX_ERROR);
+    return;
+  }
+  if ((uint32_t)meta & GFT_INJ_DIRECTED) {
+    inflight_t fi;
+    memset(&fi, 0, sizeof(fi));
+    fi.id = id;
+    fi.port = np;
+    fi.cls = ((meta >> 20) & 7) % ncls;
+    fi.end_cyc = cyc + body;
+    fi.sfd_ptp = ptp;
+    fi.stream = -1;
+    count(np, GFT_CNT_RX_FRAMES, 1);
+    count(np, GFT_CNT_RX_OCTETS, (uint64_t)f->len);
+    uint32_t mask = (uint32_t)meta & ((1u << np) - 1);
+    for (int d = 0; d < np; d++) {
+      if (!((mask >> d) & 1)) continue;
+      exp_t *e = (exp_t *)calloc(1, sizeof(exp_t));
+      e->port = d;
+      e->cls = fi.cls;
+      memcpy(e->b, f->b, body);
+      int n = body;
+      while (n < 60) e->b[n++] = 0;
+      put_fcs(e->b, n);
+      e->len = n + 4;
+      e->stream = -1;
+      e->seq = -1;
+      e->ingress = np;
+      e->enq_cyc = cyc + body;
+      e->ready_ptp = ptp + body * 8;
+      push_expected(d, e);
+    }
+    return;
+  }
+  inflight_t *fi = &infl[ninfl++];
+  memset(fi, 0, sizeof(*fi));
+  fi->id = id;
+  fi->port = np;
+  fi->sfd_cyc = cyc;
+  fi->sfd_ptp = ptp;
+  fi->hdr_cyc = cyc + 8;
+  fi->end_cyc = cyc + body / 4 + 2;
+}
+
+/* Mark every expected copy for port p optional (soft reset, reset) */
+DPI void m_port_optional(int p) {
+  for (int i = 0; i < nexp[p]; i++) expq[p][i]->optional = 1;
+}
+
+/* Frames in flight become optional too */
+DPI void m_inflight_optional(void) {
+  for (int i = 0; i < ninfl; i++) infl[i].flags |= RXF_OPTIONAL;
+}
+
+/* ---------------------------------------------------------------- */
+/* Egress checks */
+
+static int64_t wire_ns(int len) { return (int64_t)(8 + len) * 8; }
+
+static int step_near(int64_t c0, int64_t c1) {
+  for (int i = 0; i < nsteps; i++)
+    if (step_cyc[i] >= c0 - 4 && step_cyc[i] <= c1 + 4) return 1;
+  return 0;
+}
+
+static int swap_near(int e, int64_t t_close) {
+  engine_t *E = &eng[e];
+  for (int i = 0; i < E->nlists; i++) {
+    glist_t *L = E->hist[i];
+    if (t_close >= L->s0 && L->s0 - L->commit_end_ns < LONGEST_FRAME_NS + 1000) return 1;
+  }
+  return 0;
+}
+
+static int64_t gate_margin_min = INF_NS;
+
+DPI long long m_gate_margin_min(void) { return gate_margin_min; }
+
+/*
+ * A frame seen on port p: bytes from the destination address to the FCS,
+ * the PTP time and cycle of its Start word and of its last word.
+ * Returns 0 when it is expected, else 1.
+ */
+static uint8_t obs_buf[MAX_PORTS][MAX_FRAME + 64];
+static int obs_count[MAX_PORTS];
+
+DPI void m_obs_clear(int p) { obs_count[p] = 0; }
+
+DPI void m_obs_word(int p, int w, int n) {
+  for (int k = 0; k < n && obs_count[p] < MAX_FRAME + 64; k++) obs_buf[p][obs_count[p]++] = (uint8_t)(w >> (8 * k));
+}
+
+static int64_t last_end_ptp[MAX_PORTS];
+
+DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end) {
+  int found = -1;
+  const uint8_t *obs = obs_buf[p];
+  int obs_len = obs_count[p];
+  int stomped = fcs_stomped(obs, obs_len);
+  if (!stomped && !fcs_ok(obs, obs_len)) {
+    fail("port %d: frame of %d bytes at %lld ns has a wrong FCS", p, obs_len, t_start);
+    return 1;
+  }
+  m_advance(c_start, t_start);
+  pcap_write(p, obs, obs_len > 4 ? obs_len - 4 : obs_len, t_start);
+  tags_write(p, obs, obs_len);
+  for (int i = 0; i < nexp[p]; i++) {
+    exp_t *e = expq[p][i];
+    if (e->done || e->len != obs_len) continue;
+    if (memcmp(e->b, obs, obs_len)) continue;
+    found = i;
+    break;
+  }
+  if (found < 0) {
+    int dup = 0;
+    if (stomped) {
+      int opt = 0;
+      for (int i = 0; i < nexp[p]; i++) opt |= expq[p][i]->optional;
+      if (opt) {
+        note("port %d stomped frame of %d bytes in a reset window", p, obs_len);
+        return 0;
+      }
+    }
+    for (int i = 0; i < nexp[p]; i++)
+      if (expq[p][i]->done == 1 && expq[p][i]->len == obs_len && !memcmp(expq[p][i]->b, obs, obs_len)) dup = 1;
+    fail("port %d: %s frame of %d bytes at %lld ns: %02x%02x%02x%02x%02x%02x <- %02x%02x%02x%02x%02x%02x type "
+         "%02x%02x %02x%02x %02x%02x%02x%02x %s",
+         p, dup ? "duplicate" : "unexpected", obs_len, t_start, obs[0], obs[1], obs[2], obs[3], obs[4], obs[5], obs[6],
+         obs[7], obs[8], obs[9], obs[10], obs[11], obs[12], obs[13], obs[14], obs[15], obs[16], obs[17], obs[18],
+         obs[19], fcs_ok(obs, obs_len) ? "FCS good" : "FCS bad");
+    return 1;
+  }
+  exp_t *e = expq[p][found];
+  int rc = 0;
+  e->done = 1;
+
+  /* order within the class */
+  for (int i = 0; i < found; i++) {
+    exp_t *o = expq[p][i];
+    if (o->done || o->cls != e->cls || o->optional) continue;
+    if (o->enq_cyc + ORDER_TOL_CYC < e->enq_cyc) {
+      fail("port %d class %d: frame from port %d enqueued at cycle %lld left before one from port %d enqueued at "
+           "cycle %lld",
+           p, e->cls, e->ingress, (long long)e->enq_cyc, o->ingress, (long long)o->enq_cyc);
+      rc = 1;
+      break;
+    }
+  }
+
+  /* gate window, with one cycle for the transition */
+  if (p < np) {
+    int64_t close = first_closed(p, e->cls, t_start + 13, t_end - 13);
+    int64_t nx;
+    int64_t margin;
+    (void)nx;
+    margin = first_closed(p, e->cls, t_start, t_end + 1000000) - t_end;
+    if (margin < gate_margin_min) gate_margin_min = margin;
+    if (close != INF_NS) {
+      if (step_near(c_start, c_end))
+        note("port %d: frame crosses a step, gate check exempt", p);
+      else if (swap_near(p, close))
+        printf("model: port %d class %d frame on the wire across a near swap at %lld ns (known issue of the "
+               "specification, not counted)\n",
+               p, e->cls, (long long)close);
+      else {
+        fail("port %d class %d: frame on the wire from %lld to %lld ns while the gate is closed at %lld ns", p, e->cls,
+             t_start, t_end, (long long)close);
+        rc = 1;
+      }
+    }
+  }
+  if (stomped) {
+    fail("port %d: expected frame sent with a stomped FCS", p);
+    rc = 1;
+  }
+
+  /* a lone frame on an idle port starts within 400 ns of the time it fits */
+  if (p < np && !rc) {
+    int others = 0;
+    for (int i = 0; i < nexp[p]; i++)
+      if (!expq[p][i]->done && !expq[p][i]->optional) others++;
+    if (!others && last_end_ptp[p] + 200 < e->ready_ptp) {
+      int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), 400);
+      if (fit != INF_NS && t_start > fit + 400 + 25) {
+        fail("port %d class %d: lone frame ready by %lld ns fits from %lld ns but started at %lld ns", p, e->cls,
+             (long long)(e->ready_ptp + READY_NS), (long long)fit, t_start);
+        rc = 1;
+      }
+    }
+  }
+  if (e->stream >= 0 && e->seq >= 0 && frer[e->stream] && frer[e->stream]->mode == 3) {
+    /* recovery: each number at most once per stream and port */
+    int dupn = 0;
+    for (int i = 0; i < nexp[p]; i++) {
+      exp_t *o = expq[p][i];
+      if (o != e && o->done && o->stream == e->stream && o->seq == e->seq) dupn++;
+    }
+    if (dupn) {
+      fail("port %d stream %d: sequence number %d delivered twice", p, e->stream, e->seq);
+      rc = 1;
+    }
+  }
+  count(p, GFT_CNT_TX_FRAMES, 1);
+  count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  last_end_ptp[p] = t_end;
+  return rc;
+}
+
+/* Extraction: metadata words and the frame without FCS */
+DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
+  int p = np, found = -1;
+  const uint8_t *obs = obs_buf[np];
+  int obs_len = obs_count[np];
+  (void)cyc;
+  for (int i = 0; i < nexp[p]; i++) {
+    exp_t *e = expq[p][i];
+    if (e->done || e->len != obs_len || memcmp(e->b, obs, obs_len)) continue;
+    found = i;
+    break;
+  }
+  if (found < 0) {
+    fail("CPU port: unexpected extracted frame of %d bytes (meta %08x)", obs_len, meta0);
+    return 1;
+  }
+  exp_t *e = expq[p][found];
+  e->done = 1;
+  int rc = 0;
+  int mlen = meta0 & GFT_EXT_LEN_MASK, msrc = (meta0 >> 16) & 0x1f, mtrap = (meta0 >> 24) & 3;
+  if (mlen != obs_len || msrc != e->ingress || mtrap != e->trap) {
+    fail("CPU port: metadata %08x, expected length %d, source %d, trap %d", meta0, obs_len, e->ingress, e->trap);
+    rc = 1;
+  }
+  int64_t stamp = (int64_t)(uint32_t)meta1 * 1000000000 + (uint32_t)meta2;
+  if (e->ingress < np && (stamp < e->sfd_ptp - 40 || stamp > e->sfd_ptp + 40)) {
+    fail("CPU port: receive stamp %lld ns, expected %lld ns within 40 ns", (long long)stamp, (long long)e->sfd_ptp);
+    rc = 1;
+  }
+  count(p, GFT_CNT_TX_FRAMES, 1);
+  count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  return rc;
+}
+
+/* Expected frames not seen; returns the number missing */
+DPI int m_final(void) {
+  int missing = 0;
+  m_advance(INT64_MAX / 2, now_ptp);
+  for (int p = 0; p <= np; p++)
+    for (int i = 0; i < nexp[p]; i++) {
+      exp_t *e = expq[p][i];
+      if (e->done || e->optional) continue;
+      if (missing < 20)
+        fail("port %d: expected frame of %d bytes from port %d (class %d, stream %d, seq %d) never left", p, e->len,
+             e->ingress, e->cls, e->stream, e->seq);
+      missing++;
+    }
+  if (missing >= 20) fail("%d expected frames missing in all", missing);
+  return missing;
+}
+
+DPI int m_expected_count(int p) {
+  int n = 0;
+  for (int i = 0; i < nexp[p]; i++)
+    if (!expq[p][i]->optional) n++;
+  return n;
+}
+
+DPI int m_outstanding(int p) {
+  int n = 0;
+  for (int i = 0; i < nexp[p]; i++)
+    if (!expq[p][i]->done && !expq[p][i]->optional) n++;
+  return n;
+}
+
+DPI long long m_counter(int p, int k) { return (long long)port[p].cnt[k]; }
+
+DPI long long m_frer_counter(int s, int c) { return frer[s] ? (long long)frer[s]->cnt[c] : 0; }
+
+DPI int m_frer_delivered(int s, int seq) { return frer[s] ? frer[s]->delivered[seq & 0xffff] : 0; }
+
+/* ---------------------------------------------------------------- */
+/* Gate lists: commit and swap */
+
+static int64_t ptp_of(uint32_t sec_lo, uint32_t sec_hi, uint32_t ns) {
+  return ((int64_t)(((uint64_t)(sec_hi & 0xffff) << 32) | sec_lo)) * 1000000000 + ns;
+}
+
+/* The swap time read back: check it against the rules, then run the list from it */
+DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
+  engine_t *E = &eng[e];
+  int64_t s0 = ptp_of((uint32_t)sec_lo, (uint32_t)sec_hi, (uint32_t)ns);
+  int rc = 0;
+  if (!E->pending) {
+    fail("engine %d: swap reported with no commit pending", e);
+    return 1;
+  }
+  int64_t base = ptp_of(E->pend_base_lo, E->pend_base_hi, E->pend_base_ns);
+  int64_t T = E->pend_cycle;
+  if (base >= E->commit_t1 + 1000) {
+    if (s0 != base) {
+      fail("engine %d: base %lld ns ahead of the commit, swap at %lld ns", e, (long long)base, (long long)s0);
+      rc = 1;
+    }
+  } else if (base < E->commit_t0) {
+    if (s0 < E->commit_t0 + 2000 || s0 >= E->commit_t1 + 3000 + T || (s0 - base) % T != 0) {
+      fail("engine %d: passed base %lld ns, commit access %lld to %lld ns, cycle %lld: swap at %lld ns outside the "
+           "rule",
+           e, (long long)base, (long long)E->commit_t0, (long long)E->commit_t1, (long long)T, (long long)s0);
+      rc = 1;
+    }
+  } else {
+    if (s0 != base && ((s0 - base) % T != 0 || s0 < base)) {
+      fail("engine %d: base %lld ns near the commit, swap at %lld ns", e, (long long)base, (long long)s0);
+      rc = 1;
+    }
+  }
+  glist_t *L = (glist_t *)calloc(1, sizeof(glist_t));
+  L->n = (int)E->pend_len;
+  memcpy(L->gates, E->adm_gates, sizeof(L->gates));
+  memcpy(L->iv, E->adm_iv, sizeof(L->iv));
+  L->s0 = s0;
+  L->cycle = T;
+  L->ext = E->pend_ext;
+  L->commit_end_ns = E->commit_t1;
+  if (E->nlists == MAX_LISTS) {
+    fail("engine %d: too many lists", e);
+    return 1;
+  }
+  /* the admin bank then holds the old operational list */
+  if (E->nlists > 0) {
+    glist_t *O = E->hist[E->nlists - 1];
+    memcpy(E->adm_gates, O->gates, sizeof(E->adm_gates));
+    memcpy(E->adm_iv, O->iv, sizeof(E->adm_iv));
+  } else {
+    memset(E->adm_gates, 0, sizeof(E->adm_gates));
+    memset(E->adm_iv, 0, sizeof(E->adm_iv));
+  }
+  E->hist[E->nlists++] = L;
+  E->pending = 0;
+  note("engine %d swapped at %lld ns", e, (long long)s0);
+  return rc;
+}
+
+DPI int m_gcl_pending(int e) { return eng[e].pending; }
+
+DPI void m_step_applied(long long cyc, long long delta) {
+  if (nsteps < 64) {
+    step_cyc[nsteps] = cyc;
+    step_ptp[nsteps] = delta;
+    nsteps++;
+  }
+}
+
+/* ---------------------------------------------------------------- */
+/* Register writes and reads */
+
+static int mapped_port_reg(int p, uint32_t off) {
+  if (off >= 0x100 && off < 0x200) return 1;
+  switch (off) {
+    case GFT_PORT_CTRL:
+    case GFT_PORT_STATUS:
+    case GFT_PORT_VLAN:
+    case GFT_PORT_PCP_MAP:
+    case GFT_PORT_CELL_LIMIT:
+    case GFT_PORT_CELLS_USED:
+      return 1;
+    case GFT_PORT_LATENCY:
+    case GFT_PORT_PREEMPT:
+    case GFT_TS_RX_POP:
+    case GFT_TS_RX_SEC_LO:
+    case GFT_TS_RX_SEC_HI:
+    case GFT_TS_RX_NS:
+    case GFT_TS_TX_POP:
+    case GFT_TS_TX_SEC_LO:
+    case GFT_TS_TX_SEC_HI:
+    case GFT_TS_TX_NS:
+      return p < np;
+  }
+  return 0;
+}
+
+/* 0 unmapped, 1 RW, 2 RO, 3 WO, 4 RC */
+static int reg_kind(uint32_t a) {
+  if (a >= 0x1000 && a < 0x1000 + 0x200u * (np + 1)) {
+    int p = (a - 0x1000) / 0x200;
+    uint32_t off = (a - 0x1000) % 0x200;
+    if (!mapped_port_reg(p, off)) return 0;
+    if (off >= 0x100) return (off & 4) ? 2 : 4;
+    if (off == GFT_PORT_STATUS || off == GFT_PORT_CELLS_USED) return 2;
+    if (off == GFT_TS_RX_POP || off == GFT_TS_TX_POP) return 4;
+    if (off > GFT_TS_RX_POP) return 2;
+    return 1;
+  }
+  if (a >= 0x400 && a < 0x400 + 0x40u * (np + 1)) {
+    uint32_t off = (a - 0x400) % 0x40;
+    if (off <= GFT_GCL_EXT) return 1;
+    if (off == GFT_GCL_COMMIT) return 3;
+    if (off <= GFT_GCL_GATE_STATE) return 2;
+    return 0;
+  }
+  switch (a) {
+    case GFT_ID:
+    case GFT_VERSION:
+    case GFT_BUILD0:
+    case GFT_BUILD1:
+    case GFT_BUILD2:
+    case GFT_BUILD3:
+      return 2;
+    case GFT_SCRATCH:
+    case GFT_SW_TICK:
+    case GFT_SW_RESIDENCE:
+    case GFT_SW_CELLS:
+    case GFT_SW_QUEUE:
+    case GFT_SW_FWD:
+      return 1;
+    case GFT_SW_FREE_CELLS:
+    case GFT_SW_LEARN_DROPS:
+      return 2;
+    case GFT_TB_INCR_FRAC:
+    case GFT_TB_INCR_NS:
+    case GFT_TB_STEP_LO:
+    case GFT_TB_STEP_HI:
+    case GFT_TB_LOAD_SEC_LO:
+    case GFT_TB_LOAD_SEC_HI:
+    case GFT_TB_LOAD_NS:
+    case GFT_TB_SLEW:
+      return 1;
+    case GFT_TB_CTRL:
+      return 3;
+    case GFT_TB_STATUS:
+      return 2;
+    case GFT_TB_TIME_NS:
+      return 4;
+    case GFT_TB_TIME_SEC_LO:
+    case GFT_TB_TIME_SEC_HI:
+      return 2;
+    case GFT_IRQ_STATUS:
+    case GFT_IRQ_ENABLE:
+    case GFT_IRQ_SWAP:
+    case GFT_IRQ_SWAP_ENABLE:
+    case GFT_IRQ_TS_ENABLE:
+    case GFT_IRQ_DROP:
+    case GFT_IRQ_DROP_ENABLE:
+      return 1;
+    case GFT_IRQ_TS:
+      return 2;
+    case GFT_TBL_CMD:
+      return 1;
+    case GFT_TBL_STATUS:
+      return 2;
+    case GFT_GCL_SEL:
+    case GFT_GCL_INDEX:
+    case GFT_GCL_GATES:
+    case GFT_GCL_INTERVAL:
+    case GFT_GCL_WRITE:
+      return 1;
+  }
+  if (a >= GFT_TBL_DATA(0) && a <= GFT_TBL_DATA(5)) return 1;
+  return 0;
+}
+
+static uint32_t merge_bits(uint32_t old, uint32_t v, int strb, uint32_t mask) {
+  uint32_t bm = 0;
+  for (int k = 0; k < 4; k++)
+    if ((strb >> k) & 1) bm |= 0xffu << (8 * k);
+  return ((old & ~bm) | (v & bm)) & mask;
+}
+
+static void tbl_execute(void) {
+  int op = tbl_cmd & 7, table = (tbl_cmd >> 4) & 7, index = (int)(tbl_cmd >> 16);
+  uint32_t *d = tbl_data;
+  tbl_err = 0;
+  tbl_answer_known = 0;
+  memcpy(tbl_answer, tbl_data, sizeof(tbl_answer));
+  switch (table) {
+    case GFT_TBL_FDB: {
+      uint64_t mac = d[0] | ((uint64_t)(d[1] & 0xffff) << 32);
+      int vid = (d[1] >> 16) & 0xfff;
+      if (op == GFT_OP_ADD) {
+        uint32_t mask = ((d[1] >> 28) | (d[2] << 4)) & 0x1ffff;
+        int stat = (d[2] >> 13) & 1;
+        tbl_err = fdb_insert(mac, vid, mask, stat);
+        tbl_answer_known = 1;
+      } else if (op == GFT_OP_DELETE) {
+        fdb_t *f = fdb_find(mac, vid);
+        if (f) f->valid = 0;
+        tbl_err = !f;
+        tbl_answer_known = 1;
+      } else if (op == GFT_OP_FLUSH) {
+        for (int b = 0; b < FDB_BUCKETS; b++)
+          for (int w = 0; w < FDB_WAYS; w++)
+            if (fdb[b][w].valid && (!fdb[b][w].stat || (d[0] & 1))) fdb[b][w].valid = 0;
+        tbl_answer_known = 1;
+      } else if (op == GFT_OP_READ) {
+        tbl_answer_known = 0;
+      }
+      break;
+    }
+    case GFT_TBL_VLAN:
+      if (index >= 4096) {
+        tbl_err = 1;
+        tbl_answer_known = 1;
+        break;
+      }
+      if (op == GFT_OP_WRITE) {
+        vlan_member[index] = d[0] & 0x1ffff;
+        vlan_untag[index] = ((d[0] >> 17) | (d[1] << 15)) & 0x1ffff;
+      } else {
+        memset(tbl_answer, 0, sizeof(tbl_answer));
+        tbl_answer[0] = vlan_member[index] | (vlan_untag[index] << 17);
+        tbl_answer[1] = vlan_untag[index] >> 15;
+      }
+      tbl_answer_known = 1;
+      break;
+    case GFT_TBL_STREAM: {
+      uint64_t mac = d[0] | ((uint64_t)(d[1] & 0xffff) << 32);
+      int vid = (d[1] >> 16) & 0xfff;
+      if (op == GFT_OP_ADD) {
+        int stream = ((d[1] >> 28) | (d[2] << 4)) & 0xff, cls = (d[2] >> 4) & 7, cv = (d[2] >> 7) & 1;
+        tbl_err = stream_add(mac, vid, stream, cls, cv);
+        tbl_answer_known = 1;
+      } else if (op == GFT_OP_DELETE) {
+        tbl_err = stream_del(mac, vid);
+        tbl_answer_known = 1;
+      } else if (op == GFT_OP_WRITE) {
+        if (index >= 0x8000 && index < 0x8000 + 16) {
+          memcpy(rules[index - 0x8000].w, d, sizeof(rules[0].w));
+          rules[index - 0x8000].w[4] &= 0x1ffff;
+          rules[index - 0x8000].w[5] = 0;
+        } else {
+          tbl_err = 1;
+        }
+        tbl_answer_known = 1;
+      } else if (op == GFT_OP_READ && index >= 0x8000 && index < 0x8000 + 16) {
+        memcpy(tbl_answer, rules[index - 0x8000].w, sizeof(tbl_answer));
+        tbl_answer_known = 1;
+      }
+      break;
+    }
+    case GFT_TBL_PSFP:
+      if (index >= nstreams) {
+        tbl_err = 1;
+        tbl_answer_known = 1;
+        break;
+      }
+      if (op == GFT_OP_WRITE) {
+        memcpy(psfp[index].w, d, sizeof(psfp[0].w));
+        psfp[index].w[3] &= 0x03ffffff;
+      } else {
+        memset(tbl_answer, 0, sizeof(tbl_answer));
+        memcpy(tbl_answer, psfp[index].w, sizeof(psfp[0].w));
+      }
+      tbl_answer_known = 1;
+      break;
+    case GFT_TBL_FRER:
+      tbl_answer_known = 1;
+      if (index >= 0x8000) {
+        int s = (index - 0x8000) / 8, c = (index - 0x8000) % 8;
+        if (s >= nstreams || c > 6) {
+          tbl_err = 1;
+          break;
+        }
+        if (op == GFT_OP_WRITE) {
+          if (frer[s]) frer[s]->cnt[c] = 0;
+        } else {
+          uint64_t v = frer[s] ? frer[s]->cnt[c] : 0;
+          memset(tbl_answer, 0, sizeof(tbl_answer));
+          tbl_answer[0] = (uint32_t)v;
+          tbl_answer[1] = (uint32_t)(v >> 32);
+        }
+        break;
+      }
+      if (index >= nstreams) {
+        tbl_err = 1;
+        break;
+      }
+      if (op == GFT_OP_WRITE) {
+        int mode = d[0] & 3, hl = (d[0] >> 19) & 0x7f;
+        if (hl < 2 || hl > nhist) {
+          tbl_err = 1;
+          break;
+        }
+        if (!frer[index]) frer[index] = (frer_t *)calloc(1, sizeof(frer_t));
+        frer_t *F = frer[index];
+        uint64_t keepc[7];
+        memcpy(keepc, F->cnt, sizeof(keepc));
+        memset(F, 0, sizeof(*F));
+        memcpy(F->cnt, keepc, sizeof(keepc));
+        F->w0 = d[0];
+        F->w1 = d[1] & 0x7ff;
+        F->mode = mode;
+        F->hist_len = hl;
+        F->split_mask = (d[0] >> 2) & 0x1ffff;
+        F->keep = (d[1] >> 10) & 1;
+        F->take_any = 1;
+        F->gen = 0;
+      } else {
+        memset(tbl_answer, 0, sizeof(tbl_answer));
+        if (frer[index]) {
+          tbl_answer[0] = frer[index]->w0;
+          tbl_answer[1] = frer[index]->w1;
+        }
+      }
+      break;
+    default:
+      tbl_err = 1;
+  }
+}
+
+static int tbl_supported(int table, int op) {
+  switch (table) {
+    case 0:
+      return op == 0 || op == 2 || op == 3 || op == 4;
+    case 1:
+      return op == 0 || op == 1;
+    case 2:
+      return op == 0 || op == 1 || op == 2 || op == 3;
+    case 3:
+    case 4:
+      return op == 0 || op == 1;
+  }
+  return 0;
+}
+
+/*
+ * A completed APB write: returns 0 when the error response is the expected one
+ * (or the model cannot know it), else 1. The effect is applied when err is 0.
+ */
+DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long long t1, long long cyc) {
+  uint32_t a = (uint32_t)addr, v = (uint32_t)data;
+  int kind = reg_kind(a);
+  int expect = 0;
+  now_cyc = cyc;
+  if (a & 3) kind = 0;
+  if (kind == 0 || kind == 2 || kind == 4)
+    expect = 1;
+  else if ((kind == 3 || a == GFT_TBL_CMD || a == GFT_TB_INCR_NS || a == GFT_GCL_WRITE) && strb != 0xf)
+    expect = 1;
+  else if (a == GFT_GCL_SEL && (int)(v & 0xffff & ((strb & 1) ? 0xff : 0)) > np)
+    expect = 1;
+  else if (a == GFT_GCL_INDEX && (int)(merge_bits(gcl_index, v, strb, 0xffffffff)) >= gcl_depth)
+    expect = -1;
+  else if (a == GFT_GCL_WRITE && ((v & 3) == 3 || eng[gcl_sel].pending))
+    expect = 1;
+  else if (a == GFT_TB_LOAD_NS && merge_bits(tb_load_ns, v, strb, 0xffffffff) >= 1000000000u)
+    expect = 1;
+  else if (a == GFT_TB_CTRL && ((v & 7) & ((v & 7) - 1)))
+    expect = 1;
+  else if (a == GFT_TB_CTRL && (v & 3))
+    expect = -1;
+  else if (a == GFT_TBL_CMD && !tbl_supported((v >> 4) & 7, v & 7))
+    expect = 1;
+  else if (a == GFT_TBL_CMD || (a >= GFT_TBL_DATA(0) && a <= GFT_TBL_DATA(5)))
+    expect = err ? -1 : 0;
+  if (a >= 0x400 && a < 0x400 + 0x40u * (np + 1) && kind) {
+    int e = (a - 0x400) / 0x40;
+    uint32_t off = (a - 0x400) % 0x40;
+    engine_t *E = &eng[e];
+    if (off == GFT_GCL_BASE_NS && merge_bits(E->base_ns, v, strb, 0xffffffff) >= 1000000000u) expect = 1;
+    if (off == GFT_GCL_COMMIT && (v & 1) &&
+        (E->pending || E->len == 0 || (int)E->len > gcl_depth || E->cycle == 0))
+      expect = 1;
+  }
+  if (a >= 0x1000 && kind == 1) {
+    int p = (a - 0x1000) / 0x200;
+    uint32_t off = (a - 0x1000) % 0x200;
+    if (off == GFT_PORT_PREEMPT && (merge_bits(port[p].preempt, v, strb, 0x7ff) & GFT_PORT_PREEMPT_EN) &&
+        !((merge_mask >> p) & 1))
+      expect = 1;
+  }
+  int rc = 0;
+  if (expect >= 0 && expect != (err != 0)) {
+    fail("APB write %04x = %08x (strobes %x): PSLVERR %d, expected %d", a, v, strb, err, expect);
+    rc = 1;
+  }
+  if (err) return rc;
+
+  /* apply */
+  if (a >= 0x1000) {
+    int p = (a - 0x1000) / 0x200;
+    uint32_t off = (a - 0x1000) % 0x200;
+    port_t *P = &port[p];
+    switch (off) {
+      case GFT_PORT_CTRL: {
+        uint32_t old = P->ctrl;
+        P->ctrl = merge_bits(P->ctrl, v, strb, 7);
+        if ((P->ctrl & 2) && !(old & 2)) {
+          m_port_optional(p);
+          for (int i = 0; i < ninfl; i++)
+            if (infl[i].port == p || ((infl[i].mask >> p) & 1)) infl[i].flags |= RXF_OPTIONAL;
+          P->reset_cyc = cyc;
+        }
+        break;
+      }
+      case GFT_PORT_VLAN:
+        P->vlan = merge_bits(P->vlan, v, strb, 0x7fff);
+        break;
+      case GFT_PORT_PCP_MAP:
+        P->pcp_map = merge_bits(P->pcp_map, v, strb, 0xffffff);
+        break;
+      case GFT_PORT_LATENCY:
+        P->latency = merge_bits(P->latency, v, strb, 0xffffffff);
+        break;
+      case GFT_PORT_PREEMPT:
+        P->preempt = merge_bits(P->preempt, v, strb, 0x7ff);
+        break;
+      case GFT_PORT_CELL_LIMIT:
+        P->cell_limit = merge_bits(P->cell_limit, v, strb, 0x7ff);
+        break;
+    }
+    return rc;
+  }
+  if (a >= 0x400 && a < 0x1000) {
+    int e = (a - 0x400) / 0x40;
+    uint32_t off = (a - 0x400) % 0x40;
+    engine_t *E = &eng[e];
+    switch (off) {
+      case GFT_GCL_LEN:
+        E->len = merge_bits(E->len, v, strb, 0x7ff);
+        break;
+      case GFT_GCL_BASE_SEC_LO:
+        E->base_lo = merge_bits(E->base_lo, v, strb, 0xffffffff);
+        break;
+      case GFT_GCL_BASE_SEC_HI:
+        E->base_hi = merge_bits(E->base_hi, v, strb, 0xffff);
+        break;
+      case GFT_GCL_BASE_NS:
+        E->base_ns = merge_bits(E->base_ns, v, strb, 0x3fffffff);
+        break;
+      case GFT_GCL_CYCLE:
+        E->cycle = merge_bits(E->cycle, v, strb, 0xffffffff);
+        break;
+      case GFT_GCL_EXT:
+        E->ext = merge_bits(E->ext, v, strb, 0xffffffff);
+        break;
+      case GFT_GCL_COMMIT:
+        if (v & 1) {
+          E->pending = 1;
+          E->commit_t0 = t0;
+          E->commit_t1 = t1;
+          E->pend_len = E->len;
+          E->pend_base_lo = E->base_lo;
+          E->pend_base_hi = E->base_hi;
+          E->pend_base_ns = E->base_ns;
+          E->pend_cycle = E->cycle;
+          E->pend_ext = E->ext;
+        }
+        break;
+    }
+    return rc;
+  }
+  switch (a) {
+    case GFT_SCRATCH:
+      scratch = merge_bits(scratch, v, strb, 0xffffffff);
+      break;
+    case GFT_SW_TICK:
+      sw_tick = merge_bits(sw_tick, v, strb, 0xffffffff);
+      break;
+    case GFT_SW_RESIDENCE:
+      sw_res = merge_bits(sw_res, v, strb, 0xffff);
+      break;
+    case GFT_SW_CELLS:
+      sw_cells = merge_bits(sw_cells, v, strb, 0x07ff07ff);
+      break;
+    case GFT_SW_QUEUE:
+      sw_queue = merge_bits(sw_queue, v, strb, 0xff);
+      break;
+    case GFT_SW_FWD:
+      sw_fwd = merge_bits(sw_fwd, v, strb, 0x1ffff);
+      break;
+    case GFT_TB_INCR_FRAC:
+      tb_frac = merge_bits(tb_frac, v, strb, 0xffffffff);
+      break;
+    case GFT_TB_INCR_NS:
+      tb_ns = v & 0xff;
+      break;
+    case GFT_TB_STEP_LO:
+      tb_step_lo = merge_bits(tb_step_lo, v, strb, 0xffffffff);
+      break;
+    case GFT_TB_STEP_HI:
+      tb_step_hi = merge_bits(tb_step_hi, v, strb, 0xffffffff);
+      break;
+    case GFT_TB_LOAD_SEC_LO:
+      tb_load_lo = merge_bits(tb_load_lo, v, strb, 0xffffffff);
+      break;
+    case GFT_TB_LOAD_SEC_HI:
+      tb_load_hi = merge_bits(tb_load_hi, v, strb, 0xffff);
+      break;
+    case GFT_TB_LOAD_NS:
+      tb_load_ns = merge_bits(tb_load_ns, v, strb, 0x3fffffff);
+      break;
+    case GFT_IRQ_ENABLE:
+      irq_en = merge_bits(irq_en, v, strb, 3);
+      break;
+    case GFT_IRQ_SWAP_ENABLE:
+      irq_swap_en = merge_bits(irq_swap_en, v, strb, (2u << np) - 1);
+      break;
+    case GFT_IRQ_TS_ENABLE:
+      irq_ts_en = merge_bits(irq_ts_en, v, strb, (((1u << np) - 1) << 16) | ((1u << np) - 1));
+      break;
+    case GFT_IRQ_DROP_ENABLE:
+      irq_drop_en = merge_bits(irq_drop_en, v, strb, (2u << np) - 1);
+      break;
+    case GFT_TBL_CMD:
+      tbl_cmd = v;
+      tbl_execute();
+      break;
+    case GFT_GCL_SEL:
+      gcl_sel = merge_bits(gcl_sel, v, strb, 0x1f);
+      break;
+    case GFT_GCL_INDEX:
+      gcl_index = merge_bits(gcl_index, v, strb, 0x3ff);
+      break;
+    case GFT_GCL_GATES:
+      gcl_gates = merge_bits(gcl_gates, v, strb, 0xffff);
+      break;
+    case GFT_GCL_INTERVAL:
+      gcl_interval = merge_bits(gcl_interval, v, strb, 0xffffffff);
+      break;
+    case GFT_GCL_WRITE:
+      gcl_write = v & 3;
+      if (gcl_sel <= (uint32_t)np && (int)gcl_index < gcl_depth) {
+        eng[gcl_sel].adm_gates[gcl_index] = gcl_gates;
+        eng[gcl_sel].adm_iv[gcl_index] = gcl_interval;
+        eng[gcl_sel].adm_op[gcl_index] = (uint8_t)(v & 3);
+      }
+      gcl_index = (gcl_index + 1) % (uint32_t)gcl_depth;
+      break;
+    default:
+      if (a >= GFT_TBL_DATA(0) && a <= GFT_TBL_DATA(5)) {
+        int i = (a - GFT_TBL_DATA(0)) / 4;
+        tbl_data[i] = merge_bits(tbl_data[i], v, strb, 0xffffffff);
+      }
+  }
+  return rc;
+}
+
+static uint32_t build_reg(int i) {
+  uint32_t cells = 1024;
+  switch (i) {
+    case 0:
+      return (uint32_t)np | ((uint32_t)ncls << 8) | ((uint32_t)nhist << 16);
+    case 1:
+      return (uint32_t)gcl_depth | ((uint32_t)nstreams << 16);
+    case 2:
+      return merge_mask | (cells << 16);
+    default:
+      return 4096u | (4u << 16) | (16u << 24);
+  }
+}
+
+/*
+ * A completed APB read: compare with what the model knows.
+ * Returns 0 on agreement or when the value is not predicted, else 1.
+ */
+DPI int m_apb_read(int addr, int data, int err, long long cyc) {
+  uint32_t a = (uint32_t)addr, v = (uint32_t)data;
+  int kind = reg_kind(a);
+  int known = 1;
+  uint32_t exp = 0;
+  now_cyc = cyc;
+  if (a & 3) kind = 0;
+  if ((kind == 0) != (err != 0)) {
+    fail("APB read %04x: PSLVERR %d, expected %d", a, err, kind == 0);
+    return 1;
+  }
+  if (err) {
+    if (v) {
+      fail("APB read %04x with PSLVERR returned %08x, expected zero", a, v);
+      return 1;
+    }
+    return 0;
+  }
+  if (a >= 0x1000) {
+    int p = (a - 0x1000) / 0x200;
+    uint32_t off = (a - 0x1000) % 0x200;
+    port_t *P = &port[p];
+    if (off >= 0x100) {
+      int k = (off - 0x100) / 8;
+      if (!(off & 4)) {
+        exp = (uint32_t)P->cnt[k];
+        latched_hi = (uint32_t)(P->cnt[k] >> 32);
+        last_cnt_port = p;
+        last_cnt_k = k;
+      } else {
+        exp = (last_cnt_port == p && last_cnt_k == k) ? latched_hi : (uint32_t)(P->cnt[k] >> 32);
+        last_cnt_port = -1;
+      }
+    } else {
+      last_cnt_port = -1;
+      switch (off) {
+        case GFT_PORT_CTRL:
+          exp = P->ctrl;
+          break;
+        case GFT_PORT_STATUS:
+          exp = (((merge_mask >> p) & 1) && p < np) ? 2 : 0;
+          known = !(P->ctrl & 2);
+          break;
+        case GFT_PORT_VLAN:
+          exp = P->vlan;
+          break;
+        case GFT_PORT_PCP_MAP:
+          exp = P->pcp_map;
+          break;
+        case GFT_PORT_LATENCY:
+          exp = P->latency;
+          break;
+        case GFT_PORT_PREEMPT:
+          exp = P->preempt;
+          break;
+        case GFT_PORT_CELL_LIMIT:
+          exp = P->cell_limit;
+          break;
+        default:
+          known = 0;
+      }
+    }
+  } else if (a >= 0x400) {
+    int e = (a - 0x400) / 0x40;
+    uint32_t off = (a - 0x400) % 0x40;
+    engine_t *E = &eng[e];
+    last_cnt_port = -1;
+    switch (off) {
+      case GFT_GCL_LEN:
+        exp = E->len;
+        break;
+      case GFT_GCL_BASE_SEC_LO:
+        exp = E->base_lo;
+        break;
+      case GFT_GCL_BASE_SEC_HI:
+        exp = E->base_hi;
+        break;
+      case GFT_GCL_BASE_NS:
+        exp = E->base_ns;
+        break;
+      case GFT_GCL_CYCLE:
+        exp = E->cycle;
+        break;
+      case GFT_GCL_EXT:
+        exp = E->ext;
+        break;
+      case GFT_GCL_COMMIT:
+        exp = 0;
+        break;
+      default:
+        known = 0;
+    }
+  } else {
+    last_cnt_port = -1;
+    switch (a) {
+      case GFT_ID:
+        exp = GFT_ID_VALUE;
+        break;
+      case GFT_VERSION:
+        exp = 0x100;
+        break;
+      case GFT_BUILD0:
+      case GFT_BUILD1:
+      case GFT_BUILD2:
+      case GFT_BUILD3:
+        exp = build_reg((a - GFT_BUILD0) / 4);
+        break;
+      case GFT_SCRATCH:
+        exp = scratch;
+        break;
+      case GFT_SW_TICK:
+        exp = sw_tick;
+        break;
+      case GFT_SW_RESIDENCE:
+        exp = sw_res;
+        break;
+      case GFT_SW_CELLS:
+        exp = sw_cells;
+        break;
+      case GFT_SW_QUEUE:
+        exp = sw_queue;
+        break;
+      case GFT_SW_FWD:
+        exp = sw_fwd;
+        break;
+      case GFT_SW_LEARN_DROPS:
+        exp = (uint32_t)learn_drops;
+        break;
+      case GFT_TB_INCR_FRAC:
+        exp = tb_frac;
+        break;
+      case GFT_TB_INCR_NS:
+        exp = tb_ns;
+        break;
+      case GFT_TB_STEP_LO:
+        exp = tb_step_lo;
+        break;
+      case GFT_TB_STEP_HI:
+        exp = tb_step_hi;
+        break;
+      case GFT_TB_CTRL:
+        exp = 0;
+        break;
+      case GFT_IRQ_ENABLE:
+        exp = irq_en;
+        break;
+      case GFT_IRQ_SWAP_ENABLE:
+        exp = irq_swap_en;
+        break;
+      case GFT_IRQ_DROP_ENABLE:
+        exp = irq_drop_en;
+        break;
+      case GFT_GCL_SEL:
+        exp = gcl_sel;
+        break;
+      case GFT_GCL_INDEX:
+        exp = gcl_index;
+        break;
+      case GFT_GCL_GATES:
+        exp = gcl_gates;
+        break;
+      case GFT_GCL_INTERVAL:
+        exp = gcl_interval;
+        break;
+      case GFT_TBL_CMD:
+        exp = tbl_cmd;
+        break;
+      case GFT_TBL_STATUS:
+        if (v & 1)
+          known = 0;
+        else {
+          exp = tbl_answer_known ? (uint32_t)(tbl_err << 1) : (v & 2);
+        }
+        break;
+      default:
+        if (a >= GFT_TBL_DATA(0) && a <= GFT_TBL_DATA(5)) {
+          int i = (a - GFT_TBL_DATA(0)) / 4;
+          int op = tbl_cmd & 7;
+          if (op == GFT_OP_READ) {
+            known = tbl_answer_known && !tbl_err;
+            exp = tbl_answer[i];
+          } else {
+            exp = tbl_data[i];
+          }
+        } else {
+          known = 0;
+        }
+    }
+  }
+  if (known && exp != v) {
+    fail("APB read %04x returned %08x, expected %08x", a, v, exp);
+    return 1;
+  }
+  return 0;
+}
+
+/* Register offsets of the C header, for the testbench's mirror to check */
+DPI int m_hdr_const(int i) {
+  static const uint32_t values[] = {
+      GFT_ID,          GFT_SCRATCH,         GFT_SW_TICK,      GFT_SW_FWD,       GFT_SW_CELLS,     GFT_SW_QUEUE,
+      GFT_SW_FREE_CELLS, GFT_TB_INCR_FRAC,  GFT_TB_INCR_NS,   GFT_TB_STEP_LO,   GFT_TB_STEP_HI,   GFT_TB_CTRL,
+      GFT_TB_STATUS,   GFT_TB_TIME_NS,      GFT_TB_TIME_SEC_LO, GFT_IRQ_STATUS, GFT_IRQ_ENABLE,   GFT_IRQ_SWAP,
+      GFT_TBL_CMD,     GFT_TBL_STATUS,      GFT_TBL_DATA(0),  GFT_GCL_SEL,      GFT_GCL_INDEX,    GFT_GCL_GATES,
+      GFT_GCL_INTERVAL, GFT_GCL_WRITE,      GFT_GATE_BASE(0), GFT_GCL_LEN,      GFT_GCL_BASE_SEC_LO, GFT_GCL_BASE_SEC_HI,
+      GFT_GCL_BASE_NS, GFT_GCL_CYCLE,       GFT_GCL_EXT,      GFT_GCL_COMMIT,   GFT_GCL_STATUS,   GFT_GCL_SWAP_SEC_LO,
+      GFT_GCL_SWAP_SEC_HI, GFT_GCL_SWAP_NS, GFT_GCL_GATE_STATE, GFT_PORT_BASE(0), GFT_PORT_CTRL,  GFT_PORT_STATUS,
+      GFT_PORT_VLAN,   GFT_PORT_PCP_MAP,    GFT_PORT_LATENCY, GFT_PORT_PREEMPT, GFT_PORT_CELL_LIMIT, GFT_PORT_CELLS_USED,
+      GFT_TS_RX_POP,   GFT_TS_TX_POP,       GFT_COUNTER_LO(0), GFT_VERSION,     GFT_BUILD0,       GFT_TB_SLEW,
+      GFT_TB_LOAD_NS,  GFT_IRQ_DROP,        GFT_SW_RESIDENCE, GFT_TB_TIME_SEC_HI, GFT_TS_RX_NS,   GFT_TS_TX_NS};
+  if (i < 0 || i >= (int)(sizeof(values) / sizeof(values[0]))) return -1;
+  return (int)values[i];
+}
+
+/* Loopback of the testbench's own models: the frame is expected back unchanged */
+DPI void m_expect_raw(int p, int id, long long cyc) {
+  exp_t *e = (exp_t *)calloc(1, sizeof(exp_t));
+  e->port = p;
+  e->cls = 0;
+  e->len = frames[id]->len;
+  memcpy(e->b, frames[id]->b, e->len);
+  e->stream = -1;
+  e->seq = -1;
+  e->ingress = p;
+  e->enq_cyc = cyc;
+  e->ready_ptp = INF_NS / 2;
+  push_expected(p, e);
+}

@@ -1,0 +1,4 @@
+-f rtl/gft.f
++incdir+dv/top
+dv/top/tb_top.sv
+dv/model/gft_model.c

@@ -1,0 +1,693 @@
+// Top-level tests
+
+localparam int unsigned OpSet = GFT_GCL_OP_SET;
+localparam int unsigned OpHold = GFT_GCL_OP_SET_AND_HOLD;
+localparam int unsigned OpRelease = GFT_GCL_OP_SET_AND_RELEASE;
+
+// Egress port of the gate and FRER tests
+localparam int Eg = NP > 6 ? 6 : NP - 1;
+localparam int PathA = 1;
+localparam int PathB = NP > 2 ? 2 : 0;
+
+int seed = 1;
+
+function automatic int rnd(input int lo, input int hi);
+  return lo + int'($urandom(seed++) % (hi - lo + 1));
+endfunction
+
+task automatic run_test(input string name);
+  do_reset();
+  case (name)
+    "loopback": t_loopback();
+    "acceptance": t_acceptance();
+    "fwd_unicast": t_fwd_unicast();
+    "fwd_flood": t_fwd_flood();
+    "fwd_learn_age": t_fwd_learn_age();
+    "vlan_tags": t_vlan_tags();
+    "rx_errors": t_rx_errors();
+    "gate_commit_future": t_gate_commit(0);
+    "gate_commit_past": t_gate_commit(1);
+    "gate_commit_near": t_gate_commit(2);
+    "gate_commit_boundary": t_gate_commit_boundary();
+    "gate_write_running": t_gate_write_running();
+    "gate_list_short": t_gate_list_sum(0);
+    "gate_list_long": t_gate_list_sum(1);
+    "gate_timing": t_gate_timing();
+    "gate_close_pick": t_gate_close_pick();
+    "gate_adjust": t_gate_adjust();
+    "gate_step": t_gate_step();
+    "frer_split": t_frer_split();
+    "frer_recover_skew": t_frer_recover(CFG.frer_history - 1, 10, 0, 300);
+    "frer_recover_zero": t_frer_zero_skew();
+    "frer_wrap": t_frer_recover(CFG.frer_history / 2, 10, 65536 - 60, 120);
+    "line_rate": t_line_rate();
+    "min_frames": t_min_frames();
+    "reset_core": t_reset_core();
+    "reset_apb": t_reset_apb();
+    "reset_port": t_reset_port();
+    "random_init": t_random_init();
+    default: begin
+      check(1'b0, $sformatf("unknown test %s", name));
+    end
+  endcase
+endtask
+
+// ------------------------------------------------------------------
+// Testbench models looped back into the monitors
+
+task automatic t_loopback();
+  for (int i = 0; i < 40; i++)
+    for (int p = 0; p < NP; p++) begin
+      int id;
+      id = frame(mac('h0200, i), mac('h0200, 'h100 + p), -1, -1, rnd(64, 300));
+      m_expect_raw(p, id, cyc);
+      send(p, id);
+    end
+  drain(200000);
+  for (int p = 0; p < NP; p++) begin
+    check(tx_frames[p] == 40, $sformatf("port %0d looped %0d frames", p, tx_frames[p]));
+    check(tx_backtoback[p] > 30, $sformatf("port %0d back to back %0d", p, tx_backtoback[p]));
+  end
+endtask
+
+// ------------------------------------------------------------------
+// Acceptance: port 0 to port Eg through a committed gate list and a FRER stream
+
+task automatic t_acceptance();
+  longint dmac, base;
+  longint counters[7];
+  int ids[$];
+  bring_up();
+  basic_setup();
+  capture(1 << Eg);
+  dmac = mac('h0200, 'h0000_0600);
+  vlan_write(40, 1 | (1 << Eg), 0);
+  stream_add(17, dmac, 40, 7, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << Eg);
+
+  // class 7 open for 25 us, the rest for 25 us, in a 50 us cycle
+  gcl_write(Eg, 0, 'h80, 25000, OpHold);
+  gcl_write(Eg, -1, 'h7f, 25000, OpRelease);
+  base = longint'(ptp_ns) + 20000;
+  gcl_commit(Eg, 2, base, 50000, 2000);
+  gcl_wait_swap(Eg);
+
+  // frames spread over two cycles, some in the closed half
+  for (int i = 0; i < 12; i++) begin
+    int id;
+    id = frame(dmac, mac('h0200, 'h0000_0100), vtag(7, 40), -1, 64 + 40 * i);
+    ids.push_back(id);
+    send(0, id, 0, cyc + i * 700);
+  end
+  drain(30000);
+  check(tx_frames[Eg] == 12, $sformatf("acceptance: %0d of 12 frames left port %0d", tx_frames[Eg], Eg));
+  dissect(1 << Eg);
+  frer_stats(17, counters);
+endtask
+
+// ------------------------------------------------------------------
+// Forwarding
+
+task automatic read_counters(input int p);
+  int unsigned v;
+  for (int k = 0; k < 32; k++) begin
+    if (k == 0 || k == 1 || k == 2 || k == 3 || (k >= 9 && k <= 12) || k == 17 || k == 18 || k == 19 ||
+        k == 21 || k == 23 || k == 24)
+      begin
+        int unsigned lo, hi;
+        rd(GFT_PORT_BASE(p) + GFT_COUNTER_LO(k), lo);
+        rd(GFT_PORT_BASE(p) + GFT_COUNTER_HI(k), hi);
+      end
+  end
+endtask
+
+task automatic t_fwd_unicast();
+  longint m1, m2, src;
+  bring_up();
+  basic_setup();
+  m1 = mac('h0200, 'h0000_0a01);
+  m2 = mac('h0200, 'h0000_0a02);
+  src = mac('h0200, 'h0000_0b00);
+
+  // static entry to port 3 (or the last port)
+  fdb_add(m1, 1, 1 << (NP > 3 ? 3 : NP - 1), 1'b1);
+  for (int i = 0; i < 6; i++) send(0, frame(m1, src + i, -1, -1, rnd(64, 400)), 0, cyc + i * 300);
+  drain(20000);
+
+  // learn m2 on port 2 from a flooded frame, then unicast to it
+  send(NP > 2 ? 2 : 1, frame(mac('h0200, 'h0000_0cc0), m2, -1, -1, 100));
+  drain(20000);
+  for (int i = 0; i < 6; i++) send(NP > 5 ? 5 : 0, frame(m2, src + 16 + i, -1, -1, rnd(64, 400)), 0, cyc + i * 300);
+  drain(20000);
+
+  // an entry with the wrong VID does not match
+  for (int i = 0; i < 3; i++) send(1, frame(m1, src + 32 + i, vtag(0, 1), -1, 80));
+  drain(20000);
+  for (int p = 0; p < NP; p++) read_counters(p);
+endtask
+
+task automatic t_fwd_flood();
+  longint mc, src;
+  bring_up();
+  basic_setup(1'b1);
+  mc = mac('h0100, 'h5e00_0001);
+  src = mac('h0200, 'h0000_0d00);
+  fdb_add(mc, 1, (1 << (NP - 1)) | 2 | (1 << NP), 1'b1);
+  // broadcast, known multicast, unknown multicast, unknown unicast
+  for (int i = 0; i < 4; i++) begin
+    send(0, frame(mac('hffff, 'hffff_ffff), src, -1, -1, 64 + 30 * i), 0, cyc + i * 400);
+    send(NP - 1, frame(mc, src + 1, -1, -1, 70 + 30 * i), 0, cyc + i * 400);
+    send(1, frame(mac('h0100, 'h5e00_0077), src + 2, -1, -1, 90 + 30 * i), 0, cyc + i * 400);
+    send(NP > 2 ? 2 : 0, frame(mac('h0200, 'h0000_7777 + i), src + 3, -1, -1, 120), 0, cyc + i * 400);
+  end
+  drain(40000);
+  check(cpu_frames > 0, $sformatf("%0d frames extracted to the CPU", cpu_frames));
+  // injected frames: directed and forwarded
+  cpu_inject(frame(mac('h0200, 'h0000_0042), src + 5, -1, -1, 100), GFT_INJ_DIRECTED | (3 << GFT_INJ_TC_SHIFT) | 1);
+  inject_gap_pct = 30;
+  cpu_inject(frame(mac('hffff, 'hffff_ffff), src + 6, -1, -1, 300), 0);
+  drain(20000);
+  for (int p = 0; p <= NP; p++) read_counters(p);
+endtask
+
+task automatic t_fwd_learn_age();
+  longint m2, m3, src;
+  longint t_learn;
+  int lp;
+  bring_up();
+  basic_setup();
+  // one bucket every 2 cycles, so a sweep is 2,048 cycles
+  wr(GFT_SW_TICK, (2 << 16) | 1);
+  m2 = mac('h0200, 'h0000_0e02);
+  m3 = mac('h0200, 'h0000_0e03);
+  src = mac('h0200, 'h0000_0f00);
+  lp = NP > 2 ? 2 : 1;
+  fdb_add(m3, 1, 1 << (NP - 1), 1'b1);
+  send(lp, frame(mac('h0200, 'h0000_1234), m2, -1, -1, 64));
+  t_learn = cyc;
+  // well inside one sweep: unicast to the learned port
+  idle(600);
+  send(0, frame(m2, src, -1, -1, 64));
+  send(0, frame(m3, src + 1, -1, -1, 64));
+  // past two sweeps: m2 floods again, static m3 stays
+  while (cyc < t_learn + 2 * 2048 + 400) @(posedge clk);
+  send(0, frame(m2, src + 2, -1, -1, 64));
+  send(0, frame(m3, src + 3, -1, -1, 64));
+  drain(20000);
+  // learning switched off: a new source is not learned
+  wr(GFT_SW_FWD, (CFG.ct_delay << 8));
+  wr(GFT_SW_TICK, 0);
+  send(lp, frame(mac('h0200, 'h0000_1234), src + 9, -1, -1, 64));
+  drain(20000);
+  send(0, frame(src + 9, src + 4, -1, -1, 64));
+  drain(20000);
+endtask
+
+// VLAN membership, push, pop and filtering, from the scapy-built pcap
+task automatic t_vlan_tags();
+  int first, count;
+  int unsigned v;
+  bring_up();
+  for (int p = 0; p < NP; p++) wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  wr(GFT_PORT_BASE(0) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_INGRESS_FILTER);
+  wr(GFT_PORT_BASE(0) + GFT_PORT_VLAN, 10 | (5 << 12));
+  vlan_write(10, 'b0111, 'b0100);
+  vlan_write(20, 'b1011, 'b1011);
+  vlan_write(30, 'b1010, 'b0000);
+  capture('b1110);
+  first = m_pcap_load("dv/tests/cases/vlan_tags.pcap", count);
+  check(count == 8, $sformatf("vlan_tags.pcap holds %0d frames", count));
+  for (int i = 0; i < count; i++) send(0, first + i, 0, cyc + i * 400);
+  drain(30000);
+  dissect('b1110);
+  rd(GFT_PORT_BASE(0) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_VLAN)), v);
+  read_counters(0);
+endtask
+
+// Receive errors: FCS, runt, oversize and a code error
+task automatic t_rx_errors();
+  int first, count, id;
+  bring_up();
+  basic_setup();
+  first = m_pcap_load("dv/tests/cases/rx_errors.pcap", count);
+  check(count == 6, $sformatf("rx_errors.pcap holds %0d frames", count));
+  for (int i = 0; i < count; i++) send(0, first + i, 0, cyc + i * 1200);
+  id = frame(mac('hffff, 'hffff_ffff), mac('h0200, 'h0000_0101), -1, -1, 200);
+  send(1, id, RxfCode, 0, 20);
+  send(1, frame(mac('hffff, 'hffff_ffff), mac('h0200, 'h0000_0101), -1, -1, 200));
+  drain(30000);
+  read_counters(0);
+  read_counters(1);
+endtask
+
+// ------------------------------------------------------------------
+// Gates
+
+longint gate_dmac = 0;
+
+// Static entry to the egress port and a traffic thread of mixed classes
+task automatic gate_setup();
+  bring_up();
+  basic_setup();
+  gate_dmac = mac('h0200, 'h0000_0666);
+  fdb_add(gate_dmac, 1, 1 << Eg, 1'b1);
+endtask
+
+// Frames of class 7 and class 0 (PCP 7 and 0) from port 0 and port 1
+task automatic gate_traffic(input int n, input int spacing, input int min_len = 64, input int max_len = 600);
+  longint t;
+  t = cyc;
+  for (int i = 0; i < n; i++) begin
+    send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(7, 1), -1, rnd(min_len, max_len)), 0, t + i * spacing);
+    send(1, frame(gate_dmac, mac('h0200, 'h0000_0101), vtag(0, 1), -1, rnd(min_len, max_len)), 0,
+         t + i * spacing + spacing / 2);
+  end
+endtask
+
+// Two-entry list: class 7 for the first part, the rest for the second
+task automatic two_entry_list(input int port, input int open7, input int rest);
+  gcl_write(port, 0, 'h80, open7, OpSet);
+  gcl_write(port, -1, 'h7f, rest, OpSet);
+endtask
+
+task automatic t_gate_commit(input int kind);
+  longint base;
+  gate_setup();
+  gate_traffic(60, 300);
+  two_entry_list(Eg, 8000, 8000);
+  case (kind)
+    0: base = longint'(ptp_ns) + 30000;
+    1: base = 1000;
+    default: base = longint'(ptp_ns) + 700;
+  endcase
+  gcl_commit(Eg, 2, base, 16000, 2000);
+  gcl_wait_swap(Eg);
+  drain(60000);
+  check(tx_frames[Eg] == 120, $sformatf("%0d of 120 frames left", tx_frames[Eg]));
+endtask
+
+// A commit issued inside the last entry of the running list
+task automatic t_gate_commit_boundary();
+  int unsigned lo, hi, ns;
+  bit err;
+  longint s0, t;
+  gate_setup();
+  gcl_write(Eg, 0, 'h81, 4000, OpSet);
+  gcl_write(Eg, -1, 'h82, 4000, OpSet);
+  gcl_write(Eg, -1, 'h84, 4000, OpSet);
+  gcl_write(Eg, -1, 'hfe, 4000, OpSet);
+  gcl_commit(Eg, 4, longint'(ptp_ns) + 10000, 16000, 1500);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  gate_traffic(80, 250);
+  // wait until the running list is 3 us from its cycle end, in its last entry
+  t = longint'(ptp_ns);
+  t = s0 + ((t - s0) / 16000 + 2) * 16000 - 3000;
+  wait_ptp(t);
+  two_entry_list(Eg, 5000, 5000);
+  gcl_commit(Eg, 2, s0, 10000, 1500);
+  gcl_wait_swap(Eg);
+  drain(60000);
+  check(tx_frames[Eg] == 160, $sformatf("%0d of 160 frames left", tx_frames[Eg]));
+endtask
+
+// Admin writes while the operational list runs leave it running
+task automatic t_gate_write_running();
+  gate_setup();
+  two_entry_list(Eg, 6000, 6000);
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 8000, 12000, 0);
+  gcl_wait_swap(Eg);
+  gate_traffic(80, 300);
+  idle(3000);
+  // a different list into the admin bank under traffic
+  gcl_write(Eg, 0, 'h01, 3000, OpSet);
+  gcl_write(Eg, -1, 'h80, 3000, OpSet);
+  gcl_write(Eg, -1, 'hff, 3000, OpSet);
+  idle(6000);
+  gcl_commit(Eg, 3, longint'(ptp_ns) + 5000, 9000, 0);
+  gcl_wait_swap(Eg);
+  drain(60000);
+  check(tx_frames[Eg] == 160, $sformatf("%0d of 160 frames left", tx_frames[Eg]));
+endtask
+
+// List sums shorter (stretch) and longer (truncate) than the cycle
+task automatic t_gate_list_sum(input bit longer);
+  gate_setup();
+  gate_traffic(80, 300);
+  if (longer) begin
+    gcl_write(Eg, 0, 'h80, 6000, OpSet);
+    gcl_write(Eg, -1, 'h7f, 6000, OpSet);
+    gcl_write(Eg, -1, 'h80, 6000, OpSet);
+    gcl_write(Eg, -1, 'h01, 6000, OpSet);
+    gcl_commit(Eg, 4, longint'(ptp_ns) + 6000, 15000, 0);
+  end else begin
+    gcl_write(Eg, 0, 'h80, 3000, OpSet);
+    gcl_write(Eg, -1, 'h01, 3000, OpSet);
+    gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 14000, 0);
+  end
+  gcl_wait_swap(Eg);
+  drain(80000);
+  check(tx_frames[Eg] == 160, $sformatf("%0d of 160 frames left", tx_frames[Eg]));
+endtask
+
+// Gate state register against the model's timeline around transitions
+task automatic t_gate_timing();
+  int good, polls;
+  gate_setup();
+  two_entry_list(Eg, 2000, 2000);
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 4000, 0);
+  gcl_wait_swap(Eg);
+  good = 0;
+  polls = 0;
+  for (int i = 0; i < 200; i++) begin
+    int unsigned v;
+    bit err;
+    longint t0, t1;
+    int a, b;
+    t0 = longint'(ptp_ns);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
+    t1 = longint'(ptp_ns);
+    a = m_gate_now(Eg, t0 - 13);
+    b = m_gate_now(Eg, t1 + 13);
+    polls++;
+    // a read straddling one change may show either side
+    if (!err && ((v & 'hffff) == a || (v & 'hffff) == b)) good++;
+    else check(1'b0, $sformatf("GATE_STATE %04h between %0d and %0d ns, model %04h to %04h", v, t0, t1, a, b));
+  end
+  check(good == polls, $sformatf("gate state agreed on %0d of %0d reads", good, polls));
+  // lone frames waiting for their gate start within 400 ns of it opening
+  for (int i = 0; i < 10; i++) begin
+    send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(7, 1), -1, 64), 0, cyc + i * 700);
+  end
+  drain(30000);
+endtask
+
+// Long frames against a close, so that the guard band decides
+task automatic t_gate_close_pick();
+  gate_setup();
+  two_entry_list(Eg, 20000, 6000);
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 26000, 0);
+  gcl_wait_swap(Eg);
+  for (int i = 0; i < 50; i++)
+    send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(7, 1), -1, rnd(1000, 1522)), 0, cyc);
+  for (int i = 0; i < 40; i++)
+    send(1, frame(gate_dmac, mac('h0200, 'h0000_0101), vtag(0, 1), -1, rnd(64, 1522)), 0, cyc);
+  drain(200000);
+  $display("tb_top: gate_close_pick smallest margin from a frame end to its close %0d ns", m_gate_margin_min());
+  check(tx_frames[Eg] == 90, $sformatf("%0d of 90 frames left", tx_frames[Eg]));
+endtask
+
+// Rate changes near a close
+task automatic t_gate_adjust();
+  gate_setup();
+  two_entry_list(Eg, 5000, 5000);
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 10000, 0);
+  gcl_wait_swap(Eg);
+  gate_traffic(80, 300, 64, 1200);
+  wait_ptp(((longint'(ptp_ns) / 10000) + 1) * 10000 + 4700);
+  ptp_adjust(-412);
+  idle(4000);
+  wait_ptp(((longint'(ptp_ns) / 10000) + 1) * 10000 + 4800);
+  ptp_adjust(900000);
+  idle(4000);
+  ptp_adjust(0);
+  drain(80000);
+  check(tx_frames[Eg] == 160, $sformatf("%0d of 160 frames left", tx_frames[Eg]));
+endtask
+
+// Backward and forward steps in mid-cycle under traffic
+task automatic t_gate_step();
+  gate_setup();
+  two_entry_list(Eg, 5000, 5000);
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 10000, 0);
+  gcl_wait_swap(Eg);
+  gate_traffic(100, 300, 64, 800);
+  idle(3000);
+  ptp_step(-3700);
+  idle(3000);
+  ptp_step(12300);
+  idle(2000);
+  ptp_step(-1000);
+  drain(80000);
+  check_time();
+  check(tx_frames[Eg] == 200, $sformatf("%0d of 200 frames left", tx_frames[Eg]));
+endtask
+
+// ------------------------------------------------------------------
+// FRER
+
+longint frer_dmac = 0;
+
+task automatic t_frer_split();
+  longint counters[7];
+  int e2;
+  bring_up();
+  basic_setup();
+  e2 = NP > 4 ? 4 : 1;
+  frer_dmac = mac('h0200, 'h0000_0777);
+  vlan_write(50, (1 << NP) - 1, 0);
+  capture((1 << Eg) | (1 << e2));
+  stream_add(20, frer_dmac, 50, 5, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, (1 << Eg) | (1 << e2));
+  for (int i = 0; i < 40; i++) send(0, frame(frer_dmac, mac('h0200, 'h0000_0200), vtag(5, 50), -1, rnd(64, 300)));
+  drain(40000);
+  check(tx_frames[Eg] == 40 && tx_frames[e2] == 40, "split copies on both ports");
+  dissect((1 << Eg) | (1 << e2));
+  frer_stats(20, counters);
+endtask
+
+// Two member paths, skewed by a number of frames, each losing a share at random
+task automatic t_frer_recover(input int skew, input int loss_pct, input int first_seq, input int n);
+  longint counters[7];
+  int ids[$];
+  int both_lost;
+  int spacing;
+  bring_up();
+  basic_setup();
+  frer_dmac = mac('h0200, 'h0000_0888);
+  fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(30, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  spacing = 400;
+  both_lost = 0;
+  for (int i = 0; i < n; i++) begin
+    int id;
+    bit lost_a, lost_b;
+    id = frame(frer_dmac, mac('h0200, 'h0000_0300), -1, (first_seq + i) & 'hffff, rnd(64, 200));
+    lost_a = rnd(0, 99) < loss_pct;
+    lost_b = rnd(0, 99) < loss_pct;
+    both_lost += lost_a && lost_b;
+    if (!lost_a) send(PathA, id, 0, cyc + 100 + i * spacing);
+    if (!lost_b) send(PathB, id, 0, cyc + 100 + (i + skew) * spacing + spacing / 3);
+  end
+  drain(300000);
+  $display("tb_top: %s skew %0d frames, %0d numbers lost on both paths, %0d delivered", test_name, skew, both_lost,
+           tx_frames[Eg]);
+  check(tx_frames[Eg] == n - both_lost, $sformatf("%0d delivered, expected %0d", tx_frames[Eg], n - both_lost));
+  frer_stats(30, counters);
+endtask
+
+// Zero skew: one copy of some numbers ends bad, fails admission or exceeds max SDU
+task automatic t_frer_zero_skew();
+  longint counters[7];
+  int n;
+  bring_up();
+  basic_setup();
+  frer_dmac = mac('h0200, 'h0000_0999);
+  fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(31, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0, 400);
+  n = 0;
+  for (int i = 0; i < 90; i++) begin
+    int id, other, bad_path;
+    id = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, rnd(64, 300));
+    other = id;
+    bad_path = i % 2 ? PathA : PathB;
+    case (i % 3)
+      0: begin
+        other = m_frame_copy(id);
+        m_frame_bad_fcs(other);
+      end
+      1: begin
+        other = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, 500);
+      end
+      default: ;
+    endcase
+    send(bad_path, other, 0, cyc + 200 + i * 500);
+    send(bad_path == PathA ? PathB : PathA, id, 0, cyc + 200 + i * 500);
+  end
+  drain(100000);
+  check(tx_frames[Eg] == 90, $sformatf("%0d of 90 numbers delivered", tx_frames[Eg]));
+  // admission: path B refused at its first cell, path A delivers
+  wr(GFT_PORT_BASE(PathB) + GFT_PORT_CELL_LIMIT, 0);
+  for (int i = 90; i < 120; i++) begin
+    int id;
+    id = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, rnd(64, 300));
+    send(PathB, id, 0, cyc + 200 + (i - 90) * 500);
+    send(PathA, id, 0, cyc + 200 + (i - 90) * 500);
+  end
+  drain(100000);
+  check(tx_frames[Eg] == 120, $sformatf("%0d of 120 numbers delivered", tx_frames[Eg]));
+  frer_stats(31, counters);
+  read_counters(PathB);
+endtask
+
+// ------------------------------------------------------------------
+// Throughput
+
+task automatic t_line_rate();
+  int n;
+  bring_up();
+  basic_setup();
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_5000 + p), 1, 1 << p, 1'b1);
+  n = 60;
+  for (int p = 0; p < NP; p++) begin
+    int d;
+    d = (p + 1) % NP;
+    for (int i = 0; i < n; i++) begin
+      int len;
+      len = i % 4 == 0 ? 64 : i % 4 == 1 ? 1522 : rnd(64, 1522);
+      send(p, frame(mac('h0200, 'h0000_5000 + d), mac('h0200, 'h0000_6000 + p), -1, -1, len), 0, cyc + 50);
+    end
+  end
+  drain(400000);
+  for (int p = 0; p < NP; p++) begin
+    int s;
+    real in_rate, out_rate;
+    s = (p + NP - 1) % NP;
+    in_rate = 8.0 * (rx_bytes[s] + 20.0 * rx_frames[s]) / real'(rx_last_ptp[s] + 8 * 1522 - rx_first_ptp[s]);
+    out_rate = 8.0 * tx_wire_bytes[p] / real'(tx_last_ptp[p] - tx_first_ptp[p] + 20 * 8);
+    $display("tb_top: line_rate port %0d egress %0.1f Mb/s over %0d frames, ingress of port %0d %0.1f Mb/s", p,
+             1000.0 * out_rate, tx_frames[p], s, 1000.0 * in_rate);
+    check(tx_frames[p] == n, $sformatf("port %0d sent %0d of %0d frames", p, tx_frames[p], n));
+    check(tx_backtoback[p] >= n - 2, $sformatf("port %0d sent %0d frames back to back", p, tx_backtoback[p]));
+    check(out_rate >= 0.99, $sformatf("port %0d egress at %0.1f Mb/s", p, 1000.0 * out_rate));
+  end
+endtask
+
+// Minimum frames on every port, headers arriving in the same cycle
+task automatic t_min_frames();
+  int n;
+  longint t;
+  bring_up();
+  basic_setup();
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_7000 + p), 1, 1 << p, 1'b1);
+  for (int p = 0; p < NP; p++) rx_jitter[p] = 1'b0;
+  n = 150;
+  t = cyc + 64;
+  for (int p = 0; p < NP; p++)
+    for (int i = 0; i < n; i++)
+      send(p, frame(mac('h0200, 'h0000_7000 + (p + NP / 2 + (NP % 2 == 0 ? 0 : 1)) % NP), mac('h0200,
+                                                                                              'h0000_8000 + p),
+                    -1, -1, 64), 0, t);
+  drain(200000);
+  for (int p = 0; p < NP; p++) check(tx_frames[p] == n, $sformatf("port %0d sent %0d of %0d", p, tx_frames[p], n));
+endtask
+
+// ------------------------------------------------------------------
+// Resets
+
+task automatic background_traffic(input int n, input int spacing);
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_9000 + p), 1, 1 << p, 1'b1);
+  for (int i = 0; i < n; i++)
+    for (int p = 0; p < NP; p++)
+      send(p, frame(mac('h0200, 'h0000_9000 + (p + 1) % NP), mac('h0200, 'h0000_a000 + p), -1, -1, rnd(64, 500)), 0,
+           cyc + i * spacing);
+endtask
+
+// Retry an access right after a reset until it completes, within the limit
+task automatic first_access_after_reset(input string which);
+  int unsigned v;
+  bit err;
+  int tries;
+  tries = 0;
+  do begin
+    rd_raw(GFT_SCRATCH, v, err);
+    tries++;
+  end while (err && tries < 16);
+  check(!err, $sformatf("an access completes after %s within %0d tries", which, tries));
+  $display("tb_top: first access after %s: %0d tries", which, tries);
+endtask
+
+task automatic t_reset_core();
+  bring_up();
+  basic_setup();
+  wr(GFT_SCRATCH, 'h1234_5678);
+  background_traffic(40, 500);
+  idle(6000);
+  // rst_n alone in mid-traffic
+  for (int p = 0; p < NP; p++) tx_reset_window[p] = 1'b1;
+  m_inflight_optional();
+  for (int p = 0; p <= NP; p++) m_port_optional(p);
+  @(posedge clk);
+  rst_n = 1'b0;
+  repeat (3) @(posedge clk);
+  check(s_tready === 1'b0, "s_tready low during rst_n");
+  repeat (17) @(posedge clk);
+  rst_n = 1'b1;
+  m_reset_core(cyc);
+  // an access in the first cycle after the release
+  @(posedge pclk);
+  first_access_after_reset("rst_n");
+  for (int p = 0; p < NP; p++) tx_reset_window[p] = 1'b0;
+  bring_up();
+  begin
+    int unsigned v;
+    rd(GFT_SCRATCH, v);
+    rd(GFT_PORT_BASE(0) + GFT_PORT_CTRL, v);
+  end
+  drain(60000);
+  basic_setup();
+  background_traffic(10, 400);
+  drain(60000);
+endtask
+
+task automatic t_reset_apb();
+  int unsigned v;
+  bring_up();
+  basic_setup();
+  wr(GFT_SCRATCH, 'h5555_aaaa);
+  background_traffic(40, 400);
+  idle(5000);
+  // presetn alone: traffic goes on and nothing is lost
+  @(posedge pclk);
+  presetn = 1'b0;
+  repeat (12) @(posedge pclk);
+  presetn = 1'b1;
+  first_access_after_reset("presetn");
+  rd(GFT_SCRATCH, v);
+  rd(GFT_PORT_BASE(1) + GFT_PORT_CTRL, v);
+  drain(80000);
+endtask
+
+task automatic t_reset_port();
+  int unsigned v;
+  bit err;
+  bring_up();
+  basic_setup();
+  background_traffic(60, 500);
+  for (int p = 0; p < NP && p < 4; p++) begin
+    idle(2500 + 300 * p);
+    tx_reset_window[p] = 1'b1;
+    wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+    for (int i = 0; i < 2000; i++) begin
+      rd_raw(GFT_PORT_BASE(p) + GFT_PORT_STATUS, v, err);
+      if (!err && v[0]) break;
+    end
+    check(!err && v[0], $sformatf("port %0d reports IN_RESET", p));
+    wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    // a frame into and out of the port right after the release
+    send(p, frame(mac('h0200, 'h0000_9000 + (p + 1) % NP), mac('h0200, 'h0000_b000 + p), -1, -1, 64));
+    send((p + NP - 1) % NP, frame(mac('h0200, 'h0000_9000 + p), mac('h0200, 'h0000_c000 + p), -1, -1, 64));
+    idle(3000);
+    tx_reset_window[p] = 1'b0;
+  end
+  drain(80000);
+endtask
+
+// Run from the random start state that the simulator was asked for
+task automatic t_random_init();
+  check(!$isunknown(tx_valid), "tx_valid known after reset");
+  check(!$isunknown(s_tready) && !$isunknown(m_tvalid) && !$isunknown(irq), "CPU port and irq known after reset");
+  bring_up();
+  basic_setup();
+  background_traffic(10, 400);
+  drain(40000);
+endtask

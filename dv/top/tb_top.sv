@@ -1,0 +1,713 @@
+// Greenfield-TSN top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_top;
+  import gft_pkg::*;
+
+  `include "gft_regs.svh"
+  `include "tb_dpi.svh"
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int NP = CFG.num_ports;
+  localparam int NC = CFG.num_classes;
+  localparam int CPU = NP;
+  localparam real ClkHalf = 6.25;
+  localparam real PclkHalf = 10.0;
+
+  // Receive flags shared with the model
+  localparam int RxfCode = 1;
+  localparam int RxfOptional = 2;
+  localparam int RxfLost = 4;
+
+  // Clocks and resets
+  logic clk = 1'b0;
+  logic pclk = 1'b0;
+  logic rst_n = 1'b0;
+  logic presetn = 1'b0;
+
+  always #(ClkHalf) clk = ~clk;
+
+  initial begin
+    #(7.3);
+    forever #(PclkHalf) pclk = ~pclk;
+  end
+
+  // Design ports
+  logic [NP-1:0][31:0] rx_data;
+  logic [NP-1:0][3:0] rx_ctrl;
+  logic [NP-1:0] rx_valid;
+  logic [NP-1:0][31:0] tx_data;
+  logic [NP-1:0][3:0] tx_ctrl;
+  logic [NP-1:0] tx_valid;
+  logic [31:0] s_tdata;
+  logic [3:0] s_tkeep;
+  logic s_tlast;
+  logic s_tvalid;
+  logic s_tready;
+  logic [31:0] m_tdata;
+  logic [3:0] m_tkeep;
+  logic m_tlast;
+  logic m_tvalid;
+  logic m_tready;
+  logic irq;
+  logic pps;
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+`ifdef TB_LOOPBACK
+  // Drivers looped into the monitors, for checking the testbench alone
+  always_ff @(posedge clk) begin
+    tx_data  <= rx_data;
+    tx_ctrl  <= rx_ctrl;
+    tx_valid <= rst_n ? rx_valid : '0;
+  end
+  assign s_tready = 1'b0;
+  assign m_tvalid = 1'b0;
+  assign m_tdata = '0;
+  assign m_tkeep = '0;
+  assign m_tlast = 1'b0;
+  assign irq = 1'b0;
+  assign pps = 1'b0;
+  assign prdata = '0;
+  assign pready = 1'b1;
+  assign pslverr = 1'b1;
+`else
+  gft_switch #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_data(rx_data),
+      .rx_ctrl(rx_ctrl),
+      .rx_valid(rx_valid),
+      .tx_data(tx_data),
+      .tx_ctrl(tx_ctrl),
+      .tx_valid(tx_valid),
+      .s_tdata(s_tdata),
+      .s_tkeep(s_tkeep),
+      .s_tlast(s_tlast),
+      .s_tvalid(s_tvalid),
+      .s_tready(s_tready),
+      .m_tdata(m_tdata),
+      .m_tkeep(m_tkeep),
+      .m_tlast(m_tlast),
+      .m_tvalid(m_tvalid),
+      .m_tready(m_tready),
+      .irq(irq),
+      .pps(pps),
+      .pclk(pclk),
+      .presetn(presetn),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+`endif
+
+  // Results
+  int n_pass = 0;
+  int n_fail = 0;
+  string test_name = "acceptance";
+  string out_dir = "build/verif/out";
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) n_pass++;
+    else begin
+      n_fail++;
+      $display("tb_top: FAIL %s at %0t", what, $time);
+    end
+  endfunction
+
+  // Cycle count and the PTP time that the design should show
+  longint cyc = 0;
+  longint cyc_rst = 0;
+  longint unsigned ptp_ns = 0;
+  int unsigned ptp_frac = 0;
+  longint unsigned incr_ns = 12;
+  int unsigned incr_frac = 32'h8000_0000;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (!rst_n) begin
+      ptp_ns   <= 0;
+      ptp_frac <= 0;
+      cyc_rst  <= cyc + 1;
+    end else begin
+      {ptp_ns, ptp_frac} <= {ptp_ns, ptp_frac} + {incr_ns, incr_frac};
+    end
+  end
+
+  // Model events due by now, every cycle
+  always @(posedge clk) if (rst_n) m_advance(cyc, longint'(ptp_ns));
+
+  // Cycle watchdog
+  longint max_cycles = 400000;
+  always @(posedge clk) begin
+    if (cyc > max_cycles) begin
+      $display("tb_top: watchdog at cycle %0d in test %s", cyc, test_name);
+      $display("tb_top: %0d passed, %0d failed", n_pass, n_fail + 1);
+      $fatal(1, "tb_top: cycle watchdog expired");
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Receive side: PCS and link model per port
+
+  typedef struct {
+    int id;
+    int flags;
+    longint start_cyc;
+    int err_word;
+  } rx_req_t;
+
+  rx_req_t rx_queue[NP][$];
+  bit rx_busy[NP];
+  bit rx_jitter[NP];
+  longint rx_bytes[NP];
+  longint rx_first_ptp[NP];
+  longint rx_last_ptp[NP];
+  int rx_frames[NP];
+
+  task automatic send(input int p, input int id, input int flags = 0, input longint start_cyc = 0,
+                      input int err_word = -1);
+    rx_req_t r;
+    r.id = id;
+    r.flags = flags;
+    r.start_cyc = start_cyc;
+    r.err_word = err_word;
+    rx_queue[p].push_back(r);
+  endtask
+
+  for (genvar gp = 0; gp < NP; gp++) begin : g_rx
+    logic [31:0] words[$];
+    logic [3:0] ctrls[$];
+    int index = 0;
+    int gap = 0;
+    int deficit = 0;
+    int acc = 0;
+    rx_req_t cur;
+    int seed = 0;
+
+    initial begin
+      acc = (gp * 23) % 64;
+      seed = 1000 + gp;
+      rx_valid[gp] = 1'b0;
+      rx_data[gp] = 32'h0707_0707;
+      rx_ctrl[gp] = 4'hf;
+    end
+
+    always @(posedge clk) begin
+      bit go;
+      acc = acc + 25;
+      go  = 1'b0;
+      if (acc >= 64) begin
+        if (!rx_jitter[gp] || acc >= 89 || ($urandom(seed) & 1)) begin
+          go  = 1'b1;
+          acc = acc - 64;
+        end
+        seed = seed + 1;
+      end
+      rx_valid[gp] <= go;
+      if (go) begin
+        if (index < words.size()) begin
+          rx_data[gp] <= words[index];
+          rx_ctrl[gp] <= ctrls[index];
+          if (index == 1) begin
+            m_rx_frame(gp, cur.id, cur.flags, cyc + 1, longint'(ptp_ns) + 12);
+            rx_last_ptp[gp] = longint'(ptp_ns) + 12;
+          end
+          index++;
+          if (index == words.size()) begin
+            int len;
+            int r;
+            len = m_frame_len(cur.id);
+            r   = len % 4;
+            if (r == 0) gap = 2;
+            else if (deficit + r <= 3) begin
+              gap = 2;
+              deficit = deficit + r;
+            end else begin
+              gap = 3;
+              deficit = deficit + r - 4;
+            end
+            rx_bytes[gp] += len;
+          end
+        end else if (gap > 0) begin
+          rx_data[gp] <= 32'h0707_0707;
+          rx_ctrl[gp] <= 4'hf;
+          gap--;
+        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc) begin
+          int len;
+          cur = rx_queue[gp].pop_front();
+          len = m_frame_len(cur.id);
+          words.delete();
+          ctrls.delete();
+          words.push_back(32'h5555_55fb);
+          ctrls.push_back(4'h1);
+          words.push_back(32'hd555_5555);
+          ctrls.push_back(4'h0);
+          for (int i = 0; i < len; i += 4) begin
+            logic [31:0] w;
+            logic [ 3:0] c;
+            w = m_frame_word(cur.id, i);
+            c = 4'h0;
+            for (int k = 0; k < 4; k++) begin
+              if (i + k == len) begin
+                w[8*k+:8] = 8'hfd;
+                c[k] = 1'b1;
+              end else if (i + k > len) begin
+                w[8*k+:8] = 8'h07;
+                c[k] = 1'b1;
+              end
+            end
+            if (cur.err_word == i / 4) begin
+              w[7:0] = 8'hfe;
+              c[0]   = 1'b1;
+            end
+            words.push_back(w);
+            ctrls.push_back(c);
+          end
+          if (len % 4 == 0) begin
+            words.push_back(32'h0707_07fd);
+            ctrls.push_back(4'hf);
+          end
+          if (rx_frames[gp] == 0) rx_first_ptp[gp] = longint'(ptp_ns);
+          rx_frames[gp]++;
+          rx_data[gp] <= words[0];
+          rx_ctrl[gp] <= ctrls[0];
+          index = 1;
+        end else begin
+          rx_data[gp] <= 32'h0707_0707;
+          rx_ctrl[gp] <= 4'hf;
+        end
+      end
+      rx_busy[gp] = index < words.size() || gap > 0 || rx_queue[gp].size() > 0;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Transmit side: monitor per port
+
+  bit tx_reset_window[NP];
+  longint tx_bytes[NP];
+  longint tx_wire_bytes[NP];
+  longint tx_first_ptp[NP];
+  longint tx_last_ptp[NP];
+  int tx_frames[NP];
+  int tx_backtoback[NP];
+  int tx_pacing_errors[NP];
+  int tx_frame_errors[NP];
+  int tx_aborts[NP];
+
+  for (genvar gp = 0; gp < NP; gp++) begin : g_tx
+    int state = 0;
+    logic [63:0] phases;
+    bit locked = 1'b0;
+    bit restart = 1'b1;
+    int quiet = 0;
+    int deficit = 0;
+    int gap_bytes = 0;
+    int need_gap = 0;
+    int bytes = 0;
+    bit seen_frame = 1'b0;
+    longint t_start, c_start, t_end, c_end;
+
+    task automatic frame_error(input string what);
+      tx_frame_errors[gp]++;
+      if (tx_frame_errors[gp] <= 5) check(1'b0, $sformatf("port %0d transmit: %s", gp, what));
+      state = 0;
+    endtask
+
+    always @(posedge clk) begin
+      logic v;
+      logic [31:0] d;
+      logic [3:0] c;
+      v = tx_valid[gp];
+      d = tx_data[gp];
+      c = tx_ctrl[gp];
+
+      // check pacing: 25 valid words in every 64 cycles
+      if (!rst_n) begin
+        locked  = 1'b0;
+        restart = 1'b1;
+        quiet   = 0;
+        state   = 0;
+        if (v === 1'b1) begin
+          tx_pacing_errors[gp]++;
+          if (tx_pacing_errors[gp] <= 3)
+            check(1'b0, $sformatf("port %0d tx_valid high during rst_n", gp));
+        end
+      end else begin
+        if ($isunknown(v)) begin
+          tx_pacing_errors[gp]++;
+          if (tx_pacing_errors[gp] <= 3) check(1'b0, $sformatf("port %0d tx_valid unknown", gp));
+        end else if (!locked) begin
+          if (v) begin
+            // every phase that gives a valid word now
+            locked = 1'b1;
+            phases = '0;
+            for (int a = 0; a < 64; a++) if (a + 25 >= 64) phases[(a+25)%64] = 1'b1;
+            if (restart) begin
+              deficit = 0;
+              state = 0;
+              seen_frame = 1'b0;
+              restart = 1'b0;
+            end
+          end
+        end else begin
+          logic [63:0] next;
+          next = '0;
+          for (int a = 0; a < 64; a++)
+          if (phases[a] && ((a + 25 >= 64) == v)) next[(a+25)%64] = 1'b1;
+          if (!v) quiet++;
+          else quiet = 0;
+          if (quiet > 8) begin
+            // the port went into reset
+            locked  = 1'b0;
+            restart = 1'b1;
+            if (state != 0 && !tx_reset_window[gp]) frame_error("frame cut off by a pause");
+            state = 0;
+          end else if (next == '0) begin
+            tx_pacing_errors[gp]++;
+            if (tx_pacing_errors[gp] <= 3)
+              check(1'b0, $sformatf("port %0d pacing: tx_valid %0b breaks 25 in 64", gp, v));
+            locked = 1'b0;
+          end
+          phases = next;
+        end
+      end
+
+      // decode words
+      if (rst_n && v === 1'b1) begin
+        case (state)
+          0: begin
+            if (c == 4'h1 && d == 32'h5555_55fb) begin
+              if (seen_frame && gap_bytes < need_gap)
+                frame_error($sformatf("gap of %0d bytes, need %0d", gap_bytes, need_gap));
+              if (seen_frame && gap_bytes == need_gap) tx_backtoback[gp]++;
+              state   = 1;
+              t_start = longint'(ptp_ns);
+              c_start = cyc;
+              m_obs_clear(gp);
+              bytes = 0;
+            end else if (c == 4'hf && d == 32'h0707_0707) begin
+              gap_bytes += 4;
+            end else begin
+              frame_error($sformatf("word %08h ctrl %01h outside a frame", d, c));
+            end
+          end
+          1: begin
+            if (c == 4'h0 && d == 32'hd555_5555) state = 2;
+            else frame_error($sformatf("preamble word %08h ctrl %01h", d, c));
+          end
+          2: begin
+            int n;
+            bit term;
+            bit bad;
+            n = 0;
+            term = 1'b0;
+            bad = 1'b0;
+            if (c == 4'hf && d == 32'hfefe_fefe) begin
+              tx_aborts[gp]++;
+              if (!tx_reset_window[gp]) frame_error("frame ended with Error words outside a reset");
+              state = 0;
+              gap_bytes = 0;
+              seen_frame = 1'b0;
+            end else begin
+              for (int k = 0; k < 4; k++) begin
+                if (term) begin
+                  if (!(c[k] && d[8*k+:8] == 8'h07)) bad = 1'b1;
+                end else if (!c[k]) begin
+                  n++;
+                end else if (d[8*k+:8] == 8'hfd) begin
+                  term = 1'b1;
+                end else begin
+                  bad = 1'b1;
+                end
+              end
+              if (bad) frame_error($sformatf("control code in frame word %08h ctrl %01h", d, c));
+              else begin
+                if (n > 0) begin
+                  m_obs_word(gp, d, n);
+                  bytes += n;
+                  t_end = longint'(ptp_ns) + 8 * n;
+                  c_end = cyc;
+                end
+                if (term) begin
+                  int r;
+                  r = bytes % 4;
+                  if (r == 0) need_gap = 12;
+                  else if (deficit + r <= 3) begin
+                    need_gap = 12 - r;
+                    deficit  = deficit + r;
+                  end else begin
+                    need_gap = 16 - r;
+                    deficit  = deficit + r - 4;
+                  end
+                  gap_bytes = 4 - r;
+                  seen_frame = 1'b1;
+                  state = 0;
+                  if (tx_frames[gp] == 0) tx_first_ptp[gp] = t_start;
+                  tx_frames[gp]++;
+                  tx_bytes[gp] += bytes;
+                  tx_wire_bytes[gp] += bytes + 20;
+                  tx_last_ptp[gp] = t_end;
+                  check(m_tx_frame(gp, t_start, t_end, c_start, c_end) == 0, $sformatf(
+                        "port %0d frame of %0d bytes matches the model", gp, bytes));
+                end
+              end
+            end
+          end
+          default: state = 0;
+        endcase
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // CPU port: AXI-Stream injection and extraction
+
+  int axi_seed = 77;
+  int inject_gap_pct = 0;
+  int extract_ready_pct = 100;
+  int cpu_frames = 0;
+
+  initial begin
+    s_tvalid = 1'b0;
+    s_tdata  = '0;
+    s_tkeep  = '0;
+    s_tlast  = 1'b0;
+    m_tready = 1'b0;
+  end
+
+  task automatic cpu_inject(input int id, input int unsigned meta);
+    int len;
+    int n;
+    len = m_frame_len(id) - 4;
+    n   = 0;
+    for (int i = -4; i < len; i += 4) begin
+      logic [31:0] w;
+      logic [ 3:0] keep;
+      if (i < 0) begin
+        w = meta;
+        keep = 4'hf;
+      end else begin
+        w = m_frame_word(id, i);
+        keep = 4'hf;
+        if (i + 4 > len) begin
+          keep = 4'hf >> (4 - (len - i));
+          for (int k = len - i; k < 4; k++) w[8*k+:8] = 8'h00;
+        end
+      end
+      while (inject_gap_pct > 0 && ($urandom(
+          axi_seed++
+      ) % 100) < inject_gap_pct) begin
+        s_tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      s_tvalid <= 1'b1;
+      s_tdata  <= w;
+      s_tkeep  <= keep;
+      s_tlast  <= i + 4 >= len;
+      @(posedge clk);
+      while (s_tready !== 1'b1) @(posedge clk);
+      if (i < 0) m_inject(id, meta, cyc, longint'(ptp_ns));
+    end
+    s_tvalid <= 1'b0;
+    s_tlast  <= 1'b0;
+  endtask
+
+  // Extraction monitor with random backpressure
+  int ext_words = 0;
+  int unsigned ext_meta[3];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ext_words = 0;
+      m_tready <= 1'b0;
+    end else begin
+      if (m_tvalid === 1'b1 && m_tready === 1'b1) begin
+        if (ext_words < 3) ext_meta[ext_words] = m_tdata;
+        else begin
+          int n;
+          n = m_tkeep[3] ? 4 : m_tkeep[2] ? 3 : m_tkeep[1] ? 2 : 1;
+          if (ext_words == 3) m_obs_clear(CPU);
+          m_obs_word(CPU, m_tdata, m_tlast ? n : 4);
+        end
+        ext_words++;
+        if (m_tlast) begin
+          cpu_frames++;
+          check(ext_words > 3 && m_cpu_frame(ext_meta[0], ext_meta[1], ext_meta[2], cyc) == 0,
+                "extracted frame matches the model");
+          ext_words = 0;
+        end
+      end
+      m_tready <= ($urandom(axi_seed++) % 100) < extract_ready_pct;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // APB driver
+
+  bit apb_lock = 1'b0;
+  int apb_errors_seen = 0;
+  longint apb_t0, apb_t1;
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+  end
+
+  task automatic apb_access(input bit wr, input int unsigned addr, input int unsigned wdata,
+                            input logic [3:0] strb, output int unsigned rdata, output bit err);
+    int waits;
+    while (apb_lock) @(posedge pclk);
+    apb_lock = 1'b1;
+    @(posedge pclk);
+    apb_t0 = longint'(ptp_ns);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= wr;
+    paddr   <= addr[15:0];
+    pwdata  <= wdata;
+    pstrb   <= wr ? strb : 4'h0;
+    @(posedge pclk);
+    penable <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge pclk);
+      waits++;
+      if (waits > 64 + 2200) begin
+        check(1'b0, $sformatf("APB access to %04h held over the limit", addr));
+        break;
+      end
+    end while (pready !== 1'b1);
+    rdata = prdata;
+    err = pslverr;
+    apb_t1 = longint'(ptp_ns);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock = 1'b0;
+  endtask
+
+  // Write through the model, which predicts the error response
+  task automatic wr(input int unsigned addr, input int unsigned data,
+                    input logic [3:0] strb = 4'hf);
+    int unsigned rd;
+    bit err;
+    apb_access(1'b1, addr, data, strb, rd, err);
+    check(m_apb_write(addr, data, strb, err, apb_t0, apb_t1, cyc) == 0, $sformatf(
+          "APB write %04h = %08h", addr, data));
+    if (err) apb_errors_seen++;
+  endtask
+
+  task automatic rd(input int unsigned addr, output int unsigned data);
+    bit err;
+    apb_access(1'b0, addr, 0, 4'h0, data, err);
+    check(m_apb_read(addr, data, err, cyc) == 0, $sformatf("APB read %04h", addr));
+  endtask
+
+  // Read without comparing, for status polls
+  task automatic rd_raw(input int unsigned addr, output int unsigned data, output bit err);
+    apb_access(1'b0, addr, 0, 4'h0, data, err);
+  endtask
+
+  task automatic poll_clear(input int unsigned addr, input int unsigned bits,
+                            input int limit = 20000);
+    int unsigned v;
+    bit err;
+    for (int i = 0; i < limit; i++) begin
+      rd_raw(addr, v, err);
+      if (!err && (v & bits) == 0) return;
+    end
+    check(1'b0, $sformatf("poll of %04h for bits %08h clear timed out", addr, bits));
+  endtask
+
+  `include "tb_drivers.svh"
+  `include "tb_tests.svh"
+
+  // ------------------------------------------------------------------
+  // Sequence
+
+  task automatic do_reset();
+    rst_n   = 1'b0;
+    presetn = 1'b0;
+    repeat (10) @(posedge clk);
+    @(posedge pclk);
+    presetn = 1'b1;
+    @(posedge clk);
+    rst_n = 1'b1;
+    m_reset_core(cyc);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic finish_run();
+    int missing;
+    // settle, then look for frames that never left
+    drain(40000);
+    missing = m_final();
+    check(missing == 0, $sformatf("%0d expected frames missing", missing));
+    check(m_errors() == 0, $sformatf("model reported %0d errors", m_errors()));
+    for (int p = 0; p < NP; p++) begin
+      check(tx_pacing_errors[p] == 0, $sformatf("port %0d pacing errors %0d", p, tx_pacing_errors[p]
+            ));
+      check(tx_frame_errors[p] == 0, $sformatf(
+            "port %0d transmit format errors %0d", p, tx_frame_errors[p]));
+    end
+    m_pcap_close();
+    m_tags_close();
+    $display("tb_top: test %s ended at cycle %0d", test_name, cyc);
+    $display("tb_top: %0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail > 0) $fatal(1, "tb_top: test %s failed", test_name);
+    $finish;
+  endtask
+
+  // Wait until every driver is idle and the model expects nothing more
+  task automatic drain(input int limit);
+    int quiet;
+    quiet = 0;
+    for (int i = 0; i < limit; i++) begin
+      bit busy;
+      busy = 1'b0;
+      for (int p = 0; p < NP; p++) busy |= rx_busy[p];
+      for (int p = 0; p <= NP; p++) busy |= m_outstanding(p) > 0;
+      if (busy) quiet = 0;
+      else quiet++;
+      if (quiet > 400) break;
+      @(posedge clk);
+    end
+  endtask
+
+  initial begin
+    int verb;
+    logic [31:0] jitter_mask;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("outdir=%s", out_dir));
+    if (!$value$plusargs("verbose=%d", verb)) verb = 0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("rx_jitter=%h", jitter_mask))
+      for (int p = 0; p < NP; p++) rx_jitter[p] = jitter_mask[p];
+    m_init(NP, NC, CFG.frer_history, CFG.num_streams, CFG.gcl_depth, int'(CFG.merge_mask), verb);
+    $display("tb_top: test %s, %0d ports, %0d classes", test_name, NP, NC);
+    check_header_mirror();
+    run_test(test_name);
+    finish_run();
+  end
+
+endmodule

@@ -384,7 +384,7 @@ module gft_regs
       AddrTblStatus: local_rdata = {30'd0, tbl_err, tbl_busy || tbl_starting};
       default: begin
         if (req_q.addr >= AddrTblData0 && req_q.addr <= AddrTblData5) begin
-          local_rdata = tbl_data[data_word];
+          local_rdata = tbl_data[(data_word>3'd5)?3'd5 : data_word];
         end else begin
           local_hit = 1'b0;
         end
@@ -590,8 +590,18 @@ module gft_regs
 
   // Run table commands. BUSY is set from reset until every table has
   // finished clearing, which each one shows by raising its ready.
-  assign tbl_answer = tbl_sent && tbl_rsp_valid[tbl_sel];
-  assign tbl_answer_rsp = tbl_rsp[tbl_sel];
+  // Select the answer of the table in use
+  always_comb begin
+    tbl_answer = 1'b0;
+    tbl_answer_rsp = '0;
+    for (int t = 0; t < NumTables; t++) begin
+      if (32'(tbl_sel) == t) begin
+        tbl_answer = tbl_sent && tbl_rsp_valid[t];
+        tbl_answer_rsp = tbl_rsp[t];
+      end
+    end
+  end
+
   assign tbl_done = tbl_answer;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -619,7 +629,7 @@ module gft_regs
         tbl_busy <= 1'b1;
         tbl_req_valid[tbl_cmd_sel] <= 1'b1;
       end else if (write_ok && req_q.addr >= AddrTblData0 && req_q.addr <= AddrTblData5) begin
-        tbl_data[data_word] <= merged;
+        tbl_data[(data_word>3'd5)?3'd5 : data_word] <= merged;
       end
 
       if ((tbl_req_valid & tbl_req_ready) != '0) begin

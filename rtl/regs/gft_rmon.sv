@@ -83,9 +83,11 @@ module gft_rmon
       end
     end
     for (int s = 0; s < NumDropSources; s++) begin
-      if (drop_valid[s] && drop_ev[s].reason != DropNone && 32'(drop_ev[s].port) < NumPorts) begin
-        inc[drop_ev[s].port][CntDropBase+int'(drop_ev[s].reason)] =
-            inc[drop_ev[s].port][CntDropBase+int'(drop_ev[s].reason)] + acc_t'(1);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (drop_valid[s] && drop_ev[s].reason != DropNone && 32'(drop_ev[s].port) == p) begin
+          inc[p][CntDropBase+int'(drop_ev[s].reason)] =
+              inc[p][CntDropBase+int'(drop_ev[s].reason)] + acc_t'(1);
+        end
       end
     end
   end
@@ -170,6 +172,19 @@ module gft_rmon
       .rdata(ram_rdata)
   );
 
+  // Select the accumulators of the sweep and of the read
+  acc_t sweep_acc;
+  acc_t read_acc;
+
+  always_comb begin
+    sweep_acc = '0;
+    read_acc  = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (32'(sweep_port) == p) sweep_acc = acc[p][sweep_counter];
+      if (32'(read_port) == p) read_acc = acc[p][rd_counter];
+    end
+  end
+
   // Update the accumulators, emptying the one being flushed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,7 +226,7 @@ module gft_rmon
   always_ff @(posedge clk) begin
     if (sweep_go) begin
       f1_row  <= sweep_row;
-      f1_acc  <= acc[sweep_port][sweep_counter];
+      f1_acc  <= sweep_acc;
       f1_zero <= sweep_first;
     end
     f2_row  <= f1_row;
@@ -236,7 +251,7 @@ module gft_rmon
   always_ff @(posedge clk) begin
     if (rd_valid) begin
       r1_use_ram <= !rd_hit_f2 && (rd_hit_f1 ? !f1_zero : rd_row_valid);
-      r1_acc <= (AccW + 1)'(acc[read_port][rd_counter]) + (rd_hit_f1 ? (AccW + 1)'(f1_acc) : '0);
+      r1_acc <= (AccW + 1)'(read_acc) + (rd_hit_f1 ? (AccW + 1)'(f1_acc) : '0);
       r1_base <= rd_hit_f2 ? f2_sum : 64'h0;
     end
     r2_use_ram <= r1_use_ram;

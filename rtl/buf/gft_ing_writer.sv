@@ -139,6 +139,10 @@ module gft_ing_writer
     logic             slot;
   } end_rec_t;
 
+  function automatic logic [LenW-1:0] cells_len(logic [CellCntW-1:0] cells);
+    return (32'(cells) * CellBytes > 2047) ? '1 : LenW'(32'(cells) * CellBytes);
+  endfunction
+
   function automatic logic [2:0] kept_bytes(logic [3:0] keep);
     return keep[3] ? 3'd4 : keep[2] ? 3'd3 : keep[1] ? 3'd2 : keep[0] ? 3'd1 : 3'd0;
   endfunction
@@ -185,6 +189,7 @@ module gft_ing_writer
   logic close_done;
   logic [LenW-1:0] close_len;
   logic close_bad;
+  logic close_abort;
   logic [TickW-1:0] close_tick;
   gft_ptp_time_t close_stamp;
   logic close_slot;
@@ -297,10 +302,12 @@ module gft_ing_writer
   assign ef_in.frame = close_frame;
   assign ef_in.has_cells = close_has;
   assign ef_in.tail = close_tail;
-  assign ef_in.len = (close_trunc && (32'(close_len) > 32'(close_cells) * CellBytes))
-      ? LenW'(32'(close_cells) * CellBytes) : close_len;
+  // A bad frame is never read, so its length only has to name its cells
+  // for the free. An aborted frame can end in an empty word that opened a
+  // cell of its own.
+  assign ef_in.len = (close_bad || close_trunc) ? cells_len(close_cells) : close_len;
   assign ef_in.bad = close_bad || close_trunc;
-  assign ef_in.reason = close_trunc ? DropTruncated : DropRxError;
+  assign ef_in.reason = close_trunc ? DropTruncated : close_abort ? DropSoftReset : DropRxError;
   assign ef_in.tick = close_tick;
   assign ef_in.stamp = close_stamp;
   assign ef_in.slot = close_slot;
@@ -341,6 +348,7 @@ module gft_ing_writer
       close_done    <= 1'b0;
       close_len     <= '0;
       close_bad     <= 1'b0;
+      close_abort   <= 1'b0;
       close_tick    <= '0;
       close_stamp   <= '0;
       close_slot    <= 1'b0;
@@ -389,6 +397,7 @@ module gft_ing_writer
           close_done  <= 1'b0;
           close_len   <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
           close_bad   <= word_bad;
+          close_abort <= (in.err == RxAbort);
           close_tick  <= in.sof ? now.tick : rx_tick;
           close_stamp <= in.sof ? in_stamp : rx_stamp;
           close_slot  <= in.sof ? rx_slot : !rx_slot;

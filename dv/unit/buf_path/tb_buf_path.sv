@@ -342,11 +342,18 @@ module tb_buf_path;
     logic pass;
     logic verdict_known;
     logic may_truncate;
+    logic aborted;
+    logic slot;
   } frame_t;
 
   frame_t sent[NumCtx][$];
   int unsigned resolved[NumCtx];
   int unsigned sent_count[NumCtx];
+  logic next_slot[NumCtx];
+  int unsigned copies_lost = 0;
+  int unsigned soft_port = 1;
+  logic soft_clear = 1'b0;
+  logic soft_seen = 1'b0;
 
   // Frames in the buffer by frame id, with the copies still to come out
   frame_t stored[Cells];
@@ -357,6 +364,14 @@ module tb_buf_path;
   logic admitted_seen[NumCtx];
   frame_t frame_copy[NumEgr][$];
   int unsigned expect_frame[NumEgr][$];
+  logic pace_ready = 1'b0;
+  int unsigned pace_acc[NumEgr];
+  int unsigned idle_slots[NumEgr];
+  int unsigned paced_frames[NumEgr];
+  int unsigned underruns = 0;
+  int unsigned late_starts = 0;
+  localparam int unsigned GapWords = 5;
+  byte unsigned got[NumEgr][$];
 
   int unsigned copies_due = 0;
   int unsigned copies_out = 0;
@@ -370,6 +385,7 @@ module tb_buf_path;
   endfunction
 
   function automatic gft_drop_e drop_reason(frame_t f);
+    if (f.aborted) return DropSoftReset;
     if (f.bad) return DropRxError;
     if (f.dec.drop) return f.dec.reason;
     if (f.dec.dest == '0) return DropNoDest;
@@ -398,13 +414,12 @@ module tb_buf_path;
   int unsigned phase = 0;
   logic [NumCtx-1:0] phase_done;
 
-  function automatic gft_decision_t random_decision(int unsigned ctx, int unsigned index,
-                                                    int unsigned len);
+  function automatic gft_decision_t random_decision(int unsigned ctx, logic slot, int unsigned len);
     gft_decision_t d;
     logic [NumEgr-1:0] mask;
     d = '0;
     d.ctx = CtxW'(ctx);
-    d.slot = index[0];
+    d.slot = slot;
     if ($urandom_range(99) < multicast_rate) begin
       mask = NumEgr'({$urandom, $urandom});
     end else begin
@@ -478,7 +493,20 @@ module tb_buf_path;
             f.bytes = new[f.len];
             foreach (f.bytes[i]) f.bytes[i] = 8'($urandom);
             f.bad = ($urandom_range(99) < bad_rate);
-            f.dec = random_decision(c, f.index, f.len);
+            f.aborted = 1'b0;
+
+            // A port in soft reset starts nothing, and its slots restart
+            if (c != CpuCtx) begin
+              while (port_cfg[gft_ctx_port(
+                  CFG, c
+              )].soft_reset) begin
+                next_slot[c] = 1'b0;
+                @(negedge clk);
+              end
+            end
+            f.slot = next_slot[c];
+            next_slot[c] = !next_slot[c];
+            f.dec = random_decision(c, f.slot, f.len);
             f.stamp = {$urandom, $urandom, $urandom};
             f.started = 1'b0;
             f.good = frame_good(f);
@@ -521,6 +549,21 @@ module tb_buf_path;
                 @(negedge clk);
                 in_valid[c] = 1'b0;
               end else begin
+                // The receiver ends a frame at once when its port goes into
+                // soft reset
+                if (w != 0 && port_cfg[gft_ctx_port(CFG, c)].soft_reset) begin
+                  word.sof = 1'b0;
+                  word.eof = 1'b1;
+                  word.keep = '0;
+                  word.bad = 1'b1;
+                  word.err = RxAbort;
+                  in_valid[c] = 1'b1;
+                  in_word[c] = word;
+                  sent[c][sent[c].size()-1].aborted = 1'b1;
+                  sent[c][sent[c].size()-1].bad = 1'b1;
+                  sent[c][sent[c].size()-1].good = 1'b0;
+                  break;
+                end
                 // 25 words every 64 cycles, as a 1 Gb/s port; the two
                 // contexts of a merge-capable port share that rate
                 do begin
@@ -616,7 +659,7 @@ module tb_buf_path;
           check(i < sent[c].size(), $sformatf("ctx %0d end message without a frame", c));
           if (i < sent[c].size()) begin
             check(sent[c][i].dec.frer_role != FrerNone, $sformatf("ctx %0d end without role", c));
-            check(end_msg[c].slot == sent[c][i].index[0], $sformatf("ctx %0d end slot", c));
+            check(end_msg[c].slot == sent[c][i].slot, $sformatf("ctx %0d end slot", c));
             check(
                 end_msg[c].good == sent[c][i].good || (sent[c][i].may_truncate && !end_msg[c].good),
                 $sformatf(
@@ -692,7 +735,7 @@ module tb_buf_path;
         // Done message after the admission result
         if (done_valid[c] && done_ready[c]) begin
           frer_dones++;
-          check(done_msg[c].slot == sent[c][pending_enq_index[c]].index[0], $sformatf(
+          check(done_msg[c].slot == sent[c][pending_enq_index[c]].slot, $sformatf(
                 "ctx %0d done slot", c));
           check(done_msg[c].admitted == admitted_seen[c], $sformatf("ctx %0d done admitted", c));
         end
@@ -724,6 +767,25 @@ module tb_buf_path;
           frame_copy[e].push_back(stored[f]);
         end
       end
+
+      // A port in soft reset loses its queued and picked copies; clear one
+      // edge after the reset is seen, when its reader no longer sends
+      if (soft_clear) begin
+        $display("tb_buf_path: soft reset drops %0d picked copies and %0d partial bytes",
+                 frame_copy[soft_port].size(), got[soft_port].size());
+        copies_lost += frame_copy[soft_port].size();
+        frame_copy[soft_port].delete();
+        expect_frame[soft_port].delete();
+        got[soft_port].delete();
+        for (int unsigned f = 0; f < Cells; f++) begin
+          if (stored_due[f][soft_port]) begin
+            stored_due[f][soft_port] = 1'b0;
+            copies_lost++;
+          end
+        end
+      end
+      soft_clear = port_cfg[soft_port].soft_reset && !soft_seen;
+      soft_seen  = port_cfg[soft_port].soft_reset;
     end
   end
 
@@ -748,18 +810,38 @@ module tb_buf_path;
           end
         end
       end
-      out_ready[e] = ($urandom_range(99) < ready_rate);
+      if (pace_ready) begin
+        pace_acc[e] += 25;
+        out_ready[e] = (pace_acc[e] >= 64);
+        if (out_ready[e]) pace_acc[e] -= 64;
+      end else begin
+        out_ready[e] = ($urandom_range(99) < ready_rate);
+      end
     end
   end
 
   // ---------------------------------------------------------------------
   // Transmit streams: bytes and edits against the model
 
-  byte unsigned got[NumEgr][$];
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned e = 0; e < NumEgr; e++) begin
+        // At 1 Gb/s a frame never waits for a word, and the next frame,
+        // once picked, starts within the gap a transmitter leaves anyway.
+        // The CPU port lives on spare slots and its stream may pause.
+        if (pace_ready && (e != CpuPort) && out_ready[e] && !out_valid[e]) begin
+          if (got[e].size() != 0) begin
+            underruns++;
+            $display("tb_buf_path: port %0d waits for a word at byte %0d of %0d", e, got[e].size(),
+                     frame_copy[e][0].len);
+          end else if (frame_copy[e].size() != 0 && paced_frames[e] != 0) begin
+            idle_slots[e]++;
+            if (idle_slots[e] == GapWords + 1) late_starts++;
+          end
+        end
+        if (out_valid[e] && out_ready[e]) idle_slots[e] = 0;
+        if (pace_ready && out_valid[e] && out_ready[e] && out_word[e].eof) paced_frames[e]++;
         if (out_valid[e] && out_ready[e]) begin
           gft_word_t w;
           w = out_word[e];
@@ -848,19 +930,19 @@ module tb_buf_path;
     int unsigned n;
     sched_on = 1'b1;
     n = 0;
-    while ((!all_resolved() || any_pending() || copies_out != copies_due
+    while ((!all_resolved() || any_pending() || copies_out + copies_lost != copies_due
             || 32'(free_cells) != Cells) && n < 200000) begin
       @(negedge clk);
       n++;
     end
     repeat (100) @(negedge clk);
     check(all_resolved(), $sformatf("%s: every frame resolved", what));
-    check(copies_out == copies_due, $sformatf(
-          "%s: %0d copies out, %0d due", what, copies_out, copies_due));
+    check(copies_out + copies_lost == copies_due, $sformatf(
+          "%s: %0d copies out and %0d lost, %0d due", what, copies_out, copies_lost, copies_due));
     check(32'(free_cells) == Cells, $sformatf("%s: %0d cells free of %0d", what, free_cells, Cells
           ));
-    $display("tb_buf_path: %s: %0d frames enqueued, %0d copies out, %0d truncated", what,
-             frames_enqueued, copies_out, frames_dropped[DropTruncated]);
+    $display("tb_buf_path: %s: %0d frames enqueued, %0d copies out, %0d lost, %0d truncated", what,
+             frames_enqueued, copies_out, copies_lost, frames_dropped[DropTruncated]);
   endtask
 
   initial begin
@@ -883,6 +965,7 @@ module tb_buf_path;
       sent_count[c] = 0;
       pending_enq[c] = 1'b0;
       admitted_seen[c] = 1'b0;
+      next_slot[c] = 1'b0;
     end
     for (gft_drop_e r = r.first();; r = r.next()) begin
       frames_dropped[r] = 0;
@@ -909,6 +992,49 @@ module tb_buf_path;
     ready_rate = 95;
     run_phase(25);
     drain("lockstep minimum frames");
+
+    // Soft reset of one port under traffic
+    $display("tb_buf_path: soft reset of port %0d under traffic", soft_port);
+    lockstep = 1'b0;
+    bad_rate = 5;
+    ready_rate = 70;
+    dec_delay_min = 4;
+    dec_delay_max = 60;
+    frames_per_ctx = 10;
+    for (int unsigned c = 0; c < NumCtx; c++) phase_done[c] = !gft_ctx_exists(CFG, c);
+    phase++;
+    repeat (1500) @(negedge clk);
+    @(posedge clk);
+    port_cfg[soft_port].soft_reset <= 1'b1;
+    repeat (500) @(posedge clk);
+    port_cfg[soft_port].soft_reset <= 1'b0;
+    wait (&phase_done);
+    drain("soft reset");
+    $display("tb_buf_path: %0d frames aborted by the soft reset", frames_dropped[DropSoftReset]);
+    check(frames_dropped[DropSoftReset] != 0, "soft reset aborted frames in flight");
+    check(copies_lost != 0, "soft reset dropped copies");
+
+    // Readers paced at 1 Gb/s with frames queued back to back
+    $display("tb_buf_path: readers at line rate");
+    sched_on = 1'b0;
+    multicast_rate = 0;
+    bad_rate = 0;
+    drop_rate = 0;
+    sdu_rate = 0;
+    frer_rate = 0;
+    short_rate = 50;
+    run_phase(6);
+    for (int unsigned e = 0; e < NumEgr; e++) begin
+      pace_acc[e] = 0;
+      idle_slots[e] = 0;
+      paced_frames[e] = 0;
+    end
+    pace_ready = 1'b1;
+    drain("line rate");
+    pace_ready = 1'b0;
+    $display("tb_buf_path: line rate: %0d underruns, %0d late starts", underruns, late_starts);
+    check(underruns == 0, "no word missing inside a frame at line rate");
+    check(late_starts == 0, "each queued frame starts within the gap at line rate");
 
     // Long frames with the readers stopped until cells run out
     $display("tb_buf_path: truncation");

@@ -17,7 +17,7 @@ else
   tops=()
   while read -r source; do
     tops+=("$(basename "$source" .sv)")
-  done < <(grep -v 'gft_pkg.sv' build/elab/design.f)
+  done < <(grep -v '_pkg.sv' build/elab/design.f)
 fi
 
 for build in "$@"; do

@@ -21,7 +21,7 @@ else
   tops=()
   for source in "${sources[@]}"; do
     case $source in
-      *gft_pkg.sv | *_stubs.sv) ;;
+      *_pkg.sv | *_stubs.sv) ;;
       *) tops+=("$(basename "$source" .sv)") ;;
     esac
   done

@@ -2363,3 +2363,53 @@ DPI void m_expect_raw(int p, int id, long long cyc) {
   e->ready_ptp = INF_NS / 2;
   push_expected(p, e);
 }
+
+/* Queue of APB operations for the testbench's bus master */
+typedef struct {
+  int kind, addr, data, strb, limit;
+} apb_op_t;
+
+static apb_op_t *apb_ops;
+static int apb_head, apb_tail, apb_cap, apb_writes;
+
+DPI void m_apb_push(int kind, int addr, int data, int strb, int limit) {
+  if (apb_tail == apb_cap) {
+    if (apb_head > 0) {
+      memmove(apb_ops, apb_ops + apb_head, sizeof(apb_op_t) * (apb_tail - apb_head));
+      apb_tail -= apb_head;
+      apb_head = 0;
+    }
+    if (apb_tail == apb_cap) {
+      apb_cap = apb_cap ? 2 * apb_cap : 256;
+      apb_ops = (apb_op_t *)realloc(apb_ops, sizeof(apb_op_t) * apb_cap);
+    }
+  }
+  apb_op_t *op = &apb_ops[apb_tail++];
+  op->kind = kind;
+  op->addr = addr;
+  op->data = data;
+  op->strb = strb;
+  op->limit = limit;
+  if (kind == 0) apb_writes++;
+}
+
+DPI int m_apb_count(void) { return apb_tail - apb_head; }
+
+DPI int m_apb_writes(void) { return apb_writes; }
+
+/* The operation at the head, without removing it */
+DPI void m_apb_peek(int *kind, int *addr, int *data, int *strb, int *limit) {
+  apb_op_t *op = &apb_ops[apb_head];
+  *kind = op->kind;
+  *addr = op->addr;
+  *data = op->data;
+  *strb = op->strb;
+  *limit = op->limit;
+}
+
+DPI void m_apb_pop(void) {
+  if (apb_head < apb_tail) {
+    if (apb_ops[apb_head].kind == 0) apb_writes--;
+    apb_head++;
+  }
+}

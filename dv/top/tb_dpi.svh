@@ -46,3 +46,10 @@ import "DPI-C" function int m_apb_write(input int addr, input int data, input in
 import "DPI-C" function int m_apb_read(input int addr, input int data, input int err, input longint cyc);
 import "DPI-C" function int m_hdr_const(input int i);
 import "DPI-C" function void m_expect_raw(input int p, input int id, input longint cyc);
+import "DPI-C" function void m_apb_push(input int kind, input int addr, input int data, input int strb,
+                                        input int limit);
+import "DPI-C" function int m_apb_count();
+import "DPI-C" function int m_apb_writes();
+import "DPI-C" function void m_apb_peek(output int kind, output int addr, output int data, output int strb,
+                                        output int limit);
+import "DPI-C" function void m_apb_pop();

@@ -42,12 +42,10 @@ endfunction
 // ------------------------------------------------------------------
 // Table commands
 
-int unsigned tbl_last_status;
-
-task automatic tbl_cmd(input int table_sel, input int op, input int index, input int unsigned d0 = 0,
-                       input int unsigned d1 = 0, input int unsigned d2 = 0, input int unsigned d3 = 0,
-                       input int unsigned d4 = 0, input int unsigned d5 = 0);
-  int unsigned v;
+// The model checks the ERR bit of the status read after each command
+function automatic void tbl_cmd(input int table_sel, input int op, input int index, input int unsigned d0 = 0,
+                                input int unsigned d1 = 0, input int unsigned d2 = 0, input int unsigned d3 = 0,
+                                input int unsigned d4 = 0, input int unsigned d5 = 0);
   poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY);
   wr(GFT_TBL_DATA(0), d0);
   wr(GFT_TBL_DATA(1), d1);
@@ -57,24 +55,23 @@ task automatic tbl_cmd(input int table_sel, input int op, input int index, input
   wr(GFT_TBL_DATA(5), d5);
   wr(GFT_TBL_CMD, GFT_TBL_CMD_VALUE(table_sel, op, index));
   poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY);
-  rd(GFT_TBL_STATUS, v);
-  tbl_last_status = v;
-endtask
+  rdc(GFT_TBL_STATUS);
+endfunction
 
-task automatic vlan_write(input int vid, input int unsigned member, input int unsigned untagged);
+function automatic void vlan_write(input int vid, input int unsigned member, input int unsigned untagged);
   tbl_cmd(GFT_TBL_VLAN, GFT_OP_WRITE, vid, member | (untagged << 17), untagged >> 15);
-endtask
+endfunction
 
-task automatic fdb_add(input longint m, input int vid, input int unsigned mask, input bit is_static);
+function automatic void fdb_add(input longint m, input int vid, input int unsigned mask, input bit is_static);
   tbl_cmd(GFT_TBL_FDB, GFT_OP_ADD, 0, int'(m[31:0]), int'(m[47:32]) | (vid << 16) | (mask << 28),
           (mask >> 4) | (int'(is_static) << 13));
-endtask
+endfunction
 
 // ------------------------------------------------------------------
 // Driver calls of the requirements
 
-task automatic gcl_write(input int port, input int idx, input int unsigned gates, input int unsigned interval_ns,
-                         input int op);
+function automatic void gcl_write(input int port, input int idx, input int unsigned gates,
+                                  input int unsigned interval_ns, input int op);
   if (idx >= 0) begin
     wr(GFT_GCL_SEL, port);
     wr(GFT_GCL_INDEX, idx);
@@ -82,10 +79,10 @@ task automatic gcl_write(input int port, input int idx, input int unsigned gates
   wr(GFT_GCL_GATES, gates);
   wr(GFT_GCL_INTERVAL, interval_ns);
   wr(GFT_GCL_WRITE, op);
-endtask
+endfunction
 
-task automatic gcl_commit(input int port, input int len, input longint base_ns, input int unsigned cycle_ns,
-                          input int unsigned ext_ns);
+function automatic void gcl_commit(input int port, input int len, input longint base_ns,
+                                   input int unsigned cycle_ns, input int unsigned ext_ns);
   int unsigned e;
   longint unsigned sec;
   e = GFT_GATE_BASE(port);
@@ -97,7 +94,7 @@ task automatic gcl_commit(input int port, input int len, input longint base_ns, 
   wr(e + GFT_GCL_CYCLE, cycle_ns);
   wr(e + GFT_GCL_EXT, ext_ns);
   wr(e + GFT_GCL_COMMIT, 1);
-endtask
+endfunction
 
 // Wait for SWAPPED, read the swap time and hand it to the model
 task automatic gcl_wait_swap(input int port, input int limit = 40000);
@@ -120,18 +117,18 @@ task automatic gcl_wait_swap(input int port, input int limit = 40000);
   check(1'b0, $sformatf("engine %0d never swapped", port));
 endtask
 
-task automatic stream_add(input int id, input longint dmac, input int vid, input int tc, input int frer_mode,
-                          input int history, input int reset_ticks = 0, input int unsigned split_mask = 0,
-                          input bit keep = 1'b0, input int max_sdu = 0, input int gate = -1);
+function automatic void stream_add(input int id, input longint dmac, input int vid, input int tc,
+                                   input int frer_mode, input int history, input int reset_ticks = 0,
+                                   input int unsigned split_mask = 0, input bit keep = 1'b0, input int max_sdu = 0,
+                                   input int gate = -1);
   tbl_cmd(GFT_TBL_STREAM, GFT_OP_ADD, 0, int'(dmac[31:0]), int'(dmac[47:32]) | (vid << 16) | ((id & 'hf) << 28),
           (id >> 4) | (tc << 4) | (1 << 7));
-  check((tbl_last_status & GFT_TBL_STATUS_ERR) == 0, $sformatf("stream_add %0d accepted", id));
   tbl_cmd(GFT_TBL_PSFP, GFT_OP_WRITE, id,
           max_sdu | ((gate >= 0 ? gate : 0) << 11) | (int'(gate >= 0) << 15) | (1 << 16));
   tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, id,
           frer_mode | (split_mask << 2) | (history << 19) | ((reset_ticks & 'h3f) << 26),
           (reset_ticks >> 6) | (int'(keep) << 10));
-endtask
+endfunction
 
 // Read the seven FRER counters; the model checks each value
 task automatic frer_stats(input int id, output longint counters[7]);
@@ -148,6 +145,7 @@ task automatic psfp_meter(input int id, input int unsigned cir_kbps, input int u
   int unsigned w[6];
   logic [191:0] row;
   tbl_cmd(GFT_TBL_PSFP, GFT_OP_READ, id);
+  apb_sync();
   for (int i = 0; i < 6; i++) rd(GFT_TBL_DATA(i), w[i]);
   row = {w[5], w[4], w[3], w[2], w[1], w[0]};
   row[10:0] = max_sdu[10:0];
@@ -163,6 +161,7 @@ task automatic ptp_adjust(input int ppb);
   incr = 64'd53687091200 + longint'($floor(53.6870912 * ppb + 0.5));
   wr(GFT_TB_INCR_FRAC, incr[31:0]);
   wr(GFT_TB_INCR_NS, incr[39:32]);
+  apb_sync();
   // the design changes the increment inside the access
   incr_ns   = incr[39:32];
   incr_frac = incr[31:0];
@@ -177,6 +176,7 @@ task automatic ptp_step(input longint delta_ns);
   wr(GFT_TB_STEP_LO, delta_ns[31:0]);
   wr(GFT_TB_STEP_HI, delta_ns[63:32]);
   wr(GFT_TB_CTRL, GFT_TB_CTRL_STEP);
+  apb_sync();
   waited = 0;
   while (irq !== 1'b1 && waited < 20000) begin
     @(posedge clk);
@@ -208,11 +208,11 @@ task automatic ts_pop(input int port, input bit tx, output bit valid, output int
   end
 endtask
 
-task automatic preempt_cfg(input int port, input int express_tc_mask, input int min_frag);
+function automatic void preempt_cfg(input int port, input int express_tc_mask, input int min_frag);
   int code;
   code = min_frag <= 64 ? 0 : min_frag <= 128 ? 1 : min_frag <= 192 ? 2 : 3;
   wr(GFT_PORT_BASE(port) + GFT_PORT_PREEMPT, express_tc_mask | (1 << 8) | (code << 9));
-endtask
+endfunction
 
 // ------------------------------------------------------------------
 // Common set-up
@@ -227,13 +227,14 @@ task automatic bring_up();
     if (!err) break;
   end
   poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY, 4000);
-  rd(GFT_ID, v);
-  rd(GFT_VERSION, v);
-  for (int i = 0; i < 4; i++) rd(GFT_BUILD0 + 4 * i, v);
-  rd(GFT_SW_CELLS, v);
-  rd(GFT_SW_FWD, v);
-  rd(GFT_PORT_BASE(0) + GFT_PORT_PCP_MAP, v);
-  rd(GFT_PORT_BASE(0) + GFT_PORT_STATUS, v);
+  rdc(GFT_ID);
+  rdc(GFT_VERSION);
+  for (int i = 0; i < 4; i++) rdc(GFT_BUILD0 + 4 * i);
+  rdc(GFT_SW_CELLS);
+  rdc(GFT_SW_FWD);
+  rdc(GFT_PORT_BASE(0) + GFT_PORT_PCP_MAP);
+  rdc(GFT_PORT_BASE(0) + GFT_PORT_STATUS);
+  apb_sync();
   check_time();
 endtask
 
@@ -250,13 +251,13 @@ task automatic check_time();
 endtask
 
 // Enable ports 0 to N-1 (and the CPU port) with VLAN 1 untagged everywhere
-task automatic basic_setup(input bit with_cpu = 1'b0);
+function automatic void basic_setup(input bit with_cpu = 1'b0);
   int unsigned all;
   all = (1 << NP) - 1;
   vlan_write(1, all | (int'(with_cpu) << NP), all | (int'(with_cpu) << NP));
   for (int p = 0; p < NP; p++) wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
   wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
-endtask
+endfunction
 
 // Open egress pcaps and expected tag lists for the given ports
 task automatic capture(input int unsigned ports);

@@ -61,6 +61,7 @@ task automatic t_loopback();
       int id;
       id = frame(mac('h0200, i), mac('h0200, 'h100 + p), -1, -1, rnd(64, 300));
       m_expect_raw(p, id, cyc);
+      apb_sync();
       send(p, id);
     end
   drain(200000);
@@ -87,6 +88,7 @@ task automatic t_acceptance();
   // class 7 open for 25 us, the rest for 25 us, in a 50 us cycle
   gcl_write(Eg, 0, 'h80, 25000, OpHold);
   gcl_write(Eg, -1, 'h7f, 25000, OpRelease);
+  apb_sync();
   base = longint'(ptp_ns) + 20000;
   gcl_commit(Eg, 2, base, 50000, 2000);
   gcl_wait_swap(Eg);
@@ -96,6 +98,7 @@ task automatic t_acceptance();
     int id;
     id = frame(dmac, mac('h0200, 'h0000_0100), vtag(7, 40), -1, 64 + 40 * i);
     ids.push_back(id);
+    apb_sync();
     send(0, id, 0, cyc + i * 700);
   end
   drain(30000);
@@ -107,18 +110,16 @@ endtask
 // ------------------------------------------------------------------
 // Forwarding
 
-task automatic read_counters(input int p);
-  int unsigned v;
+function automatic void read_counters(input int p);
   for (int k = 0; k < 32; k++) begin
     if (k == 0 || k == 1 || k == 2 || k == 3 || (k >= 9 && k <= 12) || k == 17 || k == 18 || k == 19 ||
         k == 21 || k == 23 || k == 24)
       begin
-        int unsigned lo, hi;
-        rd(GFT_PORT_BASE(p) + GFT_COUNTER_LO(k), lo);
-        rd(GFT_PORT_BASE(p) + GFT_COUNTER_HI(k), hi);
+        rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(k));
+        rdc(GFT_PORT_BASE(p) + GFT_COUNTER_HI(k));
       end
   end
-endtask
+endfunction
 
 task automatic t_fwd_unicast();
   longint m1, m2, src;
@@ -130,6 +131,7 @@ task automatic t_fwd_unicast();
 
   // static entry to port 3 (or the last port)
   fdb_add(m1, 1, 1 << (NP > 3 ? 3 : NP - 1), 1'b1);
+  apb_sync();
   for (int i = 0; i < 6; i++) send(0, frame(m1, src + i, -1, -1, rnd(64, 400)), 0, cyc + i * 300);
   drain(20000);
 
@@ -154,6 +156,7 @@ task automatic t_fwd_flood();
   fdb_add(mc, 1, (1 << (NP - 1)) | 2 | (1 << NP), 1'b1);
   // broadcast, known multicast, unknown multicast, unknown unicast
   for (int i = 0; i < 4; i++) begin
+    apb_sync();
     send(0, frame(mac('hffff, 'hffff_ffff), src, -1, -1, 64 + 30 * i), 0, cyc + i * 400);
     send(NP - 1, frame(mc, src + 1, -1, -1, 70 + 30 * i), 0, cyc + i * 400);
     send(1, frame(mac('h0100, 'h5e00_0077), src + 2, -1, -1, 90 + 30 * i), 0, cyc + i * 400);
@@ -182,6 +185,7 @@ task automatic t_fwd_learn_age();
   src = mac('h0200, 'h0000_0f00);
   lp = NP > 2 ? 2 : 1;
   fdb_add(m3, 1, 1 << (NP - 1), 1'b1);
+  apb_sync();
   send(lp, frame(mac('h0200, 'h0000_1234), m2, -1, -1, 64));
   t_learn = cyc;
   // well inside one sweep: unicast to the learned port
@@ -216,10 +220,11 @@ task automatic t_vlan_tags();
   capture('b1110);
   first = m_pcap_load("dv/tests/cases/vlan_tags.pcap", count);
   check(count == 8, $sformatf("vlan_tags.pcap holds %0d frames", count));
+  apb_sync();
   for (int i = 0; i < count; i++) send(0, first + i, 0, cyc + i * 400);
   drain(30000);
   dissect('b1110);
-  rd(GFT_PORT_BASE(0) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_VLAN)), v);
+  rdc(GFT_PORT_BASE(0) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_VLAN)));
   read_counters(0);
 endtask
 
@@ -230,6 +235,7 @@ task automatic t_rx_errors();
   basic_setup();
   first = m_pcap_load("dv/tests/cases/rx_errors.pcap", count);
   check(count == 6, $sformatf("rx_errors.pcap holds %0d frames", count));
+  apb_sync();
   for (int i = 0; i < count; i++) send(0, first + i, 0, cyc + i * 1200);
   id = frame(mac('hffff, 'hffff_ffff), mac('h0200, 'h0000_0101), -1, -1, 200);
   send(1, id, RxfCode, 0, 20);
@@ -264,16 +270,18 @@ task automatic gate_traffic(input int n, input int spacing, input int min_len = 
 endtask
 
 // Two-entry list: class 7 for the first part, the rest for the second
-task automatic two_entry_list(input int port, input int open7, input int rest);
+function automatic void two_entry_list(input int port, input int open7, input int rest);
   gcl_write(port, 0, 'h80, open7, OpSet);
   gcl_write(port, -1, 'h7f, rest, OpSet);
-endtask
+endfunction
 
 task automatic t_gate_commit(input int kind);
   longint base;
   gate_setup();
+  apb_sync();
   gate_traffic(60, 300);
   two_entry_list(Eg, 8000, 8000);
+  apb_sync();
   case (kind)
     0: base = longint'(ptp_ns) + 30000;
     1: base = 1000;
@@ -295,16 +303,20 @@ task automatic t_gate_commit_boundary();
   gcl_write(Eg, -1, 'h82, 4000, OpSet);
   gcl_write(Eg, -1, 'h84, 4000, OpSet);
   gcl_write(Eg, -1, 'hfe, 4000, OpSet);
+  apb_sync();
   gcl_commit(Eg, 4, longint'(ptp_ns) + 10000, 16000, 1500);
   gcl_wait_swap(Eg);
   rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
   s0 = ns;
+  apb_sync();
   gate_traffic(80, 250);
   // wait until the running list is 3 us from its cycle end, in its last entry
   t = longint'(ptp_ns);
   t = s0 + ((t - s0) / 16000 + 2) * 16000 - 3000;
-  wait_ptp(t);
   two_entry_list(Eg, 5000, 5000);
+  apb_sync();
+  t = t - 500;
+  wait_ptp(t);
   gcl_commit(Eg, 2, s0, 10000, 1500);
   gcl_wait_swap(Eg);
   drain(60000);
@@ -315,8 +327,10 @@ endtask
 task automatic t_gate_write_running();
   gate_setup();
   two_entry_list(Eg, 6000, 6000);
+  apb_sync();
   gcl_commit(Eg, 2, longint'(ptp_ns) + 8000, 12000, 0);
   gcl_wait_swap(Eg);
+  apb_sync();
   gate_traffic(80, 300);
   idle(3000);
   // a different list into the admin bank under traffic
@@ -324,6 +338,7 @@ task automatic t_gate_write_running();
   gcl_write(Eg, -1, 'h80, 3000, OpSet);
   gcl_write(Eg, -1, 'hff, 3000, OpSet);
   idle(6000);
+  apb_sync();
   gcl_commit(Eg, 3, longint'(ptp_ns) + 5000, 9000, 0);
   gcl_wait_swap(Eg);
   drain(60000);
@@ -333,16 +348,19 @@ endtask
 // List sums shorter (stretch) and longer (truncate) than the cycle
 task automatic t_gate_list_sum(input bit longer);
   gate_setup();
+  apb_sync();
   gate_traffic(80, 300);
   if (longer) begin
     gcl_write(Eg, 0, 'h80, 6000, OpSet);
     gcl_write(Eg, -1, 'h7f, 6000, OpSet);
     gcl_write(Eg, -1, 'h80, 6000, OpSet);
     gcl_write(Eg, -1, 'h01, 6000, OpSet);
+    apb_sync();
     gcl_commit(Eg, 4, longint'(ptp_ns) + 6000, 15000, 0);
   end else begin
     gcl_write(Eg, 0, 'h80, 3000, OpSet);
     gcl_write(Eg, -1, 'h01, 3000, OpSet);
+    apb_sync();
     gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 14000, 0);
   end
   gcl_wait_swap(Eg);
@@ -355,6 +373,7 @@ task automatic t_gate_timing();
   int good, polls;
   gate_setup();
   two_entry_list(Eg, 2000, 2000);
+  apb_sync();
   gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 4000, 0);
   gcl_wait_swap(Eg);
   good = 0;
@@ -377,6 +396,7 @@ task automatic t_gate_timing();
   check(good == polls, $sformatf("gate state agreed on %0d of %0d reads", good, polls));
   // lone frames waiting for their gate start within 400 ns of it opening
   for (int i = 0; i < 10; i++) begin
+    apb_sync();
     send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(7, 1), -1, 64), 0, cyc + i * 700);
   end
   drain(30000);
@@ -386,8 +406,10 @@ endtask
 task automatic t_gate_close_pick();
   gate_setup();
   two_entry_list(Eg, 20000, 6000);
+  apb_sync();
   gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 26000, 0);
   gcl_wait_swap(Eg);
+  apb_sync();
   for (int i = 0; i < 50; i++)
     send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(7, 1), -1, rnd(1000, 1522)), 0, cyc);
   for (int i = 0; i < 40; i++)
@@ -401,8 +423,10 @@ endtask
 task automatic t_gate_adjust();
   gate_setup();
   two_entry_list(Eg, 5000, 5000);
+  apb_sync();
   gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 10000, 0);
   gcl_wait_swap(Eg);
+  apb_sync();
   gate_traffic(80, 300, 64, 1200);
   wait_ptp(((longint'(ptp_ns) / 10000) + 1) * 10000 + 4700);
   ptp_adjust(-412);
@@ -419,8 +443,10 @@ endtask
 task automatic t_gate_step();
   gate_setup();
   two_entry_list(Eg, 5000, 5000);
+  apb_sync();
   gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 10000, 0);
   gcl_wait_swap(Eg);
+  apb_sync();
   gate_traffic(100, 300, 64, 800);
   idle(3000);
   ptp_step(-3700);
@@ -448,6 +474,7 @@ task automatic t_frer_split();
   vlan_write(50, (1 << NP) - 1, 0);
   capture((1 << Eg) | (1 << e2));
   stream_add(20, frer_dmac, 50, 5, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, (1 << Eg) | (1 << e2));
+  apb_sync();
   for (int i = 0; i < 40; i++) send(0, frame(frer_dmac, mac('h0200, 'h0000_0200), vtag(5, 50), -1, rnd(64, 300)));
   drain(40000);
   check(tx_frames[Eg] == 40 && tx_frames[e2] == 40, "split copies on both ports");
@@ -475,6 +502,7 @@ task automatic t_frer_recover(input int skew, input int loss_pct, input int firs
     lost_a = rnd(0, 99) < loss_pct;
     lost_b = rnd(0, 99) < loss_pct;
     both_lost += lost_a && lost_b;
+    apb_sync();
     if (!lost_a) send(PathA, id, 0, cyc + 100 + i * spacing);
     if (!lost_b) send(PathB, id, 0, cyc + 100 + (i + skew) * spacing + spacing / 3);
   end
@@ -495,6 +523,7 @@ task automatic t_frer_zero_skew();
   fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
   stream_add(31, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0, 400);
   n = 0;
+  apb_sync();
   for (int i = 0; i < 90; i++) begin
     int id, other, bad_path;
     id = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, rnd(64, 300));
@@ -544,6 +573,7 @@ task automatic t_line_rate();
     for (int i = 0; i < n; i++) begin
       int len;
       len = i % 4 == 0 ? 64 : i % 4 == 1 ? 1522 : rnd(64, 1522);
+      apb_sync();
       send(p, frame(mac('h0200, 'h0000_5000 + d), mac('h0200, 'h0000_6000 + p), -1, -1, len), 0, cyc + 50);
     end
   end
@@ -572,6 +602,7 @@ task automatic t_min_frames();
   for (int p = 0; p < NP; p++) rx_jitter[p] = 1'b0;
   n = 150;
   t = cyc + 64;
+  apb_sync();
   for (int p = 0; p < NP; p++)
     for (int i = 0; i < n; i++)
       send(p, frame(mac('h0200, 'h0000_7000 + (p + NP / 2 + (NP % 2 == 0 ? 0 : 1)) % NP), mac('h0200,
@@ -586,6 +617,7 @@ endtask
 
 task automatic background_traffic(input int n, input int spacing);
   for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_9000 + p), 1, 1 << p, 1'b1);
+  apb_sync();
   for (int i = 0; i < n; i++)
     for (int p = 0; p < NP; p++)
       send(p, frame(mac('h0200, 'h0000_9000 + (p + 1) % NP), mac('h0200, 'h0000_a000 + p), -1, -1, rnd(64, 500)), 0,
@@ -610,6 +642,7 @@ task automatic t_reset_core();
   bring_up();
   basic_setup();
   wr(GFT_SCRATCH, 'h1234_5678);
+  apb_sync();
   background_traffic(40, 500);
   idle(6000);
   // rst_n alone in mid-traffic
@@ -630,11 +663,12 @@ task automatic t_reset_core();
   bring_up();
   begin
     int unsigned v;
-    rd(GFT_SCRATCH, v);
-    rd(GFT_PORT_BASE(0) + GFT_PORT_CTRL, v);
+    rdc(GFT_SCRATCH);
+    rdc(GFT_PORT_BASE(0) + GFT_PORT_CTRL);
   end
   drain(60000);
   basic_setup();
+  apb_sync();
   background_traffic(10, 400);
   drain(60000);
 endtask
@@ -644,16 +678,18 @@ task automatic t_reset_apb();
   bring_up();
   basic_setup();
   wr(GFT_SCRATCH, 'h5555_aaaa);
+  apb_sync();
   background_traffic(40, 400);
   idle(5000);
+  apb_sync();
   // presetn alone: traffic goes on and nothing is lost
   @(posedge pclk);
   presetn = 1'b0;
   repeat (12) @(posedge pclk);
   presetn = 1'b1;
   first_access_after_reset("presetn");
-  rd(GFT_SCRATCH, v);
-  rd(GFT_PORT_BASE(1) + GFT_PORT_CTRL, v);
+  rdc(GFT_SCRATCH);
+  rdc(GFT_PORT_BASE(1) + GFT_PORT_CTRL);
   drain(80000);
 endtask
 
@@ -662,6 +698,7 @@ task automatic t_reset_port();
   bit err;
   bring_up();
   basic_setup();
+  apb_sync();
   background_traffic(60, 500);
   for (int p = 0; p < NP && p < 4; p++) begin
     idle(2500 + 300 * p);
@@ -688,6 +725,7 @@ task automatic t_random_init();
   check(!$isunknown(s_tready) && !$isunknown(m_tvalid) && !$isunknown(irq), "CPU port and irq known after reset");
   bring_up();
   basic_setup();
+  apb_sync();
   background_traffic(10, 400);
   drain(40000);
 endtask

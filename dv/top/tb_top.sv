@@ -249,7 +249,7 @@ module tb_top;
           rx_data[gp] <= 32'h0707_0707;
           rx_ctrl[gp] <= 4'hf;
           gap--;
-        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc) begin
+        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc && m_apb_writes() == 0) begin
           int len;
           cur = rx_queue[gp].pop_front();
           len = m_frame_len(cur.id);
@@ -561,9 +561,24 @@ module tb_top;
   // ------------------------------------------------------------------
   // APB driver
 
-  bit apb_lock = 1'b0;
-  int apb_errors_seen = 0;
+  // Operations, queued in the model: 0 write, 1 read checked by the model, 2 read for the caller,
+  // 3 poll until bits clear
+  typedef struct {
+    int kind;
+    int unsigned addr;
+    int unsigned data;
+    logic [3:0] strb;
+    int limit;
+  } apb_op_t;
+
+  apb_op_t apb_cur;
+  int apb_state = 0;
+  int apb_waits = 0;
+  int apb_polls = 0;
   longint apb_t0, apb_t1;
+  int unsigned apb_rdata;
+  bit apb_err;
+  int apb_errors_seen = 0;
 
   initial begin
     psel = 1'b0;
@@ -574,69 +589,115 @@ module tb_top;
     pstrb = '0;
   end
 
-  task automatic apb_access(input bit wr, input int unsigned addr, input int unsigned wdata,
-                            input logic [3:0] strb, output int unsigned rdata, output bit err);
-    int waits;
-    while (apb_lock) @(posedge pclk);
-    apb_lock = 1'b1;
-    @(posedge pclk);
-    apb_t0 = longint'(ptp_ns);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= wr;
-    paddr   <= addr[15:0];
-    pwdata  <= wdata;
-    pstrb   <= wr ? strb : 4'h0;
-    @(posedge pclk);
-    penable <= 1'b1;
-    waits = 0;
-    do begin
-      @(posedge pclk);
-      waits++;
-      if (waits > 64 + 2200) begin
-        check(1'b0, $sformatf("APB access to %04h held over the limit", addr));
-        break;
+  // Bus master: runs the queued operations one access at a time
+  always @(posedge pclk) begin
+    case (apb_state)
+      0: begin
+        if (m_apb_count() > 0) begin
+          int kind, addr, data, strb, limit;
+          m_apb_peek(kind, addr, data, strb, limit);
+          apb_cur.kind = kind;
+          apb_cur.addr = addr;
+          apb_cur.data = data;
+          apb_cur.strb = strb[3:0];
+          apb_cur.limit = limit;
+          apb_t0 = longint'(ptp_ns);
+          psel      <= 1'b1;
+          penable   <= 1'b0;
+          pwrite    <= apb_cur.kind == 0;
+          paddr     <= apb_cur.addr[15:0];
+          pwdata    <= apb_cur.data;
+          pstrb     <= apb_cur.kind == 0 ? apb_cur.strb : 4'h0;
+          apb_state <= 1;
+        end
       end
-    end while (pready !== 1'b1);
-    rdata = prdata;
-    err = pslverr;
-    apb_t1 = longint'(ptp_ns);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_lock = 1'b0;
-  endtask
+      1: begin
+        penable   <= 1'b1;
+        apb_waits <= 0;
+        apb_state <= 2;
+      end
+      default: begin
+        apb_waits <= apb_waits + 1;
+        if (pready === 1'b1 || apb_waits > 64 + 2200) begin
+          bit again;
+          again = 1'b0;
+          if (pready !== 1'b1)
+            check(1'b0, $sformatf("APB access to %04h held over the limit", apb_cur.addr));
+          apb_rdata = prdata;
+          apb_err   = pslverr;
+          apb_t1    = longint'(ptp_ns);
+          psel    <= 1'b0;
+          penable <= 1'b0;
+          case (apb_cur.kind)
+            0: begin
+              check(m_apb_write(
+                    apb_cur.addr, apb_cur.data, apb_cur.strb, apb_err, apb_t0, apb_t1, cyc) == 0,
+                    $sformatf("APB write %04h = %08h", apb_cur.addr, apb_cur.data));
+              if (apb_err) apb_errors_seen++;
+            end
+            1:
+            check(m_apb_read(apb_cur.addr, apb_rdata, apb_err, cyc) == 0, $sformatf(
+                  "APB read %04h", apb_cur.addr));
+            3: begin
+              if (apb_err || (apb_rdata & apb_cur.data) != 0) begin
+                apb_polls++;
+                again = apb_polls < apb_cur.limit;
+                if (!again)
+                  check(1'b0, $sformatf(
+                        "poll of %04h for bits %08h clear timed out", apb_cur.addr, apb_cur.data));
+              end
+            end
+            default: ;
+          endcase
+          if (!again) begin
+            m_apb_pop();
+            apb_polls = 0;
+          end
+          apb_state <= 0;
+        end
+      end
+    endcase
+  end
+
+  function automatic void apb_push(input int kind, input int unsigned addr, input int unsigned data,
+                                   input logic [3:0] strb, input int limit);
+    m_apb_push(kind, addr, data, int'(strb), limit);
+  endfunction
 
   // Write through the model, which predicts the error response
-  task automatic wr(input int unsigned addr, input int unsigned data,
-                    input logic [3:0] strb = 4'hf);
-    int unsigned rd;
-    bit err;
-    apb_access(1'b1, addr, data, strb, rd, err);
-    check(m_apb_write(addr, data, strb, err, apb_t0, apb_t1, cyc) == 0, $sformatf(
-          "APB write %04h = %08h", addr, data));
-    if (err) apb_errors_seen++;
+  function automatic void wr(input int unsigned addr, input int unsigned data,
+                             input logic [3:0] strb = 4'hf);
+    m_apb_push(0, addr, data, int'(strb), 0);
+  endfunction
+
+  // Read checked against the model
+  function automatic void rdc(input int unsigned addr);
+    m_apb_push(1, addr, 0, 0, 0);
+  endfunction
+
+  function automatic void poll_clear(input int unsigned addr, input int unsigned bits,
+                                     input int limit = 20000);
+    m_apb_push(3, addr, bits, 0, limit);
+  endfunction
+
+  // Wait until every queued access has completed
+  task automatic apb_sync();
+    while (m_apb_count() != 0 || apb_state != 0) @(posedge pclk);
   endtask
 
+  // Read checked against the model, returning the value
   task automatic rd(input int unsigned addr, output int unsigned data);
-    bit err;
-    apb_access(1'b0, addr, 0, 4'h0, data, err);
-    check(m_apb_read(addr, data, err, cyc) == 0, $sformatf("APB read %04h", addr));
+    m_apb_push(1, addr, 0, 0, 0);
+    apb_sync();
+    data = apb_rdata;
   endtask
 
   // Read without comparing, for status polls
   task automatic rd_raw(input int unsigned addr, output int unsigned data, output bit err);
-    apb_access(1'b0, addr, 0, 4'h0, data, err);
-  endtask
-
-  task automatic poll_clear(input int unsigned addr, input int unsigned bits,
-                            input int limit = 20000);
-    int unsigned v;
-    bit err;
-    for (int i = 0; i < limit; i++) begin
-      rd_raw(addr, v, err);
-      if (!err && (v & bits) == 0) return;
-    end
-    check(1'b0, $sformatf("poll of %04h for bits %08h clear timed out", addr, bits));
+    m_apb_push(2, addr, 0, 0, 0);
+    apb_sync();
+    data = apb_rdata;
+    err  = apb_err;
   endtask
 
   `include "tb_drivers.svh"

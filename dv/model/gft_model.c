@@ -1295,7 +1295,7 @@ DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
     fi.sfd_ptp = ptp;
     fi.stream = -1;
     count(np, GFT_CNT_RX_FRAMES, 1);
-    count(np, GFT_CNT_RX_OCTETS, (uint64_t)f->len);
+    count(np, GFT_CNT_RX_OCTETS, (uint64_t)body);
     uint32_t mask = (uint32_t)meta & ((1u << np) - 1);
     for (int d = 0; d < np; d++) {
       if (!((mask >> d) & 1)) continue;

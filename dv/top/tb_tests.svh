@@ -7,7 +7,7 @@ localparam int unsigned OpRelease = GFT_GCL_OP_SET_AND_RELEASE;
 // Egress port of the gate and FRER tests
 localparam int Eg = NP > 6 ? 6 : NP - 1;
 localparam int PathA = 1;
-localparam int PathB = NP > 2 ? 2 : 0;
+localparam int PathB = NP > 3 ? 2 : 0;
 
 int seed = 1;
 
@@ -493,7 +493,7 @@ task automatic t_frer_recover(input int skew, input int loss_pct, input int firs
   frer_dmac = mac('h0200, 'h0000_0888);
   fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
   stream_add(30, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history);
-  spacing = 400;
+  spacing = 160;
   both_lost = 0;
   for (int i = 0; i < n; i++) begin
     int id;
@@ -653,6 +653,12 @@ task automatic t_reset_core();
   rst_n = 1'b0;
   repeat (3) @(posedge clk);
   check(s_tready === 1'b0, "s_tready low during rst_n");
+  begin
+    int unsigned v;
+    bit err;
+    rd_raw(GFT_SCRATCH, v, err);
+    check(err && v == 0, "an access during rst_n ends with PSLVERR and zero data");
+  end
   repeat (17) @(posedge clk);
   rst_n = 1'b1;
   m_reset_core(cyc);
@@ -685,7 +691,14 @@ task automatic t_reset_apb();
   // presetn alone: traffic goes on and nothing is lost
   @(posedge pclk);
   presetn = 1'b0;
-  repeat (12) @(posedge pclk);
+  repeat (4) @(posedge pclk);
+  begin
+    int unsigned v;
+    bit err;
+    rd_raw(GFT_SCRATCH, v, err);
+    check(err && v == 0, "an access during presetn ends with PSLVERR and zero data");
+  end
+  repeat (8) @(posedge pclk);
   presetn = 1'b1;
   first_access_after_reset("presetn");
   rdc(GFT_SCRATCH);
@@ -709,7 +722,10 @@ task automatic t_reset_port();
       if (!err && v[0]) break;
     end
     check(!err && v[0], $sformatf("port %0d reports IN_RESET", p));
+    // frames classified while the release crosses into the core may or may not include the port
+    m_inflight_optional();
     wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    apb_sync();
     // a frame into and out of the port right after the release
     send(p, frame(mac('h0200, 'h0000_9000 + (p + 1) % NP), mac('h0200, 'h0000_b000 + p), -1, -1, 64));
     send((p + NP - 1) % NP, frame(mac('h0200, 'h0000_9000 + p), mac('h0200, 'h0000_c000 + p), -1, -1, 64));

@@ -46,6 +46,7 @@ task automatic run_test(input string name);
     "reset_apb": t_reset_apb();
     "reset_port": t_reset_port();
     "random_init": t_random_init();
+    "driver_calls": t_driver_calls();
     default: begin
       check(1'b0, $sformatf("unknown test %s", name));
     end
@@ -744,4 +745,66 @@ task automatic t_random_init();
   apb_sync();
   background_traffic(10, 400);
   drain(40000);
+endtask
+
+// ------------------------------------------------------------------
+// Driver calls not covered elsewhere: psfp_meter, preempt_cfg, ts_pop
+
+task automatic t_driver_calls();
+  int id;
+  bit valid;
+  int unsigned seq_msg;
+  longint stamp;
+  int tp;
+  bring_up();
+  basic_setup(1'b1);
+  apb_sync();
+
+  // meter fields are stored and read back
+  stream_add(5, mac('h0200, 'h0000_0505), 1, 3, GFT_FRER_MODE_PASS, 2);
+  psfp_meter(5, 1000, 3000, 200);
+  tbl_cmd(GFT_TBL_PSFP, GFT_OP_READ, 5);
+  for (int i = 0; i < 6; i++) rdc(GFT_TBL_DATA(i));
+
+  // preemption settings on a merge-capable port, refused on another
+  preempt_cfg(0, 'h80, 128);
+  rdc(GFT_PORT_BASE(0) + GFT_PORT_PREEMPT);
+  for (int p = 0; p < NP; p++)
+    if (!CFG.merge_mask[p]) begin
+      preempt_cfg(p, 'h80, 64);
+      rdc(GFT_PORT_BASE(p) + GFT_PORT_PREEMPT);
+      break;
+    end
+
+  // a gPTP Sync is trapped to the CPU and stamped in the receive FIFO
+  tp = NP > 3 ? 3 : 1;
+  id = frame(mac('h011b, 'h1900_0000), mac('h0200, 'h0000_0303), -1, -1, 90, 16'h88f7);
+  m_frame_set_byte(id, 14, 'h00);
+  m_frame_set_byte(id, 14 + 30, 'h12);
+  m_frame_set_byte(id, 14 + 31, 'h34);
+  m_frame_refcs(id);
+  apb_sync();
+  send(tp, id);
+  drain(20000);
+  ts_pop(tp, 1'b0, valid, seq_msg, stamp);
+  check(valid && seq_msg[15:0] == 16'h1234 && seq_msg[19:16] == 0,
+        $sformatf("receive timestamp entry %08h", seq_msg));
+  check(stamp >= rx_last_ptp[tp] - 25 && stamp <= rx_last_ptp[tp] + 25,
+        $sformatf("receive stamp %0d ns, delimiter at %0d ns", stamp, rx_last_ptp[tp]));
+  ts_pop(tp, 1'b0, valid, seq_msg, stamp);
+  check(!valid, "receive timestamp FIFO empty after one pop");
+  check(cpu_frames == 1, $sformatf("%0d frames trapped to the CPU", cpu_frames));
+
+  // an injected frame with the capture bit stamps the transmit FIFO of its port
+  id = frame(mac('h011b, 'h1900_0000), mac('h0200, 'h0000_0303), -1, -1, 90, 16'h88f7);
+  m_frame_set_byte(id, 14, 'h00);
+  m_frame_set_byte(id, 14 + 30, 'h56);
+  m_frame_set_byte(id, 14 + 31, 'h78);
+  m_frame_refcs(id);
+  cpu_inject(id, GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << tp));
+  drain(20000);
+  ts_pop(tp, 1'b1, valid, seq_msg, stamp);
+  check(valid && seq_msg[15:0] == 16'h5678, $sformatf("transmit timestamp entry %08h", seq_msg));
+  check(stamp >= tx_sfd_ptp[tp] - 25 && stamp <= tx_sfd_ptp[tp] + 25,
+        $sformatf("transmit stamp %0d ns, delimiter sent at %0d ns", stamp, tx_sfd_ptp[tp]));
 endtask

@@ -305,6 +305,7 @@ module tb_top;
   longint tx_bytes[NP];
   longint tx_wire_bytes[NP];
   longint tx_first_ptp[NP];
+  longint tx_sfd_ptp[NP];
   longint tx_last_ptp[NP];
   int tx_frames[NP];
   int tx_backtoback[NP];
@@ -410,8 +411,10 @@ module tb_top;
             end
           end
           1: begin
-            if (c == 4'h0 && d == 32'hd555_5555) state = 2;
-            else frame_error($sformatf("preamble word %08h ctrl %01h", d, c));
+            if (c == 4'h0 && d == 32'hd555_5555) begin
+              state = 2;
+              tx_sfd_ptp[gp] = longint'(ptp_ns);
+            end else frame_error($sformatf("preamble word %08h ctrl %01h", d, c));
           end
           2: begin
             int n;

@@ -1003,7 +1003,13 @@ module tb_buf_path;
     frames_per_ctx = 10;
     for (int unsigned c = 0; c < NumCtx; c++) phase_done[c] = !gft_ctx_exists(CFG, c);
     phase++;
-    repeat (1500) @(negedge clk);
+    repeat (1000) @(negedge clk);
+
+    // Reset while the port's reader is inside a frame
+    for (int unsigned n = 0; n < 20000; n++) begin
+      @(negedge clk);
+      if (got[soft_port].size() != 0 && frame_copy[soft_port].size() != 0) break;
+    end
     @(posedge clk);
     port_cfg[soft_port].soft_reset <= 1'b1;
     repeat (500) @(posedge clk);

@@ -56,7 +56,8 @@ module gft_cell_mgr
     input  logic     [ CellW-1:0]            ref_dec_que_frame,
     output logic                             ref_dec_que_ready,
 
-    output logic [CellW:0] free_cells
+    output logic [CellW:0] free_cells,
+    output logic [NumEgr-1:0][CellW:0] port_cells
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
@@ -391,6 +392,7 @@ module gft_cell_mgr
     end
   end
 
+  assign port_cells = held;
   assign free_cells = CountW'(pf_count) + ram_len + (CountW'(Cells) - fresh_next);
 
   // ---------------------------------------------------------------------

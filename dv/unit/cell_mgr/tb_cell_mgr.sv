@@ -62,6 +62,7 @@ module tb_cell_mgr;
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  logic [CFG.num_ports:0][CellW:0] port_cells;
 
   gft_cell_mgr #(
       .CFG(CFG)
@@ -97,7 +98,8 @@ module tb_cell_mgr;
       .ref_dec_que_valid(ref_dec_que_valid),
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
-      .free_cells       (free_cells)
+      .free_cells       (free_cells),
+      .port_cells       (port_cells)
   );
 
   // ---------------------------------------------------------------------
@@ -268,6 +270,13 @@ module tb_cell_mgr;
     repeat (40) @(negedge clk);
     check(32'(free_cells) == Cells - model_allocated, $sformatf(
           "%s: free_cells %0d, model %0d", what, free_cells, Cells - model_allocated));
+    begin
+      int held_sum;
+      held_sum = 0;
+      for (int p = 0; p <= CFG.num_ports; p++) held_sum += int'(port_cells[p]);
+      check(held_sum == model_allocated, $sformatf(
+            "%s: port cells %0d, model %0d", what, held_sum, model_allocated));
+    end
   endtask
 
   // ---------------------------------------------------------------------

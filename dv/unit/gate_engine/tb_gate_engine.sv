@@ -1,0 +1,709 @@
+// Gate engine and commit unit test
+
+module tb_gate_engine;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned Depth = CFG.gcl_depth;
+  localparam int unsigned NumEngines = 2;
+  localparam longint unsigned NsPerSecond = 64'd1_000_000_000;
+  // Resolution rule of the commit unit
+  localparam longint unsigned SetupNs = 256;
+  localparam longint unsigned PassedLeadNs = 2000;
+  // How far the model looks for the next close of a class
+  localparam longint unsigned SearchNs = 100_000;
+  localparam longint unsigned OpenEndedNs = 64'd1 << 30;
+  localparam logic [39:0] Incr12p5 = 40'h0C_8000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (1500000) @(posedge clk);
+    $fatal(1, "tb_gate_engine: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $display("tb_gate_engine: FAIL %s at %0t", what, $time);
+    end
+  endtask
+
+  // Time source, with the two-phase step of the time base
+  longint unsigned lin;
+  longint unsigned frac;
+  logic [39:0] incr;
+  gft_now_t now;
+  gft_step_t step;
+
+  always_comb begin
+    now.lin = lin;
+    now.ptp.sec = 48'(lin / NsPerSecond);
+    now.ptp.ns = 30'(lin % NsPerSecond);
+    now.tick = '0;
+    now.tick_pulse = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      longint unsigned sum;
+      sum = frac + longint'(incr[31:0]);
+      frac <= sum & 64'hffff_ffff;
+      lin  <= lin + longint'(incr[39:32]) + (sum >> 32) + (step.apply ? step.delta_ns : 64'd0);
+    end
+  end
+
+  // Engine 0 is a port engine with 8 gates, engine 1 drives 16 stream gates
+  logic [NumEngines-1:0] step_ready;
+  logic [NumEngines-1:0] wr_valid;
+  logic [NumEngines-1:0] wr_ready;
+  gft_gcl_write_t wr[NumEngines];
+  logic [NumEngines-1:0] rd_valid;
+  logic [GclIdxW-1:0] rd_idx[NumEngines];
+  logic [NumEngines-1:0] rd_rsp_valid;
+  gft_gcl_entry_t rd_entry[NumEngines];
+  logic [NumEngines-1:0] swap_valid;
+  gft_swap_t swap[NumEngines];
+  gft_commit_status_t status[NumEngines];
+  gft_gate_status_t gate[NumEngines];
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    gft_gate_engine #(
+        .CFG     (CFG),
+        .NumGates((e == 0) ? 8 : 16)
+    ) u_engine (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .now             (now),
+        .step            (step),
+        .step_ready      (step_ready[e]),
+        .gcl_wr_valid    (wr_valid[e]),
+        .gcl_wr_ready    (wr_ready[e]),
+        .gcl_wr          (wr[e]),
+        .gcl_rd_valid    (rd_valid[e]),
+        .gcl_rd_idx      (rd_idx[e]),
+        .gcl_rd_rsp_valid(rd_rsp_valid[e]),
+        .gcl_rd_entry    (rd_entry[e]),
+        .swap_valid      (swap_valid[e]),
+        .swap            (swap[e]),
+        .status          (status[e]),
+        .gate            (gate[e])
+    );
+  end
+
+  logic req_valid;
+  logic req_ready;
+  logic [PortW-1:0] req_engine;
+  gft_commit_t req;
+
+  gft_gcl_commit #(
+      .CFG       (CFG),
+      .NumEngines(NumEngines)
+  ) u_commit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (now),
+      .step      (step),
+      .req_valid (req_valid),
+      .req_ready (req_ready),
+      .req_engine(req_engine),
+      .req       (req),
+      .swap_valid(swap_valid),
+      .swap      (swap)
+  );
+
+  // One list as the model holds it
+  class GclList;
+    longint unsigned cycle;
+    int n;
+    longint unsigned interval[];
+    logic [15:0] gates[];
+    gft_gate_op_e ops[];
+    longint unsigned starts[];
+    int effective;
+
+    // Entries that start at or after the cycle end are skipped
+    function void prepare();
+      longint unsigned cum;
+      starts = new[n];
+      cum = 0;
+      effective = n;
+      for (int j = 0; j < n; j++) begin
+        starts[j] = cum;
+        cum += interval[j];
+        if (cum >= cycle && j < n - 1) begin
+          effective = j + 1;
+          break;
+        end
+      end
+    endfunction
+
+    function int index_at(longint unsigned offset);
+      int lo;
+      int hi;
+      lo = 0;
+      hi = effective - 1;
+      while (lo < hi) begin
+        int mid;
+        mid = (lo + hi + 1) / 2;
+        if (starts[mid] <= offset) lo = mid;
+        else hi = mid - 1;
+      end
+      return lo;
+    endfunction
+
+    function longint unsigned end_of(int j);
+      return (j == effective - 1) ? cycle : starts[j+1];
+    endfunction
+  endclass
+
+  // Schedule of one engine: the running list and the pending one
+  class EngineModel;
+    bit active;
+    GclList cur;
+    longint unsigned cur_start;
+    bit pending;
+    GclList next_list;
+    longint unsigned change;
+    bit stretch;
+    longint unsigned stretch_from;
+
+    function void periodic(GclList l, longint unsigned start, longint unsigned t,
+                           output logic [15:0] g, output gft_gate_op_e op,
+                           output longint unsigned from, output longint unsigned to);
+      longint signed d;
+      longint signed k;
+      longint unsigned cycle_start;
+      int j;
+      d = longint'(t - start);
+      if (d >= 0) k = d / longint'(l.cycle);
+      else k = -(((-d) + longint'(l.cycle) - 1) / longint'(l.cycle));
+      cycle_start = start + longint'(k * longint'(l.cycle));
+      j = l.index_at(t - cycle_start);
+      g = l.gates[j];
+      op = l.ops[j];
+      from = cycle_start + l.starts[j];
+      to = cycle_start + l.end_of(j);
+    endfunction
+
+    function void state_at(longint unsigned t, output logic [15:0] g, output gft_gate_op_e op,
+                           output longint unsigned from, output longint unsigned to);
+      if (pending && t >= change) begin
+        periodic(next_list, change, t, g, op, from, to);
+        if (from < change) from = change;
+      end else if (pending && stretch && t >= stretch_from) begin
+        periodic(cur, cur_start, stretch_from - 1, g, op, from, to);
+        from = stretch_from;
+        to   = change;
+      end else if (active) begin
+        periodic(cur, cur_start, t, g, op, from, to);
+        if (pending && to > change) to = change;
+        if (pending && stretch && to > stretch_from) to = stretch_from;
+      end else begin
+        g = '1;
+        op = GateSet;
+        from = 0;
+        to = pending ? change : t + (64'd1 << 40);
+      end
+    endfunction
+
+    // A swap arrives: decide between cut and stretch of the old list
+    function void arrive(longint unsigned x, longint unsigned ext, GclList l,
+                         longint unsigned t_arrival);
+      pending = 1'b1;
+      change = x;
+      next_list = l;
+      stretch = 1'b0;
+      if (active) begin
+        longint unsigned k;
+        longint unsigned boundary;
+        k = (x - cur_start) / cur.cycle;
+        boundary = cur_start + k * cur.cycle;
+        if (x != boundary && x - boundary < ext && boundary > t_arrival) begin
+          stretch = 1'b1;
+          stretch_from = boundary;
+        end
+      end
+    endfunction
+
+    function void swap_done();
+      cur = next_list;
+      cur_start = change;
+      active = 1'b1;
+      pending = 1'b0;
+      stretch = 1'b0;
+    endfunction
+
+    // First close of class c at or after t, or 0 when none within the search
+    function longint unsigned next_close(int c, longint unsigned t);
+      longint unsigned at;
+      logic [15:0] g;
+      gft_gate_op_e op;
+      longint unsigned from;
+      longint unsigned to;
+      at = t;
+      while (at <= t + SearchNs) begin
+        state_at(at, g, op, from, to);
+        if (!g[c]) return at;
+        at = to;
+      end
+      return 0;
+    endfunction
+  endclass
+
+  EngineModel model[NumEngines];
+  logic [15:0] admin_gates[NumEngines][];
+  longint unsigned admin_interval[NumEngines][];
+  gft_gate_op_e admin_op[NumEngines][];
+
+  // Commit waiting for its resolution
+  logic commit_open[NumEngines];
+  longint unsigned commit_base[NumEngines];
+  longint unsigned commit_check_time[NumEngines];
+  longint unsigned commit_ext[NumEngines];
+  GclList commit_list[NumEngines];
+  int unsigned swaps_seen[NumEngines];
+
+  // Expected status, one cycle behind the events
+  logic exp_pending[NumEngines];
+  logic exp_swapped[NumEngines];
+  gft_ptp_time_t exp_swap_time[NumEngines];
+
+  // Cached model answers
+  logic st_valid[NumEngines];
+  longint unsigned st_from[NumEngines];
+  longint unsigned st_to[NumEngines];
+  logic [15:0] st_gates[NumEngines];
+  gft_gate_op_e st_op[NumEngines];
+  logic close_valid[NumEngines][8];
+  longint unsigned close_from[NumEngines][8];
+  longint unsigned close_at[NumEngines][8];
+
+  logic checking = 1'b0;
+  logic watch_bound = 1'b0;
+  longint unsigned min_lead;
+  int unsigned bound_checks = 0;
+
+  function automatic gft_ptp_time_t ptp_of(longint unsigned t);
+    gft_ptp_time_t p;
+    p.sec = 48'(t / NsPerSecond);
+    p.ns  = 30'(t % NsPerSecond);
+    return p;
+  endfunction
+
+  function automatic void invalidate(int e);
+    st_valid[e] = 1'b0;
+    for (int c = 0; c < 8; c++) close_valid[e][c] = 1'b0;
+  endfunction
+
+  // Check every engine every cycle against the model
+  always @(negedge clk) begin
+    if (checking) begin
+      for (int e = 0; e < NumEngines; e++) begin
+        int num_gates;
+        longint unsigned t;
+        num_gates = (e == 0) ? 8 : 16;
+        t = lin;
+
+        check(status[e].pending == exp_pending[e], $sformatf(
+              "engine %0d pending %0b", e, status[e].pending));
+        check(status[e].swapped == exp_swapped[e], $sformatf(
+              "engine %0d swapped %0b", e, status[e].swapped));
+        if (exp_swapped[e]) begin
+          check(status[e].swap_time == exp_swap_time[e], $sformatf(
+                "engine %0d swap time %0d.%09d, expected %0d.%09d",
+                e,
+                status[e].swap_time.sec,
+                status[e].swap_time.ns,
+                exp_swap_time[e].sec,
+                exp_swap_time[e].ns
+                ));
+        end
+
+        // The swap takes effect in the first cycle at or after the change
+        if (model[e].pending && t >= model[e].change) begin
+          model[e].swap_done();
+          invalidate(e);
+          exp_pending[e]   = 1'b0;
+          exp_swapped[e]   = 1'b1;
+          exp_swap_time[e] = ptp_of(t);
+          swaps_seen[e]++;
+        end
+
+        // Gate states and hold
+        if (!(st_valid[e] && st_from[e] <= t && t < st_to[e])) begin
+          model[e].state_at(t, st_gates[e], st_op[e], st_from[e], st_to[e]);
+          st_valid[e] = 1'b1;
+        end
+        check(gate[e].open == (num_gates == 8 ? {8'd0, st_gates[e][7:0]} : st_gates[e]), $sformatf(
+              "engine %0d gates %04x, expected %04x at time %0d", e, gate[e].open, st_gates[e], t));
+        if (st_op[e] != GateSet) begin
+          check(gate[e].hold == (st_op[e] == GateSetHold), $sformatf(
+                "engine %0d hold %0b", e, gate[e].hold));
+        end
+
+        // Bounds: never past the real close, open-ended without a list
+        for (int c = 0; c < 8; c++) begin
+          if (st_gates[e][c]) begin
+            logic [31:0] bound;
+            bound = gate[e].open_until[c];
+            if (!model[e].active && !model[e].pending) begin
+              check(bound == 32'(t + OpenEndedNs), $sformatf(
+                    "engine %0d class %0d open-ended bound", e, c));
+            end else begin
+              if (!(close_valid[e][c] && close_from[e][c] <= t &&
+                    ((close_at[e][c] != 0 && t < close_at[e][c]) ||
+                     (close_at[e][c] == 0 && t + 30_000 < close_from[e][c] + SearchNs)))) begin
+                close_at[e][c] = model[e].next_close(c, t);
+                close_from[e][c] = t;
+                close_valid[e][c] = 1'b1;
+              end
+              if (close_at[e][c] != 0) begin
+                check(signed'(bound - 32'(t)) <= signed'(32'(close_at[e][c] - t)), $sformatf(
+                      "engine %0d class %0d bound %0d beyond its close %0d at %0d",
+                      e,
+                      c,
+                      signed'(bound - 32'(t)),
+                      close_at[e][c] - t,
+                      t
+                      ));
+              end else begin
+                check(signed'(bound - 32'(t)) <= signed'(32'(close_from[e][c] + SearchNs - t)),
+                      $sformatf(
+                      "engine %0d class %0d bound %0d too far", e, c, signed'(bound - 32'(t))));
+              end
+              bound_checks++;
+            end
+            if (watch_bound && e == 0 && c == 0) begin
+              check(signed'(bound - 32'(t)) >= signed'(32'(min_lead)), $sformatf(
+                    "class 0 bound only %0d ns ahead at %0d", signed'(bound - 32'(t)), t));
+            end
+          end
+        end
+
+        // A resolved commit
+        if (swap_valid[e]) begin
+          longint unsigned expected;
+          check(commit_open[e], $sformatf("engine %0d swap without a commit", e));
+          if (commit_base[e] >= commit_check_time[e] + SetupNs) begin
+            expected = commit_base[e];
+          end else begin
+            longint unsigned target;
+            longint unsigned k;
+            target = commit_check_time[e] + SetupNs + PassedLeadNs;
+            k = (target - commit_base[e] + commit_list[e].cycle - 1) / commit_list[e].cycle;
+            expected = commit_base[e] + k * commit_list[e].cycle;
+          end
+          check(swap[e].change == expected, $sformatf(
+                "engine %0d change %0d, expected %0d", e, swap[e].change, expected));
+          check(swap[e].cycle_ns == 32'(commit_list[e].cycle), "swap cycle");
+          check(swap[e].ext_ns == 32'(commit_ext[e]), "swap extension");
+          check(32'(swap[e].len) == commit_list[e].n, "swap length");
+          model[e].arrive(swap[e].change, commit_ext[e], commit_list[e], t);
+          invalidate(e);
+          commit_open[e] = 1'b0;
+          exp_pending[e] = 1'b1;
+          exp_swapped[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stimulus helpers
+
+  task automatic write_entry(input int e, input int idx, input logic [15:0] g,
+                             input longint unsigned interval, input gft_gate_op_e op);
+    @(posedge clk);
+    #1;
+    wr_valid[e] = 1'b1;
+    wr[e].idx = GclIdxW'(idx);
+    wr[e].entry.gates = (e == 0) ? {8'd0, g[7:0]} : g;
+    wr[e].entry.interval_ns = 32'(interval);
+    wr[e].entry.op = op;
+    do @(posedge clk); while (!wr_ready[e]);
+    #1;
+    wr_valid[e] = 1'b0;
+    admin_gates[e][idx] = (e == 0) ? {8'd0, g[7:0]} : g;
+    admin_interval[e][idx] = interval;
+    admin_op[e][idx] = op;
+  endtask
+
+  task automatic read_back(input int e, input int idx);
+    @(posedge clk);
+    #1;
+    rd_valid[e] = 1'b1;
+    rd_idx[e]   = GclIdxW'(idx);
+    @(posedge clk);
+    #1;
+    rd_valid[e] = 1'b0;
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      if (rd_rsp_valid[e]) break;
+    end
+    check(rd_rsp_valid[e], "admin read answered");
+    check(
+        rd_entry[e].gates == admin_gates[e][idx] &&
+          rd_entry[e].interval_ns == 32'(admin_interval[e][idx]) &&
+          rd_entry[e].op == admin_op[e][idx],
+        $sformatf("engine %0d admin entry %0d", e, idx));
+  endtask
+
+  // Write a random list of n entries into the admin bank
+  task automatic write_list(input int e, input int n, input longint unsigned min_ns,
+                            input longint unsigned max_ns);
+    for (int j = 0; j < n; j++) begin
+      gft_gate_op_e op;
+      op = gft_gate_op_e'($urandom_range(2));
+      write_entry(e, j, 16'($urandom), min_ns + $urandom_range(32'(max_ns - min_ns)), op);
+    end
+  endtask
+
+  function automatic GclList admin_list(int e, int n, longint unsigned cycle);
+    GclList l;
+    l = new;
+    l.n = n;
+    l.cycle = cycle;
+    l.interval = new[n];
+    l.gates = new[n];
+    l.ops = new[n];
+    for (int j = 0; j < n; j++) begin
+      l.interval[j] = admin_interval[e][j];
+      l.gates[j] = admin_gates[e][j];
+      l.ops[j] = admin_op[e][j];
+    end
+    l.prepare();
+    return l;
+  endfunction
+
+  function automatic longint unsigned list_sum(int e, int n);
+    longint unsigned sum;
+    sum = 0;
+    for (int j = 0; j < n; j++) sum += admin_interval[e][j];
+    return sum;
+  endfunction
+
+  // A truncated entry keeps at least 100 ns, the shortest supported entry,
+  // so truncating lists cut an entry in half and use entries of 200 ns or more
+
+  // Commit the first n admin entries; wait for the resolution
+  task automatic commit(input int e, input int n, input longint unsigned base,
+                        input longint unsigned cycle, input longint unsigned ext);
+    @(posedge clk);
+    #1;
+    req_valid = 1'b1;
+    req_engine = PortW'(e);
+    req.base = ptp_of(base);
+    req.cycle_ns = 32'(cycle);
+    req.ext_ns = 32'(ext);
+    req.len = (GclIdxW + 1)'(n);
+    commit_list[e] = admin_list(e, n, cycle);
+    commit_base[e] = base;
+    commit_ext[e] = ext;
+    do @(posedge clk); while (!req_ready);
+    #1;
+    req_valid = 1'b0;
+    commit_open[e] = 1'b1;
+    // The unit resolves two cycles after it takes the request
+    @(posedge clk);
+    #1;
+    commit_check_time[e] = lin;
+    while (commit_open[e]) @(posedge clk);
+  endtask
+
+  task automatic run_ns(input longint unsigned ns);
+    longint unsigned end_time;
+    end_time = lin + ns;
+    while (lin < end_time) @(posedge clk);
+  endtask
+
+  task automatic wait_swap(input int e);
+    while (model[e].pending || commit_open[e]) @(posedge clk);
+  endtask
+
+  // Step the time, the way the time base does
+  task automatic do_step(input longint signed delta);
+    int unsigned waited;
+    @(posedge clk);
+    #1;
+    step.pending  = 1'b1;
+    step.delta_ns = 64'(delta);
+    repeat (3) @(posedge clk);
+    waited = 0;
+    while (!(&step_ready) && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(&step_ready, $sformatf("engines ready for a step of %0d", delta));
+    #1;
+    step.pending = 1'b0;
+    step.apply   = 1'b1;
+    @(posedge clk);
+    #1;
+    step.apply = 1'b0;
+  endtask
+
+  // Next cycle boundary of the running list at or after t
+  function automatic longint unsigned boundary_after(int e, longint unsigned t);
+    longint unsigned k;
+    k = (t - model[e].cur_start + model[e].cur.cycle - 1) / model[e].cur.cycle;
+    return model[e].cur_start + k * model[e].cur.cycle;
+  endfunction
+
+  int list_len;
+  longint unsigned cycle_ns;
+  longint unsigned base;
+
+  initial begin
+    for (int e = 0; e < NumEngines; e++) begin
+      model[e] = new;
+      admin_gates[e] = new[Depth];
+      admin_interval[e] = new[Depth];
+      admin_op[e] = new[Depth];
+      commit_open[e] = 1'b0;
+      exp_pending[e] = 1'b0;
+      exp_swapped[e] = 1'b0;
+      exp_swap_time[e] = '0;
+      swaps_seen[e] = 0;
+      invalidate(e);
+      wr_valid[e] = 1'b0;
+      wr[e] = '0;
+      rd_valid[e] = 1'b0;
+      rd_idx[e] = '0;
+    end
+    lin = 64'd5_000_000_000;
+    frac = 0;
+    incr = Incr12p5;
+    step = '0;
+    req_valid = 1'b0;
+    req_engine = '0;
+    req = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    checking = 1'b1;
+    list_len = (Depth < 12) ? Depth : 12;
+
+    // No list yet: every gate open with an open-ended bound
+    $display("tb_gate_engine: no list");
+    run_ns(2000);
+
+    // First lists, a few cycles ahead; sums shorter than the cycle
+    $display("tb_gate_engine: first commit, base a few cycles ahead");
+    for (int e = 0; e < NumEngines; e++) begin
+      write_list(e, list_len, 150, 2000);
+      read_back(e, 0);
+      read_back(e, list_len - 1);
+    end
+    cycle_ns = list_sum(0, list_len) + 700;
+    commit(0, list_len, lin + 3 * cycle_ns + 777, cycle_ns, 500);
+    commit(1, list_len, lin + 20_000, list_sum(1, list_len) + 300, 0);
+    wait_swap(0);
+    wait_swap(1);
+    run_ns(4 * cycle_ns);
+
+    // Admin writes while the list runs, then a base in the past and a sum
+    // longer than the cycle
+    $display("tb_gate_engine: admin writes while running, base in the past");
+    write_list(0, list_len, 200, 2000);
+    read_back(0, list_len / 2);
+    cycle_ns = list_sum(0, list_len) - admin_interval[0][list_len-1] / 2;
+    commit(0, list_len, lin - 7 * cycle_ns - 333, cycle_ns, 0);
+    wait_swap(0);
+    run_ns(3 * cycle_ns);
+    write_list(1, list_len, 200, 900);
+    commit(1, list_len, 1_000_000, list_sum(1, list_len / 2) + admin_interval[1][list_len/2] / 2,
+           400);
+    wait_swap(1);
+    run_ns(3 * cycle_ns);
+
+    // A base 40 clock cycles ahead is used as it stands
+    $display("tb_gate_engine: base 500 ns ahead");
+    write_list(0, list_len, 150, 2000);
+    cycle_ns = list_sum(0, list_len);
+    commit(0, list_len, lin + 500, cycle_ns, 300);
+    wait_swap(0);
+    run_ns(2 * cycle_ns);
+
+    // Commits within one entry of a cycle boundary: just after it (stretch)
+    // and just before it (cut)
+    $display("tb_gate_engine: commits near the cycle boundary");
+    write_list(0, list_len, 150, 1500);
+    base = boundary_after(0, lin + 3 * model[0].cur.cycle) + 130;
+    commit(0, list_len, base, list_sum(0, list_len) + 200, 1000);
+    check(model[0].stretch, "commit just after a boundary stretches the old cycle");
+    wait_swap(0);
+    run_ns(2 * model[0].cur.cycle);
+    write_list(0, list_len, 150, 1500);
+    base = boundary_after(0, lin + 3 * model[0].cur.cycle) - 140;
+    commit(0, list_len, base, list_sum(0, list_len) + 200, 1000);
+    check(!model[0].stretch, "commit just before a boundary cuts the old cycle");
+    wait_swap(0);
+    run_ns(2 * model[0].cur.cycle);
+
+    // Steps mid-cycle: small and large, forward and backward
+    $display("tb_gate_engine: steps");
+    do_step(longint'(model[0].cur.cycle / 3));
+    run_ns(model[0].cur.cycle);
+    do_step(-longint'(model[0].cur.cycle / 2));
+    run_ns(model[0].cur.cycle);
+    do_step(longint'(model[0].cur.cycle * 5 + 1234));
+    run_ns(model[0].cur.cycle);
+    do_step(-longint'(model[0].cur.cycle * 3 + 4321));
+    run_ns(model[0].cur.cycle);
+    do_step(-longint'(77));
+    run_ns(model[0].cur.cycle);
+    do_step(longint'(3_000_000_123));
+    run_ns(model[0].cur.cycle);
+
+    // Rate changes around the closes
+    $display("tb_gate_engine: rate changes");
+    for (int n = 0; n < 6; n++) begin
+      incr = (n % 2 == 0) ? 40'h0C_A000_0000 : 40'h0C_6000_0000;
+      run_ns(model[0].cur.cycle / 3 + 100);
+    end
+    incr = Incr12p5;
+
+    // 244 ns entries filling the depth, class 0 always open
+    $display("tb_gate_engine: %0d entries of 244 ns with class 0 open", Depth);
+    for (int j = 0; j < Depth; j++) begin
+      write_entry(0, j, {8'd0, 1'b1, 6'($urandom), 1'b1} ^ ((j % 2) ? 16'h0080 : 16'h0000), 244,
+                  gft_gate_op_e'(j % 3));
+    end
+    cycle_ns = 244 * Depth;
+    commit(0, Depth, boundary_after(0, lin + 40_000), cycle_ns, 0);
+    wait_swap(0);
+    // A class reopened by the swap is rescanned first, so allow 2 us
+    run_ns(2000);
+    min_lead = 17_000;
+    watch_bound = 1'b1;
+    run_ns((cycle_ns > 150_000) ? 2 * cycle_ns : 300_000);
+    watch_bound = 1'b0;
+
+    // A step while that list runs
+    do_step(longint'(cycle_ns / 2 + 61));
+    run_ns(20_000);
+    do_step(-longint'(cycle_ns + 1001));
+    run_ns(20_000);
+
+    // Back to a short list, committed behind the 244 ns list
+    write_list(0, list_len, 150, 2000);
+    cycle_ns = list_sum(0, list_len) + 999;
+    commit(0, list_len, lin - 1, cycle_ns, 100);
+    wait_swap(0);
+    run_ns(3 * cycle_ns);
+
+    check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
+    $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_gate_engine: failed");
+    $finish;
+  end
+
+endmodule

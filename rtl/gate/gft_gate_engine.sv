@@ -1,0 +1,597 @@
+// Gate control engine
+
+module gft_gate_engine
+  import gft_pkg::*;
+  import gft_gcl_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter int unsigned NumGates = 8,
+    parameter int unsigned Depth = CFG.gcl_depth,
+    parameter type now_t = gft_now_t,
+    parameter type step_t = gft_step_t,
+    parameter type gcl_write_t = gft_gcl_write_t,
+    parameter type gcl_entry_t = gft_gcl_entry_t,
+    parameter type swap_t = gft_swap_t,
+    parameter type status_t = gft_commit_status_t,
+    parameter type gate_t = gft_gate_status_t
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tick is not used here
+    input  now_t                     now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  step_t                    step,
+    output logic                     step_ready,
+    input  logic                     gcl_wr_valid,
+    output logic                     gcl_wr_ready,
+    input  gcl_write_t               gcl_wr,
+    input  logic                     gcl_rd_valid,
+    input  logic       [GclIdxW-1:0] gcl_rd_idx,
+    output logic                     gcl_rd_rsp_valid,
+    output gcl_entry_t               gcl_rd_entry,
+    input  logic                     swap_valid,
+    input  swap_t                    swap,
+    output status_t                  status,
+    output gate_t                    gate
+);
+
+  localparam int unsigned IdxW = $clog2(Depth);
+  localparam int unsigned RowW = 2 + NumGates + 32;
+
+  typedef enum logic [2:0] {
+    OwnMain,
+    OwnShadow,
+    OwnFirst,
+    OwnAdmin,
+    OwnRescan,
+    OwnWalk
+  } owner_e;
+
+  typedef enum logic [2:0] {
+    ShIdle,
+    ShPick,
+    ShDivide,
+    ShLoad,
+    ShTrack,
+    ShNoList
+  } shadow_e;
+
+  // RAM port
+  logic ram_req;
+  logic ram_we;
+  logic [IdxW:0] ram_addr;
+  logic [RowW-1:0] ram_wdata;
+  logic [RowW-1:0] ram_rdata;
+  logic [RowW-1:0] row_q;
+  gft_gcl_row_t row;
+  logic s1_valid;
+  owner_e s1_owner;
+  gft_gcl_epoch_t s1_epoch;
+  logic s2_valid;
+  owner_e s2_owner;
+  gft_gcl_epoch_t s2_epoch;
+
+  // Requests
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Indices have the package width and the RAM takes the low bits
+  logic [GclIdxW-1:0] main_idx;
+  logic [GclIdxW-1:0] shadow_idx;
+  logic [GclIdxW-1:0] admin_rd_idx;
+  logic [GclIdxW-1:0] rescan_idx;
+  logic [GclIdxW-1:0] walk_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic main_req;
+  logic main_bank;
+  gft_gcl_epoch_t main_epoch;
+  logic shadow_req;
+  logic shadow_bank;
+  gft_gcl_epoch_t shadow_epoch;
+  logic first_req;
+  logic admin_rd_pending;
+  logic rescan_req;
+  logic rescan_bank;
+  gft_gcl_epoch_t rescan_epoch;
+  logic walk_req;
+  logic walk_bank;
+  gft_gcl_epoch_t walk_epoch;
+  logic grant_main;
+  logic grant_shadow;
+  logic grant_first;
+  logic grant_write;
+  logic grant_read;
+  logic grant_rescan;
+  logic grant_walk;
+
+  // Trackers
+  gft_gcl_track_t main_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only some fields of these tracker states are read here
+  gft_gcl_track_t main_next;
+  gft_gcl_track_t shadow_state;
+  logic shadow_blocked;
+  logic [MaxGates-1:0] shadow_gates;
+  logic shadow_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gft_gcl_track_t shadow_next;
+  gft_gcl_track_t shadow_init;
+  gft_gcl_pend_t pend_in;
+  gft_gcl_first_t first;
+  logic main_load;
+  logic main_blocked;
+  logic main_fire_entry;
+  logic main_fire_swap;
+  logic [MaxGates-1:0] main_gates;
+  logic main_hold;
+  logic shadow_load;
+  logic shadow_fire_entry;
+  logic shadow_fire_swap;
+  gft_lin_ns_t shadow_time;
+  logic admin_bank;
+
+  // Entry 0 of the pending list
+  logic first_need;
+  gft_gcl_epoch_t first_epoch;
+  logic first_requested;
+  gft_lin_ns_t first_change;
+  gft_lin_ns_t first_change_end;
+  logic [31:0] first_cycle;
+  logic [GclLenW-1:0] first_len;
+  logic first_bank;
+
+  // Shadow position for a step
+  shadow_e sh_state;
+  logic sh_abort;
+  gft_lin_ns_t sh_t0;
+  gft_lin_ns_t sh_anchor;
+  gft_gcl_list_t sh_list;
+  gft_gcl_pend_t sh_pend;
+  gft_lin_ns_t sh_cycle_start;
+  logic signed [63:0] sh_diff;
+  logic [63:0] sh_cycle;
+  logic sh_div_start;
+  logic sh_div_busy;
+  logic sh_div_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the remainder places the stepped cycle
+  logic [63:0] sh_div_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] sh_div_remainder;
+  gft_lin_ns_t step_target;
+
+  // Status
+  logic swapped_q;
+  gft_ptp_time_t swap_time_q;
+
+  // Arbitrate the one RAM port, trackers first
+  assign grant_main = main_req;
+  assign grant_shadow = !grant_main && shadow_req;
+  assign grant_first = !grant_main && !shadow_req && first_req;
+  assign gcl_wr_ready = !main_req && !shadow_req && !first_req;
+  assign grant_write = gcl_wr_ready && gcl_wr_valid;
+  assign grant_read = gcl_wr_ready && !gcl_wr_valid && admin_rd_pending;
+  assign grant_rescan = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && rescan_req;
+  assign grant_walk = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && !rescan_req && walk_req;
+
+  assign admin_bank = !main_state.list.bank;
+
+  always_comb begin
+    ram_req  = 1'b1;
+    ram_we   = 1'b0;
+    ram_addr = '0;
+    if (grant_main) begin
+      ram_addr = {main_bank, main_idx[IdxW-1:0]};
+    end else if (grant_shadow) begin
+      ram_addr = {shadow_bank, shadow_idx[IdxW-1:0]};
+    end else if (grant_first) begin
+      ram_addr = {first_bank, IdxW'(0)};
+    end else if (grant_write) begin
+      ram_we   = 1'b1;
+      ram_addr = {admin_bank, gcl_wr.idx[IdxW-1:0]};
+    end else if (grant_read) begin
+      ram_addr = {admin_bank, admin_rd_idx[IdxW-1:0]};
+    end else if (grant_rescan) begin
+      ram_addr = {rescan_bank, rescan_idx[IdxW-1:0]};
+    end else if (grant_walk) begin
+      ram_addr = {walk_bank, walk_idx[IdxW-1:0]};
+    end else begin
+      ram_req = 1'b0;
+    end
+  end
+
+  assign ram_wdata = {gcl_wr.entry.op, gcl_wr.entry.gates[NumGates-1:0], gcl_wr.entry.interval_ns};
+
+  gft_ram_1p #(
+      .Depth(2 * Depth),
+      .Width(RowW)
+  ) u_ram (
+      .clk  (clk),
+      .req  (ram_req),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Tag each read and register its row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_owner <= OwnMain;
+      s1_epoch <= '0;
+      s2_valid <= 1'b0;
+      s2_owner <= OwnMain;
+      s2_epoch <= '0;
+    end else begin
+      s1_valid <= ram_req && !ram_we;
+      s1_epoch <= grant_main ? main_epoch : grant_shadow ? shadow_epoch :
+          grant_first ? first_epoch : grant_rescan ? rescan_epoch : walk_epoch;
+      if (grant_main) s1_owner <= OwnMain;
+      else if (grant_shadow) s1_owner <= OwnShadow;
+      else if (grant_first) s1_owner <= OwnFirst;
+      else if (grant_read) s1_owner <= OwnAdmin;
+      else if (grant_rescan) s1_owner <= OwnRescan;
+      else s1_owner <= OwnWalk;
+      s2_valid <= s1_valid;
+      s2_owner <= s1_owner;
+      s2_epoch <= s1_epoch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      row_q <= ram_rdata;
+    end
+  end
+
+  assign row.op = gft_gate_op_e'(row_q[RowW-1-:2]);
+  assign row.gates = MaxGates'(row_q[32+:NumGates]);
+  assign row.interval_ns = row_q[31:0];
+
+  // Admin reads for the registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_rd_pending <= 1'b0;
+      admin_rd_idx <= '0;
+    end else if (gcl_rd_valid) begin
+      admin_rd_pending <= 1'b1;
+      admin_rd_idx <= gcl_rd_idx;
+    end else if (grant_read) begin
+      admin_rd_pending <= 1'b0;
+    end
+  end
+
+  assign gcl_rd_rsp_valid = s2_valid && (s2_owner == OwnAdmin);
+  assign gcl_rd_entry.op = row.op;
+  assign gcl_rd_entry.gates = row.gates;
+  assign gcl_rd_entry.interval_ns = row.interval_ns;
+
+  // Describe a newly committed list, which lives in the admin bank
+  always_comb begin
+    pend_in.pending = 1'b1;
+    pend_in.change = swap.change;
+    pend_in.change_end = swap.change + 64'(swap.cycle_ns);
+    pend_in.ext_ns = swap.ext_ns;
+    pend_in.list.bank = !(main_load ? shadow_next.list.bank :
+        main_fire_swap ? main_state.pend.list.bank : main_state.list.bank);
+    pend_in.list.len = GclLenW'(swap.len);
+    pend_in.list.cycle_ns = swap.cycle_ns;
+  end
+
+  // Fetch entry 0 of the pending list
+  assign first_req = first_need && !first_requested;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first <= '0;
+      first_need <= 1'b0;
+      first_epoch <= '0;
+      first_requested <= 1'b0;
+      first_change <= '0;
+      first_change_end <= '0;
+      first_cycle <= '0;
+      first_len <= '0;
+      first_bank <= 1'b0;
+    end else if (swap_valid) begin
+      first.ready <= 1'b0;
+      first_need <= 1'b1;
+      first_epoch <= first_epoch + 1'b1;
+      first_requested <= 1'b0;
+      first_change <= pend_in.change;
+      first_change_end <= pend_in.change_end;
+      first_cycle <= pend_in.list.cycle_ns;
+      first_len <= pend_in.list.len;
+      first_bank <= pend_in.list.bank;
+    end else begin
+      if (grant_first) begin
+        first_requested <= 1'b1;
+      end
+      if (s2_valid && (s2_owner == OwnFirst) && (s2_epoch == first_epoch) && first_need) begin
+        first_need <= 1'b0;
+        first.ready <= 1'b1;
+        first.gates <= row.gates;
+        first.op <= row.op;
+        first.wrap <= (first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle);
+        first.end_ns <= ((first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle)) ?
+            first_change_end : first_change + 64'(row.interval_ns);
+      end
+    end
+  end
+
+  // Run the operational list
+  assign main_load = step.apply && (sh_state == ShTrack);
+
+  gft_gcl_tracker #(
+      .CFG  (CFG),
+      .Depth(Depth)
+  ) u_main (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_ns     (now.lin),
+      .load        (main_load),
+      .load_state  (shadow_next),
+      .pend_load   (swap_valid),
+      .pend        (pend_in),
+      .first       (first),
+      .rd_req      (main_req),
+      .rd_bank     (main_bank),
+      .rd_idx      (main_idx),
+      .rd_epoch    (main_epoch),
+      .rd_grant    (grant_main),
+      .rd_valid    (s2_valid && (s2_owner == OwnMain)),
+      .rd_tag_epoch(s2_epoch),
+      .rd_row      (row),
+      .state       (main_state),
+      .state_next  (main_next),
+      .blocked     (main_blocked),
+      .fire_entry  (main_fire_entry),
+      .fire_swap   (main_fire_swap),
+      .gates_now   (main_gates),
+      .hold_now    (main_hold)
+  );
+
+  // Follow the same list on the stepped timeline while a step is pending
+  assign shadow_time = now.lin + step.delta_ns;
+  assign sh_abort = (sh_state != ShIdle) && (step.apply || swap_valid || !step.pending);
+  assign shadow_load = (sh_state == ShLoad) || sh_abort;
+
+  always_comb begin
+    shadow_init = '0;
+    if ((sh_state == ShLoad) && !sh_abort) begin
+      shadow_init.active = 1'b1;
+      shadow_init.list = sh_list;
+      shadow_init.pend = sh_pend;
+      shadow_init.cycle_start = sh_cycle_start - 64'(sh_list.cycle_ns);
+      shadow_init.cycle_end = sh_cycle_start;
+      shadow_init.cycle_after = sh_cycle_start + 64'(sh_list.cycle_ns);
+      shadow_init.cur_gates = '1;
+      shadow_init.hold = main_state.hold;
+      shadow_init.nxt_start = sh_cycle_start;
+      shadow_init.nxt_wrap = 1'b1;
+    end
+  end
+
+  gft_gcl_tracker #(
+      .CFG  (CFG),
+      .Depth(Depth)
+  ) u_shadow (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .time_ns     (shadow_time),
+      .load        (shadow_load),
+      .load_state  (shadow_init),
+      .pend_load   (1'b0),
+      .pend        ('0),
+      .first       (first),
+      .rd_req      (shadow_req),
+      .rd_bank     (shadow_bank),
+      .rd_idx      (shadow_idx),
+      .rd_epoch    (shadow_epoch),
+      .rd_grant    (grant_shadow),
+      .rd_valid    (s2_valid && (s2_owner == OwnShadow)),
+      .rd_tag_epoch(s2_epoch),
+      .rd_row      (row),
+      .state       (shadow_state),
+      .state_next  (shadow_next),
+      .blocked     (shadow_blocked),
+      .fire_entry  (shadow_fire_entry),
+      .fire_swap   (shadow_fire_swap),
+      .gates_now   (shadow_gates),
+      .hold_now    (shadow_hold)
+  );
+
+  // Find the start of the cycle that holds the stepped time
+  assign step_target = now.lin + step.delta_ns;
+  assign sh_diff = signed'(sh_t0 - sh_anchor);
+  assign sh_cycle = 64'(sh_list.cycle_ns);
+  assign sh_div_start = (sh_state == ShPick) && !shadow_load && !((sh_diff >= 0) &&
+      (sh_diff < signed'(sh_cycle << 1))) && !((sh_diff < 0) && (sh_diff >= -signed'(sh_cycle)));
+
+  gft_seq_divider #(
+      .DividendW(64),
+      .DivisorW (32)
+  ) u_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (sh_div_start),
+      .dividend (sh_diff[63] ? 64'(-sh_diff) : 64'(sh_diff)),
+      .divisor  (sh_list.cycle_ns),
+      .busy     (sh_div_busy),
+      .done     (sh_div_done),
+      .quotient (sh_div_quotient),
+      .remainder(sh_div_remainder)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_state <= ShIdle;
+      sh_t0 <= '0;
+      sh_anchor <= '0;
+      sh_list <= '0;
+      sh_pend <= '0;
+      sh_cycle_start <= '0;
+    end else if (sh_abort) begin
+      sh_state <= ShIdle;
+    end else begin
+      case (sh_state)
+        ShIdle: begin
+          if (step.pending && !swap_valid) begin
+            sh_t0 <= step_target;
+            sh_state <= ShPick;
+            if (main_state.pend.pending && (step_target >= main_state.pend.change)) begin
+              sh_anchor <= main_state.pend.change;
+              sh_list   <= main_state.pend.list;
+              sh_pend   <= '0;
+            end else if (main_state.active) begin
+              sh_anchor <= main_state.cycle_start;
+              sh_list   <= main_state.list;
+              sh_pend   <= main_state.pend;
+            end else begin
+              sh_state <= ShNoList;
+            end
+          end
+        end
+        ShPick: begin
+          sh_state <= ShLoad;
+          if ((sh_diff >= 0) && (sh_diff < signed'(sh_cycle))) begin
+            sh_cycle_start <= sh_anchor;
+          end else if ((sh_diff >= 0) && (sh_diff < signed'(sh_cycle << 1))) begin
+            sh_cycle_start <= sh_anchor + sh_cycle;
+          end else if ((sh_diff < 0) && (sh_diff >= -signed'(sh_cycle))) begin
+            sh_cycle_start <= sh_anchor - sh_cycle;
+          end else begin
+            sh_state <= ShDivide;
+          end
+        end
+        ShDivide: begin
+          if (sh_div_done) begin
+            sh_state <= ShLoad;
+            if (!sh_diff[63]) begin
+              sh_cycle_start <= sh_t0 - 64'(sh_div_remainder);
+            end else if (sh_div_remainder == '0) begin
+              sh_cycle_start <= sh_t0;
+            end else begin
+              sh_cycle_start <= sh_t0 - sh_cycle + 64'(sh_div_remainder);
+            end
+          end
+        end
+        ShLoad: begin
+          sh_state <= ShTrack;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign step_ready = step.pending && (((sh_state == ShTrack) && !shadow_load &&
+      shadow_state.cur_valid && shadow_state.nxt_ready && !shadow_fire_entry &&
+      !shadow_fire_swap) || (sh_state == ShNoList));
+
+  // Guard band bounds
+  gft_lin_ns_t main_event;
+  gft_lin_ns_t shadow_event;
+  logic [MaxGates-1:0] gates_before;
+
+  assign main_event = (main_next.pend.pending && (main_next.pend.change < main_next.nxt_start)) ?
+      main_next.pend.change : main_next.nxt_start;
+  assign shadow_event = (shadow_next.pend.pending &&
+      (shadow_next.pend.change < shadow_next.nxt_start)) ? shadow_next.pend.change :
+      shadow_next.nxt_start;
+  assign gates_before = (main_state.active && main_state.cur_valid) ? main_state.cur_gates : '1;
+
+  gft_gcl_guard #(
+      .CFG     (CFG),
+      .NumGates(NumGates),
+      .Depth   (Depth)
+  ) u_guard (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now_lin         (now.lin),
+      .main            (main_state),
+      .main_blocked    (main_blocked),
+      .fire            ((main_fire_entry || main_fire_swap) && !main_load),
+      .gates_before    (gates_before),
+      .gates_after     (main_gates),
+      .event_after     (main_event),
+      .swap_arrive     (swap_valid),
+      .swap_change     (swap.change[31:0]),
+      .swap_ext        (swap.ext_ns),
+      .step_apply      (step.apply),
+      .apply           (main_load),
+      .apply_gates     (shadow_next.cur_valid ? shadow_next.cur_gates : '1),
+      .apply_event     (shadow_event),
+      .walk_req        (walk_req),
+      .walk_bank       (walk_bank),
+      .walk_idx        (walk_idx),
+      .walk_epoch      (walk_epoch),
+      .walk_grant      (grant_walk),
+      .walk_valid      (s2_valid && (s2_owner == OwnWalk)),
+      .walk_tag_epoch  (s2_epoch),
+      .rescan_req      (rescan_req),
+      .rescan_bank     (rescan_bank),
+      .rescan_idx      (rescan_idx),
+      .rescan_epoch    (rescan_epoch),
+      .rescan_grant    (grant_rescan),
+      .rescan_valid    (s2_valid && (s2_owner == OwnRescan)),
+      .rescan_tag_epoch(s2_epoch),
+      .rd_row          (row),
+      .open_until      (gate.open_until)
+  );
+
+  // Report the swap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swapped_q   <= 1'b0;
+      swap_time_q <= '0;
+    end else if (swap_valid) begin
+      swapped_q <= 1'b0;
+    end else if ((main_fire_swap && !main_load) || (main_load && shadow_next.active &&
+                 (!main_state.active || (shadow_next.list.bank != main_state.list.bank)))) begin
+      swapped_q   <= 1'b1;
+      swap_time_q <= now.ptp;
+    end
+  end
+
+  assign status.pending = main_state.pend.pending;
+  assign status.swapped = swapped_q;
+  assign status.swap_time = swap_time_q;
+
+  assign gate.open = MaxGates'(main_gates[NumGates-1:0]);
+  assign gate.hold = main_hold;
+
+`ifndef SYNTHESIS
+  write_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gcl_wr_valid && !gcl_wr_ready) |=> gcl_wr_valid && $stable(
+      gcl_wr
+  ))
+  else $error("gft_gate_engine: admin write dropped or changed while stalled");
+
+  write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) gcl_wr_valid |-> (32'(gcl_wr.idx) < Depth));
+
+  read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) gcl_rd_valid |-> (32'(gcl_rd_idx) < Depth));
+
+  swap_well_formed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_valid |-> (swap.len != '0) && (32'(swap.len) <= Depth) && (swap.cycle_ns != '0))
+  else $error("gft_gate_engine: swap with length %0d or cycle %0d", swap.len, swap.cycle_ns);
+
+  apply_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) step.apply |-> $past(step_ready))
+  else $error("gft_gate_engine: step applied before the shadow was ready");
+
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {grant_main, grant_shadow, grant_first, grant_write, grant_read, grant_rescan, grant_walk}
+  ));
+
+  main_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) main_state.active |-> main_state.cur_valid);
+
+  divider_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sh_div_start |-> !sh_div_busy);
+`endif
+
+endmodule

@@ -1,0 +1,189 @@
+// List commit resolution
+
+module gft_gcl_commit
+  import gft_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter int unsigned NumEngines = CFG.num_ports + 1,
+    parameter type now_t = gft_now_t,
+    parameter type step_t = gft_step_t,
+    parameter type commit_t = gft_commit_t,
+    parameter type swap_t = gft_swap_t
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the linear time and the step phases are read
+    input  now_t                     now,
+    input  step_t                    step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     req_valid,
+    output logic                     req_ready,
+    input  logic    [     PortW-1:0] req_engine,
+    input  commit_t                  req,
+    output logic    [NumEngines-1:0] swap_valid,
+    output swap_t                    swap      [NumEngines]
+);
+
+  // A base counts as ahead when it leaves the engine this long to fetch
+  // entry 0 and set up its walker
+  localparam gft_lin_ns_t SetupNs = 64'd256;
+  // A passed base moves to a cycle boundary at least this far past the
+  // resolution, which covers the divider
+  localparam gft_lin_ns_t PassedLeadNs = 64'd2000;
+  localparam gft_lin_ns_t NsPerSecond = 64'd1_000_000_000;
+  localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
+
+  typedef enum logic [2:0] {
+    CmIdle,
+    CmConvert,
+    CmCheck,
+    CmDivide,
+    CmRecheck
+  } commit_state_e;
+
+  commit_state_e state;
+  commit_t req_q;
+  logic [EngineW-1:0] engine_q;
+  gft_lin_ns_t base_lin;
+  gft_lin_ns_t reference;
+  gft_lin_ns_t change;
+  gft_lin_ns_t setup_point;
+  swap_t swap_q;
+  logic stepping;
+
+  logic div_start;
+  logic div_busy;
+  logic div_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the remainder places the change time
+  logic [63:0] div_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] div_remainder;
+
+  assign req_ready = (state == CmIdle);
+  assign setup_point = now.lin + SetupNs;
+  assign stepping = step.pending || step.apply;
+  assign div_start = (state == CmCheck) && !stepping && (signed'(base_lin - setup_point) < 0);
+
+  gft_seq_divider #(
+      .DividendW(64),
+      .DivisorW (32)
+  ) u_divider (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (div_start),
+      .dividend (setup_point + PassedLeadNs - base_lin),
+      .divisor  (req_q.cycle_ns),
+      .busy     (div_busy),
+      .done     (div_done),
+      .quotient (div_quotient),
+      .remainder(div_remainder)
+  );
+
+  // Resolve one commit at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= CmIdle;
+      req_q <= '0;
+      engine_q <= '0;
+      base_lin <= '0;
+      reference <= '0;
+      change <= '0;
+      swap_q <= '0;
+      swap_valid <= '0;
+    end else begin
+      swap_valid <= '0;
+      case (state)
+        CmIdle: begin
+          if (req_valid) begin
+            req_q <= req;
+            engine_q <= EngineW'(req_engine);
+            state <= CmConvert;
+          end
+        end
+        CmConvert: begin
+          base_lin <= 64'(req_q.base.sec) * NsPerSecond + 64'(req_q.base.ns);
+          state <= CmCheck;
+        end
+        CmCheck: begin
+          // Resolve only on a settled timeline
+          if (!stepping) begin
+            if (signed'(base_lin - setup_point) >= 0) begin
+              swap_q.change <= base_lin;
+              swap_q.cycle_ns <= req_q.cycle_ns;
+              swap_q.ext_ns <= req_q.ext_ns;
+              swap_q.len <= req_q.len;
+              swap_valid[engine_q] <= 1'b1;
+              state <= CmIdle;
+            end else begin
+              reference <= setup_point + PassedLeadNs;
+              state <= CmDivide;
+            end
+          end
+        end
+        CmDivide: begin
+          if (step.apply) begin
+            state <= CmCheck;
+          end else if (div_done) begin
+            change <= reference + ((div_remainder == '0) ? 64'd0 :
+                64'(req_q.cycle_ns - div_remainder));
+            state <= CmRecheck;
+          end
+        end
+        CmRecheck: begin
+          if (stepping) begin
+            state <= CmCheck;
+          end else if (signed'(change - setup_point) >= 0) begin
+            swap_q.change <= change;
+            swap_q.cycle_ns <= req_q.cycle_ns;
+            swap_q.ext_ns <= req_q.ext_ns;
+            swap_q.len <= req_q.len;
+            swap_valid[engine_q] <= 1'b1;
+            state <= CmIdle;
+          end else begin
+            change <= change + 64'(req_q.cycle_ns);
+          end
+        end
+        default: begin
+          state <= CmIdle;
+        end
+      endcase
+    end
+  end
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_swap
+    assign swap[e] = swap_q;
+  end
+
+`ifndef SYNTHESIS
+  engine_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_valid && req_ready) |-> (32'(req_engine) < NumEngines))
+  else $error("gft_gcl_commit: engine %0d out of range", req_engine);
+
+  cycle_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_valid && req_ready) |-> (req.cycle_ns != '0));
+
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_valid && !req_ready) |=> req_valid && $stable(
+      req
+  ) && $stable(
+      req_engine
+  ));
+
+  divider_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> !div_busy);
+
+  one_swap_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(swap_valid));
+
+  change_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swap_valid != '0) |-> (signed'(swap_q.change - now.lin) > 0))
+  else $error("gft_gcl_commit: change time already passed at hand-off");
+`endif
+
+endmodule

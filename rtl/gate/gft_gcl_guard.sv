@@ -1,0 +1,333 @@
+// Guard band bounds
+
+module gft_gcl_guard
+  import gft_pkg::*;
+  import gft_gcl_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter int unsigned NumGates = 8,
+    parameter int unsigned Depth = CFG.gcl_depth
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  gft_lin_ns_t                           now_lin,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the position fields of the main tracker are read
+    input  gft_gcl_track_t                        main,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                  main_blocked,
+    input  logic                                  fire,
+    input  logic           [  MaxGates-1:0]       gates_before,
+    input  logic           [  MaxGates-1:0]       gates_after,
+    input  gft_lin_ns_t                           event_after,
+    input  logic                                  swap_arrive,
+    input  logic           [          31:0]       swap_change,
+    input  logic           [          31:0]       swap_ext,
+    input  logic                                  step_apply,
+    input  logic                                  apply,
+    input  logic           [  MaxGates-1:0]       apply_gates,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bounds keep the low 32 bits of each time
+    input  gft_lin_ns_t                           apply_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                  walk_req,
+    output logic                                  walk_bank,
+    output logic           [   GclIdxW-1:0]       walk_idx,
+    output gft_gcl_epoch_t                        walk_epoch,
+    input  logic                                  walk_grant,
+    input  logic                                  walk_valid,
+    input  gft_gcl_epoch_t                        walk_tag_epoch,
+    output logic                                  rescan_req,
+    output logic                                  rescan_bank,
+    output logic           [   GclIdxW-1:0]       rescan_idx,
+    output gft_gcl_epoch_t                        rescan_epoch,
+    input  logic                                  rescan_grant,
+    input  logic                                  rescan_valid,
+    input  gft_gcl_epoch_t                        rescan_tag_epoch,
+    input  gft_gcl_row_t                          rd_row,
+    output logic           [MaxClasses-1:0][31:0] open_until
+);
+
+  localparam int unsigned NumBound = (NumGates < MaxClasses) ? NumGates : MaxClasses;
+  // The walker stays this far ahead of the time, beyond the longest frame
+  localparam int unsigned LookAheadNs = 20480;
+  localparam gft_lin_ns_t OpenEndedNs = 64'd1 << 30;
+
+  logic [31:0] bound_q[NumBound];
+  logic [31:0] bound_d[NumBound];
+  logic [NumBound-1:0] track_q;
+  logic [NumBound-1:0] track_d;
+  logic [NumBound-1:0] mask_q;
+  logic [NumBound-1:0] mask_d;
+  logic [NumBound-1:0] wait_q;
+  logic [NumBound-1:0] wait_d;
+  logic rescan_busy;
+  logic walked_q;
+  logic restart_q;
+  logic rescan_start_q;
+  logic need_rescan;
+  gft_lin_ns_t horizon_q;
+  gft_lin_ns_t open_end;
+  logic [31:0] inactive_bound;
+  logic [31:0] change_point;
+
+  gft_gcl_pos_t start_pos;
+  gft_gcl_pos_t rescan_pos_in;
+  logic walk_active;
+  gft_lin_ns_t walk_position;
+  logic walk_out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bounds keep the low 32 bits of each time
+  gft_lin_ns_t walk_out_start;
+  gft_lin_ns_t walk_out_end;
+  gft_lin_ns_t rescan_out_start;
+  gft_lin_ns_t rescan_out_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MaxGates-1:0] walk_out_gates;
+  logic rescan_active;
+  gft_lin_ns_t rescan_position;
+  logic rescan_out_valid;
+  logic [MaxGates-1:0] rescan_out_gates;
+  logic rescan_load;
+  logic rescan_stop;
+  logic handover;
+  logic quiet;
+
+  // Start the scanners at the main tracker's next event
+  always_comb begin
+    start_pos = '0;
+    if (main.pend.pending && (!main.active || main_blocked)) begin
+      start_pos.valid = 1'b1;
+      start_pos.list = main.pend.list;
+      start_pos.start = main.pend.change;
+      start_pos.cycle_end = main.pend.change_end;
+    end else if (main.active) begin
+      start_pos.valid = 1'b1;
+      start_pos.list = main.list;
+      start_pos.pend = main.pend;
+      start_pos.idx = main.nxt_idx;
+      start_pos.start = main.nxt_start;
+      start_pos.cycle_end = main.nxt_wrap ? main.cycle_end + 64'(main.list.cycle_ns) :
+          main.cycle_end;
+    end
+  end
+
+  // Track the horizon and the restart events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horizon_q <= '0;
+      restart_q <= 1'b0;
+      rescan_start_q <= 1'b0;
+      walked_q <= 1'b0;
+    end else begin
+      horizon_q <= now_lin + 64'(LookAheadNs);
+      restart_q <= swap_arrive || step_apply;
+      rescan_start_q <= need_rescan;
+      if (restart_q) begin
+        walked_q <= 1'b0;
+      end else if (walk_out_valid && !quiet) begin
+        walked_q <= 1'b1;
+      end
+    end
+  end
+
+  gft_gcl_scan #(
+      .CFG  (CFG),
+      .Depth(Depth)
+  ) u_walker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (restart_q),
+      .load_pos    (start_pos),
+      .stop        (1'b0),
+      .run         (walk_position < horizon_q),
+      .rd_req      (walk_req),
+      .rd_bank     (walk_bank),
+      .rd_idx      (walk_idx),
+      .rd_epoch    (walk_epoch),
+      .rd_grant    (walk_grant),
+      .rd_valid    (walk_valid),
+      .rd_tag_epoch(walk_tag_epoch),
+      .rd_row      (rd_row),
+      .active      (walk_active),
+      .position    (walk_position),
+      .out_valid   (walk_out_valid),
+      .out_start   (walk_out_start),
+      .out_end     (walk_out_end),
+      .out_gates   (walk_out_gates)
+  );
+
+  // Rescan from the main tracker for classes that reopened behind the walker
+  assign rescan_load = restart_q || rescan_start_q;
+  assign rescan_pos_in = restart_q ? '0 : start_pos;
+  assign handover = rescan_active && !rescan_load &&
+      ((rescan_position >= walk_position) || (mask_q == '0));
+  assign rescan_stop = handover;
+  assign rescan_busy = (rescan_active && !handover) || rescan_start_q;
+
+  gft_gcl_scan #(
+      .CFG  (CFG),
+      .Depth(Depth)
+  ) u_rescan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (rescan_load),
+      .load_pos    (rescan_pos_in),
+      .stop        (rescan_stop),
+      .run         (1'b1),
+      .rd_req      (rescan_req),
+      .rd_bank     (rescan_bank),
+      .rd_idx      (rescan_idx),
+      .rd_epoch    (rescan_epoch),
+      .rd_grant    (rescan_grant),
+      .rd_valid    (rescan_valid),
+      .rd_tag_epoch(rescan_tag_epoch),
+      .rd_row      (rd_row),
+      .active      (rescan_active),
+      .position    (rescan_position),
+      .out_valid   (rescan_out_valid),
+      .out_start   (rescan_out_start),
+      .out_end     (rescan_out_end),
+      .out_gates   (rescan_out_gates)
+  );
+
+  // Entries walked before a restart belong to the old position
+  assign quiet = apply || restart_q;
+
+  // Bound of a class with no list: open for 2^30 ns, or up to a pending swap
+  assign open_end = now_lin + OpenEndedNs;
+  assign inactive_bound = (main.pend.pending && (main.pend.change < open_end)) ?
+      main.pend.change[31:0] : open_end[31:0];
+  assign change_point = swap_change - swap_ext;
+
+  // A class that reopens while the rescan runs waits for the next rescan,
+  // because restarting the running one could keep it from ever finishing
+  always_comb begin
+    need_rescan = 1'b0;
+    for (int c = 0; c < NumBound; c++) begin
+      bound_d[c] = bound_q[c];
+      track_d[c] = track_q[c];
+      mask_d[c]  = mask_q[c];
+      wait_d[c]  = wait_q[c];
+
+      // Follow the open-ended bound until the walker takes over
+      if (!main.active && !walked_q) begin
+        bound_d[c] = inactive_bound;
+      end
+
+      // Extend a tracked class over each walked entry, stop at its close
+      if (walk_out_valid && !quiet && track_q[c]) begin
+        if (walk_out_gates[c]) begin
+          if (!gcl_before32(
+                  bound_q[c], walk_out_start[31:0]
+              ) && gcl_before32(
+                  bound_q[c], walk_out_end[31:0]
+              )) begin
+            bound_d[c] = walk_out_end[31:0];
+          end
+        end else if (gcl_before32(bound_q[c], walk_out_end[31:0])) begin
+          track_d[c] = 1'b0;
+        end
+      end
+
+      // Same for the classes under rescan
+      if (rescan_out_valid && !quiet && mask_q[c]) begin
+        if (rescan_out_gates[c]) begin
+          if (!gcl_before32(
+                  bound_q[c], rescan_out_start[31:0]
+              ) && gcl_before32(
+                  bound_q[c], rescan_out_end[31:0]
+              )) begin
+            bound_d[c] = rescan_out_end[31:0];
+          end
+        end else if (gcl_before32(bound_q[c], rescan_out_end[31:0])) begin
+          mask_d[c] = 1'b0;
+        end
+      end
+
+      // Hand the rescanned classes back to the walker, start the waiting ones
+      if (handover) begin
+        track_d[c] = track_d[c] || mask_d[c];
+        mask_d[c]  = wait_d[c];
+        wait_d[c]  = 1'b0;
+        if (wait_q != '0) need_rescan = 1'b1;
+      end
+
+      // Follow the engine's own transitions
+      if (fire) begin
+        if (gates_before[c] && !gates_after[c]) begin
+          track_d[c] = 1'b0;
+          mask_d[c]  = 1'b0;
+          wait_d[c]  = 1'b0;
+        end else if (!gates_before[c] && gates_after[c]) begin
+          bound_d[c] = event_after[31:0];
+          if (!walk_active || (walk_position <= event_after)) begin
+            track_d[c] = 1'b1;
+          end else if (rescan_busy || (handover && wait_q != '0)) begin
+            wait_d[c] = 1'b1;
+          end else begin
+            mask_d[c]   = 1'b1;
+            need_rescan = 1'b1;
+          end
+        end
+      end
+
+      // Cut every bound back to where the arriving swap can change the list
+      if (swap_arrive && main.active && gcl_before32(change_point, bound_d[c])) begin
+        bound_d[c] = change_point;
+      end
+
+      // Let the restarted walker carry every open class again
+      if (restart_q) begin
+        track_d[c] = gates_after[c];
+        mask_d[c]  = 1'b0;
+        wait_d[c]  = 1'b0;
+      end
+
+      // Take the bounds of the new timeline after a step
+      if (apply) begin
+        bound_d[c] = apply_event[31:0];
+        track_d[c] = apply_gates[c];
+        mask_d[c]  = 1'b0;
+        wait_d[c]  = 1'b0;
+      end
+    end
+    if (restart_q || apply) need_rescan = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumBound; c++) begin
+        bound_q[c] <= OpenEndedNs[31:0];
+      end
+      track_q <= '0;
+      mask_q  <= '0;
+      wait_q  <= '0;
+    end else begin
+      for (int c = 0; c < NumBound; c++) begin
+        bound_q[c] <= bound_d[c];
+      end
+      track_q <= track_d;
+      mask_q  <= mask_d;
+      wait_q  <= wait_d;
+    end
+  end
+
+  always_comb begin
+    open_until = '0;
+    for (int c = 0; c < NumBound; c++) begin
+      open_until[c] = (!main.active && !walked_q) ? inactive_bound : bound_q[c];
+    end
+  end
+
+`ifndef SYNTHESIS
+  rescan_and_walker_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (track_q & mask_q) == '0 && (track_q & wait_q) == '0 && (mask_q & wait_q) == '0)
+  else $error("gft_gcl_guard: a class is both walked and rescanned");
+
+  bounds_only_for_open_classes :
+  assert property (@(posedge clk) disable iff (!rst_n) ((track_q | mask_q | wait_q) & ~NumBound'(gates_before)) == '0 || fire || restart_q || apply)
+  else $error("gft_gcl_guard: a closed class is still tracked");
+`endif
+
+endmodule

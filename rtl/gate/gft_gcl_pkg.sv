@@ -1,0 +1,87 @@
+// Gate control list internals
+
+package gft_gcl_pkg;
+  import gft_pkg::*;
+
+  localparam int unsigned GclLenW = GclIdxW + 1;
+
+  // Read tag; two bits because a cursor can restart twice while a read is out
+  typedef logic [1:0] gft_gcl_epoch_t;
+
+  // One list: the bank that holds it, its length and its cycle time
+  typedef struct packed {
+    logic               bank;
+    logic [GclLenW-1:0] len;
+    logic [31:0]        cycle_ns;
+  } gft_gcl_list_t;
+
+  // A pending swap as one cursor sees it
+  typedef struct packed {
+    logic          pending;
+    gft_lin_ns_t   change;
+    gft_lin_ns_t   change_end;
+    logic [31:0]   ext_ns;
+    gft_gcl_list_t list;
+  } gft_gcl_pend_t;
+
+  // Entry 0 of the pending list, fetched ahead of the swap
+  typedef struct packed {
+    logic                ready;
+    logic [MaxGates-1:0] gates;
+    gft_gate_op_e        op;
+    gft_lin_ns_t         end_ns;
+    logic                wrap;
+  } gft_gcl_first_t;
+
+  // One list entry as read from the RAM
+  typedef struct packed {
+    gft_gate_op_e        op;
+    logic [MaxGates-1:0] gates;
+    logic [31:0]         interval_ns;
+  } gft_gcl_row_t;
+
+  // Position of a tracker: the entry in force and the next one
+  typedef struct packed {
+    logic                active;
+    gft_gcl_list_t       list;
+    gft_gcl_pend_t       pend;
+    gft_lin_ns_t         cycle_start;
+    gft_lin_ns_t         cycle_end;
+    gft_lin_ns_t         cycle_after;
+    logic                cur_valid;
+    logic [MaxGates-1:0] cur_gates;
+    logic                hold;
+    logic [GclIdxW-1:0]  nxt_idx;
+    gft_lin_ns_t         nxt_start;
+    logic                nxt_wrap;
+    logic                nxt_ready;
+    logic [MaxGates-1:0] nxt_gates;
+    gft_gate_op_e        nxt_op;
+    gft_lin_ns_t         nxt_end;
+    logic                nxt_trunc;
+  } gft_gcl_track_t;
+
+  // Start position of a scanner
+  typedef struct packed {
+    logic               valid;
+    gft_gcl_list_t      list;
+    gft_gcl_pend_t      pend;
+    logic [GclIdxW-1:0] idx;
+    gft_lin_ns_t        start;
+    gft_lin_ns_t        cycle_end;
+  } gft_gcl_pos_t;
+
+  function automatic logic gcl_hold_after(gft_gate_op_e op, logic hold);
+    case (op)
+      GateSetHold: return 1'b1;
+      GateSetRelease: return 1'b0;
+      default: return hold;
+    endcase
+  endfunction
+
+  // Compare two times by their low 32 bits, modulo 2^32
+  function automatic logic gcl_before32(logic [31:0] a, logic [31:0] b);
+    return signed'(a - b) < 0;
+  endfunction
+
+endpackage

@@ -1,0 +1,151 @@
+// Gate list scanner
+
+module gft_gcl_scan
+  import gft_pkg::*;
+  import gft_gcl_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter int unsigned Depth = CFG.gcl_depth
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          load,
+    input  gft_gcl_pos_t                  load_pos,
+    input  logic                          stop,
+    input  logic                          run,
+    output logic                          rd_req,
+    output logic                          rd_bank,
+    output logic           [ GclIdxW-1:0] rd_idx,
+    output gft_gcl_epoch_t                rd_epoch,
+    input  logic                          rd_grant,
+    input  logic                          rd_valid,
+    input  gft_gcl_epoch_t                rd_tag_epoch,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A scanner needs the gates and the interval, not the operation
+    input  gft_gcl_row_t                  rd_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          active,
+    output gft_lin_ns_t                   position,
+    output logic                          out_valid,
+    output gft_lin_ns_t                   out_start,
+    output gft_lin_ns_t                   out_end,
+    output logic           [MaxGates-1:0] out_gates
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The valid flag of a position is read only at the load
+  gft_gcl_pos_t pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GclIdxW-1:0] issue_idx;
+  gft_gcl_epoch_t epoch;
+  logic to_new;
+  logic to_new_q;
+  gft_lin_ns_t limit_q;
+  gft_lin_ns_t wrap_at_q;
+  gft_lin_ns_t next_cycle_end_q;
+
+  logic take;
+  logic issue_last;
+  logic last;
+  gft_lin_ns_t raw_end;
+  logic trunc;
+  gft_lin_ns_t entry_end;
+
+  // Settle the limits of the current cycle against the pending swap
+  assign to_new = pos.pend.pending &&
+      ((pos.pend.change <= pos.cycle_end) ||
+       ((pos.pend.change - pos.cycle_end) < 64'(pos.pend.ext_ns)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_new_q <= 1'b0;
+      limit_q <= '0;
+      wrap_at_q <= '0;
+      next_cycle_end_q <= '0;
+    end else begin
+      to_new_q <= to_new;
+      limit_q <= (to_new && (pos.pend.change < pos.cycle_end)) ? pos.pend.change : pos.cycle_end;
+      wrap_at_q <= to_new ? pos.pend.change : pos.cycle_end;
+      next_cycle_end_q <= wrap_at_q + 64'(to_new_q ? pos.pend.list.cycle_ns : pos.list.cycle_ns);
+    end
+  end
+
+  // Walk one entry per returned row
+  assign take = active && rd_valid && (rd_tag_epoch == epoch) && !load;
+  assign last = ({1'b0, pos.idx} == (pos.list.len - 1'b1));
+  assign raw_end = pos.start + 64'(rd_row.interval_ns);
+  assign trunc = last || (raw_end >= limit_q);
+  assign entry_end = trunc ? wrap_at_q : raw_end;
+  assign issue_last = ({1'b0, issue_idx} == (pos.list.len - 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      pos <= '0;
+      issue_idx <= '0;
+      epoch <= '0;
+    end else if (load) begin
+      active <= load_pos.valid;
+      pos <= load_pos;
+      issue_idx <= load_pos.idx;
+      epoch <= epoch + 1'b1;
+    end else if (stop) begin
+      active <= 1'b0;
+      epoch  <= epoch + 1'b1;
+    end else if (take && trunc) begin
+      // Restart the reads at entry 0, dropping the rows read ahead
+      pos.start <= wrap_at_q;
+      pos.idx <= '0;
+      pos.cycle_end <= next_cycle_end_q;
+      if (to_new_q) begin
+        pos.list <= pos.pend.list;
+        pos.pend.pending <= 1'b0;
+      end
+      issue_idx <= '0;
+      epoch <= epoch + 1'b1;
+    end else begin
+      if (take) begin
+        pos.start <= raw_end;
+        pos.idx   <= pos.idx + 1'b1;
+      end
+      if (rd_req && rd_grant) begin
+        issue_idx <= issue_last ? '0 : issue_idx + 1'b1;
+      end
+    end
+  end
+
+  // Read ahead one row per cycle
+  assign rd_req   = active && run && !load && !stop;
+  assign rd_bank  = pos.list.bank;
+  assign rd_idx   = issue_idx;
+  assign rd_epoch = epoch;
+  assign position = pos.start;
+
+  // Hand each walked entry on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_start <= '0;
+      out_end   <= '0;
+      out_gates <= '0;
+    end else begin
+      out_valid <= take;
+      if (take) begin
+        out_start <= pos.start;
+        out_end   <= entry_end;
+        out_gates <= rd_row.gates;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> (32'(pos.idx) < Depth))
+  else $error("gft_gcl_scan: entry %0d beyond the depth", pos.idx);
+
+  entries_move_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (entry_end > pos.start))
+  else $error("gft_gcl_scan: walked entry does not move forward");
+`endif
+
+endmodule

@@ -388,6 +388,16 @@ module tb_gate_engine;
           end
         end
 
+        // A step past a pending change swaps the lists in the step's cycle
+        if (step.apply && model[e].pending && t + step.delta_ns >= model[e].change) begin
+          model[e].swap_done();
+          invalidate(e);
+          exp_pending[e]   = 1'b0;
+          exp_swapped[e]   = 1'b1;
+          exp_swap_time[e] = ptp_of(t);
+          swaps_seen[e]++;
+        end
+
         // A resolved commit
         if (swap_valid[e]) begin
           longint unsigned expected;
@@ -662,6 +672,20 @@ module tb_gate_engine;
     run_ns(model[0].cur.cycle);
     do_step(longint'(3_000_000_123));
     run_ns(model[0].cur.cycle);
+
+    // Steps while a swap is pending: one that stays before the change time,
+    // one that jumps past it
+    $display("tb_gate_engine: steps with a pending swap");
+    write_list(0, list_len, 150, 1500);
+    commit(0, list_len, lin + 40_000, list_sum(0, list_len) + 300, 0);
+    do_step(-5_000);
+    wait_swap(0);
+    run_ns(model[0].cur.cycle);
+    write_list(0, list_len, 150, 1500);
+    commit(0, list_len, lin + 30_000, list_sum(0, list_len) + 300, 0);
+    do_step(45_000);
+    check(!model[0].pending, "step past the change time swapped the lists");
+    run_ns(2 * model[0].cur.cycle);
 
     // Rate changes around the closes
     $display("tb_gate_engine: rate changes");

@@ -724,6 +724,35 @@ module tb_gate_engine;
     wait_swap(0);
     run_ns(3 * cycle_ns);
 
+    // Reset in mid-run with a commit pending, then write and commit in the
+    // first cycles after the reset ends
+    $display("tb_gate_engine: reset in mid-run");
+    write_list(0, list_len, 150, 2000);
+    commit(0, list_len, lin + 50_000, list_sum(0, list_len), 0);
+    run_ns(3000);
+    @(posedge clk);
+    #1;
+    checking = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    for (int e = 0; e < NumEngines; e++) begin
+      model[e] = new;
+      commit_open[e] = 1'b0;
+      exp_pending[e] = 1'b0;
+      exp_swapped[e] = 1'b0;
+      invalidate(e);
+    end
+    #1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    checking = 1'b1;
+    write_entry(1, 0, 16'h00f0, 900, GateSetHold);
+    write_entry(1, 1, 16'h0f0f, 1100, GateSetRelease);
+    commit(1, 2, lin + 1000, 2000, 0);
+    wait_swap(1);
+    run_ns(10_000);
+    check(swaps_seen[1] > 0 && !model[1].pending, "commit right after a reset swapped");
+
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
     $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_gate_engine: failed");

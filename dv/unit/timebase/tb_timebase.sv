@@ -352,6 +352,42 @@ module tb_timebase;
     end
     check(double_carries > 0, $sformatf("%0d steps carried two seconds", double_carries));
 
+    // Reset in mid-step, then a step request in the first cycle after it
+    $display("tb_timebase: reset in mid-step");
+    pulse_step(64'sd5000);
+    idle(10);
+    @(posedge clk);
+    #1;
+    model_on = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    m_sec = 0;
+    m_ns = 0;
+    m_frac = 0;
+    m_lin = 0;
+    m_slew = 0;
+    m_tick = 0;
+    m_tick_count = 0;
+    m_tick_pulse = 1'b0;
+    m_pps = 1'b0;
+    step_expected = 1'b0;
+    #1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(now.lin == 64'd0 && !step.pending && !step.apply, "time and step cleared by the reset");
+    model_on = 1'b1;
+    ctl.step_req = 1'b1;
+    ctl.step_ns = 64'sd2_000_000_007;
+    step_expected = 1'b1;
+    saw_pending = 1'b0;
+    step_delta = 64'sd2_000_000_007;
+    @(posedge clk);
+    #1;
+    ctl.step_req = 1'b0;
+    finish_step(4);
+    idle(100);
+    check(now.ptp.sec == 48'd2, "step right after the reset applied");
+
     $display("tb_timebase: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_timebase: failed");
     $finish;

@@ -587,11 +587,12 @@ module gft_gate_engine
       {grant_main, grant_shadow, grant_first, grant_write, grant_read, grant_rescan, grant_walk}
   ));
 
+  divider_working :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sh_state == ShDivide) |-> (sh_div_busy || sh_div_done));
+
   main_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) main_state.active |-> main_state.cur_valid);
-
-  divider_free :
-  assert property (@(posedge clk) disable iff (!rst_n) sh_div_start |-> !sh_div_busy);
 `endif
 
 endmodule

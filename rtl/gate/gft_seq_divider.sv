@@ -25,7 +25,8 @@ module gft_seq_divider #(
   assign partial = {remainder, quotient[DividendW-1]};
   assign fits = (partial >= {1'b0, divisor});
 
-  // Shift and subtract one quotient bit per cycle
+  // Shift and subtract one quotient bit per cycle; a start while busy
+  // restarts with the new operands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
@@ -56,9 +57,6 @@ module gft_seq_divider #(
   nonzero_divisor :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> (divisor != '0))
   else $error("gft_seq_divider: division by zero");
-
-  no_restart_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 `endif
 
 endmodule

@@ -94,7 +94,7 @@ module gft_ram_2p #(
   // The macros do not define a read of the row being written, so callers
   // bypass such reads and keep re low.
   no_read_during_write :
-  assert property (@(posedge clk) !(we && re && (waddr == raddr)))
+  assert property (@(posedge clk) (we && re) |-> (waddr != raddr))
   else $error("gft_ram_2p: read and write of address %0d in one cycle", raddr);
 
   write_in_range :

@@ -1,0 +1,1035 @@
+// Greenfield-TSN switch top
+
+module gft_switch
+  import gft_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    localparam int unsigned NumPorts = CFG.num_ports
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Port words
+    input  logic [NumPorts-1:0][31:0] rx_data,
+    input  logic [NumPorts-1:0][ 3:0] rx_ctrl,
+    input  logic [NumPorts-1:0]       rx_valid,
+    output logic [NumPorts-1:0][31:0] tx_data,
+    output logic [NumPorts-1:0][ 3:0] tx_ctrl,
+    output logic [NumPorts-1:0]       tx_valid,
+
+    // CPU injection
+    input  logic [31:0] s_tdata,
+    input  logic [ 3:0] s_tkeep,
+    input  logic        s_tlast,
+    input  logic        s_tvalid,
+    output logic        s_tready,
+
+    // CPU extraction
+    output logic [31:0] m_tdata,
+    output logic [ 3:0] m_tkeep,
+    output logic        m_tlast,
+    output logic        m_tvalid,
+    input  logic        m_tready,
+
+    output logic irq,
+    output logic pps,
+
+    // APB
+    input  logic        pclk,
+    input  logic        presetn,
+    input  logic [15:0] paddr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr
+);
+
+  localparam int unsigned NumCtx = gft_num_ctx(CFG);
+  localparam int unsigned CpuCtx = gft_cpu_ctx(CFG);
+  localparam int unsigned CpuPort = gft_cpu_port(CFG);
+  localparam int unsigned NumEgr = NumPorts + 1;
+  localparam int unsigned NumEngines = NumPorts + 1;
+  localparam int unsigned NumClasses = CFG.num_classes;
+  localparam int unsigned NumTables = 5;
+  localparam int unsigned BeatBits = gft_beat_bits(CFG);
+  localparam int unsigned Bpc = gft_beats_per_cell(CFG);
+  localparam int unsigned BeatW = (Bpc > 1) ? $clog2(Bpc) : 1;
+  localparam int unsigned TsCountW = $clog2(CFG.ts_fifo_depth + 1);
+
+  // Table command ports of the register block
+  localparam int unsigned TblFdb = 0;
+  localparam int unsigned TblVlan = 1;
+  localparam int unsigned TblStream = 2;
+  localparam int unsigned TblPsfp = 3;
+  localparam int unsigned TblFrer = 4;
+
+  // Time and configuration
+  gft_now_t now;
+  gft_step_t step;
+  gft_tb_ctl_t tb_ctl;
+  logic [31:0] slew_left;
+  logic [NumEngines-1:0] engine_step_ready;
+  gft_sw_cfg_t sw_cfg;
+  gft_port_cfg_t port_cfg[NumPorts+1];
+  gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_cfg
+    assign port_cfg_packed[p] = port_cfg[p];
+  end
+
+  // Receive streams per context
+  logic context_valid[NumCtx];
+  gft_word_t context_word[NumCtx];
+  gft_ptp_time_t context_stamp[NumCtx];
+  logic context_take[NumCtx];
+  logic cpu_inj_ready;
+  gft_cpu_meta_t cpu_inj_meta;
+
+  // Transmit streams seen by the counters, per egress context
+  logic tx_tap_take[NumCtx];
+  gft_word_t tx_tap_word[NumCtx];
+
+  // Header events and decisions
+  logic hdr_valid[NumCtx];
+  logic hdr_ready[NumCtx];
+  gft_hdr_t hdr[NumCtx];
+  logic [NumCtx-1:0] parser_ts_valid;
+  gft_ts_entry_t parser_ts[NumCtx];
+  logic dec_valid;
+  gft_decision_t dec;
+  logic psfp_req_valid;
+  gft_psfp_req_t psfp_req;
+  gft_psfp_rsp_t psfp_rsp;
+  logic frer_req_valid;
+  gft_frer_req_t frer_req;
+  gft_frer_rsp_t frer_rsp;
+  logic learn_drop;
+  logic [31:0] learn_drops;
+
+  // Table commands
+  logic [NumTables-1:0] tbl_req_valid;
+  logic [NumTables-1:0] tbl_req_ready;
+  gft_tbl_req_t tbl_req[NumTables];
+  logic [NumTables-1:0] tbl_rsp_valid;
+  gft_tbl_rsp_t tbl_rsp[NumTables];
+
+  // Buffer writers
+  logic [NumCtx-1:0] alloc_valid;
+  gft_alloc_req_t [NumCtx-1:0] alloc_req;
+  logic [NumCtx-1:0] alloc_ready;
+  gft_alloc_rsp_t alloc_rsp;
+  logic [NumCtx-1:0] wr_valid;
+  logic [NumCtx-1:0][CellW-1:0] wr_cell;
+  logic [NumCtx-1:0][BeatW-1:0] wr_beat;
+  logic [NumCtx-1:0][BeatBits-1:0] wr_data;
+  logic [NumCtx-1:0] wr_ack;
+  logic [NumCtx-1:0] ft_valid;
+  gft_ft_write_t [NumCtx-1:0] ft_wr;
+  logic [NumCtx-1:0] ft_ready;
+  logic [NumCtx-1:0] enq_valid;
+  gft_enq_req_t [NumCtx-1:0] enq_req;
+  logic [NumCtx-1:0] enq_ready;
+  logic enq_rsp_valid;
+  gft_enq_rsp_t enq_rsp;
+  logic end_valid[NumCtx];
+  logic end_ready[NumCtx];
+  gft_frer_end_t end_msg[NumCtx];
+  logic verdict_valid;
+  gft_frer_verdict_t verdict;
+  logic done_valid[NumCtx];
+  logic done_ready[NumCtx];
+  gft_frer_done_t done_msg[NumCtx];
+  logic [NumCtx-1:0] ref_dec_ing_valid;
+  logic [NumCtx-1:0][CellW-1:0] ref_dec_ing_frame;
+  logic [NumCtx-1:0] ref_dec_ing_ready;
+  logic [NumCtx-1:0] writer_drop_valid;
+  gft_drop_ev_t [NumCtx-1:0] writer_drop;
+
+  // Buffer readers
+  logic [NumEgr-1:0] ft_rd_valid;
+  logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
+  logic [NumEgr-1:0] ft_rd_ready;
+  logic [NumEgr-1:0] ft_rd_rsp_valid;
+  gft_frame_row_t ft_rd_row;
+  logic [NumEgr-1:0] nx_rd_valid;
+  logic [NumEgr-1:0][CellW-1:0] nx_rd_cell;
+  logic [NumEgr-1:0] nx_rd_ready;
+  logic [NumEgr-1:0] nx_rd_rsp_valid;
+  logic [CellW-1:0] nx_rd_next;
+  logic [NumEgr-1:0] rd_valid;
+  logic [NumEgr-1:0][CellW-1:0] rd_cell;
+  logic [NumEgr-1:0][BeatW-1:0] rd_beat;
+  logic [NumEgr-1:0] rd_ack;
+  logic [BeatBits-1:0] rd_data;
+  logic [NumEgr-1:0] rd_data_valid;
+  logic [NumEgr-1:0] ref_dec_egr_valid;
+  logic [NumEgr-1:0][CellW-1:0] ref_dec_egr_frame;
+  logic [NumEgr-1:0] ref_dec_egr_ready;
+
+  // Queues and scheduling
+  logic ref_add_valid;
+  gft_ref_add_t ref_add;
+  logic ref_dec_que_valid;
+  logic [CellW-1:0] ref_dec_que_frame;
+  logic ref_dec_que_ready;
+  logic [CellW:0] free_cells;
+  gft_qhead_t [NumEgr-1:0][NumClasses-1:0] qhead;
+  logic [NumEgr-1:0] deq_valid;
+  logic [NumEgr-1:0][ClassW-1:0] deq_tc;
+  logic [NumEgr-1:0] queue_drop_valid;
+  gft_drop_ev_t [NumEgr-1:0] queue_drop;
+  logic [NumEgr-1:0] pick_valid;
+  logic [NumEgr-1:0] pick_ready;
+  gft_pick_t pick[NumEgr];
+
+  // Egress streams from the readers
+  logic [NumEgr-1:0] egress_valid;
+  logic [NumEgr-1:0] egress_ready;
+  gft_word_t egress_word[NumEgr];
+  gft_edit_t egress_edit[NumEgr];
+  logic [LenW-1:0] egress_len[NumEgr];
+
+  // Transmitter state for the schedulers
+  logic [NumPorts-1:0] port_tx_start;
+  logic [NumPorts-1:0] port_tx_free_valid;
+  logic [31:0] port_tx_free_ns[NumPorts];
+
+  // Gates
+  logic [NumEngines-1:0] gcl_wr_valid;
+  logic [NumEngines-1:0] gcl_wr_ready;
+  gft_gcl_write_t gcl_wr[NumEngines];
+  logic commit_valid;
+  logic commit_ready;
+  logic [PortW-1:0] commit_engine;
+  gft_commit_t commit;
+  logic [NumEngines-1:0] swap_valid;
+  gft_swap_t swap[NumEngines];
+  gft_commit_status_t commit_status[NumEngines];
+  gft_gate_status_t gate_status[NumEngines];
+
+  // Timestamps, index 0 receive and 1 transmit
+  gft_ts_entry_t ts_head[NumPorts][2];
+  logic [TsCountW-1:0] ts_count[NumPorts][2];
+  logic [NumPorts-1:0][1:0] ts_lost;
+  logic [NumPorts-1:0][1:0] ts_pop;
+  logic [NumPorts-1:0] tx_ts_valid;
+  gft_ts_entry_t tx_ts[NumPorts];
+
+  // Register access
+  logic reg_req_valid;
+  gft_reg_req_t reg_req;
+  logic reg_rsp_valid;
+  gft_reg_rsp_t reg_rsp;
+  logic [NumPorts:0] port_in_reset;
+  logic [NumPorts:0][CellW:0] cells_used;
+  logic [NumPorts:0] drop_seen;
+  logic cnt_rd_valid;
+  logic [PortW-1:0] cnt_rd_port;
+  logic [4:0] cnt_rd_counter;
+  logic cnt_rd_rsp_valid;
+  logic [63:0] cnt_rd_data;
+
+  // Time base
+  gft_timebase #(
+      .CFG(CFG)
+  ) u_timebase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl       (tb_ctl),
+      .tick_div  (sw_cfg.tick_div),
+      .step_ready(&engine_step_ready),
+      .now       (now),
+      .step      (step),
+      .slew_left (slew_left),
+      .pps       (pps)
+  );
+
+  // Receive side of each port
+  for (genvar p = 0; p < NumPorts; p++) begin : g_rx
+    logic mac_valid;
+    gft_mac_word_t mac_word;
+    gft_ptp_time_t mac_stamp;
+
+    gft_mac_rx #(
+        .CFG         (CFG),
+        .MergeCapable(CFG.merge_mask[p])
+    ) u_mac_rx (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .rx_data  (rx_data[p]),
+        .rx_ctrl  (rx_ctrl[p]),
+        .rx_valid (rx_valid[p]),
+        .now      (now),
+        .port_cfg (port_cfg[p]),
+        .out_valid(mac_valid),
+        .out      (mac_word),
+        .out_stamp(mac_stamp)
+    );
+
+    if (CFG.merge_mask[p]) begin : g_merge
+      gft_mms_rx #(
+          .CFG(CFG)
+      ) u_mms_rx (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (mac_valid),
+          .in       (mac_word),
+          .in_stamp (mac_stamp),
+          .exp_valid(context_valid[p]),
+          .exp      (context_word[p]),
+          .exp_stamp(context_stamp[p]),
+          .pre_valid(context_valid[NumPorts+p]),
+          .pre      (context_word[NumPorts+p]),
+          .pre_stamp(context_stamp[NumPorts+p])
+      );
+    end else begin : g_whole
+      // The receiver refuses fragment delimiters on this port
+      logic [7:0] unused_delim;
+      logic unused_mcrc;
+
+      assign context_valid[p] = mac_valid;
+      assign context_word[p] = mac_word.word;
+      assign context_stamp[p] = mac_stamp;
+      assign unused_delim = mac_word.delim;
+      assign unused_mcrc = mac_word.mcrc;
+      assign context_valid[NumPorts+p] = 1'b0;
+      assign context_word[NumPorts+p] = '0;
+      assign context_stamp[NumPorts+p] = '0;
+    end
+  end
+
+  // CPU port
+  gft_cpu_port #(
+      .CFG(CFG)
+  ) u_cpu_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .now      (now),
+      .s_tdata  (s_tdata),
+      .s_tkeep  (s_tkeep),
+      .s_tlast  (s_tlast),
+      .s_tvalid (s_tvalid),
+      .s_tready (s_tready),
+      .inj_valid(context_valid[CpuCtx]),
+      .inj_ready(cpu_inj_ready),
+      .inj      (context_word[CpuCtx]),
+      .inj_meta (cpu_inj_meta),
+      .inj_stamp(context_stamp[CpuCtx]),
+      .xtr_valid(egress_valid[CpuPort]),
+      .xtr_ready(egress_ready[CpuPort]),
+      .xtr      (egress_word[CpuPort]),
+      .xtr_edit (egress_edit[CpuPort]),
+      .xtr_len  (egress_len[CpuPort]),
+      .m_tdata  (m_tdata),
+      .m_tkeep  (m_tkeep),
+      .m_tlast  (m_tlast),
+      .m_tvalid (m_tvalid),
+      .m_tready (m_tready)
+  );
+
+  // Parser and buffer writer of each context
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    if (gft_ctx_exists(CFG, c)) begin : g_on
+      // The CPU context alone can wait, so its words move on valid and ready
+      logic take;
+      logic writer_ready;
+
+      assign take = context_valid[c] && ((c != CpuCtx) || writer_ready);
+      assign context_take[c] = take;
+
+      gft_parser #(
+          .CFG(CFG),
+          .Ctx(c)
+      ) u_parser (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (take),
+          .in       (context_word[c]),
+          .in_stamp (context_stamp[c]),
+          .in_meta  ((c == CpuCtx) ? cpu_inj_meta : '0),
+          .hdr_valid(hdr_valid[c]),
+          .hdr_ready(hdr_ready[c]),
+          .hdr      (hdr[c]),
+          .ts_valid (parser_ts_valid[c]),
+          .ts       (parser_ts[c])
+      );
+
+      gft_ing_writer #(
+          .CFG(CFG),
+          .Ctx(c)
+      ) u_writer (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .in_valid     (take),
+          .in           (context_word[c]),
+          .in_stamp     (context_stamp[c]),
+          .in_ready     (writer_ready),
+          .dec_valid    (dec_valid),
+          .dec          (dec),
+          .now          (now),
+          .port_cfg     (port_cfg[gft_ctx_port(CFG, c)]),
+          .alloc_valid  (alloc_valid[c]),
+          .alloc_req    (alloc_req[c]),
+          .alloc_ready  (alloc_ready[c]),
+          .alloc_rsp    (alloc_rsp),
+          .wr_valid     (wr_valid[c]),
+          .wr_cell      (wr_cell[c]),
+          .wr_beat      (wr_beat[c]),
+          .wr_data      (wr_data[c]),
+          .wr_ack       (wr_ack[c]),
+          .ft_valid     (ft_valid[c]),
+          .ft_wr        (ft_wr[c]),
+          .ft_ready     (ft_ready[c]),
+          .enq_valid    (enq_valid[c]),
+          .enq_req      (enq_req[c]),
+          .enq_ready    (enq_ready[c]),
+          .enq_rsp_valid(enq_rsp_valid),
+          .enq_rsp      (enq_rsp),
+          .end_valid    (end_valid[c]),
+          .end_msg      (end_msg[c]),
+          .end_ready    (end_ready[c]),
+          .verdict_valid(verdict_valid),
+          .verdict      (verdict),
+          .done_valid   (done_valid[c]),
+          .done_msg     (done_msg[c]),
+          .done_ready   (done_ready[c]),
+          .ref_dec_valid(ref_dec_ing_valid[c]),
+          .ref_dec_frame(ref_dec_ing_frame[c]),
+          .ref_dec_ready(ref_dec_ing_ready[c]),
+          .drop_ev_valid(writer_drop_valid[c]),
+          .drop_ev      (writer_drop[c])
+      );
+
+      if (c == CpuCtx) begin : g_cpu_ready
+        assign cpu_inj_ready = writer_ready;
+      end
+    end else begin : g_off
+      // Answers to an absent context go nowhere
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_answers;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
+          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c];
+      assign context_take[c] = 1'b0;
+      assign hdr_valid[c] = 1'b0;
+      assign hdr[c] = '0;
+      assign parser_ts_valid[c] = 1'b0;
+      assign parser_ts[c] = '0;
+      assign alloc_valid[c] = 1'b0;
+      assign alloc_req[c] = '0;
+      assign wr_valid[c] = 1'b0;
+      assign wr_cell[c] = '0;
+      assign wr_beat[c] = '0;
+      assign wr_data[c] = '0;
+      assign ft_valid[c] = 1'b0;
+      assign ft_wr[c] = '0;
+      assign enq_valid[c] = 1'b0;
+      assign enq_req[c] = '0;
+      assign end_valid[c] = 1'b0;
+      assign end_msg[c] = '0;
+      assign done_valid[c] = 1'b0;
+      assign done_msg[c] = '0;
+      assign ref_dec_ing_valid[c] = 1'b0;
+      assign ref_dec_ing_frame[c] = '0;
+      assign writer_drop_valid[c] = 1'b0;
+      assign writer_drop[c] = '0;
+    end
+  end
+
+  // Header pipeline
+  gft_fwd_pipe #(
+      .CFG(CFG)
+  ) u_fwd_pipe (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .now                 (now),
+      .sw_cfg              (sw_cfg),
+      .port_cfg            (port_cfg),
+      .hdr_valid           (hdr_valid),
+      .hdr_ready           (hdr_ready),
+      .hdr                 (hdr),
+      .dec_valid           (dec_valid),
+      .dec                 (dec),
+      .psfp_req_valid      (psfp_req_valid),
+      .psfp_req            (psfp_req),
+      .psfp_rsp            (psfp_rsp),
+      .frer_req_valid      (frer_req_valid),
+      .frer_req            (frer_req),
+      .frer_rsp            (frer_rsp),
+      .fdb_tbl_req_valid   (tbl_req_valid[TblFdb]),
+      .fdb_tbl_req_ready   (tbl_req_ready[TblFdb]),
+      .fdb_tbl_req         (tbl_req[TblFdb]),
+      .fdb_tbl_rsp_valid   (tbl_rsp_valid[TblFdb]),
+      .fdb_tbl_rsp         (tbl_rsp[TblFdb]),
+      .vlan_tbl_req_valid  (tbl_req_valid[TblVlan]),
+      .vlan_tbl_req_ready  (tbl_req_ready[TblVlan]),
+      .vlan_tbl_req        (tbl_req[TblVlan]),
+      .vlan_tbl_rsp_valid  (tbl_rsp_valid[TblVlan]),
+      .vlan_tbl_rsp        (tbl_rsp[TblVlan]),
+      .stream_tbl_req_valid(tbl_req_valid[TblStream]),
+      .stream_tbl_req_ready(tbl_req_ready[TblStream]),
+      .stream_tbl_req      (tbl_req[TblStream]),
+      .stream_tbl_rsp_valid(tbl_rsp_valid[TblStream]),
+      .stream_tbl_rsp      (tbl_rsp[TblStream]),
+      .learn_drop          (learn_drop)
+  );
+
+  // Count dropped learning requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_drops <= '0;
+    end else if (learn_drop) begin
+      learn_drops <= learn_drops + 32'd1;
+    end
+  end
+
+  // Stream filter
+  gft_psfp #(
+      .CFG(CFG)
+  ) u_psfp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (psfp_req_valid),
+      .req          (psfp_req),
+      .rsp          (psfp_rsp),
+      .sg_open      (gate_status[NumPorts].open),
+      .tbl_req_valid(tbl_req_valid[TblPsfp]),
+      .tbl_req_ready(tbl_req_ready[TblPsfp]),
+      .tbl_req      (tbl_req[TblPsfp]),
+      .tbl_rsp_valid(tbl_rsp_valid[TblPsfp]),
+      .tbl_rsp      (tbl_rsp[TblPsfp])
+  );
+
+  // Frame replication and elimination
+  gft_frer #(
+      .CFG(CFG)
+  ) u_frer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .req_valid    (frer_req_valid),
+      .req          (frer_req),
+      .rsp          (frer_rsp),
+      .end_valid    (end_valid),
+      .end_ready    (end_ready),
+      .end_msg      (end_msg),
+      .verdict_valid(verdict_valid),
+      .verdict      (verdict),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done_msg     (done_msg),
+      .tbl_req_valid(tbl_req_valid[TblFrer]),
+      .tbl_req_ready(tbl_req_ready[TblFrer]),
+      .tbl_req      (tbl_req[TblFrer]),
+      .tbl_rsp_valid(tbl_rsp_valid[TblFrer]),
+      .tbl_rsp      (tbl_rsp[TblFrer])
+  );
+
+  // Cells, frame table and references
+  gft_cell_mgr #(
+      .CFG(CFG)
+  ) u_cell_mgr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .port_cfg         (port_cfg_packed),
+      .alloc_valid      (alloc_valid),
+      .alloc_req        (alloc_req),
+      .alloc_ready      (alloc_ready),
+      .alloc_rsp        (alloc_rsp),
+      .ft_valid         (ft_valid),
+      .ft_wr            (ft_wr),
+      .ft_ready         (ft_ready),
+      .ft_rd_valid      (ft_rd_valid),
+      .ft_rd_frame      (ft_rd_frame),
+      .ft_rd_ready      (ft_rd_ready),
+      .ft_rd_rsp_valid  (ft_rd_rsp_valid),
+      .ft_rd_row        (ft_rd_row),
+      .nx_rd_valid      (nx_rd_valid),
+      .nx_rd_cell       (nx_rd_cell),
+      .nx_rd_ready      (nx_rd_ready),
+      .nx_rd_rsp_valid  (nx_rd_rsp_valid),
+      .nx_rd_next       (nx_rd_next),
+      .ref_add_valid    (ref_add_valid),
+      .ref_add          (ref_add),
+      .ref_dec_ing_valid(ref_dec_ing_valid),
+      .ref_dec_ing_frame(ref_dec_ing_frame),
+      .ref_dec_ing_ready(ref_dec_ing_ready),
+      .ref_dec_egr_valid(ref_dec_egr_valid),
+      .ref_dec_egr_frame(ref_dec_egr_frame),
+      .ref_dec_egr_ready(ref_dec_egr_ready),
+      .ref_dec_que_valid(ref_dec_que_valid),
+      .ref_dec_que_frame(ref_dec_que_frame),
+      .ref_dec_que_ready(ref_dec_que_ready),
+      .free_cells       (free_cells),
+      .port_cells       (cells_used)
+  );
+
+  // Egress queues
+  gft_queue_mgr #(
+      .CFG(CFG)
+  ) u_queue_mgr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .sw_cfg       (sw_cfg),
+      .port_cfg     (port_cfg_packed),
+      .enq_valid    (enq_valid),
+      .enq_ready    (enq_ready),
+      .enq_req      (enq_req),
+      .enq_rsp_valid(enq_rsp_valid),
+      .enq_rsp      (enq_rsp),
+      .ref_add_valid(ref_add_valid),
+      .ref_add      (ref_add),
+      .qhead        (qhead),
+      .deq_valid    (deq_valid),
+      .deq_tc       (deq_tc),
+      .ref_dec_valid(ref_dec_que_valid),
+      .ref_dec_frame(ref_dec_que_frame),
+      .ref_dec_ready(ref_dec_que_ready),
+      .drop_ev_valid(queue_drop_valid),
+      .drop_ev      (queue_drop)
+  );
+
+  // Packet memory
+  gft_pkt_mem #(
+      .CFG(CFG)
+  ) u_pkt_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (wr_valid),
+      .wr_cell      (wr_cell),
+      .wr_beat      (wr_beat),
+      .wr_data      (wr_data),
+      .wr_ack       (wr_ack),
+      .rd_valid     (rd_valid),
+      .rd_cell      (rd_cell),
+      .rd_beat      (rd_beat),
+      .rd_ack       (rd_ack),
+      .rd_data      (rd_data),
+      .rd_data_valid(rd_data_valid)
+  );
+
+  // Scheduler and reader of each egress port and the CPU port
+  for (genvar e = 0; e < NumEgr; e++) begin : g_egr
+    gft_qhead_t class_head[NumClasses];
+    logic tx_start;
+    logic tx_free_valid;
+    logic [31:0] tx_free_ns;
+    gft_gate_status_t sched_gate;
+
+    for (genvar k = 0; k < NumClasses; k++) begin : g_head
+      assign class_head[k] = qhead[e][k];
+    end
+
+    if (e == CpuPort) begin : g_cpu
+      // Extraction has no gates and no transmit MAC
+      assign sched_gate = '0;
+      assign tx_start = 1'b0;
+      assign tx_free_valid = 1'b0;
+      assign tx_free_ns = '0;
+    end else begin : g_port
+      assign sched_gate = gate_status[e];
+      assign tx_start = port_tx_start[e];
+      assign tx_free_valid = port_tx_free_valid[e];
+      assign tx_free_ns = port_tx_free_ns[e];
+    end
+
+    gft_egr_sched #(
+        .CFG (CFG),
+        .Port(e)
+    ) u_sched (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .qhead        (class_head),
+        .gate         (sched_gate),
+        .now          (now),
+        .port_cfg     (port_cfg[e]),
+        .tx_start     (tx_start),
+        .tx_free_valid(tx_free_valid),
+        .tx_free_ns   (tx_free_ns),
+        .deq_valid    (deq_valid[e]),
+        .deq_tc       (deq_tc[e]),
+        .pick_valid   (pick_valid[e]),
+        .pick_ready   (pick_ready[e]),
+        .pick         (pick[e])
+    );
+
+    gft_egr_reader #(
+        .CFG (CFG),
+        .Port(e)
+    ) u_reader (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_cfg       (port_cfg[e]),
+        .pick_valid     (pick_valid[e]),
+        .pick_ready     (pick_ready[e]),
+        .pick           (pick[e]),
+        .ft_rd_valid    (ft_rd_valid[e]),
+        .ft_rd_frame    (ft_rd_frame[e]),
+        .ft_rd_ready    (ft_rd_ready[e]),
+        .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
+        .ft_rd_row      (ft_rd_row),
+        .nx_rd_valid    (nx_rd_valid[e]),
+        .nx_rd_cell     (nx_rd_cell[e]),
+        .nx_rd_ready    (nx_rd_ready[e]),
+        .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
+        .nx_rd_next     (nx_rd_next),
+        .rd_valid       (rd_valid[e]),
+        .rd_cell        (rd_cell[e]),
+        .rd_beat        (rd_beat[e]),
+        .rd_ack         (rd_ack[e]),
+        .rd_data_valid  (rd_data_valid[e]),
+        .rd_data        (rd_data),
+        .out_valid      (egress_valid[e]),
+        .out_ready      (egress_ready[e]),
+        .out            (egress_word[e]),
+        .out_edit       (egress_edit[e]),
+        .out_len        (egress_len[e]),
+        .ref_dec_valid  (ref_dec_egr_valid[e]),
+        .ref_dec_frame  (ref_dec_egr_frame[e]),
+        .ref_dec_ready  (ref_dec_egr_ready[e])
+    );
+  end
+
+  // Transmit side of each port
+  for (genvar p = 0; p < NumPorts; p++) begin : g_tx
+    logic edit_valid;
+    logic edit_ready;
+    gft_word_t edit_word;
+    gft_edit_t edit_info;
+    logic [LenW-1:0] edit_len;
+    logic mac_valid;
+    logic mac_ready;
+    gft_word_t mac_word;
+    gft_edit_t mac_edit;
+    logic [7:0] mac_delim;
+    logic [LenW-1:0] unused_edit_len;
+
+    gft_frame_editor #(
+        .CFG (CFG),
+        .Port(p)
+    ) u_editor (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .port_cfg (port_cfg[p]),
+        .in_valid (egress_valid[p]),
+        .in_ready (egress_ready[p]),
+        .in       (egress_word[p]),
+        .in_edit  (egress_edit[p]),
+        .in_len   (egress_len[p]),
+        .out_valid(edit_valid),
+        .out_ready(edit_ready),
+        .out      (edit_word),
+        .out_edit (edit_info),
+        .out_len  (edit_len)
+    );
+
+    assign unused_edit_len = edit_len;
+    assign tx_tap_take[p]  = mac_valid && mac_ready;
+    assign tx_tap_word[p]  = mac_word;
+
+    if (CFG.merge_mask[p]) begin : g_merge
+      // The merge sublayer appends the FCS, so fragments can end with an mCRC later
+      logic unused_pre_ready;
+      logic unused_pre_held;
+
+      gft_mms_tx #(
+          .CFG(CFG)
+      ) u_mms_tx (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .port_cfg (port_cfg[p]),
+          .hold     (gate_status[p].hold),
+          .exp_valid(edit_valid),
+          .exp_ready(edit_ready),
+          .exp      (edit_word),
+          .exp_edit (edit_info),
+          .pre_valid(1'b0),
+          .pre_ready(unused_pre_ready),
+          .pre      ('0),
+          .pre_edit ('0),
+          .pre_held (unused_pre_held),
+          .out_valid(mac_valid),
+          .out_ready(mac_ready),
+          .out      (mac_word),
+          .out_edit (mac_edit),
+          .out_delim(mac_delim)
+      );
+    end else begin : g_whole
+      assign mac_valid  = edit_valid;
+      assign edit_ready = mac_ready;
+      assign mac_word   = edit_word;
+      assign mac_edit   = edit_info;
+      assign mac_delim  = DelimExpress;
+    end
+
+    gft_mac_tx #(
+        .CFG      (CFG),
+        .AppendFcs(!CFG.merge_mask[p])
+    ) u_mac_tx (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now          (now),
+        .port_cfg     (port_cfg[p]),
+        .in_valid     (mac_valid),
+        .in_ready     (mac_ready),
+        .in           (mac_word),
+        .in_edit      (mac_edit),
+        .in_delim     (mac_delim),
+        .tx_data      (tx_data[p]),
+        .tx_ctrl      (tx_ctrl[p]),
+        .tx_valid     (tx_valid[p]),
+        .ts_valid     (tx_ts_valid[p]),
+        .ts           (tx_ts[p]),
+        .tx_start     (port_tx_start[p]),
+        .tx_free_valid(port_tx_free_valid[p]),
+        .tx_free_ns   (port_tx_free_ns[p])
+    );
+  end
+
+  // Preemptable egress contexts are not built, and extraction counts as the CPU's transmit
+  for (genvar p = 0; p < NumPorts; p++) begin : g_tx_pre
+    assign tx_tap_take[NumPorts+p] = 1'b0;
+    assign tx_tap_word[NumPorts+p] = '0;
+  end
+
+  assign tx_tap_take[CpuCtx] = egress_valid[CpuPort] && egress_ready[CpuPort];
+  assign tx_tap_word[CpuCtx] = egress_word[CpuPort];
+
+  // Gate engine of each port, then the stream gate engine
+  for (genvar g = 0; g < NumEngines; g++) begin : g_gate
+    logic unused_rd_valid;
+    gft_gcl_entry_t unused_rd_entry;
+
+    gft_gate_engine #(
+        .CFG     (CFG),
+        .NumGates((g == NumPorts) ? CFG.stream_gates : NumClasses)
+    ) u_engine (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .now             (now),
+        .step            (step),
+        .step_ready      (engine_step_ready[g]),
+        .gcl_wr_valid    (gcl_wr_valid[g]),
+        .gcl_wr_ready    (gcl_wr_ready[g]),
+        .gcl_wr          (gcl_wr[g]),
+        .gcl_rd_valid    (1'b0),
+        .gcl_rd_idx      ('0),
+        .gcl_rd_rsp_valid(unused_rd_valid),
+        .gcl_rd_entry    (unused_rd_entry),
+        .swap_valid      (swap_valid[g]),
+        .swap            (swap[g]),
+        .status          (commit_status[g]),
+        .gate            (gate_status[g])
+    );
+  end
+
+  gft_gcl_commit #(
+      .CFG       (CFG),
+      .NumEngines(NumEngines)
+  ) u_gcl_commit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (now),
+      .step      (step),
+      .req_valid (commit_valid),
+      .req_ready (commit_ready),
+      .req_engine(commit_engine),
+      .req       (commit),
+      .swap_valid(swap_valid),
+      .swap      (swap)
+  );
+
+  // Timestamp FIFOs
+  for (genvar p = 0; p < NumPorts; p++) begin : g_ts
+    logic rx_push;
+    gft_ts_entry_t rx_entry;
+
+    // Take the express context's event first
+    if (CFG.merge_mask[p]) begin : g_merge
+      assign rx_push  = parser_ts_valid[p] || parser_ts_valid[NumPorts+p];
+      assign rx_entry = parser_ts_valid[p] ? parser_ts[p] : parser_ts[NumPorts+p];
+    end else begin : g_whole
+      assign rx_push  = parser_ts_valid[p];
+      assign rx_entry = parser_ts[p];
+    end
+
+    gft_ts_fifo #(
+        .CFG(CFG)
+    ) u_rx_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(rx_push),
+        .push      (rx_entry),
+        .pop       (ts_pop[p][0]),
+        .head      (ts_head[p][0]),
+        .count     (ts_count[p][0]),
+        .overflow  (ts_lost[p][0])
+    );
+
+    gft_ts_fifo #(
+        .CFG(CFG)
+    ) u_tx_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(tx_ts_valid[p]),
+        .push      (tx_ts[p]),
+        .pop       (ts_pop[p][1]),
+        .head      (ts_head[p][1]),
+        .count     (ts_count[p][1]),
+        .overflow  (ts_lost[p][1])
+    );
+  end
+
+  // Register access
+  gft_apb_bridge u_apb_bridge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pclk     (pclk),
+      .presetn  (presetn),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .req_valid(reg_req_valid),
+      .req      (reg_req),
+      .rsp_valid(reg_rsp_valid),
+      .rsp      (reg_rsp)
+  );
+
+  // Port state for the registers
+  for (genvar p = 0; p <= NumPorts; p++) begin : g_port_state
+    assign port_in_reset[p] = port_cfg[p].soft_reset;
+  end
+
+  // Port counters, fed by taps on the context streams
+  localparam int unsigned NumDropSources = NumCtx + NumEgr;
+
+  logic [NumCtx-1:0] count_rx_valid;
+  logic [NumCtx-1:0][LenW-1:0] count_rx_len;
+  gft_rx_err_e count_rx_err[NumCtx];
+  logic [NumCtx-1:0] count_tx_valid;
+  logic [NumCtx-1:0][LenW-1:0] count_tx_len;
+  logic [NumCtx-1:0] count_tx_good;
+  logic [NumDropSources-1:0] count_drop_valid;
+  gft_drop_ev_t count_drop[NumDropSources];
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx
+    logic unused_rx_good;
+    gft_rx_err_e unused_tx_err;
+
+    gft_rmon_tap #(
+        .FcsBytes((c == CpuCtx) ? 0 : 4)
+    ) u_rx_tap (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .take     (context_take[c]),
+        .word     (context_word[c]),
+        .end_valid(count_rx_valid[c]),
+        .end_len  (count_rx_len[c]),
+        .end_err  (count_rx_err[c]),
+        .end_good (unused_rx_good)
+    );
+
+    // The merge sublayer has already appended the FCS at this tap
+    gft_rmon_tap #(
+        .FcsBytes(((c == CpuCtx) || ((c < NumPorts) && CFG.merge_mask[c%NumPorts])) ? 0 : 4)
+    ) u_tx_tap (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .take     (tx_tap_take[c]),
+        .word     (tx_tap_word[c]),
+        .end_valid(count_tx_valid[c]),
+        .end_len  (count_tx_len[c]),
+        .end_err  (unused_tx_err),
+        .end_good (count_tx_good[c])
+    );
+
+    assign count_drop_valid[c] = writer_drop_valid[c];
+    assign count_drop[c] = writer_drop[c];
+  end
+
+  for (genvar e = 0; e < NumEgr; e++) begin : g_count_egr
+    assign count_drop_valid[NumCtx+e] = queue_drop_valid[e];
+    assign count_drop[NumCtx+e] = queue_drop[e];
+  end
+
+  gft_rmon #(
+      .CFG           (CFG),
+      .NumDropSources(NumDropSources)
+  ) u_rmon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rx_valid    (count_rx_valid),
+      .rx_len      (count_rx_len),
+      .rx_err      (count_rx_err),
+      .tx_valid    (count_tx_valid),
+      .tx_len      (count_tx_len),
+      .tx_good     (count_tx_good),
+      .drop_valid  (count_drop_valid),
+      .drop_ev     (count_drop),
+      .rd_valid    (cnt_rd_valid),
+      .rd_port     (cnt_rd_port),
+      .rd_counter  (cnt_rd_counter),
+      .rd_rsp_valid(cnt_rd_rsp_valid),
+      .rd_data     (cnt_rd_data),
+      .drop_seen   (drop_seen)
+  );
+
+  gft_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_valid       (reg_req_valid),
+      .req             (reg_req),
+      .rsp_valid       (reg_rsp_valid),
+      .rsp             (reg_rsp),
+      .sw_cfg          (sw_cfg),
+      .port_cfg        (port_cfg),
+      .tb_ctl          (tb_ctl),
+      .now             (now),
+      .step            (step),
+      .slew_left       (slew_left),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .gcl_wr_valid    (gcl_wr_valid),
+      .gcl_wr_ready    (gcl_wr_ready),
+      .gcl_wr          (gcl_wr),
+      .commit_valid    (commit_valid),
+      .commit_ready    (commit_ready),
+      .commit_engine   (commit_engine),
+      .commit          (commit),
+      .commit_status   (commit_status),
+      .gate_status     (gate_status),
+      .port_in_reset   (port_in_reset),
+      .cells_used      (cells_used),
+      .free_cells      (free_cells),
+      .learn_drops     (learn_drops),
+      .ts_head         (ts_head),
+      .ts_count        (ts_count),
+      .ts_lost         (ts_lost),
+      .ts_pop          (ts_pop),
+      .cnt_rd_valid    (cnt_rd_valid),
+      .cnt_rd_port     (cnt_rd_port),
+      .cnt_rd_counter  (cnt_rd_counter),
+      .cnt_rd_rsp_valid(cnt_rd_rsp_valid),
+      .cnt_rd_data     (cnt_rd_data),
+      .drop_seen       (drop_seen),
+      .irq             (irq)
+  );
+
+endmodule

@@ -7,6 +7,7 @@ SEED ?= 1
 CFG ?= GftCfgDefault
 CONFIGS := GftCfgDefault GftCfgSmall GftCfgLarge
 TOP := gft_switch
+TOP_FILES ?= dv/top/files.f
 RTL_F := rtl/gft.f
 
 include tools/flow.mk
@@ -35,14 +36,14 @@ unit-vl:
 top:
 	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
 	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
-	@$(call SIM_RUN,dv/top/files.f,tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST))
+	@$(call SIM_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST))
 
 # One top-level test in Verilator
 top-vl:
 	@test -n "$(TEST)" || { echo "usage: make top-vl TEST=<test>"; exit 2; }
 	@mkdir -p $(BUILD_DIR)/vl/top.$(CFG)
 	verilator --binary --assert --timing -j 4 -Wno-fatal -Wno-lint -Wno-style -DGFT_BUILD=$(CFG) \
-	  -Mdir $(BUILD_DIR)/vl/top.$(CFG) -f dv/top/files.f --top-module tb_top -o tb >/dev/null
+	  -Mdir $(BUILD_DIR)/vl/top.$(CFG) -f $(TOP_FILES) --top-module tb_top -o tb >/dev/null
 	$(BUILD_DIR)/vl/top.$(CFG)/tb +verilator+seed+$(SEED) +test=$(TEST)
 
 test:

@@ -194,22 +194,36 @@ module gft_parser
     end
   end
 
-  // Push gPTP event timestamps once the sequenceId is in
-  logic ts_push;
+  // Take gPTP event timestamps once the sequenceId is in
+  logic ts_take;
+  logic ts_held;
+  ts_entry_t ts_entry;
 
-  assign ts_push = in_valid && ptp && ptp_type < 4'd4 && in.keep[1] &&
+  assign ts_take = in_valid && ptp && ptp_type < 4'd4 && in.keep[1] &&
       32'(index) == (vlan_tag ? WordTaggedPtpSeq : WordPtpSeq);
 
+  always_comb begin
+    ts_entry = '0;
+    ts_entry.time_stamp = stamp;
+    ts_entry.seq_id = {lane[0], lane[1]};
+    ts_entry.msg_type = ptp_type;
+  end
+
+  // Push the entry at the frame's end, only when the frame ends good
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ts_valid <= 1'b0;
+      ts_held <= 1'b0;
       ts <= '0;
     end else begin
-      ts_valid <= ts_push;
-      if (ts_push) begin
-        ts.time_stamp <= stamp;
-        ts.seq_id <= {lane[0], lane[1]};
-        ts.msg_type <= ptp_type;
+      ts_valid <= 1'b0;
+      if (ts_take) begin
+        ts <= ts_entry;
+        ts_held <= 1'b1;
+      end
+      if (in_valid && in.eof) begin
+        ts_valid <= (ts_take || ts_held) && !in.bad;
+        ts_held  <= 1'b0;
       end
     end
   end

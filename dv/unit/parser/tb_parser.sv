@@ -221,16 +221,19 @@ module tb_parser;
     int due_byte;
     int words;
     event_c e[NumDuts];
+    bit frame_bad;
     random_frame(bytes);
+    frame_bad = $urandom_range(7) == 0;
     stamp = {16'($urandom), $urandom, 30'($urandom)};
-    meta  = gft_cpu_meta_t'({$urandom, $urandom});
+    meta = gft_cpu_meta_t'({$urandom, $urandom});
     for (int dut = 0; dut < NumDuts; dut++) begin
       model(dut, bytes, stamp, meta, h, ts_push, t, due_byte);
       e[dut] = new();
       e[dut].hdr = h;
       e[dut].timed = back_to_back;
       expected_hdr[dut].push_back(e[dut]);
-      if (ts_push) expected_ts[dut].push_back(t);
+      // A timestamp is kept only for a frame that ends good
+      if (ts_push && !frame_bad) expected_ts[dut].push_back(t);
     end
     words = (bytes.size() + 3) / 4;
     for (int w = 0; w < words; w++) begin
@@ -248,7 +251,7 @@ module tb_parser;
       in_word = '0;
       in_word.sof = w == 0;
       in_word.eof = w == words - 1;
-      in_word.bad = in_word.eof && $urandom_range(7) == 0;
+      in_word.bad = in_word.eof && frame_bad;
       in_word.err = in_word.bad ? RxFcs : RxOk;
       for (int lane = 0; lane < 4; lane++) begin
         if (4 * w + lane < bytes.size()) begin

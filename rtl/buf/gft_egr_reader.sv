@@ -94,9 +94,10 @@ module gft_egr_reader
     edit.push = 1'b0;
     edit.pop = 1'b0;
     edit.rtag_op = RtagKeep;
+    // Rewrite a received tag that leaves tagged, as a pop and a push
     if (!IsCpu) begin
-      edit.push = !row.vlan_tagged && !row.untag[Port];
-      edit.pop = row.vlan_tagged && row.untag[Port];
+      edit.push = !row.untag[Port];
+      edit.pop = row.vlan_tagged;
       edit.rtag_op = row.rtag_op;
     end
     edit.tci = {row.pcp, 1'b0, row.vid};

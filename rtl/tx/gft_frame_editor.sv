@@ -33,6 +33,7 @@ module gft_frame_editor
   typedef struct packed {
     edit_t           edit;
     logic [LenW-1:0] len;
+    logic [15:0]     tci;
     logic            push;
     logic            insert;
     logic            after_tag;
@@ -54,6 +55,7 @@ module gft_frame_editor
   logic [2:0] in_index_q;
   logic [2:0] in_index;
   logic [15:0] type12_q;
+  logic dei_q;
   edit_t edit_q;
   logic [LenW-1:0] len_q;
   logic decide;
@@ -110,6 +112,7 @@ module gft_frame_editor
     if (!rst_n) begin
       in_index_q <= '0;
       type12_q <= '0;
+      dei_q <= 1'b0;
       edit_q <= '0;
       len_q <= '0;
     end else if (flush) begin
@@ -122,6 +125,7 @@ module gft_frame_editor
       end
       if (in_index == 3'd3) begin
         type12_q <= {in.data[7:0], in.data[15:8]};
+        dei_q <= in.data[20];
       end
     end
   end
@@ -142,6 +146,11 @@ module gft_frame_editor
     vlan_tagged = type12_q == EtypeVlan;
     strip_at16 = edit.pop || (!edit.push && vlan_tagged);
     decision.edit = edit;
+    decision.tci = edit.tci;
+    // Keep the received DEI when a tag is rewritten
+    if (edit.push && edit.pop) begin
+      decision.tci[12] = dei_q;
+    end
     decision.push = enable && edit.push;
     decision.pop = enable && edit.pop;
     decision.insert = enable && edit.rtag_op == RtagInsert;
@@ -224,9 +233,7 @@ module gft_frame_editor
         chunk_last  = 1'b0;
         chunk_count = 3'd4;
         if (frame_dec.push && gen_index == 2'd0) begin
-          chunk_data = {
-            frame_dec.edit.tci[7:0], frame_dec.edit.tci[15:8], EtypeVlan[7:0], EtypeVlan[15:8]
-          };
+          chunk_data = {frame_dec.tci[7:0], frame_dec.tci[15:8], EtypeVlan[7:0], EtypeVlan[15:8]};
         end else if (gen_index == ins_last) begin
           chunk_data  = {16'h0, frame_dec.edit.seq[7:0], frame_dec.edit.seq[15:8]};
           chunk_count = 3'd2;

@@ -370,6 +370,7 @@ module tb_buf_path;
   int unsigned paced_frames[NumEgr];
   int unsigned underruns = 0;
   int unsigned late_starts = 0;
+  int unsigned tag_rewrites = 0;
   localparam int unsigned GapWords = 5;
   byte unsigned got[NumEgr][$];
 
@@ -857,11 +858,12 @@ module tb_buf_path;
             if (e == CpuPort) begin
               check(!x.push && !x.pop && x.rtag_op == RtagKeep, "CPU copy has no edits");
             end else begin
+              // A received tag that leaves tagged is rewritten, as a pop and a push
               check(
-                  x.push == (!f.dec.in_tagged && !f.dec.untag[e])
-                    && x.pop == (f.dec.in_tagged && f.dec.untag[e])
+                  x.push == !f.dec.untag[e] && x.pop == f.dec.in_tagged
                     && x.rtag_op == f.dec.rtag_op,
                   $sformatf("port %0d tag edits", e));
+              if (f.dec.in_tagged && !f.dec.untag[e]) tag_rewrites++;
             end
             check(
                 x.tci == {f.dec.pcp, 1'b0, f.dec.vid} && x.seq == f.dec.seq && !x.stomp
@@ -1060,6 +1062,8 @@ module tb_buf_path;
     drain("truncation");
 
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
+    $display("tb_buf_path: %0d copies sent with a rewritten tag", tag_rewrites);
+    check(tag_rewrites != 0, "copies sent with a rewritten tag");
     $display("tb_buf_path: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_buf_path: failed");
     $finish;

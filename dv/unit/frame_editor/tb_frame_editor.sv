@@ -76,6 +76,7 @@ module tb_frame_editor;
     byte unsigned result[$];
     bit in_vlan;
     bit mid_vlan;
+    logic [15:0] tci;
     int unsigned at;
     int unsigned from;
     result = f.bytes;
@@ -84,11 +85,14 @@ module tb_frame_editor;
       // VLAN pop then push
       from = f.edit.pop ? 16 : 12;
       mid = f.bytes[0:11];
+      // A rewrite (pop and push) keeps the DEI of the popped tag
+      tci = f.edit.tci;
+      if (f.edit.push && f.edit.pop) tci[12] = f.bytes[14][4];
       if (f.edit.push) begin
         mid.push_back(8'h81);
         mid.push_back(8'h00);
-        mid.push_back(f.edit.tci[15:8]);
-        mid.push_back(f.edit.tci[7:0]);
+        mid.push_back(tci[15:8]);
+        mid.push_back(tci[7:0]);
       end
       for (int unsigned i = from; i < f.bytes.size(); i++) mid.push_back(f.bytes[i]);
       // R-tag behind the tag of the edited frame, else behind the source
@@ -339,6 +343,23 @@ module tb_frame_editor;
     queue_frames(96, 121, 2000);
     wait_drained(2_000_000);
     $display("tb_frame_editor: %0d frames, %0d checks passed", frames_done, passed);
+
+    // Rewrite of a received tag, priority-tagged and with DEI set
+    $display("tb_frame_editor: tag rewrite keeps the received DEI");
+    in_valid_pct  = 100;
+    out_ready_pct = 100;
+    for (int unsigned n = 0; n < 8; n++) begin
+      frame_c f;
+      f = make_frame(76 + 4 * n, 32'b1101 | (32'(n[2]) << 1) | ((n % 3) << 4));
+      f.bytes[14] = (n[0] ? 8'hd0 : 8'hc0) | 8'(n[2]);
+      f.bytes[15] = n[1] ? 8'h00 : 8'h2a;
+      f.edit.tci = 16'hc00a;
+      model(f);
+      check({f.expect_bytes[14], f.expect_bytes[15]} == (n[0] ? 16'hd00a : 16'hc00a), $sformatf(
+            "rewrite %0d: model gives TCI %02x%02x", n, f.expect_bytes[14], f.expect_bytes[15]));
+      send_q.push_back(f);
+    end
+    wait_drained(20_000);
 
     // Short frames and padding
     $display("tb_frame_editor: short frames and padding");

@@ -176,6 +176,11 @@ module gft_fwd_pipe
       classified.dest   = in_hdr.cpu.dest & PortsMask & ~CpuBit;
       classified.tc     = clamp_class(in_hdr.cpu.tc);
       classified.ts_req = in_hdr.cpu.ts_req;
+      // Leave a directed frame as it came: an untagged one gets no tag, and a
+      // tagged one is rewritten with its own PCP and VID, the DEI being kept
+      classified.untag  = in_hdr.vlan_tagged ? '0 : PortsMask;
+      classified.vid    = in_hdr.vid;
+      classified.pcp    = in_hdr.pcp;
     end else begin
       // Trap received frames only, gPTP ahead of the other link-local addresses
       if (in_hdr.ctx != CpuCtx) begin
@@ -324,11 +329,8 @@ module gft_fwd_pipe
       end
     end
 
-    forward = fdb_hit ? fdb_mask : (member & ~CpuBit);
+    forward = fdb_hit ? fdb_mask : member;
     forward = forward & member & active_ports & PortsMask & ~ingress_bit;
-    if (!(fdb_hit && fdb_mask[CpuPort])) begin
-      forward = forward & ~CpuBit;
-    end
 
     if (!item.short_frame && !item.directed) begin
       if ((item.vid == '1) || (item.ingress_filter && !member[item.port])) begin

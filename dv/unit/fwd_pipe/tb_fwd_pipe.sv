@@ -255,6 +255,10 @@ module tb_fwd_pipe;
       d.dest = header.cpu.dest & PortsMask & ~CpuBit;
       d.tc = clamp_class(header.cpu.tc);
       d.ts_req = header.cpu.ts_req;
+      // No VLAN edits: untagged stays untagged, a tag is written back as received
+      d.untag = header.vlan_tagged ? '0 : PortsMask;
+      d.vid = header.vid;
+      d.pcp = header.pcp;
       result.rule = 2;
     end else begin
       bit vlan_drop;
@@ -294,9 +298,9 @@ module tb_fwd_pipe;
         logic [MaskW-1:0] forward;
         bit hit;
         hit = fdb_model.exists({vid, header.dmac});
-        forward = hit ? fdb_model[{vid, header.dmac}] : (member & ~CpuBit);
+        // A miss floods to the members, the CPU port included
+        forward = hit ? fdb_model[{vid, header.dmac}] : member;
         forward = forward & member & active_ports() & PortsMask & ~ingress;
-        if (!(hit && fdb_model[{vid, header.dmac}][CpuPort])) forward = forward & ~CpuBit;
         d.dest = forward;
         if (forward == 0) begin
           d.drop = 1;
@@ -825,6 +829,37 @@ module tb_fwd_pipe;
         header.dmac = 48'h0200_00cc_0000 | 48'(index);
         source[0].push_back(header);
       end
+      wait_idle();
+    end
+
+    // Directed frames are not edited, and a broadcast floods to the CPU port
+    $display("tb_fwd_pipe: directed frames and a flood to the CPU port");
+    begin
+      gft_hdr_t header;
+      expect_t  want;
+      for (int index = 0; index < 4; index++) begin
+        header = make_header(CpuCtx);
+        header.short_frame = 1'b0;
+        header.cpu.directed = 1'b1;
+        header.cpu.dest = PortsMask;
+        header.vlan_tagged = index[0];
+        header.vid = index[1] ? vids[1] : 12'd0;
+        want = expect_for(header);
+        check(
+            want.dec.untag == (index[0] ? '0 : PortsMask) && (!index[0] ||
+              (want.dec.vid == header.vid && want.dec.pcp == header.pcp)),
+            $sformatf("directed frame %0d expected without VLAN edits", index));
+        source[CpuCtx].push_back(header);
+      end
+      header = make_header(0);
+      header.short_frame = 1'b0;
+      header.ethertype = 16'h0800;
+      header.vlan_tagged = 1'b1;
+      header.vid = vids[0];
+      header.dmac = '1;
+      want = expect_for(header);
+      check(want.dec.dest[CpuPort], "broadcast expected at the CPU port");
+      source[0].push_back(header);
       wait_idle();
     end
 

@@ -60,6 +60,9 @@ module gft_queue_mgr
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned CountW = CellW + 1;
   localparam int unsigned SumW = CountW + 6;
+  localparam int unsigned MaxFrameCells = ((1 << LenW) - 1 + CellBytes - 1) / CellBytes;
+  localparam int unsigned FrameCellsW = $clog2(MaxFrameCells + 1);
+  localparam int unsigned PrefixW = $clog2(NumEgr * MaxFrameCells + 1);
   localparam int unsigned ClassIdxW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned EgrIdxW = $clog2(NumEgr);
@@ -98,21 +101,35 @@ module gft_queue_mgr
   // ---------------------------------------------------------------------
   // Request stage
 
+  logic [NumCtx-1:0] enq_clash;
+  logic [NumCtx-1:0] enq_open;
   logic [NumCtx-1:0] enq_grant;
   logic [CtxIdxW-1:0] enq_idx;
   logic enq_any;
   logic s1_valid;
+  logic [FrameCellsW-1:0] frame_cells;
   /* verilator lint_off UNUSEDSIGNAL */
   // The source port is not needed for admission
   enq_req_t s1_req;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold back a request that meets the one in s1 on a queue. Admission
+  // reads the queue counts one cycle before it writes them, so two
+  // requests in flight must never share a class queue.
+  always_comb begin
+    for (int unsigned x = 0; x < NumCtx; x++) begin
+      enq_clash[x] = s1_valid && (enq_req[x].tc == s1_req.tc)
+          && ((enq_req[x].dest & s1_req.dest) != '0);
+      enq_open[x] = enq_valid[x] && !enq_clash[x];
+    end
+  end
 
   gft_buf_arb #(
       .Width(NumCtx)
   ) u_enq_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req      (enq_valid),
+      .req      (enq_open),
       .advance  (1'b1),
       .grant    (enq_grant),
       .grant_idx(enq_idx),
@@ -123,25 +140,140 @@ module gft_queue_mgr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_req   <= '0;
+      s1_valid    <= 1'b0;
+      s1_req      <= '0;
+      frame_cells <= '0;
     end else begin
       s1_valid <= enq_any;
-      if (enq_any) s1_req <= enq_req[enq_idx];
+      if (enq_any) begin
+        s1_req      <= enq_req[enq_idx];
+        frame_cells <= FrameCellsW'(cells_of(enq_req[enq_idx].len));
+      end
     end
   end
 
   // ---------------------------------------------------------------------
-  // Admission of every copy
+  // Admission, first stage: the split of every copy and the running total
 
-  logic [CountW-1:0] frame_cells;
   logic [QLenW-1:0] frame_limit;
   logic [ClassIdxW-1:0] s1_class;
   logic [NumEgr-1:0] want;
   logic [NumEgr-1:0] full;
-  logic [NumEgr-1:0][CountW-1:0] take_own;
-  logic [NumEgr-1:0][CountW-1:0] take_shared;
+  logic [NumEgr-1:0] blocked;
+  logic [NumEgr-1:0][FrameCellsW-1:0] take_own;
+  logic [NumEgr-1:0][FrameCellsW-1:0] take_shared;
   logic [NumEgr-1:0] candidate;
+  logic [NumEgr-1:0] certain;
+  logic [NumEgr-1:0][PrefixW-1:0] prefix;
+  gft_drop_e [NumEgr-1:0] block_reason;
+
+  assign s1_class = ClassIdxW'(s1_req.tc);
+
+  // Register the admission settings, so that a write takes effect a cycle
+  // later and the admission paths start at flops
+  logic [CountW-1:0] class_reserve;
+  logic [CountW-1:0] shared_limit;
+  logic [ TickW-1:0] max_residence;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_limit   <= QLenW'(Depth);
+      class_reserve <= '0;
+      shared_limit  <= '0;
+      max_residence <= '0;
+    end else begin
+      frame_limit <= QLenW'(Depth);
+      if ((sw_cfg.queue_limit != '0) && (32'(sw_cfg.queue_limit) < Depth)) begin
+        frame_limit <= QLenW'(sw_cfg.queue_limit);
+      end
+      class_reserve <= CountW'(sw_cfg.class_reserve);
+      shared_limit  <= CountW'(sw_cfg.shared_limit);
+      max_residence <= sw_cfg.max_residence;
+    end
+  end
+
+  logic [NumEgr-1:0][NumClasses-1:0][FrameCellsW-1:0] room;
+
+  // Clip the reserve left in every queue to one frame, in parallel for
+  // all classes, so that the class select and the split are narrow
+  always_comb begin
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (own_cells[d][c] >= class_reserve) begin
+          room[d][c] = '0;
+        end else if (class_reserve - own_cells[d][c] >= CountW'(MaxFrameCells)) begin
+          room[d][c] = FrameCellsW'(MaxFrameCells);
+        end else begin
+          room[d][c] = FrameCellsW'(class_reserve - own_cells[d][c]);
+        end
+      end
+    end
+  end
+
+  // Copies that need the shared pool are admitted in port order while
+  // their running total fits, so the total is a prefix sum that does not
+  // depend on the decisions. It is summed here without the pool level,
+  // which only the second stage reads.
+  always_comb begin
+    logic [PrefixW-1:0] sum;
+    sum = '0;
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      want[d] = s1_valid && s1_req.dest[d];
+      full[d] = qlen[d][s1_class] >= frame_limit;
+      blocked[d] = soft_reset[d] || full[d];
+      take_shared[d] = (frame_cells > room[d][s1_class]) ? frame_cells - room[d][s1_class] : '0;
+      take_own[d] = frame_cells - take_shared[d];
+      candidate[d] = want[d] && !blocked[d] && (take_shared[d] != '0) && !s1_req.yellow;
+      certain[d] = want[d] && !blocked[d] && (take_shared[d] == '0);
+      if (candidate[d]) sum = sum + PrefixW'(take_shared[d]);
+      prefix[d] = sum;
+      block_reason[d] = soft_reset[d] ? DropSoftReset : full[d] ? DropQueueFull : DropClassCells;
+    end
+  end
+
+  logic s2_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The source port is not needed for admission
+  enq_req_t s2_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumEgr-1:0] s2_want;
+  logic [NumEgr-1:0] s2_candidate;
+  logic [NumEgr-1:0] s2_certain;
+  logic [NumEgr-1:0][FrameCellsW-1:0] s2_take_own;
+  logic [NumEgr-1:0][FrameCellsW-1:0] s2_take_shared;
+  logic [NumEgr-1:0][PrefixW-1:0] s2_prefix;
+  gft_drop_e [NumEgr-1:0] s2_reason;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid       <= 1'b0;
+      s2_req         <= '0;
+      s2_want        <= '0;
+      s2_candidate   <= '0;
+      s2_certain     <= '0;
+      s2_take_own    <= '0;
+      s2_take_shared <= '0;
+      s2_prefix      <= '0;
+      s2_reason      <= {NumEgr{DropNone}};
+    end else begin
+      s2_valid <= s1_valid;
+      if (s1_valid) begin
+        s2_req         <= s1_req;
+        s2_want        <= want;
+        s2_candidate   <= candidate;
+        s2_certain     <= certain;
+        s2_take_own    <= take_own;
+        s2_take_shared <= take_shared;
+        s2_prefix      <= prefix;
+        s2_reason      <= block_reason;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Admission, second stage: compare with the pool and decide
+
+  logic [ClassIdxW-1:0] s2_class;
   logic [NumEgr-1:0] admit;
   logic [NumEgr-1:0] refuse;
   gft_drop_e [NumEgr-1:0] refuse_reason;
@@ -150,48 +282,29 @@ module gft_queue_mgr
   logic [SumW-1:0] shared_add;
   qentry_t new_entry;
 
-  assign frame_cells = cells_of(s1_req.len);
-  assign s1_class = ClassIdxW'(s1_req.tc);
-  assign new_entry.frame = s1_req.frame;
-  assign new_entry.len = s1_req.len;
-  assign new_entry.tick = s1_req.tick;
+  assign s2_class = ClassIdxW'(s2_req.tc);
+  assign new_entry.frame = s2_req.frame;
+  assign new_entry.len = s2_req.len;
+  assign new_entry.tick = s2_req.tick;
 
-  // Frame limit of a queue, at most the ring
-  always_comb begin
-    frame_limit = QLenW'(Depth);
-    if ((sw_cfg.queue_limit != '0) && (32'(sw_cfg.queue_limit) < Depth)) begin
-      frame_limit = QLenW'(sw_cfg.queue_limit);
-    end
-  end
+  logic [NumEgr:0] fits;
 
-  // Copies that need the shared pool are admitted in port order while
-  // their running total fits, so the sum is a prefix and not a chain of
-  // decisions.
+  // The pool check passes for a leading run of ports, because the prefix
+  // only grows, so the cells added are the prefix at the end of that run
   always_comb begin
-    logic [  SumW-1:0] sum;
-    logic [CountW-1:0] room;
-    sum = shared_used;
     first_reason = DropNone;
-    admit_count = '0;
-    shared_add = '0;
+    admit_count  = '0;
+    shared_add   = '0;
+    fits[NumEgr] = 1'b0;
     for (int unsigned d = 0; d < NumEgr; d++) begin
-      want[d] = s1_valid && s1_req.dest[d];
-      full[d] = qlen[d][s1_class] >= frame_limit;
-      room = (sw_cfg.class_reserve > own_cells[d][s1_class])
-          ? sw_cfg.class_reserve - own_cells[d][s1_class] : '0;
-      take_own[d] = min_count(frame_cells, room);
-      take_shared[d] = frame_cells - take_own[d];
-      candidate[d] = want[d] && !soft_reset[d] && !full[d] && (take_shared[d] != '0)
-          && !s1_req.yellow;
-      if (candidate[d]) sum = sum + SumW'(take_shared[d]);
-      admit[d] = want[d] && !soft_reset[d] && !full[d]
-          && ((take_shared[d] == '0) || (candidate[d] && (sum <= SumW'(sw_cfg.shared_limit))));
-      refuse[d] = want[d] && !admit[d];
-      refuse_reason[d] = soft_reset[d] ? DropSoftReset : full[d] ? DropQueueFull : DropClassCells;
-      if (admit[d]) begin
-        admit_count = admit_count + 1'b1;
-        shared_add  = shared_add + SumW'(take_shared[d]);
-      end
+      fits[d] = s2_valid && (SumW'(s2_prefix[d]) + shared_used <= SumW'(shared_limit));
+      admit[d] = s2_valid && (s2_certain[d] || (s2_candidate[d] && fits[d]));
+      refuse[d] = s2_valid && s2_want[d] && !admit[d];
+      refuse_reason[d] = s2_reason[d];
+      if (admit[d]) admit_count = admit_count + 1'b1;
+    end
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      if (fits[d] && !fits[d+1]) shared_add = shared_add | SumW'(s2_prefix[d]);
     end
     for (int d = NumEgr - 1; d >= 0; d--) begin
       if (refuse[d]) first_reason = refuse_reason[d];
@@ -218,13 +331,13 @@ module gft_queue_mgr
       ram_raddr[d] = '0;
       refill_class[d] = '0;
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        bypass[d][c] = admit[d] && (32'(s1_class) == c) && !head_valid[d][c]
+        bypass[d][c] = admit[d] && (32'(s2_class) == c) && !head_valid[d][c]
             && (ram_cnt[d][c] == '0) && !(pend_valid[d] && (32'(pend_class[d]) == c));
         refill[d][c] = 1'b0;
       end
-      if (admit[d] && !bypass[d][s1_class]) begin
+      if (admit[d] && !bypass[d][s2_class]) begin
         ram_we[d] = 1'b1;
-        ram_waddr[d] = RamAddrW'(32'(s1_class) * Depth + 32'(wr_ptr[d][s1_class]));
+        ram_waddr[d] = RamAddrW'(32'(s2_class) * Depth + 32'(wr_ptr[d][s2_class]));
       end
 
       // Refill one empty head per port per cycle, lowest class first
@@ -266,8 +379,8 @@ module gft_queue_mgr
   always_comb begin
     for (int unsigned d = 0; d < NumEgr; d++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        expired[d][c] = head_valid[d][c] && (sw_cfg.max_residence != '0)
-            && ((now.tick - head[d][c].tick) > sw_cfg.max_residence);
+        expired[d][c] = head_valid[d][c] && (max_residence != '0)
+            && ((now.tick - head[d][c].tick) > max_residence);
         drop_want[d][c] = head_valid[d][c] && (expired[d][c] || soft_reset[d]);
         qhead[d][c].valid = head_valid[d][c] && !drop_want[d][c];
         qhead[d][c].entry = head[d][c];
@@ -338,41 +451,74 @@ module gft_queue_mgr
 
   logic [NumEgr-1:0][NumClasses-1:0] enq_hit;
   logic [NumEgr-1:0][NumClasses-1:0] pop_hit;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] release_shared;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] release_own;
+  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] own_now;
+  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] shared_now;
   logic [SumW-1:0] shared_release;
+  logic [SumW-1:0] shared_release_q;
 
+  logic [NumEgr-1:0][NumClasses-1:0] deq_hit;
+  logic [NumEgr-1:0][NumClasses-1:0] drop_hit;
+  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] head_cells;
+  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] shared_out;
+  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] own_out;
+  logic [NumEgr-1:0][CountW-1:0] deq_release;
+  logic [CountW-1:0] drop_release;
+
+  // A copy leaving in the cycle when its queue takes a new one sees the
+  // new copy's cells, as if the enqueue had been a cycle earlier
   always_comb begin
-    shared_release = '0;
     for (int unsigned d = 0; d < NumEgr; d++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        logic [CountW-1:0] cells;
-        enq_hit[d][c] = admit[d] && (32'(s1_class) == c);
-        pop_hit[d][c] = (deq_valid[d] && (32'(deq_tc[d]) == c))
-            || (drop_load && (32'(drop_idx) == d) && (32'(drop_class) == c));
-        cells = pop_hit[d][c] ? cells_of(head[d][c].len) : '0;
-        release_shared[d][c] = min_count(shared_cells[d][c], cells);
-        release_own[d][c] = min_count(own_cells[d][c], cells - release_shared[d][c]);
-        shared_release = shared_release + SumW'(release_shared[d][c]);
+        enq_hit[d][c] = admit[d] && (32'(s2_class) == c);
+        deq_hit[d][c] = deq_valid[d] && (32'(deq_tc[d]) == c);
+        drop_hit[d][c] = drop_load && (32'(drop_idx) == d) && (32'(drop_class) == c);
+        pop_hit[d][c] = deq_hit[d][c] || drop_hit[d][c];
+        head_cells[d][c] = cells_of(head[d][c].len);
+        own_now[d][c] = own_cells[d][c] + (enq_hit[d][c] ? CountW'(s2_take_own[d]) : '0);
+        shared_now[d][c] = shared_cells[d][c] + (enq_hit[d][c] ? CountW'(s2_take_shared[d]) : '0);
+        shared_out[d][c] = min_count(shared_now[d][c], head_cells[d][c]);
+        own_out[d][c] = min_count(own_now[d][c], head_cells[d][c] - shared_out[d][c]);
       end
+    end
+  end
+
+  // Sum the pool release as one term per port and one for the head drop.
+  // A dropped head is never on show, so it is never dequeued in the same
+  // cycle, and each select below is one-hot.
+  always_comb begin
+    drop_release = '0;
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      deq_release[d] = '0;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (deq_hit[d][c]) deq_release[d] = deq_release[d] | shared_out[d][c];
+        if (drop_hit[d][c]) drop_release = drop_release | shared_out[d][c];
+      end
+    end
+    shared_release = SumW'(drop_release);
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      shared_release = shared_release + SumW'(deq_release[d]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qlen         <= '0;
-      ram_cnt      <= '0;
-      wr_ptr       <= '0;
-      rd_ptr       <= '0;
-      head_valid   <= '0;
-      head         <= '0;
-      own_cells    <= '0;
-      shared_cells <= '0;
-      pend_valid   <= '0;
-      pend_class   <= '0;
-      shared_used  <= '0;
+      qlen             <= '0;
+      ram_cnt          <= '0;
+      wr_ptr           <= '0;
+      rd_ptr           <= '0;
+      head_valid       <= '0;
+      head             <= '0;
+      own_cells        <= '0;
+      shared_cells     <= '0;
+      pend_valid       <= '0;
+      pend_class       <= '0;
+      shared_used      <= '0;
+      shared_release_q <= '0;
     end else begin
-      shared_used <= shared_used + shared_add - shared_release;
+      // Return released cells to the pool a cycle late. The second stage
+      // must see the pool as it was when the first stage split its request.
+      shared_release_q <= shared_release;
+      shared_used <= shared_used + shared_add - shared_release_q;
       for (int unsigned d = 0; d < NumEgr; d++) begin
         pend_valid[d] <= ram_re[d];
         pend_class[d] <= refill_class[d];
@@ -386,10 +532,10 @@ module gft_queue_mgr
           if (refill[d][c]) begin
             rd_ptr[d][c] <= (32'(rd_ptr[d][c]) == Depth - 1) ? '0 : rd_ptr[d][c] + 1'b1;
           end
-          own_cells[d][c] <= own_cells[d][c] + (enq_hit[d][c] ? take_own[d] : '0)
-              - release_own[d][c];
-          shared_cells[d][c] <= shared_cells[d][c] + (enq_hit[d][c] ? take_shared[d] : '0)
-              - release_shared[d][c];
+          // Subtract before the pop select, which comes late
+          own_cells[d][c] <= pop_hit[d][c] ? own_now[d][c] - own_out[d][c] : own_now[d][c];
+          shared_cells[d][c] <= pop_hit[d][c] ? shared_now[d][c] - shared_out[d][c]
+              : shared_now[d][c];
 
           // Load the head from the request, from the RAM, or empty it
           if (bypass[d][c]) begin
@@ -418,14 +564,14 @@ module gft_queue_mgr
       drop_ev_valid <= '0;
       drop_ev       <= '0;
     end else begin
-      enq_rsp_valid <= s1_valid;
-      if (s1_valid) begin
-        enq_rsp.ctx      <= s1_req.ctx;
+      enq_rsp_valid <= s2_valid;
+      if (s2_valid) begin
+        enq_rsp.ctx      <= s2_req.ctx;
         enq_rsp.admitted <= MaskW'(admit);
         enq_rsp.reason   <= first_reason;
       end
-      ref_add_valid <= s1_valid && (admit != '0);
-      ref_add.frame <= s1_req.frame;
+      ref_add_valid <= s2_valid && (admit != '0);
+      ref_add.frame <= s2_req.frame;
       ref_add.count <= admit_count;
       for (int unsigned d = 0; d < NumEgr; d++) begin
         drop_ev_valid[d] <= refuse[d] || (drop_load && (32'(drop_idx) == d));
@@ -437,17 +583,19 @@ module gft_queue_mgr
   end
 
 `ifndef SYNTHESIS
-  logic [NumEgr-1:0][NumClasses-1:0] deq_hit;
   logic [NumEgr-1:0][NumClasses-1:0] presented;
+  logic [SumW-1:0] pool_total;
 
   always_comb begin
     for (int unsigned d = 0; d < NumEgr; d++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        deq_hit[d][c]   = deq_valid[d] && (32'(deq_tc[d]) == c);
         presented[d][c] = qhead[d][c].valid;
       end
     end
   end
+
+  dequeue_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) (deq_hit & drop_hit) == '0);
 
   dequeue_of_presented_head :
   assert property (@(posedge clk) disable iff (!rst_n) (deq_hit & ~presented) == '0)
@@ -462,7 +610,23 @@ module gft_queue_mgr
 
   shared_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> (shared_used + shared_add <= SumW'(sw_cfg.shared_limit)) || (shared_add == '0));
+      s2_valid |-> (shared_used + shared_add <= SumW'(shared_limit)) || (shared_add == '0));
+
+  always_comb begin
+    pool_total = SumW'(shared_release_q);
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        pool_total = pool_total + SumW'(shared_cells[d][c]);
+      end
+    end
+  end
+
+  pool_adds_up :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used == pool_total);
+
+  no_queue_in_both_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s1_valid && s2_valid) |-> (s1_req.tc != s2_req.tc) || ((s1_req.dest & s2_req.dest) == '0));
 
   ref_dec_held :
   assert property (@(posedge clk) disable iff (!rst_n)

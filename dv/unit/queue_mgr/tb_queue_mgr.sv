@@ -210,6 +210,8 @@ module tb_queue_mgr;
   gft_enq_req_t s1_req_m;
   logic rsp_due = 1'b0;
   expect_t rsp_expect;
+  logic judged_due = 1'b0;
+  expect_t judged_expect;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -266,9 +268,9 @@ module tb_queue_mgr;
         end
       end
 
-      // Response and drop events of the frame judged one edge ago
+      // Response and drop events of the frame judged two edges ago
       if (rsp_due) begin
-        check(enq_rsp_valid, "response one cycle after admission");
+        check(enq_rsp_valid, "response two cycles after admission");
         if (enq_rsp_valid) begin
           check(enq_rsp.ctx == rsp_expect.ctx, "response context");
           check(enq_rsp.admitted == rsp_expect.admitted, $sformatf(
@@ -332,10 +334,14 @@ module tb_queue_mgr;
           end
         end
       end
-      rsp_due = s1_valid_m;
+      // Judge the frame taken one edge ago against the counts of this
+      // edge, and check its response at the next one
+      rsp_due = judged_due;
+      rsp_expect = judged_expect;
+      judged_due = s1_valid_m;
       if (s1_valid_m) begin
-        rsp_expect = admit(s1_req_m);
-        admitted_copies += rsp_expect.count;
+        judged_expect = admit(s1_req_m);
+        admitted_copies += judged_expect.count;
       end
       for (int unsigned d = 0; d < NumEgr; d++) begin
         if (deq_valid[d] && (model_q[d][deq_tc[d]].size() != 0)) begin

@@ -215,6 +215,8 @@ module gft_fdb
   logic learn_turn_q;
   logic learn_pick;
   logic other_waiting;
+  logic cmd_turn_q;
+  logic age_pick;
 
   logic w_valid;
   logic [BucketW-1:0] w_addr;
@@ -223,6 +225,10 @@ module gft_fdb
   assign odd_slot = init_done && !lookup_slot;
   assign other_waiting = age_pending || cmd_waiting;
   assign learn_pick = learn_out_valid && !(learn_turn_q && other_waiting);
+
+  // A command passed over by one aging visit goes ahead of the next one, so
+  // that an aging period of a slot or two cannot starve the command
+  assign age_pick = age_pending && !(cmd_turn_q && cmd_waiting);
 
   // Pick learning first, then aging, then the command
   logic pick_learn;
@@ -236,7 +242,7 @@ module gft_fdb
     if (odd_slot && !w_valid) begin
       if (learn_pick) begin
         pick_learn = 1'b1;
-      end else if (age_pending) begin
+      end else if (age_pick) begin
         pick_age = 1'b1;
       end else if (cmd_waiting) begin
         pick_cmd = 1'b1;
@@ -302,8 +308,12 @@ module gft_fdb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       learn_turn_q <= 1'b0;
+      cmd_turn_q   <= 1'b0;
     end else if (issue_valid) begin
       learn_turn_q <= learn_pop;
+      if (pick_age || pick_cmd) begin
+        cmd_turn_q <= pick_age;
+      end
     end
   end
 
@@ -607,6 +617,12 @@ module gft_fdb
       (tbl_req_valid && !tbl_req_ready) |=> tbl_req_valid && $stable(
       tbl_req
   ));
+
+  // A waiting command gets a slot within four issues, each followed by at most one write
+  command_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_waiting |-> ##[0:24] (cmd_issue || !cmd_waiting))
+  else $error("gft_fdb: table command starved");
 
   one_response :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp_valid |-> !cmd_busy);

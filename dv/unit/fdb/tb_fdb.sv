@@ -381,6 +381,29 @@ module tb_fdb;
     rsp = tbl_rsp;
   endtask
 
+  // A command that must be answered within a bound
+  task automatic command_bounded(input gft_tbl_op_e op, input logic [15:0] index,
+                                 input logic [TblDataW-1:0] data, input int unsigned limit,
+                                 output gft_tbl_rsp_t rsp);
+    int unsigned waited;
+    @(negedge clk);
+    tbl_req_valid = 1'b1;
+    tbl_req = '{op: op, index: index, data: data};
+    waited = 0;
+    while (!tbl_req_ready && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    while (!tbl_rsp_valid && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(tbl_rsp_valid, $sformatf("command %s answered within %0d cycles", op.name(), limit));
+    rsp = tbl_rsp;
+  endtask
+
   function automatic logic [TblDataW-1:0] entry_data(logic [47:0] mac, logic [11:0] vid,
                                                      logic [MaskW-1:0] mask, bit is_static);
     logic [TblDataW-1:0] data;
@@ -699,6 +722,37 @@ module tb_fdb;
     check_keys(cpu_pool);
     command(TblFlush, '0, 1, rsp);
     model_flush(1);
+    check_keys(cpu_pool);
+
+    // Commands while aging wants every slot: a tick every cycle and a bucket every tick
+    $display("tb_fdb: commands under the fastest aging");
+    sw_cfg.age_period = 16'd1;
+    now.tick_pulse = 1'b1;
+    for (int index = 0; index < 6; index++) begin
+      key_t key;
+      bit err;
+      longint unsigned start;
+      key   = fresh_key();
+      err   = model_add(key.mac, key.vid, 17'h00003, 1);
+      start = cycle;
+      command_bounded(TblAdd, '0, entry_data(key.mac, key.vid, 17'h00003, 1), 64, rsp);
+      check(rsp.err == err, $sformatf("add under aging err %0d expected %0d", rsp.err, err));
+      $display("tb_fdb: add under aging answered after %0d cycles", cycle - start);
+      cpu_pool.push_back(key);
+    end
+    for (int index = 0; index < 4; index++) begin
+      int unsigned bucket;
+      bucket =
+          bucket_of(cpu_pool[cpu_pool.size()-1-index].mac, cpu_pool[cpu_pool.size()-1-index].vid);
+      for (int way = 0; way < Ways; way++) begin
+        command_bounded(TblRead, 16'(bucket * Ways + way), '0, 64, rsp);
+        check(!rsp.err && rsp.data[78] == table_model[bucket][way].valid, $sformatf(
+              "read under aging of bucket %0d way %0d", bucket, way));
+      end
+    end
+    now.tick_pulse = 1'b0;
+    sw_cfg.age_period = '0;
+    repeat (20) @(negedge clk);
     check_keys(cpu_pool);
 
     // Refused commands

@@ -41,3 +41,6 @@ synth-one:
 	$(SYNTH) --top $(SYNTH_TOP) --lib $(STD_SLOW) $(addprefix --lib ,$(SRAM_SLOW)) \
 	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_SDC) --same-polarity --threads $$(nproc) \
 	  -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) -o build/syn/$(SYNTH_TOP).v -f build/elab/design.f
+
+# Start every flop of the design from a random two-state value
+RANDOM_START = --two-state=random:$(1) --two-state-module gft_switch

@@ -36,7 +36,8 @@ unit-vl:
 top:
 	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
 	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
-	@$(call SIM_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST))
+	@$(call SIM_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST) \
+	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))))
 
 # One top-level test in Verilator
 top-vl:

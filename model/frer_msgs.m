@@ -1,0 +1,488 @@
+-- FRER recovery messages over two member paths
+
+const
+  SeqSpace : 16;
+  HalfSpace : 8;
+  History : 4;
+  MaxSkew : 3;
+  LiveWindow : 5;
+  WireLength : 1;
+  Slots : 2;
+
+type
+  seq_t : 0 .. SeqSpace - 1;
+  dist_t : -HalfSpace .. HalfSpace - 1;
+  path_t : scalarset(2);
+  slot_t : 0 .. Slots - 1;
+  wire_index_t : 0 .. WireLength - 1;
+  wire_count_t : 0 .. WireLength;
+
+  -- Writer of one frame slot of a path's context
+  writer_phase_t : enum { WIdle, WArriving, WEnd, WPassed };
+
+  writer_t : record
+    phase : writer_phase_t;
+    cut_through : boolean;
+    good : boolean;
+    admit : boolean;
+  end;
+
+  -- Pending record of one frame slot
+  record_state_t : enum { RecWait, RecPassed, RecLost };
+
+  pending_t : record
+    valid : boolean;
+    seq : seq_t;
+    junior : boolean;
+    state : record_state_t;
+  end;
+
+  wire_t : record
+    count : wire_count_t;
+    frames : array [wire_index_t] of seq_t;
+  end;
+
+var
+  -- committed stream state
+  recovery : seq_t;
+  history : array [0 .. History - 1] of boolean;
+  take_any : boolean;
+
+  pending : array [path_t] of array [slot_t] of pending_t;
+  writer : array [path_t] of array [slot_t] of writer_t;
+  next_slot : array [path_t] of slot_t;
+  end_slot : array [path_t] of slot_t;
+  wire : array [path_t] of wire_t;
+
+  -- ghost state for the checks
+  delivered : array [seq_t] of boolean;
+
+-- Signed distance a - b in the sequence space
+function distance(a : seq_t; b : seq_t) : dist_t;
+var d : 0 .. SeqSpace - 1;
+begin
+  d := (a + SeqSpace - b) % SeqSpace;
+  if d >= HalfSpace then
+    return d - SeqSpace;
+  endif;
+  return d;
+end;
+
+function in_flight(n : seq_t) : boolean;
+begin
+  for p : path_t do
+    for i : wire_index_t do
+      if i < wire[p].count & wire[p].frames[i] = n then
+        return true;
+      endif;
+    endfor;
+    for s : slot_t do
+      if pending[p][s].valid & pending[p][s].seq = n then
+        return true;
+      endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
+-- Forget the ghost of numbers with no copy left, to keep the state count down
+procedure tidy();
+begin
+  for n : seq_t do
+    if delivered[n] & !in_flight(n) then
+      delivered[n] := false;
+    endif;
+  endfor;
+end;
+
+function awaiting_end(p : path_t; s : slot_t) : boolean;
+begin
+  return writer[p][s].phase = WArriving | writer[p][s].phase = WEnd;
+end;
+
+function all_idle() : boolean;
+begin
+  for p : path_t do
+    if wire[p].count != 0 then
+      return false;
+    endif;
+    for s : slot_t do
+      if pending[p][s].valid | writer[p][s].phase != WIdle then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
+procedure deliver(n : seq_t);
+begin
+  assert !delivered[n] "sequence number delivered twice";
+  delivered[n] := true;
+end;
+
+procedure clear_writer(p : path_t; s : slot_t);
+begin
+  writer[p][s].phase := WIdle;
+  undefine writer[p][s].cut_through;
+  undefine writer[p][s].good;
+  undefine writer[p][s].admit;
+end;
+
+procedure free_pending(p : path_t; s : slot_t);
+begin
+  pending[p][s].valid := false;
+  undefine pending[p][s].seq;
+  undefine pending[p][s].junior;
+  undefine pending[p][s].state;
+end;
+
+-- Commit a number into the committed state (vector recovery)
+procedure commit(n : seq_t);
+var d : dist_t;
+begin
+  if take_any then
+    take_any := false;
+    recovery := n;
+    for i : 0 .. History - 1 do
+      history[i] := (i = 0);
+    endfor;
+  else
+    d := distance(n, recovery);
+    if d > 0 then
+      for i := History - 1 to 0 by -1 do
+        if i >= d then
+          history[i] := history[i - d];
+        else
+          history[i] := false;
+        endif;
+      endfor;
+      history[0] := true;
+      recovery := n;
+    elsif d > -History then
+      assert !history[-d] "commit of a committed number";
+      history[-d] := true;
+    endif;
+  endif;
+end;
+
+-- Header: check a copy against the pending records and the committed state
+ruleset p : path_t; ct : boolean do
+  rule "header"
+    wire[p].count > 0 & writer[p][next_slot[p]].phase = WIdle
+  ==>
+  var n : seq_t;
+      s : slot_t;
+      matches : 0 .. 4;
+      partner_lost : boolean;
+      accept : boolean;
+      park : boolean;
+      d : dist_t;
+  begin
+    n := wire[p].frames[0];
+    for i : wire_index_t do
+      if i + 1 < wire[p].count then
+        wire[p].frames[i] := wire[p].frames[i + 1];
+      endif;
+    endfor;
+    wire[p].count := wire[p].count - 1;
+    undefine wire[p].frames[wire[p].count];
+
+    s := next_slot[p];
+    next_slot[p] := (s + 1) % Slots;
+    assert !pending[p][s].valid "header for a slot whose record is busy";
+
+    matches := 0;
+    partner_lost := false;
+    for q : path_t do
+      for r : slot_t do
+        if pending[q][r].valid & pending[q][r].seq = n then
+          matches := matches + 1;
+          if pending[q][r].state = RecLost then
+            partner_lost := true;
+          endif;
+        endif;
+      endfor;
+    endfor;
+
+    accept := false;
+    park := false;
+    if matches >= 2 | partner_lost then
+      -- duplicate
+    elsif matches = 1 then
+      park := true;
+    elsif take_any then
+      accept := true;
+    else
+      d := distance(n, recovery);
+      if d > 0 then
+        accept := true;
+      elsif d > -History then
+        accept := !history[-d];
+      endif;
+    endif;
+
+    if accept | park then
+      -- the end port sends ends in frame order
+      if !awaiting_end(p, (s + 1) % Slots) | Slots = 1 then
+        end_slot[p] := s;
+      endif;
+      pending[p][s].valid := true;
+      pending[p][s].seq := n;
+      pending[p][s].junior := park;
+      pending[p][s].state := RecWait;
+      writer[p][s].phase := WArriving;
+      -- only an accepted copy may cut through
+      writer[p][s].cut_through := accept & ct;
+    else
+      -- a copy may be dropped only when its number was delivered
+      assert delivered[n] "a copy of an undelivered number was dropped";
+    endif;
+    tidy();
+  end;
+endruleset;
+
+-- End message: verdict from the record state
+function end_allowed(p : path_t) : boolean;
+begin
+  return !isundefined(end_slot[p]) &
+    writer[p][end_slot[p]].phase = WEnd &
+    (!pending[p][end_slot[p]].valid |
+     !pending[p][end_slot[p]].junior |
+     pending[p][end_slot[p]].state = RecLost);
+end;
+
+procedure end_message(p : path_t);
+var s : slot_t;
+    n : seq_t;
+    pass : boolean;
+begin
+    s := end_slot[p];
+    if awaiting_end(p, (s + 1) % Slots) & Slots > 1 then
+      end_slot[p] := (s + 1) % Slots;
+    else
+      undefine end_slot[p];
+    endif;
+    assert pending[p][s].valid "end message without a pending record";
+    assert pending[p][s].state != RecPassed "end message for a passed copy";
+    n := pending[p][s].seq;
+    pass := writer[p][s].good & pending[p][s].state = RecWait;
+    -- a good copy that admission would take is discarded only once its
+    -- number was delivered
+    assert pass | !writer[p][s].good | !writer[p][s].admit | delivered[n]
+      "a good copy of an undelivered number was discarded";
+    if pass then
+      pending[p][s].state := RecPassed;
+    else
+      -- a senior that ends bad lets its junior go on alone
+      if !pending[p][s].junior then
+        for q : path_t do
+          for r : slot_t do
+            if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
+              pending[q][r].junior := false;
+            endif;
+          endfor;
+        endfor;
+      endif;
+      free_pending(p, s);
+    endif;
+
+    -- verdict
+    if pass then
+      writer[p][s].phase := WPassed;
+      undefine writer[p][s].good;
+    else
+      clear_writer(p, s);
+    endif;
+end;
+
+-- End messages leave each context in frame order. A junior copy's end
+-- message is not taken while its senior is pending.
+ruleset p : path_t do
+  rule "end message"
+    end_allowed(p)
+  ==>
+  begin
+    end_message(p);
+    tidy();
+  end;
+endruleset;
+
+-- Frame end on the path: good or bad, and whether admission would take it
+ruleset p : path_t; s : slot_t; good : boolean; admit : boolean do
+  rule "frame ends"
+    writer[p][s].phase = WArriving & (admit | !writer[p][s].cut_through) &
+    (good | admit)
+  ==>
+  begin
+    writer[p][s].phase := WEnd;
+    writer[p][s].good := good;
+    if good then
+      writer[p][s].admit := admit;
+    endif;
+    -- a cut-through copy that ends good is already on the wire
+    if good & writer[p][s].cut_through then
+      deliver(pending[p][s].seq);
+    endif;
+    -- an end message that can go at once does, to keep the state count down
+    if end_allowed(p) & end_slot[p] = s then
+      end_message(p);
+    endif;
+    tidy();
+  end;
+endruleset;
+
+-- Enqueue of a passed copy, then its done message: commit or release
+ruleset p : path_t; s : slot_t do
+  rule "enqueue and done"
+    writer[p][s].phase = WPassed
+  ==>
+  var n : seq_t;
+  begin
+    assert pending[p][s].valid & pending[p][s].state = RecPassed
+      "done message for a copy that did not pass";
+    n := pending[p][s].seq;
+    if writer[p][s].admit & !writer[p][s].cut_through then
+      deliver(n);
+    endif;
+    if writer[p][s].admit then
+      commit(n);
+    endif;
+    for q : path_t do
+      for r : slot_t do
+        if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
+          pending[q][r].junior := false;
+          if writer[p][s].admit then
+            pending[q][r].state := RecLost;
+          endif;
+        endif;
+      endfor;
+    endfor;
+    free_pending(p, s);
+    clear_writer(p, s);
+    tidy();
+  end;
+endruleset;
+
+-- Source: send the next number on both paths, each copy may be lost.
+-- Numbers are stored relative to the next number, which is always 0, so
+-- every state has one canonical form and every window straddles zero.
+procedure shift_down(var n : seq_t);
+begin
+  n := (n + SeqSpace - 1) % SeqSpace;
+end;
+
+function may_send() : boolean;
+begin
+  if !take_any & distance(0, recovery) >= LiveWindow then
+    return false;
+  endif;
+  for p : path_t do
+    if wire[p].count = WireLength then
+      return false;
+    endif;
+    -- bound the skew: no copy on a wire is older than MaxSkew numbers
+    if wire[p].count > 0 & distance(0, wire[p].frames[0]) > MaxSkew then
+      return false;
+    endif;
+    for s : slot_t do
+      if pending[p][s].valid & distance(0, pending[p][s].seq) >= LiveWindow then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
+-- copies is 2 for both paths, 1 for path p alone and 0 for none
+ruleset p : path_t; copies : 0 .. 2 do
+  rule "send"
+    may_send()
+  ==>
+  var keep_delivered : boolean;
+  begin
+    -- the number LiveWindow behind can no longer arrive
+    assert !in_flight(SeqSpace - LiveWindow) "a copy outlived the live window";
+    delivered[SeqSpace - LiveWindow] := false;
+
+    for q : path_t do
+      if copies = 2 | (copies = 1 & q = p) then
+        wire[q].frames[wire[q].count] := 0;
+        wire[q].count := wire[q].count + 1;
+      endif;
+    endfor;
+
+    -- renumber
+    for p : path_t do
+      for i : wire_index_t do
+        if i < wire[p].count then
+          shift_down(wire[p].frames[i]);
+        endif;
+      endfor;
+      for s : slot_t do
+        if pending[p][s].valid then
+          shift_down(pending[p][s].seq);
+        endif;
+      endfor;
+    endfor;
+    if !take_any then
+      shift_down(recovery);
+    endif;
+    keep_delivered := delivered[0];
+    for n : 0 .. SeqSpace - 2 do
+      delivered[n] := delivered[n + 1];
+    endfor;
+    delivered[SeqSpace - 1] := keep_delivered;
+    tidy();
+  end;
+endruleset;
+
+-- Reset timer, run only when no copy is in flight, so that it never
+-- takes a late copy of a number already passed
+rule "reset timer"
+  !take_any & all_idle()
+==>
+begin
+  take_any := true;
+  undefine recovery;
+  undefine history;
+end;
+
+startstate
+begin
+  undefine recovery;
+  undefine history;
+  take_any := true;
+  for p : path_t do
+    next_slot[p] := 0;
+    undefine end_slot[p];
+    wire[p].count := 0;
+    undefine wire[p].frames;
+    for s : slot_t do
+      free_pending(p, s);
+      clear_writer(p, s);
+    endfor;
+  endfor;
+  for n : seq_t do
+    delivered[n] := false;
+  endfor;
+end;
+
+function records_of(n : seq_t) : 0 .. 4;
+var count : 0 .. 4;
+begin
+  count := 0;
+  for p : path_t do
+    for s : slot_t do
+      if pending[p][s].valid & pending[p][s].seq = n then
+        count := count + 1;
+      endif;
+    endfor;
+  endfor;
+  return count;
+end;
+
+invariant "at most two records per number"
+  forall n : seq_t do
+    records_of(n) <= 2
+  endforall;

@@ -117,6 +117,7 @@ module gft_egr_reader
   logic [1:0][CellW-1:0] rec_frame;
   logic [1:0][LenW-1:0] rec_len;
   edit_t [1:0] rec_edit;
+  logic [1:0] rec_row;
   logic [1:0] wr_ptr;
   logic [1:0] rd_ptr;
   logic [1:0] out_ptr;
@@ -132,12 +133,17 @@ module gft_egr_reader
 
   fetch_state_e fetch_state;
   logic [CellW-1:0] fetch_frame;
+  logic fetch_slot;
   logic rec_push;
+  logic row_fill;
 
-  assign pick_ready = (fetch_state == FetchIdle) && (rec_count < 2'd2);
+  // Open the record at the pick so that the beats are read while the row is
+  // still on its way. The row is needed only by the first word out.
+  assign pick_ready = (fetch_state == FetchIdle) && (rec_count < 2'd2) && !flushing;
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
-  assign rec_push = (fetch_state == FetchWait) && ft_rd_rsp_valid;
+  assign rec_push = pick_valid && pick_ready;
+  assign row_fill = (fetch_state == FetchWait) && ft_rd_rsp_valid;
 
   // ---------------------------------------------------------------------
   // Read side: walk the chain and request beats
@@ -164,7 +170,7 @@ module gft_egr_reader
   logic [DataCountW-1:0] data_count;
 
   assign credit_ok = (32'(data_count) + 32'(inflight)) < DataDepth;
-  assign rs_load = !rs_active && (rec_unread != '0) && !flushing;
+  assign rs_load = !rs_active && ((rec_unread != '0) || rec_push) && !flushing;
   assign rd_valid = rs_active && rs_cell_valid && credit_ok && !flushing;
   assign rd_cell = rs_cell;
   assign rd_beat = rs_beat;
@@ -178,6 +184,8 @@ module gft_egr_reader
     if (!rst_n) begin
       fetch_state   <= FetchIdle;
       fetch_frame   <= '0;
+      fetch_slot    <= 1'b0;
+      rec_row       <= '0;
       rec_frame     <= '0;
       rec_len       <= '0;
       rec_edit      <= '0;
@@ -198,6 +206,7 @@ module gft_egr_reader
         FetchIdle: begin
           if (pick_valid && pick_ready) begin
             fetch_frame <= pick.frame;
+            fetch_slot  <= wr_ptr[0];
             fetch_state <= FetchReq;
           end
         end
@@ -211,20 +220,25 @@ module gft_egr_reader
       endcase
 
       if (rec_push) begin
-        rec_frame[wr_ptr[0]] <= fetch_frame;
-        rec_len[wr_ptr[0]] <= ft_rd_row.len;
-        rec_edit[wr_ptr[0]] <= edit_of(ft_rd_row);
+        rec_frame[wr_ptr[0]] <= pick.frame;
+        rec_len[wr_ptr[0]] <= pick.len;
+        rec_row[wr_ptr[0]] <= 1'b0;
         wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (row_fill) begin
+        rec_edit[fetch_slot] <= edit_of(ft_rd_row);
+        rec_row[fetch_slot]  <= 1'b1;
       end
 
       inflight <= inflight + 2'(beat_ack) - 2'(rd_data_valid);
 
-      // Start reading the next frame
+      // Start reading the next frame, straight from the pick when no
+      // record is waiting
       if (rs_load) begin
         logic [LenW-1:0] len;
-        len = rec_len[rd_ptr[0]];
+        len = (rec_unread != '0) ? rec_len[rd_ptr[0]] : pick.len;
         rs_active <= 1'b1;
-        rs_cell <= rec_frame[rd_ptr[0]];
+        rs_cell <= (rec_unread != '0) ? rec_frame[rd_ptr[0]] : pick.frame;
         rs_cell_valid <= 1'b1;
         rs_beat <= '0;
         rs_beats_left <= LenW'((32'(len) + BeatBytes - 1) >> BeatShift);
@@ -286,7 +300,7 @@ module gft_egr_reader
       if (flushing) begin
         rs_active <= 1'b0;
         rs_cell_valid <= 1'b0;
-        rd_ptr <= rec_push ? wr_ptr + 1'b1 : wr_ptr;
+        rd_ptr <= wr_ptr;
       end
     end
   end
@@ -338,10 +352,11 @@ module gft_egr_reader
   logic flush_release;
 
   assign remaining = rec_len[out_ptr[0]] - out_sent;
-  assign out_eof   = (remaining <= LenW'(4));
-  assign out_valid = (rec_count != '0) && data_valid && !flushing && (!out_eof || rq_ready);
-  assign out_fire  = out_valid && out_ready;
-  assign data_pop  = out_fire && (out_eof || (32'(out_lane) == Lanes - 1));
+  assign out_eof = (remaining <= LenW'(4));
+  assign out_valid = (rec_count != '0) && rec_row[out_ptr[0]] && data_valid && !flushing &&
+      (!out_eof || rq_ready);
+  assign out_fire = out_valid && out_ready;
+  assign data_pop = out_fire && (out_eof || (32'(out_lane) == Lanes - 1));
 
   always_comb begin
     out.sof = (out_sent == '0);
@@ -430,8 +445,13 @@ module gft_egr_reader
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> (32'(data_count) < DataDepth));
 
   row_matches_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> !ft_rd_row.bad || flushing)
+  assert property (@(posedge clk) disable iff (!rst_n) row_fill |-> !ft_rd_row.bad || flushing)
   else $error("gft_egr_reader %0d: queued frame %0d is bad", Port, fetch_frame);
+
+  row_length_matches_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_fill && !flushing |-> ft_rd_row.len == rec_len[fetch_slot])
+  else $error("gft_egr_reader %0d: frame %0d row length differs from the pick", Port, fetch_frame);
 `endif
 
 endmodule

@@ -5,7 +5,9 @@ module gft_egr_sched
 #(
     parameter gft_cfg_t CFG = GftCfgBuild,
     parameter int unsigned Port = 0,
-    parameter int unsigned PickToWireCycles = 2 * gft_wheel_slots(CFG) + 24,
+    // One wheel turn for the first beat, then the fixed path through the
+    // reader, editor and MAC up to the Start word
+    parameter int unsigned PickToWireCycles = gft_wheel_slots(CFG) + 14,
     parameter int unsigned PickLeadCycles = 24,
     parameter int unsigned HeadCycles = 3,
     parameter type qhead_t = gft_qhead_t,
@@ -224,6 +226,35 @@ module gft_egr_sched
   // A pick must reach the wire before it is forgotten
   pending_started :
   assert property (@(posedge clk) disable iff (!rst_n) !pend_overdue);
+
+  // Follow the projected first byte of each pending pick
+  logic [31:0] check_first;
+  logic [31:0] check_proj  [MaxPending];
+  always_ff @(posedge clk) begin
+    check_first <= later(proj_free, now_ns + PickToWireNs);
+    if (pend_pop) begin
+      for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1];
+    end
+    if (take) check_proj[pend_count-PendW'(pend_pop)] <= check_first;
+  end
+
+  // The guard band holds only while the port starts no later than projected
+  start_by_projection :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
+      tx_start && pend_count != '0 |-> $signed(
+      now_ns - check_proj[0]
+  ) <= 0)
+  else
+    $error(
+        "gft_egr_sched %0d: start at %0d ns after the projected %0d ns",
+        Port,
+        $sampled(
+            now_ns
+        ),
+        $sampled(
+            check_proj[0]
+        )
+    );
 `endif
 
 endmodule

@@ -40,7 +40,7 @@ module gft_mac_tx
   localparam logic [31:0] WordIdle = {4{CodeIdle}};
   localparam logic [31:0] WordStart = {BytePreamble, BytePreamble, BytePreamble, CodeStart};
   localparam logic [31:0] WordTerminate = {CodeIdle, CodeIdle, CodeIdle, CodeTerminate};
-  localparam logic [31:0] WordAbort = {CodeIdle, CodeIdle, CodeTerminate, CodeError};
+  localparam logic [31:0] WordAbort = {4{CodeError}};
 
   typedef struct packed {
     edit_t      edit;
@@ -55,6 +55,7 @@ module gft_mac_tx
   } enc_state_e;
 
   logic soft_reset;
+  logic held;
   logic slot;
   logic [5:0] rate_acc;
 
@@ -88,18 +89,24 @@ module gft_mac_tx
   logic [15:0] seq_inner;
 
   assign soft_reset = port_cfg.soft_reset;
+
+  // Hold the port in reset once a frame in flight has been ended
+  assign held = soft_reset && state == EncIdle;
+
   assign in_side = '{edit: in_edit, delim: in_delim};
 
-  // Fractional rate generator
+  // Fractional rate generator, restarted from 0 by a soft reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rate_acc <= '0;
+    end else if (held) begin
       rate_acc <= '0;
     end else begin
       rate_acc <= rate_acc + RateStep[5:0];
     end
   end
 
-  assign slot = ({1'b0, rate_acc} + RateStep) >= 7'd64;
+  assign slot = !held && (({1'b0, rate_acc} + RateStep) >= 7'd64);
 
   // Append the FCS or take a stream that already carries it
   if (AppendFcs) begin : g_fcs
@@ -185,7 +192,7 @@ module gft_mac_tx
           end
         end
         default: begin
-          enc_data = WordTerminate;
+          enc_data = soft_reset ? WordAbort : WordTerminate;
         end
       endcase
     end
@@ -206,6 +213,13 @@ module gft_mac_tx
       if (discard && (soft_reset || (pop && a_word.eof))) begin
         discard <= 1'b0;
       end
+
+      // Restart the deficit count from 0 after a soft reset
+      if (held) begin
+        gap_words <= '0;
+        deficit   <= '0;
+      end
+
       if (slot && !discard) begin
         unique case (state)
           EncIdle: begin
@@ -218,21 +232,16 @@ module gft_mac_tx
             end
           end
           EncPreamble: begin
-            if (soft_reset) begin
-              state <= EncIdle;
-              gap_words <= gap_after(deficit, 2'd1);
-              deficit <= deficit + 2'd1;
-            end else begin
-              state <= EncData;
-            end
+            state <= soft_reset ? EncIdle : EncData;
           end
           EncData: begin
-            if (soft_reset || !a_valid) begin
-              // Abort with Error then Terminate in lane 1, and drop the rest
+            if (soft_reset) begin
               state <= EncIdle;
-              discard <= !soft_reset;
-              gap_words <= gap_after(deficit, 2'd1);
-              deficit <= deficit + 2'd1;
+            end else if (!a_valid) begin
+              // End an underrun frame with an Error word and drop the rest of it
+              state <= EncIdle;
+              discard <= 1'b1;
+              gap_words <= LongGapWords;
             end else begin
               if (word_index != 4'hf) begin
                 word_index <= word_index + 1'b1;
@@ -386,6 +395,9 @@ module gft_mac_tx
 
   pacing_step :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |=> !tx_valid);
+
+  quiet_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) held |=> !tx_valid);
 
   start_in_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n)

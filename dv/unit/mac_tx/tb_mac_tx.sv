@@ -226,15 +226,54 @@ module tb_mac_tx;
     end
   end
 
-  // Pacing: 25 valid words in every window of 64 cycles
+  int gap_bytes = -1;
+  int excess = 0;
+
+  // Pacing: 25 valid words in every window of 64 cycles. A soft reset lets
+  // one more word out (the Error word of a frame in flight), then holds
+  // tx_valid low, and the count a restarts at 0 when it is released.
   bit valid_hist[$];
   int unsigned valid_count = 0;
   int unsigned since_valid = 0;
   int unsigned pace_windows = 0;
   bit pace_on = 1'b0;
+  bit in_soft_reset = 1'b0;
+  int unsigned reset_words = 0;
+  int unsigned restart_cycles = 0;
+  int unsigned pace_count = 0;
+  bit pace_expect = 1'b0;
+  int unsigned restarts_checked = 0;
   always @(posedge clk) begin
+    bit released;
+    released = 1'b0;
     pace_on <= rst_n;
-    if (pace_on) begin
+    if (pace_on && soft_reset) begin
+      if (!in_soft_reset) reset_words = 0;
+      in_soft_reset = 1'b1;
+      reset_words += tx_valid_a;
+      check(reset_words <= 1, "tx_valid low in soft reset after the Error word");
+      valid_hist.delete();
+      valid_count = 0;
+    end else if (pace_on && in_soft_reset) begin
+      // Released: model the count from 0, one register ahead of tx_valid
+      in_soft_reset = 1'b0;
+      released = 1'b1;
+      since_valid = 0;
+      restart_cycles = 64;
+      pace_count = 0;
+      pace_expect = (pace_count + 25) >= 64;
+      pace_count = (pace_count + 25) % 64;
+      gap_bytes = -1;
+      excess = 0;
+    end else if (pace_on && restart_cycles != 0) begin
+      check(tx_valid_a == pace_expect, $sformatf(
+            "tx_valid %0b after the soft reset, count gives %0b", tx_valid_a, pace_expect));
+      pace_expect = (pace_count + 25) >= 64;
+      pace_count  = (pace_count + 25) % 64;
+      restart_cycles--;
+      if (restart_cycles == 0) restarts_checked++;
+    end
+    if (pace_on && !in_soft_reset && !released) begin
       valid_hist.push_back(tx_valid_a);
       valid_count += tx_valid_a;
       if (valid_hist.size() > 64) valid_count -= valid_hist.pop_front();
@@ -267,8 +306,6 @@ module tb_mac_tx;
   } mon_state_e;
   mon_state_e mon = MonIdle;
   byte unsigned wire_bytes[$];
-  int gap_bytes = -1;
-  int excess = 0;
   bit exact_gaps = 1'b0;
   int unsigned frames_seen = 0;
   int unsigned aborts_seen = 0;
@@ -326,6 +363,10 @@ module tb_mac_tx;
           "frame %0d aborted %0d, expected %0d", frames_seen, aborted, f.abort));
     if (aborted) begin
       aborts_seen++;
+      // An Error word ends the frame, and three Idle words follow at least
+      expected_gap = 12;
+      gap_bytes = 0;
+      return;
     end else begin
       byte unsigned body[$];
       logic [31:0] fcs;
@@ -408,10 +449,8 @@ module tb_mac_tx;
             for (int lane = 0; lane < 4; lane++) begin
               if (tx_ctrl_a[lane] && term < 0) term = lane;
             end
-            if (tx_data_a == {CodeIdle, CodeIdle, CodeTerminate, CodeError} &&
-                tx_ctrl_a == 4'b1111) begin
+            if (tx_data_a == {4{CodeError}} && tx_ctrl_a == 4'b1111) begin
               aborted = 1'b1;
-              term = 1;
             end else begin
               check(term >= 0 && tx_data_a[8*term+:8] == CodeTerminate, $sformatf(
                     "Terminate after the frame, word %h/%b", tx_data_a, tx_ctrl_a));
@@ -550,8 +589,18 @@ module tb_mac_tx;
     queue_frames(10, 60, 400);
     wait_drained(100_000);
 
+    $display("tb_mac_tx: soft reset while idle");
+    repeat (40) @(negedge clk);
+    soft_reset = 1'b1;
+    repeat (20) @(negedge clk);
+    soft_reset = 1'b0;
+    repeat (3) @(negedge clk);
+    queue_frames(10, 60, 400);
+    wait_drained(100_000);
+
     repeat (20) @(posedge clk);
     check(aborts_seen == 2, $sformatf("%0d aborted frames, expected 2", aborts_seen));
+    check(restarts_checked == 2, $sformatf("%0d pacing restarts checked", restarts_checked));
     check(got_ts_q.size() == 0 && expect_ts_q.size() == 0, $sformatf(
           "timestamps left over: %0d reported, %0d expected", got_ts_q.size(), expect_ts_q.size()));
     check(pace_windows > 100_000, "pacing windows checked");

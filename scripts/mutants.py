@@ -50,7 +50,7 @@ def design_files():
             path = line.strip()
             if not path or path.startswith("#"):
                 continue
-            if "/common/" in path or "/mem/" in path:
+            if "/common/" in path or "/mem/" in path or "/top/" in path or path.endswith("_pkg.sv"):
                 continue
             files.append(path)
     return files
@@ -184,17 +184,27 @@ def run_row(row):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # Follow a line that moved, when its text is still unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run(
-        ["make", "-s", "unit", f"U={row['test']}", "BUILD_DIR=" + os.path.join(work, "build")],
-        cwd=work, capture_output=True, text=True, timeout=900)
+    if row["test"].startswith("top/"):
+        command = ["make", "-s", "top", "TEST=" + row["test"][4:]]
+    else:
+        command = ["make", "-s", "unit", "U=" + row["test"]]
+    command.append("BUILD_DIR=" + os.path.join(work, "build"))
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return "wall-clock time-out, no kill"
     output = result.stdout + result.stderr
     tally = re.findall(r"^tb_\w+: (\d+) passed, (\d+) failed$", output, re.M)
-    if not re.search(r"^tb_\w+:", output, re.M):
+    if not re.search(r"^tb_\w+: ", output, re.M):
         return "no build"
     if "watchdog" in output:
         return "killed"

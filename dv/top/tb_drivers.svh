@@ -226,7 +226,13 @@ task automatic bring_up();
     rd_raw(GFT_ID, v, err);
     if (!err) break;
   end
-  poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY, 4000);
+  // the tables clear within 5,000 cycles of the release of rst_n
+  do rd_raw(GFT_TBL_STATUS, v, err); while ((err || v[0]) && cyc < cyc_rst + 5000 + 200);
+  check(!err && !v[0], $sformatf("TBL_STATUS.BUSY clear %0d cycles after rst_n (at most 5,000)", cyc - cyc_rst));
+  if (err || v[0]) begin
+    $display("tb_top: the tables never cleared, so the test cannot go on");
+    finish_run();
+  end
   rdc(GFT_ID);
   rdc(GFT_VERSION);
   for (int i = 0; i < 4; i++) rdc(GFT_BUILD0 + 4 * i);

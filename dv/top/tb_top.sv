@@ -582,6 +582,7 @@ module tb_top;
   int unsigned apb_rdata;
   bit apb_err;
   int apb_errors_seen = 0;
+  bit apb_trace = 1'b0;
 
   initial begin
     psel = 1'b0;
@@ -631,6 +632,16 @@ module tb_top;
           apb_t1    = longint'(ptp_ns);
           psel    <= 1'b0;
           penable <= 1'b0;
+          if (apb_trace)
+            $display(
+                "tb_top: apb %0d %04h %08h -> %08h err %0b at cycle %0d",
+                apb_cur.kind,
+                apb_cur.addr,
+                apb_cur.data,
+                apb_rdata,
+                apb_err,
+                cyc
+            );
           case (apb_cur.kind)
             0: begin
               check(m_apb_write(
@@ -765,6 +776,7 @@ module tb_top;
     void'($value$plusargs("outdir=%s", out_dir));
     if (!$value$plusargs("verbose=%d", verb)) verb = 0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    apb_trace = $test$plusargs("apb_trace");
     if ($value$plusargs("rx_jitter=%h", jitter_mask))
       for (int p = 0; p < NP; p++) rx_jitter[p] = jitter_mask[p];
     m_init(NP, NC, CFG.frer_history, CFG.num_streams, CFG.gcl_depth, int'(CFG.merge_mask), verb);

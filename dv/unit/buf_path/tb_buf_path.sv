@@ -370,6 +370,17 @@ module tb_buf_path;
   int unsigned paced_frames[NumEgr];
   int unsigned underruns = 0;
   int unsigned late_starts = 0;
+
+  // A pick on an idle reader has its first word out within one wheel turn
+  // for bank 0 plus the pick, the read latency and the output register
+  localparam int unsigned FirstWordCycles = gft_wheel_slots(CFG) + 4;
+  longint unsigned cycle_count = 0;
+  longint unsigned idle_pick_at[NumEgr];
+  bit idle_pick[NumEgr];
+  int unsigned first_word_checks = 0;
+  int unsigned first_word_worst = 0;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
   int unsigned tag_rewrites = 0;
   localparam int unsigned GapWords = 5;
   byte unsigned got[NumEgr][$];
@@ -762,6 +773,8 @@ module tb_buf_path;
         if (pick_valid[e] && pick_ready[e]) begin
           int unsigned f;
           f = pick[e].frame;
+          idle_pick[e] = (frame_copy[e].size() == 0) && (e != CpuPort);
+          idle_pick_at[e] = cycle_count;
           check(stored_due[f][e], $sformatf("port %0d picked frame %0d not due there", e, f));
           stored_due[f][e] = 1'b0;
           expect_frame[e].push_back(f);
@@ -842,6 +855,19 @@ module tb_buf_path;
           end
         end
         if (out_valid[e] && out_ready[e]) idle_slots[e] = 0;
+        if (idle_pick[e] && out_valid[e]) begin
+          int unsigned wait_cycles;
+          wait_cycles  = int'(cycle_count - idle_pick_at[e]);
+          idle_pick[e] = 1'b0;
+          first_word_checks++;
+          if (wait_cycles > first_word_worst) first_word_worst = wait_cycles;
+          check(wait_cycles <= FirstWordCycles, $sformatf(
+                "port %0d first word %0d cycles after an idle pick, budget %0d",
+                e,
+                wait_cycles,
+                FirstWordCycles
+                ));
+        end
         if (pace_ready && out_valid[e] && out_ready[e] && out_word[e].eof) paced_frames[e]++;
         if (out_valid[e] && out_ready[e]) begin
           gft_word_t w;
@@ -1041,6 +1067,9 @@ module tb_buf_path;
     drain("line rate");
     pace_ready = 1'b0;
     $display("tb_buf_path: line rate: %0d underruns, %0d late starts", underruns, late_starts);
+    $display("tb_buf_path: %0d idle picks, first word at most %0d cycles after the pick",
+             first_word_checks, first_word_worst);
+    check(first_word_checks > 100, "idle picks timed");
     check(underruns == 0, "no word missing inside a frame at line rate");
     check(late_starts == 0, "each queued frame starts within the gap at line rate");
 

@@ -636,10 +636,25 @@ module gft_ing_writer
   // Release and drop event
   assign ref_dec_valid = (state == EndRelease) && ef.has_cells;
   assign ref_dec_frame = ef.frame;
-  // Count a drop once the frame is finished with
-  assign drop_ev_valid = drop_q && ef_pop;
-  assign drop_ev.port = PortW'(Port);
-  assign drop_ev.reason = drop_reason_q;
+  // Count a drop once the frame is finished with. Register the event,
+  // because the release that finishes the frame waits on the cell
+  // manager's arbiter, and the counters would add a long path after it.
+  logic drop_done;
+  gft_drop_e drop_done_reason;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_done        <= 1'b0;
+      drop_done_reason <= DropNone;
+    end else begin
+      drop_done <= drop_q && ef_pop;
+      if (drop_q && ef_pop) drop_done_reason <= drop_reason_q;
+    end
+  end
+
+  assign drop_ev_valid  = drop_done;
+  assign drop_ev.reason = drop_done_reason;
+  assign drop_ev.port   = PortW'(Port);
 
 `ifndef SYNTHESIS
   port_never_waits :

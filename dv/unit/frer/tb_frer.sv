@@ -1,0 +1,1018 @@
+// FRER unit test
+
+module tb_frer;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned NumCtx = gft_num_ctx(CFG);
+  localparam int unsigned NumStreams = CFG.num_streams;
+  localparam int unsigned MaxH = CFG.frer_history;
+  localparam int unsigned Latency = FrerLatency;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $fatal(1, "tb_frer: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_frer: %s", what);
+    end
+  endtask
+
+  // Device under test
+  gft_now_t now;
+  logic req_valid;
+  gft_frer_req_t req;
+  gft_frer_rsp_t rsp;
+  logic end_valid[NumCtx];
+  logic end_ready[NumCtx];
+  gft_frer_end_t end_msg[NumCtx];
+  logic verdict_valid;
+  gft_frer_verdict_t verdict;
+  logic done_valid[NumCtx];
+  logic done_ready[NumCtx];
+  gft_frer_done_t done_msg[NumCtx];
+  logic tbl_req_valid;
+  logic tbl_req_ready;
+  gft_tbl_req_t tbl_req;
+  logic tbl_rsp_valid;
+  gft_tbl_rsp_t tbl_rsp;
+
+  gft_frer #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .req_valid    (req_valid),
+      .req          (req),
+      .rsp          (rsp),
+      .end_valid    (end_valid),
+      .end_ready    (end_ready),
+      .end_msg      (end_msg),
+      .verdict_valid(verdict_valid),
+      .verdict      (verdict),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done_msg     (done_msg),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_ready(tbl_req_ready),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp      (tbl_rsp)
+  );
+
+  // ---------------------------------------------------------------------
+  // Reference model, one atomic step per accepted message
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned mode;
+    logic [MaskW-1:0] split_mask;
+    int unsigned hist_len;
+    int unsigned reset_ticks;
+    bit keep;
+    bit [15:0] recovery;
+    bit [63:0] history;
+    bit take_any;
+    bit [15:0] gen;
+    bit [15:0] last_pass;
+    longint unsigned counters[7];
+  } model_row_t;
+
+  typedef struct {
+    bit valid;
+    int unsigned stream;
+    bit [15:0] seq;
+    bit parked;
+    int unsigned state;  // 0 wait, 1 passed, 2 lost
+  } model_rec_t;
+
+  model_row_t rows[NumStreams];
+  model_rec_t recs[  2*NumCtx];
+
+  function automatic void model_commit(int unsigned s, bit [15:0] seq);
+    bit [15:0] delta;
+    bit [15:0] behind;
+    model_row_t r;
+    r = rows[s];
+    delta = seq - r.recovery;
+    behind = r.recovery - seq;
+    r.counters[0]++;
+    r.last_pass = now.tick;
+    if (r.take_any) begin
+      r.take_any = 0;
+      r.recovery = seq;
+      r.history  = 64'd1;
+    end else if (delta != 0 && delta < 16'h8000) begin
+      // Numbers leaving the window that never arrived are lost
+      for (int unsigned step = 0; step < delta; step++) begin
+        if (!r.history[r.hist_len-1]) r.counters[4]++;
+        r.history = r.history << 1;
+      end
+      for (int unsigned i = r.hist_len; i < 64; i++) r.history[i] = 0;
+      r.history[0] = 1;
+      r.recovery   = seq;
+    end else begin
+      if (behind != 0) r.counters[2]++;
+      if (behind < r.hist_len) begin
+        if (r.history[behind]) begin
+          $error("tb_frer: model commits stream %0d number %0h twice", s, seq);
+          errors++;
+        end
+        r.history[behind] = 1;
+      end
+    end
+    rows[s] = r;
+  endfunction
+
+  function automatic gft_frer_rsp_t model_header(gft_frer_req_t q);
+    gft_frer_rsp_t a;
+    int unsigned idx;
+    int unsigned match_count;
+    bit partner_lost;
+    bit [15:0] delta;
+    bit [15:0] behind;
+    bit ahead;
+    bit in_window;
+    a = '0;
+    a.role = FrerNone;
+    a.reason = DropNone;
+    a.rtag_op = RtagKeep;
+    a.seq = q.seq;
+    if (!q.stream_valid || q.discard || q.stream >= NumStreams) return a;
+    if (rows[q.stream].mode == 2) begin
+      a.seq = rows[q.stream].gen;
+      a.split = 1;
+      a.split_mask = rows[q.stream].split_mask;
+      a.rtag_op = RtagInsert;
+      rows[q.stream].gen++;
+      return a;
+    end
+    if (rows[q.stream].mode != 3 || !q.rtag) return a;
+    a.rtag_op = rows[q.stream].keep ? RtagKeep : RtagStrip;
+    idx = 2 * q.ctx + q.slot;
+    if (recs[idx].valid) begin
+      a.drop   = 1;
+      a.reason = DropFrerDuplicate;
+      return a;
+    end
+    match_count  = 0;
+    partner_lost = 0;
+    foreach (recs[i]) begin
+      if (recs[i].valid && recs[i].stream == q.stream && recs[i].seq == q.seq) begin
+        match_count++;
+        if (recs[i].state == 2) partner_lost = 1;
+      end
+    end
+    delta = q.seq - rows[q.stream].recovery;
+    behind = rows[q.stream].recovery - q.seq;
+    ahead = (delta != 0) && (delta < 16'h8000);
+    in_window = !ahead && (behind < rows[q.stream].hist_len);
+    if (match_count >= 2 || partner_lost) begin
+      a.drop   = 1;
+      a.reason = DropFrerDuplicate;
+      rows[q.stream].counters[1]++;
+    end else if (match_count == 1) begin
+      a.role = FrerParked;
+    end else if (rows[q.stream].take_any || ahead ||
+                 (in_window && !rows[q.stream].history[behind])) begin
+      a.role = FrerAccepted;
+    end else if (in_window) begin
+      a.drop   = 1;
+      a.reason = DropFrerDuplicate;
+      rows[q.stream].counters[1]++;
+    end else begin
+      a.drop   = 1;
+      a.reason = DropFrerRogue;
+      rows[q.stream].counters[3]++;
+    end
+    if (a.role != FrerNone) begin
+      recs[idx].valid = 1;
+      recs[idx].stream = q.stream;
+      recs[idx].seq = q.seq;
+      recs[idx].parked = (a.role == FrerParked);
+      recs[idx].state = 0;
+    end
+    return a;
+  endfunction
+
+  function automatic bit model_blocked(int unsigned ctx, bit slot);
+    model_rec_t r;
+    r = recs[2*ctx+slot];
+    return r.valid && r.parked && r.state != 2;
+  endfunction
+
+  function automatic bit model_end(int unsigned ctx, bit slot, bit good);
+    int unsigned idx;
+    bit pass;
+    idx = 2 * ctx + slot;
+    if (!recs[idx].valid || recs[idx].state == 1) begin
+      $error("tb_frer: end message for record %0d not expected", idx);
+      errors++;
+      return 0;
+    end
+    if (model_blocked(ctx, slot)) begin
+      $error("tb_frer: end message of a parked copy taken while its partner is pending");
+      errors++;
+    end
+    pass = good && recs[idx].state == 0;
+    if (good && recs[idx].state == 2) rows[recs[idx].stream].counters[1]++;
+    if (pass) begin
+      recs[idx].state = 1;
+    end else begin
+      if (!recs[idx].parked) begin
+        foreach (recs[i]) begin
+          if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
+              recs[i].seq == recs[idx].seq)
+            recs[i].parked = 0;
+        end
+      end
+      recs[idx].valid = 0;
+    end
+    return pass;
+  endfunction
+
+  function automatic void model_done(int unsigned ctx, bit slot, bit admitted);
+    int unsigned idx;
+    idx = 2 * ctx + slot;
+    if (!recs[idx].valid || recs[idx].state != 1) begin
+      $error("tb_frer: done message for record %0d not expected", idx);
+      errors++;
+      return;
+    end
+    if (admitted) model_commit(recs[idx].stream, recs[idx].seq);
+    foreach (recs[i]) begin
+      if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
+          recs[i].seq == recs[idx].seq) begin
+        recs[i].parked = 0;
+        if (admitted) recs[i].state = 2;
+      end
+    end
+    recs[idx].valid = 0;
+  endfunction
+
+  function automatic gft_tbl_rsp_t model_table(gft_tbl_req_t t);
+    gft_tbl_rsp_t a;
+    int unsigned s;
+    int unsigned c;
+    bit counter;
+    a = '0;
+    counter = t.index[15];
+    s = counter ? t.index[14:3] : t.index[14:0];
+    c = t.index[2:0];
+    if ((t.op != TblRead && t.op != TblWrite) || s >= NumStreams || (counter && c == 7)) begin
+      a.err = 1;
+      return a;
+    end
+    if (counter) begin
+      a.data = TblDataW'(rows[s].counters[c]);
+      if (t.op == TblWrite) rows[s].counters[c] = 0;
+      return a;
+    end
+    if (t.op == TblWrite && t.data[1:0] == 3 && (t.data[25:19] < 2 || t.data[25:19] > MaxH)) begin
+      a.err = 1;
+      return a;
+    end
+    a.data[1:0] = 2'(rows[s].mode);
+    a.data[18:2] = rows[s].split_mask;
+    a.data[25:19] = 7'(rows[s].hist_len);
+    a.data[41:26] = 16'(rows[s].reset_ticks);
+    a.data[42] = rows[s].keep;
+    if (t.op == TblWrite) begin
+      rows[s].mode = t.data[1:0];
+      rows[s].split_mask = t.data[18:2];
+      rows[s].hist_len = t.data[25:19];
+      rows[s].reset_ticks = t.data[41:26];
+      rows[s].keep = t.data[42];
+      rows[s].recovery = 0;
+      rows[s].history = 0;
+      rows[s].take_any = 1;
+      rows[s].gen = 0;
+      rows[s].last_pass = now.tick;
+    end
+    return a;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Monitor: apply each accepted message to the model and check the answer
+  // exactly Latency cycles later
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned due;
+    int kind;  // 0 response, 1 verdict, 2 table
+    gft_frer_rsp_t rsp;
+    gft_frer_verdict_t verdict;
+    gft_tbl_rsp_t tbl;
+  } expect_t;
+
+  expect_t expected[$];
+
+  // Per copy bookkeeping for the scenario drivers
+  typedef struct {
+    int unsigned stream;
+    bit [15:0] seq;
+    bit good;
+    bit admit;
+    gft_frer_role_e role;
+  } copy_t;
+
+  copy_t in_slot[2*NumCtx];
+  bit verdict_seen[2*NumCtx];
+  bit verdict_pass[2*NumCtx];
+  bit rsp_seen[2*NumCtx];
+  gft_frer_rsp_t rsp_got[2*NumCtx];
+  int unsigned delivered[int unsigned];
+  int unsigned duplicates = 0;
+  bit model_on = 1'b1;
+
+  function automatic int unsigned key(int unsigned s, bit [15:0] seq);
+    return s * 65536 + seq;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && model_on) begin
+      // Answers due now; a verdict or table answer must be expected
+      bit verdict_due;
+      bit table_due;
+      verdict_due = 0;
+      table_due   = 0;
+      while (expected.size() > 0 && expected[0].due == cycle) begin
+        expect_t e;
+        e = expected.pop_front();
+        if (e.kind == 1) verdict_due = 1;
+        if (e.kind == 2) table_due = 1;
+        case (e.kind)
+          0: check(rsp == e.rsp, $sformatf("response %p, model %p", rsp, e.rsp));
+          1: begin
+            check(verdict_valid && verdict == e.verdict, $sformatf(
+                  "verdict %0d %p, model %p", verdict_valid, verdict, e.verdict));
+          end
+          default: begin
+            check(tbl_rsp_valid && tbl_rsp == e.tbl, $sformatf(
+                  "table answer %p, model %p", tbl_rsp, e.tbl));
+          end
+        endcase
+      end
+      check(verdict_valid == verdict_due, "verdict only in answer to an end message");
+      check(tbl_rsp_valid == table_due, "table answer only in answer to a request");
+
+      // Messages accepted in this cycle, in the order the pipeline takes them
+      if (req_valid) begin
+        expect_t e;
+        e = '{due: cycle + Latency, kind: 0, rsp: model_header(req), default: '0};
+        expected.push_back(e);
+      end
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (end_valid[i] && end_ready[i]) begin
+          expect_t e;
+          e = '{due: cycle + Latency, kind: 1, default: '0};
+          e.verdict.ctx = CtxW'(i);
+          e.verdict.slot = end_msg[i].slot;
+          e.verdict.pass = model_end(i, end_msg[i].slot, end_msg[i].good);
+          expected.push_back(e);
+        end
+        if (done_valid[i] && done_ready[i]) begin
+          model_done(i, done_msg[i].slot, done_msg[i].admitted);
+          if (done_msg[i].admitted) begin
+            int unsigned k;
+            k = key(in_slot[2*i+done_msg[i].slot].stream, in_slot[2*i+done_msg[i].slot].seq);
+            if (delivered.exists(k)) begin
+              duplicates++;
+              $error("tb_frer: stream %0d number %0h delivered twice",
+                     in_slot[2*i+done_msg[i].slot].stream, in_slot[2*i+done_msg[i].slot].seq);
+            end
+            delivered[k] = 1;
+          end
+        end
+      end
+      if (tbl_req_valid && tbl_req_ready) begin
+        expect_t e;
+        e = '{due: cycle + Latency, kind: 2, tbl: model_table(tbl_req), default: '0};
+        expected.push_back(e);
+      end
+    end
+  end
+
+  // Verdicts and responses for the drivers
+  always @(posedge clk) begin
+    if (verdict_valid) begin
+      verdict_seen[2*verdict.ctx+verdict.slot] = 1;
+      verdict_pass[2*verdict.ctx+verdict.slot] = verdict.pass;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------
+
+  longint unsigned last_header = 0;
+  semaphore header_port = new(1);
+
+  task automatic table_op(input gft_tbl_op_e op, input int unsigned index,
+                          input logic [TblDataW-1:0] data, output gft_tbl_rsp_t answer);
+    @(negedge clk);
+    tbl_req_valid = 1'b1;
+    tbl_req.op = op;
+    tbl_req.index = 16'(index);
+    tbl_req.data = data;
+    // Sample ready in the middle of the cycle, after the inputs settled
+    forever begin
+      #1;
+      if (tbl_req_ready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    repeat (Latency - 1) @(posedge clk);
+    @(negedge clk);
+    answer = tbl_rsp;
+  endtask
+
+  task automatic write_stream(input int unsigned s, input int unsigned mode,
+                              input int unsigned hist, input int unsigned mask = 0,
+                              input bit keep = 0, input int unsigned reset_ticks = 0);
+    logic [TblDataW-1:0] data;
+    gft_tbl_rsp_t answer;
+    data = '0;
+    data[1:0] = 2'(mode);
+    data[18:2] = MaskW'(mask);
+    data[25:19] = 7'(hist);
+    data[41:26] = 16'(reset_ticks);
+    data[42] = keep;
+    table_op(TblWrite, s, data, answer);
+    check(!answer.err, $sformatf("row write of stream %0d", s));
+  endtask
+
+  // History length within the build's range
+  function automatic int unsigned fit(int unsigned want);
+    return (want > MaxH) ? MaxH : want;
+  endfunction
+
+  // Send one header; two headers are at least two cycles apart
+  task automatic header(input int unsigned ctx, input bit slot, input int unsigned s,
+                        input bit [15:0] seq, input bit rtag = 1, input bit discard = 0);
+    header_port.get(1);
+    @(negedge clk);
+    while (cycle < last_header + 2) @(negedge clk);
+    req_valid = 1'b1;
+    req = '0;
+    req.ctx = CtxW'(ctx);
+    req.slot = slot;
+    req.port = PortW'(ctx);
+    req.stream_valid = 1'b1;
+    req.stream = StreamW'(s);
+    req.rtag = rtag;
+    req.seq = seq;
+    req.discard = discard;
+    last_header = cycle;
+    rsp_seen[2*ctx+slot] = 0;
+    in_slot[2*ctx+slot].stream = s;
+    in_slot[2*ctx+slot].seq = seq;
+    verdict_seen[2*ctx+slot] = 0;
+    @(negedge clk);
+    req_valid = 1'b0;
+    header_port.put(1);
+    repeat (Latency - 1) @(posedge clk);
+    @(negedge clk);
+    rsp_got[2*ctx+slot] = rsp;
+    rsp_seen[2*ctx+slot] = 1;
+    in_slot[2*ctx+slot].role = rsp.role;
+  endtask
+
+  // Offer an end message; returns once it was taken
+  task automatic send_end(input int unsigned ctx, input bit slot, input bit good);
+    @(negedge clk);
+    end_valid[ctx] = 1'b1;
+    end_msg[ctx].ctx = CtxW'(ctx);
+    end_msg[ctx].slot = slot;
+    end_msg[ctx].good = good;
+    forever begin
+      #1;
+      if (end_ready[ctx]) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    end_valid[ctx] = 1'b0;
+  endtask
+
+  task automatic send_done(input int unsigned ctx, input bit slot, input bit admitted);
+    @(negedge clk);
+    done_valid[ctx] = 1'b1;
+    done_msg[ctx].ctx = CtxW'(ctx);
+    done_msg[ctx].slot = slot;
+    done_msg[ctx].admitted = admitted;
+    forever begin
+      #1;
+      if (done_ready[ctx]) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    done_valid[ctx] = 1'b0;
+  endtask
+
+  task automatic wait_verdict(input int unsigned ctx, input bit slot, output bit pass);
+    while (!verdict_seen[2*ctx+slot]) @(posedge clk);
+    pass = verdict_pass[2*ctx+slot];
+  endtask
+
+  // End, verdict and done of one copy
+  task automatic finish(input int unsigned ctx, input bit slot, input bit good, input bit admitted,
+                        output bit pass);
+    send_end(ctx, slot, good);
+    wait_verdict(ctx, slot, pass);
+    if (pass) send_done(ctx, slot, admitted);
+  endtask
+
+  task automatic settle();
+    repeat (12) @(posedge clk);
+  endtask
+
+  // One copy with a role that passes on its own
+  task automatic deliver(input int unsigned ctx, input bit slot, input int unsigned s,
+                         input bit [15:0] seq);
+    bit pass;
+    header(ctx, slot, s, seq);
+    if (rsp_got[2*ctx+slot].role != FrerNone) finish(ctx, slot, 1, 1, pass);
+  endtask
+
+  function automatic longint unsigned model_counter(int unsigned s, int unsigned c);
+    return rows[s].counters[c];
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------
+
+  int unsigned slot_of[NumCtx];
+
+  function automatic bit next_slot(int unsigned ctx);
+    bit s;
+    s = slot_of[ctx][0];
+    slot_of[ctx]++;
+    return s;
+  endfunction
+
+  task automatic expect_role(input int unsigned ctx, input bit slot, input gft_frer_role_e role,
+                             input gft_drop_e reason, input string what);
+    check(rsp_got[2*ctx+slot].role == role && rsp_got[2*ctx+slot].reason == reason, $sformatf(
+          "%s: role %s reason %s",
+          what,
+          rsp_got[2*ctx+slot].role.name(),
+          rsp_got[2*ctx+slot].reason.name()
+          ));
+  endtask
+
+  task automatic case_wrap(input int unsigned s, input int unsigned h);
+    bit sa;
+    bit pass;
+    $display("tb_frer: sequence wrap, history %0d", h);
+    write_stream(s, 3, h);
+    for (int n = -6; n <= 3; n++) begin
+      if (n == -2) continue;
+      sa = next_slot(0);
+      deliver(0, sa, s, 16'(n));
+    end
+    // A late number across zero is taken once
+    sa = next_slot(1);
+    header(1, sa, s, 16'hfffe);
+    expect_role(1, sa, (h >= 6) ? FrerAccepted : FrerNone, (h >= 6) ? DropNone : DropFrerRogue,
+                "late number across zero");
+    if (rsp_got[2+sa].role != FrerNone) finish(1, sa, 1, 1, pass);
+    sa = next_slot(1);
+    header(1, sa, s, 16'h0003);
+    expect_role(1, sa, FrerNone, DropFrerDuplicate, "duplicate after wrap");
+    // Rogue: far behind the window
+    sa = next_slot(1);
+    header(1, sa, s, 16'(3 - h));
+    expect_role(1, sa, FrerNone, DropFrerRogue, "rogue number");
+    settle();
+  endtask
+
+  task automatic case_take_any(input int unsigned s);
+    bit sa;
+    bit pass;
+    $display("tb_frer: take-any after a row write");
+    write_stream(s, 3, fit(4));
+    for (int n = 100; n < 104; n++) begin
+      sa = next_slot(0);
+      deliver(0, sa, s, 16'(n));
+    end
+    write_stream(s, 3, fit(4));
+    sa = next_slot(0);
+    header(0, sa, s, 16'h1000);
+    expect_role(0, sa, FrerAccepted, DropNone, "take-any after a row write");
+    finish(0, sa, 1, 1, pass);
+    sa = next_slot(1);
+    header(1, sa, s, 16'd101);
+    expect_role(1, sa, FrerNone, DropFrerRogue, "old number after take-any");
+    settle();
+  endtask
+
+  // Zero skew: copy A then copy B of one number, two cycles apart
+  task automatic pair(input int unsigned s, input bit [15:0] seq, output bit a, output bit b);
+    a = next_slot(0);
+    b = next_slot(1);
+    fork
+      header(0, a, s, seq);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        header(1, b, s, seq);
+      end
+    join
+  endtask
+
+  task automatic case_zero_skew(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass_a;
+    bit pass_b;
+    $display("tb_frer: zero skew with one path bad or refused");
+    write_stream(s, 3, fit(8));
+    pair(s, 16'd10, a, b);
+    expect_role(0, a, FrerAccepted, DropNone, "first copy");
+    expect_role(1, b, FrerParked, DropNone, "second copy");
+    finish(0, a, 0, 1, pass_a);
+    finish(1, b, 1, 1, pass_b);
+    check(!pass_a && pass_b, "copy A bad: copy B passes");
+    pair(s, 16'd11, a, b);
+    finish(0, a, 1, 0, pass_a);
+    finish(1, b, 1, 1, pass_b);
+    check(pass_a && pass_b, "copy A not admitted: copy B passes");
+    pair(s, 16'd12, a, b);
+    finish(0, a, 1, 1, pass_a);
+    finish(1, b, 1, 1, pass_b);
+    check(pass_a && !pass_b, "copy A admitted: copy B discarded");
+    settle();
+  endtask
+
+  // Counterexamples of the message model
+  task automatic case_parked_first(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass_a;
+    bit pass_b;
+    $display("tb_frer: parked copy ending before the accepted one");
+    write_stream(s, 3, fit(8));
+
+    // The parked copy's end waits for the accepted copy, which is refused
+    pair(s, 16'd20, a, b);
+    fork
+      send_end(1, b, 1);
+      begin
+        repeat (20) @(posedge clk);
+        check(!verdict_seen[2+b], "parked end held while the accepted copy arrives");
+        finish(0, a, 1, 0, pass_a);
+      end
+    join
+    wait_verdict(1, b, pass_b);
+    check(pass_a && pass_b, "accepted copy refused: parked copy passes");
+    send_done(1, b, 1);
+
+    // Same, with the accepted copy admitted
+    pair(s, 16'd21, a, b);
+    fork
+      send_end(1, b, 1);
+      finish(0, a, 1, 1, pass_a);
+    join
+    wait_verdict(1, b, pass_b);
+    check(pass_a && !pass_b, "accepted copy admitted: parked copy discarded");
+
+    // The accepted copy passes first and is then refused
+    pair(s, 16'd22, a, b);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass_a);
+    fork
+      send_end(1, b, 1);
+      begin
+        repeat (10) @(posedge clk);
+        send_done(0, a, 0);
+      end
+    join
+    wait_verdict(1, b, pass_b);
+    check(pass_a && pass_b, "passed copy refused: parked copy passes");
+    send_done(1, b, 1);
+    settle();
+  endtask
+
+  task automatic case_bad_number(input int unsigned s);
+    bit a;
+    bit pass;
+    $display("tb_frer: corrupted number in a copy that ends bad");
+    write_stream(s, 3, fit(8));
+    for (int n = 30; n < 33; n++) begin
+      a = next_slot(0);
+      deliver(0, a, s, 16'(n));
+    end
+    a = next_slot(1);
+    header(1, a, s, 16'd30 + 16'd3000);
+    expect_role(1, a, FrerAccepted, DropNone, "corrupted number accepted ahead");
+    finish(1, a, 0, 1, pass);
+    check(!pass, "corrupted copy ends bad");
+    a = next_slot(1);
+    header(1, a, s, 16'd31);
+    expect_role(1, a, FrerNone, DropFrerDuplicate, "window did not move");
+    a = next_slot(0);
+    deliver(0, a, s, 16'd33);
+    check(delivered.exists(key(s, 33)), "next number passes");
+    settle();
+  endtask
+
+  task automatic case_two_pending(input int unsigned s);
+    bit a0;
+    bit a1;
+    bit b0;
+    bit b1;
+    bit p0;
+    bit p1;
+    bit p2;
+    bit p3;
+    $display("tb_frer: two paths with different pending numbers");
+    write_stream(s, 3, fit(8));
+    a0 = next_slot(0);
+    b0 = next_slot(1);
+    header(0, a0, s, 16'd40);
+    header(1, b0, s, 16'd41);
+    expect_role(0, a0, FrerAccepted, DropNone, "path A number 40");
+    expect_role(1, b0, FrerAccepted, DropNone, "path B number 41");
+    a1 = next_slot(0);
+    b1 = next_slot(1);
+    header(0, a1, s, 16'd41);
+    header(1, b1, s, 16'd40);
+    expect_role(0, a1, FrerParked, DropNone, "path A number 41");
+    expect_role(1, b1, FrerParked, DropNone, "path B number 40");
+    fork
+      finish(0, a0, 1, 1, p0);
+      finish(1, b0, 1, 1, p1);
+    join
+    fork
+      finish(0, a1, 1, 1, p2);
+      finish(1, b1, 1, 1, p3);
+    join
+    check(p0 && p1 && !p2 && !p3, "each number passes once");
+    settle();
+  endtask
+
+  task automatic case_modes();
+    bit a;
+    $display("tb_frer: split, pass, off and no R-tag");
+    write_stream(1, 2, 2, 17'h0000a);
+    for (int n = 0; n < 3; n++) begin
+      a = next_slot(2);
+      header(2, a, 1, 16'h5555, 0);
+      check(
+          rsp_got[4+a].split && rsp_got[4+a].seq == 16'(n) &&
+            rsp_got[4+a].split_mask == 17'h0000a && rsp_got[4+a].rtag_op == RtagInsert,
+          "split draws the generation number");
+    end
+    write_stream(2, 1, 2);
+    a = next_slot(2);
+    header(2, a, 2, 16'd7);
+    check(rsp_got[4+a].role == FrerNone && !rsp_got[4+a].drop, "pass mode");
+    write_stream(3, 3, fit(4), 0, 1);
+    a = next_slot(2);
+    header(2, a, 3, 16'd7, 0);
+    check(rsp_got[4+a].role == FrerNone && rsp_got[4+a].rtag_op == RtagKeep, "no R-tag");
+    a = next_slot(2);
+    header(2, a, 3, 16'd7, 1, 1);
+    check(rsp_got[4+a].role == FrerNone, "discarded frame");
+    settle();
+  endtask
+
+  task automatic case_reset_timer(input int unsigned s);
+    bit a;
+    bit pass;
+    gft_tbl_rsp_t answer;
+    $display("tb_frer: reset timer");
+    write_stream(s, 3, fit(4), 0, 0, 5);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd500);
+    settle();
+    // Hold the model off while the sweeper runs, then apply its reset
+    model_on = 1'b0;
+    now.tick = now.tick + 16'd6;
+    repeat (2 * NumStreams + 20) @(posedge clk);
+    rows[s].take_any = 1;
+    rows[s].counters[5]++;
+    model_on = 1'b1;
+    a = next_slot(0);
+    header(0, a, s, 16'd100);
+    expect_role(0, a, FrerAccepted, DropNone, "take-any after the reset timer");
+    finish(0, a, 1, 1, pass);
+    table_op(TblRead, 16'h8000 + s * 8 + 5, '0, answer);
+    check(answer.data[63:0] == 1, "one reset counted");
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Two member paths with skew and loss
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    longint unsigned time_at;
+    int unsigned ctx;
+    int unsigned stream;
+    bit [15:0] seq;
+    bit good;
+    bit admit;
+  } arrival_t;
+
+  arrival_t arrivals[$];
+  int unsigned arrived_good[int unsigned];
+
+  // Frames arrive every FrameCycles per path; a copy's end follows its
+  // header after EndCycles
+  localparam int unsigned FrameCycles = 24;
+  localparam int unsigned EndCycles = 14;
+
+  task automatic copy_life(input arrival_t a, input bit slot);
+    bit pass;
+    header(a.ctx, slot, a.stream, a.seq);
+    if (rsp_got[2*a.ctx+slot].role != FrerNone) begin
+      repeat (EndCycles + $urandom_range(3)) @(posedge clk);
+      send_end(a.ctx, slot, a.good);
+      wait_verdict(a.ctx, slot, pass);
+      if (pass) begin
+        repeat ($urandom_range(1, 6)) @(posedge clk);
+        send_done(a.ctx, slot, a.admit);
+      end
+    end
+  endtask
+
+  task automatic run_paths(input int unsigned streams[], input int unsigned hists[],
+                           input int unsigned frames, input int unsigned loss_pct,
+                           input int unsigned bad_pct, input int unsigned refuse_pct,
+                           input bit [15:0] first);
+    int unsigned ctx_of[2];
+    int unsigned base;
+    int unsigned lost_both;
+    int unsigned missing;
+    int unsigned dup_before;
+    longint unsigned start;
+    $display("tb_frer: two paths, %0d streams, %0d frames, loss %0d%%, bad %0d%%, refused %0d%%",
+             streams.size(), frames, loss_pct, bad_pct, refuse_pct);
+    arrivals.delete();
+    arrived_good.delete();
+    foreach (streams[i]) write_stream(streams[i], 3, hists[i]);
+    start = cycle + 20;
+    dup_before = duplicates;
+
+    // Arrival times: each path lags the source by 0 to H-1 frames
+    foreach (streams[i]) begin
+      for (int unsigned p = 0; p < 2; p++) begin
+        longint unsigned t_prev;
+        int unsigned lag;
+        int unsigned ctx;
+        ctx = 2 * i + p;
+        lag = 0;
+        t_prev = 0;
+        for (int unsigned n = 0; n < frames; n++) begin
+          arrival_t a;
+          longint unsigned t;
+          if (n % 40 == 0) lag = $urandom_range(hists[i] - 1);
+          t = start + longint'(n) * FrameCycles * 2 + longint'(lag) * FrameCycles * 2 + i * 4;
+          if (t < t_prev + FrameCycles) t = t_prev + FrameCycles;
+          t_prev = t;
+          if ($urandom_range(99) < loss_pct) continue;
+          a.time_at = t;
+          a.ctx = ctx;
+          a.stream = streams[i];
+          a.seq = first + 16'(n);
+          a.good = ($urandom_range(99) >= bad_pct);
+          a.admit = ($urandom_range(99) >= refuse_pct);
+          arrivals.push_back(a);
+          if (a.good && a.admit) arrived_good[key(a.stream, a.seq)] = 1;
+        end
+      end
+    end
+    arrivals.sort() with (item.time_at);
+
+    // Play the arrivals; each copy runs on its own
+    foreach (arrivals[k]) begin
+      bit slot;
+      while (cycle < arrivals[k].time_at) @(posedge clk);
+      slot = next_slot(arrivals[k].ctx);
+      fork
+        automatic arrival_t a = arrivals[k];
+        automatic bit s = slot;
+        copy_life(a, s);
+      join_none
+      @(posedge clk);
+      @(posedge clk);
+    end
+    wait fork;
+    settle();
+
+    lost_both = 0;
+    missing   = 0;
+    foreach (arrived_good[k]) begin
+      if (!delivered.exists(k)) begin
+        missing++;
+        $error("tb_frer: stream %0d number %0h arrived good and was not delivered", k / 65536,
+               k % 65536);
+      end
+    end
+    check(missing == 0, $sformatf("%0d numbers that one path delivered are missing", missing));
+    check(duplicates == dup_before, "no number delivered twice");
+    foreach (streams[i]) begin
+      for (int unsigned n = 0; n < frames; n++) begin
+        if (!delivered.exists(key(streams[i], first + 16'(n)))) lost_both++;
+      end
+    end
+    $display("tb_frer: %0d numbers missing at the output, all lost or refused on both paths",
+             lost_both);
+  endtask
+
+  // Compare every counter of a stream with the model
+  task automatic check_counters(input int unsigned s);
+    gft_tbl_rsp_t answer;
+    for (int unsigned c = 0; c < 7; c++) begin
+      longint unsigned want;
+      want = model_counter(s, c);
+      table_op(TblRead, 16'h8000 + s * 8 + c, '0, answer);
+      check(!answer.err && answer.data[63:0] == want, $sformatf(
+            "stream %0d counter %0d reads %0d, model %0d", s, c, answer.data[63:0], want));
+    end
+  endtask
+
+  initial begin
+    int unsigned  streams[];
+    int unsigned  hists  [];
+    int unsigned  h_mid;
+    gft_tbl_rsp_t answer;
+    void'($urandom(32'd17));
+    now = '0;
+    req_valid = 1'b0;
+    req = '0;
+    tbl_req_valid = 1'b0;
+    tbl_req = '0;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      end_valid[i] = 1'b0;
+      end_msg[i] = '0;
+      done_valid[i] = 1'b0;
+      done_msg[i] = '0;
+      slot_of[i] = 0;
+    end
+    foreach (rows[s]) begin
+      rows[s] = '{default: 0};
+    end
+    foreach (recs[i]) recs[i] = '{default: 0};
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Rows read as off after reset
+    $display("tb_frer: table port");
+    table_op(TblRead, 0, '0, answer);
+    check(!answer.err && answer.data == '0, "row 0 is off after reset");
+    table_op(TblRead, 16'h8000 + 7, '0, answer);
+    check(answer.err, "counter 7 does not exist");
+    table_op(TblAdd, 0, '0, answer);
+    check(answer.err, "add is refused");
+    table_op(TblWrite, 0, {{(TblDataW - 26) {1'b0}}, 7'd1, 17'd0, 2'd3}, answer);
+    check(answer.err, "history 1 is refused");
+    table_op(TblRead, NumStreams, '0, answer);
+    check(answer.err, "stream out of range");
+
+    case_modes();
+    case_wrap(4, MaxH);
+    case_wrap(5, 2);
+    case_take_any(6);
+    case_zero_skew(7);
+    case_parked_first(8);
+    case_bad_number(9);
+    case_two_pending(10);
+    case_reset_timer(11);
+    for (int unsigned s = 4; s < 12; s++) check_counters(s);
+
+    // Histories 2, the default 32 where the build has it, and the build's own
+    h_mid   = (MaxH >= 32) ? 32 : MaxH;
+    streams = '{12, 13, 14};
+    hists   = '{2, h_mid, MaxH};
+    run_paths(streams, hists, 300, 10, 0, 0, 16'hff00);
+    for (int unsigned s = 12; s < 15; s++) check_counters(s);
+    streams = '{12, 13};
+    hists   = '{MaxH, 2};
+    run_paths(streams, hists, 200, 10, 5, 5, 16'h7ff0);
+    for (int unsigned s = 12; s < 14; s++) check_counters(s);
+
+    $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_frer: failed");
+    $finish;
+  end
+
+endmodule

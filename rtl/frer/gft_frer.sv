@@ -1,0 +1,476 @@
+// Frame replication and elimination
+
+module gft_frer
+  import gft_pkg::*;
+  import gft_frer_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter type req_t = gft_frer_req_t,
+    parameter type rsp_t = gft_frer_rsp_t,
+    parameter type end_t = gft_frer_end_t,
+    parameter type verdict_t = gft_frer_verdict_t,
+    parameter type done_t = gft_frer_done_t,
+    parameter type tbl_req_t = gft_tbl_req_t,
+    parameter type tbl_rsp_t = gft_tbl_rsp_t,
+    parameter type now_t = gft_now_t,
+    localparam int unsigned NumCtx = gft_num_ctx(CFG)
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  now_t     now,
+    // Header side
+    input  logic     req_valid,
+    input  req_t     req,
+    output rsp_t     rsp,
+    // End and done messages per context
+    input  logic     end_valid    [NumCtx],
+    output logic     end_ready    [NumCtx],
+    input  end_t     end_msg      [NumCtx],
+    output logic     verdict_valid,
+    output verdict_t verdict,
+    input  logic     done_valid   [NumCtx],
+    output logic     done_ready   [NumCtx],
+    input  done_t    done_msg     [NumCtx],
+    // Table commands
+    input  logic     tbl_req_valid,
+    output logic     tbl_req_ready,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp
+);
+
+  localparam int unsigned NumRec = 2 * NumCtx;
+  localparam int unsigned RecW = CtxW + 1;
+  localparam int unsigned NumStreams = CFG.num_streams;
+  localparam int unsigned RowIdxW = $clog2(NumStreams);
+  localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);
+  localparam int unsigned NumReq = 2 * NumCtx + 1;
+  localparam int unsigned ReqW = $clog2(NumReq + 1);
+  localparam int unsigned TblReq = 2 * NumCtx;
+  localparam int unsigned RecIdxW = $clog2(NumRec);
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+
+  gft_frer_rec_t records[NumRec];
+
+  // Issue stage signals
+  logic [NumReq-1:0] requests;
+  logic [NumReq-1:0] later;
+  logic [NumReq-1:0] grant;
+  logic [ReqW-1:0] grant_index;
+  logic [ReqW-1:0] rr_ptr;
+  logic [RowIdxW-1:0] sweep_ptr;
+  logic clearing;
+  logic a_table;
+  gft_frer_op_t a_op;
+  gft_frer_op_t table_op;
+
+  // Pipeline registers
+  logic b_valid;
+  gft_frer_op_t b_op;
+  logic c_valid;
+  gft_frer_op_t c_op;
+  logic d_valid;
+  gft_frer_op_t d_op;
+  logic [RowW-1:0] d_read;
+  logic e_write;
+  logic [StreamW-1:0] e_stream;
+  logic [RowW-1:0] e_row;
+  rsp_t e_rsp;
+  logic e_verdict_valid;
+  verdict_t e_verdict;
+  logic e_table;
+  tbl_rsp_t e_tbl_rsp;
+  logic w1_valid;
+  logic [StreamW-1:0] w1_stream;
+  logic [RowW-1:0] w1_row;
+  logic w2_valid;
+  logic [StreamW-1:0] w2_stream;
+  logic [RowW-1:0] w2_row;
+
+  // Only the coarse tick of the time broadcast is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  now_t now_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TickW-1:0] tick;
+
+  // Row RAM
+  logic ram_re;
+  logic [RowW-1:0] ram_rdata;
+
+  // Execute stage signals
+  logic [RowW-1:0] d_row;
+  logic [RowW-1:0] d_row_next;
+  gft_frer_rec_t self_rec;
+  logic [StreamW-1:0] key_stream;
+  logic [SeqW-1:0] key_seq;
+  logic [NumRec-1:0] match;
+  logic [NumRec-1:0] lost;
+  logic match_any;
+  logic match_multi;
+  logic partner_lost;
+  rsp_t d_rsp;
+  logic d_alloc;
+  gft_frer_role_e d_alloc_role;
+  logic d_pass;
+  tbl_rsp_t d_tbl_rsp;
+
+  function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic slot);
+    return RecW'(2 * ctx) | RecW'(slot);
+  endfunction
+
+  assign now_unused = now;
+  assign tick = now.tick;
+
+  // Collect end, done and table requests. An end message of a parked copy
+  // waits while its accepted copy is still pending.
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      logic [RecIdxW-1:0] index;
+      index = RecIdxW'(rec_index(i, end_msg[i].slot));
+      requests[i] = end_valid[i] &&
+          !(records[index].valid && (records[index].role == FrerParked) &&
+            (records[index].state != RecLost));
+      requests[NumCtx+i] = done_valid[i];
+    end
+    requests[TblReq] = tbl_req_valid && !clearing;
+  end
+
+  // Round-robin grant from the pointer, only when no header arrives
+  always_comb begin
+    logic [NumReq-1:0] first;
+    logic [NumReq-1:0] pick;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      later[i] = (i >= 32'(rr_ptr));
+    end
+    first = requests & later;
+    pick = (first != '0) ? first : requests;
+    grant = req_valid ? '0 : (pick & (~pick + 1'b1));
+    grant_index = '0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      if (grant[i]) grant_index = ReqW'(i);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      end_ready[i]  = grant[i];
+      done_ready[i] = grant[NumCtx+i];
+    end
+  end
+  assign tbl_req_ready = grant[TblReq];
+  assign a_table = grant[TblReq];
+
+  // After reset the sweeper clears every row before tables are served, and
+  // a header meanwhile sees its stream as off
+
+
+  // Decode a table command
+  always_comb begin
+    logic [15:0] stream_index;
+    gft_frer_cfg_t cfg;
+    table_op = '0;
+    table_op.kind = OpTable;
+    table_op.tbl_write = (tbl_req.op == TblWrite);
+    table_op.tbl_counter = tbl_req.index[15];
+    table_op.tbl_select = tbl_req.index[2:0];
+    stream_index = tbl_req.index[15] ? {4'd0, tbl_req.index[14:3]} : {1'b0, tbl_req.index[14:0]};
+    cfg = gft_frer_cfg_t'(tbl_req.data[FrerCfgW-1:0]);
+    table_op.tbl_cfg = cfg;
+    table_op.stream = StreamW'(stream_index);
+    table_op.tbl_err = (tbl_req.op != TblRead && tbl_req.op != TblWrite) ||
+        (32'(stream_index) >= NumStreams) ||
+        (tbl_req.index[15] && (tbl_req.index[2:0] == 3'd7)) ||
+        (!tbl_req.index[15] && table_op.tbl_write && (cfg.mode == FrerModeRecover) &&
+         ((cfg.hist_len < 2) || (32'(cfg.hist_len) > CFG.frer_history)));
+    table_op.has_row = !table_op.tbl_err;
+  end
+
+  // Form the operation of this cycle
+  always_comb begin
+    a_op = '0;
+    if (req_valid) begin
+      a_op.kind = OpHeader;
+      a_op.req = gft_frer_req_t'(req);
+      a_op.rec = rec_index(32'(req.ctx), req.slot);
+      a_op.stream = req.stream;
+      a_op.has_row = req.stream_valid && !req.discard && !clearing &&
+          (32'(req.stream) < NumStreams);
+    end else if (grant_index < ReqW'(NumCtx) && grant != '0) begin
+      a_op.kind = OpEnd;
+      a_op.rec = rec_index(32'(grant_index), end_msg[CtxIdxW'(grant_index)].slot);
+      a_op.flag = end_msg[CtxIdxW'(grant_index)].good;
+      a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.has_row = 1'b1;
+    end else if (grant_index < ReqW'(TblReq) && grant != '0) begin
+      a_op.kind = OpDone;
+      a_op.rec =
+          rec_index(32'(grant_index) - NumCtx, done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].slot);
+      a_op.flag = done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].admitted;
+      a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.has_row = 1'b1;
+    end else if (a_table) begin
+      a_op = table_op;
+    end else begin
+      a_op.kind = OpSweep;
+      a_op.stream = StreamW'(sweep_ptr);
+      a_op.flag = clearing;
+      a_op.has_row = 1'b1;
+    end
+  end
+
+  // Issue and advance the pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ptr <= '0;
+      sweep_ptr <= '0;
+      clearing <= 1'b1;
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= 1'b1;
+      if (grant != '0) begin
+        rr_ptr <= (32'(grant_index) == NumReq - 1) ? '0 : grant_index + 1'b1;
+      end
+      if (!req_valid && (grant == '0)) begin
+        sweep_ptr <= (32'(sweep_ptr) == NumStreams - 1) ? '0 : sweep_ptr + 1'b1;
+        if (32'(sweep_ptr) == NumStreams - 1) clearing <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_op <= a_op;
+  end
+
+  // Read the row; a read of the row being written is left to the bypass
+  assign ram_re = b_valid && b_op.has_row && !(e_write && (e_stream == b_op.stream));
+
+  gft_ram_2p #(
+      .Depth(NumStreams),
+      .Width(RowW)
+  ) u_rows (
+      .clk  (clk),
+      .we   (e_write),
+      .waddr(RowIdxW'(e_stream)),
+      .wdata(e_row),
+      .re   (ram_re),
+      .raddr(RowIdxW'(b_op.stream)),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+      d_valid <= 1'b0;
+    end else begin
+      c_valid <= b_valid;
+      d_valid <= c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_op   <= b_op;
+    d_op   <= c_op;
+    d_read <= ram_rdata;
+  end
+
+  // Take the newest copy of the row
+  always_comb begin
+    if (e_write && (e_stream == d_op.stream)) begin
+      d_row = e_row;
+    end else if (w1_valid && (w1_stream == d_op.stream)) begin
+      d_row = w1_row;
+    end else if (w2_valid && (w2_stream == d_op.stream)) begin
+      d_row = w2_row;
+    end else begin
+      d_row = d_read;
+    end
+  end
+
+  // Compare the number with every pending record
+  assign self_rec = records[RecIdxW'(d_op.rec)];
+
+  always_comb begin
+    if (d_op.kind == OpHeader) begin
+      key_stream = d_op.req.stream;
+      key_seq = d_op.req.seq;
+    end else begin
+      key_stream = self_rec.stream;
+      key_seq = self_rec.seq;
+    end
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      match[i] = records[i].valid && (records[i].stream == key_stream) &&
+          (records[i].seq == key_seq) &&
+          ((d_op.kind == OpHeader) || (RecW'(i) != d_op.rec));
+      lost[i] = (records[i].state == RecLost);
+    end
+    match_any = (match != '0);
+    match_multi = ((match & (match - 1'b1)) != '0);
+    partner_lost = ((match & lost) != '0);
+  end
+
+  gft_frer_update #(
+      .CFG      (CFG),
+      .rsp_t    (rsp_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_update (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_valid    (d_valid),
+      .op          (d_op),
+      .row_in      (d_row),
+      .tick        (tick),
+      .match_any   (match_any),
+      .match_multi (match_multi),
+      .partner_lost(partner_lost),
+      .self_valid  (self_rec.valid),
+      .self_seq    (self_rec.seq),
+      .self_state  (self_rec.state),
+      .row_out     (d_row_next),
+      .rsp         (d_rsp),
+      .alloc       (d_alloc),
+      .alloc_role  (d_alloc_role),
+      .pass        (d_pass),
+      .tbl_rsp     (d_tbl_rsp)
+  );
+
+  // Update the pending records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NumRec; i++) begin
+        records[i] <= '0;
+      end
+    end else if (d_valid) begin
+      case (d_op.kind)
+        OpHeader: begin
+          if (d_alloc) begin
+            records[RecIdxW'(d_op.rec)].valid <= 1'b1;
+            records[RecIdxW'(d_op.rec)].stream <= d_op.req.stream;
+            records[RecIdxW'(d_op.rec)].seq <= d_op.req.seq;
+            records[RecIdxW'(d_op.rec)].role <= d_alloc_role;
+            records[RecIdxW'(d_op.rec)].state <= RecWait;
+          end
+        end
+        OpEnd: begin
+          if (d_pass) begin
+            records[RecIdxW'(d_op.rec)].state <= RecPassed;
+          end else begin
+            records[RecIdxW'(d_op.rec)].valid <= 1'b0;
+            if (self_rec.role == FrerAccepted) begin
+              for (int unsigned i = 0; i < NumRec; i++) begin
+                if (match[i]) records[i].role <= FrerAccepted;
+              end
+            end
+          end
+        end
+        OpDone: begin
+          records[RecIdxW'(d_op.rec)].valid <= 1'b0;
+          for (int unsigned i = 0; i < NumRec; i++) begin
+            if (match[i]) begin
+              records[i].role <= FrerAccepted;
+              if (d_op.flag) records[i].state <= RecLost;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Write stage and the rows kept for the bypass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_write <= 1'b0;
+      e_verdict_valid <= 1'b0;
+      e_table <= 1'b0;
+      w1_valid <= 1'b0;
+      w2_valid <= 1'b0;
+    end else begin
+      e_write <= d_valid && d_op.has_row;
+      e_verdict_valid <= d_valid && (d_op.kind == OpEnd);
+      e_table <= d_valid && (d_op.kind == OpTable);
+      w1_valid <= e_write;
+      w2_valid <= w1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    e_stream <= d_op.stream;
+    e_row <= d_row_next;
+    if (d_valid && (d_op.kind == OpHeader)) begin
+      e_rsp <= d_rsp;
+    end
+    e_verdict.ctx <= CtxW'(d_op.rec >> 1);
+    e_verdict.slot <= d_op.rec[0];
+    e_verdict.pass <= d_pass;
+    e_tbl_rsp <= d_tbl_rsp;
+    w1_stream <= e_stream;
+    w1_row <= e_row;
+    w2_stream <= w1_stream;
+    w2_row <= w1_row;
+  end
+
+  assign rsp = e_rsp;
+  assign verdict_valid = e_verdict_valid;
+  assign verdict = e_verdict;
+  assign tbl_rsp_valid = e_table;
+  assign tbl_rsp = e_tbl_rsp;
+
+`ifndef SYNTHESIS
+  // Headers come at most every second cycle
+  header_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid)
+  else $error("gft_frer: headers in consecutive cycles");
+
+  header_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req.stream_valid |-> 32'(req.ctx) < NumCtx);
+
+  grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  table_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tbl_req_valid && !tbl_req_ready) |=> tbl_req_valid && $stable(
+      tbl_req
+  ))
+  else $error("gft_frer: table request dropped or changed while stalled");
+
+  // A number has at most one partner copy pending
+  one_partner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) |-> !match_multi)
+  else $error("gft_frer: record %0d has two partner records", d_op.rec);
+
+  for (genvar i = 0; i < NumCtx; i++) begin : g_handshakes
+    end_t  end_seen;
+    done_t done_seen;
+    end_t  end_last;
+    done_t done_last;
+    assign end_seen  = end_msg[i];
+    assign done_seen = done_msg[i];
+
+    // Keep last cycle's messages; the simulator's $stable misreads these
+    always_ff @(posedge clk) begin
+      end_last  <= end_seen;
+      done_last <= done_seen;
+    end
+
+    end_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (end_valid[i] && !end_ready[i]) |=> end_valid[i] && (end_seen == end_last))
+    else $error("gft_frer: end message of context %0d dropped or changed", i);
+
+    done_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (done_valid[i] && !done_ready[i]) |=> done_valid[i] && (done_seen == done_last))
+    else $error("gft_frer: done message of context %0d dropped or changed", i);
+
+    end_context :
+    assert property (@(posedge clk) disable iff (!rst_n) end_valid[i] |-> 32'(end_seen.ctx) == i);
+
+    done_context :
+    assert property (@(posedge clk) disable iff (!rst_n) done_valid[i] |-> 32'(done_seen.ctx) == i);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,80 @@
+// FRER stream row and pipeline types
+
+package gft_frer_pkg;
+  import gft_pkg::*;
+
+  localparam int unsigned FrerCounters = 7;
+  localparam int unsigned FrerCounterW = 64;
+  localparam int unsigned FrerHistLenW = 7;
+
+  // Counter numbers, as in the table command format
+  localparam int unsigned CntPassed = 0;
+  localparam int unsigned CntDiscarded = 1;
+  localparam int unsigned CntOutOfOrder = 2;
+  localparam int unsigned CntRogue = 3;
+  localparam int unsigned CntLost = 4;
+  localparam int unsigned CntResets = 5;
+
+  typedef enum logic [1:0] {
+    FrerModeOff,
+    FrerModePass,
+    FrerModeSplit,
+    FrerModeRecover
+  } gft_frer_mode_e;
+
+  // Per-stream configuration, in table field order
+  typedef struct packed {
+    logic                    keep_rtag;
+    logic [15:0]             reset_ticks;
+    logic [FrerHistLenW-1:0] hist_len;
+    logic [MaskW-1:0]        split_mask;
+    gft_frer_mode_e          mode;
+  } gft_frer_cfg_t;
+
+  localparam int unsigned FrerCfgW = $bits(gft_frer_cfg_t);
+
+  // Stream row width for a history vector of hist bits
+  function automatic int unsigned gft_frer_row_bits(int unsigned hist);
+    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + FrerCounters * FrerCounterW;
+  endfunction
+
+  // Pending record state: waiting for the end, passed and waiting for the
+  // done message, or lost to a partner copy that committed the number
+  typedef enum logic [1:0] {
+    RecWait,
+    RecPassed,
+    RecLost
+  } gft_frer_rec_state_e;
+
+  typedef struct packed {
+    logic                valid;
+    logic [StreamW-1:0]  stream;
+    logic [SeqW-1:0]     seq;
+    gft_frer_role_e      role;
+    gft_frer_rec_state_e state;
+  } gft_frer_rec_t;
+
+  typedef enum logic [2:0] {
+    OpHeader,
+    OpEnd,
+    OpDone,
+    OpTable,
+    OpSweep
+  } gft_frer_op_e;
+
+  // One operation in the update pipeline
+  typedef struct packed {
+    gft_frer_op_e       kind;
+    logic               has_row;
+    logic [StreamW-1:0] stream;
+    logic [CtxW:0]      rec;
+    logic               flag;
+    gft_frer_req_t      req;
+    logic               tbl_write;
+    logic               tbl_counter;
+    logic [2:0]         tbl_select;
+    logic               tbl_err;
+    gft_frer_cfg_t      tbl_cfg;
+  } gft_frer_op_t;
+
+endpackage

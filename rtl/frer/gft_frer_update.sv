@@ -1,0 +1,260 @@
+// FRER stream row update
+
+module gft_frer_update
+  import gft_pkg::*;
+  import gft_frer_pkg::*;
+#(
+    parameter gft_cfg_t CFG = GftCfgBuild,
+    parameter type rsp_t = gft_frer_rsp_t,
+    parameter type tbl_rsp_t = gft_tbl_rsp_t,
+    localparam int unsigned HistW = CFG.frer_history,
+    localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            op_valid,
+    input  gft_frer_op_t                    op,
+    input  logic                [ RowW-1:0] row_in,
+    input  logic                [TickW-1:0] tick,
+    input  logic                            match_any,
+    input  logic                            match_multi,
+    input  logic                            partner_lost,
+    input  logic                            self_valid,
+    input  logic                [ SeqW-1:0] self_seq,
+    input  gft_frer_rec_state_e             self_state,
+    output logic                [ RowW-1:0] row_out,
+    output rsp_t                            rsp,
+    output logic                            alloc,
+    output gft_frer_role_e                  alloc_role,
+    output logic                            pass,
+    output tbl_rsp_t                        tbl_rsp
+);
+
+  localparam int unsigned IdxW = (HistW > 1) ? $clog2(HistW) : 1;
+  localparam int unsigned CountW = $clog2(HistW + 1);
+
+  typedef struct packed {
+    gft_frer_cfg_t                             cfg;
+    logic [SeqW-1:0]                           recovery;
+    logic [HistW-1:0]                          history;
+    logic                                      take_any;
+    logic [SeqW-1:0]                           gen_seq;
+    logic [TickW-1:0]                          last_pass;
+    logic [FrerCounters-1:0][FrerCounterW-1:0] counters;
+  } row_t;
+
+  row_t row;
+  row_t next;
+  logic [FrerCounters-1:0][SeqW-1:0] increment;
+
+  // Window position of the number
+  logic [SeqW-1:0] seq;
+  logic [SeqW-1:0] delta;
+  logic [SeqW-1:0] behind;
+  logic ahead;
+  logic in_window;
+  logic seen;
+  logic [FrerHistLenW-1:0] hist_len;
+  logic [HistW-1:0] len_mask;
+
+  // Commit of a number ahead of the window
+  logic far_ahead;
+  logic [FrerHistLenW-1:0] shift;
+  logic [HistW-1:0] leave_mask;
+  logic [CountW-1:0] kept;
+  logic [HistW-1:0] shifted;
+
+  // Reset timer
+  logic [TickW-1:0] idle_ticks;
+
+  logic is_recover;
+  logic header_recover;
+
+  function automatic logic [CountW-1:0] ones(logic [HistW-1:0] bits);
+    logic [CountW-1:0] count;
+    count = '0;
+    for (int unsigned i = 0; i < HistW; i++) begin
+      count = count + CountW'(bits[i]);
+    end
+    return count;
+  endfunction
+
+  assign row = row_t'(row_in);
+  assign row_out = RowW'(next);
+  assign hist_len = row.cfg.hist_len;
+  assign is_recover = (row.cfg.mode == FrerModeRecover);
+
+  // Place the number against the recovery number
+  always_comb begin
+    seq = (op.kind == OpHeader) ? op.req.seq : self_seq;
+    delta = seq - row.recovery;
+    behind = row.recovery - seq;
+    ahead = !delta[SeqW-1] && (delta != '0);
+    in_window = !ahead && (behind < SeqW'(hist_len));
+    seen = in_window && row.history[IdxW'(behind)];
+    for (int unsigned i = 0; i < HistW; i++) begin
+      len_mask[i] = (i < 32'(hist_len));
+    end
+  end
+
+  // Shift the history for a number ahead of the window
+  always_comb begin
+    far_ahead = (delta >= SeqW'(hist_len));
+    shift = far_ahead ? hist_len : FrerHistLenW'(delta);
+    for (int unsigned i = 0; i < HistW; i++) begin
+      leave_mask[i] = len_mask[i] && ((i + 32'(shift)) >= 32'(hist_len));
+    end
+    kept = ones(row.history & leave_mask);
+    shifted = far_ahead ? '0 : (row.history << shift);
+  end
+
+  assign idle_ticks = tick - row.last_pass;
+  assign header_recover = is_recover && op.req.rtag && !op.req.discard;
+
+  // Apply one operation
+  always_comb begin
+    next = row;
+    increment = '0;
+    rsp = '0;
+    rsp.role = FrerNone;
+    rsp.reason = DropNone;
+    rsp.rtag_op = RtagKeep;
+    rsp.seq = op.req.seq;
+    alloc = 1'b0;
+    alloc_role = FrerAccepted;
+    pass = 1'b0;
+    tbl_rsp = '0;
+
+    case (op.kind)
+      OpHeader: begin
+        if (op.has_row && !op.req.discard) begin
+          if (row.cfg.mode == FrerModeSplit) begin
+            rsp.seq = row.gen_seq;
+            rsp.split = 1'b1;
+            rsp.split_mask = row.cfg.split_mask;
+            rsp.rtag_op = RtagInsert;
+            next.gen_seq = row.gen_seq + 1'b1;
+          end else if (header_recover) begin
+            rsp.rtag_op = row.cfg.keep_rtag ? RtagKeep : RtagStrip;
+            if (self_valid) begin
+              rsp.drop   = 1'b1;
+              rsp.reason = DropFrerDuplicate;
+            end else if (match_multi || partner_lost) begin
+              rsp.drop = 1'b1;
+              rsp.reason = DropFrerDuplicate;
+              increment[CntDiscarded] = 1;
+            end else if (match_any) begin
+              rsp.role = FrerParked;
+              alloc = 1'b1;
+              alloc_role = FrerParked;
+            end else if (row.take_any || ahead || (in_window && !seen)) begin
+              rsp.role = FrerAccepted;
+              alloc = 1'b1;
+            end else if (in_window) begin
+              rsp.drop = 1'b1;
+              rsp.reason = DropFrerDuplicate;
+              increment[CntDiscarded] = 1;
+            end else begin
+              rsp.drop = 1'b1;
+              rsp.reason = DropFrerRogue;
+              increment[CntRogue] = 1;
+            end
+          end
+        end
+      end
+
+      OpEnd: begin
+        pass = op.flag && (self_state == RecWait);
+        if (op.flag && (self_state == RecLost)) begin
+          increment[CntDiscarded] = 1;
+        end
+      end
+
+      OpDone: begin
+        if (op.flag) begin
+          increment[CntPassed] = 1;
+          next.last_pass = tick;
+          if (row.take_any) begin
+            next.take_any = 1'b0;
+            next.recovery = seq;
+            next.history  = HistW'(1);
+          end else if (ahead) begin
+            increment[CntLost] = delta - SeqW'(kept);
+            next.recovery = seq;
+            next.history = (shifted & len_mask) | HistW'(1);
+          end else begin
+            if (behind != '0) begin
+              increment[CntOutOfOrder] = 1;
+            end
+            if (in_window) begin
+              next.history[IdxW'(behind)] = 1'b1;
+            end
+          end
+        end
+      end
+
+      OpTable: begin
+        tbl_rsp.err = op.tbl_err;
+        if (!op.tbl_err) begin
+          if (op.tbl_counter) begin
+            tbl_rsp.data = TblDataW'(row.counters[op.tbl_select]);
+            if (op.tbl_write) begin
+              next.counters[op.tbl_select] = '0;
+            end
+          end else begin
+            tbl_rsp.data = TblDataW'(row.cfg);
+            if (op.tbl_write) begin
+              next.cfg = op.tbl_cfg;
+              next.recovery = '0;
+              next.history = '0;
+              next.take_any = 1'b1;
+              next.gen_seq = '0;
+              next.last_pass = tick;
+            end
+          end
+        end
+      end
+
+      OpSweep: begin
+        if (op.flag) begin
+          next = '0;
+        end else if (is_recover && !row.take_any && (row.cfg.reset_ticks != '0) &&
+            (idle_ticks >= row.cfg.reset_ticks)) begin
+          next.take_any = 1'b1;
+          increment[CntResets] = 1;
+        end
+      end
+
+      default: ;
+    endcase
+
+    // Count final outcomes
+    for (int unsigned c = 0; c < FrerCounters; c++) begin
+      next.counters[c] = next.counters[c] + FrerCounterW'(increment[c]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A number is committed once, so its history bit is still clear
+  commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && (op.kind == OpDone) && op.flag && !row.take_any && in_window) |-> !seen)
+  else $error("gft_frer_update: stream %0d commits number %0d twice", op.stream, seq);
+
+  end_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && (op.kind == OpEnd)) |-> self_valid && (self_state != RecPassed))
+  else $error("gft_frer_update: end message for record %0d not expected", op.rec);
+
+  done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && (op.kind == OpDone)) |-> self_valid && (self_state == RecPassed))
+  else $error("gft_frer_update: done message for record %0d not expected", op.rec);
+
+  header_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && (op.kind == OpHeader) && op.has_row && header_recover) |-> !self_valid)
+  else $error("gft_frer_update: header for record %0d while it is busy", op.rec);
+`endif
+
+endmodule

@@ -1,0 +1,238 @@
+FRER recovery and its models
+============================
+
+``gft_frer`` recovers FRER streams at ingress with the vector algorithm of
+IEEE 802.1CB over a 16-bit sequence space. The decision for a copy is taken
+at header time, so that an accepted express copy can cut through, but it
+stays tentative until the copy has ended and been enqueued. Two Murphi
+models check these rules before and alongside the RTL. ``make model`` runs
+both with rumur (see `Running the models`_).
+
+Recovery rules
+--------------
+
+Each stream row holds the committed state: the recovery number R, the
+history bits (bit i is number R - i), the take-any flag, the sequence
+generator, the tick of the last pass and the seven counters. The committed
+state changes only when a copy commits, never at header time.
+
+Each context has two pending records, one per frame slot. A record holds
+the stream, the number, the role (accepted or parked) and a state: waiting
+for its end, passed and waiting for its done message, or lost to a partner
+copy that committed the number. A copy whose number is held by another
+record is its junior and has the role ``FrerParked``.
+
+A copy of a RECOVER stream that carries an R-tag is decided as follows,
+with d the signed 16-bit distance from R to its number and H the stream's
+history length.
+
+=====================================================  ==================================
+Condition, first match wins                            Outcome
+=====================================================  ==================================
+Two records hold the number, or one in state lost      ``DropFrerDuplicate``, discarded
+One record holds the number                            ``FrerParked``
+Take-any is set                                        ``FrerAccepted``
+d from 1 to 32767 (ahead of R, any distance)           ``FrerAccepted``
+d from -(H-1) to 0 and its history bit clear           ``FrerAccepted``
+d from -(H-1) to 0 and its history bit set             ``DropFrerDuplicate``, discarded
+d from -32768 to -H                                    ``DropFrerRogue``, rogue
+=====================================================  ==================================
+
+Note that the window is one-sided. 802.1CB also treats a number H or more
+ahead as rogue, but here R lags every copy that is still pending, and after
+a short run of losses on one path the next good copy would be dropped
+although the other path had lost it too. A number ahead of R is therefore
+always accepted, and it moves the window when it commits.
+
+The end message of a copy with a role gives its verdict.
+
+=============================  ===============================================
+Record state and frame         Verdict and effect
+=============================  ===============================================
+Waiting, good                  Pass. The record waits for its done message.
+Waiting, bad                   No pass. The record is freed, and a junior of
+                               this copy becomes accepted.
+Lost, good                     No pass, counted as discarded.
+Lost, bad                      No pass.
+=============================  ===============================================
+
+The end message of a junior copy is not taken (``end_ready`` stays low)
+while its accepted partner is still waiting or has passed. It is taken once
+the partner has ended bad, been refused or committed. A parked copy can
+therefore never pass ahead of its accepted copy, and the parked copy's
+context waits at most until the accepted copy's done message.
+
+The done message of a passed copy commits the number when ``admitted`` is
+set and releases it otherwise. Either way the record is freed and a junior
+becomes accepted. A commit moves a junior that is still arriving to the lost
+state. A commit does the following to the row:
+
+* With take-any set, R becomes the number, the history holds bit 0 only and
+  take-any clears.
+* A number d ahead shifts the history by d, sets bit 0 and makes the number
+  R. The lost counter grows by d less the set history bits that left the
+  window (all H bits when d is H or more).
+* A number inside the window sets its history bit. A number behind the
+  window changes no bit. Both count as out of order when d is below 0.
+* Every commit counts as passed and records the tick as the last pass.
+
+Rogue and duplicate copies are counted at header time. Counter 6, latent
+errors, reads as zero, because the latent error test is not built.
+
+Update pipeline
+---------------
+
+Every operation passes through one pipeline: a header, an end or done
+message, a table command, or a sweep of one row. The header has priority,
+and a round-robin arbiter over the end ports, the done ports and the table
+port takes any other cycle. A cycle with neither sweeps the next row.
+
+=======  ==============================================================
+Stage    Work
+=======  ==============================================================
+A        Take the header or the granted message, look up the record's
+         stream
+B        Read the stream row from ``gft_ram_2p``
+C        Register the read data
+D        Take the newest row (see below), compare the number with every
+         pending record, decide, and update the records
+E        Write the row and drive ``rsp``, the verdict or the table answer
+=======  ==============================================================
+
+A header in cycle t is answered in cycle t + 4. The rows written in the
+three cycles after the read are not yet in the read data, so stage D takes
+the row from stage E, from the row written one cycle earlier or from the
+row written two cycles earlier, newest first, when its stream matches. A
+read of the row that stage E writes in the same cycle is suppressed, and
+the row written two cycles earlier supplies it. Back-to-back operations on
+one stream thus see each other's updates without a stall.
+
+After reset the sweeper writes every row to zero (mode off) before the
+table port is served, and a header meanwhile sees its stream as off. Later
+sweeps run the reset timer. A RECOVER row with a reset time that has seen no
+pass for that many ticks gets take-any set and its reset counter
+incremented.
+
+The message model
+-----------------
+
+``model/frer_msgs.m`` takes every step of the protocol as one atomic rule.
+A source sends each number on two member paths, and each copy may be lost.
+A path's context headers its copies in order into alternating slots. A copy
+with a role ends good or bad, with a fate that says whether admission would
+take it, and an accepted copy may be cut through, in which case a good end
+puts it on the wire at once. Any message the current state does not expect
+is an error.
+
+It checks these properties:
+
+* No number is delivered twice.
+* A copy is dropped at header time only when its number was delivered.
+* A good copy that admission would take is discarded only when its number
+  was delivered.
+* A commit never finds its history bit set, and no number has more than two
+  records.
+* The state graph has no deadlock.
+
+It leaves out the following:
+
+* Numbers are stored relative to the next number the source sends, which
+  removes the translation symmetry of the sequence space. Every distance is
+  still taken modulo 16, so every window straddles zero.
+* Each path holds at most one copy on its wire, the paths are a symmetric
+  scalarset, and no copy lives longer than a live window behind the source.
+* The source keeps every copy on a wire within a skew bound (H - 1) of the
+  newest number, so copies are never rogue and a good copy must never be
+  lost.
+* The reset timer fires only when nothing is in flight.
+* Enqueue and done message are one step, and an end message that can be
+  taken at once is taken with the frame end.
+
+The pipeline model
+------------------
+
+``model/frer_pipe.m`` runs stages B to E cycle by cycle with the row RAM,
+the three bypass rows, the pending records and the same paths and writers.
+A cycle either takes a header (at most every second cycle), grants an end
+or done message, or idles, and the choice is free, so every arbiter order is
+covered. A ghost copy of the committed row is updated at stage D, and stage
+D must see exactly that row. A verdict or response that its writer does not
+expect is an error, and the end-to-end checks of the message model apply.
+
+It leaves out the following:
+
+* It has one stream, so every bypass compare matches. The stream compare is
+  covered by the unit test, where streams share cycles.
+* It has one slot per context, table commands and the sweeper.
+* A suppressed read returns no data at all, so a wrong bypass shows up as a
+  missing row. The RAM wrapper's own assertion catches a read during a write
+  in simulation.
+
+Decisions
+---------
+
+* The window is one-sided, as given above.
+* A parked copy waits for its accepted copy through the end handshake
+  rather than by a deferred verdict, so that every end message has exactly
+  one verdict, four cycles after it is taken.
+* A copy whose slot record is still busy at header time is dropped with
+  ``DropFrerDuplicate`` and an assertion fires. The context must finish a
+  slot's end and done messages before its header two frames later.
+* A pending number that leaves the window is counted as lost even when it
+  commits later, so the lost counter can exceed the numbers that were
+  really missing.
+
+Counterexamples
+---------------
+
+The first draft of the rules let a parked copy that ended good pass while
+its accepted copy was still arriving, with the accepted copy then given no
+pass at its end, and discarded a parked copy whose accepted copy had
+already passed. The message model refuted both. Each trace is a directed
+case of the unit test (``case_zero_skew`` and ``case_parked_first``).
+
+======  ==============================================  ==========================
+Trace   Steps                                           Fault
+======  ==============================================  ==========================
+1       Both paths carry number n. Path 0 is            n is lost although path 1
+        accepted and path 1 parked. Path 0 ends good    delivered it.
+        and passes. Path 1 ends good and is
+        discarded behind the passed copy. Path 0 is
+        refused by admission.
+2       Path 1 delivers n - 1 alone. Both paths       n is lost although path 0
+        carry n, path 0 is accepted and path 1          delivered it.
+        parked. Path 1 ends good first, although
+        admission would refuse it, and passes. Path
+        0 ends good and is discarded.
+3       Path 0 is accepted and cut through, path 1      n is delivered twice.
+        parked. Path 1 ends good first and passes.
+        Path 0 ends good on the wire. Path 1 is
+        admitted.
+======  ==============================================  ==========================
+
+The pipeline model was also run on a copy with the bypass from the row
+written two cycles earlier removed, as a deliberate test fault. It failed
+after 342 states with stage D lacking valid row data.
+
+Running the models
+------------------
+
+``make model`` runs ``scripts/model.sh``, which builds each configuration
+with rumur, compiles it with ``gcc -O2 -mcx16`` and fails on any error, on a
+missing tool or when a run passes 300 seconds. The models are not part of
+CI. One run gave the counts below. The machine is shared, so the times vary
+between runs.
+
+==========  ===============================================  =========  ======
+Run         Configuration                                    States     Time
+==========  ===============================================  =========  ======
+msgs_h4     History 4, skew 3, live window 5, one slot       31,284     2 s
+msgs_h2     History 2, skew 1, live window 3, two slots      379,028    16 s
+pipe_h2     History 2, skew 1, live window 3, one slot       130,066    1 s
+pipe_h4     History 4, skew 3, live window 5, one slot       3,341,393  76 s
+==========  ===============================================  =========  ======
+
+The message model with history 4 and two slots per context did not finish
+within 300 seconds (over 10 million states), and neither did the pipeline
+model with two slots, so the runs above split history and slots between
+them.

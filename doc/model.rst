@@ -199,7 +199,7 @@ Trace   Steps                                           Fault
         and passes. Path 1 ends good and is
         discarded behind the passed copy. Path 0 is
         refused by admission.
-2       Path 1 delivers n - 1 alone. Both paths       n is lost although path 0
+2       Path 1 delivers n - 1 alone. Both paths         n is lost although path 0
         carry n, path 0 is accepted and path 1          delivered it.
         parked. Path 1 ends good first, although
         admission would refuse it, and passes. Path

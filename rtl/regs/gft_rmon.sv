@@ -49,12 +49,28 @@ module gft_rmon
   localparam int unsigned CntTxOctets = 3;
   localparam int unsigned CntRxErrBase = 8;
   localparam int unsigned CntDropBase = 16;
+  localparam int unsigned NumDropReasons = NumCounters - CntDropBase;
 
   typedef logic [AccW-1:0] acc_t;
 
   function automatic logic [RowW-1:0] row_of(input int unsigned port, input int unsigned counter);
     return RowW'(port * NumCounters + counter);
   endfunction
+
+  // Decode every drop event to its port and reason, so that each drop
+  // counter adds up flags where a chain of indexed updates would be deep
+  logic [NumPorts-1:0][NumDropReasons-1:0][NumDropSources-1:0] drop_hit;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int r = 0; r < NumDropReasons; r++) begin
+        for (int s = 0; s < NumDropSources; s++) begin
+          drop_hit[p][r][s] = drop_valid[s] && (r != int'(DropNone))
+              && (32'(drop_ev[s].port) == p) && (int'(drop_ev[s].reason) == r);
+        end
+      end
+    end
+  end
 
   // Sum the increments of this cycle per port and counter
   acc_t [NumPorts-1:0][NumCounters-1:0] inc;
@@ -82,11 +98,10 @@ module gft_rmon
         end
       end
     end
-    for (int s = 0; s < NumDropSources; s++) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        if (drop_valid[s] && drop_ev[s].reason != DropNone && 32'(drop_ev[s].port) == p) begin
-          inc[p][CntDropBase+int'(drop_ev[s].reason)] =
-              inc[p][CntDropBase+int'(drop_ev[s].reason)] + acc_t'(1);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int r = 1; r < NumDropReasons; r++) begin
+        for (int s = 0; s < NumDropSources; s++) begin
+          inc[p][CntDropBase+r] = inc[p][CntDropBase+r] + acc_t'(drop_hit[p][r][s]);
         end
       end
     end
@@ -97,12 +112,7 @@ module gft_rmon
     if (!rst_n) begin
       drop_seen <= '0;
     end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        drop_seen[p] <= 1'b0;
-        for (int r = 1; r < 16; r++) begin
-          if (inc[p][CntDropBase+r] != '0) drop_seen[p] <= 1'b1;
-        end
-      end
+      for (int p = 0; p < NumPorts; p++) drop_seen[p] <= (drop_hit[p] != '0);
     end
   end
 

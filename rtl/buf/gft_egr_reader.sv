@@ -94,8 +94,9 @@ module gft_egr_reader
     edit.push = 1'b0;
     edit.pop = 1'b0;
     edit.rtag_op = RtagKeep;
-    // Rewrite a received tag that leaves tagged, as a pop and a push
-    if (!IsCpu) begin
+    // Rewrite a received tag that leaves tagged, as a pop and a push.
+    // Trapped copies reach the CPU unedited.
+    if (row.trap == TrapNone) begin
       edit.push = !row.untag[Port];
       edit.pop = row.vlan_tagged;
       edit.rtag_op = row.rtag_op;

@@ -881,8 +881,8 @@ module tb_buf_path;
             x = out_edit[e];
             check(got[e].size() == 0, $sformatf("port %0d start inside a frame", e));
             check(out_len[e] == LenW'(f.len), $sformatf("port %0d length", e));
-            if (e == CpuPort) begin
-              check(!x.push && !x.pop && x.rtag_op == RtagKeep, "CPU copy has no edits");
+            if (f.dec.trap != TrapNone) begin
+              check(!x.push && !x.pop && x.rtag_op == RtagKeep, "trapped copy has no edits");
             end else begin
               // A received tag that leaves tagged is rewritten, as a pop and a push
               check(

@@ -302,6 +302,32 @@ module gft_switch
     end
   end
 
+  // Edit extracted copies like those of any other port
+  logic xtr_valid;
+  logic xtr_ready;
+  gft_word_t xtr_word;
+  gft_edit_t xtr_edit;
+  logic [LenW-1:0] xtr_len;
+
+  gft_frame_editor #(
+      .CFG (CFG),
+      .Port(CpuPort)
+  ) u_cpu_editor (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_cfg (port_cfg[CpuPort]),
+      .in_valid (egress_valid[CpuPort]),
+      .in_ready (egress_ready[CpuPort]),
+      .in       (egress_word[CpuPort]),
+      .in_edit  (egress_edit[CpuPort]),
+      .in_len   (egress_len[CpuPort]),
+      .out_valid(xtr_valid),
+      .out_ready(xtr_ready),
+      .out      (xtr_word),
+      .out_edit (xtr_edit),
+      .out_len  (xtr_len)
+  );
+
   // CPU port
   gft_cpu_port #(
       .CFG(CFG)
@@ -319,11 +345,11 @@ module gft_switch
       .inj      (context_word[CpuCtx]),
       .inj_meta (cpu_inj_meta),
       .inj_stamp(context_stamp[CpuCtx]),
-      .xtr_valid(egress_valid[CpuPort]),
-      .xtr_ready(egress_ready[CpuPort]),
-      .xtr      (egress_word[CpuPort]),
-      .xtr_edit (egress_edit[CpuPort]),
-      .xtr_len  (egress_len[CpuPort]),
+      .xtr_valid(xtr_valid),
+      .xtr_ready(xtr_ready),
+      .xtr      (xtr_word),
+      .xtr_edit (xtr_edit),
+      .xtr_len  (xtr_len),
       .m_tdata  (m_tdata),
       .m_tkeep  (m_tkeep),
       .m_tlast  (m_tlast),
@@ -798,8 +824,8 @@ module gft_switch
     assign tx_tap_word[NumPorts+p] = '0;
   end
 
-  assign tx_tap_take[CpuCtx] = egress_valid[CpuPort] && egress_ready[CpuPort];
-  assign tx_tap_word[CpuCtx] = egress_word[CpuPort];
+  assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
+  assign tx_tap_word[CpuCtx] = xtr_word;
 
   // Gate engine of each port, then the stream gate engine
   for (genvar g = 0; g < NumEngines; g++) begin : g_gate

@@ -1,4 +1,5 @@
 rtl/common/gft_pkg.sv
+rtl/frer/gft_frer_pkg.sv
 rtl/gate/gft_gcl_pkg.sv
 rtl/mem/gft_sram_macro_stubs.sv
 rtl/mem/gft_sram_1p_tile.sv
@@ -18,6 +19,8 @@ rtl/fwd/gft_vlan_table.sv
 rtl/fwd/gft_classifier.sv
 rtl/fwd/gft_fwd_pipe.sv
 rtl/psfp/gft_psfp.sv
+rtl/frer/gft_frer_update.sv
+rtl/frer/gft_frer.sv
 rtl/buf/gft_buf_arb.sv
 rtl/buf/gft_ing_writer.sv
 rtl/buf/gft_cell_mgr.sv
@@ -44,3 +47,4 @@ rtl/regs/gft_regs_gcl.sv
 rtl/regs/gft_regs.sv
 rtl/regs/gft_rmon_tap.sv
 rtl/regs/gft_rmon.sv
+rtl/top/gft_switch.sv

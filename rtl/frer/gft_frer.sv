@@ -157,7 +157,9 @@ module gft_frer
       done_ready[i] = grant[NumCtx+i];
     end
   end
-  assign tbl_req_ready = grant[TblReq];
+  // Show ready while idle once the rows are clear, so that software sees
+  // the table come out of its reset sweep
+  assign tbl_req_ready = tbl_req_valid ? grant[TblReq] : !clearing;
   assign a_table = grant[TblReq];
 
   // After reset the sweeper clears every row before tables are served, and

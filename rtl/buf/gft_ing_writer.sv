@@ -358,11 +358,6 @@ module gft_ing_writer
       close_trunc   <= 1'b0;
       close_cells   <= '0;
     end else begin
-      // Restart the frame slot sequence with the parser after a soft reset
-      if (soft_reset && !rx_open) begin
-        rx_slot <= 1'b0;
-      end
-
       // Take one word
       if (take) begin
         logic [LenW:0] len_sum;

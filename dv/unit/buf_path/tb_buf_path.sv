@@ -507,12 +507,12 @@ module tb_buf_path;
             f.bad = ($urandom_range(99) < bad_rate);
             f.aborted = 1'b0;
 
-            // A port in soft reset starts nothing, and its slots restart
+            // A port in soft reset starts nothing, and its slots carry on
+            // from before as the parser's do
             if (c != CpuCtx) begin
               while (port_cfg[gft_ctx_port(
                   CFG, c
               )].soft_reset) begin
-                next_slot[c] = 1'b0;
                 @(negedge clk);
               end
             end

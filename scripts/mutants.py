@@ -72,31 +72,71 @@ def candidate_lines(path):
             if stripped.startswith("//") or not stripped:
                 continue
             code = text.split("//")[0]
-            if any(old in code for old, _ in OPERATORS):
+            if pick_fault(text.rstrip("\n")) is not None:
                 result.append((path, number, text.rstrip("\n")))
     return result
+
+
+ASSIGN = re.compile(r"^\s*(assign\s+)?[\w.\[\]:+\-' ]+?\s*(<=|=)\s")
+
+
+def operator_sites(code, old):
+    """Positions of an operator in the code, leaving out the assignment itself."""
+    start = 0
+    match = ASSIGN.match(code)
+    if match:
+        start = match.end()
+    sites = []
+    index = code.find(old, start)
+    while index >= 0:
+        # A nonblocking assignment after a condition is no comparison
+        segment = re.split(r"[;)]|\bbegin\b|\belse\b", code[:index])[-1]
+        if not (old == "<=" and re.fullmatch(r"\s*[\w.\[\]:+\-' ]+\s*", segment)):
+            sites.append(index)
+        index = code.find(old, index + 1)
+    return sites
 
 
 def pick_fault(text):
     code = text.split("//")[0]
     for old, new in OPERATORS:
-        if old in code:
-            index = code.index(old)
+        sites = operator_sites(code, old)
+        if sites:
+            index = sites[0]
             return text[:index] + new + text[index + len(old):]
     return None
 
 
+# Unit test of each design folder, for files without a test of their own name
+FOLDER_TESTS = {
+    "buf": "buf_path",
+    "gate": "gate_engine",
+    "time": "timebase",
+    "fwd": "fwd_pipe",
+    "tx": "egr_sched",
+    "regs": "regs",
+    "frer": "frer",
+}
+
+
 def test_for(path):
-    """The first unit test whose file list holds the file."""
+    """The unit test named after the module, else the folder's, else any that reads it."""
     unit_dir = os.path.join(ROOT, "dv", "unit")
+    holders = []
     for unit in sorted(os.listdir(unit_dir)):
         file_list = os.path.join(unit_dir, unit, "files.f")
         if not os.path.exists(file_list):
             continue
         with open(file_list) as handle:
             if path in (line.strip() for line in handle):
-                return unit
-    return ""
+                holders.append(unit)
+    module = os.path.basename(path)[len("gft_"):-len(".sv")]
+    folder = path.split("/")[1]
+    if module in holders:
+        return module
+    if FOLDER_TESTS.get(folder) in holders:
+        return FOLDER_TESTS[folder]
+    return holders[0] if holders else "top/fwd_flood"
 
 
 def shuf(lines, count, seed):

@@ -1,0 +1,255 @@
+// Proof harnesses under random stimulus with the properties as concurrent SVA
+
+module tb_formal_sva;
+  import gft_pkg::*;
+  import gft_formal_pkg::*;
+
+  localparam gft_cfg_t CellCfg = FormalCellCfg;
+  localparam int unsigned NumPorts = CellCfg.num_ports;
+  localparam int unsigned NumCtx = gft_num_ctx(CellCfg);
+  localparam int unsigned Cells = gft_num_cells(CellCfg);
+  localparam int unsigned CellCycles = 40000;
+  localparam int unsigned GateCycles = 40000;
+  localparam int unsigned GateIdxW = $clog2(FormalGateCfg.gcl_depth);
+
+  logic clk = 1'b0;
+  logic cell_rst_n = 1'b0;
+  logic gate_rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (CellCycles + GateCycles + 1000) @(posedge clk);
+    $fatal(1, "tb_formal_sva: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_formal_sva: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Cell manager harness with random requests
+
+  gft_port_cfg_t [NumPorts-1:0] port_cfg;
+  logic [NumCtx-1:0] alloc_go;
+  logic [NumCtx-1:0] end_go;
+  logic [NumCtx-1:0] release_go;
+  logic [NumCtx-1:0][5:0] len_pick;
+  logic [NumCtx-1:0] add_go;
+  logic [2:0] add_pick;
+  logic drop_go;
+  logic [2:0] drop_src;
+  logic [3:0] drop_frame;
+
+  gft_cell_mgr_formal u_cell (
+      .clk       (clk),
+      .rst_n     (cell_rst_n),
+      .port_cfg  (port_cfg),
+      .alloc_go  (alloc_go),
+      .end_go    (end_go),
+      .release_go(release_go),
+      .len_pick  (len_pick),
+      .add_go    (add_go),
+      .add_pick  (add_pick),
+      .drop_go   (drop_go),
+      .drop_src  (drop_src),
+      .drop_frame(drop_frame)
+  );
+
+  bind gft_cell_mgr_formal gft_cell_mgr_sva #(
+      .Cells      (Cells),
+      .IdW        (IdW),
+      .ReturnBound(ReturnBound)
+  ) u_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .free_cells(free_cells),
+      .held_count(ghost_held_count),
+      .held(ghost_held),
+      .alloc_ok(alloc_ok),
+      .alloc_cell_id(alloc_rsp.cell_id),
+      .ret_fire(ret_fire),
+      .ret_frame(ret_frame),
+      .ret_cells(5'(ret_cells)),
+      .zero(ghost_zero),
+      .writer(ghost_writer),
+      .cells_of(ghost_cells_of),
+      .pipe_busy(pipe_busy),
+      .rams_clear(rams_clear),
+      .held_total(ghost_held_total),
+      .invariants   (inv_fresh && inv_prefetch && inv_list && inv_frames && inv_counts
+                     && inv_writers && inv_pipeline && inv_timer)
+  );
+
+  // Draw a bit that is set with the given chance in percent
+  function automatic logic chance(input int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  task automatic cell_drive(input int unsigned busy);
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_cfg[p] = '0;
+      port_cfg[p].cell_limit = chance(10) ? (CellW + 1)'($urandom_range(8, 1)) : '0;
+    end
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      alloc_go[c] = chance(busy);
+      end_go[c] = chance(20);
+      release_go[c] = chance(30);
+      len_pick[c] = 6'($urandom);
+      add_go[c] = chance(50);
+    end
+    add_pick = 3'($urandom);
+    drop_go = chance(70);
+    drop_src = 3'($urandom_range(4));
+    drop_frame = 4'($urandom);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Gate engine harness with random lists and commits
+
+  logic [47:0] time_start;
+  logic rate_pick;
+  logic write_go;
+  logic [GateIdxW-1:0] write_idx;
+  logic [7:0] write_gates;
+  logic [1:0] write_op;
+  logic [31:0] write_interval;
+  logic commit_go;
+  logic [GateIdxW:0] commit_len;
+  logic [31:0] commit_cycle;
+  logic [31:0] commit_ext;
+  logic [31:0] commit_lead;
+
+  gft_gate_engine_formal u_gate (
+      .clk           (clk),
+      .rst_n         (gate_rst_n),
+      .time_start    (time_start),
+      .rate_pick     (rate_pick),
+      .write_go      (write_go),
+      .write_idx     (write_idx),
+      .write_gates   (write_gates),
+      .write_op      (write_op),
+      .write_interval(write_interval),
+      .commit_go     (commit_go),
+      .commit_len    (commit_len),
+      .commit_cycle  (commit_cycle),
+      .commit_ext    (commit_ext),
+      .commit_lead   (commit_lead)
+  );
+
+  bind gft_gate_engine_formal gft_gate_engine_sva #(
+      .IdxW(IdxW)
+  ) u_sva (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pending        (status.pending),
+      .swapped        (status.swapped),
+      .open           (gate.open),
+      .swap_seen      (swap_seen),
+      .gates_from_list(gates_from_list),
+      .new_entry0     (MaxGates'(ghost_bank[list_bank][0])),
+      .ram_we         (u_dut.ram_we),
+      .ram_addr       (u_dut.ram_addr),
+      .list_bank      (list_bank),
+      .ghost_pending  (ghost_pending)
+  );
+
+  task automatic gate_drive();
+    time_start = {16'h0, $urandom};
+    rate_pick = 1'($urandom);
+    write_go = chance(40);
+    write_idx = GateIdxW'($urandom);
+    write_gates = 8'($urandom);
+    write_op = 2'($urandom);
+    write_interval = $urandom_range(600, 90);
+    commit_go = chance(4);
+    commit_len = (GateIdxW + 1)'($urandom_range(FormalGateCfg.gcl_depth, 1));
+    commit_cycle = $urandom_range(4000, 90);
+    commit_ext = $urandom_range(500);
+    commit_lead = $urandom_range(3000);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Run both harnesses, each with one reset under traffic
+
+  int unsigned refills;
+  int unsigned live_swaps;
+
+  always @(posedge clk) begin
+    if (cell_rst_n && u_cell.u_dut.refill_read) refills++;
+    if (gate_rst_n && u_gate.swap_seen && u_gate.ghost_active) live_swaps++;
+  end
+
+  initial begin
+    process::self().srandom(32'd20261220);
+    refills = 0;
+    live_swaps = 0;
+    cell_drive(0);
+    gate_drive();
+
+    // Cell manager
+    $display("tb_formal_sva: cell manager, %0d cells, %0d cycles", Cells, CellCycles);
+    repeat (3) @(negedge clk);
+    cell_rst_n = 1'b1;
+    for (int unsigned i = 0; i < CellCycles; i++) begin
+      @(negedge clk);
+      cell_drive((i % 4000 < 2000) ? 60 : 15);
+      if (i == CellCycles / 2) begin
+        cell_rst_n = 1'b0;
+        @(negedge clk);
+        cell_rst_n = 1'b1;
+      end
+      if (i % 10000 == 9999) begin
+        $display("tb_formal_sva: cell cycle %0d, %0d allocations, %0d returns", i + 1,
+                 u_cell.u_sva.allocs, u_cell.u_sva.returns);
+      end
+    end
+    cell_drive(0);
+    repeat (400) @(negedge clk);
+
+    check(u_cell.u_sva.allocs >= 2000, $sformatf("only %0d allocations", u_cell.u_sva.allocs));
+    check(u_cell.u_sva.returns >= 500, $sformatf("only %0d returns", u_cell.u_sva.returns));
+    check(refills >= 500, $sformatf("only %0d refills from the free list", refills));
+    check(u_cell.u_sva.failures == 0, $sformatf("%0d cell property failures", u_cell.u_sva.failures
+          ));
+    checks += u_cell.u_sva.allocs + u_cell.u_sva.returns;
+
+    // Gate engine
+    $display("tb_formal_sva: gate engine, depth %0d, %0d cycles", FormalGateCfg.gcl_depth,
+             GateCycles);
+    @(negedge clk);
+    gate_rst_n = 1'b1;
+    for (int unsigned i = 0; i < GateCycles; i++) begin
+      @(negedge clk);
+      gate_drive();
+      if (i == GateCycles / 2) begin
+        gate_rst_n = 1'b0;
+        @(negedge clk);
+        gate_rst_n = 1'b1;
+      end
+      if (i % 10000 == 9999) begin
+        $display("tb_formal_sva: gate cycle %0d, %0d swaps, %0d admin writes", i + 1,
+                 u_gate.u_sva.swaps, u_gate.u_sva.writes);
+      end
+    end
+
+    check(u_gate.u_sva.swaps >= 20, $sformatf("only %0d swaps", u_gate.u_sva.swaps));
+    check(live_swaps >= 10, $sformatf("only %0d swaps of a running list", live_swaps));
+    check(u_gate.u_sva.writes >= 200, $sformatf("only %0d admin writes", u_gate.u_sva.writes));
+    check(u_gate.u_sva.failures == 0, $sformatf("%0d gate property failures", u_gate.u_sva.failures
+          ));
+    checks += u_gate.u_sva.swaps + u_gate.u_sva.writes;
+
+    $display("tb_formal_sva: %0d passed, %0d failed", checks - errors, errors);
+    if (errors > 0) $fatal(1, "tb_formal_sva: %0d failed", errors);
+    $finish;
+  end
+
+endmodule

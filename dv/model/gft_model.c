@@ -251,6 +251,7 @@ typedef struct {
   int drop, drop_reason, trap, cls, pcp, dei, vid, tagged, has_rtag, seq, stream;
   int frer_role; /* 0 none, 1 accepted, 2 parked */
   uint32_t mask;
+  uint32_t mask_sr;
   int split_seq;
   int rec;
 } inflight_t;
@@ -731,6 +732,13 @@ static uint32_t port_up_mask(void) {
   return m;
 }
 
+static uint32_t port_enabled_mask(void) {
+  uint32_t m = 0;
+  for (int p = 0; p <= np; p++)
+    if (port[p].ctrl & 1) m |= 1u << p;
+  return m;
+}
+
 static int stream_lookup(uint64_t dmac, int vid, int pcp, int p, int *cls, int *cls_valid) {
   uint8_t k[8];
   hash_key(dmac, vid, k);
@@ -1065,8 +1073,12 @@ static void rx_header(inflight_t *fi) {
     mask = hit->mask;
   else
     mask = vlan_member[fi->vid];
+  fi->mask_sr = mask & vlan_member[fi->vid] & port_enabled_mask() & ~(1u << p);
   mask &= vlan_member[fi->vid] & port_up_mask() & ~(1u << p);
-  if (p == np) mask &= ~(1u << np);
+  if (p == np) {
+    mask &= ~(1u << np);
+    fi->mask_sr &= ~(1u << np);
+  }
   fi->mask = mask;
 
   /* stream filter at the header */
@@ -1118,7 +1130,8 @@ static void rx_header(inflight_t *fi) {
       fi->rec = rec_new(fi->stream, fi->seq, fi->id);
     }
   }
-  if (!fi->mask) {
+  /* a port in soft reset may still take an optional copy, so an empty mask is judged at the end */
+  if (!fi->mask && !fi->mask_sr) {
     fi->drop = 1;
     fi->drop_reason = GFT_DROP_NO_DEST;
     if (fi->rec >= 0) {
@@ -1162,6 +1175,11 @@ static void rx_end(inflight_t *fi) {
     count_drop(p, fi->drop_reason);
     return;
   }
+  if (!fi->mask && !opt) {
+    count_drop(p, GFT_DROP_NO_DEST);
+    if (fi->rec >= 0) recs[fi->rec].used = 0;
+    return;
+  }
 
   /* max SDU */
   if (fi->stream >= 0) {
@@ -1203,8 +1221,9 @@ static void rx_end(inflight_t *fi) {
     } else if (F && F->mode == 3 && fi->has_rtag && !F->keep) {
       rtag_op = 2;
     }
+    uint32_t send_mask = opt ? (fi->mask | fi->mask_sr) : fi->mask;
     for (int d = 0; d <= np; d++) {
-      if (!((fi->mask >> d) & 1)) continue;
+      if (!((send_mask >> d) & 1)) continue;
       if (d == np)
         expect_cpu(fi, 0, opt);
       else
@@ -1357,6 +1376,10 @@ static int swap_near(int e, int64_t t_close) {
 }
 
 static int64_t gate_margin_min = INF_NS;
+static int64_t latency_bound = 0;
+
+/* Every frame must end within this time of the end of its reception (0 for no bound) */
+DPI void m_set_latency_bound(long long ns) { latency_bound = ns; }
 
 DPI long long m_gate_margin_min(void) { return gate_margin_min; }
 
@@ -1465,7 +1488,8 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
       if (!expq[p][i]->done && !expq[p][i]->optional) others++;
     if (!others && last_end_ptp[p] + 200 < e->ready_ptp) {
       int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), 400);
-      if (fit != INF_NS && t_start > fit + 400 + 25) {
+      /* only a frame that waited for its gate: the store-and-forward latency itself is not specified */
+      if (fit != INF_NS && fit > e->ready_ptp + READY_NS && t_start > fit + 400 + 25) {
         fail("port %d class %d: lone frame ready by %lld ns fits from %lld ns but started at %lld ns", p, e->cls,
              (long long)(e->ready_ptp + READY_NS), (long long)fit, t_start);
         rc = 1;
@@ -1483,6 +1507,11 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
       fail("port %d stream %d: sequence number %d delivered twice", p, e->stream, e->seq);
       rc = 1;
     }
+  }
+  if (latency_bound && t_end - e->ready_ptp > latency_bound) {
+    fail("port %d: frame of %d bytes from port %d ended %lld ns after its reception ended, bound %lld ns", p,
+         obs_len, e->ingress, (long long)(t_end - e->ready_ptp), (long long)latency_bound);
+    rc = 1;
   }
   count(p, GFT_CNT_TX_FRAMES, 1);
   count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);

@@ -53,3 +53,4 @@ import "DPI-C" function int m_apb_writes();
 import "DPI-C" function void m_apb_peek(output int kind, output int addr, output int data, output int strb,
                                         output int limit);
 import "DPI-C" function void m_apb_pop();
+import "DPI-C" function void m_set_latency_bound(input longint ns);

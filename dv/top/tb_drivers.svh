@@ -138,6 +138,7 @@ task automatic frer_stats(input int id, output longint counters[7]);
     rd(GFT_TBL_DATA(0), lo);
     rd(GFT_TBL_DATA(1), hi);
     counters[c] = {hi, lo};
+    $display("tb_top: frer_stats(%0d) counter %0d: %0d, model %0d", id, c, counters[c], m_frer_counter(id, c));
   end
 endtask
 

@@ -23,8 +23,9 @@ module tb_top;
   // Clocks and resets
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  logic rst_n = 1'b0;
-  logic presetn = 1'b0;
+  // Both resets start high so that asserting them is an edge for the asynchronous resets
+  logic rst_n = 1'b1;
+  logic presetn = 1'b1;
 
   always #(ClkHalf) clk = ~clk;
 
@@ -179,6 +180,7 @@ module tb_top;
   longint rx_bytes[NP];
   longint rx_first_ptp[NP];
   longint rx_last_ptp[NP];
+  longint rx_end_ptp[NP];
   int rx_frames[NP];
 
   task automatic send(input int p, input int id, input int flags = 0, input longint start_cyc = 0,
@@ -244,6 +246,7 @@ module tb_top;
               deficit = deficit + r - 4;
             end
             rx_bytes[gp] += len;
+            rx_end_ptp[gp] = longint'(ptp_ns);
           end
         end else if (gap > 0) begin
           rx_data[gp] <= 32'h0707_0707;
@@ -381,6 +384,11 @@ module tb_top;
             restart = 1'b1;
             if (state != 0 && !tx_reset_window[gp]) frame_error("frame cut off by a pause");
             state = 0;
+          end else if (next == '0 && tx_reset_window[gp] && !v) begin
+            // the port is going into soft reset
+            locked  = 1'b0;
+            restart = 1'b1;
+            state   = 0;
           end else if (next == '0) begin
             tx_pacing_errors[gp]++;
             if (tx_pacing_errors[gp] <= 3)
@@ -721,6 +729,7 @@ module tb_top;
   // Sequence
 
   task automatic do_reset();
+    #1;
     rst_n   = 1'b0;
     presetn = 1'b0;
     repeat (10) @(posedge clk);

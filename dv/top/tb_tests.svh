@@ -79,12 +79,15 @@ task automatic t_acceptance();
   longint dmac, base;
   longint counters[7];
   int ids[$];
+  int sid;
   bring_up();
   basic_setup();
   capture(1 << Eg);
   dmac = mac('h0200, 'h0000_0600);
+  // stream 17 as in the requirements where the build has it
+  sid = CFG.num_streams > 17 ? 17 : 7;
   vlan_write(40, 1 | (1 << Eg), 0);
-  stream_add(17, dmac, 40, 7, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << Eg);
+  stream_add(sid, dmac, 40, 7, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << Eg);
 
   // class 7 open for 25 us, the rest for 25 us, in a 50 us cycle
   gcl_write(Eg, 0, 'h80, 25000, OpHold);
@@ -105,7 +108,7 @@ task automatic t_acceptance();
   drain(30000);
   check(tx_frames[Eg] == 12, $sformatf("acceptance: %0d of 12 frames left port %0d", tx_frames[Eg], Eg));
   dissect(1 << Eg);
-  frer_stats(17, counters);
+  frer_stats(sid, counters);
 endtask
 
 // ------------------------------------------------------------------

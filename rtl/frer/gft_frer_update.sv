@@ -178,15 +178,15 @@ module gft_frer_update
             next.take_any = 1'b0;
             next.recovery = seq;
             next.history  = HistW'(1);
-          end else if (ahead) begin
-            increment[CntLost] = delta - SeqW'(kept);
-            next.recovery = seq;
-            next.history = (shifted & len_mask) | HistW'(1);
           end else begin
-            if (behind != '0) begin
+            if (delta != SeqW'(1)) begin
               increment[CntOutOfOrder] = 1;
             end
-            if (in_window) begin
+            if (ahead) begin
+              increment[CntLost] = delta - SeqW'(kept);
+              next.recovery = seq;
+              next.history = (shifted & len_mask) | HistW'(1);
+            end else if (in_window) begin
               next.history[IdxW'(behind)] = 1'b1;
             end
           end

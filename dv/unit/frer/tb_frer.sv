@@ -113,6 +113,8 @@ module tb_frer;
     behind = r.recovery - seq;
     r.counters[0]++;
     r.last_pass = now.tick;
+    // Every commit but the next number in line is out of order
+    if (!r.take_any && delta != 1) r.counters[2]++;
     if (r.take_any) begin
       r.take_any = 0;
       r.recovery = seq;
@@ -127,7 +129,6 @@ module tb_frer;
       r.history[0] = 1;
       r.recovery   = seq;
     end else begin
-      if (behind != 0) r.counters[2]++;
       if (behind < r.hist_len) begin
         if (r.history[behind]) begin
           $error("tb_frer: model commits stream %0d number %0h twice", s, seq);
@@ -794,6 +795,22 @@ module tb_frer;
     settle();
   endtask
 
+  // Commits ahead by more than one count as out of order, as do late ones
+  task automatic case_out_of_order(input int unsigned s);
+    bit a;
+    bit [15:0] numbers[5] = '{16'd50, 16'd51, 16'd54, 16'd53, 16'd55};
+    $display("tb_frer: out of order commits ahead and behind");
+    write_stream(s, 3, fit(8));
+    foreach (numbers[i]) begin
+      a = next_slot(0);
+      deliver(0, a, s, numbers[i]);
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("number %0d", numbers[i]));
+    end
+    check(model_counter(s, 2) == 2, $sformatf(
+          "model counts numbers 54 and 53 out of order, %0d", model_counter(s, 2)));
+    settle();
+  endtask
+
   task automatic case_reset_timer(input int unsigned s);
     bit a;
     bit pass;
@@ -997,7 +1014,9 @@ module tb_frer;
     case_bad_number(9);
     case_two_pending(10);
     case_reset_timer(11);
+    case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);
+    check_counters(15);
 
     // Histories 2, the default 32 where the build has it, and the build's own
     h_mid   = (MaxH >= 32) ? 32 : MaxH;

@@ -465,7 +465,18 @@ module gft_queue_mgr
   logic [CountW-1:0] drop_release;
 
   // A copy leaving in the cycle when its queue takes a new one sees the
-  // new copy's cells, as if the enqueue had been a cycle earlier
+  // new copy's cells, as if the enqueue had been a cycle earlier. Work out
+  // that case for the class of the new copy ahead of the decision, which
+  // then only selects it.
+  logic [NumEgr-1:0][CountW-1:0] shared_out_enq;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      shared_out_enq[d] = min_count(shared_cells[d][s2_class] + CountW'(s2_take_shared[d]),
+                                    cells_of(head[d][s2_class].len));
+    end
+  end
+
   always_comb begin
     for (int unsigned d = 0; d < NumEgr; d++) begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
@@ -476,7 +487,8 @@ module gft_queue_mgr
         head_cells[d][c] = cells_of(head[d][c].len);
         own_now[d][c] = own_cells[d][c] + (enq_hit[d][c] ? CountW'(s2_take_own[d]) : '0);
         shared_now[d][c] = shared_cells[d][c] + (enq_hit[d][c] ? CountW'(s2_take_shared[d]) : '0);
-        shared_out[d][c] = min_count(shared_now[d][c], head_cells[d][c]);
+        shared_out[d][c] = enq_hit[d][c] ? shared_out_enq[d] :
+            min_count(shared_cells[d][c], head_cells[d][c]);
         own_out[d][c] = min_count(own_now[d][c], head_cells[d][c] - shared_out[d][c]);
       end
     end

@@ -1,0 +1,293 @@
+Timing
+======
+
+The switch runs on one core clock of 12.5 ns (80 MHz). Every unit must meet
+it at the slow corner of IHP SG13G2 (1.08 V, 125 °C), with the SRAM macros
+that the RAM wrappers choose. The figures on this page are estimates made
+by synthesis, which places no cells and routes no wires. They are not
+signed-off layout figures, and a layout will lose some of the slack shown.
+
+Unit constraints
+----------------
+
+Each unit is synthesized on its own against ``syn/unit.sdc``. Its ports are
+taken to meet flops of the neighbouring units, so every input and every
+output is given 2.5 ns of the cycle for the neighbour's clock-to-output and
+the wires between them.
+
+=======================  =============================================
+Setting                  Value
+=======================  =============================================
+Clock period             12.5 ns
+Clock uncertainty        0.25 ns
+Input delay              2.5 ns maximum, 0.5 ns minimum, every input
+Output delay             2.5 ns maximum, 0.5 ns minimum, every output
+Output load              0.01 pF
+=======================  =============================================
+
+A path that enters a unit and leaves it again without a flop therefore has
+7.25 ns inside the unit. Such paths (``hdr`` to ``hdr_ready`` in the header
+pipeline, ``enq_valid`` to ``enq_ready`` in the queue manager) chain across
+units at the top, where only the whole design can time them.
+
+To measure a unit, run from the repository root::
+
+    make synth-one SYNTH_TOP=<module> CFG=<build>
+
+Synthesis reads the design file list ``rtl/gft.f``, all SRAM macro libraries
+at the slow corner and the unit constraints, and prints the estimated slack
+and the latest path at the end of its run. The netlist is written to
+``build/syn/<module>.v``.
+
+Results
+-------
+
+Every figure below is the estimated slack in ns at the slow corner, measured
+by ``make synth-one SYNTH_TOP=<unit> CFG=<build>`` with the build named in
+the column heading. A negative figure is a missed clock.
+
+Synthesis spends any time left on a path to save area, so a unit that meets
+the clock usually shows a slack of a few tens of picoseconds. The same runs
+also estimate the slack of a build for speed, which is 2.6 ns or more for
+every unit except ``gft_frer`` (large build), ``gft_frer_update`` (default
+and large builds) and ``gft_gcl_tracker``, for which the runs give no such
+figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 20
+
+   * - Unit
+     - ``CFG=GftCfgDefault``
+     - ``CFG=GftCfgSmall``
+     - ``CFG=GftCfgLarge``
+   * - ``gft_mac_rx``
+     - 0.008
+     - 0.008
+     - 0.008
+   * - ``gft_crc32``
+     - 0.01
+     - 0.01
+     - 0.01
+   * - ``gft_mms_rx``
+     - 0.15
+     - 0.15
+     - 0.15
+   * - ``gft_parser``
+     - 0.49
+     - 0.49
+     - 0.49
+   * - ``gft_cpu_port``
+     - 1.40
+     - 1.40
+     - 1.40
+   * - ``gft_hdr_arb``
+     - 0.01
+     - 0.10
+     - 0.03
+   * - ``gft_fdb``
+     - 0.12
+     - 0.12
+     - 0.12
+   * - ``gft_vlan_table``
+     - 2.75
+     - 2.75
+     - 2.74
+   * - ``gft_classifier``
+     - 0.22
+     - 0.06
+     - 0.52
+   * - ``gft_fwd_pipe``
+     - 0.03
+     - 0.20
+     - 0.11
+   * - ``gft_psfp``
+     - 5.55
+     - 1.66
+     - 6.60
+   * - ``gft_frer``
+     - 0.09
+     - 0.05
+     - 0.11
+   * - ``gft_frer_update``
+     - 0.05
+     - 0.02
+     - 0.03
+   * - ``gft_buf_arb``
+     - 5.93
+     - 5.93
+     - 5.93
+   * - ``gft_ing_writer``
+     - 1.83
+     - 3.08
+     - 3.15
+   * - ``gft_cell_mgr``
+     - 0.03
+     - 0.08
+     - 0.06
+   * - ``gft_queue_mgr``
+     - 0.23
+     - 0.06
+     - 0.21
+   * - ``gft_pkt_mem``
+     - 1.68
+     - 2.68
+     - 0.03
+   * - ``gft_egr_reader``
+     - 3.80
+     - 3.04
+     - 1.40
+   * - ``gft_egr_sched``
+     - 0.08
+     - 0.007
+     - 0.008
+   * - ``gft_frame_editor``
+     - 0.44
+     - 0.44
+     - 0.44
+   * - ``gft_tx_fcs``
+     - 0.10
+     - 0.10
+     - 0.10
+   * - ``gft_mms_tx``
+     - 0.31
+     - 0.31
+     - 0.31
+   * - ``gft_mac_tx``
+     - 0.06
+     - 0.06
+     - 0.06
+   * - ``gft_timebase``
+     - 0.16
+     - 0.16
+     - 0.16
+   * - ``gft_ts_fifo``
+     - 5.73
+     - 5.73
+     - 5.73
+   * - ``gft_seq_divider``
+     - 0.44
+     - 0.44
+     - 0.44
+   * - ``gft_gcl_scan``
+     - 0.02
+     - 0.02
+     - 0.02
+   * - ``gft_gcl_tracker``
+     - 0.09
+     - 0.09
+     - 0.09
+   * - ``gft_gcl_guard``
+     - 0.09
+     - 0.09
+     - 0.09
+   * - ``gft_gate_engine``
+     - 0.04
+     - 0.07
+     - 0.04
+   * - ``gft_gcl_commit``
+     - 0.06
+     - 0.02
+     - 0.14
+   * - ``gft_apb_bridge``
+     - 6.42
+     - 6.42
+     - 6.42
+   * - ``gft_irq_ctrl``
+     - 7.96
+     - 7.96
+     - 7.96
+   * - ``gft_regs_port``
+     - 0.46
+     - 0.42
+     - 0.05
+   * - ``gft_regs_gcl``
+     - 0.01
+     - 0.09
+     - 0.14
+   * - ``gft_regs``
+     - 0.01
+     - 0.07
+     - 0.08
+   * - ``gft_rmon_tap``
+     - 6.16
+     - 6.16
+     - 6.16
+   * - ``gft_rmon``
+     - 0.47
+     - 0.08
+     - 0.57
+
+Every unit meets the clock in all three builds. The APB side of
+``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not
+create, so only its core-clock half is timed here.
+
+Whole switch
+------------
+
+The whole switch is also synthesized in one piece against ``syn/gft.sdc``,
+which gives the port words 5 ns of the cycle on each side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Command
+     - Slack (ns)
+     - Latest path
+   * - ``make synth-one SYNTH_TOP=gft_switch SYNTH_SDC=syn/gft.sdc
+       CFG=GftCfgDefault``
+     - -2.19
+     - Time base divider to ``pps``
+   * - ``make synth-one SYNTH_TOP=gft_switch SYNTH_SDC=syn/gft.sdc
+       CFG=GftCfgLarge``
+     - 0.22
+     - Time base to the projected free time of an egress scheduler
+
+The default build of the whole switch is the one result that still misses,
+and -2.19 ns is its best figure. At about 900,000 cells, a run that misses
+times the whole design with wires drawn from its whole area, so this figure
+is far more pessimistic than the unit runs, in which the time base and the
+gate engines meet the clock. The two whole-switch runs disagree although
+the time base does not change with the build, which shows how rough an
+estimate of a design of this size is. The layout flow takes the design
+unit by unit.
+
+Pipeline changes made for timing
+--------------------------------
+
+The following changes were made to meet the clock. Each keeps the unit's
+function, and the ones listed here move an event at a unit boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Path that missed
+     - Change at the boundary
+   * - ``gft_queue_mgr``
+     - Shared-pool running sum over every destination copy, from the
+       switch settings to the pool level (4.6 ns short in the default
+       build and 6.8 ns in the large build).
+     - Admission takes two stages. ``enq_rsp``, ``ref_add``, refusal drop
+       events and the new head appear three cycles after the cycle in which
+       ``enq_ready`` is high, one cycle later than before. A request whose
+       class and destination mask meet those of the request taken in the
+       cycle before waits one cycle. The admission settings of ``sw_cfg``
+       (queue limit, class reserve, shared limit and maximum residence) take
+       effect one cycle after they change.
+   * - ``gft_crc32``
+     - Port word to the receive CRC (0.59 ns short in an early whole-switch run,
+       with the port inputs given 5 ns).
+     - None. ``keep`` must be contiguous from lane 0, as on every word
+       stream.
+   * - ``gft_ing_writer``
+     - Cell manager release arbiter through ``drop_ev_valid`` to the port
+       counters (2.3 ns short in an early whole-switch run).
+     - ``drop_ev_valid`` and ``drop_ev`` are registered and appear one cycle
+       after the frame's release.
+   * - ``gft_rmon``
+     - Drop events to the drop counters and ``drop_seen`` (1.0 ns short in
+       the whole-switch run once the writer's event was registered).
+     - None.

@@ -674,6 +674,7 @@ module gft_switch
         .qhead        (class_head),
         .gate         (sched_gate),
         .now          (now),
+        .step         (step),
         .port_cfg     (port_cfg[e]),
         .tx_start     (tx_start),
         .tx_free_valid(tx_free_valid),

@@ -20,6 +20,7 @@ module gft_egr_sched
     input  qhead_t                     qhead        [NumClasses],
     input  gate_t                      gate,
     input  gft_now_t                   now,
+    input  gft_step_t                  step,
     input  gft_port_cfg_t              port_cfg,
     input  logic                       tx_start,
     input  logic                       tx_free_valid,
@@ -57,6 +58,7 @@ module gft_egr_sched
   logic [31:0] proj_free;
   logic [31:0] proj_next;
   logic [HoldW-1:0] hold;
+  logic [31:0] shift_ns;
   logic [NumClasses-1:0] elig_q;
   logic [31:0] reach_q;
   logic [31:0] span_q[NumClasses];
@@ -74,6 +76,7 @@ module gft_egr_sched
 
   assign soft_reset = port_cfg.soft_reset && !IsCpu;
   assign now_ns = now.lin[31:0];
+  assign shift_ns = step.apply ? step.delta_ns[31:0] : '0;
 
   // Rank the classes one cycle ahead of the pick
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,7 +97,7 @@ module gft_egr_sched
     end else begin
       reach = now_ns + PickToWireNs;
       first = later(proj_free, reach);
-      reach_q  <= reach;
+      reach_q  <= reach + shift_ns;
       window_q <= IsCpu || $signed(now_ns + WindowNs - proj_free) >= 0;
       for (int c = 0; c < NumClasses; c++) begin
         edited = (LenW + 1)'(qhead[c].entry.len) + (LenW + 1)'(EditBytes);
@@ -175,7 +178,9 @@ module gft_egr_sched
       pend_count <= '0;
       hold <= take ? HoldW'(HeadCycles + 1) : ((hold != '0) ? hold - 1'b1 : '0);
     end else begin
-      proj_free <= proj_next;
+      // Move every projection with the time base at a step, so that the
+      // step changes no wait
+      proj_free <= proj_next + shift_ns;
 
       if (take) begin
         hold <= HoldW'(HeadCycles + 1);
@@ -184,18 +189,23 @@ module gft_egr_sched
       end
 
       if (tx_start) begin
-        cur_end <= now_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
+        cur_end <= now_ns + shift_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
+      end else begin
+        cur_end <= cur_end + shift_ns;
       end
 
       kept = pend_count - PendW'(pend_pop);
+      for (int k = 0; k < MaxPending; k++) begin
+        pend_start[k] <= pend_start[k] + shift_ns;
+      end
       if (pend_pop) begin
         for (int k = 0; k < MaxPending - 1; k++) begin
-          pend_start[k] <= pend_start[k+1];
+          pend_start[k] <= pend_start[k+1] + shift_ns;
           pend_span[k]  <= pend_span[k+1];
         end
       end
       if (take) begin
-        pend_start[kept] <= reach_q;
+        pend_start[kept] <= reach_q + shift_ns;
         pend_span[kept]  <= span_q[winner];
       end
       pend_count <= kept + PendW'(take);
@@ -205,7 +215,7 @@ module gft_egr_sched
   // The CPU instance has neither gates nor a MAC
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse, gate.hold,
+  assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse, step.pending, gate.hold,
                            gate.open[MaxGates-1:NumClasses], port_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -231,11 +241,12 @@ module gft_egr_sched
   logic [31:0] check_first;
   logic [31:0] check_proj  [MaxPending];
   always_ff @(posedge clk) begin
-    check_first <= later(proj_free, now_ns + PickToWireNs);
+    check_first <= later(proj_free, now_ns + PickToWireNs) + shift_ns;
+    for (int k = 0; k < MaxPending; k++) check_proj[k] <= check_proj[k] + shift_ns;
     if (pend_pop) begin
-      for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1];
+      for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;
     end
-    if (take) check_proj[pend_count-PendW'(pend_pop)] <= check_first;
+    if (take) check_proj[pend_count-PendW'(pend_pop)] <= check_first + shift_ns;
   end
 
   // The guard band holds only while the port starts no later than projected

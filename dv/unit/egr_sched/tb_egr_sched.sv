@@ -125,6 +125,7 @@ module tb_egr_sched;
       .qhead        (qhead),
       .gate         (gate),
       .now          (now),
+      .step         ('0),
       .port_cfg     (sched_cfg),
       .tx_start     (tx_start),
       .tx_free_valid(tx_free_valid),
@@ -211,6 +212,7 @@ module tb_egr_sched;
       .qhead        (cpu_head),
       .gate         (closed_gates),
       .now          (now),
+      .step         ('0),
       .port_cfg     (sched_cfg),
       .tx_start     (1'b0),
       .tx_free_valid(1'b0),
@@ -537,6 +539,117 @@ module tb_egr_sched;
     end
   end
 
+  // Scheduler with a pick lead far beyond the build's default, so that picks
+  // follow one another as fast as the scheduler allows. Its queue model
+  // presents a new head in the third cycle after a dequeue, as the main one
+  // does. Every class is open and every frame fits, so strict priority sends
+  // each frame of the high class ahead of any frame of the low class.
+  localparam int unsigned LeadCycles = 800;
+  localparam int unsigned LeadHigh = NumClasses - 1;
+  localparam int unsigned LeadLow = 0;
+  localparam int unsigned LeadQuickCycles = 6;
+  gft_qhead_t lead_head[NumClasses];
+  gft_gate_status_t lead_gate;
+  logic lead_deq_valid;
+  logic [ClassW-1:0] lead_deq_tc;
+  logic lead_pick_valid;
+  gft_pick_t lead_pick;
+  logic lead_start;
+  entry_t lead_q[NumClasses][$];
+  int unsigned lead_refresh[NumClasses];
+  longint unsigned lead_start_due[$];
+  longint unsigned lead_last_pick = 0;
+  int unsigned lead_picks = 0;
+  int unsigned lead_quick_picks = 0;
+
+  always_comb begin
+    lead_gate = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      lead_gate.open[c] = 1'b1;
+      lead_gate.open_until[c] = now.lin[31:0] + 32'd1_000_000_000;
+    end
+  end
+
+  gft_egr_sched #(
+      .Port          (0),
+      .PickLeadCycles(LeadCycles)
+  ) u_lead (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .qhead        (lead_head),
+      .gate         (lead_gate),
+      .now          (now),
+      .step         ('0),
+      .port_cfg     ('0),
+      .tx_start     (lead_start),
+      .tx_free_valid(1'b0),
+      .tx_free_ns   (32'h0),
+      .deq_valid    (lead_deq_valid),
+      .deq_tc       (lead_deq_tc),
+      .pick_valid   (lead_pick_valid),
+      .pick_ready   (1'b1),
+      .pick         (lead_pick)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_start <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        lead_head[c] <= '0;
+        lead_refresh[c] = 0;
+      end
+    end else begin
+      // Check each pick against the queues and strict priority
+      if (lead_deq_valid) begin
+        int unsigned c;
+        c = int'(lead_deq_tc);
+        check(lead_pick_valid, "long lead: dequeue with a pick");
+        check(lead_q[c].size() != 0, $sformatf("long lead: pick from empty class %0d", c));
+        if (lead_q[c].size() != 0) begin
+          entry_t head;
+          head = lead_q[c].pop_front();
+          check(lead_pick.frame == CellW'(head.id) && lead_pick.len == LenW'(head.len),
+                "long lead: pick is the head of its queue");
+        end
+        for (int h = c + 1; h < NumClasses; h++) begin
+          check(lead_q[h].size() == 0, $sformatf(
+                "long lead: class %0d picked while class %0d holds %0d frames",
+                c,
+                h,
+                lead_q[h].size()
+                ));
+        end
+        if (lead_picks != 0 && cycle - lead_last_pick <= LeadQuickCycles) lead_quick_picks++;
+        lead_picks++;
+        lead_last_pick = cycle;
+        lead_refresh[c] = 2;
+        lead_start_due.push_back(cycle + 20);
+      end
+
+      // Stand in for the transmitter's start of each picked frame
+      lead_start <= 1'b0;
+      if (lead_start_due.size() != 0 && cycle >= lead_start_due[0]) begin
+        lead_start <= 1'b1;
+        void'(lead_start_due.pop_front());
+      end
+
+      // Present the heads, blank for two cycles after a dequeue
+      for (int c = 0; c < NumClasses; c++) begin
+        if (lead_refresh[c] != 0) begin
+          lead_refresh[c]--;
+          lead_head[c] <= '0;
+        end else if (lead_q[c].size() != 0) begin
+          lead_head[c].valid <= 1'b1;
+          lead_head[c].entry.frame <= CellW'(lead_q[c][0].id);
+          lead_head[c].entry.len <= LenW'(lead_q[c][0].len);
+          lead_head[c].entry.tick <= '0;
+        end else begin
+          lead_head[c] <= '0;
+        end
+      end
+    end
+  end
+
   task automatic drain(int unsigned limit);
     int unsigned n = 0;
     fill_on = 1'b0;
@@ -673,6 +786,37 @@ module tb_egr_sched;
     end
     lone_armed = 1'b0;
 
+    $display("tb_egr_sched: long pick lead, strict priority while the next head is presented");
+    begin
+      int unsigned loaded;
+      loaded = 0;
+      for (int round = 0; round < 6; round++) begin
+        int unsigned waited;
+        @(negedge clk);
+        for (int n = 0; n < 4 + round; n++) begin
+          for (int k = 0; k < 2; k++) begin
+            entry_t e;
+            e.id  = 2000 + loaded;
+            e.len = $urandom_range(200, 60);
+            loaded++;
+            lead_q[(k == 0) ? LeadHigh : LeadLow].push_back(e);
+          end
+        end
+        waited = 0;
+        while ((lead_q[LeadHigh].size() != 0 || lead_q[LeadLow].size() != 0 ||
+                lead_start_due.size() != 0) && waited < 20_000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(waited < 20_000, "long lead: queues emptied");
+        repeat (50) @(posedge clk);
+      end
+      $display("tb_egr_sched: long lead: %0d picks of %0d frames, %0d within %0d cycles of the last",
+               lead_picks, loaded, lead_quick_picks, LeadQuickCycles);
+      check(lead_picks == loaded, "long lead: every frame picked once");
+      check(lead_quick_picks > loaded / 2, "long lead: picks follow one another closely");
+    end
+
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",
              picks, frames_seen, gate_checks, cpu_picks);
@@ -700,6 +844,7 @@ module tb_egr_sched;
       .qhead        (lone_head),
       .gate         (lone_gate),
       .now          (now),
+      .step         ('0),
       .port_cfg     ('0),
       .tx_start     (lone_start),
       .tx_free_valid(1'b0),

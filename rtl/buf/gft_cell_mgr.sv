@@ -133,8 +133,7 @@ module gft_cell_mgr
     for (int unsigned c = 0; c < NumCtx; c++) begin
       limit_hit[c] = 1'b0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        if ((32'(alloc_req[c].port) == p) && (port_cfg[p].cell_limit != '0)
-            && (held[p] >= port_cfg[p].cell_limit)) begin
+        if ((32'(alloc_req[c].port) == p) && (held[p] >= port_cfg[p].cell_limit)) begin
           limit_hit[c] = 1'b1;
         end
       end

@@ -924,6 +924,87 @@ module tb_buf_path;
   end
 
   // ---------------------------------------------------------------------
+  // Access wheel: every port direction owns one slot for each bank in every
+  // turn of gft_wheel_slots cycles, counted from the end of reset. In slot t
+  // of the first half, bank 0 writes and bank 1 reads for port t. In the
+  // second half the banks swap. The two contexts of a port share its slots,
+  // express first, and the CPU takes a slot whose owner has nothing for it.
+
+  localparam int unsigned WheelSlots = gft_wheel_slots(CFG);
+  localparam int unsigned WheelHalf = WheelSlots / 2;
+  int unsigned wheel_slot = 0;
+  int unsigned wheel_writes = 0;
+  int unsigned wheel_reads = 0;
+  int unsigned wheel_cpu = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wheel_slot <= 0;
+    else wheel_slot <= (wheel_slot + 1) % WheelSlots;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int unsigned owner;
+      logic write_bank;
+      logic express_write;
+      logic preempt_write;
+      logic owner_read;
+
+      // Work out what the slot's owner has ready for each bank
+      owner = wheel_slot % WheelHalf;
+      write_bank = (wheel_slot >= WheelHalf);
+      express_write = 1'b0;
+      preempt_write = 1'b0;
+      owner_read = 1'b0;
+      if (owner < NumPorts) begin
+        express_write = wr_valid[owner] && (wr_beat[owner][0] == write_bank);
+        if (gft_ctx_exists(CFG, NumPorts + owner)) begin
+          preempt_write = wr_valid[NumPorts+owner] && (wr_beat[NumPorts+owner][0] == write_bank);
+        end
+        owner_read = rd_valid[owner] && (rd_beat[owner][0] != write_bank);
+      end
+
+      // Serve the owner first
+      if (express_write) begin
+        check(wr_ack[owner], $sformatf("slot %0d: write of port %0d not served", wheel_slot, owner));
+      end else if (preempt_write) begin
+        check(wr_ack[NumPorts+owner], $sformatf(
+              "slot %0d: preemptable write of port %0d not served", wheel_slot, owner));
+      end
+      if (owner_read) begin
+        check(rd_ack[owner], $sformatf("slot %0d: read of port %0d not served", wheel_slot, owner));
+      end
+
+      // Give no one else the slot, and the CPU only what the owner leaves
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (wr_ack[c]) begin
+          wheel_writes++;
+          if (c == CpuCtx) begin
+            wheel_cpu++;
+            check(!express_write && !preempt_write && (wr_beat[c][0] == write_bank), $sformatf(
+                  "slot %0d: CPU write in a slot its owner uses", wheel_slot));
+          end else begin
+            check(gft_ctx_port(CFG, c) == owner && (wr_beat[c][0] == write_bank), $sformatf(
+                  "slot %0d: write of context %0d outside its own slot", wheel_slot, c));
+          end
+        end
+      end
+      for (int unsigned e = 0; e < NumEgr; e++) begin
+        if (rd_ack[e]) begin
+          wheel_reads++;
+          if (e == CpuPort) begin
+            check(!owner_read && (rd_beat[e][0] != write_bank), $sformatf(
+                  "slot %0d: CPU read in a slot its owner uses", wheel_slot));
+          end else begin
+            check(e == owner && (rd_beat[e][0] != write_bank), $sformatf(
+                  "slot %0d: read of port %0d outside its own slot", wheel_slot, e));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Sequence
 
   function automatic int unsigned active_contexts();
@@ -977,6 +1058,8 @@ module tb_buf_path;
     now = '0;
     sw_cfg = '0;
     port_cfg = '0;
+    // A limit of every cell lets each port use the whole buffer
+    for (int p = 0; p < CFG.num_ports; p++) port_cfg[p].cell_limit = (CellW + 1)'(Cells);
     dec_valid = 1'b0;
     dec = '0;
     verdict_valid = 1'b0;
@@ -1002,7 +1085,10 @@ module tb_buf_path;
     for (int unsigned i = 0; i < Cells; i++) stored_due[i] = '0;
     sw_cfg.class_reserve = 11'd2047;
     sw_cfg.shared_limit  = 11'd0;
+    // Release the reset clear of the clock edge, so the wheel model and the
+    // memory start counting at the same edge
     repeat (3) @(posedge clk);
+    #1;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
@@ -1070,6 +1156,9 @@ module tb_buf_path;
     $display("tb_buf_path: %0d idle picks, first word at most %0d cycles after the pick",
              first_word_checks, first_word_worst);
     check(first_word_checks > 100, "idle picks timed");
+    $display("tb_buf_path: access wheel: %0d writes, %0d of them from the CPU, %0d reads",
+             wheel_writes, wheel_cpu, wheel_reads);
+    check(wheel_writes > 1000 && wheel_reads > 1000, "accesses checked against the wheel");
     check(underruns == 0, "no word missing inside a frame at line rate");
     check(late_starts == 0, "each queued frame starts within the gap at line rate");
 

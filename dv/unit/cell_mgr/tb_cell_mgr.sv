@@ -405,6 +405,8 @@ module tb_cell_mgr;
   initial begin
     int unsigned contexts[$];
     port_cfg = '0;
+    // A limit of every cell lets each port use the whole buffer
+    for (int p = 0; p < NumPorts; p++) port_cfg[p].cell_limit = (CellW + 1)'(Cells);
     alloc_valid = '0;
     alloc_req = '0;
     ft_valid = '0;
@@ -508,7 +510,7 @@ module tb_cell_mgr;
       end
       foreach (heads[i]) do_ref_dec(0, 1, heads[i]);
       settle_and_count("limit frames freed");
-      port_cfg[1].cell_limit = '0;
+      port_cfg[1].cell_limit = (CellW + 1)'(Cells);
     end
 
     // Out of cells: every cell_id goes, then allocation is refused

@@ -11,10 +11,13 @@ module tb_formal_sva;
   localparam int unsigned CellCycles = 40000;
   localparam int unsigned GateCycles = 40000;
   localparam int unsigned GateIdxW = $clog2(FormalGateCfg.gcl_depth);
+  localparam int unsigned FrerCycles = 30000;
+  localparam int unsigned FrerPaths = 3;
 
   logic clk = 1'b0;
   logic cell_rst_n = 1'b0;
   logic gate_rst_n = 1'b0;
+  logic frer_rst_n = 1'b0;
   int unsigned errors = 0;
   int unsigned checks = 0;
 
@@ -22,7 +25,7 @@ module tb_formal_sva;
 
   // Cycle watchdog
   initial begin
-    repeat (CellCycles + GateCycles + 1000) @(posedge clk);
+    repeat (CellCycles + GateCycles + FrerCycles + 2000) @(posedge clk);
     $fatal(1, "tb_formal_sva: watchdog expired");
   end
 
@@ -96,7 +99,7 @@ module tb_formal_sva;
   task automatic cell_drive(input int unsigned busy);
     for (int unsigned p = 0; p < NumPorts; p++) begin
       port_cfg[p] = '0;
-      port_cfg[p].cell_limit = chance(10) ? (CellW + 1)'($urandom_range(8, 1)) : '0;
+      port_cfg[p].cell_limit = chance(10) ? (CellW + 1)'($urandom_range(8, 1)) : '1;
     end
     for (int unsigned c = 0; c < NumCtx; c++) begin
       alloc_go[c] = chance(busy);
@@ -177,7 +180,74 @@ module tb_formal_sva;
   endtask
 
   // ---------------------------------------------------------------------
-  // Run both harnesses, each with one reset under traffic
+  // FRER harness with random paths, losses and admission
+
+  logic [2:0] frer_hist_pick;
+  logic frer_header_go;
+  logic [1:0] frer_header_path;
+  logic [3:0] frer_seq_pick;
+  logic frer_rtag_pick;
+  logic frer_stream_pick;
+  logic [FrerPaths-1:0] frer_end_go;
+  logic [FrerPaths-1:0] frer_good_pick;
+  logic [FrerPaths-1:0] frer_done_go;
+  logic [FrerPaths-1:0] frer_admit_pick;
+  int unsigned seq_base;
+
+  gft_frer_formal u_frer (
+      .clk        (clk),
+      .rst_n      (frer_rst_n),
+      .hist_pick  (frer_hist_pick),
+      .header_go  (frer_header_go),
+      .header_path(frer_header_path),
+      .seq_pick   (frer_seq_pick),
+      .rtag_pick  (frer_rtag_pick),
+      .stream_pick(frer_stream_pick),
+      .end_go     (frer_end_go),
+      .good_pick  (frer_good_pick),
+      .done_go    (frer_done_go),
+      .admit_pick (frer_admit_pick)
+  );
+
+  bind gft_frer_formal gft_frer_sva #(
+      .NumPaths    (NumPaths),
+      .Window      (Window),
+      .ReleaseBound(ReleaseBound)
+  ) u_sva (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .verdict_seen   (verdict_seen),
+      .verdict_pass   (verdict.pass),
+      .verdict_good   (verdict_good),
+      .verdict_recover(verdict_recover),
+      .verdict_parked (verdict_role == FrerParked),
+      .verdict_index  (verdict_index),
+      .verdict_behind (verdict_behind),
+      .committed      (committed),
+      .passed_open    (passed_open_any),
+      .commit_fire    (commit_fire),
+      .records_owned  (records_owned),
+      .slot_free      (slot_free),
+      .record_valid   (record_valid)
+  );
+
+  // Numbers climb slowly through the window, each path sending most of them
+  task automatic frer_drive();
+    frer_hist_pick = 3'($urandom);
+    frer_header_go = chance(60);
+    frer_header_path = 2'($urandom_range(FrerPaths - 1));
+    frer_seq_pick = 4'((seq_base >> 4) + $urandom_range(2));
+    frer_rtag_pick = chance(95);
+    frer_stream_pick = chance(5);
+    frer_end_go = FrerPaths'($urandom);
+    frer_good_pick = {chance(85), chance(85), chance(85)};
+    frer_done_go = FrerPaths'($urandom);
+    frer_admit_pick = {chance(90), chance(90), chance(90)};
+    seq_base = (seq_base + 1) % 256;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Run the harnesses, each with one reset under traffic
 
   int unsigned refills;
   int unsigned live_swaps;
@@ -246,6 +316,31 @@ module tb_formal_sva;
     check(u_gate.u_sva.failures == 0, $sformatf("%0d gate property failures", u_gate.u_sva.failures
           ));
     checks += u_gate.u_sva.swaps + u_gate.u_sva.writes;
+
+    // FRER, restarted every 1,000 cycles because the numbers run out
+    $display("tb_formal_sva: FRER, history %0d, %0d cycles", FormalFrerCfg.frer_history,
+             FrerCycles);
+    seq_base = 0;
+    frer_drive();
+    for (int unsigned i = 0; i < FrerCycles; i++) begin
+      @(negedge clk);
+      frer_rst_n = (i % 1000) >= 2;
+      if ((i % 1000) == 0) seq_base = 0;
+      frer_drive();
+      if (i % 10000 == 9999) begin
+        $display("tb_formal_sva: FRER cycle %0d, %0d passes, %0d commits", i + 1,
+                 u_frer.u_sva.passes, u_frer.u_sva.commits);
+      end
+    end
+
+    check(u_frer.u_sva.commits >= 300, $sformatf("only %0d commits", u_frer.u_sva.commits));
+    check(u_frer.u_sva.good_discards >= 50, $sformatf(
+          "only %0d good copies discarded", u_frer.u_sva.good_discards));
+    check(u_frer.u_sva.parked_passes >= 5, $sformatf(
+          "only %0d parked copies passed", u_frer.u_sva.parked_passes));
+    check(u_frer.u_sva.failures == 0, $sformatf("%0d FRER property failures", u_frer.u_sva.failures
+          ));
+    checks += u_frer.u_sva.passes + u_frer.u_sva.good_discards;
 
     $display("tb_formal_sva: %0d passed, %0d failed", checks - errors, errors);
     if (errors > 0) $fatal(1, "tb_formal_sva: %0d failed", errors);

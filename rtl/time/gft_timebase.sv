@@ -27,10 +27,15 @@ module gft_timebase
   localparam logic signed [32:0] TwoSecondsS = 33'sd2_000_000_000;
   // One slew share is 1/256 ns, bit 24 of the 32-bit fraction
   localparam logic [40:0] SlewShare = 41'h0_0100_0000;
+  // The load seconds are multiplied by 10^9 in three 16-bit parts
+  localparam int unsigned LoadParts = 3;
+  localparam int unsigned LoadPartW = 16 + 30;
 
   typedef enum logic [2:0] {
     StIdle,
-    StLoadMul,
+    StLoadSum,
+    StLoadDelta,
+    StStart,
     StDivide,
     StWait,
     StApply
@@ -47,9 +52,21 @@ module gft_timebase
   logic [39:0] slew_mag;
   logic slew_neg;
   logic [63:0] delta;
+  logic [63:0] delta_mag;
   gft_lin_ns_t load_lin;
   gft_lin_ns_t lin_at_load;
   logic [63:0] load_delta;
+  logic [63:0] load_delta_neg;
+  logic [LoadPartW-1:0] load_part[LoadParts];
+  logic [29:0] load_ns;
+  gft_lin_ns_t load_sum;
+  logic [47:0] sec_step_q;
+  logic signed [32:0] ns_step_q;
+  logic sec_step_zero;
+  logic sec_step_one;
+  logic sec_step_minus_one;
+  logic sec_step_minus_two;
+  logic sec_moves;
 
   logic div_start;
   logic [63:0] div_dividend;
@@ -92,7 +109,7 @@ module gft_timebase
   always_comb begin
     step_ns_part = '0;
     if (apply) begin
-      step_ns_part = delta_neg ? -signed'({1'b0, div_remainder}) : signed'({1'b0, div_remainder});
+      step_ns_part = ns_step_q;
     end
   end
 
@@ -114,10 +131,24 @@ module gft_timebase
     end
     sec_step = '0;
     if (apply) begin
-      sec_step = delta_neg ? (~div_quotient[47:0] + 48'd1) : div_quotient[47:0];
+      sec_step = sec_step_q;
     end
     sec_next = sec + 48'(sec_carry) + sec_step;
     lin_next = lin + 64'(advance) + (apply ? delta : 64'd0);
+  end
+
+  // Tell from the carry alone whether the seconds move, as the sum is late
+  always_comb begin
+    if (!apply) begin
+      sec_moves = (sec_carry != 3'sd0);
+    end else begin
+      case (sec_carry)
+        -3'sd1:  sec_moves = !sec_step_one;
+        3'sd1:   sec_moves = !sec_step_minus_one;
+        3'sd2:   sec_moves = !sec_step_minus_two;
+        default: sec_moves = !sec_step_zero;
+      endcase
+    end
   end
 
   // Advance the time
@@ -133,7 +164,7 @@ module gft_timebase
       ns   <= ns_next;
       frac <= frac_sum[31:0];
       lin  <= lin_next;
-      pps  <= (sec_next != sec);
+      pps  <= sec_moves;
     end
   end
 
@@ -178,8 +209,9 @@ module gft_timebase
   endfunction
 
   assign load_delta = load_lin - lin_at_load;
-  assign div_start = ((state == StIdle) && ctl.step_req) || (state == StLoadMul);
-  assign div_dividend = (state == StLoadMul) ? magnitude(load_delta) : magnitude(ctl.step_ns);
+  assign load_delta_neg = lin_at_load - load_lin;
+  assign div_start = (state == StStart);
+  assign div_dividend = delta_mag;
 
   gft_seq_divider #(
       .DividendW(64),
@@ -196,32 +228,61 @@ module gft_timebase
       .remainder(div_remainder)
   );
 
+  // Add up the parts of the load time
+  always_comb begin
+    load_sum = 64'(load_ns);
+    for (int part = 0; part < LoadParts; part++) begin
+      load_sum = load_sum + (64'(load_part[part]) << (16 * part));
+    end
+  end
+
   // Run a step or a load in two phases
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= StIdle;
       delta <= '0;
+      delta_mag <= '0;
       load_lin <= '0;
       lin_at_load <= '0;
+      load_ns <= '0;
+      load_part <= '{default: '0};
+      sec_step_q <= '0;
+      ns_step_q <= '0;
+      sec_step_zero <= 1'b1;
+      sec_step_one <= 1'b0;
+      sec_step_minus_one <= 1'b0;
+      sec_step_minus_two <= 1'b0;
     end else begin
       case (state)
         StIdle: begin
           if (ctl.step_req) begin
             delta <= ctl.step_ns;
-            state <= StDivide;
+            delta_mag <= magnitude(ctl.step_ns);
+            state <= StStart;
           end else if (ctl.load_req) begin
-            load_lin <= 64'(ctl.load_time.sec) * 64'(NsPerSecond) + 64'(ctl.load_time.ns);
+            for (int part = 0; part < LoadParts; part++) begin
+              load_part[part] <= LoadPartW'(ctl.load_time.sec[16*part+:16]) * LoadPartW'(NsPerSecond);
+            end
+            load_ns <= ctl.load_time.ns;
             lin_at_load <= lin;
-            state <= StLoadMul;
+            state <= StLoadSum;
           end
         end
-        StLoadMul: begin
+        StLoadSum: begin
+          load_lin <= load_sum;
+          state <= StLoadDelta;
+        end
+        StLoadDelta: begin
           delta <= load_delta;
+          delta_mag <= load_delta[63] ? load_delta_neg : load_delta;
+          state <= StStart;
+        end
+        StStart: begin
           state <= StDivide;
         end
         StDivide: begin
           if (div_done) begin
-            state <= step_ready ? StApply : StWait;
+            state <= StWait;
           end
         end
         StWait: begin
@@ -231,6 +292,16 @@ module gft_timebase
           state <= StIdle;
         end
       endcase
+
+      // Sign the split step once the divider is done
+      if (div_done) begin
+        sec_step_q <= delta_neg ? (~div_quotient[47:0] + 48'd1) : div_quotient[47:0];
+        ns_step_q <= delta_neg ? -signed'({1'b0, div_remainder}) : signed'({1'b0, div_remainder});
+        sec_step_zero <= (div_quotient[47:0] == 48'd0);
+        sec_step_one <= !delta_neg && (div_quotient[47:0] == 48'd1);
+        sec_step_minus_one <= delta_neg && (div_quotient[47:0] == 48'd1);
+        sec_step_minus_two <= delta_neg && (div_quotient[47:0] == 48'd2);
+      end
     end
   end
 
@@ -239,7 +310,7 @@ module gft_timebase
   assign now.lin = lin;
   assign now.tick = tick;
   assign now.tick_pulse = tick_pulse;
-  assign step.pending = (state == StDivide) || (state == StWait);
+  assign step.pending = (state == StStart) || (state == StDivide) || (state == StWait);
   assign step.apply = apply;
   assign step.delta_ns = delta;
 

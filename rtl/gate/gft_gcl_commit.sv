@@ -33,11 +33,16 @@ module gft_gcl_commit
   localparam gft_lin_ns_t PassedLeadNs = 64'd2000;
   localparam gft_lin_ns_t NsPerSecond = 64'd1_000_000_000;
   localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
+  // The base seconds are multiplied by 10^9 in three 16-bit parts
+  localparam int unsigned SecParts = 3;
+  localparam int unsigned SecPartW = 16 + 30;
 
   typedef enum logic [2:0] {
     CmIdle,
     CmConvert,
+    CmSum,
     CmCheck,
+    CmStart,
     CmDivide,
     CmRecheck
   } commit_state_e;
@@ -46,6 +51,9 @@ module gft_gcl_commit
   commit_t req_q;
   logic [EngineW-1:0] engine_q;
   gft_lin_ns_t base_lin;
+  logic [SecPartW-1:0] sec_part[SecParts];
+  gft_lin_ns_t base_sum;
+  logic [63:0] dividend;
   gft_lin_ns_t reference;
   gft_lin_ns_t change;
   gft_lin_ns_t setup_point;
@@ -64,7 +72,7 @@ module gft_gcl_commit
   assign req_ready = (state == CmIdle);
   assign setup_point = now.lin + SetupNs;
   assign stepping = step.pending || step.apply;
-  assign div_start = (state == CmCheck) && !stepping && (signed'(base_lin - setup_point) < 0);
+  assign div_start = (state == CmStart) && !step.apply;
 
   gft_seq_divider #(
       .DividendW(64),
@@ -73,13 +81,21 @@ module gft_gcl_commit
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (div_start),
-      .dividend (setup_point + PassedLeadNs - base_lin),
+      .dividend (dividend),
       .divisor  (req_q.cycle_ns),
       .busy     (div_busy),
       .done     (div_done),
       .quotient (div_quotient),
       .remainder(div_remainder)
   );
+
+  // Add up the parts of the base
+  always_comb begin
+    base_sum = 64'(req_q.base.ns);
+    for (int part = 0; part < SecParts; part++) begin
+      base_sum = base_sum + (64'(sec_part[part]) << (16 * part));
+    end
+  end
 
   // Resolve one commit at a time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,6 +104,8 @@ module gft_gcl_commit
       req_q <= '0;
       engine_q <= '0;
       base_lin <= '0;
+      sec_part <= '{default: '0};
+      dividend <= '0;
       reference <= '0;
       change <= '0;
       swap_q <= '0;
@@ -103,7 +121,13 @@ module gft_gcl_commit
           end
         end
         CmConvert: begin
-          base_lin <= 64'(req_q.base.sec) * NsPerSecond + 64'(req_q.base.ns);
+          for (int part = 0; part < SecParts; part++) begin
+            sec_part[part] <= SecPartW'(req_q.base.sec[16*part+:16]) * SecPartW'(NsPerSecond);
+          end
+          state <= CmSum;
+        end
+        CmSum: begin
+          base_lin <= base_sum;
           state <= CmCheck;
         end
         CmCheck: begin
@@ -118,9 +142,13 @@ module gft_gcl_commit
               state <= CmIdle;
             end else begin
               reference <= setup_point + PassedLeadNs;
-              state <= CmDivide;
+              dividend <= setup_point + PassedLeadNs - base_lin;
+              state <= CmStart;
             end
           end
+        end
+        CmStart: begin
+          state <= step.apply ? CmCheck : CmDivide;
         end
         CmDivide: begin
           if (step.apply) begin

@@ -50,6 +50,7 @@ module gft_gate_engine
 
   typedef enum logic [2:0] {
     ShIdle,
+    ShDiff,
     ShPick,
     ShDivide,
     ShLoad,
@@ -148,6 +149,10 @@ module gft_gate_engine
   gft_gcl_pend_t sh_pend;
   gft_lin_ns_t sh_cycle_start;
   logic signed [63:0] sh_diff;
+  logic [63:0] sh_diff_neg;
+  logic sh_in_cycle;
+  logic sh_in_next;
+  logic sh_in_prev;
   logic [63:0] sh_cycle;
   logic sh_div_start;
   logic sh_div_busy;
@@ -401,10 +406,11 @@ module gft_gate_engine
 
   // Find the start of the cycle that holds the stepped time
   assign step_target = now.lin + step.delta_ns;
-  assign sh_diff = signed'(sh_t0 - sh_anchor);
   assign sh_cycle = 64'(sh_list.cycle_ns);
-  assign sh_div_start = (sh_state == ShPick) && !shadow_load && !((sh_diff >= 0) &&
-      (sh_diff < signed'(sh_cycle << 1))) && !((sh_diff < 0) && (sh_diff >= -signed'(sh_cycle)));
+  assign sh_in_cycle = !sh_diff[63] && (sh_diff < signed'(sh_cycle));
+  assign sh_in_next = !sh_diff[63] && (sh_diff < signed'(sh_cycle << 1));
+  assign sh_in_prev = sh_diff[63] && (sh_diff_neg <= sh_cycle);
+  assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
 
   gft_seq_divider #(
       .DividendW(64),
@@ -413,7 +419,7 @@ module gft_gate_engine
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (sh_div_start),
-      .dividend (sh_diff[63] ? 64'(-sh_diff) : 64'(sh_diff)),
+      .dividend (sh_diff[63] ? sh_diff_neg : sh_diff),
       .divisor  (sh_list.cycle_ns),
       .busy     (sh_div_busy),
       .done     (sh_div_done),
@@ -429,6 +435,8 @@ module gft_gate_engine
       sh_list <= '0;
       sh_pend <= '0;
       sh_cycle_start <= '0;
+      sh_diff <= '0;
+      sh_diff_neg <= '0;
     end else if (sh_abort) begin
       sh_state <= ShIdle;
     end else begin
@@ -436,7 +444,7 @@ module gft_gate_engine
         ShIdle: begin
           if (step.pending && !swap_valid) begin
             sh_t0 <= step_target;
-            sh_state <= ShPick;
+            sh_state <= ShDiff;
             if (main_state.pend.pending && (step_target >= main_state.pend.change)) begin
               sh_anchor <= main_state.pend.change;
               sh_list   <= main_state.pend.list;
@@ -450,13 +458,19 @@ module gft_gate_engine
             end
           end
         end
+        ShDiff: begin
+          // Take the distance both ways so that its magnitude is only a select
+          sh_diff <= signed'(sh_t0 - sh_anchor);
+          sh_diff_neg <= sh_anchor - sh_t0;
+          sh_state <= ShPick;
+        end
         ShPick: begin
           sh_state <= ShLoad;
-          if ((sh_diff >= 0) && (sh_diff < signed'(sh_cycle))) begin
+          if (sh_in_cycle) begin
             sh_cycle_start <= sh_anchor;
-          end else if ((sh_diff >= 0) && (sh_diff < signed'(sh_cycle << 1))) begin
+          end else if (sh_in_next) begin
             sh_cycle_start <= sh_anchor + sh_cycle;
-          end else if ((sh_diff < 0) && (sh_diff >= -signed'(sh_cycle))) begin
+          end else if (sh_in_prev) begin
             sh_cycle_start <= sh_anchor - sh_cycle;
           end else begin
             sh_state <= ShDivide;

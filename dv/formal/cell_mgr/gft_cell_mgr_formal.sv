@@ -4,19 +4,15 @@ module gft_cell_mgr_formal
   import gft_pkg::*;
   import gft_formal_pkg::*;
 #(
-    parameter  gft_cfg_t           CFG         = FormalCellCfg,
-    parameter  int unsigned        ReturnBound = 19,
-    // Writers and reference droppers that take part, all by default
-    parameter  logic        [31:0] WriterMask  = '1,
-    parameter  logic        [31:0] DropMask    = '1,
-    parameter  int                 CheckSel    = 0,
-    localparam int unsigned        NumPorts    = CFG.num_ports,
-    localparam int unsigned        NumCtx      = gft_num_ctx(CFG),
-    localparam int unsigned        NumEgr      = NumPorts + 1,
-    localparam int unsigned        NumDrop     = NumEgr + 1,
-    localparam int unsigned        Cells       = gft_num_cells(CFG),
-    localparam int unsigned        IdW         = $clog2(Cells),
-    localparam int unsigned        DropIdxW    = $clog2(NumDrop)
+    parameter  gft_cfg_t    CFG         = FormalCellCfg,
+    parameter  int unsigned ReturnBound = 19,
+    localparam int unsigned NumPorts    = CFG.num_ports,
+    localparam int unsigned NumCtx      = gft_num_ctx(CFG),
+    localparam int unsigned NumEgr      = NumPorts + 1,
+    localparam int unsigned NumDrop     = NumEgr + 1,
+    localparam int unsigned Cells       = gft_num_cells(CFG),
+    localparam int unsigned IdW         = $clog2(Cells),
+    localparam int unsigned DropIdxW    = $clog2(NumDrop)
 ) (
     input logic clk,
     input logic rst_n,
@@ -135,7 +131,7 @@ module gft_cell_mgr_formal
   logic [NumCtx-1:0] ctx_owns;
 
   function automatic logic writer_on(int unsigned ctx);
-    return gft_ctx_exists(CFG, ctx) && WriterMask[ctx];
+    return gft_ctx_exists(CFG, ctx);
   endfunction
 
   // Drive the requests from the context states
@@ -356,8 +352,7 @@ module gft_cell_mgr_formal
   end
 
   // A drop may name only a copy that no other drop has claimed
-  assign drop_start = drop_go && (32'(drop_src) < NumDrop) && DropMask[drop_src]
-      && !drop_valid[drop_src]
+  assign drop_start = drop_go && (32'(drop_src) < NumDrop) && !drop_valid[drop_src]
       && ghost_head[drop_frame]
       && (ghost_count[drop_frame] > GhostRefW'(ghost_writer[drop_frame]) + ghost_claimed[drop_frame]);
 
@@ -829,6 +824,11 @@ module gft_cell_mgr_formal
   assign inv_timer = !pipe_busy ? (ret_wait == '0)
       : (32'(ret_wait) + 32'(stages_left) + 32'(free_cells) <= Cells + 2);
 
+  logic all_ok;
+  assign all_ok = conserved && handed_fresh && returned_whole && returned_in_time && rams_clear
+      && inv_fresh && inv_prefetch && inv_list && inv_frames && inv_counts && inv_writers
+      && inv_pipeline && inv_timer;
+
 `ifdef FORMAL
   // Start every trace in reset
   logic started = 1'b0;
@@ -865,99 +865,6 @@ module gft_cell_mgr_formal
   always_comb if (rst_n) frame_returned_whole : assert (returned_whole);
   always_comb if (rst_n) frame_returned_in_time : assert (returned_in_time);
   always_comb if (rst_n) ram_no_collision : assert (rams_clear);
-`elsif GFT_CHECK_ONE
-  // Assert one property and assume the rest, to find a slow one
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 0)
-        cell_conservation :
-        assert (conserved);
-        else assume (conserved);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 1)
-        cell_handed_once :
-        assert (handed_fresh);
-        else assume (handed_fresh);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 2)
-        frame_returned_whole :
-        assert (returned_whole);
-        else assume (returned_whole);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 3)
-        frame_returned_in_time :
-        assert (returned_in_time);
-        else assume (returned_in_time);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 4)
-        ram_no_collision :
-        assert (rams_clear);
-        else assume (rams_clear);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 5)
-        inv_fresh_cells :
-        assert (inv_fresh);
-        else assume (inv_fresh);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 6)
-        inv_prefetch_cells :
-        assert (inv_prefetch);
-        else assume (inv_prefetch);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 7)
-        inv_free_list :
-        assert (inv_list);
-        else assume (inv_list);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 8)
-        inv_frame_chains :
-        assert (inv_frames);
-        else assume (inv_frames);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 9)
-        inv_reference_counts :
-        assert (inv_counts);
-        else assume (inv_counts);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 10)
-        inv_writer_frames :
-        assert (inv_writers);
-        else assume (inv_writers);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 11)
-        inv_free_pipeline :
-        assert (inv_pipeline);
-        else assume (inv_pipeline);
-    end
-  always_comb
-    if (rst_n) begin
-      if (CheckSel == 12)
-        inv_return_timer :
-        assert (inv_timer);
-        else assume (inv_timer);
-    end
 `else
   always_comb if (rst_n) cell_conservation : assert (conserved);
   always_comb if (rst_n) cell_handed_once : assert (handed_fresh);

@@ -8,6 +8,9 @@ rtl/mem/gft_fifo.sv
 rtl/buf/gft_buf_arb.sv
 rtl/buf/gft_cell_mgr.sv
 rtl/gate/gft_gcl_pkg.sv
+rtl/frer/gft_frer_pkg.sv
+rtl/frer/gft_frer_update.sv
+rtl/frer/gft_frer.sv
 rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_tracker.sv
 rtl/gate/gft_gcl_scan.sv
@@ -17,4 +20,6 @@ dv/formal/cell_mgr/gft_cell_mgr_formal.sv
 dv/formal/cell_mgr/gft_cell_mgr_sva.sv
 dv/formal/gate_engine/gft_gate_engine_formal.sv
 dv/formal/gate_engine/gft_gate_engine_sva.sv
+dv/formal/frer/gft_frer_formal.sv
+dv/formal/frer/gft_frer_sva.sv
 dv/unit/formal_sva/tb_formal_sva.sv

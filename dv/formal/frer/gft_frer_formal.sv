@@ -1,0 +1,467 @@
+// FRER recovery proof harness
+
+module gft_frer_formal
+  import gft_pkg::*;
+  import gft_formal_pkg::*;
+  import gft_frer_pkg::*;
+#(
+    parameter  gft_cfg_t    CFG          = FormalFrerCfg,
+    parameter  int unsigned NumPaths     = 3,
+    parameter  int unsigned ReleaseBound = 6,
+    localparam int unsigned NumCtx       = gft_num_ctx(CFG),
+    localparam int unsigned PathW        = $clog2(NumPaths)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free choices of the environment
+    input logic [         2:0] hist_pick,
+    input logic                header_go,
+    input logic [   PathW-1:0] header_path,
+    input logic [         3:0] seq_pick,
+    input logic                rtag_pick,
+    input logic                stream_pick,
+    input logic [NumPaths-1:0] end_go,
+    input logic [NumPaths-1:0] good_pick,
+    input logic [NumPaths-1:0] done_go,
+    input logic [NumPaths-1:0] admit_pick
+);
+
+  localparam int unsigned WindowW = 4;
+  localparam int unsigned Window = 1 << WindowW;
+  localparam logic [SeqW-1:0] WindowBase = SeqW'(-(Window / 2));
+
+  typedef enum logic [2:0] {
+    SlotFree,
+    SlotHeader,
+    SlotHeld,
+    SlotEnd,
+    SlotVerdict,
+    SlotPassed,
+    SlotDone
+  } slot_state_e;
+
+  // Numbers come from sixteen around zero, so the window straddles the wrap
+  function automatic logic [SeqW-1:0] window_seq(logic [WindowW-1:0] pick);
+    return WindowBase + SeqW'(pick);
+  endfunction
+
+  function automatic logic [WindowW-1:0] window_index(logic [SeqW-1:0] seq);
+    return seq[WindowW-1:0];
+  endfunction
+
+  // Unit under proof
+  logic req_valid;
+  gft_frer_req_t req;
+  gft_frer_rsp_t rsp;
+  logic end_valid[NumCtx];
+  logic end_ready[NumCtx];
+  gft_frer_end_t end_msg[NumCtx];
+  logic verdict_valid;
+  gft_frer_verdict_t verdict;
+  logic done_valid[NumCtx];
+  logic done_ready[NumCtx];
+  gft_frer_done_t done_msg[NumCtx];
+  logic tbl_req_valid;
+  logic tbl_req_ready;
+  gft_tbl_req_t tbl_req;
+  logic tbl_rsp_valid;
+  gft_tbl_rsp_t tbl_rsp;
+  gft_now_t now;
+
+  assign now = '0;
+
+  gft_frer #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .req_valid    (req_valid),
+      .req          (req),
+      .rsp          (rsp),
+      .end_valid    (end_valid),
+      .end_ready    (end_ready),
+      .end_msg      (end_msg),
+      .verdict_valid(verdict_valid),
+      .verdict      (verdict),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done_msg     (done_msg),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_ready(tbl_req_ready),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp      (tbl_rsp)
+  );
+
+  // ---------------------------------------------------------------------
+  // Configuration: stream 0 recovers with a history of 2 to 4, once
+
+  logic configured;
+  logic picked;
+  logic [FrerHistLenW-1:0] hist_len;
+  logic [FrerHistLenW-1:0] hist_len_q;
+  gft_frer_cfg_t stream_cfg;
+
+  assign hist_len = (hist_pick < 3'd2) ? FrerHistLenW'(CFG.frer_history) :
+      (32'(hist_pick) > CFG.frer_history) ? FrerHistLenW'(CFG.frer_history) :
+      FrerHistLenW'(hist_pick);
+
+  always_comb begin
+    stream_cfg = '0;
+    stream_cfg.mode = FrerModeRecover;
+    stream_cfg.hist_len = hist_len_q;
+    tbl_req = '0;
+    tbl_req.op = TblWrite;
+    tbl_req.index = 16'd0;
+    tbl_req.data = TblDataW'(stream_cfg);
+  end
+
+  assign tbl_req_valid = picked && !configured;
+
+  // Pick the history length once, then hold the write until it is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      configured <= 1'b0;
+      picked <= 1'b0;
+      hist_len_q <= FrerHistLenW'(CFG.frer_history);
+    end else begin
+      if (!picked) hist_len_q <= hist_len;
+      picked <= 1'b1;
+      if (tbl_req_valid && tbl_req_ready) configured <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Member paths: each context carries frames in order with toggling slots
+
+  slot_state_e [NumPaths-1:0][1:0] slot_state;
+  logic [NumPaths-1:0][1:0][SeqW-1:0] slot_seq;
+  logic [NumPaths-1:0][1:0] slot_recover;
+  logic [NumPaths-1:0][1:0] slot_good;
+  gft_frer_role_e [NumPaths-1:0][1:0] slot_role;
+  logic [NumPaths-1:0] next_slot;
+  logic [NumPaths-1:0][1:0][1:0] slot_age;
+  logic [NumPaths-1:0][1:0] path_count;
+  logic header_spacing;
+
+  // Headers carry their path and slot to the answer four cycles later
+  logic [FrerLatency-1:0] hdr_pipe_valid;
+  logic [FrerLatency-1:0][PathW-1:0] hdr_pipe_path;
+  logic [FrerLatency-1:0] hdr_pipe_slot;
+
+  logic header_fire;
+  logic hdr_slot;
+  logic [NumPaths-1:0][1:0] slot_turn;
+
+  assign hdr_slot = next_slot[header_path];
+  assign header_fire = header_go && (32'(header_path) < NumPaths) && !header_spacing
+      && (slot_state[header_path][hdr_slot] == SlotFree);
+
+  // A frame ends and finishes only after the older frame of its path
+  always_comb begin
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        slot_turn[p][s] = (slot_state[p][1-s] == SlotFree)
+            || (slot_age[p][s] + 2'd1 == slot_age[p][1-s]);
+      end
+    end
+  end
+
+  always_comb begin
+    req_valid = header_fire;
+    req = '0;
+    req.ctx = CtxW'(header_path);
+    req.slot = hdr_slot;
+    req.port = PortW'(header_path);
+    req.stream_valid = 1'b1;
+    req.stream = StreamW'(stream_pick);
+    req.rtag = rtag_pick;
+    req.seq = window_seq(seq_pick);
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      end_valid[c] = 1'b0;
+      end_msg[c] = '0;
+      done_valid[c] = 1'b0;
+      done_msg[c] = '0;
+      end_msg[c].ctx = CtxW'(c);
+      done_msg[c].ctx = CtxW'(c);
+    end
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if ((slot_state[p][s] == SlotEnd) && slot_turn[p][s]) begin
+          end_valid[p] = 1'b1;
+          end_msg[p].slot = 1'(s);
+          end_msg[p].good = slot_good[p][s];
+        end
+        if ((slot_state[p][s] == SlotDone) && slot_turn[p][s]) begin
+          done_valid[p] = 1'b1;
+          done_msg[p].slot = 1'(s);
+          done_msg[p].admitted = slot_good[p][s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_state <= '{default: SlotFree};
+      slot_seq <= '0;
+      slot_recover <= '0;
+      slot_good <= '0;
+      slot_role <= '{default: FrerNone};
+      next_slot <= '0;
+      slot_age <= '0;
+      path_count <= '0;
+      header_spacing <= 1'b0;
+      hdr_pipe_valid <= '0;
+      hdr_pipe_path <= '0;
+      hdr_pipe_slot <= '0;
+    end else begin
+      header_spacing <= header_fire;
+      hdr_pipe_valid <= {hdr_pipe_valid[FrerLatency-2:0], header_fire};
+      hdr_pipe_path  <= {hdr_pipe_path[FrerLatency-2:0], header_path};
+      hdr_pipe_slot  <= {hdr_pipe_slot[FrerLatency-2:0], hdr_slot};
+
+      // Start a frame
+      if (header_fire) begin
+        slot_state[header_path][hdr_slot] <= SlotHeader;
+        slot_seq[header_path][hdr_slot] <= req.seq;
+        slot_recover[header_path][hdr_slot] <= configured && rtag_pick && !stream_pick;
+        next_slot[header_path] <= !hdr_slot;
+        slot_age[header_path][hdr_slot] <= path_count[header_path];
+        path_count[header_path] <= path_count[header_path] + 2'd1;
+      end
+
+      // Keep the frame when the answer gives it a record
+      if (hdr_pipe_valid[FrerLatency-1]) begin
+        if (!rsp.drop && ((rsp.role == FrerAccepted) || (rsp.role == FrerParked))) begin
+          slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_slot[FrerLatency-1]] <= SlotHeld;
+          slot_role[hdr_pipe_path[FrerLatency-1]][hdr_pipe_slot[FrerLatency-1]]  <= rsp.role;
+        end else begin
+          slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_slot[FrerLatency-1]] <= SlotFree;
+        end
+      end
+
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          case (slot_state[p][s])
+            SlotHeld: begin
+              if (end_go[p] && slot_turn[p][s]) begin
+                slot_state[p][s] <= SlotEnd;
+                slot_good[p][s]  <= good_pick[p];
+              end
+            end
+            SlotEnd: begin
+              if (end_valid[p] && end_ready[p] && (end_msg[p].slot == 1'(s))) begin
+                slot_state[p][s] <= SlotVerdict;
+              end
+            end
+            SlotVerdict: begin
+              if (verdict_valid && (32'(verdict.ctx) == p) && (verdict.slot == 1'(s))) begin
+                if (verdict.pass) begin
+                  slot_state[p][s] <= SlotPassed;
+                  slot_good[p][s]  <= admit_pick[p];
+                end else begin
+                  slot_state[p][s] <= SlotFree;
+                end
+              end
+            end
+            SlotPassed: begin
+              if (done_go[p]) slot_state[p][s] <= SlotDone;
+            end
+            SlotDone: begin
+              if (done_valid[p] && done_ready[p] && (done_msg[p].slot == 1'(s))) begin
+                slot_state[p][s] <= SlotFree;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Ghost of the committed state of stream 0, kept by the rules of the
+  // specification
+
+  logic [Window-1:0] committed;
+  logic [Window-1:0][1:0] passed_open;
+  logic [SeqW-1:0] recovery;
+  logic take_any;
+
+  logic verdict_seen;
+  logic [PathW-1:0] verdict_path;
+  logic [SeqW-1:0] verdict_seq;
+  logic verdict_good;
+  logic verdict_recover;
+  gft_frer_role_e verdict_role;
+  logic [NumPaths-1:0] done_fire;
+  logic commit_fire;
+  logic [SeqW-1:0] commit_seq;
+  logic [SeqW-1:0] commit_delta;
+
+  always_comb begin
+    verdict_seen = 1'b0;
+    verdict_path = '0;
+    verdict_seq = '0;
+    verdict_good = 1'b0;
+    verdict_recover = 1'b0;
+    verdict_role = FrerNone;
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (verdict_valid && (32'(verdict.ctx) == p) && (verdict.slot == 1'(s))
+            && (slot_state[p][s] == SlotVerdict)) begin
+          verdict_seen = 1'b1;
+          verdict_path = PathW'(p);
+          verdict_seq = slot_seq[p][s];
+          verdict_good = slot_good[p][s];
+          verdict_recover = slot_recover[p][s];
+          verdict_role = slot_role[p][s];
+        end
+      end
+    end
+    commit_fire = 1'b0;
+    commit_seq  = '0;
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      done_fire[p] = done_valid[p] && done_ready[p];
+      if (done_fire[p] && done_msg[p].admitted) begin
+        commit_fire = 1'b1;
+        commit_seq  = slot_seq[p][done_msg[p].slot];
+      end
+    end
+    commit_delta = commit_seq - recovery;
+  end
+
+  // A number is behind the window when it lies hist_len or more back
+  function automatic logic behind_window(logic [SeqW-1:0] seq);
+    logic [SeqW-1:0] back;
+    back = recovery - seq;
+    return !take_any && !back[SeqW-1] && (back >= SeqW'(hist_len_q));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed <= '0;
+      passed_open <= '0;
+      recovery <= '0;
+      take_any <= 1'b1;
+    end else begin
+      if (verdict_seen && verdict.pass) begin
+        passed_open[window_index(verdict_seq)] <= passed_open[window_index(verdict_seq)] + 1'b1;
+      end
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        if (done_fire[p]) begin
+          passed_open[window_index(slot_seq[p][done_msg[p].slot])] <=
+              passed_open[window_index(slot_seq[p][done_msg[p].slot])] - 1'b1;
+        end
+      end
+      if (commit_fire) begin
+        committed[window_index(commit_seq)] <= 1'b1;
+        if (take_any || (!commit_delta[SeqW-1] && (commit_delta != '0))) begin
+          recovery <= commit_seq;
+        end
+        take_any <= 1'b0;
+      end
+    end
+  end
+
+  // Views for the simulator's properties
+  logic [Window-1:0] passed_open_any;
+  logic [WindowW-1:0] verdict_index;
+  logic verdict_behind;
+  logic [NumPaths-1:0][1:0] slot_free;
+  logic [NumPaths-1:0][1:0] record_valid;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Window; i++) passed_open_any[i] = (passed_open[i] != '0);
+    verdict_index  = window_index(verdict_seq);
+    verdict_behind = behind_window(verdict_seq);
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        slot_free[p][s] = (slot_state[p][s] == SlotFree);
+        record_valid[p][s] = u_dut.records[2*p+s].valid;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Properties in the form the proof reads
+
+  logic passed_once;
+  logic good_not_lost;
+  logic records_owned;
+  logic records_released;
+  logic [NumPaths-1:0][1:0][2:0] release_wait;
+
+  // A copy passes only when its number has no delivered or passed copy
+  assign passed_once = !(verdict_seen && verdict.pass && verdict_recover)
+      || (!committed[window_index(
+      verdict_seq
+  )] && (passed_open[window_index(
+      verdict_seq
+  )] == '0));
+
+  // A good copy is discarded only for a delivered or outdated number
+  assign good_not_lost = !(verdict_seen && !verdict.pass && verdict_good && verdict_recover)
+      || committed[window_index(
+      verdict_seq
+  )] || behind_window(
+      verdict_seq
+  );
+
+  // Every record belongs to a copy in flight, and goes soon after its last message
+  always_comb begin
+    records_owned = 1'b1;
+    records_released = 1'b1;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (u_dut.records[2*c+s].valid) begin
+          if (c >= NumPaths) records_owned = 1'b0;
+          else if (slot_state[c][s] == SlotFree && release_wait[c][s] >= 3'(ReleaseBound)) begin
+            records_released = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_wait <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
+          if ((slot_state[p][s] == SlotFree) && u_dut.records[2*p+s].valid) begin
+            if (release_wait[p][s] != '1) release_wait[p][s] <= release_wait[p][s] + 1'b1;
+          end else begin
+            release_wait[p][s] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Start every trace in reset
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb if (!started) assume (!rst_n);
+
+`ifdef GFT_COVER
+  // Reach a pass of a parked copy, and a second commit
+  always_comb
+    if (rst_n)
+      cover_parked_pass :
+      cover (verdict_seen && verdict.pass && verdict_recover && (verdict_role == FrerParked));
+  always_comb if (rst_n) cover_second_commit : cover (commit_fire && !take_any);
+`else
+  always_comb if (rst_n) frer_passed_once : assert (passed_once);
+  always_comb if (rst_n) frer_good_not_lost : assert (good_not_lost);
+  always_comb if (rst_n) frer_records_owned : assert (records_owned);
+  always_comb if (rst_n) frer_records_released : assert (records_released);
+`endif
+`endif
+
+endmodule

@@ -48,11 +48,14 @@ module gft_gate_engine
     OwnWalk
   } owner_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ShIdle,
-    ShDiff,
+    ShDiffLow,
+    ShDiffHigh,
     ShPick,
     ShDivide,
+    ShEndLow,
+    ShEndHigh,
     ShLoad,
     ShTrack,
     ShNoList
@@ -150,10 +153,17 @@ module gft_gate_engine
   gft_lin_ns_t sh_cycle_start;
   logic signed [63:0] sh_diff;
   logic [63:0] sh_diff_neg;
+  logic [32:0] sh_diff_low;
+  logic [32:0] sh_neg_low;
+  logic [32:0] sh_next_low;
+  logic [32:0] sh_prev_low;
+  gft_lin_ns_t sh_next;
+  gft_lin_ns_t sh_prev;
+  logic [31:0] sh_offset;
+  logic [32:0] sh_end_low;
   logic sh_in_cycle;
   logic sh_in_next;
   logic sh_in_prev;
-  logic [63:0] sh_cycle;
   logic sh_div_start;
   logic sh_div_busy;
   logic sh_div_done;
@@ -406,10 +416,11 @@ module gft_gate_engine
 
   // Find the start of the cycle that holds the stepped time
   assign step_target = now.lin + step.delta_ns;
-  assign sh_cycle = 64'(sh_list.cycle_ns);
-  assign sh_in_cycle = !sh_diff[63] && (sh_diff < signed'(sh_cycle));
-  assign sh_in_next = !sh_diff[63] && (sh_diff < signed'(sh_cycle << 1));
-  assign sh_in_prev = sh_diff[63] && (sh_diff_neg <= sh_cycle);
+  assign sh_in_cycle = !sh_diff[63] && (sh_diff[63:32] == '0) && (sh_diff[31:0] < sh_list.cycle_ns);
+  assign sh_in_next = !sh_diff[63] && (sh_diff[63:33] == '0) &&
+      (sh_diff[32:0] < {sh_list.cycle_ns, 1'b0});
+  assign sh_in_prev = sh_diff[63] && (sh_diff_neg[63:32] == '0) &&
+      (sh_diff_neg[31:0] <= sh_list.cycle_ns);
   assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
 
   gft_seq_divider #(
@@ -437,6 +448,14 @@ module gft_gate_engine
       sh_cycle_start <= '0;
       sh_diff <= '0;
       sh_diff_neg <= '0;
+      sh_diff_low <= '0;
+      sh_neg_low <= '0;
+      sh_next_low <= '0;
+      sh_prev_low <= '0;
+      sh_next <= '0;
+      sh_prev <= '0;
+      sh_offset <= '0;
+      sh_end_low <= '0;
     end else if (sh_abort) begin
       sh_state <= ShIdle;
     end else begin
@@ -444,7 +463,7 @@ module gft_gate_engine
         ShIdle: begin
           if (step.pending && !swap_valid) begin
             sh_t0 <= step_target;
-            sh_state <= ShDiff;
+            sh_state <= ShDiffLow;
             if (main_state.pend.pending && (step_target >= main_state.pend.change)) begin
               sh_anchor <= main_state.pend.change;
               sh_list   <= main_state.pend.list;
@@ -458,10 +477,22 @@ module gft_gate_engine
             end
           end
         end
-        ShDiff: begin
-          // Take the distance both ways so that its magnitude is only a select
-          sh_diff <= signed'(sh_t0 - sh_anchor);
-          sh_diff_neg <= sh_anchor - sh_t0;
+        // Work out the distance both ways and the neighbouring cycles, one half
+        // word per cycle, so that no carry runs across all 64 bits at once
+        ShDiffLow: begin
+          sh_diff_low <= {1'b0, sh_t0[31:0]} - {1'b0, sh_anchor[31:0]};
+          sh_neg_low <= {1'b0, sh_anchor[31:0]} - {1'b0, sh_t0[31:0]};
+          sh_next_low <= {1'b0, sh_anchor[31:0]} + {1'b0, sh_list.cycle_ns};
+          sh_prev_low <= {1'b0, sh_anchor[31:0]} - {1'b0, sh_list.cycle_ns};
+          sh_state <= ShDiffHigh;
+        end
+        ShDiffHigh: begin
+          sh_diff <= signed'({
+            sh_t0[63:32] - sh_anchor[63:32] - 32'(sh_diff_low[32]), sh_diff_low[31:0]
+          });
+          sh_diff_neg <= {sh_anchor[63:32] - sh_t0[63:32] - 32'(sh_neg_low[32]), sh_neg_low[31:0]};
+          sh_next <= {sh_anchor[63:32] + 32'(sh_next_low[32]), sh_next_low[31:0]};
+          sh_prev <= {sh_anchor[63:32] - 32'(sh_prev_low[32]), sh_prev_low[31:0]};
           sh_state <= ShPick;
         end
         ShPick: begin
@@ -469,24 +500,33 @@ module gft_gate_engine
           if (sh_in_cycle) begin
             sh_cycle_start <= sh_anchor;
           end else if (sh_in_next) begin
-            sh_cycle_start <= sh_anchor + sh_cycle;
+            sh_cycle_start <= sh_next;
           end else if (sh_in_prev) begin
-            sh_cycle_start <= sh_anchor - sh_cycle;
+            sh_cycle_start <= sh_prev;
           end else begin
             sh_state <= ShDivide;
           end
         end
+        // Step back from the stepped time to its cycle start
         ShDivide: begin
           if (sh_div_done) begin
-            sh_state <= ShLoad;
+            sh_state <= ShEndLow;
             if (!sh_diff[63]) begin
-              sh_cycle_start <= sh_t0 - 64'(sh_div_remainder);
+              sh_offset <= sh_div_remainder;
             end else if (sh_div_remainder == '0) begin
-              sh_cycle_start <= sh_t0;
+              sh_offset <= '0;
             end else begin
-              sh_cycle_start <= sh_t0 - sh_cycle + 64'(sh_div_remainder);
+              sh_offset <= sh_list.cycle_ns - sh_div_remainder;
             end
           end
+        end
+        ShEndLow: begin
+          sh_end_low <= {1'b0, sh_t0[31:0]} - {1'b0, sh_offset};
+          sh_state   <= ShEndHigh;
+        end
+        ShEndHigh: begin
+          sh_cycle_start <= {sh_t0[63:32] - 32'(sh_end_low[32]), sh_end_low[31:0]};
+          sh_state <= ShLoad;
         end
         ShLoad: begin
           sh_state <= ShTrack;

@@ -29,8 +29,9 @@ First review
      - The fit test uses the projected first byte, the MAC starts no later
        than projected, and the next frame is picked while the current one
        is sent (Guard band).
-     - Frames picked within one frame time of a close on every class, and
-       line rate with gates open: not yet written.
+     - ``egr_sched`` unit test (frames picked within one frame time of a
+       close on every class, back to back, and line rate with gates open);
+       ``make top TEST=gate_close_pick`` and ``make top TEST=line_rate``.
    * - DR-02
      - High
      - With 1,024 entries of 244 ns and class 0 always open, a look-ahead
@@ -39,8 +40,10 @@ First review
      - The look-ahead walker runs continuously and restarts only at a swap
        or a step, and a second pointer rescans for a class that reopens
        behind it.
-     - That list with class 0 at line rate and class 7 toggling: not yet
-       written.
+     - ``gate_engine`` unit test on the large build (the bound of the
+       always-open class stays at least one 1,522-byte frame ahead). The
+       top-level case with traffic is ``gate_list_1024`` where it is listed
+       in ``dv/top/tests.txt``.
    * - DR-03
      - High
      - Nine headers arrive at once. A 64-byte frame served last ends before
@@ -48,8 +51,9 @@ First review
        sends another frame's bytes.
      - The writer holds its reference from the first cell, copies are added
        at enqueue, and a frame's end waits for its decision.
-     - Minimum frames on all ports with simultaneous headers and the cell
-       conservation assertion on: not yet written.
+     - ``buf_path`` unit test (minimum frames ending together, late
+       decisions) and ``make top TEST=min_frames`` on the three builds, with
+       the conservation assertion on.
    * - DR-04
      - High
      - Two paths without skew. Copy A of number 500 is accepted at its
@@ -59,8 +63,8 @@ First review
      - Acceptance stays tentative until the copy's outcome is final, later
        copies are parked and decided at their own end, and every
        whole-frame drop releases the number (FRER).
-     - Zero skew with FCS errors, admission and max SDU failures on one
-       path: not yet written.
+     - ``frer`` unit test (zero skew with one path bad or refused) and
+       ``make top TEST=frer_recover_zero``.
    * - DR-05
      - High
      - A 1,500-byte CPU frame in a cut-through class starts on a port, then
@@ -77,16 +81,19 @@ First review
      - Two-phase step: engines compute their positions on the new timeline
        and switch in the cycle the time changes, and no gate is forced
        closed.
-     - Backward and forward steps in mid-cycle under traffic with a FRER
-       stream behind a stream gate: not yet written.
+     - ``gate_engine`` and ``timebase`` unit tests (steps in mid-cycle) and
+       ``make top TEST=gate_step`` under traffic. The case with a FRER
+       stream behind a stream gate is ``stream_gate_step`` where it is
+       listed in ``dv/top/tests.txt``.
    * - DR-07
      - High
      - A commit whose base is 0.5 us ahead, closer than the divider's lead,
        swaps one whole cycle late.
      - A base still ahead is used as it stands with entry 0 prefetched, and
        only a passed base is advanced.
-     - Commit with a base a few cycles ahead, and with a passed base within
-       one entry of the cycle boundary: not yet written.
+     - ``gate_engine`` unit test, ``make top TEST=gate_commit_near``,
+       ``make top TEST=gate_commit_boundary`` and
+       ``make top TEST=gate_commit_past``.
    * - DR-08
      - High
      - A soft reset of a port in mid-frame leaves a cut-through reader on
@@ -96,7 +103,9 @@ First review
        in flight as an error, passes the abort down the delay line and
        releases every reference.
      - Soft reset of each port in mid-frame with stored copies on other
-       ports, conservation and stomp checks: not yet written.
+       ports, conservation and stomp checks: ``buf_path`` unit test and
+       ``make top TEST=reset_port`` for stored copies. Cut-through is not
+       in this release, so its part has no test.
    * - DR-09
      - High
      - ``rst_n`` pulses while ``presetn`` stays high, and the core half of
@@ -108,15 +117,17 @@ First review
      - ``tb_apb_bridge``: each reset alone and both together in
        mid-access, then an access in the first cycle after, against a
        stand-in core (``make unit U=apb_bridge`` and ``make unit-vl
-       U=apb_bridge`` pass). Resets under frame traffic at the top level:
-       not yet written.
+       U=apb_bridge`` pass), and ``make top TEST=reset_core`` and
+       ``make top TEST=reset_apb`` under frame traffic.
    * - DR-10
      - High
      - 128 DMAC+VID streams in 64 four-way buckets overflow about 3.3
        buckets on average, so some ``stream_add`` fails in 96% of key sets.
      - Two four-way banks with different hashes and an eight-entry stash.
-     - The full stream count of random keys on many seeds with no failure
-       at 16, 128 and 256 streams: not yet written.
+     - ``classifier`` unit test: the full stream count of random keys on
+       64 seeds with no failure, at 16, 128 and 256 streams (``make unit
+       U=classifier`` with ``CFG=GftCfgSmall``, the default and
+       ``CFG=GftCfgLarge``).
    * - DR-11
      - High at 16 ports
      - At 16 ports of minimum frames the frame table needed 1.2 to 1.8
@@ -124,8 +135,9 @@ First review
      - The frame table is written once per frame and read once per copy,
        reference counts are in flops, and meters are read at the header
        and charged at the end.
-     - The RAM access budget of the interface specification; the line-rate
-       test on the 16-port build: not yet written.
+     - The RAM access budget of the interface specification (worked by
+       hand, not simulated), and ``make top TEST=line_rate
+       CFG=GftCfgLarge`` with no loss.
    * - DR-12
      - High
      - At 16 ports the path through the packet memory gave about 1.5 us of
@@ -163,36 +175,44 @@ Second review
        fits before its close. A remainder stranded by express traffic is
        abandoned, discarded by the receiver at the next frame's start, and
        sent again whole. Preemption is not in this release.
-     - Not yet written.
+     - Not built, so no test. The rule is in the specification and the case
+       is in the test plan for preemption.
    * - 2
      - A copy whose sequence number was corrupted, and whose frame ends
        bad, moves the FRER window at its header and makes good copies
        rogue.
      - The recovery number, history and take-any flag change only at a
-       commit, never at header time.
-     - Not yet written.
+       commit, never at header time. Fixed.
+     - ``frer`` unit test, case of a corrupted number in a copy that ends
+       bad, and the message model of ``make model``.
    * - 3
      - One pending number per stream is too few when two paths each have a
        different number in flight.
      - Each ingress context has two pending records, one per frame slot.
-     - Not yet written.
+       Fixed. A context holding three frames is still open (known issues).
+     - ``frer`` unit test, case of two different numbers pending at once,
+       and both models of ``make model``.
    * - 4
      - A list swap resolved shortly before its change time, or a PTP step,
        closes a gate on a frame already on the wire.
      - The frame should end before the change with a stomped FCS, keep its
        cells and be sent again whole when its gate allows. Not built in
-       this release and listed as a known issue.
-     - Not yet written.
+       this release and listed as a known issue. Still open.
+     - ``swap_on_wire`` where it is listed in ``dv/top/tests.txt``, kept as
+       a failing case in ``dv/known_issues.txt``.
    * - 5
      - A frame delivered by cut-through can have its FRER number released
        later, so a parked copy delivers it a second time.
      - The number is committed whenever any cut-through copy leaves with a
        good FCS, and the stream's max SDU truncates and stomps cut-through
        copies. Cut-through is not in this release.
-     - Not yet written.
+     - Not built, so no test. The rule is in the specification.
    * - 6
      - A parked copy ends good before the accepted copy of its number has
        ended.
-     - The parked copy is passed and committed, and the accepted copy is
-       discarded at its end.
-     - Not yet written.
+     - The suggested outcome (pass the parked copy and discard the
+       accepted one) was refuted by the FRER message model, which found a
+       number lost and a number delivered twice. The parked copy's end now
+       waits until the accepted copy's outcome is final. Fixed.
+     - ``frer`` unit test, cases ``case_parked_first`` and
+       ``case_zero_skew``, and the message model of ``make model``.

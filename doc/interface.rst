@@ -42,10 +42,12 @@ Time base, timestamp FIFOs, PPS                       this release
 Registers, interrupts, CPU port                       this release
 Basic per-port counters (see Counters)                this release
 Cut-through                                           later
-Preemption with fragmentation and reassembly          later
+Merge sublayer reassembly of received fragments       this release
+Preemption with fragmentation on transmit             later
 Credit-based shaper                                   later
 Meters                                                later
-FRER reset timer and latent error test                later
+FRER reset timer                                      this release
+FRER latent error test                                later
 RMON counters beyond the basic set                    later
 ====================================================  ==============
 
@@ -141,7 +143,7 @@ Error code      Cause
 ``RxAbort``     The port was put in soft reset during the frame.
 ``RxCode``      An Error code, a control code other than Terminate, a Start, or
                 a delimiter other than the SFD (other than those of
-                Preemption on a merge-capable port, later) was received
+                Preemption on a merge-capable port) was received
                 before the Terminate. A Start in lane 0 ends the frame
                 and begins a new one, and any other control code ends the
                 frame (it has no Terminate).
@@ -344,10 +346,15 @@ take-any flag, set when the row is written. For a sequence number s let d
 be s - R taken modulo 65,536 as a signed value from -32,768 to 32,767.
 Against the committed state, s is
 
-* new when take-any is set, or when 0 < d < L, or when -L < d <= 0 and
-  h[-d] is clear,
+* new when take-any is set, or when 0 < d, or when -L < d <= 0 and h[-d]
+  is clear,
 * a duplicate when -L < d <= 0 and h[-d] is set,
-* rogue when d >= L or d <= -L.
+* rogue when d <= -L.
+
+The window is one-sided. R lags every copy that is still pending, so
+calling a number L or more ahead rogue would drop the next good copy after
+a short run of losses on one path, although the other path had lost the
+same numbers. The chapter FRER recovery and its models gives the case.
 
 Committing s passes one copy of s and updates the state as follows, and
 only a commit changes R, the history or take-any.
@@ -404,14 +411,18 @@ tests should aim at:
 * An accepted copy that ends bad, is over max SDU or has no copy admitted
   releases s, and a parked copy of s then passes at its own good end.
 * A parked copy that ends good while the accepted copy of s is still
-  arriving is passed and committed, and the accepted copy is discarded at
-  its end.
+  arriving or waiting for its outcome waits too, because its end is not
+  taken until the accepted copy's outcome is final. It is discarded if s is
+  committed and passed if s is released. Passing it ahead of the accepted
+  copy was found by the models to lose or duplicate numbers.
 * A header whose number is pending but not yet committed never moves the
   window, so a corrupted number of a frame that ends bad has no effect.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.
-FRER counters 5 (resets) and 6 (latent errors) read zero in this release.
+FRER counter 6 (latent errors) reads zero in this release. Counter 5
+counts the resets of the reset timer: a RECOVER stream with a non-zero
+reset time that passes nothing for that many ticks returns to take-any.
 
 Buffer admission
 ----------------
@@ -1193,7 +1204,7 @@ Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
 The frame number f (0 to 3) counts the preemptable frames started on the
 port, modulo 4. SMD-S0 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0
 to SMD-C3 are 0x61, 0x52, 0x9E and 0x2A. The first continuation of a frame
-has fragment count 1, and each next one adds 1 modulo 4. The fragment count
+has fragment count 0, and each next one adds 1 modulo 4. The fragment count
 byte for 0 to 3 is 0xE6, 0x4C, 0x7F and 0xB3. The check value of an mPacket
 is computed like an FCS over that mPacket's bytes after its delimiter (the
 fragment count byte included) and sent least significant byte first. In the

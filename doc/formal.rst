@@ -1,0 +1,197 @@
+Formal proofs
+=============
+
+Three units are checked with SymbiYosys at small sizes: the cell manager
+(cell conservation), the gate engine (list-swap atomicity) and FRER
+(recovery). The gate engine has an unbounded proof, and the other two have
+bounded proofs whose depths are given below. Each proof puts the unit in a
+harness under
+``dv/formal/<unit>/``. The harness drives the unit's ports from free inputs,
+restricted only by the interface rules of the unit interfaces chapter, and
+keeps a ghost model that the properties are stated against. The harness reads
+some of the unit's internal signals by hierarchical name, for example the
+return of a freed chain in the cell manager, but it never forces them.
+
+Run every job with::
+
+   make formal
+
+The script ``scripts/formal.sh`` runs the jobs of ``dv/formal/jobs.txt`` in
+parallel and prints a table of results and run times. It fails when a job
+fails, errors, times out (900 s each) or ends undecided. A job listed in
+``dv/formal/known_issues.txt`` may fail without failing the run, and its line
+is printed. Traces and logs are written to ``build/formal/<job>``. Each job also has a
+cover task that shows the properties are not vacuous.
+
+The proof engines read the RTL through Yosys's built-in SystemVerilog
+frontend, which accepts immediate assertions and clocked one-expression
+assertions only. The harnesses therefore state each property as an immediate
+assertion under ``FORMAL``, and the same properties are written again as
+concurrent SVA with implications and sequences in ``gft_<unit>_sva.sv``. The
+unit test ``formal_sva`` binds those SVA modules into the harnesses, drives
+the free inputs at random with fixed seeds (including one reset under
+traffic) and runs in the simulator and in Verilator::
+
+   make unit U=formal_sva
+   make unit-vl U=formal_sva BUILD_DIR=build/formal
+
+Cell conservation
+-----------------
+
+The cell manager is checked with a 16-cell buffer: the small build
+(``GftCfgSmall``, 3 ports, 7 contexts) with ``buffer_bytes`` set to 2,048.
+Every existing context allocates, links, ends its frame with a frame table
+write, lets copies be added and releases its reference. The four egress
+readers and the queue manager drop references to any copy that has been
+added. The cell limit of every port is free in every cycle.
+
+================================  ===========================================
+Property                          Meaning
+================================  ===========================================
+``cell_conservation``             Free cells plus cells handed out and not
+                                  yet returned equal 16 in every cycle.
+``cell_handed_once``              A granted cell is below 16 and is not held
+                                  by any frame.
+``frame_returned_whole``          A returned chain belongs to a frame whose
+                                  count is zero and whose writer has let go,
+                                  and its length is the number of cells the
+                                  frame was given.
+``frame_returned_in_time``        While the free pipeline holds a frame, one
+                                  frame returns at least every 19 cycles.
+                                  Each waiting cycle either fills a stage or
+                                  links a cell, so two fill stages and the 16
+                                  free cells bound the wait.
+``ram_no_collision``              No RAM row is read and written in one
+                                  cycle.
+================================  ===========================================
+
+The cell manager is proved only to a bounded depth of 10 cycles from reset
+(``cell_mgr_bmc``). That depth does not reach a refill from the free list:
+the cover job first reaches one at step 17 and a second use of a returned
+cell at step 18, so the bounded proof says nothing about cells that come
+back through the free list. The harness also carries invariants
+(``inv_*``) that tie the ghost model to the unit's storage: the prefetch
+FIFO, the free list in the next-pointer RAM in rank order, the chain of
+every frame, the tail store, the reference counts and the free pipeline.
+They are meant to make the properties inductive, and they hold in every
+cycle of the ``formal_sva`` unit test. A separate bounded run reached depth
+11 without a failure in 6 minutes. An unbounded proof with the invariants did
+not finish: k-induction with yices and bitwuzla ran for more than 10 minutes
+without an answer, and abc pdr on the combined property was still at
+frame 8 after 25 minutes. The job ``cell_mgr_induction`` in
+``dv/formal/jobs_long.txt`` repeats that attempt outside ``make formal``::
+
+   bash scripts/formal.sh dv/formal/jobs_long.txt
+
+The per-frame return bound is not proved. A released frame has at most nine
+frames ahead of it in the free pipeline (two four-deep queues served
+alternately, and the two stages), so with the 19-cycle bound it returns
+within 190 cycles. The simulator checks that bound for every frame.
+
+The egress readers' frame table and next-pointer reads are tied off in the
+proof, because they change no count. Their port collisions are covered by
+the unit's own test.
+
+List-swap atomicity
+-------------------
+
+The gate engine is proved at GCL depth 8 with 8 gates (``GftCfgSmall``).
+The time advances by 12 or 13 ns a cycle from any start below 2^48 ns, and
+no step is applied. Admin writes and commits follow the register rules: one
+at a time, none while a commit is pending, and a commit only of entries
+written since reset. The change time is any time at or after now, which
+includes commits closer than the commit unit ever sends. Intervals and cycle
+times are at least 100 ns.
+
+================================  ===========================================
+Property                          Meaning
+================================  ===========================================
+``gate_in_list``                  The gates of every cycle are one entry of
+                                  the list that the status reports at the next
+                                  edge, or all open before any list. A mix of
+                                  two lists fails this.
+``gate_swap_entry0``              The swap cycle shows entry 0 of the new list.
+``status_in_step``                Pending clears in exactly the cycle that
+                                  swapped sets, and never both are set.
+``admin_write_to_admin``          An admin write never reaches the running
+                                  bank, and none happens while a commit is
+                                  pending.
+================================  ===========================================
+
+The gate outputs change in the swap cycle itself, and the status register
+follows at the next edge. The check that the status changes in the same cycle
+as the gates (``gate_status_lag``) fails and is listed as a known issue.
+
+FRER recovery
+-------------
+
+FRER is checked with a history of 4 on a build of two streams
+(``GftCfgSmall`` with ``frer_history`` 4 and ``num_streams`` 2). Stream 0 is
+configured once after reset for recovery with a history length of 2 to 4,
+and stream 1 is left off. Three contexts act as member paths. Each sends
+frames in order with toggling slots, at most one header every two cycles,
+and sends the end and done messages of its frames in frame order, with
+free delays, good or bad ends and admission results. The properties are
+stated against a ghost of the committed state kept by the rules of the
+Recovery section of the specification.
+
+The unit's sequence numbers are 16 bits wide and the unit has no parameter
+to narrow them. The harness therefore draws every number from the 16 values
+0xFFF8 to 0x0007, a 4-bit window that straddles the wrap. This leaves out
+numbers that jump by more than 15, the loss count of such jumps, and a
+window that moves so far that an old number becomes new again.
+
+================================  ===========================================
+Property                          Meaning
+================================  ===========================================
+``frer_passed_once``              A copy passes only when no copy of its
+                                  number was delivered or is passed and
+                                  waiting for admission.
+``frer_good_not_lost``            A copy that ends good is discarded only when
+                                  its number was delivered or lies behind the
+                                  window.
+``frer_records_owned``            Every pending record belongs to a copy in
+                                  flight on a member path.
+``frer_records_released``         A record is released within 6 cycles of
+                                  its copy's last message.
+================================  ===========================================
+
+Header-time discards (a third copy, or a number already delivered) are not
+checked against the ghost model, the counters are not checked, and the
+reset timer and latent-error test are not exercised. The seven 64-bit
+counters in every stream row make up most of the proof's state, which is
+what limits the depth.
+
+Results
+-------
+
+The table gives each job as ``make formal`` runs it, with its engine and
+depth. A k-induction depth of 2 assumes the properties in two consecutive
+cycles and proves them in the next. The times are from one run of
+``make formal`` on a shared machine, with all seven jobs in parallel
+(4 min 54 s in all), and vary between runs.
+
+====================  ===================  ===================================  ======
+Job                   Engine               Result                               Time
+====================  ===================  ===================================  ======
+``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      48 s
+``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       136 s
+``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          27 s
+``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 15        89 s
+``gate_status_lag``   smtbmc bitwuzla      fails at step 7, known issue         22 s
+``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      174 s
+``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  293 s
+====================  ===================  ===================================  ======
+
+Known issues
+------------
+
+* ``gate_status_lag``: the gate outputs of the engine show the new list in
+  the swap cycle, and ``status`` reports the swap at the next edge, one cycle
+  later. The Commit and swap section of the specification asks for both in
+  the same cycle. Software reads the status through the register bridge and
+  cannot see the difference, but the unit's port does not meet the rule.
+* The cell manager has no unbounded proof, and its bounded proof does not
+  reach the free list (see Cell conservation).
+* The FRER proof is bounded at 19 cycles. A parked copy first passes at
+  step 18, so only the shortest parked pass is inside the bound.

@@ -753,6 +753,29 @@ module tb_gate_engine;
     run_ns(10_000);
     check(swaps_seen[1] > 0 && !model[1].pending, "commit right after a reset swapped");
 
+    // First list of an engine with no list, class 0 open in every entry.
+    // The gates stay open until the change time and class 0 never closes,
+    // so its bound must keep a longest frame plus the pick lead ahead while
+    // the swap is pending, across the change time and after it.
+    $display("tb_gate_engine: first list after the reset, class 0 bound across the change time");
+    begin
+      int unsigned swaps_before;
+      swaps_before = swaps_seen[0];
+      for (int j = 0; j < list_len; j++) begin
+        write_entry(0, j, 16'($urandom) | 16'h0001, 150 + $urandom_range(1850),
+                    gft_gate_op_e'($urandom_range(2)));
+      end
+      cycle_ns = list_sum(0, list_len) + 300;
+      min_lead = 17_000;
+      watch_bound = 1'b1;
+      commit(0, list_len, lin + 60_000, cycle_ns, 0);
+      check(model[0].pending && !model[0].active, "first list pending with no list running");
+      wait_swap(0);
+      run_ns(3 * cycle_ns + 20_000);
+      watch_bound = 1'b0;
+      check(swaps_seen[0] == swaps_before + 1, "first list after the reset swapped in");
+    end
+
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
     $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_gate_engine: failed");

@@ -966,7 +966,7 @@ module tb_buf_path;
 
       // Serve the owner first
       if (express_write) begin
-        check(wr_ack[owner], $sformatf("slot %0d: write of port %0d not served", wheel_slot, owner));
+        check(wr_ack[owner], $sformatf("slot %0d: port %0d write not served", wheel_slot, owner));
       end else if (preempt_write) begin
         check(wr_ack[NumPorts+owner], $sformatf(
               "slot %0d: preemptable write of port %0d not served", wheel_slot, owner));

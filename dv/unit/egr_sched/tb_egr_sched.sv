@@ -613,15 +613,11 @@ module tb_egr_sched;
         end
         for (int h = c + 1; h < NumClasses; h++) begin
           check(lead_q[h].size() == 0, $sformatf(
-                "long lead: class %0d picked while class %0d holds %0d frames",
-                c,
-                h,
-                lead_q[h].size()
-                ));
+                "long lead: class %0d picked while class %0d holds a frame", c, h));
         end
         if (lead_picks != 0 && cycle - lead_last_pick <= LeadQuickCycles) lead_quick_picks++;
         lead_picks++;
-        lead_last_pick = cycle;
+        lead_last_pick  = cycle;
         lead_refresh[c] = 2;
         lead_start_due.push_back(cycle + 20);
       end
@@ -799,7 +795,8 @@ module tb_egr_sched;
             e.id  = 2000 + loaded;
             e.len = $urandom_range(200, 60);
             loaded++;
-            lead_q[(k == 0) ? LeadHigh : LeadLow].push_back(e);
+            if (k == 0) lead_q[LeadHigh].push_back(e);
+            else lead_q[LeadLow].push_back(e);
           end
         end
         waited = 0;
@@ -811,8 +808,8 @@ module tb_egr_sched;
         check(waited < 20_000, "long lead: queues emptied");
         repeat (50) @(posedge clk);
       end
-      $display("tb_egr_sched: long lead: %0d picks of %0d frames, %0d within %0d cycles of the last",
-               lead_picks, loaded, lead_quick_picks, LeadQuickCycles);
+      $display("tb_egr_sched: long lead: %0d picks of %0d frames, %0d close behind the last",
+               lead_picks, loaded, lead_quick_picks);
       check(lead_picks == loaded, "long lead: every frame picked once");
       check(lead_quick_picks > loaded / 2, "long lead: picks follow one another closely");
     end

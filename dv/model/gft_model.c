@@ -235,6 +235,7 @@ static frec_t recs[MAX_RECS];
 /* Expected egress */
 typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
+  int capture, crec, held;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
@@ -254,6 +255,10 @@ typedef struct {
   uint32_t mask_sr;
   int split_seq;
   int rec;
+  int capture;
+  int64_t sfd_raw;
+  /* buffer admission */
+  int adm_tracked, adm_fail, cells, charged, crec;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -261,6 +266,14 @@ static inflight_t infl[MAX_INFLIGHT];
 static int ninfl;
 
 static int64_t now_cyc, now_ptp;
+
+/* Copies and the frame of the last injection, completed at its last word */
+static exp_t *inj_copies[MAX_PORTS];
+static int n_inj_copies;
+static int inj_pending = -1;
+
+static void adm_reset(void);
+static void ts_reset(void);
 
 /* Flags from the testbench */
 #define RXF_CODE 1
@@ -517,6 +530,10 @@ DPI void m_reset_core(long long cyc) {
   memset(recs, 0, sizeof(recs));
   ninfl = 0;
   clear_expected();
+  adm_reset();
+  ts_reset();
+  n_inj_copies = 0;
+  inj_pending = -1;
   now_cyc = cyc;
 }
 
@@ -860,6 +877,302 @@ static void count(int p, int k, uint64_t v) {
 static void count_drop(int p, int r) { count(p, GFT_CNT_DROP(r), 1); }
 
 /* ---------------------------------------------------------------- */
+/* Buffer admission, maximum residence and timestamp FIFOs */
+
+#define TOTAL_CELLS 1024
+#define MAX_CREC 4096
+#define CELL_BYTES 128
+#define CYCLE_NS 12.5
+
+/* Cells of one stored frame, released when its last admitted copy has left */
+typedef struct {
+  int used, port, cls, cells, charged, copies;
+} crec_t;
+
+static crec_t crecs[MAX_CREC];
+static int adm_on;
+static int cells_port[MAX_PORTS], cells_cls[8], cells_free = TOTAL_CELLS;
+static int qcount[MAX_PORTS][8];
+static int64_t res_busy[MAX_PORTS];
+
+static void adm_reset(void) {
+  memset(crecs, 0, sizeof(crecs));
+  memset(cells_port, 0, sizeof(cells_port));
+  memset(cells_cls, 0, sizeof(cells_cls));
+  memset(qcount, 0, sizeof(qcount));
+  memset(res_busy, 0, sizeof(res_busy));
+  cells_free = TOTAL_CELLS;
+}
+
+/*
+ * The admission model grants a frame's first cell and its class charge at its
+ * header and its later cells at its end, so it is exact only while no two
+ * tracked frames are received at the same time. It fails when they overlap.
+ */
+DPI void m_admission(int on) { adm_on = on; }
+
+DPI int m_cells_used(int p) { return cells_port[p]; }
+
+DPI int m_free_cells(void) { return cells_free; }
+
+static int cell_reserve(void) { return (int)(sw_cells & 0x7ff); }
+
+static int shared_limit(void) { return (int)((sw_cells >> 16) & 0x7ff); }
+
+static int queue_limit(void) {
+  int q = (int)(sw_queue & 0xff);
+  return q > 64 ? 64 : q;
+}
+
+static int shared_pool(void) {
+  int s = 0, r = cell_reserve();
+  for (int c = 0; c < ncls; c++)
+    if (cells_cls[c] > r) s += cells_cls[c] - r;
+  return s;
+}
+
+static int class_grants(int c) { return cells_cls[c] < cell_reserve() || shared_pool() < shared_limit(); }
+
+/* Frames are stored without their FCS */
+static int frame_cells(int len) { return (len - 4 + CELL_BYTES - 1) / CELL_BYTES; }
+
+static void adm_header(inflight_t *fi) {
+  int p = fi->port, lim = (int)(port[p].cell_limit & 0x7ff);
+  for (int i = 0; i < ninfl; i++)
+    if (&infl[i] != fi && infl[i].adm_tracked)
+      fail("admission: frames from port %d and port %d are received at the same time, so the order of their cell "
+           "grants is not known",
+           infl[i].port, p);
+  fi->adm_tracked = 1;
+  fi->crec = -1;
+  if (cells_free == 0) {
+    fi->adm_fail = GFT_DROP_CLASS_CELLS;
+    return;
+  }
+  if (cells_port[p] >= lim) {
+    fi->adm_fail = GFT_DROP_PORT_CELLS;
+    return;
+  }
+  cells_port[p]++;
+  cells_free--;
+  fi->cells = 1;
+  if (cells_port[p] >= lim || cells_free == 0)
+    fail("admission: port %d reaches its cell limit with the first cell of a frame, where the rules for the class "
+         "charge at the decision leave the outcome open",
+         p);
+  if (!class_grants(fi->cls)) {
+    fi->adm_fail = GFT_DROP_CLASS_CELLS;
+    return;
+  }
+  cells_cls[fi->cls] += fi->cells;
+  fi->charged = 1;
+  note("admission: port %d class %d first cell, port holds %d, class %d, pool %d", p, fi->cls, cells_port[p],
+       cells_cls[fi->cls], shared_pool());
+}
+
+/* The later cells at the frame's end: returns the drop reason or 0 */
+static int adm_end(inflight_t *fi) {
+  const frame_t *f = frames[fi->id];
+  int p = fi->port, lim = (int)(port[p].cell_limit & 0x7ff);
+  if (fi->adm_fail) return fi->adm_fail;
+  int need = frame_cells(f->len);
+  while (fi->cells < need) {
+    if (cells_free == 0 || cells_port[p] >= lim || !class_grants(fi->cls)) {
+      note("admission: port %d frame refused cell %d of %d", p, fi->cells + 1, need);
+      return GFT_DROP_TRUNCATED;
+    }
+    cells_port[p]++;
+    cells_cls[fi->cls]++;
+    cells_free--;
+    fi->cells++;
+  }
+  for (int i = 0; i < MAX_CREC; i++)
+    if (!crecs[i].used) {
+      crecs[i].used = 1;
+      crecs[i].port = p;
+      crecs[i].cls = fi->cls;
+      crecs[i].cells = fi->cells;
+      crecs[i].charged = fi->charged;
+      crecs[i].copies = 0;
+      fi->crec = i;
+      return 0;
+    }
+  fail("admission: model ran out of cell records");
+  return 0;
+}
+
+static void cells_release(int p, int cls, int cells, int charged) {
+  cells_port[p] -= cells;
+  cells_free += cells;
+  if (charged) cells_cls[cls] -= cells;
+}
+
+/* After the frame's end: free its cells when no copy was admitted */
+static void adm_finish(inflight_t *fi) {
+  if (!fi->adm_tracked) return;
+  if (fi->crec >= 0 && crecs[fi->crec].copies > 0) return;
+  cells_release(fi->port, fi->cls, fi->cells, fi->charged);
+  if (fi->crec >= 0) crecs[fi->crec].used = 0;
+  fi->crec = -1;
+}
+
+/* A copy left or was dropped at dequeue */
+static void adm_copy_gone(exp_t *e) {
+  if (e->crec < 0) return;
+  crec_t *r = &crecs[e->crec];
+  if (qcount[e->port][e->cls] > 0) qcount[e->port][e->cls]--;
+  e->crec = -1;
+  if (--r->copies == 0) {
+    cells_release(r->port, r->cls, r->cells, r->charged);
+    r->used = 0;
+  }
+}
+
+/* Queue check of one copy: 0 admitted, else 1 (dropped and counted) */
+static int adm_queue(const inflight_t *fi, int d, exp_t *e) {
+  e->crec = -1;
+  if (!adm_on || !fi->adm_tracked || fi->crec < 0) return 0;
+  if (qcount[d][fi->cls] >= queue_limit()) {
+    count_drop(d, GFT_DROP_QUEUE_FULL);
+    note("admission: port %d class %d queue full", d, fi->cls);
+    return 1;
+  }
+  qcount[d][fi->cls]++;
+  crecs[fi->crec].copies++;
+  e->crec = fi->crec;
+  return 0;
+}
+
+static int64_t first_open(int e, int c, int64_t t) {
+  int64_t nx;
+  for (int guard = 0; guard < 1000000; guard++) {
+    uint32_t g = gate_at(e, t, &nx);
+    if ((g >> c) & 1) return t;
+    if (nx <= t) nx = t + 1;
+    t = nx;
+  }
+  return INF_NS;
+}
+
+/* Whether a frame of wire time w fits anywhere between from and until */
+static int fits_within(int e, int c, int64_t from, int64_t until, int64_t w) {
+  int64_t t = from, nx;
+  for (int guard = 0; guard < 1000000 && t <= until; guard++) {
+    uint32_t g = gate_at(e, t, &nx);
+    if ((g >> c) & 1) {
+      int64_t close = first_closed(e, c, t, t + 400 + w + 25);
+      if (close == INF_NS) return 1;
+      t = close;
+    } else {
+      if (nx <= t) nx = t + 1;
+      t = nx;
+    }
+  }
+  return 0;
+}
+
+/*
+ * Maximum residence: bound the dequeue of a copy from its gate timeline and
+ * the copies queued ahead of it on the port, and turn both ends into ticks.
+ * Returns 1 when the copy is old at its earliest dequeue, 0 when it is young
+ * at its latest, and fails when the bounds straddle the limit.
+ */
+static int residence_expired(const inflight_t *fi, int d, int len) {
+  int64_t lim = sw_res & 0xffff;
+  int64_t div = sw_tick & 0xffff;
+  if (!lim || d >= np) return 0;
+  if (div < 1) div = 1;
+  int64_t ready = fi->sfd_raw + (int64_t)frames[fi->id]->len * 8;
+  int64_t w = (int64_t)(8 + len) * 8;
+  int64_t lo = first_open(d, fi->cls, ready);
+  int64_t from = ready + READY_NS > res_busy[d] ? ready + READY_NS : res_busy[d];
+  int64_t fit = earliest_fit(d, fi->cls, from, w, 400);
+  if (lo == INF_NS || fit == INF_NS) return 0;
+  int64_t hi = fit + 400 + 1000;
+  int64_t age_lo = (int64_t)((double)(lo - fi->sfd_raw) / CYCLE_NS) / div - 1;
+  int64_t age_hi = (int64_t)((double)(hi - fi->sfd_raw) / CYCLE_NS) / div + 2;
+  if (age_lo > lim) {
+    note("residence: copy for port %d aged at least %lld ticks at dequeue, limit %lld", d, (long long)age_lo,
+         (long long)lim);
+    res_busy[d] = (lo > res_busy[d] ? lo : res_busy[d]) + 200;
+    return 1;
+  }
+  if (age_hi > lim)
+    fail("residence: copy for port %d from port %d is %lld to %lld ticks old at its dequeue, around the limit of %lld, "
+         "so the test cannot know its outcome",
+         d, fi->port, (long long)age_lo, (long long)age_hi, (long long)lim);
+  res_busy[d] = hi + w + 200;
+  return 0;
+}
+
+/* Timestamp FIFOs: index 0 receive, 1 transmit */
+#define TS_MAX 16
+typedef struct {
+  int64_t stamp;
+  int seq, msg;
+} tsent_t;
+
+static tsent_t tsq[2][MAX_PORTS][TS_MAX];
+static int tsn[2][MAX_PORTS], tsovf[2][MAX_PORTS];
+static int ts_depth = 4;
+
+DPI void m_ts_depth(int depth) { ts_depth = depth > TS_MAX ? TS_MAX : depth; }
+
+static void ts_reset(void) {
+  memset(tsn, 0, sizeof(tsn));
+  memset(tsovf, 0, sizeof(tsovf));
+}
+
+static void ts_push(int dir, int p, int64_t stamp, int seq, int msg) {
+  if (tsn[dir][p] >= ts_depth) {
+    tsovf[dir][p] = 1;
+    note("%s timestamp FIFO of port %d full, entry lost", dir ? "transmit" : "receive", p);
+    return;
+  }
+  tsent_t *t = &tsq[dir][p][tsn[dir][p]++];
+  t->stamp = stamp;
+  t->seq = seq;
+  t->msg = msg;
+  note("%s timestamp of port %d: %lld ns seq %d type %d", dir ? "transmit" : "receive", p, (long long)stamp, seq, msg);
+}
+
+/* PTP fields of a frame: returns 1 for a PTP message, with its type and sequenceId */
+static int ptp_fields(const uint8_t *b, int len, int *msg, int *seq) {
+  int o = 12;
+  if (len >= 18 && b[12] == 0x81 && b[13] == 0x00) o = 16;
+  if (len < o + 2 + 32 || b[o] != 0x88 || b[o + 1] != 0xF7) return 0;
+  *msg = b[o + 2] & 0xf;
+  *seq = (b[o + 2 + 30] << 8) | b[o + 2 + 31];
+  return 1;
+}
+
+/* The model's pop: valid, overflow, entry */
+DPI void m_ts_pop(int p, int dir, int *valid, int *ovf, int *seq, int *msg, long long *stamp) {
+  *valid = tsn[dir][p] > 0;
+  *ovf = tsovf[dir][p] && *valid;
+  *seq = *msg = 0;
+  *stamp = 0;
+  if (!*valid) return;
+  tsovf[dir][p] = 0;
+  *seq = tsq[dir][p][0].seq;
+  *msg = tsq[dir][p][0].msg;
+  *stamp = tsq[dir][p][0].stamp;
+  memmove(&tsq[dir][p][0], &tsq[dir][p][1], sizeof(tsent_t) * (size_t)(TS_MAX - 1));
+  tsn[dir][p]--;
+}
+
+DPI int m_ts_count(int p, int dir) { return tsn[dir][p]; }
+
+static uint32_t irq_ts_value(void) {
+  uint32_t v = 0;
+  for (int p = 0; p < np; p++) {
+    if (tsn[0][p]) v |= 1u << p;
+    if (tsn[1][p]) v |= 1u << (16 + p);
+  }
+  return v;
+}
+
+/* ---------------------------------------------------------------- */
 /* Expected egress */
 
 static void push_expected(int p, exp_t *e) {
@@ -869,6 +1182,8 @@ static void push_expected(int p, exp_t *e) {
   }
   expq[p][nexp[p]++] = e;
 }
+
+static int64_t wire_ns(int len);
 
 /* Build the edited copy of frame f for port d */
 static int edit_copy(const inflight_t *fi, int d, uint8_t *out, int rtag_op, int rseq) {
@@ -918,6 +1233,26 @@ static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int 
   e->ready_ptp = fi->sfd_ptp + (int64_t)(frames[fi->id]->len) * 8;
   e->sfd_ptp = fi->sfd_ptp;
   e->trap = 0;
+  e->capture = fi->capture;
+  if (adm_queue(fi, d, e)) {
+    free(e);
+    return;
+  }
+  if (!optional && residence_expired(fi, d, e->len)) {
+    adm_copy_gone(e);
+    count_drop(d, GFT_DROP_RESIDENCE);
+    free(e);
+    return;
+  }
+  /* a copy that cannot fit in two cycles of its port's list stays queued */
+  if (d < np && eng[d].nlists > 0) {
+    const glist_t *L = eng[d].hist[eng[d].nlists - 1];
+    if (!fits_within(d, e->cls, e->ready_ptp, e->ready_ptp + 2 * L->cycle + LONGEST_FRAME_NS, wire_ns(e->len))) {
+      e->optional = 1;
+      e->held = 1;
+      note("port %d class %d: copy of %d bytes never fits its gate and stays queued", d, e->cls, e->len);
+    }
+  }
   push_expected(d, e);
   note("expect port %d class %d len %d from port %d%s", d, e->cls, e->len, fi->port, optional ? " (optional)" : "");
 }
@@ -941,6 +1276,10 @@ static void expect_cpu(const inflight_t *fi, int trap, int optional) {
   e->ingress = fi->port;
   e->enq_cyc = fi->end_cyc;
   e->sfd_ptp = fi->sfd_ptp;
+  if (adm_queue(fi, np, e)) {
+    free(e);
+    return;
+  }
   push_expected(np, e);
 }
 
@@ -1087,7 +1426,12 @@ static void rx_header(inflight_t *fi) {
     int valid = (r->w[0] >> 16) & 1, gate_used = (r->w[0] >> 15) & 1, gate = (r->w[0] >> 11) & 0xf;
     if (valid && gate_used) {
       int64_t nx;
-      uint32_t g = gate_at(np, fi->sfd_ptp, &nx);
+      uint32_t g = gate_at(np, fi->sfd_raw + 300, &nx);
+      uint32_t g0 = gate_at(np, fi->sfd_raw - 50, &nx), g1 = gate_at(np, fi->sfd_raw + 1500, &nx);
+      if (((g0 ^ g1) >> gate) & 1)
+        fail("port %d: stream gate %d changes while the header of a frame at %lld ns is classified, so the test "
+             "cannot know the outcome",
+             p, gate, (long long)fi->sfd_raw);
       if (!((g >> gate) & 1)) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_STREAM_GATE;
@@ -1139,6 +1483,7 @@ static void rx_header(inflight_t *fi) {
       fi->rec = -1;
     }
   }
+  if (adm_on && !fi->drop) adm_header(fi);
 }
 
 static int rx_error(const inflight_t *fi) {
@@ -1150,7 +1495,7 @@ static int rx_error(const inflight_t *fi) {
   return 0;
 }
 
-static void rx_end(inflight_t *fi) {
+static void rx_end_body(inflight_t *fi) {
   const frame_t *f = frames[fi->id];
   int p = fi->port, opt = (fi->flags & RXF_OPTIONAL) != 0;
   int err = rx_error(fi);
@@ -1166,7 +1511,12 @@ static void rx_end(inflight_t *fi) {
     return;
   }
   count(p, GFT_CNT_RX_FRAMES, 1);
-  count(p, GFT_CNT_RX_OCTETS, (uint64_t)f->len);
+  /* an injected frame has no FCS */
+  count(p, GFT_CNT_RX_OCTETS, (uint64_t)(p == np ? body : f->len));
+  if (p < np) {
+    int msg, seq;
+    if (ptp_fields(f->b, f->len, &msg, &seq) && msg <= 3) ts_push(0, p, fi->sfd_ptp, seq, msg);
+  }
   if (fi->trap) {
     if ((port[np].ctrl & 1) && !(port[np].ctrl & 2)) expect_cpu(fi, fi->trap, opt);
     return;
@@ -1181,6 +1531,16 @@ static void rx_end(inflight_t *fi) {
     return;
   }
 
+  /* admission of the later cells */
+  if (fi->adm_tracked) {
+    int r = adm_end(fi);
+    if (r) {
+      count_drop(p, r);
+      if (fi->rec >= 0) recs[fi->rec].used = 0;
+      return;
+    }
+  }
+
   /* max SDU */
   if (fi->stream >= 0) {
     psfp_t *r = &psfp[fi->stream];
@@ -1193,7 +1553,7 @@ static void rx_end(inflight_t *fi) {
   }
 
   /* admission: a port cell limit of 0 refuses every frame at its first cell */
-  if ((port[p].cell_limit & 0x7ff) == 0) {
+  if (!adm_on && (port[p].cell_limit & 0x7ff) == 0) {
     count_drop(p, GFT_DROP_PORT_CELLS);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return;
@@ -1235,6 +1595,11 @@ static void rx_end(inflight_t *fi) {
     }
   }
   if (release && fi->rec >= 0) recs[fi->rec].used = 0;
+}
+
+static void rx_end(inflight_t *fi) {
+  rx_end_body(fi);
+  adm_finish(fi);
 }
 
 /* Process every header and end event up to cycle c, in time order */
@@ -1283,6 +1648,7 @@ DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_p
   fi->flags = flags;
   fi->sfd_cyc = sfd_cyc;
   fi->sfd_ptp = sfd_ptp - (p < np ? (port[p].latency & 0xffff) : 0);
+  fi->sfd_raw = sfd_ptp;
   /* words arrive 25 in 64 cycles on average */
   fi->hdr_cyc = sfd_cyc + (int64_t)((22 / 4 + 1) * 64) / 25;
   fi->end_cyc = sfd_cyc + (int64_t)((f->len / 4 + 1) * 64) / 25 + 1;
@@ -1312,7 +1678,10 @@ DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
     fi.cls = ((meta >> 20) & 7) % ncls;
     fi.end_cyc = cyc + body;
     fi.sfd_ptp = ptp;
+    fi.sfd_raw = ptp;
     fi.stream = -1;
+    fi.capture = ((uint32_t)meta & GFT_INJ_TS_REQ) != 0;
+    n_inj_copies = 0;
     count(np, GFT_CNT_RX_FRAMES, 1);
     count(np, GFT_CNT_RX_OCTETS, (uint64_t)body);
     uint32_t mask = (uint32_t)meta & ((1u << np) - 1);
@@ -1331,6 +1700,9 @@ DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
       e->ingress = np;
       e->enq_cyc = cyc + body;
       e->ready_ptp = ptp + body * 8;
+      e->capture = fi.capture;
+      e->crec = -1;
+      inj_copies[n_inj_copies++] = e;
       push_expected(d, e);
     }
     return;
@@ -1341,8 +1713,28 @@ DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
   fi->port = np;
   fi->sfd_cyc = cyc;
   fi->sfd_ptp = ptp;
+  fi->sfd_raw = ptp;
+  fi->capture = ((uint32_t)meta & GFT_INJ_TS_REQ) != 0;
   fi->hdr_cyc = cyc + 8;
-  fi->end_cyc = cyc + body / 4 + 2;
+  /* the end is given by m_inject_end, because tvalid can pause inside the frame */
+  fi->end_cyc = INT64_MAX / 4;
+  inj_pending = id;
+  n_inj_copies = 0;
+}
+
+/* The last word of the injected frame is taken now */
+DPI void m_inject_end(long long cyc, long long ptp) {
+  for (int i = 0; i < n_inj_copies; i++) {
+    inj_copies[i]->enq_cyc = cyc;
+    inj_copies[i]->ready_ptp = ptp;
+  }
+  n_inj_copies = 0;
+  if (inj_pending >= 0)
+    for (int i = 0; i < ninfl; i++)
+      if (infl[i].port == np && infl[i].id == inj_pending && infl[i].end_cyc == INT64_MAX / 4) {
+        infl[i].end_cyc = cyc + 1 > infl[i].hdr_cyc ? cyc + 1 : infl[i].hdr_cyc + 1;
+      }
+  inj_pending = -1;
 }
 
 /* Mark every expected copy for port p optional (soft reset, reset) */
@@ -1391,7 +1783,39 @@ DPI long long m_gate_margin_min(void) { return gate_margin_min; }
 static uint8_t obs_buf[MAX_PORTS][MAX_FRAME + 64];
 static int obs_count[MAX_PORTS];
 
-DPI void m_obs_clear(int p) { obs_count[p] = 0; }
+#define MAX_WORDS (MAX_FRAME / 4 + 32)
+static int64_t obs_t[MAX_PORTS][MAX_WORDS];
+static int obs_n[MAX_PORTS][MAX_WORDS];
+static int obs_nw[MAX_PORTS];
+static int strict_gates;
+
+/*
+ * Strict gates: every data word is checked against the gate at the PTP time it
+ * was sent, with no exemption for a step or a near swap, and a frame cut short
+ * with a stomped FCS before a close is taken as an attempt of a queued copy.
+ */
+DPI void m_strict_gates(int on) { strict_gates = on; }
+
+DPI void m_obs_clear(int p) {
+  obs_count[p] = 0;
+  obs_nw[p] = 0;
+}
+
+DPI void m_obs_time(int p, long long t, int n) {
+  if (obs_nw[p] >= MAX_WORDS) return;
+  obs_t[p][obs_nw[p]] = t;
+  obs_n[p][obs_nw[p]++] = n;
+}
+
+/* First data word sent while gate c is closed: its time, else INF */
+static int64_t words_closed(int p, int c) {
+  for (int i = 0; i < obs_nw[p]; i++) {
+    int64_t a = obs_t[p][i] + 13, b = obs_t[p][i] + 8 * obs_n[p][i] - 13;
+    if (b < a) b = a;
+    if (first_closed(p, c, a, b) != INF_NS) return obs_t[p][i];
+  }
+  return INF_NS;
+}
 
 DPI void m_obs_word(int p, int w, int n) {
   for (int k = 0; k < n && obs_count[p] < MAX_FRAME + 64; k++) obs_buf[p][obs_count[p]++] = (uint8_t)(w >> (8 * k));
@@ -1399,7 +1823,7 @@ DPI void m_obs_word(int p, int w, int n) {
 
 static int64_t last_end_ptp[MAX_PORTS];
 
-DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end) {
+DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;
   const uint8_t *obs = obs_buf[p];
   int obs_len = obs_count[p];
@@ -1409,6 +1833,21 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     return 1;
   }
   m_advance(c_start, t_start);
+  /* a copy cut short with a stomped FCS stays queued and is sent again whole */
+  if (strict_gates && stomped && p < np) {
+    for (int i = 0; i < nexp[p]; i++) {
+      exp_t *e = expq[p][i];
+      if (e->done || e->len <= obs_len - 4 || memcmp(e->b, obs, obs_len - 4)) continue;
+      int64_t bad = words_closed(p, e->cls);
+      printf("model: port %d class %d copy of %d bytes cut at %d bytes with a stomped FCS at %lld ns\n", p, e->cls,
+             e->len, obs_len, t_start);
+      if (bad != INF_NS) {
+        fail("port %d class %d: cut frame on the wire at %lld ns while the gate is closed", p, e->cls, (long long)bad);
+        return 1;
+      }
+      return 0;
+    }
+  }
   pcap_write(p, obs, obs_len > 4 ? obs_len - 4 : obs_len, t_start);
   tags_write(p, obs, obs_len);
   for (int i = 0; i < nexp[p]; i++) {
@@ -1440,6 +1879,12 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   exp_t *e = expq[p][found];
   int rc = 0;
   e->done = 1;
+  adm_copy_gone(e);
+  if (e->capture && p < np) {
+    int msg = 0, seq = 0;
+    if (!ptp_fields(obs, obs_len, &msg, &seq)) msg = seq = 0;
+    ts_push(1, p, t_sfd + (int64_t)((port[p].latency >> 16) & 0xffff), seq, msg);
+  }
 
   /* order within the class */
   for (int i = 0; i < found; i++) {
@@ -1454,8 +1899,18 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     }
   }
 
+  /* gate window, word by word in strict mode */
+  if (p < np && strict_gates) {
+    int64_t bad = words_closed(p, e->cls);
+    if (bad != INF_NS) {
+      fail("port %d class %d: frame sent from %lld ns has a word on the wire at %lld ns while the gate is closed", p,
+           e->cls, t_start, (long long)bad);
+      rc = 1;
+    }
+  }
+
   /* gate window, with one cycle for the transition */
-  if (p < np) {
+  if (p < np && !strict_gates) {
     int64_t close = first_closed(p, e->cls, t_start + 13, t_end - 13);
     int64_t nx;
     int64_t margin;
@@ -1537,6 +1992,7 @@ DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
   }
   exp_t *e = expq[p][found];
   e->done = 1;
+  adm_copy_gone(e);
   int rc = 0;
   int mlen = meta0 & GFT_EXT_LEN_MASK, msrc = (meta0 >> 16) & 0x1f, mtrap = (meta0 >> 24) & 3;
   if (mlen != obs_len || msrc != e->ingress || mtrap != e->trap) {
@@ -2316,6 +2772,9 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
         break;
       case GFT_IRQ_DROP_ENABLE:
         exp = irq_drop_en;
+        break;
+      case GFT_IRQ_TS:
+        exp = irq_ts_value();
         break;
       case GFT_GCL_SEL:
         exp = gcl_sel;

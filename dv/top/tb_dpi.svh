@@ -28,7 +28,17 @@ import "DPI-C" function void m_inflight_optional();
 import "DPI-C" function void m_obs_clear(input int p);
 import "DPI-C" function void m_obs_word(input int p, input int w, input int n);
 import "DPI-C" function int m_tx_frame(input int p, input longint t_start, input longint t_end, input longint c_start,
-                                       input longint c_end);
+                                       input longint c_end, input longint t_sfd);
+import "DPI-C" function void m_obs_time(input int p, input longint t, input int n);
+import "DPI-C" function void m_strict_gates(input int on);
+import "DPI-C" function void m_admission(input int on);
+import "DPI-C" function int m_cells_used(input int p);
+import "DPI-C" function int m_free_cells();
+import "DPI-C" function void m_ts_depth(input int depth);
+import "DPI-C" function void m_ts_pop(input int p, input int dir, output int valid, output int ovf, output int seq,
+                                      output int msg, output longint stamp);
+import "DPI-C" function int m_ts_count(input int p, input int dir);
+import "DPI-C" function void m_inject_end(input longint cyc, input longint ptp);
 import "DPI-C" function int m_cpu_frame(input int meta0, input int meta1, input int meta2, input longint cyc);
 import "DPI-C" function int m_final();
 import "DPI-C" function int m_expected_count(input int p);

@@ -47,6 +47,15 @@ task automatic run_test(input string name);
     "reset_port": t_reset_port();
     "random_init": t_random_init();
     "driver_calls": t_driver_calls();
+    "gate_list_1024": t_gate_list_1024();
+    "swap_on_wire": t_swap_on_wire();
+    "step_on_wire": t_step_on_wire();
+    "admission": t_admission();
+    "residence": t_residence();
+    "stream_gate_step": t_stream_gate_step();
+    "cpu_inject_gaps": t_cpu_inject_gaps();
+    "line_rate_large": t_line_rate_uniform();
+    "timestamps": t_timestamps();
     default: begin
       check(1'b0, $sformatf("unknown test %s", name));
     end
@@ -812,4 +821,520 @@ task automatic t_driver_calls();
   check(valid && seq_msg[15:0] == 16'h5678, $sformatf("transmit timestamp entry %08h", seq_msg));
   check(stamp >= tx_sfd_ptp[tp] - 25 && stamp <= tx_sfd_ptp[tp] + 25,
         $sformatf("transmit stamp %0d ns, delimiter sent at %0d ns", stamp, tx_sfd_ptp[tp]));
+endtask
+
+// ------------------------------------------------------------------
+// Full-depth list of short entries
+
+// Class 0 is open in every entry and the upper classes toggle at every entry, so a look-ahead
+// that restarts at each gate event never sees a long frame fit.
+task automatic t_gate_list_1024();
+  int n, depth;
+  int unsigned iv;
+  longint base;
+  real out_rate;
+  max_cycles = 1500000;
+  gate_setup();
+  depth = CFG.gcl_depth;
+  iv = 244;
+  $display("tb_top: writing %0d entries of %0d ns to engine %0d", depth, iv, Eg);
+  wr(GFT_GCL_SEL, Eg);
+  wr(GFT_GCL_INDEX, 0);
+  wr(GFT_GCL_INTERVAL, iv);
+  for (int i = 0; i < depth; i++) begin
+    wr(GFT_GCL_GATES, i % 2 ? 'h01 : 'hff);
+    wr(GFT_GCL_WRITE, OpSet);
+  end
+  apb_sync();
+  rdc(GFT_GCL_INDEX);
+  base = longint'(ptp_ns) + 20000;
+  gcl_commit(Eg, depth, base, depth * iv, 0);
+  gcl_wait_swap(Eg);
+  $display("tb_top: list of %0d entries running from cycle %0d", depth, cyc);
+
+  // top-class frames that never fit their 244 ns windows
+  for (int i = 0; i < 3; i++) send(2, frame(gate_dmac, mac('h0200, 'h0000_0102), vtag(7, 1), -1, 64));
+  // class 0 at line rate from two ports, so the egress queue is backlogged from the second frame
+  n = 20;
+  for (int i = 0; i < n; i++) begin
+    send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), -1, -1, 1522));
+    send(1, frame(gate_dmac, mac('h0200, 'h0000_0101), -1, -1, 1522));
+  end
+  drain(200000);
+  out_rate = 8.0 * tx_wire_bytes[Eg] / real'(tx_last_ptp[Eg] - tx_first_ptp[Eg] + 12 * 8);
+  $display("tb_top: gate_list_1024 port %0d sent %0d frames at %0.1f Mb/s, %0d back to back", Eg, tx_frames[Eg],
+           1000.0 * out_rate, tx_backtoback[Eg]);
+  check(tx_frames[Eg] == 2 * n, $sformatf("%0d of %0d class 0 frames left", tx_frames[Eg], 2 * n));
+  check(tx_backtoback[Eg] >= 2 * n - 2, $sformatf(
+        "%0d of the last %0d frames started at the minimum gap", tx_backtoback[Eg], 2 * n - 1));
+endtask
+
+// ------------------------------------------------------------------
+// A swap or a step that closes the gate of a frame on the wire
+
+// One 1,522-byte class 0 frame from port 0, queued for port Eg
+function automatic int long_class0_frame();
+  return frame(gate_dmac, mac('h0200, 'h0000_0100), -1, -1, 1522);
+endfunction
+
+task automatic wait_on_wire(input int p);
+  int waited;
+  waited = 0;
+  while (!tx_in_frame[p] && waited < 100000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(tx_in_frame[p], $sformatf("a frame is on the wire of port %0d", p));
+endtask
+
+task automatic t_swap_on_wire();
+  longint t;
+  gate_setup();
+  m_strict_gates(1);
+  // old list: every gate open
+  gcl_write(Eg, 0, 'hff, 50000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 1, longint'(ptp_ns) + 8000, 50000, 0);
+  gcl_wait_swap(Eg);
+  // new list: class 0 closed for 20 us, then every gate open for 20 us
+  gcl_write(Eg, 0, 'hfe, 20000, OpSet);
+  gcl_write(Eg, -1, 'hff, 20000, OpSet);
+  apb_sync();
+  send(0, long_class0_frame());
+  wait_on_wire(Eg);
+  t = longint'(ptp_ns);
+  idle(80);
+  // the swap lands about 5 us into a frame that holds the wire for 12.2 us
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 4000, 40000, 0);
+  $display("tb_top: commit with base %0d ns for a frame on the wire from %0d ns", longint'(ptp_ns) + 4000, t);
+  gcl_wait_swap(Eg);
+  drain(60000);
+  check(tx_frames[Eg] >= 1, $sformatf("%0d frames left port %0d", tx_frames[Eg], Eg));
+endtask
+
+task automatic t_step_on_wire();
+  int unsigned ns;
+  bit err;
+  longint s0, t;
+  gate_setup();
+  m_strict_gates(1);
+  // class 0 open for 14 us and closed for 6 us
+  gcl_write(Eg, 0, 'hff, 14000, OpSet);
+  gcl_write(Eg, -1, 'hfe, 6000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 20000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  // the frame is received across the open window and waits for the next one
+  t = s0 + ((longint'(ptp_ns) - s0) / 20000 + 1) * 20000 + 2600;
+  wait_ptp(t);
+  send(0, long_class0_frame());
+  wait_on_wire(Eg);
+  t = longint'(ptp_ns);
+  $display("tb_top: frame on the wire from %0d ns, %0d ns into the cycle", t, (t - s0) % 20000);
+  wait_ptp(t + 3000);
+  // back into the closed window while the frame is sent
+  ptp_step(-8000);
+  $display("tb_top: stepped back 8,000 ns at %0d ns into the frame", longint'(ptp_ns) + 8000 - t);
+  drain(60000);
+  check_time();
+  check(tx_frames[Eg] >= 1, $sformatf("%0d frames left port %0d", tx_frames[Eg], Eg));
+endtask
+
+// ------------------------------------------------------------------
+// Buffer admission under congestion
+
+// Send one frame and wait until it has been received, so that frames never compete for a cell
+task automatic send_alone(input int p, input int pcp, input int len);
+  int id;
+  id = frame(gate_dmac, mac('h0200, 'h0000_0e00 + p), pcp > 0 ? vtag(pcp, 1) : -1, -1, len);
+  apb_sync();
+  send(p, id);
+  repeat (2) @(posedge clk);
+  while (rx_busy[p]) @(posedge clk);
+  idle(150);
+  // the admission drop counters of the ingress and egress ports after every frame
+  for (int r = GFT_DROP_PORT_CELLS; r <= GFT_DROP_TRUNCATED; r++) begin
+    rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(GFT_CNT_DROP(r)));
+    rdc(GFT_PORT_BASE(Eg) + GFT_COUNTER_LO(GFT_CNT_DROP(r)));
+  end
+  apb_sync();
+endtask
+
+task automatic check_cells(input string when);
+  int unsigned v;
+  bit err;
+  for (int p = 0; p < NP; p++) begin
+    rd_raw(GFT_PORT_BASE(p) + GFT_PORT_CELLS_USED, v, err);
+    check(!err && int'(v & GFT_PORT_CELLS_MASK) == m_cells_used(p), $sformatf(
+          "%s: port %0d holds %0d cells, model %0d", when, p, v, m_cells_used(p)));
+  end
+  rd_raw(GFT_SW_FREE_CELLS, v, err);
+  check(!err && int'(v & GFT_SW_FREE_CELLS_MASK) == m_free_cells(), $sformatf(
+        "%s: %0d free cells, model %0d", when, v, m_free_cells()));
+endtask
+
+task automatic read_drop_counters();
+  for (int p = 0; p <= NP; p++)
+    for (int r = 1; r <= 15; r++) begin
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(GFT_CNT_DROP(r)));
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_HI(GFT_CNT_DROP(r)));
+    end
+  apb_sync();
+endtask
+
+// Ports 0 to 5 send to port Eg while its gates are closed, so that nothing leaves while cells
+// are granted. The model decides every grant and every drop.
+task automatic t_admission();
+  int unsigned ns;
+  bit err;
+  longint s0;
+  gate_setup();
+  // reserve 4 cells per class, shared pool of 6, 4 frames per queue, port 1 limited to 6 cells
+  wr(GFT_SW_CELLS, 4 | (6 << 16));
+  wr(GFT_SW_QUEUE, 4);
+  wr(GFT_PORT_BASE(1) + GFT_PORT_CELL_LIMIT, 6);
+  gcl_write(Eg, 0, 'h00, 400000, OpSet);
+  gcl_write(Eg, -1, 'hff, 100000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 500000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wait_ptp(s0 + 500);
+  m_admission(1);
+
+  // class 3: four frames in the reserve, then two over the queue limit
+  for (int i = 0; i < 6; i++) send_alone(4 + i % 2, 3, 100);
+  // class 0 from port 1: two frames of 3 cells fill its limit of 6, the next is refused
+  send_alone(1, 0, 300);
+  send_alone(1, 0, 300);
+  send_alone(1, 0, 100);
+  // with a limit of 8 a frame of 3 cells is cut at its third cell
+  wr(GFT_PORT_BASE(1) + GFT_PORT_CELL_LIMIT, 8);
+  send_alone(1, 0, 300);
+  // class 1 from port 2 fills its reserve and the shared pool, the fifth frame is refused
+  for (int i = 0; i < 4; i++) send_alone(2, 1, 200);
+  send_alone(2, 1, 100);
+  // class 2 still has its reserve, and is cut once the reserve is full
+  send_alone(3, 2, 300);
+  send_alone(3, 2, 200);
+  // class 0 is over its reserve and the pool is full
+  send_alone(0, 0, 100);
+  drain(2000);
+  $display("tb_top: admission fill done at %0d ns, gate opens at %0d ns", longint'(ptp_ns), s0 + 400000);
+  check(longint'(ptp_ns) < s0 + 400000, "every frame arrived while the gates were closed");
+  check_cells("gates closed");
+
+  // the stimulus reaches every targeted reason
+  check(m_counter(1, GFT_CNT_DROP(GFT_DROP_PORT_CELLS)) > 0, "a frame refused by the port limit");
+  check(m_counter(1, GFT_CNT_DROP(GFT_DROP_TRUNCATED)) > 0, "a frame cut by the port limit");
+  check(m_counter(2, GFT_CNT_DROP(GFT_DROP_CLASS_CELLS)) > 0, "a frame refused by the shared pool");
+  check(m_counter(3, GFT_CNT_DROP(GFT_DROP_TRUNCATED)) > 0, "a frame cut by the class reserve");
+  check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_QUEUE_FULL)) > 0, "a copy refused by the queue limit");
+
+  // the gates open and every admitted copy leaves
+  wait_ptp(s0 + 400000);
+  drain(60000);
+  check_cells("after the drain");
+  read_drop_counters();
+endtask
+
+// Copies that waited behind a closed gate longer than the maximum residence are dropped
+task automatic t_residence();
+  int unsigned ns;
+  bit err;
+  longint s0;
+  gate_setup();
+  // one tick per microsecond, aging off, residence limit 40 ticks
+  wr(GFT_SW_TICK, 80);
+  wr(GFT_SW_RESIDENCE, 40);
+  gcl_write(Eg, 0, 'h00, 100000, OpSet);
+  gcl_write(Eg, -1, 'hff, 60000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 160000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+
+  // old copies arrive in the first 20 us of the closed window
+  wait_ptp(s0 + 2000);
+  for (int i = 0; i < 4; i++) begin
+    send(i % 2, frame(gate_dmac, mac('h0200, 'h0000_0f00 + i), -1, -1, rnd(64, 400)), 0, cyc + i * 200);
+    send(2, frame(gate_dmac, mac('h0200, 'h0000_0f10 + i), vtag(5, 1), -1, rnd(64, 400)), 0, cyc + i * 300);
+  end
+  // young copies arrive in the last 12 us
+  wait_ptp(s0 + 88000);
+  for (int i = 0; i < 3; i++) begin
+    send(3, frame(gate_dmac, mac('h0200, 'h0000_0f20 + i), -1, -1, rnd(64, 300)), 0, cyc + i * 150);
+    send(4, frame(gate_dmac, mac('h0200, 'h0000_0f30 + i), vtag(5, 1), -1, rnd(64, 300)), 0, cyc + i * 150);
+  end
+  wait_ptp(s0 + 100000);
+  drain(60000);
+  check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE)) == 8, $sformatf(
+        "the model drops %0d old copies", m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE))));
+  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 young copies left", tx_frames[Eg]));
+  read_drop_counters();
+endtask
+
+// ------------------------------------------------------------------
+// FRER stream behind a stream gate across steps
+
+localparam longint SgCycle = 20000;
+
+// The stream gate must not change from 400 ns before to 3,500 ns after t
+function automatic bit sg_clear(input longint t);
+  int g;
+  g = m_gate_now(NP, t - 400) & 1;
+  for (longint dt = -300; dt <= 3500; dt += 100) if ((m_gate_now(NP, t + dt) & 1) != g) return 1'b0;
+  return 1'b1;
+endfunction
+
+task automatic t_stream_gate_step();
+  longint counters[7];
+  int unsigned ns;
+  bit err;
+  longint s0;
+  int n, sent, skew, spacing, sent_a, sent_b;
+  bring_up();
+  basic_setup();
+  frer_dmac = mac('h0200, 'h0000_0aaa);
+  fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(30, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0, 0, 0);
+  // stream gate 0 open for 14 us and closed for 6 us
+  gcl_write(NP, 0, 'hffff, 14000, OpSet);
+  gcl_write(NP, -1, 'hfffe, 6000, OpSet);
+  apb_sync();
+  gcl_commit(NP, 2, longint'(ptp_ns) + 10000, SgCycle, 0);
+  gcl_wait_swap(NP);
+  rd_raw(GFT_GATE_BASE(NP) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+
+  n = 150;
+  sent = 0;
+  sent_a = 0;
+  sent_b = 0;
+  skew = 56;
+  spacing = 160;
+  fork
+    begin : sender
+      for (int i = 0; i < n; i++) begin
+        int id;
+        longint t;
+        id = frame(frer_dmac, mac('h0200, 'h0000_0500), -1, i, rnd(64, 150));
+        t = longint'(ptp_ns);
+        // copies whose header could meet a gate change are not sent
+        if (sg_clear(t)) begin
+          send(PathA, id);
+          sent_a++;
+        end
+        if (sg_clear(t + skew * 12)) begin
+          send(PathB, id, 0, cyc + skew);
+          sent_b++;
+        end
+        sent++;
+        idle(spacing);
+      end
+    end
+    begin : stepper
+      // steps in the middle of the open window, where old and new time see the gate open
+      wait (sent >= n / 3);
+      wait_ptp(s0 + ((longint'(ptp_ns) - s0) / SgCycle + 1) * SgCycle + 4500);
+      ptp_step(-1000);
+      $display("tb_top: stepped -1,000 ns after number %0d", sent);
+      wait (sent >= 2 * n / 3);
+      wait_ptp(s0 + ((longint'(ptp_ns) - s0) / SgCycle + 1) * SgCycle + 3500);
+      ptp_step(3000);
+      $display("tb_top: stepped +3,000 ns after number %0d", sent);
+    end
+  join
+  drain(60000);
+  check_time();
+  $display("tb_top: stream_gate_step sent %0d copies on path A and %0d on path B, %0d numbers delivered", sent_a,
+           sent_b, tx_frames[Eg]);
+  check(tx_frames[Eg] == m_frer_counter(30, 0), $sformatf(
+        "%0d numbers delivered, model passes %0d", tx_frames[Eg], m_frer_counter(30, 0)));
+  frer_stats(30, counters);
+  read_drop_counters();
+endtask
+
+// ------------------------------------------------------------------
+// CPU injection with long tvalid pauses inside frames
+
+task automatic t_cpu_inject_gaps();
+  longint src;
+  bring_up();
+  basic_setup();
+  src = mac('h0200, 'h0000_c000);
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_c100 + p), 1, 1 << p, 1'b1);
+  apb_sync();
+  // 2 us pauses every 50 words and around the first and last data words
+  inject_pause_cycles = 160;
+  inject_pause_every = 50;
+  for (int round = 0; round < 2; round++)
+    for (int c = 0; c < NC; c++) begin
+      int pcp, d, len;
+      pcp = (c * 8 + NC - 1) / NC;
+      d = (c + round) % NP;
+      len = round == 0 ? 1500 : rnd(64, 1500);
+      $display("tb_top: class %0d: forwarded frame of %0d bytes to port %0d", c, len, d);
+      cpu_inject(frame(mac('h0200, 'h0000_c100 + d), src, vtag(pcp, 1), -1, len), 0);
+      len = round == 0 ? 64 : rnd(64, 1500);
+      $display("tb_top: class %0d: directed frame of %0d bytes to ports %0d and %0d", c, len, d, (d + 1) % NP);
+      cpu_inject(frame(mac('h0200, 'h0000_c1ff), src, -1, -1, len), GFT_INJ_DIRECTED | (c << GFT_INJ_TC_SHIFT) |
+                 (1 << d) | (1 << ((d + 1) % NP)));
+    end
+  // a broadcast to every port
+  cpu_inject(frame(mac('hffff, 'hffff_ffff), src, -1, -1, 1200), 0);
+  drain(60000);
+  for (int p = 0; p <= NP; p++)
+    for (int k = 0; k < 4; k++) begin
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(k));
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_HI(k));
+    end
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Uniform traffic on every port
+
+// Each round every port sends one frame of the round's length to a destination rotated by the
+// round number, so each egress port takes exactly one frame per round from a changing source.
+task automatic t_line_rate_uniform();
+  int n;
+  int lens[$];
+  bring_up();
+  basic_setup();
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_5000 + p), 1, 1 << p, 1'b1);
+  n = 48;
+  for (int i = 0; i < n; i++) lens.push_back(i % 4 == 0 ? 64 : i % 4 == 1 ? 1522 : rnd(64, 1522));
+  m_set_latency_bound(5000 + 8 * (8 + 1522));
+  apb_sync();
+  for (int i = 0; i < n; i++)
+    for (int p = 0; p < NP; p++) begin
+      int d;
+      d = (p + 1 + i % (NP - 1)) % NP;
+      send(p, frame(mac('h0200, 'h0000_5000 + d), mac('h0200, 'h0000_6000 + p), -1, -1, lens[i]), 0, cyc + 50);
+    end
+  drain(400000);
+  for (int p = 0; p < NP; p++) begin
+    real in_rate, out_rate;
+    in_rate = 8.0 * (rx_bytes[p] + 20.0 * rx_frames[p]) / real'(rx_end_ptp[p] - rx_first_ptp[p] + 12 * 8);
+    out_rate = 8.0 * tx_wire_bytes[p] / real'(tx_last_ptp[p] - tx_first_ptp[p] + 12 * 8);
+    $display("tb_top: line_rate_large port %0d egress %0.1f Mb/s over %0d frames, ingress %0.1f Mb/s", p,
+             1000.0 * out_rate, tx_frames[p], 1000.0 * in_rate);
+    check(tx_frames[p] == n, $sformatf("port %0d sent %0d of %0d frames", p, tx_frames[p], n));
+  end
+endtask
+
+// ------------------------------------------------------------------
+// Timestamp FIFOs
+
+// A gPTP message of the given type and sequenceId
+function automatic int ptp_frame(input int src, input int msg, input int seq, input bit with_tag = 1'b0,
+                                 input int len = 90);
+  int id, o;
+  id = frame(mac('h011b, 'h1900_0000), mac('h0200, 'h0000_0d00 + src), with_tag ? vtag(0, 1) : -1, -1, len, 16'h88f7);
+  o = with_tag ? 18 : 14;
+  m_frame_set_byte(id, o, msg);
+  m_frame_set_byte(id, o + 30, seq >> 8);
+  m_frame_set_byte(id, o + 31, seq & 'hff);
+  m_frame_refcs(id);
+  return id;
+endfunction
+
+// Pop one entry and compare it with the model's, the stamp to within one cycle
+task automatic ts_pop_check(input int p, input bit tx);
+  int unsigned b, v, lo, hi, ns;
+  bit err;
+  int valid, ovf, seq, msg;
+  longint stamp, seen;
+  string dir;
+  dir = tx ? "transmit" : "receive";
+  b = GFT_PORT_BASE(p);
+  rd_raw(b + (tx ? GFT_TS_TX_POP : GFT_TS_RX_POP), v, err);
+  m_ts_pop(p, tx, valid, ovf, seq, msg, stamp);
+  check(!err && v[31] == valid[0] && v[30] == ovf[0] && (!valid || (v[15:0] == seq[15:0] && v[19:16] == msg[3:0])),
+        $sformatf("port %0d %s pop %08h, model valid %0d overflow %0d type %0d seq %0d", p, dir, v, valid, ovf, msg,
+                  seq));
+  if (!err && v[31] && valid) begin
+    rd_raw(b + (tx ? GFT_TS_TX_SEC_LO : GFT_TS_RX_SEC_LO), lo, err);
+    rd_raw(b + (tx ? GFT_TS_TX_SEC_HI : GFT_TS_RX_SEC_HI), hi, err);
+    rd_raw(b + (tx ? GFT_TS_TX_NS : GFT_TS_RX_NS), ns, err);
+    seen = longint'({hi[15:0], lo}) * 1000000000 + ns;
+    check(seen >= stamp - 13 && seen <= stamp + 13, $sformatf(
+          "port %0d %s stamp %0d ns, model %0d ns (%0d)", p, dir, seen, stamp, seen - stamp));
+  end
+endtask
+
+// Pop until the model's FIFO is empty, then once more for an empty pop
+task automatic ts_pop_all(input int p, input bit tx);
+  while (m_ts_count(p, tx) > 0) ts_pop_check(p, tx);
+  ts_pop_check(p, tx);
+endtask
+
+task automatic t_timestamps();
+  int ports[3];
+  int seq;
+  bring_up();
+  basic_setup();
+  ports = '{1, NP > 3 ? 3 : 2, NP - 1};
+  // receive and transmit latencies
+  wr(GFT_PORT_BASE(ports[0]) + GFT_PORT_LATENCY, 120 | (340 << 16));
+  wr(GFT_PORT_BASE(ports[2]) + GFT_PORT_LATENCY, 1000 | (57 << 16));
+  rdc(GFT_PORT_BASE(ports[0]) + GFT_PORT_LATENCY);
+  apb_sync();
+  seq = 'h100;
+
+  // receive: event messages stamp, a Follow_Up, an Announce and a bad frame do not
+  for (int k = 0; k < 3; k++) begin
+    int p, id;
+    p = ports[k];
+    send(p, ptp_frame(p, 0, seq++));
+    send(p, ptp_frame(p, 8, seq++));
+    send(p, ptp_frame(p, 2, seq++, 1'b1, 120));
+    send(p, ptp_frame(p, 11, seq++));
+    id = ptp_frame(p, 3, seq++);
+    m_frame_bad_fcs(id);
+    send(p, id);
+    send(p, ptp_frame(p, 1, seq++, 1'b0, 200));
+  end
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  for (int k = 0; k < 3; k++) ts_pop_all(ports[k], 1'b0);
+  rdc(GFT_IRQ_TS);
+
+  // transmit: captured injections directed to three ports
+  for (int i = 0; i < 3; i++)
+    cpu_inject(ptp_frame(NP, i, seq++), GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << ports[0]) | (1 << ports[1]) |
+               (1 << ports[2]));
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  for (int p = 0; p < NP; p++) ts_pop_all(p, 1'b1);
+  // a forwarded injection stamps every port that sends it
+  cpu_inject(ptp_frame(NP, 2, seq++), GFT_INJ_TS_REQ);
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  for (int p = 0; p < NP; p++) ts_pop_all(p, 1'b1);
+
+  // overflow: six messages into a FIFO of four, on receive and on transmit
+  for (int i = 0; i < 6; i++) send(ports[1], ptp_frame(ports[1], 0, seq++));
+  for (int i = 0; i < 6; i++) cpu_inject(ptp_frame(NP, 1, seq++), GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << 0));
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  ts_pop_all(ports[1], 1'b0);
+  ts_pop_all(0, 1'b1);
+  rdc(GFT_IRQ_TS);
+
+  // frames that are not PTP messages stamp with a zero type and sequenceId, directed and forwarded
+  cpu_inject(frame(mac('h0200, 'h0000_0d41), mac('h0200, 'h0000_0d40), -1, -1, 100), GFT_INJ_DIRECTED |
+             GFT_INJ_TS_REQ | (1 << ports[1]));
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  for (int p = 0; p < NP; p++) ts_pop_all(p, 1'b1);
+  cpu_inject(frame(mac('hffff, 'hffff_ffff), mac('h0200, 'h0000_0d40), -1, -1, 100), GFT_INJ_TS_REQ);
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  for (int p = 0; p < NP; p++) ts_pop_all(p, 1'b1);
 endtask

@@ -176,6 +176,8 @@ module tb_top;
 
   rx_req_t rx_queue[NP][$];
   bit rx_busy[NP];
+  // Holds every receive model between frames
+  bit rx_hold = 1'b0;
   bit rx_jitter[NP];
   longint rx_bytes[NP];
   longint rx_first_ptp[NP];
@@ -252,7 +254,8 @@ module tb_top;
           rx_data[gp] <= 32'h0707_0707;
           rx_ctrl[gp] <= 4'hf;
           gap--;
-        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc && m_apb_writes() == 0) begin
+        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc && m_apb_writes() == 0 &&
+                     !rx_hold) begin
           int len;
           cur = rx_queue[gp].pop_front();
           len = m_frame_len(cur.id);
@@ -315,6 +318,7 @@ module tb_top;
   int tx_pacing_errors[NP];
   int tx_frame_errors[NP];
   int tx_aborts[NP];
+  bit tx_in_frame[NP];
 
   for (genvar gp = 0; gp < NP; gp++) begin : g_tx
     int state = 0;
@@ -453,6 +457,7 @@ module tb_top;
               else begin
                 if (n > 0) begin
                   m_obs_word(gp, d, n);
+                  m_obs_time(gp, longint'(ptp_ns), n);
                   bytes += n;
                   t_end = longint'(ptp_ns) + 8 * n;
                   c_end = cyc;
@@ -476,7 +481,7 @@ module tb_top;
                   tx_bytes[gp] += bytes;
                   tx_wire_bytes[gp] += bytes + 20;
                   tx_last_ptp[gp] = t_end;
-                  check(m_tx_frame(gp, t_start, t_end, c_start, c_end) == 0, $sformatf(
+                  check(m_tx_frame(gp, t_start, t_end, c_start, c_end, tx_sfd_ptp[gp]) == 0, $sformatf(
                         "port %0d frame of %0d bytes matches the model", gp, bytes));
                 end
               end
@@ -485,6 +490,7 @@ module tb_top;
           default: state = 0;
         endcase
       end
+      tx_in_frame[gp] = state != 0;
     end
   end
 
@@ -493,6 +499,9 @@ module tb_top;
 
   int axi_seed = 77;
   int inject_gap_pct = 0;
+  // Long tvalid pauses: every so many words, and before the first and the last data word
+  int inject_pause_cycles = 0;
+  int inject_pause_every = 0;
   int extract_ready_pct = 100;
   int cpu_frames = 0;
 
@@ -523,22 +532,32 @@ module tb_top;
           for (int k = len - i; k < 4; k++) w[8*k+:8] = 8'h00;
         end
       end
+      // Drive at the falling edge, where s_tready already holds the value that the next rising
+      // edge sees, so the handshake does not depend on the order of processes at that edge.
+      @(negedge clk);
+      if (inject_pause_every > 0 && i >= 0 &&
+          (i == 0 || i + 4 >= len || (i / 4) % inject_pause_every == inject_pause_every - 1)) begin
+        s_tvalid = 1'b0;
+        repeat (inject_pause_cycles) @(negedge clk);
+      end
       while (inject_gap_pct > 0 && ($urandom(
           axi_seed++
       ) % 100) < inject_gap_pct) begin
-        s_tvalid <= 1'b0;
-        @(posedge clk);
+        s_tvalid = 1'b0;
+        @(negedge clk);
       end
-      s_tvalid <= 1'b1;
-      s_tdata  <= w;
-      s_tkeep  <= keep;
-      s_tlast  <= i + 4 >= len;
+      s_tvalid = 1'b1;
+      s_tdata  = w;
+      s_tkeep  = keep;
+      s_tlast  = i + 4 >= len;
+      while (s_tready !== 1'b1) @(negedge clk);
       @(posedge clk);
-      while (s_tready !== 1'b1) @(posedge clk);
       if (i < 0) m_inject(id, meta, cyc, longint'(ptp_ns));
+      if (i + 4 >= len) m_inject_end(cyc, longint'(ptp_ns));
     end
-    s_tvalid <= 1'b0;
-    s_tlast  <= 1'b0;
+    @(negedge clk);
+    s_tvalid = 1'b0;
+    s_tlast  = 1'b0;
   endtask
 
   // Extraction monitor with random backpressure
@@ -789,6 +808,7 @@ module tb_top;
     if ($value$plusargs("rx_jitter=%h", jitter_mask))
       for (int p = 0; p < NP; p++) rx_jitter[p] = jitter_mask[p];
     m_init(NP, NC, CFG.frer_history, CFG.num_streams, CFG.gcl_depth, int'(CFG.merge_mask), verb);
+    m_ts_depth(CFG.ts_fifo_depth);
     $display("tb_top: test %s, %0d ports, %0d classes", test_name, NP, NC);
     check_header_mirror();
     run_test(test_name);

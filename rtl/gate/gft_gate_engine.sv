@@ -38,6 +38,9 @@ module gft_gate_engine
 
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned RowW = 2 + NumGates + 32;
+  // Wide sums of the step placement run one chunk per cycle
+  localparam int unsigned ChunkW = 16;
+  localparam int unsigned Chunks = 64 / ChunkW;
 
   typedef enum logic [2:0] {
     OwnMain,
@@ -50,12 +53,10 @@ module gft_gate_engine
 
   typedef enum logic [3:0] {
     ShIdle,
-    ShDiffLow,
-    ShDiffHigh,
+    ShDiff,
     ShPick,
     ShDivide,
-    ShEndLow,
-    ShEndHigh,
+    ShEnd,
     ShLoad,
     ShTrack,
     ShNoList
@@ -142,6 +143,11 @@ module gft_gate_engine
   logic [31:0] first_cycle;
   logic [GclLenW-1:0] first_len;
   logic first_bank;
+  logic first_row_valid;
+  logic first_row_wrap;
+  logic [32:0] first_end_low;
+  logic [MaxGates-1:0] first_row_gates;
+  gft_gate_op_e first_row_op;
 
   // Shadow position for a step
   shadow_e sh_state;
@@ -153,14 +159,30 @@ module gft_gate_engine
   gft_lin_ns_t sh_cycle_start;
   logic signed [63:0] sh_diff;
   logic [63:0] sh_diff_neg;
-  logic [32:0] sh_diff_low;
-  logic [32:0] sh_neg_low;
-  logic [32:0] sh_next_low;
-  logic [32:0] sh_prev_low;
   gft_lin_ns_t sh_next;
   gft_lin_ns_t sh_prev;
   logic [31:0] sh_offset;
-  logic [32:0] sh_end_low;
+  logic [63:0] sh_offset_wide;
+  logic [2:0] sh_chunk;
+  logic [1:0] sh_lag;
+  logic [63:0] sh_cycle;
+  logic [63:0] sh_cycle2;
+  logic [ChunkW:0] sh_diff_sum;
+  logic [ChunkW:0] sh_neg_sum;
+  logic [ChunkW:0] sh_next_sum;
+  logic [ChunkW:0] sh_prev_sum;
+  logic [ChunkW:0] sh_below_one_sum;
+  logic [ChunkW:0] sh_below_two_sum;
+  logic [ChunkW:0] sh_back_sum;
+  logic [ChunkW:0] sh_end_sum;
+  logic sh_diff_borrow;
+  logic sh_neg_borrow;
+  logic sh_next_carry;
+  logic sh_prev_borrow;
+  logic sh_below_one;
+  logic sh_below_two;
+  logic sh_back_over;
+  logic sh_end_borrow;
   logic sh_in_cycle;
   logic sh_in_next;
   logic sh_in_prev;
@@ -306,8 +328,14 @@ module gft_gate_engine
       first_cycle <= '0;
       first_len <= '0;
       first_bank <= 1'b0;
+      first_row_valid <= 1'b0;
+      first_row_wrap <= 1'b0;
+      first_end_low <= '0;
+      first_row_gates <= '0;
+      first_row_op <= GateSet;
     end else if (swap_valid) begin
       first.ready <= 1'b0;
+      first_row_valid <= 1'b0;
       first_need <= 1'b1;
       first_epoch <= first_epoch + 1'b1;
       first_requested <= 1'b0;
@@ -320,14 +348,23 @@ module gft_gate_engine
       if (grant_first) begin
         first_requested <= 1'b1;
       end
+      // End entry 0 in two steps, the low half word first
+      first_row_valid <= 1'b0;
       if (s2_valid && (s2_owner == OwnFirst) && (s2_epoch == first_epoch) && first_need) begin
         first_need <= 1'b0;
+        first_row_valid <= 1'b1;
+        first_row_gates <= row.gates;
+        first_row_op <= row.op;
+        first_row_wrap <= (first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle);
+        first_end_low <= {1'b0, first_change[31:0]} + {1'b0, row.interval_ns};
+      end
+      if (first_row_valid) begin
         first.ready <= 1'b1;
-        first.gates <= row.gates;
-        first.op <= row.op;
-        first.wrap <= (first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle);
-        first.end_ns <= ((first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle)) ?
-            first_change_end : first_change + 64'(row.interval_ns);
+        first.gates <= first_row_gates;
+        first.op <= first_row_op;
+        first.wrap <= first_row_wrap;
+        first.end_ns <= first_row_wrap ? first_change_end :
+            {first_change[63:32] + 32'(first_end_low[32]), first_end_low[31:0]};
       end
     end
   end
@@ -416,11 +453,32 @@ module gft_gate_engine
 
   // Find the start of the cycle that holds the stepped time
   assign step_target = now.lin + step.delta_ns;
-  assign sh_in_cycle = !sh_diff[63] && (sh_diff[63:32] == '0) && (sh_diff[31:0] < sh_list.cycle_ns);
-  assign sh_in_next = !sh_diff[63] && (sh_diff[63:33] == '0) &&
-      (sh_diff[32:0] < {sh_list.cycle_ns, 1'b0});
-  assign sh_in_prev = sh_diff[63] && (sh_diff_neg[63:32] == '0) &&
-      (sh_diff_neg[31:0] <= sh_list.cycle_ns);
+  assign sh_in_cycle = !sh_diff[63] && sh_below_one;
+  assign sh_in_next = !sh_diff[63] && sh_below_two;
+  assign sh_in_prev = sh_diff[63] && !sh_back_over;
+
+  // Add one chunk of each sum, with the compares one chunk behind the
+  // distances they read
+  assign sh_cycle = 64'(sh_list.cycle_ns);
+  assign sh_cycle2 = {sh_cycle[62:0], 1'b0};
+  assign sh_offset_wide = 64'(sh_offset);
+  assign sh_lag = 2'(sh_chunk - 3'd1);
+  assign sh_diff_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
+      {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_diff_borrow);
+  assign sh_neg_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} -
+      {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_neg_borrow);
+  assign sh_next_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} +
+      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} + (ChunkW + 1)'(sh_next_carry);
+  assign sh_prev_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} -
+      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_prev_borrow);
+  assign sh_below_one_sum = {1'b0, sh_diff[ChunkW*sh_lag+:ChunkW]} -
+      {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_one);
+  assign sh_below_two_sum = {1'b0, sh_diff[ChunkW*sh_lag+:ChunkW]} -
+      {1'b0, sh_cycle2[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_two);
+  assign sh_back_sum = {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} -
+      {1'b0, sh_diff_neg[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_back_over);
+  assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
+      {1'b0, sh_offset_wide[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
   assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
 
   gft_seq_divider #(
@@ -448,14 +506,18 @@ module gft_gate_engine
       sh_cycle_start <= '0;
       sh_diff <= '0;
       sh_diff_neg <= '0;
-      sh_diff_low <= '0;
-      sh_neg_low <= '0;
-      sh_next_low <= '0;
-      sh_prev_low <= '0;
       sh_next <= '0;
       sh_prev <= '0;
       sh_offset <= '0;
-      sh_end_low <= '0;
+      sh_chunk <= '0;
+      sh_diff_borrow <= 1'b0;
+      sh_neg_borrow <= 1'b0;
+      sh_next_carry <= 1'b0;
+      sh_prev_borrow <= 1'b0;
+      sh_below_one <= 1'b0;
+      sh_below_two <= 1'b0;
+      sh_back_over <= 1'b0;
+      sh_end_borrow <= 1'b0;
     end else if (sh_abort) begin
       sh_state <= ShIdle;
     end else begin
@@ -463,7 +525,15 @@ module gft_gate_engine
         ShIdle: begin
           if (step.pending && !swap_valid) begin
             sh_t0 <= step_target;
-            sh_state <= ShDiffLow;
+            sh_state <= ShDiff;
+            sh_chunk <= '0;
+            sh_diff_borrow <= 1'b0;
+            sh_neg_borrow <= 1'b0;
+            sh_next_carry <= 1'b0;
+            sh_prev_borrow <= 1'b0;
+            sh_below_one <= 1'b0;
+            sh_below_two <= 1'b0;
+            sh_back_over <= 1'b0;
             if (main_state.pend.pending && (step_target >= main_state.pend.change)) begin
               sh_anchor <= main_state.pend.change;
               sh_list   <= main_state.pend.list;
@@ -477,23 +547,28 @@ module gft_gate_engine
             end
           end
         end
-        // Work out the distance both ways and the neighbouring cycles, one half
-        // word per cycle, so that no carry runs across all 64 bits at once
-        ShDiffLow: begin
-          sh_diff_low <= {1'b0, sh_t0[31:0]} - {1'b0, sh_anchor[31:0]};
-          sh_neg_low <= {1'b0, sh_anchor[31:0]} - {1'b0, sh_t0[31:0]};
-          sh_next_low <= {1'b0, sh_anchor[31:0]} + {1'b0, sh_list.cycle_ns};
-          sh_prev_low <= {1'b0, sh_anchor[31:0]} - {1'b0, sh_list.cycle_ns};
-          sh_state <= ShDiffHigh;
-        end
-        ShDiffHigh: begin
-          sh_diff <= signed'({
-            sh_t0[63:32] - sh_anchor[63:32] - 32'(sh_diff_low[32]), sh_diff_low[31:0]
-          });
-          sh_diff_neg <= {sh_anchor[63:32] - sh_t0[63:32] - 32'(sh_neg_low[32]), sh_neg_low[31:0]};
-          sh_next <= {sh_anchor[63:32] + 32'(sh_next_low[32]), sh_next_low[31:0]};
-          sh_prev <= {sh_anchor[63:32] - 32'(sh_prev_low[32]), sh_prev_low[31:0]};
-          sh_state <= ShPick;
+        // Work out the distance both ways, the neighbouring cycle starts and
+        // the compares with the cycle, one chunk per cycle
+        ShDiff: begin
+          sh_chunk <= sh_chunk + 3'd1;
+          if (sh_chunk < 3'(Chunks)) begin
+            sh_diff[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_diff_sum[ChunkW-1:0];
+            sh_diff_neg[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_neg_sum[ChunkW-1:0];
+            sh_next[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_next_sum[ChunkW-1:0];
+            sh_prev[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_prev_sum[ChunkW-1:0];
+            sh_diff_borrow <= sh_diff_sum[ChunkW];
+            sh_neg_borrow <= sh_neg_sum[ChunkW];
+            sh_next_carry <= sh_next_sum[ChunkW];
+            sh_prev_borrow <= sh_prev_sum[ChunkW];
+          end
+          if (sh_chunk != 3'd0) begin
+            sh_below_one <= sh_below_one_sum[ChunkW];
+            sh_below_two <= sh_below_two_sum[ChunkW];
+            sh_back_over <= sh_back_sum[ChunkW];
+          end
+          if (sh_chunk == 3'(Chunks)) begin
+            sh_state <= ShPick;
+          end
         end
         ShPick: begin
           sh_state <= ShLoad;
@@ -510,7 +585,9 @@ module gft_gate_engine
         // Step back from the stepped time to its cycle start
         ShDivide: begin
           if (sh_div_done) begin
-            sh_state <= ShEndLow;
+            sh_state <= ShEnd;
+            sh_chunk <= '0;
+            sh_end_borrow <= 1'b0;
             if (!sh_diff[63]) begin
               sh_offset <= sh_div_remainder;
             end else if (sh_div_remainder == '0) begin
@@ -520,13 +597,13 @@ module gft_gate_engine
             end
           end
         end
-        ShEndLow: begin
-          sh_end_low <= {1'b0, sh_t0[31:0]} - {1'b0, sh_offset};
-          sh_state   <= ShEndHigh;
-        end
-        ShEndHigh: begin
-          sh_cycle_start <= {sh_t0[63:32] - 32'(sh_end_low[32]), sh_end_low[31:0]};
-          sh_state <= ShLoad;
+        ShEnd: begin
+          sh_chunk <= sh_chunk + 3'd1;
+          sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_end_sum[ChunkW-1:0];
+          sh_end_borrow <= sh_end_sum[ChunkW];
+          if (sh_chunk == 3'(Chunks - 1)) begin
+            sh_state <= ShLoad;
+          end
         end
         ShLoad: begin
           sh_state <= ShTrack;

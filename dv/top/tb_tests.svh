@@ -1111,18 +1111,18 @@ task automatic t_stream_gate_step();
   rd_raw(GFT_GATE_BASE(NP) + GFT_GCL_SWAP_NS, ns, err);
   s0 = ns;
 
-  n = 150;
+  n = 240;
   sent = 0;
   sent_a = 0;
   sent_b = 0;
   skew = 56;
-  spacing = 160;
+  spacing = 100;
   fork
     begin : sender
       for (int i = 0; i < n; i++) begin
         int id;
         longint t;
-        id = frame(frer_dmac, mac('h0200, 'h0000_0500), -1, i, rnd(64, 150));
+        id = frame(frer_dmac, mac('h0200, 'h0000_0500), -1, i, rnd(64, 100));
         t = longint'(ptp_ns);
         // copies whose header could meet a gate change are not sent
         if (sg_clear(t)) begin
@@ -1139,14 +1139,13 @@ task automatic t_stream_gate_step();
     end
     begin : stepper
       // steps in the middle of the open window, where old and new time see the gate open
-      wait (sent >= n / 3);
-      wait_ptp(s0 + ((longint'(ptp_ns) - s0) / SgCycle + 1) * SgCycle + 4500);
-      ptp_step(-1000);
-      $display("tb_top: stepped -1,000 ns after number %0d", sent);
-      wait (sent >= 2 * n / 3);
-      wait_ptp(s0 + ((longint'(ptp_ns) - s0) / SgCycle + 1) * SgCycle + 3500);
-      ptp_step(3000);
-      $display("tb_top: stepped +3,000 ns after number %0d", sent);
+      longint steps[4] = '{-1000, 3000, -2500, 1500};
+      for (int k = 0; k < 4; k++) begin
+        wait (sent >= (k + 1) * n / 5);
+        wait_ptp(s0 + ((longint'(ptp_ns) - s0) / SgCycle + 1) * SgCycle + 4500);
+        ptp_step(steps[k]);
+        $display("tb_top: stepped %0d ns after number %0d", steps[k], sent);
+      end
     end
   join
   drain(60000);

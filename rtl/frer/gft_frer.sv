@@ -99,6 +99,9 @@ module gft_frer
 
   // Execute stage signals
   logic [RowW-1:0] d_row;
+  logic d_from_e;
+  logic d_from_w1;
+  logic d_from_w2;
   logic [RowW-1:0] d_row_next;
   gft_frer_rec_t self_rec;
   logic [StreamW-1:0] key_stream;
@@ -275,13 +278,26 @@ module gft_frer
     d_read <= ram_rdata;
   end
 
+  // Match the next row read against the writes it will meet, a cycle early
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_from_e  <= 1'b0;
+      d_from_w1 <= 1'b0;
+      d_from_w2 <= 1'b0;
+    end else begin
+      d_from_e  <= d_valid && d_op.has_row && (d_op.stream == c_op.stream);
+      d_from_w1 <= e_write && (e_stream == c_op.stream);
+      d_from_w2 <= w1_valid && (w1_stream == c_op.stream);
+    end
+  end
+
   // Take the newest copy of the row
   always_comb begin
-    if (e_write && (e_stream == d_op.stream)) begin
+    if (d_from_e) begin
       d_row = e_row;
-    end else if (w1_valid && (w1_stream == d_op.stream)) begin
+    end else if (d_from_w1) begin
       d_row = w1_row;
-    end else if (w2_valid && (w2_stream == d_op.stream)) begin
+    end else if (d_from_w2) begin
       d_row = w2_row;
     end else begin
       d_row = d_read;
@@ -473,6 +489,13 @@ module gft_frer
     done_context :
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[i] |-> 32'(done_seen.ctx) == i);
   end
+
+  bypass_matches_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |->
+      (d_from_e == (e_write && (e_stream == d_op.stream))) &&
+      (d_from_w1 == (w1_valid && (w1_stream == d_op.stream))) &&
+      (d_from_w2 == (w2_valid && (w2_stream == d_op.stream))))
+  else $error("gft_frer: early bypass select disagrees with the writes");
 `endif
 
 endmodule

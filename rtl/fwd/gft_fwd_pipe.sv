@@ -168,19 +168,20 @@ module gft_fwd_pipe
     classified.seq = in_hdr.seq;
     classified.reason = DropNone;
     classified.trap = TrapNone;
+    // Every injected frame may ask for transmit timestamps, directed or not
+    classified.ts_req = (in_hdr.ctx == CpuCtx) && in_hdr.cpu.ts_req;
 
     if (in_hdr.short_frame) begin
       classified.drop   = 1'b1;
       classified.reason = DropShort;
     end else if (in_directed) begin
-      classified.dest   = in_hdr.cpu.dest & PortsMask & ~CpuBit;
-      classified.tc     = clamp_class(in_hdr.cpu.tc);
-      classified.ts_req = in_hdr.cpu.ts_req;
+      classified.dest  = in_hdr.cpu.dest & PortsMask & ~CpuBit;
+      classified.tc    = clamp_class(in_hdr.cpu.tc);
       // Leave a directed frame as it came: an untagged one gets no tag, and a
       // tagged one is rewritten with its own PCP and VID, the DEI being kept
-      classified.untag  = in_hdr.vlan_tagged ? '0 : PortsMask;
-      classified.vid    = in_hdr.vid;
-      classified.pcp    = in_hdr.pcp;
+      classified.untag = in_hdr.vlan_tagged ? '0 : PortsMask;
+      classified.vid   = in_hdr.vid;
+      classified.pcp   = in_hdr.pcp;
     end else begin
       // Trap received frames only, gPTP ahead of the other link-local addresses
       if (in_hdr.ctx != CpuCtx) begin

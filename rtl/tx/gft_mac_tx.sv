@@ -33,7 +33,7 @@ module gft_mac_tx
   localparam logic [31:0] WordNs = 32'd32;
   localparam logic [31:0] StartSlackNs = 32'd64;
   localparam logic [30:0] NsPerSecond = 31'd1_000_000_000;
-  localparam logic [3:0] MsgTypeNone = 4'hf;
+  localparam logic [3:0] MsgTypeNone = 4'h0;
   localparam logic [1:0] ShortGapWords = 2'd2;
   localparam logic [1:0] LongGapWords = 2'd3;
 

@@ -246,6 +246,8 @@ module tb_fwd_pipe;
     d.trap = TrapNone;
     d.rtag_op = RtagKeep;
     d.frer_role = FrerNone;
+    // Any injected frame may ask for transmit timestamps
+    d.ts_req = (header.ctx == CtxW'(CpuCtx)) && header.cpu.ts_req;
 
     if (header.short_frame) begin
       d.drop = 1;
@@ -254,7 +256,6 @@ module tb_fwd_pipe;
     end else if (directed) begin
       d.dest = header.cpu.dest & PortsMask & ~CpuBit;
       d.tc = clamp_class(header.cpu.tc);
-      d.ts_req = header.cpu.ts_req;
       // No VLAN edits: untagged stays untagged, a tag is written back as received
       d.untag = header.vlan_tagged ? '0 : PortsMask;
       d.vid = header.vid;

@@ -345,7 +345,8 @@ module tb_mac_tx;
       e.msg_type = b[ptp_at][3:0];
       e.seq_id   = {b[ptp_at+30], b[ptp_at+31]};
     end else begin
-      e.msg_type = 4'hf;
+      // A captured frame that is not a PTP message reports zeros
+      e.msg_type = 4'h0;
       e.seq_id   = 16'h0;
     end
     return e;

@@ -44,11 +44,23 @@ Open faults
 * A list swap resolved less than one frame time ahead of its change, or a
   PTP step, can close the gate of a frame already on the wire. The frame
   completes, so bytes can leave after the close. The specification's rule
-  (end the frame with a stomped FCS and send it again) is not built.
+  (end the frame with a stomped FCS and send it again) is not built. The
+  failing cases are ``make top TEST=swap_on_wire`` and ``make top
+  TEST=step_on_wire``.
+* Buffer admission follows the architecture plan rather than the
+  specification. The queue manager checks the class reserve and the shared
+  pool per egress queue when a frame is enqueued, where the specification
+  charges each class from the frame's decision and refuses later cells. A
+  port limit refusal is counted as ``DropTruncated`` instead of
+  ``DropPortCells``, because the cell manager's answer carries no reason,
+  and class refusals are counted at the egress port. The failing case is
+  ``make top TEST=admission``.
+* The gate engine shows a swap on its gates in the swap cycle but reports
+  it in its status one cycle later, where the specification asks for both in
+  the same cycle. The failing proof is ``gate_status_lag`` of ``make
+  formal``.
 * The scheduler cannot see a frame's edits and always allows 10 bytes for
   them, so a frame that fits a gate window by up to 80 ns is held back.
-* A port's cell limit refusal is counted as ``DropTruncated`` instead of
-  ``DropPortCells``, because the cell manager's answer carries no reason.
 * ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
   port's frames have released their cells.
 * FRER keeps one pending record per writer slot. A context that holds three
@@ -69,9 +81,6 @@ Open faults
 * When the receive MAC aborts a frame for a soft reset, it passes on only
   the oldest word it holds.
 * The parser does not recognise a gPTP frame behind an R-tag.
-* The specification admits a copy into the shared pool while the pool holds
-  fewer cells than its limit, and the queue manager admits it while the
-  running total stays at or under the limit.
 * The specification gives no lower bound on the aging rate. At one bucket
   per tick and a full table, a sweep takes longer than the two-sweep bound.
 * A reset held low from time zero with no falling edge leaves the tables in

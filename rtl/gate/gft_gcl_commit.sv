@@ -33,14 +33,15 @@ module gft_gcl_commit
   localparam gft_lin_ns_t PassedLeadNs = 64'd2000;
   localparam gft_lin_ns_t NsPerSecond = 64'd1_000_000_000;
   localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
-  // The base seconds are multiplied by 10^9 in three 16-bit parts
-  localparam int unsigned SecParts = 3;
-  localparam int unsigned SecPartW = 16 + 30;
+  // The base is converted 16 bits of the result per cycle, each a column sum
+  // of the shifted seconds, so that no carry crosses more than one chunk
+  localparam int unsigned ChunkW = 16;
+  localparam int unsigned Chunks = 64 / ChunkW;
+  localparam int unsigned ColumnW = ChunkW + 4;
 
   typedef enum logic [2:0] {
     CmIdle,
     CmConvert,
-    CmSum,
     CmCheck,
     CmStart,
     CmDivide,
@@ -51,8 +52,13 @@ module gft_gcl_commit
   commit_t req_q;
   logic [EngineW-1:0] engine_q;
   gft_lin_ns_t base_lin;
-  logic [SecPartW-1:0] sec_part[SecParts];
-  gft_lin_ns_t base_sum;
+  logic [2:0] conv_chunk;
+  logic [3*ChunkW-1:0] conv_window;
+  logic [ColumnW-ChunkW-1:0] conv_carry;
+  logic [ColumnW-1:0] conv_column;
+  logic [1:0] conv_next;
+  logic [63:0] base_sec;
+  logic [63:0] base_ns;
   logic [63:0] dividend;
   gft_lin_ns_t reference;
   gft_lin_ns_t change;
@@ -89,11 +95,17 @@ module gft_gcl_commit
       .remainder(div_remainder)
   );
 
-  // Add up the parts of the base
+  // Sum one column of seconds times 10^9 plus nanoseconds; the window holds
+  // the seconds from 32 bits below the chunk
+  assign base_sec  = 64'(req_q.base.sec);
+  assign conv_next = 2'(conv_chunk + 3'd1);
+  assign base_ns   = 64'(req_q.base.ns);
   always_comb begin
-    base_sum = 64'(req_q.base.ns);
-    for (int part = 0; part < SecParts; part++) begin
-      base_sum = base_sum + (64'(sec_part[part]) << (16 * part));
+    conv_column = ColumnW'(conv_carry) + ColumnW'(base_ns[ChunkW*conv_chunk[1:0]+:ChunkW]);
+    for (int bit_index = 0; bit_index < 30; bit_index++) begin
+      if (NsPerSecond[bit_index]) begin
+        conv_column = conv_column + ColumnW'(conv_window[2*ChunkW-bit_index+:ChunkW]);
+      end
     end
   end
 
@@ -104,7 +116,9 @@ module gft_gcl_commit
       req_q <= '0;
       engine_q <= '0;
       base_lin <= '0;
-      sec_part <= '{default: '0};
+      conv_chunk <= '0;
+      conv_window <= '0;
+      conv_carry <= '0;
       dividend <= '0;
       reference <= '0;
       change <= '0;
@@ -117,18 +131,20 @@ module gft_gcl_commit
           if (req_valid) begin
             req_q <= req;
             engine_q <= EngineW'(req_engine);
+            conv_chunk <= '0;
+            conv_window <= {req.base.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
+            conv_carry <= '0;
             state <= CmConvert;
           end
         end
         CmConvert: begin
-          for (int part = 0; part < SecParts; part++) begin
-            sec_part[part] <= SecPartW'(req_q.base.sec[16*part+:16]) * SecPartW'(NsPerSecond);
+          base_lin[ChunkW*conv_chunk[1:0]+:ChunkW] <= conv_column[ChunkW-1:0];
+          conv_carry <= conv_column[ColumnW-1:ChunkW];
+          conv_window <= {base_sec[ChunkW*conv_next+:ChunkW], conv_window[3*ChunkW-1:ChunkW]};
+          conv_chunk <= conv_chunk + 3'd1;
+          if (conv_chunk == 3'(Chunks - 1)) begin
+            state <= CmCheck;
           end
-          state <= CmSum;
-        end
-        CmSum: begin
-          base_lin <= base_sum;
-          state <= CmCheck;
         end
         CmCheck: begin
           // Resolve only on a settled timeline

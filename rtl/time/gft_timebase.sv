@@ -27,9 +27,11 @@ module gft_timebase
   localparam logic signed [32:0] TwoSecondsS = 33'sd2_000_000_000;
   // One slew share is 1/256 ns, bit 24 of the 32-bit fraction
   localparam logic [40:0] SlewShare = 41'h0_0100_0000;
-  // The load seconds are multiplied by 10^9 in three 16-bit parts
-  localparam int unsigned LoadParts = 3;
-  localparam int unsigned LoadPartW = 16 + 30;
+  // The load time and the step's difference and magnitude are worked out
+  // 16 bits per cycle, so that no carry crosses more than one chunk
+  localparam int unsigned ChunkW = 16;
+  localparam int unsigned Chunks = 64 / ChunkW;
+  localparam int unsigned ColumnW = ChunkW + 4;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -52,14 +54,20 @@ module gft_timebase
   logic [39:0] slew_mag;
   logic slew_neg;
   logic [63:0] delta;
-  logic [63:0] delta_mag;
-  gft_lin_ns_t load_lin;
-  gft_lin_ns_t lin_at_load;
-  logic [63:0] load_delta;
-  logic [63:0] load_delta_neg;
-  logic [LoadPartW-1:0] load_part[LoadParts];
-  logic [29:0] load_ns;
-  gft_lin_ns_t load_sum;
+  logic [63:0] delta_back;
+  logic [63:0] delta_plus;
+  logic [63:0] delta_minus;
+  logic [63:0] load_sec;
+  logic [63:0] load_ns;
+  logic [2:0] chunk;
+  logic [1:0] chunk_next;
+  logic [3*ChunkW-1:0] conv_window;
+  logic [ColumnW-ChunkW-1:0] conv_carry;
+  logic [ColumnW-1:0] conv_column;
+  logic [ChunkW:0] delta_sum;
+  logic [ChunkW:0] back_sum;
+  logic delta_borrow;
+  logic back_borrow;
   logic [47:0] sec_step_q;
   logic signed [32:0] ns_step_q;
   logic sec_step_zero;
@@ -201,17 +209,11 @@ module gft_timebase
 
   // Report what is left of the slew, rounded away from zero
   assign slew_round = 32'(({1'b0, slew_mag} + 41'd255) >> 8);
-  assign slew_left  = slew_neg ? (~slew_round + 32'd1) : slew_round;
+  assign slew_left = slew_neg ? (~slew_round + 32'd1) : slew_round;
 
   // Split the step on the divider
-  function automatic logic [63:0] magnitude(logic [63:0] value);
-    return value[63] ? (~value + 64'd1) : value;
-  endfunction
-
-  assign load_delta = load_lin - lin_at_load;
-  assign load_delta_neg = lin_at_load - load_lin;
   assign div_start = (state == StStart);
-  assign div_dividend = delta_mag;
+  assign div_dividend = delta[63] ? delta_back : delta;
 
   gft_seq_divider #(
       .DividendW(64),
@@ -228,24 +230,39 @@ module gft_timebase
       .remainder(div_remainder)
   );
 
-  // Add up the parts of the load time
+  // Sum one column of the load seconds times 10^9 plus nanoseconds; the
+  // window holds the seconds from 32 bits below the chunk
+  assign chunk_next = 2'(chunk + 3'd1);
   always_comb begin
-    load_sum = 64'(load_ns);
-    for (int part = 0; part < LoadParts; part++) begin
-      load_sum = load_sum + (64'(load_part[part]) << (16 * part));
+    conv_column = ColumnW'(conv_carry) + ColumnW'(load_ns[ChunkW*chunk[1:0]+:ChunkW]);
+    for (int bit_index = 0; bit_index < 30; bit_index++) begin
+      if (NsPerSecond[bit_index]) begin
+        conv_column = conv_column + ColumnW'(conv_window[2*ChunkW-bit_index+:ChunkW]);
+      end
     end
   end
+
+  // Take the difference both ways, one chunk per cycle
+  assign delta_sum = {1'b0, delta_plus[ChunkW*chunk[1:0]+:ChunkW]} -
+      {1'b0, delta_minus[ChunkW*chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(delta_borrow);
+  assign back_sum = {1'b0, delta_minus[ChunkW*chunk[1:0]+:ChunkW]} -
+      {1'b0, delta_plus[ChunkW*chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(back_borrow);
 
   // Run a step or a load in two phases
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= StIdle;
       delta <= '0;
-      delta_mag <= '0;
-      load_lin <= '0;
-      lin_at_load <= '0;
+      delta_back <= '0;
+      delta_plus <= '0;
+      delta_minus <= '0;
+      load_sec <= '0;
       load_ns <= '0;
-      load_part <= '{default: '0};
+      chunk <= '0;
+      conv_window <= '0;
+      conv_carry <= '0;
+      delta_borrow <= 1'b0;
+      back_borrow <= 1'b0;
       sec_step_q <= '0;
       ns_step_q <= '0;
       sec_step_zero <= 1'b1;
@@ -255,27 +272,41 @@ module gft_timebase
     end else begin
       case (state)
         StIdle: begin
+          chunk <= '0;
+          delta_borrow <= 1'b0;
+          back_borrow <= 1'b0;
+          conv_carry <= '0;
           if (ctl.step_req) begin
-            delta <= ctl.step_ns;
-            delta_mag <= magnitude(ctl.step_ns);
-            state <= StStart;
+            delta_plus <= ctl.step_ns;
+            delta_minus <= '0;
+            state <= StLoadDelta;
           end else if (ctl.load_req) begin
-            for (int part = 0; part < LoadParts; part++) begin
-              load_part[part] <= LoadPartW'(ctl.load_time.sec[16*part+:16]) * LoadPartW'(NsPerSecond);
-            end
-            load_ns <= ctl.load_time.ns;
-            lin_at_load <= lin;
+            load_sec <= 64'(ctl.load_time.sec);
+            load_ns <= 64'(ctl.load_time.ns);
+            conv_window <= {ctl.load_time.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
+            delta_minus <= lin;
             state <= StLoadSum;
           end
         end
         StLoadSum: begin
-          load_lin <= load_sum;
-          state <= StLoadDelta;
+          delta_plus[ChunkW*chunk[1:0]+:ChunkW] <= conv_column[ChunkW-1:0];
+          conv_carry <= conv_column[ColumnW-1:ChunkW];
+          conv_window <= {load_sec[ChunkW*chunk_next+:ChunkW], conv_window[3*ChunkW-1:ChunkW]};
+          chunk <= chunk + 3'd1;
+          if (chunk == 3'(Chunks - 1)) begin
+            chunk <= '0;
+            state <= StLoadDelta;
+          end
         end
         StLoadDelta: begin
-          delta <= load_delta;
-          delta_mag <= load_delta[63] ? load_delta_neg : load_delta;
-          state <= StStart;
+          delta[ChunkW*chunk[1:0]+:ChunkW] <= delta_sum[ChunkW-1:0];
+          delta_back[ChunkW*chunk[1:0]+:ChunkW] <= back_sum[ChunkW-1:0];
+          delta_borrow <= delta_sum[ChunkW];
+          back_borrow <= back_sum[ChunkW];
+          chunk <= chunk + 3'd1;
+          if (chunk == 3'(Chunks - 1)) begin
+            state <= StStart;
+          end
         end
         StStart: begin
           state <= StDivide;

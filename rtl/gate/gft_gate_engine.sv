@@ -57,6 +57,7 @@ module gft_gate_engine
     ShPick,
     ShDivide,
     ShEnd,
+    ShBounds,
     ShLoad,
     ShTrack,
     ShNoList
@@ -183,6 +184,12 @@ module gft_gate_engine
   logic sh_below_two;
   logic sh_back_over;
   logic sh_end_borrow;
+  gft_lin_ns_t sh_before;
+  gft_lin_ns_t sh_after;
+  logic [ChunkW:0] sh_before_sum;
+  logic [ChunkW:0] sh_after_sum;
+  logic sh_before_borrow;
+  logic sh_after_carry;
   logic sh_in_cycle;
   logic sh_in_next;
   logic sh_in_prev;
@@ -412,9 +419,9 @@ module gft_gate_engine
       shadow_init.active = 1'b1;
       shadow_init.list = sh_list;
       shadow_init.pend = sh_pend;
-      shadow_init.cycle_start = sh_cycle_start - 64'(sh_list.cycle_ns);
+      shadow_init.cycle_start = sh_before;
       shadow_init.cycle_end = sh_cycle_start;
-      shadow_init.cycle_after = sh_cycle_start + 64'(sh_list.cycle_ns);
+      shadow_init.cycle_after = sh_after;
       shadow_init.cur_gates = '1;
       shadow_init.hold = main_state.hold;
       shadow_init.nxt_start = sh_cycle_start;
@@ -477,6 +484,10 @@ module gft_gate_engine
       {1'b0, sh_cycle2[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_two);
   assign sh_back_sum = {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} -
       {1'b0, sh_diff_neg[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_back_over);
+  assign sh_before_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW]} -
+      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_before_borrow);
+  assign sh_after_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW]} +
+      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} + (ChunkW + 1)'(sh_after_carry);
   assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
       {1'b0, sh_offset_wide[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
   assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
@@ -518,6 +529,10 @@ module gft_gate_engine
       sh_below_two <= 1'b0;
       sh_back_over <= 1'b0;
       sh_end_borrow <= 1'b0;
+      sh_before <= '0;
+      sh_after <= '0;
+      sh_before_borrow <= 1'b0;
+      sh_after_carry <= 1'b0;
     end else if (sh_abort) begin
       sh_state <= ShIdle;
     end else begin
@@ -571,7 +586,10 @@ module gft_gate_engine
           end
         end
         ShPick: begin
-          sh_state <= ShLoad;
+          sh_state <= ShBounds;
+          sh_chunk <= '0;
+          sh_before_borrow <= 1'b0;
+          sh_after_carry <= 1'b0;
           if (sh_in_cycle) begin
             sh_cycle_start <= sh_anchor;
           end else if (sh_in_next) begin
@@ -601,6 +619,20 @@ module gft_gate_engine
           sh_chunk <= sh_chunk + 3'd1;
           sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_end_sum[ChunkW-1:0];
           sh_end_borrow <= sh_end_sum[ChunkW];
+          if (sh_chunk == 3'(Chunks - 1)) begin
+            sh_state <= ShBounds;
+            sh_chunk <= '0;
+            sh_before_borrow <= 1'b0;
+            sh_after_carry <= 1'b0;
+          end
+        end
+        // Work out the cycle before and after the one found
+        ShBounds: begin
+          sh_chunk <= sh_chunk + 3'd1;
+          sh_before[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_before_sum[ChunkW-1:0];
+          sh_after[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_after_sum[ChunkW-1:0];
+          sh_before_borrow <= sh_before_sum[ChunkW];
+          sh_after_carry <= sh_after_sum[ChunkW];
           if (sh_chunk == 3'(Chunks - 1)) begin
             sh_state <= ShLoad;
           end

@@ -106,9 +106,9 @@ figure.
      - 1.66
      - 6.60
    * - ``gft_frer``
-     - 0.09
+     - 0.01
+     - 0.08
      - 0.05
-     - 0.11
    * - ``gft_frer_update``
      - 0.05
      - 0.02
@@ -158,17 +158,17 @@ figure.
      - 0.06
      - 0.06
    * - ``gft_timebase``
-     - 0.16
-     - 0.16
-     - 0.16
+     - 0.02
+     - 0.02
+     - 0.02
    * - ``gft_ts_fifo``
      - 5.73
      - 5.73
      - 5.73
    * - ``gft_seq_divider``
-     - 0.44
-     - 0.44
-     - 0.44
+     - 4.27
+     - 4.27
+     - 4.27
    * - ``gft_gcl_scan``
      - 0.02
      - 0.02
@@ -182,13 +182,13 @@ figure.
      - 0.09
      - 0.09
    * - ``gft_gate_engine``
-     - 0.04
-     - 0.07
-     - 0.04
-   * - ``gft_gcl_commit``
-     - 0.06
+     - 0.08
      - 0.02
-     - 0.14
+     - 0.03
+   * - ``gft_gcl_commit``
+     - 0.11
+     - 0.16
+     - 0.16
    * - ``gft_apb_bridge``
      - 6.42
      - 6.42
@@ -237,20 +237,23 @@ which gives the port words 5 ns of the cycle on each side.
      - Latest path
    * - ``make synth-one SYNTH_TOP=gft_switch SYNTH_SDC=syn/gft.sdc
        CFG=GftCfgDefault``
-     - -2.19
-     - Time base divider to ``pps``
+     - -1.77
+     - Transmit MAC state to the projected free time of an egress scheduler
    * - ``make synth-one SYNTH_TOP=gft_switch SYNTH_SDC=syn/gft.sdc
        CFG=GftCfgLarge``
-     - 0.22
-     - Time base to the projected free time of an egress scheduler
+     - -0.15
+     - Switch settings to the admission prefix sums of the queue manager
 
-The default build of the whole switch is the one result that still misses,
-and -2.19 ns is its best figure. At about 900,000 cells, a run that misses
-times the whole design with wires drawn from its whole area, so this figure
-is far more pessimistic than the unit runs, in which the time base and the
-gate engines meet the clock. The two whole-switch runs disagree although
-the time base does not change with the build, which shows how rough an
-estimate of a design of this size is. The layout flow takes the design
+Both whole-switch runs miss, the default build by 1.77 ns and the large
+build by 0.15 ns, and these are their best figures. Among the gate engine
+paths, the latest run from the main tracker to the guard band's scanners,
+which load their start position from it. At about 900,000 cells, a run that
+misses times the whole design with wires drawn from its whole area, so
+these figures are far more pessimistic than the unit runs, in which every
+unit meets the clock. Such a run also rebuilds any path that meets the clock
+in its own module at the least area, often as a ripple sum, and then times
+it with the longer wires of the whole, so a carry that crosses 33 bits or
+more in one cycle can miss by 2 to 4 ns. The layout flow takes the design
 unit by unit.
 
 Pipeline changes made for timing
@@ -291,3 +294,40 @@ function, and the ones listed here move an event at a unit boundary.
      - Drop events to the drop counters and ``drop_seen`` (1.0 ns short in
        the whole-switch run once the writer's event was registered).
      - None.
+   * - ``gft_seq_divider``
+     - The 33-bit trial subtract of every quotient bit (3.2 ns short in the
+       whole-switch run, where synthesis builds it as a ripple).
+     - The subtract is split into two halves on alternate cycles, so a
+       64-bit division takes 128 cycles after ``start`` instead of 64.
+   * - ``gft_timebase``
+     - Load time conversion, the step's magnitude into the divider, and the
+       signed split of the step into ``pps`` (2.6 to 3.7 ns short).
+     - The load time and the step difference are worked out 16 bits per
+       cycle and the signed split is registered when the divider is done.
+       ``step.pending`` rises five cycles after a step request (nine after a
+       load request) instead of one, and the earliest apply comes 136 cycles
+       after a step request and 140 after a load request instead of 66 and
+       67. A step therefore stays pending about 160 cycles (2 us) when the
+       engines must divide. The specification sets no limit on it.
+   * - ``gft_gcl_commit``
+     - Conversion of the base to nanoseconds and the dividend of a passed
+       base (4.2 ns short).
+     - The base is converted in four cycles, one 16-bit column sum each, and
+       the dividend is registered. The resolution (the time from which a
+       passed base is advanced) moves from two to five cycles after the
+       request. A passed base is handed to its engine about 137 cycles after
+       the request instead of 69, which still leaves more than 500 ns before
+       S0. Because one resolver serves every engine, commits queued for
+       several engines at once are resolved one after another at this pace.
+   * - ``gft_gate_engine``
+     - Placing the stepped cycle (distance to the anchor, compares, cycle
+       bounds, 3.5 to 4.1 ns short) and the end of entry 0 of a pending list
+       (3.1 ns short).
+     - Each 64-bit sum of the step placement runs one 16-bit chunk per
+       cycle. ``step_ready`` rises 9 cycles later than before when the
+       stepped time lies within a cycle of the anchor, and 13 cycles plus
+       the divider's 64 extra cycles later when it needs a division. Entry 0
+       of a pending list is ready one cycle later.
+   * - ``gft_frer``
+     - Row bypass compare into the recovery update (3.6 to 4.4 ns short).
+     - None. The bypass select is registered a cycle ahead.

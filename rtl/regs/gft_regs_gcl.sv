@@ -216,7 +216,7 @@ module gft_regs_gcl
         OffStatus: begin
           direct_rdata = {
             29'd0,
-            active[engine],
+            active[engine] || status_swapped[engine],
             status_swapped[engine] && !(queued[engine] || holding[engine] || handed[engine]),
             pending[engine]
           };

@@ -587,7 +587,9 @@ module gft_queue_mgr
       ref_add.count <= admit_count;
       for (int unsigned d = 0; d < NumEgr; d++) begin
         drop_ev_valid[d] <= refuse[d] || (drop_load && (32'(drop_idx) == d));
-        drop_ev[d].port <= PortW'(d);
+        // A class refusal counts at the ingress port, the others at the egress port
+        drop_ev[d].port <= (refuse[d] && refuse_reason[d] == DropClassCells) ? s2_req.src_port
+            : PortW'(d);
         drop_ev[d].reason <= refuse[d] ? refuse_reason[d]
             : soft_reset[d] ? DropSoftReset : DropResidence;
       end

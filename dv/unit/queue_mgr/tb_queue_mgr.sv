@@ -300,8 +300,9 @@ module tb_queue_mgr;
           if (rsp_expect.refused[d]) begin
             check(
                 drop_ev_valid[d] && drop_ev[d].reason == rsp_expect.refused_reason[d]
-                  && drop_ev[d].port == PortW'(d),
-                $sformatf("refusal event at port %0d", d));
+                  && drop_ev[d].port == ((rsp_expect.refused_reason[d] == DropClassCells) ?
+                  PortW'(gft_ctx_port(
+                CFG, rsp_expect.ctx)) : PortW'(d)), $sformatf("refusal event at port %0d", d));
             refusals[rsp_expect.refused_reason[d]]++;
           end
         end

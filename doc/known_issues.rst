@@ -52,9 +52,8 @@ Open faults
   pool per egress queue when a frame is enqueued, where the specification
   charges each class from the frame's decision and refuses later cells. A
   port limit refusal is counted as ``DropTruncated`` instead of
-  ``DropPortCells``, because the cell manager's answer carries no reason,
-  and class refusals are counted at the egress port. The failing case is
-  ``make top TEST=admission``.
+  ``DropPortCells``, because the cell manager's answer carries no reason.
+  The failing case is ``make top TEST=admission``.
 * The gate engine shows a swap on its gates in the swap cycle but reports
   it in its status one cycle later, where the specification asks for both in
   the same cycle. The failing proof is ``gate_status_lag`` of ``make

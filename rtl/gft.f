@@ -8,6 +8,7 @@ rtl/mem/gft_ram_1p.sv
 rtl/mem/gft_ram_2p.sv
 rtl/mem/gft_fifo.sv
 rtl/mem/gft_sync.sv
+rtl/common/gft_tbl_port.sv
 rtl/mac/gft_crc32.sv
 rtl/mac/gft_mac_rx.sv
 rtl/mms/gft_mms_rx.sv

@@ -31,13 +31,6 @@ module gft_vlan_table
     logic [MaskW-1:0] member;
   } row_t;
 
-  typedef enum logic [1:0] {
-    CmdIdle,
-    CmdAccess,
-    CmdWait,
-    CmdReply
-  } cmd_state_e;
-
   logic ram_req;
   logic ram_we;
   logic [VidW-1:0] ram_addr;
@@ -70,14 +63,8 @@ module gft_vlan_table
   assign init_done = init_count[VidW];
 
   // Commands use the odd slots
-  cmd_state_e cmd_state;
   tbl_req_t cmd;
   logic cmd_access;
-  logic cmd_valid_op;
-
-  assign tbl_req_ready = init_done && (cmd_state == CmdIdle);
-  assign cmd_access = (cmd_state == CmdAccess) && !lookup_slot;
-  assign cmd_valid_op = ((cmd.op == TblRead) || (cmd.op == TblWrite)) && (32'(cmd.index) < Rows);
 
   always_comb begin
     ram_req = 1'b0;
@@ -90,7 +77,7 @@ module gft_vlan_table
       ram_addr = init_count[VidW-1:0];
     end else if (lookup_slot) begin
       ram_req = lookup_valid;
-    end else if (cmd_access && cmd_valid_op) begin
+    end else if (cmd_access) begin
       ram_req = 1'b1;
       ram_we = (cmd.op == TblWrite);
       ram_addr = VidW'(cmd.index);
@@ -133,56 +120,30 @@ module gft_vlan_table
   end
 
   // Command sequence
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_state <= CmdIdle;
-      cmd <= '0;
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp <= '0;
-    end else begin
-      tbl_rsp_valid <= 1'b0;
-      unique case (cmd_state)
-        CmdIdle: begin
-          if (tbl_req_valid && tbl_req_ready) begin
-            cmd <= tbl_req;
-            cmd_state <= CmdAccess;
-          end
-        end
-        CmdAccess: begin
-          if (!cmd_valid_op) begin
-            tbl_rsp_valid <= 1'b1;
-            tbl_rsp <= '{err: 1'b1, data: '0};
-            cmd_state <= CmdIdle;
-          end else if (cmd_access) begin
-            cmd_state <= (cmd.op == TblWrite) ? CmdReply : CmdWait;
-          end
-        end
-        CmdWait: begin
-          cmd_state <= CmdReply;
-        end
-        default: begin
-          tbl_rsp_valid <= 1'b1;
-          tbl_rsp.err   <= 1'b0;
-          tbl_rsp.data  <= '0;
-          if (cmd.op == TblRead) begin
-            tbl_rsp.data[2*MaskW-1:0] <= rd_q;
-          end
-          cmd_state <= CmdIdle;
-        end
-      endcase
-    end
-  end
+  gft_tbl_port #(
+      .Rows     (Rows),
+      .RowW     (RowW),
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_tbl_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .busy         (lookup_slot),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_ready(tbl_req_ready),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp      (tbl_rsp),
+      .cmd          (cmd),
+      .cmd_access   (cmd_access),
+      .rd_row       (rd_q)
+  );
 
 `ifndef SYNTHESIS
   lookup_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_slot)
   else $error("gft_vlan_table: lookup outside its slot");
-
-  command_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (tbl_req_valid && !tbl_req_ready) |=> tbl_req_valid && $stable(
-      tbl_req
-  ));
 `endif
 
 endmodule

@@ -51,13 +51,6 @@ module gft_psfp
                                      (Rows <= 1024) ? 1024 : Rows;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
 
-  typedef enum logic [1:0] {
-    CmdIdle,
-    CmdAccess,
-    CmdWait,
-    CmdReply
-  } cmd_state_e;
-
   logic ram_req;
   logic ram_we;
   logic [RowAddrW-1:0] ram_addr;
@@ -91,15 +84,10 @@ module gft_psfp
   assign init_done = init_count[RowAddrW];
 
   // Commands take the cycles without a request
-  cmd_state_e cmd_state;
   tbl_req_t cmd;
-  logic cmd_valid_op;
   logic cmd_access;
   logic req_row_ok;
 
-  assign tbl_req_ready = init_done && (cmd_state == CmdIdle);
-  assign cmd_valid_op = ((cmd.op == TblRead) || (cmd.op == TblWrite)) && (32'(cmd.index) < Rows);
-  assign cmd_access = (cmd_state == CmdAccess) && cmd_valid_op && !req_valid;
   assign req_row_ok = req.stream_valid && (32'(req.stream) < Rows);
 
   always_comb begin
@@ -173,45 +161,25 @@ module gft_psfp
   end
 
   // Command sequence
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmd_state <= CmdIdle;
-      cmd <= '0;
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp <= '0;
-    end else begin
-      tbl_rsp_valid <= 1'b0;
-      unique case (cmd_state)
-        CmdIdle: begin
-          if (tbl_req_valid && tbl_req_ready) begin
-            cmd <= tbl_req;
-            cmd_state <= CmdAccess;
-          end
-        end
-        CmdAccess: begin
-          if (!cmd_valid_op) begin
-            tbl_rsp_valid <= 1'b1;
-            tbl_rsp <= '{err: 1'b1, data: '0};
-            cmd_state <= CmdIdle;
-          end else if (cmd_access) begin
-            cmd_state <= (cmd.op == TblWrite) ? CmdReply : CmdWait;
-          end
-        end
-        CmdWait: begin
-          cmd_state <= CmdReply;
-        end
-        default: begin
-          tbl_rsp_valid <= 1'b1;
-          tbl_rsp.err   <= 1'b0;
-          tbl_rsp.data  <= '0;
-          if (cmd.op == TblRead) begin
-            tbl_rsp.data[RowW-1:0] <= rd_q;
-          end
-          cmd_state <= CmdIdle;
-        end
-      endcase
-    end
-  end
+  gft_tbl_port #(
+      .Rows     (Rows),
+      .RowW     (RowW),
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_tbl_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .busy         (req_valid),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_ready(tbl_req_ready),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp      (tbl_rsp),
+      .cmd          (cmd),
+      .cmd_access   (cmd_access),
+      .rd_row       (rd_q)
+  );
 
 `ifndef SYNTHESIS
   requests_spaced :
@@ -221,12 +189,6 @@ module gft_psfp
   no_request_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> init_done)
   else $error("gft_psfp: request before the table is cleared");
-
-  command_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (tbl_req_valid && !tbl_req_ready) |=> tbl_req_valid && $stable(
-      tbl_req
-  ));
 `endif
 
 endmodule

@@ -45,10 +45,10 @@ Cut-through                                           later
 Merge sublayer reassembly of received fragments       this release
 Preemption with fragmentation on transmit             later
 Credit-based shaper                                   later
-Meters                                                later
+Meters                                                this release
 FRER reset timer                                      this release
-FRER latent error test                                later
-RMON counters beyond the basic set                    later
+FRER latent error test                                this release
+Port statistics (RMON counters)                       this release
 ====================================================  ==============
 
 Top-level ports
@@ -317,6 +317,64 @@ in FRER and draws no sequence number, and a FRER copy over its max SDU
 releases its number (see FRER). The stream gates are the 16 gate bits
 of gate engine N.
 
+Meters
+~~~~~~
+
+A valid stream filter row with its meter used bit set has a two-rate,
+three-color meter in the manner of MEF 10, color-blind and with the
+coupling flag clear. It has a committed bucket filled at the CIR up to the
+CBS and an excess bucket filled at the EIR up to the EBS. The rates are in
+kbit/s and the burst sizes in bytes, as the row holds them.
+
+The arithmetic is exact integer arithmetic in millibits (1/1,000 bit), so
+nothing is rounded. The meters keep their own time t, which counts up by
+one every 80 clock cycles (1 us) from ``rst_n`` and does not follow
+``TICK_DIV`` or steps of the time base. Each bucket holds a signed level.
+
+=====================  ========================================================
+Quantity               Value in millibits
+=====================  ========================================================
+Committed limit        CBS x 8,000
+Excess limit           EBS x 8,000
+Fill over dt us        CIR x dt (committed), EIR x dt (excess)
+Charge of a frame      L x 8,000, L the received length without FCS
+=====================  ========================================================
+
+Writing the row (``TblWrite``) sets both buckets to their limits at the
+time of the write. Filling a bucket from its last update to time t adds
+the fill over the elapsed time and then limits the level to the bucket's
+limit, so a bucket is never above its limit. Filling is only done when it
+is needed below, and the result does not depend on how often it is done.
+
+The meter acts twice on a frame, as follows.
+
+1. At the header, when the frame passes its stream gate, both buckets are
+   filled to the time of the lookup, without storing the result. The frame
+   is green when the committed level is above 0, else yellow when the
+   excess level is above 0, else red.
+2. At the frame's end, a green or yellow frame whose header was not
+   dropped has both buckets filled to the time of the charge and stored,
+   and its charge is then taken from the bucket of its color. A frame is
+   charged whether it then ends good or bad, and whatever its fate at
+   max SDU, FRER or admission. Because the charge follows the color, a
+   level can go below 0.
+
+A red frame is dropped at the header (``DropMeter``), is not charged, and
+takes no part in FRER. A frame dropped by the VLAN checks, by an empty
+final mask or by its stream gate is not metered. A yellow frame is marked
+drop eligible inside the switch, which keeps it out of the shared pool at
+admission (see Buffer admission), and it leaves the switch unchanged. With
+EIR and EBS at 0 the meter is a single-rate, two-color meter, and this is
+what ``psfp_meter`` sets up.
+
+The lookup of a frame takes place within 4 us after the cycle of its
+delimiter word, and its charge within 4 us after its last word was
+received. A frame's color sees the charge of every earlier frame of its
+stream that ended at least 5 us before the frame's delimiter word. For an
+earlier frame that ended closer than that, whether its charge is seen is
+free. Tests that predict colors frame by frame must leave that margin, or
+a margin in the levels that covers the uncertainty of the times.
+
 FRER
 ----
 
@@ -420,9 +478,46 @@ tests should aim at:
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.
-FRER counter 6 (latent errors) reads zero in this release. Counter 5
-counts the resets of the reset timer: a RECOVER stream with a non-zero
-reset time that passes nothing for that many ticks returns to take-any.
+Counter 5 counts the resets of the reset timer: a RECOVER stream with a
+non-zero reset time that passes nothing for that many ticks returns to
+take-any. Counter 6 counts latent errors (below).
+
+Latent error test
+~~~~~~~~~~~~~~~~~
+
+A RECOVER stream whose FRER row has ``LATENT_EN`` set runs the latent
+error test of IEEE 802.1CB. It watches the balance of passed and
+discarded copies, which stays constant while every one of P paths
+delivers every number. The row holds the test's parameters.
+
+================  ===============================================================
+Parameter         Meaning
+================  ===============================================================
+``PATHS``         P, the number of paths, 2 to 7
+``DIFFERENCE``    The largest change of the balance that is not an error
+``PERIOD``        Time between tests, in units of 1,024 ticks (0 stops the test)
+``RESET_PERIOD``  Time between resets of the base, in units of 1,024 ticks (0
+                  for no reset after the first)
+================  ===============================================================
+
+The balance is B = passed x (P - 1) - discarded, computed from FRER
+counters 0 and 1 modulo 2^32. A reset stores B as the base. A test takes
+D = B - base modulo 2^32 as a signed number and, when the magnitude of D is
+above ``DIFFERENCE``, counts one latent error in counter 6 and sets
+``IRQ_STATUS.FRER_LATENT``.
+
+Writing the row resets the base and starts both periods. A test takes
+place at the end of every period, and a reset at the end of every reset
+period, each counted from its own last occurrence. When both fall due
+together, the test comes first. The test and reset times are only as exact
+as the sweep over the streams: each takes place within 4,096 cycles after
+it falls due, and the next period counts from then. The unit of 1,024 ticks
+is 1.024 ms at the reset ``TICK_DIV`` of 80.
+
+Note that the counts move at each copy's end, so frames in flight at a
+test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames
+avoids false alarms, while a broken path moves the balance by one for every
+number it loses.
 
 Buffer admission
 ----------------
@@ -439,8 +534,8 @@ class charge at the decision, is granted when all of the following hold:
   or the frame is green and the shared pool holds fewer cells than
   ``SHARED_LIMIT``.
 
-Yellow frames are thereby kept out of the shared pool. No frame is yellow
-in this release, because yellow comes only from a meter. A frame refused at
+Yellow frames are thereby kept out of the shared pool. Only a meter makes
+a frame yellow (see Meters). A frame refused at
 its first cell is dropped whole, as ``DropPortCells`` when the port limit
 refused it and as ``DropClassCells`` when no cell was free. A frame refused
 at its decision is dropped whole as ``DropClassCells``. A frame refused at a
@@ -470,7 +565,7 @@ Reason                     r       Cause                                  Counte
 ``DropNoDest``             3       Empty final mask                       ingress
 ``DropStreamGate``         4       Stream gate closed                     ingress
 ``DropMaxSdu``             5       Over the stream's max SDU              ingress
-``DropMeter``              6       Red (later)                            ingress
+``DropMeter``              6       Red at the meter                       ingress
 ``DropFrerDuplicate``      7       FRER duplicate                         ingress
 ``DropFrerRogue``          8       FRER rogue                             ingress
 ``DropPortCells``          9       Port cell limit at the first cell      ingress
@@ -666,6 +761,7 @@ Range              Block                                           Stride
 0x0400 + 0x40 e    Gate engine e, e = 0 to N (N is the stream      0x40
                    gate engine)
 0x1000 + 0x200 p   Port p, p = 0 to N (N is the CPU port)          0x200
+0x8000 + 0x200 p   Port statistics of port p, p = 0 to N           0x200
 =================  ==============================================  =========
 
 Identification and build
@@ -771,7 +867,8 @@ enable resets to zero.
 Offset  Name             Access  Reset       Fields
 ======  ===============  ======  ==========  =================================================
 0x00C0  IRQ_STATUS       W1C     0x00000000  0 TBL_DONE, a table command finished;
-                                             1 STEP_DONE, a step or load was applied
+                                             1 STEP_DONE, a step or load was applied;
+                                             2 FRER_LATENT, a latent error test failed
 0x00C4  IRQ_ENABLE       RW      0x00000000  as IRQ_STATUS
 0x00C8  IRQ_SWAP         W1C     0x00000000  bit e: gate engine e swapped its lists
 0x00CC  IRQ_SWAP_ENABLE  RW      0x00000000  as IRQ_SWAP
@@ -969,6 +1066,53 @@ On the CPU port, received frames are injected frames and sent frames are
 extracted frames, and octets exclude the metadata words. The section Drop
 reasons says at which port each drop is counted.
 
+Port statistics
+~~~~~~~~~~~~~~~
+
+Each port also has 64 statistics counters of 64 bits at 0x8000 + 0x200 p,
+counter k with its low word at offset 8k (RC) and its high word at 8k + 4
+(RO). They are cleared only by ``rst_n``, wrap at 2^64 and are read like
+the counters above: the low-word read latches the high word of the same
+counter. Counters not listed read zero. Lengths include the FCS, and a size
+band b is one of 64, 65 to 127, 128 to 255, 256 to 511, 512 to 1,023, 1,024
+to 1,518 and 1,519 to 2,000 bytes for b = 0 to 6.
+
+=======  ====================  ===============================================
+k        Name                  Counts
+=======  ====================  ===============================================
+0        RX_BCAST              Good frames to FF-FF-FF-FF-FF-FF
+1        RX_MCAST              Good frames to any other group address
+2        RX_UNDERSIZE          Frames ended with ``RxRunt`` and a right FCS
+3        RX_FRAGMENTS          Frames ended with ``RxRunt`` and a wrong FCS
+4        RX_LONG               Frames ended with ``RxOversize`` and a right FCS
+5        RX_JABBER             Frames ended with ``RxOversize`` and a wrong FCS
+6        RX_REASSEMBLED        Good frames reassembled from two or more
+                               mPackets
+8 + b    RX_BAND_b             Frames of band b that ended good or with
+                               ``RxFcs``
+16       TX_BCAST              Frames in TX_FRAMES to FF-FF-FF-FF-FF-FF
+17       TX_MCAST              Frames in TX_FRAMES to any other group address
+24 + b   TX_BAND_b             Frames in TX_FRAMES of band b
+32 + c   TX_CLASS_c            Frames in TX_FRAMES of class c (c below C)
+40       TX_PRE_FRAMES         Preemptable frames in TX_FRAMES
+41       TX_PRE_FRAGMENTS      mPackets sent that are not the last of their
+                               frame
+42       TX_HOLDS              Preemptable frames stopped by SET_AND_HOLD at a
+                               fragment boundary
+43       TX_RESENDS            Frames cut short on the wire with a stomped FCS,
+                               or whose remainder was abandoned, and kept to be
+                               sent again
+48       CT_FRAMES             Cut-through copies in TX_FRAMES
+49       CT_STOMPED            Cut-through copies ended with a stomped FCS
+=======  ====================  ===============================================
+
+The receive counters count at the port's MAC, so the express and
+preemptable frames of a merge-capable port add up, and a frame is counted
+once however it ends later in the switch. The FCS of a frame over 2,000
+bytes is checked over all its bytes. On the CPU port only RX_BCAST,
+RX_MCAST, the bands and the transmit counters of whole frames count, with
+the lengths the frames would have with an FCS.
+
 Driver calls
 ------------
 
@@ -1014,7 +1158,11 @@ stream_add(id, match, dmac, vid, tc, frer, history, reset_ticks)
   (reset_ticks & 0x3F) << 26 and ``TBL_DATA1`` is reset_ticks >> 6. FRER
   answers ``ERR`` for a history outside 2 to the build's history or a
   stream at or above the stream count. Writing the FRER row resets the
-  stream's recovery state.
+  stream's recovery state. To run the latent error test as well, set bit
+  43 (``LATENT_EN``), the paths in 46:44, the difference in 62:47, the
+  period in 78:63 and the reset period in 94:79 of the same row, which
+  puts them in ``TBL_DATA1`` to ``TBL_DATA2``. FRER answers ``ERR`` when
+  ``LATENT_EN`` is set with paths outside 2 to 7.
 
 frer_stats(id)
   For c = 0 to 6 write ``TBL_CMD`` = (0x8000 + 8 id + c) << 16 | 0x40
@@ -1026,9 +1174,13 @@ frer_stats(id)
 psfp_meter(id, cir_kbps, cbs, max_sdu)
   Read the stream filter row (TABLE 3, ``TblRead``, INDEX id), replace bits
   10:0 with max_sdu, 48:17 with cir_kbps, 72:49 with cbs and set bit 121
-  (meter used), and write the row back with ``TblWrite``. The meter is not
-  in this release: its fields are stored and read back, and every frame is
-  green. Max SDU is in this release.
+  (meter used), and write the row back with ``TblWrite``. The write fills
+  both buckets. EIR and EBS keep the values the row had, which are 0 unless
+  software wrote them, so the meter drops every frame that finds the
+  committed bucket empty. For the example psfp_meter(id=17,
+  cir_kbps=100000, cbs=3000, max_sdu=1500) the written row has bits 10:0 =
+  1500, 48:17 = 100000, 72:49 = 3000 and bit 121 set, over the gate fields
+  that were read. There is no error case beyond those of the table command.
 
 ptp_adjust(ppb)
   Write ``TB_INCR_FRAC`` and then ``TB_INCR_NS`` with the increment
@@ -1156,6 +1308,12 @@ Timestamp push against a pop            Both happen. A pop of an empty FIFO in t
 Counter update against a counter read   A low-word read returns the value at that moment and
                                         latches the matching high word.
 Interrupt set against its W1C           The bit stays set.
+Meter color against a charge of the     The charge is seen when the earlier frame ended at
+same stream                             least 5 us before the delimiter word of the later
+                                        one. Closer than that, either order is possible
+                                        (see Meters).
+Charges of one stream                   Applied one at a time in the order the frames' ends
+                                        are served, each after the last.
 Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
 the port                                dropped and counted. After that the port is in no mask.
 ======================================  =======================================================
@@ -1245,34 +1403,6 @@ held while its gate is closed and returns to 0 when the queue empties with
 the credit positive. The idle slope registers will be added to the port
 block.
 
-Meters
-~~~~~~
-
-A stream filter row with its meter used bit has a two-rate, three-color,
-color-blind meter with a committed bucket (CIR, CBS) and an excess bucket
-(EIR, EBS) in bytes. The buckets are filled from the ticks elapsed since
-their last use when a frame of the stream is classified. A frame is green
-if the committed bucket is positive, else yellow if the excess bucket is
-positive, else red. Its length without FCS is taken from the bucket of its
-color at its end, so a bucket can go negative. Red frames are dropped
-(``DropMeter``), and yellow frames are kept out of the shared pool.
-
-FRER reset timer and latent error test
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When a RECOVER stream with a reset time has passed no copy for that many
-ticks, take-any is set and counter 5 counts one reset. The latent error
-test compares a stream's passed and discarded counts over a test period
-and counts counter 6 when they differ from the expected ratio by more than
-a threshold. Its parameters will be added to the FRER row.
-
-RMON counters
-~~~~~~~~~~~~~
-
-Counters by size band, by unicast, multicast and broadcast, and of the
-merge sublayer will be placed at 0x8000 + 0x200 p. That range is unmapped
-in this release.
-
 RAM access budget
 -----------------
 
@@ -1297,14 +1427,18 @@ FDB                      1 port      Even cycles: lookup 0.36 of 0.5. Odd cycles
                                      bucket), CPU
 VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
 Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
-Stream filter            1 port      Lookup 0.36, CPU in the rest (meters later: a        1
-                                     second read and a write per frame, 1R 1W)
+Stream filter            1 port      Lookup 0.36, CPU in the rest                         1
+Meter state              1R 1W       Reads: color 0.36, charge 0.36, refresh sweep and    1 + 1
+                                     row writes in the rest. Writes: charge 0.36,
+                                     refresh sweep, row writes
 FRER state               1R 1W       Header update 0.36 read and write, commit 0.36       1 + 1
                                      read and write
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
                                      walker 0.125 on average, rescan and CPU writes in
                                      the rest
-Counters                 1 port      Round-robin flush (read and write), software reads   1
+Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
+                                     per cycle (read and write), software reads in
+                                     place of a flush read
 =======================  ==========  ==================================================  ==========
 
 Known issues

@@ -108,7 +108,9 @@ Header pipeline
 ``gft_psfp``
   ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
   (``gft_psfp_rsp_t``) ``PsfpLatency`` cycles later. Input ``sg_open`` is the
-  stream gate states. One table command port.
+  stream gate states. Meter charges per context: ``charge_valid[ctx]``,
+  ``charge_ready[ctx]``, ``charge[ctx]`` (``gft_meter_charge_t``), served
+  round-robin at most one per cycle. One table command port.
 
 ``gft_frer``
   Header side: ``req_valid``, ``req`` (``gft_frer_req_t``) answered by
@@ -132,7 +134,9 @@ Buffer
   allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
   memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
-  a frame's end until that frame's decision has arrived.
+  a frame's end until that frame's decision has arrived. At the end of a
+  frame whose decision has ``metered`` set and does not drop it, it sends
+  one meter charge with the stream, the color and the length without FCS.
 
 ``gft_cell_mgr``
   Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
@@ -164,6 +168,29 @@ Transmit path
 ``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
   Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
   ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+
+Counter events
+--------------
+
+The transmit path and cut-through report their statistics events for port
+p in ``cnt_ev[p]`` (``gft_cnt_ev_t``), one bit per event and at most one of
+each per cycle. Each bit is a one-cycle pulse, and ``tx_class`` is valid
+with ``tx_done``. ``gft_rmon`` takes the array for ports 0 to N.
+
+====================  ===================================================
+Field                 Pulse when
+====================  ===================================================
+``tx_done``           A frame left complete with a good FCS
+``tx_class``          Class of that frame
+``pre_frame``         That frame was sent on the preemptable context
+``pre_fragment``      An mPacket other than the last of its frame ended
+``pre_hold``          SET_AND_HOLD stopped a preemptable frame at a
+                      fragment boundary
+``tx_resend``         A frame was cut short or its remainder abandoned,
+                      and it was handed back to be sent again
+``ct_good``           A cut-through copy left with a good FCS
+``ct_stomp``          A cut-through copy left with a stomped FCS
+====================  ===================================================
 
 Time and gates
 --------------
@@ -305,10 +332,14 @@ Operation      ``index``             ``data``
                                      RECOVER), 18:2 split port mask, 25:19
                                      history length (2 to the build's
                                      history), 41:26 reset time in ticks (0
-                                     for none), 42 keep the R-tag on egress.
-                                     Writing a row resets its recovery state
-                                     to take-any and its sequence generator
-                                     to 0.
+                                     for none), 42 keep the R-tag on egress,
+                                     43 latent test enable, 46:44 paths,
+                                     62:47 difference, 78:63 period and
+                                     94:79 reset period in units of 1,024
+                                     ticks. Writing a row resets its
+                                     recovery state to take-any, its
+                                     sequence generator to 0 and its latent
+                                     test base and periods.
 ``TblRead``    stream                As written.
 ``TblRead``    0x8000 + stream x 8   63:0 counter c: 0 passed, 1 discarded,
                + c                   2 out of order, 3 rogue, 4 lost, 5

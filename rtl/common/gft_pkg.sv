@@ -325,6 +325,7 @@ package gft_pkg;
     gft_frer_role_e     frer_role;
     logic [StreamW-1:0] stream;
     logic               yellow;
+    logic               metered;
     logic [LenW-1:0]    max_sdu;
     gft_trap_e          trap;
     logic               ts_req;
@@ -562,7 +563,15 @@ package gft_pkg;
     gft_drop_e       reason;
     logic [LenW-1:0] max_sdu;
     logic            yellow;
+    logic            metered;
   } gft_psfp_rsp_t;
+
+  // Meter charge at a frame's end, length without FCS
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               yellow;
+    logic [LenW-1:0]    len;
+  } gft_meter_charge_t;
 
   typedef struct packed {
     logic [CtxW-1:0]    ctx;
@@ -609,6 +618,18 @@ package gft_pkg;
     logic          slew_req;
     logic [31:0]   slew_ns;
   } gft_tb_ctl_t;
+
+  // Statistics events of one port from the transmit path and cut-through
+  typedef struct packed {
+    logic              tx_done;
+    logic [ClassW-1:0] tx_class;
+    logic              pre_frame;
+    logic              pre_fragment;
+    logic              pre_hold;
+    logic              tx_resend;
+    logic              ct_good;
+    logic              ct_stomp;
+  } gft_cnt_ev_t;
 
   // Drop event for the counters
   typedef struct packed {

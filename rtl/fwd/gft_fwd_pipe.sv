@@ -88,6 +88,7 @@ module gft_fwd_pipe
     logic [StreamW-1:0] stream;
     logic [LenW-1:0]    max_sdu;
     logic               yellow;
+    logic               metered;
     gft_trap_e          trap;
     logic               ts_req;
     logic               rtag;
@@ -369,6 +370,7 @@ module gft_fwd_pipe
     filtered = stage_q[PsfpRspStage];
     filtered.max_sdu = psfp_rsp.max_sdu;
     filtered.yellow = psfp_rsp.yellow;
+    filtered.metered = psfp_rsp.metered;
     if (!filtered.drop && psfp_rsp.drop) begin
       filtered.drop   = 1'b1;
       filtered.reason = psfp_rsp.reason;
@@ -428,6 +430,7 @@ module gft_fwd_pipe
     decided.frer_role = frer_rsp.role;
     decided.stream = item.stream;
     decided.yellow = item.yellow;
+    decided.metered = item.metered;
     decided.max_sdu = item.max_sdu;
     decided.trap = item.trap;
     decided.ts_req = item.ts_req;

@@ -38,13 +38,13 @@ FRER counters passed, discarded, out of order,        this release
 rogue, lost
 Buffer admission, queues, maximum residence time      this release
 Gate control lists, guard band, strict priority       this release
+Credit-based shaper                                   this release
 Time base, timestamp FIFOs, PPS                       this release
 Registers, interrupts, CPU port                       this release
 Basic per-port counters (see Counters)                this release
 Cut-through                                           later
 Merge sublayer reassembly of received fragments       this release
 Preemption with fragmentation on transmit             later
-Credit-based shaper                                   later
 Meters                                                later
 FRER reset timer                                      this release
 FRER latent error test                                later
@@ -507,6 +507,109 @@ back frames run at line rate. For verification this gives two checks:
 * on an idle port, the head frame of the highest class that has one starts
   within 400 ns when it would fit with its first byte 400 ns from now.
 
+Credit-based shaper
+~~~~~~~~~~~~~~~~~~~
+
+Every class of a port other than the CPU port has a credit-based shaper
+(IEEE 802.1Qav). It is turned on by a non-zero ``IDLE_SLOPE`` s in the
+class's ``CBS_SLOPE`` register, and the idle slope is then s / 65,536 of
+the port rate of 1,000 Mb/s. A class whose shaper is on is eligible only
+while its credit is 0 or more. A class whose shaper is off has no credit
+and is never held back by it.
+
+The credit is kept in units of 2^-20 byte. In every cycle the idle slope
+adds exactly 25 s units (s x 1.5625 / 65,536 bytes, the class's share of
+one 12.5 ns cycle), and the credit changes as follows:
+
+==================================================  ==========================================
+Condition in the cycle                              Credit
+==================================================  ==========================================
+Gate of the class closed                            held
+Gate open, the class has a frame waiting            plus 25 s, but not above ``HI_CREDIT``
+Gate open, nothing waiting, credit above 0          set to 0
+Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
+==================================================  ==========================================
+
+A frame is waiting while the class's queue holds a frame or the scheduler
+holds a resend of the class (see Ending a frame early). In the cycle a frame
+of the class is picked, the credit is also charged with the frame's bytes on
+the wire plus 20 (eight bytes of Start, preamble and delimiter and the
+12-byte average gap), where the bytes on the wire are the frame's length
+after its edits, FCS included, and at least 64. A resend is charged again
+when it is picked again, because its first attempt used the wire too. The
+credit is never below -2,048 bytes, which no single charge reaches from 0.
+It is set to 0 by ``rst_n``, by the port's soft reset and by every write of
+the class's ``CBS_SLOPE``. With preemption on, each class is shaped in the
+context that sends it.
+
+The long-run rate of a shaped class is the idle slope. You can check it with
+the following bounds, where T is the length of an interval in ns at 12.5 ns
+a cycle, s T / 524,288 is the idle slope's share of the interval in bytes,
+and the bytes of a frame are its charge as above.
+
+* In any interval, the bytes of the class's frames whose Start leaves in the
+  interval are at most ``HI_CREDIT`` + s T / 524,288 + 8,192.
+* In an interval in which the class always has a frame waiting with its gate
+  open, the only other frames of the port are of lower classes of its
+  context and ``HI_CREDIT`` is at least 4,096, they are at least
+  s T / 524,288 - ``HI_CREDIT`` - 8,192.
+
+The burst that a shaped class sends after it has waited with its gate open
+while other traffic held the port is therefore bounded by ``HI_CREDIT``.
+
+Preemption contexts
+~~~~~~~~~~~~~~~~~~~
+
+A merge-capable port with ``PREEMPT_EN`` set has two egress contexts. The
+classes in ``EXPRESS_MASK`` are picked for the express context and the
+other classes for the preemptable context. Each context picks by strict
+priority among its own classes, as above. With ``PREEMPT_EN`` clear, on a
+port that is not merge capable and on the CPU port, every class is picked
+for the express context.
+
+The guard band of each context uses its own projected first byte P:
+
+* For an express frame, P is the latest of the time now plus 400 ns, the end
+  of the express frames picked before it plus their gaps, and the next
+  allowed end of the preemptable mPacket on the wire plus its gap. With no
+  preemptable mPacket on the wire that end is the time the line is free.
+* For a preemptable frame, P is the latest of the time now plus 400 ns and
+  the end of every frame picked on the port, in either context, plus its
+  gap.
+
+A preemptable frame is picked only if all of it fits before its gate
+closes, by the rule of Guard band. No preemptable frame is picked while the
+port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
+set). Express frames picked later can still suspend it. When the remainder
+of a suspended preemptable frame can no longer end before its gate closes,
+it is abandoned as described in Ending a frame early.
+
+Ending a frame early
+~~~~~~~~~~~~~~~~~~~~
+
+The gate of a frame already on the wire can close before the frame ends,
+because a list swap was resolved less than one longest frame time ahead of
+its change, or because of a step. The express frame, or the preemptable
+frame, whose end projected from its bytes still to be sent is after the new
+close of its class's gate is then ended at its next word with a stomped
+FCS. The scheduler decides in the cycle after the gate status shows the new
+close, and the frame's last word leaves no later than 400 ns after that
+cycle. A frame ended early is not counted in ``TX_FRAMES``.
+
+A frame ended early, and a preemptable frame whose remainder is abandoned,
+keeps its cells. The scheduler holds it ahead of the head of its class
+queue, one such frame per context, and picks it again whole, without a
+second dequeue, when it is eligible by the same rules as the head. It is
+sent before the other frames of its class.
+
+For verification this gives two checks:
+
+* a swap resolved at least 400 ns before its change puts no byte of a frame
+  on the wire after the change under a closed gate,
+* after a step, the frame whose gate the step closes leaves its last word
+  within 400 ns of the step, and it is received again whole, once, when its
+  gate next allows.
+
 Time base
 ---------
 
@@ -597,10 +700,8 @@ it swaps the lists in the step's cycle.
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
 on a frame already picked. A frame on the wire when a nearer swap or a step
-closes its gate should be ended before the change with a stomped FCS, keep
-its cells and be sent again whole when its gate next allows. This is not
-built in this release: the frame completes across the change, and bytes can
-then leave after the gate's new close (see Known issues).
+closes its gate is ended early and sent again, as the section Egress
+scheduling describes under Ending a frame early.
 
 Registers
 ---------
@@ -895,7 +996,8 @@ Ports
 
 Port p has a block at 0x1000 + 0x200 p. The CPU port (p = N) has the
 registers of ``gft_port_cfg_t`` that apply to it and its counters. Its
-``PORT_LATENCY``, ``PORT_PREEMPT`` and timestamp registers are unmapped.
+``PORT_LATENCY``, ``PORT_PREEMPT``, shaper and timestamp registers are
+unmapped, and so are the shaper registers of classes at or above C.
 
 ======  ===============  ======  ==========  ================================================
 Offset  Name             Access  Reset       Fields
@@ -921,6 +1023,10 @@ Offset  Name             Access  Reset       Fields
 0x034   TS_TX_SEC_LO     RO      0x00000000  as TS_RX_SEC_LO
 0x038   TS_TX_SEC_HI     RO      0x00000000  as TS_RX_SEC_HI
 0x03C   TS_TX_NS         RO      0x00000000  as TS_RX_NS
+0x040   CBS_SLOPE c      RW      0x00000000  16:0 IDLE_SLOPE of class c, c = 0 to C-1, at
+                                             0x040 + 4c; a value above 65,536 is an error
+0x060   CBS_HI_CREDIT c  RW      0x00001000  15:0 HI_CREDIT of class c in bytes, at
+                                             0x060 + 4c
 0x100   COUNTER k        RC, RO  0           counter k = 0 to 31, low word at 0x100 + 8k
                                              (RC), high word at 0x104 + 8k (RO)
 ======  ===============  ======  ==========  ================================================
@@ -1048,6 +1154,14 @@ ts_pop(port, direction)
   Read ``TS_RX_POP`` (or ``TS_TX_POP``) of the port. If ``VALID`` is set,
   read the seconds and nanoseconds registers that follow. If it is clear the
   FIFO was empty. Error: the CPU port or a port above N.
+
+cbs_cfg(port, tc, idle_slope_kbps, hi_credit)
+  Write ``CBS_HI_CREDIT`` of class tc = hi_credit and then ``CBS_SLOPE`` of
+  class tc = (idle_slope_kbps x 65,536 + 500,000) / 1,000,000 in integer
+  arithmetic, so 100,000 kb/s gives 6,554. An idle slope of 0 turns the
+  shaper off. The write of ``CBS_SLOPE`` sets the credit to 0. Errors: the
+  CPU port or a port above N, a class at or above C, an idle slope above
+  1,000,000 kb/s.
 
 preempt_cfg(port, express_tc_mask, min_frag)
   Write ``PORT_PREEMPT`` = express_tc_mask | 1 << 8 | code << 9 with code
@@ -1234,16 +1348,6 @@ or when an SMD-S arrives while it is open (the new frame then starts). A
 non-final mPacket is recognised by its check value matching the FCS XOR
 ``McrcXor``. The reassembled frame, its final check value counted as its
 FCS, is then checked for length as any other frame.
-
-Credit-based shaper
-~~~~~~~~~~~~~~~~~~~
-
-A class with a shaper is eligible only while its credit is 0 or more. The
-credit rises at the class's idle slope while a frame waits, falls at the
-idle slope less the port rate while the class's bytes are on the wire, is
-held while its gate is closed and returns to 0 when the queue empties with
-the credit positive. The idle slope registers will be added to the port
-block.
 
 Meters
 ~~~~~~

@@ -234,6 +234,12 @@
 #define GFT_TS_POP_SEQ_SHIFT      0
 #define GFT_TS_POP_SEQ_MASK       0x0000FFFFu
 
+/* Credit-based shaper, per class */
+#define GFT_CBS_SLOPE(c)          (0x040u + 4u * (c))
+#define GFT_CBS_SLOPE_MAX         65536u
+#define GFT_CBS_HI_CREDIT(c)      (0x060u + 4u * (c))
+#define GFT_CBS_HI_CREDIT_MASK    0x0000FFFFu
+
 /* Counters, low word first */
 #define GFT_COUNTER_LO(k)         (0x100u + 8u * (k))
 #define GFT_COUNTER_HI(k)         (0x104u + 8u * (k))

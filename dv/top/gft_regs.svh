@@ -217,6 +217,10 @@ localparam int unsigned GFT_TS_POP_MSG_MASK = 32'h000F0000;
 localparam int unsigned GFT_TS_POP_SEQ_SHIFT = 0;
 localparam int unsigned GFT_TS_POP_SEQ_MASK = 32'h0000FFFF;
 
+// Credit-based shaper, per class
+localparam int unsigned GFT_CBS_SLOPE_MAX = 65536;
+localparam int unsigned GFT_CBS_HI_CREDIT_MASK = 32'h0000FFFF;
+
 // Counters, low word first
 localparam int unsigned GFT_CNT_RX_FRAMES = 0;
 localparam int unsigned GFT_CNT_RX_OCTETS = 1;
@@ -268,6 +272,8 @@ function automatic int unsigned GFT_GATE_BASE(int unsigned e); return 32'h400 + 
 function automatic int unsigned GFT_PORT_BASE(int unsigned p); return 32'h1000 + 32'h200 * p; endfunction
 function automatic int unsigned GFT_COUNTER_LO(int unsigned k); return 32'h100 + 8 * k; endfunction
 function automatic int unsigned GFT_COUNTER_HI(int unsigned k); return 32'h104 + 8 * k; endfunction
+function automatic int unsigned GFT_CBS_SLOPE(int unsigned c); return 32'h040 + 4 * c; endfunction
+function automatic int unsigned GFT_CBS_HI_CREDIT(int unsigned c); return 32'h060 + 4 * c; endfunction
 function automatic int unsigned GFT_CNT_DROP(int unsigned r); return 16 + r; endfunction
 function automatic int unsigned GFT_FRER_COUNTER(int unsigned s, int unsigned c); return 32'h8000 + 8 * s + c; endfunction
 function automatic int unsigned GFT_STREAM_RULE(int unsigned r); return 32'h8000 + r; endfunction

@@ -43,7 +43,7 @@ Registers, interrupts, CPU port                       this release
 Basic per-port counters (see Counters)                this release
 Cut-through                                           later
 Merge sublayer reassembly of received fragments       this release
-Preemption with fragmentation on transmit             later
+Preemption with fragmentation on transmit             this release
 Credit-based shaper                                   later
 Meters                                                later
 FRER reset timer                                      this release
@@ -122,9 +122,9 @@ The frame's bytes follow from lane 0 of the next word, the FCS last, and a
 Terminate takes the lane after the last FCS byte. Lanes after the Terminate
 hold Idle. For example, a 64-byte frame takes a Start word, a preamble word
 ending in the delimiter, 16 data words and a word with Terminate in lane 0
-and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every frame
-in this release. The other delimiters belong to the fragment format (see
-Preemption).
+and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every
+express frame. The other delimiters belong to the
+fragment format (see Frame preemption).
 
 Receive
 ~~~~~~~
@@ -143,7 +143,7 @@ Error code      Cause
 ``RxAbort``     The port was put in soft reset during the frame.
 ``RxCode``      An Error code, a control code other than Terminate, a Start, or
                 a delimiter other than the SFD (other than those of
-                Preemption on a merge-capable port) was received
+                Frame preemption on a merge-capable port) was received
                 before the Terminate. A Start in lane 0 ends the frame
                 and begins a new one, and any other control code ends the
                 frame (it has no Terminate).
@@ -184,6 +184,181 @@ transmit stamp of a frame is the PTP time of the cycle in which its
 delimiter word is sent, plus the port's ``TX_LATENCY_NS``. At 1 Gb/s a
 frame of B bytes holds the wire for (8 + B) x 8 ns, which this document
 calls its wire time.
+
+Frame preemption
+----------------
+
+A merge-capable port (bit p of ``merge_mask``) with ``PREEMPT_EN`` set has
+two transmit contexts. Frames of the classes in ``EXPRESS_MASK`` are sent as
+express frames, and frames of the other classes as preemptable frames. An
+express frame can interrupt a preemptable frame, which is then sent as
+several mPackets and put together again by the receiver at the far end. On
+any other port, and while ``PREEMPT_EN`` is clear, every frame is an express
+frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
+to frames picked after it, and a preemptable frame already started is
+finished in its own context.
+
+mPackets
+~~~~~~~~
+
+Each mPacket is a Start, six preamble bytes, a delimiter, its bytes and a
+Terminate, and the gap between mPackets follows the rules of Transmit. The
+size of an mPacket is the number of its bytes after the delimiter, and its
+wire time is (8 + size) x 8 ns. The frame bytes of a preemptable frame are
+its bytes as edited for the port, without the FCS.
+
+==============  ===============  ==================================================
+mPacket         Delimiter        Bytes after the delimiter
+==============  ===============  ==================================================
+Express frame   SMD-E 0xD5       Frame bytes, FCS
+First fragment  SMD-Sf           Frame bytes, check value
+Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
+==============  ===============  ==================================================
+
+The frame number f (0 to 3) counts the preemptable frames started on the
+port, modulo 4, from 0 when the port leaves reset or soft reset. A frame
+sent again after its remainder was abandoned counts as a new frame. SMD-S0
+to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0 to SMD-C3 are 0x61,
+0x52, 0x9E and 0x2A. The first continuation of a frame has fragment count
+0, and each next one adds 1 modulo 4. The fragment count byte for 0 to 3 is
+0xE6, 0x4C, 0x7F and 0xB3.
+
+The check value of an mPacket is computed like an FCS over that mPacket's
+bytes after its delimiter (the fragment count byte included) and sent least
+significant byte first. In the final mPacket of a frame it is sent as it is,
+and in any other mPacket it is XORed with ``McrcXor`` (0x0000FFFF), which
+inverts its first two bytes on the wire. A preemptable frame that is not
+preempted is one mPacket with SMD-Sf and its normal FCS.
+
+Fragment boundaries
+~~~~~~~~~~~~~~~~~~~
+
+A preemptable frame can be split only after a multiple of four frame bytes,
+counted from its first byte. Such a boundary is allowed when the mPacket
+that would end there and the continuation that would follow it are each at
+least ``MIN_FRAG`` bytes in size. A frame shorter than the smallest size in
+the table below is therefore never split.
+
+========  ========  ================================================
+MIN_FRAG  Bytes     Smallest frame that can be split (FCS included)
+========  ========  ================================================
+0         64        123
+1         128       251
+2         192       379
+3         256       507
+========  ========  ================================================
+
+Preemption and resume
+~~~~~~~~~~~~~~~~~~~~~
+
+When an express frame is ready to be sent while a preemptable mPacket is on
+the wire, that mPacket ends at its first allowed boundary not yet sent, with
+its check value XORed as above. When it has no allowed boundary left, it
+runs to the end of its frame. The express frame follows after the gap. An
+express frame therefore waits for at most ``MIN_FRAG`` + 3 bytes of the
+mPacket (its check value included) when an allowed boundary is left, and
+otherwise for the rest of the mPacket, which is then shorter than
+2 x ``MIN_FRAG`` bytes. The scheduler accounts for this wait in the
+projected first byte of an express frame (see Egress scheduling).
+
+Express frames ready back to back are all sent before the preemptable frame
+resumes. It resumes with a continuation once no express frame is ready, and
+a continuation can be preempted again at its own allowed boundaries. A
+preemptable frame never interrupts another, so a started preemptable frame
+is finished or abandoned before the next one starts.
+
+A preemptable frame starts, and a suspended frame resumes, only when all of
+it that remains ends before its class's gate closes, by the rule of Egress
+scheduling with the remaining mPacket's wire time. A suspended frame that
+cannot resume before its class's gate closes is abandoned when the gate
+closes. No continuation of it is sent, so the receiver discards its
+reassembly at the next SMD-S. The frame keeps its cells and is sent again
+whole, from its first byte and with a new frame number, when its gate next
+allows, ahead of the other frames of its class. This keeps a remainder
+stranded at every close from blocking the other preemptable classes.
+
+Hold and release
+~~~~~~~~~~~~~~~~
+
+While the port's gate engine has hold set (SET_AND_HOLD, see Gate control
+lists), the preemptable mPacket on the wire ends at its first allowed
+boundary as if an express frame were ready, and no preemptable mPacket
+starts. The last preemptable mPacket ends at most (2 x ``MIN_FRAG`` + 32)
+x 8 ns after hold is set, so a list that sets hold at least that long
+before an express window opens that window with the line free of
+preemptable traffic. When hold clears (SET_AND_RELEASE), a suspended frame
+resumes and new preemptable frames can start, each under the fit rule
+above.
+
+The merge sublayer decides each boundary a few words ahead of the wire. A
+release more than 200 ns before the last frame byte ahead of an allowed
+boundary is sent does not end the mPacket there, a release after it finds
+the mPacket ended and resumes the frame, and a release in between can do
+either. In every case the frame arrives whole (see Requests that meet).
+
+Ending a frame early
+~~~~~~~~~~~~~~~~~~~~
+
+A frame or mPacket ended early, by a soft reset of the port or by the gate
+rule of Egress scheduling, ends in its next valid word, which holds Error
+in every lane. The receiver sees it as ``RxCode``.
+
+When transmit port p is put in soft reset, its mPacket on the wire ends
+this way, a suspended preemptable frame is dropped with its queued copies
+(``DropSoftReset`` at p) and no continuation of it is sent. After the
+release the frame number restarts at 0, so the receiver at the far end
+discards any reassembly still open at the first SMD-S.
+
+When receive port p is put in soft reset, the mPacket being received ends
+with ``RxAbort``, and a reassembly open on p, suspended or not, is dropped
+as a frame ending with ``RxAbort`` (``DropSoftReset``). After the release
+no reassembly is open, so a continuation of the old frame is discarded as
+below.
+
+Reassembly
+~~~~~~~~~~
+
+The receiver reassembles one preemptable frame at a time and passes express
+frames between its mPackets straight through. A non-final mPacket is
+recognised by its check value matching the FCS XOR ``McrcXor``. The
+reassembled frame, its final check value counted as its FCS, is then
+checked for length like any other frame. A reassembly is discarded, its
+frame is counted as ``RxFragment`` and ``DropRxError``, and nothing of it is
+delivered, in the cases below.
+
+=======================  ============================================================
+Reassembly error         Cause
+=======================  ============================================================
+Delimiter                A continuation arrives with no reassembly open (lost start),
+                         or with a frame number other than the open one.
+Fragment count           A continuation arrives with a fragment count byte that is not
+                         the next one (a missing or repeated fragment).
+Lost end                 An SMD-S arrives while a reassembly is open. The new frame
+                         then starts.
+Bad mPacket              An mPacket of the open reassembly ends bad (a check value
+                         that matches neither form, a code error, or the frame grows
+                         above 2,000 bytes).
+=======================  ============================================================
+
+Preemption counts
+~~~~~~~~~~~~~~~~~
+
+Each merge-capable port counts the following events in its counters (see
+Counters).
+
+=======================  ============================================================
+Count                    Event
+=======================  ============================================================
+Fragments sent           A continuation mPacket is sent to its Terminate.
+Holds                    Hold goes from clear to set while ``PREEMPT_EN`` is set.
+Abandoned remainders     A suspended frame is abandoned at its gate's close.
+Fragments received       A continuation mPacket ends good and is appended.
+Frames reassembled       A preemptable frame of two or more mPackets is delivered good.
+Delimiter errors         A reassembly error of kind Delimiter.
+Fragment count errors    A reassembly error of kind Fragment count.
+Lost end errors          A reassembly error of kind Lost end.
+Bad mPacket errors       A reassembly error of kind Bad mPacket.
+=======================  ============================================================
 
 Forwarding
 ----------
@@ -1052,8 +1227,8 @@ ts_pop(port, direction)
 preempt_cfg(port, express_tc_mask, min_frag)
   Write ``PORT_PREEMPT`` = express_tc_mask | 1 << 8 | code << 9 with code
   0, 1, 2, 3 for min_frag 64, 128, 192, 256. Error: a port that is not
-  merge capable. Preemption is not in this release: the register is stored
-  and read back, and every frame is sent whole as an express frame.
+  merge capable. The write applies to frames picked after it (see Frame
+  preemption).
 
 Resets
 ------
@@ -1158,6 +1333,8 @@ Counter update against a counter read   A low-word read returns the value at tha
 Interrupt set against its W1C           The bit stays set.
 Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
 the port                                dropped and counted. After that the port is in no mask.
+Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
+boundary                                says, and the frame arrives whole either way.
 ======================================  =======================================================
 
 Later releases
@@ -1183,57 +1360,6 @@ bad, whose ingress port is reset, or that runs past its stream's max SDU
 is truncated and leaves with a stomped FCS. Frames from the CPU and from
 preemptable contexts never cut through. For FRER, a number is committed
 whenever any cut-through copy of it leaves with a good FCS.
-
-Preemption
-~~~~~~~~~~
-
-A merge-capable port with ``PREEMPT_EN`` set sends the classes in
-``EXPRESS_MASK`` as express frames and the others as preemptable frames.
-A preemptable frame is sent as one or more mPackets. Each mPacket is a
-Start, six preamble bytes, a delimiter and its bytes, a check value and a
-Terminate. The gap between mPackets follows the transmit rules above.
-
-==============  ===============  ==================================================
-mPacket         Delimiter        Bytes after the delimiter
-==============  ===============  ==================================================
-Express frame   SMD-E 0xD5       Frame bytes, FCS
-First fragment  SMD-Sf           Frame bytes, check value
-Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
-==============  ===============  ==================================================
-
-The frame number f (0 to 3) counts the preemptable frames started on the
-port, modulo 4. SMD-S0 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0
-to SMD-C3 are 0x61, 0x52, 0x9E and 0x2A. The first continuation of a frame
-has fragment count 0, and each next one adds 1 modulo 4. The fragment count
-byte for 0 to 3 is 0xE6, 0x4C, 0x7F and 0xB3. The check value of an mPacket
-is computed like an FCS over that mPacket's bytes after its delimiter (the
-fragment count byte included) and sent least significant byte first. In the
-final mPacket of a frame it is sent as it is, and in any other mPacket it is
-XORed with ``McrcXor`` (0x0000FFFF), which inverts its first two bytes on
-the wire. A preemptable frame that is not preempted is one mPacket with
-SMD-Sf and its normal FCS.
-
-An express frame may end the current mPacket once the mPacket holds at
-least the ``MIN_FRAG`` size (64, 128, 192 or 256 bytes after the delimiter,
-check value included) and at least 60 bytes of the frame remain. The
-preemptable frame resumes with a continuation after the express traffic.
-SET_AND_HOLD stops the preemptable frame at its next allowed boundary and
-starts no preemptable mPacket until SET_AND_RELEASE. A preemptable frame
-starts or resumes only if all of it that remains fits before its class's
-gate closes. A remainder stranded by express traffic is abandoned, the
-receiver discards it at the next frame's SMD-S, and the frame is sent again
-whole from its cells when its gate next allows. Uplinks carry whole frames
-only.
-
-The receiver reassembles one frame at a time and passes express frames
-between fragments straight through. A reassembly is discarded and counted
-as ``RxFragment`` when a continuation arrives with no reassembly open, with
-a frame number other than the open one, or with a fragment count byte that
-is not the next one. It is also discarded when an mPacket of it ends bad,
-or when an SMD-S arrives while it is open (the new frame then starts). A
-non-final mPacket is recognised by its check value matching the FCS XOR
-``McrcXor``. The reassembled frame, its final check value counted as its
-FCS, is then checked for length as any other frame.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~

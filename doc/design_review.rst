@@ -69,10 +69,10 @@ First review
      - High
      - A 1,500-byte CPU frame in a cut-through class starts on a port, then
        ``s_tvalid`` pauses for 2 us and the copy underruns.
-     - Frames from the CPU and from preemptable contexts never cut through.
-       Cut-through is not in this release.
-     - CPU injection with long ``s_tvalid`` gaps in a cut-through class:
-       not yet written.
+     - Frames from the CPU and from preemptable contexts never cut through,
+       because only express-capable Ethernet contexts have a delay line.
+     - CPU injection with long ``s_tvalid`` gaps in a cut-through class,
+       ``make top TEST=ct_cpu_gaps``: not yet written.
    * - DR-06
      - High
      - A step of -1,000 ns in mid-cycle makes every engine close its gates
@@ -104,8 +104,8 @@ First review
        releases every reference.
      - Soft reset of each port in mid-frame with stored copies on other
        ports, conservation and stomp checks: ``buf_path`` unit test and
-       ``make top TEST=reset_port`` for stored copies. Cut-through is not
-       in this release, so its part has no test.
+       ``make top TEST=reset_port`` for stored copies. The cut-through
+       part is ``make top TEST=ct_reset_port``: not yet written.
    * - DR-09
      - High
      - ``rst_n`` pulses while ``presetn`` stays high, and the core half of
@@ -145,9 +145,8 @@ First review
        default build only.
      - Cut-through takes a fixed delay line whose latency does not depend
        on the beat width, and the target is measured on all three builds.
-       Cut-through is not in this release.
-     - The cut-through latency test on the 3-, 8- and 16-port builds: not
-       yet written.
+     - ``make top TEST=ct_latency`` with ``CFG=GftCfgSmall``,
+       ``GftCfgDefault`` and ``GftCfgLarge``: not yet written.
    * - DR-13
      - Low
      - The header rate left out the CPU port, which adds about 5 million
@@ -205,8 +204,9 @@ Second review
        later, so a parked copy delivers it a second time.
      - The number is committed whenever any cut-through copy leaves with a
        good FCS, and the stream's max SDU truncates and stomps cut-through
-       copies. Cut-through is not in this release.
-     - Not built, so no test. The rule is in the specification.
+       copies. Parked copies never cut through.
+     - ``make top TEST=ct_frer_recover`` (a cut-through copy leaves good
+       while its stored frame is truncated): not yet written.
    * - 6
      - A parked copy ends good before the accepted copy of its number has
        ended.

@@ -41,7 +41,7 @@ Gate control lists, guard band, strict priority       this release
 Time base, timestamp FIFOs, PPS                       this release
 Registers, interrupts, CPU port                       this release
 Basic per-port counters (see Counters)                this release
-Cut-through                                           later
+Cut-through                                           this release
 Merge sublayer reassembly of received fragments       this release
 Preemption with fragmentation on transmit             later
 Credit-based shaper                                   later
@@ -507,6 +507,163 @@ back frames run at line rate. For verification this gives two checks:
 * on an idle port, the head frame of the highest class that has one starts
   within 400 ns when it would fit with its first byte 400 ns from now.
 
+Cut-through
+-----------
+
+A copy in a cut-through class can leave its egress port while its frame is
+still being received. The frame is stored as usual, and every copy that
+cannot cut through is stored and forwarded from the buffer. A copy that cut
+through is not enqueued.
+
+Delay line
+~~~~~~~~~~
+
+Each express-capable ingress context feeds its frame words into a delay
+line. These contexts are the receive context of every port that is not
+merge capable and the express context of every merge-capable port. The CPU
+port and the preemptable contexts have no delay line, because their words
+can pause inside a frame, so their frames never cut through.
+
+A word leaves the delay line exactly D cycles after the cycle in which it
+entered, where D is ``SW_FWD.CT_DELAY``. Each line takes a new value of
+``CT_DELAY`` only while it holds no word of a frame, so a change never
+splits a frame. A value above 64 acts as 64. The reset value of
+``CT_DELAY`` covers the longest header path of the build, from the header
+event to a decision at the egress port, with every context sending a
+header at once. A smaller value is allowed. Every copy whose decision
+reaches its egress port after its start cycle is then stored.
+
+Permission
+~~~~~~~~~~
+
+The decision for a frame judges each destination port q on its own. The
+copy to q cuts through when all of the following hold in the cycle of the
+decision:
+
+1. The frame was received on an express-capable context of port 0 to N-1,
+   it is not trapped and not dropped at classification, and q is not the
+   CPU port.
+2. The frame's class c is in ``SW_FWD.CT_MASK``.
+3. The copy is not a parked FRER copy (see FRER).
+4. Class c goes to the express context of q, so ``PREEMPT_EN`` of q is
+   clear or c is in its ``EXPRESS_MASK``.
+5. The queue max SDU of class c on q is not 0.
+6. The class queue c of q is empty and q holds no frame of class c for
+   sending again.
+7. No class above c on q is eligible (its queue holds a frame, its gate is
+   open and, with a shaper, its credit is not negative).
+8. The express context of q is free at P, the copy's projected first byte
+   (below): every frame picked before the decision, and every earlier
+   cut-through copy, ends with its gap at or before P.
+9. The gate of class c is open, and P + W + 25 ns is at or before the time
+   it next closes, where W is the wire time of a frame as long as the queue
+   max SDU plus the FCS and the bytes that the copy's edits add.
+10. The decision reaches q at or before the start cycle.
+
+While the copy to q is being judged, q picks no new stored express frame,
+so a stored frame never collides with a cut-through copy. A copy that fails
+any condition is stored and forwarded like any other and counted as
+``CtStored`` at q.
+
+Start time
+~~~~~~~~~~
+
+Let f be the cycle in which the frame's first word after the delimiter
+word is taken on ``rx_valid``. The copy's start cycle is S = f + D + A,
+where A is 3 cycles for every started group of 4 bytes that the copy's
+edits remove:
+
+=========================================  ====  ==========
+Edits of the copy                          A     Bytes less
+=========================================  ====  ==========
+None, a tag pushed or rewritten, an R-tag  0     0
+inserted
+VLAN tag removed                           3     4
+R-tag removed                              6     6
+VLAN tag and R-tag removed                 9     10
+=========================================  ====  ==========
+
+The later start keeps a shortened copy from running ahead of its data. The
+copy's delimiter word is sent in a transmit slot at or after cycle S and
+no later than cycle S + 16. P, used above, is the time of cycle S + 16.
+
+The target for a copy with its gate open and its egress port idle is at
+most 1.0 us from the receive delimiter word to the transmit delimiter
+word, with the reset value of ``CT_DELAY``, on every build and with any
+edits. The README gives the measured figures.
+
+Whether a copy cuts through depends on the state of q in the cycle of the
+decision, which falls between the frame's header event and S. When a
+frame of q ends, a gate of q changes, or a queue of q changes within
+1.0 us of S, the outcome for that copy is free, and the reference model
+may accept either.
+
+Contents and errors
+~~~~~~~~~~~~~~~~~~~
+
+A cut-through copy carries the same bytes as a stored copy of the frame to
+q would, with the same edits and a new FCS. It ends with a stomped FCS in
+the following cases, and its receiver sees it as ``RxFcs``:
+
+* The frame ends bad at ingress for any error code. A frame that ends
+  without a Terminate (``RxCode``) ends the copy at the same byte.
+* The frame's received length without FCS is above the queue max SDU of c
+  on q or above the stream's max SDU (when that is not 0). The copy is
+  truncated no more than 8 bytes after the byte that passes the smaller
+  limit.
+* The ingress port is put in soft reset while the frame is received. The
+  abort passes down the delay line, so the copy ends no more than D + 16
+  cycles after the setting write takes effect.
+* The copy's words do not arrive in time, which can only happen when a
+  receive port runs slower than the transmit port by more than 1,000 ppm.
+
+A soft reset of q while it sends a cut-through copy ends the copy as for a
+stored frame (see Port soft reset). A stomped copy is not sent again,
+because it holds no cells. The stored copies of the frame to other ports
+are handled as for any frame: a bad frame and a frame over its stream's
+max SDU are dropped at its end, and a frame over the queue max SDU of q
+only is stored to its other ports as usual. Every cell of the frame is
+released when its last stored copy has been sent or dropped.
+
+A cut-through copy takes no part in buffer admission, is not counted in
+the class queues and cannot be dropped at egress. Its wire time is charged
+to the shaper of its class like that of a stored frame.
+
+Queue max SDU
+~~~~~~~~~~~~~
+
+Each port 0 to N-1 has a queue max SDU for each class in ``PORT_MAX_SDU``,
+in bytes of the received frame without its FCS. It is used only for
+cut-through in this release: stored copies are not checked against it.
+Its reset value of 1,518 bytes lets every cut-through class carry tagged
+frames of the usual size, and 0 turns cut-through off for that class on
+that port.
+
+FRER and cut-through
+~~~~~~~~~~~~~~~~~~~~
+
+A parked copy never cuts through. When any cut-through copy of an accepted
+copy leaves with a good FCS, its sequence number is committed at once,
+whatever happens to the stored copies of the same frame afterwards. A
+parked copy of that number is then discarded at its end. A cut-through
+copy with a stomped FCS does not commit the number, which then follows the
+rules of the FRER section at the frame's end.
+
+Counts
+~~~~~~
+
+Cut-through adds four counts per egress port to the port's counters.
+
+================  ============================================================
+Count             Event at port q
+================  ============================================================
+``CtSent``        A cut-through copy left with a good FCS
+``CtStomped``     A cut-through copy left with a stomped FCS, for any cause
+``CtTruncated``   A cut-through copy was truncated at a max SDU (also counted
+                  as ``CtStomped``)
+``CtStored``      A copy that met conditions 1 to 3 of Permission was stored
+================  ============================================================
+
 Time base
 ---------
 
@@ -895,7 +1052,9 @@ Ports
 
 Port p has a block at 0x1000 + 0x200 p. The CPU port (p = N) has the
 registers of ``gft_port_cfg_t`` that apply to it and its counters. Its
-``PORT_LATENCY``, ``PORT_PREEMPT`` and timestamp registers are unmapped.
+``PORT_LATENCY``, ``PORT_PREEMPT``, ``PORT_MAX_SDU`` and timestamp
+registers are unmapped. The fields of ``PORT_MAX_SDU`` for classes at or
+above C are reserved.
 
 ======  ===============  ======  ==========  ================================================
 Offset  Name             Access  Reset       Fields
@@ -921,6 +1080,11 @@ Offset  Name             Access  Reset       Fields
 0x034   TS_TX_SEC_LO     RO      0x00000000  as TS_RX_SEC_LO
 0x038   TS_TX_SEC_HI     RO      0x00000000  as TS_RX_SEC_HI
 0x03C   TS_TX_NS         RO      0x00000000  as TS_RX_NS
+0x0E0   PORT_MAX_SDU0    RW      0x05EE05EE  10:0 queue max SDU of class 0, 26:16 of
+                                             class 1, in bytes (see Cut-through)
+0x0E4   PORT_MAX_SDU1    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 2 and 3
+0x0E8   PORT_MAX_SDU2    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 4 and 5
+0x0EC   PORT_MAX_SDU3    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 6 and 7
 0x100   COUNTER k        RC, RO  0           counter k = 0 to 31, low word at 0x100 + 8k
                                              (RC), high word at 0x104 + 8k (RO)
 ======  ===============  ======  ==========  ================================================
@@ -1049,6 +1213,19 @@ ts_pop(port, direction)
   read the seconds and nanoseconds registers that follow. If it is clear the
   FIFO was empty. Error: the CPU port or a port above N.
 
+ct_config(tc_mask, delay_cycles)
+  Read ``SW_FWD``, replace bits 7:0 with tc_mask and bits 15:8 with
+  delay_cycles, and write it back, so that ``LEARN_EN`` is kept. For
+  ct_config(tc_mask=0x80, delay_cycles=48) with learning on the value is
+  0x00013080. There is no error case. A delay line that is passing a frame
+  takes the new delay after that frame.
+
+ct_max_sdu(port, tc, bytes)
+  Read ``PORT_MAX_SDU`` tc / 2 of the port, replace bits 10:0 (even tc) or
+  26:16 (odd tc) with bytes, and write it back. For ct_max_sdu(port=2,
+  tc=7, bytes=300) the register is at 0x14EC and its value from
+  reset is 0x012C05EE. Error: the CPU port or a port above N.
+
 preempt_cfg(port, express_tc_mask, min_frag)
   Write ``PORT_PREEMPT`` = express_tc_mask | 1 << 8 | code << 9 with code
   0, 1, 2, 3 for min_frag 64, 128, 192, 256. Error: a port that is not
@@ -1158,6 +1335,16 @@ Counter update against a counter read   A low-word read returns the value at tha
 Interrupt set against its W1C           The bit stays set.
 Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
 the port                                dropped and counted. After that the port is in no mask.
+Two cut-through copies for one egress   Decisions are taken one at a time in header order. The
+port                                    later one sees the earlier copy as a frame that holds
+                                        the port up to its queue max SDU, and is stored unless
+                                        it starts after that.
+Cut-through decision against a stored   A pick made before the decision counts in the port's
+pick on the same port                   free time. No express pick is made while a copy is
+                                        judged, and a pick after the decision waits for the
+                                        copy's end.
+Write of ``CT_MASK`` or                 The decision uses the value in its own cycle.
+``PORT_MAX_SDU`` against a decision
 ======================================  =======================================================
 
 Later releases
@@ -1165,24 +1352,6 @@ Later releases
 
 The features in this section are not in this release. They are specified
 so that the interfaces and the reference model can be prepared.
-
-Cut-through
-~~~~~~~~~~~
-
-Each express-capable ingress context (an uplink or the express MAC of a
-merge-capable port) passes its words through a delay line of ``CT_DELAY``
-cycles, and the delayed stream is offered to every egress port. A copy cuts
-through when its class is in ``CT_MASK``, its egress context is idle at the
-start time (the delimiter word's cycle plus ``CT_DELAY``, less the
-preamble), its class queue is empty, no higher class is eligible and its
-gate fits the class's max SDU from that time. Such a copy goes from
-delimiter in to delimiter out in at most 1.0 us with its gate open and
-egress idle, on every build. Any other copy is stored and forwarded. A
-cut-through copy is not enqueued again. A cut-through copy whose frame ends
-bad, whose ingress port is reset, or that runs past its stream's max SDU
-is truncated and leaves with a stomped FCS. Frames from the CPU and from
-preemptable contexts never cut through. For FRER, a number is committed
-whenever any cut-through copy of it leaves with a good FCS.
 
 Preemption
 ~~~~~~~~~~

@@ -143,7 +143,11 @@ Buffer
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
   broadcast ``enq_rsp``; heads ``qhead[port][class]`` (``gft_qhead_t``);
-  dequeue ``deq_valid[port]``, ``deq_tc[port]``.
+  dequeue ``deq_valid[port]``, ``deq_tc[port]``. The request carries the
+  decision's tag state, untag mask, R-tag operation and trap, from which
+  each copy's entry gets ``edit_len``, its length after the edits of its
+  egress port (FCS excluded, padded to 60 bytes) as the frame editor makes
+  them.
 
 ``gft_pkt_mem``
   Write requests per context and read requests per egress context, served

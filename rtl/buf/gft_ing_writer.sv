@@ -627,6 +627,10 @@ module gft_ing_writer
   assign enq_req.src_port = PortW'(Port);
   assign enq_req.yellow = cur.yellow;
   assign enq_req.tick = ef.tick;
+  assign enq_req.vlan_tagged = cur.in_tagged;
+  assign enq_req.untag = cur.untag;
+  assign enq_req.rtag_op = cur.rtag_op;
+  assign enq_req.trap = cur.trap;
 
   // Release and drop event
   assign ref_dec_valid = (state == EndRelease) && ef.has_cells;

@@ -72,6 +72,16 @@ module gft_queue_mgr
     return CountW'((32'(len) + CellBytes - 1) / CellBytes);
   endfunction
 
+  // Edits are decided only for copies of 22 bytes or more, and a short
+  // result is padded to 60 bytes, as the frame editor does
+  localparam int unsigned MinEditBytes = 22;
+  localparam int unsigned MinOutBytes = MinFrameBytes - 4;
+  localparam int unsigned EditW = LenW + 2;
+
+  function automatic logic [LenW-1:0] padded(logic [EditW-1:0] len);
+    return (len < EditW'(MinOutBytes)) ? LenW'(MinOutBytes) : LenW'(len);
+  endfunction
+
   function automatic logic [CountW-1:0] min_count(logic [CountW-1:0] a, logic [CountW-1:0] b);
     return (a < b) ? a : b;
   endfunction
@@ -231,6 +241,25 @@ module gft_queue_mgr
     end
   end
 
+  // Work out the edited length with and without a pushed tag. A strip
+  // is decided only for a frame with an R-tag, so it always removes one.
+  logic edit_on;
+  logic [EditW-1:0] edit_base;
+  logic [LenW-1:0] len_plain;
+  logic [LenW-1:0] len_pushed;
+
+  assign edit_on = (s1_req.trap == TrapNone) && (32'(s1_req.len) >= MinEditBytes);
+
+  always_comb begin
+    edit_base = EditW'(s1_req.len);
+    if (edit_on && s1_req.vlan_tagged) edit_base = edit_base - EditW'(4);
+    if (edit_on && s1_req.rtag_op == RtagInsert) edit_base = edit_base + EditW'(6);
+    if (edit_on && s1_req.rtag_op == RtagStrip) edit_base = edit_base - EditW'(6);
+  end
+
+  assign len_plain  = padded(edit_base);
+  assign len_pushed = edit_on ? padded(edit_base + EditW'(4)) : len_plain;
+
   logic s2_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // The source port is not needed for admission
@@ -243,6 +272,8 @@ module gft_queue_mgr
   logic [NumEgr-1:0][FrameCellsW-1:0] s2_take_shared;
   logic [NumEgr-1:0][PrefixW-1:0] s2_prefix;
   gft_drop_e [NumEgr-1:0] s2_reason;
+  logic [LenW-1:0] s2_len_plain;
+  logic [LenW-1:0] s2_len_pushed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,6 +286,8 @@ module gft_queue_mgr
       s2_take_shared <= '0;
       s2_prefix      <= '0;
       s2_reason      <= {NumEgr{DropNone}};
+      s2_len_plain   <= '0;
+      s2_len_pushed  <= '0;
     end else begin
       s2_valid <= s1_valid;
       if (s1_valid) begin
@@ -266,6 +299,8 @@ module gft_queue_mgr
         s2_take_shared <= take_shared;
         s2_prefix      <= prefix;
         s2_reason      <= block_reason;
+        s2_len_plain   <= len_plain;
+        s2_len_pushed  <= len_pushed;
       end
     end
   end
@@ -280,12 +315,19 @@ module gft_queue_mgr
   gft_drop_e first_reason;
   logic [RefCountW-1:0] admit_count;
   logic [SumW-1:0] shared_add;
-  qentry_t new_entry;
+  qentry_t [NumEgr-1:0] new_entry;
 
   assign s2_class = ClassIdxW'(s2_req.tc);
-  assign new_entry.frame = s2_req.frame;
-  assign new_entry.len = s2_req.len;
-  assign new_entry.tick = s2_req.tick;
+
+  // Build each port's entry with its own edited length
+  always_comb begin
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      new_entry[d].frame = s2_req.frame;
+      new_entry[d].len = s2_req.len;
+      new_entry[d].tick = s2_req.tick;
+      new_entry[d].edit_len = s2_req.untag[d] ? s2_len_plain : s2_len_pushed;
+    end
+  end
 
   logic [NumEgr:0] fits;
 
@@ -363,7 +405,7 @@ module gft_queue_mgr
         .clk  (clk),
         .we   (ram_we[d]),
         .waddr(ram_waddr[d]),
-        .wdata(new_entry),
+        .wdata(new_entry[d]),
         .re   (ram_re[d]),
         .raddr(ram_raddr[d]),
         .rdata(ram_rdata[d])
@@ -552,7 +594,7 @@ module gft_queue_mgr
           // Load the head from the request, from the RAM, or empty it
           if (bypass[d][c]) begin
             head_valid[d][c] <= 1'b1;
-            head[d][c] <= new_entry;
+            head[d][c] <= new_entry[d];
           end else if (pend_valid[d] && (32'(pend_class[d]) == c)) begin
             head_valid[d][c] <= 1'b1;
             head[d][c] <= ram_rdata[d];

@@ -381,6 +381,10 @@ package gft_pkg;
     logic [PortW-1:0]  src_port;
     logic              yellow;
     logic [TickW-1:0]  tick;
+    logic              vlan_tagged;
+    logic [MaskW-1:0]  untag;
+    gft_rtag_op_e      rtag_op;
+    gft_trap_e         trap;
   } gft_enq_req_t;
 
   typedef struct packed {
@@ -394,6 +398,8 @@ package gft_pkg;
     logic [CellW-1:0] frame;
     logic [LenW-1:0]  len;
     logic [TickW-1:0] tick;
+    // Length after this port's edits, FCS excluded
+    logic [LenW-1:0]  edit_len;
   } gft_qentry_t;
 
   typedef struct packed {

@@ -90,6 +90,7 @@ module tb_queue_mgr;
     int unsigned frame;
     int unsigned len;
     int unsigned tick;
+    int unsigned edit_len;
   } entry_t;
 
   entry_t model_q[NumEgr][NumClasses][$];
@@ -167,6 +168,7 @@ module tb_queue_mgr;
         e.frame = req.frame;
         e.len   = req.len;
         e.tick  = req.tick;
+        e.edit_len = edited_len(req, d);
         model_q[d][req.tc].push_back(e);
         model_own[d][req.tc] += take_own;
         model_shared[d][req.tc] += need;
@@ -181,6 +183,19 @@ module tb_queue_mgr;
       end
     end
     return result;
+  endfunction
+
+  // Length of the copy to port d after the frame editor's edits
+  function automatic int unsigned edited_len(gft_enq_req_t req, int unsigned d);
+    int len;
+    len = req.len;
+    if (req.trap == TrapNone && req.len >= 22) begin
+      if (req.vlan_tagged) len -= 4;
+      if (!req.untag[d]) len += 4;
+      if (req.rtag_op == RtagInsert) len += 6;
+      if (req.rtag_op == RtagStrip) len -= 6;
+    end
+    return (len < 60) ? 60 : len;
   endfunction
 
   // Leaving the queue returns shared cells first
@@ -252,10 +267,13 @@ module tb_queue_mgr;
               errors++;
               $error("tb_queue_mgr: head of port %0d class %0d shown for an empty queue", d, c);
             end else if (qhead[d][c].entry.frame != model_q[d][c][0].frame
-                         || qhead[d][c].entry.len != model_q[d][c][0].len) begin
+                         || qhead[d][c].entry.len != model_q[d][c][0].len
+                         || qhead[d][c].entry.edit_len != model_q[d][c][0].edit_len) begin
               errors++;
-              $error("tb_queue_mgr: head of port %0d class %0d is frame %0d, model %0d", d, c,
-                     qhead[d][c].entry.frame, model_q[d][c][0].frame);
+              $error("tb_queue_mgr: head of port %0d class %0d is frame %0d length %0d edited %0d, model %0d %0d %0d",
+                     d, c, qhead[d][c].entry.frame, qhead[d][c].entry.len,
+                     qhead[d][c].entry.edit_len, model_q[d][c][0].frame, model_q[d][c][0].len,
+                     model_q[d][c][0].edit_len);
             end
             if (sw_cfg.max_residence != 0) begin
               check(age_of(qhead[d][c].entry.tick) <= sw_cfg.max_residence, $sformatf(
@@ -385,6 +403,12 @@ module tb_queue_mgr;
     req.frame = CellW'(next_frame);
     next_frame = (next_frame % 1000) + 1;
     req.len = LenW'(60 + $urandom_range(max_len - 60));
+    // Draw the edits, with a few lengths short of the edit positions
+    if ($urandom_range(99) < 5) req.len = LenW'(1 + $urandom_range(40));
+    req.vlan_tagged = $urandom_range(1);
+    req.untag = MaskW'({$urandom, $urandom});
+    req.rtag_op = gft_rtag_op_e'($urandom_range(2));
+    req.trap = ($urandom_range(99) < 10) ? gft_trap_e'(1 + $urandom_range(2)) : TrapNone;
     req.tc = ClassW'($urandom_range(class_span - 1));
     req.yellow = ($urandom_range(99) < yellow_rate);
     req.tick = now.tick;

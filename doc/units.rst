@@ -147,7 +147,11 @@ Buffer
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
   broadcast ``enq_rsp``; heads ``qhead[port][class]`` (``gft_qhead_t``);
-  dequeue ``deq_valid[port]``, ``deq_tc[port]``.
+  dequeue ``deq_valid[port]``, ``deq_tc[port]``. The request carries the
+  decision's tag state, untag mask, R-tag operation and trap, from which
+  each copy's entry gets ``edit_len``, its length after the edits of its
+  egress port (FCS excluded, padded to 60 bytes) as the frame editor makes
+  them.
 
 ``gft_pkt_mem``
   Write requests per context and read requests per egress context, served
@@ -182,14 +186,14 @@ Field                 Pulse when
 ====================  ===================================================
 ``tx_done``           A frame left complete with a good FCS
 ``tx_class``          Class of that frame
-``pre_frame``         That frame was sent on the preemptable context
-``pre_fragment``      An mPacket other than the last of its frame ended
-``pre_hold``          SET_AND_HOLD stopped a preemptable frame at a
-                      fragment boundary
-``tx_resend``         A frame was cut short or its remainder abandoned,
-                      and it was handed back to be sent again
-``ct_good``           A cut-through copy left with a good FCS
-``ct_stomp``          A cut-through copy left with a stomped FCS
+``mm_fragment``       A continuation mPacket was sent to its Terminate
+``mm_hold``           Hold went from clear to set with ``PREEMPT_EN`` set
+``mm_abandon``        A suspended frame was abandoned at its gate's close
+``ct_sent``           A cut-through copy left with a good FCS
+``ct_stomped``        A cut-through copy left with a stomped FCS
+``ct_truncated``      A cut-through copy was truncated at a max SDU
+``ct_stored``         A copy that met conditions 1 to 3 of cut-through
+                      permission was stored
 ====================  ===================================================
 
 Time and gates

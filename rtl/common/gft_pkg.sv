@@ -382,6 +382,10 @@ package gft_pkg;
     logic [PortW-1:0]  src_port;
     logic              yellow;
     logic [TickW-1:0]  tick;
+    logic              vlan_tagged;
+    logic [MaskW-1:0]  untag;
+    gft_rtag_op_e      rtag_op;
+    gft_trap_e         trap;
   } gft_enq_req_t;
 
   typedef struct packed {
@@ -395,6 +399,8 @@ package gft_pkg;
     logic [CellW-1:0] frame;
     logic [LenW-1:0]  len;
     logic [TickW-1:0] tick;
+    // Length after this port's edits, FCS excluded
+    logic [LenW-1:0]  edit_len;
   } gft_qentry_t;
 
   typedef struct packed {
@@ -623,12 +629,13 @@ package gft_pkg;
   typedef struct packed {
     logic              tx_done;
     logic [ClassW-1:0] tx_class;
-    logic              pre_frame;
-    logic              pre_fragment;
-    logic              pre_hold;
-    logic              tx_resend;
-    logic              ct_good;
-    logic              ct_stomp;
+    logic              mm_fragment;
+    logic              mm_hold;
+    logic              mm_abandon;
+    logic              ct_sent;
+    logic              ct_stomped;
+    logic              ct_truncated;
+    logic              ct_stored;
   } gft_cnt_ev_t;
 
   // Drop event for the counters

@@ -217,6 +217,9 @@
 #define GFT_PORT_CELL_LIMIT       0x018u
 #define GFT_PORT_CELLS_USED       0x01Cu
 #define GFT_PORT_CELLS_MASK       0x000007FFu
+#define GFT_PORT_MAX_SDU(i)       (0x0E0u + 4u * (i))
+#define GFT_PORT_MAX_SDU_FIELD    0x000007FFu
+#define GFT_PORT_MAX_SDU_ODD_SHIFT 16
 
 /* Timestamp FIFOs */
 #define GFT_TS_RX_POP             0x020u

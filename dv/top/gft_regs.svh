@@ -200,6 +200,9 @@ localparam int unsigned GFT_PORT_PREEMPT_FRAG_MASK = 32'h00000600;
 localparam int unsigned GFT_PORT_CELL_LIMIT = 32'h018;
 localparam int unsigned GFT_PORT_CELLS_USED = 32'h01C;
 localparam int unsigned GFT_PORT_CELLS_MASK = 32'h000007FF;
+localparam int unsigned GFT_PORT_MAX_SDU0 = 32'h0E0;
+localparam int unsigned GFT_PORT_MAX_SDU_FIELD = 32'h000007FF;
+localparam int unsigned GFT_PORT_MAX_SDU_ODD_SHIFT = 16;
 
 // Timestamp FIFOs
 localparam int unsigned GFT_TS_RX_POP = 32'h020;

@@ -531,6 +531,7 @@ package gft_pkg;
     logic [MaxClasses-1:0]  express_mask;
     logic [1:0]             min_frag;
     logic [CellW:0]         cell_limit;
+    logic [MaxClasses-1:0][LenW-1:0] ct_max_sdu;
   } gft_port_cfg_t;
 
   // Switch-wide configuration
@@ -615,5 +616,31 @@ package gft_pkg;
     logic [PortW-1:0] port;
     gft_drop_e        reason;
   } gft_drop_ev_t;
+
+  // Cut-through
+  localparam int unsigned CtCycleW = 16;
+  localparam int unsigned CtMinDelay = 2;
+  localparam int unsigned CtMaxDelay = 64;
+
+  // Egress state that a cut-through decision samples, per port
+  typedef struct packed {
+    logic [31:0]           free_ns;
+    logic [MaxClasses-1:0] class_empty;
+    logic [MaxClasses-1:0] elig;
+  } gft_ct_sched_t;
+
+  // Express context claimed by a cut-through copy
+  typedef struct packed {
+    logic [ClassW-1:0] tc;
+    logic [31:0]       start_ns;
+    logic [31:0]       end_ns;
+    logic [LenW-1:0]   wire_bytes;
+  } gft_ct_claim_t;
+
+  // Frame whose first cut-through copy left with a good FCS
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic            slot;
+  } gft_ct_frer_t;
 
 endpackage

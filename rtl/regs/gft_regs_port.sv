@@ -53,6 +53,9 @@ module gft_regs_port
   localparam logic [8:0] OffTsTxPop = 9'h030;
   localparam logic [8:0] OffTsTxNs = 9'h03c;
   localparam logic [8:0] OffCounters = 9'h100;
+  localparam logic [8:0] OffMaxSdu = 9'h0e0;
+  localparam int unsigned MaxSduRegs = MaxClasses / 2;
+  localparam logic [15:0] ResetMaxSdu = 16'd1518;
 
   // Reset map: PCP i goes to class i x C / 8
   function automatic logic [23:0] reset_pcp_map();
@@ -67,6 +70,15 @@ module gft_regs_port
 
   function automatic logic [31:0] byte_mask(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Queue max SDU fields of the build's classes
+  function automatic logic [31:0] max_sdu_mask(input int unsigned index);
+    logic [31:0] mask;
+    mask = '0;
+    if (2 * index < NumClasses) mask[10:0] = '1;
+    if (2 * index + 1 < NumClasses) mask[26:16] = '1;
+    return mask;
   endfunction
 
   function automatic logic counter_listed(input logic [4:0] k);
@@ -98,6 +110,9 @@ module gft_regs_port
   logic [NumPorts:0][31:0] latency;
   logic [NumPorts:0][10:0] preempt;
   logic [NumPorts:0][10:0] cell_limit;
+  logic [NumPorts:0][MaxSduRegs-1:0][31:0] max_sdu;
+  logic is_max_sdu;
+  logic [1:0] max_sdu_index;
 
   // Timestamp state
   logic [NumPorts-1:0][1:0] ts_overflow;
@@ -147,6 +162,8 @@ module gft_regs_port
   assign is_ts_pop = !cpu_port && (offset == OffTsRxPop || offset == OffTsTxPop);
   assign is_ts_time = !cpu_port && (offset > OffTsRxPop && offset <= OffTsTxNs) && !is_ts_pop;
   assign ts_dir = (offset >= OffTsTxPop);
+  assign is_max_sdu = (offset >= OffMaxSdu) && (offset < OffMaxSdu + 9'(4 * MaxSduRegs));
+  assign max_sdu_index = 2'(offset[3:2]);
 
   assign ts_row = {port_index, ts_dir};
 
@@ -177,7 +194,11 @@ module gft_regs_port
         direct_err = req_q.write;
       end
       default: begin
-        direct_err = !(is_ts_pop || is_ts_time || is_counter) || req_q.write;
+        direct_err = !(is_ts_pop || is_ts_time || is_counter || is_max_sdu) || req_q.write;
+        if (is_max_sdu) begin
+          stored = max_sdu[port][max_sdu_index];
+          direct_err = cpu_port;
+        end
       end
     endcase
     merged = (stored & ~wmask) | wbits;
@@ -262,6 +283,9 @@ module gft_regs_port
         latency[p] <= '0;
         preempt[p] <= 11'h0ff;
         cell_limit[p] <= 11'h400;
+        for (int i = 0; i < MaxSduRegs; i++) begin
+          max_sdu[p][i] <= max_sdu_mask(i) & {2{ResetMaxSdu}};
+        end
       end
     end else begin
       rsp_valid <= 1'b0;
@@ -314,7 +338,11 @@ module gft_regs_port
                 OffLatency: latency[port] <= merged;
                 OffPreempt: preempt[port] <= merged[10:0];
                 OffCellLimit: cell_limit[port] <= merged[10:0];
-                default: ;
+                default: begin
+                  if (is_max_sdu) begin
+                    max_sdu[port][max_sdu_index] <= merged & max_sdu_mask(32'(max_sdu_index));
+                  end
+                end
               endcase
             end
           end
@@ -375,6 +403,9 @@ module gft_regs_port
       port_cfg[p].pvid = vlan[p][11:0];
       port_cfg[p].default_pcp = vlan[p][14:12];
       port_cfg[p].cell_limit = cell_limit[p];
+      for (int c = 0; c < MaxClasses; c++) begin
+        port_cfg[p].ct_max_sdu[c] = max_sdu[p][c/2][16*(c%2)+:LenW];
+      end
       if (p < NumPorts) begin
         port_cfg[p].rx_latency_ns = latency[p][15:0];
         port_cfg[p].tx_latency_ns = latency[p][31:16];

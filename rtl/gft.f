@@ -48,4 +48,5 @@ rtl/regs/gft_regs_gcl.sv
 rtl/regs/gft_regs.sv
 rtl/regs/gft_rmon_tap.sv
 rtl/regs/gft_rmon.sv
+rtl/ct/gft_ct_delay.sv
 rtl/top/gft_switch.sv

@@ -531,15 +531,15 @@ Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 ==================================================  ==========================================
 
 A frame is waiting while the class's queue holds a frame or the scheduler
-holds a resend of the class (see Ending a frame early). In the cycle a frame
+holds a resend of the class (see Early end at a gate close). In the cycle a frame
 of the class is picked, the credit is also charged with the frame's bytes on
 the wire plus 20 (eight bytes of Start, preamble and delimiter and the
 12-byte average gap), where the bytes on the wire are the frame's length
 after its edits, FCS included, and at least 64. A resend is charged again
 when it is picked again, because its first attempt used the wire too. The
 credit is never below -2,048 bytes, which no single charge reaches from 0.
-It is set to 0 by ``rst_n``, by the port's soft reset and by every write of
-the class's ``CBS_SLOPE``. With preemption on, each class is shaped in the
+It is set to 0 by ``rst_n``, by the port's soft reset and in the cycle
+after the class's ``IDLE_SLOPE`` changes. With preemption on, each class is shaped in the
 context that sends it.
 
 The long-run rate of a shaped class is the idle slope. You can check it with
@@ -582,19 +582,22 @@ closes, by the rule of Guard band. No preemptable frame is picked while the
 port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
 set). Express frames picked later can still suspend it. When the remainder
 of a suspended preemptable frame can no longer end before its gate closes,
-it is abandoned as described in Ending a frame early.
+it is abandoned as described in Early end at a gate close.
 
-Ending a frame early
-~~~~~~~~~~~~~~~~~~~~
+Early end at a gate close
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The gate of a frame already on the wire can close before the frame ends,
 because a list swap was resolved less than one longest frame time ahead of
-its change, or because of a step. The express frame, or the preemptable
-frame, whose end projected from its bytes still to be sent is after the new
-close of its class's gate is then ended at its next word with a stomped
-FCS. The scheduler decides in the cycle after the gate status shows the new
-close, and the frame's last word leaves no later than 400 ns after that
-cycle. A frame ended early is not counted in ``TX_FRAMES``.
+its change, or because of a step. An express frame whose end, projected
+from the bytes it still has to send, is after the new close of its class's
+gate is then ended early at its next word, which the wire shows as the
+early end of a frame (see Frame preemption). The scheduler decides in the
+cycle after the gate status shows the new close, and the frame's last word
+leaves no later than 400 ns after that cycle. A preemptable frame that is
+on the wire or suspended when its class's gate closes is ended early or
+abandoned at the close. A frame ended early is not counted in
+``TX_FRAMES``.
 
 A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
@@ -701,7 +704,7 @@ The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
 on a frame already picked. A frame on the wire when a nearer swap or a step
 closes its gate is ended early and sent again, as the section Egress
-scheduling describes under Ending a frame early.
+scheduling describes under Early end at a gate close.
 
 Registers
 ---------
@@ -1159,7 +1162,7 @@ cbs_cfg(port, tc, idle_slope_kbps, hi_credit)
   Write ``CBS_HI_CREDIT`` of class tc = hi_credit and then ``CBS_SLOPE`` of
   class tc = (idle_slope_kbps x 65,536 + 500,000) / 1,000,000 in integer
   arithmetic, so 100,000 kb/s gives 6,554. An idle slope of 0 turns the
-  shaper off. The write of ``CBS_SLOPE`` sets the credit to 0. Errors: the
+  shaper off. A change of the idle slope sets the credit to 0. Errors: the
   CPU port or a port above N, a class at or above C, an idle slope above
   1,000,000 kb/s.
 

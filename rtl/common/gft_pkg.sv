@@ -408,6 +408,13 @@ package gft_pkg;
     logic [ClassW-1:0] tc;
   } gft_pick_t;
 
+  // Scheduler state offered to cut-through, per port
+  typedef struct packed {
+    logic [31:0]           free_ns;
+    logic [MaxClasses-1:0] class_empty;
+    logic [MaxClasses-1:0] elig;
+  } gft_ct_sched_t;
+
   // Per-frame edit and extraction instructions, valid with the first word
   typedef struct packed {
     logic             push;
@@ -517,6 +524,15 @@ package gft_pkg;
     logic [TblDataW-1:0] data;
   } gft_tbl_rsp_t;
 
+  // Credit-based shaper settings: idle slope in 1/65,536 of the port rate,
+  // high credit in bytes
+  localparam int unsigned CbsSlopeW = 17;
+  localparam int unsigned CbsHiW = 16;
+  localparam int unsigned CbsSlopeMax = 65536;
+
+  typedef logic [MaxClasses-1:0][CbsSlopeW-1:0] gft_cbs_slope_t;
+  typedef logic [MaxClasses-1:0][CbsHiW-1:0] gft_cbs_hi_t;
+
   // Per-port configuration
   typedef struct packed {
     logic                   enable;
@@ -531,6 +547,8 @@ package gft_pkg;
     logic [MaxClasses-1:0]  express_mask;
     logic [1:0]             min_frag;
     logic [CellW:0]         cell_limit;
+    gft_cbs_slope_t         cbs_slope;
+    gft_cbs_hi_t            cbs_hi_credit;
   } gft_port_cfg_t;
 
   // Switch-wide configuration

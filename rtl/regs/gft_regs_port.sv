@@ -53,6 +53,8 @@ module gft_regs_port
   localparam logic [8:0] OffTsTxPop = 9'h030;
   localparam logic [8:0] OffTsTxNs = 9'h03c;
   localparam logic [8:0] OffCounters = 9'h100;
+  localparam logic [8:0] OffCbsFirst = 9'h040;
+  localparam logic [8:0] OffCbsLast = 9'h07c;
 
   // Reset map: PCP i goes to class i x C / 8
   function automatic logic [23:0] reset_pcp_map();
@@ -98,6 +100,8 @@ module gft_regs_port
   logic [NumPorts:0][31:0] latency;
   logic [NumPorts:0][10:0] preempt;
   logic [NumPorts:0][10:0] cell_limit;
+  gft_cbs_slope_t [NumPorts:0] cbs_slope;
+  gft_cbs_hi_t [NumPorts:0] cbs_hi_credit;
 
   // Timestamp state
   logic [NumPorts-1:0][1:0] ts_overflow;
@@ -133,6 +137,9 @@ module gft_regs_port
   logic [31:0] merged;
   logic direct_err;
   logic [31:0] direct_rdata;
+  logic is_cbs;
+  logic cbs_hi;
+  logic [ClassW-1:0] cbs_class;
 
   assign wmask = byte_mask(req_q.strb);
   assign wbits = req_q.wdata & wmask;
@@ -147,6 +154,10 @@ module gft_regs_port
   assign is_ts_pop = !cpu_port && (offset == OffTsRxPop || offset == OffTsTxPop);
   assign is_ts_time = !cpu_port && (offset > OffTsRxPop && offset <= OffTsTxNs) && !is_ts_pop;
   assign ts_dir = (offset >= OffTsTxPop);
+  assign is_cbs = !cpu_port && offset >= OffCbsFirst && offset <= OffCbsLast &&
+      32'(offset[4:2]) < NumClasses;
+  assign cbs_hi = offset[5];
+  assign cbs_class = offset[4:2];
 
   assign ts_row = {port_index, ts_dir};
 
@@ -178,9 +189,17 @@ module gft_regs_port
       end
       default: begin
         direct_err = !(is_ts_pop || is_ts_time || is_counter) || req_q.write;
+        if (is_cbs) begin
+          stored = cbs_hi ? 32'(cbs_hi_credit[port][cbs_class])
+                          : 32'(cbs_slope[port][cbs_class]);
+          direct_err = 1'b0;
+        end
       end
     endcase
     merged = (stored & ~wmask) | wbits;
+    if (is_cbs && !cbs_hi && req_q.write && merged > 32'(CbsSlopeMax)) begin
+      direct_err = 1'b1;
+    end
     if (offset == OffPreempt && req_q.write && merged[8] && !CFG.merge_mask[4'(port_index)]) begin
       direct_err = 1'b1;
     end
@@ -263,6 +282,12 @@ module gft_regs_port
         preempt[p] <= 11'h0ff;
         cell_limit[p] <= 11'h400;
       end
+      for (int p = 0; p <= NumPorts; p++) begin
+        for (int c = 0; c < MaxClasses; c++) begin
+          cbs_slope[p][c] <= '0;
+          cbs_hi_credit[p][c] <= CbsHiW'(4096);
+        end
+      end
     end else begin
       rsp_valid <= 1'b0;
       cnt_rd_valid <= 1'b0;
@@ -314,7 +339,13 @@ module gft_regs_port
                 OffLatency: latency[port] <= merged;
                 OffPreempt: preempt[port] <= merged[10:0];
                 OffCellLimit: cell_limit[port] <= merged[10:0];
-                default: ;
+                default: begin
+                  if (is_cbs && cbs_hi) begin
+                    cbs_hi_credit[port][cbs_class] <= merged[CbsHiW-1:0];
+                  end else if (is_cbs) begin
+                    cbs_slope[port][cbs_class] <= merged[CbsSlopeW-1:0];
+                  end
+                end
               endcase
             end
           end
@@ -381,6 +412,8 @@ module gft_regs_port
         port_cfg[p].express_mask = preempt[p][7:0];
         port_cfg[p].preempt_en = preempt[p][8];
         port_cfg[p].min_frag = preempt[p][10:9];
+        port_cfg[p].cbs_slope = cbs_slope[p];
+        port_cfg[p].cbs_hi_credit = cbs_hi_credit[p];
       end else begin
         port_cfg[p].express_mask = '1;
       end

@@ -697,7 +697,7 @@ module tb_regs;
       holes.push_back(port_addr(N, 12'h014));
       holes.push_back(port_addr(N, 12'h020));
       holes.push_back(port_addr(N, 12'h030));
-      holes.push_back(port_addr(0, 12'h040));
+      holes.push_back(port_addr(0, 12'h080));
       holes.push_back(port_addr(0, 12'h0FC));
       holes.push_back(engine_addr(0, 8'h30));
       foreach (holes[i]) begin

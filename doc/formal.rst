@@ -107,10 +107,11 @@ times are at least 100 ns.
 Property                          Meaning
 ================================  ===========================================
 ``gate_in_list``                  The gates of every cycle are one entry of
-                                  the list that the status reports at the next
-                                  edge, or all open before any list. A mix of
-                                  two lists fails this.
-``gate_swap_entry0``              The swap cycle shows entry 0 of the new list.
+                                  the list that the status of the same cycle
+                                  reports, or all open before any list. A mix
+                                  of two lists fails this.
+``gate_swap_entry0``              The swap cycle shows entry 0 of the new list,
+                                  and its status reports the swap.
 ``status_in_step``                Pending clears in exactly the cycle that
                                   swapped sets, and never both are set.
 ``admin_write_to_admin``          An admin write never reaches the running
@@ -118,9 +119,11 @@ Property                          Meaning
                                   pending.
 ================================  ===========================================
 
-The gate outputs change in the swap cycle itself, and the status register
-follows at the next edge. The check that the status changes in the same cycle
-as the gates (``gate_status_lag``) fails and is listed as a known issue.
+The gate outputs and the status both change in the swap cycle itself. The
+invariants compare the tracker's registered state with the ghost's, because
+both take the new list at the edge that ends the swap cycle. The job
+``gate_status_lag`` runs the same-cycle check alone as a bounded proof to
+depth 12.
 
 FRER recovery
 -------------
@@ -178,7 +181,7 @@ Job                   Engine               Result                               
 ``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       136 s
 ``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          27 s
 ``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 15        89 s
-``gate_status_lag``   smtbmc bitwuzla      fails at step 7, known issue         22 s
+``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      13 s
 ``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      174 s
 ``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  293 s
 ====================  ===================  ===================================  ======
@@ -186,11 +189,6 @@ Job                   Engine               Result                               
 Known issues
 ------------
 
-* ``gate_status_lag``: the gate outputs of the engine show the new list in
-  the swap cycle, and ``status`` reports the swap at the next edge, one cycle
-  later. The Commit and swap section of the specification asks for both in
-  the same cycle. Software reads the status through the register bridge and
-  cannot see the difference, but the unit's port does not meet the rule.
 * The cell manager has no unbounded proof, and its bounded proof does not
   reach the free list (see Cell conservation).
 * The FRER proof is bounded at 19 cycles. A parked copy first passes at

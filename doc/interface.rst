@@ -556,7 +556,11 @@ last entry lasts until Sk+1 when the intervals add up to less than T (it is
 stretched). While an entry lasts, the gates are its gate bits. SET_AND_HOLD
 sets hold and SET_AND_RELEASE clears it, and SET leaves it. Each change
 takes effect in the first cycle whose time is at or after its time, so it
-is late by less than one cycle. Intervals below 100 ns are not supported.
+is late by less than one cycle. This holds for every change, including the
+one that ends a short remainder left by a truncating cycle end or by a
+change time. An entry that starts and ends between the times of two
+consecutive clock cycles is never shown, and its operation leaves hold
+unchanged. Intervals and cycle times below 100 ns are not supported.
 
 Commit and swap
 ~~~~~~~~~~~~~~~

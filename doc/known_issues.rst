@@ -54,10 +54,6 @@ Open faults
   port limit refusal is counted as ``DropTruncated`` instead of
   ``DropPortCells``, because the cell manager's answer carries no reason.
   The failing case is ``make top TEST=admission``.
-* The gate engine shows a swap on its gates in the swap cycle but reports
-  it in its status one cycle later, where the specification asks for both in
-  the same cycle. The failing proof is ``gate_status_lag`` of ``make
-  formal``.
 * The scheduler cannot see a frame's edits and always allows 10 bytes for
   them, so a frame that fits a gate window by up to 80 ns is held back.
 * ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
@@ -73,8 +69,6 @@ Open faults
   if it commits later.
 * Each gate engine is about 32,000 cells, about 290,000 for the nine engines
   of the default build, mostly in 64-bit times.
-* A list entry, or the remainder of a truncated entry, shorter than 100 ns
-  delays the next change by up to three cycles.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only

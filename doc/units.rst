@@ -176,7 +176,12 @@ Time and gates
   Inputs ``now``, ``step``, the admin write port (``gcl_wr_valid``,
   ``gcl_wr_ready``, ``gcl_wr`` of ``gft_gcl_write_t``) and the commit from
   ``gft_gcl_commit``. Outputs ``gate`` (``gft_gate_status_t``), ``status``
-  (``gft_commit_status_t``) and ``step_ready``.
+  (``gft_commit_status_t``) and ``step_ready``. The admin read port takes a
+  one-cycle ``gcl_rd_valid`` with ``gcl_rd_idx`` and answers with
+  ``gcl_rd_rsp_valid`` and ``gcl_rd_entry`` (``gft_gcl_entry_t``) from the
+  admin bank, which after a swap holds the list that the swap replaced.
+  Send the next request after the answer. ``status`` changes in the same
+  cycle as the gates at a swap.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

@@ -117,6 +117,7 @@ module gft_gate_engine
   gft_gcl_track_t shadow_state;
   logic shadow_blocked;
   logic [MaxGates-1:0] shadow_gates;
+  logic [MaxGates-1:0] shadow_skipped;
   logic shadow_hold;
   /* verilator lint_on UNUSEDSIGNAL */
   gft_gcl_track_t shadow_next;
@@ -128,6 +129,7 @@ module gft_gate_engine
   logic main_fire_entry;
   logic main_fire_swap;
   logic [MaxGates-1:0] main_gates;
+  logic [MaxGates-1:0] main_skipped;
   logic main_hold;
   logic shadow_load;
   logic shadow_fire_entry;
@@ -185,11 +187,8 @@ module gft_gate_engine
   logic sh_back_over;
   logic sh_end_borrow;
   gft_lin_ns_t sh_before;
-  gft_lin_ns_t sh_after;
   logic [ChunkW:0] sh_before_sum;
-  logic [ChunkW:0] sh_after_sum;
   logic sh_before_borrow;
-  logic sh_after_carry;
   logic sh_in_cycle;
   logic sh_in_next;
   logic sh_in_prev;
@@ -206,6 +205,7 @@ module gft_gate_engine
   // Status
   logic swapped_q;
   gft_ptp_time_t swap_time_q;
+  logic swap_now;
 
   // Arbitrate the one RAM port, trackers first
   assign grant_main = main_req;
@@ -405,6 +405,7 @@ module gft_gate_engine
       .fire_entry  (main_fire_entry),
       .fire_swap   (main_fire_swap),
       .gates_now   (main_gates),
+      .gates_skipped(main_skipped),
       .hold_now    (main_hold)
   );
 
@@ -421,7 +422,6 @@ module gft_gate_engine
       shadow_init.pend = sh_pend;
       shadow_init.cycle_start = sh_before;
       shadow_init.cycle_end = sh_cycle_start;
-      shadow_init.cycle_after = sh_after;
       shadow_init.cur_gates = '1;
       shadow_init.hold = main_state.hold;
       shadow_init.nxt_start = sh_cycle_start;
@@ -455,6 +455,7 @@ module gft_gate_engine
       .fire_entry  (shadow_fire_entry),
       .fire_swap   (shadow_fire_swap),
       .gates_now   (shadow_gates),
+      .gates_skipped(shadow_skipped),
       .hold_now    (shadow_hold)
   );
 
@@ -486,8 +487,6 @@ module gft_gate_engine
       {1'b0, sh_diff_neg[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_back_over);
   assign sh_before_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW]} -
       {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_before_borrow);
-  assign sh_after_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW]} +
-      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} + (ChunkW + 1)'(sh_after_carry);
   assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
       {1'b0, sh_offset_wide[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
   assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
@@ -530,9 +529,7 @@ module gft_gate_engine
       sh_back_over <= 1'b0;
       sh_end_borrow <= 1'b0;
       sh_before <= '0;
-      sh_after <= '0;
       sh_before_borrow <= 1'b0;
-      sh_after_carry <= 1'b0;
     end else if (sh_abort) begin
       sh_state <= ShIdle;
     end else begin
@@ -589,7 +586,6 @@ module gft_gate_engine
           sh_state <= ShBounds;
           sh_chunk <= '0;
           sh_before_borrow <= 1'b0;
-          sh_after_carry <= 1'b0;
           if (sh_in_cycle) begin
             sh_cycle_start <= sh_anchor;
           end else if (sh_in_next) begin
@@ -623,16 +619,13 @@ module gft_gate_engine
             sh_state <= ShBounds;
             sh_chunk <= '0;
             sh_before_borrow <= 1'b0;
-            sh_after_carry <= 1'b0;
           end
         end
         // Work out the cycle before and after the one found
         ShBounds: begin
           sh_chunk <= sh_chunk + 3'd1;
           sh_before[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_before_sum[ChunkW-1:0];
-          sh_after[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_after_sum[ChunkW-1:0];
           sh_before_borrow <= sh_before_sum[ChunkW];
-          sh_after_carry <= sh_after_sum[ChunkW];
           if (sh_chunk == 3'(Chunks - 1)) begin
             sh_state <= ShLoad;
           end
@@ -647,7 +640,8 @@ module gft_gate_engine
   end
 
   assign step_ready = step.pending && (((sh_state == ShTrack) && !shadow_load &&
-      shadow_state.cur_valid && shadow_state.nxt_ready && !shadow_fire_entry &&
+      shadow_state.cur_valid && shadow_state.nxt_ready && shadow_state.aft_ready &&
+      !shadow_fire_entry &&
       !shadow_fire_swap) || (sh_state == ShNoList));
 
   // Guard band bounds
@@ -660,7 +654,9 @@ module gft_gate_engine
   assign shadow_event = (shadow_next.pend.pending &&
       (shadow_next.pend.change < shadow_next.nxt_start)) ? shadow_next.pend.change :
       shadow_next.nxt_start;
-  assign gates_before = (main_state.active && main_state.cur_valid) ? main_state.cur_gates : '1;
+  // A class that closes and reopens within one clock cycle counts as reopened
+  assign gates_before = ((main_state.active && main_state.cur_valid) ? main_state.cur_gates : '1) &
+      main_skipped;
 
   gft_gcl_guard #(
       .CFG     (CFG),
@@ -701,23 +697,28 @@ module gft_gate_engine
       .open_until      (gate.open_until)
   );
 
-  // Report the swap
+  // Report the swap in the cycle the gates show it
+  // A swap at its change time shows on the gates at once, so its status is
+  // taken from the compare. A swap carried by a step shows on both one cycle
+  // later, when the tracker takes the loaded position.
+  assign swap_now = main_fire_swap && !main_load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swapped_q   <= 1'b0;
       swap_time_q <= '0;
     end else if (swap_valid) begin
       swapped_q <= 1'b0;
-    end else if ((main_fire_swap && !main_load) || (main_load && shadow_next.active &&
+    end else if (swap_now || (main_load && shadow_next.active &&
                  (!main_state.active || (shadow_next.list.bank != main_state.list.bank)))) begin
       swapped_q   <= 1'b1;
       swap_time_q <= now.ptp;
     end
   end
 
-  assign status.pending = main_state.pend.pending;
-  assign status.swapped = swapped_q;
-  assign status.swap_time = swap_time_q;
+  assign status.pending = main_state.pend.pending && !swap_now;
+  assign status.swapped = swapped_q || swap_now;
+  assign status.swap_time = swap_now ? now.ptp : swap_time_q;
 
   assign gate.open = MaxGates'(main_gates[NumGates-1:0]);
   assign gate.hold = main_hold;

@@ -40,14 +40,14 @@ package gft_gcl_pkg;
     logic [31:0]         interval_ns;
   } gft_gcl_row_t;
 
-  // Position of a tracker: the entry in force and the next one
+  // Position of a tracker: the entry in force and the two after it. The
+  // second one starts where the first ends, so it keeps only its row.
   typedef struct packed {
     logic                active;
     gft_gcl_list_t       list;
     gft_gcl_pend_t       pend;
     gft_lin_ns_t         cycle_start;
     gft_lin_ns_t         cycle_end;
-    gft_lin_ns_t         cycle_after;
     logic                cur_valid;
     logic [MaxGates-1:0] cur_gates;
     logic                hold;
@@ -59,6 +59,11 @@ package gft_gcl_pkg;
     gft_gate_op_e        nxt_op;
     gft_lin_ns_t         nxt_end;
     logic                nxt_trunc;
+    logic                aft_ready;
+    logic [MaxGates-1:0] aft_gates;
+    gft_gate_op_e        aft_op;
+    gft_lin_ns_t         aft_end;
+    logic                aft_trunc;
   } gft_gcl_track_t;
 
   // Start position of a scanner

@@ -29,6 +29,7 @@ module gft_gcl_tracker
     output logic                          fire_entry,
     output logic                          fire_swap,
     output logic           [MaxGates-1:0] gates_now,
+    output logic           [MaxGates-1:0] gates_skipped,
     output logic                          hold_now
 );
 
@@ -38,44 +39,94 @@ module gft_gcl_tracker
   gft_gcl_epoch_t epoch;
   logic requested;
   logic take;
+  logic fill_aft;
+  logic [GclIdxW-1:0] aft_idx;
+  logic [GclIdxW-1:0] fetch_idx;
+  logic blocked_aft;
+  logic fire_both;
+  gft_lin_ns_t cycle_next_end;
+  gft_lin_ns_t nxt_limit;
+  gft_lin_ns_t aft_limit;
+  gft_lin_ns_t fetch_start;
+  gft_lin_ns_t fetch_limit;
   logic last;
   gft_lin_ns_t raw_end;
-  gft_lin_ns_t cycle_limit;
   logic trunc;
+  gft_lin_ns_t row_end;
+  logic hold_nxt;
+  logic hold_aft;
 
-  // Hold the next entry back when the pending swap cuts or stretches before it
+  // The entry after the next one follows it directly
+  assign aft_idx = q.nxt_trunc ? '0 : q.nxt_idx + 1'b1;
+  assign cycle_next_end = q.cycle_end + 64'(q.list.cycle_ns);
+  assign nxt_limit = q.nxt_wrap ? cycle_next_end : q.cycle_end;
+  assign aft_limit = q.nxt_trunc ? q.nxt_end + 64'(q.list.cycle_ns) : nxt_limit;
+
+  // Hold an entry back when the pending swap cuts or stretches before it
   assign blocked = q.pend.pending &&
       ((q.pend.change <= q.nxt_start) ||
        (q.nxt_wrap && ((q.pend.change - q.nxt_start) < 64'(q.pend.ext_ns))));
+  assign blocked_aft = q.pend.pending &&
+      ((q.pend.change <= q.nxt_end) ||
+       (q.nxt_trunc && ((q.pend.change - q.nxt_end) < 64'(q.pend.ext_ns))));
 
   // Change state in the first cycle at or after the event
-  // An entry cut by the swap within the same cycle is skipped
+  // An entry cut by the swap within the same cycle is skipped, and so is an
+  // entry that ends before the next cycle's time, hold included. Two cycle
+  // wraps in one clock cycle need a cycle time below the supported minimum,
+  // so the second entry waits for the next clock cycle then.
   assign fire_swap = q.pend.pending && first.ready && (time_ns >= q.pend.change);
   assign fire_entry = q.active && q.nxt_ready && (time_ns >= q.nxt_start) && !blocked && !fire_swap;
+  assign fire_both = fire_entry && q.aft_ready && (time_ns >= q.nxt_end) && !blocked_aft &&
+      !(q.nxt_wrap && q.nxt_trunc);
 
-  // Precompute the end of the fetched entry
+  // Precompute the end of the fetched entry, which fills the first empty slot
   assign take = rd_valid && (rd_tag_epoch == epoch) && !load && !fire_swap;
-  assign last = ({1'b0, q.nxt_idx} == (q.list.len - 1'b1));
-  assign raw_end = q.nxt_start + 64'(rd_row.interval_ns);
-  assign cycle_limit = q.nxt_wrap ? q.cycle_after : q.cycle_end;
-  assign trunc = last || (raw_end >= cycle_limit);
+  assign fill_aft = q.nxt_ready;
+  assign fetch_idx = fill_aft ? aft_idx : q.nxt_idx;
+  assign fetch_start = fill_aft ? q.nxt_end : q.nxt_start;
+  assign fetch_limit = fill_aft ? aft_limit : nxt_limit;
+  assign last = ({1'b0, fetch_idx} == (q.list.len - 1'b1));
+  assign raw_end = fetch_start + 64'(rd_row.interval_ns);
+  assign trunc = last || (raw_end >= fetch_limit);
+  assign row_end = trunc ? fetch_limit : raw_end;
+
+  assign hold_nxt = gcl_hold_after(q.nxt_op, q.hold);
+  assign hold_aft = gcl_hold_after(q.aft_op, q.hold);
 
   // Advance on this cycle's events, or take a loaded position
   always_comb begin
     run = q;
-    run.cycle_after = q.cycle_end + 64'(q.list.cycle_ns);
-    if (fire_entry) begin
+    if (fire_both) begin
+      run.cur_valid = 1'b1;
+      run.cur_gates = q.aft_gates;
+      run.hold = hold_aft;
+      if (q.nxt_wrap || q.nxt_trunc) begin
+        run.cycle_start = q.cycle_end;
+        run.cycle_end   = cycle_next_end;
+      end
+      run.nxt_idx   = q.aft_trunc ? '0 : aft_idx + 1'b1;
+      run.nxt_start = q.aft_end;
+      run.nxt_wrap  = q.aft_trunc;
+      run.nxt_ready = 1'b0;
+      run.aft_ready = 1'b0;
+    end else if (fire_entry) begin
       run.cur_valid = 1'b1;
       run.cur_gates = q.nxt_gates;
-      run.hold = gcl_hold_after(q.nxt_op, q.hold);
+      run.hold = hold_nxt;
       if (q.nxt_wrap) begin
         run.cycle_start = q.cycle_end;
-        run.cycle_end   = q.cycle_after;
+        run.cycle_end   = cycle_next_end;
       end
-      run.nxt_idx   = q.nxt_trunc ? '0 : q.nxt_idx + 1'b1;
+      run.nxt_idx   = aft_idx;
       run.nxt_start = q.nxt_end;
       run.nxt_wrap  = q.nxt_trunc;
-      run.nxt_ready = 1'b0;
+      run.nxt_ready = q.aft_ready;
+      run.nxt_gates = q.aft_gates;
+      run.nxt_op    = q.aft_op;
+      run.nxt_end   = q.aft_end;
+      run.nxt_trunc = q.aft_trunc;
+      run.aft_ready = 1'b0;
     end else if (fire_swap) begin
       run.active = 1'b1;
       run.list = q.pend.list;
@@ -89,13 +140,22 @@ module gft_gcl_tracker
       run.nxt_start = first.end_ns;
       run.nxt_wrap = first.wrap;
       run.nxt_ready = 1'b0;
+      run.aft_ready = 1'b0;
     end
-    if (take) begin
+
+    // A row for the second slot moves up with it when the first one fires
+    if (take && (!fill_aft || fire_entry)) begin
       run.nxt_gates = rd_row.gates;
-      run.nxt_op = rd_row.op;
-      run.nxt_end = trunc ? cycle_limit : raw_end;
+      run.nxt_op    = rd_row.op;
+      run.nxt_end   = row_end;
       run.nxt_trunc = trunc;
       run.nxt_ready = 1'b1;
+    end else if (take) begin
+      run.aft_gates = rd_row.gates;
+      run.aft_op    = rd_row.op;
+      run.aft_end   = row_end;
+      run.aft_trunc = trunc;
+      run.aft_ready = 1'b1;
     end
     d = load ? load_state : run;
     if (pend_load) begin
@@ -123,17 +183,20 @@ module gft_gcl_tracker
     end
   end
 
-  // Fetch the next entry once its position is known
-  assign rd_req   = q.active && !q.nxt_ready && !requested;
+  // Fetch the next two entries, one read at a time
+  assign rd_req   = q.active && !(q.nxt_ready && q.aft_ready) && !requested;
   assign rd_bank  = q.list.bank;
-  assign rd_idx   = q.nxt_idx;
+  assign rd_idx   = fetch_idx;
   assign rd_epoch = epoch;
 
   // Show the gates of this cycle
   always_comb begin
-    if (fire_entry) begin
+    if (fire_both) begin
+      gates_now = q.aft_gates;
+      hold_now  = hold_aft;
+    end else if (fire_entry) begin
       gates_now = q.nxt_gates;
-      hold_now  = gcl_hold_after(q.nxt_op, q.hold);
+      hold_now  = hold_nxt;
     end else if (fire_swap) begin
       gates_now = first.gates;
       hold_now  = gcl_hold_after(first.op, q.hold);
@@ -145,6 +208,9 @@ module gft_gcl_tracker
       hold_now  = q.hold;
     end
   end
+
+  // Gates passed through within one clock cycle, for the guard band
+  assign gates_skipped = fire_both ? q.nxt_gates : '1;
 
   assign state = q;
   assign state_next = run;
@@ -161,6 +227,10 @@ module gft_gcl_tracker
   events_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) fire_entry |-> (q.nxt_end >= q.nxt_start))
   else $error("gft_gcl_tracker: entry ends before it starts");
+
+  second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) q.aft_ready |-> q.nxt_ready)
+  else $error("gft_gcl_tracker: second entry fetched before the first");
 `endif
 
 endmodule

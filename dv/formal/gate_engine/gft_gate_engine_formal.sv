@@ -190,7 +190,6 @@ module gft_gate_engine_formal
   logic gates_same_cycle;
   logic status_together;
   logic oper_untouched;
-  logic [MaxGates-1:0] open_q;
   logic pending_q;
   logic swapped_q;
 
@@ -205,25 +204,23 @@ module gft_gate_engine_formal
     return found;
   endfunction
 
-  // The status reports a swap one edge after the gates show it, so the
-  // gates of each cycle are checked against the list of the next status
-  assign gates_from_list  = in_list(open_q, list_active, list_bank, list_len);
-  assign gates_same_cycle = in_list(gate.open, list_active, list_bank, list_len);
+  // The status reports a swap in the cycle its gates show it, so the gates
+  // of each cycle belong to the list that the status of that cycle names
+  assign gates_from_list  = in_list(gate.open, list_active, list_bank, list_len);
+  assign gates_same_cycle = gates_from_list;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q    <= AllOpen;
       pending_q <= 1'b0;
       swapped_q <= 1'b0;
     end else begin
-      open_q    <= gate.open;
       pending_q <= status.pending;
       swapped_q <= status.swapped;
     end
   end
 
   // The swap cycle shows entry 0 of the new list
-  assign gates_from_new = !swap_seen || (open_q == MaxGates'(ghost_bank[list_bank][0]));
+  assign gates_from_new = !swap_seen || (gate.open == MaxGates'(ghost_bank[list_bank][0]));
 
   // Pending clears in exactly the cycle that swapped sets
   assign status_together = ((pending_q && !status.pending) == (!swapped_q && status.swapped))
@@ -297,7 +294,7 @@ module gft_gate_engine_formal
     logic main_s2;
     logic first_s1;
     logic first_s2;
-    main_addr = {u_dut.main_state.list.bank, u_dut.main_state.nxt_idx[IdxW-1:0]};
+    main_addr = {u_dut.main_state.list.bank, u_dut.u_main.fetch_idx[IdxW-1:0]};
     first_addr = {u_dut.first_bank, IdxW'(0)};
     inv_reads = 1'b1;
 
@@ -336,7 +333,8 @@ module gft_gate_engine_formal
     if (u_dut.s1_valid && (u_dut.s1_owner == OwnMain) && (u_dut.s1_epoch == u_dut.u_main.epoch)) begin
       if ((s1_addr != main_addr) || !written_at(
               s1_addr
-          ) || u_dut.main_state.nxt_ready || !u_dut.main_state.active || (row_gates(
+          ) || (u_dut.main_state.nxt_ready && u_dut.main_state.aft_ready)
+          || !u_dut.main_state.active || (row_gates(
               u_dut.ram_rdata
           ) != ghost_at(
               s1_addr
@@ -347,7 +345,8 @@ module gft_gate_engine_formal
     if (u_dut.s2_valid && (u_dut.s2_owner == OwnMain) && (u_dut.s2_epoch == u_dut.u_main.epoch)) begin
       if ((s2_addr != main_addr) || !written_at(
               s2_addr
-          ) || u_dut.main_state.nxt_ready || !u_dut.main_state.active || (row_gates(
+          ) || (u_dut.main_state.nxt_ready && u_dut.main_state.aft_ready)
+          || !u_dut.main_state.active || (row_gates(
               u_dut.row_q
           ) != ghost_at(
               s2_addr
@@ -382,17 +381,20 @@ module gft_gate_engine_formal
   end
 
   // The running list is the ghost's, and its current and next entries are
-  // entries of it
+  // entries of it. The tracker and the ghost both change at the edge that
+  // ends the swap cycle, so these compare registered state only.
   always_comb begin
     logic [IdxW:0] next_addr;
+    logic [IdxW:0] aft_addr;
     next_addr = {u_dut.main_state.list.bank, u_dut.main_state.nxt_idx[IdxW-1:0]};
-    inv_main  = (u_dut.main_state.active == list_active);
+    aft_addr = {u_dut.main_state.list.bank, u_dut.u_main.aft_idx[IdxW-1:0]};
+    inv_main  = (u_dut.main_state.active == ghost_active);
     if (u_dut.main_state.active) begin
-      if ((u_dut.main_state.list.bank != list_bank)
-          || (32'(u_dut.main_state.list.len) != 32'(list_len))
-          || (32'(u_dut.main_state.nxt_idx) >= 32'(list_len)) || !u_dut.main_state.cur_valid
+      if ((u_dut.main_state.list.bank != ghost_oper)
+          || (32'(u_dut.main_state.list.len) != 32'(ghost_oper_len))
+          || (32'(u_dut.main_state.nxt_idx) >= 32'(ghost_oper_len)) || !u_dut.main_state.cur_valid
           || !in_list(
-              u_dut.main_state.cur_gates, 1'b1, list_bank, list_len
+              u_dut.main_state.cur_gates, 1'b1, ghost_oper, ghost_oper_len
           )) begin
         inv_main = 1'b0;
       end
@@ -404,38 +406,52 @@ module gft_gate_engine_formal
         inv_main = 1'b0;
       end
 
+      if (u_dut.main_state.aft_ready && (!u_dut.main_state.nxt_ready
+          || (u_dut.main_state.aft_gates != MaxGates'(ghost_at(aft_addr)))
+          || !written_at(aft_addr))) begin
+        inv_main = 1'b0;
+      end
+
       // The last entry always wraps
       if (u_dut.main_state.nxt_ready && !u_dut.main_state.nxt_trunc
-          && (32'(u_dut.main_state.nxt_idx) + 1 >= 32'(list_len))) begin
+          && (32'(u_dut.main_state.nxt_idx) + 1 >= 32'(ghost_oper_len))) begin
+        inv_main = 1'b0;
+      end
+      if (u_dut.main_state.aft_ready && !u_dut.main_state.aft_trunc
+          && (32'(u_dut.u_main.aft_idx) + 1 >= 32'(ghost_oper_len))) begin
         inv_main = 1'b0;
       end
     end else if (u_dut.main_state.list.bank != ghost_oper) begin
       inv_main = 1'b0;
     end
-    if ((32'(list_len) > Depth) || (list_active && (list_len == '0))) inv_main = 1'b0;
+    if ((32'(ghost_oper_len) > Depth) || (ghost_active && (ghost_oper_len == '0))) begin
+      inv_main = 1'b0;
+    end
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (list_active && (i < 32'(list_len)) && !ghost_written[list_bank][i]) inv_main = 1'b0;
+      if (ghost_active && (i < 32'(ghost_oper_len)) && !ghost_written[ghost_oper][i]) begin
+        inv_main = 1'b0;
+      end
     end
   end
 
   // The pending list and its fetched entry 0 are the committed ones
   always_comb begin
-    inv_first = !u_dut.first_need || status.pending;
-    if (status.pending) begin
-      if (!ghost_pending || (u_dut.main_state.pend.list.bank != !list_bank)
+    inv_first = !u_dut.first_need || u_dut.main_state.pend.pending;
+    if (u_dut.main_state.pend.pending) begin
+      if (!ghost_pending || (u_dut.main_state.pend.list.bank != !ghost_oper)
           || (32'(u_dut.main_state.pend.list.len) != 32'(ghost_pend_len))
-          || (u_dut.first_bank != !list_bank) || (32'(u_dut.first_len) != 32'(ghost_pend_len))
+          || (u_dut.first_bank != !ghost_oper) || (32'(u_dut.first_len) != 32'(ghost_pend_len))
           || (ghost_pend_len == '0) || (32'(ghost_pend_len) > Depth)
-          || !ghost_written[!list_bank][0]) begin
+          || !ghost_written[!ghost_oper][0]) begin
         inv_first = 1'b0;
       end
-      if (u_dut.first.ready && (u_dut.first.gates != MaxGates'(ghost_bank[!list_bank][0]))) begin
+      if (u_dut.first.ready && (u_dut.first.gates != MaxGates'(ghost_bank[!ghost_oper][0]))) begin
         inv_first = 1'b0;
       end
       if (u_dut.first.ready && u_dut.first_need) inv_first = 1'b0;
       if (u_dut.first.ready && (ghost_pend_len == LenW'(1)) && !u_dut.first.wrap) inv_first = 1'b0;
       for (int unsigned i = 0; i < Depth; i++) begin
-        if ((i < 32'(ghost_pend_len)) && !ghost_written[!list_bank][i]) inv_first = 1'b0;
+        if ((i < 32'(ghost_pend_len)) && !ghost_written[!ghost_oper][i]) inv_first = 1'b0;
       end
     end
   end
@@ -443,7 +459,7 @@ module gft_gate_engine_formal
   // Only a commit sets pending, and no step is ever in progress
   always_comb begin
     inv_status = 1'b1;
-    if (status.pending && !ghost_pending) inv_status = 1'b0;
+    if (u_dut.main_state.pend.pending != ghost_pending) inv_status = 1'b0;
     if (status.pending && status.swapped) inv_status = 1'b0;
     if (u_dut.sh_state != '0) inv_status = 1'b0;
     if (gcl_wr_valid && ghost_pending) inv_status = 1'b0;

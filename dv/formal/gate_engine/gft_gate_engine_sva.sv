@@ -30,27 +30,26 @@ module gft_gate_engine_sva
     end
   end
 
-  // The gates of one cycle are one entry of the list that the status
-  // reports at the next edge
+  // The gates of one cycle are one entry of the list that the status of
+  // the same cycle reports
   gate_in_list :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 gates_from_list)
+  assert property (@(posedge clk) disable iff (!rst_n) gates_from_list)
   else begin
     failures++;
-    $error("gft_gate_engine_sva: gates %h are no entry of the list in force", $past(open));
+    $error("gft_gate_engine_sva: gates %h are no entry of the list in force", open);
   end
 
-  // The swap cycle shows entry 0 of the new list on every gate at once
+  // The swap cycle shows entry 0 of the new list on every gate at once, and
+  // the status reports the swap in that cycle
   gate_swap_entry0 :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       pending
-  ) |-> ($past(
-      open
-  ) == new_entry0) && $rose(
+  ) |-> (open == new_entry0) && $rose(
       swapped
   ))
   else begin
     failures++;
-    $error("gft_gate_engine_sva: swap showed gates %h, entry 0 is %h", $past(open), new_entry0);
+    $error("gft_gate_engine_sva: swap showed gates %h, entry 0 is %h", open, new_entry0);
   end
 
   // Pending clears exactly when swapped sets

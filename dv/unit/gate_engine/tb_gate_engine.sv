@@ -262,6 +262,35 @@ module tb_gate_engine;
   logic [15:0] admin_gates[NumEngines][];
   longint unsigned admin_interval[NumEngines][];
   gft_gate_op_e admin_op[NumEngines][];
+  bit admin_known[NumEngines][];
+
+  // Contents of the operational bank, which becomes the admin bank at a swap
+  logic [15:0] oper_gates[NumEngines][];
+  longint unsigned oper_interval[NumEngines][];
+  gft_gate_op_e oper_op[NumEngines][];
+  bit oper_known[NumEngines][];
+  int unsigned readbacks = 0;
+
+  function automatic void exchange_banks(int e);
+    for (int j = 0; j < Depth; j++) begin
+      logic [15:0] g;
+      longint unsigned interval;
+      gft_gate_op_e op;
+      bit known;
+      g = admin_gates[e][j];
+      interval = admin_interval[e][j];
+      op = admin_op[e][j];
+      known = admin_known[e][j];
+      admin_gates[e][j] = oper_gates[e][j];
+      admin_interval[e][j] = oper_interval[e][j];
+      admin_op[e][j] = oper_op[e][j];
+      admin_known[e][j] = oper_known[e][j];
+      oper_gates[e][j] = g;
+      oper_interval[e][j] = interval;
+      oper_op[e][j] = op;
+      oper_known[e][j] = known;
+    end
+  endfunction
 
   // Commit waiting for its resolution
   logic commit_open[NumEngines];
@@ -271,7 +300,7 @@ module tb_gate_engine;
   GclList commit_list[NumEngines];
   int unsigned swaps_seen[NumEngines];
 
-  // Expected status, one cycle behind the events
+  // Expected status
   logic exp_pending[NumEngines];
   logic exp_swapped[NumEngines];
   gft_ptp_time_t exp_swap_time[NumEngines];
@@ -312,6 +341,18 @@ module tb_gate_engine;
         num_gates = (e == 0) ? 8 : 16;
         t = lin;
 
+        // The swap takes effect in the first cycle at or after the change, and the
+        // status reports it in that same cycle
+        if (model[e].pending && t >= model[e].change) begin
+          model[e].swap_done();
+          exchange_banks(e);
+          invalidate(e);
+          exp_pending[e]   = 1'b0;
+          exp_swapped[e]   = 1'b1;
+          exp_swap_time[e] = ptp_of(t);
+          swaps_seen[e]++;
+        end
+
         check(status[e].pending == exp_pending[e], $sformatf(
               "engine %0d pending %0b", e, status[e].pending));
         check(status[e].swapped == exp_swapped[e], $sformatf(
@@ -325,16 +366,6 @@ module tb_gate_engine;
                 exp_swap_time[e].sec,
                 exp_swap_time[e].ns
                 ));
-        end
-
-        // The swap takes effect in the first cycle at or after the change
-        if (model[e].pending && t >= model[e].change) begin
-          model[e].swap_done();
-          invalidate(e);
-          exp_pending[e]   = 1'b0;
-          exp_swapped[e]   = 1'b1;
-          exp_swap_time[e] = ptp_of(t);
-          swaps_seen[e]++;
         end
 
         // Gate states and hold
@@ -391,6 +422,7 @@ module tb_gate_engine;
         // A step past a pending change swaps the lists in the step's cycle
         if (step.apply && model[e].pending && t + step.delta_ns >= model[e].change) begin
           model[e].swap_done();
+          exchange_banks(e);
           invalidate(e);
           exp_pending[e]   = 1'b0;
           exp_swapped[e]   = 1'b1;
@@ -443,9 +475,14 @@ module tb_gate_engine;
     admin_gates[e][idx] = (e == 0) ? {8'd0, g[7:0]} : g;
     admin_interval[e][idx] = interval;
     admin_op[e][idx] = op;
+    admin_known[e][idx] = 1'b1;
   endtask
 
+  // Read one admin entry back; the admin bank holds the entries written since
+  // the last swap, or the list that the swap replaced
   task automatic read_back(input int e, input int idx);
+    check(admin_known[e][idx], $sformatf("engine %0d admin entry %0d known to the test", e, idx));
+    readbacks++;
     @(posedge clk);
     #1;
     rd_valid[e] = 1'b1;
@@ -566,6 +603,11 @@ module tb_gate_engine;
     return model[e].cur_start + k * model[e].cur.cycle;
   endfunction
 
+  // Remainders left by a truncating cycle end, and change times placed this
+  // far from a cycle boundary of the old list
+  localparam int unsigned ShortRemainders[9] = '{1, 2, 5, 12, 13, 25, 50, 87, 99};
+  localparam longint signed SwapOffsets[6] = '{1, 3, 13, -1, -2, -13};
+
   int list_len;
   longint unsigned cycle_ns;
   longint unsigned base;
@@ -576,6 +618,11 @@ module tb_gate_engine;
       admin_gates[e] = new[Depth];
       admin_interval[e] = new[Depth];
       admin_op[e] = new[Depth];
+      admin_known[e] = new[Depth];
+      oper_gates[e] = new[Depth];
+      oper_interval[e] = new[Depth];
+      oper_op[e] = new[Depth];
+      oper_known[e] = new[Depth];
       commit_open[e] = 1'b0;
       exp_pending[e] = 1'b0;
       exp_swapped[e] = 1'b0;
@@ -628,7 +675,9 @@ module tb_gate_engine;
     commit(0, list_len, lin - 7 * cycle_ns - 333, cycle_ns, 0);
     wait_swap(0);
     run_ns(3 * cycle_ns);
+    for (int j = 0; j < list_len; j++) read_back(0, j);
     write_list(1, list_len, 200, 900);
+    for (int j = 0; j < list_len; j++) read_back(1, j);
     commit(1, list_len, 1_000_000, list_sum(1, list_len / 2) + admin_interval[1][list_len/2] / 2,
            400);
     wait_swap(1);
@@ -695,6 +744,51 @@ module tb_gate_engine;
     end
     incr = Incr12p5;
 
+    // Entries of the shortest supported interval, then cycles that truncate
+    // one entry to a remainder of 1 to 99 ns. Every change is checked in the
+    // first cycle at or after its time, at three rates.
+    $display("tb_gate_engine: 100 ns entries and short truncated remainders");
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int j = 0; j < list_len; j++) begin
+        write_entry(e, j, 16'($urandom), 100, gft_gate_op_e'($urandom_range(2)));
+      end
+      commit(e, list_len, lin + 20_000 + 37 * e, 100 * list_len, 0);
+    end
+    wait_swap(0);
+    wait_swap(1);
+    for (int n = 0; n < 3; n++) begin
+      incr = (n == 0) ? Incr12p5 : (n == 1) ? 40'h0C_A000_0000 : 40'h0C_6000_0000;
+      run_ns(5 * 100 * list_len);
+    end
+    incr = Incr12p5;
+    foreach (ShortRemainders[r]) begin
+      int cut;
+      cut = list_len - 2;
+      for (int j = 0; j < list_len; j++) begin
+        write_entry(0, j, 16'($urandom), 100 + $urandom_range(200), gft_gate_op_e'($urandom_range(2)));
+      end
+      cycle_ns = list_sum(0, cut) + ShortRemainders[r];
+      commit(0, list_len, lin + 20_000, cycle_ns, 0);
+      wait_swap(0);
+      for (int n = 0; n < 3; n++) begin
+        incr = (n == 0) ? Incr12p5 : (n == 1) ? 40'h0C_A000_0000 : 40'h0C_6000_0000;
+        run_ns(7 * cycle_ns);
+      end
+      incr = Incr12p5;
+    end
+
+    // Swaps that cut the old list a few ns after an entry starts, or a few ns
+    // before its cycle ends
+    $display("tb_gate_engine: swaps a few ns after an entry and before a cycle end");
+    foreach (SwapOffsets[r]) begin
+      write_list(0, list_len, 100, 400);
+      base = boundary_after(0, lin + 20_000) + 64'(SwapOffsets[r]);
+      commit(0, list_len, base, list_sum(0, list_len) + 3, 0);
+      check(!model[0].stretch, "commit a few ns from a boundary cuts the old cycle");
+      wait_swap(0);
+      run_ns(3 * model[0].cur.cycle);
+    end
+
     // 244 ns entries filling the depth, class 0 always open
     $display("tb_gate_engine: %0d entries of 244 ns with class 0 open", Depth);
     for (int j = 0; j < Depth; j++) begin
@@ -708,6 +802,7 @@ module tb_gate_engine;
     run_ns(2000);
     min_lead = 17_000;
     watch_bound = 1'b1;
+    for (int j = 0; j < list_len; j++) read_back(0, j);
     run_ns((cycle_ns > 150_000) ? 2 * cycle_ns : 300_000);
     watch_bound = 1'b0;
 
@@ -737,6 +832,10 @@ module tb_gate_engine;
     repeat (3) @(posedge clk);
     for (int e = 0; e < NumEngines; e++) begin
       model[e] = new;
+      for (int j = 0; j < Depth; j++) begin
+        admin_known[e][j] = 1'b0;
+        oper_known[e][j] = 1'b0;
+      end
       commit_open[e] = 1'b0;
       exp_pending[e] = 1'b0;
       exp_swapped[e] = 1'b0;
@@ -777,6 +876,7 @@ module tb_gate_engine;
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
+    check(readbacks > 3 * list_len, $sformatf("%0d admin read-backs", readbacks));
     $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_gate_engine: failed");
     $finish;

@@ -596,7 +596,9 @@ new timeline: cycle k = floor((t - S0) / T) and the entry of t - Sk within
 it, with truncation, stretch and extension as above. A backward step is
 handled like a forward one, and no gate is forced closed. A pending change
 time S0 is a PTP time and stays one across a step, so a forward step past
-it swaps the lists in the step's cycle.
+it swaps the lists in the step's cycle. A swap that happens while a step is
+pending stands, so a backward step to before S0 lands in a cycle of the new
+list with k below 0. A step never applies in the cycle of a swap.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate

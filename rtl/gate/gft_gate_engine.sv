@@ -41,6 +41,7 @@ module gft_gate_engine
   // Wide sums of the step placement run one chunk per cycle
   localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = 64 / ChunkW;
+  localparam logic [31:0] SwapGuardNs = 32'd40;
 
   typedef enum logic [2:0] {
     OwnMain,
@@ -201,6 +202,7 @@ module gft_gate_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] sh_div_remainder;
   gft_lin_ns_t step_target;
+  logic swap_soon;
 
   // Status
   logic swapped_q;
@@ -411,7 +413,9 @@ module gft_gate_engine
 
   // Follow the same list on the stepped timeline while a step is pending
   assign shadow_time = now.lin + step.delta_ns;
-  assign sh_abort = (sh_state != ShIdle) && (step.apply || swap_valid || !step.pending);
+  // Start again when the operational list changes under a pending step
+  assign sh_abort = (sh_state != ShIdle) &&
+      (step.apply || swap_valid || !step.pending || main_fire_swap);
   assign shadow_load = (sh_state == ShLoad) || sh_abort;
 
   always_comb begin
@@ -535,7 +539,7 @@ module gft_gate_engine
     end else begin
       case (sh_state)
         ShIdle: begin
-          if (step.pending && !swap_valid) begin
+          if (step.pending && !swap_valid && !main_fire_swap) begin
             sh_t0 <= step_target;
             sh_state <= ShDiff;
             sh_chunk <= '0;
@@ -639,10 +643,15 @@ module gft_gate_engine
     end
   end
 
-  assign step_ready = step.pending && (((sh_state == ShTrack) && !shadow_load &&
+  // Hold the step off just before a swap, so that a swap never falls in the
+  // cycle the step applies. The low 32 bits suffice, and a change time a
+  // multiple of 2^32 ns away only delays a step by a few cycles.
+  assign swap_soon = main_state.pend.pending &&
+      (signed'(main_state.pend.change[31:0] - now.lin[31:0]) < signed'(SwapGuardNs));
+
+  assign step_ready = step.pending && !swap_soon && (((sh_state == ShTrack) && !shadow_load &&
       shadow_state.cur_valid && shadow_state.nxt_ready && shadow_state.aft_ready &&
-      !shadow_fire_entry &&
-      !shadow_fire_swap) || (sh_state == ShNoList));
+      !shadow_fire_entry && !shadow_fire_swap) || (sh_state == ShNoList));
 
   // Guard band bounds
   gft_lin_ns_t main_event;

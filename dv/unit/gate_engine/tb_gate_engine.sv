@@ -574,14 +574,19 @@ module tb_gate_engine;
     while (model[e].pending || commit_open[e]) @(posedge clk);
   endtask
 
-  // Step the time, the way the time base does
-  task automatic do_step(input longint signed delta);
+  // Step the time, the way the time base does. The step can be held pending
+  // for a while after the engines first become ready, as the schedulers do.
+  task automatic do_step(input longint signed delta, input longint unsigned hold_ns = 0);
     int unsigned waited;
     @(posedge clk);
     #1;
     step.pending  = 1'b1;
     step.delta_ns = 64'(delta);
     repeat (3) @(posedge clk);
+    if (hold_ns != 0) begin
+      while (!(&step_ready)) @(posedge clk);
+      run_ns(hold_ns);
+    end
     waited = 0;
     while (!(&step_ready) && waited < 200000) begin
       @(posedge clk);
@@ -734,6 +739,15 @@ module tb_gate_engine;
     commit(0, list_len, lin + 30_000, list_sum(0, list_len) + 300, 0);
     do_step(45_000);
     check(!model[0].pending, "step past the change time swapped the lists");
+    run_ns(2 * model[0].cur.cycle);
+
+    // A backward step held pending while the engine swaps, which lands
+    // before the change time on the new list's own cycles
+    $display("tb_gate_engine: step held pending across a swap");
+    write_list(0, list_len, 150, 1500);
+    commit(0, list_len, lin + 6_000, list_sum(0, list_len) + 300, 0);
+    do_step(-20_000, 12_000);
+    check(!model[0].pending && lin < model[0].cur_start, "held step went back before the change");
     run_ns(2 * model[0].cur.cycle);
 
     // Rate changes around the closes

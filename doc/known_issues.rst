@@ -61,16 +61,21 @@ Open faults
 * The scheduler cannot see a frame's edits and always allows 10 bytes for
   them, so a frame that fits a gate window by up to 80 ns is held back.
 * ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
-  port's frames have released their cells.
+  port's frames have released their cells. In the failing case, ``make top
+  TEST=reset_port_cells``, some of the copies queued for the port also keep
+  their cells after the port's gates open.
 * FRER keeps one pending record per writer slot. A context that holds three
   frames (a held end of a parked copy and two decisions) drops the third
   header as a duplicate, and an assertion fires. This needs a copy that ends
   well after its parked twin, for example a CPU injection with long gaps.
+  The failing case is ``make top TEST=frer_three_frames``.
 * FRER accepts any number ahead of the window, where the specification
   calls a number at least the history length ahead rogue, and it does not
   check a copy that ends good after its number has fallen behind the window.
   The lost counter also counts a pending number that leaves the window even
-  if it commits later.
+  if it commits later. The failing cases are ``make top
+  TEST=frer_rogue_ahead``, ``make top TEST=frer_late_window`` and ``make top
+  TEST=frer_lost_commit``.
 * Each gate engine is about 32,000 cells, about 290,000 for the nine engines
   of the default build, mostly in 64-bit times.
 * A list entry, or the remainder of a truncated entry, shorter than 100 ns
@@ -79,8 +84,11 @@ Open faults
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only
   the oldest word it holds.
-* The parser does not recognise a gPTP frame behind an R-tag.
+* The parser does not recognise a gPTP frame behind an R-tag, so such a
+  frame is forwarded instead of trapped and stamped (``make top
+  TEST=ptp_rtag``).
 * The specification gives no lower bound on the aging rate. At one bucket
-  per tick and a full table, a sweep takes longer than the two-sweep bound.
+  per tick and a full table, a sweep takes longer than the two-sweep bound
+  (``make top TEST=fdb_age_full``).
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.

@@ -259,6 +259,8 @@ typedef struct {
   int64_t sfd_raw;
   /* buffer admission */
   int adm_tracked, adm_fail, cells, charged, crec;
+  /* a parked copy whose end waits for the accepted copy of its number */
+  int waiting, wait_id, wait_port;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -1140,6 +1142,7 @@ static void ts_push(int dir, int p, int64_t stamp, int seq, int msg) {
 static int ptp_fields(const uint8_t *b, int len, int *msg, int *seq) {
   int o = 12;
   if (len >= 18 && b[12] == 0x81 && b[13] == 0x00) o = 16;
+  if (len >= o + 8 && b[o] == 0xF1 && b[o + 1] == 0xC1) o += 6;
   if (len < o + 2 + 32 || b[o] != 0x88 || b[o + 1] != 0xF7) return 0;
   *msg = b[o + 2] & 0xf;
   *seq = (b[o + 2 + 30] << 8) | b[o + 2 + 31];
@@ -1377,10 +1380,9 @@ static void rx_header(inflight_t *fi) {
   int etype_after_tag = (b[o] << 8) | b[o + 1];
   if (fi->has_rtag) fi->seq = (b[o + 4] << 8) | b[o + 5];
   fi->cls = (int)((port[p].pcp_map >> (3 * fi->pcp)) & 7) % ncls;
-  (void)etype;
 
-  /* trap */
-  if (p < np && etype_after_tag == 0x88F7) {
+  /* trap, also behind an R-tag */
+  if (p < np && (etype_after_tag == 0x88F7 || (fi->has_rtag && etype == 0x88F7))) {
     fi->trap = GFT_TRAP_PTP;
     return;
   }
@@ -1495,10 +1497,35 @@ static int rx_error(const inflight_t *fi) {
   return 0;
 }
 
-static void rx_end_body(inflight_t *fi) {
+/*
+ * The accepted copy in flight of a parked copy's number, if any. Headers that
+ * arrive close together can be classified in either order, so the parked copy
+ * only waits when the accepted header came clearly first.
+ */
+#define HDR_ORDER_CYC 32
+static inflight_t *accepted_in_flight(const inflight_t *fi) {
+  for (int i = 0; i < ninfl; i++) {
+    inflight_t *o = &infl[i];
+    if (o != fi && o->hdr_done && o->rec >= 0 && o->frer_role == 1 && o->stream == fi->stream && o->seq == fi->seq &&
+        o->hdr_cyc + HDR_ORDER_CYC < fi->hdr_cyc)
+      return o;
+  }
+  return 0;
+}
+
+static int rx_end_body(inflight_t *fi) {
   const frame_t *f = frames[fi->id];
   int p = fi->port, opt = (fi->flags & RXF_OPTIONAL) != 0;
   int err = rx_error(fi);
+  inflight_t *acc = fi->rec >= 0 && fi->frer_role == 2 && !err ? accepted_in_flight(fi) : 0;
+  if (acc) {
+    note("port %d parked copy of stream %d seq %d waits for the copy from port %d", p, fi->stream, fi->seq, acc->port);
+    fi->waiting = 1;
+    fi->wait_id = acc->id;
+    fi->wait_port = acc->port;
+    return 1;
+  }
+  fi->waiting = 0;
   int body = f->len - 4;
   frer_t *F = fi->stream >= 0 ? frer[fi->stream] : 0;
   int release = 0, passed = 1;
@@ -1508,7 +1535,7 @@ static void rx_end_body(inflight_t *fi) {
     count_drop(p, GFT_DROP_RX_ERROR);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     note("port %d frame %d ends bad (counter %d)", p, fi->id, err);
-    return;
+    return 0;
   }
   count(p, GFT_CNT_RX_FRAMES, 1);
   /* an injected frame has no FCS */
@@ -1519,16 +1546,16 @@ static void rx_end_body(inflight_t *fi) {
   }
   if (fi->trap) {
     if ((port[np].ctrl & 1) && !(port[np].ctrl & 2)) expect_cpu(fi, fi->trap, opt);
-    return;
+    return 0;
   }
   if (fi->drop) {
     count_drop(p, fi->drop_reason);
-    return;
+    return 0;
   }
   if (!fi->mask && !opt) {
     count_drop(p, GFT_DROP_NO_DEST);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
-    return;
+    return 0;
   }
 
   /* admission of the later cells */
@@ -1537,7 +1564,7 @@ static void rx_end_body(inflight_t *fi) {
     if (r) {
       count_drop(p, r);
       if (fi->rec >= 0) recs[fi->rec].used = 0;
-      return;
+      return 0;
     }
   }
 
@@ -1548,7 +1575,7 @@ static void rx_end_body(inflight_t *fi) {
     if (valid && sdu && body > sdu) {
       count_drop(p, GFT_DROP_MAX_SDU);
       if (fi->rec >= 0) recs[fi->rec].used = 0;
-      return;
+      return 0;
     }
   }
 
@@ -1556,7 +1583,7 @@ static void rx_end_body(inflight_t *fi) {
   if (!adm_on && (port[p].cell_limit & 0x7ff) == 0) {
     count_drop(p, GFT_DROP_PORT_CELLS);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
-    return;
+    return 0;
   }
 
   /* recovery at the end */
@@ -1595,11 +1622,22 @@ static void rx_end_body(inflight_t *fi) {
     }
   }
   if (release && fi->rec >= 0) recs[fi->rec].used = 0;
+  return 0;
 }
 
-static void rx_end(inflight_t *fi) {
-  rx_end_body(fi);
+static int rx_end(inflight_t *fi) {
+  if (rx_end_body(fi)) return 1;
   adm_finish(fi);
+  return 0;
+}
+
+/* Cycle of a frame's next event, a waiting end following the end of the copy it waits for */
+static int64_t next_event(const inflight_t *fi) {
+  if (!fi->hdr_done) return fi->hdr_cyc;
+  if (!fi->waiting) return fi->end_cyc;
+  for (int i = 0; i < ninfl; i++)
+    if (&infl[i] != fi && infl[i].id == fi->wait_id && infl[i].port == fi->wait_port) return next_event(&infl[i]) + 1;
+  return fi->end_cyc;
 }
 
 /* Process every header and end event up to cycle c, in time order */
@@ -1610,7 +1648,7 @@ DPI void m_advance(long long c, long long ptp) {
     int64_t bt = INT64_MAX;
     for (int i = 0; i < ninfl; i++) {
       inflight_t *fi = &infl[i];
-      int64_t t = fi->hdr_done ? fi->end_cyc : fi->hdr_cyc;
+      int64_t t = next_event(fi);
       if (t < bt) {
         bt = t;
         best = i;
@@ -1621,8 +1659,7 @@ DPI void m_advance(long long c, long long ptp) {
     now_cyc = bt;
     if (!kind) {
       rx_header(&infl[best]);
-    } else {
-      rx_end(&infl[best]);
+    } else if (!rx_end(&infl[best])) {
       infl[best] = infl[--ninfl];
     }
   }
@@ -2521,9 +2558,16 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
     case GFT_SCRATCH:
       scratch = merge_bits(scratch, v, strb, 0xffffffff);
       break;
-    case GFT_SW_TICK:
+    case GFT_SW_TICK: {
+      uint32_t was = sw_tick;
       sw_tick = merge_bits(sw_tick, v, strb, 0xffffffff);
+      /* aging switched on: the first visit of each bucket is within one sweep from now */
+      if (!(was >> 16) && (sw_tick >> 16))
+        for (int b = 0; b < FDB_BUCKETS; b++)
+          for (int w = 0; w < FDB_WAYS; w++)
+            if (fdb[b][w].valid && fdb[b][w].refresh_cyc < now_cyc) fdb[b][w].refresh_cyc = now_cyc;
       break;
+    }
     case GFT_SW_RESIDENCE:
       sw_res = merge_bits(sw_res, v, strb, 0xffff);
       break;

@@ -57,7 +57,9 @@ task automatic run_test(input string name);
     "line_rate_large": t_line_rate_uniform();
     "timestamps": t_timestamps();
     default: begin
-      check(1'b0, $sformatf("unknown test %s", name));
+      bit known;
+      run_test_vb(name, known);
+      check(known, $sformatf("unknown test %s", name));
     end
   endcase
 endtask

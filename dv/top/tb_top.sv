@@ -743,6 +743,7 @@ module tb_top;
 
   `include "tb_drivers.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_vb.svh"
 
   // ------------------------------------------------------------------
   // Sequence

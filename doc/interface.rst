@@ -38,13 +38,13 @@ FRER counters passed, discarded, out of order,        this release
 rogue, lost
 Buffer admission, queues, maximum residence time      this release
 Gate control lists, guard band, strict priority       this release
+Credit-based shaper                                   this release
 Time base, timestamp FIFOs, PPS                       this release
 Registers, interrupts, CPU port                       this release
 Basic per-port counters (see Counters)                this release
-Cut-through                                           later
+Cut-through                                           this release
 Merge sublayer reassembly of received fragments       this release
-Preemption with fragmentation on transmit             later
-Credit-based shaper                                   later
+Preemption with fragmentation on transmit             this release
 Meters                                                later
 FRER reset timer                                      this release
 FRER latent error test                                later
@@ -122,9 +122,9 @@ The frame's bytes follow from lane 0 of the next word, the FCS last, and a
 Terminate takes the lane after the last FCS byte. Lanes after the Terminate
 hold Idle. For example, a 64-byte frame takes a Start word, a preamble word
 ending in the delimiter, 16 data words and a word with Terminate in lane 0
-and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every frame
-in this release. The other delimiters belong to the fragment format (see
-Preemption).
+and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every
+express frame. The other delimiters belong to the
+fragment format (see Frame preemption).
 
 Receive
 ~~~~~~~
@@ -143,7 +143,7 @@ Error code      Cause
 ``RxAbort``     The port was put in soft reset during the frame.
 ``RxCode``      An Error code, a control code other than Terminate, a Start, or
                 a delimiter other than the SFD (other than those of
-                Preemption on a merge-capable port) was received
+                Frame preemption on a merge-capable port) was received
                 before the Terminate. A Start in lane 0 ends the frame
                 and begins a new one, and any other control code ends the
                 frame (it has no Terminate).
@@ -184,6 +184,181 @@ transmit stamp of a frame is the PTP time of the cycle in which its
 delimiter word is sent, plus the port's ``TX_LATENCY_NS``. At 1 Gb/s a
 frame of B bytes holds the wire for (8 + B) x 8 ns, which this document
 calls its wire time.
+
+Frame preemption
+----------------
+
+A merge-capable port (bit p of ``merge_mask``) with ``PREEMPT_EN`` set has
+two transmit contexts. Frames of the classes in ``EXPRESS_MASK`` are sent as
+express frames, and frames of the other classes as preemptable frames. An
+express frame can interrupt a preemptable frame, which is then sent as
+several mPackets and put together again by the receiver at the far end. On
+any other port, and while ``PREEMPT_EN`` is clear, every frame is an express
+frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
+to frames picked after it, and a preemptable frame already started is
+finished in its own context.
+
+mPackets
+~~~~~~~~
+
+Each mPacket is a Start, six preamble bytes, a delimiter, its bytes and a
+Terminate, and the gap between mPackets follows the rules of Transmit. The
+size of an mPacket is the number of its bytes after the delimiter, and its
+wire time is (8 + size) x 8 ns. The frame bytes of a preemptable frame are
+its bytes as edited for the port, without the FCS.
+
+==============  ===============  ==================================================
+mPacket         Delimiter        Bytes after the delimiter
+==============  ===============  ==================================================
+Express frame   SMD-E 0xD5       Frame bytes, FCS
+First fragment  SMD-Sf           Frame bytes, check value
+Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
+==============  ===============  ==================================================
+
+The frame number f (0 to 3) counts the preemptable frames started on the
+port, modulo 4, from 0 when the port leaves reset or soft reset. A frame
+sent again after its remainder was abandoned counts as a new frame. SMD-S0
+to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0 to SMD-C3 are 0x61,
+0x52, 0x9E and 0x2A. The first continuation of a frame has fragment count
+0, and each next one adds 1 modulo 4. The fragment count byte for 0 to 3 is
+0xE6, 0x4C, 0x7F and 0xB3.
+
+The check value of an mPacket is computed like an FCS over that mPacket's
+bytes after its delimiter (the fragment count byte included) and sent least
+significant byte first. In the final mPacket of a frame it is sent as it is,
+and in any other mPacket it is XORed with ``McrcXor`` (0x0000FFFF), which
+inverts its first two bytes on the wire. A preemptable frame that is not
+preempted is one mPacket with SMD-Sf and its normal FCS.
+
+Fragment boundaries
+~~~~~~~~~~~~~~~~~~~
+
+A preemptable frame can be split only after a multiple of four frame bytes,
+counted from its first byte. Such a boundary is allowed when the mPacket
+that would end there and the continuation that would follow it are each at
+least ``MIN_FRAG`` bytes in size. A frame shorter than the smallest size in
+the table below is therefore never split.
+
+========  ========  ================================================
+MIN_FRAG  Bytes     Smallest frame that can be split (FCS included)
+========  ========  ================================================
+0         64        123
+1         128       251
+2         192       379
+3         256       507
+========  ========  ================================================
+
+Preemption and resume
+~~~~~~~~~~~~~~~~~~~~~
+
+When an express frame is ready to be sent while a preemptable mPacket is on
+the wire, that mPacket ends at its first allowed boundary not yet sent, with
+its check value XORed as above. When it has no allowed boundary left, it
+runs to the end of its frame. The express frame follows after the gap. An
+express frame therefore waits for at most ``MIN_FRAG`` + 3 bytes of the
+mPacket (its check value included) when an allowed boundary is left, and
+otherwise for the rest of the mPacket, which is then shorter than
+2 x ``MIN_FRAG`` bytes. The scheduler accounts for this wait in the
+projected first byte of an express frame (see Egress scheduling).
+
+Express frames ready back to back are all sent before the preemptable frame
+resumes. It resumes with a continuation once no express frame is ready, and
+a continuation can be preempted again at its own allowed boundaries. A
+preemptable frame never interrupts another, so a started preemptable frame
+is finished or abandoned before the next one starts.
+
+A preemptable frame starts, and a suspended frame resumes, only when all of
+it that remains ends before its class's gate closes, by the rule of Egress
+scheduling with the remaining mPacket's wire time. A suspended frame that
+cannot resume before its class's gate closes is abandoned when the gate
+closes. No continuation of it is sent, so the receiver discards its
+reassembly at the next SMD-S. The frame keeps its cells and is sent again
+whole, from its first byte and with a new frame number, when its gate next
+allows, ahead of the other frames of its class. This keeps a remainder
+stranded at every close from blocking the other preemptable classes.
+
+Hold and release
+~~~~~~~~~~~~~~~~
+
+While the port's gate engine has hold set (SET_AND_HOLD, see Gate control
+lists), the preemptable mPacket on the wire ends at its first allowed
+boundary as if an express frame were ready, and no preemptable mPacket
+starts. The last preemptable mPacket ends at most (2 x ``MIN_FRAG`` + 32)
+x 8 ns after hold is set, so a list that sets hold at least that long
+before an express window opens that window with the line free of
+preemptable traffic. When hold clears (SET_AND_RELEASE), a suspended frame
+resumes and new preemptable frames can start, each under the fit rule
+above.
+
+The merge sublayer decides each boundary a few words ahead of the wire. A
+release more than 200 ns before the last frame byte ahead of an allowed
+boundary is sent does not end the mPacket there, a release after it finds
+the mPacket ended and resumes the frame, and a release in between can do
+either. In every case the frame arrives whole (see Requests that meet).
+
+Ending a frame early
+~~~~~~~~~~~~~~~~~~~~
+
+A frame or mPacket ended early, by a soft reset of the port or by the gate
+rule of Egress scheduling, ends in its next valid word, which holds Error
+in every lane. The receiver sees it as ``RxCode``.
+
+When transmit port p is put in soft reset, its mPacket on the wire ends
+this way, a suspended preemptable frame is dropped with its queued copies
+(``DropSoftReset`` at p) and no continuation of it is sent. After the
+release the frame number restarts at 0, so the receiver at the far end
+discards any reassembly still open at the first SMD-S.
+
+When receive port p is put in soft reset, the mPacket being received ends
+with ``RxAbort``, and a reassembly open on p, suspended or not, is dropped
+as a frame ending with ``RxAbort`` (``DropSoftReset``). After the release
+no reassembly is open, so a continuation of the old frame is discarded as
+below.
+
+Reassembly
+~~~~~~~~~~
+
+The receiver reassembles one preemptable frame at a time and passes express
+frames between its mPackets straight through. A non-final mPacket is
+recognised by its check value matching the FCS XOR ``McrcXor``. The
+reassembled frame, its final check value counted as its FCS, is then
+checked for length like any other frame. A reassembly is discarded, its
+frame is counted as ``RxFragment`` and ``DropRxError``, and nothing of it is
+delivered, in the cases below.
+
+=======================  ============================================================
+Reassembly error         Cause
+=======================  ============================================================
+Delimiter                A continuation arrives with no reassembly open (lost start),
+                         or with a frame number other than the open one.
+Fragment count           A continuation arrives with a fragment count byte that is not
+                         the next one (a missing or repeated fragment).
+Lost end                 An SMD-S arrives while a reassembly is open. The new frame
+                         then starts.
+Bad mPacket              An mPacket of the open reassembly ends bad (a check value
+                         that matches neither form, a code error, or the frame grows
+                         above 2,000 bytes).
+=======================  ============================================================
+
+Preemption counts
+~~~~~~~~~~~~~~~~~
+
+Each merge-capable port counts the following events in its counters (see
+Counters).
+
+=======================  ============================================================
+Count                    Event
+=======================  ============================================================
+Fragments sent           A continuation mPacket is sent to its Terminate.
+Holds                    Hold goes from clear to set while ``PREEMPT_EN`` is set.
+Abandoned remainders     A suspended frame is abandoned at its gate's close.
+Fragments received       A continuation mPacket ends good and is appended.
+Frames reassembled       A preemptable frame of two or more mPackets is delivered good.
+Delimiter errors         A reassembly error of kind Delimiter.
+Fragment count errors    A reassembly error of kind Fragment count.
+Lost end errors          A reassembly error of kind Lost end.
+Bad mPacket errors       A reassembly error of kind Bad mPacket.
+=======================  ============================================================
 
 Forwarding
 ----------
@@ -507,6 +682,266 @@ back frames run at line rate. For verification this gives two checks:
 * on an idle port, the head frame of the highest class that has one starts
   within 400 ns when it would fit with its first byte 400 ns from now.
 
+Credit-based shaper
+~~~~~~~~~~~~~~~~~~~
+
+Every class of a port other than the CPU port has a credit-based shaper
+(IEEE 802.1Qav). It is turned on by a non-zero ``IDLE_SLOPE`` s in the
+class's ``CBS_SLOPE`` register, and the idle slope is then s / 65,536 of
+the port rate of 1,000 Mb/s. A class whose shaper is on is eligible only
+while its credit is 0 or more. A class whose shaper is off has no credit
+and is never held back by it.
+
+The credit is kept in units of 2^-20 byte. In every cycle the idle slope
+adds exactly 25 s units (s x 1.5625 / 65,536 bytes, the class's share of
+one 12.5 ns cycle), and the credit changes as follows:
+
+==================================================  ==========================================
+Condition in the cycle                              Credit
+==================================================  ==========================================
+Gate of the class closed                            held
+Gate open, the class has a frame waiting            plus 25 s, but not above ``HI_CREDIT``
+Gate open, nothing waiting, credit above 0          set to 0
+Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
+==================================================  ==========================================
+
+A frame is waiting while the class's queue holds a frame or the scheduler
+holds a resend of the class (see Ending a frame early). In the cycle a frame
+of the class is picked, the credit is also charged with the frame's bytes on
+the wire plus 20 (eight bytes of Start, preamble and delimiter and the
+12-byte average gap), where the bytes on the wire are the frame's length
+after its edits, FCS included, and at least 64. A resend is charged again
+when it is picked again, because its first attempt used the wire too. The
+credit is never below -2,048 bytes, which no single charge reaches from 0.
+It is set to 0 by ``rst_n``, by the port's soft reset and by every write of
+the class's ``CBS_SLOPE``. With preemption on, each class is shaped in the
+context that sends it.
+
+The long-run rate of a shaped class is the idle slope. You can check it with
+the following bounds, where T is the length of an interval in ns at 12.5 ns
+a cycle, s T / 524,288 is the idle slope's share of the interval in bytes,
+and the bytes of a frame are its charge as above.
+
+* In any interval, the bytes of the class's frames whose Start leaves in the
+  interval are at most ``HI_CREDIT`` + s T / 524,288 + 8,192.
+* In an interval in which the class always has a frame waiting with its gate
+  open, the only other frames of the port are of lower classes of its
+  context and ``HI_CREDIT`` is at least 4,096, they are at least
+  s T / 524,288 - ``HI_CREDIT`` - 8,192.
+
+The burst that a shaped class sends after it has waited with its gate open
+while other traffic held the port is therefore bounded by ``HI_CREDIT``.
+
+Preemption contexts
+~~~~~~~~~~~~~~~~~~~
+
+A merge-capable port with ``PREEMPT_EN`` set has two egress contexts. The
+classes in ``EXPRESS_MASK`` are picked for the express context and the
+other classes for the preemptable context. Each context picks by strict
+priority among its own classes, as above. With ``PREEMPT_EN`` clear, on a
+port that is not merge capable and on the CPU port, every class is picked
+for the express context.
+
+The guard band of each context uses its own projected first byte P:
+
+* For an express frame, P is the latest of the time now plus 400 ns, the end
+  of the express frames picked before it plus their gaps, and the next
+  allowed end of the preemptable mPacket on the wire plus its gap. With no
+  preemptable mPacket on the wire that end is the time the line is free.
+* For a preemptable frame, P is the latest of the time now plus 400 ns and
+  the end of every frame picked on the port, in either context, plus its
+  gap.
+
+A preemptable frame is picked only if all of it fits before its gate
+closes, by the rule of Guard band. No preemptable frame is picked while the
+port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
+set). Express frames picked later can still suspend it. When the remainder
+of a suspended preemptable frame can no longer end before its gate closes,
+it is abandoned as described in Ending a frame early.
+
+Ending a frame early
+~~~~~~~~~~~~~~~~~~~~
+
+The gate of a frame already on the wire can close before the frame ends,
+because a list swap was resolved less than one longest frame time ahead of
+its change, or because of a step. The express frame, or the preemptable
+frame, whose end projected from its bytes still to be sent is after the new
+close of its class's gate is then ended at its next word with a stomped
+FCS. The scheduler decides in the cycle after the gate status shows the new
+close, and the frame's last word leaves no later than 400 ns after that
+cycle. A frame ended early is not counted in ``TX_FRAMES``.
+
+A frame ended early, and a preemptable frame whose remainder is abandoned,
+keeps its cells. The scheduler holds it ahead of the head of its class
+queue, one such frame per context, and picks it again whole, without a
+second dequeue, when it is eligible by the same rules as the head. It is
+sent before the other frames of its class.
+
+For verification this gives two checks:
+
+* a swap resolved at least 400 ns before its change puts no byte of a frame
+  on the wire after the change under a closed gate,
+* after a step, the frame whose gate the step closes leaves its last word
+  within 400 ns of the step, and it is received again whole, once, when its
+  gate next allows.
+
+Cut-through
+-----------
+
+A copy in a cut-through class can leave its egress port while its frame is
+still being received. The frame is stored as usual, and every copy that
+cannot cut through is stored and forwarded from the buffer. A copy that cut
+through is not enqueued.
+
+Delay line
+~~~~~~~~~~
+
+Each express-capable ingress context feeds its frame words into a delay
+line. These contexts are the receive context of every port that is not
+merge capable and the express context of every merge-capable port. The CPU
+port and the preemptable contexts have no delay line, because their words
+can pause inside a frame, so their frames never cut through.
+
+A word leaves the delay line exactly D cycles after the cycle in which it
+entered, where D is ``SW_FWD.CT_DELAY``. Each line takes a new value of
+``CT_DELAY`` only while it holds no word of a frame, so a change never
+splits a frame. A value above 64 acts as 64. The reset value of
+``CT_DELAY`` covers the longest header path of the build, from the header
+event to a decision at the egress port, with every context sending a
+header at once. A smaller value is allowed. Every copy whose decision
+reaches its egress port after its start cycle is then stored.
+
+Permission
+~~~~~~~~~~
+
+The decision for a frame judges each destination port q on its own. The
+copy to q cuts through when all of the following hold in the cycle of the
+decision:
+
+1. The frame was received on an express-capable context of port 0 to N-1,
+   it is not trapped and not dropped at classification, and q is not the
+   CPU port.
+2. The frame's class c is in ``SW_FWD.CT_MASK``.
+3. The copy is not a parked FRER copy (see FRER).
+4. Class c goes to the express context of q, so ``PREEMPT_EN`` of q is
+   clear or c is in its ``EXPRESS_MASK``.
+5. The queue max SDU of class c on q is not 0.
+6. The class queue c of q is empty and q holds no frame of class c for
+   sending again.
+7. No class above c on q is eligible (its queue holds a frame, its gate is
+   open and, with a shaper, its credit is not negative).
+8. The express context of q is free at P, the copy's projected first byte
+   (below): every frame picked before the decision, and every earlier
+   cut-through copy, ends with its gap at or before P.
+9. The gate of class c is open, and P + W + 25 ns is at or before the time
+   it next closes, where W is the wire time of a frame as long as the queue
+   max SDU plus the FCS and the bytes that the copy's edits add.
+10. The decision reaches q at or before the start cycle.
+
+While the copy to q is being judged, q picks no new stored express frame,
+so a stored frame never collides with a cut-through copy. A copy that fails
+any condition is stored and forwarded like any other and counted as
+``CtStored`` at q.
+
+Start time
+~~~~~~~~~~
+
+Let f be the cycle in which the frame's first word after the delimiter
+word is taken on ``rx_valid``. The copy's start cycle is S = f + D + A,
+where A is 3 cycles for every started group of 4 bytes that the copy's
+edits remove:
+
+=========================================  ====  ==========
+Edits of the copy                          A     Bytes less
+=========================================  ====  ==========
+None, a tag pushed or rewritten, an R-tag  0     0
+inserted
+VLAN tag removed                           3     4
+R-tag removed                              6     6
+VLAN tag and R-tag removed                 9     10
+=========================================  ====  ==========
+
+The later start keeps a shortened copy from running ahead of its data. The
+copy's delimiter word is sent in a transmit slot at or after cycle S and
+no later than cycle S + 16. P, used above, is the time of cycle S + 16.
+
+The target for a copy with its gate open and its egress port idle is at
+most 1.0 us from the receive delimiter word to the transmit delimiter
+word, with the reset value of ``CT_DELAY``, on every build and with any
+edits. The README gives the measured figures.
+
+Whether a copy cuts through depends on the state of q in the cycle of the
+decision, which falls between the frame's header event and S. When a
+frame of q ends, a gate of q changes, or a queue of q changes within
+1.0 us of S, the outcome for that copy is free, and the reference model
+may accept either.
+
+Contents and errors
+~~~~~~~~~~~~~~~~~~~
+
+A cut-through copy carries the same bytes as a stored copy of the frame to
+q would, with the same edits and a new FCS. It ends with a stomped FCS in
+the following cases, and its receiver sees it as ``RxFcs``:
+
+* The frame ends bad at ingress for any error code. A frame that ends
+  without a Terminate (``RxCode``) ends the copy at the same byte.
+* The frame's received length without FCS is above the queue max SDU of c
+  on q or above the stream's max SDU (when that is not 0). The copy is
+  truncated no more than 8 bytes after the byte that passes the smaller
+  limit.
+* The ingress port is put in soft reset while the frame is received. The
+  abort passes down the delay line, so the copy ends no more than D + 16
+  cycles after the setting write takes effect.
+* The copy's words do not arrive in time, which can only happen when a
+  receive port runs slower than the transmit port by more than 1,000 ppm.
+
+A soft reset of q while it sends a cut-through copy ends the copy as for a
+stored frame (see Port soft reset). A stomped copy is not sent again,
+because it holds no cells. The stored copies of the frame to other ports
+are handled as for any frame: a bad frame and a frame over its stream's
+max SDU are dropped at its end, and a frame over the queue max SDU of q
+only is stored to its other ports as usual. Every cell of the frame is
+released when its last stored copy has been sent or dropped.
+
+A cut-through copy takes no part in buffer admission, is not counted in
+the class queues and cannot be dropped at egress. Its wire time is charged
+to the shaper of its class like that of a stored frame.
+
+Queue max SDU
+~~~~~~~~~~~~~
+
+Each port 0 to N-1 has a queue max SDU for each class in ``PORT_MAX_SDU``,
+in bytes of the received frame without its FCS. It is used only for
+cut-through in this release: stored copies are not checked against it.
+Its reset value of 1,518 bytes lets every cut-through class carry tagged
+frames of the usual size, and 0 turns cut-through off for that class on
+that port.
+
+FRER and cut-through
+~~~~~~~~~~~~~~~~~~~~
+
+A parked copy never cuts through. When any cut-through copy of an accepted
+copy leaves with a good FCS, its sequence number is committed at once,
+whatever happens to the stored copies of the same frame afterwards. A
+parked copy of that number is then discarded at its end. A cut-through
+copy with a stomped FCS does not commit the number, which then follows the
+rules of the FRER section at the frame's end.
+
+Counts
+~~~~~~
+
+Cut-through adds four counts per egress port to the port's counters.
+
+================  ============================================================
+Count             Event at port q
+================  ============================================================
+``CtSent``        A cut-through copy left with a good FCS
+``CtStomped``     A cut-through copy left with a stomped FCS, for any cause
+``CtTruncated``   A cut-through copy was truncated at a max SDU (also counted
+                  as ``CtStomped``)
+``CtStored``      A copy that met conditions 1 to 3 of Permission was stored
+================  ============================================================
+
 Time base
 ---------
 
@@ -597,10 +1032,8 @@ it swaps the lists in the step's cycle.
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
 on a frame already picked. A frame on the wire when a nearer swap or a step
-closes its gate should be ended before the change with a stomped FCS, keep
-its cells and be sent again whole when its gate next allows. This is not
-built in this release: the frame completes across the change, and bytes can
-then leave after the gate's new close (see Known issues).
+closes its gate is ended early and sent again, as the section Egress
+scheduling describes under Ending a frame early.
 
 Registers
 ---------
@@ -895,7 +1328,10 @@ Ports
 
 Port p has a block at 0x1000 + 0x200 p. The CPU port (p = N) has the
 registers of ``gft_port_cfg_t`` that apply to it and its counters. Its
-``PORT_LATENCY``, ``PORT_PREEMPT`` and timestamp registers are unmapped.
+``PORT_LATENCY``, ``PORT_PREEMPT``, ``PORT_MAX_SDU``, shaper and timestamp
+registers are unmapped, and so are the shaper registers of classes at or
+above C. The fields of ``PORT_MAX_SDU`` for classes at or above C are
+reserved.
 
 ======  ===============  ======  ==========  ================================================
 Offset  Name             Access  Reset       Fields
@@ -921,6 +1357,15 @@ Offset  Name             Access  Reset       Fields
 0x034   TS_TX_SEC_LO     RO      0x00000000  as TS_RX_SEC_LO
 0x038   TS_TX_SEC_HI     RO      0x00000000  as TS_RX_SEC_HI
 0x03C   TS_TX_NS         RO      0x00000000  as TS_RX_NS
+0x040   CBS_SLOPE c      RW      0x00000000  16:0 IDLE_SLOPE of class c, c = 0 to C-1, at
+                                             0x040 + 4c; a value above 65,536 is an error
+0x060   CBS_HI_CREDIT c  RW      0x00001000  15:0 HI_CREDIT of class c in bytes, at
+                                             0x060 + 4c
+0x0E0   PORT_MAX_SDU0    RW      0x05EE05EE  10:0 queue max SDU of class 0, 26:16 of
+                                             class 1, in bytes (see Cut-through)
+0x0E4   PORT_MAX_SDU1    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 2 and 3
+0x0E8   PORT_MAX_SDU2    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 4 and 5
+0x0EC   PORT_MAX_SDU3    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 6 and 7
 0x100   COUNTER k        RC, RO  0           counter k = 0 to 31, low word at 0x100 + 8k
                                              (RC), high word at 0x104 + 8k (RO)
 ======  ===============  ======  ==========  ================================================
@@ -1049,11 +1494,31 @@ ts_pop(port, direction)
   read the seconds and nanoseconds registers that follow. If it is clear the
   FIFO was empty. Error: the CPU port or a port above N.
 
+cbs_cfg(port, tc, idle_slope_kbps, hi_credit)
+  Write ``CBS_HI_CREDIT`` of class tc = hi_credit and then ``CBS_SLOPE`` of
+  class tc = (idle_slope_kbps x 65,536 + 500,000) / 1,000,000 in integer
+  arithmetic, so 100,000 kb/s gives 6,554. An idle slope of 0 turns the
+  shaper off. The write of ``CBS_SLOPE`` sets the credit to 0. Errors: the
+  CPU port or a port above N, a class at or above C, an idle slope above
+  1,000,000 kb/s.
+ct_config(tc_mask, delay_cycles)
+  Read ``SW_FWD``, replace bits 7:0 with tc_mask and bits 15:8 with
+  delay_cycles, and write it back, so that ``LEARN_EN`` is kept. For
+  ct_config(tc_mask=0x80, delay_cycles=48) with learning on the value is
+  0x00013080. There is no error case. A delay line that is passing a frame
+  takes the new delay after that frame.
+
+ct_max_sdu(port, tc, bytes)
+  Read ``PORT_MAX_SDU`` tc / 2 of the port, replace bits 10:0 (even tc) or
+  26:16 (odd tc) with bytes, and write it back. For ct_max_sdu(port=2,
+  tc=7, bytes=300) the register is at 0x14EC and its value from
+  reset is 0x012C05EE. Error: the CPU port or a port above N.
+
 preempt_cfg(port, express_tc_mask, min_frag)
   Write ``PORT_PREEMPT`` = express_tc_mask | 1 << 8 | code << 9 with code
   0, 1, 2, 3 for min_frag 64, 128, 192, 256. Error: a port that is not
-  merge capable. Preemption is not in this release: the register is stored
-  and read back, and every frame is sent whole as an express frame.
+  merge capable. The write applies to frames picked after it (see Frame
+  preemption).
 
 Resets
 ------
@@ -1158,6 +1623,18 @@ Counter update against a counter read   A low-word read returns the value at tha
 Interrupt set against its W1C           The bit stays set.
 Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
 the port                                dropped and counted. After that the port is in no mask.
+Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
+boundary                                says, and the frame arrives whole either way.
+Two cut-through copies for one egress   Decisions are taken one at a time in header order. The
+port                                    later one sees the earlier copy as a frame that holds
+                                        the port up to its queue max SDU, and is stored unless
+                                        it starts after that.
+Cut-through decision against a stored   A pick made before the decision counts in the port's
+pick on the same port                   free time. No express pick is made while a copy is
+                                        judged, and a pick after the decision waits for the
+                                        copy's end.
+Write of ``CT_MASK`` or                 The decision uses the value in its own cycle.
+``PORT_MAX_SDU`` against a decision
 ======================================  =======================================================
 
 Later releases
@@ -1165,85 +1642,6 @@ Later releases
 
 The features in this section are not in this release. They are specified
 so that the interfaces and the reference model can be prepared.
-
-Cut-through
-~~~~~~~~~~~
-
-Each express-capable ingress context (an uplink or the express MAC of a
-merge-capable port) passes its words through a delay line of ``CT_DELAY``
-cycles, and the delayed stream is offered to every egress port. A copy cuts
-through when its class is in ``CT_MASK``, its egress context is idle at the
-start time (the delimiter word's cycle plus ``CT_DELAY``, less the
-preamble), its class queue is empty, no higher class is eligible and its
-gate fits the class's max SDU from that time. Such a copy goes from
-delimiter in to delimiter out in at most 1.0 us with its gate open and
-egress idle, on every build. Any other copy is stored and forwarded. A
-cut-through copy is not enqueued again. A cut-through copy whose frame ends
-bad, whose ingress port is reset, or that runs past its stream's max SDU
-is truncated and leaves with a stomped FCS. Frames from the CPU and from
-preemptable contexts never cut through. For FRER, a number is committed
-whenever any cut-through copy of it leaves with a good FCS.
-
-Preemption
-~~~~~~~~~~
-
-A merge-capable port with ``PREEMPT_EN`` set sends the classes in
-``EXPRESS_MASK`` as express frames and the others as preemptable frames.
-A preemptable frame is sent as one or more mPackets. Each mPacket is a
-Start, six preamble bytes, a delimiter and its bytes, a check value and a
-Terminate. The gap between mPackets follows the transmit rules above.
-
-==============  ===============  ==================================================
-mPacket         Delimiter        Bytes after the delimiter
-==============  ===============  ==================================================
-Express frame   SMD-E 0xD5       Frame bytes, FCS
-First fragment  SMD-Sf           Frame bytes, check value
-Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
-==============  ===============  ==================================================
-
-The frame number f (0 to 3) counts the preemptable frames started on the
-port, modulo 4. SMD-S0 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0
-to SMD-C3 are 0x61, 0x52, 0x9E and 0x2A. The first continuation of a frame
-has fragment count 0, and each next one adds 1 modulo 4. The fragment count
-byte for 0 to 3 is 0xE6, 0x4C, 0x7F and 0xB3. The check value of an mPacket
-is computed like an FCS over that mPacket's bytes after its delimiter (the
-fragment count byte included) and sent least significant byte first. In the
-final mPacket of a frame it is sent as it is, and in any other mPacket it is
-XORed with ``McrcXor`` (0x0000FFFF), which inverts its first two bytes on
-the wire. A preemptable frame that is not preempted is one mPacket with
-SMD-Sf and its normal FCS.
-
-An express frame may end the current mPacket once the mPacket holds at
-least the ``MIN_FRAG`` size (64, 128, 192 or 256 bytes after the delimiter,
-check value included) and at least 60 bytes of the frame remain. The
-preemptable frame resumes with a continuation after the express traffic.
-SET_AND_HOLD stops the preemptable frame at its next allowed boundary and
-starts no preemptable mPacket until SET_AND_RELEASE. A preemptable frame
-starts or resumes only if all of it that remains fits before its class's
-gate closes. A remainder stranded by express traffic is abandoned, the
-receiver discards it at the next frame's SMD-S, and the frame is sent again
-whole from its cells when its gate next allows. Uplinks carry whole frames
-only.
-
-The receiver reassembles one frame at a time and passes express frames
-between fragments straight through. A reassembly is discarded and counted
-as ``RxFragment`` when a continuation arrives with no reassembly open, with
-a frame number other than the open one, or with a fragment count byte that
-is not the next one. It is also discarded when an mPacket of it ends bad,
-or when an SMD-S arrives while it is open (the new frame then starts). A
-non-final mPacket is recognised by its check value matching the FCS XOR
-``McrcXor``. The reassembled frame, its final check value counted as its
-FCS, is then checked for length as any other frame.
-
-Credit-based shaper
-~~~~~~~~~~~~~~~~~~~
-
-A class with a shaper is eligible only while its credit is 0 or more. The
-credit rises at the class's idle slope while a frame waits, falls at the
-idle slope less the port rate while the class's bytes are on the wire, is
-held while its gate is closed and returns to 0 when the queue empties with
-the credit positive. The idle slope registers will be added to the port
-block.
 
 Meters
 ~~~~~~

@@ -530,8 +530,10 @@ Gate open, nothing waiting, credit above 0          set to 0
 Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 ==================================================  ==========================================
 
-A frame is waiting while the class's queue holds a frame or the scheduler
-holds a resend of the class (see Early end at a gate close). In the cycle a frame
+A frame is waiting while the class's queue holds a frame, while the
+scheduler holds a resend of the class (see Early end at a gate close), and
+in the five cycles after each pick of the class, while the queue presents
+its next head. In the cycle a frame
 of the class is picked, the credit is also charged with the frame's bytes on
 the wire plus 20 (eight bytes of Start, preamble and delimiter and the
 12-byte average gap), where the bytes on the wire are the frame's length
@@ -587,14 +589,17 @@ it is abandoned as described in Early end at a gate close.
 Early end at a gate close
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate of a frame already on the wire can close before the frame ends,
-because a list swap was resolved less than one longest frame time ahead of
-its change, or because of a step. An express frame whose end, projected
-from the bytes it still has to send, is after the new close of its class's
-gate is then ended early at its next word, which the wire shows as the
-early end of a frame (see Frame preemption). The scheduler decides in the
-cycle after the gate status shows the new close, and the frame's last word
-leaves no later than 400 ns after that cycle. A preemptable frame that is
+The gate of a frame already on the wire can close before the frame ends
+when a list swap is resolved less than one longest frame time ahead of its
+change. An express frame whose end, projected from the bytes it still has
+to send, is after the new close of its class's gate is then ended early at
+its next word, which the wire shows as the early end of a frame (see Frame
+preemption). The scheduler ends it when the close is less than 200 ns away,
+so its last word leaves before the close. A close that is already nearer
+when the gate status shows it ends the frame at once, and its last word
+leaves no later than 400 ns after the cycle in which the gate status shows
+it. A step waits for the line to be idle (see Time base), so it never ends
+a frame early. A preemptable frame that is
 on the wire or suspended when its class's gate closes is ended early or
 abandoned at the close. A frame ended early is not counted in
 ``TX_FRAMES``.
@@ -608,10 +613,10 @@ sent before the other frames of its class.
 For verification this gives two checks:
 
 * a swap resolved at least 400 ns before its change puts no byte of a frame
-  on the wire after the change under a closed gate,
-* after a step, the frame whose gate the step closes leaves its last word
-  within 400 ns of the step, and it is received again whole, once, when its
-  gate next allows.
+  on the wire after the change under a closed gate, and the frame ended
+  early is received again whole, once, when its gate next allows,
+* a step applies only while no frame is on the wire of any port, so no byte
+  leaves under a gate that the step closes.
 
 Time base
 ---------
@@ -624,8 +629,10 @@ moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
 top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
 new slew replaces what is left of the last one. A step or a load is applied
 in two phases: it stays pending (``STEP_BUSY``) while every gate engine
-computes its position on the new timeline, and in the cycle when all are
-ready the time and every engine change together. A slew or a rate change
+computes its position on the new timeline and every port finishes the
+frames it has already picked, and in the cycle when all are ready the time
+and every engine change together. No port picks a frame while a step is
+pending, so a step never finds a frame on the wire. A slew or a rate change
 needs no such preparation. The tick used by aging, residence and FRER timers
 counts clock cycles and does not follow steps.
 
@@ -702,9 +709,10 @@ it swaps the lists in the step's cycle.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
-on a frame already picked. A frame on the wire when a nearer swap or a step
-closes its gate is ended early and sent again, as the section Egress
-scheduling describes under Early end at a gate close.
+on a frame already picked. A frame on the wire when a nearer swap closes its
+gate is ended early and sent again, as the section Egress scheduling
+describes under Early end at a gate close. A step applies only once the
+line of every port is idle.
 
 Registers
 ---------
@@ -1417,8 +1425,8 @@ Counters                 1 port      Round-robin flush (read and write), softwar
 Known issues
 ------------
 
-* A near-term swap or a step can close the gate of a frame already on the
-  wire. The frame completes and can put bytes on the wire after the close.
+* A near-term swap can close the gate of a frame already on the wire. The
+  frame completes and can put bytes on the wire after the close.
 * The features marked "later" in Release contents are not built.
 
 .. include:: units.rst

@@ -17,7 +17,11 @@ Features not built
   express frames only, there is no preemptable egress context, and the
   express class mask is ignored. Receive reassembly of fragments is built and
   unit tested.
-* The credit-based shaper is not built.
+* The scheduler does not take resends yet, so a frame that the transmit
+  path ends early at a gate close, or whose preemptable remainder is
+  abandoned, is not sent again.
+* Cut-through reservation (``ct_state``, ``ct_hold`` and the claim) is not
+  built in the scheduler.
 * Meters are not built. Their table fields are stored and read back, yellow
   is never set, and ``DropMeter`` is never produced.
 * The FRER latent error test is not built, so counter 6 reads 0. The reset
@@ -41,12 +45,14 @@ Targets missed
 Open faults
 -----------
 
-* A list swap resolved less than one frame time ahead of its change, or a
-  PTP step, can close the gate of a frame already on the wire. The frame
-  completes, so bytes can leave after the close. The specification's rule
-  (end the frame with a stomped FCS and send it again) is not built. The
-  failing cases are ``make top TEST=swap_on_wire`` and ``make top
-  TEST=step_on_wire``.
+* A list swap resolved less than one frame time ahead of its change can
+  close the gate of a frame already on the wire. The scheduler raises
+  ``abort`` for it, but the transmit path does not act on it yet, so the
+  frame completes and bytes can leave after the close. The failing case is
+  ``make top TEST=swap_on_wire``. A step waits until every line is idle, and
+  ``make top TEST=step_on_wire`` passes.
+* The scheduler picks for the preemptable context, but the transmit path
+  does not take those picks yet, so preemption stays off at the top.
 * Buffer admission follows the architecture plan rather than the
   specification. The queue manager checks the class reserve and the shared
   pool per egress queue when a frame is enqueued, where the specification
@@ -59,7 +65,13 @@ Open faults
   the same cycle. The failing proof is ``gate_status_lag`` of ``make
   formal``.
 * The scheduler cannot see a frame's edits and always allows 10 bytes for
-  them, so a frame that fits a gate window by up to 80 ns is held back.
+  them, so a frame that fits a gate window by up to 80 ns is held back. The
+  shaper charges the same allowance, so a shaped class whose frames grow by
+  less than 10 bytes sends below its idle slope, by up to 10 bytes in
+  every charge.
+* The preemptable context abandons a frame only when its gate closes, so a
+  late swap that closes the gate of a preemptable frame on the wire lets
+  that frame run until its next word after the close.
 * ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
   port's frames have released their cells.
 * FRER keeps one pending record per writer slot. A context that holds three

@@ -158,8 +158,36 @@ Transmit path
 -------------
 
 ``gft_egr_sched`` (one per port and one for the CPU port)
-  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now`` and
-  the transmitter's state. Outputs the dequeue and the pick.
+  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now``,
+  ``step``, ``port_cfg`` and the line state below. Outputs the dequeue and
+  one pick per context. It contains ``gft_egr_shaper``, which keeps the
+  credit of every class.
+
+  ======================  =========  =======================================================
+  Signal                  Direction  Meaning
+  ======================  =========  =======================================================
+  ``deq_valid, deq_tc``   out        Dequeue the head of class ``deq_tc``, at most one a cycle
+  ``pick_valid, pick``    out        Express (or whole-frame) pick, ``gft_pick_t``, offered
+                                     only while ``pick_ready`` is high
+  ``pre_pick_valid,``     out        Preemptable pick, offered only while ``pre_pick_ready``
+  ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
+                                     clear
+  ``tx_start``            in         One pulse per express frame Start
+  ``tx_free_valid,``      in         The express frame's end is known, and the time the line
+  ``tx_free_ns``                     is free (low 32 bits of linear ns)
+  ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
+                                     at least one cycle between two such frames
+  ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
+                                     wire, the line's free time when there is none
+  ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
+                                     wire, bit 1 the preemptable frame
+  ``step_ready``          out        The port has no picked frame left and its line is idle,
+                                     so a pending step can apply
+  ======================  =========  =======================================================
+
+  The shaper registers reach it through ``port_cfg.cbs_slope`` and
+  ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
+  input, because it comes from the MAC's encoder state.
 
 ``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
   Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives

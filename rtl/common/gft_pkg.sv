@@ -408,13 +408,6 @@ package gft_pkg;
     logic [ClassW-1:0] tc;
   } gft_pick_t;
 
-  // Scheduler state offered to cut-through, per port
-  typedef struct packed {
-    logic [31:0]           free_ns;
-    logic [MaxClasses-1:0] class_empty;
-    logic [MaxClasses-1:0] elig;
-  } gft_ct_sched_t;
-
   // Per-frame edit and extraction instructions, valid with the first word
   typedef struct packed {
     logic             push;

@@ -73,6 +73,7 @@ module gft_switch
   gft_tb_ctl_t tb_ctl;
   logic [31:0] slew_left;
   logic [NumEngines-1:0] engine_step_ready;
+  logic [NumEgr-1:0] sched_step_ready;
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
   gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
@@ -241,7 +242,7 @@ module gft_switch
       .rst_n     (rst_n),
       .ctl       (tb_ctl),
       .tick_div  (sw_cfg.tick_div),
-      .step_ready(&engine_step_ready),
+      .step_ready(&engine_step_ready && &sched_step_ready),
       .now       (now),
       .step      (step),
       .slew_left (slew_left),
@@ -647,6 +648,9 @@ module gft_switch
     logic tx_free_valid;
     logic [31:0] tx_free_ns;
     gft_gate_status_t sched_gate;
+    logic unused_pre_pick_valid;
+    gft_pick_t unused_pre_pick;
+    logic [1:0] unused_abort;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -669,21 +673,28 @@ module gft_switch
         .CFG (CFG),
         .Port(e)
     ) u_sched (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .qhead        (class_head),
-        .gate         (sched_gate),
-        .now          (now),
-        .step         (step),
-        .port_cfg     (port_cfg[e]),
-        .tx_start     (tx_start),
-        .tx_free_valid(tx_free_valid),
-        .tx_free_ns   (tx_free_ns),
-        .deq_valid    (deq_valid[e]),
-        .deq_tc       (deq_tc[e]),
-        .pick_valid   (pick_valid[e]),
-        .pick_ready   (pick_ready[e]),
-        .pick         (pick[e])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .qhead          (class_head),
+        .gate           (sched_gate),
+        .now            (now),
+        .step           (step),
+        .port_cfg       (port_cfg[e]),
+        .tx_start       (tx_start),
+        .tx_free_valid  (tx_free_valid),
+        .tx_free_ns     (tx_free_ns),
+        .pre_active     (1'b0),
+        .pre_frag_end_ns(tx_free_ns),
+        .deq_valid      (deq_valid[e]),
+        .deq_tc         (deq_tc[e]),
+        .pick_valid     (pick_valid[e]),
+        .pick_ready     (pick_ready[e]),
+        .pick           (pick[e]),
+        .pre_pick_valid (unused_pre_pick_valid),
+        .pre_pick_ready (1'b0),
+        .pre_pick       (unused_pre_pick),
+        .abort          (unused_abort),
+        .step_ready     (sched_step_ready[e])
     );
 
     gft_egr_reader #(

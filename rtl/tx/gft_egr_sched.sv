@@ -17,7 +17,7 @@ module gft_egr_sched
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    input  qhead_t                     qhead        [NumClasses],
+    input  qhead_t                     qhead          [NumClasses],
     input  gate_t                      gate,
     input  gft_now_t                   now,
     input  gft_step_t                  step,
@@ -25,128 +25,252 @@ module gft_egr_sched
     input  logic                       tx_start,
     input  logic                       tx_free_valid,
     input  logic          [      31:0] tx_free_ns,
+    input  logic                       pre_active,
+    input  logic          [      31:0] pre_frag_end_ns,
     output logic                       deq_valid,
     output logic          [ClassW-1:0] deq_tc,
     output logic                       pick_valid,
     input  logic                       pick_ready,
-    output pick_t                      pick
+    output pick_t                      pick,
+    output logic                       pre_pick_valid,
+    input  logic                       pre_pick_ready,
+    output pick_t                      pre_pick,
+    output logic          [       1:0] abort,
+    output logic                       step_ready
 );
 
   localparam bit IsCpu = (Port == CFG.num_ports);
+  localparam bit MergeCapable = !IsCpu && CFG.merge_mask[Port%MaxPorts];
 
   // Wire bytes of a frame besides its stored length
   localparam int unsigned PreambleBytes = 8;
   localparam int unsigned FcsBytes = 4;
   localparam int unsigned EditBytes = 10;
   localparam int unsigned MaxGapBytes = 15;
+  localparam int unsigned ShaperExtraBytes = PreambleBytes + 12;
   localparam int unsigned MinEditedBytes = MinFrameBytes - FcsBytes;
+  localparam int unsigned ChargeW = 12;
 
   // One extra cycle covers the eligibility register ahead of the pick
   localparam logic [31:0] PickToWireNs = 32'(((PickToWireCycles + 1) * 25 + 1) / 2);
   localparam logic [31:0] WindowNs = 32'(((PickToWireCycles + PickLeadCycles) * 25 + 1) / 2);
   localparam logic [31:0] MarginNs = 32'd25;
   localparam logic [31:0] SlotSlackNs = 32'd64;
+  localparam logic [31:0] GapNs = 32'(MaxGapBytes * 8) + SlotSlackNs;
+  // A resumed preemptable frame pays a continuation's Start, preamble,
+  // count byte, check value and gap
+  localparam logic [31:0] ResumeNs = 32'((PreambleBytes + 1 + FcsBytes + MaxGapBytes) * 8) + SlotSlackNs;
+  // End an express frame this far ahead of its close, which covers the
+  // abort register, the MAC's word slot and the word on its way out
+  localparam logic [31:0] AbortLeadNs = 32'd200;
   localparam int unsigned HoldW = $clog2(HeadCycles + 2);
   localparam int unsigned MaxPending = 3;
   localparam int unsigned PendW = 2;
+  localparam int unsigned MaxPrePending = 2;
   localparam logic [31:0] LongestSpanNs =
       32'((MaxFrameBytes + EditBytes + PreambleBytes + MaxGapBytes) * 8) + SlotSlackNs;
   localparam int unsigned IndexW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
+  localparam int unsigned GateIdxW = $clog2(MaxGates);
 
   logic soft_reset;
   logic [31:0] now_ns;
+  logic [31:0] shift_ns;
+  logic [HoldW-1:0] hold;
+
+  // Line state, registered at the input
+  logic free_valid_q;
+  logic [31:0] free_ns_q;
+  logic pre_active_q;
+  logic [31:0] pre_frag_end_q;
+
+  // Express chain of picks that have not started
   logic [31:0] proj_free;
   logic [31:0] proj_next;
-  logic [HoldW-1:0] hold;
-  logic [31:0] shift_ns;
-  logic [NumClasses-1:0] elig_q;
-  logic [31:0] reach_q;
-  logic [31:0] span_q[NumClasses];
   logic [PendW-1:0] pend_count;
   logic [31:0] pend_start[MaxPending];
   logic [31:0] pend_span[MaxPending];
+  logic [31:0] pend_wire[MaxPending];
+  logic [ClassW-1:0] pend_tc[MaxPending];
   logic [31:0] cur_end;
   logic pend_pop;
   logic pend_overdue;
+
+  // Preemptable context
+  logic pre_on;
+  logic [NumClasses-1:0] express_classes;
+  logic [31:0] pre_end;
+  logic [31:0] pre_first_q;
+  logic [ClassW-1:0] pre_tc[MaxPrePending];
+  logic [1:0] pre_count;
+  logic pre_done;
+  logic pre_slot;
+  logic pre_aborted;
+
+  // Ranked classes
+  logic [NumClasses-1:0] elig_x_q;
+  logic [NumClasses-1:0] elig_p_q;
+  logic [31:0] reach_q;
+  logic [31:0] span_q[NumClasses];
+  logic [31:0] wire_q[NumClasses];
+  logic [ChargeW-1:0] charge_q[NumClasses];
   gft_qentry_t head_q[NumClasses];
-  logic window_q;
-  logic any_elig;
-  logic [IndexW-1:0] winner;
-  logic take;
+  logic window_x_q;
+  logic window_p_q;
+  logic [IndexW-1:0] winner_x;
+  logic [IndexW-1:0] winner_p;
+  logic take_x;
+  logic take_p;
+
+  // Shaper
+  logic [NumClasses-1:0] credit_ok;
+  logic [NumClasses-1:0] waiting;
+  logic [NumClasses-1:0] charge_valid;
+  logic [NumClasses-1:0] gate_open;
+  logic [HoldW:0] recent[NumClasses];
+  gft_cbs_slope_t slope;
+
+  // Frame on the wire of the express context
+  logic cur_armed;
+  logic [ClassW-1:0] cur_tc;
+  logic [31:0] cur_fin;
+  logic abort_x;
+  logic abort_p;
 
   assign soft_reset = port_cfg.soft_reset && !IsCpu;
   assign now_ns = now.lin[31:0];
   assign shift_ns = step.apply ? step.delta_ns[31:0] : '0;
-
-  // Rank the classes one cycle ahead of the pick
-  always_ff @(posedge clk or negedge rst_n) begin
-    logic [31:0] first;
-    logic [31:0] reach;
-    logic [LenW:0] edited;
-    logic [31:0] wire_ns;
-    logic [31:0] frame_end;
-    logic fits;
-    if (!rst_n) begin
-      elig_q   <= '0;
-      window_q <= 1'b0;
-      reach_q  <= '0;
-      for (int c = 0; c < NumClasses; c++) begin
-        span_q[c] <= '0;
-        head_q[c] <= '0;
-      end
-    end else begin
-      reach = now_ns + PickToWireNs;
-      first = later(proj_free, reach);
-      reach_q  <= reach + shift_ns;
-      window_q <= IsCpu || $signed(now_ns + WindowNs - proj_free) >= 0;
-      for (int c = 0; c < NumClasses; c++) begin
-        edited = (LenW + 1)'(qhead[c].entry.len) + (LenW + 1)'(EditBytes);
-        if (edited < (LenW + 1)'(MinEditedBytes)) begin
-          edited = (LenW + 1)'(MinEditedBytes);
-        end
-        wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
-        frame_end = first + wire_ns + MarginNs;
-        fits = IsCpu || $signed(gate.open_until[c] - frame_end) >= 0;
-        elig_q[c] <= qhead[c].valid && (IsCpu || gate.open[c]) && fits && !soft_reset;
-        span_q[c] <= wire_ns + 32'(MaxGapBytes * 8) + SlotSlackNs;
-        head_q[c] <= qhead[c].entry;
-      end
-    end
-  end
-
-  // Strict priority, the highest class wins
-  always_comb begin
-    winner = '0;
-    for (int c = 0; c < NumClasses; c++) begin
-      if (elig_q[c]) begin
-        winner = IndexW'(c);
-      end
-    end
-  end
-
-  assign any_elig = |elig_q;
-
-  // Offer a pick only while the reader is ready, so it is taken at once
-  assign take = any_elig && hold == '0 && window_q && !soft_reset && pick_ready &&
-      (IsCpu || pend_count != PendW'(MaxPending));
-  assign pick_valid = take;
-  assign pick.frame = head_q[winner].frame;
-  assign pick.len = head_q[winner].len;
-  assign pick.tc = ClassW'(winner);
-  assign deq_valid = take;
-  assign deq_tc = ClassW'(winner);
+  assign pre_on = MergeCapable && port_cfg.preempt_en;
 
   // Compare linear times by signed difference
   function automatic logic [31:0] later(logic [31:0] a, logic [31:0] b);
     return ($signed(a - b) > 0) ? a : b;
   endfunction
 
+  function automatic logic precedes(logic [31:0] a, logic [31:0] b);
+    return $signed(a - b) < 0;
+  endfunction
+
+  always_comb begin
+    express_classes = '1;
+    if (pre_on) begin
+      express_classes = port_cfg.express_mask[NumClasses-1:0];
+    end
+  end
+
+  // Register the MAC's figures, which come straight from its encoder state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_ns_q <= '0;
+      pre_active_q <= 1'b0;
+      pre_frag_end_q <= '0;
+    end else begin
+      free_valid_q <= tx_free_valid;
+      free_ns_q <= tx_free_ns + shift_ns;
+      pre_active_q <= pre_active && MergeCapable;
+      pre_frag_end_q <= pre_frag_end_ns + shift_ns;
+    end
+  end
+
+  // Rank the classes of both contexts one cycle ahead of the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] reach;
+    logic [31:0] first_x;
+    logic [31:0] first_p;
+    logic [31:0] line_free;
+    logic [LenW:0] edited;
+    logic [31:0] wire_ns;
+    logic fits_x;
+    logic fits_p;
+    logic ready;
+    if (!rst_n) begin
+      elig_x_q <= '0;
+      elig_p_q <= '0;
+      window_x_q <= 1'b0;
+      window_p_q <= 1'b0;
+      reach_q <= '0;
+      pre_first_q <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        span_q[c]   <= '0;
+        wire_q[c]   <= '0;
+        charge_q[c] <= '0;
+        head_q[c]   <= '0;
+      end
+    end else begin
+      reach   = now_ns + PickToWireNs;
+      first_x = later(reach, proj_free);
+      if (pre_active_q) begin
+        first_x = later(first_x, pre_frag_end_q + GapNs);
+      end
+      line_free = later(proj_free, pre_end);
+      first_p   = later(reach, line_free);
+      reach_q <= reach + shift_ns;
+      pre_first_q <= first_p + shift_ns;
+      window_x_q <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
+      window_p_q <= pre_on && !precedes(now_ns + WindowNs, line_free);
+      for (int c = 0; c < NumClasses; c++) begin
+        edited = (LenW + 1)'(qhead[c].entry.len) + (LenW + 1)'(EditBytes);
+        if (edited < (LenW + 1)'(MinEditedBytes)) begin
+          edited = (LenW + 1)'(MinEditedBytes);
+        end
+        wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
+        fits_x  = IsCpu || !precedes(gate.open_until[c], first_x + wire_ns + MarginNs);
+        fits_p  = !precedes(gate.open_until[c], first_p + wire_ns + MarginNs);
+        ready   = qhead[c].valid && (IsCpu || gate.open[c]) && credit_ok[c] && !soft_reset;
+        elig_x_q[c] <= ready && express_classes[c] && fits_x;
+        elig_p_q[c] <= ready && !express_classes[c] && fits_p && !gate.hold;
+        span_q[c]   <= wire_ns + GapNs;
+        wire_q[c]   <= wire_ns;
+        charge_q[c] <= ChargeW'(edited) + ChargeW'(FcsBytes + ShaperExtraBytes);
+        head_q[c]   <= qhead[c].entry;
+      end
+    end
+  end
+
+  // Strict priority in each context, the highest class wins
+  always_comb begin
+    winner_x = '0;
+    winner_p = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      if (elig_x_q[c]) begin
+        winner_x = IndexW'(c);
+      end
+      if (elig_p_q[c]) begin
+        winner_p = IndexW'(c);
+      end
+    end
+  end
+
+  // Offer a pick only while the reader is ready, so it is taken at once.
+  // The queue manager dequeues one frame a cycle, so the express context
+  // goes first.
+  assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
+      (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
+  assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
+      !take_x && pre_count != 2'(MaxPrePending) && !step.pending;
+
+  // Let a pending step apply only once the line is idle, because a step can
+  // close the gate of a frame on the wire with no time to end it
+  assign step_ready = IsCpu || soft_reset ||
+      !(cur_armed || pend_count != '0 || pre_active_q || pre_count != '0);
+
+  assign pick_valid = take_x;
+  assign pick.frame = head_q[winner_x].frame;
+  assign pick.len = head_q[winner_x].len;
+  assign pick.tc = ClassW'(winner_x);
+  assign pre_pick_valid = take_p;
+  assign pre_pick.frame = head_q[winner_p].frame;
+  assign pre_pick.len = head_q[winner_p].len;
+  assign pre_pick.tc = ClassW'(winner_p);
+  assign deq_valid = take_x || take_p;
+  assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
+
   // Chain the picked frames that have not started onto the end of the
   // current one. The MAC's figure is exact once its last word is in, and
   // until then the end is projected from the Start.
   always_comb begin
     logic [31:0] chain;
-    chain = tx_free_valid ? tx_free_ns : cur_end;
+    chain = free_valid_q ? free_ns_q : cur_end;
     for (int k = 0; k < MaxPending; k++) begin
       if (PendW'(k) < pend_count) begin
         chain = later(chain, pend_start[k]) + pend_span[k];
@@ -160,7 +284,7 @@ module gft_egr_sched
   assign pend_overdue = pend_count != '0 && $signed(now_ns - pend_start[0] - LongestSpanNs) > 0;
   assign pend_pop = (tx_start || pend_overdue) && pend_count != '0;
 
-  // Pending picks, oldest first
+  // Pending express picks, oldest first
   always_ff @(posedge clk or negedge rst_n) begin
     logic [PendW-1:0] kept;
     if (!rst_n) begin
@@ -170,19 +294,21 @@ module gft_egr_sched
       hold <= '0;
       for (int k = 0; k < MaxPending; k++) begin
         pend_start[k] <= '0;
-        pend_span[k]  <= '0;
+        pend_span[k] <= '0;
+        pend_wire[k] <= '0;
+        pend_tc[k] <= '0;
       end
     end else if (soft_reset || IsCpu) begin
       proj_free <= now_ns;
       cur_end <= now_ns;
       pend_count <= '0;
-      hold <= take ? HoldW'(HeadCycles + 1) : ((hold != '0) ? hold - 1'b1 : '0);
+      hold <= (take_x || take_p) ? HoldW'(HeadCycles + 1) : ((hold != '0) ? hold - 1'b1 : '0);
     end else begin
       // Move every projection with the time base at a step, so that the
       // step changes no wait
       proj_free <= proj_next + shift_ns;
 
-      if (take) begin
+      if (take_x || take_p) begin
         hold <= HoldW'(HeadCycles + 1);
       end else if (hold != '0) begin
         hold <= hold - 1'b1;
@@ -201,21 +327,143 @@ module gft_egr_sched
       if (pend_pop) begin
         for (int k = 0; k < MaxPending - 1; k++) begin
           pend_start[k] <= pend_start[k+1] + shift_ns;
-          pend_span[k]  <= pend_span[k+1];
+          pend_span[k] <= pend_span[k+1];
+          pend_wire[k] <= pend_wire[k+1];
+          pend_tc[k] <= pend_tc[k+1];
         end
       end
-      if (take) begin
+      if (take_x) begin
         pend_start[kept] <= reach_q + shift_ns;
-        pend_span[kept]  <= span_q[winner];
+        pend_span[kept] <= span_q[winner_x];
+        pend_wire[kept] <= wire_q[winner_x];
+        pend_tc[kept] <= ClassW'(winner_x);
       end
-      pend_count <= kept + PendW'(take);
+      pend_count <= kept + PendW'(take_x);
     end
   end
+
+  // Project the end of the preemptable frames. Every express frame picked
+  // while one is still to finish pushes it back by its span and a resume.
+  assign pre_done = pre_active_q && !(pre_active && MergeCapable);
+  assign pre_slot = (pre_done && pre_count != '0) ? pre_count[1] : pre_count[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_end <= '0;
+      pre_count <= '0;
+      pre_aborted <= 1'b0;
+      for (int k = 0; k < MaxPrePending; k++) begin
+        pre_tc[k] <= '0;
+      end
+    end else if (soft_reset || !MergeCapable) begin
+      pre_end <= now_ns;
+      pre_count <= '0;
+      pre_aborted <= 1'b0;
+    end else begin
+      pre_end <= pre_end + shift_ns;
+      if (take_p) begin
+        pre_end <= pre_first_q + span_q[winner_p] + shift_ns;
+      end else if (take_x && precedes(now_ns, pre_end)) begin
+        pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
+      end
+
+      if (pre_done && pre_count != '0) begin
+        pre_tc[0] <= pre_tc[1];
+      end
+      if (take_p) begin
+        pre_tc[pre_slot] <= ClassW'(winner_p);
+      end
+      pre_count <= pre_count - 2'(pre_done && pre_count != '0) + 2'(take_p);
+
+      if (pre_done) begin
+        pre_aborted <= 1'b0;
+      end else if (abort_p) begin
+        pre_aborted <= 1'b1;
+      end
+    end
+  end
+
+  // Track the class and projected last byte of the express frame on the wire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_armed <= 1'b0;
+      cur_tc <= '0;
+      cur_fin <= '0;
+    end else if (soft_reset || IsCpu) begin
+      cur_armed <= 1'b0;
+    end else begin
+      cur_fin <= cur_fin + shift_ns;
+      if (tx_start && pend_count != '0) begin
+        cur_armed <= 1'b1;
+        cur_tc <= pend_tc[0];
+        cur_fin <= now_ns + pend_wire[0] + shift_ns;
+      end else if (tx_free_valid || abort_x) begin
+        cur_armed <= 1'b0;
+      end
+    end
+  end
+
+  // End a frame whose gate closes before it can finish
+  assign abort_x = cur_armed && !tx_start && (!gate.open[GateIdxW'(cur_tc)] || (precedes(
+      gate.open_until[cur_tc], cur_fin
+  ) && precedes(
+      gate.open_until[cur_tc], now_ns + AbortLeadNs
+  )));
+  assign abort_p = pre_active_q && pre_count != '0 && !pre_aborted && !gate.open[GateIdxW'(pre_tc[0])];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort <= '0;
+    end else begin
+      abort <= {abort_p && !soft_reset, abort_x && !soft_reset};
+    end
+  end
+
+  // Shape each class in the context that sends it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        recent[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (charge_valid[c]) begin
+          recent[c] <= (HoldW + 1)'(HeadCycles + 2);
+        end else if (recent[c] != '0) begin
+          recent[c] <= recent[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      waiting[c] = qhead[c].valid || recent[c] != '0;
+      charge_valid[c] = (take_x && winner_x == IndexW'(c)) || (take_p && winner_p == IndexW'(c));
+      gate_open[c] = gate.open[c];
+    end
+    slope = IsCpu ? '0 : port_cfg.cbs_slope;
+  end
+
+  gft_egr_shaper #(
+      .CFG(CFG)
+  ) u_shaper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (soft_reset),
+      .slope       (slope),
+      .hi_credit   (port_cfg.cbs_hi_credit),
+      .gate_open   (gate_open),
+      .waiting     (waiting),
+      .charge_valid(charge_valid),
+      .charge_bytes(charge_q),
+      .credit_ok   (credit_ok)
+  );
 
   // The CPU instance has neither gates nor a MAC
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse, step.pending, gate.hold,
+  assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse,
                            gate.open[MaxGates-1:NumClasses], port_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -223,15 +471,27 @@ module gft_egr_sched
   pick_taken :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_ready);
 
+  pre_pick_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_pick_valid |-> pre_pick_ready);
+
   dequeue_with_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid == (pick_valid && pick_ready));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid == ((pick_valid && pick_ready) || (pre_pick_valid && pre_pick_ready)));
+
+  one_pick_a_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && pre_pick_valid));
+
+  // No preemptable pick unless the port sends preemptable frames
+  pre_pick_needs_context :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_pick_valid |-> pre_on && !IsCpu);
 
   // Give the queue manager time to present the next head
   head_settles :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take [* HeadCycles + 1]);
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |=> !deq_valid [* HeadCycles + 1]);
 
   quiet_in_soft_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_reset |-> !pick_valid && !deq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_reset |-> !pick_valid && !pre_pick_valid && !deq_valid);
 
   // A pick must reach the wire before it is forgotten
   pending_started :
@@ -246,12 +506,12 @@ module gft_egr_sched
     if (pend_pop) begin
       for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;
     end
-    if (take) check_proj[pend_count-PendW'(pend_pop)] <= check_first + shift_ns;
+    if (take_x) check_proj[pend_count-PendW'(pend_pop)] <= check_first + shift_ns;
   end
 
   // The guard band holds only while the port starts no later than projected
   start_by_projection :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || pre_on)
       tx_start && pend_count != '0 |-> $signed(
       now_ns - check_proj[0]
   ) <= 0)

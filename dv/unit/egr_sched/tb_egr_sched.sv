@@ -120,21 +120,28 @@ module tb_egr_sched;
       .PickToWireCycles(PickToWire),
       .PickLeadCycles  (PickLead)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (qhead),
-      .gate         (gate),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     (sched_cfg),
-      .tx_start     (tx_start),
-      .tx_free_valid(tx_free_valid),
-      .tx_free_ns   (tx_free_ns),
-      .deq_valid    (deq_valid),
-      .deq_tc       (deq_tc),
-      .pick_valid   (pick_valid),
-      .pick_ready   (pick_ready),
-      .pick         (pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (qhead),
+      .gate           (gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (sched_cfg),
+      .tx_start       (tx_start),
+      .tx_free_valid  (tx_free_valid),
+      .tx_free_ns     (tx_free_ns),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .deq_valid      (deq_valid),
+      .deq_tc         (deq_tc),
+      .pick_valid     (pick_valid),
+      .pick_ready     (pick_ready),
+      .pick           (pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   logic ed_valid;
@@ -207,21 +214,28 @@ module tb_egr_sched;
   gft_egr_sched #(
       .Port(CFG.num_ports)
   ) u_cpu_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (cpu_head),
-      .gate         (closed_gates),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     (sched_cfg),
-      .tx_start     (1'b0),
-      .tx_free_valid(1'b0),
-      .tx_free_ns   (32'h0),
-      .deq_valid    (cpu_deq_valid),
-      .deq_tc       (cpu_deq_tc),
-      .pick_valid   (cpu_pick_valid),
-      .pick_ready   (cpu_pick_ready),
-      .pick         (cpu_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (cpu_head),
+      .gate           (closed_gates),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (sched_cfg),
+      .tx_start       (1'b0),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .deq_valid      (cpu_deq_valid),
+      .deq_tc         (cpu_deq_tc),
+      .pick_valid     (cpu_pick_valid),
+      .pick_ready     (cpu_pick_ready),
+      .pick           (cpu_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   // Scheduler with its default delays for the build, against the lone-frame
@@ -266,6 +280,7 @@ module tb_egr_sched;
   int unsigned fill_max = 1518;
   bit fill_on = 1'b0;
   int unsigned fill_depth = 3;
+  bit fill_alternate = 1'b0;
 
   function automatic int unsigned wire_ns(int unsigned len);
     return (len + 10 + 4 + 8) * 8;
@@ -345,8 +360,9 @@ module tb_egr_sched;
         end
         if (fill_on && queue_q[c].size() < fill_depth) begin
           entry_t e;
-          e.id  = next_id % 1000 + 1;
-          e.len = $urandom_range(fill_max, fill_min);
+          e.id = next_id % 1000 + 1;
+          e.len = fill_alternate ? ((next_id % 2 == 0) ? fill_min : fill_max) :
+              $urandom_range(fill_max, fill_min);
           next_id++;
           queue_q[c].push_back(e);
         end
@@ -574,21 +590,28 @@ module tb_egr_sched;
       .Port          (0),
       .PickLeadCycles(LeadCycles)
   ) u_lead (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (lead_head),
-      .gate         (lead_gate),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     ('0),
-      .tx_start     (lead_start),
-      .tx_free_valid(1'b0),
-      .tx_free_ns   (32'h0),
-      .deq_valid    (lead_deq_valid),
-      .deq_tc       (lead_deq_tc),
-      .pick_valid   (lead_pick_valid),
-      .pick_ready   (1'b1),
-      .pick         (lead_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (lead_head),
+      .gate           (lead_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       ('0),
+      .tx_start       (lead_start),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .deq_valid      (lead_deq_valid),
+      .deq_tc         (lead_deq_tc),
+      .pick_valid     (lead_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (lead_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   always @(posedge clk) begin
@@ -646,6 +669,253 @@ module tb_egr_sched;
     end
   end
 
+  // Shaped scheduler against a credit model written from the shaper rules.
+  // Every class is backlogged, the line is modelled from the picks, and the
+  // model's credit must equal the scheduler's in every cycle.
+  localparam int unsigned ShapeWire = 20;
+  localparam longint ShapeLow = -(64'sd2048 <<< 20);
+  gft_qhead_t shape_head[NumClasses];
+  gft_gate_status_t shape_gate;
+  gft_port_cfg_t shape_cfg;
+  logic shape_deq_valid;
+  logic [ClassW-1:0] shape_deq_tc;
+  logic shape_pick_valid;
+  gft_pick_t shape_pick;
+  logic shape_start;
+  bit shape_on = 1'b0;
+  bit shape_closing = 1'b0;
+  bit shape_feed = 1'b0;
+  entry_t shape_q[NumClasses][$];
+  int unsigned shape_refresh[NumClasses];
+  int unsigned shape_since[NumClasses];
+  longint shape_credit[NumClasses];
+  longint shape_slope_last[NumClasses];
+  gft_port_cfg_t shape_cfg_next;
+  longint unsigned shape_bytes[NumClasses];
+  longint unsigned shape_frames[NumClasses];
+  longint unsigned shape_line_free = 0;
+  longint unsigned shape_start_due[$];
+  longint unsigned shape_start_cls[$];
+  longint unsigned shape_start_bytes[$];
+  int unsigned shape_mismatch = 0;
+  int unsigned shape_early = 0;
+  int unsigned shape_depth[NumClasses];
+  int unsigned shape_min_len = 60;
+  int unsigned shape_max_len = 1518;
+
+  // Close class gates in turn for part of every 40 us when asked
+  always_comb begin
+    shape_gate = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      longint unsigned phase;
+      phase = (now.lin + 64'(c) * 7_000) % 40_000;
+      shape_gate.open[c] = !shape_closing || phase >= 12_000;
+      shape_gate.open_until[c] = shape_closing ? 32'(now.lin - phase + 40_000) :
+          now.lin[31:0] + 32'd1_000_000_000;
+    end
+  end
+
+  gft_egr_sched #(
+      .Port(2)
+  ) u_shape (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (shape_head),
+      .gate           (shape_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (shape_cfg),
+      .tx_start       (shape_start),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .deq_valid      (shape_deq_valid),
+      .deq_tc         (shape_deq_tc),
+      .pick_valid     (shape_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (shape_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
+  );
+
+  function automatic int unsigned shape_head_len(int unsigned c);
+    return (shape_q[c].size() != 0) ? shape_q[c][0].len : 0;
+  endfunction
+
+  function automatic int unsigned shape_charge(int unsigned len);
+    int unsigned edited;
+    edited = len + 10;
+    if (edited < 60) edited = 60;
+    return edited + 4 + ShapeWire;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !shape_on) begin
+      shape_start <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        shape_head[c] <= '0;
+        shape_refresh[c] = 0;
+        shape_since[c] = 100;
+        shape_credit[c] = 0;
+        shape_slope_last[c] = 0;
+        shape_q[c].delete();
+      end
+      shape_start_due.delete();
+      shape_start_cls.delete();
+      shape_start_bytes.delete();
+      shape_line_free = cycle;
+    end else begin
+      // Step the model credit by the rules, pick charge first
+      for (int c = 0; c < NumClasses; c++) begin
+        longint slope;
+        longint hi;
+        longint next;
+        bit waiting;
+        slope = longint'(shape_cfg.cbs_slope[c]);
+        hi = longint'(shape_cfg.cbs_hi_credit[c]) <<< 20;
+        waiting = shape_head[c].valid || shape_since[c] <= 5;
+        next = shape_credit[c];
+        if (shape_deq_valid && int'(shape_deq_tc) == c) begin
+          if (slope != 0 && shape_credit[c] < 0) begin
+            check(1'b0, $sformatf("shaped class %0d picked with credit %0d", c, shape_credit[c]));
+          end
+          if (shape_q[c].size() != 0) next -= longint'(shape_charge(shape_q[c][0].len)) <<< 20;
+        end
+        if (slope == 0 || slope != shape_slope_last[c]) begin
+          next = 0;
+        end else if (!shape_gate.open[c]) begin
+          next = next;
+        end else if (waiting) begin
+          next += 25 * slope;
+          if (next > hi) next = hi;
+        end else if (next > 0) begin
+          next = 0;
+        end else begin
+          next += 25 * slope;
+          if (next > 0) next = 0;
+        end
+        if (next < ShapeLow) next = ShapeLow;
+        shape_credit[c] = next;
+        shape_slope_last[c] = slope;
+      end
+
+      // Queues: pop on a dequeue, present heads two cycles later
+      if (shape_deq_valid) begin
+        int unsigned c;
+        longint unsigned start;
+        c = int'(shape_deq_tc);
+        check(shape_q[c].size() != 0, "shaped pick from a queue that holds a frame");
+        shape_refresh[c] = 2;
+        shape_since[c] = 0;
+        // The line takes the frame at least 20 cycles after its pick
+        start = (cycle + 20 > shape_line_free) ? cycle + 20 : shape_line_free;
+        shape_start_due.push_back(start);
+        shape_start_cls.push_back(c);
+        check(shape_pick.len == LenW'(shape_head_len(c)), "shaped pick is the head of its queue");
+        shape_start_bytes.push_back(shape_charge(shape_head_len(c)));
+        shape_line_free = start + ((shape_charge(shape_head_len(c)) - 12) * 8 * 2 + 24) / 25 + 2;
+        if (shape_q[c].size() != 0) void'(shape_q[c].pop_front());
+      end
+      shape_start <= 1'b0;
+      if (shape_start_due.size() != 0 && cycle >= shape_start_due[0]) begin
+        int unsigned c;
+        shape_start <= 1'b1;
+        c = int'(shape_start_cls.pop_front());
+        shape_bytes[c] += shape_start_bytes.pop_front();
+        shape_frames[c]++;
+        void'(shape_start_due.pop_front());
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (shape_since[c] < 100) shape_since[c]++;
+        if (shape_refresh[c] != 0 || !shape_feed) begin
+          shape_refresh[c]--;
+          shape_head[c] <= '0;
+        end else if (shape_q[c].size() != 0) begin
+          shape_head[c].valid <= 1'b1;
+          shape_head[c].entry.frame <= CellW'(shape_q[c][0].id);
+          shape_head[c].entry.len <= LenW'(shape_q[c][0].len);
+          shape_head[c].entry.tick <= '0;
+        end else begin
+          shape_head[c] <= '0;
+        end
+        if (shape_q[c].size() < shape_depth[c]) begin
+          entry_t e;
+          e.id  = c + 1;
+          e.len = $urandom_range(shape_max_len, shape_min_len);
+          shape_q[c].push_back(e);
+        end
+      end
+    end
+  end
+
+  // Compare the model credit with the scheduler's after every update
+  always @(negedge clk) begin
+    if (rst_n && shape_on) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        longint held;
+        held = longint'(u_shape.u_shaper.credit[c]);
+        if (held != shape_credit[c]) begin
+          shape_mismatch++;
+          if (shape_mismatch < 5)
+            check(1'b0, $sformatf("class %0d credit %0d, model %0d", c, held, shape_credit[c]));
+        end
+      end
+    end
+  end
+
+  // Run the shaped instance and check each shaped class's bytes against
+  // its idle slope by the bounds of the specification
+  task automatic shape_run(input string what, input int unsigned cycles, input bit closing);
+    longint unsigned start_cycle;
+    longint unsigned bytes_before[NumClasses];
+    $display("tb_egr_sched: shaper, %s", what);
+    shape_closing = closing;
+    @(negedge clk);
+    shape_cfg  = shape_cfg_next;
+    shape_on   = 1'b1;
+    shape_feed = 1'b1;
+    repeat (2_000) @(posedge clk);
+    start_cycle = cycle;
+    for (int c = 0; c < NumClasses; c++) bytes_before[c] = shape_bytes[c];
+    repeat (cycles) @(posedge clk);
+    for (int c = 0; c < NumClasses; c++) begin
+      longint unsigned slope;
+      real share;
+      real sent;
+      real limit;
+      slope = longint'(shape_cfg.cbs_slope[c]);
+      sent  = real'(shape_bytes[c] - bytes_before[c]);
+      share = real'(slope) * 12.5 * real'(cycle - start_cycle) / 524_288.0;
+      limit = real'(shape_cfg.cbs_hi_credit[c]) + 8_192.0;
+      if (slope != 0) begin
+        $display("tb_egr_sched: class %0d idle slope %0d: %0.0f bytes sent, slope share %0.0f", c,
+                 slope, sent, share);
+        check(sent <= share + limit, $sformatf(
+              "class %0d sent %0.0f bytes, above %0.0f + %0.0f", c, sent, share, limit));
+        // Only the highest shaped class is never held by another shaped class
+        if (!closing && c == NumClasses - 1 && shape_depth[c] != 0 &&
+            shape_cfg.cbs_hi_credit[c] >= 16'd4096)
+          check(sent >= share - limit, $sformatf(
+                "class %0d sent %0.0f bytes, below %0.0f - %0.0f", c, sent, share, limit));
+      end
+    end
+    check(shape_mismatch == 0, $sformatf("%0d cycles with the credit off the model", shape_mismatch
+          ));
+    // Let the picked frames start before the model is cleared
+    shape_feed = 1'b0;
+    repeat (20) @(posedge clk);
+    while (shape_start_due.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    shape_on  = 1'b0;
+    shape_cfg = '0;
+    repeat (200) @(posedge clk);
+  endtask
+
   task automatic drain(int unsigned limit);
     int unsigned n = 0;
     fill_on = 1'b0;
@@ -661,14 +931,15 @@ module tb_egr_sched;
     repeat (40) @(posedge clk);
   endtask
 
-  task automatic line_rate(int unsigned len, int unsigned cycles);
+  task automatic line_rate(int unsigned len, int unsigned cycles, int unsigned len_max = 0);
     longint unsigned span;
     int unsigned first_gap_count;
     real ratio;
     gate_mode = GatesOpen;
     edits_pct = 0;
     fill_min = len;
-    fill_max = len;
+    fill_max = (len_max > len) ? len_max : len;
+    fill_alternate = len_max > len;
     fill_depth = 3;
     fill_on = 1'b1;
     repeat (400) @(posedge clk);
@@ -680,10 +951,11 @@ module tb_egr_sched;
     check_gaps = 1'b0;
     span = last_end - busy_start;
     ratio = real'(busy_bytes * 8) / real'(span);
-    $display("tb_egr_sched: %0d-byte frames, %0d back-to-back gaps, wire busy %0.4f", len + 4,
-             gaps_checked - first_gap_count, ratio);
+    $display("tb_egr_sched: %0d to %0d-byte frames, %0d back-to-back gaps, wire busy %0.4f",
+             len + 4, fill_max + 4, gaps_checked - first_gap_count, ratio);
     check(gaps_checked - first_gap_count > cycles / 1000, "line rate gaps counted");
     check(ratio > 0.995, $sformatf("line rate with %0d-byte frames: %0.4f", len + 4, ratio));
+    fill_alternate = 1'b0;
     drain(200_000);
   endtask
 
@@ -691,6 +963,7 @@ module tb_egr_sched;
     void'($urandom(777));
     now = '0;
     now.lin = 64'd1_000_000;
+    shape_cfg = '0;
     ed_word = '0;
     ed_edit = '0;
     ed_len = '0;
@@ -762,6 +1035,10 @@ module tb_egr_sched;
     end
     drain(200_000);
 
+    $display("tb_egr_sched: line rate, short and long frames in turn");
+    line_rate(60, 60_000, 1518);
+    line_rate(60, 60_000, 200);
+
     $display("tb_egr_sched: lone frame against the 400 ns lead with the build's default delays");
     @(negedge clk);
     lone_open_at = now.lin + 64'd2_000;
@@ -814,6 +1091,35 @@ module tb_egr_sched;
       check(lead_quick_picks > loaded / 2, "long lead: picks follow one another closely");
     end
 
+    // Two shaped classes above best-effort traffic, gates open
+    shape_cfg_next = '0;
+    for (int c = 0; c < NumClasses; c++) shape_depth[c] = (c == 0 || c >= NumClasses - 2) ? 2 : 0;
+    shape_cfg_next.cbs_slope[NumClasses-1] = 17'd16384;
+    shape_cfg_next.cbs_hi_credit[NumClasses-1] = 16'd4096;
+    if (NumClasses > 2) begin
+      shape_cfg_next.cbs_slope[NumClasses-2] = 17'd6554;
+      shape_cfg_next.cbs_hi_credit[NumClasses-2] = 16'd6000;
+    end
+    shape_run("two shaped classes over best effort", 400_000, 1'b0);
+
+    // Gates that close in turn hold the credit
+    shape_run("gates closing in turn", 400_000, 1'b1);
+
+    // Random slopes, high credits, frame sizes and backlogs
+    for (int round = 0; round < 4; round++) begin
+      shape_cfg_next = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        shape_depth[c] = $urandom_range(2, 0);
+        if ($urandom_range(1)) begin
+          shape_cfg_next.cbs_slope[c] = 17'($urandom_range(65536, 1));
+          shape_cfg_next.cbs_hi_credit[c] = 16'($urandom_range(65535, 0));
+        end
+      end
+      shape_min_len = $urandom_range(600, 46);
+      shape_max_len = $urandom_range(1518, shape_min_len);
+      shape_run($sformatf("random round %0d", round), 150_000, round[0]);
+    end
+
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",
              picks, frames_seen, gate_checks, cpu_picks);
@@ -836,21 +1142,28 @@ module tb_egr_sched;
   gft_egr_sched #(
       .Port(1)
   ) u_default (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (lone_head),
-      .gate         (lone_gate),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     ('0),
-      .tx_start     (lone_start),
-      .tx_free_valid(1'b0),
-      .tx_free_ns   (32'h0),
-      .deq_valid    (lone_deq_valid),
-      .deq_tc       (lone_deq_tc),
-      .pick_valid   (lone_pick_valid),
-      .pick_ready   (1'b1),
-      .pick         (lone_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (lone_head),
+      .gate           (lone_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       ('0),
+      .tx_start       (lone_start),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .deq_valid      (lone_deq_valid),
+      .deq_tc         (lone_deq_tc),
+      .pick_valid     (lone_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (lone_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   always @(posedge clk) begin

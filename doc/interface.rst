@@ -42,13 +42,13 @@ Credit-based shaper                                   this release
 Time base, timestamp FIFOs, PPS                       this release
 Registers, interrupts, CPU port                       this release
 Basic per-port counters (see Counters)                this release
-Cut-through                                           later
+Cut-through                                           this release
 Merge sublayer reassembly of received fragments       this release
-Preemption with fragmentation on transmit             later
-Meters                                                later
+Preemption with fragmentation on transmit             this release
+Meters                                                this release
 FRER reset timer                                      this release
-FRER latent error test                                later
-RMON counters beyond the basic set                    later
+FRER latent error test                                this release
+Port statistics (RMON counters)                       this release
 ====================================================  ==============
 
 Top-level ports
@@ -122,9 +122,9 @@ The frame's bytes follow from lane 0 of the next word, the FCS last, and a
 Terminate takes the lane after the last FCS byte. Lanes after the Terminate
 hold Idle. For example, a 64-byte frame takes a Start word, a preamble word
 ending in the delimiter, 16 data words and a word with Terminate in lane 0
-and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every frame
-in this release. The other delimiters belong to the fragment format (see
-Preemption).
+and Idle in lanes 1 to 3. The delimiter is the SFD (0xD5) for every
+express frame. The other delimiters belong to the
+fragment format (see Frame preemption).
 
 Receive
 ~~~~~~~
@@ -143,7 +143,7 @@ Error code      Cause
 ``RxAbort``     The port was put in soft reset during the frame.
 ``RxCode``      An Error code, a control code other than Terminate, a Start, or
                 a delimiter other than the SFD (other than those of
-                Preemption on a merge-capable port) was received
+                Frame preemption on a merge-capable port) was received
                 before the Terminate. A Start in lane 0 ends the frame
                 and begins a new one, and any other control code ends the
                 frame (it has no Terminate).
@@ -184,6 +184,181 @@ transmit stamp of a frame is the PTP time of the cycle in which its
 delimiter word is sent, plus the port's ``TX_LATENCY_NS``. At 1 Gb/s a
 frame of B bytes holds the wire for (8 + B) x 8 ns, which this document
 calls its wire time.
+
+Frame preemption
+----------------
+
+A merge-capable port (bit p of ``merge_mask``) with ``PREEMPT_EN`` set has
+two transmit contexts. Frames of the classes in ``EXPRESS_MASK`` are sent as
+express frames, and frames of the other classes as preemptable frames. An
+express frame can interrupt a preemptable frame, which is then sent as
+several mPackets and put together again by the receiver at the far end. On
+any other port, and while ``PREEMPT_EN`` is clear, every frame is an express
+frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
+to frames picked after it, and a preemptable frame already started is
+finished in its own context.
+
+mPackets
+~~~~~~~~
+
+Each mPacket is a Start, six preamble bytes, a delimiter, its bytes and a
+Terminate, and the gap between mPackets follows the rules of Transmit. The
+size of an mPacket is the number of its bytes after the delimiter, and its
+wire time is (8 + size) x 8 ns. The frame bytes of a preemptable frame are
+its bytes as edited for the port, without the FCS.
+
+==============  ===============  ==================================================
+mPacket         Delimiter        Bytes after the delimiter
+==============  ===============  ==================================================
+Express frame   SMD-E 0xD5       Frame bytes, FCS
+First fragment  SMD-Sf           Frame bytes, check value
+Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
+==============  ===============  ==================================================
+
+The frame number f (0 to 3) counts the preemptable frames started on the
+port, modulo 4, from 0 when the port leaves reset or soft reset. A frame
+sent again after its remainder was abandoned counts as a new frame. SMD-S0
+to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0 to SMD-C3 are 0x61,
+0x52, 0x9E and 0x2A. The first continuation of a frame has fragment count
+0, and each next one adds 1 modulo 4. The fragment count byte for 0 to 3 is
+0xE6, 0x4C, 0x7F and 0xB3.
+
+The check value of an mPacket is computed like an FCS over that mPacket's
+bytes after its delimiter (the fragment count byte included) and sent least
+significant byte first. In the final mPacket of a frame it is sent as it is,
+and in any other mPacket it is XORed with ``McrcXor`` (0x0000FFFF), which
+inverts its first two bytes on the wire. A preemptable frame that is not
+preempted is one mPacket with SMD-Sf and its normal FCS.
+
+Fragment boundaries
+~~~~~~~~~~~~~~~~~~~
+
+A preemptable frame can be split only after a multiple of four frame bytes,
+counted from its first byte. Such a boundary is allowed when the mPacket
+that would end there and the continuation that would follow it are each at
+least ``MIN_FRAG`` bytes in size. A frame shorter than the smallest size in
+the table below is therefore never split.
+
+========  ========  ================================================
+MIN_FRAG  Bytes     Smallest frame that can be split (FCS included)
+========  ========  ================================================
+0         64        123
+1         128       251
+2         192       379
+3         256       507
+========  ========  ================================================
+
+Preemption and resume
+~~~~~~~~~~~~~~~~~~~~~
+
+When an express frame is ready to be sent while a preemptable mPacket is on
+the wire, that mPacket ends at its first allowed boundary not yet sent, with
+its check value XORed as above. When it has no allowed boundary left, it
+runs to the end of its frame. The express frame follows after the gap. An
+express frame therefore waits for at most ``MIN_FRAG`` + 3 bytes of the
+mPacket (its check value included) when an allowed boundary is left, and
+otherwise for the rest of the mPacket, which is then shorter than
+2 x ``MIN_FRAG`` bytes. The scheduler accounts for this wait in the
+projected first byte of an express frame (see Egress scheduling).
+
+Express frames ready back to back are all sent before the preemptable frame
+resumes. It resumes with a continuation once no express frame is ready, and
+a continuation can be preempted again at its own allowed boundaries. A
+preemptable frame never interrupts another, so a started preemptable frame
+is finished or abandoned before the next one starts.
+
+A preemptable frame starts, and a suspended frame resumes, only when all of
+it that remains ends before its class's gate closes, by the rule of Egress
+scheduling with the remaining mPacket's wire time. A suspended frame that
+cannot resume before its class's gate closes is abandoned when the gate
+closes. No continuation of it is sent, so the receiver discards its
+reassembly at the next SMD-S. The frame keeps its cells and is sent again
+whole, from its first byte and with a new frame number, when its gate next
+allows, ahead of the other frames of its class. This keeps a remainder
+stranded at every close from blocking the other preemptable classes.
+
+Hold and release
+~~~~~~~~~~~~~~~~
+
+While the port's gate engine has hold set (SET_AND_HOLD, see Gate control
+lists), the preemptable mPacket on the wire ends at its first allowed
+boundary as if an express frame were ready, and no preemptable mPacket
+starts. The last preemptable mPacket ends at most (2 x ``MIN_FRAG`` + 32)
+x 8 ns after hold is set, so a list that sets hold at least that long
+before an express window opens that window with the line free of
+preemptable traffic. When hold clears (SET_AND_RELEASE), a suspended frame
+resumes and new preemptable frames can start, each under the fit rule
+above.
+
+The merge sublayer decides each boundary a few words ahead of the wire. A
+release more than 200 ns before the last frame byte ahead of an allowed
+boundary is sent does not end the mPacket there, a release after it finds
+the mPacket ended and resumes the frame, and a release in between can do
+either. In every case the frame arrives whole (see Requests that meet).
+
+Ending a frame early
+~~~~~~~~~~~~~~~~~~~~
+
+A frame or mPacket ended early, by a soft reset of the port or by the gate
+rule of Egress scheduling, ends in its next valid word, which holds Error
+in every lane. The receiver sees it as ``RxCode``.
+
+When transmit port p is put in soft reset, its mPacket on the wire ends
+this way, a suspended preemptable frame is dropped with its queued copies
+(``DropSoftReset`` at p) and no continuation of it is sent. After the
+release the frame number restarts at 0, so the receiver at the far end
+discards any reassembly still open at the first SMD-S.
+
+When receive port p is put in soft reset, the mPacket being received ends
+with ``RxAbort``, and a reassembly open on p, suspended or not, is dropped
+as a frame ending with ``RxAbort`` (``DropSoftReset``). After the release
+no reassembly is open, so a continuation of the old frame is discarded as
+below.
+
+Reassembly
+~~~~~~~~~~
+
+The receiver reassembles one preemptable frame at a time and passes express
+frames between its mPackets straight through. A non-final mPacket is
+recognised by its check value matching the FCS XOR ``McrcXor``. The
+reassembled frame, its final check value counted as its FCS, is then
+checked for length like any other frame. A reassembly is discarded, its
+frame is counted as ``RxFragment`` and ``DropRxError``, and nothing of it is
+delivered, in the cases below.
+
+=======================  ============================================================
+Reassembly error         Cause
+=======================  ============================================================
+Delimiter                A continuation arrives with no reassembly open (lost start),
+                         or with a frame number other than the open one.
+Fragment count           A continuation arrives with a fragment count byte that is not
+                         the next one (a missing or repeated fragment).
+Lost end                 An SMD-S arrives while a reassembly is open. The new frame
+                         then starts.
+Bad mPacket              An mPacket of the open reassembly ends bad (a check value
+                         that matches neither form, a code error, or the frame grows
+                         above 2,000 bytes).
+=======================  ============================================================
+
+Preemption counts
+~~~~~~~~~~~~~~~~~
+
+Each merge-capable port counts the following events in its port statistics
+(see Port statistics).
+
+=======================  ============================================================
+Count                    Event
+=======================  ============================================================
+Fragments sent           A continuation mPacket is sent to its Terminate.
+Holds                    Hold goes from clear to set while ``PREEMPT_EN`` is set.
+Abandoned remainders     A suspended frame is abandoned at its gate's close.
+Fragments received       A continuation mPacket ends good and is appended.
+Frames reassembled       A preemptable frame of two or more mPackets is delivered good.
+Delimiter errors         A reassembly error of kind Delimiter.
+Fragment count errors    A reassembly error of kind Fragment count.
+Lost end errors          A reassembly error of kind Lost end.
+Bad mPacket errors       A reassembly error of kind Bad mPacket.
+=======================  ============================================================
 
 Forwarding
 ----------
@@ -317,6 +492,64 @@ in FRER and draws no sequence number, and a FRER copy over its max SDU
 releases its number (see FRER). The stream gates are the 16 gate bits
 of gate engine N.
 
+Meters
+~~~~~~
+
+A valid stream filter row with its meter used bit set has a two-rate,
+three-color meter in the manner of MEF 10, color-blind and with the
+coupling flag clear. It has a committed bucket filled at the CIR up to the
+CBS and an excess bucket filled at the EIR up to the EBS. The rates are in
+kbit/s and the burst sizes in bytes, as the row holds them.
+
+The arithmetic is exact integer arithmetic in millibits (1/1,000 bit), so
+nothing is rounded. The meters keep their own time t, which counts up by
+one every 80 clock cycles (1 us) from ``rst_n`` and does not follow
+``TICK_DIV`` or steps of the time base. Each bucket holds a signed level.
+
+=====================  ========================================================
+Quantity               Value in millibits
+=====================  ========================================================
+Committed limit        CBS x 8,000
+Excess limit           EBS x 8,000
+Fill over dt us        CIR x dt (committed), EIR x dt (excess)
+Charge of a frame      L x 8,000, L the received length without FCS
+=====================  ========================================================
+
+Writing the row (``TblWrite``) sets both buckets to their limits at the
+time of the write. Filling a bucket from its last update to time t adds
+the fill over the elapsed time and then limits the level to the bucket's
+limit, so a bucket is never above its limit. Filling is only done when it
+is needed below, and the result does not depend on how often it is done.
+
+The meter acts twice on a frame, as follows.
+
+1. At the header, when the frame passes its stream gate, both buckets are
+   filled to the time of the lookup, without storing the result. The frame
+   is green when the committed level is above 0, else yellow when the
+   excess level is above 0, else red.
+2. At the frame's end, a green or yellow frame whose header was not
+   dropped has both buckets filled to the time of the charge and stored,
+   and its charge is then taken from the bucket of its color. A frame is
+   charged whether it then ends good or bad, and whatever its fate at
+   max SDU, FRER or admission. Because the charge follows the color, a
+   level can go below 0.
+
+A red frame is dropped at the header (``DropMeter``), is not charged, and
+takes no part in FRER. A frame dropped by the VLAN checks, by an empty
+final mask or by its stream gate is not metered. A yellow frame is marked
+drop eligible inside the switch, which keeps it out of the shared pool at
+admission (see Buffer admission), and it leaves the switch unchanged. With
+EIR and EBS at 0 the meter is a single-rate, two-color meter, and this is
+what ``psfp_meter`` sets up.
+
+The lookup of a frame takes place within 4 us after the cycle of its
+delimiter word, and its charge within 4 us after its last word was
+received. A frame's color sees the charge of every earlier frame of its
+stream that ended at least 5 us before the frame's delimiter word. For an
+earlier frame that ended closer than that, whether its charge is seen is
+free. Tests that predict colors frame by frame must leave that margin, or
+a margin in the levels that covers the uncertainty of the times.
+
 FRER
 ----
 
@@ -420,9 +653,46 @@ tests should aim at:
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.
-FRER counter 6 (latent errors) reads zero in this release. Counter 5
-counts the resets of the reset timer: a RECOVER stream with a non-zero
-reset time that passes nothing for that many ticks returns to take-any.
+Counter 5 counts the resets of the reset timer: a RECOVER stream with a
+non-zero reset time that passes nothing for that many ticks returns to
+take-any. Counter 6 counts latent errors (below).
+
+Latent error test
+~~~~~~~~~~~~~~~~~
+
+A RECOVER stream whose FRER row has ``LATENT_EN`` set runs the latent
+error test of IEEE 802.1CB. It watches the balance of passed and
+discarded copies, which stays constant while every one of P paths
+delivers every number. The row holds the test's parameters.
+
+================  ===============================================================
+Parameter         Meaning
+================  ===============================================================
+``PATHS``         P, the number of paths, 2 to 7
+``DIFFERENCE``    The largest change of the balance that is not an error
+``PERIOD``        Time between tests, in units of 1,024 ticks (0 stops the test)
+``RESET_PERIOD``  Time between resets of the base, in units of 1,024 ticks (0
+                  for no reset after the first)
+================  ===============================================================
+
+The balance is B = passed x (P - 1) - discarded, computed from FRER
+counters 0 and 1 modulo 2^32. A reset stores B as the base. A test takes
+D = B - base modulo 2^32 as a signed number and, when the magnitude of D is
+above ``DIFFERENCE``, counts one latent error in counter 6 and sets
+``IRQ_STATUS.FRER_LATENT``.
+
+Writing the row resets the base and starts both periods. A test takes
+place at the end of every period, and a reset at the end of every reset
+period, each counted from its own last occurrence. When both fall due
+together, the test comes first. The test and reset times are only as exact
+as the sweep over the streams: each takes place within 4,096 cycles after
+it falls due, and the next period counts from then. The unit of 1,024 ticks
+is 1.024 ms at the reset ``TICK_DIV`` of 80.
+
+Note that the counts move at each copy's end, so frames in flight at a
+test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames
+avoids false alarms, while a broken path moves the balance by one for every
+number it loses.
 
 Buffer admission
 ----------------
@@ -439,8 +709,8 @@ class charge at the decision, is granted when all of the following hold:
   or the frame is green and the shared pool holds fewer cells than
   ``SHARED_LIMIT``.
 
-Yellow frames are thereby kept out of the shared pool. No frame is yellow
-in this release, because yellow comes only from a meter. A frame refused at
+Yellow frames are thereby kept out of the shared pool. Only a meter makes
+a frame yellow (see Meters). A frame refused at
 its first cell is dropped whole, as ``DropPortCells`` when the port limit
 refused it and as ``DropClassCells`` when no cell was free. A frame refused
 at its decision is dropped whole as ``DropClassCells``. A frame refused at a
@@ -470,7 +740,7 @@ Reason                     r       Cause                                  Counte
 ``DropNoDest``             3       Empty final mask                       ingress
 ``DropStreamGate``         4       Stream gate closed                     ingress
 ``DropMaxSdu``             5       Over the stream's max SDU              ingress
-``DropMeter``              6       Red (later)                            ingress
+``DropMeter``              6       Red at the meter                       ingress
 ``DropFrerDuplicate``      7       FRER duplicate                         ingress
 ``DropFrerRogue``          8       FRER rogue                             ingress
 ``DropPortCells``          9       Port cell limit at the first cell      ingress
@@ -617,6 +887,164 @@ For verification this gives two checks:
   early is received again whole, once, when its gate next allows,
 * a step applies only while no frame is on the wire of any port, so no byte
   leaves under a gate that the step closes.
+
+Cut-through
+-----------
+
+A copy in a cut-through class can leave its egress port while its frame is
+still being received. The frame is stored as usual, and every copy that
+cannot cut through is stored and forwarded from the buffer. A copy that cut
+through is not enqueued.
+
+Delay line
+~~~~~~~~~~
+
+Each express-capable ingress context feeds its frame words into a delay
+line. These contexts are the receive context of every port that is not
+merge capable and the express context of every merge-capable port. The CPU
+port and the preemptable contexts have no delay line, because their words
+can pause inside a frame, so their frames never cut through.
+
+A word leaves the delay line exactly D cycles after the cycle in which it
+entered, where D is ``SW_FWD.CT_DELAY``. Each line takes a new value of
+``CT_DELAY`` only while it holds no word of a frame, so a change never
+splits a frame. A value above 64 acts as 64. The reset value of
+``CT_DELAY`` covers the longest header path of the build, from the header
+event to a decision at the egress port, with every context sending a
+header at once. A smaller value is allowed. Every copy whose decision
+reaches its egress port after its start cycle is then stored.
+
+Permission
+~~~~~~~~~~
+
+The decision for a frame judges each destination port q on its own. The
+copy to q cuts through when all of the following hold in the cycle of the
+decision:
+
+1. The frame was received on an express-capable context of port 0 to N-1,
+   it is not trapped and not dropped at classification, and q is not the
+   CPU port.
+2. The frame's class c is in ``SW_FWD.CT_MASK``.
+3. The copy is not a parked FRER copy (see FRER).
+4. Class c goes to the express context of q, so ``PREEMPT_EN`` of q is
+   clear or c is in its ``EXPRESS_MASK``.
+5. The queue max SDU of class c on q is not 0.
+6. The class queue c of q is empty and q holds no frame of class c for
+   sending again.
+7. No class above c on q is eligible (its queue holds a frame, its gate is
+   open and, with a shaper, its credit is not negative).
+8. The express context of q is free at P, the copy's projected first byte
+   (below): every frame picked before the decision, and every earlier
+   cut-through copy, ends with its gap at or before P.
+9. The gate of class c is open, and P + W + 25 ns is at or before the time
+   it next closes, where W is the wire time of a frame as long as the queue
+   max SDU plus the FCS and the bytes that the copy's edits add.
+10. The decision reaches q at or before the start cycle.
+
+While the copy to q is being judged, q picks no new stored express frame,
+so a stored frame never collides with a cut-through copy. A copy that fails
+any condition is stored and forwarded like any other and counted as
+``CtStored`` at q.
+
+Start time
+~~~~~~~~~~
+
+Let f be the cycle in which the frame's first word after the delimiter
+word is taken on ``rx_valid``. The copy's start cycle is S = f + D + A,
+where A is 3 cycles for every started group of 4 bytes that the copy's
+edits remove:
+
+=========================================  ====  ==========
+Edits of the copy                          A     Bytes less
+=========================================  ====  ==========
+None, a tag pushed or rewritten, an R-tag  0     0
+inserted
+VLAN tag removed                           3     4
+R-tag removed                              6     6
+VLAN tag and R-tag removed                 9     10
+=========================================  ====  ==========
+
+The later start keeps a shortened copy from running ahead of its data. The
+copy's delimiter word is sent in a transmit slot at or after cycle S and
+no later than cycle S + 16. P, used above, is the time of cycle S + 16.
+
+The target for a copy with its gate open and its egress port idle is at
+most 1.0 us from the receive delimiter word to the transmit delimiter
+word, with the reset value of ``CT_DELAY``, on every build and with any
+edits. The README gives the measured figures.
+
+Whether a copy cuts through depends on the state of q in the cycle of the
+decision, which falls between the frame's header event and S. When a
+frame of q ends, a gate of q changes, or a queue of q changes within
+1.0 us of S, the outcome for that copy is free, and the reference model
+may accept either.
+
+Contents and errors
+~~~~~~~~~~~~~~~~~~~
+
+A cut-through copy carries the same bytes as a stored copy of the frame to
+q would, with the same edits and a new FCS. It ends with a stomped FCS in
+the following cases, and its receiver sees it as ``RxFcs``:
+
+* The frame ends bad at ingress for any error code. A frame that ends
+  without a Terminate (``RxCode``) ends the copy at the same byte.
+* The frame's received length without FCS is above the queue max SDU of c
+  on q or above the stream's max SDU (when that is not 0). The copy is
+  truncated no more than 8 bytes after the byte that passes the smaller
+  limit.
+* The ingress port is put in soft reset while the frame is received. The
+  abort passes down the delay line, so the copy ends no more than D + 16
+  cycles after the setting write takes effect.
+* The copy's words do not arrive in time, which can only happen when a
+  receive port runs slower than the transmit port by more than 1,000 ppm.
+
+A soft reset of q while it sends a cut-through copy ends the copy as for a
+stored frame (see Port soft reset). A stomped copy is not sent again,
+because it holds no cells. The stored copies of the frame to other ports
+are handled as for any frame: a bad frame and a frame over its stream's
+max SDU are dropped at its end, and a frame over the queue max SDU of q
+only is stored to its other ports as usual. Every cell of the frame is
+released when its last stored copy has been sent or dropped.
+
+A cut-through copy takes no part in buffer admission, is not counted in
+the class queues and cannot be dropped at egress. Its wire time is charged
+to the shaper of its class like that of a stored frame.
+
+Queue max SDU
+~~~~~~~~~~~~~
+
+Each port 0 to N-1 has a queue max SDU for each class in ``PORT_MAX_SDU``,
+in bytes of the received frame without its FCS. It is used only for
+cut-through in this release: stored copies are not checked against it.
+Its reset value of 1,518 bytes lets every cut-through class carry tagged
+frames of the usual size, and 0 turns cut-through off for that class on
+that port.
+
+FRER and cut-through
+~~~~~~~~~~~~~~~~~~~~
+
+A parked copy never cuts through. When any cut-through copy of an accepted
+copy leaves with a good FCS, its sequence number is committed at once,
+whatever happens to the stored copies of the same frame afterwards. A
+parked copy of that number is then discarded at its end. A cut-through
+copy with a stomped FCS does not commit the number, which then follows the
+rules of the FRER section at the frame's end.
+
+Counts
+~~~~~~
+
+Cut-through adds four counts per egress port to the port statistics (see
+Port statistics).
+
+================  ============================================================
+Count             Event at port q
+================  ============================================================
+``CtSent``        A cut-through copy left with a good FCS
+``CtStomped``     A cut-through copy left with a stomped FCS, for any cause
+``CtTruncated``   A cut-through copy was truncated at a max SDU (also counted
+                  as ``CtStomped``)
+``CtStored``      A copy that met conditions 1 to 3 of Permission was stored
+================  ============================================================
 
 Time base
 ---------
@@ -778,6 +1206,7 @@ Range              Block                                           Stride
 0x0400 + 0x40 e    Gate engine e, e = 0 to N (N is the stream      0x40
                    gate engine)
 0x1000 + 0x200 p   Port p, p = 0 to N (N is the CPU port)          0x200
+0x8000 + 0x200 p   Port statistics of port p, p = 0 to N           0x200
 =================  ==============================================  =========
 
 Identification and build
@@ -883,7 +1312,8 @@ enable resets to zero.
 Offset  Name             Access  Reset       Fields
 ======  ===============  ======  ==========  =================================================
 0x00C0  IRQ_STATUS       W1C     0x00000000  0 TBL_DONE, a table command finished;
-                                             1 STEP_DONE, a step or load was applied
+                                             1 STEP_DONE, a step or load was applied;
+                                             2 FRER_LATENT, a latent error test failed
 0x00C4  IRQ_ENABLE       RW      0x00000000  as IRQ_STATUS
 0x00C8  IRQ_SWAP         W1C     0x00000000  bit e: gate engine e swapped its lists
 0x00CC  IRQ_SWAP_ENABLE  RW      0x00000000  as IRQ_SWAP
@@ -1007,8 +1437,10 @@ Ports
 
 Port p has a block at 0x1000 + 0x200 p. The CPU port (p = N) has the
 registers of ``gft_port_cfg_t`` that apply to it and its counters. Its
-``PORT_LATENCY``, ``PORT_PREEMPT``, shaper and timestamp registers are
-unmapped, and so are the shaper registers of classes at or above C.
+``PORT_LATENCY``, ``PORT_PREEMPT``, ``PORT_MAX_SDU``, shaper and timestamp
+registers are unmapped, and so are the shaper registers of classes at or
+above C. The fields of ``PORT_MAX_SDU`` for classes at or above C are
+reserved.
 
 ======  ===============  ======  ==========  ================================================
 Offset  Name             Access  Reset       Fields
@@ -1038,6 +1470,11 @@ Offset  Name             Access  Reset       Fields
                                              0x040 + 4c; a value above 65,536 is an error
 0x060   CBS_HI_CREDIT c  RW      0x00001000  15:0 HI_CREDIT of class c in bytes, at
                                              0x060 + 4c
+0x0E0   PORT_MAX_SDU0    RW      0x05EE05EE  10:0 queue max SDU of class 0, 26:16 of
+                                             class 1, in bytes (see Cut-through)
+0x0E4   PORT_MAX_SDU1    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 2 and 3
+0x0E8   PORT_MAX_SDU2    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 4 and 5
+0x0EC   PORT_MAX_SDU3    RW      0x05EE05EE  as PORT_MAX_SDU0, classes 6 and 7
 0x100   COUNTER k        RC, RO  0           counter k = 0 to 31, low word at 0x100 + 8k
                                              (RC), high word at 0x104 + 8k (RO)
 ======  ===============  ======  ==========  ================================================
@@ -1086,6 +1523,54 @@ On the CPU port, received frames are injected frames and sent frames are
 extracted frames, and octets exclude the metadata words. The section Drop
 reasons says at which port each drop is counted.
 
+Port statistics
+~~~~~~~~~~~~~~~
+
+Each port also has 64 statistics counters of 64 bits at 0x8000 + 0x200 p,
+counter k with its low word at offset 8k (RC) and its high word at 8k + 4
+(RO). They are cleared only by ``rst_n``, wrap at 2^64 and are read like
+the counters above: the low-word read latches the high word of the same
+counter. Counters not listed read zero. Lengths include the FCS, and a size
+band b is one of 64, 65 to 127, 128 to 255, 256 to 511, 512 to 1,023, 1,024
+to 1,518 and 1,519 to 2,000 bytes for b = 0 to 6.
+
+=======  ====================  ===============================================
+k        Name                  Counts
+=======  ====================  ===============================================
+0        RX_BCAST              Good frames to FF-FF-FF-FF-FF-FF
+1        RX_MCAST              Good frames to any other group address
+2        RX_UNDERSIZE          Frames ended with ``RxRunt`` and a right FCS
+3        RX_FRAGMENTS          Frames ended with ``RxRunt`` and a wrong FCS
+4        RX_LONG               Frames ended with ``RxOversize`` and a right FCS
+5        RX_JABBER             Frames ended with ``RxOversize`` and a wrong FCS
+8 + b    RX_BAND_b             Frames of band b that ended good or with
+                               ``RxFcs``
+16       TX_BCAST              Frames in TX_FRAMES to FF-FF-FF-FF-FF-FF
+17       TX_MCAST              Frames in TX_FRAMES to any other group address
+24 + b   TX_BAND_b             Frames in TX_FRAMES of band b
+32 + c   TX_CLASS_c            Frames in TX_FRAMES of class c (c below C)
+40       MM_TX_FRAGMENTS       Fragments sent (see Preemption counts)
+41       MM_TX_HOLDS           Holds
+42       MM_TX_ABANDONED       Abandoned remainders
+44       MM_RX_FRAGMENTS       Fragments received
+45       MM_RX_REASSEMBLED     Frames reassembled
+46       MM_RX_DELIMITER       Delimiter errors
+47       MM_RX_COUNT           Fragment count errors
+48       MM_RX_LOST_END        Lost end errors
+49       MM_RX_BAD_MPACKET     Bad mPacket errors
+56       CT_SENT               ``CtSent`` (see Counts under Cut-through)
+57       CT_STOMPED            ``CtStomped``
+58       CT_TRUNCATED          ``CtTruncated``
+59       CT_STORED             ``CtStored``
+=======  ====================  ===============================================
+
+The receive counters count at the port's MAC, so the express and
+preemptable frames of a merge-capable port add up, and a frame is counted
+once however it ends later in the switch. The FCS of a frame over 2,000
+bytes is checked over all its bytes. On the CPU port only RX_BCAST,
+RX_MCAST, the bands and the transmit counters of whole frames count, with
+the lengths the frames would have with an FCS.
+
 Driver calls
 ------------
 
@@ -1131,7 +1616,11 @@ stream_add(id, match, dmac, vid, tc, frer, history, reset_ticks)
   (reset_ticks & 0x3F) << 26 and ``TBL_DATA1`` is reset_ticks >> 6. FRER
   answers ``ERR`` for a history outside 2 to the build's history or a
   stream at or above the stream count. Writing the FRER row resets the
-  stream's recovery state.
+  stream's recovery state. To run the latent error test as well, set bit
+  43 (``LATENT_EN``), the paths in 46:44, the difference in 62:47, the
+  period in 78:63 and the reset period in 94:79 of the same row, which
+  puts them in ``TBL_DATA1`` to ``TBL_DATA2``. FRER answers ``ERR`` when
+  ``LATENT_EN`` is set with paths outside 2 to 7.
 
 frer_stats(id)
   For c = 0 to 6 write ``TBL_CMD`` = (0x8000 + 8 id + c) << 16 | 0x40
@@ -1143,9 +1632,13 @@ frer_stats(id)
 psfp_meter(id, cir_kbps, cbs, max_sdu)
   Read the stream filter row (TABLE 3, ``TblRead``, INDEX id), replace bits
   10:0 with max_sdu, 48:17 with cir_kbps, 72:49 with cbs and set bit 121
-  (meter used), and write the row back with ``TblWrite``. The meter is not
-  in this release: its fields are stored and read back, and every frame is
-  green. Max SDU is in this release.
+  (meter used), and write the row back with ``TblWrite``. The write fills
+  both buckets. EIR and EBS keep the values the row had, which are 0 unless
+  software wrote them, so the meter drops every frame that finds the
+  committed bucket empty. For the example psfp_meter(id=17,
+  cir_kbps=100000, cbs=3000, max_sdu=1500) the written row has bits 10:0 =
+  1500, 48:17 = 100000, 72:49 = 3000 and bit 121 set, over the gate fields
+  that were read. There is no error case beyond those of the table command.
 
 ptp_adjust(ppb)
   Write ``TB_INCR_FRAC`` and then ``TB_INCR_NS`` with the increment
@@ -1173,12 +1666,24 @@ cbs_cfg(port, tc, idle_slope_kbps, hi_credit)
   shaper off. A change of the idle slope sets the credit to 0. Errors: the
   CPU port or a port above N, a class at or above C, an idle slope above
   1,000,000 kb/s.
+ct_config(tc_mask, delay_cycles)
+  Read ``SW_FWD``, replace bits 7:0 with tc_mask and bits 15:8 with
+  delay_cycles, and write it back, so that ``LEARN_EN`` is kept. For
+  ct_config(tc_mask=0x80, delay_cycles=48) with learning on the value is
+  0x00013080. There is no error case. A delay line that is passing a frame
+  takes the new delay after that frame.
+
+ct_max_sdu(port, tc, bytes)
+  Read ``PORT_MAX_SDU`` tc / 2 of the port, replace bits 10:0 (even tc) or
+  26:16 (odd tc) with bytes, and write it back. For ct_max_sdu(port=2,
+  tc=7, bytes=300) the register is at 0x14EC and its value from
+  reset is 0x012C05EE. Error: the CPU port or a port above N.
 
 preempt_cfg(port, express_tc_mask, min_frag)
   Write ``PORT_PREEMPT`` = express_tc_mask | 1 << 8 | code << 9 with code
   0, 1, 2, 3 for min_frag 64, 128, 192, 256. Error: a port that is not
-  merge capable. Preemption is not in this release: the register is stored
-  and read back, and every frame is sent whole as an express frame.
+  merge capable. The write applies to frames picked after it (see Frame
+  preemption).
 
 Resets
 ------
@@ -1281,112 +1786,27 @@ Timestamp push against a pop            Both happen. A pop of an empty FIFO in t
 Counter update against a counter read   A low-word read returns the value at that moment and
                                         latches the matching high word.
 Interrupt set against its W1C           The bit stays set.
+Meter color against a charge of the     The charge is seen when the earlier frame ended at
+same stream                             least 5 us before the delimiter word of the later
+                                        one. Closer than that, either order is possible
+                                        (see Meters).
+Charges of one stream                   Applied one at a time in the order the frames' ends
+                                        are served, each after the last.
 Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
 the port                                dropped and counted. After that the port is in no mask.
+Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
+boundary                                says, and the frame arrives whole either way.
+Two cut-through copies for one egress   Decisions are taken one at a time in header order. The
+port                                    later one sees the earlier copy as a frame that holds
+                                        the port up to its queue max SDU, and is stored unless
+                                        it starts after that.
+Cut-through decision against a stored   A pick made before the decision counts in the port's
+pick on the same port                   free time. No express pick is made while a copy is
+                                        judged, and a pick after the decision waits for the
+                                        copy's end.
+Write of ``CT_MASK`` or                 The decision uses the value in its own cycle.
+``PORT_MAX_SDU`` against a decision
 ======================================  =======================================================
-
-Later releases
---------------
-
-The features in this section are not in this release. They are specified
-so that the interfaces and the reference model can be prepared.
-
-Cut-through
-~~~~~~~~~~~
-
-Each express-capable ingress context (an uplink or the express MAC of a
-merge-capable port) passes its words through a delay line of ``CT_DELAY``
-cycles, and the delayed stream is offered to every egress port. A copy cuts
-through when its class is in ``CT_MASK``, its egress context is idle at the
-start time (the delimiter word's cycle plus ``CT_DELAY``, less the
-preamble), its class queue is empty, no higher class is eligible and its
-gate fits the class's max SDU from that time. Such a copy goes from
-delimiter in to delimiter out in at most 1.0 us with its gate open and
-egress idle, on every build. Any other copy is stored and forwarded. A
-cut-through copy is not enqueued again. A cut-through copy whose frame ends
-bad, whose ingress port is reset, or that runs past its stream's max SDU
-is truncated and leaves with a stomped FCS. Frames from the CPU and from
-preemptable contexts never cut through. For FRER, a number is committed
-whenever any cut-through copy of it leaves with a good FCS.
-
-Preemption
-~~~~~~~~~~
-
-A merge-capable port with ``PREEMPT_EN`` set sends the classes in
-``EXPRESS_MASK`` as express frames and the others as preemptable frames.
-A preemptable frame is sent as one or more mPackets. Each mPacket is a
-Start, six preamble bytes, a delimiter and its bytes, a check value and a
-Terminate. The gap between mPackets follows the transmit rules above.
-
-==============  ===============  ==================================================
-mPacket         Delimiter        Bytes after the delimiter
-==============  ===============  ==================================================
-Express frame   SMD-E 0xD5       Frame bytes, FCS
-First fragment  SMD-Sf           Frame bytes, check value
-Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
-==============  ===============  ==================================================
-
-The frame number f (0 to 3) counts the preemptable frames started on the
-port, modulo 4. SMD-S0 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0
-to SMD-C3 are 0x61, 0x52, 0x9E and 0x2A. The first continuation of a frame
-has fragment count 0, and each next one adds 1 modulo 4. The fragment count
-byte for 0 to 3 is 0xE6, 0x4C, 0x7F and 0xB3. The check value of an mPacket
-is computed like an FCS over that mPacket's bytes after its delimiter (the
-fragment count byte included) and sent least significant byte first. In the
-final mPacket of a frame it is sent as it is, and in any other mPacket it is
-XORed with ``McrcXor`` (0x0000FFFF), which inverts its first two bytes on
-the wire. A preemptable frame that is not preempted is one mPacket with
-SMD-Sf and its normal FCS.
-
-An express frame may end the current mPacket once the mPacket holds at
-least the ``MIN_FRAG`` size (64, 128, 192 or 256 bytes after the delimiter,
-check value included) and at least 60 bytes of the frame remain. The
-preemptable frame resumes with a continuation after the express traffic.
-SET_AND_HOLD stops the preemptable frame at its next allowed boundary and
-starts no preemptable mPacket until SET_AND_RELEASE. A preemptable frame
-starts or resumes only if all of it that remains fits before its class's
-gate closes. A remainder stranded by express traffic is abandoned, the
-receiver discards it at the next frame's SMD-S, and the frame is sent again
-whole from its cells when its gate next allows. Uplinks carry whole frames
-only.
-
-The receiver reassembles one frame at a time and passes express frames
-between fragments straight through. A reassembly is discarded and counted
-as ``RxFragment`` when a continuation arrives with no reassembly open, with
-a frame number other than the open one, or with a fragment count byte that
-is not the next one. It is also discarded when an mPacket of it ends bad,
-or when an SMD-S arrives while it is open (the new frame then starts). A
-non-final mPacket is recognised by its check value matching the FCS XOR
-``McrcXor``. The reassembled frame, its final check value counted as its
-FCS, is then checked for length as any other frame.
-
-Meters
-~~~~~~
-
-A stream filter row with its meter used bit has a two-rate, three-color,
-color-blind meter with a committed bucket (CIR, CBS) and an excess bucket
-(EIR, EBS) in bytes. The buckets are filled from the ticks elapsed since
-their last use when a frame of the stream is classified. A frame is green
-if the committed bucket is positive, else yellow if the excess bucket is
-positive, else red. Its length without FCS is taken from the bucket of its
-color at its end, so a bucket can go negative. Red frames are dropped
-(``DropMeter``), and yellow frames are kept out of the shared pool.
-
-FRER reset timer and latent error test
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When a RECOVER stream with a reset time has passed no copy for that many
-ticks, take-any is set and counter 5 counts one reset. The latent error
-test compares a stream's passed and discarded counts over a test period
-and counts counter 6 when they differ from the expected ratio by more than
-a threshold. Its parameters will be added to the FRER row.
-
-RMON counters
-~~~~~~~~~~~~~
-
-Counters by size band, by unicast, multicast and broadcast, and of the
-merge sublayer will be placed at 0x8000 + 0x200 p. That range is unmapped
-in this release.
 
 RAM access budget
 -----------------
@@ -1412,14 +1832,18 @@ FDB                      1 port      Even cycles: lookup 0.36 of 0.5. Odd cycles
                                      bucket), CPU
 VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
 Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
-Stream filter            1 port      Lookup 0.36, CPU in the rest (meters later: a        1
-                                     second read and a write per frame, 1R 1W)
+Stream filter            1 port      Lookup 0.36, CPU in the rest                         1
+Meter state              1R 1W       Reads: color 0.36, charge 0.36, refresh sweep and    1 + 1
+                                     row writes in the rest. Writes: charge 0.36,
+                                     refresh sweep, row writes
 FRER state               1R 1W       Header update 0.36 read and write, commit 0.36       1 + 1
                                      read and write
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
                                      walker 0.125 on average, rescan and CPU writes in
                                      the rest
-Counters                 1 port      Round-robin flush (read and write), software reads   1
+Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
+                                     per cycle (read and write), software reads in
+                                     place of a flush read
 =======================  ==========  ==================================================  ==========
 
 Known issues

@@ -64,11 +64,6 @@ Open faults
   it in its status one cycle later, where the specification asks for both in
   the same cycle. The failing proof is ``gate_status_lag`` of ``make
   formal``.
-* The scheduler cannot see a frame's edits and always allows 10 bytes for
-  them, so a frame that fits a gate window by up to 80 ns is held back. The
-  shaper charges the same allowance, so a shaped class whose frames grow by
-  less than 10 bytes sends below its idle slope, by up to 10 bytes in
-  every charge.
 * The preemptable context abandons a frame only when its gate closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.

@@ -45,7 +45,7 @@ module gft_egr_sched
   // Wire bytes of a frame besides its stored length
   localparam int unsigned PreambleBytes = 8;
   localparam int unsigned FcsBytes = 4;
-  localparam int unsigned EditBytes = 10;
+  localparam int unsigned MaxEditBytes = 10;
   localparam int unsigned MaxGapBytes = 15;
   localparam int unsigned ShaperExtraBytes = PreambleBytes + 12;
   localparam int unsigned MinEditedBytes = MinFrameBytes - FcsBytes;
@@ -68,7 +68,7 @@ module gft_egr_sched
   localparam int unsigned PendW = 2;
   localparam int unsigned MaxPrePending = 2;
   localparam logic [31:0] LongestSpanNs =
-      32'((MaxFrameBytes + EditBytes + PreambleBytes + MaxGapBytes) * 8) + SlotSlackNs;
+      32'((MaxFrameBytes + MaxEditBytes + PreambleBytes + MaxGapBytes) * 8) + SlotSlackNs;
   localparam int unsigned IndexW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
   localparam int unsigned GateIdxW = $clog2(MaxGates);
 
@@ -209,7 +209,7 @@ module gft_egr_sched
       window_x_q <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
       window_p_q <= pre_on && !precedes(now_ns + WindowNs, line_free);
       for (int c = 0; c < NumClasses; c++) begin
-        edited = (LenW + 1)'(qhead[c].entry.len) + (LenW + 1)'(EditBytes);
+        edited = (LenW + 1)'(qhead[c].entry.edit_len);
         if (edited < (LenW + 1)'(MinEditedBytes)) begin
           edited = (LenW + 1)'(MinEditedBytes);
         end

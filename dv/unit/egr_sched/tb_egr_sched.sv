@@ -89,7 +89,15 @@ module tb_egr_sched;
   typedef struct {
     int unsigned id;
     int unsigned len;
+    bit push;
   } entry_t;
+
+  // Length after the editor's VLAN push and R-tag insert, FCS excluded
+  function automatic logic [LenW-1:0] edited_len(entry_t e);
+    int unsigned edited;
+    edited = e.len + (e.push ? 10 : 0);
+    return LenW'((edited < 60) ? 60 : edited);
+  endfunction
   entry_t queue_q[NumClasses][$];
   int unsigned refresh[NumClasses];
   gft_qhead_t qhead[NumClasses];
@@ -322,7 +330,7 @@ module tb_egr_sched;
           r.id = head.id;
           r.cls = c;
           r.len = head.len;
-          r.push = ($urandom_range(99) < edits_pct);
+          r.push = head.push;
           r.insert = r.push;
           r.ready_cycle = cycle + 64'($urandom_range(1) ? ReaderMax : $urandom_range(ReaderMax, 2));
           r.pick_lin = now.lin;
@@ -354,6 +362,7 @@ module tb_egr_sched;
           qhead[c].valid <= 1'b1;
           qhead[c].entry.frame <= CellW'(queue_q[c][0].id);
           qhead[c].entry.len <= LenW'(queue_q[c][0].len);
+          qhead[c].entry.edit_len <= edited_len(queue_q[c][0]);
           qhead[c].entry.tick <= '0;
         end else begin
           qhead[c] <= '0;
@@ -361,6 +370,7 @@ module tb_egr_sched;
         if (fill_on && queue_q[c].size() < fill_depth) begin
           entry_t e;
           e.id = next_id % 1000 + 1;
+          e.push = ($urandom_range(99) < edits_pct);
           e.len = fill_alternate ? ((next_id % 2 == 0) ? fill_min : fill_max) :
               $urandom_range(fill_max, fill_min);
           next_id++;
@@ -542,12 +552,13 @@ module tb_egr_sched;
           cpu_head[c] <= '0;
         end else begin
           cpu_head[c].valid <= cpu_q[c].size() != 0;
-          cpu_head[c].entry <= '{frame: CellW'(c), len: LenW'(64), tick: '0};
+          cpu_head[c].entry <= '{frame: CellW'(c), len: LenW'(64), tick: '0, edit_len: LenW'(64)};
         end
         if (cpu_q[c].size() < 2 && $urandom_range(99) < 3) begin
           entry_t e;
-          e.id  = c;
-          e.len = 64;
+          e.id   = c;
+          e.len  = 64;
+          e.push = 1'b0;
           cpu_q[c].push_back(e);
         end
       end
@@ -661,6 +672,7 @@ module tb_egr_sched;
           lead_head[c].valid <= 1'b1;
           lead_head[c].entry.frame <= CellW'(lead_q[c][0].id);
           lead_head[c].entry.len <= LenW'(lead_q[c][0].len);
+          lead_head[c].entry.edit_len <= edited_len(lead_q[c][0]);
           lead_head[c].entry.tick <= '0;
         end else begin
           lead_head[c] <= '0;
@@ -746,11 +758,8 @@ module tb_egr_sched;
     return (shape_q[c].size() != 0) ? shape_q[c][0].len : 0;
   endfunction
 
-  function automatic int unsigned shape_charge(int unsigned len);
-    int unsigned edited;
-    edited = len + 10;
-    if (edited < 60) edited = 60;
-    return edited + 4 + ShapeWire;
+  function automatic int unsigned shape_charge(int unsigned c);
+    return (shape_q[c].size() != 0) ? int'(edited_len(shape_q[c][0])) + 4 + ShapeWire : 0;
   endfunction
 
   always @(posedge clk) begin
@@ -783,7 +792,7 @@ module tb_egr_sched;
           if (slope != 0 && shape_credit[c] < 0) begin
             check(1'b0, $sformatf("shaped class %0d picked with credit %0d", c, shape_credit[c]));
           end
-          if (shape_q[c].size() != 0) next -= longint'(shape_charge(shape_q[c][0].len)) <<< 20;
+          next -= longint'(shape_charge(c)) <<< 20;
         end
         if (slope == 0 || slope != shape_slope_last[c]) begin
           next = 0;
@@ -816,8 +825,8 @@ module tb_egr_sched;
         shape_start_due.push_back(start);
         shape_start_cls.push_back(c);
         check(shape_pick.len == LenW'(shape_head_len(c)), "shaped pick is the head of its queue");
-        shape_start_bytes.push_back(shape_charge(shape_head_len(c)));
-        shape_line_free = start + ((shape_charge(shape_head_len(c)) - 12) * 8 * 2 + 24) / 25 + 2;
+        shape_start_bytes.push_back(shape_charge(c));
+        shape_line_free = start + ((shape_charge(c) - 12) * 8 * 2 + 24) / 25 + 2;
         if (shape_q[c].size() != 0) void'(shape_q[c].pop_front());
       end
       shape_start <= 1'b0;
@@ -838,14 +847,16 @@ module tb_egr_sched;
           shape_head[c].valid <= 1'b1;
           shape_head[c].entry.frame <= CellW'(shape_q[c][0].id);
           shape_head[c].entry.len <= LenW'(shape_q[c][0].len);
+          shape_head[c].entry.edit_len <= edited_len(shape_q[c][0]);
           shape_head[c].entry.tick <= '0;
         end else begin
           shape_head[c] <= '0;
         end
         if (shape_q[c].size() < shape_depth[c]) begin
           entry_t e;
-          e.id  = c + 1;
-          e.len = $urandom_range(shape_max_len, shape_min_len);
+          e.id   = c + 1;
+          e.len  = $urandom_range(shape_max_len, shape_min_len);
+          e.push = $urandom_range(2) == 0;
           shape_q[c].push_back(e);
         end
       end
@@ -1069,8 +1080,9 @@ module tb_egr_sched;
         for (int n = 0; n < 4 + round; n++) begin
           for (int k = 0; k < 2; k++) begin
             entry_t e;
-            e.id  = 2000 + loaded;
-            e.len = $urandom_range(200, 60);
+            e.id   = 2000 + loaded;
+            e.len  = $urandom_range(200, 60);
+            e.push = 1'b0;
             loaded++;
             if (k == 0) lead_q[LeadHigh].push_back(e);
             else lead_q[LeadLow].push_back(e);
@@ -1132,11 +1144,12 @@ module tb_egr_sched;
     lone_gate = '0;
     lone_gate.open[LoneClass] = lone_armed && now.lin >= lone_open_at;
     lone_gate.open_until[LoneClass] = 32'(lone_open_at + 64'(SpecLeadNs) +
-                                          64'((LoneLen + 10 + 4 + 8) * 8) + 64'd25);
+                                          64'((LoneLen + 4 + 8) * 8) + 64'd25);
     for (int c = 0; c < NumClasses; c++) lone_head[c] = '0;
     lone_head[LoneClass].valid = lone_armed && lone_picks == 0;
     lone_head[LoneClass].entry.frame = CellW'(7);
     lone_head[LoneClass].entry.len = LenW'(LoneLen);
+    lone_head[LoneClass].entry.edit_len = LenW'(LoneLen);
   end
 
   gft_egr_sched #(

@@ -878,13 +878,15 @@ A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
 queue, one such frame per context, and picks it again whole, without a
 second dequeue, when it is eligible by the same rules as the head. It is
-sent before the other frames of its class.
+sent before the other frames of its class. Because the frame comes back
+without its edited length, it is judged and charged as if its edits added
+10 bytes.
 
 For verification this gives two checks:
 
-* a swap resolved at least 400 ns before its change puts no byte of a frame
-  on the wire after the change under a closed gate, and the frame ended
-  early is received again whole, once, when its gate next allows,
+* when a swap moves the close of the frame on the wire to at least 400 ns
+  ahead, that frame leaves its last word before the close, and it is
+  received again whole, once, when its gate next allows,
 * a step applies only while no frame is on the wire of any port, so no byte
   leaves under a gate that the step closes.
 

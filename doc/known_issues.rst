@@ -17,9 +17,9 @@ Features not built
   express frames only, there is no preemptable egress context, and the
   express class mask is ignored. Receive reassembly of fragments is built and
   unit tested.
-* The scheduler does not take resends yet, so a frame that the transmit
-  path ends early at a gate close, or whose preemptable remainder is
-  abandoned, is not sent again.
+* The transmit path does not return resends yet, so a frame ended early
+  at a gate close, or whose preemptable remainder is abandoned, is not sent
+  again at the top. The scheduler's resend port is built and unit tested.
 * Cut-through reservation (``ct_state``, ``ct_hold`` and the claim) is not
   built in the scheduler.
 * Meters are not built. Their table fields are stored and read back, yellow
@@ -64,6 +64,10 @@ Open faults
   it in its status one cycle later, where the specification asks for both in
   the same cycle. The failing proof is ``gate_status_lag`` of ``make
   formal``.
+* A frame already picked but not yet started when a late swap pulls its
+  gate's close in can start after the close. The scheduler then ends it at
+  once, but its first words leave under the closed gate. Only the frame on
+  the wire when the swap is shown is sure to end before the close.
 * The preemptable context abandons a frame only when its gate closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.

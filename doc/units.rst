@@ -189,6 +189,10 @@ Transmit path
                                      wire, the line's free time when there is none
   ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
                                      wire, bit 1 the preemptable frame
+  ``resend_valid,``       in         A frame ended early or abandoned comes back
+  ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
+                                     frame) and is held ahead of its class queue
+  ``resend_ready``        out        Low while the context's resend slot is full
   ``step_ready``          out        The port has no picked frame left and its line is idle,
                                      so a pending step can apply
   ======================  =========  =======================================================

@@ -651,6 +651,7 @@ module gft_switch
     logic unused_pre_pick_valid;
     gft_pick_t unused_pre_pick;
     logic [1:0] unused_abort;
+    logic unused_resend_ready;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -685,6 +686,9 @@ module gft_switch
         .tx_free_ns     (tx_free_ns),
         .pre_active     (1'b0),
         .pre_frag_end_ns(tx_free_ns),
+        .resend_valid   (1'b0),
+        .resend_ready   (unused_resend_ready),
+        .resend         ('0),
         .deq_valid      (deq_valid[e]),
         .deq_tc         (deq_tc[e]),
         .pick_valid     (pick_valid[e]),

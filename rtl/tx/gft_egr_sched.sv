@@ -13,6 +13,10 @@ module gft_egr_sched
     parameter type qhead_t = gft_qhead_t,
     parameter type gate_t = gft_gate_status_t,
     parameter type pick_t = gft_pick_t,
+    parameter type resend_t = struct packed {
+      logic pre;
+      gft_pick_t pick;
+    },
     localparam int unsigned NumClasses = CFG.num_classes
 ) (
     input  logic                       clk,
@@ -27,6 +31,9 @@ module gft_egr_sched
     input  logic          [      31:0] tx_free_ns,
     input  logic                       pre_active,
     input  logic          [      31:0] pre_frag_end_ns,
+    input  logic                       resend_valid,
+    output logic                       resend_ready,
+    input  resend_t                    resend,
     output logic                       deq_valid,
     output logic          [ClassW-1:0] deq_tc,
     output logic                       pick_valid,
@@ -114,6 +121,8 @@ module gft_egr_sched
   logic [31:0] wire_q[NumClasses];
   logic [ChargeW-1:0] charge_q[NumClasses];
   gft_qentry_t head_q[NumClasses];
+  logic [NumClasses-1:0] from_held_q;
+  logic [NumClasses-1:0] held_slot_q;
   logic window_x_q;
   logic window_p_q;
   logic [IndexW-1:0] winner_x;
@@ -135,6 +144,16 @@ module gft_egr_sched
   logic [31:0] cur_fin;
   logic abort_x;
   logic abort_p;
+
+  // Resends held ahead of their class queues, slot 0 from the express
+  // context and slot 1 from the preemptable one
+  logic [1:0] held_valid;
+  gft_pick_t held_pick[2];
+  logic [LenW:0] held_edit[2];
+  logic [NumClasses-1:0] held_classes;
+  logic resend_take;
+  logic resend_take_q;
+  logic [1:0] held_clear;
 
   assign soft_reset = port_cfg.soft_reset && !IsCpu;
   assign now_ns = now.lin[31:0];
@@ -183,6 +202,8 @@ module gft_egr_sched
     logic fits_x;
     logic fits_p;
     logic ready;
+    logic use_held;
+    logic held_slot;
     if (!rst_n) begin
       elig_x_q <= '0;
       elig_p_q <= '0;
@@ -196,6 +217,8 @@ module gft_egr_sched
         charge_q[c] <= '0;
         head_q[c]   <= '0;
       end
+      from_held_q <= '0;
+      held_slot_q <= '0;
     end else begin
       reach   = now_ns + PickToWireNs;
       first_x = later(reach, proj_free);
@@ -209,20 +232,30 @@ module gft_egr_sched
       window_x_q <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
       window_p_q <= pre_on && !precedes(now_ns + WindowNs, line_free);
       for (int c = 0; c < NumClasses; c++) begin
-        edited = (LenW + 1)'(qhead[c].entry.edit_len);
+        // A held resend goes ahead of the head of its class
+        held_slot = !(held_valid[0] && held_pick[0].tc == ClassW'(c));
+        use_held = held_valid[held_slot] && held_pick[held_slot].tc == ClassW'(c);
+        edited = use_held ? held_edit[held_slot] : (LenW + 1)'(qhead[c].entry.edit_len);
         if (edited < (LenW + 1)'(MinEditedBytes)) begin
           edited = (LenW + 1)'(MinEditedBytes);
         end
         wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
-        fits_x  = IsCpu || !precedes(gate.open_until[c], first_x + wire_ns + MarginNs);
-        fits_p  = !precedes(gate.open_until[c], first_p + wire_ns + MarginNs);
-        ready   = qhead[c].valid && (IsCpu || gate.open[c]) && credit_ok[c] && !soft_reset;
+        fits_x = IsCpu || !precedes(gate.open_until[c], first_x + wire_ns + MarginNs);
+        fits_p = !precedes(gate.open_until[c], first_p + wire_ns + MarginNs);
+        ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
+            !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && fits_x;
         elig_p_q[c] <= ready && !express_classes[c] && fits_p && !gate.hold;
         span_q[c]   <= wire_ns + GapNs;
         wire_q[c]   <= wire_ns;
         charge_q[c] <= ChargeW'(edited) + ChargeW'(FcsBytes + ShaperExtraBytes);
         head_q[c]   <= qhead[c].entry;
+        if (use_held) begin
+          head_q[c].frame <= held_pick[held_slot].frame;
+          head_q[c].len   <= held_pick[held_slot].len;
+        end
+        from_held_q[c] <= use_held;
+        held_slot_q[c] <= held_slot;
       end
     end
   end
@@ -245,8 +278,10 @@ module gft_egr_sched
   // The queue manager dequeues one frame a cycle, so the express context
   // goes first.
   assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
+      !resend_take_q &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
+      !resend_take_q &&
       !take_x && pre_count != 2'(MaxPrePending) && !step.pending;
 
   // Let a pending step apply only once the line is idle, because a step can
@@ -262,7 +297,7 @@ module gft_egr_sched
   assign pre_pick.frame = head_q[winner_p].frame;
   assign pre_pick.len = head_q[winner_p].len;
   assign pre_pick.tc = ClassW'(winner_p);
-  assign deq_valid = take_x || take_p;
+  assign deq_valid = (take_x && !from_held_q[winner_x]) || (take_p && !from_held_q[winner_p]);
   assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
 
   // Chain the picked frames that have not started onto the end of the
@@ -363,7 +398,7 @@ module gft_egr_sched
       pre_end <= pre_end + shift_ns;
       if (take_p) begin
         pre_end <= pre_first_q + span_q[winner_p] + shift_ns;
-      end else if (take_x && precedes(now_ns, pre_end)) begin
+      end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
         pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
       end
 
@@ -397,7 +432,7 @@ module gft_egr_sched
         cur_armed <= 1'b1;
         cur_tc <= pend_tc[0];
         cur_fin <= now_ns + pend_wire[0] + shift_ns;
-      end else if (tx_free_valid || abort_x) begin
+      end else if (tx_free_valid || abort_x || !precedes(now_ns, cur_fin + GapNs)) begin
         cur_armed <= 1'b0;
       end
     end
@@ -409,13 +444,58 @@ module gft_egr_sched
   ) && precedes(
       gate.open_until[cur_tc], now_ns + AbortLeadNs
   )));
-  assign abort_p = pre_active_q && pre_count != '0 && !pre_aborted && !gate.open[GateIdxW'(pre_tc[0])];
+  assign abort_p = pre_active && pre_active_q && pre_count != '0 && !pre_aborted && !gate.open[GateIdxW'(pre_tc[0])];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort <= '0;
     end else begin
       abort <= {abort_p && !soft_reset, abort_x && !soft_reset};
+    end
+  end
+
+  // Hold one resend per context until it is picked again
+  assign resend_ready = !held_valid[resend.pre];
+  assign resend_take  = resend_valid && resend_ready;
+
+  always_comb begin
+    held_clear = '0;
+    if (take_x && from_held_q[winner_x]) begin
+      held_clear[held_slot_q[winner_x]] = 1'b1;
+    end
+    if (take_p && from_held_q[winner_p]) begin
+      held_clear[held_slot_q[winner_p]] = 1'b1;
+    end
+    held_classes = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (held_valid[k] && held_pick[k].tc == ClassW'(c)) begin
+          held_classes[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+      resend_take_q <= 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        held_pick[k] <= '0;
+        held_edit[k] <= '0;
+      end
+    end else begin
+      // Skip one pick after a resend arrives, so that the ranking sees it
+      // ahead of the head of its class
+      resend_take_q <= resend_take;
+      held_valid <= held_valid & ~held_clear;
+      if (resend_take) begin
+        held_valid[resend.pre] <= 1'b1;
+        held_pick[resend.pre]  <= resend.pick;
+        // The resend comes back without its edited length, so allow for
+        // the largest edits
+        held_edit[resend.pre]  <= (LenW + 1)'(resend.pick.len) + (LenW + 1)'(MaxEditBytes);
+      end
     end
   end
 
@@ -438,7 +518,7 @@ module gft_egr_sched
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      waiting[c] = qhead[c].valid || recent[c] != '0;
+      waiting[c] = qhead[c].valid || held_classes[c] || recent[c] != '0;
       charge_valid[c] = (take_x && winner_x == IndexW'(c)) || (take_p && winner_p == IndexW'(c));
       gate_open[c] = gate.open[c];
     end
@@ -476,7 +556,13 @@ module gft_egr_sched
 
   dequeue_with_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid == ((pick_valid && pick_ready) || (pre_pick_valid && pre_pick_ready)));
+      deq_valid == ((pick_valid && !from_held_q[winner_x]) ||
+                    (pre_pick_valid && !from_held_q[winner_p])));
+
+  // A resend is never taken into a slot that is in use or being emptied
+  resend_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resend_take |-> !held_valid[resend.pre] && !held_clear[resend.pre]);
 
   one_pick_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && pre_pick_valid));

@@ -19,7 +19,7 @@ module tb_egr_sched;
 
   // Cycle watchdog
   initial begin
-    repeat (3_000_000) @(posedge clk);
+    repeat (4_500_000) @(posedge clk);
     $fatal(1, "tb_egr_sched: watchdog expired");
   end
 
@@ -140,6 +140,9 @@ module tb_egr_sched;
       .tx_free_ns     (tx_free_ns),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
       .deq_valid      (deq_valid),
       .deq_tc         (deq_tc),
       .pick_valid     (pick_valid),
@@ -234,6 +237,9 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
       .deq_valid      (cpu_deq_valid),
       .deq_tc         (cpu_deq_tc),
       .pick_valid     (cpu_pick_valid),
@@ -613,6 +619,9 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
       .deq_valid      (lead_deq_valid),
       .deq_tc         (lead_deq_tc),
       .pick_valid     (lead_pick_valid),
@@ -742,6 +751,9 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
       .deq_valid      (shape_deq_valid),
       .deq_tc         (shape_deq_tc),
       .pick_valid     (shape_pick_valid),
@@ -927,6 +939,377 @@ module tb_egr_sched;
     repeat (200) @(posedge clk);
   endtask
 
+  // Two contexts, early ends and resends on one scheduler. The line model
+  // starts express picks in order and runs one preemptable frame at a time
+  // behind them, without splitting it.
+  localparam int unsigned CtxPickToStart = 20;
+  gft_qhead_t ctx_head[NumClasses];
+  gft_gate_status_t ctx_gate;
+  gft_port_cfg_t ctx_cfg;
+  logic ctx_deq_valid;
+  logic [ClassW-1:0] ctx_deq_tc;
+  logic ctx_pick_valid;
+  gft_pick_t ctx_pick;
+  logic ctx_pre_pick_valid;
+  gft_pick_t ctx_pre_pick;
+  logic [1:0] ctx_abort;
+  logic ctx_step_ready;
+  logic ctx_start;
+  logic ctx_pre_active;
+  logic [31:0] ctx_pre_end_ns;
+  logic ctx_resend_valid;
+  logic ctx_resend_ready;
+  gft_pick_t ctx_resend_pick;
+  bit ctx_resend_pre;
+  bit ctx_on = 1'b0;
+  bit ctx_hold = 1'b0;
+  entry_t ctx_q[NumClasses][$];
+  int unsigned ctx_refresh[NumClasses];
+  longint unsigned ctx_close[NumClasses];
+  longint unsigned ctx_line_free = 0;
+  longint unsigned ctx_pre_free = 0;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned cls;
+    int unsigned edited;
+    longint unsigned start;
+    bit pre;
+    bit again;
+  } ctx_rec_t;
+  ctx_rec_t ctx_due[$];
+  ctx_rec_t ctx_wire;
+  bit ctx_wire_busy = 1'b0;
+  longint unsigned ctx_wire_end = 0;
+  ctx_rec_t ctx_pre_wire;
+  ctx_rec_t ctx_pre_due[$];
+  bit ctx_feed = 1'b0;
+  bit ctx_pre_busy = 1'b0;
+  longint unsigned ctx_pre_until = 0;
+  ctx_rec_t ctx_returns[$];
+  ctx_rec_t ctx_held[NumClasses][$];
+  longint unsigned ctx_opened[NumClasses];
+  int unsigned ctx_cut_id = 0;
+  bit ctx_again = 1'b0;
+  int unsigned ctx_x_picks = 0;
+  int unsigned ctx_p_picks = 0;
+  int unsigned ctx_aborts = 0;
+  int unsigned ctx_pre_aborts = 0;
+  int unsigned ctx_resent = 0;
+  int unsigned ctx_cuts = 0;
+  int unsigned ctx_seen[NumClasses];
+
+  assign ctx_pre_end_ns = ctx_pre_busy ? 32'(ctx_pre_until) : now.lin[31:0];
+
+  // Class gates with a close that can be pulled in by a late swap
+  always_comb begin
+    ctx_gate = '0;
+    ctx_gate.hold = ctx_hold;
+    for (int c = 0; c < NumClasses; c++) begin
+      ctx_gate.open[c] = now.lin < ctx_close[c];
+      ctx_gate.open_until[c] = 32'(ctx_close[c]);
+    end
+  end
+
+  gft_egr_sched #(
+      .Port(0)
+  ) u_ctx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (ctx_head),
+      .gate           (ctx_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (ctx_cfg),
+      .tx_start       (ctx_start),
+      .tx_free_valid  (!ctx_wire_busy),
+      .tx_free_ns     (now.lin[31:0] + 32'd100),
+      .pre_active     (ctx_pre_active),
+      .pre_frag_end_ns(ctx_pre_end_ns),
+      .resend_valid   (ctx_resend_valid),
+      .resend_ready   (ctx_resend_ready),
+      .resend         ({ctx_resend_pre, ctx_resend_pick}),
+      .deq_valid      (ctx_deq_valid),
+      .deq_tc         (ctx_deq_tc),
+      .pick_valid     (ctx_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (ctx_pick),
+      .pre_pick_valid (ctx_pre_pick_valid),
+      .pre_pick_ready (1'b1),
+      .pre_pick       (ctx_pre_pick),
+      .abort          (ctx_abort),
+      .step_ready     (ctx_step_ready)
+  );
+
+  function automatic bit ctx_express(int unsigned c);
+    return !ctx_cfg.preempt_en || ctx_cfg.express_mask[c];
+  endfunction
+
+  function automatic int unsigned ctx_wire_ns(int unsigned edited);
+    return (edited + 12) * 8;
+  endfunction
+
+  // Check one pick against its context, strict priority, the gates and the
+  // resend held for it
+  task automatic ctx_check_pick(input gft_pick_t p, input bit pre, input bit dequeued);
+    int unsigned c;
+    c = int'(p.tc);
+    ctx_again = 1'b0;
+    check(ctx_express(c) == !pre, $sformatf(
+          "class %0d picked for the %s context", c, pre ? "preemptable" : "express"));
+    if (pre) check(!ctx_hold, "no preemptable pick while hold is set");
+    if (ctx_held[c].size() != 0) begin
+      check(!dequeued && p.frame == CellW'(ctx_held[c][0].id), $sformatf(
+            "class %0d picks its resend %0d before its queue, frame %0d",
+            c,
+            ctx_held[c][0].id,
+            p.frame
+            ));
+      void'(ctx_held[c].pop_front());
+      ctx_resent++;
+      ctx_again = 1'b1;
+    end else begin
+      check(dequeued, "a pick from the queue dequeues");
+      check(ctx_q[c].size() != 0 && p.frame == CellW'(ctx_q[c][0].id),
+            "pick is the head of its queue");
+      if (ctx_q[c].size() != 0) void'(ctx_q[c].pop_front());
+      ctx_refresh[c] = 2;
+    end
+    // Every queue is backlogged, so the highest open class of the context wins
+    for (int h = c + 1; h < NumClasses; h++) begin
+      if (ctx_express(
+              h
+          ) == !pre && ctx_seen[h] >= 3 && now.lin + 64'd40_000 < ctx_close[h] &&
+              cycle > ctx_opened[h] + 3)
+        check(1'b0, $sformatf("class %0d picked over open class %0d", c, h));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !ctx_on) begin
+      ctx_start <= 1'b0;
+      ctx_pre_active <= 1'b0;
+      ctx_resend_valid <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        ctx_head[c] <= '0;
+        ctx_refresh[c] = 0;
+        ctx_seen[c] = 0;
+      end
+      ctx_due.delete();
+      ctx_pre_due.delete();
+      ctx_wire_busy = 1'b0;
+      ctx_pre_busy  = 1'b0;
+      ctx_line_free = cycle;
+      ctx_returns.delete();
+      for (int c = 0; c < NumClasses; c++) ctx_held[c].delete();
+    end else begin
+      if (ctx_deq_valid) check(ctx_pick_valid || ctx_pre_pick_valid, "dequeue only with a pick");
+      if (ctx_pick_valid) begin
+        ctx_rec_t r;
+        ctx_check_pick(ctx_pick, 1'b0, ctx_deq_valid);
+        r.id = ctx_pick.frame;
+        r.cls = ctx_pick.tc;
+        r.edited = ctx_pick.len;
+        r.pre = 1'b0;
+        r.again = ctx_again;
+        r.start = cycle + CtxPickToStart;
+        ctx_due.push_back(r);
+        ctx_x_picks++;
+      end
+      if (ctx_pre_pick_valid) begin
+        ctx_check_pick(ctx_pre_pick, 1'b1, ctx_deq_valid);
+        begin
+          ctx_rec_t r;
+          longint unsigned fin;
+          r.id = ctx_pre_pick.frame;
+          r.cls = ctx_pre_pick.tc;
+          r.edited = ctx_pre_pick.len;
+          r.pre = 1'b1;
+          r.start = cycle + CtxPickToStart;
+          ctx_pre_due.push_back(r);
+          // The whole frame must fit before its gate closes
+          fin = now.lin + 64'(CtxPickToStart * 13 + ctx_wire_ns(ctx_pre_pick.len));
+          check(fin <= ctx_close[ctx_pre_pick.tc], $sformatf(
+                "preemptable class %0d frame picked %0d ns short of its close",
+                ctx_pre_pick.tc,
+                longint'(fin - ctx_close[ctx_pre_pick.tc])
+                ));
+        end
+        ctx_p_picks++;
+      end
+
+      // Express line: start in order, run for the wire time
+      ctx_start <= 1'b0;
+      if (ctx_wire_busy && now.lin >= ctx_wire_end) begin
+        ctx_wire_busy = 1'b0;
+        ctx_line_free = cycle + 8;
+      end
+      if (!ctx_wire_busy && ctx_due.size() != 0 && cycle >= ctx_due[0].start &&
+          cycle >= ctx_line_free) begin
+        ctx_wire = ctx_due.pop_front();
+        ctx_wire_busy = 1'b1;
+        ctx_wire_end = now.lin + 64'(ctx_wire_ns(ctx_wire.edited));
+        ctx_start <= 1'b1;
+      end
+
+      // Preemptable line: one frame at a time beside the express line,
+      // active until its end and low for a cycle before the next
+      if (ctx_pre_busy && now.lin >= ctx_pre_until && !ctx_pre_active) ctx_pre_busy = 1'b0;
+      if (!ctx_pre_busy && !ctx_pre_active && ctx_pre_due.size() != 0 &&
+          cycle >= ctx_pre_due[0].start) begin
+        ctx_pre_wire  = ctx_pre_due.pop_front();
+        ctx_pre_busy  = 1'b1;
+        ctx_pre_until = now.lin + 64'(ctx_wire_ns(ctx_pre_wire.edited));
+      end
+      ctx_pre_active <= ctx_pre_busy && now.lin < ctx_pre_until;
+
+      // An abort ends the frame at once and returns it a few cycles later
+      if (ctx_abort[0]) begin
+        check(ctx_wire_busy, "express abort with a frame on the wire");
+        // The scheduler projects the end from the cycle after the Start, and
+        // judges a resend with 10 bytes of edits allowed
+        check(ctx_wire_end + (ctx_wire.again ? 64'd93 : 64'd13) > ctx_close[ctx_wire.cls],
+              "express abort of a frame that would not fit");
+        check(ctx_wire.id != ctx_cut_id || now.lin + 64'd150 <= ctx_close[ctx_wire.cls], $sformatf(
+              "express abort %0d ns before the close, expected at least 150",
+              longint'(ctx_close[ctx_wire.cls] - now.lin)
+              ));
+        ctx_aborts++;
+        if (ctx_wire_busy) begin
+          ctx_rec_t r;
+          r = ctx_wire;
+          r.pre = 1'b0;
+          r.start = cycle + 4;
+          ctx_returns.push_back(r);
+        end
+        ctx_wire_busy = 1'b0;
+        ctx_line_free = cycle + 8;
+      end
+      if (ctx_abort[1]) begin
+        // The abort can trail a frame that ended as its gate closed by a cycle
+        check(
+            (ctx_pre_busy || now.lin <= ctx_pre_until + 64'd26) &&
+              now.lin >= ctx_close[ctx_pre_wire.cls] - 64'd13,
+            $sformatf(
+            "preemptable abort at its gate's close, class %0d close %0d now %0d",
+            ctx_pre_wire.cls,
+            ctx_close[ctx_pre_wire.cls],
+            now.lin
+            ));
+        ctx_pre_aborts++;
+        if (ctx_pre_busy) begin
+          ctx_rec_t r;
+          r = ctx_pre_wire;
+          r.pre = 1'b1;
+          r.start = cycle + 4;
+          ctx_returns.push_back(r);
+        end
+        ctx_pre_until = now.lin;
+      end
+      // Return each frame ended early, holding it until it is taken
+      if (ctx_resend_valid && ctx_resend_ready) begin
+        ctx_held[ctx_resend_pick.tc].push_back(ctx_returns.pop_front());
+      end
+      ctx_resend_valid <= 1'b0;
+      if (ctx_returns.size() != 0 && cycle >= ctx_returns[0].start &&
+          !(ctx_resend_valid && ctx_resend_ready && ctx_returns.size() == 0)) begin
+        ctx_resend_valid <= 1'b1;
+        ctx_resend_pre <= ctx_returns[0].pre;
+        ctx_resend_pick.frame <= CellW'(ctx_returns[0].id);
+        ctx_resend_pick.len <= LenW'(ctx_returns[0].edited);
+        ctx_resend_pick.tc <= ClassW'(ctx_returns[0].cls);
+      end
+
+      // Queues with a two-cycle head refresh, lengths without edits
+      for (int c = 0; c < NumClasses; c++) begin
+        if (ctx_refresh[c] != 0 || !ctx_feed) begin
+          if (ctx_refresh[c] != 0) ctx_refresh[c]--;
+          ctx_head[c] <= '0;
+        end else if (ctx_q[c].size() != 0) begin
+          ctx_head[c].valid <= 1'b1;
+          ctx_head[c].entry.frame <= CellW'(ctx_q[c][0].id);
+          ctx_head[c].entry.len <= LenW'(ctx_q[c][0].len);
+          ctx_head[c].entry.edit_len <= LenW'(ctx_q[c][0].len);
+          ctx_head[c].entry.tick <= '0;
+        end else begin
+          ctx_head[c] <= '0;
+        end
+        ctx_seen[c] = ctx_head[c].valid ? ctx_seen[c] + 1 : 0;
+        // Keep the preemptable classes backlogged and the express ones
+        // lightly loaded, so that both contexts get the line
+        if (ctx_q[c].size() < 2 && (!ctx_express(c) || $urandom_range(9999) < 2)) begin
+          entry_t e;
+          e.id   = 100 * (c + 1) + $urandom_range(99);
+          e.len  = $urandom_range(1518, 60);
+          e.push = 1'b0;
+          ctx_q[c].push_back(e);
+        end
+      end
+    end
+  end
+
+  // Windows of each class in turn, with late swaps that pull a close in
+  task automatic ctx_run(input string what, input int unsigned cycles, input bit cuts);
+    $display("tb_egr_sched: contexts, %s", what);
+    for (int c = 0; c < NumClasses; c++) ctx_close[c] = now.lin + 64'd30_000;
+    @(negedge clk);
+    ctx_on   = 1'b1;
+    ctx_feed = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      for (int c = 0; c < NumClasses; c++) begin
+        // Reopen a closed class for a random window
+        if (now.lin >= ctx_close[c] + 64'd2_000 && $urandom_range(99) < 5) begin
+          ctx_close[c]  = now.lin + 64'($urandom_range(60_000, 3_000));
+          ctx_opened[c] = cycle;
+        end
+      end
+      ctx_hold = ctx_cfg.preempt_en && (now.lin % 100_000) < 10_000;
+      // Pull in the close of the express frame on the wire. Only that
+      // frame is sure to end before a close at least 400 ns away, because a
+      // frame picked but not started can start after it.
+      if (cuts && ctx_wire_busy && ctx_close[ctx_wire.cls] >= ctx_wire_end && $urandom_range(
+              2999
+          ) == 0) begin
+        longint unsigned cut;
+        cut = now.lin + 64'($urandom_range(3_000, 20));
+        if (cut < ctx_close[ctx_wire.cls]) begin
+          ctx_close[ctx_wire.cls] = cut;
+          ctx_cut_id = (cut >= now.lin + 64'd400) ? ctx_wire.id : 0;
+          ctx_cuts++;
+        end
+      end
+      // Also close the gate of a preemptable frame under way, which is
+      // abandoned at the close
+      if (cuts && ctx_pre_busy && ctx_close[ctx_pre_wire.cls] >= ctx_pre_until && $urandom_range(
+              2999
+          ) == 0) begin
+        ctx_close[ctx_pre_wire.cls] = now.lin + 64'($urandom_range(3_000, 20));
+        ctx_cuts++;
+      end
+    end
+    // Let every pick and resend reach the line before the model is cleared
+    ctx_feed = 1'b0;
+    for (int c = 0; c < NumClasses; c++) ctx_close[c] = now.lin + 64'd10_000_000;
+    ctx_hold = 1'b0;
+    repeat (20) @(posedge clk);
+    for (
+        int n = 0;
+        n < 200_000 && (ctx_due.size() != 0 || ctx_pre_due.size() != 0 ||
+                                     ctx_wire_busy || ctx_pre_busy || ctx_returns.size() != 0);
+        n++
+    )
+      @(posedge clk);
+    check(ctx_due.size() == 0 && ctx_returns.size() == 0, "contexts: every pick and resend sent");
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    ctx_on = 1'b0;
+    repeat (2_000) @(posedge clk);
+    $display(
+        "tb_egr_sched: %0d express and %0d preemptable picks, %0d cuts, %0d and %0d aborts, %0d resent",
+        ctx_x_picks, ctx_p_picks, ctx_cuts, ctx_aborts, ctx_pre_aborts, ctx_resent);
+  endtask
+
   task automatic drain(int unsigned limit);
     int unsigned n = 0;
     fill_on = 1'b0;
@@ -975,9 +1358,15 @@ module tb_egr_sched;
     now = '0;
     now.lin = 64'd1_000_000;
     shape_cfg = '0;
-    ed_word = '0;
-    ed_edit = '0;
-    ed_len = '0;
+    ctx_cfg = '0;
+    ctx_resend_pick = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ctx_close[c]  = 0;
+      ctx_opened[c] = cycle;
+    end
+    ed_word  = '0;
+    ed_edit  = '0;
+    ed_len   = '0;
     lin_last = 0;
     for (int c = 0; c < NumClasses; c++) begin
       near_close[c] = 0;
@@ -1132,6 +1521,22 @@ module tb_egr_sched;
       shape_run($sformatf("random round %0d", round), 150_000, round[0]);
     end
 
+    // Whole frames only, every class in the express context
+    ctx_cfg = '0;
+    ctx_run("preemption off", 200_000, 1'b0);
+    check(ctx_p_picks == 0 && ctx_x_picks > 20, "preemption off: express picks only");
+
+    // Upper classes express, the others preemptable, with holds
+    ctx_cfg = '0;
+    ctx_cfg.preempt_en = 1'b1;
+    ctx_cfg.express_mask = MaxClasses'((1 << NumClasses) - (1 << (NumClasses / 2)));
+    ctx_run("express and preemptable classes", 300_000, 1'b0);
+    check(ctx_p_picks > 50, "preemptable picks made");
+
+    // Late swaps that close the gate of the frame on the wire
+    ctx_run("closes pulled in under the frame on the wire", 400_000, 1'b1);
+    check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
+
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",
              picks, frames_seen, gate_checks, cpu_picks);
@@ -1167,6 +1572,9 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
       .deq_valid      (lone_deq_valid),
       .deq_tc         (lone_deq_tc),
       .pick_valid     (lone_pick_valid),

@@ -18,6 +18,7 @@ rtl/fwd/gft_hdr_arb.sv
 rtl/fwd/gft_fdb.sv
 rtl/fwd/gft_vlan_table.sv
 rtl/fwd/gft_classifier.sv
+rtl/ct/gft_ct_permit.sv
 rtl/fwd/gft_fwd_pipe.sv
 rtl/psfp/gft_psfp.sv
 rtl/frer/gft_frer_update.sv
@@ -49,4 +50,6 @@ rtl/regs/gft_regs.sv
 rtl/regs/gft_rmon_tap.sv
 rtl/regs/gft_rmon.sv
 rtl/ct/gft_ct_delay.sv
+rtl/ct/gft_ct_egress.sv
+rtl/ct/gft_ct_frer.sv
 rtl/top/gft_switch.sv

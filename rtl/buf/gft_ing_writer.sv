@@ -572,7 +572,8 @@ module gft_ing_writer
         end
         EndResponse: begin
           if (enq_rsp_valid && (32'(enq_rsp.ctx) == Ctx)) begin
-            admitted <= (enq_rsp.admitted != '0);
+            // A copy that cut through counts as admitted, because it holds no queue entry
+            admitted <= (enq_rsp.admitted != '0) || (cur.ct_mask != '0);
             state <= has_role ? EndDone : EndRelease;
           end
         end
@@ -622,7 +623,7 @@ module gft_ing_writer
   assign enq_req.ctx = CtxW'(Ctx);
   assign enq_req.frame = ef.frame;
   assign enq_req.len = ef.len;
-  assign enq_req.dest = cur.dest;
+  assign enq_req.dest = cur.dest & ~cur.ct_mask;
   assign enq_req.tc = cur.tc;
   assign enq_req.src_port = PortW'(Port);
   assign enq_req.yellow = cur.yellow;

@@ -643,4 +643,20 @@ package gft_pkg;
     logic            slot;
   } gft_ct_frer_t;
 
+  // Cycles a cut-through copy waits for each word its edits remove
+  function automatic logic [3:0] gft_ct_wait(logic pop, logic push, gft_rtag_op_e rtag_op);
+    logic [3:0] cycles;
+    cycles = (pop && !push) ? 4'd3 : 4'd0;
+    if (rtag_op == RtagStrip) cycles = cycles + 4'd6;
+    return cycles;
+  endfunction
+
+  // Bytes a cut-through copy's edits add
+  function automatic logic [3:0] gft_ct_growth(logic pop, logic push, gft_rtag_op_e rtag_op);
+    logic [3:0] bytes;
+    bytes = (push && !pop) ? 4'd4 : 4'd0;
+    if (rtag_op == RtagInsert) bytes = bytes + 4'd6;
+    return bytes;
+  endfunction
+
 endpackage

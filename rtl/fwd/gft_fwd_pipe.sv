@@ -12,7 +12,11 @@ module gft_fwd_pipe
     parameter type frer_rsp_t = gft_frer_rsp_t,
     parameter type tbl_req_t = gft_tbl_req_t,
     parameter type tbl_rsp_t = gft_tbl_rsp_t,
-    localparam int unsigned NumCtx = gft_num_ctx(CFG)
+    parameter type ct_sched_t = gft_ct_sched_t,
+    parameter type ct_claim_t = gft_ct_claim_t,
+    localparam int unsigned NumCtx = gft_num_ctx(CFG),
+    localparam int unsigned NumPorts = CFG.num_ports,
+    localparam int unsigned DelayW = $clog2(CtMaxDelay + 1)
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -22,6 +26,15 @@ module gft_fwd_pipe
     /* verilator lint_off UNUSEDSIGNAL */
     input  gft_port_cfg_t port_cfg            [CFG.num_ports+1],
     /* verilator lint_on UNUSEDSIGNAL */
+    input  gft_gate_status_t gate             [       NumPorts],
+    input  logic [CtCycleW-1:0] cycle,
+    input  logic [CtCycleW-1:0] ct_sof_cycle  [       NumPorts] [2],
+    input  logic [DelayW-1:0] ct_line_delay   [       NumPorts],
+    input  ct_sched_t     ct_state            [       NumPorts],
+    output logic [NumPorts-1:0] ct_hold,
+    output logic [NumPorts-1:0] ct_claim_valid,
+    output ct_claim_t     ct_claim            [       NumPorts],
+    output logic [NumPorts-1:0] ct_stored,
     input  logic          hdr_valid           [         NumCtx],
     output logic          hdr_ready           [         NumCtx],
     input  hdr_t          hdr                 [         NumCtx],
@@ -66,6 +79,7 @@ module gft_fwd_pipe
   localparam int unsigned FrerStage = PsfpRspStage + 1;
   localparam int unsigned FrerRspStage = FrerStage + FrerLatency;
   localparam int unsigned LastStage = FrerRspStage;
+  localparam int unsigned CtPermitLatency = 2;
 
   typedef struct packed {
     logic               valid;
@@ -434,14 +448,18 @@ module gft_fwd_pipe
     decided.ct_mask = '0;
   end
 
+  // Decision before cut-through
+  logic pre_valid;
+  dec_t pre;
+
   // Advance the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = LookupStage; stage <= LastStage; stage++) begin
         stage_q[stage] <= '0;
       end
-      dec_valid <= 1'b0;
-      dec <= '0;
+      pre_valid <= 1'b0;
+      pre <= '0;
     end else begin
       stage_q[LookupStage] <= classified;
       for (int stage = LookupStage + 1; stage <= LastStage; stage++) begin
@@ -453,12 +471,39 @@ module gft_fwd_pipe
           stage_q[stage] <= stage_q[stage-1];
         end
       end
-      dec_valid <= stage_q[LastStage].valid;
+      pre_valid <= stage_q[LastStage].valid;
       if (stage_q[LastStage].valid) begin
-        dec <= decided;
+        pre <= decided;
       end
     end
   end
+
+  // Cut-through permission of each copy
+  gft_ct_permit #(
+      .CFG       (CFG),
+      .dec_t     (dec_t),
+      .ct_sched_t(ct_sched_t),
+      .ct_claim_t(ct_claim_t)
+  ) u_ct_permit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cycle         (cycle),
+      .now_ns        (now.lin[31:0]),
+      .ct_classes    (sw_cfg.ct_mask),
+      .port_cfg      (port_cfg),
+      .gate          (gate),
+      .sof_cycle     (ct_sof_cycle),
+      .line_delay    (ct_line_delay),
+      .ct_state      (ct_state),
+      .ct_hold       (ct_hold),
+      .ct_claim_valid(ct_claim_valid),
+      .ct_claim      (ct_claim),
+      .ct_stored     (ct_stored),
+      .in_valid      (pre_valid),
+      .in            (pre),
+      .out_valid     (dec_valid),
+      .out           (dec)
+  );
 
 `ifndef SYNTHESIS
   lookups_in_phase :
@@ -474,7 +519,7 @@ module gft_fwd_pipe
 
   decision_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frer_req_valid |-> ##(FrerLatency + 1) dec_valid);
+      frer_req_valid |-> ##(FrerLatency + 1 + CtPermitLatency) dec_valid);
 `endif
 
 endmodule

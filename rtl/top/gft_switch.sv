@@ -467,6 +467,89 @@ module gft_switch
     end
   end
 
+  // Cut-through delay line of each express-capable context
+  localparam int unsigned CtDelayW = $clog2(CtMaxDelay + 1);
+  logic [CtCycleW-1:0] ct_cycle;
+  logic ct_line_valid[NumPorts];
+  gft_word_t ct_line_word[NumPorts];
+  logic ct_line_slot[NumPorts];
+  logic [CtCycleW-1:0] ct_sof_cycle[NumPorts][2];
+  logic [CtDelayW-1:0] ct_line_delay[NumPorts];
+  gft_ct_sched_t ct_state[NumPorts];
+  logic [NumPorts-1:0] ct_hold;
+  logic [NumPorts-1:0] ct_claim_valid;
+  gft_ct_claim_t ct_claim[NumPorts];
+  logic [NumPorts-1:0] ct_stored;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_cycle <= '0;
+    end else begin
+      ct_cycle <= ct_cycle + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_ct_line
+    // The stamp of the delayed word is checked inside the line
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CtCycleW-1:0] unused_out_cycle;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gft_ct_delay #(
+        .CFG(CFG)
+    ) u_ct_delay (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cycle     (ct_cycle),
+        .delay     (sw_cfg.ct_delay),
+        .in_valid  (context_valid[p]),
+        .in        (context_word[p]),
+        .out_valid (ct_line_valid[p]),
+        .out       (ct_line_word[p]),
+        .out_slot  (ct_line_slot[p]),
+        .out_cycle (unused_out_cycle),
+        .line_delay(ct_line_delay[p]),
+        .sof_cycle (ct_sof_cycle[p])
+    );
+
+    // No copy cuts through until the scheduler reports its state
+    assign ct_state[p] = '0;
+  end
+
+  // Cut-through copies sent, and the FRER commits they make
+  logic [NumPorts-1:0] ct_good;
+  logic [NumPorts-1:0] ct_stomp;
+  logic [NumPorts-1:0] ct_truncated;
+  logic [NumPorts-1:0] ct_good_frer_valid;
+  gft_ct_frer_t ct_good_frer[NumPorts];
+  logic ct_frer_valid;
+  logic ct_frer_ready;
+  gft_ct_frer_t ct_frer;
+
+  gft_ct_frer #(
+      .CFG(CFG)
+  ) u_ct_frer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .good_valid   (ct_good_frer_valid),
+      .good         (ct_good_frer),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer)
+  );
+
+  // FRER takes no commit from cut-through yet, and the counters take no cut-through events
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ct_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ct_frer_ready = 1'b1;
+  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) || (ct_good != '0) ||
+      (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0) || (ct_hold != '0) ||
+      (ct_claim_valid != '0) || (ct_claim[0] != '0);
+
   // Header pipeline
   gft_fwd_pipe #(
       .CFG(CFG)
@@ -476,6 +559,15 @@ module gft_switch
       .now                 (now),
       .sw_cfg              (sw_cfg),
       .port_cfg            (port_cfg),
+      .gate                (gate_status[0:NumPorts-1]),
+      .cycle               (ct_cycle),
+      .ct_sof_cycle        (ct_sof_cycle),
+      .ct_line_delay       (ct_line_delay),
+      .ct_state            (ct_state),
+      .ct_hold             (ct_hold),
+      .ct_claim_valid      (ct_claim_valid),
+      .ct_claim            (ct_claim),
+      .ct_stored           (ct_stored),
       .hdr_valid           (hdr_valid),
       .hdr_ready           (hdr_ready),
       .hdr                 (hdr),
@@ -736,6 +828,41 @@ module gft_switch
     gft_edit_t mac_edit;
     logic [7:0] mac_delim;
     logic [LenW-1:0] unused_edit_len;
+    logic ct_out_valid;
+    logic ct_out_ready;
+    gft_word_t ct_out_word;
+    gft_edit_t ct_out_edit;
+    logic [LenW-1:0] ct_out_len;
+
+    // Cut-through copies join the stored stream ahead of the editor
+    gft_ct_egress #(
+        .CFG (CFG),
+        .Port(p)
+    ) u_ct_egress (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .port_cfg    (port_cfg[p]),
+        .dec_valid   (dec_valid),
+        .dec         (dec),
+        .line_valid  (ct_line_valid),
+        .line_word   (ct_line_word),
+        .line_slot   (ct_line_slot),
+        .st_valid    (egress_valid[p]),
+        .st_ready    (egress_ready[p]),
+        .st_word     (egress_word[p]),
+        .st_edit     (egress_edit[p]),
+        .st_len      (egress_len[p]),
+        .out_valid   (ct_out_valid),
+        .out_ready   (ct_out_ready),
+        .out         (ct_out_word),
+        .out_edit    (ct_out_edit),
+        .out_len     (ct_out_len),
+        .ct_good     (ct_good[p]),
+        .ct_stomp    (ct_stomp[p]),
+        .ct_truncated(ct_truncated[p]),
+        .frer_valid  (ct_good_frer_valid[p]),
+        .frer        (ct_good_frer[p])
+    );
 
     gft_frame_editor #(
         .CFG (CFG),
@@ -744,11 +871,11 @@ module gft_switch
         .clk      (clk),
         .rst_n    (rst_n),
         .port_cfg (port_cfg[p]),
-        .in_valid (egress_valid[p]),
-        .in_ready (egress_ready[p]),
-        .in       (egress_word[p]),
-        .in_edit  (egress_edit[p]),
-        .in_len   (egress_len[p]),
+        .in_valid (ct_out_valid),
+        .in_ready (ct_out_ready),
+        .in       (ct_out_word),
+        .in_edit  (ct_out_edit),
+        .in_len   (ct_out_len),
         .out_valid(edit_valid),
         .out_ready(edit_ready),
         .out      (edit_word),

@@ -8,5 +8,6 @@ rtl/fwd/gft_hdr_arb.sv
 rtl/fwd/gft_fdb.sv
 rtl/fwd/gft_vlan_table.sv
 rtl/fwd/gft_classifier.sv
+rtl/ct/gft_ct_permit.sv
 rtl/fwd/gft_fwd_pipe.sv
 dv/unit/fwd_pipe/tb_fwd_pipe.sv

@@ -61,6 +61,28 @@ module tb_fwd_pipe;
   gft_tbl_rsp_t tbl_rsp[3];
   logic learn_drop;
 
+  // Cut-through inputs of an idle switch with every delay line empty; the
+  // permission itself is tested in the ct_permit unit
+  localparam int unsigned DelayW = $clog2(CtMaxDelay + 1);
+  gft_gate_status_t gate[Ports];
+  logic [CtCycleW-1:0] ct_sof_cycle[Ports][2];
+  logic [DelayW-1:0] ct_line_delay[Ports];
+  gft_ct_sched_t ct_state[Ports];
+  logic [Ports-1:0] ct_hold;
+  logic [Ports-1:0] ct_claim_valid;
+  gft_ct_claim_t ct_claim[Ports];
+  logic [Ports-1:0] ct_stored;
+
+  always_comb begin
+    for (int q = 0; q < Ports; q++) begin
+      gate[q] = '0;
+      ct_sof_cycle[q][0] = '0;
+      ct_sof_cycle[q][1] = '0;
+      ct_line_delay[q] = DelayW'(CtMinDelay);
+      ct_state[q] = '0;
+    end
+  end
+
   localparam int unsigned TblFdb = 0;
   localparam int unsigned TblVlan = 1;
   localparam int unsigned TblStream = 2;
@@ -73,6 +95,15 @@ module tb_fwd_pipe;
       .now                 (now),
       .sw_cfg              (sw_cfg),
       .port_cfg            (port_cfg),
+      .gate                (gate),
+      .cycle               (CtCycleW'(cycle)),
+      .ct_sof_cycle        (ct_sof_cycle),
+      .ct_line_delay       (ct_line_delay),
+      .ct_state            (ct_state),
+      .ct_hold             (ct_hold),
+      .ct_claim_valid      (ct_claim_valid),
+      .ct_claim            (ct_claim),
+      .ct_stored           (ct_stored),
       .hdr_valid           (hdr_valid),
       .hdr_ready           (hdr_ready),
       .hdr                 (hdr),

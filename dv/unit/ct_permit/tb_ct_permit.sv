@@ -1,0 +1,293 @@
+// Cut-through permission unit test
+
+module tb_ct_permit;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned Ports = CFG.num_ports;
+  localparam int unsigned Classes = CFG.num_classes;
+  localparam int unsigned DelayW = $clog2(CtMaxDelay + 1);
+  localparam int unsigned Decisions = 6000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (400000) @(posedge clk);
+    $fatal(1, "tb_ct_permit: watchdog expired");
+  end
+
+  task automatic check(input logic ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("tb_ct_permit: FAIL %s at %0t", what, $time);
+    end
+  endtask
+
+  logic [CtCycleW-1:0] cycle;
+  logic [31:0] now_ns;
+  logic [MaxClasses-1:0] ct_classes;
+  gft_port_cfg_t port_cfg[Ports+1];
+  gft_gate_status_t gate[Ports];
+  logic [CtCycleW-1:0] sof_cycle[Ports][2];
+  logic [DelayW-1:0] line_delay[Ports];
+  gft_ct_sched_t ct_state[Ports];
+  logic [Ports-1:0] ct_hold;
+  logic [Ports-1:0] ct_claim_valid;
+  gft_ct_claim_t ct_claim[Ports];
+  logic [Ports-1:0] ct_stored;
+  logic in_valid;
+  gft_decision_t in;
+  logic out_valid;
+  gft_decision_t out;
+
+  gft_ct_permit #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cycle         (cycle),
+      .now_ns        (now_ns),
+      .ct_classes    (ct_classes),
+      .port_cfg      (port_cfg),
+      .gate          (gate),
+      .sof_cycle     (sof_cycle),
+      .line_delay    (line_delay),
+      .ct_state      (ct_state),
+      .ct_hold       (ct_hold),
+      .ct_claim_valid(ct_claim_valid),
+      .ct_claim      (ct_claim),
+      .ct_stored     (ct_stored),
+      .in_valid      (in_valid),
+      .in            (in),
+      .out_valid     (out_valid),
+      .out           (out)
+  );
+
+  // Cycle count and a clock of 12.5 ns made of 12 and 13 ns steps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle  <= '0;
+      now_ns <= 32'hffff_f000;
+    end else begin
+      cycle  <= cycle + 1'b1;
+      now_ns <= now_ns + (cycle[0] ? 32'd13 : 32'd12);
+    end
+  end
+
+  // Reference rules of the specification, in whole ns rounded up
+  typedef struct {
+    logic [Ports-1:0] permit;
+    gft_ct_claim_t    claim[Ports];
+    logic [Ports-1:0] stored;
+  } verdict_t;
+
+  logic [Ports-1:0] claimed;
+  logic [31:0] claim_end[Ports];
+  int unsigned reasons[string];
+
+  function automatic verdict_t judge(input gft_decision_t d, input logic [CtCycleW-1:0] judge_cycle,
+                                     input logic [31:0] judge_ns);
+    verdict_t v;
+    for (int q = 0; q < Ports; q++) begin
+      logic ingress;
+      logic cand;
+      int lead;
+      int wait_cycles;
+      int limit;
+      int growth;
+      int rel;
+      int wire_len;
+      logic pop;
+      logic push;
+      logic higher;
+      v.claim[q] = '0;
+      ingress = !d.drop && d.trap == TrapNone && 32'(d.ctx) < Ports && d.frer_role != FrerParked &&
+          ct_classes[d.tc] && d.dest[q];
+      cand = ingress && (!port_cfg[q].preempt_en || port_cfg[q].express_mask[d.tc]) &&
+          port_cfg[q].ct_max_sdu[d.tc] != 0;
+      lead = 32'(d.ctx) < Ports ?
+          int'($signed(CtCycleW'(sof_cycle[d.ctx][d.slot] + line_delay[d.ctx] - judge_cycle))) : 0;
+      pop = d.in_tagged;
+      push = !d.untag[q];
+      wait_cycles = ((pop && !push) ? 3 : 0) + ((d.rtag_op == RtagStrip) ? 6 : 0);
+      growth = ((push && !pop) ? 4 : 0) + ((d.rtag_op == RtagInsert) ? 6 : 0);
+      limit = port_cfg[q].ct_max_sdu[d.tc];
+      if (d.max_sdu != 0 && d.max_sdu < limit) limit = d.max_sdu;
+      if (limit > MaxFrameBytes) limit = MaxFrameBytes;
+      rel = ((lead + 24 + wait_cycles) * 25 + 1) / 2;
+      wire_len = (limit + 16 + growth) * 8;
+      higher = 1'b0;
+      for (int c = 0; c < MaxClasses; c++) if (c > d.tc && ct_state[q].elig[c]) higher = 1'b1;
+      v.permit[q] = 1'b0;
+      if (!cand) begin
+        if (ingress) reasons["port setting"]++;
+      end else if (lead < 4 || lead > 64) reasons["late decision"]++;
+      else if (!ct_state[q].class_empty[d.tc]) reasons["class queued"]++;
+      else if (higher) reasons["higher class eligible"]++;
+      else if ($signed(ct_state[q].free_ns - judge_ns) > rel) reasons["port busy"]++;
+      else if (claimed[q] && $signed(claim_end[q] + 128 - judge_ns) > rel) reasons["earlier copy"]++;
+      else if (!gate[q].open[d.tc]) reasons["gate closed"]++;
+      else if ($signed(gate[q].open_until[d.tc] - judge_ns) < rel + wire_len + 25) reasons["gate closes"]++;
+      else begin
+        reasons["permitted"]++;
+        v.permit[q] = 1'b1;
+        v.claim[q].tc = d.tc;
+        v.claim[q].start_ns = judge_ns + rel;
+        v.claim[q].end_ns = judge_ns + rel + wire_len;
+        v.claim[q].wire_bytes = LenW'(limit + 16 + growth);
+      end
+      v.stored[q] = ingress && !v.permit[q];
+    end
+    return v;
+  endfunction
+
+  // Random inputs, near the edges of each condition
+  function automatic logic [31:0] near(input logic [31:0] base, input int spread);
+    return base + 32'($urandom_range(2 * spread) - spread);
+  endfunction
+
+  task automatic randomize_ports(input logic [31:0] base_ns);
+    ct_classes = MaxClasses'($urandom);
+    for (int q = 0; q < Ports; q++) begin
+      port_cfg[q].preempt_en = ($urandom_range(5) == 0);
+      port_cfg[q].express_mask = MaxClasses'($urandom);
+      for (int c = 0; c < MaxClasses; c++) begin
+        unique case ($urandom_range(9))
+          0: port_cfg[q].ct_max_sdu[c] = '0;
+          1: port_cfg[q].ct_max_sdu[c] = LenW'($urandom);
+          2: port_cfg[q].ct_max_sdu[c] = LenW'($urandom_range(1518, 60));
+          default: port_cfg[q].ct_max_sdu[c] = LenW'($urandom_range(300, 60));
+        endcase
+        gate[q].open[c] = ($urandom_range(7) != 0);
+        gate[q].open_until[c] = near(base_ns + 32'd14000, 12000);
+      end
+      ct_state[q].free_ns = near(base_ns + 32'd800, 1000);
+      ct_state[q].class_empty = ~MaxClasses'($urandom_range(255) & $urandom_range(255) & $urandom_range(255));
+      ct_state[q].elig = MaxClasses'($urandom_range(255) & $urandom_range(255) & $urandom_range(255));
+      sof_cycle[q][0] = CtCycleW'($urandom);
+      sof_cycle[q][1] = CtCycleW'($urandom);
+      line_delay[q] = DelayW'($urandom_range(CtMaxDelay, CtMinDelay));
+    end
+  endtask
+
+  task automatic randomize_decision();
+    in = '0;
+    in.ctx = CtxW'($urandom_range(Ports + 2));
+    in.slot = 1'($urandom);
+    in.drop = ($urandom_range(15) == 0);
+    in.dest = in.drop ? '0 : MaskW'($urandom) & MaskW'((64'd1 << (Ports + 1)) - 1);
+    in.tc = ClassW'($urandom_range(Classes - 1));
+    in.in_tagged = 1'($urandom);
+    in.untag = MaskW'($urandom);
+    in.rtag_op = gft_rtag_op_e'($urandom_range(2));
+    in.frer_role = gft_frer_role_e'($urandom_range(2));
+    in.max_sdu = ($urandom_range(3) == 0) ? LenW'($urandom_range(1600, 60)) : '0;
+    in.trap = ($urandom_range(15) == 0) ? TrapPtp : TrapNone;
+    // Put the start of the frame a little before or well inside the line
+    if (32'(in.ctx) < Ports) begin
+      sof_cycle[in.ctx][in.slot] = cycle + CtCycleW'(1) - CtCycleW'(line_delay[in.ctx]) +
+          CtCycleW'($urandom_range(CtMaxDelay + 8));
+      // Now and then start a copy right at the end of an earlier claim
+      for (int q = 0; q < Ports; q++) begin
+        if (claimed[q] && in.dest[q] && $urandom_range(1) == 0) begin
+          int gap;
+          int lead;
+          int wait_cycles;
+          wait_cycles = ((in.in_tagged && in.untag[q]) ? 3 : 0) + ((in.rtag_op == RtagStrip) ? 6 : 0);
+          gap = int'($signed(claim_end[q] + 32'd128 - now_ns - 32'd12));
+          lead = (gap * 2) / 25 - 24 - wait_cycles + $urandom_range(2) - 1;
+          if (lead >= 4 && lead <= 60) begin
+            sof_cycle[in.ctx][in.slot] = cycle + CtCycleW'(1 + lead) - CtCycleW'(line_delay[in.ctx]);
+            ct_state[q].free_ns = now_ns;
+            ct_state[q].class_empty = '1;
+            ct_state[q].elig = '0;
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Hold each set of inputs for the two cycles of the decision, then compare
+  verdict_t want;
+  int unsigned permits = 0;
+
+  initial begin
+    in_valid = 1'b0;
+    in = '0;
+    ct_classes = '0;
+    for (int q = 0; q <= Ports; q++) port_cfg[q] = '0;
+    for (int q = 0; q < Ports; q++) begin
+      gate[q] = '0;
+      ct_state[q] = '0;
+      sof_cycle[q][0] = '0;
+      sof_cycle[q][1] = '0;
+      line_delay[q] = DelayW'(CtMinDelay);
+    end
+    claimed = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    $display("tb_ct_permit: %0d random decisions over %0d ports", Decisions, Ports);
+    for (int n = 0; n < Decisions; n++) begin
+      #1;
+      randomize_ports(now_ns);
+      randomize_decision();
+      in_valid = 1'b1;
+      #1;
+      check((ct_hold & ~ct_claim_valid) == (want_hold() & ~ct_claim_valid) &&
+            (ct_hold & want_hold()) == want_hold(),
+            "hold raised with the decision");
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      want = judge(in, cycle, now_ns);
+      @(posedge clk);
+      #1;
+      check(out_valid, "decision passed on");
+      check(out.dest == in.dest && out.ctx == in.ctx && out.tc == in.tc, "decision fields kept");
+      check(out.ct_mask == MaskW'(want.permit), $sformatf("permit %b, expected %b", out.ct_mask, want.permit));
+      check(ct_claim_valid == want.permit, "claims follow the permits");
+      check(ct_stored == want.stored, "stored copies reported");
+      check((ct_hold & want.permit) == want.permit, "hold until the claim lands");
+      for (int q = 0; q < Ports; q++) begin
+        if (want.permit[q]) begin
+          check(ct_claim[q] == want.claim[q], $sformatf("claim of port %0d", q));
+          claimed[q] = 1'b1;
+          claim_end[q] = want.claim[q].end_ns;
+          permits++;
+        end
+      end
+      repeat ($urandom_range(1, 0)) @(posedge clk);
+      // Let the claims run out now and then
+      if (n % 20 == 19) repeat (250) @(posedge clk);
+    end
+
+    foreach (reasons[r]) $display("tb_ct_permit: %0d copies %s", reasons[r], r);
+    check(permits > Decisions / 20, $sformatf("only %0d copies permitted", permits));
+    $display("tb_ct_permit: %0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $fatal(1, "tb_ct_permit: failed");
+    $finish;
+  end
+
+  function automatic logic [Ports-1:0] want_hold();
+    logic [Ports-1:0] hold;
+    for (int q = 0; q < Ports; q++) begin
+      hold[q] = in_valid && !in.drop && in.trap == TrapNone && 32'(in.ctx) < Ports &&
+          in.frer_role != FrerParked && ct_classes[in.tc] && in.dest[q] &&
+          (!port_cfg[q].preempt_en || port_cfg[q].express_mask[in.tc]) &&
+          port_cfg[q].ct_max_sdu[in.tc] != 0;
+    end
+    return hold;
+  endfunction
+
+endmodule

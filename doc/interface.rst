@@ -525,9 +525,10 @@ port and the preemptable contexts have no delay line, because their words
 can pause inside a frame, so their frames never cut through.
 
 A word leaves the delay line exactly D cycles after the cycle in which it
-entered, where D is ``SW_FWD.CT_DELAY``. Each line takes a new value of
-``CT_DELAY`` only while it holds no word of a frame, so a change never
-splits a frame. A value above 64 acts as 64. The reset value of
+entered, where D is ``SW_FWD.CT_DELAY``. A value below 2 acts as 2 and a
+value above 64 acts as 64. Each line takes a new value of ``CT_DELAY`` only
+after it has received no word for 64 cycles, so a change never splits a
+frame. The reset value of
 ``CT_DELAY`` covers the longest header path of the build, from the header
 event to a decision at the egress port, with every context sending a
 header at once. A smaller value is allowed. Every copy whose decision
@@ -556,14 +557,16 @@ decision:
    (below): every frame picked before the decision, and every earlier
    cut-through copy, ends with its gap at or before P.
 9. The gate of class c is open, and P + W + 25 ns is at or before the time
-   it next closes, where W is the wire time of a frame as long as the queue
-   max SDU plus the FCS and the bytes that the copy's edits add.
+   it next closes. W is the wire time of the longest copy that the limits
+   allow: the smaller of the queue max SDU and the stream's max SDU (when
+   that is not 0), 8 bytes for the FCS and a truncated word, and the bytes
+   that the copy's edits add.
 10. The decision reaches q at or before the start cycle.
 
 While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
 any condition is stored and forwarded like any other and counted as
-``CtStored`` at q.
+``CT_STORED`` at q.
 
 Start time
 ~~~~~~~~~~
@@ -585,7 +588,7 @@ VLAN tag and R-tag removed                 9     10
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 16. P, used above, is the time of cycle S + 16.
+no later than cycle S + 24. P, used above, is the time of cycle S + 24.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -612,12 +615,12 @@ the following cases, and its receiver sees it as ``RxFcs``:
   truncated no more than 8 bytes after the byte that passes the smaller
   limit.
 * The ingress port is put in soft reset while the frame is received. The
-  abort passes down the delay line, so the copy ends no more than D + 16
+  abort passes down the delay line, so the copy ends no more than D + 24
   cycles after the setting write takes effect.
-* The copy's words do not arrive in time, which can only happen when a
-  receive port runs slower than the transmit port by more than 1,000 ppm.
 
-A soft reset of q while it sends a cut-through copy ends the copy as for a
+A copy whose words do not arrive in time, which can only happen when a
+receive port runs slower than the transmit port by more than 1,000 ppm,
+ends with an Error word like any transmit underrun. A soft reset of q while it sends a cut-through copy ends the copy as for a
 stored frame (see Port soft reset). A stomped copy is not sent again,
 because it holds no cells. The stored copies of the frame to other ports
 are handled as for any frame: a bad frame and a frame over its stream's
@@ -652,17 +655,11 @@ rules of the FRER section at the frame's end.
 Counts
 ~~~~~~
 
-Cut-through adds four counts per egress port to the port's counters.
-
-================  ============================================================
-Count             Event at port q
-================  ============================================================
-``CtSent``        A cut-through copy left with a good FCS
-``CtStomped``     A cut-through copy left with a stomped FCS, for any cause
-``CtTruncated``   A cut-through copy was truncated at a max SDU (also counted
-                  as ``CtStomped``)
-``CtStored``      A copy that met conditions 1 to 3 of Permission was stored
-================  ============================================================
+Each egress port counts its cut-through copies in ``CT_SENT`` (left with a
+good FCS), ``CT_STOMPED`` (left with a stomped FCS, for any cause),
+``CT_TRUNCATED`` (truncated at a max SDU, also counted as stomped) and
+``CT_STORED`` (met conditions 1 to 3 of Permission and was stored). Their
+numbers are given in Port statistics.
 
 Time base
 ---------
@@ -1217,8 +1214,8 @@ ct_config(tc_mask, delay_cycles)
   Read ``SW_FWD``, replace bits 7:0 with tc_mask and bits 15:8 with
   delay_cycles, and write it back, so that ``LEARN_EN`` is kept. For
   ct_config(tc_mask=0x80, delay_cycles=48) with learning on the value is
-  0x00013080. There is no error case. A delay line that is passing a frame
-  takes the new delay after that frame.
+  0x00013080. There is no error case. Each delay line takes the new delay
+  after 64 cycles without a word.
 
 ct_max_sdu(port, tc, bytes)
   Read ``PORT_MAX_SDU`` tc / 2 of the port, replace bits 10:0 (even tc) or

@@ -103,7 +103,8 @@ Header pipeline
   produces ``dec_valid``, ``dec`` for every header it takes. It contains the
   classifier, the FDB and the VLAN table, and talks to the stream filter and
   to FRER through the request ports below. It has one table command port
-  (``tbl_*``) each for the FDB, the VLAN table and the stream table.
+  (``tbl_*``) each for the FDB, the VLAN table and the stream table. Its
+  last two stages are ``gft_ct_permit``, which sets ``dec.ct_mask``.
 
 ``gft_psfp``
   ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
@@ -164,6 +165,46 @@ Transmit path
 ``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
   Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
   ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+
+Cut-through
+-----------
+
+A free-running cycle count (``CtCycleW`` bits) is broadcast to the units
+below as ``cycle``.
+
+``gft_ct_delay`` (one per express-capable context p, 0 to N-1)
+  Takes the context's receive stream (``in_valid``, ``in``) and
+  ``sw_cfg.ct_delay``. Every word leaves on ``out_valid``, ``out`` exactly
+  ``line_delay`` cycles after it entered, with ``out_slot`` (the frame's slot,
+  numbered as the parser numbers them) and ``out_cycle`` (its entry cycle).
+  ``sof_cycle[slot]`` holds the entry cycle of the first word of the last
+  frame of each slot. The delayed streams of all lines are broadcast to every
+  port.
+
+``gft_ct_permit`` (inside ``gft_fwd_pipe``)
+  Judges each copy of a decision in two cycles against ``ct_state[q]``
+  (``gft_ct_sched_t``), ``gate[q]``, ``port_cfg[q]`` and the line's
+  ``sof_cycle`` and ``line_delay``. It raises ``ct_hold[q]`` from the cycle
+  the decision enters until the claim cycle, and in the cycle of
+  ``dec_valid`` it drives ``ct_claim_valid[q]`` and ``ct_claim[q]``
+  (``gft_ct_claim_t``) for every copy in ``dec.ct_mask``, and ``ct_stored[q]``
+  for every copy that met the ingress conditions and is stored.
+
+``gft_ct_egress`` (one per port)
+  Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words
+  from its delay line into an eight-word elastic FIFO, truncates it at the
+  queue or stream max SDU, and merges it with the reader's stream
+  (``st_*``) ahead of the frame editor (``out_*``). A frame in progress keeps
+  the output, and a copy goes ahead of a stored frame that has not started.
+  It pulses ``ct_good``, ``ct_stomp`` and ``ct_truncated`` as each copy
+  leaves, and ``frer_valid``, ``frer`` (``gft_ct_frer_t``) for a good copy of
+  an accepted FRER frame.
+
+``gft_ct_frer``
+  Collects the good-copy reports of every port and sends each frame once on
+  ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer`` (``gft_ct_frer_t``)
+  towards FRER. A new decision for the same context and slot starts a new
+  frame.
 
 Time and gates
 --------------

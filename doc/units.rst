@@ -109,7 +109,9 @@ Header pipeline
 ``gft_psfp``
   ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
   (``gft_psfp_rsp_t``) ``PsfpLatency`` cycles later. Input ``sg_open`` is the
-  stream gate states. One table command port.
+  stream gate states. Meter charges per context: ``charge_valid[ctx]``,
+  ``charge_ready[ctx]``, ``charge[ctx]`` (``gft_meter_charge_t``), served
+  round-robin at most one per cycle. One table command port.
 
 ``gft_frer``
   Header side: ``req_valid``, ``req`` (``gft_frer_req_t``) answered by
@@ -133,7 +135,9 @@ Buffer
   allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
   memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
-  a frame's end until that frame's decision has arrived.
+  a frame's end until that frame's decision has arrived. At the end of a
+  frame whose decision has ``metered`` set and does not drop it, it sends
+  one meter charge with the stream, the color and the length without FCS.
 
 ``gft_cell_mgr``
   Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
@@ -144,7 +148,11 @@ Buffer
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
   broadcast ``enq_rsp``; heads ``qhead[port][class]`` (``gft_qhead_t``);
-  dequeue ``deq_valid[port]``, ``deq_tc[port]``.
+  dequeue ``deq_valid[port]``, ``deq_tc[port]``. The request carries the
+  decision's tag state, untag mask, R-tag operation and trap, from which
+  each copy's entry gets ``edit_len``, its length after the edits of its
+  egress port (FCS excluded, padded to 60 bytes) as the frame editor makes
+  them.
 
 ``gft_pkt_mem``
   Write requests per context and read requests per egress context, served
@@ -205,6 +213,29 @@ below as ``cycle``.
   ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer`` (``gft_ct_frer_t``)
   towards FRER. A new decision for the same context and slot starts a new
   frame.
+
+Counter events
+--------------
+
+The transmit path and cut-through report their statistics events for port
+p in ``cnt_ev[p]`` (``gft_cnt_ev_t``), one bit per event and at most one of
+each per cycle. Each bit is a one-cycle pulse, and ``tx_class`` is valid
+with ``tx_done``. ``gft_rmon`` takes the array for ports 0 to N.
+
+====================  ===================================================
+Field                 Pulse when
+====================  ===================================================
+``tx_done``           A frame left complete with a good FCS
+``tx_class``          Class of that frame
+``mm_fragment``       A continuation mPacket was sent to its Terminate
+``mm_hold``           Hold went from clear to set with ``PREEMPT_EN`` set
+``mm_abandon``        A suspended frame was abandoned at its gate's close
+``ct_sent``           A cut-through copy left with a good FCS
+``ct_stomped``        A cut-through copy left with a stomped FCS
+``ct_truncated``      A cut-through copy was truncated at a max SDU
+``ct_stored``         A copy that met conditions 1 to 3 of cut-through
+                      permission was stored
+====================  ===================================================
 
 Time and gates
 --------------
@@ -346,10 +377,14 @@ Operation      ``index``             ``data``
                                      RECOVER), 18:2 split port mask, 25:19
                                      history length (2 to the build's
                                      history), 41:26 reset time in ticks (0
-                                     for none), 42 keep the R-tag on egress.
-                                     Writing a row resets its recovery state
-                                     to take-any and its sequence generator
-                                     to 0.
+                                     for none), 42 keep the R-tag on egress,
+                                     43 latent test enable, 46:44 paths,
+                                     62:47 difference, 78:63 period and
+                                     94:79 reset period in units of 1,024
+                                     ticks. Writing a row resets its
+                                     recovery state to take-any, its
+                                     sequence generator to 0 and its latent
+                                     test base and periods.
 ``TblRead``    stream                As written.
 ``TblRead``    0x8000 + stream x 8   63:0 counter c: 0 passed, 1 discarded,
                + c                   2 out of order, 3 rogue, 4 lost, 5

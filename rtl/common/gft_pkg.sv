@@ -325,6 +325,7 @@ package gft_pkg;
     gft_frer_role_e     frer_role;
     logic [StreamW-1:0] stream;
     logic               yellow;
+    logic               metered;
     logic [LenW-1:0]    max_sdu;
     gft_trap_e          trap;
     logic               ts_req;
@@ -381,6 +382,10 @@ package gft_pkg;
     logic [PortW-1:0]  src_port;
     logic              yellow;
     logic [TickW-1:0]  tick;
+    logic              vlan_tagged;
+    logic [MaskW-1:0]  untag;
+    gft_rtag_op_e      rtag_op;
+    gft_trap_e         trap;
   } gft_enq_req_t;
 
   typedef struct packed {
@@ -394,6 +399,8 @@ package gft_pkg;
     logic [CellW-1:0] frame;
     logic [LenW-1:0]  len;
     logic [TickW-1:0] tick;
+    // Length after this port's edits, FCS excluded
+    logic [LenW-1:0]  edit_len;
   } gft_qentry_t;
 
   typedef struct packed {
@@ -517,6 +524,15 @@ package gft_pkg;
     logic [TblDataW-1:0] data;
   } gft_tbl_rsp_t;
 
+  // Credit-based shaper settings: idle slope in 1/65,536 of the port rate,
+  // high credit in bytes
+  localparam int unsigned CbsSlopeW = 17;
+  localparam int unsigned CbsHiW = 16;
+  localparam int unsigned CbsSlopeMax = 65536;
+
+  typedef logic [MaxClasses-1:0][CbsSlopeW-1:0] gft_cbs_slope_t;
+  typedef logic [MaxClasses-1:0][CbsHiW-1:0] gft_cbs_hi_t;
+
   // Per-port configuration
   typedef struct packed {
     logic                   enable;
@@ -532,6 +548,8 @@ package gft_pkg;
     logic [1:0]             min_frag;
     logic [CellW:0]         cell_limit;
     logic [MaxClasses-1:0][LenW-1:0] ct_max_sdu;
+    gft_cbs_slope_t         cbs_slope;
+    gft_cbs_hi_t            cbs_hi_credit;
   } gft_port_cfg_t;
 
   // Switch-wide configuration
@@ -563,7 +581,15 @@ package gft_pkg;
     gft_drop_e       reason;
     logic [LenW-1:0] max_sdu;
     logic            yellow;
+    logic            metered;
   } gft_psfp_rsp_t;
+
+  // Meter charge at a frame's end, length without FCS
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               yellow;
+    logic [LenW-1:0]    len;
+  } gft_meter_charge_t;
 
   typedef struct packed {
     logic [CtxW-1:0]    ctx;
@@ -610,6 +636,19 @@ package gft_pkg;
     logic          slew_req;
     logic [31:0]   slew_ns;
   } gft_tb_ctl_t;
+
+  // Statistics events of one port from the transmit path and cut-through
+  typedef struct packed {
+    logic              tx_done;
+    logic [ClassW-1:0] tx_class;
+    logic              mm_fragment;
+    logic              mm_hold;
+    logic              mm_abandon;
+    logic              ct_sent;
+    logic              ct_stomped;
+    logic              ct_truncated;
+    logic              ct_stored;
+  } gft_cnt_ev_t;
 
   // Drop event for the counters
   typedef struct packed {

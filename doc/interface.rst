@@ -1085,7 +1085,11 @@ last entry lasts until Sk+1 when the intervals add up to less than T (it is
 stretched). While an entry lasts, the gates are its gate bits. SET_AND_HOLD
 sets hold and SET_AND_RELEASE clears it, and SET leaves it. Each change
 takes effect in the first cycle whose time is at or after its time, so it
-is late by less than one cycle. Intervals below 100 ns are not supported.
+is late by less than one cycle. This holds for every change, including the
+one that ends a short remainder left by a truncating cycle end or by a
+change time. An entry that starts and ends between the times of two
+consecutive clock cycles is never shown, and its operation leaves hold
+unchanged. Intervals and cycle times below 100 ns are not supported.
 
 Commit and swap
 ~~~~~~~~~~~~~~~
@@ -1121,7 +1125,9 @@ new timeline: cycle k = floor((t - S0) / T) and the entry of t - Sk within
 it, with truncation, stretch and extension as above. A backward step is
 handled like a forward one, and no gate is forced closed. A pending change
 time S0 is a PTP time and stays one across a step, so a forward step past
-it swaps the lists in the step's cycle.
+it swaps the lists in the step's cycle. A swap that happens while a step is
+pending stands, so a backward step to before S0 lands in a cycle of the new
+list with k below 0. A step never applies in the cycle of a swap.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate

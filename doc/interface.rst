@@ -1791,9 +1791,10 @@ the port                                dropped and counted. After that the port
 Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
 boundary                                says, and the frame arrives whole either way.
 Two cut-through copies for one egress   Decisions are taken one at a time in header order. The
-port                                    later one sees the earlier copy as a frame that holds
-                                        the port up to its queue max SDU, and is stored unless
-                                        it starts after that.
+port                                    later one sees the earlier copy as holding the port for
+                                        the wire time of its limits, or until 384 ns after its
+                                        last word has left for the editor when that is sooner,
+                                        and is stored unless it starts after that.
 Cut-through decision against a stored   A pick made before the decision counts in the port's
 pick on the same port                   free time. No express pick is made while a copy is
                                         judged, and a pick after the decision waits for the

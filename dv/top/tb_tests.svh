@@ -59,6 +59,7 @@ task automatic run_test(input string name);
     default: begin
       bit known;
       run_test_vb(name, known);
+      if (!known) run_test_ct(name, known);
       check(known, $sformatf("unknown test %s", name));
     end
   endcase

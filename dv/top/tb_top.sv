@@ -744,6 +744,7 @@ module tb_top;
   `include "tb_drivers.svh"
   `include "tb_tests.svh"
   `include "tb_tests_vb.svh"
+  `include "tb_tests_ct.svh"
 
   // ------------------------------------------------------------------
   // Sequence

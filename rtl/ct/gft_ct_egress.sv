@@ -44,10 +44,11 @@ module gft_ct_egress
   localparam int unsigned CopyDepth = 2;
   localparam int unsigned CountW = LenW + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CapIdle,
     CapArmed,
     CapCopy,
+    CapEnd,
     CapSkip
   } cap_state_e;
 
@@ -113,6 +114,7 @@ module gft_ct_egress
   logic copy_push;
   logic copy_ready;
   logic fifo_overrun;
+  logic frame_done;
 
   assign line_in = line_word[cap.line];
   assign line_hit = line_valid[cap.line] && (line_slot[cap.line] == cap.slot);
@@ -136,8 +138,18 @@ module gft_ct_egress
           copy_push = 1'b1;
         end
       end
+      CapEnd: begin
+        // Close a copy that found its FIFO full with one stomped byte
+        push = fifo_ready;
+        push_entry.truncated = 1'b0;
+        push_entry.word = '0;
+        push_entry.word.eof = 1'b1;
+        push_entry.word.keep = 4'h1;
+        push_entry.word.bad = 1'b1;
+        push_entry.word.err = RxCode;
+      end
       CapCopy: begin
-        if (line_hit) begin
+        if (line_hit && fifo_ready) begin
           push = 1'b1;
           if (over_limit) begin
             // End a copy that passes its limit here, with a stomped FCS
@@ -153,13 +165,14 @@ module gft_ct_egress
     endcase
   end
 
-  assign fifo_overrun = push && !fifo_ready;
+  assign fifo_overrun = (cap_state == CapCopy) && line_hit && !fifo_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_state <= CapIdle;
       cap <= '0;
       cap_bytes <= '0;
+      frame_done <= 1'b0;
     end else if (soft_reset) begin
       cap_state <= CapIdle;
     end else begin
@@ -171,13 +184,24 @@ module gft_ct_egress
           end
         end
         CapCopy: begin
-          if (line_hit) begin
+          if (line_hit && !fifo_ready) begin
+            cap_state <= CapEnd;
+            frame_done <= line_in.eof;
+          end else if (line_hit) begin
             cap_bytes <= bytes_after;
             if (line_in.eof) begin
               cap_state <= CapIdle;
             end else if (over_limit) begin
               cap_state <= CapSkip;
             end
+          end
+        end
+        CapEnd: begin
+          if (line_valid[cap.line] && line_in.eof) begin
+            frame_done <= 1'b1;
+          end
+          if (fifo_ready) begin
+            cap_state <= (frame_done || (line_valid[cap.line] && line_in.eof)) ? CapIdle : CapSkip;
           end
         end
         CapSkip: begin
@@ -325,9 +349,13 @@ module gft_ct_egress
   end
 
 `ifndef SYNTHESIS
-  no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) !fifo_overrun)
-  else $error("gft_ct_egress %0d: elastic FIFO overrun", Port);
+  // A copy meets a full FIFO only when a stored frame holds the mux against the claim
+  overrun_closed :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_reset) fifo_overrun);
+
+  overrun_ends_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      fifo_overrun |=> (cap_state == CapEnd));
 
   copy_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset) copy_push |-> copy_ready)

@@ -23,6 +23,7 @@ module gft_ct_permit
     input  logic [CtCycleW-1:0] sof_cycle     [NumPorts][2],
     input  logic [  DelayW-1:0] line_delay    [NumPorts],
     input  ct_sched_t           ct_state      [NumPorts],
+    input  logic [NumPorts-1:0] ct_release,
     output logic [NumPorts-1:0] ct_hold,
     output logic [NumPorts-1:0] ct_claim_valid,
     output ct_claim_t           ct_claim      [NumPorts],
@@ -40,6 +41,8 @@ module gft_ct_permit
   // Gap after a claimed copy, the longest gap rounded up
   localparam logic [31:0] ClaimGapNs = 32'd128;
   localparam logic [31:0] MarginNs = 32'd25;
+  // Words a released copy can still hold in the editor and MAC, with its gap
+  localparam logic [31:0] ReleaseTailNs = 32'd384;
   localparam int unsigned RelW = 12;
   localparam int unsigned WireW = 15;
   localparam int unsigned LineW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -186,6 +189,9 @@ module gft_ct_permit
           ct_claim[q].wire_bytes <= s2.wire_bytes[q];
           claim_live[q] <= 1'b1;
           claim_end[q] <= start_ns[q] + 32'(s2.wire_ns[q]) - MarginNs;
+        end else if (ct_release[q] && claim_live[q]) begin
+          // A copy that has left the mux ends far earlier than its bound
+          claim_end[q] <= now_ns + ReleaseTailNs;
         end else if ($signed(now_ns - claim_end[q]) > 0) begin
           // Forget a claim once it has ended, before its time can wrap
           claim_live[q] <= 1'b0;

@@ -564,6 +564,7 @@ module gft_switch
       .ct_sof_cycle        (ct_sof_cycle),
       .ct_line_delay       (ct_line_delay),
       .ct_state            (ct_state),
+      .ct_release          (ct_good | ct_stomp),
       .ct_hold             (ct_hold),
       .ct_claim_valid      (ct_claim_valid),
       .ct_claim            (ct_claim),

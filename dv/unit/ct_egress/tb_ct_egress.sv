@@ -407,6 +407,54 @@ module tb_ct_egress;
     drain();
     check(expected.size() == 0, $sformatf("%0d frames never left", expected.size()));
 
+    // A copy that meets a stored frame still holding the mux is closed, stomped,
+    // when its FIFO fills, and the rest of its frame is skipped
+    $display("tb_ct_egress: copy held behind a long stored frame");
+    begin
+      frame_t f;
+      frame_t s_frame;
+      gft_word_t words[$];
+      s_frame.cut = 1'b0;
+      make_words(1200, 1'b0, s_frame.words);
+      s_frame.edit = '0;
+      s_frame.len = LenW'(1200);
+      expected.push_back(s_frame);
+      stored_queue.push_back(s_frame);
+      repeat (20) @(posedge clk);
+      #1;
+      dec = '0;
+      dec.ctx = 2;
+      dec.slot = 1'b1;
+      dec.dest = MaskW'(1) << Port;
+      dec.ct_mask = dec.dest;
+      dec.untag = '1;
+      port_cfg.ct_max_sdu[0] = LenW'(1518);
+      dec_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      dec_valid = 1'b0;
+      make_words(400, 1'b0, words);
+      f.cut = 1'b1;
+      f.truncated = 1'b0;
+      f.ctx = 2;
+      f.slot = 1'b1;
+      f.wait_cycles = 0;
+      f.frer = 1'b0;
+      f.edit = '0;
+      f.edit.pop = 1'b0;
+      f.edit.push = 1'b0;
+      f.edit.src_port = PortW'(2);
+      f.len = LenW'(MaxFrameBytes);
+      for (int i = 0; i < 8; i++) f.words.push_back(words[i]);
+      f.words.push_back('{eof: 1'b1, keep: 4'h1, bad: 1'b1, err: RxCode, default: '0});
+      expected.push_back(f);
+      cut_stomp++;
+      wait (line_queue[2].size() == 0);
+      queue_frame(2, 1'b1, words);
+    end
+    drain();
+    check(expected.size() == 0, "stored frame and the closed copy left");
+
     // Soft reset in the middle of a long copy: the port drops it and starts clean
     $display("tb_ct_egress: soft reset in mid-copy");
     begin

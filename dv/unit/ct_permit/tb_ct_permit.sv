@@ -38,6 +38,7 @@ module tb_ct_permit;
   logic [CtCycleW-1:0] sof_cycle[Ports][2];
   logic [DelayW-1:0] line_delay[Ports];
   gft_ct_sched_t ct_state[Ports];
+  logic [Ports-1:0] ct_release;
   logic [Ports-1:0] ct_hold;
   logic [Ports-1:0] ct_claim_valid;
   gft_ct_claim_t ct_claim[Ports];
@@ -60,6 +61,7 @@ module tb_ct_permit;
       .sof_cycle     (sof_cycle),
       .line_delay    (line_delay),
       .ct_state      (ct_state),
+      .ct_release    (ct_release),
       .ct_hold       (ct_hold),
       .ct_claim_valid(ct_claim_valid),
       .ct_claim      (ct_claim),
@@ -218,6 +220,7 @@ module tb_ct_permit;
   // Hold each set of inputs for the two cycles of the decision, then compare
   verdict_t want;
   int unsigned permits = 0;
+  int unsigned releases = 0;
 
   initial begin
     in_valid = 1'b0;
@@ -232,6 +235,7 @@ module tb_ct_permit;
       line_delay[q] = DelayW'(CtMinDelay);
     end
     claimed = '0;
+    ct_release = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -267,13 +271,26 @@ module tb_ct_permit;
           permits++;
         end
       end
+      // Release some of the new claims early, as a copy that has left the mux
+      ct_release = '0;
+      for (int q = 0; q < Ports; q++) begin
+        if (want.permit[q] && $urandom_range(1) == 0) begin
+          ct_release[q] = 1'b1;
+          claim_end[q] = now_ns + 32'd384;
+          releases++;
+        end
+      end
+      @(posedge clk);
+      #1;
+      ct_release = '0;
       repeat ($urandom_range(1, 0)) @(posedge clk);
       // Let the claims run out now and then
       if (n % 20 == 19) repeat (250) @(posedge clk);
     end
 
     foreach (reasons[r]) $display("tb_ct_permit: %0d copies %s", reasons[r], r);
-    check(permits > Decisions / 20, $sformatf("only %0d copies permitted", permits));
+    check(permits > Decisions * Ports / 200, $sformatf("only %0d copies permitted", permits));
+    check(releases > permits / 4, $sformatf("only %0d claims released early", releases));
     $display("tb_ct_permit: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_ct_permit: failed");
     $finish;

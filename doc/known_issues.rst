@@ -13,10 +13,20 @@ Features not built
 * Cut-through is not built, so every frame is stored and forwarded. The
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
   that reason, and no latency figure was measured.
-* Preemption is not built on the transmit side. The merge sublayer sends
-  express frames only, there is no preemptable egress context, and the
-  express class mask is ignored. Receive reassembly of fragments is built and
-  unit tested.
+* Preemption is not built end to end. The merge sublayer transmitter
+  fragments, holds, resumes, cuts and abandons preemptable frames and is unit
+  tested (``make unit U=mms_tx``), but the switch has no preemptable egress
+  context yet. The reader and the frame editor carry one frame per port, the
+  preemptable input of the merge sublayer is tied off and the express class
+  mask is ignored, so every frame is sent whole as an express frame. Receive
+  reassembly of fragments is built and unit tested.
+* A frame that the transmit path ends early is not kept for a resend,
+  because the reader releases its reference once it has read the frame. The
+  abort inputs of the merge sublayer and the MAC are tied off in the switch
+  until this is built.
+* The merge sublayer reports a fragment as sent when its last word passes
+  to the MAC, so a soft reset in the last few words of a continuation counts
+  a fragment that ends with an Error word.
 * The credit-based shaper is not built.
 * Meters are not built. Their table fields are stored and read back, yellow
   is never set, and ``DropMeter`` is never produced.

@@ -161,9 +161,35 @@ Transmit path
   Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now`` and
   the transmitter's state. Outputs the dequeue and the pick.
 
-``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
-  Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
-  ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+``gft_frame_editor``
+  Transmit streams with ``valid``/``ready``. The output carries the frame
+  length after the edits, FCS excluded, as ``out_len`` with the first word.
+
+``gft_mms_tx`` (merge-capable ports)
+  Takes the express stream (``exp_*``) and the preemptable stream
+  (``pre_*``, with ``pre_len`` on the first word) and gives the MAC one
+  stream of mPackets with their FCS or check value appended and the
+  delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
+  engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
+  pulses) and ``line_free_ns`` (the MAC's ``tx_free_ns``). It drives
+  ``mac_abort`` to the MAC, the line state ``pre_active`` and
+  ``pre_frag_end_ns`` for the scheduler, and one-cycle events ``cut`` (per
+  context, a frame ended early), ``abandon`` (a suspended remainder was
+  dropped), ``frag_sent`` and ``hold_start``. An abort of the preemptable
+  context ends its mPacket with an empty last word (``eof`` with ``keep``
+  0 and ``bad`` set), which the MAC sends as an Error word, or drops a
+  suspended remainder. An abort is ignored while its context has no frame
+  started. A preemptable frame resumes whenever no express frame waits and
+  hold is clear, so the scheduler aborts a remainder that would not fit
+  before its gate closes.
+
+``gft_mac_tx``
+  Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
+  timestamps and the line state (``tx_start``, ``tx_free_valid``,
+  ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
+  slot with an Error word and drops its other words. It is ignored outside
+  the frame's Start to last data word. A continuation mPacket is never
+  stamped.
 
 Time and gates
 --------------

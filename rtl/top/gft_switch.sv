@@ -735,6 +735,7 @@ module gft_switch
     gft_word_t mac_word;
     gft_edit_t mac_edit;
     logic [7:0] mac_delim;
+    logic mac_abort;
     logic [LenW-1:0] unused_edit_len;
 
     gft_frame_editor #(
@@ -761,31 +762,46 @@ module gft_switch
     assign tx_tap_word[p]  = mac_word;
 
     if (CFG.merge_mask[p]) begin : g_merge
-      // The merge sublayer appends the FCS, so fragments can end with an mCRC later
+      // The merge sublayer appends the FCS and the check values of fragments
       logic unused_pre_ready;
-      logic unused_pre_held;
+      logic unused_pre_active;
+      logic [31:0] unused_pre_frag_end_ns;
+      logic [1:0] unused_cut;
+      logic unused_frag_sent;
+      logic unused_hold_start;
+      logic unused_abandon;
 
       gft_mms_tx #(
           .CFG(CFG)
       ) u_mms_tx (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .port_cfg (port_cfg[p]),
-          .hold     (gate_status[p].hold),
-          .exp_valid(edit_valid),
-          .exp_ready(edit_ready),
-          .exp      (edit_word),
-          .exp_edit (edit_info),
-          .pre_valid(1'b0),
-          .pre_ready(unused_pre_ready),
-          .pre      ('0),
-          .pre_edit ('0),
-          .pre_held (unused_pre_held),
-          .out_valid(mac_valid),
-          .out_ready(mac_ready),
-          .out      (mac_word),
-          .out_edit (mac_edit),
-          .out_delim(mac_delim)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .now            (now),
+          .port_cfg       (port_cfg[p]),
+          .hold           (gate_status[p].hold),
+          .abort          (2'b00),
+          .line_free_ns   (port_tx_free_ns[p]),
+          .exp_valid      (edit_valid),
+          .exp_ready      (edit_ready),
+          .exp            (edit_word),
+          .exp_edit       (edit_info),
+          .pre_valid      (1'b0),
+          .pre_ready      (unused_pre_ready),
+          .pre            ('0),
+          .pre_edit       ('0),
+          .pre_len        ('0),
+          .out_valid      (mac_valid),
+          .out_ready      (mac_ready),
+          .out            (mac_word),
+          .out_edit       (mac_edit),
+          .out_delim      (mac_delim),
+          .mac_abort      (mac_abort),
+          .pre_active     (unused_pre_active),
+          .pre_frag_end_ns(unused_pre_frag_end_ns),
+          .cut            (unused_cut),
+          .frag_sent      (unused_frag_sent),
+          .hold_start     (unused_hold_start),
+          .abandon        (unused_abandon)
       );
     end else begin : g_whole
       assign mac_valid  = edit_valid;
@@ -793,6 +809,7 @@ module gft_switch
       assign mac_word   = edit_word;
       assign mac_edit   = edit_info;
       assign mac_delim  = DelimExpress;
+      assign mac_abort  = 1'b0;
     end
 
     gft_mac_tx #(
@@ -808,6 +825,7 @@ module gft_switch
         .in           (mac_word),
         .in_edit      (mac_edit),
         .in_delim     (mac_delim),
+        .abort        (mac_abort),
         .tx_data      (tx_data[p]),
         .tx_ctrl      (tx_ctrl[p]),
         .tx_valid     (tx_valid[p]),

@@ -17,6 +17,7 @@ module gft_mac_tx
     input  gft_word_t            in,
     input  edit_t                in_edit,
     input  logic          [ 7:0] in_delim,
+    input  logic                 abort,
     output logic          [31:0] tx_data,
     output logic          [ 3:0] tx_ctrl,
     output logic                 tx_valid,
@@ -69,6 +70,7 @@ module gft_mac_tx
   logic [1:0] gap_words;
   logic [1:0] deficit;
   logic discard;
+  logic abort_q;
   side_t frame_side;
   logic [3:0] word_index;
 
@@ -78,6 +80,10 @@ module gft_mac_tx
   logic enc_sfd;
   logic enc_last;
   logic pop;
+
+  logic cut;
+  logic abort_now;
+  logic continuation;
 
   logic sfd_sent;
   gft_ptp_time_t sfd_time;
@@ -94,6 +100,15 @@ module gft_mac_tx
   assign held = soft_reset && state == EncIdle;
 
   assign in_side = '{edit: in_edit, delim: in_delim};
+
+  // An empty last word marks a frame cut short upstream
+  assign cut = a_valid && a_word.eof && a_word.keep == 4'b0000;
+
+  // End the frame on the wire at its next word when asked
+  assign abort_now = abort && (state == EncPreamble || state == EncData);
+
+  // Continuations carry no header, so they are never stamped
+  assign continuation = frame_side.delim inside {DelimCont0, DelimCont1, DelimCont2, DelimCont3};
 
   // Fractional rate generator, restarted from 0 by a soft reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,6 +136,7 @@ module gft_mac_tx
         .in_ready (in_ready),
         .in       (in),
         .in_side  (in_side),
+        .in_mcrc  (1'b0),
         .out_valid(a_valid),
         .out_ready(a_ready),
         .out      (a_word),
@@ -157,7 +173,7 @@ module gft_mac_tx
           end
         end
         EncPreamble: begin
-          if (soft_reset) begin
+          if (soft_reset || abort_q) begin
             enc_data = WordAbort;
           end else begin
             enc_data = {frame_side.delim, BytePreamble, BytePreamble, BytePreamble};
@@ -166,8 +182,11 @@ module gft_mac_tx
           end
         end
         EncData: begin
-          if (soft_reset || !a_valid) begin
+          if (soft_reset || !a_valid || abort_q) begin
             enc_data = WordAbort;
+          end else if (cut) begin
+            enc_data = WordAbort;
+            pop = 1'b1;
           end else begin
             pop = 1'b1;
             enc_last = a_word.eof;
@@ -207,9 +226,17 @@ module gft_mac_tx
       gap_words <= '0;
       deficit <= '0;
       discard <= 1'b0;
+      abort_q <= 1'b0;
       frame_side <= '0;
       word_index <= '0;
     end else begin
+      // Keep an abort until the next word slot of the frame
+      if (abort_now) begin
+        abort_q <= 1'b1;
+      end else if (slot || state == EncIdle) begin
+        abort_q <= 1'b0;
+      end
+
       if (discard && (soft_reset || (pop && a_word.eof))) begin
         discard <= 1'b0;
       end
@@ -232,15 +259,27 @@ module gft_mac_tx
             end
           end
           EncPreamble: begin
-            state <= soft_reset ? EncIdle : EncData;
+            if (soft_reset) begin
+              state <= EncIdle;
+            end else if (abort_q) begin
+              // Drop the words of a frame aborted before its data
+              state <= EncIdle;
+              discard <= 1'b1;
+              gap_words <= LongGapWords;
+            end else begin
+              state <= EncData;
+            end
           end
           EncData: begin
             if (soft_reset) begin
               state <= EncIdle;
-            end else if (!a_valid) begin
-              // End an underrun frame with an Error word and drop the rest of it
+            end else if (!a_valid || abort_q) begin
+              // End an underrun or aborted frame with an Error word and drop the rest of it
               state <= EncIdle;
               discard <= 1'b1;
+              gap_words <= LongGapWords;
+            end else if (cut) begin
+              state <= EncIdle;
               gap_words <= LongGapWords;
             end else begin
               if (word_index != 4'hf) begin
@@ -358,7 +397,7 @@ module gft_mac_tx
       vlan_tagged = type_outer == EtypeVlan;
       ptp = vlan_tagged ? type_inner == EtypePtp : type_outer == EtypePtp;
       msg = vlan_tagged ? msg_inner : msg_outer;
-      ts_valid <= slot && state == EncData && enc_last && !soft_reset &&
+      ts_valid <= slot && state == EncData && enc_last && !soft_reset && !continuation &&
           (frame_side.edit.ts_req || (ptp && msg <= 4'd3));
       ts.time_stamp <= sfd_time;
       ts.seq_id <= ptp ? (vlan_tagged ? seq_inner : seq_outer) : 16'h0;

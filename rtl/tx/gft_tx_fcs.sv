@@ -16,6 +16,7 @@ module gft_tx_fcs
     output logic      in_ready,
     input  gft_word_t in,
     input  side_t     in_side,
+    input  logic      in_mcrc,
     output logic      out_valid,
     input  logic      out_ready,
     output gft_word_t out,
@@ -37,6 +38,7 @@ module gft_tx_fcs
   gft_rx_err_e tail_err;
   logic [31:0] merged_data;
   logic [31:0] rest_data;
+  logic cut;
 
   assign advance  = !out_valid || out_ready;
   assign in_ready = advance && !tail_pending && !clear;
@@ -52,8 +54,12 @@ module gft_tx_fcs
       .crc_out(crc_next)
   );
 
-  // Invert every bit of the FCS of a bad frame
-  assign fcs = in.bad ? crc_next : ~crc_next;
+  // Invert every bit of the FCS of a bad frame, and mark a non-final mPacket
+  assign fcs = (in.bad ? crc_next : ~crc_next) ^ (in_mcrc ? McrcXor : 32'h0);
+
+  // A frame cut short ends in an empty last word, which takes no FCS and
+  // makes the MAC send an Error word
+  assign cut = in.eof && in.keep == 4'b0000;
 
   // Place the FCS right after the last kept byte
   always_comb begin
@@ -121,7 +127,13 @@ module gft_tx_fcs
         if (in.sof) begin
           out_side <= in_side;
         end
-        if (in.eof) begin
+        if (cut) begin
+          out.eof  <= 1'b1;
+          out.keep <= in.keep;
+          out.data <= in.data;
+          out.bad  <= 1'b1;
+          out.err  <= RxAbort;
+        end else if (in.eof) begin
           tail_pending <= 1'b1;
           tail_data <= rest_data;
           tail_keep <= in.keep;
@@ -145,7 +157,10 @@ module gft_tx_fcs
 
   keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> in.keep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+      in_valid && !cut |-> in.keep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  cut_is_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && cut |-> in.bad);
 
   keep_full_inside :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in.eof |-> in.keep == 4'b1111);

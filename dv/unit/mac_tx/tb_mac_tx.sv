@@ -75,6 +75,7 @@ module tb_mac_tx;
       .in           (in_word),
       .in_edit      (in_edit),
       .in_delim     (DelimExpress),
+      .abort        (1'b0),
       .tx_data      (tx_data_a),
       .tx_ctrl      (tx_ctrl_a),
       .tx_valid     (tx_valid_a),
@@ -90,28 +91,44 @@ module tb_mac_tx;
   gft_word_t mms_word;
   gft_edit_t mms_edit;
   logic [7:0] mms_delim;
+  logic mms_abort;
   logic pre_ready;
-  logic pre_held;
+  logic pre_active;
+  logic [31:0] pre_frag_end_ns;
+  logic [1:0] mms_cut;
+  logic frag_sent;
+  logic hold_start;
+  logic abandon;
 
   gft_mms_tx u_mms (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .port_cfg (port_cfg),
-      .hold     (1'b0),
-      .exp_valid(in_valid),
-      .exp_ready(ready_b),
-      .exp      (in_word),
-      .exp_edit (in_edit),
-      .pre_valid(1'b0),
-      .pre_ready(pre_ready),
-      .pre      ('0),
-      .pre_edit ('0),
-      .pre_held (pre_held),
-      .out_valid(mms_valid),
-      .out_ready(mms_ready),
-      .out      (mms_word),
-      .out_edit (mms_edit),
-      .out_delim(mms_delim)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .port_cfg       (port_cfg),
+      .hold           (1'b0),
+      .abort          (2'b00),
+      .line_free_ns   (free_ns_b),
+      .exp_valid      (in_valid),
+      .exp_ready      (ready_b),
+      .exp            (in_word),
+      .exp_edit       (in_edit),
+      .pre_valid      (1'b0),
+      .pre_ready      (pre_ready),
+      .pre            ('0),
+      .pre_edit       ('0),
+      .pre_len        ('0),
+      .out_valid      (mms_valid),
+      .out_ready      (mms_ready),
+      .out            (mms_word),
+      .out_edit       (mms_edit),
+      .out_delim      (mms_delim),
+      .mac_abort      (mms_abort),
+      .pre_active     (pre_active),
+      .pre_frag_end_ns(pre_frag_end_ns),
+      .cut            (mms_cut),
+      .frag_sent      (frag_sent),
+      .hold_start     (hold_start),
+      .abandon        (abandon)
   );
 
   gft_mac_tx #(
@@ -126,6 +143,7 @@ module tb_mac_tx;
       .in           (mms_word),
       .in_edit      (mms_edit),
       .in_delim     (mms_delim),
+      .abort        (mms_abort),
       .tx_data      (tx_data_b),
       .tx_ctrl      (tx_ctrl_b),
       .tx_valid     (tx_valid_b),

@@ -1,0 +1,7 @@
+rtl/common/gft_pkg.sv
+rtl/mac/gft_crc32.sv
+rtl/tx/gft_tx_fcs.sv
+rtl/tx/gft_mms_frag.sv
+rtl/tx/gft_mms_tx.sv
+rtl/tx/gft_mac_tx.sv
+dv/unit/mms_tx/tb_mms_tx.sv

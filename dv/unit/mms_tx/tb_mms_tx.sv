@@ -1,0 +1,874 @@
+// Merge sublayer transmit unit test
+
+module tb_mms_tx;
+  import gft_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // Cycle watchdog
+  initial begin
+    repeat (3_000_000) @(posedge clk);
+    $fatal(1, "tb_mms_tx: watchdog expired");
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("tb_mms_tx: error at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Time base: 12.5 ns a cycle
+  gft_now_t now;
+  always @(posedge clk) begin
+    cycle   <= cycle + 1;
+    now.lin <= now.lin + (cycle[0] ? 64'd13 : 64'd12);
+  end
+
+  // Wire codes and the fragment format, written out from the specification
+  localparam byte unsigned Sfd = 8'hd5;
+  localparam byte unsigned StartCode[4] = '{8'he6, 8'h4c, 8'h7f, 8'hb3};
+  localparam byte unsigned ContCode[4] = '{8'h61, 8'h52, 8'h9e, 8'h2a};
+  localparam logic [31:0] MaskXor = 32'h0000_ffff;
+
+  // Design under test: the merge sublayer ahead of a MAC
+  gft_port_cfg_t port_cfg;
+  logic soft_reset = 1'b0;
+  logic [1:0] min_code = 2'd0;
+  logic hold = 1'b0;
+  logic [1:0] abort = 2'b00;
+
+  assign port_cfg = '{
+          soft_reset: soft_reset,
+          preempt_en: 1'b1,
+          min_frag: min_code,
+          express_mask: 8'h80,
+          default: '0
+      };
+
+  logic exp_valid;
+  logic exp_ready;
+  gft_word_t exp_word;
+  gft_edit_t exp_edit;
+  logic pre_valid;
+  logic pre_ready;
+  gft_word_t pre_word;
+  gft_edit_t pre_edit;
+  logic [LenW-1:0] pre_len;
+  logic mac_valid;
+  logic mac_ready;
+  gft_word_t mac_word;
+  gft_edit_t mac_edit;
+  logic [7:0] mac_delim;
+  logic mac_abort;
+  logic pre_active;
+  logic [31:0] pre_frag_end_ns;
+  logic [1:0] cut;
+  logic frag_sent;
+  logic hold_start;
+  logic abandon;
+  logic [31:0] tx_data;
+  logic [3:0] tx_ctrl;
+  logic tx_valid;
+  logic ts_valid;
+  gft_ts_entry_t ts;
+  logic tx_start;
+  logic free_valid;
+  logic [31:0] free_ns;
+
+  gft_mms_tx dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .port_cfg       (port_cfg),
+      .hold           (hold),
+      .abort          (abort),
+      .line_free_ns   (free_ns),
+      .exp_valid      (exp_valid),
+      .exp_ready      (exp_ready),
+      .exp            (exp_word),
+      .exp_edit       (exp_edit),
+      .pre_valid      (pre_valid),
+      .pre_ready      (pre_ready),
+      .pre            (pre_word),
+      .pre_edit       (pre_edit),
+      .pre_len        (pre_len),
+      .out_valid      (mac_valid),
+      .out_ready      (mac_ready),
+      .out            (mac_word),
+      .out_edit       (mac_edit),
+      .out_delim      (mac_delim),
+      .mac_abort      (mac_abort),
+      .pre_active     (pre_active),
+      .pre_frag_end_ns(pre_frag_end_ns),
+      .cut            (cut),
+      .frag_sent      (frag_sent),
+      .hold_start     (hold_start),
+      .abandon        (abandon)
+  );
+
+  gft_mac_tx #(
+      .AppendFcs(1'b0)
+  ) u_mac (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .port_cfg     (port_cfg),
+      .in_valid     (mac_valid),
+      .in_ready     (mac_ready),
+      .in           (mac_word),
+      .in_edit      (mac_edit),
+      .in_delim     (mac_delim),
+      .abort        (mac_abort),
+      .tx_data      (tx_data),
+      .tx_ctrl      (tx_ctrl),
+      .tx_valid     (tx_valid),
+      .ts_valid     (ts_valid),
+      .ts           (ts),
+      .tx_start     (tx_start),
+      .tx_free_valid(free_valid),
+      .tx_free_ns   (free_ns)
+  );
+
+  // Reference CRC-32, bit at a time
+  function automatic logic [31:0] crc32_ref(byte unsigned bytes[$]);
+    logic [31:0] crc;
+    crc = 32'hffff_ffff;
+    foreach (bytes[i]) begin
+      crc = crc ^ 32'(bytes[i]);
+      for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hedb8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  class frame_c;
+    byte unsigned bytes[$];
+    int unsigned id;
+    int unsigned ends[$];
+    bit cut;
+    bit abandoned;
+    bit lost;
+  endclass
+
+  int unsigned min_bytes;
+  assign min_bytes = 64 * (int'(min_code) + 1);
+
+  int unsigned frame_ids = 0;
+
+  function automatic frame_c make_frame(int unsigned length);
+    frame_c f = new();
+    for (int unsigned i = 0; i < length; i++) f.bytes.push_back(8'($urandom));
+    f.id = frame_ids++;
+    return f;
+  endfunction
+
+  // Sources: one frame stream per context, frame bytes without the FCS
+  frame_c exp_send_q[$];
+  frame_c pre_send_q[$];
+  frame_c exp_expect_q[$];
+  frame_c pre_expect_q[$];
+  frame_c exp_current;
+  frame_c pre_current;
+  int unsigned exp_pos;
+  int unsigned pre_pos;
+  int unsigned exp_gap_pct = 80;
+  int unsigned pre_gap_pct = 20;
+
+  function automatic gft_word_t word_of(frame_c f, int unsigned pos);
+    gft_word_t   w;
+    int unsigned left;
+    left = f.bytes.size() - pos;
+    w = '0;
+    w.sof = pos == 0;
+    w.eof = left <= 4;
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      if (lane < left) begin
+        w.keep[lane] = 1'b1;
+        w.data[8*lane+:8] = f.bytes[pos+lane];
+      end else begin
+        w.data[8*lane+:8] = 8'($urandom);
+      end
+    end
+    w.err = RxOk;
+    return w;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      exp_valid <= 1'b0;
+      exp_current = null;
+    end else begin
+      if (exp_valid && exp_ready) begin
+        exp_pos += 4;
+        if (exp_pos >= exp_current.bytes.size()) exp_current = null;
+      end
+      if (!(exp_valid && !exp_ready)) begin
+        exp_valid <= 1'b0;
+        if (exp_current == null && exp_send_q.size() != 0 && $urandom_range(
+                99
+            ) >= exp_gap_pct) begin
+          exp_current = exp_send_q.pop_front();
+          exp_pos = 0;
+          exp_expect_q.push_back(exp_current);
+        end
+        if (exp_current != null) begin
+          exp_word  <= word_of(exp_current, exp_pos);
+          exp_edit  <= (exp_pos == 0) ? '0 : gft_edit_t'({$urandom, $urandom, $urandom, $urandom});
+          exp_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      pre_valid <= 1'b0;
+      pre_current = null;
+    end else begin
+      if (pre_valid && pre_ready) begin
+        pre_pos += 4;
+        if (pre_pos >= pre_current.bytes.size()) pre_current = null;
+      end
+      if (!(pre_valid && !pre_ready)) begin
+        pre_valid <= 1'b0;
+        if (pre_current == null && pre_send_q.size() != 0 && $urandom_range(
+                99
+            ) >= pre_gap_pct) begin
+          pre_current = pre_send_q.pop_front();
+          pre_pos = 0;
+          pre_expect_q.push_back(pre_current);
+        end
+        if (pre_current != null) begin
+          pre_word  <= word_of(pre_current, pre_pos);
+          pre_edit  <= '0;
+          pre_len   <= LenW'(pre_current.bytes.size());
+          pre_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Express words inside the merge sublayer: taken at the input, not yet
+  // passed on, and one FCS word more for each frame
+  int exp_inside = 0;
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      exp_inside <= 0;
+    end else begin
+      exp_inside <= exp_inside + ((exp_valid && exp_ready) ? (exp_word.eof ? 2 : 1) : 0) -
+          ((mac_valid && mac_ready && mac_delim == Sfd) ? 1 : 0);
+    end
+  end
+
+  // Split model: where each preemptable frame must end its mPackets, from the
+  // words taken and whether an express frame waited or hold was set then
+  frame_c model_frame;
+  int unsigned model_taken;
+  int unsigned model_start;
+  int unsigned model_header;
+  bit model_in_packet = 1'b0;
+  bit model_draining = 1'b0;
+  int unsigned model_cuts = 0;
+  int unsigned model_abandons = 0;
+
+  always @(posedge clk) begin
+    bit stop;
+    int unsigned bytes;
+    if (!rst_n || soft_reset) begin
+      model_frame = null;
+      model_in_packet = 1'b0;
+      model_draining = 1'b0;
+    end else begin
+      stop = exp_valid || exp_inside != 0 || hold;
+      if (pre_valid && pre_ready) begin
+        bytes = $countones(pre_word.keep);
+        if (model_draining) begin
+          if (pre_word.eof) model_draining = 1'b0;
+        end else begin
+          if (pre_word.sof) begin
+            model_frame = pre_current;
+            model_taken = 0;
+            model_start = 0;
+            model_header = 0;
+            model_in_packet = 1'b1;
+          end else if (!model_in_packet) begin
+            model_start = model_taken;
+            model_header = 1;
+            model_in_packet = 1'b1;
+          end
+          model_taken += bytes;
+          if (pre_word.eof) begin
+            model_in_packet = 1'b0;
+            model_frame = null;
+          end else if (stop && model_header + model_taken - model_start + 4 >= min_bytes &&
+                       1 + model_frame.bytes.size() - model_taken + 4 >= min_bytes) begin
+            model_frame.ends.push_back(model_taken);
+            model_in_packet = 1'b0;
+          end
+        end
+      end
+
+      // An abort ends the mPacket on the way, or abandons a suspended frame
+      if (abort[1] && model_frame != null) begin
+        if (model_in_packet) begin
+          model_frame.cut = 1'b1;
+          model_cuts++;
+        end else begin
+          model_frame.abandoned = 1'b1;
+          model_abandons++;
+        end
+        model_frame = null;
+        model_in_packet = 1'b0;
+        model_draining = 1'b1;
+      end
+    end
+  end
+
+  // Wire decoder
+  typedef enum {
+    DecIdle,
+    DecPreamble,
+    DecData
+  } dec_state_e;
+  dec_state_e dec = DecIdle;
+  byte unsigned dec_bytes[$];
+  byte unsigned dec_delim;
+  bit dec_open = 1'b0;
+  int unsigned dec_number = 0;
+  int unsigned dec_count = 0;
+  int unsigned dec_offset = 0;
+  byte unsigned dec_frame[$];
+  int unsigned express_seen = 0;
+  int unsigned preempt_seen = 0;
+  int unsigned split_seen = 0;
+  int unsigned continuations_seen = 0;
+  int unsigned errors_seen = 0;
+  int unsigned cut_seen = 0;
+  int unsigned abandon_seen = 0;
+  int unsigned express_aborts = 0;
+  bit express_cut_expected = 1'b0;
+
+  function automatic bit is_start(byte unsigned d);
+    foreach (StartCode[i]) if (StartCode[i] == d) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_cont(byte unsigned d);
+    foreach (ContCode[i]) if (ContCode[i] == d) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned number_of(byte unsigned d);
+    for (int i = 0; i < 4; i++) if (StartCode[i] == d || ContCode[i] == d) return i;
+    return 0;
+  endfunction
+
+  // Drop the preemptable frame at the head of the expected list when the
+  // test cut or abandoned it
+  task automatic close_stranded(input string why);
+    frame_c f;
+    if (!dec_open) return;
+    dec_open = 1'b0;
+    if (pre_expect_q.size() == 0) begin
+      check(1'b0, {"stranded reassembly with nothing expected: ", why});
+      return;
+    end
+    f = pre_expect_q.pop_front();
+    check(f.cut || f.abandoned || f.lost, $sformatf("frame %0d left unfinished (%s)", f.id, why));
+    if (f.abandoned) abandon_seen++;
+  endtask
+
+  task automatic end_mpacket(bit aborted);
+    byte unsigned body[$];
+    logic [31:0] check_value;
+    logic [31:0] crc;
+    bit final_packet;
+    frame_c f;
+    int unsigned size;
+
+    size = dec_bytes.size();
+
+    // An Error word ends an mPacket of a frame that was cut
+    if (aborted) begin
+      errors_seen++;
+      if (soft_reset) return;
+      if (dec_delim == Sfd) begin
+        check(express_cut_expected || soft_reset, "express frame ended by an Error word");
+        express_aborts++;
+        express_cut_expected = 1'b0;
+        if (exp_expect_q.size() != 0) void'(exp_expect_q.pop_front());
+      end else begin
+        if (is_start(dec_delim)) begin
+          close_stranded("cut start");
+          dec_number = (number_of(dec_delim) + 1) % 4;
+          if (pre_expect_q.size() != 0) begin
+            f = pre_expect_q.pop_front();
+            check(f.cut || f.lost, $sformatf("frame %0d cut in its first mPacket", f.id));
+          end
+        end else begin
+          if (pre_expect_q.size() != 0) begin
+            check(pre_expect_q[0].cut || pre_expect_q[0].lost, $sformatf(
+                  "frame %0d cut in a continuation", pre_expect_q[0].id));
+          end
+          dec_open = 1'b1;
+          close_stranded("cut continuation");
+        end
+        cut_seen++;
+      end
+      return;
+    end
+
+    check(size >= 5, "mPacket holds a check value");
+    if (size < 5) return;
+    body = dec_bytes[0:size-5];
+    check_value = {dec_bytes[size-1], dec_bytes[size-2], dec_bytes[size-3], dec_bytes[size-4]};
+    crc = crc32_ref(body);
+
+    // Express frame
+    if (dec_delim == Sfd) begin
+      express_seen++;
+      check(check_value == crc, "express FCS");
+      if (exp_expect_q.size() == 0) begin
+        check(1'b0, "express frame with nothing sent");
+        return;
+      end
+      f = exp_expect_q.pop_front();
+      check(body == f.bytes, $sformatf("express frame %0d bytes", f.id));
+      return;
+    end
+
+    check(check_value == crc || check_value == (crc ^ MaskXor), "mPacket check value");
+    final_packet = check_value == crc;
+
+    if (is_start(dec_delim)) begin
+      // A new frame: an open reassembly must have been abandoned
+      close_stranded("new start");
+      preempt_seen++;
+      check(number_of(dec_delim) == dec_number, $sformatf(
+            "frame number %0d, expected %0d", number_of(dec_delim), dec_number));
+      dec_number = (number_of(dec_delim) + 1) % 4;
+      dec_open   = 1'b1;
+      dec_count  = 0;
+      dec_offset = 0;
+      dec_frame  = body;
+    end else if (is_cont(dec_delim)) begin
+      continuations_seen++;
+      check(dec_open, "continuation with no frame open");
+      if (!dec_open) return;
+      check(number_of(dec_delim) == (dec_number + 3) % 4, "continuation frame number");
+      check(body.size() >= 1 && body[0] == StartCode[dec_count], $sformatf(
+            "fragment count byte %h, expected %h", body[0], StartCode[dec_count]));
+      dec_count = (dec_count + 1) % 4;
+      check(size >= min_bytes, $sformatf("continuation of %0d bytes under %0d", size, min_bytes));
+      body.delete(0);
+      dec_frame = {dec_frame, body};
+    end else begin
+      check(1'b0, $sformatf("unknown delimiter %h", dec_delim));
+      return;
+    end
+
+    if (pre_expect_q.size() == 0) begin
+      check(1'b0, "preemptable mPacket with nothing sent");
+      return;
+    end
+    f = pre_expect_q[0];
+
+    if (!final_packet) begin
+      // A non-final mPacket ends where the split model says
+      split_seen++;
+      check(size >= min_bytes, $sformatf("fragment of %0d bytes under %0d", size, min_bytes));
+      check(dec_frame.size() % 4 == 0, "fragment ends after a multiple of four bytes");
+      check(1 + f.bytes.size() - dec_frame.size() + 4 >= min_bytes,
+            "remainder reaches the minimum");
+      if (f.ends.size() != 0) begin
+        check(f.ends[0] == dec_frame.size(), $sformatf(
+              "frame %0d split after %0d bytes, expected %0d", f.id, dec_frame.size(), f.ends[0]));
+        void'(f.ends.pop_front());
+      end else begin
+        check(1'b0, $sformatf("frame %0d split after %0d bytes unexpectedly", f.id, dec_frame.size()
+              ));
+      end
+    end else begin
+      void'(pre_expect_q.pop_front());
+      dec_open = 1'b0;
+      check(dec_frame == f.bytes, $sformatf("frame %0d reassembled bytes", f.id));
+      check(f.ends.size() == 0, $sformatf("frame %0d missed a split", f.id));
+      check(!f.cut && !f.abandoned, $sformatf("frame %0d completed after its abort", f.id));
+    end
+  endtask
+
+  // Hold timing: the last preemptable mPacket ends within (2 x MIN_FRAG + 32)
+  // x 8 ns of the hold, and none starts after that until the release
+  longint unsigned hold_since = 0;
+  bit hold_seen = 1'b0;
+  int unsigned hold_checks = 0;
+  int unsigned hold_rises = 0;
+  bit in_preempt = 1'b0;
+
+  function automatic longint unsigned hold_limit_cycles();
+    return ((2 * min_bytes + 32) * 8 * 2 + 24) / 25;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_seen <= 1'b0;
+    end else begin
+      if (hold && !hold_seen) begin
+        hold_since <= cycle;
+        hold_rises++;
+      end
+      hold_seen <= hold;
+    end
+  end
+
+  // Express start against the reported fragment end
+  logic [31:0] frag_end_bound;
+  logic [31:0] start_ns;
+  bit frag_end_armed = 1'b0;
+  int unsigned frag_end_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !soft_reset) begin
+      if (!frag_end_armed && exp_valid && exp_word.sof && in_preempt && dec == DecData) begin
+        frag_end_bound <= pre_frag_end_ns;
+        frag_end_armed <= 1'b1;
+      end
+    end else begin
+      frag_end_armed <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tx_valid) begin
+      unique case (dec)
+        DecIdle: begin
+          if (tx_ctrl == 4'b0001 && tx_data[7:0] == CodeStart) begin
+            dec = DecPreamble;
+            start_ns = now.lin[31:0];
+          end else begin
+            check(tx_ctrl == 4'b1111 && (tx_data == {4{CodeIdle}} || tx_data == {4{CodeError}}),
+                  "Idle between mPackets");
+          end
+        end
+        DecPreamble: begin
+          if (tx_ctrl == 4'b1111 && tx_data == {4{CodeError}}) begin
+            // Only a soft reset ends an mPacket before its delimiter here
+            check(soft_reset, "Error word in place of the preamble");
+            errors_seen++;
+            dec = DecIdle;
+          end else begin
+            check(tx_ctrl == 4'b0000 && tx_data[23:0] == 24'h555555, "preamble");
+            dec_delim = tx_data[31:24];
+            dec_bytes.delete();
+            dec = DecData;
+            in_preempt = dec_delim != Sfd;
+            if (in_preempt && hold && hold_seen && cycle - hold_since > hold_limit_cycles()) begin
+              check(1'b0, "preemptable mPacket started long after the hold");
+            end
+            if (!in_preempt && frag_end_armed) begin
+              frag_end_checks++;
+              check($signed(start_ns - frag_end_bound) <= 0, $sformatf(
+                    "express start %0d ns after the reported fragment end",
+                    $signed(
+                        start_ns - frag_end_bound
+                    )
+                    ));
+              frag_end_armed <= 1'b0;
+            end
+          end
+        end
+        default: begin
+          for (int lane = 0; lane < 4; lane++) begin
+            if (dec == DecData) begin
+              if (!tx_ctrl[lane]) begin
+                dec_bytes.push_back(tx_data[8*lane+:8]);
+              end else begin
+                if (in_preempt && hold && hold_seen) begin
+                  hold_checks++;
+                  check(cycle - hold_since <= hold_limit_cycles(), $sformatf(
+                        "preemptable mPacket ended %0d cycles after the hold, limit %0d",
+                        cycle - hold_since,
+                        hold_limit_cycles()
+                        ));
+                end
+                end_mpacket(tx_data[8*lane+:8] != CodeTerminate);
+                dec = DecIdle;
+              end
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Counter events against the decoder and the model
+  int unsigned frag_sent_count = 0;
+  int unsigned hold_start_count = 0;
+  int unsigned abandon_count = 0;
+  int unsigned cut_count = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      frag_sent_count += frag_sent;
+      hold_start_count += hold_start;
+      abandon_count += abandon;
+      cut_count += cut[1];
+    end
+  end
+
+  // A release next to a boundary: drop hold in the cycle before, in or after
+  // the take of the word that completes an allowed boundary
+  int release_offset = 0;
+  int release_offset_list[6] = '{0, -1, 1, 0, 1, 0};
+  bit release_armed = 1'b0;
+  int unsigned releases_at_boundary = 0;
+
+  always @(negedge clk) begin
+    int unsigned after;
+    if (release_armed && hold && model_frame != null && model_in_packet && pre_valid) begin
+      after = model_taken + 4;
+      if (model_header + after - model_start + 4 >= min_bytes + 4 * (release_offset < 0) &&
+          1 + model_frame.bytes.size() - after + 4 >= min_bytes && !pre_word.eof) begin
+        if (release_offset <= 0 && pre_ready) begin
+          hold = 1'b0;
+          release_armed = 1'b0;
+          releases_at_boundary++;
+        end else if (release_offset > 0 && pre_ready) begin
+          @(negedge clk);
+          hold = 1'b0;
+          release_armed = 1'b0;
+          releases_at_boundary++;
+        end
+      end
+    end
+  end
+
+  task automatic queue_express(int unsigned count, int unsigned min_len, int unsigned max_len);
+    for (int unsigned n = 0; n < count; n++)
+      exp_send_q.push_back(make_frame($urandom_range(max_len, min_len)));
+  endtask
+
+  task automatic queue_preempt(int unsigned count, int unsigned min_len, int unsigned max_len);
+    for (int unsigned n = 0; n < count; n++)
+      pre_send_q.push_back(make_frame($urandom_range(max_len, min_len)));
+  endtask
+
+  task automatic wait_drained(int unsigned limit);
+    int unsigned n = 0;
+    while ((exp_send_q.size() != 0 || pre_send_q.size() != 0 || exp_expect_q.size() != 0 ||
+            pre_expect_q.size() != 0) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (200) @(posedge clk);
+    check(exp_send_q.size() == 0 && exp_expect_q.size() == 0, "every express frame left");
+    check(pre_send_q.size() == 0 && pre_expect_q.size() == 0, $sformatf(
+          "every preemptable frame left (%0d to send, %0d expected)",
+          pre_send_q.size(),
+          pre_expect_q.size()
+          ));
+  endtask
+
+  // Mark every frame started and not yet seen whole as lost to a soft reset
+  task automatic lose_started();
+    foreach (exp_expect_q[i]) exp_expect_q[i].lost = 1'b1;
+    foreach (pre_expect_q[i]) pre_expect_q[i].lost = 1'b1;
+  endtask
+
+  initial begin
+    byte unsigned vector[$];
+    void'($urandom(1111));
+    now = '0;
+    now.lin = 64'd3_000_000_000;
+    exp_valid = 1'b0;
+    exp_word = '0;
+    exp_edit = '0;
+    pre_valid = 1'b0;
+    pre_word = '0;
+    pre_edit = '0;
+    pre_len = '0;
+
+    // Check the reference CRC against the usual test vector
+    for (int i = 0; i < 9; i++) vector.push_back(8'h31 + 8'(i));
+    check(crc32_ref(vector) == 32'hcbf4_3926, "reference CRC");
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Express and preemptable traffic at every minimum fragment
+    for (int code = 0; code < 4; code++) begin
+      min_code = 2'(code);
+      $display("tb_mms_tx: express over preemptable frames, MIN_FRAG %0d bytes", 64 * (code + 1));
+      exp_gap_pct = 97;
+      pre_gap_pct = 10;
+      queue_preempt(40, 60, 1518);
+      queue_preempt(10, 2 * min_bytes - 12, 2 * min_bytes);
+      queue_express(60, 60, 200);
+      wait_drained(1_500_000);
+    end
+
+    // Frames at the smallest splittable length and next to it, held from
+    // their first words so that every allowed boundary is taken
+    for (int code = 0; code < 4; code++) begin
+      int unsigned edge_len[4];
+      min_code = 2'(code);
+      edge_len = '{
+          2 * 64 * (code + 1) - 9,
+          2 * 64 * (code + 1) - 10,
+          2 * 64 * (code + 1) - 8,
+          2 * 64 * (code + 1) - 5
+      };
+      $display("tb_mms_tx: smallest splittable frames, MIN_FRAG %0d bytes", 64 * (code + 1));
+      pre_gap_pct = 0;
+      for (int n = 0; n < 8; n++) begin
+        pre_send_q.push_back(make_frame(edge_len[n%4]));
+        wait (model_frame != null && model_taken >= 8);
+        @(negedge clk);
+        hold = 1'b1;
+        repeat (400) @(negedge clk);
+        hold = 1'b0;
+        wait_drained(20_000);
+      end
+    end
+    check(split_seen >= 30, $sformatf("splits so far: %0d", split_seen));
+
+    // The 1,522-byte case: an express frame behind a long preemptable frame
+    $display("tb_mms_tx: express frames behind 1,518-byte preemptable frames");
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    queue_preempt(30, 1518, 1518);
+    queue_express(30, 60, 60);
+    wait_drained(1_000_000);
+
+    // Hold windows with traffic, and releases next to a boundary
+    foreach (release_offset_list[k]) begin
+      release_offset = release_offset_list[k];
+      min_code = 2'(k % 4);
+      $display("tb_mms_tx: hold and release %0d words from a boundary, MIN_FRAG %0d bytes",
+               release_offset, 64 * (k % 4 + 1));
+      exp_gap_pct = 99;
+      pre_gap_pct = 0;
+      queue_preempt(12, 1000, 1518);
+      queue_express(4, 60, 120);
+      for (int n = 0; n < 6; n++) begin
+        // A long hold window
+        repeat ($urandom_range(300, 1500)) @(negedge clk);
+        hold = 1'b1;
+        repeat ($urandom_range(200, 800)) @(negedge clk);
+        hold = 1'b0;
+
+        // A short hold released as the mPacket reaches its first allowed boundary
+        wait (model_frame != null && model_in_packet &&
+              model_header + model_taken - model_start + 24 < min_bytes);
+        @(negedge clk);
+        hold = 1'b1;
+        release_armed = 1'b1;
+        for (int w = 0; w < 3000 && release_armed; w++) @(negedge clk);
+        release_armed = 1'b0;
+        hold = 1'b0;
+      end
+      wait_drained(1_000_000);
+    end
+    check(releases_at_boundary >= 20, $sformatf("releases at a boundary: %0d", releases_at_boundary
+          ));
+
+    // Abandon a held remainder, and cut an mPacket on the wire
+    $display("tb_mms_tx: abandoned remainders and cut mPackets");
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    for (int n = 0; n < 10; n++) begin
+      queue_preempt(1, 1200, 1518);
+      queue_preempt(1, 100, 300);
+      wait (model_frame != null && model_taken > 300);
+      @(negedge clk);
+      hold = 1'b1;
+      wait (model_frame == null || !model_in_packet);
+      repeat (100) @(negedge clk);
+      abort = 2'b10;
+      @(negedge clk);
+      abort = 2'b00;
+      repeat (200) @(negedge clk);
+      hold = 1'b0;
+      wait_drained(200_000);
+
+      queue_preempt(1, 1200, 1518);
+      wait (model_frame != null && model_taken > 100 + 40 * n);
+      @(negedge clk);
+      abort = 2'b10;
+      @(negedge clk);
+      abort = 2'b00;
+      wait_drained(200_000);
+    end
+    check(model_abandons == 10 && model_cuts == 10, $sformatf(
+          "aborts placed: %0d abandoned, %0d cut", model_abandons, model_cuts));
+
+    // Cut an express frame on the wire
+    $display("tb_mms_tx: express frames cut on the wire");
+    for (int n = 0; n < 5; n++) begin
+      queue_express(1, 1000, 1500);
+      wait (dec == DecData && !in_preempt && dec_bytes.size() > 100);
+      @(negedge clk);
+      express_cut_expected = 1'b1;
+      abort = 2'b01;
+      @(negedge clk);
+      abort = 2'b00;
+      wait_drained(100_000);
+    end
+    check(express_aborts == 5, $sformatf("express frames cut: %0d", express_aborts));
+
+    // Soft reset in the middle of a fragment and of a held remainder
+    $display("tb_mms_tx: soft reset mid-fragment");
+    for (int n = 0; n < 6; n++) begin
+      exp_gap_pct = 95;
+      queue_preempt(3, 800, 1518);
+      queue_express(3, 60, 100);
+      repeat ($urandom_range(400, 3000)) @(negedge clk);
+      if (n % 2 == 1) begin
+        hold = 1'b1;
+        repeat (600) @(negedge clk);
+      end
+      lose_started();
+      soft_reset = 1'b1;
+      exp_send_q.delete();
+      pre_send_q.delete();
+      repeat (20) @(negedge clk);
+      soft_reset = 1'b0;
+      hold = 1'b0;
+      dec_number = 0;
+      repeat (20) @(negedge clk);
+      close_stranded("soft reset");
+      while (pre_expect_q.size() != 0 && pre_expect_q[0].lost) void'(pre_expect_q.pop_front());
+      while (exp_expect_q.size() != 0 && exp_expect_q[0].lost) void'(exp_expect_q.pop_front());
+      queue_preempt(4, 200, 1518);
+      queue_express(4, 60, 100);
+      wait_drained(300_000);
+    end
+
+    // Events against what the decoder saw
+    check(frag_sent_count == continuations_seen, $sformatf(
+          "fragments sent %0d, continuations seen %0d", frag_sent_count, continuations_seen));
+    check(hold_start_count == hold_rises, $sformatf(
+          "holds %0d, hold rises %0d", hold_start_count, hold_rises));
+    check(abandon_count == model_abandons, $sformatf(
+          "abandoned %0d, expected %0d", abandon_count, model_abandons));
+    check(cut_count == model_cuts, $sformatf("cut %0d, expected %0d", cut_count, model_cuts));
+    check(abandon_seen == model_abandons, "abandoned remainders seen on the wire");
+    check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
+    check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));
+    check(frag_end_checks >= 50, $sformatf("fragment end bounds checked: %0d", frag_end_checks));
+
+    $display("tb_mms_tx: %0d express, %0d preemptable frames, %0d splits, %0d continuations",
+             express_seen, preempt_seen, split_seen, continuations_seen);
+    $display("tb_mms_tx: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -14,12 +14,13 @@ Features not built
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
   that reason, and no latency figure was measured.
 * Preemption is not built end to end. The merge sublayer transmitter
-  fragments, holds, resumes, cuts and abandons preemptable frames and is unit
-  tested (``make unit U=mms_tx``), but the switch has no preemptable egress
-  context yet. The reader and the frame editor carry one frame per port, the
-  preemptable input of the merge sublayer is tied off and the express class
-  mask is ignored, so every frame is sent whole as an express frame. Receive
-  reassembly of fragments is built and unit tested.
+  fragments, holds, resumes, cuts and abandons preemptable frames (``make
+  unit U=mms_tx``), and each merge-capable port has a preemptable reader and
+  frame editor sharing the port's reads with the express ones (``make unit
+  U=egr_share``). The scheduler has no preemptable pick yet, so that reader
+  is never given a frame, the express class mask is ignored and every frame
+  is sent whole as an express frame. No top-level preemption test exists.
+  Receive reassembly of fragments is built and unit tested.
 * A frame that the transmit path ends early is not kept for a resend,
   because the reader releases its reference once it has read the frame. The
   abort inputs of the merge sublayer and the MAC are tied off in the switch

@@ -162,6 +162,13 @@ Buffer
   table row and the cells, and produces a transmit stream (``gft_word_t``)
   with ``gft_edit_t`` on its first word. It drops its reference at the end.
 
+``gft_egr_share`` (merge-capable ports)
+  Places the express and the preemptable reader of a port on the port's one
+  set of frame table, chain, beat and release ports (``ctx_*``, index 0
+  express). The express context wins each cycle, except that a row, chain or
+  release request already waiting for its grant keeps it. Answers return in
+  request order and are routed back by a queue of context bits.
+
 Transmit path
 -------------
 

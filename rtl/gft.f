@@ -31,6 +31,7 @@ rtl/buf/gft_egr_reader.sv
 rtl/tx/gft_egr_sched.sv
 rtl/tx/gft_frame_editor.sv
 rtl/tx/gft_tx_fcs.sv
+rtl/tx/gft_egr_share.sv
 rtl/tx/gft_mms_frag.sv
 rtl/tx/gft_mms_tx.sv
 rtl/tx/gft_mac_tx.sv

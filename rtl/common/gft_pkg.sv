@@ -415,6 +415,13 @@ package gft_pkg;
     logic [ClassW-1:0] tc;
   } gft_pick_t;
 
+  // Frame returned to the scheduler whole after an early end or an abandoned
+  // remainder, with its context (1 for preemptable)
+  typedef struct packed {
+    logic      pre;
+    gft_pick_t pick;
+  } gft_resend_t;
+
   // Scheduler state offered to cut-through, per port
   typedef struct packed {
     logic [31:0]           free_ns;
@@ -667,13 +674,6 @@ package gft_pkg;
   localparam int unsigned CtCycleW = 16;
   localparam int unsigned CtMinDelay = 2;
   localparam int unsigned CtMaxDelay = 64;
-
-  // Egress state that a cut-through decision samples, per port
-  typedef struct packed {
-    logic [31:0]           free_ns;
-    logic [MaxClasses-1:0] class_empty;
-    logic [MaxClasses-1:0] elig;
-  } gft_ct_sched_t;
 
   // Express context claimed by a cut-through copy
   typedef struct packed {

@@ -192,6 +192,11 @@ module gft_switch
   gft_word_t egress_word[NumEgr];
   gft_edit_t egress_edit[NumEgr];
   logic [LenW-1:0] egress_len[NumEgr];
+  logic [NumPorts-1:0] pre_egress_valid;
+  logic [NumPorts-1:0] pre_egress_ready;
+  gft_word_t pre_egress_word[NumPorts];
+  gft_edit_t pre_egress_edit[NumPorts];
+  logic [LenW-1:0] pre_egress_len[NumPorts];
 
   // Transmitter state for the schedulers
   logic [NumPorts-1:0] port_tx_start;
@@ -686,41 +691,164 @@ module gft_switch
         .pick         (pick[e])
     );
 
-    gft_egr_reader #(
-        .CFG (CFG),
-        .Port(e)
-    ) u_reader (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .port_cfg       (port_cfg[e]),
-        .pick_valid     (pick_valid[e]),
-        .pick_ready     (pick_ready[e]),
-        .pick           (pick[e]),
-        .ft_rd_valid    (ft_rd_valid[e]),
-        .ft_rd_frame    (ft_rd_frame[e]),
-        .ft_rd_ready    (ft_rd_ready[e]),
-        .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
-        .ft_rd_row      (ft_rd_row),
-        .nx_rd_valid    (nx_rd_valid[e]),
-        .nx_rd_cell     (nx_rd_cell[e]),
-        .nx_rd_ready    (nx_rd_ready[e]),
-        .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
-        .nx_rd_next     (nx_rd_next),
-        .rd_valid       (rd_valid[e]),
-        .rd_cell        (rd_cell[e]),
-        .rd_beat        (rd_beat[e]),
-        .rd_ack         (rd_ack[e]),
-        .rd_data_valid  (rd_data_valid[e]),
-        .rd_data        (rd_data),
-        .out_valid      (egress_valid[e]),
-        .out_ready      (egress_ready[e]),
-        .out            (egress_word[e]),
-        .out_edit       (egress_edit[e]),
-        .out_len        (egress_len[e]),
-        .ref_dec_valid  (ref_dec_egr_valid[e]),
-        .ref_dec_frame  (ref_dec_egr_frame[e]),
-        .ref_dec_ready  (ref_dec_egr_ready[e])
-    );
+    if (e < NumPorts && CFG.merge_mask[e%NumPorts]) begin : g_two
+      // The express and preemptable readers share the port's reads, express first
+      logic [1:0] ctx_ft_rd_valid;
+      logic [1:0][CellW-1:0] ctx_ft_rd_frame;
+      logic [1:0] ctx_ft_rd_ready;
+      logic [1:0] ctx_ft_rd_rsp_valid;
+      logic [1:0] ctx_nx_rd_valid;
+      logic [1:0][CellW-1:0] ctx_nx_rd_cell;
+      logic [1:0] ctx_nx_rd_ready;
+      logic [1:0] ctx_nx_rd_rsp_valid;
+      logic [1:0] ctx_rd_valid;
+      logic [1:0][CellW-1:0] ctx_rd_cell;
+      logic [1:0][BeatW-1:0] ctx_rd_beat;
+      logic [1:0] ctx_rd_ack;
+      logic [1:0] ctx_rd_data_valid;
+      logic [1:0] ctx_ref_dec_valid;
+      logic [1:0][CellW-1:0] ctx_ref_dec_frame;
+      logic [1:0] ctx_ref_dec_ready;
+      logic [1:0] ctx_pick_ready;
+      logic [1:0] ctx_out_valid;
+      logic [1:0] ctx_out_ready;
+      gft_word_t ctx_out[2];
+      gft_edit_t ctx_out_edit[2];
+      logic [LenW-1:0] ctx_out_len[2];
+      logic pre_pick_valid;
+      gft_pick_t pre_pick;
+      logic unused_pre_pick_ready;
+
+      // The scheduler has no preemptable pick yet
+      assign pre_pick_valid = 1'b0;
+      assign pre_pick = '0;
+      assign unused_pre_pick_ready = ctx_pick_ready[1];
+
+      assign pick_ready[e] = ctx_pick_ready[0];
+      assign egress_valid[e] = ctx_out_valid[0];
+      assign egress_word[e] = ctx_out[0];
+      assign egress_edit[e] = ctx_out_edit[0];
+      assign egress_len[e] = ctx_out_len[0];
+      assign ctx_out_ready[0] = egress_ready[e];
+      assign pre_egress_valid[e%NumPorts] = ctx_out_valid[1];
+      assign pre_egress_word[e%NumPorts] = ctx_out[1];
+      assign pre_egress_edit[e%NumPorts] = ctx_out_edit[1];
+      assign pre_egress_len[e%NumPorts] = ctx_out_len[1];
+      assign ctx_out_ready[1] = pre_egress_ready[e%NumPorts];
+
+      for (genvar c = 0; c < 2; c++) begin : g_ctx
+        gft_egr_reader #(
+            .CFG (CFG),
+            .Port(e)
+        ) u_reader (
+            .clk            (clk),
+            .rst_n          (rst_n),
+            .port_cfg       (port_cfg[e]),
+            .pick_valid     ((c == 0) ? pick_valid[e] : pre_pick_valid),
+            .pick_ready     (ctx_pick_ready[c]),
+            .pick           ((c == 0) ? pick[e] : pre_pick),
+            .ft_rd_valid    (ctx_ft_rd_valid[c]),
+            .ft_rd_frame    (ctx_ft_rd_frame[c]),
+            .ft_rd_ready    (ctx_ft_rd_ready[c]),
+            .ft_rd_rsp_valid(ctx_ft_rd_rsp_valid[c]),
+            .ft_rd_row      (ft_rd_row),
+            .nx_rd_valid    (ctx_nx_rd_valid[c]),
+            .nx_rd_cell     (ctx_nx_rd_cell[c]),
+            .nx_rd_ready    (ctx_nx_rd_ready[c]),
+            .nx_rd_rsp_valid(ctx_nx_rd_rsp_valid[c]),
+            .nx_rd_next     (nx_rd_next),
+            .rd_valid       (ctx_rd_valid[c]),
+            .rd_cell        (ctx_rd_cell[c]),
+            .rd_beat        (ctx_rd_beat[c]),
+            .rd_ack         (ctx_rd_ack[c]),
+            .rd_data_valid  (ctx_rd_data_valid[c]),
+            .rd_data        (rd_data),
+            .out_valid      (ctx_out_valid[c]),
+            .out_ready      (ctx_out_ready[c]),
+            .out            (ctx_out[c]),
+            .out_edit       (ctx_out_edit[c]),
+            .out_len        (ctx_out_len[c]),
+            .ref_dec_valid  (ctx_ref_dec_valid[c]),
+            .ref_dec_frame  (ctx_ref_dec_frame[c]),
+            .ref_dec_ready  (ctx_ref_dec_ready[c])
+        );
+      end
+
+      gft_egr_share #(
+          .CFG(CFG)
+      ) u_share (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .ctx_ft_rd_valid    (ctx_ft_rd_valid),
+          .ctx_ft_rd_frame    (ctx_ft_rd_frame),
+          .ctx_ft_rd_ready    (ctx_ft_rd_ready),
+          .ctx_ft_rd_rsp_valid(ctx_ft_rd_rsp_valid),
+          .ctx_nx_rd_valid    (ctx_nx_rd_valid),
+          .ctx_nx_rd_cell     (ctx_nx_rd_cell),
+          .ctx_nx_rd_ready    (ctx_nx_rd_ready),
+          .ctx_nx_rd_rsp_valid(ctx_nx_rd_rsp_valid),
+          .ctx_rd_valid       (ctx_rd_valid),
+          .ctx_rd_cell        (ctx_rd_cell),
+          .ctx_rd_beat        (ctx_rd_beat),
+          .ctx_rd_ack         (ctx_rd_ack),
+          .ctx_rd_data_valid  (ctx_rd_data_valid),
+          .ctx_ref_dec_valid  (ctx_ref_dec_valid),
+          .ctx_ref_dec_frame  (ctx_ref_dec_frame),
+          .ctx_ref_dec_ready  (ctx_ref_dec_ready),
+          .ft_rd_valid        (ft_rd_valid[e]),
+          .ft_rd_frame        (ft_rd_frame[e]),
+          .ft_rd_ready        (ft_rd_ready[e]),
+          .ft_rd_rsp_valid    (ft_rd_rsp_valid[e]),
+          .nx_rd_valid        (nx_rd_valid[e]),
+          .nx_rd_cell         (nx_rd_cell[e]),
+          .nx_rd_ready        (nx_rd_ready[e]),
+          .nx_rd_rsp_valid    (nx_rd_rsp_valid[e]),
+          .rd_valid           (rd_valid[e]),
+          .rd_cell            (rd_cell[e]),
+          .rd_beat            (rd_beat[e]),
+          .rd_ack             (rd_ack[e]),
+          .rd_data_valid      (rd_data_valid[e]),
+          .ref_dec_valid      (ref_dec_egr_valid[e]),
+          .ref_dec_frame      (ref_dec_egr_frame[e]),
+          .ref_dec_ready      (ref_dec_egr_ready[e])
+      );
+    end else begin : g_one
+      gft_egr_reader #(
+          .CFG (CFG),
+          .Port(e)
+      ) u_reader (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .port_cfg       (port_cfg[e]),
+          .pick_valid     (pick_valid[e]),
+          .pick_ready     (pick_ready[e]),
+          .pick           (pick[e]),
+          .ft_rd_valid    (ft_rd_valid[e]),
+          .ft_rd_frame    (ft_rd_frame[e]),
+          .ft_rd_ready    (ft_rd_ready[e]),
+          .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
+          .ft_rd_row      (ft_rd_row),
+          .nx_rd_valid    (nx_rd_valid[e]),
+          .nx_rd_cell     (nx_rd_cell[e]),
+          .nx_rd_ready    (nx_rd_ready[e]),
+          .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
+          .nx_rd_next     (nx_rd_next),
+          .rd_valid       (rd_valid[e]),
+          .rd_cell        (rd_cell[e]),
+          .rd_beat        (rd_beat[e]),
+          .rd_ack         (rd_ack[e]),
+          .rd_data_valid  (rd_data_valid[e]),
+          .rd_data        (rd_data),
+          .out_valid      (egress_valid[e]),
+          .out_ready      (egress_ready[e]),
+          .out            (egress_word[e]),
+          .out_edit       (egress_edit[e]),
+          .out_len        (egress_len[e]),
+          .ref_dec_valid  (ref_dec_egr_valid[e]),
+          .ref_dec_frame  (ref_dec_egr_frame[e]),
+          .ref_dec_ready  (ref_dec_egr_ready[e])
+      );
+    end
   end
 
   // Transmit side of each port
@@ -758,18 +886,46 @@ module gft_switch
     );
 
     assign unused_edit_len = edit_len;
-    assign tx_tap_take[p]  = mac_valid && mac_ready;
-    assign tx_tap_word[p]  = mac_word;
+
+    // Count each context's frames whole, ahead of the merge sublayer
+    assign tx_tap_take[p]  = edit_valid && edit_ready;
+    assign tx_tap_word[p]  = edit_word;
 
     if (CFG.merge_mask[p]) begin : g_merge
       // The merge sublayer appends the FCS and the check values of fragments
-      logic unused_pre_ready;
+      logic pre_valid;
+      logic pre_ready;
+      gft_word_t pre_word;
+      gft_edit_t pre_info;
+      logic [LenW-1:0] pre_len;
       logic unused_pre_active;
       logic [31:0] unused_pre_frag_end_ns;
       logic [1:0] unused_cut;
       logic unused_frag_sent;
       logic unused_hold_start;
       logic unused_abandon;
+
+      gft_frame_editor #(
+          .CFG (CFG),
+          .Port(p)
+      ) u_pre_editor (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .port_cfg (port_cfg[p]),
+          .in_valid (pre_egress_valid[p]),
+          .in_ready (pre_egress_ready[p]),
+          .in       (pre_egress_word[p]),
+          .in_edit  (pre_egress_edit[p]),
+          .in_len   (pre_egress_len[p]),
+          .out_valid(pre_valid),
+          .out_ready(pre_ready),
+          .out      (pre_word),
+          .out_edit (pre_info),
+          .out_len  (pre_len)
+      );
+
+      assign tx_tap_take[NumPorts+p] = pre_valid && pre_ready;
+      assign tx_tap_word[NumPorts+p] = pre_word;
 
       gft_mms_tx #(
           .CFG(CFG)
@@ -785,11 +941,11 @@ module gft_switch
           .exp_ready      (edit_ready),
           .exp            (edit_word),
           .exp_edit       (edit_info),
-          .pre_valid      (1'b0),
-          .pre_ready      (unused_pre_ready),
-          .pre            ('0),
-          .pre_edit       ('0),
-          .pre_len        ('0),
+          .pre_valid      (pre_valid),
+          .pre_ready      (pre_ready),
+          .pre            (pre_word),
+          .pre_edit       (pre_info),
+          .pre_len        (pre_len),
           .out_valid      (mac_valid),
           .out_ready      (mac_ready),
           .out            (mac_word),
@@ -804,12 +960,27 @@ module gft_switch
           .abandon        (unused_abandon)
       );
     end else begin : g_whole
-      assign mac_valid  = edit_valid;
+      assign mac_valid = edit_valid;
       assign edit_ready = mac_ready;
-      assign mac_word   = edit_word;
-      assign mac_edit   = edit_info;
-      assign mac_delim  = DelimExpress;
-      assign mac_abort  = 1'b0;
+      assign mac_word = edit_word;
+      assign mac_edit = edit_info;
+      assign mac_delim = DelimExpress;
+      assign mac_abort = 1'b0;
+
+      // No preemptable context on this port
+      assign pre_egress_valid[p] = 1'b0;
+      assign pre_egress_ready[p] = 1'b0;
+      assign pre_egress_word[p] = '0;
+      assign pre_egress_edit[p] = '0;
+      assign pre_egress_len[p] = '0;
+      assign tx_tap_take[NumPorts+p] = 1'b0;
+      assign tx_tap_word[NumPorts+p] = '0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_pre_egress;
+      assign unused_pre_egress = ^{pre_egress_valid[p], pre_egress_word[p], pre_egress_edit[p],
+                                   pre_egress_len[p]};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
 
     gft_mac_tx #(
@@ -837,12 +1008,7 @@ module gft_switch
     );
   end
 
-  // Preemptable egress contexts are not built, and extraction counts as the CPU's transmit
-  for (genvar p = 0; p < NumPorts; p++) begin : g_tx_pre
-    assign tx_tap_take[NumPorts+p] = 1'b0;
-    assign tx_tap_word[NumPorts+p] = '0;
-  end
-
+  // Extraction counts as the CPU's transmit
   assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
   assign tx_tap_word[CpuCtx] = xtr_word;
 
@@ -986,9 +1152,8 @@ module gft_switch
         .end_good (unused_rx_good)
     );
 
-    // The merge sublayer has already appended the FCS at this tap
     gft_rmon_tap #(
-        .FcsBytes(((c == CpuCtx) || ((c < NumPorts) && CFG.merge_mask[c%NumPorts])) ? 0 : 4)
+        .FcsBytes((c == CpuCtx) ? 0 : 4)
     ) u_tx_tap (
         .clk      (clk),
         .rst_n    (rst_n),

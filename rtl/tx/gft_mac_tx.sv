@@ -334,7 +334,7 @@ module gft_mac_tx
       tx_valid <= slot;
       tx_data  <= enc_data;
       tx_ctrl  <= enc_ctrl;
-      tx_start <= slot && enc_start;
+      tx_start <= slot && enc_start && a_side.delim == DelimExpress;
       sfd_sent <= slot && enc_sfd;
     end
   end

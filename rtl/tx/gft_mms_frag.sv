@@ -14,6 +14,7 @@ module gft_mms_frag
     input  logic                 clear,
     input  logic      [     1:0] min_frag,
     input  logic                 stop,
+    input  logic                 line_clear,
     input  logic                 abort,
     input  logic                 in_valid,
     output logic                 in_ready,
@@ -81,7 +82,7 @@ module gft_mms_frag
         FragDrain: take = in_valid;
         FragPacket: take = in_valid && advance && !flush && !abort_pending;
         FragSuspended: take = in_valid && advance && !stop && !abort_pending;
-        default: take = in_valid && advance && !stop;
+        default: take = in_valid && !out_valid && !stop && line_clear;
       endcase
     end
   end

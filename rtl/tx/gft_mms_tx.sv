@@ -53,6 +53,7 @@ module gft_mms_tx
 
   logic soft_reset;
   logic stop;
+  logic line_clear;
 
   logic exp_out_valid;
   logic exp_out_ready;
@@ -105,6 +106,10 @@ module gft_mms_tx
   // Stop the preemptable frame for a waiting express frame or a hold
   assign stop = exp_valid || exp_out_valid || hold;
 
+  // Start a preemptable frame once the last one has left for the MAC, so
+  // that pre_active drops between frames
+  assign line_clear = !pre_out_valid && owner != OwnPreempt;
+
   gft_mms_frag #(
       .CFG   (CFG),
       .edit_t(edit_t)
@@ -114,6 +119,7 @@ module gft_mms_tx
       .clear      (soft_reset),
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
+      .line_clear (line_clear),
       .abort      (abort[1]),
       .in_valid   (pre_valid),
       .in_ready   (pre_ready),
@@ -205,7 +211,7 @@ module gft_mms_tx
   assign mac_abort  = (abort[0] && owner == OwnExpress) || (abort[1] && owner == OwnPreempt);
 
   // Line state for the scheduler
-  assign pre_active = frag_active || owner == OwnPreempt;
+  assign pre_active = frag_active || frag_valid || pre_out_valid || owner == OwnPreempt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     logic [LenW+3:0] bytes;

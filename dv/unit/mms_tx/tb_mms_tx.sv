@@ -332,6 +332,19 @@ module tb_mms_tx;
     end
   end
 
+  // The MAC reports a Start only for express frames, and pre_active drops
+  // between two preemptable frames
+  bit start_flagged = 1'b0;
+  bit pre_active_q = 1'b0;
+  int unsigned pre_active_falls = 0;
+  int unsigned start_checks = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pre_active_q && !pre_active) pre_active_falls++;
+      pre_active_q <= pre_active;
+    end
+  end
+
   // Wire decoder
   typedef enum {
     DecIdle,
@@ -553,6 +566,7 @@ module tb_mms_tx;
           if (tx_ctrl == 4'b0001 && tx_data[7:0] == CodeStart) begin
             dec = DecPreamble;
             start_ns = now.lin[31:0];
+            start_flagged = tx_start;
           end else begin
             check(tx_ctrl == 4'b1111 && (tx_data == {4{CodeIdle}} || tx_data == {4{CodeError}}),
                   "Idle between mPackets");
@@ -569,6 +583,9 @@ module tb_mms_tx;
             dec_delim = tx_data[31:24];
             dec_bytes.delete();
             dec = DecData;
+            start_checks++;
+            check(start_flagged == (dec_delim == Sfd), $sformatf(
+                  "tx_start %0d for delimiter %h", start_flagged, dec_delim));
             in_preempt = dec_delim != Sfd;
             if (in_preempt && hold && hold_seen && cycle - hold_since > hold_limit_cycles()) begin
               check(1'b0, "preemptable mPacket started long after the hold");
@@ -861,6 +878,9 @@ module tb_mms_tx;
           "abandoned %0d, expected %0d", abandon_count, model_abandons));
     check(cut_count == model_cuts, $sformatf("cut %0d, expected %0d", cut_count, model_cuts));
     check(abandon_seen == model_abandons, "abandoned remainders seen on the wire");
+    check(pre_active_falls >= preempt_seen, $sformatf(
+          "pre_active fell %0d times for %0d preemptable frames", pre_active_falls, preempt_seen));
+    check(start_checks >= express_seen + preempt_seen, "Start reports checked");
     check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
     check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));
     check(frag_end_checks >= 50, $sformatf("fragment end bounds checked: %0d", frag_end_checks));

@@ -1,0 +1,354 @@
+// Shared egress readers unit test
+
+module tb_egr_share;
+  import gft_pkg::*;
+
+  localparam gft_cfg_t CFG = GftCfgBuild;
+  localparam int unsigned Cells = gft_num_cells(CFG);
+  localparam int unsigned BeatBits = gft_beat_bits(CFG);
+  localparam int unsigned BeatBytes = BeatBits / 8;
+  localparam int unsigned Bpc = gft_beats_per_cell(CFG);
+  localparam int unsigned BeatW = (Bpc > 1) ? $clog2(Bpc) : 1;
+  localparam int unsigned DataLatency = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "tb_egr_share: watchdog expired");
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("tb_egr_share: error at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Byte k of a beat, a function of the cell and beat only
+  function automatic byte unsigned pattern(int unsigned cell_index, int unsigned beat,
+                                           int unsigned k);
+    return 8'((cell_index * 131 + beat * 29 + k * 7 + (cell_index >> 3)) ^ (k << 4));
+  endfunction
+
+  // Frames occupy consecutive cells from their head, modulo the cell count
+  function automatic byte unsigned frame_byte(int unsigned head, int unsigned offset);
+    int unsigned cell_index;
+    int unsigned in_cell;
+    cell_index = (head + offset / CellBytes) % Cells;
+    in_cell = offset % CellBytes;
+    return pattern(cell_index, in_cell / BeatBytes, in_cell % BeatBytes);
+  endfunction
+
+  gft_port_cfg_t port_cfg;
+  logic soft_reset = 1'b0;
+  assign port_cfg = '{soft_reset: soft_reset, default: '0};
+
+  // Two readers and the share
+  logic [1:0] pick_valid;
+  logic [1:0] pick_ready;
+  gft_pick_t pick[2];
+  logic [1:0] ctx_ft_rd_valid;
+  logic [1:0][CellW-1:0] ctx_ft_rd_frame;
+  logic [1:0] ctx_ft_rd_ready;
+  logic [1:0] ctx_ft_rd_rsp_valid;
+  logic [1:0] ctx_nx_rd_valid;
+  logic [1:0][CellW-1:0] ctx_nx_rd_cell;
+  logic [1:0] ctx_nx_rd_ready;
+  logic [1:0] ctx_nx_rd_rsp_valid;
+  logic [1:0] ctx_rd_valid;
+  logic [1:0][CellW-1:0] ctx_rd_cell;
+  logic [1:0][BeatW-1:0] ctx_rd_beat;
+  logic [1:0] ctx_rd_ack;
+  logic [1:0] ctx_rd_data_valid;
+  logic [1:0] ctx_ref_dec_valid;
+  logic [1:0][CellW-1:0] ctx_ref_dec_frame;
+  logic [1:0] ctx_ref_dec_ready;
+  logic [1:0] out_valid;
+  logic [1:0] out_ready;
+  gft_word_t out[2];
+  gft_edit_t out_edit[2];
+  logic [LenW-1:0] out_len[2];
+
+  gft_frame_row_t ft_rd_row;
+  logic [CellW-1:0] nx_rd_next;
+  logic [BeatBits-1:0] rd_data;
+
+  logic ft_rd_valid;
+  logic [CellW-1:0] ft_rd_frame;
+  logic ft_rd_ready;
+  logic ft_rd_rsp_valid;
+  logic nx_rd_valid;
+  logic [CellW-1:0] nx_rd_cell;
+  logic nx_rd_ready;
+  logic nx_rd_rsp_valid;
+  logic rd_valid;
+  logic [CellW-1:0] rd_cell;
+  logic [BeatW-1:0] rd_beat;
+  logic rd_ack;
+  logic rd_data_valid;
+  logic ref_dec_valid;
+  logic [CellW-1:0] ref_dec_frame;
+  logic ref_dec_ready;
+
+  for (genvar c = 0; c < 2; c++) begin : g_ctx
+    gft_egr_reader #(
+        .CFG (CFG),
+        .Port(0)
+    ) u_reader (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .port_cfg       (port_cfg),
+        .pick_valid     (pick_valid[c]),
+        .pick_ready     (pick_ready[c]),
+        .pick           (pick[c]),
+        .ft_rd_valid    (ctx_ft_rd_valid[c]),
+        .ft_rd_frame    (ctx_ft_rd_frame[c]),
+        .ft_rd_ready    (ctx_ft_rd_ready[c]),
+        .ft_rd_rsp_valid(ctx_ft_rd_rsp_valid[c]),
+        .ft_rd_row      (ft_rd_row),
+        .nx_rd_valid    (ctx_nx_rd_valid[c]),
+        .nx_rd_cell     (ctx_nx_rd_cell[c]),
+        .nx_rd_ready    (ctx_nx_rd_ready[c]),
+        .nx_rd_rsp_valid(ctx_nx_rd_rsp_valid[c]),
+        .nx_rd_next     (nx_rd_next),
+        .rd_valid       (ctx_rd_valid[c]),
+        .rd_cell        (ctx_rd_cell[c]),
+        .rd_beat        (ctx_rd_beat[c]),
+        .rd_ack         (ctx_rd_ack[c]),
+        .rd_data_valid  (ctx_rd_data_valid[c]),
+        .rd_data        (rd_data),
+        .out_valid      (out_valid[c]),
+        .out_ready      (out_ready[c]),
+        .out            (out[c]),
+        .out_edit       (out_edit[c]),
+        .out_len        (out_len[c]),
+        .ref_dec_valid  (ctx_ref_dec_valid[c]),
+        .ref_dec_frame  (ctx_ref_dec_frame[c]),
+        .ref_dec_ready  (ctx_ref_dec_ready[c])
+    );
+  end
+
+  gft_egr_share #(
+      .CFG(CFG)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctx_ft_rd_valid    (ctx_ft_rd_valid),
+      .ctx_ft_rd_frame    (ctx_ft_rd_frame),
+      .ctx_ft_rd_ready    (ctx_ft_rd_ready),
+      .ctx_ft_rd_rsp_valid(ctx_ft_rd_rsp_valid),
+      .ctx_nx_rd_valid    (ctx_nx_rd_valid),
+      .ctx_nx_rd_cell     (ctx_nx_rd_cell),
+      .ctx_nx_rd_ready    (ctx_nx_rd_ready),
+      .ctx_nx_rd_rsp_valid(ctx_nx_rd_rsp_valid),
+      .ctx_rd_valid       (ctx_rd_valid),
+      .ctx_rd_cell        (ctx_rd_cell),
+      .ctx_rd_beat        (ctx_rd_beat),
+      .ctx_rd_ack         (ctx_rd_ack),
+      .ctx_rd_data_valid  (ctx_rd_data_valid),
+      .ctx_ref_dec_valid  (ctx_ref_dec_valid),
+      .ctx_ref_dec_frame  (ctx_ref_dec_frame),
+      .ctx_ref_dec_ready  (ctx_ref_dec_ready),
+      .ft_rd_valid        (ft_rd_valid),
+      .ft_rd_frame        (ft_rd_frame),
+      .ft_rd_ready        (ft_rd_ready),
+      .ft_rd_rsp_valid    (ft_rd_rsp_valid),
+      .nx_rd_valid        (nx_rd_valid),
+      .nx_rd_cell         (nx_rd_cell),
+      .nx_rd_ready        (nx_rd_ready),
+      .nx_rd_rsp_valid    (nx_rd_rsp_valid),
+      .rd_valid           (rd_valid),
+      .rd_cell            (rd_cell),
+      .rd_beat            (rd_beat),
+      .rd_ack             (rd_ack),
+      .rd_data_valid      (rd_data_valid),
+      .ref_dec_valid      (ref_dec_valid),
+      .ref_dec_frame      (ref_dec_frame),
+      .ref_dec_ready      (ref_dec_ready)
+  );
+
+  // Buffer model: rows, chains and beats answered in order, with random grants
+  int unsigned frame_len[Cells];
+  int unsigned grant_pct = 50;
+  int unsigned grant_levels[3] = '{100, 50, 15};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ft_rd_rsp_valid <= 1'b0;
+      nx_rd_rsp_valid <= 1'b0;
+    end else begin
+      ft_rd_rsp_valid <= ft_rd_valid && ft_rd_ready;
+      if (ft_rd_valid && ft_rd_ready) begin
+        ft_rd_row <= '0;
+        ft_rd_row.len <= LenW'(frame_len[ft_rd_frame]);
+        ft_rd_row.untag <= '1;
+        ft_rd_row.seq <= SeqW'(ft_rd_frame);
+      end
+      nx_rd_rsp_valid <= nx_rd_valid && nx_rd_ready;
+      if (nx_rd_valid && nx_rd_ready) nx_rd_next <= CellW'((int'(nx_rd_cell) + 1) % Cells);
+      ft_rd_ready <= $urandom_range(99) < grant_pct;
+      nx_rd_ready <= $urandom_range(99) < grant_pct;
+    end
+  end
+
+  // Beats leave a fixed number of cycles after their grant
+  logic [DataLatency-1:0] beat_pipe;
+  logic [BeatBits-1:0] beat_data[DataLatency];
+  logic beat_slot;
+
+  assign rd_ack = rd_valid && beat_slot;
+  assign rd_data_valid = beat_pipe[DataLatency-1];
+  assign rd_data = beat_data[DataLatency-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_pipe <= '0;
+      beat_slot <= 1'b0;
+    end else begin
+      beat_slot <= $urandom_range(99) < grant_pct;
+      beat_pipe <= {beat_pipe[DataLatency-2:0], rd_ack};
+      for (int i = DataLatency - 1; i > 0; i--) beat_data[i] <= beat_data[i-1];
+      for (int k = 0; k < BeatBytes; k++) beat_data[0][8*k+:8] <= pattern(rd_cell, rd_beat, k);
+    end
+  end
+
+  // Picks per context
+  gft_pick_t pick_q[2][$];
+  gft_pick_t sent_q[2][$];
+  int unsigned released[Cells];
+  int unsigned frames_out[2];
+
+  for (genvar c = 0; c < 2; c++) begin : g_source
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        pick_valid[c] <= 1'b0;
+      end else begin
+        if (pick_valid[c] && pick_ready[c]) begin
+          sent_q[c].push_back(pick[c]);
+          pick_valid[c] <= 1'b0;
+        end
+        if (!(pick_valid[c] && !pick_ready[c]) && pick_q[c].size() != 0 && $urandom_range(
+                3
+            ) == 0) begin
+          pick[c] <= pick_q[c].pop_front();
+          pick_valid[c] <= 1'b1;
+        end
+        out_ready[c] <= $urandom_range(99) < 70;
+      end
+    end
+
+    // Check every word against the buffer model
+    int unsigned offset = 0;
+    always @(posedge clk) begin
+      if (rst_n && out_valid[c] && out_ready[c]) begin
+        gft_pick_t p;
+        if (sent_q[c].size() == 0) begin
+          check(1'b0, $sformatf("context %0d sends with no pick", c));
+        end else begin
+          p = sent_q[c][0];
+          check(out[c].sof == (offset == 0), $sformatf("context %0d sof", c));
+          if (out[c].sof) begin
+            check(out_len[c] == p.len && out_edit[c].seq == SeqW'(p.frame), $sformatf(
+                  "context %0d frame %0d length and row", c, p.frame));
+          end
+          for (int k = 0; k < 4; k++) begin
+            if (out[c].keep[k]) begin
+              check(out[c].data[8*k+:8] == frame_byte(p.frame, offset + k), $sformatf(
+                    "context %0d frame %0d byte %0d", c, p.frame, offset + k));
+            end
+          end
+          offset += 4;
+          check(out[c].eof == (offset >= p.len), $sformatf("context %0d eof", c));
+          if (out[c].eof) begin
+            offset = 0;
+            void'(sent_q[c].pop_front());
+            frames_out[c]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Every frame is released once, after its last word
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_dec_ready <= 1'b0;
+    end else begin
+      if (ref_dec_valid && ref_dec_ready) released[ref_dec_frame]++;
+      ref_dec_ready <= $urandom_range(99) < 60;
+    end
+  end
+
+  // Give every pick its own cells, wrapping only across rounds
+  int unsigned next_head = 0;
+
+  task automatic queue_picks(int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      for (int c = 0; c < 2; c++) begin
+        gft_pick_t p;
+        p.frame = CellW'(next_head);
+        p.len = LenW'($urandom_range(1518, 60));
+        p.tc = '0;
+        frame_len[next_head] = p.len;
+        next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
+        if (c == 1 || $urandom_range(2) == 0) pick_q[c].push_back(p);
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned expect_frames [2];
+    int unsigned release_total;
+    ft_rd_row   = '0;
+    nx_rd_next  = '0;
+    ft_rd_ready = 1'b0;
+    nx_rd_ready = 1'b0;
+    out_ready   = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    foreach (grant_levels[i]) begin
+      grant_pct = grant_levels[i];
+      $display("tb_egr_share: both contexts, grants %0d%%", grant_pct);
+      queue_picks(40);
+      expect_frames[0] = frames_out[0] + pick_q[0].size();
+      expect_frames[1] = frames_out[1] + pick_q[1].size();
+      for (
+          int n = 0;
+          n < 200_000 && (frames_out[0] < expect_frames[0] || frames_out[1] < expect_frames[1]);
+          n++
+      ) begin
+        @(posedge clk);
+      end
+      repeat (50) @(posedge clk);
+      check(frames_out[0] == expect_frames[0] && frames_out[1] == expect_frames[1], $sformatf(
+            "frames out %0d and %0d, expected %0d and %0d",
+            frames_out[0],
+            frames_out[1],
+            expect_frames[0],
+            expect_frames[1]
+            ));
+    end
+
+    release_total = 0;
+    foreach (released[i]) release_total += released[i];
+    check(release_total == frames_out[0] + frames_out[1], $sformatf(
+          "%0d releases for %0d frames", release_total, frames_out[0] + frames_out[1]));
+
+    $display("tb_egr_share: %0d express and %0d preemptable frames", frames_out[0], frames_out[1]);
+    $display("tb_egr_share: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

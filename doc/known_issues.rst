@@ -21,10 +21,15 @@ Features not built
   is never given a frame, the express class mask is ignored and every frame
   is sent whole as an express frame. No top-level preemption test exists.
   Receive reassembly of fragments is built and unit tested.
-* A frame that the transmit path ends early is not kept for a resend,
-  because the reader releases its reference once it has read the frame. The
-  abort inputs of the merge sublayer and the MAC are tied off in the switch
-  until this is built.
+* A frame that the transmit path ends early is not kept for a resend. The
+  reader can keep each frame until its end on the wire and hand a cut frame
+  back (``make unit U=egr_share``), but the MAC and the merge sublayer do not
+  yet report frame ends to it, so the switch builds every reader with that
+  option off and ties the abort inputs of the merge sublayer and the MAC to
+  zero.
+* A resend that the scheduler has already taken when its port enters soft
+  reset is released by nobody, because the reader takes no pick while it
+  flushes. Found by reasoning, with no test.
 * The merge sublayer reports a fragment as sent when its last word passes
   to the MAC, so a soft reset in the last few words of a continuation counts
   a fragment that ends with an Error word.

@@ -161,6 +161,12 @@ Buffer
   Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
   table row and the cells, and produces a transmit stream (``gft_word_t``)
   with ``gft_edit_t`` on its first word. It drops its reference at the end.
+  With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
+  until the transmit path reports the frame's end on the wire, in order,
+  with ``done_valid`` and ``done_cut``. A frame that ended whole is
+  released. A frame cut short keeps its cells and is offered back on
+  ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
+  time. A soft reset releases every kept frame and a resend not yet taken.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one

@@ -10,6 +10,8 @@ module gft_egr_reader
     parameter  type         word_t      = gft_word_t,
     parameter  type         edit_t      = gft_edit_t,
     parameter  type         port_cfg_t  = gft_port_cfg_t,
+    // Keep each frame's reference until the transmit path reports its end
+    parameter  bit          KeepToEnd   = 1'b0,
     localparam int unsigned BeatBits    = gft_beat_bits(CFG),
     localparam int unsigned Bpc         = gft_beats_per_cell(CFG),
     localparam int unsigned BeatW       = (Bpc > 1) ? $clog2(Bpc) : 1
@@ -59,7 +61,14 @@ module gft_egr_reader
     // Reference release
     output logic             ref_dec_valid,
     output logic [CellW-1:0] ref_dec_frame,
-    input  logic             ref_dec_ready
+    input  logic             ref_dec_ready,
+
+    // End of each frame on the wire, in order, and a frame to send again
+    input  logic  done_valid,
+    input  logic  done_cut,
+    output logic  resend_valid,
+    input  logic  resend_ready,
+    output pick_t resend
 );
 
   localparam bit IsCpu = (Port == gft_cpu_port(CFG));
@@ -70,6 +79,7 @@ module gft_egr_reader
   localparam int unsigned DataDepth = 3;
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned CellCntW = LenW - 6;
+  localparam int unsigned SentDepth = 4;
 
   typedef enum logic [1:0] {
     FetchIdle,
@@ -117,6 +127,7 @@ module gft_egr_reader
 
   logic [1:0][CellW-1:0] rec_frame;
   logic [1:0][LenW-1:0] rec_len;
+  logic [1:0][ClassW-1:0] rec_tc;
   edit_t [1:0] rec_edit;
   logic [1:0] rec_row;
   logic [1:0] wr_ptr;
@@ -189,6 +200,7 @@ module gft_egr_reader
       rec_row       <= '0;
       rec_frame     <= '0;
       rec_len       <= '0;
+      rec_tc        <= '0;
       rec_edit      <= '0;
       wr_ptr        <= '0;
       rd_ptr        <= '0;
@@ -223,6 +235,7 @@ module gft_egr_reader
       if (rec_push) begin
         rec_frame[wr_ptr[0]] <= pick.frame;
         rec_len[wr_ptr[0]] <= pick.len;
+        rec_tc[wr_ptr[0]] <= pick.tc;
         rec_row[wr_ptr[0]] <= 1'b0;
         wr_ptr <= wr_ptr + 1'b1;
       end
@@ -351,11 +364,25 @@ module gft_egr_reader
   logic rq_ready;
   logic [CellW-1:0] rq_frame;
   logic flush_release;
+  pick_t sent_head;
+  logic sent_ready;
+  logic sent_valid;
+  logic sent_pop;
+  logic result_valid;
+  logic result_cut;
+  logic end_release;
+  logic [CellW-1:0] end_frame;
+  logic settle;
+  logic resend_held;
+  // Read only by an assertion
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic result_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign remaining = rec_len[out_ptr[0]] - out_sent;
   assign out_eof = (remaining <= LenW'(4));
   assign out_valid = (rec_count != '0) && rec_row[out_ptr[0]] && data_valid && !flushing &&
-      (!out_eof || rq_ready);
+      (!out_eof || (KeepToEnd ? sent_ready : rq_ready));
   assign out_fire = out_valid && out_ready;
   assign data_pop = out_fire && (out_eof || (32'(out_lane) == Lanes - 1));
 
@@ -376,10 +403,75 @@ module gft_egr_reader
   assign out_edit = rec_edit[out_ptr[0]];
   assign out_len = rec_len[out_ptr[0]];
 
-  // Release a record at its last word, or every record while flushing
+  // Release a record at its last word, or at its end on the wire, and every
+  // record while flushing
   assign flush_release = flushing && (rec_count != '0) && rq_ready;
-  assign rq_push = (out_fire && out_eof) || flush_release;
-  assign rq_frame = rec_frame[out_ptr[0]];
+  assign rq_push = (!KeepToEnd && out_fire && out_eof) || flush_release || end_release;
+  assign rq_frame = flush_release ? rec_frame[out_ptr[0]] : (end_release ? end_frame :
+      rec_frame[out_ptr[0]]);
+
+  // Frames that have left the reader wait here for their end on the wire.
+  // A frame cut short keeps its cells and goes back to the scheduler whole.
+  gft_fifo #(
+      .T    (pick_t),
+      .Depth(SentDepth)
+  ) u_sent (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (KeepToEnd && out_fire && out_eof),
+      .in_ready (sent_ready),
+      .in_data  ('{frame: rec_frame[out_ptr[0]], len: rec_len[out_ptr[0]], tc: rec_tc[out_ptr[0]]}),
+      .out_valid(sent_valid),
+      .out_ready(sent_pop),
+      .out_data (sent_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  gft_fifo #(
+      .T    (logic),
+      .Depth(SentDepth)
+  ) u_result (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flushing),
+      .in_valid (KeepToEnd && done_valid && !soft_reset),
+      .in_ready (result_room),
+      .in_data  (done_cut),
+      .out_valid(result_valid),
+      .out_ready(settle),
+      .out_data (result_cut),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Settle the oldest frame once its end is known, or drop every waiting
+  // frame and a held resend while flushing
+  assign settle = !flushing && sent_valid && result_valid &&
+      (result_cut ? !resend_held : (rq_ready && !flush_release));
+  assign end_release = !flush_release && rq_ready &&
+      ((settle && !result_cut) || (flushing && (sent_valid || resend_held)));
+  assign end_frame = (flushing && !sent_valid) ? resend.frame : sent_head.frame;
+  assign sent_pop = settle || (end_release && flushing && sent_valid);
+
+  // A held resend is not offered in soft reset, and the flush releases it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resend_held <= 1'b0;
+      resend <= '0;
+    end else if (settle && result_cut) begin
+      resend_held <= 1'b1;
+      resend <= sent_head;
+    end else if (resend_held && (resend_valid && resend_ready ||
+                                 (end_release && flushing && !sent_valid))) begin
+      resend_held <= 1'b0;
+    end
+  end
+
+  assign resend_valid = resend_held && !soft_reset && !flushing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +484,7 @@ module gft_egr_reader
         out_sent <= out_eof ? '0 : out_sent + LenW'(4);
         out_lane <= (out_eof || (32'(out_lane) == Lanes - 1)) ? '0 : out_lane + 1'b1;
       end
-      if (rq_push) begin
+      if ((out_fire && out_eof) || flush_release) begin
         out_ptr <= out_ptr + 1'b1;
       end
       if (flushing) begin
@@ -404,7 +496,8 @@ module gft_egr_reader
       if (soft_reset) begin
         flushing <= 1'b1;
       end else if (flushing && (rec_count == '0) && (fetch_state == FetchIdle)
-                   && (inflight == '0) && (nx_state != NextWait)) begin
+                   && (inflight == '0) && (nx_state != NextWait) && !sent_valid &&
+                   !resend_held) begin
         flushing <= 1'b0;
       end
     end
@@ -442,6 +535,12 @@ module gft_egr_reader
       out
   ));
 
+  resend_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || flushing)
+      resend_valid && !resend_ready |=> resend_valid && $stable(
+      resend
+  ));
+
   data_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> (32'(data_count) < DataDepth));
 
@@ -453,6 +552,12 @@ module gft_egr_reader
   assert property (@(posedge clk) disable iff (!rst_n)
       row_fill && !flushing |-> ft_rd_row.len == rec_len[fetch_slot])
   else $error("gft_egr_reader %0d: frame %0d row length differs from the pick", Port, fetch_frame);
+
+  // Every end reported belongs to a frame that has left the reader
+  if (KeepToEnd) begin : g_keep_checks
+    end_has_frame :
+    assert property (@(posedge clk) disable iff (!rst_n || soft_reset) done_valid |-> result_room);
+  end
 `endif
 
 endmodule

@@ -718,11 +718,18 @@ module gft_switch
       logic pre_pick_valid;
       gft_pick_t pre_pick;
       logic unused_pre_pick_ready;
+      logic [1:0] ctx_resend_valid;
+      gft_pick_t ctx_resend[2];
 
       // The scheduler has no preemptable pick yet
       assign pre_pick_valid = 1'b0;
       assign pre_pick = '0;
       assign unused_pre_pick_ready = ctx_pick_ready[1];
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_resend;
+      assign unused_resend = ^{ctx_resend_valid, ctx_resend[0], ctx_resend[1]};
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign pick_ready[e] = ctx_pick_ready[0];
       assign egress_valid[e] = ctx_out_valid[0];
@@ -770,7 +777,12 @@ module gft_switch
             .out_len        (ctx_out_len[c]),
             .ref_dec_valid  (ctx_ref_dec_valid[c]),
             .ref_dec_frame  (ctx_ref_dec_frame[c]),
-            .ref_dec_ready  (ctx_ref_dec_ready[c])
+            .ref_dec_ready  (ctx_ref_dec_ready[c]),
+            .done_valid     (1'b0),
+            .done_cut       (1'b0),
+            .resend_valid   (ctx_resend_valid[c]),
+            .resend_ready   (1'b0),
+            .resend         (ctx_resend[c])
         );
       end
 
@@ -813,6 +825,12 @@ module gft_switch
           .ref_dec_ready      (ref_dec_egr_ready[e])
       );
     end else begin : g_one
+      // Frames are released when read until the transmit path reports ends
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_resend_valid;
+      gft_pick_t unused_resend;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       gft_egr_reader #(
           .CFG (CFG),
           .Port(e)
@@ -846,7 +864,12 @@ module gft_switch
           .out_len        (egress_len[e]),
           .ref_dec_valid  (ref_dec_egr_valid[e]),
           .ref_dec_frame  (ref_dec_egr_frame[e]),
-          .ref_dec_ready  (ref_dec_egr_ready[e])
+          .ref_dec_ready  (ref_dec_egr_ready[e]),
+          .done_valid     (1'b0),
+          .done_cut       (1'b0),
+          .resend_valid   (unused_resend_valid),
+          .resend_ready   (1'b0),
+          .resend         (unused_resend)
       );
     end
   end

@@ -79,6 +79,11 @@ module tb_egr_share;
   gft_word_t out[2];
   gft_edit_t out_edit[2];
   logic [LenW-1:0] out_len[2];
+  logic [1:0] done_valid;
+  logic [1:0] done_cut;
+  logic [1:0] resend_valid;
+  logic [1:0] resend_ready;
+  gft_pick_t resend[2];
 
   gft_frame_row_t ft_rd_row;
   logic [CellW-1:0] nx_rd_next;
@@ -103,8 +108,9 @@ module tb_egr_share;
 
   for (genvar c = 0; c < 2; c++) begin : g_ctx
     gft_egr_reader #(
-        .CFG (CFG),
-        .Port(0)
+        .CFG      (CFG),
+        .Port     (0),
+        .KeepToEnd(1'b1)
     ) u_reader (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -135,7 +141,12 @@ module tb_egr_share;
         .out_len        (out_len[c]),
         .ref_dec_valid  (ctx_ref_dec_valid[c]),
         .ref_dec_frame  (ctx_ref_dec_frame[c]),
-        .ref_dec_ready  (ctx_ref_dec_ready[c])
+        .ref_dec_ready  (ctx_ref_dec_ready[c]),
+        .done_valid     (done_valid[c]),
+        .done_cut       (done_cut[c]),
+        .resend_valid   (resend_valid[c]),
+        .resend_ready   (resend_ready[c]),
+        .resend         (resend[c])
     );
   end
 
@@ -226,8 +237,16 @@ module tb_egr_share;
   // Picks per context
   gft_pick_t pick_q[2][$];
   gft_pick_t sent_q[2][$];
+  gft_pick_t wait_end_q[2][$];
+  gft_pick_t resend_q[2][$];
   int unsigned released[Cells];
+  int unsigned good_pending[Cells];
   int unsigned frames_out[2];
+  int unsigned good_ends[2];
+  int unsigned cut_ends[2];
+  int unsigned resends_taken[2];
+  int unsigned cut_pct = 15;
+  int unsigned flushed = 0;
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     always @(posedge clk) begin
@@ -238,13 +257,54 @@ module tb_egr_share;
           sent_q[c].push_back(pick[c]);
           pick_valid[c] <= 1'b0;
         end
-        if (!(pick_valid[c] && !pick_ready[c]) && pick_q[c].size() != 0 && $urandom_range(
+        if (!soft_reset && !(pick_valid[c] && !pick_ready[c]) && pick_q[c].size() != 0 && $urandom_range(
                 3
             ) == 0) begin
           pick[c] <= pick_q[c].pop_front();
           pick_valid[c] <= 1'b1;
         end
         out_ready[c] <= $urandom_range(99) < 70;
+      end
+    end
+
+    // Report each frame's end on the wire, some cut short, and take resends
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        done_valid[c]   <= 1'b0;
+        resend_ready[c] <= 1'b0;
+      end else begin
+        done_valid[c] <= 1'b0;
+        if (!soft_reset && wait_end_q[c].size() != 0 && $urandom_range(9) == 0) begin
+          gft_pick_t p;
+          p = wait_end_q[c].pop_front();
+          done_valid[c] <= 1'b1;
+          if ($urandom_range(99) < cut_pct) begin
+            done_cut[c] <= 1'b1;
+            resend_q[c].push_back(p);
+            cut_ends[c]++;
+          end else begin
+            done_cut[c] <= 1'b0;
+            good_pending[p.frame]++;
+            good_ends[c]++;
+          end
+        end
+        if (resend_valid[c] && resend_ready[c] && !soft_reset) begin
+          if (resend_q[c].size() == 0) begin
+            check(1'b0, $sformatf("context %0d resends a frame that was not cut", c));
+          end else begin
+            check(resend[c] == resend_q[c][0], $sformatf(
+                  "context %0d resends frame %0d, expected %0d",
+                  c,
+                  resend[c].frame,
+                  resend_q[c][0].frame
+                  ));
+            void'(resend_q[c].pop_front());
+          end
+          resends_taken[c]++;
+          // Pick it again ahead of the queue, as the scheduler does
+          pick_q[c].push_front(resend[c]);
+        end
+        resend_ready[c] <= !soft_reset && $urandom_range(3) == 0;
       end
     end
 
@@ -257,7 +317,16 @@ module tb_egr_share;
           check(1'b0, $sformatf("context %0d sends with no pick", c));
         end else begin
           p = sent_q[c][0];
-          check(out[c].sof == (offset == 0), $sformatf("context %0d sof", c));
+          check(out[c].sof == (offset == 0), $sformatf(
+                "context %0d sof %0d at offset %0d, frame %0d, len %0d seq %0d, soft reset %0d",
+                c,
+                out[c].sof,
+                offset,
+                p.frame,
+                out_len[c],
+                out_edit[c].seq,
+                soft_reset
+                ));
           if (out[c].sof) begin
             check(out_len[c] == p.len && out_edit[c].seq == SeqW'(p.frame), $sformatf(
                   "context %0d frame %0d length and row", c, p.frame));
@@ -272,11 +341,13 @@ module tb_egr_share;
           check(out[c].eof == (offset >= p.len), $sformatf("context %0d eof", c));
           if (out[c].eof) begin
             offset = 0;
-            void'(sent_q[c].pop_front());
+            wait_end_q[c].push_back(sent_q[c].pop_front());
             frames_out[c]++;
           end
         end
       end
+      // A soft reset drops the frame being read
+      if (soft_reset) offset = 0;
     end
   end
 
@@ -285,7 +356,12 @@ module tb_egr_share;
     if (!rst_n) begin
       ref_dec_ready <= 1'b0;
     end else begin
-      if (ref_dec_valid && ref_dec_ready) released[ref_dec_frame]++;
+      if (ref_dec_valid && ref_dec_ready) begin
+        check(good_pending[ref_dec_frame] != 0, $sformatf(
+              "frame %0d released before a good end", ref_dec_frame));
+        if (good_pending[ref_dec_frame] != 0) good_pending[ref_dec_frame]--;
+        released[ref_dec_frame]++;
+      end
       ref_dec_ready <= $urandom_range(99) < 60;
     end
   end
@@ -322,31 +398,87 @@ module tb_egr_share;
       grant_pct = grant_levels[i];
       $display("tb_egr_share: both contexts, grants %0d%%", grant_pct);
       queue_picks(40);
-      expect_frames[0] = frames_out[0] + pick_q[0].size();
-      expect_frames[1] = frames_out[1] + pick_q[1].size();
+      expect_frames[0] = good_ends[0] + pick_q[0].size();
+      expect_frames[1] = good_ends[1] + pick_q[1].size();
       for (
           int n = 0;
-          n < 200_000 && (frames_out[0] < expect_frames[0] || frames_out[1] < expect_frames[1]);
+          n < 400_000 && (good_ends[0] < expect_frames[0] || good_ends[1] < expect_frames[1]);
           n++
       ) begin
         @(posedge clk);
       end
-      repeat (50) @(posedge clk);
-      check(frames_out[0] == expect_frames[0] && frames_out[1] == expect_frames[1], $sformatf(
-            "frames out %0d and %0d, expected %0d and %0d",
-            frames_out[0],
-            frames_out[1],
+      repeat (200) @(posedge clk);
+      check(good_ends[0] == expect_frames[0] && good_ends[1] == expect_frames[1], $sformatf(
+            "frames ended good %0d and %0d, expected %0d and %0d",
+            good_ends[0],
+            good_ends[1],
             expect_frames[0],
             expect_frames[1]
             ));
     end
 
+    // Soft reset with frames waiting for their ends and resends held
+    $display("tb_egr_share: soft reset with frames in flight");
+    grant_pct = 50;
+    cut_pct   = 30;
+    for (int r = 0; r < 5; r++) begin
+      queue_picks(20);
+      repeat ($urandom_range(2000, 6000)) @(negedge clk);
+      soft_reset = 1'b1;
+      @(posedge clk);
+      #1;
+      // Every frame the readers took is now released by the flush
+      for (int c = 0; c < 2; c++) begin
+        foreach (sent_q[c][i]) good_pending[sent_q[c][i].frame]++;
+        foreach (wait_end_q[c][i]) good_pending[wait_end_q[c][i].frame]++;
+        foreach (resend_q[c][i]) good_pending[resend_q[c][i].frame]++;
+        flushed += sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size();
+        sent_q[c].delete();
+        wait_end_q[c].delete();
+        resend_q[c].delete();
+        pick_q[c].delete();
+      end
+      repeat (300) @(negedge clk);
+      soft_reset = 1'b0;
+      repeat (50) @(negedge clk);
+      begin
+        int unsigned waiting = 0;
+        foreach (good_pending[i]) waiting += good_pending[i];
+        check(waiting == 0, $sformatf("%0d frames not released after the soft reset", waiting));
+      end
+    end
+    check(flushed >= 10, $sformatf("frames flushed: %0d", flushed));
+    cut_pct = 15;
+    queue_picks(20);
+    for (
+        int n = 0;
+        n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
+                                    sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
+                                    wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
+                                    resend_q[0].size() != 0 || resend_q[1].size() != 0);
+        n++
+    ) begin
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+
     release_total = 0;
     foreach (released[i]) release_total += released[i];
-    check(release_total == frames_out[0] + frames_out[1], $sformatf(
-          "%0d releases for %0d frames", release_total, frames_out[0] + frames_out[1]));
+    check(release_total == good_ends[0] + good_ends[1] + flushed, $sformatf(
+          "%0d releases for %0d frames ended good and %0d flushed",
+          release_total,
+          good_ends[0] + good_ends[1],
+          flushed
+          ));
+    check(
+        cut_ends[0] + cut_ends[1] >= 10 && resends_taken[0] + resends_taken[1] ==
+          cut_ends[0] + cut_ends[1],
+        $sformatf(
+        "%0d frames cut, %0d resent", cut_ends[0] + cut_ends[1], resends_taken[0] + resends_taken[1]
+        ));
 
-    $display("tb_egr_share: %0d express and %0d preemptable frames", frames_out[0], frames_out[1]);
+    $display("tb_egr_share: %0d express and %0d preemptable frames ended good, %0d cut and resent",
+             good_ends[0], good_ends[1], cut_ends[0] + cut_ends[1]);
     $display("tb_egr_share: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -13,15 +13,26 @@ Features not built
 * Cut-through is not built, so every frame is stored and forwarded. The
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
   that reason, and no latency figure was measured.
-* Preemption is not built on the transmit side. The merge sublayer sends
-  express frames only, there is no preemptable egress context, and the
-  express class mask is ignored. Receive reassembly of fragments is built and
-  unit tested.
-* The transmit path does not return resends yet, so a frame ended early
-  at a gate close, or whose preemptable remainder is abandoned, is not sent
-  again at the top. The scheduler's resend port is built and unit tested.
-* Cut-through reservation (``ct_state``, ``ct_hold`` and the claim) is not
-  built in the scheduler.
+* Preemption is not built end to end. The merge sublayer transmitter
+  fragments, holds, resumes, cuts and abandons preemptable frames (``make
+  unit U=mms_tx``), and each merge-capable port has a preemptable reader and
+  frame editor sharing the port's reads with the express ones (``make unit
+  U=egr_share``). The scheduler has no preemptable pick yet, so that reader
+  is never given a frame, the express class mask is ignored and every frame
+  is sent whole as an express frame. No top-level preemption test exists.
+  Receive reassembly of fragments is built and unit tested.
+* A frame that the transmit path ends early is not kept for a resend. The
+  reader can keep each frame until its end on the wire and hand a cut frame
+  back (``make unit U=egr_share``), but the MAC and the merge sublayer do not
+  yet report frame ends to it, so the switch builds every reader with that
+  option off and ties the abort inputs of the merge sublayer and the MAC to
+  zero.
+* A resend that the scheduler has already taken when its port enters soft
+  reset is released by nobody, because the reader takes no pick while it
+  flushes. Found by reasoning, with no test.
+* The merge sublayer reports a fragment as sent when its last word passes
+  to the MAC, so a soft reset in the last few words of a continuation counts
+  a fragment that ends with an Error word.
 * Meters are not built. Their table fields are stored and read back, yellow
   is never set, and ``DropMeter`` is never produced.
 * The FRER latent error test is not built, so counter 6 reads 0. The reset

@@ -162,6 +162,19 @@ Buffer
   Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
   table row and the cells, and produces a transmit stream (``gft_word_t``)
   with ``gft_edit_t`` on its first word. It drops its reference at the end.
+  With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
+  until the transmit path reports the frame's end on the wire, in order,
+  with ``done_valid`` and ``done_cut``. A frame that ended whole is
+  released. A frame cut short keeps its cells and is offered back on
+  ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
+  time. A soft reset releases every kept frame and a resend not yet taken.
+
+``gft_egr_share`` (merge-capable ports)
+  Places the express and the preemptable reader of a port on the port's one
+  set of frame table, chain, beat and release ports (``ctx_*``, index 0
+  express). The express context wins each cycle, except that a row, chain or
+  release request already waiting for its grant keeps it. Answers return in
+  request order and are routed back by a queue of context bits.
 
 Transmit path
 -------------
@@ -202,9 +215,35 @@ Transmit path
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
   input, because it comes from the MAC's encoder state.
 
-``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
-  Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
-  ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+``gft_frame_editor``
+  Transmit streams with ``valid``/``ready``. The output carries the frame
+  length after the edits, FCS excluded, as ``out_len`` with the first word.
+
+``gft_mms_tx`` (merge-capable ports)
+  Takes the express stream (``exp_*``) and the preemptable stream
+  (``pre_*``, with ``pre_len`` on the first word) and gives the MAC one
+  stream of mPackets with their FCS or check value appended and the
+  delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
+  engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
+  pulses) and ``line_free_ns`` (the MAC's ``tx_free_ns``). It drives
+  ``mac_abort`` to the MAC, the line state ``pre_active`` and
+  ``pre_frag_end_ns`` for the scheduler, and one-cycle events ``cut`` (per
+  context, a frame ended early), ``abandon`` (a suspended remainder was
+  dropped), ``frag_sent`` and ``hold_start``. An abort of the preemptable
+  context ends its mPacket with an empty last word (``eof`` with ``keep``
+  0 and ``bad`` set), which the MAC sends as an Error word, or drops a
+  suspended remainder. An abort is ignored while its context has no frame
+  started. A preemptable frame resumes whenever no express frame waits and
+  hold is clear, so the scheduler aborts a remainder that would not fit
+  before its gate closes.
+
+``gft_mac_tx``
+  Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
+  timestamps and the line state (``tx_start``, ``tx_free_valid``,
+  ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
+  slot with an Error word and drops its other words. It is ignored outside
+  the frame's Start to last data word. A continuation mPacket is never
+  stamped.
 
 Cut-through
 -----------

@@ -33,6 +33,8 @@ rtl/tx/gft_egr_shaper.sv
 rtl/tx/gft_egr_sched.sv
 rtl/tx/gft_frame_editor.sv
 rtl/tx/gft_tx_fcs.sv
+rtl/tx/gft_egr_share.sv
+rtl/tx/gft_mms_frag.sv
 rtl/tx/gft_mms_tx.sv
 rtl/tx/gft_mac_tx.sv
 rtl/time/gft_timebase.sv

@@ -422,6 +422,13 @@ package gft_pkg;
     logic [MaxClasses-1:0] elig;
   } gft_ct_sched_t;
 
+  // Frame returned to the scheduler whole after an early end or an abandoned
+  // remainder, with its context (1 for preemptable)
+  typedef struct packed {
+    logic      pre;
+    gft_pick_t pick;
+  } gft_resend_t;
+
   // Per-frame edit and extraction instructions, valid with the first word
   typedef struct packed {
     logic             push;

@@ -18,8 +18,9 @@ Features not built
   express class mask is ignored. Receive reassembly of fragments is built and
   unit tested.
 * The credit-based shaper is not built.
-* Meters are not built. Their table fields are stored and read back, yellow
-  is never set, and ``DropMeter`` is never produced.
+* Meters are built and pass the stream filter unit test (``make unit
+  U=psfp``), but the reference model does not model them, so no top-level
+  test covers a metered stream yet.
 * The FRER latent error test is not built, so counter 6 reads 0. The reset
   timer is built although the specification lists it as later.
 * RMON counters beyond the basic per-port set are not built.

@@ -19,6 +19,7 @@ rtl/fwd/gft_fdb.sv
 rtl/fwd/gft_vlan_table.sv
 rtl/fwd/gft_classifier.sv
 rtl/fwd/gft_fwd_pipe.sv
+rtl/psfp/gft_psfp_meter.sv
 rtl/psfp/gft_psfp.sv
 rtl/frer/gft_frer_update.sv
 rtl/frer/gft_frer.sv

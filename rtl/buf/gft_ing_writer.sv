@@ -18,6 +18,7 @@ module gft_ing_writer
     parameter  type         frer_verdict_t = gft_frer_verdict_t,
     parameter  type         frer_done_t    = gft_frer_done_t,
     parameter  type         drop_ev_t      = gft_drop_ev_t,
+    parameter  type         charge_t       = gft_meter_charge_t,
     localparam int unsigned BeatBits       = gft_beat_bits(CFG),
     localparam int unsigned Bpc            = gft_beats_per_cell(CFG),
     localparam int unsigned BeatW          = (Bpc > 1) ? $clog2(Bpc) : 1
@@ -83,7 +84,12 @@ module gft_ing_writer
     input  logic             ref_dec_ready,
 
     output logic     drop_ev_valid,
-    output drop_ev_t drop_ev
+    output drop_ev_t drop_ev,
+
+    // Meter charge
+    output logic    charge_valid,
+    output charge_t charge,
+    input  logic    charge_ready
 );
 
   localparam bit IsCpu = (Ctx == gft_cpu_ctx(CFG));
@@ -485,7 +491,7 @@ module gft_ing_writer
   logic drop_q;
   gft_drop_e drop_reason_q;
 
-  assign start = (state == EndIdle) && ef_valid && dh_valid[ef.slot];
+  assign start = (state == EndIdle) && ef_valid && dh_valid[ef.slot] && !charge_valid;
   assign has_role = (cur.frer_role != FrerNone);
 
   // Judge the frame once its decision is here
@@ -655,6 +661,22 @@ module gft_ing_writer
   assign drop_ev.reason = drop_done_reason;
   assign drop_ev.port   = PortW'(Port);
 
+  // Charge the stream's meter once per metered frame that its header kept.
+  // The next frame's end waits until the charge has been taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid <= 1'b0;
+      charge <= '0;
+    end else if (start && start_dec.metered && !start_dec.drop) begin
+      charge_valid <= 1'b1;
+      charge.stream <= start_dec.stream;
+      charge.yellow <= start_dec.yellow;
+      charge.len <= ef.len;
+    end else if (charge_ready) begin
+      charge_valid <= 1'b0;
+    end
+  end
+
 `ifndef SYNTHESIS
   port_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -705,6 +727,12 @@ module gft_ing_writer
       wr_cell
   ) && $stable(
       wr_beat
+  ));
+
+  charge_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (charge_valid && !charge_ready) |=> charge_valid && $stable(
+      charge
   ));
 
   alloc_held :

@@ -555,7 +555,7 @@ package gft_pkg;
 
   // Header-time requests to the stream filter and to FRER, one at most
   // every two cycles, answered a fixed number of cycles later
-  localparam int unsigned PsfpLatency = 2;
+  localparam int unsigned PsfpLatency = 4;
   localparam int unsigned FrerLatency = 4;
 
   typedef struct packed {

@@ -7,17 +7,22 @@ module gft_psfp
     parameter type psfp_req_t = gft_psfp_req_t,
     parameter type psfp_rsp_t = gft_psfp_rsp_t,
     parameter type tbl_req_t = gft_tbl_req_t,
-    parameter type tbl_rsp_t = gft_tbl_rsp_t
+    parameter type tbl_rsp_t = gft_tbl_rsp_t,
+    parameter type charge_t = gft_meter_charge_t,
+    localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     req_valid,
-    // The class is reserved for the meters
+    // The class is not used by the filter
     /* verilator lint_off UNUSEDSIGNAL */
     input  psfp_req_t                req,
     /* verilator lint_on UNUSEDSIGNAL */
     output psfp_rsp_t                rsp,
     input  logic      [MaxGates-1:0] sg_open,
+    input  logic      [  NumCtx-1:0] charge_valid,
+    output logic      [  NumCtx-1:0] charge_ready,
+    input  charge_t   [  NumCtx-1:0] charge,
     input  logic                     tbl_req_valid,
     output logic                     tbl_req_ready,
     input  tbl_req_t                 tbl_req,
@@ -71,17 +76,20 @@ module gft_psfp
 
   // Clear every row after reset
   logic [RowAddrW:0] init_count;
+  logic rows_clear;
+  logic meters_clear;
   logic init_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_count <= '0;
-    end else if (!init_done) begin
+    end else if (!rows_clear) begin
       init_count <= init_count + 1'b1;
     end
   end
 
-  assign init_done = init_count[RowAddrW];
+  assign rows_clear = init_count[RowAddrW];
+  assign init_done  = rows_clear && meters_clear;
 
   // Commands take the cycles without a request
   tbl_req_t cmd;
@@ -95,7 +103,7 @@ module gft_psfp
     ram_we = 1'b0;
     ram_addr = RowAddrW'(req.stream);
     ram_wdata = row_t'(cmd.data[RowW-1:0]);
-    if (!init_done) begin
+    if (!rows_clear) begin
       ram_req = 1'b1;
       ram_we = 1'b1;
       ram_addr = init_count[RowAddrW-1:0];
@@ -127,35 +135,91 @@ module gft_psfp
     end
   end
 
+  // Meters, written with every row
+  logic meter_used;
+  logic meter_green;
+  logic meter_yellow;
+  // Only the meter fields of a written row go to the meters
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_t cmd_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_row = row_t'(cmd.data[RowW-1:0]);
+
+  gft_psfp_meter #(
+      .CFG     (CFG),
+      .charge_t(charge_t)
+  ) u_meter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (meters_clear),
+      .color_valid (init_done && req_valid && req_row_ok),
+      .color_stream(RowAddrW'(req.stream)),
+      .color_used  (meter_used),
+      .color_green (meter_green),
+      .color_yellow(meter_yellow),
+      .cfg_valid   (cmd_access && (cmd.op == TblWrite)),
+      .cfg_stream  (RowAddrW'(cmd.index)),
+      .cfg_used    (cmd_row.valid && cmd_row.meter_used),
+      .cfg_cir     (cmd_row.cir),
+      .cfg_cbs     (cmd_row.cbs),
+      .cfg_eir     (cmd_row.eir),
+      .cfg_ebs     (cmd_row.ebs),
+      .charge_valid(charge_valid),
+      .charge_ready(charge_ready),
+      .charge      (charge)
+  );
+
   // Request stages: gate states are taken in the request cycle
-  logic [1:0] row_ok_q;
-  logic [MaxGates-1:0] gates_q[2];
+  typedef struct packed {
+    logic        valid;
+    logic        gate_used;
+    logic [3:0]  gate;
+    logic [10:0] max_sdu;
+  } filter_t;
+
+  logic [PsfpLatency-1:0] row_ok_q;
+  logic [MaxGates-1:0] gates_q[PsfpLatency];
+  filter_t row_q[2:PsfpLatency-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_ok_q   <= '0;
-      gates_q[0] <= '0;
-      gates_q[1] <= '0;
+      row_ok_q <= '0;
+      for (int stage = 0; stage < PsfpLatency; stage++) gates_q[stage] <= '0;
     end else begin
-      row_ok_q   <= {row_ok_q[0], init_done && req_valid && req_row_ok};
+      row_ok_q   <= {row_ok_q[PsfpLatency-2:0], init_done && req_valid && req_row_ok};
       gates_q[0] <= sg_open;
-      gates_q[1] <= gates_q[0];
+      for (int stage = 1; stage < PsfpLatency; stage++) gates_q[stage] <= gates_q[stage-1];
     end
   end
 
-  // Answer
-  logic row_active;
+  always_ff @(posedge clk) begin
+    row_q[2] <= '{valid: rd_q.valid, gate_used: rd_q.gate_used, gate: rd_q.gate,
+                  max_sdu: rd_q.max_sdu};
+    for (int stage = 3; stage < PsfpLatency; stage++) row_q[stage] <= row_q[stage-1];
+  end
 
-  assign row_active = row_ok_q[1] && rd_q.valid;
+  // Answer: gate first, then the meter
+  logic row_active;
+  filter_t row_last;
+
+  assign row_last = row_q[PsfpLatency-1];
+  assign row_active = row_ok_q[PsfpLatency-1] && row_last.valid;
 
   always_comb begin
     rsp = '0;
     rsp.reason = DropNone;
     if (row_active) begin
-      rsp.max_sdu = rd_q.max_sdu;
-      if (rd_q.gate_used && !gates_q[1][rd_q.gate]) begin
+      rsp.max_sdu = row_last.max_sdu;
+      if (row_last.gate_used && !gates_q[PsfpLatency-1][row_last.gate]) begin
         rsp.drop   = 1'b1;
         rsp.reason = DropStreamGate;
+      end else if (meter_used && !meter_green && !meter_yellow) begin
+        rsp.drop   = 1'b1;
+        rsp.reason = DropMeter;
+      end else if (meter_used) begin
+        rsp.metered = 1'b1;
+        rsp.yellow  = !meter_green;
       end
     end
   end

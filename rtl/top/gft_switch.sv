@@ -149,6 +149,11 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
+  // Meter charges from the writers
+  logic [NumCtx-1:0] charge_valid;
+  logic [NumCtx-1:0] charge_ready;
+  gft_meter_charge_t [NumCtx-1:0] charge;
+
   // Buffer readers
   logic [NumEgr-1:0] ft_rd_valid;
   logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
@@ -427,7 +432,10 @@ module gft_switch
           .ref_dec_frame(ref_dec_ing_frame[c]),
           .ref_dec_ready(ref_dec_ing_ready[c]),
           .drop_ev_valid(writer_drop_valid[c]),
-          .drop_ev      (writer_drop[c])
+          .drop_ev      (writer_drop[c]),
+          .charge_valid (charge_valid[c]),
+          .charge       (charge[c]),
+          .charge_ready (charge_ready[c])
       );
 
       if (c == CpuCtx) begin : g_cpu_ready
@@ -440,7 +448,8 @@ module gft_switch
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
-          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c];
+          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c]
+          || charge_ready[c];
       assign context_take[c] = 1'b0;
       assign hdr_valid[c] = 1'b0;
       assign hdr[c] = '0;
@@ -464,6 +473,8 @@ module gft_switch
       assign ref_dec_ing_frame[c] = '0;
       assign writer_drop_valid[c] = 1'b0;
       assign writer_drop[c] = '0;
+      assign charge_valid[c] = 1'b0;
+      assign charge[c] = '0;
     end
   end
 
@@ -524,6 +535,9 @@ module gft_switch
       .req          (psfp_req),
       .rsp          (psfp_rsp),
       .sg_open      (gate_status[NumPorts].open),
+      .charge_valid (charge_valid),
+      .charge_ready (charge_ready),
+      .charge       (charge),
       .tbl_req_valid(tbl_req_valid[TblPsfp]),
       .tbl_req_ready(tbl_req_ready[TblPsfp]),
       .tbl_req      (tbl_req[TblPsfp]),

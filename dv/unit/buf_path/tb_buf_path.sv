@@ -172,7 +172,10 @@ module tb_buf_path;
           .ref_dec_frame(ing_dec_frame[c]),
           .ref_dec_ready(ing_dec_ready[c]),
           .drop_ev_valid(wdrop_valid[c]),
-          .drop_ev      (wdrop[c])
+          .drop_ev      (wdrop[c]),
+          .charge_valid (),
+          .charge       (),
+          .charge_ready (1'b0)
       );
     end else begin : g_off
       assign in_ready[c] = 1'b0;

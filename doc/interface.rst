@@ -597,7 +597,8 @@ only a commit changes R, the history or take-any.
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
 * With -L < d <= 0, h[-d] is set.
-* With d <= -L, nothing changes.
+* With d <= -L, the window does not change. The number was counted as lost
+  when it left the window, so the lost counter goes down by one.
 
 A commit without take-any and with d other than 1 counts as out of order.
 

@@ -21,8 +21,6 @@ Features not built
 * Meters are built and pass the stream filter unit test (``make unit
   U=psfp``), but the reference model does not model them, so no top-level
   test covers a metered stream yet.
-* The FRER latent error test is not built, so counter 6 reads 0. The reset
-  timer is built although the specification lists it as later.
 * RMON counters beyond the basic per-port set are not built.
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
@@ -63,15 +61,21 @@ Open faults
   them, so a frame that fits a gate window by up to 80 ns is held back.
 * ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
   port's frames have released their cells.
+* A number that commits behind the window after its stream returned to
+  take-any (a row write or the reset timer) lowers the lost counter,
+  although it drew no lost count.
 * FRER keeps one pending record per writer slot. A context that holds three
   frames (a held end of a parked copy and two decisions) drops the third
   header as a duplicate, and an assertion fires. This needs a copy that ends
   well after its parked twin, for example a CPU injection with long gaps.
-* FRER accepts any number ahead of the window, where the specification
-  calls a number at least the history length ahead rogue, and it does not
-  check a copy that ends good after its number has fallen behind the window.
-  The lost counter also counts a pending number that leaves the window even
-  if it commits later.
+* FRER accepts any number ahead of the window, as the specification's
+  one-sided window asks. IEEE 802.1CB calls a number the history length or
+  more ahead rogue, and the release's list of open faults asked for that
+  rule. It was not built because it contradicts the specification, whose
+  FRER recovery models show that a committed recovery number lags the
+  pending copies, and because the rule drops every later copy after both
+  paths lose the same run of numbers until the reset timer fires. The
+  choice between the two rules is open.
 * Each gate engine is about 32,000 cells, about 290,000 for the nine engines
   of the default build, mostly in 64-bit times.
 * A list entry, or the remainder of a truncated entry, shorter than 100 ns

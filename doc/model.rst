@@ -49,11 +49,15 @@ The end message of a copy with a role gives its verdict.
 =============================  ===============================================
 Record state and frame         Verdict and effect
 =============================  ===============================================
-Waiting, good                  Pass. The record waits for its done message.
+Waiting, good                  Pass, unless the number is now behind the
+                               window (rogue). The record waits for its done
+                               message.
 Waiting, bad                   No pass. The record is freed, and a junior of
                                this copy becomes accepted.
 Lost, good                     No pass, counted as discarded.
 Lost, bad                      No pass.
+Committed by cut-through       Pass when good. The done message that follows
+                               commits nothing.
 =============================  ===============================================
 
 The end message of a junior copy is not taken (``end_ready`` stays low)
@@ -73,11 +77,14 @@ state. A commit does the following to the row:
   R. The lost counter grows by d less the set history bits that left the
   window (all H bits when d is H or more).
 * A number inside the window sets its history bit. A number behind the
-  window changes no bit. Both count as out of order when d is below 0.
+  window changes no bit and takes back the lost count it drew when it left
+  the window. Both count as out of order when d is below 0.
 * Every commit counts as passed and records the tick as the last pass.
 
-Rogue and duplicate copies are counted at header time. Counter 6, latent
-errors, reads as zero, because the latent error test is not built.
+Rogue and duplicate copies are counted at header time, and a copy that
+ends good after its number fell behind the window is counted rogue at its
+end. Counter 6 counts the failures of the latent error test, which the
+sweep runs.
 
 Update pipeline
 ---------------

@@ -123,8 +123,10 @@ Header pipeline
   context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
-  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). One table
-  command port.
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). Commit from
+  cut-through: ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer``
+  (``gft_ct_frer_t``). Output ``latent_error`` pulses for one cycle when a
+  latent error test fails. One table command port.
 
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
 when its frame ends, good or bad. After the verdict, a passed copy is

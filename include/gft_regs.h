@@ -95,6 +95,7 @@
 #define GFT_IRQ_ENABLE            0x00C4u
 #define GFT_IRQ_TBL_DONE          (1u << 0)
 #define GFT_IRQ_STEP_DONE         (1u << 1)
+#define GFT_IRQ_FRER_LATENT       (1u << 2)
 #define GFT_IRQ_SWAP              0x00C8u
 #define GFT_IRQ_SWAP_ENABLE       0x00CCu
 #define GFT_IRQ_TS                0x00D0u
@@ -150,6 +151,20 @@
 #define GFT_FRER_MODE_PASS        1u
 #define GFT_FRER_MODE_SPLIT       2u
 #define GFT_FRER_MODE_RECOVER     3u
+
+/* FRER row fields of the latent error test, bit positions in the row */
+#define GFT_FRER_LATENT_EN_BIT    43u
+#define GFT_FRER_LATENT_PATHS_LSB 44u
+#define GFT_FRER_LATENT_DIFF_LSB  47u
+#define GFT_FRER_LATENT_PERIOD_LSB 63u
+#define GFT_FRER_LATENT_RESET_LSB 79u
+
+/* Stream filter row fields of the meter, bit positions in the row */
+#define GFT_PSFP_CIR_LSB          17u
+#define GFT_PSFP_CBS_LSB          49u
+#define GFT_PSFP_EIR_LSB          73u
+#define GFT_PSFP_EBS_LSB          97u
+#define GFT_PSFP_METER_USED_BIT   121u
 
 /* Gate control list entry window */
 #define GFT_GCL_SEL               0x0200u
@@ -257,6 +272,35 @@
 #define GFT_CNT_RX_FRAGMENT       13u
 #define GFT_CNT_RX_ABORT          14u
 #define GFT_CNT_DROP(reason)      (16u + (reason))
+
+/* Port statistics, low word first */
+#define GFT_STAT_BASE(p)          (0x8000u + 0x200u * (p))
+#define GFT_STAT_LO(k)            (8u * (k))
+#define GFT_STAT_HI(k)            (8u * (k) + 4u)
+#define GFT_STAT_RX_BCAST         0u
+#define GFT_STAT_RX_MCAST         1u
+#define GFT_STAT_RX_UNDERSIZE     2u
+#define GFT_STAT_RX_FRAGMENTS     3u
+#define GFT_STAT_RX_LONG          4u
+#define GFT_STAT_RX_JABBER        5u
+#define GFT_STAT_RX_BAND(b)       (8u + (b))
+#define GFT_STAT_TX_BCAST         16u
+#define GFT_STAT_TX_MCAST         17u
+#define GFT_STAT_TX_BAND(b)       (24u + (b))
+#define GFT_STAT_TX_CLASS(c)      (32u + (c))
+#define GFT_STAT_MM_TX_FRAGMENTS  40u
+#define GFT_STAT_MM_TX_HOLDS      41u
+#define GFT_STAT_MM_TX_ABANDONED  42u
+#define GFT_STAT_MM_RX_FRAGMENTS  44u
+#define GFT_STAT_MM_RX_REASSEMBLED 45u
+#define GFT_STAT_MM_RX_DELIMITER  46u
+#define GFT_STAT_MM_RX_COUNT      47u
+#define GFT_STAT_MM_RX_LOST_END   48u
+#define GFT_STAT_MM_RX_BAD_MPACKET 49u
+#define GFT_STAT_CT_SENT          56u
+#define GFT_STAT_CT_STOMPED       57u
+#define GFT_STAT_CT_TRUNCATED     58u
+#define GFT_STAT_CT_STORED        59u
 
 /* Drop reasons, as counted */
 #define GFT_DROP_RX_ERROR         1u

@@ -94,6 +94,7 @@ localparam int unsigned GFT_IRQ_STATUS = 32'h00C0;
 localparam int unsigned GFT_IRQ_ENABLE = 32'h00C4;
 localparam int unsigned GFT_IRQ_TBL_DONE = 32'd1 << 0;
 localparam int unsigned GFT_IRQ_STEP_DONE = 32'd1 << 1;
+localparam int unsigned GFT_IRQ_FRER_LATENT = 32'd1 << 2;
 localparam int unsigned GFT_IRQ_SWAP = 32'h00C8;
 localparam int unsigned GFT_IRQ_SWAP_ENABLE = 32'h00CC;
 localparam int unsigned GFT_IRQ_TS = 32'h00D0;
@@ -136,6 +137,43 @@ localparam int unsigned GFT_FRER_MODE_OFF = 0;
 localparam int unsigned GFT_FRER_MODE_PASS = 1;
 localparam int unsigned GFT_FRER_MODE_SPLIT = 2;
 localparam int unsigned GFT_FRER_MODE_RECOVER = 3;
+
+// FRER row fields of the latent error test, bit positions in the row
+localparam int unsigned GFT_FRER_LATENT_EN_BIT = 43;
+localparam int unsigned GFT_FRER_LATENT_PATHS_LSB = 44;
+localparam int unsigned GFT_FRER_LATENT_DIFF_LSB = 47;
+localparam int unsigned GFT_FRER_LATENT_PERIOD_LSB = 63;
+localparam int unsigned GFT_FRER_LATENT_RESET_LSB = 79;
+
+// Stream filter row fields of the meter, bit positions in the row
+localparam int unsigned GFT_PSFP_CIR_LSB = 17;
+localparam int unsigned GFT_PSFP_CBS_LSB = 49;
+localparam int unsigned GFT_PSFP_EIR_LSB = 73;
+localparam int unsigned GFT_PSFP_EBS_LSB = 97;
+localparam int unsigned GFT_PSFP_METER_USED_BIT = 121;
+
+// Port statistics
+localparam int unsigned GFT_STAT_RX_BCAST = 0;
+localparam int unsigned GFT_STAT_RX_MCAST = 1;
+localparam int unsigned GFT_STAT_RX_UNDERSIZE = 2;
+localparam int unsigned GFT_STAT_RX_FRAGMENTS = 3;
+localparam int unsigned GFT_STAT_RX_LONG = 4;
+localparam int unsigned GFT_STAT_RX_JABBER = 5;
+localparam int unsigned GFT_STAT_TX_BCAST = 16;
+localparam int unsigned GFT_STAT_TX_MCAST = 17;
+localparam int unsigned GFT_STAT_MM_TX_FRAGMENTS = 40;
+localparam int unsigned GFT_STAT_MM_TX_HOLDS = 41;
+localparam int unsigned GFT_STAT_MM_TX_ABANDONED = 42;
+localparam int unsigned GFT_STAT_MM_RX_FRAGMENTS = 44;
+localparam int unsigned GFT_STAT_MM_RX_REASSEMBLED = 45;
+localparam int unsigned GFT_STAT_MM_RX_DELIMITER = 46;
+localparam int unsigned GFT_STAT_MM_RX_COUNT = 47;
+localparam int unsigned GFT_STAT_MM_RX_LOST_END = 48;
+localparam int unsigned GFT_STAT_MM_RX_BAD_MPACKET = 49;
+localparam int unsigned GFT_STAT_CT_SENT = 56;
+localparam int unsigned GFT_STAT_CT_STOMPED = 57;
+localparam int unsigned GFT_STAT_CT_TRUNCATED = 58;
+localparam int unsigned GFT_STAT_CT_STORED = 59;
 
 // Gate control list entry window
 localparam int unsigned GFT_GCL_SEL = 32'h0200;
@@ -278,6 +316,12 @@ function automatic int unsigned GFT_COUNTER_HI(int unsigned k); return 32'h104 +
 function automatic int unsigned GFT_CBS_SLOPE(int unsigned c); return 32'h040 + 4 * c; endfunction
 function automatic int unsigned GFT_CBS_HI_CREDIT(int unsigned c); return 32'h060 + 4 * c; endfunction
 function automatic int unsigned GFT_CNT_DROP(int unsigned r); return 16 + r; endfunction
+function automatic int unsigned GFT_STAT_BASE(int unsigned p); return 32'h8000 + 32'h200 * p; endfunction
+function automatic int unsigned GFT_STAT_LO(int unsigned k); return 8 * k; endfunction
+function automatic int unsigned GFT_STAT_HI(int unsigned k); return 8 * k + 4; endfunction
+function automatic int unsigned GFT_STAT_RX_BAND(int unsigned b); return 8 + b; endfunction
+function automatic int unsigned GFT_STAT_TX_BAND(int unsigned b); return 24 + b; endfunction
+function automatic int unsigned GFT_STAT_TX_CLASS(int unsigned c); return 32 + c; endfunction
 function automatic int unsigned GFT_FRER_COUNTER(int unsigned s, int unsigned c); return 32'h8000 + 8 * s + c; endfunction
 function automatic int unsigned GFT_STREAM_RULE(int unsigned r); return 32'h8000 + r; endfunction
 function automatic int unsigned GFT_TBL_CMD_VALUE(int unsigned table_sel, int unsigned op, int unsigned index);

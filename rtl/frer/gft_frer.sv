@@ -13,6 +13,7 @@ module gft_frer
     parameter type tbl_req_t = gft_tbl_req_t,
     parameter type tbl_rsp_t = gft_tbl_rsp_t,
     parameter type now_t = gft_now_t,
+    parameter type ct_frer_t = gft_ct_frer_t,
     localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
     input  logic     clk,
@@ -31,6 +32,12 @@ module gft_frer
     input  logic     done_valid   [NumCtx],
     output logic     done_ready   [NumCtx],
     input  done_t    done_msg     [NumCtx],
+    // Commit from cut-through
+    input  logic     ct_frer_valid,
+    output logic     ct_frer_ready,
+    input  ct_frer_t ct_frer,
+    // Latent error found, one-cycle pulse
+    output logic     latent_error,
     // Table commands
     input  logic     tbl_req_valid,
     output logic     tbl_req_ready,
@@ -44,9 +51,11 @@ module gft_frer
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
   localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);
-  localparam int unsigned NumReq = 2 * NumCtx + 1;
+  localparam int unsigned NumReq = 2 * NumCtx + 2;
   localparam int unsigned ReqW = $clog2(NumReq + 1);
   localparam int unsigned TblReq = 2 * NumCtx;
+  localparam int unsigned CutReq = 2 * NumCtx + 1;
+  localparam int unsigned SweepWait = 7;
   localparam int unsigned RecIdxW = $clog2(NumRec);
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
@@ -92,6 +101,13 @@ module gft_frer
   now_t now_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TickW-1:0] tick;
+  logic [$clog2(LatentUnitTicks)-1:0] latent_prescale;
+  logic [LatentTimeW-1:0] latent_time;
+  logic d_latent_error;
+
+  // Sweep slots kept free of messages
+  logic [2:0] sweep_wait;
+  logic sweep_forced;
 
   // Row RAM
   logic ram_re;
@@ -136,6 +152,7 @@ module gft_frer
       requests[NumCtx+i] = done_valid[i];
     end
     requests[TblReq] = tbl_req_valid && !clearing;
+    requests[CutReq] = ct_frer_valid && !clearing;
   end
 
   // Round-robin grant from the pointer, only when no header arrives
@@ -147,7 +164,7 @@ module gft_frer
     end
     first = requests & later;
     pick = (first != '0) ? first : requests;
-    grant = req_valid ? '0 : (pick & (~pick + 1'b1));
+    grant = (req_valid || sweep_forced) ? '0 : (pick & (~pick + 1'b1));
     grant_index = '0;
     for (int unsigned i = 0; i < NumReq; i++) begin
       if (grant[i]) grant_index = ReqW'(i);
@@ -164,6 +181,32 @@ module gft_frer
   // the table come out of its reset sweep
   assign tbl_req_ready = tbl_req_valid ? grant[TblReq] : !clearing;
   assign a_table = grant[TblReq];
+  assign ct_frer_ready = grant[CutReq];
+
+  // Count the latent test time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latent_prescale <= '0;
+      latent_time <= '0;
+    end else if (now.tick_pulse) begin
+      latent_prescale <= latent_prescale + 1'b1;
+      if (latent_prescale == '1) latent_time <= latent_time + 1'b1;
+    end
+  end
+
+  // Give the sweep a cycle after SweepWait cycles without one, so that
+  // every row is visited within a bounded time under full load
+  assign sweep_forced = (sweep_wait == 3'(SweepWait));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_wait <= '0;
+    end else if (!req_valid && (grant == '0)) begin
+      sweep_wait <= '0;
+    end else if (!sweep_forced) begin
+      sweep_wait <= sweep_wait + 1'b1;
+    end
+  end
 
   // After reset the sweeper clears every row before tables are served, and
   // a header meanwhile sees its stream as off
@@ -186,7 +229,8 @@ module gft_frer
         (32'(stream_index) >= NumStreams) ||
         (tbl_req.index[15] && (tbl_req.index[2:0] == 3'd7)) ||
         (!tbl_req.index[15] && table_op.tbl_write && (cfg.mode == FrerModeRecover) &&
-         ((cfg.hist_len < 2) || (32'(cfg.hist_len) > CFG.frer_history)));
+         ((cfg.hist_len < 2) || (32'(cfg.hist_len) > CFG.frer_history))) ||
+        (!tbl_req.index[15] && table_op.tbl_write && cfg.latent_en && (cfg.latent_paths < 2));
     table_op.has_row = !table_op.tbl_err;
   end
 
@@ -215,6 +259,11 @@ module gft_frer
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
+    end else if (grant[CutReq]) begin
+      a_op.kind = OpCut;
+      a_op.rec = rec_index(32'(ct_frer.ctx), ct_frer.slot);
+      a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.has_row = 1'b1;
     end else begin
       a_op.kind = OpSweep;
       a_op.stream = StreamW'(sweep_ptr);
@@ -337,6 +386,7 @@ module gft_frer
       .op          (d_op),
       .row_in      (d_row),
       .tick        (tick),
+      .latent_time (latent_time),
       .match_any   (match_any),
       .match_multi (match_multi),
       .partner_lost(partner_lost),
@@ -348,6 +398,7 @@ module gft_frer
       .alloc       (d_alloc),
       .alloc_role  (d_alloc_role),
       .pass        (d_pass),
+      .latent_error(d_latent_error),
       .tbl_rsp     (d_tbl_rsp)
   );
 
@@ -370,13 +421,22 @@ module gft_frer
         end
         OpEnd: begin
           if (d_pass) begin
-            records[RecIdxW'(d_op.rec)].state <= RecPassed;
+            if (self_rec.state != RecCut) records[RecIdxW'(d_op.rec)].state <= RecPassed;
           end else begin
             records[RecIdxW'(d_op.rec)].valid <= 1'b0;
             if (self_rec.role == FrerAccepted) begin
               for (int unsigned i = 0; i < NumRec; i++) begin
                 if (match[i]) records[i].role <= FrerAccepted;
               end
+            end
+          end
+        end
+        OpCut: begin
+          records[RecIdxW'(d_op.rec)].state <= RecCut;
+          for (int unsigned i = 0; i < NumRec; i++) begin
+            if (match[i]) begin
+              records[i].role  <= FrerAccepted;
+              records[i].state <= RecLost;
             end
           end
         end
@@ -398,12 +458,14 @@ module gft_frer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_write <= 1'b0;
+      latent_error <= 1'b0;
       e_verdict_valid <= 1'b0;
       e_table <= 1'b0;
       w1_valid <= 1'b0;
       w2_valid <= 1'b0;
     end else begin
       e_write <= d_valid && d_op.has_row;
+      latent_error <= d_valid && d_latent_error;
       e_verdict_valid <= d_valid && (d_op.kind == OpEnd);
       e_table <= d_valid && (d_op.kind == OpTable);
       w1_valid <= e_write;
@@ -443,6 +505,13 @@ module gft_frer
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req.stream_valid |-> 32'(req.ctx) < NumCtx);
 
+  cut_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ct_frer_valid && !ct_frer_ready) |=> ct_frer_valid && $stable(
+      ct_frer
+  ))
+  else $error("gft_frer: cut-through commit dropped or changed while stalled");
+
   grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
@@ -456,7 +525,7 @@ module gft_frer
   // A number has at most one partner copy pending
   one_partner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) |-> !match_multi)
+      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone || d_op.kind == OpCut) |-> !match_multi)
   else $error("gft_frer: record %0d has two partner records", d_op.rec);
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_handshakes

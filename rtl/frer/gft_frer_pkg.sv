@@ -14,6 +14,11 @@ package gft_frer_pkg;
   localparam int unsigned CntRogue = 3;
   localparam int unsigned CntLost = 4;
   localparam int unsigned CntResets = 5;
+  localparam int unsigned CntLatent = 6;
+
+  // Latent error test times count units of 1,024 ticks
+  localparam int unsigned LatentTimeW = 16;
+  localparam int unsigned LatentUnitTicks = 1024;
 
   typedef enum logic [1:0] {
     FrerModeOff,
@@ -24,6 +29,11 @@ package gft_frer_pkg;
 
   // Per-stream configuration, in table field order
   typedef struct packed {
+    logic [15:0]             latent_reset_period;
+    logic [15:0]             latent_period;
+    logic [15:0]             latent_difference;
+    logic [2:0]              latent_paths;
+    logic                    latent_en;
     logic                    keep_rtag;
     logic [15:0]             reset_ticks;
     logic [FrerHistLenW-1:0] hist_len;
@@ -35,15 +45,18 @@ package gft_frer_pkg;
 
   // Stream row width for a history vector of hist bits
   function automatic int unsigned gft_frer_row_bits(int unsigned hist);
-    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + FrerCounters * FrerCounterW;
+    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + 32 + 2 * LatentTimeW +
+        FrerCounters * FrerCounterW;
   endfunction
 
   // Pending record state: waiting for the end, passed and waiting for the
-  // done message, or lost to a partner copy that committed the number
+  // done message, lost to a partner copy that committed the number, or
+  // committed by a cut-through copy while the stored frame goes on
   typedef enum logic [1:0] {
     RecWait,
     RecPassed,
-    RecLost
+    RecLost,
+    RecCut
   } gft_frer_rec_state_e;
 
   typedef struct packed {
@@ -59,7 +72,8 @@ package gft_frer_pkg;
     OpEnd,
     OpDone,
     OpTable,
-    OpSweep
+    OpSweep,
+    OpCut
   } gft_frer_op_e;
 
   // One operation in the update pipeline

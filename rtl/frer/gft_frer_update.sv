@@ -16,6 +16,7 @@ module gft_frer_update
     input  gft_frer_op_t                    op,
     input  logic                [ RowW-1:0] row_in,
     input  logic                [TickW-1:0] tick,
+    input  logic          [LatentTimeW-1:0] latent_time,
     input  logic                            match_any,
     input  logic                            match_multi,
     input  logic                            partner_lost,
@@ -27,6 +28,7 @@ module gft_frer_update
     output logic                            alloc,
     output gft_frer_role_e                  alloc_role,
     output logic                            pass,
+    output logic                            latent_error,
     output tbl_rsp_t                        tbl_rsp
 );
 
@@ -40,6 +42,9 @@ module gft_frer_update
     logic                                      take_any;
     logic [SeqW-1:0]                           gen_seq;
     logic [TickW-1:0]                          last_pass;
+    logic [31:0]                               latent_base;
+    logic [LatentTimeW-1:0]                    latent_test_at;
+    logic [LatentTimeW-1:0]                    latent_reset_at;
     logic [FrerCounters-1:0][FrerCounterW-1:0] counters;
   } row_t;
 
@@ -66,6 +71,19 @@ module gft_frer_update
 
   // Reset timer
   logic [TickW-1:0] idle_ticks;
+
+  // Behind the window, as a late copy can find its number
+  logic behind_window;
+
+  // Latent error test
+  logic [31:0] balance;
+  logic [31:0] balance_change;
+  logic [31:0] change_size;
+  logic test_due;
+  logic reset_due;
+
+  // Commit of a number
+  logic commit;
 
   logic is_recover;
   logic header_recover;
@@ -111,6 +129,23 @@ module gft_frer_update
   assign idle_ticks = tick - row.last_pass;
   assign header_recover = is_recover && op.req.rtag && !op.req.discard;
 
+  assign behind_window = !ahead && !in_window;
+
+  // Balance of passed and discarded copies over the paths
+  always_comb begin
+    balance = row.counters[CntPassed][31:0] * 32'(row.cfg.latent_paths - 3'd1) -
+        row.counters[CntDiscarded][31:0];
+    balance_change = balance - row.latent_base;
+    change_size = balance_change[31] ? -balance_change : balance_change;
+    test_due = (row.cfg.latent_period != '0) &&
+        ((latent_time - row.latent_test_at) >= row.cfg.latent_period);
+    reset_due = (row.cfg.latent_reset_period != '0) &&
+        ((latent_time - row.latent_reset_at) >= row.cfg.latent_reset_period);
+  end
+
+  assign commit = ((op.kind == OpDone) && op.flag && (self_state == RecPassed)) ||
+      (op.kind == OpCut);
+
   // Apply one operation
   always_comb begin
     next = row;
@@ -123,6 +158,7 @@ module gft_frer_update
     alloc = 1'b0;
     alloc_role = FrerAccepted;
     pass = 1'b0;
+    latent_error = 1'b0;
     tbl_rsp = '0;
 
     case (op.kind)
@@ -163,15 +199,21 @@ module gft_frer_update
         end
       end
 
+      // A good copy whose number fell behind the window while it arrived
+      // is checked again and counted rogue
       OpEnd: begin
-        pass = op.flag && (self_state == RecWait);
+        pass = op.flag && (((self_state == RecWait) && (row.take_any || !behind_window)) ||
+                           (self_state == RecCut));
         if (op.flag && (self_state == RecLost)) begin
           increment[CntDiscarded] = 1;
         end
+        if (op.flag && (self_state == RecWait) && !row.take_any && behind_window) begin
+          increment[CntRogue] = 1;
+        end
       end
 
-      OpDone: begin
-        if (op.flag) begin
+      OpDone, OpCut: begin
+        if (commit) begin
           increment[CntPassed] = 1;
           next.last_pass = tick;
           if (row.take_any) begin
@@ -210,6 +252,9 @@ module gft_frer_update
               next.take_any = 1'b1;
               next.gen_seq = '0;
               next.last_pass = tick;
+              next.latent_base = balance;
+              next.latent_test_at = latent_time;
+              next.latent_reset_at = latent_time;
             end
           end
         end
@@ -218,10 +263,23 @@ module gft_frer_update
       OpSweep: begin
         if (op.flag) begin
           next = '0;
-        end else if (is_recover && !row.take_any && (row.cfg.reset_ticks != '0) &&
-            (idle_ticks >= row.cfg.reset_ticks)) begin
-          next.take_any = 1'b1;
-          increment[CntResets] = 1;
+        end else if (is_recover) begin
+          if (!row.take_any && (row.cfg.reset_ticks != '0) &&
+              (idle_ticks >= row.cfg.reset_ticks)) begin
+            next.take_any = 1'b1;
+            increment[CntResets] = 1;
+          end
+          if (row.cfg.latent_en && test_due) begin
+            next.latent_test_at = latent_time;
+            if (change_size > 32'(row.cfg.latent_difference)) begin
+              increment[CntLatent] = 1;
+              latent_error = 1'b1;
+            end
+          end
+          if (row.cfg.latent_en && reset_due) begin
+            next.latent_reset_at = latent_time;
+            next.latent_base = balance;
+          end
         end
       end
 
@@ -232,13 +290,19 @@ module gft_frer_update
     for (int unsigned c = 0; c < FrerCounters; c++) begin
       next.counters[c] = next.counters[c] + FrerCounterW'(increment[c]);
     end
+
+    // A number committed behind the window was counted lost when it left
+    // the window, so take that count back
+    if (commit && !row.take_any && behind_window) begin
+      next.counters[CntLost] = row.counters[CntLost] - FrerCounterW'(1);
+    end
   end
 
 `ifndef SYNTHESIS
   // A number is committed once, so its history bit is still clear
   commit_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid && (op.kind == OpDone) && op.flag && !row.take_any && in_window) |-> !seen)
+      (op_valid && commit && !row.take_any && in_window) |-> !seen)
   else $error("gft_frer_update: stream %0d commits number %0d twice", op.stream, seq);
 
   end_expected :
@@ -248,8 +312,14 @@ module gft_frer_update
 
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid && (op.kind == OpDone)) |-> self_valid && (self_state == RecPassed))
+      (op_valid && (op.kind == OpDone)) |-> self_valid &&
+      ((self_state == RecPassed) || (self_state == RecCut)))
   else $error("gft_frer_update: done message for record %0d not expected", op.rec);
+
+  cut_of_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_valid && (op.kind == OpCut)) |-> self_valid && (self_state == RecWait))
+  else $error("gft_frer_update: cut-through commit for record %0d not waiting", op.rec);
 
   header_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)

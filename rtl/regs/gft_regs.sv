@@ -68,6 +68,7 @@ module gft_regs
     input  logic                                     cnt_rd_rsp_valid,
     input  logic           [          63:0]          cnt_rd_data,
     input  logic           [    NumPorts:0]          drop_seen,
+    input  logic                                     frer_latent,
     output logic                                     irq
 );
 
@@ -138,7 +139,8 @@ module gft_regs
   };
 
   // Interrupt sources: table done, step done, swaps, drops, timestamps
-  localparam int unsigned SrcSwap = 2;
+  localparam int unsigned SrcLatent = 2;
+  localparam int unsigned SrcSwap = 3;
   localparam int unsigned SrcDrop = SrcSwap + NumEngines;
   localparam int unsigned SrcTsRx = SrcDrop + NumPorts + 1;
   localparam int unsigned SrcTsTx = SrcTsRx + NumPorts;
@@ -370,8 +372,8 @@ module gft_regs
       end
       AddrTbTimeSecLo: local_rdata = time_sec_latch[31:0];
       AddrTbTimeSecHi: local_rdata = {16'd0, time_sec_latch[47:32]};
-      AddrIrqStatus: local_rdata = 32'(irq_status[1:0]);
-      AddrIrqEnable: local_rdata = 32'(irq_enable[1:0]);
+      AddrIrqStatus: local_rdata = 32'(irq_status[2:0]);
+      AddrIrqEnable: local_rdata = 32'(irq_enable[2:0]);
       AddrIrqSwap: local_rdata = 32'(irq_status[SrcSwap+:NumEngines]);
       AddrIrqSwapEnable: local_rdata = 32'(irq_enable[SrcSwap+:NumEngines]);
       AddrIrqTs:
@@ -535,6 +537,7 @@ module gft_regs
     irq_src = '0;
     irq_src[0] = tbl_done;
     irq_src[1] = step.apply;
+    irq_src[SrcLatent] = frer_latent;
     irq_src[SrcSwap+:NumEngines] = swap_event;
     irq_src[SrcDrop+:NumPorts+1] = drop_seen;
     irq_src[SrcTsRx+:NumPorts] = ts_rx_ready;
@@ -547,8 +550,8 @@ module gft_regs
     irq_clear_bits = '0;
     unique case (req_q.addr)
       AddrIrqEnable: begin
-        irq_enable_mask[1:0]  = wmask[1:0];
-        irq_enable_wdata[1:0] = req_q.wdata[1:0];
+        irq_enable_mask[2:0]  = wmask[2:0];
+        irq_enable_wdata[2:0] = req_q.wdata[2:0];
       end
       AddrIrqSwapEnable: begin
         irq_enable_mask[SrcSwap+:NumEngines]  = wmask[NumEngines-1:0];
@@ -564,7 +567,7 @@ module gft_regs
         irq_enable_mask[SrcDrop+:NumPorts+1]  = wmask[NumPorts:0];
         irq_enable_wdata[SrcDrop+:NumPorts+1] = req_q.wdata[NumPorts:0];
       end
-      AddrIrqStatus: irq_clear_bits[1:0] = wbits[1:0];
+      AddrIrqStatus: irq_clear_bits[2:0] = wbits[2:0];
       AddrIrqSwap: irq_clear_bits[SrcSwap+:NumEngines] = wbits[NumEngines-1:0];
       AddrIrqDrop: irq_clear_bits[SrcDrop+:NumPorts+1] = wbits[NumPorts:0];
       default: ;

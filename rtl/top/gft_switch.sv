@@ -545,6 +545,17 @@ module gft_switch
       .tbl_rsp      (tbl_rsp[TblPsfp])
   );
 
+  // FRER commits from cut-through, idle until cut-through copies leave
+  logic ct_frer_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ct_frer_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gft_ct_frer_t ct_frer;
+  logic frer_latent;
+
+  assign ct_frer_valid = 1'b0;
+  assign ct_frer = '0;
+
   // Frame replication and elimination
   gft_frer #(
       .CFG(CFG)
@@ -563,6 +574,10 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer),
+      .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),
       .tbl_req      (tbl_req[TblFrer]),
@@ -1070,6 +1085,7 @@ module gft_switch
       .cnt_rd_rsp_valid(cnt_rd_rsp_valid),
       .cnt_rd_data     (cnt_rd_data),
       .drop_seen       (drop_seen),
+      .frer_latent     (frer_latent),
       .irq             (irq)
   );
 

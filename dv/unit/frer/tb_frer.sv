@@ -50,6 +50,10 @@ module tb_frer;
   gft_tbl_req_t tbl_req;
   logic tbl_rsp_valid;
   gft_tbl_rsp_t tbl_rsp;
+  logic ct_frer_valid;
+  logic ct_frer_ready;
+  gft_ct_frer_t ct_frer;
+  logic latent_error;
 
   gft_frer #(
       .CFG(CFG)
@@ -68,6 +72,10 @@ module tb_frer;
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer),
+      .latent_error (latent_error),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),
       .tbl_req      (tbl_req),
@@ -90,6 +98,11 @@ module tb_frer;
     bit take_any;
     bit [15:0] gen;
     bit [15:0] last_pass;
+    bit latent_en;
+    int unsigned latent_paths;
+    int unsigned latent_difference;
+    int unsigned latent_period;
+    int unsigned latent_reset_period;
     longint unsigned counters[7];
   } model_row_t;
 
@@ -98,7 +111,7 @@ module tb_frer;
     int unsigned stream;
     bit [15:0] seq;
     bit parked;
-    int unsigned state;  // 0 wait, 1 passed, 2 lost
+    int unsigned state;  // 0 wait, 1 passed, 2 lost, 3 committed by cut-through
   } model_rec_t;
 
   model_row_t rows[NumStreams];
@@ -135,6 +148,9 @@ module tb_frer;
           errors++;
         end
         r.history[behind] = 1;
+      end else begin
+        // Counted lost when it left the window, and committed after all
+        r.counters[4]--;
       end
     end
     rows[s] = r;
@@ -230,10 +246,21 @@ module tb_frer;
       $error("tb_frer: end message of a parked copy taken while its partner is pending");
       errors++;
     end
-    pass = good && recs[idx].state == 0;
+    begin
+      model_row_t r;
+      bit [15:0] behind;
+      bit [15:0] delta;
+      bit behind_window;
+      r = rows[recs[idx].stream];
+      delta = recs[idx].seq - r.recovery;
+      behind = r.recovery - recs[idx].seq;
+      behind_window = !r.take_any && !(delta != 0 && delta < 16'h8000) && behind >= r.hist_len;
+      pass = good && ((recs[idx].state == 0 && !behind_window) || recs[idx].state == 3);
+      if (good && recs[idx].state == 0 && behind_window) rows[recs[idx].stream].counters[3]++;
+    end
     if (good && recs[idx].state == 2) rows[recs[idx].stream].counters[1]++;
     if (pass) begin
-      recs[idx].state = 1;
+      if (recs[idx].state != 3) recs[idx].state = 1;
     end else begin
       if (!recs[idx].parked) begin
         foreach (recs[i]) begin
@@ -250,12 +277,12 @@ module tb_frer;
   function automatic void model_done(int unsigned ctx, bit slot, bit admitted);
     int unsigned idx;
     idx = 2 * ctx + slot;
-    if (!recs[idx].valid || recs[idx].state != 1) begin
+    if (!recs[idx].valid || (recs[idx].state != 1 && recs[idx].state != 3)) begin
       $error("tb_frer: done message for record %0d not expected", idx);
       errors++;
       return;
     end
-    if (admitted) model_commit(recs[idx].stream, recs[idx].seq);
+    if (admitted && recs[idx].state == 1) model_commit(recs[idx].stream, recs[idx].seq);
     foreach (recs[i]) begin
       if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
           recs[i].seq == recs[idx].seq) begin
@@ -264,6 +291,26 @@ module tb_frer;
       end
     end
     recs[idx].valid = 0;
+  endfunction
+
+  // A cut-through copy left good: commit now, and the stored frame goes on
+  function automatic void model_cut(int unsigned ctx, bit slot);
+    int unsigned idx;
+    idx = 2 * ctx + slot;
+    if (!recs[idx].valid || recs[idx].state != 0 || recs[idx].parked) begin
+      $error("tb_frer: cut-through commit for record %0d not expected", idx);
+      errors++;
+      return;
+    end
+    model_commit(recs[idx].stream, recs[idx].seq);
+    recs[idx].state = 3;
+    foreach (recs[i]) begin
+      if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
+          recs[i].seq == recs[idx].seq) begin
+        recs[i].parked = 0;
+        recs[i].state  = 2;
+      end
+    end
   endfunction
 
   function automatic gft_tbl_rsp_t model_table(gft_tbl_req_t t);
@@ -288,17 +335,31 @@ module tb_frer;
       a.err = 1;
       return a;
     end
+    if (t.op == TblWrite && t.data[43] && t.data[46:44] < 2) begin
+      a.err = 1;
+      return a;
+    end
     a.data[1:0] = 2'(rows[s].mode);
     a.data[18:2] = rows[s].split_mask;
     a.data[25:19] = 7'(rows[s].hist_len);
     a.data[41:26] = 16'(rows[s].reset_ticks);
     a.data[42] = rows[s].keep;
+    a.data[43] = rows[s].latent_en;
+    a.data[46:44] = 3'(rows[s].latent_paths);
+    a.data[62:47] = 16'(rows[s].latent_difference);
+    a.data[78:63] = 16'(rows[s].latent_period);
+    a.data[94:79] = 16'(rows[s].latent_reset_period);
     if (t.op == TblWrite) begin
       rows[s].mode = t.data[1:0];
       rows[s].split_mask = t.data[18:2];
       rows[s].hist_len = t.data[25:19];
       rows[s].reset_ticks = t.data[41:26];
       rows[s].keep = t.data[42];
+      rows[s].latent_en = t.data[43];
+      rows[s].latent_paths = t.data[46:44];
+      rows[s].latent_difference = t.data[62:47];
+      rows[s].latent_period = t.data[78:63];
+      rows[s].latent_reset_period = t.data[94:79];
       rows[s].recovery = 0;
       rows[s].history = 0;
       rows[s].take_any = 1;
@@ -401,6 +462,7 @@ module tb_frer;
           end
         end
       end
+      if (ct_frer_valid && ct_frer_ready) model_cut(ct_frer.ctx, ct_frer.slot);
       if (tbl_req_valid && tbl_req_ready) begin
         expect_t e;
         e = '{due: cycle + Latency, kind: 2, tbl: model_table(tbl_req), default: '0};
@@ -446,7 +508,9 @@ module tb_frer;
 
   task automatic write_stream(input int unsigned s, input int unsigned mode,
                               input int unsigned hist, input int unsigned mask = 0,
-                              input bit keep = 0, input int unsigned reset_ticks = 0);
+                              input bit keep = 0, input int unsigned reset_ticks = 0,
+                              input int unsigned paths = 0, input int unsigned difference = 0,
+                              input int unsigned period = 0, input int unsigned reset_period = 0);
     logic [TblDataW-1:0] data;
     gft_tbl_rsp_t answer;
     data = '0;
@@ -455,6 +519,11 @@ module tb_frer;
     data[25:19] = 7'(hist);
     data[41:26] = 16'(reset_ticks);
     data[42] = keep;
+    data[43] = (paths != 0);
+    data[46:44] = 3'(paths);
+    data[62:47] = 16'(difference);
+    data[78:63] = 16'(period);
+    data[94:79] = 16'(reset_period);
     table_op(TblWrite, s, data, answer);
     check(!answer.err, $sformatf("row write of stream %0d", s));
   endtask
@@ -524,6 +593,20 @@ module tb_frer;
     end
     @(negedge clk);
     done_valid[ctx] = 1'b0;
+  endtask
+
+  task automatic send_cut(input int unsigned ctx, input bit slot);
+    @(negedge clk);
+    ct_frer_valid = 1'b1;
+    ct_frer.ctx = CtxW'(ctx);
+    ct_frer.slot = slot;
+    forever begin
+      #1;
+      if (ct_frer_ready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    ct_frer_valid = 1'b0;
   endtask
 
   task automatic wait_verdict(input int unsigned ctx, input bit slot, output bit pass);
@@ -836,6 +919,164 @@ module tb_frer;
     settle();
   endtask
 
+  // Start a reused stream with its counters at zero
+  task automatic clear_counters(input int unsigned s);
+    gft_tbl_rsp_t answer;
+    for (int unsigned c = 0; c < 7; c++) table_op(TblWrite, 16'h8000 + s * 8 + c, '0, answer);
+  endtask
+
+  // A copy that ends good after its number left the window is rogue
+  task automatic case_end_behind(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    int unsigned h;
+    gft_tbl_rsp_t answer;
+    h = fit(4);
+    $display("tb_frer: copy ending good after its number left the window");
+    clear_counters(s);
+    write_stream(s, 3, h);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd79);
+    a = next_slot(0);
+    header(0, a, s, 16'd80);
+    expect_role(0, a, FrerAccepted, DropNone, "number 80 pending");
+    for (int n = 81; n <= 80 + h; n++) begin
+      b = next_slot(1);
+      deliver(1, b, s, 16'(n));
+    end
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(!pass, "copy behind the window is not passed at its end");
+    table_op(TblRead, 16'h8000 + s * 8 + 3, '0, answer);
+    check(answer.data[63:0] == 1, $sformatf("one rogue copy, counter reads %0d",
+                                            answer.data[63:0]));
+    settle();
+  endtask
+
+  // A number counted lost when it left the window is taken back when it
+  // commits after all
+  task automatic case_lost_commit(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    int unsigned h;
+    longint unsigned lost_before;
+    gft_tbl_rsp_t answer;
+    h = fit(4);
+    $display("tb_frer: lost count of a number that commits late");
+    clear_counters(s);
+    write_stream(s, 3, h);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd89);
+    a = next_slot(0);
+    header(0, a, s, 16'd90);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "number 90 passed at its end");
+    for (int n = 91; n <= 90 + h; n++) begin
+      b = next_slot(1);
+      deliver(1, b, s, 16'(n));
+    end
+    settle();
+    table_op(TblRead, 16'h8000 + s * 8 + 4, '0, answer);
+    lost_before = answer.data[63:0];
+    send_done(0, a, 1);
+    settle();
+    table_op(TblRead, 16'h8000 + s * 8 + 4, '0, answer);
+    check(answer.data[63:0] + 1 == lost_before, $sformatf(
+          "lost count %0d after the late commit, %0d before", answer.data[63:0], lost_before));
+    settle();
+  endtask
+
+  // A cut-through copy commits its number ahead of the stored frame
+  task automatic case_cut(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass_a;
+    bit pass_b;
+    gft_tbl_rsp_t answer;
+    $display("tb_frer: commits from cut-through");
+    clear_counters(s);
+    write_stream(s, 3, fit(8));
+    pair(s, 16'd100, a, b);
+    send_cut(0, a);
+    finish(1, b, 1, 1, pass_b);
+    check(!pass_b, "parked copy discarded after a cut-through commit");
+    finish(0, a, 1, 1, pass_a);
+    check(pass_a, "stored copies of the cut-through frame pass");
+    pair(s, 16'd101, a, b);
+    send_cut(0, a);
+    finish(0, a, 0, 1, pass_a);
+    check(!pass_a, "stored frame ends bad");
+    finish(1, b, 1, 1, pass_b);
+    check(!pass_b, "parked copy discarded although the stored frame ended bad");
+    table_op(TblRead, 16'h8000 + s * 8, '0, answer);
+    check(answer.data[63:0] == 2, $sformatf("two numbers passed, counter reads %0d",
+                                            answer.data[63:0]));
+    settle();
+  endtask
+
+  // Latent error test over tick pulses
+  bit tick_on = 0;
+  longint unsigned tick_pulses = 0;
+  int unsigned latent_pulses = 0;
+
+  always @(negedge clk) now.tick_pulse <= tick_on;
+  always @(posedge clk) begin
+    if (now.tick_pulse) tick_pulses++;
+    if (latent_error) latent_pulses++;
+  end
+
+  task automatic latent_run(input int unsigned s, input int unsigned units, input bit both,
+                            inout int unsigned n);
+    longint unsigned stop_at;
+    bit a;
+    bit b;
+    bit pass_a;
+    bit pass_b;
+    stop_at = tick_pulses + longint'(units) * 1024;
+    while (tick_pulses < stop_at) begin
+      if (both) begin
+        pair(s, 16'(n), a, b);
+        finish(0, a, 1, 1, pass_a);
+        finish(1, b, 1, 1, pass_b);
+      end else begin
+        a = next_slot(0);
+        deliver(0, a, s, 16'(n));
+      end
+      n++;
+    end
+  endtask
+
+  task automatic case_latent(input int unsigned s);
+    int unsigned n;
+    int unsigned errors_before;
+    gft_tbl_rsp_t answer;
+    $display("tb_frer: latent error test");
+    clear_counters(s);
+    write_stream(s, 3, fit(8), 0, 0, 0, 2, 2, 2, 3);
+    latent_pulses = 0;
+    n = 200;
+    tick_on = 1;
+    latent_run(s, 5, 1, n);
+    check(latent_pulses == 0, $sformatf("two healthy paths: %0d latent errors", latent_pulses));
+    latent_run(s, 4, 0, n);
+    check(latent_pulses >= 1, "one path broken for whole periods");
+    $display("tb_frer: %0d latent errors with one path broken", latent_pulses);
+    latent_run(s, 4, 1, n);
+    errors_before = latent_pulses;
+    latent_run(s, 5, 1, n);
+    check(latent_pulses == errors_before, "no latent error once the reset has taken the new balance");
+    tick_on = 0;
+    settle();
+    rows[s].counters[6] += latent_pulses;
+    table_op(TblRead, 16'h8000 + s * 8 + 6, '0, answer);
+    check(answer.data[63:0] == latent_pulses, $sformatf(
+          "counter 6 reads %0d, %0d interrupts", answer.data[63:0], latent_pulses));
+    settle();
+  endtask
+
   // ---------------------------------------------------------------------
   // Two member paths with skew and loss
   // ---------------------------------------------------------------------
@@ -978,6 +1219,8 @@ module tb_frer;
     req = '0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
+    ct_frer_valid = 1'b0;
+    ct_frer = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       end_valid[i] = 1'b0;
       end_msg[i] = '0;
@@ -1017,6 +1260,11 @@ module tb_frer;
     case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);
     check_counters(15);
+    case_end_behind(5);
+    case_lost_commit(6);
+    case_cut(7);
+    case_latent(8);
+    for (int unsigned s = 5; s < 9; s++) check_counters(s);
 
     // Histories 2, the default 32 where the build has it, and the build's own
     h_mid   = (MaxH >= 32) ? 32 : MaxH;

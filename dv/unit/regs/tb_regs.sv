@@ -72,6 +72,7 @@ module tb_regs;
   logic cnt_rd_rsp_valid;
   logic [63:0] cnt_rd_data;
   logic [N:0] drop_seen;
+  logic frer_latent;
   logic irq;
 
   gft_regs #(
@@ -117,6 +118,7 @@ module tb_regs;
       .cnt_rd_rsp_valid(cnt_rd_rsp_valid),
       .cnt_rd_data     (cnt_rd_data),
       .drop_seen       (drop_seen),
+      .frer_latent     (frer_latent),
       .irq             (irq)
   );
 
@@ -274,7 +276,7 @@ module tb_regs;
     add_plain(16'h008C, 32'h0, 32'hFFFF_FFFF);
     add_plain(16'h0090, 32'h0, 32'hFFFF_FFFF);
     add_plain(16'h0094, 32'h0, 32'h0000_FFFF);
-    add_plain(16'h00C4, 32'h0, 32'h0000_0003);
+    add_plain(16'h00C4, 32'h0, 32'h0000_0007);
     add_plain(16'h00CC, 32'h0, engine_bits());
     add_plain(16'h00D4, 32'h0, port_bits() | (port_bits() << 16));
     add_plain(16'h00DC, 32'h0, 32'((64'd1 << (N + 1)) - 1));
@@ -551,6 +553,7 @@ module tb_regs;
     learn_drops = '0;
     ts_lost = '0;
     drop_seen = '0;
+    frer_latent = 1'b0;
     for (int e = 0; e < NumEngines; e++) begin
       gate_status[e] = '0;
       gate_status[e].open = 16'hFFFF;
@@ -697,7 +700,7 @@ module tb_regs;
       holes.push_back(port_addr(N, 12'h014));
       holes.push_back(port_addr(N, 12'h020));
       holes.push_back(port_addr(N, 12'h030));
-      holes.push_back(port_addr(0, 12'h040));
+      holes.push_back(port_addr(0, 12'h0C0));
       holes.push_back(port_addr(0, 12'h0FC));
       holes.push_back(engine_addr(0, 8'h30));
       foreach (holes[i]) begin
@@ -762,6 +765,24 @@ module tb_regs;
       rd_expect(16'h00C0, 32'h2, "STEP_DONE");
       wr(16'h00C0, 32'h2);
       rd_expect(16'h00C0, 32'h0, "STEP_DONE cleared");
+
+      // A latent error pulse sets FRER_LATENT and raises the line when enabled
+      wr(16'h00C4, 32'h0);
+      wr(16'h00CC, 32'h0);
+      wr(16'h00D4, 32'h0);
+      wr(16'h00DC, 32'h0);
+      @(negedge clk);
+      frer_latent = 1'b1;
+      @(negedge clk);
+      frer_latent = 1'b0;
+      rd_expect(16'h00C0, 32'h4, "FRER_LATENT");
+      check(!irq, "no interrupt while FRER_LATENT is disabled");
+      wr(16'h00C4, 32'h4);
+      repeat (2) @(negedge clk);
+      check(irq, "interrupt with FRER_LATENT enabled");
+      wr(16'h00C0, 32'h4);
+      rd_expect(16'h00C0, 32'h0, "FRER_LATENT cleared");
+      wr(16'h00C4, 32'h0);
 
       wr(16'h0090, 32'h89ABCDEF);
       wr(16'h0094, 32'h00004567);

@@ -150,6 +150,11 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
+  // Meter charges from the writers
+  logic [NumCtx-1:0] charge_valid;
+  logic [NumCtx-1:0] charge_ready;
+  gft_meter_charge_t [NumCtx-1:0] charge;
+
   // Buffer readers
   logic [NumEgr-1:0] ft_rd_valid;
   logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
@@ -433,7 +438,10 @@ module gft_switch
           .ref_dec_frame(ref_dec_ing_frame[c]),
           .ref_dec_ready(ref_dec_ing_ready[c]),
           .drop_ev_valid(writer_drop_valid[c]),
-          .drop_ev      (writer_drop[c])
+          .drop_ev      (writer_drop[c]),
+          .charge_valid (charge_valid[c]),
+          .charge       (charge[c]),
+          .charge_ready (charge_ready[c])
       );
 
       if (c == CpuCtx) begin : g_cpu_ready
@@ -446,7 +454,8 @@ module gft_switch
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
-          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c];
+          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c]
+          || charge_ready[c];
       assign context_take[c] = 1'b0;
       assign hdr_valid[c] = 1'b0;
       assign hdr[c] = '0;
@@ -470,6 +479,8 @@ module gft_switch
       assign ref_dec_ing_frame[c] = '0;
       assign writer_drop_valid[c] = 1'b0;
       assign writer_drop[c] = '0;
+      assign charge_valid[c] = 1'b0;
+      assign charge[c] = '0;
     end
   end
 
@@ -623,12 +634,26 @@ module gft_switch
       .req          (psfp_req),
       .rsp          (psfp_rsp),
       .sg_open      (gate_status[NumPorts].open),
+      .charge_valid (charge_valid),
+      .charge_ready (charge_ready),
+      .charge       (charge),
       .tbl_req_valid(tbl_req_valid[TblPsfp]),
       .tbl_req_ready(tbl_req_ready[TblPsfp]),
       .tbl_req      (tbl_req[TblPsfp]),
       .tbl_rsp_valid(tbl_rsp_valid[TblPsfp]),
       .tbl_rsp      (tbl_rsp[TblPsfp])
   );
+
+  // FRER commits from cut-through, idle until cut-through copies leave
+  logic ct_frer_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ct_frer_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gft_ct_frer_t ct_frer;
+  logic frer_latent;
+
+  assign ct_frer_valid = 1'b0;
+  assign ct_frer = '0;
 
   // Frame replication and elimination
   gft_frer #(
@@ -648,6 +673,10 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer),
+      .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),
       .tbl_req      (tbl_req[TblFrer]),
@@ -1405,6 +1434,7 @@ module gft_switch
       .cnt_rd_rsp_valid(cnt_rd_rsp_valid),
       .cnt_rd_data     (cnt_rd_data),
       .drop_seen       (drop_seen),
+      .frer_latent     (frer_latent),
       .irq             (irq)
   );
 

@@ -429,24 +429,38 @@ Buffer admission
 
 Cells are charged to the frame's ingress port from the frame's first cell,
 and to its class from its decision on (the cells already held are charged
-at once). Let the shared pool be the sum over the classes of the cells that
-each class holds beyond ``CLASS_RESERVE``. A request for a cell, or the
-class charge at the decision, is granted when all of the following hold:
+at once). The class is the one the decision names, and the cells of a
+frame are charged to one class only, whatever its copies. Let the shared
+pool be the sum over the classes of the cells that each class holds beyond
+``CLASS_RESERVE``. A request for a cell is granted when all of the
+following hold:
 
 * a free cell exists,
 * the ingress port holds fewer cells than its ``PORT_CELL_LIMIT``,
-* after the decision: the class holds fewer cells than ``CLASS_RESERVE``,
-  or the frame is green and the shared pool holds fewer cells than
-  ``SHARED_LIMIT``.
+* after the decision: the class rule below holds.
 
-Yellow frames are thereby kept out of the shared pool. No frame is yellow
-in this release, because yellow comes only from a meter. A frame refused at
-its first cell is dropped whole, as ``DropPortCells`` when the port limit
-refused it and as ``DropClassCells`` when no cell was free. A frame refused
-at its decision is dropped whole as ``DropClassCells``. A frame refused at a
-later cell is truncated, marked bad and dropped at its end as
-``DropTruncated``. Cells return to the free list when every admitted copy
+The class charge at the decision takes no new cell, and is granted when the
+class rule alone holds. The class rule is that the class holds fewer cells
+than ``CLASS_RESERVE``, or that the frame is green and the shared pool
+holds fewer cells than ``SHARED_LIMIT``. Yellow frames are thereby kept out
+of the shared pool. No frame is yellow in this release, because yellow
+comes only from a meter. A frame whose decision drops it, or gives it no
+destination, is not charged to a class.
+
+A frame refused at its first cell is dropped whole, as ``DropPortCells``
+when the port limit refused it and as ``DropClassCells`` when no cell was
+free. A frame refused at its decision is dropped whole as
+``DropClassCells``. A frame refused at a later cell is truncated, marked
+bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
+counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
+drop by the decision is counted ahead of an admission refusal. Cells return
+to the free list, and leave their port and class, when every admitted copy
 has left or been dropped and the writer has finished.
+
+The requests of the contexts are granted one at a time, in an order that is
+not specified. A request is judged with the counts after every grant made
+before it, but cells that return to the free list in the two cycles before
+a request may still be counted as held when it is judged.
 
 At its end a good frame is enqueued to every port of its final mask in one
 step. Each copy is admitted when its class queue holds fewer frames than

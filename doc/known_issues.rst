@@ -47,13 +47,6 @@ Open faults
   (end the frame with a stomped FCS and send it again) is not built. The
   failing cases are ``make top TEST=swap_on_wire`` and ``make top
   TEST=step_on_wire``.
-* Buffer admission follows the architecture plan rather than the
-  specification. The queue manager checks the class reserve and the shared
-  pool per egress queue when a frame is enqueued, where the specification
-  charges each class from the frame's decision and refuses later cells. A
-  port limit refusal is counted as ``DropTruncated`` instead of
-  ``DropPortCells``, because the cell manager's answer carries no reason.
-  The failing case is ``make top TEST=admission``.
 * The gate engine shows a swap on its gates in the swap cycle but reports
   it in its status one cycle later, where the specification asks for both in
   the same cycle. The failing proof is ``gate_status_lag`` of ``make

@@ -132,13 +132,22 @@ Buffer
   allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
   memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
-  a frame's end until that frame's decision has arrived.
+  a frame's end until that frame's decision has arrived. It asks for the
+  class charge on the allocation port as soon as the decision of the frame
+  being received is in, or at the frame's end when the decision came later.
 
 ``gft_cell_mgr``
   Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
   ``alloc_rsp``), frame table writes and reads, next-pointer reads for the
   readers, reference count increments (``ref_add``) and decrements
-  (``ref_dec_*``), and the free-cell count.
+  (``ref_dec_*``), and the free-cell count. It keeps the cells held per
+  ingress port and per class, and reads ``CLASS_RESERVE`` and
+  ``SHARED_LIMIT`` from ``sw_cfg``. An allocation request with ``charge``
+  set takes no cell and charges ``held`` cells to class ``tc``, and a cell
+  request with ``charged`` set is charged to ``tc`` and must pass the class
+  rule. ``alloc_rsp.port_full`` tells that the port limit refused the
+  request. The frame table write carries ``charged`` and ``tc``, so that the
+  free returns the class cells.
 
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the

@@ -10,6 +10,7 @@ module gft_cell_mgr
     parameter  type         frame_row_t = gft_frame_row_t,
     parameter  type         ref_add_t   = gft_ref_add_t,
     parameter  type         port_cfg_t  = gft_port_cfg_t,
+    parameter  type         sw_cfg_t    = gft_sw_cfg_t,
     localparam int unsigned NumCtx      = gft_num_ctx(CFG),
     localparam int unsigned NumEgr      = CFG.num_ports + 1
 ) (
@@ -17,6 +18,10 @@ module gft_cell_mgr
     input logic rst_n,
 
     input port_cfg_t [CFG.num_ports-1:0] port_cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the class reserve and the shared limit are used
+    input sw_cfg_t                       sw_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Allocation
     input  logic       [NumCtx-1:0] alloc_valid,
@@ -61,8 +66,11 @@ module gft_cell_mgr
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
+  localparam int unsigned NumClasses = CFG.num_classes;
+  localparam int unsigned ClassIdxW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
   localparam int unsigned Cells = gft_num_cells(CFG);
   localparam int unsigned CountW = CellW + 1;
+  localparam int unsigned PoolW = CountW + $clog2(NumClasses + 1);
   localparam int unsigned FrameCellsW = LenW - 6;
   localparam int unsigned RefW = $clog2(NumEgr + 2);
   localparam int unsigned PrefetchDepth = 8;
@@ -76,6 +84,8 @@ module gft_cell_mgr
     logic [CellW-1:0]       tail;
     logic [FrameCellsW-1:0] cells;
     logic [PortW-1:0]       port;
+    logic                   charged;
+    logic [ClassIdxW-1:0]   tc;
   } tail_entry_t;
 
   // ---------------------------------------------------------------------
@@ -126,9 +136,21 @@ module gft_cell_mgr
   logic alloc_ok;
   logic link_we;
 
+  // Class charges
+  logic [NumClasses-1:0][CountW-1:0] class_cells;
+  logic [NumClasses-1:0] class_under;
+  logic pool_open;
+  logic class_hold;
+  logic class_pass;
+  logic charge_ok;
+  logic class_add;
+  logic [ClassIdxW-1:0] win_class;
+
   assign none_left = !pf_valid && (32'(fresh_next) == Cells) && (ram_len == '0) && !head_pending;
 
-  // Check the ingress port's cell limit
+  // Check the ingress port's cell limit. The class flags are a cycle
+  // old, so a request that touches the class counts waits out the cycle
+  // after a class grant.
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
       limit_hit[c] = 1'b0;
@@ -137,7 +159,12 @@ module gft_cell_mgr
           limit_hit[c] = 1'b1;
         end
       end
-      alloc_can[c] = alloc_valid[c] && (limit_hit[c] || pf_valid || none_left);
+      if (alloc_req[c].charge) begin
+        alloc_can[c] = alloc_valid[c] && !class_hold;
+      end else begin
+        alloc_can[c] = alloc_valid[c] && (limit_hit[c] || pf_valid || none_left)
+            && !(alloc_req[c].charged && class_hold);
+      end
     end
   end
 
@@ -155,8 +182,17 @@ module gft_cell_mgr
 
   assign alloc_ready = alloc_grant;
   assign alloc_win = alloc_req[alloc_idx];
-  assign alloc_ok = alloc_any && pf_valid && !limit_hit[alloc_idx];
-  assign alloc_rsp.ok = alloc_ok;
+  assign win_class = ClassIdxW'(alloc_win.tc);
+
+  // Grant a class charge below the reserve, or for a green frame while
+  // the shared pool has room
+  assign class_pass = class_under[win_class] || (!alloc_win.yellow && pool_open);
+  assign charge_ok = alloc_any && alloc_win.charge && class_pass;
+  assign alloc_ok = alloc_any && !alloc_win.charge && pf_valid && !limit_hit[alloc_idx]
+      && (!alloc_win.charged || class_pass);
+  assign class_add = charge_ok || (alloc_ok && alloc_win.charged);
+  assign alloc_rsp.ok = alloc_win.charge ? charge_ok : alloc_ok;
+  assign alloc_rsp.port_full = limit_hit[alloc_idx] && !none_left;
   assign alloc_rsp.cell_id = pf_valid ? pf_cell : '0;
   assign pf_pop = alloc_ok;
 
@@ -392,6 +428,47 @@ module gft_cell_mgr
   end
 
   assign port_cells = held;
+
+  // Cells charged per class
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_cells <= '0;
+      class_hold  <= 1'b0;
+    end else begin
+      class_hold <= class_add;
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        class_cells[c] <= class_cells[c]
+            + ((class_add && (32'(win_class) == c)) ?
+               (alloc_win.charge ? CountW'(alloc_win.held) : CountW'(1)) : '0)
+            - ((free_fire && f2_entry.charged && (32'(f2_entry.tc) == c)) ?
+               CountW'(f2_entry.cells) : '0);
+      end
+    end
+  end
+
+  // Flag the classes below their reserve and a shared pool with room
+  logic [PoolW-1:0] pool_used;
+
+  always_comb begin
+    pool_used = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (class_cells[c] > sw_cfg.class_reserve) begin
+        pool_used = pool_used + PoolW'(class_cells[c] - sw_cfg.class_reserve);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_under <= '0;
+      pool_open   <= 1'b0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        class_under[c] <= class_cells[c] < sw_cfg.class_reserve;
+      end
+      pool_open <= pool_used < PoolW'(sw_cfg.shared_limit);
+    end
+  end
   assign free_cells = CountW'(pf_count) + ram_len + (CountW'(Cells) - fresh_next);
 
   // ---------------------------------------------------------------------
@@ -421,6 +498,8 @@ module gft_cell_mgr
   assign ts_wdata.tail = ft_win.row.tail;
   assign ts_wdata.cells = FrameCellsW'((32'(ft_win.row.len) + CellBytes - 1) / CellBytes);
   assign ts_wdata.port = ft_win.row.src_port;
+  assign ts_wdata.charged = ft_win.charged;
+  assign ts_wdata.tc = ClassIdxW'(ft_win.tc);
 
   // Frame table reads for the readers
   logic [NumEgr-1:0] ftr_grant;
@@ -605,6 +684,29 @@ module gft_cell_mgr
     held_sum = '0;
     for (int unsigned p = 0; p < NumEgr; p++) held_sum += 32'(held[p]);
   end
+
+  logic [31:0] class_sum;
+
+  always_comb begin
+    class_sum = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) class_sum += 32'(class_cells[c]);
+  end
+
+  class_within_held :
+  assert property (@(posedge clk) disable iff (!rst_n) class_sum <= held_sum)
+  else $error("gft_cell_mgr: %0d cells charged to classes, %0d held", class_sum, held_sum);
+
+  class_release_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_fire && f2_entry.charged) |->
+      (class_cells[f2_entry.tc] >= CountW'(f2_entry.cells)));
+
+  charge_of_held_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_any && alloc_win.charge) |-> (alloc_win.held != '0) && !alloc_win.first);
+
+  class_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_any && (alloc_win.charge || alloc_win.charged)) |-> (32'(alloc_win.tc) < NumClasses));
 
   cell_conservation :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_cells) + held_sum == Cells)

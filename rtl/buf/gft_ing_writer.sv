@@ -115,8 +115,16 @@ module gft_ing_writer
     EntReady
   } ent_state_e;
 
+  typedef enum logic [1:0] {
+    ReqNone,
+    ReqCell,
+    ReqCharge,
+    ReqEndCharge
+  } req_kind_e;
+
   typedef enum logic [3:0] {
     EndIdle,
+    EndCharge,
     EndRow,
     EndFrer,
     EndVerdict,
@@ -131,12 +139,16 @@ module gft_ing_writer
     logic [CellW-1:0] frame;
     logic             has_cells;
     logic [CellW-1:0] tail;
-    logic [LenW-1:0]  len;
-    logic             bad;
-    gft_drop_e        reason;
-    logic [TickW-1:0] tick;
-    gft_ptp_time_t    stamp;
-    logic             slot;
+    logic [LenW-1:0]     len;
+    logic [CellCntW-1:0] cells;
+    logic                bad;
+    gft_drop_e           reason;
+    logic                refused;
+    gft_drop_e           refused_reason;
+    logic                charged;
+    logic [TickW-1:0]    tick;
+    gft_ptp_time_t       stamp;
+    logic                slot;
   } end_rec_t;
 
   function automatic logic [LenW-1:0] cells_len(logic [CellCntW-1:0] cells);
@@ -182,6 +194,13 @@ module gft_ing_writer
   logic as_has;
   logic as_trunc;
   logic [CellCntW-1:0] as_cells;
+  logic as_live;
+  logic as_slot;
+  logic [2:0] as_num;
+  logic as_charged;
+  logic [ClassW-1:0] as_tc;
+  logic as_yellow;
+  gft_drop_e as_reason;
 
   // Frame that has ended and is finishing its beats
   logic close_valid;
@@ -198,6 +217,8 @@ module gft_ing_writer
   logic close_has;
   logic close_trunc;
   logic [CellCntW-1:0] close_cells;
+  logic close_charged;
+  gft_drop_e close_reason;
 
   // Word position
   logic [WordIdxW-1:0] widx;
@@ -251,25 +272,6 @@ module gft_ing_writer
   assign ent_leave = (wr_valid && wr_ack) || ent_discard;
 
   // ---------------------------------------------------------------------
-  // Allocation
-
-  logic alloc_skip;
-  logic alloc_fire;
-  logic capture;
-
-  assign alloc_valid = (slot_state[alloc_slot] == SlotWant) && (slot_first[alloc_slot] || !as_trunc);
-  assign alloc_skip = (slot_state[alloc_slot] == SlotWant) && !slot_first[alloc_slot] && as_trunc;
-  assign alloc_fire = alloc_valid && alloc_ready;
-  assign alloc_req.first = slot_first[alloc_slot];
-  assign alloc_req.prev = as_tail;
-  assign alloc_req.port = PortW'(Port);
-
-  // Every cell of the closing frame has an answer once the next one to
-  // allocate is free or starts a new frame
-  assign capture = close_valid && !close_cap
-      && ((slot_state[alloc_slot] != SlotWant) || slot_first[alloc_slot]);
-
-  // ---------------------------------------------------------------------
   // End queue
 
   logic ef_push;
@@ -298,6 +300,91 @@ module gft_ing_writer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // ---------------------------------------------------------------------
+  // Allocation
+
+  end_state_e state;
+  logic alloc_skip;
+  logic alloc_fire;
+  logic capture;
+  logic cell_want;
+  logic charge_want;
+  logic end_charge_want;
+  logic charge_fire;
+  logic end_charge_fire;
+  req_kind_e req_kind;
+  req_kind_e req_held;
+
+  // Decisions held by frame slot, and the count of decisions taken
+  logic [1:0] dh_valid;
+  decision_t [1:0] dh;
+  logic dec_take;
+  logic [2:0] dec_num;
+  logic as_decided;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Fields for the forwarding pipeline and FRER only
+  decision_t cur;
+  decision_t as_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The frame being allocated has its decision once the decisions taken
+  // outnumber the frames before it. A slot alone could still hold the
+  // decision of the frame two ahead.
+  assign as_decided = ((dec_num - as_num - 3'd1) < 3'd4) && dh_valid[as_slot];
+  assign as_dec = dh[as_slot];
+
+  // Charge the class of a live frame once its decision lets it through
+  assign charge_want = as_live && !as_trunc && !as_charged && as_decided && !as_dec.drop
+      && (as_dec.dest != '0);
+  assign cell_want = (slot_state[alloc_slot] == SlotWant) && (slot_first[alloc_slot] || !as_trunc);
+  assign end_charge_want = (state == EndCharge);
+
+  // Keep a request that waits, else serve the end, the charge, the cell
+  always_comb begin
+    req_kind = ReqNone;
+    if (req_held != ReqNone) begin
+      req_kind = req_held;
+    end else if (end_charge_want) begin
+      req_kind = ReqEndCharge;
+    end else if (charge_want) begin
+      req_kind = ReqCharge;
+    end else if (cell_want) begin
+      req_kind = ReqCell;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_held <= ReqNone;
+    end else begin
+      req_held <= (alloc_valid && !alloc_ready) ? req_kind : ReqNone;
+    end
+  end
+
+  assign alloc_valid = (req_kind != ReqNone);
+  assign alloc_skip = (slot_state[alloc_slot] == SlotWant) && !slot_first[alloc_slot] && as_trunc;
+  assign alloc_fire = alloc_ready && (req_kind == ReqCell);
+  assign charge_fire = alloc_ready && (req_kind == ReqCharge);
+  assign end_charge_fire = alloc_ready && (req_kind == ReqEndCharge);
+  assign alloc_req.first = (req_kind == ReqCell) && slot_first[alloc_slot];
+  assign alloc_req.prev = as_tail;
+  assign alloc_req.port = PortW'(Port);
+  assign alloc_req.charge = (req_kind == ReqCharge) || (req_kind == ReqEndCharge);
+  assign alloc_req.charged = (req_kind == ReqCell) && !slot_first[alloc_slot] && as_charged;
+  assign alloc_req.tc = (req_kind == ReqEndCharge) ? cur.tc
+      : (req_kind == ReqCharge) ? as_dec.tc : as_tc;
+  assign alloc_req.yellow = (req_kind == ReqEndCharge) ? cur.yellow
+      : (req_kind == ReqCharge) ? as_dec.yellow : as_yellow;
+  assign alloc_req.held = (req_kind == ReqEndCharge) ? ef.cells : as_cells;
+
+  // Every cell of the closing frame has an answer once the next one to
+  // allocate is free or starts a new frame. A class charge on the way
+  // is waited for, because the close record takes its result.
+  assign capture = close_valid && !close_cap
+      && ((slot_state[alloc_slot] != SlotWant) || slot_first[alloc_slot])
+      && (req_kind != ReqCharge);
+
   assign ef_push = close_valid && close_cap && close_done && ef_in_ready;
   assign ef_in.frame = close_frame;
   assign ef_in.has_cells = close_has;
@@ -306,8 +393,12 @@ module gft_ing_writer
   // for the free. An aborted frame can end in an empty word that opened a
   // cell of its own.
   assign ef_in.len = (close_bad || close_trunc) ? cells_len(close_cells) : close_len;
-  assign ef_in.bad = close_bad || close_trunc;
-  assign ef_in.reason = close_trunc ? DropTruncated : close_abort ? DropSoftReset : DropRxError;
+  assign ef_in.cells = close_cells;
+  assign ef_in.bad = close_bad;
+  assign ef_in.reason = close_abort ? DropSoftReset : DropRxError;
+  assign ef_in.refused = close_trunc;
+  assign ef_in.refused_reason = close_reason;
+  assign ef_in.charged = close_charged;
   assign ef_in.tick = close_tick;
   assign ef_in.stamp = close_stamp;
   assign ef_in.slot = close_slot;
@@ -343,6 +434,13 @@ module gft_ing_writer
       as_has        <= 1'b0;
       as_trunc      <= 1'b0;
       as_cells      <= '0;
+      as_live       <= 1'b0;
+      as_slot       <= 1'b1;
+      as_num        <= '1;
+      as_charged    <= 1'b0;
+      as_tc         <= '0;
+      as_yellow     <= 1'b0;
+      as_reason     <= DropNone;
       close_valid   <= 1'b0;
       close_cap     <= 1'b0;
       close_done    <= 1'b0;
@@ -357,6 +455,8 @@ module gft_ing_writer
       close_has     <= 1'b0;
       close_trunc   <= 1'b0;
       close_cells   <= '0;
+      close_charged <= 1'b0;
+      close_reason  <= DropNone;
     end else begin
       // Take one word
       if (take) begin
@@ -414,6 +514,12 @@ module gft_ing_writer
       // Answer of the cell manager, or a skipped cell of a truncated frame
       if (alloc_fire) begin
         alloc_slot <= alloc_slot + 1'b1;
+        if (slot_first[alloc_slot]) begin
+          as_slot    <= !as_slot;
+          as_num     <= as_num + 3'd1;
+          as_live    <= alloc_rsp.ok;
+          as_charged <= 1'b0;
+        end
         if (alloc_rsp.ok) begin
           as_tail <= alloc_rsp.cell_id;
           slot_state[alloc_slot] <= SlotOk;
@@ -430,22 +536,41 @@ module gft_ing_writer
           slot_state[alloc_slot] <= SlotBad;
           as_trunc <= 1'b1;
           if (slot_first[alloc_slot]) begin
-            as_has   <= 1'b0;
-            as_cells <= '0;
+            as_has    <= 1'b0;
+            as_cells  <= '0;
+            as_reason <= alloc_rsp.port_full ? DropPortCells : DropClassCells;
+          end else begin
+            as_reason <= DropTruncated;
           end
         end
       end else if (alloc_skip) begin
         alloc_slot <= alloc_slot + 1'b1;
         slot_state[alloc_slot] <= SlotBad;
+      end else if (capture) begin
+        as_live <= 1'b0;
+      end
+
+      // Class charge at the decision: a refusal drops the frame whole
+      if (charge_fire) begin
+        if (alloc_rsp.ok) begin
+          as_charged <= 1'b1;
+          as_tc      <= as_dec.tc;
+          as_yellow  <= as_dec.yellow;
+        end else begin
+          as_trunc  <= 1'b1;
+          as_reason <= DropClassCells;
+        end
       end
 
       if (capture) begin
-        close_cap   <= 1'b1;
-        close_frame <= as_frame;
-        close_tail  <= as_tail;
-        close_has   <= as_has;
-        close_trunc <= as_trunc;
-        close_cells <= as_cells;
+        close_cap     <= 1'b1;
+        close_frame   <= as_frame;
+        close_tail    <= as_tail;
+        close_has     <= as_has;
+        close_trunc   <= as_trunc;
+        close_cells   <= as_cells;
+        close_charged <= as_charged;
+        close_reason  <= as_reason;
       end
 
       if (ef_push) begin
@@ -461,24 +586,13 @@ module gft_ing_writer
     end
   end
 
-  // ---------------------------------------------------------------------
-  // Decisions, held by frame slot
-
-  logic [1:0] dh_valid;
-  decision_t [1:0] dh;
-  logic dec_take;
-
   assign dec_take = dec_valid && (32'(dec.ctx) == Ctx);
 
   // ---------------------------------------------------------------------
   // End of frame: row, FRER, enqueue, release
 
-  end_state_e state;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Fields for the forwarding pipeline and FRER only
-  decision_t cur;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic good;
+  logic cur_charged;
   logic admitted;
   logic start;
   logic has_role;
@@ -508,6 +622,8 @@ module gft_ing_writer
       start_fate = start_dec.reason;
     end else if (start_dec.dest == '0) begin
       start_fate = DropNoDest;
+    end else if (ef.refused) begin
+      start_fate = ef.refused_reason;
     end else if ((start_dec.max_sdu != '0) && (ef.len > start_dec.max_sdu)) begin
       start_fate = DropMaxSdu;
     end else begin
@@ -519,8 +635,10 @@ module gft_ing_writer
     if (!rst_n) begin
       dh_valid      <= '0;
       dh            <= '0;
+      dec_num       <= '0;
       state         <= EndIdle;
       cur           <= '0;
+      cur_charged   <= 1'b0;
       good          <= 1'b0;
       admitted      <= 1'b0;
       drop_q        <= 1'b0;
@@ -532,16 +650,36 @@ module gft_ing_writer
       if (dec_take) begin
         dh_valid[dec.slot] <= 1'b1;
         dh[dec.slot] <= dec;
+        dec_num <= dec_num + 3'd1;
       end
 
       unique case (state)
         EndIdle: begin
           if (start) begin
             cur <= dh[ef.slot];
+            cur_charged <= ef.charged;
             good <= start_good;
             drop_q <= !start_good;
             drop_reason_q <= start_fate;
-            state <= ef.has_cells ? EndRow : EndFrer;
+            // A frame that ended before its decision is charged now
+            if (ef.has_cells && !ef.bad && !ef.refused && !ef.charged && !start_dec.drop
+                && (start_dec.dest != '0)) begin
+              state <= EndCharge;
+            end else begin
+              state <= ef.has_cells ? EndRow : EndFrer;
+            end
+          end
+        end
+        EndCharge: begin
+          if (end_charge_fire) begin
+            if (alloc_rsp.ok) begin
+              cur_charged <= 1'b1;
+            end else begin
+              good <= 1'b0;
+              drop_q <= 1'b1;
+              drop_reason_q <= DropClassCells;
+            end
+            state <= EndRow;
           end
         end
         EndRow: begin
@@ -593,7 +731,7 @@ module gft_ing_writer
   assign ft_valid = (state == EndRow);
   assign ft_wr.frame = ef.frame;
   assign ft_wr.row.len = ef.len;
-  assign ft_wr.row.bad = ef.bad;
+  assign ft_wr.row.bad = ef.bad || ef.refused;
   assign ft_wr.row.tail = ef.tail;
   assign ft_wr.row.tick = ef.tick;
   assign ft_wr.row.src_port = PortW'(Port);
@@ -606,6 +744,8 @@ module gft_ing_writer
   assign ft_wr.row.trap = cur.trap;
   assign ft_wr.row.ts_req = cur.ts_req;
   assign ft_wr.row.stamp = ef.stamp;
+  assign ft_wr.charged = cur_charged;
+  assign ft_wr.tc = cur.tc;
 
   // FRER messages
   assign end_valid = (state == EndFrer) && has_role;

@@ -58,19 +58,10 @@ module gft_queue_mgr
   localparam int unsigned RingRows = NumClasses * Depth;
   localparam int unsigned RamDepth = ((RingRows > 64) && (RingRows < 256)) ? 256 : RingRows;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
-  localparam int unsigned CountW = CellW + 1;
-  localparam int unsigned SumW = CountW + 6;
-  localparam int unsigned MaxFrameCells = ((1 << LenW) - 1 + CellBytes - 1) / CellBytes;
-  localparam int unsigned FrameCellsW = $clog2(MaxFrameCells + 1);
-  localparam int unsigned PrefixW = $clog2(NumEgr * MaxFrameCells + 1);
   localparam int unsigned ClassIdxW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned EgrIdxW = $clog2(NumEgr);
   localparam int unsigned RefCountW = $bits(ref_add.count);
-
-  function automatic logic [CountW-1:0] cells_of(logic [LenW-1:0] len);
-    return CountW'((32'(len) + CellBytes - 1) / CellBytes);
-  endfunction
 
   // Edits are decided only for copies of 22 bytes or more, and a short
   // result is padded to 60 bytes, as the frame editor does
@@ -82,10 +73,6 @@ module gft_queue_mgr
     return (len < EditW'(MinOutBytes)) ? LenW'(MinOutBytes) : LenW'(len);
   endfunction
 
-  function automatic logic [CountW-1:0] min_count(logic [CountW-1:0] a, logic [CountW-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
   // ---------------------------------------------------------------------
   // Queue state
 
@@ -95,11 +82,8 @@ module gft_queue_mgr
   logic [NumEgr-1:0][NumClasses-1:0][PtrW-1:0] rd_ptr;
   logic [NumEgr-1:0][NumClasses-1:0] head_valid;
   qentry_t [NumEgr-1:0][NumClasses-1:0] head;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] own_cells;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] shared_cells;
   logic [NumEgr-1:0] pend_valid;
   logic [NumEgr-1:0][ClassIdxW-1:0] pend_class;
-  logic [SumW-1:0] shared_used;
 
   logic [NumEgr-1:0] soft_reset;
 
@@ -117,9 +101,8 @@ module gft_queue_mgr
   logic [CtxIdxW-1:0] enq_idx;
   logic enq_any;
   logic s1_valid;
-  logic [FrameCellsW-1:0] frame_cells;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The source port is not needed for admission
+  // The source port and the yellow bit are not needed for admission
   enq_req_t s1_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -150,94 +133,51 @@ module gft_queue_mgr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid    <= 1'b0;
-      s1_req      <= '0;
-      frame_cells <= '0;
+      s1_valid <= 1'b0;
+      s1_req   <= '0;
     end else begin
       s1_valid <= enq_any;
       if (enq_any) begin
-        s1_req      <= enq_req[enq_idx];
-        frame_cells <= FrameCellsW'(cells_of(enq_req[enq_idx].len));
+        s1_req <= enq_req[enq_idx];
       end
     end
   end
 
   // ---------------------------------------------------------------------
-  // Admission, first stage: the split of every copy and the running total
+  // Admission, first stage: the queue limit and soft reset of every copy
 
   logic [QLenW-1:0] frame_limit;
   logic [ClassIdxW-1:0] s1_class;
   logic [NumEgr-1:0] want;
   logic [NumEgr-1:0] full;
   logic [NumEgr-1:0] blocked;
-  logic [NumEgr-1:0][FrameCellsW-1:0] take_own;
-  logic [NumEgr-1:0][FrameCellsW-1:0] take_shared;
-  logic [NumEgr-1:0] candidate;
-  logic [NumEgr-1:0] certain;
-  logic [NumEgr-1:0][PrefixW-1:0] prefix;
   gft_drop_e [NumEgr-1:0] block_reason;
 
   assign s1_class = ClassIdxW'(s1_req.tc);
 
   // Register the admission settings, so that a write takes effect a cycle
   // later and the admission paths start at flops
-  logic [CountW-1:0] class_reserve;
-  logic [CountW-1:0] shared_limit;
-  logic [ TickW-1:0] max_residence;
+  logic [TickW-1:0] max_residence;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_limit   <= QLenW'(Depth);
-      class_reserve <= '0;
-      shared_limit  <= '0;
       max_residence <= '0;
     end else begin
       frame_limit <= QLenW'(Depth);
       if ((sw_cfg.queue_limit != '0) && (32'(sw_cfg.queue_limit) < Depth)) begin
         frame_limit <= QLenW'(sw_cfg.queue_limit);
       end
-      class_reserve <= CountW'(sw_cfg.class_reserve);
-      shared_limit  <= CountW'(sw_cfg.shared_limit);
       max_residence <= sw_cfg.max_residence;
     end
   end
 
-  logic [NumEgr-1:0][NumClasses-1:0][FrameCellsW-1:0] room;
-
-  // Clip the reserve left in every queue to one frame, in parallel for
-  // all classes, so that the class select and the split are narrow
   always_comb begin
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (own_cells[d][c] >= class_reserve) begin
-          room[d][c] = '0;
-        end else if (class_reserve - own_cells[d][c] >= CountW'(MaxFrameCells)) begin
-          room[d][c] = FrameCellsW'(MaxFrameCells);
-        end else begin
-          room[d][c] = FrameCellsW'(class_reserve - own_cells[d][c]);
-        end
-      end
-    end
-  end
-
-  // Copies that need the shared pool are admitted in port order while
-  // their running total fits, so the total is a prefix sum that does not
-  // depend on the decisions. It is summed here without the pool level,
-  // which only the second stage reads.
-  always_comb begin
-    logic [PrefixW-1:0] sum;
-    sum = '0;
     for (int unsigned d = 0; d < NumEgr; d++) begin
       want[d] = s1_valid && s1_req.dest[d];
       full[d] = qlen[d][s1_class] >= frame_limit;
       blocked[d] = soft_reset[d] || full[d];
-      take_shared[d] = (frame_cells > room[d][s1_class]) ? frame_cells - room[d][s1_class] : '0;
-      take_own[d] = frame_cells - take_shared[d];
-      candidate[d] = want[d] && !blocked[d] && (take_shared[d] != '0) && !s1_req.yellow;
-      certain[d] = want[d] && !blocked[d] && (take_shared[d] == '0);
-      if (candidate[d]) sum = sum + PrefixW'(take_shared[d]);
-      prefix[d] = sum;
-      block_reason[d] = soft_reset[d] ? DropSoftReset : full[d] ? DropQueueFull : DropClassCells;
+      block_reason[d] = soft_reset[d] ? DropSoftReset : DropQueueFull;
     end
   end
 
@@ -262,15 +202,11 @@ module gft_queue_mgr
 
   logic s2_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The source port is not needed for admission
+  // The source port and the yellow bit are not needed for admission
   enq_req_t s2_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumEgr-1:0] s2_want;
-  logic [NumEgr-1:0] s2_candidate;
-  logic [NumEgr-1:0] s2_certain;
-  logic [NumEgr-1:0][FrameCellsW-1:0] s2_take_own;
-  logic [NumEgr-1:0][FrameCellsW-1:0] s2_take_shared;
-  logic [NumEgr-1:0][PrefixW-1:0] s2_prefix;
+  logic [NumEgr-1:0] s2_blocked;
   gft_drop_e [NumEgr-1:0] s2_reason;
   logic [LenW-1:0] s2_len_plain;
   logic [LenW-1:0] s2_len_pushed;
@@ -280,11 +216,7 @@ module gft_queue_mgr
       s2_valid       <= 1'b0;
       s2_req         <= '0;
       s2_want        <= '0;
-      s2_candidate   <= '0;
-      s2_certain     <= '0;
-      s2_take_own    <= '0;
-      s2_take_shared <= '0;
-      s2_prefix      <= '0;
+      s2_blocked     <= '0;
       s2_reason      <= {NumEgr{DropNone}};
       s2_len_plain   <= '0;
       s2_len_pushed  <= '0;
@@ -293,11 +225,7 @@ module gft_queue_mgr
       if (s1_valid) begin
         s2_req         <= s1_req;
         s2_want        <= want;
-        s2_candidate   <= candidate;
-        s2_certain     <= certain;
-        s2_take_own    <= take_own;
-        s2_take_shared <= take_shared;
-        s2_prefix      <= prefix;
+        s2_blocked     <= blocked;
         s2_reason      <= block_reason;
         s2_len_plain   <= len_plain;
         s2_len_pushed  <= len_pushed;
@@ -306,15 +234,13 @@ module gft_queue_mgr
   end
 
   // ---------------------------------------------------------------------
-  // Admission, second stage: compare with the pool and decide
+  // Admission, second stage: decide and name the first refusal
 
   logic [ClassIdxW-1:0] s2_class;
   logic [NumEgr-1:0] admit;
   logic [NumEgr-1:0] refuse;
-  gft_drop_e [NumEgr-1:0] refuse_reason;
   gft_drop_e first_reason;
   logic [RefCountW-1:0] admit_count;
-  logic [SumW-1:0] shared_add;
   qentry_t [NumEgr-1:0] new_entry;
 
   assign s2_class = ClassIdxW'(s2_req.tc);
@@ -329,27 +255,16 @@ module gft_queue_mgr
     end
   end
 
-  logic [NumEgr:0] fits;
-
-  // The pool check passes for a leading run of ports, because the prefix
-  // only grows, so the cells added are the prefix at the end of that run
   always_comb begin
     first_reason = DropNone;
     admit_count  = '0;
-    shared_add   = '0;
-    fits[NumEgr] = 1'b0;
     for (int unsigned d = 0; d < NumEgr; d++) begin
-      fits[d] = s2_valid && (SumW'(s2_prefix[d]) + shared_used <= SumW'(shared_limit));
-      admit[d] = s2_valid && (s2_certain[d] || (s2_candidate[d] && fits[d]));
-      refuse[d] = s2_valid && s2_want[d] && !admit[d];
-      refuse_reason[d] = s2_reason[d];
+      admit[d] = s2_valid && s2_want[d] && !s2_blocked[d];
+      refuse[d] = s2_valid && s2_want[d] && s2_blocked[d];
       if (admit[d]) admit_count = admit_count + 1'b1;
     end
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      if (fits[d] && !fits[d+1]) shared_add = shared_add | SumW'(s2_prefix[d]);
-    end
     for (int d = NumEgr - 1; d >= 0; d--) begin
-      if (refuse[d]) first_reason = refuse_reason[d];
+      if (refuse[d]) first_reason = s2_reason[d];
     end
   end
 
@@ -493,31 +408,8 @@ module gft_queue_mgr
 
   logic [NumEgr-1:0][NumClasses-1:0] enq_hit;
   logic [NumEgr-1:0][NumClasses-1:0] pop_hit;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] own_now;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] shared_now;
-  logic [SumW-1:0] shared_release;
-  logic [SumW-1:0] shared_release_q;
-
   logic [NumEgr-1:0][NumClasses-1:0] deq_hit;
   logic [NumEgr-1:0][NumClasses-1:0] drop_hit;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] head_cells;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] shared_out;
-  logic [NumEgr-1:0][NumClasses-1:0][CountW-1:0] own_out;
-  logic [NumEgr-1:0][CountW-1:0] deq_release;
-  logic [CountW-1:0] drop_release;
-
-  // A copy leaving in the cycle when its queue takes a new one sees the
-  // new copy's cells, as if the enqueue had been a cycle earlier. Work out
-  // that case for the class of the new copy ahead of the decision, which
-  // then only selects it.
-  logic [NumEgr-1:0][CountW-1:0] shared_out_enq;
-
-  always_comb begin
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      shared_out_enq[d] = min_count(shared_cells[d][s2_class] + CountW'(s2_take_shared[d]),
-                                    cells_of(head[d][s2_class].len));
-    end
-  end
 
   always_comb begin
     for (int unsigned d = 0; d < NumEgr; d++) begin
@@ -526,31 +418,7 @@ module gft_queue_mgr
         deq_hit[d][c] = deq_valid[d] && (32'(deq_tc[d]) == c);
         drop_hit[d][c] = drop_load && (32'(drop_idx) == d) && (32'(drop_class) == c);
         pop_hit[d][c] = deq_hit[d][c] || drop_hit[d][c];
-        head_cells[d][c] = cells_of(head[d][c].len);
-        own_now[d][c] = own_cells[d][c] + (enq_hit[d][c] ? CountW'(s2_take_own[d]) : '0);
-        shared_now[d][c] = shared_cells[d][c] + (enq_hit[d][c] ? CountW'(s2_take_shared[d]) : '0);
-        shared_out[d][c] = enq_hit[d][c] ? shared_out_enq[d] :
-            min_count(shared_cells[d][c], head_cells[d][c]);
-        own_out[d][c] = min_count(own_now[d][c], head_cells[d][c] - shared_out[d][c]);
       end
-    end
-  end
-
-  // Sum the pool release as one term per port and one for the head drop.
-  // A dropped head is never on show, so it is never dequeued in the same
-  // cycle, and each select below is one-hot.
-  always_comb begin
-    drop_release = '0;
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      deq_release[d] = '0;
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (deq_hit[d][c]) deq_release[d] = deq_release[d] | shared_out[d][c];
-        if (drop_hit[d][c]) drop_release = drop_release | shared_out[d][c];
-      end
-    end
-    shared_release = SumW'(drop_release);
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      shared_release = shared_release + SumW'(deq_release[d]);
     end
   end
 
@@ -562,17 +430,9 @@ module gft_queue_mgr
       rd_ptr           <= '0;
       head_valid       <= '0;
       head             <= '0;
-      own_cells        <= '0;
-      shared_cells     <= '0;
       pend_valid       <= '0;
       pend_class       <= '0;
-      shared_used      <= '0;
-      shared_release_q <= '0;
     end else begin
-      // Return released cells to the pool a cycle late. The second stage
-      // must see the pool as it was when the first stage split its request.
-      shared_release_q <= shared_release;
-      shared_used <= shared_used + shared_add - shared_release_q;
       for (int unsigned d = 0; d < NumEgr; d++) begin
         pend_valid[d] <= ram_re[d];
         pend_class[d] <= refill_class[d];
@@ -586,10 +446,6 @@ module gft_queue_mgr
           if (refill[d][c]) begin
             rd_ptr[d][c] <= (32'(rd_ptr[d][c]) == Depth - 1) ? '0 : rd_ptr[d][c] + 1'b1;
           end
-          // Subtract before the pop select, which comes late
-          own_cells[d][c] <= pop_hit[d][c] ? own_now[d][c] - own_out[d][c] : own_now[d][c];
-          shared_cells[d][c] <= pop_hit[d][c] ? shared_now[d][c] - shared_out[d][c]
-              : shared_now[d][c];
 
           // Load the head from the request, from the RAM, or empty it
           if (bypass[d][c]) begin
@@ -630,17 +486,14 @@ module gft_queue_mgr
       for (int unsigned d = 0; d < NumEgr; d++) begin
         drop_ev_valid[d] <= refuse[d] || (drop_load && (32'(drop_idx) == d));
         // A class refusal counts at the ingress port, the others at the egress port
-        drop_ev[d].port <= (refuse[d] && refuse_reason[d] == DropClassCells) ? s2_req.src_port
-            : PortW'(d);
-        drop_ev[d].reason <= refuse[d] ? refuse_reason[d]
-            : soft_reset[d] ? DropSoftReset : DropResidence;
+        drop_ev[d].port <= PortW'(d);
+        drop_ev[d].reason <= refuse[d] ? s2_reason[d] : soft_reset[d] ? DropSoftReset : DropResidence;
       end
     end
   end
 
 `ifndef SYNTHESIS
   logic [NumEgr-1:0][NumClasses-1:0] presented;
-  logic [SumW-1:0] pool_total;
 
   always_comb begin
     for (int unsigned d = 0; d < NumEgr; d++) begin
@@ -663,22 +516,6 @@ module gft_queue_mgr
 
   class_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> (32'(s1_req.tc) < NumClasses));
-
-  shared_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid |-> (shared_used + shared_add <= SumW'(shared_limit)) || (shared_add == '0));
-
-  always_comb begin
-    pool_total = SumW'(shared_release_q);
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        pool_total = pool_total + SumW'(shared_cells[d][c]);
-      end
-    end
-  end
-
-  pool_adds_up :
-  assert property (@(posedge clk) disable iff (!rst_n) shared_used == pool_total);
 
   no_queue_in_both_stages :
   assert property (@(posedge clk) disable iff (!rst_n)

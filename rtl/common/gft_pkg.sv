@@ -349,21 +349,30 @@ package gft_pkg;
     gft_ptp_time_t    stamp;
   } gft_frame_row_t;
 
-  // Cell allocation
+  // Cell allocation, or with charge set the class charge of the cells
+  // held at the decision. A cell of a charged frame is charged to tc.
   typedef struct packed {
-    logic             first;
-    logic [CellW-1:0] prev;
-    logic [PortW-1:0] port;
+    logic              first;
+    logic [CellW-1:0]  prev;
+    logic [PortW-1:0]  port;
+    logic              charge;
+    logic              charged;
+    logic [ClassW-1:0] tc;
+    logic              yellow;
+    logic [LenW-7:0]   held;
   } gft_alloc_req_t;
 
   typedef struct packed {
     logic             ok;
+    logic             port_full;
     logic [CellW-1:0] cell_id;
   } gft_alloc_rsp_t;
 
   typedef struct packed {
-    logic [CellW-1:0] frame;
-    gft_frame_row_t   row;
+    logic [CellW-1:0]  frame;
+    gft_frame_row_t    row;
+    logic              charged;
+    logic [ClassW-1:0] tc;
   } gft_ft_write_t;
 
   typedef struct packed {

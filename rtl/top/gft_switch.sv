@@ -563,6 +563,7 @@ module gft_switch
       .clk              (clk),
       .rst_n            (rst_n),
       .port_cfg         (port_cfg_packed),
+      .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),

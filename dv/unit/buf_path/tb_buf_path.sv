@@ -203,6 +203,7 @@ module tb_buf_path;
       .clk              (clk),
       .rst_n            (rst_n),
       .port_cfg         (port_cfg),
+      .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
@@ -730,7 +731,10 @@ module tb_buf_path;
               check(f.verdict_known && !f.pass, $sformatf(
                     "ctx %0d frame %0d dropped after a pass", c, i));
             end
-            check(wdrop[c].reason == want || (f.may_truncate && wdrop[c].reason == DropTruncated),
+            // With the cells run out, a frame refused at its first cell is a
+            // class refusal and one refused later is truncated
+            check(wdrop[c].reason == want || (f.may_truncate && (wdrop[c].reason == DropTruncated
+                  || wdrop[c].reason == DropClassCells)),
                   $sformatf(
                   "ctx %0d frame %0d dropped for %s, model %s",
                   c,

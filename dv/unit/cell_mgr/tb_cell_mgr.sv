@@ -8,6 +8,7 @@ module tb_cell_mgr;
   localparam int unsigned NumCtx = gft_num_ctx(CFG);
   localparam int unsigned NumEgr = NumPorts + 1;
   localparam int unsigned Cells = gft_num_cells(CFG);
+  localparam int unsigned NumClasses = CFG.num_classes;
   localparam int unsigned RowBits = $bits(gft_frame_row_t);
 
   logic clk = 1'b0;
@@ -33,6 +34,7 @@ module tb_cell_mgr;
 
   // DUT
   gft_port_cfg_t [NumPorts-1:0] port_cfg;
+  gft_sw_cfg_t sw_cfg;
   logic [NumCtx-1:0] alloc_valid;
   gft_alloc_req_t [NumCtx-1:0] alloc_req;
   logic [NumCtx-1:0] alloc_ready;
@@ -70,6 +72,7 @@ module tb_cell_mgr;
       .clk              (clk),
       .rst_n            (rst_n),
       .port_cfg         (port_cfg),
+      .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
@@ -113,6 +116,33 @@ module tb_cell_mgr;
   int model_port_of[Cells];
   int unsigned frames_freed = 0;
 
+  // Class charges: a frame's cells count to its class once it is charged
+  int model_class[NumClasses];
+  bit model_charged[Cells];
+  int model_class_of[Cells];
+  int unsigned class_grants = 0;
+  int unsigned class_refusals = 0;
+
+  // Charge state of the frame each context is building
+  bit ctx_charged[NumCtx];
+  int unsigned ctx_class[NumCtx];
+  bit ctx_yellow[NumCtx];
+  bit last_port_full = 1'b0;
+
+  // The class rule, exact while no other class request is in flight
+  function automatic bit class_passes(int unsigned tc, bit yellow);
+    int pool;
+    pool = 0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (model_class[c] > int'(sw_cfg.class_reserve)) pool += model_class[c] - int'(sw_cfg.class_reserve);
+    end
+    return (model_class[tc] < int'(sw_cfg.class_reserve))
+        || (!yellow && (pool < int'(sw_cfg.shared_limit)));
+  endfunction
+
+  // Whether the expected class outcome can be judged from the model
+  bit class_exact = 1'b0;
+
   function automatic void model_take(int unsigned cell_id, int unsigned port);
     model_held[cell_id] = 1'b1;
     model_port_held[port]++;
@@ -129,6 +159,8 @@ module tb_cell_mgr;
       model_port_held[model_port_of[frame]]--;
       model_allocated--;
     end
+    if (model_charged[frame]) model_class[model_class_of[frame]] -= frame_chain[frame].size();
+    model_charged[frame] = 1'b0;
     frames_freed++;
   endfunction
 
@@ -143,12 +175,54 @@ module tb_cell_mgr;
     alloc_req[ctx].first = first;
     alloc_req[ctx].prev = CellW'(prev);
     alloc_req[ctx].port = PortW'(gft_ctx_port(CFG, ctx));
+    alloc_req[ctx].charge = 1'b0;
+    alloc_req[ctx].charged = ctx_charged[ctx];
+    alloc_req[ctx].tc = ClassW'(ctx_class[ctx]);
+    alloc_req[ctx].yellow = ctx_yellow[ctx];
+    alloc_req[ctx].held = '0;
     do @(posedge clk); while (!alloc_ready[ctx]);
     ok = alloc_rsp.ok;
     cell_id = alloc_rsp.cell_id;
+    last_port_full = alloc_rsp.port_full;
+    if (ctx_charged[ctx] && class_exact) begin
+      check(!class_passes(ctx_class[ctx], ctx_yellow[ctx]) == !ok || !ok && alloc_rsp.port_full,
+            $sformatf("charged cell of class %0d: granted %0d, class rule %0d", ctx_class[ctx], ok,
+                      class_passes(ctx_class[ctx], ctx_yellow[ctx])));
+    end
     if (ok) begin
       check(!model_held[cell_id], $sformatf("cell %0d handed out while held", cell_id));
       model_take(cell_id, gft_ctx_port(CFG, ctx));
+      if (ctx_charged[ctx]) model_class[ctx_class[ctx]]++;
+    end
+    @(negedge clk);
+    alloc_valid[ctx] = 1'b0;
+  endtask
+
+  // Class charge of the cells held at the decision
+  task automatic do_charge(input int unsigned ctx, input int unsigned tc, input bit yellow,
+                           input int unsigned held, output logic ok);
+    bit expect_ok;
+    @(negedge clk);
+    alloc_valid[ctx] = 1'b1;
+    alloc_req[ctx] = '0;
+    alloc_req[ctx].port = PortW'(gft_ctx_port(CFG, ctx));
+    alloc_req[ctx].charge = 1'b1;
+    alloc_req[ctx].tc = ClassW'(tc);
+    alloc_req[ctx].yellow = yellow;
+    alloc_req[ctx].held = 5'(held);
+    do @(posedge clk); while (!alloc_ready[ctx]);
+    ok = alloc_rsp.ok;
+    expect_ok = class_passes(tc, yellow);
+    if (class_exact) begin
+      check(ok == expect_ok, $sformatf(
+            "charge of %0d cells to class %0d yellow %0d: granted %0d, model %0d", held, tc,
+            yellow, ok, expect_ok));
+    end
+    if (ok) begin
+      model_class[tc] += held;
+      class_grants++;
+    end else begin
+      class_refusals++;
     end
     @(negedge clk);
     alloc_valid[ctx] = 1'b0;
@@ -294,13 +368,28 @@ module tb_cell_mgr;
     any = 1'b0;
     truncated = 1'b0;
     frame = 0;
+    ctx_charged[ctx] = 1'b0;
     for (int unsigned i = 0; i < want; i++) begin
+      // The decision comes after a random number of cells
+      if (i != 0 && !ctx_charged[ctx] && charge_rate != 0 && $urandom_range(99) < charge_rate) begin
+        do_charge(ctx, ctx_class[ctx], ctx_yellow[ctx], chain.size(), ok);
+        if (!ok) begin
+          truncated = 1'b1;
+          break;
+        end
+        ctx_charged[ctx] = 1'b1;
+      end
       do_alloc(ctx, i == 0, (i == 0) ? 0 : chain[chain.size()-1], ok, cell_id);
       if (!ok) begin
         truncated = 1'b1;
         break;
       end
       chain.push_back(cell_id);
+    end
+    // A frame that ended before its decision is charged at its end
+    if (!truncated && chain.size() != 0 && !ctx_charged[ctx] && charge_rate != 0) begin
+      do_charge(ctx, ctx_class[ctx], ctx_yellow[ctx], chain.size(), ok);
+      ctx_charged[ctx] = ok;
     end
     if (chain.size() == 0) return;
     any = 1'b1;
@@ -309,6 +398,8 @@ module tb_cell_mgr;
     model_ref[frame] = 1;
     model_port_of[frame] = gft_ctx_port(CFG, ctx);
     model_cells_of[frame] = chain.size();
+    model_charged[frame] = ctx_charged[ctx];
+    model_class_of[frame] = ctx_class[ctx];
 
     // Row length that needs exactly this many cells
     len = (chain.size() - 1) * CellBytes + 1 + $urandom_range(CellBytes - 1);
@@ -318,6 +409,9 @@ module tb_cell_mgr;
     wr.row.len = LenW'(len);
     wr.row.tail = CellW'(chain[chain.size()-1]);
     wr.row.src_port = PortW'(gft_ctx_port(CFG, ctx));
+    wr.charged = ctx_charged[ctx];
+    wr.tc = ClassW'(ctx_class[ctx]);
+    ctx_charged[ctx] = 1'b0;
     do_ft_write(ctx, wr);
     rows[frame] = wr.row;
   endtask
@@ -336,11 +430,15 @@ module tb_cell_mgr;
     end
   endtask
 
+  int unsigned charge_rate = 0;
+
   task automatic frame_life(input int unsigned ctx, input int unsigned seed_cells);
     logic any;
     logic truncated;
     int unsigned frame;
     int unsigned copies;
+    ctx_class[ctx] = $urandom_range(NumClasses - 1);
+    ctx_yellow[ctx] = ($urandom_range(3) == 0);
     build_frame(ctx, seed_cells, any, frame, truncated);
     if (!any) return;
     copies = truncated ? 0 : $urandom_range(3);
@@ -399,12 +497,63 @@ module tb_cell_mgr;
     wait (&phase_done);
   endtask
 
+  // A frame whose first cell is charged to tc at once, then grown to at
+  // most max_cells; a refused charge leaves it with its first cell
+  task automatic class_frame(input int unsigned ctx, input int unsigned tc, input bit yellow,
+                             input int unsigned max_cells, output int unsigned head,
+                             output int unsigned cells, output bit charged);
+    logic ok;
+    int unsigned cell_id;
+    ctx_class[ctx] = tc;
+    ctx_yellow[ctx] = yellow;
+    ctx_charged[ctx] = 1'b0;
+    do_alloc(ctx, 1'b1, 0, ok, head);
+    check(ok, $sformatf("first cell for context %0d", ctx));
+    frame_chain[head] = '{head};
+    do_charge(ctx, tc, yellow, 1, ok);
+    charged = ok;
+    ctx_charged[ctx] = ok;
+    while (charged && frame_chain[head].size() < max_cells) begin
+      do_alloc(ctx, 1'b0, frame_chain[head][frame_chain[head].size()-1], ok, cell_id);
+      if (!ok) break;
+      frame_chain[head].push_back(cell_id);
+    end
+    cells = frame_chain[head].size();
+    ctx_charged[ctx] = 1'b0;
+    model_ref[head] = 1;
+    model_port_of[head] = gft_ctx_port(CFG, ctx);
+    model_charged[head] = charged;
+    model_class_of[head] = tc;
+  endtask
+
+  task automatic free_class_frame(input int unsigned head);
+    gft_ft_write_t wr;
+    wr.frame = CellW'(head);
+    wr.row = random_row();
+    wr.row.len = LenW'(frame_chain[head].size() * CellBytes);
+    wr.row.tail = CellW'(frame_chain[head][frame_chain[head].size()-1]);
+    wr.row.src_port = PortW'(model_port_of[head]);
+    wr.charged = model_charged[head];
+    wr.tc = ClassW'(model_class_of[head]);
+    rows[head] = wr.row;
+    do_ft_write(0, wr);
+    do_ref_dec(0, 0, head);
+  endtask
+
   // ---------------------------------------------------------------------
   // Sequence
 
   initial begin
     int unsigned contexts[$];
     port_cfg = '0;
+    sw_cfg = '0;
+    sw_cfg.class_reserve = '1;
+    for (int unsigned c = 0; c < NumClasses; c++) model_class[c] = 0;
+    for (int unsigned x = 0; x < NumCtx; x++) begin
+      ctx_charged[x] = 1'b0;
+      ctx_class[x] = 0;
+      ctx_yellow[x] = 1'b0;
+    end
     // A limit of every cell lets each port use the whole buffer
     for (int p = 0; p < NumPorts; p++) port_cfg[p].cell_limit = (CellW + 1)'(Cells);
     alloc_valid = '0;
@@ -495,6 +644,7 @@ module tb_cell_mgr;
             "port 1 holds %0d at refusal, limit %0d", model_port_held[1], limit));
       do_alloc(1, 1'b1, 0, ok, cell_id);
       check(!ok, "new frame refused at the limit");
+      check(last_port_full, "refusal at the limit names the port limit");
       do_alloc(0, 1'b1, 0, ok, cell_id);
       check(ok, "another port is not limited");
       if (ok) begin
@@ -505,7 +655,7 @@ module tb_cell_mgr;
         rows[cell_id].len = LenW'(1);
         rows[cell_id].tail = CellW'(cell_id);
         rows[cell_id].src_port = '0;
-        do_ft_write(0, '{frame: CellW'(cell_id), row: rows[cell_id]});
+        do_ft_write(0, '{frame: CellW'(cell_id), row: rows[cell_id], charged: 1'b0, tc: '0});
         do_ref_dec(0, 0, cell_id);
       end
       foreach (heads[i]) do_ref_dec(0, 1, heads[i]);
@@ -541,6 +691,74 @@ module tb_cell_mgr;
     $display("tb_cell_mgr: reuse of freed cells");
     run_phase(8);
     settle_and_count("after reuse");
+
+    // Class reserve, shared pool and yellow frames, one request at a time
+    $display("tb_cell_mgr: class reserve and shared pool");
+    begin
+      int unsigned frames[$];
+      int unsigned head;
+      int unsigned cells;
+      bit charged;
+      int unsigned tc_a;
+      int unsigned tc_b;
+      tc_a = NumClasses - 1;
+      tc_b = 0;
+      sw_cfg.class_reserve = 11'd3;
+      sw_cfg.shared_limit = 11'd4;
+      class_exact = 1'b1;
+      repeat (4) @(negedge clk);
+
+      // A yellow frame stops at the reserve while the pool has room
+      class_frame(1, tc_b, 1'b1, 16, head, cells, charged);
+      check(charged && cells == 3, $sformatf("yellow frame holds %0d cells, reserve 3", cells));
+      frames.push_back(head);
+
+      // A green frame of the same class goes on into the pool
+      class_frame(2, tc_b, 1'b0, 1, head, cells, charged);
+      check(charged, "green frame charged into the pool");
+      frames.push_back(head);
+
+      // Another class fills its reserve and the rest of the pool
+      class_frame(0, tc_a, 1'b0, 16, head, cells, charged);
+      check(charged && cells == 6, $sformatf("second class holds %0d cells, reserve 3 and pool 3",
+                                             cells));
+      check(!last_port_full, "class refusal does not name the port limit");
+      frames.push_back(head);
+
+      // A full pool refuses a charge that the reserve does not cover
+      class_frame(3, tc_a, 1'b0, 1, head, cells, charged);
+      check(!charged, "charge refused with the pool full");
+      frames.push_back(head);
+      if (NumClasses > 2) begin
+        class_frame(4, 1, 1'b0, 1, head, cells, charged);
+        check(charged, "a class below its reserve is charged with the pool full");
+        frames.push_back(head);
+      end
+
+      // Frees return the class cells, after which the pool has room again
+      foreach (frames[i]) free_class_frame(frames[i]);
+      settle_and_count("class frames freed");
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        check(model_class[c] == 0, $sformatf("model class %0d empty", c));
+      end
+      class_frame(3, tc_a, 1'b0, 16, head, cells, charged);
+      check(charged && cells == 7, $sformatf("after the frees the class takes %0d cells", cells));
+      free_class_frame(head);
+      settle_and_count("class test done");
+      class_exact = 1'b0;
+    end
+
+    // Random charges under contention, held to the design's own checks
+    $display("tb_cell_mgr: class charges under contention");
+    sw_cfg.class_reserve = 11'(Cells / (2 * NumClasses));
+    sw_cfg.shared_limit = 11'(Cells / 4);
+    charge_rate = 30;
+    run_phase(8);
+    settle_and_count("after class traffic");
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      check(model_class[c] == 0, $sformatf("class %0d charge returned, model %0d", c, model_class[c]));
+    end
+    $display("tb_cell_mgr: %0d class grants, %0d class refusals", class_grants, class_refusals);
     $display("tb_cell_mgr: %0d frames freed", frames_freed);
 
     $display("tb_cell_mgr: %0d passed, %0d failed", checks - errors, errors);

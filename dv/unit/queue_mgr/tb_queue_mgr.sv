@@ -84,7 +84,7 @@ module tb_queue_mgr;
   end
 
   // ---------------------------------------------------------------------
-  // Model: queue contents and cell accounting from the admission rules
+  // Model: queue contents from the admission rules
 
   typedef struct {
     int unsigned frame;
@@ -94,9 +94,6 @@ module tb_queue_mgr;
   } entry_t;
 
   entry_t model_q[NumEgr][NumClasses][$];
-  int model_own[NumEgr][NumClasses];
-  int model_shared[NumEgr][NumClasses];
-  int model_shared_used = 0;
 
   typedef struct {
     int unsigned ctx;
@@ -114,21 +111,13 @@ module tb_queue_mgr;
   int unsigned admitted_copies = 0;
   int unsigned pending_drops[$];
 
-  function automatic int unsigned cells_of(int unsigned len);
-    return (len + CellBytes - 1) / CellBytes;
-  endfunction
-
-  // Admission from the rules: frame limit, then the class reserve and
-  // the shared pool, copies in port order
+  // Admission from the rules: soft reset, then the frame limit; the class
+  // charges are the cell manager's
   function automatic expect_t admit(gft_enq_req_t req);
     expect_t result;
-    int unsigned cells;
     int unsigned limit;
-    int running;
     logic first_done;
-    cells = cells_of(req.len);
     limit = (sw_cfg.queue_limit == 0 || sw_cfg.queue_limit > Depth) ? Depth : sw_cfg.queue_limit;
-    running = model_shared_used;
     result.ctx = req.ctx;
     result.admitted = '0;
     result.reason = DropNone;
@@ -137,31 +126,18 @@ module tb_queue_mgr;
     result.refused = '0;
     first_done = 1'b0;
     for (int unsigned d = 0; d < NumEgr; d++) begin
-      int room;
-      int take_own;
-      int need;
       logic ok;
       gft_drop_e why;
       result.refused_reason[d] = DropNone;
       if (!req.dest[d]) continue;
-      ok   = 1'b0;
-      why  = DropNone;
-      room = int'(sw_cfg.class_reserve) - model_own[d][req.tc];
-      if (room < 0) room = 0;
-      take_own = (cells < room) ? cells : room;
-      need = cells - take_own;
+      ok  = 1'b0;
+      why = DropNone;
       if (d < NumPorts && port_cfg[d].soft_reset) begin
         why = DropSoftReset;
       end else if (model_q[d][req.tc].size() >= limit) begin
         why = DropQueueFull;
-      end else if (need == 0) begin
-        ok = 1'b1;
-      end else if (req.yellow) begin
-        why = DropClassCells;
       end else begin
-        running += need;
-        if (running <= int'(sw_cfg.shared_limit)) ok = 1'b1;
-        else why = DropClassCells;
+        ok = 1'b1;
       end
       if (ok) begin
         entry_t e;
@@ -170,9 +146,6 @@ module tb_queue_mgr;
         e.tick  = req.tick;
         e.edit_len = edited_len(req, d);
         model_q[d][req.tc].push_back(e);
-        model_own[d][req.tc] += take_own;
-        model_shared[d][req.tc] += need;
-        model_shared_used += need;
         result.admitted[d] = 1'b1;
         result.count++;
       end else begin
@@ -198,18 +171,8 @@ module tb_queue_mgr;
     return (len < 60) ? 60 : len;
   endfunction
 
-  // Leaving the queue returns shared cells first
   function automatic entry_t model_pop(int unsigned d, int unsigned c);
-    entry_t e;
-    int cells;
-    int from_shared;
-    e = model_q[d][c].pop_front();
-    cells = cells_of(e.len);
-    from_shared = (model_shared[d][c] < cells) ? model_shared[d][c] : cells;
-    model_shared[d][c] -= from_shared;
-    model_shared_used -= from_shared;
-    model_own[d][c] -= cells - from_shared;
-    return e;
+    return model_q[d][c].pop_front();
   endfunction
 
   function automatic int unsigned age_of(int unsigned tick);
@@ -219,8 +182,6 @@ module tb_queue_mgr;
   // ---------------------------------------------------------------------
   // Monitor, sampling every rising edge before the design updates
 
-  int deq_cells[NumEgr];
-  int deq_from_shared[NumEgr];
   logic s1_valid_m = 1'b0;
   gft_enq_req_t s1_req_m;
   logic rsp_due = 1'b0;
@@ -318,9 +279,7 @@ module tb_queue_mgr;
           if (rsp_expect.refused[d]) begin
             check(
                 drop_ev_valid[d] && drop_ev[d].reason == rsp_expect.refused_reason[d]
-                  && drop_ev[d].port == ((rsp_expect.refused_reason[d] == DropClassCells) ?
-                  PortW'(gft_ctx_port(
-                CFG, rsp_expect.ctx)) : PortW'(d)), $sformatf("refusal event at port %0d", d));
+                  && drop_ev[d].port == PortW'(d), $sformatf("refusal event at port %0d", d));
             refusals[rsp_expect.refused_reason[d]]++;
           end
         end
@@ -342,16 +301,7 @@ module tb_queue_mgr;
       // A dequeue and the request taken one edge ago both see the counts
       // from before this edge
       for (int unsigned d = 0; d < NumEgr; d++) begin
-        deq_from_shared[d] = 0;
-        deq_cells[d] = 0;
-        if (deq_valid[d]) begin
-          check(qhead[d][deq_tc[d]].valid, "dequeue of a shown head");
-          if (model_q[d][deq_tc[d]].size() != 0) begin
-            deq_cells[d] = cells_of(model_q[d][deq_tc[d]][0].len);
-            deq_from_shared[d] = (model_shared[d][deq_tc[d]] < deq_cells[d])
-                ? model_shared[d][deq_tc[d]] : deq_cells[d];
-          end
-        end
+        if (deq_valid[d]) check(qhead[d][deq_tc[d]].valid, "dequeue of a shown head");
       end
       // Judge the frame taken one edge ago against the counts of this
       // edge, and check its response at the next one
@@ -365,9 +315,6 @@ module tb_queue_mgr;
       for (int unsigned d = 0; d < NumEgr; d++) begin
         if (deq_valid[d] && (model_q[d][deq_tc[d]].size() != 0)) begin
           void'(model_q[d][deq_tc[d]].pop_front());
-          model_shared[d][deq_tc[d]] -= deq_from_shared[d];
-          model_shared_used -= deq_from_shared[d];
-          model_own[d][deq_tc[d]] -= deq_cells[d] - deq_from_shared[d];
         end
       end
 
@@ -485,7 +432,6 @@ module tb_queue_mgr;
         check(model_q[d][c].size() == 0, $sformatf("queue %0d.%0d drained", d, c));
       end
     end
-    check(model_shared_used == 0, "shared pool returned");
   endtask
 
   function automatic int unsigned model_total();
@@ -529,20 +475,12 @@ module tb_queue_mgr;
       head_drops[r] = 0;
       if (r == r.last()) break;
     end
-    for (int unsigned d = 0; d < NumEgr; d++) begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        model_own[d][c] = 0;
-        model_shared[d][c] = 0;
-      end
-    end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
     // Unicast and multicast with room everywhere
     $display("tb_queue_mgr: multicast enqueue and dequeue order");
-    sw_cfg.class_reserve = 11'd200;
-    sw_cfg.shared_limit = 11'd1000;
     enq_rate = 60;
     deq_rate = 40;
     run(4000);
@@ -559,7 +497,6 @@ module tb_queue_mgr;
     // Whole ring with the limit off
     $display("tb_queue_mgr: full ring");
     sw_cfg.queue_limit = 8'd0;
-    sw_cfg.class_reserve = 11'd2047;
     deq_on = 1'b0;
     multicast_rate = 0;
     dest_ports = '0;
@@ -570,10 +507,8 @@ module tb_queue_mgr;
     check(model_q[0][0].size() == Depth, $sformatf("ring holds %0d", model_q[0][0].size()));
     drain_all();
 
-    // Class reserve, shared pool and yellow copies
-    $display("tb_queue_mgr: class reserve and shared pool");
-    sw_cfg.class_reserve = 11'd6;
-    sw_cfg.shared_limit = 11'd40;
+    // Long frames, yellow copies and busy multicast
+    $display("tb_queue_mgr: long frames and multicast");
     dest_ports = '1;
     class_span = NumClasses;
     multicast_rate = 40;
@@ -582,19 +517,10 @@ module tb_queue_mgr;
     deq_on = 1'b1;
     deq_rate = 8;
     run(5000);
-    check(refusals[DropClassCells] != 0, "class cell refusals seen");
-    drain_all();
-
-    // Shared pool only, no reserve
-    $display("tb_queue_mgr: shared pool alone");
-    sw_cfg.class_reserve = 11'd0;
-    sw_cfg.shared_limit  = 11'd25;
-    run(3000);
     drain_all();
 
     // Residence: heads older than the limit leave and are never shown
     $display("tb_queue_mgr: residence drops");
-    sw_cfg.class_reserve = 11'd2047;
     sw_cfg.max_residence = 16'd60;
     yellow_rate = 0;
     max_len = 300;
@@ -637,8 +563,8 @@ module tb_queue_mgr;
     check(pending_drops.size() == 0, "every head drop released");
 
     $display(
-        "tb_queue_mgr: %0d copies admitted, %0d queue full, %0d class cells, %0d residence, %0d soft reset",
-        admitted_copies, refusals[DropQueueFull], refusals[DropClassCells],
+        "tb_queue_mgr: %0d copies admitted, %0d queue full, %0d residence, %0d soft reset",
+        admitted_copies, refusals[DropQueueFull],
         head_drops[DropResidence], refusals[DropSoftReset] + head_drops[DropSoftReset]);
     $display("tb_queue_mgr: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_queue_mgr: failed");

@@ -677,13 +677,6 @@ package gft_pkg;
   localparam int unsigned CtMinDelay = 2;
   localparam int unsigned CtMaxDelay = 64;
 
-  // Egress state that a cut-through decision samples, per port
-  typedef struct packed {
-    logic [31:0]           free_ns;
-    logic [MaxClasses-1:0] class_empty;
-    logic [MaxClasses-1:0] elig;
-  } gft_ct_sched_t;
-
   // Express context claimed by a cut-through copy
   typedef struct packed {
     logic [ClassW-1:0] tc;

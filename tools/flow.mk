@@ -42,5 +42,21 @@ synth-one:
 	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_SDC) --same-polarity --threads $$(nproc) \
 	  -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) -o build/syn/$(SYNTH_TOP).v -f build/elab/design.f
 
+# Whole switch at full size with the top constraints, one build a run
+SYNTH_FULL_SDC ?= syn/gft.sdc
+SYNTH_THREADS ?= 4
+SYNTH_LOG = build/syn/gft_switch.$(CFG).log
+
+.PHONY: synth
+synth:
+	@mkdir -p build/syn build/elab
+	@grep -v '^#' rtl/gft.f | grep -v '^$$' | grep -v '_stubs.sv' >build/elab/design.f
+	@echo "synth: gft_switch in $(CFG), log $(SYNTH_LOG)"
+	@$(SYNTH) --top gft_switch --lib $(STD_SLOW) $(addprefix --lib ,$(SRAM_SLOW)) \
+	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_FULL_SDC) --same-polarity --threads $(SYNTH_THREADS) \
+	  -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) --stat build/syn/gft_switch.$(CFG).stat \
+	  -o build/syn/gft_switch.$(CFG).v -f build/elab/design.f >$(SYNTH_LOG) 2>&1; \
+	  bash tools/synth_report.sh $(SYNTH_LOG) $$?
+
 # Start every flop of the design from a random two-state value
 RANDOM_START = --two-state=random:$(1) --two-state-module gft_switch

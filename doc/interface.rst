@@ -378,8 +378,8 @@ member mask, the frame is dropped (``DropVlan``).
 Trapping
 ~~~~~~~~
 
-A frame received on port 0 to N-1 whose EtherType (after the tag, if any)
-is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
+A frame received on port 0 to N-1 whose EtherType (after the VLAN tag and
+the R-tag, if any) is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
 destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
 with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
 unedited, is not learned and does not take part in stream filtering or
@@ -415,11 +415,18 @@ served as one read and at most one write of the source address's bucket:
 * otherwise a new dynamic entry with its age bit set goes into the lowest
   free way, and when there is none the request is dropped and counted.
 
-When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
-ticks, in order and wrapping after the last. In each valid dynamic entry it
-clears a set age bit or removes the entry when the bit is already clear, so
-an entry not refreshed is removed between one and two sweeps after its last
-refresh. Static entries are never aged or learned over. An entry added by
+When ``AGE_PERIOD`` is not 0, aging visits one bucket at a time, in order
+and wrapping after the last. A visit becomes due when ``AGE_PERIOD`` ticks
+have passed since the previous one became due, but never sooner than 32
+clock cycles after it, and the ticks of the next period are counted from
+then. A faster setting is therefore held to one visit every 32 cycles, the
+rate that the table's port can always serve next to learning and table
+commands, and a due visit is always made before the next one becomes due.
+In each valid dynamic entry
+it clears a set age bit or removes the entry when the bit is already clear,
+so an entry not refreshed is removed between one and two sweeps after its
+last refresh. A sweep visits the ``fdb_entries / fdb_ways`` buckets (1,024
+in every build), so at the fastest setting it takes 32,768 cycles. Static entries are never aged or learned over. An entry added by
 software has its age bit set.
 
 VLAN table
@@ -1074,8 +1081,8 @@ counts clock cycles and does not follow steps.
 Timestamps
 ~~~~~~~~~~
 
-A frame received on port p that ends good, whose EtherType after any tag is
-0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
+A frame received on port p that ends good, whose EtherType after the VLAN
+tag and the R-tag (if any) is 0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
 3 pushes an entry into port p's receive FIFO. The entry holds its receive
 stamp, its sequenceId (PTP header bytes 30 and 31, most significant first)
 and its messageType. A frame injected with the capture bit pushes an entry
@@ -1737,9 +1744,13 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p). When every
-frame of p has released its cells, ``PORT_STATUS.IN_RESET`` reads 1, and
-the port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
+every copy queued for p is dropped (``DropSoftReset`` at p).
+``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
+cells: the frame being received has ended and been counted, no copy is
+queued for p or held by its transmit path, and every released cell is back
+on the free list. Copies of p's received frames that are queued for other
+ports are not waited for. From then the port's MAC, contexts and timestamp
+FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends

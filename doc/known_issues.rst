@@ -53,8 +53,6 @@ Open faults
   formal``.
 * The scheduler cannot see a frame's edits and always allows 10 bytes for
   them, so a frame that fits a gate window by up to 80 ns is held back.
-* ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
-  port's frames have released their cells.
 * FRER keeps one pending record per writer slot. A context that holds three
   frames (a held end of a parked copy and two decisions) drops the third
   header as a duplicate, and an assertion fires. This needs a copy that ends
@@ -70,10 +68,5 @@ Open faults
   delays the next change by up to three cycles.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* When the receive MAC aborts a frame for a soft reset, it passes on only
-  the oldest word it holds.
-* The parser does not recognise a gPTP frame behind an R-tag.
-* The specification gives no lower bound on the aging rate. At one bucket
-  per tick and a full table, a sweep takes longer than the two-sweep bound.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.

@@ -72,8 +72,8 @@ Receive path
   the fragment format is passed on in ``delim`` and ``mcrc`` tells that the
   last four bytes matched the mCRC. On any other port a delimiter other than
   the SFD ends the frame with ``RxCode``. While ``port_cfg.soft_reset`` is
-  high, a frame in flight ends at once with ``RxAbort`` and nothing more is
-  passed on.
+  high, a frame in flight ends at once with ``RxAbort``, after every word it
+  had received, and nothing more is passed on.
 
 ``gft_mms_rx`` (merge-capable ports)
   Input: the ``gft_mac_rx`` stream. Outputs: an express stream and a
@@ -84,7 +84,9 @@ Receive path
   the CPU context ``in_meta`` (``gft_cpu_meta_t``, valid with the first
   word). Outputs ``hdr_valid``, ``hdr`` with input ``hdr_ready`` (at least
   two headers are buffered), and ``ts_valid``, ``ts`` (``gft_ts_entry_t``)
-  for each gPTP event message. Exactly one header event leaves for every
+  for each gPTP event message, also behind an R-tag. The header's
+  ``ethertype`` is the one after the VLAN tag and the R-tag, and ``rtag``
+  tells that an R-tag was passed. Exactly one header event leaves for every
   first word, with ``slot`` toggling from frame to frame of the context,
   starting at 0 after reset.
 
@@ -139,7 +141,8 @@ Buffer
   being received is in, or at the frame's end when the decision came later.
   At the end of a frame whose decision has ``metered`` set and does not drop
   it, it sends one meter charge with the stream, the color and the length
-  without FCS.
+  without FCS. Output ``idle`` is high while it holds no frame, open,
+  ending or waiting to be counted.
 
 ``gft_cell_mgr``
   Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
@@ -152,7 +155,8 @@ Buffer
   request with ``charged`` set is charged to ``tc`` and must pass the class
   rule. ``alloc_rsp.port_full`` tells that the port limit refused the
   request. The frame table write carries ``charged`` and ``tc``, so that the
-  free returns the class cells.
+  free returns the class cells. Output ``releasing`` is high while frames
+  are on their way back to the free list.
 
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
@@ -161,7 +165,8 @@ Buffer
   decision's tag state, untag mask, R-tag operation and trap, from which
   each copy's entry gets ``edit_len``, its length after the edits of its
   egress port (FCS excluded, padded to 60 bytes) as the frame editor makes
-  them.
+  them. Output ``port_busy[port]`` is high while a copy for the port is in
+  admission, queued or being dropped.
 
 ``gft_pkt_mem``
   Write requests per context and read requests per egress context, served

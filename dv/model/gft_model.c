@@ -673,11 +673,13 @@ static int fdb_bucket(uint64_t mac, int vid) {
   return (int)(zcrc(k, 8) & (FDB_BUCKETS - 1));
 }
 
+/* A bucket visit is never due sooner than 32 cycles after the previous one */
 static int64_t sweep_cycles(void) {
   int64_t div = sw_tick & 0xffff;
   int64_t age = sw_tick >> 16;
   if (div < 1) div = 1;
-  return age * div * FDB_BUCKETS;
+  if (age == 0) return 0;
+  return (age * div < 32 ? 32 : age * div) * FDB_BUCKETS;
 }
 
 /* Aging: an entry not refreshed goes between one and two sweeps after its refresh */

@@ -191,8 +191,8 @@ task automatic t_fwd_learn_age();
   int lp;
   bring_up();
   basic_setup();
-  // one bucket every 2 cycles, so a sweep is 2,048 cycles
-  wr(GFT_SW_TICK, (2 << 16) | 1);
+  // one bucket every 32 cycles, the fastest aging, so a sweep is 32,768 cycles
+  wr(GFT_SW_TICK, (32 << 16) | 1);
   m2 = mac('h0200, 'h0000_0e02);
   m3 = mac('h0200, 'h0000_0e03);
   src = mac('h0200, 'h0000_0f00);
@@ -206,7 +206,7 @@ task automatic t_fwd_learn_age();
   send(0, frame(m2, src, -1, -1, 64));
   send(0, frame(m3, src + 1, -1, -1, 64));
   // past two sweeps: m2 floods again, static m3 stays
-  while (cyc < t_learn + 2 * 2048 + 400) @(posedge clk);
+  while (cyc < t_learn + 2 * 32768 + 400) @(posedge clk);
   send(0, frame(m2, src + 2, -1, -1, 64));
   send(0, frame(m3, src + 3, -1, -1, 64));
   drain(20000);

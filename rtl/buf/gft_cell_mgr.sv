@@ -62,7 +62,10 @@ module gft_cell_mgr
     output logic                             ref_dec_que_ready,
 
     output logic [CellW:0] free_cells,
-    output logic [NumEgr-1:0][CellW:0] port_cells
+    output logic [NumEgr-1:0][CellW:0] port_cells,
+
+    // Frames on their way back to the free list
+    output logic releasing
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
@@ -428,6 +431,7 @@ module gft_cell_mgr
   end
 
   assign port_cells = held;
+  assign releasing = (fq_valid != '0) || f1_valid || f2_valid;
 
   // Cells charged per class
   always_ff @(posedge clk or negedge rst_n) begin

@@ -83,7 +83,10 @@ module gft_ing_writer
     input  logic             ref_dec_ready,
 
     output logic     drop_ev_valid,
-    output drop_ev_t drop_ev
+    output drop_ev_t drop_ev,
+
+    // No frame open, ending or held
+    output logic idle
 );
 
   localparam bit IsCpu = (Ctx == gft_cpu_ctx(CFG));
@@ -788,6 +791,17 @@ module gft_ing_writer
     end else begin
       drop_done <= drop_q && ef_pop;
       if (drop_q && ef_pop) drop_done_reason <= drop_reason_q;
+    end
+  end
+
+  // Report idle once every frame has released its cells and been counted
+  always_comb begin
+    idle = !rx_open && !close_valid && !ef_valid && (state == EndIdle) && !drop_done;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (ent_state[e] != EntFree) idle = 1'b0;
+    end
+    for (int unsigned n = 0; n < Slots; n++) begin
+      if (slot_state[n] != SlotFree) idle = 1'b0;
     end
   end
 

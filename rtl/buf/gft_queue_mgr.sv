@@ -46,7 +46,10 @@ module gft_queue_mgr
     output logic     [ CellW-1:0] ref_dec_frame,
     input  logic                  ref_dec_ready,
     output logic     [NumEgr-1:0] drop_ev_valid,
-    output drop_ev_t [NumEgr-1:0] drop_ev
+    output drop_ev_t [NumEgr-1:0] drop_ev,
+
+    // Copies held for each egress port, queued or on their way to a drop
+    output logic [NumEgr-1:0] port_busy
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
@@ -458,6 +461,17 @@ module gft_queue_mgr
             head_valid[d][c] <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // Flag the ports that still hold copies. The drop stage is charged to
+  // every port, because it does not keep the port of its frame.
+  always_comb begin
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      port_busy[d] = ds_valid || (s2_valid && s2_want[d]) || (s1_valid && s1_req.dest[d]);
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        if (qlen[d][c] != '0) port_busy[d] = 1'b1;
       end
     end
   end

@@ -163,15 +163,30 @@ module gft_fdb
       .count    (learn_count)
   );
 
-  // Aging timer
+  // Aging timer. A visit is never due sooner than AgeMinCycles after the
+  // previous one: an odd-slot operation takes at most four cycles and aging
+  // waits for at most three others, so each visit is issued before the next
+  // one is due and a sweep keeps its length.
+  localparam int unsigned AgeMinCycles = 32;
+  localparam int unsigned AgeGapW = $clog2(AgeMinCycles + 1);
+
   logic [15:0] age_count;
+  logic age_elapsed;
+  logic [AgeGapW-1:0] age_gap;
+  logic age_gap_done;
+  logic age_due;
   logic age_pending;
   logic [BucketW-1:0] age_bucket;
   logic age_issue;
 
+  assign age_gap_done = (32'(age_gap) >= AgeMinCycles);
+  assign age_due = age_elapsed && age_gap_done;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_count   <= '0;
+      age_elapsed <= 1'b0;
+      age_gap     <= AgeGapW'(AgeMinCycles);
       age_pending <= 1'b0;
       age_bucket  <= '0;
     end else begin
@@ -179,12 +194,25 @@ module gft_fdb
         age_pending <= 1'b0;
         age_bucket  <= age_bucket + 1'b1;
       end
+      if (!age_gap_done) begin
+        age_gap <= age_gap + 1'b1;
+      end
+
+      // Count the period, then hold it until the gap has passed
       if (sw_cfg.age_period == '0) begin
-        age_count <= '0;
-      end else if (now.tick_pulse) begin
+        age_count   <= '0;
+        age_elapsed <= 1'b0;
+      end else if (age_due) begin
+        // The due cycle is the first of the next period, so its tick counts
+        age_elapsed <= now.tick_pulse && (sw_cfg.age_period == 16'd1);
+        age_count   <= '0;
+        if (now.tick_pulse && (sw_cfg.age_period != 16'd1)) age_count <= 16'd1;
+        age_gap     <= AgeGapW'(1);
+        age_pending <= 1'b1;
+      end else if (now.tick_pulse && !age_elapsed) begin
         if (age_count + 16'd1 >= sw_cfg.age_period) begin
           age_count   <= '0;
-          age_pending <= 1'b1;
+          age_elapsed <= 1'b1;
         end else begin
           age_count <= age_count + 16'd1;
         end
@@ -597,6 +625,10 @@ module gft_fdb
   assign learn_drop = (drop_pending != '0);
 
 `ifndef SYNTHESIS
+  age_served_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) age_due |-> !age_pending || age_issue)
+  else $error("gft_fdb: aging visit due while the previous one waits");
+
   lookup_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_slot)
   else $error("gft_fdb: lookup outside its slot");

@@ -92,6 +92,7 @@ module gft_mac_rx
   logic [3:0] tail_keep;
   logic tail_sof;
   logic tail_code;
+  logic tail_abort;
   logic tail_oversize;
   logic tail_runt;
   logic tail_merge;
@@ -249,6 +250,7 @@ module gft_mac_rx
       tail_keep <= '0;
       tail_sof <= 1'b0;
       tail_code <= 1'b0;
+      tail_abort <= 1'b0;
       tail_oversize <= 1'b0;
       tail_runt <= 1'b0;
       tail_merge <= 1'b0;
@@ -269,7 +271,10 @@ module gft_mac_rx
         out.delim <= tail_delim;
         out.mcrc <= 1'b0;
         if (tail_sof) out_stamp <= stamp;
-        if (tail_code) begin
+        if (tail_abort) begin
+          out.word.bad <= 1'b1;
+          out.word.err <= RxAbort;
+        end else if (tail_code) begin
           out.word.bad <= 1'b1;
           out.word.err <= RxCode;
         end else if (tail_oversize) begin
@@ -292,17 +297,24 @@ module gft_mac_rx
       end
 
       if (frame_abort) begin
-        // Close a started frame with the oldest held word
+        // Close a started frame with both held words, the second one as
+        // the tail that carries the abort
         if (sof_sent) begin
           out_valid <= 1'b1;
           out.word.sof <= 1'b0;
-          out.word.eof <= 1'b1;
+          out.word.eof <= !hold1_valid;
           out.word.keep <= 4'b1111;
           out.word.data <= hold0;
-          out.word.bad <= 1'b1;
-          out.word.err <= RxAbort;
+          out.word.bad <= !hold1_valid;
+          out.word.err <= hold1_valid ? RxOk : RxAbort;
           out.delim <= delim;
           out.mcrc <= 1'b0;
+          tail_valid <= hold1_valid;
+          tail_data <= hold1;
+          tail_keep <= 4'b1111;
+          tail_sof <= 1'b0;
+          tail_abort <= 1'b1;
+          tail_delim <= delim;
         end
         hold0_valid <= 1'b0;
         hold1_valid <= 1'b0;
@@ -315,6 +327,7 @@ module gft_mac_rx
         hold0_valid <= 1'b0;
         hold1_valid <= 1'b0;
         tail_delim <= delim;
+        tail_abort <= 1'b0;
         tail_code <= delim_error || (!frame_oversize && !end_is_terminate);
         tail_oversize <= frame_oversize;
         tail_runt <= limited && frame_bytes < ByteCountW'(MinFrameBytes);

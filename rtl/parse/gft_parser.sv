@@ -35,8 +35,11 @@ module gft_parser
   localparam int unsigned WordType = 3;
   localparam int unsigned WordInner = 4;
   localparam int unsigned WordTaggedSeq = 5;
+  localparam int unsigned WordTaggedType = 6;
   localparam int unsigned WordPtpSeq = 11;
   localparam int unsigned WordTaggedPtpSeq = 12;
+  localparam int unsigned WordRtagPtpSeq = 12;
+  localparam int unsigned WordTaggedRtagPtpSeq = 13;
 
   // Bytes of the frame seen so far
   typedef struct packed {
@@ -47,8 +50,12 @@ module gft_parser
     logic [15:0] tci;
     logic        inner_seen;
     logic [15:0] inner_type;
+    logic        inner_next_seen;
     logic [15:0] inner_next;
     logic [15:0] tagged_seq;
+    logic        tagged_next_seen;
+    logic [15:0] tagged_next;
+    logic [7:0]  word6_first;
   } fields_t;
 
   fields_t fields;
@@ -89,9 +96,15 @@ module gft_parser
       WordInner: begin
         fields_next.inner_seen = in.keep[1];
         fields_next.inner_type = {lane[0], lane[1]};
+        fields_next.inner_next_seen = in.keep[3];
         fields_next.inner_next = {lane[2], lane[3]};
       end
-      WordTaggedSeq: fields_next.tagged_seq = {lane[0], lane[1]};
+      WordTaggedSeq: begin
+        fields_next.tagged_seq = {lane[0], lane[1]};
+        fields_next.tagged_next_seen = in.keep[3];
+        fields_next.tagged_next = {lane[2], lane[3]};
+      end
+      WordTaggedType: fields_next.word6_first = lane[0];
       default: ;
     endcase
   end
@@ -101,6 +114,9 @@ module gft_parser
   logic type_seen;
   logic [15:0] ethertype;
   logic rtag;
+  logic after_seen;
+  logic [15:0] after_type;
+  logic [15:0] frame_type;
   logic ptp;
   logic [3:0] ptp_type;
 
@@ -108,8 +124,20 @@ module gft_parser
   assign type_seen = vlan_tag ? fields_next.inner_seen : fields_next.outer_seen;
   assign ethertype = vlan_tag ? fields_next.inner_type : fields_next.outer_type;
   assign rtag = type_seen && ethertype == EtypeRtag;
-  assign ptp = type_seen && ethertype == EtypePtp;
-  assign ptp_type = vlan_tag ? fields_next.inner_next[11:8] : fields_next.tci[11:8];
+
+  // Look through an R-tag for the EtherType and the gPTP header behind it
+  assign after_seen = vlan_tag ? fields_next.tagged_next_seen : fields_next.inner_next_seen;
+  assign after_type = vlan_tag ? fields_next.tagged_next : fields_next.inner_next;
+  assign frame_type = (rtag && after_seen) ? after_type : ethertype;
+  assign ptp = type_seen && frame_type == EtypePtp;
+
+  always_comb begin
+    if (rtag) begin
+      ptp_type = vlan_tag ? fields_next.word6_first[3:0] : fields_next.tagged_seq[11:8];
+    end else begin
+      ptp_type = vlan_tag ? fields_next.inner_next[11:8] : fields_next.tci[11:8];
+    end
+  end
 
   // Decide when the header event leaves
   logic at_byte17;
@@ -141,7 +169,7 @@ module gft_parser
       hdr_next.dei = fields_next.tci[12];
       hdr_next.vid = fields_next.tci[VidW-1:0];
     end
-    hdr_next.ethertype = ethertype;
+    hdr_next.ethertype = frame_type;
     hdr_next.rtag = rtag;
     if (rtag) hdr_next.seq = vlan_tag ? fields_next.tagged_seq : fields_next.inner_type;
     if (IsCpu) hdr_next.cpu = in.sof ? in_meta : meta;
@@ -199,13 +227,24 @@ module gft_parser
   logic ts_held;
   ts_entry_t ts_entry;
 
-  assign ts_take = in_valid && ptp && ptp_type < 4'd4 && in.keep[1] &&
-      32'(index) == (vlan_tag ? WordTaggedPtpSeq : WordPtpSeq);
+  // The sequenceId sits two bytes later in its word behind an R-tag
+  logic [IndexW-1:0] seq_word;
+
+  always_comb begin
+    if (rtag) begin
+      seq_word = IndexW'(vlan_tag ? WordTaggedRtagPtpSeq : WordRtagPtpSeq);
+    end else begin
+      seq_word = IndexW'(vlan_tag ? WordTaggedPtpSeq : WordPtpSeq);
+    end
+  end
+
+  assign ts_take = in_valid && ptp && ptp_type < 4'd4 && (rtag ? in.keep[3] : in.keep[1])
+      && index == seq_word;
 
   always_comb begin
     ts_entry = '0;
     ts_entry.time_stamp = stamp;
-    ts_entry.seq_id = {lane[0], lane[1]};
+    ts_entry.seq_id = rtag ? {lane[2], lane[3]} : {lane[0], lane[1]};
     ts_entry.msg_type = ptp_type;
   end
 

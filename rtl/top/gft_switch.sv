@@ -177,6 +177,9 @@ module gft_switch
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  logic cells_releasing;
+  logic [NumEgr-1:0] queue_port_busy;
+  logic [NumCtx-1:0] writer_idle;
   gft_qhead_t [NumEgr-1:0][NumClasses-1:0] qhead;
   logic [NumEgr-1:0] deq_valid;
   logic [NumEgr-1:0][ClassW-1:0] deq_tc;
@@ -427,7 +430,8 @@ module gft_switch
           .ref_dec_frame(ref_dec_ing_frame[c]),
           .ref_dec_ready(ref_dec_ing_ready[c]),
           .drop_ev_valid(writer_drop_valid[c]),
-          .drop_ev      (writer_drop[c])
+          .drop_ev      (writer_drop[c]),
+          .idle         (writer_idle[c])
       );
 
       if (c == CpuCtx) begin : g_cpu_ready
@@ -442,6 +446,7 @@ module gft_switch
       assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
           || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c];
       assign context_take[c] = 1'b0;
+      assign writer_idle[c] = 1'b1;
       assign hdr_valid[c] = 1'b0;
       assign hdr[c] = '0;
       assign parser_ts_valid[c] = 1'b0;
@@ -593,7 +598,8 @@ module gft_switch
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
       .free_cells       (free_cells),
-      .port_cells       (cells_used)
+      .port_cells       (cells_used),
+      .releasing        (cells_releasing)
   );
 
   // Egress queues
@@ -619,7 +625,8 @@ module gft_switch
       .ref_dec_frame(ref_dec_que_frame),
       .ref_dec_ready(ref_dec_que_ready),
       .drop_ev_valid(queue_drop_valid),
-      .drop_ev      (queue_drop)
+      .drop_ev      (queue_drop),
+      .port_busy    (queue_port_busy)
   );
 
   // Packet memory
@@ -935,9 +942,46 @@ module gft_switch
       .rsp      (reg_rsp)
   );
 
-  // Port state for the registers
+  // Port state for the registers. A port in soft reset reads IN_RESET once
+  // its writers are idle, no copy is queued for it or held by its reader,
+  // and the cell manager has nothing left to free.
   for (genvar p = 0; p <= NumPorts; p++) begin : g_port_state
-    assign port_in_reset[p] = port_cfg[p].soft_reset;
+    localparam int unsigned ExpressCtx = (p == NumPorts) ? CpuCtx : p;
+    localparam int unsigned PreemptCtx = (p == NumPorts) ? CpuCtx : NumPorts + p;
+    localparam int unsigned CopyW = 3;
+
+    logic [CopyW-1:0] reader_copies;
+    logic reader_release;
+    logic port_quiet;
+
+    assign reader_release = ref_dec_egr_valid[p] && ref_dec_egr_ready[p];
+
+    // Count the copies the reader has taken and not yet let go
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reader_copies <= '0;
+      end else begin
+        reader_copies <= reader_copies + CopyW'(deq_valid[p]) - CopyW'(reader_release);
+      end
+    end
+
+    assign port_quiet = writer_idle[ExpressCtx] && writer_idle[PreemptCtx]
+        && !queue_port_busy[p] && (reader_copies == '0) && !deq_valid[p] && !cells_releasing;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_in_reset[p] <= 1'b0;
+      end else begin
+        port_in_reset[p] <= port_cfg[p].soft_reset && port_quiet;
+      end
+    end
+
+`ifndef SYNTHESIS
+    reader_copies_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(reader_release && !deq_valid[p] && (reader_copies == '0)))
+    else $error("gft_switch: port %0d reader released a copy it never took", p);
+`endif
   end
 
   // Port counters, fed by taps on the context streams

@@ -69,6 +69,13 @@ module gft_cell_mgr_formal
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  gft_sw_cfg_t sw_cfg;
+
+  // Frames are never charged to a class here, so the class rule is left open
+  always_comb begin
+    sw_cfg = '0;
+    sw_cfg.class_reserve = '1;
+  end
 
   gft_cell_mgr #(
       .CFG(CFG)
@@ -76,6 +83,7 @@ module gft_cell_mgr_formal
       .clk              (clk),
       .rst_n            (rst_n),
       .port_cfg         (port_cfg),
+      .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
@@ -104,7 +112,11 @@ module gft_cell_mgr_formal
       .ref_dec_que_valid(ref_dec_que_valid),
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
-      .free_cells       (free_cells)
+      .free_cells       (free_cells),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .port_cells       (),
+      .releasing        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------
@@ -138,6 +150,7 @@ module gft_cell_mgr_formal
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
       alloc_valid[c] = writer_on(c) && (ctx_state[c] == CtxAlloc);
+      alloc_req[c] = '0;
       alloc_req[c].first = (ctx_cells[c] == '0);
       alloc_req[c].prev = CellW'(ctx_tail[c]);
       alloc_req[c].port = PortW'(gft_ctx_port(CFG, c));

@@ -63,6 +63,9 @@ module tb_buf_path;
   gft_ft_write_t [NumCtx-1:0] ft_wr;
   logic [NumCtx-1:0] ft_ready;
   logic [NumCtx-1:0] enq_valid;
+  logic [NumCtx-1:0] writer_idle;
+  logic cells_releasing;
+  logic [CFG.num_ports:0] port_busy;
   gft_enq_req_t [NumCtx-1:0] enq_req;
   logic [NumCtx-1:0] enq_ready;
   logic enq_rsp_valid;
@@ -172,7 +175,8 @@ module tb_buf_path;
           .ref_dec_frame(ing_dec_frame[c]),
           .ref_dec_ready(ing_dec_ready[c]),
           .drop_ev_valid(wdrop_valid[c]),
-          .drop_ev      (wdrop[c])
+          .drop_ev      (wdrop[c]),
+          .idle         (writer_idle[c])
       );
     end else begin : g_off
       assign in_ready[c] = 1'b0;
@@ -194,6 +198,7 @@ module tb_buf_path;
       assign ing_dec_frame[c] = '0;
       assign wdrop_valid[c] = 1'b0;
       assign wdrop[c] = '0;
+      assign writer_idle[c] = 1'b1;
     end
   end
 
@@ -204,6 +209,7 @@ module tb_buf_path;
       .rst_n            (rst_n),
       .port_cfg         (port_cfg),
       .sw_cfg           (sw_cfg),
+      .releasing        (cells_releasing),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
@@ -257,7 +263,8 @@ module tb_buf_path;
       .ref_dec_frame(que_dec_frame),
       .ref_dec_ready(que_dec_ready),
       .drop_ev_valid(qdrop_valid),
-      .drop_ev      (qdrop)
+      .drop_ev      (qdrop),
+      .port_busy    (port_busy)
   );
 
   gft_pkt_mem #(
@@ -1054,6 +1061,9 @@ module tb_buf_path;
           "%s: %0d copies out and %0d lost, %0d due", what, copies_out, copies_lost, copies_due));
     check(32'(free_cells) == Cells, $sformatf("%s: %0d cells free of %0d", what, free_cells, Cells
           ));
+    check(writer_idle == '1 && !cells_releasing && port_busy == '0, $sformatf(
+          "%s: writers idle %b, cells releasing %0d, ports busy %b", what, writer_idle,
+          cells_releasing, port_busy));
     $display("tb_buf_path: %s: %0d frames enqueued, %0d copies out, %0d lost, %0d truncated", what,
              frames_enqueued, copies_out, copies_lost, frames_dropped[DropTruncated]);
   endtask

@@ -21,7 +21,7 @@ module tb_fdb;
 
   // Cycle watchdog
   initial begin
-    repeat (400000) @(posedge clk);
+    repeat (800000) @(posedge clk);
     $fatal(1, "tb_fdb: watchdog expired");
   end
 
@@ -693,13 +693,14 @@ module tb_fdb;
         end
         wait_quiet();
       end
+      // Two ticks 18 cycles apart keep each visit beyond the 32-cycle floor
       for (int bucket = 0; bucket < Buckets; bucket++) begin
         repeat (2) begin
           @(negedge clk);
           now.tick_pulse = 1'b1;
           @(negedge clk);
           now.tick_pulse = 1'b0;
-          repeat (2) @(negedge clk);
+          repeat (16) @(negedge clk);
         end
         model_age(bucket);
       end
@@ -708,6 +709,65 @@ module tb_fdb;
       check_keys(cpu_pool);
     end
     sw_cfg.age_period = '0;
+
+    // The fastest setting is held to one visit per 32 cycles, so a sweep of
+    // the whole table takes 32 cycles a bucket whatever the ticks
+    $display("tb_fdb: aging at the fastest setting");
+    begin
+      longint unsigned start;
+      key_t fresh[$];
+      int unsigned removed;
+      int unsigned kept;
+      for (int index = 0; index < 24; index++) begin
+        key_t key;
+        key = fresh_key();
+        fresh.push_back(key);
+        learn_queue.push_back('{key: key, port: index % Ports});
+      end
+      wait_quiet();
+      check_keys(fresh);
+      sw_cfg.age_period = 16'd1;
+      now.tick_pulse = 1'b1;
+      start = cycle;
+
+      // Just short of one sweep every entry has been visited at most once
+      while (cycle < start + Buckets * 32 - 40) @(negedge clk);
+      kept = 0;
+      foreach (fresh[index]) begin
+        int unsigned bucket;
+        bucket = bucket_of(fresh[index].mac, fresh[index].vid);
+        for (int way = 0; way < Ways; way++) begin
+          if (table_model[bucket][way].valid && table_model[bucket][way].mac == fresh[index].mac
+              && table_model[bucket][way].vid == fresh[index].vid) begin
+            command_bounded(TblRead, 16'(bucket * Ways + way), '0, 64, rsp);
+            check(!rsp.err && rsp.data[78], $sformatf(
+                  "entry in bucket %0d way %0d kept for one sweep", bucket, way));
+            kept++;
+          end
+        end
+      end
+
+      // Two sweeps and the service time after the start every one is gone
+      while (cycle < start + 2 * Buckets * 32 + 64) @(negedge clk);
+      now.tick_pulse = 1'b0;
+      sw_cfg.age_period = '0;
+      repeat (20) @(negedge clk);
+      for (int bucket = 0; bucket < Buckets; bucket++) begin
+        model_age(bucket);
+        model_age(bucket);
+      end
+      removed = 0;
+      foreach (fresh[index]) begin
+        int unsigned bucket;
+        bucket = bucket_of(fresh[index].mac, fresh[index].vid);
+        check_bucket(bucket);
+        if (find_way(bucket, fresh[index].mac, fresh[index].vid) < 0) removed++;
+      end
+      $display("tb_fdb: %0d learned entries kept for one sweep, %0d gone after two", kept,
+               removed);
+      check(removed == fresh.size(), "every learned entry gone after two sweeps");
+      check(kept != 0, "learned entries seen before the first sweep ends");
+    end
 
     // Flush: dynamic entries, then everything
     $display("tb_fdb: flush");

@@ -420,8 +420,8 @@ module tb_mac_rx;
       end
       f = expected[port][0];
       if (f.abort) begin
-        match = err == RxAbort && bad && got_bytes[port].size() <= f.max_bytes &&
-            got_bytes[port].size() % 4 == 0 && got_bytes[port].size() >= 4;
+        // A started frame passes on every word it had received
+        match = err == RxAbort && bad && got_bytes[port].size() == f.max_bytes;
         for (int i = 0; i < got_bytes[port].size() && match; i++) begin
           if (got_bytes[port][i] != f.bytes[i]) match = 0;
         end

@@ -96,6 +96,7 @@ module tb_parser;
   int unsigned stats_rtag = 0;
   int unsigned stats_ts = 0;
   int unsigned stats_ptp_general = 0;
+  int unsigned stats_rtag_ts = 0;
 
   // Random frame bytes with the header kinds mixed
   function automatic void random_frame(output byte unsigned bytes[$]);
@@ -122,6 +123,13 @@ module tb_parser;
         bytes.push_back(8'h00);
         bytes.push_back(8'($urandom));
         bytes.push_back(8'($urandom));
+        // Half of the R-tags carry a gPTP message
+        if ($urandom_range(1)) begin
+          bytes.push_back(EtypePtp[15:8]);
+          bytes.push_back(EtypePtp[7:0]);
+          bytes.push_back(8'($urandom_range(1) ? $urandom_range(3) : $urandom_range(15)) | 8'h10);
+          for (int i = 1; i < 44; i++) bytes.push_back(8'($urandom));
+        end
       end
       1: begin
         bytes.push_back(EtypePtp[15:8]);
@@ -161,6 +169,7 @@ module tb_parser;
     logic [15:0] tci;
     logic [3:0] message;
     int seq_at;
+    int ptp_at;
     n = bytes.size();
     h = '0;
     h.ctx = CtxW'(dut == 0 ? CtxPre : CtxCpu);
@@ -185,9 +194,15 @@ module tb_parser;
       type_seen   = n >= 14;
     end
     h.rtag = type_seen && h.ethertype == EtypeRtag;
+    ptp_at = vlan ? 18 : 14;
     if (h.rtag) begin
       h.seq = vlan ?
           {byte_at(bytes, 20), byte_at(bytes, 21)} : {byte_at(bytes, 16), byte_at(bytes, 17)};
+      // The EtherType behind the R-tag, once its two bytes are in
+      if (n >= ptp_at + 6) begin
+        h.ethertype = {byte_at(bytes, ptp_at + 4), byte_at(bytes, ptp_at + 5)};
+        ptp_at = ptp_at + 6;
+      end
     end
     due_byte = (vlan && h.rtag) ? 21 : 17;
     h.short_frame = n <= due_byte;
@@ -195,9 +210,10 @@ module tb_parser;
     if (dut == 1) h.cpu = meta;
 
     // gPTP: message type in the first PTP byte, sequenceId at PTP bytes 30 and 31
-    message = vlan ? byte_at(bytes, 18) : byte_at(bytes, 14);
-    seq_at = vlan ? 48 : 44;
+    message = byte_at(bytes, ptp_at);
+    seq_at = ptp_at + 30;
     ts_push = type_seen && h.ethertype == EtypePtp && message < 4 && n >= seq_at + 2;
+    if (dut == 0 && ts_push && h.rtag) stats_rtag_ts++;
     t.time_stamp = stamp;
     t.seq_id = {byte_at(bytes, seq_at), byte_at(bytes, seq_at + 1)};
     t.msg_type = message;
@@ -355,6 +371,8 @@ module tb_parser;
     end
     $display("tb_parser: %0d short, %0d tagged, %0d R-tags, %0d gPTP events, %0d gPTP general",
              stats_short, stats_tagged, stats_rtag, stats_ts, stats_ptp_general);
+    $display("tb_parser: %0d gPTP events behind an R-tag", stats_rtag_ts);
+    check(stats_rtag_ts != 0, "gPTP events behind an R-tag seen");
     $display("tb_parser: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_parser: failed");
     $finish;

@@ -50,6 +50,7 @@ module tb_queue_mgr;
   logic ref_dec_ready;
   logic [NumEgr-1:0] drop_ev_valid;
   gft_drop_ev_t [NumEgr-1:0] drop_ev;
+  logic [NumEgr-1:0] port_busy;
 
   gft_queue_mgr #(
       .CFG(CFG)
@@ -73,7 +74,8 @@ module tb_queue_mgr;
       .ref_dec_frame(ref_dec_frame),
       .ref_dec_ready(ref_dec_ready),
       .drop_ev_valid(drop_ev_valid),
-      .drop_ev      (drop_ev)
+      .drop_ev      (drop_ev),
+      .port_busy    (port_busy)
   );
 
   // Tick advances like a flop
@@ -217,6 +219,14 @@ module tb_queue_mgr;
           check(drop_ev[d].reason == (in_reset ? DropSoftReset : DropResidence), $sformatf(
                 "head drop reason %s at port %0d", drop_ev[d].reason.name(), d));
         end
+      end
+
+      // A port with copies in the model reports them
+      for (int unsigned d = 0; d < NumEgr; d++) begin
+        logic held;
+        held = 1'b0;
+        for (int unsigned c = 0; c < NumClasses; c++) held |= (model_q[d][c].size() != 0);
+        check(!held || port_busy[d], $sformatf("port %0d holds copies but is not busy", d));
       end
 
       // Heads on show must be the model's fronts and never expired
@@ -432,6 +442,8 @@ module tb_queue_mgr;
         check(model_q[d][c].size() == 0, $sformatf("queue %0d.%0d drained", d, c));
       end
     end
+    repeat (4) @(negedge clk);
+    check(port_busy == '0, $sformatf("no port busy after the drain, %b", port_busy));
   endtask
 
   function automatic int unsigned model_total();

@@ -378,8 +378,8 @@ member mask, the frame is dropped (``DropVlan``).
 Trapping
 ~~~~~~~~
 
-A frame received on port 0 to N-1 whose EtherType (after the tag, if any)
-is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
+A frame received on port 0 to N-1 whose EtherType (after the VLAN tag and
+the R-tag, if any) is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
 destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
 with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
 unedited, is not learned and does not take part in stream filtering or
@@ -415,11 +415,18 @@ served as one read and at most one write of the source address's bucket:
 * otherwise a new dynamic entry with its age bit set goes into the lowest
   free way, and when there is none the request is dropped and counted.
 
-When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
-ticks, in order and wrapping after the last. In each valid dynamic entry it
-clears a set age bit or removes the entry when the bit is already clear, so
-an entry not refreshed is removed between one and two sweeps after its last
-refresh. Static entries are never aged or learned over. An entry added by
+When ``AGE_PERIOD`` is not 0, aging visits one bucket at a time, in order
+and wrapping after the last. A visit becomes due when ``AGE_PERIOD`` ticks
+have passed since the previous one became due, but never sooner than 32
+clock cycles after it, and the ticks of the next period are counted from
+then. A faster setting is therefore held to one visit every 32 cycles, the
+rate that the table's port can always serve next to learning and table
+commands, and a due visit is always made before the next one becomes due.
+In each valid dynamic entry
+it clears a set age bit or removes the entry when the bit is already clear,
+so an entry not refreshed is removed between one and two sweeps after its
+last refresh. A sweep visits the ``fdb_entries / fdb_ways`` buckets (1,024
+in every build), so at the fastest setting it takes 32,768 cycles. Static entries are never aged or learned over. An entry added by
 software has its age bit set.
 
 VLAN table
@@ -700,24 +707,38 @@ Buffer admission
 
 Cells are charged to the frame's ingress port from the frame's first cell,
 and to its class from its decision on (the cells already held are charged
-at once). Let the shared pool be the sum over the classes of the cells that
-each class holds beyond ``CLASS_RESERVE``. A request for a cell, or the
-class charge at the decision, is granted when all of the following hold:
+at once). The class is the one the decision names, and the cells of a
+frame are charged to one class only, whatever its copies. Let the shared
+pool be the sum over the classes of the cells that each class holds beyond
+``CLASS_RESERVE``. A request for a cell is granted when all of the
+following hold:
 
 * a free cell exists,
 * the ingress port holds fewer cells than its ``PORT_CELL_LIMIT``,
-* after the decision: the class holds fewer cells than ``CLASS_RESERVE``,
-  or the frame is green and the shared pool holds fewer cells than
-  ``SHARED_LIMIT``.
+* after the decision: the class rule below holds.
 
-Yellow frames are thereby kept out of the shared pool. Only a meter makes
-a frame yellow (see Meters). A frame refused at
-its first cell is dropped whole, as ``DropPortCells`` when the port limit
-refused it and as ``DropClassCells`` when no cell was free. A frame refused
-at its decision is dropped whole as ``DropClassCells``. A frame refused at a
-later cell is truncated, marked bad and dropped at its end as
-``DropTruncated``. Cells return to the free list when every admitted copy
+The class charge at the decision takes no new cell, and is granted when the
+class rule alone holds. The class rule is that the class holds fewer cells
+than ``CLASS_RESERVE``, or that the frame is green and the shared pool
+holds fewer cells than ``SHARED_LIMIT``. Yellow frames are thereby kept out
+of the shared pool. Only a meter makes a frame yellow (see Meters). A
+frame whose decision drops it, or gives it no
+destination, is not charged to a class.
+
+A frame refused at its first cell is dropped whole, as ``DropPortCells``
+when the port limit refused it and as ``DropClassCells`` when no cell was
+free. A frame refused at its decision is dropped whole as
+``DropClassCells``. A frame refused at a later cell is truncated, marked
+bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
+counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
+drop by the decision is counted ahead of an admission refusal. Cells return
+to the free list, and leave their port and class, when every admitted copy
 has left or been dropped and the writer has finished.
+
+The requests of the contexts are granted one at a time, in an order that is
+not specified. A request is judged with the counts after every grant made
+before it, but cells that return to the free list in the two cycles before
+a request may still be counted as held when it is judged.
 
 At its end a good frame is enqueued to every port of its final mask in one
 step. Each copy is admitted when its class queue holds fewer frames than
@@ -1065,8 +1086,8 @@ counts clock cycles and does not follow steps.
 Timestamps
 ~~~~~~~~~~
 
-A frame received on port p that ends good, whose EtherType after any tag is
-0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
+A frame received on port p that ends good, whose EtherType after the VLAN
+tag and the R-tag (if any) is 0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
 3 pushes an entry into port p's receive FIFO. The entry holds its receive
 stamp, its sequenceId (PTP header bytes 30 and 31, most significant first)
 and its messageType. A frame injected with the capture bit pushes an entry
@@ -1736,9 +1757,13 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p). When every
-frame of p has released its cells, ``PORT_STATUS.IN_RESET`` reads 1, and
-the port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
+every copy queued for p is dropped (``DropSoftReset`` at p).
+``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
+cells: the frame being received has ended and been counted, no copy is
+queued for p or held by its transmit path, and every released cell is back
+on the free list. Copies of p's received frames that are queued for other
+ports are not waited for. From then the port's MAC, contexts and timestamp
+FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends

@@ -561,6 +561,9 @@ one that ends a short remainder left by a truncating cycle end or by a
 change time. An entry that starts and ends between the times of two
 consecutive clock cycles is never shown, and its operation leaves hold
 unchanged. Intervals and cycle times below 100 ns are not supported.
+Cycle times above 2^29 ns (536,870,912 ns) and extensions at or above the
+cycle time are not supported either, because the engine follows its list on
+the low 32 bits of the time. A change time can lie any distance ahead.
 
 Commit and swap
 ~~~~~~~~~~~~~~~

@@ -67,8 +67,9 @@ Open faults
   check a copy that ends good after its number has fallen behind the window.
   The lost counter also counts a pending number that leaves the window even
   if it commits later.
-* Each gate engine is about 32,000 cells, about 290,000 for the nine engines
-  of the default build, mostly in 64-bit times.
+* Each gate engine is still about 28,000 cells, about 252,000 for nine
+  engines, most of it in the guard band's per-class bounds and scanners and
+  in the two trackers (see Timing, Gate engine area).
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only

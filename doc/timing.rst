@@ -170,21 +170,21 @@ figure.
      - 4.27
      - 4.27
    * - ``gft_gcl_scan``
-     - 0.02
-     - 0.02
-     - 0.02
+     - 0.05
+     - 0.05
+     - 0.05
    * - ``gft_gcl_tracker``
-     - 0.09
-     - 0.09
-     - 0.09
+     - 0.002
+     - 0.002
+     - 0.002
    * - ``gft_gcl_guard``
-     - 0.09
-     - 0.09
-     - 0.09
+     - 0.12
+     - 0.12
+     - 0.12
    * - ``gft_gate_engine``
+     - 0.07
+     - 0.24
      - 0.08
-     - 0.02
-     - 0.03
    * - ``gft_gcl_commit``
      - 0.11
      - 0.16
@@ -221,6 +221,48 @@ figure.
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not
 create, so only its core-clock half is timed here.
+
+Gate engine area
+----------------
+
+A gate engine follows its list on the low 32 bits of the time. Its trackers,
+the guard band's walker and rescan, and their bounds compare times by signed
+32-bit differences, which hold while the times lie within 2^31 ns of each
+other. Full 64-bit times remain only in the step placement, in the copy of a
+pending change time, and in the compare that flags a change time within
+2^30 ns of the time (and of the stepped time). This limit is why the
+specification supports cycle times up to 2^29 ns. The table gives the cells
+of one engine on the default build (256 entries, so the list RAM is a macro
+and not counted), measured with::
+
+    make synth-one SYNTH_TOP=gft_gate_engine CFG=GftCfgDefault
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Engine
+     - Cells
+     - Registers
+   * - 64-bit times, one entry fetched ahead
+     - 32,956
+     - 4,199
+   * - 64-bit times, two entries fetched ahead
+     - 36,621
+     - 4,158
+   * - 32-bit times, two entries fetched ahead
+     - 27,961
+     - 3,039
+
+The second fetched entry, which keeps a change that follows a short
+remainder within one cycle of its time, costs about 3,700 cells. Nine
+engines of this size come to about 252,000 cells, down from about 297,000.
+The figures are for 8 gates, and the stream gate engine, with 16 gates, was
+not measured on its own. Of the 27,961 cells, the guard band (``gft_gcl_guard``, 11,519
+cells with its two scanners of 2,271 each) and the two trackers
+(``gft_gcl_tracker``, 4,452 each) are the largest parts. The same command
+gives 31,125 cells on the small build, where the 8-entry list is held in
+flops, and 28,104 on the large build.
 
 Whole switch
 ------------
@@ -324,8 +366,9 @@ function, and the ones listed here move an event at a unit boundary.
        bounds, 3.5 to 4.1 ns short) and the end of entry 0 of a pending list
        (3.1 ns short).
      - Each 64-bit sum of the step placement runs one 16-bit chunk per
-       cycle. ``step_ready`` rises 9 cycles later than before when the
-       stepped time lies within a cycle of the anchor, and 13 cycles plus
+       cycle, and the 32-bit cycle start and the start before it take two
+       chunks. ``step_ready`` rises 7 cycles later than before when the
+       stepped time lies within a cycle of the anchor, and 9 cycles plus
        the divider's 64 extra cycles later when it needs a division. Entry 0
        of a pending list is ready one cycle later.
    * - ``gft_frer``

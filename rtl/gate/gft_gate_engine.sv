@@ -41,7 +41,10 @@ module gft_gate_engine
   // Wide sums of the step placement run one chunk per cycle
   localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = 64 / ChunkW;
+  // The stepped cycle start and its neighbours keep the low 32 bits only
+  localparam int unsigned NarrowChunks = 32 / ChunkW;
   localparam logic [31:0] SwapGuardNs = 32'd40;
+  localparam gft_lin_ns_t NearNs = 64'd1 << 30;
 
   typedef enum logic [2:0] {
     OwnMain,
@@ -143,13 +146,13 @@ module gft_gate_engine
   gft_gcl_epoch_t first_epoch;
   logic first_requested;
   gft_lin_ns_t first_change;
-  gft_lin_ns_t first_change_end;
+  gft_gcl_ns_t first_change_end;
   logic [31:0] first_cycle;
   logic [GclLenW-1:0] first_len;
   logic first_bank;
   logic first_row_valid;
   logic first_row_wrap;
-  logic [32:0] first_end_low;
+  gft_gcl_ns_t first_end;
   logic [MaxGates-1:0] first_row_gates;
   gft_gate_op_e first_row_op;
 
@@ -160,13 +163,12 @@ module gft_gate_engine
   gft_lin_ns_t sh_anchor;
   gft_gcl_list_t sh_list;
   gft_gcl_pend_t sh_pend;
-  gft_lin_ns_t sh_cycle_start;
+  gft_gcl_ns_t sh_cycle_start;
   logic signed [63:0] sh_diff;
   logic [63:0] sh_diff_neg;
-  gft_lin_ns_t sh_next;
-  gft_lin_ns_t sh_prev;
+  gft_gcl_ns_t sh_next;
+  gft_gcl_ns_t sh_prev;
   logic [31:0] sh_offset;
-  logic [63:0] sh_offset_wide;
   logic [2:0] sh_chunk;
   logic [1:0] sh_lag;
   logic [63:0] sh_cycle;
@@ -187,7 +189,7 @@ module gft_gate_engine
   logic sh_below_two;
   logic sh_back_over;
   logic sh_end_borrow;
-  gft_lin_ns_t sh_before;
+  gft_gcl_ns_t sh_before;
   logic [ChunkW:0] sh_before_sum;
   logic sh_before_borrow;
   logic sh_in_cycle;
@@ -203,6 +205,10 @@ module gft_gate_engine
   logic [31:0] sh_div_remainder;
   gft_lin_ns_t step_target;
   logic swap_soon;
+  logic main_near;
+  logic swap_near;
+  logic shadow_near;
+  gft_lin_ns_t main_cycle_start;
 
   // Status
   logic swapped_q;
@@ -315,8 +321,8 @@ module gft_gate_engine
   // Describe a newly committed list, which lives in the admin bank
   always_comb begin
     pend_in.pending = 1'b1;
-    pend_in.change = swap.change;
-    pend_in.change_end = swap.change + 64'(swap.cycle_ns);
+    pend_in.change = swap.change[31:0];
+    pend_in.change_end = swap.change[31:0] + swap.cycle_ns;
     pend_in.ext_ns = swap.ext_ns;
     pend_in.list.bank = !(main_load ? shadow_next.list.bank :
         main_fire_swap ? main_state.pend.list.bank : main_state.list.bank);
@@ -339,7 +345,7 @@ module gft_gate_engine
       first_bank <= 1'b0;
       first_row_valid <= 1'b0;
       first_row_wrap <= 1'b0;
-      first_end_low <= '0;
+      first_end <= '0;
       first_row_gates <= '0;
       first_row_op <= GateSet;
     end else if (swap_valid) begin
@@ -348,7 +354,7 @@ module gft_gate_engine
       first_need <= 1'b1;
       first_epoch <= first_epoch + 1'b1;
       first_requested <= 1'b0;
-      first_change <= pend_in.change;
+      first_change <= swap.change;
       first_change_end <= pend_in.change_end;
       first_cycle <= pend_in.list.cycle_ns;
       first_len <= pend_in.list.len;
@@ -357,7 +363,6 @@ module gft_gate_engine
       if (grant_first) begin
         first_requested <= 1'b1;
       end
-      // End entry 0 in two steps, the low half word first
       first_row_valid <= 1'b0;
       if (s2_valid && (s2_owner == OwnFirst) && (s2_epoch == first_epoch) && first_need) begin
         first_need <= 1'b0;
@@ -365,16 +370,31 @@ module gft_gate_engine
         first_row_gates <= row.gates;
         first_row_op <= row.op;
         first_row_wrap <= (first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle);
-        first_end_low <= {1'b0, first_change[31:0]} + {1'b0, row.interval_ns};
+        first_end <= first_change[31:0] + row.interval_ns;
       end
       if (first_row_valid) begin
         first.ready <= 1'b1;
         first.gates <= first_row_gates;
         first.op <= first_row_op;
         first.wrap <= first_row_wrap;
-        first.end_ns <= first_row_wrap ? first_change_end :
-            {first_change[63:32] + 32'(first_end_low[32]), first_end_low[31:0]};
+        first.end_ns <= first_row_wrap ? first_change_end : first_end;
       end
+    end
+  end
+
+  assign swap_near = signed'(swap.change - now.lin) < signed'(NearNs);
+
+  // Flag a pending change time within 2^30 ns of each timeline
+  // Only this full-width compare sees a change time far ahead, so the
+  // trackers and scanners hold 32-bit times. The flag follows an arriving
+  // swap in the cycle its pending list is taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_near <= 1'b0;
+      shadow_near <= 1'b0;
+    end else begin
+      main_near <= swap_valid ? swap_near : (signed'(first_change - now.lin) < signed'(NearNs));
+      shadow_near <= signed'(first_change - shadow_time) < signed'(NearNs);
     end
   end
 
@@ -387,11 +407,12 @@ module gft_gate_engine
   ) u_main (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_ns     (now.lin),
+      .time_ns     (now.lin[31:0]),
       .load        (main_load),
       .load_state  (shadow_next),
       .pend_load   (swap_valid),
       .pend        (pend_in),
+      .pend_near   (main_near),
       .first       (first),
       .rd_req      (main_req),
       .rd_bank     (main_bank),
@@ -439,11 +460,12 @@ module gft_gate_engine
   ) u_shadow (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_ns     (shadow_time),
+      .time_ns     (shadow_time[31:0]),
       .load        (shadow_load),
       .load_state  (shadow_init),
       .pend_load   (1'b0),
       .pend        ('0),
+      .pend_near   (shadow_near),
       .first       (first),
       .rd_req      (shadow_req),
       .rd_bank     (shadow_bank),
@@ -463,6 +485,9 @@ module gft_gate_engine
       .hold_now    (shadow_hold)
   );
 
+  // Widen the running cycle start, which lies less than a cycle behind the time
+  assign main_cycle_start = now.lin - 64'(now.lin[31:0] - main_state.cycle_start);
+
   // Find the start of the cycle that holds the stepped time
   assign step_target = now.lin + step.delta_ns;
   assign sh_in_cycle = !sh_diff[63] && sh_below_one;
@@ -473,7 +498,6 @@ module gft_gate_engine
   // distances they read
   assign sh_cycle = 64'(sh_list.cycle_ns);
   assign sh_cycle2 = {sh_cycle[62:0], 1'b0};
-  assign sh_offset_wide = 64'(sh_offset);
   assign sh_lag = 2'(sh_chunk - 3'd1);
   assign sh_diff_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
       {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_diff_borrow);
@@ -489,10 +513,10 @@ module gft_gate_engine
       {1'b0, sh_cycle2[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_two);
   assign sh_back_sum = {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} -
       {1'b0, sh_diff_neg[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_back_over);
-  assign sh_before_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_before_borrow);
-  assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_offset_wide[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
+  assign sh_before_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[0]+:ChunkW]} -
+      {1'b0, sh_cycle[ChunkW*sh_chunk[0]+:ChunkW]} - (ChunkW + 1)'(sh_before_borrow);
+  assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[0]+:ChunkW]} -
+      {1'b0, sh_offset[ChunkW*sh_chunk[0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
   assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
 
   gft_seq_divider #(
@@ -550,12 +574,12 @@ module gft_gate_engine
             sh_below_one <= 1'b0;
             sh_below_two <= 1'b0;
             sh_back_over <= 1'b0;
-            if (main_state.pend.pending && (step_target >= main_state.pend.change)) begin
-              sh_anchor <= main_state.pend.change;
+            if (main_state.pend.pending && (step_target >= first_change)) begin
+              sh_anchor <= first_change;
               sh_list   <= main_state.pend.list;
               sh_pend   <= '0;
             end else if (main_state.active) begin
-              sh_anchor <= main_state.cycle_start;
+              sh_anchor <= main_cycle_start;
               sh_list   <= main_state.list;
               sh_pend   <= main_state.pend;
             end else begin
@@ -570,8 +594,10 @@ module gft_gate_engine
           if (sh_chunk < 3'(Chunks)) begin
             sh_diff[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_diff_sum[ChunkW-1:0];
             sh_diff_neg[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_neg_sum[ChunkW-1:0];
-            sh_next[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_next_sum[ChunkW-1:0];
-            sh_prev[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_prev_sum[ChunkW-1:0];
+            if (sh_chunk < 3'(NarrowChunks)) begin
+              sh_next[ChunkW*sh_chunk[0]+:ChunkW] <= sh_next_sum[ChunkW-1:0];
+              sh_prev[ChunkW*sh_chunk[0]+:ChunkW] <= sh_prev_sum[ChunkW-1:0];
+            end
             sh_diff_borrow <= sh_diff_sum[ChunkW];
             sh_neg_borrow <= sh_neg_sum[ChunkW];
             sh_next_carry <= sh_next_sum[ChunkW];
@@ -591,7 +617,7 @@ module gft_gate_engine
           sh_chunk <= '0;
           sh_before_borrow <= 1'b0;
           if (sh_in_cycle) begin
-            sh_cycle_start <= sh_anchor;
+            sh_cycle_start <= sh_anchor[31:0];
           end else if (sh_in_next) begin
             sh_cycle_start <= sh_next;
           end else if (sh_in_prev) begin
@@ -617,9 +643,9 @@ module gft_gate_engine
         end
         ShEnd: begin
           sh_chunk <= sh_chunk + 3'd1;
-          sh_cycle_start[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_end_sum[ChunkW-1:0];
+          sh_cycle_start[ChunkW*sh_chunk[0]+:ChunkW] <= sh_end_sum[ChunkW-1:0];
           sh_end_borrow <= sh_end_sum[ChunkW];
-          if (sh_chunk == 3'(Chunks - 1)) begin
+          if (sh_chunk == 3'(NarrowChunks - 1)) begin
             sh_state <= ShBounds;
             sh_chunk <= '0;
             sh_before_borrow <= 1'b0;
@@ -628,9 +654,9 @@ module gft_gate_engine
         // Work out the cycle before and after the one found
         ShBounds: begin
           sh_chunk <= sh_chunk + 3'd1;
-          sh_before[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_before_sum[ChunkW-1:0];
+          sh_before[ChunkW*sh_chunk[0]+:ChunkW] <= sh_before_sum[ChunkW-1:0];
           sh_before_borrow <= sh_before_sum[ChunkW];
-          if (sh_chunk == 3'(Chunks - 1)) begin
+          if (sh_chunk == 3'(NarrowChunks - 1)) begin
             sh_state <= ShLoad;
           end
         end
@@ -647,21 +673,22 @@ module gft_gate_engine
   // cycle the step applies. The low 32 bits suffice, and a change time a
   // multiple of 2^32 ns away only delays a step by a few cycles.
   assign swap_soon = main_state.pend.pending &&
-      (signed'(main_state.pend.change[31:0] - now.lin[31:0]) < signed'(SwapGuardNs));
+      (signed'(main_state.pend.change - now.lin[31:0]) < signed'(SwapGuardNs));
 
   assign step_ready = step.pending && !swap_soon && (((sh_state == ShTrack) && !shadow_load &&
       shadow_state.cur_valid && shadow_state.nxt_ready && shadow_state.aft_ready &&
       !shadow_fire_entry && !shadow_fire_swap) || (sh_state == ShNoList));
 
   // Guard band bounds
-  gft_lin_ns_t main_event;
-  gft_lin_ns_t shadow_event;
+  gft_gcl_ns_t main_event;
+  gft_gcl_ns_t shadow_event;
   logic [MaxGates-1:0] gates_before;
 
-  assign main_event = (main_next.pend.pending && (main_next.pend.change < main_next.nxt_start)) ?
-      main_next.pend.change : main_next.nxt_start;
-  assign shadow_event = (shadow_next.pend.pending &&
-      (shadow_next.pend.change < shadow_next.nxt_start)) ? shadow_next.pend.change :
+  assign main_event = (main_next.pend.pending && (swap_valid ? swap_near : main_near) &&
+      gcl_before32(main_next.pend.change, main_next.nxt_start)) ? main_next.pend.change :
+      main_next.nxt_start;
+  assign shadow_event = (shadow_next.pend.pending && shadow_near &&
+      gcl_before32(shadow_next.pend.change, shadow_next.nxt_start)) ? shadow_next.pend.change :
       shadow_next.nxt_start;
   // A class that closes and reopens within one clock cycle counts as reopened
   assign gates_before = ((main_state.active && main_state.cur_valid) ? main_state.cur_gates : '1) &
@@ -674,7 +701,8 @@ module gft_gate_engine
   ) u_guard (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now_lin         (now.lin),
+      .now_ns          (now.lin[31:0]),
+      .pend_near       (main_near),
       .main            (main_state),
       .main_blocked    (main_blocked),
       .fire            ((main_fire_entry || main_fire_swap) && !main_load),
@@ -682,6 +710,7 @@ module gft_gate_engine
       .gates_after     (main_gates),
       .event_after     (main_event),
       .swap_arrive     (swap_valid),
+      .swap_near       (swap_near),
       .swap_change     (swap.change[31:0]),
       .swap_ext        (swap.ext_ns),
       .step_apply      (step.apply),

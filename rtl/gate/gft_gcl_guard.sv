@@ -10,7 +10,8 @@ module gft_gcl_guard
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  gft_lin_ns_t                           now_lin,
+    input  gft_gcl_ns_t                           now_ns,
+    input  logic                                  pend_near,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the position fields of the main tracker are read
     input  gft_gcl_track_t                        main,
@@ -19,17 +20,15 @@ module gft_gcl_guard
     input  logic                                  fire,
     input  logic           [  MaxGates-1:0]       gates_before,
     input  logic           [  MaxGates-1:0]       gates_after,
-    input  gft_lin_ns_t                           event_after,
+    input  gft_gcl_ns_t                           event_after,
     input  logic                                  swap_arrive,
+    input  logic                                  swap_near,
     input  logic           [          31:0]       swap_change,
     input  logic           [          31:0]       swap_ext,
     input  logic                                  step_apply,
     input  logic                                  apply,
     input  logic           [  MaxGates-1:0]       apply_gates,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Bounds keep the low 32 bits of each time
-    input  gft_lin_ns_t                           apply_event,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  gft_gcl_ns_t                           apply_event,
     output logic                                  walk_req,
     output logic                                  walk_bank,
     output logic           [   GclIdxW-1:0]       walk_idx,
@@ -51,7 +50,7 @@ module gft_gcl_guard
   localparam int unsigned NumBound = (NumGates < MaxClasses) ? NumGates : MaxClasses;
   // The walker stays this far ahead of the time, beyond the longest frame
   localparam int unsigned LookAheadNs = 20480;
-  localparam gft_lin_ns_t OpenEndedNs = 64'd1 << 30;
+  localparam gft_gcl_ns_t OpenEndedNs = 32'd1 << 30;
 
   logic [31:0] bound_q[NumBound];
   logic [31:0] bound_d[NumBound];
@@ -66,26 +65,23 @@ module gft_gcl_guard
   logic restart_q;
   logic rescan_start_q;
   logic need_rescan;
-  gft_lin_ns_t horizon_q;
-  gft_lin_ns_t open_end;
+  gft_gcl_ns_t horizon_q;
+  gft_gcl_ns_t open_end;
   logic [31:0] inactive_bound;
   logic [31:0] change_point;
 
   gft_gcl_pos_t start_pos;
   gft_gcl_pos_t rescan_pos_in;
   logic walk_active;
-  gft_lin_ns_t walk_position;
+  gft_gcl_ns_t walk_position;
   logic walk_out_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bounds keep the low 32 bits of each time
-  gft_lin_ns_t walk_out_start;
-  gft_lin_ns_t walk_out_end;
-  gft_lin_ns_t rescan_out_start;
-  gft_lin_ns_t rescan_out_end;
-  /* verilator lint_on UNUSEDSIGNAL */
+  gft_gcl_ns_t walk_out_start;
+  gft_gcl_ns_t walk_out_end;
+  gft_gcl_ns_t rescan_out_start;
+  gft_gcl_ns_t rescan_out_end;
   logic [MaxGates-1:0] walk_out_gates;
   logic rescan_active;
-  gft_lin_ns_t rescan_position;
+  gft_gcl_ns_t rescan_position;
   logic rescan_out_valid;
   logic [MaxGates-1:0] rescan_out_gates;
   logic rescan_load;
@@ -96,7 +92,7 @@ module gft_gcl_guard
   // Start the scanners at the main tracker's next event
   always_comb begin
     start_pos = '0;
-    if (main.pend.pending && (!main.active || main_blocked)) begin
+    if (main.pend.pending && pend_near && (!main.active || main_blocked)) begin
       start_pos.valid = 1'b1;
       start_pos.list = main.pend.list;
       start_pos.start = main.pend.change;
@@ -107,8 +103,7 @@ module gft_gcl_guard
       start_pos.pend = main.pend;
       start_pos.idx = main.nxt_idx;
       start_pos.start = main.nxt_start;
-      start_pos.cycle_end = main.nxt_wrap ? main.cycle_end + 64'(main.list.cycle_ns) :
-          main.cycle_end;
+      start_pos.cycle_end = main.nxt_wrap ? main.cycle_end + main.list.cycle_ns : main.cycle_end;
     end
   end
 
@@ -120,7 +115,7 @@ module gft_gcl_guard
       rescan_start_q <= 1'b0;
       walked_q <= 1'b0;
     end else begin
-      horizon_q <= now_lin + 64'(LookAheadNs);
+      horizon_q <= now_ns + LookAheadNs;
       restart_q <= swap_arrive || step_apply;
       rescan_start_q <= need_rescan;
       if (restart_q) begin
@@ -140,7 +135,8 @@ module gft_gcl_guard
       .load        (restart_q),
       .load_pos    (start_pos),
       .stop        (1'b0),
-      .run         (walk_position < horizon_q),
+      .run         (gcl_before32(walk_position, horizon_q)),
+      .pend_near   (pend_near),
       .rd_req      (walk_req),
       .rd_bank     (walk_bank),
       .rd_idx      (walk_idx),
@@ -161,7 +157,7 @@ module gft_gcl_guard
   assign rescan_load = restart_q || rescan_start_q;
   assign rescan_pos_in = restart_q ? '0 : start_pos;
   assign handover = rescan_active && !rescan_load &&
-      ((rescan_position >= walk_position) || (mask_q == '0));
+      (gcl_reached32(rescan_position, walk_position) || (mask_q == '0));
   assign rescan_stop = handover;
   assign rescan_busy = (rescan_active && !handover) || rescan_start_q;
 
@@ -175,6 +171,7 @@ module gft_gcl_guard
       .load_pos    (rescan_pos_in),
       .stop        (rescan_stop),
       .run         (1'b1),
+      .pend_near   (pend_near),
       .rd_req      (rescan_req),
       .rd_bank     (rescan_bank),
       .rd_idx      (rescan_idx),
@@ -195,9 +192,9 @@ module gft_gcl_guard
   assign quiet = apply || restart_q;
 
   // Bound of a class with no list: open for 2^30 ns, or up to a pending swap
-  assign open_end = now_lin + OpenEndedNs;
-  assign inactive_bound = (main.pend.pending && (main.pend.change < open_end)) ?
-      main.pend.change[31:0] : open_end[31:0];
+  assign open_end = now_ns + OpenEndedNs;
+  assign inactive_bound = (main.pend.pending && pend_near &&
+      gcl_before32(main.pend.change, open_end)) ? main.pend.change : open_end;
   assign change_point = swap_change - swap_ext;
 
   // A class that reopens while the rescan runs waits for the next rescan,
@@ -219,13 +216,13 @@ module gft_gcl_guard
       if (walk_out_valid && !quiet && track_q[c]) begin
         if (walk_out_gates[c]) begin
           if (!gcl_before32(
-                  bound_q[c], walk_out_start[31:0]
+                  bound_q[c], walk_out_start
               ) && gcl_before32(
-                  bound_q[c], walk_out_end[31:0]
+                  bound_q[c], walk_out_end
               )) begin
-            bound_d[c] = walk_out_end[31:0];
+            bound_d[c] = walk_out_end;
           end
-        end else if (gcl_before32(bound_q[c], walk_out_end[31:0])) begin
+        end else if (gcl_before32(bound_q[c], walk_out_end)) begin
           track_d[c] = 1'b0;
         end
       end
@@ -234,13 +231,13 @@ module gft_gcl_guard
       if (rescan_out_valid && !quiet && mask_q[c]) begin
         if (rescan_out_gates[c]) begin
           if (!gcl_before32(
-                  bound_q[c], rescan_out_start[31:0]
+                  bound_q[c], rescan_out_start
               ) && gcl_before32(
-                  bound_q[c], rescan_out_end[31:0]
+                  bound_q[c], rescan_out_end
               )) begin
-            bound_d[c] = rescan_out_end[31:0];
+            bound_d[c] = rescan_out_end;
           end
-        end else if (gcl_before32(bound_q[c], rescan_out_end[31:0])) begin
+        end else if (gcl_before32(bound_q[c], rescan_out_end)) begin
           mask_d[c] = 1'b0;
         end
       end
@@ -260,8 +257,8 @@ module gft_gcl_guard
           mask_d[c]  = 1'b0;
           wait_d[c]  = 1'b0;
         end else if (!gates_before[c] && gates_after[c]) begin
-          bound_d[c] = event_after[31:0];
-          if (!walk_active || (walk_position <= event_after)) begin
+          bound_d[c] = event_after;
+          if (!walk_active || gcl_reached32(event_after, walk_position)) begin
             track_d[c] = 1'b1;
           end else if (rescan_busy || (handover && wait_q != '0)) begin
             wait_d[c] = 1'b1;
@@ -273,7 +270,7 @@ module gft_gcl_guard
       end
 
       // Cut every bound back to where the arriving swap can change the list
-      if (swap_arrive && main.active && gcl_before32(change_point, bound_d[c])) begin
+      if (swap_arrive && swap_near && main.active && gcl_before32(change_point, bound_d[c])) begin
         bound_d[c] = change_point;
       end
 
@@ -286,7 +283,7 @@ module gft_gcl_guard
 
       // Take the bounds of the new timeline after a step
       if (apply) begin
-        bound_d[c] = apply_event[31:0];
+        bound_d[c] = apply_event;
         track_d[c] = apply_gates[c];
         mask_d[c]  = 1'b0;
         wait_d[c]  = 1'b0;
@@ -298,7 +295,7 @@ module gft_gcl_guard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NumBound; c++) begin
-        bound_q[c] <= OpenEndedNs[31:0];
+        bound_q[c] <= OpenEndedNs;
       end
       track_q <= '0;
       mask_q  <= '0;

@@ -5,6 +5,10 @@ package gft_gcl_pkg;
 
   localparam int unsigned GclLenW = GclIdxW + 1;
 
+  // Low 32 bits of a linear time. Two such times are compared by their
+  // signed difference, which holds while they lie within 2^31 ns.
+  typedef logic [31:0] gft_gcl_ns_t;
+
   // Read tag; two bits because a cursor can restart twice while a read is out
   typedef logic [1:0] gft_gcl_epoch_t;
 
@@ -18,8 +22,8 @@ package gft_gcl_pkg;
   // A pending swap as one cursor sees it
   typedef struct packed {
     logic          pending;
-    gft_lin_ns_t   change;
-    gft_lin_ns_t   change_end;
+    gft_gcl_ns_t   change;
+    gft_gcl_ns_t   change_end;
     logic [31:0]   ext_ns;
     gft_gcl_list_t list;
   } gft_gcl_pend_t;
@@ -29,7 +33,7 @@ package gft_gcl_pkg;
     logic                ready;
     logic [MaxGates-1:0] gates;
     gft_gate_op_e        op;
-    gft_lin_ns_t         end_ns;
+    gft_gcl_ns_t         end_ns;
     logic                wrap;
   } gft_gcl_first_t;
 
@@ -46,23 +50,23 @@ package gft_gcl_pkg;
     logic                active;
     gft_gcl_list_t       list;
     gft_gcl_pend_t       pend;
-    gft_lin_ns_t         cycle_start;
-    gft_lin_ns_t         cycle_end;
+    gft_gcl_ns_t         cycle_start;
+    gft_gcl_ns_t         cycle_end;
     logic                cur_valid;
     logic [MaxGates-1:0] cur_gates;
     logic                hold;
     logic [GclIdxW-1:0]  nxt_idx;
-    gft_lin_ns_t         nxt_start;
+    gft_gcl_ns_t         nxt_start;
     logic                nxt_wrap;
     logic                nxt_ready;
     logic [MaxGates-1:0] nxt_gates;
     gft_gate_op_e        nxt_op;
-    gft_lin_ns_t         nxt_end;
+    gft_gcl_ns_t         nxt_end;
     logic                nxt_trunc;
     logic                aft_ready;
     logic [MaxGates-1:0] aft_gates;
     gft_gate_op_e        aft_op;
-    gft_lin_ns_t         aft_end;
+    gft_gcl_ns_t         aft_end;
     logic                aft_trunc;
   } gft_gcl_track_t;
 
@@ -72,8 +76,8 @@ package gft_gcl_pkg;
     gft_gcl_list_t      list;
     gft_gcl_pend_t      pend;
     logic [GclIdxW-1:0] idx;
-    gft_lin_ns_t        start;
-    gft_lin_ns_t        cycle_end;
+    gft_gcl_ns_t        start;
+    gft_gcl_ns_t        cycle_end;
   } gft_gcl_pos_t;
 
   function automatic logic gcl_hold_after(gft_gate_op_e op, logic hold);
@@ -87,6 +91,10 @@ package gft_gcl_pkg;
   // Compare two times by their low 32 bits, modulo 2^32
   function automatic logic gcl_before32(logic [31:0] a, logic [31:0] b);
     return signed'(a - b) < 0;
+  endfunction
+
+  function automatic logic gcl_reached32(logic [31:0] a, logic [31:0] b);
+    return signed'(a - b) >= 0;
   endfunction
 
 endpackage

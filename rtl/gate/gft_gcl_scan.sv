@@ -13,6 +13,7 @@ module gft_gcl_scan
     input  gft_gcl_pos_t                  load_pos,
     input  logic                          stop,
     input  logic                          run,
+    input  logic                          pend_near,
     output logic                          rd_req,
     output logic                          rd_bank,
     output logic           [ GclIdxW-1:0] rd_idx,
@@ -25,10 +26,10 @@ module gft_gcl_scan
     input  gft_gcl_row_t                  rd_row,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          active,
-    output gft_lin_ns_t                   position,
+    output gft_gcl_ns_t                   position,
     output logic                          out_valid,
-    output gft_lin_ns_t                   out_start,
-    output gft_lin_ns_t                   out_end,
+    output gft_gcl_ns_t                   out_start,
+    output gft_gcl_ns_t                   out_end,
     output logic           [MaxGates-1:0] out_gates
 );
 
@@ -40,21 +41,22 @@ module gft_gcl_scan
   gft_gcl_epoch_t epoch;
   logic to_new;
   logic to_new_q;
-  gft_lin_ns_t limit_q;
-  gft_lin_ns_t wrap_at_q;
-  gft_lin_ns_t next_cycle_end_q;
+  gft_gcl_ns_t limit_q;
+  gft_gcl_ns_t wrap_at_q;
+  gft_gcl_ns_t next_cycle_end_q;
 
   logic take;
   logic issue_last;
   logic last;
-  gft_lin_ns_t raw_end;
+  gft_gcl_ns_t raw_end;
+  gft_gcl_ns_t room;
   logic trunc;
-  gft_lin_ns_t entry_end;
+  gft_gcl_ns_t entry_end;
 
   // Settle the limits of the current cycle against the pending swap
-  assign to_new = pos.pend.pending &&
-      ((pos.pend.change <= pos.cycle_end) ||
-       ((pos.pend.change - pos.cycle_end) < 64'(pos.pend.ext_ns)));
+  assign to_new = pos.pend.pending && pend_near &&
+      (gcl_reached32(pos.cycle_end, pos.pend.change) ||
+       ((pos.pend.change - pos.cycle_end) < pos.pend.ext_ns));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,17 +66,21 @@ module gft_gcl_scan
       next_cycle_end_q <= '0;
     end else begin
       to_new_q <= to_new;
-      limit_q <= (to_new && (pos.pend.change < pos.cycle_end)) ? pos.pend.change : pos.cycle_end;
+      limit_q <= (to_new && gcl_before32(pos.pend.change, pos.cycle_end)) ? pos.pend.change :
+          pos.cycle_end;
       wrap_at_q <= to_new ? pos.pend.change : pos.cycle_end;
-      next_cycle_end_q <= wrap_at_q + 64'(to_new_q ? pos.pend.list.cycle_ns : pos.list.cycle_ns);
+      next_cycle_end_q <= wrap_at_q + (to_new_q ? pos.pend.list.cycle_ns : pos.list.cycle_ns);
     end
   end
 
   // Walk one entry per returned row
+  // An interval is compared with the room left before the limit, so that a
+  // long one cannot wrap the 32-bit sum
   assign take = active && rd_valid && (rd_tag_epoch == epoch) && !load;
   assign last = ({1'b0, pos.idx} == (pos.list.len - 1'b1));
-  assign raw_end = pos.start + 64'(rd_row.interval_ns);
-  assign trunc = last || (raw_end >= limit_q);
+  assign raw_end = pos.start + rd_row.interval_ns;
+  assign room = limit_q - pos.start;
+  assign trunc = last || (signed'(room) <= 0) || (rd_row.interval_ns >= room);
   assign entry_end = trunc ? wrap_at_q : raw_end;
   assign issue_last = ({1'b0, issue_idx} == (pos.list.len - 1'b1));
 
@@ -144,7 +150,7 @@ module gft_gcl_scan
   else $error("gft_gcl_scan: entry %0d beyond the depth", pos.idx);
 
   entries_move_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> (entry_end > pos.start))
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> gcl_before32(pos.start, entry_end))
   else $error("gft_gcl_scan: walked entry does not move forward");
 `endif
 

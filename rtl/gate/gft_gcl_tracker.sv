@@ -9,11 +9,12 @@ module gft_gcl_tracker
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
-    input  gft_lin_ns_t                   time_ns,
+    input  gft_gcl_ns_t                   time_ns,
     input  logic                          load,
     input  gft_gcl_track_t                load_state,
     input  logic                          pend_load,
     input  gft_gcl_pend_t                 pend,
+    input  logic                          pend_near,
     input  gft_gcl_first_t                first,
     output logic                          rd_req,
     output logic                          rd_bank,
@@ -44,52 +45,56 @@ module gft_gcl_tracker
   logic [GclIdxW-1:0] fetch_idx;
   logic blocked_aft;
   logic fire_both;
-  gft_lin_ns_t cycle_next_end;
-  gft_lin_ns_t nxt_limit;
-  gft_lin_ns_t aft_limit;
-  gft_lin_ns_t fetch_start;
-  gft_lin_ns_t fetch_limit;
+  logic change_set;
+  gft_gcl_ns_t cycle_next_end;
+  gft_gcl_ns_t nxt_limit;
+  gft_gcl_ns_t aft_limit;
+  gft_gcl_ns_t fetch_start;
+  gft_gcl_ns_t fetch_limit;
   logic last;
-  gft_lin_ns_t raw_end;
   logic trunc;
-  gft_lin_ns_t row_end;
+  gft_gcl_ns_t row_end;
   logic hold_nxt;
   logic hold_aft;
 
   // The entry after the next one follows it directly
   assign aft_idx = q.nxt_trunc ? '0 : q.nxt_idx + 1'b1;
-  assign cycle_next_end = q.cycle_end + 64'(q.list.cycle_ns);
+  assign cycle_next_end = q.cycle_end + q.list.cycle_ns;
   assign nxt_limit = q.nxt_wrap ? cycle_next_end : q.cycle_end;
-  assign aft_limit = q.nxt_trunc ? q.nxt_end + 64'(q.list.cycle_ns) : nxt_limit;
+  assign aft_limit = q.nxt_trunc ? q.nxt_end + q.list.cycle_ns : nxt_limit;
 
   // Hold an entry back when the pending swap cuts or stretches before it
-  assign blocked = q.pend.pending &&
-      ((q.pend.change <= q.nxt_start) ||
-       (q.nxt_wrap && ((q.pend.change - q.nxt_start) < 64'(q.pend.ext_ns))));
-  assign blocked_aft = q.pend.pending &&
-      ((q.pend.change <= q.nxt_end) ||
-       (q.nxt_trunc && ((q.pend.change - q.nxt_end) < 64'(q.pend.ext_ns))));
+  // A change time further ahead than the horizon can do neither yet.
+  assign change_set = q.pend.pending && pend_near;
+  assign blocked = change_set &&
+      (gcl_reached32(q.nxt_start, q.pend.change) ||
+       (q.nxt_wrap && ((q.pend.change - q.nxt_start) < q.pend.ext_ns)));
+  assign blocked_aft = change_set &&
+      (gcl_reached32(q.nxt_end, q.pend.change) ||
+       (q.nxt_trunc && ((q.pend.change - q.nxt_end) < q.pend.ext_ns)));
 
   // Change state in the first cycle at or after the event
   // An entry cut by the swap within the same cycle is skipped, and so is an
   // entry that ends before the next cycle's time, hold included. Two cycle
   // wraps in one clock cycle need a cycle time below the supported minimum,
   // so the second entry waits for the next clock cycle then.
-  assign fire_swap = q.pend.pending && first.ready && (time_ns >= q.pend.change);
-  assign fire_entry = q.active && q.nxt_ready && (time_ns >= q.nxt_start) && !blocked && !fire_swap;
-  assign fire_both = fire_entry && q.aft_ready && (time_ns >= q.nxt_end) && !blocked_aft &&
-      !(q.nxt_wrap && q.nxt_trunc);
+  assign fire_swap = change_set && first.ready && gcl_reached32(time_ns, q.pend.change);
+  assign fire_entry = q.active && q.nxt_ready && gcl_reached32(time_ns, q.nxt_start) && !blocked &&
+      !fire_swap;
+  assign fire_both = fire_entry && q.aft_ready && gcl_reached32(time_ns, q.nxt_end) &&
+      !blocked_aft && !(q.nxt_wrap && q.nxt_trunc);
 
   // Precompute the end of the fetched entry, which fills the first empty slot
+  // An interval is compared with the room left in its cycle, so that a long
+  // one cannot wrap the 32-bit sum
   assign take = rd_valid && (rd_tag_epoch == epoch) && !load && !fire_swap;
   assign fill_aft = q.nxt_ready;
   assign fetch_idx = fill_aft ? aft_idx : q.nxt_idx;
   assign fetch_start = fill_aft ? q.nxt_end : q.nxt_start;
   assign fetch_limit = fill_aft ? aft_limit : nxt_limit;
   assign last = ({1'b0, fetch_idx} == (q.list.len - 1'b1));
-  assign raw_end = fetch_start + 64'(rd_row.interval_ns);
-  assign trunc = last || (raw_end >= fetch_limit);
-  assign row_end = trunc ? fetch_limit : raw_end;
+  assign trunc = last || (rd_row.interval_ns >= (fetch_limit - fetch_start));
+  assign row_end = trunc ? fetch_limit : fetch_start + rd_row.interval_ns;
 
   assign hold_nxt = gcl_hold_after(q.nxt_op, q.hold);
   assign hold_aft = gcl_hold_after(q.aft_op, q.hold);
@@ -225,8 +230,14 @@ module gft_gcl_tracker
       (rd_req && rd_grant && !load && !fire_swap) |=> !rd_req);
 
   events_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) fire_entry |-> (q.nxt_end >= q.nxt_start))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire_entry |-> gcl_reached32(q.nxt_end, q.nxt_start))
   else $error("gft_gcl_tracker: entry ends before it starts");
+
+  cycle_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q.active |-> gcl_reached32(time_ns, q.cycle_start))
+  else $error("gft_gcl_tracker: cycle start %0d ahead of the time", q.cycle_start);
 
   second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) q.aft_ready |-> q.nxt_ready)

@@ -30,6 +30,7 @@ module gft_gate_engine_formal
 );
 
   localparam int unsigned MinIntervalNs = 100;
+  localparam int unsigned MaxCycleNs = 1 << 29;
   localparam logic [MaxGates-1:0] AllOpen = MaxGates'({NumGates{1'b1}});
 
   // Time base without steps: 12 or 13 ns a cycle
@@ -114,13 +115,15 @@ module gft_gate_engine_formal
     end
   end
 
-  // Lengths run from 1 to the depth and cycles from the shortest interval
+  // Lengths run from 1 to the depth and cycles from the shortest interval to
+  // the longest supported cycle
   assign len_pick = ((commit_len == '0) || (32'(commit_len) > Depth)) ? LenW'(1) : commit_len;
 
   always_comb begin
     swap = '0;
     swap.change = lin + 64'(commit_lead);
-    swap.cycle_ns = (commit_cycle < MinIntervalNs) ? MinIntervalNs : commit_cycle;
+    swap.cycle_ns = (commit_cycle < MinIntervalNs) ? MinIntervalNs :
+        (commit_cycle > MaxCycleNs) ? MaxCycleNs : commit_cycle;
     swap.ext_ns = commit_ext;
     swap.len = (GclIdxW + 1)'(len_pick);
   end

@@ -217,6 +217,9 @@
 #define GFT_PORT_CELL_LIMIT       0x018u
 #define GFT_PORT_CELLS_USED       0x01Cu
 #define GFT_PORT_CELLS_MASK       0x000007FFu
+#define GFT_PORT_MAX_SDU(i)       (0x0E0u + 4u * (i))
+#define GFT_PORT_MAX_SDU_FIELD    0x000007FFu
+#define GFT_PORT_MAX_SDU_ODD_SHIFT 16
 
 /* Timestamp FIFOs */
 #define GFT_TS_RX_POP             0x020u
@@ -233,6 +236,12 @@
 #define GFT_TS_POP_MSG_MASK       0x000F0000u
 #define GFT_TS_POP_SEQ_SHIFT      0
 #define GFT_TS_POP_SEQ_MASK       0x0000FFFFu
+
+/* Credit-based shaper, per class */
+#define GFT_CBS_SLOPE(c)          (0x040u + 4u * (c))
+#define GFT_CBS_SLOPE_MAX         65536u
+#define GFT_CBS_HI_CREDIT(c)      (0x060u + 4u * (c))
+#define GFT_CBS_HI_CREDIT_MASK    0x0000FFFFu
 
 /* Counters, low word first */
 #define GFT_COUNTER_LO(k)         (0x100u + 8u * (k))

@@ -12,11 +12,18 @@ Features not built
 
 * Cut-through is not built, so every frame is stored and forwarded. The
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
-  that reason, and no latency figure was measured.
+  that reason. ``make top TEST=ct_latency`` measures 1,088 to 1,326 ns for
+  64-byte frames on the default and large builds and 12,650 to 13,201 ns
+  for 1,522-byte frames on every build. The failing cases are
+  ``ct_latency`` on the three builds, ``ct_busy``, ``ct_bad_fcs``,
+  ``ct_max_sdu``, ``ct_reset_port``, ``ct_frer_recover`` and
+  ``ct_multicast``.
 * Preemption is not built on the transmit side. The merge sublayer sends
   express frames only, there is no preemptable egress context, and the
   express class mask is ignored. Receive reassembly of fragments is built and
-  unit tested.
+  unit tested. The failing cases are ``pe_express``, ``pe_min_frag_64``,
+  ``pe_min_frag_256``, ``pe_line_rate``, ``pe_hold_release``,
+  ``pe_soft_reset_tx``, ``pe_soft_reset_rx`` and ``pe_frer``.
 * The credit-based shaper is not built.
 * Meters are not built. Their table fields are stored and read back, yellow
   is never set, and ``DropMeter`` is never produced.
@@ -74,7 +81,12 @@ Open faults
 * Each gate engine is about 32,000 cells, about 290,000 for the nine engines
   of the default build, mostly in 64-bit times.
 * A list entry, or the remainder of a truncated entry, shorter than 100 ns
-  delays the next change by up to three cycles.
+  delays the next change by up to three cycles. The failing case is ``make
+  top TEST=gate_entry_short``, in which ``GCL_GATE_STATE`` still shows the
+  old gates just after such a change.
+* Merge receive discards a continuation that arrives with no reassembly
+  open (its SMD-S was lost) without counting it in ``RX_FRAGMENT``. The
+  failing case is ``make top TEST=pe_rx_fragments``.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only

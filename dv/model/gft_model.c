@@ -236,6 +236,7 @@ static frec_t recs[MAX_RECS];
 typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
   int capture, crec, held;
+  int ct_stomp;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
@@ -259,6 +260,8 @@ typedef struct {
   int64_t sfd_raw;
   /* buffer admission */
   int adm_tracked, adm_fail, cells, charged, crec;
+  /* cut-through: copies that must or may cut through */
+  uint32_t ct_sure, ct_maybe;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -1597,7 +1600,11 @@ static void rx_end_body(inflight_t *fi) {
   if (release && fi->rec >= 0) recs[fi->rec].used = 0;
 }
 
+static void ct_header(inflight_t *fi);
+static void ct_end(inflight_t *fi);
+
 static void rx_end(inflight_t *fi) {
+  ct_end(fi);
   rx_end_body(fi);
   adm_finish(fi);
 }
@@ -1621,6 +1628,7 @@ DPI void m_advance(long long c, long long ptp) {
     now_cyc = bt;
     if (!kind) {
       rx_header(&infl[best]);
+      ct_header(&infl[best]);
     } else {
       rx_end(&infl[best]);
       infl[best] = infl[--ninfl];
@@ -1823,6 +1831,8 @@ DPI void m_obs_word(int p, int w, int n) {
 
 static int64_t last_end_ptp[MAX_PORTS];
 
+#include "gft_model_ct.inc"
+
 DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;
   const uint8_t *obs = obs_buf[p];
@@ -1852,8 +1862,9 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   tags_write(p, obs, obs_len);
   for (int i = 0; i < nexp[p]; i++) {
     exp_t *e = expq[p][i];
-    if (e->done || e->len != obs_len) continue;
-    if (memcmp(e->b, obs, obs_len)) continue;
+    if (e->done) continue;
+    if (e->ct_stomp ? !ct_stomp_match(e, obs, obs_len, stomped) : e->len != obs_len || memcmp(e->b, obs, obs_len))
+      continue;
     found = i;
     break;
   }
@@ -1931,7 +1942,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
       }
     }
   }
-  if (stomped) {
+  if (stomped && !e->ct_stomp) {
     fail("port %d: expected frame sent with a stomped FCS", p);
     rc = 1;
   }
@@ -1968,8 +1979,10 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
          obs_len, e->ingress, (long long)(t_end - e->ready_ptp), (long long)latency_bound);
     rc = 1;
   }
-  count(p, GFT_CNT_TX_FRAMES, 1);
-  count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  if (!stomped) {
+    count(p, GFT_CNT_TX_FRAMES, 1);
+    count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  }
   last_end_ptp[p] = t_end;
   return rc;
 }

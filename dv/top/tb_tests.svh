@@ -57,7 +57,9 @@ task automatic run_test(input string name);
     "line_rate_large": t_line_rate_uniform();
     "timestamps": t_timestamps();
     default: begin
-      check(1'b0, $sformatf("unknown test %s", name));
+      bit found;
+      run_test_va(name, found);
+      if (!found) check(1'b0, $sformatf("unknown test %s", name));
     end
   endcase
 endtask

@@ -7,6 +7,7 @@ module tb_top;
 
   `include "gft_regs.svh"
   `include "tb_dpi.svh"
+  `include "tb_dpi_va.svh"
 
   localparam gft_cfg_t CFG = GftCfgBuild;
   localparam int NP = CFG.num_ports;
@@ -172,6 +173,9 @@ module tb_top;
     int flags;
     longint start_cyc;
     int err_word;
+    // mPacket delimiter (0xD5 for a whole frame), and the frame that a final mPacket completes
+    int smd;
+    int whole;
   } rx_req_t;
 
   rx_req_t rx_queue[NP][$];
@@ -179,6 +183,8 @@ module tb_top;
   // Holds every receive model between frames
   bit rx_hold = 1'b0;
   bit rx_jitter[NP];
+  // Receive words of a port taken from another port's transmit (-1: the port's own model)
+  int rx_loop[NP] = '{default: -1};
   longint rx_bytes[NP];
   longint rx_first_ptp[NP];
   longint rx_last_ptp[NP];
@@ -186,8 +192,10 @@ module tb_top;
   int rx_frames[NP];
 
   task automatic send(input int p, input int id, input int flags = 0, input longint start_cyc = 0,
-                      input int err_word = -1);
+                      input int err_word = -1, input int smd = 'hd5, input int whole = -1);
     rx_req_t r;
+    r.smd = smd;
+    r.whole = whole;
     r.id = id;
     r.flags = flags;
     r.start_cyc = start_cyc;
@@ -229,7 +237,12 @@ module tb_top;
         if (index < words.size()) begin
           rx_data[gp] <= words[index];
           rx_ctrl[gp] <= ctrls[index];
-          if (index == 1) begin
+          if (index == 1 && cur.smd != 'hd5 && cur.whole >= 0) begin
+            // date the frame back so that its end falls at the end of its last mPacket
+            m_rx_frame(gp, cur.whole, cur.flags, cyc + 1 - (m_frame_len(cur.whole) - m_frame_len(cur.id)) * 64 / 100,
+                       longint'(ptp_ns) + 12);
+          end
+          if (index == 1 && cur.smd == 'hd5) begin
             m_rx_frame(gp, cur.id, cur.flags, cyc + 1, longint'(ptp_ns) + 12);
             rx_last_ptp[gp] = longint'(ptp_ns) + 12;
           end
@@ -263,7 +276,7 @@ module tb_top;
           ctrls.delete();
           words.push_back(32'h5555_55fb);
           ctrls.push_back(4'h1);
-          words.push_back(32'hd555_5555);
+          words.push_back({cur.smd[7:0], 24'h55_5555});
           ctrls.push_back(4'h0);
           for (int i = 0; i < len; i += 4) begin
             logic [31:0] w;
@@ -301,6 +314,11 @@ module tb_top;
         end
       end
       rx_busy[gp] = index < words.size() || gap > 0 || rx_queue[gp].size() > 0;
+      if (rx_loop[gp] >= 0) begin
+        rx_valid[gp] <= tx_valid[rx_loop[gp]];
+        rx_data[gp]  <= tx_data[rx_loop[gp]];
+        rx_ctrl[gp]  <= tx_ctrl[rx_loop[gp]];
+      end
     end
   end
 
@@ -315,10 +333,18 @@ module tb_top;
   longint tx_last_ptp[NP];
   int tx_frames[NP];
   int tx_backtoback[NP];
+  // Gap of every frame beyond the minimum, in bytes (-1 after a reset)
+  int tx_gap_extra[NP][$];
   int tx_pacing_errors[NP];
   int tx_frame_errors[NP];
   int tx_aborts[NP];
   bit tx_in_frame[NP];
+  // Delimiter of the mPacket on the wire, and the cycle of the open frame's first mPacket
+  logic [7:0] tx_smd[NP];
+  longint mm_c_start[NP];
+  // Delimiter time and length of every frame sent, in order of their ends
+  longint tx_log_sfd[NP][$];
+  int tx_log_len[NP][$];
 
   for (genvar gp = 0; gp < NP; gp++) begin : g_tx
     int state = 0;
@@ -332,6 +358,7 @@ module tb_top;
     int bytes = 0;
     bit seen_frame = 1'b0;
     longint t_start, c_start, t_end, c_end;
+    int smd_f;
 
     task automatic frame_error(input string what);
       tx_frame_errors[gp]++;
@@ -411,6 +438,7 @@ module tb_top;
               if (seen_frame && gap_bytes < need_gap)
                 frame_error($sformatf("gap of %0d bytes, need %0d", gap_bytes, need_gap));
               if (seen_frame && gap_bytes == need_gap) tx_backtoback[gp]++;
+              tx_gap_extra[gp].push_back(seen_frame ? gap_bytes - need_gap : -1);
               state   = 1;
               t_start = longint'(ptp_ns);
               c_start = cyc;
@@ -423,9 +451,13 @@ module tb_top;
             end
           end
           1: begin
-            if (c == 4'h0 && d == 32'hd555_5555) begin
+            if (c == 4'h0 && d[23:0] == 24'h55_5555 && (d[31:24] == 8'hd5 || (CFG.merge_mask[gp] && mm_smd_kind(
+                d[31:24], smd_f) != 0))) begin
               state = 2;
               tx_sfd_ptp[gp] = longint'(ptp_ns);
+              tx_smd[gp] = d[31:24];
+              mm_tx_start(gp, d[31:24], t_start, tx_sfd_ptp[gp]);
+              if (d[31:24] != 8'hd5 && mm_smd_kind(d[31:24], smd_f) == 2) mm_c_start[gp] = c_start;
             end else frame_error($sformatf("preamble word %08h ctrl %01h", d, c));
           end
           2: begin
@@ -456,8 +488,9 @@ module tb_top;
               if (bad) frame_error($sformatf("control code in frame word %08h ctrl %01h", d, c));
               else begin
                 if (n > 0) begin
-                  m_obs_word(gp, d, n);
-                  m_obs_time(gp, longint'(ptp_ns), n);
+                  mm_tx_word(gp, d, n);
+                  if (tx_smd[gp] == 8'hd5) m_obs_word(gp, d, n);
+                  if (tx_smd[gp] == 8'hd5) m_obs_time(gp, longint'(ptp_ns), n);
                   bytes += n;
                   t_end = longint'(ptp_ns) + 8 * n;
                   c_end = cyc;
@@ -476,6 +509,10 @@ module tb_top;
                   gap_bytes = 4 - r;
                   seen_frame = 1'b1;
                   state = 0;
+                  if (tx_smd[gp] != 8'hd5) begin
+                    tx_wire_bytes[gp] += bytes + 20;
+                    mpacket_end(gp, t_start, t_end, c_end);
+                  end else begin
                   if (tx_frames[gp] == 0) tx_first_ptp[gp] = t_start;
                   tx_frames[gp]++;
                   tx_bytes[gp] += bytes;
@@ -483,6 +520,10 @@ module tb_top;
                   tx_last_ptp[gp] = t_end;
                   check(m_tx_frame(gp, t_start, t_end, c_start, c_end, tx_sfd_ptp[gp]) == 0, $sformatf(
                         "port %0d frame of %0d bytes matches the model", gp, bytes));
+                  tx_log_sfd[gp].push_back(tx_sfd_ptp[gp]);
+                  tx_log_len[gp].push_back(bytes);
+                  loop_frame(gp, 1'b0, c_start, tx_sfd_ptp[gp]);
+                  end
                 end
               end
             end
@@ -743,6 +784,7 @@ module tb_top;
 
   `include "tb_drivers.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_va.svh"
 
   // ------------------------------------------------------------------
   // Sequence

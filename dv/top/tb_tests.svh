@@ -59,7 +59,8 @@ task automatic run_test(input string name);
     default: begin
       bit found;
       run_test_va(name, found);
-      if (!found) check(1'b0, $sformatf("unknown test %s", name));
+      if (!found) run_test_vb(name, found);
+      check(found, $sformatf("unknown test %s", name));
     end
   endcase
 endtask

@@ -785,6 +785,7 @@ module tb_top;
   `include "tb_drivers.svh"
   `include "tb_tests.svh"
   `include "tb_tests_va.svh"
+  `include "tb_tests_vb.svh"
 
   // ------------------------------------------------------------------
   // Sequence

@@ -103,9 +103,10 @@ DPI int mm_smd_kind(int b, int *f) {
 DPI int mm_smd_s(int f) { return smd_s[f & 3]; }
 DPI int mm_smd_c(int f) { return smd_c[f & 3]; }
 
+/* Frame numbers start at 0 when a port leaves reset, so the last one is taken as 3 */
 DPI void mm_reset(int p) {
   memset(&mm[p], 0, sizeof(mm[p]));
-  mm[p].last_f = -1;
+  mm[p].last_f = 3;
   mm[p].min_frag = 64;
 }
 
@@ -122,10 +123,10 @@ DPI void mm_set_min_frag(int p, int bytes) {
   mm[p].min_frag = bytes;
 }
 
-/* A transmitter restarts its frame numbers when its port leaves reset */
+/* A transmitter restarts its frame numbers at 0 when its port leaves soft reset */
 DPI void mm_port_restart(int p) {
   mm[p].open = 0;
-  mm[p].last_f = -1;
+  mm[p].last_f = 3;
 }
 
 DPI int mm_errors(void) { return mm_errs; }
@@ -195,7 +196,7 @@ DPI int mm_tx_end(int p, long long t_end) {
       m->cnt[MmAbandoned]++;
       printf("mms: port %d frame %d abandoned after %d bytes in %d fragments\n", p, m->f, m->len, m->nfrag);
     }
-    if (m->last_f >= 0 && f != ((m->last_f + 1) & 3)) mm_fail(p, "frame number does not follow the last", f);
+    if (f != ((m->last_f + 1) & 3)) mm_fail(p, "frame number does not follow the last", f);
     m->last_f = f;
     m->open = 1;
     m->f = f;
@@ -233,15 +234,16 @@ DPI int mm_tx_end(int p, long long t_end) {
   m->end = t_end;
   if (!final) {
     m->cnt[MmFragments]++;
-    if (n < m->min_frag) mm_fail(p, "fragment shorter than the minimum fragment", n);
+    if (n < m->min_frag) mm_fail(p, "mPacket before a boundary shorter than the minimum fragment", n);
+    if (m->len % 4) mm_fail(p, "boundary not after a multiple of four frame bytes", m->len);
     return 0;
   }
 
-  /* the remainder behind every boundary must be at least 60 bytes of the frame */
+  /* a continuation of all the rest of the frame behind every boundary would be a minimum fragment */
   if (m->nfrag > 1) {
-    int rest = 4 + data;
+    int rest = 5 + data;
     for (int i = m->nfrag - 2; i >= 0; i--) {
-      if (rest < 60) mm_fail(p, "fragment boundary leaves less than 60 bytes of the frame", rest);
+      if (rest < m->min_frag) mm_fail(p, "boundary leaves less than a minimum fragment", rest);
       if (i > 0 && i < MM_FRAGS) rest += m->frag_len[i] - 5;
     }
     m->cnt[MmPreempted]++;

@@ -333,9 +333,10 @@ task automatic pe_setup(input int min_frag, output longint to_tx, output longint
   apb_sync();
 endtask
 
-// An express frame arrives while a 1,522-byte preemptable frame is on the wire. It must start
-// within the time of one minimum fragment plus one mPacket overhead of the start on an idle
-// port, and the preempted frame must arrive whole at the far port.
+// An express frame arrives while a 1,522-byte preemptable frame is on the wire. It may wait for
+// MIN_FRAG + 3 bytes of the mPacket and the gap behind it, so it must start within that time
+// and 40 ns of pacing of its start on an idle port, and the preempted frame must arrive whole
+// at the far port.
 task automatic t_pe_express(input int min_frag, input bit sweep = 1'b0);
   longint to_tx, to_far, idle_latency, t_ready, t_sfd, bound;
   int rounds;
@@ -363,7 +364,7 @@ task automatic t_pe_express(input int min_frag, input bit sweep = 1'b0);
     t_ready = rx_end_ptp[PeSrc];
     // the express frame leaves untagged
     wait_log(PeTx, sent, 64 + 8 * i, t_sfd);
-    bound = idle_latency + 8 * (min_frag + 24) + 40;
+    bound = idle_latency + 8 * (min_frag + 3 + 12) + 40;
     for (int j = sent > 0 ? sent - 1 : 0; j < tx_log_len[PeTx].size(); j++)
       $display("tb_top: port %0d frame of %0d bytes, delimiter at %0d ns", PeTx, tx_log_len[PeTx][j],
                tx_log_sfd[PeTx][j]);
@@ -433,24 +434,27 @@ function automatic int mpackets_within(input int p, input longint t0, input long
 endfunction
 
 // SET_AND_HOLD and SET_AND_RELEASE on the preempting port with a backlog of long preemptable
-// frames. After 12 us with every gate open, eight holds of 600 to 656 ns each follow a release
-// of 2,400 ns, so the releases fall at every phase of the fragments they resume. No preemptable
-// byte may be on the wire while hold is set, and every frame must arrive whole at the far port.
+// frames. After 12 us with every gate open come four short holds of 600 to 624 ns, released
+// while the mPacket may still be running to its boundary, then four long holds of 2,000 to
+// 2,024 ns, each followed by a release of 2,400 ns. The releases fall at every phase of the
+// fragments they resume. From (2 x MIN_FRAG + 32) x 8 ns after a long hold is set until its
+// release no preemptable byte may be on the wire, and every frame must arrive whole.
 task automatic t_pe_hold_release();
-  localparam int Cycle = 40000;
-  localparam int Holds = 8;
+  localparam int Cycle = 48000;
+  localparam int Holds = 4;
+  localparam int MinFrag = 64;
   longint to_tx, to_far, s0;
   int unsigned ns;
   bit err;
   int n, on_wire;
-  pe_setup(64, to_tx, to_far);
+  pe_setup(MinFrag, to_tx, to_far);
   gcl_write(PeTx, 0, 'hff, 12000, OpSet);
-  for (int j = 0; j < Holds; j++) begin
-    gcl_write(PeTx, -1, 'hff, 600 + 8 * j, OpHold);
+  for (int j = 0; j < 2 * Holds; j++) begin
+    gcl_write(PeTx, -1, 'hff, (j < Holds ? 600 : 2000) + 8 * (j % Holds), OpHold);
     gcl_write(PeTx, -1, 'hff, 2400, OpRelease);
   end
   apb_sync();
-  gcl_commit(PeTx, 1 + 2 * Holds, longint'(ptp_ns) + 10000, Cycle, 0);
+  gcl_commit(PeTx, 1 + 4 * Holds, longint'(ptp_ns) + 10000, Cycle, 0);
   gcl_wait_swap(PeTx);
   rd_raw(GFT_GATE_BASE(PeTx) + GFT_GCL_SWAP_NS, ns, err);
   s0 = ns;
@@ -461,7 +465,7 @@ task automatic t_pe_hold_release();
     c0 = s0 + ((longint'(ptp_ns) - s0) / Cycle + 1) * Cycle;
     // a backlog of long preemptable frames through the holds, and a few express frames
     wait_ptp(c0);
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 4; i++) begin
       send(0, frame(to_tx, mac('h0200, 'h0000_fa00), vtag(0, 2), -1, 1522 - 4 * k));
       n++;
     end
@@ -471,17 +475,20 @@ task automatic t_pe_hold_release();
     end
     wait_ptp(c0 + Cycle);
     t = c0 + 12000;
-    for (int j = 0; j < Holds; j++) begin
-      int held;
-      held = mpackets_within(PeTx, t, t + 600 + 8 * j);
-      if (held != 0) $display("tb_top: pe_hold_release: %0d mPackets on the wire in the hold from %0d ns", held, t);
-      on_wire += held;
-      t += 600 + 8 * j + 2400;
+    for (int j = 0; j < 2 * Holds; j++) begin
+      int hold_len, held;
+      hold_len = (j < Holds ? 600 : 2000) + 8 * (j % Holds);
+      if (j >= Holds) begin
+        held = mpackets_within(PeTx, t + (2 * MinFrag + 32) * 8, t + hold_len);
+        if (held != 0) $display("tb_top: pe_hold_release: %0d mPackets on the wire in the hold from %0d ns", held, t);
+        on_wire += held;
+      end
+      t += hold_len + 2400;
     end
   end
   drain(60000);
   check(on_wire == 0, $sformatf("%0d preemptable mPackets on the wire while hold was set", on_wire));
-  check(mm_log_count(PeTx) > 0, "preemptable mPackets were sent");
+  check(mm_count(PeTx, 0) > 0, "preemptable frames were split");
   check(tx_frames[PeFar] == n, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], n));
   check(mm_errors() == 0, "mPacket checks");
 endtask
@@ -634,9 +641,15 @@ task automatic ct_one(input int p, input int d, input int id, output longint lat
 endtask
 
 // Latency from delimiter in to delimiter out of lone express frames, 64 and 1,522 bytes, with
-// no edit, a VLAN tag removed, a VLAN tag pushed and an R-tag inserted
+// no edit, a VLAN tag removed, a VLAN tag pushed and an R-tag inserted. The delimiter must also
+// leave between the start cycle S = f + CT_DELAY + A and S + 16, one cycle either way for where
+// the testbench samples the ports.
 task automatic t_ct_latency();
   longint dmac_plain, dmac_split, lat, worst;
+  int unsigned fwd;
+  bit err;
+  int delay;
+  int adds[4] = '{0, 3, 0, 0};
   int lens[2] = '{64, 1522};
   string edits[4] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted"};
   bring_up();
@@ -649,6 +662,9 @@ task automatic t_ct_latency();
   fdb_add(dmac_plain, 5, 1 << CtOut, 1'b1);
   stream_add(21, dmac_split, 5, 7, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
   ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FWD, fwd, err);
+  delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  if (delay > 64) delay = 64;
   worst = 0;
   for (int e = 0; e < 4; e++)
     for (int k = 0; k < 2; k++) begin
@@ -668,6 +684,13 @@ task automatic t_ct_latency();
       $display("tb_top: ct_latency %0d ports: %0d-byte frame, %s: %0d ns from delimiter in to delimiter out", NP,
                lens[k], edits[e], lat);
       check(lat <= 1000, $sformatf("%0d-byte frame with %s: latency %0d ns, at most 1,000 ns", lens[k], edits[e], lat));
+      begin
+        longint s;
+        s = rx_data_cyc[CtIn] + delay + adds[e];
+        $display("tb_top: ct_latency: delimiter out in cycle S + %0d (CT_DELAY %0d)", tx_sfd_cyc[CtOut] - s, delay);
+        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 17, $sformatf(
+              "%0d-byte frame with %s: delimiter out %0d cycles after S", lens[k], edits[e], tx_sfd_cyc[CtOut] - s));
+      end
       if (lat > worst) worst = lat;
     end
   $display("tb_top: ct_latency worst %0d ns on the %0d-port build", worst, NP);
@@ -968,7 +991,9 @@ task automatic t_loopback_mms();
       len = rnd(200, 1522);
       id = frame(mac('h0200, i), mac('h0200, 'h100 + p), -1, -1, len);
       ex = frame(mac('h0200, i), mac('h0200, 'h200 + p), -1, -1, rnd(64, 200));
-      for (int c = 64 + rnd(0, 60); c < len - 64 && cuts.size() < 3; c += 64 + rnd(0, 400)) cuts.push_back(c);
+      // boundaries after multiples of four bytes, with a minimum fragment on each side
+      for (int c = (64 + rnd(0, 60)) & ~3; c < len - 64 && cuts.size() < 3; c += (64 + rnd(0, 400)) & ~3)
+        cuts.push_back(c);
       m_expect_raw(p, id, cyc);
       m_expect_raw(p, ex, cyc);
       apb_sync();

@@ -185,6 +185,8 @@ module tb_top;
   bit rx_jitter[NP];
   // Receive words of a port taken from another port's transmit (-1: the port's own model)
   int rx_loop[NP] = '{default: -1};
+  // Cycle in which the port takes the first word after the delimiter word of its latest frame
+  longint rx_data_cyc[NP];
   longint rx_bytes[NP];
   longint rx_first_ptp[NP];
   longint rx_last_ptp[NP];
@@ -242,6 +244,7 @@ module tb_top;
             m_rx_frame(gp, cur.whole, cur.flags, cyc + 1 - (m_frame_len(cur.whole) - m_frame_len(cur.id)) * 64 / 100,
                        longint'(ptp_ns) + 12);
           end
+          if (index == 2) rx_data_cyc[gp] = cyc + 1;
           if (index == 1 && cur.smd == 'hd5) begin
             m_rx_frame(gp, cur.id, cur.flags, cyc + 1, longint'(ptp_ns) + 12);
             rx_last_ptp[gp] = longint'(ptp_ns) + 12;
@@ -330,6 +333,7 @@ module tb_top;
   longint tx_wire_bytes[NP];
   longint tx_first_ptp[NP];
   longint tx_sfd_ptp[NP];
+  longint tx_sfd_cyc[NP];
   longint tx_last_ptp[NP];
   int tx_frames[NP];
   int tx_backtoback[NP];
@@ -455,6 +459,7 @@ module tb_top;
                 d[31:24], smd_f) != 0))) begin
               state = 2;
               tx_sfd_ptp[gp] = longint'(ptp_ns);
+              tx_sfd_cyc[gp] = cyc;
               tx_smd[gp] = d[31:24];
               mm_tx_start(gp, d[31:24], t_start, tx_sfd_ptp[gp]);
               if (d[31:24] != 8'hd5 && mm_smd_kind(d[31:24], smd_f) == 2) mm_c_start[gp] = c_start;

@@ -72,7 +72,7 @@ First review
      - Frames from the CPU and from preemptable contexts never cut through,
        because only express-capable Ethernet contexts have a delay line.
      - CPU injection with long ``s_tvalid`` gaps in a cut-through class,
-       ``make top TEST=ct_cpu_gaps``: not yet written.
+       ``make top TEST=ct_cpu_gaps``, which passes.
    * - DR-06
      - High
      - A step of -1,000 ns in mid-cycle makes every engine close its gates
@@ -105,7 +105,8 @@ First review
      - Soft reset of each port in mid-frame with stored copies on other
        ports, conservation and stomp checks: ``buf_path`` unit test and
        ``make top TEST=reset_port`` for stored copies. The cut-through
-       part is ``make top TEST=ct_reset_port``: not yet written.
+       part is ``make top TEST=ct_reset_port``, which fails until
+       cut-through is built (known issues).
    * - DR-09
      - High
      - ``rst_n`` pulses while ``presetn`` stays high, and the core half of
@@ -146,7 +147,8 @@ First review
      - Cut-through takes a fixed delay line whose latency does not depend
        on the beat width, and the target is measured on all three builds.
      - ``make top TEST=ct_latency`` with ``CFG=GftCfgSmall``,
-       ``GftCfgDefault`` and ``GftCfgLarge``: not yet written.
+       ``GftCfgDefault`` and ``GftCfgLarge``, which fail until cut-through
+       is built (known issues).
    * - DR-13
      - Low
      - The header rate left out the CPU port, which adds about 5 million
@@ -174,8 +176,10 @@ Second review
        fits before its close. A remainder stranded by express traffic is
        abandoned, discarded by the receiver at the next frame's start, and
        sent again whole. Preemption is not in this release.
-     - Not built, so no test. The rule is in the specification and the case
-       is in the test plan for preemption.
+     - ``make top TEST=pe_starvation`` (two preemptable classes with
+       alternating windows and a backlog of 1,522-byte frames). It passes
+       while frames are sent whole and must pass again once transmit
+       preemption is built.
    * - 2
      - A copy whose sequence number was corrupted, and whose frame ends
        bad, moves the FRER window at its header and makes good copies
@@ -206,7 +210,8 @@ Second review
        good FCS, and the stream's max SDU truncates and stomps cut-through
        copies. Parked copies never cut through.
      - ``make top TEST=ct_frer_recover`` (a cut-through copy leaves good
-       while its stored frame is truncated): not yet written.
+       while its stored frame is truncated), which fails until cut-through
+       is built (known issues).
    * - 6
      - A parked copy ends good before the accepted copy of its number has
        ended.

@@ -128,6 +128,7 @@ static int frame_alloc(void) {
 /* Registers mirrored by the model */
 typedef struct {
   uint32_t ctrl, vlan, pcp_map, latency, preempt, cell_limit;
+  uint32_t max_sdu[4];
   uint64_t cnt[32];
   int64_t reset_cyc;
 } port_t;
@@ -262,8 +263,8 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
-  /* cut-through: copies that must or may cut through */
-  uint32_t ct_sure, ct_maybe;
+  /* cut-through: copies that must or may cut through, and those that left stomped */
+  uint32_t ct_sure, ct_maybe, ct_gone;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -498,6 +499,7 @@ DPI void m_reset_core(long long cyc) {
     port[p].vlan = 1;
     port[p].pcp_map = pcp_map_reset();
     port[p].preempt = 0xff;
+    for (int k = 0; k < 4; k++) port[p].max_sdu[k] = 0x05EE05EEu;
     port[p].cell_limit = 0x400;
   }
   sw_tick = 0x50;
@@ -1556,7 +1558,7 @@ static int rx_end_body(inflight_t *fi) {
     return 0;
   }
   if (!fi->mask && !opt) {
-    count_drop(p, GFT_DROP_NO_DEST);
+    if (!fi->ct_gone) count_drop(p, GFT_DROP_NO_DEST);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
   }
@@ -2184,6 +2186,10 @@ static int mapped_port_reg(int p, uint32_t off) {
       return 1;
     case GFT_PORT_LATENCY:
     case GFT_PORT_PREEMPT:
+    case GFT_PORT_MAX_SDU(0):
+    case GFT_PORT_MAX_SDU(1):
+    case GFT_PORT_MAX_SDU(2):
+    case GFT_PORT_MAX_SDU(3):
     case GFT_TS_RX_POP:
     case GFT_TS_RX_SEC_LO:
     case GFT_TS_RX_SEC_HI:
@@ -2206,6 +2212,7 @@ static int reg_kind(uint32_t a) {
     if (off >= 0x100) return (off & 4) ? 2 : 4;
     if (off == GFT_PORT_STATUS || off == GFT_PORT_CELLS_USED) return 2;
     if (off == GFT_TS_RX_POP || off == GFT_TS_TX_POP) return 4;
+    if (off >= GFT_PORT_MAX_SDU(0) && off <= GFT_PORT_MAX_SDU(3)) return 1;
     if (off > GFT_TS_RX_POP) return 2;
     return 1;
   }
@@ -2522,6 +2529,13 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
       case GFT_PORT_PREEMPT:
         P->preempt = merge_bits(P->preempt, v, strb, 0x7ff);
         break;
+      case GFT_PORT_MAX_SDU(0):
+      case GFT_PORT_MAX_SDU(1):
+      case GFT_PORT_MAX_SDU(2):
+      case GFT_PORT_MAX_SDU(3):
+        P->max_sdu[(off - GFT_PORT_MAX_SDU(0)) / 4] =
+            merge_bits(P->max_sdu[(off - GFT_PORT_MAX_SDU(0)) / 4], v, strb, 0x07FF07FFu);
+        break;
       case GFT_PORT_CELL_LIMIT:
         P->cell_limit = merge_bits(P->cell_limit, v, strb, 0x7ff);
         break;
@@ -2733,6 +2747,15 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
         case GFT_PORT_PREEMPT:
           exp = P->preempt;
           break;
+        case GFT_PORT_MAX_SDU(0):
+        case GFT_PORT_MAX_SDU(1):
+        case GFT_PORT_MAX_SDU(2):
+        case GFT_PORT_MAX_SDU(3): {
+          /* the fields of classes at or above the class count are reserved */
+          int k = (off - GFT_PORT_MAX_SDU(0)) / 4;
+          exp = P->max_sdu[k] & ((2 * k < ncls ? 0x7FFu : 0) | (2 * k + 1 < ncls ? 0x07FF0000u : 0));
+          break;
+        }
         case GFT_PORT_CELL_LIMIT:
           exp = P->cell_limit;
           break;

@@ -747,21 +747,42 @@ task automatic t_ct_bad_fcs();
   apb_sync();
 endtask
 
-// Over max SDU: a cut-through copy over its stream's max SDU is truncated and stomped
+// Over max SDU: a cut-through copy over its stream's max SDU, or over the queue max SDU of its
+// port, is truncated and stomped. A frame over the queue max SDU of one port only is stored
+// to its other ports as usual.
 task automatic t_ct_max_sdu();
-  longint dmac;
+  longint dmac, group;
+  int c, reg_index;
+  int unsigned v;
+  bit err;
   bring_up();
   basic_setup();
   dmac = mac('h0200, 'h0000_d406);
+  group = mac('h0300, 'h0000_d4ff);
   fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  stream_add(22, dmac, 1, 7, GFT_FRER_MODE_OFF, CFG.frer_history, 0, 0, 1'b0, 500);
-  ct_enable(1 << (NC - 1));
+  fdb_add(group, 1, (1 << CtOut) | (1 << 1), 1'b1);
+  stream_add(22, dmac, 1, NC - 1, GFT_FRER_MODE_OFF, CFG.frer_history, 0, 0, 1'b0, 500);
+  // queue max SDU of 300 bytes for the top class on the cut-through port only
+  c = NC - 1;
+  reg_index = c / 2;
+  rd_raw(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index, v, err);
+  v = c % 2 ? (v & 'h0000_ffff) | (300 << 16) : (v & 'hffff_0000) | 300;
+  wr(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index, v);
+  rdc(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index);
+  ct_enable(1 << c);
   apb_sync();
-  for (int i = 0; i < 6; i++) begin
-    send(CtIn, frame(dmac, mac('h0200, 'h0000_d400), vtag(7, 1), -1, i % 2 ? 1200 : 300));
+  // the stream's max SDU of 500
+  for (int i = 0; i < 4; i++) begin
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d400), vtag(7, 1), -1, i % 2 ? 1200 : 280));
     drain(20000);
   end
-  check(m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_MAX_SDU)) == 3, "three frames over the stream's max SDU");
+  check(m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_MAX_SDU)) == 2, "two frames over the stream's max SDU");
+  // the queue max SDU of 300 on one of two destinations
+  for (int i = 0; i < 4; i++) begin
+    send(CtIn, frame(group, mac('h0200, 'h0000_d410), vtag(7, 1), -1, i % 2 ? 800 : 200));
+    drain(20000);
+  end
+  check(tx_frames[1] == 4, $sformatf("%0d of 4 multicast copies left whole on port 1", tx_frames[1]));
 endtask
 
 // CPU injection in a cut-through class with long tvalid gaps: never cut through, never underrun

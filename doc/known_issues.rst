@@ -12,9 +12,9 @@ Features not built
 
 * Cut-through is not built, so every frame is stored and forwarded. The
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
-  that reason. ``make top TEST=ct_latency`` measures 1,088 to 1,326 ns for
-  64-byte frames on the default and large builds and 12,650 to 13,201 ns
-  for 1,522-byte frames on every build. The failing cases are
+  that reason. ``make top TEST=ct_latency`` measures 1,100 to 1,326 ns for
+  64-byte frames on the default and large builds (938 to 975 ns on the
+  small build) and 12,625 to 13,201 ns for 1,522-byte frames. The failing cases are
   ``ct_latency`` on the three builds, ``ct_busy``, ``ct_bad_fcs``,
   ``ct_max_sdu``, ``ct_reset_port``, ``ct_frer_recover`` and
   ``ct_multicast``.

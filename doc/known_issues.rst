@@ -17,12 +17,18 @@ Features not built
   express frames only, there is no preemptable egress context, and the
   express class mask is ignored. Receive reassembly of fragments is built and
   unit tested.
-* The credit-based shaper is not built.
+* The credit-based shaper is not built. Its tests fail (``make top
+  TEST=cbs_rate``, ``cbs_two_classes``, ``cbs_gate_hold`` and
+  ``cbs_idle_burst``).
 * Meters are not built. Their table fields are stored and read back, yellow
-  is never set, and ``DropMeter`` is never produced.
-* The FRER latent error test is not built, so counter 6 reads 0. The reset
+  is never set, and ``DropMeter`` is never produced. Their tests fail
+  (``make top TEST=meter_rate``, ``meter_burst``, ``meter_max_sdu``, and
+  ``meter_full_load`` with ``CFG=GftCfgLarge``).
+* The FRER latent error test is not built, so counter 6 reads 0 (``make top
+  TEST=frer_latent``). The reset
   timer is built although the specification lists it as later.
-* RMON counters beyond the basic per-port set are not built.
+* RMON counters beyond the basic per-port set are not built (``make top
+  TEST=counters_stats``).
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
 * Place and route, equivalence checks of a routed netlist and a gate-level

@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "../../include/gft_regs.h"
+#include "gft_model_vb.h"
 
 #ifdef __cplusplus
 #define DPI extern "C"
@@ -210,7 +211,7 @@ typedef struct {
 } rec_t;
 
 typedef struct {
-  uint32_t w0, w1;
+  uint32_t w0, w1, w2;
   int mode, hist_len, keep;
   uint32_t split_mask;
   int gen;
@@ -261,6 +262,8 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
+  /* meter color, and whether the end still owes the meter its charge */
+  int meter_color, meter_live;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -490,6 +493,7 @@ static void clear_expected(void) {
 }
 
 DPI void m_reset_core(long long cyc) {
+  vb_reset(cyc);
   for (int p = 0; p < MAX_PORTS; p++) {
     memset(&port[p], 0, sizeof(port_t));
     port[p].vlan = 1;
@@ -548,6 +552,7 @@ DPI void m_init(int ports, int classes, int history, int streams, int depth, int
   merge_mask = (uint32_t)merge;
   verbose = verb;
   sbuckets = nstreams / 2;
+  vb_init(np, ncls, nstreams, fail, note);
   m_reset_core(0);
 }
 
@@ -1325,6 +1330,13 @@ static void frer_commit(frer_t *F, int s) {
   }
 }
 
+/* Counter access for the latent error test */
+static uint64_t frer_get(int s, int c) { return frer[s] ? frer[s]->cnt[c] : 0; }
+
+static void frer_add(int s, int c) {
+  if (frer[s]) frer[s]->cnt[c]++;
+}
+
 static int rec_count(int stream, int seq) {
   int n = 0;
   for (int i = 0; i < MAX_RECS; i++)
@@ -1442,6 +1454,20 @@ static void rx_header(inflight_t *fi) {
     }
   }
 
+  /* meter, for a frame that passed its stream gate and has a destination */
+  if (fi->stream >= 0 && ((psfp[fi->stream].w[0] >> 16) & 1) && (fi->mask || fi->mask_sr)) {
+    int color = vb_meter_color(fi->stream, psfp[fi->stream].w, fi->sfd_cyc);
+    if (color == 2) {
+      fi->drop = 1;
+      fi->drop_reason = GFT_DROP_METER;
+      return;
+    }
+    if (color >= 0) {
+      fi->meter_color = color;
+      fi->meter_live = 1;
+    }
+  }
+
   /* FRER at the header */
   if (fi->stream >= 0 && frer[fi->stream]) {
     frer_t *F = frer[fi->stream];
@@ -1526,6 +1552,11 @@ static int rx_end_body(inflight_t *fi) {
     return 1;
   }
   fi->waiting = 0;
+  if (fi->meter_live) {
+    vb_meter_charge(fi->stream, fi->drop ? -1 : fi->meter_color, f->len - 4, fi->end_cyc);
+    fi->meter_live = 0;
+  }
+  vb_stats_rx(p, f->b, f->len, err, fcs_ok(f->b, f->len));
   int body = f->len - 4;
   frer_t *F = fi->stream >= 0 ? frer[fi->stream] : 0;
   int release = 0, passed = 1;
@@ -1664,6 +1695,7 @@ DPI void m_advance(long long c, long long ptp) {
     }
   }
   now_cyc = c;
+  vb_latent_poll(c);
 }
 
 /* A frame whose delimiter word is sent now on port p */
@@ -1721,6 +1753,7 @@ DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
     n_inj_copies = 0;
     count(np, GFT_CNT_RX_FRAMES, 1);
     count(np, GFT_CNT_RX_OCTETS, (uint64_t)body);
+    vb_stats_rx(np, f->b, f->len, 0, 1);
     uint32_t mask = (uint32_t)meta & ((1u << np) - 1);
     for (int d = 0; d < np; d++) {
       if (!((mask >> d) & 1)) continue;
@@ -2007,6 +2040,8 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   }
   count(p, GFT_CNT_TX_FRAMES, 1);
   count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  vb_stats_tx(p, obs, obs_len, e->cls);
+  vb_tx_log(p, e->cls, obs_len, t_start);
   last_end_ptp[p] = t_end;
   return rc;
 }
@@ -2043,6 +2078,7 @@ DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
   }
   count(p, GFT_CNT_TX_FRAMES, 1);
   count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  vb_stats_tx(p, obs, obs_len + 4, e->cls);
   return rc;
 }
 
@@ -2160,7 +2196,9 @@ DPI void m_step_applied(long long cyc, long long delta) {
 /* Register writes and reads */
 
 static int mapped_port_reg(int p, uint32_t off) {
+  uint32_t *cbs_reg, cbs_mask;
   if (off >= 0x100 && off < 0x200) return 1;
+  if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask)) return 1;
   switch (off) {
     case GFT_PORT_CTRL:
     case GFT_PORT_STATUS:
@@ -2186,6 +2224,7 @@ static int mapped_port_reg(int p, uint32_t off) {
 
 /* 0 unmapped, 1 RW, 2 RO, 3 WO, 4 RC */
 static int reg_kind(uint32_t a) {
+  if (a >= 0x8000) return vb_stats_kind(a);
   if (a >= 0x1000 && a < 0x1000 + 0x200u * (np + 1)) {
     int p = (a - 0x1000) / 0x200;
     uint32_t off = (a - 0x1000) % 0x200;
@@ -2351,6 +2390,7 @@ static void tbl_execute(void) {
       if (op == GFT_OP_WRITE) {
         memcpy(psfp[index].w, d, sizeof(psfp[0].w));
         psfp[index].w[3] &= 0x03ffffff;
+        vb_meter_row(index, psfp[index].w, now_cyc);
       } else {
         memset(tbl_answer, 0, sizeof(tbl_answer));
         memcpy(tbl_answer, psfp[index].w, sizeof(psfp[0].w));
@@ -2381,7 +2421,8 @@ static void tbl_execute(void) {
       }
       if (op == GFT_OP_WRITE) {
         int mode = d[0] & 3, hl = (d[0] >> 19) & 0x7f;
-        if (hl < 2 || hl > nhist) {
+        int latent_paths = (d[1] >> 12) & 7;
+        if (hl < 2 || hl > nhist || (((d[1] >> 11) & 1) && (latent_paths < 2 || latent_paths > 7))) {
           tbl_err = 1;
           break;
         }
@@ -2392,18 +2433,21 @@ static void tbl_execute(void) {
         memset(F, 0, sizeof(*F));
         memcpy(F->cnt, keepc, sizeof(keepc));
         F->w0 = d[0];
-        F->w1 = d[1] & 0x7ff;
+        F->w1 = d[1];
+        F->w2 = d[2] & 0x7fffffff;
         F->mode = mode;
         F->hist_len = hl;
         F->split_mask = (d[0] >> 2) & 0x1ffff;
         F->keep = (d[1] >> 10) & 1;
         F->take_any = 1;
         F->gen = 0;
+        vb_latent_row(index, d, now_cyc, frer_get, frer_add);
       } else {
         memset(tbl_answer, 0, sizeof(tbl_answer));
         if (frer[index]) {
           tbl_answer[0] = frer[index]->w0;
           tbl_answer[1] = frer[index]->w1;
+          tbl_answer[2] = frer[index]->w2;
         }
       }
       break;
@@ -2472,6 +2516,10 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
     if (off == GFT_PORT_PREEMPT && (merge_bits(port[p].preempt, v, strb, 0x7ff) & GFT_PORT_PREEMPT_EN) &&
         !((merge_mask >> p) & 1))
       expect = 1;
+    uint32_t *cbs_reg, cbs_mask;
+    if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask) &&
+        vb_cbs_write_error(off, merge_bits(*cbs_reg, v, strb, 0xffffffff)))
+      expect = 1;
   }
   int rc = 0;
   if (expect >= 0 && expect != (err != 0)) {
@@ -2512,6 +2560,10 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
       case GFT_PORT_CELL_LIMIT:
         P->cell_limit = merge_bits(P->cell_limit, v, strb, 0x7ff);
         break;
+      default: {
+        uint32_t *cbs_reg, cbs_mask;
+        if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask)) *cbs_reg = merge_bits(*cbs_reg, v, strb, cbs_mask);
+      }
     }
     return rc;
   }
@@ -2561,6 +2613,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
     case GFT_SW_TICK: {
       uint32_t was = sw_tick;
       sw_tick = merge_bits(sw_tick, v, strb, 0xffffffff);
+      vb_set_tick(sw_tick);
       /* aging switched on: the first visit of each bucket is within one sweep from now */
       if (!(was >> 16) && (sw_tick >> 16))
         for (int b = 0; b < FDB_BUCKETS; b++)
@@ -2683,7 +2736,11 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
     }
     return 0;
   }
-  if (a >= 0x1000) {
+  if (a < 0x8000) vb_read_seen(a);
+  if (a >= 0x8000) {
+    last_cnt_port = -1;
+    known = vb_stats_read(a, &exp);
+  } else if (a >= 0x1000) {
     int p = (a - 0x1000) / 0x200;
     uint32_t off = (a - 0x1000) % 0x200;
     port_t *P = &port[p];
@@ -2723,8 +2780,13 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
         case GFT_PORT_CELL_LIMIT:
           exp = P->cell_limit;
           break;
-        default:
-          known = 0;
+        default: {
+          uint32_t *cbs_reg, cbs_mask;
+          if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask))
+            exp = *cbs_reg;
+          else
+            known = 0;
+        }
       }
     }
   } else if (a >= 0x400) {

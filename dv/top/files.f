@@ -2,3 +2,4 @@
 +incdir+dv/top
 dv/top/tb_top.sv
 dv/model/gft_model.c
+dv/model/gft_model_vb.c

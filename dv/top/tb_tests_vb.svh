@@ -1,4 +1,18 @@
-// Top-level tests of recovery, soft reset, trapping, aging and counters
+// Top-level tests of recovery, soft reset, trapping, aging, counters, shaper, meters and latent errors
+
+import "DPI-C" function longint m_vb_stat(input int p, input int k);
+import "DPI-C" function int m_vb_meter_count(input int stream, input int color);
+import "DPI-C" function int m_vb_tx_count(input int p);
+import "DPI-C" function void m_vb_tx_entry(input int p, input int i, output int cls, output int len, output longint t);
+import "DPI-C" function int m_vb_latent_irq();
+import "DPI-C" function void m_vb_latent_irq_clear();
+import "DPI-C" function int m_vb_latent_tests(input int s);
+import "DPI-C" function int m_vb_latent_errors(input int s);
+
+// Port statistics block and the interrupt bit of the latent error test
+localparam int unsigned VbStatsBase = 'h8000;
+localparam int unsigned VbStatsCount = 64;
+localparam int unsigned VbIrqFrerLatent = 1 << 2;
 
 // Run one of the tests of this file; returns 0 for a name it does not know
 task automatic run_test_vb(input string name, output bit known);
@@ -11,7 +25,17 @@ task automatic run_test_vb(input string name, output bit known);
     "reset_port_cells": t_reset_port_cells();
     "ptp_rtag": t_ptp_rtag();
     "fdb_age_full": t_fdb_age_full();
-    "counters_mixed": t_counters_mixed();
+    "counters_mixed": t_counters_mixed(1'b0);
+    "counters_stats": t_counters_mixed(1'b1);
+    "cbs_rate": t_cbs_rate();
+    "cbs_two_classes": t_cbs_two_classes();
+    "cbs_gate_hold": t_cbs_gate_hold();
+    "cbs_idle_burst": t_cbs_idle_burst();
+    "meter_rate": t_meter_rate();
+    "meter_burst": t_meter_burst();
+    "meter_max_sdu": t_meter_max_sdu();
+    "meter_full_load": t_meter_full_load();
+    "frer_latent": t_frer_latent();
     default: known = 1'b0;
   endcase
 endtask
@@ -346,7 +370,18 @@ task automatic read_all_counters();
   apb_sync();
 endtask
 
-task automatic t_counters_mixed();
+task automatic read_all_stats();
+  for (int p = 0; p <= NP; p++)
+    for (int k = 0; k < VbStatsCount; k++) begin
+      rdc(VbStatsBase + 'h200 * p + 8 * k);
+      rdc(VbStatsBase + 'h200 * p + 8 * k + 4);
+    end
+  // a high word read without its low word first returns the counter as it is
+  rdc(VbStatsBase + 'h200 * Eg + 8 * 8 + 4);
+  apb_sync();
+endtask
+
+task automatic t_counters_mixed(input bit stats);
   longint dst[NP];
   longint mc;
   int lens[$];
@@ -382,6 +417,13 @@ task automatic t_counters_mixed();
     send(1, frame(dst[0], mac('h0200, 'h0000_f101), -1, -1, 48));
     send(1, frame(dst[0], mac('h0200, 'h0000_f101), -1, -1, 2004));
     send(1, frame(dst[0], mac('h0200, 'h0000_f101), -1, -1, 200), RxfCode, 0, 20);
+    // a fragment and a jabber: runt and oversize with a wrong FCS
+    id = frame(dst[0], mac('h0200, 'h0000_f101), -1, -1, 40);
+    m_frame_bad_fcs(id);
+    send(1, id);
+    id = frame(dst[0], mac('h0200, 'h0000_f101), -1, -1, 2010);
+    m_frame_bad_fcs(id);
+    send(1, id);
   end
   // drops: VLAN 0xFFF, the ingress filter, no destination, max SDU
   send(0, frame(dst[1], mac('h0200, 'h0000_f102), vtag(0, 'hfff), -1, 100));
@@ -393,4 +435,364 @@ task automatic t_counters_mixed();
   send(0, frame(mac('h0180, 'hc200_000e), mac('h0200, 'h0000_f106), -1, -1, 70));
   drain(60000);
   read_all_counters();
+  if (stats) begin
+    read_all_stats();
+    check(m_vb_stat(1, 2) == 1 && m_vb_stat(1, 3) == 1 && m_vb_stat(1, 4) == 1 && m_vb_stat(1, 5) == 1 &&
+          m_vb_stat(0, 0) == 1, "the stimulus reaches undersize, fragments, long, jabber and broadcast in the model");
+  end
+endtask
+
+// ------------------------------------------------------------------
+// Credit-based shaper
+
+// The driver call of the specification
+function automatic void cbs_cfg(input int port, input int tc, input int unsigned idle_slope_kbps,
+                                input int unsigned hi_credit);
+  longint slope;
+  slope = (longint'(idle_slope_kbps) * 65536 + 500000) / 1000000;
+  wr(GFT_PORT_BASE(port) + GFT_CBS_HI_CREDIT(tc), hi_credit);
+  wr(GFT_PORT_BASE(port) + GFT_CBS_SLOPE(tc), int'(slope));
+endfunction
+
+function automatic int cbs_slope(input int unsigned idle_slope_kbps);
+  return int'((longint'(idle_slope_kbps) * 65536 + 500000) / 1000000);
+endfunction
+
+// Frames of one class on port p as the model matched them: start time and charge in bytes
+longint cbs_t[$];
+longint cbs_bytes[$];
+
+task automatic cbs_collect(input int p, input int cls);
+  cbs_t.delete();
+  cbs_bytes.delete();
+  for (int i = 0; i < m_vb_tx_count(p); i++) begin
+    int c, len;
+    longint t;
+    m_vb_tx_entry(p, i, c, len, t);
+    if (c == cls) begin
+      cbs_t.push_back(t);
+      cbs_bytes.push_back((len < 64 ? 64 : len) + 20);
+    end
+  end
+endtask
+
+// Open time of gate cls within [a, b] for a list that repeats every cycle_ns from s0: open from
+// the start of each cycle for open_ns
+function automatic longint open_time(input longint a, input longint b, input longint s0, input longint cycle_ns,
+                                     input longint open_ns);
+  longint sum, k0, k1;
+  sum = 0;
+  if (b <= a) return 0;
+  k0 = (a - s0) / cycle_ns - 1;
+  k1 = (b - s0) / cycle_ns + 1;
+  for (longint k = k0; k <= k1; k++) begin
+    longint lo, hi;
+    lo = s0 + k * cycle_ns;
+    hi = lo + open_ns;
+    if (lo < a) lo = a;
+    if (hi > b) hi = b;
+    if (hi > lo) sum += hi - lo;
+  end
+  return sum;
+endfunction
+
+// The bounds of the specification over the frames collected. The upper bound holds over every
+// interval. The lower bound is checked from the second frame to the last, while the class always
+// has a frame waiting. With a gate list, only the open time of the class counts, from 16 us before
+// the interval so that picks ahead of the first start are covered.
+task automatic cbs_bounds(input string what, input int slope, input int hi_credit, input bit lower,
+                          input longint s0 = 0, input longint cycle_ns = 0, input longint open_ns = 0);
+  longint worst_over, worst_under, total;
+  real rate;
+  int n;
+  n = cbs_t.size();
+  check(n >= 10, $sformatf("%s: %0d frames of the shaped class", what, n));
+  if (n < 10) return;
+  worst_over = -(64'sd1 << 40);
+  for (int i = 0; i < n; i++) begin
+    longint sum;
+    sum = 0;
+    for (int j = i; j < n; j++) begin
+      longint t, allowed;
+      sum += cbs_bytes[j];
+      t = cycle_ns > 0 ? open_time(cbs_t[i] - 16000, cbs_t[j], s0, cycle_ns, open_ns) : cbs_t[j] - cbs_t[i];
+      allowed = hi_credit + longint'(slope) * t / 524288 + 8192;
+      if (sum - allowed > worst_over) worst_over = sum - allowed;
+    end
+  end
+  check(worst_over <= 0, $sformatf("%s: the bytes of an interval exceed the upper bound by %0d", what, worst_over));
+  total = 0;
+  for (int j = 1; j < n; j++) total += cbs_bytes[j];
+  rate = 8.0 * (total - cbs_bytes[n-1]) / real'(cbs_t[n-1] - cbs_t[1]);
+  $display("tb_top: %s: %0d frames, %0.1f Mb/s from the second start to the last, idle slope %0.1f Mb/s, largest excess over the upper bound %0d bytes",
+           what, n, 1000.0 * rate, 1000.0 * slope / 65536.0, worst_over);
+  if (lower) begin
+    longint t, need;
+    t = cycle_ns > 0 ? open_time(cbs_t[1], cbs_t[n-1], s0, cycle_ns, open_ns) : cbs_t[n-1] - cbs_t[1];
+    need = longint'(slope) * t / 524288 - hi_credit - 8192;
+    worst_under = need - (total - cbs_bytes[n-1]);
+    check(worst_under <= 0, $sformatf("%s: %0d bytes over %0d ns, the lower bound is %0d", what, total - cbs_bytes[n-1],
+                                      t, need));
+  end
+endtask
+
+// One class to port Eg from port src: n frames of len bytes
+task automatic class_frames(input int src, input int pcp, input int n, input int len, input longint start = 0);
+  for (int i = 0; i < n; i++)
+    send(src, frame(gate_dmac, mac('h0200, 'h0000_5100 + src), vtag(pcp, 1), -1, len), 0, start);
+endtask
+
+// A shaped class at 200 Mb/s over a long run, with best-effort traffic
+task automatic t_cbs_rate();
+  int slope;
+  gate_setup();
+  slope = cbs_slope(200000);
+  cbs_cfg(Eg, 5, 200000, 4096);
+  rdc(GFT_PORT_BASE(Eg) + GFT_CBS_SLOPE(5));
+  rdc(GFT_PORT_BASE(Eg) + GFT_CBS_HI_CREDIT(5));
+  apb_sync();
+  class_frames(0, 5, 60, 600);
+  class_frames(1, 0, 60, 1000);
+  drain(200000);
+  cbs_collect(Eg, 5);
+  cbs_bounds("class 5 at 200 Mb/s", slope, 4096, 1'b1);
+endtask
+
+// Two shaped classes and best-effort traffic: the higher one meets both bounds, the lower one the
+// upper bound
+task automatic t_cbs_two_classes();
+  int slope6, slope5;
+  gate_setup();
+  slope6 = cbs_slope(300000);
+  slope5 = cbs_slope(200000);
+  cbs_cfg(Eg, 6, 300000, 4096);
+  cbs_cfg(Eg, 5, 200000, 6000);
+  // an idle slope above 65,536 is refused and leaves the register as it was
+  wr(GFT_PORT_BASE(Eg) + GFT_CBS_SLOPE(4), 65537);
+  rdc(GFT_PORT_BASE(Eg) + GFT_CBS_SLOPE(4));
+  apb_sync();
+  class_frames(0, 6, 40, 1000);
+  class_frames(1, 5, 40, 1000);
+  class_frames(2, 0, 60, 1000);
+  drain(200000);
+  cbs_collect(Eg, 6);
+  cbs_bounds("class 6 at 300 Mb/s", slope6, 4096, 1'b1);
+  cbs_collect(Eg, 5);
+  cbs_bounds("class 5 at 200 Mb/s", slope5, 6000, 1'b0);
+endtask
+
+// The credit is held while the gate of the class is closed, so only its open time earns credit
+task automatic t_cbs_gate_hold();
+  int slope;
+  int unsigned ns;
+  bit err;
+  longint s0;
+  gate_setup();
+  slope = cbs_slope(400000);
+  cbs_cfg(Eg, 5, 400000, 4096);
+  // class 5 open for 40 us of every 200 us, every other class always
+  gcl_write(Eg, 0, 'hff, 40000, OpSet);
+  gcl_write(Eg, -1, 'hdf, 160000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 20000, 200000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wait_ptp(s0 + 5000);
+  max_cycles = 700000;
+  class_frames(0, 5, 40, 1000);
+  class_frames(1, 0, 40, 1000);
+  drain(500000);
+  cbs_collect(Eg, 5);
+  cbs_bounds("class 5 at 400 Mb/s behind a gate open 40 of 200 us", slope, 4096, 1'b1, s0, 200000, 40000);
+endtask
+
+// A shaped class waits while two ports keep a higher class busy; its burst afterwards is bounded
+// by its high credit
+task automatic t_cbs_idle_burst();
+  int slope;
+  gate_setup();
+  slope = cbs_slope(400000);
+  cbs_cfg(Eg, 5, 400000, 3000);
+  apb_sync();
+  class_frames(0, 6, 17, 1500);
+  class_frames(2, 6, 17, 1500);
+  class_frames(1, 5, 30, 1500, cyc + 800);
+  drain(200000);
+  cbs_collect(Eg, 5);
+  cbs_bounds("class 5 at 400 Mb/s after waiting behind class 6", slope, 3000, 1'b0);
+endtask
+
+// ------------------------------------------------------------------
+// Meters
+
+localparam int MeterStream = 43;
+
+longint meter_dmac = 0;
+
+// A metered stream from port 0 to port Eg
+task automatic meter_setup(input int stream, input int unsigned cir_kbps, input int unsigned cbs,
+                           input int max_sdu, input int src = 0, input int dst = Eg);
+  meter_dmac = mac('h0200, 'h0000_4300 + stream);
+  fdb_add(meter_dmac, 1, 1 << dst, 1'b1);
+  stream_add(stream, meter_dmac, 1, 3, GFT_FRER_MODE_OFF, 2, 0, 0, 1'b0, max_sdu);
+  psfp_meter(stream, cir_kbps, cbs, max_sdu);
+  apb_sync();
+endtask
+
+function automatic int meter_frame(input int stream, input int len);
+  return frame(mac('h0200, 'h0000_4300 + stream), mac('h0200, 'h0000_4400 + stream), -1, -1, len);
+endfunction
+
+task automatic meter_counts(input int stream, input int src);
+  $display("tb_top: meter %0d: %0d green, %0d yellow, %0d red in the model", stream, m_vb_meter_count(stream, 0),
+           m_vb_meter_count(stream, 1), m_vb_meter_count(stream, 2));
+  rdc(GFT_PORT_BASE(src) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_METER)));
+  rdc(GFT_PORT_BASE(src) + GFT_COUNTER_HI(GFT_CNT_DROP(GFT_DROP_METER)));
+  rdc(GFT_PORT_BASE(src) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_MAX_SDU)));
+  apb_sync();
+endtask
+
+// 1,004-byte frames every 20 us against 100 Mb/s. The first frame finds the bucket full and so loses
+// 8 us of fill, and after it the levels stay 125 bytes away from 0 at every header, so the model
+// knows every color.
+task automatic t_meter_rate();
+  longint t0;
+  bring_up();
+  basic_setup();
+  meter_setup(MeterStream, 100000, 4225, 1600);
+  t0 = cyc + 100;
+  for (int i = 0; i < 40; i++) send(0, meter_frame(MeterStream, 1004), 0, t0 + 1600 * i);
+  drain(200000);
+  check(m_vb_meter_count(MeterStream, 0) >= 10 && m_vb_meter_count(MeterStream, 2) >= 10,
+        "the stimulus makes green and red frames in the model");
+  check(tx_frames[Eg] == m_vb_meter_count(MeterStream, 0), $sformatf(
+        "%0d frames delivered, %0d green in the model", tx_frames[Eg], m_vb_meter_count(MeterStream, 0)));
+  meter_counts(MeterStream, 0);
+endtask
+
+// A burst after a long idle time finds the bucket full at CBS, never above it
+task automatic t_meter_burst();
+  longint t0;
+  bring_up();
+  basic_setup();
+  meter_setup(MeterStream, 10000, 3000, 1600);
+  for (int burst = 0; burst < 3; burst++) begin
+    int greens;
+    greens = m_vb_meter_count(MeterStream, 0);
+    apb_sync();
+    t0 = cyc + 100;
+    for (int i = 0; i < 10; i++) send(0, meter_frame(MeterStream, 604), 0, t0 + 800 * i);
+    drain(30000);
+    $display("tb_top: meter burst %0d: %0d green in the model", burst, m_vb_meter_count(MeterStream, 0) - greens);
+    check(m_vb_meter_count(MeterStream, 0) - greens == 6, "6 green frames in each burst in the model");
+    // 2 ms of idle refills far more than the bucket holds
+    idle(160000);
+  end
+  meter_counts(MeterStream, 0);
+endtask
+
+// A frame over max SDU is green at its header, charged at its end and dropped
+task automatic t_meter_max_sdu();
+  longint t0;
+  bring_up();
+  basic_setup();
+  meter_setup(MeterStream, 10000, 1000, 500);
+  t0 = cyc + 100;
+  send(0, meter_frame(MeterStream, 704), 0, t0);
+  send(0, meter_frame(MeterStream, 304), 0, t0 + 1000);
+  send(0, meter_frame(MeterStream, 304), 0, t0 + 2000);
+  send(0, meter_frame(MeterStream, 304), 0, t0 + 3000);
+  drain(30000);
+  check(m_counter(0, GFT_CNT_DROP(GFT_DROP_MAX_SDU)) == 1 && m_vb_meter_count(MeterStream, 2) >= 1,
+        "the model drops one frame at max SDU and one or more as red");
+  meter_counts(MeterStream, 0);
+endtask
+
+// Every port sends at line rate, alternating a frame of its own metered stream and a 1,000-byte
+// frame of other traffic, each to the next port. Each meter fills half a metered frame per pair,
+// and its CBS is set so that the levels at the headers are half of that fill away from 0, so the
+// colors alternate and the model knows every one.
+task automatic t_meter_full_load();
+  longint t0;
+  bring_up();
+  basic_setup();
+  for (int p = 0; p < NP; p++) begin
+    longint len, period_ns, fill, cir, cbs;
+    len = 600 + 16 * p;
+    period_ns = (len + 4 + 20 + 1000 + 20) * 8;
+    fill = len / 2;
+    cir = (fill * 8 * 1000000 + period_ns / 2) / period_ns;
+    cbs = len + fill / 2 - fill * (period_ns - (len + 4) * 8) / period_ns;
+    fdb_add(mac('h0200, 'h0000_4500 + p), 1, 1 << ((p + 1) % NP), 1'b1);
+    meter_setup(MeterStream + p, int'(cir), int'(cbs), 1600, p, (p + 1) % NP);
+  end
+  apb_sync();
+  t0 = cyc + 100;
+  for (int i = 0; i < 30; i++)
+    for (int p = 0; p < NP; p++) begin
+      send(p, meter_frame(MeterStream + p, 600 + 16 * p + 4), 0, t0);
+      send(p, frame(mac('h0200, 'h0000_4500 + p), mac('h0200, 'h0000_4600 + p), -1, -1, 1000), 0, t0);
+    end
+  drain(300000);
+  for (int p = 0; p < NP; p++) begin
+    check(m_vb_meter_count(MeterStream + p, 0) >= 10 && m_vb_meter_count(MeterStream + p, 2) >= 10, $sformatf(
+          "meter %0d has green and red frames in the model", MeterStream + p));
+    meter_counts(MeterStream + p, p);
+  end
+endtask
+
+// ------------------------------------------------------------------
+// FRER latent error test
+
+// Paths 2, difference 8, TICK_DIV 32, a test every 2,048 ticks (65,536 cycles) and a reset every
+// 5,120 ticks, so that no reset can fall due together with a test. Path B is broken from before
+// the second test to after it, for more than a whole test period, and the reset between the second
+// and the third test clears the error. The phases keep every test and reset window of the model
+// inside one phase.
+task automatic t_frer_latent();
+  int unsigned v;
+  bit err;
+  longint t_row, counters[7];
+  int seq;
+  max_cycles = 900000;
+  bring_up();
+  basic_setup();
+  wr(GFT_SW_TICK, 32);
+  rec_dmac = mac('h0200, 'h0000_0a41);
+  fdb_add(rec_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(RecStream, rec_dmac, 1, 6, GFT_FRER_MODE_RECOVER, 8);
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, RecStream, GFT_FRER_MODE_RECOVER | (8 << 19), (1 << 11) | (2 << 12) |
+          (8 << 15), 1 | (5 << 15));
+  apb_sync();
+  t_row = cyc;
+  seq = 0;
+  while (cyc < t_row + 216000) begin
+    bit broken;
+    broken = cyc > t_row + 72000 && cyc < t_row + 140000;
+    send(PathA, frame(rec_dmac, mac('h0200, 'h0000_0b01), -1, seq & 'hffff, 64), 0, cyc);
+    if (!broken) send(PathB, frame(rec_dmac, mac('h0200, 'h0000_0b01), -1, seq & 'hffff, 64), 0, cyc + 80);
+    seq++;
+    idle(160);
+    if (seq % 200 == 0) begin
+      rd_raw(GFT_IRQ_STATUS, v, err);
+      $display("tb_top: frer_latent at cycle %0d: %0d tests and %0d latent errors in the model, IRQ_STATUS %08h",
+               cyc - t_row, m_vb_latent_tests(RecStream), m_vb_latent_errors(RecStream), v);
+    end
+  end
+  drain(20000);
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && ((v & VbIrqFrerLatent) != 0) == (m_vb_latent_irq() != 0), $sformatf(
+        "IRQ_STATUS %08h, FRER_LATENT expected %0d", v, m_vb_latent_irq()));
+  check(m_vb_latent_tests(RecStream) == 3 && m_vb_latent_errors(RecStream) == 1, $sformatf(
+        "the model ran %0d tests with %0d errors", m_vb_latent_tests(RecStream), m_vb_latent_errors(RecStream)));
+  wr(GFT_IRQ_STATUS, VbIrqFrerLatent);
+  m_vb_latent_irq_clear();
+  apb_sync();
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && (v & VbIrqFrerLatent) == 0, "FRER_LATENT clears when written with 1");
+  frer_stats(RecStream, counters);
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, RecStream);
+  for (int i = 0; i < 3; i++) rdc(GFT_TBL_DATA(i));
+  apb_sync();
 endtask

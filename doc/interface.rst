@@ -45,10 +45,10 @@ Basic per-port counters (see Counters)                this release
 Cut-through                                           this release
 Merge sublayer reassembly of received fragments       this release
 Preemption with fragmentation on transmit             this release
-Meters                                                later
+Meters                                                this release
 FRER reset timer                                      this release
-FRER latent error test                                later
-RMON counters beyond the basic set                    later
+FRER latent error test                                this release
+Port statistics (RMON counters)                       this release
 ====================================================  ==============
 
 Top-level ports
@@ -343,8 +343,8 @@ Bad mPacket              An mPacket of the open reassembly ends bad (a check val
 Preemption counts
 ~~~~~~~~~~~~~~~~~
 
-Each merge-capable port counts the following events in its counters (see
-Counters).
+Each merge-capable port counts the following events in its port statistics
+(see Port statistics).
 
 =======================  ============================================================
 Count                    Event
@@ -492,6 +492,64 @@ in FRER and draws no sequence number, and a FRER copy over its max SDU
 releases its number (see FRER). The stream gates are the 16 gate bits
 of gate engine N.
 
+Meters
+~~~~~~
+
+A valid stream filter row with its meter used bit set has a two-rate,
+three-color meter in the manner of MEF 10, color-blind and with the
+coupling flag clear. It has a committed bucket filled at the CIR up to the
+CBS and an excess bucket filled at the EIR up to the EBS. The rates are in
+kbit/s and the burst sizes in bytes, as the row holds them.
+
+The arithmetic is exact integer arithmetic in millibits (1/1,000 bit), so
+nothing is rounded. The meters keep their own time t, which counts up by
+one every 80 clock cycles (1 us) from ``rst_n`` and does not follow
+``TICK_DIV`` or steps of the time base. Each bucket holds a signed level.
+
+=====================  ========================================================
+Quantity               Value in millibits
+=====================  ========================================================
+Committed limit        CBS x 8,000
+Excess limit           EBS x 8,000
+Fill over dt us        CIR x dt (committed), EIR x dt (excess)
+Charge of a frame      L x 8,000, L the received length without FCS
+=====================  ========================================================
+
+Writing the row (``TblWrite``) sets both buckets to their limits at the
+time of the write. Filling a bucket from its last update to time t adds
+the fill over the elapsed time and then limits the level to the bucket's
+limit, so a bucket is never above its limit. Filling is only done when it
+is needed below, and the result does not depend on how often it is done.
+
+The meter acts twice on a frame, as follows.
+
+1. At the header, when the frame passes its stream gate, both buckets are
+   filled to the time of the lookup, without storing the result. The frame
+   is green when the committed level is above 0, else yellow when the
+   excess level is above 0, else red.
+2. At the frame's end, a green or yellow frame whose header was not
+   dropped has both buckets filled to the time of the charge and stored,
+   and its charge is then taken from the bucket of its color. A frame is
+   charged whether it then ends good or bad, and whatever its fate at
+   max SDU, FRER or admission. Because the charge follows the color, a
+   level can go below 0.
+
+A red frame is dropped at the header (``DropMeter``), is not charged, and
+takes no part in FRER. A frame dropped by the VLAN checks, by an empty
+final mask or by its stream gate is not metered. A yellow frame is marked
+drop eligible inside the switch, which keeps it out of the shared pool at
+admission (see Buffer admission), and it leaves the switch unchanged. With
+EIR and EBS at 0 the meter is a single-rate, two-color meter, and this is
+what ``psfp_meter`` sets up.
+
+The lookup of a frame takes place within 4 us after the cycle of its
+delimiter word, and its charge within 4 us after its last word was
+received. A frame's color sees the charge of every earlier frame of its
+stream that ended at least 5 us before the frame's delimiter word. For an
+earlier frame that ended closer than that, whether its charge is seen is
+free. Tests that predict colors frame by frame must leave that margin, or
+a margin in the levels that covers the uncertainty of the times.
+
 FRER
 ----
 
@@ -595,9 +653,46 @@ tests should aim at:
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.
-FRER counter 6 (latent errors) reads zero in this release. Counter 5
-counts the resets of the reset timer: a RECOVER stream with a non-zero
-reset time that passes nothing for that many ticks returns to take-any.
+Counter 5 counts the resets of the reset timer: a RECOVER stream with a
+non-zero reset time that passes nothing for that many ticks returns to
+take-any. Counter 6 counts latent errors (below).
+
+Latent error test
+~~~~~~~~~~~~~~~~~
+
+A RECOVER stream whose FRER row has ``LATENT_EN`` set runs the latent
+error test of IEEE 802.1CB. It watches the balance of passed and
+discarded copies, which stays constant while every one of P paths
+delivers every number. The row holds the test's parameters.
+
+================  ===============================================================
+Parameter         Meaning
+================  ===============================================================
+``PATHS``         P, the number of paths, 2 to 7
+``DIFFERENCE``    The largest change of the balance that is not an error
+``PERIOD``        Time between tests, in units of 1,024 ticks (0 stops the test)
+``RESET_PERIOD``  Time between resets of the base, in units of 1,024 ticks (0
+                  for no reset after the first)
+================  ===============================================================
+
+The balance is B = passed x (P - 1) - discarded, computed from FRER
+counters 0 and 1 modulo 2^32. A reset stores B as the base. A test takes
+D = B - base modulo 2^32 as a signed number and, when the magnitude of D is
+above ``DIFFERENCE``, counts one latent error in counter 6 and sets
+``IRQ_STATUS.FRER_LATENT``.
+
+Writing the row resets the base and starts both periods. A test takes
+place at the end of every period, and a reset at the end of every reset
+period, each counted from its own last occurrence. When both fall due
+together, the test comes first. The test and reset times are only as exact
+as the sweep over the streams: each takes place within 4,096 cycles after
+it falls due, and the next period counts from then. The unit of 1,024 ticks
+is 1.024 ms at the reset ``TICK_DIV`` of 80.
+
+Note that the counts move at each copy's end, so frames in flight at a
+test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames
+avoids false alarms, while a broken path moves the balance by one for every
+number it loses.
 
 Buffer admission
 ----------------
@@ -614,8 +709,8 @@ class charge at the decision, is granted when all of the following hold:
   or the frame is green and the shared pool holds fewer cells than
   ``SHARED_LIMIT``.
 
-Yellow frames are thereby kept out of the shared pool. No frame is yellow
-in this release, because yellow comes only from a meter. A frame refused at
+Yellow frames are thereby kept out of the shared pool. Only a meter makes
+a frame yellow (see Meters). A frame refused at
 its first cell is dropped whole, as ``DropPortCells`` when the port limit
 refused it and as ``DropClassCells`` when no cell was free. A frame refused
 at its decision is dropped whole as ``DropClassCells``. A frame refused at a
@@ -645,7 +740,7 @@ Reason                     r       Cause                                  Counte
 ``DropNoDest``             3       Empty final mask                       ingress
 ``DropStreamGate``         4       Stream gate closed                     ingress
 ``DropMaxSdu``             5       Over the stream's max SDU              ingress
-``DropMeter``              6       Red (later)                            ingress
+``DropMeter``              6       Red at the meter                       ingress
 ``DropFrerDuplicate``      7       FRER duplicate                         ingress
 ``DropFrerRogue``          8       FRER rogue                             ingress
 ``DropPortCells``          9       Port cell limit at the first cell      ingress
@@ -706,15 +801,15 @@ Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 ==================================================  ==========================================
 
 A frame is waiting while the class's queue holds a frame or the scheduler
-holds a resend of the class (see Ending a frame early). In the cycle a frame
+holds a resend of the class (see Early end at a gate close). In the cycle a frame
 of the class is picked, the credit is also charged with the frame's bytes on
 the wire plus 20 (eight bytes of Start, preamble and delimiter and the
 12-byte average gap), where the bytes on the wire are the frame's length
 after its edits, FCS included, and at least 64. A resend is charged again
 when it is picked again, because its first attempt used the wire too. The
 credit is never below -2,048 bytes, which no single charge reaches from 0.
-It is set to 0 by ``rst_n``, by the port's soft reset and by every write of
-the class's ``CBS_SLOPE``. With preemption on, each class is shaped in the
+It is set to 0 by ``rst_n``, by the port's soft reset and in the cycle
+after the class's ``IDLE_SLOPE`` changes. With preemption on, each class is shaped in the
 context that sends it.
 
 The long-run rate of a shaped class is the idle slope. You can check it with
@@ -757,19 +852,22 @@ closes, by the rule of Guard band. No preemptable frame is picked while the
 port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
 set). Express frames picked later can still suspend it. When the remainder
 of a suspended preemptable frame can no longer end before its gate closes,
-it is abandoned as described in Ending a frame early.
+it is abandoned as described in Early end at a gate close.
 
-Ending a frame early
-~~~~~~~~~~~~~~~~~~~~
+Early end at a gate close
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The gate of a frame already on the wire can close before the frame ends,
 because a list swap was resolved less than one longest frame time ahead of
-its change, or because of a step. The express frame, or the preemptable
-frame, whose end projected from its bytes still to be sent is after the new
-close of its class's gate is then ended at its next word with a stomped
-FCS. The scheduler decides in the cycle after the gate status shows the new
-close, and the frame's last word leaves no later than 400 ns after that
-cycle. A frame ended early is not counted in ``TX_FRAMES``.
+its change, or because of a step. An express frame whose end, projected
+from the bytes it still has to send, is after the new close of its class's
+gate is then ended early at its next word, which the wire shows as the
+early end of a frame (see Frame preemption). The scheduler decides in the
+cycle after the gate status shows the new close, and the frame's last word
+leaves no later than 400 ns after that cycle. A preemptable frame that is
+on the wire or suspended when its class's gate closes is ended early or
+abandoned at the close. A frame ended early is not counted in
+``TX_FRAMES``.
 
 A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
@@ -930,7 +1028,8 @@ rules of the FRER section at the frame's end.
 Counts
 ~~~~~~
 
-Cut-through adds four counts per egress port to the port's counters.
+Cut-through adds four counts per egress port to the port statistics (see
+Port statistics).
 
 ================  ============================================================
 Count             Event at port q
@@ -991,7 +1090,11 @@ last entry lasts until Sk+1 when the intervals add up to less than T (it is
 stretched). While an entry lasts, the gates are its gate bits. SET_AND_HOLD
 sets hold and SET_AND_RELEASE clears it, and SET leaves it. Each change
 takes effect in the first cycle whose time is at or after its time, so it
-is late by less than one cycle. Intervals below 100 ns are not supported.
+is late by less than one cycle. This holds for every change, including the
+one that ends a short remainder left by a truncating cycle end or by a
+change time. An entry that starts and ends between the times of two
+consecutive clock cycles is never shown, and its operation leaves hold
+unchanged. Intervals and cycle times below 100 ns are not supported.
 
 Commit and swap
 ~~~~~~~~~~~~~~~
@@ -1027,13 +1130,15 @@ new timeline: cycle k = floor((t - S0) / T) and the entry of t - Sk within
 it, with truncation, stretch and extension as above. A backward step is
 handled like a forward one, and no gate is forced closed. A pending change
 time S0 is a PTP time and stays one across a step, so a forward step past
-it swaps the lists in the step's cycle.
+it swaps the lists in the step's cycle. A swap that happens while a step is
+pending stands, so a backward step to before S0 lands in a cycle of the new
+list with k below 0. A step never applies in the cycle of a swap.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
 on a frame already picked. A frame on the wire when a nearer swap or a step
 closes its gate is ended early and sent again, as the section Egress
-scheduling describes under Ending a frame early.
+scheduling describes under Early end at a gate close.
 
 Registers
 ---------
@@ -1099,6 +1204,7 @@ Range              Block                                           Stride
 0x0400 + 0x40 e    Gate engine e, e = 0 to N (N is the stream      0x40
                    gate engine)
 0x1000 + 0x200 p   Port p, p = 0 to N (N is the CPU port)          0x200
+0x8000 + 0x200 p   Port statistics of port p, p = 0 to N           0x200
 =================  ==============================================  =========
 
 Identification and build
@@ -1204,7 +1310,8 @@ enable resets to zero.
 Offset  Name             Access  Reset       Fields
 ======  ===============  ======  ==========  =================================================
 0x00C0  IRQ_STATUS       W1C     0x00000000  0 TBL_DONE, a table command finished;
-                                             1 STEP_DONE, a step or load was applied
+                                             1 STEP_DONE, a step or load was applied;
+                                             2 FRER_LATENT, a latent error test failed
 0x00C4  IRQ_ENABLE       RW      0x00000000  as IRQ_STATUS
 0x00C8  IRQ_SWAP         W1C     0x00000000  bit e: gate engine e swapped its lists
 0x00CC  IRQ_SWAP_ENABLE  RW      0x00000000  as IRQ_SWAP
@@ -1414,6 +1521,54 @@ On the CPU port, received frames are injected frames and sent frames are
 extracted frames, and octets exclude the metadata words. The section Drop
 reasons says at which port each drop is counted.
 
+Port statistics
+~~~~~~~~~~~~~~~
+
+Each port also has 64 statistics counters of 64 bits at 0x8000 + 0x200 p,
+counter k with its low word at offset 8k (RC) and its high word at 8k + 4
+(RO). They are cleared only by ``rst_n``, wrap at 2^64 and are read like
+the counters above: the low-word read latches the high word of the same
+counter. Counters not listed read zero. Lengths include the FCS, and a size
+band b is one of 64, 65 to 127, 128 to 255, 256 to 511, 512 to 1,023, 1,024
+to 1,518 and 1,519 to 2,000 bytes for b = 0 to 6.
+
+=======  ====================  ===============================================
+k        Name                  Counts
+=======  ====================  ===============================================
+0        RX_BCAST              Good frames to FF-FF-FF-FF-FF-FF
+1        RX_MCAST              Good frames to any other group address
+2        RX_UNDERSIZE          Frames ended with ``RxRunt`` and a right FCS
+3        RX_FRAGMENTS          Frames ended with ``RxRunt`` and a wrong FCS
+4        RX_LONG               Frames ended with ``RxOversize`` and a right FCS
+5        RX_JABBER             Frames ended with ``RxOversize`` and a wrong FCS
+8 + b    RX_BAND_b             Frames of band b that ended good or with
+                               ``RxFcs``
+16       TX_BCAST              Frames in TX_FRAMES to FF-FF-FF-FF-FF-FF
+17       TX_MCAST              Frames in TX_FRAMES to any other group address
+24 + b   TX_BAND_b             Frames in TX_FRAMES of band b
+32 + c   TX_CLASS_c            Frames in TX_FRAMES of class c (c below C)
+40       MM_TX_FRAGMENTS       Fragments sent (see Preemption counts)
+41       MM_TX_HOLDS           Holds
+42       MM_TX_ABANDONED       Abandoned remainders
+44       MM_RX_FRAGMENTS       Fragments received
+45       MM_RX_REASSEMBLED     Frames reassembled
+46       MM_RX_DELIMITER       Delimiter errors
+47       MM_RX_COUNT           Fragment count errors
+48       MM_RX_LOST_END        Lost end errors
+49       MM_RX_BAD_MPACKET     Bad mPacket errors
+56       CT_SENT               ``CtSent`` (see Counts under Cut-through)
+57       CT_STOMPED            ``CtStomped``
+58       CT_TRUNCATED          ``CtTruncated``
+59       CT_STORED             ``CtStored``
+=======  ====================  ===============================================
+
+The receive counters count at the port's MAC, so the express and
+preemptable frames of a merge-capable port add up, and a frame is counted
+once however it ends later in the switch. The FCS of a frame over 2,000
+bytes is checked over all its bytes. On the CPU port only RX_BCAST,
+RX_MCAST, the bands and the transmit counters of whole frames count, with
+the lengths the frames would have with an FCS.
+
 Driver calls
 ------------
 
@@ -1459,7 +1614,11 @@ stream_add(id, match, dmac, vid, tc, frer, history, reset_ticks)
   (reset_ticks & 0x3F) << 26 and ``TBL_DATA1`` is reset_ticks >> 6. FRER
   answers ``ERR`` for a history outside 2 to the build's history or a
   stream at or above the stream count. Writing the FRER row resets the
-  stream's recovery state.
+  stream's recovery state. To run the latent error test as well, set bit
+  43 (``LATENT_EN``), the paths in 46:44, the difference in 62:47, the
+  period in 78:63 and the reset period in 94:79 of the same row, which
+  puts them in ``TBL_DATA1`` to ``TBL_DATA2``. FRER answers ``ERR`` when
+  ``LATENT_EN`` is set with paths outside 2 to 7.
 
 frer_stats(id)
   For c = 0 to 6 write ``TBL_CMD`` = (0x8000 + 8 id + c) << 16 | 0x40
@@ -1471,9 +1630,13 @@ frer_stats(id)
 psfp_meter(id, cir_kbps, cbs, max_sdu)
   Read the stream filter row (TABLE 3, ``TblRead``, INDEX id), replace bits
   10:0 with max_sdu, 48:17 with cir_kbps, 72:49 with cbs and set bit 121
-  (meter used), and write the row back with ``TblWrite``. The meter is not
-  in this release: its fields are stored and read back, and every frame is
-  green. Max SDU is in this release.
+  (meter used), and write the row back with ``TblWrite``. The write fills
+  both buckets. EIR and EBS keep the values the row had, which are 0 unless
+  software wrote them, so the meter drops every frame that finds the
+  committed bucket empty. For the example psfp_meter(id=17,
+  cir_kbps=100000, cbs=3000, max_sdu=1500) the written row has bits 10:0 =
+  1500, 48:17 = 100000, 72:49 = 3000 and bit 121 set, over the gate fields
+  that were read. There is no error case beyond those of the table command.
 
 ptp_adjust(ppb)
   Write ``TB_INCR_FRAC`` and then ``TB_INCR_NS`` with the increment
@@ -1498,7 +1661,7 @@ cbs_cfg(port, tc, idle_slope_kbps, hi_credit)
   Write ``CBS_HI_CREDIT`` of class tc = hi_credit and then ``CBS_SLOPE`` of
   class tc = (idle_slope_kbps x 65,536 + 500,000) / 1,000,000 in integer
   arithmetic, so 100,000 kb/s gives 6,554. An idle slope of 0 turns the
-  shaper off. The write of ``CBS_SLOPE`` sets the credit to 0. Errors: the
+  shaper off. A change of the idle slope sets the credit to 0. Errors: the
   CPU port or a port above N, a class at or above C, an idle slope above
   1,000,000 kb/s.
 ct_config(tc_mask, delay_cycles)
@@ -1621,6 +1784,12 @@ Timestamp push against a pop            Both happen. A pop of an empty FIFO in t
 Counter update against a counter read   A low-word read returns the value at that moment and
                                         latches the matching high word.
 Interrupt set against its W1C           The bit stays set.
+Meter color against a charge of the     The charge is seen when the earlier frame ended at
+same stream                             least 5 us before the delimiter word of the later
+                                        one. Closer than that, either order is possible
+                                        (see Meters).
+Charges of one stream                   Applied one at a time in the order the frames' ends
+                                        are served, each after the last.
 Soft reset against frames enqueued to   A copy enqueued before the reset takes effect is
 the port                                dropped and counted. After that the port is in no mask.
 Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
@@ -1636,40 +1805,6 @@ pick on the same port                   free time. No express pick is made while
 Write of ``CT_MASK`` or                 The decision uses the value in its own cycle.
 ``PORT_MAX_SDU`` against a decision
 ======================================  =======================================================
-
-Later releases
---------------
-
-The features in this section are not in this release. They are specified
-so that the interfaces and the reference model can be prepared.
-
-Meters
-~~~~~~
-
-A stream filter row with its meter used bit has a two-rate, three-color,
-color-blind meter with a committed bucket (CIR, CBS) and an excess bucket
-(EIR, EBS) in bytes. The buckets are filled from the ticks elapsed since
-their last use when a frame of the stream is classified. A frame is green
-if the committed bucket is positive, else yellow if the excess bucket is
-positive, else red. Its length without FCS is taken from the bucket of its
-color at its end, so a bucket can go negative. Red frames are dropped
-(``DropMeter``), and yellow frames are kept out of the shared pool.
-
-FRER reset timer and latent error test
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-When a RECOVER stream with a reset time has passed no copy for that many
-ticks, take-any is set and counter 5 counts one reset. The latent error
-test compares a stream's passed and discarded counts over a test period
-and counts counter 6 when they differ from the expected ratio by more than
-a threshold. Its parameters will be added to the FRER row.
-
-RMON counters
-~~~~~~~~~~~~~
-
-Counters by size band, by unicast, multicast and broadcast, and of the
-merge sublayer will be placed at 0x8000 + 0x200 p. That range is unmapped
-in this release.
 
 RAM access budget
 -----------------
@@ -1695,14 +1830,18 @@ FDB                      1 port      Even cycles: lookup 0.36 of 0.5. Odd cycles
                                      bucket), CPU
 VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
 Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
-Stream filter            1 port      Lookup 0.36, CPU in the rest (meters later: a        1
-                                     second read and a write per frame, 1R 1W)
+Stream filter            1 port      Lookup 0.36, CPU in the rest                         1
+Meter state              1R 1W       Reads: color 0.36, charge 0.36, refresh sweep and    1 + 1
+                                     row writes in the rest. Writes: charge 0.36,
+                                     refresh sweep, row writes
 FRER state               1R 1W       Header update 0.36 read and write, commit 0.36       1 + 1
                                      read and write
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
                                      walker 0.125 on average, rescan and CPU writes in
                                      the rest
-Counters                 1 port      Round-robin flush (read and write), software reads   1
+Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
+                                     per cycle (read and write), software reads in
+                                     place of a flush read
 =======================  ==========  ==================================================  ==========
 
 Known issues

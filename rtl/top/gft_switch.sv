@@ -562,15 +562,13 @@ module gft_switch
       .ct_frer      (ct_frer)
   );
 
-  // FRER takes no commit from cut-through yet, and the counters take no cut-through events
+  // The counters take no cut-through events yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ct_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ct_frer_ready = 1'b1;
-  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) || (ct_good != '0) ||
-      (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0) || (ct_hold != '0) ||
-      (ct_claim_valid != '0) || (ct_claim[0] != '0);
+  assign unused_ct_events = (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) ||
+      (ct_stored != '0) || (ct_hold != '0) || (ct_claim_valid != '0) || (ct_claim[0] != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -649,16 +647,7 @@ module gft_switch
       .tbl_rsp      (tbl_rsp[TblPsfp])
   );
 
-  // FRER commits from cut-through, idle until cut-through copies leave
-  logic ct_frer_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic ct_frer_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  gft_ct_frer_t ct_frer;
   logic frer_latent;
-
-  assign ct_frer_valid = 1'b0;
-  assign ct_frer = '0;
 
   // Frame replication and elimination
   gft_frer #(

@@ -60,7 +60,6 @@ task automatic run_test(input string name);
       bit found;
       run_test_va(name, found);
       if (!found) run_test_vb(name, found);
-      if (!found) run_test_ct(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
   endcase

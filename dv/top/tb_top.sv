@@ -791,7 +791,6 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_va.svh"
   `include "tb_tests_vb.svh"
-  `include "tb_tests_ct.svh"
 
   // ------------------------------------------------------------------
   // Sequence

@@ -76,8 +76,12 @@ Receive path
   had received, and nothing more is passed on.
 
 ``gft_mms_rx`` (merge-capable ports)
-  Input: the ``gft_mac_rx`` stream. Outputs: an express stream and a
-  preemptable stream of ``gft_word_t``, each with ``valid`` and ``stamp``.
+  Inputs: the ``gft_mac_rx`` stream and the port's ``soft_reset``. Outputs:
+  an express stream and a preemptable stream of ``gft_word_t``, each with
+  ``valid`` and ``stamp``. A reassembly error ends the reassembled frame with
+  ``RxFragment``, and a lost start is passed on as a frame of one empty word
+  (``keep`` 0) with ``RxFragment``, so that it is counted. A soft reset ends
+  an open reassembly with ``RxAbort``.
 
 ``gft_parser`` (one per context, parameter ``Ctx``)
   Inputs: the context's stream (``in_valid``, ``in``, ``in_stamp``), and for

@@ -381,10 +381,22 @@ module gft_ing_writer
       : (req_kind == ReqCharge) ? as_dec.yellow : as_yellow;
   assign alloc_req.held = (req_kind == ReqEndCharge) ? ef.cells : as_cells;
 
-  // Every cell of the closing frame has an answer once the next one to
-  // allocate is free or starts a new frame. A class charge on the way
-  // is waited for, because the close record takes its result.
-  assign capture = close_valid && !close_cap
+  // Count the first cells asked for and not yet answered. A frame of one
+  // word ends before its own first cell is answered, and must not take
+  // the allocation state of the frame before it.
+  logic [1:0] first_pending;
+  logic [1:0] first_pending_next;
+  logic first_answer;
+  logic close_first_wait;
+
+  assign first_answer = alloc_fire && slot_first[alloc_slot];
+  assign first_pending_next = first_pending + 2'(take && in.sof) - 2'(first_answer);
+
+  // Every cell of the closing frame has an answer once its first cell has
+  // one and the next one to allocate is free or starts a new frame. A class
+  // charge on the way is waited for, because the close record takes its
+  // result.
+  assign capture = close_valid && !close_cap && !close_first_wait
       && ((slot_state[alloc_slot] != SlotWant) || slot_first[alloc_slot])
       && (req_kind != ReqCharge);
 
@@ -460,7 +472,12 @@ module gft_ing_writer
       close_cells   <= '0;
       close_charged <= 1'b0;
       close_reason  <= DropNone;
+      first_pending <= '0;
+      close_first_wait <= 1'b0;
     end else begin
+      first_pending <= first_pending_next;
+      if (first_answer) close_first_wait <= 1'b0;
+
       // Take one word
       if (take) begin
         logic [LenW:0] len_sum;
@@ -490,6 +507,7 @@ module gft_ing_writer
         if (beat_done) ent_wr <= ent_next(ent_wr);
 
         if (in.eof) begin
+          close_first_wait <= (first_pending_next != '0);
           close_valid <= 1'b1;
           close_cap   <= 1'b0;
           close_done  <= 1'b0;
@@ -860,6 +878,10 @@ module gft_ing_writer
   ) && $stable(
       wr_beat
   ));
+
+  first_cells_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) first_pending_next <= 2'd2)
+  else $error("gft_ing_writer %0d: more than two first cells waiting", Ctx);
 
   alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ module gft_mms_rx
     input  logic          in_valid,
     input  mac_word_t     in,
     input  gft_ptp_time_t in_stamp,
+    input  logic          soft_reset,
     output logic          exp_valid,
     output word_t         exp,
     output gft_ptp_time_t exp_stamp,
@@ -114,6 +115,7 @@ module gft_mms_rx
   logic hold_valid;
   logic [31:0] hold_data;
   gft_ptp_time_t frame_stamp;
+  gft_ptp_time_t lost_stamp;
 
   // Check the first word of an mPacket
   logic first;
@@ -179,6 +181,11 @@ module gft_mms_rx
   logic final_end;
 
   assign end_old = open && (start || (cont && !cont_ok));
+
+  // A continuation with no reassembly open is a lost start. It is counted
+  // as a frame of one empty word that ends with RxFragment.
+  logic orphan;
+  assign orphan = cont && !open;
   assign over = count_next > CountW'(MaxBytes);
   assign error_self = keep_now && (over || (in.word.eof && in.word.bad));
   assign append = keep_now && !error_self;
@@ -192,12 +199,18 @@ module gft_mms_rx
     logic [31:0] data;
     logic        bad;
     gft_rx_err_e err;
+    logic        lost;
   } flush_t;
 
   flush_t [FlushDepth-1:0] flush;
   logic [1:0] flush_count;
   flush_t [FlushDepth-1:0] end_words;
   logic [1:0] end_count;
+
+  // A soft reset drops the open reassembly, suspended or not, once the
+  // aborted mPacket and any frame end have gone
+  logic reset_close;
+  assign reset_close = soft_reset && open && !in_valid && (flush_count == 0);
 
   always_comb begin
     end_words = '0;
@@ -245,6 +258,7 @@ module gft_mms_rx
       hold_valid <= 1'b0;
       hold_data <= '0;
       frame_stamp <= '0;
+      lost_stamp <= '0;
       flush <= '0;
       flush_count <= '0;
       pre_valid <= 1'b0;
@@ -259,10 +273,31 @@ module gft_mms_rx
         pre <= word_t'({
           flush[0].sof, flush[0].eof, flush[0].keep, flush[0].data, flush[0].bad, flush[0].err
         });
-        if (flush[0].sof) pre_stamp <= frame_stamp;
+        if (flush[0].sof) pre_stamp <= flush[0].lost ? lost_stamp : frame_stamp;
         flush[0] <= flush[1];
         flush[1] <= flush[2];
         flush_count <= flush_count - 1'b1;
+      end
+
+      // Send a lost start, behind a frame end that is still draining
+      if (orphan) begin
+        if (flush_count != 0) begin
+          flush[flush_count-1] <= '{
+              sof: 1'b1,
+              eof: 1'b1,
+              keep: 4'b0000,
+              data: 32'd0,
+              bad: 1'b1,
+              err: RxFragment,
+              lost: 1'b1
+          };
+          flush_count <= flush_count;
+          lost_stamp <= in_stamp;
+        end else begin
+          pre_valid <= 1'b1;
+          pre <= word_t'({1'b1, 1'b1, 4'b0000, 32'd0, 1'b1, RxFragment});
+          pre_stamp <= in_stamp;
+        end
       end
 
       // Close the frame that was open before this word
@@ -274,7 +309,32 @@ module gft_mms_rx
       // Close this frame on its own error
       if (error_self && base_sof_sent) begin
         pre_valid <= 1'b1;
-        pre <= word_t'({1'b0, 1'b1, 4'b1111, hold_data, 1'b1, over ? RxOversize : RxFragment});
+        pre <= word_t'({
+          1'b0,
+          1'b1,
+          4'b1111,
+          hold_data,
+          1'b1,
+          over ? RxOversize : (soft_reset && in.word.err == RxAbort) ? RxAbort : RxFragment
+        });
+      end
+
+      if (reset_close) begin
+        pre_valid <= 1'b1;
+        pre <= word_t'({
+          !sof_sent,
+          1'b1,
+          sof_sent ? 4'b1111 : 4'b0000,
+          sof_sent ? hold_data : 32'd0,
+          1'b1,
+          RxAbort
+        });
+        if (!sof_sent) pre_stamp <= frame_stamp;
+        open <= 1'b0;
+        packet_keep <= 1'b0;
+        hold_valid <= 1'b0;
+        acc_count <= '0;
+        sof_sent <= 1'b0;
       end
 
       if (first) begin
@@ -337,7 +397,8 @@ module gft_mms_rx
   // The MAC leaves two idle cycles between frames, so a frame end has drained before the next
   // mPacket sends a word or ends
   logic direct_send;
-  assign direct_send = (end_old && sof_sent) || (error_self && base_sof_sent) ||
+  assign direct_send = (orphan && flush_count == 0) || reset_close || (end_old && sof_sent)
+      || (error_self && base_sof_sent) ||
       (append && !final_end && total >= 3'd4 && base_hold_valid);
 
   flush_alone :
@@ -354,7 +415,8 @@ module gft_mms_rx
 
   pre_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pre_valid |-> pre.keep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+      pre_valid |-> pre.keep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111}
+      || (pre.eof && pre.bad && pre.keep == 4'b0000));
 
   sent_implies_held :
   assert property (@(posedge clk) disable iff (!rst_n) sof_sent |-> hold_valid);

@@ -282,6 +282,7 @@ module gft_switch
           .in_valid (mac_valid),
           .in       (mac_word),
           .in_stamp (mac_stamp),
+          .soft_reset(port_cfg[p].soft_reset),
           .exp_valid(context_valid[p]),
           .exp      (context_word[p]),
           .exp_stamp(context_stamp[p]),

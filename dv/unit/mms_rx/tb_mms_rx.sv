@@ -33,6 +33,7 @@ module tb_mms_rx;
   logic in_valid;
   gft_mac_word_t in_word;
   gft_ptp_time_t in_stamp;
+  logic soft_reset;
   logic exp_valid;
   gft_word_t exp;
   gft_ptp_time_t exp_stamp;
@@ -46,6 +47,7 @@ module tb_mms_rx;
       .in_valid (in_valid),
       .in       (in_word),
       .in_stamp (in_stamp),
+      .soft_reset(soft_reset),
       .exp_valid(exp_valid),
       .exp      (exp),
       .exp_stamp(exp_stamp),
@@ -149,7 +151,14 @@ module tb_mms_rx;
       for (int i = 0; i < 4; i++) begin
         if (p.delim == ContCode[i]) code = i;
       end
+      // A lost start comes out as one empty bad word
       if (!model_open) begin
+        f = new();
+        f.bad = 1'b1;
+        f.err = RxFragment;
+        f.stamp = p.stamp;
+        f.flexible = 0;
+        expected_pre.push_back(f);
         stats_dropped++;
         return;
       end
@@ -418,6 +427,7 @@ module tb_mms_rx;
     in_valid = 1'b0;
     in_word  = '0;
     in_stamp = '0;
+    soft_reset = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
@@ -434,6 +444,41 @@ module tb_mms_rx;
     foreach (packets[i]) begin
       drive_packet(packets[i]);
       if (i % 500 == 0) $display("tb_mms_rx: packet %0d of %0d", i, packets.size());
+    end
+    repeat (20) @(negedge clk);
+
+    // A soft reset drops a suspended reassembly with RxAbort, and a
+    // continuation after the release is a lost start
+    $display("tb_mms_rx: soft reset with a reassembly open");
+    for (int round = 0; round < 20; round++) begin
+      packet_c p;
+      frame_c f;
+      p = new_packet(StartCode[round%4]);
+      repeat ($urandom_range(120, 400)) p.bytes.push_back(8'($urandom));
+      p.mcrc = 1'b1;
+      model_packet(p);
+      drive_packet(p);
+      if (model_open) begin
+        f = new();
+        f.bytes = model_bytes;
+        f.bad = 1'b1;
+        f.err = RxAbort;
+        f.stamp = model_stamp;
+        f.flexible = 1;
+        f.may_be_absent = 0;
+        expected_pre.push_back(f);
+        model_open = 0;
+      end
+      @(negedge clk);
+      soft_reset = 1'b1;
+      repeat ($urandom_range(2, 6)) @(negedge clk);
+      soft_reset = 1'b0;
+      repeat (3) @(negedge clk);
+      p = new_packet(ContCode[round%4]);
+      p.bytes.push_back(StartCode[0]);
+      repeat ($urandom_range(60, 100)) p.bytes.push_back(8'($urandom));
+      model_packet(p);
+      drive_packet(p);
     end
     repeat (20) @(negedge clk);
 

@@ -32,7 +32,9 @@ Targets missed
 --------------
 
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner. The best figures are in ``doc/timing.rst``.
+  slow corner (``make synth``), by 2.06 ns on the default build and 4.03 ns
+  on the large build in the last runs. The figures and latest paths are in
+  ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the specification

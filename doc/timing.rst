@@ -225,36 +225,58 @@ create, so only its core-clock half is timed here.
 Whole switch
 ------------
 
-The whole switch is also synthesized in one piece against ``syn/gft.sdc``,
-which gives the port words 5 ns of the cycle on each side.
+The whole switch is synthesized in one piece at full size against
+``syn/gft.sdc``, which gives the port words 5 ns of the cycle on each side.
+To measure it, run from the repository root::
+
+    make synth CFG=<build>
+
+The target prints the cells, the estimated slack and the latest path, keeps
+the log, the cell statistics and the netlist in ``build/syn``, and fails
+when the clock is missed. A run takes about 12 minutes on the default build
+and about 40 minutes on the large build on a shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 15 25
+   :widths: 24 16 12 48
 
    * - Command
+     - Cells (registers)
      - Slack (ns)
      - Latest path
-   * - ``make synth-one SYNTH_TOP=gft_switch SYNTH_SDC=syn/gft.sdc
-       CFG=GftCfgDefault``
-     - -1.77
-     - Transmit MAC state to the projected free time of an egress scheduler
-   * - ``make synth-one SYNTH_TOP=gft_switch SYNTH_SDC=syn/gft.sdc
-       CFG=GftCfgLarge``
-     - -0.15
-     - Switch settings to the admission prefix sums of the queue manager
+   * - ``make synth CFG=GftCfgDefault``
+     - 911,258 (145,880)
+     - -2.06
+     - Port word (``rx_data``) of port 5 to the receive CRC of its MAC
+   * - ``make synth CFG=GftCfgLarge``
+     - 1,706,575 (293,370)
+     - -4.03
+     - Linear time of the time base to the projected free time of the
+       scheduler of port 7
 
-Both whole-switch runs miss, the default build by 1.77 ns and the large
-build by 0.15 ns, and these are their best figures. Among the gate engine
-paths, the latest run from the main tracker to the guard band's scanners,
-which load their start position from it. At about 900,000 cells, a run that
-misses times the whole design with wires drawn from its whole area, so
-these figures are far more pessimistic than the unit runs, in which every
-unit meets the clock. Such a run also rebuilds any path that meets the clock
-in its own module at the least area, often as a ripple sum, and then times
-it with the longer wires of the whole, so a carry that crosses 33 bits or
-more in one cycle can miss by 2 to 4 ns. The layout flow takes the design
-unit by unit.
+Both runs miss the clock. The default run was made on the design after the
+buffer admission rework, the port soft reset condition and the aging
+bound. The large run was made on the same design without the aging bound
+and the receive MAC changes, which do not touch its latest path. On the
+large build synthesis reports the clock as out of reach, so it gives up
+effort on the other paths and they can miss by as much as the worst one.
+
+The admission sums of the queue manager, which missed by 0.15 ns in the
+large build before, are gone: the class reserve and the shared pool are
+now charged in the cell manager from the decision, and the queue manager
+admits a copy on its queue limit and soft reset only. The receive CRC took
+the port word straight from the input, which leaves 7.25 ns of the cycle
+under the top constraints. It now folds each word in a cycle after it
+arrives, from a register, and the check at the frame's end folds in the
+last word. The scheduler path belongs to the egress scheduler.
+
+At about 900,000 cells and more, a run that misses times the whole design
+with wires drawn from its whole area, so these figures are far more
+pessimistic than the unit runs, in which every unit meets the clock. Such
+a run also rebuilds any path that meets the clock in its own module at the
+least area, often as a ripple sum, and then times it with the longer wires
+of the whole, so a carry that crosses 33 bits or more in one cycle can miss
+by 2 to 4 ns. The layout flow takes the design unit by unit.
 
 Pipeline changes made for timing
 --------------------------------
@@ -279,7 +301,21 @@ function, and the ones listed here move an event at a unit boundary.
        class and destination mask meet those of the request taken in the
        cycle before waits one cycle. The admission settings of ``sw_cfg``
        (queue limit, class reserve, shared limit and maximum residence) take
-       effect one cycle after they change.
+       effect one cycle after they change. The class reserve and the shared
+       pool have since moved to the cell manager, so the running sum is
+       gone and only the queue limit and soft reset are checked here.
+   * - ``gft_cell_mgr``
+     - Class charges (added with the admission rework).
+     - The class and pool flags are registered from the class counts, so a
+       request that touches the class counts waits out the cycle after a
+       class grant. Cells that return to the free list in the two cycles
+       before a request may still count as held when it is judged.
+   * - ``gft_mac_rx``
+     - Port word to the receive CRC (2.06 ns short in ``make synth
+       CFG=GftCfgDefault``, with the port inputs given 5 ns).
+     - None at the ports. The word is registered before it is folded into
+       the CRC, and the check at the frame's end folds in the last word
+       itself.
    * - ``gft_crc32``
      - Port word to the receive CRC (0.59 ns short in an early whole-switch run,
        with the port inputs given 5 ns).

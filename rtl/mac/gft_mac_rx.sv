@@ -147,18 +147,41 @@ module gft_mac_rx
   assign frame_abort = halt && state == StateData;
   assign delim_cycle = rx_valid && !halt && state == StatePreamble && preamble_good;
 
-  // Fold this word into the CRC
+  // Fold each word into the CRC a cycle after it arrives. The port word
+  // comes late in the cycle, so it is registered first, and the check at
+  // the tail folds in the last word itself.
   logic [ 3:0] crc_keep;
-  logic [31:0] crc_next;
+  logic [31:0] crc_data_q;
+  logic [ 3:0] crc_keep_q;
+  logic        crc_fold_q;
+  logic        crc_init_q;
+  logic [31:0] crc_folded;
+  logic [31:0] crc_now;
 
   assign crc_keep = keep_of(first_ctrl);
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_data_q <= '0;
+      crc_keep_q <= '0;
+      crc_fold_q <= 1'b0;
+      crc_init_q <= 1'b0;
+    end else begin
+      crc_data_q <= rx_data;
+      crc_keep_q <= crc_keep;
+      crc_fold_q <= data_cycle && !frame_oversize;
+      crc_init_q <= delim_cycle;
+    end
+  end
+
   gft_crc32 u_crc32 (
       .crc_in (crc),
-      .data   (rx_data),
-      .keep   (crc_keep),
-      .crc_out(crc_next)
+      .data   (crc_data_q),
+      .keep   (crc_keep_q),
+      .crc_out(crc_folded)
   );
+
+  assign crc_now = crc_fold_q ? crc_folded : crc;
 
   // Bytes held at the end and the bytes that go out
   logic [3:0] end_bytes;
@@ -228,12 +251,11 @@ module gft_mac_rx
         limited <= !(MergeCapable && is_smd(rx_delim));
         delim_error <= !delim_known;
         words <= '0;
-        crc <= '1;
         stamp <= stamp_next;
       end else if (data_cycle && !frame_oversize) begin
-        crc <= crc_next;
         if (word_full && words != '1) words <= words + 1'b1;
       end
+      crc <= crc_init_q ? '1 : crc_now;
     end
   end
 
@@ -283,10 +305,10 @@ module gft_mac_rx
         end else if (tail_runt) begin
           out.word.bad <= 1'b1;
           out.word.err <= RxRunt;
-        end else if (crc == GoodResidue) begin
+        end else if (crc_now == GoodResidue) begin
           out.word.bad <= 1'b0;
           out.word.err <= RxOk;
-        end else if (tail_merge && crc == McrcResidue) begin
+        end else if (tail_merge && crc_now == McrcResidue) begin
           out.word.bad <= 1'b0;
           out.word.err <= RxOk;
           out.mcrc <= 1'b1;

@@ -245,6 +245,11 @@ and about 40 minutes on the large build on a shared eight-core machine.
      - Slack (ns)
      - Latest path
    * - ``make synth CFG=GftCfgDefault``
+     - 912,985 (146,582)
+     - -1.48
+     - Main tracker of the gate engine of port 4 to the start position of
+       its guard band's rescan
+   * - ``make synth CFG=GftCfgDefault``, before the receive CRC change
      - 911,258 (145,880)
      - -2.06
      - Port word (``rx_data``) of port 5 to the receive CRC of its MAC
@@ -254,12 +259,14 @@ and about 40 minutes on the large build on a shared eight-core machine.
      - Linear time of the time base to the projected free time of the
        scheduler of port 7
 
-Both runs miss the clock. The default run was made on the design after the
-buffer admission rework, the port soft reset condition and the aging
-bound. The large run was made on the same design without the aging bound
-and the receive MAC changes, which do not touch its latest path. On the
-large build synthesis reports the clock as out of reach, so it gives up
-effort on the other paths and they can miss by as much as the worst one.
+Every run misses the clock. The first default row is the design as it
+stands. The second is the same design before the receive CRC was
+registered, with the buffer admission rework, the port soft reset condition
+and the aging bound in. The large run was made on that design without the
+aging bound and the receive MAC changes, which do not touch its latest
+path. On the large build synthesis reports the clock as out of reach, so it
+gives up effort on the other paths and they can miss by as much as the
+worst one.
 
 The admission sums of the queue manager, which missed by 0.15 ns in the
 large build before, are gone: the class reserve and the shared pool are
@@ -268,7 +275,8 @@ admits a copy on its queue limit and soft reset only. The receive CRC took
 the port word straight from the input, which leaves 7.25 ns of the cycle
 under the top constraints. It now folds each word in a cycle after it
 arrives, from a register, and the check at the frame's end folds in the
-last word. The scheduler path belongs to the egress scheduler.
+last word. The remaining latest paths are in the gate engine and the
+egress scheduler.
 
 At about 900,000 cells and more, a run that misses times the whole design
 with wires drawn from its whole area, so these figures are far more

@@ -109,14 +109,20 @@ Header pipeline
   produces ``dec_valid``, ``dec`` for every header it takes. It contains the
   classifier, the FDB and the VLAN table, and talks to the stream filter and
   to FRER through the request ports below. It has one table command port
-  (``tbl_*``) each for the FDB, the VLAN table and the stream table.
+  (``tbl_*``) each for the FDB, the VLAN table and the stream table. Its
+  last two stages are ``gft_ct_permit``, which sets ``dec.ct_mask``.
 
 ``gft_psfp``
   ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
-  (``gft_psfp_rsp_t``) ``PsfpLatency`` cycles later. Input ``sg_open`` is the
-  stream gate states. Meter charges per context: ``charge_valid[ctx]``,
-  ``charge_ready[ctx]``, ``charge[ctx]`` (``gft_meter_charge_t``), served
-  round-robin at most one per cycle. One table command port.
+  (``gft_psfp_rsp_t``) ``PsfpLatency`` (4) cycles later. Input ``sg_open``
+  is the stream gate states. Meter charges per context:
+  ``charge_valid[ctx]``, ``charge_ready[ctx]``, ``charge[ctx]``
+  (``gft_meter_charge_t``), served round-robin at most one per cycle in the
+  cycles without a request. One table command port. The meters
+  (``gft_psfp_meter``) keep their state in a two-port RAM of one row per
+  stream, updated by a read-modify-write pipeline with a bypass, and a
+  refresh sweep visits one row every 64 cycles (all 256 rows in about
+  205 us), well inside the 2,048 us that the 12-bit stored time allows.
 
 ``gft_frer``
   Header side: ``req_valid``, ``req`` (``gft_frer_req_t``) answered by
@@ -124,8 +130,10 @@ Header pipeline
   context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
-  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). One table
-  command port.
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). Commit from
+  cut-through: ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer``
+  (``gft_ct_frer_t``). Output ``latent_error`` pulses for one cycle when a
+  latent error test fails. One table command port.
 
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
 when its frame ends, good or bad. After the verdict, a passed copy is
@@ -180,17 +188,128 @@ Buffer
   Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
   table row and the cells, and produces a transmit stream (``gft_word_t``)
   with ``gft_edit_t`` on its first word. It drops its reference at the end.
+  With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
+  until the transmit path reports the frame's end on the wire, in order,
+  with ``done_valid`` and ``done_cut``. A frame that ended whole is
+  released. A frame cut short keeps its cells and is offered back on
+  ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
+  time. A soft reset releases every kept frame and a resend not yet taken.
+
+``gft_egr_share`` (merge-capable ports)
+  Places the express and the preemptable reader of a port on the port's one
+  set of frame table, chain, beat and release ports (``ctx_*``, index 0
+  express). The express context wins each cycle, except that a row, chain or
+  release request already waiting for its grant keeps it. Answers return in
+  request order and are routed back by a queue of context bits.
 
 Transmit path
 -------------
 
 ``gft_egr_sched`` (one per port and one for the CPU port)
-  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now`` and
-  the transmitter's state. Outputs the dequeue and the pick.
+  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now``,
+  ``step``, ``port_cfg`` and the line state below. Outputs the dequeue and
+  one pick per context. It contains ``gft_egr_shaper``, which keeps the
+  credit of every class.
 
-``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
-  Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
-  ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+  ======================  =========  =======================================================
+  Signal                  Direction  Meaning
+  ======================  =========  =======================================================
+  ``deq_valid, deq_tc``   out        Dequeue the head of class ``deq_tc``, at most one a cycle
+  ``pick_valid, pick``    out        Express (or whole-frame) pick, ``gft_pick_t``, offered
+                                     only while ``pick_ready`` is high
+  ``pre_pick_valid,``     out        Preemptable pick, offered only while ``pre_pick_ready``
+  ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
+                                     clear
+  ``tx_start``            in         One pulse per express frame Start
+  ``tx_free_valid,``      in         The express frame's end is known, and the time the line
+  ``tx_free_ns``                     is free (low 32 bits of linear ns)
+  ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
+                                     at least one cycle between two such frames
+  ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
+                                     wire, the line's free time when there is none
+  ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
+                                     wire, bit 1 the preemptable frame
+  ``resend_valid,``       in         A frame ended early or abandoned comes back
+  ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
+                                     frame) and is held ahead of its class queue
+  ``resend_ready``        out        Low while the context's resend slot is full
+  ``step_ready``          out        The port has no picked frame left and its line is idle,
+                                     so a pending step can apply
+  ======================  =========  =======================================================
+
+  The shaper registers reach it through ``port_cfg.cbs_slope`` and
+  ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
+  input, because it comes from the MAC's encoder state.
+
+``gft_frame_editor``
+  Transmit streams with ``valid``/``ready``. The output carries the frame
+  length after the edits, FCS excluded, as ``out_len`` with the first word.
+
+``gft_mms_tx`` (merge-capable ports)
+  Takes the express stream (``exp_*``) and the preemptable stream
+  (``pre_*``, with ``pre_len`` on the first word) and gives the MAC one
+  stream of mPackets with their FCS or check value appended and the
+  delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
+  engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
+  pulses) and ``line_free_ns`` (the MAC's ``tx_free_ns``). It drives
+  ``mac_abort`` to the MAC, the line state ``pre_active`` and
+  ``pre_frag_end_ns`` for the scheduler, and one-cycle events ``cut`` (per
+  context, a frame ended early), ``abandon`` (a suspended remainder was
+  dropped), ``frag_sent`` and ``hold_start``. An abort of the preemptable
+  context ends its mPacket with an empty last word (``eof`` with ``keep``
+  0 and ``bad`` set), which the MAC sends as an Error word, or drops a
+  suspended remainder. An abort is ignored while its context has no frame
+  started. A preemptable frame resumes whenever no express frame waits and
+  hold is clear, so the scheduler aborts a remainder that would not fit
+  before its gate closes.
+
+``gft_mac_tx``
+  Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
+  timestamps and the line state (``tx_start``, ``tx_free_valid``,
+  ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
+  slot with an Error word and drops its other words. It is ignored outside
+  the frame's Start to last data word. A continuation mPacket is never
+  stamped.
+
+Cut-through
+-----------
+
+A free-running cycle count (``CtCycleW`` bits) is broadcast to the units
+below as ``cycle``.
+
+``gft_ct_delay`` (one per express-capable context p, 0 to N-1)
+  Takes the context's receive stream (``in_valid``, ``in``) and
+  ``sw_cfg.ct_delay``. Every word leaves on ``out_valid``, ``out`` exactly
+  ``line_delay`` cycles after it entered, with ``out_slot`` (the frame's slot,
+  numbered as the parser numbers them) and ``out_cycle`` (its entry cycle).
+  ``sof_cycle[slot]`` holds the entry cycle of the first word of the last
+  frame of each slot. The delayed streams of all lines are broadcast to every
+  port.
+
+``gft_ct_permit`` (inside ``gft_fwd_pipe``)
+  Judges each copy of a decision in two cycles against ``ct_state[q]``
+  (``gft_ct_sched_t``), ``gate[q]``, ``port_cfg[q]`` and the line's
+  ``sof_cycle`` and ``line_delay``. It raises ``ct_hold[q]`` from the cycle
+  the decision enters until the claim cycle, and in the cycle of
+  ``dec_valid`` it drives ``ct_claim_valid[q]`` and ``ct_claim[q]``
+  (``gft_ct_claim_t``) for every copy in ``dec.ct_mask``, and ``ct_stored[q]``
+  for every copy that met the ingress conditions and is stored.
+
+``gft_ct_egress`` (one per port)
+  Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words
+  from its delay line into an eight-word elastic FIFO, truncates it at the
+  queue or stream max SDU, and merges it with the reader's stream
+  (``st_*``) ahead of the frame editor (``out_*``). A frame in progress keeps
+  the output, and a copy goes ahead of a stored frame that has not started.
+  It pulses ``ct_good``, ``ct_stomp`` and ``ct_truncated`` as each copy
+  leaves, and ``frer_valid``, ``frer`` (``gft_ct_frer_t``) for a good copy of
+  an accepted FRER frame.
+
+``gft_ct_frer``
+  Collects the good-copy reports of every port and sends each frame once on
+  ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer`` (``gft_ct_frer_t``)
+  towards FRER. A new decision for the same context and slot starts a new
+  frame.
 
 Counter events
 --------------
@@ -226,7 +345,12 @@ Time and gates
   Inputs ``now``, ``step``, the admin write port (``gcl_wr_valid``,
   ``gcl_wr_ready``, ``gcl_wr`` of ``gft_gcl_write_t``) and the commit from
   ``gft_gcl_commit``. Outputs ``gate`` (``gft_gate_status_t``), ``status``
-  (``gft_commit_status_t``) and ``step_ready``.
+  (``gft_commit_status_t``) and ``step_ready``. The admin read port takes a
+  one-cycle ``gcl_rd_valid`` with ``gcl_rd_idx`` and answers with
+  ``gcl_rd_rsp_valid`` and ``gcl_rd_entry`` (``gft_gcl_entry_t``) from the
+  admin bank, which after a swap holds the list that the swap replaced.
+  Send the next request after the answer. ``status`` changes in the same
+  cycle as the gates at a swap.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

@@ -57,7 +57,11 @@ task automatic run_test(input string name);
     "line_rate_large": t_line_rate_uniform();
     "timestamps": t_timestamps();
     default: begin
-      check(1'b0, $sformatf("unknown test %s", name));
+      bit found;
+      run_test_va(name, found);
+      if (!found) run_test_vb(name, found);
+      if (!found) run_test_ct(name, found);
+      check(found, $sformatf("unknown test %s", name));
     end
   endcase
 endtask

@@ -18,6 +18,7 @@ module gft_ing_writer
     parameter  type         frer_verdict_t = gft_frer_verdict_t,
     parameter  type         frer_done_t    = gft_frer_done_t,
     parameter  type         drop_ev_t      = gft_drop_ev_t,
+    parameter  type         charge_t       = gft_meter_charge_t,
     localparam int unsigned BeatBits       = gft_beat_bits(CFG),
     localparam int unsigned Bpc            = gft_beats_per_cell(CFG),
     localparam int unsigned BeatW          = (Bpc > 1) ? $clog2(Bpc) : 1
@@ -84,6 +85,11 @@ module gft_ing_writer
 
     output logic     drop_ev_valid,
     output drop_ev_t drop_ev,
+
+    // Meter charge
+    output logic    charge_valid,
+    output charge_t charge,
+    input  logic    charge_ready,
 
     // No frame open, ending or held
     output logic idle
@@ -620,7 +626,7 @@ module gft_ing_writer
   logic drop_q;
   gft_drop_e drop_reason_q;
 
-  assign start = (state == EndIdle) && ef_valid && dh_valid[ef.slot];
+  assign start = (state == EndIdle) && ef_valid && dh_valid[ef.slot] && !charge_valid;
   assign has_role = (cur.frer_role != FrerNone);
 
   // Judge the frame once its decision is here
@@ -731,7 +737,8 @@ module gft_ing_writer
         end
         EndResponse: begin
           if (enq_rsp_valid && (32'(enq_rsp.ctx) == Ctx)) begin
-            admitted <= (enq_rsp.admitted != '0);
+            // A copy that cut through counts as admitted, because it holds no queue entry
+            admitted <= (enq_rsp.admitted != '0) || (cur.ct_mask != '0);
             state <= has_role ? EndDone : EndRelease;
           end
         end
@@ -783,7 +790,7 @@ module gft_ing_writer
   assign enq_req.ctx = CtxW'(Ctx);
   assign enq_req.frame = ef.frame;
   assign enq_req.len = ef.len;
-  assign enq_req.dest = cur.dest;
+  assign enq_req.dest = cur.dest & ~cur.ct_mask;
   assign enq_req.tc = cur.tc;
   assign enq_req.src_port = PortW'(Port);
   assign enq_req.yellow = cur.yellow;
@@ -814,7 +821,8 @@ module gft_ing_writer
 
   // Report idle once every frame has released its cells and been counted
   always_comb begin
-    idle = !rx_open && !close_valid && !ef_valid && (state == EndIdle) && !drop_done;
+    idle = !rx_open && !close_valid && !ef_valid && (state == EndIdle) && !drop_done
+        && !charge_valid;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ent_state[e] != EntFree) idle = 1'b0;
     end
@@ -826,6 +834,22 @@ module gft_ing_writer
   assign drop_ev_valid  = drop_done;
   assign drop_ev.reason = drop_done_reason;
   assign drop_ev.port   = PortW'(Port);
+
+  // Charge the stream's meter once per metered frame that its header kept.
+  // The next frame's end waits until the charge has been taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid <= 1'b0;
+      charge <= '0;
+    end else if (start && start_dec.metered && !start_dec.drop) begin
+      charge_valid <= 1'b1;
+      charge.stream <= start_dec.stream;
+      charge.yellow <= start_dec.yellow;
+      charge.len <= ef.len;
+    end else if (charge_ready) begin
+      charge_valid <= 1'b0;
+    end
+  end
 
 `ifndef SYNTHESIS
   port_never_waits :
@@ -882,6 +906,12 @@ module gft_ing_writer
   first_cells_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) first_pending_next <= 2'd2)
   else $error("gft_ing_writer %0d: more than two first cells waiting", Ctx);
+
+  charge_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (charge_valid && !charge_ready) |=> charge_valid && $stable(
+      charge
+  ));
 
   alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n)

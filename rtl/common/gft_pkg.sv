@@ -431,6 +431,13 @@ package gft_pkg;
     logic [MaxClasses-1:0] elig;
   } gft_ct_sched_t;
 
+  // Frame returned to the scheduler whole after an early end or an abandoned
+  // remainder, with its context (1 for preemptable)
+  typedef struct packed {
+    logic      pre;
+    gft_pick_t pick;
+  } gft_resend_t;
+
   // Per-frame edit and extraction instructions, valid with the first word
   typedef struct packed {
     logic             push;
@@ -583,7 +590,7 @@ package gft_pkg;
 
   // Header-time requests to the stream filter and to FRER, one at most
   // every two cycles, answered a fixed number of cycles later
-  localparam int unsigned PsfpLatency = 2;
+  localparam int unsigned PsfpLatency = 4;
   localparam int unsigned FrerLatency = 4;
 
   typedef struct packed {
@@ -690,5 +697,21 @@ package gft_pkg;
     logic [CtxW-1:0] ctx;
     logic            slot;
   } gft_ct_frer_t;
+
+  // Cycles a cut-through copy waits for each word its edits remove
+  function automatic logic [3:0] gft_ct_wait(logic pop, logic push, gft_rtag_op_e rtag_op);
+    logic [3:0] cycles;
+    cycles = (pop && !push) ? 4'd3 : 4'd0;
+    if (rtag_op == RtagStrip) cycles = cycles + 4'd6;
+    return cycles;
+  endfunction
+
+  // Bytes a cut-through copy's edits add
+  function automatic logic [3:0] gft_ct_growth(logic pop, logic push, gft_rtag_op_e rtag_op);
+    logic [3:0] bytes;
+    bytes = (push && !pop) ? 4'd4 : 4'd0;
+    if (rtag_op == RtagInsert) bytes = bytes + 4'd6;
+    return bytes;
+  endfunction
 
 endpackage

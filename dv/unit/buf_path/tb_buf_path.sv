@@ -176,6 +176,9 @@ module tb_buf_path;
           .ref_dec_ready(ing_dec_ready[c]),
           .drop_ev_valid(wdrop_valid[c]),
           .drop_ev      (wdrop[c]),
+          .charge_valid (),
+          .charge       (),
+          .charge_ready (1'b0),
           .idle         (writer_idle[c])
       );
     end else begin : g_off

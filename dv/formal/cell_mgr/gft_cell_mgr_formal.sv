@@ -551,10 +551,14 @@ module gft_cell_mgr_formal
     return (value >> IdW) == '0;
   endfunction
 
+  localparam int unsigned ClassIdxW = (CFG.num_classes > 1) ? $clog2(CFG.num_classes) : 1;
+
   typedef struct packed {
     logic [CellW-1:0]       tail;
     logic [FrameCellsW-1:0] cells;
     logic [PortW-1:0]       port;
+    logic                   charged;
+    logic [ClassIdxW-1:0]   tc;
   } tail_entry_t;
 
   // A FIFO's pointers differ by its count
@@ -579,6 +583,9 @@ module gft_cell_mgr_formal
       ts_want[i].tail = CellW'(ghost_tail[i]);
       ts_want[i].cells = FrameCellsW'(ghost_cells[i]);
       ts_want[i].port = ghost_port[i];
+      // Frames are never charged to a class here
+      ts_want[i].charged = 1'b0;
+      ts_want[i].tc = '0;
     end
     for (int unsigned i = 0; i < PfDepth; i++) pf_mem[i] = u_dut.u_prefetch.entries[i];
     for (int unsigned i = 0; i < FqDepth; i++) begin

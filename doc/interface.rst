@@ -808,7 +808,10 @@ of the class is picked, the credit is also charged with the frame's bytes on
 the wire plus 20 (eight bytes of Start, preamble and delimiter and the
 12-byte average gap), where the bytes on the wire are the frame's length
 after its edits, FCS included, and at least 64. A resend is charged again
-when it is picked again, because its first attempt used the wire too. The
+when it is picked again, because its first attempt used the wire too. A
+cut-through copy is charged when its port is claimed for it, with the bytes
+it was judged with (its class's queue max SDU and edits, FCS and preamble)
+plus 12, because its length is not known before it ends. The
 credit is never below -2,048 bytes, which no single charge reaches from 0.
 It is set to 0 by ``rst_n``, by the port's soft reset and in the cycle
 after the class's ``IDLE_SLOPE`` changes. With preemption on, each class is shaped in the

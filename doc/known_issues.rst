@@ -20,8 +20,9 @@ Features not built
 * The transmit path does not return resends yet, so a frame ended early
   at a gate close, or whose preemptable remainder is abandoned, is not sent
   again at the top. The scheduler's resend port is built and unit tested.
-* Cut-through reservation (``ct_state``, ``ct_hold`` and the claim) is not
-  built in the scheduler.
+* The scheduler's cut-through reservation (``ct_state``, ``ct_hold``, the
+  claim and ``ct_release``) is built and unit tested, but its ports are tied
+  off in ``gft_switch`` until the cut-through path is connected.
 * Meters are not built. Their table fields are stored and read back, yellow
   is never set, and ``DropMeter`` is never produced.
 * The FRER latent error test is not built, so counter 6 reads 0. The reset

@@ -193,6 +193,14 @@ Transmit path
   ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
                                      frame) and is held ahead of its class queue
   ``resend_ready``        out        Low while the context's resend slot is full
+  ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
+                                     classes with an empty queue and no resend, classes
+                                     with an open gate and a credit not below 0
+  ``ct_hold``             in         No new express pick while high
+  ``ct_claim_valid,``     in         A cut-through copy owns the express context up to
+  ``ct_claim``                       ``end_ns``, its class is charged ``wire_bytes`` + 12
+  ``ct_release``          in         The copy's last word has left the cut-through mux, so
+                                     its claim gives way to the transmitter's own state
   ``step_ready``          out        The port has no picked frame left and its line is idle,
                                      so a pending step can apply
   ======================  =========  =======================================================

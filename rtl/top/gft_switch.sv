@@ -652,6 +652,7 @@ module gft_switch
     gft_pick_t unused_pre_pick;
     logic [1:0] unused_abort;
     logic unused_resend_ready;
+    gft_ct_sched_t unused_ct_state;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -698,7 +699,12 @@ module gft_switch
         .pre_pick_ready (1'b0),
         .pre_pick       (unused_pre_pick),
         .abort          (unused_abort),
-        .step_ready     (sched_step_ready[e])
+        .step_ready     (sched_step_ready[e]),
+        .ct_state       (unused_ct_state),
+        .ct_hold        (1'b0),
+        .ct_claim_valid (1'b0),
+        .ct_claim       ('0),
+        .ct_release     (1'b0)
     );
 
     gft_egr_reader #(

@@ -13,6 +13,8 @@ module gft_egr_sched
     parameter type qhead_t = gft_qhead_t,
     parameter type gate_t = gft_gate_status_t,
     parameter type pick_t = gft_pick_t,
+    parameter type ct_sched_t = gft_ct_sched_t,
+    parameter type ct_claim_t = gft_ct_claim_t,
     parameter type resend_t = struct packed {
       logic pre;
       gft_pick_t pick;
@@ -43,7 +45,12 @@ module gft_egr_sched
     input  logic                       pre_pick_ready,
     output pick_t                      pre_pick,
     output logic          [       1:0] abort,
-    output logic                       step_ready
+    output logic                       step_ready,
+    output ct_sched_t                  ct_state,
+    input  logic                       ct_hold,
+    input  logic                       ct_claim_valid,
+    input  ct_claim_t                  ct_claim,
+    input  logic                       ct_release
 );
 
   localparam bit IsCpu = (Port == CFG.num_ports);
@@ -116,7 +123,6 @@ module gft_egr_sched
   // Ranked classes
   logic [NumClasses-1:0] elig_x_q;
   logic [NumClasses-1:0] elig_p_q;
-  logic [31:0] reach_q;
   logic [31:0] span_q[NumClasses];
   logic [31:0] wire_q[NumClasses];
   logic [ChargeW-1:0] charge_q[NumClasses];
@@ -134,6 +140,7 @@ module gft_egr_sched
   logic [NumClasses-1:0] credit_ok;
   logic [NumClasses-1:0] waiting;
   logic [NumClasses-1:0] charge_valid;
+  logic [ChargeW-1:0] charge_bytes[NumClasses];
   logic [NumClasses-1:0] gate_open;
   logic [HoldW:0] recent[NumClasses];
   gft_cbs_slope_t slope;
@@ -144,6 +151,14 @@ module gft_egr_sched
   logic [31:0] cur_fin;
   logic abort_x;
   logic abort_p;
+
+  // Express context claimed by a cut-through copy
+  logic [31:0] ct_end;
+  logic [31:0] ct_start;
+  logic ct_due;
+  logic [PendW-1:0] ct_ahead;
+  logic ct_copy_start;
+  logic [31:0] first_x_q;
 
   // Resends held ahead of their class queues, slot 0 from the express
   // context and slot 1 from the preemptable one
@@ -209,7 +224,7 @@ module gft_egr_sched
       elig_p_q <= '0;
       window_x_q <= 1'b0;
       window_p_q <= 1'b0;
-      reach_q <= '0;
+      first_x_q <= '0;
       pre_first_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         span_q[c]   <= '0;
@@ -227,10 +242,10 @@ module gft_egr_sched
       end
       line_free = later(proj_free, pre_end);
       first_p   = later(reach, line_free);
-      reach_q <= reach + shift_ns;
+      first_x_q   <= first_x + shift_ns;
       pre_first_q <= first_p + shift_ns;
-      window_x_q <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
-      window_p_q <= pre_on && !precedes(now_ns + WindowNs, line_free);
+      window_x_q  <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
+      window_p_q  <= pre_on && !precedes(now_ns + WindowNs, line_free);
       for (int c = 0; c < NumClasses; c++) begin
         // A held resend goes ahead of the head of its class
         held_slot = !(held_valid[0] && held_pick[0].tc == ClassW'(c));
@@ -278,7 +293,7 @@ module gft_egr_sched
   // The queue manager dequeues one frame a cycle, so the express context
   // goes first.
   assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
-      !resend_take_q &&
+      !resend_take_q && !ct_hold &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
       !resend_take_q &&
@@ -311,13 +326,14 @@ module gft_egr_sched
         chain = later(chain, pend_start[k]) + pend_span[k];
       end
     end
-    proj_next = chain;
+    proj_next = later(chain, ct_end);
   end
 
   // A picked frame that cannot have been waiting this long was dropped on
   // its way, so forget it rather than keep its span
   assign pend_overdue = pend_count != '0 && $signed(now_ns - pend_start[0] - LongestSpanNs) > 0;
-  assign pend_pop = (tx_start || pend_overdue) && pend_count != '0;
+  assign ct_copy_start = tx_start && ct_due && ct_ahead == '0;
+  assign pend_pop = ((tx_start && !ct_copy_start) || pend_overdue) && pend_count != '0;
 
   // Pending express picks, oldest first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -343,13 +359,19 @@ module gft_egr_sched
       // step changes no wait
       proj_free <= proj_next + shift_ns;
 
-      if (take_x || take_p) begin
+      // A claim also waits out the cycles that take its end into the
+      // projections and the ranking
+      if (take_x || take_p || ct_claim_valid) begin
         hold <= HoldW'(HeadCycles + 1);
       end else if (hold != '0) begin
         hold <= hold - 1'b1;
       end
 
-      if (tx_start) begin
+      if (ct_copy_start) begin
+        cur_end <= ct_end + shift_ns;
+      end else if (ct_release) begin
+        cur_end <= now_ns + PickToWireNs + GapNs + shift_ns;
+      end else if (tx_start) begin
         cur_end <= now_ns + shift_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
       end else begin
         cur_end <= cur_end + shift_ns;
@@ -368,7 +390,7 @@ module gft_egr_sched
         end
       end
       if (take_x) begin
-        pend_start[kept] <= reach_q + shift_ns;
+        pend_start[kept] <= first_x_q + shift_ns;
         pend_span[kept] <= span_q[winner_x];
         pend_wire[kept] <= wire_q[winner_x];
         pend_tc[kept] <= ClassW'(winner_x);
@@ -428,11 +450,13 @@ module gft_egr_sched
       cur_armed <= 1'b0;
     end else begin
       cur_fin <= cur_fin + shift_ns;
-      if (tx_start && pend_count != '0) begin
+      if (tx_start && pend_count != '0 && !ct_copy_start) begin
         cur_armed <= 1'b1;
         cur_tc <= pend_tc[0];
         cur_fin <= now_ns + pend_wire[0] + shift_ns;
-      end else if (tx_free_valid || abort_x || !precedes(now_ns, cur_fin + GapNs)) begin
+      end else if (tx_free_valid || abort_x || ct_copy_start || !precedes(
+              now_ns, cur_fin + GapNs
+          )) begin
         cur_armed <= 1'b0;
       end
     end
@@ -451,6 +475,56 @@ module gft_egr_sched
       abort <= '0;
     end else begin
       abort <= {abort_p && !soft_reset, abort_x && !soft_reset};
+    end
+  end
+
+  // Keep the claimed span of a cut-through copy out of the projections and
+  // tell its Start from those of the stored frames picked before it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_end   <= '0;
+      ct_start <= '0;
+      ct_due   <= 1'b0;
+      ct_ahead <= '0;
+    end else if (soft_reset || IsCpu) begin
+      ct_end   <= now_ns;
+      ct_due   <= 1'b0;
+      ct_ahead <= '0;
+    end else begin
+      ct_end   <= ct_end + shift_ns;
+      ct_start <= ct_start + shift_ns;
+      if (ct_claim_valid) begin
+        ct_end   <= later(ct_end, ct_claim.end_ns + GapNs) + shift_ns;
+        ct_start <= ct_claim.start_ns + shift_ns;
+        ct_due   <= 1'b1;
+        ct_ahead <= pend_count - PendW'(pend_pop);
+      end else if (ct_release) begin
+        ct_end <= now_ns + PickToWireNs + GapNs + shift_ns;
+      end
+      if (!ct_claim_valid && ct_due) begin
+        // A copy that has not started well after its start time never will
+        if (ct_copy_start || precedes(ct_start + LongestSpanNs, now_ns)) begin
+          ct_due <= 1'b0;
+        end else if (pend_pop && ct_ahead != '0) begin
+          ct_ahead <= ct_ahead - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Offer the express context's state to cut-through
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_state <= '0;
+    end else begin
+      ct_state <= '0;
+      if (!IsCpu) begin
+        ct_state.free_ns <= pre_active_q ? later(proj_free, pre_frag_end_q + GapNs) : proj_free;
+        for (int c = 0; c < NumClasses; c++) begin
+          ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
+          ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset;
+        end
+      end
     end
   end
 
@@ -519,7 +593,11 @@ module gft_egr_sched
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       waiting[c] = qhead[c].valid || held_classes[c] || recent[c] != '0;
-      charge_valid[c] = (take_x && winner_x == IndexW'(c)) || (take_p && winner_p == IndexW'(c));
+      charge_valid[c] = (take_x && winner_x == IndexW'(c)) || (take_p && winner_p == IndexW'(c)) ||
+          (ct_claim_valid && ct_claim.tc == ClassW'(c));
+      // A copy's bytes after the delimiter, its Start and preamble and the average gap
+      charge_bytes[c] = (ct_claim_valid && ct_claim.tc == ClassW'(c)) ?
+          ChargeW'(ct_claim.wire_bytes) + ChargeW'(12) : charge_q[c];
       gate_open[c] = gate.open[c];
     end
     slope = IsCpu ? '0 : port_cfg.cbs_slope;
@@ -536,7 +614,7 @@ module gft_egr_sched
       .gate_open   (gate_open),
       .waiting     (waiting),
       .charge_valid(charge_valid),
-      .charge_bytes(charge_q),
+      .charge_bytes(charge_bytes),
       .credit_ok   (credit_ok)
   );
 
@@ -563,6 +641,10 @@ module gft_egr_sched
   resend_into_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       resend_take |-> !held_valid[resend.pre] && !held_clear[resend.pre]);
+
+  // Cut-through holds the express context while it decides and claims
+  no_pick_under_ct_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_hold |-> !pick_valid);
 
   one_pick_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && pre_pick_valid));

@@ -152,7 +152,12 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
-      .step_ready     ()
+      .step_ready     (),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
   );
 
   logic ed_valid;
@@ -249,7 +254,12 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
-      .step_ready     ()
+      .step_ready     (),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
   );
 
   // Scheduler with its default delays for the build, against the lone-frame
@@ -631,7 +641,12 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
-      .step_ready     ()
+      .step_ready     (),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
   );
 
   always @(posedge clk) begin
@@ -763,7 +778,12 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
-      .step_ready     ()
+      .step_ready     (),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
   );
 
   function automatic int unsigned shape_head_len(int unsigned c);
@@ -1038,7 +1058,12 @@ module tb_egr_sched;
       .pre_pick_ready (1'b1),
       .pre_pick       (ctx_pre_pick),
       .abort          (ctx_abort),
-      .step_ready     (ctx_step_ready)
+      .step_ready     (ctx_step_ready),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
   );
 
   function automatic bit ctx_express(int unsigned c);
@@ -1310,6 +1335,201 @@ module tb_egr_sched;
         ctx_x_picks, ctx_p_picks, ctx_cuts, ctx_aborts, ctx_pre_aborts, ctx_resent);
   endtask
 
+  // Cut-through reservation on one scheduler, driven step by step
+  gft_qhead_t ct_head[NumClasses];
+  gft_gate_status_t ct_gate;
+  gft_port_cfg_t ct_cfg;
+  gft_ct_sched_t ct_state;
+  gft_ct_claim_t ct_claim;
+  logic ct_hold = 1'b0;
+  logic ct_claim_valid = 1'b0;
+  logic ct_release = 1'b0;
+  logic ct_start = 1'b0;
+  logic ct_free_valid = 1'b1;
+  logic ct_deq_valid;
+  logic [ClassW-1:0] ct_deq_tc;
+  logic ct_pick_valid;
+  gft_pick_t ct_pick;
+  longint unsigned ct_close[NumClasses];
+  longint unsigned ct_pick_lin = 0;
+  int unsigned ct_picks = 0;
+  int ct_pick_tc = -1;
+
+  always_comb begin
+    ct_gate = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ct_gate.open[c] = now.lin < ct_close[c];
+      ct_gate.open_until[c] = 32'(ct_close[c]);
+    end
+  end
+
+  gft_egr_sched #(
+      .Port(1)
+  ) u_ct (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (ct_head),
+      .gate           (ct_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (ct_cfg),
+      .tx_start       (ct_start),
+      .tx_free_valid  (ct_free_valid),
+      .tx_free_ns     (now.lin[31:0] + 32'd100),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .deq_valid      (ct_deq_valid),
+      .deq_tc         (ct_deq_tc),
+      .pick_valid     (ct_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (ct_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     (),
+      .ct_state       (ct_state),
+      .ct_hold        (ct_hold),
+      .ct_claim_valid (ct_claim_valid),
+      .ct_claim       (ct_claim),
+      .ct_release     (ct_release)
+  );
+
+  // Each pick empties its class queue
+  always @(posedge clk) begin
+    if (ct_pick_valid) begin
+      ct_picks++;
+      ct_pick_lin = now.lin;
+      ct_pick_tc  = int'(ct_pick.tc);
+      ct_head[ct_pick.tc] <= '0;
+    end
+  end
+
+  task automatic ct_put(input int unsigned c, input int unsigned len);
+    @(negedge clk);
+    ct_head[c].valid = 1'b1;
+    ct_head[c].entry = '{frame: CellW'(500 + c), len: LenW'(len), tick: '0, edit_len: LenW'(len)};
+  endtask
+
+  task automatic ct_tests();
+    longint unsigned claim_end;
+    longint credit_before;
+    int unsigned picks_before;
+    int unsigned high;
+    $display("tb_egr_sched: cut-through reservation");
+    high = NumClasses - 1;
+    for (int c = 0; c < NumClasses; c++) begin
+      ct_head[c]  = '0;
+      ct_close[c] = now.lin + 64'd100_000_000;
+    end
+    ct_cfg = '0;
+    ct_cfg.cbs_slope[high] = 17'd6554;
+    ct_cfg.cbs_hi_credit[high] = 16'd4096;
+    repeat (20) @(posedge clk);
+
+    // Idle port: every class empty and eligible, free from about now
+    check(ct_state.class_empty[NumClasses-1:0] == '1, "cut-through: every class empty");
+    check(ct_state.elig[NumClasses-1:0] == '1, "cut-through: every class eligible");
+    check($signed(ct_state.free_ns - now.lin[31:0]) >= 0 && $signed(ct_state.free_ns - now.lin[31:0]
+          ) < 1_000, "cut-through: idle port free now");
+
+    // Hold: a queued frame is not picked while cut-through decides
+    @(negedge clk);
+    ct_hold = 1'b1;
+    picks_before = ct_picks;
+    ct_put(0, 200);
+    repeat (100) @(posedge clk);
+    check(ct_picks == picks_before, "cut-through: no pick while held");
+    check(!ct_state.class_empty[0], "cut-through: class 0 not empty");
+
+    // Claim for the shaped class: its credit is charged, its eligibility
+    // drops, and the free time moves past the claim's end
+    credit_before = longint'(u_ct.u_shaper.credit[high]);
+    @(negedge clk);
+    ct_claim.tc = ClassW'(high);
+    ct_claim.start_ns = now.lin[31:0] + 32'd300;
+    ct_claim.end_ns = now.lin[31:0] + 32'd300 + 32'd2_096;
+    ct_claim.wire_bytes = LenW'(262);
+    claim_end = now.lin + 64'd2_396;
+    ct_claim_valid = 1'b1;
+    @(negedge clk);
+    ct_claim_valid = 1'b0;
+    ct_hold = 1'b0;
+    check(
+        longint'(u_ct.u_shaper.credit[high]) <= credit_before - (longint'(274) <<< 20) + 64'd400_000,
+        $sformatf(
+        "cut-through: claim charged %0d, expected 274 bytes",
+        (credit_before - longint'(u_ct.u_shaper.credit[high])) >>> 20
+        ));
+    @(negedge clk);
+    repeat (2) @(negedge clk);
+    check(!ct_state.elig[high], "cut-through: shaped class not eligible after its charge");
+    check($signed(ct_state.free_ns - 32'(claim_end)) >= 0, "cut-through: free time past the claim");
+
+    // The stored frame waits for the copy: picked no earlier than the pick
+    // window ahead of the copy's end
+    fork
+      begin
+        // The copy starts on time and ends by its claim
+        while (now.lin < claim_end - 64'd2_096) @(posedge clk);
+        @(negedge clk);
+        ct_free_valid = 1'b0;
+        ct_start = 1'b1;
+        @(negedge clk);
+        ct_start = 1'b0;
+        while (now.lin < claim_end) @(posedge clk);
+        @(negedge clk);
+        ct_free_valid = 1'b1;
+      end
+      begin
+        while (ct_picks == picks_before && now.lin < claim_end + 64'd20_000) @(posedge clk);
+      end
+    join
+    check(ct_picks == picks_before + 1 && ct_pick_tc == 0, "cut-through: stored frame picked");
+    check(ct_pick_lin + 64'((PickLead + PickToWire + 40) * 13) >= claim_end, $sformatf(
+          "cut-through: stored frame picked %0d ns before the copy's end",
+          longint'(claim_end - ct_pick_lin)
+          ));
+    check(!u_ct.ct_due && u_ct.pend_count == 1, "cut-through: copy Start told from the picks");
+    @(negedge clk);
+    ct_start = 1'b1;
+    @(negedge clk);
+    ct_start = 1'b0;
+    repeat (5) @(posedge clk);
+    check(u_ct.pend_count == 0, "cut-through: stored frame started after the copy");
+
+    // A frame that fits only if the claim were ignored is not picked
+    @(negedge clk);
+    ct_hold = 1'b1;
+    @(negedge clk);
+    ct_claim.tc = ClassW'(0);
+    ct_claim.start_ns = now.lin[31:0] + 32'd300;
+    ct_claim.end_ns = now.lin[31:0] + 32'd300 + 32'd10_000;
+    ct_claim.wire_bytes = LenW'(1_250);
+    claim_end = now.lin + 64'd10_300;
+    ct_claim_valid = 1'b1;
+    @(negedge clk);
+    ct_claim_valid = 1'b0;
+    ct_hold = 1'b0;
+    picks_before = ct_picks;
+    ct_close[0] = claim_end + 64'((200 + 12) * 8) - 64'd100;
+    ct_put(0, 200);
+    while (now.lin < ct_close[0] + 64'd1_000) @(posedge clk);
+    check(ct_picks == picks_before,
+          "cut-through: a frame that ends past its close behind a copy is held");
+    ct_release = 1'b1;
+    @(negedge clk);
+    ct_release  = 1'b0;
+    ct_close[0] = now.lin + 64'd100_000;
+    repeat (200) @(posedge clk);
+    check(ct_picks == picks_before + 1 && ct_pick_tc == 0,
+          "cut-through: picked once its gate allows");
+    for (int c = 0; c < NumClasses; c++) ct_head[c] = '0;
+  endtask
+
   task automatic drain(int unsigned limit);
     int unsigned n = 0;
     fill_on = 1'b0;
@@ -1360,6 +1580,12 @@ module tb_egr_sched;
     shape_cfg = '0;
     ctx_cfg = '0;
     ctx_resend_pick = '0;
+    ct_cfg = '0;
+    ct_claim = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ct_head[c]  = '0;
+      ct_close[c] = 64'd100_000_000;
+    end
     for (int c = 0; c < NumClasses; c++) begin
       ctx_close[c]  = 0;
       ctx_opened[c] = cycle;
@@ -1537,6 +1763,8 @@ module tb_egr_sched;
     ctx_run("closes pulled in under the frame on the wire", 400_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
 
+    ct_tests();
+
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",
              picks, frames_seen, gate_checks, cpu_picks);
@@ -1584,7 +1812,12 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
-      .step_ready     ()
+      .step_ready     (),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
   );
 
   always @(posedge clk) begin

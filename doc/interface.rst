@@ -378,8 +378,8 @@ member mask, the frame is dropped (``DropVlan``).
 Trapping
 ~~~~~~~~
 
-A frame received on port 0 to N-1 whose EtherType (after the tag, if any)
-is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
+A frame received on port 0 to N-1 whose EtherType (after the VLAN tag and
+the R-tag, if any) is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
 destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
 with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
 unedited, is not learned and does not take part in stream filtering or
@@ -415,11 +415,18 @@ served as one read and at most one write of the source address's bucket:
 * otherwise a new dynamic entry with its age bit set goes into the lowest
   free way, and when there is none the request is dropped and counted.
 
-When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
-ticks, in order and wrapping after the last. In each valid dynamic entry it
-clears a set age bit or removes the entry when the bit is already clear, so
-an entry not refreshed is removed between one and two sweeps after its last
-refresh. Static entries are never aged or learned over. An entry added by
+When ``AGE_PERIOD`` is not 0, aging visits one bucket at a time, in order
+and wrapping after the last. A visit becomes due when ``AGE_PERIOD`` ticks
+have passed since the previous one became due, but never sooner than 32
+clock cycles after it, and the ticks of the next period are counted from
+then. A faster setting is therefore held to one visit every 32 cycles, the
+rate that the table's port can always serve next to learning and table
+commands, and a due visit is always made before the next one becomes due.
+In each valid dynamic entry
+it clears a set age bit or removes the entry when the bit is already clear,
+so an entry not refreshed is removed between one and two sweeps after its
+last refresh. A sweep visits the ``fdb_entries / fdb_ways`` buckets (1,024
+in every build), so at the fastest setting it takes 32,768 cycles. Static entries are never aged or learned over. An entry added by
 software has its age bit set.
 
 VLAN table
@@ -597,7 +604,8 @@ only a commit changes R, the history or take-any.
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
 * With -L < d <= 0, h[-d] is set.
-* With d <= -L, nothing changes.
+* With d <= -L, the window does not change. The number was counted as lost
+  when it left the window, so the lost counter goes down by one.
 
 A commit without take-any and with d other than 1 counts as out of order.
 
@@ -699,24 +707,38 @@ Buffer admission
 
 Cells are charged to the frame's ingress port from the frame's first cell,
 and to its class from its decision on (the cells already held are charged
-at once). Let the shared pool be the sum over the classes of the cells that
-each class holds beyond ``CLASS_RESERVE``. A request for a cell, or the
-class charge at the decision, is granted when all of the following hold:
+at once). The class is the one the decision names, and the cells of a
+frame are charged to one class only, whatever its copies. Let the shared
+pool be the sum over the classes of the cells that each class holds beyond
+``CLASS_RESERVE``. A request for a cell is granted when all of the
+following hold:
 
 * a free cell exists,
 * the ingress port holds fewer cells than its ``PORT_CELL_LIMIT``,
-* after the decision: the class holds fewer cells than ``CLASS_RESERVE``,
-  or the frame is green and the shared pool holds fewer cells than
-  ``SHARED_LIMIT``.
+* after the decision: the class rule below holds.
 
-Yellow frames are thereby kept out of the shared pool. Only a meter makes
-a frame yellow (see Meters). A frame refused at
-its first cell is dropped whole, as ``DropPortCells`` when the port limit
-refused it and as ``DropClassCells`` when no cell was free. A frame refused
-at its decision is dropped whole as ``DropClassCells``. A frame refused at a
-later cell is truncated, marked bad and dropped at its end as
-``DropTruncated``. Cells return to the free list when every admitted copy
+The class charge at the decision takes no new cell, and is granted when the
+class rule alone holds. The class rule is that the class holds fewer cells
+than ``CLASS_RESERVE``, or that the frame is green and the shared pool
+holds fewer cells than ``SHARED_LIMIT``. Yellow frames are thereby kept out
+of the shared pool. Only a meter makes a frame yellow (see Meters). A
+frame whose decision drops it, or gives it no
+destination, is not charged to a class.
+
+A frame refused at its first cell is dropped whole, as ``DropPortCells``
+when the port limit refused it and as ``DropClassCells`` when no cell was
+free. A frame refused at its decision is dropped whole as
+``DropClassCells``. A frame refused at a later cell is truncated, marked
+bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
+counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
+drop by the decision is counted ahead of an admission refusal. Cells return
+to the free list, and leave their port and class, when every admitted copy
 has left or been dropped and the writer has finished.
+
+The requests of the contexts are granted one at a time, in an order that is
+not specified. A request is judged with the counts after every grant made
+before it, but cells that return to the free list in the two cycles before
+a request may still be counted as held when it is judged.
 
 At its end a good frame is enqueued to every port of its final mask in one
 step. Each copy is admitted when its class queue holds fewer frames than
@@ -911,9 +933,10 @@ port and the preemptable contexts have no delay line, because their words
 can pause inside a frame, so their frames never cut through.
 
 A word leaves the delay line exactly D cycles after the cycle in which it
-entered, where D is ``SW_FWD.CT_DELAY``. Each line takes a new value of
-``CT_DELAY`` only while it holds no word of a frame, so a change never
-splits a frame. A value above 64 acts as 64. The reset value of
+entered, where D is ``SW_FWD.CT_DELAY``. A value below 2 acts as 2 and a
+value above 64 acts as 64. Each line takes a new value of ``CT_DELAY`` only
+after it has received no word for 64 cycles, so a change never splits a
+frame. The reset value of
 ``CT_DELAY`` covers the longest header path of the build, from the header
 event to a decision at the egress port, with every context sending a
 header at once. A smaller value is allowed. Every copy whose decision
@@ -942,14 +965,16 @@ decision:
    (below): every frame picked before the decision, and every earlier
    cut-through copy, ends with its gap at or before P.
 9. The gate of class c is open, and P + W + 25 ns is at or before the time
-   it next closes, where W is the wire time of a frame as long as the queue
-   max SDU plus the FCS and the bytes that the copy's edits add.
+   it next closes. W is the wire time of the longest copy that the limits
+   allow: the smaller of the queue max SDU and the stream's max SDU (when
+   that is not 0), 8 bytes for the FCS and a truncated word, and the bytes
+   that the copy's edits add.
 10. The decision reaches q at or before the start cycle.
 
 While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
 any condition is stored and forwarded like any other and counted as
-``CtStored`` at q.
+``CT_STORED`` at q.
 
 Start time
 ~~~~~~~~~~
@@ -971,7 +996,7 @@ VLAN tag and R-tag removed                 9     10
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 16. P, used above, is the time of cycle S + 16.
+no later than cycle S + 24. P, used above, is the time of cycle S + 24.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -998,12 +1023,12 @@ the following cases, and its receiver sees it as ``RxFcs``:
   truncated no more than 8 bytes after the byte that passes the smaller
   limit.
 * The ingress port is put in soft reset while the frame is received. The
-  abort passes down the delay line, so the copy ends no more than D + 16
+  abort passes down the delay line, so the copy ends no more than D + 24
   cycles after the setting write takes effect.
-* The copy's words do not arrive in time, which can only happen when a
-  receive port runs slower than the transmit port by more than 1,000 ppm.
 
-A soft reset of q while it sends a cut-through copy ends the copy as for a
+A copy whose words do not arrive in time, which can only happen when a
+receive port runs slower than the transmit port by more than 1,000 ppm,
+ends with an Error word like any transmit underrun. A soft reset of q while it sends a cut-through copy ends the copy as for a
 stored frame (see Port soft reset). A stomped copy is not sent again,
 because it holds no cells. The stored copies of the frame to other ports
 are handled as for any frame: a bad frame and a frame over its stream's
@@ -1038,18 +1063,10 @@ rules of the FRER section at the frame's end.
 Counts
 ~~~~~~
 
-Cut-through adds four counts per egress port to the port statistics (see
-Port statistics).
-
-================  ============================================================
-Count             Event at port q
-================  ============================================================
-``CtSent``        A cut-through copy left with a good FCS
-``CtStomped``     A cut-through copy left with a stomped FCS, for any cause
-``CtTruncated``   A cut-through copy was truncated at a max SDU (also counted
-                  as ``CtStomped``)
-``CtStored``      A copy that met conditions 1 to 3 of Permission was stored
-================  ============================================================
+Each egress port counts its cut-through copies in ``CT_SENT``,
+``CT_STOMPED``, ``CT_TRUNCATED`` and ``CT_STORED`` (see Port statistics).
+A stomped copy is counted in ``CT_STOMPED`` whatever the cause, and a
+truncated one in both ``CT_STOMPED`` and ``CT_TRUNCATED``.
 
 Time base
 ---------
@@ -1072,8 +1089,8 @@ counts clock cycles and does not follow steps.
 Timestamps
 ~~~~~~~~~~
 
-A frame received on port p that ends good, whose EtherType after any tag is
-0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
+A frame received on port p that ends good, whose EtherType after the VLAN
+tag and the R-tag (if any) is 0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
 3 pushes an entry into port p's receive FIFO. The entry holds its receive
 stamp, its sequenceId (PTP header bytes 30 and 31, most significant first)
 and its messageType. A frame injected with the capture bit pushes an entry
@@ -1107,6 +1124,9 @@ one that ends a short remainder left by a truncating cycle end or by a
 change time. An entry that starts and ends between the times of two
 consecutive clock cycles is never shown, and its operation leaves hold
 unchanged. Intervals and cycle times below 100 ns are not supported.
+Cycle times above 2^29 ns (536,870,912 ns) and extensions at or above the
+cycle time are not supported either, because the engine follows its list on
+the low 32 bits of the time. A change time can lie any distance ahead.
 
 Commit and swap
 ~~~~~~~~~~~~~~~
@@ -1569,10 +1589,11 @@ k        Name                  Counts
 47       MM_RX_COUNT           Fragment count errors
 48       MM_RX_LOST_END        Lost end errors
 49       MM_RX_BAD_MPACKET     Bad mPacket errors
-56       CT_SENT               ``CtSent`` (see Counts under Cut-through)
-57       CT_STOMPED            ``CtStomped``
-58       CT_TRUNCATED          ``CtTruncated``
-59       CT_STORED             ``CtStored``
+56       CT_SENT               Cut-through copies left with a good FCS
+57       CT_STOMPED            Cut-through copies left with a stomped FCS
+58       CT_TRUNCATED          Cut-through copies truncated at a max SDU
+59       CT_STORED             Copies that met conditions 1 to 3 of
+                               cut-through permission and were stored
 =======  ====================  ===============================================
 
 The receive counters count at the port's MAC, so the express and
@@ -1681,8 +1702,8 @@ ct_config(tc_mask, delay_cycles)
   Read ``SW_FWD``, replace bits 7:0 with tc_mask and bits 15:8 with
   delay_cycles, and write it back, so that ``LEARN_EN`` is kept. For
   ct_config(tc_mask=0x80, delay_cycles=48) with learning on the value is
-  0x00013080. There is no error case. A delay line that is passing a frame
-  takes the new delay after that frame.
+  0x00013080. There is no error case. Each delay line takes the new delay
+  after 64 cycles without a word.
 
 ct_max_sdu(port, tc, bytes)
   Read ``PORT_MAX_SDU`` tc / 2 of the port, replace bits 10:0 (even tc) or
@@ -1742,9 +1763,13 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p). When every
-frame of p has released its cells, ``PORT_STATUS.IN_RESET`` reads 1, and
-the port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
+every copy queued for p is dropped (``DropSoftReset`` at p).
+``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
+cells: the frame being received has ended and been counted, no copy is
+queued for p or held by its transmit path, and every released cell is back
+on the free list. Copies of p's received frames that are queued for other
+ports are not waited for. From then the port's MAC, contexts and timestamp
+FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
@@ -1808,9 +1833,10 @@ the port                                dropped and counted. After that the port
 Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
 boundary                                says, and the frame arrives whole either way.
 Two cut-through copies for one egress   Decisions are taken one at a time in header order. The
-port                                    later one sees the earlier copy as a frame that holds
-                                        the port up to its queue max SDU, and is stored unless
-                                        it starts after that.
+port                                    later one sees the earlier copy as holding the port for
+                                        the wire time of its limits, or until 384 ns after its
+                                        last word has left for the editor when that is sooner,
+                                        and is stored unless it starts after that.
 Cut-through decision against a stored   A pick made before the decision counts in the port's
 pick on the same port                   free time. No express pick is made while a copy is
                                         judged, and a pick after the decision waits for the

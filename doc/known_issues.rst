@@ -12,21 +12,40 @@ Features not built
 
 * Cut-through is not built, so every frame is stored and forwarded. The
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
-  that reason, and no latency figure was measured.
-* Preemption is not built on the transmit side. The merge sublayer sends
-  express frames only, there is no preemptable egress context, and the
-  express class mask is ignored. Receive reassembly of fragments is built and
-  unit tested.
-* The transmit path does not return resends yet, so a frame ended early
-  at a gate close, or whose preemptable remainder is abandoned, is not sent
-  again at the top. The scheduler's resend port is built and unit tested.
+  that reason. ``make top TEST=ct_latency`` measures 1,100 to 1,326 ns for
+  64-byte frames on the default and large builds (938 to 975 ns on the
+  small build) and 12,625 to 13,201 ns for 1,522-byte frames. The failing cases are
+  ``ct_latency`` on the three builds, ``ct_busy``, ``ct_bad_fcs``,
+  ``ct_max_sdu``, ``ct_reset_port``, ``ct_frer_recover`` and
+  ``ct_multicast``.
+* Preemption is not built end to end. The merge sublayer transmitter
+  fragments, holds, resumes, cuts and abandons preemptable frames (``make
+  unit U=mms_tx``), and each merge-capable port has a preemptable reader and
+  frame editor sharing the port's reads with the express ones (``make unit
+  U=egr_share``). The scheduler picks for the preemptable context (``make
+  unit U=egr_sched``), but that pick is tied off in ``gft_switch``, so the
+  reader is never given a frame, the express class mask is ignored and every
+  frame is sent whole as an express frame. No top-level preemption test exists.
+  Receive reassembly of fragments is built and unit tested.
+* A frame that the transmit path ends early is not kept for a resend. The
+  reader can keep each frame until its end on the wire and hand a cut frame
+  back (``make unit U=egr_share``), but the MAC and the merge sublayer do not
+  yet report frame ends to it, so the switch builds every reader with that
+  option off and ties the abort inputs of the merge sublayer and the MAC to
+  zero. The scheduler's abort output and resend input are built and unit
+  tested.
 * The scheduler's cut-through reservation (``ct_state``, ``ct_hold``, the
   claim and ``ct_release``) is built and unit tested, but its ports are tied
   off in ``gft_switch`` until the cut-through path is connected.
-* Meters are not built. Their table fields are stored and read back, yellow
-  is never set, and ``DropMeter`` is never produced.
-* The FRER latent error test is not built, so counter 6 reads 0. The reset
-  timer is built although the specification lists it as later.
+* A resend that the scheduler has already taken when its port enters soft
+  reset is released by nobody, because the reader takes no pick while it
+  flushes. Found by reasoning, with no test.
+* The merge sublayer reports a fragment as sent when its last word passes
+  to the MAC, so a soft reset in the last few words of a continuation counts
+  a fragment that ends with an Error word.
+* Meters are built and pass the stream filter unit test (``make unit
+  U=psfp``), but the reference model does not model them, so no top-level
+  test covers a metered stream yet.
 * RMON counters beyond the basic per-port set are not built.
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
@@ -72,20 +91,25 @@ Open faults
   port's frames have released their cells. In the failing case, ``make top
   TEST=reset_port_cells``, some of the copies queued for the port also keep
   their cells after the port's gates open.
+* A number that commits behind the window after its stream returned to
+  take-any (a row write or the reset timer) lowers the lost counter,
+  although it drew no lost count.
 * FRER keeps one pending record per writer slot. A context that holds three
   frames (a held end of a parked copy and two decisions) drops the third
   header as a duplicate, and an assertion fires. This needs a copy that ends
   well after its parked twin, for example a CPU injection with long gaps.
   The failing case is ``make top TEST=frer_three_frames``.
-* FRER accepts any number ahead of the window, where the specification
-  calls a number at least the history length ahead rogue, and it does not
-  check a copy that ends good after its number has fallen behind the window.
-  The lost counter also counts a pending number that leaves the window even
-  if it commits later. The failing cases are ``make top
-  TEST=frer_rogue_ahead``, ``make top TEST=frer_late_window`` and ``make top
-  TEST=frer_lost_commit``.
-* Each gate engine is about 32,000 cells, about 290,000 for the nine engines
-  of the default build, mostly in 64-bit times.
+* FRER accepts any number ahead of the window, as the specification's
+  one-sided window asks. IEEE 802.1CB calls a number the history length or
+  more ahead rogue, and the release's list of open faults asked for that
+  rule. It was not built because it contradicts the specification, whose
+  FRER recovery models show that a committed recovery number lags the
+  pending copies, and because the rule drops every later copy after both
+  paths lose the same run of numbers until the reset timer fires. The
+  choice between the two rules is open.
+* Each gate engine is still about 28,000 cells, about 252,000 for nine
+  engines, most of it in the guard band's per-class bounds and scanners and
+  in the two trackers (see Timing, Gate engine area).
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only

@@ -15,10 +15,7 @@ module gft_egr_sched
     parameter type pick_t = gft_pick_t,
     parameter type ct_sched_t = gft_ct_sched_t,
     parameter type ct_claim_t = gft_ct_claim_t,
-    parameter type resend_t = struct packed {
-      logic pre;
-      gft_pick_t pick;
-    },
+    parameter type resend_t = gft_resend_t,
     localparam int unsigned NumClasses = CFG.num_classes
 ) (
     input  logic                       clk,

@@ -825,19 +825,18 @@ Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 A frame is waiting while the class's queue holds a frame, while the
 scheduler holds a resend of the class (see Early end at a gate close), and
 in the five cycles after each pick of the class, while the queue presents
-its next head. In the cycle a frame
-of the class is picked, the credit is also charged with the frame's bytes on
-the wire plus 20 (eight bytes of Start, preamble and delimiter and the
-12-byte average gap), where the bytes on the wire are the frame's length
-after its edits, FCS included, and at least 64. A resend is charged again
-when it is picked again, because its first attempt used the wire too. A
-cut-through copy is charged when its port is claimed for it, with the bytes
-it was judged with (its class's queue max SDU and edits, FCS and preamble)
-plus 12, because its length is not known before it ends. The
-credit is never below -2,048 bytes, which no single charge reaches from 0.
-It is set to 0 by ``rst_n``, by the port's soft reset and in the cycle
-after the class's ``IDLE_SLOPE`` changes. With preemption on, each class is shaped in the
-context that sends it.
+its next head. In the cycle a frame of the class is picked, the credit is
+also charged with the frame's bytes on the wire plus 20 (eight bytes of
+Start, preamble and delimiter and the 12-byte average gap), where the bytes
+on the wire are the frame's length after its edits, FCS included, and at
+least 64. A resend is charged again when it is picked again, because its
+first attempt used the wire too. A cut-through copy is charged when its port
+is claimed for it, with the bytes it was judged with (its class's queue max
+SDU and edits, FCS and preamble) plus 12, because its length is not known
+before it ends. The credit is never below -2,048 bytes, which no single
+charge reaches from 0. It is set to 0 by ``rst_n``, by the port's soft reset
+and in the cycle after the class's ``IDLE_SLOPE`` changes. With preemption
+on, each class is shaped in the context that sends it.
 
 The long-run rate of a shaped class is the idle slope. You can check it with
 the following bounds, where T is the length of an interval in ns at 12.5 ns
@@ -884,20 +883,19 @@ it is abandoned as described in Early end at a gate close.
 Early end at a gate close
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate of a frame already on the wire can close before the frame ends
-when a list swap is resolved less than one longest frame time ahead of its
-change. An express frame whose end, projected from the bytes it still has
-to send, is after the new close of its class's gate is then ended early at
-its next word, which the wire shows as the early end of a frame (see Frame
+The gate of a frame already on the wire can close before the frame ends when
+a list swap is resolved less than one longest frame time ahead of its
+change. An express frame whose end, projected from the bytes it still has to
+send, is after the new close of its class's gate is then ended early at its
+next word, which the wire shows as the early end of a frame (see Frame
 preemption). The scheduler ends it when the close is less than 200 ns away,
 so its last word leaves before the close. A close that is already nearer
 when the gate status shows it ends the frame at once, and its last word
 leaves no later than 400 ns after the cycle in which the gate status shows
-it. A step waits for the line to be idle (see Time base), so it never ends
-a frame early. A preemptable frame that is
-on the wire or suspended when its class's gate closes is ended early or
-abandoned at the close. A frame ended early is not counted in
-``TX_FRAMES``.
+it. A step waits for the line to be idle (see Time base), so it never ends a
+frame early. A preemptable frame that is on the wire or suspended when its
+class's gate closes is ended early or abandoned at the close. A frame ended
+early is not counted in ``TX_FRAMES``.
 
 A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class

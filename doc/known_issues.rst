@@ -71,8 +71,6 @@ Open faults
   frame completes and bytes can leave after the close. The failing case is
   ``make top TEST=swap_on_wire``. A step waits until every line is idle, and
   ``make top TEST=step_on_wire`` passes.
-* The scheduler picks for the preemptable context, but the transmit path
-  does not take those picks yet, so preemption stays off at the top.
 * Buffer admission follows the architecture plan rather than the
   specification. The queue manager checks the class reserve and the shared
   pool per egress queue when a frame is enqueued, where the specification

@@ -22,16 +22,21 @@ Features not built
   fragments, holds, resumes, cuts and abandons preemptable frames (``make
   unit U=mms_tx``), and each merge-capable port has a preemptable reader and
   frame editor sharing the port's reads with the express ones (``make unit
-  U=egr_share``). The scheduler has no preemptable pick yet, so that reader
-  is never given a frame, the express class mask is ignored and every frame
-  is sent whole as an express frame. No top-level preemption test exists.
+  U=egr_share``). The scheduler picks for the preemptable context (``make
+  unit U=egr_sched``), but that pick is tied off in ``gft_switch``, so the
+  reader is never given a frame, the express class mask is ignored and every
+  frame is sent whole as an express frame. No top-level preemption test exists.
   Receive reassembly of fragments is built and unit tested.
 * A frame that the transmit path ends early is not kept for a resend. The
   reader can keep each frame until its end on the wire and hand a cut frame
   back (``make unit U=egr_share``), but the MAC and the merge sublayer do not
   yet report frame ends to it, so the switch builds every reader with that
   option off and ties the abort inputs of the merge sublayer and the MAC to
-  zero.
+  zero. The scheduler's abort output and resend input are built and unit
+  tested.
+* The scheduler's cut-through reservation (``ct_state``, ``ct_hold``, the
+  claim and ``ct_release``) is built and unit tested, but its ports are tied
+  off in ``gft_switch`` until the cut-through path is connected.
 * A resend that the scheduler has already taken when its port enters soft
   reset is released by nobody, because the reader takes no pick while it
   flushes. Found by reasoning, with no test.
@@ -68,8 +73,6 @@ Open faults
   frame completes and bytes can leave after the close. The failing case is
   ``make top TEST=swap_on_wire``. A step waits until every line is idle, and
   ``make top TEST=step_on_wire`` passes.
-* The scheduler picks for the preemptable context, but the transmit path
-  does not take those picks yet, so preemption stays off at the top.
 * Buffer admission follows the architecture plan rather than the
   specification. The queue manager checks the class reserve and the shared
   pool per egress queue when a frame is enqueued, where the specification

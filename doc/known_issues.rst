@@ -21,12 +21,18 @@ Features not built
   is never given a frame, the express class mask is ignored and every frame
   is sent whole as an express frame. No top-level preemption test exists.
   Receive reassembly of fragments is built and unit tested.
-* A frame that the transmit path ends early is not kept for a resend. The
-  reader can keep each frame until its end on the wire and hand a cut frame
-  back (``make unit U=egr_share``), but the MAC and the merge sublayer do not
-  yet report frame ends to it, so the switch builds every reader with that
-  option off and ties the abort inputs of the merge sublayer and the MAC to
-  zero.
+* Frames ended early are not sent again yet. The express reader of each
+  port keeps a frame's cells until the MAC reports its end and hands a cut
+  frame back (``make unit U=egr_share``), but the scheduler has neither the
+  abort nor the resend port in this build, so the abort inputs of the merge
+  sublayer and the MAC are tied to zero and no frame is cut. The
+  preemptable reader releases a frame once it has read it, because the
+  merge sublayer does not report preemptable frame ends, so an abandoned
+  remainder cannot be sent again.
+* The receive merge sublayer keeps an open reassembly through a soft reset
+  of its port, so a continuation received after the release can be
+  appended to it, where the specification drops the reassembly with
+  ``RxAbort``. Found by reasoning, with no test.
 * A resend that the scheduler has already taken when its port enters soft
   reset is released by nobody, because the reader takes no pick while it
   flushes. Found by reasoning, with no test.

@@ -210,7 +210,10 @@ Transmit path
   ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
   slot with an Error word and drops its other words. It is ignored outside
   the frame's Start to last data word. A continuation mPacket is never
-  stamped.
+  stamped. ``exp_end_valid`` pulses once for each express frame when its
+  last data word is sent, or with ``exp_end_cut`` when an Error word ends
+  it, outside soft reset. The express reader of the port takes these as
+  its ``done`` inputs.
 
 Counter events
 --------------

@@ -202,6 +202,8 @@ module gft_switch
   logic [NumPorts-1:0] port_tx_start;
   logic [NumPorts-1:0] port_tx_free_valid;
   logic [31:0] port_tx_free_ns[NumPorts];
+  logic [NumPorts-1:0] port_end_valid;
+  logic [NumPorts-1:0] port_end_cut;
 
   // Gates
   logic [NumEngines-1:0] gcl_wr_valid;
@@ -745,8 +747,9 @@ module gft_switch
 
       for (genvar c = 0; c < 2; c++) begin : g_ctx
         gft_egr_reader #(
-            .CFG (CFG),
-            .Port(e)
+            .CFG      (CFG),
+            .Port     (e),
+            .KeepToEnd(c == 0)
         ) u_reader (
             .clk            (clk),
             .rst_n          (rst_n),
@@ -778,8 +781,8 @@ module gft_switch
             .ref_dec_valid  (ctx_ref_dec_valid[c]),
             .ref_dec_frame  (ctx_ref_dec_frame[c]),
             .ref_dec_ready  (ctx_ref_dec_ready[c]),
-            .done_valid     (1'b0),
-            .done_cut       (1'b0),
+            .done_valid     ((c == 0) && port_end_valid[e%NumPorts]),
+            .done_cut       (port_end_cut[e%NumPorts]),
             .resend_valid   (ctx_resend_valid[c]),
             .resend_ready   (1'b0),
             .resend         (ctx_resend[c])
@@ -825,15 +828,16 @@ module gft_switch
           .ref_dec_ready      (ref_dec_egr_ready[e])
       );
     end else begin : g_one
-      // Frames are released when read until the transmit path reports ends
+      // No frame is cut while the abort inputs are tied off, so no resend is taken yet
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_resend_valid;
       gft_pick_t unused_resend;
       /* verilator lint_on UNUSEDSIGNAL */
 
       gft_egr_reader #(
-          .CFG (CFG),
-          .Port(e)
+          .CFG      (CFG),
+          .Port     (e),
+          .KeepToEnd(e != CpuPort)
       ) u_reader (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -865,8 +869,8 @@ module gft_switch
           .ref_dec_valid  (ref_dec_egr_valid[e]),
           .ref_dec_frame  (ref_dec_egr_frame[e]),
           .ref_dec_ready  (ref_dec_egr_ready[e]),
-          .done_valid     (1'b0),
-          .done_cut       (1'b0),
+          .done_valid     ((e != CpuPort) && port_end_valid[e%NumPorts]),
+          .done_cut       ((e != CpuPort) && port_end_cut[e%NumPorts]),
           .resend_valid   (unused_resend_valid),
           .resend_ready   (1'b0),
           .resend         (unused_resend)
@@ -1027,7 +1031,9 @@ module gft_switch
         .ts           (tx_ts[p]),
         .tx_start     (port_tx_start[p]),
         .tx_free_valid(port_tx_free_valid[p]),
-        .tx_free_ns   (port_tx_free_ns[p])
+        .tx_free_ns   (port_tx_free_ns[p]),
+        .exp_end_valid(port_end_valid[p]),
+        .exp_end_cut  (port_end_cut[p])
     );
   end
 

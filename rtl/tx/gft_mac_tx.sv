@@ -25,7 +25,9 @@ module gft_mac_tx
     output ts_t                  ts,
     output logic                 tx_start,
     output logic                 tx_free_valid,
-    output logic          [31:0] tx_free_ns
+    output logic          [31:0] tx_free_ns,
+    output logic                 exp_end_valid,
+    output logic                 exp_end_cut
 );
 
   // Pacing: 25 words in every 64 cycles is 1 Gb/s at 80 MHz
@@ -336,6 +338,30 @@ module gft_mac_tx
       tx_ctrl  <= enc_ctrl;
       tx_start <= slot && enc_start && a_side.delim == DelimExpress;
       sfd_sent <= slot && enc_sfd;
+    end
+  end
+
+  // Report the end of each express frame, whole at its last data word or
+  // cut by an Error word, for the reader that keeps its cells
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic on_wire;
+    logic express;
+    if (!rst_n) begin
+      exp_end_valid <= 1'b0;
+      exp_end_cut   <= 1'b0;
+    end else begin
+      on_wire = state == EncPreamble || state == EncData;
+      express = frame_side.delim == DelimExpress;
+      exp_end_valid <= 1'b0;
+      exp_end_cut   <= 1'b0;
+      if (slot && !discard && on_wire && express && !soft_reset) begin
+        if (abort_q || (state == EncData && (!a_valid || cut))) begin
+          exp_end_valid <= 1'b1;
+          exp_end_cut   <= 1'b1;
+        end else if (state == EncData && enc_last) begin
+          exp_end_valid <= 1'b1;
+        end
+      end
     end
   end
 

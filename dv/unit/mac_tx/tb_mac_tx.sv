@@ -64,6 +64,12 @@ module tb_mac_tx;
   logic tx_start_b;
   logic free_valid_b;
   logic [31:0] free_ns_b;
+  logic end_valid_a;
+  logic end_cut_a;
+  logic end_valid_b;
+  logic end_cut_b;
+  int unsigned good_ends = 0;
+  int unsigned cut_ends = 0;
 
   gft_mac_tx dut (
       .clk          (clk),
@@ -83,7 +89,9 @@ module tb_mac_tx;
       .ts           (ts_a),
       .tx_start     (tx_start_a),
       .tx_free_valid(free_valid_a),
-      .tx_free_ns   (free_ns_a)
+      .tx_free_ns   (free_ns_a),
+      .exp_end_valid(end_valid_a),
+      .exp_end_cut  (end_cut_a)
   );
 
   logic mms_valid;
@@ -151,7 +159,9 @@ module tb_mac_tx;
       .ts           (ts_b),
       .tx_start     (tx_start_b),
       .tx_free_valid(free_valid_b),
-      .tx_free_ns   (free_ns_b)
+      .tx_free_ns   (free_ns_b),
+      .exp_end_valid(end_valid_b),
+      .exp_end_cut  (end_cut_b)
   );
 
   // Reference CRC-32, bit at a time
@@ -240,6 +250,10 @@ module tb_mac_tx;
             "merge sublayer path sends the same words");
       check(ts_valid_a == ts_valid_b && (!ts_valid_a || ts_a == ts_b),
             "merge sublayer path reports the same timestamps");
+      check(end_valid_a == end_valid_b && end_cut_a == end_cut_b,
+            "merge sublayer path reports the same frame ends");
+      if (end_valid_a && !end_cut_a) good_ends++;
+      if (end_valid_a && end_cut_a) cut_ends++;
       check(!pre_ready, "preemptable stream is not taken");
     end
   end
@@ -624,6 +638,13 @@ module tb_mac_tx;
           "timestamps left over: %0d reported, %0d expected", got_ts_q.size(), expect_ts_q.size()));
     check(pace_windows > 100_000, "pacing windows checked");
     check(ts_compared > 50, $sformatf("%0d timestamps compared", ts_compared));
+    check(good_ends == frames_seen - aborts_seen && cut_ends >= 1, $sformatf(
+          "MAC reports %0d whole and %0d cut frames for %0d frames, %0d aborted",
+          good_ends,
+          cut_ends,
+          frames_seen,
+          aborts_seen
+          ));
     $display("tb_mac_tx: %0d frames, %0d gaps, %0d pacing windows, %0d timestamps", frames_seen,
              gaps_checked, pace_windows, ts_compared);
     $display("tb_mac_tx: %0d passed, %0d failed", passed, failed);

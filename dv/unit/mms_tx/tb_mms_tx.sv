@@ -83,6 +83,8 @@ module tb_mms_tx;
   logic tx_start;
   logic free_valid;
   logic [31:0] free_ns;
+  logic exp_end_valid;
+  logic exp_end_cut;
 
   gft_mms_tx dut (
       .clk            (clk),
@@ -135,7 +137,9 @@ module tb_mms_tx;
       .ts           (ts),
       .tx_start     (tx_start),
       .tx_free_valid(free_valid),
-      .tx_free_ns   (free_ns)
+      .tx_free_ns   (free_ns),
+      .exp_end_valid(exp_end_valid),
+      .exp_end_cut  (exp_end_cut)
   );
 
   // Reference CRC-32, bit at a time
@@ -626,6 +630,16 @@ module tb_mms_tx;
     end
   end
 
+  // Express frame ends reported by the MAC, outside soft resets
+  int unsigned exp_good_ends = 0;
+  int unsigned exp_cut_ends = 0;
+  always @(posedge clk) begin
+    if (rst_n && exp_end_valid) begin
+      if (exp_end_cut) exp_cut_ends++;
+      else exp_good_ends++;
+    end
+  end
+
   // Counter events against the decoder and the model
   int unsigned frag_sent_count = 0;
   int unsigned hold_start_count = 0;
@@ -881,6 +895,13 @@ module tb_mms_tx;
     check(pre_active_falls >= preempt_seen, $sformatf(
           "pre_active fell %0d times for %0d preemptable frames", pre_active_falls, preempt_seen));
     check(start_checks >= express_seen + preempt_seen, "Start reports checked");
+    check(exp_good_ends == express_seen && exp_cut_ends == express_aborts, $sformatf(
+          "MAC reports %0d whole and %0d cut express frames, the wire shows %0d and %0d",
+          exp_good_ends,
+          exp_cut_ends,
+          express_seen,
+          express_aborts
+          ));
     check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
     check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));
     check(frag_end_checks >= 50, $sformatf("fragment end bounds checked: %0d", frag_end_checks));

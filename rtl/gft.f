@@ -18,7 +18,9 @@ rtl/fwd/gft_hdr_arb.sv
 rtl/fwd/gft_fdb.sv
 rtl/fwd/gft_vlan_table.sv
 rtl/fwd/gft_classifier.sv
+rtl/ct/gft_ct_permit.sv
 rtl/fwd/gft_fwd_pipe.sv
+rtl/psfp/gft_psfp_meter.sv
 rtl/psfp/gft_psfp.sv
 rtl/frer/gft_frer_update.sv
 rtl/frer/gft_frer.sv
@@ -28,6 +30,7 @@ rtl/buf/gft_cell_mgr.sv
 rtl/buf/gft_queue_mgr.sv
 rtl/buf/gft_pkt_mem.sv
 rtl/buf/gft_egr_reader.sv
+rtl/tx/gft_egr_shaper.sv
 rtl/tx/gft_egr_sched.sv
 rtl/tx/gft_frame_editor.sv
 rtl/tx/gft_tx_fcs.sv
@@ -51,4 +54,6 @@ rtl/regs/gft_regs.sv
 rtl/regs/gft_rmon_tap.sv
 rtl/regs/gft_rmon.sv
 rtl/ct/gft_ct_delay.sv
+rtl/ct/gft_ct_egress.sv
+rtl/ct/gft_ct_frer.sv
 rtl/top/gft_switch.sv

@@ -73,6 +73,7 @@ module gft_switch
   gft_tb_ctl_t tb_ctl;
   logic [31:0] slew_left;
   logic [NumEngines-1:0] engine_step_ready;
+  logic [NumEgr-1:0] sched_step_ready;
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
   gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
@@ -149,6 +150,11 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
+  // Meter charges from the writers
+  logic [NumCtx-1:0] charge_valid;
+  logic [NumCtx-1:0] charge_ready;
+  gft_meter_charge_t [NumCtx-1:0] charge;
+
   // Buffer readers
   logic [NumEgr-1:0] ft_rd_valid;
   logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
@@ -177,6 +183,9 @@ module gft_switch
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  logic cells_releasing;
+  logic [NumEgr-1:0] queue_port_busy;
+  logic [NumCtx-1:0] writer_idle;
   gft_qhead_t [NumEgr-1:0][NumClasses-1:0] qhead;
   logic [NumEgr-1:0] deq_valid;
   logic [NumEgr-1:0][ClassW-1:0] deq_tc;
@@ -248,7 +257,7 @@ module gft_switch
       .rst_n     (rst_n),
       .ctl       (tb_ctl),
       .tick_div  (sw_cfg.tick_div),
-      .step_ready(&engine_step_ready),
+      .step_ready(&engine_step_ready && &sched_step_ready),
       .now       (now),
       .step      (step),
       .slew_left (slew_left),
@@ -434,7 +443,11 @@ module gft_switch
           .ref_dec_frame(ref_dec_ing_frame[c]),
           .ref_dec_ready(ref_dec_ing_ready[c]),
           .drop_ev_valid(writer_drop_valid[c]),
-          .drop_ev      (writer_drop[c])
+          .drop_ev      (writer_drop[c]),
+          .charge_valid (charge_valid[c]),
+          .charge       (charge[c]),
+          .charge_ready (charge_ready[c]),
+          .idle         (writer_idle[c])
       );
 
       if (c == CpuCtx) begin : g_cpu_ready
@@ -447,8 +460,10 @@ module gft_switch
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
-          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c];
+          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c]
+          || charge_ready[c];
       assign context_take[c] = 1'b0;
+      assign writer_idle[c] = 1'b1;
       assign hdr_valid[c] = 1'b0;
       assign hdr[c] = '0;
       assign parser_ts_valid[c] = 1'b0;
@@ -471,8 +486,93 @@ module gft_switch
       assign ref_dec_ing_frame[c] = '0;
       assign writer_drop_valid[c] = 1'b0;
       assign writer_drop[c] = '0;
+      assign charge_valid[c] = 1'b0;
+      assign charge[c] = '0;
     end
   end
+
+  // Cut-through delay line of each express-capable context
+  localparam int unsigned CtDelayW = $clog2(CtMaxDelay + 1);
+  logic [CtCycleW-1:0] ct_cycle;
+  logic ct_line_valid[NumPorts];
+  gft_word_t ct_line_word[NumPorts];
+  logic ct_line_slot[NumPorts];
+  logic [CtCycleW-1:0] ct_sof_cycle[NumPorts][2];
+  logic [CtDelayW-1:0] ct_line_delay[NumPorts];
+  gft_ct_sched_t ct_state[NumPorts];
+  logic [NumPorts-1:0] ct_hold;
+  logic [NumPorts-1:0] ct_claim_valid;
+  gft_ct_claim_t ct_claim[NumPorts];
+  logic [NumPorts-1:0] ct_stored;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_cycle <= '0;
+    end else begin
+      ct_cycle <= ct_cycle + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_ct_line
+    // The stamp of the delayed word is checked inside the line
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CtCycleW-1:0] unused_out_cycle;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gft_ct_delay #(
+        .CFG(CFG)
+    ) u_ct_delay (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cycle     (ct_cycle),
+        .delay     (sw_cfg.ct_delay),
+        .in_valid  (context_valid[p]),
+        .in        (context_word[p]),
+        .out_valid (ct_line_valid[p]),
+        .out       (ct_line_word[p]),
+        .out_slot  (ct_line_slot[p]),
+        .out_cycle (unused_out_cycle),
+        .line_delay(ct_line_delay[p]),
+        .sof_cycle (ct_sof_cycle[p])
+    );
+
+    // No copy cuts through until the scheduler reports its state
+    assign ct_state[p] = '0;
+  end
+
+  // Cut-through copies sent, and the FRER commits they make
+  logic [NumPorts-1:0] ct_good;
+  logic [NumPorts-1:0] ct_stomp;
+  logic [NumPorts-1:0] ct_truncated;
+  logic [NumPorts-1:0] ct_good_frer_valid;
+  gft_ct_frer_t ct_good_frer[NumPorts];
+  logic ct_frer_valid;
+  logic ct_frer_ready;
+  gft_ct_frer_t ct_frer;
+
+  gft_ct_frer #(
+      .CFG(CFG)
+  ) u_ct_frer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .good_valid   (ct_good_frer_valid),
+      .good         (ct_good_frer),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer)
+  );
+
+  // FRER takes no commit from cut-through yet, and the counters take no cut-through events
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ct_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ct_frer_ready = 1'b1;
+  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) || (ct_good != '0) ||
+      (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0) || (ct_hold != '0) ||
+      (ct_claim_valid != '0) || (ct_claim[0] != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -483,6 +583,16 @@ module gft_switch
       .now                 (now),
       .sw_cfg              (sw_cfg),
       .port_cfg            (port_cfg),
+      .gate                (gate_status[0:NumPorts-1]),
+      .cycle               (ct_cycle),
+      .ct_sof_cycle        (ct_sof_cycle),
+      .ct_line_delay       (ct_line_delay),
+      .ct_state            (ct_state),
+      .ct_release          (ct_good | ct_stomp),
+      .ct_hold             (ct_hold),
+      .ct_claim_valid      (ct_claim_valid),
+      .ct_claim            (ct_claim),
+      .ct_stored           (ct_stored),
       .hdr_valid           (hdr_valid),
       .hdr_ready           (hdr_ready),
       .hdr                 (hdr),
@@ -531,12 +641,26 @@ module gft_switch
       .req          (psfp_req),
       .rsp          (psfp_rsp),
       .sg_open      (gate_status[NumPorts].open),
+      .charge_valid (charge_valid),
+      .charge_ready (charge_ready),
+      .charge       (charge),
       .tbl_req_valid(tbl_req_valid[TblPsfp]),
       .tbl_req_ready(tbl_req_ready[TblPsfp]),
       .tbl_req      (tbl_req[TblPsfp]),
       .tbl_rsp_valid(tbl_rsp_valid[TblPsfp]),
       .tbl_rsp      (tbl_rsp[TblPsfp])
   );
+
+  // FRER commits from cut-through, idle until cut-through copies leave
+  logic ct_frer_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ct_frer_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gft_ct_frer_t ct_frer;
+  logic frer_latent;
+
+  assign ct_frer_valid = 1'b0;
+  assign ct_frer = '0;
 
   // Frame replication and elimination
   gft_frer #(
@@ -556,6 +680,10 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer),
+      .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),
       .tbl_req      (tbl_req[TblFrer]),
@@ -570,6 +698,7 @@ module gft_switch
       .clk              (clk),
       .rst_n            (rst_n),
       .port_cfg         (port_cfg_packed),
+      .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
@@ -599,7 +728,8 @@ module gft_switch
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
       .free_cells       (free_cells),
-      .port_cells       (cells_used)
+      .port_cells       (cells_used),
+      .releasing        (cells_releasing)
   );
 
   // Egress queues
@@ -625,7 +755,8 @@ module gft_switch
       .ref_dec_frame(ref_dec_que_frame),
       .ref_dec_ready(ref_dec_que_ready),
       .drop_ev_valid(queue_drop_valid),
-      .drop_ev      (queue_drop)
+      .drop_ev      (queue_drop),
+      .port_busy    (queue_port_busy)
   );
 
   // Packet memory
@@ -654,6 +785,10 @@ module gft_switch
     logic tx_free_valid;
     logic [31:0] tx_free_ns;
     gft_gate_status_t sched_gate;
+    logic unused_pre_pick_valid;
+    gft_pick_t unused_pre_pick;
+    logic [1:0] unused_abort;
+    logic unused_resend_ready;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -676,21 +811,31 @@ module gft_switch
         .CFG (CFG),
         .Port(e)
     ) u_sched (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .qhead        (class_head),
-        .gate         (sched_gate),
-        .now          (now),
-        .step         (step),
-        .port_cfg     (port_cfg[e]),
-        .tx_start     (tx_start),
-        .tx_free_valid(tx_free_valid),
-        .tx_free_ns   (tx_free_ns),
-        .deq_valid    (deq_valid[e]),
-        .deq_tc       (deq_tc[e]),
-        .pick_valid   (pick_valid[e]),
-        .pick_ready   (pick_ready[e]),
-        .pick         (pick[e])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .qhead          (class_head),
+        .gate           (sched_gate),
+        .now            (now),
+        .step           (step),
+        .port_cfg       (port_cfg[e]),
+        .tx_start       (tx_start),
+        .tx_free_valid  (tx_free_valid),
+        .tx_free_ns     (tx_free_ns),
+        .pre_active     (1'b0),
+        .pre_frag_end_ns(tx_free_ns),
+        .resend_valid   (1'b0),
+        .resend_ready   (unused_resend_ready),
+        .resend         ('0),
+        .deq_valid      (deq_valid[e]),
+        .deq_tc         (deq_tc[e]),
+        .pick_valid     (pick_valid[e]),
+        .pick_ready     (pick_ready[e]),
+        .pick           (pick[e]),
+        .pre_pick_valid (unused_pre_pick_valid),
+        .pre_pick_ready (1'b0),
+        .pre_pick       (unused_pre_pick),
+        .abort          (unused_abort),
+        .step_ready     (sched_step_ready[e])
     );
 
     if (e < NumPorts && CFG.merge_mask[e%NumPorts]) begin : g_two
@@ -892,6 +1037,41 @@ module gft_switch
     logic [7:0] mac_delim;
     logic mac_abort;
     logic [LenW-1:0] unused_edit_len;
+    logic ct_out_valid;
+    logic ct_out_ready;
+    gft_word_t ct_out_word;
+    gft_edit_t ct_out_edit;
+    logic [LenW-1:0] ct_out_len;
+
+    // Cut-through copies join the stored stream ahead of the editor
+    gft_ct_egress #(
+        .CFG (CFG),
+        .Port(p)
+    ) u_ct_egress (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .port_cfg    (port_cfg[p]),
+        .dec_valid   (dec_valid),
+        .dec         (dec),
+        .line_valid  (ct_line_valid),
+        .line_word   (ct_line_word),
+        .line_slot   (ct_line_slot),
+        .st_valid    (egress_valid[p]),
+        .st_ready    (egress_ready[p]),
+        .st_word     (egress_word[p]),
+        .st_edit     (egress_edit[p]),
+        .st_len      (egress_len[p]),
+        .out_valid   (ct_out_valid),
+        .out_ready   (ct_out_ready),
+        .out         (ct_out_word),
+        .out_edit    (ct_out_edit),
+        .out_len     (ct_out_len),
+        .ct_good     (ct_good[p]),
+        .ct_stomp    (ct_stomp[p]),
+        .ct_truncated(ct_truncated[p]),
+        .frer_valid  (ct_good_frer_valid[p]),
+        .frer        (ct_good_frer[p])
+    );
 
     gft_frame_editor #(
         .CFG (CFG),
@@ -900,11 +1080,11 @@ module gft_switch
         .clk      (clk),
         .rst_n    (rst_n),
         .port_cfg (port_cfg[p]),
-        .in_valid (egress_valid[p]),
-        .in_ready (egress_ready[p]),
-        .in       (egress_word[p]),
-        .in_edit  (egress_edit[p]),
-        .in_len   (egress_len[p]),
+        .in_valid (ct_out_valid),
+        .in_ready (ct_out_ready),
+        .in       (ct_out_word),
+        .in_edit  (ct_out_edit),
+        .in_len   (ct_out_len),
         .out_valid(edit_valid),
         .out_ready(edit_ready),
         .out      (edit_word),
@@ -1147,9 +1327,46 @@ module gft_switch
       .rsp      (reg_rsp)
   );
 
-  // Port state for the registers
+  // Port state for the registers. A port in soft reset reads IN_RESET once
+  // its writers are idle, no copy is queued for it or held by its reader,
+  // and the cell manager has nothing left to free.
   for (genvar p = 0; p <= NumPorts; p++) begin : g_port_state
-    assign port_in_reset[p] = port_cfg[p].soft_reset;
+    localparam int unsigned ExpressCtx = (p == NumPorts) ? CpuCtx : p;
+    localparam int unsigned PreemptCtx = (p == NumPorts) ? CpuCtx : NumPorts + p;
+    localparam int unsigned CopyW = 3;
+
+    logic [CopyW-1:0] reader_copies;
+    logic reader_release;
+    logic port_quiet;
+
+    assign reader_release = ref_dec_egr_valid[p] && ref_dec_egr_ready[p];
+
+    // Count the copies the reader has taken and not yet let go
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reader_copies <= '0;
+      end else begin
+        reader_copies <= reader_copies + CopyW'(deq_valid[p]) - CopyW'(reader_release);
+      end
+    end
+
+    assign port_quiet = writer_idle[ExpressCtx] && writer_idle[PreemptCtx]
+        && !queue_port_busy[p] && (reader_copies == '0) && !deq_valid[p] && !cells_releasing;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_in_reset[p] <= 1'b0;
+      end else begin
+        port_in_reset[p] <= port_cfg[p].soft_reset && port_quiet;
+      end
+    end
+
+`ifndef SYNTHESIS
+    reader_copies_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(reader_release && !deq_valid[p] && (reader_copies == '0)))
+    else $error("gft_switch: port %0d reader released a copy it never took", p);
+`endif
   end
 
   // Port counters, fed by taps on the context streams
@@ -1268,6 +1485,7 @@ module gft_switch
       .cnt_rd_rsp_valid(cnt_rd_rsp_valid),
       .cnt_rd_data     (cnt_rd_data),
       .drop_seen       (drop_seen),
+      .frer_latent     (frer_latent),
       .irq             (irq)
   );
 

@@ -19,7 +19,7 @@ module tb_egr_sched;
 
   // Cycle watchdog
   initial begin
-    repeat (3_000_000) @(posedge clk);
+    repeat (4_500_000) @(posedge clk);
     $fatal(1, "tb_egr_sched: watchdog expired");
   end
 
@@ -89,7 +89,15 @@ module tb_egr_sched;
   typedef struct {
     int unsigned id;
     int unsigned len;
+    bit push;
   } entry_t;
+
+  // Length after the editor's VLAN push and R-tag insert, FCS excluded
+  function automatic logic [LenW-1:0] edited_len(entry_t e);
+    int unsigned edited;
+    edited = e.len + (e.push ? 10 : 0);
+    return LenW'((edited < 60) ? 60 : edited);
+  endfunction
   entry_t queue_q[NumClasses][$];
   int unsigned refresh[NumClasses];
   gft_qhead_t qhead[NumClasses];
@@ -120,21 +128,31 @@ module tb_egr_sched;
       .PickToWireCycles(PickToWire),
       .PickLeadCycles  (PickLead)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (qhead),
-      .gate         (gate),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     (sched_cfg),
-      .tx_start     (tx_start),
-      .tx_free_valid(tx_free_valid),
-      .tx_free_ns   (tx_free_ns),
-      .deq_valid    (deq_valid),
-      .deq_tc       (deq_tc),
-      .pick_valid   (pick_valid),
-      .pick_ready   (pick_ready),
-      .pick         (pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (qhead),
+      .gate           (gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (sched_cfg),
+      .tx_start       (tx_start),
+      .tx_free_valid  (tx_free_valid),
+      .tx_free_ns     (tx_free_ns),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .deq_valid      (deq_valid),
+      .deq_tc         (deq_tc),
+      .pick_valid     (pick_valid),
+      .pick_ready     (pick_ready),
+      .pick           (pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   logic ed_valid;
@@ -207,21 +225,31 @@ module tb_egr_sched;
   gft_egr_sched #(
       .Port(CFG.num_ports)
   ) u_cpu_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (cpu_head),
-      .gate         (closed_gates),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     (sched_cfg),
-      .tx_start     (1'b0),
-      .tx_free_valid(1'b0),
-      .tx_free_ns   (32'h0),
-      .deq_valid    (cpu_deq_valid),
-      .deq_tc       (cpu_deq_tc),
-      .pick_valid   (cpu_pick_valid),
-      .pick_ready   (cpu_pick_ready),
-      .pick         (cpu_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (cpu_head),
+      .gate           (closed_gates),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (sched_cfg),
+      .tx_start       (1'b0),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .deq_valid      (cpu_deq_valid),
+      .deq_tc         (cpu_deq_tc),
+      .pick_valid     (cpu_pick_valid),
+      .pick_ready     (cpu_pick_ready),
+      .pick           (cpu_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   // Scheduler with its default delays for the build, against the lone-frame
@@ -266,6 +294,7 @@ module tb_egr_sched;
   int unsigned fill_max = 1518;
   bit fill_on = 1'b0;
   int unsigned fill_depth = 3;
+  bit fill_alternate = 1'b0;
 
   function automatic int unsigned wire_ns(int unsigned len);
     return (len + 10 + 4 + 8) * 8;
@@ -307,7 +336,7 @@ module tb_egr_sched;
           r.id = head.id;
           r.cls = c;
           r.len = head.len;
-          r.push = ($urandom_range(99) < edits_pct);
+          r.push = head.push;
           r.insert = r.push;
           r.ready_cycle = cycle + 64'($urandom_range(1) ? ReaderMax : $urandom_range(ReaderMax, 2));
           r.pick_lin = now.lin;
@@ -339,14 +368,17 @@ module tb_egr_sched;
           qhead[c].valid <= 1'b1;
           qhead[c].entry.frame <= CellW'(queue_q[c][0].id);
           qhead[c].entry.len <= LenW'(queue_q[c][0].len);
+          qhead[c].entry.edit_len <= edited_len(queue_q[c][0]);
           qhead[c].entry.tick <= '0;
         end else begin
           qhead[c] <= '0;
         end
         if (fill_on && queue_q[c].size() < fill_depth) begin
           entry_t e;
-          e.id  = next_id % 1000 + 1;
-          e.len = $urandom_range(fill_max, fill_min);
+          e.id = next_id % 1000 + 1;
+          e.push = ($urandom_range(99) < edits_pct);
+          e.len = fill_alternate ? ((next_id % 2 == 0) ? fill_min : fill_max) :
+              $urandom_range(fill_max, fill_min);
           next_id++;
           queue_q[c].push_back(e);
         end
@@ -526,12 +558,13 @@ module tb_egr_sched;
           cpu_head[c] <= '0;
         end else begin
           cpu_head[c].valid <= cpu_q[c].size() != 0;
-          cpu_head[c].entry <= '{frame: CellW'(c), len: LenW'(64), tick: '0};
+          cpu_head[c].entry <= '{frame: CellW'(c), len: LenW'(64), tick: '0, edit_len: LenW'(64)};
         end
         if (cpu_q[c].size() < 2 && $urandom_range(99) < 3) begin
           entry_t e;
-          e.id  = c;
-          e.len = 64;
+          e.id   = c;
+          e.len  = 64;
+          e.push = 1'b0;
           cpu_q[c].push_back(e);
         end
       end
@@ -574,21 +607,31 @@ module tb_egr_sched;
       .Port          (0),
       .PickLeadCycles(LeadCycles)
   ) u_lead (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (lead_head),
-      .gate         (lead_gate),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     ('0),
-      .tx_start     (lead_start),
-      .tx_free_valid(1'b0),
-      .tx_free_ns   (32'h0),
-      .deq_valid    (lead_deq_valid),
-      .deq_tc       (lead_deq_tc),
-      .pick_valid   (lead_pick_valid),
-      .pick_ready   (1'b1),
-      .pick         (lead_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (lead_head),
+      .gate           (lead_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       ('0),
+      .tx_start       (lead_start),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .deq_valid      (lead_deq_valid),
+      .deq_tc         (lead_deq_tc),
+      .pick_valid     (lead_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (lead_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   always @(posedge clk) begin
@@ -638,6 +681,7 @@ module tb_egr_sched;
           lead_head[c].valid <= 1'b1;
           lead_head[c].entry.frame <= CellW'(lead_q[c][0].id);
           lead_head[c].entry.len <= LenW'(lead_q[c][0].len);
+          lead_head[c].entry.edit_len <= edited_len(lead_q[c][0]);
           lead_head[c].entry.tick <= '0;
         end else begin
           lead_head[c] <= '0;
@@ -645,6 +689,626 @@ module tb_egr_sched;
       end
     end
   end
+
+  // Shaped scheduler against a credit model written from the shaper rules.
+  // Every class is backlogged, the line is modelled from the picks, and the
+  // model's credit must equal the scheduler's in every cycle.
+  localparam int unsigned ShapeWire = 20;
+  localparam longint ShapeLow = -(64'sd2048 <<< 20);
+  gft_qhead_t shape_head[NumClasses];
+  gft_gate_status_t shape_gate;
+  gft_port_cfg_t shape_cfg;
+  logic shape_deq_valid;
+  logic [ClassW-1:0] shape_deq_tc;
+  logic shape_pick_valid;
+  gft_pick_t shape_pick;
+  logic shape_start;
+  bit shape_on = 1'b0;
+  bit shape_closing = 1'b0;
+  bit shape_feed = 1'b0;
+  entry_t shape_q[NumClasses][$];
+  int unsigned shape_refresh[NumClasses];
+  int unsigned shape_since[NumClasses];
+  longint shape_credit[NumClasses];
+  longint shape_slope_last[NumClasses];
+  gft_port_cfg_t shape_cfg_next;
+  longint unsigned shape_bytes[NumClasses];
+  longint unsigned shape_frames[NumClasses];
+  longint unsigned shape_line_free = 0;
+  longint unsigned shape_start_due[$];
+  longint unsigned shape_start_cls[$];
+  longint unsigned shape_start_bytes[$];
+  int unsigned shape_mismatch = 0;
+  int unsigned shape_early = 0;
+  int unsigned shape_depth[NumClasses];
+  int unsigned shape_min_len = 60;
+  int unsigned shape_max_len = 1518;
+
+  // Close class gates in turn for part of every 40 us when asked
+  always_comb begin
+    shape_gate = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      longint unsigned phase;
+      phase = (now.lin + 64'(c) * 7_000) % 40_000;
+      shape_gate.open[c] = !shape_closing || phase >= 12_000;
+      shape_gate.open_until[c] = shape_closing ? 32'(now.lin - phase + 40_000) :
+          now.lin[31:0] + 32'd1_000_000_000;
+    end
+  end
+
+  gft_egr_sched #(
+      .Port(2)
+  ) u_shape (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (shape_head),
+      .gate           (shape_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (shape_cfg),
+      .tx_start       (shape_start),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .deq_valid      (shape_deq_valid),
+      .deq_tc         (shape_deq_tc),
+      .pick_valid     (shape_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (shape_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
+  );
+
+  function automatic int unsigned shape_head_len(int unsigned c);
+    return (shape_q[c].size() != 0) ? shape_q[c][0].len : 0;
+  endfunction
+
+  function automatic int unsigned shape_charge(int unsigned c);
+    return (shape_q[c].size() != 0) ? int'(edited_len(shape_q[c][0])) + 4 + ShapeWire : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !shape_on) begin
+      shape_start <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        shape_head[c] <= '0;
+        shape_refresh[c] = 0;
+        shape_since[c] = 100;
+        shape_credit[c] = 0;
+        shape_slope_last[c] = 0;
+        shape_q[c].delete();
+      end
+      shape_start_due.delete();
+      shape_start_cls.delete();
+      shape_start_bytes.delete();
+      shape_line_free = cycle;
+    end else begin
+      // Step the model credit by the rules, pick charge first
+      for (int c = 0; c < NumClasses; c++) begin
+        longint slope;
+        longint hi;
+        longint next;
+        bit waiting;
+        slope = longint'(shape_cfg.cbs_slope[c]);
+        hi = longint'(shape_cfg.cbs_hi_credit[c]) <<< 20;
+        waiting = shape_head[c].valid || shape_since[c] <= 5;
+        next = shape_credit[c];
+        if (shape_deq_valid && int'(shape_deq_tc) == c) begin
+          if (slope != 0 && shape_credit[c] < 0) begin
+            check(1'b0, $sformatf("shaped class %0d picked with credit %0d", c, shape_credit[c]));
+          end
+          next -= longint'(shape_charge(c)) <<< 20;
+        end
+        if (slope == 0 || slope != shape_slope_last[c]) begin
+          next = 0;
+        end else if (!shape_gate.open[c]) begin
+          next = next;
+        end else if (waiting) begin
+          next += 25 * slope;
+          if (next > hi) next = hi;
+        end else if (next > 0) begin
+          next = 0;
+        end else begin
+          next += 25 * slope;
+          if (next > 0) next = 0;
+        end
+        if (next < ShapeLow) next = ShapeLow;
+        shape_credit[c] = next;
+        shape_slope_last[c] = slope;
+      end
+
+      // Queues: pop on a dequeue, present heads two cycles later
+      if (shape_deq_valid) begin
+        int unsigned c;
+        longint unsigned start;
+        c = int'(shape_deq_tc);
+        check(shape_q[c].size() != 0, "shaped pick from a queue that holds a frame");
+        shape_refresh[c] = 2;
+        shape_since[c] = 0;
+        // The line takes the frame at least 20 cycles after its pick
+        start = (cycle + 20 > shape_line_free) ? cycle + 20 : shape_line_free;
+        shape_start_due.push_back(start);
+        shape_start_cls.push_back(c);
+        check(shape_pick.len == LenW'(shape_head_len(c)), "shaped pick is the head of its queue");
+        shape_start_bytes.push_back(shape_charge(c));
+        shape_line_free = start + ((shape_charge(c) - 12) * 8 * 2 + 24) / 25 + 2;
+        if (shape_q[c].size() != 0) void'(shape_q[c].pop_front());
+      end
+      shape_start <= 1'b0;
+      if (shape_start_due.size() != 0 && cycle >= shape_start_due[0]) begin
+        int unsigned c;
+        shape_start <= 1'b1;
+        c = int'(shape_start_cls.pop_front());
+        shape_bytes[c] += shape_start_bytes.pop_front();
+        shape_frames[c]++;
+        void'(shape_start_due.pop_front());
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (shape_since[c] < 100) shape_since[c]++;
+        if (shape_refresh[c] != 0 || !shape_feed) begin
+          shape_refresh[c]--;
+          shape_head[c] <= '0;
+        end else if (shape_q[c].size() != 0) begin
+          shape_head[c].valid <= 1'b1;
+          shape_head[c].entry.frame <= CellW'(shape_q[c][0].id);
+          shape_head[c].entry.len <= LenW'(shape_q[c][0].len);
+          shape_head[c].entry.edit_len <= edited_len(shape_q[c][0]);
+          shape_head[c].entry.tick <= '0;
+        end else begin
+          shape_head[c] <= '0;
+        end
+        if (shape_q[c].size() < shape_depth[c]) begin
+          entry_t e;
+          e.id   = c + 1;
+          e.len  = $urandom_range(shape_max_len, shape_min_len);
+          e.push = $urandom_range(2) == 0;
+          shape_q[c].push_back(e);
+        end
+      end
+    end
+  end
+
+  // Compare the model credit with the scheduler's after every update
+  always @(negedge clk) begin
+    if (rst_n && shape_on) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        longint held;
+        held = longint'(u_shape.u_shaper.credit[c]);
+        if (held != shape_credit[c]) begin
+          shape_mismatch++;
+          if (shape_mismatch < 5)
+            check(1'b0, $sformatf("class %0d credit %0d, model %0d", c, held, shape_credit[c]));
+        end
+      end
+    end
+  end
+
+  // Run the shaped instance and check each shaped class's bytes against
+  // its idle slope by the bounds of the specification
+  task automatic shape_run(input string what, input int unsigned cycles, input bit closing);
+    longint unsigned start_cycle;
+    longint unsigned bytes_before[NumClasses];
+    $display("tb_egr_sched: shaper, %s", what);
+    shape_closing = closing;
+    @(negedge clk);
+    shape_cfg  = shape_cfg_next;
+    shape_on   = 1'b1;
+    shape_feed = 1'b1;
+    repeat (2_000) @(posedge clk);
+    start_cycle = cycle;
+    for (int c = 0; c < NumClasses; c++) bytes_before[c] = shape_bytes[c];
+    repeat (cycles) @(posedge clk);
+    for (int c = 0; c < NumClasses; c++) begin
+      longint unsigned slope;
+      real share;
+      real sent;
+      real limit;
+      slope = longint'(shape_cfg.cbs_slope[c]);
+      sent  = real'(shape_bytes[c] - bytes_before[c]);
+      share = real'(slope) * 12.5 * real'(cycle - start_cycle) / 524_288.0;
+      limit = real'(shape_cfg.cbs_hi_credit[c]) + 8_192.0;
+      if (slope != 0) begin
+        $display("tb_egr_sched: class %0d idle slope %0d: %0.0f bytes sent, slope share %0.0f", c,
+                 slope, sent, share);
+        check(sent <= share + limit, $sformatf(
+              "class %0d sent %0.0f bytes, above %0.0f + %0.0f", c, sent, share, limit));
+        // Only the highest shaped class is never held by another shaped class
+        if (!closing && c == NumClasses - 1 && shape_depth[c] != 0 &&
+            shape_cfg.cbs_hi_credit[c] >= 16'd4096)
+          check(sent >= share - limit, $sformatf(
+                "class %0d sent %0.0f bytes, below %0.0f - %0.0f", c, sent, share, limit));
+      end
+    end
+    check(shape_mismatch == 0, $sformatf("%0d cycles with the credit off the model", shape_mismatch
+          ));
+    // Let the picked frames start before the model is cleared
+    shape_feed = 1'b0;
+    repeat (20) @(posedge clk);
+    while (shape_start_due.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    shape_on  = 1'b0;
+    shape_cfg = '0;
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Two contexts, early ends and resends on one scheduler. The line model
+  // starts express picks in order and runs one preemptable frame at a time
+  // behind them, without splitting it.
+  localparam int unsigned CtxPickToStart = 20;
+  gft_qhead_t ctx_head[NumClasses];
+  gft_gate_status_t ctx_gate;
+  gft_port_cfg_t ctx_cfg;
+  logic ctx_deq_valid;
+  logic [ClassW-1:0] ctx_deq_tc;
+  logic ctx_pick_valid;
+  gft_pick_t ctx_pick;
+  logic ctx_pre_pick_valid;
+  gft_pick_t ctx_pre_pick;
+  logic [1:0] ctx_abort;
+  logic ctx_step_ready;
+  logic ctx_start;
+  logic ctx_pre_active;
+  logic [31:0] ctx_pre_end_ns;
+  logic ctx_resend_valid;
+  logic ctx_resend_ready;
+  gft_pick_t ctx_resend_pick;
+  bit ctx_resend_pre;
+  bit ctx_on = 1'b0;
+  bit ctx_hold = 1'b0;
+  entry_t ctx_q[NumClasses][$];
+  int unsigned ctx_refresh[NumClasses];
+  longint unsigned ctx_close[NumClasses];
+  longint unsigned ctx_line_free = 0;
+  longint unsigned ctx_pre_free = 0;
+
+  typedef struct {
+    int unsigned id;
+    int unsigned cls;
+    int unsigned edited;
+    longint unsigned start;
+    bit pre;
+    bit again;
+  } ctx_rec_t;
+  ctx_rec_t ctx_due[$];
+  ctx_rec_t ctx_wire;
+  bit ctx_wire_busy = 1'b0;
+  longint unsigned ctx_wire_end = 0;
+  ctx_rec_t ctx_pre_wire;
+  ctx_rec_t ctx_pre_due[$];
+  bit ctx_feed = 1'b0;
+  bit ctx_pre_busy = 1'b0;
+  longint unsigned ctx_pre_until = 0;
+  ctx_rec_t ctx_returns[$];
+  ctx_rec_t ctx_held[NumClasses][$];
+  longint unsigned ctx_opened[NumClasses];
+  int unsigned ctx_cut_id = 0;
+  bit ctx_again = 1'b0;
+  int unsigned ctx_x_picks = 0;
+  int unsigned ctx_p_picks = 0;
+  int unsigned ctx_aborts = 0;
+  int unsigned ctx_pre_aborts = 0;
+  int unsigned ctx_resent = 0;
+  int unsigned ctx_cuts = 0;
+  int unsigned ctx_seen[NumClasses];
+
+  assign ctx_pre_end_ns = ctx_pre_busy ? 32'(ctx_pre_until) : now.lin[31:0];
+
+  // Class gates with a close that can be pulled in by a late swap
+  always_comb begin
+    ctx_gate = '0;
+    ctx_gate.hold = ctx_hold;
+    for (int c = 0; c < NumClasses; c++) begin
+      ctx_gate.open[c] = now.lin < ctx_close[c];
+      ctx_gate.open_until[c] = 32'(ctx_close[c]);
+    end
+  end
+
+  gft_egr_sched #(
+      .Port(0)
+  ) u_ctx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (ctx_head),
+      .gate           (ctx_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (ctx_cfg),
+      .tx_start       (ctx_start),
+      .tx_free_valid  (!ctx_wire_busy),
+      .tx_free_ns     (now.lin[31:0] + 32'd100),
+      .pre_active     (ctx_pre_active),
+      .pre_frag_end_ns(ctx_pre_end_ns),
+      .resend_valid   (ctx_resend_valid),
+      .resend_ready   (ctx_resend_ready),
+      .resend         ({ctx_resend_pre, ctx_resend_pick}),
+      .deq_valid      (ctx_deq_valid),
+      .deq_tc         (ctx_deq_tc),
+      .pick_valid     (ctx_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (ctx_pick),
+      .pre_pick_valid (ctx_pre_pick_valid),
+      .pre_pick_ready (1'b1),
+      .pre_pick       (ctx_pre_pick),
+      .abort          (ctx_abort),
+      .step_ready     (ctx_step_ready)
+  );
+
+  function automatic bit ctx_express(int unsigned c);
+    return !ctx_cfg.preempt_en || ctx_cfg.express_mask[c];
+  endfunction
+
+  function automatic int unsigned ctx_wire_ns(int unsigned edited);
+    return (edited + 12) * 8;
+  endfunction
+
+  // Check one pick against its context, strict priority, the gates and the
+  // resend held for it
+  task automatic ctx_check_pick(input gft_pick_t p, input bit pre, input bit dequeued);
+    int unsigned c;
+    c = int'(p.tc);
+    ctx_again = 1'b0;
+    check(ctx_express(c) == !pre, $sformatf(
+          "class %0d picked for the %s context", c, pre ? "preemptable" : "express"));
+    if (pre) check(!ctx_hold, "no preemptable pick while hold is set");
+    if (ctx_held[c].size() != 0) begin
+      check(!dequeued && p.frame == CellW'(ctx_held[c][0].id), $sformatf(
+            "class %0d picks its resend %0d before its queue, frame %0d",
+            c,
+            ctx_held[c][0].id,
+            p.frame
+            ));
+      void'(ctx_held[c].pop_front());
+      ctx_resent++;
+      ctx_again = 1'b1;
+    end else begin
+      check(dequeued, "a pick from the queue dequeues");
+      check(ctx_q[c].size() != 0 && p.frame == CellW'(ctx_q[c][0].id),
+            "pick is the head of its queue");
+      if (ctx_q[c].size() != 0) void'(ctx_q[c].pop_front());
+      ctx_refresh[c] = 2;
+    end
+    // Every queue is backlogged, so the highest open class of the context wins
+    for (int h = c + 1; h < NumClasses; h++) begin
+      if (ctx_express(
+              h
+          ) == !pre && ctx_seen[h] >= 3 && now.lin + 64'd40_000 < ctx_close[h] &&
+              cycle > ctx_opened[h] + 3)
+        check(1'b0, $sformatf("class %0d picked over open class %0d", c, h));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !ctx_on) begin
+      ctx_start <= 1'b0;
+      ctx_pre_active <= 1'b0;
+      ctx_resend_valid <= 1'b0;
+      for (int c = 0; c < NumClasses; c++) begin
+        ctx_head[c] <= '0;
+        ctx_refresh[c] = 0;
+        ctx_seen[c] = 0;
+      end
+      ctx_due.delete();
+      ctx_pre_due.delete();
+      ctx_wire_busy = 1'b0;
+      ctx_pre_busy  = 1'b0;
+      ctx_line_free = cycle;
+      ctx_returns.delete();
+      for (int c = 0; c < NumClasses; c++) ctx_held[c].delete();
+    end else begin
+      if (ctx_deq_valid) check(ctx_pick_valid || ctx_pre_pick_valid, "dequeue only with a pick");
+      if (ctx_pick_valid) begin
+        ctx_rec_t r;
+        ctx_check_pick(ctx_pick, 1'b0, ctx_deq_valid);
+        r.id = ctx_pick.frame;
+        r.cls = ctx_pick.tc;
+        r.edited = ctx_pick.len;
+        r.pre = 1'b0;
+        r.again = ctx_again;
+        r.start = cycle + CtxPickToStart;
+        ctx_due.push_back(r);
+        ctx_x_picks++;
+      end
+      if (ctx_pre_pick_valid) begin
+        ctx_check_pick(ctx_pre_pick, 1'b1, ctx_deq_valid);
+        begin
+          ctx_rec_t r;
+          longint unsigned fin;
+          r.id = ctx_pre_pick.frame;
+          r.cls = ctx_pre_pick.tc;
+          r.edited = ctx_pre_pick.len;
+          r.pre = 1'b1;
+          r.start = cycle + CtxPickToStart;
+          ctx_pre_due.push_back(r);
+          // The whole frame must fit before its gate closes
+          fin = now.lin + 64'(CtxPickToStart * 13 + ctx_wire_ns(ctx_pre_pick.len));
+          check(fin <= ctx_close[ctx_pre_pick.tc], $sformatf(
+                "preemptable class %0d frame picked %0d ns short of its close",
+                ctx_pre_pick.tc,
+                longint'(fin - ctx_close[ctx_pre_pick.tc])
+                ));
+        end
+        ctx_p_picks++;
+      end
+
+      // Express line: start in order, run for the wire time
+      ctx_start <= 1'b0;
+      if (ctx_wire_busy && now.lin >= ctx_wire_end) begin
+        ctx_wire_busy = 1'b0;
+        ctx_line_free = cycle + 8;
+      end
+      if (!ctx_wire_busy && ctx_due.size() != 0 && cycle >= ctx_due[0].start &&
+          cycle >= ctx_line_free) begin
+        ctx_wire = ctx_due.pop_front();
+        ctx_wire_busy = 1'b1;
+        ctx_wire_end = now.lin + 64'(ctx_wire_ns(ctx_wire.edited));
+        ctx_start <= 1'b1;
+      end
+
+      // Preemptable line: one frame at a time beside the express line,
+      // active until its end and low for a cycle before the next
+      if (ctx_pre_busy && now.lin >= ctx_pre_until && !ctx_pre_active) ctx_pre_busy = 1'b0;
+      if (!ctx_pre_busy && !ctx_pre_active && ctx_pre_due.size() != 0 &&
+          cycle >= ctx_pre_due[0].start) begin
+        ctx_pre_wire  = ctx_pre_due.pop_front();
+        ctx_pre_busy  = 1'b1;
+        ctx_pre_until = now.lin + 64'(ctx_wire_ns(ctx_pre_wire.edited));
+      end
+      ctx_pre_active <= ctx_pre_busy && now.lin < ctx_pre_until;
+
+      // An abort ends the frame at once and returns it a few cycles later
+      if (ctx_abort[0]) begin
+        check(ctx_wire_busy, "express abort with a frame on the wire");
+        // The scheduler projects the end from the cycle after the Start, and
+        // judges a resend with 10 bytes of edits allowed
+        check(ctx_wire_end + (ctx_wire.again ? 64'd93 : 64'd13) > ctx_close[ctx_wire.cls],
+              "express abort of a frame that would not fit");
+        check(ctx_wire.id != ctx_cut_id || now.lin + 64'd150 <= ctx_close[ctx_wire.cls], $sformatf(
+              "express abort %0d ns before the close, expected at least 150",
+              longint'(ctx_close[ctx_wire.cls] - now.lin)
+              ));
+        ctx_aborts++;
+        if (ctx_wire_busy) begin
+          ctx_rec_t r;
+          r = ctx_wire;
+          r.pre = 1'b0;
+          r.start = cycle + 4;
+          ctx_returns.push_back(r);
+        end
+        ctx_wire_busy = 1'b0;
+        ctx_line_free = cycle + 8;
+      end
+      if (ctx_abort[1]) begin
+        // The abort can trail a frame that ended as its gate closed by a cycle
+        check(
+            (ctx_pre_busy || now.lin <= ctx_pre_until + 64'd26) &&
+              now.lin >= ctx_close[ctx_pre_wire.cls] - 64'd13,
+            $sformatf(
+            "preemptable abort at its gate's close, class %0d close %0d now %0d",
+            ctx_pre_wire.cls,
+            ctx_close[ctx_pre_wire.cls],
+            now.lin
+            ));
+        ctx_pre_aborts++;
+        if (ctx_pre_busy) begin
+          ctx_rec_t r;
+          r = ctx_pre_wire;
+          r.pre = 1'b1;
+          r.start = cycle + 4;
+          ctx_returns.push_back(r);
+        end
+        ctx_pre_until = now.lin;
+      end
+      // Return each frame ended early, holding it until it is taken
+      if (ctx_resend_valid && ctx_resend_ready) begin
+        ctx_held[ctx_resend_pick.tc].push_back(ctx_returns.pop_front());
+      end
+      ctx_resend_valid <= 1'b0;
+      if (ctx_returns.size() != 0 && cycle >= ctx_returns[0].start &&
+          !(ctx_resend_valid && ctx_resend_ready && ctx_returns.size() == 0)) begin
+        ctx_resend_valid <= 1'b1;
+        ctx_resend_pre <= ctx_returns[0].pre;
+        ctx_resend_pick.frame <= CellW'(ctx_returns[0].id);
+        ctx_resend_pick.len <= LenW'(ctx_returns[0].edited);
+        ctx_resend_pick.tc <= ClassW'(ctx_returns[0].cls);
+      end
+
+      // Queues with a two-cycle head refresh, lengths without edits
+      for (int c = 0; c < NumClasses; c++) begin
+        if (ctx_refresh[c] != 0 || !ctx_feed) begin
+          if (ctx_refresh[c] != 0) ctx_refresh[c]--;
+          ctx_head[c] <= '0;
+        end else if (ctx_q[c].size() != 0) begin
+          ctx_head[c].valid <= 1'b1;
+          ctx_head[c].entry.frame <= CellW'(ctx_q[c][0].id);
+          ctx_head[c].entry.len <= LenW'(ctx_q[c][0].len);
+          ctx_head[c].entry.edit_len <= LenW'(ctx_q[c][0].len);
+          ctx_head[c].entry.tick <= '0;
+        end else begin
+          ctx_head[c] <= '0;
+        end
+        ctx_seen[c] = ctx_head[c].valid ? ctx_seen[c] + 1 : 0;
+        // Keep the preemptable classes backlogged and the express ones
+        // lightly loaded, so that both contexts get the line
+        if (ctx_q[c].size() < 2 && (!ctx_express(c) || $urandom_range(9999) < 2)) begin
+          entry_t e;
+          e.id   = 100 * (c + 1) + $urandom_range(99);
+          e.len  = $urandom_range(1518, 60);
+          e.push = 1'b0;
+          ctx_q[c].push_back(e);
+        end
+      end
+    end
+  end
+
+  // Windows of each class in turn, with late swaps that pull a close in
+  task automatic ctx_run(input string what, input int unsigned cycles, input bit cuts);
+    $display("tb_egr_sched: contexts, %s", what);
+    for (int c = 0; c < NumClasses; c++) ctx_close[c] = now.lin + 64'd30_000;
+    @(negedge clk);
+    ctx_on   = 1'b1;
+    ctx_feed = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      for (int c = 0; c < NumClasses; c++) begin
+        // Reopen a closed class for a random window
+        if (now.lin >= ctx_close[c] + 64'd2_000 && $urandom_range(99) < 5) begin
+          ctx_close[c]  = now.lin + 64'($urandom_range(60_000, 3_000));
+          ctx_opened[c] = cycle;
+        end
+      end
+      ctx_hold = ctx_cfg.preempt_en && (now.lin % 100_000) < 10_000;
+      // Pull in the close of the express frame on the wire. Only that
+      // frame is sure to end before a close at least 400 ns away, because a
+      // frame picked but not started can start after it.
+      if (cuts && ctx_wire_busy && ctx_close[ctx_wire.cls] >= ctx_wire_end && $urandom_range(
+              2999
+          ) == 0) begin
+        longint unsigned cut;
+        cut = now.lin + 64'($urandom_range(3_000, 20));
+        if (cut < ctx_close[ctx_wire.cls]) begin
+          ctx_close[ctx_wire.cls] = cut;
+          ctx_cut_id = (cut >= now.lin + 64'd400) ? ctx_wire.id : 0;
+          ctx_cuts++;
+        end
+      end
+      // Also close the gate of a preemptable frame under way, which is
+      // abandoned at the close
+      if (cuts && ctx_pre_busy && ctx_close[ctx_pre_wire.cls] >= ctx_pre_until && $urandom_range(
+              2999
+          ) == 0) begin
+        ctx_close[ctx_pre_wire.cls] = now.lin + 64'($urandom_range(3_000, 20));
+        ctx_cuts++;
+      end
+    end
+    // Let every pick and resend reach the line before the model is cleared
+    ctx_feed = 1'b0;
+    for (int c = 0; c < NumClasses; c++) ctx_close[c] = now.lin + 64'd10_000_000;
+    ctx_hold = 1'b0;
+    repeat (20) @(posedge clk);
+    for (
+        int n = 0;
+        n < 200_000 && (ctx_due.size() != 0 || ctx_pre_due.size() != 0 ||
+                                     ctx_wire_busy || ctx_pre_busy || ctx_returns.size() != 0);
+        n++
+    )
+      @(posedge clk);
+    check(ctx_due.size() == 0 && ctx_returns.size() == 0, "contexts: every pick and resend sent");
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    ctx_on = 1'b0;
+    repeat (2_000) @(posedge clk);
+    $display(
+        "tb_egr_sched: %0d express and %0d preemptable picks, %0d cuts, %0d and %0d aborts, %0d resent",
+        ctx_x_picks, ctx_p_picks, ctx_cuts, ctx_aborts, ctx_pre_aborts, ctx_resent);
+  endtask
 
   task automatic drain(int unsigned limit);
     int unsigned n = 0;
@@ -661,14 +1325,15 @@ module tb_egr_sched;
     repeat (40) @(posedge clk);
   endtask
 
-  task automatic line_rate(int unsigned len, int unsigned cycles);
+  task automatic line_rate(int unsigned len, int unsigned cycles, int unsigned len_max = 0);
     longint unsigned span;
     int unsigned first_gap_count;
     real ratio;
     gate_mode = GatesOpen;
     edits_pct = 0;
     fill_min = len;
-    fill_max = len;
+    fill_max = (len_max > len) ? len_max : len;
+    fill_alternate = len_max > len;
     fill_depth = 3;
     fill_on = 1'b1;
     repeat (400) @(posedge clk);
@@ -680,10 +1345,11 @@ module tb_egr_sched;
     check_gaps = 1'b0;
     span = last_end - busy_start;
     ratio = real'(busy_bytes * 8) / real'(span);
-    $display("tb_egr_sched: %0d-byte frames, %0d back-to-back gaps, wire busy %0.4f", len + 4,
-             gaps_checked - first_gap_count, ratio);
+    $display("tb_egr_sched: %0d to %0d-byte frames, %0d back-to-back gaps, wire busy %0.4f",
+             len + 4, fill_max + 4, gaps_checked - first_gap_count, ratio);
     check(gaps_checked - first_gap_count > cycles / 1000, "line rate gaps counted");
     check(ratio > 0.995, $sformatf("line rate with %0d-byte frames: %0.4f", len + 4, ratio));
+    fill_alternate = 1'b0;
     drain(200_000);
   endtask
 
@@ -691,9 +1357,16 @@ module tb_egr_sched;
     void'($urandom(777));
     now = '0;
     now.lin = 64'd1_000_000;
-    ed_word = '0;
-    ed_edit = '0;
-    ed_len = '0;
+    shape_cfg = '0;
+    ctx_cfg = '0;
+    ctx_resend_pick = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ctx_close[c]  = 0;
+      ctx_opened[c] = cycle;
+    end
+    ed_word  = '0;
+    ed_edit  = '0;
+    ed_len   = '0;
     lin_last = 0;
     for (int c = 0; c < NumClasses; c++) begin
       near_close[c] = 0;
@@ -762,6 +1435,10 @@ module tb_egr_sched;
     end
     drain(200_000);
 
+    $display("tb_egr_sched: line rate, short and long frames in turn");
+    line_rate(60, 60_000, 1518);
+    line_rate(60, 60_000, 200);
+
     $display("tb_egr_sched: lone frame against the 400 ns lead with the build's default delays");
     @(negedge clk);
     lone_open_at = now.lin + 64'd2_000;
@@ -792,8 +1469,9 @@ module tb_egr_sched;
         for (int n = 0; n < 4 + round; n++) begin
           for (int k = 0; k < 2; k++) begin
             entry_t e;
-            e.id  = 2000 + loaded;
-            e.len = $urandom_range(200, 60);
+            e.id   = 2000 + loaded;
+            e.len  = $urandom_range(200, 60);
+            e.push = 1'b0;
             loaded++;
             if (k == 0) lead_q[LeadHigh].push_back(e);
             else lead_q[LeadLow].push_back(e);
@@ -814,6 +1492,51 @@ module tb_egr_sched;
       check(lead_quick_picks > loaded / 2, "long lead: picks follow one another closely");
     end
 
+    // Two shaped classes above best-effort traffic, gates open
+    shape_cfg_next = '0;
+    for (int c = 0; c < NumClasses; c++) shape_depth[c] = (c == 0 || c >= NumClasses - 2) ? 2 : 0;
+    shape_cfg_next.cbs_slope[NumClasses-1] = 17'd16384;
+    shape_cfg_next.cbs_hi_credit[NumClasses-1] = 16'd4096;
+    if (NumClasses > 2) begin
+      shape_cfg_next.cbs_slope[NumClasses-2] = 17'd6554;
+      shape_cfg_next.cbs_hi_credit[NumClasses-2] = 16'd6000;
+    end
+    shape_run("two shaped classes over best effort", 400_000, 1'b0);
+
+    // Gates that close in turn hold the credit
+    shape_run("gates closing in turn", 400_000, 1'b1);
+
+    // Random slopes, high credits, frame sizes and backlogs
+    for (int round = 0; round < 4; round++) begin
+      shape_cfg_next = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        shape_depth[c] = $urandom_range(2, 0);
+        if ($urandom_range(1)) begin
+          shape_cfg_next.cbs_slope[c] = 17'($urandom_range(65536, 1));
+          shape_cfg_next.cbs_hi_credit[c] = 16'($urandom_range(65535, 0));
+        end
+      end
+      shape_min_len = $urandom_range(600, 46);
+      shape_max_len = $urandom_range(1518, shape_min_len);
+      shape_run($sformatf("random round %0d", round), 150_000, round[0]);
+    end
+
+    // Whole frames only, every class in the express context
+    ctx_cfg = '0;
+    ctx_run("preemption off", 200_000, 1'b0);
+    check(ctx_p_picks == 0 && ctx_x_picks > 20, "preemption off: express picks only");
+
+    // Upper classes express, the others preemptable, with holds
+    ctx_cfg = '0;
+    ctx_cfg.preempt_en = 1'b1;
+    ctx_cfg.express_mask = MaxClasses'((1 << NumClasses) - (1 << (NumClasses / 2)));
+    ctx_run("express and preemptable classes", 300_000, 1'b0);
+    check(ctx_p_picks > 50, "preemptable picks made");
+
+    // Late swaps that close the gate of the frame on the wire
+    ctx_run("closes pulled in under the frame on the wire", 400_000, 1'b1);
+    check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
+
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",
              picks, frames_seen, gate_checks, cpu_picks);
@@ -826,31 +1549,42 @@ module tb_egr_sched;
     lone_gate = '0;
     lone_gate.open[LoneClass] = lone_armed && now.lin >= lone_open_at;
     lone_gate.open_until[LoneClass] = 32'(lone_open_at + 64'(SpecLeadNs) +
-                                          64'((LoneLen + 10 + 4 + 8) * 8) + 64'd25);
+                                          64'((LoneLen + 4 + 8) * 8) + 64'd25);
     for (int c = 0; c < NumClasses; c++) lone_head[c] = '0;
     lone_head[LoneClass].valid = lone_armed && lone_picks == 0;
     lone_head[LoneClass].entry.frame = CellW'(7);
     lone_head[LoneClass].entry.len = LenW'(LoneLen);
+    lone_head[LoneClass].entry.edit_len = LenW'(LoneLen);
   end
 
   gft_egr_sched #(
       .Port(1)
   ) u_default (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .qhead        (lone_head),
-      .gate         (lone_gate),
-      .now          (now),
-      .step         ('0),
-      .port_cfg     ('0),
-      .tx_start     (lone_start),
-      .tx_free_valid(1'b0),
-      .tx_free_ns   (32'h0),
-      .deq_valid    (lone_deq_valid),
-      .deq_tc       (lone_deq_tc),
-      .pick_valid   (lone_pick_valid),
-      .pick_ready   (1'b1),
-      .pick         (lone_pick)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (lone_head),
+      .gate           (lone_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       ('0),
+      .tx_start       (lone_start),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     (32'h0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns(32'h0),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .deq_valid      (lone_deq_valid),
+      .deq_tc         (lone_deq_tc),
+      .pick_valid     (lone_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (lone_pick),
+      .pre_pick_valid (),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (),
+      .abort          (),
+      .step_ready     ()
   );
 
   always @(posedge clk) begin

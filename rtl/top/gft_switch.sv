@@ -213,6 +213,12 @@ module gft_switch
   logic [31:0] port_tx_free_ns[NumPorts];
   logic [NumPorts-1:0] port_end_valid;
   logic [NumPorts-1:0] port_end_cut;
+  logic [NumPorts-1:0] port_exp_done;
+  logic [NumPorts-1:0] port_pre_end_valid;
+  logic [NumPorts-1:0] port_pre_end_cut;
+  logic [NumPorts-1:0] port_pre_active;
+  logic [31:0] port_pre_frag_end_ns[NumPorts];
+  logic [1:0] port_abort[NumPorts];
 
   // Gates
   logic [NumEngines-1:0] gcl_wr_valid;
@@ -564,13 +570,12 @@ module gft_switch
       .ct_frer      (ct_frer)
   );
 
-  // FRER takes no commit from cut-through yet, and the counters take no cut-through events
+  // The counters take no cut-through events yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ct_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ct_frer_ready = 1'b1;
-  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) || (ct_good != '0) ||
+  assign unused_ct_events = (ct_good != '0) ||
       (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0) || (ct_hold != '0) ||
       (ct_claim_valid != '0) || (ct_claim[0] != '0);
 
@@ -651,16 +656,7 @@ module gft_switch
       .tbl_rsp      (tbl_rsp[TblPsfp])
   );
 
-  // FRER commits from cut-through, idle until cut-through copies leave
-  logic ct_frer_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic ct_frer_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  gft_ct_frer_t ct_frer;
   logic frer_latent;
-
-  assign ct_frer_valid = 1'b0;
-  assign ct_frer = '0;
 
   // Frame replication and elimination
   gft_frer #(
@@ -785,10 +781,15 @@ module gft_switch
     logic tx_free_valid;
     logic [31:0] tx_free_ns;
     gft_gate_status_t sched_gate;
-    logic unused_pre_pick_valid;
-    gft_pick_t unused_pre_pick;
-    logic [1:0] unused_abort;
-    logic unused_resend_ready;
+    logic pre_active;
+    logic [31:0] pre_frag_end_ns;
+    logic sched_pre_pick_valid;
+    logic sched_pre_pick_ready;
+    gft_pick_t sched_pre_pick;
+    logic [1:0] sched_abort;
+    logic resend_valid;
+    logic resend_ready;
+    gft_resend_t resend;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -796,15 +797,23 @@ module gft_switch
 
     if (e == CpuPort) begin : g_cpu
       // Extraction has no gates and no transmit MAC
+      logic [1:0] unused_abort;
+
       assign sched_gate = '0;
       assign tx_start = 1'b0;
       assign tx_free_valid = 1'b0;
       assign tx_free_ns = '0;
+      assign pre_active = 1'b0;
+      assign pre_frag_end_ns = '0;
+      assign unused_abort = sched_abort;
     end else begin : g_port
       assign sched_gate = gate_status[e];
       assign tx_start = port_tx_start[e];
       assign tx_free_valid = port_tx_free_valid[e];
       assign tx_free_ns = port_tx_free_ns[e];
+      assign pre_active = port_pre_active[e];
+      assign pre_frag_end_ns = port_pre_frag_end_ns[e];
+      assign port_abort[e] = sched_abort;
     end
 
     gft_egr_sched #(
@@ -821,20 +830,20 @@ module gft_switch
         .tx_start       (tx_start),
         .tx_free_valid  (tx_free_valid),
         .tx_free_ns     (tx_free_ns),
-        .pre_active     (1'b0),
-        .pre_frag_end_ns(tx_free_ns),
-        .resend_valid   (1'b0),
-        .resend_ready   (unused_resend_ready),
-        .resend         ('0),
+        .pre_active     (pre_active),
+        .pre_frag_end_ns(pre_frag_end_ns),
+        .resend_valid   (resend_valid),
+        .resend_ready   (resend_ready),
+        .resend         (resend),
         .deq_valid      (deq_valid[e]),
         .deq_tc         (deq_tc[e]),
         .pick_valid     (pick_valid[e]),
         .pick_ready     (pick_ready[e]),
         .pick           (pick[e]),
-        .pre_pick_valid (unused_pre_pick_valid),
-        .pre_pick_ready (1'b0),
-        .pre_pick       (unused_pre_pick),
-        .abort          (unused_abort),
+        .pre_pick_valid (sched_pre_pick_valid),
+        .pre_pick_ready (sched_pre_pick_ready),
+        .pre_pick       (sched_pre_pick),
+        .abort          (sched_abort),
         .step_ready     (sched_step_ready[e])
     );
 
@@ -862,21 +871,22 @@ module gft_switch
       gft_word_t ctx_out[2];
       gft_edit_t ctx_out_edit[2];
       logic [LenW-1:0] ctx_out_len[2];
-      logic pre_pick_valid;
-      gft_pick_t pre_pick;
-      logic unused_pre_pick_ready;
       logic [1:0] ctx_resend_valid;
+      logic [1:0] ctx_resend_ready;
       gft_pick_t ctx_resend[2];
+      logic [1:0] ctx_done_valid;
+      logic [1:0] ctx_done_cut;
 
-      // The scheduler has no preemptable pick yet
-      assign pre_pick_valid = 1'b0;
-      assign pre_pick = '0;
-      assign unused_pre_pick_ready = ctx_pick_ready[1];
+      assign sched_pre_pick_ready = ctx_pick_ready[1];
+      assign ctx_done_valid = {port_pre_end_valid[e%NumPorts], port_exp_done[e%NumPorts]};
+      assign ctx_done_cut = {port_pre_end_cut[e%NumPorts], port_end_cut[e%NumPorts]};
 
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic unused_resend;
-      assign unused_resend = ^{ctx_resend_valid, ctx_resend[0], ctx_resend[1]};
-      /* verilator lint_on UNUSEDSIGNAL */
+      // Offer the express context's resend first
+      assign resend_valid = |ctx_resend_valid;
+      assign resend.pre = !ctx_resend_valid[0];
+      assign resend.pick = ctx_resend_valid[0] ? ctx_resend[0] : ctx_resend[1];
+      assign ctx_resend_ready[0] = resend_ready && ctx_resend_valid[0];
+      assign ctx_resend_ready[1] = resend_ready && !ctx_resend_valid[0];
 
       assign pick_ready[e] = ctx_pick_ready[0];
       assign egress_valid[e] = ctx_out_valid[0];
@@ -894,14 +904,14 @@ module gft_switch
         gft_egr_reader #(
             .CFG      (CFG),
             .Port     (e),
-            .KeepToEnd(c == 0)
+            .KeepToEnd(1'b1)
         ) u_reader (
             .clk            (clk),
             .rst_n          (rst_n),
             .port_cfg       (port_cfg[e]),
-            .pick_valid     ((c == 0) ? pick_valid[e] : pre_pick_valid),
+            .pick_valid     ((c == 0) ? pick_valid[e] : sched_pre_pick_valid),
             .pick_ready     (ctx_pick_ready[c]),
-            .pick           ((c == 0) ? pick[e] : pre_pick),
+            .pick           ((c == 0) ? pick[e] : sched_pre_pick),
             .ft_rd_valid    (ctx_ft_rd_valid[c]),
             .ft_rd_frame    (ctx_ft_rd_frame[c]),
             .ft_rd_ready    (ctx_ft_rd_ready[c]),
@@ -926,10 +936,10 @@ module gft_switch
             .ref_dec_valid  (ctx_ref_dec_valid[c]),
             .ref_dec_frame  (ctx_ref_dec_frame[c]),
             .ref_dec_ready  (ctx_ref_dec_ready[c]),
-            .done_valid     ((c == 0) && port_end_valid[e%NumPorts]),
-            .done_cut       (port_end_cut[e%NumPorts]),
+            .done_valid     (ctx_done_valid[c]),
+            .done_cut       (ctx_done_cut[c]),
             .resend_valid   (ctx_resend_valid[c]),
-            .resend_ready   (1'b0),
+            .resend_ready   (ctx_resend_ready[c]),
             .resend         (ctx_resend[c])
         );
       end
@@ -973,11 +983,14 @@ module gft_switch
           .ref_dec_ready      (ref_dec_egr_ready[e])
       );
     end else begin : g_one
-      // No frame is cut while the abort inputs are tied off, so no resend is taken yet
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic unused_resend_valid;
-      gft_pick_t unused_resend;
-      /* verilator lint_on UNUSEDSIGNAL */
+      gft_pick_t one_resend;
+      logic unused_pre_pick;
+
+      // The scheduler offers no preemptable pick on this port
+      assign sched_pre_pick_ready = 1'b0;
+      assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick};
+      assign resend.pre = 1'b0;
+      assign resend.pick = one_resend;
 
       gft_egr_reader #(
           .CFG      (CFG),
@@ -1014,11 +1027,11 @@ module gft_switch
           .ref_dec_valid  (ref_dec_egr_valid[e]),
           .ref_dec_frame  (ref_dec_egr_frame[e]),
           .ref_dec_ready  (ref_dec_egr_ready[e]),
-          .done_valid     ((e != CpuPort) && port_end_valid[e%NumPorts]),
+          .done_valid     ((e != CpuPort) && port_exp_done[e%NumPorts]),
           .done_cut       ((e != CpuPort) && port_end_cut[e%NumPorts]),
-          .resend_valid   (unused_resend_valid),
-          .resend_ready   (1'b0),
-          .resend         (unused_resend)
+          .resend_valid   (resend_valid),
+          .resend_ready   (resend_ready),
+          .resend         (one_resend)
       );
     end
   end
@@ -1094,9 +1107,35 @@ module gft_switch
 
     assign unused_edit_len = edit_len;
 
+    // Pass the MAC's end of a stored frame to its reader, and not that of a
+    // cut-through copy, by the source of each frame entering the editor
+    logic from_store;
+    logic source_valid;
+    logic unused_source_room;
+
+    gft_fifo #(
+        .T    (logic),
+        .Depth(8)
+    ) u_source (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (port_cfg[p].soft_reset),
+        .in_valid (ct_out_valid && ct_out_ready && ct_out_word.sof),
+        .in_ready (unused_source_room),
+        .in_data  (egress_valid[p] && egress_ready[p]),
+        .out_valid(source_valid),
+        .out_ready(port_end_valid[p]),
+        .out_data (from_store),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign port_exp_done[p] = port_end_valid[p] && source_valid && from_store;
+
     // Count each context's frames whole, ahead of the merge sublayer
-    assign tx_tap_take[p]  = edit_valid && edit_ready;
-    assign tx_tap_word[p]  = edit_word;
+    assign tx_tap_take[p]   = edit_valid && edit_ready;
+    assign tx_tap_word[p]   = edit_word;
 
     if (CFG.merge_mask[p]) begin : g_merge
       // The merge sublayer appends the FCS and the check values of fragments
@@ -1105,8 +1144,6 @@ module gft_switch
       gft_word_t pre_word;
       gft_edit_t pre_info;
       logic [LenW-1:0] pre_len;
-      logic unused_pre_active;
-      logic [31:0] unused_pre_frag_end_ns;
       logic [1:0] unused_cut;
       logic unused_frag_sent;
       logic unused_hold_start;
@@ -1142,7 +1179,7 @@ module gft_switch
           .now            (now),
           .port_cfg       (port_cfg[p]),
           .hold           (gate_status[p].hold),
-          .abort          (2'b00),
+          .abort          (port_abort[p]),
           .line_free_ns   (port_tx_free_ns[p]),
           .exp_valid      (edit_valid),
           .exp_ready      (edit_ready),
@@ -1159,20 +1196,29 @@ module gft_switch
           .out_edit       (mac_edit),
           .out_delim      (mac_delim),
           .mac_abort      (mac_abort),
-          .pre_active     (unused_pre_active),
-          .pre_frag_end_ns(unused_pre_frag_end_ns),
+          .pre_active     (port_pre_active[p]),
+          .pre_frag_end_ns(port_pre_frag_end_ns[p]),
           .cut            (unused_cut),
           .frag_sent      (unused_frag_sent),
           .hold_start     (unused_hold_start),
-          .abandon        (unused_abandon)
+          .abandon        (unused_abandon),
+          .pre_end_valid  (port_pre_end_valid[p]),
+          .pre_end_cut    (port_pre_end_cut[p])
       );
     end else begin : g_whole
-      assign mac_valid = edit_valid;
+      assign mac_valid  = edit_valid;
       assign edit_ready = mac_ready;
-      assign mac_word = edit_word;
-      assign mac_edit = edit_info;
-      assign mac_delim = DelimExpress;
-      assign mac_abort = 1'b0;
+      assign mac_word   = edit_word;
+      assign mac_edit   = edit_info;
+      assign mac_delim  = DelimExpress;
+      logic unused_pre_abort;
+
+      assign mac_abort = port_abort[p][0];
+      assign unused_pre_abort = port_abort[p][1];
+      assign port_pre_active[p] = 1'b0;
+      assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
+      assign port_pre_end_valid[p] = 1'b0;
+      assign port_pre_end_cut[p] = 1'b0;
 
       // No preemptable context on this port
       assign pre_egress_valid[p] = 1'b0;

@@ -33,7 +33,9 @@ module gft_mms_tx
     output logic          [     1:0] cut,
     output logic                     frag_sent,
     output logic                     hold_start,
-    output logic                     abandon
+    output logic                     abandon,
+    output logic                     pre_end_valid,
+    output logic                     pre_end_cut
 );
 
   // Bytes behind the fragmenter (its register, the check stage and the MAC)
@@ -53,6 +55,7 @@ module gft_mms_tx
 
   logic soft_reset;
   logic stop;
+  logic final_room;
   logic line_clear;
 
   logic exp_out_valid;
@@ -227,6 +230,45 @@ module gft_mms_tx
     end
   end
 
+  // Report the end of each preemptable frame to its reader, in order. A frame
+  // has left whole once its final mPacket has passed to the MAC, because an
+  // abort no longer reaches it then. A cut or abandoned frame ends with its
+  // cut or abandon event.
+  logic final_valid;
+  logic final_good;
+  logic final_done;
+
+  gft_fifo #(
+      .T    (logic),
+      .Depth(2)
+  ) u_final (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (soft_reset),
+      .in_valid (frag_valid && frag_ready && frag_word.eof),
+      .in_ready (final_room),
+      .in_data  (!frag_mcrc && frag_word.keep != 4'b0000),
+      .out_valid(final_valid),
+      .out_ready(pre_out_valid && pre_out_ready && pre_out.eof),
+      .out_data (final_good),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign final_done = pre_out_valid && pre_out_ready && pre_out.eof && final_valid && final_good;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_end_valid <= 1'b0;
+      pre_end_cut   <= 1'b0;
+    end else begin
+      pre_end_valid <= !soft_reset && (final_done || frag_abandon || frag_cut ||
+                                       (abort[1] && owner == OwnPreempt && !frag_active));
+      pre_end_cut <= !final_done;
+    end
+  end
+
   // Events for the counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,6 +295,10 @@ module gft_mms_tx
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  final_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      frag_valid && frag_ready && frag_word.eof |-> final_room);
+
   express_held :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
       exp_valid && !exp_ready |=> exp_valid && $stable(

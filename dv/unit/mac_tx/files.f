@@ -1,4 +1,5 @@
 rtl/common/gft_pkg.sv
+rtl/mem/gft_fifo.sv
 rtl/mac/gft_crc32.sv
 rtl/tx/gft_tx_fcs.sv
 rtl/tx/gft_mms_frag.sv

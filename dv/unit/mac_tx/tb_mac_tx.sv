@@ -107,6 +107,8 @@ module tb_mac_tx;
   logic frag_sent;
   logic hold_start;
   logic abandon;
+  logic pre_end_valid;
+  logic pre_end_cut;
 
   gft_mms_tx u_mms (
       .clk            (clk),
@@ -136,7 +138,9 @@ module tb_mac_tx;
       .cut            (mms_cut),
       .frag_sent      (frag_sent),
       .hold_start     (hold_start),
-      .abandon        (abandon)
+      .abandon        (abandon),
+      .pre_end_valid  (pre_end_valid),
+      .pre_end_cut    (pre_end_cut)
   );
 
   gft_mac_tx #(

@@ -75,6 +75,8 @@ module tb_mms_tx;
   logic frag_sent;
   logic hold_start;
   logic abandon;
+  logic pre_end_valid;
+  logic pre_end_cut;
   logic [31:0] tx_data;
   logic [3:0] tx_ctrl;
   logic tx_valid;
@@ -114,7 +116,9 @@ module tb_mms_tx;
       .cut            (cut),
       .frag_sent      (frag_sent),
       .hold_start     (hold_start),
-      .abandon        (abandon)
+      .abandon        (abandon),
+      .pre_end_valid  (pre_end_valid),
+      .pre_end_cut    (pre_end_cut)
   );
 
   gft_mac_tx #(
@@ -365,6 +369,7 @@ module tb_mms_tx;
   byte unsigned dec_frame[$];
   int unsigned express_seen = 0;
   int unsigned preempt_seen = 0;
+  int unsigned preempt_whole = 0;
   int unsigned split_seen = 0;
   int unsigned continuations_seen = 0;
   int unsigned errors_seen = 0;
@@ -516,6 +521,7 @@ module tb_mms_tx;
     end else begin
       void'(pre_expect_q.pop_front());
       dec_open = 1'b0;
+      preempt_whole++;
       check(dec_frame == f.bytes, $sformatf("frame %0d reassembled bytes", f.id));
       check(f.ends.size() == 0, $sformatf("frame %0d missed a split", f.id));
       check(!f.cut && !f.abandoned, $sformatf("frame %0d completed after its abort", f.id));
@@ -627,6 +633,16 @@ module tb_mms_tx;
           end
         end
       endcase
+    end
+  end
+
+  // Preemptable frame ends reported by the merge sublayer
+  int unsigned pre_good_ends = 0;
+  int unsigned pre_cut_ends = 0;
+  always @(posedge clk) begin
+    if (rst_n && pre_end_valid) begin
+      if (pre_end_cut) pre_cut_ends++;
+      else pre_good_ends++;
     end
   end
 
@@ -901,6 +917,13 @@ module tb_mms_tx;
           exp_cut_ends,
           express_seen,
           express_aborts
+          ));
+    check(pre_good_ends == preempt_whole && pre_cut_ends == model_cuts + model_abandons, $sformatf(
+          "merge sublayer reports %0d whole and %0d cut preemptable frames, expected %0d and %0d",
+          pre_good_ends,
+          pre_cut_ends,
+          preempt_whole,
+          model_cuts + model_abandons
           ));
     check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
     check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));

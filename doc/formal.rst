@@ -100,8 +100,9 @@ The time advances by 12 or 13 ns a cycle from any start below 2^48 ns, and
 no step is applied. Admin writes and commits follow the register rules: one
 at a time, none while a commit is pending, and a commit only of entries
 written since reset. The change time is any time at or after now, which
-includes commits closer than the commit unit ever sends. Intervals and cycle
-times are at least 100 ns.
+includes commits closer than the commit unit ever sends, and any distance
+ahead up to 2^32 ns. Intervals are at least 100 ns, and cycle times run from
+100 ns to 2^29 ns.
 
 ================================  ===========================================
 Property                          Meaning
@@ -171,19 +172,19 @@ Results
 The table gives each job as ``make formal`` runs it, with its engine and
 depth. A k-induction depth of 2 assumes the properties in two consecutive
 cycles and proves them in the next. The times are from one run of
-``make formal`` on a shared machine, with all seven jobs in parallel
-(4 min 54 s in all), and vary between runs.
+``JOBS=3 make formal`` on a shared, busy machine, three jobs at a time
+(14 min in all), and vary widely between runs.
 
 ====================  ===================  ===================================  ======
 Job                   Engine               Result                               Time
 ====================  ===================  ===================================  ======
-``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      48 s
-``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       136 s
-``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          27 s
-``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 15        89 s
-``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      13 s
-``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      174 s
-``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  293 s
+``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      101 s
+``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       314 s
+``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          55 s
+``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 17        347 s
+``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      50 s
+``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      421 s
+``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  521 s
 ====================  ===================  ===================================  ======
 
 Known issues

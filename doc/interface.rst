@@ -378,8 +378,8 @@ member mask, the frame is dropped (``DropVlan``).
 Trapping
 ~~~~~~~~
 
-A frame received on port 0 to N-1 whose EtherType (after the tag, if any)
-is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
+A frame received on port 0 to N-1 whose EtherType (after the VLAN tag and
+the R-tag, if any) is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
 destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
 with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
 unedited, is not learned and does not take part in stream filtering or
@@ -415,11 +415,18 @@ served as one read and at most one write of the source address's bucket:
 * otherwise a new dynamic entry with its age bit set goes into the lowest
   free way, and when there is none the request is dropped and counted.
 
-When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
-ticks, in order and wrapping after the last. In each valid dynamic entry it
-clears a set age bit or removes the entry when the bit is already clear, so
-an entry not refreshed is removed between one and two sweeps after its last
-refresh. Static entries are never aged or learned over. An entry added by
+When ``AGE_PERIOD`` is not 0, aging visits one bucket at a time, in order
+and wrapping after the last. A visit becomes due when ``AGE_PERIOD`` ticks
+have passed since the previous one became due, but never sooner than 32
+clock cycles after it, and the ticks of the next period are counted from
+then. A faster setting is therefore held to one visit every 32 cycles, the
+rate that the table's port can always serve next to learning and table
+commands, and a due visit is always made before the next one becomes due.
+In each valid dynamic entry
+it clears a set age bit or removes the entry when the bit is already clear,
+so an entry not refreshed is removed between one and two sweeps after its
+last refresh. A sweep visits the ``fdb_entries / fdb_ways`` buckets (1,024
+in every build), so at the fastest setting it takes 32,768 cycles. Static entries are never aged or learned over. An entry added by
 software has its age bit set.
 
 VLAN table
@@ -597,7 +604,8 @@ only a commit changes R, the history or take-any.
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
 * With -L < d <= 0, h[-d] is set.
-* With d <= -L, nothing changes.
+* With d <= -L, the window does not change. The number was counted as lost
+  when it left the window, so the lost counter goes down by one.
 
 A commit without take-any and with d other than 1 counts as out of order.
 
@@ -699,24 +707,38 @@ Buffer admission
 
 Cells are charged to the frame's ingress port from the frame's first cell,
 and to its class from its decision on (the cells already held are charged
-at once). Let the shared pool be the sum over the classes of the cells that
-each class holds beyond ``CLASS_RESERVE``. A request for a cell, or the
-class charge at the decision, is granted when all of the following hold:
+at once). The class is the one the decision names, and the cells of a
+frame are charged to one class only, whatever its copies. Let the shared
+pool be the sum over the classes of the cells that each class holds beyond
+``CLASS_RESERVE``. A request for a cell is granted when all of the
+following hold:
 
 * a free cell exists,
 * the ingress port holds fewer cells than its ``PORT_CELL_LIMIT``,
-* after the decision: the class holds fewer cells than ``CLASS_RESERVE``,
-  or the frame is green and the shared pool holds fewer cells than
-  ``SHARED_LIMIT``.
+* after the decision: the class rule below holds.
 
-Yellow frames are thereby kept out of the shared pool. Only a meter makes
-a frame yellow (see Meters). A frame refused at
-its first cell is dropped whole, as ``DropPortCells`` when the port limit
-refused it and as ``DropClassCells`` when no cell was free. A frame refused
-at its decision is dropped whole as ``DropClassCells``. A frame refused at a
-later cell is truncated, marked bad and dropped at its end as
-``DropTruncated``. Cells return to the free list when every admitted copy
+The class charge at the decision takes no new cell, and is granted when the
+class rule alone holds. The class rule is that the class holds fewer cells
+than ``CLASS_RESERVE``, or that the frame is green and the shared pool
+holds fewer cells than ``SHARED_LIMIT``. Yellow frames are thereby kept out
+of the shared pool. Only a meter makes a frame yellow (see Meters). A
+frame whose decision drops it, or gives it no
+destination, is not charged to a class.
+
+A frame refused at its first cell is dropped whole, as ``DropPortCells``
+when the port limit refused it and as ``DropClassCells`` when no cell was
+free. A frame refused at its decision is dropped whole as
+``DropClassCells``. A frame refused at a later cell is truncated, marked
+bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
+counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
+drop by the decision is counted ahead of an admission refusal. Cells return
+to the free list, and leave their port and class, when every admitted copy
 has left or been dropped and the writer has finished.
+
+The requests of the contexts are granted one at a time, in an order that is
+not specified. A request is judged with the counts after every grant made
+before it, but cells that return to the free list in the two cycles before
+a request may still be counted as held when it is judged.
 
 At its end a good frame is enqueued to every port of its final mask in one
 step. Each copy is admitted when its class queue holds fewer frames than
@@ -800,8 +822,10 @@ Gate open, nothing waiting, credit above 0          set to 0
 Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 ==================================================  ==========================================
 
-A frame is waiting while the class's queue holds a frame or the scheduler
-holds a resend of the class (see Early end at a gate close). In the cycle a frame
+A frame is waiting while the class's queue holds a frame, while the
+scheduler holds a resend of the class (see Early end at a gate close), and
+in the five cycles after each pick of the class, while the queue presents
+its next head. In the cycle a frame
 of the class is picked, the credit is also charged with the frame's bytes on
 the wire plus 20 (eight bytes of Start, preamble and delimiter and the
 12-byte average gap), where the bytes on the wire are the frame's length
@@ -857,14 +881,17 @@ it is abandoned as described in Early end at a gate close.
 Early end at a gate close
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate of a frame already on the wire can close before the frame ends,
-because a list swap was resolved less than one longest frame time ahead of
-its change, or because of a step. An express frame whose end, projected
-from the bytes it still has to send, is after the new close of its class's
-gate is then ended early at its next word, which the wire shows as the
-early end of a frame (see Frame preemption). The scheduler decides in the
-cycle after the gate status shows the new close, and the frame's last word
-leaves no later than 400 ns after that cycle. A preemptable frame that is
+The gate of a frame already on the wire can close before the frame ends
+when a list swap is resolved less than one longest frame time ahead of its
+change. An express frame whose end, projected from the bytes it still has
+to send, is after the new close of its class's gate is then ended early at
+its next word, which the wire shows as the early end of a frame (see Frame
+preemption). The scheduler ends it when the close is less than 200 ns away,
+so its last word leaves before the close. A close that is already nearer
+when the gate status shows it ends the frame at once, and its last word
+leaves no later than 400 ns after the cycle in which the gate status shows
+it. A step waits for the line to be idle (see Time base), so it never ends
+a frame early. A preemptable frame that is
 on the wire or suspended when its class's gate closes is ended early or
 abandoned at the close. A frame ended early is not counted in
 ``TX_FRAMES``.
@@ -873,15 +900,17 @@ A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
 queue, one such frame per context, and picks it again whole, without a
 second dequeue, when it is eligible by the same rules as the head. It is
-sent before the other frames of its class.
+sent before the other frames of its class. Because the frame comes back
+without its edited length, it is judged and charged as if its edits added
+10 bytes.
 
 For verification this gives two checks:
 
-* a swap resolved at least 400 ns before its change puts no byte of a frame
-  on the wire after the change under a closed gate,
-* after a step, the frame whose gate the step closes leaves its last word
-  within 400 ns of the step, and it is received again whole, once, when its
-  gate next allows.
+* when a swap moves the close of the frame on the wire to at least 400 ns
+  ahead, that frame leaves its last word before the close, and it is
+  received again whole, once, when its gate next allows,
+* a step applies only while no frame is on the wire of any port, so no byte
+  leaves under a gate that the step closes.
 
 Cut-through
 -----------
@@ -901,9 +930,10 @@ port and the preemptable contexts have no delay line, because their words
 can pause inside a frame, so their frames never cut through.
 
 A word leaves the delay line exactly D cycles after the cycle in which it
-entered, where D is ``SW_FWD.CT_DELAY``. Each line takes a new value of
-``CT_DELAY`` only while it holds no word of a frame, so a change never
-splits a frame. A value above 64 acts as 64. The reset value of
+entered, where D is ``SW_FWD.CT_DELAY``. A value below 2 acts as 2 and a
+value above 64 acts as 64. Each line takes a new value of ``CT_DELAY`` only
+after it has received no word for 64 cycles, so a change never splits a
+frame. The reset value of
 ``CT_DELAY`` covers the longest header path of the build, from the header
 event to a decision at the egress port, with every context sending a
 header at once. A smaller value is allowed. Every copy whose decision
@@ -932,14 +962,16 @@ decision:
    (below): every frame picked before the decision, and every earlier
    cut-through copy, ends with its gap at or before P.
 9. The gate of class c is open, and P + W + 25 ns is at or before the time
-   it next closes, where W is the wire time of a frame as long as the queue
-   max SDU plus the FCS and the bytes that the copy's edits add.
+   it next closes. W is the wire time of the longest copy that the limits
+   allow: the smaller of the queue max SDU and the stream's max SDU (when
+   that is not 0), 8 bytes for the FCS and a truncated word, and the bytes
+   that the copy's edits add.
 10. The decision reaches q at or before the start cycle.
 
 While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
 any condition is stored and forwarded like any other and counted as
-``CtStored`` at q.
+``CT_STORED`` at q.
 
 Start time
 ~~~~~~~~~~
@@ -961,7 +993,7 @@ VLAN tag and R-tag removed                 9     10
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 16. P, used above, is the time of cycle S + 16.
+no later than cycle S + 24. P, used above, is the time of cycle S + 24.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -988,12 +1020,12 @@ the following cases, and its receiver sees it as ``RxFcs``:
   truncated no more than 8 bytes after the byte that passes the smaller
   limit.
 * The ingress port is put in soft reset while the frame is received. The
-  abort passes down the delay line, so the copy ends no more than D + 16
+  abort passes down the delay line, so the copy ends no more than D + 24
   cycles after the setting write takes effect.
-* The copy's words do not arrive in time, which can only happen when a
-  receive port runs slower than the transmit port by more than 1,000 ppm.
 
-A soft reset of q while it sends a cut-through copy ends the copy as for a
+A copy whose words do not arrive in time, which can only happen when a
+receive port runs slower than the transmit port by more than 1,000 ppm,
+ends with an Error word like any transmit underrun. A soft reset of q while it sends a cut-through copy ends the copy as for a
 stored frame (see Port soft reset). A stomped copy is not sent again,
 because it holds no cells. The stored copies of the frame to other ports
 are handled as for any frame: a bad frame and a frame over its stream's
@@ -1028,18 +1060,10 @@ rules of the FRER section at the frame's end.
 Counts
 ~~~~~~
 
-Cut-through adds four counts per egress port to the port statistics (see
-Port statistics).
-
-================  ============================================================
-Count             Event at port q
-================  ============================================================
-``CtSent``        A cut-through copy left with a good FCS
-``CtStomped``     A cut-through copy left with a stomped FCS, for any cause
-``CtTruncated``   A cut-through copy was truncated at a max SDU (also counted
-                  as ``CtStomped``)
-``CtStored``      A copy that met conditions 1 to 3 of Permission was stored
-================  ============================================================
+Each egress port counts its cut-through copies in ``CT_SENT``,
+``CT_STOMPED``, ``CT_TRUNCATED`` and ``CT_STORED`` (see Port statistics).
+A stomped copy is counted in ``CT_STOMPED`` whatever the cause, and a
+truncated one in both ``CT_STOMPED`` and ``CT_TRUNCATED``.
 
 Time base
 ---------
@@ -1052,16 +1076,18 @@ moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
 top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
 new slew replaces what is left of the last one. A step or a load is applied
 in two phases: it stays pending (``STEP_BUSY``) while every gate engine
-computes its position on the new timeline, and in the cycle when all are
-ready the time and every engine change together. A slew or a rate change
+computes its position on the new timeline and every port finishes the
+frames it has already picked, and in the cycle when all are ready the time
+and every engine change together. No port picks a frame while a step is
+pending, so a step never finds a frame on the wire. A slew or a rate change
 needs no such preparation. The tick used by aging, residence and FRER timers
 counts clock cycles and does not follow steps.
 
 Timestamps
 ~~~~~~~~~~
 
-A frame received on port p that ends good, whose EtherType after any tag is
-0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
+A frame received on port p that ends good, whose EtherType after the VLAN
+tag and the R-tag (if any) is 0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
 3 pushes an entry into port p's receive FIFO. The entry holds its receive
 stamp, its sequenceId (PTP header bytes 30 and 31, most significant first)
 and its messageType. A frame injected with the capture bit pushes an entry
@@ -1139,9 +1165,10 @@ list with k below 0. A step never applies in the cycle of a swap.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
-on a frame already picked. A frame on the wire when a nearer swap or a step
-closes its gate is ended early and sent again, as the section Egress
-scheduling describes under Early end at a gate close.
+on a frame already picked. A frame on the wire when a nearer swap closes its
+gate is ended early and sent again, as the section Egress scheduling
+describes under Early end at a gate close. A step applies only once the
+line of every port is idle.
 
 Registers
 ---------
@@ -1559,10 +1586,11 @@ k        Name                  Counts
 47       MM_RX_COUNT           Fragment count errors
 48       MM_RX_LOST_END        Lost end errors
 49       MM_RX_BAD_MPACKET     Bad mPacket errors
-56       CT_SENT               ``CtSent`` (see Counts under Cut-through)
-57       CT_STOMPED            ``CtStomped``
-58       CT_TRUNCATED          ``CtTruncated``
-59       CT_STORED             ``CtStored``
+56       CT_SENT               Cut-through copies left with a good FCS
+57       CT_STOMPED            Cut-through copies left with a stomped FCS
+58       CT_TRUNCATED          Cut-through copies truncated at a max SDU
+59       CT_STORED             Copies that met conditions 1 to 3 of
+                               cut-through permission and were stored
 =======  ====================  ===============================================
 
 The receive counters count at the port's MAC, so the express and
@@ -1671,8 +1699,8 @@ ct_config(tc_mask, delay_cycles)
   Read ``SW_FWD``, replace bits 7:0 with tc_mask and bits 15:8 with
   delay_cycles, and write it back, so that ``LEARN_EN`` is kept. For
   ct_config(tc_mask=0x80, delay_cycles=48) with learning on the value is
-  0x00013080. There is no error case. A delay line that is passing a frame
-  takes the new delay after that frame.
+  0x00013080. There is no error case. Each delay line takes the new delay
+  after 64 cycles without a word.
 
 ct_max_sdu(port, tc, bytes)
   Read ``PORT_MAX_SDU`` tc / 2 of the port, replace bits 10:0 (even tc) or
@@ -1732,9 +1760,13 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p). When every
-frame of p has released its cells, ``PORT_STATUS.IN_RESET`` reads 1, and
-the port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
+every copy queued for p is dropped (``DropSoftReset`` at p).
+``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
+cells: the frame being received has ended and been counted, no copy is
+queued for p or held by its transmit path, and every released cell is back
+on the free list. Copies of p's received frames that are queued for other
+ports are not waited for. From then the port's MAC, contexts and timestamp
+FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
@@ -1798,9 +1830,10 @@ the port                                dropped and counted. After that the port
 Release against an allowed fragment     The mPacket ends there or runs on, as Hold and release
 boundary                                says, and the frame arrives whole either way.
 Two cut-through copies for one egress   Decisions are taken one at a time in header order. The
-port                                    later one sees the earlier copy as a frame that holds
-                                        the port up to its queue max SDU, and is stored unless
-                                        it starts after that.
+port                                    later one sees the earlier copy as holding the port for
+                                        the wire time of its limits, or until 384 ns after its
+                                        last word has left for the editor when that is sooner,
+                                        and is stored unless it starts after that.
 Cut-through decision against a stored   A pick made before the decision counts in the port's
 pick on the same port                   free time. No express pick is made while a copy is
                                         judged, and a pick after the decision waits for the
@@ -1850,8 +1883,8 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A near-term swap or a step can close the gate of a frame already on the
-  wire. The frame completes and can put bytes on the wire after the close.
+* A near-term swap can close the gate of a frame already on the wire. The
+  frame completes and can put bytes on the wire after the close.
 * The features marked "later" in Release contents are not built.
 
 .. include:: units.rst

@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "../../include/gft_regs.h"
+#include "gft_model_vb.h"
 
 #ifdef __cplusplus
 #define DPI extern "C"
@@ -128,6 +129,7 @@ static int frame_alloc(void) {
 /* Registers mirrored by the model */
 typedef struct {
   uint32_t ctrl, vlan, pcp_map, latency, preempt, cell_limit;
+  uint32_t max_sdu[4];
   uint64_t cnt[32];
   int64_t reset_cyc;
 } port_t;
@@ -210,7 +212,7 @@ typedef struct {
 } rec_t;
 
 typedef struct {
-  uint32_t w0, w1;
+  uint32_t w0, w1, w2;
   int mode, hist_len, keep;
   uint32_t split_mask;
   int gen;
@@ -236,6 +238,7 @@ static frec_t recs[MAX_RECS];
 typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
   int capture, crec, held;
+  int ct_stomp;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
@@ -261,6 +264,10 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
+  /* cut-through: copies that must or may cut through, and those that left stomped */
+  uint32_t ct_sure, ct_maybe, ct_gone;
+  /* meter color, and whether the end still owes the meter its charge */
+  int meter_color, meter_live;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -490,11 +497,13 @@ static void clear_expected(void) {
 }
 
 DPI void m_reset_core(long long cyc) {
+  vb_reset(cyc);
   for (int p = 0; p < MAX_PORTS; p++) {
     memset(&port[p], 0, sizeof(port_t));
     port[p].vlan = 1;
     port[p].pcp_map = pcp_map_reset();
     port[p].preempt = 0xff;
+    for (int k = 0; k < 4; k++) port[p].max_sdu[k] = 0x05EE05EEu;
     port[p].cell_limit = 0x400;
   }
   sw_tick = 0x50;
@@ -548,6 +557,7 @@ DPI void m_init(int ports, int classes, int history, int streams, int depth, int
   merge_mask = (uint32_t)merge;
   verbose = verb;
   sbuckets = nstreams / 2;
+  vb_init(np, ncls, nstreams, fail, note);
   m_reset_core(0);
 }
 
@@ -675,11 +685,13 @@ static int fdb_bucket(uint64_t mac, int vid) {
   return (int)(zcrc(k, 8) & (FDB_BUCKETS - 1));
 }
 
+/* A bucket visit is never due sooner than 32 cycles after the previous one */
 static int64_t sweep_cycles(void) {
   int64_t div = sw_tick & 0xffff;
   int64_t age = sw_tick >> 16;
   if (div < 1) div = 1;
-  return age * div * FDB_BUCKETS;
+  if (age == 0) return 0;
+  return (age * div < 32 ? 32 : age * div) * FDB_BUCKETS;
 }
 
 /* Aging: an entry not refreshed goes between one and two sweeps after its refresh */
@@ -1325,6 +1337,13 @@ static void frer_commit(frer_t *F, int s) {
   }
 }
 
+/* Counter access for the latent error test */
+static uint64_t frer_get(int s, int c) { return frer[s] ? frer[s]->cnt[c] : 0; }
+
+static void frer_add(int s, int c) {
+  if (frer[s]) frer[s]->cnt[c]++;
+}
+
 static int rec_count(int stream, int seq) {
   int n = 0;
   for (int i = 0; i < MAX_RECS; i++)
@@ -1442,6 +1461,20 @@ static void rx_header(inflight_t *fi) {
     }
   }
 
+  /* meter, for a frame that passed its stream gate and has a destination */
+  if (fi->stream >= 0 && ((psfp[fi->stream].w[0] >> 16) & 1) && (fi->mask || fi->mask_sr)) {
+    int color = vb_meter_color(fi->stream, psfp[fi->stream].w, fi->sfd_cyc);
+    if (color == 2) {
+      fi->drop = 1;
+      fi->drop_reason = GFT_DROP_METER;
+      return;
+    }
+    if (color >= 0) {
+      fi->meter_color = color;
+      fi->meter_live = 1;
+    }
+  }
+
   /* FRER at the header */
   if (fi->stream >= 0 && frer[fi->stream]) {
     frer_t *F = frer[fi->stream];
@@ -1526,6 +1559,11 @@ static int rx_end_body(inflight_t *fi) {
     return 1;
   }
   fi->waiting = 0;
+  if (fi->meter_live) {
+    vb_meter_charge(fi->stream, fi->drop ? -1 : fi->meter_color, f->len - 4, fi->end_cyc);
+    fi->meter_live = 0;
+  }
+  vb_stats_rx(p, f->b, f->len, err, fcs_ok(f->b, f->len));
   int body = f->len - 4;
   frer_t *F = fi->stream >= 0 ? frer[fi->stream] : 0;
   int release = 0, passed = 1;
@@ -1553,7 +1591,7 @@ static int rx_end_body(inflight_t *fi) {
     return 0;
   }
   if (!fi->mask && !opt) {
-    count_drop(p, GFT_DROP_NO_DEST);
+    if (!fi->ct_gone) count_drop(p, GFT_DROP_NO_DEST);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
   }
@@ -1625,7 +1663,11 @@ static int rx_end_body(inflight_t *fi) {
   return 0;
 }
 
+static void ct_header(inflight_t *fi);
+static void ct_end(inflight_t *fi);
+
 static int rx_end(inflight_t *fi) {
+  ct_end(fi);
   if (rx_end_body(fi)) return 1;
   adm_finish(fi);
   return 0;
@@ -1659,11 +1701,13 @@ DPI void m_advance(long long c, long long ptp) {
     now_cyc = bt;
     if (!kind) {
       rx_header(&infl[best]);
+      ct_header(&infl[best]);
     } else if (!rx_end(&infl[best])) {
       infl[best] = infl[--ninfl];
     }
   }
   now_cyc = c;
+  vb_latent_poll(c);
 }
 
 /* A frame whose delimiter word is sent now on port p */
@@ -1721,6 +1765,7 @@ DPI void m_inject(int id, int meta, long long cyc, long long ptp) {
     n_inj_copies = 0;
     count(np, GFT_CNT_RX_FRAMES, 1);
     count(np, GFT_CNT_RX_OCTETS, (uint64_t)body);
+    vb_stats_rx(np, f->b, f->len, 0, 1);
     uint32_t mask = (uint32_t)meta & ((1u << np) - 1);
     for (int d = 0; d < np; d++) {
       if (!((mask >> d) & 1)) continue;
@@ -1860,6 +1905,8 @@ DPI void m_obs_word(int p, int w, int n) {
 
 static int64_t last_end_ptp[MAX_PORTS];
 
+#include "gft_model_ct.inc"
+
 DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;
   const uint8_t *obs = obs_buf[p];
@@ -1889,8 +1936,9 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   tags_write(p, obs, obs_len);
   for (int i = 0; i < nexp[p]; i++) {
     exp_t *e = expq[p][i];
-    if (e->done || e->len != obs_len) continue;
-    if (memcmp(e->b, obs, obs_len)) continue;
+    if (e->done) continue;
+    if (e->ct_stomp ? !ct_stomp_match(e, obs, obs_len, stomped) : e->len != obs_len || memcmp(e->b, obs, obs_len))
+      continue;
     found = i;
     break;
   }
@@ -1968,7 +2016,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
       }
     }
   }
-  if (stomped) {
+  if (stomped && !e->ct_stomp) {
     fail("port %d: expected frame sent with a stomped FCS", p);
     rc = 1;
   }
@@ -2005,8 +2053,12 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
          obs_len, e->ingress, (long long)(t_end - e->ready_ptp), (long long)latency_bound);
     rc = 1;
   }
-  count(p, GFT_CNT_TX_FRAMES, 1);
-  count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  if (!stomped) {
+    count(p, GFT_CNT_TX_FRAMES, 1);
+    count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+    vb_stats_tx(p, obs, obs_len, e->cls);
+  }
+  vb_tx_log(p, e->cls, obs_len, t_start);
   last_end_ptp[p] = t_end;
   return rc;
 }
@@ -2043,6 +2095,7 @@ DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
   }
   count(p, GFT_CNT_TX_FRAMES, 1);
   count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+  vb_stats_tx(p, obs, obs_len + 4, e->cls);
   return rc;
 }
 
@@ -2160,7 +2213,9 @@ DPI void m_step_applied(long long cyc, long long delta) {
 /* Register writes and reads */
 
 static int mapped_port_reg(int p, uint32_t off) {
+  uint32_t *cbs_reg, cbs_mask;
   if (off >= 0x100 && off < 0x200) return 1;
+  if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask)) return 1;
   switch (off) {
     case GFT_PORT_CTRL:
     case GFT_PORT_STATUS:
@@ -2171,6 +2226,10 @@ static int mapped_port_reg(int p, uint32_t off) {
       return 1;
     case GFT_PORT_LATENCY:
     case GFT_PORT_PREEMPT:
+    case GFT_PORT_MAX_SDU(0):
+    case GFT_PORT_MAX_SDU(1):
+    case GFT_PORT_MAX_SDU(2):
+    case GFT_PORT_MAX_SDU(3):
     case GFT_TS_RX_POP:
     case GFT_TS_RX_SEC_LO:
     case GFT_TS_RX_SEC_HI:
@@ -2186,6 +2245,7 @@ static int mapped_port_reg(int p, uint32_t off) {
 
 /* 0 unmapped, 1 RW, 2 RO, 3 WO, 4 RC */
 static int reg_kind(uint32_t a) {
+  if (a >= 0x8000) return vb_stats_kind(a);
   if (a >= 0x1000 && a < 0x1000 + 0x200u * (np + 1)) {
     int p = (a - 0x1000) / 0x200;
     uint32_t off = (a - 0x1000) % 0x200;
@@ -2193,6 +2253,7 @@ static int reg_kind(uint32_t a) {
     if (off >= 0x100) return (off & 4) ? 2 : 4;
     if (off == GFT_PORT_STATUS || off == GFT_PORT_CELLS_USED) return 2;
     if (off == GFT_TS_RX_POP || off == GFT_TS_TX_POP) return 4;
+    if (off >= GFT_PORT_MAX_SDU(0) && off <= GFT_PORT_MAX_SDU(3)) return 1;
     if (off > GFT_TS_RX_POP) return 2;
     return 1;
   }
@@ -2351,6 +2412,7 @@ static void tbl_execute(void) {
       if (op == GFT_OP_WRITE) {
         memcpy(psfp[index].w, d, sizeof(psfp[0].w));
         psfp[index].w[3] &= 0x03ffffff;
+        vb_meter_row(index, psfp[index].w, now_cyc);
       } else {
         memset(tbl_answer, 0, sizeof(tbl_answer));
         memcpy(tbl_answer, psfp[index].w, sizeof(psfp[0].w));
@@ -2381,7 +2443,8 @@ static void tbl_execute(void) {
       }
       if (op == GFT_OP_WRITE) {
         int mode = d[0] & 3, hl = (d[0] >> 19) & 0x7f;
-        if (hl < 2 || hl > nhist) {
+        int latent_paths = (d[1] >> 12) & 7;
+        if (hl < 2 || hl > nhist || (((d[1] >> 11) & 1) && (latent_paths < 2 || latent_paths > 7))) {
           tbl_err = 1;
           break;
         }
@@ -2392,18 +2455,21 @@ static void tbl_execute(void) {
         memset(F, 0, sizeof(*F));
         memcpy(F->cnt, keepc, sizeof(keepc));
         F->w0 = d[0];
-        F->w1 = d[1] & 0x7ff;
+        F->w1 = d[1];
+        F->w2 = d[2] & 0x7fffffff;
         F->mode = mode;
         F->hist_len = hl;
         F->split_mask = (d[0] >> 2) & 0x1ffff;
         F->keep = (d[1] >> 10) & 1;
         F->take_any = 1;
         F->gen = 0;
+        vb_latent_row(index, d, now_cyc, frer_get, frer_add);
       } else {
         memset(tbl_answer, 0, sizeof(tbl_answer));
         if (frer[index]) {
           tbl_answer[0] = frer[index]->w0;
           tbl_answer[1] = frer[index]->w1;
+          tbl_answer[2] = frer[index]->w2;
         }
       }
       break;
@@ -2472,6 +2538,10 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
     if (off == GFT_PORT_PREEMPT && (merge_bits(port[p].preempt, v, strb, 0x7ff) & GFT_PORT_PREEMPT_EN) &&
         !((merge_mask >> p) & 1))
       expect = 1;
+    uint32_t *cbs_reg, cbs_mask;
+    if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask) &&
+        vb_cbs_write_error(off, merge_bits(*cbs_reg, v, strb, 0xffffffff)))
+      expect = 1;
   }
   int rc = 0;
   if (expect >= 0 && expect != (err != 0)) {
@@ -2509,9 +2579,20 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
       case GFT_PORT_PREEMPT:
         P->preempt = merge_bits(P->preempt, v, strb, 0x7ff);
         break;
+      case GFT_PORT_MAX_SDU(0):
+      case GFT_PORT_MAX_SDU(1):
+      case GFT_PORT_MAX_SDU(2):
+      case GFT_PORT_MAX_SDU(3):
+        P->max_sdu[(off - GFT_PORT_MAX_SDU(0)) / 4] =
+            merge_bits(P->max_sdu[(off - GFT_PORT_MAX_SDU(0)) / 4], v, strb, 0x07FF07FFu);
+        break;
       case GFT_PORT_CELL_LIMIT:
         P->cell_limit = merge_bits(P->cell_limit, v, strb, 0x7ff);
         break;
+      default: {
+        uint32_t *cbs_reg, cbs_mask;
+        if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask)) *cbs_reg = merge_bits(*cbs_reg, v, strb, cbs_mask);
+      }
     }
     return rc;
   }
@@ -2561,6 +2642,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
     case GFT_SW_TICK: {
       uint32_t was = sw_tick;
       sw_tick = merge_bits(sw_tick, v, strb, 0xffffffff);
+      vb_set_tick(sw_tick);
       /* aging switched on: the first visit of each bucket is within one sweep from now */
       if (!(was >> 16) && (sw_tick >> 16))
         for (int b = 0; b < FDB_BUCKETS; b++)
@@ -2683,7 +2765,11 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
     }
     return 0;
   }
-  if (a >= 0x1000) {
+  if (a < 0x8000) vb_read_seen(a);
+  if (a >= 0x8000) {
+    last_cnt_port = -1;
+    known = vb_stats_read(a, &exp);
+  } else if (a >= 0x1000) {
     int p = (a - 0x1000) / 0x200;
     uint32_t off = (a - 0x1000) % 0x200;
     port_t *P = &port[p];
@@ -2720,11 +2806,25 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
         case GFT_PORT_PREEMPT:
           exp = P->preempt;
           break;
+        case GFT_PORT_MAX_SDU(0):
+        case GFT_PORT_MAX_SDU(1):
+        case GFT_PORT_MAX_SDU(2):
+        case GFT_PORT_MAX_SDU(3): {
+          /* the fields of classes at or above the class count are reserved */
+          int k = (off - GFT_PORT_MAX_SDU(0)) / 4;
+          exp = P->max_sdu[k] & ((2 * k < ncls ? 0x7FFu : 0) | (2 * k + 1 < ncls ? 0x07FF0000u : 0));
+          break;
+        }
         case GFT_PORT_CELL_LIMIT:
           exp = P->cell_limit;
           break;
-        default:
-          known = 0;
+        default: {
+          uint32_t *cbs_reg, cbs_mask;
+          if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask))
+            exp = *cbs_reg;
+          else
+            known = 0;
+        }
       }
     }
   } else if (a >= 0x400) {

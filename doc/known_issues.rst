@@ -70,13 +70,6 @@ Open faults
   ``make top TEST=step_on_wire`` passes.
 * The scheduler picks for the preemptable context, but the transmit path
   does not take those picks yet, so preemption stays off at the top.
-* Buffer admission follows the architecture plan rather than the
-  specification. The queue manager checks the class reserve and the shared
-  pool per egress queue when a frame is enqueued, where the specification
-  charges each class from the frame's decision and refuses later cells. A
-  port limit refusal is counted as ``DropTruncated`` instead of
-  ``DropPortCells``, because the cell manager's answer carries no reason.
-  The failing case is ``make top TEST=admission``.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -84,10 +77,6 @@ Open faults
 * The preemptable context abandons a frame only when its gate closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
-  port's frames have released their cells. In the failing case, ``make top
-  TEST=reset_port_cells``, some of the copies queued for the port also keep
-  their cells after the port's gates open.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.
@@ -109,13 +98,9 @@ Open faults
   in the two trackers (see Timing, Gate engine area).
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* When the receive MAC aborts a frame for a soft reset, it passes on only
-  the oldest word it holds.
-* The parser does not recognise a gPTP frame behind an R-tag, so such a
-  frame is forwarded instead of trapped and stamped (``make top
-  TEST=ptp_rtag``).
-* The specification gives no lower bound on the aging rate. At one bucket
-  per tick and a full table, a sweep takes longer than the two-sweep bound
-  (``make top TEST=fdb_age_full``).
+* The transmit timestamp of an injected gPTP frame behind an R-tag is read
+  without skipping the R-tag, so its messageType and sequenceId are wrong
+  (``make top TEST=ptp_rtag``). The receive side traps and stamps such
+  frames.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.

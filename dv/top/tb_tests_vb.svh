@@ -319,7 +319,7 @@ endtask
 // Aging at its fastest allowed rate over a table filled by learning
 
 // Fastest aging rate the specification allows, as clock cycles per bucket
-localparam int AgeCyclesMin = 1;
+localparam int AgeCyclesMin = 32;
 
 task automatic t_fdb_age_full();
   int n, probes;

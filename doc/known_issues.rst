@@ -51,7 +51,7 @@ Targets missed
 --------------
 
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner (``make synth``), by 1.48 ns on the default build and 4.03 ns
+  slow corner (``make synth``), by 1.48 ns on the default build and 3.68 ns
   on the large build in the last runs. The figures and latest paths are in
   ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole

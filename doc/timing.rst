@@ -296,19 +296,17 @@ and about 40 minutes on the large build on a shared eight-core machine.
      - -2.06
      - Port word (``rx_data``) of port 5 to the receive CRC of its MAC
    * - ``make synth CFG=GftCfgLarge``
-     - 1,706,575 (293,370)
-     - -4.03
+     - 1,713,874 (295,279)
+     - -3.68
      - Linear time of the time base to the projected free time of the
-       scheduler of port 7
+       scheduler of port 0
 
-Every run misses the clock. The first default row is the design as it
-stands. The second is the same design before the receive CRC was
-registered, with the buffer admission rework, the port soft reset condition
-and the aging bound in. The large run was made on that design without the
-aging bound and the receive MAC changes, which do not touch its latest
-path. On the large build synthesis reports the clock as out of reach, so it
-gives up effort on the other paths and they can miss by as much as the
-worst one.
+Every run misses the clock. The first default row and the large row were
+made on the same design, with the buffer admission rework, the port soft
+reset condition, the aging bound and the registered receive CRC. The second
+default row is that design before the receive CRC was registered. On the
+large build synthesis reports the clock as out of reach, so it gives up
+effort on the other paths and they can miss by as much as the worst one.
 
 The admission sums of the queue manager, which missed by 0.15 ns in the
 large build before, are gone: the class reserve and the shared pool are

@@ -56,7 +56,7 @@ Targets missed
 --------------
 
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner (``make synth``), by 1.48 ns on the default build and 4.03 ns
+  slow corner (``make synth``), by 1.48 ns on the default build and 3.68 ns
   on the large build in the last runs. The figures and latest paths are in
   ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
@@ -87,10 +87,6 @@ Open faults
 * The preemptable context abandons a frame only when its gate closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
-  port's frames have released their cells. In the failing case, ``make top
-  TEST=reset_port_cells``, some of the copies queued for the port also keep
-  their cells after the port's gates open.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.
@@ -112,13 +108,9 @@ Open faults
   in the two trackers (see Timing, Gate engine area).
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* When the receive MAC aborts a frame for a soft reset, it passes on only
-  the oldest word it holds.
-* The parser does not recognise a gPTP frame behind an R-tag, so such a
-  frame is forwarded instead of trapped and stamped (``make top
-  TEST=ptp_rtag``).
-* The specification gives no lower bound on the aging rate. At one bucket
-  per tick and a full table, a sweep takes longer than the two-sweep bound
-  (``make top TEST=fdb_age_full``).
+* The transmit timestamp of an injected gPTP frame behind an R-tag is read
+  without skipping the R-tag, so its messageType and sequenceId are wrong
+  (``make top TEST=ptp_rtag``). The receive side traps and stamps such
+  frames.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.

@@ -18,22 +18,20 @@ Features not built
   ``ct_latency`` on the three builds, ``ct_busy``, ``ct_bad_fcs``,
   ``ct_max_sdu``, ``ct_reset_port``, ``ct_frer_recover`` and
   ``ct_multicast``.
-* Preemption is not built end to end. The merge sublayer transmitter
-  fragments, holds, resumes, cuts and abandons preemptable frames (``make
-  unit U=mms_tx``), and each merge-capable port has a preemptable reader and
-  frame editor sharing the port's reads with the express ones (``make unit
-  U=egr_share``). The scheduler has no preemptable pick yet, so that reader
-  is never given a frame, the express class mask is ignored and every frame
-  is sent whole as an express frame. No top-level preemption test exists.
-  Receive reassembly of fragments is built and unit tested.
-* Frames ended early are not sent again yet. The express reader of each
-  port keeps a frame's cells until the MAC reports its end and hands a cut
-  frame back (``make unit U=egr_share``), but the scheduler has neither the
-  abort nor the resend port in this build, so the abort inputs of the merge
-  sublayer and the MAC are tied to zero and no frame is cut. The
-  preemptable reader releases a frame once it has read it, because the
-  merge sublayer does not report preemptable frame ends, so an abandoned
-  remainder cannot be sent again.
+* Preemption runs end to end on the default build, and ``pe_express``,
+  ``pe_min_frag_64``, ``pe_min_frag_256``, ``pe_line_rate`` and
+  ``pe_hold_release`` pass. It was not run on the small and large builds.
+  The preemption counters are not connected, because the counter event
+  array is not in this build.
+* The merge sublayer resumes a suspended preemptable frame whenever no
+  express frame waits and hold is clear. It cannot tell whether the
+  remainder ends before its class's gate closes, so a remainder that does
+  not fit is resumed and then ended by an Error word at the close, where the
+  specification holds it back and abandons it. The failing case is ``make
+  top TEST=pe_starvation``.
+* ``make top TEST=pe_frer`` fails: a frame of the RECOVER stream reaches
+  the far port where the model expects none, and frames leave out of order.
+  The cause is not analysed.
 * The receive merge sublayer keeps an open reassembly through a soft reset
   of its port, so a continuation received after the release can be
   appended to it, where the specification drops the reassembly with
@@ -66,14 +64,11 @@ Targets missed
 Open faults
 -----------
 
-* A list swap resolved less than one frame time ahead of its change can
-  close the gate of a frame already on the wire. The scheduler raises
-  ``abort`` for it, but the transmit path does not act on it yet, so the
-  frame completes and bytes can leave after the close. The failing case is
-  ``make top TEST=swap_on_wire``. A step waits until every line is idle, and
+* A list swap resolved less than one frame time ahead of its change now
+  ends the frame on the wire with an Error word before the change, and the
+  frame keeps its cells for a resend. ``make top TEST=swap_on_wire`` still
+  fails, because its monitor counts the Error word as a format error.
   ``make top TEST=step_on_wire`` passes.
-* The scheduler picks for the preemptable context, but the transmit path
-  does not take those picks yet, so preemption stays off at the top.
 * Buffer admission follows the architecture plan rather than the
   specification. The queue manager checks the class reserve and the shared
   pool per egress queue when a frame is enqueued, where the specification

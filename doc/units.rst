@@ -195,8 +195,11 @@ Buffer
   Places the express and the preemptable reader of a port on the port's one
   set of frame table, chain, beat and release ports (``ctx_*``, index 0
   express). The express context wins each cycle, except that a row, chain or
-  release request already waiting for its grant keeps it. Answers return in
-  request order and are routed back by a queue of context bits.
+  release request already waiting for its grant keeps it, and that a beat
+  request for the bank that reads in this cycle goes ahead of one for the
+  other bank. The unit counts the access wheel from reset as the packet
+  memory does. Answers return in request order and are routed back by a
+  queue of context bits.
 
 Transmit path
 -------------

@@ -9,6 +9,8 @@ module gft_egr_share
     /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned Bpc      = gft_beats_per_cell(CFG),
     localparam int unsigned BeatW    = (Bpc > 1) ? $clog2(Bpc) : 1,
+    localparam int unsigned Slots    = gft_wheel_slots(CFG),
+    localparam int unsigned SlotW    = $clog2(Slots),
     // Requests that can wait for their answers, over both contexts
     parameter  int unsigned Inflight = 8
 ) (
@@ -65,13 +67,35 @@ module gft_egr_share
   logic dec_sel;
   logic rd_sel;
 
-  assign ft_sel = ft_lock_valid ? ft_lock : !ctx_ft_rd_valid[0];
-  assign nx_sel = nx_lock_valid ? nx_lock : !ctx_nx_rd_valid[0];
+  assign ft_sel  = ft_lock_valid ? ft_lock : !ctx_ft_rd_valid[0];
+  assign nx_sel  = nx_lock_valid ? nx_lock : !ctx_nx_rd_valid[0];
   assign dec_sel = dec_lock_valid ? dec_lock : !ctx_ref_dec_valid[0];
 
-  // The beat request moves every cycle, so an express beat never waits
-  // behind a preemptable one
-  assign rd_sel = !ctx_rd_valid[0];
+  // Offer the beat of the bank that reads in this cycle, express first. The
+  // slot count mirrors the packet memory's access wheel, which runs freely
+  // from reset, because a request for the other bank would waste the slot.
+  logic [SlotW-1:0] slot;
+  logic read_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot <= '0;
+    end else begin
+      slot <= (32'(slot) == Slots - 1) ? '0 : slot + 1'b1;
+    end
+  end
+
+  assign read_bank = !slot[SlotW-1];
+
+  always_comb begin
+    if (ctx_rd_valid[0] && ctx_rd_beat[0][0] == read_bank) begin
+      rd_sel = 1'b0;
+    end else if (ctx_rd_valid[1] && ctx_rd_beat[1][0] == read_bank) begin
+      rd_sel = 1'b1;
+    end else begin
+      rd_sel = !ctx_rd_valid[0];
+    end
+  end
 
   // Frame table rows
   assign ft_rd_valid = ctx_ft_rd_valid[ft_sel];

@@ -95,6 +95,12 @@ module gft_mac_tx
   logic [3:0] msg_inner;
   logic [15:0] seq_outer;
   logic [15:0] seq_inner;
+  logic [15:0] type_rtag;
+  logic [3:0] msg_rtag;
+  logic [15:0] seq_rtag;
+  logic [15:0] type_both;
+  logic [3:0] msg_both;
+  logic [15:0] seq_both;
 
   assign soft_reset = port_cfg.soft_reset;
 
@@ -391,6 +397,12 @@ module gft_mac_tx
       msg_inner  <= '0;
       seq_outer  <= '0;
       seq_inner  <= '0;
+      type_rtag  <= '0;
+      msg_rtag   <= '0;
+      seq_rtag   <= '0;
+      type_both  <= '0;
+      msg_both   <= '0;
+      seq_both   <= '0;
     end else if (slot && enc_start) begin
       type_outer <= '0;
       type_inner <= '0;
@@ -403,9 +415,19 @@ module gft_mac_tx
         4'd4: begin
           type_inner <= {a_word.data[7:0], a_word.data[15:8]};
           msg_inner  <= a_word.data[19:16];
+          type_rtag  <= {a_word.data[23:16], a_word.data[31:24]};
         end
-        4'd11:   seq_outer <= {a_word.data[7:0], a_word.data[15:8]};
-        4'd12:   seq_inner <= {a_word.data[7:0], a_word.data[15:8]};
+        4'd5: begin
+          msg_rtag  <= a_word.data[3:0];
+          type_both <= {a_word.data[23:16], a_word.data[31:24]};
+        end
+        4'd6: msg_both <= a_word.data[3:0];
+        4'd11: seq_outer <= {a_word.data[7:0], a_word.data[15:8]};
+        4'd12: begin
+          seq_inner <= {a_word.data[7:0], a_word.data[15:8]};
+          seq_rtag  <= {a_word.data[23:16], a_word.data[31:24]};
+        end
+        4'd13: seq_both <= {a_word.data[23:16], a_word.data[31:24]};
         default: ;
       endcase
     end
@@ -416,17 +438,34 @@ module gft_mac_tx
     logic vlan_tagged;
     logic ptp;
     logic [3:0] msg;
+    logic [15:0] seq;
     if (!rst_n) begin
       ts_valid <= 1'b0;
       ts <= '0;
     end else begin
+      // Find the PTP header behind an optional VLAN tag and an optional R-tag
       vlan_tagged = type_outer == EtypeVlan;
-      ptp = vlan_tagged ? type_inner == EtypePtp : type_outer == EtypePtp;
-      msg = vlan_tagged ? msg_inner : msg_outer;
+      if (vlan_tagged && type_inner == EtypeRtag) begin
+        ptp = type_both == EtypePtp;
+        msg = msg_both;
+        seq = seq_both;
+      end else if (vlan_tagged) begin
+        ptp = type_inner == EtypePtp;
+        msg = msg_inner;
+        seq = seq_inner;
+      end else if (type_outer == EtypeRtag) begin
+        ptp = type_rtag == EtypePtp;
+        msg = msg_rtag;
+        seq = seq_rtag;
+      end else begin
+        ptp = type_outer == EtypePtp;
+        msg = msg_outer;
+        seq = seq_outer;
+      end
       ts_valid <= slot && state == EncData && enc_last && !soft_reset && !continuation &&
           (frame_side.edit.ts_req || (ptp && msg <= 4'd3));
       ts.time_stamp <= sfd_time;
-      ts.seq_id <= ptp ? (vlan_tagged ? seq_inner : seq_outer) : 16'h0;
+      ts.seq_id <= ptp ? seq : 16'h0;
       ts.msg_type <= ptp ? msg : MsgTypeNone;
     end
   end

@@ -363,6 +363,23 @@ module tb_mac_tx;
     return -1;
   endfunction
 
+  // Offset of the PTP header behind an optional VLAN tag and R-tag, 0 for none
+  function automatic int unsigned ptp_offset(byte unsigned b[$]);
+    logic [15:0] etype;
+    int unsigned at;
+    etype = {b[12], b[13]};
+    at = 14;
+    if (etype == EtypeVlan) begin
+      etype = {b[16], b[17]};
+      at = 18;
+    end
+    if (etype == EtypeRtag) begin
+      etype = {b[at+4], b[at+5]};
+      at = at + 6;
+    end
+    return (etype == EtypePtp) ? at : 0;
+  endfunction
+
   function automatic gft_ts_entry_t stamp_of(byte unsigned b[$], gft_ptp_time_t at);
     gft_ts_entry_t e;
     int unsigned ptp_at;
@@ -373,6 +390,10 @@ module tb_mac_tx;
     if (etype == EtypeVlan) begin
       etype  = {b[16], b[17]};
       ptp_at = 18;
+    end
+    if (etype == EtypeRtag) begin
+      etype  = {b[ptp_at+4], b[ptp_at+5]};
+      ptp_at = ptp_at + 6;
     end
     ns = 32'(at.ns) + 32'd1234;
     e.time_stamp.sec = at.sec + ((ns >= 1_000_000_000) ? 1 : 0);
@@ -419,9 +440,7 @@ module tb_mac_tx;
         gft_ts_entry_t e;
         logic event_msg;
         e = stamp_of(f.bytes, sfd_time);
-        event_msg = ({f.bytes[12], f.bytes[13]} == EtypePtp ||
-                     ({f.bytes[12], f.bytes[13]} == EtypeVlan &&
-                      {f.bytes[16], f.bytes[17]} == EtypePtp)) && e.msg_type <= 4'd3;
+        event_msg = ptp_offset(f.bytes) != 0 && e.msg_type <= 4'd3;
         if (f.edit.ts_req || event_msg) expect_ts_q.push_back(e);
       end
     end
@@ -549,6 +568,12 @@ module tb_mac_tx;
         f.bytes[13] = 8'h00;
         ptp_at = 18;
       end
+      // An R-tag can sit between the VLAN tag and the PTP EtherType
+      if ($urandom_range(2) == 0) begin
+        f.bytes[ptp_at-2] = 8'hf1;
+        f.bytes[ptp_at-1] = 8'hc1;
+        ptp_at += 6;
+      end
       f.bytes[ptp_at-2] = 8'h88;
       f.bytes[ptp_at-1] = 8'hf7;
       f.bytes[ptp_at]   = {4'($urandom), 4'($urandom_range(15))};
@@ -604,7 +629,8 @@ module tb_mac_tx;
     exact_gaps = 1'b0;
     $display("tb_mac_tx: %0d back-to-back gaps average %0.4f bytes", gap_frames,
              real'(gap_sum) / real'(gap_frames));
-    check(gap_sum <= 64'(gap_frames) * 12 && gap_sum + 3 >= 64'(gap_frames) * 12,
+    // The deficit count carried in from the frames before can be up to 3
+    check(gap_sum <= 64'(gap_frames) * 12 + 3 && gap_sum + 3 >= 64'(gap_frames) * 12,
           "gaps average 12 bytes");
     check(gap_frames >= 300, "back-to-back gaps counted");
     check(start_checks >= 300, "start bounds checked");

@@ -67,11 +67,10 @@ Targets missed
 Open faults
 -----------
 
-* A list swap resolved less than one frame time ahead of its change can
-  close the gate of a frame already on the wire. The scheduler raises
-  ``abort`` for it, but the transmit path does not act on it yet, so the
-  frame completes and bytes can leave after the close. The failing case is
-  ``make top TEST=swap_on_wire``. A step waits until every line is idle, and
+* A list swap resolved less than one frame time ahead of its change now
+  ends the frame on the wire with an Error word before the change, and the
+  frame keeps its cells for a resend. ``make top TEST=swap_on_wire`` still
+  fails, because its monitor counts the Error word as a format error.
   ``make top TEST=step_on_wire`` passes.
 * Buffer admission follows the architecture plan rather than the
   specification. The queue manager checks the class reserve and the shared

@@ -146,7 +146,8 @@ First review
      - Cut-through takes a fixed delay line whose latency does not depend
        on the beat width, and the target is measured on all three builds.
      - ``make top TEST=ct_latency`` with ``CFG=GftCfgSmall``,
-       ``GftCfgDefault`` and ``GftCfgLarge``: not yet written.
+       ``GftCfgDefault`` and ``GftCfgLarge``. The 16-port build misses the
+       target (Known issues).
    * - DR-13
      - Low
      - The header rate left out the CPU port, which adds about 5 million

@@ -964,7 +964,7 @@ VLAN tag and R-tag removed                 9     10
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 24. P, used above, is the time of cycle S + 24.
+no later than cycle S + 32. P, used above, is the time of cycle S + 32.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -991,7 +991,7 @@ the following cases, and its receiver sees it as ``RxFcs``:
   truncated no more than 8 bytes after the byte that passes the smaller
   limit.
 * The ingress port is put in soft reset while the frame is received. The
-  abort passes down the delay line, so the copy ends no more than D + 24
+  abort passes down the delay line, so the copy ends no more than D + 32
   cycles after the setting write takes effect.
 
 A copy whose words do not arrive in time, which can only happen when a

@@ -10,9 +10,27 @@ so that they are reported without failing the run.
 Features not built
 ------------------
 
-* Cut-through is not built, so every frame is stored and forwarded. The
-  cut-through latency target of 1.0 us from SFD in to SFD out is missed for
-  that reason, and no latency figure was measured.
+* The scheduler does not yet report its cut-through state, honour
+  ``ct_hold`` or take claims. Until it does, the switch judges a copy from
+  the port's queue heads, gate states, reader activity and transmitter free
+  time, and counts the port busy while its reader holds any frame. A stored
+  frame picked between a copy's decision and its start still reaches the
+  egress mux first. The copy then waits behind it, and when its eight-word
+  FIFO fills it is ended with a stomped byte and the rest of it is dropped.
+* The cut-through counts ``CT_SENT``, ``CT_STOMPED``, ``CT_TRUNCATED`` and
+  ``CT_STORED`` are produced in the switch but not yet connected to the
+  port counters.
+* With uniform tagged traffic at line rate on every port and one class
+  cutting through, six stored frames end up to 3.8 us past the reference
+  model's pacing bound (``make top TEST=ct_line_rate``). The same six fail
+  with ``CT_MASK`` at 0, so the drift comes from the store-and-forward
+  egress idling between frames of this mix, not from cut-through. No frame
+  is lost.
+* FRER takes the commit of a cut-through copy only when it arrives before
+  the frame's end message, but a copy leaves about ``CT_DELAY`` cycles after
+  its frame has ended at ingress. A RECOVER stream whose stored frame ends
+  bad or is refused after a good cut-through copy can still release the
+  number.
 * Preemption is not built on the transmit side. The merge sublayer sends
   express frames only, there is no preemptable egress context, and the
   express class mask is ignored. Receive reassembly of fragments is built and
@@ -30,6 +48,13 @@ Features not built
 
 Targets missed
 --------------
+
+* Cut-through latency on the 16-port build is 1,151 to 1,163 ns from
+  delimiter in to delimiter out against the 1.0 us target (``make top
+  TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
+  covers the worst header arbitration of 16 ports, and the editor, which
+  holds five words before it decides a frame's edits, with the transmit
+  MAC's start adds about 29 cycles.
 
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner. The best figures are in ``doc/timing.rst``.

@@ -35,7 +35,7 @@ module gft_ct_permit
 );
 
   // Projected first byte: the start cycle plus the egress allowance
-  localparam int unsigned StartSlack = 24;
+  localparam int unsigned StartSlack = 32;
   // Cycles from the sample to the arming of the egress, with one to spare
   localparam int signed MinLead = 4;
   // Gap after a claimed copy, the longest gap rounded up

@@ -512,8 +512,25 @@ module gft_switch
         .sof_cycle (ct_sof_cycle[p])
     );
 
-    // No copy cuts through until the scheduler reports its state
-    assign ct_state[p] = '0;
+    // Report the port's state from its queue heads, gates, reader and
+    // transmitter. The scheduler does not yet hold its picks for a claim, so
+    // a copy counts the port busy while the reader has any frame in hand.
+    logic reader_busy;
+
+    assign reader_busy = pick_valid[p] || egress_valid[p] || rd_valid[p] || ft_rd_valid[p] ||
+        nx_rd_valid[p];
+
+    always_comb begin
+      ct_state[p] = '0;
+      ct_state[p].free_ns = now.lin[31:0] + 32'h4000_0000;
+      if (!reader_busy) begin
+        ct_state[p].free_ns = port_tx_free_valid[p] ? port_tx_free_ns[p] : now.lin[31:0] + 32'h4000_0000;
+      end
+      for (int k = 0; k < NumClasses; k++) begin
+        ct_state[p].class_empty[k] = !qhead[p][k].valid;
+        ct_state[p].elig[k] = qhead[p][k].valid && gate_status[p].open[k];
+      end
+    end
   end
 
   // Cut-through copies sent, and the FRER commits they make

@@ -123,7 +123,7 @@ module tb_ct_permit;
       limit = port_cfg[q].ct_max_sdu[d.tc];
       if (d.max_sdu != 0 && d.max_sdu < limit) limit = d.max_sdu;
       if (limit > MaxFrameBytes) limit = MaxFrameBytes;
-      rel = ((lead + 24 + wait_cycles) * 25 + 1) / 2;
+      rel = ((lead + 32 + wait_cycles) * 25 + 1) / 2;
       wire_len = (limit + 16 + growth) * 8;
       higher = 1'b0;
       for (int c = 0; c < MaxClasses; c++) if (c > d.tc && ct_state[q].elig[c]) higher = 1'b1;
@@ -204,7 +204,7 @@ module tb_ct_permit;
           int wait_cycles;
           wait_cycles = ((in.in_tagged && in.untag[q]) ? 3 : 0) + ((in.rtag_op == RtagStrip) ? 6 : 0);
           gap = int'($signed(claim_end[q] + 32'd128 - now_ns - 32'd12));
-          lead = (gap * 2) / 25 - 24 - wait_cycles + $urandom_range(2) - 1;
+          lead = (gap * 2) / 25 - 32 - wait_cycles + $urandom_range(2) - 1;
           if (lead >= 4 && lead <= 60) begin
             sof_cycle[in.ctx][in.slot] = cycle + CtCycleW'(1 + lead) - CtCycleW'(line_delay[in.ctx]);
             ct_state[q].free_ns = now_ns;

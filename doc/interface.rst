@@ -378,8 +378,8 @@ member mask, the frame is dropped (``DropVlan``).
 Trapping
 ~~~~~~~~
 
-A frame received on port 0 to N-1 whose EtherType (after the tag, if any)
-is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
+A frame received on port 0 to N-1 whose EtherType (after the VLAN tag and
+the R-tag, if any) is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame whose
 destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
 with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
 unedited, is not learned and does not take part in stream filtering or
@@ -415,11 +415,18 @@ served as one read and at most one write of the source address's bucket:
 * otherwise a new dynamic entry with its age bit set goes into the lowest
   free way, and when there is none the request is dropped and counted.
 
-When ``AGE_PERIOD`` is not 0, aging visits one bucket every ``AGE_PERIOD``
-ticks, in order and wrapping after the last. In each valid dynamic entry it
-clears a set age bit or removes the entry when the bit is already clear, so
-an entry not refreshed is removed between one and two sweeps after its last
-refresh. Static entries are never aged or learned over. An entry added by
+When ``AGE_PERIOD`` is not 0, aging visits one bucket at a time, in order
+and wrapping after the last. A visit becomes due when ``AGE_PERIOD`` ticks
+have passed since the previous one became due, but never sooner than 32
+clock cycles after it, and the ticks of the next period are counted from
+then. A faster setting is therefore held to one visit every 32 cycles, the
+rate that the table's port can always serve next to learning and table
+commands, and a due visit is always made before the next one becomes due.
+In each valid dynamic entry
+it clears a set age bit or removes the entry when the bit is already clear,
+so an entry not refreshed is removed between one and two sweeps after its
+last refresh. A sweep visits the ``fdb_entries / fdb_ways`` buckets (1,024
+in every build), so at the fastest setting it takes 32,768 cycles. Static entries are never aged or learned over. An entry added by
 software has its age bit set.
 
 VLAN table
@@ -597,7 +604,8 @@ only a commit changes R, the history or take-any.
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
 * With -L < d <= 0, h[-d] is set.
-* With d <= -L, nothing changes.
+* With d <= -L, the window does not change. The number was counted as lost
+  when it left the window, so the lost counter goes down by one.
 
 A commit without take-any and with d other than 1 counts as out of order.
 
@@ -699,24 +707,38 @@ Buffer admission
 
 Cells are charged to the frame's ingress port from the frame's first cell,
 and to its class from its decision on (the cells already held are charged
-at once). Let the shared pool be the sum over the classes of the cells that
-each class holds beyond ``CLASS_RESERVE``. A request for a cell, or the
-class charge at the decision, is granted when all of the following hold:
+at once). The class is the one the decision names, and the cells of a
+frame are charged to one class only, whatever its copies. Let the shared
+pool be the sum over the classes of the cells that each class holds beyond
+``CLASS_RESERVE``. A request for a cell is granted when all of the
+following hold:
 
 * a free cell exists,
 * the ingress port holds fewer cells than its ``PORT_CELL_LIMIT``,
-* after the decision: the class holds fewer cells than ``CLASS_RESERVE``,
-  or the frame is green and the shared pool holds fewer cells than
-  ``SHARED_LIMIT``.
+* after the decision: the class rule below holds.
 
-Yellow frames are thereby kept out of the shared pool. Only a meter makes
-a frame yellow (see Meters). A frame refused at
-its first cell is dropped whole, as ``DropPortCells`` when the port limit
-refused it and as ``DropClassCells`` when no cell was free. A frame refused
-at its decision is dropped whole as ``DropClassCells``. A frame refused at a
-later cell is truncated, marked bad and dropped at its end as
-``DropTruncated``. Cells return to the free list when every admitted copy
+The class charge at the decision takes no new cell, and is granted when the
+class rule alone holds. The class rule is that the class holds fewer cells
+than ``CLASS_RESERVE``, or that the frame is green and the shared pool
+holds fewer cells than ``SHARED_LIMIT``. Yellow frames are thereby kept out
+of the shared pool. Only a meter makes a frame yellow (see Meters). A
+frame whose decision drops it, or gives it no
+destination, is not charged to a class.
+
+A frame refused at its first cell is dropped whole, as ``DropPortCells``
+when the port limit refused it and as ``DropClassCells`` when no cell was
+free. A frame refused at its decision is dropped whole as
+``DropClassCells``. A frame refused at a later cell is truncated, marked
+bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
+counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
+drop by the decision is counted ahead of an admission refusal. Cells return
+to the free list, and leave their port and class, when every admitted copy
 has left or been dropped and the writer has finished.
+
+The requests of the contexts are granted one at a time, in an order that is
+not specified. A request is judged with the counts after every grant made
+before it, but cells that return to the free list in the two cycles before
+a request may still be counted as held when it is judged.
 
 At its end a good frame is enqueued to every port of its final mask in one
 step. Each copy is admitted when its class queue holds fewer frames than
@@ -800,8 +822,10 @@ Gate open, nothing waiting, credit above 0          set to 0
 Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 ==================================================  ==========================================
 
-A frame is waiting while the class's queue holds a frame or the scheduler
-holds a resend of the class (see Early end at a gate close). In the cycle a frame
+A frame is waiting while the class's queue holds a frame, while the
+scheduler holds a resend of the class (see Early end at a gate close), and
+in the five cycles after each pick of the class, while the queue presents
+its next head. In the cycle a frame
 of the class is picked, the credit is also charged with the frame's bytes on
 the wire plus 20 (eight bytes of Start, preamble and delimiter and the
 12-byte average gap), where the bytes on the wire are the frame's length
@@ -857,14 +881,17 @@ it is abandoned as described in Early end at a gate close.
 Early end at a gate close
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The gate of a frame already on the wire can close before the frame ends,
-because a list swap was resolved less than one longest frame time ahead of
-its change, or because of a step. An express frame whose end, projected
-from the bytes it still has to send, is after the new close of its class's
-gate is then ended early at its next word, which the wire shows as the
-early end of a frame (see Frame preemption). The scheduler decides in the
-cycle after the gate status shows the new close, and the frame's last word
-leaves no later than 400 ns after that cycle. A preemptable frame that is
+The gate of a frame already on the wire can close before the frame ends
+when a list swap is resolved less than one longest frame time ahead of its
+change. An express frame whose end, projected from the bytes it still has
+to send, is after the new close of its class's gate is then ended early at
+its next word, which the wire shows as the early end of a frame (see Frame
+preemption). The scheduler ends it when the close is less than 200 ns away,
+so its last word leaves before the close. A close that is already nearer
+when the gate status shows it ends the frame at once, and its last word
+leaves no later than 400 ns after the cycle in which the gate status shows
+it. A step waits for the line to be idle (see Time base), so it never ends
+a frame early. A preemptable frame that is
 on the wire or suspended when its class's gate closes is ended early or
 abandoned at the close. A frame ended early is not counted in
 ``TX_FRAMES``.
@@ -873,15 +900,17 @@ A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
 queue, one such frame per context, and picks it again whole, without a
 second dequeue, when it is eligible by the same rules as the head. It is
-sent before the other frames of its class.
+sent before the other frames of its class. Because the frame comes back
+without its edited length, it is judged and charged as if its edits added
+10 bytes.
 
 For verification this gives two checks:
 
-* a swap resolved at least 400 ns before its change puts no byte of a frame
-  on the wire after the change under a closed gate,
-* after a step, the frame whose gate the step closes leaves its last word
-  within 400 ns of the step, and it is received again whole, once, when its
-  gate next allows.
+* when a swap moves the close of the frame on the wire to at least 400 ns
+  ahead, that frame leaves its last word before the close, and it is
+  received again whole, once, when its gate next allows,
+* a step applies only while no frame is on the wire of any port, so no byte
+  leaves under a gate that the step closes.
 
 Cut-through
 -----------
@@ -1047,16 +1076,18 @@ moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
 top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
 new slew replaces what is left of the last one. A step or a load is applied
 in two phases: it stays pending (``STEP_BUSY``) while every gate engine
-computes its position on the new timeline, and in the cycle when all are
-ready the time and every engine change together. A slew or a rate change
+computes its position on the new timeline and every port finishes the
+frames it has already picked, and in the cycle when all are ready the time
+and every engine change together. No port picks a frame while a step is
+pending, so a step never finds a frame on the wire. A slew or a rate change
 needs no such preparation. The tick used by aging, residence and FRER timers
 counts clock cycles and does not follow steps.
 
 Timestamps
 ~~~~~~~~~~
 
-A frame received on port p that ends good, whose EtherType after any tag is
-0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
+A frame received on port p that ends good, whose EtherType after the VLAN
+tag and the R-tag (if any) is 0x88F7 and whose messageType (low four bits of the first PTP byte) is 0 to
 3 pushes an entry into port p's receive FIFO. The entry holds its receive
 stamp, its sequenceId (PTP header bytes 30 and 31, most significant first)
 and its messageType. A frame injected with the capture bit pushes an entry
@@ -1090,6 +1121,9 @@ one that ends a short remainder left by a truncating cycle end or by a
 change time. An entry that starts and ends between the times of two
 consecutive clock cycles is never shown, and its operation leaves hold
 unchanged. Intervals and cycle times below 100 ns are not supported.
+Cycle times above 2^29 ns (536,870,912 ns) and extensions at or above the
+cycle time are not supported either, because the engine follows its list on
+the low 32 bits of the time. A change time can lie any distance ahead.
 
 Commit and swap
 ~~~~~~~~~~~~~~~
@@ -1131,9 +1165,10 @@ list with k below 0. A step never applies in the cycle of a swap.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate
-on a frame already picked. A frame on the wire when a nearer swap or a step
-closes its gate is ended early and sent again, as the section Egress
-scheduling describes under Early end at a gate close.
+on a frame already picked. A frame on the wire when a nearer swap closes its
+gate is ended early and sent again, as the section Egress scheduling
+describes under Early end at a gate close. A step applies only once the
+line of every port is idle.
 
 Registers
 ---------
@@ -1725,9 +1760,13 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p). When every
-frame of p has released its cells, ``PORT_STATUS.IN_RESET`` reads 1, and
-the port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
+every copy queued for p is dropped (``DropSoftReset`` at p).
+``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
+cells: the frame being received has ended and been counted, no copy is
+queued for p or held by its transmit path, and every released cell is back
+on the free list. Copies of p's received frames that are queued for other
+ports are not waited for. From then the port's MAC, contexts and timestamp
+FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
@@ -1844,8 +1883,8 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A near-term swap or a step can close the gate of a frame already on the
-  wire. The frame completes and can put bytes on the wire after the close.
+* A near-term swap can close the gate of a frame already on the wire. The
+  frame completes and can put bytes on the wire after the close.
 * The features marked "later" in Release contents are not built.
 
 .. include:: units.rst

@@ -20,26 +20,34 @@ Features not built
 * The cut-through counts ``CT_SENT``, ``CT_STOMPED``, ``CT_TRUNCATED`` and
   ``CT_STORED`` are produced in the switch but not yet connected to the
   port counters.
-* With uniform tagged traffic at line rate on every port and one class
-  cutting through, six stored frames end up to 3.8 us past the reference
-  model's pacing bound (``make top TEST=ct_line_rate``). The same six fail
-  with ``CT_MASK`` at 0, so the drift comes from the store-and-forward
-  egress idling between frames of this mix, not from cut-through. No frame
-  is lost.
 * FRER takes the commit of a cut-through copy only when it arrives before
   the frame's end message, but a copy leaves about ``CT_DELAY`` cycles after
   its frame has ended at ingress. A RECOVER stream whose stored frame ends
   bad or is refused after a good cut-through copy can still release the
   number.
-* Preemption is not built on the transmit side. The merge sublayer sends
-  express frames only, there is no preemptable egress context, and the
-  express class mask is ignored. Receive reassembly of fragments is built and
-  unit tested.
-* The credit-based shaper is not built.
-* Meters are not built. Their table fields are stored and read back, yellow
-  is never set, and ``DropMeter`` is never produced.
-* The FRER latent error test is not built, so counter 6 reads 0. The reset
-  timer is built although the specification lists it as later.
+* Preemption is not built end to end. The merge sublayer transmitter
+  fragments, holds, resumes, cuts and abandons preemptable frames (``make
+  unit U=mms_tx``), and each merge-capable port has a preemptable reader and
+  frame editor sharing the port's reads with the express ones (``make unit
+  U=egr_share``). The scheduler has no preemptable pick yet, so that reader
+  is never given a frame, the express class mask is ignored and every frame
+  is sent whole as an express frame. No top-level preemption test exists.
+  Receive reassembly of fragments is built and unit tested.
+* A frame that the transmit path ends early is not kept for a resend. The
+  reader can keep each frame until its end on the wire and hand a cut frame
+  back (``make unit U=egr_share``), but the MAC and the merge sublayer do not
+  yet report frame ends to it, so the switch builds every reader with that
+  option off and ties the abort inputs of the merge sublayer and the MAC to
+  zero.
+* A resend that the scheduler has already taken when its port enters soft
+  reset is released by nobody, because the reader takes no pick while it
+  flushes. Found by reasoning, with no test.
+* The merge sublayer reports a fragment as sent when its last word passes
+  to the MAC, so a soft reset in the last few words of a continuation counts
+  a fragment that ends with an Error word.
+* Meters are built and pass the stream filter unit test (``make unit
+  U=psfp``), but the reference model does not model them, so no top-level
+  test covers a metered stream yet.
 * RMON counters beyond the basic per-port set are not built.
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
@@ -66,12 +74,14 @@ Targets missed
 Open faults
 -----------
 
-* A list swap resolved less than one frame time ahead of its change, or a
-  PTP step, can close the gate of a frame already on the wire. The frame
-  completes, so bytes can leave after the close. The specification's rule
-  (end the frame with a stomped FCS and send it again) is not built. The
-  failing cases are ``make top TEST=swap_on_wire`` and ``make top
-  TEST=step_on_wire``.
+* A list swap resolved less than one frame time ahead of its change can
+  close the gate of a frame already on the wire. The scheduler raises
+  ``abort`` for it, but the transmit path does not act on it yet, so the
+  frame completes and bytes can leave after the close. The failing case is
+  ``make top TEST=swap_on_wire``. A step waits until every line is idle, and
+  ``make top TEST=step_on_wire`` passes.
+* The scheduler picks for the preemptable context, but the transmit path
+  does not take those picks yet, so preemption stays off at the top.
 * Buffer admission follows the architecture plan rather than the
   specification. The queue manager checks the class reserve and the shared
   pool per egress queue when a frame is enqueued, where the specification
@@ -79,26 +89,36 @@ Open faults
   port limit refusal is counted as ``DropTruncated`` instead of
   ``DropPortCells``, because the cell manager's answer carries no reason.
   The failing case is ``make top TEST=admission``.
-* The scheduler cannot see a frame's edits and always allows 10 bytes for
-  them, so a frame that fits a gate window by up to 80 ns is held back.
+* A frame already picked but not yet started when a late swap pulls its
+  gate's close in can start after the close. The scheduler then ends it at
+  once, but its first words leave under the closed gate. Only the frame on
+  the wire when the swap is shown is sure to end before the close.
+* The preemptable context abandons a frame only when its gate closes, so a
+  late swap that closes the gate of a preemptable frame on the wire lets
+  that frame run until its next word after the close.
 * ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
   port's frames have released their cells. In the failing case, ``make top
   TEST=reset_port_cells``, some of the copies queued for the port also keep
   their cells after the port's gates open.
+* A number that commits behind the window after its stream returned to
+  take-any (a row write or the reset timer) lowers the lost counter,
+  although it drew no lost count.
 * FRER keeps one pending record per writer slot. A context that holds three
   frames (a held end of a parked copy and two decisions) drops the third
   header as a duplicate, and an assertion fires. This needs a copy that ends
   well after its parked twin, for example a CPU injection with long gaps.
   The failing case is ``make top TEST=frer_three_frames``.
-* FRER accepts any number ahead of the window, where the specification
-  calls a number at least the history length ahead rogue, and it does not
-  check a copy that ends good after its number has fallen behind the window.
-  The lost counter also counts a pending number that leaves the window even
-  if it commits later. The failing cases are ``make top
-  TEST=frer_rogue_ahead``, ``make top TEST=frer_late_window`` and ``make top
-  TEST=frer_lost_commit``.
-* Each gate engine is about 32,000 cells, about 290,000 for the nine engines
-  of the default build, mostly in 64-bit times.
+* FRER accepts any number ahead of the window, as the specification's
+  one-sided window asks. IEEE 802.1CB calls a number the history length or
+  more ahead rogue, and the release's list of open faults asked for that
+  rule. It was not built because it contradicts the specification, whose
+  FRER recovery models show that a committed recovery number lags the
+  pending copies, and because the rule drops every later copy after both
+  paths lose the same run of numbers until the reset timer fires. The
+  choice between the two rules is open.
+* Each gate engine is still about 28,000 cells, about 252,000 for nine
+  engines, most of it in the guard band's per-class bounds and scanners and
+  in the two trackers (see Timing, Gate engine area).
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only

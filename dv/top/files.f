@@ -2,3 +2,5 @@
 +incdir+dv/top
 dv/top/tb_top.sv
 dv/model/gft_model.c
+dv/model/gft_mms.c
+dv/model/gft_model_vb.c

@@ -20,11 +20,21 @@ Features not built
 * The cut-through counts ``CT_SENT``, ``CT_STOMPED``, ``CT_TRUNCATED`` and
   ``CT_STORED`` are produced in the switch but not yet connected to the
   port counters.
-* FRER takes the commit of a cut-through copy only when it arrives before
-  the frame's end message, but a copy leaves about ``CT_DELAY`` cycles after
-  its frame has ended at ingress. A RECOVER stream whose stored frame ends
-  bad or is refused after a good cut-through copy can still release the
-  number.
+* FRER takes the commit of a cut-through copy only while the frame's
+  record waits for its end, but a copy leaves about ``CT_DELAY`` cycles
+  after its frame has ended at ingress. FRER then refuses the late commit
+  with an assertion error (``make top TEST=ct_frer_recover``), although the
+  counters of that case match the reference model.
+* The reference model and the specification disagree on two cut-through
+  cases, and the tests fail until one of them is changed. The model does
+  not expect the stomped copy over the queue max SDU and stores it to the
+  port as well (``make top TEST=ct_max_sdu``), and it does not expect the
+  stomped copy cut short by a soft reset of its ingress port (``make top
+  TEST=ct_reset_port``).
+* ``make top TEST=ct_latency`` checks that the delimiter leaves within 17
+  cycles of the start cycle S, where the specification allows 32. The
+  copies leave at S + 21 to S + 27, so the test fails on every build until
+  it follows the specification.
 * Preemption is not built end to end. The merge sublayer transmitter
   fragments, holds, resumes, cuts and abandons preemptable frames (``make
   unit U=mms_tx``), and each merge-capable port has a preemptable reader and
@@ -57,13 +67,12 @@ Features not built
 Targets missed
 --------------
 
-* Cut-through latency on the 16-port build is 1,151 to 1,163 ns from
+* Cut-through latency on the 16-port build is 1,150 to 1,163 ns from
   delimiter in to delimiter out against the 1.0 us target (``make top
   TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
   covers the worst header arbitration of 16 ports, and the editor, which
   holds five words before it decides a frame's edits, with the transmit
   MAC's start adds about 29 cycles.
-
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner. The best figures are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole

@@ -101,7 +101,8 @@ Header pipeline
 
 ``gft_fwd_pipe``
   Inputs ``hdr_valid[ctx]``, ``hdr[ctx]``, outputs ``hdr_ready[ctx]``. It
-  serves one header every two cycles, cut-through classes first, and
+  serves one header every two cycles, those of cut-through classes from
+  express-capable contexts first, and
   produces ``dec_valid``, ``dec`` for every header it takes. It contains the
   classifier, the FDB and the VLAN table, and talks to the stream filter and
   to FRER through the request ports below. It has one table command port

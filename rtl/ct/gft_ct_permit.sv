@@ -37,7 +37,7 @@ module gft_ct_permit
   // Projected first byte: the start cycle plus the egress allowance
   localparam int unsigned StartSlack = 32;
   // Cycles from the sample to the arming of the egress, with one to spare
-  localparam int signed MinLead = 4;
+  localparam int signed MinLead = 3;
   // Gap after a claimed copy, the longest gap rounded up
   localparam logic [31:0] ClaimGapNs = 32'd128;
   localparam logic [31:0] MarginNs = 32'd25;

@@ -27,7 +27,7 @@ module gft_hdr_arb
 
   typedef logic [NumCtx-1:0] ctx_vec_t;
 
-  // Urgent headers: class in the cut-through mask
+  // Urgent headers: class in the cut-through mask, from an express-capable context
   ctx_vec_t req_all;
   ctx_vec_t req_urgent;
 
@@ -44,7 +44,8 @@ module gft_hdr_arb
       class_id = cfg.pcp_map[pcp];
       if (32'(class_id) >= CFG.num_classes) class_id = TopClass;
       req_all[ctx] = hdr_valid[ctx];
-      req_urgent[ctx] = hdr_valid[ctx] && sw_cfg.ct_mask[class_id];
+      // Only an express-capable context can cut through, so only its headers hurry
+      req_urgent[ctx] = hdr_valid[ctx] && (ctx < CFG.num_ports) && sw_cfg.ct_mask[class_id];
     end
   end
 

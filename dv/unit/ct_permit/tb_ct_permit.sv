@@ -130,7 +130,7 @@ module tb_ct_permit;
       v.permit[q] = 1'b0;
       if (!cand) begin
         if (ingress) reasons["port setting"]++;
-      end else if (lead < 4 || lead > 64) reasons["late decision"]++;
+      end else if (lead < 3 || lead > 64) reasons["late decision"]++;
       else if (!ct_state[q].class_empty[d.tc]) reasons["class queued"]++;
       else if (higher) reasons["higher class eligible"]++;
       else if ($signed(ct_state[q].free_ns - judge_ns) > rel) reasons["port busy"]++;
@@ -205,7 +205,7 @@ module tb_ct_permit;
           wait_cycles = ((in.in_tagged && in.untag[q]) ? 3 : 0) + ((in.rtag_op == RtagStrip) ? 6 : 0);
           gap = int'($signed(claim_end[q] + 32'd128 - now_ns - 32'd12));
           lead = (gap * 2) / 25 - 32 - wait_cycles + $urandom_range(2) - 1;
-          if (lead >= 4 && lead <= 60) begin
+          if (lead >= 3 && lead <= 60) begin
             sof_cycle[in.ctx][in.slot] = cycle + CtCycleW'(1 + lead) - CtCycleW'(line_delay[in.ctx]);
             ct_state[q].free_ns = now_ns;
             ct_state[q].class_empty = '1;

@@ -13,7 +13,7 @@ module tb_fwd_pipe;
   localparam logic [MaskW-1:0] CpuBit = MaskW'(1) << CpuPort;
   localparam int unsigned NumVids = 4;
   localparam int unsigned HostsPerPort = 3;
-  localparam int unsigned MaxLatency = 16;
+  localparam int unsigned MaxLatency = 10 + PsfpLatency + FrerLatency;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -418,7 +418,8 @@ module tb_fwd_pipe;
     logic [2:0] pcp;
     pc  = port_cfg[gft_ctx_port(CFG, header.ctx)];
     pcp = header.vlan_tagged ? header.pcp : pc.default_pcp;
-    return sw_cfg.ct_mask[clamp_class(pc.pcp_map[pcp])];
+    // Only the express-capable contexts can cut through
+    return (header.ctx < Ports) && sw_cfg.ct_mask[clamp_class(pc.pcp_map[pcp])];
   endfunction
 
   always @(posedge clk) begin

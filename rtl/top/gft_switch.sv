@@ -584,9 +584,8 @@ module gft_switch
   logic unused_ct_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_ct_events = (ct_good != '0) ||
-      (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0) || (ct_hold != '0) ||
-      (ct_claim_valid != '0) || (ct_claim[0] != '0);
+  assign unused_ct_events = (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) ||
+      (ct_stored != '0) || (ct_hold != '0) || (ct_claim_valid != '0) || (ct_claim[0] != '0);
 
   // Header pipeline
   gft_fwd_pipe #(

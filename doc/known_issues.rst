@@ -22,9 +22,12 @@ Features not built
   port counters.
 * FRER takes the commit of a cut-through copy only while the frame's
   record waits for its end, but a copy leaves about ``CT_DELAY`` cycles
-  after its frame has ended at ingress. FRER then refuses the late commit
-  with an assertion error (``make top TEST=ct_frer_recover``), although the
-  counters of that case match the reference model.
+  after its frame has ended at ingress. The writer counts a copy that cut
+  through as admitted, so the frame's done message commits the number
+  first, and FRER then flags the late commit with assertion errors ("not
+  waiting", and "commits number twice" on a single path). The counters of
+  ``make top TEST=ct_frer_recover`` match the reference model all the
+  same.
 * The reference model and the specification disagree on two cut-through
   cases, and the tests fail until one of them is changed. The model does
   not expect the stomped copy over the queue max SDU and stores it to the

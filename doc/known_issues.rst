@@ -28,6 +28,13 @@ Features not built
   waiting", and "commits number twice" on a single path). The counters of
   ``make top TEST=ct_frer_recover`` match the reference model all the
   same.
+* The reset ``CT_DELAY`` of the 16-port build leaves almost no margin over
+  the longest header path since the stream filter's answer took two more
+  cycles. Worked by hand from the measured idle lead (19 cycles at the
+  default build) and 2 cycles per waiting express header, an R-tagged
+  frame whose header waits behind 15 others reaches its port one cycle too
+  late and is stored. No test sends 16 headers at once into a cut-through
+  class.
 * The reference model and the specification disagree on two cut-through
   cases, and the tests fail until one of them is changed. The model does
   not expect the stomped copy over the queue max SDU and stores it to the

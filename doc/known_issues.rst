@@ -10,14 +10,41 @@ so that they are reported without failing the run.
 Features not built
 ------------------
 
-* Cut-through is not built, so every frame is stored and forwarded. The
-  cut-through latency target of 1.0 us from SFD in to SFD out is missed for
-  that reason. ``make top TEST=ct_latency`` measures 1,100 to 1,326 ns for
-  64-byte frames on the default and large builds (938 to 975 ns on the
-  small build) and 12,625 to 13,201 ns for 1,522-byte frames. The failing cases are
-  ``ct_latency`` on the three builds, ``ct_busy``, ``ct_bad_fcs``,
-  ``ct_max_sdu``, ``ct_reset_port``, ``ct_frer_recover`` and
-  ``ct_multicast``.
+* The scheduler does not yet report its cut-through state, honour
+  ``ct_hold`` or take claims. Until it does, the switch judges a copy from
+  the port's queue heads, gate states, reader activity and transmitter free
+  time, and counts the port busy while its reader holds any frame. A stored
+  frame picked between a copy's decision and its start still reaches the
+  egress mux first. The copy then waits behind it, and when its eight-word
+  FIFO fills it is ended with a stomped byte and the rest of it is dropped.
+* The cut-through counts ``CT_SENT``, ``CT_STOMPED``, ``CT_TRUNCATED`` and
+  ``CT_STORED`` are produced in the switch but not yet connected to the
+  port counters.
+* FRER takes the commit of a cut-through copy only while the frame's
+  record waits for its end, but a copy leaves about ``CT_DELAY`` cycles
+  after its frame has ended at ingress. The writer counts a copy that cut
+  through as admitted, so the frame's done message commits the number
+  first, and FRER then flags the late commit with assertion errors ("not
+  waiting", and "commits number twice" on a single path). The counters of
+  ``make top TEST=ct_frer_recover`` match the reference model all the
+  same.
+* The reset ``CT_DELAY`` of the 16-port build leaves almost no margin over
+  the longest header path since the stream filter's answer took two more
+  cycles. Worked by hand from the measured idle lead (19 cycles at the
+  default build) and 2 cycles per waiting express header, an R-tagged
+  frame whose header waits behind 15 others reaches its port one cycle too
+  late and is stored. No test sends 16 headers at once into a cut-through
+  class.
+* The reference model and the specification disagree on two cut-through
+  cases, and the tests fail until one of them is changed. The model does
+  not expect the stomped copy over the queue max SDU and stores it to the
+  port as well (``make top TEST=ct_max_sdu``), and it does not expect the
+  stomped copy cut short by a soft reset of its ingress port (``make top
+  TEST=ct_reset_port``).
+* ``make top TEST=ct_latency`` checks that the delimiter leaves within 17
+  cycles of the start cycle S, where the specification allows 32. The
+  copies leave at S + 21 to S + 27, so the test fails on every build until
+  it follows the specification.
 * Preemption is not built end to end. The merge sublayer transmitter
   fragments, holds, resumes, cuts and abandons preemptable frames (``make
   unit U=mms_tx``), and each merge-capable port has a preemptable reader and
@@ -55,6 +82,12 @@ Features not built
 Targets missed
 --------------
 
+* Cut-through latency on the 16-port build is 1,150 to 1,163 ns from
+  delimiter in to delimiter out against the 1.0 us target (``make top
+  TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
+  covers the worst header arbitration of 16 ports, and the editor, which
+  holds five words before it decides a frame's edits, with the transmit
+  MAC's start adds about 29 cycles.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner (``make synth``), by 1.48 ns on the default build and 3.68 ns
   on the large build in the last runs. The figures and latest paths are in

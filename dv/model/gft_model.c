@@ -2228,8 +2228,10 @@ static int reg_kind(uint32_t a) {
   if (a >= 0x1000 && a < 0x1000 + 0x200u * (np + 1)) {
     int p = (a - 0x1000) / 0x200;
     uint32_t off = (a - 0x1000) % 0x200;
+    uint32_t *cbs_reg, cbs_mask;
     if (!mapped_port_reg(p, off)) return 0;
     if (off >= 0x100) return (off & 4) ? 2 : 4;
+    if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask)) return 1;
     if (off == GFT_PORT_STATUS || off == GFT_PORT_CELLS_USED) return 2;
     if (off == GFT_TS_RX_POP || off == GFT_TS_TX_POP) return 4;
     if (off > GFT_TS_RX_POP) return 2;

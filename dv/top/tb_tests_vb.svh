@@ -671,12 +671,14 @@ task automatic t_meter_rate();
   meter_counts(MeterStream, 0);
 endtask
 
-// A burst after a long idle time finds the bucket full at CBS, never above it
+// A burst after a long idle time finds the bucket full at CBS, never above it. At 20 Mb/s the
+// 2 ms between bursts would refill 5,000 bytes without the limit.
 task automatic t_meter_burst();
   longint t0;
+  max_cycles = 700000;
   bring_up();
   basic_setup();
-  meter_setup(MeterStream, 10000, 3000, 1600);
+  meter_setup(MeterStream, 20000, 3000, 1600);
   for (int burst = 0; burst < 3; burst++) begin
     int greens;
     greens = m_vb_meter_count(MeterStream, 0);
@@ -686,7 +688,6 @@ task automatic t_meter_burst();
     drain(30000);
     $display("tb_top: meter burst %0d: %0d green in the model", burst, m_vb_meter_count(MeterStream, 0) - greens);
     check(m_vb_meter_count(MeterStream, 0) - greens == 6, "6 green frames in each burst in the model");
-    // 2 ms of idle refills far more than the bucket holds
     idle(160000);
   end
   meter_counts(MeterStream, 0);

@@ -72,8 +72,8 @@ Receive path
   the fragment format is passed on in ``delim`` and ``mcrc`` tells that the
   last four bytes matched the mCRC. On any other port a delimiter other than
   the SFD ends the frame with ``RxCode``. While ``port_cfg.soft_reset`` is
-  high, a frame in flight ends at once with ``RxAbort`` and nothing more is
-  passed on.
+  high, a frame in flight ends at once with ``RxAbort``, after every word it
+  had received, and nothing more is passed on.
 
 ``gft_mms_rx`` (merge-capable ports)
   Input: the ``gft_mac_rx`` stream. Outputs: an express stream and a
@@ -84,7 +84,9 @@ Receive path
   the CPU context ``in_meta`` (``gft_cpu_meta_t``, valid with the first
   word). Outputs ``hdr_valid``, ``hdr`` with input ``hdr_ready`` (at least
   two headers are buffered), and ``ts_valid``, ``ts`` (``gft_ts_entry_t``)
-  for each gPTP event message. Exactly one header event leaves for every
+  for each gPTP event message, also behind an R-tag. The header's
+  ``ethertype`` is the one after the VLAN tag and the R-tag, and ``rtag``
+  tells that an R-tag was passed. Exactly one header event leaves for every
   first word, with ``slot`` toggling from frame to frame of the context,
   starting at 0 after reset.
 
@@ -103,14 +105,20 @@ Header pipeline
   produces ``dec_valid``, ``dec`` for every header it takes. It contains the
   classifier, the FDB and the VLAN table, and talks to the stream filter and
   to FRER through the request ports below. It has one table command port
-  (``tbl_*``) each for the FDB, the VLAN table and the stream table.
+  (``tbl_*``) each for the FDB, the VLAN table and the stream table. Its
+  last two stages are ``gft_ct_permit``, which sets ``dec.ct_mask``.
 
 ``gft_psfp``
   ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
-  (``gft_psfp_rsp_t``) ``PsfpLatency`` cycles later. Input ``sg_open`` is the
-  stream gate states. Meter charges per context: ``charge_valid[ctx]``,
-  ``charge_ready[ctx]``, ``charge[ctx]`` (``gft_meter_charge_t``), served
-  round-robin at most one per cycle. One table command port.
+  (``gft_psfp_rsp_t``) ``PsfpLatency`` (4) cycles later. Input ``sg_open``
+  is the stream gate states. Meter charges per context:
+  ``charge_valid[ctx]``, ``charge_ready[ctx]``, ``charge[ctx]``
+  (``gft_meter_charge_t``), served round-robin at most one per cycle in the
+  cycles without a request. One table command port. The meters
+  (``gft_psfp_meter``) keep their state in a two-port RAM of one row per
+  stream, updated by a read-modify-write pipeline with a bypass, and a
+  refresh sweep visits one row every 64 cycles (all 256 rows in about
+  205 us), well inside the 2,048 us that the 12-bit stored time allows.
 
 ``gft_frer``
   Header side: ``req_valid``, ``req`` (``gft_frer_req_t``) answered by
@@ -118,8 +126,10 @@ Header pipeline
   context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
-  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). One table
-  command port.
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). Commit from
+  cut-through: ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer``
+  (``gft_ct_frer_t``). Output ``latent_error`` pulses for one cycle when a
+  latent error test fails. One table command port.
 
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
 when its frame ends, good or bad. After the verdict, a passed copy is
@@ -134,15 +144,27 @@ Buffer
   allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
   memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
-  a frame's end until that frame's decision has arrived. At the end of a
-  frame whose decision has ``metered`` set and does not drop it, it sends
-  one meter charge with the stream, the color and the length without FCS.
+  a frame's end until that frame's decision has arrived. It asks for the
+  class charge on the allocation port as soon as the decision of the frame
+  being received is in, or at the frame's end when the decision came later.
+  At the end of a frame whose decision has ``metered`` set and does not drop
+  it, it sends one meter charge with the stream, the color and the length
+  without FCS. Output ``idle`` is high while it holds no frame, open,
+  ending or waiting to be counted.
 
 ``gft_cell_mgr``
   Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
   ``alloc_rsp``), frame table writes and reads, next-pointer reads for the
   readers, reference count increments (``ref_add``) and decrements
-  (``ref_dec_*``), and the free-cell count.
+  (``ref_dec_*``), and the free-cell count. It keeps the cells held per
+  ingress port and per class, and reads ``CLASS_RESERVE`` and
+  ``SHARED_LIMIT`` from ``sw_cfg``. An allocation request with ``charge``
+  set takes no cell and charges ``held`` cells to class ``tc``, and a cell
+  request with ``charged`` set is charged to ``tc`` and must pass the class
+  rule. ``alloc_rsp.port_full`` tells that the port limit refused the
+  request. The frame table write carries ``charged`` and ``tc``, so that the
+  free returns the class cells. Output ``releasing`` is high while frames
+  are on their way back to the free list.
 
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
@@ -151,7 +173,8 @@ Buffer
   decision's tag state, untag mask, R-tag operation and trap, from which
   each copy's entry gets ``edit_len``, its length after the edits of its
   egress port (FCS excluded, padded to 60 bytes) as the frame editor makes
-  them.
+  them. Output ``port_busy[port]`` is high while a copy for the port is in
+  admission, queued or being dropped.
 
 ``gft_pkt_mem``
   Write requests per context and read requests per egress context, served
@@ -161,17 +184,128 @@ Buffer
   Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
   table row and the cells, and produces a transmit stream (``gft_word_t``)
   with ``gft_edit_t`` on its first word. It drops its reference at the end.
+  With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
+  until the transmit path reports the frame's end on the wire, in order,
+  with ``done_valid`` and ``done_cut``. A frame that ended whole is
+  released. A frame cut short keeps its cells and is offered back on
+  ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
+  time. A soft reset releases every kept frame and a resend not yet taken.
+
+``gft_egr_share`` (merge-capable ports)
+  Places the express and the preemptable reader of a port on the port's one
+  set of frame table, chain, beat and release ports (``ctx_*``, index 0
+  express). The express context wins each cycle, except that a row, chain or
+  release request already waiting for its grant keeps it. Answers return in
+  request order and are routed back by a queue of context bits.
 
 Transmit path
 -------------
 
 ``gft_egr_sched`` (one per port and one for the CPU port)
-  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now`` and
-  the transmitter's state. Outputs the dequeue and the pick.
+  Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now``,
+  ``step``, ``port_cfg`` and the line state below. Outputs the dequeue and
+  one pick per context. It contains ``gft_egr_shaper``, which keeps the
+  credit of every class.
 
-``gft_frame_editor``, ``gft_mac_tx``, ``gft_mms_tx``
-  Transmit streams with ``valid``/``ready``. ``gft_mac_tx`` drives
-  ``tx_data``, ``tx_ctrl``, ``tx_valid`` and reports transmit timestamps.
+  ======================  =========  =======================================================
+  Signal                  Direction  Meaning
+  ======================  =========  =======================================================
+  ``deq_valid, deq_tc``   out        Dequeue the head of class ``deq_tc``, at most one a cycle
+  ``pick_valid, pick``    out        Express (or whole-frame) pick, ``gft_pick_t``, offered
+                                     only while ``pick_ready`` is high
+  ``pre_pick_valid,``     out        Preemptable pick, offered only while ``pre_pick_ready``
+  ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
+                                     clear
+  ``tx_start``            in         One pulse per express frame Start
+  ``tx_free_valid,``      in         The express frame's end is known, and the time the line
+  ``tx_free_ns``                     is free (low 32 bits of linear ns)
+  ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
+                                     at least one cycle between two such frames
+  ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
+                                     wire, the line's free time when there is none
+  ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
+                                     wire, bit 1 the preemptable frame
+  ``resend_valid,``       in         A frame ended early or abandoned comes back
+  ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
+                                     frame) and is held ahead of its class queue
+  ``resend_ready``        out        Low while the context's resend slot is full
+  ``step_ready``          out        The port has no picked frame left and its line is idle,
+                                     so a pending step can apply
+  ======================  =========  =======================================================
+
+  The shaper registers reach it through ``port_cfg.cbs_slope`` and
+  ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
+  input, because it comes from the MAC's encoder state.
+
+``gft_frame_editor``
+  Transmit streams with ``valid``/``ready``. The output carries the frame
+  length after the edits, FCS excluded, as ``out_len`` with the first word.
+
+``gft_mms_tx`` (merge-capable ports)
+  Takes the express stream (``exp_*``) and the preemptable stream
+  (``pre_*``, with ``pre_len`` on the first word) and gives the MAC one
+  stream of mPackets with their FCS or check value appended and the
+  delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
+  engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
+  pulses) and ``line_free_ns`` (the MAC's ``tx_free_ns``). It drives
+  ``mac_abort`` to the MAC, the line state ``pre_active`` and
+  ``pre_frag_end_ns`` for the scheduler, and one-cycle events ``cut`` (per
+  context, a frame ended early), ``abandon`` (a suspended remainder was
+  dropped), ``frag_sent`` and ``hold_start``. An abort of the preemptable
+  context ends its mPacket with an empty last word (``eof`` with ``keep``
+  0 and ``bad`` set), which the MAC sends as an Error word, or drops a
+  suspended remainder. An abort is ignored while its context has no frame
+  started. A preemptable frame resumes whenever no express frame waits and
+  hold is clear, so the scheduler aborts a remainder that would not fit
+  before its gate closes.
+
+``gft_mac_tx``
+  Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
+  timestamps and the line state (``tx_start``, ``tx_free_valid``,
+  ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
+  slot with an Error word and drops its other words. It is ignored outside
+  the frame's Start to last data word. A continuation mPacket is never
+  stamped.
+
+Cut-through
+-----------
+
+A free-running cycle count (``CtCycleW`` bits) is broadcast to the units
+below as ``cycle``.
+
+``gft_ct_delay`` (one per express-capable context p, 0 to N-1)
+  Takes the context's receive stream (``in_valid``, ``in``) and
+  ``sw_cfg.ct_delay``. Every word leaves on ``out_valid``, ``out`` exactly
+  ``line_delay`` cycles after it entered, with ``out_slot`` (the frame's slot,
+  numbered as the parser numbers them) and ``out_cycle`` (its entry cycle).
+  ``sof_cycle[slot]`` holds the entry cycle of the first word of the last
+  frame of each slot. The delayed streams of all lines are broadcast to every
+  port.
+
+``gft_ct_permit`` (inside ``gft_fwd_pipe``)
+  Judges each copy of a decision in two cycles against ``ct_state[q]``
+  (``gft_ct_sched_t``), ``gate[q]``, ``port_cfg[q]`` and the line's
+  ``sof_cycle`` and ``line_delay``. It raises ``ct_hold[q]`` from the cycle
+  the decision enters until the claim cycle, and in the cycle of
+  ``dec_valid`` it drives ``ct_claim_valid[q]`` and ``ct_claim[q]``
+  (``gft_ct_claim_t``) for every copy in ``dec.ct_mask``, and ``ct_stored[q]``
+  for every copy that met the ingress conditions and is stored.
+
+``gft_ct_egress`` (one per port)
+  Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words
+  from its delay line into an eight-word elastic FIFO, truncates it at the
+  queue or stream max SDU, and merges it with the reader's stream
+  (``st_*``) ahead of the frame editor (``out_*``). A frame in progress keeps
+  the output, and a copy goes ahead of a stored frame that has not started.
+  It pulses ``ct_good``, ``ct_stomp`` and ``ct_truncated`` as each copy
+  leaves, and ``frer_valid``, ``frer`` (``gft_ct_frer_t``) for a good copy of
+  an accepted FRER frame.
+
+``gft_ct_frer``
+  Collects the good-copy reports of every port and sends each frame once on
+  ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer`` (``gft_ct_frer_t``)
+  towards FRER. A new decision for the same context and slot starts a new
+  frame.
 
 Counter events
 --------------

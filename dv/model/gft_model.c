@@ -129,6 +129,7 @@ static int frame_alloc(void) {
 /* Registers mirrored by the model */
 typedef struct {
   uint32_t ctrl, vlan, pcp_map, latency, preempt, cell_limit;
+  uint32_t max_sdu[4];
   uint64_t cnt[32];
   int64_t reset_cyc;
 } port_t;
@@ -237,6 +238,7 @@ static frec_t recs[MAX_RECS];
 typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
   int capture, crec, held;
+  int ct_stomp;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
@@ -262,6 +264,8 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
+  /* cut-through: copies that must or may cut through, and those that left stomped */
+  uint32_t ct_sure, ct_maybe, ct_gone;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
 } inflight_t;
@@ -499,6 +503,7 @@ DPI void m_reset_core(long long cyc) {
     port[p].vlan = 1;
     port[p].pcp_map = pcp_map_reset();
     port[p].preempt = 0xff;
+    for (int k = 0; k < 4; k++) port[p].max_sdu[k] = 0x05EE05EEu;
     port[p].cell_limit = 0x400;
   }
   sw_tick = 0x50;
@@ -680,11 +685,13 @@ static int fdb_bucket(uint64_t mac, int vid) {
   return (int)(zcrc(k, 8) & (FDB_BUCKETS - 1));
 }
 
+/* A bucket visit is never due sooner than 32 cycles after the previous one */
 static int64_t sweep_cycles(void) {
   int64_t div = sw_tick & 0xffff;
   int64_t age = sw_tick >> 16;
   if (div < 1) div = 1;
-  return age * div * FDB_BUCKETS;
+  if (age == 0) return 0;
+  return (age * div < 32 ? 32 : age * div) * FDB_BUCKETS;
 }
 
 /* Aging: an entry not refreshed goes between one and two sweeps after its refresh */
@@ -1584,7 +1591,7 @@ static int rx_end_body(inflight_t *fi) {
     return 0;
   }
   if (!fi->mask && !opt) {
-    count_drop(p, GFT_DROP_NO_DEST);
+    if (!fi->ct_gone) count_drop(p, GFT_DROP_NO_DEST);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
   }
@@ -1656,7 +1663,11 @@ static int rx_end_body(inflight_t *fi) {
   return 0;
 }
 
+static void ct_header(inflight_t *fi);
+static void ct_end(inflight_t *fi);
+
 static int rx_end(inflight_t *fi) {
+  ct_end(fi);
   if (rx_end_body(fi)) return 1;
   adm_finish(fi);
   return 0;
@@ -1690,6 +1701,7 @@ DPI void m_advance(long long c, long long ptp) {
     now_cyc = bt;
     if (!kind) {
       rx_header(&infl[best]);
+      ct_header(&infl[best]);
     } else if (!rx_end(&infl[best])) {
       infl[best] = infl[--ninfl];
     }
@@ -1893,6 +1905,8 @@ DPI void m_obs_word(int p, int w, int n) {
 
 static int64_t last_end_ptp[MAX_PORTS];
 
+#include "gft_model_ct.inc"
+
 DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;
   const uint8_t *obs = obs_buf[p];
@@ -1922,8 +1936,9 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   tags_write(p, obs, obs_len);
   for (int i = 0; i < nexp[p]; i++) {
     exp_t *e = expq[p][i];
-    if (e->done || e->len != obs_len) continue;
-    if (memcmp(e->b, obs, obs_len)) continue;
+    if (e->done) continue;
+    if (e->ct_stomp ? !ct_stomp_match(e, obs, obs_len, stomped) : e->len != obs_len || memcmp(e->b, obs, obs_len))
+      continue;
     found = i;
     break;
   }
@@ -2001,7 +2016,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
       }
     }
   }
-  if (stomped) {
+  if (stomped && !e->ct_stomp) {
     fail("port %d: expected frame sent with a stomped FCS", p);
     rc = 1;
   }
@@ -2038,9 +2053,11 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
          obs_len, e->ingress, (long long)(t_end - e->ready_ptp), (long long)latency_bound);
     rc = 1;
   }
-  count(p, GFT_CNT_TX_FRAMES, 1);
-  count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
-  vb_stats_tx(p, obs, obs_len, e->cls);
+  if (!stomped) {
+    count(p, GFT_CNT_TX_FRAMES, 1);
+    count(p, GFT_CNT_TX_OCTETS, (uint64_t)obs_len);
+    vb_stats_tx(p, obs, obs_len, e->cls);
+  }
   vb_tx_log(p, e->cls, obs_len, t_start);
   last_end_ptp[p] = t_end;
   return rc;
@@ -2209,6 +2226,10 @@ static int mapped_port_reg(int p, uint32_t off) {
       return 1;
     case GFT_PORT_LATENCY:
     case GFT_PORT_PREEMPT:
+    case GFT_PORT_MAX_SDU(0):
+    case GFT_PORT_MAX_SDU(1):
+    case GFT_PORT_MAX_SDU(2):
+    case GFT_PORT_MAX_SDU(3):
     case GFT_TS_RX_POP:
     case GFT_TS_RX_SEC_LO:
     case GFT_TS_RX_SEC_HI:
@@ -2234,6 +2255,7 @@ static int reg_kind(uint32_t a) {
     if (vb_cbs_reg(p, off, &cbs_reg, &cbs_mask)) return 1;
     if (off == GFT_PORT_STATUS || off == GFT_PORT_CELLS_USED) return 2;
     if (off == GFT_TS_RX_POP || off == GFT_TS_TX_POP) return 4;
+    if (off >= GFT_PORT_MAX_SDU(0) && off <= GFT_PORT_MAX_SDU(3)) return 1;
     if (off > GFT_TS_RX_POP) return 2;
     return 1;
   }
@@ -2559,6 +2581,13 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
       case GFT_PORT_PREEMPT:
         P->preempt = merge_bits(P->preempt, v, strb, 0x7ff);
         break;
+      case GFT_PORT_MAX_SDU(0):
+      case GFT_PORT_MAX_SDU(1):
+      case GFT_PORT_MAX_SDU(2):
+      case GFT_PORT_MAX_SDU(3):
+        P->max_sdu[(off - GFT_PORT_MAX_SDU(0)) / 4] =
+            merge_bits(P->max_sdu[(off - GFT_PORT_MAX_SDU(0)) / 4], v, strb, 0x07FF07FFu);
+        break;
       case GFT_PORT_CELL_LIMIT:
         P->cell_limit = merge_bits(P->cell_limit, v, strb, 0x7ff);
         break;
@@ -2779,6 +2808,15 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
         case GFT_PORT_PREEMPT:
           exp = P->preempt;
           break;
+        case GFT_PORT_MAX_SDU(0):
+        case GFT_PORT_MAX_SDU(1):
+        case GFT_PORT_MAX_SDU(2):
+        case GFT_PORT_MAX_SDU(3): {
+          /* the fields of classes at or above the class count are reserved */
+          int k = (off - GFT_PORT_MAX_SDU(0)) / 4;
+          exp = P->max_sdu[k] & ((2 * k < ncls ? 0x7FFu : 0) | (2 * k + 1 < ncls ? 0x07FF0000u : 0));
+          break;
+        }
         case GFT_PORT_CELL_LIMIT:
           exp = P->cell_limit;
           break;

@@ -73,6 +73,7 @@ module gft_switch
   gft_tb_ctl_t tb_ctl;
   logic [31:0] slew_left;
   logic [NumEngines-1:0] engine_step_ready;
+  logic [NumEgr-1:0] sched_step_ready;
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
   gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
@@ -149,6 +150,11 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
+  // Meter charges from the writers
+  logic [NumCtx-1:0] charge_valid;
+  logic [NumCtx-1:0] charge_ready;
+  gft_meter_charge_t [NumCtx-1:0] charge;
+
   // Buffer readers
   logic [NumEgr-1:0] ft_rd_valid;
   logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
@@ -177,6 +183,9 @@ module gft_switch
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  logic cells_releasing;
+  logic [NumEgr-1:0] queue_port_busy;
+  logic [NumCtx-1:0] writer_idle;
   gft_qhead_t [NumEgr-1:0][NumClasses-1:0] qhead;
   logic [NumEgr-1:0] deq_valid;
   logic [NumEgr-1:0][ClassW-1:0] deq_tc;
@@ -192,6 +201,11 @@ module gft_switch
   gft_word_t egress_word[NumEgr];
   gft_edit_t egress_edit[NumEgr];
   logic [LenW-1:0] egress_len[NumEgr];
+  logic [NumPorts-1:0] pre_egress_valid;
+  logic [NumPorts-1:0] pre_egress_ready;
+  gft_word_t pre_egress_word[NumPorts];
+  gft_edit_t pre_egress_edit[NumPorts];
+  logic [LenW-1:0] pre_egress_len[NumPorts];
 
   // Transmitter state for the schedulers
   logic [NumPorts-1:0] port_tx_start;
@@ -241,7 +255,7 @@ module gft_switch
       .rst_n     (rst_n),
       .ctl       (tb_ctl),
       .tick_div  (sw_cfg.tick_div),
-      .step_ready(&engine_step_ready),
+      .step_ready(&engine_step_ready && &sched_step_ready),
       .now       (now),
       .step      (step),
       .slew_left (slew_left),
@@ -427,7 +441,11 @@ module gft_switch
           .ref_dec_frame(ref_dec_ing_frame[c]),
           .ref_dec_ready(ref_dec_ing_ready[c]),
           .drop_ev_valid(writer_drop_valid[c]),
-          .drop_ev      (writer_drop[c])
+          .drop_ev      (writer_drop[c]),
+          .charge_valid (charge_valid[c]),
+          .charge       (charge[c]),
+          .charge_ready (charge_ready[c]),
+          .idle         (writer_idle[c])
       );
 
       if (c == CpuCtx) begin : g_cpu_ready
@@ -440,8 +458,10 @@ module gft_switch
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
-          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c];
+          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c]
+          || charge_ready[c];
       assign context_take[c] = 1'b0;
+      assign writer_idle[c] = 1'b1;
       assign hdr_valid[c] = 1'b0;
       assign hdr[c] = '0;
       assign parser_ts_valid[c] = 1'b0;
@@ -464,8 +484,93 @@ module gft_switch
       assign ref_dec_ing_frame[c] = '0;
       assign writer_drop_valid[c] = 1'b0;
       assign writer_drop[c] = '0;
+      assign charge_valid[c] = 1'b0;
+      assign charge[c] = '0;
     end
   end
+
+  // Cut-through delay line of each express-capable context
+  localparam int unsigned CtDelayW = $clog2(CtMaxDelay + 1);
+  logic [CtCycleW-1:0] ct_cycle;
+  logic ct_line_valid[NumPorts];
+  gft_word_t ct_line_word[NumPorts];
+  logic ct_line_slot[NumPorts];
+  logic [CtCycleW-1:0] ct_sof_cycle[NumPorts][2];
+  logic [CtDelayW-1:0] ct_line_delay[NumPorts];
+  gft_ct_sched_t ct_state[NumPorts];
+  logic [NumPorts-1:0] ct_hold;
+  logic [NumPorts-1:0] ct_claim_valid;
+  gft_ct_claim_t ct_claim[NumPorts];
+  logic [NumPorts-1:0] ct_stored;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_cycle <= '0;
+    end else begin
+      ct_cycle <= ct_cycle + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_ct_line
+    // The stamp of the delayed word is checked inside the line
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [CtCycleW-1:0] unused_out_cycle;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    gft_ct_delay #(
+        .CFG(CFG)
+    ) u_ct_delay (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cycle     (ct_cycle),
+        .delay     (sw_cfg.ct_delay),
+        .in_valid  (context_valid[p]),
+        .in        (context_word[p]),
+        .out_valid (ct_line_valid[p]),
+        .out       (ct_line_word[p]),
+        .out_slot  (ct_line_slot[p]),
+        .out_cycle (unused_out_cycle),
+        .line_delay(ct_line_delay[p]),
+        .sof_cycle (ct_sof_cycle[p])
+    );
+
+    // No copy cuts through until the scheduler reports its state
+    assign ct_state[p] = '0;
+  end
+
+  // Cut-through copies sent, and the FRER commits they make
+  logic [NumPorts-1:0] ct_good;
+  logic [NumPorts-1:0] ct_stomp;
+  logic [NumPorts-1:0] ct_truncated;
+  logic [NumPorts-1:0] ct_good_frer_valid;
+  gft_ct_frer_t ct_good_frer[NumPorts];
+  logic ct_frer_valid;
+  logic ct_frer_ready;
+  gft_ct_frer_t ct_frer;
+
+  gft_ct_frer #(
+      .CFG(CFG)
+  ) u_ct_frer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .good_valid   (ct_good_frer_valid),
+      .good         (ct_good_frer),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer)
+  );
+
+  // FRER takes no commit from cut-through yet, and the counters take no cut-through events
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ct_events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ct_frer_ready = 1'b1;
+  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) || (ct_good != '0) ||
+      (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0) || (ct_hold != '0) ||
+      (ct_claim_valid != '0) || (ct_claim[0] != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -476,6 +581,16 @@ module gft_switch
       .now                 (now),
       .sw_cfg              (sw_cfg),
       .port_cfg            (port_cfg),
+      .gate                (gate_status[0:NumPorts-1]),
+      .cycle               (ct_cycle),
+      .ct_sof_cycle        (ct_sof_cycle),
+      .ct_line_delay       (ct_line_delay),
+      .ct_state            (ct_state),
+      .ct_release          (ct_good | ct_stomp),
+      .ct_hold             (ct_hold),
+      .ct_claim_valid      (ct_claim_valid),
+      .ct_claim            (ct_claim),
+      .ct_stored           (ct_stored),
       .hdr_valid           (hdr_valid),
       .hdr_ready           (hdr_ready),
       .hdr                 (hdr),
@@ -524,12 +639,26 @@ module gft_switch
       .req          (psfp_req),
       .rsp          (psfp_rsp),
       .sg_open      (gate_status[NumPorts].open),
+      .charge_valid (charge_valid),
+      .charge_ready (charge_ready),
+      .charge       (charge),
       .tbl_req_valid(tbl_req_valid[TblPsfp]),
       .tbl_req_ready(tbl_req_ready[TblPsfp]),
       .tbl_req      (tbl_req[TblPsfp]),
       .tbl_rsp_valid(tbl_rsp_valid[TblPsfp]),
       .tbl_rsp      (tbl_rsp[TblPsfp])
   );
+
+  // FRER commits from cut-through, idle until cut-through copies leave
+  logic ct_frer_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ct_frer_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gft_ct_frer_t ct_frer;
+  logic frer_latent;
+
+  assign ct_frer_valid = 1'b0;
+  assign ct_frer = '0;
 
   // Frame replication and elimination
   gft_frer #(
@@ -549,6 +678,10 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .ct_frer_valid(ct_frer_valid),
+      .ct_frer_ready(ct_frer_ready),
+      .ct_frer      (ct_frer),
+      .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),
       .tbl_req      (tbl_req[TblFrer]),
@@ -563,6 +696,7 @@ module gft_switch
       .clk              (clk),
       .rst_n            (rst_n),
       .port_cfg         (port_cfg_packed),
+      .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
@@ -592,7 +726,8 @@ module gft_switch
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
       .free_cells       (free_cells),
-      .port_cells       (cells_used)
+      .port_cells       (cells_used),
+      .releasing        (cells_releasing)
   );
 
   // Egress queues
@@ -618,7 +753,8 @@ module gft_switch
       .ref_dec_frame(ref_dec_que_frame),
       .ref_dec_ready(ref_dec_que_ready),
       .drop_ev_valid(queue_drop_valid),
-      .drop_ev      (queue_drop)
+      .drop_ev      (queue_drop),
+      .port_busy    (queue_port_busy)
   );
 
   // Packet memory
@@ -647,6 +783,10 @@ module gft_switch
     logic tx_free_valid;
     logic [31:0] tx_free_ns;
     gft_gate_status_t sched_gate;
+    logic unused_pre_pick_valid;
+    gft_pick_t unused_pre_pick;
+    logic [1:0] unused_abort;
+    logic unused_resend_ready;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -669,58 +809,214 @@ module gft_switch
         .CFG (CFG),
         .Port(e)
     ) u_sched (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .qhead        (class_head),
-        .gate         (sched_gate),
-        .now          (now),
-        .step         (step),
-        .port_cfg     (port_cfg[e]),
-        .tx_start     (tx_start),
-        .tx_free_valid(tx_free_valid),
-        .tx_free_ns   (tx_free_ns),
-        .deq_valid    (deq_valid[e]),
-        .deq_tc       (deq_tc[e]),
-        .pick_valid   (pick_valid[e]),
-        .pick_ready   (pick_ready[e]),
-        .pick         (pick[e])
-    );
-
-    gft_egr_reader #(
-        .CFG (CFG),
-        .Port(e)
-    ) u_reader (
         .clk            (clk),
         .rst_n          (rst_n),
+        .qhead          (class_head),
+        .gate           (sched_gate),
+        .now            (now),
+        .step           (step),
         .port_cfg       (port_cfg[e]),
+        .tx_start       (tx_start),
+        .tx_free_valid  (tx_free_valid),
+        .tx_free_ns     (tx_free_ns),
+        .pre_active     (1'b0),
+        .pre_frag_end_ns(tx_free_ns),
+        .resend_valid   (1'b0),
+        .resend_ready   (unused_resend_ready),
+        .resend         ('0),
+        .deq_valid      (deq_valid[e]),
+        .deq_tc         (deq_tc[e]),
         .pick_valid     (pick_valid[e]),
         .pick_ready     (pick_ready[e]),
         .pick           (pick[e]),
-        .ft_rd_valid    (ft_rd_valid[e]),
-        .ft_rd_frame    (ft_rd_frame[e]),
-        .ft_rd_ready    (ft_rd_ready[e]),
-        .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
-        .ft_rd_row      (ft_rd_row),
-        .nx_rd_valid    (nx_rd_valid[e]),
-        .nx_rd_cell     (nx_rd_cell[e]),
-        .nx_rd_ready    (nx_rd_ready[e]),
-        .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
-        .nx_rd_next     (nx_rd_next),
-        .rd_valid       (rd_valid[e]),
-        .rd_cell        (rd_cell[e]),
-        .rd_beat        (rd_beat[e]),
-        .rd_ack         (rd_ack[e]),
-        .rd_data_valid  (rd_data_valid[e]),
-        .rd_data        (rd_data),
-        .out_valid      (egress_valid[e]),
-        .out_ready      (egress_ready[e]),
-        .out            (egress_word[e]),
-        .out_edit       (egress_edit[e]),
-        .out_len        (egress_len[e]),
-        .ref_dec_valid  (ref_dec_egr_valid[e]),
-        .ref_dec_frame  (ref_dec_egr_frame[e]),
-        .ref_dec_ready  (ref_dec_egr_ready[e])
+        .pre_pick_valid (unused_pre_pick_valid),
+        .pre_pick_ready (1'b0),
+        .pre_pick       (unused_pre_pick),
+        .abort          (unused_abort),
+        .step_ready     (sched_step_ready[e])
     );
+
+    if (e < NumPorts && CFG.merge_mask[e%NumPorts]) begin : g_two
+      // The express and preemptable readers share the port's reads, express first
+      logic [1:0] ctx_ft_rd_valid;
+      logic [1:0][CellW-1:0] ctx_ft_rd_frame;
+      logic [1:0] ctx_ft_rd_ready;
+      logic [1:0] ctx_ft_rd_rsp_valid;
+      logic [1:0] ctx_nx_rd_valid;
+      logic [1:0][CellW-1:0] ctx_nx_rd_cell;
+      logic [1:0] ctx_nx_rd_ready;
+      logic [1:0] ctx_nx_rd_rsp_valid;
+      logic [1:0] ctx_rd_valid;
+      logic [1:0][CellW-1:0] ctx_rd_cell;
+      logic [1:0][BeatW-1:0] ctx_rd_beat;
+      logic [1:0] ctx_rd_ack;
+      logic [1:0] ctx_rd_data_valid;
+      logic [1:0] ctx_ref_dec_valid;
+      logic [1:0][CellW-1:0] ctx_ref_dec_frame;
+      logic [1:0] ctx_ref_dec_ready;
+      logic [1:0] ctx_pick_ready;
+      logic [1:0] ctx_out_valid;
+      logic [1:0] ctx_out_ready;
+      gft_word_t ctx_out[2];
+      gft_edit_t ctx_out_edit[2];
+      logic [LenW-1:0] ctx_out_len[2];
+      logic pre_pick_valid;
+      gft_pick_t pre_pick;
+      logic unused_pre_pick_ready;
+      logic [1:0] ctx_resend_valid;
+      gft_pick_t ctx_resend[2];
+
+      // The scheduler has no preemptable pick yet
+      assign pre_pick_valid = 1'b0;
+      assign pre_pick = '0;
+      assign unused_pre_pick_ready = ctx_pick_ready[1];
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_resend;
+      assign unused_resend = ^{ctx_resend_valid, ctx_resend[0], ctx_resend[1]};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign pick_ready[e] = ctx_pick_ready[0];
+      assign egress_valid[e] = ctx_out_valid[0];
+      assign egress_word[e] = ctx_out[0];
+      assign egress_edit[e] = ctx_out_edit[0];
+      assign egress_len[e] = ctx_out_len[0];
+      assign ctx_out_ready[0] = egress_ready[e];
+      assign pre_egress_valid[e%NumPorts] = ctx_out_valid[1];
+      assign pre_egress_word[e%NumPorts] = ctx_out[1];
+      assign pre_egress_edit[e%NumPorts] = ctx_out_edit[1];
+      assign pre_egress_len[e%NumPorts] = ctx_out_len[1];
+      assign ctx_out_ready[1] = pre_egress_ready[e%NumPorts];
+
+      for (genvar c = 0; c < 2; c++) begin : g_ctx
+        gft_egr_reader #(
+            .CFG (CFG),
+            .Port(e)
+        ) u_reader (
+            .clk            (clk),
+            .rst_n          (rst_n),
+            .port_cfg       (port_cfg[e]),
+            .pick_valid     ((c == 0) ? pick_valid[e] : pre_pick_valid),
+            .pick_ready     (ctx_pick_ready[c]),
+            .pick           ((c == 0) ? pick[e] : pre_pick),
+            .ft_rd_valid    (ctx_ft_rd_valid[c]),
+            .ft_rd_frame    (ctx_ft_rd_frame[c]),
+            .ft_rd_ready    (ctx_ft_rd_ready[c]),
+            .ft_rd_rsp_valid(ctx_ft_rd_rsp_valid[c]),
+            .ft_rd_row      (ft_rd_row),
+            .nx_rd_valid    (ctx_nx_rd_valid[c]),
+            .nx_rd_cell     (ctx_nx_rd_cell[c]),
+            .nx_rd_ready    (ctx_nx_rd_ready[c]),
+            .nx_rd_rsp_valid(ctx_nx_rd_rsp_valid[c]),
+            .nx_rd_next     (nx_rd_next),
+            .rd_valid       (ctx_rd_valid[c]),
+            .rd_cell        (ctx_rd_cell[c]),
+            .rd_beat        (ctx_rd_beat[c]),
+            .rd_ack         (ctx_rd_ack[c]),
+            .rd_data_valid  (ctx_rd_data_valid[c]),
+            .rd_data        (rd_data),
+            .out_valid      (ctx_out_valid[c]),
+            .out_ready      (ctx_out_ready[c]),
+            .out            (ctx_out[c]),
+            .out_edit       (ctx_out_edit[c]),
+            .out_len        (ctx_out_len[c]),
+            .ref_dec_valid  (ctx_ref_dec_valid[c]),
+            .ref_dec_frame  (ctx_ref_dec_frame[c]),
+            .ref_dec_ready  (ctx_ref_dec_ready[c]),
+            .done_valid     (1'b0),
+            .done_cut       (1'b0),
+            .resend_valid   (ctx_resend_valid[c]),
+            .resend_ready   (1'b0),
+            .resend         (ctx_resend[c])
+        );
+      end
+
+      gft_egr_share #(
+          .CFG(CFG)
+      ) u_share (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .ctx_ft_rd_valid    (ctx_ft_rd_valid),
+          .ctx_ft_rd_frame    (ctx_ft_rd_frame),
+          .ctx_ft_rd_ready    (ctx_ft_rd_ready),
+          .ctx_ft_rd_rsp_valid(ctx_ft_rd_rsp_valid),
+          .ctx_nx_rd_valid    (ctx_nx_rd_valid),
+          .ctx_nx_rd_cell     (ctx_nx_rd_cell),
+          .ctx_nx_rd_ready    (ctx_nx_rd_ready),
+          .ctx_nx_rd_rsp_valid(ctx_nx_rd_rsp_valid),
+          .ctx_rd_valid       (ctx_rd_valid),
+          .ctx_rd_cell        (ctx_rd_cell),
+          .ctx_rd_beat        (ctx_rd_beat),
+          .ctx_rd_ack         (ctx_rd_ack),
+          .ctx_rd_data_valid  (ctx_rd_data_valid),
+          .ctx_ref_dec_valid  (ctx_ref_dec_valid),
+          .ctx_ref_dec_frame  (ctx_ref_dec_frame),
+          .ctx_ref_dec_ready  (ctx_ref_dec_ready),
+          .ft_rd_valid        (ft_rd_valid[e]),
+          .ft_rd_frame        (ft_rd_frame[e]),
+          .ft_rd_ready        (ft_rd_ready[e]),
+          .ft_rd_rsp_valid    (ft_rd_rsp_valid[e]),
+          .nx_rd_valid        (nx_rd_valid[e]),
+          .nx_rd_cell         (nx_rd_cell[e]),
+          .nx_rd_ready        (nx_rd_ready[e]),
+          .nx_rd_rsp_valid    (nx_rd_rsp_valid[e]),
+          .rd_valid           (rd_valid[e]),
+          .rd_cell            (rd_cell[e]),
+          .rd_beat            (rd_beat[e]),
+          .rd_ack             (rd_ack[e]),
+          .rd_data_valid      (rd_data_valid[e]),
+          .ref_dec_valid      (ref_dec_egr_valid[e]),
+          .ref_dec_frame      (ref_dec_egr_frame[e]),
+          .ref_dec_ready      (ref_dec_egr_ready[e])
+      );
+    end else begin : g_one
+      // Frames are released when read until the transmit path reports ends
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_resend_valid;
+      gft_pick_t unused_resend;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      gft_egr_reader #(
+          .CFG (CFG),
+          .Port(e)
+      ) u_reader (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .port_cfg       (port_cfg[e]),
+          .pick_valid     (pick_valid[e]),
+          .pick_ready     (pick_ready[e]),
+          .pick           (pick[e]),
+          .ft_rd_valid    (ft_rd_valid[e]),
+          .ft_rd_frame    (ft_rd_frame[e]),
+          .ft_rd_ready    (ft_rd_ready[e]),
+          .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
+          .ft_rd_row      (ft_rd_row),
+          .nx_rd_valid    (nx_rd_valid[e]),
+          .nx_rd_cell     (nx_rd_cell[e]),
+          .nx_rd_ready    (nx_rd_ready[e]),
+          .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
+          .nx_rd_next     (nx_rd_next),
+          .rd_valid       (rd_valid[e]),
+          .rd_cell        (rd_cell[e]),
+          .rd_beat        (rd_beat[e]),
+          .rd_ack         (rd_ack[e]),
+          .rd_data_valid  (rd_data_valid[e]),
+          .rd_data        (rd_data),
+          .out_valid      (egress_valid[e]),
+          .out_ready      (egress_ready[e]),
+          .out            (egress_word[e]),
+          .out_edit       (egress_edit[e]),
+          .out_len        (egress_len[e]),
+          .ref_dec_valid  (ref_dec_egr_valid[e]),
+          .ref_dec_frame  (ref_dec_egr_frame[e]),
+          .ref_dec_ready  (ref_dec_egr_ready[e]),
+          .done_valid     (1'b0),
+          .done_cut       (1'b0),
+          .resend_valid   (unused_resend_valid),
+          .resend_ready   (1'b0),
+          .resend         (unused_resend)
+      );
+    end
   end
 
   // Transmit side of each port
@@ -735,7 +1031,43 @@ module gft_switch
     gft_word_t mac_word;
     gft_edit_t mac_edit;
     logic [7:0] mac_delim;
+    logic mac_abort;
     logic [LenW-1:0] unused_edit_len;
+    logic ct_out_valid;
+    logic ct_out_ready;
+    gft_word_t ct_out_word;
+    gft_edit_t ct_out_edit;
+    logic [LenW-1:0] ct_out_len;
+
+    // Cut-through copies join the stored stream ahead of the editor
+    gft_ct_egress #(
+        .CFG (CFG),
+        .Port(p)
+    ) u_ct_egress (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .port_cfg    (port_cfg[p]),
+        .dec_valid   (dec_valid),
+        .dec         (dec),
+        .line_valid  (ct_line_valid),
+        .line_word   (ct_line_word),
+        .line_slot   (ct_line_slot),
+        .st_valid    (egress_valid[p]),
+        .st_ready    (egress_ready[p]),
+        .st_word     (egress_word[p]),
+        .st_edit     (egress_edit[p]),
+        .st_len      (egress_len[p]),
+        .out_valid   (ct_out_valid),
+        .out_ready   (ct_out_ready),
+        .out         (ct_out_word),
+        .out_edit    (ct_out_edit),
+        .out_len     (ct_out_len),
+        .ct_good     (ct_good[p]),
+        .ct_stomp    (ct_stomp[p]),
+        .ct_truncated(ct_truncated[p]),
+        .frer_valid  (ct_good_frer_valid[p]),
+        .frer        (ct_good_frer[p])
+    );
 
     gft_frame_editor #(
         .CFG (CFG),
@@ -744,11 +1076,11 @@ module gft_switch
         .clk      (clk),
         .rst_n    (rst_n),
         .port_cfg (port_cfg[p]),
-        .in_valid (egress_valid[p]),
-        .in_ready (egress_ready[p]),
-        .in       (egress_word[p]),
-        .in_edit  (egress_edit[p]),
-        .in_len   (egress_len[p]),
+        .in_valid (ct_out_valid),
+        .in_ready (ct_out_ready),
+        .in       (ct_out_word),
+        .in_edit  (ct_out_edit),
+        .in_len   (ct_out_len),
         .out_valid(edit_valid),
         .out_ready(edit_ready),
         .out      (edit_word),
@@ -757,42 +1089,101 @@ module gft_switch
     );
 
     assign unused_edit_len = edit_len;
-    assign tx_tap_take[p]  = mac_valid && mac_ready;
-    assign tx_tap_word[p]  = mac_word;
+
+    // Count each context's frames whole, ahead of the merge sublayer
+    assign tx_tap_take[p]  = edit_valid && edit_ready;
+    assign tx_tap_word[p]  = edit_word;
 
     if (CFG.merge_mask[p]) begin : g_merge
-      // The merge sublayer appends the FCS, so fragments can end with an mCRC later
-      logic unused_pre_ready;
-      logic unused_pre_held;
+      // The merge sublayer appends the FCS and the check values of fragments
+      logic pre_valid;
+      logic pre_ready;
+      gft_word_t pre_word;
+      gft_edit_t pre_info;
+      logic [LenW-1:0] pre_len;
+      logic unused_pre_active;
+      logic [31:0] unused_pre_frag_end_ns;
+      logic [1:0] unused_cut;
+      logic unused_frag_sent;
+      logic unused_hold_start;
+      logic unused_abandon;
+
+      gft_frame_editor #(
+          .CFG (CFG),
+          .Port(p)
+      ) u_pre_editor (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .port_cfg (port_cfg[p]),
+          .in_valid (pre_egress_valid[p]),
+          .in_ready (pre_egress_ready[p]),
+          .in       (pre_egress_word[p]),
+          .in_edit  (pre_egress_edit[p]),
+          .in_len   (pre_egress_len[p]),
+          .out_valid(pre_valid),
+          .out_ready(pre_ready),
+          .out      (pre_word),
+          .out_edit (pre_info),
+          .out_len  (pre_len)
+      );
+
+      assign tx_tap_take[NumPorts+p] = pre_valid && pre_ready;
+      assign tx_tap_word[NumPorts+p] = pre_word;
 
       gft_mms_tx #(
           .CFG(CFG)
       ) u_mms_tx (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .port_cfg (port_cfg[p]),
-          .hold     (gate_status[p].hold),
-          .exp_valid(edit_valid),
-          .exp_ready(edit_ready),
-          .exp      (edit_word),
-          .exp_edit (edit_info),
-          .pre_valid(1'b0),
-          .pre_ready(unused_pre_ready),
-          .pre      ('0),
-          .pre_edit ('0),
-          .pre_held (unused_pre_held),
-          .out_valid(mac_valid),
-          .out_ready(mac_ready),
-          .out      (mac_word),
-          .out_edit (mac_edit),
-          .out_delim(mac_delim)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .now            (now),
+          .port_cfg       (port_cfg[p]),
+          .hold           (gate_status[p].hold),
+          .abort          (2'b00),
+          .line_free_ns   (port_tx_free_ns[p]),
+          .exp_valid      (edit_valid),
+          .exp_ready      (edit_ready),
+          .exp            (edit_word),
+          .exp_edit       (edit_info),
+          .pre_valid      (pre_valid),
+          .pre_ready      (pre_ready),
+          .pre            (pre_word),
+          .pre_edit       (pre_info),
+          .pre_len        (pre_len),
+          .out_valid      (mac_valid),
+          .out_ready      (mac_ready),
+          .out            (mac_word),
+          .out_edit       (mac_edit),
+          .out_delim      (mac_delim),
+          .mac_abort      (mac_abort),
+          .pre_active     (unused_pre_active),
+          .pre_frag_end_ns(unused_pre_frag_end_ns),
+          .cut            (unused_cut),
+          .frag_sent      (unused_frag_sent),
+          .hold_start     (unused_hold_start),
+          .abandon        (unused_abandon)
       );
     end else begin : g_whole
-      assign mac_valid  = edit_valid;
+      assign mac_valid = edit_valid;
       assign edit_ready = mac_ready;
-      assign mac_word   = edit_word;
-      assign mac_edit   = edit_info;
-      assign mac_delim  = DelimExpress;
+      assign mac_word = edit_word;
+      assign mac_edit = edit_info;
+      assign mac_delim = DelimExpress;
+      assign mac_abort = 1'b0;
+
+      // No preemptable context on this port
+      assign pre_egress_valid[p] = 1'b0;
+      assign pre_egress_ready[p] = 1'b0;
+      assign pre_egress_word[p] = '0;
+      assign pre_egress_edit[p] = '0;
+      assign pre_egress_len[p] = '0;
+      assign tx_tap_take[NumPorts+p] = 1'b0;
+      assign tx_tap_word[NumPorts+p] = '0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_pre_egress;
+      assign unused_pre_egress = ^{pre_egress_valid[p], pre_egress_word[p], pre_egress_edit[p],
+                                   pre_egress_len[p]};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
 
     gft_mac_tx #(
@@ -808,6 +1199,7 @@ module gft_switch
         .in           (mac_word),
         .in_edit      (mac_edit),
         .in_delim     (mac_delim),
+        .abort        (mac_abort),
         .tx_data      (tx_data[p]),
         .tx_ctrl      (tx_ctrl[p]),
         .tx_valid     (tx_valid[p]),
@@ -819,12 +1211,7 @@ module gft_switch
     );
   end
 
-  // Preemptable egress contexts are not built, and extraction counts as the CPU's transmit
-  for (genvar p = 0; p < NumPorts; p++) begin : g_tx_pre
-    assign tx_tap_take[NumPorts+p] = 1'b0;
-    assign tx_tap_word[NumPorts+p] = '0;
-  end
-
+  // Extraction counts as the CPU's transmit
   assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
   assign tx_tap_word[CpuCtx] = xtr_word;
 
@@ -934,9 +1321,46 @@ module gft_switch
       .rsp      (reg_rsp)
   );
 
-  // Port state for the registers
+  // Port state for the registers. A port in soft reset reads IN_RESET once
+  // its writers are idle, no copy is queued for it or held by its reader,
+  // and the cell manager has nothing left to free.
   for (genvar p = 0; p <= NumPorts; p++) begin : g_port_state
-    assign port_in_reset[p] = port_cfg[p].soft_reset;
+    localparam int unsigned ExpressCtx = (p == NumPorts) ? CpuCtx : p;
+    localparam int unsigned PreemptCtx = (p == NumPorts) ? CpuCtx : NumPorts + p;
+    localparam int unsigned CopyW = 3;
+
+    logic [CopyW-1:0] reader_copies;
+    logic reader_release;
+    logic port_quiet;
+
+    assign reader_release = ref_dec_egr_valid[p] && ref_dec_egr_ready[p];
+
+    // Count the copies the reader has taken and not yet let go
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reader_copies <= '0;
+      end else begin
+        reader_copies <= reader_copies + CopyW'(deq_valid[p]) - CopyW'(reader_release);
+      end
+    end
+
+    assign port_quiet = writer_idle[ExpressCtx] && writer_idle[PreemptCtx]
+        && !queue_port_busy[p] && (reader_copies == '0) && !deq_valid[p] && !cells_releasing;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_in_reset[p] <= 1'b0;
+      end else begin
+        port_in_reset[p] <= port_cfg[p].soft_reset && port_quiet;
+      end
+    end
+
+`ifndef SYNTHESIS
+    reader_copies_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(reader_release && !deq_valid[p] && (reader_copies == '0)))
+    else $error("gft_switch: port %0d reader released a copy it never took", p);
+`endif
   end
 
   // Port counters, fed by taps on the context streams
@@ -968,9 +1392,8 @@ module gft_switch
         .end_good (unused_rx_good)
     );
 
-    // The merge sublayer has already appended the FCS at this tap
     gft_rmon_tap #(
-        .FcsBytes(((c == CpuCtx) || ((c < NumPorts) && CFG.merge_mask[c%NumPorts])) ? 0 : 4)
+        .FcsBytes((c == CpuCtx) ? 0 : 4)
     ) u_tx_tap (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -1056,6 +1479,7 @@ module gft_switch
       .cnt_rd_rsp_valid(cnt_rd_rsp_valid),
       .cnt_rd_data     (cnt_rd_data),
       .drop_seen       (drop_seen),
+      .frer_latent     (frer_latent),
       .irq             (irq)
   );
 

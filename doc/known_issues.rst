@@ -38,10 +38,8 @@ Features not built
 * The merge sublayer reports a fragment as sent when its last word passes
   to the MAC, so a soft reset in the last few words of a continuation counts
   a fragment that ends with an Error word.
-* Meters are built and pass the stream filter unit test (``make unit
-  U=psfp``), but the reference model does not model them, so no top-level
-  test covers a metered stream yet.
-* RMON counters beyond the basic per-port set are not built.
+* The port statistics at 0x8000 + 0x200 p are not in the switch yet, so
+  every read there ends with PSLVERR (``make top TEST=counters_stats``).
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
 * Place and route, equivalence checks of a routed netlist and a gate-level
@@ -68,13 +66,6 @@ Open faults
   ``make top TEST=step_on_wire`` passes.
 * The scheduler picks for the preemptable context, but the transmit path
   does not take those picks yet, so preemption stays off at the top.
-* Buffer admission follows the architecture plan rather than the
-  specification. The queue manager checks the class reserve and the shared
-  pool per egress queue when a frame is enqueued, where the specification
-  charges each class from the frame's decision and refuses later cells. A
-  port limit refusal is counted as ``DropTruncated`` instead of
-  ``DropPortCells``, because the cell manager's answer carries no reason.
-  The failing case is ``make top TEST=admission``.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -82,10 +73,6 @@ Open faults
 * The preemptable context abandons a frame only when its gate closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* ``IN_RESET`` follows ``SOFT_RESET`` at once instead of waiting until the
-  port's frames have released their cells. In the failing case, ``make top
-  TEST=reset_port_cells``, some of the copies queued for the port also keep
-  their cells after the port's gates open.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.
@@ -101,7 +88,12 @@ Open faults
   FRER recovery models show that a committed recovery number lags the
   pending copies, and because the rule drops every later copy after both
   paths lose the same run of numbers until the reset timer fires. The
-  choice between the two rules is open.
+  choice between the two rules is open, and ``make top
+  TEST=frer_rogue_ahead`` fails until it is made.
+* A copy that ends good after its number has fallen behind the window is
+  discarded and counted in FRER counter 3, but its port counts it as
+  ``DropFrerDuplicate`` instead of ``DropFrerRogue`` (``make top
+  TEST=frer_late_window`` and ``make top TEST=frer_lost_commit``).
 * Each gate engine is still about 28,000 cells, about 252,000 for nine
   engines, most of it in the guard band's per-class bounds and scanners and
   in the two trackers (see Timing, Gate engine area).
@@ -109,11 +101,9 @@ Open faults
   pause inside a frame while every port is busy.
 * When the receive MAC aborts a frame for a soft reset, it passes on only
   the oldest word it holds.
-* The parser does not recognise a gPTP frame behind an R-tag, so such a
-  frame is forwarded instead of trapped and stamped (``make top
-  TEST=ptp_rtag``).
-* The specification gives no lower bound on the aging rate. At one bucket
-  per tick and a full table, a sweep takes longer than the two-sweep bound
-  (``make top TEST=fdb_age_full``).
+* A captured injection of a gPTP frame behind an R-tag pushes a transmit
+  timestamp entry with sequenceId 0 instead of the frame's own (``make top
+  TEST=ptp_rtag``). Received frames behind an R-tag are trapped and
+  stamped.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.

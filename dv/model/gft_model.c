@@ -686,21 +686,28 @@ static int fdb_bucket(uint64_t mac, int vid) {
 }
 
 /* A bucket visit is never due sooner than 32 cycles after the previous one */
-static int64_t sweep_cycles(void) {
+/*
+ * Cycles of one sweep: a visit every AGE_PERIOD ticks but never sooner than
+ * 32 cycles after the previous one. The ticks of a period count from the
+ * visit, so a visit can come up to one tick later than that.
+ */
+#define AGE_VISIT_MIN 32
+static int64_t sweep_cycles(int latest) {
   int64_t div = sw_tick & 0xffff;
   int64_t age = sw_tick >> 16;
   if (div < 1) div = 1;
-  if (age == 0) return 0;
-  return (age * div < 32 ? 32 : age * div) * FDB_BUCKETS;
+  if (!age) return 0;
+  int64_t visit = age * div < AGE_VISIT_MIN ? AGE_VISIT_MIN : age * div;
+  return (visit + (latest ? div : 0)) * FDB_BUCKETS;
 }
 
 /* Aging: an entry not refreshed goes between one and two sweeps after its refresh */
 static void fdb_age_check(int b, int w) {
   fdb_t *f = &fdb[b][w];
-  int64_t sw = sweep_cycles();
+  int64_t sw = sweep_cycles(0), sw_late = sweep_cycles(1);
   if (!f->valid || f->stat || sw == 0) return;
   int64_t age = now_cyc - f->refresh_cyc;
-  if (age > 2 * sw + 64) {
+  if (age > 2 * sw_late + 64) {
     note("aged out %012llx vid %d", (unsigned long long)f->mac, f->vid);
     f->valid = 0;
   } else if (age > sw - 64) {

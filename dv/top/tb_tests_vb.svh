@@ -151,8 +151,10 @@ task automatic t_frer_lost_commit();
   drain(20000);
   for (int s = 21 + history; s < 21 + 2 * history; s++) rec_alone(PathA, s);
   drain(20000);
-  check(m_frer_counter(RecStream, GFT_FRER_CNT_LOST) == 2, $sformatf(
-        "the model counts numbers 5 and 20 lost, %0d in all", m_frer_counter(RecStream, GFT_FRER_CNT_LOST)));
+  // the L - 1 clear bits behind the first number count as lost when they leave the window
+  check(m_frer_counter(RecStream, GFT_FRER_CNT_LOST) == history - 1 + 2, $sformatf(
+        "the model counts numbers 5 and 20 lost besides the %0d behind the first, %0d in all", history - 1,
+        m_frer_counter(RecStream, GFT_FRER_CNT_LOST)));
   rec_counters();
 endtask
 
@@ -318,13 +320,23 @@ endtask
 // ------------------------------------------------------------------
 // Aging at its fastest allowed rate over a table filled by learning
 
-// Fastest aging rate the specification allows, as clock cycles per bucket
-localparam int AgeCyclesMin = 1;
+// Aging at its fastest setting: a visit every 32 cycles, however small AGE_PERIOD x TICK_DIV
+localparam int AgeVisitMin = 32;
+
+// Probe learned addresses: i-th address learned on port (i + 3) mod N, sent from port i mod N
+task automatic age_probes(input int first, input int count, input int step);
+  for (int i = first; i < first + count; i++) begin
+    longint learned;
+    learned = mac('h0600 + (i + 3) % NP, 'h1000_0000 + (i * step) * 7919);
+    send(i % NP, frame(learned, mac('h0200, 'h0000_d000 + i % NP), -1, -1, 64));
+  end
+endtask
 
 task automatic t_fdb_age_full();
-  int n, probes;
+  int n;
   longint t_on, sweep;
   longint dst[NP];
+  max_cycles = 600000;
   bring_up();
   basic_setup();
   wr(GFT_SW_TICK, 1);
@@ -342,19 +354,22 @@ task automatic t_fdb_age_full();
       send(p, frame(dst[(p + 1) % NP], mac('h0600 + p, 'h1000_0000 + i * 7919), -1, -1, rnd(64, 120)), 0,
            t_on + i * 120);
   drain(400000);
-  // aging on at its fastest rate: every learned entry must go within two sweeps
-  wr(GFT_SW_TICK, (AgeCyclesMin << 16) | 1);
+  // learning off, so that the probes' own sources are never looked up inside the aging band
+  wr(GFT_SW_FWD, (CFG.ct_delay << 8));
+  // learned addresses go unicast
+  age_probes(0, 8, 7);
+  drain(20000);
+  // aging on at its fastest setting; within one sweep the entries stay, after two they are gone
+  wr(GFT_SW_TICK, (1 << 16) | 1);
   apb_sync();
   t_on = cyc;
-  sweep = longint'(AgeCyclesMin) * 1024;
-  while (cyc < t_on + 2 * sweep + 400) @(posedge clk);
-  // every probe to a learned address floods again
-  probes = 48;
-  for (int i = 0; i < probes; i++)
-    send(i % NP, frame(mac('h0600 + (i + 3) % NP, 'h1000_0000 + (i * 5) * 7919), mac('h0200, 'h0000_d000 + i % NP),
-                       -1, -1, 64));
+  sweep = longint'(AgeVisitMin) * 1024;
+  while (cyc < t_on + sweep / 2) @(posedge clk);
+  age_probes(8, 8, 5);
+  while (cyc < t_on + 2 * (sweep + 1024) + 400) @(posedge clk);
+  age_probes(16, 48, 5);
   drain(100000);
-  $display("tb_top: fdb_age_full learned %0d sources, sweep %0d cycles", n * NP, sweep);
+  $display("tb_top: fdb_age_full learned %0d sources, sweep %0d cycles at the fastest setting", n * NP, sweep);
   rdc(GFT_SW_LEARN_DROPS);
 endtask
 

@@ -40,6 +40,8 @@ Features not built
   a fragment that ends with an Error word.
 * The port statistics at 0x8000 + 0x200 p are not in the switch yet, so
   every read there ends with PSLVERR (``make top TEST=counters_stats``).
+* Admin entries of the gate control lists cannot be read back yet, so a
+  write to ``GCL_READ`` ends with PSLVERR (``make top TEST=gcl_readback``).
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
 * Place and route, equivalence checks of a routed netlist and a gate-level

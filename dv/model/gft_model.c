@@ -156,7 +156,7 @@ typedef struct {
 
 typedef struct {
   uint32_t adm_gates[MAX_GCL], adm_iv[MAX_GCL];
-  uint8_t adm_op[MAX_GCL];
+  uint8_t adm_op[MAX_GCL], oper_op[MAX_GCL];
   uint32_t len, base_lo, base_hi, base_ns, cycle, ext;
   int pending;
   int64_t commit_t0, commit_t1;
@@ -218,6 +218,7 @@ typedef struct {
   int gen;
   int take_any;
   int rseq;
+  int newest;
   uint64_t hbits;
   uint64_t cnt[7];
   uint8_t delivered[65536];
@@ -1308,15 +1309,22 @@ static void expect_cpu(const inflight_t *fi, int trap, int optional) {
 /* ---------------------------------------------------------------- */
 /* FRER */
 
-static int frer_class(frer_t *F, int s) {
-  /* 0 new, 1 duplicate, 2 rogue */
+/*
+ * 0 new, 1 duplicate, 2 rogue. At the header a number the history length or
+ * more ahead of the newest accepted number is rogue too; at a copy's end only
+ * the window behind R counts.
+ */
+static int frer_class_at(frer_t *F, int s, int header) {
   int L = F->hist_len;
   if (F->take_any) return 0;
   int d = (int16_t)(uint16_t)(s - F->rseq);
-  if (d > 0 && d < L) return 0;
-  if (d <= 0 && d > -L) return ((F->hbits >> (-d)) & 1) ? 1 : 0;
-  return 2;
+  int e = (int16_t)(uint16_t)(s - F->newest);
+  if (d <= -L || (header && e >= L)) return 2;
+  if (d <= 0) return ((F->hbits >> (-d)) & 1) ? 1 : 0;
+  return 0;
 }
+
+static int frer_class(frer_t *F, int s) { return frer_class_at(F, s, 0); }
 
 static void frer_commit(frer_t *F, int s) {
   int L = F->hist_len;
@@ -1341,6 +1349,9 @@ static void frer_commit(frer_t *F, int s) {
     F->rseq = s;
   } else if (d > -L) {
     F->hbits |= 1ULL << (-d);
+  } else if (F->cnt[4]) {
+    /* counted as lost when it left the window */
+    F->cnt[4]--;
   }
 }
 
@@ -1492,7 +1503,7 @@ static void rx_header(inflight_t *fi) {
         F->gen = (F->gen + 1) & 0xffff;
       }
     } else if (F->mode == 3 && fi->has_rtag) {
-      int c = frer_class(F, fi->seq);
+      int c = frer_class_at(F, fi->seq, 1);
       if (c == 2) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_ROGUE;
@@ -1514,6 +1525,7 @@ static void rx_header(inflight_t *fi) {
       }
       fi->frer_role = n == 0 ? 1 : 2;
       fi->rec = rec_new(fi->stream, fi->seq, fi->id);
+      if (n == 0 && (F->take_any || (int16_t)(uint16_t)(fi->seq - F->newest) >= 0)) F->newest = fi->seq;
     }
   }
   /* a port in soft reset may still take an optional copy, so an empty mask is judged at the end */
@@ -2192,6 +2204,12 @@ DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
     return 1;
   }
   /* the admin bank then holds the old operational list */
+  {
+    uint8_t ops[MAX_GCL];
+    memcpy(ops, E->oper_op, sizeof(ops));
+    memcpy(E->oper_op, E->adm_op, sizeof(ops));
+    memcpy(E->adm_op, ops, sizeof(ops));
+  }
   if (E->nlists > 0) {
     glist_t *O = E->hist[E->nlists - 1];
     memcpy(E->adm_gates, O->gates, sizeof(E->adm_gates));
@@ -2329,6 +2347,8 @@ static int reg_kind(uint32_t a) {
     case GFT_GCL_INTERVAL:
     case GFT_GCL_WRITE:
       return 1;
+    case 0x0214:
+      return 3;
   }
   if (a >= GFT_TBL_DATA(0) && a <= GFT_TBL_DATA(5)) return 1;
   return 0;
@@ -2729,6 +2749,15 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
       }
       gcl_index = (gcl_index + 1) % (uint32_t)gcl_depth;
       break;
+    case 0x0214:
+      /* read an admin entry back into the window */
+      if ((v & 1) && gcl_sel <= (uint32_t)np && (int)gcl_index < gcl_depth) {
+        gcl_gates = eng[gcl_sel].adm_gates[gcl_index];
+        gcl_interval = eng[gcl_sel].adm_iv[gcl_index];
+        gcl_write = eng[gcl_sel].adm_op[gcl_index];
+        gcl_index = (gcl_index + 1) % (uint32_t)gcl_depth;
+      }
+      break;
     default:
       if (a >= GFT_TBL_DATA(0) && a <= GFT_TBL_DATA(5)) {
         int i = (a - GFT_TBL_DATA(0)) / 4;
@@ -2940,6 +2969,9 @@ DPI int m_apb_read(int addr, int data, int err, long long cyc) {
         break;
       case GFT_GCL_INTERVAL:
         exp = gcl_interval;
+        break;
+      case GFT_GCL_WRITE:
+        exp = gcl_write;
         break;
       case GFT_TBL_CMD:
         exp = tbl_cmd;

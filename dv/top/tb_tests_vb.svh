@@ -36,6 +36,7 @@ task automatic run_test_vb(input string name, output bit known);
     "meter_max_sdu": t_meter_max_sdu();
     "meter_full_load": t_meter_full_load();
     "frer_latent": t_frer_latent();
+    "gcl_readback": t_gcl_readback();
     default: known = 1'b0;
   endcase
 endtask
@@ -811,4 +812,60 @@ task automatic t_frer_latent();
   tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, RecStream);
   for (int i = 0; i < 3; i++) rdc(GFT_TBL_DATA(i));
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Gate control list readback through the window
+
+localparam int unsigned VbGclRead = 'h0214;
+
+// Read entries first to first + n - 1 of engine e and compare them with the values given
+task automatic gcl_read_check(input int e, input int first, input int n, input int unsigned gates[],
+                              input int unsigned iv[], input int unsigned ops[], input string when);
+  wr(GFT_GCL_SEL, e);
+  wr(GFT_GCL_INDEX, first);
+  for (int i = 0; i < n; i++) begin
+    int unsigned g, t, o, idx;
+    wr(VbGclRead, 1);
+    rd(GFT_GCL_GATES, g);
+    rd(GFT_GCL_INTERVAL, t);
+    rd(GFT_GCL_WRITE, o);
+    rd(GFT_GCL_INDEX, idx);
+    check(g == gates[i] && t == iv[i] && o == ops[i] && idx == first + i + 1, $sformatf(
+          "%s: engine %0d entry %0d reads %04h, %0d ns, op %0d, index then %0d", when, e, first + i, g, t, o, idx));
+  end
+endtask
+
+task automatic t_gcl_readback();
+  int unsigned g1[6] = '{'h0001, 'h8000, 'hffff, 'h5a5a, 'h0000, 'h1234};
+  int unsigned i1[6] = '{1000, 2000, 123456, 40, 999999, 7};
+  int unsigned o1[6] = '{0, 0, 0, 0, 0, 0};
+  int unsigned g2[3] = '{'h00f0, 'h000f, 'h0ff0};
+  int unsigned i2[3] = '{5000, 6000, 7000};
+  int unsigned o2[3] = '{0, 0, 0};
+  int unsigned gp[3] = '{'h80, 'h7f, 'hff};
+  int unsigned ip[3] = '{10000, 20000, 30000};
+  int unsigned op[3] = '{OpHold, OpRelease, OpSet};
+  int unsigned zero[6] = '{0, 0, 0, 0, 0, 0};
+  bring_up();
+  basic_setup();
+  // stream gate engine N and one port engine
+  for (int i = 0; i < 6; i++) gcl_write(NP, i == 0 ? 0 : -1, g1[i], i1[i], o1[i]);
+  for (int i = 0; i < 3; i++) gcl_write(Eg, i == 0 ? 0 : -1, gp[i], ip[i], op[i]);
+  apb_sync();
+  gcl_read_check(NP, 0, 6, g1, i1, o1, "admin list");
+  gcl_read_check(Eg, 0, 3, gp, ip, op, "port admin list");
+  // an entry never written reads as zero
+  gcl_read_check(NP, 10, 1, zero, zero, zero, "entry never written");
+  // after a swap the admin bank holds the old operational list, empty at first
+  gcl_commit(NP, 6, longint'(ptp_ns) + 20000, 2000000, 0);
+  gcl_wait_swap(NP);
+  gcl_read_check(NP, 0, 6, zero, zero, zero, "after the first swap");
+  // a second list swaps the first one back into the admin bank
+  for (int i = 0; i < 3; i++) gcl_write(NP, i == 0 ? 0 : -1, g2[i], i2[i], o2[i]);
+  apb_sync();
+  gcl_read_check(NP, 0, 3, g2, i2, o2, "second admin list");
+  gcl_commit(NP, 3, longint'(ptp_ns) + 20000, 20000, 0);
+  gcl_wait_swap(NP);
+  gcl_read_check(NP, 0, 6, g1, i1, o1, "after the second swap");
 endtask

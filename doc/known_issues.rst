@@ -70,10 +70,10 @@ Features not built
 * The merge sublayer reports a fragment as sent when its last word passes
   to the MAC, so a soft reset in the last few words of a continuation counts
   a fragment that ends with an Error word.
-* Meters are built and pass the stream filter unit test (``make unit
-  U=psfp``), but the reference model does not model them, so no top-level
-  test covers a metered stream yet.
-* RMON counters beyond the basic per-port set are not built.
+* The port statistics at 0x8000 + 0x200 p are not in the switch yet, so
+  every read there ends with PSLVERR (``make top TEST=counters_stats``).
+* Admin entries of the gate control lists cannot be read back yet, so a
+  write to ``GCL_READ`` ends with PSLVERR (``make top TEST=gcl_readback``).
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
 * Place and route, equivalence checks of a routed netlist and a gate-level
@@ -134,7 +134,12 @@ Open faults
   FRER recovery models show that a committed recovery number lags the
   pending copies, and because the rule drops every later copy after both
   paths lose the same run of numbers until the reset timer fires. The
-  choice between the two rules is open.
+  choice between the two rules is open, and ``make top
+  TEST=frer_rogue_ahead`` fails until it is made.
+* A copy that ends good after its number has fallen behind the window is
+  discarded and counted in FRER counter 3, but its port counts it as
+  ``DropFrerDuplicate`` instead of ``DropFrerRogue`` (``make top
+  TEST=frer_late_window`` and ``make top TEST=frer_lost_commit``).
 * Each gate engine is still about 28,000 cells, about 252,000 for nine
   engines, most of it in the guard band's per-class bounds and scanners and
   in the two trackers (see Timing, Gate engine area).

@@ -36,6 +36,7 @@ task automatic run_test_vb(input string name, output bit known);
     "meter_max_sdu": t_meter_max_sdu();
     "meter_full_load": t_meter_full_load();
     "frer_latent": t_frer_latent();
+    "gcl_readback": t_gcl_readback();
     default: known = 1'b0;
   endcase
 endtask
@@ -151,8 +152,10 @@ task automatic t_frer_lost_commit();
   drain(20000);
   for (int s = 21 + history; s < 21 + 2 * history; s++) rec_alone(PathA, s);
   drain(20000);
-  check(m_frer_counter(RecStream, GFT_FRER_CNT_LOST) == 2, $sformatf(
-        "the model counts numbers 5 and 20 lost, %0d in all", m_frer_counter(RecStream, GFT_FRER_CNT_LOST)));
+  // the L - 1 clear bits behind the first number count as lost when they leave the window
+  check(m_frer_counter(RecStream, GFT_FRER_CNT_LOST) == history - 1 + 2, $sformatf(
+        "the model counts numbers 5 and 20 lost besides the %0d behind the first, %0d in all", history - 1,
+        m_frer_counter(RecStream, GFT_FRER_CNT_LOST)));
   rec_counters();
 endtask
 
@@ -318,13 +321,23 @@ endtask
 // ------------------------------------------------------------------
 // Aging at its fastest allowed rate over a table filled by learning
 
-// Fastest aging rate the specification allows, as clock cycles per bucket
-localparam int AgeCyclesMin = 32;
+// Aging at its fastest setting: a visit every 32 cycles, however small AGE_PERIOD x TICK_DIV
+localparam int AgeVisitMin = 32;
+
+// Probe learned addresses: i-th address learned on port (i + 3) mod N, sent from port i mod N
+task automatic age_probes(input int first, input int count, input int step);
+  for (int i = first; i < first + count; i++) begin
+    longint learned;
+    learned = mac('h0600 + (i + 3) % NP, 'h1000_0000 + (i * step) * 7919);
+    send(i % NP, frame(learned, mac('h0200, 'h0000_d000 + i % NP), -1, -1, 64));
+  end
+endtask
 
 task automatic t_fdb_age_full();
-  int n, probes;
+  int n;
   longint t_on, sweep;
   longint dst[NP];
+  max_cycles = 600000;
   bring_up();
   basic_setup();
   wr(GFT_SW_TICK, 1);
@@ -342,19 +355,22 @@ task automatic t_fdb_age_full();
       send(p, frame(dst[(p + 1) % NP], mac('h0600 + p, 'h1000_0000 + i * 7919), -1, -1, rnd(64, 120)), 0,
            t_on + i * 120);
   drain(400000);
-  // aging on at its fastest rate: every learned entry must go within two sweeps
-  wr(GFT_SW_TICK, (AgeCyclesMin << 16) | 1);
+  // learning off, so that the probes' own sources are never looked up inside the aging band
+  wr(GFT_SW_FWD, (CFG.ct_delay << 8));
+  // learned addresses go unicast
+  age_probes(0, 8, 7);
+  drain(20000);
+  // aging on at its fastest setting; within one sweep the entries stay, after two they are gone
+  wr(GFT_SW_TICK, (1 << 16) | 1);
   apb_sync();
   t_on = cyc;
-  sweep = longint'(AgeCyclesMin) * 1024;
-  while (cyc < t_on + 2 * sweep + 400) @(posedge clk);
-  // every probe to a learned address floods again
-  probes = 48;
-  for (int i = 0; i < probes; i++)
-    send(i % NP, frame(mac('h0600 + (i + 3) % NP, 'h1000_0000 + (i * 5) * 7919), mac('h0200, 'h0000_d000 + i % NP),
-                       -1, -1, 64));
+  sweep = longint'(AgeVisitMin) * 1024;
+  while (cyc < t_on + sweep / 2) @(posedge clk);
+  age_probes(8, 8, 5);
+  while (cyc < t_on + 2 * (sweep + 1024) + 400) @(posedge clk);
+  age_probes(16, 48, 5);
   drain(100000);
-  $display("tb_top: fdb_age_full learned %0d sources, sweep %0d cycles", n * NP, sweep);
+  $display("tb_top: fdb_age_full learned %0d sources, sweep %0d cycles at the fastest setting", n * NP, sweep);
   rdc(GFT_SW_LEARN_DROPS);
 endtask
 
@@ -671,12 +687,14 @@ task automatic t_meter_rate();
   meter_counts(MeterStream, 0);
 endtask
 
-// A burst after a long idle time finds the bucket full at CBS, never above it
+// A burst after a long idle time finds the bucket full at CBS, never above it. At 20 Mb/s the
+// 2 ms between bursts would refill 5,000 bytes without the limit.
 task automatic t_meter_burst();
   longint t0;
+  max_cycles = 700000;
   bring_up();
   basic_setup();
-  meter_setup(MeterStream, 10000, 3000, 1600);
+  meter_setup(MeterStream, 20000, 3000, 1600);
   for (int burst = 0; burst < 3; burst++) begin
     int greens;
     greens = m_vb_meter_count(MeterStream, 0);
@@ -686,7 +704,6 @@ task automatic t_meter_burst();
     drain(30000);
     $display("tb_top: meter burst %0d: %0d green in the model", burst, m_vb_meter_count(MeterStream, 0) - greens);
     check(m_vb_meter_count(MeterStream, 0) - greens == 6, "6 green frames in each burst in the model");
-    // 2 ms of idle refills far more than the bucket holds
     idle(160000);
   end
   meter_counts(MeterStream, 0);
@@ -795,4 +812,60 @@ task automatic t_frer_latent();
   tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, RecStream);
   for (int i = 0; i < 3; i++) rdc(GFT_TBL_DATA(i));
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Gate control list readback through the window
+
+localparam int unsigned VbGclRead = 'h0214;
+
+// Read entries first to first + n - 1 of engine e and compare them with the values given
+task automatic gcl_read_check(input int e, input int first, input int n, input int unsigned gates[],
+                              input int unsigned iv[], input int unsigned ops[], input string when);
+  wr(GFT_GCL_SEL, e);
+  wr(GFT_GCL_INDEX, first);
+  for (int i = 0; i < n; i++) begin
+    int unsigned g, t, o, idx;
+    wr(VbGclRead, 1);
+    rd(GFT_GCL_GATES, g);
+    rd(GFT_GCL_INTERVAL, t);
+    rd(GFT_GCL_WRITE, o);
+    rd(GFT_GCL_INDEX, idx);
+    check(g == gates[i] && t == iv[i] && o == ops[i] && idx == first + i + 1, $sformatf(
+          "%s: engine %0d entry %0d reads %04h, %0d ns, op %0d, index then %0d", when, e, first + i, g, t, o, idx));
+  end
+endtask
+
+task automatic t_gcl_readback();
+  int unsigned g1[6] = '{'h0001, 'h8000, 'hffff, 'h5a5a, 'h0000, 'h1234};
+  int unsigned i1[6] = '{1000, 2000, 123456, 40, 999999, 7};
+  int unsigned o1[6] = '{0, 0, 0, 0, 0, 0};
+  int unsigned g2[3] = '{'h00f0, 'h000f, 'h0ff0};
+  int unsigned i2[3] = '{5000, 6000, 7000};
+  int unsigned o2[3] = '{0, 0, 0};
+  int unsigned gp[3] = '{'h80, 'h7f, 'hff};
+  int unsigned ip[3] = '{10000, 20000, 30000};
+  int unsigned op[3] = '{OpHold, OpRelease, OpSet};
+  int unsigned zero[6] = '{0, 0, 0, 0, 0, 0};
+  bring_up();
+  basic_setup();
+  // stream gate engine N and one port engine
+  for (int i = 0; i < 6; i++) gcl_write(NP, i == 0 ? 0 : -1, g1[i], i1[i], o1[i]);
+  for (int i = 0; i < 3; i++) gcl_write(Eg, i == 0 ? 0 : -1, gp[i], ip[i], op[i]);
+  apb_sync();
+  gcl_read_check(NP, 0, 6, g1, i1, o1, "admin list");
+  gcl_read_check(Eg, 0, 3, gp, ip, op, "port admin list");
+  // an entry never written reads as zero
+  gcl_read_check(NP, 10, 1, zero, zero, zero, "entry never written");
+  // after a swap the admin bank holds the old operational list, empty at first
+  gcl_commit(NP, 6, longint'(ptp_ns) + 20000, 2000000, 0);
+  gcl_wait_swap(NP);
+  gcl_read_check(NP, 0, 6, zero, zero, zero, "after the first swap");
+  // a second list swaps the first one back into the admin bank
+  for (int i = 0; i < 3; i++) gcl_write(NP, i == 0 ? 0 : -1, g2[i], i2[i], o2[i]);
+  apb_sync();
+  gcl_read_check(NP, 0, 3, g2, i2, o2, "second admin list");
+  gcl_commit(NP, 3, longint'(ptp_ns) + 20000, 20000, 0);
+  gcl_wait_swap(NP);
+  gcl_read_check(NP, 0, 6, g1, i1, o1, "after the second swap");
 endtask

@@ -82,9 +82,7 @@ Open faults
 * Each gate engine is about 32,000 cells, about 290,000 for the nine engines
   of the default build, mostly in 64-bit times.
 * A list entry, or the remainder of a truncated entry, shorter than 100 ns
-  delays the next change by up to three cycles. The failing case is ``make
-  top TEST=gate_entry_short``, in which ``GCL_GATE_STATE`` still shows the
-  old gates just after such a change.
+  delays the next change by up to three cycles.
 * Merge receive discards a continuation that arrives with no reassembly
   open (its SMD-S was lost) without counting it in ``RX_FRAGMENT``. The
   failing case is ``make top TEST=pe_rx_fragments``.

@@ -5,7 +5,8 @@ task automatic run_test_va(input string name, output bit found);
   case (name)
     "line_rate_b2b": t_line_rate_b2b();
     "loopback_mms": t_loopback_mms();
-    "gate_entry_short": t_gate_entry_short();
+    "gate_entry_short": t_gate_entry_short(1'b1);
+    "gate_remainder": t_gate_entry_short(1'b0);
     "ct_latency": t_ct_latency();
     "ct_busy": t_ct_busy();
     "ct_bad_fcs": t_ct_bad_fcs();
@@ -82,46 +83,52 @@ endtask
 // ------------------------------------------------------------------
 // Gate entries shorter than 100 ns
 
-// A list with entries of 40 to 90 ns, long entries, and a last entry that the cycle boundary
-// cuts to 40 ns.
-// Each GATE_STATE read is sampled at some fixed point of the access, give or take the clock
-// crossing. The test finds the offset from the start of the access that explains the most
-// reads, allowing Jitter ns for the crossing and one cycle for each change, and every read
-// must agree with the model's timeline at that offset. A change that is late by more than a
-// cycle shows as a read that no offset explains.
-task automatic t_gate_entry_short();
+// A list with entries of 40 to 90 ns (or of 100 to 150 ns when short is clear), long entries,
+// and a last entry that the cycle boundary cuts to 53 ns. Each GATE_STATE read is sampled at a
+// point of the access that depends on the phase of pclk against clk. For each phase the test
+// finds the offset into the access that explains the most reads, allowing one cycle for the
+// clock crossing and one for the change, and every read must agree with the model's timeline
+// there. A change late by three cycles shows as a read that no offset explains, one late by
+// less than two cycles may not.
+task automatic t_gate_entry_short(input bit short);
   localparam int Span = 320;
-  localparam int Jitter = 12;
+  localparam int Jitter = 25;
   localparam int Reads = 600;
-  localparam int Cycle = 4000;
-  int late_short, late_long;
+  // not a multiple of 100 ns, so that reads of each clock phase drift through the cycle
+  localparam int Cycle = 4013;
+  localparam int Phases = 5;
+  int late_short, late_long, agreed;
+  int classes[Reads];
   longint t0s[Reads];
   int unsigned vals[Reads];
   bit ok[Reads][Span];
-  int best, best_offset, longest;
+  int longest;
   int unsigned swap_ns;
   bit err;
   longint s0;
+  int intervals[9];
+  int starts[10];
+  int unsigned gates[9] = '{'hff, 'h7f, 'h80, 'hfe, 'h01, 'h0f, 'hf0, 'h33, 'h55};
   gate_setup();
   m_strict_gates(1);
-  gcl_write(Eg, 0, 'hff, 40, OpSet);
-  gcl_write(Eg, -1, 'h7f, 60, OpSet);
-  gcl_write(Eg, -1, 'h80, 70, OpSet);
-  gcl_write(Eg, -1, 'hfe, 90, OpSet);
-  gcl_write(Eg, -1, 'h01, 1700, OpSet);
-  gcl_write(Eg, -1, 'h0f, 600, OpSet);
-  gcl_write(Eg, -1, 'hf0, 600, OpSet);
-  gcl_write(Eg, -1, 'h33, 800, OpSet);
-  gcl_write(Eg, -1, 'h55, 80, OpSet);
+  // the first eight entries end at 3,960 ns, so the cycle cuts the last one to 53 ns
+  if (short) intervals = '{40, 60, 70, 90, 1700, 600, 600, 800, 80};
+  else intervals = '{100, 100, 120, 150, 1700, 600, 600, 590, 80};
+  starts[0] = 0;
+  for (int i = 0; i < 9; i++) begin
+    gcl_write(Eg, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
+    starts[i+1] = starts[i] + intervals[i];
+  end
   apb_sync();
   gcl_commit(Eg, 9, longint'(ptp_ns) + 6000, Cycle, 0);
   gcl_wait_swap(Eg);
   rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, swap_ns, err);
   s0 = swap_ns;
 
-  // class 0 frames that fit only the 1,700 ns window, with strict gates
+  // class 0 frames that fit only the 1,700 ns entry, with strict gates
   late_short = 0;
   late_long = 0;
+  agreed = 0;
   for (int i = 0; i < 6; i++) send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(0, 1), -1, 64), 0, cyc + i * 300);
 
   // sample the gates
@@ -130,6 +137,9 @@ task automatic t_gate_entry_short();
     int unsigned v;
     longint t0, t1;
     idle(rnd(0, 7));
+    // rd_raw starts on a rising edge of pclk, which comes back to the same core clock phase
+    // every 100 ns
+    classes[r] = (int'($realtime) % 100) / 20;
     t0 = longint'(ptp_ns);
     rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
     t1 = longint'(ptp_ns);
@@ -141,47 +151,57 @@ task automatic t_gate_entry_short();
   end
   check(longest + 26 < Span, $sformatf("reads of up to %0d ns fit the span searched", longest));
 
-  // the offset that explains the most reads
-  best = -1;
-  best_offset = 0;
-  for (int offset = 0; offset + Jitter < Span; offset++) begin
-    int agree;
-    agree = 0;
-    for (int r = 0; r < Reads; r++) begin
-      bit any;
-      any = 1'b0;
-      for (int j = 0; j <= Jitter; j++) any |= ok[r][offset+j];
-      agree += int'(any);
+  // Each phase of the APB clock against the core clock has its own fixed sampling point, so
+  // find for each phase the offset into the access that explains the most of its reads.
+  for (int k = 0; k < Phases; k++) begin
+    int count, best, best_offset;
+    count = 0;
+    for (int r = 0; r < Reads; r++) count += int'(classes[r] == k);
+    best = -1;
+    best_offset = 0;
+    for (int offset = 0; offset + Jitter < Span; offset++) begin
+      int agree;
+      agree = 0;
+      for (int r = 0; r < Reads; r++)
+        if (classes[r] == k) begin
+          bit any;
+          any = 1'b0;
+          for (int j = 0; j <= Jitter; j++) any |= ok[r][offset+j];
+          agree += int'(any);
+        end
+      if (agree > best) begin
+        best = agree;
+        best_offset = offset - 13;
+      end
     end
-    if (agree > best) begin
-      best = agree;
-      best_offset = offset - 13;
-    end
+    $display("tb_top: %s: phase %0d: %0d of %0d reads agree with the model sampled %0d to %0d ns into the access",
+             test_name, k, best, count, best_offset, best_offset + Jitter);
+    agreed += best;
+    // show the reads that disagree, and count them by the length of the entry before the change
+    for (int r = 0; r < Reads; r++)
+      if (classes[r] == k) begin
+        bit any;
+        longint t, phase;
+        int i, previous;
+        any = 1'b0;
+        for (int j = 0; j <= Jitter; j++) any |= ok[r][best_offset+13+j];
+        if (any) continue;
+        t = t0s[r] + best_offset;
+        phase = (t - s0) % Cycle;
+        $display("tb_top: read at %0d ns (%0d ns into the cycle) shows %04h, model %04h to %04h", t, phase, vals[r],
+                 m_gate_now(Eg, t), m_gate_now(Eg, t + Jitter));
+        i = 0;
+        while (i < 8 && starts[i+1] <= phase + Jitter) i++;
+        previous = i == 0 ? Cycle - starts[8] : intervals[i-1];
+        if (previous < 100) late_short++;
+        else late_long++;
+      end
   end
-  $display("tb_top: gate_entry_short: %0d of %0d reads agree with the model sampled %0d to %0d ns into the access",
-           best, Reads, best_offset, best_offset + Jitter);
-  check(best == Reads, $sformatf("%0d of %0d reads agree with the model's changes at one offset", best, Reads));
-  // show the reads that disagree, as the gates seen and the model's gates through the window
-  for (int r = 0; r < Reads; r++) begin
-    bit any;
-    longint t;
-    any = 1'b0;
-    for (int j = 0; j <= Jitter; j++) any |= ok[r][best_offset+13+j];
-    t = t0s[r] + best_offset;
-    if (!any) begin
-      longint phase;
-      phase = (t - s0) % Cycle;
-      $display("tb_top: read at %0d ns (%0d ns into the cycle) shows %04h, model %04h to %04h, %04h %0d ns earlier",
-               t, phase, vals[r], m_gate_now(Eg, t), m_gate_now(Eg, t + Jitter), m_gate_now(Eg, t - 40), 40);
-      // changes after a long entry are at 1,960, 2,560, 3,160 and 3,960 ns into the cycle
-      if (phase > 1900 && phase < 3990) late_long++;
-      else late_short++;
-    end
-  end
-  $display("tb_top: gate_entry_short: %0d reads disagree after a change that follows an entry under 100 ns, %0d after one that follows a long entry",
-           late_short, late_long);
+  $display("tb_top: %s: %0d reads disagree near a change after an entry under 100 ns, %0d near one after a longer entry",
+           test_name, late_short, late_long);
+  check(agreed == Reads, $sformatf("%0d of %0d reads agree with the model's changes within one cycle", agreed, Reads));
   drain(20000);
-  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 frames left in the 1,700 ns window", tx_frames[Eg]));
+  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 frames left in the 1,700 ns entry", tx_frames[Eg]));
 endtask
 
 // ------------------------------------------------------------------

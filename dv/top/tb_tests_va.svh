@@ -7,7 +7,7 @@ task automatic run_test_va(input string name, output bit found);
     "loopback_mms": t_loopback_mms();
     "gate_entry_short": t_gate_entry_short(1'b1);
     "gate_remainder": t_gate_entry_short(1'b0);
-    "ct_latency": t_ct_latency();
+    "ct_latency": t_ct_latency_edits();
     "ct_busy": t_ct_busy();
     "ct_bad_fcs": t_ct_bad_fcs();
     "ct_max_sdu": t_ct_max_sdu();
@@ -661,32 +661,36 @@ task automatic ct_one(input int p, input int d, input int id, output longint lat
 endtask
 
 // Latency from delimiter in to delimiter out of lone express frames, 64 and 1,522 bytes, with
-// no edit, a VLAN tag removed, a VLAN tag pushed and an R-tag inserted. The delimiter must also
+// no edit, a VLAN tag removed, a VLAN tag pushed, an R-tag inserted and an R-tag removed. The
+// delimiter must also
 // leave between the start cycle S = f + CT_DELAY + A and S + 16, one cycle either way for where
 // the testbench samples the ports.
-task automatic t_ct_latency();
-  longint dmac_plain, dmac_split, lat, worst;
+task automatic t_ct_latency_edits();
+  longint dmac_plain, dmac_split, dmac_recover, lat, worst;
   int unsigned fwd;
   bit err;
   int delay;
-  int adds[4] = '{0, 3, 0, 0};
+  int adds[5] = '{0, 3, 0, 0, 6};
   int lens[2] = '{64, 1522};
-  string edits[4] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted"};
+  string edits[5] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted", "R-tag removed"};
   bring_up();
   basic_setup();
   dmac_plain = mac('h0200, 'h0000_d006);
   dmac_split = mac('h0200, 'h0000_d016);
+  dmac_recover = mac('h0200, 'h0000_d026);
   // VLAN 5 is tagged everywhere, VLAN 1 untagged
   vlan_write(5, (1 << NP) - 1, 0);
   fdb_add(dmac_plain, 1, 1 << CtOut, 1'b1);
   fdb_add(dmac_plain, 5, 1 << CtOut, 1'b1);
-  stream_add(21, dmac_split, 5, 7, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
+  stream_add(21, dmac_split, 5, NC - 1, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
+  fdb_add(dmac_recover, 5, 1 << CtOut, 1'b1);
+  stream_add(25, dmac_recover, 5, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
   ct_enable(1 << (NC - 1));
   rd_raw(GFT_SW_FWD, fwd, err);
   delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
   if (delay > 64) delay = 64;
   worst = 0;
-  for (int e = 0; e < 4; e++)
+  for (int e = 0; e < 5; e++)
     for (int k = 0; k < 2; k++) begin
       int id;
       case (e)
@@ -697,7 +701,8 @@ task automatic t_ct_latency();
           wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 5 | (7 << 12));
           id = frame(dmac_plain, mac('h0200, 'h0000_d100), -1, -1, lens[k]);
         end
-        default: id = frame(dmac_split, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
+        3: id = frame(dmac_split, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
+        default: id = frame(dmac_recover, mac('h0200, 'h0000_d100), vtag(7, 5), 200 + k, lens[k]);
       endcase
       ct_one(CtIn, CtOut, id, lat);
       if (e == 2) wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 1);

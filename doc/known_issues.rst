@@ -12,8 +12,8 @@ Features not built
 
 * Cut-through is not built, so every frame is stored and forwarded. The
   cut-through latency target of 1.0 us from SFD in to SFD out is missed for
-  that reason. ``make top TEST=ct_latency`` measures 1,100 to 1,326 ns for
-  64-byte frames on the default and large builds (938 to 975 ns on the
+  that reason. ``make top TEST=ct_latency`` measures 1,063 to 1,326 ns for
+  64-byte frames on the default and large builds (938 to 976 ns on the
   small build) and 12,625 to 13,201 ns for 1,522-byte frames. The failing cases are
   ``ct_latency`` on the three builds, ``ct_busy``, ``ct_bad_fcs``,
   ``ct_max_sdu``, ``ct_reset_port``, ``ct_frer_recover`` and

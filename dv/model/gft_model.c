@@ -265,7 +265,7 @@ typedef struct {
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
   /* cut-through: copies that must or may cut through, and those that left stomped */
-  uint32_t ct_sure, ct_maybe, ct_gone;
+  uint32_t ct_sure, ct_maybe, ct_gone, ct_stomp_pushed;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
 } inflight_t;
@@ -2563,6 +2563,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
           m_port_optional(p);
           for (int i = 0; i < ninfl; i++)
             if (infl[i].port == p || ((infl[i].mask >> p) & 1)) infl[i].flags |= RXF_OPTIONAL;
+          ct_ingress_reset(p);
           P->reset_cyc = cyc;
         }
         break;

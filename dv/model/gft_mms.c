@@ -258,6 +258,28 @@ DPI int mm_log_count(int p) { return mm[p].nlog; }
 DPI long long mm_log_start(int p, int i) { return mm[p].log_start[i]; }
 DPI long long mm_log_end(int p, int i) { return mm[p].log_end[i]; }
 
+/*
+ * The mPacket on the wire of port p ended early with Error words. Its frame
+ * is abandoned and will be sent again whole with a new frame number.
+ */
+DPI int mm_tx_abort(int p) {
+  mm_port_t *m = &mm[p];
+  int f, kind = mm_smd_kind(m->smd, &f), rc = 0;
+  if (kind == 2) {
+    if (f != ((m->last_f + 1) & 3)) {
+      mm_fail(p, "frame number does not follow the last", f);
+      rc = 1;
+    }
+    m->last_f = f;
+  }
+  if (m->open || kind == 2) {
+    m->cnt[MmAbandoned]++;
+    printf("mms: port %d frame %d ended early after %d bytes in %d fragments\n", p, f, m->len + m->pkt_len, m->nfrag);
+  }
+  m->open = 0;
+  return rc;
+}
+
 DPI int mm_out_len(int p) { return mm[p].out_len; }
 DPI int mm_out_word(int p, int i) {
   uint32_t w = 0;
@@ -280,6 +302,7 @@ static int mm_store(const uint8_t *b, int n) {
 }
 
 DPI int mm_pkt_frame(int p) { return mm_store(mm[p].pkt, mm[p].pkt_len); }
+DPI int mm_pkt_len(int p) { return mm[p].pkt_len; }
 DPI int mm_out_frame(int p) { return mm_store(mm[p].out, mm[p].out_len); }
 
 /* ---------------------------------------------------------------- */

@@ -25,3 +25,10 @@ import "DPI-C" function int mm_build(input int id, input int frag, input int off
 import "DPI-C" function int mm_log_count(input int p);
 import "DPI-C" function longint mm_log_start(input int p, input int i);
 import "DPI-C" function longint mm_log_end(input int p, input int i);
+import "DPI-C" function int mm_tx_abort(input int p);
+import "DPI-C" function int m_tx_early_end(input int p, input longint t_start);
+import "DPI-C" function int m_expected_by_prefix(input int p, input int prefix, input int n);
+import "DPI-C" function int mm_pkt_len(input int p);
+import "DPI-C" function void m_ingress_optional(input int q);
+import "DPI-C" function void m_rx_end_later(input int q, input int id);
+import "DPI-C" function void m_rx_end_at(input int q, input int id, input longint cyc);

@@ -210,19 +210,74 @@ endtask
 // Frames looped while this is set may or may not be taken by the looped port
 bit loop_optional = 1'b0;
 
+// Preempted frames of each port already handed to the looped port at their first fragment
+bit loop_early[NP];
+int loop_early_id[NP];
+
 // Receive of every port looped from port p takes the frame that p just sent
 function automatic void loop_frame(input int p, input bit preemptable, input longint c_start, input longint t_sfd);
   for (int q = 0; q < NP; q++)
-    if (rx_loop[q] == p)
+    if (rx_loop[q] == p && preemptable && loop_early[p]) m_rx_end_at(q, loop_early_id[p], cyc + 1);
+    else if (rx_loop[q] == p)
       m_rx_frame(q, preemptable ? mm_out_frame(p) : mm_pkt_frame(p), (preemptable ? 8 : 0) | (loop_optional ? 2 : 0),
                  c_start + 3, t_sfd + 12);
+  if (preemptable) loop_early[p] = 1'b0;
+endfunction
+
+// The first fragment of a preempted frame ended on port p: hand the looped port the expected copy
+// that it starts, dated at its delimiter, so that the model judges its header (for FRER) in order
+function automatic void loop_first_fragment(input int p, input longint c_start, input longint t_sfd);
+  int id;
+  bit looped;
+  looped = 1'b0;
+  for (int q = 0; q < NP; q++) looped |= rx_loop[q] == p;
+  if (!looped) return;
+  id = m_expected_by_prefix(p, mm_pkt_frame(p), mm_pkt_len(p) - 4);
+  check(id >= 0, $sformatf("port %0d first fragment at %0d ns starts an expected copy", p, t_sfd));
+  if (id < 0) return;
+  loop_early[p] = 1'b1;
+  loop_early_id[p] = id;
+  // the frame ends when its last mPacket does
+  for (int q = 0; q < NP; q++)
+    if (rx_loop[q] == p) begin
+      m_rx_frame(q, id, 8 | (loop_optional ? 2 : 0), c_start + 3, t_sfd + 12);
+      m_rx_end_later(q, id);
+    end
+endfunction
+
+// Frames and mPackets ended early outside a soft reset, per port
+int tx_early_ends[NP];
+
+// A frame or mPacket that port p ended early with Error words outside a soft reset, as the gate
+// rule of Egress scheduling does. An mPacket closes its frame's reassembly, and a frame must be
+// the start of an expected copy, which stays expected.
+function automatic void early_end(input int p, input longint t_start);
+  tx_early_ends[p]++;
+  if (tx_smd[p] != 8'hd5) begin
+    check(mm_tx_abort(p) == 0, $sformatf("port %0d mPacket ended early at %0d ns", p, t_start));
+    loop_abandoned(p);
+  end else check(m_tx_early_end(p, t_start) == 0, $sformatf("port %0d frame ended early at %0d ns", p, t_start));
+endfunction
+
+// A preempted frame handed to the looped port at its first fragment was abandoned, so the looped
+// port discards it. Its copies become optional, and so do those of the other frames in flight
+// from the looped port.
+function automatic void loop_abandoned(input int p);
+  if (!loop_early[p]) return;
+  loop_early[p] = 1'b0;
+  for (int q = 0; q < NP; q++) if (rx_loop[q] == p) m_ingress_optional(q);
 endfunction
 
 // An mPacket other than an express frame ended on port p
 function automatic void mpacket_end(input int p, input longint t_start, input longint t_end, input longint c_end);
-  int r, len;
+  int r, len, f;
+  longint abandoned;
+  abandoned = mm_count(p, 3);
   r = mm_tx_end(p, t_end);
+  if (mm_count(p, 3) != abandoned) loop_abandoned(p);
   if (r < 0) check(1'b0, $sformatf("port %0d mPacket at %0d ns is well formed", p, t_start));
+  // the first fragment of a frame that goes on in continuations
+  if (r == 0 && mm_smd_kind(tx_smd[p], f) == 2) loop_first_fragment(p, mm_c_start[p], tx_sfd_ptp[p]);
   if (r != 1) return;
   len = mm_out_len(p);
   m_obs_clear(p);
@@ -570,8 +625,16 @@ task automatic t_pe_soft_reset(input bit tx_side);
     // preempt it, then reset while the continuation is on the wire
     sent = tx_log_len[PeTx].size();
     send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fc10), vtag(7, 2), -1, 100));
-    while (tx_log_len[PeTx].size() == sent && tx_in_frame[PeTx]) @(posedge clk);
-    idle(600 + 200 * round);
+    // wait for the continuation after the express frame, then reset a little way into it
+    begin
+      int f, waited;
+      waited = 0;
+      while (!(tx_in_frame[PeTx] && mm_smd_kind(tx_smd[PeTx], f) == 3) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    idle(40 + 60 * round);
     check(tx_in_frame[PeTx] && tx_smd[PeTx] != 8'hd5, $sformatf(
           "round %0d: a preemptable mPacket is on the wire of port %0d at the reset", round, PeTx));
     loop_optional = 1'b1;
@@ -600,8 +663,9 @@ task automatic t_pe_soft_reset(input bit tx_side);
 endtask
 
 // A RECOVER stream in a preemptable class on two paths: path A through the preempting port,
-// where express frames suspend its copies, and path B straight into the looped port's VLAN.
-// Copies of B arrive at different points of the suspended copies of A.
+// where express frames suspend its 1,200-byte copies, and path B straight into the looped
+// port's VLAN with 800-byte copies that start 2.5 to 5.9 us after A's and end good while A's
+// copy is still suspended or arriving. A is accepted, so each B copy must wait and be discarded.
 task automatic t_pe_frer();
   localparam int PathDirect = 5;
   longint to_tx, to_far;
@@ -613,12 +677,14 @@ task automatic t_pe_frer();
   for (int seq = 0; seq < 12; seq++) begin
     int id_a, id_b;
     id_a = frame(to_tx, mac('h0200, 'h0000_fd00), vtag(0, 2), seq, 1200);
-    id_b = frame(to_tx, mac('h0200, 'h0000_fd00), vtag(0, 3), seq, 1200);
+    id_b = frame(to_tx, mac('h0200, 'h0000_fd00), vtag(0, 3), seq, 800);
     send(0, id_a);
     wait_on_wire(PeTx);
     // an express frame suspends the copy of path A
-    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fd10), vtag(7, 2), -1, 300));
-    send(PathDirect, id_b, 0, cyc + 100 * seq);
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fd10), vtag(7, 2), -1, 68));
+    // path B's header comes clearly after path A's, and B ends while A is still suspended or
+    // arriving
+    send(PathDirect, id_b, 0, cyc + 200 + 25 * seq);
     drain(40000);
   end
   $display("tb_top: pe_frer: %0d numbers delivered, %0d frames preempted", tx_frames[PeFar] - 12, mm_count(PeTx, 2));

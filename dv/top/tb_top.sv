@@ -474,7 +474,7 @@ module tb_top;
             bad = 1'b0;
             if (c == 4'hf && d == 32'hfefe_fefe) begin
               tx_aborts[gp]++;
-              if (!tx_reset_window[gp]) frame_error("frame ended with Error words outside a reset");
+              if (!tx_reset_window[gp]) early_end(gp, t_start);
               state = 0;
               gap_bytes = 0;
               seen_frame = 1'b0;

@@ -177,9 +177,8 @@ Second review
        abandoned, discarded by the receiver at the next frame's start, and
        sent again whole. Preemption is not in this release.
      - ``make top TEST=pe_starvation`` (two preemptable classes with
-       alternating windows and a backlog of 1,522-byte frames). It passes
-       while frames are sent whole and must pass again once transmit
-       preemption is built.
+       alternating windows and a backlog of 1,522-byte frames), which
+       fails until transmit preemption is built (known issues).
    * - 2
      - A copy whose sequence number was corrupted, and whose frame ends
        bad, moves the FRER window at its header and makes good copies

@@ -25,9 +25,11 @@ Features not built
   U=egr_share``). The scheduler has no preemptable pick yet, so that reader
   is never given a frame, the express class mask is ignored and every frame
   is sent whole as an express frame. Receive reassembly of fragments is
-  built and unit tested. The failing top-level cases are ``pe_express``,
-  ``pe_min_frag_64``, ``pe_min_frag_256``, ``pe_line_rate``,
-  ``pe_hold_release``, ``pe_soft_reset_tx``, ``pe_soft_reset_rx`` and
+  built and unit tested. With ``PREEMPT_EN`` set, frames of the
+  preemptable classes go to the preemptable context and never leave. The
+  failing top-level cases are ``pe_express``, ``pe_min_frag_64``,
+  ``pe_min_frag_256``, ``pe_line_rate``, ``pe_hold_release``,
+  ``pe_starvation``, ``pe_soft_reset_tx``, ``pe_soft_reset_rx`` and
   ``pe_frer``.
 * A frame that the transmit path ends early is not kept for a resend. The
   reader can keep each frame until its end on the wire and hand a cut frame

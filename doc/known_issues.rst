@@ -143,6 +143,9 @@ Open faults
 * Each gate engine is still about 28,000 cells, about 252,000 for nine
   engines, most of it in the guard band's per-class bounds and scanners and
   in the two trackers (see Timing, Gate engine area).
+* Merge receive discards a continuation that arrives with no reassembly
+  open (its SMD-S was lost) without counting it in ``RX_FRAGMENT``. The
+  failing case is ``make top TEST=pe_rx_fragments``.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * The transmit timestamp of an injected gPTP frame behind an R-tag is read

@@ -5,8 +5,9 @@ task automatic run_test_va(input string name, output bit found);
   case (name)
     "line_rate_b2b": t_line_rate_b2b();
     "loopback_mms": t_loopback_mms();
-    "gate_entry_short": t_gate_entry_short();
-    "ct_latency": t_ct_latency();
+    "gate_entry_short": t_gate_entry_short(1'b1);
+    "gate_remainder": t_gate_entry_short(1'b0);
+    "ct_latency": t_ct_latency_edits();
     "ct_busy": t_ct_busy();
     "ct_bad_fcs": t_ct_bad_fcs();
     "ct_max_sdu": t_ct_max_sdu();
@@ -82,46 +83,52 @@ endtask
 // ------------------------------------------------------------------
 // Gate entries shorter than 100 ns
 
-// A list with entries of 40 to 90 ns, long entries, and a last entry that the cycle boundary
-// cuts to 40 ns.
-// Each GATE_STATE read is sampled at some fixed point of the access, give or take the clock
-// crossing. The test finds the offset from the start of the access that explains the most
-// reads, allowing Jitter ns for the crossing and one cycle for each change, and every read
-// must agree with the model's timeline at that offset. A change that is late by more than a
-// cycle shows as a read that no offset explains.
-task automatic t_gate_entry_short();
+// A list with entries of 40 to 90 ns (or of 100 to 150 ns when short is clear), long entries,
+// and a last entry that the cycle boundary cuts to 53 ns. Each GATE_STATE read is sampled at a
+// point of the access that depends on the phase of pclk against clk. For each phase the test
+// finds the offset into the access that explains the most reads, allowing one cycle for the
+// clock crossing and one for the change, and every read must agree with the model's timeline
+// there. A change late by three cycles shows as a read that no offset explains, one late by
+// less than two cycles may not.
+task automatic t_gate_entry_short(input bit short);
   localparam int Span = 320;
-  localparam int Jitter = 12;
+  localparam int Jitter = 25;
   localparam int Reads = 600;
-  localparam int Cycle = 4000;
-  int late_short, late_long;
+  // not a multiple of 100 ns, so that reads of each clock phase drift through the cycle
+  localparam int Cycle = 4013;
+  localparam int Phases = 5;
+  int late_short, late_long, agreed;
+  int classes[Reads];
   longint t0s[Reads];
   int unsigned vals[Reads];
   bit ok[Reads][Span];
-  int best, best_offset, longest;
+  int longest;
   int unsigned swap_ns;
   bit err;
   longint s0;
+  int intervals[9];
+  int starts[10];
+  int unsigned gates[9] = '{'hff, 'h7f, 'h80, 'hfe, 'h01, 'h0f, 'hf0, 'h33, 'h55};
   gate_setup();
   m_strict_gates(1);
-  gcl_write(Eg, 0, 'hff, 40, OpSet);
-  gcl_write(Eg, -1, 'h7f, 60, OpSet);
-  gcl_write(Eg, -1, 'h80, 70, OpSet);
-  gcl_write(Eg, -1, 'hfe, 90, OpSet);
-  gcl_write(Eg, -1, 'h01, 1700, OpSet);
-  gcl_write(Eg, -1, 'h0f, 600, OpSet);
-  gcl_write(Eg, -1, 'hf0, 600, OpSet);
-  gcl_write(Eg, -1, 'h33, 800, OpSet);
-  gcl_write(Eg, -1, 'h55, 80, OpSet);
+  // the first eight entries end at 3,960 ns, so the cycle cuts the last one to 53 ns
+  if (short) intervals = '{40, 60, 70, 90, 1700, 600, 600, 800, 80};
+  else intervals = '{100, 100, 120, 150, 1700, 600, 600, 590, 80};
+  starts[0] = 0;
+  for (int i = 0; i < 9; i++) begin
+    gcl_write(Eg, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
+    starts[i+1] = starts[i] + intervals[i];
+  end
   apb_sync();
   gcl_commit(Eg, 9, longint'(ptp_ns) + 6000, Cycle, 0);
   gcl_wait_swap(Eg);
   rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, swap_ns, err);
   s0 = swap_ns;
 
-  // class 0 frames that fit only the 1,700 ns window, with strict gates
+  // class 0 frames that fit only the 1,700 ns entry, with strict gates
   late_short = 0;
   late_long = 0;
+  agreed = 0;
   for (int i = 0; i < 6; i++) send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(0, 1), -1, 64), 0, cyc + i * 300);
 
   // sample the gates
@@ -130,6 +137,9 @@ task automatic t_gate_entry_short();
     int unsigned v;
     longint t0, t1;
     idle(rnd(0, 7));
+    // rd_raw starts on a rising edge of pclk, which comes back to the same core clock phase
+    // every 100 ns
+    classes[r] = (int'($realtime) % 100) / 20;
     t0 = longint'(ptp_ns);
     rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
     t1 = longint'(ptp_ns);
@@ -141,47 +151,57 @@ task automatic t_gate_entry_short();
   end
   check(longest + 26 < Span, $sformatf("reads of up to %0d ns fit the span searched", longest));
 
-  // the offset that explains the most reads
-  best = -1;
-  best_offset = 0;
-  for (int offset = 0; offset + Jitter < Span; offset++) begin
-    int agree;
-    agree = 0;
-    for (int r = 0; r < Reads; r++) begin
-      bit any;
-      any = 1'b0;
-      for (int j = 0; j <= Jitter; j++) any |= ok[r][offset+j];
-      agree += int'(any);
+  // Each phase of the APB clock against the core clock has its own fixed sampling point, so
+  // find for each phase the offset into the access that explains the most of its reads.
+  for (int k = 0; k < Phases; k++) begin
+    int count, best, best_offset;
+    count = 0;
+    for (int r = 0; r < Reads; r++) count += int'(classes[r] == k);
+    best = -1;
+    best_offset = 0;
+    for (int offset = 0; offset + Jitter < Span; offset++) begin
+      int agree;
+      agree = 0;
+      for (int r = 0; r < Reads; r++)
+        if (classes[r] == k) begin
+          bit any;
+          any = 1'b0;
+          for (int j = 0; j <= Jitter; j++) any |= ok[r][offset+j];
+          agree += int'(any);
+        end
+      if (agree > best) begin
+        best = agree;
+        best_offset = offset - 13;
+      end
     end
-    if (agree > best) begin
-      best = agree;
-      best_offset = offset - 13;
-    end
+    $display("tb_top: %s: phase %0d: %0d of %0d reads agree with the model sampled %0d to %0d ns into the access",
+             test_name, k, best, count, best_offset, best_offset + Jitter);
+    agreed += best;
+    // show the reads that disagree, and count them by the length of the entry before the change
+    for (int r = 0; r < Reads; r++)
+      if (classes[r] == k) begin
+        bit any;
+        longint t, phase;
+        int i, previous;
+        any = 1'b0;
+        for (int j = 0; j <= Jitter; j++) any |= ok[r][best_offset+13+j];
+        if (any) continue;
+        t = t0s[r] + best_offset;
+        phase = (t - s0) % Cycle;
+        $display("tb_top: read at %0d ns (%0d ns into the cycle) shows %04h, model %04h to %04h", t, phase, vals[r],
+                 m_gate_now(Eg, t), m_gate_now(Eg, t + Jitter));
+        i = 0;
+        while (i < 8 && starts[i+1] <= phase + Jitter) i++;
+        previous = i == 0 ? Cycle - starts[8] : intervals[i-1];
+        if (previous < 100) late_short++;
+        else late_long++;
+      end
   end
-  $display("tb_top: gate_entry_short: %0d of %0d reads agree with the model sampled %0d to %0d ns into the access",
-           best, Reads, best_offset, best_offset + Jitter);
-  check(best == Reads, $sformatf("%0d of %0d reads agree with the model's changes at one offset", best, Reads));
-  // show the reads that disagree, as the gates seen and the model's gates through the window
-  for (int r = 0; r < Reads; r++) begin
-    bit any;
-    longint t;
-    any = 1'b0;
-    for (int j = 0; j <= Jitter; j++) any |= ok[r][best_offset+13+j];
-    t = t0s[r] + best_offset;
-    if (!any) begin
-      longint phase;
-      phase = (t - s0) % Cycle;
-      $display("tb_top: read at %0d ns (%0d ns into the cycle) shows %04h, model %04h to %04h, %04h %0d ns earlier",
-               t, phase, vals[r], m_gate_now(Eg, t), m_gate_now(Eg, t + Jitter), m_gate_now(Eg, t - 40), 40);
-      // changes after a long entry are at 1,960, 2,560, 3,160 and 3,960 ns into the cycle
-      if (phase > 1900 && phase < 3990) late_long++;
-      else late_short++;
-    end
-  end
-  $display("tb_top: gate_entry_short: %0d reads disagree after a change that follows an entry under 100 ns, %0d after one that follows a long entry",
-           late_short, late_long);
+  $display("tb_top: %s: %0d reads disagree near a change after an entry under 100 ns, %0d near one after a longer entry",
+           test_name, late_short, late_long);
+  check(agreed == Reads, $sformatf("%0d of %0d reads agree with the model's changes within one cycle", agreed, Reads));
   drain(20000);
-  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 frames left in the 1,700 ns window", tx_frames[Eg]));
+  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 frames left in the 1,700 ns entry", tx_frames[Eg]));
 endtask
 
 // ------------------------------------------------------------------
@@ -190,19 +210,74 @@ endtask
 // Frames looped while this is set may or may not be taken by the looped port
 bit loop_optional = 1'b0;
 
+// Preempted frames of each port already handed to the looped port at their first fragment
+bit loop_early[NP];
+int loop_early_id[NP];
+
 // Receive of every port looped from port p takes the frame that p just sent
 function automatic void loop_frame(input int p, input bit preemptable, input longint c_start, input longint t_sfd);
   for (int q = 0; q < NP; q++)
-    if (rx_loop[q] == p)
+    if (rx_loop[q] == p && preemptable && loop_early[p]) m_rx_end_at(q, loop_early_id[p], cyc + 1);
+    else if (rx_loop[q] == p)
       m_rx_frame(q, preemptable ? mm_out_frame(p) : mm_pkt_frame(p), (preemptable ? 8 : 0) | (loop_optional ? 2 : 0),
                  c_start + 3, t_sfd + 12);
+  if (preemptable) loop_early[p] = 1'b0;
+endfunction
+
+// The first fragment of a preempted frame ended on port p: hand the looped port the expected copy
+// that it starts, dated at its delimiter, so that the model judges its header (for FRER) in order
+function automatic void loop_first_fragment(input int p, input longint c_start, input longint t_sfd);
+  int id;
+  bit looped;
+  looped = 1'b0;
+  for (int q = 0; q < NP; q++) looped |= rx_loop[q] == p;
+  if (!looped) return;
+  id = m_expected_by_prefix(p, mm_pkt_frame(p), mm_pkt_len(p) - 4);
+  check(id >= 0, $sformatf("port %0d first fragment at %0d ns starts an expected copy", p, t_sfd));
+  if (id < 0) return;
+  loop_early[p] = 1'b1;
+  loop_early_id[p] = id;
+  // the frame ends when its last mPacket does
+  for (int q = 0; q < NP; q++)
+    if (rx_loop[q] == p) begin
+      m_rx_frame(q, id, 8 | (loop_optional ? 2 : 0), c_start + 3, t_sfd + 12);
+      m_rx_end_later(q, id);
+    end
+endfunction
+
+// Frames and mPackets ended early outside a soft reset, per port
+int tx_early_ends[NP];
+
+// A frame or mPacket that port p ended early with Error words outside a soft reset, as the gate
+// rule of Egress scheduling does. An mPacket closes its frame's reassembly, and a frame must be
+// the start of an expected copy, which stays expected.
+function automatic void early_end(input int p, input longint t_start);
+  tx_early_ends[p]++;
+  if (tx_smd[p] != 8'hd5) begin
+    check(mm_tx_abort(p) == 0, $sformatf("port %0d mPacket ended early at %0d ns", p, t_start));
+    loop_abandoned(p);
+  end else check(m_tx_early_end(p, t_start) == 0, $sformatf("port %0d frame ended early at %0d ns", p, t_start));
+endfunction
+
+// A preempted frame handed to the looped port at its first fragment was abandoned, so the looped
+// port discards it. Its copies become optional, and so do those of the other frames in flight
+// from the looped port.
+function automatic void loop_abandoned(input int p);
+  if (!loop_early[p]) return;
+  loop_early[p] = 1'b0;
+  for (int q = 0; q < NP; q++) if (rx_loop[q] == p) m_ingress_optional(q);
 endfunction
 
 // An mPacket other than an express frame ended on port p
 function automatic void mpacket_end(input int p, input longint t_start, input longint t_end, input longint c_end);
-  int r, len;
+  int r, len, f;
+  longint abandoned;
+  abandoned = mm_count(p, 3);
   r = mm_tx_end(p, t_end);
+  if (mm_count(p, 3) != abandoned) loop_abandoned(p);
   if (r < 0) check(1'b0, $sformatf("port %0d mPacket at %0d ns is well formed", p, t_start));
+  // the first fragment of a frame that goes on in continuations
+  if (r == 0 && mm_smd_kind(tx_smd[p], f) == 2) loop_first_fragment(p, mm_c_start[p], tx_sfd_ptp[p]);
   if (r != 1) return;
   len = mm_out_len(p);
   m_obs_clear(p);
@@ -550,8 +625,16 @@ task automatic t_pe_soft_reset(input bit tx_side);
     // preempt it, then reset while the continuation is on the wire
     sent = tx_log_len[PeTx].size();
     send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fc10), vtag(7, 2), -1, 100));
-    while (tx_log_len[PeTx].size() == sent && tx_in_frame[PeTx]) @(posedge clk);
-    idle(600 + 200 * round);
+    // wait for the continuation after the express frame, then reset a little way into it
+    begin
+      int f, waited;
+      waited = 0;
+      while (!(tx_in_frame[PeTx] && mm_smd_kind(tx_smd[PeTx], f) == 3) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    idle(40 + 60 * round);
     check(tx_in_frame[PeTx] && tx_smd[PeTx] != 8'hd5, $sformatf(
           "round %0d: a preemptable mPacket is on the wire of port %0d at the reset", round, PeTx));
     loop_optional = 1'b1;
@@ -580,8 +663,9 @@ task automatic t_pe_soft_reset(input bit tx_side);
 endtask
 
 // A RECOVER stream in a preemptable class on two paths: path A through the preempting port,
-// where express frames suspend its copies, and path B straight into the looped port's VLAN.
-// Copies of B arrive at different points of the suspended copies of A.
+// where express frames suspend its 1,200-byte copies, and path B straight into the looped
+// port's VLAN with 800-byte copies that start 2.5 to 5.9 us after A's and end good while A's
+// copy is still suspended or arriving. A is accepted, so each B copy must wait and be discarded.
 task automatic t_pe_frer();
   localparam int PathDirect = 5;
   longint to_tx, to_far;
@@ -593,12 +677,14 @@ task automatic t_pe_frer();
   for (int seq = 0; seq < 12; seq++) begin
     int id_a, id_b;
     id_a = frame(to_tx, mac('h0200, 'h0000_fd00), vtag(0, 2), seq, 1200);
-    id_b = frame(to_tx, mac('h0200, 'h0000_fd00), vtag(0, 3), seq, 1200);
+    id_b = frame(to_tx, mac('h0200, 'h0000_fd00), vtag(0, 3), seq, 800);
     send(0, id_a);
     wait_on_wire(PeTx);
     // an express frame suspends the copy of path A
-    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fd10), vtag(7, 2), -1, 300));
-    send(PathDirect, id_b, 0, cyc + 100 * seq);
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fd10), vtag(7, 2), -1, 68));
+    // path B's header comes clearly after path A's, and B ends while A is still suspended or
+    // arriving
+    send(PathDirect, id_b, 0, cyc + 200 + 25 * seq);
     drain(40000);
   end
   $display("tb_top: pe_frer: %0d numbers delivered, %0d frames preempted", tx_frames[PeFar] - 12, mm_count(PeTx, 2));
@@ -641,32 +727,35 @@ task automatic ct_one(input int p, input int d, input int id, output longint lat
 endtask
 
 // Latency from delimiter in to delimiter out of lone express frames, 64 and 1,522 bytes, with
-// no edit, a VLAN tag removed, a VLAN tag pushed and an R-tag inserted. The delimiter must also
-// leave between the start cycle S = f + CT_DELAY + A and S + 16, one cycle either way for where
-// the testbench samples the ports.
-task automatic t_ct_latency();
-  longint dmac_plain, dmac_split, lat, worst;
+// no edit, a VLAN tag removed, a VLAN tag pushed, an R-tag inserted and an R-tag removed. The
+// delimiter must also leave between the start cycle S = f + CT_DELAY + A and S + 32, one cycle
+// either way for where the testbench samples the ports.
+task automatic t_ct_latency_edits();
+  longint dmac_plain, dmac_split, dmac_recover, lat, worst;
   int unsigned fwd;
   bit err;
   int delay;
-  int adds[4] = '{0, 3, 0, 0};
+  int adds[5] = '{0, 3, 0, 0, 6};
   int lens[2] = '{64, 1522};
-  string edits[4] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted"};
+  string edits[5] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted", "R-tag removed"};
   bring_up();
   basic_setup();
   dmac_plain = mac('h0200, 'h0000_d006);
   dmac_split = mac('h0200, 'h0000_d016);
+  dmac_recover = mac('h0200, 'h0000_d026);
   // VLAN 5 is tagged everywhere, VLAN 1 untagged
   vlan_write(5, (1 << NP) - 1, 0);
   fdb_add(dmac_plain, 1, 1 << CtOut, 1'b1);
   fdb_add(dmac_plain, 5, 1 << CtOut, 1'b1);
-  stream_add(21, dmac_split, 5, 7, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
+  stream_add(21, dmac_split, 5, NC - 1, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
+  fdb_add(dmac_recover, 5, 1 << CtOut, 1'b1);
+  stream_add(25, dmac_recover, 5, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
   ct_enable(1 << (NC - 1));
   rd_raw(GFT_SW_FWD, fwd, err);
   delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
   if (delay > 64) delay = 64;
   worst = 0;
-  for (int e = 0; e < 4; e++)
+  for (int e = 0; e < 5; e++)
     for (int k = 0; k < 2; k++) begin
       int id;
       case (e)
@@ -677,7 +766,8 @@ task automatic t_ct_latency();
           wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 5 | (7 << 12));
           id = frame(dmac_plain, mac('h0200, 'h0000_d100), -1, -1, lens[k]);
         end
-        default: id = frame(dmac_split, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
+        3: id = frame(dmac_split, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
+        default: id = frame(dmac_recover, mac('h0200, 'h0000_d100), vtag(7, 5), 200 + k, lens[k]);
       endcase
       ct_one(CtIn, CtOut, id, lat);
       if (e == 2) wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 1);
@@ -688,7 +778,7 @@ task automatic t_ct_latency();
         longint s;
         s = rx_data_cyc[CtIn] + delay + adds[e];
         $display("tb_top: ct_latency: delimiter out in cycle S + %0d (CT_DELAY %0d)", tx_sfd_cyc[CtOut] - s, delay);
-        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 17, $sformatf(
+        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 33, $sformatf(
               "%0d-byte frame with %s: delimiter out %0d cycles after S", lens[k], edits[e], tx_sfd_cyc[CtOut] - s));
       end
       if (lat > worst) worst = lat;

@@ -21,7 +21,11 @@ Features not built
 * Meters are built and pass the stream filter unit test (``make unit
   U=psfp``), but the reference model does not model them, so no top-level
   test covers a metered stream yet.
-* RMON counters beyond the basic per-port set are not built.
+* The port statistics are built (``make unit U=rmon``), but the events of
+  the transmit path, preemption, cut-through and the merge sublayer receive
+  are not connected yet, so TX_CLASS_c and the merge sublayer and
+  cut-through counters read 0. The reference model does not model the statistics, so
+  no top-level test compares a mixed run with it.
 * Line and branch coverage is not measured, so the 90% coverage target is
   unmet and has no figure yet.
 * Place and route, equivalence checks of a routed netlist and a gate-level

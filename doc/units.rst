@@ -231,6 +231,19 @@ configuration broadcasts, the table command ports (``gft_tbl_req_t`` and
 writes, the commits and the time base control. ``gft_irq_ctrl`` collects the
 interrupt sources.
 
+``gft_rmon`` keeps the 32 basic counters and the 64 statistics counters of
+every port as 64-bit rows of one two-port RAM. Each counter has an
+accumulator in flops (14 bits for the basic set, 10 bits for the
+statistics) that takes the increments of every cycle, and a sweep flushes
+one row per cycle into the RAM, so the accumulator never wraps. A read
+(``rd_valid``, ``rd_port``, ``rd_counter``, 0 to 31 basic and 32 to 95
+statistics) is answered three cycles later with the RAM row plus the
+accumulator, and it takes the place of that cycle's flush. Its inputs are
+the frame ends of the receive and transmit taps (``gft_rmon_tap``, which
+also classifies the destination address), the length errors by FCS of each
+``gft_mac_rx`` (``size_ev``), the merge sublayer receive events, the counter
+events ``cnt_ev`` and the drop events.
+
 Shared rules
 ------------
 

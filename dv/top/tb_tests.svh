@@ -56,6 +56,7 @@ task automatic run_test(input string name);
     "cpu_inject_gaps": t_cpu_inject_gaps();
     "line_rate_large": t_line_rate_uniform();
     "timestamps": t_timestamps();
+    "port_stats": t_port_stats();
     default: begin
       check(1'b0, $sformatf("unknown test %s", name));
     end
@@ -1336,4 +1337,68 @@ task automatic t_timestamps();
   drain(30000);
   rdc(GFT_IRQ_TS);
   for (int p = 0; p < NP; p++) ts_pop_all(p, 1'b1);
+endtask
+
+// ------------------------------------------------------------------
+// Port statistics of a known mix, counted from the stimulus
+
+// Read one statistics counter, low word first
+task automatic stat_read(input int p, input int k, output longint unsigned value);
+  int unsigned lo, hi;
+  bit err_lo, err_hi;
+  rd_raw(GFT_STAT_BASE(p) + GFT_STAT_LO(k), lo, err_lo);
+  rd_raw(GFT_STAT_BASE(p) + GFT_STAT_HI(k), hi, err_hi);
+  check(!err_lo && !err_hi, $sformatf("statistics port %0d counter %0d read without error", p, k));
+  value = {hi, lo};
+endtask
+
+task automatic stat_expect(input int p, input int k, input longint unsigned want, input string what);
+  longint unsigned value;
+  stat_read(p, k, value);
+  check(value == want, $sformatf("port %0d %s: %0d, sent %0d", p, what, value, want));
+endtask
+
+task automatic t_port_stats();
+  int in_port, out_port, id;
+  longint src;
+  bring_up();
+  basic_setup();
+  in_port = 1;
+  out_port = 0;
+  src = mac('h0200, 'h0000_0e00);
+  apb_sync();
+
+  // Broadcast, multicast and flooded unicast frames in three size bands
+  $display("tb_top: port statistics of a known mix");
+  for (int i = 0; i < 3; i++) send(in_port, frame(mac('hffff, 'hffff_ffff), src, -1, -1, 100));
+  for (int i = 0; i < 2; i++) send(in_port, frame(mac('h0100, 'h5e00_0099), src, -1, -1, 300));
+  for (int i = 0; i < 2; i++) send(in_port, frame(mac('h0200, 'h0000_7f00 + i), src, -1, -1, 1000));
+
+  // A runt with a right FCS, one with a wrong FCS, and a frame with a wrong FCS
+  send(in_port, frame(mac('h0200, 'h0000_7f10), src, -1, -1, 40));
+  id = frame(mac('h0200, 'h0000_7f11), src, -1, -1, 40);
+  m_frame_set_byte(id, 20, 'h5a);
+  send(in_port, id);
+  id = frame(mac('h0200, 'h0000_7f12), src, -1, -1, 200);
+  m_frame_set_byte(id, 20, 'h5a);
+  send(in_port, id);
+  drain(40000);
+
+  stat_expect(in_port, GFT_STAT_RX_BCAST, 3, "RX_BCAST");
+  stat_expect(in_port, GFT_STAT_RX_MCAST, 2, "RX_MCAST");
+  stat_expect(in_port, GFT_STAT_RX_UNDERSIZE, 1, "RX_UNDERSIZE");
+  stat_expect(in_port, GFT_STAT_RX_FRAGMENTS, 1, "RX_FRAGMENTS");
+  stat_expect(in_port, GFT_STAT_RX_BAND(1), 3, "RX_BAND_1");
+  stat_expect(in_port, GFT_STAT_RX_BAND(2), 1, "RX_BAND_2 (wrong FCS)");
+  stat_expect(in_port, GFT_STAT_RX_BAND(3), 2, "RX_BAND_3");
+  stat_expect(in_port, GFT_STAT_RX_BAND(4), 2, "RX_BAND_4");
+  stat_expect(in_port, GFT_STAT_RX_BAND(0), 0, "RX_BAND_0");
+  stat_expect(out_port, GFT_STAT_TX_BCAST, 3, "TX_BCAST");
+  stat_expect(out_port, GFT_STAT_TX_MCAST, 2, "TX_MCAST");
+  stat_expect(out_port, GFT_STAT_TX_BAND(1), 3, "TX_BAND_1");
+  stat_expect(out_port, GFT_STAT_TX_BAND(3), 2, "TX_BAND_3");
+  stat_expect(out_port, GFT_STAT_TX_BAND(4), 2, "TX_BAND_4");
+  stat_expect(out_port, GFT_STAT_RX_BCAST, 0, "RX_BCAST of the egress port");
+  read_counters(in_port);
+  read_counters(out_port);
 endtask

@@ -25,6 +25,7 @@ package gft_pkg;
   localparam int unsigned TickW = 16;
   localparam int unsigned GclIdxW = 10;
   localparam int unsigned TblDataW = 192;
+  localparam int unsigned CntSelW = 7;
 
   // Frame sizes in bytes, FCS included
   localparam int unsigned MinFrameBytes = 64;

@@ -24,7 +24,9 @@ module gft_mac_rx
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                 out_valid,
     output mac_word_t            out,
-    output gft_ptp_time_t        out_stamp
+    output gft_ptp_time_t        out_stamp,
+    // Length errors by FCS: undersize, fragment, long, jabber
+    output logic          [ 3:0] size_ev
 );
 
   // Frame limits in words of four bytes, FCS included
@@ -52,7 +54,8 @@ module gft_mac_rx
   typedef enum logic [1:0] {
     StateIdle,
     StatePreamble,
-    StateData
+    StateData,
+    StateSkip
   } state_e;
 
   function automatic logic is_smd(logic [7:0] delim);
@@ -129,6 +132,12 @@ module gft_mac_rx
     end
   end
 
+  // Length errors by FCS for the statistics
+  logic [1:0] runt_ev;
+  logic [1:0] long_ev;
+
+  assign size_ev = {long_ev, runt_ev};
+
   // Classify the cycle
   logic data_cycle;
   logic word_full;
@@ -196,7 +205,9 @@ module gft_mac_rx
       words <= '0;
       crc <= '1;
       stamp <= '0;
+      long_ev <= '0;
     end else begin
+      long_ev <= '0;
       case (state)
         StateIdle: begin
           if (rx_valid && !halt && start_good) state <= StatePreamble;
@@ -210,12 +221,29 @@ module gft_mac_rx
             else state <= StateIdle;
           end
         end
+        // Follow a frame past the size limit to its end for the statistics
+        StateSkip: begin
+          if (halt) begin
+            state <= StateIdle;
+          end else if (rx_valid && !word_full) begin
+            long_ev[0] <= !delim_error && end_is_terminate && (crc_next == GoodResidue);
+            long_ev[1] <= !delim_error && !(end_is_terminate && (crc_next == GoodResidue));
+            if (first_ctrl == 3'd0 && start_good) state <= StatePreamble;
+            else state <= StateIdle;
+          end
+        end
         default: begin
           if (halt) begin
             state <= StateIdle;
+          end else if (frame_end && frame_oversize && word_full) begin
+            state <= StateSkip;
+          end else if (frame_end && frame_oversize) begin
+            long_ev[0] <= !delim_error && end_is_terminate && (crc_next == GoodResidue);
+            long_ev[1] <= !delim_error && !(end_is_terminate && (crc_next == GoodResidue));
+            state <= StateIdle;
           end else if (frame_end) begin
             // A Start in place of Terminate also opens the next frame
-            if (!frame_oversize && first_ctrl == 3'd0 && start_good) state <= StatePreamble;
+            if (first_ctrl == 3'd0 && start_good) state <= StatePreamble;
             else state <= StateIdle;
           end
         end
@@ -229,9 +257,11 @@ module gft_mac_rx
         words <= '0;
         crc <= '1;
         stamp <= stamp_next;
-      end else if (data_cycle && !frame_oversize) begin
+      end else if (data_cycle || (rx_valid && state == StateSkip)) begin
+        // Keep the CRC past the size limit, so that the statistics can tell
+        // a long frame from a jabber
         crc <= crc_next;
-        if (word_full && words != '1) words <= words + 1'b1;
+        if (data_cycle && !frame_oversize && word_full && words != '1) words <= words + 1'b1;
       end
     end
   end
@@ -256,9 +286,16 @@ module gft_mac_rx
       out_valid <= 1'b0;
       out <= '0;
       out_stamp <= '0;
+      runt_ev <= '0;
     end else begin
       out_valid  <= 1'b0;
       tail_valid <= 1'b0;
+      runt_ev    <= '0;
+
+      if (tail_valid && !tail_code) begin
+        runt_ev[0] <= !tail_oversize && tail_runt && (crc == GoodResidue);
+        runt_ev[1] <= !tail_oversize && tail_runt && (crc != GoodResidue);
+      end
 
       if (tail_valid) begin
         out_valid <= 1'b1;

@@ -64,7 +64,7 @@ module gft_regs
     // Counters
     output logic                                     cnt_rd_valid,
     output logic           [     PortW-1:0]          cnt_rd_port,
-    output logic           [           4:0]          cnt_rd_counter,
+    output logic           [ CntSelW-1:0]          cnt_rd_counter,
     input  logic                                     cnt_rd_rsp_valid,
     input  logic           [          63:0]          cnt_rd_data,
     input  logic           [    NumPorts:0]          drop_seen,
@@ -84,6 +84,8 @@ module gft_regs
   localparam logic [15:0] GclEngineEnd = 16'(32'h0400 + 32'h40 * NumEngines);
   localparam logic [15:0] PortBase = 16'h1000;
   localparam logic [15:0] PortEnd = 16'(32'h1000 + 32'h200 * (NumPorts + 1));
+  localparam logic [15:0] StatBase = 16'h8000;
+  localparam logic [15:0] StatEnd = 16'(32'h8000 + 32'h200 * (NumPorts + 1));
 
   // Local registers
   localparam logic [15:0] AddrId = 16'h0000;
@@ -195,7 +197,8 @@ module gft_regs
   assign full_write = (req_q.strb == 4'b1111);
 
   assign to_gcl = (req_q.addr >= GclWindowBase && req_q.addr < GclEngineEnd);
-  assign to_port = (req_q.addr >= PortBase && req_q.addr < PortEnd);
+  assign to_port = (req_q.addr >= PortBase && req_q.addr < PortEnd) ||
+      (req_q.addr >= StatBase && req_q.addr < StatEnd);
 
   // Sub-blocks
   logic gcl_req_valid;

@@ -25,7 +25,7 @@ module gft_regs_port
     output logic          [NumPorts-1:0][    1:0] ts_pop,
     output logic                                  cnt_rd_valid,
     output logic          [   PortW-1:0]          cnt_rd_port,
-    output logic          [         4:0]          cnt_rd_counter,
+    output logic          [ CntSelW-1:0]          cnt_rd_counter,
     input  logic                                  cnt_rd_rsp_valid,
     input  logic          [        63:0]          cnt_rd_data
 );
@@ -36,6 +36,7 @@ module gft_regs_port
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned TsRowW = PortIdxW + 1;
   localparam logic [15:0] PortBase = 16'h1000;
+  localparam logic [15:0] StatBase = 16'h8000;
   localparam logic [ClassW-1:0] ClassMask = ClassW'(NumClasses - 1);
 
   // Offsets in a port block
@@ -83,8 +84,15 @@ module gft_regs_port
     return mask;
   endfunction
 
-  function automatic logic counter_listed(input logic [4:0] k);
-    return (k <= 5'd3) || (k >= 5'd9 && k <= 5'd14) || (k >= 5'd17);
+  // Basic counters are 0 to 31, port statistics 32 to 95
+  function automatic logic counter_listed(input logic [CntSelW-1:0] k);
+    logic [5:0] stat;
+    stat = 6'(k - CntSelW'(32));
+    if (k < CntSelW'(32)) return (k <= 3) || (k >= 9 && k <= 14) || (k >= 17);
+    return (stat <= 6'd5) || (stat >= 6'd8 && stat <= 6'd14) || (stat == 6'd16) ||
+        (stat == 6'd17) || (stat >= 6'd24 && stat <= 6'd30) ||
+        (stat >= 6'd32 && 32'(stat) < 32 + NumClasses) || (stat >= 6'd40 && stat <= 6'd42) ||
+        (stat >= 6'd44 && stat <= 6'd49) || (stat >= 6'd56 && stat <= 6'd59);
   endfunction
 
   typedef enum logic [2:0] {
@@ -131,7 +139,7 @@ module gft_regs_port
   // Counter high word latch
   logic latch_valid;
   logic [PortSelW-1:0] latch_port;
-  logic [4:0] latch_counter;
+  logic [CntSelW-1:0] latch_counter;
   logic [31:0] latch_high;
 
   // Decode the held request
@@ -141,7 +149,8 @@ module gft_regs_port
   logic [8:0] offset;
   logic cpu_port;
   logic is_counter;
-  logic [4:0] counter;
+  logic is_stat;
+  logic [CntSelW-1:0] counter;
   logic high_word;
   logic is_ts_time;
   logic is_ts_pop;
@@ -158,20 +167,22 @@ module gft_regs_port
 
   assign wmask = byte_mask(req_q.strb);
   assign wbits = req_q.wdata & wmask;
-  assign block_offset = req_q.addr - PortBase;
+  assign is_stat = req_q.addr[15];
+  assign block_offset = req_q.addr - (is_stat ? StatBase : PortBase);
   assign port = PortSelW'(block_offset >> 9);
   assign offset = req_q.addr[8:0];
   assign cpu_port = (32'(port) == NumPorts);
   assign port_index = cpu_port ? '0 : PortIdxW'(port);
-  assign is_counter = (offset >= OffCounters);
-  assign counter = offset[7:3];
+  assign is_counter = is_stat || (offset >= OffCounters);
+  assign counter = is_stat ? CntSelW'(32) + CntSelW'(offset[8:3]) : CntSelW'(offset[7:3]);
   assign high_word = offset[2];
-  assign is_ts_pop = !cpu_port && (offset == OffTsRxPop || offset == OffTsTxPop);
-  assign is_ts_time = !cpu_port && (offset > OffTsRxPop && offset <= OffTsTxNs) && !is_ts_pop;
+  assign is_ts_pop = !is_stat && !cpu_port && (offset == OffTsRxPop || offset == OffTsTxPop);
+  assign is_ts_time = !is_stat && !cpu_port && (offset > OffTsRxPop && offset <= OffTsTxNs) &&
+      !is_ts_pop;
   assign ts_dir = (offset >= OffTsTxPop);
-  assign is_max_sdu = (offset >= OffMaxSdu) && (offset < OffMaxSdu + 9'(4 * MaxSduRegs));
+  assign is_max_sdu = !is_stat && (offset >= OffMaxSdu) && (offset < OffMaxSdu + 9'(4 * MaxSduRegs));
   assign max_sdu_index = 2'(offset[3:2]);
-  assign is_cbs = !cpu_port && offset >= OffCbsFirst && offset <= OffCbsLast &&
+  assign is_cbs = !is_stat && !cpu_port && offset >= OffCbsFirst && offset <= OffCbsLast &&
       32'(offset[4:2]) < NumClasses;
   assign cbs_hi = offset[5];
   assign cbs_class = offset[4:2];
@@ -216,6 +227,11 @@ module gft_regs_port
         end
       end
     endcase
+    // The statistics block holds counters only
+    if (is_stat) begin
+      stored = 32'h0;
+      direct_err = req_q.write;
+    end
     merged = (stored & ~wmask) | wbits;
     if (is_cbs && !cbs_hi && req_q.write && merged > 32'(CbsSlopeMax)) begin
       direct_err = 1'b1;

@@ -149,6 +149,9 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
+  // Length errors by FCS from each MAC, for the statistics
+  logic [NumPorts-1:0][3:0] rx_size_ev;
+
   // Meter charges from the writers
   logic [NumCtx-1:0] charge_valid;
   logic [NumCtx-1:0] charge_ready;
@@ -234,7 +237,7 @@ module gft_switch
   logic [NumPorts:0] drop_seen;
   logic cnt_rd_valid;
   logic [PortW-1:0] cnt_rd_port;
-  logic [4:0] cnt_rd_counter;
+  logic [CntSelW-1:0] cnt_rd_counter;
   logic cnt_rd_rsp_valid;
   logic [63:0] cnt_rd_data;
 
@@ -272,7 +275,8 @@ module gft_switch
         .port_cfg (port_cfg[p]),
         .out_valid(mac_valid),
         .out      (mac_word),
-        .out_stamp(mac_stamp)
+        .out_stamp(mac_stamp),
+        .size_ev  (rx_size_ev[p])
     );
 
     if (CFG.merge_mask[p]) begin : g_merge
@@ -977,8 +981,22 @@ module gft_switch
   logic [NumCtx-1:0] count_tx_valid;
   logic [NumCtx-1:0][LenW-1:0] count_tx_len;
   logic [NumCtx-1:0] count_tx_good;
+  logic [NumCtx-1:0] count_rx_bcast;
+  logic [NumCtx-1:0] count_rx_mcast;
+  logic [NumCtx-1:0] count_tx_bcast;
+  logic [NumCtx-1:0] count_tx_mcast;
   logic [NumDropSources-1:0] count_drop_valid;
   gft_drop_ev_t count_drop[NumDropSources];
+
+  // Statistics events of the transmit path and cut-through, per port, and
+  // of the merge sublayer receive. Those not yet driven stay idle.
+  gft_cnt_ev_t cnt_ev[NumPorts+1];
+  logic [NumPorts-1:0][5:0] mm_rx_ev;
+
+  for (genvar p = 0; p <= NumPorts; p++) begin : g_cnt_ev
+    assign cnt_ev[p] = '0;
+  end
+  assign mm_rx_ev = '0;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx
     logic unused_rx_good;
@@ -994,7 +1012,9 @@ module gft_switch
         .end_valid(count_rx_valid[c]),
         .end_len  (count_rx_len[c]),
         .end_err  (count_rx_err[c]),
-        .end_good (unused_rx_good)
+        .end_good (unused_rx_good),
+        .end_bcast(count_rx_bcast[c]),
+        .end_mcast(count_rx_mcast[c])
     );
 
     // The merge sublayer has already appended the FCS at this tap
@@ -1008,7 +1028,9 @@ module gft_switch
         .end_valid(count_tx_valid[c]),
         .end_len  (count_tx_len[c]),
         .end_err  (unused_tx_err),
-        .end_good (count_tx_good[c])
+        .end_good (count_tx_good[c]),
+        .end_bcast(count_tx_bcast[c]),
+        .end_mcast(count_tx_mcast[c])
     );
 
     assign count_drop_valid[c] = writer_drop_valid[c];
@@ -1029,9 +1051,16 @@ module gft_switch
       .rx_valid    (count_rx_valid),
       .rx_len      (count_rx_len),
       .rx_err      (count_rx_err),
+      .rx_bcast    (count_rx_bcast),
+      .rx_mcast    (count_rx_mcast),
       .tx_valid    (count_tx_valid),
       .tx_len      (count_tx_len),
       .tx_good     (count_tx_good),
+      .tx_bcast    (count_tx_bcast),
+      .tx_mcast    (count_tx_mcast),
+      .rx_size_ev  (rx_size_ev),
+      .mm_rx_ev    (mm_rx_ev),
+      .cnt_ev      (cnt_ev),
       .drop_valid  (count_drop_valid),
       .drop_ev     (count_drop),
       .rd_valid    (cnt_rd_valid),

@@ -70,6 +70,18 @@ module tb_mac_rx;
   logic out_valid[2];
   gft_mac_word_t out[2];
   gft_ptp_time_t out_stamp[2];
+  logic [3:0] size_ev[2];
+
+  // Length errors by FCS: expected from the model, seen at the port
+  int unsigned size_expected[2][4];
+  int unsigned size_seen[2][4];
+  bit size_counting = 0;
+
+  always @(posedge clk) begin
+    for (int port = 0; port < 2; port++) begin
+      for (int k = 0; k < 4; k++) if (size_counting && size_ev[port][k]) size_seen[port][k]++;
+    end
+  end
 
   gft_mac_rx #(
       .MergeCapable(1'b0)
@@ -83,7 +95,8 @@ module tb_mac_rx;
       .port_cfg (port_cfg[0]),
       .out_valid(out_valid[0]),
       .out      (out[0]),
-      .out_stamp(out_stamp[0])
+      .out_stamp(out_stamp[0]),
+      .size_ev  (size_ev[0])
   );
 
   gft_mac_rx #(
@@ -98,7 +111,8 @@ module tb_mac_rx;
       .port_cfg (port_cfg[1]),
       .out_valid(out_valid[1]),
       .out      (out[1]),
-      .out_stamp(out_stamp[1])
+      .out_stamp(out_stamp[1]),
+      .size_ev  (size_ev[1])
   );
 
   // Expected frame: exact, or an abort that may be absent or cut short
@@ -255,6 +269,27 @@ module tb_mac_rx;
     return f;
   endfunction
 
+  // Length error of a frame for the statistics: 0 undersize, 1 fragment,
+  // 2 long, 3 jabber, -1 none
+  function automatic int size_kind(input wire_c w, input bit merge);
+    int wire_bytes;
+    bit fcs_right;
+    if (w.bad_preamble) return -1;
+    if (!(w.delim == DelimExpress || (merge && is_smd(w.delim)))) return -1;
+    if (merge && is_smd(w.delim)) return -1;
+    wire_bytes = (w.code_at >= 0) ? w.code_at : w.bytes.size();
+    fcs_right = (w.bytes.size() > 4) && (ref_crc(w.bytes, w.bytes.size() - 4) == {
+      w.bytes[w.bytes.size()-1], w.bytes[w.bytes.size()-2], w.bytes[w.bytes.size()-3],
+      w.bytes[w.bytes.size()-4]
+    });
+    if (wire_bytes > int'(MaxFrameBytes)) begin
+      return (w.code_at < 0 && w.end_kind == EndTerminate && fcs_right) ? 2 : 3;
+    end
+    if (w.code_at >= 0 || w.end_kind != EndTerminate || wire_bytes <= 4) return -1;
+    if (wire_bytes < int'(MinFrameBytes)) return fcs_right ? 0 : 1;
+    return -1;
+  endfunction
+
   // Random frame of the mix for one port
   function automatic wire_c random_frame(input bit merge, input bit clean);
     wire_c w;
@@ -343,6 +378,7 @@ module tb_mac_rx;
       max_gap = ($urandom_range(3) == 0) ? 0 : 3;
       f = model(w, port == 1);
       if (f != null) expected[port].push_back(f);
+      if (size_kind(w, port == 1) >= 0) size_expected[port][size_kind(w, port == 1)]++;
       for (int i = 0; i < w.data.size(); i++) begin
         drive_word(port, w.data[i], w.ctrl[i], max_gap);
         if (i == 1 && f != null) f.stamp = ref_stamp(now.ptp, port_cfg[port].rx_latency_ns);
@@ -536,21 +572,44 @@ module tb_mac_rx;
     rst_n = 1'b1;
 
     $display("tb_mac_rx: random traffic");
+    size_counting = 1;
     fork
       run_traffic(0, NumFrames);
       run_traffic(1, NumFrames);
     join
+    repeat (10) @(posedge clk);
+    size_counting = 0;
+    for (int port = 0; port < 2; port++) begin
+      for (int k = 0; k < 4; k++) begin
+        check(size_seen[port][k] == size_expected[port][k], $sformatf(
+              "port %0d length error kind %0d seen %0d times, expected %0d", port, k,
+              size_seen[port][k], size_expected[port][k]));
+      end
+    end
     $display("tb_mac_rx: aborts");
     fork
       run_aborts(0, NumAborts);
       run_aborts(1, NumAborts);
     join
     $display("tb_mac_rx: random traffic after aborts");
+    foreach (size_expected[port, k]) size_expected[port][k] = size_seen[port][k];
+    size_counting = 1;
     fork
       run_traffic(0, NumFrames / 4);
       run_traffic(1, NumFrames / 4);
     join
     repeat (20) @(posedge clk);
+
+    // Statistics events of the length errors
+    for (int port = 0; port < 2; port++) begin
+      $display("tb_mac_rx: port %0d undersize %0d, fragments %0d, long %0d, jabbers %0d", port,
+               size_seen[port][0], size_seen[port][1], size_seen[port][2], size_seen[port][3]);
+      for (int k = 0; k < 4; k++) begin
+        check(size_seen[port][k] == size_expected[port][k], $sformatf(
+              "port %0d length error kind %0d seen %0d times, expected %0d", port, k,
+              size_seen[port][k], size_expected[port][k]));
+      end
+    end
 
     for (int port = 0; port < 2; port++) begin
       while (expected[port].size() != 0 && expected[port][0].may_be_absent) begin

@@ -68,7 +68,7 @@ module tb_regs;
   logic [N-1:0][1:0] ts_pop;
   logic cnt_rd_valid;
   logic [PortW-1:0] cnt_rd_port;
-  logic [4:0] cnt_rd_counter;
+  logic [CntSelW-1:0] cnt_rd_counter;
   logic cnt_rd_rsp_valid;
   logic [63:0] cnt_rd_data;
   logic [N:0] drop_seen;
@@ -312,7 +312,23 @@ module tb_regs;
   logic table_err_next;
   gft_gcl_write_t gcl_seen[NumEngines][$];
   gft_commit_t commit_seen[NumEngines][$];
-  logic [63:0] counter_value[N+1][32];
+  logic [63:0] counter_value[N+1][96];
+
+  // Counters 0 to 31 are the basic set, 32 to 95 the port statistics
+  function automatic logic [15:0] counter_addr(input int unsigned p, input int unsigned k,
+                                               input bit high);
+    if (k < 32) return 16'(32'h1000 + 32'h200 * p + 32'h100 + 8 * k + (high ? 4 : 0));
+    return 16'(32'h8000 + 32'h200 * p + 8 * (k - 32) + (high ? 4 : 0));
+  endfunction
+
+  function automatic logic counter_listed(input int unsigned k);
+    int unsigned stat;
+    if (k < 32) return (k <= 3) || (k >= 9 && k <= 14) || (k >= 17);
+    stat = k - 32;
+    return (stat <= 5) || (stat >= 8 && stat <= 14) || stat == 16 || stat == 17 ||
+        (stat >= 24 && stat <= 30) || (stat >= 32 && stat < 32 + CFG.num_classes) ||
+        (stat >= 40 && stat <= 42) || (stat >= 44 && stat <= 49) || (stat >= 56 && stat <= 59);
+  endfunction
   gft_ts_entry_t ts_queue[N][2][$];
   int unsigned step_pulses = 0;
   int unsigned load_pulses = 0;
@@ -402,7 +418,7 @@ module tb_regs;
   // Counter stand-in answers three cycles after each read
   logic [2:0] cnt_pipe;
   logic [PortW-1:0] cnt_port_pipe[3];
-  logic [4:0] cnt_counter_pipe[3];
+  logic [CntSelW-1:0] cnt_counter_pipe[3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,7 +576,7 @@ module tb_regs;
     end
     for (int p = 0; p <= N; p++) begin
       cells_used[p] = '0;
-      for (int k = 0; k < 32; k++) counter_value[p][k] = {$urandom, $urandom};
+      for (int k = 0; k < 96; k++) counter_value[p][k] = {$urandom, $urandom};
     end
     for (int t = 0; t < NumTables; t++) table_answer[t] = '0;
     build_plain();
@@ -922,25 +938,29 @@ module tb_regs;
       logic listed;
       logic [63:0] value;
       p = $urandom_range(N);
-      k = $urandom_range(31);
-      listed = (k <= 3) || (k >= 9 && k <= 14) || (k >= 17);
+      k = $urandom_range(95);
+      listed = counter_listed(k);
       value = listed ? counter_value[p][k] : 64'h0;
-      rd_expect(port_addr(p, 12'(12'h100 + 8 * k)), value[31:0], "counter low word");
+      rd_expect(counter_addr(p, k, 0), value[31:0], "counter low word");
       if ($urandom_range(1)) begin
         // The high word was latched by the low read
         counter_value[p][k] = counter_value[p][k] + 64'h1_0000_0000;
-        rd_expect(port_addr(p, 12'(12'h104 + 8 * k)), value[63:32], "latched high word");
+        rd_expect(counter_addr(p, k, 1), value[63:32], "latched high word");
         value = listed ? counter_value[p][k] : 64'h0;
-        rd_expect(port_addr(p, 12'(12'h104 + 8 * k)), value[63:32], "unlatched high word");
+        rd_expect(counter_addr(p, k, 1), value[63:32], "unlatched high word");
       end else begin
         int unsigned other;
-        other = (k + 1 + $urandom_range(30)) % 32;
+        other = (k + 1 + $urandom_range(94)) % 96;
         counter_value[p][k] = counter_value[p][k] + 64'h1_0000_0000;
-        rd(port_addr(p, 12'(12'h100 + 8 * other)), data);
+        rd(counter_addr(p, other, 0), data);
         value = listed ? counter_value[p][k] : 64'h0;
-        rd_expect(port_addr(p, 12'(12'h104 + 8 * k)), value[63:32], "high word after another read");
+        rd_expect(counter_addr(p, k, 1), value[63:32], "high word after another read");
       end
     end
+
+    // The statistics block refuses writes and ends past the CPU port
+    wr_err(counter_addr(0, 32, 0), 32'h1, 4'hf, "write to a statistics counter");
+    rd_err(16'(32'h8000 + 32'h200 * (N + 1)), "statistics of a port above N");
 
     // Port state inputs
     for (int unsigned p = 0; p <= N; p++) begin

@@ -36,11 +36,18 @@ module tb_rmon;
   logic [NumCtx-1:0] tx_valid;
   logic [NumCtx-1:0][LenW-1:0] tx_len;
   logic [NumCtx-1:0] tx_good;
+  logic [NumCtx-1:0] rx_bcast;
+  logic [NumCtx-1:0] rx_mcast;
+  logic [NumCtx-1:0] tx_bcast;
+  logic [NumCtx-1:0] tx_mcast;
+  logic [N-1:0][3:0] rx_size_ev;
+  logic [N-1:0][5:0] mm_rx_ev;
+  gft_cnt_ev_t cnt_ev[NumPorts];
   logic [NumDropSources-1:0] drop_valid;
   gft_drop_ev_t drop_ev[NumDropSources];
   logic rd_valid;
   logic [PortW-1:0] rd_port;
-  logic [4:0] rd_counter;
+  logic [CntSelW-1:0] rd_counter;
   logic rd_rsp_valid;
   logic [63:0] rd_data;
   logic [NumPorts-1:0] drop_seen;
@@ -54,9 +61,16 @@ module tb_rmon;
       .rx_valid    (rx_valid),
       .rx_len      (rx_len),
       .rx_err      (rx_err),
+      .rx_bcast    (rx_bcast),
+      .rx_mcast    (rx_mcast),
       .tx_valid    (tx_valid),
       .tx_len      (tx_len),
       .tx_good     (tx_good),
+      .tx_bcast    (tx_bcast),
+      .tx_mcast    (tx_mcast),
+      .rx_size_ev  (rx_size_ev),
+      .mm_rx_ev    (mm_rx_ev),
+      .cnt_ev      (cnt_ev),
       .drop_valid  (drop_valid),
       .drop_ev     (drop_ev),
       .rd_valid    (rd_valid),
@@ -71,7 +85,10 @@ module tb_rmon;
   longint unsigned cycle = 0;
   longint unsigned rx_free[NumPorts];
   longint unsigned tx_free[NumPorts];
-  logic [63:0] model[NumPorts][32];
+  localparam int unsigned NumCounters = 96;
+  localparam int unsigned Rows = NumPorts * NumCounters;
+  logic [63:0] model[NumPorts][NumCounters];
+  longint unsigned ev_free[NumPorts];
   logic [NumPorts-1:0] model_drop;
 
   function automatic int unsigned port_of(input int unsigned ctx);
@@ -87,9 +104,10 @@ module tb_rmon;
 
   function automatic void clear_model();
     for (int p = 0; p < NumPorts; p++) begin
-      for (int k = 0; k < 32; k++) model[p][k] = '0;
+      for (int k = 0; k < NumCounters; k++) model[p][k] = '0;
       rx_free[p] = 0;
       tx_free[p] = 0;
+      ev_free[p] = 0;
     end
   endfunction
 
@@ -99,6 +117,19 @@ module tb_rmon;
 
   function automatic longint unsigned wire_cycles(input int unsigned len);
     return longint'((20 + len) * 64 / 100);
+  endfunction
+
+  // Size band of a length with FCS, -1 outside every band
+  function automatic int band_of(input int unsigned len);
+    if (len < 64) return -1;
+    if (len == 64) return 0;
+    if (len < 128) return 1;
+    if (len < 256) return 2;
+    if (len < 512) return 3;
+    if (len < 1024) return 4;
+    if (len <= 1518) return 5;
+    if (len <= 2000) return 6;
+    return -1;
   endfunction
 
   task automatic draw_events();
@@ -113,22 +144,59 @@ module tb_rmon;
       tx_valid[c] = ctx_exists(c) && (cycle >= tx_free[p]) && ($urandom_range(event_rate - 1) == 0);
       tx_len[c] = LenW'($urandom_range(64, 2000));
       tx_good[c] = ($urandom_range(7) != 0);
+      rx_bcast[c] = ($urandom_range(3) == 0);
+      rx_mcast[c] = !rx_bcast[c] && ($urandom_range(2) == 0);
+      tx_bcast[c] = ($urandom_range(3) == 0);
+      tx_mcast[c] = !tx_bcast[c] && ($urandom_range(2) == 0);
       if (rx_valid[c]) begin
+        int band;
+        band = band_of(rx_len[c] + ((c == 2 * N) ? 4 : 0));
         rx_free[p] = cycle + wire_cycles(rx_len[c]);
         if (rx_err[c] == RxOk) begin
           model[p][0] += 1;
           model[p][1] += 64'(rx_len[c]);
+          if (rx_bcast[c]) model[p][32+0] += 1;
+          if (rx_mcast[c]) model[p][32+1] += 1;
         end else begin
           model[p][8+int'(rx_err[c])] += 1;
         end
+        if ((rx_err[c] == RxOk || rx_err[c] == RxFcs) && band >= 0) model[p][32+8+band] += 1;
       end
       if (tx_valid[c]) begin
+        int band;
+        band = band_of(tx_len[c] + ((c == 2 * N) ? 4 : 0));
         tx_free[p] = cycle + wire_cycles(tx_len[c]);
         if (tx_good[c]) begin
           model[p][2] += 1;
           model[p][3] += 64'(tx_len[c]);
+          if (tx_bcast[c]) model[p][32+16] += 1;
+          if (tx_mcast[c]) model[p][32+17] += 1;
+          if (band >= 0) model[p][32+24+band] += 1;
         end
       end
+    end
+
+    // Port events, at most one set per port in a minimum frame time
+    for (int p = 0; p < NumPorts; p++) begin
+      bit fire;
+      fire = (cycle >= ev_free[p]) && ($urandom_range(event_rate - 1) == 0);
+      cnt_ev[p] = fire ? gft_cnt_ev_t'($urandom) : '0;
+      if (32'(cnt_ev[p].tx_class) >= CFG.num_classes) cnt_ev[p].tx_class = '0;
+      if (p < N) begin
+        rx_size_ev[p] = fire ? 4'($urandom) : '0;
+        mm_rx_ev[p] = fire ? 6'($urandom) : '0;
+        for (int k = 0; k < 4; k++) if (rx_size_ev[p][k]) model[p][32+2+k] += 1;
+        for (int k = 0; k < 6; k++) if (mm_rx_ev[p][k]) model[p][32+44+k] += 1;
+      end
+      if (fire) ev_free[p] = cycle + 18;
+      if (cnt_ev[p].tx_done) model[p][32+32+int'(cnt_ev[p].tx_class)] += 1;
+      if (cnt_ev[p].mm_fragment) model[p][32+40] += 1;
+      if (cnt_ev[p].mm_hold) model[p][32+41] += 1;
+      if (cnt_ev[p].mm_abandon) model[p][32+42] += 1;
+      if (cnt_ev[p].ct_sent) model[p][32+56] += 1;
+      if (cnt_ev[p].ct_stomped) model[p][32+57] += 1;
+      if (cnt_ev[p].ct_truncated) model[p][32+58] += 1;
+      if (cnt_ev[p].ct_stored) model[p][32+59] += 1;
     end
     for (int s = 0; s < NumDropSources; s++) begin
       drop_valid[s] = ($urandom_range(3) == 0);
@@ -146,6 +214,9 @@ module tb_rmon;
     tx_valid   = '0;
     drop_valid = '0;
     model_drop = '0;
+    rx_size_ev = '0;
+    mm_rx_ev   = '0;
+    for (int p = 0; p < NumPorts; p++) cnt_ev[p] = '0;
   endtask
 
   // Reads: expected value is the model before this cycle's events
@@ -193,18 +264,18 @@ module tb_rmon;
         int unsigned row;
         if ($urandom_range(2) == 0) begin
           // Aim at a row in the flush pipeline
-          row = (32'(u_dut.sweep_row) + 2 * NumPorts * 32 - $urandom_range(1, 2)) % (NumPorts * 32);
+          row = (32'(u_dut.sweep_row) + 2 * Rows - $urandom_range(1, 2)) % Rows;
           bypass_reads++;
         end else begin
-          row = $urandom_range(NumPorts * 32 - 1);
+          row = $urandom_range(Rows - 1);
         end
-        r.port = row / 32;
-        r.counter = row % 32;
+        r.port = row / NumCounters;
+        r.counter = row % NumCounters;
         r.expected = model[r.port][r.counter];
         reads.push_back(r);
         rd_valid = 1'b1;
         rd_port = PortW'(r.port);
-        rd_counter = 5'(r.counter);
+        rd_counter = CntSelW'(r.counter);
         gap = $urandom_range(1, read_gap);
       end else begin
         gap--;
@@ -220,7 +291,7 @@ module tb_rmon;
   // Read every counter and compare
   task automatic read_all();
     for (int p = 0; p < NumPorts; p++) begin
-      for (int k = 0; k < 32; k++) begin
+      for (int k = 0; k < NumCounters; k++) begin
         read_t r;
         @(negedge clk);
         r.port = p;
@@ -229,7 +300,7 @@ module tb_rmon;
         reads.push_back(r);
         rd_valid = 1'b1;
         rd_port = PortW'(p);
-        rd_counter = 5'(k);
+        rd_counter = CntSelW'(k);
         @(negedge clk);
         rd_valid = 1'b0;
       end
@@ -249,6 +320,10 @@ module tb_rmon;
       tx_len[c]  = '0;
       tx_good[c] = 1'b0;
     end
+    rx_bcast = '0;
+    rx_mcast = '0;
+    tx_bcast = '0;
+    tx_mcast = '0;
     for (int s = 0; s < NumDropSources; s++) drop_ev[s] = '0;
     rst_n = 1'b0;
     clear_model();
@@ -257,7 +332,7 @@ module tb_rmon;
 
     // Reads and events from the first cycle, while the first sweep clears the RAM
     $display("tb_rmon: first sweep");
-    run(NumPorts * 32 + 100, 4);
+    run(Rows + 100, 4);
 
     $display("tb_rmon: random events and reads");
     run(20000, 8);

@@ -23,8 +23,8 @@ copy that committed the number. A copy whose number is held by another
 record is its junior and has the role ``FrerParked``.
 
 A copy of a RECOVER stream that carries an R-tag is decided as follows,
-with d the signed 16-bit distance from R to its number and H the stream's
-history length.
+with d the signed 16-bit distance from R to its number, e the distance
+from the newest accepted number N, and H the stream's history length.
 
 =====================================================  ==================================
 Condition, first match wins                            Outcome
@@ -32,17 +32,18 @@ Condition, first match wins                            Outcome
 Two records hold the number, or one in state lost      ``DropFrerDuplicate``, discarded
 One record holds the number                            ``FrerParked``
 Take-any is set                                        ``FrerAccepted``
-d from 1 to 32767 (ahead of R, any distance)           ``FrerAccepted``
+e from H to 32767 (H or more past N)                   ``DropFrerRogue``, rogue
+d from 1 to 32767 (ahead of R)                         ``FrerAccepted``
 d from -(H-1) to 0 and its history bit clear           ``FrerAccepted``
 d from -(H-1) to 0 and its history bit set             ``DropFrerDuplicate``, discarded
 d from -32768 to -H                                    ``DropFrerRogue``, rogue
 =====================================================  ==================================
 
-Note that the window is one-sided. 802.1CB also treats a number H or more
-ahead as rogue, but here R lags every copy that is still pending, and after
-a short run of losses on one path the next good copy would be dropped
-although the other path had lost it too. A number ahead of R is therefore
-always accepted, and it moves the window when it commits.
+The rule ahead is measured from N, which an accepted header moves forward
+at once, and not from R. R lags every copy that is still pending, so a
+distance from R would make the next good copies of a healthy path rogue.
+The models of ``make model`` were written for the earlier one-sided window
+(every number ahead of R accepted) and were not run again with this rule.
 
 The end message of a copy with a role gives its verdict.
 

@@ -184,6 +184,7 @@ localparam int unsigned GFT_GCL_GATES = 32'h0208;
 localparam int unsigned GFT_GCL_GATES_MASK = 32'h0000FFFF;
 localparam int unsigned GFT_GCL_INTERVAL = 32'h020C;
 localparam int unsigned GFT_GCL_WRITE = 32'h0210;
+localparam int unsigned GFT_GCL_READ = 32'h0214;
 localparam int unsigned GFT_GCL_OP_SET = 0;
 localparam int unsigned GFT_GCL_OP_SET_AND_HOLD = 1;
 localparam int unsigned GFT_GCL_OP_SET_AND_RELEASE = 2;

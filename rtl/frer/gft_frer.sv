@@ -13,7 +13,6 @@ module gft_frer
     parameter type tbl_req_t = gft_tbl_req_t,
     parameter type tbl_rsp_t = gft_tbl_rsp_t,
     parameter type now_t = gft_now_t,
-    parameter type ct_frer_t = gft_ct_frer_t,
     localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
     input  logic     clk,
@@ -32,10 +31,6 @@ module gft_frer
     input  logic     done_valid   [NumCtx],
     output logic     done_ready   [NumCtx],
     input  done_t    done_msg     [NumCtx],
-    // Commit from cut-through
-    input  logic     ct_frer_valid,
-    output logic     ct_frer_ready,
-    input  ct_frer_t ct_frer,
     // Latent error found, one-cycle pulse
     output logic     latent_error,
     // Table commands
@@ -51,10 +46,9 @@ module gft_frer
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
   localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);
-  localparam int unsigned NumReq = 2 * NumCtx + 2;
+  localparam int unsigned NumReq = 2 * NumCtx + 1;
   localparam int unsigned ReqW = $clog2(NumReq + 1);
   localparam int unsigned TblReq = 2 * NumCtx;
-  localparam int unsigned CutReq = 2 * NumCtx + 1;
   localparam int unsigned SweepWait = 7;
   localparam int unsigned RecIdxW = $clog2(NumRec);
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
@@ -131,6 +125,7 @@ module gft_frer
   logic d_alloc;
   gft_frer_role_e d_alloc_role;
   logic d_pass;
+  logic d_late_rogue;
   tbl_rsp_t d_tbl_rsp;
 
   function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic slot);
@@ -152,7 +147,6 @@ module gft_frer
       requests[NumCtx+i] = done_valid[i];
     end
     requests[TblReq] = tbl_req_valid && !clearing;
-    requests[CutReq] = ct_frer_valid && !clearing;
   end
 
   // Round-robin grant from the pointer, only when no header arrives
@@ -181,7 +175,6 @@ module gft_frer
   // the table come out of its reset sweep
   assign tbl_req_ready = tbl_req_valid ? grant[TblReq] : !clearing;
   assign a_table = grant[TblReq];
-  assign ct_frer_ready = grant[CutReq];
 
   // Count the latent test time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,11 +252,6 @@ module gft_frer
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
-    end else if (grant[CutReq]) begin
-      a_op.kind = OpCut;
-      a_op.rec = rec_index(32'(ct_frer.ctx), ct_frer.slot);
-      a_op.stream = records[RecIdxW'(a_op.rec)].stream;
-      a_op.has_row = 1'b1;
     end else begin
       a_op.kind = OpSweep;
       a_op.stream = StreamW'(sweep_ptr);
@@ -398,6 +386,7 @@ module gft_frer
       .alloc       (d_alloc),
       .alloc_role  (d_alloc_role),
       .pass        (d_pass),
+      .late_rogue  (d_late_rogue),
       .latent_error(d_latent_error),
       .tbl_rsp     (d_tbl_rsp)
   );
@@ -421,22 +410,13 @@ module gft_frer
         end
         OpEnd: begin
           if (d_pass) begin
-            if (self_rec.state != RecCut) records[RecIdxW'(d_op.rec)].state <= RecPassed;
+            records[RecIdxW'(d_op.rec)].state <= RecPassed;
           end else begin
             records[RecIdxW'(d_op.rec)].valid <= 1'b0;
             if (self_rec.role == FrerAccepted) begin
               for (int unsigned i = 0; i < NumRec; i++) begin
                 if (match[i]) records[i].role <= FrerAccepted;
               end
-            end
-          end
-        end
-        OpCut: begin
-          records[RecIdxW'(d_op.rec)].state <= RecCut;
-          for (int unsigned i = 0; i < NumRec; i++) begin
-            if (match[i]) begin
-              records[i].role  <= FrerAccepted;
-              records[i].state <= RecLost;
             end
           end
         end
@@ -482,6 +462,7 @@ module gft_frer
     e_verdict.ctx <= CtxW'(d_op.rec >> 1);
     e_verdict.slot <= d_op.rec[0];
     e_verdict.pass <= d_pass;
+    e_verdict.rogue <= d_late_rogue;
     e_tbl_rsp <= d_tbl_rsp;
     w1_stream <= e_stream;
     w1_row <= e_row;
@@ -505,13 +486,6 @@ module gft_frer
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req.stream_valid |-> 32'(req.ctx) < NumCtx);
 
-  cut_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ct_frer_valid && !ct_frer_ready) |=> ct_frer_valid && $stable(
-      ct_frer
-  ))
-  else $error("gft_frer: cut-through commit dropped or changed while stalled");
-
   grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
@@ -525,7 +499,7 @@ module gft_frer
   // A number has at most one partner copy pending
   one_partner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone || d_op.kind == OpCut) |-> !match_multi)
+      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) |-> !match_multi)
   else $error("gft_frer: record %0d has two partner records", d_op.rec);
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_handshakes

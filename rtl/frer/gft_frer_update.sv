@@ -28,6 +28,7 @@ module gft_frer_update
     output logic                            alloc,
     output gft_frer_role_e                  alloc_role,
     output logic                            pass,
+    output logic                            late_rogue,
     output logic                            latent_error,
     output tbl_rsp_t                        tbl_rsp
 );
@@ -42,6 +43,7 @@ module gft_frer_update
     logic                                      take_any;
     logic [SeqW-1:0]                           gen_seq;
     logic [TickW-1:0]                          last_pass;
+    logic [SeqW-1:0]                           newest;
     logic [31:0]                               latent_base;
     logic [LatentTimeW-1:0]                    latent_test_at;
     logic [LatentTimeW-1:0]                    latent_reset_at;
@@ -74,6 +76,10 @@ module gft_frer_update
 
   // Behind the window, as a late copy can find its number
   logic behind_window;
+
+  // Distance from the newest accepted number
+  logic [SeqW-1:0] from_newest;
+  logic too_far;
 
   // Latent error test
   logic [31:0] balance;
@@ -131,6 +137,12 @@ module gft_frer_update
 
   assign behind_window = !ahead && !in_window;
 
+  // A number the history length or more past the newest accepted one,
+  // pending or committed, is rogue. The committed number lags the pending
+  // copies, so it cannot serve as the reference here.
+  assign from_newest = seq - row.newest;
+  assign too_far = !from_newest[SeqW-1] && (from_newest >= SeqW'(hist_len));
+
   // Balance of passed and discarded copies over the paths
   always_comb begin
     balance = row.counters[CntPassed][31:0] * 32'(row.cfg.latent_paths - 3'd1) -
@@ -143,8 +155,7 @@ module gft_frer_update
         ((latent_time - row.latent_reset_at) >= row.cfg.latent_reset_period);
   end
 
-  assign commit = ((op.kind == OpDone) && op.flag && (self_state == RecPassed)) ||
-      (op.kind == OpCut);
+  assign commit = (op.kind == OpDone) && op.flag && (self_state == RecPassed);
 
   // Apply one operation
   always_comb begin
@@ -158,6 +169,7 @@ module gft_frer_update
     alloc = 1'b0;
     alloc_role = FrerAccepted;
     pass = 1'b0;
+    late_rogue = 1'b0;
     latent_error = 1'b0;
     tbl_rsp = '0;
 
@@ -183,9 +195,14 @@ module gft_frer_update
               rsp.role = FrerParked;
               alloc = 1'b1;
               alloc_role = FrerParked;
+            end else if (!row.take_any && too_far) begin
+              rsp.drop = 1'b1;
+              rsp.reason = DropFrerRogue;
+              increment[CntRogue] = 1;
             end else if (row.take_any || ahead || (in_window && !seen)) begin
               rsp.role = FrerAccepted;
               alloc = 1'b1;
+              if (row.take_any || !from_newest[SeqW-1]) next.newest = seq;
             end else if (in_window) begin
               rsp.drop = 1'b1;
               rsp.reason = DropFrerDuplicate;
@@ -202,17 +219,17 @@ module gft_frer_update
       // A good copy whose number fell behind the window while it arrived
       // is checked again and counted rogue
       OpEnd: begin
-        pass = op.flag && (((self_state == RecWait) && (row.take_any || !behind_window)) ||
-                           (self_state == RecCut));
+        pass = op.flag && (self_state == RecWait) && (row.take_any || !behind_window);
         if (op.flag && (self_state == RecLost)) begin
           increment[CntDiscarded] = 1;
         end
         if (op.flag && (self_state == RecWait) && !row.take_any && behind_window) begin
           increment[CntRogue] = 1;
+          late_rogue = 1'b1;
         end
       end
 
-      OpDone, OpCut: begin
+      OpDone: begin
         if (commit) begin
           increment[CntPassed] = 1;
           next.last_pass = tick;
@@ -252,6 +269,7 @@ module gft_frer_update
               next.take_any = 1'b1;
               next.gen_seq = '0;
               next.last_pass = tick;
+              next.newest = '0;
               next.latent_base = balance;
               next.latent_test_at = latent_time;
               next.latent_reset_at = latent_time;
@@ -312,14 +330,8 @@ module gft_frer_update
 
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid && (op.kind == OpDone)) |-> self_valid &&
-      ((self_state == RecPassed) || (self_state == RecCut)))
+      (op_valid && (op.kind == OpDone)) |-> self_valid && (self_state == RecPassed))
   else $error("gft_frer_update: done message for record %0d not expected", op.rec);
-
-  cut_of_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid && (op.kind == OpCut)) |-> self_valid && (self_state == RecWait))
-  else $error("gft_frer_update: cut-through commit for record %0d not waiting", op.rec);
 
   header_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)

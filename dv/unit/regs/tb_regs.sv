@@ -51,6 +51,10 @@ module tb_regs;
   gft_tbl_rsp_t tbl_rsp[NumTables];
   logic [NumEngines-1:0] gcl_wr_valid;
   logic [NumEngines-1:0] gcl_wr_ready;
+  logic [NumEngines-1:0] gcl_rd_valid;
+  logic [GclIdxW-1:0] gcl_rd_idx;
+  logic [NumEngines-1:0] gcl_rd_rsp_valid;
+  gft_gcl_entry_t gcl_rd_entry[NumEngines];
   gft_gcl_write_t gcl_wr[NumEngines];
   logic commit_valid;
   logic commit_ready;
@@ -98,6 +102,10 @@ module tb_regs;
       .gcl_wr_valid    (gcl_wr_valid),
       .gcl_wr_ready    (gcl_wr_ready),
       .gcl_wr          (gcl_wr),
+      .gcl_rd_valid    (gcl_rd_valid),
+      .gcl_rd_idx      (gcl_rd_idx),
+      .gcl_rd_rsp_valid(gcl_rd_rsp_valid),
+      .gcl_rd_entry    (gcl_rd_entry),
       .commit_valid    (commit_valid),
       .commit_ready    (commit_ready),
       .commit_engine   (commit_engine),
@@ -386,6 +394,43 @@ module tb_regs;
       for (int e = 0; e < NumEngines; e++) begin
         if (gcl_wr_valid[e] && gcl_wr_ready[e]) gcl_seen[e].push_back(gcl_wr[e]);
         gcl_wr_ready[e] <= ($urandom_range(99) < gcl_ready_chance) || (gcl_waited > 20);
+      end
+    end
+  end
+
+  // Gate engine stand-ins answer admin reads from the entries written to
+  // them, after 3 to 40 cycles
+  gft_gcl_entry_t admin_entry[NumEngines][int unsigned];
+  int unsigned gcl_reads = 0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < NumEngines; e++) begin
+      if (rst_n && gcl_wr_valid[e] && gcl_wr_ready[e]) admin_entry[e][gcl_wr[e].idx] = gcl_wr[e].entry;
+    end
+  end
+
+  initial begin
+    gcl_rd_rsp_valid = '0;
+    foreach (gcl_rd_entry[e]) gcl_rd_entry[e] = '0;
+    forever begin
+      @(posedge clk);
+      for (int e = 0; e < NumEngines; e++) begin
+        if (rst_n && gcl_rd_valid[e]) begin
+          int unsigned idx;
+          int unsigned engine;
+          idx = gcl_rd_idx;
+          engine = e;
+          gcl_reads++;
+          fork
+            begin
+              repeat ($urandom_range(3, 40)) @(posedge clk);
+              gcl_rd_entry[engine] <= admin_entry[engine].exists(idx) ? admin_entry[engine][idx] : '0;
+              gcl_rd_rsp_valid[engine] <= 1'b1;
+              @(posedge clk);
+              gcl_rd_rsp_valid[engine] <= 1'b0;
+            end
+          join_none
+        end
       end
     end
   end
@@ -704,7 +749,7 @@ module tb_regs;
           16'h010C,
           16'h0128,
           16'h0140,
-          16'h0214,
+          16'h0218,
           16'h0300,
           16'h03FC,
           16'h0FFC,
@@ -716,6 +761,7 @@ module tb_regs;
       holes.push_back(port_addr(N, 12'h014));
       holes.push_back(port_addr(N, 12'h020));
       holes.push_back(port_addr(N, 12'h030));
+      holes.push_back(port_addr(0, 12'h080));
       holes.push_back(port_addr(0, 12'h0C0));
       holes.push_back(port_addr(0, 12'h0FC));
       holes.push_back(engine_addr(0, 8'h30));
@@ -1078,6 +1124,36 @@ module tb_regs;
       shadow[16'h020C] = interval;
     end
     gcl_ready_chance = 50;
+
+    // Admin entry reads through the window
+    $display("tb_regs: gate control list reads");
+    for (int unsigned n = 0; n < 40; n++) begin
+      int unsigned e;
+      int unsigned idx;
+      int unsigned reads_before;
+      gft_gcl_entry_t want;
+      e = $urandom_range(N);
+      if (admin_entry[e].num() == 0) continue;
+      void'(admin_entry[e].first(idx));
+      for (int skip = $urandom_range(admin_entry[e].num() - 1); skip > 0; skip--) begin
+        void'(admin_entry[e].next(idx));
+      end
+      want = admin_entry[e][idx];
+      reads_before = gcl_reads;
+      wr(16'h0200, 32'(e));
+      wr(16'h0204, 32'(idx));
+      wr_err(16'h0214, 32'h1, 4'h1, "partial GCL_READ");
+      wr(16'h0214, 32'h1);
+      check(gcl_reads == reads_before + 1, "one admin read per GCL_READ");
+      rd_expect(16'h0208, 32'(want.gates), "GCL_GATES of the entry read");
+      rd_expect(16'h020C, want.interval_ns, "GCL_INTERVAL of the entry read");
+      rd_expect(16'h0210, 32'(want.op), "GCL_WRITE holds the operation read");
+      rd_expect(16'h0204, (idx == Depth - 1) ? 32'h0 : 32'(idx + 1), "GCL_INDEX advanced by a read");
+      rd_expect(16'h0214, 32'h0, "GCL_READ reads zero");
+      shadow[16'h0208] = 32'(want.gates);
+      shadow[16'h020C] = want.interval_ns;
+    end
+    check(gcl_reads > 10, $sformatf("%0d admin reads", gcl_reads));
 
     // Commits
     $display("tb_regs: commits");

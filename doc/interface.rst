@@ -582,19 +582,22 @@ Recovery state
 
 A RECOVER stream has a committed state: a recovery number R, a history of L
 bits h[0] to h[L-1] where h[i] tells that number R - i was committed, and a
-take-any flag, set when the row is written. For a sequence number s let d
-be s - R taken modulo 65,536 as a signed value from -32,768 to 32,767.
-Against the committed state, s is
+take-any flag, set when the row is written. The row also keeps the newest
+accepted number N, which a header sets to its number when it is accepted
+with take-any set or with its number at or ahead of N. For a sequence
+number s let d be s - R and e be s - N, each taken modulo 65,536 as a
+signed value from -32,768 to 32,767. Without take-any, s is
 
-* new when take-any is set, or when 0 < d, or when -L < d <= 0 and h[-d]
-  is clear,
+* rogue when e >= L or d <= -L,
 * a duplicate when -L < d <= 0 and h[-d] is set,
-* rogue when d <= -L.
+* new otherwise, and with take-any set every number is new.
 
-The window is one-sided. R lags every copy that is still pending, so
-calling a number L or more ahead rogue would drop the next good copy after
-a short run of losses on one path, although the other path had lost the
-same numbers. The chapter FRER recovery and its models gives the case.
+The rule ahead is that of IEEE 802.1CB, measured from N rather than from
+R. R moves only at commits and lags every copy that is still pending, so a
+distance measured from R would call the next copies of a healthy path
+rogue while earlier ones wait for their ends. Note that when both paths
+lose L - 1 or more numbers in a row, every later number is rogue until
+the reset timer sets take-any.
 
 Committing s passes one copy of s and updates the state as follows, and
 only a commit changes R, the history or take-any.
@@ -1218,7 +1221,8 @@ in each of the following cases:
 An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
 cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
-cycles while its engine serves its own reads.
+cycles while its engine serves its own reads, and a ``GCL_READ`` up to
+4,096 further ``clk`` cycles while a step is pending.
 
 Address map
 ~~~~~~~~~~~
@@ -1410,7 +1414,13 @@ Admin entries are written through a window. Select the engine and the
 entry, set the gate bits and the interval, and write the operation to
 ``GCL_WRITE``. The access completes when the engine has stored the entry,
 and ``GCL_INDEX`` then advances by one, wrapping from the last entry to 0.
-Admin entries cannot be read back. Gate bit c of a port engine is the gate
+To read an admin entry back, select the engine and the entry and write 1
+to ``GCL_READ``. The access completes when the engine has answered, with
+the entry's gate bits in ``GCL_GATES``, its interval in ``GCL_INTERVAL``
+and its operation in ``GCL_WRITE``, and ``GCL_INDEX`` then advances as
+after a write. An entry never written reads as zero. While a commit is
+pending, the admin bank holds the list that the swap will replace, and
+that list is what a read returns. Gate bit c of a port engine is the gate
 of class c, and gate bit g of the stream gate engine is stream gate g.
 
 ======  ============  ======  ==========  ===================================================
@@ -1425,6 +1435,7 @@ Offset  Name          Access  Reset       Fields
 0x0210  GCL_WRITE     RW      0x00000000  1:0 operation: 0 SET, 1 SET_AND_HOLD,
                                           2 SET_AND_RELEASE (3 is an error); a write
                                           stores the entry
+0x0214  GCL_READ      WO      0x00000000  0 read the entry into the window
 ======  ============  ======  ==========  ===================================================
 
 A ``GCL_WRITE`` to an engine whose ``GCL_STATUS.PENDING`` is set ends with

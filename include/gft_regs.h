@@ -175,6 +175,7 @@
 #define GFT_GCL_GATES_MASK        0x0000FFFFu
 #define GFT_GCL_INTERVAL          0x020Cu
 #define GFT_GCL_WRITE             0x0210u
+#define GFT_GCL_READ              0x0214u
 #define GFT_GCL_OP_SET            0u
 #define GFT_GCL_OP_SET_AND_HOLD   1u
 #define GFT_GCL_OP_SET_AND_RELEASE 2u

@@ -726,7 +726,7 @@ module gft_ing_writer
             end else begin
               if (good) begin
                 drop_q <= 1'b1;
-                drop_reason_q <= DropFrerDuplicate;
+                drop_reason_q <= verdict.rogue ? DropFrerRogue : DropFrerDuplicate;
               end
               state <= EndRelease;
             end

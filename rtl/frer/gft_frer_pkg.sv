@@ -45,18 +45,16 @@ package gft_frer_pkg;
 
   // Stream row width for a history vector of hist bits
   function automatic int unsigned gft_frer_row_bits(int unsigned hist);
-    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + 32 + 2 * LatentTimeW +
+    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + SeqW + 32 + 2 * LatentTimeW +
         FrerCounters * FrerCounterW;
   endfunction
 
   // Pending record state: waiting for the end, passed and waiting for the
-  // done message, lost to a partner copy that committed the number, or
-  // committed by a cut-through copy while the stored frame goes on
+  // done message, or lost to a partner copy that committed the number
   typedef enum logic [1:0] {
     RecWait,
     RecPassed,
-    RecLost,
-    RecCut
+    RecLost
   } gft_frer_rec_state_e;
 
   typedef struct packed {
@@ -72,8 +70,7 @@ package gft_frer_pkg;
     OpEnd,
     OpDone,
     OpTable,
-    OpSweep,
-    OpCut
+    OpSweep
   } gft_frer_op_e;
 
   // One operation in the update pipeline

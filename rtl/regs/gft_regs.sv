@@ -45,6 +45,10 @@ module gft_regs
     output logic           [NumEngines-1:0]          gcl_wr_valid,
     input  logic           [NumEngines-1:0]          gcl_wr_ready,
     output gcl_write_t                               gcl_wr          [NumEngines],
+    output logic           [NumEngines-1:0]          gcl_rd_valid,
+    output logic           [   GclIdxW-1:0]          gcl_rd_idx,
+    input  logic           [NumEngines-1:0]          gcl_rd_rsp_valid,
+    input  gft_gcl_entry_t                           gcl_rd_entry    [NumEngines],
     output logic                                     commit_valid,
     input  logic                                     commit_ready,
     output logic           [     PortW-1:0]          commit_engine,
@@ -64,7 +68,7 @@ module gft_regs
     // Counters
     output logic                                     cnt_rd_valid,
     output logic           [     PortW-1:0]          cnt_rd_port,
-    output logic           [           4:0]          cnt_rd_counter,
+    output logic           [ CntSelW-1:0]          cnt_rd_counter,
     input  logic                                     cnt_rd_rsp_valid,
     input  logic           [          63:0]          cnt_rd_data,
     input  logic           [    NumPorts:0]          drop_seen,
@@ -84,6 +88,8 @@ module gft_regs
   localparam logic [15:0] GclEngineEnd = 16'(32'h0400 + 32'h40 * NumEngines);
   localparam logic [15:0] PortBase = 16'h1000;
   localparam logic [15:0] PortEnd = 16'(32'h1000 + 32'h200 * (NumPorts + 1));
+  localparam logic [15:0] StatBase = 16'h8000;
+  localparam logic [15:0] StatEnd = 16'(32'h8000 + 32'h200 * (NumPorts + 1));
 
   // Local registers
   localparam logic [15:0] AddrId = 16'h0000;
@@ -195,7 +201,8 @@ module gft_regs
   assign full_write = (req_q.strb == 4'b1111);
 
   assign to_gcl = (req_q.addr >= GclWindowBase && req_q.addr < GclEngineEnd);
-  assign to_port = (req_q.addr >= PortBase && req_q.addr < PortEnd);
+  assign to_port = (req_q.addr >= PortBase && req_q.addr < PortEnd) ||
+      (req_q.addr >= StatBase && req_q.addr < StatEnd);
 
   // Sub-blocks
   logic gcl_req_valid;
@@ -227,6 +234,10 @@ module gft_regs
       .gcl_wr_valid (gcl_wr_valid),
       .gcl_wr_ready (gcl_wr_ready),
       .gcl_wr       (gcl_wr),
+      .gcl_rd_valid (gcl_rd_valid),
+      .gcl_rd_idx   (gcl_rd_idx),
+      .gcl_rd_rsp_valid(gcl_rd_rsp_valid),
+      .gcl_rd_entry (gcl_rd_entry),
       .commit_valid (commit_valid),
       .commit_ready (commit_ready),
       .commit_engine(commit_engine),

@@ -7,6 +7,7 @@ module gft_regs_gcl
     parameter type req_t = gft_reg_req_t,
     parameter type rsp_t = gft_reg_rsp_t,
     parameter type gcl_write_t = gft_gcl_write_t,
+    parameter type gcl_entry_t = gft_gcl_entry_t,
     parameter type commit_t = gft_commit_t,
     parameter type commit_status_t = gft_commit_status_t,
     parameter type gate_status_t = gft_gate_status_t,
@@ -21,6 +22,10 @@ module gft_regs_gcl
     output logic           [NumEngines-1:0] gcl_wr_valid,
     input  logic           [NumEngines-1:0] gcl_wr_ready,
     output gcl_write_t                      gcl_wr       [NumEngines],
+    output logic           [NumEngines-1:0] gcl_rd_valid,
+    output logic           [   GclIdxW-1:0] gcl_rd_idx,
+    input  logic           [NumEngines-1:0] gcl_rd_rsp_valid,
+    input  gcl_entry_t                      gcl_rd_entry [NumEngines],
     output logic                            commit_valid,
     input  logic                            commit_ready,
     output logic           [     PortW-1:0] commit_engine,
@@ -55,6 +60,7 @@ module gft_regs_gcl
   localparam logic [15:0] AddrGates = 16'h0208;
   localparam logic [15:0] AddrInterval = 16'h020c;
   localparam logic [15:0] AddrWrite = 16'h0210;
+  localparam logic [15:0] AddrRead = 16'h0214;
   localparam logic [15:0] EngineBase = 16'h0400;
   localparam logic [15:0] EngineEnd = 16'(32'h0400 + 32'h40 * NumEngines);
 
@@ -77,7 +83,8 @@ module gft_regs_gcl
     StRamWait,
     StRamUse,
     StGclWait,
-    StHandWait
+    StHandWait,
+    StGclRead
   } state_e;
 
   function automatic logic [31:0] byte_mask(input logic [3:0] strb);
@@ -160,7 +167,7 @@ module gft_regs_gcl
   assign wmask = byte_mask(req_q.strb);
   assign wbits = req_q.wdata & wmask;
   assign full_write = (req_q.strb == 4'b1111);
-  assign in_window = (req_q.addr >= AddrSel && req_q.addr <= AddrWrite);
+  assign in_window = (req_q.addr >= AddrSel && req_q.addr <= AddrRead);
   assign in_engine = (req_q.addr >= EngineBase && req_q.addr < EngineEnd);
   assign engine_offset = req_q.addr - EngineBase;
   assign engine = in_engine ? EngineW'(engine_offset >> 6) : '0;
@@ -181,12 +188,14 @@ module gft_regs_gcl
   logic [31:0] direct_rdata;
   logic direct_err;
   logic gcl_start;
+  logic gcl_read_start;
   logic [31:0] merged;
 
   always_comb begin
     direct_rdata = 32'h0;
     direct_err = 1'b0;
     gcl_start = 1'b0;
+    gcl_read_start = 1'b0;
     unique case (req_q.addr)
       AddrSel: direct_rdata = 32'(sel);
       AddrIndex: direct_rdata = 32'(index);
@@ -204,6 +213,10 @@ module gft_regs_gcl
         AddrWrite: begin
           direct_err = req_q.write && (!full_write || req_q.wdata[1:0] == 2'd3 || pending[sel]);
           gcl_start  = req_q.write && !direct_err;
+        end
+        AddrRead: begin
+          direct_err = req_q.write && !full_write;
+          gcl_read_start = req_q.write && !direct_err && req_q.wdata[0];
         end
         default: direct_err = 1'b1;
       endcase
@@ -333,6 +346,7 @@ module gft_regs_gcl
       interval <= '0;
       write_op <= '0;
       gcl_wr_valid <= '0;
+      gcl_rd_valid <= '0;
       admin_written <= '0;
       queued <= '0;
       handed <= '0;
@@ -390,6 +404,11 @@ module gft_regs_gcl
               gcl_wr_valid[sel] <= 1'b1;
               state <= StGclWait;
             end
+            if (gcl_read_start) begin
+              rsp_valid <= 1'b0;
+              gcl_rd_valid[sel] <= 1'b1;
+              state <= StGclRead;
+            end
           end
         end
 
@@ -414,6 +433,21 @@ module gft_regs_gcl
         StGclWait: begin
           if ((gcl_wr_valid & gcl_wr_ready) != '0) begin
             gcl_wr_valid <= '0;
+            index <= (32'(index) == Depth - 1) ? '0 : index + 1'b1;
+            rsp_valid <= 1'b1;
+            rsp.err <= 1'b0;
+            rsp.rdata <= 32'h0;
+            state <= StIdle;
+          end
+        end
+
+        // Load the admin entry into the window, as a write would take it
+        StGclRead: begin
+          gcl_rd_valid <= '0;
+          if (gcl_rd_rsp_valid[sel]) begin
+            gates <= gcl_rd_entry[sel].gates;
+            interval <= gcl_rd_entry[sel].interval_ns;
+            write_op <= 2'(gcl_rd_entry[sel].op);
             index <= (32'(index) == Depth - 1) ? '0 : index + 1'b1;
             rsp_valid <= 1'b1;
             rsp.err <= 1'b0;
@@ -453,6 +487,8 @@ module gft_regs_gcl
     end
   end
 
+  assign gcl_rd_idx = index;
+
   // Admin entry write, the same for every engine
   for (genvar e = 0; e < NumEngines; e++) begin : g_gcl_wr
     always_comb begin
@@ -485,6 +521,12 @@ module gft_regs_gcl
     $error(
         "gft_regs_gcl: engine %0d took over %0d cycles to take an admin write", sel, GclWaitCycles
     );
+
+  one_gcl_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gcl_rd_valid));
+
+  read_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) (gcl_rd_valid != '0) |=> (gcl_rd_valid == '0));
 
   one_gcl_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gcl_wr_valid));

@@ -150,6 +150,9 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
+  // Length errors by FCS from each MAC, for the statistics
+  logic [NumPorts-1:0][3:0] rx_size_ev;
+
   // Meter charges from the writers
   logic [NumCtx-1:0] charge_valid;
   logic [NumCtx-1:0] charge_ready;
@@ -223,6 +226,10 @@ module gft_switch
   // Gates
   logic [NumEngines-1:0] gcl_wr_valid;
   logic [NumEngines-1:0] gcl_wr_ready;
+  logic [NumEngines-1:0] gcl_rd_valid;
+  logic [GclIdxW-1:0] gcl_rd_idx;
+  logic [NumEngines-1:0] gcl_rd_rsp_valid;
+  gft_gcl_entry_t gcl_rd_entry[NumEngines];
   gft_gcl_write_t gcl_wr[NumEngines];
   logic commit_valid;
   logic commit_ready;
@@ -251,7 +258,7 @@ module gft_switch
   logic [NumPorts:0] drop_seen;
   logic cnt_rd_valid;
   logic [PortW-1:0] cnt_rd_port;
-  logic [4:0] cnt_rd_counter;
+  logic [CntSelW-1:0] cnt_rd_counter;
   logic cnt_rd_rsp_valid;
   logic [63:0] cnt_rd_data;
 
@@ -289,7 +296,8 @@ module gft_switch
         .port_cfg (port_cfg[p]),
         .out_valid(mac_valid),
         .out      (mac_word),
-        .out_stamp(mac_stamp)
+        .out_stamp(mac_stamp),
+        .size_ev  (rx_size_ev[p])
     );
 
     if (CFG.merge_mask[p]) begin : g_merge
@@ -588,12 +596,14 @@ module gft_switch
       .ct_frer      (ct_frer)
   );
 
-  // The counters take no cut-through events yet
+  // FRER takes no commit from cut-through, and the counters take no cut-through events yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ct_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_ct_events = (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) ||
+  assign ct_frer_ready = 1'b1;
+  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) ||
+      (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) ||
       (ct_stored != '0) || (ct_hold != '0) || (ct_claim_valid != '0) || (ct_claim[0] != '0);
 
   // Header pipeline
@@ -693,9 +703,6 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
-      .ct_frer_valid(ct_frer_valid),
-      .ct_frer_ready(ct_frer_ready),
-      .ct_frer      (ct_frer),
       .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),
@@ -1292,8 +1299,6 @@ module gft_switch
 
   // Gate engine of each port, then the stream gate engine
   for (genvar g = 0; g < NumEngines; g++) begin : g_gate
-    logic unused_rd_valid;
-    gft_gcl_entry_t unused_rd_entry;
 
     gft_gate_engine #(
         .CFG     (CFG),
@@ -1307,10 +1312,10 @@ module gft_switch
         .gcl_wr_valid    (gcl_wr_valid[g]),
         .gcl_wr_ready    (gcl_wr_ready[g]),
         .gcl_wr          (gcl_wr[g]),
-        .gcl_rd_valid    (1'b0),
-        .gcl_rd_idx      ('0),
-        .gcl_rd_rsp_valid(unused_rd_valid),
-        .gcl_rd_entry    (unused_rd_entry),
+        .gcl_rd_valid    (gcl_rd_valid[g]),
+        .gcl_rd_idx      (gcl_rd_idx),
+        .gcl_rd_rsp_valid(gcl_rd_rsp_valid[g]),
+        .gcl_rd_entry    (gcl_rd_entry[g]),
         .swap_valid      (swap_valid[g]),
         .swap            (swap[g]),
         .status          (commit_status[g]),
@@ -1447,8 +1452,22 @@ module gft_switch
   logic [NumCtx-1:0] count_tx_valid;
   logic [NumCtx-1:0][LenW-1:0] count_tx_len;
   logic [NumCtx-1:0] count_tx_good;
+  logic [NumCtx-1:0] count_rx_bcast;
+  logic [NumCtx-1:0] count_rx_mcast;
+  logic [NumCtx-1:0] count_tx_bcast;
+  logic [NumCtx-1:0] count_tx_mcast;
   logic [NumDropSources-1:0] count_drop_valid;
   gft_drop_ev_t count_drop[NumDropSources];
+
+  // Statistics events of the transmit path and cut-through, per port, and
+  // of the merge sublayer receive. Those not yet driven stay idle.
+  gft_cnt_ev_t cnt_ev[NumPorts+1];
+  logic [NumPorts-1:0][5:0] mm_rx_ev;
+
+  for (genvar p = 0; p <= NumPorts; p++) begin : g_cnt_ev
+    assign cnt_ev[p] = '0;
+  end
+  assign mm_rx_ev = '0;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx
     logic unused_rx_good;
@@ -1464,7 +1483,9 @@ module gft_switch
         .end_valid(count_rx_valid[c]),
         .end_len  (count_rx_len[c]),
         .end_err  (count_rx_err[c]),
-        .end_good (unused_rx_good)
+        .end_good (unused_rx_good),
+        .end_bcast(count_rx_bcast[c]),
+        .end_mcast(count_rx_mcast[c])
     );
 
     gft_rmon_tap #(
@@ -1477,7 +1498,9 @@ module gft_switch
         .end_valid(count_tx_valid[c]),
         .end_len  (count_tx_len[c]),
         .end_err  (unused_tx_err),
-        .end_good (count_tx_good[c])
+        .end_good (count_tx_good[c]),
+        .end_bcast(count_tx_bcast[c]),
+        .end_mcast(count_tx_mcast[c])
     );
 
     assign count_drop_valid[c] = writer_drop_valid[c];
@@ -1498,9 +1521,16 @@ module gft_switch
       .rx_valid    (count_rx_valid),
       .rx_len      (count_rx_len),
       .rx_err      (count_rx_err),
+      .rx_bcast    (count_rx_bcast),
+      .rx_mcast    (count_rx_mcast),
       .tx_valid    (count_tx_valid),
       .tx_len      (count_tx_len),
       .tx_good     (count_tx_good),
+      .tx_bcast    (count_tx_bcast),
+      .tx_mcast    (count_tx_mcast),
+      .rx_size_ev  (rx_size_ev),
+      .mm_rx_ev    (mm_rx_ev),
+      .cnt_ev      (cnt_ev),
       .drop_valid  (count_drop_valid),
       .drop_ev     (count_drop),
       .rd_valid    (cnt_rd_valid),
@@ -1534,6 +1564,10 @@ module gft_switch
       .gcl_wr_valid    (gcl_wr_valid),
       .gcl_wr_ready    (gcl_wr_ready),
       .gcl_wr          (gcl_wr),
+      .gcl_rd_valid    (gcl_rd_valid),
+      .gcl_rd_idx      (gcl_rd_idx),
+      .gcl_rd_rsp_valid(gcl_rd_rsp_valid),
+      .gcl_rd_entry    (gcl_rd_entry),
       .commit_valid    (commit_valid),
       .commit_ready    (commit_ready),
       .commit_engine   (commit_engine),

@@ -692,7 +692,7 @@ module tb_buf_path;
             sent[c][i].verdict_known = 1'b1;
             if (!end_msg[c].good) sent[c][i].good = 1'b0;
             verdicts.push_back('{cycle + 1 + $urandom_range(12),
-                               '{ctx: CtxW'(c), slot: end_msg[c].slot, pass: sent[c][i].pass}});
+                               '{ctx: CtxW'(c), slot: end_msg[c].slot, pass: sent[c][i].pass, rogue: 1'b0}});
           end
         end
 

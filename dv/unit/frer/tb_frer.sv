@@ -50,9 +50,6 @@ module tb_frer;
   gft_tbl_req_t tbl_req;
   logic tbl_rsp_valid;
   gft_tbl_rsp_t tbl_rsp;
-  logic ct_frer_valid;
-  logic ct_frer_ready;
-  gft_ct_frer_t ct_frer;
   logic latent_error;
 
   gft_frer #(
@@ -72,9 +69,6 @@ module tb_frer;
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
-      .ct_frer_valid(ct_frer_valid),
-      .ct_frer_ready(ct_frer_ready),
-      .ct_frer      (ct_frer),
       .latent_error (latent_error),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),
@@ -98,6 +92,7 @@ module tb_frer;
     bit take_any;
     bit [15:0] gen;
     bit [15:0] last_pass;
+    bit [15:0] newest;
     bit latent_en;
     int unsigned latent_paths;
     int unsigned latent_difference;
@@ -111,10 +106,12 @@ module tb_frer;
     int unsigned stream;
     bit [15:0] seq;
     bit parked;
-    int unsigned state;  // 0 wait, 1 passed, 2 lost, 3 committed by cut-through
+    int unsigned state;  // 0 wait, 1 passed, 2 lost
   } model_rec_t;
 
   model_row_t rows[NumStreams];
+  int unsigned rogue_ahead[int unsigned];
+  bit model_late_rogue;
   model_rec_t recs[  2*NumCtx];
 
   function automatic void model_commit(int unsigned s, bit [15:0] seq);
@@ -154,6 +151,10 @@ module tb_frer;
       end
     end
     rows[s] = r;
+  endfunction
+
+  function automatic int unsigned key(int unsigned s, bit [15:0] seq);
+    return s * 65536 + seq;
   endfunction
 
   function automatic gft_frer_rsp_t model_header(gft_frer_req_t q);
@@ -205,9 +206,17 @@ module tb_frer;
       rows[q.stream].counters[1]++;
     end else if (match_count == 1) begin
       a.role = FrerParked;
+    end else if (!rows[q.stream].take_any && 16'(q.seq - rows[q.stream].newest) < 16'h8000 &&
+                 16'(q.seq - rows[q.stream].newest) >= rows[q.stream].hist_len) begin
+      a.drop   = 1;
+      a.reason = DropFrerRogue;
+      rows[q.stream].counters[3]++;
+      rogue_ahead[key(q.stream, q.seq)]++;
     end else if (rows[q.stream].take_any || ahead ||
                  (in_window && !rows[q.stream].history[behind])) begin
       a.role = FrerAccepted;
+      if (rows[q.stream].take_any || 16'(q.seq - rows[q.stream].newest) < 16'h8000)
+        rows[q.stream].newest = q.seq;
     end else if (in_window) begin
       a.drop   = 1;
       a.reason = DropFrerDuplicate;
@@ -237,6 +246,7 @@ module tb_frer;
     int unsigned idx;
     bit pass;
     idx = 2 * ctx + slot;
+    model_late_rogue = 0;
     if (!recs[idx].valid || recs[idx].state == 1) begin
       $error("tb_frer: end message for record %0d not expected", idx);
       errors++;
@@ -255,12 +265,13 @@ module tb_frer;
       delta = recs[idx].seq - r.recovery;
       behind = r.recovery - recs[idx].seq;
       behind_window = !r.take_any && !(delta != 0 && delta < 16'h8000) && behind >= r.hist_len;
-      pass = good && ((recs[idx].state == 0 && !behind_window) || recs[idx].state == 3);
-      if (good && recs[idx].state == 0 && behind_window) rows[recs[idx].stream].counters[3]++;
+      pass = good && recs[idx].state == 0 && !behind_window;
+      model_late_rogue = good && recs[idx].state == 0 && behind_window;
+      if (model_late_rogue) rows[recs[idx].stream].counters[3]++;
     end
     if (good && recs[idx].state == 2) rows[recs[idx].stream].counters[1]++;
     if (pass) begin
-      if (recs[idx].state != 3) recs[idx].state = 1;
+      recs[idx].state = 1;
     end else begin
       if (!recs[idx].parked) begin
         foreach (recs[i]) begin
@@ -277,12 +288,12 @@ module tb_frer;
   function automatic void model_done(int unsigned ctx, bit slot, bit admitted);
     int unsigned idx;
     idx = 2 * ctx + slot;
-    if (!recs[idx].valid || (recs[idx].state != 1 && recs[idx].state != 3)) begin
+    if (!recs[idx].valid || recs[idx].state != 1) begin
       $error("tb_frer: done message for record %0d not expected", idx);
       errors++;
       return;
     end
-    if (admitted && recs[idx].state == 1) model_commit(recs[idx].stream, recs[idx].seq);
+    if (admitted) model_commit(recs[idx].stream, recs[idx].seq);
     foreach (recs[i]) begin
       if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
           recs[i].seq == recs[idx].seq) begin
@@ -291,26 +302,6 @@ module tb_frer;
       end
     end
     recs[idx].valid = 0;
-  endfunction
-
-  // A cut-through copy left good: commit now, and the stored frame goes on
-  function automatic void model_cut(int unsigned ctx, bit slot);
-    int unsigned idx;
-    idx = 2 * ctx + slot;
-    if (!recs[idx].valid || recs[idx].state != 0 || recs[idx].parked) begin
-      $error("tb_frer: cut-through commit for record %0d not expected", idx);
-      errors++;
-      return;
-    end
-    model_commit(recs[idx].stream, recs[idx].seq);
-    recs[idx].state = 3;
-    foreach (recs[i]) begin
-      if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
-          recs[i].seq == recs[idx].seq) begin
-        recs[i].parked = 0;
-        recs[i].state  = 2;
-      end
-    end
   endfunction
 
   function automatic gft_tbl_rsp_t model_table(gft_tbl_req_t t);
@@ -360,6 +351,7 @@ module tb_frer;
       rows[s].latent_difference = t.data[62:47];
       rows[s].latent_period = t.data[78:63];
       rows[s].latent_reset_period = t.data[94:79];
+      rows[s].newest = 0;
       rows[s].recovery = 0;
       rows[s].history = 0;
       rows[s].take_any = 1;
@@ -402,10 +394,6 @@ module tb_frer;
   int unsigned duplicates = 0;
   bit model_on = 1'b1;
 
-  function automatic int unsigned key(int unsigned s, bit [15:0] seq);
-    return s * 65536 + seq;
-  endfunction
-
   always @(posedge clk) begin
     if (rst_n && model_on) begin
       // Answers due now; a verdict or table answer must be expected
@@ -446,6 +434,7 @@ module tb_frer;
           e.verdict.ctx = CtxW'(i);
           e.verdict.slot = end_msg[i].slot;
           e.verdict.pass = model_end(i, end_msg[i].slot, end_msg[i].good);
+          e.verdict.rogue = model_late_rogue;
           expected.push_back(e);
         end
         if (done_valid[i] && done_ready[i]) begin
@@ -462,7 +451,6 @@ module tb_frer;
           end
         end
       end
-      if (ct_frer_valid && ct_frer_ready) model_cut(ct_frer.ctx, ct_frer.slot);
       if (tbl_req_valid && tbl_req_ready) begin
         expect_t e;
         e = '{due: cycle + Latency, kind: 2, tbl: model_table(tbl_req), default: '0};
@@ -595,20 +583,6 @@ module tb_frer;
     done_valid[ctx] = 1'b0;
   endtask
 
-  task automatic send_cut(input int unsigned ctx, input bit slot);
-    @(negedge clk);
-    ct_frer_valid = 1'b1;
-    ct_frer.ctx = CtxW'(ctx);
-    ct_frer.slot = slot;
-    forever begin
-      #1;
-      if (ct_frer_ready) break;
-      @(negedge clk);
-    end
-    @(negedge clk);
-    ct_frer_valid = 1'b0;
-  endtask
-
   task automatic wait_verdict(input int unsigned ctx, input bit slot, output bit pass);
     while (!verdict_seen[2*ctx+slot]) @(posedge clk);
     pass = verdict_pass[2*ctx+slot];
@@ -666,8 +640,9 @@ module tb_frer;
     bit pass;
     $display("tb_frer: sequence wrap, history %0d", h);
     write_stream(s, 3, h);
+    // Leave a gap only where the history can bridge it
     for (int n = -6; n <= 3; n++) begin
-      if (n == -2) continue;
+      if (n == -2 && h >= 3) continue;
       sa = next_slot(0);
       deliver(0, sa, s, 16'(n));
     end
@@ -805,7 +780,10 @@ module tb_frer;
     end
     a = next_slot(1);
     header(1, a, s, 16'd30 + 16'd3000);
-    expect_role(1, a, FrerAccepted, DropNone, "corrupted number accepted ahead");
+    expect_role(1, a, FrerNone, DropFrerRogue, "corrupted number far ahead is rogue");
+    a = next_slot(1);
+    header(1, a, s, 16'd33);
+    expect_role(1, a, FrerAccepted, DropNone, "corrupted number within the history accepted");
     finish(1, a, 0, 1, pass);
     check(!pass, "corrupted copy ends bad");
     a = next_slot(1);
@@ -919,6 +897,33 @@ module tb_frer;
     settle();
   endtask
 
+  // A number the history length past the newest accepted one is rogue,
+  // and a pending number already counts as the newest
+  task automatic case_rogue_ahead(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    int unsigned h;
+    h = fit(8);
+    $display("tb_frer: numbers the history length past the newest accepted one");
+    clear_counters(s);
+    write_stream(s, 3, h);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd60);
+    a = next_slot(0);
+    header(0, a, s, 16'(60 + h));
+    expect_role(0, a, FrerNone, DropFrerRogue, "history length past the newest");
+    a = next_slot(0);
+    header(0, a, s, 16'(60 + h - 1));
+    expect_role(0, a, FrerAccepted, DropNone, "one less than the history length past");
+    b = next_slot(1);
+    header(1, b, s, 16'(60 + 2 * h - 2));
+    expect_role(1, b, FrerAccepted, DropNone, "measured from a pending number");
+    finish(0, a, 1, 1, pass);
+    finish(1, b, 1, 1, pass);
+    settle();
+  endtask
+
   // Start a reused stream with its counters at zero
   task automatic clear_counters(input int unsigned s);
     gft_tbl_rsp_t answer;
@@ -986,34 +991,6 @@ module tb_frer;
     table_op(TblRead, 16'h8000 + s * 8 + 4, '0, answer);
     check(answer.data[63:0] + 1 == lost_before, $sformatf(
           "lost count %0d after the late commit, %0d before", answer.data[63:0], lost_before));
-    settle();
-  endtask
-
-  // A cut-through copy commits its number ahead of the stored frame
-  task automatic case_cut(input int unsigned s);
-    bit a;
-    bit b;
-    bit pass_a;
-    bit pass_b;
-    gft_tbl_rsp_t answer;
-    $display("tb_frer: commits from cut-through");
-    clear_counters(s);
-    write_stream(s, 3, fit(8));
-    pair(s, 16'd100, a, b);
-    send_cut(0, a);
-    finish(1, b, 1, 1, pass_b);
-    check(!pass_b, "parked copy discarded after a cut-through commit");
-    finish(0, a, 1, 1, pass_a);
-    check(pass_a, "stored copies of the cut-through frame pass");
-    pair(s, 16'd101, a, b);
-    send_cut(0, a);
-    finish(0, a, 0, 1, pass_a);
-    check(!pass_a, "stored frame ends bad");
-    finish(1, b, 1, 1, pass_b);
-    check(!pass_b, "parked copy discarded although the stored frame ended bad");
-    table_op(TblRead, 16'h8000 + s * 8, '0, answer);
-    check(answer.data[63:0] == 2, $sformatf("two numbers passed, counter reads %0d",
-                                            answer.data[63:0]));
     settle();
   endtask
 
@@ -1120,6 +1097,7 @@ module tb_frer;
     int unsigned base;
     int unsigned lost_both;
     int unsigned missing;
+    int unsigned past_newest;
     int unsigned dup_before;
     longint unsigned start;
     $display("tb_frer: two paths, %0d streams, %0d frames, loss %0d%%, bad %0d%%, refused %0d%%",
@@ -1178,8 +1156,11 @@ module tb_frer;
 
     lost_both = 0;
     missing   = 0;
+    past_newest = 0;
     foreach (arrived_good[k]) begin
-      if (!delivered.exists(k)) begin
+      if (!delivered.exists(k) && rogue_ahead.exists(k)) begin
+        past_newest++;
+      end else if (!delivered.exists(k)) begin
         missing++;
         $error("tb_frer: stream %0d number %0h arrived good and was not delivered", k / 65536,
                k % 65536);
@@ -1194,6 +1175,7 @@ module tb_frer;
     end
     $display("tb_frer: %0d numbers missing at the output, all lost or refused on both paths",
              lost_both);
+    $display("tb_frer: %0d good numbers rogue after a run lost on both paths", past_newest);
   endtask
 
   // Compare every counter of a stream with the model
@@ -1219,8 +1201,6 @@ module tb_frer;
     req = '0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
-    ct_frer_valid = 1'b0;
-    ct_frer = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       end_valid[i] = 1'b0;
       end_msg[i] = '0;
@@ -1257,14 +1237,15 @@ module tb_frer;
     case_bad_number(9);
     case_two_pending(10);
     case_reset_timer(11);
-    case_out_of_order(15);
+    // Numbers two ahead are rogue with a history of 2
+    if (MaxH >= 4) case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);
     check_counters(15);
+    case_rogue_ahead(4);
     case_end_behind(5);
     case_lost_commit(6);
-    case_cut(7);
     case_latent(8);
-    for (int unsigned s = 5; s < 9; s++) check_counters(s);
+    for (int unsigned s = 4; s < 9; s++) check_counters(s);
 
     // Histories 2, the default 32 where the build has it, and the build's own
     h_mid   = (MaxH >= 32) ? 32 : MaxH;

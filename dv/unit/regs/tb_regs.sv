@@ -51,6 +51,10 @@ module tb_regs;
   gft_tbl_rsp_t tbl_rsp[NumTables];
   logic [NumEngines-1:0] gcl_wr_valid;
   logic [NumEngines-1:0] gcl_wr_ready;
+  logic [NumEngines-1:0] gcl_rd_valid;
+  logic [GclIdxW-1:0] gcl_rd_idx;
+  logic [NumEngines-1:0] gcl_rd_rsp_valid;
+  gft_gcl_entry_t gcl_rd_entry[NumEngines];
   gft_gcl_write_t gcl_wr[NumEngines];
   logic commit_valid;
   logic commit_ready;
@@ -68,7 +72,7 @@ module tb_regs;
   logic [N-1:0][1:0] ts_pop;
   logic cnt_rd_valid;
   logic [PortW-1:0] cnt_rd_port;
-  logic [4:0] cnt_rd_counter;
+  logic [CntSelW-1:0] cnt_rd_counter;
   logic cnt_rd_rsp_valid;
   logic [63:0] cnt_rd_data;
   logic [N:0] drop_seen;
@@ -98,6 +102,10 @@ module tb_regs;
       .gcl_wr_valid    (gcl_wr_valid),
       .gcl_wr_ready    (gcl_wr_ready),
       .gcl_wr          (gcl_wr),
+      .gcl_rd_valid    (gcl_rd_valid),
+      .gcl_rd_idx      (gcl_rd_idx),
+      .gcl_rd_rsp_valid(gcl_rd_rsp_valid),
+      .gcl_rd_entry    (gcl_rd_entry),
       .commit_valid    (commit_valid),
       .commit_ready    (commit_ready),
       .commit_engine   (commit_engine),
@@ -312,7 +320,23 @@ module tb_regs;
   logic table_err_next;
   gft_gcl_write_t gcl_seen[NumEngines][$];
   gft_commit_t commit_seen[NumEngines][$];
-  logic [63:0] counter_value[N+1][32];
+  logic [63:0] counter_value[N+1][96];
+
+  // Counters 0 to 31 are the basic set, 32 to 95 the port statistics
+  function automatic logic [15:0] counter_addr(input int unsigned p, input int unsigned k,
+                                               input bit high);
+    if (k < 32) return 16'(32'h1000 + 32'h200 * p + 32'h100 + 8 * k + (high ? 4 : 0));
+    return 16'(32'h8000 + 32'h200 * p + 8 * (k - 32) + (high ? 4 : 0));
+  endfunction
+
+  function automatic logic counter_listed(input int unsigned k);
+    int unsigned stat;
+    if (k < 32) return (k <= 3) || (k >= 9 && k <= 14) || (k >= 17);
+    stat = k - 32;
+    return (stat <= 5) || (stat >= 8 && stat <= 14) || stat == 16 || stat == 17 ||
+        (stat >= 24 && stat <= 30) || (stat >= 32 && stat < 32 + CFG.num_classes) ||
+        (stat >= 40 && stat <= 42) || (stat >= 44 && stat <= 49) || (stat >= 56 && stat <= 59);
+  endfunction
   gft_ts_entry_t ts_queue[N][2][$];
   int unsigned step_pulses = 0;
   int unsigned load_pulses = 0;
@@ -374,6 +398,43 @@ module tb_regs;
     end
   end
 
+  // Gate engine stand-ins answer admin reads from the entries written to
+  // them, after 3 to 40 cycles
+  gft_gcl_entry_t admin_entry[NumEngines][int unsigned];
+  int unsigned gcl_reads = 0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < NumEngines; e++) begin
+      if (rst_n && gcl_wr_valid[e] && gcl_wr_ready[e]) admin_entry[e][gcl_wr[e].idx] = gcl_wr[e].entry;
+    end
+  end
+
+  initial begin
+    gcl_rd_rsp_valid = '0;
+    foreach (gcl_rd_entry[e]) gcl_rd_entry[e] = '0;
+    forever begin
+      @(posedge clk);
+      for (int e = 0; e < NumEngines; e++) begin
+        if (rst_n && gcl_rd_valid[e]) begin
+          int unsigned idx;
+          int unsigned engine;
+          idx = gcl_rd_idx;
+          engine = e;
+          gcl_reads++;
+          fork
+            begin
+              repeat ($urandom_range(3, 40)) @(posedge clk);
+              gcl_rd_entry[engine] <= admin_entry[engine].exists(idx) ? admin_entry[engine][idx] : '0;
+              gcl_rd_rsp_valid[engine] <= 1'b1;
+              @(posedge clk);
+              gcl_rd_rsp_valid[engine] <= 1'b0;
+            end
+          join_none
+        end
+      end
+    end
+  end
+
   // Commit unit stand-in: pending from the cycle after it accepts
   logic [NumEngines-1:0] swap_request;
   gft_ptp_time_t swap_time_request;
@@ -402,7 +463,7 @@ module tb_regs;
   // Counter stand-in answers three cycles after each read
   logic [2:0] cnt_pipe;
   logic [PortW-1:0] cnt_port_pipe[3];
-  logic [4:0] cnt_counter_pipe[3];
+  logic [CntSelW-1:0] cnt_counter_pipe[3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,7 +621,7 @@ module tb_regs;
     end
     for (int p = 0; p <= N; p++) begin
       cells_used[p] = '0;
-      for (int k = 0; k < 32; k++) counter_value[p][k] = {$urandom, $urandom};
+      for (int k = 0; k < 96; k++) counter_value[p][k] = {$urandom, $urandom};
     end
     for (int t = 0; t < NumTables; t++) table_answer[t] = '0;
     build_plain();
@@ -688,7 +749,7 @@ module tb_regs;
           16'h010C,
           16'h0128,
           16'h0140,
-          16'h0214,
+          16'h0218,
           16'h0300,
           16'h03FC,
           16'h0FFC,
@@ -923,25 +984,29 @@ module tb_regs;
       logic listed;
       logic [63:0] value;
       p = $urandom_range(N);
-      k = $urandom_range(31);
-      listed = (k <= 3) || (k >= 9 && k <= 14) || (k >= 17);
+      k = $urandom_range(95);
+      listed = counter_listed(k);
       value = listed ? counter_value[p][k] : 64'h0;
-      rd_expect(port_addr(p, 12'(12'h100 + 8 * k)), value[31:0], "counter low word");
+      rd_expect(counter_addr(p, k, 0), value[31:0], "counter low word");
       if ($urandom_range(1)) begin
         // The high word was latched by the low read
         counter_value[p][k] = counter_value[p][k] + 64'h1_0000_0000;
-        rd_expect(port_addr(p, 12'(12'h104 + 8 * k)), value[63:32], "latched high word");
+        rd_expect(counter_addr(p, k, 1), value[63:32], "latched high word");
         value = listed ? counter_value[p][k] : 64'h0;
-        rd_expect(port_addr(p, 12'(12'h104 + 8 * k)), value[63:32], "unlatched high word");
+        rd_expect(counter_addr(p, k, 1), value[63:32], "unlatched high word");
       end else begin
         int unsigned other;
-        other = (k + 1 + $urandom_range(30)) % 32;
+        other = (k + 1 + $urandom_range(94)) % 96;
         counter_value[p][k] = counter_value[p][k] + 64'h1_0000_0000;
-        rd(port_addr(p, 12'(12'h100 + 8 * other)), data);
+        rd(counter_addr(p, other, 0), data);
         value = listed ? counter_value[p][k] : 64'h0;
-        rd_expect(port_addr(p, 12'(12'h104 + 8 * k)), value[63:32], "high word after another read");
+        rd_expect(counter_addr(p, k, 1), value[63:32], "high word after another read");
       end
     end
+
+    // The statistics block refuses writes and ends past the CPU port
+    wr_err(counter_addr(0, 32, 0), 32'h1, 4'hf, "write to a statistics counter");
+    rd_err(16'(32'h8000 + 32'h200 * (N + 1)), "statistics of a port above N");
 
     // Port state inputs
     for (int unsigned p = 0; p <= N; p++) begin
@@ -1059,6 +1124,36 @@ module tb_regs;
       shadow[16'h020C] = interval;
     end
     gcl_ready_chance = 50;
+
+    // Admin entry reads through the window
+    $display("tb_regs: gate control list reads");
+    for (int unsigned n = 0; n < 40; n++) begin
+      int unsigned e;
+      int unsigned idx;
+      int unsigned reads_before;
+      gft_gcl_entry_t want;
+      e = $urandom_range(N);
+      if (admin_entry[e].num() == 0) continue;
+      void'(admin_entry[e].first(idx));
+      for (int skip = $urandom_range(admin_entry[e].num() - 1); skip > 0; skip--) begin
+        void'(admin_entry[e].next(idx));
+      end
+      want = admin_entry[e][idx];
+      reads_before = gcl_reads;
+      wr(16'h0200, 32'(e));
+      wr(16'h0204, 32'(idx));
+      wr_err(16'h0214, 32'h1, 4'h1, "partial GCL_READ");
+      wr(16'h0214, 32'h1);
+      check(gcl_reads == reads_before + 1, "one admin read per GCL_READ");
+      rd_expect(16'h0208, 32'(want.gates), "GCL_GATES of the entry read");
+      rd_expect(16'h020C, want.interval_ns, "GCL_INTERVAL of the entry read");
+      rd_expect(16'h0210, 32'(want.op), "GCL_WRITE holds the operation read");
+      rd_expect(16'h0204, (idx == Depth - 1) ? 32'h0 : 32'(idx + 1), "GCL_INDEX advanced by a read");
+      rd_expect(16'h0214, 32'h0, "GCL_READ reads zero");
+      shadow[16'h0208] = 32'(want.gates);
+      shadow[16'h020C] = want.interval_ns;
+    end
+    check(gcl_reads > 10, $sformatf("%0d admin reads", gcl_reads));
 
     // Commits
     $display("tb_regs: commits");

@@ -550,26 +550,6 @@ module gft_switch
         .line_delay(ct_line_delay[p]),
         .sof_cycle (ct_sof_cycle[p])
     );
-
-    // Report the port's state from its queue heads, gates, reader and
-    // transmitter. The scheduler does not yet hold its picks for a claim, so
-    // a copy counts the port busy while the reader has any frame in hand.
-    logic reader_busy;
-
-    assign reader_busy = pick_valid[p] || egress_valid[p] || rd_valid[p] || ft_rd_valid[p] ||
-        nx_rd_valid[p];
-
-    always_comb begin
-      ct_state[p] = '0;
-      ct_state[p].free_ns = now.lin[31:0] + 32'h4000_0000;
-      if (!reader_busy) begin
-        ct_state[p].free_ns = port_tx_free_valid[p] ? port_tx_free_ns[p] : now.lin[31:0] + 32'h4000_0000;
-      end
-      for (int k = 0; k < NumClasses; k++) begin
-        ct_state[p].class_empty[k] = !qhead[p][k].valid;
-        ct_state[p].elig[k] = qhead[p][k].valid && gate_status[p].open[k];
-      end
-    end
   end
 
   // Cut-through copies sent, and the FRER commits they make
@@ -603,8 +583,7 @@ module gft_switch
 
   assign ct_frer_ready = 1'b1;
   assign unused_ct_events = ct_frer_valid || (ct_frer != '0) ||
-      (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) ||
-      (ct_stored != '0) || (ct_hold != '0) || (ct_claim_valid != '0) || (ct_claim[0] != '0);
+      (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -814,7 +793,11 @@ module gft_switch
     logic resend_valid;
     logic resend_ready;
     gft_resend_t resend;
-    gft_ct_sched_t unused_ct_state;
+    gft_ct_sched_t sched_ct_state;
+    logic sched_ct_hold;
+    logic sched_ct_claim_valid;
+    gft_ct_claim_t sched_ct_claim;
+    logic sched_ct_release;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -870,12 +853,31 @@ module gft_switch
         .pre_pick       (sched_pre_pick),
         .abort          (sched_abort),
         .step_ready     (sched_step_ready[e]),
-        .ct_state       (unused_ct_state),
-        .ct_hold        (1'b0),
-        .ct_claim_valid (1'b0),
-        .ct_claim       ('0),
-        .ct_release     (1'b0)
+        .ct_state       (sched_ct_state),
+        .ct_hold        (sched_ct_hold),
+        .ct_claim_valid (sched_ct_claim_valid),
+        .ct_claim       (sched_ct_claim),
+        .ct_release     (sched_ct_release)
     );
+
+    // Join the cut-through reservation of each Ethernet port
+    if (e < NumPorts) begin : g_ct_sched
+      assign ct_state[e] = sched_ct_state;
+      assign sched_ct_hold = ct_hold[e];
+      assign sched_ct_claim_valid = ct_claim_valid[e];
+      assign sched_ct_claim = ct_claim[e];
+      assign sched_ct_release = ct_good[e] || ct_stomp[e];
+    end else begin : g_ct_none
+      /* verilator lint_off UNUSEDSIGNAL */
+      gft_ct_sched_t unused_ct_state;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign unused_ct_state = sched_ct_state;
+      assign sched_ct_hold = 1'b0;
+      assign sched_ct_claim_valid = 1'b0;
+      assign sched_ct_claim = '0;
+      assign sched_ct_release = 1'b0;
+    end
 
     if (e < NumPorts && CFG.merge_mask[e%NumPorts]) begin : g_two
       // The express and preemptable readers share the port's reads, express first

@@ -689,8 +689,9 @@ static int fdb_bucket(uint64_t mac, int vid) {
 /* A bucket visit is never due sooner than 32 cycles after the previous one */
 /*
  * Cycles of one sweep: a visit every AGE_PERIOD ticks but never sooner than
- * 32 cycles after the previous one. The ticks of a period count from the
- * visit, so a visit can come up to one tick later than that.
+ * 32 cycles after the previous one. When the floor holds a visit back, the
+ * ticks of the next period count from a cycle between ticks, so that visit
+ * can come up to one tick less a cycle later.
  */
 #define AGE_VISIT_MIN 32
 static int64_t sweep_cycles(int latest) {
@@ -699,7 +700,8 @@ static int64_t sweep_cycles(int latest) {
   if (div < 1) div = 1;
   if (!age) return 0;
   int64_t visit = age * div < AGE_VISIT_MIN ? AGE_VISIT_MIN : age * div;
-  return (visit + (latest ? div : 0)) * FDB_BUCKETS;
+  int64_t slack = latest && age * div < AGE_VISIT_MIN ? div - 1 : 0;
+  return (visit + slack) * FDB_BUCKETS;
 }
 
 /* Aging: an entry not refreshed goes between one and two sweeps after its refresh */

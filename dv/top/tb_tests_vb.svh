@@ -367,7 +367,7 @@ task automatic t_fdb_age_full();
   sweep = longint'(AgeVisitMin) * 1024;
   while (cyc < t_on + sweep / 2) @(posedge clk);
   age_probes(8, 8, 5);
-  while (cyc < t_on + 2 * (sweep + 1024) + 400) @(posedge clk);
+  while (cyc < t_on + 2 * sweep + 400) @(posedge clk);
   age_probes(16, 48, 5);
   drain(100000);
   $display("tb_top: fdb_age_full learned %0d sources, sweep %0d cycles at the fastest setting", n * NP, sweep);

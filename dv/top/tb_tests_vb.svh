@@ -820,8 +820,8 @@ endtask
 localparam int unsigned VbGclRead = 'h0214;
 
 // Read entries first to first + n - 1 of engine e and compare them with the values given
-task automatic gcl_read_check(input int e, input int first, input int n, input int unsigned gates[],
-                              input int unsigned iv[], input int unsigned ops[], input string when);
+task automatic gcl_read_check(input int e, input int first, input int n, input int unsigned gates[6],
+                              input int unsigned iv[6], input int unsigned ops[6], input string when);
   wr(GFT_GCL_SEL, e);
   wr(GFT_GCL_INDEX, first);
   for (int i = 0; i < n; i++) begin
@@ -840,12 +840,12 @@ task automatic t_gcl_readback();
   int unsigned g1[6] = '{'h0001, 'h8000, 'hffff, 'h5a5a, 'h0000, 'h1234};
   int unsigned i1[6] = '{1000, 2000, 123456, 40, 999999, 7};
   int unsigned o1[6] = '{0, 0, 0, 0, 0, 0};
-  int unsigned g2[3] = '{'h00f0, 'h000f, 'h0ff0};
-  int unsigned i2[3] = '{5000, 6000, 7000};
-  int unsigned o2[3] = '{0, 0, 0};
-  int unsigned gp[3] = '{'h80, 'h7f, 'hff};
-  int unsigned ip[3] = '{10000, 20000, 30000};
-  int unsigned op[3] = '{OpHold, OpRelease, OpSet};
+  int unsigned g2[6] = '{'h00f0, 'h000f, 'h0ff0, 0, 0, 0};
+  int unsigned i2[6] = '{5000, 6000, 7000, 0, 0, 0};
+  int unsigned o2[6] = '{0, 0, 0, 0, 0, 0};
+  int unsigned gp[6] = '{'h80, 'h7f, 'hff, 0, 0, 0};
+  int unsigned ip[6] = '{10000, 20000, 30000, 0, 0, 0};
+  int unsigned op[6] = '{OpHold, OpRelease, OpSet, 0, 0, 0};
   int unsigned zero[6] = '{0, 0, 0, 0, 0, 0};
   bring_up();
   basic_setup();

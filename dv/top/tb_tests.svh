@@ -209,8 +209,8 @@ task automatic t_fwd_learn_age();
   idle(600);
   send(0, frame(m2, src, -1, -1, 64));
   send(0, frame(m3, src + 1, -1, -1, 64));
-  // past two sweeps: m2 floods again, static m3 stays
-  while (cyc < t_learn + 2 * 32768 + 400) @(posedge clk);
+  // past two sweeps, each visit up to one tick late: m2 floods again, static m3 stays
+  while (cyc < t_learn + 2 * 33 * 1024 + 400) @(posedge clk);
   send(0, frame(m2, src + 2, -1, -1, 64));
   send(0, frame(m3, src + 3, -1, -1, 64));
   drain(20000);

@@ -556,6 +556,9 @@ module gft_switch
   logic [NumPorts-1:0] ct_good;
   logic [NumPorts-1:0] ct_stomp;
   logic [NumPorts-1:0] ct_truncated;
+  logic [NumPorts-1:0] mm_frag_ev;
+  logic [NumPorts-1:0] mm_hold_ev;
+  logic [NumPorts-1:0] mm_abandon_ev;
   logic [NumPorts-1:0] ct_good_frer_valid;
   gft_ct_frer_t ct_good_frer[NumPorts];
   logic ct_frer_valid;
@@ -576,14 +579,13 @@ module gft_switch
       .ct_frer      (ct_frer)
   );
 
-  // FRER takes no commit from cut-through, and the counters take no cut-through events yet
+  // FRER takes no commit from cut-through yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ct_events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ct_frer_ready = 1'b1;
-  assign unused_ct_events = ct_frer_valid || (ct_frer != '0) ||
-      (ct_good != '0) || (ct_stomp != '0) || (ct_truncated != '0) || (ct_stored != '0);
+  assign unused_ct_events = ct_frer_valid || (ct_frer != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -1177,9 +1179,6 @@ module gft_switch
       gft_edit_t pre_info;
       logic [LenW-1:0] pre_len;
       logic [1:0] unused_cut;
-      logic unused_frag_sent;
-      logic unused_hold_start;
-      logic unused_abandon;
 
       gft_frame_editor #(
           .CFG (CFG),
@@ -1231,9 +1230,9 @@ module gft_switch
           .pre_active     (port_pre_active[p]),
           .pre_frag_end_ns(port_pre_frag_end_ns[p]),
           .cut            (unused_cut),
-          .frag_sent      (unused_frag_sent),
-          .hold_start     (unused_hold_start),
-          .abandon        (unused_abandon),
+          .frag_sent      (mm_frag_ev[p]),
+          .hold_start     (mm_hold_ev[p]),
+          .abandon        (mm_abandon_ev[p]),
           .pre_end_valid  (port_pre_end_valid[p]),
           .pre_end_cut    (port_pre_end_cut[p])
       );
@@ -1251,6 +1250,9 @@ module gft_switch
       assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
       assign port_pre_end_valid[p] = 1'b0;
       assign port_pre_end_cut[p] = 1'b0;
+      assign mm_frag_ev[p] = 1'b0;
+      assign mm_hold_ev[p] = 1'b0;
+      assign mm_abandon_ev[p] = 1'b0;
 
       // No preemptable context on this port
       assign pre_egress_valid[p] = 1'b0;
@@ -1462,13 +1464,24 @@ module gft_switch
   gft_drop_ev_t count_drop[NumDropSources];
 
   // Statistics events of the transmit path and cut-through, per port, and
-  // of the merge sublayer receive. Those not yet driven stay idle.
+  // of the merge sublayer receive. The transmit class and the merge
+  // sublayer receive events are not driven yet and stay idle.
   gft_cnt_ev_t cnt_ev[NumPorts+1];
   logic [NumPorts-1:0][5:0] mm_rx_ev;
 
-  for (genvar p = 0; p <= NumPorts; p++) begin : g_cnt_ev
-    assign cnt_ev[p] = '0;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_cnt_ev
+    always_comb begin
+      cnt_ev[p] = '0;
+      cnt_ev[p].mm_fragment = mm_frag_ev[p];
+      cnt_ev[p].mm_hold = mm_hold_ev[p];
+      cnt_ev[p].mm_abandon = mm_abandon_ev[p];
+      cnt_ev[p].ct_sent = ct_good[p];
+      cnt_ev[p].ct_stomped = ct_stomp[p];
+      cnt_ev[p].ct_truncated = ct_truncated[p];
+      cnt_ev[p].ct_stored = ct_stored[p];
+    end
   end
+  assign cnt_ev[NumPorts] = '0;
   assign mm_rx_ev = '0;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx

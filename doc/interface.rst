@@ -20,10 +20,9 @@ interfaces at the end fixes the boundaries between the units.
 Release contents
 ----------------
 
-The first release contains the store-and-forward path. Features marked
-"later" are specified here so that the interfaces do not change when they
-arrive, but they are not in this release and the tests must not expect
-them.
+The first release contains every feature in the table below, including
+cut-through and preemption. What a feature does not yet do is listed on the
+Known issues page.
 
 ====================================================  ==============
 Feature                                               Release
@@ -1895,8 +1894,11 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A near-term swap can close the gate of a frame already on the wire. The
-  frame completes and can put bytes on the wire after the close.
-* The features marked "later" in Release contents are not built.
+* A cut-through copy that leaves good does not commit its FRER number, so
+  when the stored frame is lost the other path's copy is delivered too.
+* A frame picked but not yet started when a late swap pulls its gate's
+  close in can put its first words on the wire after the close.
+* The transmit class counters and the merge sublayer receive counters of
+  the port statistics read 0.
 
 .. include:: units.rst

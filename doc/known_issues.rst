@@ -104,9 +104,6 @@ Verification gaps
 
 * The Murphi models of FRER recovery still describe the one-sided window
   and were not run again after the rogue rule was added.
-* The equivalence waiver of mutant M16 was proved on the queue manager
-  before its admission checks moved to the cell manager, and was not
-  proved again.
 * ``make top TEST=fdb_age_full`` learns 3,072 sources, not the full 4,096
   entries, and the 64-bit counter reads are checked only below 2^32.
 * ``make top TEST=ct_frer_recover`` does not model the truncation of the

@@ -556,6 +556,7 @@ module gft_switch
   logic [NumPorts-1:0] ct_good;
   logic [NumPorts-1:0] ct_stomp;
   logic [NumPorts-1:0] ct_truncated;
+  logic [NumPorts-1:0] ct_release;
   logic [NumPorts-1:0] mm_frag_ev;
   logic [NumPorts-1:0] mm_hold_ev;
   logic [NumPorts-1:0] mm_abandon_ev;
@@ -585,6 +586,7 @@ module gft_switch
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ct_frer_ready = 1'b1;
+  assign ct_release = ct_good | ct_stomp;
   assign unused_ct_events = ct_frer_valid || (ct_frer != '0);
 
   // Header pipeline
@@ -601,7 +603,7 @@ module gft_switch
       .ct_sof_cycle        (ct_sof_cycle),
       .ct_line_delay       (ct_line_delay),
       .ct_state            (ct_state),
-      .ct_release          (ct_good | ct_stomp),
+      .ct_release          (ct_release),
       .ct_hold             (ct_hold),
       .ct_claim_valid      (ct_claim_valid),
       .ct_claim            (ct_claim),
@@ -868,7 +870,7 @@ module gft_switch
       assign sched_ct_hold = ct_hold[e];
       assign sched_ct_claim_valid = ct_claim_valid[e];
       assign sched_ct_claim = ct_claim[e];
-      assign sched_ct_release = ct_good[e] || ct_stomp[e];
+      assign sched_ct_release = ct_release[e];
     end else begin : g_ct_none
       /* verilator lint_off UNUSEDSIGNAL */
       gft_ct_sched_t unused_ct_state;

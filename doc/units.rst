@@ -283,7 +283,8 @@ Transmit path
   stamped. ``exp_end_valid`` pulses once for each express frame when its
   last data word is sent, or with ``exp_end_cut`` when an Error word ends
   it, outside soft reset. The express reader of the port takes these as
-  its ``done`` inputs.
+  its ``done`` inputs. ``cont_sent`` pulses once for each continuation
+  mPacket whose Terminate is sent.
 
 Cut-through
 -----------

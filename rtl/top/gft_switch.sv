@@ -1232,7 +1232,6 @@ module gft_switch
           .pre_active     (port_pre_active[p]),
           .pre_frag_end_ns(port_pre_frag_end_ns[p]),
           .cut            (unused_cut),
-          .frag_sent      (mm_frag_ev[p]),
           .hold_start     (mm_hold_ev[p]),
           .abandon        (mm_abandon_ev[p]),
           .pre_end_valid  (port_pre_end_valid[p]),
@@ -1252,7 +1251,6 @@ module gft_switch
       assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
       assign port_pre_end_valid[p] = 1'b0;
       assign port_pre_end_cut[p] = 1'b0;
-      assign mm_frag_ev[p] = 1'b0;
       assign mm_hold_ev[p] = 1'b0;
       assign mm_abandon_ev[p] = 1'b0;
 
@@ -1295,7 +1293,8 @@ module gft_switch
         .tx_free_valid(port_tx_free_valid[p]),
         .tx_free_ns   (port_tx_free_ns[p]),
         .exp_end_valid(port_end_valid[p]),
-        .exp_end_cut  (port_end_cut[p])
+        .exp_end_cut  (port_end_cut[p]),
+        .cont_sent    (mm_frag_ev[p])
     );
   end
 

@@ -27,7 +27,8 @@ module gft_mac_tx
     output logic                 tx_free_valid,
     output logic          [31:0] tx_free_ns,
     output logic                 exp_end_valid,
-    output logic                 exp_end_cut
+    output logic                 exp_end_cut,
+    output logic                 cont_sent
 );
 
   // Pacing: 25 words in every 64 cycles is 1 Gb/s at 80 MHz
@@ -368,6 +369,16 @@ module gft_mac_tx
           exp_end_valid <= 1'b1;
         end
       end
+    end
+  end
+
+  // Count a continuation once its Terminate is on the wire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cont_sent <= 1'b0;
+    end else begin
+      cont_sent <= slot && !discard && !soft_reset && continuation &&
+          ((enc_last && a_word.keep != 4'b1111) || state == EncTerminate);
     end
   end
 

@@ -31,7 +31,6 @@ module gft_mms_tx
     output logic                     pre_active,
     output logic          [    31:0] pre_frag_end_ns,
     output logic          [     1:0] cut,
-    output logic                     frag_sent,
     output logic                     hold_start,
     output logic                     abandon,
     output logic                     pre_end_valid,
@@ -274,14 +273,11 @@ module gft_mms_tx
     if (!rst_n) begin
       hold_q <= 1'b0;
       hold_start <= 1'b0;
-      frag_sent <= 1'b0;
       abandon <= 1'b0;
       cut <= '0;
     end else begin
       hold_q <= hold && port_cfg.preempt_en;
       hold_start <= hold && port_cfg.preempt_en && !hold_q;
-      frag_sent <= pre_out_valid && pre_out_ready && pre_out.eof && pre_out.keep != 4'b0000 &&
-          pre_out_side.delim inside {DelimCont0, DelimCont1, DelimCont2, DelimCont3};
       abandon <= frag_abandon;
       cut[0] <= abort[0] && owner == OwnExpress && !soft_reset;
       cut[1] <= (frag_cut || (abort[1] && owner == OwnPreempt && !frag_active)) && !soft_reset;

@@ -136,7 +136,6 @@ module tb_mac_tx;
       .pre_active     (pre_active),
       .pre_frag_end_ns(pre_frag_end_ns),
       .cut            (mms_cut),
-      .frag_sent      (frag_sent),
       .hold_start     (hold_start),
       .abandon        (abandon),
       .pre_end_valid  (pre_end_valid),
@@ -165,7 +164,8 @@ module tb_mac_tx;
       .tx_free_valid(free_valid_b),
       .tx_free_ns   (free_ns_b),
       .exp_end_valid(end_valid_b),
-      .exp_end_cut  (end_cut_b)
+      .exp_end_cut  (end_cut_b),
+      .cont_sent    (frag_sent)
   );
 
   // Reference CRC-32, bit at a time

@@ -114,7 +114,6 @@ module tb_mms_tx;
       .pre_active     (pre_active),
       .pre_frag_end_ns(pre_frag_end_ns),
       .cut            (cut),
-      .frag_sent      (frag_sent),
       .hold_start     (hold_start),
       .abandon        (abandon),
       .pre_end_valid  (pre_end_valid),
@@ -143,7 +142,8 @@ module tb_mms_tx;
       .tx_free_valid(free_valid),
       .tx_free_ns   (free_ns),
       .exp_end_valid(exp_end_valid),
-      .exp_end_cut  (exp_end_cut)
+      .exp_end_cut  (exp_end_cut),
+      .cont_sent    (frag_sent)
   );
 
   // Reference CRC-32, bit at a time
@@ -377,6 +377,9 @@ module tb_mms_tx;
   int unsigned abandon_seen = 0;
   int unsigned express_aborts = 0;
   bit express_cut_expected = 1'b0;
+  int unsigned pre_starts = 0;
+  int unsigned reset_at_terminate = 0;
+  logic [31:0] pre_end_ns = '0;
 
   function automatic bit is_start(byte unsigned d);
     foreach (StartCode[i]) if (StartCode[i] == d) return 1'b1;
@@ -899,6 +902,35 @@ module tb_mms_tx;
       wait_drained(300_000);
     end
 
+    // Soft reset in the Terminate slot of a continuation, which then ends
+    // with an Error word and is not counted as sent
+    $display("tb_mms_tx: soft reset at a continuation's Terminate");
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    for (int n = 0; n < 4; n++) begin
+      // The last word is full when the frame length is 3 modulo 4
+      queue_preempt(1, 1003 + 4 * n, 1003 + 4 * n);
+      wait (model_frame != null && model_taken > 300);
+      @(negedge clk);
+      hold = 1'b1;
+      wait (model_frame == null || !model_in_packet);
+      repeat (150) @(negedge clk);
+      hold = 1'b0;
+      wait (int'(u_mac.state) == 3 && u_mac.continuation);
+      @(negedge clk);
+      reset_at_terminate++;
+      lose_started();
+      soft_reset = 1'b1;
+      repeat (20) @(negedge clk);
+      soft_reset = 1'b0;
+      dec_number = 0;
+      repeat (20) @(negedge clk);
+      close_stranded("soft reset");
+      while (pre_expect_q.size() != 0 && pre_expect_q[0].lost) void'(pre_expect_q.pop_front());
+      while (exp_expect_q.size() != 0 && exp_expect_q[0].lost) void'(exp_expect_q.pop_front());
+      wait_drained(100_000);
+    end
+
     // Events against what the decoder saw
     check(frag_sent_count == continuations_seen, $sformatf(
           "fragments sent %0d, continuations seen %0d", frag_sent_count, continuations_seen));
@@ -918,13 +950,16 @@ module tb_mms_tx;
           express_seen,
           express_aborts
           ));
-    check(pre_good_ends == preempt_whole && pre_cut_ends == model_cuts + model_abandons, $sformatf(
+    // A frame whose Terminate a soft reset replaced had already left whole
+    check(pre_good_ends == preempt_whole + reset_at_terminate &&
+              pre_cut_ends == model_cuts + model_abandons, $sformatf(
           "merge sublayer reports %0d whole and %0d cut preemptable frames, expected %0d and %0d",
           pre_good_ends,
           pre_cut_ends,
-          preempt_whole,
+          preempt_whole + reset_at_terminate,
           model_cuts + model_abandons
           ));
+    check(reset_at_terminate == 4, $sformatf("soft resets at a Terminate: %0d", reset_at_terminate));
     check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
     check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));
     check(frag_end_checks >= 50, $sformatf("fragment end bounds checked: %0d", frag_end_checks));

@@ -83,12 +83,6 @@ Open faults
 * A preemptable frame is abandoned only when its gate actually closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* A resend that the scheduler already holds when its port enters soft
-  reset is released by nobody, because the reader takes no pick while it
-  flushes. Found by reasoning, with no test.
-* The merge sublayer counts a fragment as sent when its last word passes
-  to the MAC, so a soft reset in the last few words of a continuation
-  counts a fragment that ends with an Error word.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.

@@ -194,6 +194,9 @@ Buffer
   released. A frame cut short keeps its cells and is offered back on
   ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
   time. A soft reset releases every kept frame and a resend not yet taken.
+  While it flushes after a soft reset, the reader still takes a pick, which
+  is then a resend handed back by the scheduler, and releases it without a
+  read.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one
@@ -235,7 +238,10 @@ Transmit path
   ``resend_valid,``       in         A frame ended early or abandoned comes back
   ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
                                      frame) and is held ahead of its class queue
-  ``resend_ready``        out        Low while the context's resend slot is full
+  ``resend_ready``        out        Low while the context's resend slot is full. In soft
+                                     reset a held resend is offered once more on its
+                                     context's pick, without a dequeue, so that its reader
+                                     releases it
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
                                      with an open gate and a credit not below 0

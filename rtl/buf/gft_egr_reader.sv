@@ -150,8 +150,10 @@ module gft_egr_reader
   logic row_fill;
 
   // Open the record at the pick so that the beats are read while the row is
-  // still on its way. The row is needed only by the first word out.
-  assign pick_ready = (fetch_state == FetchIdle) && (rec_count < 2'd2) && !flushing;
+  // still on its way. The row is needed only by the first word out. While
+  // flushing, a pick is a resend handed back by the scheduler, whose record
+  // is released without a read.
+  assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2);
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
@@ -217,7 +219,7 @@ module gft_egr_reader
       // Fetch the row of each pick
       unique case (fetch_state)
         FetchIdle: begin
-          if (pick_valid && pick_ready) begin
+          if (pick_valid && pick_ready && !flushing) begin
             fetch_frame <= pick.frame;
             fetch_slot  <= wr_ptr[0];
             fetch_state <= FetchReq;

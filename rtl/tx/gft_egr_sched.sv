@@ -166,6 +166,8 @@ module gft_egr_sched
   logic resend_take;
   logic resend_take_q;
   logic [1:0] held_clear;
+  logic release_x;
+  logic release_p;
 
   assign soft_reset = port_cfg.soft_reset && !IsCpu;
   assign now_ns = now.lin[31:0];
@@ -301,14 +303,19 @@ module gft_egr_sched
   assign step_ready = IsCpu || soft_reset ||
       !(cur_armed || pend_count != '0 || pre_active_q || pre_count != '0);
 
-  assign pick_valid = take_x;
-  assign pick.frame = head_q[winner_x].frame;
-  assign pick.len = head_q[winner_x].len;
-  assign pick.tc = ClassW'(winner_x);
-  assign pre_pick_valid = take_p;
-  assign pre_pick.frame = head_q[winner_p].frame;
-  assign pre_pick.len = head_q[winner_p].len;
-  assign pre_pick.tc = ClassW'(winner_p);
+  // Give each held resend back to its reader in soft reset, which releases
+  // its cells, because the reader no longer offers it again
+  assign release_x = soft_reset && held_valid[0] && pick_ready;
+  assign release_p = soft_reset && held_valid[1] && pre_pick_ready && !release_x;
+
+  assign pick_valid = take_x || release_x;
+  assign pick.frame = release_x ? held_pick[0].frame : head_q[winner_x].frame;
+  assign pick.len = release_x ? held_pick[0].len : head_q[winner_x].len;
+  assign pick.tc = release_x ? held_pick[0].tc : ClassW'(winner_x);
+  assign pre_pick_valid = take_p || release_p;
+  assign pre_pick.frame = release_p ? held_pick[1].frame : head_q[winner_p].frame;
+  assign pre_pick.len = release_p ? held_pick[1].len : head_q[winner_p].len;
+  assign pre_pick.tc = release_p ? held_pick[1].tc : ClassW'(winner_p);
   assign deq_valid = (take_x && !from_held_q[winner_x]) || (take_p && !from_held_q[winner_p]);
   assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
 
@@ -530,7 +537,7 @@ module gft_egr_sched
   assign resend_take  = resend_valid && resend_ready;
 
   always_comb begin
-    held_clear = '0;
+    held_clear = {release_p, release_x};
     if (take_x && from_held_q[winner_x]) begin
       held_clear[held_slot_q[winner_x]] = 1'b1;
     end
@@ -648,7 +655,7 @@ module gft_egr_sched
 
   // No preemptable pick unless the port sends preemptable frames
   pre_pick_needs_context :
-  assert property (@(posedge clk) disable iff (!rst_n) pre_pick_valid |-> pre_on && !IsCpu);
+  assert property (@(posedge clk) disable iff (!rst_n) take_p |-> pre_on && !IsCpu);
 
   // Give the queue manager time to present the next head
   head_settles :
@@ -656,7 +663,7 @@ module gft_egr_sched
 
   quiet_in_soft_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      soft_reset |-> !pick_valid && !pre_pick_valid && !deq_valid);
+      soft_reset |-> !take_x && !take_p && !deq_valid);
 
   // A pick must reach the wire before it is forgotten
   pending_started :

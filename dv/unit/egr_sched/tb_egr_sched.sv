@@ -1152,9 +1152,10 @@ module tb_egr_sched;
           r.pre = 1'b1;
           r.start = cycle + CtxPickToStart;
           ctx_pre_due.push_back(r);
-          // The whole frame must fit before its gate closes
+          // The whole frame must fit before its gate closes, except for a
+          // resend handed back in soft reset, which never reaches the line
           fin = now.lin + 64'(CtxPickToStart * 13 + ctx_wire_ns(ctx_pre_pick.len));
-          check(fin <= ctx_close[ctx_pre_pick.tc], $sformatf(
+          check(ctx_cfg.soft_reset || fin <= ctx_close[ctx_pre_pick.tc], $sformatf(
                 "preemptable class %0d frame picked %0d ns short of its close",
                 ctx_pre_pick.tc,
                 longint'(fin - ctx_close[ctx_pre_pick.tc])
@@ -1762,6 +1763,44 @@ module tb_egr_sched;
     // Late swaps that close the gate of the frame on the wire
     ctx_run("closes pulled in under the frame on the wire", 400_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
+
+    // A resend held in each context when the port enters soft reset is
+    // handed back to its reader at once, without a dequeue
+    $display("tb_egr_sched: held resends at a soft reset");
+    begin
+      ctx_rec_t r;
+      int unsigned resent_before;
+      for (int c = 0; c < NumClasses; c++) ctx_close[c] = now.lin;
+      ctx_feed = 1'b0;
+      ctx_hold = 1'b0;
+      @(negedge clk);
+      ctx_on = 1'b1;
+      r.cls = NumClasses - 1;
+      r.edited = 300;
+      r.start = cycle;
+      r.again = 1'b0;
+      r.id = 901;
+      r.pre = 1'b0;
+      ctx_returns.push_back(r);
+      r.cls = 0;
+      r.id = 902;
+      r.pre = 1'b1;
+      ctx_returns.push_back(r);
+      repeat (40) @(negedge clk);
+      check(ctx_returns.size() == 0 && ctx_held[NumClasses-1].size() == 1 && ctx_held[0].size() == 1,
+            "both resends held under closed gates");
+      resent_before = ctx_resent;
+      ctx_cfg.soft_reset = 1'b1;
+      repeat (10) @(negedge clk);
+      check(ctx_resent == resent_before + 2 && ctx_held[NumClasses-1].size() == 0 &&
+                ctx_held[0].size() == 0, $sformatf(
+            "soft reset handed back %0d of 2 held resends", ctx_resent - resent_before));
+      check(u_ctx.held_valid == '0, "no resend held in soft reset");
+      ctx_on = 1'b0;
+      repeat (10) @(negedge clk);
+      ctx_cfg.soft_reset = 1'b0;
+      repeat (10) @(negedge clk);
+    end
 
     ct_tests();
 

@@ -247,6 +247,9 @@ module tb_egr_share;
   int unsigned resends_taken[2];
   int unsigned cut_pct = 15;
   int unsigned flushed = 0;
+  gft_pick_t handback_q[2][$];
+  bit handing_back[2] = '{1'b0, 1'b0};
+  int unsigned handed_back = 0;
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     always @(posedge clk) begin
@@ -254,14 +257,29 @@ module tb_egr_share;
         pick_valid[c] <= 1'b0;
       end else begin
         if (pick_valid[c] && pick_ready[c]) begin
-          sent_q[c].push_back(pick[c]);
+          if (handing_back[c]) begin
+            handed_back++;
+          end else if (soft_reset) begin
+            // A pick taken in soft reset is released unread by the flush
+            good_pending[pick[c].frame]++;
+            flushed++;
+          end else begin
+            sent_q[c].push_back(pick[c]);
+          end
           pick_valid[c] <= 1'b0;
         end
-        if (!soft_reset && !(pick_valid[c] && !pick_ready[c]) && pick_q[c].size() != 0 && $urandom_range(
-                3
-            ) == 0) begin
+        if (soft_reset) begin
+          // Offer each resend the scheduler held, which the reader releases
+          if (!(pick_valid[c] && !pick_ready[c]) && handback_q[c].size() != 0) begin
+            pick[c] <= handback_q[c].pop_front();
+            pick_valid[c] <= 1'b1;
+            handing_back[c] = 1'b1;
+          end
+        end else if (!soft_reset && !(pick_valid[c] && !pick_ready[c]) && pick_q[c].size() != 0 &&
+                     $urandom_range(3) == 0) begin
           pick[c] <= pick_q[c].pop_front();
           pick_valid[c] <= 1'b1;
+          handing_back[c] = 1'b0;
         end
         out_ready[c] <= $urandom_range(99) < 70;
       end
@@ -438,6 +456,15 @@ module tb_egr_share;
         resend_q[c].delete();
         pick_q[c].delete();
       end
+      // A resend held by the scheduler comes back to each reader
+      for (int c = 0; c < 2; c++) begin
+        gft_pick_t p;
+        p.frame = CellW'(3 * r + c + 1);
+        p.len = LenW'(200);
+        p.tc = '0;
+        good_pending[p.frame]++;
+        handback_q[c].push_back(p);
+      end
       repeat (300) @(negedge clk);
       soft_reset = 1'b0;
       repeat (50) @(negedge clk);
@@ -448,6 +475,7 @@ module tb_egr_share;
       end
     end
     check(flushed >= 10, $sformatf("frames flushed: %0d", flushed));
+    check(handed_back == 10, $sformatf("resends handed back in soft reset: %0d of 10", handed_back));
     cut_pct = 15;
     queue_picks(20);
     for (
@@ -464,11 +492,12 @@ module tb_egr_share;
 
     release_total = 0;
     foreach (released[i]) release_total += released[i];
-    check(release_total == good_ends[0] + good_ends[1] + flushed, $sformatf(
-          "%0d releases for %0d frames ended good and %0d flushed",
+    check(release_total == good_ends[0] + good_ends[1] + flushed + handed_back, $sformatf(
+          "%0d releases for %0d frames ended good, %0d flushed and %0d handed back",
           release_total,
           good_ends[0] + good_ends[1],
-          flushed
+          flushed,
+          handed_back
           ));
     check(
         cut_ends[0] + cut_ends[1] >= 10 && resends_taken[0] + resends_taken[1] ==

@@ -24,12 +24,6 @@ Features not complete
   are not driven either and read 0. The transmit fragments, holds,
   abandoned remainders and the four cut-through counts are connected, but
   no top-level test reads them.
-* The merge sublayer transmitter resumes a suspended remainder without
-  checking that the rest of the frame fits before its gate closes. Such a
-  remainder is cut at the close by an Error word, abandoned and sent again
-  whole, where the specification holds it back. ``make top
-  TEST=pe_starvation`` passes, because both classes still send in every
-  window.
 * Line and branch coverage is not measured, so the 90% coverage target has
   no figure.
 * Place and route, equivalence checks of a routed netlist and a gate-level

@@ -235,6 +235,8 @@ Transmit path
                                      wire, the line's free time when there is none
   ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
                                      wire, bit 1 the preemptable frame
+  ``pre_until_ns``        out        Time up to which the gate of the preemptable frame in
+                                     progress stays open (low 32 bits of linear ns)
   ``resend_valid,``       in         A frame ended early or abandoned comes back
   ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
                                      frame) and is held ahead of its class queue
@@ -268,17 +270,19 @@ Transmit path
   stream of mPackets with their FCS or check value appended and the
   delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
   engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
-  pulses) and ``line_free_ns`` (the MAC's ``tx_free_ns``). It drives
-  ``mac_abort`` to the MAC, the line state ``pre_active`` and
-  ``pre_frag_end_ns`` for the scheduler, and one-cycle events ``cut`` (per
-  context, a frame ended early), ``abandon`` (a suspended remainder was
-  dropped), ``frag_sent`` and ``hold_start``. An abort of the preemptable
-  context ends its mPacket with an empty last word (``eof`` with ``keep``
-  0 and ``bad`` set), which the MAC sends as an Error word, or drops a
-  suspended remainder. An abort is ignored while its context has no frame
-  started. A preemptable frame resumes whenever no express frame waits and
-  hold is clear, so the scheduler aborts a remainder that would not fit
-  before its gate closes.
+  pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
+  ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
+  MAC, the line state ``pre_active`` and ``pre_frag_end_ns`` for the
+  scheduler, and one-cycle events ``cut`` (per context, a frame ended
+  early), ``abandon`` (a suspended remainder was dropped) and
+  ``hold_start``. An abort of the preemptable context ends its mPacket
+  with an empty last word (``eof`` with ``keep`` 0 and ``bad`` set), which
+  the MAC sends as an Error word, or drops a suspended remainder. An abort
+  is ignored while its context has no frame started. A suspended frame
+  resumes once no express frame waits, hold is clear and the continuation
+  of all its remaining bytes, started 400 ns after the check, ends 25 ns
+  or more before ``pre_until_ns``. A remainder that never fits waits for
+  the scheduler's abort at the close.
 
 ``gft_mac_tx``
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit

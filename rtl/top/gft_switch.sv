@@ -221,6 +221,7 @@ module gft_switch
   logic [NumPorts-1:0] port_pre_end_cut;
   logic [NumPorts-1:0] port_pre_active;
   logic [31:0] port_pre_frag_end_ns[NumPorts];
+  logic [31:0] port_pre_until_ns[NumPorts];
   logic [1:0] port_abort[NumPorts];
 
   // Gates
@@ -794,6 +795,7 @@ module gft_switch
     logic sched_pre_pick_ready;
     gft_pick_t sched_pre_pick;
     logic [1:0] sched_abort;
+    logic [31:0] sched_pre_until_ns;
     logic resend_valid;
     logic resend_ready;
     gft_resend_t resend;
@@ -810,6 +812,7 @@ module gft_switch
     if (e == CpuPort) begin : g_cpu
       // Extraction has no gates and no transmit MAC
       logic [1:0] unused_abort;
+      logic [31:0] unused_pre_until_ns;
 
       assign sched_gate = '0;
       assign tx_start = 1'b0;
@@ -818,6 +821,7 @@ module gft_switch
       assign pre_active = 1'b0;
       assign pre_frag_end_ns = '0;
       assign unused_abort = sched_abort;
+      assign unused_pre_until_ns = sched_pre_until_ns;
     end else begin : g_port
       assign sched_gate = gate_status[e];
       assign tx_start = port_tx_start[e];
@@ -826,6 +830,7 @@ module gft_switch
       assign pre_active = port_pre_active[e];
       assign pre_frag_end_ns = port_pre_frag_end_ns[e];
       assign port_abort[e] = sched_abort;
+      assign port_pre_until_ns[e] = sched_pre_until_ns;
     end
 
     gft_egr_sched #(
@@ -856,6 +861,7 @@ module gft_switch
         .pre_pick_ready (sched_pre_pick_ready),
         .pre_pick       (sched_pre_pick),
         .abort          (sched_abort),
+        .pre_until_ns   (sched_pre_until_ns),
         .step_ready     (sched_step_ready[e]),
         .ct_state       (sched_ct_state),
         .ct_hold        (sched_ct_hold),
@@ -1214,6 +1220,7 @@ module gft_switch
           .hold           (gate_status[p].hold),
           .abort          (port_abort[p]),
           .line_free_ns   (port_tx_free_ns[p]),
+          .pre_until_ns   (port_pre_until_ns[p]),
           .exp_valid      (edit_valid),
           .exp_ready      (edit_ready),
           .exp            (edit_word),
@@ -1244,9 +1251,11 @@ module gft_switch
       assign mac_edit   = edit_info;
       assign mac_delim  = DelimExpress;
       logic unused_pre_abort;
+      logic [31:0] unused_pre_until_ns;
 
       assign mac_abort = port_abort[p][0];
       assign unused_pre_abort = port_abort[p][1];
+      assign unused_pre_until_ns = port_pre_until_ns[p];
       assign port_pre_active[p] = 1'b0;
       assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
       assign port_pre_end_valid[p] = 1'b0;

@@ -42,6 +42,7 @@ module gft_egr_sched
     input  logic                       pre_pick_ready,
     output pick_t                      pre_pick,
     output logic          [       1:0] abort,
+    output logic          [      31:0] pre_until_ns,
     output logic                       step_ready,
     output ct_sched_t                  ct_state,
     input  logic                       ct_hold,
@@ -479,6 +480,15 @@ module gft_egr_sched
       abort <= '0;
     end else begin
       abort <= {abort_p && !soft_reset, abort_x && !soft_reset};
+    end
+  end
+
+  // Close of the gate of the preemptable frame in progress, for its resume
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_until_ns <= '0;
+    end else begin
+      pre_until_ns <= gate.open_until[pre_tc[0]];
     end
   end
 

@@ -15,6 +15,7 @@ module gft_mms_frag
     input  logic      [     1:0] min_frag,
     input  logic                 stop,
     input  logic                 line_clear,
+    input  logic                 resume_ok,
     input  logic                 abort,
     input  logic                 in_valid,
     output logic                 in_ready,
@@ -30,6 +31,7 @@ module gft_mms_frag
     output logic                 active,
     output logic                 in_packet,
     output logic      [  LenW:0] to_boundary,
+    output logic      [  LenW:0] remain,
     output logic                 cut,
     output logic                 abandon
 );
@@ -81,7 +83,7 @@ module gft_mms_frag
       unique case (state)
         FragDrain: take = in_valid;
         FragPacket: take = in_valid && advance && !flush && !abort_pending;
-        FragSuspended: take = in_valid && advance && !stop && !abort_pending;
+        FragSuspended: take = in_valid && advance && !stop && !abort_pending && resume_ok;
         default: take = in_valid && !out_valid && !stop && line_clear;
       endcase
     end
@@ -274,6 +276,7 @@ module gft_mms_frag
 
   assign active = state == FragPacket || state == FragSuspended;
   assign in_packet = state == FragPacket;
+  assign remain = left;
 
   // Frame bytes still to take before the first allowed boundary, or to the
   // end of the frame when none is left

@@ -13,6 +13,7 @@ module gft_mms_tx
     input  logic                     hold,
     input  logic          [     1:0] abort,
     input  logic          [    31:0] line_free_ns,
+    input  logic          [    31:0] pre_until_ns,
     input  logic                     exp_valid,
     output logic                     exp_ready,
     input  gft_word_t                exp,
@@ -40,6 +41,14 @@ module gft_mms_tx
   // Bytes behind the fragmenter (its register, the check stage and the MAC)
   // and the gap, added to the bytes up to the next allowed boundary
   localparam logic [LenW+3:0] LineBytes = (LenW + 4)'(44);
+
+  // A continuation adds its Start, preamble, delimiter, count byte and check
+  // value to the frame bytes left
+  localparam logic [31:0] ContExtraBytes = 32'd13;
+  // The worst delay from a resume to its Start is taken as that of a pick,
+  // and one cycle more covers the register of the check
+  localparam logic [31:0] ResumeLeadNs = 32'd413;
+  localparam logic [31:0] MarginNs = 32'd25;
 
   typedef struct packed {
     edit_t      edit;
@@ -73,6 +82,8 @@ module gft_mms_tx
   logic [LenW:0] frag_to_boundary;
   logic frag_cut;
   logic frag_abandon;
+  logic [LenW:0] frag_remain;
+  logic resume_fits;
 
   logic pre_out_valid;
   logic pre_out_ready;
@@ -122,6 +133,7 @@ module gft_mms_tx
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
       .line_clear (line_clear),
+      .resume_ok  (resume_fits),
       .abort      (abort[1]),
       .in_valid   (pre_valid),
       .in_ready   (pre_ready),
@@ -137,9 +149,23 @@ module gft_mms_tx
       .active     (frag_active),
       .in_packet  (frag_in_packet),
       .to_boundary(frag_to_boundary),
+      .remain     (frag_remain),
       .cut        (frag_cut),
       .abandon    (frag_abandon)
   );
+
+  // Resume a suspended frame only when all of it that is left ends before
+  // its gate closes
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] last_ns;
+    if (!rst_n) begin
+      resume_fits <= 1'b0;
+    end else begin
+      last_ns = now.lin[31:0] + ResumeLeadNs + MarginNs +
+          ((32'(frag_remain) + ContExtraBytes) << 3);
+      resume_fits <= $signed(pre_until_ns - last_ns) >= 0;
+    end
+  end
 
   // Preemptable mPackets take their check value here
   assign frag_side = '{edit: frag_edit, delim: frag_delim};
@@ -308,6 +334,41 @@ module gft_mms_tx
   ) && $stable(
       out_delim
   ));
+
+  // Follow each continuation from its resume to its last word
+  logic [31:0] check_until;
+  logic check_armed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_armed <= 1'b0;
+      check_until <= '0;
+    end else if (soft_reset) begin
+      check_armed <= 1'b0;
+    end else if (frag_valid && frag_ready && frag_word.sof &&
+                 frag_delim inside {DelimCont0, DelimCont1, DelimCont2, DelimCont3}) begin
+      check_armed <= 1'b1;
+      check_until <= pre_until_ns;
+    end else if (pre_out_valid && pre_out_ready && pre_out.eof) begin
+      check_armed <= 1'b0;
+    end
+  end
+
+  // A resumed continuation leaves for the MAC before the close it was
+  // resumed under, the word slot of its last word included
+  continuation_before_close :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      check_armed && pre_out_valid && pre_out_ready && pre_out.eof && pre_out.keep != 4'b0000
+      |-> $signed(check_until - now.lin[31:0] - 32'd32) >= 0)
+  else
+    $error(
+        "gft_mms_tx: continuation ends at %0d ns, its gate closes at %0d ns",
+        $sampled(
+            now.lin[31:0]
+        ),
+        $sampled(
+            check_until
+        )
+    );
 
   // A new mPacket begins only on a free line
   sof_on_free_line :

@@ -118,6 +118,7 @@ module tb_mac_tx;
       .hold           (1'b0),
       .abort          (2'b00),
       .line_free_ns   (free_ns_b),
+      .pre_until_ns   ('0),
       .exp_valid      (in_valid),
       .exp_ready      (ready_b),
       .exp            (in_word),

@@ -46,6 +46,12 @@ module tb_mms_tx;
   logic hold = 1'b0;
   logic [1:0] abort = 2'b00;
 
+  // Close of the preemptable frame's gate, far ahead unless a case sets it
+  logic [31:0] pre_until_ns;
+  bit until_far = 1'b1;
+  logic [31:0] until_set = '0;
+  assign pre_until_ns = until_far ? now.lin[31:0] + 32'h4000_0000 : until_set;
+
   assign port_cfg = '{
           soft_reset: soft_reset,
           preempt_en: 1'b1,
@@ -96,6 +102,7 @@ module tb_mms_tx;
       .hold           (hold),
       .abort          (abort),
       .line_free_ns   (free_ns),
+      .pre_until_ns   (pre_until_ns),
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),
       .exp            (exp_word),
@@ -600,6 +607,7 @@ module tb_mms_tx;
             check(start_flagged == (dec_delim == Sfd), $sformatf(
                   "tx_start %0d for delimiter %h", start_flagged, dec_delim));
             in_preempt = dec_delim != Sfd;
+            if (in_preempt) pre_starts++;
             if (in_preempt && hold && hold_seen && cycle - hold_since > hold_limit_cycles()) begin
               check(1'b0, "preemptable mPacket started long after the hold");
             end
@@ -629,6 +637,7 @@ module tb_mms_tx;
                         hold_limit_cycles()
                         ));
                 end
+                if (in_preempt && tx_data[8*lane+:8] == CodeTerminate) pre_end_ns = now.lin[31:0];
                 end_mpacket(tx_data[8*lane+:8] != CodeTerminate);
                 dec = DecIdle;
               end
@@ -859,6 +868,71 @@ module tb_mms_tx;
     end
     check(model_abandons == 10 && model_cuts == 10, $sformatf(
           "aborts placed: %0d abandoned, %0d cut", model_abandons, model_cuts));
+
+    // Resume a held remainder only when all of it ends before the gate's
+    // close: P = now + 400 ns, W = (8 + 1 + bytes left + 4) x 8 ns, and the
+    // remainder fits when P + W + 25 ns is at or before the close
+    $display("tb_mms_tx: resume against the gate's close");
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    begin
+      int unsigned fit_resumes;
+      int unsigned late_held;
+      fit_resumes = 0;
+      late_held = 0;
+      for (int n = 0; n < 12; n++) begin
+        int unsigned rest;
+        int unsigned need_ns;
+        int unsigned starts;
+        bit fits;
+        queue_preempt(1, 1000, 1518);
+        wait (model_frame != null && model_taken > 200 + 40 * n);
+        @(negedge clk);
+        hold = 1'b1;
+        wait (model_frame == null || !model_in_packet);
+        repeat (150) @(negedge clk);
+        check(model_frame != null, $sformatf("resume case %0d: the frame was suspended", n));
+        if (model_frame == null) begin
+          hold = 1'b0;
+          wait_drained(100_000);
+          continue;
+        end
+        rest = model_frame.bytes.size() - model_taken;
+        need_ns = 400 + (8 + 1 + rest + 4) * 8 + 25;
+        fits = n % 2 == 0;
+        until_set = now.lin[31:0] + (fits ? need_ns + 80 : need_ns - 40 - 20 * (n % 4));
+        until_far = 1'b0;
+        starts = pre_starts;
+        // The check is registered, so let it see the close before the release
+        repeat (2) @(negedge clk);
+        hold = 1'b0;
+        if (fits) begin
+          wait_drained(100_000);
+          fit_resumes++;
+          check(pre_starts == starts + 1, $sformatf(
+                "resume case %0d: the remainder resumed once (%0d Starts)", n, pre_starts - starts));
+          check($signed(until_set - pre_end_ns) >= 0, $sformatf(
+                "resume case %0d: continuation ended %0d ns after the close", n, $signed(
+                pre_end_ns - until_set)));
+        end else begin
+          // Nothing resumes up to the close, which then abandons the remainder
+          while ($signed(until_set - now.lin[31:0]) > 0) @(negedge clk);
+          check(pre_starts == starts, $sformatf(
+                "resume case %0d: a remainder that does not fit resumed", n));
+          late_held++;
+          abort = 2'b10;
+          @(negedge clk);
+          abort = 2'b00;
+          until_far = 1'b1;
+          queue_preempt(1, 100, 300);
+          wait_drained(100_000);
+        end
+        until_far = 1'b1;
+      end
+      check(fit_resumes == 6 && late_held == 6, $sformatf(
+            "resume cases: %0d resumed, %0d held to the close", fit_resumes, late_held));
+    end
 
     // Cut an express frame on the wire
     $display("tb_mms_tx: express frames cut on the wire");

@@ -67,9 +67,6 @@ Open faults
   failing case is ``make top TEST=frer_three_frames``. The specification
   does not yet say whether a context's later frames wait behind a parked
   copy.
-* After a soft reset of a port that preempts, a frame that the reference
-  model expects dropped reaches the far port (``make top
-  TEST=pe_soft_reset_tx``). The cause is not analysed.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -99,3 +96,10 @@ Verification gaps
 * A preemptable frame ended early on the looped port makes that port's
   pending copies optional in the reference model, which weakens the checks
   on them.
+* ``make top TEST=pe_soft_reset_tx`` fails in its testbench, not in the
+  design. The first fragment of the preempted frame hands the looped port
+  its expected copy early, and the Error word of the soft reset does not
+  withdraw it, so the next preemptable frame of the port is taken as the
+  end of the old copy and the model never learns of it. That frame reaches
+  the far port, as Frame preemption requires, and the model reports it as
+  unexpected (at 165,512, 281,100 and 397,512 ns).

@@ -895,9 +895,14 @@ so its last word leaves before the close. A close that is already nearer
 when the gate status shows it ends the frame at once, and its last word
 leaves no later than 400 ns after the cycle in which the gate status shows
 it. A step waits for the line to be idle (see Time base), so it never ends a
-frame early. A preemptable frame that is on the wire or suspended when its
-class's gate closes is ended early or abandoned at the close. A frame ended
-early is not counted in ``TX_FRAMES``.
+frame early. A preemptable mPacket on the wire is ended early in the same
+way, once its close is less than 200 ns away and the bytes that the
+mPacket still has to send cannot end before it. These bytes are counted
+ahead of the last few words of the mPacket, so an mPacket that would pass
+the close by more than 250 ns always ends before it, and one that would
+pass it by less can instead be ended at the close. A suspended frame is
+abandoned when its class's gate closes. A frame ended early is not counted
+in ``TX_FRAMES``.
 
 A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
@@ -911,7 +916,8 @@ For verification this gives two checks:
 
 * when a swap moves the close of the frame on the wire to at least 400 ns
   ahead, that frame leaves its last word before the close, and it is
-  received again whole, once, when its gate next allows,
+  received again whole, once, when its gate next allows (for a preemptable
+  mPacket, when it would pass the close by more than 250 ns),
 * a step applies only while no frame is on the wire of any port, so no byte
   leaves under a gate that the step closes.
 

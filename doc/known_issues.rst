@@ -71,9 +71,11 @@ Open faults
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
   the wire when the swap is shown is sure to end before the close.
-* A preemptable frame is abandoned only when its gate actually closes, so a
-  late swap that closes the gate of a preemptable frame on the wire lets
-  that frame run until its next word after the close.
+* A late swap that pulls the close of a preemptable mPacket on the wire
+  in to less than 250 ns before its end can let that mPacket run to the
+  close, where it ends with an Error word just after the close. The
+  scheduler judges the mPacket from the bytes the merge sublayer has not
+  yet taken, which leaves out its last few words.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.

@@ -233,6 +233,10 @@ Transmit path
                                      at least one cycle between two such frames
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
+  ``pre_fin_ns``          in         Earliest last byte of the preemptable mPacket on the
+                                     wire if it runs on, the time now when there is none.
+                                     The mPacket is ended when its gate closes before it
+                                     and less than 200 ns from now
   ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
                                      wire, bit 1 the preemptable frame
   ``pre_until_ns``        out        Time up to which the gate of the preemptable frame in
@@ -272,8 +276,8 @@ Transmit path
   engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
   ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
-  MAC, the line state ``pre_active`` and ``pre_frag_end_ns`` for the
-  scheduler, and one-cycle events ``cut`` (per context, a frame ended
+  MAC, the line state ``pre_active``, ``pre_frag_end_ns`` and
+  ``pre_fin_ns`` for the scheduler, and one-cycle events ``cut`` (per context, a frame ended
   early), ``abandon`` (a suspended remainder was dropped) and
   ``hold_start``. An abort of the preemptable context ends its mPacket
   with an empty last word (``eof`` with ``keep`` 0 and ``bad`` set), which

@@ -222,6 +222,7 @@ module gft_switch
   logic [NumPorts-1:0] port_pre_active;
   logic [31:0] port_pre_frag_end_ns[NumPorts];
   logic [31:0] port_pre_until_ns[NumPorts];
+  logic [31:0] port_pre_fin_ns[NumPorts];
   logic [1:0] port_abort[NumPorts];
 
   // Gates
@@ -791,6 +792,7 @@ module gft_switch
     gft_gate_status_t sched_gate;
     logic pre_active;
     logic [31:0] pre_frag_end_ns;
+    logic [31:0] pre_fin_ns;
     logic sched_pre_pick_valid;
     logic sched_pre_pick_ready;
     gft_pick_t sched_pre_pick;
@@ -820,6 +822,7 @@ module gft_switch
       assign tx_free_ns = '0;
       assign pre_active = 1'b0;
       assign pre_frag_end_ns = '0;
+      assign pre_fin_ns = '0;
       assign unused_abort = sched_abort;
       assign unused_pre_until_ns = sched_pre_until_ns;
     end else begin : g_port
@@ -829,6 +832,7 @@ module gft_switch
       assign tx_free_ns = port_tx_free_ns[e];
       assign pre_active = port_pre_active[e];
       assign pre_frag_end_ns = port_pre_frag_end_ns[e];
+      assign pre_fin_ns = port_pre_fin_ns[e];
       assign port_abort[e] = sched_abort;
       assign port_pre_until_ns[e] = sched_pre_until_ns;
     end
@@ -849,6 +853,7 @@ module gft_switch
         .tx_free_ns     (tx_free_ns),
         .pre_active     (pre_active),
         .pre_frag_end_ns(pre_frag_end_ns),
+        .pre_fin_ns     (pre_fin_ns),
         .resend_valid   (resend_valid),
         .resend_ready   (resend_ready),
         .resend         (resend),
@@ -1238,6 +1243,7 @@ module gft_switch
           .mac_abort      (mac_abort),
           .pre_active     (port_pre_active[p]),
           .pre_frag_end_ns(port_pre_frag_end_ns[p]),
+          .pre_fin_ns     (port_pre_fin_ns[p]),
           .cut            (unused_cut),
           .hold_start     (mm_hold_ev[p]),
           .abandon        (mm_abandon_ev[p]),
@@ -1258,6 +1264,7 @@ module gft_switch
       assign unused_pre_until_ns = port_pre_until_ns[p];
       assign port_pre_active[p] = 1'b0;
       assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
+      assign port_pre_fin_ns[p] = '0;
       assign port_pre_end_valid[p] = 1'b0;
       assign port_pre_end_cut[p] = 1'b0;
       assign mm_hold_ev[p] = 1'b0;

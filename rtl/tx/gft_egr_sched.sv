@@ -30,6 +30,7 @@ module gft_egr_sched
     input  logic          [      31:0] tx_free_ns,
     input  logic                       pre_active,
     input  logic          [      31:0] pre_frag_end_ns,
+    input  logic          [      31:0] pre_fin_ns,
     input  logic                       resend_valid,
     output logic                       resend_ready,
     input  resend_t                    resend,
@@ -94,6 +95,7 @@ module gft_egr_sched
   logic [31:0] free_ns_q;
   logic pre_active_q;
   logic [31:0] pre_frag_end_q;
+  logic [31:0] pre_fin_q;
 
   // Express chain of picks that have not started
   logic [31:0] proj_free;
@@ -198,11 +200,13 @@ module gft_egr_sched
       free_ns_q <= '0;
       pre_active_q <= 1'b0;
       pre_frag_end_q <= '0;
+      pre_fin_q <= '0;
     end else begin
       free_valid_q <= tx_free_valid;
       free_ns_q <= tx_free_ns + shift_ns;
       pre_active_q <= pre_active && MergeCapable;
       pre_frag_end_q <= pre_frag_end_ns + shift_ns;
+      pre_fin_q <= pre_fin_ns + shift_ns;
     end
   end
 
@@ -473,7 +477,15 @@ module gft_egr_sched
   ) && precedes(
       gate.open_until[cur_tc], now_ns + AbortLeadNs
   )));
-  assign abort_p = pre_active && pre_active_q && pre_count != '0 && !pre_aborted && !gate.open[GateIdxW'(pre_tc[0])];
+  // End the preemptable mPacket on the wire early when its close comes
+  // before its last byte, as for an express frame, and a suspended frame at
+  // the close
+  assign abort_p = pre_active && pre_active_q && pre_count != '0 && !pre_aborted &&
+      (!gate.open[GateIdxW'(pre_tc[0])] || (precedes(
+      gate.open_until[pre_tc[0]], pre_fin_q
+  ) && precedes(
+      gate.open_until[pre_tc[0]], now_ns + AbortLeadNs
+  )));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -31,6 +31,7 @@ module gft_mms_tx
     output logic                     mac_abort,
     output logic                     pre_active,
     output logic          [    31:0] pre_frag_end_ns,
+    output logic          [    31:0] pre_fin_ns,
     output logic          [     1:0] cut,
     output logic                     hold_start,
     output logic                     abandon,
@@ -252,6 +253,30 @@ module gft_mms_tx
       end else begin
         pre_frag_end_ns <= line_free_ns;
       end
+    end
+  end
+
+  // Earliest last byte of the preemptable mPacket on the wire, from the
+  // bytes still to take, the check value and the full words on their way to
+  // the MAC. A last word can be short, so it is left out, and one word less
+  // covers the pacing phase, so that a frame that fits its close is never
+  // ended.
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] bytes;
+    if (!rst_n) begin
+      pre_fin_ns <= '0;
+    end else begin
+      bytes = '0;
+      if (frag_in_packet) begin
+        bytes = 32'(stop ? frag_to_boundary : frag_remain) + 32'd4;
+      end
+      if (frag_valid && !frag_word.eof) begin
+        bytes = bytes + 32'd4;
+      end
+      if (pre_out_valid && !pre_out.eof) begin
+        bytes = bytes + 32'd4;
+      end
+      pre_fin_ns <= now.lin[31:0] + ((bytes > 32'd4) ? (bytes - 32'd4) << 3 : '0);
     end
   end
 

@@ -140,6 +140,7 @@ module tb_egr_sched;
       .tx_free_ns     (tx_free_ns),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -242,6 +243,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -629,6 +631,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -766,6 +769,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -1010,6 +1014,8 @@ module tb_egr_sched;
   ctx_rec_t ctx_held[NumClasses][$];
   longint unsigned ctx_opened[NumClasses];
   int unsigned ctx_cut_id = 0;
+  int unsigned ctx_pre_cut_id = 0;
+  int unsigned ctx_pre_early = 0;
   bit ctx_again = 1'b0;
   int unsigned ctx_x_picks = 0;
   int unsigned ctx_p_picks = 0;
@@ -1046,6 +1052,7 @@ module tb_egr_sched;
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (ctx_pre_active),
       .pre_frag_end_ns(ctx_pre_end_ns),
+      .pre_fin_ns     (ctx_pre_end_ns),
       .resend_valid   (ctx_resend_valid),
       .resend_ready   (ctx_resend_ready),
       .resend         ({ctx_resend_pre, ctx_resend_pick}),
@@ -1212,10 +1219,14 @@ module tb_egr_sched;
         ctx_line_free = cycle + 8;
       end
       if (ctx_abort[1]) begin
-        // The abort can trail a frame that ended as its gate closed by a cycle
+        // The abort can trail a frame that ended as its gate closed by a
+        // cycle, and comes up to 200 ns ahead of a close that the frame on
+        // the wire would pass
         check(
             (ctx_pre_busy || now.lin <= ctx_pre_until + 64'd26) &&
-              now.lin >= ctx_close[ctx_pre_wire.cls] - 64'd13,
+              (now.lin >= ctx_close[ctx_pre_wire.cls] - 64'd13 ||
+               (ctx_pre_until + 64'd13 > ctx_close[ctx_pre_wire.cls] &&
+                now.lin + 64'd213 >= ctx_close[ctx_pre_wire.cls])),
             $sformatf(
             "preemptable abort at its gate's close, class %0d close %0d now %0d",
             ctx_pre_wire.cls,
@@ -1223,6 +1234,10 @@ module tb_egr_sched;
             now.lin
             ));
         ctx_pre_aborts++;
+        if (now.lin < ctx_close[ctx_pre_wire.cls]) ctx_pre_early++;
+        check(ctx_pre_wire.id != ctx_pre_cut_id || now.lin + 64'd150 <= ctx_close[ctx_pre_wire.cls],
+              $sformatf("preemptable abort %0d ns before the close, expected at least 150",
+                        longint'(ctx_close[ctx_pre_wire.cls] - now.lin)));
         if (ctx_pre_busy) begin
           ctx_rec_t r;
           r = ctx_pre_wire;
@@ -1306,11 +1321,14 @@ module tb_egr_sched;
         end
       end
       // Also close the gate of a preemptable frame under way, which is
-      // abandoned at the close
+      // ended ahead of a close at least 400 ns away that it would pass
       if (cuts && ctx_pre_busy && ctx_close[ctx_pre_wire.cls] >= ctx_pre_until && $urandom_range(
               2999
           ) == 0) begin
-        ctx_close[ctx_pre_wire.cls] = now.lin + 64'($urandom_range(3_000, 20));
+        longint unsigned cut;
+        cut = now.lin + 64'($urandom_range(3_000, 20));
+        ctx_close[ctx_pre_wire.cls] = cut;
+        ctx_pre_cut_id = (cut >= now.lin + 64'd400 && cut < ctx_pre_until) ? ctx_pre_wire.id : 0;
         ctx_cuts++;
       end
     end
@@ -1379,6 +1397,7 @@ module tb_egr_sched;
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -1763,6 +1782,7 @@ module tb_egr_sched;
     // Late swaps that close the gate of the frame on the wire
     ctx_run("closes pulled in under the frame on the wire", 400_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
+    check(ctx_pre_early > 3, $sformatf("preemptable frames ended ahead of their close: %0d", ctx_pre_early));
 
     // A resend held in each context when the port enters soft reset is
     // handed back to its reader at once, without a dequeue
@@ -1839,6 +1859,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),

@@ -77,6 +77,7 @@ module tb_mms_tx;
   logic mac_abort;
   logic pre_active;
   logic [31:0] pre_frag_end_ns;
+  logic [31:0] pre_fin_ns;
   logic [1:0] cut;
   logic frag_sent;
   logic hold_start;
@@ -120,6 +121,7 @@ module tb_mms_tx;
       .mac_abort      (mac_abort),
       .pre_active     (pre_active),
       .pre_frag_end_ns(pre_frag_end_ns),
+      .pre_fin_ns     (pre_fin_ns),
       .cut            (cut),
       .hold_start     (hold_start),
       .abandon        (abandon),
@@ -385,6 +387,39 @@ module tb_mms_tx;
   int unsigned express_aborts = 0;
   bit express_cut_expected = 1'b0;
   int unsigned pre_starts = 0;
+  bit last_final = 1'b0;
+
+  // Earliest last byte reported for each preemptable mPacket while it runs
+  // on, kept from its first word at the fragmenter to its end on the wire
+  typedef struct {
+    bit armed;
+    logic [31:0] fin;
+  } fin_entry_t;
+  fin_entry_t fin_q[$];
+  bit fin_sample = 1'b0;
+  int unsigned fin_checks = 0;
+  int fin_slack_min = 1_000_000;
+  int fin_slack_max = -1_000_000;
+
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      fin_q.delete();
+      fin_sample <= 1'b0;
+    end else begin
+      if (fin_sample && fin_q.size() != 0 && (!fin_q[$].armed ||
+                                              $signed(pre_fin_ns - fin_q[$].fin) > 0)) begin
+        fin_q[$].armed = 1'b1;
+        fin_q[$].fin = pre_fin_ns;
+      end
+      if (dut.frag_valid && dut.frag_ready && dut.frag_word.sof) begin
+        fin_entry_t e;
+        e.armed = 1'b0;
+        e.fin = '0;
+        fin_q.push_back(e);
+      end
+      fin_sample <= dut.frag_in_packet && !dut.stop;
+    end
+  end
   int unsigned reset_at_terminate = 0;
   logic [31:0] pre_end_ns = '0;
 
@@ -479,6 +514,7 @@ module tb_mms_tx;
 
     check(check_value == crc || check_value == (crc ^ MaskXor), "mPacket check value");
     final_packet = check_value == crc;
+    last_final = final_packet;
 
     if (is_start(dec_delim)) begin
       // A new frame: an open reassembly must have been abandoned
@@ -639,6 +675,22 @@ module tb_mms_tx;
                 end
                 if (in_preempt && tx_data[8*lane+:8] == CodeTerminate) pre_end_ns = now.lin[31:0];
                 end_mpacket(tx_data[8*lane+:8] != CodeTerminate);
+                // A final mPacket ends no earlier than reported, within the
+                // cycle of the word register
+                if (in_preempt && fin_q.size() != 0) begin
+                  fin_entry_t e;
+                  e = fin_q.pop_front();
+                  if (e.armed && last_final && tx_data[8*lane+:8] == CodeTerminate) begin
+                    fin_checks++;
+                    if ($signed(now.lin[31:0] - e.fin) < fin_slack_min)
+                      fin_slack_min = $signed(now.lin[31:0] - e.fin);
+                    if ($signed(now.lin[31:0] - e.fin) > fin_slack_max)
+                      fin_slack_max = $signed(now.lin[31:0] - e.fin);
+                    check($signed(now.lin[31:0] + 32'd13 - e.fin) >= 0, $sformatf(
+                          "mPacket ended %0d ns before its reported earliest end",
+                          $signed(e.fin - now.lin[31:0])));
+                  end
+                end
                 dec = DecIdle;
               end
             end
@@ -1037,6 +1089,9 @@ module tb_mms_tx;
     check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
     check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));
     check(frag_end_checks >= 50, $sformatf("fragment end bounds checked: %0d", frag_end_checks));
+    $display("tb_mms_tx: %0d earliest ends checked, margins %0d to %0d ns", fin_checks, fin_slack_min,
+             fin_slack_max);
+    check(fin_checks >= 100, $sformatf("earliest ends checked: %0d", fin_checks));
 
     $display("tb_mms_tx: %0d express, %0d preemptable frames, %0d splits, %0d continuations",
              express_seen, preempt_seen, split_seen, continuations_seen);

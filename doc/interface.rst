@@ -339,6 +339,10 @@ Bad mPacket              An mPacket of the open reassembly ends bad (a check val
                          above 2,000 bytes).
 =======================  ============================================================
 
+Each continuation that arrives with no reassembly open is an error of its
+own, so a lost start followed by two continuations counts two Delimiter
+errors and two frames as ``RxFragment``.
+
 Preemption counts
 ~~~~~~~~~~~~~~~~~
 

@@ -60,3 +60,31 @@ synth:
 
 # Start every flop of the design from a random two-state value
 RANDOM_START = --two-state=random:$(1) --two-state-module gft_switch
+
+# Equivalence of one unit's netlist with its RTL: the unit is synthesized with
+# its stages kept, or NETLIST (and its stages folder HINTS) is proved instead
+NETLIST ?=
+HINTS ?=
+EQ_UNITS ?= gft_irq_ctrl gft_apb_bridge gft_crc32 gft_mac_rx gft_tx_fcs gft_mac_tx gft_ts_fifo \
+  gft_timebase gft_seq_divider gft_gcl_scan gft_gcl_tracker gft_gcl_guard gft_gcl_commit \
+  gft_cell_mgr gft_queue_mgr gft_regs_port gft_regs_gcl gft_rmon gft_gate_engine
+
+.PHONY: eqcheck eqcheck-units
+eqcheck:
+	@test -n "$(U)" || { echo "usage: make eqcheck U=<unit> [CFG=<build>] [NETLIST=<netlist> [HINTS=<stages>]]"; exit 2; }
+	@bash tools/eqcheck_unit.sh $(U) $(CFG) $(NETLIST) $(HINTS)
+
+# Every unit of EQ_UNITS in turn, with a summary, failing if any one fails
+eqcheck-units:
+	@mkdir -p build/eq
+	@fails=0; for unit in $(EQ_UNITS); do \
+	  bash tools/eqcheck_unit.sh $$unit $(CFG) >build/eq/$$unit.$(CFG).out 2>&1; \
+	  status=$$?; tail -n 1 build/eq/$$unit.$(CFG).out; \
+	  test $$status -eq 0 || fails=$$((fails + 1)); \
+	done; echo "eqcheck: $$fails of $(words $(EQ_UNITS)) units failed in $(CFG)"; test $$fails -eq 0
+
+# A planted fault in a copy of a unit's netlist must be found
+.PHONY: eqcheck-fault
+eqcheck-fault:
+	@test -n "$(U)" || { echo "usage: make eqcheck-fault U=<unit> [CFG=<build>]"; exit 2; }
+	@bash tools/eqcheck_fault.sh $(U) $(CFG)

@@ -1,0 +1,41 @@
+# Unit layout settings
+
+# DESIGN_NAME and SYNTH_NETLIST_FILES come from the make call
+export PLATFORM = ihp-sg13g2
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))pnr.sdc
+
+# Slow and fast corners
+export CORNERS = slow fast
+
+# SRAM macros that the netlist instantiates
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS := $(sort $(shell grep -ohE '\bRM_IHPSG13_\w+' $(SYNTH_NETLIST_FILES)))
+ifneq ($(SRAM_MACROS),)
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+endif
+
+# Floorplan, with a core of at least 120 um for the power ring
+CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))
+export PLACE_DENSITY = 0.60
+ifeq ($(shell test $(CELL_COUNT) -lt 1500 && echo small),small)
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 20 20 140 140
+else
+export CORE_UTILIZATION = 40
+endif
+
+# Timing repair
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+
+# Fill cells only, because decap cells break rule M1.b
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1

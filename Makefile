@@ -11,6 +11,7 @@ TOP_FILES ?= dv/top/files.f
 RTL_F := rtl/gft.f
 
 include tools/flow.mk
+include tools/pnr.mk
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 

@@ -21,10 +21,10 @@ export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 export MACRO_PLACE_HALO = 20 20
 endif
 
-# Floorplan, with a core of at least 120 um for the power ring
+# Floorplan, with a core of at least 120 um for the power ring of the smallest units
 CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))
 export PLACE_DENSITY = 0.60
-ifeq ($(shell test $(CELL_COUNT) -lt 1500 && echo small),small)
+ifeq ($(shell test $(CELL_COUNT) -lt 300 && echo small),small)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
 else

@@ -1562,6 +1562,12 @@ On the CPU port, received frames are injected frames and sent frames are
 extracted frames, and octets exclude the metadata words. The section Drop
 reasons says at which port each drop is counted.
 
+A frame on port 0 to N-1 is counted as sent when its last word leaves the
+port with a good FCS, so a preemptable frame counts once, at the end of its
+last fragment. A frame ended early, or abandoned with its remainder, counts
+only when it is sent again whole. A cut-through copy with a stomped FCS is
+not counted.
+
 Port statistics
 ~~~~~~~~~~~~~~~
 
@@ -1603,6 +1609,10 @@ k        Name                  Counts
 59       CT_STORED             Copies that met conditions 1 to 3 of
                                cut-through permission and were stored
 =======  ====================  ===============================================
+
+A frame counts in ``TX_CLASS_c`` for the class of the queue it was sent
+from. A cut-through copy counts for the class its frame was given at
+classification, which is the queue it would have taken when stored.
 
 The receive counters count at the port's MAC, so the express and
 preemptable frames of a merge-capable port add up, and a frame is counted
@@ -1894,11 +1904,10 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
+* The merge sublayer receive counters of the port statistics read 0.
 * A cut-through copy that leaves good does not commit its FRER number, so
   when the stored frame is lost the other path's copy is delivered too.
 * A frame picked but not yet started when a late swap pulls its gate's
   close in can put its first words on the wire after the close.
-* The transmit class counters and the merge sublayer receive counters of
-  the port statistics read 0.
 
 .. include:: units.rst

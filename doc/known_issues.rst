@@ -18,12 +18,9 @@ Features not complete
   left good, the number is released and the other path's copy is delivered
   as well, which is a duplicate. The failing case is ``make top
   TEST=ct_frer_recover``.
-* The transmit path does not report the class of a frame it has sent, so
-  the port statistics ``TX_CLASS_c`` read 0 (``make top
-  TEST=counters_stats``). The merge sublayer receive events (``MM_RX_*``)
-  are not driven either and read 0. The transmit fragments, holds,
-  abandoned remainders and the four cut-through counts are connected, but
-  no top-level test reads them.
+* The merge sublayer receive events (``MM_RX_*``) are not driven and read
+  0. The transmit fragments, holds, abandoned remainders and the four
+  cut-through counts are connected, but no top-level test reads them.
 * The merge sublayer transmitter resumes a suspended remainder without
   checking that the rest of the frame fits before its gate closes. Such a
   remainder is cut at the close by an Error word, abandoned and sent again

@@ -101,6 +101,7 @@ module gft_egr_reader
   // The row's length, tail and tick are not edits
   function automatic edit_t edit_of(frame_row_t row);
     edit_t edit;
+    edit = '0;
     edit.push = 1'b0;
     edit.pop = 1'b0;
     edit.rtag_op = RtagKeep;
@@ -400,7 +401,12 @@ module gft_egr_reader
     out.err  = RxOk;
   end
 
-  assign out_edit = rec_edit[out_ptr[0]];
+  // Report the pick's class with the frame for the transmit counters
+  always_comb begin
+    out_edit = rec_edit[out_ptr[0]];
+    out_edit.tc = rec_tc[out_ptr[0]];
+  end
+
   assign out_len = rec_len[out_ptr[0]];
 
   // Release a record at its last word, or at its end on the wire, and every

@@ -451,6 +451,7 @@ package gft_pkg;
     logic [PortW-1:0] src_port;
     gft_trap_e        trap;
     gft_ptp_time_t    stamp;
+    logic [ClassW-1:0] tc;
   } gft_edit_t;
 
   // FRER end of frame: the writer reports each copy that has a role
@@ -664,8 +665,6 @@ package gft_pkg;
 
   // Statistics events of one port from the transmit path and cut-through
   typedef struct packed {
-    logic              tx_done;
-    logic [ClassW-1:0] tx_class;
     logic              mm_fragment;
     logic              mm_hold;
     logic              mm_abandon;

@@ -97,6 +97,7 @@ module gft_ct_egress
     armed.edit.tci = {dec.pcp, 1'b0, dec.vid};
     armed.edit.seq = dec.seq;
     armed.edit.src_port = PortW'(dec.ctx);
+    armed.edit.tc = dec.tc;
     armed.wait_cycles = gft_ct_wait(armed.edit.pop, armed.edit.push, dec.rtag_op);
   end
 

@@ -24,6 +24,7 @@ module gft_rmon
     input  logic            [        NumCtx-1:0]           tx_good,
     input  logic            [        NumCtx-1:0]           tx_bcast,
     input  logic            [        NumCtx-1:0]           tx_mcast,
+    input  logic            [        NumCtx-1:0][ClassW-1:0] tx_tc,
     // Length errors at the MAC: undersize, fragment, long, jabber
     input  logic            [      MacPorts-1:0][     3:0] rx_size_ev,
     // Merge sublayer receive: fragment, reassembled, then the four errors
@@ -157,6 +158,7 @@ module gft_rmon
         if (tx_band[c] < NumBands) begin
           stat_inc[gft_ctx_port(CFG, c)][StatTxBand+tx_band[c]] += stat_acc_t'(1);
         end
+        stat_inc[gft_ctx_port(CFG, c)][StatTxClass+int'(tx_tc[c])] += stat_acc_t'(1);
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
@@ -164,9 +166,6 @@ module gft_rmon
         for (int s = 0; s < NumDropSources; s++) begin
           inc[p][CntDropBase+r] = inc[p][CntDropBase+r] + acc_t'(drop_hit[p][r][s]);
         end
-      end
-      if (cnt_ev[p].tx_done) begin
-        stat_inc[p][StatTxClass+int'(cnt_ev[p].tx_class)] = stat_acc_t'(1);
       end
       stat_inc[p][StatMmTx+0] = stat_acc_t'(cnt_ev[p].mm_fragment);
       stat_inc[p][StatMmTx+1] = stat_acc_t'(cnt_ev[p].mm_hold);

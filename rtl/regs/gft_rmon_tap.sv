@@ -4,25 +4,43 @@ module gft_rmon_tap
   import gft_pkg::*;
 #(
     parameter int unsigned FcsBytes = 4,
+    // Hold each frame until its end on the wire is reported
+    parameter bit WaitSent = 1'b0,
+    parameter int unsigned SentDepth = 4,
     parameter type word_t = gft_word_t
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   take,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     clear,
+    input  logic                     take,
     // Only the framing, keep and status fields are counted
     /* verilator lint_off UNUSEDSIGNAL */
-    input  word_t                  word,
+    input  word_t                    word,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   end_valid,
-    output logic        [LenW-1:0] end_len,
-    output gft_rx_err_e            end_err,
-    output logic                   end_good,
-    output logic                   end_bcast,
-    output logic                   end_mcast
+    input  logic        [ClassW-1:0] tc,
+    input  logic                     sent_valid,
+    input  logic                     sent_cut,
+    output logic                     end_valid,
+    output logic        [  LenW-1:0] end_len,
+    output gft_rx_err_e              end_err,
+    output logic                     end_good,
+    output logic                     end_bcast,
+    output logic                     end_mcast,
+    output logic        [ClassW-1:0] end_tc
 );
+
+  typedef struct packed {
+    logic [LenW-1:0]   len;
+    gft_rx_err_e       err;
+    logic              good;
+    logic              bcast;
+    logic              mcast;
+    logic [ClassW-1:0] tc;
+  } summary_t;
 
   logic [LenW-1:0] count;
   logic [LenW-1:0] word_bytes;
+  logic [ClassW-1:0] frame_tc;
 
   // Count the kept lanes of a word
   always_comb begin
@@ -50,11 +68,13 @@ module gft_rmon_tap
       group <= 1'b0;
       first_ones <= 1'b0;
       bcast <= 1'b0;
+      frame_tc <= '0;
     end else if (take) begin
       second <= word.sof && !word.eof;
       group <= group_now;
       bcast <= ones_now;
       if (word.sof) first_ones <= (word.data == 32'hffff_ffff) && (word.keep == 4'b1111);
+      if (word.sof) frame_tc <= tc;
     end
   end
 
@@ -69,6 +89,95 @@ module gft_rmon_tap
     end
   end
 
+  // Summarize each frame at its last word
+  logic last_valid;
+  summary_t last;
+
+  assign last_valid = take && word.eof;
+
+  always_comb begin
+    last.len   = (word.sof ? '0 : count) + word_bytes + LenW'(FcsBytes);
+    last.err   = word.bad ? ((word.err == RxOk) ? RxCode : word.err) : RxOk;
+    last.good  = !word.bad;
+    last.bcast = ones_now;
+    last.mcast = group_now && !ones_now;
+    last.tc    = word.sof ? tc : frame_tc;
+  end
+
+  // Pair each frame with its end on the wire, which can come first when the
+  // frame is cut there while its last words still pass the tap
+  logic report;
+  summary_t done;
+
+  if (WaitSent) begin : g_wait
+    logic frame_valid;
+    logic frame_room;
+    summary_t frame_head;
+    logic sent_head_valid;
+    logic sent_room;
+    logic sent_head_cut;
+
+    gft_fifo #(
+        .T    (summary_t),
+        .Depth(SentDepth)
+    ) u_frames (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .in_valid (last_valid),
+        .in_ready (frame_room),
+        .in_data  (last),
+        .out_valid(frame_valid),
+        .out_ready(report),
+        .out_data (frame_head),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    gft_fifo #(
+        .T    (logic),
+        .Depth(SentDepth)
+    ) u_sent (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .in_valid (sent_valid),
+        .in_ready (sent_room),
+        .in_data  (sent_cut),
+        .out_valid(sent_head_valid),
+        .out_ready(report),
+        .out_data (sent_head_cut),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign report = frame_valid && sent_head_valid;
+
+    // A frame cut on the wire never ends good
+    always_comb begin
+      done = frame_head;
+      done.good = frame_head.good && !sent_head_cut;
+    end
+
+`ifndef SYNTHESIS
+    frames_fit :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) last_valid |-> frame_room)
+    else $error("gft_rmon_tap: more frames between the tap and the wire than it holds");
+
+    sent_fits :
+    assert property (@(posedge clk) disable iff (!rst_n || clear) sent_valid |-> sent_room)
+    else $error("gft_rmon_tap: more wire ends ahead of the tap than it holds");
+`endif
+  end else begin : g_direct
+    logic unused_sent;
+
+    assign unused_sent = ^{clear, sent_valid, sent_cut};
+    assign report = last_valid;
+    assign done = last;
+  end
+
   // Report each frame end one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,13 +187,15 @@ module gft_rmon_tap
       end_good  <= 1'b0;
       end_bcast <= 1'b0;
       end_mcast <= 1'b0;
+      end_tc    <= '0;
     end else begin
-      end_bcast <= ones_now;
-      end_mcast <= group_now && !ones_now;
-      end_valid <= take && word.eof;
-      end_len   <= (word.sof ? '0 : count) + word_bytes + LenW'(FcsBytes);
-      end_err   <= word.bad ? ((word.err == RxOk) ? RxCode : word.err) : RxOk;
-      end_good  <= !word.bad;
+      end_valid <= report && !(WaitSent && clear);
+      end_len   <= done.len;
+      end_err   <= done.err;
+      end_good  <= done.good;
+      end_bcast <= done.bcast;
+      end_mcast <= done.mcast;
+      end_tc    <= done.tc;
     end
   end
 

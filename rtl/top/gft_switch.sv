@@ -93,6 +93,7 @@ module gft_switch
   // Transmit streams seen by the counters, per egress context
   logic tx_tap_take[NumCtx];
   gft_word_t tx_tap_word[NumCtx];
+  logic [ClassW-1:0] tx_tap_tc[NumCtx];
 
   // Header events and decisions
   logic hdr_valid[NumCtx];
@@ -1172,6 +1173,7 @@ module gft_switch
     // Count each context's frames whole, ahead of the merge sublayer
     assign tx_tap_take[p]   = edit_valid && edit_ready;
     assign tx_tap_word[p]   = edit_word;
+    assign tx_tap_tc[p]     = edit_info.tc;
 
     if (CFG.merge_mask[p]) begin : g_merge
       // The merge sublayer appends the FCS and the check values of fragments
@@ -1203,6 +1205,7 @@ module gft_switch
 
       assign tx_tap_take[NumPorts+p] = pre_valid && pre_ready;
       assign tx_tap_word[NumPorts+p] = pre_word;
+      assign tx_tap_tc[NumPorts+p] = pre_info.tc;
 
       gft_mms_tx #(
           .CFG(CFG)
@@ -1264,6 +1267,7 @@ module gft_switch
       assign pre_egress_len[p] = '0;
       assign tx_tap_take[NumPorts+p] = 1'b0;
       assign tx_tap_word[NumPorts+p] = '0;
+      assign tx_tap_tc[NumPorts+p] = '0;
 
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_pre_egress;
@@ -1302,6 +1306,7 @@ module gft_switch
   // Extraction counts as the CPU's transmit
   assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
   assign tx_tap_word[CpuCtx] = xtr_word;
+  assign tx_tap_tc[CpuCtx] = xtr_edit.tc;
 
   // Gate engine of each port, then the stream gate engine
   for (genvar g = 0; g < NumEngines; g++) begin : g_gate
@@ -1462,12 +1467,13 @@ module gft_switch
   logic [NumCtx-1:0] count_rx_mcast;
   logic [NumCtx-1:0] count_tx_bcast;
   logic [NumCtx-1:0] count_tx_mcast;
+  logic [NumCtx-1:0][ClassW-1:0] count_tx_tc;
   logic [NumDropSources-1:0] count_drop_valid;
   gft_drop_ev_t count_drop[NumDropSources];
 
   // Statistics events of the transmit path and cut-through, per port, and
-  // of the merge sublayer receive. The transmit class and the merge
-  // sublayer receive events are not driven yet and stay idle.
+  // of the merge sublayer receive. The merge sublayer receive events are not
+  // driven yet and stay idle.
   gft_cnt_ev_t cnt_ev[NumPorts+1];
   logic [NumPorts-1:0][5:0] mm_rx_ev;
 
@@ -1487,37 +1493,69 @@ module gft_switch
   assign mm_rx_ev = '0;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx
+    localparam int unsigned CountPort = gft_ctx_port(CFG, c);
     logic unused_rx_good;
+    logic [ClassW-1:0] unused_rx_tc;
     gft_rx_err_e unused_tx_err;
+    logic tx_clear;
+    logic tx_sent_valid;
+    logic tx_sent_cut;
 
     gft_rmon_tap #(
         .FcsBytes((c == CpuCtx) ? 0 : 4)
     ) u_rx_tap (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .take     (context_take[c]),
-        .word     (context_word[c]),
-        .end_valid(count_rx_valid[c]),
-        .end_len  (count_rx_len[c]),
-        .end_err  (count_rx_err[c]),
-        .end_good (unused_rx_good),
-        .end_bcast(count_rx_bcast[c]),
-        .end_mcast(count_rx_mcast[c])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (1'b0),
+        .take      (context_take[c]),
+        .word      (context_word[c]),
+        .tc        ('0),
+        .sent_valid(1'b0),
+        .sent_cut  (1'b0),
+        .end_valid (count_rx_valid[c]),
+        .end_len   (count_rx_len[c]),
+        .end_err   (count_rx_err[c]),
+        .end_good  (unused_rx_good),
+        .end_bcast (count_rx_bcast[c]),
+        .end_mcast (count_rx_mcast[c]),
+        .end_tc    (unused_rx_tc)
     );
 
+    // Count a port's frame at its end on the wire, so that a frame cut or
+    // abandoned there is not counted
+    if (c == CpuCtx) begin : g_cpu_sent
+      assign tx_clear = 1'b0;
+      assign tx_sent_valid = 1'b0;
+      assign tx_sent_cut = 1'b0;
+    end else if (c < NumPorts) begin : g_express_sent
+      assign tx_clear = port_cfg[CountPort].soft_reset;
+      assign tx_sent_valid = port_end_valid[CountPort];
+      assign tx_sent_cut = port_end_cut[CountPort];
+    end else begin : g_preempt_sent
+      assign tx_clear = port_cfg[CountPort].soft_reset;
+      assign tx_sent_valid = port_pre_end_valid[CountPort];
+      assign tx_sent_cut = port_pre_end_cut[CountPort];
+    end
+
     gft_rmon_tap #(
-        .FcsBytes((c == CpuCtx) ? 0 : 4)
+        .FcsBytes((c == CpuCtx) ? 0 : 4),
+        .WaitSent(c != CpuCtx)
     ) u_tx_tap (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .take     (tx_tap_take[c]),
-        .word     (tx_tap_word[c]),
-        .end_valid(count_tx_valid[c]),
-        .end_len  (count_tx_len[c]),
-        .end_err  (unused_tx_err),
-        .end_good (count_tx_good[c]),
-        .end_bcast(count_tx_bcast[c]),
-        .end_mcast(count_tx_mcast[c])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (tx_clear),
+        .take      (tx_tap_take[c]),
+        .word      (tx_tap_word[c]),
+        .tc        (tx_tap_tc[c]),
+        .sent_valid(tx_sent_valid),
+        .sent_cut  (tx_sent_cut),
+        .end_valid (count_tx_valid[c]),
+        .end_len   (count_tx_len[c]),
+        .end_err   (unused_tx_err),
+        .end_good  (count_tx_good[c]),
+        .end_bcast (count_tx_bcast[c]),
+        .end_mcast (count_tx_mcast[c]),
+        .end_tc    (count_tx_tc[c])
     );
 
     assign count_drop_valid[c] = writer_drop_valid[c];
@@ -1545,6 +1583,7 @@ module gft_switch
       .tx_good     (count_tx_good),
       .tx_bcast    (count_tx_bcast),
       .tx_mcast    (count_tx_mcast),
+      .tx_tc       (count_tx_tc),
       .rx_size_ev  (rx_size_ev),
       .mm_rx_ev    (mm_rx_ev),
       .cnt_ev      (cnt_ev),

@@ -40,6 +40,7 @@ module tb_rmon;
   logic [NumCtx-1:0] rx_mcast;
   logic [NumCtx-1:0] tx_bcast;
   logic [NumCtx-1:0] tx_mcast;
+  logic [NumCtx-1:0][ClassW-1:0] tx_tc;
   logic [N-1:0][3:0] rx_size_ev;
   logic [N-1:0][5:0] mm_rx_ev;
   gft_cnt_ev_t cnt_ev[NumPorts];
@@ -68,6 +69,7 @@ module tb_rmon;
       .tx_good     (tx_good),
       .tx_bcast    (tx_bcast),
       .tx_mcast    (tx_mcast),
+      .tx_tc       (tx_tc),
       .rx_size_ev  (rx_size_ev),
       .mm_rx_ev    (mm_rx_ev),
       .cnt_ev      (cnt_ev),
@@ -148,6 +150,7 @@ module tb_rmon;
       rx_mcast[c] = !rx_bcast[c] && ($urandom_range(2) == 0);
       tx_bcast[c] = ($urandom_range(3) == 0);
       tx_mcast[c] = !tx_bcast[c] && ($urandom_range(2) == 0);
+      tx_tc[c] = ClassW'($urandom_range(CFG.num_classes - 1));
       if (rx_valid[c]) begin
         int band;
         band = band_of(rx_len[c] + ((c == 2 * N) ? 4 : 0));
@@ -172,6 +175,7 @@ module tb_rmon;
           if (tx_bcast[c]) model[p][32+16] += 1;
           if (tx_mcast[c]) model[p][32+17] += 1;
           if (band >= 0) model[p][32+24+band] += 1;
+          model[p][32+32+int'(tx_tc[c])] += 1;
         end
       end
     end
@@ -181,7 +185,6 @@ module tb_rmon;
       bit fire;
       fire = (cycle >= ev_free[p]) && ($urandom_range(event_rate - 1) == 0);
       cnt_ev[p] = fire ? gft_cnt_ev_t'($urandom) : '0;
-      if (32'(cnt_ev[p].tx_class) >= CFG.num_classes) cnt_ev[p].tx_class = '0;
       if (p < N) begin
         rx_size_ev[p] = fire ? 4'($urandom) : '0;
         mm_rx_ev[p] = fire ? 6'($urandom) : '0;
@@ -189,7 +192,6 @@ module tb_rmon;
         for (int k = 0; k < 6; k++) if (mm_rx_ev[p][k]) model[p][32+44+k] += 1;
       end
       if (fire) ev_free[p] = cycle + 18;
-      if (cnt_ev[p].tx_done) model[p][32+32+int'(cnt_ev[p].tx_class)] += 1;
       if (cnt_ev[p].mm_fragment) model[p][32+40] += 1;
       if (cnt_ev[p].mm_hold) model[p][32+41] += 1;
       if (cnt_ev[p].mm_abandon) model[p][32+42] += 1;
@@ -324,6 +326,7 @@ module tb_rmon;
     rx_mcast = '0;
     tx_bcast = '0;
     tx_mcast = '0;
+    tx_tc = '0;
     for (int s = 0; s < NumDropSources; s++) drop_ev[s] = '0;
     rst_n = 1'b0;
     clear_model();

@@ -1904,7 +1904,6 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* The merge sublayer receive counters of the port statistics read 0.
 * A cut-through copy that leaves good does not commit its FRER number, so
   when the stored frame is lost the other path's copy is delivered too.
 * A frame picked but not yet started when a late swap pulls its gate's

@@ -18,9 +18,6 @@ Features not complete
   left good, the number is released and the other path's copy is delivered
   as well, which is a duplicate. The failing case is ``make top
   TEST=ct_frer_recover``.
-* The merge sublayer receive events (``MM_RX_*``) are not driven and read
-  0. The transmit fragments, holds, abandoned remainders and the four
-  cut-through counts are connected, but no top-level test reads them.
 * The merge sublayer transmitter resumes a suspended remainder without
   checking that the rest of the frame fits before its gate closes. Such a
   remainder is cut at the close by an Error word, abandoned and sent again
@@ -93,6 +90,10 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* A reassembly that grows above 2,000 bytes is closed with ``RxOversize``,
+  so its frame counts in ``RX_OVERSIZE``, where the specification counts
+  every discarded reassembly as ``RxFragment``. Found by reading the
+  receiver, with no test. Its ``MM_RX_BAD_MPACKET`` count is right.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
 
@@ -101,6 +102,9 @@ Verification gaps
 
 * The Murphi models of FRER recovery still describe the one-sided window
   and were not run again after the rogue rule was added.
+* No top-level test reads the merge sublayer counts (``MM_TX_*`` and
+  ``MM_RX_*``) or the four cut-through counts of the port statistics. The
+  merge sublayer receive events are checked by the mms_rx unit test.
 * ``make top TEST=fdb_age_full`` learns 3,072 sources, not the full 4,096
   entries, and the 64-bit counter reads are checked only below 2^32.
 * ``make top TEST=ct_frer_recover`` does not model the truncation of the

@@ -21,7 +21,8 @@ module gft_mms_rx
     output gft_ptp_time_t exp_stamp,
     output logic          pre_valid,
     output word_t         pre,
-    output gft_ptp_time_t pre_stamp
+    output gft_ptp_time_t pre_stamp,
+    output logic [   5:0] stat_ev
 );
 
   // Reassembled frame limits without the FCS
@@ -390,6 +391,28 @@ module gft_mms_rx
           end
         end
       end
+    end
+  end
+
+  // Report the statistics events: fragment, reassembled, then the delimiter,
+  // fragment count, lost end and bad mPacket errors. A soft reset that aborts
+  // an mPacket is no reassembly error.
+  logic packet_cont;
+  logic abort_by_reset;
+
+  assign packet_cont = first ? cont : !packet_start;
+  assign abort_by_reset = soft_reset && in.word.err == RxAbort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_ev <= '0;
+    end else begin
+      stat_ev[0] <= append && in.word.eof && packet_cont;
+      stat_ev[1] <= final_end && packet_cont && (count_next >= CountW'(MinBytes));
+      stat_ev[2] <= cont && !cont_ok && (!open || !frame_match);
+      stat_ev[3] <= cont && open && frame_match && !fragment_match;
+      stat_ev[4] <= start && open;
+      stat_ev[5] <= error_self && !abort_by_reset;
     end
   end
 

@@ -151,8 +151,10 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
-  // Length errors by FCS from each MAC, for the statistics
+  // Length errors by FCS from each MAC and merge sublayer receive events,
+  // for the statistics
   logic [NumPorts-1:0][3:0] rx_size_ev;
+  logic [NumPorts-1:0][5:0] mm_rx_ev;
 
   // Meter charges from the writers
   logic [NumCtx-1:0] charge_valid;
@@ -316,7 +318,8 @@ module gft_switch
           .exp_stamp(context_stamp[p]),
           .pre_valid(context_valid[NumPorts+p]),
           .pre      (context_word[NumPorts+p]),
-          .pre_stamp(context_stamp[NumPorts+p])
+          .pre_stamp(context_stamp[NumPorts+p]),
+          .stat_ev  (mm_rx_ev[p])
       );
     end else begin : g_whole
       // The receiver refuses fragment delimiters on this port
@@ -331,6 +334,7 @@ module gft_switch
       assign context_valid[NumPorts+p] = 1'b0;
       assign context_word[NumPorts+p] = '0;
       assign context_stamp[NumPorts+p] = '0;
+      assign mm_rx_ev[p] = '0;
     end
   end
 
@@ -1471,11 +1475,8 @@ module gft_switch
   logic [NumDropSources-1:0] count_drop_valid;
   gft_drop_ev_t count_drop[NumDropSources];
 
-  // Statistics events of the transmit path and cut-through, per port, and
-  // of the merge sublayer receive. The merge sublayer receive events are not
-  // driven yet and stay idle.
+  // Statistics events of the transmit path and cut-through, per port
   gft_cnt_ev_t cnt_ev[NumPorts+1];
-  logic [NumPorts-1:0][5:0] mm_rx_ev;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cnt_ev
     always_comb begin
@@ -1490,7 +1491,6 @@ module gft_switch
     end
   end
   assign cnt_ev[NumPorts] = '0;
-  assign mm_rx_ev = '0;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx
     localparam int unsigned CountPort = gft_ctx_port(CFG, c);

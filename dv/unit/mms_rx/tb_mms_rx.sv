@@ -40,6 +40,7 @@ module tb_mms_rx;
   logic pre_valid;
   gft_word_t pre;
   gft_ptp_time_t pre_stamp;
+  logic [5:0] stat_ev;
 
   gft_mms_rx u_dut (
       .clk      (clk),
@@ -53,7 +54,8 @@ module tb_mms_rx;
       .exp_stamp(exp_stamp),
       .pre_valid(pre_valid),
       .pre      (pre),
-      .pre_stamp(pre_stamp)
+      .pre_stamp(pre_stamp),
+      .stat_ev  (stat_ev)
   );
 
   localparam logic [7:0] StartCode[4] = '{DelimStart0, DelimStart1, DelimStart2, DelimStart3};
@@ -91,6 +93,20 @@ module tb_mms_rx;
   int unsigned stats_dropped = 0;
   int unsigned stats_cont = 0;
 
+  // Statistics events: fragment, reassembled, delimiter, fragment count,
+  // lost end and bad mPacket
+  localparam int unsigned NumEvents = 6;
+  localparam string EventName[NumEvents] = '{
+      "fragments received",
+      "frames reassembled",
+      "delimiter errors",
+      "fragment count errors",
+      "lost end errors",
+      "bad mPacket errors"
+  };
+  int unsigned want_ev[NumEvents];
+  int unsigned got_ev[NumEvents];
+
   // Reference reassembly over whole mPackets
   bit model_open = 0;
   int model_frame = 0;
@@ -119,6 +135,7 @@ module tb_mms_rx;
   function automatic void model_packet(input packet_c p);
     frame_c f;
     int code;
+    bit is_start;
     if ($test$plusargs("debug")) begin
       $display(
           "tb_mms_rx: packet %h %0d bytes first %h bad %0d mcrc %0d, open %0d frame %0d next %0d",
@@ -140,8 +157,12 @@ module tb_mms_rx;
     for (int i = 0; i < 4; i++) begin
       if (p.delim == StartCode[i]) code = i;
     end
+    is_start = code >= 0;
     if (code >= 0) begin
-      if (model_open) model_close(RxFragment, model_bytes.size());
+      if (model_open) begin
+        model_close(RxFragment, model_bytes.size());
+        want_ev[4]++;
+      end
       model_open  = 1;
       model_frame = code;
       model_next  = 0;
@@ -160,10 +181,12 @@ module tb_mms_rx;
         f.flexible = 0;
         expected_pre.push_back(f);
         stats_dropped++;
+        want_ev[2]++;
         return;
       end
       if (code != model_frame || p.bytes[0] != StartCode[model_next]) begin
         model_close(RxFragment, model_bytes.size());
+        want_ev[(code != model_frame) ? 2 : 3]++;
         return;
       end
       for (int i = 1; i < p.bytes.size(); i++) model_bytes.push_back(p.bytes[i]);
@@ -172,11 +195,16 @@ module tb_mms_rx;
     if (model_bytes.size() > int'(MaxBytes)) begin
       while (model_bytes.size() > int'(MaxBytes)) void'(model_bytes.pop_back());
       model_close(RxOversize, model_bytes.size() - 8);
+      want_ev[5]++;
     end else if (p.bad) begin
       model_close(RxFragment, model_bytes.size() - 8);
+      want_ev[5]++;
     end else if (p.mcrc) begin
       model_next = (code >= 0 && p.delim == StartCode[code]) ? 0 : (model_next + 1) % 4;
+      if (!is_start) want_ev[0]++;
     end else begin
+      if (!is_start) want_ev[0]++;
+      if (!is_start && model_bytes.size() >= int'(MinBytes)) want_ev[1]++;
       f = new();
       f.bytes = model_bytes;
       f.bad = model_bytes.size() < int'(MinBytes);
@@ -386,6 +414,9 @@ module tb_mms_rx;
   endtask
 
   always @(negedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < NumEvents; k++) got_ev[k] += int'(stat_ev[k]);
+    end
     if (rst_n && exp_valid) begin
       if (exp.sof) begin
         check(!exp_open, "express start inside a frame");
@@ -487,6 +518,12 @@ module tb_mms_rx;
     check(expected_exp.size() == 0, $sformatf("%0d express frames missing", expected_exp.size()));
     check(expected_pre.size() == 0, $sformatf("%0d preemptable frames missing", expected_pre.size()
           ));
+    for (int k = 0; k < NumEvents; k++) begin
+      $display("tb_mms_rx: %0d %s, %0d expected", got_ev[k], EventName[k], want_ev[k]);
+      check(got_ev[k] == want_ev[k], $sformatf("%s counted %0d, expected %0d", EventName[k],
+                                               got_ev[k], want_ev[k]));
+      check(want_ev[k] != 0, $sformatf("no %s drawn", EventName[k]));
+    end
     $display(
         "tb_mms_rx: %0d express, %0d whole, %0d runt, %0d fragment errors, %0d oversize, %0d continuations, %0d stray",
         stats_express, stats_final, stats_runt, stats_fragment, stats_oversize, stats_cont,

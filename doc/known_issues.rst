@@ -106,7 +106,11 @@ Verification gaps
   ``MM_RX_*``) or the four cut-through counts of the port statistics. The
   merge sublayer receive events are checked by the mms_rx unit test.
 * ``make top TEST=fdb_age_full`` learns 3,072 sources, not the full 4,096
-  entries, and the 64-bit counter reads are checked only below 2^32.
+  entries.
+* The 64-bit counter reads through the registers are checked only below
+  2^32, because the specification gives no way to preset a counter. The
+  rmon unit test presets counters in the counter RAM and checks counts
+  above 2^32 and the wrap at 2^64.
 * ``make top TEST=ct_frer_recover`` does not model the truncation of the
   stored frame, and predicts the cut-through copy's commit directly.
 * A preemptable frame ended early on the looped port makes that port's

@@ -81,7 +81,12 @@ Receive path
   ``valid`` and ``stamp``. A reassembly error ends the reassembled frame with
   ``RxFragment``, and a lost start is passed on as a frame of one empty word
   (``keep`` 0) with ``RxFragment``, so that it is counted. A soft reset ends
-  an open reassembly with ``RxAbort``.
+  an open reassembly with ``RxAbort``. ``stat_ev`` pulses, one cycle after
+  the word that decides it, for a continuation appended at its last word
+  (bit 0), a frame of two or more mPackets delivered good (bit 1) and a
+  reassembly error of kind Delimiter, Fragment count, Lost end and Bad
+  mPacket (bits 2 to 5). An mPacket aborted by the soft reset is no
+  reassembly error.
 
 ``gft_parser`` (one per context, parameter ``Ctx``)
   Inputs: the context's stream (``in_valid``, ``in``, ``in_stamp``), and for
@@ -187,7 +192,8 @@ Buffer
 ``gft_egr_reader`` (one per egress context)
   Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
   table row and the cells, and produces a transmit stream (``gft_word_t``)
-  with ``gft_edit_t`` on its first word. It drops its reference at the end.
+  with ``gft_edit_t`` on its first word, whose ``tc`` is the pick's class.
+  It drops its reference at the end.
   With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
   until the transmit path reports the frame's end on the wire, in order,
   with ``done_valid`` and ``done_cut``. A frame that ended whole is
@@ -330,14 +336,12 @@ Counter events
 
 The transmit path and cut-through report their statistics events for port
 p in ``cnt_ev[p]`` (``gft_cnt_ev_t``), one bit per event and at most one of
-each per cycle. Each bit is a one-cycle pulse, and ``tx_class`` is valid
-with ``tx_done``. ``gft_rmon`` takes the array for ports 0 to N.
+each per cycle. Each bit is a one-cycle pulse. ``gft_rmon`` takes the array
+for ports 0 to N.
 
 ====================  ===================================================
 Field                 Pulse when
 ====================  ===================================================
-``tx_done``           A frame left complete with a good FCS
-``tx_class``          Class of that frame
 ``mm_fragment``       A continuation mPacket was sent to its Terminate
 ``mm_hold``           Hold went from clear to set with ``PREEMPT_EN`` set
 ``mm_abandon``        A suspended frame was abandoned at its gate's close
@@ -393,6 +397,16 @@ the frame ends of the receive and transmit taps (``gft_rmon_tap``, which
 also classifies the destination address), the length errors by FCS of each
 ``gft_mac_rx`` (``size_ev``), the merge sublayer receive events, the counter
 events ``cnt_ev`` and the drop events.
+
+The transmit tap of a port context sits at its frame editor's output and
+takes the class from ``tc`` of ``gft_edit_t``. With ``WaitSent`` set it
+holds up to ``SentDepth`` frame summaries and as many wire ends, and
+reports each frame when both are in: the express context pairs with the
+MAC's ``exp_end_valid`` and ``exp_end_cut``, and the preemptable context
+with ``pre_end_valid`` and ``pre_end_cut`` of ``gft_mms_tx``. A wire end
+can come first, when a frame is cut on the wire while its last words still
+pass the editor. A frame reported with its end cut is not good. The port's
+soft reset clears both. The CPU context's tap reports at the last word.
 
 Shared rules
 ------------

@@ -311,6 +311,41 @@ module tb_rmon;
     check(reads.size() == 0, "reads left unanswered");
   endtask
 
+  // Preset counters near 2^32 and 2^64 in the RAM, so that the flush and
+  // read sums carry into the high word and wrap. The testbench writes the
+  // RAM model directly, once every accumulator has been flushed, away from
+  // the rows in the flush pipeline.
+  localparam int unsigned PresetRows = (Rows < 1024) ? Rows : 1024;
+  int unsigned presets = 0;
+  int unsigned carries = 0;
+  int unsigned preset_row[$];
+  bit preset_used[int unsigned];
+  logic [31:0] preset_high_word[$];
+
+  task automatic preset_high(input int unsigned count);
+    quiet();
+    repeat (Rows + 10) @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      int unsigned row;
+      logic [63:0] value;
+      do row = $urandom_range(PresetRows - 1); while (preset_used.exists(row));
+      preset_used[row] = 1'b1;
+      value[63:32] = ($urandom_range(4) == 0) ? 32'hffff_ffff : 32'($urandom_range(3));
+      value[31:0] = 32'hffff_ffff - 32'($urandom_range(200));
+      while ((((32'(u_dut.sweep_row) + Rows - row) % Rows) < 8) ||
+             (((row + Rows - 32'(u_dut.sweep_row)) % Rows) < 8)) begin
+        @(negedge clk);
+      end
+      u_dut.u_counters.g_macros.g_row[0].g_col[0].u_tile.mem[row] = value[31:0];
+      u_dut.u_counters.g_macros.g_row[0].g_col[1].u_tile.mem[row] = value[63:32];
+      model[row/NumCounters][row%NumCounters] = value;
+      preset_row.push_back(row);
+      preset_high_word.push_back(value[63:32]);
+      presets++;
+      @(negedge clk);
+    end
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_port = '0;
@@ -351,6 +386,17 @@ module tb_rmon;
     read_all();
     event_rate = 20;
 
+    $display("tb_rmon: counts above 2^32 and wrapping at 2^64");
+    preset_high(200);
+    read_all();
+    run(20000, 4);
+    read_all();
+    foreach (preset_row[i]) begin
+      if (model[preset_row[i]/NumCounters][preset_row[i]%NumCounters][63:32] != preset_high_word[i])
+        carries++;
+    end
+    $display("tb_rmon: %0d of %0d preset counters carried into the high word", carries, presets);
+
     // Reset under traffic clears every counter
     $display("tb_rmon: reset");
     fork
@@ -370,6 +416,7 @@ module tb_rmon;
     read_all();
 
     check(bypass_reads > 1000, "reads aimed at the flush pipeline");
+    check(carries > 10, $sformatf("only %0d preset counters carried into the high word", carries));
     $display("tb_rmon: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_rmon: failed");
     $finish;

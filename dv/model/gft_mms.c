@@ -254,6 +254,27 @@ DPI int mm_tx_end(int p, long long t_end) {
   return 1;
 }
 
+/* Check value of the last mPacket of port p: 0 an FCS, 1 an FCS XOR McrcXor, 2 neither */
+DPI int mm_pkt_check(int p) {
+  mm_port_t *m = &mm[p];
+  int f, hdr = mm_smd_kind(m->smd, &f) == 3 ? 1 : 0;
+  if (m->pkt_len < hdr + 4) return 2;
+  uint32_t crc = crc32_le(m->pkt, m->pkt_len - 4), seen = tail32(m->pkt, m->pkt_len);
+  if (seen == crc) return 0;
+  if (seen == (crc ^ MCRC_XOR)) return 1;
+  return 2;
+}
+
+/* Fragment count of the last mPacket of port p when it is a continuation, else -1 */
+DPI int mm_pkt_frag(int p) {
+  mm_port_t *m = &mm[p];
+  int f;
+  if (mm_smd_kind(m->smd, &f) != 3 || m->pkt_len < 1) return -1;
+  for (int i = 0; i < 4; i++)
+    if (m->pkt[0] == frag_code[i]) return i;
+  return 4;
+}
+
 DPI int mm_log_count(int p) { return mm[p].nlog; }
 DPI long long mm_log_start(int p, int i) { return mm[p].log_start[i]; }
 DPI long long mm_log_end(int p, int i) { return mm[p].log_end[i]; }

@@ -267,6 +267,8 @@ typedef struct {
   int waiting, wait_id, wait_port;
   /* cut-through: copies that must or may cut through, and those that left stomped */
   uint32_t ct_sure, ct_maybe, ct_gone, ct_stomp_pushed;
+  /* cut-through copies that leave good, as judged at the frame's end */
+  uint32_t ct_good_sure, ct_good_maybe;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
 } inflight_t;
@@ -289,6 +291,8 @@ static void ts_reset(void);
 #define RXF_CODE 1
 #define RXF_OPTIONAL 2
 #define RXF_LOST 4
+/* a preempted frame whose reassembly the receiver discarded */
+#define RXF_REASSEMBLY 16
 
 /* ---------------------------------------------------------------- */
 /* Frame builder */
@@ -1542,8 +1546,11 @@ static void rx_header(inflight_t *fi) {
   if (adm_on && !fi->drop) adm_header(fi);
 }
 
+static void ct_truncated(inflight_t *fi, frer_t *F);
+
 static int rx_error(const inflight_t *fi) {
   const frame_t *f = frames[fi->id];
+  if (fi->flags & RXF_REASSEMBLY) return GFT_CNT_RX_FRAGMENT;
   if (fi->flags & RXF_CODE) return GFT_CNT_RX_CODE;
   if (f->len > 2000) return GFT_CNT_RX_OVERSIZE;
   if (f->len < 64) return GFT_CNT_RX_RUNT;
@@ -1641,6 +1648,14 @@ static int rx_end_body(inflight_t *fi) {
   /* admission: a port cell limit of 0 refuses every frame at its first cell */
   if (!adm_on && (port[p].cell_limit & 0x7ff) == 0) {
     count_drop(p, GFT_DROP_PORT_CELLS);
+    if (fi->rec >= 0) recs[fi->rec].used = 0;
+    return 0;
+  }
+
+  /* admission: a frame longer than its port's cell limit is truncated at a later cell */
+  if (!adm_on && frame_cells(f->len) > (int)(port[p].cell_limit & 0x7ff)) {
+    count_drop(p, GFT_DROP_TRUNCATED);
+    ct_truncated(fi, F);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
   }

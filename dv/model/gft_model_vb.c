@@ -105,12 +105,24 @@ int vb_cbs_write_error(uint32_t off, uint32_t value) { return off < 0x60 && (val
 #define CNT_RX_OVERSIZE 11
 
 static uint64_t stats[VB_PORTS][VB_STATS];
+static uint64_t stats_unknown[VB_PORTS];
 static int latch_valid, latch_p, latch_k;
 static uint32_t latch_hi;
 
 static void vb_stats_reset(void) {
   memset(stats, 0, sizeof(stats));
+  memset(stats_unknown, 0, sizeof(stats_unknown));
   latch_valid = 0;
+}
+
+/* Events that the other parts of the model count */
+void vb_stats_add(int p, int k, uint64_t n) {
+  if (p >= 0 && p < VB_PORTS && k >= 0 && k < VB_STATS) stats[p][k] += n;
+}
+
+/* A counter whose events the model cannot know from then on is no longer compared */
+void vb_stats_unknown(int p, int k) {
+  if (p >= 0 && p < VB_PORTS && k >= 0 && k < VB_STATS) stats_unknown[p] |= UINT64_C(1) << k;
 }
 
 static int band(int len) {
@@ -187,7 +199,7 @@ int vb_stats_read(uint32_t a, uint32_t *expected) {
     *expected = latch_valid && latch_p == p && latch_k == k ? latch_hi : (uint32_t)(v >> 32);
     latch_valid = 0;
   }
-  return 1;
+  return !((stats_unknown[p] >> k) & 1);
 }
 
 void vb_read_seen(uint32_t a) {

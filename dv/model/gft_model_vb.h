@@ -24,6 +24,8 @@ int vb_stats_read(uint32_t a, uint32_t *expected);
 void vb_read_seen(uint32_t a);
 void vb_stats_rx(int p, const uint8_t *b, int len, int error_counter, int fcs_good);
 void vb_stats_tx(int p, const uint8_t *b, int len, int cls);
+void vb_stats_add(int p, int k, uint64_t n);
+void vb_stats_unknown(int p, int k);
 
 /* Meters: the row written, the color at the header, the charge at the end */
 void vb_meter_row(int stream, const uint32_t *w, int64_t cyc);

@@ -4,3 +4,4 @@ dv/top/tb_top.sv
 dv/model/gft_model.c
 dv/model/gft_mms.c
 dv/model/gft_model_vb.c
+dv/model/gft_model_vc.c

@@ -245,27 +245,34 @@ function automatic void loop_first_fragment(input int p, input longint c_start, 
     end
 endfunction
 
-// Frames and mPackets ended early outside a soft reset, per port
+// Frames and mPackets ended early outside a soft reset, per port, and their start times
 int tx_early_ends[NP];
+longint tx_early_starts[NP][$];
 
 // A frame or mPacket that port p ended early with Error words outside a soft reset, as the gate
 // rule of Egress scheduling does. An mPacket closes its frame's reassembly, and a frame must be
 // the start of an expected copy, which stays expected.
 function automatic void early_end(input int p, input longint t_start);
   tx_early_ends[p]++;
+  tx_early_starts[p].push_back(t_start);
   if (tx_smd[p] != 8'hd5) begin
+    int f, kind;
+    kind = mm_smd_kind(tx_smd[p], f);
+    // the looped port sees a bad mPacket; whether a frame cut on the wire counts as abandoned is
+    // not given, so that count is no longer compared
+    for (int q = 0; q < NP; q++) if (rx_loop[q] == p) m_mm_rx(q, kind, f, mm_pkt_frag(p), 2);
+    m_vb_stat_unknown(p, GFT_STAT_MM_TX_ABANDONED);
     check(mm_tx_abort(p) == 0, $sformatf("port %0d mPacket ended early at %0d ns", p, t_start));
     loop_abandoned(p);
   end else check(m_tx_early_end(p, t_start) == 0, $sformatf("port %0d frame ended early at %0d ns", p, t_start));
 endfunction
 
 // A preempted frame handed to the looped port at its first fragment was abandoned, so the looped
-// port discards it. Its copies become optional, and so do those of the other frames in flight
-// from the looped port.
+// port discards its reassembly and delivers nothing of it
 function automatic void loop_abandoned(input int p);
   if (!loop_early[p]) return;
   loop_early[p] = 1'b0;
-  for (int q = 0; q < NP; q++) if (rx_loop[q] == p) m_ingress_optional(q);
+  for (int q = 0; q < NP; q++) if (rx_loop[q] == p) m_rx_end_reassembly(q, loop_early_id[p], cyc + 1);
 endfunction
 
 // An mPacket other than an express frame ended on port p
@@ -275,6 +282,11 @@ function automatic void mpacket_end(input int p, input longint t_start, input lo
   abandoned = mm_count(p, 3);
   r = mm_tx_end(p, t_end);
   if (mm_count(p, 3) != abandoned) loop_abandoned(p);
+  // merge sublayer counts of the sender and of every port looped from it
+  m_vb_stat_add(p, GFT_STAT_MM_TX_ABANDONED, mm_count(p, 3) - abandoned);
+  if (mm_smd_kind(tx_smd[p], f) == 3) m_vb_stat_add(p, GFT_STAT_MM_TX_FRAGMENTS, 1);
+  for (int q = 0; q < NP; q++)
+    if (rx_loop[q] == p) m_mm_rx(q, mm_smd_kind(tx_smd[p], f), f, mm_pkt_frag(p), mm_pkt_check(p));
   if (r < 0) check(1'b0, $sformatf("port %0d mPacket at %0d ns is well formed", p, t_start));
   // the first fragment of a frame that goes on in continuations
   if (r == 0 && mm_smd_kind(tx_smd[p], f) == 2) loop_first_fragment(p, mm_c_start[p], tx_sfd_ptp[p]);
@@ -319,9 +331,12 @@ task automatic send_fragments(input int p, input int id, input int f, input int 
     frag = k == 0 ? -1 : k - 1;
     if (fault == FaultCount && k == fault_at) frag = frag + 1;
     pkt = mm_build(id, frag, off, stop - off, final_pkt, fault == FaultBadCheck && k == fault_at);
-    if (!((fault == FaultMissing || fault == FaultLostStart) && k == fault_at))
+    if (!((fault == FaultMissing || fault == FaultLostStart) && k == fault_at)) begin
       send(p, pkt, fault == FaultNone && final_pkt ? 8 : 0, 0, fault == FaultCode && k == fault_at ? 5 : -1,
            k == 0 ? mm_smd_s(f) : mm_smd_c(f), fault == FaultNone && final_pkt ? id : -1);
+      m_mm_rx(p, k == 0 ? 2 : 3, f, frag, (fault == FaultBadCheck || fault == FaultCode) && k == fault_at ? 2 :
+              final_pkt ? 0 : 1);
+    end
     if (k == 0 && express >= 0) send(p, express);
     off = stop;
   end
@@ -643,7 +658,11 @@ task automatic t_pe_soft_reset(input bit tx_side);
     wr(GFT_PORT_BASE(victim) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
     apb_sync();
     idle(2000);
-    if (tx_side) mm_port_restart(PeTx);
+    // the frame on the wire at the reset is dropped, so the looped port discards its reassembly
+    if (tx_side) begin
+      mm_port_restart(PeTx);
+      loop_abandoned(PeTx);
+    end
     m_inflight_optional();
     wr(GFT_PORT_BASE(victim) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
     apb_sync();
@@ -1019,9 +1038,7 @@ task automatic t_ct_reset_port();
 endtask
 
 // A RECOVER stream whose cut-through copy leaves good while its stored frame is truncated by
-// the port cell limit: the number is committed, so the second path's copy is discarded. The
-// model does not model the truncation, so it predicts the commit that the cut-through copy
-// makes.
+// the port cell limit: the number is committed, so the second path's copy is discarded
 task automatic t_ct_frer_recover();
   longint dmac;
   longint counters[7];
@@ -1046,6 +1063,7 @@ task automatic t_ct_frer_recover();
   read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
   $display("tb_top: ct_frer_recover: %0d stored frames truncated on port %0d", truncated, CtIn);
   check(truncated == 4, $sformatf("%0d of 4 stored frames truncated by the port cell limit", truncated));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
   check(tx_frames[CtOut] == 4, $sformatf("%0d of 4 numbers delivered", tx_frames[CtOut]));
   frer_stats(23, counters);
   rdc(GFT_PORT_BASE(path_b) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));

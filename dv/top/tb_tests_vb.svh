@@ -6,6 +6,8 @@ import "DPI-C" function int m_vb_tx_count(input int p);
 import "DPI-C" function void m_vb_tx_entry(input int p, input int i, output int cls, output int len, output longint t);
 import "DPI-C" function int m_vb_latent_irq();
 import "DPI-C" function void m_vb_latent_irq_clear();
+import "DPI-C" function int m_fdb_fill_plan(input longint base, input int stride, input int vid, input int buckets);
+import "DPI-C" function longint m_fdb_fill_mac(input int b, input int w);
 import "DPI-C" function int m_vb_latent_tests(input int s);
 import "DPI-C" function int m_vb_latent_errors(input int s);
 
@@ -324,20 +326,32 @@ endtask
 // Aging at its fastest setting: a visit every 32 cycles, however small AGE_PERIOD x TICK_DIV
 localparam int AgeVisitMin = 32;
 
-// Probe learned addresses: i-th address learned on port (i + 3) mod N, sent from port i mod N
+// Buckets of the FDB, and the ways of each that learning fills
+localparam int FdbBuckets = CFG.fdb_entries / CFG.fdb_ways;
+localparam int FdbWays = CFG.fdb_ways;
+
+// Learned address k of the fill plan is way k mod ways of bucket k / ways, learned on port k mod N
+function automatic longint fill_mac(input int k);
+  return m_fdb_fill_mac(k / FdbWays, k % FdbWays);
+endfunction
+
+// Probe learned addresses from the port five above the one that learned them
 task automatic age_probes(input int first, input int count, input int step);
   for (int i = first; i < first + count; i++) begin
-    longint learned;
-    learned = mac('h0600 + (i + 3) % NP, 'h1000_0000 + (i * step) * 7919);
-    send(i % NP, frame(learned, mac('h0200, 'h0000_d000 + i % NP), -1, -1, 64));
+    int k;
+    // way 0 of every bucket is learned whatever static entries share the bucket
+    k = ((i * step * 37) % FdbBuckets) * FdbWays;
+    send((k + 5) % NP, frame(fill_mac(k), mac('h0200, 'h0000_d000 + i % NP), -1, -1, 64));
   end
 endtask
 
 task automatic t_fdb_age_full();
-  int n;
+  int n, tried, extra, drops;
+  int unsigned v;
+  bit err;
   longint t_on, sweep;
   longint dst[NP];
-  max_cycles = 600000;
+  max_cycles = 700000;
   bring_up();
   basic_setup();
   wr(GFT_SW_TICK, 1);
@@ -346,15 +360,35 @@ task automatic t_fdb_age_full();
     fdb_add(dst[p], 1, 1 << p, 1'b1);
   end
   apb_sync();
-  // learn new source addresses on every port with aging off, slowly enough that the learning
-  // queue never fills, because the model cannot know its occupancy
-  n = 3072 / NP;
+
+  // pick every bucket's share of addresses, so that learning alone fills the whole table
+  tried = m_fdb_fill_plan(mac('h0600, 'h1000_0000), 7919, 1, FdbBuckets);
+  check(tried > 0, $sformatf("addresses found for every way of the %0d buckets (%0d tried)", FdbBuckets, tried));
+  if (tried <= 0) return;
+
+  // learn the ways of every bucket with aging off, slowly enough that the learning queue never
+  // fills, because the model cannot know its occupancy; a static entry takes one way of its bucket
+  n = FdbBuckets * FdbWays;
   t_on = cyc + 100;
-  for (int i = 0; i < n; i++)
-    for (int p = 0; p < NP; p++)
-      send(p, frame(dst[(p + 1) % NP], mac('h0600 + p, 'h1000_0000 + i * 7919), -1, -1, rnd(64, 120)), 0,
-           t_on + i * 120);
+  for (int k = 0; k < n; k++)
+    send(k % NP, frame(dst[(k + 1) % NP], fill_mac(k), -1, -1, rnd(64, 120)), 0, t_on + (k / NP) * 120);
   drain(400000);
+  $display("tb_top: fdb_age_full: %0d learning requests for %0d entries, %0d static", n, CFG.fdb_entries, NP);
+
+  // the table is full, so every further new source is refused and counted
+  extra = 8;
+  for (int i = 0; i < extra; i++) begin
+    longint m;
+    m = m_fdb_fill_mac((i * 131) % FdbBuckets, FdbWays);
+    send(i % NP, frame(dst[(i + 1) % NP], m, -1, -1, 64), 0, cyc + 20 + i * 120);
+  end
+  drain(20000);
+  // the last way learned in each bucket with a static entry, and every extra address, is refused
+  drops = NP + extra;
+  rd_raw(GFT_SW_LEARN_DROPS, v, err);
+  check(!err && int'(v) == drops, $sformatf("SW_LEARN_DROPS %0d after filling the table, %0d expected", v, drops));
+  rdc(GFT_SW_LEARN_DROPS);
+
   // learning off, so that the probes' own sources are never looked up inside the aging band
   wr(GFT_SW_FWD, (CFG.ct_delay << 8));
   // learned addresses go unicast
@@ -364,13 +398,14 @@ task automatic t_fdb_age_full();
   wr(GFT_SW_TICK, (1 << 16) | 1);
   apb_sync();
   t_on = cyc;
-  sweep = longint'(AgeVisitMin) * 1024;
+  sweep = longint'(AgeVisitMin) * FdbBuckets;
   while (cyc < t_on + sweep / 2) @(posedge clk);
   age_probes(8, 8, 5);
   while (cyc < t_on + 2 * sweep + 400) @(posedge clk);
   age_probes(16, 48, 5);
   drain(100000);
-  $display("tb_top: fdb_age_full learned %0d sources, sweep %0d cycles at the fastest setting", n * NP, sweep);
+  $display("tb_top: fdb_age_full learned a full table of %0d entries, sweep %0d cycles at the fastest setting",
+           CFG.fdb_entries, sweep);
   rdc(GFT_SW_LEARN_DROPS);
 endtask
 

@@ -21,13 +21,14 @@ Features not complete
 * The transmit path does not report the class of a frame it has sent, so
   the port statistics ``TX_CLASS_c`` read 0 (``make top
   TEST=counters_stats``). The merge sublayer receive events (``MM_RX_*``)
-  are not driven either and read 0. The transmit fragments, holds,
-  abandoned remainders and the four cut-through counts are connected, but
-  no top-level test reads them.
+  are not driven either and read 0 (``make top TEST=counters_mm_ct``). The
+  transmit fragments, holds, abandoned remainders and the four cut-through
+  counts agree with the reference model in that test.
 * The merge sublayer transmitter resumes a suspended remainder without
   checking that the rest of the frame fits before its gate closes. Such a
   remainder is cut at the close by an Error word, abandoned and sent again
-  whole, where the specification holds it back. ``make top
+  whole, where the specification holds it back. The failing cases are
+  ``make top TEST=pe_resume_fit`` and ``pe_reset_resend``. ``make top
   TEST=pe_starvation`` passes, because both classes still send in every
   window.
 * Line and branch coverage is not measured, so the 90% coverage target has
@@ -48,8 +49,11 @@ Targets missed
   the longest header path since the stream filter's answer took two more
   cycles for the meters. Worked by hand, an R-tagged frame whose header
   waits behind 15 others reaches its port one cycle too late and is
-  stored instead of cut through. No test sends 16 headers at once into a
-  cut-through class.
+  stored instead of cut through. In ``make top TEST=ct_all_headers
+  CFG=GftCfgLarge`` every port sends an R-tagged frame of a metered
+  RECOVER stream in the same cycle, and all 16 copies cut through, from
+  S + 24 to S + 28 cycles, but they take 1,138 to 1,176 ns, so the test
+  fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner in two attempts. The best figures are -1.48 ns on the default
   build (gate engine tracker to the guard band rescan) and -3.68 ns on the
@@ -73,9 +77,6 @@ Open faults
   failing case is ``make top TEST=frer_three_frames``. The specification
   does not yet say whether a context's later frames wait behind a parked
   copy.
-* After a soft reset of a port that preempts, a frame that the reference
-  model expects dropped reaches the far port (``make top
-  TEST=pe_soft_reset_tx``). The cause is not analysed.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -85,7 +86,10 @@ Open faults
   that frame run until its next word after the close.
 * A resend that the scheduler already holds when its port enters soft
   reset is released by nobody, because the reader takes no pick while it
-  flushes. Found by reasoning, with no test.
+  flushes. Found by reasoning. ``make top TEST=pe_reset_resend`` resets
+  the port while a frame cut at its gate's close waits for its resend, and
+  there ``IN_RESET`` reads 1 with every cell free and the frame does not
+  leave, so the case is not shown by a test.
 * The merge sublayer counts a fragment as sent when its last word passes
   to the MAC, so a soft reset in the last few words of a continuation
   counts a fragment that ends with an Error word.
@@ -104,10 +108,10 @@ Verification gaps
 
 * The Murphi models of FRER recovery still describe the one-sided window
   and were not run again after the rogue rule was added.
-* ``make top TEST=fdb_age_full`` learns 3,072 sources, not the full 4,096
-  entries, and the 64-bit counter reads are checked only below 2^32.
-* ``make top TEST=ct_frer_recover`` does not model the truncation of the
-  stored frame, and predicts the cut-through copy's commit directly.
-* A preemptable frame ended early on the looped port makes that port's
-  pending copies optional in the reference model, which weakens the checks
-  on them.
+* The 64-bit counter reads are checked only below 2^32.
+* The reference model takes the commit of a cut-through copy at the end of
+  its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
+  test must not send the other path's copy of the number within that time.
+* The receive reassembly counts a Delimiter error for each continuation
+  that finds no reassembly open, so a lost start ahead of two
+  continuations counts two.

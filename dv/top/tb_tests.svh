@@ -61,6 +61,7 @@ task automatic run_test(input string name);
       bit found;
       run_test_va(name, found);
       if (!found) run_test_vb(name, found);
+      if (!found) run_test_vc(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
   endcase

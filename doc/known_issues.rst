@@ -18,13 +18,6 @@ Features not complete
   left good, the number is released and the other path's copy is delivered
   as well, which is a duplicate. The failing case is ``make top
   TEST=ct_frer_recover``.
-* The merge sublayer transmitter resumes a suspended remainder without
-  checking that the rest of the frame fits before its gate closes. Such a
-  remainder is cut at the close by an Error word, abandoned and sent again
-  whole, where the specification holds it back. The failing cases are
-  ``make top TEST=pe_resume_fit`` and ``pe_reset_resend``. ``make top
-  TEST=pe_starvation`` passes, because both classes still send in every
-  window.
 * Line and branch coverage is not measured, so the 90% coverage target has
   no figure.
 * Place and route, equivalence checks of a routed netlist and a gate-level
@@ -78,15 +71,6 @@ Open faults
 * A preemptable frame is abandoned only when its gate actually closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* A resend that the scheduler already holds when its port enters soft
-  reset is released by nobody, because the reader takes no pick while it
-  flushes. Found by reasoning. ``make top TEST=pe_reset_resend`` resets
-  the port while a frame cut at its gate's close waits for its resend, and
-  there ``IN_RESET`` reads 1 with every cell free and the frame does not
-  leave, so the case is not shown by a test.
-* The merge sublayer counts a fragment as sent when its last word passes
-  to the MAC, so a soft reset in the last few words of a continuation
-  counts a fragment that ends with an Error word.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.

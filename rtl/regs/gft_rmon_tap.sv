@@ -108,13 +108,13 @@ module gft_rmon_tap
   // frame is cut there while its last words still pass the tap
   logic report;
   summary_t done;
+  logic frame_room;
+  logic sent_room;
 
   if (WaitSent) begin : g_wait
     logic frame_valid;
-    logic frame_room;
     summary_t frame_head;
     logic sent_head_valid;
-    logic sent_room;
     logic sent_head_cut;
 
     gft_fifo #(
@@ -160,20 +160,12 @@ module gft_rmon_tap
       done = frame_head;
       done.good = frame_head.good && !sent_head_cut;
     end
-
-`ifndef SYNTHESIS
-    frames_fit :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) last_valid |-> frame_room)
-    else $error("gft_rmon_tap: more frames between the tap and the wire than it holds");
-
-    sent_fits :
-    assert property (@(posedge clk) disable iff (!rst_n || clear) sent_valid |-> sent_room)
-    else $error("gft_rmon_tap: more wire ends ahead of the tap than it holds");
-`endif
   end else begin : g_direct
     logic unused_sent;
 
     assign unused_sent = ^{clear, sent_valid, sent_cut};
+    assign frame_room = 1'b1;
+    assign sent_room = 1'b1;
     assign report = last_valid;
     assign done = last;
   end
@@ -198,5 +190,15 @@ module gft_rmon_tap
       end_tc    <= done.tc;
     end
   end
+
+`ifndef SYNTHESIS
+  frames_fit :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) last_valid |-> frame_room)
+  else $error("gft_rmon_tap: more frames between the tap and the wire than it holds");
+
+  sent_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) sent_valid |-> sent_room)
+  else $error("gft_rmon_tap: more wire ends ahead of the tap than it holds");
+`endif
 
 endmodule

@@ -297,6 +297,7 @@ module tb_ct_egress;
     f.edit.tci = {dec.pcp, 1'b0, dec.vid};
     f.edit.seq = dec.seq;
     f.edit.src_port = PortW'(l);
+    f.edit.tc = dec.tc;
     f.len = LenW'(MaxFrameBytes);
     f.frer = dec.frer_role == FrerAccepted;
 

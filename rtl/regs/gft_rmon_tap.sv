@@ -110,6 +110,7 @@ module gft_rmon_tap
   summary_t done;
   logic frame_room;
   logic sent_room;
+  logic flush;
 
   if (WaitSent) begin : g_wait
     logic frame_valid;
@@ -117,13 +118,23 @@ module gft_rmon_tap
     logic sent_head_valid;
     logic sent_head_cut;
 
+    // Empty the queues one cycle after the clear, because the wire end of a
+    // frame that left just before a soft reset arrives in its first cycle
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flush <= 1'b0;
+      end else begin
+        flush <= clear;
+      end
+    end
+
     gft_fifo #(
         .T    (summary_t),
         .Depth(SentDepth)
     ) u_frames (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (clear),
+        .clear    (flush),
         .in_valid (last_valid),
         .in_ready (frame_room),
         .in_data  (last),
@@ -141,7 +152,7 @@ module gft_rmon_tap
     ) u_sent (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (clear),
+        .clear    (flush),
         .in_valid (sent_valid),
         .in_ready (sent_room),
         .in_data  (sent_cut),
@@ -164,6 +175,7 @@ module gft_rmon_tap
     logic unused_sent;
 
     assign unused_sent = ^{clear, sent_valid, sent_cut};
+    assign flush = 1'b0;
     assign frame_room = 1'b1;
     assign sent_room = 1'b1;
     assign report = last_valid;
@@ -181,7 +193,7 @@ module gft_rmon_tap
       end_mcast <= 1'b0;
       end_tc    <= '0;
     end else begin
-      end_valid <= report && !(WaitSent && clear);
+      end_valid <= report;
       end_len   <= done.len;
       end_err   <= done.err;
       end_good  <= done.good;
@@ -193,11 +205,11 @@ module gft_rmon_tap
 
 `ifndef SYNTHESIS
   frames_fit :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) last_valid |-> frame_room)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) last_valid |-> frame_room)
   else $error("gft_rmon_tap: more frames between the tap and the wire than it holds");
 
   sent_fits :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) sent_valid |-> sent_room)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) sent_valid |-> sent_room)
   else $error("gft_rmon_tap: more wire ends ahead of the tap than it holds");
 `endif
 

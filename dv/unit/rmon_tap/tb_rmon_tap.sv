@@ -106,6 +106,7 @@ module tb_rmon_tap;
   int unsigned reported_wait = 0;
   int unsigned cleared = 0;
   int unsigned cut_early = 0;
+  int unsigned late_ends = 0;
 
   function automatic report_t expect_of(input frame_t f, input int unsigned fcs, input bit wire_cut);
     report_t r;
@@ -268,12 +269,20 @@ module tb_rmon_tap;
     repeat (5) @(negedge clk);
     check(want_wait.size() == 0, $sformatf("%0d frames never reported", want_wait.size()));
 
-    // A clear drops the frames still owed a wire end, as a soft reset does
+    // A clear drops the frames still owed a wire end, as a soft reset does.
+    // A wire end that arrives with the clear still counts its frame.
     $display("tb_rmon_tap: clear with frames owed a wire end");
-    for (int round = 0; round < 50; round++) begin
+    for (int round = 0; round < 60; round++) begin
       int unsigned held;
+      bit late_end;
       frame_t f;
-      held = $urandom_range(1, SentDepth - 1);
+      late_end = $urandom_range(1);
+      held = $urandom_range(1, SentDepth - 2);
+      if (late_end) begin
+        f = new_frame();
+        f.cut = 1'b0;
+        drive(f, 1'b0);
+      end
       for (int i = 0; i < held; i++) begin
         f = new_frame();
         f.cut = 1'b0;
@@ -281,8 +290,14 @@ module tb_rmon_tap;
         pending--;
       end
       repeat (3) @(negedge clk);
+      if (late_end) begin
+        owed.push_back('{due: now_cycle + 2, cut: 1'b0});
+        repeat (2) @(negedge clk);
+        late_ends++;
+      end
+      // A soft reset lasts at least the two register writes that set and clear it
       clear = 1'b1;
-      repeat ($urandom_range(1, 4)) @(negedge clk);
+      repeat ($urandom_range(2, 6)) @(negedge clk);
       clear = 1'b0;
       repeat (held) void'(want_wait.pop_back());
       cleared += held;
@@ -295,9 +310,10 @@ module tb_rmon_tap;
                                            want_wait.size()));
     check(want_direct.size() == 0, $sformatf("%0d direct reports missing", want_direct.size()));
     check(cut_early > NumFrames / 10, "frames cut on the wire");
+    check(late_ends > 10, "wire ends with the clear");
 
-    $display("tb_rmon_tap: %0d frames reported, %0d cut on the wire, %0d cleared",
-             reported_wait, cut_early, cleared);
+    $display("tb_rmon_tap: %0d frames reported, %0d cut on the wire, %0d cleared, %0d ended with the clear",
+             reported_wait, cut_early, cleared, late_ends);
     $display("tb_rmon_tap: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_rmon_tap: failed");
     $finish;

@@ -406,7 +406,9 @@ MAC's ``exp_end_valid`` and ``exp_end_cut``, and the preemptable context
 with ``pre_end_valid`` and ``pre_end_cut`` of ``gft_mms_tx``. A wire end
 can come first, when a frame is cut on the wire while its last words still
 pass the editor. A frame reported with its end cut is not good. The port's
-soft reset clears both. The CPU context's tap reports at the last word.
+soft reset empties both a cycle late, so that a wire end in its first
+cycle still counts its frame. The CPU context's tap reports at the last
+word.
 
 Shared rules
 ------------

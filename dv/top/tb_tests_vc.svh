@@ -50,7 +50,7 @@ task automatic t_pe_resume_fit(input bit reset);
   longint to_tx, to_far, s0, c0, w1, t_free, first_start, first_end, rem_ns;
   int unsigned ns, v, free0;
   bit err;
-  int sent, first, cut, logged_far, logged_tx;
+  int sent, first, cut, held, logged_far, logged_tx;
   max_cycles = 600000;
   pe_setup(64, to_tx, to_far);
   check(NP > 5 && NC > 2, "the build has an express source besides the looped ports");
@@ -124,8 +124,13 @@ task automatic t_pe_resume_fit(input bit reset);
     end while ((err || !(v & GFT_PORT_STATUS_IN_RESET)) && polls < 400);
     check(!err && (v & GFT_PORT_STATUS_IN_RESET), $sformatf(
           "IN_RESET of port %0d reads 1 within %0d reads of the soft reset at %0d ns", PeTx, polls, t_reset));
+    // a reassembly still open at the looped port holds its cells, because IN_RESET waits only for
+    // the frames of the port in reset
+    held = mm_open(PeTx) ? (mm_open_len(PeTx) + 127) / 128 : 0;
     rd_raw(GFT_SW_FREE_CELLS, v, err);
-    check(!err && v == free0, $sformatf("%0d free cells when IN_RESET reads 1, %0d before the test", v, free0));
+    check(!err && v == free0 - held, $sformatf(
+          "%0d free cells when IN_RESET reads 1, %0d before the test less %0d held by the looped port's reassembly", v,
+          free0, held));
     // the sender drops the suspended frame and restarts its frame numbers
     mm_port_restart(PeTx);
     loop_abandoned(PeTx);

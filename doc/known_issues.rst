@@ -18,19 +18,6 @@ Features not complete
   left good, the number is released and the other path's copy is delivered
   as well, which is a duplicate. The failing case is ``make top
   TEST=ct_frer_recover``.
-* The transmit path does not report the class of a frame it has sent, so
-  the port statistics ``TX_CLASS_c`` read 0 (``make top
-  TEST=counters_stats``). The merge sublayer receive events (``MM_RX_*``)
-  are not driven either and read 0 (``make top TEST=counters_mm_ct``). The
-  transmit fragments, holds, abandoned remainders and the four cut-through
-  counts agree with the reference model in that test.
-* The merge sublayer transmitter resumes a suspended remainder without
-  checking that the rest of the frame fits before its gate closes. Such a
-  remainder is cut at the close by an Error word, abandoned and sent again
-  whole, where the specification holds it back. The failing cases are
-  ``make top TEST=pe_resume_fit`` and ``pe_reset_resend``. ``make top
-  TEST=pe_starvation`` passes, because both classes still send in every
-  window.
 * Line and branch coverage is not measured, so the 90% coverage target has
   no figure.
 * Place and route, equivalence checks of a routed netlist and a gate-level
@@ -84,15 +71,6 @@ Open faults
 * A preemptable frame is abandoned only when its gate actually closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* A resend that the scheduler already holds when its port enters soft
-  reset is released by nobody, because the reader takes no pick while it
-  flushes. Found by reasoning. ``make top TEST=pe_reset_resend`` resets
-  the port while a frame cut at its gate's close waits for its resend, and
-  there ``IN_RESET`` reads 1 with every cell free and the frame does not
-  leave, so the case is not shown by a test.
-* The merge sublayer counts a fragment as sent when its last word passes
-  to the MAC, so a soft reset in the last few words of a continuation
-  counts a fragment that ends with an Error word.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.
@@ -100,6 +78,10 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* A reassembly that grows above 2,000 bytes is closed with ``RxOversize``,
+  so its frame counts in ``RX_OVERSIZE``, where the specification counts
+  every discarded reassembly as ``RxFragment``. Found by reading the
+  receiver, with no test. Its ``MM_RX_BAD_MPACKET`` count is right.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
 
@@ -108,7 +90,10 @@ Verification gaps
 
 * The Murphi models of FRER recovery still describe the one-sided window
   and were not run again after the rogue rule was added.
-* The 64-bit counter reads are checked only below 2^32.
+* The 64-bit counter reads through the registers are checked only below
+  2^32, because the specification gives no way to preset a counter. The
+  rmon unit test presets counters in the counter RAM and checks counts
+  above 2^32 and the wrap at 2^64.
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.

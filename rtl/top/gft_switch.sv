@@ -93,6 +93,7 @@ module gft_switch
   // Transmit streams seen by the counters, per egress context
   logic tx_tap_take[NumCtx];
   gft_word_t tx_tap_word[NumCtx];
+  logic [ClassW-1:0] tx_tap_tc[NumCtx];
 
   // Header events and decisions
   logic hdr_valid[NumCtx];
@@ -150,8 +151,10 @@ module gft_switch
   logic [NumCtx-1:0] writer_drop_valid;
   gft_drop_ev_t [NumCtx-1:0] writer_drop;
 
-  // Length errors by FCS from each MAC, for the statistics
+  // Length errors by FCS from each MAC and merge sublayer receive events,
+  // for the statistics
   logic [NumPorts-1:0][3:0] rx_size_ev;
+  logic [NumPorts-1:0][5:0] mm_rx_ev;
 
   // Meter charges from the writers
   logic [NumCtx-1:0] charge_valid;
@@ -221,6 +224,7 @@ module gft_switch
   logic [NumPorts-1:0] port_pre_end_cut;
   logic [NumPorts-1:0] port_pre_active;
   logic [31:0] port_pre_frag_end_ns[NumPorts];
+  logic [31:0] port_pre_until_ns[NumPorts];
   logic [1:0] port_abort[NumPorts];
 
   // Gates
@@ -315,7 +319,8 @@ module gft_switch
           .exp_stamp(context_stamp[p]),
           .pre_valid(context_valid[NumPorts+p]),
           .pre      (context_word[NumPorts+p]),
-          .pre_stamp(context_stamp[NumPorts+p])
+          .pre_stamp(context_stamp[NumPorts+p]),
+          .stat_ev  (mm_rx_ev[p])
       );
     end else begin : g_whole
       // The receiver refuses fragment delimiters on this port
@@ -330,6 +335,7 @@ module gft_switch
       assign context_valid[NumPorts+p] = 1'b0;
       assign context_word[NumPorts+p] = '0;
       assign context_stamp[NumPorts+p] = '0;
+      assign mm_rx_ev[p] = '0;
     end
   end
 
@@ -794,6 +800,7 @@ module gft_switch
     logic sched_pre_pick_ready;
     gft_pick_t sched_pre_pick;
     logic [1:0] sched_abort;
+    logic [31:0] sched_pre_until_ns;
     logic resend_valid;
     logic resend_ready;
     gft_resend_t resend;
@@ -810,6 +817,7 @@ module gft_switch
     if (e == CpuPort) begin : g_cpu
       // Extraction has no gates and no transmit MAC
       logic [1:0] unused_abort;
+      logic [31:0] unused_pre_until_ns;
 
       assign sched_gate = '0;
       assign tx_start = 1'b0;
@@ -818,6 +826,7 @@ module gft_switch
       assign pre_active = 1'b0;
       assign pre_frag_end_ns = '0;
       assign unused_abort = sched_abort;
+      assign unused_pre_until_ns = sched_pre_until_ns;
     end else begin : g_port
       assign sched_gate = gate_status[e];
       assign tx_start = port_tx_start[e];
@@ -826,6 +835,7 @@ module gft_switch
       assign pre_active = port_pre_active[e];
       assign pre_frag_end_ns = port_pre_frag_end_ns[e];
       assign port_abort[e] = sched_abort;
+      assign port_pre_until_ns[e] = sched_pre_until_ns;
     end
 
     gft_egr_sched #(
@@ -856,6 +866,7 @@ module gft_switch
         .pre_pick_ready (sched_pre_pick_ready),
         .pre_pick       (sched_pre_pick),
         .abort          (sched_abort),
+        .pre_until_ns   (sched_pre_until_ns),
         .step_ready     (sched_step_ready[e]),
         .ct_state       (sched_ct_state),
         .ct_hold        (sched_ct_hold),
@@ -1172,6 +1183,7 @@ module gft_switch
     // Count each context's frames whole, ahead of the merge sublayer
     assign tx_tap_take[p]   = edit_valid && edit_ready;
     assign tx_tap_word[p]   = edit_word;
+    assign tx_tap_tc[p]     = edit_info.tc;
 
     if (CFG.merge_mask[p]) begin : g_merge
       // The merge sublayer appends the FCS and the check values of fragments
@@ -1203,6 +1215,7 @@ module gft_switch
 
       assign tx_tap_take[NumPorts+p] = pre_valid && pre_ready;
       assign tx_tap_word[NumPorts+p] = pre_word;
+      assign tx_tap_tc[NumPorts+p] = pre_info.tc;
 
       gft_mms_tx #(
           .CFG(CFG)
@@ -1214,6 +1227,7 @@ module gft_switch
           .hold           (gate_status[p].hold),
           .abort          (port_abort[p]),
           .line_free_ns   (port_tx_free_ns[p]),
+          .pre_until_ns   (port_pre_until_ns[p]),
           .exp_valid      (edit_valid),
           .exp_ready      (edit_ready),
           .exp            (edit_word),
@@ -1232,7 +1246,6 @@ module gft_switch
           .pre_active     (port_pre_active[p]),
           .pre_frag_end_ns(port_pre_frag_end_ns[p]),
           .cut            (unused_cut),
-          .frag_sent      (mm_frag_ev[p]),
           .hold_start     (mm_hold_ev[p]),
           .abandon        (mm_abandon_ev[p]),
           .pre_end_valid  (port_pre_end_valid[p]),
@@ -1245,14 +1258,15 @@ module gft_switch
       assign mac_edit   = edit_info;
       assign mac_delim  = DelimExpress;
       logic unused_pre_abort;
+      logic [31:0] unused_pre_until_ns;
 
       assign mac_abort = port_abort[p][0];
       assign unused_pre_abort = port_abort[p][1];
+      assign unused_pre_until_ns = port_pre_until_ns[p];
       assign port_pre_active[p] = 1'b0;
       assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
       assign port_pre_end_valid[p] = 1'b0;
       assign port_pre_end_cut[p] = 1'b0;
-      assign mm_frag_ev[p] = 1'b0;
       assign mm_hold_ev[p] = 1'b0;
       assign mm_abandon_ev[p] = 1'b0;
 
@@ -1264,6 +1278,7 @@ module gft_switch
       assign pre_egress_len[p] = '0;
       assign tx_tap_take[NumPorts+p] = 1'b0;
       assign tx_tap_word[NumPorts+p] = '0;
+      assign tx_tap_tc[NumPorts+p] = '0;
 
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_pre_egress;
@@ -1295,13 +1310,15 @@ module gft_switch
         .tx_free_valid(port_tx_free_valid[p]),
         .tx_free_ns   (port_tx_free_ns[p]),
         .exp_end_valid(port_end_valid[p]),
-        .exp_end_cut  (port_end_cut[p])
+        .exp_end_cut  (port_end_cut[p]),
+        .cont_sent    (mm_frag_ev[p])
     );
   end
 
   // Extraction counts as the CPU's transmit
   assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
   assign tx_tap_word[CpuCtx] = xtr_word;
+  assign tx_tap_tc[CpuCtx] = xtr_edit.tc;
 
   // Gate engine of each port, then the stream gate engine
   for (genvar g = 0; g < NumEngines; g++) begin : g_gate
@@ -1462,14 +1479,12 @@ module gft_switch
   logic [NumCtx-1:0] count_rx_mcast;
   logic [NumCtx-1:0] count_tx_bcast;
   logic [NumCtx-1:0] count_tx_mcast;
+  logic [NumCtx-1:0][ClassW-1:0] count_tx_tc;
   logic [NumDropSources-1:0] count_drop_valid;
   gft_drop_ev_t count_drop[NumDropSources];
 
-  // Statistics events of the transmit path and cut-through, per port, and
-  // of the merge sublayer receive. The transmit class and the merge
-  // sublayer receive events are not driven yet and stay idle.
+  // Statistics events of the transmit path and cut-through, per port
   gft_cnt_ev_t cnt_ev[NumPorts+1];
-  logic [NumPorts-1:0][5:0] mm_rx_ev;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cnt_ev
     always_comb begin
@@ -1484,40 +1499,71 @@ module gft_switch
     end
   end
   assign cnt_ev[NumPorts] = '0;
-  assign mm_rx_ev = '0;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count_ctx
+    localparam int unsigned CountPort = gft_ctx_port(CFG, c);
     logic unused_rx_good;
+    logic [ClassW-1:0] unused_rx_tc;
     gft_rx_err_e unused_tx_err;
+    logic tx_clear;
+    logic tx_sent_valid;
+    logic tx_sent_cut;
 
     gft_rmon_tap #(
         .FcsBytes((c == CpuCtx) ? 0 : 4)
     ) u_rx_tap (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .take     (context_take[c]),
-        .word     (context_word[c]),
-        .end_valid(count_rx_valid[c]),
-        .end_len  (count_rx_len[c]),
-        .end_err  (count_rx_err[c]),
-        .end_good (unused_rx_good),
-        .end_bcast(count_rx_bcast[c]),
-        .end_mcast(count_rx_mcast[c])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (1'b0),
+        .take      (context_take[c]),
+        .word      (context_word[c]),
+        .tc        ('0),
+        .sent_valid(1'b0),
+        .sent_cut  (1'b0),
+        .end_valid (count_rx_valid[c]),
+        .end_len   (count_rx_len[c]),
+        .end_err   (count_rx_err[c]),
+        .end_good  (unused_rx_good),
+        .end_bcast (count_rx_bcast[c]),
+        .end_mcast (count_rx_mcast[c]),
+        .end_tc    (unused_rx_tc)
     );
 
+    // Count a port's frame at its end on the wire, so that a frame cut or
+    // abandoned there is not counted
+    if (c == CpuCtx) begin : g_cpu_sent
+      assign tx_clear = 1'b0;
+      assign tx_sent_valid = 1'b0;
+      assign tx_sent_cut = 1'b0;
+    end else if (c < NumPorts) begin : g_express_sent
+      assign tx_clear = port_cfg[CountPort].soft_reset;
+      assign tx_sent_valid = port_end_valid[CountPort];
+      assign tx_sent_cut = port_end_cut[CountPort];
+    end else begin : g_preempt_sent
+      assign tx_clear = port_cfg[CountPort].soft_reset;
+      assign tx_sent_valid = port_pre_end_valid[CountPort];
+      assign tx_sent_cut = port_pre_end_cut[CountPort];
+    end
+
     gft_rmon_tap #(
-        .FcsBytes((c == CpuCtx) ? 0 : 4)
+        .FcsBytes((c == CpuCtx) ? 0 : 4),
+        .WaitSent(c != CpuCtx)
     ) u_tx_tap (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .take     (tx_tap_take[c]),
-        .word     (tx_tap_word[c]),
-        .end_valid(count_tx_valid[c]),
-        .end_len  (count_tx_len[c]),
-        .end_err  (unused_tx_err),
-        .end_good (count_tx_good[c]),
-        .end_bcast(count_tx_bcast[c]),
-        .end_mcast(count_tx_mcast[c])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (tx_clear),
+        .take      (tx_tap_take[c]),
+        .word      (tx_tap_word[c]),
+        .tc        (tx_tap_tc[c]),
+        .sent_valid(tx_sent_valid),
+        .sent_cut  (tx_sent_cut),
+        .end_valid (count_tx_valid[c]),
+        .end_len   (count_tx_len[c]),
+        .end_err   (unused_tx_err),
+        .end_good  (count_tx_good[c]),
+        .end_bcast (count_tx_bcast[c]),
+        .end_mcast (count_tx_mcast[c]),
+        .end_tc    (count_tx_tc[c])
     );
 
     assign count_drop_valid[c] = writer_drop_valid[c];
@@ -1545,6 +1591,7 @@ module gft_switch
       .tx_good     (count_tx_good),
       .tx_bcast    (count_tx_bcast),
       .tx_mcast    (count_tx_mcast),
+      .tx_tc       (count_tx_tc),
       .rx_size_ev  (rx_size_ev),
       .mm_rx_ev    (mm_rx_ev),
       .cnt_ev      (cnt_ev),

@@ -83,6 +83,14 @@ eqcheck-units:
 	  test $$status -eq 0 || fails=$$((fails + 1)); \
 	done; echo "eqcheck: $$fails of $(words $(EQ_UNITS)) units failed in $(CFG)"; test $$fails -eq 0
 
+# One top-level test on the synthesized netlist of make synth, from unknown values
+GLS_TEST ?= acceptance
+GLS_NETLIST ?= build/syn/gft_switch.$(CFG).v
+
+.PHONY: gls
+gls:
+	@bash tools/gls.sh $(CFG) $(GLS_TEST) $(SEED) $(GLS_NETLIST)
+
 # A planted fault in a copy of a unit's netlist must be found
 .PHONY: eqcheck-fault
 eqcheck-fault:

@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Run one top-level test on the synthesized switch
+#
+# Usage: gls.sh BUILD TEST SEED NETLIST
+# The netlist starts from unknown values, with the kit's cell models (timing
+# paths off) and the SRAM macro models of dv/gls.
+
+set -uo pipefail
+
+build=$1
+test_name=$2
+seed=$3
+netlist=$4
+
+: "${PDK_ROOT:=/opt/pdk}"
+cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+run=build/gls/$build
+
+command -v poppy >/dev/null || { echo "gls: the simulator (poppy) is missing"; exit 1; }
+for file in "$netlist" "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"; do
+  if [[ ! -f $file ]]; then
+    echo "gls: FAIL, $file missing"
+    exit 1
+  fi
+done
+
+mkdir -p "$run"
+
+# Rename the netlist's top so that the wrapper of dv/gls can take its place
+top_count=$(grep -c '^module gft_switch\b' "$netlist")
+if [[ $top_count -ne 1 ]]; then
+  echo "gls: FAIL, $netlist holds $top_count modules named gft_switch"
+  exit 1
+fi
+sed 's/^module gft_switch\b/module gft_switch_gates/' "$netlist" >"$run/gft_switch_gates.v"
+
+cat >"$run/files.f" <<EOF
+rtl/common/gft_pkg.sv
+$cells/sg13g2_udp.v
+$cells/sg13g2_stdcell.v
+dv/gls/gft_gls_sram_models.sv
+$run/gft_switch_gates.v
+dv/gls/gft_switch_gls.sv
++incdir+dv/top
+dv/top/tb_top.sv
+dv/model/gft_model.c
+dv/model/gft_mms.c
+dv/model/gft_model_vb.c
+EOF
+
+echo "gls: $test_name on $netlist ($build), seed $seed, log $run/$test_name.log"
+poppy sim -f "$run/files.f" --top tb_top --seed "$seed" -nospecify \
+  +define+GFT_BUILD="$build" +test="$test_name" >"$run/$test_name.log" 2>&1
+status=$?
+grep -E '^(gls:|tb_top:)' "$run/$test_name.log" | tail -n 12
+if [[ $status -ne 0 ]]; then
+  grep -iE 'error' "$run/$test_name.log" | head -n 10
+  echo "gls: FAIL, the simulator exited with $status"
+  exit 1
+fi
+if ! grep -q '^gls: .* edges judged, 0 with an unknown' "$run/$test_name.log"; then
+  echo "gls: FAIL, no clean report of the control outputs"
+  exit 1
+fi
+echo "gls: PASS $test_name on the $build netlist"

@@ -51,11 +51,13 @@ Targets missed
   stored instead of cut through. No test sends 16 headers at once into a
   cut-through class.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner in two attempts. The best figures are -1.48 ns on the default
-  build (gate engine tracker to the guard band rescan) and -3.68 ns on the
-  large build (time base to the scheduler's projected free time), measured
-  by ``make synth CFG=GftCfgDefault`` and ``make synth CFG=GftCfgLarge``
-  before the last merges. The figures and paths are in ``doc/timing.rst``.
+  slow corner on the large build by 0.26 ns (``make synth
+  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
+  registered transmit free time of the scheduler of port 0 to the projected
+  free time of the scheduler of port 10, through the chain of pending picks
+  that the projection walks in one cycle. The default build meets the clock
+  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
+  paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the specification

@@ -275,8 +275,9 @@ To measure it, run from the repository root::
 
 The target prints the cells, the estimated slack and the latest path, keeps
 the log, the cell statistics and the netlist in ``build/syn``, and fails
-when the clock is missed. A run takes about 12 minutes on the default build
-and about 40 minutes on the large build on a shared eight-core machine.
+when the clock is missed. A run takes about 17 minutes on the default build
+and about 60 minutes on the large build on a shared eight-core machine with
+``SYNTH_THREADS=4``.
 
 .. list-table::
    :header-rows: 1
@@ -287,36 +288,40 @@ and about 40 minutes on the large build on a shared eight-core machine.
      - Slack (ns)
      - Latest path
    * - ``make synth CFG=GftCfgDefault``
+     - 1,222,803 (193,560)
+     - 0.18
+     - Registered transmit free flag of the scheduler of port 5 to its
+       projected free time
+   * - ``make synth CFG=GftCfgLarge``
+     - 2,358,217 (398,275)
+     - -0.26
+     - Registered transmit free time (bit 1) in the scheduler of port 0 to
+       the projected free time of the scheduler of port 10
+   * - ``make synth CFG=GftCfgDefault``, earlier design
      - 912,985 (146,582)
      - -1.48
      - Main tracker of the gate engine of port 4 to the start position of
        its guard band's rescan
-   * - ``make synth CFG=GftCfgDefault``, before the receive CRC change
-     - 911,258 (145,880)
-     - -2.06
-     - Port word (``rx_data``) of port 5 to the receive CRC of its MAC
-   * - ``make synth CFG=GftCfgLarge``
+   * - ``make synth CFG=GftCfgLarge``, earlier design
      - 1,713,874 (295,279)
      - -3.68
      - Linear time of the time base to the projected free time of the
        scheduler of port 0
 
-Every run misses the clock. The first default row and the large row were
-made on the same design, with the buffer admission rework, the port soft
-reset condition, the aging bound and the registered receive CRC. The second
-default row is that design before the receive CRC was registered. On the
-large build synthesis reports the clock as out of reach, so it gives up
-effort on the other paths and they can miss by as much as the worst one.
+The first two rows were measured on the design that adds cut-through, frame
+preemption, the transmit shapers, the stream meters and the port statistics.
+The default build meets the clock and the large build misses it by 0.26 ns
+(2.1% of the period). Both latest paths now end in the egress scheduler,
+where the projected free time is chained through the pending picks in one
+cycle. The large path starts in another port because the low bits of the
+registered free time are the time base's low bits plus constants in every
+port, so synthesis keeps one register for all 16 ports and its wires cross
+the whole die. The gate engine and time base paths of the earlier rows no
+longer appear among the latest paths. No timing exception was added.
 
-The admission sums of the queue manager, which missed by 0.15 ns in the
-large build before, are gone: the class reserve and the shared pool are
-now charged in the cell manager from the decision, and the queue manager
-admits a copy on its queue limit and soft reset only. The receive CRC took
-the port word straight from the input, which leaves 7.25 ns of the cycle
-under the top constraints. It now folds each word in a cycle after it
-arrives, from a register, and the check at the frame's end folds in the
-last word. The remaining latest paths are in the gate engine and the
-egress scheduler.
+The last two rows are kept for comparison. They were made before the last
+merges, with the buffer admission rework, the port soft reset condition, the
+aging bound and the registered receive CRC.
 
 At about 900,000 cells and more, a run that misses times the whole design
 with wires drawn from its whole area, so these figures are far more
@@ -325,6 +330,25 @@ a run also rebuilds any path that meets the clock in its own module at the
 least area, often as a ripple sum, and then times it with the longer wires
 of the whole, so a carry that crosses 33 bits or more in one cycle can miss
 by 2 to 4 ns. The layout flow takes the design unit by unit.
+
+Timing exceptions
+-----------------
+
+``syn/gft.sdc`` holds two exceptions, and the unit constraints hold none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exception
+     - Reason
+   * - ``set_clock_groups -asynchronous`` between ``clk`` and ``pclk``
+     - The clocks are unrelated. The APB bridge passes each request and
+       response through its synchronizers, so no path between the two
+       clocks can be timed.
+   * - ``set_false_path -from`` ``rst_n`` and ``presetn``
+     - Both resets assert asynchronously. You must release them in step
+       with their own clocks.
 
 Pipeline changes made for timing
 --------------------------------

@@ -3,6 +3,9 @@
 # Clocks
 create_clock -name clk -period 12.5 [get_ports clk]
 create_clock -name pclk -period 20.0 [get_ports pclk]
+
+# The APB clock is unrelated to the core clock, and the bridge passes every
+# request and response through its synchronizers, so no path between them is timed
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 set_clock_uncertainty 0.25 [all_clocks]
 

@@ -18,18 +18,6 @@ Features not complete
   left good, the number is released and the other path's copy is delivered
   as well, which is a duplicate. The failing case is ``make top
   TEST=ct_frer_recover``.
-* The transmit path does not report the class of a frame it has sent, so
-  the port statistics ``TX_CLASS_c`` read 0 (``make top
-  TEST=counters_stats``). The merge sublayer receive events (``MM_RX_*``)
-  are not driven either and read 0. The transmit fragments, holds,
-  abandoned remainders and the four cut-through counts are connected, but
-  no top-level test reads them.
-* The merge sublayer transmitter resumes a suspended remainder without
-  checking that the rest of the frame fits before its gate closes. Such a
-  remainder is cut at the close by an Error word, abandoned and sent again
-  whole, where the specification holds it back. ``make top
-  TEST=pe_starvation`` passes, because both classes still send in every
-  window.
 * Line and branch coverage is not measured, so the 90% coverage target has
   no figure.
 * Place and route, equivalence checks of a routed netlist and a gate-level
@@ -48,8 +36,11 @@ Targets missed
   the longest header path since the stream filter's answer took two more
   cycles for the meters. Worked by hand, an R-tagged frame whose header
   waits behind 15 others reaches its port one cycle too late and is
-  stored instead of cut through. No test sends 16 headers at once into a
-  cut-through class.
+  stored instead of cut through. In ``make top TEST=ct_all_headers
+  CFG=GftCfgLarge`` every port sends an R-tagged frame of a metered
+  RECOVER stream in the same cycle, and all 16 copies cut through, from
+  S + 24 to S + 28 cycles, but they take 1,138 to 1,176 ns, so the test
+  fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner on the large build by 0.26 ns (``make synth
   CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
@@ -75,9 +66,6 @@ Open faults
   failing case is ``make top TEST=frer_three_frames``. The specification
   does not yet say whether a context's later frames wait behind a parked
   copy.
-* After a soft reset of a port that preempts, a frame that the reference
-  model expects dropped reaches the far port (``make top
-  TEST=pe_soft_reset_tx``). The cause is not analysed.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -85,12 +73,6 @@ Open faults
 * A preemptable frame is abandoned only when its gate actually closes, so a
   late swap that closes the gate of a preemptable frame on the wire lets
   that frame run until its next word after the close.
-* A resend that the scheduler already holds when its port enters soft
-  reset is released by nobody, because the reader takes no pick while it
-  flushes. Found by reasoning, with no test.
-* The merge sublayer counts a fragment as sent when its last word passes
-  to the MAC, so a soft reset in the last few words of a continuation
-  counts a fragment that ends with an Error word.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.
@@ -98,6 +80,10 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* A reassembly that grows above 2,000 bytes is closed with ``RxOversize``,
+  so its frame counts in ``RX_OVERSIZE``, where the specification counts
+  every discarded reassembly as ``RxFragment``. Found by reading the
+  receiver, with no test. Its ``MM_RX_BAD_MPACKET`` count is right.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
 
@@ -106,10 +92,13 @@ Verification gaps
 
 * The Murphi models of FRER recovery still describe the one-sided window
   and were not run again after the rogue rule was added.
-* ``make top TEST=fdb_age_full`` learns 3,072 sources, not the full 4,096
-  entries, and the 64-bit counter reads are checked only below 2^32.
-* ``make top TEST=ct_frer_recover`` does not model the truncation of the
-  stored frame, and predicts the cut-through copy's commit directly.
-* A preemptable frame ended early on the looped port makes that port's
-  pending copies optional in the reference model, which weakens the checks
-  on them.
+* The 64-bit counter reads through the registers are checked only below
+  2^32, because the specification gives no way to preset a counter. The
+  rmon unit test presets counters in the counter RAM and checks counts
+  above 2^32 and the wrap at 2^64.
+* The reference model takes the commit of a cut-through copy at the end of
+  its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
+  test must not send the other path's copy of the number within that time.
+* The receive reassembly counts a Delimiter error for each continuation
+  that finds no reassembly open, so a lost start ahead of two
+  continuations counts two.

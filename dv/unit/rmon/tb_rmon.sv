@@ -40,6 +40,7 @@ module tb_rmon;
   logic [NumCtx-1:0] rx_mcast;
   logic [NumCtx-1:0] tx_bcast;
   logic [NumCtx-1:0] tx_mcast;
+  logic [NumCtx-1:0][ClassW-1:0] tx_tc;
   logic [N-1:0][3:0] rx_size_ev;
   logic [N-1:0][5:0] mm_rx_ev;
   gft_cnt_ev_t cnt_ev[NumPorts];
@@ -68,6 +69,7 @@ module tb_rmon;
       .tx_good     (tx_good),
       .tx_bcast    (tx_bcast),
       .tx_mcast    (tx_mcast),
+      .tx_tc       (tx_tc),
       .rx_size_ev  (rx_size_ev),
       .mm_rx_ev    (mm_rx_ev),
       .cnt_ev      (cnt_ev),
@@ -148,6 +150,7 @@ module tb_rmon;
       rx_mcast[c] = !rx_bcast[c] && ($urandom_range(2) == 0);
       tx_bcast[c] = ($urandom_range(3) == 0);
       tx_mcast[c] = !tx_bcast[c] && ($urandom_range(2) == 0);
+      tx_tc[c] = ClassW'($urandom_range(CFG.num_classes - 1));
       if (rx_valid[c]) begin
         int band;
         band = band_of(rx_len[c] + ((c == 2 * N) ? 4 : 0));
@@ -172,6 +175,7 @@ module tb_rmon;
           if (tx_bcast[c]) model[p][32+16] += 1;
           if (tx_mcast[c]) model[p][32+17] += 1;
           if (band >= 0) model[p][32+24+band] += 1;
+          model[p][32+32+int'(tx_tc[c])] += 1;
         end
       end
     end
@@ -181,7 +185,6 @@ module tb_rmon;
       bit fire;
       fire = (cycle >= ev_free[p]) && ($urandom_range(event_rate - 1) == 0);
       cnt_ev[p] = fire ? gft_cnt_ev_t'($urandom) : '0;
-      if (32'(cnt_ev[p].tx_class) >= CFG.num_classes) cnt_ev[p].tx_class = '0;
       if (p < N) begin
         rx_size_ev[p] = fire ? 4'($urandom) : '0;
         mm_rx_ev[p] = fire ? 6'($urandom) : '0;
@@ -189,7 +192,6 @@ module tb_rmon;
         for (int k = 0; k < 6; k++) if (mm_rx_ev[p][k]) model[p][32+44+k] += 1;
       end
       if (fire) ev_free[p] = cycle + 18;
-      if (cnt_ev[p].tx_done) model[p][32+32+int'(cnt_ev[p].tx_class)] += 1;
       if (cnt_ev[p].mm_fragment) model[p][32+40] += 1;
       if (cnt_ev[p].mm_hold) model[p][32+41] += 1;
       if (cnt_ev[p].mm_abandon) model[p][32+42] += 1;
@@ -309,6 +311,41 @@ module tb_rmon;
     check(reads.size() == 0, "reads left unanswered");
   endtask
 
+  // Preset counters near 2^32 and 2^64 in the RAM, so that the flush and
+  // read sums carry into the high word and wrap. The testbench writes the
+  // RAM model directly, once every accumulator has been flushed, away from
+  // the rows in the flush pipeline.
+  localparam int unsigned PresetRows = (Rows < 1024) ? Rows : 1024;
+  int unsigned presets = 0;
+  int unsigned carries = 0;
+  int unsigned preset_row[$];
+  bit preset_used[int unsigned];
+  logic [31:0] preset_high_word[$];
+
+  task automatic preset_high(input int unsigned count);
+    quiet();
+    repeat (Rows + 10) @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      int unsigned row;
+      logic [63:0] value;
+      do row = $urandom_range(PresetRows - 1); while (preset_used.exists(row));
+      preset_used[row] = 1'b1;
+      value[63:32] = ($urandom_range(4) == 0) ? 32'hffff_ffff : 32'($urandom_range(3));
+      value[31:0] = 32'hffff_ffff - 32'($urandom_range(200));
+      while ((((32'(u_dut.sweep_row) + Rows - row) % Rows) < 8) ||
+             (((row + Rows - 32'(u_dut.sweep_row)) % Rows) < 8)) begin
+        @(negedge clk);
+      end
+      u_dut.u_counters.g_macros.g_row[0].g_col[0].u_tile.mem[row] = value[31:0];
+      u_dut.u_counters.g_macros.g_row[0].g_col[1].u_tile.mem[row] = value[63:32];
+      model[row/NumCounters][row%NumCounters] = value;
+      preset_row.push_back(row);
+      preset_high_word.push_back(value[63:32]);
+      presets++;
+      @(negedge clk);
+    end
+  endtask
+
   initial begin
     rd_valid = 1'b0;
     rd_port = '0;
@@ -324,6 +361,7 @@ module tb_rmon;
     rx_mcast = '0;
     tx_bcast = '0;
     tx_mcast = '0;
+    tx_tc = '0;
     for (int s = 0; s < NumDropSources; s++) drop_ev[s] = '0;
     rst_n = 1'b0;
     clear_model();
@@ -348,6 +386,17 @@ module tb_rmon;
     read_all();
     event_rate = 20;
 
+    $display("tb_rmon: counts above 2^32 and wrapping at 2^64");
+    preset_high(200);
+    read_all();
+    run(20000, 4);
+    read_all();
+    foreach (preset_row[i]) begin
+      if (model[preset_row[i]/NumCounters][preset_row[i]%NumCounters][63:32] != preset_high_word[i])
+        carries++;
+    end
+    $display("tb_rmon: %0d of %0d preset counters carried into the high word", carries, presets);
+
     // Reset under traffic clears every counter
     $display("tb_rmon: reset");
     fork
@@ -367,6 +416,7 @@ module tb_rmon;
     read_all();
 
     check(bypass_reads > 1000, "reads aimed at the flush pipeline");
+    check(carries > 10, $sformatf("only %0d preset counters carried into the high word", carries));
     $display("tb_rmon: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_rmon: failed");
     $finish;

@@ -45,3 +45,8 @@ foreach corner [sta::corners] {
   puts "summary setup $name [format %.3f [worst_slack -max -corner $name]]"
   puts "summary hold $name [format %.3f [worst_slack -min -corner $name]]"
 }
+
+# Check that every shape of the supplies is connected
+foreach supply {VDD VSS} {
+  puts "summary grid $supply [check_power_grid -net $supply]"
+}

@@ -36,6 +36,8 @@ setup_slow=$(value "setup slow") || exit 1
 setup_fast=$(value "setup fast") || exit 1
 hold_slow=$(value "hold slow") || exit 1
 hold_fast=$(value "hold fast") || exit 1
+grid_vdd=$(value "grid VDD") || exit 1
+grid_vss=$(value "grid VSS") || exit 1
 
 # Take the router's violation count after its last pass
 [[ -f $route_json ]] || fail "$route_json missing"
@@ -50,6 +52,7 @@ line+=" setup slow $setup_slow fast $setup_fast hold slow $hold_slow fast $hold_
 misses=()
 [[ $unrouted -eq 0 ]] || misses+=("$unrouted nets unrouted")
 [[ $drc -eq 0 ]] || misses+=("$drc router violations")
+[[ $grid_vdd == 1 && $grid_vss == 1 ]] || misses+=("supply grid not connected")
 for pair in "setup slow:$setup_slow" "setup fast:$setup_fast" "hold slow:$hold_slow" "hold fast:$hold_fast"; do
   slack=${pair#*:}
   if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then

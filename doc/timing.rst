@@ -326,6 +326,67 @@ least area, often as a ripple sum, and then times it with the longer wires
 of the whole, so a carry that crosses 33 bits or more in one cycle can miss
 by 2 to 4 ns. The layout flow takes the design unit by unit.
 
+Place and route
+---------------
+
+The whole switch is far beyond 40,000 cells, so it is laid out unit by
+unit. Each unit of ``rtl/gft.f`` is laid out on its own at the small build
+(``GftCfgSmall``), which sets the size of every unit whose size depends on
+the build, from one layout configuration (``syn/pnr/config.mk``) and one
+set of constraints (``syn/pnr/pnr.sdc``). To lay out a unit, run from the
+repository root::
+
+    make pnr U=<module>
+
+The target synthesizes the unit at the slow corner against
+``syn/pnr/pnr.sdc`` and hands the netlist to the stock OpenROAD flow on
+the ``ihp-sg13g2`` platform, which takes it to a routed and filled layout
+timed at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. The
+SRAM macros that the netlist instantiates are read with their LEF, GDS and
+Liberty files, and ``syn/pnr/pdn.tcl`` ties their supplies to the core grid
+by Metal5 stripes across their Metal4 pins. The target then reads the
+routed design again with ``syn/pnr/unit_report.tcl``, prints one summary
+line, and fails when a net is left unrouted, when the router reports a
+violation after its last pass, or when the worst setup or hold slack of
+either corner is negative. Logs, reports and the layout are kept in
+``build/pnr/<module>``, and the routed netlist is copied to
+``build/pnr/<module>/final/<module>.v``. A run uses two threads, which you
+can change with ``PNR_CORES``. To lay out several units one after another
+and collect their summary lines in ``build/pnr/results.txt``, run::
+
+    scripts/pnr_units.sh <module> <module> ...
+
+The constraints differ from ``syn/unit.sdc`` only where a unit has no clock
+or an APB side.
+
+=============================  =============================================
+Setting                        Value
+=============================  =============================================
+Core clock ``clk``             12.5 ns, virtual for a unit without a clock
+APB clock ``pclk``             20 ns, asynchronous to ``clk``, where present
+Clock uncertainty              0.25 ns, for setup and hold
+Core ports                     2.5 ns maximum and 0.5 ns minimum on every
+                               input and output, ``rst_n`` included
+APB ports                      8.0 ns maximum and 0.5 ns minimum against
+                               ``pclk``, ``presetn`` included
+Input drive and output load    ``sg13g2_buf_2`` and 0.01 pF
+=============================  =============================================
+
+The layout settings are few. The core is sized for 40% utilization and
+placed at a density of 0.60. A unit below 300 cells gets a fixed core of
+120 um instead, because the platform's power ring does not fit a smaller
+one. Timing repair keeps 0.2 ns of hold margin and 0.05 ns of setup
+margin. Only the filler cells ``sg13g2_fill_1`` and ``sg13g2_fill_2`` are
+used, because the decap cells break rule M1.b of the PDK.
+
+The violation count is the router's own, after its last pass. KLayout's
+DRC and LVS decks of the PDK were not run on these layouts.
+
+Routed units
+~~~~~~~~~~~~
+
+PNR_TABLE
+
 Pipeline changes made for timing
 --------------------------------
 

@@ -21,12 +21,24 @@ export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 export MACRO_PLACE_HALO = 20 20
 endif
 
-# Floorplan, with a core of at least 120 um for the power ring of the smallest units
-CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))
+# Floorplan
 export PLACE_DENSITY = 0.60
+CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))
+PIN_COUNT := $(shell perl -ne '$$n += /^\s*(?:input|output|inout)\s+\[(\d+):(\d+)\]/ ? abs($$1 - $$2) + 1 : /^\s*(?:input|output|inout)\s/ ? 1 : 0; last if /^endmodule/; END { print $$n + 0 }' $(SYNTH_NETLIST_FILES))
+
+# Size the core by its cells at 40% utilization, with two exceptions. A unit
+# below 300 cells gets a 120 um core, the least that the power ring fits in.
+# A unit with more pins than such a core holds on its edges gets a square
+# core with 0.25 um of side for every pin, because the pin placer fits about
+# 1.1 pins in every um of die edge.
+CELL_SIDE := $(shell echo $(CELL_COUNT) | awk '{ printf "%d", sqrt($$1 * 16 / 0.40) }')
+PIN_SIDE := $(shell echo $(PIN_COUNT) | awk '{ printf "%d", $$1 * 0.25 + 1 }')
 ifeq ($(shell test $(CELL_COUNT) -lt 300 && echo small),small)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
+else ifeq ($(shell test $(PIN_SIDE) -gt $(CELL_SIDE) && echo pins),pins)
+export DIE_AREA = 0 0 $(shell expr $(PIN_SIDE) + 40) $(shell expr $(PIN_SIDE) + 40)
+export CORE_AREA = 20 20 $(shell expr $(PIN_SIDE) + 20) $(shell expr $(PIN_SIDE) + 20)
 else
 export CORE_UTILIZATION = 40
 endif

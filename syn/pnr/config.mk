@@ -37,8 +37,8 @@ ifeq ($(shell test $(CELL_COUNT) -lt 300 && echo small),small)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
 else ifeq ($(shell test $(PIN_SIDE) -gt $(CELL_SIDE) && echo pins),pins)
-export DIE_AREA = 0 0 $(shell expr $(PIN_SIDE) + 40) $(shell expr $(PIN_SIDE) + 40)
-export CORE_AREA = 20 20 $(shell expr $(PIN_SIDE) + 20) $(shell expr $(PIN_SIDE) + 20)
+export DIE_AREA := 0 0 $(shell expr $(PIN_SIDE) + 40) $(shell expr $(PIN_SIDE) + 40)
+export CORE_AREA := 20 20 $(shell expr $(PIN_SIDE) + 20) $(shell expr $(PIN_SIDE) + 20)
 else
 export CORE_UTILIZATION = 40
 endif

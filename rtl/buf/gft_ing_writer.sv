@@ -101,7 +101,8 @@ module gft_ing_writer
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned WordIdxW = $clog2(CellBytes / 4);
   localparam int unsigned CellCntW = LenW - 6;
-  localparam int unsigned EndDepth = 2;
+  // A parked FRER copy's held end and the two frames behind it
+  localparam int unsigned EndDepth = 3;
 
   // A port context keeps three beat entries. At a frame end the last two
   // beats can wait up to a whole wheel (or two behind the express context
@@ -737,8 +738,8 @@ module gft_ing_writer
         end
         EndResponse: begin
           if (enq_rsp_valid && (32'(enq_rsp.ctx) == Ctx)) begin
-            // A copy that cut through counts as admitted, because it holds no queue entry
-            admitted <= (enq_rsp.admitted != '0) || (cur.ct_mask != '0);
+            // FRER takes the commit of a cut-through copy from the copy itself
+            admitted <= (enq_rsp.admitted != '0);
             state <= has_role ? EndDone : EndRelease;
           end
         end

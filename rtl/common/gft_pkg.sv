@@ -694,10 +694,11 @@ package gft_pkg;
     logic [LenW-1:0]   wire_bytes;
   } gft_ct_claim_t;
 
-  // Frame whose first cut-through copy left with a good FCS
+  // Frame whose cut-through copy left with a good FCS, with its number
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic            slot;
+    logic [SeqW-1:0] seq;
   } gft_ct_frer_t;
 
   // Cycles a cut-through copy waits for each word its edits remove

@@ -344,6 +344,7 @@ module gft_ct_egress
       if (copy_pop) begin
         frer.ctx <= CtxW'(head_copy.line);
         frer.slot <= head_copy.slot;
+        frer.seq <= head_copy.edit.seq;
       end
     end
   end

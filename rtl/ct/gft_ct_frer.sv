@@ -4,17 +4,11 @@ module gft_ct_frer
   import gft_pkg::*;
 #(
     parameter gft_cfg_t CFG = GftCfgBuild,
-    parameter type dec_t = gft_decision_t,
     parameter type ct_frer_t = gft_ct_frer_t,
     localparam int unsigned NumPorts = CFG.num_ports
 ) (
     input  logic                clk,
     input  logic                rst_n,
-    // Only the context and slot of a decision are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                dec_valid,
-    input  dec_t                dec,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [NumPorts-1:0] good_valid,
     input  ct_frer_t            good       [NumPorts],
     output logic                ct_frer_valid,
@@ -25,24 +19,26 @@ module gft_ct_frer
   localparam int unsigned Frames = 2 * NumPorts;
   localparam int unsigned FrameW = $clog2(Frames);
 
-  // One bit per context and slot: a commit is waiting, or was already sent
+  // One waiting commit per context and slot
   logic [Frames-1:0] pending;
-  logic [Frames-1:0] sent;
+  logic [SeqW-1:0] pending_seq[Frames];
   logic [Frames-1:0] report;
-  logic [Frames-1:0] renew;
+  logic [SeqW-1:0] report_seq[Frames];
   logic [FrameW-1:0] pick;
   logic pick_valid;
+  logic take;
 
+  // Gather this cycle's good copies; copies of one frame carry one number
   always_comb begin
     report = '0;
+    for (int i = 0; i < Frames; i++) begin
+      report_seq[i] = '0;
+    end
     for (int q = 0; q < NumPorts; q++) begin
       if (good_valid[q] && (32'(good[q].ctx) < NumPorts)) begin
         report[{good[q].ctx[FrameW-2:0], good[q].slot}] = 1'b1;
+        report_seq[{good[q].ctx[FrameW-2:0], good[q].slot}] = good[q].seq;
       end
-    end
-    renew = '0;
-    if (dec_valid && (32'(dec.ctx) < NumPorts)) begin
-      renew[{dec.ctx[FrameW-2:0], dec.slot}] = 1'b1;
     end
   end
 
@@ -58,29 +54,33 @@ module gft_ct_frer
     end
   end
 
+  assign take = !ct_frer_valid || ct_frer_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= '0;
-      sent <= '0;
       ct_frer_valid <= 1'b0;
       ct_frer <= '0;
     end else begin
       logic [Frames-1:0] next_pending;
-      logic [Frames-1:0] next_sent;
       next_pending = pending;
-      next_sent = sent;
-      if (!ct_frer_valid || ct_frer_ready) begin
+      if (take) begin
         ct_frer_valid <= pick_valid;
         if (pick_valid) begin
           ct_frer.ctx <= CtxW'(pick >> 1);
           ct_frer.slot <= pick[0];
+          ct_frer.seq <= pending_seq[pick];
           next_pending[pick] = 1'b0;
         end
       end
-      next_pending = next_pending | (report & ~sent);
-      next_sent = (next_sent | report) & ~renew;
-      pending <= next_pending & ~renew;
-      sent <= next_sent;
+      pending <= next_pending | report;
+    end
+  end
+
+  // Merge a report with a waiting commit of the same number
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Frames; i++) begin
+      if (report[i]) pending_seq[i] <= report_seq[i];
     end
   end
 
@@ -89,9 +89,13 @@ module gft_ct_frer
   assert property (@(posedge clk) disable iff (!rst_n)
       ct_frer_valid && !ct_frer_ready |=> ct_frer_valid && $stable(ct_frer));
 
-  decision_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) (renew & pending) == '0)
-  else $error("gft_ct_frer: a new decision for a frame whose commit is still waiting");
+  for (genvar i = 0; i < Frames; i++) begin : g_frames
+    one_number_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        report[i] && pending[i] && !(take && pick_valid && (32'(pick) == i)) |->
+        report_seq[i] == pending_seq[i])
+    else $error("gft_ct_frer: frame %0d reports a new number while a commit waits", i);
+  end
 `endif
 
 endmodule

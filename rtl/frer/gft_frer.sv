@@ -10,6 +10,8 @@ module gft_frer
     parameter type end_t = gft_frer_end_t,
     parameter type verdict_t = gft_frer_verdict_t,
     parameter type done_t = gft_frer_done_t,
+    parameter type dec_t = gft_decision_t,
+    parameter type cut_t = gft_ct_frer_t,
     parameter type tbl_req_t = gft_tbl_req_t,
     parameter type tbl_rsp_t = gft_tbl_rsp_t,
     parameter type now_t = gft_now_t,
@@ -31,6 +33,15 @@ module gft_frer
     input  logic     done_valid   [NumCtx],
     output logic     done_ready   [NumCtx],
     input  done_t    done_msg     [NumCtx],
+    // Decisions, read for the frames that cut through
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     dec_valid,
+    input  dec_t     dec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Good cut-through copies
+    input  logic     cut_valid,
+    output logic     cut_ready,
+    input  cut_t     cut_msg,
     // Latent error found, one-cycle pulse
     output logic     latent_error,
     // Table commands
@@ -41,8 +52,8 @@ module gft_frer
     output tbl_rsp_t tbl_rsp
 );
 
-  localparam int unsigned NumRec = 2 * NumCtx;
-  localparam int unsigned RecW = CtxW + 1;
+  localparam int unsigned NumRec = FrerRecPerCtx * NumCtx;
+  localparam int unsigned RecW = CtxW + 2;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
   localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);
@@ -54,6 +65,23 @@ module gft_frer
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
   gft_frer_rec_t records[NumRec];
+  logic [FrerCutHoldW-1:0] cut_timer[NumRec];
+
+  // Record of the next header, the next end and the last end of each context
+  logic [FrerRecKW-1:0] alloc_k[NumCtx];
+  logic [FrerRecKW-1:0] end_k[NumCtx];
+  logic [FrerRecKW-1:0] done_k[NumCtx];
+
+  // Cut-through commits and records whose wait for one ran out
+  logic cut_take;
+  logic cut_hit;
+  logic [RecW-1:0] cut_rec;
+  logic [NumRec-1:0] expired;
+  logic expire_req;
+  logic expire_take;
+  logic [RecW-1:0] expire_rec;
+  logic expire_in_flight;
+  logic [FrerRecPerCtx-1:0] dec_cut;
 
   // Issue stage signals
   logic [NumReq-1:0] requests;
@@ -108,6 +136,9 @@ module gft_frer
   logic [RowW-1:0] ram_rdata;
 
   // Execute stage signals
+  logic [RecW-1:0] d_rec;
+  logic d_cut_live;
+  logic d_cut_wait;
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
@@ -128,8 +159,12 @@ module gft_frer
   logic d_late_rogue;
   tbl_rsp_t d_tbl_rsp;
 
-  function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic slot);
-    return RecW'(2 * ctx) | RecW'(slot);
+  function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
+    return RecW'(FrerRecPerCtx * ctx + 32'(k));
+  endfunction
+
+  function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
+    return (32'(k) == FrerRecPerCtx - 1) ? '0 : k + 1'b1;
   endfunction
 
   assign now_unused = now;
@@ -140,7 +175,7 @@ module gft_frer
   always_comb begin
     for (int unsigned i = 0; i < NumCtx; i++) begin
       logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(i, end_msg[i].slot));
+      index = RecIdxW'(rec_index(i, end_k[i]));
       requests[i] = end_valid[i] &&
           !(records[index].valid && (records[index].role == FrerParked) &&
             (records[index].state != RecLost));
@@ -148,6 +183,39 @@ module gft_frer
     end
     requests[TblReq] = tbl_req_valid && !clearing;
   end
+
+  // Find the record a cut-through commit names
+  always_comb begin
+    cut_hit = 1'b0;
+    cut_rec = '0;
+    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+      logic [RecIdxW-1:0] index;
+      index = RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      if (records[index].valid && (records[index].role == FrerAccepted) &&
+          (records[index].seq == cut_msg.seq) && (records[index].slot == cut_msg.slot)) begin
+        cut_hit = 1'b1;
+        cut_rec = rec_index(32'(cut_msg.ctx), FrerRecKW'(k));
+      end
+    end
+  end
+
+  // Release one record at a time whose wait for a cut-through copy ran out
+  always_comb begin
+    expire_rec = '0;
+    for (int i = NumRec - 1; i >= 0; i--) begin
+      expired[i] = records[i].valid && (records[i].state == RecCut) && (cut_timer[i] == '0);
+      if (expired[i]) expire_rec = RecW'(i);
+    end
+    expire_in_flight = (b_valid && (b_op.kind == OpCut) && !b_op.flag) ||
+        (c_valid && (c_op.kind == OpCut) && !c_op.flag) ||
+        (d_valid && (d_op.kind == OpCut) && !d_op.flag);
+    expire_req = (expired != '0) && !expire_in_flight;
+  end
+
+  // Expiry and cut-through commits go ahead of the round robin
+  assign expire_take = expire_req && !req_valid && !sweep_forced;
+  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take;
+  assign cut_ready = cut_take;
 
   // Round-robin grant from the pointer, only when no header arrives
   always_comb begin
@@ -158,7 +226,7 @@ module gft_frer
     end
     first = requests & later;
     pick = (first != '0) ? first : requests;
-    grant = (req_valid || sweep_forced) ? '0 : (pick & (~pick + 1'b1));
+    grant = (req_valid || sweep_forced || expire_take || cut_take) ? '0 : (pick & (~pick + 1'b1));
     grant_index = '0;
     for (int unsigned i = 0; i < NumReq; i++) begin
       if (grant[i]) grant_index = ReqW'(i);
@@ -194,7 +262,7 @@ module gft_frer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_wait <= '0;
-    end else if (!req_valid && (grant == '0)) begin
+    end else if (!req_valid && (grant == '0) && !expire_take && !cut_take) begin
       sweep_wait <= '0;
     end else if (!sweep_forced) begin
       sweep_wait <= sweep_wait + 1'b1;
@@ -233,20 +301,33 @@ module gft_frer
     if (req_valid) begin
       a_op.kind = OpHeader;
       a_op.req = gft_frer_req_t'(req);
-      a_op.rec = rec_index(32'(req.ctx), req.slot);
+      a_op.ctx = (32'(req.ctx) < NumCtx) ? req.ctx : '0;
       a_op.stream = req.stream;
       a_op.has_row = req.stream_valid && !req.discard && !clearing &&
           (32'(req.stream) < NumStreams);
+    end else if (expire_take) begin
+      a_op.kind = OpCut;
+      a_op.rec = expire_rec;
+      a_op.stream = records[RecIdxW'(expire_rec)].stream;
+    end else if (cut_take) begin
+      a_op.kind = OpCut;
+      a_op.ctx = cut_msg.ctx;
+      a_op.rec = cut_rec;
+      a_op.seq = cut_msg.seq;
+      a_op.flag = 1'b1;
+      a_op.stream = records[RecIdxW'(cut_rec)].stream;
+      a_op.has_row = cut_hit;
     end else if (grant_index < ReqW'(NumCtx) && grant != '0) begin
       a_op.kind = OpEnd;
-      a_op.rec = rec_index(32'(grant_index), end_msg[CtxIdxW'(grant_index)].slot);
+      a_op.ctx = CtxW'(grant_index);
+      a_op.rec = rec_index(32'(grant_index), end_k[CtxIdxW'(grant_index)]);
       a_op.flag = end_msg[CtxIdxW'(grant_index)].good;
       a_op.stream = records[RecIdxW'(a_op.rec)].stream;
       a_op.has_row = 1'b1;
     end else if (grant_index < ReqW'(TblReq) && grant != '0) begin
       a_op.kind = OpDone;
-      a_op.rec =
-          rec_index(32'(grant_index) - NumCtx, done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].slot);
+      a_op.ctx = CtxW'(grant_index - ReqW'(NumCtx));
+      a_op.rec = rec_index(32'(grant_index) - NumCtx, done_k[CtxIdxW'(grant_index-ReqW'(NumCtx))]);
       a_op.flag = done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].admitted;
       a_op.stream = records[RecIdxW'(a_op.rec)].stream;
       a_op.has_row = 1'b1;
@@ -272,7 +353,7 @@ module gft_frer
       if (grant != '0) begin
         rr_ptr <= (32'(grant_index) == NumReq - 1) ? '0 : grant_index + 1'b1;
       end
-      if (!req_valid && (grant == '0)) begin
+      if (!req_valid && (grant == '0) && !expire_take && !cut_take) begin
         sweep_ptr <= (32'(sweep_ptr) == NumStreams - 1) ? '0 : sweep_ptr + 1'b1;
         if (32'(sweep_ptr) == NumStreams - 1) clearing <= 1'b0;
       end
@@ -281,6 +362,23 @@ module gft_frer
 
   always_ff @(posedge clk) begin
     b_op <= a_op;
+  end
+
+  // Ends and done messages of a context come in header order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        end_k[i]  <= '0;
+        done_k[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (grant[i]) begin
+          end_k[i]  <= next_k(end_k[i]);
+          done_k[i] <= end_k[i];
+        end
+      end
+    end
   end
 
   // Read the row; a read of the row being written is left to the bypass
@@ -341,8 +439,19 @@ module gft_frer
     end
   end
 
-  // Compare the number with every pending record
-  assign self_rec = records[RecIdxW'(d_op.rec)];
+  // Compare the number with every pending record. A header takes its
+  // context's next record as it stands here, after every earlier update.
+  assign d_rec = (d_op.kind == OpHeader) ? rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]) : d_op.rec;
+  assign self_rec = records[RecIdxW'(d_rec)];
+
+  assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && self_rec.valid &&
+      (self_rec.seq == d_op.seq) && (self_rec.role == FrerAccepted) &&
+      (self_rec.state != RecLost) && !self_rec.committed;
+  // A frame whose stored copies failed or were all refused waits for its
+  // cut-through copies
+  assign d_cut_wait = ((d_op.kind == OpEnd) || (d_op.kind == OpDone)) && !d_op.flag &&
+      self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
+      (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
 
   always_comb begin
     if (d_op.kind == OpHeader) begin
@@ -355,7 +464,7 @@ module gft_frer
     for (int unsigned i = 0; i < NumRec; i++) begin
       match[i] = records[i].valid && (records[i].stream == key_stream) &&
           (records[i].seq == key_seq) &&
-          ((d_op.kind == OpHeader) || (RecW'(i) != d_op.rec));
+          ((d_op.kind == OpHeader) || (RecW'(i) != d_rec));
       lost[i] = (records[i].state == RecLost);
     end
     match_any = (match != '0);
@@ -381,6 +490,8 @@ module gft_frer
       .self_valid  (self_rec.valid),
       .self_seq    (self_rec.seq),
       .self_state  (self_rec.state),
+      .self_committed(self_rec.committed),
+      .cut_commit  (d_cut_live),
       .row_out     (d_row_next),
       .rsp         (d_rsp),
       .alloc       (d_alloc),
@@ -391,46 +502,112 @@ module gft_frer
       .tbl_rsp     (d_tbl_rsp)
   );
 
+  // Mark the records of frames that cut through
+  always_comb begin
+    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+      logic [RecIdxW-1:0] index;
+      index = RecIdxW'(rec_index(32'(dec.ctx), FrerRecKW'(k)));
+      dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
+          (dec.ct_mask != '0) && records[index].valid && (records[index].state == RecWait) &&
+          (records[index].slot == dec.slot) && (records[index].seq == dec.seq);
+    end
+  end
+
   // Update the pending records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < NumRec; i++) begin
         records[i] <= '0;
       end
-    end else if (d_valid) begin
-      case (d_op.kind)
-        OpHeader: begin
-          if (d_alloc) begin
-            records[RecIdxW'(d_op.rec)].valid <= 1'b1;
-            records[RecIdxW'(d_op.rec)].stream <= d_op.req.stream;
-            records[RecIdxW'(d_op.rec)].seq <= d_op.req.seq;
-            records[RecIdxW'(d_op.rec)].role <= d_alloc_role;
-            records[RecIdxW'(d_op.rec)].state <= RecWait;
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        alloc_k[i] <= '0;
+      end
+    end else begin
+      if (d_valid) begin
+        case (d_op.kind)
+          OpHeader: begin
+            if (d_alloc) begin
+              records[RecIdxW'(d_rec)].valid <= 1'b1;
+              records[RecIdxW'(d_rec)].stream <= d_op.req.stream;
+              records[RecIdxW'(d_rec)].seq <= d_op.req.seq;
+              records[RecIdxW'(d_rec)].slot <= d_op.req.slot;
+              records[RecIdxW'(d_rec)].role <= d_alloc_role;
+              records[RecIdxW'(d_rec)].state <= RecWait;
+              records[RecIdxW'(d_rec)].cut <= 1'b0;
+              records[RecIdxW'(d_rec)].committed <= 1'b0;
+              alloc_k[CtxIdxW'(d_op.ctx)] <= next_k(alloc_k[CtxIdxW'(d_op.ctx)]);
+            end
           end
-        end
-        OpEnd: begin
-          if (d_pass) begin
-            records[RecIdxW'(d_op.rec)].state <= RecPassed;
-          end else begin
-            records[RecIdxW'(d_op.rec)].valid <= 1'b0;
-            if (self_rec.role == FrerAccepted) begin
+          OpEnd: begin
+            if (d_pass) begin
+              records[RecIdxW'(d_rec)].state <= RecPassed;
+            end else if (d_cut_wait) begin
+              records[RecIdxW'(d_rec)].state <= RecCut;
+            end else begin
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
+              if (self_rec.role == FrerAccepted) begin
+                for (int unsigned i = 0; i < NumRec; i++) begin
+                  if (match[i]) records[i].role <= FrerAccepted;
+                end
+              end
+            end
+          end
+          OpDone: begin
+            if (d_cut_wait) begin
+              records[RecIdxW'(d_rec)].state <= RecCut;
+            end else begin
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
+              for (int unsigned i = 0; i < NumRec; i++) begin
+                if (match[i]) begin
+                  records[i].role <= FrerAccepted;
+                  if (d_op.flag) records[i].state <= RecLost;
+                end
+              end
+            end
+          end
+          // A good cut-through copy commits at once and makes its partners
+          // lost. A record whose wait ran out is released like a failed end.
+          OpCut: begin
+            if (d_cut_live) begin
+              records[RecIdxW'(d_rec)].committed <= 1'b1;
+              if (self_rec.state == RecCut) records[RecIdxW'(d_rec)].valid <= 1'b0;
+              for (int unsigned i = 0; i < NumRec; i++) begin
+                if (match[i]) begin
+                  records[i].role  <= FrerAccepted;
+                  records[i].state <= RecLost;
+                end
+              end
+            end else if (!d_op.flag && self_rec.valid && (self_rec.state == RecCut)) begin
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
               for (int unsigned i = 0; i < NumRec; i++) begin
                 if (match[i]) records[i].role <= FrerAccepted;
               end
             end
           end
+          default: ;
+        endcase
+      end
+
+      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+        if (dec_cut[k]) records[RecIdxW'(rec_index(32'(dec.ctx), FrerRecKW'(k)))].cut <= 1'b1;
+      end
+    end
+  end
+
+  // Count down the wait for a cut-through copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NumRec; i++) begin
+        cut_timer[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumRec; i++) begin
+        if (d_valid && d_cut_wait && (d_rec == RecW'(i))) begin
+          cut_timer[i] <= FrerCutHoldW'(FrerCutHold);
+        end else if (cut_timer[i] != '0) begin
+          cut_timer[i] <= cut_timer[i] - 1'b1;
         end
-        OpDone: begin
-          records[RecIdxW'(d_op.rec)].valid <= 1'b0;
-          for (int unsigned i = 0; i < NumRec; i++) begin
-            if (match[i]) begin
-              records[i].role <= FrerAccepted;
-              if (d_op.flag) records[i].state <= RecLost;
-            end
-          end
-        end
-        default: ;
-      endcase
+      end
     end
   end
 
@@ -459,8 +636,8 @@ module gft_frer
     if (d_valid && (d_op.kind == OpHeader)) begin
       e_rsp <= d_rsp;
     end
-    e_verdict.ctx <= CtxW'(d_op.rec >> 1);
-    e_verdict.slot <= d_op.rec[0];
+    e_verdict.ctx <= d_op.ctx;
+    e_verdict.slot <= self_rec.slot;
     e_verdict.pass <= d_pass;
     e_verdict.rogue <= d_late_rogue;
     e_tbl_rsp <= d_tbl_rsp;
@@ -500,7 +677,8 @@ module gft_frer
   one_partner :
   assert property (@(posedge clk) disable iff (!rst_n)
       d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) |-> !match_multi)
-  else $error("gft_frer: record %0d has two partner records", d_op.rec);
+  else $error("gft_frer: record %0d has two partner records", d_rec);
+
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_handshakes
     end_t  end_seen;
@@ -529,9 +707,48 @@ module gft_frer
     end_context :
     assert property (@(posedge clk) disable iff (!rst_n) end_valid[i] |-> 32'(end_seen.ctx) == i);
 
+    // Ends come in header order, so the next record is the frame's own
+    end_names_its_record :
+    assert property (@(posedge clk) disable iff (!rst_n) grant[i] |->
+        records[RecIdxW'(rec_index(i, end_k[i]))].valid &&
+        (records[RecIdxW'(rec_index(i, end_k[i]))].slot == end_seen.slot))
+    else $error("gft_frer: end message of context %0d does not match its next record", i);
+
     done_context :
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[i] |-> 32'(done_seen.ctx) == i);
   end
+
+  // Remember the numbers released when their wait ran out
+  logic [NumRec-1:0] expired_once;
+  logic [SeqW-1:0] expired_seq[NumRec];
+  logic late_cut;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired_once <= '0;
+    end else if (d_valid) begin
+      if ((d_op.kind == OpHeader) && d_alloc) begin
+        expired_once[RecIdxW'(d_rec)] <= 1'b0;
+      end
+      if ((d_op.kind == OpCut) && !d_op.flag && self_rec.valid && (self_rec.state == RecCut)) begin
+        expired_once[RecIdxW'(d_rec)] <= 1'b1;
+        expired_seq[RecIdxW'(d_rec)]  <= self_rec.seq;
+      end
+    end
+  end
+
+  always_comb begin
+    late_cut = 1'b0;
+    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+      logic [RecIdxW-1:0] index;
+      index = RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;
+    end
+  end
+
+  cut_within_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_take && !cut_hit |-> !late_cut)
+  else $error("gft_frer: cut-through copy of number %0d came after its wait ran out", cut_msg.seq);
 
   bypass_matches_writes :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |->

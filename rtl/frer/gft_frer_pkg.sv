@@ -49,20 +49,33 @@ package gft_frer_pkg;
         FrerCounters * FrerCounterW;
   endfunction
 
+  // Records per context: a parked copy's held end and two later frames
+  localparam int unsigned FrerRecPerCtx = 3;
+  localparam int unsigned FrerRecKW = 2;
+
+  // Cycles a record whose stored frame failed waits for a good cut-through copy
+  localparam int unsigned FrerCutHold = 192;
+  localparam int unsigned FrerCutHoldW = 8;
+
   // Pending record state: waiting for the end, passed and waiting for the
-  // done message, or lost to a partner copy that committed the number
+  // done message, lost to a partner copy that committed the number, or
+  // stored frame failed with cut-through copies still leaving
   typedef enum logic [1:0] {
     RecWait,
     RecPassed,
-    RecLost
+    RecLost,
+    RecCut
   } gft_frer_rec_state_e;
 
   typedef struct packed {
     logic                valid;
     logic [StreamW-1:0]  stream;
     logic [SeqW-1:0]     seq;
+    logic                slot;
     gft_frer_role_e      role;
     gft_frer_rec_state_e state;
+    logic                cut;
+    logic                committed;
   } gft_frer_rec_t;
 
   typedef enum logic [2:0] {
@@ -70,7 +83,8 @@ package gft_frer_pkg;
     OpEnd,
     OpDone,
     OpTable,
-    OpSweep
+    OpSweep,
+    OpCut
   } gft_frer_op_e;
 
   // One operation in the update pipeline
@@ -78,8 +92,10 @@ package gft_frer_pkg;
     gft_frer_op_e       kind;
     logic               has_row;
     logic [StreamW-1:0] stream;
-    logic [CtxW:0]      rec;
+    logic [CtxW-1:0]    ctx;
+    logic [CtxW+1:0]    rec;
     logic               flag;
+    logic [SeqW-1:0]    seq;
     gft_frer_req_t      req;
     logic               tbl_write;
     logic               tbl_counter;

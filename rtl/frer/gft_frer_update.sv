@@ -13,7 +13,10 @@ module gft_frer_update
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            op_valid,
+    // The context and cut-through number serve the records only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gft_frer_op_t                    op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                [ RowW-1:0] row_in,
     input  logic                [TickW-1:0] tick,
     input  logic          [LatentTimeW-1:0] latent_time,
@@ -23,6 +26,8 @@ module gft_frer_update
     input  logic                            self_valid,
     input  logic                [ SeqW-1:0] self_seq,
     input  gft_frer_rec_state_e             self_state,
+    input  logic                            self_committed,
+    input  logic                            cut_commit,
     output logic                [ RowW-1:0] row_out,
     output rsp_t                            rsp,
     output logic                            alloc,
@@ -155,7 +160,9 @@ module gft_frer_update
         ((latent_time - row.latent_reset_at) >= row.cfg.latent_reset_period);
   end
 
-  assign commit = (op.kind == OpDone) && op.flag && (self_state == RecPassed);
+  // A number that a cut-through copy committed is not committed again at done
+  assign commit = ((op.kind == OpDone) && op.flag && (self_state == RecPassed) && !self_committed) ||
+      ((op.kind == OpCut) && cut_commit);
 
   // Apply one operation
   always_comb begin
@@ -187,7 +194,7 @@ module gft_frer_update
             if (self_valid) begin
               rsp.drop   = 1'b1;
               rsp.reason = DropFrerDuplicate;
-            end else if (match_multi || partner_lost) begin
+            end else if (match_multi || partner_lost || (!row.take_any && seen)) begin
               rsp.drop = 1'b1;
               rsp.reason = DropFrerDuplicate;
               increment[CntDiscarded] = 1;
@@ -219,17 +226,19 @@ module gft_frer_update
       // A good copy whose number fell behind the window while it arrived
       // is checked again and counted rogue
       OpEnd: begin
-        pass = op.flag && (self_state == RecWait) && (row.take_any || !behind_window);
+        pass = op.flag && (self_state == RecWait) &&
+            (self_committed || row.take_any || !behind_window);
         if (op.flag && (self_state == RecLost)) begin
           increment[CntDiscarded] = 1;
         end
-        if (op.flag && (self_state == RecWait) && !row.take_any && behind_window) begin
+        if (op.flag && (self_state == RecWait) && !self_committed && !row.take_any &&
+            behind_window) begin
           increment[CntRogue] = 1;
           late_rogue = 1'b1;
         end
       end
 
-      OpDone: begin
+      OpDone, OpCut: begin
         if (commit) begin
           increment[CntPassed] = 1;
           next.last_pass = tick;
@@ -333,10 +342,10 @@ module gft_frer_update
       (op_valid && (op.kind == OpDone)) |-> self_valid && (self_state == RecPassed))
   else $error("gft_frer_update: done message for record %0d not expected", op.rec);
 
-  header_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (op_valid && (op.kind == OpHeader) && op.has_row && header_recover) |-> !self_valid)
-  else $error("gft_frer_update: header for record %0d while it is busy", op.rec);
+  // Headers that find their context's next record busy are discarded
+  header_record_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      op_valid && (op.kind == OpHeader) && op.has_row && header_recover && self_valid);
 `endif
 
 endmodule

@@ -571,8 +571,6 @@ module gft_switch
   ) u_ct_frer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dec_valid    (dec_valid),
-      .dec          (dec),
       .good_valid   (ct_good_frer_valid),
       .good         (ct_good_frer),
       .ct_frer_valid(ct_frer_valid),
@@ -580,14 +578,7 @@ module gft_switch
       .ct_frer      (ct_frer)
   );
 
-  // FRER takes no commit from cut-through yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ct_events;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ct_frer_ready = 1'b1;
   assign ct_release = ct_good | ct_stomp;
-  assign unused_ct_events = ct_frer_valid || (ct_frer != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -686,6 +677,11 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .cut_valid    (ct_frer_valid),
+      .cut_ready    (ct_frer_ready),
+      .cut_msg      (ct_frer),
       .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),

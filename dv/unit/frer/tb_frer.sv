@@ -51,6 +51,11 @@ module tb_frer;
   logic tbl_rsp_valid;
   gft_tbl_rsp_t tbl_rsp;
   logic latent_error;
+  logic dec_valid;
+  gft_decision_t dec;
+  logic cut_valid;
+  logic cut_ready;
+  gft_ct_frer_t cut_msg;
 
   gft_frer #(
       .CFG(CFG)
@@ -69,6 +74,11 @@ module tb_frer;
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .cut_valid    (cut_valid),
+      .cut_ready    (cut_ready),
+      .cut_msg      (cut_msg),
       .latent_error (latent_error),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),
@@ -1178,6 +1188,174 @@ module tb_frer;
     $display("tb_frer: %0d good numbers rogue after a run lost on both paths", past_newest);
   endtask
 
+  // Decision of a copy whose frame cuts through
+  task automatic cut_decision(input int unsigned ctx, input bit slot, input bit [15:0] seq);
+    @(negedge clk);
+    dec_valid = 1'b1;
+    dec = '0;
+    dec.ctx = CtxW'(ctx);
+    dec.slot = slot;
+    dec.seq = seq;
+    dec.frer_role = FrerAccepted;
+    dec.ct_mask = MaskW'(1);
+    @(negedge clk);
+    dec_valid = 1'b0;
+  endtask
+
+  // Good cut-through copy of a frame
+  task automatic cut_good(input int unsigned ctx, input bit slot, input bit [15:0] seq);
+    @(negedge clk);
+    cut_valid = 1'b1;
+    cut_msg.ctx = CtxW'(ctx);
+    cut_msg.slot = slot;
+    cut_msg.seq = seq;
+    forever begin
+      #1;
+      if (cut_ready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    cut_valid = 1'b0;
+  endtask
+
+  task automatic expect_counter(input int unsigned s, input int unsigned c, input longint want,
+                                input string what);
+    gft_tbl_rsp_t answer;
+    table_op(TblRead, 16'h8000 + s * 8 + c, '0, answer);
+    check(!answer.err && answer.data[63:0] == want, $sformatf(
+          "%s: counter %0d reads %0d, want %0d", what, c, answer.data[63:0], want));
+  endtask
+
+  // Stored frame refused while its cut-through copy leaves good, in both
+  // orders of the end and the commit, and with no good copy at all
+  task automatic case_cut_through(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    $display("tb_frer: cut-through commits");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+
+    // End first: the record waits, the other path's copy is parked, then the commit lands
+    a = next_slot(0);
+    header(0, a, s, 16'd50);
+    expect_role(0, a, FrerAccepted, DropNone, "cut-through copy 50 accepted");
+    cut_decision(0, a, 16'd50);
+    finish(0, a, 0, 0, pass);
+    check(!pass, "refused stored frame of 50 not passed");
+    b = next_slot(1);
+    header(1, b, s, 16'd50);
+    expect_role(1, b, FrerParked, DropNone, "other path's 50 parked behind the waiting record");
+    fork
+      send_end(1, b, 1);
+      begin
+        repeat (20) @(posedge clk);
+        check(!verdict_seen[2+b], "parked end held while the cut-through copy may leave");
+        cut_good(0, a, 16'd50);
+      end
+    join
+    wait_verdict(1, b, pass);
+    check(!pass, "parked 50 discarded after the cut-through commit");
+    settle();
+    expect_counter(s, 0, 1, "50 passed once");
+    expect_counter(s, 1, 1, "parked 50 discarded");
+
+    // Commit first: a later copy of the number is a duplicate, and the good stored frame passes
+    // without a second commit
+    a = next_slot(0);
+    header(0, a, s, 16'd51);
+    cut_decision(0, a, 16'd51);
+    cut_good(0, a, 16'd51);
+    settle();
+    b = next_slot(1);
+    header(1, b, s, 16'd51);
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "51 after its cut-through commit");
+    finish(0, a, 1, 1, pass);
+    check(pass, "stored frame of committed 51 passes");
+    settle();
+    expect_counter(s, 0, 2, "51 passed once");
+
+    // No good cut-through copy: the wait runs out and the parked copy passes
+    a = next_slot(0);
+    header(0, a, s, 16'd52);
+    cut_decision(0, a, 16'd52);
+    finish(0, a, 0, 0, pass);
+    b = next_slot(1);
+    header(1, b, s, 16'd52);
+    expect_role(1, b, FrerParked, DropNone, "other path's 52 parked");
+    fork
+      send_end(1, b, 1);
+      begin
+        repeat (gft_frer_pkg::FrerCutHold - 40) @(posedge clk);
+        check(!verdict_seen[2+b], "parked 52 held during the wait");
+      end
+    join
+    wait_verdict(1, b, pass);
+    check(pass, "parked 52 passes after the wait ran out");
+    send_done(1, b, 1);
+    settle();
+    expect_counter(s, 0, 3, "52 passed by the other path");
+
+    // Stored copies passed but none admitted: the done message keeps the record too
+    a = next_slot(0);
+    header(0, a, s, 16'd53);
+    cut_decision(0, a, 16'd53);
+    finish(0, a, 1, 0, pass);
+    check(pass, "stored frame of 53 passes");
+    b = next_slot(1);
+    header(1, b, s, 16'd53);
+    expect_role(1, b, FrerParked, DropNone, "other path's 53 parked after a done without admission");
+    cut_good(0, a, 16'd53);
+    finish(1, b, 1, 1, pass);
+    check(!pass, "parked 53 discarded after the cut-through commit");
+    settle();
+    expect_counter(s, 0, 4, "53 passed once");
+    expect_counter(s, 1, 3, "parked 53 and the duplicate 51 discarded");
+    settle();
+  endtask
+
+  // A parked copy's held end and two more frames of its context
+  task automatic case_three_frames(input int unsigned s);
+    bit a;
+    bit b0;
+    bit b1;
+    bit b2;
+    bit pass_a;
+    bit pass;
+    $display("tb_frer: three frames of one context behind a parked copy");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd80);
+    b0 = next_slot(1);
+    header(1, b0, s, 16'd80);
+    expect_role(1, b0, FrerParked, DropNone, "80 parked");
+    b1 = next_slot(1);
+    header(1, b1, s, 16'd81);
+    expect_role(1, b1, FrerAccepted, DropNone, "81 behind the parked copy");
+    b2 = next_slot(1);
+    header(1, b2, s, 16'd82);
+    expect_role(1, b2, FrerAccepted, DropNone, "82, the context's third frame");
+    fork
+      send_end(1, b0, 1);
+      begin
+        repeat (20) @(posedge clk);
+        finish(0, a, 1, 1, pass_a);
+      end
+    join
+    wait_verdict(1, b0, pass);
+    check(pass_a && !pass, "80 passed by path A, parked copy discarded");
+    verdict_seen[2+b1] = 0;
+    finish(1, b1, 1, 1, pass);
+    check(pass, "81 passes");
+    verdict_seen[2+b2] = 0;
+    finish(1, b2, 1, 1, pass);
+    check(pass, "82 passes");
+    settle();
+    expect_counter(s, 0, 3, "80 to 82 passed");
+    expect_counter(s, 1, 1, "one copy discarded");
+  endtask
+
   // Compare every counter of a stream with the model
   task automatic check_counters(input int unsigned s);
     gft_tbl_rsp_t answer;
@@ -1201,6 +1379,10 @@ module tb_frer;
     req = '0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
+    dec_valid = 1'b0;
+    dec = '0;
+    cut_valid = 1'b0;
+    cut_msg = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       end_valid[i] = 1'b0;
       end_msg[i] = '0;
@@ -1257,6 +1439,11 @@ module tb_frer;
     hists   = '{MaxH, 2};
     run_paths(streams, hists, 200, 10, 5, 5, 16'h7ff0);
     for (int unsigned s = 12; s < 14; s++) check_counters(s);
+
+    // The model keeps two records per context and takes no cut-through commits
+    model_on = 1'b0;
+    case_cut_through(NumStreams - 2);
+    case_three_frames(NumStreams - 1);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

@@ -614,10 +614,13 @@ A commit without take-any and with d other than 1 counts as out of order.
 Copies and records
 ~~~~~~~~~~~~~~~~~~
 
-Each ingress context has two records, one for each frame slot, so two
-paths can hold different pending numbers of one stream at the same time. A
-copy's record lives from its header until its outcome is final. At header
-time a copy of a RECOVER stream with an R-tag is checked against the
+Each ingress context has three records, taken in the order of its headers.
+Two paths can therefore hold different pending numbers of one stream at the
+same time, and a context can hold a parked copy's waiting end and two later
+frames. A copy's record lives from its header until its outcome is final.
+A header of a RECOVER stream with an R-tag that finds its context's next
+record still in use is discarded (``DropFrerDuplicate``) and not counted in
+the FRER counters. Otherwise, at header time the copy is checked against the
 committed state and then against the records of every context for the same
 stream and number.
 
@@ -631,13 +634,17 @@ New, one record of s                       Parked: stored, record made
 New, two records of s                      Discarded (``DropFrerDuplicate``)
 =========================================  =========================================
 
-Accepted and parked copies are store-and-forward copies, and each is
-decided at its own end.
+Accepted and parked copies are stored, and each stored copy is decided at
+its own end. An accepted copy can also cut through (see FRER and
+cut-through).
 
 ==========================================================  =================================
 Finding at the copy's end                                   Result
 ==========================================================  =================================
-Ended bad, truncated or over max SDU                        Not passed, record released
+Ended bad, truncated, refused or over max SDU, accepted     Not passed, record kept for a
+with cut-through copies, s not committed                    cut-through commit
+Ended bad, truncated, refused or over max SDU otherwise     Not passed, record released
+Good, s committed by a cut-through copy of this frame       Passed, without a second commit
 Good, s now a duplicate                                     Discarded, counted discarded
 Good, s now behind the window (d <= -L)                     Discarded, counted rogue
 Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then as
@@ -648,7 +655,9 @@ Good otherwise                                              Passed
 
 A passed copy is enqueued. If at least one of its copies was admitted, s is
 committed and the record released, else the record is released without a
-commit. The following outcomes fall out of these rules and are the ones
+commit, or kept for a cut-through commit when the copy is accepted and has
+cut-through copies. A copy that cut through is not enqueued and does not
+count as admitted. The following outcomes fall out of these rules and are the ones
 tests should aim at:
 
 * An accepted copy that ends bad, is over max SDU or has no copy admitted
@@ -660,6 +669,14 @@ tests should aim at:
   copy was found by the models to lose or duplicate numbers.
 * A header whose number is pending but not yet committed never moves the
   window, so a corrupted number of a frame that ends bad has no effect.
+
+The ends of one context are taken in the order of its frames. The frames
+behind a parked copy's waiting end therefore wait as well, and they are
+decided, enqueued and committed only after the parked copy's outcome is
+final. A context can hold three frames in this state, the parked copy and
+two more. Note that a parked copy waits as long as the accepted copy of its
+number takes to end, which for a long frame on the other path is enough
+time for more than three short frames to arrive.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.
@@ -1054,11 +1071,23 @@ FRER and cut-through
 ~~~~~~~~~~~~~~~~~~~~
 
 A parked copy never cuts through. When any cut-through copy of an accepted
-copy leaves with a good FCS, its sequence number is committed at once,
-whatever happens to the stored copies of the same frame afterwards. A
-parked copy of that number is then discarded at its end. A cut-through
-copy with a stomped FCS does not commit the number, which then follows the
-rules of the FRER section at the frame's end.
+copy leaves with a good FCS, its sequence number is committed at once and
+counted passed, whatever happens to the stored copies of the same frame
+afterwards. A parked copy of that number is then discarded at its end, a
+later copy of it is a duplicate, and the stored copies of the frame pass at
+a good end without a second commit. A cut-through copy with a stomped FCS
+commits nothing.
+
+The stored frame usually ends before its cut-through copies leave. When it
+ends bad, truncated, refused or over max SDU, or none of its stored copies
+is admitted, and the number is not yet committed, its record is kept for
+192 cycles after its end or done message is taken. That is longer than any
+cut-through copy takes to leave. The first good cut-through copy in that
+time commits the number and releases the record. Otherwise the record is
+released at the end of that time without a commit, and a parked copy of
+the number then passes at its good end. A copy of the number from another
+path that arrives while the record is kept is parked and waits for that
+outcome.
 
 Counts
 ~~~~~~
@@ -1820,6 +1849,8 @@ number                                  accepted and which is parked is free, an
                                         is not.
 FRER header check against a commit of   The FRER state is a pipelined read-modify-write with a
 the same stream                         bypass, so each sees every earlier update.
+Cut-through commit against the frame's  Either can be taken first, and the outcome is the same
+stored end                              (see FRER and cut-through).
 Multicast copies against admission      All copies of one frame are judged in one step, each
                                         against its own queue. Cells are charged once per
                                         frame. Frames ending in the same cycle are enqueued
@@ -1894,8 +1925,8 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A cut-through copy that leaves good does not commit its FRER number, so
-  when the stored frame is lost the other path's copy is delivered too.
+* A FRER context holds three frames behind a parked copy's waiting end. A
+  fourth frame that ends meanwhile overflows the ingress end queue.
 * A frame picked but not yet started when a late swap pulls its gate's
   close in can put its first words on the wire after the close.
 * The transmit class counters and the merge sublayer receive counters of

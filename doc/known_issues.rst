@@ -10,14 +10,6 @@ so that they are reported without failing the run.
 Features not complete
 ---------------------
 
-* FRER takes no commit from a cut-through copy. A copy leaves about
-  ``CT_DELAY`` cycles after its frame has ended at ingress, so its commit
-  arrives after the frame's end message and can no longer find the
-  pending record, and the connection was taken out. When the stored frame
-  of a RECOVER stream is truncated or refused while its cut-through copy
-  left good, the number is released and the other path's copy is delivered
-  as well, which is a duplicate. The failing case is ``make top
-  TEST=ct_frer_recover``.
 * The transmit path does not report the class of a frame it has sent, so
   the port statistics ``TX_CLASS_c`` read 0 (``make top
   TEST=counters_stats``). The merge sublayer receive events (``MM_RX_*``)
@@ -67,12 +59,28 @@ Targets missed
 Open faults
 -----------
 
-* FRER keeps one pending record per writer slot. While a parked copy waits
-  for a long accepted copy, the next headers of the same context find the
-  record busy and the writer's end queue full, and numbers are lost. The
-  failing case is ``make top TEST=frer_three_frames``. The specification
-  does not yet say whether a context's later frames wait behind a parked
-  copy.
+* A FRER context holds three frames behind a parked copy's waiting end,
+  as the specification states. A fourth frame of the context that ends
+  before the parked copy's outcome is final overflows the ingress end
+  queue, which is not handled. A parked copy can wait that long when the
+  accepted copy of its number is a long frame and the parked copy's path
+  carries short frames. No test sends four such frames.
+* ``make top TEST=frer_three_frames`` delivers every number once, but the
+  reference model enqueues the frames behind a parked copy at their own
+  ends, where the specification has them wait for the parked copy's
+  outcome. The model then expects a different order on the egress port and
+  an out-of-order count of 4 where FRER counts 0.
+* The 192 cycles that a FRER record waits for a good cut-through copy,
+  after its stored frame failed, were chosen by reasoning from the largest
+  ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails
+  when a good cut-through copy comes after its record's wait ran out, and
+  no test has made it fail, but no test drives the longest cut-through
+  path with a failing stored frame.
+* A FRER record that waits for a cut-through commit stays in its context's
+  ring of three records. When the context receives three more headers
+  within that wait, as short frames can, the third of them finds the record
+  busy and is discarded, so that path loses the number. Found by reasoning,
+  with no test.
 * After a soft reset of a port that preempts, a frame that the reference
   model expects dropped reaches the far port (``make top
   TEST=pe_soft_reset_tx``). The cause is not analysed.

@@ -131,14 +131,20 @@ Header pipeline
   context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
-  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). Output
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). It reads
+  the decision broadcast (``dec_valid``, ``dec``) to mark the accepted
+  copies that cut through, and takes the good cut-through copies on
+  ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``). Output
   ``latent_error`` pulses for one cycle when a latent error test fails. One
   table command port.
 
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
 when its frame ends, good or bad. After the verdict, a passed copy is
 enqueued and then sends one done message with ``admitted``. A copy that is
-not passed sends no done message.
+not passed sends no done message. The end and done messages of a context
+come in the order of its headers, and FRER finds each one's record by that
+order. A cut-through message names the context, slot and number of its
+frame and can come before or after the frame's end message.
 
 Buffer
 ------
@@ -320,10 +326,11 @@ below as ``cycle``.
   an accepted FRER frame.
 
 ``gft_ct_frer``
-  Collects the good-copy reports of every port and sends each frame once on
-  ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer`` (``gft_ct_frer_t``)
-  towards FRER. A new decision for the same context and slot starts a new
-  frame.
+  Collects the good-copy reports of every port, with the number each copy
+  carries, and sends them on ``ct_frer_valid``, ``ct_frer_ready``,
+  ``ct_frer`` (``gft_ct_frer_t``) towards FRER. Reports of one frame that
+  meet while the frame waits are merged, and FRER ignores any further
+  report of a number already committed.
 
 Counter events
 --------------

@@ -81,7 +81,12 @@ Receive path
   ``valid`` and ``stamp``. A reassembly error ends the reassembled frame with
   ``RxFragment``, and a lost start is passed on as a frame of one empty word
   (``keep`` 0) with ``RxFragment``, so that it is counted. A soft reset ends
-  an open reassembly with ``RxAbort``.
+  an open reassembly with ``RxAbort``. ``stat_ev`` pulses, one cycle after
+  the word that decides it, for a continuation appended at its last word
+  (bit 0), a frame of two or more mPackets delivered good (bit 1) and a
+  reassembly error of kind Delimiter, Fragment count, Lost end and Bad
+  mPacket (bits 2 to 5). An mPacket aborted by the soft reset is no
+  reassembly error.
 
 ``gft_parser`` (one per context, parameter ``Ctx``)
   Inputs: the context's stream (``in_valid``, ``in``, ``in_stamp``), and for
@@ -193,13 +198,17 @@ Buffer
 ``gft_egr_reader`` (one per egress context)
   Takes a pick (``pick_valid``, ``pick_ready``, ``pick``), reads the frame
   table row and the cells, and produces a transmit stream (``gft_word_t``)
-  with ``gft_edit_t`` on its first word. It drops its reference at the end.
+  with ``gft_edit_t`` on its first word, whose ``tc`` is the pick's class.
+  It drops its reference at the end.
   With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
   until the transmit path reports the frame's end on the wire, in order,
   with ``done_valid`` and ``done_cut``. A frame that ended whole is
   released. A frame cut short keeps its cells and is offered back on
   ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
   time. A soft reset releases every kept frame and a resend not yet taken.
+  While it flushes after a soft reset, the reader still takes a pick, which
+  is then a resend handed back by the scheduler, and releases it without a
+  read.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one
@@ -238,10 +247,15 @@ Transmit path
                                      wire, the line's free time when there is none
   ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
                                      wire, bit 1 the preemptable frame
+  ``pre_until_ns``        out        Time up to which the gate of the preemptable frame in
+                                     progress stays open (low 32 bits of linear ns)
   ``resend_valid,``       in         A frame ended early or abandoned comes back
   ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
                                      frame) and is held ahead of its class queue
-  ``resend_ready``        out        Low while the context's resend slot is full
+  ``resend_ready``        out        Low while the context's resend slot is full. In soft
+                                     reset a held resend is offered once more on its
+                                     context's pick, without a dequeue, so that its reader
+                                     releases it
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
                                      with an open gate and a credit not below 0
@@ -268,17 +282,19 @@ Transmit path
   stream of mPackets with their FCS or check value appended and the
   delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
   engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
-  pulses) and ``line_free_ns`` (the MAC's ``tx_free_ns``). It drives
-  ``mac_abort`` to the MAC, the line state ``pre_active`` and
-  ``pre_frag_end_ns`` for the scheduler, and one-cycle events ``cut`` (per
-  context, a frame ended early), ``abandon`` (a suspended remainder was
-  dropped), ``frag_sent`` and ``hold_start``. An abort of the preemptable
-  context ends its mPacket with an empty last word (``eof`` with ``keep``
-  0 and ``bad`` set), which the MAC sends as an Error word, or drops a
-  suspended remainder. An abort is ignored while its context has no frame
-  started. A preemptable frame resumes whenever no express frame waits and
-  hold is clear, so the scheduler aborts a remainder that would not fit
-  before its gate closes.
+  pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
+  ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
+  MAC, the line state ``pre_active`` and ``pre_frag_end_ns`` for the
+  scheduler, and one-cycle events ``cut`` (per context, a frame ended
+  early), ``abandon`` (a suspended remainder was dropped) and
+  ``hold_start``. An abort of the preemptable context ends its mPacket
+  with an empty last word (``eof`` with ``keep`` 0 and ``bad`` set), which
+  the MAC sends as an Error word, or drops a suspended remainder. An abort
+  is ignored while its context has no frame started. A suspended frame
+  resumes once no express frame waits, hold is clear and the continuation
+  of all its remaining bytes, started 400 ns after the check, ends 25 ns
+  or more before ``pre_until_ns``. A remainder that never fits waits for
+  the scheduler's abort at the close.
 
 ``gft_mac_tx``
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
@@ -289,7 +305,8 @@ Transmit path
   stamped. ``exp_end_valid`` pulses once for each express frame when its
   last data word is sent, or with ``exp_end_cut`` when an Error word ends
   it, outside soft reset. The express reader of the port takes these as
-  its ``done`` inputs.
+  its ``done`` inputs. ``cont_sent`` pulses once for each continuation
+  mPacket whose Terminate is sent.
 
 Cut-through
 -----------
@@ -337,14 +354,12 @@ Counter events
 
 The transmit path and cut-through report their statistics events for port
 p in ``cnt_ev[p]`` (``gft_cnt_ev_t``), one bit per event and at most one of
-each per cycle. Each bit is a one-cycle pulse, and ``tx_class`` is valid
-with ``tx_done``. ``gft_rmon`` takes the array for ports 0 to N.
+each per cycle. Each bit is a one-cycle pulse. ``gft_rmon`` takes the array
+for ports 0 to N.
 
 ====================  ===================================================
 Field                 Pulse when
 ====================  ===================================================
-``tx_done``           A frame left complete with a good FCS
-``tx_class``          Class of that frame
 ``mm_fragment``       A continuation mPacket was sent to its Terminate
 ``mm_hold``           Hold went from clear to set with ``PREEMPT_EN`` set
 ``mm_abandon``        A suspended frame was abandoned at its gate's close
@@ -400,6 +415,16 @@ the frame ends of the receive and transmit taps (``gft_rmon_tap``, which
 also classifies the destination address), the length errors by FCS of each
 ``gft_mac_rx`` (``size_ev``), the merge sublayer receive events, the counter
 events ``cnt_ev`` and the drop events.
+
+The transmit tap of a port context sits at its frame editor's output and
+takes the class from ``tc`` of ``gft_edit_t``. With ``WaitSent`` set it
+holds up to ``SentDepth`` frame summaries and as many wire ends, and
+reports each frame when both are in: the express context pairs with the
+MAC's ``exp_end_valid`` and ``exp_end_cut``, and the preemptable context
+with ``pre_end_valid`` and ``pre_end_cut`` of ``gft_mms_tx``. A wire end
+can come first, when a frame is cut on the wire while its last words still
+pass the editor. A frame reported with its end cut is not good. The port's
+soft reset clears both. The CPU context's tap reports at the last word.
 
 Shared rules
 ------------

@@ -96,8 +96,12 @@ Open faults
 Verification gaps
 -----------------
 
-* The Murphi models of FRER recovery still describe the one-sided window
-  and were not run again after the rogue rule was added.
+* The Murphi models of FRER recovery cover the rogue rule and the
+  cut-through commit only in part. The message model checks the
+  cut-through commit with one slot per context, and two slots without
+  cut-through, because larger runs pass 300 seconds. No run has three
+  records per context, and the pipeline model has no cut-through commit
+  message.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts

@@ -16,11 +16,14 @@ history bits (bit i is number R - i), the take-any flag, the sequence
 generator, the tick of the last pass and the seven counters. The committed
 state changes only when a copy commits, never at header time.
 
-Each context has two pending records, one per frame slot. A record holds
-the stream, the number, the role (accepted or parked) and a state: waiting
-for its end, passed and waiting for its done message, or lost to a partner
-copy that committed the number. A copy whose number is held by another
-record is its junior and has the role ``FrerParked``.
+Each context has three pending records, taken in the order of its
+headers. A record holds the stream, the number, the slot, the role
+(accepted or parked), a state and two flags. The state is waiting for its
+end, passed and waiting for its done message, lost to a partner copy that
+committed the number, or waiting for a cut-through copy. The flags tell
+that the frame cuts through (set from the decision) and that a cut-through
+copy has already committed the number. A copy whose number is held by
+another record is its junior and has the role ``FrerParked``.
 
 A copy of a RECOVER stream that carries an R-tag is decided as follows,
 with d the signed 16-bit distance from R to its number, e the distance
@@ -29,21 +32,20 @@ from the newest accepted number N, and H the stream's history length.
 =====================================================  ==================================
 Condition, first match wins                            Outcome
 =====================================================  ==================================
+The context's next record is busy                      ``DropFrerDuplicate``, not counted
 Two records hold the number, or one in state lost      ``DropFrerDuplicate``, discarded
+d from -(H-1) to 0 and its history bit set             ``DropFrerDuplicate``, discarded
 One record holds the number                            ``FrerParked``
 Take-any is set                                        ``FrerAccepted``
 e from H to 32767 (H or more past N)                   ``DropFrerRogue``, rogue
 d from 1 to 32767 (ahead of R)                         ``FrerAccepted``
-d from -(H-1) to 0 and its history bit clear           ``FrerAccepted``
-d from -(H-1) to 0 and its history bit set             ``DropFrerDuplicate``, discarded
+d from -(H-1) to 0                                     ``FrerAccepted``
 d from -32768 to -H                                    ``DropFrerRogue``, rogue
 =====================================================  ==================================
 
 The rule ahead is measured from N, which an accepted header moves forward
 at once, and not from R. R lags every copy that is still pending, so a
 distance from R would make the next good copies of a healthy path rogue.
-The models of ``make model`` were written for the earlier one-sided window
-(every number ahead of R accepted) and were not run again with this rule.
 
 The end message of a copy with a role gives its verdict.
 
@@ -53,6 +55,8 @@ Record state and frame         Verdict and effect
 Waiting, good                  Pass, unless the number is now behind the
                                window (rogue). The record waits for its done
                                message.
+Waiting, bad, cut-through     No pass. The record waits for a cut-through
+frame not yet committed        copy.
 Waiting, bad                   No pass. The record is freed, and a junior of
                                this copy becomes accepted.
 Lost, good                     No pass, counted as discarded.
@@ -69,7 +73,16 @@ context waits at most until the accepted copy's done message.
 
 The done message of a passed copy commits the number when ``admitted`` is
 set and releases it otherwise. Either way the record is freed and a junior
-becomes accepted. A commit moves a junior that is still arriving to the lost
+becomes accepted, except that a cut-through frame not yet committed and
+with no stored copy admitted waits for a cut-through copy instead.
+
+A good cut-through copy sends its context, slot and number. It commits the
+number at once when it finds the accepted record of that number in its
+context not yet committed, moves the record's partners to the lost state,
+and frees the record if it was waiting for it. Any other such message is
+ignored. A record that waits for a cut-through copy is freed without a
+commit 192 cycles after its end or done message, and a junior then becomes
+accepted. A copy that cut through does not count as admitted. A commit moves a junior that is still arriving to the lost
 state. A commit does the following to the row:
 
 * With take-any set, R becomes the number, the history holds bit 0 only and
@@ -91,9 +104,11 @@ Update pipeline
 ---------------
 
 Every operation passes through one pipeline: a header, an end or done
-message, a table command, or a sweep of one row. The header has priority,
-and a round-robin arbiter over the end ports, the done ports and the table
-port takes any other cycle. A cycle with neither sweeps the next row.
+message, a cut-through commit, the end of a record's wait for one, a table
+command, or a sweep of one row. The header has priority, then a forced
+sweep, the end of a wait and a cut-through commit. A round-robin arbiter
+over the end ports, the done ports and the table port takes any other
+cycle, and a cycle with none of these sweeps the next row.
 
 =======  ==============================================================
 Stage    Work
@@ -126,16 +141,20 @@ The message model
 
 ``model/frer_msgs.m`` takes every step of the protocol as one atomic rule.
 A source sends each number on two member paths, and each copy may be lost.
-A path's context headers its copies in order into alternating slots. A copy
-with a role ends good or bad, with a fate that says whether admission would
-take it, and an accepted copy may be cut through, in which case a good end
-puts it on the wire at once. Any message the current state does not expect
-is an error.
+A path's context headers its copies in order into its slots in turn. A
+copy with a role ends good or bad, with a fate that says whether admission
+would take it. An accepted copy may be cut through, and then its stored
+frame has no copy to admit, and its cut-through copy can leave good or
+stomped whatever the stored frame's end. A good cut-through copy is on the
+wire at once, and its commit message is a separate step that can come
+before or after the frame's end and done messages. Any message the current
+state does not expect is an error.
 
 It checks these properties:
 
 * No number is delivered twice.
-* A copy is dropped at header time only when its number was delivered.
+* A copy is dropped at header time only when its number was delivered, or
+  when it is rogue by the rule ahead (the history length or more past N).
 * A good copy that admission would take is discarded only when its number
   was delivered.
 * A commit never finds its history bit set, and no number has more than two
@@ -150,9 +169,18 @@ It leaves out the following:
 * Each path holds at most one copy on its wire, the paths are a symmetric
   scalarset, and no copy lives longer than a live window behind the source.
 * The source keeps every copy on a wire within a skew bound (H - 1) of the
-  newest number, so copies are never rogue and a good copy must never be
-  lost.
+  newest number, so a copy is rogue only by the rule ahead, after a run of
+  numbers that no path delivered. Such drops are allowed and not bounded.
 * The reset timer fires only when nothing is in flight.
+* A header waits until its slot's record and cut-through message are free,
+  so the discard of a header that finds its context's next record busy is
+  not explored.
+* The wait for a cut-through copy ends only when no good cut-through copy
+  of the number is still on its way, which stands for the 192 cycles.
+* Runs with two slots leave cut-through out, and no run has three slots,
+  because each ran past 300 seconds. The three records per context are
+  exercised by the unit test (``case_three_frames``) and ``make top
+  TEST=frer_three_frames`` only.
 * Enqueue and done message are one step, and an end message that can be
   taken at once is taken with the frame end.
 
@@ -172,6 +200,9 @@ It leaves out the following:
 * It has one stream, so every bypass compare matches. The stream compare is
   covered by the unit test, where streams share cycles.
 * It has one slot per context, table commands and the sweeper.
+* It has no cut-through commit message. An accepted copy that cuts through
+  is delivered at its good end, as in the earlier rules, and its stored
+  frame is taken as admitted.
 * A suppressed read returns no data at all, so a wrong bypass shows up as a
   missing row. The RAM wrapper's own assertion catches a read during a write
   in simulation.
@@ -183,9 +214,9 @@ Decisions
 * A parked copy waits for its accepted copy through the end handshake
   rather than by a deferred verdict, so that every end message has exactly
   one verdict, four cycles after it is taken.
-* A copy whose slot record is still busy at header time is dropped with
-  ``DropFrerDuplicate`` and an assertion fires. The context must finish a
-  slot's end and done messages before its header two frames later.
+* A copy whose context's next record is still busy at header time is
+  dropped with ``DropFrerDuplicate`` and not counted. With three records
+  per context, the frames behind a parked copy's held end wait in order.
 * A pending number that leaves the window is counted as lost even when it
   commits later, so the lost counter can exceed the numbers that were
   really missing.
@@ -218,6 +249,18 @@ Trace   Steps                                           Fault
         admitted.
 ======  ==============================================  ==========================
 
+The cut-through commit was checked the same way. A copy of the message
+model in which a stored frame that fails releases its record at once, as
+before the commit message existed, is a deliberate test fault. With
+history 2 and one slot it fails after 376 states: both paths carry n, path
+0 is accepted and cut through, its copy leaves good while its stored frame
+fails, the record is released, and path 1's copy is accepted and
+delivered again. This is the case of ``make top TEST=ct_frer_recover``.
+While the message model was brought up to these rules, two runs stopped on
+faults of the model itself (the end order with three slots, and a newest
+number forgotten while a record still needed it), which were fixed in the
+model. No run of the models in the table below found a fault in the rules.
+
 The pipeline model was also run on a copy with the bypass from the row
 written two cycles earlier removed, as a deliberate test fault. It failed
 after 342 states with stage D lacking valid row data.
@@ -231,16 +274,21 @@ missing tool or when a run passes 300 seconds. The models are not part of
 CI. One run gave the counts below. The machine is shared, so the times vary
 between runs.
 
-==========  ===============================================  =========  ======
-Run         Configuration                                    States     Time
-==========  ===============================================  =========  ======
-msgs_h4     History 4, skew 3, live window 5, one slot       31,284     2 s
-msgs_h2     History 2, skew 1, live window 3, two slots      379,028    16 s
-pipe_h2     History 2, skew 1, live window 3, one slot       130,066    1 s
-pipe_h4     History 4, skew 3, live window 5, one slot       3,341,393  76 s
-==========  ===============================================  =========  ======
+==========  ==================================================  =========  ======
+Run         Configuration                                       States     Time
+==========  ==================================================  =========  ======
+msgs_h4     History 4, skew 3, live window 5, one slot,         69,540     9 s
+            cut-through
+msgs_h2     History 2, skew 1, live window 3, one slot,         3,664      0 s
+            cut-through
+msgs_h2_s2  History 2, skew 1, live window 3, two slots, no     126,571    21 s
+            cut-through
+pipe_h2     History 2, skew 1, live window 3, one slot          136,844    13 s
+pipe_h3     History 3, skew 2, live window 4, one slot          768,501    73 s
+==========  ==================================================  =========  ======
 
-The message model with history 4 and two slots per context did not finish
-within 300 seconds (over 10 million states), and neither did the pipeline
-model with two slots, so the runs above split history and slots between
-them.
+The message model with two slots and cut-through, and with three slots
+without cut-through, did not finish within 300 seconds in runs limited to
+two threads, and the pipeline model with history 4, once its row held the
+newest number, did not finish within 300 seconds in ``make model``. The runs
+above therefore split history, slots and cut-through between them.

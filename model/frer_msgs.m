@@ -8,6 +8,7 @@ const
   LiveWindow : 5;
   WireLength : 1;
   Slots : 2;
+  CutThrough : 1;
 
 type
   seq_t : 0 .. SeqSpace - 1;
@@ -28,13 +29,20 @@ type
   end;
 
   -- Pending record of one frame slot
-  record_state_t : enum { RecWait, RecPassed, RecLost };
+  record_state_t : enum { RecWait, RecPassed, RecLost, RecCut };
 
   pending_t : record
     valid : boolean;
     seq : seq_t;
     junior : boolean;
     state : record_state_t;
+    committed : boolean;
+  end;
+
+  -- Commit message of a good cut-through copy, on its way to FRER
+  cut_msg_t : record
+    valid : boolean;
+    seq : seq_t;
   end;
 
   wire_t : record
@@ -47,12 +55,14 @@ var
   recovery : seq_t;
   history : array [0 .. History - 1] of boolean;
   take_any : boolean;
+  newest : seq_t;
 
   pending : array [path_t] of array [slot_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
   next_slot : array [path_t] of slot_t;
   end_slot : array [path_t] of slot_t;
   wire : array [path_t] of wire_t;
+  cut : array [path_t] of array [slot_t] of cut_msg_t;
 
   -- ghost state for the checks
   delivered : array [seq_t] of boolean;
@@ -78,6 +88,9 @@ begin
     endfor;
     for s : slot_t do
       if pending[p][s].valid & pending[p][s].seq = n then
+        return true;
+      endif;
+      if cut[p][s].valid & cut[p][s].seq = n then
         return true;
       endif;
     endfor;
@@ -107,7 +120,7 @@ begin
       return false;
     endif;
     for s : slot_t do
-      if pending[p][s].valid | writer[p][s].phase != WIdle then
+      if pending[p][s].valid | writer[p][s].phase != WIdle | cut[p][s].valid then
         return false;
       endif;
     endfor;
@@ -135,6 +148,34 @@ begin
   undefine pending[p][s].seq;
   undefine pending[p][s].junior;
   undefine pending[p][s].state;
+  undefine pending[p][s].committed;
+end;
+
+-- Partners of a number on other records go on alone, and lose it when it
+-- was committed
+procedure release_partners(p : path_t; s : slot_t; n : seq_t; committed : boolean);
+begin
+  for q : path_t do
+    for r : slot_t do
+      if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
+        pending[q][r].junior := false;
+        if committed then
+          pending[q][r].state := RecLost;
+        endif;
+      endif;
+    endfor;
+  endfor;
+end;
+
+-- A good cut-through copy of this number is still on its way to FRER
+function cut_coming(p : path_t; n : seq_t) : boolean;
+begin
+  for r : slot_t do
+    if cut[p][r].valid & cut[p][r].seq = n then
+      return true;
+    endif;
+  endfor;
+  return false;
 end;
 
 -- Commit a number into the committed state (vector recovery)
@@ -169,7 +210,9 @@ end;
 -- Header: check a copy against the pending records and the committed state
 ruleset p : path_t; ct : boolean do
   rule "header"
-    wire[p].count > 0 & writer[p][next_slot[p]].phase = WIdle
+    (CutThrough = 1 | !ct) &
+    wire[p].count > 0 & writer[p][next_slot[p]].phase = WIdle &
+    !pending[p][next_slot[p]].valid & !cut[p][next_slot[p]].valid
   ==>
   var n : seq_t;
       s : slot_t;
@@ -177,6 +220,8 @@ ruleset p : path_t; ct : boolean do
       partner_lost : boolean;
       accept : boolean;
       park : boolean;
+      rogue_ahead : boolean;
+      seen : boolean;
       d : dist_t;
   begin
     n := wire[p].frames[0];
@@ -207,36 +252,50 @@ ruleset p : path_t; ct : boolean do
 
     accept := false;
     park := false;
-    if matches >= 2 | partner_lost then
+    rogue_ahead := false;
+    seen := false;
+    if !take_any then
+      d := distance(n, recovery);
+      seen := d <= 0 & d > -History & history[-d];
+    endif;
+    if matches >= 2 | partner_lost | seen then
       -- duplicate
     elsif matches = 1 then
       park := true;
     elsif take_any then
       accept := true;
-    else
-      d := distance(n, recovery);
-      if d > 0 then
-        accept := true;
-      elsif d > -History then
-        accept := !history[-d];
+    elsif distance(n, newest) >= History then
+      rogue_ahead := true;
+    elsif d > 0 then
+      accept := true;
+    elsif d > -History then
+      accept := true;
+    endif;
+    if accept then
+      if take_any then
+        newest := n;
+      elsif distance(n, newest) >= 0 then
+        newest := n;
       endif;
     endif;
 
     if accept | park then
       -- the end port sends ends in frame order
-      if !awaiting_end(p, (s + 1) % Slots) | Slots = 1 then
+      if isundefined(end_slot[p]) then
         end_slot[p] := s;
       endif;
       pending[p][s].valid := true;
       pending[p][s].seq := n;
       pending[p][s].junior := park;
       pending[p][s].state := RecWait;
+      pending[p][s].committed := false;
       writer[p][s].phase := WArriving;
       -- only an accepted copy may cut through
       writer[p][s].cut_through := accept & ct;
     else
-      -- a copy may be dropped only when its number was delivered
-      assert delivered[n] "a copy of an undelivered number was dropped";
+      -- a copy may be dropped only when its number was delivered, or when
+      -- it is the history length or more ahead of the newest accepted one
+      assert delivered[n] | rogue_ahead "a copy of an undelivered number was dropped";
     endif;
     tidy();
   end;
@@ -258,11 +317,13 @@ var s : slot_t;
     pass : boolean;
 begin
     s := end_slot[p];
-    if awaiting_end(p, (s + 1) % Slots) & Slots > 1 then
-      end_slot[p] := (s + 1) % Slots;
-    else
-      undefine end_slot[p];
-    endif;
+    -- the next frame in slot order that holds a record, if any
+    undefine end_slot[p];
+    for k : 0 .. Slots - 1 do
+      if k > 0 & isundefined(end_slot[p]) & awaiting_end(p, (s + k) % Slots) then
+        end_slot[p] := (s + k) % Slots;
+      endif;
+    endfor;
     assert pending[p][s].valid "end message without a pending record";
     assert pending[p][s].state != RecPassed "end message for a passed copy";
     n := pending[p][s].seq;
@@ -273,16 +334,13 @@ begin
       "a good copy of an undelivered number was discarded";
     if pass then
       pending[p][s].state := RecPassed;
+    elsif writer[p][s].cut_through & !pending[p][s].committed then
+      -- the stored frame failed, so the record waits for a cut-through copy
+      pending[p][s].state := RecCut;
     else
       -- a senior that ends bad lets its junior go on alone
       if !pending[p][s].junior then
-        for q : path_t do
-          for r : slot_t do
-            if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
-              pending[q][r].junior := false;
-            endif;
-          endfor;
-        endfor;
+        release_partners(p, s, n, false);
       endif;
       free_pending(p, s);
     endif;
@@ -309,10 +367,13 @@ ruleset p : path_t do
 endruleset;
 
 -- Frame end on the path: good or bad, and whether admission would take it
-ruleset p : path_t; s : slot_t; good : boolean; admit : boolean do
+-- of the stored frame, and whether a cut-through copy leaves good. A frame
+-- that cuts through has no stored copy to admit, and its cut-through copy
+-- can leave good while the stored frame is truncated or refused.
+ruleset p : path_t; s : slot_t; good : boolean; admit : boolean; cut_good : boolean do
   rule "frame ends"
-    writer[p][s].phase = WArriving & (admit | !writer[p][s].cut_through) &
-    (good | admit)
+    writer[p][s].phase = WArriving & (good | !admit) &
+    (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good)
   ==>
   begin
     writer[p][s].phase := WEnd;
@@ -320,9 +381,12 @@ ruleset p : path_t; s : slot_t; good : boolean; admit : boolean do
     if good then
       writer[p][s].admit := admit;
     endif;
-    -- a cut-through copy that ends good is already on the wire
-    if good & writer[p][s].cut_through then
+    -- a good cut-through copy is on the wire, and its commit follows
+    if cut_good then
       deliver(pending[p][s].seq);
+      assert !cut[p][s].valid "two cut-through commits of one slot";
+      cut[p][s].valid := true;
+      cut[p][s].seq := pending[p][s].seq;
     endif;
     -- an end message that can go at once does, to keep the state count down
     if end_allowed(p) & end_slot[p] = s then
@@ -342,24 +406,60 @@ ruleset p : path_t; s : slot_t do
     assert pending[p][s].valid & pending[p][s].state = RecPassed
       "done message for a copy that did not pass";
     n := pending[p][s].seq;
-    if writer[p][s].admit & !writer[p][s].cut_through then
-      deliver(n);
-    endif;
     if writer[p][s].admit then
-      commit(n);
+      deliver(n);
+      if !pending[p][s].committed then
+        commit(n);
+      endif;
     endif;
-    for q : path_t do
-      for r : slot_t do
-        if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
-          pending[q][r].junior := false;
-          if writer[p][s].admit then
-            pending[q][r].state := RecLost;
-          endif;
-        endif;
-      endfor;
-    endfor;
-    free_pending(p, s);
+    if !writer[p][s].admit & writer[p][s].cut_through & !pending[p][s].committed then
+      -- no stored copy admitted, so the record waits for a cut-through copy
+      pending[p][s].state := RecCut;
+    else
+      release_partners(p, s, n, writer[p][s].admit);
+      free_pending(p, s);
+    endif;
     clear_writer(p, s);
+    tidy();
+  end;
+endruleset;
+
+-- Commit message of a good cut-through copy, taken before or after the
+-- frame's end message
+ruleset p : path_t; s : slot_t do
+  rule "cut-through commit"
+    cut[p][s].valid
+  ==>
+  var n : seq_t;
+  begin
+    n := cut[p][s].seq;
+    for r : slot_t do
+      if pending[p][r].valid & pending[p][r].seq = n & !pending[p][r].junior &
+         pending[p][r].state != RecLost & !pending[p][r].committed then
+        commit(n);
+        pending[p][r].committed := true;
+        release_partners(p, r, n, true);
+        if pending[p][r].state = RecCut then
+          free_pending(p, r);
+        endif;
+      endif;
+    endfor;
+    cut[p][s].valid := false;
+    undefine cut[p][s].seq;
+    tidy();
+  end;
+endruleset;
+
+-- The wait of a record for a cut-through copy runs out. It outlasts every
+-- cut-through copy, so no commit of the number is still on its way.
+ruleset p : path_t; s : slot_t do
+  rule "cut-through wait ends"
+    pending[p][s].valid & pending[p][s].state = RecCut &
+    !cut_coming(p, pending[p][s].seq)
+  ==>
+  begin
+    release_partners(p, s, pending[p][s].seq, false);
+    free_pending(p, s);
     tidy();
   end;
 endruleset;
@@ -387,6 +487,9 @@ begin
     endif;
     for s : slot_t do
       if pending[p][s].valid & distance(0, pending[p][s].seq) >= LiveWindow then
+        return false;
+      endif;
+      if cut[p][s].valid & distance(0, cut[p][s].seq) >= LiveWindow then
         return false;
       endif;
     endfor;
@@ -423,10 +526,20 @@ ruleset p : path_t; copies : 0 .. 2 do
         if pending[p][s].valid then
           shift_down(pending[p][s].seq);
         endif;
+        if cut[p][s].valid then
+          shift_down(cut[p][s].seq);
+        endif;
       endfor;
     endfor;
     if !take_any then
       shift_down(recovery);
+    endif;
+    -- under take-any the newest number is not read, so an old one is dropped
+    if !isundefined(newest) then
+      shift_down(newest);
+      if take_any & distance(0, newest) > LiveWindow then
+        undefine newest;
+      endif;
     endif;
     keep_delivered := delivered[0];
     for n : 0 .. SeqSpace - 2 do
@@ -446,12 +559,14 @@ begin
   take_any := true;
   undefine recovery;
   undefine history;
+  undefine newest;
 end;
 
 startstate
 begin
   undefine recovery;
   undefine history;
+  undefine newest;
   take_any := true;
   for p : path_t do
     next_slot[p] := 0;
@@ -461,6 +576,8 @@ begin
     for s : slot_t do
       free_pending(p, s);
       clear_writer(p, s);
+      cut[p][s].valid := false;
+      undefine cut[p][s].seq;
     endfor;
   endfor;
   for n : seq_t do

@@ -46,6 +46,7 @@ type
     recovery : seq_t;
     history : array [0 .. History - 1] of boolean;
     take_any : boolean;
+    newest : seq_t;
   end;
 
   op_kind_t : enum { OpHeader, OpEnd, OpDone };
@@ -66,6 +67,7 @@ type
     row : row_t;
     accept : boolean;
     park : boolean;
+    rogue_ahead : boolean;
     pass : boolean;
   end;
 
@@ -210,6 +212,7 @@ begin
   undefine result.row;
   undefine result.accept;
   undefine result.park;
+  undefine result.rogue_ahead;
   undefine result.pass;
 end;
 
@@ -245,6 +248,7 @@ end;
 procedure execute(var op : op_t; var row : row_t; var result : result_t);
 var matches : 0 .. 4;
     partner_lost : boolean;
+    seen : boolean;
     d : dist_t;
     n : seq_t;
     p : path_t;
@@ -253,6 +257,7 @@ begin
   result.op := op;
   result.accept := false;
   result.park := false;
+  result.rogue_ahead := false;
   result.pass := false;
   p := op.path;
   s := op.slot;
@@ -272,18 +277,28 @@ begin
         endif;
       endfor;
     endfor;
-    if matches >= 2 | partner_lost then
+    seen := false;
+    if !row.take_any then
+      d := distance(n, row.recovery);
+      seen := d <= 0 & d > -History & row.history[-d];
+    endif;
+    if matches >= 2 | partner_lost | seen then
       -- duplicate
     elsif matches = 1 then
       result.park := true;
     elsif row.take_any then
       result.accept := true;
-    else
-      d := distance(n, row.recovery);
-      if d > 0 then
-        result.accept := true;
-      elsif d > -History then
-        result.accept := !row.history[-d];
+    elsif distance(n, row.newest) >= History then
+      result.rogue_ahead := true;
+    elsif d > -History then
+      result.accept := true;
+    endif;
+    -- an accepted header moves the newest number forward at once
+    if result.accept then
+      if row.take_any then
+        row.newest := n;
+      elsif distance(n, row.newest) >= 0 then
+        row.newest := n;
       endif;
     endif;
     if result.accept | result.park then
@@ -386,7 +401,8 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
           -- only an accepted copy may cut through
           writer[q][s].cut_through := stage_e.accept & ct;
         else
-          assert delivered[stage_e.op.seq] "a copy of an undelivered number was dropped";
+          assert delivered[stage_e.op.seq] | stage_e.rogue_ahead
+            "a copy of an undelivered number was dropped";
           clear_writer(q, s);
           if end_slot[q] = s then
             if awaiting_end(q, (s + 1) % Slots) & Slots > 1 then
@@ -565,6 +581,13 @@ begin
   if !row.take_any then
     shift_down(row.recovery);
   endif;
+  -- under take-any the newest number is not read, so an old one is dropped
+  if !isundefined(row.newest) then
+    shift_down(row.newest);
+    if row.take_any & distance(0, row.newest) > LiveWindow then
+      undefine row.newest;
+    endif;
+  endif;
 end;
 
 procedure shift_op(var op : op_t);
@@ -672,6 +695,7 @@ begin
   committed.take_any := true;
   undefine committed.recovery;
   undefine committed.history;
+  undefine committed.newest;
   ram := committed;
 end;
 
@@ -680,6 +704,7 @@ begin
   ram.take_any := true;
   undefine ram.recovery;
   undefine ram.history;
+  undefine ram.newest;
   committed := ram;
   undefine written1;
   undefine written2;

@@ -100,3 +100,10 @@ Verification gaps
 * The receive reassembly counts a Delimiter error for each continuation
   that finds no reassembly open, so a lost start ahead of two
   continuations counts two.
+* In Verilator, ``make top-vl TEST=pe_starvation`` failed 23 checks on
+  port 1 with the design before the resume fit check, where the
+  simulator passed. Its random frame lengths differ from the simulator's,
+  and there continuations were cut at a close by Error words, after which
+  a resent frame's first fragment matched no expected copy and whole
+  frames were seen twice. The cause was not analysed, and the test was
+  not run in Verilator on the current design.

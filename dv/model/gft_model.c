@@ -32,6 +32,8 @@
 
 /* Build */
 static int np = 8, ncls = 8, nhist = 32, nstreams = 128, gcl_depth = 256;
+/* reset value of SW_FWD.CT_DELAY, which the build sets */
+static int ct_delay_reset = 48;
 static uint32_t merge_mask = 0x3f;
 static int verbose = 0;
 static int errors = 0;
@@ -515,8 +517,7 @@ DPI void m_reset_core(long long cyc) {
   sw_res = 0;
   sw_cells = sw_cells_reset();
   sw_queue = 0x40;
-  int ct = np == 3 ? 40 : np == 16 ? 64 : 48;
-  sw_fwd = (uint32_t)(ct << 8) | (1u << 16);
+  sw_fwd = (uint32_t)(ct_delay_reset << 8) | (1u << 16);
   scratch = 0;
   tb_frac = 0x80000000u;
   tb_ns = 12;
@@ -553,8 +554,9 @@ DPI void m_reset_core(long long cyc) {
   now_cyc = cyc;
 }
 
-DPI void m_init(int ports, int classes, int history, int streams, int depth, int merge, int verb) {
+DPI void m_init(int ports, int classes, int history, int streams, int depth, int merge, int ct_delay, int verb) {
   np = ports;
+  ct_delay_reset = ct_delay;
   ncls = classes;
   nhist = history;
   nstreams = streams;

@@ -1,7 +1,7 @@
 // Reference model imports
 
 import "DPI-C" function void m_init(input int ports, input int classes, input int history, input int streams,
-                                    input int depth, input int merge, input int verb);
+                                    input int depth, input int merge, input int ct_delay, input int verb);
 import "DPI-C" function void m_reset_core(input longint cyc);
 import "DPI-C" function int m_errors();
 import "DPI-C" function int m_frame_build(input longint dmac, input longint smac, input int vlan, input int rtag,

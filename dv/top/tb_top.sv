@@ -856,7 +856,7 @@ module tb_top;
     apb_trace = $test$plusargs("apb_trace");
     if ($value$plusargs("rx_jitter=%h", jitter_mask))
       for (int p = 0; p < NP; p++) rx_jitter[p] = jitter_mask[p];
-    m_init(NP, NC, CFG.frer_history, CFG.num_streams, CFG.gcl_depth, int'(CFG.merge_mask), verb);
+    m_init(NP, NC, CFG.frer_history, CFG.num_streams, CFG.gcl_depth, int'(CFG.merge_mask), int'(CFG.ct_delay), verb);
     m_ts_depth(CFG.ts_fifo_depth);
     $display("tb_top: test %s, %0d ports, %0d classes", test_name, NP, NC);
     check_header_mirror();

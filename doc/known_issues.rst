@@ -101,9 +101,6 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
-* The receive reassembly counts a Delimiter error for each continuation
-  that finds no reassembly open, so a lost start ahead of two
-  continuations counts two.
 * In Verilator, ``make top-vl TEST=pe_starvation`` failed 23 checks on
   port 1 with the design before the resume fit check, where the
   simulator passed. Its random frame lengths differ from the simulator's,

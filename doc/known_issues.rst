@@ -113,6 +113,10 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
-* The receive reassembly counts a Delimiter error for each continuation
-  that finds no reassembly open, so a lost start ahead of two
-  continuations counts two.
+* In Verilator, ``make top-vl TEST=pe_starvation`` failed 23 checks on
+  port 1 with the design before the resume fit check, where the
+  simulator passed. Its random frame lengths differ from the simulator's,
+  and there continuations were cut at a close by Error words, after which
+  a resent frame's first fragment matched no expected copy and whole
+  frames were seen twice. The cause was not analysed, and the test was
+  not run in Verilator on the current design.

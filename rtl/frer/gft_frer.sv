@@ -444,9 +444,11 @@ module gft_frer
   assign d_rec = (d_op.kind == OpHeader) ? rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]) : d_op.rec;
   assign self_rec = records[RecIdxW'(d_rec)];
 
-  assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && self_rec.valid &&
-      (self_rec.seq == d_op.seq) && (self_rec.role == FrerAccepted) &&
+  assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && d_op.has_row && self_rec.valid &&
+      (self_rec.stream == d_op.stream) && (self_rec.seq == d_op.seq) &&
+      (self_rec.role == FrerAccepted) &&
       (self_rec.state != RecLost) && !self_rec.committed;
+
   // A frame whose stored copies failed or were all refused waits for its
   // cut-through copies
   assign d_cut_wait = ((d_op.kind == OpEnd) || (d_op.kind == OpDone)) && !d_op.flag &&

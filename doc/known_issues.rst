@@ -34,11 +34,13 @@ Targets missed
   S + 24 to S + 28 cycles, but they take 1,138 to 1,176 ns, so the test
   fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner in two attempts. The best figures are -1.48 ns on the default
-  build (gate engine tracker to the guard band rescan) and -3.68 ns on the
-  large build (time base to the scheduler's projected free time), measured
-  by ``make synth CFG=GftCfgDefault`` and ``make synth CFG=GftCfgLarge``
-  before the last merges. The figures and paths are in ``doc/timing.rst``.
+  slow corner on the large build by 0.26 ns (``make synth
+  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
+  registered transmit free time of the scheduler of port 0 to the projected
+  free time of the scheduler of port 10, through the chain of pending picks
+  that the projection walks in one cycle. The default build meets the clock
+  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
+  paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the specification
@@ -76,9 +78,11 @@ Open faults
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
   the wire when the swap is shown is sure to end before the close.
-* A preemptable frame is abandoned only when its gate actually closes, so a
-  late swap that closes the gate of a preemptable frame on the wire lets
-  that frame run until its next word after the close.
+* A late swap that pulls the close of a preemptable mPacket on the wire
+  in to less than 250 ns before its end can let that mPacket run to the
+  close, where it ends with an Error word just after the close. The
+  scheduler judges the mPacket from the bytes the merge sublayer has not
+  yet taken, which leaves out its last few words.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.

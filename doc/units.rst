@@ -255,6 +255,10 @@ Transmit path
 ``gft_frame_editor``
   Transmit streams with ``valid``/``ready``. The output carries the frame
   length after the edits, FCS excluded, as ``out_len`` with the first word.
+  A stored frame is decided once its bytes 16 and 17 are in. A frame with
+  ``in_cut`` set on its first word is decided at that word from its edits
+  alone, where ``pop`` says that it arrived VLAN-tagged and an R-tag strip
+  says that it carries an R-tag.
 
 ``gft_mms_tx`` (merge-capable ports)
   Takes the express stream (``exp_*``) and the preemptable stream
@@ -313,7 +317,8 @@ below as ``cycle``.
   Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words
   from its delay line into an eight-word elastic FIFO, truncates it at the
   queue or stream max SDU, and merges it with the reader's stream
-  (``st_*``) ahead of the frame editor (``out_*``). A frame in progress keeps
+  (``st_*``) ahead of the frame editor (``out_*``, with ``out_cut`` set on
+  the words of a copy). A frame in progress keeps
   the output, and a copy goes ahead of a stored frame that has not started.
   It pulses ``ct_good``, ``ct_stomp`` and ``ct_truncated`` as each copy
   leaves, and ``frer_valid``, ``frer`` (``gft_ct_frer_t``) for a good copy of

@@ -32,6 +32,7 @@ module gft_ct_egress
     output word_t         out,
     output edit_t         out_edit,
     output logic [LenW-1:0] out_len,
+    output logic          out_cut,
     output logic          ct_good,
     output logic          ct_stomp,
     output logic          ct_truncated,
@@ -310,6 +311,7 @@ module gft_ct_egress
     end
   end
 
+  assign out_cut = sel_cut;
   assign take = out_valid && out_ready;
   assign head_pop = sel_cut && take;
   assign copy_pop = head_pop && head.word.eof;

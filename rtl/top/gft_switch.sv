@@ -352,6 +352,7 @@ module gft_switch
       .in       (egress_word[CpuPort]),
       .in_edit  (egress_edit[CpuPort]),
       .in_len   (egress_len[CpuPort]),
+      .in_cut   (1'b0),
       .out_valid(xtr_valid),
       .out_ready(xtr_ready),
       .out      (xtr_word),
@@ -1091,6 +1092,7 @@ module gft_switch
     gft_word_t ct_out_word;
     gft_edit_t ct_out_edit;
     logic [LenW-1:0] ct_out_len;
+    logic ct_out_cut;
 
     // Cut-through copies join the stored stream ahead of the editor
     gft_ct_egress #(
@@ -1115,6 +1117,7 @@ module gft_switch
         .out         (ct_out_word),
         .out_edit    (ct_out_edit),
         .out_len     (ct_out_len),
+        .out_cut     (ct_out_cut),
         .ct_good     (ct_good[p]),
         .ct_stomp    (ct_stomp[p]),
         .ct_truncated(ct_truncated[p]),
@@ -1134,6 +1137,7 @@ module gft_switch
         .in       (ct_out_word),
         .in_edit  (ct_out_edit),
         .in_len   (ct_out_len),
+        .in_cut   (ct_out_cut),
         .out_valid(edit_valid),
         .out_ready(edit_ready),
         .out      (edit_word),
@@ -1194,6 +1198,7 @@ module gft_switch
           .in       (pre_egress_word[p]),
           .in_edit  (pre_egress_edit[p]),
           .in_len   (pre_egress_len[p]),
+          .in_cut   (1'b0),
           .out_valid(pre_valid),
           .out_ready(pre_ready),
           .out      (pre_word),

@@ -15,6 +15,7 @@ module gft_frame_editor
     input  gft_word_t                in,
     input  edit_t                    in_edit,
     input  logic          [LenW-1:0] in_len,
+    input  logic                     in_cut,
     output logic                     out_valid,
     input  logic                     out_ready,
     output gft_word_t                out,
@@ -55,9 +56,10 @@ module gft_frame_editor
   logic [2:0] in_index_q;
   logic [2:0] in_index;
   logic [15:0] type12_q;
-  logic dei_q;
   edit_t edit_q;
   logic [LenW-1:0] len_q;
+  logic cut_q;
+  logic cut;
   logic decide;
   decision_t decision;
 
@@ -88,6 +90,7 @@ module gft_frame_editor
   logic [1:0] ins_last;
   logic [1:0] prefix_last;
   logic [1:0] drop_words;
+  logic insert_wait;
 
   // Packer
   logic advance;
@@ -106,15 +109,20 @@ module gft_frame_editor
   assign in_index = in.sof ? 3'd0 : in_index_q;
   assign in_ready = data_in_ready && dec_in_ready && !flush;
   assign in_accept = in_valid && in_ready;
-  assign decide = in_accept && (in_index == 3'd4 || (in.eof && in_index < 3'd4));
+  assign cut = in.sof ? in_cut : cut_q;
+
+  // A cut-through copy is decided at its first word, because its decision
+  // already says which tags it carries, and its words arrive at line rate
+  assign decide = in_accept &&
+      (cut ? in.sof : (in_index == 3'd4 || (in.eof && in_index < 3'd4)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_index_q <= '0;
       type12_q <= '0;
-      dei_q <= 1'b0;
       edit_q <= '0;
       len_q <= '0;
+      cut_q <= 1'b0;
     end else if (flush) begin
       in_index_q <= '0;
     end else if (in_accept) begin
@@ -122,10 +130,10 @@ module gft_frame_editor
       if (in.sof) begin
         edit_q <= in_edit;
         len_q  <= in_len;
+        cut_q  <= in_cut;
       end
       if (in_index == 3'd3) begin
         type12_q <= {in.data[7:0], in.data[15:8]};
-        dei_q <= in.data[20];
       end
     end
   end
@@ -142,20 +150,20 @@ module gft_frame_editor
     edit = in.sof ? in_edit : edit_q;
     len = in.sof ? in_len : len_q;
     type16 = {in.data[7:0], in.data[15:8]};
-    enable = in_index == 3'd4 && 32'(len) >= MinEditBytes;
+    enable = (cut || in_index == 3'd4) && 32'(len) >= MinEditBytes;
     vlan_tagged = type12_q == EtypeVlan;
+    // A copy's pop says that it arrived tagged, and its strip that it has an R-tag
+    if (cut) begin
+      vlan_tagged = edit.pop;
+    end
     strip_at16 = edit.pop || (!edit.push && vlan_tagged);
     decision.edit = edit;
     decision.tci = edit.tci;
-    // Keep the received DEI when a tag is rewritten
-    if (edit.push && edit.pop) begin
-      decision.tci[12] = dei_q;
-    end
     decision.push = enable && edit.push;
     decision.pop = enable && edit.pop;
     decision.insert = enable && edit.rtag_op == RtagInsert;
     decision.strip = enable && edit.rtag_op == RtagStrip &&
-        (strip_at16 ? type16 : type12_q) == EtypeRtag;
+        (cut || (strip_at16 ? type16 : type12_q) == EtypeRtag);
     decision.after_tag = enable && !edit.push && !edit.pop && vlan_tagged;
     edited = (LenW + 2)'(len) + (decision.push ? (LenW + 2)'(4) : '0) +
         (decision.insert ? (LenW + 2)'(6) : '0) - (decision.pop ? (LenW + 2)'(4) : '0) -
@@ -209,6 +217,10 @@ module gft_frame_editor
   assign drop_words = {1'b0, frame_dec.pop} + {1'b0, frame_dec.strip};
   assign ins_last = frame_dec.push ? (frame_dec.insert ? 2'd2 : 2'd0) : 2'd1;
 
+  // A rewritten tag waits for the old one, which a cut-through copy may not have yet
+  assign insert_wait = phase == GenInsert && frame_dec.push && frame_dec.pop && gen_index == 2'd0 &&
+      !data_valid;
+
   always_comb begin
     chunk_valid = 1'b0;
     chunk_first = 1'b0;
@@ -229,11 +241,15 @@ module gft_frame_editor
         end
       end
       GenInsert: begin
-        chunk_valid = 1'b1;
+        chunk_valid = !insert_wait;
         chunk_last  = 1'b0;
         chunk_count = 3'd4;
         if (frame_dec.push && gen_index == 2'd0) begin
           chunk_data = {frame_dec.tci[7:0], frame_dec.tci[15:8], EtypeVlan[7:0], EtypeVlan[15:8]};
+          // Keep the received DEI when a tag is rewritten, from the old tag at the head
+          if (frame_dec.pop) begin
+            chunk_data[20] = data_word.data[20];
+          end
         end else if (gen_index == ins_last) begin
           chunk_data  = {16'h0, frame_dec.edit.seq[7:0], frame_dec.edit.seq[15:8]};
           chunk_count = 3'd2;
@@ -321,7 +337,9 @@ module gft_frame_editor
           end
         end
         GenInsert: begin
-          if (gen_index == ins_last) begin
+          if (insert_wait) begin
+            gen_index <= gen_index;
+          end else if (gen_index == ins_last) begin
             gen_index <= '0;
             phase <= (drop_left != 2'd0) ? GenDrop : GenBody;
           end else begin

@@ -45,6 +45,7 @@ module tb_ct_egress;
   gft_word_t out;
   gft_edit_t out_edit;
   logic [LenW-1:0] out_len;
+  logic out_cut;
   logic ct_good;
   logic ct_stomp;
   logic ct_truncated;
@@ -73,6 +74,7 @@ module tb_ct_egress;
       .out         (out),
       .out_edit    (out_edit),
       .out_len     (out_len),
+      .out_cut     (out_cut),
       .ct_good     (ct_good),
       .ct_stomp    (ct_stomp),
       .ct_truncated(ct_truncated),
@@ -228,6 +230,7 @@ module tb_ct_egress;
         if (out_index == 0) begin
           check(out_edit == f.edit, "edit of the first word");
           check(out_len == f.len, "length of the first word");
+          check(out_cut == f.cut, "cut-through mark of the first word");
           if (f.cut) begin
             check(cycle >= last_sof[f.ctx][f.slot] + 1 + f.wait_cycles, $sformatf(
                   "copy left %0d cycles after its start on the line, wait %0d",

@@ -187,6 +187,7 @@ module tb_egr_sched;
       .in       (ed_word),
       .in_edit  (ed_edit),
       .in_len   (ed_len),
+      .in_cut   (1'b0),
       .out_valid(mac_valid),
       .out_ready(mac_ready),
       .out      (mac_word),

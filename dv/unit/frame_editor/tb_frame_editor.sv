@@ -37,6 +37,7 @@ module tb_frame_editor;
   gft_word_t in_word;
   gft_edit_t in_edit;
   logic [LenW-1:0] in_len;
+  logic in_cut;
   logic out_valid;
   logic out_ready;
   gft_word_t out_word;
@@ -54,6 +55,7 @@ module tb_frame_editor;
       .in       (in_word),
       .in_edit  (in_edit),
       .in_len   (in_len),
+      .in_cut   (in_cut),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out      (out_word),
@@ -66,6 +68,7 @@ module tb_frame_editor;
     byte unsigned bytes[$];
     byte unsigned expect_bytes[$];
     gft_edit_t edit;
+    bit cut;
     logic bad;
     gft_rx_err_e err;
   endclass
@@ -167,6 +170,8 @@ module tb_frame_editor;
     end
     f.bad = ($urandom_range(99) < 8);
     f.err = f.bad ? gft_rx_err_e'($urandom_range(1, 6)) : RxOk;
+    // Mark half of the frames whose edits agree with their tags as cut-through copies
+    f.cut = (f.edit.pop == vlan) && (f.edit.rtag_op != RtagStrip || rtag) && $urandom_range(1);
     model(f);
     return f;
   endfunction
@@ -231,6 +236,7 @@ module tb_frame_editor;
           in_word  <= w;
           in_edit  <= w.sof ? current.edit : gft_edit_t'($urandom);
           in_len   <= w.sof ? LenW'(current.bytes.size()) : LenW'($urandom);
+          in_cut   <= w.sof ? current.cut : 1'($urandom);
           in_valid <= 1'b1;
         end else begin
           in_valid <= 1'b0;

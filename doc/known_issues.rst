@@ -38,18 +38,13 @@ Features not complete
 Targets missed
 --------------
 
-* Cut-through latency on the 16-port build is 1,150 to 1,163 ns from
+* Cut-through latency on the 16-port build is 1,025 to 1,101 ns from
   delimiter in to delimiter out against the 1.0 us target (``make top
   TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
-  covers the header arbitration of 16 ports, and the editor, which holds
-  five words before it decides a frame's edits, with the transmit start
-  adds about 29 cycles. The 3- and 8-port builds meet it.
-* The reset ``CT_DELAY`` of the 16-port build leaves almost no margin over
-  the longest header path since the stream filter's answer took two more
-  cycles for the meters. Worked by hand, an R-tagged frame whose header
-  waits behind 15 others reaches its port one cycle too late and is
-  stored instead of cut through. No test sends 16 headers at once into a
-  cut-through class.
+  covers 16 headers of cut-through classes at once, which the header
+  pipeline takes one every two cycles. The receive path up to the delay
+  line and the transmit path from it add about 18 cycles, and a copy that
+  removes an R-tag starts 6 cycles later. The 3- and 8-port builds meet it.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner in two attempts. The best figures are -1.48 ns on the default
   build (gate engine tracker to the guard band rescan) and -3.68 ns on the

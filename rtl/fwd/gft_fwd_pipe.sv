@@ -70,12 +70,11 @@ module gft_fwd_pipe
   localparam logic [MaskW-1:0] PortsMask = MaskW'((64'd1 << (CFG.num_ports + 1)) - 1);
   localparam logic [MaskW-1:0] CpuBit = MaskW'(1) << CpuPort;
   localparam logic [ClassW-1:0] TopClass = ClassW'(CFG.num_classes - 1);
-  localparam int unsigned PortIdxW = $clog2(CFG.num_ports + 1);
 
   // Cycle of each step after the grant
-  localparam int unsigned LookupStage = 2;
-  localparam int unsigned ResultStage = 5;
-  localparam int unsigned PsfpStage = 6;
+  localparam int unsigned LookupStage = 1;
+  localparam int unsigned ResultStage = 4;
+  localparam int unsigned PsfpStage = 5;
   localparam int unsigned PsfpRspStage = PsfpStage + PsfpLatency;
   localparam int unsigned FrerStage = PsfpRspStage + 1;
   localparam int unsigned FrerRspStage = FrerStage + FrerLatency;
@@ -131,84 +130,104 @@ module gft_fwd_pipe
 
   assign init_done = fdb_init_done && vlan_init_done && stream_init_done;
 
-  // Arbiter
-  logic in_valid;
-  // The DEI bit takes no part in forwarding
+  // Classify VID, PCP and class and find traps in every context's header,
+  // ahead of the arbiter, so that a granted header goes straight to the lookups
+  typedef struct packed {
+    work_t       work;
+    logic [47:0] dmac;
+    logic [47:0] smac;
+  } item_t;
+
+  // Only the classification fields of the port are read, and the DEI bit
+  // takes no part in forwarding
   /* verilator lint_off UNUSEDSIGNAL */
-  hdr_t in_hdr;
+  function automatic item_t classify(hdr_t in_hdr, gft_port_cfg_t in_cfg, logic learn_en);
+    item_t item;
+    logic in_directed;
+    logic [2:0] in_pcp;
+    in_directed = (in_hdr.ctx == CpuCtx) && in_hdr.cpu.directed;
+    in_pcp = in_hdr.vlan_tagged ? in_hdr.pcp : in_cfg.default_pcp;
+
+    item = '0;
+    item.dmac = in_hdr.dmac;
+    item.smac = in_hdr.smac;
+    item.work.valid = 1'b1;
+    item.work.ctx = in_hdr.ctx;
+    item.work.slot = in_hdr.slot;
+    item.work.port = in_hdr.port;
+    item.work.directed = in_directed;
+    item.work.short_frame = in_hdr.short_frame;
+    item.work.ingress_filter = in_cfg.ingress_filter;
+    item.work.in_tagged = in_hdr.vlan_tagged;
+    item.work.vid = (in_hdr.vlan_tagged && (in_hdr.vid != '0)) ? in_hdr.vid : in_cfg.pvid;
+    item.work.pcp = in_pcp;
+    item.work.tc = clamp_class(in_cfg.pcp_map[in_pcp]);
+    item.work.rtag = in_hdr.rtag;
+    item.work.seq = in_hdr.seq;
+    item.work.reason = DropNone;
+    item.work.trap = TrapNone;
+    // Every injected frame may ask for transmit timestamps, directed or not
+    item.work.ts_req = (in_hdr.ctx == CpuCtx) && in_hdr.cpu.ts_req;
+
+    if (in_hdr.short_frame) begin
+      item.work.drop   = 1'b1;
+      item.work.reason = DropShort;
+    end else if (in_directed) begin
+      item.work.dest  = in_hdr.cpu.dest & PortsMask & ~CpuBit;
+      item.work.tc    = clamp_class(in_hdr.cpu.tc);
+      // Leave a directed frame as it came: an untagged one gets no tag, and a
+      // tagged one is rewritten with its own PCP and VID, the DEI being kept
+      item.work.untag = in_hdr.vlan_tagged ? '0 : PortsMask;
+      item.work.vid   = in_hdr.vid;
+      item.work.pcp   = in_hdr.pcp;
+    end else begin
+      // Trap received frames only, gPTP ahead of the other link-local addresses
+      if (in_hdr.ctx != CpuCtx) begin
+        if (in_hdr.ethertype == EtypePtp) begin
+          item.work.trap = TrapPtp;
+        end else if (in_hdr.dmac[47:4] == MacLinkLocal[47:4]) begin
+          item.work.trap = TrapLinkLocal;
+        end
+      end
+      item.work.learn = learn_en && !in_hdr.smac[40] && (item.work.trap == TrapNone);
+    end
+    return item;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  item_t ctx_item[NumCtx];
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_classify
+    assign ctx_item[ctx] = classify(hdr[ctx], port_cfg[gft_ctx_port(CFG, ctx)], sw_cfg.learn_en);
+  end
+
+  // Grant in phase 1, so that the lookups of the next cycle fall in phase 0
+  logic granted_valid;
+  item_t granted;
+
   gft_hdr_arb #(
-      .CFG  (CFG),
-      .hdr_t(hdr_t)
+      .CFG   (CFG),
+      .hdr_t (hdr_t),
+      .item_t(item_t)
   ) u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
       .sw_cfg   (sw_cfg),
       .port_cfg (port_cfg),
-      .grant_en (init_done && !phase_q),
+      .grant_en (init_done && phase_q),
       .hdr_valid(hdr_valid),
       .hdr_ready(hdr_ready),
       .hdr      (hdr),
-      .out_valid(in_valid),
-      .out_hdr  (in_hdr)
+      .item     (ctx_item),
+      .out_valid(granted_valid),
+      .out_item (granted)
   );
 
-  // Stage 1: classify VID, PCP and class, find traps
   work_t classified;
-  // Only the classification fields of the port are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  gft_port_cfg_t in_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic in_directed;
-  logic [2:0] in_pcp;
 
   always_comb begin
-    in_cfg = (32'(in_hdr.port) <= CFG.num_ports) ? port_cfg[PortIdxW'(in_hdr.port)] : '0;
-    in_directed = (in_hdr.ctx == CpuCtx) && in_hdr.cpu.directed;
-    in_pcp = in_hdr.vlan_tagged ? in_hdr.pcp : in_cfg.default_pcp;
-
-    classified = '0;
-    classified.valid = in_valid;
-    classified.ctx = in_hdr.ctx;
-    classified.slot = in_hdr.slot;
-    classified.port = in_hdr.port;
-    classified.directed = in_directed;
-    classified.short_frame = in_hdr.short_frame;
-    classified.ingress_filter = in_cfg.ingress_filter;
-    classified.in_tagged = in_hdr.vlan_tagged;
-    classified.vid = (in_hdr.vlan_tagged && (in_hdr.vid != '0)) ? in_hdr.vid : in_cfg.pvid;
-    classified.pcp = in_pcp;
-    classified.tc = clamp_class(in_cfg.pcp_map[in_pcp]);
-    classified.rtag = in_hdr.rtag;
-    classified.seq = in_hdr.seq;
-    classified.reason = DropNone;
-    classified.trap = TrapNone;
-    // Every injected frame may ask for transmit timestamps, directed or not
-    classified.ts_req = (in_hdr.ctx == CpuCtx) && in_hdr.cpu.ts_req;
-
-    if (in_hdr.short_frame) begin
-      classified.drop   = 1'b1;
-      classified.reason = DropShort;
-    end else if (in_directed) begin
-      classified.dest  = in_hdr.cpu.dest & PortsMask & ~CpuBit;
-      classified.tc    = clamp_class(in_hdr.cpu.tc);
-      // Leave a directed frame as it came: an untagged one gets no tag, and a
-      // tagged one is rewritten with its own PCP and VID, the DEI being kept
-      classified.untag = in_hdr.vlan_tagged ? '0 : PortsMask;
-      classified.vid   = in_hdr.vid;
-      classified.pcp   = in_hdr.pcp;
-    end else begin
-      // Trap received frames only, gPTP ahead of the other link-local addresses
-      if (in_hdr.ctx != CpuCtx) begin
-        if (in_hdr.ethertype == EtypePtp) begin
-          classified.trap = TrapPtp;
-        end else if (in_hdr.dmac[47:4] == MacLinkLocal[47:4]) begin
-          classified.trap = TrapLinkLocal;
-        end
-      end
-      classified.learn = sw_cfg.learn_en && !in_hdr.smac[40] && (classified.trap == TrapNone);
-    end
+    classified = granted.work;
+    classified.valid = granted_valid;
   end
 
   // Pipeline registers
@@ -217,14 +236,14 @@ module gft_fwd_pipe
   logic [47:0] smac_q[LookupStage:PsfpStage];
 
   always_ff @(posedge clk) begin
-    dmac_q <= in_hdr.dmac;
-    smac_q[LookupStage] <= in_hdr.smac;
+    dmac_q <= granted.dmac;
+    smac_q[LookupStage] <= granted.smac;
     for (int stage = LookupStage + 1; stage <= PsfpStage; stage++) begin
       smac_q[stage] <= smac_q[stage-1];
     end
   end
 
-  // Stage 2: table lookups
+  // Stage 1: table lookups
   logic fdb_hit;
   logic [MaskW-1:0] fdb_mask;
   logic [MaskW-1:0] vlan_member;
@@ -321,7 +340,7 @@ module gft_fwd_pipe
     end
   end
 
-  // Stage 5: membership, stream, destination
+  // Stage 4: membership, stream, destination
   work_t resolved;
 
   always_comb begin
@@ -367,7 +386,7 @@ module gft_fwd_pipe
     resolved = item;
   end
 
-  // Stage 6: stream filter and learning requests
+  // Stage 5: stream filter and learning requests
   assign psfp_req_valid = stage_q[PsfpStage].valid;
   assign learn_valid = stage_q[PsfpStage].valid && stage_q[PsfpStage].learn;
 
@@ -378,7 +397,7 @@ module gft_fwd_pipe
     psfp_req.tc = stage_q[PsfpStage].tc;
   end
 
-  // Stage 8: stream filter answer
+  // Stage 9: stream filter answer
   work_t filtered;
 
   always_comb begin
@@ -392,7 +411,7 @@ module gft_fwd_pipe
     end
   end
 
-  // Stage 9: FRER request
+  // Stage 10: FRER request
   assign frer_req_valid = stage_q[FrerStage].valid;
 
   always_comb begin
@@ -407,7 +426,7 @@ module gft_fwd_pipe
     frer_req.seq = stage_q[FrerStage].seq;
   end
 
-  // Stage 13: FRER answer and the decision
+  // Stage 14: FRER answer and the decision
   dec_t decided;
 
   always_comb begin
@@ -452,18 +471,12 @@ module gft_fwd_pipe
     decided.ct_mask = '0;
   end
 
-  // Decision before cut-through
-  logic pre_valid;
-  dec_t pre;
-
   // Advance the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = LookupStage; stage <= LastStage; stage++) begin
         stage_q[stage] <= '0;
       end
-      pre_valid <= 1'b0;
-      pre <= '0;
     end else begin
       stage_q[LookupStage] <= classified;
       for (int stage = LookupStage + 1; stage <= LastStage; stage++) begin
@@ -475,14 +488,10 @@ module gft_fwd_pipe
           stage_q[stage] <= stage_q[stage-1];
         end
       end
-      pre_valid <= stage_q[LastStage].valid;
-      if (stage_q[LastStage].valid) begin
-        pre <= decided;
-      end
     end
   end
 
-  // Cut-through permission of each copy
+  // Cut-through permission of each copy, straight from the FRER answer
   gft_ct_permit #(
       .CFG       (CFG),
       .dec_t     (dec_t),
@@ -504,8 +513,8 @@ module gft_fwd_pipe
       .ct_claim_valid(ct_claim_valid),
       .ct_claim      (ct_claim),
       .ct_stored     (ct_stored),
-      .in_valid      (pre_valid),
-      .in            (pre),
+      .in_valid      (stage_q[LastStage].valid),
+      .in            (decided),
       .out_valid     (dec_valid),
       .out           (dec)
   );
@@ -515,7 +524,7 @@ module gft_fwd_pipe
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !phase_q);
 
   headers_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) granted_valid |=> !granted_valid)
   else $error("gft_fwd_pipe: headers granted in consecutive cycles");
 
   frer_after_psfp :
@@ -524,7 +533,7 @@ module gft_fwd_pipe
 
   decision_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frer_req_valid |-> ##(FrerLatency + 1 + CtPermitLatency) dec_valid);
+      frer_req_valid |-> ##(FrerLatency + CtPermitLatency) dec_valid);
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module gft_hdr_arb
 #(
     parameter gft_cfg_t CFG = GftCfgBuild,
     parameter type hdr_t = gft_hdr_t,
+    parameter type item_t = hdr_t,
     localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
     input  logic          clk,
@@ -18,8 +19,9 @@ module gft_hdr_arb
     input  logic          hdr_valid[         NumCtx],
     output logic          hdr_ready[         NumCtx],
     input  hdr_t          hdr      [         NumCtx],
+    input  item_t         item     [         NumCtx],
     output logic          out_valid,
-    output hdr_t          out_hdr
+    output item_t         out_item
 );
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
@@ -100,27 +102,15 @@ module gft_hdr_arb
     end
   end
 
-  // Register the granted header
-  hdr_t granted;
-
+  // Pass on the item of the granted header, for the caller to register
   always_comb begin
-    granted = '0;
+    out_item = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (grant[ctx]) granted = granted | hdr[ctx];
+      if (grant[ctx]) out_item = out_item | item[ctx];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-      out_hdr   <= '0;
-    end else begin
-      out_valid <= (grant != '0);
-      if (grant != '0) begin
-        out_hdr <= granted;
-      end
-    end
-  end
+  assign out_valid = (grant != '0);
 
 `ifndef SYNTHESIS
   one_grant :

@@ -51,10 +51,13 @@ Targets missed
   large build (time base to the scheduler's projected free time), measured
   by ``make synth CFG=GftCfgDefault`` and ``make synth CFG=GftCfgLarge``
   before the last merges. The figures and paths are in ``doc/timing.rst``.
-* On the large build the 32-slot access wheel alone can use the whole
-  400 ns budget from a pick to the wire, so the scheduler projects a longer
-  delay there and the guard band is more pessimistic than the specification
-  allows.
+* On the 16-port build a frame on an idle port can wait up to 47 cycles
+  (587.5 ns) from its pick to the wire, because the packet memory reads
+  the first beat of a port's frame only once in each 32-cycle wheel turn.
+  The guard band uses each pick's own wait for that slot, but the lead of
+  the specification's idle-port check is 600 ns on that build against
+  400 ns on the others (``make unit U=egr_sched CFG=GftCfgLarge``). A
+  preemptable pick is still projected with the longest delay.
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.

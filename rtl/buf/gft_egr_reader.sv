@@ -101,6 +101,7 @@ module gft_egr_reader
   // The row's length, tail and tick are not edits
   function automatic edit_t edit_of(frame_row_t row);
     edit_t edit;
+    edit = '0;
     edit.push = 1'b0;
     edit.pop = 1'b0;
     edit.rtag_op = RtagKeep;
@@ -150,8 +151,10 @@ module gft_egr_reader
   logic row_fill;
 
   // Open the record at the pick so that the beats are read while the row is
-  // still on its way. The row is needed only by the first word out.
-  assign pick_ready = (fetch_state == FetchIdle) && (rec_count < 2'd2) && !flushing;
+  // still on its way. The row is needed only by the first word out. While
+  // flushing, a pick is a resend handed back by the scheduler, whose record
+  // is released without a read.
+  assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2);
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
@@ -217,7 +220,7 @@ module gft_egr_reader
       // Fetch the row of each pick
       unique case (fetch_state)
         FetchIdle: begin
-          if (pick_valid && pick_ready) begin
+          if (pick_valid && pick_ready && !flushing) begin
             fetch_frame <= pick.frame;
             fetch_slot  <= wr_ptr[0];
             fetch_state <= FetchReq;
@@ -400,7 +403,12 @@ module gft_egr_reader
     out.err  = RxOk;
   end
 
-  assign out_edit = rec_edit[out_ptr[0]];
+  // Report the pick's class with the frame for the transmit counters
+  always_comb begin
+    out_edit = rec_edit[out_ptr[0]];
+    out_edit.tc = rec_tc[out_ptr[0]];
+  end
+
   assign out_len = rec_len[out_ptr[0]];
 
   // Release a record at its last word, or at its end on the wire, and every

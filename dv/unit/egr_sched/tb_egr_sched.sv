@@ -161,6 +161,7 @@ module tb_egr_sched;
       .tx_free_ns     (tx_free_ns),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -264,6 +265,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -654,6 +656,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -791,6 +794,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -1037,6 +1041,8 @@ module tb_egr_sched;
   ctx_rec_t ctx_held[NumClasses][$];
   longint unsigned ctx_opened[NumClasses];
   int unsigned ctx_cut_id = 0;
+  int unsigned ctx_pre_cut_id = 0;
+  int unsigned ctx_pre_early = 0;
   bit ctx_again = 1'b0;
   int unsigned ctx_x_picks = 0;
   int unsigned ctx_p_picks = 0;
@@ -1073,6 +1079,7 @@ module tb_egr_sched;
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (ctx_pre_active),
       .pre_frag_end_ns(ctx_pre_end_ns),
+      .pre_fin_ns     (ctx_pre_end_ns),
       .resend_valid   (ctx_resend_valid),
       .resend_ready   (ctx_resend_ready),
       .resend         ({ctx_resend_pre, ctx_resend_pick}),
@@ -1180,9 +1187,11 @@ module tb_egr_sched;
           r.start = cycle + CtxPickToStart;
           ctx_pre_due.push_back(r);
           // The whole frame must fit before its gate closes as the ranking
-          // saw it, a cycle before the pick and before any late swap since
+          // saw it, a cycle before the pick and before any late swap since,
+          // except for a resend handed back in soft reset, which never
+          // reaches the line
           fin = now.lin + 64'(CtxPickToStart * 13 + ctx_wire_ns(ctx_pre_pick.len));
-          check(fin <= ctx_close_ranked[ctx_pre_pick.tc], $sformatf(
+          check(ctx_cfg.soft_reset || fin <= ctx_close_ranked[ctx_pre_pick.tc], $sformatf(
                 "preemptable class %0d frame picked %0d ns short of its close",
                 ctx_pre_pick.tc,
                 longint'(fin - ctx_close_ranked[ctx_pre_pick.tc])
@@ -1241,10 +1250,14 @@ module tb_egr_sched;
         ctx_line_free = cycle + 8;
       end
       if (ctx_abort[1]) begin
-        // The abort can trail a frame that ended as its gate closed by a cycle
+        // The abort can trail a frame that ended as its gate closed by a
+        // cycle, and comes up to 200 ns ahead of a close that the frame on
+        // the wire would pass
         check(
             (ctx_pre_busy || now.lin <= ctx_pre_until + 64'd26) &&
-              now.lin >= ctx_close[ctx_pre_wire.cls] - 64'd13,
+              (now.lin >= ctx_close[ctx_pre_wire.cls] - 64'd13 ||
+               (ctx_pre_until + 64'd13 > ctx_close[ctx_pre_wire.cls] &&
+                now.lin + 64'd213 >= ctx_close[ctx_pre_wire.cls])),
             $sformatf(
             "preemptable abort at its gate's close, class %0d close %0d now %0d",
             ctx_pre_wire.cls,
@@ -1252,6 +1265,10 @@ module tb_egr_sched;
             now.lin
             ));
         ctx_pre_aborts++;
+        if (now.lin < ctx_close[ctx_pre_wire.cls]) ctx_pre_early++;
+        check(ctx_pre_wire.id != ctx_pre_cut_id || now.lin + 64'd150 <= ctx_close[ctx_pre_wire.cls],
+              $sformatf("preemptable abort %0d ns before the close, expected at least 150",
+                        longint'(ctx_close[ctx_pre_wire.cls] - now.lin)));
         if (ctx_pre_busy) begin
           ctx_rec_t r;
           r = ctx_pre_wire;
@@ -1335,11 +1352,14 @@ module tb_egr_sched;
         end
       end
       // Also close the gate of a preemptable frame under way, which is
-      // abandoned at the close
+      // ended ahead of a close at least 400 ns away that it would pass
       if (cuts && ctx_pre_busy && ctx_close[ctx_pre_wire.cls] >= ctx_pre_until && $urandom_range(
               2999
           ) == 0) begin
-        ctx_close[ctx_pre_wire.cls] = now.lin + 64'($urandom_range(3_000, 20));
+        longint unsigned cut;
+        cut = now.lin + 64'($urandom_range(3_000, 20));
+        ctx_close[ctx_pre_wire.cls] = cut;
+        ctx_pre_cut_id = (cut >= now.lin + 64'd400 && cut < ctx_pre_until) ? ctx_pre_wire.id : 0;
         ctx_cuts++;
       end
     end
@@ -1408,6 +1428,7 @@ module tb_egr_sched;
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -1792,6 +1813,45 @@ module tb_egr_sched;
     // Late swaps that close the gate of the frame on the wire
     ctx_run("closes pulled in under the frame on the wire", 600_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
+    check(ctx_pre_early > 3, $sformatf("preemptable frames ended ahead of their close: %0d", ctx_pre_early));
+
+    // A resend held in each context when the port enters soft reset is
+    // handed back to its reader at once, without a dequeue
+    $display("tb_egr_sched: held resends at a soft reset");
+    begin
+      ctx_rec_t r;
+      int unsigned resent_before;
+      for (int c = 0; c < NumClasses; c++) ctx_close[c] = now.lin;
+      ctx_feed = 1'b0;
+      ctx_hold = 1'b0;
+      @(negedge clk);
+      ctx_on = 1'b1;
+      r.cls = NumClasses - 1;
+      r.edited = 300;
+      r.start = cycle;
+      r.again = 1'b0;
+      r.id = 901;
+      r.pre = 1'b0;
+      ctx_returns.push_back(r);
+      r.cls = 0;
+      r.id = 902;
+      r.pre = 1'b1;
+      ctx_returns.push_back(r);
+      repeat (40) @(negedge clk);
+      check(ctx_returns.size() == 0 && ctx_held[NumClasses-1].size() == 1 && ctx_held[0].size() == 1,
+            "both resends held under closed gates");
+      resent_before = ctx_resent;
+      ctx_cfg.soft_reset = 1'b1;
+      repeat (10) @(negedge clk);
+      check(ctx_resent == resent_before + 2 && ctx_held[NumClasses-1].size() == 0 &&
+                ctx_held[0].size() == 0, $sformatf(
+            "soft reset handed back %0d of 2 held resends", ctx_resent - resent_before));
+      check(u_ctx.held_valid == '0, "no resend held in soft reset");
+      ctx_on = 1'b0;
+      repeat (10) @(negedge clk);
+      ctx_cfg.soft_reset = 1'b0;
+      repeat (10) @(negedge clk);
+    end
 
     ct_tests();
 
@@ -1830,6 +1890,7 @@ module tb_egr_sched;
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
       .pre_frag_end_ns(32'h0),
+      .pre_fin_ns     (32'h0),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),

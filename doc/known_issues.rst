@@ -18,21 +18,17 @@ Features not complete
 Targets missed
 --------------
 
-* Cut-through latency on the 16-port build is 1,150 to 1,163 ns from
+* Cut-through latency on the 16-port build is 1,025 to 1,101 ns from
   delimiter in to delimiter out against the 1.0 us target (``make top
   TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
-  covers the header arbitration of 16 ports, and the editor, which holds
-  five words before it decides a frame's edits, with the transmit start
-  adds about 29 cycles. The 3- and 8-port builds meet it.
-* The reset ``CT_DELAY`` of the 16-port build leaves almost no margin over
-  the longest header path since the stream filter's answer took two more
-  cycles for the meters. Worked by hand, an R-tagged frame whose header
-  waits behind 15 others reaches its port one cycle too late and is
-  stored instead of cut through. In ``make top TEST=ct_all_headers
-  CFG=GftCfgLarge`` every port sends an R-tagged frame of a metered
-  RECOVER stream in the same cycle, and all 16 copies cut through, from
-  S + 24 to S + 28 cycles, but they take 1,138 to 1,176 ns, so the test
-  fails on the 1.0 us target.
+  covers 16 headers of cut-through classes at once, which the header
+  pipeline takes one every two cycles. The receive path up to the delay
+  line and the transmit path from it add about 18 cycles, and a copy that
+  removes an R-tag starts 6 cycles later. The 3- and 8-port builds meet it.
+* In ``make top TEST=ct_all_headers CFG=GftCfgLarge`` every port sends an
+  R-tagged frame of a metered RECOVER stream in the same cycle, and all 16
+  copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
+  1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner on the large build by 0.26 ns (``make synth
   CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
@@ -41,10 +37,13 @@ Targets missed
   that the projection walks in one cycle. The default build meets the clock
   with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
   paths are in ``doc/timing.rst``.
-* On the large build the 32-slot access wheel alone can use the whole
-  400 ns budget from a pick to the wire, so the scheduler projects a longer
-  delay there and the guard band is more pessimistic than the specification
-  allows.
+* On the 16-port build a frame on an idle port can wait up to 47 cycles
+  (587.5 ns) from its pick to the wire, because the packet memory reads
+  the first beat of a port's frame only once in each 32-cycle wheel turn.
+  The guard band uses each pick's own wait for that slot, but the lead of
+  the specification's idle-port check is 600 ns on that build against
+  400 ns on the others (``make unit U=egr_sched CFG=GftCfgLarge``). A
+  preemptable pick is still projected with the longest delay.
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.

@@ -791,6 +791,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_va.svh"
   `include "tb_tests_vb.svh"
+  `include "tb_cover.svh"
 
   // ------------------------------------------------------------------
   // Sequence

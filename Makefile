@@ -14,7 +14,10 @@ include tools/flow.mk
 
 UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint test elab unit unit-vl top top-vl model formal mutants clean
+# Tools of the coverage and formal runs
+TOOLS_NEEDED += verilator_coverage python3 sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
+
+.PHONY: all lint test elab unit unit-vl top top-vl model formal mutants coverage clean
 
 all: lint test elab
 
@@ -64,6 +67,10 @@ formal:
 
 mutants:
 	@python3 scripts/mutants.py run
+
+# Line and branch coverage of the top-level tests in Verilator, with the cover points
+coverage:
+	@bash scripts/coverage.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

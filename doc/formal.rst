@@ -18,10 +18,18 @@ Run every job with::
 
 The script ``scripts/formal.sh`` runs the jobs of ``dv/formal/jobs.txt`` in
 parallel and prints a table of results and run times. It fails when a job
-fails, errors, times out (900 s each) or ends undecided. A job listed in
+fails, errors, times out or ends undecided. A job listed in
 ``dv/formal/known_issues.txt`` may fail without failing the run, and its line
 is printed. Traces and logs are written to ``build/formal/<job>``. Each job also has a
 cover task that shows the properties are not vacuous.
+
+A job is stopped when one of its processes uses 900 s of processor time
+(``FORMAL_CPU_LIMIT``), which the table shows as ``ERROR``, or when the job
+runs for an hour (``FORMAL_TIMEOUT``), shown as ``TIMEOUT``. Either fails
+the run. The bound is on processor time because a busy machine stretches
+the wall-clock time of a job several times over (``cell_mgr_cover`` took
+597 s for 110 s of processor time in one run), and a wall-clock bound of
+900 s stopped both FRER jobs in such a run.
 
 The proof engines read the RTL through Yosys's built-in SystemVerilog
 frontend, which accepts immediate assertions and clocked one-expression

@@ -7,7 +7,8 @@ cd "$(dirname "$0")/.."
 job_list=${1:-dv/formal/jobs.txt}
 known_file=dv/formal/known_issues.txt
 out_dir=${BUILD_DIR:-build}/formal
-job_timeout=${FORMAL_TIMEOUT:-900}
+job_timeout=${FORMAL_TIMEOUT:-3600}
+cpu_limit=${FORMAL_CPU_LIMIT:-900}
 jobs=${JOBS:-$(nproc)}
 
 # Refuse to run without the tools every job needs
@@ -51,7 +52,12 @@ run_job() {
   local dir=$out_dir/$name start rc status
   start=$(date +%s)
   rc=0
-  TMPDIR=/tmp timeout "$job_timeout" sby -f -d "$dir" "$file" "$task" >"$dir.log" 2>&1 || rc=$?
+  # Bound each process by its processor time, so that a busy machine slows a job but does not
+  # fail it, and keep a far wall-clock bound for a job that hangs
+  (
+    ulimit -t "$cpu_limit"
+    TMPDIR=/tmp timeout "$job_timeout" sby -f -d "$dir" "$file" "$task"
+  ) >"$dir.log" 2>&1 || rc=$?
   case $rc in
     0) status=PASS ;;
     2) status=FAIL ;;
@@ -67,7 +73,7 @@ run_job() {
   echo "formal: $name finished: $status in $(($(date +%s) - start)) s"
 }
 
-echo "formal: ${#names[@]} jobs, up to $jobs at a time, $job_timeout s each"
+echo "formal: ${#names[@]} jobs, up to $jobs at a time, $cpu_limit s of processor time for each process and $job_timeout s in all for each job"
 running=0
 for i in "${!names[@]}"; do
   rm -f "$out_dir/${names[$i]}.result"

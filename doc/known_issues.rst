@@ -111,3 +111,11 @@ Verification gaps
 * A preemptable frame ended early on the looped port makes that port's
   pending copies optional in the reference model, which weakens the checks
   on them.
+* The five induction invariants of the gate engine proof (``inv_banks``,
+  ``inv_reads_in_flight``, ``inv_running_list``, ``inv_pending_list`` and
+  ``inv_commit_status``) have no concurrent SVA in
+  ``gft_gate_engine_sva.sv``, so the simulator never runs them. Every other
+  proved property of the three harnesses is written again there or in the
+  other two SVA modules (``gate_and_status_same_cycle`` has the expression
+  of ``gate_in_list``, and the eight cell manager invariants run together as
+  ``proof_invariants``).

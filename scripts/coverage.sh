@@ -91,13 +91,14 @@ echo "coverage: ${#tests[@]} tests, $jobs at a time"
 results=$(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort)
 echo "$results"
 
-# A failing test must be a listed known issue, and every passing test must leave data
+# A failing test must be a listed known issue, in the simulator or in this build alone, and every
+# passing test must leave data
 failed=0
 while read -r verdict name _; do
   [[ -z $verdict ]] && continue
   if [[ $verdict == PASS ]]; then
     [[ -s $out_dir/data/$name.dat ]] || { echo "coverage: $name passed but wrote no data"; failed=$((failed + 1)); }
-  elif grep -q "^top/$name:$build " "$known_file"; then
+  elif grep -q "^\(coverage/\)\?top/$name:$build " "$known_file"; then
     echo "coverage: known issue: top/$name:$build"
   else
     failed=$((failed + 1))

@@ -10,14 +10,6 @@ so that they are reported without failing the run.
 Features not complete
 ---------------------
 
-* FRER takes no commit from a cut-through copy. A copy leaves about
-  ``CT_DELAY`` cycles after its frame has ended at ingress, so its commit
-  arrives after the frame's end message and can no longer find the
-  pending record, and the connection was taken out. When the stored frame
-  of a RECOVER stream is truncated or refused while its cut-through copy
-  left good, the number is released and the other path's copy is delivered
-  as well, which is a duplicate. The failing case is ``make top
-  TEST=ct_frer_recover``.
 * Line and branch coverage was measured on part of the top-level suite
   only. The run of all 77 default-build tests did not finish on the shared
   machine in the time available, so the figure of the whole suite is not
@@ -58,11 +50,13 @@ Targets missed
   S + 24 to S + 28 cycles, but they take 1,138 to 1,176 ns, so the test
   fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner in two attempts. The best figures are -1.48 ns on the default
-  build (gate engine tracker to the guard band rescan) and -3.68 ns on the
-  large build (time base to the scheduler's projected free time), measured
-  by ``make synth CFG=GftCfgDefault`` and ``make synth CFG=GftCfgLarge``
-  before the last merges. The figures and paths are in ``doc/timing.rst``.
+  slow corner on the large build by 0.26 ns (``make synth
+  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
+  registered transmit free time of the scheduler of port 0 to the projected
+  free time of the scheduler of port 10, through the chain of pending picks
+  that the projection walks in one cycle. The default build meets the clock
+  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
+  paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the specification
@@ -74,19 +68,37 @@ Targets missed
 Open faults
 -----------
 
-* FRER keeps one pending record per writer slot. While a parked copy waits
-  for a long accepted copy, the next headers of the same context find the
-  record busy and the writer's end queue full, and numbers are lost. The
-  failing case is ``make top TEST=frer_three_frames``. The specification
-  does not yet say whether a context's later frames wait behind a parked
-  copy.
+* A FRER context holds three frames behind a parked copy's waiting end,
+  as the specification states. A fourth frame of the context that ends
+  before the parked copy's outcome is final overflows the ingress end
+  queue, which is not handled. A parked copy can wait that long when the
+  accepted copy of its number is a long frame and the parked copy's path
+  carries short frames. No test sends four such frames.
+* ``make top TEST=frer_three_frames`` delivers every number once, but the
+  reference model enqueues the frames behind a parked copy at their own
+  ends, where the specification has them wait for the parked copy's
+  outcome. The model then expects a different order on the egress port and
+  an out-of-order count of 4 where FRER counts 0.
+* The 192 cycles that a FRER record waits for a good cut-through copy,
+  after its stored frame failed, were chosen by reasoning from the largest
+  ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails
+  when a good cut-through copy comes after its record's wait ran out, and
+  no test has made it fail, but no test drives the longest cut-through
+  path with a failing stored frame.
+* A FRER record that waits for a cut-through commit stays in its context's
+  ring of three records. When the context receives three more headers
+  within that wait, as short frames can, the third of them finds the record
+  busy and is discarded, so that path loses the number. Found by reasoning,
+  with no test.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
   the wire when the swap is shown is sure to end before the close.
-* A preemptable frame is abandoned only when its gate actually closes, so a
-  late swap that closes the gate of a preemptable frame on the wire lets
-  that frame run until its next word after the close.
+* A late swap that pulls the close of a preemptable mPacket on the wire
+  in to less than 250 ns before its end can let that mPacket run to the
+  close, where it ends with an Error word just after the close. The
+  scheduler judges the mPacket from the bytes the merge sublayer has not
+  yet taken, which leaves out its last few words.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.
@@ -104,8 +116,12 @@ Open faults
 Verification gaps
 -----------------
 
-* The Murphi models of FRER recovery still describe the one-sided window
-  and were not run again after the rogue rule was added.
+* The Murphi models of FRER recovery cover the rogue rule and the
+  cut-through commit only in part. The message model checks the
+  cut-through commit with one slot per context, and two slots without
+  cut-through, because larger runs pass 300 seconds. No run has three
+  records per context, and the pipeline model has no cut-through commit
+  message.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts
@@ -113,13 +129,13 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
-* The receive reassembly counts a Delimiter error for each continuation
-  that finds no reassembly open, so a lost start ahead of two
-  continuations counts two.
-* ``pe_starvation`` fails in the Verilator build of the release before its
-  last merges (23 failed checks, the first "port 1 first fragment at
-  243500 ns starts an expected copy"), where the simulator passes it. It
-  was not run in Verilator after the merges and the cause is not analysed.
+* In Verilator, ``make top-vl TEST=pe_starvation`` failed 23 checks on
+  port 1 with the design before the resume fit check, where the
+  simulator passed. Its random frame lengths differ from the simulator's,
+  and there continuations were cut at a close by Error words, after which
+  a resent frame's first fragment matched no expected copy and whole
+  frames were seen twice. The cause was not analysed, and the test was
+  not run in Verilator on the current design.
 * The test command with ``coverage`` and ``formal`` was not timed end to
   end, so the half-hour aim of continuous integration is not shown. On the
   shared machine, under a load of 30 to 60 and at nice 10, the coverage

@@ -275,8 +275,9 @@ To measure it, run from the repository root::
 
 The target prints the cells, the estimated slack and the latest path, keeps
 the log, the cell statistics and the netlist in ``build/syn``, and fails
-when the clock is missed. A run takes about 12 minutes on the default build
-and about 40 minutes on the large build on a shared eight-core machine.
+when the clock is missed. A run takes about 17 minutes on the default build
+and about 60 minutes on the large build on a shared eight-core machine with
+``SYNTH_THREADS=4``.
 
 .. list-table::
    :header-rows: 1
@@ -287,36 +288,40 @@ and about 40 minutes on the large build on a shared eight-core machine.
      - Slack (ns)
      - Latest path
    * - ``make synth CFG=GftCfgDefault``
+     - 1,222,803 (193,560)
+     - 0.18
+     - Registered transmit free flag of the scheduler of port 5 to its
+       projected free time
+   * - ``make synth CFG=GftCfgLarge``
+     - 2,358,217 (398,275)
+     - -0.26
+     - Registered transmit free time (bit 1) in the scheduler of port 0 to
+       the projected free time of the scheduler of port 10
+   * - ``make synth CFG=GftCfgDefault``, earlier design
      - 912,985 (146,582)
      - -1.48
      - Main tracker of the gate engine of port 4 to the start position of
        its guard band's rescan
-   * - ``make synth CFG=GftCfgDefault``, before the receive CRC change
-     - 911,258 (145,880)
-     - -2.06
-     - Port word (``rx_data``) of port 5 to the receive CRC of its MAC
-   * - ``make synth CFG=GftCfgLarge``
+   * - ``make synth CFG=GftCfgLarge``, earlier design
      - 1,713,874 (295,279)
      - -3.68
      - Linear time of the time base to the projected free time of the
        scheduler of port 0
 
-Every run misses the clock. The first default row and the large row were
-made on the same design, with the buffer admission rework, the port soft
-reset condition, the aging bound and the registered receive CRC. The second
-default row is that design before the receive CRC was registered. On the
-large build synthesis reports the clock as out of reach, so it gives up
-effort on the other paths and they can miss by as much as the worst one.
+The first two rows were measured on the design that adds cut-through, frame
+preemption, the transmit shapers, the stream meters and the port statistics.
+The default build meets the clock and the large build misses it by 0.26 ns
+(2.1% of the period). Both latest paths now end in the egress scheduler,
+where the projected free time is chained through the pending picks in one
+cycle. The large path starts in another port because the low bits of the
+registered free time are the time base's low bits plus constants in every
+port, so synthesis keeps one register for all 16 ports and its wires cross
+the whole die. The gate engine and time base paths of the earlier rows no
+longer appear among the latest paths. No timing exception was added.
 
-The admission sums of the queue manager, which missed by 0.15 ns in the
-large build before, are gone: the class reserve and the shared pool are
-now charged in the cell manager from the decision, and the queue manager
-admits a copy on its queue limit and soft reset only. The receive CRC took
-the port word straight from the input, which leaves 7.25 ns of the cycle
-under the top constraints. It now folds each word in a cycle after it
-arrives, from a register, and the check at the frame's end folds in the
-last word. The remaining latest paths are in the gate engine and the
-egress scheduler.
+The last two rows are kept for comparison. They were made before the last
+merges, with the buffer admission rework, the port soft reset condition, the
+aging bound and the registered receive CRC.
 
 At about 900,000 cells and more, a run that misses times the whole design
 with wires drawn from its whole area, so these figures are far more
@@ -325,6 +330,75 @@ a run also rebuilds any path that meets the clock in its own module at the
 least area, often as a ripple sum, and then times it with the longer wires
 of the whole, so a carry that crosses 33 bits or more in one cycle can miss
 by 2 to 4 ns. The layout flow takes the design unit by unit.
+
+Timing exceptions
+-----------------
+
+``syn/gft.sdc`` holds two exceptions, and the unit constraints hold none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exception
+     - Reason
+   * - ``set_clock_groups -asynchronous`` between ``clk`` and ``pclk``
+     - The clocks are unrelated. The APB bridge passes each request and
+       response through its synchronizers, so no path between the two
+       clocks can be timed.
+   * - ``set_false_path -from`` ``rst_n`` and ``presetn``
+     - Both resets assert asynchronously. You must release them in step
+       with their own clocks.
+Place and route
+---------------
+The whole switch is far beyond 40,000 cells, so it is laid out unit by
+unit. Each unit of ``rtl/gft.f`` is laid out on its own at the small build
+(``GftCfgSmall``), which sets the size of every unit whose size depends on
+the build, from one layout configuration (``syn/pnr/config.mk``) and one
+set of constraints (``syn/pnr/pnr.sdc``). To lay out a unit, run from the
+repository root::
+    make pnr U=<module>
+The target synthesizes the unit at the slow corner against
+``syn/pnr/pnr.sdc`` and hands the netlist to the stock OpenROAD flow on
+the ``ihp-sg13g2`` platform, which takes it to a routed and filled layout
+timed at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. The
+SRAM macros that the netlist instantiates are read with their LEF, GDS and
+Liberty files, and ``syn/pnr/pdn.tcl`` ties their supplies to the core grid
+by Metal5 stripes across their Metal4 pins. The target then reads the
+routed design again with ``syn/pnr/unit_report.tcl``, prints one summary
+line, and fails when a net is left unrouted, when the router reports a
+violation after its last pass, or when the worst setup or hold slack of
+either corner is negative. Logs, reports and the layout are kept in
+``build/pnr/<module>``, and the routed netlist is copied to
+``build/pnr/<module>/final/<module>.v``. A run uses two threads, which you
+can change with ``PNR_CORES``. To lay out several units one after another
+and collect their summary lines in ``build/pnr/results.txt``, run::
+    scripts/pnr_units.sh <module> <module> ...
+The constraints differ from ``syn/unit.sdc`` only where a unit has no clock
+or an APB side.
+=============================  =============================================
+Setting                        Value
+=============================  =============================================
+Core clock ``clk``             12.5 ns, virtual for a unit without a clock
+APB clock ``pclk``             20 ns, asynchronous to ``clk``, where present
+Clock uncertainty              0.25 ns, for setup and hold
+Core ports                     2.5 ns maximum and 0.5 ns minimum on every
+                               input and output, ``rst_n`` included
+APB ports                      8.0 ns maximum and 0.5 ns minimum against
+                               ``pclk``, ``presetn`` included
+Input drive and output load    ``sg13g2_buf_2`` and 0.01 pF
+=============================  =============================================
+The layout settings are few. The core is sized for 40% utilization and
+placed at a density of 0.60. A unit below 300 cells gets a fixed core of
+120 um instead, because the platform's power ring does not fit a smaller
+one. Timing repair keeps 0.2 ns of hold margin and 0.05 ns of setup
+margin. Only the filler cells ``sg13g2_fill_1`` and ``sg13g2_fill_2`` are
+used, because the decap cells break rule M1.b of the PDK.
+The violation count is the router's own, after its last pass. KLayout's
+DRC and LVS decks of the PDK were not run on these layouts.
+Routed units
+~~~~~~~~~~~~
+PNR_TABLE
 
 Pipeline changes made for timing
 --------------------------------

@@ -225,6 +225,7 @@ module gft_switch
   logic [NumPorts-1:0] port_pre_active;
   logic [31:0] port_pre_frag_end_ns[NumPorts];
   logic [31:0] port_pre_until_ns[NumPorts];
+  logic [31:0] port_pre_fin_ns[NumPorts];
   logic [1:0] port_abort[NumPorts];
 
   // Gates
@@ -577,8 +578,6 @@ module gft_switch
   ) u_ct_frer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .dec_valid    (dec_valid),
-      .dec          (dec),
       .good_valid   (ct_good_frer_valid),
       .good         (ct_good_frer),
       .ct_frer_valid(ct_frer_valid),
@@ -586,14 +585,7 @@ module gft_switch
       .ct_frer      (ct_frer)
   );
 
-  // FRER takes no commit from cut-through yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ct_events;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ct_frer_ready = 1'b1;
   assign ct_release = ct_good | ct_stomp;
-  assign unused_ct_events = ct_frer_valid || (ct_frer != '0);
 
   // Header pipeline
   gft_fwd_pipe #(
@@ -692,6 +684,11 @@ module gft_switch
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .cut_valid    (ct_frer_valid),
+      .cut_ready    (ct_frer_ready),
+      .cut_msg      (ct_frer),
       .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),
@@ -796,6 +793,7 @@ module gft_switch
     gft_gate_status_t sched_gate;
     logic pre_active;
     logic [31:0] pre_frag_end_ns;
+    logic [31:0] pre_fin_ns;
     logic sched_pre_pick_valid;
     logic sched_pre_pick_ready;
     gft_pick_t sched_pre_pick;
@@ -825,6 +823,7 @@ module gft_switch
       assign tx_free_ns = '0;
       assign pre_active = 1'b0;
       assign pre_frag_end_ns = '0;
+      assign pre_fin_ns = '0;
       assign unused_abort = sched_abort;
       assign unused_pre_until_ns = sched_pre_until_ns;
     end else begin : g_port
@@ -834,6 +833,7 @@ module gft_switch
       assign tx_free_ns = port_tx_free_ns[e];
       assign pre_active = port_pre_active[e];
       assign pre_frag_end_ns = port_pre_frag_end_ns[e];
+      assign pre_fin_ns = port_pre_fin_ns[e];
       assign port_abort[e] = sched_abort;
       assign port_pre_until_ns[e] = sched_pre_until_ns;
     end
@@ -854,6 +854,7 @@ module gft_switch
         .tx_free_ns     (tx_free_ns),
         .pre_active     (pre_active),
         .pre_frag_end_ns(pre_frag_end_ns),
+        .pre_fin_ns     (pre_fin_ns),
         .resend_valid   (resend_valid),
         .resend_ready   (resend_ready),
         .resend         (resend),
@@ -1245,6 +1246,7 @@ module gft_switch
           .mac_abort      (mac_abort),
           .pre_active     (port_pre_active[p]),
           .pre_frag_end_ns(port_pre_frag_end_ns[p]),
+          .pre_fin_ns     (port_pre_fin_ns[p]),
           .cut            (unused_cut),
           .hold_start     (mm_hold_ev[p]),
           .abandon        (mm_abandon_ev[p]),
@@ -1265,6 +1267,7 @@ module gft_switch
       assign unused_pre_until_ns = port_pre_until_ns[p];
       assign port_pre_active[p] = 1'b0;
       assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
+      assign port_pre_fin_ns[p] = '0;
       assign port_pre_end_valid[p] = 1'b0;
       assign port_pre_end_cut[p] = 1'b0;
       assign mm_hold_ev[p] = 1'b0;

@@ -49,6 +49,13 @@ Targets missed
   that the projection walks in one cycle. The default build meets the clock
   with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
   paths are in ``doc/timing.rst``.
+* The gate-level run of ``acceptance`` on the synthesized default netlist
+  (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
+  the test's result on the netlist nor the check that every control output
+  is known after reset over the whole run is established. Its first
+  cycles after reset showed every control output known except the
+  extraction stream's unreset ``m_tkeep`` and ``m_tlast`` while
+  ``m_tvalid`` was low. The details are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the specification

@@ -350,6 +350,135 @@ Timing exceptions
      - Both resets assert asynchronously. You must release them in step
        with their own clocks.
 
+Netlist checks
+--------------
+
+Two checks are run on netlists besides timing. Neither is part of ``make
+test``, because each needs a synthesized netlist.
+
+Equivalence
+^^^^^^^^^^^
+
+The whole switch is too large to prove in one run, so each unit is proved
+on its own. To prove one unit, run::
+
+    make eqcheck U=<unit> CFG=<build>
+
+The unit is synthesized against ``syn/unit.sdc`` with every register kept at
+its own polarity, the RTL is written out as the reference, and the netlist
+is proved to behave, from every power-up state, as the RTL does from some
+power-up state. To prove another netlist of
+the unit, such as a routed one, add ``NETLIST=<file>`` and, where the
+synthesis that made it kept its inner stages, ``HINTS=<folder>``. Only a
+proof counts as a pass. A difference, or no answer within the run's budget
+of 30 minutes, fails. ``make eqcheck-units CFG=<build>`` proves the units
+of ``EQ_UNITS`` in turn and fails if any one fails.
+
+To show that the check can fail, ``make eqcheck-fault U=<unit>`` turns one
+NAND2 of a copy of the unit's netlist into a NOR2 and passes only when the
+copy is found different. This is a deliberate test fault, made in
+``build/eq_fault`` and never in the design. On ``gft_irq_ctrl`` the copy was
+found different.
+
+The table gives the results on the default build, from ``make
+eqcheck-units CFG=GftCfgDefault``, run once with its own list and once with
+``EQ_UNITS`` set to the remaining units. Units with unknown values in the
+RTL, such as an explicit ``'x`` or a read past the end of an array, are
+proved with those values taken as free, and the table says so. The SRAM
+macros are compared at their pins, and the Macros column counts them.
+Units that hold ``pclk`` as well as ``clk`` are proved with the check of
+clock and reset pulses turned off, so their crossings are not judged.
+
+====================  ============  ======  =============================
+Unit                  Result        Macros  Notes
+====================  ============  ======  =============================
+``gft_irq_ctrl``      Proved equal  0       -
+``gft_apb_bridge``    Proved equal  0       two clocks, pulses not judged
+``gft_crc32``         Proved equal  0       -
+``gft_mac_rx``        Proved equal  0       unknowns free
+``gft_tx_fcs``        Proved equal  0       unknowns free
+``gft_mac_tx``        Proved equal  0       unknowns free
+``gft_ts_fifo``       Proved equal  0       -
+``gft_timebase``      Proved equal  0       unknowns free
+``gft_seq_divider``   Proved equal  0       -
+``gft_gcl_scan``      Proved equal  0       -
+``gft_gcl_tracker``   Proved equal  0       -
+``gft_gcl_guard``     Proved equal  0       unknowns free
+``gft_gcl_commit``    Proved equal  0       unknowns free
+``gft_cell_mgr``      Proved equal  8       unknowns free
+``gft_queue_mgr``     Proved equal  18      unknowns free
+``gft_regs_port``     Proved equal  0       unknowns free
+``gft_regs_gcl``      Proved equal  0       unknowns free
+``gft_rmon``          Proved equal  2       -
+``gft_gate_engine``   Proved equal  1       unknowns free
+``gft_parser``        Proved equal  0       -
+``gft_mms_rx``        Proved equal  0       -
+``gft_cpu_port``      Proved equal  0       unknowns free
+``gft_hdr_arb``       Proved equal  0       -
+``gft_fdb``           Proved equal  5       unknowns free
+``gft_vlan_table``    Proved equal  2       unknowns free
+``gft_classifier``    Proved equal  10      unknowns free
+``gft_fwd_pipe``      Proved equal  17      unknowns free
+``gft_psfp``          Proved equal  9       unknowns free
+``gft_frer_update``   Proved equal  0       unknowns free
+``gft_frer``          Proved equal  22      unknowns free
+``gft_buf_arb``       Proved equal  0       -
+``gft_ing_writer``    Proved equal  0       unknowns free
+``gft_pkt_mem``       Proved equal  8       unknowns free
+``gft_egr_reader``    Proved equal  0       unknowns free
+``gft_egr_shaper``    Proved equal  0       -
+``gft_egr_sched``     Proved equal  0       unknowns free
+``gft_frame_editor``  Proved equal  0       unknowns free
+``gft_mms_tx``        Proved equal  0       unknowns free
+``gft_rmon_tap``      Proved equal  0       -
+``gft_regs``          Proved equal  0       unknowns free
+``gft_ct_permit``     Proved equal  0       -
+``gft_ct_delay``      Proved equal  0       -
+``gft_ct_egress``     Proved equal  0       unknowns free
+``gft_ct_frer``       Proved equal  0       -
+====================  ============  ======  =============================
+
+Gate-level simulation
+^^^^^^^^^^^^^^^^^^^^^
+
+``make gls CFG=GftCfgDefault`` runs the top-level test ``acceptance`` on the
+netlist of ``make synth CFG=GftCfgDefault`` in the simulator. The netlist
+runs with the PDK's standard cell models, with their timing paths off, and
+with simulation models of the SRAM macros in ``dv/gls``. Every register and
+every macro starts unknown. A wrapper in ``dv/gls`` takes the place of the
+RTL top in the testbench, so the test, its stimulus and its checks against
+the reference model are those of ``make top TEST=acceptance``. Set
+``GLS_TEST`` to run another test and ``GLS_NETLIST`` for another netlist.
+
+From the fourth clock edge after each reset is released, the wrapper checks
+on every edge that these outputs are known:
+
+==========================================  ===============================
+Outputs                                     Judged
+==========================================  ===============================
+``tx_valid``, ``tx_ctrl``, ``s_tready``,    Every core clock edge
+``m_tvalid``, ``irq``, ``pps``
+``m_tkeep``, ``m_tlast``                    Core clock edges with
+                                            ``m_tvalid`` high
+``pready``, ``pslverr``                     Every APB clock edge
+==========================================  ===============================
+
+``m_tkeep`` and ``m_tlast`` come from the extraction FIFO's storage, which
+has no reset, so they stay unknown until the first word is written. They
+mean nothing while ``m_tvalid`` is low. The data outputs (``tx_data``,
+``m_tdata`` and ``prdata``) are not judged.
+
+``make gls CFG=GftCfgDefault`` was run once, with seed 1, on the netlist of
+the default row of the whole-switch table. It compiled and ran, and on the
+first ten core clock edges and five APB clock edges that it judged after
+the reset every judged output but ``m_tkeep`` and
+``m_tlast`` was known. That run judged those two on every edge, found them
+unknown while ``m_tvalid`` was low, and led to the rule in the table. The
+wrapper with that rule has been compiled but not yet run on the netlist. The simulator then restarted the run in a slower
+form, because the reference model loads a library at run time, and the test
+had not finished after 75 minutes on the shared machine. The test's own
+result and the judgement of the whole run are therefore not yet known.
+
 Pipeline changes made for timing
 --------------------------------
 

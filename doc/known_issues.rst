@@ -56,6 +56,9 @@ Targets missed
   cycles after reset showed every control output known except the
   extraction stream's unreset ``m_tkeep`` and ``m_tlast`` while
   ``m_tvalid`` was low. The details are in ``doc/timing.rst``.
+* On the large build the equivalence check of ``gft_cell_mgr`` gave no
+  answer within 900 s (``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge
+  EQ_BUDGET_S=900``). It passes on the default build.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the specification

@@ -488,6 +488,13 @@ Unit                  Result        Macros  Notes
 ``gft_ct_frer``       Proved equal  0       -
 ====================  ============  ======  =============================
 
+On the large build, ``make eqcheck-units CFG=GftCfgLarge`` with
+``EQ_BUDGET_S=900`` proved ``gft_timebase``, ``gft_gcl_tracker``,
+``gft_gcl_guard``, ``gft_gcl_commit``, ``gft_queue_mgr``, ``gft_regs_gcl``
+and ``gft_regs_port`` equal. ``gft_cell_mgr`` gave no answer within the 900 s
+budget, which counts as a failure. The run was stopped before the
+last unit of its list (``gft_gate_engine``) had been proved. The small build was not run.
+
 Gate-level simulation
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -526,7 +533,7 @@ the reset every judged output but ``m_tkeep`` and
 unknown while ``m_tvalid`` was low, and led to the rule in the table. The
 wrapper with that rule has been compiled but not yet run on the netlist. The simulator then restarted the run in a slower
 form, because the reference model loads a library at run time, and the test
-had not finished after 75 minutes on the shared machine. The test's own
+had not finished after 100 minutes on the shared machine, when it was stopped. The test's own
 result and the judgement of the whole run are therefore not yet known.
 
 Pipeline changes made for timing

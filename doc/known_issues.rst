@@ -60,6 +60,16 @@ Targets missed
   the specification's idle-port check is 600 ns on that build against
   400 ns on the others (``make unit U=egr_sched CFG=GftCfgLarge``). A
   preemptable pick is still projected with the longest delay.
+* The gate-level run of ``acceptance`` on the synthesized default netlist
+  (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
+  the test's result on the netlist nor the check that every control output
+  is known after reset over the whole run is established. Its first
+  cycles after reset showed every control output known except the
+  extraction stream's unreset ``m_tkeep`` and ``m_tlast`` while
+  ``m_tvalid`` was low. The details are in ``doc/timing.rst``.
+* On the large build the equivalence check of ``gft_cell_mgr`` gave no
+  answer within 900 s (``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge
+  EQ_BUDGET_S=900``). It passes on the default build.
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.

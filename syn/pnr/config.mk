@@ -28,15 +28,15 @@ PIN_COUNT := $(shell perl -ne '$$n += /^\s*(?:input|output|inout)\s+\[(\d+):(\d+
 
 # Size the core by its cells at 40% utilization, with two exceptions. A unit
 # below 300 cells gets a 120 um core, the least that the power ring fits in.
-# A unit with more pins than such a core holds on its edges gets a square
-# core with 0.25 um of side for every pin, because the pin placer fits about
-# 1.1 pins in every um of die edge.
+# A unit without macros and with more pins than such a core holds on its
+# edges gets a square core with 0.25 um of side for every pin, because the
+# pin placer fits about 1.1 pins in every um of die edge.
 CELL_SIDE := $(shell echo $(CELL_COUNT) | awk '{ printf "%d", sqrt($$1 * 16 / 0.40) }')
 PIN_SIDE := $(shell echo $(PIN_COUNT) | awk '{ printf "%d", $$1 * 0.25 + 1 }')
 ifeq ($(shell test $(CELL_COUNT) -lt 300 && echo small),small)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
-else ifeq ($(shell test $(PIN_SIDE) -gt $(CELL_SIDE) && echo pins),pins)
+else ifeq ($(SRAM_MACROS)$(shell test $(PIN_SIDE) -gt $(CELL_SIDE) && echo pins),pins)
 export DIE_AREA := 0 0 $(shell expr $(PIN_SIDE) + 40) $(shell expr $(PIN_SIDE) + 40)
 export CORE_AREA := 20 20 $(shell expr $(PIN_SIDE) + 20) $(shell expr $(PIN_SIDE) + 20)
 else

@@ -20,8 +20,16 @@ Features not complete
   TEST=ct_frer_recover``.
 * Line and branch coverage is not measured, so the 90% coverage target has
   no figure.
-* Place and route, equivalence checks of a routed netlist and a gate-level
-  test were not run.
+* A gate-level test of the synthesized netlist was not run.
+* Place and route (``make pnr``) reached 23 of the 48 units of
+  ``rtl/gft.f`` in this release, because each run takes minutes on a shared
+  machine. ``doc/timing.rst`` lists the units not laid out, among them the
+  three above 40,000 cells at the small build. KLayout's DRC and LVS were
+  not run on any layout.
+* The routed netlist of ``gft_ct_egress`` is not proved equal to its RTL.
+  The equivalence check ends with no answer because it pairs none of the
+  registers (``make eqcheck U=gft_ct_egress CFG=GftCfgSmall`` with the
+  routed netlist of ``make pnr U=gft_ct_egress``).
 
 Targets missed
 --------------

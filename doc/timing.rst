@@ -373,9 +373,13 @@ Input drive and output load    ``sg13g2_buf_2`` and 0.01 pF
 =============================  =============================================
 
 The layout settings are few. The core is sized for 40% utilization and
-placed at a density of 0.60. A unit below 300 cells gets a fixed core of
-120 um instead, because the platform's power ring does not fit a smaller
-one. Timing repair keeps 0.2 ns of hold margin and 0.05 ns of setup
+placed at a density of 0.60, with two exceptions. A unit below 300 cells
+gets a fixed core of 120 um, because the platform's power ring does not fit
+a smaller one. A unit without SRAM macros whose pins do not fit on the
+edges of such a core
+(counted at about 16 um² a cell) gets a square core with 0.25 um of side
+for every pin, because the pin placer fits about 1.1 pins in every um of
+die edge. Timing repair keeps 0.2 ns of hold margin and 0.05 ns of setup
 margin. Only the filler cells ``sg13g2_fill_1`` and ``sg13g2_fill_2`` are
 used, because the decap cells break rule M1.b of the PDK.
 
@@ -385,7 +389,209 @@ DRC and LVS decks of the PDK were not run on these layouts.
 Routed units
 ~~~~~~~~~~~~
 
-PNR_TABLE
+Each routed netlist was then checked against the RTL of its unit at the
+same build with the equivalence check, run as::
+
+    make eqcheck U=<module> CFG=GftCfgSmall \
+      NETLIST=build/pnr/<module>/final/<module>.v HINTS=build/pnr/<module>/in/stages
+
+The table gives the results of the units laid out in this release, smallest
+first. Cells counts the standard cells of the routed unit, with its buffers
+and clock tree but without fill and tap cells. DRC is the router's count of
+violations. Equal in the last column means that the check exited with 0.
+The check of ``gft_ct_egress`` ended with no answer, because it found no
+relation between the registers of the netlist and the RTL, so that netlist
+is not proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 8 8 12 12 12
+
+   * - Command
+     - Cells
+     - Routed
+     - DRC
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Routed netlist
+   * - ``make pnr U=gft_buf_arb``
+     - 42
+     - yes
+     - 0
+     - 6.02 / 6.74
+     - 0.55 / 0.21
+     - Equal
+   * - ``make pnr U=gft_ct_frer``
+     - 176
+     - yes
+     - 0
+     - 7.55 / 8.85
+     - 0.45 / 0.21
+     - Equal
+   * - ``make pnr U=gft_rmon_tap``
+     - 270
+     - yes
+     - 0
+     - 6.26 / 8.30
+     - 0.26 / 0.21
+     - Equal
+   * - ``make pnr U=gft_egr_share``
+     - 479
+     - yes
+     - 0
+     - 5.51 / 6.52
+     - 0.27 / 0.20
+     - Equal
+   * - ``make pnr U=gft_irq_ctrl``
+     - 533
+     - yes
+     - 0
+     - 7.73 / 8.92
+     - 0.22 / 0.22
+     - Equal
+   * - ``make pnr U=gft_crc32``
+     - 553
+     - yes
+     - 0
+     - 1.32 / 4.77
+     - 1.23 / 0.95
+     - Equal
+   * - ``make pnr U=gft_seq_divider``
+     - 1,017
+     - yes
+     - 0
+     - 4.77 / 7.67
+     - 0.30 / 0.21
+     - Equal
+   * - ``make pnr U=gft_apb_bridge``
+     - 1,114
+     - yes
+     - 0
+     - 3.08 / 3.47
+     - 0.27 / 0.20
+     - Equal
+   * - ``make pnr U=gft_egr_shaper``
+     - 1,470
+     - yes
+     - 0
+     - 1.01 / 6.06
+     - 0.20 / 0.20
+     - Equal
+   * - ``make pnr U=gft_vlan_table``
+     - 1,646, 2 macros
+     - yes
+     - 0
+     - 2.86 / 8.49
+     - 0.19 / 0.21
+     - Equal
+   * - ``make pnr U=gft_mms_frag``
+     - 1,755
+     - yes
+     - 0
+     - 3.39 / 5.64
+     - 0.22 / 0.20
+     - Equal
+   * - ``make pnr U=gft_tbl_port``
+     - 1,848
+     - yes
+     - 0
+     - 6.79 / 7.06
+     - 0.40 / 0.21
+     - Equal
+   * - ``make pnr U=gft_tx_fcs``
+     - 2,147
+     - yes
+     - 0
+     - 2.77 / 6.84
+     - 0.26 / 0.20
+     - Equal
+   * - ``make pnr U=gft_ts_fifo``
+     - 2,468
+     - yes
+     - 0
+     - 5.95 / 8.19
+     - 0.27 / 0.20
+     - Equal
+   * - ``make pnr U=gft_mac_rx``
+     - 3,136
+     - yes
+     - 0
+     - 2.90 / 6.91
+     - 0.23 / 0.20
+     - Equal
+   * - ``make pnr U=gft_gcl_scan``
+     - 3,365
+     - yes
+     - 0
+     - 1.79 / 6.48
+     - 0.25 / 0.18
+     - Equal
+   * - ``make pnr U=gft_hdr_arb``
+     - 3,556
+     - yes
+     - 0
+     - 2.76 / 5.38
+     - 0.50 / 0.20
+     - Equal
+   * - ``make pnr U=gft_mac_tx``
+     - 3,797
+     - yes
+     - 0
+     - 2.74 / 5.37
+     - 0.22 / 0.20
+     - Equal
+   * - ``make pnr U=gft_mms_rx``
+     - 4,029
+     - yes
+     - 0
+     - 3.59 / 7.17
+     - 0.33 / 0.20
+     - Equal
+   * - ``make pnr U=gft_cpu_port``
+     - 4,208
+     - yes
+     - 0
+     - 5.16 / 6.63
+     - 0.29 / 0.20
+     - Equal
+   * - ``make pnr U=gft_ct_egress``
+     - 4,451
+     - yes
+     - 0
+     - 4.35 / 6.95
+     - 0.30 / 0.20
+     - Not proved
+   * - ``make pnr U=gft_parser``
+     - 4,708
+     - yes
+     - 0
+     - 4.22 / 7.47
+     - 0.19 / 0.20
+     - Equal
+   * - ``make pnr U=gft_queue_mgr``
+     - 10,701, 8 macros
+     - yes
+     - 0
+     - 2.00 / 5.30
+     - 0.43 / 0.10
+     - Equal
+
+23 of the 48 units of ``rtl/gft.f`` (every module but the packages, the
+memory and synchronizer wrappers and the top) were laid out, and every one
+of them meets all the criteria above. The units were taken smallest first,
+and the following 25 were not run in the time of this release:
+``gft_cell_mgr``, ``gft_classifier``, ``gft_ct_delay``, ``gft_ct_permit``,
+``gft_egr_reader``, ``gft_egr_sched``, ``gft_fdb``, ``gft_frame_editor``,
+``gft_frer``, ``gft_frer_update``, ``gft_fwd_pipe``, ``gft_gate_engine``,
+``gft_gcl_commit``, ``gft_gcl_guard``, ``gft_gcl_tracker``,
+``gft_ing_writer``, ``gft_mms_tx``, ``gft_pkt_mem``, ``gft_psfp``,
+``gft_psfp_meter``, ``gft_regs``, ``gft_regs_gcl``, ``gft_regs_port``,
+``gft_rmon``, ``gft_timebase``.
+
+Three of the units not run exceed 40,000 cells at the small build.
+``gft_fwd_pipe`` is made of ``gft_hdr_arb``, ``gft_vlan_table``,
+``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, which are laid out on
+their own, while ``gft_classifier`` and ``gft_cell_mgr`` are taken whole.
 
 Pipeline changes made for timing
 --------------------------------

@@ -136,14 +136,20 @@ Header pipeline
   context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
-  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). Output
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). It reads
+  the decision broadcast (``dec_valid``, ``dec``) to mark the accepted
+  copies that cut through, and takes the good cut-through copies on
+  ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``). Output
   ``latent_error`` pulses for one cycle when a latent error test fails. One
   table command port.
 
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
 when its frame ends, good or bad. After the verdict, a passed copy is
 enqueued and then sends one done message with ``admitted``. A copy that is
-not passed sends no done message.
+not passed sends no done message. The end and done messages of a context
+come in the order of its headers, and FRER finds each one's record by that
+order. A cut-through message names the context, slot and number of its
+frame and can come before or after the frame's end message.
 
 Buffer
 ------
@@ -239,6 +245,10 @@ Transmit path
                                      at least one cycle between two such frames
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
+  ``pre_fin_ns``          in         Earliest last byte of the preemptable mPacket on the
+                                     wire if it runs on, the time now when there is none.
+                                     The mPacket is ended when its gate closes before it
+                                     and less than 200 ns from now
   ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
                                      wire, bit 1 the preemptable frame
   ``pre_until_ns``        out        Time up to which the gate of the preemptable frame in
@@ -278,8 +288,8 @@ Transmit path
   engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
   ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
-  MAC, the line state ``pre_active`` and ``pre_frag_end_ns`` for the
-  scheduler, and one-cycle events ``cut`` (per context, a frame ended
+  MAC, the line state ``pre_active``, ``pre_frag_end_ns`` and
+  ``pre_fin_ns`` for the scheduler, and one-cycle events ``cut`` (per context, a frame ended
   early), ``abandon`` (a suspended remainder was dropped) and
   ``hold_start``. An abort of the preemptable context ends its mPacket
   with an empty last word (``eof`` with ``keep`` 0 and ``bad`` set), which
@@ -337,10 +347,11 @@ below as ``cycle``.
   an accepted FRER frame.
 
 ``gft_ct_frer``
-  Collects the good-copy reports of every port and sends each frame once on
-  ``ct_frer_valid``, ``ct_frer_ready``, ``ct_frer`` (``gft_ct_frer_t``)
-  towards FRER. A new decision for the same context and slot starts a new
-  frame.
+  Collects the good-copy reports of every port, with the number each copy
+  carries, and sends them on ``ct_frer_valid``, ``ct_frer_ready``,
+  ``ct_frer`` (``gft_ct_frer_t``) towards FRER. Reports of one frame that
+  meet while the frame waits are merged, and FRER ignores any further
+  report of a number already committed.
 
 Counter events
 --------------
@@ -417,7 +428,9 @@ MAC's ``exp_end_valid`` and ``exp_end_cut``, and the preemptable context
 with ``pre_end_valid`` and ``pre_end_cut`` of ``gft_mms_tx``. A wire end
 can come first, when a frame is cut on the wire while its last words still
 pass the editor. A frame reported with its end cut is not good. The port's
-soft reset clears both. The CPU context's tap reports at the last word.
+soft reset empties both a cycle late, so that a wire end in its first
+cycle still counts its frame. The CPU context's tap reports at the last
+word.
 
 Shared rules
 ------------

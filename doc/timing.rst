@@ -349,6 +349,7 @@ Timing exceptions
    * - ``set_false_path -from`` ``rst_n`` and ``presetn``
      - Both resets assert asynchronously. You must release them in step
        with their own clocks.
+
 Place and route
 ---------------
 

@@ -380,8 +380,9 @@ and collect their summary lines in ``build/pnr/results.txt``, run::
 
     scripts/pnr_units.sh <module> <module> ...
 
-The constraints differ from ``syn/unit.sdc`` only where a unit has no clock
-or an APB side.
+The constraints follow ``syn/unit.sdc``. They add a virtual clock for a
+unit without a clock port, the APB clock and its ports where a unit has
+them, and a driving cell on every input.
 
 =============================  =============================================
 Setting                        Value

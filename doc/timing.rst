@@ -625,7 +625,7 @@ Two checks are run on netlists besides timing. Neither is part of ``make
 test``, because each needs a synthesized netlist.
 
 Equivalence
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 The whole switch is too large to prove in one run, so each unit is proved
 on its own. To prove one unit, run::
@@ -714,7 +714,7 @@ budget, which counts as a failure. The run was stopped before the
 last unit of its list (``gft_gate_engine``) had been proved. The small build was not run.
 
 Gate-level simulation
-^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~
 
 ``make gls CFG=GftCfgDefault`` runs the top-level test ``acceptance`` on the
 netlist of ``make synth CFG=GftCfgDefault`` in the simulator. The netlist

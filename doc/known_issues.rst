@@ -122,10 +122,6 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* A reassembly that grows above 2,000 bytes is closed with ``RxOversize``,
-  so its frame counts in ``RX_OVERSIZE``, where the specification counts
-  every discarded reassembly as ``RxFragment``. Found by reading the
-  receiver, with no test. Its ``MM_RX_BAD_MPACKET`` count is right.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
 

@@ -316,7 +316,7 @@ module gft_mms_rx
           4'b1111,
           hold_data,
           1'b1,
-          over ? RxOversize : (soft_reset && in.word.err == RxAbort) ? RxAbort : RxFragment
+          (soft_reset && in.word.err == RxAbort) ? RxAbort : RxFragment
         });
       end
 

@@ -128,8 +128,7 @@ module tb_mms_rx;
     model_open = 0;
     if ($test$plusargs("debug"))
       $display("tb_mms_rx: close %0d bytes %s", f.bytes.size(), err.name());
-    if (err == RxOversize) stats_oversize++;
-    else stats_fragment++;
+    stats_fragment++;
   endfunction
 
   function automatic void model_packet(input packet_c p);
@@ -194,7 +193,8 @@ module tb_mms_rx;
     end
     if (model_bytes.size() > int'(MaxBytes)) begin
       while (model_bytes.size() > int'(MaxBytes)) void'(model_bytes.pop_back());
-      model_close(RxOversize, model_bytes.size() - 8);
+      stats_oversize++;
+      model_close(RxFragment, model_bytes.size() - 8);
       want_ev[5]++;
     end else if (p.bad) begin
       model_close(RxFragment, model_bytes.size() - 8);

@@ -811,30 +811,16 @@ Guard band
 
 A frame fits when P + W + 25 ns is at or before the time its class's gate
 next closes, where W is the frame's wire time after its edits and P is its
-projected first byte. P is the latest of the time now plus the delay from
-pick to wire and the end of the frame on the wire plus its gap, and the
-port starts the frame no later than P. The 25 ns margin covers 1,000 ppm of
-rate change over the longest frame. The next frame is picked while the
-current one is still being sent, so back to back frames run at line rate.
-
-The packet memory reads the first beat of a port's frame only in one slot
-of its access wheel (see RAM access budget), so the delay from pick to wire is
-16 cycles plus the wait for that slot, which the scheduler knows at the
-pick. The longest delay and the lead L used below are as follows:
-
-=========  ===========  ====================  ======
-Build      Wheel slots  Longest delay         L
-=========  ===========  ====================  ======
-3 ports    8            23 cycles, 287.5 ns   400 ns
-8 ports    16           31 cycles, 387.5 ns   400 ns
-16 ports   32           47 cycles, 587.5 ns   600 ns
-=========  ===========  ====================  ======
-
-For verification this gives two checks:
+projected first byte. P is the latest of the time now plus the worst delay
+from pick to wire (at most 32 cycles, 400 ns) and the end of the frame on
+the wire plus its gap, and the port starts the frame no later than P. The
+25 ns margin covers 1,000 ppm of rate change over the longest frame. The
+next frame is picked while the current one is still being sent, so back to
+back frames run at line rate. For verification this gives two checks:
 
 * no byte of a frame is on the wire after its gate has closed,
 * on an idle port, the head frame of the highest class that has one starts
-  within L when it would fit with its first byte L from now.
+  within 400 ns when it would fit with its first byte 400 ns from now.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -902,14 +888,13 @@ for the express context.
 
 The guard band of each context uses its own projected first byte P:
 
-* For an express frame, P is the latest of the time now plus the delay from
-  pick to wire, the end of the express frames picked before it plus their
-  gaps, and the next
+* For an express frame, P is the latest of the time now plus 400 ns, the end
+  of the express frames picked before it plus their gaps, and the next
   allowed end of the preemptable mPacket on the wire plus its gap. With no
   preemptable mPacket on the wire that end is the time the line is free.
-* For a preemptable frame, P is the latest of the time now plus the longest
-  delay from pick to wire and the end of every frame picked on the port, in
-  either context, plus its gap.
+* For a preemptable frame, P is the latest of the time now plus 400 ns and
+  the end of every frame picked on the port, in either context, plus its
+  gap.
 
 A preemptable frame is picked only if all of it fits before its gate
 closes, by the rule of Guard band. No preemptable frame is picked while the

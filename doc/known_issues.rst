@@ -54,19 +54,20 @@ Targets missed
   1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner on the large build by 0.26 ns (``make synth
-  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
+  CFG=GftCfgLarge``, 2,358,217 cells, run on the RTL before the last
+  merges of this release). The latest path runs from the
   registered transmit free time of the scheduler of port 0 to the projected
   free time of the scheduler of port 10, through the chain of pending picks
   that the projection walks in one cycle. The default build meets the clock
   with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
   paths are in ``doc/timing.rst``.
-* On the 16-port build a frame on an idle port can wait up to 47 cycles
-  (587.5 ns) from its pick to the wire, because the packet memory reads
-  the first beat of a port's frame only once in each 32-cycle wheel turn.
-  The guard band uses each pick's own wait for that slot, but the lead of
-  the specification's idle-port check is 600 ns on that build against
-  400 ns on the others (``make unit U=egr_sched CFG=GftCfgLarge``). A
-  preemptable pick is still projected with the longest delay.
+* On the large build the 32-slot access wheel alone can use the whole
+  400 ns budget from a pick to the wire, so the scheduler projects a longer
+  delay there and the guard band is more pessimistic than the
+  specification allows. A change that projected each express pick from
+  its own wait for the port's wheel slot was tried and withdrawn, because
+  in five top-level tests the transmit start then came up to three cycles
+  after the projected start.
 * The gate-level run of ``acceptance`` on the synthesized default netlist
   (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
   the test's result on the netlist nor the check that every control output

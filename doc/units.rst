@@ -227,9 +227,7 @@ Transmit path
   Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now``,
   ``step``, ``port_cfg`` and the line state below. Outputs the dequeue and
   one pick per context. It contains ``gft_egr_shaper``, which keeps the
-  credit of every class. It counts the access wheel from reset as the
-  packet memory does, to project an express pick's first byte from the
-  wait for the port's bank 0 read slot.
+  credit of every class.
 
   ======================  =========  =======================================================
   Signal                  Direction  Meaning

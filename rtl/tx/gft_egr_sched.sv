@@ -55,15 +55,6 @@ module gft_egr_sched
   localparam bit IsCpu = (Port == CFG.num_ports);
   localparam bit MergeCapable = !IsCpu && CFG.merge_mask[Port%MaxPorts];
 
-  // The packet memory reads the first beat of a port's frame only in the
-  // port's bank 0 slot of the wheel, and a pick ranked in cycle r asks for
-  // it from cycle r + 2, so the wait for that slot is known at the ranking
-  localparam int unsigned Slots = gft_wheel_slots(CFG);
-  localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned ReadSlot = IsCpu ? 0 : Slots / 2 + Port;
-  localparam int unsigned RequestCycles = 2;
-  localparam int unsigned AfterReadCycles = PickToWireCycles - Slots;
-
   // Wire bytes of a frame besides its stored length
   localparam int unsigned PreambleBytes = 8;
   localparam int unsigned FcsBytes = 4;
@@ -96,8 +87,6 @@ module gft_egr_sched
 
   logic soft_reset;
   logic [31:0] now_ns;
-  logic [SlotW-1:0] wheel_slot;
-  logic [31:0] reach_x_ns;
   logic [31:0] shift_ns;
   logic [HoldW-1:0] hold;
 
@@ -221,23 +210,6 @@ module gft_egr_sched
     end
   end
 
-  // Follow the wheel, which runs freely from reset, and project the pick
-  // to wire delay of the next cycle's ranking from its slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    logic [SlotW-1:0] wait_cycles;
-    logic [5:0] cycles;
-    if (!rst_n) begin
-      wheel_slot <= '0;
-      reach_x_ns <= PickToWireNs;
-    end else begin
-      wheel_slot <= (32'(wheel_slot) == Slots - 1) ? '0 : wheel_slot + 1'b1;
-      wait_cycles = SlotW'(ReadSlot - RequestCycles - 1) - wheel_slot;
-      cycles = 6'(RequestCycles + AfterReadCycles) + 6'(wait_cycles);
-      reach_x_ns <= IsCpu ? PickToWireNs :
-          ((32'(cycles) << 4) + (32'(cycles) << 3) + 32'(cycles) + 32'd1) >> 1;
-    end
-  end
-
   // Rank the classes of both contexts one cycle ahead of the pick
   always_ff @(posedge clk or negedge rst_n) begin
     logic [31:0] reach;
@@ -268,7 +240,7 @@ module gft_egr_sched
       held_slot_q <= '0;
     end else begin
       reach   = now_ns + PickToWireNs;
-      first_x = later(now_ns + reach_x_ns, proj_free);
+      first_x = later(reach, proj_free);
       if (pre_active_q) begin
         first_x = later(first_x, pre_frag_end_q + GapNs);
       end
@@ -723,7 +695,7 @@ module gft_egr_sched
   logic [31:0] check_first;
   logic [31:0] check_proj  [MaxPending];
   always_ff @(posedge clk) begin
-    check_first <= later(proj_free, now_ns + reach_x_ns) + shift_ns;
+    check_first <= later(proj_free, now_ns + PickToWireNs) + shift_ns;
     for (int k = 0; k < MaxPending; k++) check_proj[k] <= check_proj[k] + shift_ns;
     if (pend_pop) begin
       for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;

@@ -58,11 +58,6 @@ Open faults
   queue, which is not handled. A parked copy can wait that long when the
   accepted copy of its number is a long frame and the parked copy's path
   carries short frames. No test sends four such frames.
-* ``make top TEST=frer_three_frames`` delivers every number once, but the
-  reference model enqueues the frames behind a parked copy at their own
-  ends, where the specification has them wait for the parked copy's
-  outcome. The model then expects a different order on the egress port and
-  an out-of-order count of 4 where FRER counts 0.
 * The 192 cycles that a FRER record waits for a good cut-through copy,
   after its stored frame failed, were chosen by reasoning from the largest
   ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails

@@ -267,6 +267,8 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
+  /* first cycle its end can be taken, after the ends ahead of it in its context */
+  int64_t ready_cyc;
   /* cut-through: copies that must or may cut through, and those that left stomped */
   uint32_t ct_sure, ct_maybe, ct_gone, ct_stomp_pushed;
   /* cut-through copies that leave good, as judged at the frame's end */
@@ -293,6 +295,7 @@ static void ts_reset(void);
 #define RXF_CODE 1
 #define RXF_OPTIONAL 2
 #define RXF_LOST 4
+#define RXF_PREEMPTABLE 8
 /* a preempted frame whose reassembly the receiver discarded */
 #define RXF_REASSEMBLY 16
 
@@ -1711,13 +1714,54 @@ static int rx_end(inflight_t *fi) {
   return 0;
 }
 
-/* Cycle of a frame's next event, a waiting end following the end of the copy it waits for */
+/* Express and preemptable frames of a port are received in contexts of their own */
+static int same_context(const inflight_t *a, const inflight_t *b) {
+  return a->port == b->port && ((a->flags ^ b->flags) & RXF_PREEMPTABLE) == 0;
+}
+
+/* The frame of the same context received just ahead of this one, if still in flight */
+static const inflight_t *frame_ahead(const inflight_t *fi) {
+  const inflight_t *ahead = 0;
+  for (int i = 0; i < ninfl; i++) {
+    const inflight_t *o = &infl[i];
+    if (o == fi || !same_context(o, fi) || !o->hdr_done || o->sfd_cyc >= fi->sfd_cyc) continue;
+    if (!ahead || o->sfd_cyc > ahead->sfd_cyc) ahead = o;
+  }
+  return ahead;
+}
+
+/*
+ * Cycle of a frame's next event. A waiting end follows the end of the copy it
+ * waits for, and the ends of one context are taken in the order of its frames.
+ */
 static int64_t next_event(const inflight_t *fi) {
   if (!fi->hdr_done) return fi->hdr_cyc;
-  if (!fi->waiting) return fi->end_cyc;
-  for (int i = 0; i < ninfl; i++)
-    if (&infl[i] != fi && infl[i].id == fi->wait_id && infl[i].port == fi->wait_port) return next_event(&infl[i]) + 1;
-  return fi->end_cyc;
+  int64_t t = fi->end_cyc > fi->ready_cyc ? fi->end_cyc : fi->ready_cyc;
+  if (fi->waiting) {
+    for (int i = 0; i < ninfl; i++)
+      if (&infl[i] != fi && infl[i].id == fi->wait_id && infl[i].port == fi->wait_port) {
+        int64_t w = next_event(&infl[i]) + 1;
+        if (w > t) t = w;
+        break;
+      }
+  }
+  const inflight_t *ahead = frame_ahead(fi);
+  if (ahead) {
+    int64_t w = next_event(ahead) + 1;
+    if (w > t) t = w;
+  }
+  return t;
+}
+
+/* Hold the ends that waited on this one to the cycle after it */
+static void end_taken(const inflight_t *fi, int64_t c) {
+  for (int i = 0; i < ninfl; i++) {
+    inflight_t *o = &infl[i];
+    if (o == fi || !o->hdr_done) continue;
+    int behind = same_context(o, fi) && o->sfd_cyc > fi->sfd_cyc;
+    int parked = o->waiting && o->wait_id == fi->id && o->wait_port == fi->port;
+    if ((behind || parked) && o->ready_cyc < c + 1) o->ready_cyc = c + 1;
+  }
 }
 
 /* Process every header and end event up to cycle c, in time order */
@@ -1741,6 +1785,7 @@ DPI void m_advance(long long c, long long ptp) {
       rx_header(&infl[best]);
       ct_header(&infl[best]);
     } else if (!rx_end(&infl[best])) {
+      end_taken(&infl[best], bt);
       infl[best] = infl[--ninfl];
     }
   }

@@ -20,6 +20,7 @@ module tb_top;
   localparam int RxfCode = 1;
   localparam int RxfOptional = 2;
   localparam int RxfLost = 4;
+  localparam int RxfPreemptable = 8;
 
   // Clocks and resets
   logic clk = 1'b0;
@@ -241,7 +242,8 @@ module tb_top;
           rx_ctrl[gp] <= ctrls[index];
           if (index == 1 && cur.smd != 'hd5 && cur.whole >= 0) begin
             // date the frame back so that its end falls at the end of its last mPacket
-            m_rx_frame(gp, cur.whole, cur.flags, cyc + 1 - (m_frame_len(cur.whole) - m_frame_len(cur.id)) * 64 / 100,
+            m_rx_frame(gp, cur.whole, cur.flags | RxfPreemptable,
+                       cyc + 1 - (m_frame_len(cur.whole) - m_frame_len(cur.id)) * 64 / 100,
                        longint'(ptp_ns) + 12);
           end
           if (index == 2) rx_data_cyc[gp] = cyc + 1;

@@ -27,6 +27,7 @@ task automatic run_test_va(input string name, output bit found);
     "pe_soft_reset_tx": t_pe_soft_reset(1'b1);
     "pe_soft_reset_rx": t_pe_soft_reset(1'b0);
     "pe_frer": t_pe_frer();
+    "pe_swap_on_wire": t_pe_swap_on_wire();
     default: found = 1'b0;
   endcase
 endtask
@@ -678,6 +679,66 @@ task automatic t_pe_soft_reset(input bit tx_side);
     check(tx_frames[PeFar] == before_frames + 2, $sformatf("round %0d: %0d of 2 frames through the loop after the reset",
                                                            round, tx_frames[PeFar] - before_frames));
   end
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A late swap closes class 0 about 4 us ahead while a 1,522-byte preemptable frame is on the
+// wire as one mPacket that would pass the close by about 7 us. The mPacket must end with its
+// Error word before the close, and the frame must be sent again whole once, when class 0 opens
+// again 20 us later, within the idle-port lead of its fit.
+task automatic t_pe_swap_on_wire();
+  localparam int Closed = 20000;
+  localparam int Lead = 400;
+  localparam int SfdBytes = 8;
+  longint to_tx, to_far, t_wire, close, t_cut, t_open;
+  int aborts0, resent;
+  pe_setup(64, to_tx, to_far);
+
+  // old list: every gate open
+  gcl_write(PeTx, 0, 'hff, 50000, OpSet);
+  apb_sync();
+  gcl_commit(PeTx, 1, longint'(ptp_ns) + 8000, 50000, 0);
+  gcl_wait_swap(PeTx);
+
+  // new list: class 0 closed for 20 us, then every gate open for 20 us
+  gcl_write(PeTx, 0, 'hfe, Closed, OpSet);
+  gcl_write(PeTx, -1, 'hff, 20000, OpSet);
+  apb_sync();
+  send(0, frame(to_tx, mac('h0200, 'h0000_fe00), vtag(0, 2), -1, 1522));
+  wait_on_wire(PeTx);
+  t_wire = longint'(ptp_ns);
+  aborts0 = tx_aborts[PeTx];
+  idle(80);
+  close = longint'(ptp_ns) + 4000;
+  gcl_commit(PeTx, 2, close, 40000, 0);
+  $display("tb_top: pe_swap_on_wire: mPacket on the wire from %0d ns, class 0 closes at %0d ns", t_wire, close);
+
+  // watch for the Error word up to 2 us past the close
+  t_cut = -1;
+  while (tx_aborts[PeTx] == aborts0 && longint'(ptp_ns) < close + 2000) @(posedge clk);
+  if (tx_aborts[PeTx] != aborts0) t_cut = longint'(ptp_ns);
+  $display("tb_top: pe_swap_on_wire: Error word at %0d ns", t_cut);
+  check(t_cut >= 0, "the mPacket on the wire was ended early");
+  check(t_cut >= 0 && t_cut <= close, $sformatf("the Error word at %0d ns is on the wire by the close at %0d ns",
+                                                t_cut, close));
+  gcl_wait_swap(PeTx);
+  drain(60000);
+
+  // the resend, whole and once, when class 0 opens again
+  t_open = close + Closed;
+  resent = 0;
+  for (int i = 0; i < tx_log_len[PeTx].size(); i++)
+    if (tx_log_len[PeTx][i] == 1518 && tx_log_sfd[PeTx][i] > t_wire) begin
+      resent++;
+      $display("tb_top: pe_swap_on_wire: resent at %0d ns, %0d ns after class 0 opens", tx_log_sfd[PeTx][i],
+               tx_log_sfd[PeTx][i] - t_open);
+      check(tx_log_sfd[PeTx][i] >= t_open && tx_log_sfd[PeTx][i] <= t_open + Lead + 25 + SfdBytes * 8 + 13,
+            $sformatf("resend delimiter at %0d ns within %0d ns of class 0 opening at %0d ns", tx_log_sfd[PeTx][i],
+                      Lead, t_open));
+    end
+  check(resent == 1, $sformatf("the frame was sent whole %0d times after the cut, once expected", resent));
+  check(tx_early_ends[PeTx] == 1, $sformatf("%0d mPackets ended early, 1 expected", tx_early_ends[PeTx]));
+  check(tx_frames[PeFar] == 1, $sformatf("%0d frames reached the far port, 1 expected", tx_frames[PeFar]));
   check(mm_errors() == 0, "mPacket checks");
 endtask
 

@@ -27,7 +27,8 @@ task automatic run_test_va(input string name, output bit found);
     "pe_soft_reset_tx": t_pe_soft_reset(1'b1);
     "pe_soft_reset_rx": t_pe_soft_reset(1'b0);
     "pe_frer": t_pe_frer();
-    "pe_swap_on_wire": t_pe_swap_on_wire();
+    "pe_swap_on_wire": t_pe_swap_on_wire(1'b0);
+    "pe_swap_suspended": t_pe_swap_on_wire(1'b1);
     default: found = 1'b0;
   endcase
 endtask
@@ -685,13 +686,14 @@ endtask
 // A late swap closes class 0 about 4 us ahead while a 1,522-byte preemptable frame is on the
 // wire as one mPacket that would pass the close by about 7 us. The mPacket must end with its
 // Error word before the close, and the frame must be sent again whole once, when class 0 opens
-// again 20 us later, within the idle-port lead of its fit.
-task automatic t_pe_swap_on_wire();
+// again 20 us later, within the idle-port lead of its fit. With suspended set, an express frame
+// first splits the frame and the swap comes while its continuation is on the wire.
+task automatic t_pe_swap_on_wire(input bit suspended);
   localparam int Closed = 20000;
   localparam int Lead = 400;
   localparam int SfdBytes = 8;
   longint to_tx, to_far, t_wire, close, t_cut, t_open;
-  int aborts0, resent;
+  int aborts0, resent, frames0;
   pe_setup(64, to_tx, to_far);
 
   // old list: every gate open
@@ -708,7 +710,21 @@ task automatic t_pe_swap_on_wire();
   wait_on_wire(PeTx);
   t_wire = longint'(ptp_ns);
   aborts0 = tx_aborts[PeTx];
-  idle(80);
+  frames0 = tx_frames[PeTx];
+  if (suspended) begin
+    int waited;
+
+    // split the frame with an express frame and wait for its continuation
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fe10), vtag(7, 2), -1, 200));
+    waited = 0;
+    while (tx_frames[PeTx] == frames0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    idle(60);
+    check(tx_frames[PeTx] == frames0 + 1 && tx_in_frame[PeTx] && tx_aborts[PeTx] == aborts0,
+          "the express frame left and the continuation is on the wire");
+  end else idle(80);
   close = longint'(ptp_ns) + 4000;
   gcl_commit(PeTx, 2, close, 40000, 0);
   $display("tb_top: pe_swap_on_wire: mPacket on the wire from %0d ns, class 0 closes at %0d ns", t_wire, close);
@@ -738,7 +754,8 @@ task automatic t_pe_swap_on_wire();
     end
   check(resent == 1, $sformatf("the frame was sent whole %0d times after the cut, once expected", resent));
   check(tx_early_ends[PeTx] == 1, $sformatf("%0d mPackets ended early, 1 expected", tx_early_ends[PeTx]));
-  check(tx_frames[PeFar] == 1, $sformatf("%0d frames reached the far port, 1 expected", tx_frames[PeFar]));
+  check(tx_frames[PeFar] == 1 + int'(suspended), $sformatf("%0d frames reached the far port, %0d expected",
+                                                           tx_frames[PeFar], 1 + int'(suspended)));
   check(mm_errors() == 0, "mPacket checks");
 endtask
 

@@ -108,10 +108,15 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
-* In Verilator, ``make top-vl TEST=pe_starvation`` failed 23 checks on
-  port 1 with the design before the resume fit check, where the
-  simulator passed. Its random frame lengths differ from the simulator's,
-  and there continuations were cut at a close by Error words, after which
-  a resent frame's first fragment matched no expected copy and whole
-  frames were seen twice. The cause was not analysed, and the test was
-  not run in Verilator on the current design.
+* The random frame lengths of the top-level tests come from the
+  simulator's own generator, so the simulator and Verilator run different
+  stimuli and a failure seen in one is not replayed in the other.
+  ``make top-vl TEST=pe_starvation`` once failed 23 checks on port 1 with
+  the design before the resume fit check. There continuations were cut by
+  Error words at the close of an unchanged list, which Frame preemption
+  does not allow, and the test now fails on any such cut. The mismatches
+  that followed each cut (a resent frame's first fragment matching no
+  expected copy, whole frames seen twice) were not analysed, because that
+  design is no longer run. With the current design the test passes in
+  both, and ``make top TEST=pe_swap_suspended`` checks one cut
+  continuation and its whole resend in the simulator.

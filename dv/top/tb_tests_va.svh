@@ -626,6 +626,8 @@ task automatic t_pe_starvation();
     check(seen > 0, $sformatf("class %0d sent in its window from %0d ns", w % 2 ? c1 : 0, w0));
   end
   $display("tb_top: pe_starvation: %0d remainders abandoned", mm_count(PeTx, 3));
+  // the list never changes, so no mPacket may be cut at a close by Error words
+  check(tx_early_ends[PeTx] == 0, $sformatf("%0d mPackets ended early with Error words", tx_early_ends[PeTx]));
   check(mm_errors() == 0, "mPacket checks");
 endtask
 

@@ -91,11 +91,6 @@ Open faults
   queue, which is not handled. A parked copy can wait that long when the
   accepted copy of its number is a long frame and the parked copy's path
   carries short frames. No test sends four such frames.
-* ``make top TEST=frer_three_frames`` delivers every number once, but the
-  reference model enqueues the frames behind a parked copy at their own
-  ends, where the specification has them wait for the parked copy's
-  outcome. The model then expects a different order on the egress port and
-  an out-of-order count of 4 where FRER counts 0.
 * The 192 cycles that a FRER record waits for a good cut-through copy,
   after its stored frame failed, were chosen by reasoning from the largest
   ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails
@@ -142,13 +137,18 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
-* In Verilator, ``make top-vl TEST=pe_starvation`` failed 23 checks on
-  port 1 with the design before the resume fit check, where the
-  simulator passed. Its random frame lengths differ from the simulator's,
-  and there continuations were cut at a close by Error words, after which
-  a resent frame's first fragment matched no expected copy and whole
-  frames were seen twice. The cause was not analysed, and the test was
-  not run in Verilator on the current design.
+* The random frame lengths of the top-level tests come from the
+  simulator's own generator, so the simulator and Verilator run different
+  stimuli and a failure seen in one is not replayed in the other.
+  ``make top-vl TEST=pe_starvation`` once failed 23 checks on port 1 with
+  the design before the resume fit check. There continuations were cut by
+  Error words at the close of an unchanged list, which Frame preemption
+  does not allow, and the test now fails on any such cut. The mismatches
+  that followed each cut (a resent frame's first fragment matching no
+  expected copy, whole frames seen twice) were not analysed, because that
+  design is no longer run. With the current design the test passes in
+  both, and ``make top TEST=pe_swap_suspended`` checks one cut
+  continuation and its whole resend in the simulator.
 * The test command with ``coverage`` and ``formal`` was not timed end to
   end, so the half-hour aim of continuous integration is not shown. On the
   shared machine, under a load of 30 to 60 and at nice 10, the coverage

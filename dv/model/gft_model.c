@@ -267,6 +267,8 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
+  /* first cycle its end can be taken, after the ends ahead of it in its context */
+  int64_t ready_cyc;
   /* cut-through: copies that must or may cut through, and those that left stomped */
   uint32_t ct_sure, ct_maybe, ct_gone, ct_stomp_pushed;
   /* cut-through copies that leave good, as judged at the frame's end */
@@ -293,6 +295,7 @@ static void ts_reset(void);
 #define RXF_CODE 1
 #define RXF_OPTIONAL 2
 #define RXF_LOST 4
+#define RXF_PREEMPTABLE 8
 /* a preempted frame whose reassembly the receiver discarded */
 #define RXF_REASSEMBLY 16
 
@@ -1084,13 +1087,16 @@ static int64_t first_open(int e, int c, int64_t t) {
   return INF_NS;
 }
 
+/* Idle-port lead of the build, which covers its longest delay from pick to wire */
+static int64_t pick_lead(void) { return np > 8 ? 600 : 400; }
+
 /* Whether a frame of wire time w fits anywhere between from and until */
 static int fits_within(int e, int c, int64_t from, int64_t until, int64_t w) {
   int64_t t = from, nx;
   for (int guard = 0; guard < 1000000 && t <= until; guard++) {
     uint32_t g = gate_at(e, t, &nx);
     if ((g >> c) & 1) {
-      int64_t close = first_closed(e, c, t, t + 400 + w + 25);
+      int64_t close = first_closed(e, c, t, t + pick_lead() + w + 25);
       if (close == INF_NS) return 1;
       t = close;
     } else {
@@ -1116,9 +1122,9 @@ static int residence_expired(const inflight_t *fi, int d, int len) {
   int64_t w = (int64_t)(8 + len) * 8;
   int64_t lo = first_open(d, fi->cls, ready);
   int64_t from = ready + READY_NS > res_busy[d] ? ready + READY_NS : res_busy[d];
-  int64_t fit = earliest_fit(d, fi->cls, from, w, 400);
+  int64_t fit = earliest_fit(d, fi->cls, from, w, pick_lead());
   if (lo == INF_NS || fit == INF_NS) return 0;
-  int64_t hi = fit + 400 + 1000;
+  int64_t hi = fit + pick_lead() + 1000;
   int64_t age_lo = (int64_t)((double)(lo - fi->sfd_raw) / CYCLE_NS) / div - 1;
   int64_t age_hi = (int64_t)((double)(hi - fi->sfd_raw) / CYCLE_NS) / div + 2;
   if (age_lo > lim) {
@@ -1711,13 +1717,54 @@ static int rx_end(inflight_t *fi) {
   return 0;
 }
 
-/* Cycle of a frame's next event, a waiting end following the end of the copy it waits for */
+/* Express and preemptable frames of a port are received in contexts of their own */
+static int same_context(const inflight_t *a, const inflight_t *b) {
+  return a->port == b->port && ((a->flags ^ b->flags) & RXF_PREEMPTABLE) == 0;
+}
+
+/* The frame of the same context received just ahead of this one, if still in flight */
+static const inflight_t *frame_ahead(const inflight_t *fi) {
+  const inflight_t *ahead = 0;
+  for (int i = 0; i < ninfl; i++) {
+    const inflight_t *o = &infl[i];
+    if (o == fi || !same_context(o, fi) || !o->hdr_done || o->sfd_cyc >= fi->sfd_cyc) continue;
+    if (!ahead || o->sfd_cyc > ahead->sfd_cyc) ahead = o;
+  }
+  return ahead;
+}
+
+/*
+ * Cycle of a frame's next event. A waiting end follows the end of the copy it
+ * waits for, and the ends of one context are taken in the order of its frames.
+ */
 static int64_t next_event(const inflight_t *fi) {
   if (!fi->hdr_done) return fi->hdr_cyc;
-  if (!fi->waiting) return fi->end_cyc;
-  for (int i = 0; i < ninfl; i++)
-    if (&infl[i] != fi && infl[i].id == fi->wait_id && infl[i].port == fi->wait_port) return next_event(&infl[i]) + 1;
-  return fi->end_cyc;
+  int64_t t = fi->end_cyc > fi->ready_cyc ? fi->end_cyc : fi->ready_cyc;
+  if (fi->waiting) {
+    for (int i = 0; i < ninfl; i++)
+      if (&infl[i] != fi && infl[i].id == fi->wait_id && infl[i].port == fi->wait_port) {
+        int64_t w = next_event(&infl[i]) + 1;
+        if (w > t) t = w;
+        break;
+      }
+  }
+  const inflight_t *ahead = frame_ahead(fi);
+  if (ahead) {
+    int64_t w = next_event(ahead) + 1;
+    if (w > t) t = w;
+  }
+  return t;
+}
+
+/* Hold the ends that waited on this one to the cycle after it */
+static void end_taken(const inflight_t *fi, int64_t c) {
+  for (int i = 0; i < ninfl; i++) {
+    inflight_t *o = &infl[i];
+    if (o == fi || !o->hdr_done) continue;
+    int behind = same_context(o, fi) && o->sfd_cyc > fi->sfd_cyc;
+    int parked = o->waiting && o->wait_id == fi->id && o->wait_port == fi->port;
+    if ((behind || parked) && o->ready_cyc < c + 1) o->ready_cyc = c + 1;
+  }
 }
 
 /* Process every header and end event up to cycle c, in time order */
@@ -1741,6 +1788,7 @@ DPI void m_advance(long long c, long long ptp) {
       rx_header(&infl[best]);
       ct_header(&infl[best]);
     } else if (!rx_end(&infl[best])) {
+      end_taken(&infl[best], bt);
       infl[best] = infl[--ninfl];
     }
   }
@@ -2059,15 +2107,15 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     rc = 1;
   }
 
-  /* a lone frame on an idle port starts within 400 ns of the time it fits */
+  /* a lone frame on an idle port starts within the lead of the time it fits */
   if (p < np && !rc) {
     int others = 0;
     for (int i = 0; i < nexp[p]; i++)
       if (!expq[p][i]->done && !expq[p][i]->optional) others++;
     if (!others && last_end_ptp[p] + 200 < e->ready_ptp) {
-      int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), 400);
+      int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), pick_lead());
       /* only a frame that waited for its gate: the store-and-forward latency itself is not specified */
-      if (fit != INF_NS && fit > e->ready_ptp + READY_NS && t_start > fit + 400 + 25) {
+      if (fit != INF_NS && fit > e->ready_ptp + READY_NS && t_start > fit + pick_lead() + 25) {
         fail("port %d class %d: lone frame ready by %lld ns fits from %lld ns but started at %lld ns", p, e->cls,
              (long long)(e->ready_ptp + READY_NS), (long long)fit, t_start);
         rc = 1;

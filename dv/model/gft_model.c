@@ -1087,16 +1087,13 @@ static int64_t first_open(int e, int c, int64_t t) {
   return INF_NS;
 }
 
-/* Idle-port lead of the build, which covers its longest delay from pick to wire */
-static int64_t pick_lead(void) { return np > 8 ? 600 : 400; }
-
 /* Whether a frame of wire time w fits anywhere between from and until */
 static int fits_within(int e, int c, int64_t from, int64_t until, int64_t w) {
   int64_t t = from, nx;
   for (int guard = 0; guard < 1000000 && t <= until; guard++) {
     uint32_t g = gate_at(e, t, &nx);
     if ((g >> c) & 1) {
-      int64_t close = first_closed(e, c, t, t + pick_lead() + w + 25);
+      int64_t close = first_closed(e, c, t, t + 400 + w + 25);
       if (close == INF_NS) return 1;
       t = close;
     } else {
@@ -1122,9 +1119,9 @@ static int residence_expired(const inflight_t *fi, int d, int len) {
   int64_t w = (int64_t)(8 + len) * 8;
   int64_t lo = first_open(d, fi->cls, ready);
   int64_t from = ready + READY_NS > res_busy[d] ? ready + READY_NS : res_busy[d];
-  int64_t fit = earliest_fit(d, fi->cls, from, w, pick_lead());
+  int64_t fit = earliest_fit(d, fi->cls, from, w, 400);
   if (lo == INF_NS || fit == INF_NS) return 0;
-  int64_t hi = fit + pick_lead() + 1000;
+  int64_t hi = fit + 400 + 1000;
   int64_t age_lo = (int64_t)((double)(lo - fi->sfd_raw) / CYCLE_NS) / div - 1;
   int64_t age_hi = (int64_t)((double)(hi - fi->sfd_raw) / CYCLE_NS) / div + 2;
   if (age_lo > lim) {
@@ -2107,15 +2104,15 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     rc = 1;
   }
 
-  /* a lone frame on an idle port starts within the lead of the time it fits */
+  /* a lone frame on an idle port starts within 400 ns of the time it fits */
   if (p < np && !rc) {
     int others = 0;
     for (int i = 0; i < nexp[p]; i++)
       if (!expq[p][i]->done && !expq[p][i]->optional) others++;
     if (!others && last_end_ptp[p] + 200 < e->ready_ptp) {
-      int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), pick_lead());
+      int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), 400);
       /* only a frame that waited for its gate: the store-and-forward latency itself is not specified */
-      if (fit != INF_NS && fit > e->ready_ptp + READY_NS && t_start > fit + pick_lead() + 25) {
+      if (fit != INF_NS && fit > e->ready_ptp + READY_NS && t_start > fit + 400 + 25) {
         fail("port %d class %d: lone frame ready by %lld ns fits from %lld ns but started at %lld ns", p, e->cls,
              (long long)(e->ready_ptp + READY_NS), (long long)fit, t_start);
         rc = 1;

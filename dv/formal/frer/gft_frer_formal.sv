@@ -387,7 +387,11 @@ module gft_frer_formal
     for (int unsigned p = 0; p < NumPaths; p++) begin
       for (int unsigned s = 0; s < 2; s++) begin
         slot_free[p][s] = (slot_state[p][s] == SlotFree);
-        record_valid[p][s] = u_dut.records[2*p+s].valid;
+        record_valid[p][s] = 1'b0;
+        for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+          if (u_dut.records[FrerRecPerCtx*p+k].valid && (u_dut.records[FrerRecPerCtx*p+k].slot == 1'(s)))
+            record_valid[p][s] = 1'b1;
+        end
       end
     end
   end
@@ -421,11 +425,14 @@ module gft_frer_formal
   always_comb begin
     records_owned = 1'b1;
     records_released = 1'b1;
+    // Records are taken in header order, so each one names its path's slot
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      for (int unsigned s = 0; s < 2; s++) begin
-        if (u_dut.records[2*c+s].valid) begin
-          if (c >= NumPaths) records_owned = 1'b0;
-          else if (slot_state[c][s] == SlotFree && release_wait[c][s] >= 3'(ReleaseBound)) begin
+      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+        if (u_dut.records[FrerRecPerCtx*c+k].valid) begin
+          if (c >= NumPaths) begin
+            records_owned = 1'b0;
+          end else if (slot_state[c][u_dut.records[FrerRecPerCtx*c+k].slot] == SlotFree &&
+                       release_wait[c][u_dut.records[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
             records_released = 1'b0;
           end
         end

@@ -54,13 +54,15 @@ Targets missed
   1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner on the large build by 0.26 ns (``make synth
-  CFG=GftCfgLarge``, 2,358,217 cells, run on the RTL before the last
-  merges of this release). The latest path runs from the
+  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
   registered transmit free time of the scheduler of port 0 to the projected
   free time of the scheduler of port 10, through the chain of pending picks
   that the projection walks in one cycle. The default build meets the clock
-  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). The figures and
-  paths are in ``doc/timing.rst``.
+  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). Both runs were
+  made on the RTL as it stood before this release's changes to FRER, the
+  counters, the merge sublayer, the cut-through path and the frame editor,
+  and were not repeated after them. The figures and paths are in
+  ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the

@@ -23,13 +23,14 @@ fails, errors, times out or ends undecided. A job listed in
 is printed. Traces and logs are written to ``build/formal/<job>``. Each job also has a
 cover task that shows the properties are not vacuous.
 
-A job is stopped when one of its processes uses 900 s of processor time
+A job is stopped when one of its processes uses 1,800 s of processor time
 (``FORMAL_CPU_LIMIT``), which the table shows as ``ERROR``, or when the job
 runs for an hour (``FORMAL_TIMEOUT``), shown as ``TIMEOUT``. Either fails
 the run. The bound is on processor time because a busy machine stretches
 the wall-clock time of a job several times over (``cell_mgr_cover`` took
-597 s for 110 s of processor time in one run), and a wall-clock bound of
-900 s stopped both FRER jobs in such a run.
+597 s for 110 s of processor time in one run). With three FRER records per
+context, the solver of ``frer_cover`` needs a little over 900 s of processor
+time to reach its second cover at step 18.
 
 The proof engines read the RTL through Yosys's built-in SystemVerilog
 frontend, which accepts immediate assertions and clocked one-expression

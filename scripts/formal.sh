@@ -8,7 +8,7 @@ job_list=${1:-dv/formal/jobs.txt}
 known_file=dv/formal/known_issues.txt
 out_dir=${BUILD_DIR:-build}/formal
 job_timeout=${FORMAL_TIMEOUT:-3600}
-cpu_limit=${FORMAL_CPU_LIMIT:-900}
+cpu_limit=${FORMAL_CPU_LIMIT:-1800}
 jobs=${JOBS:-$(nproc)}
 
 # Refuse to run without the tools every job needs

@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 
 build=${COV_BUILD:-GftCfgDefault}
 out_dir=${BUILD_DIR:-build}/coverage
-jobs=${COV_JOBS:-3}
+jobs=${COV_JOBS:-$(nproc)}
 build_jobs=${COV_BUILD_JOBS:-$(nproc)}
 test_timeout=${COV_TIMEOUT:-1800}
 exclusions=dv/coverage_exclusions.txt

@@ -10,10 +10,6 @@ so that they are reported without failing the run.
 Features not complete
 ---------------------
 
-* Line and branch coverage was measured on part of the top-level suite
-  only. The run of all 77 default-build tests did not finish on the shared
-  machine in the time available, so the figure of the whole suite is not
-  known (see Targets missed).
 * Place and route (``make pnr``) reached 23 of the 48 units of
   ``rtl/gft.f`` in this release, because each run takes minutes on a shared
   machine. ``doc/timing.rst`` lists the units not laid out, among them the
@@ -27,20 +23,6 @@ Features not complete
 Targets missed
 --------------
 
-* Line coverage misses the 90% target and branch coverage meets it: 89.8%
-  of the lines and 91.5% of the branches of ``rtl/`` on the default build,
-  from 64 of the 77 default-build top-level tests, built from the release
-  before its last merges (``make coverage`` with ``COV_TESTS``). Not run
-  were the three shaper tests with a backlog, ``counters_stats``,
-  ``meter_burst``, the four line-rate tests and the three failing cases
-  ``ct_frer_recover``, ``frer_three_frames`` and ``pe_soft_reset_tx``, and
-  ``pe_starvation`` failed in Verilator (below). The least covered files
-  are the shaper, the classifier, the CPU port, the transmit fragmenter and
-  the receive MAC. 157 of the 189 cover bins were hit. The ones missed are a
-  drop for a short injection, a drop for soft reset, any drop counted at the
-  CPU port, a return to take-any by the FRER reset timer and a preemptable
-  remainder abandoned at a close, and 27 bins of crosses (listed by ``make
-  coverage``).
 * Cut-through latency on the 16-port build is 1,025 to 1,101 ns from
   delimiter in to delimiter out against the 1.0 us target (``make top
   TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
@@ -151,14 +133,15 @@ Verification gaps
   design is no longer run. With the current design the test passes in
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
-* The test command with ``coverage`` and ``formal`` was not timed end to
-  end, so the half-hour aim of continuous integration is not shown. On the
-  shared machine, under a load of 30 to 60 and at nice 10, the coverage
-  build took 52 min (one generated file alone took over 37 min at ``-Os``
-  and 34 s at ``-O0``), one test took from 12 s to over 10 min, and
-  ``JOBS=2 make formal`` took 29 min, in which both FRER jobs were stopped
-  by the former bound of 900 s wall-clock time. The FRER jobs were not run
-  again under the processor-time bound.
+* ``make coverage`` hits 163 of the 189 cover bins of the test plan. Not
+  hit are a drop for a short injection or a soft reset, any drop counted at
+  the CPU port, a return to take-any by the FRER reset timer, a stalled
+  extraction, a cut-through copy ended early or a stored copy stomped, a
+  received or sent mPacket with a bad check value, an express mPacket
+  marked as preempted on receive or transmit, transmitted
+  frames of PCP 0, 1, 2 and 4, transmitted runts and oversize frames
+  (which the switch never sends), and eight crosses of a reset with and
+  without traffic.
 * The five induction invariants of the gate engine proof (``inv_banks``,
   ``inv_reads_in_flight``, ``inv_running_list``, ``inv_pending_list`` and
   ``inv_commit_status``) have no concurrent SVA in

@@ -169,6 +169,12 @@ Property                          Meaning
                                   its copy's last message.
 ================================  ===========================================
 
+FRER keeps three records per context, and the harness keeps two frames in
+flight per path, so the third record of a context is used only as the
+records rotate. The cut-through commit and the decision inputs are tied
+off, so the wait of a failed stored frame for a cut-through copy is not
+proved here (the Murphi message model covers it in part).
+
 Header-time discards (a third copy, or a number already delivered) are not
 checked against the ghost model, the counters are not checked, and the
 reset timer and latent-error test are not exercised. The seven 64-bit

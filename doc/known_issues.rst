@@ -62,6 +62,10 @@ Targets missed
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
   answer within 900 s (``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge
   EQ_BUDGET_S=900``). It passes on the default build.
+* The test command of continuous integration aims at half an hour. One run
+  of ``.ci/run`` on a clean clone took 52 minutes on the 8-core machine,
+  partly shared with other runs, of which ``make coverage`` took 15 and
+  ``make formal`` about 20, most of it the FRER cover task.
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.

@@ -196,9 +196,11 @@ module gft_fwd_pipe
   /* verilator lint_on UNUSEDSIGNAL */
 
   item_t ctx_item[NumCtx];
+  logic [ClassW-1:0] ctx_tc[NumCtx];
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_classify
     assign ctx_item[ctx] = classify(hdr[ctx], port_cfg[gft_ctx_port(CFG, ctx)], sw_cfg.learn_en);
+    assign ctx_tc[ctx] = ctx_item[ctx].work.tc;
   end
 
   // Grant in phase 1, so that the lookups of the next cycle fall in phase 0
@@ -213,11 +215,11 @@ module gft_fwd_pipe
       .clk      (clk),
       .rst_n    (rst_n),
       .sw_cfg   (sw_cfg),
-      .port_cfg (port_cfg),
       .grant_en (init_done && phase_q),
       .hdr_valid(hdr_valid),
       .hdr_ready(hdr_ready),
       .hdr      (hdr),
+      .hdr_tc   (ctx_tc),
       .item     (ctx_item),
       .out_valid(granted_valid),
       .out_item (granted)

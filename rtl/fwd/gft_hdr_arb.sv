@@ -8,24 +8,24 @@ module gft_hdr_arb
     parameter type item_t = hdr_t,
     localparam int unsigned NumCtx = gft_num_ctx(CFG)
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // Only the cut-through mask is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gft_sw_cfg_t   sw_cfg,
-    input  gft_port_cfg_t port_cfg [CFG.num_ports+1],
+    input  gft_sw_cfg_t         sw_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          grant_en,
-    input  logic          hdr_valid[         NumCtx],
-    output logic          hdr_ready[         NumCtx],
-    input  hdr_t          hdr      [         NumCtx],
-    input  item_t         item     [         NumCtx],
-    output logic          out_valid,
-    output item_t         out_item
+    input  logic                grant_en,
+    input  logic                hdr_valid[NumCtx],
+    output logic                hdr_ready[NumCtx],
+    input  hdr_t                hdr      [NumCtx],
+    // Class of each header, as the caller classified it
+    input  logic   [ClassW-1:0] hdr_tc   [NumCtx],
+    input  item_t               item     [NumCtx],
+    output logic                out_valid,
+    output item_t               out_item
 );
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
-  localparam logic [ClassW-1:0] TopClass = ClassW'(CFG.num_classes - 1);
 
   typedef logic [NumCtx-1:0] ctx_vec_t;
 
@@ -35,19 +35,9 @@ module gft_hdr_arb
 
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      logic [2:0] pcp;
-      logic [ClassW-1:0] class_id;
-      // Only the PCP map and the default PCP are read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      gft_port_cfg_t cfg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      cfg = port_cfg[gft_ctx_port(CFG, ctx)];
-      pcp = hdr[ctx].vlan_tagged ? hdr[ctx].pcp : cfg.default_pcp;
-      class_id = cfg.pcp_map[pcp];
-      if (32'(class_id) >= CFG.num_classes) class_id = TopClass;
       req_all[ctx] = hdr_valid[ctx];
       // Only an express-capable context can cut through, so only its headers hurry
-      req_urgent[ctx] = hdr_valid[ctx] && (ctx < CFG.num_ports) && sw_cfg.ct_mask[class_id];
+      req_urgent[ctx] = hdr_valid[ctx] && (ctx < CFG.num_ports) && sw_cfg.ct_mask[hdr_tc[ctx]];
     end
   end
 

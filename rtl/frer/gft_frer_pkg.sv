@@ -51,11 +51,11 @@ package gft_frer_pkg;
 
   // Records per context: a parked copy's held end and two later frames
   localparam int unsigned FrerRecPerCtx = 3;
-  localparam int unsigned FrerRecKW = 2;
+  localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
 
   // Cycles a record whose stored frame failed waits for a good cut-through copy
   localparam int unsigned FrerCutHold = 192;
-  localparam int unsigned FrerCutHoldW = 8;
+  localparam int unsigned FrerCutHoldW = $clog2(FrerCutHold + 1);
 
   // Pending record state: waiting for the end, passed and waiting for the
   // done message, lost to a partner copy that committed the number, or

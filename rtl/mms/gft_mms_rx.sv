@@ -180,6 +180,7 @@ module gft_mms_rx
   logic error_self;
   logic append;
   logic final_end;
+  logic abort_by_reset;
 
   assign end_old = open && (start || (cont && !cont_ok));
 
@@ -189,6 +190,8 @@ module gft_mms_rx
   assign orphan = cont && !open;
   assign over = count_next > CountW'(MaxBytes);
   assign error_self = keep_now && (over || (in.word.eof && in.word.bad));
+  // A soft reset that aborts an mPacket is no reassembly error
+  assign abort_by_reset = soft_reset && in.word.err == RxAbort;
   assign append = keep_now && !error_self;
   assign final_end = append && in.word.eof && !in.mcrc;
 
@@ -316,7 +319,7 @@ module gft_mms_rx
           4'b1111,
           hold_data,
           1'b1,
-          (soft_reset && in.word.err == RxAbort) ? RxAbort : RxFragment
+          abort_by_reset ? RxAbort : RxFragment
         });
       end
 
@@ -395,13 +398,10 @@ module gft_mms_rx
   end
 
   // Report the statistics events: fragment, reassembled, then the delimiter,
-  // fragment count, lost end and bad mPacket errors. A soft reset that aborts
-  // an mPacket is no reassembly error.
+  // fragment count, lost end and bad mPacket errors
   logic packet_cont;
-  logic abort_by_reset;
 
   assign packet_cont = first ? cont : !packet_start;
-  assign abort_by_reset = soft_reset && in.word.err == RxAbort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -186,6 +186,13 @@ module gft_egr_sched
     return $signed(a - b) < 0;
   endfunction
 
+  // A gate that is shut, or that closes before a frame's last byte and
+  // within the abort lead, ends that frame early
+  function automatic logic closes_first(logic is_open, logic [31:0] close_ns, logic [31:0] fin,
+                                        logic [31:0] lead_end);
+    return !is_open || (precedes(close_ns, fin) && precedes(close_ns, lead_end));
+  endfunction
+
   always_comb begin
     express_classes = '1;
     if (pre_on) begin
@@ -472,20 +479,15 @@ module gft_egr_sched
   end
 
   // End a frame whose gate closes before it can finish
-  assign abort_x = cur_armed && !tx_start && (!gate.open[GateIdxW'(cur_tc)] || (precedes(
-      gate.open_until[cur_tc], cur_fin
-  ) && precedes(
-      gate.open_until[cur_tc], now_ns + AbortLeadNs
-  )));
+  assign abort_x = cur_armed && !tx_start && closes_first(
+      gate.open[GateIdxW'(cur_tc)], gate.open_until[cur_tc], cur_fin, now_ns + AbortLeadNs
+  );
   // End the preemptable mPacket on the wire early when its close comes
   // before its last byte, as for an express frame, and a suspended frame at
   // the close
-  assign abort_p = pre_active && pre_active_q && pre_count != '0 && !pre_aborted &&
-      (!gate.open[GateIdxW'(pre_tc[0])] || (precedes(
-      gate.open_until[pre_tc[0]], pre_fin_q
-  ) && precedes(
-      gate.open_until[pre_tc[0]], now_ns + AbortLeadNs
-  )));
+  assign abort_p = pre_active && pre_active_q && pre_count != '0 && !pre_aborted && closes_first(
+      gate.open[GateIdxW'(pre_tc[0])], gate.open_until[pre_tc[0]], pre_fin_q, now_ns + AbortLeadNs
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1820,7 +1820,8 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p).
+every copy queued for p is dropped (``DropSoftReset`` at p). The frame
+being sent is not counted as a drop, and not in ``TX_FRAMES``.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
 queued for p or held by its transmit path, and every released cell is back

@@ -103,6 +103,8 @@ module gft_egr_sched
   logic [PendW-1:0] pend_count;
   logic [31:0] pend_start[MaxPending];
   logic [31:0] pend_span[MaxPending];
+  logic [31:0] pend_tail[MaxPending];
+  logic [31:0] pend_total;
   logic [31:0] pend_wire[MaxPending];
   logic [ClassW-1:0] pend_tc[MaxPending];
   logic [31:0] cur_end;
@@ -334,15 +336,18 @@ module gft_egr_sched
   // Chain the picked frames that have not started onto the end of the
   // current one. The MAC's figure is exact once its last word is in, and
   // until then the end is projected from the Start.
+  //
+  // Take the latest of the line's end plus every pending span and of each
+  // pick's start plus its own and later spans, kept in registers. This
+  // equals walking the picks in order and keeps the walk out of the cycle.
   always_comb begin
-    logic [31:0] chain;
-    chain = free_valid_q ? free_ns_q : cur_end;
+    logic [31:0] line_end;
+    logic [31:0] tail[MaxPending];
+    line_end = (free_valid_q ? free_ns_q : cur_end) + pend_total;
     for (int k = 0; k < MaxPending; k++) begin
-      if (PendW'(k) < pend_count) begin
-        chain = later(chain, pend_start[k]) + pend_span[k];
-      end
+      tail[k] = (PendW'(k) < pend_count) ? pend_tail[k] : ct_end;
     end
-    proj_next = later(chain, ct_end);
+    proj_next = later(later(later(tail[0], tail[1]), later(tail[2], ct_end)), line_end);
   end
 
   // A picked frame that cannot have been waiting this long was dropped on
@@ -354,6 +359,7 @@ module gft_egr_sched
   // Pending express picks, oldest first
   always_ff @(posedge clk or negedge rst_n) begin
     logic [PendW-1:0] kept;
+    logic [31:0] added;
     if (!rst_n) begin
       proj_free <= '0;
       cur_end <= '0;
@@ -362,13 +368,16 @@ module gft_egr_sched
       for (int k = 0; k < MaxPending; k++) begin
         pend_start[k] <= '0;
         pend_span[k] <= '0;
+        pend_tail[k] <= '0;
         pend_wire[k] <= '0;
         pend_tc[k] <= '0;
       end
+      pend_total <= '0;
     end else if (soft_reset || IsCpu) begin
       proj_free <= now_ns;
       cur_end <= now_ns;
       pend_count <= '0;
+      pend_total <= '0;
       hold <= (take_x || take_p) ? HoldW'(HeadCycles + 1) : ((hold != '0) ? hold - 1'b1 : '0);
     end else begin
       // Move every projection with the time base at a step, so that the
@@ -394,13 +403,16 @@ module gft_egr_sched
       end
 
       kept = pend_count - PendW'(pend_pop);
+      added = take_x ? span_q[winner_x] : '0;
       for (int k = 0; k < MaxPending; k++) begin
         pend_start[k] <= pend_start[k] + shift_ns;
+        pend_tail[k]  <= pend_tail[k] + added + shift_ns;
       end
       if (pend_pop) begin
         for (int k = 0; k < MaxPending - 1; k++) begin
           pend_start[k] <= pend_start[k+1] + shift_ns;
           pend_span[k] <= pend_span[k+1];
+          pend_tail[k] <= pend_tail[k+1] + added + shift_ns;
           pend_wire[k] <= pend_wire[k+1];
           pend_tc[k] <= pend_tc[k+1];
         end
@@ -408,10 +420,12 @@ module gft_egr_sched
       if (take_x) begin
         pend_start[kept] <= first_x_q + shift_ns;
         pend_span[kept] <= span_q[winner_x];
+        pend_tail[kept] <= first_x_q + span_q[winner_x] + shift_ns;
         pend_wire[kept] <= wire_q[winner_x];
         pend_tc[kept] <= ClassW'(winner_x);
       end
       pend_count <= kept + PendW'(take_x);
+      pend_total <= pend_total - (pend_pop ? pend_span[0] : '0) + added;
     end
   end
 
@@ -704,6 +718,19 @@ module gft_egr_sched
     end
     if (take_x) check_proj[pend_count-PendW'(pend_pop)] <= check_first + shift_ns;
   end
+
+  // Walk the pending picks in order, as the registered tails stand in for
+  logic [31:0] check_chain;
+  always_comb begin
+    check_chain = free_valid_q ? free_ns_q : cur_end;
+    for (int k = 0; k < MaxPending; k++) begin
+      if (PendW'(k) < pend_count) check_chain = later(check_chain, pend_start[k]) + pend_span[k];
+    end
+  end
+
+  chain_matches_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
+      proj_next == later(check_chain, ct_end));
 
   // The guard band holds only while the port starts no later than projected
   start_by_projection :

@@ -1508,7 +1508,9 @@ A ``GCL_COMMIT`` write with bit 0 set ends with PSLVERR and commits nothing
 when ``PENDING`` is set, when ``GCL_LEN`` is 0 or above the GCL depth, or
 when ``GCL_CYCLE`` is 0. A commit sets ``PENDING`` and clears ``SWAPPED``.
 The swap clears ``PENDING``, sets ``SWAPPED`` and ``ACTIVE``, stores the
-swap time and sets bit e of ``IRQ_SWAP``.
+swap time and sets bit e of ``IRQ_SWAP``. The swap time is the PTP time of
+the clock cycle in which the swap takes effect, the first cycle at or after
+the change time S0, so it lies up to one cycle after S0.
 
 Ports
 ~~~~~

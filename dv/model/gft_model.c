@@ -1,6 +1,5 @@
 /* Greenfield-TSN transaction-level reference model */
 
-#include <dlfcn.h>
 #include <stdarg.h>
 #include <stdint.h>
 #include <stdio.h>
@@ -59,24 +58,24 @@ static void note(const char *fmt, ...) {
   printf("\n");
 }
 
-/* zlib crc32, loaded at run time so that both simulators link alike */
-typedef unsigned long (*crc_fn_t)(unsigned long, const unsigned char *, unsigned int);
-static crc_fn_t crc_fn;
+/*
+ * CRC-32 of IEEE 802.3 (reflected, polynomial 0xEDB88320), from a table.
+ * The model computes it itself and links no library, because the simulator
+ * runs C code that loads libraries at run time in a slower form.
+ */
+static uint32_t crc_table[256];
 
 static uint32_t zcrc(const uint8_t *b, int n) {
-  if (!crc_fn) {
-    void *h = dlopen("libz.so.1", RTLD_NOW);
-    if (!h) {
-      printf("model: FATAL cannot load zlib\n");
-      exit(3);
-    }
-    crc_fn = (crc_fn_t)(void *)dlsym(h, "crc32");
-    if (!crc_fn) {
-      printf("model: FATAL zlib has no crc32\n");
-      exit(3);
+  if (!crc_table[1]) {
+    for (uint32_t i = 0; i < 256; i++) {
+      uint32_t c = i;
+      for (int k = 0; k < 8; k++) c = (c >> 1) ^ (0xEDB88320u & (0u - (c & 1)));
+      crc_table[i] = c;
     }
   }
-  return (uint32_t)crc_fn(0, b, (unsigned)n);
+  uint32_t c = 0xFFFFFFFFu;
+  for (int i = 0; i < n; i++) c = crc_table[(c ^ b[i]) & 0xff] ^ (c >> 8);
+  return ~c;
 }
 
 static uint16_t crc_hqx(const uint8_t *b, int n) {
@@ -569,6 +568,9 @@ DPI void m_init(int ports, int classes, int history, int streams, int depth, int
   sbuckets = nstreams / 2;
   vb_init(np, ncls, nstreams, fail, note);
   m_reset_core(0);
+
+  /* check the CRC against the standard check value */
+  if (zcrc((const uint8_t *)"123456789", 9) != 0xCBF43926u) fail("CRC-32 of \"123456789\" is not CBF43926");
 }
 
 DPI int m_errors(void) { return errors; }

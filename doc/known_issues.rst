@@ -51,7 +51,11 @@ Targets missed
   specification allows. A change that projected each express pick from
   its own wait for the port's wheel slot was tried and withdrawn, because
   in five top-level tests the transmit start then came up to three cycles
-  after the projected start.
+  after the projected start. In ``make top TEST=guard_tight
+  CFG=GftCfgLarge`` 249 of 384 lone frames missed the window in which they
+  fit with their first byte 400 ns ahead and were sent in a later one, and
+  frames started up to 600 ns after the first cycle in which they fit. The
+  3- and 8-port builds start every such frame within 288 ns and 400 ns.
 * The gate-level run of ``acceptance`` on the synthesized default netlist
   (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
   the test's result on the netlist nor the check that every control output

@@ -1766,9 +1766,12 @@ static void end_taken(const inflight_t *fi, int64_t c) {
   }
 }
 
+static void gb_cycle(int64_t c, int64_t ptp);
+
 /* Process every header and end event up to cycle c, in time order */
 DPI void m_advance(long long c, long long ptp) {
   now_ptp = ptp;
+  gb_cycle(c, ptp);
   for (;;) {
     int best = -1, kind = 0;
     int64_t bt = INT64_MAX;
@@ -1991,6 +1994,7 @@ DPI void m_obs_word(int p, int w, int n) {
 static int64_t last_end_ptp[MAX_PORTS];
 
 #include "gft_model_ct.inc"
+#include "gft_model_gb.inc"
 
 DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;
@@ -2111,15 +2115,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     int others = 0;
     for (int i = 0; i < nexp[p]; i++)
       if (!expq[p][i]->done && !expq[p][i]->optional) others++;
-    if (!others && last_end_ptp[p] + 200 < e->ready_ptp) {
-      int64_t fit = earliest_fit(p, e->cls, e->ready_ptp + READY_NS, wire_ns(e->len), 400);
-      /* only a frame that waited for its gate: the store-and-forward latency itself is not specified */
-      if (fit != INF_NS && fit > e->ready_ptp + READY_NS && t_start > fit + 400 + 25) {
-        fail("port %d class %d: lone frame ready by %lld ns fits from %lld ns but started at %lld ns", p, e->cls,
-             (long long)(e->ready_ptp + READY_NS), (long long)fit, t_start);
-        rc = 1;
-      }
-    }
+    if (!others && last_end_ptp[p] + 200 < e->ready_ptp) rc = gb_lone_check(p, e, t_start, c_start);
   }
   if (e->stream >= 0 && e->seq >= 0 && frer[e->stream] && frer[e->stream]->mode == 3) {
     /* recovery: each number at most once per stream and port */
@@ -2239,21 +2235,29 @@ DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
   }
   int64_t base = ptp_of(E->pend_base_lo, E->pend_base_hi, E->pend_base_ns);
   int64_t T = E->pend_cycle;
+  /*
+   * The register may hold the change time or the time of the first cycle at
+   * or after it. Take the change time, the base plus whole cycles, when the
+   * value read lies less than a cycle past one.
+   */
+  int64_t s0_read = s0;
+  if (T > 0 && s0 >= base) s0 = base + floordiv(s0 - base, T) * T;
+  if (s0_read - s0 >= 13) s0 = s0_read;
   if (base >= E->commit_t1 + 1000) {
     if (s0 != base) {
-      fail("engine %d: base %lld ns ahead of the commit, swap at %lld ns", e, (long long)base, (long long)s0);
+      fail("engine %d: base %lld ns ahead of the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);
       rc = 1;
     }
   } else if (base < E->commit_t0) {
     if (s0 < E->commit_t0 + 2000 || s0 >= E->commit_t1 + 3000 + T || (s0 - base) % T != 0) {
       fail("engine %d: passed base %lld ns, commit access %lld to %lld ns, cycle %lld: swap at %lld ns outside the "
            "rule",
-           e, (long long)base, (long long)E->commit_t0, (long long)E->commit_t1, (long long)T, (long long)s0);
+           e, (long long)base, (long long)E->commit_t0, (long long)E->commit_t1, (long long)T, (long long)s0_read);
       rc = 1;
     }
   } else {
     if (s0 != base && ((s0 - base) % T != 0 || s0 < base)) {
-      fail("engine %d: base %lld ns near the commit, swap at %lld ns", e, (long long)base, (long long)s0);
+      fail("engine %d: base %lld ns near the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);
       rc = 1;
     }
   }

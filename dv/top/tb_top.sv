@@ -183,6 +183,8 @@ module tb_top;
   bit rx_busy[NP];
   // Holds every receive model between frames
   bit rx_hold = 1'b0;
+  // Lets frames start while APB writes are queued, for writes that no frame depends on
+  bit rx_past_writes = 1'b0;
   bit rx_jitter[NP];
   // Receive words of a port taken from another port's transmit (-1: the port's own model)
   int rx_loop[NP] = '{default: -1};
@@ -272,7 +274,8 @@ module tb_top;
           rx_data[gp] <= 32'h0707_0707;
           rx_ctrl[gp] <= 4'hf;
           gap--;
-        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc && m_apb_writes() == 0 &&
+        end else if (rx_queue[gp].size() > 0 && rx_queue[gp][0].start_cyc <= cyc &&
+                     (m_apb_writes() == 0 || rx_past_writes) &&
                      !rx_hold) begin
           int len;
           cur = rx_queue[gp].pop_front();
@@ -794,6 +797,7 @@ module tb_top;
   `include "tb_tests_va.svh"
   `include "tb_tests_vb.svh"
   `include "tb_tests_vc.svh"
+  `include "tb_tests_vd.svh"
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

@@ -31,9 +31,10 @@ module tb_fwd_pipe;
     $fatal(1, "tb_fwd_pipe: watchdog expired");
   end
 
+  // Count an unknown result as a failure
   task automatic check(input logic ok, input string what);
     checks++;
-    if (!ok) begin
+    if (ok !== 1'b1) begin
       errors++;
       $error("tb_fwd_pipe: %s", what);
     end
@@ -439,6 +440,7 @@ module tb_fwd_pipe;
       gft_hdr_t header;
       expect_t  want;
       header = hdr[granted];
+      check(!$isunknown(header), $sformatf("header of context %0d has unknown bits", granted));
       check(!rst_n || cycle >= last_grant + 2 || granted_count == 0,
             "headers taken closer than two cycles");
       if (backlog_check && granted_count > 0) begin
@@ -531,6 +533,7 @@ module tb_fwd_pipe;
       expect_t want;
       check(expect_psfp.size() > 0, "stream filter request without a header");
       want = expect_psfp.pop_front();
+      check(!$isunknown(psfp_req), "stream filter request with unknown bits");
       check(psfp_req == want.psfp, $sformatf(
             "stream filter request %p expected %p", psfp_req, want.psfp));
       psfp_next = psfp_answer(psfp_req);
@@ -539,6 +542,7 @@ module tb_fwd_pipe;
       expect_t want;
       check(expect_frer.size() > 0, "FRER request without a header");
       want = expect_frer.pop_front();
+      check(!$isunknown(frer_req), "FRER request with unknown bits");
       check(frer_req == want.frer, $sformatf("FRER request %p expected %p", frer_req, want.frer));
       frer_next = frer_answer(frer_req);
     end
@@ -556,6 +560,7 @@ module tb_fwd_pipe;
     if (dec_valid) begin
       inflight_t item;
       decisions++;
+      check(!$isunknown(dec), "decision with unknown bits");
       if (expect_dec.size() == 0) begin
         check(0, "decision without a header");
       end else begin
@@ -692,6 +697,9 @@ module tb_fwd_pipe;
     end else if (pick < 70) begin
       header.ethertype = EtypePtp;
       header.dmac = 48'h0180_c200_000e;
+    end else if (pick < 92 && (statics.size() == 0 || stream_macs.size() == 0)) begin
+      // Send a broadcast until the static and stream addresses are written
+      header.dmac = '1;
     end else if (pick < 78) begin
       header.dmac = statics[$urandom_range(statics.size()-1)];
     end else if (pick < 92) begin

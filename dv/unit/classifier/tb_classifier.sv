@@ -27,9 +27,10 @@ module tb_classifier;
     $fatal(1, "tb_classifier: watchdog expired");
   end
 
+  // Count an unknown result as a failure
   task automatic check(input logic ok, input string what);
     checks++;
-    if (!ok) begin
+    if (ok !== 1'b1) begin
       errors++;
       $error("tb_classifier: %s", what);
     end

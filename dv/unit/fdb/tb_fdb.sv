@@ -25,9 +25,10 @@ module tb_fdb;
     $fatal(1, "tb_fdb: watchdog expired");
   end
 
+  // Count an unknown result as a failure
   task automatic check(input logic ok, input string what);
     checks++;
-    if (!ok) begin
+    if (ok !== 1'b1) begin
       errors++;
       $error("tb_fdb: %s", what);
     end

@@ -28,9 +28,10 @@ module tb_parser;
     $fatal(1, "tb_parser: watchdog expired");
   end
 
+  // Count an unknown result as a failure
   task automatic check(input logic ok, input string what);
     checks++;
-    if (!ok) begin
+    if (ok !== 1'b1) begin
       errors++;
       $display("tb_parser: ERROR %s", what);
     end

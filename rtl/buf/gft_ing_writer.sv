@@ -219,6 +219,7 @@ module gft_ing_writer
   logic [LenW-1:0] close_len;
   logic close_bad;
   logic close_abort;
+  logic close_short;
   logic [TickW-1:0] close_tick;
   gft_ptp_time_t close_stamp;
   logic close_slot;
@@ -417,7 +418,8 @@ module gft_ing_writer
   assign ef_in.len = (close_bad || close_trunc) ? cells_len(close_cells) : close_len;
   assign ef_in.cells = close_cells;
   assign ef_in.bad = close_bad;
-  assign ef_in.reason = close_abort ? DropSoftReset : DropRxError;
+  // An injected frame under 60 bytes comes from the CPU port as a runt
+  assign ef_in.reason = close_abort ? DropSoftReset : close_short ? DropShort : DropRxError;
   assign ef_in.refused = close_trunc;
   assign ef_in.refused_reason = close_reason;
   assign ef_in.charged = close_charged;
@@ -469,6 +471,7 @@ module gft_ing_writer
       close_len     <= '0;
       close_bad     <= 1'b0;
       close_abort   <= 1'b0;
+      close_short   <= 1'b0;
       close_tick    <= '0;
       close_stamp   <= '0;
       close_slot    <= 1'b0;
@@ -521,6 +524,7 @@ module gft_ing_writer
           close_len   <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
           close_bad   <= word_bad;
           close_abort <= (in.err == RxAbort);
+          close_short <= IsCpu && (in.err == RxRunt);
           close_tick  <= in.sof ? now.tick : rx_tick;
           close_stamp <= in.sof ? in_stamp : rx_stamp;
           close_slot  <= in.sof ? rx_slot : !rx_slot;

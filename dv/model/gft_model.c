@@ -909,6 +909,9 @@ static void count(int p, int k, uint64_t v) {
 
 static void count_drop(int p, int r) { count(p, GFT_CNT_DROP(r), 1); }
 
+/* Drops whose count a test derives itself where the model does not follow their cause */
+DPI void m_drop_add(int p, int r, int n) { count(p, GFT_CNT_DROP(r), (uint64_t)n); }
+
 /* ---------------------------------------------------------------- */
 /* Buffer admission, maximum residence and timestamp FIFOs */
 
@@ -1373,6 +1376,39 @@ static void frer_add(int s, int c) {
   if (frer[s]) frer[s]->cnt[c]++;
 }
 
+/* ---------------------------------------------------------------- */
+/* FRER reset timer */
+
+/*
+ * The timer runs whole TICK_DIV periods from the latest pass or row write, not from tick edges,
+ * so it can fire up to one tick away from the design. A test reads counter 5 away from that edge.
+ */
+static int64_t frer_timer_mark[MAX_STREAMS];
+static uint64_t frer_timer_passed[MAX_STREAMS];
+
+static void frer_timer_arm(int s, int64_t cyc) {
+  frer_timer_mark[s] = cyc;
+  frer_timer_passed[s] = frer[s] ? frer[s]->cnt[0] : 0;
+}
+
+static void frer_timer_poll(int64_t cyc) {
+  int64_t div = sw_tick & 0xffff;
+  if (div < 1) div = 1;
+  for (int s = 0; s < nstreams; s++) {
+    frer_t *F = frer[s];
+    if (!F || F->mode != 3) continue;
+    int64_t ticks = (int64_t)((F->w0 >> 26) & 0x3f) | ((int64_t)(F->w1 & 0x3ff) << 6);
+    if (!ticks) continue;
+    if (F->cnt[0] != frer_timer_passed[s]) {
+      frer_timer_arm(s, cyc);
+    } else if (cyc - frer_timer_mark[s] >= ticks * div) {
+      F->take_any = 1;
+      F->cnt[5]++;
+      frer_timer_arm(s, cyc);
+    }
+  }
+}
+
 static int rec_count(int stream, int seq) {
   int n = 0;
   for (int i = 0; i < MAX_RECS; i++)
@@ -1791,6 +1827,7 @@ DPI void m_advance(long long c, long long ptp) {
   }
   now_cyc = c;
   vb_latent_poll(c);
+  frer_timer_poll(c);
 }
 
 /* A frame whose delimiter word is sent now on port p */
@@ -2557,6 +2594,7 @@ static void tbl_execute(void) {
         F->take_any = 1;
         F->gen = 0;
         vb_latent_row(index, d, now_cyc, frer_get, frer_add);
+        frer_timer_arm(index, now_cyc);
       } else {
         memset(tbl_answer, 0, sizeof(tbl_answer));
         if (frer[index]) {

@@ -314,6 +314,7 @@
         int pcp;
         bit rtag;
         int check_end;
+        int frame_end;
         logic [31:0] sent;
         len = cover_len[gd][gp];
         if (kind == SmdContinue) len++;
@@ -322,7 +323,7 @@
         if (ending == EndGood) begin
           if (cover_len[gd][gp] < 4) check_end = EndBadCheck;
           else if (sent == ~crc) check_end = EndGood;
-          else if (kind != SmdExpress && sent == (~crc ^ 32'h0000_FFFF)) check_end = EndContinues;
+          else if (sent == (~crc ^ 32'h0000_FFFF)) check_end = EndContinues;
           else check_end = EndBadCheck;
         end
         state = 0;
@@ -335,9 +336,11 @@
             rtag = len >= 18 && {cover_head[gd][gp][16], cover_head[gd][gp][17]} == 16'hF1C1;
           end
           rtag = rtag || (len >= 14 && {cover_head[gd][gp][12], cover_head[gd][gp][13]} == 16'hF1C1);
-          cov_frame.sample(gd == 1, len, pcp, rtag, check_end);
+          // Count an express frame with the check value of a non-final mPacket as a bad FCS here
+          frame_end = check_end == EndContinues ? EndBadCheck : check_end;
+          cov_frame.sample(gd == 1, len, pcp, rtag, frame_end);
           if (gd == 1) begin
-            cov_cut.sample(cover_cut[gp], check_end);
+            cov_cut.sample(cover_cut[gp], frame_end);
             cover_gate_frame(gp, t_start, longint'(ptp_ns));
           end
         end

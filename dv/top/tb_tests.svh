@@ -62,6 +62,7 @@ task automatic run_test(input string name);
       run_test_va(name, found);
       if (!found) run_test_vb(name, found);
       if (!found) run_test_vc(name, found);
+      if (!found) run_test_cov(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
   endcase

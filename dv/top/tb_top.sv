@@ -794,6 +794,7 @@ module tb_top;
   `include "tb_tests_va.svh"
   `include "tb_tests_vb.svh"
   `include "tb_tests_vc.svh"
+  `include "tb_tests_cov.svh"
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

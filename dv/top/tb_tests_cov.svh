@@ -226,16 +226,17 @@ task automatic cov_port_round(input bit rx_traffic, input bit tx_traffic);
              drops - drops_before, rx_aborted - aborts_rx);
     check(rx_aborted - aborts_rx == longint'(rx_traffic), $sformatf(
           "port %0d counts %0d frames ended with RxAbort, %0d expected", CovVictim, rx_aborted - aborts_rx, rx_traffic));
-    // whether the copy on the wire counts as a drop is not given, so it may add one
-    check(drops - drops_before >= longint'(rx_traffic) && drops - drops_before <= longint'(rx_traffic) +
-          longint'(tx_traffic), $sformatf("port %0d counts %0d drops for the reset", CovVictim, drops - drops_before));
-    if (!tx_traffic) m_drop_add(CovVictim, GFT_DROP_SOFT_RESET, int'(rx_traffic));
+    // the frame on the wire is not a drop
+    check(drops - drops_before == longint'(rx_traffic), $sformatf("port %0d counts %0d drops for the reset, %0d expected",
+                                                                  CovVictim, drops - drops_before, rx_traffic));
+    m_drop_add(CovVictim, GFT_DROP_SOFT_RESET, int'(rx_traffic));
   end
   check(tx_frames[CovFar] == far_sent, $sformatf("no copy of the aborted frame left port %0d", CovFar));
   check(tx_aborts[CovVictim] == aborts + int'(tx_traffic), $sformatf(
         "port %0d ended %0d frames with Error words", CovVictim, tx_aborts[CovVictim] - aborts));
   check(tx_frames[CovVictim] == victim_sent, $sformatf("no frame completed on port %0d", CovVictim));
-  if (!tx_traffic) rdc(GFT_PORT_BASE(CovVictim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_SOFT_RESET)));
+  rdc(GFT_PORT_BASE(CovVictim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_SOFT_RESET)));
+  rdc(GFT_PORT_BASE(CovVictim) + GFT_COUNTER_LO(GFT_CNT_TX_FRAMES));
 
   // release and send a frame each way
   m_inflight_optional();

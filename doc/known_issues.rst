@@ -116,9 +116,6 @@ Open faults
   that counter after a short injection.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
-* An injected frame shorter than 60 bytes without its FCS is counted at the
-  CPU port as ``RX_RUNT`` and ``DropRxError`` instead of ``DropShort``. The
-  frame is dropped as it should be (``make top TEST=cov_cpu_short``).
 * At one phase of the receive words, a first fragment with a bad check
   value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
   as ``DropRxError``. At 15 other phases both count 2 (``make top

@@ -55,394 +55,42 @@ module gft_gls_sram_array #(
 
 endmodule
 
-module RM_IHPSG13_1P_64x64_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [5:0] A_ADDR,
-    input logic [63:0] A_DIN,
-    input logic A_DLY,
-    output logic [63:0] A_DOUT,
-    input logic [63:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [5:0] A_BIST_ADDR,
-    input logic [63:0] A_BIST_DIN,
-    input logic [63:0] A_BIST_BM
-);
+// Fill the macro stubs with the array. The include path starts at the top
+// folder of the project, so the simulator must run there.
+`define GFT_SRAM_MODELS
 
-  gft_gls_sram_array #(
-      .Depth(64),
-      .AddrW(6),
-      .Width(64),
-      .Ports(1)
-  ) u_array (
-      .clk (A_CLK),
-      .men (A_MEN),
-      .wen (A_WEN),
-      .ren (A_REN),
-      .addr(A_ADDR),
-      .din (A_DIN),
-      .bm  (A_BM),
-      .dout(A_DOUT)
+`define GFT_SRAM_MODEL_1P(DEPTH, WIDTH) \
+  gft_gls_sram_array #( \
+      .Depth(DEPTH), \
+      .Width(WIDTH), \
+      .Ports(1) \
+  ) u_array ( \
+      .clk (A_CLK), \
+      .men (A_MEN), \
+      .wen (A_WEN), \
+      .ren (A_REN), \
+      .addr(A_ADDR), \
+      .din (A_DIN), \
+      .bm  (A_BM), \
+      .dout(A_DOUT) \
   );
 
-endmodule
-
-module RM_IHPSG13_1P_256x64_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [7:0] A_ADDR,
-    input logic [63:0] A_DIN,
-    input logic A_DLY,
-    output logic [63:0] A_DOUT,
-    input logic [63:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [7:0] A_BIST_ADDR,
-    input logic [63:0] A_BIST_DIN,
-    input logic [63:0] A_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(256),
-      .AddrW(8),
-      .Width(64),
-      .Ports(1)
-  ) u_array (
-      .clk (A_CLK),
-      .men (A_MEN),
-      .wen (A_WEN),
-      .ren (A_REN),
-      .addr(A_ADDR),
-      .din (A_DIN),
-      .bm  (A_BM),
-      .dout(A_DOUT)
+`define GFT_SRAM_MODEL_2P(DEPTH, WIDTH, A_MASK, B_MASK) \
+  gft_gls_sram_array #( \
+      .Depth(DEPTH), \
+      .Width(WIDTH), \
+      .Ports(2) \
+  ) u_array ( \
+      .clk ({B_CLK, A_CLK}), \
+      .men ({B_MEN, A_MEN}), \
+      .wen ({B_WEN, A_WEN}), \
+      .ren ({B_REN, A_REN}), \
+      .addr({B_ADDR, A_ADDR}), \
+      .din ({B_DIN, A_DIN}), \
+      .bm  ({B_MASK, A_MASK}), \
+      .dout({B_DOUT, A_DOUT}) \
   );
 
-endmodule
+`include "rtl/mem/gft_sram_macro_stubs.sv"
 
-module RM_IHPSG13_1P_512x64_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [8:0] A_ADDR,
-    input logic [63:0] A_DIN,
-    input logic A_DLY,
-    output logic [63:0] A_DOUT,
-    input logic [63:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [8:0] A_BIST_ADDR,
-    input logic [63:0] A_BIST_DIN,
-    input logic [63:0] A_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(512),
-      .AddrW(9),
-      .Width(64),
-      .Ports(1)
-  ) u_array (
-      .clk (A_CLK),
-      .men (A_MEN),
-      .wen (A_WEN),
-      .ren (A_REN),
-      .addr(A_ADDR),
-      .din (A_DIN),
-      .bm  (A_BM),
-      .dout(A_DOUT)
-  );
-
-endmodule
-
-module RM_IHPSG13_1P_1024x64_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [9:0] A_ADDR,
-    input logic [63:0] A_DIN,
-    input logic A_DLY,
-    output logic [63:0] A_DOUT,
-    input logic [63:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [9:0] A_BIST_ADDR,
-    input logic [63:0] A_BIST_DIN,
-    input logic [63:0] A_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(1024),
-      .AddrW(10),
-      .Width(64),
-      .Ports(1)
-  ) u_array (
-      .clk (A_CLK),
-      .men (A_MEN),
-      .wen (A_WEN),
-      .ren (A_REN),
-      .addr(A_ADDR),
-      .din (A_DIN),
-      .bm  (A_BM),
-      .dout(A_DOUT)
-  );
-
-endmodule
-
-module RM_IHPSG13_1P_2048x64_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [10:0] A_ADDR,
-    input logic [63:0] A_DIN,
-    input logic A_DLY,
-    output logic [63:0] A_DOUT,
-    input logic [63:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [10:0] A_BIST_ADDR,
-    input logic [63:0] A_BIST_DIN,
-    input logic [63:0] A_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(2048),
-      .AddrW(11),
-      .Width(64),
-      .Ports(1)
-  ) u_array (
-      .clk (A_CLK),
-      .men (A_MEN),
-      .wen (A_WEN),
-      .ren (A_REN),
-      .addr(A_ADDR),
-      .din (A_DIN),
-      .bm  (A_BM),
-      .dout(A_DOUT)
-  );
-
-endmodule
-
-module RM_IHPSG13_2P_64x32_c2 (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [5:0] A_ADDR,
-    input logic [31:0] A_DIN,
-    input logic A_DLY,
-    output logic [31:0] A_DOUT,
-    input logic B_CLK,
-    input logic B_MEN,
-    input logic B_WEN,
-    input logic B_REN,
-    input logic [5:0] B_ADDR,
-    input logic [31:0] B_DIN,
-    input logic B_DLY,
-    output logic [31:0] B_DOUT
-);
-
-  gft_gls_sram_array #(
-      .Depth(64),
-      .AddrW(6),
-      .Width(32),
-      .Ports(2)
-  ) u_array (
-      .clk ({B_CLK, A_CLK}),
-      .men ({B_MEN, A_MEN}),
-      .wen ({B_WEN, A_WEN}),
-      .ren ({B_REN, A_REN}),
-      .addr({B_ADDR, A_ADDR}),
-      .din ({B_DIN, A_DIN}),
-      .bm  ('1),
-      .dout({B_DOUT, A_DOUT})
-  );
-
-endmodule
-
-module RM_IHPSG13_2P_256x32_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [7:0] A_ADDR,
-    input logic [31:0] A_DIN,
-    input logic A_DLY,
-    output logic [31:0] A_DOUT,
-    input logic [31:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [7:0] A_BIST_ADDR,
-    input logic [31:0] A_BIST_DIN,
-    input logic [31:0] A_BIST_BM,
-    input logic B_CLK,
-    input logic B_MEN,
-    input logic B_WEN,
-    input logic B_REN,
-    input logic [7:0] B_ADDR,
-    input logic [31:0] B_DIN,
-    input logic B_DLY,
-    output logic [31:0] B_DOUT,
-    input logic [31:0] B_BM,
-    input logic B_BIST_CLK,
-    input logic B_BIST_EN,
-    input logic B_BIST_MEN,
-    input logic B_BIST_WEN,
-    input logic B_BIST_REN,
-    input logic [7:0] B_BIST_ADDR,
-    input logic [31:0] B_BIST_DIN,
-    input logic [31:0] B_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(256),
-      .AddrW(8),
-      .Width(32),
-      .Ports(2)
-  ) u_array (
-      .clk ({B_CLK, A_CLK}),
-      .men ({B_MEN, A_MEN}),
-      .wen ({B_WEN, A_WEN}),
-      .ren ({B_REN, A_REN}),
-      .addr({B_ADDR, A_ADDR}),
-      .din ({B_DIN, A_DIN}),
-      .bm  ({B_BM, A_BM}),
-      .dout({B_DOUT, A_DOUT})
-  );
-
-endmodule
-
-module RM_IHPSG13_2P_512x32_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [8:0] A_ADDR,
-    input logic [31:0] A_DIN,
-    input logic A_DLY,
-    output logic [31:0] A_DOUT,
-    input logic [31:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [8:0] A_BIST_ADDR,
-    input logic [31:0] A_BIST_DIN,
-    input logic [31:0] A_BIST_BM,
-    input logic B_CLK,
-    input logic B_MEN,
-    input logic B_WEN,
-    input logic B_REN,
-    input logic [8:0] B_ADDR,
-    input logic [31:0] B_DIN,
-    input logic B_DLY,
-    output logic [31:0] B_DOUT,
-    input logic [31:0] B_BM,
-    input logic B_BIST_CLK,
-    input logic B_BIST_EN,
-    input logic B_BIST_MEN,
-    input logic B_BIST_WEN,
-    input logic B_BIST_REN,
-    input logic [8:0] B_BIST_ADDR,
-    input logic [31:0] B_BIST_DIN,
-    input logic [31:0] B_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(512),
-      .AddrW(9),
-      .Width(32),
-      .Ports(2)
-  ) u_array (
-      .clk ({B_CLK, A_CLK}),
-      .men ({B_MEN, A_MEN}),
-      .wen ({B_WEN, A_WEN}),
-      .ren ({B_REN, A_REN}),
-      .addr({B_ADDR, A_ADDR}),
-      .din ({B_DIN, A_DIN}),
-      .bm  ({B_BM, A_BM}),
-      .dout({B_DOUT, A_DOUT})
-  );
-
-endmodule
-
-module RM_IHPSG13_2P_1024x32_c2_bm_bist (
-    input logic A_CLK,
-    input logic A_MEN,
-    input logic A_WEN,
-    input logic A_REN,
-    input logic [9:0] A_ADDR,
-    input logic [31:0] A_DIN,
-    input logic A_DLY,
-    output logic [31:0] A_DOUT,
-    input logic [31:0] A_BM,
-    input logic A_BIST_CLK,
-    input logic A_BIST_EN,
-    input logic A_BIST_MEN,
-    input logic A_BIST_WEN,
-    input logic A_BIST_REN,
-    input logic [9:0] A_BIST_ADDR,
-    input logic [31:0] A_BIST_DIN,
-    input logic [31:0] A_BIST_BM,
-    input logic B_CLK,
-    input logic B_MEN,
-    input logic B_WEN,
-    input logic B_REN,
-    input logic [9:0] B_ADDR,
-    input logic [31:0] B_DIN,
-    input logic B_DLY,
-    output logic [31:0] B_DOUT,
-    input logic [31:0] B_BM,
-    input logic B_BIST_CLK,
-    input logic B_BIST_EN,
-    input logic B_BIST_MEN,
-    input logic B_BIST_WEN,
-    input logic B_BIST_REN,
-    input logic [9:0] B_BIST_ADDR,
-    input logic [31:0] B_BIST_DIN,
-    input logic [31:0] B_BIST_BM
-);
-
-  gft_gls_sram_array #(
-      .Depth(1024),
-      .AddrW(10),
-      .Width(32),
-      .Ports(2)
-  ) u_array (
-      .clk ({B_CLK, A_CLK}),
-      .men ({B_MEN, A_MEN}),
-      .wen ({B_WEN, A_WEN}),
-      .ren ({B_REN, A_REN}),
-      .addr({B_ADDR, A_ADDR}),
-      .din ({B_DIN, A_DIN}),
-      .bm  ({B_BM, A_BM}),
-      .dout({B_DOUT, A_DOUT})
-  );
-
-endmodule
+`undef GFT_SRAM_MODELS

@@ -2,6 +2,7 @@ rtl/common/gft_pkg.sv
 rtl/frer/gft_frer_pkg.sv
 rtl/gate/gft_gcl_pkg.sv
 rtl/mem/gft_sram_macro_stubs.sv
+rtl/mem/gft_sram_macro.sv
 rtl/mem/gft_sram_1p_tile.sv
 rtl/mem/gft_sram_2p_tile.sv
 rtl/mem/gft_ram_1p.sv

@@ -135,6 +135,16 @@ both take the new list at the edge that ends the swap cycle. The job
 ``gate_status_lag`` runs the same-cycle check alone as a bounded proof to
 depth 12.
 
+The five invariants that make the proof inductive are ``inv_banks`` (every
+written entry of both banks holds what was written), ``inv_reads_in_flight``
+(each RAM read in flight belongs to the requester waiting for it and carries
+its entry), ``inv_running_list`` (the main tracker runs the ghost's list),
+``inv_pending_list`` (the pending list and its fetched entry 0 are the
+committed ones) and ``inv_commit_status`` (only a commit sets pending, and no
+step is in progress). They are also concurrent assertions with the same
+expressions in ``gft_gate_engine_sva.sv``, so ``formal_sva`` checks them in
+every cycle of its random run.
+
 FRER recovery
 -------------
 

@@ -146,11 +146,3 @@ Verification gaps
   frames of PCP 0, 1, 2 and 4, transmitted runts and oversize frames
   (which the switch never sends), and eight crosses of a reset with and
   without traffic.
-* The five induction invariants of the gate engine proof (``inv_banks``,
-  ``inv_reads_in_flight``, ``inv_running_list``, ``inv_pending_list`` and
-  ``inv_commit_status``) have no concurrent SVA in
-  ``gft_gate_engine_sva.sv``, so the simulator never runs them. Every other
-  proved property of the three harnesses is written again there or in the
-  other two SVA modules (``gate_and_status_same_cycle`` has the expression
-  of ``gate_in_list``, and the eight cell manager invariants run together as
-  ``proof_invariants``).

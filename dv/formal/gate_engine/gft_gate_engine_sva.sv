@@ -16,7 +16,12 @@ module gft_gate_engine_sva
     input logic                ram_we,
     input logic [      IdxW:0] ram_addr,
     input logic                list_bank,
-    input logic                ghost_pending
+    input logic                ghost_pending,
+    input logic                banks_match,
+    input logic                reads_match,
+    input logic                running_match,
+    input logic                pending_match,
+    input logic                status_match
 );
 
   int unsigned failures = 0;
@@ -79,6 +84,43 @@ module gft_gate_engine_sva
     failures++;
     $error("gft_gate_engine_sva: admin write to bank %0d while bank %0d runs", ram_addr[IdxW],
            list_bank);
+  end
+
+  // Induction invariants of the proof
+  inv_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) banks_match)
+  else begin
+    failures++;
+    $error("gft_gate_engine_sva: a written list entry differs from the ghost bank");
+  end
+
+  inv_reads_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_match)
+  else begin
+    failures++;
+    $error("gft_gate_engine_sva: a RAM read in flight does not match its requester");
+  end
+
+  inv_running_list :
+  assert property (@(posedge clk) disable iff (!rst_n) running_match)
+  else begin
+    failures++;
+    $error("gft_gate_engine_sva: the main tracker's list differs from the ghost's running list");
+  end
+
+  inv_pending_list :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_match)
+  else begin
+    failures++;
+    $error("gft_gate_engine_sva: the pending list or its entry 0 differs from the commit");
+  end
+
+  inv_commit_status :
+  assert property (@(posedge clk) disable iff (!rst_n) status_match)
+  else begin
+    failures++;
+    $error("gft_gate_engine_sva: pending %0b swapped %0b against the ghost's pending %0b", pending,
+           swapped, ghost_pending);
   end
 
 endmodule

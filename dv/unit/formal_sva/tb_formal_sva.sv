@@ -161,7 +161,12 @@ module tb_formal_sva;
       .ram_we         (u_dut.ram_we),
       .ram_addr       (u_dut.ram_addr),
       .list_bank      (list_bank),
-      .ghost_pending  (ghost_pending)
+      .ghost_pending  (ghost_pending),
+      .banks_match    (inv_ram),
+      .reads_match    (inv_reads),
+      .running_match  (inv_main),
+      .pending_match  (inv_first),
+      .status_match   (inv_status)
   );
 
   task automatic gate_drive();

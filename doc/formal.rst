@@ -28,9 +28,13 @@ A job is stopped when one of its processes uses 1,800 s of processor time
 runs for an hour (``FORMAL_TIMEOUT``), shown as ``TIMEOUT``. Either fails
 the run. The bound is on processor time because a busy machine stretches
 the wall-clock time of a job several times over (``cell_mgr_cover`` took
-597 s for 110 s of processor time in one run). With three FRER records per
-context, the solver of ``frer_cover`` needs a little over 900 s of processor
-time to reach its second cover at step 18.
+597 s for 110 s of processor time in one run).
+
+The cover tasks of the gate engine and FRER write their trace files with
+the simulator of Yosys from the solver's witness (``vcd_sim on``). Without
+it the solver's own trace dump asks the solver for every signal of every
+step, which for the FRER harness, with its seven 64-bit counters per
+stream row, took far longer than finding the trace (see Results).
 
 The proof engines read the RTL through Yosys's built-in SystemVerilog
 frontend, which accepts immediate assertions and clocked one-expression
@@ -196,21 +200,35 @@ Results
 
 The table gives each job as ``make formal`` runs it, with its engine and
 depth. A k-induction depth of 2 assumes the properties in two consecutive
-cycles and proves them in the next. The times are from one run of
-``JOBS=3 make formal`` on a shared, busy machine, three jobs at a time
-(14 min in all), and vary widely between runs.
+cycles and proves them in the next. The wall-clock times of the two cell
+manager jobs are from one run of ``JOBS=3 make formal`` (14 min in all).
+The gate engine jobs were run on their own, three at a time, and each FRER
+job alone, all on a machine whose load average was near 40 on 8 cores.
+Times vary widely between runs. The processor time that sby reports is in
+parentheses.
 
-====================  ===================  ===================================  ======
+====================  ===================  ===================================  ============
 Job                   Engine               Result                               Time
-====================  ===================  ===================================  ======
+====================  ===================  ===================================  ============
 ``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      101 s
 ``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       314 s
-``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          55 s
-``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 17        347 s
-``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      50 s
-``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      421 s
-``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  521 s
-====================  ===================  ===================================  ======
+``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          134 s (19 s)
+``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 17        164 s (25 s)
+``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      125 s (17 s)
+``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      1,261 s
+                                                                                (361 s)
+``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  122 s (99 s)
+====================  ===================  ===================================  ============
+
+Before ``vcd_sim`` was set, ``frer_cover`` was the longest job of
+continuous integration, at a little over 900 s of processor time. In a run
+of that job alone in this release (``bash scripts/formal.sh`` with a job
+list of ``frer_cover`` only), the solver reached the second commit at step
+18 after 63 s. Writing that trace file then took 24.5 minutes, after which
+the parked pass was reached at step 18 in another 9 s. The run was stopped
+while it wrote the second trace file, after 666 s of the solver's processor
+time. With ``vcd_sim on`` the same job, with the same two covers, depth and
+engine, took 122 s, or 99 s of processor time, trace files included.
 
 Known issues
 ------------

@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 19
 cover: mode cover
 cover: depth 24
+cover: vcd_sim on
 
 [engines]
 bmc: smtbmc bitwuzla

@@ -446,7 +446,7 @@ module gft_frer_formal
     end else begin
       for (int unsigned p = 0; p < NumPaths; p++) begin
         for (int unsigned s = 0; s < 2; s++) begin
-          if ((slot_state[p][s] == SlotFree) && u_dut.records[2*p+s].valid) begin
+          if ((slot_state[p][s] == SlotFree) && record_valid[p][s]) begin
             if (release_wait[p][s] != '1) release_wait[p][s] <= release_wait[p][s] + 1'b1;
           end else begin
             release_wait[p][s] <= '0;

@@ -8,6 +8,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 24
+cover: vcd_sim on
 same_cycle: mode bmc
 same_cycle: depth 12
 

@@ -112,6 +112,12 @@ Open faults
   pause inside a frame while every port is busy.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
+* The switch does not yet give up a waiting parked FRER copy when a second
+  frame of its context starts behind it, and it keeps a record that waits
+  for a cut-through commit in its context's ring. ``make top
+  TEST=frer_given_up`` (default and large builds), ``frer_three_frames`` and
+  ``frer_ct_ring`` fail on these, because the reference model follows both
+  rules.
 
 Verification gaps
 -----------------
@@ -129,6 +135,10 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
+  For the same reason no top-level test commits a number behind the
+  window, which only a late cut-through commit can do from the ports. The
+  rule that such a commit lowers the lost counter only for a number counted
+  lost while its copy was pending is in the model but not exercised there.
 * The random frame lengths of the top-level tests come from the
   simulator's own generator, so the simulator and Verilator run different
   stimuli and a failure seen in one is not replayed in the other.

@@ -231,6 +231,8 @@ static frer_t *frer[MAX_STREAMS];
 typedef struct {
   int stream, seq, frame, used;
   int passed_waiting;
+  /* the number was counted lost while this copy was pending */
+  int lost;
 } frec_t;
 
 #define MAX_RECS 256
@@ -266,6 +268,8 @@ typedef struct {
   int adm_tracked, adm_fail, cells, charged, crec;
   /* a parked copy whose end waits for the accepted copy of its number */
   int waiting, wait_id, wait_port;
+  /* a waiting parked copy given up because a second frame of its context started behind it */
+  int given_up;
   /* first cycle its end can be taken, after the ends ahead of it in its context */
   int64_t ready_cyc;
   /* cut-through: copies that must or may cut through, and those that left stomped */
@@ -1339,7 +1343,25 @@ static int frer_class_at(frer_t *F, int s, int header) {
 
 static int frer_class(frer_t *F, int s) { return frer_class_at(F, s, 0); }
 
-static void frer_commit(frer_t *F, int s) {
+/*
+ * Flag the records of numbers that a commit moving R from r to s counts
+ * lost: numbers now L or more behind s that were inside the window with
+ * their bit clear, or ahead of it.
+ */
+static void frer_mark_lost(const frer_t *F, int r, int s) {
+  int L = F->hist_len;
+  for (int i = 0; i < MAX_RECS; i++) {
+    if (!recs[i].used || !frer[recs[i].stream] || frer[recs[i].stream] != F) continue;
+    int before = (int16_t)(uint16_t)(recs[i].seq - r);
+    int after = (int16_t)(uint16_t)(recs[i].seq - s);
+    if (after > -L || before <= -L) continue;
+    if (before <= 0 && ((F->hbits >> (-before)) & 1)) continue;
+    recs[i].lost = 1;
+  }
+}
+
+/* Commit s for the copy of record rec (-1 for none) */
+static void frer_commit(frer_t *F, int s, int rec) {
   int L = F->hist_len;
   int d = (int16_t)(uint16_t)(s - F->rseq);
   uint64_t lmask = L >= 64 ? ~0ULL : ((1ULL << L) - 1);
@@ -1352,6 +1374,7 @@ static void frer_commit(frer_t *F, int s) {
   }
   if (d != 1) F->cnt[2]++;
   if (d > 0) {
+    frer_mark_lost(F, F->rseq, s);
     for (int i = 0; i < d && i < L; i++) {
       int pos = L - 1 - i;
       if (!((F->hbits >> pos) & 1)) F->cnt[4]++;
@@ -1362,8 +1385,8 @@ static void frer_commit(frer_t *F, int s) {
     F->rseq = s;
   } else if (d > -L) {
     F->hbits |= 1ULL << (-d);
-  } else if (F->cnt[4]) {
-    /* counted as lost when it left the window */
+  } else if (rec >= 0 && recs[rec].lost && F->cnt[4]) {
+    /* counted lost while this copy was pending; a number left behind by take-any was never counted */
     F->cnt[4]--;
   }
 }
@@ -1389,6 +1412,7 @@ static int rec_new(int stream, int seq, int frame) {
       recs[i].stream = stream;
       recs[i].seq = seq;
       recs[i].frame = frame;
+      recs[i].lost = 0;
       return i;
     }
   fail("model ran out of FRER records");
@@ -1585,7 +1609,7 @@ static int rx_end_body(inflight_t *fi) {
   const frame_t *f = frames[fi->id];
   int p = fi->port, opt = (fi->flags & RXF_OPTIONAL) != 0;
   int err = rx_error(fi);
-  inflight_t *acc = fi->rec >= 0 && fi->frer_role == 2 && !err ? accepted_in_flight(fi) : 0;
+  inflight_t *acc = fi->rec >= 0 && fi->frer_role == 2 && !err && !fi->given_up ? accepted_in_flight(fi) : 0;
   if (acc) {
     note("port %d parked copy of stream %d seq %d waits for the copy from port %d", p, fi->stream, fi->seq, acc->port);
     fi->waiting = 1;
@@ -1626,6 +1650,9 @@ static int rx_end_body(inflight_t *fi) {
     return 0;
   }
   if (!fi->mask && !opt) {
+    /* a frame whose copies all cut through stomped is still refused its later cells */
+    if (fi->ct_gone && !adm_on && frame_cells(f->len) > (int)(port[p].cell_limit & 0x7ff))
+      count_drop(p, GFT_DROP_TRUNCATED);
     if (!fi->ct_gone) count_drop(p, GFT_DROP_NO_DEST);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
@@ -1669,7 +1696,7 @@ static int rx_end_body(inflight_t *fi) {
 
   /* recovery at the end */
   if (fi->rec >= 0 && F) {
-    int c = frer_class(F, fi->seq);
+    int c = fi->given_up ? 1 : frer_class(F, fi->seq);
     if (c == 1) {
       F->cnt[1]++;
       count_drop(p, GFT_DROP_FRER_DUPLICATE);
@@ -1698,7 +1725,7 @@ static int rx_end_body(inflight_t *fi) {
         expect_copy(fi, d, rtag_op, rseq, opt);
     }
     if (fi->rec >= 0 && F) {
-      frer_commit(F, fi->seq);
+      frer_commit(F, fi->seq, fi->rec);
       F->delivered[fi->seq]++;
     }
   }
@@ -1798,6 +1825,25 @@ DPI void m_advance(long long c, long long ptp) {
   vb_latent_poll(c);
 }
 
+/*
+ * A context holds a waiting parked copy and one frame behind it. When a
+ * second frame starts behind it, the parked copy is given up: its end is
+ * taken at once and discarded as a duplicate.
+ */
+static void frer_give_up(const inflight_t *nf) {
+  for (int i = 0; i < ninfl; i++) {
+    inflight_t *w = &infl[i];
+    if (w == nf || !w->waiting || w->given_up || !same_context(w, nf)) continue;
+    int behind = 0;
+    for (int k = 0; k < ninfl; k++)
+      if (&infl[k] != w && same_context(&infl[k], w) && infl[k].sfd_cyc > w->sfd_cyc) behind++;
+    if (behind < 2) continue;
+    note("port %d parked copy of stream %d seq %d given up", w->port, w->stream, w->seq);
+    w->given_up = 1;
+    w->waiting = 0;
+  }
+}
+
 /* A frame whose delimiter word is sent now on port p */
 DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_ptp) {
   const frame_t *f = frames[id];
@@ -1822,6 +1868,7 @@ DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_p
   fi->hdr_cyc = sfd_cyc + (int64_t)((22 / 4 + 1) * 64) / 25;
   fi->end_cyc = sfd_cyc + (int64_t)((f->len / 4 + 1) * 64) / 25 + 1;
   if (fi->end_cyc <= fi->hdr_cyc) fi->end_cyc = fi->hdr_cyc + 1;
+  frer_give_up(fi);
 }
 
 /* An injected frame (without FCS) whose first data word is taken now */

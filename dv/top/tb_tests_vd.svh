@@ -1,4 +1,4 @@
-// Top-level tests of the guard band on an idle port
+// Top-level tests of the guard band on an idle port and of crowded FRER contexts
 
 import "DPI-C" function void m_lone_tolerance(input longint ns);
 import "DPI-C" function longint m_lone_checked();
@@ -12,6 +12,8 @@ task automatic run_test_vd(input string name, output bit known);
   known = 1'b1;
   case (name)
     "guard_tight": t_guard_tight();
+    "frer_given_up": t_frer_given_up();
+    "frer_ct_ring": t_frer_ct_ring();
     default: known = 1'b0;
   endcase
 endtask
@@ -264,4 +266,87 @@ task automatic t_guard_tight();
                                                                       m_lone_missed()));
   check(m_lone_delay_max() <= GuardLead, $sformatf("largest delay from fit to start %0d ns, at most %0d ns",
                                                     m_lone_delay_max(), GuardLead));
+endtask
+
+// ------------------------------------------------------------------
+// FRER: parked copies and records of crowded contexts
+
+// A parked copy of s waits for a long accepted copy of s on the other path while four frames start
+// behind it on its own path. When the second of them starts, the parked copy is given up, and the
+// frames behind are decided without waiting. The accepted copy passes s in the first round and ends
+// bad in the second, so s is lost there.
+task automatic t_frer_given_up();
+  int history;
+  history = 8;
+  recover_setup(history);
+  rec_alone(PathA, 40);
+  for (int round = 0; round < 2; round++) begin
+    int first, accepted;
+    longint t0;
+    first = 41 + 10 * round;
+    apb_sync();
+    t0 = cyc + 50;
+    accepted = rec_frame(first, 1500);
+    if (round == 1) m_frame_bad_fcs(accepted);
+    send(PathA, accepted, 0, t0);
+    for (int k = 0; k < 4; k++) send(PathB, rec_frame(first + k, 64), 0, t0 + 60);
+    drain(20000);
+    check(m_frer_delivered(RecStream, first) == (round == 0 ? 1 : 0), $sformatf(
+          "the model delivers %0d %0d times", first, m_frer_delivered(RecStream, first)));
+    for (int k = 1; k < 4; k++)
+      check(m_frer_delivered(RecStream, first + k) == 1, $sformatf("the model delivers %0d once", first + k));
+    rec_counters();
+  end
+
+  // the window moves past the number lost in the second round
+  for (int s = 55; s <= 52 + history + 1; s++) rec_alone(PathA, s);
+  drain(20000);
+  rec_counters();
+  check(tx_frames[Eg] == 8 + history - 1, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], 8 + history - 1));
+endtask
+
+// A stored frame of a RECOVER stream is truncated by its port's cell limit while its copy cuts
+// through, so its record waits for the cut-through copy's commit. Three short frames of the stream
+// follow at once on the same port, and each must find a record and pass. In the later rounds the
+// queue max SDU stomps the cut-through copy, so the record waits its full 192 cycles without a
+// commit while the three headers come.
+task automatic t_frer_ct_ring();
+  longint dmac, truncated;
+  longint counters[7];
+  int unsigned v;
+  bit err;
+  int index;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d807);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(24, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  for (int round = 0; round < 8; round++) begin
+    int first;
+    first = 60 + 10 * round;
+
+    // queue max SDU of 600 bytes for the top class from the fifth round
+    if (round == 4) begin
+      index = (NC - 1) / 2;
+      rd_raw(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * index, v, err);
+      v = (NC - 1) % 2 ? (v & 'h0000_ffff) | (600 << 16) : (v & 'hffff_0000) | 600;
+      wr(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * index, v);
+    end
+    apb_sync();
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d800), vtag(7, 1), first, 1000));
+    for (int k = 1; k < 4; k++) send(CtIn, frame(dmac, mac('h0200, 'h0000_d800), vtag(7, 1), first + k, 64));
+    drain(30000);
+    check(m_frer_delivered(24, first) == (round < 4 ? 1 : 0), $sformatf("the model delivers %0d %0d times", first,
+                                                                       m_frer_delivered(24, first)));
+    for (int k = 1; k < 4; k++)
+      check(m_frer_delivered(24, first + k) == 1, $sformatf("the model delivers %0d once", first + k));
+  end
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+  check(truncated == 8, $sformatf("%0d of 8 long stored frames truncated by the port cell limit", truncated));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  frer_stats(24, counters);
+  apb_sync();
 endtask

@@ -113,8 +113,9 @@ Open faults
   frame is dropped as it should be (``make top TEST=cov_cpu_short``).
 * At one phase of the receive words, a first fragment with a bad check
   value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
-  as ``DropRxError``. At 15 other phases both count 2 (``make top
-  TEST=cov_mm_checks``).
+  as ``DropRxError``, and in Verilator the assertion ``port_never_waits`` of
+  the ingress writer of the port's preemptable context fails at that point.
+  At 15 other phases both count 2 (``make top TEST=cov_mm_checks``).
 
 Verification gaps
 -----------------

@@ -118,8 +118,9 @@ Open faults
   their reset sweep in simulation. The testbenches give the reset an edge.
 * At one phase of the receive words, a first fragment with a bad check
   value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
-  as ``DropRxError``. At 15 other phases both count 2 (``make top
-  TEST=cov_mm_checks``).
+  as ``DropRxError``, and in Verilator the assertion ``port_never_waits`` of
+  the ingress writer of the port's preemptable context fails at that point.
+  At 15 other phases both count 2 (``make top TEST=cov_mm_checks``).
 * The switch does not yet give up a waiting parked FRER copy when a second
   frame of its context starts behind it, and it keeps a record that waits
   for a cut-through commit in its context's ring. ``make top

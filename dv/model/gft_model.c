@@ -2283,13 +2283,20 @@ DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
   int64_t base = ptp_of(E->pend_base_lo, E->pend_base_hi, E->pend_base_ns);
   int64_t T = E->pend_cycle;
   /*
-   * The register may hold the change time or the time of the first cycle at
-   * or after it. Take the change time, the base plus whole cycles, when the
-   * value read lies less than a cycle past one.
+   * The register holds the time of the first cycle at or after the change
+   * time. Take the change time, the base plus whole cycles, that lies less
+   * than a cycle before the value read, and check that the value is that
+   * cycle's time.
    */
   int64_t s0_read = s0;
   if (T > 0 && s0 >= base) s0 = base + floordiv(s0 - base, T) * T;
   if (s0_read - s0 >= 13) s0 = s0_read;
+  int64_t first = gb_first_cycle_at(s0);
+  if (first != INF_NS && first != s0_read) {
+    fail("engine %d: swap time reads %lld ns, the first cycle at or after the change time %lld ns is at %lld ns", e,
+         (long long)s0_read, (long long)s0, (long long)first);
+    rc = 1;
+  }
   if (base >= E->commit_t1 + 1000) {
     if (s0 != base) {
       fail("engine %d: base %lld ns ahead of the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);

@@ -110,6 +110,10 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* An injected frame under 60 bytes is dropped as ``DropShort``, but it is
+  also counted in ``RX_RUNT`` of the CPU port, because the CPU port ends it
+  as a runt. The reference model counts only the drop, and no test checks
+  that counter after a short injection.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
 * The switch does not yet give up a waiting parked FRER copy when a second
@@ -118,6 +122,10 @@ Open faults
   TEST=frer_given_up`` (default and large builds), ``frer_three_frames`` and
   ``frer_ct_ring`` fail on these, because the reference model follows both
   rules.
+* At one phase of the receive words, a first fragment with a bad check
+  value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
+  as ``DropRxError``. At 15 other phases both count 2 (``make top
+  TEST=cov_mm_checks``).
 
 Verification gaps
 -----------------

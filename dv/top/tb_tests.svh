@@ -63,6 +63,7 @@ task automatic run_test(input string name);
       if (!found) run_test_vb(name, found);
       if (!found) run_test_vc(name, found);
       if (!found) run_test_vd(name, found);
+      if (!found) run_test_cov(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
   endcase

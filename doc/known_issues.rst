@@ -150,15 +150,31 @@ Verification gaps
   design is no longer run. With the current design the test passes in
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
-* ``make coverage`` hits 163 of the 189 cover bins of the test plan. Not
-  hit are a drop for a short injection or a soft reset, any drop counted at
-  the CPU port, a return to take-any by the FRER reset timer, a stalled
+* ``make coverage`` hits 163 of the 189 cover bins of the test plan. That
+  figure was measured before the tests whose names begin with ``cov_`` were
+  added, and ``make coverage`` has not yet run to its end with them. Not hit
+  then were a drop for a short injection or a soft reset, any drop counted
+  at the CPU port, a return to take-any by the FRER reset timer, a stalled
   extraction, a cut-through copy ended early or a stored copy stomped, a
   received or sent mPacket with a bad check value, an express mPacket
-  marked as preempted on receive or transmit, transmitted
-  frames of PCP 0, 1, 2 and 4, transmitted runts and oversize frames
-  (which the switch never sends), and eight crosses of a reset with and
-  without traffic.
+  marked as preempted on receive or transmit, transmitted frames of PCP 0,
+  1, 2 and 4, transmitted runts and oversize frames, and eight crosses of a
+  reset with and without traffic. The ``cov_`` tests send the stimulus for
+  each of these except the four bins below, which the switch never
+  produces, so they stay in the plan unhit:
+
+  * a transmitted runt or oversize frame, because a stored copy leaves only
+    after its frame ended good, and a cut-through copy of a runt is padded
+    to 64 bytes and one of an oversize frame ends at 2,000 bytes (``make
+    top TEST=cov_ct_runt``),
+  * a stored copy with a stomped FCS, because a stored copy leaves only
+    after its frame ended good, with a new FCS,
+  * a transmitted express frame whose FCS has the form of a non-final
+    mPacket, because every express frame leaves with a new FCS.
+
+  A preemptable mPacket is always stored and never stomped, so a sent
+  mPacket with a bad check value can only be a stomped cut-through copy to
+  a merge-capable port, which ``cov_ct_merge`` sends.
 * The five induction invariants of the gate engine proof (``inv_banks``,
   ``inv_reads_in_flight``, ``inv_running_list``, ``inv_pending_list`` and
   ``inv_commit_status``) have no concurrent SVA in

@@ -22,6 +22,7 @@ task automatic run_test_cov(input string name, output bit found);
     "cov_mm_checks": t_cov_mm_checks();
     "cov_ct_merge": t_cov_ct_merge();
     "cov_frer_timer": t_cov_frer_timer();
+    "cov_ct_runt": t_cov_ct_runt();
     default: found = 1'b0;
   endcase
 endtask
@@ -487,4 +488,44 @@ task automatic t_cov_frer_timer();
   drain(20000);
   check(tx_frames[CovOut] == sent + 6, $sformatf("%0d of 6 frames passed recovery", tx_frames[CovOut] - sent));
   check(m_frer_counter(Stream, 0) == 6 && m_frer_counter(Stream, 3) == 0, "the model passes the number after the reset");
+endtask
+
+// ------------------------------------------------------------------
+// Cut-through copies of a runt and of an oversize frame leave stomped, and neither as a runt
+// nor over 2,000 bytes
+
+task automatic t_cov_ct_runt();
+  localparam int Out = Eg;
+  longint dmac;
+  int sent, lens[3], outs[3];
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_db06);
+  fdb_add(dmac, 1, 1 << Out, 1'b1);
+  ct_enable(1 << (NC - 1));
+  // let class 7 of the egress port carry frames up to 2,047 bytes
+  wr(GFT_PORT_BASE(Out) + GFT_PORT_MAX_SDU0 + 4 * ((NC - 1) / 2), (NC - 1) % 2 ?
+     (2047 << GFT_PORT_MAX_SDU_ODD_SHIFT) | 1518 : (1518 << GFT_PORT_MAX_SDU_ODD_SHIFT) | 2047);
+  rdc(GFT_PORT_BASE(Out) + GFT_PORT_MAX_SDU0 + 4 * ((NC - 1) / 2));
+  apb_sync();
+  sent = tx_frames[Out];
+
+  // a runt, an oversize frame and a good frame, each alone on the port. The copies leave
+  // untagged, the runt's padded to 64 bytes and the oversize one ended at 2,000 bytes.
+  lens = '{60, 2044, 200};
+  outs = '{64, 2000, 196};
+  for (int i = 0; i < 3; i++) begin
+    int n;
+    n = tx_log_len[Out].size();
+    send(CovIn, frame(dmac, mac('h0200, 'h0000_db00 + i), vtag(7, 1), -1, lens[i]));
+    drain(20000);
+    $display("tb_top: cov_ct_runt: %0d-byte frame in, %0d copies out, last %0d bytes", lens[i],
+             tx_log_len[Out].size() - n, tx_log_len[Out].size() > 0 ? tx_log_len[Out][$] : 0);
+    check(tx_log_len[Out].size() == n + 1 && tx_log_len[Out][n] == outs[i], $sformatf(
+          "a copy of %0d bytes left port %0d", outs[i], Out));
+  end
+  check(tx_frames[Out] == sent + 3, $sformatf("%0d of 3 copies left port %0d", tx_frames[Out] - sent, Out));
+  rdc(GFT_PORT_BASE(CovIn) + GFT_COUNTER_LO(GFT_CNT_RX_RUNT));
+  rdc(GFT_PORT_BASE(CovIn) + GFT_COUNTER_LO(GFT_CNT_RX_OVERSIZE));
+  apb_sync();
 endtask

@@ -43,19 +43,32 @@ $run/gft_switch_gates.v
 dv/gls/gft_switch_gls.sv
 +incdir+dv/top
 dv/top/tb_top.sv
-dv/model/gft_model.c
-dv/model/gft_mms.c
-dv/model/gft_model_vb.c
 EOF
+
+# Take the reference model's C files from the testbench's own list
+grep -E '^dv/model/.*\.c$' dv/top/files.f >>"$run/files.f"
+if ! grep -q 'gft_model\.c$' "$run/files.f"; then
+  echo "gls: FAIL, no reference model in dv/top/files.f"
+  exit 1
+fi
 
 echo "gls: $test_name on $netlist ($build), seed $seed, log $run/$test_name.log"
 poppy sim -f "$run/files.f" --top tb_top --seed "$seed" -nospecify \
   +define+GFT_BUILD="$build" +test="$test_name" >"$run/$test_name.log" 2>&1
 status=$?
-grep -E '^(gls:|tb_top:)' "$run/$test_name.log" | tail -n 12
+grep -E '^(gls:|tb_top:)' "$run/$test_name.log" | grep -v 'frer_stats' | tail -n 12
+
+# Say so when the simulator replayed the run without its fast forms
+if grep -qE '^poppy: note: .*starting anew' "$run/$test_name.log"; then
+  grep -E '^poppy: note: .*(starting anew|slower form)' "$run/$test_name.log" | head -n 3
+fi
 if [[ $status -ne 0 ]]; then
   grep -iE 'error' "$run/$test_name.log" | head -n 10
   echo "gls: FAIL, the simulator exited with $status"
+  exit 1
+fi
+if ! grep -qE '^tb_top: [0-9]+ passed, 0 failed' "$run/$test_name.log"; then
+  echo "gls: FAIL, no clean result of $test_name"
   exit 1
 fi
 if ! grep -q '^gls: .* edges judged, 0 with an unknown' "$run/$test_name.log"; then

@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
 # Lay out several units one after another
+#
+# With PNR_EQCHECK=1 each routed netlist is then proved equal to its RTL,
+# and the result is added to the unit's line.
 
 set -uo pipefail
 
@@ -13,9 +16,21 @@ for unit in "$@"; do
   status=$?
   tail -n 2 "build/pnr/$unit.log"
   if [[ -f build/pnr/$unit/result.txt ]]; then
-    cat "build/pnr/$unit/result.txt" >>"$results"
+    line=$(cat "build/pnr/$unit/result.txt")
   else
-    echo "$unit FAIL exit $status, no result" >>"$results"
+    line="$unit FAIL exit $status, no result"
   fi
+
+  # Prove the routed netlist against the RTL of the same build
+  netlist=build/pnr/$unit/final/$unit.v
+  if [[ ${PNR_EQCHECK:-0} == 1 && -f $netlist ]]; then
+    echo "== eqcheck $unit $(date -u +%H:%M:%S)"
+    EQ_RUN=build/eq_routed/$unit make --no-print-directory eqcheck U="$unit" CFG=GftCfgSmall \
+      NETLIST="$netlist" HINTS="build/pnr/$unit/in/stages" >"build/pnr/$unit.eq.log" 2>&1
+    eq_status=$?
+    tail -n 1 "build/pnr/$unit.eq.log"
+    line+=" eqcheck exit $eq_status"
+  fi
+  echo "$line" >>"$results"
 done
 echo "== pnr done $(date -u +%H:%M:%S), results in $results"

@@ -1508,7 +1508,9 @@ A ``GCL_COMMIT`` write with bit 0 set ends with PSLVERR and commits nothing
 when ``PENDING`` is set, when ``GCL_LEN`` is 0 or above the GCL depth, or
 when ``GCL_CYCLE`` is 0. A commit sets ``PENDING`` and clears ``SWAPPED``.
 The swap clears ``PENDING``, sets ``SWAPPED`` and ``ACTIVE``, stores the
-swap time and sets bit e of ``IRQ_SWAP``.
+swap time and sets bit e of ``IRQ_SWAP``. The swap time is the PTP time of
+the clock cycle in which the swap takes effect, the first cycle at or after
+the change time S0, so it lies up to one cycle after S0.
 
 Ports
 ~~~~~
@@ -1820,7 +1822,8 @@ Setting ``SOFT_RESET`` of port p does the following in order. The port is
 removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
-every copy queued for p is dropped (``DropSoftReset`` at p).
+every copy queued for p is dropped (``DropSoftReset`` at p). The frame
+being sent is not counted as a drop, and not in ``TX_FRAMES``.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
 queued for p or held by its transmit path, and every released cell is back

@@ -4,6 +4,7 @@
 # Usage: eqcheck_unit.sh UNIT BUILD [NETLIST [STAGES]]
 # Without NETLIST the unit is synthesized here with its stages kept. The run
 # folder is build/eq/UNIT.BUILD unless EQ_RUN names another, and only an exit of 0 from the checker passes.
+# EQ_RESET (NAME=0 or NAME=1) names the reset that the claim starts from.
 
 set -uo pipefail
 
@@ -106,6 +107,18 @@ if [[ ${#clock_list[@]} -gt 0 ]]; then
   clock_line="clock: [$clocks]"
 fi
 
+# Name the reset where EQ_RESET asks for it, such as rst_n=0, so that the
+# claim starts after the reset instead of from every power-up state
+reset_line=""
+if [[ -n ${EQ_RESET:-} ]]; then
+  if [[ ! ${EQ_RESET} =~ ^([A-Za-z_][A-Za-z0-9_]*)=([01])$ ]]; then
+    echo "eqcheck: FAIL, EQ_RESET must read NAME=0 or NAME=1, not '${EQ_RESET}'"
+    exit 1
+  fi
+  reset_line="reset: {${BASH_REMATCH[1]}: ${BASH_REMATCH[2]}}
+reset_cycles: ${EQ_RESET_CYCLES:-2}"
+fi
+
 hints=""
 if [[ -d $inputs/stages ]]; then
   hints="hints: ['in/stages']"
@@ -127,6 +140,7 @@ golden_x: $golden_x
 coarse_cells: true
 $clock_line
 $hints
+$reset_line
 $extra
 threads: $threads
 budget_wall_s: $budget
@@ -134,7 +148,7 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
 
-echo "eqcheck: proving $unit ($build), golden_x $golden_x, clocks ${clocks:-none}"
+echo "eqcheck: proving $unit ($build), golden_x $golden_x, clocks ${clocks:-none}, reset ${EQ_RESET:-none}"
 (cd "$run" && eqcheck --config job.yaml >"$run/run.out" 2>&1)
 status=$?
 tail -n 5 "$run/run.out"

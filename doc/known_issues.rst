@@ -10,7 +10,7 @@ so that they are reported without failing the run.
 Features not complete
 ---------------------
 
-* Place and route (``make pnr``) reached 23 of the 48 units of
+* Place and route (``make pnr``) reached 30 of the 48 units of
   ``rtl/gft.f`` in this release, because each run takes minutes on a shared
   machine. ``doc/timing.rst`` lists the units not laid out, among them the
   three above 40,000 cells at the small build. KLayout's DRC and LVS were
@@ -19,6 +19,10 @@ Features not complete
   The equivalence check ends with no answer because it pairs none of the
   registers (``make eqcheck U=gft_ct_egress CFG=GftCfgSmall`` with the
   routed netlist of ``make pnr U=gft_ct_egress``).
+* The routed netlist of ``gft_psfp_meter`` is not proved equal to its RTL.
+  The equivalence check gave no answer within 1,800 s, with 1,742 compare
+  points still open (``make eqcheck U=gft_psfp_meter CFG=GftCfgSmall``
+  with the routed netlist of ``make pnr U=gft_psfp_meter``).
 
 Targets missed
 --------------
@@ -56,13 +60,6 @@ Targets missed
   fit with their first byte 400 ns ahead and were sent in a later one, and
   frames started up to 600 ns after the first cycle in which they fit. The
   3- and 8-port builds start every such frame within 288 ns and 400 ns.
-* The gate-level run of ``acceptance`` on the synthesized default netlist
-  (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
-  the test's result on the netlist nor the check that every control output
-  is known after reset over the whole run is established. Its first
-  cycles after reset showed every control output known except the
-  extraction stream's unreset ``m_tkeep`` and ``m_tlast`` while
-  ``m_tvalid`` was low. The details are in ``doc/timing.rst``.
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
   answer within 900 s (``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge
   EQ_BUDGET_S=900``). It passes on the default build.

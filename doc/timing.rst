@@ -426,7 +426,9 @@ and clock tree but without fill and tap cells. DRC is the router's count of
 violations. Equal in the last column means that the check exited with 0.
 The check of ``gft_ct_egress`` ended with no answer, because it found no
 relation between the registers of the netlist and the RTL, so that netlist
-is not proved.
+is not proved. The check of ``gft_psfp_meter`` gave no answer within its
+budget of 1,800 s, with 1,742 compare points still open, so that netlist
+is not proved either.
 
 .. list-table::
    :header-rows: 1
@@ -593,6 +595,27 @@ is not proved.
      - 4.22 / 7.47
      - 0.19 / 0.20
      - Equal
+   * - ``make pnr U=gft_frer_update``
+     - 6,690
+     - yes
+     - 0
+     - 1.05 / 4.66
+     - 1.12 / 0.91
+     - Equal
+   * - ``make pnr U=gft_timebase``
+     - 7,892
+     - yes
+     - 0
+     - 1.95 / 6.45
+     - 0.34 / 0.19
+     - Equal
+   * - ``make pnr U=gft_ct_permit``
+     - 9,463
+     - yes
+     - 0
+     - 1.16 / 5.66
+     - 0.33 / 0.20
+     - Equal
    * - ``make pnr U=gft_queue_mgr``
      - 10,701, 8 macros
      - yes
@@ -600,18 +623,45 @@ is not proved.
      - 2.00 / 5.30
      - 0.43 / 0.10
      - Equal
+   * - ``make pnr U=gft_regs_port``
+     - 11,716
+     - yes
+     - 0
+     - 4.71 / 7.75
+     - 0.25 / 0.19
+     - Equal
+   * - ``make pnr U=gft_regs_gcl``
+     - 13,920
+     - yes
+     - 0
+     - 6.06 / 6.75
+     - 0.32 / 0.17
+     - Equal
+   * - ``make pnr U=gft_ct_delay``
+     - 22,361
+     - yes
+     - 0
+     - 6.21 / 8.50
+     - 0.27 / 0.19
+     - Equal
+   * - ``make pnr U=gft_psfp_meter``
+     - 31,373
+     - yes
+     - 0
+     - 2.20 / 5.93
+     - 0.31 / 0.17
+     - Not proved
 
-23 of the 48 units of ``rtl/gft.f`` (every module but the packages, the
+30 of the 48 units of ``rtl/gft.f`` (every module but the packages, the
 memory and synchronizer wrappers and the top) were laid out, and every one
-of them meets all the criteria above. The units were taken smallest first,
-and the following 25 were not run in the time of this release:
-``gft_cell_mgr``, ``gft_classifier``, ``gft_ct_delay``, ``gft_ct_permit``,
-``gft_egr_reader``, ``gft_egr_sched``, ``gft_fdb``, ``gft_frame_editor``,
-``gft_frer``, ``gft_frer_update``, ``gft_fwd_pipe``, ``gft_gate_engine``,
-``gft_gcl_commit``, ``gft_gcl_guard``, ``gft_gcl_tracker``,
-``gft_ing_writer``, ``gft_mms_tx``, ``gft_pkt_mem``, ``gft_psfp``,
-``gft_psfp_meter``, ``gft_regs``, ``gft_regs_gcl``, ``gft_regs_port``,
-``gft_rmon``, ``gft_timebase``.
+of them meets all the criteria above. The first 23 were taken smallest
+first, and the next 7 in an order of size estimated before their
+synthesis. The following 18 were not run in the time of this release:
+``gft_cell_mgr``, ``gft_classifier``, ``gft_egr_reader``,
+``gft_egr_sched``, ``gft_fdb``, ``gft_frame_editor``, ``gft_frer``,
+``gft_fwd_pipe``, ``gft_gate_engine``, ``gft_gcl_commit``,
+``gft_gcl_guard``, ``gft_gcl_tracker``, ``gft_ing_writer``,
+``gft_mms_tx``, ``gft_pkt_mem``, ``gft_psfp``, ``gft_regs``, ``gft_rmon``.
 
 Three of the units not run exceed 40,000 cells at the small build.
 ``gft_fwd_pipe`` is made of ``gft_hdr_arb``, ``gft_vlan_table``,
@@ -743,16 +793,32 @@ has no reset, so they stay unknown until the first word is written. They
 mean nothing while ``m_tvalid`` is low. The data outputs (``tx_data``,
 ``m_tdata`` and ``prdata``) are not judged.
 
-``make gls CFG=GftCfgDefault`` was run once, with seed 1, on the netlist of
-the default row of the whole-switch table. It compiled and ran, and on the
-first ten core clock edges and five APB clock edges that it judged after
-the reset every judged output but ``m_tkeep`` and
-``m_tlast`` was known. That run judged those two on every edge, found them
-unknown while ``m_tvalid`` was low, and led to the rule in the table. The
-wrapper with that rule has been compiled but not yet run on the netlist. The simulator then restarted the run in a slower
-form, because the reference model loads a library at run time, and the test
-had not finished after 100 minutes on the shared machine, when it was stopped. The test's own
-result and the judgement of the whole run are therefore not yet known.
+The run passes when the simulator exits with 0, the test reports no failed
+check and the wrapper reports no unknown control output.
+
+The simulator keeps a netlist of this size at a usable pace only while the
+C code that it links imports neither ``dlopen`` nor ``dlsym``. A library
+that does is taken to reach every signal, so the simulator falls back to a
+far slower mode and replays the run from its start. The gate-level script
+prints the simulator's note when that happens. The reference model used to
+load the CRC-32 of zlib in this way, which is why the first run of ``make
+gls`` had not finished after 100 minutes. The model now computes the CRC-32
+itself.
+
+``make gls CFG=GftCfgDefault`` was run with seed 1 on the netlist of the
+first row of the whole-switch table, with a copy of the reference model
+whose CRC-32 was computed in C in the same way, before that change reached
+the repository. The run reached its end in about 6 minutes on the shared
+machine.
+
+=============================  ===========================================
+Check                          Result
+=============================  ===========================================
+``acceptance`` on the netlist  266 checks passed, none failed, ended at
+                               cycle 18,120
+Core control outputs           18,106 clock edges judged, none unknown
+APB control outputs            11,315 clock edges judged, none unknown
+=============================  ===========================================
 
 Pipeline changes made for timing
 --------------------------------

@@ -39,16 +39,15 @@ Targets missed
   copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
   1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner on the large build by 0.26 ns (``make synth
-  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
-  registered transmit free time of the scheduler of port 0 to the projected
-  free time of the scheduler of port 10, through the chain of pending picks
-  that the projection walks in one cycle. The default build meets the clock
-  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). Both runs were
-  made on the RTL as it stood before this release's changes to FRER, the
-  counters, the merge sublayer, the cut-through path and the frame editor,
-  and were not repeated after them. The figures and paths are in
-  ``doc/timing.rst``.
+  slow corner on the large build by 4.48 ns (``make synth
+  CFG=GftCfgLarge``, 2,440,743 cells). The latest path runs from the
+  registered end of the preemptable fragment to the projected free time in
+  the scheduler of port 14, through the chain of pending picks that the
+  projection walked in one cycle. That run was made before the projection
+  was taken from registered tails, and the large run after that change did
+  not finish in the time of this release. The default build meets the
+  clock with 0.11 ns to spare (``make synth CFG=GftCfgDefault``). The
+  figures and paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the
@@ -61,8 +60,9 @@ Targets missed
   frames started up to 600 ns after the first cycle in which they fit. The
   3- and 8-port builds start every such frame within 288 ns and 400 ns.
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
-  answer within 900 s (``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge
-  EQ_BUDGET_S=900``). It passes on the default build.
+  answer within 2,700 s, with 6,282 compare points still open (``make
+  eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on
+  the default build.
 * The test command of continuous integration aims at half an hour. One run
   of ``.ci/run`` on a clean clone took 52 minutes on the 8-core machine,
   partly shared with other runs, of which ``make coverage`` took 15 and

@@ -275,9 +275,9 @@ To measure it, run from the repository root::
 
 The target prints the cells, the estimated slack and the latest path, keeps
 the log, the cell statistics and the netlist in ``build/syn``, and fails
-when the clock is missed. A run takes about 17 minutes on the default build
-and about 60 minutes on the large build on a shared eight-core machine with
-``SYNTH_THREADS=4``.
+when the clock is missed. On a shared eight-core machine with
+``SYNTH_THREADS=2``, a run took about 23 minutes on the default build and
+40 minutes or more on the large build.
 
 .. list-table::
    :header-rows: 1
@@ -288,40 +288,40 @@ and about 60 minutes on the large build on a shared eight-core machine with
      - Slack (ns)
      - Latest path
    * - ``make synth CFG=GftCfgDefault``
+     - 1,270,251 (200,228)
+     - 0.11
+     - Linear time of the time base (bit 6) to the near flag of the main
+       tracker in the gate engine of port 3
+   * - ``make synth CFG=GftCfgLarge``
+     - 2,440,743 (412,625)
+     - -4.48
+     - Registered end of the preemptable fragment (bit 0) in the scheduler
+       of port 14 to its projected free time (bit 29)
+   * - ``make synth CFG=GftCfgDefault``, earlier design
      - 1,222,803 (193,560)
      - 0.18
      - Registered transmit free flag of the scheduler of port 5 to its
        projected free time
-   * - ``make synth CFG=GftCfgLarge``
+   * - ``make synth CFG=GftCfgLarge``, earlier design
      - 2,358,217 (398,275)
      - -0.26
      - Registered transmit free time (bit 1) in the scheduler of port 0 to
        the projected free time of the scheduler of port 10
-   * - ``make synth CFG=GftCfgDefault``, earlier design
-     - 912,985 (146,582)
-     - -1.48
-     - Main tracker of the gate engine of port 4 to the start position of
-       its guard band's rescan
-   * - ``make synth CFG=GftCfgLarge``, earlier design
-     - 1,713,874 (295,279)
-     - -3.68
-     - Linear time of the time base to the projected free time of the
-       scheduler of port 0
 
-The first two rows were measured on the design that adds cut-through, frame
-preemption, the transmit shapers, the stream meters and the port statistics.
-The default build meets the clock and the large build misses it by 0.26 ns
-(2.1% of the period). Both latest paths now end in the egress scheduler,
-where the projected free time is chained through the pending picks in one
-cycle. The large path starts in another port because the low bits of the
-registered free time are the time base's low bits plus constants in every
-port, so synthesis keeps one register for all 16 ports and its wires cross
-the whole die. The gate engine and time base paths of the earlier rows no
-longer appear among the latest paths. No timing exception was added.
+The first two rows were measured on the design of this release with its
+changes to FRER, the counters, the merge sublayer, the cut-through path and
+the frame editor, but before the scheduler's projected free time was taken
+from registered tails of the pending picks. The default build meets the
+clock. The large build misses it by 4.48 ns, in the scheduler's projection,
+which chained the pending picks in one cycle. When one path misses by this
+much, synthesis stops aiming at the clock and other paths may miss by as
+much as the worst, so only the latest path of that run is meaningful.
+A large run on the design with the registered tails was started but had not
+finished in the time of this release, so the large build's slack after that
+change is not known.
 
-The last two rows are kept for comparison. They were made before the last
-merges, with the buffer admission rework, the port soft reset condition, the
-aging bound and the registered receive CRC.
+The last two rows are kept for comparison. They were made on the design
+before those changes. No timing exception was added.
 
 At about 900,000 cells and more, a run that misses times the whole design
 with wires drawn from its whole area, so these figures are far more
@@ -762,6 +762,12 @@ On the large build, ``make eqcheck-units CFG=GftCfgLarge`` with
 and ``gft_regs_port`` equal. ``gft_cell_mgr`` gave no answer within the 900 s
 budget, which counts as a failure. The run was stopped before the
 last unit of its list (``gft_gate_engine``) had been proved. The small build was not run.
+
+``gft_cell_mgr`` on the large build was then given three times the budget
+(``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``, three
+threads). It again gave no answer, with 6,282 compare points still open,
+among them every bit of ``alloc_ready``. The shared machine ran about 50
+processes on its eight cores during that run.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

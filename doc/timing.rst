@@ -811,11 +811,17 @@ load the CRC-32 of zlib in this way, which is why the first run of ``make
 gls`` had not finished after 100 minutes. The model now computes the CRC-32
 itself.
 
-``make gls CFG=GftCfgDefault`` was run with seed 1 on the netlist of the
-first row of the whole-switch table, with a copy of the reference model
-whose CRC-32 was computed in C in the same way, before that change reached
-the repository. The run reached its end in about 6 minutes on the shared
-machine.
+``make gls CFG=GftCfgDefault`` was run twice with seed 1 on the netlist of
+the first row of the whole-switch table. The first run took a copy of the
+reference model whose CRC-32 was computed in C, before that change reached
+the repository, and reached its end in about 6 minutes on the shared
+machine. The second run took the repository's own model, after the change,
+with ``GLS_NETLIST`` naming the same netlist, and reached its end in about
+22 minutes on a more heavily loaded machine. Both gave the results below,
+and the second ended with the script's pass line. The design changed in
+one unit between that netlist and the testbench of the second run (the drop
+reason of a short injected frame in ``gft_ing_writer``), which
+``acceptance`` does not send.
 
 =============================  ===========================================
 Check                          Result

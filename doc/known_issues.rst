@@ -18,7 +18,8 @@ Features not complete
 * The routed netlist of ``gft_ct_egress`` is not proved equal to its RTL.
   The equivalence check ends with no answer because it pairs none of the
   registers (``make eqcheck U=gft_ct_egress CFG=GftCfgSmall`` with the
-  routed netlist of ``make pnr U=gft_ct_egress``).
+  routed netlist of ``make pnr U=gft_ct_egress``). Starting the claim from
+  the reset (``EQ_RESET=rst_n=0``) did not change that.
 * The routed netlist of ``gft_psfp_meter`` is not proved equal to its RTL.
   The equivalence check gave no answer within 1,800 s, with 1,742 compare
   points still open (``make eqcheck U=gft_psfp_meter CFG=GftCfgSmall``

@@ -426,7 +426,10 @@ and clock tree but without fill and tap cells. DRC is the router's count of
 violations. Equal in the last column means that the check exited with 0.
 The check of ``gft_ct_egress`` ended with no answer, because it found no
 relation between the registers of the netlist and the RTL, so that netlist
-is not proved. The check of ``gft_psfp_meter`` gave no answer within its
+is not proved. Its row is from a second layout of the unit's current RTL,
+whose check was run again with the claim started from two cycles of
+``rst_n`` low (``EQ_RESET=rst_n=0``) and a budget of 1,200 s, and again
+found no relation between the registers. The check of ``gft_psfp_meter`` gave no answer within its
 budget of 1,800 s, with 1,742 compare points still open, so that netlist
 is not proved either.
 
@@ -582,11 +585,11 @@ is not proved either.
      - 0.29 / 0.20
      - Equal
    * - ``make pnr U=gft_ct_egress``
-     - 4,451
+     - 4,550
      - yes
      - 0
-     - 4.35 / 6.95
-     - 0.30 / 0.20
+     - 4.63 / 6.96
+     - 0.21 / 0.19
      - Not proved
    * - ``make pnr U=gft_parser``
      - 4,708

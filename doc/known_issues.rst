@@ -116,8 +116,15 @@ Open faults
   their reset sweep in simulation. The testbenches give the reset an edge.
 * At one phase of the receive words, a first fragment with a bad check
   value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
-  as ``DropRxError``. At 15 other phases both count 2 (``make top
-  TEST=cov_mm_checks``).
+  as ``DropRxError``, and in Verilator the assertion ``port_never_waits`` of
+  the ingress writer of the port's preemptable context fails at that point.
+  At 15 other phases both count 2 (``make top TEST=cov_mm_checks``).
+* The switch does not yet give up a waiting parked FRER copy when a second
+  frame of its context starts behind it, and it keeps a record that waits
+  for a cut-through commit in its context's ring. ``make top
+  TEST=frer_given_up`` (default and large builds), ``frer_three_frames`` and
+  ``frer_ct_ring`` fail on these, because the reference model follows both
+  rules.
 
 Verification gaps
 -----------------
@@ -135,6 +142,10 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
+  For the same reason no top-level test commits a number behind the
+  window, which only a late cut-through commit can do from the ports. The
+  rule that such a commit lowers the lost counter only for a number counted
+  lost while its copy was pending is in the model but not exercised there.
 * The random frame lengths of the top-level tests come from the
   simulator's own generator, so the simulator and Verilator run different
   stimuli and a failure seen in one is not replayed in the other.
@@ -156,11 +167,3 @@ Verification gaps
   frames of PCP 0, 1, 2 and 4, transmitted runts and oversize frames
   (which the switch never sends), and eight crosses of a reset with and
   without traffic.
-* The five induction invariants of the gate engine proof (``inv_banks``,
-  ``inv_reads_in_flight``, ``inv_running_list``, ``inv_pending_list`` and
-  ``inv_commit_status``) have no concurrent SVA in
-  ``gft_gate_engine_sva.sv``, so the simulator never runs them. Every other
-  proved property of the three harnesses is written again there or in the
-  other two SVA modules (``gate_and_status_same_cycle`` has the expression
-  of ``gate_in_list``, and the eight cell manager invariants run together as
-  ``proof_invariants``).

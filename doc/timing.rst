@@ -275,9 +275,9 @@ To measure it, run from the repository root::
 
 The target prints the cells, the estimated slack and the latest path, keeps
 the log, the cell statistics and the netlist in ``build/syn``, and fails
-when the clock is missed. A run takes about 17 minutes on the default build
-and about 60 minutes on the large build on a shared eight-core machine with
-``SYNTH_THREADS=4``.
+when the clock is missed. On a shared eight-core machine with
+``SYNTH_THREADS=2``, a run took about 23 minutes on the default build and
+40 minutes or more on the large build.
 
 .. list-table::
    :header-rows: 1
@@ -288,40 +288,40 @@ and about 60 minutes on the large build on a shared eight-core machine with
      - Slack (ns)
      - Latest path
    * - ``make synth CFG=GftCfgDefault``
+     - 1,270,251 (200,228)
+     - 0.11
+     - Linear time of the time base (bit 6) to the near flag of the main
+       tracker in the gate engine of port 3
+   * - ``make synth CFG=GftCfgLarge``
+     - 2,440,743 (412,625)
+     - -4.48
+     - Registered end of the preemptable fragment (bit 0) in the scheduler
+       of port 14 to its projected free time (bit 29)
+   * - ``make synth CFG=GftCfgDefault``, earlier design
      - 1,222,803 (193,560)
      - 0.18
      - Registered transmit free flag of the scheduler of port 5 to its
        projected free time
-   * - ``make synth CFG=GftCfgLarge``
+   * - ``make synth CFG=GftCfgLarge``, earlier design
      - 2,358,217 (398,275)
      - -0.26
      - Registered transmit free time (bit 1) in the scheduler of port 0 to
        the projected free time of the scheduler of port 10
-   * - ``make synth CFG=GftCfgDefault``, earlier design
-     - 912,985 (146,582)
-     - -1.48
-     - Main tracker of the gate engine of port 4 to the start position of
-       its guard band's rescan
-   * - ``make synth CFG=GftCfgLarge``, earlier design
-     - 1,713,874 (295,279)
-     - -3.68
-     - Linear time of the time base to the projected free time of the
-       scheduler of port 0
 
-The first two rows were measured on the design that adds cut-through, frame
-preemption, the transmit shapers, the stream meters and the port statistics.
-The default build meets the clock and the large build misses it by 0.26 ns
-(2.1% of the period). Both latest paths now end in the egress scheduler,
-where the projected free time is chained through the pending picks in one
-cycle. The large path starts in another port because the low bits of the
-registered free time are the time base's low bits plus constants in every
-port, so synthesis keeps one register for all 16 ports and its wires cross
-the whole die. The gate engine and time base paths of the earlier rows no
-longer appear among the latest paths. No timing exception was added.
+The first two rows were measured on the design of this release with its
+changes to FRER, the counters, the merge sublayer, the cut-through path and
+the frame editor, but before the scheduler's projected free time was taken
+from registered tails of the pending picks. The default build meets the
+clock. The large build misses it by 4.48 ns, in the scheduler's projection,
+which chained the pending picks in one cycle. When one path misses by this
+much, synthesis stops aiming at the clock and other paths may miss by as
+much as the worst, so only the latest path of that run is meaningful.
+A large run on the design with the registered tails was started but had not
+finished in the time of this release, so the large build's slack after that
+change is not known.
 
-The last two rows are kept for comparison. They were made before the last
-merges, with the buffer admission rework, the port soft reset condition, the
-aging bound and the registered receive CRC.
+The last two rows are kept for comparison. They were made on the design
+before those changes. No timing exception was added.
 
 At about 900,000 cells and more, a run that misses times the whole design
 with wires drawn from its whole area, so these figures are far more
@@ -426,7 +426,12 @@ and clock tree but without fill and tap cells. DRC is the router's count of
 violations. Equal in the last column means that the check exited with 0.
 The check of ``gft_ct_egress`` ended with no answer, because it found no
 relation between the registers of the netlist and the RTL, so that netlist
-is not proved.
+is not proved. Its row is from a second layout of the unit's current RTL,
+whose check was run again with the claim started from two cycles of
+``rst_n`` low (``EQ_RESET=rst_n=0``) and a budget of 1,200 s, and again
+found no relation between the registers. The check of ``gft_psfp_meter`` gave no answer within its
+budget of 1,800 s, with 1,742 compare points still open, so that netlist
+is not proved either.
 
 .. list-table::
    :header-rows: 1
@@ -580,11 +585,11 @@ is not proved.
      - 0.29 / 0.20
      - Equal
    * - ``make pnr U=gft_ct_egress``
-     - 4,451
+     - 4,550
      - yes
      - 0
-     - 4.35 / 6.95
-     - 0.30 / 0.20
+     - 4.63 / 6.96
+     - 0.21 / 0.19
      - Not proved
    * - ``make pnr U=gft_parser``
      - 4,708
@@ -593,6 +598,27 @@ is not proved.
      - 4.22 / 7.47
      - 0.19 / 0.20
      - Equal
+   * - ``make pnr U=gft_frer_update``
+     - 6,690
+     - yes
+     - 0
+     - 1.05 / 4.66
+     - 1.12 / 0.91
+     - Equal
+   * - ``make pnr U=gft_timebase``
+     - 7,892
+     - yes
+     - 0
+     - 1.95 / 6.45
+     - 0.34 / 0.19
+     - Equal
+   * - ``make pnr U=gft_ct_permit``
+     - 9,463
+     - yes
+     - 0
+     - 1.16 / 5.66
+     - 0.33 / 0.20
+     - Equal
    * - ``make pnr U=gft_queue_mgr``
      - 10,701, 8 macros
      - yes
@@ -600,18 +626,45 @@ is not proved.
      - 2.00 / 5.30
      - 0.43 / 0.10
      - Equal
+   * - ``make pnr U=gft_regs_port``
+     - 11,716
+     - yes
+     - 0
+     - 4.71 / 7.75
+     - 0.25 / 0.19
+     - Equal
+   * - ``make pnr U=gft_regs_gcl``
+     - 13,920
+     - yes
+     - 0
+     - 6.06 / 6.75
+     - 0.32 / 0.17
+     - Equal
+   * - ``make pnr U=gft_ct_delay``
+     - 22,361
+     - yes
+     - 0
+     - 6.21 / 8.50
+     - 0.27 / 0.19
+     - Equal
+   * - ``make pnr U=gft_psfp_meter``
+     - 31,373
+     - yes
+     - 0
+     - 2.20 / 5.93
+     - 0.31 / 0.17
+     - Not proved
 
-23 of the 48 units of ``rtl/gft.f`` (every module but the packages, the
+30 of the 48 units of ``rtl/gft.f`` (every module but the packages, the
 memory and synchronizer wrappers and the top) were laid out, and every one
-of them meets all the criteria above. The units were taken smallest first,
-and the following 25 were not run in the time of this release:
-``gft_cell_mgr``, ``gft_classifier``, ``gft_ct_delay``, ``gft_ct_permit``,
-``gft_egr_reader``, ``gft_egr_sched``, ``gft_fdb``, ``gft_frame_editor``,
-``gft_frer``, ``gft_frer_update``, ``gft_fwd_pipe``, ``gft_gate_engine``,
-``gft_gcl_commit``, ``gft_gcl_guard``, ``gft_gcl_tracker``,
-``gft_ing_writer``, ``gft_mms_tx``, ``gft_pkt_mem``, ``gft_psfp``,
-``gft_psfp_meter``, ``gft_regs``, ``gft_regs_gcl``, ``gft_regs_port``,
-``gft_rmon``, ``gft_timebase``.
+of them meets all the criteria above. The first 23 were taken smallest
+first, and the next 7 in an order of size estimated before their
+synthesis. The following 18 were not run in the time of this release:
+``gft_cell_mgr``, ``gft_classifier``, ``gft_egr_reader``,
+``gft_egr_sched``, ``gft_fdb``, ``gft_frame_editor``, ``gft_frer``,
+``gft_fwd_pipe``, ``gft_gate_engine``, ``gft_gcl_commit``,
+``gft_gcl_guard``, ``gft_gcl_tracker``, ``gft_ing_writer``,
+``gft_mms_tx``, ``gft_pkt_mem``, ``gft_psfp``, ``gft_regs``, ``gft_rmon``.
 
 Three of the units not run exceed 40,000 cells at the small build.
 ``gft_fwd_pipe`` is made of ``gft_hdr_arb``, ``gft_vlan_table``,
@@ -713,6 +766,12 @@ and ``gft_regs_port`` equal. ``gft_cell_mgr`` gave no answer within the 900 s
 budget, which counts as a failure. The run was stopped before the
 last unit of its list (``gft_gate_engine``) had been proved. The small build was not run.
 
+``gft_cell_mgr`` on the large build was then given three times the budget
+(``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``, three
+threads). It again gave no answer, with 6,282 compare points still open,
+among them every bit of ``alloc_ready``. The shared machine ran about 50
+processes on its eight cores during that run.
+
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -743,16 +802,38 @@ has no reset, so they stay unknown until the first word is written. They
 mean nothing while ``m_tvalid`` is low. The data outputs (``tx_data``,
 ``m_tdata`` and ``prdata``) are not judged.
 
-``make gls CFG=GftCfgDefault`` was run once, with seed 1, on the netlist of
-the default row of the whole-switch table. It compiled and ran, and on the
-first ten core clock edges and five APB clock edges that it judged after
-the reset every judged output but ``m_tkeep`` and
-``m_tlast`` was known. That run judged those two on every edge, found them
-unknown while ``m_tvalid`` was low, and led to the rule in the table. The
-wrapper with that rule has been compiled but not yet run on the netlist. The simulator then restarted the run in a slower
-form, because the reference model loads a library at run time, and the test
-had not finished after 100 minutes on the shared machine, when it was stopped. The test's own
-result and the judgement of the whole run are therefore not yet known.
+The run passes when the simulator exits with 0, the test reports no failed
+check and the wrapper reports no unknown control output.
+
+The simulator keeps a netlist of this size at a usable pace only while the
+C code that it links imports neither ``dlopen`` nor ``dlsym``. A library
+that does is taken to reach every signal, so the simulator falls back to a
+far slower mode and replays the run from its start. The gate-level script
+prints the simulator's note when that happens. The reference model used to
+load the CRC-32 of zlib in this way, which is why the first run of ``make
+gls`` had not finished after 100 minutes. The model now computes the CRC-32
+itself.
+
+``make gls CFG=GftCfgDefault`` was run twice with seed 1 on the netlist of
+the first row of the whole-switch table. The first run took a copy of the
+reference model whose CRC-32 was computed in C, before that change reached
+the repository, and reached its end in about 6 minutes on the shared
+machine. The second run took the repository's own model, after the change,
+with ``GLS_NETLIST`` naming the same netlist, and reached its end in about
+22 minutes on a more heavily loaded machine. Both gave the results below,
+and the second ended with the script's pass line. The design changed in
+one unit between that netlist and the testbench of the second run (the drop
+reason of a short injected frame in ``gft_ing_writer``), which
+``acceptance`` does not send.
+
+=============================  ===========================================
+Check                          Result
+=============================  ===========================================
+``acceptance`` on the netlist  266 checks passed, none failed, ended at
+                               cycle 18,120
+Core control outputs           18,106 clock edges judged, none unknown
+APB control outputs            11,315 clock edges judged, none unknown
+=============================  ===========================================
 
 Pipeline changes made for timing
 --------------------------------

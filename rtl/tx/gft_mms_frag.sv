@@ -32,6 +32,8 @@ module gft_mms_frag
     output logic                 in_packet,
     output logic      [  LenW:0] to_boundary,
     output logic      [  LenW:0] remain,
+    output logic                 taking,
+    output logic                 carry_held,
     output logic                 cut,
     output logic                 abandon
 );
@@ -277,6 +279,11 @@ module gft_mms_frag
   assign active = state == FragPacket || state == FragSuspended;
   assign in_packet = state == FragPacket;
   assign remain = left;
+
+  // The mPacket on its way still takes frame words, or holds a byte behind
+  // its count byte for its next word
+  assign taking = state == FragPacket && !flush;
+  assign carry_held = state == FragPacket && shift;
 
   // Frame bytes still to take before the first allowed boundary, or to the
   // end of the frame when none is left

@@ -51,6 +51,18 @@ module gft_mms_tx
   localparam logic [31:0] ResumeLeadNs = 32'd413;
   localparam logic [31:0] MarginNs = 32'd25;
 
+  // Word register, the last taken word's own 32 ns and one cycle of pacing
+  // phase, rounded up for the 12 and 13 ns steps of the time base
+  localparam logic [31:0] WireTailNs = 32'd58;
+  localparam logic [31:0] WordNs = 32'd32;
+  // The pacing pattern places each word within this much of a steady 32 ns
+  // cadence
+  localparam logic [31:0] PhaseNs = 32'd13;
+  localparam logic [31:0] StartNs = 32'd64;
+  // Terminate, gap, Start and preamble between two mPackets, at most
+  localparam logic [31:0] GapBytes = 32'd24;
+  localparam int unsigned StageW = 5;
+
   typedef struct packed {
     edit_t      edit;
     logic [7:0] delim;
@@ -63,6 +75,7 @@ module gft_mms_tx
   } owner_e;
 
   logic soft_reset;
+  logic express_waiting;
   logic stop;
   logic final_room;
   logic line_clear;
@@ -84,7 +97,20 @@ module gft_mms_tx
   logic frag_cut;
   logic frag_abandon;
   logic [LenW:0] frag_remain;
+  logic frag_taking;
+  logic frag_carry;
   logic resume_fits;
+
+  logic pre_pop;
+  logic [3:0] enter_bytes;
+  logic [2:0] leave_bytes;
+  logic [3:0] frag_bytes;
+  logic [StageW-1:0] stage_bytes;
+  logic [1:0] stage_ends;
+  logic on_wire;
+  logic [31:0] cadence_ns;
+  logic [31:0] next_cadence;
+  logic [31:0] left_bytes;
 
   logic pre_out_valid;
   logic pre_out_ready;
@@ -118,7 +144,8 @@ module gft_mms_tx
   );
 
   // Stop the preemptable frame for a waiting express frame or a hold
-  assign stop = exp_valid || exp_out_valid || hold;
+  assign express_waiting = exp_valid || exp_out_valid;
+  assign stop = express_waiting || hold;
 
   // Start a preemptable frame once the last one has left for the MAC, so
   // that pre_active drops between frames
@@ -151,6 +178,8 @@ module gft_mms_tx
       .in_packet  (frag_in_packet),
       .to_boundary(frag_to_boundary),
       .remain     (frag_remain),
+      .taking     (frag_taking),
+      .carry_held (frag_carry),
       .cut        (frag_cut),
       .abandon    (frag_abandon)
   );
@@ -256,37 +285,100 @@ module gft_mms_tx
     end
   end
 
-  // Earliest last byte of the preemptable mPacket on the wire, from the
-  // bytes still to take, the check value and the full words on their way to
-  // the MAC. A last word can be short, so it is left out, and one word less
-  // covers the pacing phase, so that a frame that fits its close is never
-  // ended.
+  // Bytes of preemptable mPackets in the check stage, the check values
+  // included, that the MAC has not taken yet, and the number of their ends
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [31:0] bytes;
+    if (!rst_n) begin
+      stage_bytes <= '0;
+      stage_ends <= '0;
+      on_wire <= 1'b0;
+      cadence_ns <= '0;
+    end else if (soft_reset) begin
+      stage_bytes <= '0;
+      stage_ends <= '0;
+      on_wire <= 1'b0;
+    end else begin
+      stage_bytes <= stage_bytes + StageW'(enter_bytes) - StageW'(leave_bytes);
+      stage_ends <= stage_ends + 2'(frag_valid && frag_ready && frag_word.eof) -
+          2'(pre_pop && pre_out.eof);
+      if (pre_pop) begin
+        on_wire <= !pre_out.eof;
+        cadence_ns <= on_wire ? next_cadence : now.lin[31:0];
+      end
+    end
+  end
+
+  assign pre_pop = pre_out_valid && pre_out_ready;
+
+  // Place each taken word of the mPacket on a steady cadence from its first
+  // one, so that the figure stays put while the words follow the pacing
+  // pattern. A figure that rose late in an mPacket could have it ended too
+  // late to leave before its close. The cadence moves only for a word
+  // outside the pattern, which a rate change of the time base causes.
+  always_comb begin
+    logic [31:0] stepped;
+    stepped = cadence_ns + WordNs;
+    if ($signed(now.lin[31:0] - stepped) > $signed(PhaseNs)) begin
+      next_cadence = now.lin[31:0] - PhaseNs;
+    end else if ($signed(stepped - now.lin[31:0]) > $signed(PhaseNs)) begin
+      next_cadence = now.lin[31:0] + PhaseNs;
+    end else begin
+      next_cadence = stepped;
+    end
+  end
+
+  assign enter_bytes = word_bytes(frag_word.keep, frag_word.eof, frag_valid && frag_ready);
+  assign leave_bytes = pre_pop ? lane_count(pre_out.keep) : '0;
+  assign frag_bytes  = word_bytes(frag_word.keep, frag_word.eof, frag_valid);
+
+  // Latest last byte of the preemptable mPackets on their way, for the
+  // scheduler's early end. While an express frame waits the mPacket ends at
+  // its next allowed boundary. Under a hold alone it is counted to the end
+  // of its frame, because the hold can be released before the boundary.
+  always_comb begin
+    logic [LenW:0] to_take;
+    logic [1:0] ends;
+    to_take = '0;
+    if (frag_taking) begin
+      to_take = express_waiting ? frag_to_boundary : frag_remain;
+    end
+    ends = stage_ends + 2'(frag_valid && frag_word.eof) + 2'(frag_in_packet);
+    left_bytes = 32'(stage_bytes) + 32'(frag_bytes) + 32'(to_take);
+    if (frag_in_packet) begin
+      left_bytes = left_bytes + 32'd4 + 32'(frag_carry);
+    end
+    if (ends > 2'd1) begin
+      left_bytes = left_bytes + ((32'(ends) - 32'd1) * GapBytes);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_fin_ns <= '0;
+    end else if (on_wire) begin
+      // Count from the cadence of the last word taken, because the MAC
+      // takes one word of the mPacket in every slot
+      pre_fin_ns <= cadence_ns + WireTailNs + (left_bytes << 3);
+    end else if (left_bytes != '0) begin
+      // Leave out the gap ahead of an mPacket not yet on the wire. It has
+      // at least 64 bytes, so it still ends beyond the abort lead.
+      pre_fin_ns <= now.lin[31:0] + StartNs + (left_bytes << 3);
     end else begin
-      bytes = '0;
-      if (frag_in_packet) begin
-        bytes = 32'(stop ? frag_to_boundary : frag_remain) + 32'd4;
-      end
-      if (frag_valid && !frag_word.eof) begin
-        bytes = bytes + 32'd4;
-      end
-      if (pre_out_valid && !pre_out.eof) begin
-        bytes = bytes + 32'd4;
-      end
-      pre_fin_ns <= now.lin[31:0] + ((bytes > 32'd4) ? (bytes - 32'd4) << 3 : '0);
+      pre_fin_ns <= now.lin[31:0];
     end
   end
 
   // Report the end of each preemptable frame to its reader, in order. A frame
-  // has left whole once its final mPacket has passed to the MAC, because an
-  // abort no longer reaches it then. A cut or abandoned frame ends with its
-  // cut or abandon event.
+  // has left whole once the MAC has taken its last word, because an abort
+  // no longer reaches it then. A frame cut or abandoned in the fragmenter
+  // ends with that event. An abort that reaches the MAC after the
+  // fragmenter has taken the frame's last word cuts it there, and the frame
+  // is reported cut when that word is dropped.
   logic final_valid;
   logic final_good;
   logic final_done;
+  logic tail_cut;
+  logic tail_done;
 
   gft_fifo #(
       .T    (logic),
@@ -299,23 +391,34 @@ module gft_mms_tx
       .in_ready (final_room),
       .in_data  (!frag_mcrc && frag_word.keep != 4'b0000),
       .out_valid(final_valid),
-      .out_ready(pre_out_valid && pre_out_ready && pre_out.eof),
+      .out_ready(pre_pop && pre_out.eof),
       .out_data (final_good),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign final_done = pre_out_valid && pre_out_ready && pre_out.eof && final_valid && final_good;
+  // Mark the mPacket at the MAC as cut until its last word is dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_cut <= 1'b0;
+    end else if (soft_reset || (pre_pop && pre_out.eof)) begin
+      tail_cut <= 1'b0;
+    end else if (abort[1] && owner == OwnPreempt) begin
+      tail_cut <= 1'b1;
+    end
+  end
+
+  assign final_done = pre_pop && pre_out.eof && final_valid && final_good && !tail_cut;
+  assign tail_done  = pre_pop && pre_out.eof && final_valid && final_good && tail_cut;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_end_valid <= 1'b0;
       pre_end_cut   <= 1'b0;
     end else begin
-      pre_end_valid <= !soft_reset && (final_done || frag_abandon || frag_cut ||
-                                       (abort[1] && owner == OwnPreempt && !frag_active));
-      pre_end_cut <= !final_done;
+      pre_end_valid <= !soft_reset && (final_done || tail_done || frag_abandon || frag_cut);
+      pre_end_cut   <= !final_done;
     end
   end
 
@@ -331,9 +434,29 @@ module gft_mms_tx
       hold_start <= hold && port_cfg.preempt_en && !hold_q;
       abandon <= frag_abandon;
       cut[0] <= abort[0] && owner == OwnExpress && !soft_reset;
-      cut[1] <= (frag_cut || (abort[1] && owner == OwnPreempt && !frag_active)) && !soft_reset;
+      cut[1] <= (frag_cut || tail_done) && !soft_reset;
     end
   end
+
+  function automatic logic [2:0] lane_count(logic [3:0] keep);
+    unique case (keep)
+      4'b0000: return 3'd0;
+      4'b0001: return 3'd1;
+      4'b0011: return 3'd2;
+      4'b0111: return 3'd3;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  // Bytes a word brings to the wire, with the check value after a last word
+  function automatic logic [3:0] word_bytes(logic [3:0] keep, logic last, logic valid);
+    logic [3:0] bytes;
+    bytes = 4'(lane_count(keep));
+    if (last && keep != 4'b0000) begin
+      bytes = bytes + 4'd4;
+    end
+    return valid ? bytes : 4'd0;
+  endfunction
 
   // Only the low time bits and the preemption fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -394,6 +517,15 @@ module gft_mms_tx
             check_until
         )
     );
+
+  // The check stage holds one word and an FCS tail at most
+  stage_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      stage_bytes <= StageW'(8) && stage_ends <= 2'd1);
+
+  stage_bytes_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      StageW'(leave_bytes) <= stage_bytes);
 
   // A new mPacket begins only on a free line
   sof_on_free_line :

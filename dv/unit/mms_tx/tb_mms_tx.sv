@@ -45,6 +45,9 @@ module tb_mms_tx;
   logic [1:0] min_code = 2'd0;
   logic hold = 1'b0;
   logic [1:0] abort = 2'b00;
+  logic [1:0] abort_in;
+  logic close_abort = 1'b0;
+  assign abort_in = abort | {close_abort, 1'b0};
 
   // Close of the preemptable frame's gate, far ahead unless a case sets it
   logic [31:0] pre_until_ns;
@@ -101,7 +104,7 @@ module tb_mms_tx;
       .now            (now),
       .port_cfg       (port_cfg),
       .hold           (hold),
-      .abort          (abort),
+      .abort          (abort_in),
       .line_free_ns   (free_ns),
       .pre_until_ns   (pre_until_ns),
       .exp_valid      (exp_valid),
@@ -295,12 +298,16 @@ module tb_mms_tx;
   bit model_draining = 1'b0;
   int unsigned model_cuts = 0;
   int unsigned model_abandons = 0;
+  // A frame whose words are all taken and whose last word the MAC has not
+  // taken yet, which an abort still cuts at the MAC
+  frame_c model_tail = null;
 
   always @(posedge clk) begin
     bit stop;
     int unsigned bytes;
     if (!rst_n || soft_reset) begin
       model_frame = null;
+      model_tail = null;
       model_in_packet = 1'b0;
       model_draining = 1'b0;
     end else begin
@@ -324,6 +331,7 @@ module tb_mms_tx;
           model_taken += bytes;
           if (pre_word.eof) begin
             model_in_packet = 1'b0;
+            model_tail = model_frame;
             model_frame = null;
           end else if (stop && model_header + model_taken - model_start + 4 >= min_bytes &&
                        1 + model_frame.bytes.size() - model_taken + 4 >= min_bytes) begin
@@ -333,8 +341,14 @@ module tb_mms_tx;
         end
       end
 
+      if (mac_valid && mac_ready && mac_word.eof && mac_delim != Sfd) model_tail = null;
+
       // An abort ends the mPacket on the way, or abandons a suspended frame
-      if (abort[1] && model_frame != null) begin
+      if (abort_in[1] && model_frame == null && model_tail != null) begin
+        model_tail.cut = 1'b1;
+        model_cuts++;
+        model_tail = null;
+      end else if (abort_in[1] && model_frame != null) begin
         if (model_in_packet) begin
           model_frame.cut = 1'b1;
           model_cuts++;
@@ -389,35 +403,35 @@ module tb_mms_tx;
   int unsigned pre_starts = 0;
   bit last_final = 1'b0;
 
-  // Earliest last byte reported for each preemptable mPacket while it runs
-  // on, kept from its first word at the fragmenter to its end on the wire
+  // Latest last byte reported while each preemptable mPacket is on the
+  // wire, up to the MAC's take of its last word. The figure is registered,
+  // so it is paired with the pipeline state of the cycle before.
   typedef struct {
-    bit armed;
+    logic [31:0] t;
     logic [31:0] fin;
-  } fin_entry_t;
-  fin_entry_t fin_q[$];
-  bit fin_sample = 1'b0;
+    bit single;
+  } fin_sample_t;
+  fin_sample_t fin_samples[$];
+  bit fin_single_q = 1'b0;
+  bit fin_last_taken = 1'b0;
   int unsigned fin_checks = 0;
-  int fin_slack_min = 1_000_000;
-  int fin_slack_max = -1_000_000;
+  int unsigned fin_near_checks = 0;
+  int fin_over_min = 1_000_000;
+  int fin_over_max = -1_000_000;
+  logic [31:0] last_byte_end = '0;
+
+  // The scheduler ends an mPacket this far ahead of its close, one cycle
+  // after it registers the figure, and an mPacket that ends this far ahead
+  // of its close is never ended
+  localparam int AbortLeadNs = 200;
+  localparam int FitMarginNs = 25;
 
   always @(posedge clk) begin
     if (!rst_n || soft_reset) begin
-      fin_q.delete();
-      fin_sample <= 1'b0;
+      fin_single_q <= 1'b0;
     end else begin
-      if (fin_sample && fin_q.size() != 0 && (!fin_q[$].armed ||
-                                              $signed(pre_fin_ns - fin_q[$].fin) > 0)) begin
-        fin_q[$].armed = 1'b1;
-        fin_q[$].fin = pre_fin_ns;
-      end
-      if (dut.frag_valid && dut.frag_ready && dut.frag_word.sof) begin
-        fin_entry_t e;
-        e.armed = 1'b0;
-        e.fin = '0;
-        fin_q.push_back(e);
-      end
-      fin_sample <= dut.frag_in_packet && !dut.stop;
+      fin_single_q <= int'(dut.stage_ends) + int'(dut.frag_valid && dut.frag_word.eof) +
+          int'(dut.frag_in_packet) <= 1 && !dut.stop;
     end
   end
   int unsigned reset_at_terminate = 0;
@@ -616,6 +630,16 @@ module tb_mms_tx;
   end
 
   always @(posedge clk) begin
+    if (!rst_n || soft_reset) begin
+      fin_samples.delete();
+    end else if (dec == DecData && in_preempt && !fin_last_taken) begin
+      fin_sample_t e;
+      e.t = now.lin[31:0];
+      e.fin = pre_fin_ns;
+      e.single = fin_single_q;
+      fin_samples.push_back(e);
+    end
+    if (rst_n && mac_valid && mac_ready && mac_word.eof && mac_delim != Sfd) fin_last_taken = 1'b1;
     if (rst_n && tx_valid) begin
       unique case (dec)
         DecIdle: begin
@@ -638,6 +662,8 @@ module tb_mms_tx;
             check(tx_ctrl == 4'b0000 && tx_data[23:0] == 24'h555555, "preamble");
             dec_delim = tx_data[31:24];
             dec_bytes.delete();
+            fin_samples.delete();
+            fin_last_taken = 1'b0;
             dec = DecData;
             start_checks++;
             check(start_flagged == (dec_delim == Sfd), $sformatf(
@@ -664,6 +690,7 @@ module tb_mms_tx;
             if (dec == DecData) begin
               if (!tx_ctrl[lane]) begin
                 dec_bytes.push_back(tx_data[8*lane+:8]);
+                last_byte_end = now.lin[31:0] + 32'(8 * (lane + 1));
               end else begin
                 if (in_preempt && hold && hold_seen) begin
                   hold_checks++;
@@ -675,22 +702,28 @@ module tb_mms_tx;
                 end
                 if (in_preempt && tx_data[8*lane+:8] == CodeTerminate) pre_end_ns = now.lin[31:0];
                 end_mpacket(tx_data[8*lane+:8] != CodeTerminate);
-                // A final mPacket ends no earlier than reported, within the
-                // cycle of the word register
-                if (in_preempt && fin_q.size() != 0) begin
-                  fin_entry_t e;
-                  e = fin_q.pop_front();
-                  if (e.armed && last_final && tx_data[8*lane+:8] == CodeTerminate) begin
-                    fin_checks++;
-                    if ($signed(now.lin[31:0] - e.fin) < fin_slack_min)
-                      fin_slack_min = $signed(now.lin[31:0] - e.fin);
-                    if ($signed(now.lin[31:0] - e.fin) > fin_slack_max)
-                      fin_slack_max = $signed(now.lin[31:0] - e.fin);
-                    check($signed(now.lin[31:0] + 32'd13 - e.fin) >= 0, $sformatf(
-                          "mPacket ended %0d ns before its reported earliest end",
-                          $signed(e.fin - now.lin[31:0])));
+                // Every figure reported while the mPacket ran covers its
+                // last byte, or lies beyond the reach of the abort lead
+                if (in_preempt && tx_data[8*lane+:8] == CodeTerminate) begin
+                  fin_checks++;
+                  foreach (fin_samples[i]) begin
+                    int over;
+                    over = $signed(fin_samples[i].fin - last_byte_end);
+                    check(over >= 0 || $signed(
+                          fin_samples[i].fin - fin_samples[i].t - 32'(AbortLeadNs + 13)) >= 0,
+                          $sformatf("mPacket ended %0d ns after its reported latest end", -over));
+                    if (last_final && fin_samples[i].single && $signed(
+                            last_byte_end - fin_samples[i].t - 32'(AbortLeadNs + 13 + FitMarginNs)
+                        ) <= 0) begin
+                      fin_near_checks++;
+                      if (over < fin_over_min) fin_over_min = over;
+                      if (over > fin_over_max) fin_over_max = over;
+                      check(over <= FitMarginNs, $sformatf(
+                            "reported latest end %0d ns after the last byte", over));
+                    end
                   end
                 end
+                fin_samples.delete();
                 dec = DecIdle;
               end
             end
@@ -757,6 +790,64 @@ module tb_mms_tx;
           release_armed = 1'b0;
           releases_at_boundary++;
         end
+      end
+    end
+  end
+
+  // The scheduler's rule for the preemptable mPacket on the wire, judged
+  // from the reported figure alone: end it once its gate is shut, or once
+  // the close is within the abort lead and before the figure
+  bit close_armed = 1'b0;
+  bit close_fired = 1'b0;
+  bit close_active_q = 1'b0;
+  logic [31:0] close_fin_q = '0;
+  logic [31:0] wire_last_end = '0;
+  bit wire_any = 1'b0;
+
+  always @(posedge clk) begin
+    bit judge;
+    if (!rst_n || soft_reset) begin
+      close_abort <= 1'b0;
+      close_fired = 1'b0;
+      close_active_q <= 1'b0;
+    end else begin
+      judge = close_armed && pre_active && close_active_q && !close_fired &&
+          ($signed(now.lin[31:0] - until_set) >= 0 ||
+           ($signed(until_set - close_fin_q) < 0 &&
+            $signed(until_set - now.lin[31:0] - 32'(AbortLeadNs)) < 0));
+      close_abort <= judge;
+      if (judge) close_fired = 1'b1;
+      if (close_active_q && !pre_active) close_fired = 1'b0;
+      close_fin_q <= pre_fin_ns;
+      close_active_q <= pre_active;
+    end
+  end
+
+  // End of the latest wire byte while a close is judged: a data lane, a
+  // whole Start, preamble or Error word, but not a Terminate
+  always @(posedge clk) begin
+    logic [31:0] word_end;
+    bit has_byte;
+    if (rst_n && tx_valid && close_armed) begin
+      has_byte = 1'b0;
+      word_end = '0;
+      if (tx_ctrl == 4'b1111 && tx_data == {4{CodeError}}) begin
+        has_byte = 1'b1;
+        word_end = now.lin[31:0] + 32'd32;
+      end else if (tx_ctrl[0] && tx_data[7:0] == CodeStart) begin
+        has_byte = 1'b1;
+        word_end = now.lin[31:0] + 32'd32;
+      end else begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (!tx_ctrl[lane]) begin
+            has_byte = 1'b1;
+            word_end = now.lin[31:0] + 32'(8 * (lane + 1));
+          end
+        end
+      end
+      if (has_byte) begin
+        wire_any = 1'b1;
+        wire_last_end = word_end;
       end
     end
   end
@@ -986,6 +1077,100 @@ module tb_mms_tx;
             "resume cases: %0d resumed, %0d held to the close", fit_resumes, late_held));
     end
 
+    // A late close of the preemptable mPacket on the wire, shown 400 to
+    // 800 ns ahead, at ends from 60 ns before it to 300 ns after it in steps
+    // of 3 ns and at every length modulo 4. The expected end is the Start
+    // plus the mPacket's wire time. The mPacket is a whole frame, or the
+    // continuation of a frame split by a hold. No byte may be on the wire
+    // after the close, and an mPacket that ends 40 ns or more before it is
+    // never ended early.
+    $display("tb_mms_tx: late close of the mPacket on the wire");
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    begin
+      int unsigned late_cut;
+      int unsigned late_whole;
+      int unsigned fit_whole;
+      int unsigned cases;
+      late_cut = 0;
+      late_whole = 0;
+      fit_whole = 0;
+      cases = 0;
+      for (int variant = 0; variant < 2; variant++) begin
+        for (int delta = -60; delta <= 300; delta += 3) begin
+          int unsigned length;
+          int unsigned size;
+          int unsigned starts;
+          int unsigned cuts;
+          longint unsigned end_ns;
+          longint unsigned show_ns;
+          logic [31:0] start_at;
+
+          length = 600 + 4 * $urandom_range(0, 20) + (cases % 4);
+          cases++;
+          starts = pre_starts;
+          queue_preempt(1, length, length);
+          size = length + 4;
+          if (variant == 1) begin
+            // Split the frame early and resume it at once
+            wait (model_frame != null && model_taken > 80);
+            @(negedge clk);
+            hold = 1'b1;
+            wait (model_frame == null || !model_in_packet);
+            check(model_frame != null, "late close: the frame was split");
+            size = 1 + length - model_taken + 4;
+            starts++;
+            @(negedge clk);
+            hold = 1'b0;
+          end
+
+          // Find the Start of the mPacket to judge
+          wait (pre_starts == starts + 1);
+          start_at = start_ns;
+          end_ns   = longint'(start_at) + 8 * (8 + size);
+
+          // Show the close 400 to 800 ns ahead
+          show_ns  = end_ns - delta - $urandom_range(400, 800);
+          while ($signed(32'(show_ns) - now.lin[31:0]) > 0) @(negedge clk);
+          until_set = 32'(end_ns - delta);
+          until_far = 1'b0;
+          wire_any = 1'b0;
+          cuts = model_cuts;
+          close_armed = 1'b1;
+
+          // Judge until the line is quiet past the close
+          wait (!pre_active && dec == DecIdle);
+          while ($signed(until_set + 32'd200 - now.lin[31:0]) > 0) @(negedge clk);
+          close_armed = 1'b0;
+          until_far   = 1'b1;
+          check(!wire_any || $signed(until_set - wire_last_end) >= 0, $sformatf(
+                "late close, end %0d ns past it: a byte until %0d ns after the close",
+                delta,
+                $signed(
+                    wire_last_end - until_set
+                )
+                ));
+          if (model_cuts != cuts) begin
+            late_cut++;
+          end else if (delta > 0) begin
+            late_whole++;
+          end else begin
+            fit_whole++;
+          end
+          if (delta <= -40) begin
+            check(model_cuts == cuts, $sformatf(
+                  "late close: an mPacket ending %0d ns before the close was ended early", -delta));
+          end
+          wait_drained(50_000);
+        end
+      end
+      $display(
+          "tb_mms_tx: %0d late closes, %0d ended early, %0d whole past it, %0d whole before it",
+          cases, late_cut, late_whole, fit_whole);
+      check(late_cut >= 190, $sformatf("late close: %0d mPackets ended early", late_cut));
+    end
+
     // Cut an express frame on the wire
     $display("tb_mms_tx: express frames cut on the wire");
     for (int n = 0; n < 5; n++) begin
@@ -1089,9 +1274,12 @@ module tb_mms_tx;
     check(split_seen >= 200, $sformatf("mPackets split: %0d", split_seen));
     check(hold_checks >= 40, $sformatf("hold ends checked: %0d", hold_checks));
     check(frag_end_checks >= 50, $sformatf("fragment end bounds checked: %0d", frag_end_checks));
-    $display("tb_mms_tx: %0d earliest ends checked, margins %0d to %0d ns", fin_checks, fin_slack_min,
-             fin_slack_max);
-    check(fin_checks >= 100, $sformatf("earliest ends checked: %0d", fin_checks));
+    $display(
+        "tb_mms_tx: latest ends checked on %0d mPackets, %0d near their end %0d to %0d ns late",
+        fin_checks, fin_near_checks, fin_over_min, fin_over_max);
+    check(fin_checks >= 100 && fin_near_checks >= 1000, $sformatf(
+          "latest ends checked: %0d mPackets, %0d figures near the end", fin_checks, fin_near_checks
+          ));
 
     $display("tb_mms_tx: %0d express, %0d preemptable frames, %0d splits, %0d continuations",
              express_seen, preempt_seen, split_seen, continuations_seen);

@@ -918,12 +918,16 @@ leaves no later than 400 ns after the cycle in which the gate status shows
 it. A step waits for the line to be idle (see Time base), so it never ends a
 frame early. A preemptable mPacket on the wire is ended early in the same
 way, once its close is less than 200 ns away and the bytes that the
-mPacket still has to send cannot end before it. These bytes are counted
-ahead of the last few words of the mPacket, so an mPacket that would pass
-the close by more than 250 ns always ends before it, and one that would
-pass it by less can instead be ended at the close. A suspended frame is
-abandoned when its class's gate closes. A frame ended early is not counted
-in ``TX_FRAMES``.
+mPacket still has to send cannot end before it. These bytes include the
+words already inside the merge sublayer and the MAC, and a continuation of
+the same frame that has started behind the mPacket. While an express frame
+waits they run to the mPacket's next allowed boundary. Otherwise they run
+to the end of its frame, because a hold can be released before the
+boundary. An mPacket whose last byte would pass the close therefore always
+ends before it. One whose frame ends at least 25 ns before the close, with
+no continuation started behind it, is never ended early. A suspended frame
+is abandoned when its class's gate closes. A frame ended early is not
+counted in ``TX_FRAMES``.
 
 A frame ended early, and a preemptable frame whose remainder is abandoned,
 keeps its cells. The scheduler holds it ahead of the head of its class
@@ -937,8 +941,7 @@ For verification this gives two checks:
 
 * when a swap moves the close of the frame on the wire to at least 400 ns
   ahead, that frame leaves its last word before the close, and it is
-  received again whole, once, when its gate next allows (for a preemptable
-  mPacket, when it would pass the close by more than 250 ns),
+  received again whole, once, when its gate next allows,
 * a step applies only while no frame is on the wire of any port, so no byte
   leaves under a gate that the step closes.
 

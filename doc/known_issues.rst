@@ -94,11 +94,18 @@ Open faults
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
   the wire when the swap is shown is sure to end before the close.
-* A late swap that pulls the close of a preemptable mPacket on the wire
-  in to less than 250 ns before its end can let that mPacket run to the
-  close, where it ends with an Error word just after the close. The
-  scheduler judges the mPacket from the bytes the merge sublayer has not
-  yet taken, which leaves out its last few words.
+* A continuation that has entered the merge sublayer, but whose data
+  words the MAC has not begun to send, is ended by the fragmenter and not
+  by the MAC when a late swap ends its frame. Its Start, preamble, first
+  words and Error word can then leave after the close, in particular when
+  an express frame is sent ahead of it. Found by reasoning, with no test.
+* While the time base runs at a changed rate, the figure by which the
+  scheduler judges a preemptable mPacket on the wire can rise by about
+  1 ns at a time late in a long mPacket. An mPacket whose frame ends a few
+  nanoseconds before a late close could then be ended too late, with its
+  Error word just after the close. Found by reasoning, with no test,
+  because the merge sublayer unit test runs the time base at its nominal
+  rate.
 * A number that commits behind the window after its stream returned to
   take-any (a row write or the reset timer) lowers the lost counter,
   although it drew no lost count.

@@ -245,10 +245,12 @@ Transmit path
                                      at least one cycle between two such frames
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
-  ``pre_fin_ns``          in         Earliest last byte of the preemptable mPacket on the
-                                     wire if it runs on, the time now when there is none.
-                                     The mPacket is ended when its gate closes before it
-                                     and less than 200 ns from now
+  ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
+                                     way, the words inside the merge sublayer included, up
+                                     to the next allowed boundary while an express frame
+                                     waits and to the frame's end otherwise, the time now
+                                     when there is none. The mPacket is ended when its gate
+                                     closes before it and less than 200 ns from now
   ``abort``               out        One-cycle pulse, bit 0 ends the express frame on the
                                      wire, bit 1 the preemptable frame
   ``pre_until_ns``        out        Time up to which the gate of the preemptable frame in
@@ -297,8 +299,10 @@ Transmit path
   early), ``abandon`` (a suspended remainder was dropped) and
   ``hold_start``. An abort of the preemptable context ends its mPacket
   with an empty last word (``eof`` with ``keep`` 0 and ``bad`` set), which
-  the MAC sends as an Error word, or drops a suspended remainder. An abort
-  is ignored while its context has no frame started. A suspended frame
+  the MAC sends as an Error word, or drops a suspended remainder. Once the
+  frame's last word has left the fragmenter, the abort ends the mPacket at
+  the MAC, and the frame is reported cut when that word is dropped. An
+  abort is ignored while its context has no frame started. A suspended frame
   resumes once no express frame waits, hold is clear and the continuation
   of all its remaining bytes, started 400 ns after the check, ends 25 ns
   or more before ``pre_until_ns``. A remainder that never fits waits for

@@ -10,7 +10,7 @@ so that they are reported without failing the run.
 Features not complete
 ---------------------
 
-* Place and route (``make pnr``) reached 23 of the 48 units of
+* Place and route (``make pnr``) reached 30 of the 48 units of
   ``rtl/gft.f`` in this release, because each run takes minutes on a shared
   machine. ``doc/timing.rst`` lists the units not laid out, among them the
   three above 40,000 cells at the small build. KLayout's DRC and LVS were
@@ -18,7 +18,12 @@ Features not complete
 * The routed netlist of ``gft_ct_egress`` is not proved equal to its RTL.
   The equivalence check ends with no answer because it pairs none of the
   registers (``make eqcheck U=gft_ct_egress CFG=GftCfgSmall`` with the
-  routed netlist of ``make pnr U=gft_ct_egress``).
+  routed netlist of ``make pnr U=gft_ct_egress``). Starting the claim from
+  the reset (``EQ_RESET=rst_n=0``) did not change that.
+* The routed netlist of ``gft_psfp_meter`` is not proved equal to its RTL.
+  The equivalence check gave no answer within 1,800 s, with 1,742 compare
+  points still open (``make eqcheck U=gft_psfp_meter CFG=GftCfgSmall``
+  with the routed netlist of ``make pnr U=gft_psfp_meter``).
 
 Targets missed
 --------------
@@ -35,16 +40,15 @@ Targets missed
   copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
   1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner on the large build by 0.26 ns (``make synth
-  CFG=GftCfgLarge``, 2,358,217 cells). The latest path runs from the
-  registered transmit free time of the scheduler of port 0 to the projected
-  free time of the scheduler of port 10, through the chain of pending picks
-  that the projection walks in one cycle. The default build meets the clock
-  with 0.18 ns to spare (``make synth CFG=GftCfgDefault``). Both runs were
-  made on the RTL as it stood before this release's changes to FRER, the
-  counters, the merge sublayer, the cut-through path and the frame editor,
-  and were not repeated after them. The figures and paths are in
-  ``doc/timing.rst``.
+  slow corner on the large build by 4.48 ns (``make synth
+  CFG=GftCfgLarge``, 2,440,743 cells). The latest path runs from the
+  registered end of the preemptable fragment to the projected free time in
+  the scheduler of port 14, through the chain of pending picks that the
+  projection walked in one cycle. That run was made before the projection
+  was taken from registered tails, and the large run after that change did
+  not finish in the time of this release. The default build meets the
+  clock with 0.11 ns to spare (``make synth CFG=GftCfgDefault``). The
+  figures and paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects a longer
   delay there and the guard band is more pessimistic than the
@@ -56,16 +60,10 @@ Targets missed
   fit with their first byte 400 ns ahead and were sent in a later one, and
   frames started up to 600 ns after the first cycle in which they fit. The
   3- and 8-port builds start every such frame within 288 ns and 400 ns.
-* The gate-level run of ``acceptance`` on the synthesized default netlist
-  (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
-  the test's result on the netlist nor the check that every control output
-  is known after reset over the whole run is established. Its first
-  cycles after reset showed every control output known except the
-  extraction stream's unreset ``m_tkeep`` and ``m_tlast`` while
-  ``m_tvalid`` was low. The details are in ``doc/timing.rst``.
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
-  answer within 900 s (``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge
-  EQ_BUDGET_S=900``). It passes on the default build.
+  answer within 2,700 s, with 6,282 compare points still open (``make
+  eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on
+  the default build.
 * The test command of continuous integration aims at half an hour. One run
   of ``.ci/run`` on a clean clone took 52 minutes on the 8-core machine,
   partly shared with other runs, of which ``make coverage`` took 15 and
@@ -125,8 +123,15 @@ Open faults
   their reset sweep in simulation. The testbenches give the reset an edge.
 * At one phase of the receive words, a first fragment with a bad check
   value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
-  as ``DropRxError``. At 15 other phases both count 2 (``make top
-  TEST=cov_mm_checks``).
+  as ``DropRxError``, and in Verilator the assertion ``port_never_waits`` of
+  the ingress writer of the port's preemptable context fails at that point.
+  At 15 other phases both count 2 (``make top TEST=cov_mm_checks``).
+* The switch does not yet give up a waiting parked FRER copy when a second
+  frame of its context starts behind it, and it keeps a record that waits
+  for a cut-through commit in its context's ring. ``make top
+  TEST=frer_given_up`` (default and large builds), ``frer_three_frames`` and
+  ``frer_ct_ring`` fail on these, because the reference model follows both
+  rules.
 
 Verification gaps
 -----------------
@@ -144,6 +149,10 @@ Verification gaps
 * The reference model takes the commit of a cut-through copy at the end of
   its frame, up to ``CT_DELAY`` + 32 cycles before the copy's own end, so a
   test must not send the other path's copy of the number within that time.
+  For the same reason no top-level test commits a number behind the
+  window, which only a late cut-through commit can do from the ports. The
+  rule that such a commit lowers the lost counter only for a number counted
+  lost while its copy was pending is in the model but not exercised there.
 * The random frame lengths of the top-level tests come from the
   simulator's own generator, so the simulator and Verilator run different
   stimuli and a failure seen in one is not replayed in the other.
@@ -156,20 +165,28 @@ Verification gaps
   design is no longer run. With the current design the test passes in
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
-* ``make coverage`` hits 163 of the 189 cover bins of the test plan. Not
-  hit are a drop for a short injection or a soft reset, any drop counted at
-  the CPU port, a return to take-any by the FRER reset timer, a stalled
+* ``make coverage`` hits 163 of the 189 cover bins of the test plan. That
+  figure was measured before the tests whose names begin with ``cov_`` were
+  added, and ``make coverage`` has not yet run to its end with them. Not hit
+  then were a drop for a short injection or a soft reset, any drop counted
+  at the CPU port, a return to take-any by the FRER reset timer, a stalled
   extraction, a cut-through copy ended early or a stored copy stomped, a
   received or sent mPacket with a bad check value, an express mPacket
-  marked as preempted on receive or transmit, transmitted
-  frames of PCP 0, 1, 2 and 4, transmitted runts and oversize frames
-  (which the switch never sends), and eight crosses of a reset with and
-  without traffic.
-* The five induction invariants of the gate engine proof (``inv_banks``,
-  ``inv_reads_in_flight``, ``inv_running_list``, ``inv_pending_list`` and
-  ``inv_commit_status``) have no concurrent SVA in
-  ``gft_gate_engine_sva.sv``, so the simulator never runs them. Every other
-  proved property of the three harnesses is written again there or in the
-  other two SVA modules (``gate_and_status_same_cycle`` has the expression
-  of ``gate_in_list``, and the eight cell manager invariants run together as
-  ``proof_invariants``).
+  marked as preempted on receive or transmit, transmitted frames of PCP 0,
+  1, 2 and 4, transmitted runts and oversize frames, and eight crosses of a
+  reset with and without traffic. The ``cov_`` tests send the stimulus for
+  each of these except the four bins below, which the switch never
+  produces, so they stay in the plan unhit:
+
+  * a transmitted runt or oversize frame, because a stored copy leaves only
+    after its frame ended good, and a cut-through copy of a runt is padded
+    to 64 bytes and one of an oversize frame ends at 2,000 bytes (``make
+    top TEST=cov_ct_runt``),
+  * a stored copy with a stomped FCS, because a stored copy leaves only
+    after its frame ended good, with a new FCS,
+  * a transmitted express frame whose FCS has the form of a non-final
+    mPacket, because every express frame leaves with a new FCS.
+
+  A preemptable mPacket is always stored and never stomped, so a sent
+  mPacket with a bad check value can only be a stomped cut-through copy to
+  a merge-capable port, which ``cov_ct_merge`` sends.

@@ -53,7 +53,7 @@ module gft_frer
 );
 
   localparam int unsigned NumRec = FrerRecPerCtx * NumCtx;
-  localparam int unsigned RecW = CtxW + 2;
+  localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
   localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);

@@ -52,6 +52,7 @@ package gft_frer_pkg;
   // Records per context: a parked copy's held end and two later frames
   localparam int unsigned FrerRecPerCtx = 3;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
+  localparam int unsigned FrerRecIdxW = $clog2(FrerRecPerCtx * (1 << CtxW));
 
   // Cycles a record whose stored frame failed waits for a good cut-through copy
   localparam int unsigned FrerCutHold = 192;
@@ -89,19 +90,19 @@ package gft_frer_pkg;
 
   // One operation in the update pipeline
   typedef struct packed {
-    gft_frer_op_e       kind;
-    logic               has_row;
-    logic [StreamW-1:0] stream;
-    logic [CtxW-1:0]    ctx;
-    logic [CtxW+1:0]    rec;
-    logic               flag;
-    logic [SeqW-1:0]    seq;
-    gft_frer_req_t      req;
-    logic               tbl_write;
-    logic               tbl_counter;
-    logic [2:0]         tbl_select;
-    logic               tbl_err;
-    gft_frer_cfg_t      tbl_cfg;
+    gft_frer_op_e           kind;
+    logic                   has_row;
+    logic [StreamW-1:0]     stream;
+    logic [CtxW-1:0]        ctx;
+    logic [FrerRecIdxW-1:0] rec;
+    logic                   flag;
+    logic [SeqW-1:0]        seq;
+    gft_frer_req_t          req;
+    logic                   tbl_write;
+    logic                   tbl_counter;
+    logic [2:0]             tbl_select;
+    logic                   tbl_err;
+    gft_frer_cfg_t          tbl_cfg;
   } gft_frer_op_t;
 
 endpackage

@@ -610,8 +610,11 @@ only a commit changes R, the history or take-any.
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
 * With -L < d <= 0, h[-d] is set.
-* With d <= -L, the window does not change. The number was counted as lost
-  when it left the window, so the lost counter goes down by one.
+* With d <= -L, the window does not change. If the number was counted as
+  lost while a copy of it was pending, the lost counter goes down by one,
+  but never below 0. A number that fell behind the window because its
+  stream returned to take-any (a row write or the reset timer) was never
+  counted, so the counter stays.
 
 A commit without take-any and with d other than 1 counts as out of order.
 

@@ -99,9 +99,6 @@ Open faults
   close, where it ends with an Error word just after the close. The
   scheduler judges the mPacket from the bytes the merge sublayer has not
   yet taken, which leaves out its last few words.
-* A number that commits behind the window after its stream returned to
-  take-any (a row write or the reset timer) lowers the lost counter,
-  although it drew no lost count.
 * An extension time at or above the cycle time is not supported, because
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can

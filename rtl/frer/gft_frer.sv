@@ -157,6 +157,10 @@ module gft_frer
   gft_frer_role_e d_alloc_role;
   logic d_pass;
   logic d_late_rogue;
+  logic d_leave_valid;
+  logic [SeqW-1:0] d_leave_first;
+  logic [SeqW-1:0] d_leave_span;
+  logic [NumRec-1:0] leaving;
   tbl_rsp_t d_tbl_rsp;
 
   function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
@@ -493,6 +497,7 @@ module gft_frer
       .self_seq    (self_rec.seq),
       .self_state  (self_rec.state),
       .self_committed(self_rec.committed),
+      .self_lost_counted(self_rec.lost_counted),
       .cut_commit  (d_cut_live),
       .row_out     (d_row_next),
       .rsp         (d_rsp),
@@ -500,6 +505,9 @@ module gft_frer
       .alloc_role  (d_alloc_role),
       .pass        (d_pass),
       .late_rogue  (d_late_rogue),
+      .leave_valid (d_leave_valid),
+      .leave_first (d_leave_first),
+      .leave_span  (d_leave_span),
       .latent_error(d_latent_error),
       .tbl_rsp     (d_tbl_rsp)
   );
@@ -512,6 +520,16 @@ module gft_frer
       dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
           (dec.ct_mask != '0) && records[index].valid && (records[index].state == RecWait) &&
           (records[index].slot == dec.slot) && (records[index].seq == dec.seq);
+    end
+  end
+
+  // Find the pending numbers that a commit counts lost
+  always_comb begin
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      logic [SeqW-1:0] offset;
+      offset = records[i].seq - d_leave_first;
+      leaving[i] = d_leave_valid && records[i].valid && (records[i].stream == d_op.stream) &&
+          (offset < d_leave_span);
     end
   end
 
@@ -537,6 +555,7 @@ module gft_frer
               records[RecIdxW'(d_rec)].state <= RecWait;
               records[RecIdxW'(d_rec)].cut <= 1'b0;
               records[RecIdxW'(d_rec)].committed <= 1'b0;
+              records[RecIdxW'(d_rec)].lost_counted <= 1'b0;
               alloc_k[CtxIdxW'(d_op.ctx)] <= next_k(alloc_k[CtxIdxW'(d_op.ctx)]);
             end
           end
@@ -588,6 +607,10 @@ module gft_frer
           end
           default: ;
         endcase
+      end
+
+      for (int unsigned i = 0; i < NumRec; i++) begin
+        if (leaving[i]) records[i].lost_counted <= 1'b1;
       end
 
       for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin

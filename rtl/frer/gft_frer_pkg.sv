@@ -77,6 +77,7 @@ package gft_frer_pkg;
     gft_frer_rec_state_e state;
     logic                cut;
     logic                committed;
+    logic                lost_counted;
   } gft_frer_rec_t;
 
   typedef enum logic [2:0] {

@@ -27,6 +27,7 @@ module gft_frer_update
     input  logic                [ SeqW-1:0] self_seq,
     input  gft_frer_rec_state_e             self_state,
     input  logic                            self_committed,
+    input  logic                            self_lost_counted,
     input  logic                            cut_commit,
     output logic                [ RowW-1:0] row_out,
     output rsp_t                            rsp,
@@ -34,6 +35,9 @@ module gft_frer_update
     output gft_frer_role_e                  alloc_role,
     output logic                            pass,
     output logic                            late_rogue,
+    output logic                            leave_valid,
+    output logic                [ SeqW-1:0] leave_first,
+    output logic                [ SeqW-1:0] leave_span,
     output logic                            latent_error,
     output tbl_rsp_t                        tbl_rsp
 );
@@ -318,12 +322,20 @@ module gft_frer_update
       next.counters[c] = next.counters[c] + FrerCounterW'(increment[c]);
     end
 
-    // A number committed behind the window was counted lost when it left
-    // the window, so take that count back
-    if (commit && !row.take_any && behind_window) begin
+    // Take back the lost count of a number committed behind the window, but
+    // only when it drew one while its copy was pending. A number left behind
+    // by a return to take-any drew none, and a cleared counter stays at 0.
+    if (commit && !row.take_any && behind_window && self_lost_counted &&
+        (row.counters[CntLost] != '0)) begin
       next.counters[CntLost] = row.counters[CntLost] - FrerCounterW'(1);
     end
   end
+
+  // Numbers a commit ahead moves out of the window or past it, from
+  // R - L + 1 on, for the pending records to note their lost count
+  assign leave_valid = op_valid && commit && !row.take_any && ahead;
+  assign leave_first = row.recovery - SeqW'(hist_len) + SeqW'(1);
+  assign leave_span = delta;
 
 `ifndef SYNTHESIS
   // A number is committed once, so its history bit is still clear

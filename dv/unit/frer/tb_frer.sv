@@ -117,6 +117,7 @@ module tb_frer;
     bit [15:0] seq;
     bit parked;
     int unsigned state;  // 0 wait, 1 passed, 2 lost
+    bit lost_counted;
   } model_rec_t;
 
   model_row_t rows[NumStreams];
@@ -124,7 +125,14 @@ module tb_frer;
   bit model_late_rogue;
   model_rec_t recs[  2*NumCtx];
 
-  function automatic void model_commit(int unsigned s, bit [15:0] seq);
+  // Note the lost count of a number on its pending copies
+  function automatic void model_mark_lost(int unsigned s, bit [15:0] seq);
+    foreach (recs[i]) begin
+      if (recs[i].valid && recs[i].stream == s && recs[i].seq == seq) recs[i].lost_counted = 1;
+    end
+  endfunction
+
+  function automatic void model_commit(int unsigned s, bit [15:0] seq, bit lost_counted);
     bit [15:0] delta;
     bit [15:0] behind;
     model_row_t r;
@@ -142,7 +150,10 @@ module tb_frer;
     end else if (delta != 0 && delta < 16'h8000) begin
       // Numbers leaving the window that never arrived are lost
       for (int unsigned step = 0; step < delta; step++) begin
-        if (!r.history[r.hist_len-1]) r.counters[4]++;
+        if (!r.history[r.hist_len-1]) begin
+          r.counters[4]++;
+          model_mark_lost(s, 16'(r.recovery + step - (r.hist_len - 1)));
+        end
         r.history = r.history << 1;
       end
       for (int unsigned i = r.hist_len; i < 64; i++) r.history[i] = 0;
@@ -156,8 +167,8 @@ module tb_frer;
         end
         r.history[behind] = 1;
       end else begin
-        // Counted lost when it left the window, and committed after all
-        r.counters[4]--;
+        // Counted lost while pending, and committed after all
+        if (lost_counted && r.counters[4] != 0) r.counters[4]--;
       end
     end
     rows[s] = r;
@@ -242,6 +253,7 @@ module tb_frer;
       recs[idx].seq = q.seq;
       recs[idx].parked = (a.role == FrerParked);
       recs[idx].state = 0;
+      recs[idx].lost_counted = 0;
     end
     return a;
   endfunction
@@ -303,7 +315,7 @@ module tb_frer;
       errors++;
       return;
     end
-    if (admitted) model_commit(recs[idx].stream, recs[idx].seq);
+    if (admitted) model_commit(recs[idx].stream, recs[idx].seq, recs[idx].lost_counted);
     foreach (recs[i]) begin
       if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
           recs[i].seq == recs[idx].seq) begin
@@ -1004,6 +1016,51 @@ module tb_frer;
     settle();
   endtask
 
+  // A number passed before its stream returned to take-any and committed
+  // behind the new window drew no lost count, so none is taken back
+  task automatic case_take_any_commit(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    longint unsigned lost_before;
+    gft_tbl_rsp_t answer;
+    $display("tb_frer: late commit after a return to take-any");
+    write_stream(s, 3, fit(4));
+    clear_counters(s);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd1010);
+    a = next_slot(0);
+    header(0, a, s, 16'd1011);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "number 1011 passed at its end");
+    write_stream(s, 3, fit(4));
+    b = next_slot(1);
+    deliver(1, b, s, 16'd1200);
+    send_done(0, a, 1);
+    settle();
+    expect_counter(s, 4, 0, "1011 committed behind the window after take-any");
+    expect_counter(s, 0, 3, "1010, 1200 and 1011 passed");
+
+    // A number counted lost while pending still has its count taken back
+    a = next_slot(0);
+    header(0, a, s, 16'd1201);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "number 1201 passed at its end");
+    for (int n = 1202; n <= 1201 + fit(4); n++) begin
+      b = next_slot(1);
+      deliver(1, b, s, 16'(n));
+    end
+    settle();
+    table_op(TblRead, 16'h8000 + s * 8 + 4, '0, answer);
+    lost_before = answer.data[63:0];
+    send_done(0, a, 1);
+    settle();
+    expect_counter(s, 4, lost_before - 1, "1201 counted lost while pending, then committed");
+    settle();
+  endtask
+
   // Latent error test over tick pulses
   bit tick_on = 0;
   longint unsigned tick_pulses = 0;
@@ -1426,6 +1483,7 @@ module tb_frer;
     case_rogue_ahead(4);
     case_end_behind(5);
     case_lost_commit(6);
+    case_take_any_commit(7);
     case_latent(8);
     for (int unsigned s = 4; s < 9; s++) check_counters(s);
 

@@ -656,6 +656,8 @@ Good, s now a duplicate                                     Discarded, counted d
 Good, s now behind the window (d <= -L)                     Discarded, counted rogue
 Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then as
                                                             the two rows below
+Parked and given up by its context while waiting (below)    Discarded, counted discarded
+                                                            when good
 Good, the other copy of s was committed                     Discarded, counted discarded
 Good otherwise                                              Passed
 ==========================================================  =================================
@@ -680,10 +682,19 @@ tests should aim at:
 The ends of one context are taken in the order of its frames. The frames
 behind a parked copy's waiting end therefore wait as well, and they are
 decided, enqueued and committed only after the parked copy's outcome is
-final. A context can hold three frames in this state, the parked copy and
-two more. Note that a parked copy waits as long as the accepted copy of its
-number takes to end, which for a long frame on the other path is enough
-time for more than three short frames to arrive.
+final. A parked copy waits as long as the accepted copy of its number takes
+to end, which for a long frame on the other path is enough time for many
+short frames to arrive on the parked copy's path. A context therefore holds
+at most the parked copy and one frame behind it. When a second frame behind
+the waiting parked copy starts, the parked copy is given up at once:
+
+* it is discarded (``DropFrerDuplicate``) and counted discarded if it ended
+  good, and its record is released,
+* the accepted copy of its number keeps its role, so the number is passed
+  by that copy, or lost if that copy fails too,
+* every frame behind it is decided, enqueued and committed as usual.
+
+A frame starts in the cycle its first word is received.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.

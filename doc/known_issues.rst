@@ -73,12 +73,6 @@ Targets missed
 Open faults
 -----------
 
-* A FRER context holds three frames behind a parked copy's waiting end,
-  as the specification states. A fourth frame of the context that ends
-  before the parked copy's outcome is final overflows the ingress end
-  queue, which is not handled. A parked copy can wait that long when the
-  accepted copy of its number is a long frame and the parked copy's path
-  carries short frames. No test sends four such frames.
 * The 192 cycles that a FRER record waits for a good cut-through copy,
   after its stored frame failed, were chosen by reasoning from the largest
   ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails

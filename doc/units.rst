@@ -136,7 +136,9 @@ Header pipeline
   context: ``end_valid[ctx]``, ``end_ready[ctx]``, ``end_msg[ctx]``
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
-  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``). It reads
+  ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``), and
+  ``end_urgent[ctx]``, which makes FRER take the context's end at once,
+  ahead of the other requests, even when it is a parked copy's. It reads
   the decision broadcast (``dec_valid``, ``dec``) to mark the accepted
   copies that cut through, and takes the good cut-through copies on
   ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``). Output
@@ -159,7 +161,9 @@ Buffer
   allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
   memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
-  a frame's end until that frame's decision has arrived. It asks for the
+  a frame's end until that frame's decision has arrived. Its output
+  ``end_urgent`` is high while its end message waits and a second frame
+  has started behind it. It asks for the
   class charge on the allocation port as soon as the decision of the frame
   being received is in, or at the frame's end when the decision came later.
   At the end of a frame whose decision has ``metered`` set and does not drop

@@ -72,6 +72,7 @@ module gft_ing_writer
     output logic          end_valid,
     output frer_end_t     end_msg,
     input  logic          end_ready,
+    output logic          end_urgent,
     input  logic          verdict_valid,
     input  frer_verdict_t verdict,
     output logic          done_valid,
@@ -103,6 +104,7 @@ module gft_ing_writer
   localparam int unsigned CellCntW = LenW - 6;
   // A parked FRER copy's held end and the two frames behind it
   localparam int unsigned EndDepth = 3;
+  localparam int unsigned EndCountW = $clog2(EndDepth + 1);
 
   // A port context keeps three beat entries. At a frame end the last two
   // beats can wait up to a whole wheel (or two behind the express context
@@ -290,6 +292,7 @@ module gft_ing_writer
   logic ef_valid;
   logic ef_pop;
   end_rec_t ef;
+  logic [EndCountW-1:0] ef_count;
 
   gft_fifo #(
       .T    (end_rec_t),
@@ -304,10 +307,7 @@ module gft_ing_writer
       .out_valid(ef_valid),
       .out_ready(ef_pop),
       .out_data (ef),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The fill level of this queue is not needed
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (ef_count)
   );
 
   // ---------------------------------------------------------------------
@@ -782,6 +782,15 @@ module gft_ing_writer
   assign end_msg.slot = ef.slot;
   assign end_msg.good = good;
   assign done_valid = (state == EndDone);
+
+  // Ask FRER to take a waiting end at once when the second frame behind it
+  // starts. A parked copy's end is then no longer held, so that the third
+  // frame's decision and end still find room.
+  logic [EndCountW:0] frames_behind;
+
+  assign frames_behind = (EndCountW + 1)'(ef_count) - 1'b1 + (EndCountW + 1)'(close_valid) +
+      (EndCountW + 1)'(rx_open);
+  assign end_urgent = end_valid && (frames_behind >= 2);
   assign done_msg.ctx = CtxW'(Ctx);
   assign done_msg.slot = ef.slot;
   assign done_msg.admitted = admitted;
@@ -861,6 +870,11 @@ module gft_ing_writer
   sof_only_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n) (take && rx_open) |-> !in.sof)
   else $error("gft_ing_writer %0d: start of frame inside a frame", Ctx);
+
+  // A closing frame never overwrites one that waits for the end queue
+  end_queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) (take && in.eof) |-> !close_valid)
+  else $error("gft_ing_writer %0d: end queue overflow, a frame end lost", Ctx);
 
   end_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,6 +28,7 @@ module gft_frer
     input  logic     end_valid    [NumCtx],
     output logic     end_ready    [NumCtx],
     input  end_t     end_msg      [NumCtx],
+    input  logic     end_urgent   [NumCtx],
     output logic     verdict_valid,
     output verdict_t verdict,
     input  logic     done_valid   [NumCtx],
@@ -85,6 +86,9 @@ module gft_frer
 
   // Issue stage signals
   logic [NumReq-1:0] requests;
+  logic [NumReq-1:0] urgent;
+  logic urgent_any;
+  logic [NumReq-1:0] pool;
   logic [NumReq-1:0] later;
   logic [NumReq-1:0] grant;
   logic [ReqW-1:0] grant_index;
@@ -175,17 +179,21 @@ module gft_frer
   assign tick = now.tick;
 
   // Collect end, done and table requests. An end message of a parked copy
-  // waits while its accepted copy is still pending.
+  // waits while its accepted copy is still pending, unless its context
+  // runs out of room and marks it urgent.
   always_comb begin
+    urgent = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       logic [RecIdxW-1:0] index;
       index = RecIdxW'(rec_index(i, end_k[i]));
-      requests[i] = end_valid[i] &&
+      requests[i] = end_valid[i] && (end_urgent[i] ||
           !(records[index].valid && (records[index].role == FrerParked) &&
-            (records[index].state != RecLost));
+            (records[index].state != RecLost)));
+      urgent[i] = end_valid[i] && end_urgent[i];
       requests[NumCtx+i] = done_valid[i];
     end
     requests[TblReq] = tbl_req_valid && !clearing;
+    urgent_any = (urgent != '0);
   end
 
   // Find the record a cut-through commit names
@@ -216,9 +224,10 @@ module gft_frer
     expire_req = (expired != '0) && !expire_in_flight;
   end
 
-  // Expiry and cut-through commits go ahead of the round robin
-  assign expire_take = expire_req && !req_valid && !sweep_forced;
-  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take;
+  // Urgent ends go first, then expiry and cut-through commits, then the
+  // round robin
+  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any;
+  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take && !urgent_any;
   assign cut_ready = cut_take;
 
   // Round-robin grant from the pointer, only when no header arrives
@@ -228,8 +237,9 @@ module gft_frer
     for (int unsigned i = 0; i < NumReq; i++) begin
       later[i] = (i >= 32'(rr_ptr));
     end
-    first = requests & later;
-    pick = (first != '0) ? first : requests;
+    pool = urgent_any ? urgent : requests;
+    first = pool & later;
+    pick = (first != '0) ? first : pool;
     grant = (req_valid || sweep_forced || expire_take || cut_take) ? '0 : (pick & (~pick + 1'b1));
     grant_index = '0;
     for (int unsigned i = 0; i < NumReq; i++) begin
@@ -497,6 +507,7 @@ module gft_frer
       .self_seq    (self_rec.seq),
       .self_state  (self_rec.state),
       .self_committed(self_rec.committed),
+      .self_parked (self_rec.role == FrerParked),
       .self_lost_counted(self_rec.lost_counted),
       .cut_commit  (d_cut_live),
       .row_out     (d_row_next),

@@ -27,6 +27,7 @@ module gft_frer_update
     input  logic                [ SeqW-1:0] self_seq,
     input  gft_frer_rec_state_e             self_state,
     input  logic                            self_committed,
+    input  logic                            self_parked,
     input  logic                            self_lost_counted,
     input  logic                            cut_commit,
     output logic                [ RowW-1:0] row_out,
@@ -228,15 +229,16 @@ module gft_frer_update
       end
 
       // A good copy whose number fell behind the window while it arrived
-      // is checked again and counted rogue
+      // is checked again and counted rogue. A parked copy whose end comes
+      // while its accepted copy is pending was given up by its context.
       OpEnd: begin
-        pass = op.flag && (self_state == RecWait) &&
+        pass = op.flag && (self_state == RecWait) && !self_parked &&
             (self_committed || row.take_any || !behind_window);
-        if (op.flag && (self_state == RecLost)) begin
+        if (op.flag && ((self_state == RecLost) || (self_parked && (self_state == RecWait)))) begin
           increment[CntDiscarded] = 1;
         end
-        if (op.flag && (self_state == RecWait) && !self_committed && !row.take_any &&
-            behind_window) begin
+        if (op.flag && (self_state == RecWait) && !self_parked && !self_committed &&
+            !row.take_any && behind_window) begin
           increment[CntRogue] = 1;
           late_rogue = 1'b1;
         end

@@ -140,6 +140,7 @@ module gft_switch
   logic end_valid[NumCtx];
   logic end_ready[NumCtx];
   gft_frer_end_t end_msg[NumCtx];
+  logic end_urgent[NumCtx];
   logic verdict_valid;
   gft_frer_verdict_t verdict;
   logic done_valid[NumCtx];
@@ -457,6 +458,7 @@ module gft_switch
           .end_valid    (end_valid[c]),
           .end_msg      (end_msg[c]),
           .end_ready    (end_ready[c]),
+          .end_urgent   (end_urgent[c]),
           .verdict_valid(verdict_valid),
           .verdict      (verdict),
           .done_valid   (done_valid[c]),
@@ -503,6 +505,7 @@ module gft_switch
       assign enq_req[c] = '0;
       assign end_valid[c] = 1'b0;
       assign end_msg[c] = '0;
+      assign end_urgent[c] = 1'b0;
       assign done_valid[c] = 1'b0;
       assign done_msg[c] = '0;
       assign ref_dec_ing_valid[c] = 1'b0;
@@ -680,6 +683,7 @@ module gft_switch
       .end_valid    (end_valid),
       .end_ready    (end_ready),
       .end_msg      (end_msg),
+      .end_urgent   (end_urgent),
       .verdict_valid(verdict_valid),
       .verdict      (verdict),
       .done_valid   (done_valid),

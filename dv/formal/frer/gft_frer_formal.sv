@@ -57,6 +57,7 @@ module gft_frer_formal
   logic end_valid[NumCtx];
   logic end_ready[NumCtx];
   gft_frer_end_t end_msg[NumCtx];
+  logic end_urgent[NumCtx];
   logic verdict_valid;
   gft_frer_verdict_t verdict;
   logic done_valid[NumCtx];
@@ -71,6 +72,11 @@ module gft_frer_formal
 
   assign now = '0;
 
+  // Keep every parked end held until its partner's outcome
+  for (genvar c = 0; c < NumCtx; c++) begin : g_urgent
+    assign end_urgent[c] = 1'b0;
+  end
+
   gft_frer #(
       .CFG(CFG)
   ) u_dut (
@@ -83,6 +89,7 @@ module gft_frer_formal
       .end_valid    (end_valid),
       .end_ready    (end_ready),
       .end_msg      (end_msg),
+      .end_urgent   (end_urgent),
       .verdict_valid(verdict_valid),
       .verdict      (verdict),
       .done_valid   (done_valid),

@@ -40,6 +40,7 @@ module tb_frer;
   logic end_valid[NumCtx];
   logic end_ready[NumCtx];
   gft_frer_end_t end_msg[NumCtx];
+  logic end_urgent[NumCtx];
   logic verdict_valid;
   gft_frer_verdict_t verdict;
   logic done_valid[NumCtx];
@@ -69,6 +70,7 @@ module tb_frer;
       .end_valid    (end_valid),
       .end_ready    (end_ready),
       .end_msg      (end_msg),
+      .end_urgent   (end_urgent),
       .verdict_valid(verdict_valid),
       .verdict      (verdict),
       .done_valid   (done_valid),
@@ -1443,6 +1445,7 @@ module tb_frer;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       end_valid[i] = 1'b0;
       end_msg[i] = '0;
+      end_urgent[i] = 1'b0;
       done_valid[i] = 1'b0;
       done_msg[i] = '0;
       slot_of[i] = 0;

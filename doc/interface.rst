@@ -1113,6 +1113,15 @@ the number then passes at its good end. A copy of the number from another
 path that arrives while the record is kept is parked and waits for that
 outcome.
 
+A kept record leaves its context's ring of three records and is held aside,
+so the next headers of the context find their records free. Each context
+has one such place. A second record of the context that is kept while the
+first is still aside stays in the ring, and a header of a RECOVER stream
+with an R-tag that comes to it there before it is released is discarded
+(``DropFrerDuplicate``) and not counted. That takes two frames of one
+context whose stored frames fail within 192 cycles of each other, and three
+more copies of the context before the second record is released.
+
 Counts
 ~~~~~~
 

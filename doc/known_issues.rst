@@ -79,11 +79,12 @@ Open faults
   when a good cut-through copy comes after its record's wait ran out, and
   no test has made it fail, but no test drives the longest cut-through
   path with a failing stored frame.
-* A FRER record that waits for a cut-through commit stays in its context's
-  ring of three records. When the context receives three more headers
-  within that wait, as short frames can, the third of them finds the record
-  busy and is discarded, so that path loses the number. Found by reasoning,
-  with no test.
+* A FRER context holds one record aside for a wait for a cut-through
+  commit. A second record that waits at the same time stays in the ring,
+  and the third copy of the context after it is discarded, so that path
+  loses the number, as the specification states. It needs two failing
+  stored frames of one context within 192 cycles, each with a cut-through
+  copy (``make unit U=frer``, the case of headers while a record waits).
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on

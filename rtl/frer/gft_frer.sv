@@ -53,7 +53,8 @@ module gft_frer
     output tbl_rsp_t tbl_rsp
 );
 
-  localparam int unsigned NumRec = FrerRecPerCtx * NumCtx;
+  localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
+  localparam int unsigned NumRec = NumRing + NumCtx;
   localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
@@ -143,6 +144,8 @@ module gft_frer
   logic [RecW-1:0] d_rec;
   logic d_cut_live;
   logic d_cut_wait;
+  logic [RecW-1:0] d_aside;
+  logic d_set_aside;
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
@@ -171,6 +174,11 @@ module gft_frer
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
   endfunction
 
+  // The record aside of each context follows every ring
+  function automatic logic [RecW-1:0] aside_index(int unsigned ctx);
+    return RecW'(NumRing + ctx);
+  endfunction
+
   function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
     return (32'(k) == FrerRecPerCtx - 1) ? '0 : k + 1'b1;
   endfunction
@@ -196,17 +204,20 @@ module gft_frer
     urgent_any = (urgent != '0);
   end
 
-  // Find the record a cut-through commit names
+  // Find the record a cut-through commit names, in the ring or aside
   always_comb begin
     cut_hit = 1'b0;
     cut_rec = '0;
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
+      logic [RecW-1:0] candidate;
       logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      candidate = (k == FrerRecPerCtx) ? aside_index(32'(cut_msg.ctx)) :
+          rec_index(32'(cut_msg.ctx), FrerRecKW'(k));
+      index = RecIdxW'(candidate);
       if (records[index].valid && (records[index].role == FrerAccepted) &&
           (records[index].seq == cut_msg.seq) && (records[index].slot == cut_msg.slot)) begin
         cut_hit = 1'b1;
-        cut_rec = rec_index(32'(cut_msg.ctx), FrerRecKW'(k));
+        cut_rec = candidate;
       end
     end
   end
@@ -469,6 +480,11 @@ module gft_frer
       self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
       (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
 
+  // Move a record that starts its wait aside when that record is free, so
+  // that its place in the ring serves the next headers
+  assign d_aside = aside_index(32'(d_op.ctx));
+  assign d_set_aside = d_cut_wait && !records[RecIdxW'(d_aside)].valid;
+
   always_comb begin
     if (d_op.kind == OpHeader) begin
       key_stream = d_op.req.stream;
@@ -573,6 +589,10 @@ module gft_frer
           OpEnd: begin
             if (d_pass) begin
               records[RecIdxW'(d_rec)].state <= RecPassed;
+            end else if (d_set_aside) begin
+              records[RecIdxW'(d_aside)] <= self_rec;
+              records[RecIdxW'(d_aside)].state <= RecCut;
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
             end else if (d_cut_wait) begin
               records[RecIdxW'(d_rec)].state <= RecCut;
             end else begin
@@ -585,7 +605,11 @@ module gft_frer
             end
           end
           OpDone: begin
-            if (d_cut_wait) begin
+            if (d_set_aside) begin
+              records[RecIdxW'(d_aside)] <= self_rec;
+              records[RecIdxW'(d_aside)].state <= RecCut;
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
+            end else if (d_cut_wait) begin
               records[RecIdxW'(d_rec)].state <= RecCut;
             end else begin
               records[RecIdxW'(d_rec)].valid <= 1'b0;
@@ -638,7 +662,7 @@ module gft_frer
       end
     end else begin
       for (int unsigned i = 0; i < NumRec; i++) begin
-        if (d_valid && d_cut_wait && (d_rec == RecW'(i))) begin
+        if (d_valid && d_cut_wait && ((d_set_aside ? d_aside : d_rec) == RecW'(i))) begin
           cut_timer[i] <= FrerCutHoldW'(FrerCutHold);
         end else if (cut_timer[i] != '0) begin
           cut_timer[i] <= cut_timer[i] - 1'b1;
@@ -775,9 +799,10 @@ module gft_frer
 
   always_comb begin
     late_cut = 1'b0;
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
       logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      index = (k == FrerRecPerCtx) ? RecIdxW'(aside_index(32'(cut_msg.ctx))) :
+          RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
       if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;
     end
   end

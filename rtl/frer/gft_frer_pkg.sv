@@ -49,10 +49,11 @@ package gft_frer_pkg;
         FrerCounters * FrerCounterW;
   endfunction
 
-  // Records per context: a parked copy's held end and two later frames
+  // Records per context: a ring for a parked copy's held end and two later
+  // frames, and one record aside for a wait for a cut-through commit
   localparam int unsigned FrerRecPerCtx = 3;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
-  localparam int unsigned FrerRecIdxW = $clog2(FrerRecPerCtx * (1 << CtxW));
+  localparam int unsigned FrerRecIdxW = $clog2((FrerRecPerCtx + 1) * (1 << CtxW));
 
   // Cycles a record whose stored frame failed waits for a good cut-through copy
   localparam int unsigned FrerCutHold = 192;

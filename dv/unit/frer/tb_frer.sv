@@ -1373,6 +1373,59 @@ module tb_frer;
     settle();
   endtask
 
+  // A record waiting for a cut-through commit leaves the ring, so three more
+  // copies of its context find records. A second wait at once stays in the
+  // ring, and the copy that comes to it there is discarded.
+  task automatic case_cut_wait_ring(input int unsigned s);
+    bit a;
+    bit pass;
+    bit first;
+    $display("tb_frer: headers of a context while its record waits for a cut-through copy");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    first = next_slot(0);
+    header(0, first, s, 16'd60);
+    cut_decision(0, first, 16'd60);
+    finish(0, first, 0, 0, pass);
+    check(!pass, "refused stored frame of 60 not passed");
+    for (int n = 61; n <= 63; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted while 60 waits", n));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("%0d passes while 60 waits", n));
+      end
+    end
+    cut_good(0, first, 16'd60);
+    settle();
+    expect_counter(s, 0, 4, "60 to 63 passed once");
+
+    // Two waits at once: the second stays in the ring
+    a = next_slot(0);
+    header(0, a, s, 16'd64);
+    cut_decision(0, a, 16'd64);
+    finish(0, a, 0, 0, pass);
+    a = next_slot(0);
+    header(0, a, s, 16'd65);
+    cut_decision(0, a, 16'd65);
+    finish(0, a, 0, 0, pass);
+    for (int n = 66; n <= 68; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      if (n < 68) begin
+        expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted", n));
+        finish(0, a, 1, 1, pass);
+      end else begin
+        expect_role(0, a, FrerNone, DropFrerDuplicate, "68 comes to 65's record in the ring");
+      end
+    end
+    settle();
+    expect_counter(s, 1, 0, "the copy that found its record busy is not counted");
+    repeat (gft_frer_pkg::FrerCutHold) @(posedge clk);
+    settle();
+  endtask
+
   // A parked copy's held end and two more frames of its context
   task automatic case_three_frames(input int unsigned s);
     bit a;
@@ -1505,6 +1558,7 @@ module tb_frer;
     model_on = 1'b0;
     case_cut_through(NumStreams - 2);
     case_three_frames(NumStreams - 1);
+    case_cut_wait_ring(NumStreams - 3);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

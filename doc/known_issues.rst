@@ -104,6 +104,14 @@ Open faults
 Verification gaps
 -----------------
 
+* ``make top TEST=frer_three_frames`` fails 8 checks, because the reference
+  model still holds three frames behind a parked copy's waiting end. The
+  specification now gives the parked copy up when the second frame behind
+  it starts, so those frames leave before the accepted copy of the parked
+  number ends and commit ahead of it. The switch delivers every number
+  once, and its passed, discarded and lost counts agree with the model,
+  but its out-of-order count (4) does not (0).
+
 * The Murphi models of FRER recovery cover the rogue rule and the
   cut-through commit only in part. The message model checks the
   cut-through commit with one slot per context, and two slots without

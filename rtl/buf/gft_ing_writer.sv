@@ -782,6 +782,9 @@ module gft_ing_writer
   assign end_msg.slot = ef.slot;
   assign end_msg.good = good;
   assign done_valid = (state == EndDone);
+  assign done_msg.ctx = CtxW'(Ctx);
+  assign done_msg.slot = ef.slot;
+  assign done_msg.admitted = admitted;
 
   // Ask FRER to take a waiting end at once when the second frame behind it
   // starts. A parked copy's end is then no longer held, so that the third
@@ -791,9 +794,6 @@ module gft_ing_writer
   assign frames_behind = (EndCountW + 1)'(ef_count) - 1'b1 + (EndCountW + 1)'(close_valid) +
       (EndCountW + 1)'(rx_open);
   assign end_urgent = end_valid && (frames_behind >= 2);
-  assign done_msg.ctx = CtxW'(Ctx);
-  assign done_msg.slot = ef.slot;
-  assign done_msg.admitted = admitted;
 
   // Enqueue
   assign enq_valid = (state == EndEnqueue);

@@ -191,7 +191,8 @@ Second review
      - One pending number per stream is too few when two paths each have a
        different number in flight.
      - Each ingress context has two pending records, one per frame slot.
-       Fixed. A context holding three frames is still open (known issues).
+       Fixed. A parked copy with a second frame starting behind its waiting
+       end is given up, so the ingress end queue never overflows.
      - ``frer`` unit test, case of two different numbers pending at once,
        and both models of ``make model``.
    * - 4

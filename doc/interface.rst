@@ -1968,8 +1968,6 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A FRER context holds three frames behind a parked copy's waiting end. A
-  fourth frame that ends meanwhile overflows the ingress end queue.
 * A frame picked but not yet started when a late swap pulls its gate's
   close in can put its first words on the wire after the close.
 

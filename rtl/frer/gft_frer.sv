@@ -767,6 +767,10 @@ module gft_frer
     end_context :
     assert property (@(posedge clk) disable iff (!rst_n) end_valid[i] |-> 32'(end_seen.ctx) == i);
 
+    urgent_with_end :
+    assert property (@(posedge clk) disable iff (!rst_n) end_urgent[i] |-> end_valid[i])
+    else $error("gft_frer: context %0d marks an end urgent without one", i);
+
     // Ends come in header order, so the next record is the frame's own
     end_names_its_record :
     assert property (@(posedge clk) disable iff (!rst_n) grant[i] |->

@@ -654,8 +654,8 @@ Ended bad, truncated, refused or over max SDU otherwise     Not passed, record r
 Good, s committed by a cut-through copy of this frame       Passed, without a second commit
 Good, s now a duplicate                                     Discarded, counted discarded
 Good, s now behind the window (d <= -L)                     Discarded, counted rogue
-Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then as
-                                                            the two rows below
+Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then is
+                                                            judged by this table again
 Parked and given up by its context while waiting (below)    Discarded, counted discarded
                                                             when good
 Good, the other copy of s was committed                     Discarded, counted discarded
@@ -674,8 +674,10 @@ tests should aim at:
 * A parked copy that ends good while the accepted copy of s is still
   arriving or waiting for its outcome waits too, because its end is not
   taken until the accepted copy's outcome is final. It is discarded if s is
-  committed and passed if s is released. Passing it ahead of the accepted
-  copy was found by the models to lose or duplicate numbers.
+  committed. If s is released, it is judged like any good end at that
+  time, so it passes unless s has meanwhile fallen behind the window
+  (counted rogue). Passing it ahead of the accepted copy was found by the
+  models to lose or duplicate numbers.
 * A header whose number is pending but not yet committed never moves the
   window, so a corrupted number of a frame that ends bad has no effect.
 

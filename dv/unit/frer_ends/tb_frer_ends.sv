@@ -8,7 +8,6 @@ module tb_frer_ends;
   localparam int unsigned PathA = 0;
   localparam int unsigned PathB = 1;
   localparam int unsigned Stream = 3;
-  localparam int unsigned WordGap = 3;
   localparam int unsigned FrameGap = 13;
 
   logic clk = 1'b0;
@@ -235,6 +234,11 @@ module tb_frer_ends;
   longint unsigned last_header = 0;
   bit b_slot = 1'b0;
 
+  // Words of path B come every third cycle, or at line rate (five words in
+  // 13 cycles) with the header after four words
+  bit line_rate = 1'b0;
+  bit a_slot = 1'b0;
+
   task automatic table_op(input gft_tbl_op_e op, input int unsigned index,
                           input logic [TblDataW-1:0] data, output gft_tbl_rsp_t answer);
     @(negedge clk);
@@ -297,7 +301,7 @@ module tb_frer_ends;
     header_port.put(1);
   endtask
 
-  // Receive one frame of 16 words on path B, with its header after 8 words
+  // Receive one frame of 16 words on path B
   task automatic b_frame(input bit frer, input bit [15:0] seq, input logic [MaskW-1:0] dest);
     gft_frer_rsp_t answer;
     bit slot;
@@ -315,11 +319,11 @@ module tb_frer_ends;
           in_word.data = 32'(w);
           @(negedge clk);
           in_valid = 1'b0;
-          repeat (WordGap - 2) @(negedge clk);
+          if (!line_rate || (w % 5 == 1) || (w % 5 >= 3)) @(negedge clk);
         end
       end
       begin
-        repeat (8 * WordGap) @(posedge clk);
+        repeat (line_rate ? 10 : 24) @(posedge clk);
         header(PathB, slot, frer, seq, dest, answer);
       end
     join
@@ -376,7 +380,7 @@ module tb_frer_ends;
     $display("tb_frer_ends: parked end held while one frame follows");
     enqueued.delete();
     dropped.delete();
-    header(PathA, 1'b0, 1'b1, 16'd5, bit_of(0), answer);
+    header(PathA, a_slot, 1'b1, 16'd5, bit_of(0), answer);
     check(answer.role == FrerAccepted, "path A copy of 5 accepted");
     b_frame(1'b1, 16'd5, bit_of(1));
     b_frame(1'b0, 16'd0, bit_of(2));
@@ -384,7 +388,8 @@ module tb_frer_ends;
     check(enqueued.size() == 0 && dropped.size() == 0, $sformatf(
           "nothing leaves path B while its parked copy waits, %0d enqueued, %0d dropped",
           enqueued.size(), dropped.size()));
-    a_end(1'b0, 1'b0);
+    a_end(a_slot, 1'b0);
+    a_slot = !a_slot;
     settle();
     check(enqueued.size() == 2, $sformatf("%0d of 2 frames enqueued", enqueued.size()));
     if (enqueued.size() == 2) begin
@@ -398,7 +403,7 @@ module tb_frer_ends;
 
   // A second frame behind a parked end makes it urgent: the parked copy is
   // discarded and every frame behind it is kept
-  task automatic case_crowded();
+  task automatic case_crowded(input bit [15:0] seq);
     gft_frer_rsp_t answer;
     longint unsigned passed;
     longint unsigned discarded;
@@ -407,14 +412,15 @@ module tb_frer_ends;
     enqueued.delete();
     dropped.delete();
     drop_cycle.delete();
-    header(PathA, 1'b1, 1'b1, 16'd6, bit_of(0), answer);
-    check(answer.role == FrerAccepted, "path A copy of 6 accepted");
-    b_frame(1'b1, 16'd6, bit_of(1));
+    header(PathA, a_slot, 1'b1, seq, bit_of(0), answer);
+    check(answer.role == FrerAccepted, $sformatf("path A copy of %0d accepted", seq));
+    b_frame(1'b1, seq, bit_of(1));
     for (int unsigned n = 0; n < 5; n++) b_frame(1'b0, 16'd0, bit_of(2 + n));
     settle();
     a_end_at = cycle;
-    a_end(1'b1, 1'b1);
-    a_done(1'b1);
+    a_end(a_slot, 1'b1);
+    a_done(a_slot);
+    a_slot = !a_slot;
     settle();
     check(dropped.size() == 1, $sformatf("%0d frames dropped, want the parked copy", dropped.size()));
     if (dropped.size() >= 1) begin
@@ -429,8 +435,8 @@ module tb_frer_ends;
     end
     counter(0, passed);
     counter(1, discarded);
-    check(passed == 2, $sformatf("passed %0d, want 2", passed));
-    check(discarded == 1, $sformatf("discarded %0d, want 1", discarded));
+    check(passed == longint'(seq - 4), $sformatf("passed %0d, want %0d", passed, seq - 4));
+    check(discarded == longint'(seq - 5), $sformatf("discarded %0d, want %0d", discarded, seq - 5));
     check(idle, "writer idle at the end");
   endtask
 
@@ -464,7 +470,10 @@ module tb_frer_ends;
     check(!answer.err, "row write");
 
     case_held();
-    case_crowded();
+    case_crowded(16'd6);
+    line_rate = 1'b1;
+    $display("tb_frer_ends: path B at line rate, early headers");
+    case_crowded(16'd7);
 
     $display("tb_frer_ends: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer_ends: failed");

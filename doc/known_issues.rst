@@ -104,6 +104,13 @@ Open faults
 Verification gaps
 -----------------
 
+* After the FRER record aside and the lost-count flags were added, the job
+  ``frer_cover`` of ``make formal`` reached ``cover_second_commit`` at step
+  18 but not ``cover_parked_pass``. One run stopped at its 3,600 s wall
+  bound and a second was stopped after about 1,200 s of solver time on step
+  18, both on a heavily loaded machine, so the job is undecided. The job
+  ``frer_bmc`` passed to depth 19.
+
 * ``make top TEST=frer_three_frames`` fails 8 checks, because the reference
   model still holds three frames behind a parked copy's waiting end. The
   specification now gives the parked copy up when the second frame behind

@@ -610,8 +610,11 @@ only a commit changes R, the history or take-any.
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
 * With -L < d <= 0, h[-d] is set.
-* With d <= -L, the window does not change. The number was counted as lost
-  when it left the window, so the lost counter goes down by one.
+* With d <= -L, the window does not change. If the number was counted as
+  lost while a copy of it was pending, the lost counter goes down by one,
+  but never below 0. A number that fell behind the window because its
+  stream returned to take-any (a row write or the reset timer) was never
+  counted, so the counter stays.
 
 A commit without take-any and with d other than 1 counts as out of order.
 
@@ -651,8 +654,10 @@ Ended bad, truncated, refused or over max SDU otherwise     Not passed, record r
 Good, s committed by a cut-through copy of this frame       Passed, without a second commit
 Good, s now a duplicate                                     Discarded, counted discarded
 Good, s now behind the window (d <= -L)                     Discarded, counted rogue
-Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then as
-                                                            the two rows below
+Good, another copy of s passed and awaiting its outcome     Waits for that outcome, then is
+                                                            judged by this table again
+Parked and given up by its context while waiting (below)    Discarded, counted discarded
+                                                            when good
 Good, the other copy of s was committed                     Discarded, counted discarded
 Good otherwise                                              Passed
 ==========================================================  =================================
@@ -669,18 +674,29 @@ tests should aim at:
 * A parked copy that ends good while the accepted copy of s is still
   arriving or waiting for its outcome waits too, because its end is not
   taken until the accepted copy's outcome is final. It is discarded if s is
-  committed and passed if s is released. Passing it ahead of the accepted
-  copy was found by the models to lose or duplicate numbers.
+  committed. If s is released, it is judged like any good end at that
+  time, so it passes unless s has meanwhile fallen behind the window
+  (counted rogue). Passing it ahead of the accepted copy was found by the
+  models to lose or duplicate numbers.
 * A header whose number is pending but not yet committed never moves the
   window, so a corrupted number of a frame that ends bad has no effect.
 
 The ends of one context are taken in the order of its frames. The frames
 behind a parked copy's waiting end therefore wait as well, and they are
 decided, enqueued and committed only after the parked copy's outcome is
-final. A context can hold three frames in this state, the parked copy and
-two more. Note that a parked copy waits as long as the accepted copy of its
-number takes to end, which for a long frame on the other path is enough
-time for more than three short frames to arrive.
+final. A parked copy waits as long as the accepted copy of its number takes
+to end, which for a long frame on the other path is enough time for many
+short frames to arrive on the parked copy's path. A context therefore holds
+at most the parked copy and one frame behind it. When a second frame behind
+the waiting parked copy starts, the parked copy is given up at once:
+
+* it is discarded (``DropFrerDuplicate``) and counted discarded if it ended
+  good, and its record is released,
+* the accepted copy of its number keeps its role, so the number is passed
+  by that copy, or lost if that copy fails too,
+* every frame behind it is decided, enqueued and committed as usual.
+
+A frame starts in the cycle its first word is received.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at each discard, out of order and lost at commits.
@@ -1101,6 +1117,15 @@ released at the end of that time without a commit, and a parked copy of
 the number then passes at its good end. A copy of the number from another
 path that arrives while the record is kept is parked and waits for that
 outcome.
+
+A kept record leaves its context's ring of three records and is held aside,
+so the next headers of the context find their records free. Each context
+has one such place. A second record of the context that is kept while the
+first is still aside stays in the ring, and a header of a RECOVER stream
+with an R-tag that comes to it there before it is released is discarded
+(``DropFrerDuplicate``) and not counted. That takes two frames of one
+context whose stored frames fail within 192 cycles of each other, and three
+more copies of the context before the second record is released.
 
 Counts
 ~~~~~~
@@ -1951,8 +1976,6 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A FRER context holds three frames behind a parked copy's waiting end. A
-  fourth frame that ends meanwhile overflows the ingress end queue.
 * A frame picked but not yet started when a late swap pulls its gate's
   close in can put its first words on the wire after the close.
 

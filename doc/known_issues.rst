@@ -75,23 +75,18 @@ Targets missed
 Open faults
 -----------
 
-* A FRER context holds three frames behind a parked copy's waiting end,
-  as the specification states. A fourth frame of the context that ends
-  before the parked copy's outcome is final overflows the ingress end
-  queue, which is not handled. A parked copy can wait that long when the
-  accepted copy of its number is a long frame and the parked copy's path
-  carries short frames. No test sends four such frames.
 * The 192 cycles that a FRER record waits for a good cut-through copy,
   after its stored frame failed, were chosen by reasoning from the largest
   ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails
   when a good cut-through copy comes after its record's wait ran out, and
   no test has made it fail, but no test drives the longest cut-through
   path with a failing stored frame.
-* A FRER record that waits for a cut-through commit stays in its context's
-  ring of three records. When the context receives three more headers
-  within that wait, as short frames can, the third of them finds the record
-  busy and is discarded, so that path loses the number. Found by reasoning,
-  with no test.
+* A FRER context holds one record aside for a wait for a cut-through
+  commit. A second record that waits at the same time stays in the ring,
+  and the third copy of the context after it is discarded, so that path
+  loses the number, as the specification states. It needs two failing
+  stored frames of one context within 192 cycles, each with a cut-through
+  copy (``make unit U=frer``, the case of headers while a record waits).
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -108,9 +103,6 @@ Open faults
   Error word just after the close. Found by reasoning, with no test,
   because the merge sublayer unit test runs the time base at its nominal
   rate.
-* A number that commits behind the window after its stream returned to
-  take-any (a row write or the reset timer) lowers the lost counter,
-  although it drew no lost count.
 * An extension time at or above the cycle time is not supported, because
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
@@ -135,6 +127,21 @@ Open faults
 
 Verification gaps
 -----------------
+
+* After the FRER record aside and the lost-count flags were added, the job
+  ``frer_cover`` of ``make formal`` reached ``cover_second_commit`` at step
+  18 but not ``cover_parked_pass``. One run stopped at its 3,600 s wall
+  bound and a second was stopped after about 1,200 s of solver time on step
+  18, both on a heavily loaded machine, so the job is undecided. The job
+  ``frer_bmc`` passed to depth 19.
+
+* ``make top TEST=frer_three_frames`` fails 8 checks, because the reference
+  model still holds three frames behind a parked copy's waiting end. The
+  specification now gives the parked copy up when the second frame behind
+  it starts, so those frames leave before the accepted copy of the parked
+  number ends and commit ahead of it. The switch delivers every number
+  once, and its passed, discarded and lost counts agree with the model,
+  but its out-of-order count (4) does not (0).
 
 * The Murphi models of FRER recovery cover the rogue rule and the
   cut-through commit only in part. The message model checks the

@@ -28,6 +28,7 @@ module gft_frer
     input  logic     end_valid    [NumCtx],
     output logic     end_ready    [NumCtx],
     input  end_t     end_msg      [NumCtx],
+    input  logic     end_urgent   [NumCtx],
     output logic     verdict_valid,
     output verdict_t verdict,
     input  logic     done_valid   [NumCtx],
@@ -52,8 +53,9 @@ module gft_frer
     output tbl_rsp_t tbl_rsp
 );
 
-  localparam int unsigned NumRec = FrerRecPerCtx * NumCtx;
-  localparam int unsigned RecW = CtxW + 2;
+  localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
+  localparam int unsigned NumRec = NumRing + NumCtx;
+  localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
   localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);
@@ -85,6 +87,9 @@ module gft_frer
 
   // Issue stage signals
   logic [NumReq-1:0] requests;
+  logic [NumReq-1:0] urgent;
+  logic urgent_any;
+  logic [NumReq-1:0] pool;
   logic [NumReq-1:0] later;
   logic [NumReq-1:0] grant;
   logic [ReqW-1:0] grant_index;
@@ -139,6 +144,8 @@ module gft_frer
   logic [RecW-1:0] d_rec;
   logic d_cut_live;
   logic d_cut_wait;
+  logic [RecW-1:0] d_aside;
+  logic d_set_aside;
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
@@ -157,10 +164,19 @@ module gft_frer
   gft_frer_role_e d_alloc_role;
   logic d_pass;
   logic d_late_rogue;
+  logic d_leave_valid;
+  logic [SeqW-1:0] d_leave_first;
+  logic [SeqW-1:0] d_leave_span;
+  logic [NumRec-1:0] leaving;
   tbl_rsp_t d_tbl_rsp;
 
   function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
+  endfunction
+
+  // The record aside of each context follows every ring
+  function automatic logic [RecW-1:0] aside_index(int unsigned ctx);
+    return RecW'(NumRing + ctx);
   endfunction
 
   function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
@@ -171,30 +187,37 @@ module gft_frer
   assign tick = now.tick;
 
   // Collect end, done and table requests. An end message of a parked copy
-  // waits while its accepted copy is still pending.
+  // waits while its accepted copy is still pending, unless its context
+  // runs out of room and marks it urgent.
   always_comb begin
+    urgent = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       logic [RecIdxW-1:0] index;
       index = RecIdxW'(rec_index(i, end_k[i]));
-      requests[i] = end_valid[i] &&
+      requests[i] = end_valid[i] && (end_urgent[i] ||
           !(records[index].valid && (records[index].role == FrerParked) &&
-            (records[index].state != RecLost));
+            (records[index].state != RecLost)));
+      urgent[i] = end_valid[i] && end_urgent[i];
       requests[NumCtx+i] = done_valid[i];
     end
     requests[TblReq] = tbl_req_valid && !clearing;
+    urgent_any = (urgent != '0);
   end
 
-  // Find the record a cut-through commit names
+  // Find the record a cut-through commit names, in the ring or aside
   always_comb begin
     cut_hit = 1'b0;
     cut_rec = '0;
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
+      logic [RecW-1:0] candidate;
       logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      candidate = (k == FrerRecPerCtx) ? aside_index(32'(cut_msg.ctx)) :
+          rec_index(32'(cut_msg.ctx), FrerRecKW'(k));
+      index = RecIdxW'(candidate);
       if (records[index].valid && (records[index].role == FrerAccepted) &&
           (records[index].seq == cut_msg.seq) && (records[index].slot == cut_msg.slot)) begin
         cut_hit = 1'b1;
-        cut_rec = rec_index(32'(cut_msg.ctx), FrerRecKW'(k));
+        cut_rec = candidate;
       end
     end
   end
@@ -212,9 +235,10 @@ module gft_frer
     expire_req = (expired != '0) && !expire_in_flight;
   end
 
-  // Expiry and cut-through commits go ahead of the round robin
-  assign expire_take = expire_req && !req_valid && !sweep_forced;
-  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take;
+  // Urgent ends go first, then expiry and cut-through commits, then the
+  // round robin
+  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any;
+  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take && !urgent_any;
   assign cut_ready = cut_take;
 
   // Round-robin grant from the pointer, only when no header arrives
@@ -224,8 +248,9 @@ module gft_frer
     for (int unsigned i = 0; i < NumReq; i++) begin
       later[i] = (i >= 32'(rr_ptr));
     end
-    first = requests & later;
-    pick = (first != '0) ? first : requests;
+    pool = urgent_any ? urgent : requests;
+    first = pool & later;
+    pick = (first != '0) ? first : pool;
     grant = (req_valid || sweep_forced || expire_take || cut_take) ? '0 : (pick & (~pick + 1'b1));
     grant_index = '0;
     for (int unsigned i = 0; i < NumReq; i++) begin
@@ -455,6 +480,11 @@ module gft_frer
       self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
       (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
 
+  // Move a record that starts its wait aside when that record is free, so
+  // that its place in the ring serves the next headers
+  assign d_aside = aside_index(32'(d_op.ctx));
+  assign d_set_aside = d_cut_wait && !records[RecIdxW'(d_aside)].valid;
+
   always_comb begin
     if (d_op.kind == OpHeader) begin
       key_stream = d_op.req.stream;
@@ -493,6 +523,8 @@ module gft_frer
       .self_seq    (self_rec.seq),
       .self_state  (self_rec.state),
       .self_committed(self_rec.committed),
+      .self_parked (self_rec.role == FrerParked),
+      .self_lost_counted(self_rec.lost_counted),
       .cut_commit  (d_cut_live),
       .row_out     (d_row_next),
       .rsp         (d_rsp),
@@ -500,6 +532,9 @@ module gft_frer
       .alloc_role  (d_alloc_role),
       .pass        (d_pass),
       .late_rogue  (d_late_rogue),
+      .leave_valid (d_leave_valid),
+      .leave_first (d_leave_first),
+      .leave_span  (d_leave_span),
       .latent_error(d_latent_error),
       .tbl_rsp     (d_tbl_rsp)
   );
@@ -512,6 +547,16 @@ module gft_frer
       dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
           (dec.ct_mask != '0) && records[index].valid && (records[index].state == RecWait) &&
           (records[index].slot == dec.slot) && (records[index].seq == dec.seq);
+    end
+  end
+
+  // Find the pending numbers that a commit counts lost
+  always_comb begin
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      logic [SeqW-1:0] offset;
+      offset = records[i].seq - d_leave_first;
+      leaving[i] = d_leave_valid && records[i].valid && (records[i].stream == d_op.stream) &&
+          (offset < d_leave_span);
     end
   end
 
@@ -537,12 +582,17 @@ module gft_frer
               records[RecIdxW'(d_rec)].state <= RecWait;
               records[RecIdxW'(d_rec)].cut <= 1'b0;
               records[RecIdxW'(d_rec)].committed <= 1'b0;
+              records[RecIdxW'(d_rec)].lost_counted <= 1'b0;
               alloc_k[CtxIdxW'(d_op.ctx)] <= next_k(alloc_k[CtxIdxW'(d_op.ctx)]);
             end
           end
           OpEnd: begin
             if (d_pass) begin
               records[RecIdxW'(d_rec)].state <= RecPassed;
+            end else if (d_set_aside) begin
+              records[RecIdxW'(d_aside)] <= self_rec;
+              records[RecIdxW'(d_aside)].state <= RecCut;
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
             end else if (d_cut_wait) begin
               records[RecIdxW'(d_rec)].state <= RecCut;
             end else begin
@@ -555,7 +605,11 @@ module gft_frer
             end
           end
           OpDone: begin
-            if (d_cut_wait) begin
+            if (d_set_aside) begin
+              records[RecIdxW'(d_aside)] <= self_rec;
+              records[RecIdxW'(d_aside)].state <= RecCut;
+              records[RecIdxW'(d_rec)].valid <= 1'b0;
+            end else if (d_cut_wait) begin
               records[RecIdxW'(d_rec)].state <= RecCut;
             end else begin
               records[RecIdxW'(d_rec)].valid <= 1'b0;
@@ -590,6 +644,10 @@ module gft_frer
         endcase
       end
 
+      for (int unsigned i = 0; i < NumRec; i++) begin
+        if (leaving[i]) records[i].lost_counted <= 1'b1;
+      end
+
       for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
         if (dec_cut[k]) records[RecIdxW'(rec_index(32'(dec.ctx), FrerRecKW'(k)))].cut <= 1'b1;
       end
@@ -604,7 +662,7 @@ module gft_frer
       end
     end else begin
       for (int unsigned i = 0; i < NumRec; i++) begin
-        if (d_valid && d_cut_wait && (d_rec == RecW'(i))) begin
+        if (d_valid && d_cut_wait && ((d_set_aside ? d_aside : d_rec) == RecW'(i))) begin
           cut_timer[i] <= FrerCutHoldW'(FrerCutHold);
         end else if (cut_timer[i] != '0) begin
           cut_timer[i] <= cut_timer[i] - 1'b1;
@@ -709,6 +767,10 @@ module gft_frer
     end_context :
     assert property (@(posedge clk) disable iff (!rst_n) end_valid[i] |-> 32'(end_seen.ctx) == i);
 
+    urgent_with_end :
+    assert property (@(posedge clk) disable iff (!rst_n) end_urgent[i] |-> end_valid[i])
+    else $error("gft_frer: context %0d marks an end urgent without one", i);
+
     // Ends come in header order, so the next record is the frame's own
     end_names_its_record :
     assert property (@(posedge clk) disable iff (!rst_n) grant[i] |->
@@ -741,9 +803,10 @@ module gft_frer
 
   always_comb begin
     late_cut = 1'b0;
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
       logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      index = (k == FrerRecPerCtx) ? RecIdxW'(aside_index(32'(cut_msg.ctx))) :
+          RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
       if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;
     end
   end

@@ -112,12 +112,13 @@ Open faults
 Verification gaps
 -----------------
 
-* The Murphi models of FRER recovery cover the rogue rule and the
-  cut-through commit only in part. The message model checks the
-  cut-through commit with one slot per context, and two slots without
-  cut-through, because larger runs pass 300 seconds. No run has three
-  records per context, and the pipeline model has no cut-through commit
-  message.
+* The Murphi models of FRER recovery cut dimensions to finish within 300
+  seconds. The message model has three records per context only with
+  history 2. The pipeline model has one record per context besides the
+  place aside, and its run with the cut-through commit allows two records
+  in use at once on both paths and no number lost on both paths. Neither
+  model has the counters, so the take-back of a lost count is not checked
+  there.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts

@@ -16,8 +16,9 @@ history bits (bit i is number R - i), the take-any flag, the sequence
 generator, the tick of the last pass and the seven counters. The committed
 state changes only when a copy commits, never at header time.
 
-Each context has three pending records, taken in the order of its
-headers. A record holds the stream, the number, the slot, the role
+Each context has a ring of three pending records, taken in the order of
+its headers, and one place aside for a record that waits for a cut-through
+copy. A record holds the stream, the number, the slot, the role
 (accepted or parked), a state and two flags. The state is waiting for its
 end, passed and waiting for its done message, lost to a partner copy that
 committed the number, or waiting for a cut-through copy. The flags tell
@@ -68,8 +69,11 @@ Committed by cut-through       Pass when good. The done message that follows
 The end message of a junior copy is not taken (``end_ready`` stays low)
 while its accepted partner is still waiting or has passed. It is taken once
 the partner has ended bad, been refused or committed. A parked copy can
-therefore never pass ahead of its accepted copy, and the parked copy's
-context waits at most until the accepted copy's done message.
+therefore never pass ahead of its accepted copy. When a second frame of its
+context starts behind it while it waits, its writer raises ``end_urgent``,
+and the parked copy is given up: its end is taken at once, it is discarded
+and its record freed, and its accepted copy keeps its role. The number is
+then lost if the accepted copy fails too.
 
 The done message of a passed copy commits the number when ``admitted`` is
 set and releases it otherwise. Either way the record is freed and a junior
@@ -141,8 +145,12 @@ The message model
 
 ``model/frer_msgs.m`` takes every step of the protocol as one atomic rule.
 A source sends each number on two member paths, and each copy may be lost.
-A path's context headers its copies in order into its slots in turn. A
-copy with a role ends good or bad, with a fate that says whether admission
+A path's context headers its copies in order into the records of its ring
+in turn, and a header comes only after the context's last frame has ended.
+A record that starts a wait for a cut-through copy moves aside with its
+commit message when the context's place aside is free. A second frame that
+starts behind a waiting parked copy gives that copy up. A copy with a role
+ends good or bad, with a fate that says whether admission
 would take it. An accepted copy may be cut through, and then its stored
 frame has no copy to admit, and its cut-through copy can leave good or
 stomped whatever the stored frame's end. A good cut-through copy is on the
@@ -153,10 +161,13 @@ state does not expect is an error.
 It checks these properties:
 
 * No number is delivered twice.
-* A copy is dropped at header time only when its number was delivered, or
-  when it is rogue by the rule ahead (the history length or more past N).
-* A good copy that admission would take is discarded only when its number
-  was delivered.
+* A copy is dropped at header time only when its number was delivered,
+  when it is rogue by the rule ahead (the history length or more past N),
+  or when its context's next record is held by a second wait for a
+  cut-through copy.
+* A good copy that admission would take is discarded at its end only when
+  its number was delivered. A parked copy that is given up is exempt, as
+  the rules allow.
 * A commit never finds its history bit set, and no number has more than two
   records.
 * The state graph has no deadlock.
@@ -172,15 +183,20 @@ It leaves out the following:
   newest number, so a copy is rogue only by the rule ahead, after a run of
   numbers that no path delivered. Such drops are allowed and not bounded.
 * The reset timer fires only when nothing is in flight.
-* A header waits until its slot's record and cut-through message are free,
-  so the discard of a header that finds its context's next record busy is
-  not explored.
+* A header waits while its context's next record is busy with anything
+  but a wait for a cut-through copy, because those outcomes come within a
+  few cycles and a frame takes longer. The discard of a header that finds
+  its next record busy is therefore explored only for a second wait kept
+  in the ring.
+* Only frames that hold records count as frames behind a parked copy, so a
+  frame dropped at header time never gives a parked copy up.
 * The wait for a cut-through copy ends only when no good cut-through copy
   of the number is still on its way, which stands for the 192 cycles.
-* Runs with two slots leave cut-through out, and no run has three slots,
-  because each ran past 300 seconds. The three records per context are
-  exercised by the unit test (``case_three_frames``) and ``make top
-  TEST=frer_three_frames`` only.
+* The ring is turned after every record taken, so that the next record
+  is always the first. This merges states that differ only in where the
+  ring starts.
+* The counters are not modelled, so the lost counter's take-back is not
+  checked.
 * Enqueue and done message are one step, and an end message that can be
   taken at once is taken with the frame end.
 
@@ -190,8 +206,10 @@ The pipeline model
 ``model/frer_pipe.m`` runs stages B to E cycle by cycle with the row RAM,
 the three bypass rows, the pending records and the same paths and writers.
 A cycle either takes a header (at most every second cycle), grants an end
-or done message, or idles, and the choice is free, so every arbiter order is
-covered. A ghost copy of the committed row is updated at stage D, and stage
+or done message, takes a cut-through commit, ends a record's wait for one,
+or idles, and the choice is free, so every arbiter order is covered. The
+records, the place aside, the commit messages and the frame ends follow the
+message model. A ghost copy of the committed row is updated at stage D, and stage
 D must see exactly that row. A verdict or response that its writer does not
 expect is an error, and the end-to-end checks of the message model apply.
 
@@ -199,10 +217,11 @@ It leaves out the following:
 
 * It has one stream, so every bypass compare matches. The stream compare is
   covered by the unit test, where streams share cycles.
-* It has one slot per context, table commands and the sweeper.
-* It has no cut-through commit message. An accepted copy that cuts through
-  is delivered at its good end, as in the earlier rules, and its stored
-  frame is taken as admitted.
+* It has one slot per context, so the ring holds one record besides the
+  place aside, and a parked copy is never given up. It has no table
+  commands and no sweeper.
+* The wait for a cut-through copy ends only when no commit message of the
+  number is on its way or in the pipeline.
 * A suppressed read returns no data at all, so a wrong bypass shows up as a
   missing row. The RAM wrapper's own assertion catches a read during a write
   in simulation.
@@ -215,11 +234,13 @@ Decisions
   rather than by a deferred verdict, so that every end message has exactly
   one verdict, four cycles after it is taken.
 * A copy whose context's next record is still busy at header time is
-  dropped with ``DropFrerDuplicate`` and not counted. With three records
-  per context, the frames behind a parked copy's held end wait in order.
-* A pending number that leaves the window is counted as lost even when it
-  commits later, so the lost counter can exceed the numbers that were
-  really missing.
+  dropped with ``DropFrerDuplicate`` and not counted. A record that starts
+  a wait for a cut-through copy moves aside when the context's place aside
+  is free, so only a second such wait in one context can hold up the ring.
+* A parked copy is given up when a second frame starts behind its waiting
+  end, so a context never holds more than two frames behind it.
+* A number that commits behind the window takes back its lost count only
+  when it drew one while a copy of it was pending.
 
 Counterexamples
 ---------------
@@ -265,30 +286,56 @@ The pipeline model was also run on a copy with the bypass from the row
 written two cycles earlier removed, as a deliberate test fault. It failed
 after 342 states with stage D lacking valid row data.
 
+The place aside was checked with a deliberate test fault in copies of both
+models: a cut-through commit that looks for its record in the ring only.
+The message model, with history 2 and one ring record, failed after 1,695
+states. Path 0 is accepted and cut through, its stored frame ends bad and
+its record moves aside, its good cut-through copy then commits nothing, the
+wait ends, and path 1's copy is accepted and delivered again. The pipeline
+model, with the constants of ``model/frer_pipe.m``, failed the same way
+after 365,996 states.
+
 Running the models
 ------------------
 
 ``make model`` runs ``scripts/model.sh``, which builds each configuration
-with rumur, compiles it with ``gcc -O2 -mcx16`` and fails on any error, on a
-missing tool or when a run passes 300 seconds. The models are not part of
-CI. One run gave the counts below. The machine is shared, so the times vary
-between runs.
+with rumur for four threads (``MODEL_THREADS``), compiles it with ``gcc -O2
+-mcx16`` and fails on any error, on a missing tool or when a run passes 300
+seconds. The models are not part of CI. A slot below is one record of a
+context's ring, and every run also has the place aside. One run of ``make
+model`` gave the counts below, on a machine whose load average was near 50
+on 8 cores, so the times vary widely between runs.
 
 ==========  ==================================================  =========  ======
 Run         Configuration                                       States     Time
 ==========  ==================================================  =========  ======
-msgs_h4     History 4, skew 3, live window 5, one slot,         69,540     9 s
+msgs_h4     History 4, skew 3, live window 5, one slot,         530,136    142 s
             cut-through
-msgs_h2     History 2, skew 1, live window 3, one slot,         3,664      0 s
+msgs_h2     History 2, skew 1, live window 3, one slot,         10,968     2 s
             cut-through
-msgs_h2_s2  History 2, skew 1, live window 3, two slots, no     126,571    21 s
+msgs_h2_s2  History 2, skew 1, live window 3, two slots,        401,009    72 s
             cut-through
-pipe_h2     History 2, skew 1, live window 3, one slot          136,844    13 s
-pipe_h3     History 3, skew 2, live window 4, one slot          768,501    73 s
+msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,114,543  241 s
+            cut-through
+pipe_h2     History 2, skew 1, live window 3, one slot,         2,389,879  265 s
+            cut-through, at most two records in use on both
+            paths, no number lost on both paths
+pipe_h3     History 3, skew 2, live window 4, one slot, no      312,547    20 s
+            cut-through
 ==========  ==================================================  =========  ======
 
-The message model with two slots and cut-through, and with three slots
-without cut-through, did not finish within 300 seconds in runs limited to
-two threads, and the pipeline model with history 4, once its row held the
-newest number, did not finish within 300 seconds in ``make model``. The runs
-above therefore split history, slots and cut-through between them.
+Each run covers every order of the steps that its configuration allows.
+The runs with three and two slots have the shortest history, so the rogue
+rule ahead of a longer window is checked with one slot only (``msgs_h4``).
+No run has more than one stream, two paths or one copy per path on its
+wire.
+
+A run of the pipeline model with the cut-through commit, the place aside
+and three records in use had explored more than 10 million states when it
+was stopped at 290 seconds, so ``pipe_h2`` allows two records at a time on
+both paths together. A commit
+message with a parked partner, and a record aside with the next frame of
+its context behind it, are each within that bound, but not both at once.
+``pipe_h2`` also sends every number on at least one path, which leaves out
+the rogue rule ahead in the pipeline. ``pipe_h3`` has the longer history
+without cut-through.

@@ -9,12 +9,16 @@ const
   WireLength : 1;
   Slots : 2;
   CutThrough : 1;
+  MaxRecords : 8;
+  BothLost : 1;
 
 type
   seq_t : 0 .. SeqSpace - 1;
   dist_t : -HalfSpace .. HalfSpace - 1;
   path_t : scalarset(2);
   slot_t : 0 .. Slots - 1;
+  -- records of a context: its ring, then its place aside (Slots)
+  rec_t : 0 .. Slots;
   wire_index_t : 0 .. WireLength - 1;
   wire_count_t : 0 .. WireLength;
 
@@ -57,12 +61,11 @@ var
   take_any : boolean;
   newest : seq_t;
 
-  pending : array [path_t] of array [slot_t] of pending_t;
+  pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
-  next_slot : array [path_t] of slot_t;
   end_slot : array [path_t] of slot_t;
   wire : array [path_t] of wire_t;
-  cut : array [path_t] of array [slot_t] of cut_msg_t;
+  cut : array [path_t] of array [rec_t] of cut_msg_t;
 
   -- ghost state for the checks
   delivered : array [seq_t] of boolean;
@@ -86,11 +89,11 @@ begin
         return true;
       endif;
     endfor;
-    for s : slot_t do
-      if pending[p][s].valid & pending[p][s].seq = n then
+    for r : rec_t do
+      if pending[p][r].valid & pending[p][r].seq = n then
         return true;
       endif;
-      if cut[p][s].valid & cut[p][s].seq = n then
+      if cut[p][r].valid & cut[p][r].seq = n then
         return true;
       endif;
     endfor;
@@ -119,8 +122,13 @@ begin
     if wire[p].count != 0 then
       return false;
     endif;
+    for r : rec_t do
+      if pending[p][r].valid | cut[p][r].valid then
+        return false;
+      endif;
+    endfor;
     for s : slot_t do
-      if pending[p][s].valid | writer[p][s].phase != WIdle | cut[p][s].valid then
+      if writer[p][s].phase != WIdle then
         return false;
       endif;
     endfor;
@@ -142,7 +150,7 @@ begin
   undefine writer[p][s].admit;
 end;
 
-procedure free_pending(p : path_t; s : slot_t);
+procedure free_pending(p : path_t; s : rec_t);
 begin
   pending[p][s].valid := false;
   undefine pending[p][s].seq;
@@ -153,10 +161,10 @@ end;
 
 -- Partners of a number on other records go on alone, and lose it when it
 -- was committed
-procedure release_partners(p : path_t; s : slot_t; n : seq_t; committed : boolean);
+procedure release_partners(p : path_t; s : rec_t; n : seq_t; committed : boolean);
 begin
   for q : path_t do
-    for r : slot_t do
+    for r : rec_t do
       if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
         pending[q][r].junior := false;
         if committed then
@@ -170,12 +178,27 @@ end;
 -- A good cut-through copy of this number is still on its way to FRER
 function cut_coming(p : path_t; n : seq_t) : boolean;
 begin
-  for r : slot_t do
+  for r : rec_t do
     if cut[p][r].valid & cut[p][r].seq = n then
       return true;
     endif;
   endfor;
   return false;
+end;
+
+-- A record that starts its wait for a cut-through copy moves to its
+-- context's place aside when that is free, with its commit message if one
+-- is on its way, so that its place in the ring serves the next headers
+procedure set_aside(p : path_t; s : slot_t);
+begin
+  if !pending[p][Slots].valid then
+    assert !cut[p][Slots].valid "commit message aside without its record";
+    pending[p][Slots] := pending[p][s];
+    cut[p][Slots] := cut[p][s];
+    free_pending(p, s);
+    cut[p][s].valid := false;
+    undefine cut[p][s].seq;
+  endif;
 end;
 
 -- Commit a number into the committed state (vector recovery)
@@ -207,21 +230,111 @@ begin
   endif;
 end;
 
--- Header: check a copy against the pending records and the committed state
+-- Records in use on both paths, which a run may bound to keep its state
+-- count down
+function records_in_use() : 0 .. 2 * Slots + 2;
+var count : 0 .. 2 * Slots + 2;
+begin
+  count := 0;
+  for p : path_t do
+    for s : rec_t do
+      if pending[p][s].valid then
+        count := count + 1;
+      endif;
+    endfor;
+  endfor;
+  return count;
+end;
+
+-- A context receives one frame at a time, so its next header follows the
+-- end of its last frame
+function frame_arriving(p : path_t) : boolean;
+begin
+  return exists s : slot_t do writer[p][s].phase = WArriving endexists;
+end;
+
+-- The context's oldest frame is a parked copy whose end waits for the
+-- outcome of its accepted copy
+function parked_waiting(p : path_t) : boolean;
+begin
+  return !isundefined(end_slot[p]) & writer[p][end_slot[p]].phase = WEnd &
+    pending[p][end_slot[p]].valid & pending[p][end_slot[p]].junior &
+    pending[p][end_slot[p]].state != RecLost;
+end;
+
+-- Frames of the context behind its oldest one that still await their ends
+function frames_behind(p : path_t) : 0 .. Slots;
+var count : 0 .. Slots;
+begin
+  count := 0;
+  if isundefined(end_slot[p]) then
+    return 0;
+  endif;
+  for s : slot_t do
+    if s != end_slot[p] & awaiting_end(p, s) then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Move the end port on to the next frame in slot order that awaits its end
+procedure next_end(p : path_t; s : slot_t);
+begin
+  undefine end_slot[p];
+  for k : 0 .. Slots - 1 do
+    if k > 0 & isundefined(end_slot[p]) & awaiting_end(p, (s + k) % Slots) then
+      end_slot[p] := (s + k) % Slots;
+    endif;
+  endfor;
+end;
+
+-- Turn a context's ring one place after a record is taken, so that its
+-- next record is always 0. States that differ only in where the ring
+-- starts then have one form.
+procedure turn_ring(p : path_t);
+var first_pending : pending_t;
+    first_writer : writer_t;
+    first_cut : cut_msg_t;
+begin
+  first_pending := pending[p][0];
+  first_writer := writer[p][0];
+  first_cut := cut[p][0];
+  for s : slot_t do
+    if s + 1 < Slots then
+      pending[p][s] := pending[p][s + 1];
+      writer[p][s] := writer[p][s + 1];
+      cut[p][s] := cut[p][s + 1];
+    endif;
+  endfor;
+  pending[p][Slots - 1] := first_pending;
+  writer[p][Slots - 1] := first_writer;
+  cut[p][Slots - 1] := first_cut;
+  if !isundefined(end_slot[p]) then
+    end_slot[p] := (end_slot[p] + Slots - 1) % Slots;
+  endif;
+end;
+
+-- Header: check a copy against the pending records and the committed state.
+-- A header waits while its context's next record is busy with anything but
+-- a wait for a cut-through copy, because those outcomes come within a few
+-- cycles and a frame takes longer.
 ruleset p : path_t; ct : boolean do
   rule "header"
-    (CutThrough = 1 | !ct) &
-    wire[p].count > 0 & writer[p][next_slot[p]].phase = WIdle &
-    !pending[p][next_slot[p]].valid & !cut[p][next_slot[p]].valid
+    (CutThrough = 1 | !ct) & !frame_arriving(p) & records_in_use() < MaxRecords &
+    wire[p].count > 0 & writer[p][0].phase = WIdle &
+    (!pending[p][0].valid | pending[p][0].state = RecCut)
   ==>
   var n : seq_t;
       s : slot_t;
-      matches : 0 .. 4;
+      g : slot_t;
+      matches : 0 .. 2 * Slots + 2;
       partner_lost : boolean;
       accept : boolean;
       park : boolean;
       rogue_ahead : boolean;
       seen : boolean;
+      busy : boolean;
       d : dist_t;
   begin
     n := wire[p].frames[0];
@@ -233,14 +346,24 @@ ruleset p : path_t; ct : boolean do
     wire[p].count := wire[p].count - 1;
     undefine wire[p].frames[wire[p].count];
 
-    s := next_slot[p];
-    next_slot[p] := (s + 1) % Slots;
-    assert !pending[p][s].valid "header for a slot whose record is busy";
+    -- a second frame behind a waiting parked copy gives that copy up: it
+    -- is discarded and its accepted copy keeps its role
+    if parked_waiting(p) & frames_behind(p) >= 1 then
+      g := end_slot[p];
+      next_end(p, g);
+      free_pending(p, g);
+      clear_writer(p, g);
+    endif;
+
+    -- the next record can only be busy with a second wait, kept in the ring
+    -- because the place aside was taken when it started
+    s := 0;
+    busy := pending[p][s].valid;
 
     matches := 0;
     partner_lost := false;
     for q : path_t do
-      for r : slot_t do
+      for r : rec_t do
         if pending[q][r].valid & pending[q][r].seq = n then
           matches := matches + 1;
           if pending[q][r].state = RecLost then
@@ -258,7 +381,9 @@ ruleset p : path_t; ct : boolean do
       d := distance(n, recovery);
       seen := d <= 0 & d > -History & history[-d];
     endif;
-    if matches >= 2 | partner_lost | seen then
+    if busy then
+      -- discarded, not counted, and the path loses the number
+    elsif matches >= 2 | partner_lost | seen then
       -- duplicate
     elsif matches = 1 then
       park := true;
@@ -292,10 +417,11 @@ ruleset p : path_t; ct : boolean do
       writer[p][s].phase := WArriving;
       -- only an accepted copy may cut through
       writer[p][s].cut_through := accept & ct;
+      turn_ring(p);
     else
       -- a copy may be dropped only when its number was delivered, or when
       -- it is the history length or more ahead of the newest accepted one
-      assert delivered[n] | rogue_ahead "a copy of an undelivered number was dropped";
+      assert delivered[n] | rogue_ahead | busy "a copy of an undelivered number was dropped";
     endif;
     tidy();
   end;
@@ -317,13 +443,7 @@ var s : slot_t;
     pass : boolean;
 begin
     s := end_slot[p];
-    -- the next frame in slot order that holds a record, if any
-    undefine end_slot[p];
-    for k : 0 .. Slots - 1 do
-      if k > 0 & isundefined(end_slot[p]) & awaiting_end(p, (s + k) % Slots) then
-        end_slot[p] := (s + k) % Slots;
-      endif;
-    endfor;
+    next_end(p, s);
     assert pending[p][s].valid "end message without a pending record";
     assert pending[p][s].state != RecPassed "end message for a passed copy";
     n := pending[p][s].seq;
@@ -351,6 +471,9 @@ begin
       undefine writer[p][s].good;
     else
       clear_writer(p, s);
+      if pending[p][s].valid then
+        set_aside(p, s);
+      endif;
     endif;
 end;
 
@@ -415,6 +538,7 @@ ruleset p : path_t; s : slot_t do
     if !writer[p][s].admit & writer[p][s].cut_through & !pending[p][s].committed then
       -- no stored copy admitted, so the record waits for a cut-through copy
       pending[p][s].state := RecCut;
+      set_aside(p, s);
     else
       release_partners(p, s, n, writer[p][s].admit);
       free_pending(p, s);
@@ -426,14 +550,14 @@ endruleset;
 
 -- Commit message of a good cut-through copy, taken before or after the
 -- frame's end message
-ruleset p : path_t; s : slot_t do
+ruleset p : path_t; s : rec_t do
   rule "cut-through commit"
     cut[p][s].valid
   ==>
   var n : seq_t;
   begin
     n := cut[p][s].seq;
-    for r : slot_t do
+    for r : rec_t do
       if pending[p][r].valid & pending[p][r].seq = n & !pending[p][r].junior &
          pending[p][r].state != RecLost & !pending[p][r].committed then
         commit(n);
@@ -452,7 +576,7 @@ endruleset;
 
 -- The wait of a record for a cut-through copy runs out. It outlasts every
 -- cut-through copy, so no commit of the number is still on its way.
-ruleset p : path_t; s : slot_t do
+ruleset p : path_t; s : rec_t do
   rule "cut-through wait ends"
     pending[p][s].valid & pending[p][s].state = RecCut &
     !cut_coming(p, pending[p][s].seq)
@@ -485,7 +609,7 @@ begin
     if wire[p].count > 0 & distance(0, wire[p].frames[0]) > MaxSkew then
       return false;
     endif;
-    for s : slot_t do
+    for s : rec_t do
       if pending[p][s].valid & distance(0, pending[p][s].seq) >= LiveWindow then
         return false;
       endif;
@@ -500,7 +624,7 @@ end;
 -- copies is 2 for both paths, 1 for path p alone and 0 for none
 ruleset p : path_t; copies : 0 .. 2 do
   rule "send"
-    may_send()
+    may_send() & (BothLost = 1 | copies > 0)
   ==>
   var keep_delivered : boolean;
   begin
@@ -522,7 +646,7 @@ ruleset p : path_t; copies : 0 .. 2 do
           shift_down(wire[p].frames[i]);
         endif;
       endfor;
-      for s : slot_t do
+      for s : rec_t do
         if pending[p][s].valid then
           shift_down(pending[p][s].seq);
         endif;
@@ -569,15 +693,16 @@ begin
   undefine newest;
   take_any := true;
   for p : path_t do
-    next_slot[p] := 0;
     undefine end_slot[p];
     wire[p].count := 0;
     undefine wire[p].frames;
-    for s : slot_t do
+    for s : rec_t do
       free_pending(p, s);
-      clear_writer(p, s);
       cut[p][s].valid := false;
       undefine cut[p][s].seq;
+    endfor;
+    for s : slot_t do
+      clear_writer(p, s);
     endfor;
   endfor;
   for n : seq_t do
@@ -585,12 +710,12 @@ begin
   endfor;
 end;
 
-function records_of(n : seq_t) : 0 .. 4;
-var count : 0 .. 4;
+function records_of(n : seq_t) : 0 .. 2 * Slots + 2;
+var count : 0 .. 2 * Slots + 2;
 begin
   count := 0;
   for p : path_t do
-    for s : slot_t do
+    for s : rec_t do
       if pending[p][s].valid & pending[p][s].seq = n then
         count := count + 1;
       endif;

@@ -7,12 +7,17 @@ const
   MaxSkew : 1;
   LiveWindow : 3;
   Slots : 1;
+  CutThrough : 1;
+  MaxRecords : 4;
+  BothLost : 1;
 
 type
   seq_t : 0 .. SeqSpace - 1;
   dist_t : -HalfSpace .. HalfSpace - 1;
   path_t : scalarset(2);
   slot_t : 0 .. Slots - 1;
+  -- records of a context: its ring, then its place aside (Slots)
+  rec_t : 0 .. Slots;
 
   -- Writer of one frame slot of a path's context
   writer_phase_t : enum {
@@ -32,13 +37,21 @@ type
     admit : boolean;
   end;
 
-  record_state_t : enum { RecWait, RecPassed, RecLost };
+  record_state_t : enum { RecWait, RecPassed, RecLost, RecCut };
 
   pending_t : record
     valid : boolean;
     seq : seq_t;
     junior : boolean;
     state : record_state_t;
+    cut_through : boolean;
+    committed : boolean;
+  end;
+
+  -- Commit message of a good cut-through copy, on its way to FRER
+  cut_msg_t : record
+    valid : boolean;
+    seq : seq_t;
   end;
 
   -- Stream row: committed recovery state
@@ -49,14 +62,14 @@ type
     newest : seq_t;
   end;
 
-  op_kind_t : enum { OpHeader, OpEnd, OpDone };
+  op_kind_t : enum { OpHeader, OpEnd, OpDone, OpCut, OpWaitEnd };
 
   op_t : record
     valid : boolean;
     kind : op_kind_t;
     path : path_t;
-    slot : slot_t;
-    seq : seq_t;        -- header only
+    slot : rec_t;       -- the record for a cut-through commit and a wait end
+    seq : seq_t;        -- header and cut-through commit
     good : boolean;     -- end only
     admitted : boolean; -- done only
   end;
@@ -68,6 +81,7 @@ type
     accept : boolean;
     park : boolean;
     rogue_ahead : boolean;
+    busy : boolean;
     pass : boolean;
   end;
 
@@ -96,11 +110,12 @@ var
   stage_e : result_t;
   header_last : boolean;
 
-  pending : array [path_t] of array [slot_t] of pending_t;
+  pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
   next_slot : array [path_t] of slot_t;
   end_slot : array [path_t] of slot_t;
   wire : array [path_t] of wire_t;
+  cut : array [path_t] of array [rec_t] of cut_msg_t;
 
   -- ghost state for the checks
   committed : row_t;
@@ -121,19 +136,34 @@ begin
   return op.valid & op.kind = OpHeader & op.seq = n;
 end;
 
+function cut_in(var op : op_t; n : seq_t) : boolean;
+begin
+  return op.valid & op.kind = OpCut & op.seq = n;
+end;
+
+-- The end of the wait of record (p, s) is in the pipeline
+function wait_end_in(var op : op_t; p : path_t; s : rec_t) : boolean;
+begin
+  return op.valid & op.kind = OpWaitEnd & op.path = p & op.slot = s;
+end;
+
 function in_flight(n : seq_t) : boolean;
 begin
   for p : path_t do
     if wire[p].full & wire[p].seq = n then
       return true;
     endif;
-    for s : slot_t do
+    for s : rec_t do
       if pending[p][s].valid & pending[p][s].seq = n then
+        return true;
+      endif;
+      if cut[p][s].valid & cut[p][s].seq = n then
         return true;
       endif;
     endfor;
   endfor;
   return header_in(stage_b, n) | header_in(stage_c, n) | header_in(stage_d, n) |
+         cut_in(stage_b, n) | cut_in(stage_c, n) | cut_in(stage_d, n) |
          (stage_e.op.valid & stage_e.op.seq = n);
 end;
 
@@ -152,6 +182,18 @@ begin
          writer[p][s].phase = WEnd;
 end;
 
+-- The end port moves on to the next frame in slot order that still awaits
+-- its end, if any
+procedure next_end(p : path_t; s : slot_t);
+begin
+  undefine end_slot[p];
+  for k : 0 .. Slots - 1 do
+    if k > 0 & isundefined(end_slot[p]) & awaiting_end(p, (s + k) % Slots) then
+      end_slot[p] := (s + k) % Slots;
+    endif;
+  endfor;
+end;
+
 function pipeline_empty() : boolean;
 begin
   return !stage_b.valid & !stage_c.valid & !stage_d.valid & !stage_e.op.valid &
@@ -164,8 +206,13 @@ begin
     if wire[p].full then
       return false;
     endif;
+    for r : rec_t do
+      if pending[p][r].valid | cut[p][r].valid then
+        return false;
+      endif;
+    endfor;
     for s : slot_t do
-      if pending[p][s].valid | writer[p][s].phase != WIdle then
+      if writer[p][s].phase != WIdle then
         return false;
       endif;
     endfor;
@@ -187,12 +234,30 @@ begin
   undefine writer[p][s].admit;
 end;
 
-procedure free_pending(p : path_t; s : slot_t);
+procedure free_pending(p : path_t; s : rec_t);
 begin
   pending[p][s].valid := false;
   undefine pending[p][s].seq;
   undefine pending[p][s].junior;
   undefine pending[p][s].state;
+  undefine pending[p][s].cut_through;
+  undefine pending[p][s].committed;
+end;
+
+-- Partners of a number on other records go on alone, and lose it when it
+-- was committed
+procedure release_partners(p : path_t; s : rec_t; n : seq_t; committed : boolean);
+begin
+  for q : path_t do
+    for r : rec_t do
+      if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
+        pending[q][r].junior := false;
+        if committed then
+          pending[q][r].state := RecLost;
+        endif;
+      endif;
+    endfor;
+  endfor;
 end;
 
 procedure clear_op(var op : op_t);
@@ -213,6 +278,7 @@ begin
   undefine result.accept;
   undefine result.park;
   undefine result.rogue_ahead;
+  undefine result.busy;
   undefine result.pass;
 end;
 
@@ -244,31 +310,49 @@ begin
   endif;
 end;
 
+-- A record that starts its wait for a cut-through copy moves to its
+-- context's place aside when that is free, with its commit message if one
+-- is on its way, so that its place in the ring serves the next headers
+procedure set_aside(p : path_t; s : rec_t);
+begin
+  if s < Slots & !pending[p][Slots].valid then
+    assert !cut[p][Slots].valid "commit message aside without its record";
+    pending[p][Slots] := pending[p][s];
+    cut[p][Slots] := cut[p][s];
+    free_pending(p, s);
+    cut[p][s].valid := false;
+    undefine cut[p][s].seq;
+  endif;
+end;
+
 -- Execute stage: one operation against the row and the records
 procedure execute(var op : op_t; var row : row_t; var result : result_t);
-var matches : 0 .. 4;
+var matches : 0 .. 2 * Slots + 2;
     partner_lost : boolean;
     seen : boolean;
     d : dist_t;
     n : seq_t;
     p : path_t;
-    s : slot_t;
+    s : rec_t;
 begin
   result.op := op;
   result.accept := false;
   result.park := false;
   result.rogue_ahead := false;
+  result.busy := false;
   result.pass := false;
   p := op.path;
   s := op.slot;
   switch op.kind
   case OpHeader:
     n := op.seq;
-    assert !pending[p][s].valid "header for a slot whose record is busy";
+    -- the next record can only be busy with a second wait, kept in the ring
+    -- because the place aside was taken when it started
+    result.busy := pending[p][s].valid;
     matches := 0;
     partner_lost := false;
     for q : path_t do
-      for r : slot_t do
+      for r : rec_t do
         if pending[q][r].valid & pending[q][r].seq = n then
           matches := matches + 1;
           if pending[q][r].state = RecLost then
@@ -282,7 +366,9 @@ begin
       d := distance(n, row.recovery);
       seen := d <= 0 & d > -History & row.history[-d];
     endif;
-    if matches >= 2 | partner_lost | seen then
+    if result.busy then
+      -- discarded, not counted, and the path loses the number
+    elsif matches >= 2 | partner_lost | seen then
       -- duplicate
     elsif matches = 1 then
       result.park := true;
@@ -306,6 +392,8 @@ begin
       pending[p][s].seq := n;
       pending[p][s].junior := result.park;
       pending[p][s].state := RecWait;
+      pending[p][s].cut_through := false;
+      pending[p][s].committed := false;
     endif;
   case OpEnd:
     assert pending[p][s].valid "end message without a pending record";
@@ -317,15 +405,14 @@ begin
     result.pass := op.good & pending[p][s].state = RecWait;
     if result.pass then
       pending[p][s].state := RecPassed;
+    elsif pending[p][s].cut_through & !pending[p][s].committed then
+      -- the stored frame failed, so the record waits for a cut-through copy
+      pending[p][s].state := RecCut;
+      set_aside(p, s);
     else
+      -- a senior that ends bad lets its junior go on alone
       if !pending[p][s].junior then
-        for q : path_t do
-          for r : slot_t do
-            if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
-              pending[q][r].junior := false;
-            endif;
-          endfor;
-        endfor;
+        release_partners(p, s, n, false);
       endif;
       free_pending(p, s);
     endif;
@@ -334,19 +421,38 @@ begin
       "done message for a copy that did not pass";
     n := pending[p][s].seq;
     result.op.seq := n;
-    if op.admitted then
+    if op.admitted & !pending[p][s].committed then
       commit(row, n);
     endif;
-    for q : path_t do
-      for r : slot_t do
-        if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
-          pending[q][r].junior := false;
-          if op.admitted then
-            pending[q][r].state := RecLost;
-          endif;
+    if !op.admitted & pending[p][s].cut_through & !pending[p][s].committed then
+      -- no stored copy admitted, so the record waits for a cut-through copy
+      pending[p][s].state := RecCut;
+      set_aside(p, s);
+    else
+      release_partners(p, s, n, op.admitted);
+      free_pending(p, s);
+    endif;
+  case OpCut:
+    -- the accepted record of the number in the copy's context, not yet
+    -- committed, commits it at once
+    n := op.seq;
+    for r : rec_t do
+      if pending[p][r].valid & pending[p][r].seq = n & !pending[p][r].junior &
+         pending[p][r].state != RecLost & !pending[p][r].committed then
+        commit(row, n);
+        pending[p][r].committed := true;
+        release_partners(p, r, n, true);
+        if pending[p][r].state = RecCut then
+          free_pending(p, r);
         endif;
-      endfor;
+      endif;
     endfor;
+  case OpWaitEnd:
+    assert pending[p][s].valid & pending[p][s].state = RecCut
+      "end of a wait for a record that does not wait";
+    n := pending[p][s].seq;
+    result.op.seq := n;
+    release_partners(p, s, n, false);
     free_pending(p, s);
   endswitch;
   result.row := row;
@@ -366,20 +472,69 @@ begin
   return exists s : slot_t do writer[p][s].phase = WDone endexists;
 end;
 
+-- Records in use on both paths, which a run may bound to keep its state
+-- count down
+function records_in_use() : 0 .. 2 * Slots + 2;
+var count : 0 .. 2 * Slots + 2;
+begin
+  count := 0;
+  for q : path_t do
+    for r : rec_t do
+      if pending[q][r].valid then
+        count := count + 1;
+      endif;
+    endfor;
+  endfor;
+  return count;
+end;
+
+-- A header waits while its slot's record is busy with anything but a wait
+-- for a cut-through copy, because those outcomes come within a few cycles
+-- and a frame takes longer
 function header_possible(p : path_t) : boolean;
 begin
-  return !header_last & wire[p].full & writer[p][next_slot[p]].phase = WIdle;
+  return records_in_use() < MaxRecords & !header_last & wire[p].full & writer[p][next_slot[p]].phase = WIdle &
+         (!pending[p][next_slot[p]].valid | pending[p][next_slot[p]].state = RecCut);
+end;
+
+-- A good cut-through copy of this number is still on its way to the
+-- execute stage
+function cut_coming(p : path_t; n : seq_t) : boolean;
+begin
+  for r : rec_t do
+    if cut[p][r].valid & cut[p][r].seq = n then
+      return true;
+    endif;
+  endfor;
+  return (stage_b.valid & stage_b.path = p & cut_in(stage_b, n)) |
+         (stage_c.valid & stage_c.path = p & cut_in(stage_c, n)) |
+         (stage_d.valid & stage_d.path = p & cut_in(stage_d, n));
+end;
+
+-- The wait of a record for a cut-through copy can end once no such copy is
+-- still coming, which stands for its 192 cycles
+function wait_may_end(p : path_t; s : rec_t) : boolean;
+begin
+  return pending[p][s].valid & pending[p][s].state = RecCut &
+         !cut_coming(p, pending[p][s].seq) &
+         !wait_end_in(stage_b, p, s) & !wait_end_in(stage_c, p, s) &
+         !wait_end_in(stage_d, p, s);
 end;
 
 -- One clock cycle. choice 0 idles the input, 1 takes a header from path
--- p, 2 grants the end message of path p and 3 its done message. ct is
--- the cut-through choice of a copy whose response leaves this cycle.
-ruleset p : path_t; choice : 0 .. 3; ct : boolean do
+-- p, 2 grants the end message of path p and 3 its done message, 4 takes
+-- the cut-through commit of slot r of path p and 5 ends the wait of that
+-- slot's record. ct is the cut-through choice of a copy whose response
+-- leaves this cycle.
+ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
   rule "cycle"
-    (choice = 0 & !pipeline_empty()) |
-    (choice = 1 & header_possible(p)) |
-    (choice = 2 & end_allowed(p)) |
-    (choice = 3 & done_offered(p))
+    (CutThrough = 1 | !ct) & (choice >= 4 | r = 0) &
+    ((choice = 0 & !pipeline_empty()) |
+     (choice = 1 & header_possible(p)) |
+     (choice = 2 & end_allowed(p)) |
+     (choice = 3 & done_offered(p)) |
+     (choice = 4 & cut[p][r].valid) |
+     (choice = 5 & wait_may_end(p, r)))
   ==>
   var result : result_t;
       row : row_t;
@@ -388,31 +543,39 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
       q : path_t;
       read_now : row_t;
       read_now_valid : boolean;
+      cut_seq : seq_t;
   begin
+    -- take the cut-through commit first, because the execute stage below
+    -- can move its slot aside
+    if choice = 4 then
+      cut_seq := cut[p][r].seq;
+      cut[p][r].valid := false;
+      undefine cut[p][r].seq;
+    endif;
+
     -- response or verdict of the operation in E
     if stage_e.op.valid then
       q := stage_e.op.path;
-      s := stage_e.op.slot;
       switch stage_e.op.kind
       case OpHeader:
+        s := stage_e.op.slot;
         assert writer[q][s].phase = WHeader "response not expected";
         if stage_e.accept | stage_e.park then
           writer[q][s].phase := WArriving;
-          -- only an accepted copy may cut through
+          -- only an accepted copy may cut through, and its record learns
+          -- that from the decision
           writer[q][s].cut_through := stage_e.accept & ct;
+          pending[q][s].cut_through := stage_e.accept & ct;
         else
-          assert delivered[stage_e.op.seq] | stage_e.rogue_ahead
+          assert delivered[stage_e.op.seq] | stage_e.rogue_ahead | stage_e.busy
             "a copy of an undelivered number was dropped";
           clear_writer(q, s);
           if end_slot[q] = s then
-            if awaiting_end(q, (s + 1) % Slots) & Slots > 1 then
-              end_slot[q] := (s + 1) % Slots;
-            else
-              undefine end_slot[q];
-            endif;
+            next_end(q, s);
           endif;
         endif;
       case OpEnd:
+        s := stage_e.op.slot;
         assert writer[q][s].phase = WVerdict "verdict not expected";
         assert stage_e.pass | !writer[q][s].good | !writer[q][s].admit |
                delivered[stage_e.op.seq]
@@ -423,7 +586,7 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
         else
           clear_writer(q, s);
         endif;
-      case OpDone:
+      else
       endswitch;
     endif;
 
@@ -485,7 +648,7 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
     case 1:
       s := next_slot[p];
       next_slot[p] := (s + 1) % Slots;
-      if !awaiting_end(p, (s + 1) % Slots) | Slots = 1 then
+      if isundefined(end_slot[p]) then
         end_slot[p] := s;
       endif;
       op.valid := true;
@@ -499,11 +662,7 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
       header_last := true;
     case 2:
       s := end_slot[p];
-      if awaiting_end(p, (s + 1) % Slots) & Slots > 1 then
-        end_slot[p] := (s + 1) % Slots;
-      else
-        undefine end_slot[p];
-      endif;
+      next_end(p, s);
       op.valid := true;
       op.kind := OpEnd;
       op.path := p;
@@ -521,6 +680,17 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
           clear_writer(p, r);
         endif;
       endfor;
+    case 4:
+      op.valid := true;
+      op.kind := OpCut;
+      op.path := p;
+      op.slot := r;
+      op.seq := cut_seq;
+    case 5:
+      op.valid := true;
+      op.kind := OpWaitEnd;
+      op.path := p;
+      op.slot := r;
     endswitch;
     stage_b := op;
     if !written2_valid then
@@ -536,11 +706,14 @@ ruleset p : path_t; choice : 0 .. 3; ct : boolean do
   end;
 endruleset;
 
--- Frame end on the path: good or bad, and whether admission would take it
-ruleset p : path_t; s : slot_t; good : boolean; admit : boolean do
+-- Frame end on the path: good or bad, whether admission would take the
+-- stored frame, and whether a cut-through copy leaves good. A frame that
+-- cuts through has no stored copy to admit, and its cut-through copy can
+-- leave good while the stored frame is truncated or refused.
+ruleset p : path_t; s : slot_t; good : boolean; admit : boolean; cut_good : boolean do
   rule "frame ends"
-    writer[p][s].phase = WArriving & (admit | !writer[p][s].cut_through) &
-    (good | admit)
+    writer[p][s].phase = WArriving & (good | !admit) &
+    (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good)
   ==>
   begin
     writer[p][s].phase := WEnd;
@@ -548,8 +721,12 @@ ruleset p : path_t; s : slot_t; good : boolean; admit : boolean do
     if good then
       writer[p][s].admit := admit;
     endif;
-    if good & writer[p][s].cut_through then
+    -- a good cut-through copy is on the wire, and its commit follows
+    if cut_good then
       deliver(pending[p][s].seq);
+      assert !cut[p][s].valid "two cut-through commits of one slot";
+      cut[p][s].valid := true;
+      cut[p][s].seq := pending[p][s].seq;
     endif;
     tidy();
   end;
@@ -561,7 +738,7 @@ ruleset p : path_t; s : slot_t do
     writer[p][s].phase = WPassed
   ==>
   begin
-    if writer[p][s].admit & !writer[p][s].cut_through then
+    if writer[p][s].admit then
       deliver(pending[p][s].seq);
     endif;
     writer[p][s].phase := WDone;
@@ -606,8 +783,11 @@ begin
     if wire[p].full then
       return false;
     endif;
-    for s : slot_t do
+    for s : rec_t do
       if pending[p][s].valid & distance(0, pending[p][s].seq) >= LiveWindow then
+        return false;
+      endif;
+      if cut[p][s].valid & distance(0, cut[p][s].seq) >= LiveWindow then
         return false;
       endif;
     endfor;
@@ -635,7 +815,7 @@ end;
 
 ruleset p : path_t; copies : 0 .. 2 do
   rule "send"
-    may_send()
+    may_send() & (BothLost = 1 | copies > 0)
   ==>
   var keep_delivered : boolean;
   begin
@@ -651,9 +831,12 @@ ruleset p : path_t; copies : 0 .. 2 do
       if wire[q].full then
         shift_down(wire[q].seq);
       endif;
-      for s : slot_t do
+      for s : rec_t do
         if pending[q][s].valid then
           shift_down(pending[q][s].seq);
+        endif;
+        if cut[q][s].valid then
+          shift_down(cut[q][s].seq);
         endif;
       endfor;
     endfor;
@@ -724,8 +907,12 @@ begin
     undefine end_slot[p];
     wire[p].full := false;
     undefine wire[p].seq;
-    for s : slot_t do
+    for s : rec_t do
       free_pending(p, s);
+      cut[p][s].valid := false;
+      undefine cut[p][s].seq;
+    endfor;
+    for s : slot_t do
       clear_writer(p, s);
     endfor;
   endfor;

@@ -5,6 +5,7 @@ set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 out="${BUILD_DIR:-$root/build}/model"
 limit=300
+threads=${MODEL_THREADS:-4}
 
 for tool in rumur gcc timeout; do
   command -v "$tool" >/dev/null || { echo "model: $tool not found"; exit 1; }
@@ -23,7 +24,7 @@ run() {
     sed -i "s/^  $key : [0-9]*;/  $key : $value;/" "$src"
   done
   echo "== $name ($model $*)"
-  rumur "$src" -o "$out/$name.c"
+  rumur --threads "$threads" "$src" -o "$out/$name.c"
   gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
   local status=0
   timeout "$limit" "$out/$name" >"$out/$name.log" 2>&1 || status=$?
@@ -41,7 +42,8 @@ run() {
 
 run msgs_h4 frer_msgs.m History=4 MaxSkew=3 LiveWindow=5 Slots=1 CutThrough=1
 run msgs_h2 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1
-run msgs_h2_s2 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=2 CutThrough=0
-run pipe_h2 frer_pipe.m History=2 MaxSkew=1 LiveWindow=3 Slots=1
-run pipe_h3 frer_pipe.m History=3 MaxSkew=2 LiveWindow=4 Slots=1
+run msgs_h2_s2 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=2 CutThrough=1
+run msgs_h2_s3 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=3 CutThrough=1
+run pipe_h2 frer_pipe.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1 MaxRecords=2 BothLost=0
+run pipe_h3 frer_pipe.m History=3 MaxSkew=2 LiveWindow=4 Slots=1 CutThrough=0
 echo "model: all models passed"

@@ -51,7 +51,11 @@ Targets missed
   specification allows. A change that projected each express pick from
   its own wait for the port's wheel slot was tried and withdrawn, because
   in five top-level tests the transmit start then came up to three cycles
-  after the projected start.
+  after the projected start. In ``make top TEST=guard_tight
+  CFG=GftCfgLarge`` 249 of 384 lone frames missed the window in which they
+  fit with their first byte 400 ns ahead and were sent in a later one, and
+  frames started up to 600 ns after the first cycle in which they fit. The
+  3- and 8-port builds start every such frame within 288 ns and 400 ns.
 * The gate-level run of ``acceptance`` on the synthesized default netlist
   (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
   the test's result on the netlist nor the check that every control output
@@ -106,8 +110,16 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* An injected frame under 60 bytes is dropped as ``DropShort``, but it is
+  also counted in ``RX_RUNT`` of the CPU port, because the CPU port ends it
+  as a runt. The reference model counts only the drop, and no test checks
+  that counter after a short injection.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
+* At one phase of the receive words, a first fragment with a bad check
+  value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
+  as ``DropRxError``. At 15 other phases both count 2 (``make top
+  TEST=cov_mm_checks``).
 
 Verification gaps
 -----------------

@@ -185,9 +185,12 @@ Property                          Meaning
 
 FRER keeps three records per context, and the harness keeps two frames in
 flight per path, so the third record of a context is used only as the
-records rotate. The cut-through commit and the decision inputs are tied
-off, so the wait of a failed stored frame for a cut-through copy is not
-proved here (the Murphi message model covers it in part).
+records rotate. For the same reason a second frame never starts behind a
+waiting parked copy, so no parked copy is given up. The cut-through commit
+and the decision inputs are tied off, so the wait of a failed stored frame
+for a cut-through copy, and the record held aside for it, are not proved
+here (the Murphi models cover them with the cuts given in their own
+chapter).
 
 Header-time discards (a third copy, or a number already delivered) are not
 checked against the ghost model, the counters are not checked, and the

@@ -816,7 +816,15 @@ from pick to wire (at most 32 cycles, 400 ns) and the end of the frame on
 the wire plus its gap, and the port starts the frame no later than P. The
 25 ns margin covers 1,000 ppm of rate change over the longest frame. The
 next frame is picked while the current one is still being sent, so back to
-back frames run at line rate. For verification this gives two checks:
+back frames run at line rate.
+
+While the express context of a port has nothing to read, its reader reads
+ahead the frame table row and first beat of one head frame, that of the
+highest express class that can go now or else of the highest express class
+that has a frame. A pick of that frame reaches the wire within 15 cycles
+(187.5 ns), and its P is taken with that delay. A port with ``PREEMPT_EN``
+set reads a head ahead only while no preemptable frame is picked or in
+progress. For verification this gives two checks:
 
 * no byte of a frame is on the wire after its gate has closed,
 * on an idle port, the head frame of the highest class that has one starts
@@ -1917,7 +1925,8 @@ RAM                      Ports       Accesses per cycle at 16 ports             
 =======================  ==========  ==================================================  ==========
 Packet memory            2 x 1 port  Wheel of 32 cycles: each port direction gets one    1 per bank
                                      access per bank, 0.0625 beats per cycle against a
-                                     need of 0.035 (69-byte frames, 64-byte beats)
+                                     need of 0.035 (69-byte frames, 64-byte beats). A
+                                     head read ahead uses its port's own read slot
 Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Writes:      1 + 1
                                      link 0.20, free 0.36
 Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1

@@ -46,12 +46,22 @@ Targets missed
   and were not repeated after them. The figures and paths are in
   ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
-  400 ns budget from a pick to the wire, so the scheduler projects a longer
-  delay there and the guard band is more pessimistic than the
-  specification allows. A change that projected each express pick from
-  its own wait for the port's wheel slot was tried and withdrawn, because
-  in five top-level tests the transmit start then came up to three cycles
-  after the projected start.
+  400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
+  there for a pick whose head was not read ahead. The express reader of an
+  idle port reads ahead the row and first beat of the head it expects,
+  which brings that head's projection down to 187.5 ns and lets a queued
+  lone frame start within 400 ns of the time it fits. A frame that becomes
+  the head while its gate is already open, a head of a class other than
+  the one read ahead, a preemptable frame, and an express frame while a
+  preemptable one is picked or in progress still get the longer
+  projection, so such a frame that fits at 400 ns but not at 587.5 ns is
+  held to a later window. A projection from each pick's own wait for the
+  port's wheel slot was tried before and withdrawn, because the transmit
+  start then came up to three cycles after it in five top-level tests.
+  In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384 lone frames
+  start in a later window than the one they fit in (249 before the
+  read-ahead), the largest delay from fit to start inside one window is
+  600 ns, and every frame that the model reports late is a preemptable one.
 * The gate-level run of ``acceptance`` on the synthesized default netlist
   (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
   the test's result on the netlist nor the check that every control output

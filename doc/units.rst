@@ -200,6 +200,12 @@ Buffer
   table row and the cells, and produces a transmit stream (``gft_word_t``)
   with ``gft_edit_t`` on its first word, whose ``tc`` is the pick's class.
   It drops its reference at the end.
+  While it holds no frame, it reads ahead the row and first beat of the
+  frame named on ``ahead_valid``, ``ahead_frame`` and raises ``ahead_ready``
+  while it holds both for the frame still named. A pick of that frame then
+  starts its output in the next cycle. A pick of another frame, a change of
+  the name or a soft reset ends the read-ahead, and a beat still on its way
+  is dropped when it arrives.
   With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
   until the transmit path reports the frame's end on the wire, in order,
   with ``done_valid`` and ``done_cut``. A frame that ended whole is
@@ -235,6 +241,11 @@ Transmit path
   ``deq_valid, deq_tc``   out        Dequeue the head of class ``deq_tc``, at most one a cycle
   ``pick_valid, pick``    out        Express (or whole-frame) pick, ``gft_pick_t``, offered
                                      only while ``pick_ready`` is high
+  ``ahead_valid,``        out        Head for the express reader to read ahead, never on the
+  ``ahead_frame``                    CPU port or while a preemptable frame is picked or in
+                                     progress
+  ``ahead_ready``         in         The named head's row and first beat are held, so its
+                                     pick is projected with the shorter delay
   ``pre_pick_valid,``     out        Preemptable pick, offered only while ``pre_pick_ready``
   ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
                                      clear

@@ -29,6 +29,11 @@ module gft_egr_reader
     output logic  pick_ready,
     input  pick_t pick,
 
+    // Head the scheduler expects to pick next, read ahead while idle
+    input  logic             ahead_valid,
+    input  logic [CellW-1:0] ahead_frame,
+    output logic             ahead_ready,
+
     // Frame table row
     output logic                   ft_rd_valid,
     output logic       [CellW-1:0] ft_rd_frame,
@@ -142,6 +147,25 @@ module gft_egr_reader
   assign rec_unread = wr_ptr - rd_ptr;
 
   // ---------------------------------------------------------------------
+  // Read-ahead of the expected head: its row and first beat
+
+  logic ah_busy;
+  logic [CellW-1:0] ah_frame;
+  logic ah_row_wait;
+  logic ah_row_have;
+  edit_t ah_edit;
+  logic ah_beat_req;
+  logic ah_beat_flight;
+  logic ah_beat_have;
+  logic ah_start;
+  logic ah_hit;
+  logic ah_drop;
+  logic ah_beat_go;
+  logic ah_beat_ack;
+  logic discard;
+  logic calm;
+
+  // ---------------------------------------------------------------------
   // Row fetch
 
   fetch_state_e fetch_state;
@@ -149,6 +173,7 @@ module gft_egr_reader
   logic fetch_slot;
   logic rec_push;
   logic row_fill;
+  logic ahead_fill;
 
   // Open the record at the pick so that the beats are read while the row is
   // still on its way. The row is needed only by the first word out. While
@@ -158,7 +183,8 @@ module gft_egr_reader
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
-  assign row_fill = (fetch_state == FetchWait) && ft_rd_rsp_valid;
+  assign row_fill = (fetch_state == FetchWait) && ft_rd_rsp_valid && !ah_row_wait;
+  assign ahead_fill = (fetch_state == FetchWait) && ft_rd_rsp_valid && ah_row_wait;
 
   // ---------------------------------------------------------------------
   // Read side: walk the chain and request beats
@@ -175,6 +201,7 @@ module gft_egr_reader
   logic rs_advance;
   logic [1:0] inflight;
   logic credit_ok;
+  logic rs_req;
   logic beat_ack;
   logic last_in_cell;
 
@@ -186,10 +213,13 @@ module gft_egr_reader
 
   assign credit_ok = (32'(data_count) + 32'(inflight)) < DataDepth;
   assign rs_load = !rs_active && ((rec_unread != '0) || rec_push) && !flushing;
-  assign rd_valid = rs_active && rs_cell_valid && credit_ok && !flushing;
-  assign rd_cell = rs_cell;
-  assign rd_beat = rs_beat;
-  assign beat_ack = rd_valid && rd_ack;
+  assign rs_req = rs_active && rs_cell_valid && credit_ok && !flushing;
+  assign ah_beat_go = ah_beat_req && !rs_active && ahead_valid && (ahead_frame == ah_frame);
+  assign rd_valid = rs_req || ah_beat_go;
+  assign rd_cell = rs_active ? rs_cell : ah_frame;
+  assign rd_beat = rs_active ? rs_beat : '0;
+  assign beat_ack = rs_req && rd_ack;
+  assign ah_beat_ack = ah_beat_go && rd_ack;
   assign last_in_cell = (32'(rs_beat) == Bpc - 1);
   assign rs_advance = rs_active && !rs_cell_valid && (nx_state == NextHave);
   assign nx_rd_valid = (nx_state == NextReq) && !flushing;
@@ -220,9 +250,12 @@ module gft_egr_reader
       // Fetch the row of each pick
       unique case (fetch_state)
         FetchIdle: begin
-          if (pick_valid && pick_ready && !flushing) begin
+          if (pick_valid && pick_ready && !flushing && !ah_hit) begin
             fetch_frame <= pick.frame;
             fetch_slot  <= wr_ptr[0];
+            fetch_state <= FetchReq;
+          end else if (ah_start) begin
+            fetch_frame <= ahead_frame;
             fetch_state <= FetchReq;
           end
         end
@@ -239,26 +272,32 @@ module gft_egr_reader
         rec_frame[wr_ptr[0]] <= pick.frame;
         rec_len[wr_ptr[0]] <= pick.len;
         rec_tc[wr_ptr[0]] <= pick.tc;
-        rec_row[wr_ptr[0]] <= 1'b0;
+        rec_row[wr_ptr[0]] <= ah_hit;
         wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (ah_hit) begin
+        rec_edit[wr_ptr[0]] <= ah_edit;
       end
       if (row_fill) begin
         rec_edit[fetch_slot] <= edit_of(ft_rd_row);
         rec_row[fetch_slot]  <= 1'b1;
       end
 
-      inflight <= inflight + 2'(beat_ack) - 2'(rd_data_valid);
+      inflight <= inflight + 2'(rd_valid && rd_ack) - 2'(rd_data_valid);
 
       // Start reading the next frame, straight from the pick when no
       // record is waiting
+      // Go on from the second beat when the first was read ahead
       if (rs_load) begin
         logic [LenW-1:0] len;
+        logic [LenW-1:0] beats;
         len = (rec_unread != '0) ? rec_len[rd_ptr[0]] : pick.len;
-        rs_active <= 1'b1;
+        beats = LenW'((32'(len) + BeatBytes - 1) >> BeatShift);
+        rs_active <= !ah_hit || beats > LenW'(1);
         rs_cell <= (rec_unread != '0) ? rec_frame[rd_ptr[0]] : pick.frame;
         rs_cell_valid <= 1'b1;
-        rs_beat <= '0;
-        rs_beats_left <= LenW'((32'(len) + BeatBytes - 1) >> BeatShift);
+        rs_beat <= ah_hit ? BeatW'(1) : '0;
+        rs_beats_left <= ah_hit ? beats - LenW'(1) : beats;
         rs_cells_left <= CellCntW'((32'(len) + CellBytes - 1) / CellBytes - 1);
         rd_ptr <= rd_ptr + 1'b1;
       end
@@ -322,10 +361,79 @@ module gft_egr_reader
     end
   end
 
+  // Read the row and first beat of the expected head while the reader is
+  // idle, and hand them to the pick of that frame. Anything else ends the
+  // read-ahead, and a beat still on its way is then dropped on arrival.
+  assign calm = (rec_count == '0) && (fetch_state == FetchIdle) && !rs_active &&
+      (nx_state == NextIdle) && (inflight == '0) && (data_count == '0) && !flushing &&
+      !soft_reset && !discard;
+  assign ah_start = calm && ahead_valid && !ah_busy && !rec_push;
+  assign ah_hit = rec_push && !flushing && ah_busy && ah_row_have && ah_beat_have &&
+      (pick.frame == ah_frame);
+  assign ah_drop = ah_busy && !ah_hit &&
+      (rec_push || !ahead_valid || (ahead_frame != ah_frame) || soft_reset || flushing);
+  assign ahead_ready = ah_busy && ah_row_have && ah_beat_have && ahead_valid &&
+      (ahead_frame == ah_frame);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ah_busy <= 1'b0;
+      ah_frame <= '0;
+      ah_row_wait <= 1'b0;
+      ah_row_have <= 1'b0;
+      ah_edit <= '0;
+      ah_beat_req <= 1'b0;
+      ah_beat_flight <= 1'b0;
+      ah_beat_have <= 1'b0;
+      discard <= 1'b0;
+    end else begin
+      if (ah_start) begin
+        ah_busy <= 1'b1;
+        ah_frame <= ahead_frame;
+        ah_row_have <= 1'b0;
+        ah_beat_req <= 1'b1;
+        ah_beat_flight <= 1'b0;
+        ah_beat_have <= 1'b0;
+      end else if (ah_hit || ah_drop) begin
+        ah_busy <= 1'b0;
+        ah_row_have <= 1'b0;
+        ah_beat_req <= 1'b0;
+        ah_beat_flight <= 1'b0;
+        ah_beat_have <= 1'b0;
+      end else begin
+        if (ahead_fill && ah_busy) begin
+          ah_row_have <= 1'b1;
+          ah_edit <= edit_of(ft_rd_row);
+        end
+        if (ah_beat_ack) begin
+          ah_beat_req <= 1'b0;
+          ah_beat_flight <= 1'b1;
+        end
+        if (ah_beat_flight && rd_data_valid) begin
+          ah_beat_flight <= 1'b0;
+          ah_beat_have <= 1'b1;
+        end
+      end
+
+      // Track the row request, which completes even when dropped
+      if (ah_start) begin
+        ah_row_wait <= 1'b1;
+      end else if (ahead_fill) begin
+        ah_row_wait <= 1'b0;
+      end
+
+      if (ah_drop && (ah_beat_ack || (ah_beat_flight && !rd_data_valid))) begin
+        discard <= 1'b1;
+      end else if (rd_data_valid) begin
+        discard <= 1'b0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Beat buffer
 
-  assign data_push = rd_data_valid && !flushing;
+  assign data_push = rd_data_valid && !flushing && !discard;
 
   // Reads are issued against credit, so the ring never overflows
   logic [DataDepth-1:0][BeatBits-1:0] data_ring;
@@ -340,7 +448,7 @@ module gft_egr_reader
       data_wr    <= '0;
       data_rd    <= '0;
       data_count <= '0;
-    end else if (flushing) begin
+    end else if (flushing || ah_drop) begin
       data_wr    <= '0;
       data_rd    <= '0;
       data_count <= '0;
@@ -560,6 +668,17 @@ module gft_egr_reader
   assert property (@(posedge clk) disable iff (!rst_n)
       row_fill && !flushing |-> ft_rd_row.len == rec_len[fetch_slot])
   else $error("gft_egr_reader %0d: frame %0d row length differs from the pick", Port, fetch_frame);
+
+  // A read-ahead runs only on an idle reader, and a hit finds its beat waiting
+  ahead_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ah_busy |-> rec_count == '0);
+
+  ahead_hit_has_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ah_hit |-> data_count == DataCountW'(1) && inflight == '0 && !discard);
+
+  ahead_hit_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) ah_hit |-> Bpc > 1);
 
   // Every end reported belongs to a frame that has left the reader
   if (KeepToEnd) begin : g_keep_checks

@@ -808,6 +808,9 @@ module gft_switch
     logic sched_ct_claim_valid;
     gft_ct_claim_t sched_ct_claim;
     logic sched_ct_release;
+    logic ahead_valid;
+    logic [CellW-1:0] ahead_frame;
+    logic ahead_ready;
 
     for (genvar k = 0; k < NumClasses; k++) begin : g_head
       assign class_head[k] = qhead[e][k];
@@ -864,6 +867,9 @@ module gft_switch
         .pick_valid     (pick_valid[e]),
         .pick_ready     (pick_ready[e]),
         .pick           (pick[e]),
+        .ahead_valid    (ahead_valid),
+        .ahead_frame    (ahead_frame),
+        .ahead_ready    (ahead_ready),
         .pre_pick_valid (sched_pre_pick_valid),
         .pre_pick_ready (sched_pre_pick_ready),
         .pre_pick       (sched_pre_pick),
@@ -925,8 +931,13 @@ module gft_switch
       gft_pick_t ctx_resend[2];
       logic [1:0] ctx_done_valid;
       logic [1:0] ctx_done_cut;
+      // Only the express reader reads ahead
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [1:0] ctx_ahead_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign sched_pre_pick_ready = ctx_pick_ready[1];
+      assign ahead_ready = ctx_ahead_ready[0];
       assign ctx_done_valid = {port_pre_end_valid[e%NumPorts], port_exp_done[e%NumPorts]};
       assign ctx_done_cut = {port_pre_end_cut[e%NumPorts], port_end_cut[e%NumPorts]};
 
@@ -961,6 +972,9 @@ module gft_switch
             .pick_valid     ((c == 0) ? pick_valid[e] : sched_pre_pick_valid),
             .pick_ready     (ctx_pick_ready[c]),
             .pick           ((c == 0) ? pick[e] : sched_pre_pick),
+            .ahead_valid    ((c == 0) && ahead_valid),
+            .ahead_frame    (ahead_frame),
+            .ahead_ready    (ctx_ahead_ready[c]),
             .ft_rd_valid    (ctx_ft_rd_valid[c]),
             .ft_rd_frame    (ctx_ft_rd_frame[c]),
             .ft_rd_ready    (ctx_ft_rd_ready[c]),
@@ -1052,6 +1066,9 @@ module gft_switch
           .pick_valid     (pick_valid[e]),
           .pick_ready     (pick_ready[e]),
           .pick           (pick[e]),
+          .ahead_valid    (ahead_valid),
+          .ahead_frame    (ahead_frame),
+          .ahead_ready    (ahead_ready),
           .ft_rd_valid    (ft_rd_valid[e]),
           .ft_rd_frame    (ft_rd_frame[e]),
           .ft_rd_ready    (ft_rd_ready[e]),

@@ -8,6 +8,8 @@ module gft_egr_sched
     // One wheel turn for the first beat, then the fixed path through the
     // reader, editor and MAC up to the Start word
     parameter int unsigned PickToWireCycles = gft_wheel_slots(CFG) + 14,
+    // The same path for a head whose row and first beat were read ahead
+    parameter int unsigned AheadToWireCycles = 14,
     parameter int unsigned PickLeadCycles = 24,
     parameter int unsigned HeadCycles = 3,
     parameter type qhead_t = gft_qhead_t,
@@ -39,6 +41,9 @@ module gft_egr_sched
     output logic                       pick_valid,
     input  logic                       pick_ready,
     output pick_t                      pick,
+    output logic                       ahead_valid,
+    output logic          [ CellW-1:0] ahead_frame,
+    input  logic                       ahead_ready,
     output logic                       pre_pick_valid,
     input  logic                       pre_pick_ready,
     output pick_t                      pre_pick,
@@ -66,6 +71,7 @@ module gft_egr_sched
 
   // One extra cycle covers the eligibility register ahead of the pick
   localparam logic [31:0] PickToWireNs = 32'(((PickToWireCycles + 1) * 25 + 1) / 2);
+  localparam logic [31:0] AheadToWireNs = 32'(((AheadToWireCycles + 1) * 25 + 1) / 2);
   localparam logic [31:0] WindowNs = 32'(((PickToWireCycles + PickLeadCycles) * 25 + 1) / 2);
   localparam logic [31:0] MarginNs = 32'd25;
   localparam logic [31:0] SlotSlackNs = 32'd64;
@@ -110,6 +116,7 @@ module gft_egr_sched
   logic [31:0] cur_end;
   logic pend_pop;
   logic pend_overdue;
+  logic [31:0] pick_first;
 
   // Preemptable context
   logic pre_on;
@@ -133,6 +140,9 @@ module gft_egr_sched
   logic [NumClasses-1:0] held_slot_q;
   logic window_x_q;
   logic window_p_q;
+  logic [31:0] ahead_first_q;
+  logic [NumClasses-1:0] ahead_q;
+  logic [ClassW-1:0] ahead_tc;
   logic [IndexW-1:0] winner_x;
   logic [IndexW-1:0] winner_p;
   logic take_x;
@@ -223,7 +233,9 @@ module gft_egr_sched
   always_ff @(posedge clk or negedge rst_n) begin
     logic [31:0] reach;
     logic [31:0] first_x;
+    logic [31:0] first_a;
     logic [31:0] first_p;
+    logic use_ahead;
     logic [31:0] line_free;
     logic [LenW:0] edited;
     logic [31:0] wire_ns;
@@ -238,6 +250,8 @@ module gft_egr_sched
       window_x_q <= 1'b0;
       window_p_q <= 1'b0;
       first_x_q <= '0;
+      ahead_first_q <= '0;
+      ahead_q <= '0;
       pre_first_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         span_q[c]   <= '0;
@@ -253,9 +267,14 @@ module gft_egr_sched
       if (pre_active_q) begin
         first_x = later(first_x, pre_frag_end_q + GapNs);
       end
+      first_a = later(now_ns + AheadToWireNs, proj_free);
+      if (pre_active_q) begin
+        first_a = later(first_a, pre_frag_end_q + GapNs);
+      end
       line_free = later(proj_free, pre_end);
       first_p   = later(reach, line_free);
       first_x_q   <= first_x + shift_ns;
+      ahead_first_q <= first_a + shift_ns;
       pre_first_q <= first_p + shift_ns;
       window_x_q  <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
       window_p_q  <= pre_on && !precedes(now_ns + WindowNs, line_free);
@@ -268,7 +287,13 @@ module gft_egr_sched
           edited = (LenW + 1)'(MinEditedBytes);
         end
         wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
-        fits_x = IsCpu || !precedes(gate.open_until[c], first_x + wire_ns + MarginNs);
+        // The head read ahead has the shorter path to the wire
+        use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && !use_held &&
+            qhead[c].entry.frame == ahead_frame;
+        fits_x = IsCpu || !precedes(
+            gate.open_until[c], (use_ahead ? first_a : first_x) + wire_ns + MarginNs
+        );
+        ahead_q[c] <= use_ahead;
         fits_p = !precedes(gate.open_until[c], first_p + wire_ns + MarginNs);
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
@@ -285,6 +310,41 @@ module gft_egr_sched
         from_held_q[c] <= use_held;
         held_slot_q[c] <= held_slot;
       end
+    end
+  end
+
+  // Name the head for the reader to read ahead, the highest express class
+  // that can go now or else the highest with a frame. A port that preempts
+  // reads ahead only while its preemptable context is idle, because the
+  // extra read could take the preemptable reader's slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic any_now;
+    logic any_head;
+    logic [ClassW-1:0] tc_now;
+    logic [ClassW-1:0] tc_head;
+    if (!rst_n) begin
+      ahead_valid <= 1'b0;
+      ahead_frame <= '0;
+      ahead_tc <= '0;
+    end else begin
+      any_now = 1'b0;
+      any_head = 1'b0;
+      tc_now = '0;
+      tc_head = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (qhead[c].valid && !held_classes[c] && express_classes[c]) begin
+          any_head = 1'b1;
+          tc_head  = ClassW'(c);
+          if (gate.open[c] && credit_ok[c]) begin
+            any_now = 1'b1;
+            tc_now  = ClassW'(c);
+          end
+        end
+      end
+      ahead_valid <= !IsCpu && !soft_reset && any_head &&
+          (!pre_on || (pre_count == '0 && !pre_active_q && !take_p));
+      ahead_tc <= any_now ? tc_now : tc_head;
+      ahead_frame <= qhead[IndexW'(any_now ? tc_now : tc_head)].entry.frame;
     end
   end
 
@@ -357,6 +417,8 @@ module gft_egr_sched
   assign pend_pop = ((tx_start && !ct_copy_start) || pend_overdue) && pend_count != '0;
 
   // Pending express picks, oldest first
+  assign pick_first = ahead_q[winner_x] ? ahead_first_q : first_x_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     logic [PendW-1:0] kept;
     logic [31:0] added;
@@ -418,9 +480,9 @@ module gft_egr_sched
         end
       end
       if (take_x) begin
-        pend_start[kept] <= first_x_q + shift_ns;
+        pend_start[kept] <= pick_first + shift_ns;
         pend_span[kept] <= span_q[winner_x];
-        pend_tail[kept] <= first_x_q + span_q[winner_x] + shift_ns;
+        pend_tail[kept] <= pick_first + span_q[winner_x] + shift_ns;
         pend_wire[kept] <= wire_q[winner_x];
         pend_tc[kept] <= ClassW'(winner_x);
       end
@@ -709,14 +771,19 @@ module gft_egr_sched
 
   // Follow the projected first byte of each pending pick
   logic [31:0] check_first;
+  logic [31:0] check_first_ahead;
   logic [31:0] check_proj  [MaxPending];
   always_ff @(posedge clk) begin
     check_first <= later(proj_free, now_ns + PickToWireNs) + shift_ns;
+    check_first_ahead <= later(proj_free, now_ns + AheadToWireNs) + shift_ns;
     for (int k = 0; k < MaxPending; k++) check_proj[k] <= check_proj[k] + shift_ns;
     if (pend_pop) begin
       for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;
     end
-    if (take_x) check_proj[pend_count-PendW'(pend_pop)] <= check_first + shift_ns;
+    if (take_x) begin
+      check_proj[pend_count-PendW'(pend_pop)] <=
+          (ahead_q[winner_x] ? check_first_ahead : check_first) + shift_ns;
+    end
   end
 
   // Walk the pending picks in order, as the registered tails stand in for

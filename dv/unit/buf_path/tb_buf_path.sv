@@ -98,6 +98,11 @@ module tb_buf_path;
   logic [NumEgr-1:0] pick_valid;
   logic [NumEgr-1:0] pick_ready;
   gft_pick_t [NumEgr-1:0] pick;
+  logic [NumEgr-1:0] ahead_valid;
+  logic [NumEgr-1:0][CellW-1:0] ahead_frame;
+  logic [NumEgr-1:0] ahead_ready;
+  bit ahead_on = 1'b0;
+  int unsigned ahead_hits = 0;
   logic [NumEgr-1:0] ft_rd_valid;
   logic [NumEgr-1:0][CellW-1:0] ft_rd_frame;
   logic [NumEgr-1:0] ft_rd_ready;
@@ -302,6 +307,9 @@ module tb_buf_path;
         .pick_valid     (pick_valid[e]),
         .pick_ready     (pick_ready[e]),
         .pick           (pick[e]),
+        .ahead_valid    (ahead_valid[e]),
+        .ahead_frame    (ahead_frame[e]),
+        .ahead_ready    (ahead_ready[e]),
         .ft_rd_valid    (ft_rd_valid[e]),
         .ft_rd_frame    (ft_rd_frame[e]),
         .ft_rd_ready    (ft_rd_ready[e]),
@@ -790,6 +798,7 @@ module tb_buf_path;
           idle_pick[e] = (frame_copy[e].size() == 0) && (e != CpuPort);
           idle_pick_at[e] = cycle_count;
           check(stored_due[f][e], $sformatf("port %0d picked frame %0d not due there", e, f));
+          if (ahead_ready[e] && ahead_frame[e] == pick[e].frame) ahead_hits++;
           stored_due[f][e] = 1'b0;
           expect_frame[e].push_back(f);
           frame_copy[e].push_back(stored[f]);
@@ -826,7 +835,18 @@ module tb_buf_path;
       deq_valid[e] = 1'b0;
       deq_tc[e] = '0;
       pick[e] = '0;
-      if (rst_n && sched_on && pick_ready[e]) begin
+
+      // Name the head for the read-ahead, and often wait for it
+      ahead_valid[e] = 1'b0;
+      ahead_frame[e] = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (qhead[e][c].valid) begin
+          ahead_valid[e] = ahead_on && (e != CpuPort);
+          ahead_frame[e] = qhead[e][c].entry.frame;
+        end
+      end
+      if (rst_n && sched_on && pick_ready[e] &&
+          !(ahead_valid[e] && !ahead_ready[e] && $urandom_range(7) != 0)) begin
         for (int c = 0; c < NumClasses; c++) begin
           if (qhead[e][c].valid) begin
             pick_valid[e] = 1'b1;
@@ -1114,6 +1134,14 @@ module tb_buf_path;
     run_phase(12);
     drain("random frames");
 
+    // The same with each head read ahead of its pick
+    $display("tb_buf_path: random frames with heads read ahead");
+    ahead_on = 1'b1;
+    run_phase(12);
+    drain("read-ahead");
+    $display("tb_buf_path: %0d picks found their head read ahead", ahead_hits);
+    check(ahead_hits > 0, "picks found their head read ahead");
+
     // Minimum frames that end together, decisions after the end
     $display("tb_buf_path: minimum frames in lockstep, late decisions");
     lockstep = 1'b1;
@@ -1153,6 +1181,7 @@ module tb_buf_path;
 
     // Readers paced at 1 Gb/s with frames queued back to back
     $display("tb_buf_path: readers at line rate");
+    ahead_on = 1'b0;
     sched_on = 1'b0;
     multicast_rate = 0;
     bad_rate = 0;

@@ -149,6 +149,9 @@ module tb_egr_sched;
       .pick_valid     (pick_valid),
       .pick_ready     (pick_ready),
       .pick           (pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
       .pre_pick_valid (),
       .pre_pick_ready (1'b0),
       .pre_pick       (),
@@ -253,6 +256,9 @@ module tb_egr_sched;
       .pick_valid     (cpu_pick_valid),
       .pick_ready     (cpu_pick_ready),
       .pick           (cpu_pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
       .pre_pick_valid (),
       .pre_pick_ready (1'b0),
       .pre_pick       (),
@@ -284,6 +290,12 @@ module tb_egr_sched;
   longint unsigned lone_seen_open = 0;
   longint unsigned lone_picked_at = 0;
   int unsigned lone_picks = 0;
+  logic lone_ahead_valid;
+  logic [CellW-1:0] lone_ahead_frame;
+  logic lone_ahead_ready;
+  logic [CellW-1:0] lone_ahead_held = '0;
+  int unsigned lone_ahead_age = 0;
+  bit lone_ahead_named = 1'b0;
 
   // Picked frames, in the order they must reach the wire
   typedef struct {
@@ -641,6 +653,9 @@ module tb_egr_sched;
       .pick_valid     (lead_pick_valid),
       .pick_ready     (1'b1),
       .pick           (lead_pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
       .pre_pick_valid (),
       .pre_pick_ready (1'b0),
       .pre_pick       (),
@@ -779,6 +794,9 @@ module tb_egr_sched;
       .pick_valid     (shape_pick_valid),
       .pick_ready     (1'b1),
       .pick           (shape_pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
       .pre_pick_valid (),
       .pre_pick_ready (1'b0),
       .pre_pick       (),
@@ -1062,6 +1080,9 @@ module tb_egr_sched;
       .pick_valid     (ctx_pick_valid),
       .pick_ready     (1'b1),
       .pick           (ctx_pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
       .pre_pick_valid (ctx_pre_pick_valid),
       .pre_pick_ready (1'b1),
       .pre_pick       (ctx_pre_pick),
@@ -1407,6 +1428,9 @@ module tb_egr_sched;
       .pick_valid     (ct_pick_valid),
       .pick_ready     (1'b1),
       .pick           (ct_pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
       .pre_pick_valid (),
       .pre_pick_ready (1'b0),
       .pre_pick       (),
@@ -1691,19 +1715,13 @@ module tb_egr_sched;
     lone_open_at = now.lin + 64'd2_000;
     lone_armed   = 1'b1;
     repeat (400) @(posedge clk);
-    if (gft_wheel_slots(CFG) >= 32) begin
-      // The first beat alone can wait a whole wheel turn of 32 cycles here,
-      // which is the whole pick-to-wire budget, so the rule cannot be met
-      $display("tb_egr_sched: known issue: %0d wheel slots, lone frame picked %0d times, %s",
-               gft_wheel_slots(CFG), lone_picks, "the 400 ns lead is not met in this build");
-    end else begin
-      check(lone_picks == 1, $sformatf("lone frame picked %0d times, expected once", lone_picks));
-      if (lone_picks == 1)
-        check(lone_picked_at <= lone_seen_open + 2, $sformatf(
-              "lone frame picked %0d cycles after its gate opened, expected at most 2",
-              lone_picked_at - lone_seen_open
-              ));
-    end
+    check(lone_ahead_named, "lone frame named for the read-ahead");
+    check(lone_picks == 1, $sformatf("lone frame picked %0d times, expected once", lone_picks));
+    if (lone_picks == 1)
+      check(lone_picked_at <= lone_seen_open + 2, $sformatf(
+            "lone frame picked %0d cycles after its gate opened, expected at most 2",
+            lone_picked_at - lone_seen_open
+            ));
     lone_armed = 1'b0;
 
     $display("tb_egr_sched: long pick lead, strict priority while the next head is presented");
@@ -1869,6 +1887,9 @@ module tb_egr_sched;
       .pick_valid     (lone_pick_valid),
       .pick_ready     (1'b1),
       .pick           (lone_pick),
+      .ahead_valid    (lone_ahead_valid),
+      .ahead_frame    (lone_ahead_frame),
+      .ahead_ready    (lone_ahead_ready),
       .pre_pick_valid (),
       .pre_pick_ready (1'b0),
       .pre_pick       (),
@@ -1889,7 +1910,22 @@ module tb_egr_sched;
       check(lone_armed && now.lin >= lone_open_at, "lone frame picked only once its gate is open");
     end
     // Stand in for the transmitter's start a little after the pick
-    lone_start <= lone_picks != 0 && cycle == lone_picked_at + 20;
+    lone_start <= lone_picks != 0 && cycle == lone_picked_at + 12;
   end
+
+  // Stand in for the reader, which holds the named head's row and first
+  // beat six cycles after it is named
+  always @(posedge clk) begin
+    if (lone_ahead_valid && lone_ahead_frame == lone_ahead_held) begin
+      lone_ahead_age <= lone_ahead_age + 1;
+    end else begin
+      lone_ahead_age  <= 0;
+      lone_ahead_held <= lone_ahead_frame;
+    end
+    if (lone_ahead_valid && lone_ahead_frame == CellW'(7)) lone_ahead_named = 1'b1;
+  end
+
+  assign lone_ahead_ready = lone_ahead_valid && lone_ahead_frame == lone_ahead_held &&
+      lone_ahead_age >= 6;
 
 endmodule

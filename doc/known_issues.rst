@@ -62,6 +62,7 @@ Targets missed
   start in a later window than the one they fit in (249 before the
   read-ahead), the largest delay from fit to start inside one window is
   600 ns, and every frame that the model reports late is a preemptable one.
+  The 3- and 8-port builds start every such frame within 288 ns and 400 ns.
 * The gate-level run of ``acceptance`` on the synthesized default netlist
   (``make gls CFG=GftCfgDefault``) has not yet run to its end, so neither
   the test's result on the netlist nor the check that every control output
@@ -116,8 +117,16 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* An injected frame under 60 bytes is dropped as ``DropShort``, but it is
+  also counted in ``RX_RUNT`` of the CPU port, because the CPU port ends it
+  as a runt. The reference model counts only the drop, and no test checks
+  that counter after a short injection.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
+* At one phase of the receive words, a first fragment with a bad check
+  value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
+  as ``DropRxError``. At 15 other phases both count 2 (``make top
+  TEST=cov_mm_checks``).
 
 Verification gaps
 -----------------

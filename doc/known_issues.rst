@@ -50,16 +50,23 @@ Targets missed
   clock with 0.11 ns to spare (``make synth CFG=GftCfgDefault``). The
   figures and paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
-  400 ns budget from a pick to the wire, so the scheduler projects a longer
-  delay there and the guard band is more pessimistic than the
-  specification allows. A change that projected each express pick from
-  its own wait for the port's wheel slot was tried and withdrawn, because
-  in five top-level tests the transmit start then came up to three cycles
-  after the projected start. In ``make top TEST=guard_tight
-  CFG=GftCfgLarge`` 249 of 384 lone frames missed the window in which they
-  fit with their first byte 400 ns ahead and were sent in a later one, and
-  frames started up to 600 ns after the first cycle in which they fit. The
-  3- and 8-port builds start every such frame within 288 ns and 400 ns.
+  400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
+  there for a pick whose head was not read ahead. The express reader of an
+  idle port reads ahead the row and first beat of the head it expects,
+  which brings that head's projection down to 187.5 ns and lets a queued
+  lone frame start within 400 ns of the time it fits. A frame that becomes
+  the head while its gate is already open, a head of a class other than
+  the one read ahead, a preemptable frame, and an express frame while a
+  preemptable one is picked or in progress still get the longer
+  projection, so such a frame that fits at 400 ns but not at 587.5 ns is
+  held to a later window. A projection from each pick's own wait for the
+  port's wheel slot was tried before and withdrawn, because the transmit
+  start then came up to three cycles after it in five top-level tests.
+  In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384 lone frames
+  start in a later window than the one they fit in (249 before the
+  read-ahead), the largest delay from fit to start inside one window is
+  600 ns, and every frame that the model reports late is a preemptable one.
+  The 3- and 8-port builds start every such frame within 288 ns and 400 ns.
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
   answer within 2,700 s, with 6,282 compare points still open (``make
   eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on

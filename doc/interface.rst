@@ -837,8 +837,11 @@ back frames run at line rate.
 While the express context of a port has nothing to read, its reader reads
 ahead the frame table row and first beat of one head frame, that of the
 highest express class that can go now or else of the highest express class
-that has a frame. A pick of that frame reaches the wire within 15 cycles
-(187.5 ns), and its P is taken with that delay. A port with ``PREEMPT_EN``
+that has a frame. On the 8- and 16-port builds a pick of that frame
+reaches the wire within 15 cycles (187.5 ns), and its P is taken with that
+delay. The first beat of the 3-port build holds only 16 bytes, too few for
+the frame editor to start, so there P keeps the full delay from pick to
+wire (23 cycles, 287.5 ns). A port with ``PREEMPT_EN``
 set reads a head ahead only while no preemptable frame is picked or in
 progress. For verification this gives two checks:
 

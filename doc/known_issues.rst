@@ -51,22 +51,27 @@ Targets missed
   figures and paths are in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
-  there for a pick whose head was not read ahead. The express reader of an
-  idle port reads ahead the row and first beat of the head it expects,
-  which brings that head's projection down to 187.5 ns and lets a queued
-  lone frame start within 400 ns of the time it fits. A frame that becomes
-  the head while its gate is already open, a head of a class other than
-  the one read ahead, a preemptable frame, and an express frame while a
-  preemptable one is picked or in progress still get the longer
-  projection, so such a frame that fits at 400 ns but not at 587.5 ns is
-  held to a later window. A projection from each pick's own wait for the
-  port's wheel slot was tried before and withdrawn, because the transmit
-  start then came up to three cycles after it in five top-level tests.
-  In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384 lone frames
-  start in a later window than the one they fit in (249 before the
-  read-ahead), the largest delay from fit to start inside one window is
-  600 ns, and every frame that the model reports late is a preemptable one.
-  The 3- and 8-port builds start every such frame within 288 ns and 400 ns.
+  there for a pick whose head was not read ahead, and the guard band is
+  more pessimistic than the specification allows. Two changes were tried.
+  The first projected each express pick from its own wait for the port's
+  wheel slot and was withdrawn, because the transmit start then came up to
+  three cycles after the projection in five top-level tests. The second,
+  which is in this release, has the express reader of an idle port read
+  ahead the row and first beat of the head it expects, which brings that
+  head's projection down to 187.5 ns on the 8- and 16-port builds. A frame
+  that becomes the head while its gate is already open, a head of a class
+  other than the one read ahead, a preemptable frame, and an express frame
+  while a preemptable one is picked or in progress still get the longer
+  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384
+  lone frames start in a later window than the one they fit in (249 before
+  the read-ahead), the largest delay from fit to start inside one window is
+  600 ns, and every frame that the model reports late is preemptable. The
+  3- and 8-port builds start every such frame within 288 ns and 400 ns.
+  The shorter projection holds only while the first beat carries every
+  byte the frame editor needs before its Start. On the 3-port build, whose
+  beat is 16 bytes, the start came up to two cycles after it, so that build
+  keeps the full delay. On the 8-port build (32-byte beats) this rests on
+  the tests that ran, not on a proof.
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
   answer within 2,700 s, with 6,282 compare points still open (``make
   eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on

@@ -8,8 +8,10 @@ module gft_egr_sched
     // One wheel turn for the first beat, then the fixed path through the
     // reader, editor and MAC up to the Start word
     parameter int unsigned PickToWireCycles = gft_wheel_slots(CFG) + 14,
-    // The same path for a head whose row and first beat were read ahead
-    parameter int unsigned AheadToWireCycles = 14,
+    // The same path for a head whose row and first beat were read ahead.
+    // A first beat under 32 bytes leaves the editor waiting for the second
+    // one on the wheel, so such builds keep the full delay.
+    parameter int unsigned AheadToWireCycles = (gft_beat_bits(CFG) >= 256) ? 14 : PickToWireCycles,
     parameter int unsigned PickLeadCycles = 24,
     parameter int unsigned HeadCycles = 3,
     parameter type qhead_t = gft_qhead_t,

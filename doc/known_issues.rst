@@ -118,30 +118,9 @@ Open faults
   as ``DropRxError``, and in Verilator the assertion ``port_never_waits`` of
   the ingress writer of the port's preemptable context fails at that point.
   At 15 other phases both count 2 (``make top TEST=cov_mm_checks``).
-* The switch does not yet give up a waiting parked FRER copy when a second
-  frame of its context starts behind it, and it keeps a record that waits
-  for a cut-through commit in its context's ring. ``make top
-  TEST=frer_given_up`` (default and large builds), ``frer_three_frames`` and
-  ``frer_ct_ring`` fail on these, because the reference model follows both
-  rules.
 
 Verification gaps
 -----------------
-
-* After the FRER record aside and the lost-count flags were added, the job
-  ``frer_cover`` of ``make formal`` reached ``cover_second_commit`` at step
-  18 but not ``cover_parked_pass``. One run stopped at its 3,600 s wall
-  bound and a second was stopped after about 1,200 s of solver time on step
-  18, both on a heavily loaded machine, so the job is undecided. The job
-  ``frer_bmc`` passed to depth 19.
-
-* ``make top TEST=frer_three_frames`` fails 8 checks, because the reference
-  model still holds three frames behind a parked copy's waiting end. The
-  specification now gives the parked copy up when the second frame behind
-  it starts, so those frames leave before the accepted copy of the parked
-  number ends and commit ahead of it. The switch delivers every number
-  once, and its passed, discarded and lost counts agree with the model,
-  but its out-of-order count (4) does not (0).
 
 * The Murphi models of FRER recovery cut dimensions to finish within 300
   seconds. The message model has three records per context only with

@@ -116,11 +116,12 @@ Open faults
   that counter after a short injection.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
-* At one phase of the receive words, a first fragment with a bad check
-  value followed by its continuation counts 2 as ``RX_FRAGMENT`` but only 1
-  as ``DropRxError``, and in Verilator the assertion ``port_never_waits`` of
-  the ingress writer of the port's preemptable context fails at that point.
-  At 15 other phases both count 2 (``make top TEST=cov_mm_checks``).
+* A continuation that arrives with no reassembly open ends its empty
+  ``RxFragment`` frame when the continuation ends. A continuation cut
+  shorter than a minimum frame, right behind a frame the receiver closed on
+  an error, can therefore end that frame while the ingress writer is still
+  closing the one before, and the second end is lost. No test sends such a
+  continuation.
 * The switch does not yet give up a waiting parked FRER copy when a second
   frame of its context starts behind it, and it keeps a record that waits
   for a cut-through commit in its context's ring. ``make top

@@ -79,8 +79,9 @@ Receive path
   Inputs: the ``gft_mac_rx`` stream and the port's ``soft_reset``. Outputs:
   an express stream and a preemptable stream of ``gft_word_t``, each with
   ``valid`` and ``stamp``. A reassembly error ends the reassembled frame with
-  ``RxFragment``, and a lost start is passed on as a frame of one empty word
-  (``keep`` 0) with ``RxFragment``, so that it is counted. A soft reset ends
+  ``RxFragment``, and a lost start is passed on at the last word of its
+  continuation as a frame of one empty word (``keep`` 0) with
+  ``RxFragment``, so that it is counted. A soft reset ends
   an open reassembly with ``RxAbort``. ``stat_ev`` pulses, one cycle after
   the word that decides it, for a continuation appended at its last word
   (bit 0), a frame of two or more mPackets delivered good (bit 1) and a

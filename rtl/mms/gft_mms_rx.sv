@@ -185,9 +185,16 @@ module gft_mms_rx
   assign end_old = open && (start || (cont && !cont_ok));
 
   // A continuation with no reassembly open is a lost start. It is counted
-  // as a frame of one empty word that ends with RxFragment.
+  // as a frame of one empty word that ends with RxFragment, sent at the
+  // last word of the continuation. Sending it at the first word would end a
+  // frame only 20 bytes after the bad frame before it, while the ingress
+  // writer may still be closing that one.
   logic orphan;
+  logic lost_wait;
+  logic lost_send;
   assign orphan = cont && !open;
+  assign lost_send = (orphan && in.word.eof)
+      || (lost_wait && pre_word && !in.word.sof && in.word.eof);
   assign over = count_next > CountW'(MaxBytes);
   assign error_self = keep_now && (over || (in.word.eof && in.word.bad));
   // A soft reset that aborts an mPacket is no reassembly error
@@ -263,6 +270,7 @@ module gft_mms_rx
       hold_data <= '0;
       frame_stamp <= '0;
       lost_stamp <= '0;
+      lost_wait <= 1'b0;
       flush <= '0;
       flush_count <= '0;
       pre_valid <= 1'b0;
@@ -283,8 +291,17 @@ module gft_mms_rx
         flush_count <= flush_count - 1'b1;
       end
 
-      // Send a lost start, behind a frame end that is still draining
+      // Hold a lost start until its continuation ends
       if (orphan) begin
+        lost_wait  <= !in.word.eof;
+        lost_stamp <= in_stamp;
+      end
+      if (lost_send && !orphan) begin
+        lost_wait <= 1'b0;
+      end
+
+      // Send a lost start, behind a frame end that is still draining
+      if (lost_send) begin
         if (flush_count != 0) begin
           flush[flush_count-1] <= '{
               sof: 1'b1,
@@ -296,11 +313,10 @@ module gft_mms_rx
               lost: 1'b1
           };
           flush_count <= flush_count;
-          lost_stamp <= in_stamp;
         end else begin
           pre_valid <= 1'b1;
           pre <= word_t'({1'b1, 1'b1, 4'b0000, 32'd0, 1'b1, RxFragment});
-          pre_stamp <= in_stamp;
+          pre_stamp <= orphan ? in_stamp : lost_stamp;
         end
       end
 
@@ -420,7 +436,7 @@ module gft_mms_rx
   // The MAC leaves two idle cycles between frames, so a frame end has drained before the next
   // mPacket sends a word or ends
   logic direct_send;
-  assign direct_send = (orphan && flush_count == 0) || reset_close || (end_old && sof_sent)
+  assign direct_send = (lost_send && flush_count == 0) || reset_close || (end_old && sof_sent)
       || (error_self && base_sof_sent) ||
       (append && !final_end && total >= 3'd4 && base_hold_valid);
 
@@ -440,6 +456,10 @@ module gft_mms_rx
   assert property (@(posedge clk) disable iff (!rst_n)
       pre_valid |-> pre.keep inside {4'b0001, 4'b0011, 4'b0111, 4'b1111}
       || (pre.eof && pre.bad && pre.keep == 4'b0000));
+
+  lost_wait_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_wait |-> !open && !first)
+  else $error("gft_mms_rx: mPacket starts before a lost start has ended");
 
   sent_implies_held :
   assert property (@(posedge clk) disable iff (!rst_n) sof_sent |-> hold_valid);

@@ -413,9 +413,22 @@ module tb_mms_rx;
     end
   endtask
 
+  // Input word that ended an mPacket in the cycle before
+  bit in_end_q = 0;
+  bit lost_check_on = 0;
+  int lost_seen = 0;
+
+  always @(posedge clk) in_end_q <= in_valid && in_word.word.eof;
+
   always @(negedge clk) begin
     if (rst_n) begin
       for (int k = 0; k < NumEvents; k++) got_ev[k] += int'(stat_ev[k]);
+    end
+    // Check that a lost start leaves with the last word of its continuation
+    if (rst_n && pre_valid && lost_check_on && pre.sof && pre.eof && pre.keep == 4'b0000
+        && pre.err == RxFragment) begin
+      lost_seen++;
+      check(in_end_q, "lost start sent before its continuation ended");
     end
     if (rst_n && exp_valid) begin
       if (exp.sof) begin
@@ -512,6 +525,29 @@ module tb_mms_rx;
       drive_packet(p);
     end
     repeat (20) @(negedge clk);
+
+    // A first fragment with a bad check value and then its continuation,
+    // at 16 phases of the continuation's start
+    $display("tb_mms_rx: bad first fragment, then its continuation");
+    lost_check_on = 1;
+    for (int round = 0; round < 16; round++) begin
+      packet_c p;
+      p = new_packet(StartCode[round%4]);
+      repeat (400) p.bytes.push_back(8'($urandom));
+      p.bad = 1'b1;
+      p.err = RxFcs;
+      model_packet(p);
+      drive_packet(p);
+      repeat (round) @(negedge clk);
+      p = new_packet(ContCode[round%4]);
+      p.bytes.push_back(StartCode[0]);
+      repeat ($urandom_range(60, 400)) p.bytes.push_back(8'($urandom));
+      model_packet(p);
+      drive_packet(p);
+    end
+    repeat (20) @(negedge clk);
+    lost_check_on = 0;
+    check(lost_seen == 16, $sformatf("%0d lost starts of 16 sent", lost_seen));
 
     while (expected_pre.size() != 0 && expected_pre[0].may_be_absent)
     void'(expected_pre.pop_front());

@@ -40,15 +40,18 @@ Targets missed
   copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
   1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner on the large build by 4.48 ns (``make synth
-  CFG=GftCfgLarge``, 2,440,743 cells). The latest path runs from the
-  registered end of the preemptable fragment to the projected free time in
-  the scheduler of port 14, through the chain of pending picks that the
-  projection walked in one cycle. That run was made before the projection
-  was taken from registered tails, and the large run after that change did
-  not finish in the time of this release. The default build meets the
-  clock with 0.11 ns to spare (``make synth CFG=GftCfgDefault``). The
-  figures and paths are in ``doc/timing.rst``.
+  slow corner on both builds (``make synth``, run on the design of this
+  release before its last change to the merge sublayer receiver). The
+  default build misses by 1.65 ns (1,348,661 cells), on a path in the
+  stream filter's meter from its microsecond time to the excess of its
+  colour fill. The meter did not change since a run that met the clock with
+  0.11 ns to spare, whose latest path ran from the time base to a gate
+  engine, and why its path now misses was not analysed. The large build
+  misses by 0.02 ns (2,531,173 cells), on FRER's update stage from its
+  operation register to its row register. Taking the scheduler's projected
+  free time from registered tails of the pending picks removed the large
+  build's earlier miss of 4.48 ns. The figures and paths are in
+  ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead, and the guard band is
@@ -76,10 +79,10 @@ Targets missed
   answer within 2,700 s, with 6,282 compare points still open (``make
   eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on
   the default build.
-* The test command of continuous integration aims at half an hour. One run
-  of ``.ci/run`` on a clean clone took 52 minutes on the 8-core machine,
-  partly shared with other runs, of which ``make coverage`` took 15 and
-  ``make formal`` about 20, most of it the FRER cover task.
+* The test command of continuous integration aims at half an hour. The
+  last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core
+  machine, shared with a synthesis run, of which ``make coverage`` took 14
+  and ``make formal`` about 9. ``make test`` now runs 190 cases.
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.
@@ -165,28 +168,21 @@ Verification gaps
   design is no longer run. With the current design the test passes in
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
-* ``make coverage`` hits 163 of the 189 cover bins of the test plan. That
-  figure was measured before the tests whose names begin with ``cov_`` were
-  added, and ``make coverage`` has not yet run to its end with them. Not hit
-  then were a drop for a short injection or a soft reset, any drop counted
-  at the CPU port, a return to take-any by the FRER reset timer, a stalled
-  extraction, a cut-through copy ended early or a stored copy stomped, a
-  received or sent mPacket with a bad check value, an express mPacket
-  marked as preempted on receive or transmit, transmitted frames of PCP 0,
-  1, 2 and 4, transmitted runts and oversize frames, and eight crosses of a
-  reset with and without traffic. The ``cov_`` tests send the stimulus for
-  each of these except the four bins below, which the switch never
-  produces, so they stay in the plan unhit:
+* ``make coverage`` hits 180 of the 189 cover bins of the test plan (all
+  95 default-build top-level tests in Verilator). Not hit are:
 
-  * a transmitted runt or oversize frame, because a stored copy leaves only
-    after its frame ended good, and a cut-through copy of a runt is padded
-    to 64 bytes and one of an oversize frame ends at 2,000 bytes (``make
-    top TEST=cov_ct_runt``),
-  * a stored copy with a stomped FCS, because a stored copy leaves only
-    after its frame ended good, with a new FCS,
+  * a transmitted runt or oversize frame, which the switch never sends,
+    because a stored copy leaves only after its frame ended good, and a
+    cut-through copy of a runt is padded to 64 bytes and one of an oversize
+    frame ends at 2,000 bytes (``make top TEST=cov_ct_runt``),
   * a transmitted express frame whose FCS has the form of a non-final
-    mPacket, because every express frame leaves with a new FCS.
-
-  A preemptable mPacket is always stored and never stomped, so a sent
-  mPacket with a bad check value can only be a stomped cut-through copy to
-  a merge-capable port, which ``cov_ct_merge`` sends.
+    mPacket, which the switch never sends, because every express frame
+    leaves with a new FCS,
+  * a sent start or continuation mPacket with a bad check value, which can
+    only be a stomped cut-through copy to a merge-capable port.
+    ``cov_ct_merge`` sends such a copy, but the cover point did not see it
+    as an mPacket with a bad check value, and this was not analysed,
+  * four crosses of a reset with traffic (``presetn`` and ``rst_n`` with no
+    frame moving, and a port's soft reset with only a frame sent or only a
+    frame received). The ``cov_reset_*`` tests aim at them, and why the
+    bins stay empty was not analysed.

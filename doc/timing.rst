@@ -288,11 +288,21 @@ when the clock is missed. On a shared eight-core machine with
      - Slack (ns)
      - Latest path
    * - ``make synth CFG=GftCfgDefault``
+     - 1,348,661 (204,961)
+     - -1.65
+     - Microsecond time of the stream filter's meter (bit 1) to the excess
+       of its colour fill (bit 36)
+   * - ``make synth CFG=GftCfgLarge``
+     - 2,531,173 (419,297)
+     - -0.02
+     - FRER's operation register (bit 166) to its row register (bit 295) in
+       the update stage
+   * - ``make synth CFG=GftCfgDefault``, before the last changes
      - 1,270,251 (200,228)
      - 0.11
      - Linear time of the time base (bit 6) to the near flag of the main
        tracker in the gate engine of port 3
-   * - ``make synth CFG=GftCfgLarge``
+   * - ``make synth CFG=GftCfgLarge``, before the last changes
      - 2,440,743 (412,625)
      - -4.48
      - Registered end of the preemptable fragment (bit 0) in the scheduler
@@ -308,20 +318,28 @@ when the clock is missed. On a shared eight-core machine with
      - Registered transmit free time (bit 1) in the scheduler of port 0 to
        the projected free time of the scheduler of port 10
 
-The first two rows were measured on the design of this release with its
-changes to FRER, the counters, the merge sublayer, the cut-through path and
-the frame editor, but before the scheduler's projected free time was taken
-from registered tails of the pending picks. The default build meets the
-clock. The large build misses it by 4.48 ns, in the scheduler's projection,
-which chained the pending picks in one cycle. When one path misses by this
-much, synthesis stops aiming at the clock and other paths may miss by as
+The first two rows were measured on the design of this release, before its
+last change to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
+machine shared with a test run (about 40 minutes for the large build and
+20 for the default build). Both builds miss the clock. On the large build
+the scheduler's projection no longer leads, since its projected free time
+is taken from registered tails of the pending picks, and the latest path
+is in FRER's update stage. A large run made in between, before the
+changes to FRER and the merge sublayer transmitter, missed by 0.40 ns on
+the same FRER path. On the default build the latest path is in the stream
+filter's meter, whose RTL did not change since the run of the third row,
+which met the clock. Why that path now misses was not analysed.
+
+The third and fourth rows were measured on the design before the registered
+tails and this release's last changes to FRER, the scheduler's read-ahead
+and the merge sublayer. When one path misses by as much as the fourth
+row's, synthesis stops aiming at the clock and other paths may miss by as
 much as the worst, so only the latest path of that run is meaningful.
-A large run on the design with the registered tails was started but had not
-finished in the time of this release, so the large build's slack after that
-change is not known.
 
 The last two rows are kept for comparison. They were made on the design
-before those changes. No timing exception was added.
+before the previous release's changes to FRER, the counters, the merge
+sublayer, the cut-through path and the frame editor. No timing exception
+was added.
 
 At about 900,000 cells and more, a run that misses times the whole design
 with wires drawn from its whole area, so these figures are far more

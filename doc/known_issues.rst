@@ -138,6 +138,10 @@ Open faults
 Verification gaps
 -----------------
 
+* The FRER proof of ``make formal`` keeps two frames in flight per path and
+  ties off the cut-through commit, so it never gives up a parked copy and
+  never holds a record aside. Only the Murphi models and the simulations
+  reach these rules.
 * The Murphi models of FRER recovery cut dimensions to finish within 300
   seconds. The message model has three records per context only with
   history 2. The pipeline model has one record per context besides the

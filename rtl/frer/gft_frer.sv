@@ -179,6 +179,11 @@ module gft_frer
     return RecW'(NumRing + ctx);
   endfunction
 
+  // Records a cut-through commit can name: the ring, then the record aside
+  function automatic logic [RecW-1:0] cut_index(int unsigned ctx, int unsigned k);
+    return (k == FrerRecPerCtx) ? aside_index(ctx) : rec_index(ctx, FrerRecKW'(k));
+  endfunction
+
   function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
     return (32'(k) == FrerRecPerCtx - 1) ? '0 : k + 1'b1;
   endfunction
@@ -211,8 +216,7 @@ module gft_frer
     for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
       logic [RecW-1:0] candidate;
       logic [RecIdxW-1:0] index;
-      candidate = (k == FrerRecPerCtx) ? aside_index(32'(cut_msg.ctx)) :
-          rec_index(32'(cut_msg.ctx), FrerRecKW'(k));
+      candidate = cut_index(32'(cut_msg.ctx), k);
       index = RecIdxW'(candidate);
       if (records[index].valid && (records[index].role == FrerAccepted) &&
           (records[index].seq == cut_msg.seq) && (records[index].slot == cut_msg.slot)) begin
@@ -805,8 +809,7 @@ module gft_frer
     late_cut = 1'b0;
     for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
       logic [RecIdxW-1:0] index;
-      index = (k == FrerRecPerCtx) ? RecIdxW'(aside_index(32'(cut_msg.ctx))) :
-          RecIdxW'(rec_index(32'(cut_msg.ctx), FrerRecKW'(k)));
+      index = RecIdxW'(cut_index(32'(cut_msg.ctx), k));
       if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;
     end
   end

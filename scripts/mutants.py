@@ -176,7 +176,13 @@ def draw(args):
     rows = [row for row in read_table()]
     taken = {(row["file"], row["line"]) for row in rows}
     candidates = []
-    for path in design_files():
+    paths = design_files()
+    if args.files:
+        paths = [path for path in paths if path in args.files]
+        missing = sorted(set(args.files) - set(paths))
+        if missing:
+            sys.exit("mutants: not design files: " + " ".join(missing))
+    for path in paths:
         for item in candidate_lines(path):
             if (item[0], str(item[1])) not in taken:
                 candidates.append(item)
@@ -263,10 +269,14 @@ def run(args):
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    selected = [row for row in rows if row["test"] in enabled]
-    print(f"mutants: {len(selected)} of {len(rows)} rows belong to enabled units")
+    if args.ids:
+        selected = [row for row in rows if row["id"] in args.ids]
+        print(f"mutants: {len(selected)} of {len(rows)} rows chosen by id")
+    else:
+        selected = [row for row in rows if row["test"] in enabled]
+        print(f"mutants: {len(selected)} of {len(rows)} rows belong to enabled units")
     killed = survived = waived = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count()) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_row, selected))
     for row, verdict in zip(selected, verdicts):
         if verdict == "survived" and row["waiver"]:
@@ -290,7 +300,10 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="greenfield")
-    sub.add_parser("run")
+    draw_parser.add_argument("--files", nargs="+", help="draw only from these design files")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ids", nargs="+", help="run only these rows, enabled or not")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

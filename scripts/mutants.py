@@ -192,7 +192,7 @@ def draw(args):
     half = args.count // 2
     chosen = shuf([f"{p}:{n}" for p, n, _ in control], half, args.seed)
     chosen += shuf([f"{p}:{n}" for p, n, _ in data], args.count - half, args.seed + "d")
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for key in chosen:
         path, number, text = keys[key]
         new = pick_fault(text)

@@ -528,6 +528,18 @@ module tb_psfp;
     command(TblAdd, 16'd0, '0, answer);
     check(answer.err, "add is not a filter operation");
 
+    // Clear written rows again by a reset in mid-run
+    $display("tb_psfp: rows cleared by a reset after writes");
+    for (int stream = 0; stream < Streams; stream++) write_row(stream);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    check(!tbl_req_ready, "commands refused while the rows clear again");
+    wait (tbl_req_ready);
+    foreach (rows[stream]) rows[stream] = '0;
+    for (int stream = 0; stream < Streams; stream++) read_row(stream);
+
     check(answers > 2000 && gate_drops > 100, $sformatf(
           "%0d answers, %0d gate drops", answers, gate_drops));
     $display("tb_psfp: %0d answers, %0d gate drops", answers, gate_drops);

@@ -19,7 +19,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants_enabled.txt")
-FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver", "proof"]
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -206,6 +206,7 @@ def draw(args):
             "new": new.strip(),
             "test": test_for(path),
             "waiver": "",
+            "proof": "",
         })
         next_id += 1
     write_table(rows)
@@ -275,11 +276,25 @@ def run(args):
     else:
         selected = [row for row in rows if row["test"] in enabled]
         print(f"mutants: {len(selected)} of {len(rows)} rows belong to enabled units")
-    killed = survived = waived = 0
+    killed = survived = waived = proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(run_row, selected))
     for row, verdict in zip(selected, verdicts):
-        if verdict == "survived" and row["waiver"]:
+        if verdict == "survived" and row.get("proof"):
+            # Accept a survivor only when its equivalence proof passes in this run
+            print(f"mutants: {row['id']} survived, proving it equivalent by {row['proof']}",
+                  flush=True)
+            proof = subprocess.run(
+                [sys.executable, os.path.join(ROOT, "dv", "formal", "eqy", "run.py"),
+                 row["proof"], "-j", str(max(1, args.jobs))],
+                cwd=ROOT, capture_output=True, text=True)
+            if proof.returncode == 0:
+                proved += 1
+                verdict = "survived, proved equivalent by eqy job " + row["proof"]
+            else:
+                survived += 1
+                verdict = "survived, equivalence proof failed: " + row["proof"]
+        elif verdict == "survived" and row["waiver"]:
             waived += 1
             verdict = "survived, waived: " + row["waiver"]
         elif verdict == "survived":
@@ -289,8 +304,9 @@ def run(args):
         else:
             survived += 1
         print(f"mutants: {row['id']} {row['file']}:{row['line']} by {row['test']}: {verdict}")
-    print(f"mutants: {killed} killed, {survived} not killed, {waived} waived")
-    print(f"{killed + waived} passed, {survived} failed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} not killed, "
+          f"{waived} waived")
+    print(f"{killed + proved + waived} passed, {survived} failed")
     return 0 if survived == 0 and waived <= 2 else 1
 
 

@@ -23,6 +23,12 @@ BUILDS = ["GftCfgDefault", "GftCfgSmall", "GftCfgLarge"]
 # and its text also stands elsewhere in the file.
 JOBS = {
     "m16_queue_mgr": {"row": "M16", "above": "pend_class[d] <= refill_class[d];"},
+    "m40_classifier": {"row": "M40", "above": "(BankRows <= 64) ? 64 :"},
+    "m42_gcl_commit": {"row": "M42", "above": "conv_column = ColumnW'(conv_carry) + "
+                       "ColumnW'(base_ns[ChunkW*conv_chunk[1:0]+:ChunkW]);"},
+    "m46_ct_permit": {"row": "M46", "above": "lead = '0;"},
+    "m48_gate_engine": {"row": "M48", "above": "assign sh_end_sum = "
+                        "{1'b0, sh_t0[ChunkW*sh_chunk[0]+:ChunkW]} -"},
 }
 
 

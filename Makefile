@@ -18,7 +18,7 @@ UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 # Tools of the coverage and formal runs
 TOOLS_NEEDED += verilator_coverage python3 sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
-.PHONY: all lint test elab unit unit-vl top top-vl model formal mutants coverage clean
+.PHONY: all lint test elab unit unit-vl top top-vl model formal mutants mutant-proofs coverage clean
 
 all: lint test elab
 
@@ -68,6 +68,10 @@ formal:
 
 mutants:
 	@python3 scripts/mutants.py run
+
+# Equivalence proofs of surviving mutants, outside CI (dv/formal/eqy)
+mutant-proofs:
+	@python3 dv/formal/eqy/run.py
 
 # Line and branch coverage of the top-level tests in Verilator, with the cover points
 coverage:

@@ -40,6 +40,9 @@ OPERATORS = [
     (" ^ ", " & "),
 ]
 
+sys.path.insert(0, os.path.join(ROOT, "dv", "formal", "eqy"))
+import run as proofs  # noqa: E402
+
 CONTROL_WORDS = ("if ", "if(", "state", "valid", "ready", "case", "? ")
 
 
@@ -281,19 +284,14 @@ def run(args):
         verdicts = list(pool.map(run_row, selected))
     for row, verdict in zip(selected, verdicts):
         if verdict == "survived" and row.get("proof"):
-            # Accept a survivor only when its equivalence proof passes in this run
-            print(f"mutants: {row['id']} survived, proving it equivalent by {row['proof']}",
-                  flush=True)
-            proof = subprocess.run(
-                [sys.executable, os.path.join(ROOT, "dv", "formal", "eqy", "run.py"),
-                 row["proof"], "-j", str(max(1, args.jobs))],
-                cwd=ROOT, capture_output=True, text=True)
-            if proof.returncode == 0:
+            # Accept a survivor only while its recorded proof matches the sources
+            if proofs.read_proved().get(row["proof"]) == proofs.job_digest(row["proof"]):
                 proved += 1
                 verdict = "survived, proved equivalent by eqy job " + row["proof"]
             else:
                 survived += 1
-                verdict = "survived, equivalence proof failed: " + row["proof"]
+                verdict = ("survived, proof " + row["proof"] + " out of date: "
+                           "run python3 dv/formal/eqy/run.py " + row["proof"])
         elif verdict == "survived" and row["waiver"]:
             waived += 1
             verdict = "survived, waived: " + row["waiver"]

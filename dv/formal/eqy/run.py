@@ -9,7 +9,9 @@ every build.
 
 import argparse
 import csv
+import hashlib
 import os
+import re
 import subprocess
 import sys
 
@@ -26,10 +28,45 @@ JOBS = {
     "m40_classifier": {"row": "M40", "above": "(BankRows <= 64) ? 64 :"},
     "m42_gcl_commit": {"row": "M42", "above": "conv_column = ColumnW'(conv_carry) + "
                        "ColumnW'(base_ns[ChunkW*conv_chunk[1:0]+:ChunkW]);"},
-    "m46_ct_permit": {"row": "M46", "above": "lead = '0;"},
     "m48_gate_engine": {"row": "M48", "above": "assign sh_end_sum = "
                         "{1'b0, sh_t0[ChunkW*sh_chunk[0]+:ChunkW]} -"},
 }
+
+
+PROVED = os.path.join(HERE, "proved.tsv")
+
+
+def job_digest(name):
+    """Digest of the job file and every source it reads, so a proof goes stale with them."""
+    with open(os.path.join(HERE, name + ".eqy")) as handle:
+        template = handle.read()
+    sources = sorted(set(re.findall(r"@ROOT@/(\S+)", template)))
+    digest = hashlib.sha256(template.encode())
+    for source in sources:
+        with open(os.path.join(ROOT, source), "rb") as handle:
+            digest.update(source.encode() + b"\0" + handle.read())
+    return digest.hexdigest()
+
+
+def read_proved():
+    proved = {}
+    if os.path.exists(PROVED):
+        with open(PROVED) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    name, digest = line.split()[:2]
+                    proved[name] = digest
+    return proved
+
+
+def record_proof(name):
+    proved = read_proved()
+    proved[name] = job_digest(name)
+    with open(PROVED, "w") as handle:
+        handle.write("# Written by dv/formal/eqy/run.py: each job that passed on every build,\n")
+        handle.write("# with the digest of its job file and sources at that run\n")
+        for job in sorted(proved):
+            handle.write(f"{job}\t{proved[job]}\n")
 
 
 def read_row(row_id):
@@ -107,7 +144,11 @@ def main():
     for name in args.jobs:
         if name not in JOBS:
             sys.exit(f"eqy: no job {name}")
-        failed += run_job(name, args.build or BUILDS, args.j, args.new)
+        job_failed = run_job(name, args.build or BUILDS, args.j, args.new)
+        if not job_failed and not args.build and not args.new:
+            record_proof(name)
+            print(f"eqy: {name}: recorded in {os.path.relpath(PROVED, ROOT)}")
+        failed += job_failed
     total = len(args.jobs) * len(args.build or BUILDS)
     print(f"eqy: {total - failed} passed, {failed} failed")
     return 1 if failed else 0

@@ -13,25 +13,25 @@ netlist=build/eq/$unit.$build/in/net.v
 copy_dir=build/eq_fault/$unit.$build
 
 if [[ ! -f $netlist ]]; then
-  echo "eqcheck-fault: FAIL, run make eqcheck U=$unit CFG=$build first"
+  echo "equiv-fault: FAIL, run make equiv U=$unit CFG=$build first"
   exit 1
 fi
 mkdir -p "$copy_dir"
 
 # Plant the fault in the first NAND2 of the copy
 if ! grep -q 'sg13g2_nand2_1 ' "$netlist"; then
-  echo "eqcheck-fault: FAIL, $netlist has no NAND2 to change"
+  echo "equiv-fault: FAIL, $netlist has no NAND2 to change"
   exit 1
 fi
 sed '0,/sg13g2_nand2_1 /s//sg13g2_nor2_1 /' "$netlist" >"$copy_dir/net.v"
-echo "eqcheck-fault: one NAND2 of $unit turned into a NOR2 in $copy_dir/net.v"
+echo "equiv-fault: one NAND2 of $unit turned into a NOR2 in $copy_dir/net.v"
 
 EQ_RUN=$copy_dir/run bash tools/eqcheck_unit.sh "$unit" "$build" "$copy_dir/net.v" >"$copy_dir/run.out" 2>&1
 status=$?
 tail -n 1 "$copy_dir/run.out"
 if [[ $status -eq 1 ]]; then
-  echo "eqcheck-fault: PASS, the planted fault was found"
+  echo "equiv-fault: PASS, the planted fault was found"
   exit 0
 fi
-echo "eqcheck-fault: FAIL, the check ended with $status instead of 1"
+echo "equiv-fault: FAIL, the check ended with $status instead of 1"
 exit 1

@@ -69,19 +69,19 @@ EQ_UNITS ?= gft_irq_ctrl gft_apb_bridge gft_crc32 gft_mac_rx gft_tx_fcs gft_mac_
   gft_timebase gft_seq_divider gft_gcl_scan gft_gcl_tracker gft_gcl_guard gft_gcl_commit \
   gft_cell_mgr gft_queue_mgr gft_regs_port gft_regs_gcl gft_rmon gft_gate_engine
 
-.PHONY: eqcheck eqcheck-units
-eqcheck:
-	@test -n "$(U)" || { echo "usage: make eqcheck U=<unit> [CFG=<build>] [NETLIST=<netlist> [HINTS=<stages>]]"; exit 2; }
+.PHONY: equiv equiv-units
+equiv:
+	@test -n "$(U)" || { echo "usage: make equiv U=<unit> [CFG=<build>] [NETLIST=<netlist> [HINTS=<stages>]]"; exit 2; }
 	@bash tools/eqcheck_unit.sh $(U) $(CFG) $(NETLIST) $(HINTS)
 
 # Every unit of EQ_UNITS in turn, with a summary, failing if any one fails
-eqcheck-units:
+equiv-units:
 	@mkdir -p build/eq
 	@fails=0; for unit in $(EQ_UNITS); do \
 	  bash tools/eqcheck_unit.sh $$unit $(CFG) >build/eq/$$unit.$(CFG).out 2>&1; \
 	  status=$$?; tail -n 1 build/eq/$$unit.$(CFG).out; \
 	  test $$status -eq 0 || fails=$$((fails + 1)); \
-	done; echo "eqcheck: $$fails of $(words $(EQ_UNITS)) units failed in $(CFG)"; test $$fails -eq 0
+	done; echo "equiv: $$fails of $(words $(EQ_UNITS)) units failed in $(CFG)"; test $$fails -eq 0
 
 # One top-level test on the synthesized netlist of make synth, from unknown values
 GLS_TEST ?= acceptance
@@ -92,7 +92,7 @@ gls:
 	@bash tools/gls.sh $(CFG) $(GLS_TEST) $(SEED) $(GLS_NETLIST)
 
 # A planted fault in a copy of a unit's netlist must be found
-.PHONY: eqcheck-fault
-eqcheck-fault:
-	@test -n "$(U)" || { echo "usage: make eqcheck-fault U=<unit> [CFG=<build>]"; exit 2; }
+.PHONY: equiv-fault
+equiv-fault:
+	@test -n "$(U)" || { echo "usage: make equiv-fault U=<unit> [CFG=<build>]"; exit 2; }
 	@bash tools/eqcheck_fault.sh $(U) $(CFG)

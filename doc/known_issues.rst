@@ -17,12 +17,12 @@ Features not complete
   not run on any layout.
 * The routed netlist of ``gft_ct_egress`` is not proved equal to its RTL.
   The equivalence check ends with no answer because it pairs none of the
-  registers (``make eqcheck U=gft_ct_egress CFG=GftCfgSmall`` with the
+  registers (``make equiv U=gft_ct_egress CFG=GftCfgSmall`` with the
   routed netlist of ``make pnr U=gft_ct_egress``). Starting the claim from
   the reset (``EQ_RESET=rst_n=0``) did not change that.
 * The routed netlist of ``gft_psfp_meter`` is not proved equal to its RTL.
   The equivalence check gave no answer within 1,800 s, with 1,742 compare
-  points still open (``make eqcheck U=gft_psfp_meter CFG=GftCfgSmall``
+  points still open (``make equiv U=gft_psfp_meter CFG=GftCfgSmall``
   with the routed netlist of ``make pnr U=gft_psfp_meter``).
 
 Targets missed
@@ -77,7 +77,7 @@ Targets missed
   the tests that ran, not on a proof.
 * On the large build the equivalence check of ``gft_cell_mgr`` gave no
   answer within 2,700 s, with 6,282 compare points still open (``make
-  eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on
+  equiv U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on
   the default build.
 * The test command of continuous integration aims at half an hour. The
   last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core

@@ -435,7 +435,7 @@ Routed units
 Each routed netlist was then checked against the RTL of its unit at the
 same build with the equivalence check, run as::
 
-    make eqcheck U=<module> CFG=GftCfgSmall \
+    make equiv U=<module> CFG=GftCfgSmall \
       NETLIST=build/pnr/<module>/final/<module>.v HINTS=build/pnr/<module>/in/stages
 
 The table gives the results of the units laid out in this release, smallest
@@ -701,7 +701,7 @@ Equivalence
 The whole switch is too large to prove in one run, so each unit is proved
 on its own. To prove one unit, run::
 
-    make eqcheck U=<unit> CFG=<build>
+    make equiv U=<unit> CFG=<build>
 
 The unit is synthesized against ``syn/unit.sdc`` with every register kept at
 its own polarity, the RTL is written out as the reference, and the netlist
@@ -710,17 +710,17 @@ power-up state. To prove another netlist of
 the unit, such as a routed one, add ``NETLIST=<file>`` and, where the
 synthesis that made it kept its inner stages, ``HINTS=<folder>``. Only a
 proof counts as a pass. A difference, or no answer within the run's budget
-of 30 minutes, fails. ``make eqcheck-units CFG=<build>`` proves the units
+of 30 minutes, fails. ``make equiv-units CFG=<build>`` proves the units
 of ``EQ_UNITS`` in turn and fails if any one fails.
 
-To show that the check can fail, ``make eqcheck-fault U=<unit>`` turns one
+To show that the check can fail, ``make equiv-fault U=<unit>`` turns one
 NAND2 of a copy of the unit's netlist into a NOR2 and passes only when the
 copy is found different. This is a deliberate test fault, made in
 ``build/eq_fault`` and never in the design. On ``gft_irq_ctrl`` the copy was
 found different.
 
 The table gives the results on the default build, from ``make
-eqcheck-units CFG=GftCfgDefault``, run once with its own list and once with
+equiv-units CFG=GftCfgDefault``, run once with its own list and once with
 ``EQ_UNITS`` set to the remaining units. Units with unknown values in the
 RTL, such as an explicit ``'x`` or a read past the end of an array, are
 proved with those values taken as free, and the table says so. The SRAM
@@ -777,7 +777,7 @@ Unit                  Result        Macros  Notes
 ``gft_ct_frer``       Proved equal  0       -
 ====================  ============  ======  =============================
 
-On the large build, ``make eqcheck-units CFG=GftCfgLarge`` with
+On the large build, ``make equiv-units CFG=GftCfgLarge`` with
 ``EQ_BUDGET_S=900`` proved ``gft_timebase``, ``gft_gcl_tracker``,
 ``gft_gcl_guard``, ``gft_gcl_commit``, ``gft_queue_mgr``, ``gft_regs_gcl``
 and ``gft_regs_port`` equal. ``gft_cell_mgr`` gave no answer within the 900 s
@@ -785,7 +785,7 @@ budget, which counts as a failure. The run was stopped before the
 last unit of its list (``gft_gate_engine``) had been proved. The small build was not run.
 
 ``gft_cell_mgr`` on the large build was then given three times the budget
-(``make eqcheck U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``, three
+(``make equiv U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``, three
 threads). It again gave no answer, with 6,282 compare points still open,
 among them every bit of ``alloc_ready``. The shared machine ran about 50
 processes on its eight cores during that run.

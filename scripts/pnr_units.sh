@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Lay out several units one after another
 #
-# With PNR_EQCHECK=1 each routed netlist is then proved equal to its RTL,
+# With PNR_EQUIV=1 each routed netlist is then proved equal to its RTL,
 # and the result is added to the unit's line.
 
 set -uo pipefail
@@ -23,13 +23,13 @@ for unit in "$@"; do
 
   # Prove the routed netlist against the RTL of the same build
   netlist=build/pnr/$unit/final/$unit.v
-  if [[ ${PNR_EQCHECK:-0} == 1 && -f $netlist ]]; then
-    echo "== eqcheck $unit $(date -u +%H:%M:%S)"
-    EQ_RUN=build/eq_routed/$unit make --no-print-directory eqcheck U="$unit" CFG=GftCfgSmall \
+  if [[ ${PNR_EQUIV:-0} == 1 && -f $netlist ]]; then
+    echo "== equiv $unit $(date -u +%H:%M:%S)"
+    EQ_RUN=build/eq_routed/$unit make --no-print-directory equiv U="$unit" CFG=GftCfgSmall \
       NETLIST="$netlist" HINTS="build/pnr/$unit/in/stages" >"build/pnr/$unit.eq.log" 2>&1
     eq_status=$?
     tail -n 1 "build/pnr/$unit.eq.log"
-    line+=" eqcheck exit $eq_status"
+    line+=" equiv exit $eq_status"
   fi
   echo "$line" >>"$results"
 done

@@ -5,6 +5,9 @@
 # Without NETLIST the unit is synthesized here with its stages kept. The run
 # folder is build/eq/UNIT.BUILD unless EQ_RUN names another, and only an exit of 0 from the checker passes.
 # EQ_RESET (NAME=0 or NAME=1) names the reset that the claim starts from.
+# EQ_VIA names the synthesized netlist that NETLIST was laid out from. The
+# RTL is then proved against EQ_VIA, and NETLIST against EQ_VIA register by
+# register, and both proofs must pass.
 
 set -uo pipefail
 
@@ -22,6 +25,16 @@ threads=${EQ_THREADS:-4}
 budget=${EQ_BUDGET_S:-1800}
 
 root=$(pwd -P)
+via=${EQ_VIA:-}
+routed=""
+if [[ -n $via ]]; then
+  if [[ -z $netlist || ! -f $via ]]; then
+    echo "eqcheck: FAIL, EQ_VIA needs NETLIST and an existing netlist, not '$via'"
+    exit 1
+  fi
+  routed=$netlist
+  netlist=$via
+fi
 run=$root/${EQ_RUN:-build/eq/$unit.$build}
 inputs=$run/in
 
@@ -152,6 +165,32 @@ echo "eqcheck: proving $unit ($build), golden_x $golden_x, clocks ${clocks:-none
 (cd "$run" && eqcheck --config job.yaml >"$run/run.out" 2>&1)
 status=$?
 tail -n 5 "$run/run.out"
+# Prove the laid-out netlist against the synthesized one, register by register
+if [[ -n $routed && $status -eq 0 ]]; then
+  echo "eqcheck: $netlist proved, now $routed against it register by register"
+  if [[ ! -f $routed ]]; then
+    echo "eqcheck: FAIL, netlist $routed missing"
+    exit 1
+  fi
+  cp "$routed" "$inputs/routed.v"
+  cat >"$run/hop.yaml" <<EOF
+input_paths: ['in/net.v', 'in/routed.v']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$liberty]
+mode: strict
+$clock_line
+$extra
+threads: $threads
+budget_wall_s: $budget
+report_json: 'hop.json'
+log_file: 'hop.log'
+EOF
+  (cd "$run" && eqcheck --config hop.yaml >"$run/hop.out" 2>&1)
+  status=$?
+  tail -n 5 "$run/hop.out"
+fi
+
 case $status in
   0) echo "eqcheck: PASS $unit $build" ;;
   1) echo "eqcheck: FAIL $unit $build, not equivalent" ;;

@@ -2,7 +2,9 @@
 # Lay out several units one after another
 #
 # With PNR_EQUIV=1 each routed netlist is then proved equal to its RTL,
-# and the result is added to the unit's line.
+# and the result is added to the unit's line. The proof goes through the
+# synthesized netlist of the layout, because the hold fixes in front of the
+# registers can keep the search from pairing them with the RTL.
 
 set -uo pipefail
 
@@ -23,9 +25,10 @@ for unit in "$@"; do
 
   # Prove the routed netlist against the RTL of the same build
   netlist=build/pnr/$unit/final/$unit.v
+  synthesized=build/pnr/$unit/in/$unit.v
   if [[ ${PNR_EQUIV:-0} == 1 && -f $netlist ]]; then
     echo "== equiv $unit $(date -u +%H:%M:%S)"
-    EQ_RUN=build/eq_routed/$unit make --no-print-directory equiv U="$unit" CFG=GftCfgSmall \
+    EQ_VIA=$synthesized EQ_RUN=build/eq_routed/$unit make --no-print-directory equiv U="$unit" CFG=GftCfgSmall \
       NETLIST="$netlist" HINTS="build/pnr/$unit/in/stages" >"build/pnr/$unit.eq.log" 2>&1
     eq_status=$?
     tail -n 1 "build/pnr/$unit.eq.log"

@@ -10,20 +10,19 @@ so that they are reported without failing the run.
 Features not complete
 ---------------------
 
-* Place and route (``make pnr``) reached 30 of the 48 units of
-  ``rtl/gft.f`` in this release, because each run takes minutes on a shared
-  machine. ``doc/timing.rst`` lists the units not laid out, among them the
-  three above 40,000 cells at the small build. KLayout's DRC and LVS were
-  not run on any layout.
-* The routed netlist of ``gft_ct_egress`` is not proved equal to its RTL.
-  The equivalence check ends with no answer because it pairs none of the
-  registers (``make equiv U=gft_ct_egress CFG=GftCfgSmall`` with the
-  routed netlist of ``make pnr U=gft_ct_egress``). Starting the claim from
-  the reset (``EQ_RESET=rst_n=0``) did not change that.
-* The routed netlist of ``gft_psfp_meter`` is not proved equal to its RTL.
-  The equivalence check gave no answer within 1,800 s, with 1,742 compare
-  points still open (``make equiv U=gft_psfp_meter CFG=GftCfgSmall``
-  with the routed netlist of ``make pnr U=gft_psfp_meter``).
+* KLayout's DRC and LVS decks of the PDK were not run on any unit layout
+  of ``make pnr``. Only the router's own violation count is judged.
+* The forwarding pipeline ``gft_fwd_pipe`` (64,934 cells at the small
+  build) is laid out as its five submodules, so its own pipeline registers
+  and the logic between them are not laid out or timed after routing.
+* ``make gls CFG=GftCfgLarge`` was not run in this release. The synthesis
+  of the large build on the release's design was stopped by the kernel for
+  lack of memory on the shared machine, so no netlist was left to simulate
+  (Timing, Gate-level simulation).
+* The last 19 unit layouts of ``make pnr`` and their equivalence proofs
+  were made from the RTL of commit ``e46a9db``, and the first 28 from
+  earlier RTL of this release. A unit whose RTL changed after its layout
+  has not been laid out or proved again.
 
 Targets missed
 --------------
@@ -75,10 +74,6 @@ Targets missed
   beat is 16 bytes, the start came up to two cycles after it, so that build
   keeps the full delay. On the 8-port build (32-byte beats) this rests on
   the tests that ran, not on a proof.
-* On the large build the equivalence check of ``gft_cell_mgr`` gave no
-  answer within 2,700 s, with 6,282 compare points still open (``make
-  equiv U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``). It passes on
-  the default build.
 * The test command of continuous integration aims at half an hour. The
   last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core
   machine, shared with a synthesis run, of which ``make coverage`` took 14

@@ -432,24 +432,30 @@ DRC and LVS decks of the PDK were not run on these layouts.
 Routed units
 ~~~~~~~~~~~~
 
-Each routed netlist was then checked against the RTL of its unit at the
-same build with the equivalence check, run as::
+Each routed netlist is checked against the RTL of its unit at the same
+build with the equivalence check, in two steps::
 
     make equiv U=<module> CFG=GftCfgSmall \
-      NETLIST=build/pnr/<module>/final/<module>.v HINTS=build/pnr/<module>/in/stages
+      NETLIST=build/pnr/<module>/final/<module>.v HINTS=build/pnr/<module>/in/stages \
+      EQ_VIA=build/pnr/<module>/in/<module>.v
 
-The table gives the results of the units laid out in this release, smallest
-first. Cells counts the standard cells of the routed unit, with its buffers
-and clock tree but without fill and tap cells. DRC is the router's count of
-violations. Equal in the last column means that the check exited with 0.
-The check of ``gft_ct_egress`` ended with no answer, because it found no
-relation between the registers of the netlist and the RTL, so that netlist
-is not proved. Its row is from a second layout of the unit's current RTL,
-whose check was run again with the claim started from two cycles of
-``rst_n`` low (``EQ_RESET=rst_n=0``) and a budget of 1,200 s, and again
-found no relation between the registers. The check of ``gft_psfp_meter`` gave no answer within its
-budget of 1,800 s, with 1,742 compare points still open, so that netlist
-is not proved either.
+The synthesized netlist that the layout started from is proved equal to
+the RTL, and the routed netlist is then proved equal to that netlist
+register by register. Both proofs must pass. The two steps are needed
+because the hold repair of the clock tree step places delay cells in front
+of the registers (in front of 550 of the 553 registers of
+``gft_ct_egress``). A check of the routed ``gft_ct_egress`` against its RTL
+in one step found no partner for 289 of the RTL's registers and gave no
+answer, also with the claim started from reset, while the same netlist
+after placement, before the clock tree, was proved in one step. Without
+``EQ_VIA`` the command makes the check in one step.
+``scripts/pnr_units.sh`` with ``PNR_EQUIV=1`` makes it in two.
+
+Cells counts the standard cells of the routed unit, with its buffers and
+clock tree but without fill and tap cells. DRC is the router's count of
+violations. Equal in the last column means that the check exited with 0,
+in one step unless the column says two. The first table gives the units
+laid out earlier in this release, smallest first.
 
 .. list-table::
    :header-rows: 1
@@ -602,13 +608,6 @@ is not proved either.
      - 5.16 / 6.63
      - 0.29 / 0.20
      - Equal
-   * - ``make pnr U=gft_ct_egress``
-     - 4,550
-     - yes
-     - 0
-     - 4.63 / 6.96
-     - 0.21 / 0.19
-     - Not proved
    * - ``make pnr U=gft_parser``
      - 4,708
      - yes
@@ -665,29 +664,175 @@ is not proved either.
      - 6.21 / 8.50
      - 0.27 / 0.19
      - Equal
+
+The second table gives the units laid out from the RTL of commit
+``e46a9db``, smallest first. ``gft_ct_egress`` and ``gft_psfp_meter`` were
+laid out again from that RTL. Their earlier layouts, whose routed netlists
+were not proved, are no longer listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 8 8 12 12 12
+
+   * - Command
+     - Cells
+     - Routed
+     - DRC
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Routed netlist
+   * - ``make pnr U=gft_ct_egress``
+     - 4,550
+     - yes
+     - 0
+     - 4.63 / 6.96
+     - 0.21 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_egr_reader``
+     - 6,168
+     - yes
+     - 0
+     - 5.17 / 6.67
+     - 0.30 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_pkt_mem``
+     - 6,759, 8 macros
+     - yes
+     - 0
+     - 2.28 / 6.23
+     - 0.17 / 0.18
+     - Equal
+   * - ``make pnr U=gft_gcl_tracker``
+     - 6,768
+     - yes
+     - 0
+     - 1.18 / 4.75
+     - 0.24 / 0.19
+     - Equal
+   * - ``make pnr U=gft_gcl_commit``
+     - 6,954
+     - yes
+     - 0
+     - 1.66 / 6.36
+     - 0.26 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_mms_tx``
+     - 8,052
+     - yes
+     - 0
+     - 1.87 / 5.83
+     - 0.27 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_frame_editor``
+     - 8,634
+     - yes
+     - 0
+     - 4.99 / 6.89
+     - 0.24 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_ing_writer``
+     - 10,131
+     - yes
+     - 0
+     - 5.88 / 8.13
+     - 0.24 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_fdb``
+     - 14,545, 5 macros
+     - yes
+     - 0
+     - 1.75 / 6.35
+     - 0.26 / 0.08
+     - Equal
+   * - ``make pnr U=gft_gcl_guard``
+     - 14,575
+     - yes
+     - 0
+     - 1.88 / 5.53
+     - 0.16 / 0.19
+     - Equal
+   * - ``make pnr U=gft_egr_sched``
+     - 15,877
+     - yes
+     - 0
+     - 1.54 / 5.94
+     - 0.24 / 0.17
+     - Equal, two steps
+   * - ``make pnr U=gft_rmon``
+     - 29,458, 2 macros
+     - yes
+     - 0
+     - 3.65 / 7.31
+     - 0.30 / 0.17
+     - Equal
    * - ``make pnr U=gft_psfp_meter``
      - 31,373
      - yes
      - 0
      - 2.20 / 5.93
      - 0.31 / 0.17
-     - Not proved
+     - Equal, two steps
+   * - ``make pnr U=gft_regs``
+     - 34,916
+     - yes
+     - 0
+     - 2.57 / 6.81
+     - 0.30 / 0.15
+     - Equal
+   * - ``make pnr U=gft_gate_engine``
+     - 38,701
+     - yes
+     - 0
+     - 1.67 / 5.05
+     - 0.22 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_frer``
+     - 41,232, 22 macros
+     - yes
+     - 0
+     - 1.59 / 5.10
+     - 0.39 / 0.08
+     - Equal, two steps
+   * - ``make pnr U=gft_psfp``
+     - 44,496
+     - yes
+     - 0
+     - 1.51 / 5.44
+     - 0.41 / 0.17
+     - Equal, two steps
+   * - ``make pnr U=gft_cell_mgr``
+     - 59,234, 8 macros
+     - yes
+     - 0
+     - 0.61 / 5.00
+     - 0.08 / 0.14
+     - Equal, two steps
+   * - ``make pnr U=gft_classifier``
+     - 63,239
+     - yes
+     - 0
+     - 2.98 / 6.95
+     - 0.26 / 0.16
+     - Equal
 
-30 of the 48 units of ``rtl/gft.f`` (every module but the packages, the
-memory and synchronizer wrappers and the top) were laid out, and every one
-of them meets all the criteria above. The first 23 were taken smallest
-first, and the next 7 in an order of size estimated before their
-synthesis. The following 18 were not run in the time of this release:
-``gft_cell_mgr``, ``gft_classifier``, ``gft_egr_reader``,
-``gft_egr_sched``, ``gft_fdb``, ``gft_frame_editor``, ``gft_frer``,
-``gft_fwd_pipe``, ``gft_gate_engine``, ``gft_gcl_commit``,
-``gft_gcl_guard``, ``gft_gcl_tracker``, ``gft_ing_writer``,
-``gft_mms_tx``, ``gft_pkt_mem``, ``gft_psfp``, ``gft_regs``, ``gft_rmon``.
+Every unit of ``rtl/gft.f`` (every module but the packages, the memory
+and synchronizer wrappers and the top) is thus laid out, 28 in the first
+table and 19 in the second, except ``gft_fwd_pipe``, which is taken as
+its submodules. Every layout meets all the criteria above, and every
+routed netlist of the second table was proved equal to its RTL. A
+one-step check of the routed ``gft_cell_mgr`` had given no answer after
+11 minutes when it was stopped, and the two-step check then passed. Each
+layout took 2 to 20 minutes with two threads on the shared machine.
 
-Three of the units not run exceed 40,000 cells at the small build.
-``gft_fwd_pipe`` is made of ``gft_hdr_arb``, ``gft_vlan_table``,
-``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, which are laid out on
-their own, while ``gft_classifier`` and ``gft_cell_mgr`` are taken whole.
+Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
+small build: ``gft_fwd_pipe`` (64,934 cells), ``gft_classifier`` (45,754)
+and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out as its
+submodules ``gft_hdr_arb``, ``gft_vlan_table``, ``gft_fdb``,
+``gft_classifier`` and ``gft_ct_permit``, each on its own, so its own
+pipeline registers and the logic between the submodules are not laid out.
+``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
+small build is already the smallest and most of their logic lies outside
+their submodules. Both meet every criterion.
 
 Netlist checks
 --------------
@@ -786,9 +931,12 @@ last unit of its list (``gft_gate_engine``) had been proved. The small build was
 
 ``gft_cell_mgr`` on the large build was then given three times the budget
 (``make equiv U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=2700``, three
-threads). It again gave no answer, with 6,282 compare points still open,
-among them every bit of ``alloc_ready``. The shared machine ran about 50
-processes on its eight cores during that run.
+threads), and again gave no answer, with 6,282 compare points still open.
+On the RTL of commit ``e46a9db`` the same check (``make equiv
+U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=5400 EQ_THREADS=2``) proved the
+unit equal in 318 s, with its 70,777 cells and its 8 macros compared at
+their pins. Between the two runs the wrapper that places the SRAM macros
+was changed. Which change let the check end was not analysed.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -832,26 +980,33 @@ load the CRC-32 of zlib in this way, which is why the first run of ``make
 gls`` had not finished after 100 minutes. The model now computes the CRC-32
 itself.
 
-``make gls CFG=GftCfgDefault`` was run twice with seed 1 on the netlist of
-the first row of the whole-switch table. The first run took a copy of the
-reference model whose CRC-32 was computed in C, before that change reached
-the repository, and reached its end in about 6 minutes on the shared
-machine. The second run took the repository's own model, after the change,
-with ``GLS_NETLIST`` naming the same netlist, and reached its end in about
-22 minutes on a more heavily loaded machine. Both gave the results below,
-and the second ended with the script's pass line. The design changed in
-one unit between that netlist and the testbench of the second run (the drop
-reason of a short injected frame in ``gft_ing_writer``), which
-``acceptance`` does not send.
+On commit ``e46a9db``, ``make gls CFG=GftCfgDefault`` was run with seed 1
+and with ``GLS_NETLIST`` naming the netlist of ``make synth
+CFG=GftCfgDefault`` of the same commit (1,348,143 cells, 204,967 of them
+registers), so the netlist and the testbench are of one design. The run
+ended with the script's pass line after about 6.5 minutes on the shared
+machine, and the simulator used at most 2.4 GB of memory.
 
 =============================  ===========================================
 Check                          Result
 =============================  ===========================================
 ``acceptance`` on the netlist  266 checks passed, none failed, ended at
-                               cycle 18,120
-Core control outputs           18,106 clock edges judged, none unknown
-APB control outputs            11,315 clock edges judged, none unknown
+                               cycle 18,104
+Core control outputs           18,090 clock edges judged, none unknown
+APB control outputs            11,305 clock edges judged, none unknown
 =============================  ===========================================
+
+Two earlier runs of this release, on a netlist of an earlier design, also
+passed (266 checks, ended at cycle 18,120).
+
+The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.5 million cells
+(2,531,173 in the whole-switch table), 1.9 times the default build's. At
+the default run's 2.4 GB, the simulator would need about 4.5 GB for it,
+which fits the machine's 23 GiB. The large run was not made on commit
+``e46a9db``, because no netlist of that commit was finished.
+``make synth CFG=GftCfgLarge SYNTH_THREADS=2`` was stopped by the kernel
+for lack of memory after 19 minutes, at 3.9 GB, while other jobs held most
+of the shared machine's memory.
 
 Pipeline changes made for timing
 --------------------------------

@@ -444,10 +444,11 @@ the RTL, and the routed netlist is then proved equal to that netlist
 register by register. Both proofs must pass. The two steps are needed
 because the hold repair of the clock tree step places delay cells in front
 of the registers (in front of 550 of the 553 registers of
-``gft_ct_egress``). A check of the routed ``gft_ct_egress`` against its RTL
-in one step found no partner for 289 of the RTL's registers and gave no
-answer, also with the claim started from reset, while the same netlist
-after placement, before the clock tree, was proved in one step. Without
+``gft_ct_egress``). A one-step check of the routed ``gft_ct_egress`` found
+no partner for 289 of the RTL's registers and gave no answer, as an earlier
+layout's check had done with the claim started from reset, while the
+netlist of the same layout after placement, before the clock tree, was
+proved in one step. Without
 ``EQ_VIA`` the command makes the check in one step.
 ``scripts/pnr_units.sh`` with ``PNR_EQUIV=1`` makes it in two.
 

@@ -1007,7 +1007,8 @@ which fits the machine's 23 GiB. The large run was not made on commit
 ``e46a9db``, because no netlist of that commit was finished.
 ``make synth CFG=GftCfgLarge SYNTH_THREADS=2`` was stopped by the kernel
 for lack of memory after 19 minutes, at 3.9 GB, while other jobs held most
-of the shared machine's memory.
+of the shared machine's memory, and a second attempt was stopped the same
+way after 3 minutes.
 
 Pipeline changes made for timing
 --------------------------------

@@ -448,9 +448,8 @@ of the registers (in front of 550 of the 553 registers of
 no partner for 289 of the RTL's registers and gave no answer, as an earlier
 layout's check had done with the claim started from reset, while the
 netlist of the same layout after placement, before the clock tree, was
-proved in one step. Without
-``EQ_VIA`` the command makes the check in one step.
-``scripts/pnr_units.sh`` with ``PNR_EQUIV=1`` makes it in two.
+proved in one step. Without ``EQ_VIA`` the command makes the check in one
+step. ``scripts/pnr_units.sh`` with ``PNR_EQUIV=1`` makes it in two.
 
 Cells counts the standard cells of the routed unit, with its buffers and
 clock tree but without fill and tap cells. DRC is the router's count of
@@ -1000,8 +999,8 @@ APB control outputs            11,305 clock edges judged, none unknown
 Two earlier runs of this release, on a netlist of an earlier design, also
 passed (266 checks, ended at cycle 18,120).
 
-The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.5 million cells
-(2,531,173 in the whole-switch table), 1.9 times the default build's. At
+The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.5 million
+cells, 1.9 times the default build's. At
 the default run's 2.4 GB, the simulator would need about 4.5 GB for it,
 which fits the machine's 23 GiB. The large run was not made on commit
 ``e46a9db``, because no netlist of that commit was finished.

@@ -815,6 +815,12 @@ were not proved, are no longer listed.
      - 0.26 / 0.16
      - Equal
 
+The stream filter's meter as pipelined in commit ``378cd65`` was laid out
+and checked the same way, with ``make pnr U=gft_psfp_meter`` on that
+commit. It has 34,462 cells, every net routed and no router violation,
+setup slack of 2.64 ns (slow) and 5.35 ns (fast) and hold slack of 0.22 ns
+and 0.18 ns, and its routed netlist was proved equal in two steps.
+
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
 and synchronizer wrappers and the top) is thus laid out, 28 in the first
 table and 19 in the second, except ``gft_fwd_pipe``, which is taken as

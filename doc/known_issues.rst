@@ -14,7 +14,10 @@ Features not complete
   of ``make pnr``. Only the router's own violation count is judged.
 * The forwarding pipeline ``gft_fwd_pipe`` (64,934 cells at the small
   build) is laid out as its five submodules, so its own pipeline registers
-  and the logic between them are not laid out or timed after routing.
+  and the logic between them are not laid out or timed after routing. A
+  whole layout of the unit misses hold by 0.10 ns at the slow corner and
+  0.13 ns at the fast corner, because the hold repair stops at its buffer
+  limit (``make pnr U=gft_fwd_pipe``).
 * ``make gls CFG=GftCfgLarge`` was not run in this release. The synthesis
   of the large build on the release's design was stopped by the kernel for
   lack of memory on the shared machine, so no netlist was left to simulate

@@ -836,7 +836,14 @@ and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out as its
 submodules ``gft_hdr_arb``, ``gft_vlan_table``, ``gft_fdb``,
 ``gft_classifier`` and ``gft_ct_permit``, each on its own, so its own
 pipeline registers and the logic between the submodules are not laid out.
-``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
+A whole layout of ``gft_fwd_pipe`` from commit ``e46a9db`` (``make pnr
+U=gft_fwd_pipe``, 95,405 cells and 7 macros after routing) was tried as
+well. Every net was routed with no router violation and setup was met
+with 0.65 ns (slow) and 4.80 ns (fast) to spare, but hold was missed by
+0.10 ns (slow) and 0.13 ns (fast). The hold repair after the clock tree
+found 13,269 endpoints short of the margin and stopped at its buffer
+limit after inserting 15,451 buffers, and no variable of the flow raises
+that limit. ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. Both meet every criterion.
 

@@ -843,7 +843,9 @@ with 0.65 ns (slow) and 4.80 ns (fast) to spare, but hold was missed by
 0.10 ns (slow) and 0.13 ns (fast). The hold repair after the clock tree
 found 13,269 endpoints short of the margin and stopped at its buffer
 limit after inserting 15,451 buffers, and no variable of the flow raises
-that limit. ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
+that limit. The worst hold path runs from a command register of the VLAN
+table's port (``u_vlan.u_tbl_port.cmd[0]``) into the table's SRAM macro,
+which meets hold when ``gft_vlan_table`` is laid out alone. ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. Both meet every criterion.
 

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Lay out several units one after another
 #
-# With PNR_EQCHECK=1 each routed netlist is then proved equal to its RTL,
-# and the result is added to the unit's line.
+# With PNR_EQUIV=1 each routed netlist is then proved equal to its RTL,
+# and the result is added to the unit's line. The proof goes through the
+# synthesized netlist of the layout, because the hold fixes in front of the
+# registers can keep the search from pairing them with the RTL.
 
 set -uo pipefail
 
@@ -23,13 +25,14 @@ for unit in "$@"; do
 
   # Prove the routed netlist against the RTL of the same build
   netlist=build/pnr/$unit/final/$unit.v
-  if [[ ${PNR_EQCHECK:-0} == 1 && -f $netlist ]]; then
-    echo "== eqcheck $unit $(date -u +%H:%M:%S)"
-    EQ_RUN=build/eq_routed/$unit make --no-print-directory eqcheck U="$unit" CFG=GftCfgSmall \
+  synthesized=build/pnr/$unit/in/$unit.v
+  if [[ ${PNR_EQUIV:-0} == 1 && -f $netlist ]]; then
+    echo "== equiv $unit $(date -u +%H:%M:%S)"
+    EQ_VIA=$synthesized EQ_RUN=build/eq_routed/$unit make --no-print-directory equiv U="$unit" CFG=GftCfgSmall \
       NETLIST="$netlist" HINTS="build/pnr/$unit/in/stages" >"build/pnr/$unit.eq.log" 2>&1
     eq_status=$?
     tail -n 1 "build/pnr/$unit.eq.log"
-    line+=" eqcheck exit $eq_status"
+    line+=" equiv exit $eq_status"
   fi
   echo "$line" >>"$results"
 done

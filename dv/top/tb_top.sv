@@ -25,9 +25,9 @@ module tb_top;
   // Clocks and resets
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  // Both resets start high so that asserting them is an edge for the asynchronous resets
-  logic rst_n = 1'b1;
-  logic presetn = 1'b1;
+  // Both resets start high, but low with no edge for the power-on test
+  logic rst_n = !$test$plusargs("test=reset_power_on");
+  logic presetn = !$test$plusargs("test=reset_power_on");
 
   always #(ClkHalf) clk = ~clk;
 
@@ -799,6 +799,7 @@ module tb_top;
   `include "tb_tests_vc.svh"
   `include "tb_tests_vd.svh"
   `include "tb_tests_cov.svh"
+  `include "tb_tests_faults.svh"
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

@@ -221,3 +221,24 @@ Second review
        waits until the accepted copy's outcome is final. Fixed.
      - ``frer`` unit test, cases ``case_parked_first`` and
        ``case_zero_skew``, and the message model of ``make model``.
+
+Faults found later
+------------------
+
+These faults were found by tests and by reasoning after the reviews. Each
+has a test that failed on the design before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 35 25
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Test or run
+   * - 1
+     - An injected frame under 60 bytes is counted in ``RX_RUNT`` of the
+       CPU port as well as in its ``DropShort`` counter.
+     - The counters leave a runt end of the CPU port to its drop count.
+       Fixed.
+     - ``make top TEST=cpu_short_counters``, and the ``rmon`` unit test.

@@ -122,10 +122,6 @@ Open faults
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* An injected frame under 60 bytes is dropped as ``DropShort``, but it is
-  also counted in ``RX_RUNT`` of the CPU port, because the CPU port ends it
-  as a runt. The reference model counts only the drop, and no test checks
-  that counter after a short injection.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
 * A continuation that arrives with no reassembly open ends its empty

@@ -143,7 +143,8 @@ module gft_rmon
           inc[gft_ctx_port(CFG, c)][CntRxOctets] += acc_t'(rx_len[c]);
           stat_inc[gft_ctx_port(CFG, c)][StatRxBcast] += stat_acc_t'(rx_bcast[c]);
           stat_inc[gft_ctx_port(CFG, c)][StatRxMcast] += stat_acc_t'(rx_mcast[c]);
-        end else begin
+        end else if (gft_ctx_port(CFG, c) != MacPorts || rx_err[c] != RxRunt) begin
+          // Count a short injection only as its DropShort
           inc[gft_ctx_port(CFG, c)][CntRxErrBase+int'(rx_err[c])] += acc_t'(1);
         end
         if ((rx_err[c] == RxOk || rx_err[c] == RxFcs) && rx_band[c] < NumBands) begin

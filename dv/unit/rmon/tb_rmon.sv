@@ -160,7 +160,8 @@ module tb_rmon;
           model[p][1] += 64'(rx_len[c]);
           if (rx_bcast[c]) model[p][32+0] += 1;
           if (rx_mcast[c]) model[p][32+1] += 1;
-        end else begin
+        end else if (!(c == 2 * N && rx_err[c] == RxRunt)) begin
+          // a short injection counts only as DropShort
           model[p][8+int'(rx_err[c])] += 1;
         end
         if ((rx_err[c] == RxOk || rx_err[c] == RxFcs) && band >= 0) model[p][32+8+band] += 1;

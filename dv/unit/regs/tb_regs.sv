@@ -1171,6 +1171,10 @@ module tb_regs;
       ns = 30'($urandom_range(999_999_999));
       cycle = (n == 3) ? 32'h0 : 32'd250000;
       ext = 32'd2000;
+      // extensions on both sides of the cycle time
+      if (n == 9) ext = cycle;
+      if (n == 11) ext = cycle - 1;
+      if (n == 13) ext = 32'hffff_ffff;
       if (n == 5) len = 11'd0;
       if (n == 7) len = 11'(Depth + 1);
       wr(engine_addr(e, 8'h00), 32'(len));
@@ -1185,7 +1189,7 @@ module tb_regs;
       shadow[engine_addr(e, 8'h10)] = cycle;
       shadow[engine_addr(e, 8'h14)] = ext;
       rd_expect(engine_addr(e, 8'h0C), 32'(ns), "GCL_BASE_NS");
-      if (cycle == 0 || len == 0 || 32'(len) > Depth) begin
+      if (cycle == 0 || len == 0 || 32'(len) > Depth || ext >= cycle) begin
         wr_err(engine_addr(e, 8'h18), 32'h1, 4'hf, "commit of an invalid list");
         rd(engine_addr(e, 8'h1C), data);
         check(!data[0], "no pending after a refused commit");

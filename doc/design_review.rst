@@ -242,3 +242,11 @@ has a test that failed on the design before its fix.
      - The counters leave a runt end of the CPU port to its drop count.
        Fixed.
      - ``make top TEST=cpu_short_counters``, and the ``rmon`` unit test.
+   * - 2
+     - An extension at or above the cycle time is committed, and the gate
+       engine does not follow the rule for it.
+     - A commit with ``GCL_EXT`` at or above ``GCL_CYCLE`` is refused with
+       PSLVERR. Fixed.
+     - ``make top TEST=gcl_ext_below_cycle`` (an extension one below the
+       cycle), ``gcl_ext_at_cycle`` (failing until the model refuses it),
+       and the ``regs`` unit test.

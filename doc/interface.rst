@@ -1204,9 +1204,10 @@ one that ends a short remainder left by a truncating cycle end or by a
 change time. An entry that starts and ends between the times of two
 consecutive clock cycles is never shown, and its operation leaves hold
 unchanged. Intervals and cycle times below 100 ns are not supported.
-Cycle times above 2^29 ns (536,870,912 ns) and extensions at or above the
-cycle time are not supported either, because the engine follows its list on
-the low 32 bits of the time. A change time can lie any distance ahead.
+Cycle times above 2^29 ns (536,870,912 ns) are not supported either,
+because the engine follows its list on the low 32 bits of the time. The
+extension must be below the cycle time, and a commit of a larger one is
+refused. A change time can lie any distance ahead.
 
 Commit and swap
 ~~~~~~~~~~~~~~~
@@ -1546,8 +1547,9 @@ Offset  Name             Access  Reset       Fields
 ======  ===============  ======  ==========  ================================================
 
 A ``GCL_COMMIT`` write with bit 0 set ends with PSLVERR and commits nothing
-when ``PENDING`` is set, when ``GCL_LEN`` is 0 or above the GCL depth, or
-when ``GCL_CYCLE`` is 0. A commit sets ``PENDING`` and clears ``SWAPPED``.
+when ``PENDING`` is set, when ``GCL_LEN`` is 0 or above the GCL depth,
+when ``GCL_CYCLE`` is 0, or when ``GCL_EXT`` is at or above ``GCL_CYCLE``.
+A commit sets ``PENDING`` and clears ``SWAPPED``.
 The swap clears ``PENDING``, sets ``SWAPPED`` and ``ACTIVE``, stores the
 swap time and sets bit e of ``IRQ_SWAP``. The swap time is the PTP time of
 the clock cycle in which the swap takes effect, the first cycle at or after
@@ -1729,8 +1731,8 @@ gcl_commit(port, base_time, cycle_ns, ext_ns)
   reads ``PENDING`` until the swap. Wait for ``SWAPPED`` (or for bit e of
   ``IRQ_SWAP``) and read the swap time from ``GCL_SWAP_SEC_LO``,
   ``GCL_SWAP_SEC_HI`` and ``GCL_SWAP_NS``. Errors: a commit already pending,
-  a length of 0 or above the depth, a cycle of 0, a base ns of 10^9 or
-  more.
+  a length of 0 or above the depth, a cycle of 0, an extension at or above
+  the cycle, a base ns of 10^9 or more.
 
 stream_add(id, match, dmac, vid, tc, frer, history, reset_ticks)
   With match=DMAC_VID, load the stream table entry: ``TBL_DATA0`` = dmac

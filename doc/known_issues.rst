@@ -118,8 +118,6 @@ Open faults
   Error word just after the close. Found by reasoning, with no test,
   because the merge sublayer unit test runs the time base at its nominal
   rate.
-* An extension time at or above the cycle time is not supported, because
-  the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A reset held low from time zero with no falling edge leaves the tables in
@@ -186,3 +184,7 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
+* The reference model does not yet refuse a commit whose extension is at
+  or above its cycle time, so ``make top TEST=gcl_ext_at_cycle`` fails on
+  the model's expected response to the two refused commits. The register
+  unit test checks the refusal against the specification.

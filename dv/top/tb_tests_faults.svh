@@ -5,6 +5,8 @@ task automatic run_test_faults(input string name, output bit found);
   case (name)
     "cpu_short_counters": t_cpu_short_counters();
     "reset_power_on": t_reset_power_on();
+    "gcl_ext_below_cycle": t_gcl_ext(1'b0);
+    "gcl_ext_at_cycle": t_gcl_ext(1'b1);
     default: found = 1'b0;
   endcase
 endtask
@@ -88,4 +90,95 @@ task automatic t_reset_power_on();
   drain(20000);
   rd_raw(GFT_TBL_STATUS, v, err);
   check(!err && v == 0, $sformatf("TBL_STATUS %0h after the accesses", v));
+endtask
+
+// ------------------------------------------------------------------
+// Extension at the limit: one below the cycle time runs as specified, the cycle time itself is
+// refused by the commit
+
+// Samples of GCL_GATE_STATE with the times around each read, compared with the model once it
+// knows of the swap
+longint gate_sample_t0[$];
+longint gate_sample_t1[$];
+int unsigned gate_sample_v[$];
+
+task automatic gate_state_sample(input longint t);
+  while (longint'(ptp_ns) < t) begin
+    int unsigned v;
+    bit err;
+    longint t0;
+    t0 = longint'(ptp_ns);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
+    gate_sample_t0.push_back(t0);
+    gate_sample_t1.push_back(longint'(ptp_ns));
+    gate_sample_v.push_back(err ? 'hffff_ffff : v & 'hffff);
+  end
+endtask
+
+// A read straddling one change may show either side
+function automatic void gate_state_compare(input string when);
+  int good;
+  good = 0;
+  foreach (gate_sample_v[i]) begin
+    int a, b;
+    a = m_gate_now(Eg, gate_sample_t0[i] - 13);
+    b = m_gate_now(Eg, gate_sample_t1[i] + 13);
+    if (gate_sample_v[i] == a || gate_sample_v[i] == b) good++;
+    else if (i - good < 5)
+      check(1'b0, $sformatf("GATE_STATE %04h between %0d and %0d ns, model %04h to %04h", gate_sample_v[i],
+                           gate_sample_t0[i], gate_sample_t1[i], a, b));
+  end
+  check(good == gate_sample_v.size() && good > 20, $sformatf("gate state agreed on %0d of %0d reads %s", good,
+                                                            gate_sample_v.size(), when));
+  gate_sample_t0.delete();
+  gate_sample_t1.delete();
+  gate_sample_v.delete();
+endfunction
+
+task automatic t_gcl_ext(input bit at_cycle);
+  int unsigned lo, hi, ns, v;
+  bit err;
+  longint s0, base;
+  gate_setup();
+
+  // old list of 16 us
+  gcl_write(Eg, 0, 'h81, 4000, OpSet);
+  gcl_write(Eg, -1, 'h82, 4000, OpSet);
+  gcl_write(Eg, -1, 'h84, 4000, OpSet);
+  gcl_write(Eg, -1, 'hfe, 4000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 4, longint'(ptp_ns) + 10000, 16000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  apb_sync();
+  gate_traffic(60, 300, 64, 300);
+
+  // new list of 10 us, its change time 9,998 ns into an old cycle
+  two_entry_list(Eg, 5000, 5000);
+  apb_sync();
+  base = s0 + ((longint'(ptp_ns) - s0) / 16000 + 4) * 16000 + 9998;
+  if (at_cycle) begin
+    $display("tb_top: gcl_ext_at_cycle: commits with the extension at and above the cycle time");
+    gcl_commit(Eg, 2, base, 10000, 10000);
+    apb_sync();
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_STATUS, v, err);
+    check(!err && (v & GFT_GCL_STATUS_PENDING) == 0, $sformatf("GCL_STATUS %0h after a refused commit", v));
+    wr(GFT_GATE_BASE(Eg) + GFT_GCL_EXT, 'hffff_ffff);
+    wr(GFT_GATE_BASE(Eg) + GFT_GCL_COMMIT, 1);
+    apb_sync();
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_STATUS, v, err);
+    check(!err && (v & GFT_GCL_STATUS_PENDING) == 0, $sformatf("GCL_STATUS %0h after a refused commit", v));
+  end else begin
+    $display("tb_top: gcl_ext_below_cycle: extension of 9,999 ns on a cycle of 10,000 ns, change time at %0d",
+             base);
+    gcl_commit(Eg, 2, base, 10000, 9999);
+  end
+
+  // follow the gate state through the held end of the old list, the swap and two new cycles
+  gate_state_sample(base + 20000);
+  if (!at_cycle) gcl_wait_swap(Eg);
+  gate_state_compare("around the change time");
+  drain(60000);
+  check(tx_frames[Eg] == 120, $sformatf("%0d of 120 frames left", tx_frames[Eg]));
 endtask

@@ -210,6 +210,11 @@ module gft_gcl_commit
   assert property (@(posedge clk) disable iff (!rst_n)
       (req_valid && req_ready) |-> (req.cycle_ns != '0));
 
+  // The registers refuse a commit whose extension is not below its cycle
+  extension_below_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_valid && req_ready) |-> (req.ext_ns < req.cycle_ns));
+
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (req_valid && !req_ready) |=> req_valid && $stable(

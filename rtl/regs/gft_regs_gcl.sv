@@ -288,7 +288,7 @@ module gft_regs_gcl
     endcase
     if (offset == OffCommit) begin
       param_err = (old_params.len == '0) || (32'(old_params.len) > Depth) ||
-          (old_params.cycle_ns == '0);
+          (old_params.cycle_ns == '0) || (old_params.ext_ns >= old_params.cycle_ns);
     end else begin
       param_err = req_q.write && (offset == OffBaseNs) && (32'(merged_param[29:0]) >= NsPerSecond);
     end

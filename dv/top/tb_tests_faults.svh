@@ -6,6 +6,7 @@ task automatic run_test_faults(input string name, output bit found);
     "cpu_short_counters": t_cpu_short_counters();
     "reset_power_on": t_reset_power_on();
     "gcl_ext_below_cycle": t_gcl_ext(1'b0);
+    "pe_rx_short_orphan": t_pe_rx_short_orphan();
     "gcl_ext_at_cycle": t_gcl_ext(1'b1);
     default: found = 1'b0;
   endcase
@@ -181,4 +182,59 @@ task automatic t_gcl_ext(input bit at_cycle);
   gate_state_compare("around the change time");
   drain(60000);
   check(tx_frames[Eg] == 120, $sformatf("%0d of 120 frames left", tx_frames[Eg]));
+endtask
+
+// ------------------------------------------------------------------
+// A continuation with no reassembly open, shorter than a minimum frame, right behind a start
+// mPacket that ends bad. Both discarded reassemblies are counted, and a good frame behind
+// them is delivered.
+
+task automatic t_pe_rx_short_orphan();
+  localparam int Rx = 1;
+  localparam int Out = NP > 4 ? 4 : 2;
+  longint dmac, fragments, drops, fragments_before, drops_before;
+  int f, rounds;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_e804);
+  fdb_add(dmac, 1, 1 << Out, 1'b1);
+  apb_sync();
+  check(CFG.merge_mask[Rx], "the receiving port is merge capable");
+  read_raw_counter(Rx, GFT_CNT_RX_FRAGMENT, fragments_before);
+  read_raw_counter(Rx, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drops_before);
+  f = 0;
+  rounds = 0;
+
+  // continuations of 1 to 56 bytes after the fragment count, each behind a bad start of its
+  // own length
+  for (int n = 1; n <= 56; n += 5) begin
+    int id, start, orphan;
+    for (int k = 0; k < 2; k++) begin
+      int len;
+      len = k == 0 ? 300 : 60;
+      id = frame(dmac, mac('h0200, 'h0000_e900 + n), vtag(0, 1), -1, len + 200);
+      start = mm_build(id, -1, 0, len, 0, 1);
+      orphan = mm_build(id, 0, len, n, 0, 0);
+      send(Rx, start, 0, 0, -1, mm_smd_s(f));
+      m_mm_rx(Rx, 2, f, -1, 2);
+      send(Rx, orphan, 0, 0, -1, mm_smd_c((f + 1) % 4));
+      m_mm_rx(Rx, 3, (f + 1) % 4, 0, 1);
+      f = (f + 2) % 4;
+      rounds++;
+    end
+    // a good frame behind them
+    send(Rx, frame(dmac, mac('h0200, 'h0000_ea00 + n), vtag(0, 1), -1, 100));
+    drain(20000);
+  end
+  $display("tb_top: pe_rx_short_orphan: %0d bad starts, each followed by a short continuation", rounds);
+
+  read_raw_counter(Rx, GFT_CNT_RX_FRAGMENT, fragments);
+  read_raw_counter(Rx, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drops);
+  $display("tb_top: pe_rx_short_orphan: RX_FRAGMENT %0d, DropRxError %0d", fragments - fragments_before,
+           drops - drops_before);
+  check(fragments - fragments_before == 2 * rounds, $sformatf(
+        "RX_FRAGMENT counted %0d reassemblies discarded, %0d sent", fragments - fragments_before, 2 * rounds));
+  check(drops - drops_before == 2 * rounds, $sformatf("DropRxError counted %0d frames, %0d sent",
+                                                      drops - drops_before, 2 * rounds));
+  check(mm_errors() == 0, "mPacket checks");
 endtask

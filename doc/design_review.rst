@@ -250,3 +250,13 @@ has a test that failed on the design before its fix.
      - ``make top TEST=gcl_ext_below_cycle`` (an extension one below the
        cycle), ``gcl_ext_at_cycle`` (failing until the model refuses it),
        and the ``regs`` unit test.
+   * - 3
+     - A continuation shorter than a minimum frame, with no reassembly
+       open, right behind a start mPacket that ended bad, ends its empty
+       ``RxFragment`` frame while the ingress writer still closes the frame
+       before, and the second end is lost.
+     - The merge sublayer receiver holds the empty frame until 53 cycles
+       after the last frame end, or until the next mPacket starts. Fixed.
+     - ``make top TEST=pe_rx_short_orphan`` (continuations of 1 to 56
+       bytes behind bad starts of 300 and 60 bytes), and the ``mms_rx``
+       unit test.

@@ -342,8 +342,9 @@ Bad mPacket              An mPacket of the open reassembly ends bad (a check val
 Each continuation that arrives with no reassembly open is an error of its
 own, so a lost start followed by two continuations counts two Delimiter
 errors and two frames as ``RxFragment``. Such a frame holds no bytes and is
-passed to the switch when its continuation ends, so its ``DropRxError`` is
-counted after the last word of the continuation.
+passed to the switch after its continuation ends, and no sooner than 53
+cycles after the frame end before it unless the next mPacket starts first,
+so its ``DropRxError`` is counted after the last word of the continuation.
 
 Preemption counts
 ~~~~~~~~~~~~~~~~~

@@ -122,12 +122,6 @@ Open faults
   pause inside a frame while every port is busy.
 * A reset held low from time zero with no falling edge leaves the tables in
   their reset sweep in simulation. The testbenches give the reset an edge.
-* A continuation that arrives with no reassembly open ends its empty
-  ``RxFragment`` frame when the continuation ends. A continuation cut
-  shorter than a minimum frame, right behind a frame the receiver closed on
-  an error, can therefore end that frame while the ingress writer is still
-  closing the one before, and the second end is lost. No test sends such a
-  continuation.
 
 Verification gaps
 -----------------

@@ -190,10 +190,13 @@ endtask
 // them is delivered.
 
 task automatic t_pe_rx_short_orphan();
-  localparam int Rx = 1;
-  localparam int Out = NP > 4 ? 4 : 2;
   longint dmac, fragments, drops, fragments_before, drops_before;
-  int f, rounds;
+  int f, rounds, Rx, Out;
+  int whole[$];
+  // the first merge-capable port receives, and the next port sends the good frames on
+  Rx = 0;
+  while (Rx < NP - 1 && !CFG.merge_mask[Rx]) Rx++;
+  Out = (Rx + 1) % NP;
   bring_up();
   basic_setup();
   dmac = mac('h0200, 'h0000_e804);
@@ -221,6 +224,11 @@ task automatic t_pe_rx_short_orphan();
       m_mm_rx(Rx, 3, (f + 1) % 4, 0, 1);
       f = (f + 2) % 4;
       rounds++;
+      // the second one is followed at once by a good preemptable frame in one mPacket
+      if (k == 1) begin
+        send_fragments(Rx, frame(dmac, mac('h0200, 'h0000_eb00 + n), vtag(0, 1), -1, 80), f, whole);
+        f = (f + 1) % 4;
+      end
     end
     // a good frame behind them
     send(Rx, frame(dmac, mac('h0200, 'h0000_ea00 + n), vtag(0, 1), -1, 100));

@@ -30,6 +30,9 @@ module gft_mms_rx
   localparam int unsigned MinBytes = MinFrameBytes - 4;
   localparam int unsigned MaxBytes = MaxFrameBytes - 4;
   localparam int unsigned FlushDepth = 3;
+  // Two frame ends on the preemptable stream are never closer than a minimum frame and its gap
+  // (21 words at 25 words in 64 cycles), which the ingress writer needs to close a frame
+  localparam int unsigned LostGap = 53;
 
   function automatic logic is_start(logic [7:0] delim);
     return delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3};
@@ -186,15 +189,26 @@ module gft_mms_rx
 
   // A continuation with no reassembly open is a lost start. It is counted
   // as a frame of one empty word that ends with RxFragment, sent at the
-  // last word of the continuation. Sending it at the first word would end a
-  // frame only 20 bytes after the bad frame before it, while the ingress
-  // writer may still be closing that one.
+  // last word of the continuation. A short continuation can end only 20
+  // bytes after the bad frame before it, while the ingress writer may still
+  // be closing that one, so the empty frame is held until LostGap cycles
+  // after the last frame end, or until the next mPacket starts.
   logic orphan;
   logic lost_wait;
+  logic lost_due;
+  logic lost_held;
+  logic send_held;
+  logic send_due;
   logic lost_send;
+  logic [5:0] end_gap;
+  logic gap_ok;
   assign orphan = cont && !open;
-  assign lost_send = (orphan && in.word.eof)
+  assign lost_due = (orphan && in.word.eof)
       || (lost_wait && pre_word && !in.word.sof && in.word.eof);
+  assign gap_ok = end_gap >= 6'(LostGap);
+  assign send_held = lost_held && (gap_ok || first);
+  assign send_due = lost_due && !lost_held && gap_ok;
+  assign lost_send = send_held || send_due;
   assign over = count_next > CountW'(MaxBytes);
   assign error_self = keep_now && (over || (in.word.eof && in.word.bad));
   // A soft reset that aborts an mPacket is no reassembly error
@@ -271,6 +285,8 @@ module gft_mms_rx
       frame_stamp <= '0;
       lost_stamp <= '0;
       lost_wait <= 1'b0;
+      lost_held <= 1'b0;
+      end_gap <= 6'(LostGap);
       flush <= '0;
       flush_count <= '0;
       pre_valid <= 1'b0;
@@ -278,6 +294,13 @@ module gft_mms_rx
       pre_stamp <= '0;
     end else begin
       pre_valid <= 1'b0;
+
+      // Count the cycles since the last frame end
+      if (pre_valid && pre.eof) begin
+        end_gap <= '0;
+      end else if (!gap_ok) begin
+        end_gap <= end_gap + 1'b1;
+      end
 
       // Drain the end of a finished frame
       if (flush_count != 0) begin
@@ -296,9 +319,10 @@ module gft_mms_rx
         lost_wait  <= !in.word.eof;
         lost_stamp <= in_stamp;
       end
-      if (lost_send && !orphan) begin
+      if (lost_due && !orphan) begin
         lost_wait <= 1'b0;
       end
+      lost_held <= (lost_held && !send_held) || (lost_due && !send_due);
 
       // Send a lost start, behind a frame end that is still draining
       if (lost_send) begin
@@ -316,7 +340,7 @@ module gft_mms_rx
         end else begin
           pre_valid <= 1'b1;
           pre <= word_t'({1'b1, 1'b1, 4'b0000, 32'd0, 1'b1, RxFragment});
-          pre_stamp <= orphan ? in_stamp : lost_stamp;
+          pre_stamp <= (orphan && !send_held) ? in_stamp : lost_stamp;
         end
       end
 
@@ -460,6 +484,10 @@ module gft_mms_rx
   lost_wait_alone :
   assert property (@(posedge clk) disable iff (!rst_n) lost_wait |-> !open && !first)
   else $error("gft_mms_rx: mPacket starts before a lost start has ended");
+
+  one_lost_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_due |-> !lost_held || send_held)
+  else $error("gft_mms_rx: second lost start while one is held");
 
   sent_implies_held :
   assert property (@(posedge clk) disable iff (!rst_n) sof_sent |-> hold_valid);

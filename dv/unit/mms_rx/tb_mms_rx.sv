@@ -420,6 +420,19 @@ module tb_mms_rx;
 
   always @(posedge clk) in_end_q <= in_valid && in_word.word.eof;
 
+  // A lost start held for the writer leaves once 53 cycles have passed since the last
+  // preemptable frame end, between mPackets, or with the first word of the next mPacket
+  localparam int LostGap = 53;
+  bit in_first_q = 0;
+  bit in_open_q = 0;
+  int pre_gap = LostGap;
+
+  always @(posedge clk) begin
+    in_first_q <= in_valid && in_word.word.sof;
+    if (in_valid && in_word.word.sof) in_open_q <= !in_word.word.eof;
+    else if (in_valid && in_word.word.eof) in_open_q <= 1'b0;
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       for (int k = 0; k < NumEvents; k++) got_ev[k] += int'(stat_ev[k]);
@@ -428,8 +441,12 @@ module tb_mms_rx;
     if (rst_n && pre_valid && lost_check_on && pre.sof && pre.eof && pre.keep == 4'b0000
         && pre.err == RxFragment) begin
       lost_seen++;
-      check(in_end_q, "lost start sent before its continuation ended");
+      check(in_end_q || in_first_q || (!in_open_q && pre_gap >= LostGap), $sformatf(
+            "lost start sent %0d cycles after the last frame end, before its continuation ended",
+            pre_gap));
     end
+    if (rst_n && pre_valid && pre.eof) pre_gap = 0;
+    else pre_gap++;
     if (rst_n && exp_valid) begin
       if (exp.sof) begin
         check(!exp_open, "express start inside a frame");

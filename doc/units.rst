@@ -45,7 +45,10 @@ Word streams
 
 A word stream carries ``gft_word_t``. Lane 0 (bits 7:0) holds the first
 byte. ``keep`` is contiguous from lane 0 and is all ones except on the last
-word. ``bad`` and ``err`` are meaningful on the last word (``eof``). A
+word. A word carries the bytes of the lanes up to its highest kept lane
+(``gft_keep_bytes``), so an empty ``keep`` carries none, and a value that
+is not contiguous counts as if every lane below its highest kept lane were
+kept. ``bad`` and ``err`` are meaningful on the last word (``eof``). A
 receive-side stream has ``valid`` only, because the ports cannot be stopped,
 and its consumer takes every word. A transmit-side stream has ``valid`` and
 ``ready``. A receive stream comes with ``stamp`` (``gft_ptp_time_t``), valid

@@ -167,10 +167,6 @@ module gft_ing_writer
     return (32'(cells) * CellBytes > 2047) ? '1 : LenW'(32'(cells) * CellBytes);
   endfunction
 
-  function automatic logic [2:0] kept_bytes(logic [3:0] keep);
-    return keep[3] ? 3'd4 : keep[2] ? 3'd3 : keep[1] ? 3'd2 : keep[0] ? 3'd1 : 3'd0;
-  endfunction
-
   logic soft_reset;
   assign soft_reset = IsCpu ? 1'b0 : port_cfg.soft_reset;
 
@@ -491,7 +487,7 @@ module gft_ing_writer
       // Take one word
       if (take) begin
         logic [LenW:0] len_sum;
-        len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(kept_bytes(in.keep));
+        len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(gft_keep_bytes(in.keep));
         rx_len  <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
         rx_word <= widx + 1'b1;
         rx_open <= !in.eof;

@@ -234,6 +234,11 @@ package gft_pkg;
     gft_rx_err_e err;
   } gft_word_t;
 
+  // Count the bytes of a word, up to its highest kept lane
+  function automatic logic [2:0] gft_keep_bytes(logic [3:0] keep);
+    return keep[3] ? 3'd4 : keep[2] ? 3'd3 : keep[1] ? 3'd2 : keep[0] ? 3'd1 : 3'd0;
+  endfunction
+
   // MAC receive output on a merge-capable port, before mPacket sorting
   typedef struct packed {
     gft_word_t  word;

@@ -55,16 +55,6 @@ module gft_cpu_port
   // One entry per frame held or queued, rounded up to keep the FIFO count wider than its depth
   localparam int unsigned FrameDepth = WordDepth + 2;
 
-  function automatic logic [2:0] keep_count(logic [3:0] keep);
-    case (keep)
-      4'b0001: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0111: return 3'd3;
-      4'b1111: return 3'd4;
-      default: return 3'd0;
-    endcase
-  endfunction
-
   typedef enum logic [1:0] {
     InjMeta,
     InjData,
@@ -103,7 +93,7 @@ module gft_cpu_port
   logic hold_open;
 
   assign hold_open  = hold_valid && !hold_final;
-  assign beat_bytes = keep_count(s_tkeep);
+  assign beat_bytes = gft_keep_bytes(s_tkeep);
   assign count_next = byte_count + CountW'(beat_bytes);
   assign beat_over  = count_next > CountW'(MaxBytes);
 

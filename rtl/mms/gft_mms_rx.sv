@@ -61,16 +61,6 @@ module gft_mms_rx
     endcase
   endfunction
 
-  function automatic logic [2:0] keep_count(logic [3:0] keep);
-    case (keep)
-      4'b0001: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0111: return 3'd3;
-      4'b1111: return 3'd4;
-      default: return 3'd0;
-    endcase
-  endfunction
-
   function automatic logic [3:0] keep_of(logic [2:0] count);
     case (count)
       3'd0: return 4'b0000;
@@ -160,7 +150,7 @@ module gft_mms_rx
 
   always_comb begin
     logic [2:0] lanes;
-    lanes = keep_count(in.word.keep);
+    lanes = gft_keep_bytes(in.word.keep);
     if (cont) begin
       new_data  = {8'h00, in.word.data[31:8]};
       new_count = (lanes != 0) ? lanes - 3'd1 : 3'd0;

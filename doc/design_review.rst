@@ -260,3 +260,12 @@ has a test that failed on the design before its fix.
      - ``make top TEST=pe_rx_short_orphan`` (continuations of 1 to 56
        bytes behind bad starts of 300 and 60 bytes), and the ``mms_rx``
        unit test.
+   * - 4
+     - A reset held low from time zero with no falling edge was reported to
+       leave the tables in their reset sweep in simulation.
+     - Not reproduced. Every table sweep counter is reset by a flop with an
+       asynchronous reset, which also takes the reset at the first clock
+       edge while ``rst_n`` is low, so no RTL change was made.
+     - ``make top TEST=reset_power_on`` on the three builds (both resets
+       low from time zero, released synchronously, then table commands and
+       a frame through the VLAN table and the FDB).

@@ -120,8 +120,6 @@ Open faults
   rate.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* A reset held low from time zero with no falling edge leaves the tables in
-  their reset sweep in simulation. The testbenches give the reset an edge.
 
 Verification gaps
 -----------------
@@ -182,3 +180,8 @@ Verification gaps
   or above its cycle time, so ``make top TEST=gcl_ext_at_cycle`` fails on
   the model's expected response to the two refused commits. The register
   unit test checks the refusal against the specification.
+* ``make top TEST=reset_power_on`` holds both resets low from time zero
+  with no falling edge and passes in the simulator on the three builds and
+  in Verilator on the default build. The gate-level run of ``make gls``
+  still starts from a reset with an edge, and a netlist was not run from a
+  reset held low at time zero.

@@ -184,18 +184,32 @@ module gft_cell_mgr
   );
 
   assign alloc_ready = alloc_grant;
-  assign alloc_win = alloc_req[alloc_idx];
+
+  // Select the granted context by a loop, because the count of contexts is not a power of two
+  logic alloc_limit;
+
+  always_comb begin
+    alloc_win = '0;
+    alloc_limit = 1'b0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (32'(alloc_idx) == c) begin
+        alloc_win = alloc_req[c];
+        alloc_limit = limit_hit[c];
+      end
+    end
+  end
+
   assign win_class = ClassIdxW'(alloc_win.tc);
 
   // Grant a class charge below the reserve, or for a green frame while
   // the shared pool has room
   assign class_pass = class_under[win_class] || (!alloc_win.yellow && pool_open);
   assign charge_ok = alloc_any && alloc_win.charge && class_pass;
-  assign alloc_ok = alloc_any && !alloc_win.charge && pf_valid && !limit_hit[alloc_idx]
+  assign alloc_ok = alloc_any && !alloc_win.charge && pf_valid && !alloc_limit
       && (!alloc_win.charged || class_pass);
   assign class_add = charge_ok || (alloc_ok && alloc_win.charged);
   assign alloc_rsp.ok = alloc_win.charge ? charge_ok : alloc_ok;
-  assign alloc_rsp.port_full = limit_hit[alloc_idx] && !none_left;
+  assign alloc_rsp.port_full = alloc_limit && !none_left;
   assign alloc_rsp.cell_id = pf_valid ? pf_cell : '0;
   assign pf_pop = alloc_ok;
 
@@ -367,7 +381,14 @@ module gft_cell_mgr
   assign nx_fire = nx_any && !refill_read;
   assign nx_rd_ready = refill_read ? '0 : nx_grant;
   assign nx_re = refill_read || nx_fire;
-  assign nx_raddr = refill_read ? free_head : nx_rd_cell[nx_idx];
+  logic [CellW-1:0] nx_cell;
+
+  always_comb begin
+    nx_cell = '0;
+    for (int unsigned e = 0; e < NumEgr; e++) if (32'(nx_idx) == e) nx_cell = nx_rd_cell[e];
+  end
+
+  assign nx_raddr = refill_read ? free_head : nx_cell;
 
   // One write: a link has priority over a free
   always_comb begin
@@ -496,7 +517,12 @@ module gft_cell_mgr
   );
 
   assign ft_ready = ft_grant;
-  assign ft_win = ft_wr[ft_idx];
+
+  always_comb begin
+    ft_win = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) if (32'(ft_idx) == c) ft_win = ft_wr[c];
+  end
+
   assign ts_we = ft_any;
   assign ts_waddr = ft_win.frame;
   assign ts_wdata.tail = ft_win.row.tail;
@@ -529,6 +555,13 @@ module gft_cell_mgr
 
   assign ft_rd_ready = ftr_grant;
 
+  logic [CellW-1:0] ftr_frame;
+
+  always_comb begin
+    ftr_frame = '0;
+    for (int unsigned e = 0; e < NumEgr; e++) if (32'(ftr_idx) == e) ftr_frame = ft_rd_frame[e];
+  end
+
   gft_ram_2p #(
       .Depth(Cells),
       .Width(RowBits)
@@ -538,7 +571,7 @@ module gft_cell_mgr
       .waddr(ft_win.frame),
       .wdata(ft_win.row),
       .re   (ftr_any),
-      .raddr(ft_rd_frame[ftr_idx]),
+      .raddr(ftr_frame),
       .rdata(ft_rdata)
   );
 
@@ -610,7 +643,12 @@ module gft_cell_mgr
   );
 
   assign deca_fire = deca_any && fq_ready[0];
-  assign deca_frame = ref_dec_ing_frame[deca_idx];
+
+  always_comb begin
+    deca_frame = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) if (32'(deca_idx) == c) deca_frame = ref_dec_ing_frame[c];
+  end
+
   assign ref_dec_ing_ready = fq_ready[0] ? deca_grant : '0;
 
   logic [NumEgr:0] decb_req;
@@ -635,8 +673,12 @@ module gft_cell_mgr
   );
 
   assign decb_fire = decb_any && fq_ready[1];
-  assign decb_frame = (32'(decb_idx) == NumEgr) ? ref_dec_que_frame
-      : ref_dec_egr_frame[EgrIdxW'(decb_idx)];
+
+  always_comb begin
+    decb_frame = ref_dec_que_frame;
+    for (int unsigned e = 0; e < NumEgr; e++) if (32'(decb_idx) == e) decb_frame = ref_dec_egr_frame[e];
+  end
+
   assign ref_dec_egr_ready = fq_ready[1] ? decb_grant[NumEgr-1:0] : '0;
   assign ref_dec_que_ready = fq_ready[1] && decb_grant[NumEgr];
 
@@ -650,18 +692,24 @@ module gft_cell_mgr
   assign set_fire  = alloc_ok && alloc_win.first;
   assign set_frame = pf_cell;
 
-  function automatic logic [RefW-1:0] merged(logic [CellW-1:0] frame);
+  function automatic logic [RefW-1:0] merged(logic [RefW-1:0] count, logic [CellW-1:0] frame,
+                                             logic add_valid, ref_add_t add, logic a_fire,
+                                             logic [CellW-1:0] a_frame, logic b_fire,
+                                             logic [CellW-1:0] b_frame);
     logic [RefW-1:0] value;
-    value = ref_cnt[frame];
-    if (ref_add_valid && (ref_add.frame == frame)) value = value + RefW'(ref_add.count);
-    if (deca_fire && (deca_frame == frame)) value = value - 1'b1;
-    if (decb_fire && (decb_frame == frame)) value = value - 1'b1;
+    value = count;
+    if (add_valid && (add.frame == frame)) value = value + RefW'(add.count);
+    if (a_fire && (a_frame == frame)) value = value - 1'b1;
+    if (b_fire && (b_frame == frame)) value = value - 1'b1;
     return value;
   endfunction
 
-  assign add_new  = merged(ref_add.frame);
-  assign deca_new = merged(deca_frame);
-  assign decb_new = merged(decb_frame);
+  assign add_new = merged(ref_cnt[ref_add.frame], ref_add.frame, ref_add_valid, ref_add, deca_fire,
+                          deca_frame, decb_fire, decb_frame);
+  assign deca_new = merged(ref_cnt[deca_frame], deca_frame, ref_add_valid, ref_add, deca_fire,
+                           deca_frame, decb_fire, decb_frame);
+  assign decb_new = merged(ref_cnt[decb_frame], decb_frame, ref_add_valid, ref_add, deca_fire,
+                           deca_frame, decb_fire, decb_frame);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

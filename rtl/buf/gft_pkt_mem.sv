@@ -127,8 +127,42 @@ module gft_pkt_mem
   logic [RowW-1:0] wr_row;
   logic [RowW-1:0] rd_row;
 
-  assign wr_row = row_of(wr_cell[wr_ctx], wr_beat[wr_ctx]);
-  assign rd_row = row_of(rd_cell[rd_egr], rd_beat[rd_egr]);
+  // Select the writing context by a loop, because the count of contexts is not a power of two
+  logic [CellW-1:0] wr_cell_win;
+  logic [BeatW-1:0] wr_beat_win;
+  logic [BeatBits-1:0] wr_data_win;
+
+  always_comb begin
+    wr_cell_win = '0;
+    wr_beat_win = '0;
+    wr_data_win = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (32'(wr_ctx) == c) begin
+        wr_cell_win = wr_cell[c];
+        wr_beat_win = wr_beat[c];
+        wr_data_win = wr_data[c];
+      end
+    end
+  end
+
+  assign wr_row = row_of(wr_cell_win, wr_beat_win);
+
+  // Select the reading port the same way
+  logic [CellW-1:0] rd_cell_win;
+  logic [BeatW-1:0] rd_beat_win;
+
+  always_comb begin
+    rd_cell_win = '0;
+    rd_beat_win = '0;
+    for (int unsigned e = 0; e < NumEgr; e++) begin
+      if (32'(rd_egr) == e) begin
+        rd_cell_win = rd_cell[e];
+        rd_beat_win = rd_beat[e];
+      end
+    end
+  end
+
+  assign rd_row = row_of(rd_cell_win, rd_beat_win);
 
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
@@ -153,7 +187,7 @@ module gft_pkt_mem
         .req  (bank_req[b]),
         .we   (bank_we[b]),
         .addr (bank_addr[b]),
-        .wdata(wr_data[wr_ctx]),
+        .wdata(wr_data_win),
         .rdata(bank_rdata[b])
     );
   end

@@ -107,6 +107,7 @@ module gft_queue_mgr
   /* verilator lint_off UNUSEDSIGNAL */
   // The source port and the yellow bit are not needed for admission
   enq_req_t s1_req;
+  enq_req_t enq_win;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold back a request that meets the one in s1 on a queue. Admission
@@ -134,6 +135,12 @@ module gft_queue_mgr
 
   assign enq_ready = enq_grant;
 
+  // Select the granted context by a loop, because the count of contexts is not a power of two
+  always_comb begin
+    enq_win = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) if (32'(enq_idx) == c) enq_win = enq_req[c];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -141,7 +148,7 @@ module gft_queue_mgr
     end else begin
       s1_valid <= enq_any;
       if (enq_any) begin
-        s1_req <= enq_req[enq_idx];
+        s1_req <= enq_win;
       end
     end
   end
@@ -392,7 +399,21 @@ module gft_queue_mgr
   );
 
   assign drop_load = drop_any && ds_free;
-  assign drop_class = drop_port_class[drop_idx];
+
+  // Select the dropping port the same way
+  logic [CellW-1:0] drop_frame;
+
+  always_comb begin
+    drop_class = '0;
+    drop_frame = '0;
+    for (int unsigned d = 0; d < NumEgr; d++) begin
+      if (32'(drop_idx) == d) begin
+        drop_class = drop_port_class[d];
+        drop_frame = head[d][drop_port_class[d]].frame;
+      end
+    end
+  end
+
   assign ref_dec_valid = ds_valid;
   assign ref_dec_frame = ds_frame;
 
@@ -402,7 +423,7 @@ module gft_queue_mgr
       ds_frame <= '0;
     end else if (ds_free) begin
       ds_valid <= drop_load;
-      ds_frame <= head[drop_idx][drop_class].frame;
+      ds_frame <= drop_frame;
     end
   end
 

@@ -173,8 +173,6 @@ module gft_regs_gcl
   assign engine = in_engine ? EngineW'(engine_offset >> 6) : '0;
   assign offset = req_q.addr[5:0];
   assign param_reg = in_engine && (offset <= OffExt);
-  assign commit_write = in_engine && (offset == OffCommit) && req_q.write && full_write &&
-      req_q.wdata[0] && !pending[engine];
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_status
     assign status_pending[e] = commit_status[e].pending;
@@ -183,6 +181,60 @@ module gft_regs_gcl
   end
 
   assign pending = queued | holding | handed | status_pending;
+
+  // Select the addressed engine by a loop, because the count of engines is not a power of two
+  logic sel_pending;
+  logic sel_active;
+  logic sel_swapped;
+  logic sel_waiting;
+  logic sel_written;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the swap time, the gate bits and the hold are read
+  commit_status_t sel_commit;
+  gate_status_t sel_gate;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    sel_pending = 1'b0;
+    sel_active = 1'b0;
+    sel_swapped = 1'b0;
+    sel_waiting = 1'b0;
+    sel_written = 1'b0;
+    sel_commit = '0;
+    sel_gate = '0;
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      if (32'(engine) == e) begin
+        sel_pending = pending[e];
+        sel_active = active[e];
+        sel_swapped = status_swapped[e];
+        sel_waiting = queued[e] || holding[e] || handed[e];
+        sel_written = admin_written[e];
+        sel_commit = commit_status[e];
+        sel_gate = gate_status[e];
+      end
+    end
+  end
+
+  assign commit_write = in_engine && (offset == OffCommit) && req_q.write && full_write &&
+      req_q.wdata[0] && !sel_pending;
+
+  // Select the engine of the list window the same way
+  logic window_pending;
+  logic window_rd_valid;
+  gcl_entry_t window_rd_entry;
+
+  always_comb begin
+    window_pending = 1'b0;
+    window_rd_valid = 1'b0;
+    window_rd_entry = '0;
+    for (int unsigned e = 0; e < NumEngines; e++) begin
+      if (32'(sel) == e) begin
+        window_pending = pending[e];
+        window_rd_valid = gcl_rd_rsp_valid[e];
+        window_rd_entry = gcl_rd_entry[e];
+      end
+    end
+  end
 
   // Answer everything that needs no RAM access
   logic [31:0] direct_rdata;
@@ -211,7 +263,7 @@ module gft_regs_gcl
         AddrIndex: direct_err = req_q.write && (32'(merged[9:0]) >= Depth);
         AddrGates, AddrInterval: ;
         AddrWrite: begin
-          direct_err = req_q.write && (!full_write || req_q.wdata[1:0] == 2'd3 || pending[sel]);
+          direct_err = req_q.write && (!full_write || req_q.wdata[1:0] == 2'd3 || window_pending);
           gcl_start  = req_q.write && !direct_err;
         end
         AddrRead: begin
@@ -224,31 +276,31 @@ module gft_regs_gcl
       unique case (offset)
         OffCommit: begin
           direct_rdata = 32'h0;
-          direct_err   = req_q.write && (!full_write || (req_q.wdata[0] && pending[engine]));
+          direct_err   = req_q.write && (!full_write || (req_q.wdata[0] && sel_pending));
         end
         OffStatus: begin
           direct_rdata = {
             29'd0,
-            active[engine] || status_swapped[engine],
-            status_swapped[engine] && !(queued[engine] || holding[engine] || handed[engine]),
-            pending[engine]
+            sel_active || sel_swapped,
+            sel_swapped && !sel_waiting,
+            sel_pending
           };
           direct_err = req_q.write;
         end
         OffSwapSecLo: begin
-          direct_rdata = commit_status[engine].swap_time.sec[31:0];
+          direct_rdata = sel_commit.swap_time.sec[31:0];
           direct_err   = req_q.write;
         end
         OffSwapSecHi: begin
-          direct_rdata = {16'd0, commit_status[engine].swap_time.sec[47:32]};
+          direct_rdata = {16'd0, sel_commit.swap_time.sec[47:32]};
           direct_err   = req_q.write;
         end
         OffSwapNs: begin
-          direct_rdata = {2'd0, commit_status[engine].swap_time.ns};
+          direct_rdata = {2'd0, sel_commit.swap_time.ns};
           direct_err   = req_q.write;
         end
         OffGateState: begin
-          direct_rdata = {15'd0, gate_status[engine].hold, gate_status[engine].open};
+          direct_rdata = {15'd0, sel_gate.hold, sel_gate.open};
           direct_err   = req_q.write;
         end
         default: direct_err = !param_reg;
@@ -264,7 +316,7 @@ module gft_regs_gcl
   logic param_err;
 
   always_comb begin
-    old_params  = admin_written[engine] ? ram_q : '0;
+    old_params  = sel_written ? ram_q : '0;
     new_params  = old_params;
     param_rdata = 32'h0;
     unique case (offset)
@@ -444,10 +496,10 @@ module gft_regs_gcl
         // Load the admin entry into the window, as a write would take it
         StGclRead: begin
           gcl_rd_valid <= '0;
-          if (gcl_rd_rsp_valid[sel]) begin
-            gates <= gcl_rd_entry[sel].gates;
-            interval <= gcl_rd_entry[sel].interval_ns;
-            write_op <= 2'(gcl_rd_entry[sel].op);
+          if (window_rd_valid) begin
+            gates <= window_rd_entry.gates;
+            interval <= window_rd_entry.interval_ns;
+            write_op <= 2'(window_rd_entry.op);
             index <= (32'(index) == Depth - 1) ? '0 : index + 1'b1;
             rsp_valid <= 1'b1;
             rsp.err <= 1'b0;

@@ -189,7 +189,32 @@ module gft_regs_port
 
   assign ts_row = {port_index, ts_dir};
 
-  assign ts_ready = !cpu_port && (ts_count[port_index][ts_dir] != '0);
+  // Select the addressed FIFO by a loop, because the count of ports is not a power of two
+  logic [TsCountW-1:0] sel_ts_count;
+  logic sel_ts_overflow;
+  ts_entry_t sel_ts_head;
+
+  always_comb begin
+    sel_ts_count = '0;
+    sel_ts_overflow = 1'b0;
+    sel_ts_head = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (32'(port_index) == p) begin
+        sel_ts_count = ts_count[p][ts_dir];
+        sel_ts_overflow = ts_overflow[p][ts_dir];
+        sel_ts_head = ts_head[p][ts_dir];
+      end
+    end
+  end
+
+  logic sel_ts_written;
+
+  always_comb begin
+    sel_ts_written = 1'b0;
+    for (int unsigned r = 0; r < TsRows; r++) if (32'(ts_row) == r) sel_ts_written = ts_written[r];
+  end
+
+  assign ts_ready = !cpu_port && (sel_ts_count != '0);
 
   always_comb begin
     stored = 32'h0;
@@ -243,10 +268,10 @@ module gft_regs_port
     if (is_ts_pop) begin
       direct_rdata = {
         ts_ready,
-        ts_overflow[port_index][ts_dir],
+        sel_ts_overflow,
         10'd0,
-        ts_ready ? ts_head[port_index][ts_dir].msg_type : 4'd0,
-        ts_ready ? ts_head[port_index][ts_dir].seq_id : 16'd0
+        ts_ready ? sel_ts_head.msg_type : 4'd0,
+        ts_ready ? sel_ts_head.seq_id : 16'd0
       };
     end
   end
@@ -273,8 +298,8 @@ module gft_regs_port
   assign ts_ram_req = (state == StDecode) && !direct_err && (pop_now || is_ts_time);
   assign ts_ram_we = pop_now;
   assign ts_ram_addr = ts_row;
-  assign ts_ram_wdata.sec = ts_head[port_index][ts_dir].time_stamp.sec;
-  assign ts_ram_wdata.ns = ts_head[port_index][ts_dir].time_stamp.ns;
+  assign ts_ram_wdata.sec = sel_ts_head.time_stamp.sec;
+  assign ts_ram_wdata.ns = sel_ts_head.time_stamp.ns;
 
   always_comb begin
     pop_bits = '0;
@@ -285,7 +310,7 @@ module gft_regs_port
 
   always_comb begin
     stamp_rdata = 32'h0;
-    if (ts_written[ts_row]) begin
+    if (sel_ts_written) begin
       unique case (offset)
         OffTsRxSecLo, OffTsRxSecLo + 9'h010: stamp_rdata = ts_ram_q.sec[31:0];
         OffTsRxSecHi, OffTsRxSecHi + 9'h010: stamp_rdata = {16'd0, ts_ram_q.sec[47:32]};

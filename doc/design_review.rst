@@ -226,7 +226,7 @@ Faults found later
 ------------------
 
 These faults were found by tests and by reasoning after the reviews. Each
-has a test that failed on the design before its fix.
+row names the test that covers it.
 
 .. list-table::
    :header-rows: 1

@@ -120,6 +120,13 @@ Open faults
   rate.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
+* The empty frame of a lost start waits until 53 cycles after the frame
+  end before it, but it is passed on at once when the next preemptable
+  mPacket starts, which can be about 30 cycles after that end. The
+  ingress writer closed a bad frame within 19 cycles in ``make top
+  TEST=pe_rx_short_orphan``, and no bound on its close time was derived.
+  A runt from the MAC right behind a frame gives the writer a similar
+  time, and no test sends one there. Both were found by reasoning.
 
 Verification gaps
 -----------------

@@ -221,3 +221,51 @@ Second review
        waits until the accepted copy's outcome is final. Fixed.
      - ``frer`` unit test, cases ``case_parked_first`` and
        ``case_zero_skew``, and the message model of ``make model``.
+
+Faults found later
+------------------
+
+These faults were found by tests and by reasoning after the reviews. Each
+row names the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 35 25
+
+   * - Case
+     - Failing case
+     - Outcome
+     - Test or run
+   * - 1
+     - An injected frame under 60 bytes is counted in ``RX_RUNT`` of the
+       CPU port as well as in its ``DropShort`` counter.
+     - The counters leave a runt end of the CPU port to its drop count.
+       Fixed.
+     - ``make top TEST=cpu_short_counters``, and the ``rmon`` unit test.
+   * - 2
+     - An extension at or above the cycle time is committed, and the gate
+       engine does not follow the rule for it.
+     - A commit with ``GCL_EXT`` at or above ``GCL_CYCLE`` is refused with
+       PSLVERR. Fixed.
+     - ``make top TEST=gcl_ext_below_cycle`` (an extension one below the
+       cycle), ``gcl_ext_at_cycle`` (failing until the model refuses it),
+       and the ``regs`` unit test.
+   * - 3
+     - A continuation shorter than a minimum frame, with no reassembly
+       open, right behind a start mPacket that ended bad, ends its empty
+       ``RxFragment`` frame while the ingress writer still closes the frame
+       before, and the second end is lost.
+     - The merge sublayer receiver holds the empty frame until 53 cycles
+       after the last frame end, or until the next mPacket starts. Fixed.
+     - ``make top TEST=pe_rx_short_orphan`` (continuations of 1 to 56
+       bytes behind bad starts of 300 and 60 bytes), and the ``mms_rx``
+       unit test.
+   * - 4
+     - A reset held low from time zero with no falling edge was reported to
+       leave the tables in their reset sweep in simulation.
+     - Not reproduced. Every table sweep counter is reset by a flop with an
+       asynchronous reset, which also takes the reset at the first clock
+       edge while ``rst_n`` is low, so no RTL change was made.
+     - ``make top TEST=reset_power_on`` on the three builds (both resets
+       low from time zero, released synchronously, then table commands and
+       a frame through the VLAN table and the FDB).

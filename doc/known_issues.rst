@@ -116,22 +116,15 @@ Open faults
   Error word just after the close. Found by reasoning, with no test,
   because the merge sublayer unit test runs the time base at its nominal
   rate.
-* An extension time at or above the cycle time is not supported, because
-  the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* An injected frame under 60 bytes is dropped as ``DropShort``, but it is
-  also counted in ``RX_RUNT`` of the CPU port, because the CPU port ends it
-  as a runt. The reference model counts only the drop, and no test checks
-  that counter after a short injection.
-* A reset held low from time zero with no falling edge leaves the tables in
-  their reset sweep in simulation. The testbenches give the reset an edge.
-* A continuation that arrives with no reassembly open ends its empty
-  ``RxFragment`` frame when the continuation ends. A continuation cut
-  shorter than a minimum frame, right behind a frame the receiver closed on
-  an error, can therefore end that frame while the ingress writer is still
-  closing the one before, and the second end is lost. No test sends such a
-  continuation.
+* The empty frame of a lost start waits until 53 cycles after the frame
+  end before it, but it is passed on at once when the next preemptable
+  mPacket starts, which can be about 30 cycles after that end. The
+  ingress writer closed a bad frame within 19 cycles in ``make top
+  TEST=pe_rx_short_orphan``, and no bound on its close time was derived.
+  A runt from the MAC right behind a frame gives the writer a similar
+  time, and no test sends one there. Both were found by reasoning.
 
 Verification gaps
 -----------------
@@ -188,3 +181,12 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
+* The reference model does not yet refuse a commit whose extension is at
+  or above its cycle time, so ``make top TEST=gcl_ext_at_cycle`` fails on
+  the model's expected response to the two refused commits. The register
+  unit test checks the refusal against the specification.
+* ``make top TEST=reset_power_on`` holds both resets low from time zero
+  with no falling edge and passes in the simulator on the three builds and
+  in Verilator on the default build. The gate-level run of ``make gls``
+  still starts from a reset with an edge, and a netlist was not run from a
+  reset held low at time zero.

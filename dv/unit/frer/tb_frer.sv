@@ -1374,12 +1374,12 @@ module tb_frer;
   endtask
 
   // A record waiting for a cut-through commit leaves the ring, so three more
-  // copies of its context find records. A second wait at once stays in the
-  // ring, and the copy that comes to it there is discarded.
+  // copies of its context find records. Two waits at once both leave it.
   task automatic case_cut_wait_ring(input int unsigned s);
     bit a;
     bit pass;
     bit first;
+    bit second;
     $display("tb_frer: headers of a context while its record waits for a cut-through copy");
     write_stream(s, 3, fit(8));
     clear_counters(s);
@@ -1401,28 +1401,40 @@ module tb_frer;
     settle();
     expect_counter(s, 0, 4, "60 to 63 passed once");
 
-    // Two waits at once: the second stays in the ring
-    a = next_slot(0);
-    header(0, a, s, 16'd64);
-    cut_decision(0, a, 16'd64);
-    finish(0, a, 0, 0, pass);
-    a = next_slot(0);
-    header(0, a, s, 16'd65);
-    cut_decision(0, a, 16'd65);
-    finish(0, a, 0, 0, pass);
+    // Two stored frames fail within the wait, each with a cut-through copy
+    $display("tb_frer: two records of one context waiting for cut-through copies");
+    first = next_slot(0);
+    header(0, first, s, 16'd64);
+    cut_decision(0, first, 16'd64);
+    finish(0, first, 0, 0, pass);
+    check(!pass, "refused stored frame of 64 not passed");
+    second = next_slot(0);
+    header(0, second, s, 16'd65);
+    cut_decision(0, second, 16'd65);
+    finish(0, second, 0, 0, pass);
+    check(!pass, "refused stored frame of 65 not passed");
     for (int n = 66; n <= 68; n++) begin
       a = next_slot(0);
       header(0, a, s, 16'(n));
-      if (n < 68) begin
-        expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted", n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted while 64 and 65 wait", n));
+      if (rsp_got[a].role == FrerAccepted) begin
         finish(0, a, 1, 1, pass);
-      end else begin
-        expect_role(0, a, FrerNone, DropFrerDuplicate, "68 comes to 65's record in the ring");
+        check(pass, $sformatf("%0d passes while 64 and 65 wait", n));
       end
     end
+    cut_good(0, first, 16'd64);
+    cut_good(0, second, 16'd65);
     settle();
-    expect_counter(s, 1, 0, "the copy that found its record busy is not counted");
-    repeat (gft_frer_pkg::FrerCutHold) @(posedge clk);
+    expect_counter(s, 0, 9, "64 to 68 passed once each");
+    expect_counter(s, 1, 0, "no copy discarded");
+
+    // Other paths' copies of committed numbers are duplicates
+    a = next_slot(1);
+    header(1, a, s, 16'd64);
+    expect_role(1, a, FrerNone, DropFrerDuplicate, "64 from the other path after its commit");
+    a = next_slot(1);
+    header(1, a, s, 16'd65);
+    expect_role(1, a, FrerNone, DropFrerDuplicate, "65 from the other path after its commit");
     settle();
   endtask
 

@@ -54,7 +54,8 @@ module gft_frer
 );
 
   localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
-  localparam int unsigned NumRec = NumRing + NumCtx;
+  localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumCtx;
+  localparam int unsigned CutPlaces = FrerRecPerCtx + FrerAsidePerCtx;
   localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
@@ -145,6 +146,7 @@ module gft_frer
   logic d_cut_live;
   logic d_cut_wait;
   logic [RecW-1:0] d_aside;
+  logic d_aside_free;
   logic d_set_aside;
   logic [RowW-1:0] d_row;
   logic d_from_e;
@@ -174,14 +176,15 @@ module gft_frer
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
   endfunction
 
-  // The record aside of each context follows every ring
-  function automatic logic [RecW-1:0] aside_index(int unsigned ctx);
-    return RecW'(NumRing + ctx);
+  // The places aside of each context follow every ring
+  function automatic logic [RecW-1:0] aside_index(int unsigned ctx, int unsigned j);
+    return RecW'(NumRing + FrerAsidePerCtx * ctx + j);
   endfunction
 
-  // Records a cut-through commit can name: the ring, then the record aside
+  // Records a cut-through commit can name: the ring, then the places aside
   function automatic logic [RecW-1:0] cut_index(int unsigned ctx, int unsigned k);
-    return (k == FrerRecPerCtx) ? aside_index(ctx) : rec_index(ctx, FrerRecKW'(k));
+    return (k >= FrerRecPerCtx) ? aside_index(ctx, k - FrerRecPerCtx) :
+        rec_index(ctx, FrerRecKW'(k));
   endfunction
 
   function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
@@ -213,7 +216,7 @@ module gft_frer
   always_comb begin
     cut_hit = 1'b0;
     cut_rec = '0;
-    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
       logic [RecW-1:0] candidate;
       logic [RecIdxW-1:0] index;
       candidate = cut_index(32'(cut_msg.ctx), k);
@@ -484,10 +487,20 @@ module gft_frer
       self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
       (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
 
-  // Move a record that starts its wait aside when that record is free, so
-  // that its place in the ring serves the next headers
-  assign d_aside = aside_index(32'(d_op.ctx));
-  assign d_set_aside = d_cut_wait && !records[RecIdxW'(d_aside)].valid;
+  // Move a record that starts its wait to a free place aside, so that its
+  // place in the ring serves the next headers
+  always_comb begin
+    d_aside = aside_index(32'(d_op.ctx), 0);
+    d_aside_free = 1'b0;
+    for (int j = FrerAsidePerCtx - 1; j >= 0; j--) begin
+      if (!records[RecIdxW'(aside_index(32'(d_op.ctx), j))].valid) begin
+        d_aside = aside_index(32'(d_op.ctx), j);
+        d_aside_free = 1'b1;
+      end
+    end
+  end
+
+  assign d_set_aside = d_cut_wait && d_aside_free;
 
   always_comb begin
     if (d_op.kind == OpHeader) begin
@@ -718,6 +731,15 @@ module gft_frer
   assign tbl_rsp = e_tbl_rsp;
 
 `ifndef SYNTHESIS
+  // Every record has an index in the operation
+  if (NumRec > (1 << RecW)) begin : g_record_index
+    $error("gft_frer: %0d records do not fit a %0d-bit record index", NumRec, RecW);
+  end
+
+  // Both places aside of a context in use
+  aside_full :
+  cover property (@(posedge clk) disable iff (!rst_n) d_valid && d_cut_wait && !d_aside_free);
+
   // Headers come at most every second cycle
   header_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid)
@@ -807,7 +829,7 @@ module gft_frer
 
   always_comb begin
     late_cut = 1'b0;
-    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
       logic [RecIdxW-1:0] index;
       index = RecIdxW'(cut_index(32'(cut_msg.ctx), k));
       if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;

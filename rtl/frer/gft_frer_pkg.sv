@@ -50,10 +50,14 @@ package gft_frer_pkg;
   endfunction
 
   // Records per context: a ring for a parked copy's held end and two later
-  // frames, and one record aside for a wait for a cut-through commit
+  // frames, and places aside for waits for a cut-through commit
   localparam int unsigned FrerRecPerCtx = 3;
+  localparam int unsigned FrerAsidePerCtx = 2;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
-  localparam int unsigned FrerRecIdxW = $clog2((FrerRecPerCtx + 1) * (1 << CtxW));
+
+  // Record index wide enough for every record of the largest build
+  localparam int unsigned FrerMaxRecords = (FrerRecPerCtx + FrerAsidePerCtx) * (2 * MaxPorts + 1);
+  localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 
   // Cycles a record whose stored frame failed waits for a good cut-through copy
   localparam int unsigned FrerCutHold = 192;

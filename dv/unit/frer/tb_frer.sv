@@ -1428,13 +1428,14 @@ module tb_frer;
     expect_counter(s, 0, 9, "64 to 68 passed once each");
     expect_counter(s, 1, 0, "no copy discarded");
 
-    // Other paths' copies of committed numbers are duplicates
-    a = next_slot(1);
-    header(1, a, s, 16'd64);
-    expect_role(1, a, FrerNone, DropFrerDuplicate, "64 from the other path after its commit");
-    a = next_slot(1);
-    header(1, a, s, 16'd65);
-    expect_role(1, a, FrerNone, DropFrerDuplicate, "65 from the other path after its commit");
+    // Another path's copy of a committed number is a duplicate, or rogue
+    // once 68 has moved the window past it
+    for (int n = 64; n <= 65; n++) begin
+      a = next_slot(1);
+      header(1, a, s, 16'(n));
+      expect_role(1, a, FrerNone, (68 - n < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
+                  $sformatf("%0d from the other path after its commit", n));
+    end
     settle();
   endtask
 

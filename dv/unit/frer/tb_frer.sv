@@ -1439,6 +1439,34 @@ module tb_frer;
     settle();
   endtask
 
+  // A good cut-through copy taken in the cycles right after its stored
+  // frame's failed end, while that end moves the record aside
+  task automatic case_cut_after_end(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    $display("tb_frer: cut-through commit right behind the failed stored end");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    for (int gap = 0; gap < 4; gap++) begin
+      bit [15:0] n;
+      n = 16'(90 + gap);
+      a = next_slot(0);
+      header(0, a, s, n);
+      cut_decision(0, a, n);
+      send_end(0, a, 0);
+      repeat (gap) @(posedge clk);
+      cut_good(0, a, n);
+      settle();
+      b = next_slot(1);
+      header(1, b, s, n);
+      expect_role(1, b, FrerNone, DropFrerDuplicate,
+                  $sformatf("%0d after its commit %0d cycles behind the end", n, gap));
+      expect_counter(s, 0, gap + 1, $sformatf("%0d committed by its cut-through copy", n));
+    end
+    settle();
+  endtask
+
   // A parked copy's held end and two more frames of its context
   task automatic case_three_frames(input int unsigned s);
     bit a;
@@ -1572,6 +1600,7 @@ module tb_frer;
     case_cut_through(NumStreams - 2);
     case_three_frames(NumStreams - 1);
     case_cut_wait_ring(NumStreams - 3);
+    case_cut_after_end(NumStreams - 4);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

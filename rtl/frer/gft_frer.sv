@@ -141,6 +141,11 @@ module gft_frer
   logic ram_re;
   logic [RowW-1:0] ram_rdata;
 
+  // Record of a commit, found a stage ahead
+  logic c_cut_found;
+  logic [RecW-1:0] c_cut_rec;
+  logic [RecW-1:0] d_cut_rec;
+
   // Execute stage signals
   logic [RecW-1:0] d_rec;
   logic d_cut_live;
@@ -345,6 +350,7 @@ module gft_frer
       a_op.kind = OpCut;
       a_op.ctx = cut_msg.ctx;
       a_op.rec = cut_rec;
+      a_op.slot = cut_msg.slot;
       a_op.seq = cut_msg.seq;
       a_op.flag = 1'b1;
       a_op.stream = records[RecIdxW'(cut_rec)].stream;
@@ -445,6 +451,33 @@ module gft_frer
     d_read <= ram_rdata;
   end
 
+  // Look up the record of a commit again, since an end or done message ahead
+  // of it can have moved that record aside after the issue stage
+  always_comb begin
+    c_cut_found = 1'b0;
+    c_cut_rec = c_op.rec;
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
+      logic [RecW-1:0] candidate;
+      logic [RecIdxW-1:0] index;
+      candidate = cut_index(32'(c_op.ctx), k);
+      index = RecIdxW'(candidate);
+      if (!c_cut_found && records[index].valid && (records[index].role == FrerAccepted) &&
+          (records[index].seq == c_op.seq) && (records[index].slot == c_op.slot)) begin
+        c_cut_found = 1'b1;
+        c_cut_rec = candidate;
+      end
+    end
+  end
+
+  // Follow a move aside made by the operation leaving the execute stage
+  always_ff @(posedge clk) begin
+    if (d_valid && d_set_aside && (d_rec == c_cut_rec)) begin
+      d_cut_rec <= d_aside;
+    end else begin
+      d_cut_rec <= c_cut_rec;
+    end
+  end
+
   // Match the next row read against the writes it will meet, a cycle early
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,7 +506,15 @@ module gft_frer
 
   // Compare the number with every pending record. A header takes its
   // context's next record as it stands here, after every earlier update.
-  assign d_rec = (d_op.kind == OpHeader) ? rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]) : d_op.rec;
+  always_comb begin
+    if (d_op.kind == OpHeader) begin
+      d_rec = rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]);
+    end else if ((d_op.kind == OpCut) && d_op.flag) begin
+      d_rec = d_cut_rec;
+    end else begin
+      d_rec = d_op.rec;
+    end
+  end
   assign self_rec = records[RecIdxW'(d_rec)];
 
   assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && d_op.has_row && self_rec.valid &&

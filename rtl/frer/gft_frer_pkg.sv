@@ -101,6 +101,7 @@ package gft_frer_pkg;
     logic [StreamW-1:0]     stream;
     logic [CtxW-1:0]        ctx;
     logic [FrerRecIdxW-1:0] rec;
+    logic                   slot;
     logic                   flag;
     logic [SeqW-1:0]        seq;
     gft_frer_req_t          req;

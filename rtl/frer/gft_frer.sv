@@ -141,10 +141,15 @@ module gft_frer
   logic ram_re;
   logic [RowW-1:0] ram_rdata;
 
-  // Record of a commit, found a stage ahead
+  // Records of the next operation, found a stage ahead
   logic c_cut_found;
   logic [RecW-1:0] c_cut_rec;
-  logic [RecW-1:0] d_cut_rec;
+  logic [RecW-1:0] c_rec;
+  logic [RecW-1:0] c_alloc_next;
+  logic [RecW-1:0] c_aside[FrerAsidePerCtx];
+  logic [FrerAsidePerCtx-1:0] c_aside_free;
+  logic [RecW-1:0] d_aside_at[FrerAsidePerCtx];
+  logic [FrerAsidePerCtx-1:0] d_aside_open;
 
   // Execute stage signals
   logic [RecW-1:0] d_rec;
@@ -153,6 +158,7 @@ module gft_frer
   logic [RecW-1:0] d_aside;
   logic d_aside_free;
   logic d_set_aside;
+  logic d_release_cut;
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
@@ -340,12 +346,14 @@ module gft_frer
       a_op.req = gft_frer_req_t'(req);
       a_op.ctx = (32'(req.ctx) < NumCtx) ? req.ctx : '0;
       a_op.stream = req.stream;
+      a_op.seq = req.seq;
       a_op.has_row = req.stream_valid && !req.discard && !clearing &&
           (32'(req.stream) < NumStreams);
     end else if (expire_take) begin
       a_op.kind = OpCut;
       a_op.rec = expire_rec;
       a_op.stream = records[RecIdxW'(expire_rec)].stream;
+      a_op.seq = records[RecIdxW'(expire_rec)].seq;
     end else if (cut_take) begin
       a_op.kind = OpCut;
       a_op.ctx = cut_msg.ctx;
@@ -361,6 +369,7 @@ module gft_frer
       a_op.rec = rec_index(32'(grant_index), end_k[CtxIdxW'(grant_index)]);
       a_op.flag = end_msg[CtxIdxW'(grant_index)].good;
       a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.seq = records[RecIdxW'(a_op.rec)].seq;
       a_op.has_row = 1'b1;
     end else if (grant_index < ReqW'(TblReq) && grant != '0) begin
       a_op.kind = OpDone;
@@ -368,6 +377,7 @@ module gft_frer
       a_op.rec = rec_index(32'(grant_index) - NumCtx, done_k[CtxIdxW'(grant_index-ReqW'(NumCtx))]);
       a_op.flag = done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].admitted;
       a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.seq = records[RecIdxW'(a_op.rec)].seq;
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
@@ -469,12 +479,49 @@ module gft_frer
     end
   end
 
-  // Follow a move aside made by the operation leaving the execute stage
-  always_ff @(posedge clk) begin
-    if (d_valid && d_set_aside && (d_rec == c_cut_rec)) begin
-      d_cut_rec <= d_aside;
+  // Name the record and the free places aside of the next operation. A
+  // header takes its context's next record as it stands after every earlier
+  // update, which the operation leaving the execute stage can still move.
+  always_comb begin
+    if (c_op.kind == OpHeader) begin
+      c_rec = rec_index(32'(c_op.ctx), alloc_k[CtxIdxW'(c_op.ctx)]);
+    end else if ((c_op.kind == OpCut) && c_op.flag) begin
+      c_rec = c_cut_rec;
     end else begin
-      d_cut_rec <= c_cut_rec;
+      c_rec = c_op.rec;
+    end
+    c_alloc_next = rec_index(32'(c_op.ctx), next_k(alloc_k[CtxIdxW'(c_op.ctx)]));
+    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+      c_aside[j] = aside_index(32'(c_op.ctx), j);
+      c_aside_free[j] = !records[RecIdxW'(c_aside[j])].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_rec <= '0;
+      d_aside_open <= '0;
+      for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+        d_aside_at[j] <= '0;
+      end
+    end else begin
+      if ((c_op.kind == OpHeader) && d_valid && (d_op.kind == OpHeader) && d_alloc &&
+          (d_op.ctx == c_op.ctx)) begin
+        d_rec <= c_alloc_next;
+      end else if ((c_op.kind == OpCut) && c_op.flag && d_valid && d_set_aside &&
+                   (d_rec == c_cut_rec)) begin
+        d_rec <= d_aside;
+      end else begin
+        d_rec <= c_rec;
+      end
+      for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+        d_aside_at[j] <= c_aside[j];
+        if (c_aside_free[j]) begin
+          d_aside_open[j] <= !(d_valid && d_set_aside && (d_aside == c_aside[j]));
+        end else begin
+          d_aside_open[j] <= d_release_cut && (d_rec == c_aside[j]);
+        end
+      end
     end
   end
 
@@ -504,17 +551,7 @@ module gft_frer
     end
   end
 
-  // Compare the number with every pending record. A header takes its
-  // context's next record as it stands here, after every earlier update.
-  always_comb begin
-    if (d_op.kind == OpHeader) begin
-      d_rec = rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]);
-    end else if ((d_op.kind == OpCut) && d_op.flag) begin
-      d_rec = d_cut_rec;
-    end else begin
-      d_rec = d_op.rec;
-    end
-  end
+  // Compare the number with every pending record
   assign self_rec = records[RecIdxW'(d_rec)];
 
   assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && d_op.has_row && self_rec.valid &&
@@ -531,11 +568,11 @@ module gft_frer
   // Move a record that starts its wait to a free place aside, so that its
   // place in the ring serves the next headers
   always_comb begin
-    d_aside = aside_index(32'(d_op.ctx), 0);
+    d_aside = d_aside_at[0];
     d_aside_free = 1'b0;
     for (int j = FrerAsidePerCtx - 1; j >= 0; j--) begin
-      if (!records[RecIdxW'(aside_index(32'(d_op.ctx), j))].valid) begin
-        d_aside = aside_index(32'(d_op.ctx), j);
+      if (d_aside_open[j]) begin
+        d_aside = d_aside_at[j];
         d_aside_free = 1'b1;
       end
     end
@@ -543,14 +580,15 @@ module gft_frer
 
   assign d_set_aside = d_cut_wait && d_aside_free;
 
+  // A commit or an expiry that releases a waiting record
+  assign d_release_cut = d_valid && (d_op.kind == OpCut) && self_rec.valid &&
+      (self_rec.state == RecCut) && (d_cut_live || !d_op.flag);
+
+  // The stream and number of a record are read at issue, because they stay
+  // fixed while it is pending, and keep the record lookup off this stage
   always_comb begin
-    if (d_op.kind == OpHeader) begin
-      key_stream = d_op.req.stream;
-      key_seq = d_op.req.seq;
-    end else begin
-      key_stream = self_rec.stream;
-      key_seq = self_rec.seq;
-    end
+    key_stream = d_op.stream;
+    key_seq = d_op.seq;
     for (int unsigned i = 0; i < NumRec; i++) begin
       match[i] = records[i].valid && (records[i].stream == key_stream) &&
           (records[i].seq == key_seq) &&
@@ -578,7 +616,6 @@ module gft_frer
       .match_multi (match_multi),
       .partner_lost(partner_lost),
       .self_valid  (self_rec.valid),
-      .self_seq    (self_rec.seq),
       .self_state  (self_rec.state),
       .self_committed(self_rec.committed),
       .self_parked (self_rec.role == FrerParked),
@@ -775,6 +812,20 @@ module gft_frer
   // Every record has an index in the operation
   if (NumRec > (1 << RecW)) begin : g_record_index
     $error("gft_frer: %0d records do not fit a %0d-bit record index", NumRec, RecW);
+  end
+
+  // Records chosen a stage ahead agree with the records as they stand
+  header_record :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid && (d_op.kind == OpHeader) |->
+      d_rec == rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]))
+  else $error("gft_frer: header of context %0d given record %0d", d_op.ctx, d_rec);
+
+  for (genvar j = 0; j < FrerAsidePerCtx; j++) begin : g_aside
+    aside_open_is_free :
+    assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_aside_open[j] |->
+        !records[RecIdxW'(d_aside_at[j])].valid &&
+        (d_aside_at[j] == aside_index(32'(d_op.ctx), j)))
+    else $error("gft_frer: place aside %0d of context %0d taken as free", j, d_op.ctx);
   end
 
   // Both places aside of a context in use

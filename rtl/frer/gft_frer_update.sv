@@ -24,7 +24,6 @@ module gft_frer_update
     input  logic                            match_multi,
     input  logic                            partner_lost,
     input  logic                            self_valid,
-    input  logic                [ SeqW-1:0] self_seq,
     input  gft_frer_rec_state_e             self_state,
     input  logic                            self_committed,
     input  logic                            self_parked,
@@ -94,7 +93,8 @@ module gft_frer_update
   // Latent error test
   logic [31:0] balance;
   logic [31:0] balance_change;
-  logic [31:0] change_size;
+  logic [31:0] limit;
+  logic over_limit;
   logic test_due;
   logic reset_due;
 
@@ -103,6 +103,20 @@ module gft_frer_update
 
   logic is_recover;
   logic header_recover;
+
+  // Add a step of at most SeqW bits to a counter. The upper part is
+  // incremented from the row alone and only selected by the late carry, to
+  // keep the 64-bit carry out of the cycle.
+  function automatic logic [FrerCounterW-1:0] count_up(logic [FrerCounterW-1:0] value,
+                                                       logic [SeqW-1:0] step);
+    logic [SeqW:0] low;
+    logic [FrerCounterW-SeqW-1:0] high;
+    logic [FrerCounterW-SeqW-1:0] high_next;
+    low = {1'b0, value[SeqW-1:0]} + {1'b0, step};
+    high = value[FrerCounterW-1:SeqW];
+    high_next = high + 1'b1;
+    return {low[SeqW] ? high_next : high, low[SeqW-1:0]};
+  endfunction
 
   function automatic logic [CountW-1:0] ones(logic [HistW-1:0] bits);
     logic [CountW-1:0] count;
@@ -120,7 +134,7 @@ module gft_frer_update
 
   // Place the number against the recovery number
   always_comb begin
-    seq = (op.kind == OpHeader) ? op.req.seq : self_seq;
+    seq = op.seq;
     delta = seq - row.recovery;
     behind = row.recovery - seq;
     ahead = !delta[SeqW-1] && (delta != '0);
@@ -158,7 +172,10 @@ module gft_frer_update
     balance = row.counters[CntPassed][31:0] * 32'(row.cfg.latent_paths - 3'd1) -
         row.counters[CntDiscarded][31:0];
     balance_change = balance - row.latent_base;
-    change_size = balance_change[31] ? -balance_change : balance_change;
+    // Compare against both signs at once rather than negate first
+    limit = 32'(row.cfg.latent_difference);
+    over_limit = balance_change[31] ? ($signed(balance_change) < -$signed(limit)) :
+        (balance_change > limit);
     test_due = (row.cfg.latent_period != '0) &&
         ((latent_time - row.latent_test_at) >= row.cfg.latent_period);
     reset_due = (row.cfg.latent_reset_period != '0) &&
@@ -304,7 +321,7 @@ module gft_frer_update
           end
           if (row.cfg.latent_en && test_due) begin
             next.latent_test_at = latent_time;
-            if (change_size > 32'(row.cfg.latent_difference)) begin
+            if (over_limit) begin
               increment[CntLatent] = 1;
               latent_error = 1'b1;
             end
@@ -321,7 +338,7 @@ module gft_frer_update
 
     // Count final outcomes
     for (int unsigned c = 0; c < FrerCounters; c++) begin
-      next.counters[c] = next.counters[c] + FrerCounterW'(increment[c]);
+      next.counters[c] = count_up(next.counters[c], increment[c]);
     end
 
     // Take back the lost count of a number committed behind the window, but

@@ -1247,6 +1247,80 @@ module tb_frer;
     $display("tb_frer: %0d good numbers rogue after a run lost on both paths", past_newest);
   endtask
 
+  // Headers in consecutive cycles, one per context given
+  task automatic header_burst(input int unsigned ctxs[], input bit slots[], input int unsigned s,
+                              input bit [15:0] seqs[]);
+    header_port.get(1);
+    @(negedge clk);
+    while (cycle < last_header + 2) @(negedge clk);
+    foreach (ctxs[i]) begin
+      req_valid = 1'b1;
+      req = '0;
+      req.ctx = CtxW'(ctxs[i]);
+      req.slot = slots[i];
+      req.port = PortW'(ctxs[i]);
+      req.stream_valid = 1'b1;
+      req.stream = StreamW'(s);
+      req.rtag = 1'b1;
+      req.seq = seqs[i];
+      rsp_seen[2*ctxs[i]+slots[i]] = 0;
+      in_slot[2*ctxs[i]+slots[i]].stream = s;
+      in_slot[2*ctxs[i]+slots[i]].seq = seqs[i];
+      verdict_seen[2*ctxs[i]+slots[i]] = 0;
+      last_header = cycle;
+      @(negedge clk);
+      // Keep the answer of the header sent Latency cycles before
+    end
+    req_valid = 1'b0;
+    header_port.put(1);
+    repeat (Latency) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Headers of one stream back to back, as cut-through classes send them:
+  // each must see the row and records the one before it left
+  task automatic case_back_to_back(input int unsigned s, input int unsigned split);
+    int unsigned ctxs[];
+    bit slots[];
+    bit [15:0] seqs[];
+    bit pass;
+    $display("tb_frer: headers of one stream in consecutive cycles");
+    write_stream(s, 3, fit(8));
+    write_stream(split, 2, 0, 6);
+
+    // One number on three paths: accepted, parked, then two records found
+    ctxs = '{0, 1, 2};
+    slots = '{next_slot(0), next_slot(1), next_slot(2)};
+    seqs = '{16'd20, 16'd20, 16'd20};
+    header_burst(ctxs, slots, s, seqs);
+    finish(0, slots[0], 1, 1, pass);
+    check(pass, "first copy of 20 passes");
+    finish(1, slots[1], 1, 1, pass);
+    check(!pass, "parked copy of 20 discarded");
+
+    // Two new numbers: both accepted, the second against the first's newest
+    ctxs = '{0, 1};
+    slots = '{next_slot(0), next_slot(1)};
+    seqs = '{16'd21, 16'd22};
+    header_burst(ctxs, slots, s, seqs);
+    finish(0, slots[0], 1, 1, pass);
+    check(pass, "21 passes");
+    finish(1, slots[1], 1, 1, pass);
+    check(pass, "22 passes");
+
+    // The other paths' copies, back to back, are duplicates
+    ctxs = '{2, 1};
+    slots = '{next_slot(2), next_slot(1)};
+    seqs = '{16'd22, 16'd21};
+    header_burst(ctxs, slots, s, seqs);
+
+    // Split numbers drawn back to back follow each other
+    ctxs = '{0, 1, 2};
+    slots = '{next_slot(0), next_slot(1), next_slot(2)};
+    header_burst(ctxs, slots, split, seqs);
+    settle();
+  endtask
+
   // Decision of a copy whose frame cuts through
   task automatic cut_decision(input int unsigned ctx, input bit slot, input bit [15:0] seq);
     @(negedge clk);
@@ -1573,6 +1647,7 @@ module tb_frer;
     case_bad_number(9);
     case_two_pending(10);
     case_reset_timer(11);
+    case_back_to_back(3, 2);
     // Numbers two ahead are rogue with a history of 2
     if (MaxH >= 4) case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);

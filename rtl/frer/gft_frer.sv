@@ -832,10 +832,11 @@ module gft_frer
   aside_full :
   cover property (@(posedge clk) disable iff (!rst_n) d_valid && d_cut_wait && !d_aside_free);
 
-  // Headers come at most every second cycle
-  header_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid)
-  else $error("gft_frer: headers in consecutive cycles");
+  // Headers of one stream in consecutive cycles, served by the bypass
+  header_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      d_valid && c_valid && (d_op.kind == OpHeader) && (c_op.kind == OpHeader) &&
+      d_op.has_row && c_op.has_row && (c_op.stream == d_op.stream));
 
   header_context :
   assert property (@(posedge clk) disable iff (!rst_n)

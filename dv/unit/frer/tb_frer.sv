@@ -1541,6 +1541,62 @@ module tb_frer;
     settle();
   endtask
 
+  // Longest path to a cut-through commit after its stored frame's end, in
+  // cycles from the end's execute stage to the commit's issue: a delay line
+  // of 64, one into the egress FIFO, eight pops at most 3 cycles apart, 3 to
+  // report, and 200 for the commit queue on 16 ports, less the 3 stages from
+  // the end's issue to its execute stage
+  localparam int unsigned CutPathLongest = 64 + 1 + 8 * 3 + 3 + 200 - 3;
+
+  // A stored frame fails and its good cut-through copy takes the longest path
+  task automatic case_cut_longest(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    longint unsigned end_at;
+    longint unsigned cut_at;
+    $display("tb_frer: cut-through commit at the end of the longest path");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd110);
+    cut_decision(0, a, 16'd110);
+    b = next_slot(1);
+    header(1, b, s, 16'd110);
+    expect_role(1, b, FrerParked, DropNone, "other path's 110 parked");
+
+    // Take the failed end and note its issue cycle
+    @(negedge clk);
+    end_valid[0] = 1'b1;
+    end_msg[0].ctx = CtxW'(0);
+    end_msg[0].slot = a;
+    end_msg[0].good = 1'b0;
+    forever begin
+      #1;
+      if (end_ready[0]) break;
+      @(negedge clk);
+    end
+    end_at = cycle;
+    @(negedge clk);
+    end_valid[0] = 1'b0;
+
+    // The parked copy ends good meanwhile and waits
+    fork
+      send_end(1, b, 1);
+    join_none
+    while (cycle < end_at + 3 + CutPathLongest - 1) @(negedge clk);
+    check(!verdict_seen[2+b], "parked 110 held until the commit");
+    cut_good(0, a, 16'd110);
+    cut_at = cycle - 1;
+    check(cut_at == end_at + 3 + CutPathLongest, $sformatf(
+          "commit taken %0d cycles after the end's execute stage", cut_at - end_at - 3));
+    wait_verdict(1, b, pass);
+    check(!pass, "parked 110 discarded after the late commit");
+    settle();
+    expect_counter(s, 0, 1, "110 committed by its cut-through copy at the end of the path");
+    expect_counter(s, 1, 1, "parked 110 discarded");
+  endtask
+
   // A parked copy's held end and two more frames of its context
   task automatic case_three_frames(input int unsigned s);
     bit a;
@@ -1676,6 +1732,7 @@ module tb_frer;
     case_three_frames(NumStreams - 1);
     case_cut_wait_ring(NumStreams - 3);
     case_cut_after_end(NumStreams - 4);
+    case_cut_longest(NumStreams - 5);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

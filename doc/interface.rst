@@ -1123,22 +1123,58 @@ commits nothing.
 The stored frame usually ends before its cut-through copies leave. When it
 ends bad, truncated, refused or over max SDU, or none of its stored copies
 is admitted, and the number is not yet committed, its record is kept for
-192 cycles after its end or done message is taken. That is longer than any
-cut-through copy takes to leave. The first good cut-through copy in that
-time commits the number and releases the record. Otherwise the record is
-released at the end of that time without a commit, and a parked copy of
-the number then passes at its good end. A copy of the number from another
-path that arrives while the record is kept is parked and waits for that
-outcome.
+289 cycles after its end or done message is taken. That is the longest
+time a good cut-through copy of the frame can take to commit (below). The
+first good cut-through copy in that time commits the number and releases
+the record. Otherwise the record is released at the end of that time
+without a commit, and a parked copy of the number then passes at its good
+end. A copy of the number from another path that arrives while the record
+is kept is parked and waits for that outcome.
 
 A kept record leaves its context's ring of three records and is held aside,
 so the next headers of the context find their records free. Each context
-has one such place. A second record of the context that is kept while the
-first is still aside stays in the ring, and a header of a RECOVER stream
-with an R-tag that comes to it there before it is released is discarded
-(``DropFrerDuplicate``) and not counted. That takes two frames of one
-context whose stored frames fail within 192 cycles of each other, and three
-more copies of the context before the second record is released.
+has two such places. A third record of the context that is kept while both
+places are in use stays in the ring, and a header of a RECOVER stream with
+an R-tag that comes to it there before it is released is discarded
+(``DropFrerDuplicate``) and not counted. That takes three frames of one
+context whose stored frames fail within 289 cycles of each other, each with
+a cut-through copy, and three more copies of the context before the third
+record is released.
+
+The wait covers the longest path from the stored end to the commit, which
+the 16-port build gives with ``CT_DELAY`` at 64 and both tags removed. The
+stored end cannot be taken before the frame's last word enters the delay
+line, because the ingress writer receives that word in the same cycle, and
+the wait starts 3 cycles after the end is taken.
+
+======================================  ======  ==============================================
+Step                                    Cycles  Bound
+======================================  ======  ==============================================
+Delay line                              64      The largest D
+Line to the egress FIFO                 1
+Egress FIFO                             24      A good copy has at most 8 words in its FIFO,
+                                                because it is stomped on an overrun, and the
+                                                transmitter takes one at least every 3 cycles
+                                                (25 words in 64 cycles). The start offset A of
+                                                removed tags only fills the FIFO
+Report to FRER                          3       Egress register, commit queue, its output
+Commit queue and FRER issue             200     Below
+Stored end to the start of its wait     -3
+Total                                   289
+======================================  ======  ==============================================
+
+The commit queue keeps one commit for each frame slot of each context (2N)
+and serves them round robin, so a commit waits for at most 2N - 1 = 31
+others. FRER takes a commit in every cycle without a header, a forced
+sweep or an urgent end, and ahead of a record whose wait ran out. In a
+window of T cycles a port starts at most (T + 8) / 53.76 + 1 frames,
+rounded down, which bounds both its headers and its urgent ends (a frame
+with its preamble and gap takes at least 53.76 cycles, and a header event
+comes at most 8 cycles earlier in one frame than in the one before). The
+CPU port adds at most T / 16 + 1 headers at the rate of the RAM access
+budget, and the sweep forces at most T / 8 + 1 cycles. With T = 200 on 16
+ports that is 32 commits, 77 headers, 26 sweeps and 64 urgent ends, 199
+cycles in all.
 
 Counts
 ~~~~~~
@@ -1913,6 +1949,8 @@ number                                  accepted and which is parked is free, an
                                         is not.
 FRER header check against a commit of   The FRER state is a pipelined read-modify-write with a
 the same stream                         bypass, so each sees every earlier update.
+Two FRER headers of one stream in       Taken in the order they come, the second seeing the
+consecutive cycles                      first's update and its record, as if they were apart.
 Cut-through commit against the frame's  Either can be taken first, and the outcome is the same
 stored end                              (see FRER and cut-through).
 Multicast copies against admission      All copies of one frame are judged in one step, each

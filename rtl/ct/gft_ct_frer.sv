@@ -27,6 +27,7 @@ module gft_ct_frer
   logic [FrameW-1:0] pick;
   logic pick_valid;
   logic take;
+  logic [FrameW-1:0] next_first;
 
   // Gather this cycle's good copies; copies of one frame carry one number
   always_comb begin
@@ -42,16 +43,27 @@ module gft_ct_frer
     end
   end
 
-  // Send the lowest waiting frame
+  // Send the first waiting frame from the round-robin pointer, so that a
+  // commit waits for no more than one commit of every other frame
   always_comb begin
+    logic [Frames-1:0] later;
+    logic found_later;
     pick = '0;
     pick_valid = 1'b0;
+    found_later = 1'b0;
     for (int i = Frames - 1; i >= 0; i--) begin
-      if (pending[i]) begin
+      later[i] = (i >= 32'(next_first));
+      if (pending[i] && later[i]) begin
         pick = FrameW'(i);
-        pick_valid = 1'b1;
+        found_later = 1'b1;
       end
     end
+    if (!found_later) begin
+      for (int i = Frames - 1; i >= 0; i--) begin
+        if (pending[i]) pick = FrameW'(i);
+      end
+    end
+    pick_valid = (pending != '0);
   end
 
   assign take = !ct_frer_valid || ct_frer_ready;
@@ -61,6 +73,7 @@ module gft_ct_frer
       pending <= '0;
       ct_frer_valid <= 1'b0;
       ct_frer <= '0;
+      next_first <= '0;
     end else begin
       logic [Frames-1:0] next_pending;
       next_pending = pending;
@@ -71,6 +84,7 @@ module gft_ct_frer
           ct_frer.slot <= pick[0];
           ct_frer.seq <= pending_seq[pick];
           next_pending[pick] = 1'b0;
+          next_first <= (32'(pick) == Frames - 1) ? '0 : pick + 1'b1;
         end
       end
       pending <= next_pending | report;

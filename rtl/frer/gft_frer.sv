@@ -253,10 +253,10 @@ module gft_frer
     expire_req = (expired != '0) && !expire_in_flight;
   end
 
-  // Urgent ends go first, then expiry and cut-through commits, then the
-  // round robin
-  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any;
-  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take && !urgent_any;
+  // Urgent ends go first, then cut-through commits, expiry and the round
+  // robin. A commit goes ahead of an expiry, which only waits the longer.
+  assign cut_take = cut_valid && !req_valid && !sweep_forced && !urgent_any;
+  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any && !cut_valid;
   assign cut_ready = cut_take;
 
   // Round-robin grant from the pointer, only when no header arrives

@@ -59,8 +59,9 @@ package gft_frer_pkg;
   localparam int unsigned FrerMaxRecords = (FrerRecPerCtx + FrerAsidePerCtx) * (2 * MaxPorts + 1);
   localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 
-  // Cycles a record whose stored frame failed waits for a good cut-through copy
-  localparam int unsigned FrerCutHold = 192;
+  // Cycles a record whose stored frame failed waits for a good cut-through
+  // copy, the longest path to its commit on the 16-port build
+  localparam int unsigned FrerCutHold = 289;
   localparam int unsigned FrerCutHoldW = $clog2(FrerCutHold + 1);
 
   // Pending record state: waiting for the end, passed and waiting for the

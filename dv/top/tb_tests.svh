@@ -509,11 +509,13 @@ task automatic t_frer_recover(input int skew, input int loss_pct, input int firs
   int ids[$];
   int both_lost;
   int spacing;
+  // Keep the stream within the table of the 16-stream build
+  int skew_stream = (CFG.num_streams > 30) ? 30 : CFG.num_streams - 1;
   bring_up();
   basic_setup();
   frer_dmac = mac('h0200, 'h0000_0888);
   fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
-  stream_add(30, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  stream_add(skew_stream, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history);
   spacing = 160;
   both_lost = 0;
   for (int i = 0; i < n; i++) begin
@@ -531,7 +533,7 @@ task automatic t_frer_recover(input int skew, input int loss_pct, input int firs
   $display("tb_top: %s skew %0d frames, %0d numbers lost on both paths, %0d delivered", test_name, skew, both_lost,
            tx_frames[Eg]);
   check(tx_frames[Eg] == n - both_lost, $sformatf("%0d delivered, expected %0d", tx_frames[Eg], n - both_lost));
-  frer_stats(30, counters);
+  frer_stats(skew_stream, counters);
 endtask
 
 // Zero skew: one copy of some numbers ends bad, fails admission or exceeds max SDU

@@ -51,7 +51,9 @@ Targets missed
   operation register to its row register. Taking the scheduler's projected
   free time from registered tails of the pending picks removed the large
   build's earlier miss of 4.48 ns. The figures and paths are in
-  ``doc/timing.rst``.
+  ``doc/timing.rst``. FRER's update stage was shortened since, and the
+  FRER unit alone now meets a clock of 11.5 ns on the large build, but the
+  whole switch was not synthesized again.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead, and the guard band is
@@ -90,18 +92,20 @@ Targets missed
 Open faults
 -----------
 
-* The 192 cycles that a FRER record waits for a good cut-through copy,
-  after its stored frame failed, were chosen by reasoning from the largest
-  ``CT_DELAY`` of 64 cycles and the egress FIFO. An assertion in FRER fails
-  when a good cut-through copy comes after its record's wait ran out, and
-  no test has made it fail, but no test drives the longest cut-through
-  path with a failing stored frame.
-* A FRER context holds one record aside for a wait for a cut-through
-  commit. A second record that waits at the same time stays in the ring,
-  and the third copy of the context after it is discarded, so that path
-  loses the number, as the specification states. It needs two failing
-  stored frames of one context within 192 cycles, each with a cut-through
-  copy (``make unit U=frer``, the case of headers while a record waits).
+* The 289 cycles that a FRER record waits for a good cut-through copy are
+  derived in the specification from the longest path to the commit. The
+  commit queue's share of it rests on frames of at least 64 bytes on every
+  port and on the CPU port's injection rate of the RAM access budget, which
+  nothing in the switch enforces. An assertion in FRER fails when a good
+  cut-through copy comes after its record's wait ran out. The ``frer`` unit
+  test drives the longest path at FRER's ports, but no top-level test
+  drives it through the switch.
+* A FRER context holds two records aside for waits for a cut-through
+  commit. A third record that waits while both are in use stays in the
+  ring, and the third copy of the context after it is discarded, so that
+  path loses the number, as the specification states. It needs three
+  failing stored frames of one context within 289 cycles, each with a
+  cut-through copy. Found by reasoning, with no test.
 * A frame already picked but not yet started when a late swap pulls its
   gate's close in can start after the close. The scheduler then ends it at
   once, but its first words leave under the closed gate. Only the frame on
@@ -134,6 +138,14 @@ Open faults
   an error, can therefore end that frame while the ingress writer is still
   closing the one before, and the second end is lost. No test sends such a
   continuation.
+* With a FRER history of 2, a number lost on both paths makes every later
+  number rogue by the rule ahead (the history length or more past N) until
+  the reset timer sets take-any. ``make top TEST=frer_recover_skew
+  CFG=GftCfgSmall`` (skew of one frame, 10% loss on each path, no reset
+  time) delivers 10 of the 298 numbers that at least one path carried, and
+  the FRER counters agree with the reference model, so the switch follows
+  the specification and the rule misses the delivery target at this
+  history. On the 16-port build (history 64) the test passes.
 
 Verification gaps
 -----------------
@@ -190,3 +202,9 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
+
+* FRER's latent error test takes place within 4,096 cycles after it falls
+  due, a bound worked out while headers came at most every second cycle.
+  Headers of cut-through classes can now come in consecutive cycles and
+  hold off the forced sweep for a burst, and the bound was not worked out
+  again.

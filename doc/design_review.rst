@@ -221,3 +221,41 @@ Second review
        waits until the accepted copy's outcome is final. Fixed.
      - ``frer`` unit test, cases ``case_parked_first`` and
        ``case_zero_skew``, and the message model of ``make model``.
+   * - 7
+     - Two stored frames of one context fail within the wait for a
+       cut-through commit, each with a cut-through copy. The second record
+       stays in the ring, and the third copy of the context after it is
+       discarded, so its number is lost if the other path lost it too.
+     - Each context has two places aside. A third such wait still stays in
+       the ring (known issues).
+     - ``frer`` unit test, case of two records of one context waiting for
+       cut-through copies (``case_cut_wait_ring``).
+   * - 8
+     - A good cut-through copy whose commit is taken one or two cycles
+       after its stored frame's failed end finds its record moved aside
+       and commits nothing.
+     - The commit's record is looked up again a stage before execute and
+       follows a move aside. Fixed.
+     - ``frer`` unit test, ``case_cut_after_end``.
+   * - 9
+     - The wait of 192 cycles for a cut-through commit rested on reasoning.
+       On the 16-port build the commit can come 289 cycles after the
+       stored end, because commits of every context share one queue with
+       the headers, forced sweeps and urgent ends.
+     - The wait is 289 cycles, derived in the specification. Commits are
+       served round robin and ahead of records whose wait ran out. The
+       assertion on late commits stays.
+     - ``frer`` unit test, ``case_cut_longest``.
+   * - 10
+     - Headers of cut-through classes can reach FRER in consecutive cycles,
+       two of them of one stream.
+     - The row bypass already serves them. The assertion that headers come
+       at most every second cycle was removed.
+     - ``frer`` unit test, ``case_back_to_back``, and the pipeline model
+       run ``pipe_h3`` of ``make model``.
+   * - 11
+     - With a history of 2, one number lost on both paths makes every
+       later number rogue until the reset timer runs.
+     - Not fixed. The rule ahead follows IEEE 802.1CB, and the delivery
+       target at this history is a known issue.
+     - ``make top TEST=frer_recover_skew CFG=GftCfgSmall``.

@@ -17,7 +17,7 @@ generator, the tick of the last pass and the seven counters. The committed
 state changes only when a copy commits, never at header time.
 
 Each context has a ring of three pending records, taken in the order of
-its headers, and one place aside for a record that waits for a cut-through
+its headers, and two places aside for records that wait for a cut-through
 copy. A record holds the stream, the number, the slot, the role
 (accepted or parked), a state and two flags. The state is waiting for its
 end, passed and waiting for its done message, lost to a partner copy that
@@ -56,7 +56,7 @@ Record state and frame         Verdict and effect
 Waiting, good                  Pass, unless the number is now behind the
                                window (rogue). The record waits for its done
                                message.
-Waiting, bad, cut-through     No pass. The record waits for a cut-through
+Waiting, bad, cut-through      No pass. The record waits for a cut-through
 frame not yet committed        copy.
 Waiting, bad                   No pass. The record is freed, and a junior of
                                this copy becomes accepted.
@@ -110,7 +110,8 @@ Update pipeline
 Every operation passes through one pipeline: a header, an end or done
 message, a cut-through commit, the end of a record's wait for one, a table
 command, or a sweep of one row. The header has priority, then a forced
-sweep, the end of a wait and a cut-through commit. A round-robin arbiter
+sweep, an urgent end message, a cut-through commit and the end of a wait.
+Headers can come in consecutive cycles. A round-robin arbiter
 over the end ports, the done ports and the table port takes any other
 cycle, and a cycle with none of these sweeps the next row.
 
@@ -118,9 +119,11 @@ cycle, and a cycle with none of these sweeps the next row.
 Stage    Work
 =======  ==============================================================
 A        Take the header or the granted message, look up the record's
-         stream
+         stream and number
 B        Read the stream row from ``gft_ram_2p``
-C        Register the read data
+C        Register the read data, and choose the operation's record and
+         its context's free places aside, following the update that
+         stage D makes in the same cycle
 D        Take the newest row (see below), compare the number with every
          pending record, decide, and update the records
 E        Write the row and drive ``rsp``, the verdict or the table answer
@@ -156,7 +159,8 @@ frame has no copy to admit, and its cut-through copy can leave good or
 stomped whatever the stored frame's end. A good cut-through copy is on the
 wire at once, and its commit message is a separate step that can come
 before or after the frame's end and done messages. Any message the current
-state does not expect is an error.
+state does not expect is an error. The message model keeps one place
+aside per context, as the design had before its second.
 
 It checks these properties:
 
@@ -191,7 +195,7 @@ It leaves out the following:
 * Only frames that hold records count as frames behind a parked copy, so a
   frame dropped at header time never gives a parked copy up.
 * The wait for a cut-through copy ends only when no good cut-through copy
-  of the number is still on its way, which stands for the 192 cycles.
+  of the number is still on its way, which stands for the 289 cycles.
 * The ring is turned after every record taken, so that the next record
   is always the first. This merges states that differ only in where the
   ring starts.
@@ -205,11 +209,13 @@ The pipeline model
 
 ``model/frer_pipe.m`` runs stages B to E cycle by cycle with the row RAM,
 the three bypass rows, the pending records and the same paths and writers.
-A cycle either takes a header (at most every second cycle), grants an end
-or done message, takes a cut-through commit, ends a record's wait for one,
-or idles, and the choice is free, so every arbiter order is covered. The
-records, the place aside, the commit messages and the frame ends follow the
-message model. A ghost copy of the committed row is updated at stage D, and stage
+A cycle either takes a header, grants an end or done message, takes a
+cut-through commit, ends a record's wait for one, or idles, and the choice
+is free, so every arbiter order is covered. Headers of the two paths can
+come in consecutive cycles when ``BackToBack`` is set, and then the second
+one's stage D takes its row from the first one's stage E. The records, the
+places aside (``Aside`` of them), the commit messages and the frame ends
+follow the message model. A ghost copy of the committed row is updated at stage D, and stage
 D must see exactly that row. A verdict or response that its writer does not
 expect is an error, and the end-to-end checks of the message model apply.
 
@@ -218,7 +224,7 @@ It leaves out the following:
 * It has one stream, so every bypass compare matches. The stream compare is
   covered by the unit test, where streams share cycles.
 * It has one slot per context, so the ring holds one record besides the
-  place aside, and a parked copy is never given up. It has no table
+  places aside, and a parked copy is never given up. It has no table
   commands and no sweeper.
 * The wait for a cut-through copy ends only when no commit message of the
   number is on its way or in the pipeline.
@@ -235,8 +241,9 @@ Decisions
   one verdict, four cycles after it is taken.
 * A copy whose context's next record is still busy at header time is
   dropped with ``DropFrerDuplicate`` and not counted. A record that starts
-  a wait for a cut-through copy moves aside when the context's place aside
-  is free, so only a second such wait in one context can hold up the ring.
+  a wait for a cut-through copy moves aside when one of the context's two
+  places aside is free, so only a third such wait in one context can hold
+  up the ring.
 * A parked copy is given up when a second frame starts behind its waiting
   end, so a context never holds more than two frames behind it.
 * A number that commits behind the window takes back its lost count only
@@ -302,33 +309,42 @@ Running the models
 with rumur for four threads (``MODEL_THREADS``), compiles it with ``gcc -O2
 -mcx16`` and fails on any error, on a missing tool or when a run passes 300
 seconds. The models are not part of CI. A slot below is one record of a
-context's ring, and every run also has the place aside. One run of ``make
-model`` gave the counts below, on a machine whose load average was near 50
-on 8 cores, so the times vary widely between runs.
+context's ring. One run of ``make model`` gave the counts below, on a
+machine whose load average was between 40 and 60 on 8 cores, so the times
+vary widely between runs.
 
 ==========  ==================================================  =========  ======
 Run         Configuration                                       States     Time
 ==========  ==================================================  =========  ======
-msgs_h4     History 4, skew 3, live window 5, one slot,         530,136    142 s
+msgs_h4     History 4, skew 3, live window 5, one slot,         530,136    160 s
             cut-through
-msgs_h2     History 2, skew 1, live window 3, one slot,         10,968     2 s
+msgs_h2     History 2, skew 1, live window 3, one slot,         10,968     1 s
             cut-through
-msgs_h2_s2  History 2, skew 1, live window 3, two slots,        401,009    72 s
+msgs_h2_s2  History 2, skew 1, live window 3, two slots,        401,009    79 s
             cut-through
-msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,114,543  241 s
+msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,114,543  267 s
             cut-through
-pipe_h2     History 2, skew 1, live window 3, one slot,         2,389,879  265 s
-            cut-through, at most two records in use on both
-            paths, no number lost on both paths
-pipe_h3     History 3, skew 2, live window 4, one slot, no      312,547    20 s
-            cut-through
+pipe_h2     History 2, skew 1, live window 3, one slot, one     2,389,879  180 s
+            place aside, cut-through, at most two records in
+            use on both paths, no number lost on both paths,
+            headers at most every second cycle
+pipe_h3     History 3, skew 2, live window 4, one slot, no      318,812    24 s
+            cut-through, headers in consecutive cycles
 ==========  ==================================================  =========  ======
 
 Each run covers every order of the steps that its configuration allows.
 The runs with three and two slots have the shortest history, so the rogue
 rule ahead of a longer window is checked with one slot only (``msgs_h4``).
 No run has more than one stream, two paths or one copy per path on its
-wire.
+wire. The message model runs have one place aside per context.
+
+Two more runs of ``pipe_h2``'s configuration passed 300 seconds on the same
+machine and are therefore not in ``make model``. They were run by hand from
+copies of ``model/frer_pipe.m`` with the constants set, built and compiled
+as the script does. With headers in consecutive cycles (``BackToBack``
+set) it found no error in 2,418,767 states and 488 s, and with two places
+aside (``Aside`` 2) it found no error in 3,770,807 states and 483 s. No run
+has both at once.
 
 A run of the pipeline model with the cut-through commit, the place aside
 and three records in use had explored more than 10 million states when it

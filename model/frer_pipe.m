@@ -10,14 +10,16 @@ const
   CutThrough : 1;
   MaxRecords : 4;
   BothLost : 1;
+  Aside : 2;
+  BackToBack : 1;
 
 type
   seq_t : 0 .. SeqSpace - 1;
   dist_t : -HalfSpace .. HalfSpace - 1;
   path_t : scalarset(2);
   slot_t : 0 .. Slots - 1;
-  -- records of a context: its ring, then its place aside (Slots)
-  rec_t : 0 .. Slots;
+  -- records of a context: its ring, then its places aside
+  rec_t : 0 .. Slots + Aside - 1;
 
   -- Writer of one frame slot of a path's context
   writer_phase_t : enum {
@@ -314,20 +316,25 @@ end;
 -- context's place aside when that is free, with its commit message if one
 -- is on its way, so that its place in the ring serves the next headers
 procedure set_aside(p : path_t; s : rec_t);
+var moved : boolean;
 begin
-  if s < Slots & !pending[p][Slots].valid then
-    assert !cut[p][Slots].valid "commit message aside without its record";
-    pending[p][Slots] := pending[p][s];
-    cut[p][Slots] := cut[p][s];
-    free_pending(p, s);
-    cut[p][s].valid := false;
-    undefine cut[p][s].seq;
-  endif;
+  moved := false;
+  for a : Slots .. Slots + Aside - 1 do
+    if s < Slots & !moved & !pending[p][a].valid then
+      assert !cut[p][a].valid "commit message aside without its record";
+      pending[p][a] := pending[p][s];
+      cut[p][a] := cut[p][s];
+      free_pending(p, s);
+      cut[p][s].valid := false;
+      undefine cut[p][s].seq;
+      moved := true;
+    endif;
+  endfor;
 end;
 
 -- Execute stage: one operation against the row and the records
 procedure execute(var op : op_t; var row : row_t; var result : result_t);
-var matches : 0 .. 2 * Slots + 2;
+var matches : 0 .. 2 * (Slots + Aside);
     partner_lost : boolean;
     seen : boolean;
     d : dist_t;
@@ -474,8 +481,8 @@ end;
 
 -- Records in use on both paths, which a run may bound to keep its state
 -- count down
-function records_in_use() : 0 .. 2 * Slots + 2;
-var count : 0 .. 2 * Slots + 2;
+function records_in_use() : 0 .. 2 * (Slots + Aside);
+var count : 0 .. 2 * (Slots + Aside);
 begin
   count := 0;
   for q : path_t do
@@ -490,10 +497,11 @@ end;
 
 -- A header waits while its slot's record is busy with anything but a wait
 -- for a cut-through copy, because those outcomes come within a few cycles
--- and a frame takes longer
+-- and a frame takes longer. Headers of the two paths come in consecutive
+-- cycles only where BackToBack is set.
 function header_possible(p : path_t) : boolean;
 begin
-  return records_in_use() < MaxRecords & !header_last & wire[p].full & writer[p][next_slot[p]].phase = WIdle &
+  return records_in_use() < MaxRecords & (BackToBack = 1 | !header_last) & wire[p].full & writer[p][next_slot[p]].phase = WIdle &
          (!pending[p][next_slot[p]].valid | pending[p][next_slot[p]].state = RecCut);
 end;
 
@@ -512,7 +520,7 @@ begin
 end;
 
 -- The wait of a record for a cut-through copy can end once no such copy is
--- still coming, which stands for its 192 cycles
+-- still coming, which stands for its 289 cycles
 function wait_may_end(p : path_t; s : rec_t) : boolean;
 begin
   return pending[p][s].valid & pending[p][s].state = RecCut &
@@ -643,7 +651,7 @@ ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
 
     -- issue
     clear_op(op);
-    header_last := false;
+    header_last := (choice = 1) & (BackToBack = 0);
     switch choice
     case 1:
       s := next_slot[p];
@@ -659,7 +667,6 @@ ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
       wire[p].full := false;
       undefine wire[p].seq;
       writer[p][s].phase := WHeader;
-      header_last := true;
     case 2:
       s := end_slot[p];
       next_end(p, s);

@@ -113,6 +113,14 @@ figure.
      - 0.05
      - 0.02
      - 0.03
+   * - ``gft_frer`` at 11.5 ns
+     - Not run
+     - Not run
+     - 0.004
+   * - ``gft_frer`` at 11.5 ns, before the shorter update stage
+     - Not run
+     - Not run
+     - -0.59
    * - ``gft_buf_arb``
      - 5.93
      - 5.93
@@ -217,6 +225,26 @@ figure.
      - 0.47
      - 0.08
      - 0.57
+
+The two rows at 11.5 ns measure how much of the cycle FRER really needs,
+because a run at 12.5 ns spends any spare time on area. They were made
+with a copy of ``syn/unit.sdc`` whose clock period is 11.5 ns::
+
+    make synth-one SYNTH_TOP=gft_frer CFG=GftCfgLarge SYNTH_SDC=<that copy>
+
+Before the change the unit missed 11.5 ns by 0.59 ns, so it had about
+0.4 ns of real slack at 12.5 ns, and its latest path ran from the
+operation register through the window update into the 64-bit out-of-order
+counter. The update stage now takes a record's stream and number from the
+issue stage, chooses the operation's record and free places aside a stage
+earlier, adds a counter's step to its low 16 bits while the upper bits are
+incremented from the row alone, and compares the latent balance against
+both signs without negating it. The unit then meets 11.5 ns, so it keeps
+at least 1 ns at 12.5 ns, and its latest path runs from the row bypass
+through the header decision into the records. The decrement that takes
+back a lost count is still a 64-bit carry, but it starts from the row and
+runs beside the longer update. Only the large build of ``gft_frer`` was
+measured again, and the other figures of the table are from earlier runs.
 
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not

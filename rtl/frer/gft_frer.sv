@@ -933,6 +933,24 @@ module gft_frer
   assert property (@(posedge clk) disable iff (!rst_n) cut_take && !cut_hit |-> !late_cut)
   else $error("gft_frer: cut-through copy of number %0d came after its wait ran out", cut_msg.seq);
 
+  // Check again at execute, for a commit issued while its record's expiry
+  // was still in the pipeline
+  logic d_late_cut;
+
+  always_comb begin
+    d_late_cut = 1'b0;
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
+      logic [RecIdxW-1:0] index;
+      index = RecIdxW'(cut_index(32'(d_op.ctx), k));
+      if (expired_once[index] && (expired_seq[index] == d_op.seq)) d_late_cut = 1'b1;
+    end
+  end
+
+  cut_within_wait_execute :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && (d_op.kind == OpCut) && d_op.flag && d_op.has_row && !d_cut_live |-> !d_late_cut)
+  else $error("gft_frer: cut-through copy of number %0d met its record's expiry", d_op.seq);
+
   bypass_matches_writes :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |->
       (d_from_e == (e_write && (e_stream == d_op.stream))) &&

@@ -108,7 +108,7 @@ figure.
    * - ``gft_frer``
      - 0.01
      - 0.08
-     - 0.05
+     - 0.14
    * - ``gft_frer_update``
      - 0.05
      - 0.02
@@ -244,7 +244,9 @@ at least 1 ns at 12.5 ns, and its latest path runs from the row bypass
 through the header decision into the records. The decrement that takes
 back a lost count is still a 64-bit carry, but it starts from the row and
 runs beside the longer update. Only the large build of ``gft_frer`` was
-measured again, and the other figures of the table are from earlier runs.
+measured again, at 11.5 ns and at 12.5 ns (0.14 ns after the change and
+0.16 ns before it, both with the spare time spent on area), and the other
+figures of the table are from earlier runs.
 
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not

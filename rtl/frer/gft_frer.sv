@@ -54,7 +54,8 @@ module gft_frer
 );
 
   localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
-  localparam int unsigned NumRec = NumRing + NumCtx;
+  localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumCtx;
+  localparam int unsigned CutPlaces = FrerRecPerCtx + FrerAsidePerCtx;
   localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
@@ -140,12 +141,24 @@ module gft_frer
   logic ram_re;
   logic [RowW-1:0] ram_rdata;
 
+  // Records of the next operation, found a stage ahead
+  logic c_cut_found;
+  logic [RecW-1:0] c_cut_rec;
+  logic [RecW-1:0] c_rec;
+  logic [RecW-1:0] c_alloc_next;
+  logic [RecW-1:0] c_aside[FrerAsidePerCtx];
+  logic [FrerAsidePerCtx-1:0] c_aside_free;
+  logic [RecW-1:0] d_aside_at[FrerAsidePerCtx];
+  logic [FrerAsidePerCtx-1:0] d_aside_open;
+
   // Execute stage signals
   logic [RecW-1:0] d_rec;
   logic d_cut_live;
   logic d_cut_wait;
   logic [RecW-1:0] d_aside;
+  logic d_aside_free;
   logic d_set_aside;
+  logic d_release_cut;
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
@@ -174,14 +187,15 @@ module gft_frer
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
   endfunction
 
-  // The record aside of each context follows every ring
-  function automatic logic [RecW-1:0] aside_index(int unsigned ctx);
-    return RecW'(NumRing + ctx);
+  // The places aside of each context follow every ring
+  function automatic logic [RecW-1:0] aside_index(int unsigned ctx, int unsigned j);
+    return RecW'(NumRing + FrerAsidePerCtx * ctx + j);
   endfunction
 
-  // Records a cut-through commit can name: the ring, then the record aside
+  // Records a cut-through commit can name: the ring, then the places aside
   function automatic logic [RecW-1:0] cut_index(int unsigned ctx, int unsigned k);
-    return (k == FrerRecPerCtx) ? aside_index(ctx) : rec_index(ctx, FrerRecKW'(k));
+    return (k >= FrerRecPerCtx) ? aside_index(ctx, k - FrerRecPerCtx) :
+        rec_index(ctx, FrerRecKW'(k));
   endfunction
 
   function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
@@ -213,7 +227,7 @@ module gft_frer
   always_comb begin
     cut_hit = 1'b0;
     cut_rec = '0;
-    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
       logic [RecW-1:0] candidate;
       logic [RecIdxW-1:0] index;
       candidate = cut_index(32'(cut_msg.ctx), k);
@@ -239,10 +253,10 @@ module gft_frer
     expire_req = (expired != '0) && !expire_in_flight;
   end
 
-  // Urgent ends go first, then expiry and cut-through commits, then the
-  // round robin
-  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any;
-  assign cut_take = cut_valid && !req_valid && !sweep_forced && !expire_take && !urgent_any;
+  // Urgent ends go first, then cut-through commits, expiry and the round
+  // robin. A commit goes ahead of an expiry, which only waits the longer.
+  assign cut_take = cut_valid && !req_valid && !sweep_forced && !urgent_any;
+  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any && !cut_valid;
   assign cut_ready = cut_take;
 
   // Round-robin grant from the pointer, only when no header arrives
@@ -332,16 +346,19 @@ module gft_frer
       a_op.req = gft_frer_req_t'(req);
       a_op.ctx = (32'(req.ctx) < NumCtx) ? req.ctx : '0;
       a_op.stream = req.stream;
+      a_op.seq = req.seq;
       a_op.has_row = req.stream_valid && !req.discard && !clearing &&
           (32'(req.stream) < NumStreams);
     end else if (expire_take) begin
       a_op.kind = OpCut;
       a_op.rec = expire_rec;
       a_op.stream = records[RecIdxW'(expire_rec)].stream;
+      a_op.seq = records[RecIdxW'(expire_rec)].seq;
     end else if (cut_take) begin
       a_op.kind = OpCut;
       a_op.ctx = cut_msg.ctx;
       a_op.rec = cut_rec;
+      a_op.slot = cut_msg.slot;
       a_op.seq = cut_msg.seq;
       a_op.flag = 1'b1;
       a_op.stream = records[RecIdxW'(cut_rec)].stream;
@@ -352,6 +369,7 @@ module gft_frer
       a_op.rec = rec_index(32'(grant_index), end_k[CtxIdxW'(grant_index)]);
       a_op.flag = end_msg[CtxIdxW'(grant_index)].good;
       a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.seq = records[RecIdxW'(a_op.rec)].seq;
       a_op.has_row = 1'b1;
     end else if (grant_index < ReqW'(TblReq) && grant != '0) begin
       a_op.kind = OpDone;
@@ -359,6 +377,7 @@ module gft_frer
       a_op.rec = rec_index(32'(grant_index) - NumCtx, done_k[CtxIdxW'(grant_index-ReqW'(NumCtx))]);
       a_op.flag = done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].admitted;
       a_op.stream = records[RecIdxW'(a_op.rec)].stream;
+      a_op.seq = records[RecIdxW'(a_op.rec)].seq;
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
@@ -442,6 +461,70 @@ module gft_frer
     d_read <= ram_rdata;
   end
 
+  // Look up the record of a commit again, since an end or done message ahead
+  // of it can have moved that record aside after the issue stage
+  always_comb begin
+    c_cut_found = 1'b0;
+    c_cut_rec = c_op.rec;
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
+      logic [RecW-1:0] candidate;
+      logic [RecIdxW-1:0] index;
+      candidate = cut_index(32'(c_op.ctx), k);
+      index = RecIdxW'(candidate);
+      if (!c_cut_found && records[index].valid && (records[index].role == FrerAccepted) &&
+          (records[index].seq == c_op.seq) && (records[index].slot == c_op.slot)) begin
+        c_cut_found = 1'b1;
+        c_cut_rec = candidate;
+      end
+    end
+  end
+
+  // Name the record and the free places aside of the next operation. A
+  // header takes its context's next record as it stands after every earlier
+  // update, which the operation leaving the execute stage can still move.
+  always_comb begin
+    if (c_op.kind == OpHeader) begin
+      c_rec = rec_index(32'(c_op.ctx), alloc_k[CtxIdxW'(c_op.ctx)]);
+    end else if ((c_op.kind == OpCut) && c_op.flag) begin
+      c_rec = c_cut_rec;
+    end else begin
+      c_rec = c_op.rec;
+    end
+    c_alloc_next = rec_index(32'(c_op.ctx), next_k(alloc_k[CtxIdxW'(c_op.ctx)]));
+    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+      c_aside[j] = aside_index(32'(c_op.ctx), j);
+      c_aside_free[j] = !records[RecIdxW'(c_aside[j])].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_rec <= '0;
+      d_aside_open <= '0;
+      for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+        d_aside_at[j] <= '0;
+      end
+    end else begin
+      if ((c_op.kind == OpHeader) && d_valid && (d_op.kind == OpHeader) && d_alloc &&
+          (d_op.ctx == c_op.ctx)) begin
+        d_rec <= c_alloc_next;
+      end else if ((c_op.kind == OpCut) && c_op.flag && d_valid && d_set_aside &&
+                   (d_rec == c_cut_rec)) begin
+        d_rec <= d_aside;
+      end else begin
+        d_rec <= c_rec;
+      end
+      for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+        d_aside_at[j] <= c_aside[j];
+        if (c_aside_free[j]) begin
+          d_aside_open[j] <= !(d_valid && d_set_aside && (d_aside == c_aside[j]));
+        end else begin
+          d_aside_open[j] <= d_release_cut && (d_rec == c_aside[j]);
+        end
+      end
+    end
+  end
+
   // Match the next row read against the writes it will meet, a cycle early
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -468,9 +551,7 @@ module gft_frer
     end
   end
 
-  // Compare the number with every pending record. A header takes its
-  // context's next record as it stands here, after every earlier update.
-  assign d_rec = (d_op.kind == OpHeader) ? rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]) : d_op.rec;
+  // Compare the number with every pending record
   assign self_rec = records[RecIdxW'(d_rec)];
 
   assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && d_op.has_row && self_rec.valid &&
@@ -484,19 +565,30 @@ module gft_frer
       self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
       (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
 
-  // Move a record that starts its wait aside when that record is free, so
-  // that its place in the ring serves the next headers
-  assign d_aside = aside_index(32'(d_op.ctx));
-  assign d_set_aside = d_cut_wait && !records[RecIdxW'(d_aside)].valid;
-
+  // Move a record that starts its wait to a free place aside, so that its
+  // place in the ring serves the next headers
   always_comb begin
-    if (d_op.kind == OpHeader) begin
-      key_stream = d_op.req.stream;
-      key_seq = d_op.req.seq;
-    end else begin
-      key_stream = self_rec.stream;
-      key_seq = self_rec.seq;
+    d_aside = d_aside_at[0];
+    d_aside_free = 1'b0;
+    for (int j = FrerAsidePerCtx - 1; j >= 0; j--) begin
+      if (d_aside_open[j]) begin
+        d_aside = d_aside_at[j];
+        d_aside_free = 1'b1;
+      end
     end
+  end
+
+  assign d_set_aside = d_cut_wait && d_aside_free;
+
+  // A commit or an expiry that releases a waiting record
+  assign d_release_cut = d_valid && (d_op.kind == OpCut) && self_rec.valid &&
+      (self_rec.state == RecCut) && (d_cut_live || !d_op.flag);
+
+  // The stream and number of a record are read at issue, because they stay
+  // fixed while it is pending, and keep the record lookup off this stage
+  always_comb begin
+    key_stream = d_op.stream;
+    key_seq = d_op.seq;
     for (int unsigned i = 0; i < NumRec; i++) begin
       match[i] = records[i].valid && (records[i].stream == key_stream) &&
           (records[i].seq == key_seq) &&
@@ -524,7 +616,6 @@ module gft_frer
       .match_multi (match_multi),
       .partner_lost(partner_lost),
       .self_valid  (self_rec.valid),
-      .self_seq    (self_rec.seq),
       .self_state  (self_rec.state),
       .self_committed(self_rec.committed),
       .self_parked (self_rec.role == FrerParked),
@@ -718,10 +809,34 @@ module gft_frer
   assign tbl_rsp = e_tbl_rsp;
 
 `ifndef SYNTHESIS
-  // Headers come at most every second cycle
-  header_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid)
-  else $error("gft_frer: headers in consecutive cycles");
+  // Every record has an index in the operation
+  if (NumRec > (1 << RecW)) begin : g_record_index
+    $error("gft_frer: %0d records do not fit a %0d-bit record index", NumRec, RecW);
+  end
+
+  // Records chosen a stage ahead agree with the records as they stand
+  header_record :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid && (d_op.kind == OpHeader) |->
+      d_rec == rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]))
+  else $error("gft_frer: header of context %0d given record %0d", d_op.ctx, d_rec);
+
+  for (genvar j = 0; j < FrerAsidePerCtx; j++) begin : g_aside
+    aside_open_is_free :
+    assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_aside_open[j] |->
+        !records[RecIdxW'(d_aside_at[j])].valid &&
+        (d_aside_at[j] == aside_index(32'(d_op.ctx), j)))
+    else $error("gft_frer: place aside %0d of context %0d taken as free", j, d_op.ctx);
+  end
+
+  // Both places aside of a context in use
+  aside_full :
+  cover property (@(posedge clk) disable iff (!rst_n) d_valid && d_cut_wait && !d_aside_free);
+
+  // Headers of one stream in consecutive cycles, served by the bypass
+  header_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      d_valid && c_valid && (d_op.kind == OpHeader) && (c_op.kind == OpHeader) &&
+      d_op.has_row && c_op.has_row && (c_op.stream == d_op.stream));
 
   header_context :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -807,7 +922,7 @@ module gft_frer
 
   always_comb begin
     late_cut = 1'b0;
-    for (int unsigned k = 0; k <= FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
       logic [RecIdxW-1:0] index;
       index = RecIdxW'(cut_index(32'(cut_msg.ctx), k));
       if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;
@@ -817,6 +932,24 @@ module gft_frer
   cut_within_wait :
   assert property (@(posedge clk) disable iff (!rst_n) cut_take && !cut_hit |-> !late_cut)
   else $error("gft_frer: cut-through copy of number %0d came after its wait ran out", cut_msg.seq);
+
+  // Check again at execute, for a commit issued while its record's expiry
+  // was still in the pipeline
+  logic d_late_cut;
+
+  always_comb begin
+    d_late_cut = 1'b0;
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
+      logic [RecIdxW-1:0] index;
+      index = RecIdxW'(cut_index(32'(d_op.ctx), k));
+      if (expired_once[index] && (expired_seq[index] == d_op.seq)) d_late_cut = 1'b1;
+    end
+  end
+
+  cut_within_wait_execute :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_valid && (d_op.kind == OpCut) && d_op.flag && d_op.has_row && !d_cut_live |-> !d_late_cut)
+  else $error("gft_frer: cut-through copy of number %0d met its record's expiry", d_op.seq);
 
   bypass_matches_writes :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |->

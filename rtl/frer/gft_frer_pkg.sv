@@ -50,13 +50,18 @@ package gft_frer_pkg;
   endfunction
 
   // Records per context: a ring for a parked copy's held end and two later
-  // frames, and one record aside for a wait for a cut-through commit
+  // frames, and places aside for waits for a cut-through commit
   localparam int unsigned FrerRecPerCtx = 3;
+  localparam int unsigned FrerAsidePerCtx = 2;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
-  localparam int unsigned FrerRecIdxW = $clog2((FrerRecPerCtx + 1) * (1 << CtxW));
 
-  // Cycles a record whose stored frame failed waits for a good cut-through copy
-  localparam int unsigned FrerCutHold = 192;
+  // Record index wide enough for every record of the largest build
+  localparam int unsigned FrerMaxRecords = (FrerRecPerCtx + FrerAsidePerCtx) * (2 * MaxPorts + 1);
+  localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
+
+  // Cycles a record whose stored frame failed waits for a good cut-through
+  // copy, the longest path to its commit on the 16-port build
+  localparam int unsigned FrerCutHold = 289;
   localparam int unsigned FrerCutHoldW = $clog2(FrerCutHold + 1);
 
   // Pending record state: waiting for the end, passed and waiting for the
@@ -97,6 +102,7 @@ package gft_frer_pkg;
     logic [StreamW-1:0]     stream;
     logic [CtxW-1:0]        ctx;
     logic [FrerRecIdxW-1:0] rec;
+    logic                   slot;
     logic                   flag;
     logic [SeqW-1:0]        seq;
     gft_frer_req_t          req;

@@ -1247,6 +1247,80 @@ module tb_frer;
     $display("tb_frer: %0d good numbers rogue after a run lost on both paths", past_newest);
   endtask
 
+  // Headers in consecutive cycles, one per context given
+  task automatic header_burst(input int unsigned ctxs[], input bit slots[], input int unsigned s,
+                              input bit [15:0] seqs[]);
+    header_port.get(1);
+    @(negedge clk);
+    while (cycle < last_header + 2) @(negedge clk);
+    foreach (ctxs[i]) begin
+      req_valid = 1'b1;
+      req = '0;
+      req.ctx = CtxW'(ctxs[i]);
+      req.slot = slots[i];
+      req.port = PortW'(ctxs[i]);
+      req.stream_valid = 1'b1;
+      req.stream = StreamW'(s);
+      req.rtag = 1'b1;
+      req.seq = seqs[i];
+      rsp_seen[2*ctxs[i]+slots[i]] = 0;
+      in_slot[2*ctxs[i]+slots[i]].stream = s;
+      in_slot[2*ctxs[i]+slots[i]].seq = seqs[i];
+      verdict_seen[2*ctxs[i]+slots[i]] = 0;
+      last_header = cycle;
+      @(negedge clk);
+      // Keep the answer of the header sent Latency cycles before
+    end
+    req_valid = 1'b0;
+    header_port.put(1);
+    repeat (Latency) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Headers of one stream back to back, as cut-through classes send them:
+  // each must see the row and records the one before it left
+  task automatic case_back_to_back(input int unsigned s, input int unsigned split);
+    int unsigned ctxs[];
+    bit slots[];
+    bit [15:0] seqs[];
+    bit pass;
+    $display("tb_frer: headers of one stream in consecutive cycles");
+    write_stream(s, 3, fit(8));
+    write_stream(split, 2, 0, 6);
+
+    // One number on three paths: accepted, parked, then two records found
+    ctxs = '{0, 1, 2};
+    slots = '{next_slot(0), next_slot(1), next_slot(2)};
+    seqs = '{16'd20, 16'd20, 16'd20};
+    header_burst(ctxs, slots, s, seqs);
+    finish(0, slots[0], 1, 1, pass);
+    check(pass, "first copy of 20 passes");
+    finish(1, slots[1], 1, 1, pass);
+    check(!pass, "parked copy of 20 discarded");
+
+    // Two new numbers: both accepted, the second against the first's newest
+    ctxs = '{0, 1};
+    slots = '{next_slot(0), next_slot(1)};
+    seqs = '{16'd21, 16'd22};
+    header_burst(ctxs, slots, s, seqs);
+    finish(0, slots[0], 1, 1, pass);
+    check(pass, "21 passes");
+    finish(1, slots[1], 1, 1, pass);
+    check(pass, "22 passes");
+
+    // The other paths' copies, back to back, are duplicates
+    ctxs = '{2, 1};
+    slots = '{next_slot(2), next_slot(1)};
+    seqs = '{16'd22, 16'd21};
+    header_burst(ctxs, slots, s, seqs);
+
+    // Split numbers drawn back to back follow each other
+    ctxs = '{0, 1, 2};
+    slots = '{next_slot(0), next_slot(1), next_slot(2)};
+    header_burst(ctxs, slots, split, seqs);
+    settle();
+  endtask
+
   // Decision of a copy whose frame cuts through
   task automatic cut_decision(input int unsigned ctx, input bit slot, input bit [15:0] seq);
     @(negedge clk);
@@ -1374,12 +1448,12 @@ module tb_frer;
   endtask
 
   // A record waiting for a cut-through commit leaves the ring, so three more
-  // copies of its context find records. A second wait at once stays in the
-  // ring, and the copy that comes to it there is discarded.
+  // copies of its context find records. Two waits at once both leave it.
   task automatic case_cut_wait_ring(input int unsigned s);
     bit a;
     bit pass;
     bit first;
+    bit second;
     $display("tb_frer: headers of a context while its record waits for a cut-through copy");
     write_stream(s, 3, fit(8));
     clear_counters(s);
@@ -1401,29 +1475,126 @@ module tb_frer;
     settle();
     expect_counter(s, 0, 4, "60 to 63 passed once");
 
-    // Two waits at once: the second stays in the ring
-    a = next_slot(0);
-    header(0, a, s, 16'd64);
-    cut_decision(0, a, 16'd64);
-    finish(0, a, 0, 0, pass);
-    a = next_slot(0);
-    header(0, a, s, 16'd65);
-    cut_decision(0, a, 16'd65);
-    finish(0, a, 0, 0, pass);
+    // Two stored frames fail within the wait, each with a cut-through copy
+    $display("tb_frer: two records of one context waiting for cut-through copies");
+    first = next_slot(0);
+    header(0, first, s, 16'd64);
+    cut_decision(0, first, 16'd64);
+    finish(0, first, 0, 0, pass);
+    check(!pass, "refused stored frame of 64 not passed");
+    second = next_slot(0);
+    header(0, second, s, 16'd65);
+    cut_decision(0, second, 16'd65);
+    finish(0, second, 0, 0, pass);
+    check(!pass, "refused stored frame of 65 not passed");
     for (int n = 66; n <= 68; n++) begin
       a = next_slot(0);
       header(0, a, s, 16'(n));
-      if (n < 68) begin
-        expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted", n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted while 64 and 65 wait", n));
+      if (rsp_got[a].role == FrerAccepted) begin
         finish(0, a, 1, 1, pass);
-      end else begin
-        expect_role(0, a, FrerNone, DropFrerDuplicate, "68 comes to 65's record in the ring");
+        check(pass, $sformatf("%0d passes while 64 and 65 wait", n));
       end
     end
+    cut_good(0, first, 16'd64);
+    cut_good(0, second, 16'd65);
     settle();
-    expect_counter(s, 1, 0, "the copy that found its record busy is not counted");
-    repeat (gft_frer_pkg::FrerCutHold) @(posedge clk);
+    expect_counter(s, 0, 9, "64 to 68 passed once each");
+    expect_counter(s, 1, 0, "no copy discarded");
+
+    // Another path's copy of a committed number is a duplicate, or rogue
+    // once 68 has moved the window past it
+    for (int n = 64; n <= 65; n++) begin
+      a = next_slot(1);
+      header(1, a, s, 16'(n));
+      expect_role(1, a, FrerNone, (68 - n < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
+                  $sformatf("%0d from the other path after its commit", n));
+    end
     settle();
+  endtask
+
+  // A good cut-through copy taken in the cycles right after its stored
+  // frame's failed end, while that end moves the record aside
+  task automatic case_cut_after_end(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    $display("tb_frer: cut-through commit right behind the failed stored end");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    for (int gap = 0; gap < 4; gap++) begin
+      bit [15:0] n;
+      n = 16'(90 + gap);
+      a = next_slot(0);
+      header(0, a, s, n);
+      cut_decision(0, a, n);
+      send_end(0, a, 0);
+      repeat (gap) @(posedge clk);
+      cut_good(0, a, n);
+      settle();
+      b = next_slot(1);
+      header(1, b, s, n);
+      expect_role(1, b, FrerNone, DropFrerDuplicate,
+                  $sformatf("%0d after its commit %0d cycles behind the end", n, gap));
+      expect_counter(s, 0, gap + 1, $sformatf("%0d committed by its cut-through copy", n));
+    end
+    settle();
+  endtask
+
+  // Longest path to a cut-through commit after its stored frame's end, in
+  // cycles from the end's execute stage to the commit's issue: a delay line
+  // of 64, one into the egress FIFO, eight pops at most 3 cycles apart, 3 to
+  // report, and 200 for the commit queue on 16 ports, less the 3 stages from
+  // the end's issue to its execute stage
+  localparam int unsigned CutPathLongest = 64 + 1 + 8 * 3 + 3 + 200 - 3;
+
+  // A stored frame fails and its good cut-through copy takes the longest path
+  task automatic case_cut_longest(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    longint unsigned end_at;
+    longint unsigned cut_at;
+    $display("tb_frer: cut-through commit at the end of the longest path");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd110);
+    cut_decision(0, a, 16'd110);
+    b = next_slot(1);
+    header(1, b, s, 16'd110);
+    expect_role(1, b, FrerParked, DropNone, "other path's 110 parked");
+
+    // Take the failed end and note its issue cycle
+    @(negedge clk);
+    end_valid[0] = 1'b1;
+    end_msg[0].ctx = CtxW'(0);
+    end_msg[0].slot = a;
+    end_msg[0].good = 1'b0;
+    forever begin
+      #1;
+      if (end_ready[0]) break;
+      @(negedge clk);
+    end
+    end_at = cycle;
+    @(negedge clk);
+    end_valid[0] = 1'b0;
+
+    // The parked copy ends good meanwhile and waits
+    fork
+      send_end(1, b, 1);
+    join_none
+    while (cycle < end_at + 3 + CutPathLongest - 1) @(negedge clk);
+    check(!verdict_seen[2+b], "parked 110 held until the commit");
+    cut_good(0, a, 16'd110);
+    cut_at = cycle - 1;
+    check(cut_at == end_at + 3 + CutPathLongest, $sformatf(
+          "commit taken %0d cycles after the end's execute stage", cut_at - end_at - 3));
+    wait_verdict(1, b, pass);
+    check(!pass, "parked 110 discarded after the late commit");
+    settle();
+    expect_counter(s, 0, 1, "110 committed by its cut-through copy at the end of the path");
+    expect_counter(s, 1, 1, "parked 110 discarded");
   endtask
 
   // A parked copy's held end and two more frames of its context
@@ -1532,6 +1703,7 @@ module tb_frer;
     case_bad_number(9);
     case_two_pending(10);
     case_reset_timer(11);
+    case_back_to_back(3, 2);
     // Numbers two ahead are rogue with a history of 2
     if (MaxH >= 4) case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);
@@ -1559,6 +1731,8 @@ module tb_frer;
     case_cut_through(NumStreams - 2);
     case_three_frames(NumStreams - 1);
     case_cut_wait_ring(NumStreams - 3);
+    case_cut_after_end(NumStreams - 4);
+    case_cut_longest(NumStreams - 5);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

@@ -34,14 +34,19 @@ module gft_psfp_meter
 
   localparam int unsigned TimeW = 12;
   localparam int unsigned LevelW = 38;
-  localparam int unsigned FillW = TimeW + 32;
-  localparam int unsigned SumW = FillW + 2;
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned PartW = TimeW + HalfW;
+  localparam int unsigned LowW = PartW + 2;
+  localparam int unsigned TopW = 30;
+  localparam int unsigned UnitsW = 32;
   localparam int unsigned CyclesPerUs = 80;
   localparam int unsigned SweepGap = 64;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
   typedef logic signed [LevelW-1:0] level_t;
-  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [TopW-1:0] top_t;
+  typedef logic signed [UnitsW-1:0] units_t;
+  typedef logic signed [24:0] bytes_diff_t;
 
   typedef struct packed {
     logic        used;
@@ -76,19 +81,34 @@ module gft_psfp_meter
     cfg_t               cfg;
   } op_t;
 
-  // Multiply by 8,000 millibits per byte with shifts
-  function automatic logic [LevelW-1:0] millibits(input logic [23:0] bytes);
-    logic [LevelW-1:0] wide;
-    wide = LevelW'(bytes);
-    return (wide << 13) - (wide << 7) - (wide << 6);
+  // A level plus a fill less a charge, in two halves: bits 15:0 summed with
+  // the low product, the rest left for the next stage
+  typedef struct packed {
+    logic signed [LowW-1:0]          low;
+    logic [PartW-1:0]                high;
+    logic signed [LevelW-HalfW-1:0] level_high;
+    logic [7:0]                      charge_high;
+  } split_t;
+
+  // Start a level sum: both products of the elapsed time and the low half
+  function automatic split_t split_fill(input level_t level, input logic [TimeW-1:0] elapsed,
+                                        input logic [31:0] rate, input logic [LenW-1:0] bytes);
+    split_t part;
+    logic [23:0] charge_mb;
+    logic [PartW-1:0] low_product;
+    charge_mb = 24'(bytes) * 24'd8000;
+    low_product = PartW'(elapsed) * PartW'(rate[15:0]);
+    part.high = PartW'(elapsed) * PartW'(rate[31:16]);
+    part.low = LowW'(level[HalfW-1:0]) + LowW'(low_product) - LowW'(charge_mb[HalfW-1:0]);
+    part.level_high = level[LevelW-1:HalfW];
+    part.charge_high = charge_mb[23:HalfW];
+    return part;
   endfunction
 
-  // Fill a level over the elapsed time and limit it
-  function automatic level_t fill_level(input level_t level, input logic [FillW-1:0] fill,
-                                        input logic [LevelW-1:0] limit);
-    sum_t sum;
-    sum = sum_t'(level) + sum_t'({1'b0, fill});
-    return (sum > sum_t'({1'b0, limit})) ? level_t'(limit) : level_t'(sum);
+  // Finish a level sum: bits 45:16, with bits 15:0 in part.low
+  function automatic top_t split_top(input split_t part);
+    return top_t'(part.level_high) + top_t'({1'b0, part.high}) - top_t'({1'b0, part.charge_high})
+           + top_t'(part.low >>> HalfW);
   endfunction
 
   // Clear every row after reset
@@ -107,16 +127,17 @@ module gft_psfp_meter
   // Count microseconds
   logic [6:0] prescale;
   logic [TimeW-1:0] time_us;
+  logic [TimeW-1:0] time_us_next;
+
+  assign time_us_next = (32'(prescale) == CyclesPerUs - 1) ? time_us + 1'b1 : time_us;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prescale <= '0;
       time_us  <= '0;
-    end else if (32'(prescale) == CyclesPerUs - 1) begin
-      prescale <= '0;
-      time_us  <= time_us + 1'b1;
     end else begin
-      prescale <= prescale + 1'b1;
+      prescale <= (32'(prescale) == CyclesPerUs - 1) ? '0 : prescale + 1'b1;
+      time_us  <= time_us_next;
     end
   end
 
@@ -182,6 +203,41 @@ module gft_psfp_meter
     end
   end
 
+  // Pipeline registers of the read-modify-write, written back from op4
+  op_t op1;
+  op_t op2;
+  op_t op3;
+  // The length and color are spent by stage 2
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_t op4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold back a charge or sweep step while an operation on its row is in
+  // the pipeline, so every read finds the row written and no level is
+  // passed between stages
+  logic [RowAddrW-1:0] charge_row;
+  logic charge_busy;
+  logic sweep_busy;
+
+  logic [3:0] stage_valid;
+  logic [3:0][RowAddrW-1:0] stage_row;
+
+  function automatic logic row_in_flight(input logic [RowAddrW-1:0] row, input logic [3:0] valid,
+                                         input logic [3:0][RowAddrW-1:0] rows);
+    logic found;
+    found = 1'b0;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (valid[stage] && rows[stage] == row) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  assign stage_valid = {op4.valid, op3.valid, op2.valid, op1.valid};
+  assign stage_row   = {op4.stream, op3.stream, op2.stream, op1.stream};
+  assign charge_row  = RowAddrW'(charge[charge_pick].stream);
+  assign charge_busy = row_in_flight(charge_row, stage_valid, stage_row);
+  assign sweep_busy  = row_in_flight(sweep_row, stage_valid, stage_row);
+
   // Choose the operation entering the pipeline: a row write, a charge, a
   // sweep step. Headers own the read port in their cycle.
   op_t op_in;
@@ -201,14 +257,14 @@ module gft_psfp_meter
       op_in.kind = OpInit;
       op_in.stream = cfg_stream;
       op_in.cfg = '{used: cfg_used, cir: cfg_cir, cbs: cfg_cbs, eir: cfg_eir, ebs: cfg_ebs};
-    end else if (!color_valid && charge_any) begin
+    end else if (!color_valid && charge_any && !charge_busy) begin
       op_in.valid  = 1'b1;
       op_in.kind   = OpCharge;
-      op_in.stream = RowAddrW'(charge[charge_pick].stream);
+      op_in.stream = charge_row;
       op_in.yellow = charge[charge_pick].yellow;
       op_in.len    = charge[charge_pick].len;
       charge_take  = 1'b1;
-    end else if (!color_valid && sweep_due) begin
+    end else if (!color_valid && sweep_due && !sweep_busy) begin
       op_in.valid = 1'b1;
       op_in.kind = OpSweep;
       op_in.stream = sweep_row;
@@ -229,129 +285,121 @@ module gft_psfp_meter
     end
   end
 
-  // Read port: a header or the entering operation, never the row being
-  // written, whose value is taken from the write instead
+  // Read port: a header or the entering operation. A header that reads the
+  // row being written takes its value from the write instead, and one that
+  // reads a row write a stage ahead of its write takes the new row, to keep
+  // a row write seen by headers three cycles after it.
   logic op_reads;
   logic [RowAddrW-1:0] read_row;
   logic read_hits_write;
+  logic read_hits_init;
 
   assign op_reads = op_in.valid && (op_in.kind != OpInit);
   assign read_row = color_valid ? color_stream : op_in.stream;
   assign read_hits_write = ram_we && (ram_waddr == read_row);
-  assign ram_re = (color_valid || op_reads) && !read_hits_write;
+  assign read_hits_init = op3.valid && (op3.kind == OpInit) && (op3.stream == read_row);
+  assign ram_re = (color_valid || op_reads) && !read_hits_write && !read_hits_init;
   assign ram_raddr = read_row;
 
-  // Pipeline registers of the read-modify-write
-  op_t op1;
-  op_t op2;
-  // The length is charged at stage 2
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t op3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  state_t last_write;
-  logic last_write_valid;
-  logic [RowAddrW-1:0] last_write_row;
-
-  // Stage 1: find the newest state of the row
-  state_t state1;
-  logic defer1;
-
-  always_comb begin
-    defer1 = 1'b0;
-    state1 = ram_rdata;
-    if (op2.valid && op2.stream == op1.stream) begin
-      defer1 = 1'b1;
-      state1.cfg = op2.cfg;
-      state1.time_us = op2.time_us;
-    end else if (op3.valid && op3.stream == op1.stream) begin
-      state1 = ram_wdata;
-    end else if (last_write_valid && last_write_row == op1.stream) begin
-      state1 = last_write;
-    end
-  end
-
-  logic defer2;
+  // Stage 1: elapsed time since the stored update
+  logic [TimeW-1:0] elapsed2;
   level_t committed2;
   level_t excess2;
-  logic [TimeW-1:0] time2;
 
-  // The operation carries the row's configuration on to the write, so an
-  // operation after a row write uses the new rates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op1 <= '0;
       op2 <= '0;
       op3 <= '0;
-      last_write_valid <= 1'b0;
+      op4 <= '0;
     end else begin
       op1 <= op_in;
       op2 <= op1;
-      if (op1.kind != OpInit) op2.cfg <= state1.cfg;
+      if (op1.kind != OpInit) op2.cfg <= ram_rdata.cfg;
       op3 <= op2;
-      last_write_valid <= ram_we;
+      op4 <= op3;
     end
   end
 
   always_ff @(posedge clk) begin
-    defer2 <= defer1;
-    committed2 <= state1.committed;
-    excess2 <= state1.excess;
-    time2 <= state1.time_us;
-    last_write <= ram_wdata;
-    last_write_row <= ram_waddr;
+    elapsed2   <= op1.time_us - ram_rdata.time_us;
+    committed2 <= ram_rdata.committed;
+    excess2    <= ram_rdata.excess;
   end
 
-  // Stage 2: fills over the elapsed time, limits and the charge
-  logic [TimeW-1:0] elapsed2;
-  logic [FillW-1:0] fill_committed3;
-  logic [FillW-1:0] fill_excess3;
-  logic [LevelW-1:0] limit_committed3;
-  logic [LevelW-1:0] limit_excess3;
-  logic [LevelW-1:0] charge3;
-  level_t committed3;
-  level_t excess3;
-
-  assign elapsed2 = op2.time_us - time2;
-
-  always_ff @(posedge clk) begin
-    fill_committed3 <= FillW'(elapsed2) * FillW'(op2.cfg.cir);
-    fill_excess3 <= FillW'(elapsed2) * FillW'(op2.cfg.eir);
-    limit_committed3 <= millibits(op2.cfg.cbs);
-    limit_excess3 <= millibits(op2.cfg.ebs);
-    charge3 <= millibits(24'(op2.len));
-    committed3 <= defer2 ? ram_wdata.committed : committed2;
-    excess3 <= defer2 ? ram_wdata.excess : excess2;
-  end
-
-  // Stage 3: fill, charge and write back
-  level_t committed_filled;
-  level_t excess_filled;
-
-  assign committed_filled = fill_level(committed3, fill_committed3, limit_committed3);
-  assign excess_filled = fill_level(excess3, fill_excess3, limit_excess3);
+  // Stage 2: products of the elapsed time, the charge taken from its bucket
+  logic [LenW-1:0] charge_committed2;
+  logic [LenW-1:0] charge_excess2;
+  split_t split_committed3;
+  split_t split_excess3;
+  bytes_diff_t room_committed3;
+  bytes_diff_t room_excess3;
 
   always_comb begin
-    ram_we = op3.valid;
-    ram_waddr = op3.stream;
-    ram_wdata.cfg = op3.cfg;
-    ram_wdata.time_us = op3.time_us;
-    ram_wdata.committed = committed_filled;
-    ram_wdata.excess = excess_filled;
-    unique case (op3.kind)
-      OpInit: begin
-        ram_wdata.committed = level_t'(limit_committed3);
-        ram_wdata.excess = level_t'(limit_excess3);
-      end
-      OpCharge: begin
-        if (op3.yellow) begin
-          ram_wdata.excess = excess_filled - level_t'(charge3);
-        end else begin
-          ram_wdata.committed = committed_filled - level_t'(charge3);
-        end
-      end
-      default: begin
-      end
-    endcase
+    charge_committed2 = '0;
+    charge_excess2 = '0;
+    if (op2.kind == OpCharge) begin
+      if (op2.yellow) charge_excess2 = op2.len;
+      else charge_committed2 = op2.len;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    split_committed3 <= split_fill(committed2, elapsed2, op2.cfg.cir, charge_committed2);
+    split_excess3 <= split_fill(excess2, elapsed2, 32'(op2.cfg.eir), charge_excess2);
+    room_committed3 <= bytes_diff_t'({1'b0, op2.cfg.cbs}) - bytes_diff_t'(charge_committed2);
+    room_excess3 <= bytes_diff_t'({1'b0, op2.cfg.ebs}) - bytes_diff_t'(charge_excess2);
+  end
+
+  // Stage 3: the upper bits of each sum, and the limit less the charge in
+  // units of 64 millibits (8,000 = 125 x 64)
+  top_t top_committed4;
+  top_t top_excess4;
+  logic [HalfW-1:0] low_committed4;
+  logic [HalfW-1:0] low_excess4;
+  units_t cap_committed3;
+  units_t cap_excess3;
+  units_t cap_committed4;
+  units_t cap_excess4;
+
+  assign cap_committed3 = units_t'(room_committed3) * units_t'(125);
+  assign cap_excess3 = units_t'(room_excess3) * units_t'(125);
+
+  always_ff @(posedge clk) begin
+    top_committed4 <= split_top(split_committed3);
+    top_excess4 <= split_top(split_excess3);
+    low_committed4 <= split_committed3.low[HalfW-1:0];
+    low_excess4 <= split_excess3.low[HalfW-1:0];
+    cap_committed4 <= cap_committed3;
+    cap_excess4 <= cap_excess3;
+  end
+
+  // Stage 4: limit the filled and charged level and write the row back.
+  // Filling up to the limit and then charging equals charging and then
+  // limiting to the limit less the charge.
+  function automatic level_t capped(input top_t top, input logic [HalfW-1:0] low,
+                                    input units_t cap);
+    top_t cap_top;
+    logic [HalfW-1:0] cap_low;
+    logic over;
+    cap_top = top_t'(cap >>> (HalfW - 6));
+    cap_low = {cap[HalfW-7:0], 6'b0};
+    over = (top > cap_top) || ((top == cap_top) && (low > cap_low));
+    return over ? level_t'({cap, 6'b0}) : level_t'({top, low});
+  endfunction
+
+  always_comb begin
+    ram_we = op4.valid;
+    ram_waddr = op4.stream;
+    ram_wdata.cfg = op4.cfg;
+    ram_wdata.time_us = op4.time_us;
+    if (op4.kind == OpInit) begin
+      ram_wdata.committed = level_t'({cap_committed4, 6'b0});
+      ram_wdata.excess = level_t'({cap_excess4, 6'b0});
+    end else begin
+      ram_wdata.committed = capped(top_committed4, low_committed4, cap_committed4);
+      ram_wdata.excess = capped(top_excess4, low_excess4, cap_excess4);
+    end
   end
 
   // Header color: the state as stored, filled to now without a write
@@ -360,16 +408,22 @@ module gft_psfp_meter
   logic color3;
   logic color_hit1;
   state_t color_bypass1;
-  state_t color_state2;
-  logic [FillW-1:0] color_fill_committed3;
-  logic [FillW-1:0] color_fill_excess3;
-  level_t color_committed3;
-  level_t color_excess3;
+  state_t color_state1;
+  logic [TimeW-1:0] color_elapsed2;
+  logic [31:0] color_cir2;
+  logic [23:0] color_eir2;
+  level_t color_committed2;
+  level_t color_excess2;
+  logic color_has_cbs2;
+  logic color_has_ebs2;
+  logic color_used2;
+  split_t color_split_committed3;
+  split_t color_split_excess3;
   logic color_has_cbs3;
   logic color_has_ebs3;
   logic color_used3;
-  sum_t color_sum_committed;
-  sum_t color_sum_excess;
+  top_t color_top_committed;
+  top_t color_top_excess;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,22 +437,36 @@ module gft_psfp_meter
     end
   end
 
+  // Subtract the time of the next cycle, in which the products are formed
+  assign color_state1 = color_hit1 ? color_bypass1 : ram_rdata;
+
   always_ff @(posedge clk) begin
-    color_hit1 <= color_valid && read_hits_write;
-    color_bypass1 <= ram_wdata;
-    color_state2 <= color_hit1 ? color_bypass1 : ram_rdata;
-    color_fill_committed3 <= FillW'(time_us - color_state2.time_us) * FillW'(color_state2.cfg.cir);
-    color_fill_excess3 <= FillW'(time_us - color_state2.time_us) * FillW'(color_state2.cfg.eir);
-    color_committed3 <= color_state2.committed;
-    color_excess3 <= color_state2.excess;
-    color_has_cbs3 <= (color_state2.cfg.cbs != '0);
-    color_has_ebs3 <= (color_state2.cfg.ebs != '0);
-    color_used3 <= color_state2.cfg.used;
+    color_hit1 <= color_valid && (read_hits_write || read_hits_init);
+    if (read_hits_init) begin
+      color_bypass1 <= '{cfg: op3.cfg, committed: level_t'({cap_committed3, 6'b0}),
+                         excess: level_t'({cap_excess3, 6'b0}), time_us: op3.time_us};
+    end else begin
+      color_bypass1 <= ram_wdata;
+    end
+    color_elapsed2 <= time_us_next - color_state1.time_us;
+    color_cir2 <= color_state1.cfg.cir;
+    color_eir2 <= color_state1.cfg.eir;
+    color_committed2 <= color_state1.committed;
+    color_excess2 <= color_state1.excess;
+    color_has_cbs2 <= (color_state1.cfg.cbs != '0);
+    color_has_ebs2 <= (color_state1.cfg.ebs != '0);
+    color_used2 <= color_state1.cfg.used;
+    color_split_committed3 <= split_fill(color_committed2, color_elapsed2, color_cir2, '0);
+    color_split_excess3 <= split_fill(color_excess2, color_elapsed2, 32'(color_eir2), '0);
+    color_has_cbs3 <= color_has_cbs2;
+    color_has_ebs3 <= color_has_ebs2;
+    color_used3 <= color_used2;
   end
 
-  assign color_sum_committed = sum_t'(color_committed3) + sum_t'({1'b0, color_fill_committed3});
-  assign color_sum_excess = sum_t'(color_excess3) + sum_t'({1'b0, color_fill_excess3});
+  assign color_top_committed = split_top(color_split_committed3);
+  assign color_top_excess = split_top(color_split_excess3);
 
+  // A level is above 0 when its upper bits are, or are 0 with low bits set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       color_used   <= 1'b0;
@@ -406,8 +474,10 @@ module gft_psfp_meter
       color_yellow <= 1'b0;
     end else begin
       color_used   <= color3 && color_used3;
-      color_green  <= color_has_cbs3 && (color_sum_committed > 0);
-      color_yellow <= color_has_ebs3 && (color_sum_excess > 0);
+      color_green  <= color_has_cbs3 && ((color_top_committed > 0) ||
+                      ((color_top_committed == 0) && (color_split_committed3.low[HalfW-1:0] != '0)));
+      color_yellow <= color_has_ebs3 && ((color_top_excess > 0) ||
+                      ((color_top_excess == 0) && (color_split_excess3.low[HalfW-1:0] != '0)));
     end
   end
 
@@ -415,7 +485,7 @@ module gft_psfp_meter
   // The sweep keeps every row within half the time range
   elapsed_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op2.valid && (op2.kind != OpInit) && !defer2 |-> !elapsed2[TimeW-1])
+      op2.valid && (op2.kind != OpInit) |-> !elapsed2[TimeW-1])
   else $error("gft_psfp_meter: row %0d not refreshed for %0d us", op2.stream, elapsed2);
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_charge_check
@@ -434,6 +504,13 @@ module gft_psfp_meter
       ram_we |-> (ram_wdata.committed > -(level_t'(1) <<< (LevelW - 3)))
       && (ram_wdata.excess > -(level_t'(1) <<< (LevelW - 3))))
   else $error("gft_psfp_meter: level of row %0d far below zero", ram_waddr);
+
+  // Every read finds its row written back
+  no_row_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op1.valid && (op1.kind != OpInit) |-> !row_in_flight(op1.stream, {1'b0, stage_valid[3:1]},
+                                                           {RowAddrW'(0), stage_row[3:1]}))
+  else $error("gft_psfp_meter: row %0d read while an update is in flight", op1.stream);
 
   no_color_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) color_valid |-> init_done);

@@ -215,7 +215,8 @@ module tb_psfp;
     end
   endfunction
 
-  // Requests at most every other cycle, answered PsfpLatency edges later
+  // Requests answered PsfpLatency edges later, at most every other cycle
+  // unless back_to_back is set
   typedef struct {
     longint unsigned time_stamp;
     gft_psfp_rsp_t   allowed[$];
@@ -238,6 +239,17 @@ module tb_psfp;
   // Directed requests from the meter tests
   bit directed_req = 0;
   gft_psfp_req_t directed;
+  bit back_to_back = 0;
+
+  // Header pairs after a charge: the meter writes a charge back four cycles
+  // after taking it, and every header from that cycle on must see it
+  localparam int unsigned ChargeSeenCycles = 4;
+  bit pair_armed = 0;
+  int unsigned pair_offset = 0;
+  int unsigned pair_stream = 0;
+  longint unsigned pair_charge_stamp = 0;
+  longint unsigned pair_first = '1;
+  int unsigned pair_checks = 0;
 
   always @(negedge clk) begin
     while (pending.size() > 0 && pending[0].time_stamp + PsfpLatency == cycle) begin
@@ -253,6 +265,14 @@ module tb_psfp;
       if (!rsp.drop && rsp.metered && !rsp.yellow) greens++;
       if (item.allowed.size() == 1) exact_checks++;
       else loose_checks++;
+      if (item.time_stamp == pair_first || item.time_stamp == pair_first + 1) begin
+        bit seen;
+        seen = (item.time_stamp - pair_charge_stamp >= ChargeSeenCycles);
+        pair_checks++;
+        check(seen ? (rsp.drop && rsp.reason == DropMeter) : (!rsp.drop && rsp.metered &&
+              !rsp.yellow), $sformatf("header %0d cycles after its charge: %s, charge seen %0d",
+              item.time_stamp - pair_charge_stamp, show(rsp), seen));
+      end
       found = 0;
       choices = "";
       foreach (item.allowed[index]) begin
@@ -263,11 +283,14 @@ module tb_psfp;
                              item.request.stream_valid, show(rsp), choices));
     end
     sg_open <= MaxGates'($urandom);
-    if (directed_req) begin
+    if (cycle == pair_first || cycle == pair_first + 1) begin
+      req_valid <= 1'b1;
+      req <= '{stream_valid: 1'b1, stream: StreamW'(pair_stream), tc: '0};
+    end else if (directed_req) begin
       req_valid <= 1'b1;
       req <= directed;
       directed_req = 0;
-    end else if (requests_on && !req_valid && $urandom_range(3) != 0) begin
+    end else if (requests_on && (back_to_back || !req_valid) && $urandom_range(3) != 0) begin
       gft_psfp_req_t request;
       request.stream_valid = ($urandom_range(7) != 0);
       request.stream = StreamW'($urandom_range(request_lo, request_hi));
@@ -290,7 +313,14 @@ module tb_psfp;
       pending.push_back(item);
     end
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (charge_valid[ctx] && charge_ready[ctx]) meter_charge(charge[ctx], run_cycle);
+      if (charge_valid[ctx] && charge_ready[ctx]) begin
+        meter_charge(charge[ctx], run_cycle);
+        if (ctx == 0 && pair_armed) begin
+          pair_armed = 0;
+          pair_charge_stamp = cycle;
+          pair_first = cycle + pair_offset;
+        end
+      end
     end
   end
 
@@ -492,6 +522,21 @@ module tb_psfp;
       check(green == 1, "above zero after 9,000 us");
     end
 
+    // Two headers of one meter in consecutive cycles, placed around the
+    // write-back of a charge that empties the committed bucket
+    $display("tb_psfp: header pairs around a charge");
+    for (int offset = 1; offset <= 6; offset++) begin
+      meter_row(5, 0, 1000, 0, 0);
+      repeat (20) @(negedge clk);
+      pair_stream = 5;
+      pair_offset = offset;
+      pair_armed  = 1;
+      send_charge(0, 5, 1'b0, 1000);
+      repeat (20) @(negedge clk);
+    end
+    $display("tb_psfp: %0d pair headers checked", pair_checks);
+    check(pair_checks == 12, $sformatf("%0d pair headers answered", pair_checks));
+
     // Charges from every context meet random requests
     $display("tb_psfp: charges from every context under random requests");
     for (int stream = 8; stream < 16; stream++) begin
@@ -514,6 +559,24 @@ module tb_psfp;
       join_none
     end
     wait fork;
+
+    // The same with headers in consecutive cycles
+    $display("tb_psfp: charges under back-to-back requests");
+    back_to_back = 1;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      fork
+        automatic int unsigned me = ctx;
+        begin
+          for (int count = 0; count < 30; count++) begin
+            repeat ($urandom_range(60)) @(negedge clk);
+            send_charge(me, $urandom_range(15, 8), ($urandom_range(3) == 0),
+                        $urandom_range(2000, 64));
+          end
+        end
+      join_none
+    end
+    wait fork;
+    back_to_back = 0;
     requests_on = 0;
     repeat (8) @(negedge clk);
     $display("tb_psfp: %0d green, %0d yellow, %0d red in all; %0d exact and %0d loose checks",

@@ -264,7 +264,7 @@ module gft_psfp_meter
       op_in.yellow = charge[charge_pick].yellow;
       op_in.len    = charge[charge_pick].len;
       charge_take  = 1'b1;
-    end else if (!color_valid && sweep_due && !sweep_busy) begin
+    end else if (!color_valid && !charge_any && sweep_due && !sweep_busy) begin
       op_in.valid = 1'b1;
       op_in.kind = OpSweep;
       op_in.stream = sweep_row;
@@ -285,8 +285,10 @@ module gft_psfp_meter
     end
   end
 
-  // Read port: a header or the entering operation. A header that reads the
-  // row being written takes its value from the write instead, and one that
+  // Read port: a header or the charge or sweep step that may enter. The
+  // pins do not wait for the row compare, so a held-back charge reads in
+  // vain and a sweep step waits behind it. A header that reads the row
+  // being written takes its value from the write instead, and one that
   // reads a row write a stage ahead of its write takes the new row, to keep
   // a row write seen by headers three cycles after it.
   logic op_reads;
@@ -294,8 +296,8 @@ module gft_psfp_meter
   logic read_hits_write;
   logic read_hits_init;
 
-  assign op_reads = op_in.valid && (op_in.kind != OpInit);
-  assign read_row = color_valid ? color_stream : op_in.stream;
+  assign op_reads = init_done && !cfg_valid && (charge_any || sweep_due);
+  assign read_row = color_valid ? color_stream : charge_any ? charge_row : sweep_row;
   assign read_hits_write = ram_we && (ram_waddr == read_row);
   assign read_hits_init = op3.valid && (op3.kind == OpInit) && (op3.stream == read_row);
   assign ram_re = (color_valid || op_reads) && !read_hits_write && !read_hits_init;

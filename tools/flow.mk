@@ -96,3 +96,17 @@ gls:
 eqcheck-fault:
 	@test -n "$(U)" || { echo "usage: make eqcheck-fault U=<unit> [CFG=<build>]"; exit 2; }
 	@bash tools/eqcheck_fault.sh $(U) $(CFG)
+
+# Whole switch as make synth, with the latest paths (synth-paths) or with the
+# cells grouped into their units after a flat optimization (synth-units)
+.PHONY: synth-paths synth-units
+synth-paths synth-units:
+	@mkdir -p build/syn build/elab
+	@grep -v '^#' rtl/gft.f | grep -v '^$$' | grep -v '_stubs.sv' >build/elab/design.f
+	@echo "$@: gft_switch in $(CFG), reports in build/syn"
+	@$(SYNTH) tools/synth_paths.tcl $(CFG) build/syn $(SYNTH_THREADS) \
+	  $(if $(filter synth-units,$@),1,0) $(STD_SLOW) $(SRAM_SLOW) \
+	  >build/syn/gft_switch.$(CFG).$@.log 2>&1 || { tail -n 20 build/syn/gft_switch.$(CFG).$@.log; \
+	  echo "$@: synthesis failed"; exit 1; }
+	@grep -E '^Note: \[FLOW-04[06]\]' build/syn/gft_switch.$(CFG).$@.log | sed 's/^Note: \[FLOW-04[06]\] /$@: /'
+	@$(if $(filter synth-units,$@),python3 tools/synth_units.py build/syn/gft_switch.$(CFG).units.stat gft_switch)

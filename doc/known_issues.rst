@@ -40,17 +40,19 @@ Targets missed
   copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
   1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner on both builds (``make synth``, run on the design of this
-  release before its last change to the merge sublayer receiver). The
-  default build misses by 1.65 ns (1,348,661 cells), on a path in the
-  stream filter's meter from its microsecond time to the excess of its
-  colour fill. The meter did not change since a run that met the clock with
-  0.11 ns to spare, whose latest path ran from the time base to a gate
-  engine, and why its path now misses was not analysed. The large build
-  misses by 0.02 ns (2,531,173 cells), on FRER's update stage from its
-  operation register to its row register. Taking the scheduler's projected
-  free time from registered tails of the pending picks removed the large
-  build's earlier miss of 4.48 ns. The figures and paths are in
+  slow corner (``make synth``). On the default build of this release it
+  misses by 3.42 ns (1,348,496 cells), on a path in the scheduler of port 2
+  from its pending pick count to its projected free time (``make
+  synth-paths CFG=GftCfgDefault``). Synthesis meets the clock in every
+  module by its own estimate, but the final timing of the whole flat
+  netlist draws wires from the whole area, so deep paths of any unit lose
+  2 ns or more and the latest path moves between units from run to run
+  (the stream filter's meter, the scheduler's shaper, the merge sublayer
+  transmitter and the scheduler's projection in the last four runs). The
+  meter was pipelined, and none of its paths is among the 200 latest
+  endpoints now. The large build was not run on this release's design. It
+  last missed by 0.02 ns (2,531,173 cells), on FRER's update stage from its
+  operation register to its row register. The figures and paths are in
   ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
@@ -86,6 +88,15 @@ Targets missed
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.
+* Two kinds of long path stay in one cycle in each gate engine. The near
+  flags of the engine (``main_near``, ``shadow_near`` and ``swap_near``)
+  subtract 64-bit times and compare the difference with 2^30 ns, a carry of
+  64 bits, and ``swap_near`` feeds the tracker's swap in the same cycle. The
+  tracker's fetch adds the cycle time to the cycle end, subtracts the
+  start from the limit, compares the interval with the room left and adds
+  it to the start, three 32-bit carries in a row. Both met the clock in the
+  unit runs (0.094 ns to spare for ``main_near`` in the estimate of ``make
+  synth-paths CFG=GftCfgDefault``) and were not pipelined in this release.
 
 Open faults
 -----------

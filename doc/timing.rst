@@ -275,9 +275,17 @@ To measure it, run from the repository root::
 
 The target prints the cells, the estimated slack and the latest path, keeps
 the log, the cell statistics and the netlist in ``build/syn``, and fails
-when the clock is missed. On a shared eight-core machine with
-``SYNTH_THREADS=2``, a run took about 23 minutes on the default build and
-40 minutes or more on the large build.
+when the clock is missed. ``make synth-paths CFG=<build>`` runs the same
+synthesis and also writes the estimate behind the slack
+(``gft_switch.<build>.estimate.txt``), the 200 latest endpoints
+(``.ends.txt``) and the latest path in full (``.path.txt``). On a shared
+eight-core machine with ``SYNTH_THREADS=2``, a run took about 23 minutes on
+the default build and 40 minutes or more on the large build. With
+``SYNTH_THREADS=4`` a default run took 3 to 17 minutes, depending on the
+load. On commit 378cd65 both targets gave the same cells, slack and latest
+path.
+
+The first rows name the commit that each run was made on.
 
 .. list-table::
    :header-rows: 1
@@ -287,6 +295,21 @@ when the clock is missed. On a shared eight-core machine with
      - Cells (registers)
      - Slack (ns)
      - Latest path
+   * - ``make synth-paths CFG=GftCfgDefault``, commit 7c2b88f
+     - 1,348,496 (205,174)
+     - -3.42
+     - Pending pick count (bit 1) to the projected free time (bit 16) in
+       the scheduler of port 2
+   * - ``make synth CFG=GftCfgDefault``, commit 378cd65
+     - 1,347,043 (205,270)
+     - -1.77
+     - Byte count of the fragmenter (bit 3) to the end time of the
+       preemptable fragment (bit 29) in the merge transmitter of port 0
+   * - ``make synth CFG=GftCfgDefault``, commit e46a9db
+     - 1,348,143 (204,967)
+     - -1.72
+     - Shaper slope register of the port registers (bit 40) to the credit
+       of class 2 in the shaper of port 0
    * - ``make synth CFG=GftCfgDefault``
      - 1,348,661 (204,961)
      - -1.65
@@ -318,8 +341,33 @@ when the clock is missed. On a shared eight-core machine with
      - Registered transmit free time (bit 1) in the scheduler of port 0 to
        the projected free time of the scheduler of port 10
 
-The first two rows were measured on the design of this release, before its
-last change to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
+Synthesis builds and sizes every unit against an estimate of its own
+wires, and in the runs of commits 378cd65 and 7c2b88f that estimate meets
+the clock in every module, with 0.004 ns to 0.39 ns to spare at the top
+(``gft_switch.<build>.estimate.txt`` of ``make synth-paths``). The slack
+that ``make synth`` prints comes from a second timing of the whole flat
+netlist, with wires drawn from its whole area and less repair. A path
+loses more there the more cells and wires it passes, so a deep path that
+met its own estimate with little to spare, because synthesis spent the
+rest on area, misses by 2 ns or more whatever unit it lies in. This is why
+the stream filter's meter, which meets the clock alone, gave the latest
+path of the run in the fourth row. Its colour path ran from a 12-bit
+subtract into a 12 x 32-bit product with a 44-bit carry in one cycle, and
+its write-back added, limited and charged 46-bit levels in the next. The
+path that comes out last moves between units with small changes
+elsewhere, as the first three rows show. With the meter unchanged (commit
+e46a9db) it was the shaper's credit. After the meter was pipelined
+(commit 378cd65), no path of its colour fill or write-back was among the
+200 latest endpoints of ``make synth-paths``, and the meter's latest were
+the read enables of its state RAM, reached from the charge round-robin
+through the new row compare. Commit 7c2b88f takes that compare off the
+read pins, and no meter endpoint is among the 200 latest of its run,
+whose latest path is in the scheduler's projection. The runs of commits
+378cd65 and 7c2b88f on the large build were not made in the time of this
+release.
+
+The fourth and fifth rows were measured before this release's changes to
+the meter and to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
 machine shared with a test run (about 40 minutes for the large build and
 20 for the default build). Both builds miss the clock. On the large build
 the scheduler's projection no longer leads, since its projected free time
@@ -327,12 +375,12 @@ is taken from registered tails of the pending picks, and the latest path
 is in FRER's update stage. A large run made in between, before the
 changes to FRER and the merge sublayer transmitter, missed by 0.40 ns on
 the same FRER path. On the default build the latest path is in the stream
-filter's meter, whose RTL did not change since the run of the third row,
-which met the clock. Why that path now misses was not analysed.
+filter's meter, whose RTL did not change since the run of the sixth row,
+which met the clock.
 
-The third and fourth rows were measured on the design before the registered
+The sixth and seventh rows were measured on the design before the registered
 tails and this release's last changes to FRER, the scheduler's read-ahead
-and the merge sublayer. When one path misses by as much as the fourth
+and the merge sublayer. When one path misses by as much as the seventh
 row's, synthesis stops aiming at the clock and other paths may miss by as
 much as the worst, so only the latest path of that run is meaningful.
 
@@ -943,3 +991,17 @@ function, and the ones listed here move an event at a unit boundary.
    * - ``gft_frer``
      - Row bypass compare into the recovery update (3.6 to 4.4 ns short).
      - None. The bypass select is registered a cycle ahead.
+   * - ``gft_psfp_meter``
+     - Microsecond time through the elapsed time into the 12 x 32-bit fill
+       product of the header colour (1.65 ns short in the whole-switch
+       run), and the 46-bit fill, limit and charge of the write-back, whose
+       result passed on to the next operation of the same row.
+     - None at the ports of ``gft_psfp``, whose answer still comes
+       ``PsfpLatency`` (4) cycles after the request, also for requests in
+       consecutive cycles. The write-back takes five stages instead of four,
+       and every sum is split at bit 16 so that no carry crosses more than
+       32 bits in a cycle. A charge is seen by headers from the fourth cycle
+       after it is taken instead of the third, and a row write still from
+       the third. A charge or refresh step waits while an operation on the
+       same row is in the pipeline, at most four cycles, so no level is
+       passed between stages.

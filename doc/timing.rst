@@ -397,6 +397,204 @@ least area, often as a ripple sum, and then times it with the longer wires
 of the whole, so a carry that crosses 33 bits or more in one cycle can miss
 by 2 to 4 ns. The layout flow takes the design unit by unit.
 
+Cells by unit
+~~~~~~~~~~~~~
+
+To see where the cells of the whole switch lie, run::
+
+    make synth-units CFG=<build>
+
+The target runs the synthesis of ``make synth`` with every module kept as
+its own cell group after a flat optimization, and sums the cell statistics
+of each unit below the top with everything inside it. Its totals lie close
+to those of ``make synth`` but are not the same netlist. It also judges
+the clock by the modules' estimates, which meet it, so its slack is not
+the figure of the whole switch. The table gives the default build on
+commit 7c2b88f, 1,316,465 cells and 203,281 registers, against 1,348,496
+and 205,174 for ``make synth-paths`` on the same commit. Copies counts the
+instances below the top, and each SRAM macro counts as one cell. The large
+build was not run in the time of this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Unit
+     - Copies
+     - Cells
+     - Registers
+     - Share of cells
+   * - ``gft_gate_engine``
+     - 9
+     - 218,939
+     - 27,164
+     - 16.6%
+   * - ``gft_egr_sched``
+     - 9
+     - 186,621
+     - 14,455
+     - 14.2%
+   * - ``gft_ing_writer``
+     - 15
+     - 102,752
+     - 27,874
+     - 7.8%
+   * - ``gft_ct_delay``
+     - 8
+     - 87,265
+     - 21,712
+     - 6.6%
+   * - Top level, outside the units
+     - 1
+     - 75,413
+     - 84
+     - 5.7%
+   * - ``gft_frame_editor``
+     - 15
+     - 68,155
+     - 11,207
+     - 5.2%
+   * - ``gft_egr_reader``
+     - 15
+     - 67,622
+     - 17,487
+     - 5.1%
+   * - ``gft_fwd_pipe``
+     - 1
+     - 59,282
+     - 8,700
+     - 4.5%
+   * - ``gft_cell_mgr``
+     - 1
+     - 54,513
+     - 4,737
+     - 4.1%
+   * - ``gft_frer``
+     - 1
+     - 51,177
+     - 6,410
+     - 3.9%
+   * - ``gft_regs``
+     - 1
+     - 50,859
+     - 9,642
+     - 3.9%
+   * - ``gft_rmon``
+     - 1
+     - 50,036
+     - 7,178
+     - 3.8%
+   * - ``gft_parser``
+     - 15
+     - 43,262
+     - 10,019
+     - 3.3%
+   * - ``gft_queue_mgr``
+     - 1
+     - 27,182
+     - 5,646
+     - 2.1%
+   * - ``gft_mms_tx``
+     - 6
+     - 25,999
+     - 2,625
+     - 2.0%
+   * - ``gft_ts_fifo``
+     - 16
+     - 22,247
+     - 6,400
+     - 1.7%
+   * - ``gft_ct_egress``
+     - 8
+     - 19,241
+     - 4,192
+     - 1.5%
+   * - ``gft_mac_rx``
+     - 8
+     - 17,540
+     - 3,338
+     - 1.3%
+   * - ``gft_mms_rx``
+     - 6
+     - 16,809
+     - 3,592
+     - 1.3%
+   * - ``gft_mac_tx``
+     - 8
+     - 14,415
+     - 3,292
+     - 1.1%
+   * - ``gft_psfp``
+     - 1
+     - 13,664
+     - 2,020
+     - 1.0%
+   * - ``gft_pkt_mem``
+     - 1
+     - 12,421
+     - 270
+     - 0.9%
+   * - ``gft_rmon_tap``
+     - 30
+     - 10,088
+     - 2,203
+     - 0.8%
+   * - ``gft_timebase``
+     - 1
+     - 7,596
+     - 848
+     - 0.6%
+   * - ``gft_gcl_commit``
+     - 1
+     - 5,305
+     - 739
+     - 0.4%
+   * - ``gft_ct_frer``
+     - 1
+     - 3,788
+     - 293
+     - 0.3%
+   * - ``gft_cpu_port``
+     - 1
+     - 2,202
+     - 603
+     - 0.2%
+   * - ``gft_egr_share``
+     - 6
+     - 763
+     - 216
+     - 0.1%
+   * - ``gft_fifo``
+     - 8
+     - 695
+     - 144
+     - 0.1%
+   * - ``gft_apb_bridge``
+     - 1
+     - 614
+     - 191
+     - 0.0%
+   * - All
+     - 195
+     - 1,316,465
+     - 203,281
+     - 100%
+
+
+The nine gate engines (one per port and the stream gate engine) are the
+largest part. One engine holds 23,949 to 25,456 cells, of which its guard
+band (``gft_gcl_guard``) holds 11,349 to 12,167, its two trackers 1,289 to
+2,680 each and its two scanners about 2,300 each. Most of it is logic
+around 32-bit times, with about 3,000 registers an engine. The port schedulers
+(``gft_egr_sched`` with its shaper) hold about 25,000 cells each.
+
+The eight cut-through delay lines (``gft_ct_delay``) hold 87,265 cells and
+21,712 registers, 6.6% of the cells. Each line writes a 64-entry array of
+60-bit words, whose 3,840 bits lie below the RAM wrapper's limit of 4,096,
+so it is built of flops (2,665 registers and about 10,800 cells a line).
+The flop arrays of the gate list registers (two of 1,530 registers) and of
+the port registers (1,326) are the next largest of their kind.
+
 Timing exceptions
 -----------------
 

@@ -121,13 +121,15 @@ Header pipeline
 
 ``gft_psfp``
   ``req_valid``, ``req`` (``gft_psfp_req_t``) answered by ``rsp``
-  (``gft_psfp_rsp_t``) ``PsfpLatency`` (4) cycles later. Input ``sg_open``
+  (``gft_psfp_rsp_t``) ``PsfpLatency`` (4) cycles later, also for requests
+  in consecutive cycles. Input ``sg_open``
   is the stream gate states. Meter charges per context:
   ``charge_valid[ctx]``, ``charge_ready[ctx]``, ``charge[ctx]``
   (``gft_meter_charge_t``), served round-robin at most one per cycle in the
   cycles without a request. One table command port. The meters
   (``gft_psfp_meter``) keep their state in a two-port RAM of one row per
-  stream, updated by a read-modify-write pipeline with a bypass, and a
+  stream, updated by a five-stage read-modify-write pipeline that takes a
+  charge only while no update of its row is in flight, and a
   refresh sweep visits one row every 64 cycles (all 256 rows in about
   205 us), well inside the 2,048 us that the 12-bit stored time allows.
 

@@ -50,9 +50,9 @@ Targets missed
   (the stream filter's meter, the scheduler's shaper, the merge sublayer
   transmitter and the scheduler's projection in the last four runs). The
   meter was pipelined, and none of its paths is among the 200 latest
-  endpoints now. The large build was not run on this release's design. It
-  last missed by 0.02 ns (2,531,173 cells), on FRER's update stage from its
-  operation register to its row register. The figures and paths are in
+  endpoints now. The large build misses by 0.18 ns (2,532,574 cells), on
+  FRER's update stage from its operation register to its row register
+  (``make synth CFG=GftCfgLarge``). The figures and paths are in
   ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns

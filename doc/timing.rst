@@ -300,6 +300,11 @@ The first rows name the commit that each run was made on.
      - -3.42
      - Pending pick count (bit 1) to the projected free time (bit 16) in
        the scheduler of port 2
+   * - ``make synth CFG=GftCfgLarge``, commit 7c2b88f
+     - 2,532,574 (419,508)
+     - -0.18
+     - FRER's operation register (bit 166) to its row register (bit 318) in
+       the update stage
    * - ``make synth CFG=GftCfgDefault``, commit 378cd65
      - 1,347,043 (205,270)
      - -1.77
@@ -342,8 +347,8 @@ The first rows name the commit that each run was made on.
        the projected free time of the scheduler of port 10
 
 Synthesis builds and sizes every unit against an estimate of its own
-wires, and in the runs of commits 378cd65 and 7c2b88f that estimate meets
-the clock in every module, with 0.004 ns to 0.39 ns to spare at the top
+wires, and in the default runs of commits 378cd65 and 7c2b88f that estimate
+meets the clock in every module, with 0.004 ns to 0.39 ns to spare at the top
 (``gft_switch.<build>.estimate.txt`` of ``make synth-paths``). The slack
 that ``make synth`` prints comes from a second timing of the whole flat
 netlist, with wires drawn from its whole area and less repair. A path
@@ -351,22 +356,21 @@ loses more there the more cells and wires it passes, so a deep path that
 met its own estimate with little to spare, because synthesis spent the
 rest on area, misses by 2 ns or more whatever unit it lies in. This is why
 the stream filter's meter, which meets the clock alone, gave the latest
-path of the run in the fourth row. Its colour path ran from a 12-bit
+path of the run in the fifth row. Its colour path ran from a 12-bit
 subtract into a 12 x 32-bit product with a 44-bit carry in one cycle, and
 its write-back added, limited and charged 46-bit levels in the next. The
 path that comes out last moves between units with small changes
-elsewhere, as the first three rows show. With the meter unchanged (commit
+elsewhere, as the default rows of this release show. With the meter unchanged (commit
 e46a9db) it was the shaper's credit. After the meter was pipelined
 (commit 378cd65), no path of its colour fill or write-back was among the
 200 latest endpoints of ``make synth-paths``, and the meter's latest were
 the read enables of its state RAM, reached from the charge round-robin
 through the new row compare. Commit 7c2b88f takes that compare off the
 read pins, and no meter endpoint is among the 200 latest of its run,
-whose latest path is in the scheduler's projection. The runs of commits
-378cd65 and 7c2b88f on the large build were not made in the time of this
-release.
+whose latest path is in the scheduler's projection. On the large build
+the latest path of commit 7c2b88f stays in FRER's update stage.
 
-The fourth and fifth rows were measured before this release's changes to
+The fifth and sixth rows were measured before this release's changes to
 the meter and to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
 machine shared with a test run (about 40 minutes for the large build and
 20 for the default build). Both builds miss the clock. On the large build
@@ -375,12 +379,12 @@ is taken from registered tails of the pending picks, and the latest path
 is in FRER's update stage. A large run made in between, before the
 changes to FRER and the merge sublayer transmitter, missed by 0.40 ns on
 the same FRER path. On the default build the latest path is in the stream
-filter's meter, whose RTL did not change since the run of the sixth row,
+filter's meter, whose RTL did not change since the run of the seventh row,
 which met the clock.
 
-The sixth and seventh rows were measured on the design before the registered
+The seventh and eighth rows were measured on the design before the registered
 tails and this release's last changes to FRER, the scheduler's read-ahead
-and the merge sublayer. When one path misses by as much as the seventh
+and the merge sublayer. When one path misses by as much as the eighth
 row's, synthesis stops aiming at the clock and other paths may miss by as
 much as the worst, so only the latest path of that run is meaningful.
 

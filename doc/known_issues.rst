@@ -97,6 +97,9 @@ Targets missed
   it to the start, three 32-bit carries in a row. Both met the clock in the
   unit runs (0.094 ns to spare for ``main_near`` in the estimate of ``make
   synth-paths CFG=GftCfgDefault``) and were not pipelined in this release.
+  In the same run the guard band's bounds, from the main tracker's state,
+  are the latest endpoints of the gate engines, 20 of the 200 latest of
+  the whole switch, about 1.6 ns ahead of the latest path.
 
 Open faults
 -----------

@@ -99,7 +99,7 @@ Targets missed
   synth-paths CFG=GftCfgDefault``) and were not pipelined in this release.
   In the same run the guard band's bounds, from the main tracker's state,
   are the latest endpoints of the gate engines, 20 of the 200 latest of
-  the whole switch, about 1.6 ns ahead of the latest path.
+  the whole switch, with about 1.6 ns more slack than the latest path.
 
 Open faults
 -----------

@@ -305,9 +305,17 @@ To measure it, run from the repository root::
 
 The target prints the cells, the estimated slack and the latest path, keeps
 the log, the cell statistics and the netlist in ``build/syn``, and fails
-when the clock is missed. On a shared eight-core machine with
-``SYNTH_THREADS=2``, a run took about 23 minutes on the default build and
-40 minutes or more on the large build.
+when the clock is missed. ``make synth-paths CFG=<build>`` runs the same
+synthesis and also writes the estimate behind the slack
+(``gft_switch.<build>.estimate.txt``), the 200 latest endpoints
+(``.ends.txt``) and the latest path in full (``.path.txt``). On a shared
+eight-core machine with ``SYNTH_THREADS=2``, a run took about 23 minutes on
+the default build and 40 minutes or more on the large build. With
+``SYNTH_THREADS=4`` a default run took 3 to 17 minutes, depending on the
+load. On commit 378cd65 both targets gave the same cells, slack and latest
+path.
+
+The first rows name the commit that each run was made on.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +325,26 @@ when the clock is missed. On a shared eight-core machine with
      - Cells (registers)
      - Slack (ns)
      - Latest path
+   * - ``make synth-paths CFG=GftCfgDefault``, commit 7c2b88f
+     - 1,348,496 (205,174)
+     - -3.42
+     - Pending pick count (bit 1) to the projected free time (bit 16) in
+       the scheduler of port 2
+   * - ``make synth CFG=GftCfgLarge``, commit 7c2b88f
+     - 2,532,574 (419,508)
+     - -0.18
+     - FRER's operation register (bit 166) to its row register (bit 318) in
+       the update stage
+   * - ``make synth CFG=GftCfgDefault``, commit 378cd65
+     - 1,347,043 (205,270)
+     - -1.77
+     - Byte count of the fragmenter (bit 3) to the end time of the
+       preemptable fragment (bit 29) in the merge transmitter of port 0
+   * - ``make synth CFG=GftCfgDefault``, commit e46a9db
+     - 1,348,143 (204,967)
+     - -1.72
+     - Shaper slope register of the port registers (bit 40) to the credit
+       of class 2 in the shaper of port 0
    * - ``make synth CFG=GftCfgDefault``
      - 1,348,661 (204,961)
      - -1.65
@@ -348,8 +376,32 @@ when the clock is missed. On a shared eight-core machine with
      - Registered transmit free time (bit 1) in the scheduler of port 0 to
        the projected free time of the scheduler of port 10
 
-The first two rows were measured on the design of this release, before its
-last change to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
+Synthesis builds and sizes every unit against an estimate of its own
+wires, and in the default runs of commits 378cd65 and 7c2b88f that estimate
+meets the clock in every module, with 0.004 ns to 0.39 ns to spare at the top
+(``gft_switch.<build>.estimate.txt`` of ``make synth-paths``). The slack
+that ``make synth`` prints comes from a second timing of the whole flat
+netlist, with wires drawn from its whole area and less repair. A path
+loses more there the more cells and wires it passes, so a deep path that
+met its own estimate with little to spare, because synthesis spent the
+rest on area, misses by 2 ns or more whatever unit it lies in. This is why
+the stream filter's meter, which meets the clock alone, gave the latest
+path of the run in the fifth row. Its colour path ran from a 12-bit
+subtract into a 12 x 32-bit product with a 44-bit carry in one cycle, and
+its write-back added, limited and charged 46-bit levels in the next. The
+path that comes out last moves between units with small changes
+elsewhere, as the default rows of this release show. With the meter unchanged (commit
+e46a9db) it was the shaper's credit. After the meter was pipelined
+(commit 378cd65), no path of its colour fill or write-back was among the
+200 latest endpoints of ``make synth-paths``, and the meter's latest were
+the read enables of its state RAM, reached from the charge round-robin
+through the new row compare. Commit 7c2b88f takes that compare off the
+read pins, and no meter endpoint is among the 200 latest of its run,
+whose latest path is in the scheduler's projection. On the large build
+the latest path of commit 7c2b88f stays in FRER's update stage.
+
+The fifth and sixth rows were measured before this release's changes to
+the meter and to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
 machine shared with a test run (about 40 minutes for the large build and
 20 for the default build). Both builds miss the clock. On the large build
 the scheduler's projection no longer leads, since its projected free time
@@ -357,12 +409,12 @@ is taken from registered tails of the pending picks, and the latest path
 is in FRER's update stage. A large run made in between, before the
 changes to FRER and the merge sublayer transmitter, missed by 0.40 ns on
 the same FRER path. On the default build the latest path is in the stream
-filter's meter, whose RTL did not change since the run of the third row,
-which met the clock. Why that path now misses was not analysed.
+filter's meter, whose RTL did not change since the run of the seventh row,
+which met the clock.
 
-The third and fourth rows were measured on the design before the registered
+The seventh and eighth rows were measured on the design before the registered
 tails and this release's last changes to FRER, the scheduler's read-ahead
-and the merge sublayer. When one path misses by as much as the fourth
+and the merge sublayer. When one path misses by as much as the eighth
 row's, synthesis stops aiming at the clock and other paths may miss by as
 much as the worst, so only the latest path of that run is meaningful.
 
@@ -378,6 +430,204 @@ a run also rebuilds any path that meets the clock in its own module at the
 least area, often as a ripple sum, and then times it with the longer wires
 of the whole, so a carry that crosses 33 bits or more in one cycle can miss
 by 2 to 4 ns. The layout flow takes the design unit by unit.
+
+Cells by unit
+~~~~~~~~~~~~~
+
+To see where the cells of the whole switch lie, run::
+
+    make synth-units CFG=<build>
+
+The target runs the synthesis of ``make synth`` with every module kept as
+its own cell group after a flat optimization, and sums the cell statistics
+of each unit below the top with everything inside it. Its totals lie close
+to those of ``make synth`` but are not the same netlist. It also judges
+the clock by the modules' estimates, which meet it, so its slack is not
+the figure of the whole switch. The table gives the default build on
+commit 7c2b88f, 1,316,465 cells and 203,281 registers, against 1,348,496
+and 205,174 for ``make synth-paths`` on the same commit. Copies counts the
+instances below the top, and each SRAM macro counts as one cell. The large
+build was not run in the time of this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Unit
+     - Copies
+     - Cells
+     - Registers
+     - Share of cells
+   * - ``gft_gate_engine``
+     - 9
+     - 218,939
+     - 27,164
+     - 16.6%
+   * - ``gft_egr_sched``
+     - 9
+     - 186,621
+     - 14,455
+     - 14.2%
+   * - ``gft_ing_writer``
+     - 15
+     - 102,752
+     - 27,874
+     - 7.8%
+   * - ``gft_ct_delay``
+     - 8
+     - 87,265
+     - 21,712
+     - 6.6%
+   * - Top level, outside the units
+     - 1
+     - 75,413
+     - 84
+     - 5.7%
+   * - ``gft_frame_editor``
+     - 15
+     - 68,155
+     - 11,207
+     - 5.2%
+   * - ``gft_egr_reader``
+     - 15
+     - 67,622
+     - 17,487
+     - 5.1%
+   * - ``gft_fwd_pipe``
+     - 1
+     - 59,282
+     - 8,700
+     - 4.5%
+   * - ``gft_cell_mgr``
+     - 1
+     - 54,513
+     - 4,737
+     - 4.1%
+   * - ``gft_frer``
+     - 1
+     - 51,177
+     - 6,410
+     - 3.9%
+   * - ``gft_regs``
+     - 1
+     - 50,859
+     - 9,642
+     - 3.9%
+   * - ``gft_rmon``
+     - 1
+     - 50,036
+     - 7,178
+     - 3.8%
+   * - ``gft_parser``
+     - 15
+     - 43,262
+     - 10,019
+     - 3.3%
+   * - ``gft_queue_mgr``
+     - 1
+     - 27,182
+     - 5,646
+     - 2.1%
+   * - ``gft_mms_tx``
+     - 6
+     - 25,999
+     - 2,625
+     - 2.0%
+   * - ``gft_ts_fifo``
+     - 16
+     - 22,247
+     - 6,400
+     - 1.7%
+   * - ``gft_ct_egress``
+     - 8
+     - 19,241
+     - 4,192
+     - 1.5%
+   * - ``gft_mac_rx``
+     - 8
+     - 17,540
+     - 3,338
+     - 1.3%
+   * - ``gft_mms_rx``
+     - 6
+     - 16,809
+     - 3,592
+     - 1.3%
+   * - ``gft_mac_tx``
+     - 8
+     - 14,415
+     - 3,292
+     - 1.1%
+   * - ``gft_psfp``
+     - 1
+     - 13,664
+     - 2,020
+     - 1.0%
+   * - ``gft_pkt_mem``
+     - 1
+     - 12,421
+     - 270
+     - 0.9%
+   * - ``gft_rmon_tap``
+     - 30
+     - 10,088
+     - 2,203
+     - 0.8%
+   * - ``gft_timebase``
+     - 1
+     - 7,596
+     - 848
+     - 0.6%
+   * - ``gft_gcl_commit``
+     - 1
+     - 5,305
+     - 739
+     - 0.4%
+   * - ``gft_ct_frer``
+     - 1
+     - 3,788
+     - 293
+     - 0.3%
+   * - ``gft_cpu_port``
+     - 1
+     - 2,202
+     - 603
+     - 0.2%
+   * - ``gft_egr_share``
+     - 6
+     - 763
+     - 216
+     - 0.1%
+   * - ``gft_fifo``
+     - 8
+     - 695
+     - 144
+     - 0.1%
+   * - ``gft_apb_bridge``
+     - 1
+     - 614
+     - 191
+     - 0.0%
+   * - All
+     - 195
+     - 1,316,465
+     - 203,281
+     - 100%
+
+
+The nine gate engines (one per port and the stream gate engine) are the
+largest part. One engine holds 23,949 to 25,456 cells, of which its guard
+band (``gft_gcl_guard``) holds 11,349 to 12,167, its two trackers 1,289 to
+2,680 each and its two scanners about 2,300 each. Most of it is logic
+around 32-bit times, with about 3,000 registers an engine. The port schedulers
+(``gft_egr_sched`` with its shaper) hold about 25,000 cells each.
+
+The eight cut-through delay lines (``gft_ct_delay``) hold 87,265 cells and
+21,712 registers, 6.6% of the cells. Each line writes a 64-entry array of
+60-bit words, whose 3,840 bits lie below the RAM wrapper's limit of 4,096,
+so it is built of flops (2,665 registers and about 10,800 cells a line).
+The flop arrays of the gate list registers (two of 1,530 registers) and of
+the port registers (1,326) are the next largest of their kind.
 
 Timing exceptions
 -----------------
@@ -1144,3 +1394,17 @@ function, and the ones listed here move an event at a unit boundary.
    * - ``gft_frer``
      - Row bypass compare into the recovery update (3.6 to 4.4 ns short).
      - None. The bypass select is registered a cycle ahead.
+   * - ``gft_psfp_meter``
+     - Microsecond time through the elapsed time into the 12 x 32-bit fill
+       product of the header colour (1.65 ns short in the whole-switch
+       run), and the 46-bit fill, limit and charge of the write-back, whose
+       result passed on to the next operation of the same row.
+     - None at the ports of ``gft_psfp``, whose answer still comes
+       ``PsfpLatency`` (4) cycles after the request, also for requests in
+       consecutive cycles. The write-back takes five stages instead of four,
+       and every sum is split at bit 16 so that no carry crosses more than
+       32 bits in a cycle. A charge is seen by headers from the fourth cycle
+       after it is taken instead of the third, and a row write still from
+       the third. A charge or refresh step waits while an operation on the
+       same row is in the pipeline, at most four cycles, so no level is
+       passed between stages.

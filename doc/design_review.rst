@@ -221,3 +221,15 @@ Second review
        waits until the accepted copy's outcome is final. Fixed.
      - ``frer`` unit test, cases ``case_parked_first`` and
        ``case_zero_skew``, and the message model of ``make model``.
+   * - 7
+     - With the time base 1,000 ppm fast, the figure by which the scheduler
+       judges a preemptable mPacket on the wire rises by about 1 ns at a
+       time late in a long mPacket, and an mPacket that passes its late
+       close leaves a byte 1 ns after it. At 1,000 ppm slow the figure lies
+       up to 27 ns beyond the last byte.
+     - The merge sublayer counts the figure in cycles on the MAC's word
+       grid and adds 1/512 of the time ahead for the rate. Fixed.
+     - ``mms_tx`` unit test, late closes of 1,300 to 1,383-byte mPackets at
+       1,000 ppm fast and slow, and ``make top TEST=pe_rate_fast`` and
+       ``make top TEST=pe_rate_slow``, which fail on the model's swap time
+       (known issues).

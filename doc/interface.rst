@@ -954,7 +954,9 @@ waits they run to the mPacket's next allowed boundary. Otherwise they run
 to the end of its frame, because a hold can be released before the
 boundary. An mPacket whose last byte would pass the close therefore always
 ends before it. One whose frame ends at least 25 ns before the close, with
-no continuation started behind it, is never ended early. A suspended frame
+no continuation started behind it, is never ended early. Both rules hold
+while the time base runs up to 1,000 ppm off its nominal rate
+(``ptp_adjust`` with ppb from -1,000,000 to 1,000,000). A suspended frame
 is abandoned when its class's gate closes. A frame ended early is not
 counted in ``TX_FRAMES``.
 

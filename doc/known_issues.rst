@@ -111,13 +111,6 @@ Open faults
   by the MAC when a late swap ends its frame. Its Start, preamble, first
   words and Error word can then leave after the close, in particular when
   an express frame is sent ahead of it. Found by reasoning, with no test.
-* While the time base runs at a changed rate, the figure by which the
-  scheduler judges a preemptable mPacket on the wire can rise by about
-  1 ns at a time late in a long mPacket. An mPacket whose frame ends a few
-  nanoseconds before a late close could then be ended too late, with its
-  Error word just after the close. Found by reasoning, with no test,
-  because the merge sublayer unit test runs the time base at its nominal
-  rate.
 * An extension time at or above the cycle time is not supported, because
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
@@ -134,6 +127,15 @@ Open faults
   an error, can therefore end that frame while the ingress writer is still
   closing the one before, and the second end is lost. No test sends such a
   continuation.
+
+* Late closes of a preemptable mPacket with the time base 1,000 ppm fast
+  or slow pass the merge sublayer unit test (``make unit U=mms_tx``), but
+  the top-level tests ``pe_rate_fast`` and ``pe_rate_slow`` fail. In both,
+  every mPacket leaves its last byte before its close, and what fails is
+  the model's check of the swap time, which reads 1 ns off after the rate
+  change. The testbench takes a new increment after its register access
+  ends and the design takes it inside the access, so the two times drift
+  apart by the change of the increment in every cycle between.
 
 Verification gaps
 -----------------

@@ -64,6 +64,7 @@ task automatic run_test(input string name);
       if (!found) run_test_vc(name, found);
       if (!found) run_test_vd(name, found);
       if (!found) run_test_cov(name, found);
+      if (!found) run_test_sched(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
   endcase

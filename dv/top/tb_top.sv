@@ -799,6 +799,7 @@ module tb_top;
   `include "tb_tests_vc.svh"
   `include "tb_tests_vd.svh"
   `include "tb_tests_cov.svh"
+  `include "tb_tests_sched.svh"
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

@@ -51,13 +51,15 @@ module gft_mms_tx
   localparam logic [31:0] ResumeLeadNs = 32'd413;
   localparam logic [31:0] MarginNs = 32'd25;
 
-  // Word register, the last taken word's own 32 ns and one cycle of pacing
-  // phase, rounded up for the 12 and 13 ns steps of the time base
-  localparam logic [31:0] WireTailNs = 32'd58;
-  localparam logic [31:0] WordNs = 32'd32;
-  // The pacing pattern places each word within this much of a steady 32 ns
-  // cadence
-  localparam logic [31:0] PhaseNs = 32'd13;
+  // The MAC takes words on a grid of 64/25 cycles. Times on it are kept in
+  // units of 1/25 cycle (0.5 ns at the nominal rate), 16 units a byte.
+  localparam int unsigned GridW = 9;
+  localparam logic [GridW-1:0] CycleUnits = GridW'(25);
+  localparam logic [GridW-1:0] WordUnits = GridW'(64);
+  // From the grid point of the next word to its last byte: the slot up to
+  // 24 units after the point, the word register, the 12 and 13 ns steps of
+  // the time base and the word's own bytes beyond the bytes counted
+  localparam logic [31:0] WireTailUnits = 32'd115;
   localparam logic [31:0] StartNs = 32'd64;
   // Terminate, gap, Start and preamble between two mPackets, at most
   localparam logic [31:0] GapBytes = 32'd24;
@@ -108,9 +110,10 @@ module gft_mms_tx
   logic [StageW-1:0] stage_bytes;
   logic [1:0] stage_ends;
   logic on_wire;
-  logic [31:0] cadence_ns;
-  logic [31:0] next_cadence;
+  logic [GridW-1:0] grid_q;
+  logic [GridW-1:0] grid_now;
   logic [31:0] left_bytes;
+  logic [31:0] ahead_units;
 
   logic pre_out_valid;
   logic pre_out_ready;
@@ -292,7 +295,7 @@ module gft_mms_tx
       stage_bytes <= '0;
       stage_ends <= '0;
       on_wire <= 1'b0;
-      cadence_ns <= '0;
+      grid_q <= '0;
     end else if (soft_reset) begin
       stage_bytes <= '0;
       stage_ends <= '0;
@@ -303,27 +306,25 @@ module gft_mms_tx
           2'(pre_pop && pre_out.eof);
       if (pre_pop) begin
         on_wire <= !pre_out.eof;
-        cadence_ns <= on_wire ? next_cadence : now.lin[31:0];
+        grid_q  <= (on_wire ? grid_now : '0) - CycleUnits;
+      end else if (!(grid_q[GridW-1] && !grid_q[GridW-2])) begin
+        grid_q <= grid_q - CycleUnits;
       end
     end
   end
 
   assign pre_pop = pre_out_valid && pre_out_ready;
 
-  // Place each taken word of the mPacket on a steady cadence from its first
-  // one, so that the figure stays put while the words follow the pacing
-  // pattern. A figure that rose late in an mPacket could have it ended too
-  // late to leave before its close. The cadence moves only for a word
-  // outside the pattern, which a rate change of the time base causes.
+  // Keep the grid point of the last word taken, relative to this cycle. A
+  // word taken in a slot lies at most 24 units after its point, so the slot
+  // itself and the last point plus one word both bound the point from above,
+  // and the lesser of the two is kept. The pacing steps through every phase
+  // within 25 words, so the bound soon meets the grid. Counting in cycles
+  // keeps the figure from drifting while the time base runs at another rate.
   always_comb begin
-    logic [31:0] stepped;
-    stepped = cadence_ns + WordNs;
-    if ($signed(now.lin[31:0] - stepped) > $signed(PhaseNs)) begin
-      next_cadence = now.lin[31:0] - PhaseNs;
-    end else if ($signed(stepped - now.lin[31:0]) > $signed(PhaseNs)) begin
-      next_cadence = now.lin[31:0] + PhaseNs;
-    end else begin
-      next_cadence = stepped;
+    grid_now = grid_q + WordUnits;
+    if (!grid_now[GridW-1] && grid_now != '0) begin
+      grid_now = '0;
     end
   end
 
@@ -352,13 +353,16 @@ module gft_mms_tx
     end
   end
 
+  assign ahead_units = 32'($signed(grid_q)) + WireTailUnits + (left_bytes << 4);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_fin_ns <= '0;
     end else if (on_wire) begin
-      // Count from the cadence of the last word taken, because the MAC
-      // takes one word of the mPacket in every slot
-      pre_fin_ns <= cadence_ns + WireTailNs + (left_bytes << 3);
+      // Count from the grid point of the last word taken, because the MAC
+      // takes one word of the mPacket in every slot. Time base units run up
+      // to 1,000 ppm fast, which the added 1/512 covers.
+      pre_fin_ns <= now.lin[31:0] + ((ahead_units + 32'd1) >> 1) + (ahead_units >> 10);
     end else if (left_bytes != '0) begin
       // Leave out the gap ahead of an mPacket not yet on the wire. It has
       // at least 64 bytes, so it still ends beyond the abort lead.

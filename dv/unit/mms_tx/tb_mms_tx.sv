@@ -26,12 +26,31 @@ module tb_mms_tx;
     end
   endtask
 
-  // Time base: 12.5 ns a cycle
+  // Time base: 12.5 ns a cycle, or the increment that ptp_adjust writes for
+  // rate_ppm, in units of 2^-32 ns
+  localparam longint NominalIncr = 64'd53_687_091_200;
+  localparam int rate_list[2] = '{1000, -1000};
+  int rate_ppm = 0;
+  logic [31:0] now_frac = '0;
   gft_now_t now;
   always @(posedge clk) begin
-    cycle   <= cycle + 1;
-    now.lin <= now.lin + (cycle[0] ? 64'd13 : 64'd12);
+    longint incr;
+    logic [32:0] frac_sum;
+    cycle <= cycle + 1;
+    if (rate_ppm == 0) begin
+      now.lin <= now.lin + (cycle[0] ? 64'd13 : 64'd12);
+    end else begin
+      incr = NominalIncr + (NominalIncr * rate_ppm + 500_000) / 1_000_000;
+      frac_sum = {1'b0, now_frac} + {1'b0, incr[31:0]};
+      now_frac <= frac_sum[31:0];
+      now.lin <= now.lin + 64'(incr[63:32]) + 64'(frac_sum[32]);
+    end
   end
+
+  // Time base nanoseconds that pass while the wire sends for nominal_ns
+  function automatic longint wire_ns_at_rate(longint nominal_ns);
+    return nominal_ns + (nominal_ns * rate_ppm) / 1_000_000;
+  endfunction
 
   // Wire codes and the fragment format, written out from the specification
   localparam byte unsigned Sfd = 8'hd5;
@@ -852,6 +871,100 @@ module tb_mms_tx;
     end
   end
 
+  // Judge a late close of each preemptable mPacket. The expected end is the
+  // Start plus the mPacket's wire time at the rate of the time base. The
+  // mPacket is a whole frame, or the continuation of a frame split by a
+  // hold. No byte may be on the wire after the close, and an mPacket that
+  // ends 40 ns or more before it is never ended early.
+  task automatic late_closes(int first_delta, int last_delta, int delta_step, int unsigned min_len,
+                             int unsigned max_len, int unsigned min_cut);
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    begin
+      int unsigned late_cut;
+      int unsigned late_whole;
+      int unsigned fit_whole;
+      int unsigned cases;
+      late_cut = 0;
+      late_whole = 0;
+      fit_whole = 0;
+      cases = 0;
+      for (int variant = 0; variant < 2; variant++) begin
+        for (int delta = first_delta; delta <= last_delta; delta += delta_step) begin
+          int unsigned length;
+          int unsigned size;
+          int unsigned starts;
+          int unsigned cuts;
+          longint unsigned end_ns;
+          longint unsigned show_ns;
+          logic [31:0] start_at;
+
+          length = min_len + 4 * $urandom_range(0, (max_len - min_len) / 4) + (cases % 4);
+          cases++;
+          starts = pre_starts;
+          queue_preempt(1, length, length);
+          size = length + 4;
+          if (variant == 1) begin
+            // Split the frame early and resume it at once
+            wait (model_frame != null && model_taken > 80);
+            @(negedge clk);
+            hold = 1'b1;
+            wait (model_frame == null || !model_in_packet);
+            check(model_frame != null, "late close: the frame was split");
+            size = 1 + length - model_taken + 4;
+            starts++;
+            @(negedge clk);
+            hold = 1'b0;
+          end
+
+          // Find the Start of the mPacket to judge
+          wait (pre_starts == starts + 1);
+          start_at = start_ns;
+          end_ns   = longint'(start_at) + wire_ns_at_rate(8 * (8 + size));
+
+          // Show the close 400 to 800 ns ahead
+          show_ns  = end_ns - delta - $urandom_range(400, 800);
+          while ($signed(32'(show_ns) - now.lin[31:0]) > 0) @(negedge clk);
+          until_set = 32'(end_ns - delta);
+          until_far = 1'b0;
+          wire_any = 1'b0;
+          cuts = model_cuts;
+          close_armed = 1'b1;
+
+          // Judge until the line is quiet past the close
+          wait (!pre_active && dec == DecIdle);
+          while ($signed(until_set + 32'd200 - now.lin[31:0]) > 0) @(negedge clk);
+          close_armed = 1'b0;
+          until_far   = 1'b1;
+          check(!wire_any || $signed(until_set - wire_last_end) >= 0, $sformatf(
+                "late close, end %0d ns past it: a byte until %0d ns after the close",
+                delta,
+                $signed(
+                    wire_last_end - until_set
+                )
+                ));
+          if (model_cuts != cuts) begin
+            late_cut++;
+          end else if (delta > 0) begin
+            late_whole++;
+          end else begin
+            fit_whole++;
+          end
+          if (delta <= -40) begin
+            check(model_cuts == cuts, $sformatf(
+                  "late close: an mPacket ending %0d ns before the close was ended early", -delta));
+          end
+          wait_drained(50_000);
+        end
+      end
+      $display(
+          "tb_mms_tx: %0d late closes, %0d ended early, %0d whole past it, %0d whole before it",
+          cases, late_cut, late_whole, fit_whole);
+      check(late_cut >= min_cut, $sformatf("late close: %0d mPackets ended early", late_cut));
+    end
+  endtask
+
   task automatic queue_express(int unsigned count, int unsigned min_len, int unsigned max_len);
     for (int unsigned n = 0; n < count; n++)
       exp_send_q.push_back(make_frame($urandom_range(max_len, min_len)));
@@ -1079,97 +1192,18 @@ module tb_mms_tx;
 
     // A late close of the preemptable mPacket on the wire, shown 400 to
     // 800 ns ahead, at ends from 60 ns before it to 300 ns after it in steps
-    // of 3 ns and at every length modulo 4. The expected end is the Start
-    // plus the mPacket's wire time. The mPacket is a whole frame, or the
-    // continuation of a frame split by a hold. No byte may be on the wire
-    // after the close, and an mPacket that ends 40 ns or more before it is
-    // never ended early.
+    // of 3 ns and at every length modulo 4
     $display("tb_mms_tx: late close of the mPacket on the wire");
-    min_code = 2'd0;
-    exp_gap_pct = 99;
-    pre_gap_pct = 0;
-    begin
-      int unsigned late_cut;
-      int unsigned late_whole;
-      int unsigned fit_whole;
-      int unsigned cases;
-      late_cut = 0;
-      late_whole = 0;
-      fit_whole = 0;
-      cases = 0;
-      for (int variant = 0; variant < 2; variant++) begin
-        for (int delta = -60; delta <= 300; delta += 3) begin
-          int unsigned length;
-          int unsigned size;
-          int unsigned starts;
-          int unsigned cuts;
-          longint unsigned end_ns;
-          longint unsigned show_ns;
-          logic [31:0] start_at;
+    late_closes(-60, 300, 3, 600, 680, 190);
 
-          length = 600 + 4 * $urandom_range(0, 20) + (cases % 4);
-          cases++;
-          starts = pre_starts;
-          queue_preempt(1, length, length);
-          size = length + 4;
-          if (variant == 1) begin
-            // Split the frame early and resume it at once
-            wait (model_frame != null && model_taken > 80);
-            @(negedge clk);
-            hold = 1'b1;
-            wait (model_frame == null || !model_in_packet);
-            check(model_frame != null, "late close: the frame was split");
-            size = 1 + length - model_taken + 4;
-            starts++;
-            @(negedge clk);
-            hold = 1'b0;
-          end
-
-          // Find the Start of the mPacket to judge
-          wait (pre_starts == starts + 1);
-          start_at = start_ns;
-          end_ns   = longint'(start_at) + 8 * (8 + size);
-
-          // Show the close 400 to 800 ns ahead
-          show_ns  = end_ns - delta - $urandom_range(400, 800);
-          while ($signed(32'(show_ns) - now.lin[31:0]) > 0) @(negedge clk);
-          until_set = 32'(end_ns - delta);
-          until_far = 1'b0;
-          wire_any = 1'b0;
-          cuts = model_cuts;
-          close_armed = 1'b1;
-
-          // Judge until the line is quiet past the close
-          wait (!pre_active && dec == DecIdle);
-          while ($signed(until_set + 32'd200 - now.lin[31:0]) > 0) @(negedge clk);
-          close_armed = 1'b0;
-          until_far   = 1'b1;
-          check(!wire_any || $signed(until_set - wire_last_end) >= 0, $sformatf(
-                "late close, end %0d ns past it: a byte until %0d ns after the close",
-                delta,
-                $signed(
-                    wire_last_end - until_set
-                )
-                ));
-          if (model_cuts != cuts) begin
-            late_cut++;
-          end else if (delta > 0) begin
-            late_whole++;
-          end else begin
-            fit_whole++;
-          end
-          if (delta <= -40) begin
-            check(model_cuts == cuts, $sformatf(
-                  "late close: an mPacket ending %0d ns before the close was ended early", -delta));
-          end
-          wait_drained(50_000);
-        end
-      end
-      $display(
-          "tb_mms_tx: %0d late closes, %0d ended early, %0d whole past it, %0d whole before it",
-          cases, late_cut, late_whole, fit_whole);
-      check(late_cut >= 190, $sformatf("late close: %0d mPackets ended early", late_cut));
+    // The same at the largest rate offsets of the time base, with long
+    // mPackets that end from 40 ns before the close to 20 ns after it
+    foreach (rate_list[r]) begin
+      rate_ppm = rate_list[r];
+      $display("tb_mms_tx: late close of the mPacket on the wire at %0d ppm", rate_ppm);
+      late_closes(-40, 20, 1, 1300, 1380, 30);
     end
+    rate_ppm = 0;
 
     // Cut an express frame on the wire
     $display("tb_mms_tx: express frames cut on the wire");

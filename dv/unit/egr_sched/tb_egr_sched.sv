@@ -69,6 +69,11 @@ module tb_egr_sched;
     close  = at - phase + window;
   endfunction
 
+  // A late swap pulls the close of one class in to late_close
+  bit late_on = 1'b0;
+  int unsigned late_class = 0;
+  longint unsigned late_close = 0;
+
   gft_gate_status_t gate;
   bit model_open[NumClasses];
   longint unsigned model_close[NumClasses];
@@ -78,6 +83,10 @@ module tb_egr_sched;
       bit open;
       longint unsigned close;
       gate_model(c, now.lin, open, close);
+      if (late_on && c == late_class && late_close < close) begin
+        close = late_close;
+        open  = open && now.lin < late_close;
+      end
       model_open[c] = open;
       model_close[c] = close;
       gate.open[c] = open;
@@ -550,6 +559,28 @@ module tb_egr_sched;
           end
         end
       endcase
+    end
+  end
+
+  // End of the latest wire byte while a close is pulled in, and frames that
+  // the MAC hands back before their Start
+  longint unsigned late_last_end = 0;
+  int unsigned late_handbacks = 0;
+  always @(posedge clk) begin
+    if (rst_n && late_on && tx_valid) begin
+      if ((tx_ctrl == 4'b1111 && tx_data == {4{CodeError}}) ||
+          (tx_ctrl[0] && tx_data[7:0] == CodeStart)) begin
+        late_last_end = now.lin + 64'd32;
+      end else begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (!tx_ctrl[lane]) late_last_end = now.lin + 64'(8 * (lane + 1));
+        end
+      end
+    end
+    if (rst_n && u_mac.exp_end_valid && u_mac.exp_end_cut) begin
+      late_handbacks++;
+      if (wire_q.size() > int'(mon != MonIdle)) wire_q.delete(int'(mon != MonIdle));
+      else check(1'b0, "frame handed back that was never picked");
     end
   end
 
@@ -1682,6 +1713,61 @@ module tb_egr_sched;
     $display("tb_egr_sched: longest pick to Start was %0d ns, the bound is %0d ns", max_delay,
              (PickToWire * 25 + 1) / 2);
     check(max_delay <= (PickToWire * 25 + 1) / 2, "pick to Start within the bound");
+
+    // A late swap pulls the close of a picked frame's class in before its
+    // Start, to the frame's wire time after the pick plus -300 to 700 ns. No
+    // byte may leave after the new close. A frame that could not fit even
+    // when started at its pick is handed back unsent, and one that fits when
+    // started at the latest the guard band allows is sent whole.
+    $display("tb_egr_sched: closes pulled in between a pick and its Start");
+    gate_mode = GatesOpen;
+    drain(200_000);
+    begin
+      int unsigned sent_whole;
+      int unsigned handed_back;
+      int unsigned cases;
+      sent_whole  = 0;
+      handed_back = 0;
+      cases = 0;
+      for (int d = -300; d <= 700; d += 20) begin
+        entry_t e;
+        int unsigned frames_before;
+        int unsigned backs_before;
+        bit whole;
+        bit back;
+        e.id = next_id % 1000 + 1;
+        next_id++;
+        e.len = $urandom_range(1400, 200);
+        e.push = 1'b0;
+        late_class = cases % NumClasses;
+        cases++;
+        frames_before = frames_seen;
+        backs_before = late_handbacks;
+        @(negedge clk);
+        queue_q[late_class].push_back(e);
+        while (!deq_valid) @(negedge clk);
+        late_close = now.lin + 64'((e.len + 4 + 8) * 8) + 64'(longint'(d));
+        late_last_end = 0;
+        late_on = 1'b1;
+        drain(20_000);
+        late_on = 1'b0;
+        whole = frames_seen == frames_before + 1;
+        back = late_handbacks == backs_before + 1;
+        check(whole != back, $sformatf(
+              "close %0d ns past the wire time: the frame was sent %0d times and handed back %0d times",
+              d, frames_seen - frames_before, late_handbacks - backs_before));
+        check(late_last_end <= late_close, $sformatf(
+              "close %0d ns past the wire time: a byte until %0d ns after the close", d, longint'(
+              late_last_end - late_close)));
+        if (d < 0) check(back, $sformatf("a frame that could not fit was sent (close %0d ns)", d));
+        if (d >= (PickToWire * 25 + 1) / 2 + 25 + 13)
+          check(whole, $sformatf("a frame that fits was handed back (close %0d ns)", d));
+        sent_whole += int'(whole);
+        handed_back += int'(back);
+      end
+      $display("tb_egr_sched: %0d closes pulled in, %0d frames sent whole, %0d handed back", cases,
+               sent_whole, handed_back);
+    end
 
     $display("tb_egr_sched: soft reset");
     gate_mode = GatesOpen;

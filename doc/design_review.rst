@@ -233,3 +233,13 @@ Second review
        1,000 ppm fast and slow, and ``make top TEST=pe_rate_fast`` and
        ``make top TEST=pe_rate_slow``, which fail on the model's swap time
        (known issues).
+   * - 8
+     - An express frame picked but not started when a late swap pulls its
+       gate's close in starts after the close, and its Start, preamble and
+       first words leave under the closed gate before the early end.
+     - The scheduler checks the fit of its next express frame again in
+       every cycle, with a Start in two cycles, and the MAC drops a frame
+       that no longer fits at its Start slot, unsent, and reports it cut,
+       so that it is held and sent again like a frame ended early. Fixed.
+     - ``egr_sched`` unit test, closes pulled in between a pick and its
+       Start, from 300 ns before to 700 ns after the frame's wire time.

@@ -882,7 +882,7 @@ also charged with the frame's bytes on the wire plus 20 (eight bytes of
 Start, preamble and delimiter and the 12-byte average gap), where the bytes
 on the wire are the frame's length after its edits, FCS included, and at
 least 64. A resend is charged again when it is picked again, because its
-first attempt used the wire too. A cut-through copy is charged when its port
+first attempt used the wire too, and so is a frame handed back unsent. A cut-through copy is charged when its port
 is claimed for it, with the bytes it was judged with (its class's queue max
 SDU and edits, FCS and preamble) plus 12, because its length is not known
 before it ends. The credit is never below -2,048 bytes, which no single
@@ -960,8 +960,15 @@ while the time base runs up to 1,000 ppm off its nominal rate
 is abandoned when its class's gate closes. A frame ended early is not
 counted in ``TX_FRAMES``.
 
-A frame ended early, and a preemptable frame whose remainder is abandoned,
-keeps its cells. The scheduler holds it ahead of the head of its class
+An express frame that has been picked but has not started is checked again
+in the cycle before its Start, by the rule of Guard band with P the time of
+its Start. When a swap has pulled its gate's close in since the pick and the
+frame no longer fits, it is handed back unsent. No word of it is on the
+wire, it is not counted in ``TX_FRAMES``, and it is held and sent again
+like a frame ended early.
+
+A frame ended early or handed back, and a preemptable frame whose remainder
+is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class
 queue, one such frame per context, and picks it again whole, without a
 second dequeue, when it is eligible by the same rules as the head. It is
 sent before the other frames of its class. Because the frame comes back

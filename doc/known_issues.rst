@@ -102,15 +102,14 @@ Open faults
   loses the number, as the specification states. It needs two failing
   stored frames of one context within 192 cycles, each with a cut-through
   copy (``make unit U=frer``, the case of headers while a record waits).
-* A frame already picked but not yet started when a late swap pulls its
-  gate's close in can start after the close. The scheduler then ends it at
-  once, but its first words leave under the closed gate. Only the frame on
-  the wire when the swap is shown is sure to end before the close.
 * A continuation that has entered the merge sublayer, but whose data
   words the MAC has not begun to send, is ended by the fragmenter and not
   by the MAC when a late swap ends its frame. Its Start, preamble, first
   words and Error word can then leave after the close, in particular when
-  an express frame is sent ahead of it. Found by reasoning, with no test.
+  an express frame is sent ahead of it. The first mPacket of a preemptable
+  frame picked before such a swap is ended the same way, because only
+  express frames are handed back unsent at their Start. Found by
+  reasoning, with no test.
 * An extension time at or above the cycle time is not supported, because
   the gate engine does not follow the specification's rule there.
 * CPU extraction uses only the idle slots of the access wheel, so it can
@@ -136,6 +135,14 @@ Open faults
   change. The testbench takes a new increment after its register access
   ends and the design takes it inside the access, so the two times drift
   apart by the change of the increment in every cycle between.
+
+* A frame picked behind an express frame that is handed back at its Start
+  can start later than its projected first byte, by up to the time the
+  MAC takes to drop the handed-back frame's words at one word a cycle
+  (about 380 cycles for a 1,522-byte frame). Its own fit is checked again
+  at its Start, so it leaves no byte after its close, but it can be handed
+  back in turn. Seen in the scheduler unit test, which therefore lets the
+  MAC drop each handed-back frame before its next case.
 
 Verification gaps
 -----------------
@@ -192,3 +199,8 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
+* The hand-back of an express frame at its Start is checked only in the
+  scheduler unit test, whose stand-in for the reader does not return
+  frames. No test yet sends a handed-back frame again through the reader
+  and the held resend, which is the path a frame ended early takes
+  (``make top TEST=swap_on_wire``).

@@ -216,6 +216,8 @@ module gft_switch
 
   // Transmitter state for the schedulers
   logic [NumPorts-1:0] port_tx_start;
+  logic [NumPorts-1:0] port_tx_withheld;
+  logic [NumPorts-1:0] port_withhold;
   logic [NumPorts-1:0] port_tx_free_valid;
   logic [31:0] port_tx_free_ns[NumPorts];
   logic [NumPorts-1:0] port_end_valid;
@@ -793,6 +795,8 @@ module gft_switch
   for (genvar e = 0; e < NumEgr; e++) begin : g_egr
     gft_qhead_t class_head[NumClasses];
     logic tx_start;
+    logic tx_withheld;
+    logic sched_withhold;
     logic tx_free_valid;
     logic [31:0] tx_free_ns;
     gft_gate_status_t sched_gate;
@@ -823,20 +827,25 @@ module gft_switch
     if (e == CpuPort) begin : g_cpu
       // Extraction has no gates and no transmit MAC
       logic [1:0] unused_abort;
+      logic unused_withhold;
       logic [31:0] unused_pre_until_ns;
 
       assign sched_gate = '0;
       assign tx_start = 1'b0;
+      assign tx_withheld = 1'b0;
       assign tx_free_valid = 1'b0;
       assign tx_free_ns = '0;
       assign pre_active = 1'b0;
       assign pre_frag_end_ns = '0;
       assign pre_fin_ns = '0;
       assign unused_abort = sched_abort;
+      assign unused_withhold = sched_withhold;
       assign unused_pre_until_ns = sched_pre_until_ns;
     end else begin : g_port
       assign sched_gate = gate_status[e];
       assign tx_start = port_tx_start[e];
+      assign tx_withheld = port_tx_withheld[e];
+      assign port_withhold[e] = sched_withhold;
       assign tx_free_valid = port_tx_free_valid[e];
       assign tx_free_ns = port_tx_free_ns[e];
       assign pre_active = port_pre_active[e];
@@ -858,6 +867,7 @@ module gft_switch
         .step           (step),
         .port_cfg       (port_cfg[e]),
         .tx_start       (tx_start),
+        .tx_withheld    (tx_withheld),
         .tx_free_valid  (tx_free_valid),
         .tx_free_ns     (tx_free_ns),
         .pre_active     (pre_active),
@@ -878,6 +888,7 @@ module gft_switch
         .pre_pick_ready (sched_pre_pick_ready),
         .pre_pick       (sched_pre_pick),
         .abort          (sched_abort),
+        .withhold       (sched_withhold),
         .pre_until_ns   (sched_pre_until_ns),
         .step_ready     (sched_step_ready[e]),
         .ct_state       (sched_ct_state),
@@ -1330,12 +1341,14 @@ module gft_switch
         .in_edit      (mac_edit),
         .in_delim     (mac_delim),
         .abort        (mac_abort),
+        .withhold     (port_withhold[p]),
         .tx_data      (tx_data[p]),
         .tx_ctrl      (tx_ctrl[p]),
         .tx_valid     (tx_valid[p]),
         .ts_valid     (tx_ts_valid[p]),
         .ts           (tx_ts[p]),
         .tx_start     (port_tx_start[p]),
+        .tx_withheld  (port_tx_withheld[p]),
         .tx_free_valid(port_tx_free_valid[p]),
         .tx_free_ns   (port_tx_free_ns[p]),
         .exp_end_valid(port_end_valid[p]),

@@ -30,6 +30,7 @@ module gft_egr_sched
     input  gft_step_t                  step,
     input  gft_port_cfg_t              port_cfg,
     input  logic                       tx_start,
+    input  logic                       tx_withheld,
     input  logic                       tx_free_valid,
     input  logic          [      31:0] tx_free_ns,
     input  logic                       pre_active,
@@ -50,6 +51,7 @@ module gft_egr_sched
     input  logic                       pre_pick_ready,
     output pick_t                      pre_pick,
     output logic          [       1:0] abort,
+    output logic                       withhold,
     output logic          [      31:0] pre_until_ns,
     output logic                       step_ready,
     output ct_sched_t                  ct_state,
@@ -84,6 +86,9 @@ module gft_egr_sched
   // End an express frame this far ahead of its close, which covers the
   // abort register, the MAC's word slot and the word on its way out
   localparam logic [31:0] AbortLeadNs = 32'd200;
+  // The MAC takes the hand-back one cycle after it is registered here, and
+  // the Start leaves one cycle later
+  localparam logic [31:0] StartLeadNs = 32'd25;
   localparam int unsigned HoldW = $clog2(HeadCycles + 2);
   localparam int unsigned MaxPending = 3;
   localparam int unsigned PendW = 2;
@@ -416,7 +421,8 @@ module gft_egr_sched
   // its way, so forget it rather than keep its span
   assign pend_overdue = pend_count != '0 && $signed(now_ns - pend_start[0] - LongestSpanNs) > 0;
   assign ct_copy_start = tx_start && ct_due && ct_ahead == '0;
-  assign pend_pop = ((tx_start && !ct_copy_start) || pend_overdue) && pend_count != '0;
+  assign pend_pop = ((tx_start && !ct_copy_start) || tx_withheld || pend_overdue) &&
+      pend_count != '0;
 
   // Pending express picks, oldest first
   assign pick_first = ahead_q[winner_x] ? ahead_first_q : first_x_q;
@@ -572,6 +578,20 @@ module gft_egr_sched
       abort <= '0;
     end else begin
       abort <= {abort_p && !soft_reset, abort_x && !soft_reset};
+    end
+  end
+
+  // Hand the next express frame back unsent when, started now, it would no
+  // longer end before its class's gate closes. A cut-through copy due first
+  // is judged by cut-through.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withhold <= 1'b0;
+    end else begin
+      withhold <= !IsCpu && !soft_reset && pend_count != '0 && !(ct_due && ct_ahead == '0) &&
+          closes_first(gate.open[GateIdxW'(pend_tc[0])], gate.open_until[pend_tc[0]],
+                       now_ns + StartLeadNs + pend_wire[0] + MarginNs,
+                       now_ns + StartLeadNs + pend_wire[0] + MarginNs);
     end
   end
 

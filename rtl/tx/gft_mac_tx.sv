@@ -18,12 +18,14 @@ module gft_mac_tx
     input  edit_t                in_edit,
     input  logic          [ 7:0] in_delim,
     input  logic                 abort,
+    input  logic                 withhold,
     output logic          [31:0] tx_data,
     output logic          [ 3:0] tx_ctrl,
     output logic                 tx_valid,
     output logic                 ts_valid,
     output ts_t                  ts,
     output logic                 tx_start,
+    output logic                 tx_withheld,
     output logic                 tx_free_valid,
     output logic          [31:0] tx_free_ns,
     output logic                 exp_end_valid,
@@ -86,6 +88,7 @@ module gft_mac_tx
 
   logic cut;
   logic abort_now;
+  logic withdraw;
   logic continuation;
 
   logic sfd_sent;
@@ -115,6 +118,10 @@ module gft_mac_tx
 
   // End the frame on the wire at its next word when asked
   assign abort_now = abort && (state == EncPreamble || state == EncData);
+
+  // Drop an express frame at its Start slot, unsent, when asked
+  assign withdraw = slot && !discard && state == EncIdle && gap_words == 0 && a_valid &&
+      a_word.sof && !soft_reset && withhold && a_side.delim == DelimExpress;
 
   // Continuations carry no header, so they are never stamped
   assign continuation = frame_side.delim inside {DelimCont0, DelimCont1, DelimCont2, DelimCont3};
@@ -172,7 +179,7 @@ module gft_mac_tx
       unique case (state)
         EncIdle: begin
           if (gap_words == 0 && a_valid && !soft_reset) begin
-            if (a_word.sof) begin
+            if (a_word.sof && !withdraw) begin
               enc_data  = WordStart;
               enc_ctrl  = 4'b0001;
               enc_start = 1'b1;
@@ -265,6 +272,8 @@ module gft_mac_tx
               state <= EncPreamble;
               frame_side <= a_side;
               word_index <= '0;
+            end else if (withdraw) begin
+              discard <= !a_word.eof;
             end
           end
           EncPreamble: begin
@@ -338,12 +347,14 @@ module gft_mac_tx
       tx_data  <= WordIdle;
       tx_ctrl  <= 4'b1111;
       tx_start <= 1'b0;
+      tx_withheld <= 1'b0;
       sfd_sent <= 1'b0;
     end else begin
       tx_valid <= slot;
       tx_data  <= enc_data;
       tx_ctrl  <= enc_ctrl;
       tx_start <= slot && enc_start && a_side.delim == DelimExpress;
+      tx_withheld <= withdraw;
       sfd_sent <= slot && enc_sfd;
     end
   end
@@ -359,8 +370,8 @@ module gft_mac_tx
     end else begin
       on_wire = state == EncPreamble || state == EncData;
       express = frame_side.delim == DelimExpress;
-      exp_end_valid <= 1'b0;
-      exp_end_cut   <= 1'b0;
+      exp_end_valid <= withdraw;
+      exp_end_cut   <= withdraw;
       if (slot && !discard && on_wire && express && !soft_reset) begin
         if (abort_q || (state == EncData && (!a_valid || cut))) begin
           exp_end_valid <= 1'b1;

@@ -120,6 +120,8 @@ module tb_egr_sched;
   gft_port_cfg_t port_cfg;
   gft_port_cfg_t sched_cfg;
   logic tx_start;
+  logic mac_withheld;
+  logic sched_withhold;
   logic tx_free_valid;
   logic [31:0] tx_free_ns;
   logic deq_valid;
@@ -145,6 +147,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (sched_cfg),
       .tx_start       (tx_start),
+      .tx_withheld    (mac_withheld),
       .tx_free_valid  (tx_free_valid),
       .tx_free_ns     (tx_free_ns),
       .pre_active     (1'b0),
@@ -165,6 +168,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
+      .withhold       (sched_withhold),
       .step_ready     (),
       .ct_state       (),
       .ct_hold        (1'b0),
@@ -223,7 +227,9 @@ module tb_egr_sched;
       .tx_valid     (tx_valid),
       .ts_valid     (ts_valid),
       .ts           (ts),
+      .withhold     (sched_withhold),
       .tx_start     (tx_start),
+      .tx_withheld  (mac_withheld),
       .tx_free_valid(tx_free_valid),
       .tx_free_ns   (tx_free_ns)
   );
@@ -252,6 +258,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (sched_cfg),
       .tx_start       (1'b0),
+      .tx_withheld    (1'b0),
       .tx_free_valid  (1'b0),
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
@@ -272,6 +279,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
+      .withhold       (),
       .step_ready     (),
       .ct_state       (),
       .ct_hold        (1'b0),
@@ -671,6 +679,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       ('0),
       .tx_start       (lead_start),
+      .tx_withheld    (1'b0),
       .tx_free_valid  (1'b0),
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
@@ -691,6 +700,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
+      .withhold       (),
       .step_ready     (),
       .ct_state       (),
       .ct_hold        (1'b0),
@@ -812,6 +822,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (shape_cfg),
       .tx_start       (shape_start),
+      .tx_withheld    (1'b0),
       .tx_free_valid  (1'b0),
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
@@ -832,6 +843,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
+      .withhold       (),
       .step_ready     (),
       .ct_state       (),
       .ct_hold        (1'b0),
@@ -1098,6 +1110,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (ctx_cfg),
       .tx_start       (ctx_start),
+      .tx_withheld    (1'b0),
       .tx_free_valid  (!ctx_wire_busy),
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (ctx_pre_active),
@@ -1118,6 +1131,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b1),
       .pre_pick       (ctx_pre_pick),
       .abort          (ctx_abort),
+      .withhold       (),
       .step_ready     (ctx_step_ready),
       .ct_state       (),
       .ct_hold        (1'b0),
@@ -1446,6 +1460,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (ct_cfg),
       .tx_start       (ct_start),
+      .tx_withheld    (1'b0),
       .tx_free_valid  (ct_free_valid),
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (1'b0),
@@ -1466,6 +1481,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
+      .withhold       (),
       .step_ready     (),
       .ct_state       (ct_state),
       .ct_hold        (ct_hold),
@@ -1714,61 +1730,6 @@ module tb_egr_sched;
              (PickToWire * 25 + 1) / 2);
     check(max_delay <= (PickToWire * 25 + 1) / 2, "pick to Start within the bound");
 
-    // A late swap pulls the close of a picked frame's class in before its
-    // Start, to the frame's wire time after the pick plus -300 to 700 ns. No
-    // byte may leave after the new close. A frame that could not fit even
-    // when started at its pick is handed back unsent, and one that fits when
-    // started at the latest the guard band allows is sent whole.
-    $display("tb_egr_sched: closes pulled in between a pick and its Start");
-    gate_mode = GatesOpen;
-    drain(200_000);
-    begin
-      int unsigned sent_whole;
-      int unsigned handed_back;
-      int unsigned cases;
-      sent_whole  = 0;
-      handed_back = 0;
-      cases = 0;
-      for (int d = -300; d <= 700; d += 20) begin
-        entry_t e;
-        int unsigned frames_before;
-        int unsigned backs_before;
-        bit whole;
-        bit back;
-        e.id = next_id % 1000 + 1;
-        next_id++;
-        e.len = $urandom_range(1400, 200);
-        e.push = 1'b0;
-        late_class = cases % NumClasses;
-        cases++;
-        frames_before = frames_seen;
-        backs_before = late_handbacks;
-        @(negedge clk);
-        queue_q[late_class].push_back(e);
-        while (!deq_valid) @(negedge clk);
-        late_close = now.lin + 64'((e.len + 4 + 8) * 8) + 64'(longint'(d));
-        late_last_end = 0;
-        late_on = 1'b1;
-        drain(20_000);
-        late_on = 1'b0;
-        whole = frames_seen == frames_before + 1;
-        back = late_handbacks == backs_before + 1;
-        check(whole != back, $sformatf(
-              "close %0d ns past the wire time: the frame was sent %0d times and handed back %0d times",
-              d, frames_seen - frames_before, late_handbacks - backs_before));
-        check(late_last_end <= late_close, $sformatf(
-              "close %0d ns past the wire time: a byte until %0d ns after the close", d, longint'(
-              late_last_end - late_close)));
-        if (d < 0) check(back, $sformatf("a frame that could not fit was sent (close %0d ns)", d));
-        if (d >= (PickToWire * 25 + 1) / 2 + 25 + 13)
-          check(whole, $sformatf("a frame that fits was handed back (close %0d ns)", d));
-        sent_whole += int'(whole);
-        handed_back += int'(back);
-      end
-      $display("tb_egr_sched: %0d closes pulled in, %0d frames sent whole, %0d handed back", cases,
-               sent_whole, handed_back);
-    end
-
     $display("tb_egr_sched: soft reset");
     gate_mode = GatesOpen;
     fill_min  = 60;
@@ -1927,6 +1888,69 @@ module tb_egr_sched;
       repeat (10) @(negedge clk);
     end
 
+    // A late swap pulls the close of a picked frame's class in before its
+    // Start, to the frame's wire time after the pick plus -300 to 700 ns. No
+    // byte may leave after the new close. A frame that could not fit even
+    // when started at its pick is handed back unsent, and one that fits when
+    // started at the latest the guard band allows is sent whole.
+    $display("tb_egr_sched: closes pulled in between a pick and its Start");
+    begin
+      longint unsigned section_start;
+      int unsigned sent_whole;
+      int unsigned handed_back;
+      int unsigned cases;
+      section_start = cycle;
+      gate_mode = GatesOpen;
+      drain(200_000);
+      sent_whole  = 0;
+      handed_back = 0;
+      cases = 0;
+      for (int d = -300; d <= 700; d += 20) begin
+        entry_t e;
+        int unsigned frames_before;
+        int unsigned backs_before;
+        bit whole;
+        bit back;
+        e.id = next_id % 1000 + 1;
+        next_id++;
+        e.len = 200 + (cases * 397) % 1201;
+        e.push = 1'b0;
+        late_class = cases % NumClasses;
+        cases++;
+        frames_before = frames_seen;
+        backs_before = late_handbacks;
+        @(negedge clk);
+        queue_q[late_class].push_back(e);
+        while (!deq_valid) @(negedge clk);
+        late_close = now.lin + 64'((e.len + 4 + 8) * 8) + 64'(longint'(d));
+        late_last_end = 0;
+        late_on = 1'b1;
+        drain(20_000);
+        // Let the MAC drop the words of a frame handed back before the next case
+        while (reader_q.size() != 0 || mac_valid || u_mac.discard) @(posedge clk);
+        repeat (40) @(posedge clk);
+        late_on = 1'b0;
+        whole = frames_seen == frames_before + 1;
+        back = late_handbacks == backs_before + 1;
+        check(whole != back, $sformatf(
+              "close %0d ns past the wire time: the frame was sent %0d times and handed back %0d times",
+              d, frames_seen - frames_before, late_handbacks - backs_before));
+        check(late_last_end <= late_close, $sformatf(
+              "close %0d ns past the wire time: a byte until %0d ns after the close", d, longint'(
+              late_last_end - late_close)));
+        if (d < 0) check(back, $sformatf("a frame that could not fit was sent (close %0d ns)", d));
+        if (d >= int'((PickToWire * 25 + 1) / 2) + 25 + 13)
+          check(whole, $sformatf("a frame that fits was handed back (close %0d ns)", d));
+        sent_whole += int'(whole);
+        handed_back += int'(back);
+      end
+      $display("tb_egr_sched: %0d closes pulled in, %0d frames sent whole, %0d handed back", cases,
+               sent_whole, handed_back);
+      // End on a whole 400 us from the start of the case, so that the
+      // cut-through cases behind it run at the time phase they had before
+      while ((cycle - section_start) % 32_000 != 0) @(posedge clk);
+    end
+
     ct_tests();
 
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
@@ -1960,6 +1984,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       ('0),
       .tx_start       (lone_start),
+      .tx_withheld    (1'b0),
       .tx_free_valid  (1'b0),
       .tx_free_ns     (32'h0),
       .pre_active     (1'b0),
@@ -1980,6 +2005,7 @@ module tb_egr_sched;
       .pre_pick_ready (1'b0),
       .pre_pick       (),
       .abort          (),
+      .withhold       (),
       .step_ready     (),
       .ct_state       (),
       .ct_hold        (1'b0),

@@ -259,6 +259,28 @@ Second review
      - Not fixed. The rule ahead follows IEEE 802.1CB, and the delivery
        target at this history is a known issue.
      - ``make top TEST=frer_recover_skew CFG=GftCfgSmall``.
+   * - 12
+     - With the time base 1,000 ppm fast, the figure by which the scheduler
+       judges a preemptable mPacket on the wire rises by about 1 ns at a
+       time late in a long mPacket, and an mPacket that passes its late
+       close leaves a byte 1 ns after it. At 1,000 ppm slow the figure lies
+       up to 27 ns beyond the last byte.
+     - The merge sublayer counts the figure in cycles on the MAC's word
+       grid and adds 1/512 of the time ahead for the rate. Fixed.
+     - ``mms_tx`` unit test, late closes of 1,300 to 1,383-byte mPackets at
+       1,000 ppm fast and slow, and ``make top TEST=pe_rate_fast`` and
+       ``make top TEST=pe_rate_slow``, which fail on the model's swap time
+       (known issues).
+   * - 13
+     - An express frame picked but not started when a late swap pulls its
+       gate's close in starts after the close, and its Start, preamble and
+       first words leave under the closed gate before the early end.
+     - The scheduler checks the fit of its next express frame again in
+       every cycle, with a Start in two cycles, and the MAC drops a frame
+       that no longer fits at its Start slot, unsent, and reports it cut,
+       so that it is held and sent again like a frame ended early. Fixed.
+     - ``egr_sched`` unit test, closes pulled in between a pick and its
+       Start, from 300 ns before to 700 ns after the frame's wire time.
 
 Faults found later
 ------------------

@@ -118,22 +118,14 @@ Open faults
   path loses the number, as the specification states. It needs three
   failing stored frames of one context within 289 cycles, each with a
   cut-through copy. Found by reasoning, with no test.
-* A frame already picked but not yet started when a late swap pulls its
-  gate's close in can start after the close. The scheduler then ends it at
-  once, but its first words leave under the closed gate. Only the frame on
-  the wire when the swap is shown is sure to end before the close.
 * A continuation that has entered the merge sublayer, but whose data
   words the MAC has not begun to send, is ended by the fragmenter and not
   by the MAC when a late swap ends its frame. Its Start, preamble, first
   words and Error word can then leave after the close, in particular when
-  an express frame is sent ahead of it. Found by reasoning, with no test.
-* While the time base runs at a changed rate, the figure by which the
-  scheduler judges a preemptable mPacket on the wire can rise by about
-  1 ns at a time late in a long mPacket. An mPacket whose frame ends a few
-  nanoseconds before a late close could then be ended too late, with its
-  Error word just after the close. Found by reasoning, with no test,
-  because the merge sublayer unit test runs the time base at its nominal
-  rate.
+  an express frame is sent ahead of it. The first mPacket of a preemptable
+  frame picked before such a swap is ended the same way, because only
+  express frames are handed back unsent at their Start. Found by
+  reasoning, with no test.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * The empty frame of a lost start waits until 53 cycles after the frame
@@ -151,6 +143,23 @@ Open faults
   the FRER counters agree with the reference model, so the switch follows
   the specification and the rule misses the delivery target at this
   history. On the 16-port build (history 64) the test passes.
+
+* Late closes of a preemptable mPacket with the time base 1,000 ppm fast
+  or slow pass the merge sublayer unit test (``make unit U=mms_tx``), but
+  the top-level tests ``pe_rate_fast`` and ``pe_rate_slow`` fail. In both,
+  every mPacket leaves its last byte before its close, and what fails is
+  the model's check of the swap time, which reads 1 ns off after the rate
+  change. The testbench takes a new increment after its register access
+  ends and the design takes it inside the access, so the two times drift
+  apart by the change of the increment in every cycle between.
+
+* A frame picked behind an express frame that is handed back at its Start
+  can start later than its projected first byte, by up to the time the
+  MAC takes to drop the handed-back frame's words at one word a cycle
+  (about 380 cycles for a 1,522-byte frame). Its own fit is checked again
+  at its Start, so it leaves no byte after its close, but it can be handed
+  back in turn. Seen in the scheduler unit test, which therefore lets the
+  MAC drop each handed-back frame before its next case.
 
 Verification gaps
 -----------------
@@ -221,3 +230,8 @@ Verification gaps
   Headers of cut-through classes can now come in consecutive cycles and
   hold off the forced sweep for a burst, and the bound was not worked out
   again.
+* The hand-back of an express frame at its Start is checked only in the
+  scheduler unit test, whose stand-in for the reader does not return
+  frames. No test yet sends a handed-back frame again through the reader
+  and the held resend, which is the path a frame ended early takes
+  (``make top TEST=swap_on_wire``).

@@ -18,7 +18,7 @@ UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 # Tools of the coverage and formal runs
 TOOLS_NEEDED += verilator_coverage python3 sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
-.PHONY: all lint test elab unit unit-vl top top-vl model formal mutants coverage clean
+.PHONY: all ci lint test elab unit unit-vl top top-vl model formal mutants coverage clean
 
 all: lint test elab
 
@@ -67,11 +67,15 @@ formal:
 	@bash scripts/formal.sh
 
 mutants:
-	@python3 scripts/mutants.py run
+	@python3 scripts/mutants.py run --jobs $${JOBS:-$$(nproc)}
 
 # Line and branch coverage of the top-level tests in Verilator, with the cover points
 coverage:
 	@bash scripts/coverage.sh
+
+# Continuous integration: lint test elab mutants coverage formal, the proofs beside the rest
+ci:
+	@bash scripts/ci.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

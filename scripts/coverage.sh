@@ -69,6 +69,12 @@ else
   echo "coverage: built in $(($(date +%s) - start)) s"
 fi
 
+# Stop after the build on request, so that the build can run beside other work
+if [[ ${COV_BUILD_ONLY:-0} == 1 ]]; then
+  echo "coverage: build only, no tests run"
+  exit 0
+fi
+
 # Run one test with its own data file and output folder
 run_one() {
   local name=$1 log rc tally

@@ -319,7 +319,7 @@ def main():
     draw_parser.add_argument("--files", nargs="+", help="draw only from these design files")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", nargs="+", help="run only these rows, enabled or not")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -82,7 +82,13 @@ Targets missed
 * The test command of continuous integration aims at half an hour. The
   last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core
   machine, shared with a synthesis run, of which ``make coverage`` took 14
-  and ``make formal`` about 9. ``make test`` now runs 190 cases.
+  and ``make formal`` about 9. ``make test`` now runs 190 cases. ``make
+  ci`` now runs the formal proofs beside the other targets, and its estimate
+  of 29 minutes on an idle machine rests on an earlier run, not on a run of
+  ``make ci`` itself. It leaves out the equivalence proofs of the surviving
+  mutants, which joined ``make mutants`` after that run and run one after
+  the other once every mutant has run, so the half-hour aim is not shown to
+  be met.
 * Each gate engine is still about 28,000 cells (27,961 on the default
   build, from 32,956), most of it in the guard band's per-class bounds and
   scanners and in the two trackers.
@@ -190,3 +196,8 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
+* The proofs of cell conservation and FRER recovery are bounded at 10 and
+  19 cycles, and induction with the cell manager's invariants did not
+  finish. Both depths fall far short of the longest shortest path from
+  reset in their harnesses, as the Proof depths section of Formal proofs
+  shows, so no depth was found that covers every reachable state.

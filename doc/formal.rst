@@ -17,7 +17,9 @@ Run every job with::
    make formal
 
 The script ``scripts/formal.sh`` runs the jobs of ``dv/formal/jobs.txt`` in
-parallel and prints a table of results and run times. It fails when a job
+parallel, longest first, and prints a table of results and run times. In
+continuous integration (``make ci``) the jobs run beside the simulations on a
+quarter of the machine's cores. It fails when a job
 fails, errors, times out or ends undecided. A job listed in
 ``dv/formal/known_issues.txt`` may fail without failing the run, and its line
 is printed. Traces and logs are written to ``build/formal/<job>``. Each job also has a
@@ -91,8 +93,12 @@ cycle of the ``formal_sva`` unit test. A separate bounded run reached depth
 11 without a failure in 6 minutes. An unbounded proof with the invariants did
 not finish: k-induction with yices and bitwuzla ran for more than 10 minutes
 without an answer, and abc pdr on the combined property was still at
-frame 8 after 25 minutes. The job ``cell_mgr_induction`` in
-``dv/formal/jobs_long.txt`` repeats that attempt outside ``make formal``::
+frame 8 after 25 minutes. In this release, k-induction of depth 1 with every
+property and invariant asserted (``cell_mgr_kinduction``) passed its base
+case, and its induction step had no answer after 50 minutes, of which
+the solver had 10 minutes of processor time on a shared machine. The
+jobs ``cell_mgr_induction`` (abc pdr) and ``cell_mgr_kinduction`` in
+``dv/formal/jobs_long.txt`` repeat these attempts outside ``make formal``::
 
    bash scripts/formal.sh dv/formal/jobs_long.txt
 
@@ -198,30 +204,89 @@ reset timer and latent-error test are not exercised. The seven 64-bit
 counters in every stream row make up most of the proof's state, which is
 what limits the depth.
 
+Proof depths
+------------
+
+A bounded job proves its properties for every trace of its depth from
+reset, and says nothing beyond it. A cover job passes only when each of its
+covers is reached, so its depth needs only to exceed the step at which the
+last cover is reached. The table gives what each depth does and does not
+reach. The steps of first reach are those of the cover jobs.
+
+====================  =====  ==================================================
+Job                   Depth  What the depth covers
+====================  =====  ==================================================
+``gate_swap_prove``   2      Every trace, by k-induction. The base case checks
+                             the first two cycles after reset, and the
+                             induction step holds from any state that meets
+                             the properties and the five invariants.
+``gate_status_lag``   12     The first swap, reached at step 8, and four
+                             cycles after it, but not the second swap (step
+                             17). Its property is the expression of
+                             ``gate_in_list``, which ``gate_swap_prove``
+                             proves for every trace, so this job adds no
+                             claim of its own. It is kept because it does not
+                             rest on the invariants.
+``cell_mgr_bmc``      10     The first grants from the prefetch FIFO, frame
+                             table writes, copies added and dropped, and the
+                             first frames entering the free pipeline. The
+                             unit grants at most one cell a cycle, so fewer
+                             than 10 of the 16 cells are ever handed out and
+                             a full buffer is not reached. No cell comes back
+                             through the free list (first refill at step 17).
+``frer_bmc``          19     The shortest parked pass (step 18) and a second
+                             commit (step 18), each with one cycle to spare.
+                             Headers come at most every second cycle, so no
+                             trace holds more than 9 headers.
+``cell_mgr_cover``    24     Refill at step 17, reuse at step 18.
+``gate_swap_cover``   24     First swap at step 8, second at step 17.
+``frer_cover``        24     Parked pass and second commit at step 18.
+====================  =====  ==================================================
+
+A bounded proof would cover every reachable state once its depth reached
+the longest shortest path from reset to any reachable state of the harness
+(its diameter). Neither bounded harness comes near that depth, as the
+following lower bounds show.
+
+* Cell manager. At most one cell is granted a cycle. A state in which all
+  16 cells are handed out, each for the second time since reset, follows 32
+  grants, so it lies at least 32 cycles from reset. The bounded job reached
+  depth 11 in 6 minutes, and each further step costs more than the one
+  before.
+* FRER. The counters of the stream row are part of the proof's state. The
+  rogue counter rises by at most one a cycle, so a state with a rogue count
+  of 2^20 lies at least 2^20 cycles from reset. Such states are reachable,
+  because once the window has moved past the low numbers of the harness's
+  range, rogue headers can go on without end.
+
+These harnesses therefore keep their bounded proofs, and the two units are
+listed as known issues below.
+
 Results
 -------
 
 The table gives each job as ``make formal`` runs it, with its engine and
 depth. A k-induction depth of 2 assumes the properties in two consecutive
-cycles and proves them in the next. The wall-clock times of the two cell
-manager jobs are from one run of ``JOBS=3 make formal`` (14 min in all).
-The gate engine jobs were run on their own, three at a time, and each FRER
-job alone, all on a machine whose load average was near 40 on 8 cores.
-Times vary widely between runs. The processor time that sby reports is in
-parentheses.
+cycles and proves them in the next. The times are from one run of ``JOBS=2
+make formal`` on a machine shared with other work, whose load average was
+45 to 70 on 8 cores, so the wall-clock times are several times those of an
+idle machine. The processor time is the one that sby reports. On an idle
+machine with a core for every job, ``make formal`` takes about as long as
+the processor time of its longest job.
 
-====================  ===================  ===================================  ============
-Job                   Engine               Result                               Time
-====================  ===================  ===================================  ============
-``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      101 s
-``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       314 s
-``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          134 s (19 s)
-``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 17        164 s (25 s)
-``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      125 s (17 s)
-``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      1,261 s
-                                                                                (361 s)
-``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  122 s (99 s)
-====================  ===================  ===================================  ============
+====================  ===================  ===================================  =========  ==========
+Job                   Engine               Result                               Processor  Wall clock
+====================  ===================  ===================================  =========  ==========
+``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      497 s      2,743 s
+``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       107 s      492 s
+``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  187 s      1,305 s
+``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      34 s       148 s
+``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 17        17 s       80 s
+``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          14 s       66 s
+``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      12 s       40 s
+====================  ===================  ===================================  =========  ==========
+
+That run took 51 minutes and 878 s of processor time in all.
 
 Before ``vcd_sim`` was set, ``frer_cover`` was the longest job of
 continuous integration, at a little over 900 s of processor time. In a run
@@ -240,3 +305,9 @@ Known issues
   reach the free list (see Cell conservation).
 * The FRER proof is bounded at 19 cycles. A parked copy first passes at
   step 18, so only the shortest parked pass is inside the bound.
+* The FRER harness keeps two frames in flight per path and ties off the
+  cut-through commit, so a parked copy given up by its context and a record
+  held aside for a cut-through commit are not proved.
+* Neither bounded proof reaches the diameter of its harness (see Proof
+  depths), so neither says anything about a state farther from reset than
+  its depth.

@@ -8,6 +8,7 @@ every build.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import subprocess
@@ -69,8 +70,10 @@ def run_job(name, builds, jobs, new_text):
 
     with open(os.path.join(HERE, name + ".eqy")) as handle:
         template = handle.read()
-    failed = 0
-    for build in builds:
+    # Prove the builds side by side, sharing the job count between them
+    build_jobs = max(1, jobs // len(builds))
+
+    def prove(build):
         work = os.path.join(ROOT, "build", "mutants", "eqy", name, build)
         os.makedirs(work, exist_ok=True)
         gate_file = os.path.join(work, os.path.basename(row["file"]))
@@ -81,10 +84,10 @@ def run_job(name, builds, jobs, new_text):
         config_file = os.path.join(work, name + ".eqy")
         with open(config_file, "w") as handle:
             handle.write(config)
-        print(f"eqy: {name} {build}: running", flush=True)
+        print(f"eqy: {name} {build}: running on {build_jobs} jobs", flush=True)
         log_file = os.path.join(work, "eqy.log")
         with open(log_file, "w") as log:
-            result = subprocess.run(["eqy", "-f", "-j", str(jobs), config_file], cwd=work,
+            result = subprocess.run(["eqy", "-f", "-j", str(build_jobs), config_file], cwd=work,
                                     stdout=log, stderr=subprocess.STDOUT)
         with open(log_file) as log:
             text = log.read()
@@ -92,7 +95,11 @@ def run_job(name, builds, jobs, new_text):
         proved = text.count("Proved equivalence of partition")
         print(f"eqy: {name} {build}: {'PASS' if passed else 'FAIL'}, "
               f"{proved} partitions proved, log {os.path.relpath(log_file, ROOT)}", flush=True)
-        failed += not passed
+        return passed
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(jobs, len(builds))) as pool:
+        verdicts = list(pool.map(prove, builds))
+    failed = verdicts.count(False)
     return failed
 
 
@@ -100,7 +107,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("jobs", nargs="*", default=sorted(JOBS))
     parser.add_argument("--build", action="append", choices=BUILDS)
-    parser.add_argument("-j", type=int, default=os.cpu_count())
+    parser.add_argument("-j", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--new", help="apply this text instead of the row's, to see the job fail")
     args = parser.parse_args()
     failed = 0

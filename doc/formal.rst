@@ -207,10 +207,10 @@ what limits the depth.
 Proof depths
 ------------
 
-A bounded job proves its properties for every trace of its depth from
-reset, and says nothing beyond it. A cover job passes only when each of its
-covers is reached, so its depth needs only to exceed the step at which the
-last cover is reached. The table gives what each depth does and does not
+A bounded job of depth N proves its properties in steps 0 to N - 1 of every
+trace from reset (step 0 is in reset), and says nothing beyond them. A
+cover job passes only when each of its covers is reached, so its depth
+needs only to exceed the step at which the last cover is reached. The table gives what each depth does and does not
 reach. The steps of first reach are those of the cover jobs.
 
 ====================  =====  ==================================================
@@ -220,24 +220,26 @@ Job                   Depth  What the depth covers
                              the first two cycles after reset, and the
                              induction step holds from any state that meets
                              the properties and the five invariants.
-``gate_status_lag``   12     The first swap, reached at step 8, and four
-                             cycles after it, but not the second swap (step
-                             17). Its property is the expression of
+``gate_status_lag``   12     Steps 0 to 11: the first swap, reached at step
+                             8, and three cycles after it, but not the second
+                             swap (step 17). Its property is the expression of
                              ``gate_in_list``, which ``gate_swap_prove``
                              proves for every trace, so this job adds no
                              claim of its own. It is kept because it does not
                              rest on the invariants.
-``cell_mgr_bmc``      10     The first grants from the prefetch FIFO, frame
-                             table writes, copies added and dropped, and the
-                             first frames entering the free pipeline. The
+``cell_mgr_bmc``      10     Steps 0 to 9: the first grants from the
+                             prefetch FIFO, frame table writes, copies added
+                             and dropped, and the first frames entering the
+                             free pipeline. The
                              unit grants at most one cell a cycle, so fewer
                              than 10 of the 16 cells are ever handed out and
                              a full buffer is not reached. No cell comes back
                              through the free list (first refill at step 17).
-``frer_bmc``          19     The shortest parked pass (step 18) and a second
-                             commit (step 18), each with one cycle to spare.
-                             Headers come at most every second cycle, so no
-                             trace holds more than 9 headers.
+``frer_bmc``          19     Steps 0 to 18, so the shortest parked pass and
+                             the shortest trace with a second commit (both at
+                             step 18) only just fit. Headers come at most
+                             every second cycle, so no trace holds more than
+                             9 headers.
 ``cell_mgr_cover``    24     Refill at step 17, reuse at step 18.
 ``gate_swap_cover``   24     First swap at step 8, second at step 17.
 ``frer_cover``        24     Parked pass and second commit at step 18.

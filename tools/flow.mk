@@ -8,6 +8,19 @@ EQUIV := eqcheck
 # Simulate a file list: $(1) file list, $(2) top, $(3) seed, $(4) extra options
 SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 
+# zlib's static archive, linked into the reference model
+ZLIB_A := $(shell cc -print-file-name=libz.a)
+
+# Simulate a file list whose C files form the reference model. The simulator links no archive
+# into the C that it compiles, so the C files are built into one shared object with zlib inside
+# and given as the DPI library. The files carry the shell's process number, because several
+# runs can share the build folder.
+SIM_MODEL_RUN = mkdir -p $(BUILD_DIR)/model && \
+  cc -shared -fPIC -O2 -o $(BUILD_DIR)/model/gft_model.$$$$.so $$(grep -E '\.c$$' $(1)) $(ZLIB_A) && \
+  grep -vE '\.c$$' $(1) >$(BUILD_DIR)/model/sv.$$$$.f && \
+  { $(SIM) sim -f $(BUILD_DIR)/model/sv.$$$$.f -sv_lib $(BUILD_DIR)/model/gft_model.$$$$ \
+  --top $(2) --seed $(3) $(4); status=$$?; rm -f $(BUILD_DIR)/model/*.$$$$.*; exit $$status; }
+
 # Read the design and refuse latches, loops, undriven and multiply driven nets
 .PHONY: elab-one
 elab-one:

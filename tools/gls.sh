@@ -45,15 +45,20 @@ dv/gls/gft_switch_gls.sv
 dv/top/tb_top.sv
 EOF
 
-# Take the reference model's C files from the testbench's own list
-grep -E '^dv/model/.*\.c$' dv/top/files.f >>"$run/files.f"
-if ! grep -q 'gft_model\.c$' "$run/files.f"; then
+# Build the reference model's C files of the testbench's own list with zlib linked in
+model_c=$(grep -E '^dv/model/.*\.c$' dv/top/files.f)
+if ! grep -q 'gft_model\.c$' <<<"$model_c"; then
   echo "gls: FAIL, no reference model in dv/top/files.f"
+  exit 1
+fi
+# shellcheck disable=SC2086
+if ! cc -shared -fPIC -O2 -o "$run/gft_model.so" $model_c "$(cc -print-file-name=libz.a)"; then
+  echo "gls: FAIL, the reference model did not build"
   exit 1
 fi
 
 echo "gls: $test_name on $netlist ($build), seed $seed, log $run/$test_name.log"
-poppy sim -f "$run/files.f" --top tb_top --seed "$seed" -nospecify \
+poppy sim -f "$run/files.f" -sv_lib "$run/gft_model" --top tb_top --seed "$seed" -nospecify \
   +define+GFT_BUILD="$build" +test="$test_name" >"$run/$test_name.log" 2>&1
 status=$?
 grep -E '^(gls:|tb_top:)' "$run/$test_name.log" | grep -v 'frer_stats' | tail -n 12

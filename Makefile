@@ -40,7 +40,7 @@ unit-vl:
 top:
 	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
 	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
-	@$(call SIM_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST) \
+	@$(call SIM_MODEL_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST) \
 	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))))
 
 # One top-level test in Verilator
@@ -48,7 +48,7 @@ top-vl:
 	@test -n "$(TEST)" || { echo "usage: make top-vl TEST=<test>"; exit 2; }
 	@mkdir -p $(BUILD_DIR)/vl/top.$(CFG)
 	verilator --binary --assert --timing -j 4 -Wno-fatal -Wno-lint -Wno-style -DGFT_BUILD=$(CFG) \
-	  -Mdir $(BUILD_DIR)/vl/top.$(CFG) -f $(TOP_FILES) --top-module tb_top -o tb >/dev/null
+	  -LDFLAGS $(ZLIB_A) -Mdir $(BUILD_DIR)/vl/top.$(CFG) -f $(TOP_FILES) --top-module tb_top -o tb >/dev/null
 	$(BUILD_DIR)/vl/top.$(CFG)/tb +verilator+seed+$(SEED) +test=$(TEST)
 
 test:

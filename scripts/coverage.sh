@@ -47,6 +47,7 @@ else
   rm -rf "$obj"
   if ! nice -n 10 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --coverage-line --coverage-user -DGFT_BUILD="$build" -Mdir "$obj" -f dv/top/files.f \
+    -LDFLAGS "$(cc -print-file-name=libz.a)" \
     --top-module tb_top -o tb >"$out_dir/build.log" 2>&1; then
     tail -n 20 "$out_dir/build.log"
     fail "verilator failed, see $out_dir/build.log"

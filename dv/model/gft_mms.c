@@ -3,6 +3,7 @@
 #include <stdint.h>
 #include <stdio.h>
 #include <string.h>
+#include <zlib.h>
 
 #ifdef __cplusplus
 #define DPI extern "C"
@@ -61,12 +62,7 @@ static int mm_errs;
 static int mm_ready;
 
 static uint32_t crc32_le(const uint8_t *b, int n) {
-  uint32_t c = 0xFFFFFFFFu;
-  for (int i = 0; i < n; i++) {
-    c ^= b[i];
-    for (int k = 0; k < 8; k++) c = (c >> 1) ^ (0xEDB88320u & (0u - (c & 1u)));
-  }
-  return c ^ 0xFFFFFFFFu;
+  return (uint32_t)crc32(crc32(0L, Z_NULL, 0), b, (uInt)n);
 }
 
 static uint32_t tail32(const uint8_t *b, int n) {

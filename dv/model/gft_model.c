@@ -5,6 +5,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <zlib.h>
 
 #include "../../include/gft_regs.h"
 #include "gft_model_vb.h"
@@ -58,24 +59,9 @@ static void note(const char *fmt, ...) {
   printf("\n");
 }
 
-/*
- * CRC-32 of IEEE 802.3 (reflected, polynomial 0xEDB88320), from a table.
- * The model computes it itself and links no library, because the simulator
- * runs C code that loads libraries at run time in a slower form.
- */
-static uint32_t crc_table[256];
-
+/* Expected FCS from zlib's crc32 */
 static uint32_t zcrc(const uint8_t *b, int n) {
-  if (!crc_table[1]) {
-    for (uint32_t i = 0; i < 256; i++) {
-      uint32_t c = i;
-      for (int k = 0; k < 8; k++) c = (c >> 1) ^ (0xEDB88320u & (0u - (c & 1)));
-      crc_table[i] = c;
-    }
-  }
-  uint32_t c = 0xFFFFFFFFu;
-  for (int i = 0; i < n; i++) c = crc_table[(c ^ b[i]) & 0xff] ^ (c >> 8);
-  return ~c;
+  return (uint32_t)crc32(crc32(0L, Z_NULL, 0), b, (uInt)n);
 }
 
 static uint16_t crc_hqx(const uint8_t *b, int n) {

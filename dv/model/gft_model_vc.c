@@ -2,6 +2,7 @@
 
 #include <stdint.h>
 #include <string.h>
+#include <zlib.h>
 
 #include "../../include/gft_regs.h"
 #include "gft_model_vb.h"
@@ -15,14 +16,9 @@
 #define VC_BUCKETS_MAX 4096
 #define VC_FILL_DEPTH 5
 
-/* CRC-32 of IEEE 802.3, reflected, as zlib's crc32 */
+/* FDB hash key CRC from zlib's crc32 */
 static uint32_t vc_crc32(const uint8_t *b, int n) {
-  uint32_t c = 0xffffffffu;
-  for (int i = 0; i < n; i++) {
-    c ^= b[i];
-    for (int k = 0; k < 8; k++) c = (c >> 1) ^ (0xedb88320u & (0u - (c & 1)));
-  }
-  return ~c;
+  return (uint32_t)crc32(crc32(0L, Z_NULL, 0), b, (uInt)n);
 }
 
 /* FDB bucket of a MAC address and VID, from the hash key of the shared rules */

@@ -16,7 +16,7 @@ function automatic int rnd(input int lo, input int hi);
 endfunction
 
 task automatic run_test(input string name);
-  do_reset();
+  if (!reset_low_at_start()) do_reset();
   case (name)
     "loopback": t_loopback();
     "acceptance": t_acceptance();
@@ -63,6 +63,7 @@ task automatic run_test(input string name);
       if (!found) run_test_vb(name, found);
       if (!found) run_test_vc(name, found);
       if (!found) run_test_vd(name, found);
+      if (!found) run_test_ve(name, found);
       if (!found) run_test_cov(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
@@ -391,12 +392,29 @@ endtask
 
 // Gate state register against the model's timeline around transitions
 task automatic t_gate_timing();
-  int good, polls;
+  localparam int Short = 500;
+  localparam int Long = 5000;
+  int good, polls, entries;
+  int unsigned top, rest, mask;
+  longint cycle_ns;
   gate_setup();
-  two_entry_list(Eg, 2000, 2000);
+
+  // fill the build's list depth: short entries that alternate the top class with the others,
+  // then one long window for each
+  mask = (1 << NC) - 1;
+  top = 1 << (NC - 1);
+  rest = mask & ~top;
+  entries = CFG.gcl_depth;
+  for (int i = 0; i < entries - 2; i++) gcl_write(Eg, i == 0 ? 0 : -1, i % 2 ? rest : top, Short, OpSet);
+  gcl_write(Eg, entries == 2 ? 0 : -1, top, Long, OpSet);
+  gcl_write(Eg, -1, rest, Long, OpSet);
+  cycle_ns = longint'(entries - 2) * Short + 2 * Long;
   apb_sync();
-  gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, 4000, 0);
+  $display("tb_top: gate_timing list of %0d entries, cycle %0d ns", entries, cycle_ns);
+  gcl_commit(Eg, entries, longint'(ptp_ns) + 6000, cycle_ns, 0);
   gcl_wait_swap(Eg);
+
+  // poll the gate state, comparing only the class bits
   good = 0;
   polls = 0;
   for (int i = 0; i < 200; i++) begin
@@ -407,20 +425,22 @@ task automatic t_gate_timing();
     t0 = longint'(ptp_ns);
     rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
     t1 = longint'(ptp_ns);
-    a = m_gate_now(Eg, t0 - 13);
-    b = m_gate_now(Eg, t1 + 13);
+    a = m_gate_now(Eg, t0 - 13) & mask;
+    b = m_gate_now(Eg, t1 + 13) & mask;
     polls++;
     // a read straddling one change may show either side
-    if (!err && ((v & 'hffff) == a || (v & 'hffff) == b)) good++;
+    if (!err && ((v & mask) == a || (v & mask) == b)) good++;
     else check(1'b0, $sformatf("GATE_STATE %04h between %0d and %0d ns, model %04h to %04h", v, t0, t1, a, b));
   end
   check(good == polls, $sformatf("gate state agreed on %0d of %0d reads", good, polls));
+
   // lone frames waiting for their gate start within 400 ns of it opening
   for (int i = 0; i < 10; i++) begin
     apb_sync();
     send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(7, 1), -1, 64), 0, cyc + i * 700);
   end
-  drain(30000);
+  drain(30000 + int'(3 * cycle_ns / 12));
+  check(tx_frames[Eg] == 10, $sformatf("%0d of 10 frames left", tx_frames[Eg]));
 endtask
 
 // Long frames against a close, so that the guard band decides
@@ -507,13 +527,16 @@ endtask
 task automatic t_frer_recover(input int skew, input int loss_pct, input int first_seq, input int n);
   longint counters[7];
   int ids[$];
+  int sid;
   int both_lost;
   int spacing;
   bring_up();
   basic_setup();
   frer_dmac = mac('h0200, 'h0000_0888);
   fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
-  stream_add(30, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  // the small build has 16 streams and 2 classes
+  sid = CFG.num_streams > 30 ? 30 : CFG.num_streams - 1;
+  stream_add(sid, frer_dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
   spacing = 160;
   both_lost = 0;
   for (int i = 0; i < n; i++) begin
@@ -531,7 +554,7 @@ task automatic t_frer_recover(input int skew, input int loss_pct, input int firs
   $display("tb_top: %s skew %0d frames, %0d numbers lost on both paths, %0d delivered", test_name, skew, both_lost,
            tx_frames[Eg]);
   check(tx_frames[Eg] == n - both_lost, $sformatf("%0d delivered, expected %0d", tx_frames[Eg], n - both_lost));
-  frer_stats(30, counters);
+  frer_stats(sid, counters);
 endtask
 
 // Zero skew: one copy of some numbers ends bad, fails admission or exceeds max SDU

@@ -25,9 +25,15 @@ module tb_top;
   // Clocks and resets
   logic clk = 1'b0;
   logic pclk = 1'b0;
+  // The test reset_from_zero holds both resets low from time zero
+  function automatic bit reset_low_at_start();
+    string name;
+    return $value$plusargs("test=%s", name) && name == "reset_from_zero";
+  endfunction
+
   // Both resets start high so that asserting them is an edge for the asynchronous resets
-  logic rst_n = 1'b1;
-  logic presetn = 1'b1;
+  logic rst_n = !reset_low_at_start();
+  logic presetn = !reset_low_at_start();
 
   always #(ClkHalf) clk = ~clk;
 
@@ -798,6 +804,7 @@ module tb_top;
   `include "tb_tests_vb.svh"
   `include "tb_tests_vc.svh"
   `include "tb_tests_vd.svh"
+  `include "tb_tests_ve.svh"
   `include "tb_tests_cov.svh"
   `include "tb_cover.svh"
 

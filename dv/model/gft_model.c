@@ -124,6 +124,8 @@ typedef struct {
 static port_t port[MAX_PORTS];
 static uint32_t sw_tick, sw_res, sw_cells, sw_queue, sw_fwd, scratch;
 static uint32_t tb_frac, tb_ns, tb_step_lo, tb_step_hi, tb_load_lo, tb_load_hi, tb_load_ns, tb_slew;
+/* Set by a rate change: the testbench then follows the time to within 1 ns only */
+static int rate_changed;
 static uint32_t irq_en, irq_swap_en, irq_ts_en, irq_drop_en;
 static uint32_t tbl_cmd, tbl_data[6], tbl_answer[6];
 static int tbl_answer_known, tbl_err;
@@ -513,6 +515,7 @@ DPI void m_reset_core(long long cyc) {
   scratch = 0;
   tb_frac = 0x80000000u;
   tb_ns = 12;
+  rate_changed = 0;
   tb_step_lo = tb_step_hi = tb_load_lo = tb_load_hi = tb_load_ns = tb_slew = 0;
   irq_en = irq_swap_en = irq_ts_en = irq_drop_en = 0;
   tbl_cmd = 0;
@@ -2315,6 +2318,11 @@ DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
   if (T > 0 && s0 >= base) s0 = base + floordiv(s0 - base, T) * T;
   if (s0_read - s0 >= 13) s0 = s0_read;
   int64_t first = gb_first_cycle_at(s0);
+  /*
+   * The testbench takes a new increment after its access has ended and the
+   * design inside it, so after a rate change the two times can differ by 1 ns.
+   */
+  if (first != INF_NS && rate_changed && (first - s0_read <= 1 && s0_read - first <= 1)) first = s0_read;
   if (first != INF_NS && first != s0_read) {
     fail("engine %d: swap time reads %lld ns, the first cycle at or after the change time %lld ns is at %lld ns", e,
          (long long)s0_read, (long long)s0, (long long)first);
@@ -2706,7 +2714,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
     engine_t *E = &eng[e];
     if (off == GFT_GCL_BASE_NS && merge_bits(E->base_ns, v, strb, 0xffffffff) >= 1000000000u) expect = 1;
     if (off == GFT_GCL_COMMIT && (v & 1) &&
-        (E->pending || E->len == 0 || (int)E->len > gcl_depth || E->cycle == 0))
+        (E->pending || E->len == 0 || (int)E->len > gcl_depth || E->cycle == 0 || E->ext >= E->cycle))
       expect = 1;
   }
   if (a >= 0x1000 && kind == 1) {
@@ -2845,6 +2853,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
       break;
     case GFT_TB_INCR_NS:
       tb_ns = v & 0xff;
+      if (tb_ns != 12 || tb_frac != 0x80000000u) rate_changed = 1;
       break;
     case GFT_TB_STEP_LO:
       tb_step_lo = merge_bits(tb_step_lo, v, strb, 0xffffffff);

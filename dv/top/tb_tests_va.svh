@@ -827,14 +827,14 @@ endtask
 
 // Latency from delimiter in to delimiter out of lone express frames, 64 and 1,522 bytes, with
 // no edit, a VLAN tag removed, a VLAN tag pushed, an R-tag inserted and an R-tag removed. The
-// delimiter must also leave between the start cycle S = f + CT_DELAY + A and S + 32, one cycle
+// delimiter must also leave between the start cycle S = f + CT_DELAY + A and S + 20, one cycle
 // either way for where the testbench samples the ports.
 task automatic t_ct_latency_edits();
   longint dmac_plain, dmac_split, dmac_recover, lat, worst;
   int unsigned fwd;
   bit err;
   int delay;
-  int adds[5] = '{0, 3, 0, 0, 6};
+  int adds[5] = '{0, 3, 0, 0, 4};
   int lens[2] = '{64, 1522};
   string edits[5] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted", "R-tag removed"};
   bring_up();
@@ -877,7 +877,7 @@ task automatic t_ct_latency_edits();
         longint s;
         s = rx_data_cyc[CtIn] + delay + adds[e];
         $display("tb_top: ct_latency: delimiter out in cycle S + %0d (CT_DELAY %0d)", tx_sfd_cyc[CtOut] - s, delay);
-        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 33, $sformatf(
+        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 21, $sformatf(
               "%0d-byte frame with %s: delimiter out %0d cycles after S", lens[k], edits[e], tx_sfd_cyc[CtOut] - s));
       end
       if (lat > worst) worst = lat;

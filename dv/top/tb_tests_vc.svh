@@ -190,7 +190,7 @@ endtask
 
 // Every port sends an R-tagged frame of its own metered RECOVER stream, which keeps the tag, all
 // delimiters in the same cycle, each to the next port, which is idle. A copy cut through when its
-// delimiter leaves from S - 1 to S + 33 cycles (S = f + CT_DELAY, no edit), else it was stored and
+// delimiter leaves from S - 1 to S + 21 cycles (S = f + CT_DELAY, no edit), else it was stored and
 // starts after its frame has ended. With the reset CT_DELAY, which covers the longest header
 // path with every context sending a header at once, every copy must cut through, within the
 // 1.0 us target. With CT_DELAY at 2 no decision can reach its port by S, so every copy must be
@@ -251,7 +251,7 @@ task automatic t_ct_all_headers();
       if (tx_log_len[d].size() != logged[d] + 1) continue;
       s = rx_data_cyc[p] + (delay > 64 ? 64 : delay);
       latency = tx_log_sfd[d][logged[d]] - rx_last_ptp[p];
-      if (tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 33) begin
+      if (tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 21) begin
         cut++;
         $display("tb_top: ct_all_headers round %0d: port %0d to %0d cut through, S + %0d, %0d ns", round, p, d,
                  tx_sfd_cyc[d] - s, latency);
@@ -283,7 +283,7 @@ task automatic t_ct_all_headers();
         int p;
         p = (d + NP - 1) % NP;
         s = rx_data_cyc[p] + (delay > 64 ? 64 : delay);
-        was_cut = tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 33;
+        was_cut = tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 21;
       end
       check(sent_now == sent0[d] + was_cut && stored_now == stored0[d] + 1 - was_cut, $sformatf(
             "round %0d: port %0d CT_SENT %0d and CT_STORED %0d, %0d and %0d expected", round, d, sent_now - sent0[d],

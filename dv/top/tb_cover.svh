@@ -387,8 +387,10 @@
   always @(negedge rst_n) if (cyc > 0) cov_reset.sample(ResetCore, cover_any_busy(0), cover_any_busy(1));
   always @(negedge presetn) if (cyc > 0) cov_reset.sample(ResetApb, cover_any_busy(0), cover_any_busy(1));
 
+  // Sample a port's soft reset in the setup phase of its write, because the port ends the frames
+  // on its wire before the access completes
   always @(posedge pclk) begin
-    if (psel && penable && pready === 1'b1 && pwrite && paddr >= 16'h1000 &&
+    if (psel && !penable && pwrite && paddr >= 16'h1000 &&
         paddr < 16'h1000 + 16'h200 * (NP + 1) && paddr[8:0] == 9'(GFT_PORT_CTRL) &&
         (pwdata & GFT_PORT_CTRL_SOFT_RESET) != 0) begin
       int p;

@@ -339,3 +339,57 @@ its context behind it, are each within that bound, but not both at once.
 ``pipe_h2`` also sends every number on at least one path, which leaves out
 the rogue rule ahead in the pipeline. ``pipe_h3`` has the longer history
 without cut-through.
+
+Top-level tests of late swaps, kept records and reset corners
+-------------------------------------------------------------
+
+The tests below are written from the interface specification and judged by
+the reference model of the top-level testbench. Each is run with ``make top
+TEST=<name> CFG=<build>``. The strict gate check of the model covers express
+frames. Preemptable mPackets are checked by a watcher of their own, which
+fails any word of an mPacket (Start, delimiter, data or Error) sent while
+its class's gate is closed.
+
+========================  =======  ==============================================================
+Test                      Build    What it shows
+========================  =======  ==============================================================
+``gate_late_pick``        Default  Back-to-back 1,522-byte frames, and a swap resolved 2.5 to 12 us
+                                   ahead that closes their class near the end of the frame on the
+                                   wire. The frame picked behind it sends no word after the close
+                                   and leaves whole in a later window.
+``gate_late_pick_idle``   Default  A lone frame on an idle port, with the commit written 800 to
+                                   900 ns before a change time just ahead of its predicted Start
+                                   word, so that the swap can resolve after the pick.
+``pe_late_continuation``  Default  A preemptable frame split by an express frame, and a swap that
+                                   closes its class while the continuation waits or just after the
+                                   express frame. No Start, delimiter or Error word after the close.
+``pe_close_fast_rate``    Default  The time base 1,000 ppm fast, windows cut in 25 ns steps so that
+                                   the continuation after an express frame ends near the close.
+``pe_close_slow_rate``    Default  The same 1,000 ppm slow.
+``gate_ext_below_cycle``  Default  An extension of the cycle time less 1 ns: the old cycle in which
+                                   the change time falls never starts, the gate state follows the
+                                   model, and every frame leaves.
+``gate_ext_at_cycle``     Default  A commit with an extension equal to the cycle time, and 1 ns
+                                   more, ends with PSLVERR, nothing is pending and the old list
+                                   runs on.
+``frer_ct_two_kept``      Default, Two truncated stored frames of one port within the cut-through
+                          Large    commit wait, each with a good cut-through copy on its own port,
+                                   CT_DELAY at 64 and both tags removed, then three short frames.
+                                   The other path's copies come later. Every number leaves once.
+``frer_ct_longest``       Large    A truncated stored frame on the longest cut-through path
+                                   (CT_DELAY at 64, VLAN tag and R-tag removed), with the other
+                                   path's copy during the wait or after it.
+``cpu_short_once``        Default  Injected frames under 60 bytes count once, in ``DropShort`` of
+                                   the CPU port, and not in ``RX_RUNT`` or ``DropRxError``.
+``reset_from_zero``       Default  Both resets low from time zero with the clocks running, so they
+                                   never fall. The first table access after the bridge's eight
+                                   cycles completes and reads ``BUSY``, a table command then ends
+                                   with PSLVERR, and the switch forwards once the tables clear.
+``cov_reset_idle``        Default  ``presetn`` and then ``rst_n`` asserted with no frame moving,
+                                   for the reset cover crosses.
+========================  =======  ==============================================================
+
+``frer_recover_skew`` and ``gate_timing`` also run on the small and large
+builds. The skew of ``frer_recover_skew`` is the build's history less one
+frame, and ``gate_timing`` fills the build's list depth with 500 ns entries
+and two 5 us windows, comparing only the gate bits of the build's classes.

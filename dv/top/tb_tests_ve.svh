@@ -7,12 +7,15 @@ task automatic run_test_ve(input string name, output bit known);
     "gate_late_pick": t_gate_late_pick();
     "gate_late_pick_idle": t_gate_late_pick_idle();
     "pe_late_continuation": t_pe_late_continuation();
-    "pe_close_fast_rate": t_pe_close_fast_rate();
+    "pe_close_fast_rate": t_pe_close_rate(1000000);
+    "pe_close_slow_rate": t_pe_close_rate(-1000000);
     "gate_ext_below_cycle": t_gate_ext(1);
+    "gate_ext_at_cycle": t_gate_ext_at_cycle();
     "frer_ct_two_kept": t_frer_ct_two_kept();
     "frer_ct_longest": t_frer_ct_longest();
     "cpu_short_once": t_cpu_short_once();
     "reset_from_zero": t_reset_from_zero();
+    "cov_reset_idle": t_cov_reset_idle();
     default: known = 1'b0;
   endcase
 endtask
@@ -234,12 +237,13 @@ task automatic t_pe_late_continuation();
   check(mm_errors() == 0, "mPacket checks");
 endtask
 
-// The time base runs 1,000 ppm fast, the rate change that the guard band margin covers. Each
+// The time base runs 1,000 ppm fast or slow, the largest rate change for which the early end rules
+// hold. Each
 // window of class 0 takes one 1,518-byte preemptable frame, split in its middle by a 300-byte
 // express frame, and the windows are cut in 25 ns steps so that the remainder's mPacket ends
 // from a few hundred ns before its close to past it. No preemptable word may leave after a
 // close, and every frame must reach the far port once.
-task automatic t_pe_close_fast_rate();
+task automatic t_pe_close_rate(input int ppb);
   localparam int Rounds = 16;
   localparam int Wire = (1518 + 8) * 8;
   localparam int Express = (296 + 8 + 12) * 8 + (8 + 1 + 4 + 12) * 8;
@@ -253,8 +257,8 @@ task automatic t_pe_close_fast_rate();
   m_strict_gates(1);
   ve_watch_port = PeTx;
   ve_watch_class = 0;
-  ptp_adjust(1000000);
-  $display("tb_top: pe_close_fast_rate: time base 1,000 ppm fast");
+  ptp_adjust(ppb);
+  $display("tb_top: %s: time base %0d ppb off", test_name, ppb);
 
   // one window a round, then class 0 closed
   cycle_ns = 0;
@@ -285,12 +289,12 @@ task automatic t_pe_close_fast_rate();
   drain(300000);
   at = s0;
   for (int r = 0; r < Rounds; r++) begin
-    $display("tb_top: pe_close_fast_rate: window %0d of class 0 from %0d to %0d ns", r, at, at + window[r]);
+    $display("tb_top: %s: window %0d of class 0 from %0d to %0d ns", test_name, r, at, at + window[r]);
     at += window[r] + Between;
   end
   for (int i = 0; i < mm_log_count(PeTx); i++)
-    $display("tb_top: pe_close_fast_rate: mPacket from %0d to %0d ns", mm_log_start(PeTx, i), mm_log_end(PeTx, i));
-  $display("tb_top: pe_close_fast_rate: %0d frames reached the far port, %0d mPackets ended early", tx_frames[PeFar],
+    $display("tb_top: %s: mPacket from %0d to %0d ns", test_name, mm_log_start(PeTx, i), mm_log_end(PeTx, i));
+  $display("tb_top: %s: %0d frames reached the far port, %0d mPackets ended early", test_name, tx_frames[PeFar],
            tx_early_ends[PeTx]);
   check(ve_late_words == 0, $sformatf("%0d preemptable words left after a close, the first at %0d ns",
                                       ve_late_words, ve_late_first));
@@ -376,12 +380,58 @@ task automatic t_gate_ext(input bit below);
   check(tx_frames[Eg] == 80, $sformatf("%0d of 80 frames left", tx_frames[Eg]));
 endtask
 
+// A commit whose extension equals or exceeds its cycle time is refused with PSLVERR, nothing is
+// pending, and the running list goes on under traffic
+task automatic t_gate_ext_at_cycle();
+  localparam longint Cycle = 10000;
+  int unsigned mask, v;
+  bit err;
+  gate_setup();
+  m_strict_gates(1);
+  mask = (1 << NC) - 1;
+  gcl_write(Eg, 0, mask, 5000, OpSet);
+  gcl_write(Eg, -1, mask & ~1, 5000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 6000, Cycle, 0);
+  gcl_wait_swap(Eg);
+  apb_sync();
+  gate_traffic(30, 300, 64, 300);
+
+  // extensions of the cycle time and 1 ns more
+  for (int extra = 0; extra < 2; extra++) begin
+    gcl_write(Eg, 0, mask & ~1, 3000, OpSet);
+    gcl_write(Eg, -1, mask, 3000, OpSet);
+    apb_sync();
+    gcl_commit(Eg, 2, longint'(ptp_ns) + 8000, 6000, 6000 + extra);
+    apb_sync();
+    check(apb_err, $sformatf("a commit with an extension of %0d ns and a cycle of 6,000 ns ends with PSLVERR",
+                             6000 + extra));
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_STATUS, v, err);
+    check(!err && !(v & GFT_GCL_STATUS_PENDING), $sformatf("GCL_STATUS %0h shows no commit pending", v));
+    $display("tb_top: gate_ext_at_cycle: extension %0d ns refused, status %0h", 6000 + extra, v);
+  end
+
+  // the old list still runs
+  for (int i = 0; i < 60; i++) begin
+    longint t0;
+    int a, b;
+    t0 = longint'(ptp_ns);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
+    a = m_gate_now(Eg, t0 - 13) & mask;
+    b = m_gate_now(Eg, longint'(ptp_ns) + 13) & mask;
+    check(!err && ((v & mask) == a || (v & mask) == b), $sformatf(
+          "GATE_STATE %04h between %0d and %0d ns, model %04h to %04h", v, t0, longint'(ptp_ns), a, b));
+  end
+  drain(60000);
+  check(tx_frames[Eg] == 60, $sformatf("%0d of 60 frames left", tx_frames[Eg]));
+endtask
+
 // ------------------------------------------------------------------
 // Kept FRER records
 
 // Two 200-byte frames of two RECOVER streams end within 192 cycles of each other on one port, and
 // each stored frame is truncated by a one-cell port limit while its cut-through copy leaves good
-// on its own idle port. Three short frames of the streams follow on the same port, and the other
+// on its own idle port, with CT_DELAY at its largest and both tags removed. Three short frames of the streams follow on the same port, and the other
 // path's copies of all five numbers come later, during the kept time in even rounds and after it
 // in odd rounds. Every number must leave exactly once.
 task automatic t_frer_ct_two_kept();
@@ -393,6 +443,8 @@ task automatic t_frer_ct_two_kept();
   longint truncated;
   longint counters[7];
   int numbers[2];
+  int unsigned fwd;
+  bit err;
   bring_up();
   basic_setup();
   out = '{CtOut, OtherOut};
@@ -403,6 +455,13 @@ task automatic t_frer_ct_two_kept();
   end
   wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 1);
   ct_enable(1 << (NC - 1));
+
+  // the longest delay line, so that the cut-through commits come as late as they can
+  rd_raw(GFT_SW_FWD, fwd, err);
+  wr(GFT_SW_FWD, (fwd & ~32'h0000_ff00) | (64 << 8));
+  rdc(GFT_SW_FWD);
+  apb_sync();
+  idle(200);
   numbers = '{0, 0};
   for (int round = 0; round < 6; round++) begin
     int ids[5], which[5], seq[5];
@@ -555,4 +614,53 @@ task automatic t_reset_from_zero();
   send(0, frame(mac('h0200, 'h0000_c9c1), mac('h0200, 'h0000_c9c0), -1, -1, 100));
   drain(20000);
   check(tx_frames[Eg] == 1, $sformatf("%0d of 1 frame left port %0d", tx_frames[Eg], Eg));
+endtask
+
+// presetn and then rst_n asserted alone with no frame moving, and a frame through after each
+task automatic t_cov_reset_idle();
+  longint dmac;
+  bit moving;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_c9d1);
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
+  drain(20000);
+
+  // presetn alone
+  moving = 1'b0;
+  for (int p = 0; p < NP; p++) moving |= rx_busy[p] || tx_in_frame[p];
+  check(!moving, "no frame moving at presetn");
+  @(posedge pclk);
+  presetn = 1'b0;
+  repeat (12) @(posedge pclk);
+  presetn = 1'b1;
+  first_access_after_reset("presetn");
+  rdc(GFT_SW_FWD);
+  send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
+  drain(20000);
+  check(tx_frames[Eg] == 2, $sformatf("%0d of 2 frames left port %0d across presetn", tx_frames[Eg], Eg));
+
+  // rst_n alone, just after an edge as in the other reset tests
+  moving = 1'b0;
+  for (int p = 0; p < NP; p++) moving |= rx_busy[p] || tx_in_frame[p];
+  check(!moving, "no frame moving at rst_n");
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  repeat (20) @(posedge clk);
+  rst_n = 1'b1;
+  m_reset_core(cyc);
+  @(posedge pclk);
+  first_access_after_reset("rst_n");
+
+  // the switch comes back empty and forwards again
+  bring_up();
+  basic_setup();
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
+  drain(20000);
+  check(tx_frames[Eg] == 3, $sformatf("%0d of 3 frames left port %0d", tx_frames[Eg], Eg));
 endtask

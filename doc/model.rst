@@ -357,8 +357,8 @@ Test                      Build    What it shows
                                    ahead that closes their class near the end of the frame on the
                                    wire. The frame picked behind it sends no word after the close
                                    and leaves whole in a later window.
-``gate_late_pick_idle``   Default  A lone frame on an idle port, with the commit written 800 to
-                                   900 ns before a change time just ahead of its predicted Start
+``gate_late_pick_idle``   Default  A lone frame on an idle port, with the commit written 450 to
+                                   750 ns before a change time just ahead of its predicted Start
                                    word, so that the swap can resolve after the pick.
 ``pe_late_continuation``  Default  A preemptable frame split by an express frame, and a swap that
                                    closes its class while the continuation waits or just after the

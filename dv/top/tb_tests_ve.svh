@@ -125,13 +125,13 @@ endtask
 
 // A lone 1,522-byte class 0 frame on an idle port is picked up to 400 ns before its first word.
 // The first round measures the delay from its reception to its Start word. In the later rounds
-// the commit is written a few hundred ns before a change time that falls just ahead of the
+// the commit is written 450 to 750 ns before a change time that falls just ahead of the
 // predicted Start word, so that the swap can resolve after the pick. The frame must not start
 // under the closed gate, and must leave whole in the next window.
 task automatic t_gate_late_pick_idle();
   localparam int Closed = 20000;
-  int leads[5] = '{800, 825, 850, 875, 900};
-  int ahead[4] = '{200, 120, 60, 20};
+  int leads[6] = '{450, 500, 525, 550, 600, 750};
+  int ahead[5] = '{200, 150, 100, 60, 20};
   longint delay;
   int sent, round;
   gate_setup();

@@ -25,9 +25,16 @@ module tb_top;
   // Clocks and resets
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  // Both resets start high, but low with no edge for the power-on test
-  logic rst_n = !$test$plusargs("test=reset_power_on");
-  logic presetn = !$test$plusargs("test=reset_power_on");
+  // The tests reset_power_on and reset_from_zero hold both resets low from time zero
+  function automatic bit reset_low_at_start();
+    string name;
+    return $value$plusargs("test=%s", name) &&
+        (name == "reset_power_on" || name == "reset_from_zero");
+  endfunction
+
+  // Both resets start high so that asserting them is an edge for the asynchronous resets
+  logic rst_n = !reset_low_at_start();
+  logic presetn = !reset_low_at_start();
 
   always #(ClkHalf) clk = ~clk;
 
@@ -798,6 +805,7 @@ module tb_top;
   `include "tb_tests_vb.svh"
   `include "tb_tests_vc.svh"
   `include "tb_tests_vd.svh"
+  `include "tb_tests_ve.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_sched.svh"

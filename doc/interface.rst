@@ -995,11 +995,12 @@ A word leaves the delay line exactly D cycles after the cycle in which it
 entered, where D is ``SW_FWD.CT_DELAY``. A value below 2 acts as 2 and a
 value above 64 acts as 64. Each line takes a new value of ``CT_DELAY`` only
 after it has received no word for 64 cycles, so a change never splits a
-frame. The reset value of
-``CT_DELAY`` covers the longest header path of the build, from the header
-event to a decision at the egress port, with every context sending a
-header at once. A smaller value is allowed. Every copy whose decision
-reaches its egress port after its start cycle is then stored.
+frame. The reset value of ``CT_DELAY`` covers the longest header path of
+the build, from the frame's first word in the delay line to the decision
+at the egress port, with every express-capable context sending a header of
+a cut-through class in the same cycle (see Latency budget). A smaller value
+is allowed. Every copy whose decision reaches its egress port after its
+start cycle is then stored.
 
 Permission
 ~~~~~~~~~~
@@ -1040,8 +1041,8 @@ Start time
 
 Let f be the cycle in which the frame's first word after the delimiter
 word is taken on ``rx_valid``. The copy's start cycle is S = f + D + A,
-where A is 3 cycles for every started group of 4 bytes that the copy's
-edits remove:
+where A is the wire time of the bytes that the copy's edits remove, at
+8 ns a byte, rounded up to whole cycles of 12.5 ns:
 
 =========================================  ====  ==========
 Edits of the copy                          A     Bytes less
@@ -1049,13 +1050,13 @@ Edits of the copy                          A     Bytes less
 None, a tag pushed or rewritten, an R-tag  0     0
 inserted
 VLAN tag removed                           3     4
-R-tag removed                              6     6
-VLAN tag and R-tag removed                 9     10
+R-tag removed                              4     6
+VLAN tag and R-tag removed                 7     10
 =========================================  ====  ==========
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 32. P, used above, is the time of cycle S + 32.
+no later than cycle S + 20. P, used above, is the time of cycle S + 20.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -1067,6 +1068,60 @@ decision, which falls between the frame's header event and S. When a
 frame of q ends, a gate of q changes, or a queue of q changes within
 1.0 us of S, the outcome for that copy is free, and the reference model
 may accept either.
+
+Latency budget
+~~~~~~~~~~~~~~
+
+The header pipeline takes one header of a cut-through class from an
+express-capable context in every cycle, ahead of every other header. Other
+headers are taken in every second cycle only, and the table commands,
+learning and aging use the cycles without a lookup (see Forwarding). The
+reset value of ``CT_DELAY`` is the sum of the header path below, counted
+from the cycle in which the frame's first word enters its delay line, with
+the N express-capable contexts of the build each sending a header of a
+cut-through class in the same cycle:
+
+=====================================================  ===  ===  ===
+Step, in cycles                                         3    8    16
+=====================================================  ===  ===  ===
+Header event after the first word, worst frame (VLAN    14   14   14
+tag and R-tag, header complete with its sixth word,
+5 words at 25 in 64 and the parser's register)
+Wait for the header pipeline, one header a cycle,       2    7    15
+the last of N
+Grant to the permission's first stage (lookups and      14   14   14
+result 4, stream filter 5, FRER 5)
+Permission's two stages and the arming of the egress    3    3    3
+port, so that the frame's first word leaves the line
+no earlier than the cycle after the decision
+Margin for a receive word one cycle late                1    1    1
+Reset ``CT_DELAY`` (the build's ``ct_delay``)           34   39   47
+=====================================================  ===  ===  ===
+
+From the receive delimiter word to the transmit delimiter word, the rule of
+Start time then bounds a copy that removes both its VLAN tag and its R-tag
+as follows:
+
+=====================================================  ======  ======  ======
+Step, in cycles                                         3       8       16
+=====================================================  ======  ======  ======
+Delimiter word to the next word (f), two or three       3       3       3
+cycles at 25 in 64
+D, the reset ``CT_DELAY``                               34      39      47
+A, 10 bytes removed                                     7       7       7
+Start window, S to the transmit delimiter word          20      20      20
+Bound                                                   64      69      77
+Bound in ns                                             800     862.5   962.5
+=====================================================  ======  ======  ======
+
+The start window covers the switch's own path outside the delay line. A
+word enters the line two receive words and one or two registers after it
+was taken, which is 7 or 8 cycles after f. A word leaves the line into the
+egress FIFO and the frame editor, and the MAC sends the Start and then the
+delimiter word in its next two transmit slots, 9 or 10 cycles. The
+delimiter word therefore leaves at S + 16 to S + 18, and a copy that
+removes both tags at most 3 + 47 + 7 + 18 = 75 cycles (937.5 ns) after the
+receive delimiter word on the 16-port build.
 
 Contents and errors
 ~~~~~~~~~~~~~~~~~~~
@@ -1377,9 +1432,9 @@ Offset  Name            Access  Reset       Fields
 =========  ============  ============
 Build      SW_CELLS      SW_FWD
 =========  ============  ============
-Small      0x03C00020    0x00012800
-Default    0x03000020    0x00013000
-Large      0x03800020    0x00014000
+Small      0x03C00020    0x00012200
+Default    0x03000020    0x00012700
+Large      0x03800020    0x00012F00
 =========  ============  ============
 
 Time base
@@ -1968,9 +2023,10 @@ Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Wri
 Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1
                                      0.36
 Queue RAM, per port      1R 1W       Writes at most one enqueue per cycle, reads 0.02     1 + 1
-FDB                      1 port      Even cycles: lookup 0.36 of 0.5. Odd cycles:         1
-                                     learning (two accesses each), aging (two per
-                                     bucket), CPU
+FDB                      1 port      Lookup 0.36: a header of a cut-through class in      1
+                                     any cycle, others in even cycles. Odd cycles
+                                     without a lookup: learning (two accesses each),
+                                     aging (two per bucket), CPU
 VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
 Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
 Stream filter            1 port      Lookup 0.36, CPU in the rest                         1

@@ -111,8 +111,9 @@ Header pipeline
 
 ``gft_fwd_pipe``
   Inputs ``hdr_valid[ctx]``, ``hdr[ctx]``, outputs ``hdr_ready[ctx]``. It
-  serves one header every two cycles, those of cut-through classes from
-  express-capable contexts first, and
+  takes at most one header a cycle. Headers of cut-through classes from
+  express-capable contexts go first and are taken in any cycle, and the
+  others only in every second cycle. It
   produces ``dec_valid``, ``dec`` for every header it takes. It contains the
   classifier, the FDB and the VLAN table, and talks to the stream filter and
   to FRER through the request ports below. It has one table command port

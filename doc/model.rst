@@ -205,9 +205,9 @@ The pipeline model
 
 ``model/frer_pipe.m`` runs stages B to E cycle by cycle with the row RAM,
 the three bypass rows, the pending records and the same paths and writers.
-A cycle either takes a header (at most every second cycle), grants an end
-or done message, takes a cut-through commit, ends a record's wait for one,
-or idles, and the choice is free, so every arbiter order is covered. The
+A cycle either takes a header (in any cycle, as the header pipeline may),
+grants an end or done message, takes a cut-through commit, ends a record's
+wait for one, or idles, and the choice is free, so every arbiter order is covered. The
 records, the place aside, the commit messages and the frame ends follow the
 message model. A ghost copy of the committed row is updated at stage D, and stage
 D must see exactly that row. A verdict or response that its writer does not
@@ -304,7 +304,9 @@ with rumur for four threads (``MODEL_THREADS``), compiles it with ``gcc -O2
 seconds. The models are not part of CI. A slot below is one record of a
 context's ring, and every run also has the place aside. One run of ``make
 model`` gave the counts below, on a machine whose load average was near 50
-on 8 cores, so the times vary widely between runs.
+on 8 cores, so the times vary widely between runs. The two pipeline rows
+come from a later run with two threads (``MODEL_THREADS=2``), after headers
+were allowed in consecutive cycles.
 
 ==========  ==================================================  =========  ======
 Run         Configuration                                       States     Time
@@ -317,10 +319,10 @@ msgs_h2_s2  History 2, skew 1, live window 3, two slots,        401,009    72 s
             cut-through
 msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,114,543  241 s
             cut-through
-pipe_h2     History 2, skew 1, live window 3, one slot,         2,389,879  265 s
+pipe_h2     History 2, skew 1, live window 3, one slot,         2,418,767  282 s
             cut-through, at most two records in use on both
             paths, no number lost on both paths
-pipe_h3     History 3, skew 2, live window 4, one slot, no      312,547    20 s
+pipe_h3     History 3, skew 2, live window 4, one slot, no      318,812    21 s
             cut-through
 ==========  ==================================================  =========  ======
 

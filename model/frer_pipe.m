@@ -108,7 +108,6 @@ var
   read_d : row_t;
   read_d_valid : boolean;
   stage_e : result_t;
-  header_last : boolean;
 
   pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
@@ -493,7 +492,7 @@ end;
 -- and a frame takes longer
 function header_possible(p : path_t) : boolean;
 begin
-  return records_in_use() < MaxRecords & !header_last & wire[p].full & writer[p][next_slot[p]].phase = WIdle &
+  return records_in_use() < MaxRecords & wire[p].full & writer[p][next_slot[p]].phase = WIdle &
          (!pending[p][next_slot[p]].valid | pending[p][next_slot[p]].state = RecCut);
 end;
 
@@ -643,7 +642,6 @@ ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
 
     -- issue
     clear_op(op);
-    header_last := false;
     switch choice
     case 1:
       s := next_slot[p];
@@ -659,7 +657,6 @@ ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
       wire[p].full := false;
       undefine wire[p].seq;
       writer[p][s].phase := WHeader;
-      header_last := true;
     case 2:
       s := end_slot[p];
       next_end(p, s);
@@ -901,7 +898,6 @@ begin
   read_c_valid := false;
   undefine read_d;
   read_d_valid := false;
-  header_last := false;
   for p : path_t do
     next_slot[p] := 0;
     undefine end_slot[p];

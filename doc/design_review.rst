@@ -221,3 +221,107 @@ Second review
        waits until the accepted copy's outcome is final. Fixed.
      - ``frer`` unit test, cases ``case_parked_first`` and
        ``case_zero_skew``, and the message model of ``make model``.
+
+Cut-through path review
+-----------------------
+
+The change to one header a cycle for the express-capable contexts, table
+commands in the cycles without a lookup, the start offset by wire time and
+the start window of S + 20 was reviewed from the specification and the
+design note before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - CTR-01
+     - High
+     - A stream gives frames a cut-through class that their PCP does not,
+       so the arbiter, which sees only the PCP class, serves their 16
+       headers one every two cycles and half of the copies are stored.
+     - Every header of an express-capable context is taken in any cycle
+       while ``CT_MASK`` is not 0.
+     - ``fwd_pipe`` unit test on the three builds, every port's header in
+       one cycle taken in consecutive cycles.
+   * - CTR-02
+     - High, refuted
+     - Two headers of one stream and number in consecutive cycles: the
+       second might not see the record that the first makes, and both
+       copies could be accepted.
+     - No change. FRER writes a header's record at the end of stage D and
+       the next header searches the records in its own stage D, one cycle
+       later, and the row passes from E to D by the bypass.
+     - ``make model`` with headers in consecutive cycles (all six runs
+       pass); ``fwd_pipe`` unit test, two headers of one stream back to
+       back. A FRER unit case is not yet written.
+   * - CTR-03
+     - High, refuted
+     - Two copies to one idle port from headers granted in consecutive
+       cycles: the second is judged before the port state shows the first
+       claim.
+     - No change. The permission keeps its own claims and judges the next
+       decision against them in the following cycle.
+     - ``ct_permit`` unit test, decisions in consecutive cycles for one
+       port, the later one stored.
+   * - CTR-04
+     - Medium
+     - Staggered headers of 16 ports put a lookup in every odd cycle for
+       32 cycles, so an aging visit due every 32 cycles misses its turn.
+     - The tables serve commands, learning and aging in every cycle
+       without a lookup. The FDB keeps each operation's own read and the
+       row of a write that lands between its read and its compute, and the
+       classifier keeps a command's buckets from its read.
+     - ``classifier`` unit test, commands against lookups in every slot;
+       ``fwd_pipe`` unit test, commands between bursts; ``make top
+       TEST=fdb_age_full``.
+   * - CTR-05
+     - Medium
+     - Words 0 to 2 taken back to back put the copy's start up to three
+       cycles early against its later words, so a copy that removes 10
+       bytes with A = 7 can underrun.
+     - Receive now states the schedule that cut-through assumes (every
+       word within one cycle of 25 in 64, within 1,000 ppm). At that bound
+       a model of the path leaves one cycle of margin for 6 and 10 bytes
+       removed.
+     - No port-level test drives words off the schedule. ``make top
+       TEST=ct_latency`` covers 4 and 6 bytes removed at 25 in 64.
+   * - CTR-06
+     - Medium
+     - The rule bounds a 16-port copy at 962.5 ns, not 950 ns.
+     - Not changed. The rule keeps the 1.0 us target with 37.5 ns spare,
+       and the measured worst case keeps 50 ns (README).
+     - ``make top TEST=ct_latency`` and ``ct_all_headers`` at
+       ``CFG=GftCfgLarge``.
+   * - CTR-07
+     - Medium
+     - A port that frees up just before P delays the copy's Start, so its
+       delimiter leaves after S + 20.
+     - P is the time of cycle S + 15, from which the Start and delimiter
+       words still fit in the window.
+     - ``ct_permit`` unit test (reference with the new allowance).
+   * - CTR-08
+     - Low
+     - Condition 10 compares the decision with S, which can be several
+       cycles before the frame's first word leaves its delay line.
+     - Condition 10 now names the cycle in which the first word leaves the
+       delay line.
+     - None at the ports, which cannot see the decision cycle.
+   * - CTR-09
+     - Low
+     - Sixteen headers in one burst fill the eight-entry learning queue,
+       and a fixed grant order would drop the same sources every time.
+     - No change. The grant order rotates within the level, and every
+       dropped request is counted in ``SW_LEARN_DROPS``.
+     - ``fwd_pipe`` unit test, learn queue overflow.
+   * - CTR-10
+     - Low
+     - The entry offset and the delimiter offset of the budget did not
+       match the measured path.
+     - The text gives 6 to 8 cycles and the measured offsets with their
+       make target.
+     - ``make top TEST=ct_latency`` on the three builds.

@@ -130,7 +130,10 @@ Receive
 
 Receive words arrive at most one per cycle, with ``rx_valid`` high, and at
 31.25 Mwords/s on average at 1 Gb/s. Cycles without ``rx_valid`` carry
-nothing and do not count. Outside a frame, every word other than one with a
+nothing and do not count. Cut-through assumes that every word of a frame is
+taken within one cycle of a 25-in-64 schedule that starts with the frame's
+delimiter word, at a rate within 1,000 ppm of the transmit rate (see
+Contents and errors). Outside a frame, every word other than one with a
 Start in lane 0 is ignored. The preamble bytes are not checked. The frame
 length is the number of bytes between the delimiter and the Terminate, FCS
 included. A frame ends bad when any of the following holds, and the first
@@ -1029,7 +1032,8 @@ decision:
    allow: the smaller of the queue max SDU and the stream's max SDU (when
    that is not 0), 8 bytes for the FCS and a truncated word, and the bytes
    that the copy's edits add.
-10. The decision reaches q at or before the start cycle.
+10. The decision reaches q before the frame's first word leaves its delay
+    line, D cycles after it entered.
 
 While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
@@ -1056,7 +1060,10 @@ VLAN tag and R-tag removed                 7     10
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 20. P, used above, is the time of cycle S + 20.
+no later than cycle S + 20. P, used above, is the time of cycle S + 15. A
+port that is free by then sends the copy's Start word within the next
+transmit slot and its delimiter word in the slot after, so the window
+holds.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -1064,7 +1071,8 @@ word, with the reset value of ``CT_DELAY``, on every build and with any
 edits. The README gives the measured figures.
 
 Whether a copy cuts through depends on the state of q in the cycle of the
-decision, which falls between the frame's header event and S. When a
+decision, which falls between the frame's header event and the cycle in
+which the frame's first word leaves its delay line. When a
 frame of q ends, a gate of q changes, or a queue of q changes within
 1.0 us of S, the outcome for that copy is free, and the reference model
 may accept either.
@@ -1072,14 +1080,15 @@ may accept either.
 Latency budget
 ~~~~~~~~~~~~~~
 
-The header pipeline takes one header of a cut-through class from an
-express-capable context in every cycle, ahead of every other header. Other
-headers are taken in every second cycle only, and the table commands,
-learning and aging use the cycles without a lookup (see Forwarding). The
-reset value of ``CT_DELAY`` is the sum of the header path below, counted
-from the cycle in which the frame's first word enters its delay line, with
-the N express-capable contexts of the build each sending a header of a
-cut-through class in the same cycle:
+While ``CT_MASK`` is not 0, the header pipeline takes one header of an
+express-capable context in every cycle, ahead of every other header,
+because a stream can still give its frame a cut-through class after the
+header is taken. Other headers, and every header while ``CT_MASK`` is 0,
+are taken in every second cycle only. The table commands, learning and
+aging use the cycles without a lookup. The reset value of ``CT_DELAY`` is
+the sum of the header path below, counted from the cycle in which the
+frame's first word enters its delay line, with the N express-capable
+contexts of the build each sending a header in the same cycle:
 
 =====================================================  ===  ===  ===
 Step, in cycles                                         3    8    16
@@ -1092,8 +1101,7 @@ the last of N
 Grant to the permission's first stage (lookups and      14   14   14
 result 4, stream filter 5, FRER 5)
 Permission's two stages and the arming of the egress    3    3    3
-port, so that the frame's first word leaves the line
-no earlier than the cycle after the decision
+port (condition 10)
 Margin for a receive word one cycle late                1    1    1
 Reset ``CT_DELAY`` (the build's ``ct_delay``)           34   39   47
 =====================================================  ===  ===  ===
@@ -1116,10 +1124,10 @@ Bound in ns                                             800     862.5   962.5
 
 The start window covers the switch's own path outside the delay line. A
 word enters the line two receive words and one or two registers after it
-was taken, which is 7 or 8 cycles after f. A word leaves the line into the
+was taken, which is 6 to 8 cycles after f. A word leaves the line into the
 egress FIFO and the frame editor, and the MAC sends the Start and then the
-delimiter word in its next two transmit slots, 9 or 10 cycles. The
-delimiter word therefore leaves at S + 16 to S + 18, and a copy that
+delimiter word in its next two transmit slots, 7 to 10 cycles. The
+delimiter word therefore leaves at S + 13 to S + 18, and a copy that
 removes both tags at most 3 + 47 + 7 + 18 = 75 cycles (937.5 ns) after the
 receive delimiter word on the 16-port build.
 
@@ -1141,7 +1149,8 @@ the following cases, and its receiver sees it as ``RxFcs``:
   cycles after the setting write takes effect.
 
 A copy whose words do not arrive in time, which can only happen when a
-receive port runs slower than the transmit port by more than 1,000 ppm,
+receive port runs slower than the transmit port by more than 1,000 ppm or
+its words stray further from their schedule than Receive allows,
 ends with an Error word like any transmit underrun. A soft reset of q while it sends a cut-through copy ends the copy as for a
 stored frame (see Port soft reset). A stomped copy is not sent again,
 because it holds no cells. The stored copies of the frame to other ports
@@ -2023,10 +2032,9 @@ Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Wri
 Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1
                                      0.36
 Queue RAM, per port      1R 1W       Writes at most one enqueue per cycle, reads 0.02     1 + 1
-FDB                      1 port      Lookup 0.36: a header of a cut-through class in      1
-                                     any cycle, others in even cycles. Odd cycles
-                                     without a lookup: learning (two accesses each),
-                                     aging (two per bucket), CPU
+FDB                      1 port      Lookup 0.36 in any cycle. Cycles without a lookup:   1
+                                     learning (two accesses each), aging (two per
+                                     bucket), CPU
 VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
 Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
 Stream filter            1 port      Lookup 0.36, CPU in the rest                         1

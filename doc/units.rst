@@ -111,9 +111,10 @@ Header pipeline
 
 ``gft_fwd_pipe``
   Inputs ``hdr_valid[ctx]``, ``hdr[ctx]``, outputs ``hdr_ready[ctx]``. It
-  takes at most one header a cycle. Headers of cut-through classes from
-  express-capable contexts go first and are taken in any cycle, and the
-  others only in every second cycle. It
+  takes at most one header a cycle. While ``CT_MASK`` is not 0, headers of
+  express-capable contexts go first and are taken in any cycle. The others
+  are taken only in every second cycle. The tables serve their commands,
+  learning and aging in the cycles without a lookup. It
   produces ``dec_valid``, ``dec`` for every header it takes. It contains the
   classifier, the FDB and the VLAN table, and talks to the stream filter and
   to FRER through the request ports below. It has one table command port

@@ -718,11 +718,6 @@ module gft_frer
   assign tbl_rsp = e_tbl_rsp;
 
 `ifndef SYNTHESIS
-  // Headers come at most every second cycle
-  header_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid)
-  else $error("gft_frer: headers in consecutive cycles");
-
   header_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req.stream_valid |-> 32'(req.ctx) < NumCtx);

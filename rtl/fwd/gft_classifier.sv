@@ -208,6 +208,17 @@ module gft_classifier
   assign cmd_addr[0] = cmd_hashed ? hash_bucket[0] : cmd_bucket;
   assign cmd_addr[1] = cmd_hashed ? hash_bucket[1] : cmd_bucket;
 
+  // Keep the command's buckets from its read, because the hash takes the key of a lookup in
+  // any cycle with one, the compute cycle included
+  logic [BucketW-1:0] cmd_addr_q[2];
+
+  always_ff @(posedge clk) begin
+    if ((cmd_state == CmdRead) && cmd_slot) begin
+      cmd_addr_q[0] <= cmd_addr[0];
+      cmd_addr_q[1] <= cmd_addr[1];
+    end
+  end
+
   // Write decided by the compute step
   logic w_bank;
   logic [BucketW-1:0] w_addr;
@@ -490,7 +501,7 @@ module gft_classifier
           w_stash_slot <= stash_free_slot;
           w_row <= rd_q[0];
           w_bank <= 1'b0;
-          w_addr <= cmd_addr[0];
+          w_addr <= cmd_addr_q[0];
           if (cmd.op == TblRead) begin
             tbl_rsp.data[EntryW-1:0] <= rd_q[cmd_bank][cmd_way];
           end else if (cmd.op == TblAdd) begin
@@ -500,7 +511,7 @@ module gft_classifier
             end else if (|way_match[1]) begin
               w_ram <= 1'b1;
               w_bank <= 1'b1;
-              w_addr <= cmd_addr[1];
+              w_addr <= cmd_addr_q[1];
               w_row <= rd_q[1];
               w_row[match_way[1]] <= cmd_entry;
             end else if (|stash_match) begin
@@ -512,7 +523,7 @@ module gft_classifier
             end else if (free_count[1] != '0) begin
               w_ram <= 1'b1;
               w_bank <= 1'b1;
-              w_addr <= cmd_addr[1];
+              w_addr <= cmd_addr_q[1];
               w_row <= rd_q[1];
               w_row[free_way[1]] <= cmd_entry;
             end else if (|stash_free) begin
@@ -528,7 +539,7 @@ module gft_classifier
             end else if (|way_match[1]) begin
               w_ram <= 1'b1;
               w_bank <= 1'b1;
-              w_addr <= cmd_addr[1];
+              w_addr <= cmd_addr_q[1];
               w_row <= rd_q[1];
               w_row[match_way[1]] <= '0;
             end else if (|stash_match) begin
@@ -564,8 +575,9 @@ module gft_classifier
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_slot)
   else $error("gft_classifier: lookup outside its slot");
 
-  compute_in_odd_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (cmd_state == CmdCompute) |-> cmd_slot)
+  compute_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_state == CmdCompute) |-> $past(cmd_state == CmdRead && cmd_slot, 2))
   else $error("gft_classifier: command compute lost its read data");
 
   command_held :

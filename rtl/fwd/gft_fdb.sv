@@ -236,8 +236,11 @@ module gft_fdb
       ((cmd.op == TblAdd) || (cmd.op == TblDelete) || (cmd.op == TblFlush) ||
        ((cmd.op == TblRead) && cmd_read_range));
 
-  // Odd-slot scheduler
-  logic odd_slot;
+  // Scheduler of the cycles without a lookup
+  logic free_slot;
+  logic comp_valid;
+  op_t comp_op;
+  logic comp_now;
   logic issue_valid;
   op_t issue_op;
   logic learn_turn_q;
@@ -250,7 +253,7 @@ module gft_fdb
   logic [BucketW-1:0] w_addr;
   row_t w_row;
 
-  assign odd_slot = init_done && !lookup_slot;
+  assign free_slot = init_done && !lookup_slot;
   assign other_waiting = age_pending || cmd_waiting;
   assign learn_pick = learn_out_valid && !(learn_turn_q && other_waiting);
 
@@ -267,7 +270,7 @@ module gft_fdb
     pick_learn = 1'b0;
     pick_age   = 1'b0;
     pick_cmd   = 1'b0;
-    if (odd_slot && !w_valid) begin
+    if (free_slot && !w_valid && (!comp_valid || comp_now)) begin
       if (learn_pick) begin
         pick_learn = 1'b1;
       end else if (age_pick) begin
@@ -345,7 +348,7 @@ module gft_fdb
     end
   end
 
-  // RAM port: lookups in even slots, writes before reads in odd slots
+  // RAM port: lookups first, then writes before reads
   always_comb begin
     ram_req = 1'b0;
     ram_we = 1'b0;
@@ -428,21 +431,66 @@ module gft_fdb
   end
 
   // Operation awaiting its read data
-  logic comp_valid;
-  op_t  comp_op;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       comp_valid <= 1'b0;
       comp_op    <= '0;
-    end else if (odd_slot) begin
-      comp_valid <= issue_valid;
+    end else if (issue_valid) begin
+      comp_valid <= 1'b1;
       comp_op    <= issue_op;
+    end else if (comp_now) begin
+      comp_valid <= 1'b0;
+    end
+  end
+
+  // Keep the operation's own read, because lookups can read the bucket RAM in any cycle
+  // between its read and its compute
+  logic op_read_q;
+  logic comp_ready;
+  row_t op_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_read_q  <= 1'b0;
+      comp_ready <= 1'b0;
+    end else begin
+      op_read_q <= issue_valid;
+      if (issue_valid) begin
+        comp_ready <= 1'b0;
+      end else if (op_read_q) begin
+        comp_ready <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_read_q) begin
+      op_rd_q <= ram_rdata;
+    end
+  end
+
+  // A write of the operation before it can land after its read; keep that row for the compute
+  logic fix_valid;
+  row_t fix_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid <= 1'b0;
+    end else if (issue_valid) begin
+      fix_valid <= 1'b0;
+    end else if (free_slot && w_valid && comp_valid && !comp_now &&
+                 (w_addr == comp_op.bucket)) begin
+      fix_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_slot && w_valid) begin
+      fix_row <= w_row;
     end
   end
 
   // Read-modify-write of one bucket
-  logic comp_now;
   row_t comp_row;
   row_t comp_new;
   logic comp_write;
@@ -455,10 +503,17 @@ module gft_fdb
   logic [WayW-1:0] free_way;
   entry_t fresh;
 
-  assign comp_now = odd_slot && comp_valid;
+  // Compute once the read is in, and not while the last write still waits for its cycle
+  assign comp_now = comp_valid && comp_ready && (!w_valid || free_slot);
 
   always_comb begin
-    comp_row = (w_valid && (w_addr == comp_op.bucket)) ? w_row : rd_q;
+    if (w_valid && (w_addr == comp_op.bucket)) begin
+      comp_row = w_row;
+    end else if (fix_valid) begin
+      comp_row = fix_row;
+    end else begin
+      comp_row = op_rd_q;
+    end
     match = '0;
     free = '0;
     match_way = '0;
@@ -549,10 +604,12 @@ module gft_fdb
       w_valid <= 1'b0;
       w_addr  <= '0;
       w_row   <= '0;
-    end else if (odd_slot) begin
-      w_valid <= comp_now && comp_write;
+    end else if (comp_now) begin
+      w_valid <= comp_write;
       w_addr  <= comp_op.bucket;
       w_row   <= comp_new;
+    end else if (free_slot) begin
+      w_valid <= 1'b0;
     end
   end
 
@@ -607,7 +664,7 @@ module gft_fdb
   end
 
   // Learn drops, queued so that two in one cycle both count
-  logic [1:0] drop_pending;
+  logic [2:0] drop_pending;
   logic queue_drop;
   logic bucket_drop;
 
@@ -618,7 +675,7 @@ module gft_fdb
     if (!rst_n) begin
       drop_pending <= '0;
     end else begin
-      drop_pending <= drop_pending + 2'(queue_drop) + 2'(bucket_drop) - 2'(learn_drop);
+      drop_pending <= drop_pending + 3'(queue_drop) + 3'(bucket_drop) - 3'(learn_drop);
     end
   end
 
@@ -633,15 +690,11 @@ module gft_fdb
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_slot)
   else $error("gft_fdb: lookup outside its slot");
 
-  learn_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) learn_valid |=> !learn_valid)
-  else $error("gft_fdb: learn requests in consecutive cycles");
-
   drop_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_pending != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_pending != 3'd7);
 
   write_in_next_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (w_valid && odd_slot) |-> ram_req && ram_we)
+  assert property (@(posedge clk) disable iff (!rst_n) (w_valid && free_slot) |-> ram_req && ram_we)
   else $error("gft_fdb: pending write not taken");
 
   command_held :
@@ -650,10 +703,11 @@ module gft_fdb
       tbl_req
   ));
 
-  // A waiting command gets a slot within four issues, each followed by at most one write
+  // A waiting command gets a slot within four issues, each followed by at most one write,
+  // and a burst of lookups from every context
   command_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_waiting |-> ##[0:24] (cmd_issue || !cmd_waiting))
+      cmd_waiting |-> ##[0:24+2*gft_num_ctx(CFG)] (cmd_issue || !cmd_waiting))
   else $error("gft_fdb: table command starved");
 
   one_response :

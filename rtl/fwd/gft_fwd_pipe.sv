@@ -113,7 +113,8 @@ module gft_fwd_pipe
     return (32'(class_id) >= CFG.num_classes) ? TopClass : class_id;
   endfunction
 
-  // Issue phase: headers are granted in phase 0 and look up in phase 0
+  // Issue phase: express-capable contexts are granted in any cycle while cut-through is on,
+  // the others in phase 1 only
   logic phase_q;
   logic init_done;
   logic fdb_init_done;
@@ -196,14 +197,12 @@ module gft_fwd_pipe
   /* verilator lint_on UNUSEDSIGNAL */
 
   item_t ctx_item[NumCtx];
-  logic [ClassW-1:0] ctx_tc[NumCtx];
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_classify
     assign ctx_item[ctx] = classify(hdr[ctx], port_cfg[gft_ctx_port(CFG, ctx)], sw_cfg.learn_en);
-    assign ctx_tc[ctx] = ctx_item[ctx].work.tc;
   end
 
-  // Grant in phase 1, so that the lookups of the next cycle fall in phase 0
+  // Grant; the tables serve commands, learning and aging in the cycles without a lookup
   logic granted_valid;
   item_t granted;
 
@@ -215,11 +214,11 @@ module gft_fwd_pipe
       .clk      (clk),
       .rst_n    (rst_n),
       .sw_cfg   (sw_cfg),
-      .grant_en (init_done && phase_q),
+      .grant_en (init_done),
+      .normal_en(phase_q),
       .hdr_valid(hdr_valid),
       .hdr_ready(hdr_ready),
       .hdr      (hdr),
-      .hdr_tc   (ctx_tc),
       .item     (ctx_item),
       .out_valid(granted_valid),
       .out_item (granted)
@@ -268,7 +267,7 @@ module gft_fwd_pipe
       .rst_n        (rst_n),
       .now          (now),
       .sw_cfg       (sw_cfg),
-      .lookup_slot  (!phase_q),
+      .lookup_slot  (lookup_valid),
       .lookup_valid (lookup_valid),
       .lookup_mac   (dmac_q),
       .lookup_vid   (stage_q[LookupStage].vid),
@@ -294,7 +293,7 @@ module gft_fwd_pipe
   ) u_vlan (
       .clk          (clk),
       .rst_n        (rst_n),
-      .lookup_slot  (!phase_q),
+      .lookup_slot  (lookup_valid),
       .lookup_valid (lookup_valid),
       .lookup_vid   (stage_q[LookupStage].vid),
       .lookup_member(vlan_member),
@@ -314,7 +313,7 @@ module gft_fwd_pipe
   ) u_classifier (
       .clk              (clk),
       .rst_n            (rst_n),
-      .lookup_slot      (!phase_q),
+      .lookup_slot      (lookup_valid),
       .lookup_valid     (lookup_valid),
       .lookup_dmac      (dmac_q),
       .lookup_vid       (stage_q[LookupStage].vid),
@@ -522,12 +521,11 @@ module gft_fwd_pipe
   );
 
 `ifndef SYNTHESIS
-  lookups_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !phase_q);
-
-  headers_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_valid |=> !granted_valid)
-  else $error("gft_fwd_pipe: headers granted in consecutive cycles");
+  others_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_valid && ((32'(granted.work.ctx) >= NumPorts) || (sw_cfg.ct_mask == '0)) |->
+      phase_q)
+  else $error("gft_fwd_pipe: header of another context granted outside phase 1");
 
   frer_after_psfp :
   assert property (@(posedge clk) disable iff (!rst_n)

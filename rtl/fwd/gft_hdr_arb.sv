@@ -15,11 +15,11 @@ module gft_hdr_arb
     input  gft_sw_cfg_t         sw_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                grant_en,
+    // Headers of the other contexts are taken only where this is set
+    input  logic                normal_en,
     input  logic                hdr_valid[NumCtx],
     output logic                hdr_ready[NumCtx],
     input  hdr_t                hdr      [NumCtx],
-    // Class of each header, as the caller classified it
-    input  logic   [ClassW-1:0] hdr_tc   [NumCtx],
     input  item_t               item     [NumCtx],
     output logic                out_valid,
     output item_t               out_item
@@ -29,15 +29,18 @@ module gft_hdr_arb
 
   typedef logic [NumCtx-1:0] ctx_vec_t;
 
-  // Urgent headers: class in the cut-through mask, from an express-capable context
+  // Urgent headers: every express-capable context while any class cuts through. The
+  // stream lookup can still change the class after the grant, so the class cannot decide.
   ctx_vec_t req_all;
   ctx_vec_t req_urgent;
+  logic ct_on;
+
+  assign ct_on = (sw_cfg.ct_mask != '0);
 
   always_comb begin
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       req_all[ctx] = hdr_valid[ctx];
-      // Only an express-capable context can cut through, so only its headers hurry
-      req_urgent[ctx] = hdr_valid[ctx] && (ctx < CFG.num_ports) && sw_cfg.ct_mask[hdr_tc[ctx]];
+      req_urgent[ctx] = hdr_valid[ctx] && (ctx < CFG.num_ports) && ct_on;
     end
   end
 
@@ -59,7 +62,8 @@ module gft_hdr_arb
   // Lowest request at or above the pointer, else the lowest of all
   assign pick_high = (level_req & above) & ~((level_req & above) - ctx_vec_t'(1));
   assign pick_any = level_req & ~(level_req - ctx_vec_t'(1));
-  assign grant = !grant_en ? '0 : ((level_req & above) != '0) ? pick_high : pick_any;
+  assign grant = (!grant_en || (!level_urgent && !normal_en)) ? '0 :
+      ((level_req & above) != '0) ? pick_high : pick_any;
 
   always_comb begin
     grant_index = '0;
@@ -106,6 +110,10 @@ module gft_hdr_arb
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("gft_hdr_arb: more than one grant");
+
+  others_when_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req_urgent) != '0 |-> normal_en)
+  else $error("gft_hdr_arb: header of another context taken outside its cycle");
 
   // Compare each waiting header with itself one cycle later
   logic [NumCtx-1:0] waiting_q;

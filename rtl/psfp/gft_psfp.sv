@@ -246,10 +246,6 @@ module gft_psfp
   );
 
 `ifndef SYNTHESIS
-  requests_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid)
-  else $error("gft_psfp: requests in consecutive cycles");
-
   no_request_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> init_done)
   else $error("gft_psfp: request before the table is cleared");

@@ -318,6 +318,10 @@ module tb_classifier;
   probe_t probes[$];
   pending_t pending[$];
   int unsigned lookups_checked = 0;
+  // Even slot of the phase, and lookups taken in odd slots too, as for cut-through headers
+  logic phase = 1'b0;
+  bit any_slot = 0;
+  int unsigned odd_lookups = 0;
 
   always @(negedge clk) begin
     while (pending.size() > 0 && pending[0].time_stamp + 3 == cycle) begin
@@ -341,11 +345,14 @@ module tb_classifier;
           item.want.stream
           ));
     end
-    lookup_slot  <= !lookup_slot;
+    phase <= !phase;
+    lookup_slot <= !phase;
     lookup_valid <= 1'b0;
-    if (!lookup_slot && probes.size() > 0 && init_done) begin
+    if ((!phase || any_slot) && probes.size() > 0 && init_done) begin
       probe_t probe;
       probe = probes.pop_front();
+      if (phase) odd_lookups++;
+      lookup_slot  <= 1'b1;
       lookup_valid <= 1'b1;
       lookup_dmac  <= probe.mac;
       lookup_vid   <= probe.vid;
@@ -596,6 +603,60 @@ module tb_classifier;
     drain();
 
     // Refused commands
+    // Adds, deletes and reads whose read and compute meet lookups in odd slots
+    $display("tb_classifier: commands against lookups in every slot");
+    begin
+      entry_t fresh[$];
+      int unsigned odd_before;
+      reset_dut();
+      keys.delete();
+      for (int index = 0; index < Streams / 2; index++) begin
+        entry_t entry;
+        entry = random_entry();
+        keys.push_back(entry);
+        add(entry, err);
+      end
+      odd_before = odd_lookups;
+      any_slot = 1;
+      fork
+        begin
+          // Lookups of the stored keys in short bursts at any phase, with gaps for commands
+          for (int pass = 0; pass < 24; pass++) begin
+            foreach (keys[index]) begin
+              probes.push_back('{mac: keys[index].mac, vid: keys[index].vid, pcp: 0, port: 0});
+              if ($urandom_range(3) == 0) begin
+                while (probes.size() > 0) @(negedge clk);
+                repeat ($urandom_range(1, 4)) @(negedge clk);
+              end
+            end
+          end
+        end
+        begin
+          for (int index = 0; index < Streams / 4; index++) begin
+            entry_t entry;
+            entry = random_entry();
+            fresh.push_back(entry);
+            add(entry, err);
+          end
+          for (int index = 0; index < Streams / 8; index++) begin
+            bit want;
+            want = model_delete(fresh[index].mac, fresh[index].vid);
+            command(TblDelete, '0, entry_data(fresh[index]), rsp);
+            check(rsp.err == want, "delete between lookups");
+          end
+        end
+      join
+      drain();
+      check(odd_lookups > odd_before, "lookups were taken in odd slots");
+      foreach (fresh[index]) begin
+        probes.push_back('{mac: fresh[index].mac, vid: fresh[index].vid, pcp: 0, port: 0});
+      end
+      drain();
+      check_slots();
+      any_slot = 0;
+      $display("tb_classifier: %0d lookups in odd slots", odd_lookups - odd_before);
+    end
+
     $display("tb_classifier: refused commands");
     command(TblRead, 16'h8000 + 16'(Rules), '0, rsp);
     check(rsp.err, "rule index past the end");

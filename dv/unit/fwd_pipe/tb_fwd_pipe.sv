@@ -394,8 +394,20 @@ module tb_fwd_pipe;
   bit slot_of[NumCtx];
   int unsigned granted_count = 0;
   longint unsigned last_grant = 0;
+  longint unsigned last_other = 0;
+  int unsigned other_count = 0;
   bit backlog_check = 0;
   int unsigned backlog_grants = 0;
+  int unsigned back_to_back = 0;
+  // Set once the tables have cleared, so that a waiting cut-through header must be taken
+  bit serve_check = 0;
+  // Grant cycles and contexts, kept while a case watches them
+  bit watch = 0;
+  longint unsigned watch_cycle[$];
+  int watch_ctx[$];
+  longint unsigned watch_psfp[$];
+  longint unsigned watch_frer[$];
+  logic [7:0] watch_stream[$];
 
   typedef struct {
     expect_t want;
@@ -414,13 +426,10 @@ module tb_fwd_pipe;
   int unsigned urgent_grants = 0;
   int unsigned urgent_skips = 0;
 
+  // Every express-capable context hurries while any class cuts through, because a stream can
+  // give its frame a cut-through class after the grant
   function automatic bit is_urgent(gft_hdr_t header);
-    gft_port_cfg_t pc;
-    logic [2:0] pcp;
-    pc  = port_cfg[gft_ctx_port(CFG, header.ctx)];
-    pcp = header.vlan_tagged ? header.pcp : pc.default_pcp;
-    // Only the express-capable contexts can cut through
-    return (header.ctx < Ports) && sw_cfg.ct_mask[clamp_class(pc.pcp_map[pcp])];
+    return (header.ctx < Ports) && (sw_cfg.ct_mask != '0);
   endfunction
 
   always @(posedge clk) begin
@@ -441,12 +450,24 @@ module tb_fwd_pipe;
       expect_t  want;
       header = hdr[granted];
       check(!$isunknown(header), $sformatf("header of context %0d has unknown bits", granted));
-      check(!rst_n || cycle >= last_grant + 2 || granted_count == 0,
-            "headers taken closer than two cycles");
+
+      // A cut-through header may follow any header in the next cycle, the others keep two
+      // cycles between them
+      if (!is_urgent(header)) begin
+        check(!rst_n || other_count == 0 || cycle >= last_other + 2,
+              "headers of other classes taken closer than two cycles");
+        last_other = cycle;
+        other_count++;
+      end
+      if (granted_count > 0 && cycle == last_grant + 1) back_to_back++;
       if (backlog_check && granted_count > 0) begin
         backlog_grants++;
-        check(cycle == last_grant + 2, $sformatf(
+        check(cycle <= last_grant + 2, $sformatf(
               "a grant slot was lost under backlog (%0d after %0d)", cycle, last_grant));
+      end
+      if (watch) begin
+        watch_cycle.push_back(cycle);
+        watch_ctx.push_back(granted);
       end
       last_grant = cycle;
       granted_count++;
@@ -472,6 +493,31 @@ module tb_fwd_pipe;
       expect_psfp.push_back(want);
       expect_frer.push_back(want);
     end
+  end
+
+  // A cut-through header never waits a cycle with nothing taken
+  always @(posedge clk) begin
+    if (serve_check && rst_n) begin
+      bit urgent_waiting;
+      bit any_taken;
+      urgent_waiting = 0;
+      any_taken = 0;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (hdr_valid[ctx] && is_urgent(hdr[ctx])) urgent_waiting = 1;
+        if (hdr_ready[ctx]) any_taken = 1;
+      end
+      check(!urgent_waiting || any_taken, $sformatf(
+            "cycle %0d: a cut-through header waited with nothing taken", cycle));
+    end
+  end
+
+  // Request cycles and streams, kept while a case watches them
+  always @(posedge clk) begin
+    if (watch && psfp_req_valid) begin
+      watch_psfp.push_back(cycle);
+      watch_stream.push_back(8'(psfp_req.stream));
+    end
+    if (watch && frer_req_valid) watch_frer.push_back(cycle);
   end
 
   // Learned entries join the model when the header is taken
@@ -720,6 +766,21 @@ module tb_fwd_pipe;
     return header;
   endfunction
 
+  // A header of a cut-through class from an express-capable context, PCP 7 being mapped to
+  // class 1 on every port
+  function automatic gft_hdr_t urgent_header(int unsigned ctx, logic [47:0] dmac);
+    gft_hdr_t header;
+    header = make_header(ctx);
+    header.short_frame = 1'b0;
+    header.ethertype = 16'h0800;
+    header.vlan_tagged = 1'b1;
+    header.pcp = 3'd7;
+    header.vid = vids[0];
+    header.dmac = dmac;
+    header.cpu = '0;
+    return header;
+  endfunction
+
   function automatic int unsigned existing_contexts();
     int unsigned count;
     count = 0;
@@ -769,6 +830,7 @@ module tb_fwd_pipe;
       port_cfg[port].pvid = vids[port%NumVids];
       port_cfg[port].default_pcp = 3'($urandom);
       for (int pcp = 0; pcp < 8; pcp++) port_cfg[port].pcp_map[pcp] = 3'($urandom);
+      port_cfg[port].pcp_map[7] = 3'd1;
       for (int host = 0; host < HostsPerPort; host++) begin
         hosts[port][host] = 48'h0200_0000_0000 | 48'(port << 8) | 48'(host);
       end
@@ -783,6 +845,7 @@ module tb_fwd_pipe;
     while (!(tbl_req_ready[TblFdb] && tbl_req_ready[TblVlan] && tbl_req_ready[TblStream]))
     @(negedge clk);
     $display("tb_fwd_pipe: tables cleared after %0d cycles", cycle);
+    serve_check = 1;
     wait_idle();
 
     // Tables
@@ -905,6 +968,110 @@ module tb_fwd_pipe;
       wait_idle();
     end
 
+    // Every express-capable context sends a cut-through header in the same cycle, and each
+    // waits with its header held until it is taken
+    $display("tb_fwd_pipe: cut-through headers of every port in one cycle");
+    pace = 0;
+    for (int round = 0; round < 3; round++) begin
+      watch_cycle.delete();
+      watch_ctx.delete();
+      watch = 1;
+      for (int ctx = 0; ctx < Ports; ctx++) begin
+        source[ctx].push_back(urgent_header(ctx, statics[(ctx + round) % statics.size()]));
+      end
+      wait_idle();
+      watch = 0;
+      check(watch_cycle.size() == Ports, $sformatf("%0d of %0d headers taken", watch_cycle.size(),
+                                                   Ports));
+      for (int index = 1; index < watch_cycle.size(); index++) begin
+        check(watch_cycle[index] == watch_cycle[index-1] + 1, $sformatf(
+              "header %0d of the burst taken %0d cycles after the one before", index,
+              watch_cycle[index] - watch_cycle[index-1]));
+      end
+      if (watch_cycle.size() == Ports) begin
+        $display("tb_fwd_pipe: round %0d, %0d headers taken in cycles %0d to %0d", round, Ports,
+                 watch_cycle[0], watch_cycle[Ports-1]);
+      end
+    end
+
+    // Two headers of one stream from two ports in one cycle go on in consecutive cycles
+    $display("tb_fwd_pipe: two headers of one stream back to back");
+    begin
+      gft_hdr_t first;
+      gft_hdr_t second;
+      check(stream_model.exists({vids[0], hosts[0][0]}), "the pair's address is a stream");
+      first = urgent_header(0, hosts[0][0]);
+      second = urgent_header(Ports - 1, hosts[0][0]);
+      first.rtag = 1'b1;
+      second.rtag = 1'b1;
+      second.seq = first.seq + 16'd1;
+      watch_cycle.delete();
+      watch_ctx.delete();
+      watch_psfp.delete();
+      watch_frer.delete();
+      watch_stream.delete();
+      watch = 1;
+      source[0].push_back(first);
+      source[Ports-1].push_back(second);
+      wait_idle();
+      watch = 0;
+      check(watch_cycle.size() == 2 && watch_cycle[1] == watch_cycle[0] + 1,
+            "both headers taken in consecutive cycles");
+      check(watch_psfp.size() == 2 && watch_psfp[1] == watch_psfp[0] + 1 &&
+            watch_stream[0] == watch_stream[1],
+            "stream filter requests of one stream in consecutive cycles");
+      check(watch_frer.size() == 2 && watch_frer[1] == watch_frer[0] + 1,
+            "FRER requests of one stream in consecutive cycles");
+    end
+
+    // Table commands of all three tables while every port sends a cut-through header once
+    // per 64-byte frame time
+    $display("tb_fwd_pipe: table commands between bursts of cut-through headers");
+    begin
+      bit bursts_on;
+      int unsigned bursts;
+      logic [47:0] new_macs[$];
+      bursts_on = 1;
+      bursts = 0;
+      fork
+        begin
+          while (bursts_on) begin
+            for (int ctx = 0; ctx < Ports; ctx++) begin
+              source[ctx].push_back(urgent_header(ctx, statics[$urandom_range(statics.size()-1)]));
+            end
+            bursts++;
+            repeat (54) @(negedge clk);
+          end
+        end
+        begin
+          for (int index = 0; index < 8; index++) begin
+            logic [47:0] mac;
+            write_vlan(12'd40 + 12'(index), PortsMask, MaskW'(index));
+            mac = 48'h0200_00ee_0000 | 48'(index);
+            add_static(mac, vids[0], MaskW'(1) << (index % Ports));
+            new_macs.push_back(mac);
+            mac = 48'h0200_00ef_0000 | 48'(index);
+            add_stream(mac, vids[0], 220 + index, 1'b0, 3'd0);
+            new_macs.push_back(mac);
+          end
+          bursts_on = 0;
+        end
+      join
+      wait_idle();
+      check(bursts > 2, $sformatf("commands ran across %0d bursts", bursts));
+      $display("tb_fwd_pipe: 32 commands done across %0d bursts", bursts);
+      // Headers to the new entries see them
+      foreach (new_macs[index]) source[index % Ports].push_back(urgent_header(index % Ports,
+                                                                                new_macs[index]));
+      for (int index = 0; index < 8; index++) begin
+        gft_hdr_t header;
+        header = urgent_header(index % Ports, statics[0]);
+        header.vid = 12'd40 + 12'(index);
+        source[index%Ports].push_back(header);
+      end
+      wait_idle();
+    end
+
     // Full load from every context with mixed frames
     $display("tb_fwd_pipe: random traffic at full load");
     pace = 0;
@@ -933,6 +1100,7 @@ module tb_fwd_pipe;
              backlog_grants, worst_wait);
     check(worst_wait < NumCtx, $sformatf("a header was passed over %0d times", worst_wait));
     check(urgent_grants > 0, "cut-through classes were served");
+    check(back_to_back > 0, "headers were taken in consecutive cycles");
 
     // Learning at full header rate overflows the learn queue
     $display("tb_fwd_pipe: learn queue overflow");
@@ -986,6 +1154,7 @@ module tb_fwd_pipe;
       end
     end
     repeat (300) @(negedge clk);
+    serve_check = 0;
     rst_n = 1'b0;
     lost_decisions = expect_dec.size();
     expect_dec.delete();

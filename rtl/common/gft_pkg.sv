@@ -64,7 +64,7 @@ package gft_pkg;
       queue_depth: 64,
       ts_fifo_depth: 4,
       learn_queue_depth: 8,
-      ct_delay: 48,
+      ct_delay: 39,
       merge_mask: 16'h003f
   };
 
@@ -83,7 +83,7 @@ package gft_pkg;
       queue_depth: 64,
       ts_fifo_depth: 4,
       learn_queue_depth: 8,
-      ct_delay: 40,
+      ct_delay: 34,
       merge_mask: 16'h0001
   };
 
@@ -102,7 +102,7 @@ package gft_pkg;
       queue_depth: 64,
       ts_fifo_depth: 4,
       learn_queue_depth: 8,
-      ct_delay: 64,
+      ct_delay: 47,
       merge_mask: 16'h3fff
   };
 
@@ -592,7 +592,7 @@ package gft_pkg;
   } gft_sw_cfg_t;
 
   // Header-time requests to the stream filter and to FRER, one at most
-  // every two cycles, answered a fixed number of cycles later
+  // every cycle, answered a fixed number of cycles later
   localparam int unsigned PsfpLatency = 4;
   localparam int unsigned FrerLatency = 4;
 
@@ -700,12 +700,16 @@ package gft_pkg;
     logic [SeqW-1:0] seq;
   } gft_ct_frer_t;
 
-  // Cycles a cut-through copy waits for each word its edits remove
+  // Cycles a cut-through copy waits: the wire time of the bytes its edits remove, rounded up
   function automatic logic [3:0] gft_ct_wait(logic pop, logic push, gft_rtag_op_e rtag_op);
-    logic [3:0] cycles;
-    cycles = (pop && !push) ? 4'd3 : 4'd0;
-    if (rtag_op == RtagStrip) cycles = cycles + 4'd6;
-    return cycles;
+    logic tag_removed;
+    logic rtag_removed;
+    tag_removed  = pop && !push;
+    rtag_removed = rtag_op == RtagStrip;
+    if (tag_removed && rtag_removed) return 4'd7;
+    if (rtag_removed) return 4'd4;
+    if (tag_removed) return 4'd3;
+    return 4'd0;
   endfunction
 
   // Bytes a cut-through copy's edits add

@@ -34,10 +34,13 @@ module gft_ct_permit
     output dec_t                out
 );
 
-  // Projected first byte: the start cycle plus the egress allowance
-  localparam int unsigned StartSlack = 32;
-  // Cycles from the sample to the arming of the egress, with one to spare
-  localparam int signed MinLead = 3;
+  // Projected first byte, counted from the cycle the copy's first word leaves its wait. The
+  // editor and the MAC need about 6 cycles to the Start word, and a port that frees up by
+  // this cycle still lets the delimiter word leave inside the start window of S + 20.
+  localparam int unsigned StartSlack = 7;
+  // Cycles from the sample to the arming of the egress: the decision leaves one cycle after
+  // the sample and arms the capture for the cycle after that
+  localparam int signed MinLead = 2;
   // Gap after a claimed copy, the longest gap rounded up
   localparam logic [31:0] ClaimGapNs = 32'd128;
   localparam logic [31:0] MarginNs = 32'd25;

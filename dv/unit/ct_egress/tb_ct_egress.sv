@@ -325,7 +325,9 @@ module tb_ct_egress;
     #1;
     f.ctx = l;
     f.slot = slot;
-    f.wait_cycles = ((f.edit.pop && !f.edit.push) ? 3 : 0) + ((dec.rtag_op == RtagStrip) ? 6 : 0);
+    // Wire time of the removed bytes in whole cycles: 4 bytes 3, 6 bytes 4, 10 bytes 7
+    f.wait_cycles = ((((f.edit.pop && !f.edit.push) ? 4 : 0) + ((dec.rtag_op == RtagStrip) ? 6 : 0)) *
+                     80 + 124) / 125;
     while (line_queue[l].size() > 0) begin
       @(posedge clk);
       #1;

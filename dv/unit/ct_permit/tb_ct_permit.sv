@@ -94,6 +94,16 @@ module tb_ct_permit;
   logic [31:0] claim_end[Ports];
   int unsigned reasons[string];
 
+  // Start allowance after the copy's wait, in cycles
+  localparam int StartSlack = 7;
+
+  // Wire time of the removed bytes in whole cycles: 4 bytes 32 ns, 6 bytes 48 ns, 10 bytes 80 ns
+  function automatic int removed_wait(input bit tag_removed, input bit rtag_removed);
+    int bytes;
+    bytes = (tag_removed ? 4 : 0) + (rtag_removed ? 6 : 0);
+    return (bytes * 8 * 10 + 124) / 125;
+  endfunction
+
   function automatic verdict_t judge(input gft_decision_t d, input logic [CtCycleW-1:0] judge_cycle,
                                      input logic [31:0] judge_ns);
     verdict_t v;
@@ -118,19 +128,19 @@ module tb_ct_permit;
           int'($signed(CtCycleW'(sof_cycle[d.ctx][d.slot] + line_delay[d.ctx] - judge_cycle))) : 0;
       pop = d.in_tagged;
       push = !d.untag[q];
-      wait_cycles = ((pop && !push) ? 3 : 0) + ((d.rtag_op == RtagStrip) ? 6 : 0);
+      wait_cycles = removed_wait(pop && !push, d.rtag_op == RtagStrip);
       growth = ((push && !pop) ? 4 : 0) + ((d.rtag_op == RtagInsert) ? 6 : 0);
       limit = port_cfg[q].ct_max_sdu[d.tc];
       if (d.max_sdu != 0 && d.max_sdu < limit) limit = d.max_sdu;
       if (limit > MaxFrameBytes) limit = MaxFrameBytes;
-      rel = ((lead + 32 + wait_cycles) * 25 + 1) / 2;
+      rel = ((lead + StartSlack + wait_cycles) * 25 + 1) / 2;
       wire_len = (limit + 16 + growth) * 8;
       higher = 1'b0;
       for (int c = 0; c < MaxClasses; c++) if (c > d.tc && ct_state[q].elig[c]) higher = 1'b1;
       v.permit[q] = 1'b0;
       if (!cand) begin
         if (ingress) reasons["port setting"]++;
-      end else if (lead < 3 || lead > 64) reasons["late decision"]++;
+      end else if (lead < 2 || lead > 64) reasons["late decision"]++;
       else if (!ct_state[q].class_empty[d.tc]) reasons["class queued"]++;
       else if (higher) reasons["higher class eligible"]++;
       else if ($signed(ct_state[q].free_ns - judge_ns) > rel) reasons["port busy"]++;
@@ -202,10 +212,10 @@ module tb_ct_permit;
           int gap;
           int lead;
           int wait_cycles;
-          wait_cycles = ((in.in_tagged && in.untag[q]) ? 3 : 0) + ((in.rtag_op == RtagStrip) ? 6 : 0);
+          wait_cycles = removed_wait(in.in_tagged && in.untag[q], in.rtag_op == RtagStrip);
           gap = int'($signed(claim_end[q] + 32'd128 - now_ns - 32'd12));
-          lead = (gap * 2) / 25 - 32 - wait_cycles + $urandom_range(2) - 1;
-          if (lead >= 3 && lead <= 60) begin
+          lead = (gap * 2) / 25 - StartSlack - wait_cycles + $urandom_range(2) - 1;
+          if (lead >= 2 && lead <= 60) begin
             sof_cycle[in.ctx][in.slot] = cycle + CtCycleW'(1 + lead) - CtCycleW'(line_delay[in.ctx]);
             ct_state[q].free_ns = now_ns;
             ct_state[q].class_empty = '1;
@@ -286,6 +296,59 @@ module tb_ct_permit;
       repeat ($urandom_range(1, 0)) @(posedge clk);
       // Let the claims run out now and then
       if (n % 20 == 19) repeat (250) @(posedge clk);
+    end
+
+    // Two decisions in consecutive cycles for one idle port: the later one sees the claim
+    // of the earlier one, which the port state does not show yet
+    $display("tb_ct_permit: decisions in consecutive cycles for one port");
+    repeat (2000) @(posedge clk);
+    claimed = '0;
+    for (int n = 0; n < 40; n++) begin
+      gft_decision_t first;
+      gft_decision_t second;
+      int unsigned q;
+      q = $urandom_range(Ports - 1);
+      #1;
+      ct_classes = '1;
+      for (int p = 0; p < Ports; p++) begin
+        port_cfg[p].preempt_en = 1'b0;
+        for (int c = 0; c < MaxClasses; c++) begin
+          port_cfg[p].ct_max_sdu[c] = LenW'(100);
+          gate[p].open[c] = 1'b1;
+          gate[p].open_until[c] = now_ns + 32'd100000;
+        end
+        ct_state[p].free_ns = now_ns;
+        ct_state[p].class_empty = '1;
+        ct_state[p].elig = '0;
+        line_delay[p] = DelayW'(40);
+      end
+      first = '0;
+      first.ctx = CtxW'(n % Ports);
+      first.slot = 1'($urandom);
+      first.dest = MaskW'(1) << q;
+      first.tc = ClassW'($urandom_range(Classes - 1));
+      first.frer_role = FrerNone;
+      first.trap = TrapNone;
+      second = first;
+      second.ctx = CtxW'((n + 1) % Ports);
+      second.slot = 1'($urandom);
+      sof_cycle[first.ctx][first.slot] = cycle - CtCycleW'(20);
+      sof_cycle[second.ctx][second.slot] = cycle - CtCycleW'(19);
+      in = first;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in = second;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      check(out_valid && out.ct_mask[q] && ct_claim_valid[q], $sformatf(
+            "round %0d: the earlier copy to port %0d cuts through", n, q));
+      @(posedge clk);
+      #1;
+      check(out_valid && !out.ct_mask[q] && ct_stored[q], $sformatf(
+            "round %0d: the later copy to port %0d is stored", n, q));
+      repeat (250) @(posedge clk);
     end
 
     foreach (reasons[r]) $display("tb_ct_permit: %0d copies %s", reasons[r], r);

@@ -28,17 +28,6 @@ Features not complete
 Targets missed
 --------------
 
-* Cut-through latency on the 16-port build is 1,025 to 1,101 ns from
-  delimiter in to delimiter out against the 1.0 us target (``make top
-  TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
-  covers 16 headers of cut-through classes at once, which the header
-  pipeline takes one every two cycles. The receive path up to the delay
-  line and the transmit path from it add about 18 cycles, and a copy that
-  removes an R-tag starts 6 cycles later. The 3- and 8-port builds meet it.
-* In ``make top TEST=ct_all_headers CFG=GftCfgLarge`` every port sends an
-  R-tagged frame of a metered RECOVER stream in the same cycle, and all 16
-  copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
-  1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner on both builds (``make synth``, run on the design of this
   release before its last change to the merge sublayer receiver). The
@@ -134,6 +123,13 @@ Open faults
   an error, can therefore end that frame while the ingress writer is still
   closing the one before, and the second end is lost. No test sends such a
   continuation.
+* A cut-through copy that removes bytes relies on the receive schedule that
+  the specification states (every word within one cycle of 25 in 64). A
+  frame whose first three words are taken back to back starts its copy up
+  to three cycles early against its later words, and a copy that removes
+  10 bytes can then underrun and leave stomped. At the stated bound a model
+  of the path keeps one cycle of margin. No test drives words off the
+  schedule.
 
 Verification gaps
 -----------------
@@ -190,3 +186,17 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
+
+* No top-level test sends the worst case of the cut-through budget, a copy
+  that removes both its VLAN tag and its R-tag while every port sends at
+  once. ``ct_latency`` removes each tag alone and ``ct_all_headers`` sends
+  unedited copies, so the 937.5 ns of that case on the 16-port build comes
+  from the budget, not from a measurement.
+* No FRER unit case sends two headers of one stream in consecutive cycles,
+  and the FRER proof of ``make formal`` sends at most one header every two
+  cycles, while the header pipeline now sends them in consecutive cycles.
+  The pipeline model of ``make model`` takes them, and the ``fwd_pipe`` unit
+  test checks that their requests leave in consecutive cycles.
+* Aging at its fastest setting against cut-through headers staggered over
+  32 cycles, the case that made the tables serve their work in every cycle
+  without a lookup, is not driven by any test.

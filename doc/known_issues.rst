@@ -130,6 +130,11 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
+* In ``make top TEST=ct_line_rate CFG=GftCfgSmall`` every frame arrives,
+  but one stored frame of 260 bytes from port 0 leaves port 2 21,283 ns
+  after its reception ended, past the reference model's bound of 17,240 ns.
+  The design before the header pipeline took a header every cycle fails in
+  the same way on the same frame. The cause was not analysed.
 
 Verification gaps
 -----------------

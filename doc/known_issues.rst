@@ -196,7 +196,7 @@ Verification gaps
   that removes both its VLAN tag and its R-tag while every port sends at
   once. ``ct_latency`` removes each tag alone and ``ct_all_headers`` sends
   unedited copies, so the 937.5 ns of that case on the 16-port build comes
-  from the budget, not from a measurement.
+  from the budget, not from a test of the suite.
 * No FRER unit case sends two headers of one stream in consecutive cycles,
   and the FRER proof of ``make formal`` sends at most one header every two
   cycles, while the header pipeline now sends them in consecutive cycles.

@@ -224,17 +224,17 @@ module tb_regs;
       3: begin
         exp_build = '{32'h00020203, 32'h00100008, 32'h04000001, 32'h10041000};
         exp_sw_cells = 32'h03C00020;
-        exp_sw_fwd = 32'h00012800;
+        exp_sw_fwd = 32'h00012200;
       end
       16: begin
         exp_build = '{32'h00400410, 32'h01000400, 32'h04003FFF, 32'h10041000};
         exp_sw_cells = 32'h03800020;
-        exp_sw_fwd = 32'h00014000;
+        exp_sw_fwd = 32'h00012F00;
       end
       default: begin
         exp_build = '{32'h00200808, 32'h00800100, 32'h0400003F, 32'h10041000};
         exp_sw_cells = 32'h03000020;
-        exp_sw_fwd = 32'h00013000;
+        exp_sw_fwd = 32'h00012700;
       end
     endcase
     unique case (CFG.num_classes)

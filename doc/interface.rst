@@ -130,7 +130,10 @@ Receive
 
 Receive words arrive at most one per cycle, with ``rx_valid`` high, and at
 31.25 Mwords/s on average at 1 Gb/s. Cycles without ``rx_valid`` carry
-nothing and do not count. Outside a frame, every word other than one with a
+nothing and do not count. Cut-through assumes that every word of a frame is
+taken within one cycle of a 25-in-64 schedule that starts with the frame's
+delimiter word, at a rate within 1,000 ppm of the transmit rate (see
+Contents and errors). Outside a frame, every word other than one with a
 Start in lane 0 is ignored. The preamble bytes are not checked. The frame
 length is the number of bytes between the delimiter and the Terminate, FCS
 included. A frame ends bad when any of the following holds, and the first
@@ -1005,11 +1008,12 @@ A word leaves the delay line exactly D cycles after the cycle in which it
 entered, where D is ``SW_FWD.CT_DELAY``. A value below 2 acts as 2 and a
 value above 64 acts as 64. Each line takes a new value of ``CT_DELAY`` only
 after it has received no word for 64 cycles, so a change never splits a
-frame. The reset value of
-``CT_DELAY`` covers the longest header path of the build, from the header
-event to a decision at the egress port, with every context sending a
-header at once. A smaller value is allowed. Every copy whose decision
-reaches its egress port after its start cycle is then stored.
+frame. The reset value of ``CT_DELAY`` covers the longest header path of
+the build, from the frame's first word in the delay line to the decision
+at the egress port, with every express-capable context sending a header of
+a cut-through class in the same cycle (see Latency budget). A smaller value
+is allowed. Every copy whose decision reaches its egress port after its
+start cycle is then stored.
 
 Permission
 ~~~~~~~~~~
@@ -1038,7 +1042,8 @@ decision:
    allow: the smaller of the queue max SDU and the stream's max SDU (when
    that is not 0), 8 bytes for the FCS and a truncated word, and the bytes
    that the copy's edits add.
-10. The decision reaches q at or before the start cycle.
+10. The decision reaches q before the frame's first word leaves its delay
+    line, D cycles after it entered.
 
 While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
@@ -1050,8 +1055,8 @@ Start time
 
 Let f be the cycle in which the frame's first word after the delimiter
 word is taken on ``rx_valid``. The copy's start cycle is S = f + D + A,
-where A is 3 cycles for every started group of 4 bytes that the copy's
-edits remove:
+where A is the wire time of the bytes that the copy's edits remove, at
+8 ns a byte, rounded up to whole cycles of 12.5 ns:
 
 =========================================  ====  ==========
 Edits of the copy                          A     Bytes less
@@ -1059,13 +1064,16 @@ Edits of the copy                          A     Bytes less
 None, a tag pushed or rewritten, an R-tag  0     0
 inserted
 VLAN tag removed                           3     4
-R-tag removed                              6     6
-VLAN tag and R-tag removed                 9     10
+R-tag removed                              4     6
+VLAN tag and R-tag removed                 7     10
 =========================================  ====  ==========
 
 The later start keeps a shortened copy from running ahead of its data. The
 copy's delimiter word is sent in a transmit slot at or after cycle S and
-no later than cycle S + 32. P, used above, is the time of cycle S + 32.
+no later than cycle S + 20. P, used above, is the time of cycle S + 15. A
+port that is free by then sends the copy's Start word within the next
+transmit slot and its delimiter word in the slot after, so the window
+holds.
 
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
@@ -1073,10 +1081,65 @@ word, with the reset value of ``CT_DELAY``, on every build and with any
 edits. The README gives the measured figures.
 
 Whether a copy cuts through depends on the state of q in the cycle of the
-decision, which falls between the frame's header event and S. When a
+decision, which falls between the frame's header event and the cycle in
+which the frame's first word leaves its delay line. When a
 frame of q ends, a gate of q changes, or a queue of q changes within
 1.0 us of S, the outcome for that copy is free, and the reference model
 may accept either.
+
+Latency budget
+~~~~~~~~~~~~~~
+
+While ``CT_MASK`` is not 0, the header pipeline takes one header of an
+express-capable context in every cycle, ahead of every other header,
+because a stream can still give its frame a cut-through class after the
+header is taken. Other headers, and every header while ``CT_MASK`` is 0,
+are taken in every second cycle only. The table commands, learning and
+aging use the cycles without a lookup. The reset value of ``CT_DELAY`` is
+the sum of the header path below, counted from the cycle in which the
+frame's first word enters its delay line, with the N express-capable
+contexts of the build each sending a header in the same cycle:
+
+=====================================================  ===  ===  ===
+Step, in cycles                                         3    8    16
+=====================================================  ===  ===  ===
+Header event after the first word, worst frame (VLAN    14   14   14
+tag and R-tag, header complete with its sixth word,
+5 words at 25 in 64 and the parser's register)
+Wait for the header pipeline, one header a cycle,       2    7    15
+the last of N
+Grant to the permission's first stage (lookups and      14   14   14
+result 4, stream filter 5, FRER 5)
+Permission's two stages and the arming of the egress    3    3    3
+port (condition 10)
+Margin for a receive word one cycle late                1    1    1
+Reset ``CT_DELAY`` (the build's ``ct_delay``)           34   39   47
+=====================================================  ===  ===  ===
+
+From the receive delimiter word to the transmit delimiter word, the rule of
+Start time then bounds a copy that removes both its VLAN tag and its R-tag
+as follows:
+
+=====================================================  ======  ======  ======
+Step, in cycles                                         3       8       16
+=====================================================  ======  ======  ======
+Delimiter word to the next word (f), two or three       3       3       3
+cycles at 25 in 64
+D, the reset ``CT_DELAY``                               34      39      47
+A, 10 bytes removed                                     7       7       7
+Start window, S to the transmit delimiter word          20      20      20
+Bound                                                   64      69      77
+Bound in ns                                             800     862.5   962.5
+=====================================================  ======  ======  ======
+
+The start window covers the switch's own path outside the delay line. A
+word enters the line two receive words and one or two registers after it
+was taken, which is 6 to 8 cycles after f. A word leaves the line into the
+egress FIFO and the frame editor, and the MAC sends the Start and then the
+delimiter word in its next two transmit slots, 7 to 10 cycles. The
+delimiter word therefore leaves at S + 13 to S + 18, and a copy that
+removes both tags at most 3 + 47 + 7 + 18 = 75 cycles (937.5 ns) after the
+receive delimiter word on the 16-port build.
 
 Contents and errors
 ~~~~~~~~~~~~~~~~~~~
@@ -1096,7 +1159,8 @@ the following cases, and its receiver sees it as ``RxFcs``:
   cycles after the setting write takes effect.
 
 A copy whose words do not arrive in time, which can only happen when a
-receive port runs slower than the transmit port by more than 1,000 ppm,
+receive port runs slower than the transmit port by more than 1,000 ppm or
+its words stray further from their schedule than Receive allows,
 ends with an Error word like any transmit underrun. A soft reset of q while it sends a cut-through copy ends the copy as for a
 stored frame (see Port soft reset). A stomped copy is not sent again,
 because it holds no cells. The stored copies of the frame to other ports
@@ -1424,9 +1488,9 @@ Offset  Name            Access  Reset       Fields
 =========  ============  ============
 Build      SW_CELLS      SW_FWD
 =========  ============  ============
-Small      0x03C00020    0x00012800
-Default    0x03000020    0x00013000
-Large      0x03800020    0x00014000
+Small      0x03C00020    0x00012200
+Default    0x03000020    0x00012700
+Large      0x03800020    0x00012F00
 =========  ============  ============
 
 Time base
@@ -2018,7 +2082,7 @@ Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Wri
 Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1
                                      0.36
 Queue RAM, per port      1R 1W       Writes at most one enqueue per cycle, reads 0.02     1 + 1
-FDB                      1 port      Even cycles: lookup 0.36 of 0.5. Odd cycles:         1
+FDB                      1 port      Lookup 0.36 in any cycle. Cycles without a lookup:   1
                                      learning (two accesses each), aging (two per
                                      bucket), CPU
 VLAN table               1 port      Lookup 0.36, CPU in the rest                         1

@@ -30,17 +30,6 @@ Features not complete
 Targets missed
 --------------
 
-* Cut-through latency on the 16-port build is 1,025 to 1,101 ns from
-  delimiter in to delimiter out against the 1.0 us target (``make top
-  TEST=ct_latency CFG=GftCfgLarge``). The reset ``CT_DELAY`` of 64 cycles
-  covers 16 headers of cut-through classes at once, which the header
-  pipeline takes one every two cycles. The receive path up to the delay
-  line and the transmit path from it add about 18 cycles, and a copy that
-  removes an R-tag starts 6 cycles later. The 3- and 8-port builds meet it.
-* In ``make top TEST=ct_all_headers CFG=GftCfgLarge`` every port sends an
-  R-tagged frame of a metered RECOVER stream in the same cycle, and all 16
-  copies cut through, from S + 14 to S + 17 cycles, but they take 1,000 to
-  1,038 ns, so the test fails on the 1.0 us target.
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner (``make synth``). On the default build of this release it
   misses by 3.42 ns (1,348,496 cells), on a path in the scheduler of port 2
@@ -166,6 +155,18 @@ Open faults
   at its Start, so it leaves no byte after its close, but it can be handed
   back in turn. Seen in the scheduler unit test, which therefore lets the
   MAC drop each handed-back frame before its next case.
+* A cut-through copy that removes bytes relies on the receive schedule that
+  the specification states (every word within one cycle of 25 in 64). A
+  frame whose first three words are taken back to back starts its copy up
+  to three cycles early against its later words, and a copy that removes
+  10 bytes can then underrun and leave stomped. At the stated bound a model
+  of the path keeps one cycle of margin. No test drives words off the
+  schedule.
+* In ``make top TEST=ct_line_rate CFG=GftCfgSmall`` every frame arrives,
+  but one stored frame of 260 bytes from port 0 leaves port 2 21,283 ns
+  after its reception ended, past the reference model's bound of 17,240 ns.
+  The design before the header pipeline took a header every cycle fails in
+  the same way on the same frame. The cause was not analysed.
 
 Verification gaps
 -----------------
@@ -246,3 +247,17 @@ Verification gaps
   finish. Both depths fall far short of the longest shortest path from
   reset in their harnesses, as the Proof depths section of Formal proofs
   shows, so no depth was found that covers every reachable state.
+
+* No top-level test sends the worst case of the cut-through budget, a copy
+  that removes both its VLAN tag and its R-tag while every port sends at
+  once. ``ct_latency`` removes each tag alone and ``ct_all_headers`` sends
+  unedited copies, so the 937.5 ns of that case on the 16-port build comes
+  from the budget, not from a test of the suite.
+* The FRER proof of ``make formal`` sends at most one header every two
+  cycles, while the header pipeline now sends them in consecutive cycles.
+  The pipeline model of ``make model`` and the ``frer`` unit test
+  (``case_back_to_back``) take them, and the ``fwd_pipe`` unit test checks
+  that their requests leave in consecutive cycles.
+* Aging at its fastest setting against cut-through headers staggered over
+  32 cycles, the case that made the tables serve their work in every cycle
+  without a lookup, is not driven by any test.

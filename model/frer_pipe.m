@@ -110,7 +110,6 @@ var
   read_d : row_t;
   read_d_valid : boolean;
   stage_e : result_t;
-  header_last : boolean;
 
   pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
@@ -908,7 +907,6 @@ begin
   read_c_valid := false;
   undefine read_d;
   read_d_valid := false;
-  header_last := false;
   for p : path_t do
     next_slot[p] := 0;
     undefine end_slot[p];

@@ -216,38 +216,80 @@ module gft_regs_port
 
   assign ts_ready = !cpu_port && (sel_ts_count != '0);
 
+  // Select the addressed port's registers
+  logic [2:0] sel_ctrl;
+  logic sel_in_reset;
+  logic [14:0] sel_vlan;
+  logic [23:0] sel_pcp_map;
+  logic [31:0] sel_latency;
+  logic [10:0] sel_preempt;
+  logic [10:0] sel_cell_limit;
+  logic [CellW:0] sel_cells_used;
+  logic [MaxSduRegs-1:0][31:0] sel_max_sdu;
+  gft_cbs_slope_t sel_cbs_slope;
+  gft_cbs_hi_t sel_cbs_hi_credit;
+
+  always_comb begin
+    sel_ctrl = '0;
+    sel_in_reset = 1'b0;
+    sel_vlan = '0;
+    sel_pcp_map = '0;
+    sel_latency = '0;
+    sel_preempt = '0;
+    sel_cell_limit = '0;
+    sel_cells_used = '0;
+    sel_max_sdu = '0;
+    sel_cbs_slope = '0;
+    sel_cbs_hi_credit = '0;
+    for (int unsigned p = 0; p <= NumPorts; p++) begin
+      if (32'(port) == p) begin
+        sel_ctrl = ctrl[p];
+        sel_in_reset = port_in_reset[p];
+        sel_vlan = vlan[p];
+        sel_pcp_map = pcp_map[p];
+        sel_latency = latency[p];
+        sel_preempt = preempt[p];
+        sel_cell_limit = cell_limit[p];
+        sel_cells_used = cells_used[p];
+        sel_max_sdu = max_sdu[p];
+        sel_cbs_slope = cbs_slope[p];
+        sel_cbs_hi_credit = cbs_hi_credit[p];
+      end
+    end
+  end
+
   always_comb begin
     stored = 32'h0;
     direct_err = 1'b0;
     unique case (offset)
-      OffCtrl: stored = 32'(ctrl[port]);
+      OffCtrl: stored = 32'(sel_ctrl);
       OffStatus: begin
-        stored = {30'd0, !cpu_port && CFG.merge_mask[4'(port_index)], port_in_reset[port]};
+        stored = {30'd0, !cpu_port && CFG.merge_mask[4'(port_index)], sel_in_reset};
         direct_err = req_q.write;
       end
-      OffVlan: stored = 32'(vlan[port]);
-      OffPcpMap: stored = 32'(pcp_map[port]);
+      OffVlan: stored = 32'(sel_vlan);
+      OffPcpMap: stored = 32'(sel_pcp_map);
       OffLatency: begin
-        stored = latency[port];
+        stored = sel_latency;
         direct_err = cpu_port;
       end
       OffPreempt: begin
-        stored = 32'(preempt[port]);
+        stored = 32'(sel_preempt);
         direct_err = cpu_port;
       end
-      OffCellLimit: stored = 32'(cell_limit[port]);
+      OffCellLimit: stored = 32'(sel_cell_limit);
       OffCellsUsed: begin
-        stored = 32'(cells_used[port]);
+        stored = 32'(sel_cells_used);
         direct_err = req_q.write;
       end
       default: begin
         direct_err = !(is_ts_pop || is_ts_time || is_counter || is_max_sdu) || req_q.write;
         if (is_max_sdu) begin
-          stored = max_sdu[port][max_sdu_index];
+          stored = sel_max_sdu[max_sdu_index];
           direct_err = cpu_port;
         end else if (is_cbs) begin
-          stored = cbs_hi ? 32'(cbs_hi_credit[port][cbs_class])
-                          : 32'(cbs_slope[port][cbs_class]);
+          stored = cbs_hi ? 32'(sel_cbs_hi_credit[cbs_class])
+                          : 32'(sel_cbs_slope[cbs_class]);
           direct_err = 1'b0;
         end
       end

@@ -147,8 +147,10 @@ module gft_rmon
           // Count a short injection only as its DropShort
           inc[gft_ctx_port(CFG, c)][CntRxErrBase+int'(rx_err[c])] += acc_t'(1);
         end
-        if ((rx_err[c] == RxOk || rx_err[c] == RxFcs) && rx_band[c] < NumBands) begin
-          stat_inc[gft_ctx_port(CFG, c)][StatRxBand+rx_band[c]] += stat_acc_t'(1);
+        if (rx_err[c] == RxOk || rx_err[c] == RxFcs) begin
+          for (int unsigned band = 0; band < NumBands; band++) begin
+            if (rx_band[c] == band) stat_inc[gft_ctx_port(CFG, c)][StatRxBand+band] += stat_acc_t'(1);
+          end
         end
       end
       if (gft_ctx_exists(CFG, c) && tx_valid[c] && tx_good[c]) begin
@@ -156,8 +158,8 @@ module gft_rmon
         inc[gft_ctx_port(CFG, c)][CntTxOctets] += acc_t'(tx_len[c]);
         stat_inc[gft_ctx_port(CFG, c)][StatTxBcast] += stat_acc_t'(tx_bcast[c]);
         stat_inc[gft_ctx_port(CFG, c)][StatTxMcast] += stat_acc_t'(tx_mcast[c]);
-        if (tx_band[c] < NumBands) begin
-          stat_inc[gft_ctx_port(CFG, c)][StatTxBand+tx_band[c]] += stat_acc_t'(1);
+        for (int unsigned band = 0; band < NumBands; band++) begin
+          if (tx_band[c] == band) stat_inc[gft_ctx_port(CFG, c)][StatTxBand+band] += stat_acc_t'(1);
         end
         stat_inc[gft_ctx_port(CFG, c)][StatTxClass+int'(tx_tc[c])] += stat_acc_t'(1);
       end

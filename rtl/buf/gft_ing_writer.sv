@@ -248,13 +248,43 @@ module gft_ing_writer
   assign cell_done = (widx == '1) || in.eof;
   assign next_slot = cur_slot + 1'b1;
 
+  // Select the write and read entries by a loop, because three entries are no power of two
+  ent_state_e wr_ent_state;
+  ent_state_e rd_ent_state;
+  logic [SlotW-1:0] rd_ent_slot;
+  logic [BeatW-1:0] rd_ent_beat;
+  logic [BeatBits-1:0] rd_ent_data;
+  logic rd_ent_last;
+  logic rd_ent_cell_last;
+
+  always_comb begin
+    wr_ent_state = EntFree;
+    rd_ent_state = EntFree;
+    rd_ent_slot = '0;
+    rd_ent_beat = '0;
+    rd_ent_data = '0;
+    rd_ent_last = 1'b0;
+    rd_ent_cell_last = 1'b0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (32'(ent_wr) == e) wr_ent_state = ent_state[e];
+      if (32'(ent_rd) == e) begin
+        rd_ent_state = ent_state[e];
+        rd_ent_slot = ent_slot[e];
+        rd_ent_beat = ent_beat[e];
+        rd_ent_data = ent_data[e];
+        rd_ent_last = ent_last[e];
+        rd_ent_cell_last = ent_cell_last[e];
+      end
+    end
+  end
+
   function automatic logic [EntW-1:0] ent_next(logic [EntW-1:0] index);
     return (32'(index) == Entries - 1) ? '0 : index + 1'b1;
   endfunction
 
   always_comb begin
     space_ok = 1'b1;
-    if (new_beat && (ent_state[ent_wr] != EntFree)) space_ok = 1'b0;
+    if (new_beat && (wr_ent_state != EntFree)) space_ok = 1'b0;
     if (new_cell && (slot_state[next_slot] != SlotFree)) space_ok = 1'b0;
     if (in.eof && close_valid) space_ok = 1'b0;
   end
@@ -271,13 +301,13 @@ module gft_ing_writer
   logic ent_leave;
   logic ent_slot_ok;
 
-  assign ent_ready = (ent_state[ent_rd] == EntReady);
-  assign ent_slot_ok = (slot_state[ent_slot[ent_rd]] == SlotOk);
-  assign ent_discard = ent_ready && (slot_state[ent_slot[ent_rd]] == SlotBad);
+  assign ent_ready = (rd_ent_state == EntReady);
+  assign ent_slot_ok = (slot_state[rd_ent_slot] == SlotOk);
+  assign ent_discard = ent_ready && (slot_state[rd_ent_slot] == SlotBad);
   assign wr_valid = ent_ready && ent_slot_ok;
-  assign wr_cell = slot_id[ent_slot[ent_rd]];
-  assign wr_beat = ent_beat[ent_rd];
-  assign wr_data = ent_data[ent_rd];
+  assign wr_cell = slot_id[rd_ent_slot];
+  assign wr_beat = rd_ent_beat;
+  assign wr_data = rd_ent_data;
   assign ent_leave = (wr_valid && wr_ack) || ent_discard;
 
   // ---------------------------------------------------------------------
@@ -531,10 +561,10 @@ module gft_ing_writer
       if (ent_leave) begin
         ent_state[ent_rd] <= EntFree;
         ent_rd <= ent_next(ent_rd);
-        if (ent_cell_last[ent_rd]) begin
-          slot_state[ent_slot[ent_rd]] <= SlotFree;
+        if (rd_ent_cell_last) begin
+          slot_state[rd_ent_slot] <= SlotFree;
         end
-        if (ent_last[ent_rd]) begin
+        if (rd_ent_last) begin
           close_done <= 1'b1;
         end
       end

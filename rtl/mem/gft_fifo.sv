@@ -27,7 +27,13 @@ module gft_fifo #(
 
   assign in_ready = (count < CountW'(Depth));
   assign out_valid = (count != '0);
-  assign out_data = entries[rd_ptr];
+
+  // Select the head by a loop, because the depth need not be a power of two
+  always_comb begin
+    out_data = '0;
+    for (int unsigned index = 0; index < Depth; index++) if (32'(rd_ptr) == index) out_data = entries[index];
+  end
+
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 

@@ -27,13 +27,20 @@ module gft_ram_1p #(
 
   if (Depth * Width <= FlopBits) begin : g_flops
     logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] row_data;
+
+    // Select the read row by a loop, because the depth need not be a power of two
+    always_comb begin
+      row_data = '0;
+      for (int unsigned row = 0; row < Depth; row++) if (32'(addr) == row) row_data = mem[row];
+    end
 
     // Write or read one row
     always_ff @(posedge clk) begin
       if (req && we) begin
         mem[addr] <= wdata;
       end else if (req) begin
-        rdata <= mem[addr];
+        rdata <= row_data;
       end
     end
   end else begin : g_macros

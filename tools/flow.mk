@@ -8,12 +8,18 @@ EQUIV := eqcheck
 # Simulate a file list: $(1) file list, $(2) top, $(3) seed, $(4) extra options
 SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
 
-# Read the design and refuse latches, loops, undriven and multiply driven nets
+# Read the design and refuse latches, loops, undriven and multiply driven nets,
+# and every warning that elab_waivers.txt does not list
+ELAB_WAIVERS ?= tools/elab_waivers.txt
+ELAB_LOG = build/elab/$(ELAB_TOP).$(ELAB_BUILD).log
+
 .PHONY: elab-one
 elab-one:
+	@mkdir -p build/elab
 	@$(SYNTH) lint --top $(ELAB_TOP) --rules chip --no-latches -DGFT_SRAM_MACROS \
 	  -DGFT_BUILD=$(ELAB_BUILD) --ours rtl/mem/gft_sram_macro_stubs.sv --empty-blackboxes \
-	  -f build/elab/design.f 2>&1 | grep -v '^Note: \[BASE-008\]' ; test $${PIPESTATUS[0]} -eq 0
+	  -f build/elab/design.f >$(ELAB_LOG) 2>&1; status=$$?; \
+	  bash tools/elab_filter.sh $(ELAB_WAIVERS) $(ELAB_LOG) || status=1; test $$status -eq 0
 
 # Fail when a tool that the checks need is missing
 TOOLS_NEEDED := $(SIM) $(SYNTH) verilator slang

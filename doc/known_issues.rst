@@ -24,6 +24,12 @@ Features not complete
   The equivalence check gave no answer within 1,800 s, with 1,742 compare
   points still open (``make eqcheck U=gft_psfp_meter CFG=GftCfgSmall``
   with the routed netlist of ``make pnr U=gft_psfp_meter``).
+* ``make elab`` passes with 17 waived warnings in the frame replication,
+  cut-through, forwarding, stream policing and egress reader units. Each is
+  a read whose index can pass the end of an array whose depth is not a power
+  of two, where simulation gives an unknown value and the netlist any value.
+  These reads have not yet been rewritten as loop selects.
+  ``tools/elab_waivers.txt`` lists each one with its reason.
 
 Targets missed
 --------------

@@ -21,12 +21,18 @@ SIM_MODEL_RUN = mkdir -p $(BUILD_DIR)/model && \
   { $(SIM) sim -f $(BUILD_DIR)/model/sv.$$$$.f -sv_lib $(BUILD_DIR)/model/gft_model.$$$$ \
   --top $(2) --seed $(3) $(4); status=$$?; rm -f $(BUILD_DIR)/model/*.$$$$.*; exit $$status; }
 
-# Read the design and refuse latches, loops, undriven and multiply driven nets
+# Read the design and refuse latches, loops, undriven and multiply driven nets,
+# and every warning that elab_waivers.txt does not list
+ELAB_WAIVERS ?= tools/elab_waivers.txt
+ELAB_LOG = build/elab/$(ELAB_TOP).$(ELAB_BUILD).log
+
 .PHONY: elab-one
 elab-one:
+	@mkdir -p build/elab
 	@$(SYNTH) lint --top $(ELAB_TOP) --rules chip --no-latches -DGFT_SRAM_MACROS \
 	  -DGFT_BUILD=$(ELAB_BUILD) --ours rtl/mem/gft_sram_macro_stubs.sv --empty-blackboxes \
-	  -f build/elab/design.f 2>&1 | grep -v '^Note: \[BASE-008\]' ; test $${PIPESTATUS[0]} -eq 0
+	  -f build/elab/design.f >$(ELAB_LOG) 2>&1; status=$$?; \
+	  bash tools/elab_filter.sh $(ELAB_WAIVERS) $(ELAB_LOG) || status=1; test $$status -eq 0
 
 # Fail when a tool that the checks need is missing
 TOOLS_NEEDED := $(SIM) $(SYNTH) verilator slang

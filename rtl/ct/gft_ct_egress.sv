@@ -120,13 +120,9 @@ module gft_ct_egress
 
   assign line_in = line_word[cap.line];
   assign line_hit = line_valid[cap.line] && (line_slot[cap.line] == cap.slot);
-  assign bytes_after = cap_bytes + CountW'(line_in.eof ? keep_count(line_in.keep) : 3'd4);
+  assign bytes_after = cap_bytes + CountW'(line_in.eof ? gft_keep_bytes(line_in.keep) : 3'd4);
   // The limit has no FCS, so four more bytes are allowed before it is passed
   assign over_limit = bytes_after > CountW'(cap.limit) + CountW'(4);
-
-  function automatic logic [2:0] keep_count(input logic [3:0] keep);
-    return 3'(keep[0]) + 3'(keep[1]) + 3'(keep[2]) + 3'(keep[3]);
-  endfunction
 
   always_comb begin
     push = 1'b0;
@@ -181,7 +177,7 @@ module gft_ct_egress
       unique case (cap_state)
         CapIdle, CapArmed: begin
           if (cap_state == CapArmed && line_hit && line_in.sof) begin
-            cap_bytes <= CountW'(line_in.eof ? keep_count(line_in.keep) : 3'd4);
+            cap_bytes <= CountW'(line_in.eof ? gft_keep_bytes(line_in.keep) : 3'd4);
             cap_state <= line_in.eof ? CapIdle : CapCopy;
           end
         end

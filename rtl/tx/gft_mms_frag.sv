@@ -71,7 +71,7 @@ module gft_mms_frag
 
   assign advance = !out_valid || out_ready;
   assign min_bytes = SizeW'({min_frag, 6'd0}) + SizeW'(64);
-  assign in_bytes = lane_count(in.keep);
+  assign in_bytes = gft_keep_bytes(in.keep);
 
   // Allow a boundary after this word when both sides reach the minimum
   assign boundary_ok = !in.eof && (packet_bytes + WordBytes + CheckBytes >= min_bytes) &&
@@ -321,15 +321,6 @@ module gft_mms_frag
   // Fragment counts use the SMD-S codes
   function automatic logic [7:0] fragment_code(logic [1:0] count);
     return start_code(count);
-  endfunction
-
-  function automatic logic [2:0] lane_count(logic [3:0] keep);
-    unique case (keep)
-      4'b0001: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0111: return 3'd3;
-      default: return 3'd4;
-    endcase
   endfunction
 
   function automatic logic [3:0] keep_of(logic [2:0] count);

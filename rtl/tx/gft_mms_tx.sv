@@ -329,7 +329,7 @@ module gft_mms_tx
   end
 
   assign enter_bytes = word_bytes(frag_word.keep, frag_word.eof, frag_valid && frag_ready);
-  assign leave_bytes = pre_pop ? lane_count(pre_out.keep) : '0;
+  assign leave_bytes = pre_pop ? gft_keep_bytes(pre_out.keep) : '0;
   assign frag_bytes  = word_bytes(frag_word.keep, frag_word.eof, frag_valid);
 
   // Latest last byte of the preemptable mPackets on their way, for the
@@ -442,20 +442,10 @@ module gft_mms_tx
     end
   end
 
-  function automatic logic [2:0] lane_count(logic [3:0] keep);
-    unique case (keep)
-      4'b0000: return 3'd0;
-      4'b0001: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0111: return 3'd3;
-      default: return 3'd4;
-    endcase
-  endfunction
-
   // Bytes a word brings to the wire, with the check value after a last word
   function automatic logic [3:0] word_bytes(logic [3:0] keep, logic last, logic valid);
     logic [3:0] bytes;
-    bytes = 4'(lane_count(keep));
+    bytes = 4'(gft_keep_bytes(keep));
     if (last && keep != 4'b0000) begin
       bytes = bytes + 4'd4;
     end

@@ -308,8 +308,7 @@ row names the test that covers it.
      - A commit with ``GCL_EXT`` at or above ``GCL_CYCLE`` is refused with
        PSLVERR. Fixed.
      - ``make top TEST=gcl_ext_below_cycle`` (an extension one below the
-       cycle), ``gcl_ext_at_cycle`` (failing until the model refuses it),
-       and the ``regs`` unit test.
+       cycle), ``gcl_ext_at_cycle`` and the ``regs`` unit test.
    * - 3
      - A continuation shorter than a minimum frame, with no reassembly
        open, right behind a start mPacket that ended bad, ends its empty

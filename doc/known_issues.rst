@@ -173,6 +173,12 @@ Open faults
   after its reception ended, past the reference model's bound of 17,240 ns.
   The design before the header pipeline took a header every cycle fails in
   the same way on the same frame. The cause was not analysed.
+* With an extension of the cycle time less 1 ns, a commit whose change
+  time falls 2,500 ns into an old cycle holds the closed end of the
+  previous cycle until the change, as specified, but 36 of 40 frames of
+  class 7, whose gate is open in every entry of both lists, never leave
+  (``make top TEST=gate_ext_below_cycle``). With an extension of 2,000 ns
+  all 80 frames of the test leave. The cause was not analysed.
 
 Verification gaps
 -----------------
@@ -229,10 +235,6 @@ Verification gaps
     frame moving, and a port's soft reset with only a frame sent or only a
     frame received). The ``cov_reset_*`` tests aim at them, and why the
     bins stay empty was not analysed.
-* The reference model does not yet refuse a commit whose extension is at
-  or above its cycle time, so ``make top TEST=gcl_ext_at_cycle`` fails on
-  the model's expected response to the two refused commits. The register
-  unit test checks the refusal against the specification.
 * ``make top TEST=reset_power_on`` holds both resets low from time zero
   with no falling edge and passes in the simulator on the three builds and
   in Verilator on the default build. The gate-level run of ``make gls``

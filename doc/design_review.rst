@@ -269,8 +269,7 @@ Second review
        grid and adds 1/512 of the time ahead for the rate. Fixed.
      - ``mms_tx`` unit test, late closes of 1,300 to 1,383-byte mPackets at
        1,000 ppm fast and slow, and ``make top TEST=pe_rate_fast`` and
-       ``make top TEST=pe_rate_slow``, which fail on the model's swap time
-       (known issues).
+       ``make top TEST=pe_rate_slow``.
    * - 13
      - An express frame picked but not started when a late swap pulls its
        gate's close in starts after the close, and its Start, preamble and

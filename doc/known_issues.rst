@@ -144,16 +144,6 @@ Open faults
   the FRER counters agree with the reference model, so the switch follows
   the specification and the rule misses the delivery target at this
   history. On the 16-port build (history 64) the test passes.
-
-* Late closes of a preemptable mPacket with the time base 1,000 ppm fast
-  or slow pass the merge sublayer unit test (``make unit U=mms_tx``), but
-  the top-level tests ``pe_rate_fast`` and ``pe_rate_slow`` fail. In both,
-  every mPacket leaves its last byte before its close, and what fails is
-  the model's check of the swap time, which reads 1 ns off after the rate
-  change. The testbench takes a new increment after its register access
-  ends and the design takes it inside the access, so the two times drift
-  apart by the change of the increment in every cycle between.
-
 * A frame picked behind an express frame that is handed back at its Start
   can start later than its projected first byte, by up to the time the
   MAC takes to drop the handed-back frame's words at one word a cycle
@@ -269,3 +259,8 @@ Verification gaps
 * Aging at its fastest setting against cut-through headers staggered over
   32 cycles, the case that made the tables serve their work in every cycle
   without a lookup, is not driven by any test.
+* The top-level tests ``pe_rate_fast`` and ``pe_rate_slow`` check late
+  closes of preemptable mPackets with the time base 1,000 ppm fast and
+  slow. The model's check of a swap time allows 1 ns after a rate change,
+  because the testbench takes a new increment after its register access
+  ends while the design takes it inside the access.

@@ -16,7 +16,8 @@ function automatic int rnd(input int lo, input int hi);
 endfunction
 
 task automatic run_test(input string name);
-  if (!reset_low_at_start()) do_reset();
+  // The test reset_from_zero releases the resets itself
+  if (!$test$plusargs("test=reset_from_zero")) do_reset();
   case (name)
     "loopback": t_loopback();
     "acceptance": t_acceptance();

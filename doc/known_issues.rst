@@ -150,7 +150,11 @@ Open faults
   (about 380 cycles for a 1,522-byte frame). Its own fit is checked again
   at its Start, so it leaves no byte after its close, but it can be handed
   back in turn. Seen in the scheduler unit test, which therefore lets the
-  MAC drop each handed-back frame before its next case.
+  MAC drop each handed-back frame before its next case, and in ``make
+  coverage``, where ``gate_step`` in Verilator fails on the scheduler's
+  assertion ``start_by_projection`` (a start 799 ns after its projection).
+  The same test passes in the simulator. Before the hand-back it passed in
+  both.
 * A cut-through copy that removes bytes relies on the receive schedule that
   the specification states (every word within one cycle of 25 in 64). A
   frame whose first three words are taken back to back starts its copy up

@@ -3,12 +3,12 @@
 
 [gold]
 plugin -i slang
-read_slang -DGFT_BUILD=@BUILD@ --top gft_classifier --blackboxed-module gft_ram_1p @ROOT@/rtl/common/gft_pkg.sv @ROOT@/rtl/mem/gft_sram_1p_tile.sv @ROOT@/rtl/mem/gft_ram_1p.sv @ROOT@/rtl/mac/gft_crc32.sv @ROOT@/rtl/fwd/gft_classifier.sv
+read_slang -DGFT_BUILD=@BUILD@ --top gft_classifier --blackboxed-module gft_ram_1p --blackboxed-module gft_crc32 @ROOT@/rtl/common/gft_pkg.sv @ROOT@/rtl/mem/gft_sram_1p_tile.sv @ROOT@/rtl/mem/gft_ram_1p.sv @ROOT@/rtl/mac/gft_crc32.sv @ROOT@/rtl/fwd/gft_classifier.sv
 prep -top gft_classifier
 
 [gate]
 plugin -i slang
-read_slang -DGFT_BUILD=@BUILD@ --top gft_classifier --blackboxed-module gft_ram_1p @ROOT@/rtl/common/gft_pkg.sv @ROOT@/rtl/mem/gft_sram_1p_tile.sv @ROOT@/rtl/mem/gft_ram_1p.sv @ROOT@/rtl/mac/gft_crc32.sv @GATE@
+read_slang -DGFT_BUILD=@BUILD@ --top gft_classifier --blackboxed-module gft_ram_1p --blackboxed-module gft_crc32 @ROOT@/rtl/common/gft_pkg.sv @ROOT@/rtl/mem/gft_sram_1p_tile.sv @ROOT@/rtl/mem/gft_ram_1p.sv @ROOT@/rtl/mac/gft_crc32.sv @GATE@
 prep -top gft_classifier
 
 [strategy sat]

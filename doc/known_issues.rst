@@ -211,8 +211,10 @@ Verification gaps
   design is no longer run. With the current design the test passes in
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
-* ``make coverage`` hits 180 of the 189 cover bins of the test plan (all
-  95 default-build top-level tests in Verilator). Not hit are:
+* ``make coverage`` hits 184 of the 189 cover bins of the test plan (the
+  113 default-build top-level tests in Verilator, on commit ``caa637e``).
+  The reset crosses are all hit since ``cov_reset_idle`` and the sampling of
+  a port's soft reset in the setup phase of its write. Not hit are:
 
   * a transmitted runt or oversize frame, which the switch never sends,
     because a stored copy leaves only after its frame ended good, and a
@@ -221,14 +223,9 @@ Verification gaps
   * a transmitted express frame whose FCS has the form of a non-final
     mPacket, which the switch never sends, because every express frame
     leaves with a new FCS,
-  * a sent start or continuation mPacket with a bad check value, which can
-    only be a stomped cut-through copy to a merge-capable port.
-    ``cov_ct_merge`` sends such a copy, but the cover point did not see it
-    as an mPacket with a bad check value, and this was not analysed,
-  * four crosses of a reset with traffic (``presetn`` and ``rst_n`` with no
-    frame moving, and a port's soft reset with only a frame sent or only a
-    frame received). The ``cov_reset_*`` tests aim at them, and why the
-    bins stay empty was not analysed.
+  * a sent start or continuation mPacket with a bad check value, which the
+    specification does not produce, as ``dv/coverage_exclusions.txt``
+    explains.
 * ``make top TEST=reset_power_on`` holds both resets low from time zero
   with no falling edge and passes in the simulator on the three builds and
   in Verilator on the default build. The gate-level run of ``make gls``

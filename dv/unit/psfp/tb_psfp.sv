@@ -335,6 +335,23 @@ module tb_psfp;
     charge_valid[ctx] = 1'b0;
   endtask
 
+  // Send random charges from every context at once, each at random gaps
+  task automatic charges_from_every_context(int unsigned per_context);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      fork
+        automatic int unsigned me = ctx;
+        begin
+          for (int count = 0; count < per_context; count++) begin
+            repeat ($urandom_range(60)) @(negedge clk);
+            send_charge(me, $urandom_range(15, 8), ($urandom_range(3) == 0),
+                        $urandom_range(2000, 64));
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
   // One directed frame: color it, then charge it unless it was red
   task automatic meter_frame(int unsigned ctx, int unsigned stream, int unsigned len,
                              output gft_psfp_rsp_t answer);
@@ -546,36 +563,12 @@ module tb_psfp;
     request_lo  = 8;
     request_hi  = 15;
     requests_on = 1;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      fork
-        automatic int unsigned me = ctx;
-        begin
-          for (int count = 0; count < 60; count++) begin
-            repeat ($urandom_range(60)) @(negedge clk);
-            send_charge(me, $urandom_range(15, 8), ($urandom_range(3) == 0),
-                        $urandom_range(2000, 64));
-          end
-        end
-      join_none
-    end
-    wait fork;
+    charges_from_every_context(60);
 
     // The same with headers in consecutive cycles
     $display("tb_psfp: charges under back-to-back requests");
     back_to_back = 1;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      fork
-        automatic int unsigned me = ctx;
-        begin
-          for (int count = 0; count < 30; count++) begin
-            repeat ($urandom_range(60)) @(negedge clk);
-            send_charge(me, $urandom_range(15, 8), ($urandom_range(3) == 0),
-                        $urandom_range(2000, 64));
-          end
-        end
-      join_none
-    end
-    wait fork;
+    charges_from_every_context(30);
     back_to_back = 0;
     requests_on = 0;
     repeat (8) @(negedge clk);

@@ -370,7 +370,7 @@ module gft_fwd_pipe
     forward = forward & member & active_ports & PortsMask & ~ingress_bit;
 
     if (!item.short_frame && !item.directed) begin
-      if ((item.vid == '1) || (item.ingress_filter && !member[item.port])) begin
+      if ((item.vid == '1) || (item.ingress_filter && ((member & ingress_bit) == '0))) begin
         item.drop   = 1'b1;
         item.reason = DropVlan;
         item.learn  = 1'b0;

@@ -188,6 +188,13 @@ module gft_psfp_meter
   logic [CtxIdxW-1:0] rr_next;
   logic charge_any;
   logic [CtxIdxW-1:0] charge_pick;
+  logic [2*NumCtx-1:0] charge_twice;
+  logic [NumCtx-1:0] charge_turned;
+  charge_t picked_charge;
+
+  // Rotate the requests so that bit 0 is the context after the last winner
+  assign charge_twice = {charge_valid, charge_valid};
+  assign charge_turned = NumCtx'(charge_twice >> rr_next);
 
   always_comb begin
     charge_any  = 1'b0;
@@ -196,10 +203,18 @@ module gft_psfp_meter
       int unsigned ctx;
       ctx = 32'(rr_next) + 32'(offset);
       if (ctx >= NumCtx) ctx = ctx - NumCtx;
-      if (charge_valid[ctx]) begin
+      if (charge_turned[offset]) begin
         charge_any  = 1'b1;
         charge_pick = CtxIdxW'(ctx);
       end
+    end
+  end
+
+  // Select the picked_charge charge
+  always_comb begin
+    picked_charge = '0;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (32'(charge_pick) == ctx) picked_charge = charge[ctx];
     end
   end
 
@@ -234,7 +249,7 @@ module gft_psfp_meter
 
   assign stage_valid = {op4.valid, op3.valid, op2.valid, op1.valid};
   assign stage_row   = {op4.stream, op3.stream, op2.stream, op1.stream};
-  assign charge_row  = RowAddrW'(charge[charge_pick].stream);
+  assign charge_row  = RowAddrW'(picked_charge.stream);
   assign charge_busy = row_in_flight(charge_row, stage_valid, stage_row);
   assign sweep_busy  = row_in_flight(sweep_row, stage_valid, stage_row);
 
@@ -261,8 +276,8 @@ module gft_psfp_meter
       op_in.valid  = 1'b1;
       op_in.kind   = OpCharge;
       op_in.stream = charge_row;
-      op_in.yellow = charge[charge_pick].yellow;
-      op_in.len    = charge[charge_pick].len;
+      op_in.yellow = picked_charge.yellow;
+      op_in.len    = picked_charge.len;
       charge_take  = 1'b1;
     end else if (!color_valid && !charge_any && sweep_due && !sweep_busy) begin
       op_in.valid = 1'b1;

@@ -22,8 +22,49 @@ CPU injection          2N                         always
 =====================  =========================  ======================
 
 Arrays of per-context signals are sized ``gft_num_ctx(CFG)`` (2N + 1), and
-the entries of contexts that do not exist are tied off at the top. Arrays of
-per-port signals are sized N + 1 where the CPU port takes part, else N.
+the entries of contexts that do not exist are tied off in the port slice.
+Arrays of per-port signals are sized N + 1 where the CPU port takes part,
+else N.
+
+Port slice
+----------
+
+The top, ``gft_switch``, holds the units that the ports share: the header
+pipeline (``u_fwd_pipe``), stream filter (``u_psfp``), FRER (``u_frer``,
+``u_ct_frer``), cell manager, queue manager and packet memory, the counters
+and registers, the CPU port with its parser, writer, scheduler and reader,
+the time base, the stream gate engine (``u_stream_gate``) with the gate list
+commit, and the cut-through delay lines (``g_ct_line``). Each Ethernet port p
+is one ``gft_port_slice`` at ``g_port[p].u_slice``, which contains the units
+below.
+
+============================  ===============================================
+Instance in the slice         Unit
+============================  ===============================================
+``u_mac_rx``                  Receive MAC
+``g_merge_rx.u_mms_rx``       Merge sublayer receiver, on a merge-capable port
+``g_ctx[k].g_on.u_parser``    Parser of context k
+``g_ctx[k].g_on.u_writer``    Ingress writer of context k
+``u_sched``                   Egress scheduler
+``g_two.g_ctx[k].u_reader``   Egress readers and their read share
+and ``g_two.u_share``         (``g_one.u_reader`` on a port without merge)
+``u_ct_egress``               Cut-through egress
+``u_editor``, ``u_source``    Express frame editor and the source of each
+                              frame it sends
+``g_merge_tx.u_pre_editor``   Preemptable frame editor and merge sublayer
+and ``g_merge_tx.u_mms_tx``   transmitter
+``u_mac_tx``                  Transmit MAC
+``u_engine``                  Gate engine of the port
+``u_rx_fifo``, ``u_tx_fifo``  Timestamp FIFOs
+============================  ===============================================
+
+The slice gives the signals of its two contexts as two-entry arrays, index 0
+for the express context p and index 1 for the preemptable context N + p, and
+the top joins them to the per-context arrays. A slice ties off its
+preemptable context when ``merge_mask[p]`` is clear. The slice takes
+``port_cfg[p]`` and its own entries of the per-port arrays, and every delay
+line, because the cut-through egress of a port can take a copy from any of
+them.
 
 Broadcasts
 ----------

@@ -57,4 +57,5 @@ rtl/regs/gft_rmon.sv
 rtl/ct/gft_ct_delay.sv
 rtl/ct/gft_ct_egress.sv
 rtl/ct/gft_ct_frer.sv
+rtl/top/gft_port_slice.sv
 rtl/top/gft_switch.sv

@@ -99,8 +99,6 @@ module gft_switch
   logic hdr_valid[NumCtx];
   logic hdr_ready[NumCtx];
   gft_hdr_t hdr[NumCtx];
-  logic [NumCtx-1:0] parser_ts_valid;
-  gft_ts_entry_t parser_ts[NumCtx];
   logic dec_valid;
   gft_decision_t dec;
   logic psfp_req_valid;
@@ -198,38 +196,19 @@ module gft_switch
   logic [NumEgr-1:0][ClassW-1:0] deq_tc;
   logic [NumEgr-1:0] queue_drop_valid;
   gft_drop_ev_t [NumEgr-1:0] queue_drop;
-  logic [NumEgr-1:0] pick_valid;
-  logic [NumEgr-1:0] pick_ready;
-  gft_pick_t pick[NumEgr];
 
-  // Egress streams from the readers
-  logic [NumEgr-1:0] egress_valid;
-  logic [NumEgr-1:0] egress_ready;
-  gft_word_t egress_word[NumEgr];
-  gft_edit_t egress_edit[NumEgr];
-  logic [LenW-1:0] egress_len[NumEgr];
-  logic [NumPorts-1:0] pre_egress_valid;
-  logic [NumPorts-1:0] pre_egress_ready;
-  gft_word_t pre_egress_word[NumPorts];
-  gft_edit_t pre_egress_edit[NumPorts];
-  logic [LenW-1:0] pre_egress_len[NumPorts];
+  // Extraction stream from the CPU port's reader
+  logic cpu_egress_valid;
+  logic cpu_egress_ready;
+  gft_word_t cpu_egress_word;
+  gft_edit_t cpu_egress_edit;
+  logic [LenW-1:0] cpu_egress_len;
 
-  // Transmitter state for the schedulers
-  logic [NumPorts-1:0] port_tx_start;
-  logic [NumPorts-1:0] port_tx_withheld;
-  logic [NumPorts-1:0] port_withhold;
-  logic [NumPorts-1:0] port_tx_free_valid;
-  logic [31:0] port_tx_free_ns[NumPorts];
+  // Frame ends on the wire, per port and context
   logic [NumPorts-1:0] port_end_valid;
   logic [NumPorts-1:0] port_end_cut;
-  logic [NumPorts-1:0] port_exp_done;
   logic [NumPorts-1:0] port_pre_end_valid;
   logic [NumPorts-1:0] port_pre_end_cut;
-  logic [NumPorts-1:0] port_pre_active;
-  logic [31:0] port_pre_frag_end_ns[NumPorts];
-  logic [31:0] port_pre_until_ns[NumPorts];
-  logic [31:0] port_pre_fin_ns[NumPorts];
-  logic [1:0] port_abort[NumPorts];
 
   // Gates
   logic [NumEngines-1:0] gcl_wr_valid;
@@ -253,8 +232,6 @@ module gft_switch
   logic [TsCountW-1:0] ts_count[NumPorts][2];
   logic [NumPorts-1:0][1:0] ts_lost;
   logic [NumPorts-1:0][1:0] ts_pop;
-  logic [NumPorts-1:0] tx_ts_valid;
-  gft_ts_entry_t tx_ts[NumPorts];
 
   // Register access
   logic reg_req_valid;
@@ -285,64 +262,6 @@ module gft_switch
       .pps       (pps)
   );
 
-  // Receive side of each port
-  for (genvar p = 0; p < NumPorts; p++) begin : g_rx
-    logic mac_valid;
-    gft_mac_word_t mac_word;
-    gft_ptp_time_t mac_stamp;
-
-    gft_mac_rx #(
-        .CFG         (CFG),
-        .MergeCapable(CFG.merge_mask[p])
-    ) u_mac_rx (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .rx_data  (rx_data[p]),
-        .rx_ctrl  (rx_ctrl[p]),
-        .rx_valid (rx_valid[p]),
-        .now      (now),
-        .port_cfg (port_cfg[p]),
-        .out_valid(mac_valid),
-        .out      (mac_word),
-        .out_stamp(mac_stamp),
-        .size_ev  (rx_size_ev[p])
-    );
-
-    if (CFG.merge_mask[p]) begin : g_merge
-      gft_mms_rx #(
-          .CFG(CFG)
-      ) u_mms_rx (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (mac_valid),
-          .in       (mac_word),
-          .in_stamp (mac_stamp),
-          .soft_reset(port_cfg[p].soft_reset),
-          .exp_valid(context_valid[p]),
-          .exp      (context_word[p]),
-          .exp_stamp(context_stamp[p]),
-          .pre_valid(context_valid[NumPorts+p]),
-          .pre      (context_word[NumPorts+p]),
-          .pre_stamp(context_stamp[NumPorts+p]),
-          .stat_ev  (mm_rx_ev[p])
-      );
-    end else begin : g_whole
-      // The receiver refuses fragment delimiters on this port
-      logic [7:0] unused_delim;
-      logic unused_mcrc;
-
-      assign context_valid[p] = mac_valid;
-      assign context_word[p] = mac_word.word;
-      assign context_stamp[p] = mac_stamp;
-      assign unused_delim = mac_word.delim;
-      assign unused_mcrc = mac_word.mcrc;
-      assign context_valid[NumPorts+p] = 1'b0;
-      assign context_word[NumPorts+p] = '0;
-      assign context_stamp[NumPorts+p] = '0;
-      assign mm_rx_ev[p] = '0;
-    end
-  end
-
   // Edit extracted copies like those of any other port
   logic xtr_valid;
   logic xtr_ready;
@@ -357,11 +276,11 @@ module gft_switch
       .clk      (clk),
       .rst_n    (rst_n),
       .port_cfg (port_cfg[CpuPort]),
-      .in_valid (egress_valid[CpuPort]),
-      .in_ready (egress_ready[CpuPort]),
-      .in       (egress_word[CpuPort]),
-      .in_edit  (egress_edit[CpuPort]),
-      .in_len   (egress_len[CpuPort]),
+      .in_valid (cpu_egress_valid),
+      .in_ready (cpu_egress_ready),
+      .in       (cpu_egress_word),
+      .in_edit  (cpu_egress_edit),
+      .in_len   (cpu_egress_len),
       .in_cut   (1'b0),
       .out_valid(xtr_valid),
       .out_ready(xtr_ready),
@@ -399,125 +318,85 @@ module gft_switch
       .m_tready (m_tready)
   );
 
-  // Parser and buffer writer of each context
-  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
-    if (gft_ctx_exists(CFG, c)) begin : g_on
-      // The CPU context alone can wait, so its words move on valid and ready
-      logic take;
-      logic writer_ready;
+  // Parser and buffer writer of the CPU context, whose words move on valid and ready
+  logic cpu_take;
+  logic cpu_parser_ts_valid;
+  gft_ts_entry_t cpu_parser_ts;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cpu_ts;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-      assign take = context_valid[c] && ((c != CpuCtx) || writer_ready);
-      assign context_take[c] = take;
+  assign cpu_take = context_valid[CpuCtx] && cpu_inj_ready;
+  assign context_take[CpuCtx] = cpu_take;
+  assign unused_cpu_ts = ^{cpu_parser_ts_valid, cpu_parser_ts};
 
-      gft_parser #(
-          .CFG(CFG),
-          .Ctx(c)
-      ) u_parser (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (take),
-          .in       (context_word[c]),
-          .in_stamp (context_stamp[c]),
-          .in_meta  ((c == CpuCtx) ? cpu_inj_meta : '0),
-          .hdr_valid(hdr_valid[c]),
-          .hdr_ready(hdr_ready[c]),
-          .hdr      (hdr[c]),
-          .ts_valid (parser_ts_valid[c]),
-          .ts       (parser_ts[c])
-      );
+  gft_parser #(
+      .CFG(CFG),
+      .Ctx(CpuCtx)
+  ) u_cpu_parser (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cpu_take),
+      .in       (context_word[CpuCtx]),
+      .in_stamp (context_stamp[CpuCtx]),
+      .in_meta  (cpu_inj_meta),
+      .hdr_valid(hdr_valid[CpuCtx]),
+      .hdr_ready(hdr_ready[CpuCtx]),
+      .hdr      (hdr[CpuCtx]),
+      .ts_valid (cpu_parser_ts_valid),
+      .ts       (cpu_parser_ts)
+  );
 
-      gft_ing_writer #(
-          .CFG(CFG),
-          .Ctx(c)
-      ) u_writer (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .in_valid     (take),
-          .in           (context_word[c]),
-          .in_stamp     (context_stamp[c]),
-          .in_ready     (writer_ready),
-          .dec_valid    (dec_valid),
-          .dec          (dec),
-          .now          (now),
-          .port_cfg     (port_cfg[gft_ctx_port(CFG, c)]),
-          .alloc_valid  (alloc_valid[c]),
-          .alloc_req    (alloc_req[c]),
-          .alloc_ready  (alloc_ready[c]),
-          .alloc_rsp    (alloc_rsp),
-          .wr_valid     (wr_valid[c]),
-          .wr_cell      (wr_cell[c]),
-          .wr_beat      (wr_beat[c]),
-          .wr_data      (wr_data[c]),
-          .wr_ack       (wr_ack[c]),
-          .ft_valid     (ft_valid[c]),
-          .ft_wr        (ft_wr[c]),
-          .ft_ready     (ft_ready[c]),
-          .enq_valid    (enq_valid[c]),
-          .enq_req      (enq_req[c]),
-          .enq_ready    (enq_ready[c]),
-          .enq_rsp_valid(enq_rsp_valid),
-          .enq_rsp      (enq_rsp),
-          .end_valid    (end_valid[c]),
-          .end_msg      (end_msg[c]),
-          .end_ready    (end_ready[c]),
-          .end_urgent   (end_urgent[c]),
-          .verdict_valid(verdict_valid),
-          .verdict      (verdict),
-          .done_valid   (done_valid[c]),
-          .done_msg     (done_msg[c]),
-          .done_ready   (done_ready[c]),
-          .ref_dec_valid(ref_dec_ing_valid[c]),
-          .ref_dec_frame(ref_dec_ing_frame[c]),
-          .ref_dec_ready(ref_dec_ing_ready[c]),
-          .drop_ev_valid(writer_drop_valid[c]),
-          .drop_ev      (writer_drop[c]),
-          .charge_valid (charge_valid[c]),
-          .charge       (charge[c]),
-          .charge_ready (charge_ready[c]),
-          .idle         (writer_idle[c])
-      );
-
-      if (c == CpuCtx) begin : g_cpu_ready
-        assign cpu_inj_ready = writer_ready;
-      end
-    end else begin : g_off
-      // Answers to an absent context go nowhere
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic unused_answers;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign unused_answers = alloc_ready[c] || wr_ack[c] || ft_ready[c] || enq_ready[c]
-          || ref_dec_ing_ready[c] || end_ready[c] || done_ready[c] || hdr_ready[c]
-          || charge_ready[c];
-      assign context_take[c] = 1'b0;
-      assign writer_idle[c] = 1'b1;
-      assign hdr_valid[c] = 1'b0;
-      assign hdr[c] = '0;
-      assign parser_ts_valid[c] = 1'b0;
-      assign parser_ts[c] = '0;
-      assign alloc_valid[c] = 1'b0;
-      assign alloc_req[c] = '0;
-      assign wr_valid[c] = 1'b0;
-      assign wr_cell[c] = '0;
-      assign wr_beat[c] = '0;
-      assign wr_data[c] = '0;
-      assign ft_valid[c] = 1'b0;
-      assign ft_wr[c] = '0;
-      assign enq_valid[c] = 1'b0;
-      assign enq_req[c] = '0;
-      assign end_valid[c] = 1'b0;
-      assign end_msg[c] = '0;
-      assign end_urgent[c] = 1'b0;
-      assign done_valid[c] = 1'b0;
-      assign done_msg[c] = '0;
-      assign ref_dec_ing_valid[c] = 1'b0;
-      assign ref_dec_ing_frame[c] = '0;
-      assign writer_drop_valid[c] = 1'b0;
-      assign writer_drop[c] = '0;
-      assign charge_valid[c] = 1'b0;
-      assign charge[c] = '0;
-    end
-  end
+  gft_ing_writer #(
+      .CFG(CFG),
+      .Ctx(CpuCtx)
+  ) u_cpu_writer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (cpu_take),
+      .in           (context_word[CpuCtx]),
+      .in_stamp     (context_stamp[CpuCtx]),
+      .in_ready     (cpu_inj_ready),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .now          (now),
+      .port_cfg     (port_cfg[CpuPort]),
+      .alloc_valid  (alloc_valid[CpuCtx]),
+      .alloc_req    (alloc_req[CpuCtx]),
+      .alloc_ready  (alloc_ready[CpuCtx]),
+      .alloc_rsp    (alloc_rsp),
+      .wr_valid     (wr_valid[CpuCtx]),
+      .wr_cell      (wr_cell[CpuCtx]),
+      .wr_beat      (wr_beat[CpuCtx]),
+      .wr_data      (wr_data[CpuCtx]),
+      .wr_ack       (wr_ack[CpuCtx]),
+      .ft_valid     (ft_valid[CpuCtx]),
+      .ft_wr        (ft_wr[CpuCtx]),
+      .ft_ready     (ft_ready[CpuCtx]),
+      .enq_valid    (enq_valid[CpuCtx]),
+      .enq_req      (enq_req[CpuCtx]),
+      .enq_ready    (enq_ready[CpuCtx]),
+      .enq_rsp_valid(enq_rsp_valid),
+      .enq_rsp      (enq_rsp),
+      .end_valid    (end_valid[CpuCtx]),
+      .end_msg      (end_msg[CpuCtx]),
+      .end_ready    (end_ready[CpuCtx]),
+      .end_urgent   (end_urgent[CpuCtx]),
+      .verdict_valid(verdict_valid),
+      .verdict      (verdict),
+      .done_valid   (done_valid[CpuCtx]),
+      .done_msg     (done_msg[CpuCtx]),
+      .done_ready   (done_ready[CpuCtx]),
+      .ref_dec_valid(ref_dec_ing_valid[CpuCtx]),
+      .ref_dec_frame(ref_dec_ing_frame[CpuCtx]),
+      .ref_dec_ready(ref_dec_ing_ready[CpuCtx]),
+      .drop_ev_valid(writer_drop_valid[CpuCtx]),
+      .drop_ev      (writer_drop[CpuCtx]),
+      .charge_valid (charge_valid[CpuCtx]),
+      .charge       (charge[CpuCtx]),
+      .charge_ready (charge_ready[CpuCtx]),
+      .idle         (writer_idle[CpuCtx])
+  );
 
   // Cut-through delay line of each express-capable context
   localparam int unsigned CtDelayW = $clog2(CtMaxDelay + 1);
@@ -791,603 +670,366 @@ module gft_switch
       .rd_data_valid(rd_data_valid)
   );
 
-  // Scheduler and reader of each egress port and the CPU port
-  for (genvar e = 0; e < NumEgr; e++) begin : g_egr
-    gft_qhead_t class_head[NumClasses];
-    logic tx_start;
-    logic tx_withheld;
-    logic sched_withhold;
-    logic tx_free_valid;
-    logic [31:0] tx_free_ns;
-    gft_gate_status_t sched_gate;
-    logic pre_active;
-    logic [31:0] pre_frag_end_ns;
-    logic [31:0] pre_fin_ns;
-    logic sched_pre_pick_valid;
-    logic sched_pre_pick_ready;
-    gft_pick_t sched_pre_pick;
-    logic [1:0] sched_abort;
-    logic [31:0] sched_pre_until_ns;
-    logic resend_valid;
-    logic resend_ready;
-    gft_resend_t resend;
-    gft_ct_sched_t sched_ct_state;
-    logic sched_ct_hold;
-    logic sched_ct_claim_valid;
-    gft_ct_claim_t sched_ct_claim;
-    logic sched_ct_release;
-    logic ahead_valid;
-    logic [CellW-1:0] ahead_frame;
-    logic ahead_ready;
+  // Scheduler and reader of the CPU port, which has no gates and no transmit MAC
+  gft_qhead_t cpu_class_head[NumClasses];
+  logic cpu_pick_valid;
+  logic cpu_pick_ready;
+  gft_pick_t cpu_pick;
+  logic cpu_resend_valid;
+  logic cpu_resend_ready;
+  gft_resend_t cpu_resend;
+  gft_pick_t cpu_one_resend;
+  logic cpu_ahead_valid;
+  logic [CellW-1:0] cpu_ahead_frame;
+  logic cpu_ahead_ready;
+  logic unused_cpu_pre_pick;
+  logic cpu_pre_pick_valid;
+  gft_pick_t cpu_pre_pick;
+  logic [1:0] unused_cpu_abort;
+  logic unused_cpu_withhold;
+  logic [31:0] unused_cpu_pre_until_ns;
+  /* verilator lint_off UNUSEDSIGNAL */
+  gft_ct_sched_t unused_cpu_ct_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    for (genvar k = 0; k < NumClasses; k++) begin : g_head
-      assign class_head[k] = qhead[e][k];
-    end
-
-    if (e == CpuPort) begin : g_cpu
-      // Extraction has no gates and no transmit MAC
-      logic [1:0] unused_abort;
-      logic unused_withhold;
-      logic [31:0] unused_pre_until_ns;
-
-      assign sched_gate = '0;
-      assign tx_start = 1'b0;
-      assign tx_withheld = 1'b0;
-      assign tx_free_valid = 1'b0;
-      assign tx_free_ns = '0;
-      assign pre_active = 1'b0;
-      assign pre_frag_end_ns = '0;
-      assign pre_fin_ns = '0;
-      assign unused_abort = sched_abort;
-      assign unused_withhold = sched_withhold;
-      assign unused_pre_until_ns = sched_pre_until_ns;
-    end else begin : g_port
-      assign sched_gate = gate_status[e];
-      assign tx_start = port_tx_start[e];
-      assign tx_withheld = port_tx_withheld[e];
-      assign port_withhold[e] = sched_withhold;
-      assign tx_free_valid = port_tx_free_valid[e];
-      assign tx_free_ns = port_tx_free_ns[e];
-      assign pre_active = port_pre_active[e];
-      assign pre_frag_end_ns = port_pre_frag_end_ns[e];
-      assign pre_fin_ns = port_pre_fin_ns[e];
-      assign port_abort[e] = sched_abort;
-      assign port_pre_until_ns[e] = sched_pre_until_ns;
-    end
-
-    gft_egr_sched #(
-        .CFG (CFG),
-        .Port(e)
-    ) u_sched (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .qhead          (class_head),
-        .gate           (sched_gate),
-        .now            (now),
-        .step           (step),
-        .port_cfg       (port_cfg[e]),
-        .tx_start       (tx_start),
-        .tx_withheld    (tx_withheld),
-        .tx_free_valid  (tx_free_valid),
-        .tx_free_ns     (tx_free_ns),
-        .pre_active     (pre_active),
-        .pre_frag_end_ns(pre_frag_end_ns),
-        .pre_fin_ns     (pre_fin_ns),
-        .resend_valid   (resend_valid),
-        .resend_ready   (resend_ready),
-        .resend         (resend),
-        .deq_valid      (deq_valid[e]),
-        .deq_tc         (deq_tc[e]),
-        .pick_valid     (pick_valid[e]),
-        .pick_ready     (pick_ready[e]),
-        .pick           (pick[e]),
-        .ahead_valid    (ahead_valid),
-        .ahead_frame    (ahead_frame),
-        .ahead_ready    (ahead_ready),
-        .pre_pick_valid (sched_pre_pick_valid),
-        .pre_pick_ready (sched_pre_pick_ready),
-        .pre_pick       (sched_pre_pick),
-        .abort          (sched_abort),
-        .withhold       (sched_withhold),
-        .pre_until_ns   (sched_pre_until_ns),
-        .step_ready     (sched_step_ready[e]),
-        .ct_state       (sched_ct_state),
-        .ct_hold        (sched_ct_hold),
-        .ct_claim_valid (sched_ct_claim_valid),
-        .ct_claim       (sched_ct_claim),
-        .ct_release     (sched_ct_release)
-    );
-
-    // Join the cut-through reservation of each Ethernet port
-    if (e < NumPorts) begin : g_ct_sched
-      assign ct_state[e] = sched_ct_state;
-      assign sched_ct_hold = ct_hold[e];
-      assign sched_ct_claim_valid = ct_claim_valid[e];
-      assign sched_ct_claim = ct_claim[e];
-      assign sched_ct_release = ct_release[e];
-    end else begin : g_ct_none
-      /* verilator lint_off UNUSEDSIGNAL */
-      gft_ct_sched_t unused_ct_state;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign unused_ct_state = sched_ct_state;
-      assign sched_ct_hold = 1'b0;
-      assign sched_ct_claim_valid = 1'b0;
-      assign sched_ct_claim = '0;
-      assign sched_ct_release = 1'b0;
-    end
-
-    if (e < NumPorts && CFG.merge_mask[e%NumPorts]) begin : g_two
-      // The express and preemptable readers share the port's reads, express first
-      logic [1:0] ctx_ft_rd_valid;
-      logic [1:0][CellW-1:0] ctx_ft_rd_frame;
-      logic [1:0] ctx_ft_rd_ready;
-      logic [1:0] ctx_ft_rd_rsp_valid;
-      logic [1:0] ctx_nx_rd_valid;
-      logic [1:0][CellW-1:0] ctx_nx_rd_cell;
-      logic [1:0] ctx_nx_rd_ready;
-      logic [1:0] ctx_nx_rd_rsp_valid;
-      logic [1:0] ctx_rd_valid;
-      logic [1:0][CellW-1:0] ctx_rd_cell;
-      logic [1:0][BeatW-1:0] ctx_rd_beat;
-      logic [1:0] ctx_rd_ack;
-      logic [1:0] ctx_rd_data_valid;
-      logic [1:0] ctx_ref_dec_valid;
-      logic [1:0][CellW-1:0] ctx_ref_dec_frame;
-      logic [1:0] ctx_ref_dec_ready;
-      logic [1:0] ctx_pick_ready;
-      logic [1:0] ctx_out_valid;
-      logic [1:0] ctx_out_ready;
-      gft_word_t ctx_out[2];
-      gft_edit_t ctx_out_edit[2];
-      logic [LenW-1:0] ctx_out_len[2];
-      logic [1:0] ctx_resend_valid;
-      logic [1:0] ctx_resend_ready;
-      gft_pick_t ctx_resend[2];
-      logic [1:0] ctx_done_valid;
-      logic [1:0] ctx_done_cut;
-      // Only the express reader reads ahead
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [1:0] ctx_ahead_ready;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign sched_pre_pick_ready = ctx_pick_ready[1];
-      assign ahead_ready = ctx_ahead_ready[0];
-      assign ctx_done_valid = {port_pre_end_valid[e%NumPorts], port_exp_done[e%NumPorts]};
-      assign ctx_done_cut = {port_pre_end_cut[e%NumPorts], port_end_cut[e%NumPorts]};
-
-      // Offer the express context's resend first
-      assign resend_valid = |ctx_resend_valid;
-      assign resend.pre = !ctx_resend_valid[0];
-      assign resend.pick = ctx_resend_valid[0] ? ctx_resend[0] : ctx_resend[1];
-      assign ctx_resend_ready[0] = resend_ready && ctx_resend_valid[0];
-      assign ctx_resend_ready[1] = resend_ready && !ctx_resend_valid[0];
-
-      assign pick_ready[e] = ctx_pick_ready[0];
-      assign egress_valid[e] = ctx_out_valid[0];
-      assign egress_word[e] = ctx_out[0];
-      assign egress_edit[e] = ctx_out_edit[0];
-      assign egress_len[e] = ctx_out_len[0];
-      assign ctx_out_ready[0] = egress_ready[e];
-      assign pre_egress_valid[e%NumPorts] = ctx_out_valid[1];
-      assign pre_egress_word[e%NumPorts] = ctx_out[1];
-      assign pre_egress_edit[e%NumPorts] = ctx_out_edit[1];
-      assign pre_egress_len[e%NumPorts] = ctx_out_len[1];
-      assign ctx_out_ready[1] = pre_egress_ready[e%NumPorts];
-
-      for (genvar c = 0; c < 2; c++) begin : g_ctx
-        gft_egr_reader #(
-            .CFG      (CFG),
-            .Port     (e),
-            .KeepToEnd(1'b1)
-        ) u_reader (
-            .clk            (clk),
-            .rst_n          (rst_n),
-            .port_cfg       (port_cfg[e]),
-            .pick_valid     ((c == 0) ? pick_valid[e] : sched_pre_pick_valid),
-            .pick_ready     (ctx_pick_ready[c]),
-            .pick           ((c == 0) ? pick[e] : sched_pre_pick),
-            .ahead_valid    ((c == 0) && ahead_valid),
-            .ahead_frame    (ahead_frame),
-            .ahead_ready    (ctx_ahead_ready[c]),
-            .ft_rd_valid    (ctx_ft_rd_valid[c]),
-            .ft_rd_frame    (ctx_ft_rd_frame[c]),
-            .ft_rd_ready    (ctx_ft_rd_ready[c]),
-            .ft_rd_rsp_valid(ctx_ft_rd_rsp_valid[c]),
-            .ft_rd_row      (ft_rd_row),
-            .nx_rd_valid    (ctx_nx_rd_valid[c]),
-            .nx_rd_cell     (ctx_nx_rd_cell[c]),
-            .nx_rd_ready    (ctx_nx_rd_ready[c]),
-            .nx_rd_rsp_valid(ctx_nx_rd_rsp_valid[c]),
-            .nx_rd_next     (nx_rd_next),
-            .rd_valid       (ctx_rd_valid[c]),
-            .rd_cell        (ctx_rd_cell[c]),
-            .rd_beat        (ctx_rd_beat[c]),
-            .rd_ack         (ctx_rd_ack[c]),
-            .rd_data_valid  (ctx_rd_data_valid[c]),
-            .rd_data        (rd_data),
-            .out_valid      (ctx_out_valid[c]),
-            .out_ready      (ctx_out_ready[c]),
-            .out            (ctx_out[c]),
-            .out_edit       (ctx_out_edit[c]),
-            .out_len        (ctx_out_len[c]),
-            .ref_dec_valid  (ctx_ref_dec_valid[c]),
-            .ref_dec_frame  (ctx_ref_dec_frame[c]),
-            .ref_dec_ready  (ctx_ref_dec_ready[c]),
-            .done_valid     (ctx_done_valid[c]),
-            .done_cut       (ctx_done_cut[c]),
-            .resend_valid   (ctx_resend_valid[c]),
-            .resend_ready   (ctx_resend_ready[c]),
-            .resend         (ctx_resend[c])
-        );
-      end
-
-      gft_egr_share #(
-          .CFG(CFG)
-      ) u_share (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .ctx_ft_rd_valid    (ctx_ft_rd_valid),
-          .ctx_ft_rd_frame    (ctx_ft_rd_frame),
-          .ctx_ft_rd_ready    (ctx_ft_rd_ready),
-          .ctx_ft_rd_rsp_valid(ctx_ft_rd_rsp_valid),
-          .ctx_nx_rd_valid    (ctx_nx_rd_valid),
-          .ctx_nx_rd_cell     (ctx_nx_rd_cell),
-          .ctx_nx_rd_ready    (ctx_nx_rd_ready),
-          .ctx_nx_rd_rsp_valid(ctx_nx_rd_rsp_valid),
-          .ctx_rd_valid       (ctx_rd_valid),
-          .ctx_rd_cell        (ctx_rd_cell),
-          .ctx_rd_beat        (ctx_rd_beat),
-          .ctx_rd_ack         (ctx_rd_ack),
-          .ctx_rd_data_valid  (ctx_rd_data_valid),
-          .ctx_ref_dec_valid  (ctx_ref_dec_valid),
-          .ctx_ref_dec_frame  (ctx_ref_dec_frame),
-          .ctx_ref_dec_ready  (ctx_ref_dec_ready),
-          .ft_rd_valid        (ft_rd_valid[e]),
-          .ft_rd_frame        (ft_rd_frame[e]),
-          .ft_rd_ready        (ft_rd_ready[e]),
-          .ft_rd_rsp_valid    (ft_rd_rsp_valid[e]),
-          .nx_rd_valid        (nx_rd_valid[e]),
-          .nx_rd_cell         (nx_rd_cell[e]),
-          .nx_rd_ready        (nx_rd_ready[e]),
-          .nx_rd_rsp_valid    (nx_rd_rsp_valid[e]),
-          .rd_valid           (rd_valid[e]),
-          .rd_cell            (rd_cell[e]),
-          .rd_beat            (rd_beat[e]),
-          .rd_ack             (rd_ack[e]),
-          .rd_data_valid      (rd_data_valid[e]),
-          .ref_dec_valid      (ref_dec_egr_valid[e]),
-          .ref_dec_frame      (ref_dec_egr_frame[e]),
-          .ref_dec_ready      (ref_dec_egr_ready[e])
-      );
-    end else begin : g_one
-      gft_pick_t one_resend;
-      logic unused_pre_pick;
-
-      // The scheduler offers no preemptable pick on this port
-      assign sched_pre_pick_ready = 1'b0;
-      assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick};
-      assign resend.pre = 1'b0;
-      assign resend.pick = one_resend;
-
-      gft_egr_reader #(
-          .CFG      (CFG),
-          .Port     (e),
-          .KeepToEnd(e != CpuPort)
-      ) u_reader (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .port_cfg       (port_cfg[e]),
-          .pick_valid     (pick_valid[e]),
-          .pick_ready     (pick_ready[e]),
-          .pick           (pick[e]),
-          .ahead_valid    (ahead_valid),
-          .ahead_frame    (ahead_frame),
-          .ahead_ready    (ahead_ready),
-          .ft_rd_valid    (ft_rd_valid[e]),
-          .ft_rd_frame    (ft_rd_frame[e]),
-          .ft_rd_ready    (ft_rd_ready[e]),
-          .ft_rd_rsp_valid(ft_rd_rsp_valid[e]),
-          .ft_rd_row      (ft_rd_row),
-          .nx_rd_valid    (nx_rd_valid[e]),
-          .nx_rd_cell     (nx_rd_cell[e]),
-          .nx_rd_ready    (nx_rd_ready[e]),
-          .nx_rd_rsp_valid(nx_rd_rsp_valid[e]),
-          .nx_rd_next     (nx_rd_next),
-          .rd_valid       (rd_valid[e]),
-          .rd_cell        (rd_cell[e]),
-          .rd_beat        (rd_beat[e]),
-          .rd_ack         (rd_ack[e]),
-          .rd_data_valid  (rd_data_valid[e]),
-          .rd_data        (rd_data),
-          .out_valid      (egress_valid[e]),
-          .out_ready      (egress_ready[e]),
-          .out            (egress_word[e]),
-          .out_edit       (egress_edit[e]),
-          .out_len        (egress_len[e]),
-          .ref_dec_valid  (ref_dec_egr_valid[e]),
-          .ref_dec_frame  (ref_dec_egr_frame[e]),
-          .ref_dec_ready  (ref_dec_egr_ready[e]),
-          .done_valid     ((e != CpuPort) && port_exp_done[e%NumPorts]),
-          .done_cut       ((e != CpuPort) && port_end_cut[e%NumPorts]),
-          .resend_valid   (resend_valid),
-          .resend_ready   (resend_ready),
-          .resend         (one_resend)
-      );
-    end
+  for (genvar k = 0; k < NumClasses; k++) begin : g_cpu_head
+    assign cpu_class_head[k] = qhead[CpuPort][k];
   end
 
-  // Transmit side of each port
-  for (genvar p = 0; p < NumPorts; p++) begin : g_tx
-    logic edit_valid;
-    logic edit_ready;
-    gft_word_t edit_word;
-    gft_edit_t edit_info;
-    logic [LenW-1:0] edit_len;
-    logic mac_valid;
-    logic mac_ready;
-    gft_word_t mac_word;
-    gft_edit_t mac_edit;
-    logic [7:0] mac_delim;
-    logic mac_abort;
-    logic [LenW-1:0] unused_edit_len;
-    logic ct_out_valid;
-    logic ct_out_ready;
-    gft_word_t ct_out_word;
-    gft_edit_t ct_out_edit;
-    logic [LenW-1:0] ct_out_len;
-    logic ct_out_cut;
+  assign unused_cpu_pre_pick = ^{cpu_pre_pick_valid, cpu_pre_pick};
+  assign cpu_resend.pre = 1'b0;
+  assign cpu_resend.pick = cpu_one_resend;
 
-    // Cut-through copies join the stored stream ahead of the editor
-    gft_ct_egress #(
+  gft_egr_sched #(
+      .CFG (CFG),
+      .Port(CpuPort)
+  ) u_cpu_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (cpu_class_head),
+      .gate           ('0),
+      .now            (now),
+      .step           (step),
+      .port_cfg       (port_cfg[CpuPort]),
+      .tx_start       (1'b0),
+      .tx_withheld    (1'b0),
+      .tx_free_valid  (1'b0),
+      .tx_free_ns     ('0),
+      .pre_active     (1'b0),
+      .pre_frag_end_ns('0),
+      .pre_fin_ns     ('0),
+      .resend_valid   (cpu_resend_valid),
+      .resend_ready   (cpu_resend_ready),
+      .resend         (cpu_resend),
+      .deq_valid      (deq_valid[CpuPort]),
+      .deq_tc         (deq_tc[CpuPort]),
+      .pick_valid     (cpu_pick_valid),
+      .pick_ready     (cpu_pick_ready),
+      .pick           (cpu_pick),
+      .ahead_valid    (cpu_ahead_valid),
+      .ahead_frame    (cpu_ahead_frame),
+      .ahead_ready    (cpu_ahead_ready),
+      .pre_pick_valid (cpu_pre_pick_valid),
+      .pre_pick_ready (1'b0),
+      .pre_pick       (cpu_pre_pick),
+      .abort          (unused_cpu_abort),
+      .withhold       (unused_cpu_withhold),
+      .pre_until_ns   (unused_cpu_pre_until_ns),
+      .step_ready     (sched_step_ready[CpuPort]),
+      .ct_state       (unused_cpu_ct_state),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
+  );
+
+  gft_egr_reader #(
+      .CFG      (CFG),
+      .Port     (CpuPort),
+      .KeepToEnd(1'b0)
+  ) u_cpu_reader (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_cfg       (port_cfg[CpuPort]),
+      .pick_valid     (cpu_pick_valid),
+      .pick_ready     (cpu_pick_ready),
+      .pick           (cpu_pick),
+      .ahead_valid    (cpu_ahead_valid),
+      .ahead_frame    (cpu_ahead_frame),
+      .ahead_ready    (cpu_ahead_ready),
+      .ft_rd_valid    (ft_rd_valid[CpuPort]),
+      .ft_rd_frame    (ft_rd_frame[CpuPort]),
+      .ft_rd_ready    (ft_rd_ready[CpuPort]),
+      .ft_rd_rsp_valid(ft_rd_rsp_valid[CpuPort]),
+      .ft_rd_row      (ft_rd_row),
+      .nx_rd_valid    (nx_rd_valid[CpuPort]),
+      .nx_rd_cell     (nx_rd_cell[CpuPort]),
+      .nx_rd_ready    (nx_rd_ready[CpuPort]),
+      .nx_rd_rsp_valid(nx_rd_rsp_valid[CpuPort]),
+      .nx_rd_next     (nx_rd_next),
+      .rd_valid       (rd_valid[CpuPort]),
+      .rd_cell        (rd_cell[CpuPort]),
+      .rd_beat        (rd_beat[CpuPort]),
+      .rd_ack         (rd_ack[CpuPort]),
+      .rd_data_valid  (rd_data_valid[CpuPort]),
+      .rd_data        (rd_data),
+      .out_valid      (cpu_egress_valid),
+      .out_ready      (cpu_egress_ready),
+      .out            (cpu_egress_word),
+      .out_edit       (cpu_egress_edit),
+      .out_len        (cpu_egress_len),
+      .ref_dec_valid  (ref_dec_egr_valid[CpuPort]),
+      .ref_dec_frame  (ref_dec_egr_frame[CpuPort]),
+      .ref_dec_ready  (ref_dec_egr_ready[CpuPort]),
+      .done_valid     (1'b0),
+      .done_cut       (1'b0),
+      .resend_valid   (cpu_resend_valid),
+      .resend_ready   (cpu_resend_ready),
+      .resend         (cpu_one_resend)
+  );
+
+  // Port slices
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    // Context signals of the slice, index 0 express and 1 preemptable
+    logic slice_context_valid[2];
+    gft_word_t slice_context_word[2];
+    gft_ptp_time_t slice_context_stamp[2];
+    logic [1:0] slice_context_take;
+    logic slice_hdr_valid[2];
+    logic slice_hdr_ready[2];
+    gft_hdr_t slice_hdr[2];
+    logic [1:0] slice_alloc_valid;
+    gft_alloc_req_t [1:0] slice_alloc_req;
+    logic [1:0] slice_alloc_ready;
+    logic [1:0] slice_wr_valid;
+    logic [1:0][CellW-1:0] slice_wr_cell;
+    logic [1:0][BeatW-1:0] slice_wr_beat;
+    logic [1:0][BeatBits-1:0] slice_wr_data;
+    logic [1:0] slice_wr_ack;
+    logic [1:0] slice_ft_valid;
+    gft_ft_write_t [1:0] slice_ft_wr;
+    logic [1:0] slice_ft_ready;
+    logic [1:0] slice_enq_valid;
+    gft_enq_req_t [1:0] slice_enq_req;
+    logic [1:0] slice_enq_ready;
+    logic slice_end_valid[2];
+    logic slice_end_ready[2];
+    gft_frer_end_t slice_end_msg[2];
+    logic slice_end_urgent[2];
+    logic slice_done_valid[2];
+    logic slice_done_ready[2];
+    gft_frer_done_t slice_done_msg[2];
+    logic [1:0] slice_ref_dec_valid;
+    logic [1:0][CellW-1:0] slice_ref_dec_frame;
+    logic [1:0] slice_ref_dec_ready;
+    logic [1:0] slice_drop_valid;
+    gft_drop_ev_t [1:0] slice_drop;
+    logic [1:0] slice_charge_valid;
+    logic [1:0] slice_charge_ready;
+    gft_meter_charge_t [1:0] slice_charge;
+    logic [1:0] slice_writer_idle;
+    logic slice_tap_take[2];
+    gft_word_t slice_tap_word[2];
+    logic [ClassW-1:0] slice_tap_tc[2];
+
+    gft_port_slice #(
         .CFG (CFG),
         .Port(p)
-    ) u_ct_egress (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .port_cfg    (port_cfg[p]),
-        .dec_valid   (dec_valid),
-        .dec         (dec),
-        .line_valid  (ct_line_valid),
-        .line_word   (ct_line_word),
-        .line_slot   (ct_line_slot),
-        .st_valid    (egress_valid[p]),
-        .st_ready    (egress_ready[p]),
-        .st_word     (egress_word[p]),
-        .st_edit     (egress_edit[p]),
-        .st_len      (egress_len[p]),
-        .out_valid   (ct_out_valid),
-        .out_ready   (ct_out_ready),
-        .out         (ct_out_word),
-        .out_edit    (ct_out_edit),
-        .out_len     (ct_out_len),
-        .out_cut     (ct_out_cut),
-        .ct_good     (ct_good[p]),
-        .ct_stomp    (ct_stomp[p]),
-        .ct_truncated(ct_truncated[p]),
-        .frer_valid  (ct_good_frer_valid[p]),
-        .frer        (ct_good_frer[p])
+    ) u_slice (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .now               (now),
+        .step              (step),
+        .port_cfg          (port_cfg[p]),
+        .rx_data           (rx_data[p]),
+        .rx_ctrl           (rx_ctrl[p]),
+        .rx_valid          (rx_valid[p]),
+        .tx_data           (tx_data[p]),
+        .tx_ctrl           (tx_ctrl[p]),
+        .tx_valid          (tx_valid[p]),
+        .context_valid     (slice_context_valid),
+        .context_word      (slice_context_word),
+        .context_stamp     (slice_context_stamp),
+        .context_take      (slice_context_take),
+        .rx_size_ev        (rx_size_ev[p]),
+        .mm_rx_ev          (mm_rx_ev[p]),
+        .hdr_valid         (slice_hdr_valid),
+        .hdr_ready         (slice_hdr_ready),
+        .hdr               (slice_hdr),
+        .dec_valid         (dec_valid),
+        .dec               (dec),
+        .alloc_valid       (slice_alloc_valid),
+        .alloc_req         (slice_alloc_req),
+        .alloc_ready       (slice_alloc_ready),
+        .alloc_rsp         (alloc_rsp),
+        .wr_valid          (slice_wr_valid),
+        .wr_cell           (slice_wr_cell),
+        .wr_beat           (slice_wr_beat),
+        .wr_data           (slice_wr_data),
+        .wr_ack            (slice_wr_ack),
+        .ft_valid          (slice_ft_valid),
+        .ft_wr             (slice_ft_wr),
+        .ft_ready          (slice_ft_ready),
+        .enq_valid         (slice_enq_valid),
+        .enq_req           (slice_enq_req),
+        .enq_ready         (slice_enq_ready),
+        .enq_rsp_valid     (enq_rsp_valid),
+        .enq_rsp           (enq_rsp),
+        .end_valid         (slice_end_valid),
+        .end_ready         (slice_end_ready),
+        .end_msg           (slice_end_msg),
+        .end_urgent        (slice_end_urgent),
+        .verdict_valid     (verdict_valid),
+        .verdict           (verdict),
+        .done_valid        (slice_done_valid),
+        .done_ready        (slice_done_ready),
+        .done_msg          (slice_done_msg),
+        .ref_dec_ing_valid (slice_ref_dec_valid),
+        .ref_dec_ing_frame (slice_ref_dec_frame),
+        .ref_dec_ing_ready (slice_ref_dec_ready),
+        .writer_drop_valid (slice_drop_valid),
+        .writer_drop       (slice_drop),
+        .charge_valid      (slice_charge_valid),
+        .charge_ready      (slice_charge_ready),
+        .charge            (slice_charge),
+        .writer_idle       (slice_writer_idle),
+        .qhead             (qhead[p]),
+        .deq_valid         (deq_valid[p]),
+        .deq_tc            (deq_tc[p]),
+        .sched_step_ready  (sched_step_ready[p]),
+        .ft_rd_valid       (ft_rd_valid[p]),
+        .ft_rd_frame       (ft_rd_frame[p]),
+        .ft_rd_ready       (ft_rd_ready[p]),
+        .ft_rd_rsp_valid   (ft_rd_rsp_valid[p]),
+        .ft_rd_row         (ft_rd_row),
+        .nx_rd_valid       (nx_rd_valid[p]),
+        .nx_rd_cell        (nx_rd_cell[p]),
+        .nx_rd_ready       (nx_rd_ready[p]),
+        .nx_rd_rsp_valid   (nx_rd_rsp_valid[p]),
+        .nx_rd_next        (nx_rd_next),
+        .rd_valid          (rd_valid[p]),
+        .rd_cell           (rd_cell[p]),
+        .rd_beat           (rd_beat[p]),
+        .rd_ack            (rd_ack[p]),
+        .rd_data           (rd_data),
+        .rd_data_valid     (rd_data_valid[p]),
+        .ref_dec_egr_valid (ref_dec_egr_valid[p]),
+        .ref_dec_egr_frame (ref_dec_egr_frame[p]),
+        .ref_dec_egr_ready (ref_dec_egr_ready[p]),
+        .ct_state          (ct_state[p]),
+        .ct_hold           (ct_hold[p]),
+        .ct_claim_valid    (ct_claim_valid[p]),
+        .ct_claim          (ct_claim[p]),
+        .ct_release        (ct_release[p]),
+        .ct_line_valid     (ct_line_valid),
+        .ct_line_word      (ct_line_word),
+        .ct_line_slot      (ct_line_slot),
+        .ct_good           (ct_good[p]),
+        .ct_stomp          (ct_stomp[p]),
+        .ct_truncated      (ct_truncated[p]),
+        .ct_good_frer_valid(ct_good_frer_valid[p]),
+        .ct_good_frer      (ct_good_frer[p]),
+        .tx_tap_take       (slice_tap_take),
+        .tx_tap_word       (slice_tap_word),
+        .tx_tap_tc         (slice_tap_tc),
+        .port_end_valid    (port_end_valid[p]),
+        .port_end_cut      (port_end_cut[p]),
+        .port_pre_end_valid(port_pre_end_valid[p]),
+        .port_pre_end_cut  (port_pre_end_cut[p]),
+        .mm_frag_ev        (mm_frag_ev[p]),
+        .mm_hold_ev        (mm_hold_ev[p]),
+        .mm_abandon_ev     (mm_abandon_ev[p]),
+        .gcl_wr_valid      (gcl_wr_valid[p]),
+        .gcl_wr_ready      (gcl_wr_ready[p]),
+        .gcl_wr            (gcl_wr[p]),
+        .gcl_rd_valid      (gcl_rd_valid[p]),
+        .gcl_rd_idx        (gcl_rd_idx),
+        .gcl_rd_rsp_valid  (gcl_rd_rsp_valid[p]),
+        .gcl_rd_entry      (gcl_rd_entry[p]),
+        .swap_valid        (swap_valid[p]),
+        .swap              (swap[p]),
+        .commit_status     (commit_status[p]),
+        .gate_status       (gate_status[p]),
+        .engine_step_ready (engine_step_ready[p]),
+        .ts_head           (ts_head[p]),
+        .ts_count          (ts_count[p]),
+        .ts_lost           (ts_lost[p]),
+        .ts_pop            (ts_pop[p])
     );
 
-    gft_frame_editor #(
-        .CFG (CFG),
-        .Port(p)
-    ) u_editor (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .port_cfg (port_cfg[p]),
-        .in_valid (ct_out_valid),
-        .in_ready (ct_out_ready),
-        .in       (ct_out_word),
-        .in_edit  (ct_out_edit),
-        .in_len   (ct_out_len),
-        .in_cut   (ct_out_cut),
-        .out_valid(edit_valid),
-        .out_ready(edit_ready),
-        .out      (edit_word),
-        .out_edit (edit_info),
-        .out_len  (edit_len)
-    );
+    // Join the slice's two contexts to the switch's context arrays
+    for (genvar k = 0; k < 2; k++) begin : g_join
+      localparam int unsigned Ctx = k * NumPorts + p;
 
-    assign unused_edit_len = edit_len;
-
-    // Pass the MAC's end of a stored frame to its reader, and not that of a
-    // cut-through copy, by the source of each frame entering the editor
-    logic from_store;
-    logic source_valid;
-    logic unused_source_room;
-
-    gft_fifo #(
-        .T    (logic),
-        .Depth(8)
-    ) u_source (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (port_cfg[p].soft_reset),
-        .in_valid (ct_out_valid && ct_out_ready && ct_out_word.sof),
-        .in_ready (unused_source_room),
-        .in_data  (egress_valid[p] && egress_ready[p]),
-        .out_valid(source_valid),
-        .out_ready(port_end_valid[p]),
-        .out_data (from_store),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-
-    assign port_exp_done[p] = port_end_valid[p] && source_valid && from_store;
-
-    // Count each context's frames whole, ahead of the merge sublayer
-    assign tx_tap_take[p]   = edit_valid && edit_ready;
-    assign tx_tap_word[p]   = edit_word;
-    assign tx_tap_tc[p]     = edit_info.tc;
-
-    if (CFG.merge_mask[p]) begin : g_merge
-      // The merge sublayer appends the FCS and the check values of fragments
-      logic pre_valid;
-      logic pre_ready;
-      gft_word_t pre_word;
-      gft_edit_t pre_info;
-      logic [LenW-1:0] pre_len;
-      logic [1:0] unused_cut;
-
-      gft_frame_editor #(
-          .CFG (CFG),
-          .Port(p)
-      ) u_pre_editor (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .port_cfg (port_cfg[p]),
-          .in_valid (pre_egress_valid[p]),
-          .in_ready (pre_egress_ready[p]),
-          .in       (pre_egress_word[p]),
-          .in_edit  (pre_egress_edit[p]),
-          .in_len   (pre_egress_len[p]),
-          .in_cut   (1'b0),
-          .out_valid(pre_valid),
-          .out_ready(pre_ready),
-          .out      (pre_word),
-          .out_edit (pre_info),
-          .out_len  (pre_len)
-      );
-
-      assign tx_tap_take[NumPorts+p] = pre_valid && pre_ready;
-      assign tx_tap_word[NumPorts+p] = pre_word;
-      assign tx_tap_tc[NumPorts+p] = pre_info.tc;
-
-      gft_mms_tx #(
-          .CFG(CFG)
-      ) u_mms_tx (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .now            (now),
-          .port_cfg       (port_cfg[p]),
-          .hold           (gate_status[p].hold),
-          .abort          (port_abort[p]),
-          .line_free_ns   (port_tx_free_ns[p]),
-          .pre_until_ns   (port_pre_until_ns[p]),
-          .exp_valid      (edit_valid),
-          .exp_ready      (edit_ready),
-          .exp            (edit_word),
-          .exp_edit       (edit_info),
-          .pre_valid      (pre_valid),
-          .pre_ready      (pre_ready),
-          .pre            (pre_word),
-          .pre_edit       (pre_info),
-          .pre_len        (pre_len),
-          .out_valid      (mac_valid),
-          .out_ready      (mac_ready),
-          .out            (mac_word),
-          .out_edit       (mac_edit),
-          .out_delim      (mac_delim),
-          .mac_abort      (mac_abort),
-          .pre_active     (port_pre_active[p]),
-          .pre_frag_end_ns(port_pre_frag_end_ns[p]),
-          .pre_fin_ns     (port_pre_fin_ns[p]),
-          .cut            (unused_cut),
-          .hold_start     (mm_hold_ev[p]),
-          .abandon        (mm_abandon_ev[p]),
-          .pre_end_valid  (port_pre_end_valid[p]),
-          .pre_end_cut    (port_pre_end_cut[p])
-      );
-    end else begin : g_whole
-      assign mac_valid  = edit_valid;
-      assign edit_ready = mac_ready;
-      assign mac_word   = edit_word;
-      assign mac_edit   = edit_info;
-      assign mac_delim  = DelimExpress;
-      logic unused_pre_abort;
-      logic [31:0] unused_pre_until_ns;
-
-      assign mac_abort = port_abort[p][0];
-      assign unused_pre_abort = port_abort[p][1];
-      assign unused_pre_until_ns = port_pre_until_ns[p];
-      assign port_pre_active[p] = 1'b0;
-      assign port_pre_frag_end_ns[p] = port_tx_free_ns[p];
-      assign port_pre_fin_ns[p] = '0;
-      assign port_pre_end_valid[p] = 1'b0;
-      assign port_pre_end_cut[p] = 1'b0;
-      assign mm_hold_ev[p] = 1'b0;
-      assign mm_abandon_ev[p] = 1'b0;
-
-      // No preemptable context on this port
-      assign pre_egress_valid[p] = 1'b0;
-      assign pre_egress_ready[p] = 1'b0;
-      assign pre_egress_word[p] = '0;
-      assign pre_egress_edit[p] = '0;
-      assign pre_egress_len[p] = '0;
-      assign tx_tap_take[NumPorts+p] = 1'b0;
-      assign tx_tap_word[NumPorts+p] = '0;
-      assign tx_tap_tc[NumPorts+p] = '0;
-
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic unused_pre_egress;
-      assign unused_pre_egress = ^{pre_egress_valid[p], pre_egress_word[p], pre_egress_edit[p],
-                                   pre_egress_len[p]};
-      /* verilator lint_on UNUSEDSIGNAL */
+      assign context_valid[Ctx] = slice_context_valid[k];
+      assign context_word[Ctx] = slice_context_word[k];
+      assign context_stamp[Ctx] = slice_context_stamp[k];
+      assign context_take[Ctx] = slice_context_take[k];
+      assign hdr_valid[Ctx] = slice_hdr_valid[k];
+      assign slice_hdr_ready[k] = hdr_ready[Ctx];
+      assign hdr[Ctx] = slice_hdr[k];
+      assign alloc_valid[Ctx] = slice_alloc_valid[k];
+      assign alloc_req[Ctx] = slice_alloc_req[k];
+      assign slice_alloc_ready[k] = alloc_ready[Ctx];
+      assign wr_valid[Ctx] = slice_wr_valid[k];
+      assign wr_cell[Ctx] = slice_wr_cell[k];
+      assign wr_beat[Ctx] = slice_wr_beat[k];
+      assign wr_data[Ctx] = slice_wr_data[k];
+      assign slice_wr_ack[k] = wr_ack[Ctx];
+      assign ft_valid[Ctx] = slice_ft_valid[k];
+      assign ft_wr[Ctx] = slice_ft_wr[k];
+      assign slice_ft_ready[k] = ft_ready[Ctx];
+      assign enq_valid[Ctx] = slice_enq_valid[k];
+      assign enq_req[Ctx] = slice_enq_req[k];
+      assign slice_enq_ready[k] = enq_ready[Ctx];
+      assign end_valid[Ctx] = slice_end_valid[k];
+      assign slice_end_ready[k] = end_ready[Ctx];
+      assign end_msg[Ctx] = slice_end_msg[k];
+      assign end_urgent[Ctx] = slice_end_urgent[k];
+      assign done_valid[Ctx] = slice_done_valid[k];
+      assign slice_done_ready[k] = done_ready[Ctx];
+      assign done_msg[Ctx] = slice_done_msg[k];
+      assign ref_dec_ing_valid[Ctx] = slice_ref_dec_valid[k];
+      assign ref_dec_ing_frame[Ctx] = slice_ref_dec_frame[k];
+      assign slice_ref_dec_ready[k] = ref_dec_ing_ready[Ctx];
+      assign writer_drop_valid[Ctx] = slice_drop_valid[k];
+      assign writer_drop[Ctx] = slice_drop[k];
+      assign charge_valid[Ctx] = slice_charge_valid[k];
+      assign slice_charge_ready[k] = charge_ready[Ctx];
+      assign charge[Ctx] = slice_charge[k];
+      assign writer_idle[Ctx] = slice_writer_idle[k];
+      assign tx_tap_take[Ctx] = slice_tap_take[k];
+      assign tx_tap_word[Ctx] = slice_tap_word[k];
+      assign tx_tap_tc[Ctx] = slice_tap_tc[k];
     end
-
-    gft_mac_tx #(
-        .CFG      (CFG),
-        .AppendFcs(!CFG.merge_mask[p])
-    ) u_mac_tx (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now          (now),
-        .port_cfg     (port_cfg[p]),
-        .in_valid     (mac_valid),
-        .in_ready     (mac_ready),
-        .in           (mac_word),
-        .in_edit      (mac_edit),
-        .in_delim     (mac_delim),
-        .abort        (mac_abort),
-        .withhold     (port_withhold[p]),
-        .tx_data      (tx_data[p]),
-        .tx_ctrl      (tx_ctrl[p]),
-        .tx_valid     (tx_valid[p]),
-        .ts_valid     (tx_ts_valid[p]),
-        .ts           (tx_ts[p]),
-        .tx_start     (port_tx_start[p]),
-        .tx_withheld  (port_tx_withheld[p]),
-        .tx_free_valid(port_tx_free_valid[p]),
-        .tx_free_ns   (port_tx_free_ns[p]),
-        .exp_end_valid(port_end_valid[p]),
-        .exp_end_cut  (port_end_cut[p]),
-        .cont_sent    (mm_frag_ev[p])
-    );
   end
-
   // Extraction counts as the CPU's transmit
   assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
   assign tx_tap_word[CpuCtx] = xtr_word;
   assign tx_tap_tc[CpuCtx] = xtr_edit.tc;
 
-  // Gate engine of each port, then the stream gate engine
-  for (genvar g = 0; g < NumEngines; g++) begin : g_gate
-
-    gft_gate_engine #(
-        .CFG     (CFG),
-        .NumGates((g == NumPorts) ? CFG.stream_gates : NumClasses)
-    ) u_engine (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .now             (now),
-        .step            (step),
-        .step_ready      (engine_step_ready[g]),
-        .gcl_wr_valid    (gcl_wr_valid[g]),
-        .gcl_wr_ready    (gcl_wr_ready[g]),
-        .gcl_wr          (gcl_wr[g]),
-        .gcl_rd_valid    (gcl_rd_valid[g]),
-        .gcl_rd_idx      (gcl_rd_idx),
-        .gcl_rd_rsp_valid(gcl_rd_rsp_valid[g]),
-        .gcl_rd_entry    (gcl_rd_entry[g]),
-        .swap_valid      (swap_valid[g]),
-        .swap            (swap[g]),
-        .status          (commit_status[g]),
-        .gate            (gate_status[g])
-    );
-  end
-
+  // Stream gate engine
+  gft_gate_engine #(
+      .CFG     (CFG),
+      .NumGates(CFG.stream_gates)
+  ) u_stream_gate (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .step            (step),
+      .step_ready      (engine_step_ready[NumPorts]),
+      .gcl_wr_valid    (gcl_wr_valid[NumPorts]),
+      .gcl_wr_ready    (gcl_wr_ready[NumPorts]),
+      .gcl_wr          (gcl_wr[NumPorts]),
+      .gcl_rd_valid    (gcl_rd_valid[NumPorts]),
+      .gcl_rd_idx      (gcl_rd_idx),
+      .gcl_rd_rsp_valid(gcl_rd_rsp_valid[NumPorts]),
+      .gcl_rd_entry    (gcl_rd_entry[NumPorts]),
+      .swap_valid      (swap_valid[NumPorts]),
+      .swap            (swap[NumPorts]),
+      .status          (commit_status[NumPorts]),
+      .gate            (gate_status[NumPorts])
+  );
   gft_gcl_commit #(
       .CFG       (CFG),
       .NumEngines(NumEngines)
@@ -1403,47 +1045,6 @@ module gft_switch
       .swap_valid(swap_valid),
       .swap      (swap)
   );
-
-  // Timestamp FIFOs
-  for (genvar p = 0; p < NumPorts; p++) begin : g_ts
-    logic rx_push;
-    gft_ts_entry_t rx_entry;
-
-    // Take the express context's event first
-    if (CFG.merge_mask[p]) begin : g_merge
-      assign rx_push  = parser_ts_valid[p] || parser_ts_valid[NumPorts+p];
-      assign rx_entry = parser_ts_valid[p] ? parser_ts[p] : parser_ts[NumPorts+p];
-    end else begin : g_whole
-      assign rx_push  = parser_ts_valid[p];
-      assign rx_entry = parser_ts[p];
-    end
-
-    gft_ts_fifo #(
-        .CFG(CFG)
-    ) u_rx_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(rx_push),
-        .push      (rx_entry),
-        .pop       (ts_pop[p][0]),
-        .head      (ts_head[p][0]),
-        .count     (ts_count[p][0]),
-        .overflow  (ts_lost[p][0])
-    );
-
-    gft_ts_fifo #(
-        .CFG(CFG)
-    ) u_tx_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(tx_ts_valid[p]),
-        .push      (tx_ts[p]),
-        .pop       (ts_pop[p][1]),
-        .head      (ts_head[p][1]),
-        .count     (ts_count[p][1]),
-        .overflow  (ts_lost[p][1])
-    );
-  end
 
   // Register access
   gft_apb_bridge u_apb_bridge (

@@ -75,9 +75,22 @@ def main():
     memo = {}
     all_cells, all_registers, all_macros = totals(modules, top, memo)
 
-    # Group the units below the top by their module
+    # Group the units below the top by their module, with each port slice
+    # opened into its units and its own glue cells
     groups = defaultdict(lambda: [0, 0, 0, 0])
+    units = []
     for child, count in modules[top]["children"].items():
+        if base_name(child) == "gft_port_slice":
+            slice_own = modules[child]
+            glue = groups["gft_port_slice (own cells)"]
+            glue[0] += count
+            glue[1] += count * slice_own["cells"]
+            glue[2] += count * slice_own["registers"]
+            glue[3] += count * slice_own["macros"]
+            units += [(unit, count * copies) for unit, copies in slice_own["children"].items()]
+        else:
+            units.append((child, count))
+    for child, count in units:
         cells, registers, macros = totals(modules, child, memo)
         group = groups[base_name(child)]
         group[0] += count

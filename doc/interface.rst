@@ -344,10 +344,23 @@ Bad mPacket              An mPacket of the open reassembly ends bad (a check val
 
 Each continuation that arrives with no reassembly open is an error of its
 own, so a lost start followed by two continuations counts two Delimiter
-errors and two frames as ``RxFragment``. Such a frame holds no bytes and is
-passed to the switch after its continuation ends, and no sooner than 53
-cycles after the frame end before it unless the next mPacket starts first,
-so its ``DropRxError`` is counted after the last word of the continuation.
+errors and two frames as ``RxFragment``. Such a frame holds no bytes. It is
+passed to the switch after its continuation ends, once the preemptable
+stream of the port has had no frame end for the lost-start gap below and
+no reassembled frame is open, so its ``DropRxError`` is counted after the
+last word of the continuation. A frame that starts while the empty frame
+waits is passed first, and the empty frame then waits for the gap after
+that frame's end. The gap is the ingress close bound of Buffer admission
+plus 2 cycles, and at least 53 cycles.
+
+=====================  =========  ==========  ==========
+Build                  3 ports    8 ports     16 ports
+=====================  =========  ==========  ==========
+Lost-start gap         53 cycles  57 cycles   105 cycles
+=====================  =========  ==========  ==========
+
+At most seven such empty frames wait at a time. A lost start that finds
+seven waiting counts its Delimiter error, and no frame is passed for it.
 
 Preemption counts
 ~~~~~~~~~~~~~~~~~
@@ -779,6 +792,20 @@ counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
 drop by the decision is counted ahead of an admission refusal. Cells return
 to the free list, and leave their port and class, when every admitted copy
 has left or been dropped and the writer has finished.
+
+The writer of a port context closes a frame, with its last beat written and
+every cell of it answered, within the ingress close bound after its last
+word: the larger of two access wheels (2W cycles, where W is twice the port
+count rounded up to a power of two) and three rounds of the 2N + 1
+contexts, plus 4 cycles. A frame end that comes sooner on the same context
+is not supported, and a runt that ends within the bound of the frame before
+it can lose a frame end (see Known issues).
+
+=====================  =========  ==========  ==========
+Build                  3 ports    8 ports     16 ports
+=====================  =========  ==========  ==========
+Ingress close bound    25 cycles  55 cycles   103 cycles
+=====================  =========  ==========  ==========
 
 The requests of the contexts are granted one at a time, in an order that is
 not specified. A request is judged with the counts after every grant made
@@ -2106,5 +2133,9 @@ Known issues
 
 * A frame picked but not yet started when a late swap pulls its gate's
   close in can put its first words on the wire after the close.
+* A runt that ends within the ingress close bound of the frame before it
+  on the same port can lose a frame end in the ingress writer, and the
+  bound on the 8-port and 16-port builds is above the 53 cycles between
+  the ends of two minimum frames (see Buffer admission).
 
 .. include:: units.rst

@@ -129,13 +129,23 @@ Open faults
   reasoning, with no test.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* The empty frame of a lost start waits until 53 cycles after the frame
-  end before it, but it is passed on at once when the next preemptable
-  mPacket starts, which can be about 30 cycles after that end. The
-  ingress writer closed a bad frame within 19 cycles in ``make top
-  TEST=pe_rx_short_orphan``, and no bound on its close time was derived.
-  A runt from the MAC right behind a frame gives the writer a similar
-  time, and no test sends one there. Both were found by reasoning.
+* The ingress writer of a port context closes one frame at a time and
+  holds the decisions of two, so a frame end that comes within the
+  ingress close bound of the frame before it on the same context loses a
+  frame end. A runt from the MAC 13 cycles behind a frame does so in
+  ``make unit U=buf_path`` on the 8-port and 16-port builds (a word lost,
+  an end record overwritten and a decision slot taken twice on express
+  contexts), while the 3-port build passes. The empty frame of a lost
+  start is held for the lost-start gap and no longer meets this, and the
+  same test passes with empty frames on every preemptable context. The
+  bound (55 and 103 cycles on the 8-port and 16-port builds) is also
+  above the 53 cycles between the ends of two minimum frames, although
+  the longest close seen in that test was 34 and 64 cycles.
+* A lost start that finds seven empty frames waiting passes no frame, and
+  under dense preemptable traffic the empty frames can wait a long time
+  for a quiet gap. In ``make unit U=mms_rx``, whose random section sends
+  many stray continuations close together, 12, 17 and 66 of 363 lost
+  starts pass no frame on the 3-port, 8-port and 16-port builds.
 * With a FRER history of 2, a number lost on both paths makes every later
   number rogue by the rule ahead (the history length or more past N) until
   the reset timer sets take-any. ``make top TEST=frer_recover_skew

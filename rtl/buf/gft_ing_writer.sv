@@ -105,6 +105,13 @@ module gft_ing_writer
   // A parked FRER copy's held end and the two frames behind it
   localparam int unsigned EndDepth = 3;
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
+  // A port context closes a frame within this many cycles of taking its last word. The last
+  // beat waits at most a wheel for its bank's slot, and a second wheel when the express context
+  // of the port takes that slot first. The last cell waits behind at most the held request, the
+  // end charge and the class charge, each granted within one round of the contexts.
+  localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
+  localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
+  localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
 
   // A port context keeps three beat entries. At a frame end the last two
   // beats can wait up to a whole wheel (or two behind the express context
@@ -892,6 +899,24 @@ module gft_ing_writer
   end
 
 `ifndef SYNTHESIS
+  // Count the cycles of the close in progress
+  int unsigned close_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_age <= 0;
+    end else if (take && in.eof) begin
+      close_age <= 1;
+    end else if (close_valid && !ef_push) begin
+      close_age <= close_age + 1;
+    end
+  end
+
+  close_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!IsCpu && close_valid) |-> close_age <= CloseBound)
+  else $error("gft_ing_writer %0d: frame still closing %0d cycles after its end", Ctx, close_age);
+
   port_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!IsCpu && in_valid && (rx_open || (in.sof && !soft_reset))) |-> space_ok)

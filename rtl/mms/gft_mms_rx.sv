@@ -3,10 +3,7 @@
 module gft_mms_rx
   import gft_pkg::*;
 #(
-    // The receiver has no build-dependent logic
-    /* verilator lint_off UNUSEDPARAM */
     parameter gft_cfg_t CFG = GftCfgBuild,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type mac_word_t = gft_mac_word_t,
     parameter type word_t = gft_word_t
 ) (
@@ -30,9 +27,15 @@ module gft_mms_rx
   localparam int unsigned MinBytes = MinFrameBytes - 4;
   localparam int unsigned MaxBytes = MaxFrameBytes - 4;
   localparam int unsigned FlushDepth = 3;
-  // Two frame ends on the preemptable stream are never closer than a minimum frame and its gap
-  // (21 words at 25 words in 64 cycles), which the ingress writer needs to close a frame
-  localparam int unsigned LostGap = 53;
+  // The ingress writer of a port context closes a frame within CloseBound cycles of its last
+  // word (see gft_ing_writer). An empty frame of a lost start must not end sooner, and two
+  // ordinary frame ends are never closer than a minimum frame and its gap (53 cycles).
+  localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
+  localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
+  localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
+  localparam int unsigned LostGap = (CloseBound + 2 > 53) ? CloseBound + 2 : 53;
+  localparam int unsigned GapW = $clog2(LostGap + 1);
+  localparam int unsigned LostMax = 7;
 
   function automatic logic is_start(logic [7:0] delim);
     return delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3};
@@ -178,27 +181,25 @@ module gft_mms_rx
   assign end_old = open && (start || (cont && !cont_ok));
 
   // A continuation with no reassembly open is a lost start. It is counted
-  // as a frame of one empty word that ends with RxFragment, sent at the
-  // last word of the continuation. A short continuation can end only 20
-  // bytes after the bad frame before it, while the ingress writer may still
-  // be closing that one, so the empty frame is held until LostGap cycles
-  // after the last frame end, or until the next mPacket starts.
+  // as a frame of one empty word that ends with RxFragment. The empty frame
+  // is held until LostGap cycles after the last frame end, so that the
+  // ingress writer has closed that frame, and is sent between mPackets with
+  // no frame open. A frame that starts meanwhile goes first, and the empty
+  // frame waits LostGap cycles after its end. At most LostMax empty frames
+  // are held, and a lost start beyond them counts its Delimiter error only.
   logic orphan;
   logic lost_wait;
   logic lost_due;
-  logic lost_held;
-  logic send_held;
-  logic send_due;
+  logic [2:0] lost_count;
+  logic lost_keep;
   logic lost_send;
-  logic [5:0] end_gap;
+  logic [GapW-1:0] end_gap;
   logic gap_ok;
   assign orphan = cont && !open;
   assign lost_due = (orphan && in.word.eof)
       || (lost_wait && pre_word && !in.word.sof && in.word.eof);
-  assign gap_ok = end_gap >= 6'(LostGap);
-  assign send_held = lost_held && (gap_ok || first);
-  assign send_due = lost_due && !lost_held && gap_ok;
-  assign lost_send = send_held || send_due;
+  // The count restarts at a frame end on the output, so that end does not pass
+  assign gap_ok = (end_gap >= GapW'(LostGap)) && !(pre_valid && pre.eof);
   assign over = count_next > CountW'(MaxBytes);
   assign error_self = keep_now && (over || (in.word.eof && in.word.bad));
   // A soft reset that aborts an mPacket is no reassembly error
@@ -214,7 +215,6 @@ module gft_mms_rx
     logic [31:0] data;
     logic        bad;
     gft_rx_err_e err;
-    logic        lost;
   } flush_t;
 
   flush_t [FlushDepth-1:0] flush;
@@ -226,6 +226,10 @@ module gft_mms_rx
   // aborted mPacket and any frame end have gone
   logic reset_close;
   assign reset_close = soft_reset && open && !in_valid && (flush_count == 0);
+
+  // Send a held lost start between mPackets, with no frame open or draining
+  assign lost_send = (lost_count != '0) && gap_ok && !in_valid && !open && (flush_count == 0);
+  assign lost_keep = lost_due && (lost_count != 3'(LostMax));
 
   always_comb begin
     end_words = '0;
@@ -275,8 +279,8 @@ module gft_mms_rx
       frame_stamp <= '0;
       lost_stamp <= '0;
       lost_wait <= 1'b0;
-      lost_held <= 1'b0;
-      end_gap <= 6'(LostGap);
+      lost_count <= '0;
+      end_gap <= GapW'(LostGap);
       flush <= '0;
       flush_count <= '0;
       pre_valid <= 1'b0;
@@ -298,7 +302,7 @@ module gft_mms_rx
         pre <= word_t'({
           flush[0].sof, flush[0].eof, flush[0].keep, flush[0].data, flush[0].bad, flush[0].err
         });
-        if (flush[0].sof) pre_stamp <= flush[0].lost ? lost_stamp : frame_stamp;
+        if (flush[0].sof) pre_stamp <= frame_stamp;
         flush[0] <= flush[1];
         flush[1] <= flush[2];
         flush_count <= flush_count - 1'b1;
@@ -312,26 +316,13 @@ module gft_mms_rx
       if (lost_due && !orphan) begin
         lost_wait <= 1'b0;
       end
-      lost_held <= (lost_held && !send_held) || (lost_due && !send_due);
+      lost_count <= lost_count + 3'(lost_keep) - 3'(lost_send);
 
-      // Send a lost start, behind a frame end that is still draining
+      // Send a held lost start
       if (lost_send) begin
-        if (flush_count != 0) begin
-          flush[flush_count-1] <= '{
-              sof: 1'b1,
-              eof: 1'b1,
-              keep: 4'b0000,
-              data: 32'd0,
-              bad: 1'b1,
-              err: RxFragment,
-              lost: 1'b1
-          };
-          flush_count <= flush_count;
-        end else begin
-          pre_valid <= 1'b1;
-          pre <= word_t'({1'b1, 1'b1, 4'b0000, 32'd0, 1'b1, RxFragment});
-          pre_stamp <= (orphan && !send_held) ? in_stamp : lost_stamp;
-        end
+        pre_valid <= 1'b1;
+        pre <= word_t'({1'b1, 1'b1, 4'b0000, 32'd0, 1'b1, RxFragment});
+        pre_stamp <= lost_stamp;
       end
 
       // Close the frame that was open before this word
@@ -450,7 +441,7 @@ module gft_mms_rx
   // The MAC leaves two idle cycles between frames, so a frame end has drained before the next
   // mPacket sends a word or ends
   logic direct_send;
-  assign direct_send = (lost_send && flush_count == 0) || reset_close || (end_old && sof_sent)
+  assign direct_send = lost_send || reset_close || (end_old && sof_sent)
       || (error_self && base_sof_sent) ||
       (append && !final_end && total >= 3'd4 && base_hold_valid);
 
@@ -475,9 +466,14 @@ module gft_mms_rx
   assert property (@(posedge clk) disable iff (!rst_n) lost_wait |-> !open && !first)
   else $error("gft_mms_rx: mPacket starts before a lost start has ended");
 
-  one_lost_held :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_due |-> !lost_held || send_held)
-  else $error("gft_mms_rx: second lost start while one is held");
+  lost_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n) lost_due && !lost_keep);
+
+  lost_after_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pre_valid && pre.sof && pre.eof && pre.keep == 4'b0000 && pre.err == RxFragment)
+      |-> $past(end_gap) >= GapW'(LostGap) && !$past(pre_valid && pre.eof))
+  else $error("gft_mms_rx: lost start sent before the writer can take it");
 
   sent_implies_held :
   assert property (@(posedge clk) disable iff (!rst_n) sof_sent |-> hold_valid);

@@ -445,6 +445,19 @@ module tb_buf_path;
   int unsigned phase = 0;
   logic [NumCtx-1:0] phase_done;
 
+  // Bad tails right behind a frame on the port contexts: a runt from the
+  // MAC after the shortest wire gap, or the empty frame of a lost start
+  // after the merge sublayer receiver's hold
+  int unsigned tail_rate = 0;
+  localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
+  localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
+  localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
+  localparam int unsigned LostGap = (CloseBound + 2 > 53) ? CloseBound + 2 : 53;
+  int unsigned runt_gap = 11;
+  int unsigned empty_gap = LostGap;
+  int unsigned tails_sent = 0;
+  int unsigned runts_sent = 0;
+
   function automatic gft_decision_t random_decision(int unsigned ctx, logic slot, int unsigned len);
     gft_decision_t d;
     logic [NumEgr-1:0] mask;
@@ -500,7 +513,9 @@ module tb_buf_path;
       initial begin
         int unsigned seen;
         int unsigned pace;
+        int unsigned tail;
         seen = 0;
+        tail = 0;
         pace = 0;
         in_valid[c] = 1'b0;
         in_word[c] = '0;
@@ -514,7 +529,9 @@ module tb_buf_path;
             f.ctx   = c;
             f.index = sent_count[c];
             sent_count[c]++;
-            if (lockstep) begin
+            if (tail != 0) begin
+              f.len = (tail == 1) ? $urandom_range(4, 1) : 0;
+            end else if (lockstep) begin
               f.len = min_len;
             end else if ($urandom_range(99) < short_rate) begin
               f.len = min_len + $urandom_range(40);
@@ -523,7 +540,7 @@ module tb_buf_path;
             end
             f.bytes = new[f.len];
             foreach (f.bytes[i]) f.bytes[i] = 8'($urandom);
-            f.bad = ($urandom_range(99) < bad_rate);
+            f.bad = (tail != 0) || ($urandom_range(99) < bad_rate);
             f.aborted = 1'b0;
 
             // A port in soft reset starts nothing, and its slots carry on
@@ -544,7 +561,7 @@ module tb_buf_path;
             f.pass = 1'b0;
             f.verdict_known = 1'b0;
             f.may_truncate = truncation_allowed;
-            words = (f.len + 3) / 4;
+            words = (f.len == 0) ? 1 : (f.len + 3) / 4;
 
             // Start together with the other contexts in lockstep runs
             if (lockstep) begin
@@ -558,13 +575,15 @@ module tb_buf_path;
               left = f.len - 4 * w;
               word.sof = (w == 0);
               word.eof = (w == words - 1);
-              word.keep = (left >= 4) ? 4'hf : (left == 3) ? 4'h7 : (left == 2) ? 4'h3 : 4'h1;
+              word.keep = (left >= 4) ? 4'hf : (left == 3) ? 4'h7 : (left == 2) ? 4'h3
+                  : (left == 1) ? 4'h1 : 4'h0;
               word.data = '0;
               for (int unsigned b = 0; b < 4 && b < left; b++) begin
                 word.data[8*b+:8] = f.bytes[4*w+b];
               end
               word.bad = word.eof && f.bad;
-              word.err = (word.eof && f.bad) ? RxFcs : RxOk;
+              word.err = !(word.eof && f.bad) ? RxOk : (tail == 1) ? RxRunt
+                  : (tail == 2) ? RxFragment : RxFcs;
               if (c == CpuCtx) begin
                 @(negedge clk);
                 while ($urandom_range(3) == 0) @(negedge clk);
@@ -616,8 +635,16 @@ module tb_buf_path;
             @(negedge clk);
             in_valid[c] = 1'b0;
 
-            // Gap, preamble and FCS of the wire
-            repeat (c == CpuCtx ? $urandom_range(3) : 16) @(negedge clk);
+            // Gap, preamble and FCS of the wire, shorter ahead of a tail
+            tail = 0;
+            if (c != CpuCtx && !f.bad && n + 1 < frames_per_ctx && $urandom_range(99) < tail_rate)
+            begin
+              tail = (c < CFG.num_ports) ? 1 : 2;
+              tails_sent++;
+              runts_sent += (tail == 1);
+            end
+            repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : (tail == 2) ?
+                    empty_gap : 16) @(negedge clk);
           end
           phase_done[c] = 1'b1;
         end
@@ -1224,6 +1251,28 @@ module tb_buf_path;
     run_phase(2 * Cells / (9 * active_contexts()) + 2);
     check(frames_dropped[DropTruncated] != 0, "frames truncated when cells ran out");
     drain("truncation");
+
+    // Runts and empty frames right behind frames of every length
+    $display("tb_buf_path: bad tails right behind frames, runts %0d cycles and empty frames %0d cycles after an end",
+             runt_gap + 2, empty_gap + 1);
+    pace_ready = 1'b0;
+    sched_on = 1'b1;
+    truncation_allowed = 1'b0;
+    min_len = 60;
+    dec_delay_min = 4;
+    dec_delay_max = 60;
+    multicast_rate = 25;
+    bad_rate = 0;
+    drop_rate = 8;
+    frer_rate = 20;
+    short_rate = 50;
+    tail_rate = 40;
+    run_phase(12);
+    tail_rate = 0;
+    drain("bad tails");
+    $display("tb_buf_path: %0d runts and %0d empty frames sent behind a frame", runts_sent,
+             tails_sent - runts_sent);
+    check(tails_sent > 10, "bad tails sent behind frames");
 
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
     $display("tb_buf_path: %0d copies sent with a rewritten tag", tag_rewrites);

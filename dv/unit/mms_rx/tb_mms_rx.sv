@@ -62,15 +62,6 @@ module tb_mms_rx;
   localparam logic [7:0] ContCode[4] = '{DelimCont0, DelimCont1, DelimCont2, DelimCont3};
 
   // One MAC frame as the sublayer receives it
-  class packet_c;
-    logic [7:0] delim;
-    byte unsigned bytes[$];
-    logic bad;
-    gft_rx_err_e err;
-    logic mcrc;
-    gft_ptp_time_t stamp;
-  endclass
-
   // Expected frame: exact, or closed by an error and possibly absent
   class frame_c;
     byte unsigned bytes[$];
@@ -79,10 +70,26 @@ module tb_mms_rx;
     gft_ptp_time_t stamp;
     bit flexible;
     bit may_be_absent;
+    bit lost;
   endclass
+
+  class packet_c;
+    logic [7:0] delim;
+    byte unsigned bytes[$];
+    logic bad;
+    gft_rx_err_e err;
+    logic mcrc;
+    gft_ptp_time_t stamp;
+    frame_c lost_frame;
+  endclass
+
 
   frame_c expected_exp[$];
   frame_c expected_pre[$];
+  localparam int LostMax = 7;
+  int lost_held = 0;
+  int lost_over = 0;
+  int over_before = 0;
   packet_c packets[$];
 
   int unsigned stats_final = 0;
@@ -178,6 +185,8 @@ module tb_mms_rx;
         f.err = RxFragment;
         f.stamp = p.stamp;
         f.flexible = 0;
+        f.lost = 1;
+        p.lost_frame = f;
         expected_pre.push_back(f);
         stats_dropped++;
         want_ev[2]++;
@@ -335,6 +344,15 @@ module tb_mms_rx;
       end
       in_stamp = (w == 0) ? p.stamp : {16'($urandom), $urandom, 30'($urandom)};
     end
+    // The receiver holds at most LostMax empty frames of lost starts
+    if (p.lost_frame != null) begin
+      if (lost_held >= LostMax) begin
+        p.lost_frame.may_be_absent = 1;
+        lost_over++;
+      end else begin
+        lost_held++;
+      end
+    end
     // The MAC leaves at least two idle cycles between frames
     repeat ($urandom_range(
         2, 5
@@ -378,14 +396,37 @@ module tb_mms_rx;
     check(got_exp_stamp == f.stamp, "express stamp differs");
   endtask
 
+  // The empty frame of a lost start can leave behind frames that started
+  // while it was held, and carries the stamp of the latest lost start
   task automatic compare_pre(input gft_word_t last);
     frame_c f;
+    if (last.sof && last.keep == 4'b0000 && last.err == RxFragment && got_pre.size() == 0) begin
+      int found;
+      bit stamp_ok;
+      found = -1;
+      stamp_ok = 0;
+      foreach (expected_pre[i]) begin
+        if (expected_pre[i].lost && !expected_pre[i].may_be_absent && found < 0) found = i;
+        if (expected_pre[i].lost && expected_pre[i].stamp == got_pre_stamp) stamp_ok = 1;
+      end
+      check(found >= 0, "empty frame of a lost start not expected");
+      lost_held--;
+      check(stamp_ok, "empty frame with the stamp of no lost start held");
+      if (found >= 0) expected_pre.delete(found);
+      return;
+    end
     forever begin
-      if (expected_pre.size() == 0) begin
+      int next;
+      next = -1;
+      foreach (expected_pre[i]) begin
+        if (next < 0 && !expected_pre[i].lost) next = i;
+      end
+      if (next < 0) begin
         check(0, $sformatf("preemptable frame of %0d bytes not expected", got_pre.size()));
         return;
       end
-      f = expected_pre.pop_front();
+      f = expected_pre[next];
+      expected_pre.delete(next);
       if (f.flexible) begin
         if (last.bad && last.err == f.err && is_prefix(
                 got_pre, f.bytes
@@ -420,9 +461,13 @@ module tb_mms_rx;
 
   always @(posedge clk) in_end_q <= in_valid && in_word.word.eof;
 
-  // A lost start held for the writer leaves once 53 cycles have passed since the last
-  // preemptable frame end, between mPackets, or with the first word of the next mPacket
-  localparam int LostGap = 53;
+  // A lost start is held until the ingress writer can take it: LostGap cycles after the last
+  // preemptable frame end, where the writer's close bound is two wheels or three rounds of the
+  // contexts and 4 cycles, whichever is larger, and LostGap is that and 2, at least 53
+  localparam int WheelRound = 2 * gft_wheel_slots(GftCfgBuild);
+  localparam int GrantRound = 3 * gft_num_ctx(GftCfgBuild);
+  localparam int CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
+  localparam int LostGap = (CloseBound + 2 > 53) ? CloseBound + 2 : 53;
   bit in_first_q = 0;
   bit in_open_q = 0;
   int pre_gap = LostGap;
@@ -441,9 +486,9 @@ module tb_mms_rx;
     if (rst_n && pre_valid && lost_check_on && pre.sof && pre.eof && pre.keep == 4'b0000
         && pre.err == RxFragment) begin
       lost_seen++;
-      check(in_end_q || in_first_q || (!in_open_q && pre_gap >= LostGap), $sformatf(
-            "lost start sent %0d cycles after the last frame end, before its continuation ended",
-            pre_gap));
+      check(pre_gap >= LostGap && !pre_open, $sformatf(
+            "lost start sent %0d cycles after the last frame end%s", pre_gap,
+            pre_open ? ", inside a frame" : ""));
     end
     if (rst_n && pre_valid && pre.eof) pre_gap = 0;
     else pre_gap++;
@@ -506,7 +551,8 @@ module tb_mms_rx;
       drive_packet(packets[i]);
       if (i % 500 == 0) $display("tb_mms_rx: packet %0d of %0d", i, packets.size());
     end
-    repeat (20) @(negedge clk);
+    // Let the held empty frames of lost starts leave
+    repeat (8 * LostGap) @(negedge clk);
 
     // A soft reset drops a suspended reassembly with RxAbort, and a
     // continuation after the release is a lost start
@@ -541,11 +587,12 @@ module tb_mms_rx;
       model_packet(p);
       drive_packet(p);
     end
-    repeat (20) @(negedge clk);
+    repeat (8 * LostGap) @(negedge clk);
 
     // A first fragment with a bad check value and then its continuation,
     // at 16 phases of the continuation's start
     $display("tb_mms_rx: bad first fragment, then its continuation");
+    over_before = lost_over;
     lost_check_on = 1;
     for (int round = 0; round < 16; round++) begin
       packet_c p;
@@ -562,12 +609,42 @@ module tb_mms_rx;
       model_packet(p);
       drive_packet(p);
     end
-    repeat (20) @(negedge clk);
+    repeat (2 * LostGap) @(negedge clk);
+
+    // A short lost start right behind a bad frame, and a whole frame right
+    // behind that, which leaves first while the empty frame is held
+    $display("tb_mms_rx: short lost start right behind a bad frame, then a whole frame");
+    for (int round = 0; round < 16; round++) begin
+      packet_c p;
+      p = new_packet(StartCode[round%4]);
+      repeat ($urandom_range(60, 120)) p.bytes.push_back(8'($urandom));
+      p.bad = 1'b1;
+      p.err = RxFcs;
+      model_packet(p);
+      drive_packet(p);
+      p = new_packet(ContCode[round%4]);
+      p.bytes.push_back(StartCode[0]);
+      repeat ($urandom_range(1, 8)) p.bytes.push_back(8'($urandom));
+      model_packet(p);
+      drive_packet(p);
+      p = new_packet(StartCode[(round+1)%4]);
+      repeat ($urandom_range(60, 120)) p.bytes.push_back(8'($urandom));
+      model_packet(p);
+      drive_packet(p);
+    end
+    repeat ((LostMax + 1) * LostGap) @(negedge clk);
     lost_check_on = 0;
-    check(lost_seen == 16, $sformatf("%0d lost starts of 16 sent", lost_seen));
+    check(lost_seen + lost_over - over_before == 32, $sformatf(
+          "%0d lost starts of 32 passed, %0d found the held empty frames full", lost_seen,
+          lost_over - over_before));
 
     while (expected_pre.size() != 0 && expected_pre[0].may_be_absent)
     void'(expected_pre.pop_front());
+    for (int i = expected_pre.size() - 1; i >= 0; i--) begin
+      if (expected_pre[i].lost && expected_pre[i].may_be_absent) expected_pre.delete(i);
+    end
+    $display("tb_mms_rx: %0d lost starts found %0d empty frames held and passed no frame",
+             lost_over, LostMax);
     check(expected_exp.size() == 0, $sformatf("%0d express frames missing", expected_exp.size()));
     check(expected_pre.size() == 0, $sformatf("%0d preemptable frames missing", expected_pre.size()
           ));

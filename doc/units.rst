@@ -478,7 +478,11 @@ Registers
 configuration broadcasts, the table command ports (``gft_tbl_req_t`` and
 ``gft_tbl_rsp_t`` with ``valid``/``ready`` on the request), the GCL admin
 writes, the commits and the time base control. ``gft_irq_ctrl`` collects the
-interrupt sources.
+interrupt sources. ``gft_regs_table`` runs one table command at a time: it
+takes the command and data registers from ``gft_regs``, raises the request
+of the selected table until its ``ready``, keeps BUSY set from reset until
+every table has raised ``ready`` once, and returns the data and error of
+the answer.
 
 ``gft_rmon`` keeps the 32 basic counters and the 64 statistics counters of
 every port as 64-bit rows of one two-port RAM. Each counter has an

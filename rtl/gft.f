@@ -51,6 +51,7 @@ rtl/regs/gft_apb_bridge.sv
 rtl/regs/gft_irq_ctrl.sv
 rtl/regs/gft_regs_port.sv
 rtl/regs/gft_regs_gcl.sv
+rtl/regs/gft_regs_table.sv
 rtl/regs/gft_regs.sv
 rtl/regs/gft_rmon_tap.sv
 rtl/regs/gft_rmon.sv

@@ -317,12 +317,8 @@ module gft_regs
   logic [5:0][31:0] tbl_data;
   logic tbl_busy;
   logic tbl_err;
-  logic tbl_sent;
-  logic [NumTables-1:0] tbl_seen_ready;
   logic tbl_starting;
   logic tbl_done;
-  logic tbl_answer;
-  tbl_rsp_t tbl_answer_rsp;
 
   // Decode a local access
   logic [31:0] merged;
@@ -602,74 +598,34 @@ module gft_regs
       .irq         (irq)
   );
 
-  // Run table commands. BUSY is set from reset until every table has
-  // finished clearing, which each one shows by raising its ready.
-  // Select the answer of the table in use
-  always_comb begin
-    tbl_answer = 1'b0;
-    tbl_answer_rsp = '0;
-    for (int t = 0; t < NumTables; t++) begin
-      if (32'(tbl_sel) == t) begin
-        tbl_answer = tbl_sent && tbl_rsp_valid[t];
-        tbl_answer_rsp = tbl_rsp[t];
-      end
-    end
-  end
-
-  assign tbl_done = tbl_answer;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_op <= '0;
-      tbl_sel <= '0;
-      tbl_index <= '0;
-      tbl_data <= '0;
-      tbl_busy <= 1'b0;
-      tbl_err <= 1'b0;
-      tbl_sent <= 1'b0;
-      tbl_seen_ready <= '0;
-      tbl_starting <= 1'b1;
-      tbl_req_valid <= '0;
-    end else begin
-      tbl_seen_ready <= tbl_seen_ready | tbl_req_ready;
-      if (&tbl_seen_ready) begin
-        tbl_starting <= 1'b0;
-      end
-
-      if (write_ok && do_tbl_cmd) begin
-        tbl_op <= tbl_cmd_op;
-        tbl_sel <= tbl_cmd_sel;
-        tbl_index <= req_q.wdata[31:16];
-        tbl_busy <= 1'b1;
-        tbl_req_valid[tbl_cmd_sel] <= 1'b1;
-      end else if (write_ok && req_q.addr >= AddrTblData0 && req_q.addr <= AddrTblData5) begin
-        tbl_data[(data_word>3'd5)?3'd5 : data_word] <= merged;
-      end
-
-      if ((tbl_req_valid & tbl_req_ready) != '0) begin
-        tbl_req_valid <= '0;
-        tbl_sent <= 1'b1;
-      end
-
-      if (tbl_answer) begin
-        tbl_sent <= 1'b0;
-        tbl_busy <= 1'b0;
-        tbl_err  <= tbl_answer_rsp.err;
-        if (tbl_op == 3'(TblRead)) begin
-          tbl_data <= tbl_answer_rsp.data;
-        end
-      end
-    end
-  end
-
-  for (genvar t = 0; t < NumTables; t++) begin : g_tbl_req
-    always_comb begin
-      tbl_req[t] = '0;
-      tbl_req[t].op = gft_tbl_op_e'(tbl_op);
-      tbl_req[t].index = tbl_index;
-      tbl_req[t].data = tbl_data;
-    end
-  end
+  // Run table commands
+  gft_regs_table #(
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_table (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_valid    (write_ok && do_tbl_cmd),
+      .cmd_sel      (tbl_cmd_sel),
+      .cmd_op       (tbl_cmd_op),
+      .cmd_index    (req_q.wdata[31:16]),
+      .data_we      (write_ok && req_q.addr >= AddrTblData0 && req_q.addr <= AddrTblData5),
+      .data_word    (data_word),
+      .data_wdata   (merged),
+      .op           (tbl_op),
+      .sel          (tbl_sel),
+      .index        (tbl_index),
+      .data         (tbl_data),
+      .busy         (tbl_busy),
+      .err          (tbl_err),
+      .starting     (tbl_starting),
+      .done         (tbl_done),
+      .tbl_req_valid(tbl_req_valid),
+      .tbl_req_ready(tbl_req_ready),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid),
+      .tbl_rsp      (tbl_rsp)
+  );
 
   // Respond
   always_ff @(posedge clk or negedge rst_n) begin
@@ -711,20 +667,6 @@ module gft_regs
   one_request_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) open_requests <= 8'd1)
   else $error("gft_regs: a request arrived before the last one was answered");
-
-  one_table_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tbl_req_valid));
-
-  table_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((tbl_req_valid & ~tbl_req_ready) != '0) |=> (tbl_req_valid == $past(
-      tbl_req_valid
-  )));
-
-  table_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (tbl_rsp_valid != '0) |-> (tbl_sent && tbl_rsp_valid == (NumTables'(1) << tbl_sel)))
-  else $error("gft_regs: table answer without a command");
 
   classes_power_of_two :
   assert property (@(posedge clk) (NumClasses & (NumClasses - 1)) == 0);

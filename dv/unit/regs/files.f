@@ -6,5 +6,6 @@ rtl/mem/gft_ram_2p.sv
 rtl/regs/gft_irq_ctrl.sv
 rtl/regs/gft_regs_gcl.sv
 rtl/regs/gft_regs_port.sv
+rtl/regs/gft_regs_table.sv
 rtl/regs/gft_regs.sv
 dv/unit/regs/tb_regs.sv

@@ -135,7 +135,12 @@ Open faults
   frame end. A runt from the MAC 13 cycles behind a frame does so in
   ``make unit U=buf_path`` on the 8-port and 16-port builds (a word lost,
   an end record overwritten and a decision slot taken twice on express
-  contexts), while the 3-port build passes. The empty frame of a lost
+  contexts), while the 3-port build passes. The context then stays out of
+  step: its later frames take the decisions and lengths of other frames,
+  so some are forwarded that should be dropped and the other way round,
+  and cells leak (12 of 1,024 on the 8-port build at the end of that
+  test). A fix needs a queue of frame ends in the writer and decisions
+  held in frame order rather than by a one-bit slot. The empty frame of a lost
   start is held for the lost-start gap and no longer meets this, and the
   same test passes with empty frames on every preemptable context. The
   bound (55 and 103 cycles on the 8-port and 16-port builds) is also

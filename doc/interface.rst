@@ -361,6 +361,7 @@ Lost-start gap         53 cycles  57 cycles   105 cycles
 
 At most seven such empty frames wait at a time. A lost start that finds
 seven waiting counts its Delimiter error, and no frame is passed for it.
+An empty frame carries the receive stamp of the latest lost start.
 
 Preemption counts
 ~~~~~~~~~~~~~~~~~

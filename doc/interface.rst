@@ -969,7 +969,9 @@ in the cycle before its Start, by the rule of Guard band with P the time of
 its Start. When a swap has pulled its gate's close in since the pick and the
 frame no longer fits, it is handed back unsent. No word of it is on the
 wire, it is not counted in ``TX_FRAMES``, and it is held and sent again
-like a frame ended early.
+like a frame ended early. The port is free for the next frame within 400 ns
+of the hand-back, so P of a frame picked after it follows the rule of Guard
+band.
 
 A frame ended early or handed back, and a preemptable frame whose remainder
 is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class

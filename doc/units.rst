@@ -227,6 +227,16 @@ Buffer
   While it flushes after a soft reset, the reader still takes a pick, which
   is then a resend handed back by the scheduler, and releases it without a
   read.
+  With ``EndEarly`` also set (the express reader of a port), a cut end
+  reported while the frame is still being sent closes the frame at once
+  with an empty bad last word (``eof`` with ``keep`` all ones, data 0 and
+  ``bad`` set). The reader stops reading the frame, drops its beats still
+  in the ring or on their way, and keeps it for a resend as above. The MAC
+  reports such an end only while it drops the rest of the frame, at a
+  hand-back, an abort or an underrun, so the word never reaches the wire
+  and the drop ends with the words already past the reader. The
+  preemptable reader leaves ``EndEarly`` clear, because the merge sublayer
+  drops the rest of a preemptable frame that it ends or abandons itself.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one
@@ -262,6 +272,11 @@ Transmit path
   ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
                                      clear
   ``tx_start``            in         One pulse per express frame Start
+  ``withhold``            out        The next express frame no longer fits when started now,
+                                     so the MAC hands it back at its Start slot
+  ``tx_withheld``         in         One pulse per express frame handed back. The line is
+                                     taken as busy for 26 cycles and 64 ns after it, while
+                                     the MAC drops the frame's words already past the reader
   ``tx_free_valid,``      in         The express frame's end is known, and the time the line
   ``tx_free_ns``                     is free (low 32 bits of linear ns)
   ``pre_active``          in         A preemptable frame is on the wire or suspended, low for

@@ -12,6 +12,8 @@ module gft_egr_reader
     parameter  type         port_cfg_t  = gft_port_cfg_t,
     // Keep each frame's reference until the transmit path reports its end
     parameter  bit          KeepToEnd   = 1'b0,
+    // Stop sending a frame that the MAC has already ended on the wire
+    parameter  bit          EndEarly    = 1'b1,
     localparam int unsigned BeatBits    = gft_beat_bits(CFG),
     localparam int unsigned Bpc         = gft_beats_per_cell(CFG),
     localparam int unsigned BeatW       = (Bpc > 1) ? $clog2(Bpc) : 1
@@ -166,6 +168,15 @@ module gft_egr_reader
   logic calm;
 
   // ---------------------------------------------------------------------
+  // Early end of the frame being sent
+
+  logic end_early;
+  logic early_fire;
+  logic early_on_read;
+  logic [LenW-1:0] skip_beats;
+  logic nx_drop;
+
+  // ---------------------------------------------------------------------
   // Row fetch
 
   fetch_state_e fetch_state;
@@ -213,7 +224,7 @@ module gft_egr_reader
 
   assign credit_ok = (32'(data_count) + 32'(inflight)) < DataDepth;
   assign rs_load = !rs_active && ((rec_unread != '0) || rec_push) && !flushing;
-  assign rs_req = rs_active && rs_cell_valid && credit_ok && !flushing;
+  assign rs_req = rs_active && rs_cell_valid && credit_ok && !flushing && !end_early;
   assign ah_beat_go = ah_beat_req && !rs_active && ahead_valid && (ahead_frame == ah_frame);
   assign rd_valid = rs_req || ah_beat_go;
   assign rd_cell = rs_active ? rs_cell : ah_frame;
@@ -222,7 +233,7 @@ module gft_egr_reader
   assign ah_beat_ack = ah_beat_go && rd_ack;
   assign last_in_cell = (32'(rs_beat) == Bpc - 1);
   assign rs_advance = rs_active && !rs_cell_valid && (nx_state == NextHave);
-  assign nx_rd_valid = (nx_state == NextReq) && !flushing;
+  assign nx_rd_valid = (nx_state == NextReq) && !flushing && !end_early;
   assign nx_rd_cell = rs_cell;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,6 +257,7 @@ module gft_egr_reader
       nx_state      <= NextIdle;
       rs_next       <= '0;
       inflight      <= '0;
+      nx_drop       <= 1'b0;
     end else begin
       // Fetch the row of each pick
       unique case (fetch_state)
@@ -312,14 +324,14 @@ module gft_egr_reader
         NextReq: begin
           if (flushing) begin
             nx_state <= NextIdle;
-          end else if (nx_rd_ready) begin
+          end else if (nx_rd_valid && nx_rd_ready) begin
             nx_state <= NextWait;
           end
         end
         NextWait: begin
           if (nx_rd_rsp_valid) begin
             rs_next  <= nx_rd_next;
-            nx_state <= NextHave;
+            nx_state <= nx_drop ? NextIdle : NextHave;
           end
         end
         NextHave: begin
@@ -352,6 +364,21 @@ module gft_egr_reader
         nx_state <= NextIdle;
       end
 
+      // Stop reading a frame ended early, and drop the answer for its next
+      // cell when one is still due
+      if (early_fire && early_on_read) begin
+        rs_active <= 1'b0;
+        rs_cell_valid <= 1'b0;
+        if (!(nx_state == NextWait && !nx_rd_rsp_valid)) begin
+          nx_state <= NextIdle;
+        end
+      end
+      if (nx_rd_rsp_valid) begin
+        nx_drop <= 1'b0;
+      end else if (early_fire && early_on_read && nx_state == NextWait) begin
+        nx_drop <= 1'b1;
+      end
+
       // Abandon the read side; records are released on the output side
       if (flushing) begin
         rs_active <= 1'b0;
@@ -366,7 +393,7 @@ module gft_egr_reader
   // read-ahead, and a beat still on its way is then dropped on arrival.
   assign calm = (rec_count == '0) && (fetch_state == FetchIdle) && !rs_active &&
       (nx_state == NextIdle) && (inflight == '0) && (data_count == '0) && !flushing &&
-      !soft_reset && !discard;
+      !soft_reset && !discard && (skip_beats == '0);
   assign ah_start = calm && ahead_valid && !ah_busy && !rec_push;
   assign ah_hit = rec_push && !flushing && ah_busy && ah_row_have && ah_beat_have &&
       (pick.frame == ah_frame);
@@ -470,6 +497,8 @@ module gft_egr_reader
   logic [LaneW-1:0] out_lane;
   logic [LenW-1:0] remaining;
   logic out_eof;
+  logic out_last;
+  logic out_wait;
   logic out_fire;
   logic rq_push;
   logic rq_ready;
@@ -490,24 +519,34 @@ module gft_egr_reader
   logic result_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // End the frame being sent with an empty bad word once the MAC reports it
+  // ended, which it does only while it drops the rest of the frame, so that
+  // the drop ends within the words already past the reader
+  assign end_early = EndEarly && KeepToEnd && !flushing && !soft_reset && result_valid &&
+      result_cut && !sent_valid && (rec_count != '0) && (out_sent != '0) && !out_wait;
+  assign early_fire = end_early && out_fire;
+  assign early_on_read = rs_active && (rd_ptr - out_ptr == 2'd1);
+
   assign remaining = rec_len[out_ptr[0]] - out_sent;
   assign out_eof = (remaining <= LenW'(4));
-  assign out_valid = (rec_count != '0) && rec_row[out_ptr[0]] && data_valid && !flushing &&
-      (!out_eof || (KeepToEnd ? sent_ready : rq_ready));
+  assign out_last = out_eof || end_early;
+  assign out_valid = (rec_count != '0) && rec_row[out_ptr[0]] && !flushing && (skip_beats == '0) &&
+      (end_early ? sent_ready : (data_valid && (!out_eof || (KeepToEnd ? sent_ready : rq_ready))));
   assign out_fire = out_valid && out_ready;
-  assign data_pop = out_fire && (out_eof || (32'(out_lane) == Lanes - 1));
+  assign data_pop = (out_fire && !end_early && (out_eof || (32'(out_lane) == Lanes - 1))) ||
+      (skip_beats != '0 && data_valid);
 
   always_comb begin
     out.sof = (out_sent == '0);
-    out.eof = out_eof;
-    unique case (remaining)
+    out.eof = out_last;
+    unique case (end_early ? LenW'(4) : remaining)
       LenW'(1): out.keep = 4'b0001;
       LenW'(2): out.keep = 4'b0011;
       LenW'(3): out.keep = 4'b0111;
       default:  out.keep = 4'b1111;
     endcase
-    out.data = data_beat[32*out_lane+:32];
-    out.bad  = rec_edit[out_ptr[0]].stomp;
+    out.data = end_early ? '0 : data_beat[32*out_lane+:32];
+    out.bad  = end_early || rec_edit[out_ptr[0]].stomp;
     out.err  = RxOk;
   end
 
@@ -518,6 +557,22 @@ module gft_egr_reader
   end
 
   assign out_len = rec_len[out_ptr[0]];
+
+  // Count the beats of a frame ended early that are still to come out of
+  // the ring, and pop them one a cycle ahead of the next frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [LenW-1:0] beats;
+    if (!rst_n) begin
+      skip_beats <= '0;
+    end else if (flushing) begin
+      skip_beats <= '0;
+    end else if (early_fire) begin
+      beats = LenW'((32'(rec_len[out_ptr[0]]) + BeatBytes - 1) >> BeatShift);
+      skip_beats <= beats - (out_sent >> BeatShift) - (early_on_read ? rs_beats_left : '0);
+    end else if (skip_beats != '0 && data_valid) begin
+      skip_beats <= skip_beats - 1'b1;
+    end
+  end
 
   // Release a record at its last word, or at its end on the wire, and every
   // record while flushing
@@ -535,7 +590,7 @@ module gft_egr_reader
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (KeepToEnd && out_fire && out_eof),
+      .in_valid (KeepToEnd && out_fire && out_last),
       .in_ready (sent_ready),
       .in_data  ('{frame: rec_frame[out_ptr[0]], len: rec_len[out_ptr[0]], tc: rec_tc[out_ptr[0]]}),
       .out_valid(sent_valid),
@@ -594,13 +649,17 @@ module gft_egr_reader
       out_ptr  <= '0;
       out_sent <= '0;
       out_lane <= '0;
+      out_wait <= 1'b0;
       flushing <= 1'b0;
     end else begin
+      // A word offered and not taken is kept, so an early end waits for it
+      out_wait <= out_valid && !out_ready && !end_early && !flushing;
+
       if (out_fire) begin
-        out_sent <= out_eof ? '0 : out_sent + LenW'(4);
-        out_lane <= (out_eof || (32'(out_lane) == Lanes - 1)) ? '0 : out_lane + 1'b1;
+        out_sent <= out_last ? '0 : out_sent + LenW'(4);
+        out_lane <= (out_last || (32'(out_lane) == Lanes - 1)) ? '0 : out_lane + 1'b1;
       end
-      if ((out_fire && out_eof) || flush_release) begin
+      if ((out_fire && out_last) || flush_release) begin
         out_ptr <= out_ptr + 1'b1;
       end
       if (flushing) begin
@@ -679,6 +738,16 @@ module gft_egr_reader
 
   ahead_hit_beats :
   assert property (@(posedge clk) disable iff (!rst_n) ah_hit |-> Bpc > 1);
+
+  // Every beat of a frame ended early is in the ring or on its way
+  skip_within_reads :
+  assert property (@(posedge clk) disable iff (!rst_n || flushing)
+      32'(skip_beats) <= 32'(data_count) + 32'(inflight));
+
+  early_end_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_fire |-> 32'(out_sent >> BeatShift) + 32'(early_on_read ? rs_beats_left : '0) <=
+      (32'(rec_len[out_ptr[0]]) + BeatBytes - 1) / BeatBytes);
 
   // Every end reported belongs to a frame that has left the reader
   if (KeepToEnd) begin : g_keep_checks

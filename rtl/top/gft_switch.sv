@@ -979,7 +979,8 @@ module gft_switch
         gft_egr_reader #(
             .CFG      (CFG),
             .Port     (e),
-            .KeepToEnd(1'b1)
+            .KeepToEnd(1'b1),
+            .EndEarly (c == 0)
         ) u_reader (
             .clk            (clk),
             .rst_n          (rst_n),

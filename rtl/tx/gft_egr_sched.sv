@@ -89,6 +89,12 @@ module gft_egr_sched
   // The MAC takes the hand-back one cycle after it is registered here, and
   // the Start leaves one cycle later
   localparam logic [31:0] StartLeadNs = 32'd25;
+  // The reader ends a handed-back frame within a few words, and the MAC
+  // drops the words already past the reader at one a cycle. The line is
+  // taken as busy for this long after the hand-back, the MAC's free time
+  // slack included.
+  localparam int unsigned DropCycles = 26;
+  localparam logic [31:0] DropNs = 32'((DropCycles * 25 + 1) / 2) + 32'd64;
   localparam int unsigned HoldW = $clog2(HeadCycles + 2);
   localparam int unsigned MaxPending = 3;
   localparam int unsigned PendW = 2;
@@ -468,6 +474,8 @@ module gft_egr_sched
         cur_end <= now_ns + PickToWireNs + GapNs + shift_ns;
       end else if (tx_start) begin
         cur_end <= now_ns + shift_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
+      end else if (tx_withheld) begin
+        cur_end <= now_ns + DropNs + shift_ns;
       end else begin
         cur_end <= cur_end + shift_ns;
       end
@@ -820,6 +828,18 @@ module gft_egr_sched
   chain_matches_walk :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
       proj_next == later(check_chain, ct_end));
+
+  // The MAC is free again within the drop time after a hand-back
+  int unsigned drop_age;
+  always_ff @(posedge clk) begin
+    if (!rst_n || tx_free_valid) drop_age <= 0;
+    else if (tx_withheld || drop_age != 0) drop_age <= drop_age + 1;
+  end
+
+  drop_within_lead :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
+      drop_age <= DropCycles)
+  else $error("gft_egr_sched %0d: MAC still dropping %0d cycles after a hand-back", Port, drop_age);
 
   // The guard band holds only while the port starts no later than projected
   start_by_projection :

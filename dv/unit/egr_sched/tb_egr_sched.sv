@@ -429,23 +429,39 @@ module tb_egr_sched;
     end
   end
 
-  // Reader model: a bounded fetch delay, then one word a cycle
+  // Reader model: a bounded fetch delay, then one word a cycle. A frame
+  // that the MAC hands back while it is being read is closed with an empty
+  // bad word, as the reader does, one cycle later than the reader.
   int unsigned read_pos = 0;
   byte unsigned read_bytes[$];
+  bit cut_pending = 1'b0;
+  int unsigned cut_id = 0;
+  bit ed_cut = 1'b0;
   always @(posedge clk) begin
     if (!rst_n) begin
       ed_valid <= 1'b0;
     end else begin
       if (ed_valid && ed_ready) begin
         read_pos += 4;
-        if (read_pos >= reader_q[0].len) begin
+        if (ed_cut || read_pos >= reader_q[0].len) begin
           void'(reader_q.pop_front());
           read_pos = 0;
+          cut_pending = 1'b0;
         end
       end
       if (!(ed_valid && !ed_ready)) begin
         ed_valid <= 1'b0;
-        if (reader_q.size() != 0 && cycle >= reader_q[0].ready_cycle) begin
+        ed_cut <= 1'b0;
+        if (cut_pending && reader_q.size() != 0 && reader_q[0].id == cut_id && read_pos != 0) begin
+          gft_word_t w;
+          w = '0;
+          w.eof = 1'b1;
+          w.keep = 4'hf;
+          w.bad = 1'b1;
+          ed_word <= w;
+          ed_cut <= 1'b1;
+          ed_valid <= 1'b1;
+        end else if (reader_q.size() != 0 && cycle >= reader_q[0].ready_cycle) begin
           gft_word_t   w;
           int unsigned left;
           if (read_pos == 0) begin
@@ -587,8 +603,13 @@ module tb_egr_sched;
     end
     if (rst_n && u_mac.exp_end_valid && u_mac.exp_end_cut) begin
       late_handbacks++;
-      if (wire_q.size() > int'(mon != MonIdle)) wire_q.delete(int'(mon != MonIdle));
-      else check(1'b0, "frame handed back that was never picked");
+      if (wire_q.size() > int'(mon != MonIdle)) begin
+        cut_id = wire_q[int'(mon != MonIdle)].id;
+        cut_pending = 1'b1;
+        wire_q.delete(int'(mon != MonIdle));
+      end else begin
+        check(1'b0, "frame handed back that was never picked");
+      end
     end
   end
 
@@ -1892,14 +1913,18 @@ module tb_egr_sched;
     // Start, to the frame's wire time after the pick plus -300 to 700 ns. No
     // byte may leave after the new close. A frame that could not fit even
     // when started at its pick is handed back unsent, and one that fits when
-    // started at the latest the guard band allows is sent whole.
+    // started at the latest the guard band allows is sent whole. The next
+    // case follows a hand-back at once, so its frame is picked while the MAC
+    // still drops the words of the one handed back.
     $display("tb_egr_sched: closes pulled in between a pick and its Start");
     begin
       longint unsigned section_start;
       int unsigned sent_whole;
       int unsigned handed_back;
       int unsigned cases;
+      int unsigned during_drop;
       section_start = cycle;
+      during_drop = 0;
       gate_mode = GatesOpen;
       drain(200_000);
       sent_whole  = 0;
@@ -1922,16 +1947,22 @@ module tb_egr_sched;
         @(negedge clk);
         queue_q[late_class].push_back(e);
         while (!deq_valid) @(negedge clk);
+        during_drop += int'(u_mac.discard);
         late_close = now.lin + 64'((e.len + 4 + 8) * 8) + 64'(longint'(d));
         late_last_end = 0;
         late_on = 1'b1;
-        drain(20_000);
-        // Let the MAC drop the words of a frame handed back before the next case
-        while (reader_q.size() != 0 || mac_valid || u_mac.discard) @(posedge clk);
-        repeat (40) @(posedge clk);
+        for (int n = 0; n < 20_000 && frames_seen == frames_before &&
+             late_handbacks == backs_before; n++) begin
+          @(posedge clk);
+        end
+        back = late_handbacks == backs_before + 1;
+        if (!back) begin
+          drain(20_000);
+          repeat (40) @(posedge clk);
+        end
+        @(negedge clk);
         late_on = 1'b0;
         whole = frames_seen == frames_before + 1;
-        back = late_handbacks == backs_before + 1;
         check(whole != back, $sformatf(
               "close %0d ns past the wire time: the frame was sent %0d times and handed back %0d times",
               d, frames_seen - frames_before, late_handbacks - backs_before));
@@ -1944,8 +1975,10 @@ module tb_egr_sched;
         sent_whole += int'(whole);
         handed_back += int'(back);
       end
-      $display("tb_egr_sched: %0d closes pulled in, %0d frames sent whole, %0d handed back", cases,
-               sent_whole, handed_back);
+      drain(20_000);
+      $display("tb_egr_sched: %0d closes pulled in, %0d frames sent whole, %0d handed back, %0d picked while the MAC dropped",
+               cases, sent_whole, handed_back, during_drop);
+      check(during_drop >= 5, $sformatf("picks while the MAC drops a frame handed back: %0d", during_drop));
       // End on a whole 400 us from the start of the case, so that the
       // cut-through cases behind it run at the time phase they had before
       while ((cycle - section_start) % 32_000 != 0) @(posedge clk);

@@ -110,7 +110,8 @@ module tb_egr_share;
     gft_egr_reader #(
         .CFG      (CFG),
         .Port     (0),
-        .KeepToEnd(1'b1)
+        .KeepToEnd(1'b1),
+        .EndEarly (c == 0)
     ) u_reader (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -253,8 +254,18 @@ module tb_egr_share;
   gft_pick_t handback_q[2][$];
   bit handing_back[2] = '{1'b0, 1'b0};
   int unsigned handed_back = 0;
+  // Ends reported while the express frame is still being read
+  bit early_on = 1'b0;
+  int unsigned early_reports = 0;
+  int unsigned early_words = 0;
+  int unsigned early_short = 0;
 
   for (genvar c = 0; c < 2; c++) begin : g_source
+    int unsigned offset = 0;
+    int unsigned early_target = 0;
+    bit early_pending = 1'b0;
+    int unsigned early_after = 0;
+
     always @(posedge clk) begin
       if (!rst_n) begin
         pick_valid[c] <= 1'b0;
@@ -295,7 +306,19 @@ module tb_egr_share;
         resend_ready[c] <= 1'b0;
       end else begin
         done_valid[c] <= 1'b0;
-        if (!soft_reset && wait_end_q[c].size() != 0 && $urandom_range(9) == 0) begin
+        if (c == 0 && early_on && !soft_reset && !early_pending && wait_end_q[c].size() == 0 &&
+            sent_q[c].size() != 0 && early_target != 0 && offset >= early_target) begin
+          // The MAC ends the frame being read, as at a hand-back or an abort
+          done_valid[c] <= 1'b1;
+          done_cut[c] <= 1'b1;
+          resend_q[c].push_back(sent_q[c][0]);
+          cut_ends[c]++;
+          early_reports++;
+          early_pending = 1'b1;
+          early_target = 0;
+          early_after = 0;
+        end else if (!soft_reset && wait_end_q[c].size() != 0 && !early_pending &&
+                     $urandom_range(9) == 0) begin
           gft_pick_t p;
           p = wait_end_q[c].pop_front();
           done_valid[c] <= 1'b1;
@@ -330,7 +353,6 @@ module tb_egr_share;
     end
 
     // Check every word against the buffer model
-    int unsigned offset = 0;
     always @(posedge clk) begin
       if (rst_n && out_valid[c] && out_ready[c]) begin
         gft_pick_t p;
@@ -352,23 +374,50 @@ module tb_egr_share;
             check(out_len[c] == p.len && out_edit[c].seq == SeqW'(p.frame), $sformatf(
                   "context %0d frame %0d length and row", c, p.frame));
           end
-          for (int k = 0; k < 4; k++) begin
-            if (out[c].keep[k]) begin
-              check(out[c].data[8*k+:8] == frame_byte(p.frame, offset + k), $sformatf(
-                    "context %0d frame %0d byte %0d", c, p.frame, offset + k));
+          // Rows are never bad here, so a bad last word is the reader's own
+          if (early_pending && out[c].eof && out[c].bad) begin
+            // A frame ended early closes with an empty bad word
+            check(out[c].bad && out[c].keep == 4'b1111 && !out[c].sof, $sformatf(
+                  "context %0d frame %0d ends early with a bad word", c, p.frame));
+            early_short++;
+          end else begin
+            for (int k = 0; k < 4; k++) begin
+              if (out[c].keep[k]) begin
+                check(out[c].data[8*k+:8] == frame_byte(p.frame, offset + k), $sformatf(
+                      "context %0d frame %0d byte %0d", c, p.frame, offset + k));
+              end
             end
+            check(out[c].eof == (offset + 4 >= p.len), $sformatf("context %0d eof", c));
+          end
+          // Choose some express frames to end while they are read
+          if (out[c].sof && c == 0) begin
+            early_target = ($urandom_range(99) < 40) ? 4 * $urandom_range((p.len - 1) / 4, 1) : 0;
           end
           offset += 4;
-          check(out[c].eof == (offset >= p.len), $sformatf("context %0d eof", c));
+          if (early_pending) begin
+            // The word of the cycle of the report, a word held then, and the last word
+            early_words++;
+            early_after++;
+            check(early_after <= 3, $sformatf(
+                  "context %0d frame %0d sends %0d words after its early end", c, p.frame,
+                  early_after));
+          end
           if (out[c].eof) begin
             offset = 0;
-            wait_end_q[c].push_back(sent_q[c].pop_front());
+            // A frame ended early already has its end
+            if (early_pending) void'(sent_q[c].pop_front());
+            else wait_end_q[c].push_back(sent_q[c].pop_front());
+            early_pending = 1'b0;
             frames_out[c]++;
           end
         end
       end
       // A soft reset drops the frame being read
-      if (soft_reset) offset = 0;
+      if (soft_reset) begin
+        offset = 0;
+        early_pending = 1'b0;
+        early_target = 0;
+      end
     end
   end
 
@@ -406,6 +455,7 @@ module tb_egr_share;
 
   initial begin
     int unsigned expect_frames [2];
+    early_on = 1'b1;
     int unsigned release_total;
     ft_rd_row   = '0;
     nx_rd_next  = '0;
@@ -440,6 +490,7 @@ module tb_egr_share;
 
     // Soft reset with frames waiting for their ends and resends held
     $display("tb_egr_share: soft reset with frames in flight");
+    early_on = 1'b0;
     grant_pct = 50;
     cut_pct   = 30;
     for (int r = 0; r < 5; r++) begin
@@ -480,6 +531,7 @@ module tb_egr_share;
     check(flushed >= 10, $sformatf("frames flushed: %0d", flushed));
     check(handed_back == 10, $sformatf("resends handed back in soft reset: %0d of 10", handed_back));
     cut_pct = 15;
+    early_on = 1'b1;
     queue_picks(20);
     for (
         int n = 0;
@@ -511,6 +563,9 @@ module tb_egr_share;
 
     $display("tb_egr_share: %0d express and %0d preemptable frames ended good, %0d cut and resent",
              good_ends[0], good_ends[1], cut_ends[0] + cut_ends[1]);
+    $display("tb_egr_share: %0d express frames ended while read, %0d of them short, %0d words after",
+             early_reports, early_short, early_words);
+    check(early_short >= 5, $sformatf("express frames closed early by the reader: %0d", early_short));
     $display("tb_egr_share: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -113,12 +113,15 @@ module gft_egr_sched
   logic free_valid_q;
   logic [31:0] free_ns_q;
   logic pre_active_q;
-  logic [31:0] pre_frag_end_q;
+  logic [31:0] pre_gap_q;
   logic [31:0] pre_fin_q;
 
   // Express chain of picks that have not started
   logic [31:0] proj_free;
-  logic [31:0] proj_next;
+  logic [31:0] proj_pair[2];
+  logic [31:0] proj_line;
+  logic [31:0] proj_tails;
+  logic [31:0] proj_line_next;
   logic [PendW-1:0] pend_count;
   logic [31:0] pend_start[MaxPending];
   logic [31:0] pend_span[MaxPending];
@@ -130,6 +133,7 @@ module gft_egr_sched
   logic pend_pop;
   logic pend_overdue;
   logic [31:0] pick_first;
+  logic [31:0] pick_tail;
 
   // Preemptable context
   logic pre_on;
@@ -211,6 +215,37 @@ module gft_egr_sched
     return $signed(a - b) < 0;
   endfunction
 
+  // The later of two times moved by the step, with the two adds beside the
+  // compare rather than behind the select
+  function automatic logic [31:0] later_moved(logic [31:0] a, logic [31:0] b, logic [31:0] shift);
+    logic [31:0] a_moved;
+    logic [31:0] b_moved;
+    a_moved = a + shift;
+    b_moved = b + shift;
+    return ($signed(a - b) > 0) ? a_moved : b_moved;
+  endfunction
+
+  // The latest of three times moved by the step, from three compares side
+  // by side
+  function automatic logic [31:0] latest_moved(logic [31:0] a, logic [31:0] b, logic [31:0] c,
+                                               logic [31:0] shift);
+    logic a_b;
+    logic a_c;
+    logic b_c;
+    a_b = $signed(a - b) > 0;
+    a_c = $signed(a - c) > 0;
+    b_c = $signed(b - c) > 0;
+    if (a_b && a_c) return a + shift;
+    else if (!a_b && b_c) return b + shift;
+    else return c + shift;
+  endfunction
+
+  // A frame of wire time plus margin span fits in front of a close when it
+  // starts at from, in one three-input sum
+  function automatic logic ends_by(logic [31:0] close_ns, logic [31:0] from, logic [31:0] span);
+    return $signed(close_ns - from - span) >= 0;
+  endfunction
+
   // A gate that is shut, or that closes before a frame's last byte and
   // within the abort lead, ends that frame early
   function automatic logic closes_first(logic is_open, logic [31:0] close_ns, logic [31:0] fin,
@@ -231,27 +266,34 @@ module gft_egr_sched
       free_valid_q <= 1'b0;
       free_ns_q <= '0;
       pre_active_q <= 1'b0;
-      pre_frag_end_q <= '0;
+      pre_gap_q <= '0;
       pre_fin_q <= '0;
     end else begin
       free_valid_q <= tx_free_valid;
       free_ns_q <= tx_free_ns + shift_ns;
       pre_active_q <= pre_active && MergeCapable;
-      pre_frag_end_q <= pre_frag_end_ns + shift_ns;
+      pre_gap_q <= pre_frag_end_ns + GapNs + shift_ns;
       pre_fin_q <= pre_fin_ns + shift_ns;
     end
   end
 
-  // Rank the classes of both contexts one cycle ahead of the pick
+  // Rank the classes of both contexts one cycle ahead of the pick. A frame
+  // fits when it ends by its close from each of the times whose latest is
+  // its first byte, so every check is one sum and the latest itself is only
+  // registered for the pick.
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] pre_line;
     logic [31:0] reach;
-    logic [31:0] first_x;
-    logic [31:0] first_a;
-    logic [31:0] first_p;
+    logic [31:0] reach_ahead;
     logic use_ahead;
-    logic [31:0] line_free;
     logic [LenW:0] edited;
     logic [31:0] wire_ns;
+    logic [31:0] fit_ns;
+    logic fits_line_x;
+    logic fits_reach;
+    logic fits_reach_ahead;
+    logic fits_proj;
+    logic fits_pre_end;
     logic fits_x;
     logic fits_p;
     logic ready;
@@ -275,22 +317,16 @@ module gft_egr_sched
       from_held_q <= '0;
       held_slot_q <= '0;
     end else begin
-      reach   = now_ns + PickToWireNs;
-      first_x = later(reach, proj_free);
-      if (pre_active_q) begin
-        first_x = later(first_x, pre_frag_end_q + GapNs);
-      end
-      first_a = later(now_ns + AheadToWireNs, proj_free);
-      if (pre_active_q) begin
-        first_a = later(first_a, pre_frag_end_q + GapNs);
-      end
-      line_free = later(proj_free, pre_end);
-      first_p   = later(reach, line_free);
-      first_x_q   <= first_x + shift_ns;
-      ahead_first_q <= first_a + shift_ns;
-      pre_first_q <= first_p + shift_ns;
-      window_x_q  <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
-      window_p_q  <= pre_on && !precedes(now_ns + WindowNs, line_free);
+      // The preemptable line ends with the preemptable fragment, or with the
+      // express line when none is on the wire
+      pre_line = pre_active_q ? pre_gap_q : proj_free;
+      reach = now_ns + PickToWireNs;
+      reach_ahead = now_ns + AheadToWireNs;
+      first_x_q <= latest_moved(reach, proj_free, pre_line, shift_ns);
+      ahead_first_q <= latest_moved(reach_ahead, proj_free, pre_line, shift_ns);
+      pre_first_q <= latest_moved(reach, proj_free, pre_end, shift_ns);
+      window_x_q <= IsCpu || ends_by(now_ns, proj_free, -WindowNs);
+      window_p_q <= pre_on && ends_by(now_ns, proj_free, -WindowNs) && ends_by(now_ns, pre_end, -WindowNs);
       for (int c = 0; c < NumClasses; c++) begin
         // A held resend goes ahead of the head of its class
         held_slot = !(held_valid[0] && held_pick[0].tc == ClassW'(c));
@@ -300,14 +336,18 @@ module gft_egr_sched
           edited = (LenW + 1)'(MinEditedBytes);
         end
         wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
+        fit_ns = wire_ns + MarginNs;
         // The head read ahead has the shorter path to the wire
         use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && !use_held &&
             qhead[c].entry.frame == ahead_frame;
-        fits_x = IsCpu || !precedes(
-            gate.open_until[c], (use_ahead ? first_a : first_x) + wire_ns + MarginNs
-        );
+        fits_reach = ends_by(gate.open_until[c], now_ns, fit_ns + PickToWireNs);
+        fits_reach_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + AheadToWireNs);
+        fits_proj = ends_by(gate.open_until[c], proj_free, fit_ns);
+        fits_line_x = !pre_active_q || ends_by(gate.open_until[c], pre_gap_q, fit_ns);
+        fits_pre_end = ends_by(gate.open_until[c], pre_end, fit_ns);
+        fits_x = IsCpu || ((use_ahead ? fits_reach_ahead : fits_reach) && fits_proj && fits_line_x);
+        fits_p = fits_reach && fits_proj && fits_pre_end;
         ahead_q[c] <= use_ahead;
-        fits_p = !precedes(gate.open_until[c], first_p + wire_ns + MarginNs);
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && fits_x;
@@ -413,14 +453,35 @@ module gft_egr_sched
   // Take the latest of the line's end plus every pending span and of each
   // pick's start plus its own and later spans, kept in registers. This
   // equals walking the picks in order and keeps the walk out of the cycle.
-  always_comb begin
-    logic [31:0] line_end;
+  // The latest is taken over three cycles, one compare a cycle. A pick's own
+  // tail is the latest of all, so it is written into the first and second
+  // stages and into the projection at once, and the stages behind it carry
+  // it on. Between picks the projection lags the line by three cycles,
+  // which only leaves it later than the line.
+  always_ff @(posedge clk or negedge rst_n) begin
     logic [31:0] tail[MaxPending];
-    line_end = (free_valid_q ? free_ns_q : cur_end) + pend_total;
-    for (int k = 0; k < MaxPending; k++) begin
-      tail[k] = (PendW'(k) < pend_count) ? pend_tail[k] : ct_end;
+    if (!rst_n) begin
+      proj_pair[0] <= '0;
+      proj_pair[1] <= '0;
+      proj_line <= '0;
+      proj_tails <= '0;
+      proj_line_next <= '0;
+    end else if (soft_reset || IsCpu) begin
+      proj_pair[0] <= now_ns;
+      proj_pair[1] <= now_ns;
+      proj_line <= now_ns;
+      proj_tails <= now_ns;
+      proj_line_next <= now_ns;
+    end else begin
+      for (int k = 0; k < MaxPending; k++) begin
+        tail[k] = (PendW'(k) < pend_count) ? pend_tail[k] : ct_end;
+      end
+      proj_pair[0] <= take_x ? pick_tail : later_moved(tail[0], tail[1], shift_ns);
+      proj_pair[1] <= later_moved(tail[2], ct_end, shift_ns);
+      proj_line <= (free_valid_q ? free_ns_q : cur_end) + pend_total + shift_ns;
+      proj_tails <= take_x ? pick_tail : later_moved(proj_pair[0], proj_pair[1], shift_ns);
+      proj_line_next <= proj_line + shift_ns;
     end
-    proj_next = later(later(later(tail[0], tail[1]), later(tail[2], ct_end)), line_end);
   end
 
   // A picked frame that cannot have been waiting this long was dropped on
@@ -432,6 +493,7 @@ module gft_egr_sched
 
   // Pending express picks, oldest first
   assign pick_first = ahead_q[winner_x] ? ahead_first_q : first_x_q;
+  assign pick_tail = pick_first + span_q[winner_x] + shift_ns;
 
   always_ff @(posedge clk or negedge rst_n) begin
     logic [PendW-1:0] kept;
@@ -458,7 +520,7 @@ module gft_egr_sched
     end else begin
       // Move every projection with the time base at a step, so that the
       // step changes no wait
-      proj_free <= proj_next + shift_ns;
+      proj_free <= take_x ? pick_tail : later_moved(proj_tails, proj_line_next, shift_ns);
 
       // A claim also waits out the cycles that take its end into the
       // projections and the ranking
@@ -498,7 +560,7 @@ module gft_egr_sched
       if (take_x) begin
         pend_start[kept] <= pick_first + shift_ns;
         pend_span[kept] <= span_q[winner_x];
-        pend_tail[kept] <= pick_first + span_q[winner_x] + shift_ns;
+        pend_tail[kept] <= pick_tail;
         pend_wire[kept] <= wire_q[winner_x];
         pend_tc[kept] <= ClassW'(winner_x);
       end
@@ -653,7 +715,7 @@ module gft_egr_sched
     end else begin
       ct_state <= '0;
       if (!IsCpu) begin
-        ct_state.free_ns <= pre_active_q ? later(proj_free, pre_frag_end_q + GapNs) : proj_free;
+        ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
           ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
           ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset;
@@ -825,9 +887,25 @@ module gft_egr_sched
     end
   end
 
+  // Compare the walk with the projection three cycles on, outside steps,
+  // soft resets and the cycles behind a pick, and a pick's tail with the
+  // walk in the next cycle
+  logic [31:0] check_walk[3];
+  logic [2:0] check_quiet;
+  always_ff @(posedge clk) begin
+    check_walk[0] <= later(check_chain, ct_end);
+    check_walk[1] <= check_walk[0];
+    check_walk[2] <= check_walk[1];
+    check_quiet <= {check_quiet[1:0], rst_n && !soft_reset && !IsCpu && !step.apply && !take_x};
+  end
+
   chain_matches_walk :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
-      proj_next == later(check_chain, ct_end));
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || step.apply)
+      check_quiet == '1 |-> proj_free == check_walk[2]);
+
+  pick_tail_is_latest :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || step.apply)
+      take_x && !step.apply |=> proj_free == later(check_chain, ct_end));
 
   // The MAC is free again within the drop time after a hand-back
   int unsigned drop_age;

@@ -31,31 +31,51 @@ module gft_egr_shaper
   for (genvar c = 0; c < NumClasses; c++) begin : g_class
     logic signed [CreditW-1:0] increment;
     logic signed [CreditW-1:0] ceiling;
+    logic signed [CreditW-1:0] charge;
     logic signed [CreditW-1:0] charged;
     logic signed [CreditW-1:0] raised;
     logic signed [CreditW-1:0] next;
+    logic over_ceiling;
+    logic raised_high;
+    logic charged_high;
+    logic raised_low;
+    logic charged_low;
     logic shaped;
 
-    // Add 25 s a cycle, which is s / 65,536 of 1.5625 bytes
-    assign increment = CreditW'(slope[c]) * CreditW'(25);
+    // Add 25 s a cycle, which is s / 65,536 of 1.5625 bytes. The product is
+    // registered, because a new slope clears the credit in its first cycle
+    // and the product is needed only from the next one.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        increment <= '0;
+      end else begin
+        increment <= CreditW'(slope[c]) * CreditW'(25);
+      end
+    end
+
     assign ceiling = CreditW'(hi_credit[c]) <<< FracW;
     assign shaped = slope[c] != '0;
-    assign charged = credit[c] - (charge_valid[c] ? (CreditW'(charge_bytes[c]) <<< FracW) : '0);
-    assign raised = charged + increment;
+    assign charge = charge_valid[c] ? (CreditW'(charge_bytes[c]) <<< FracW) : '0;
+
+    // Form every sum and compare from the credit at once, so that one carry
+    // and the final select lie between the credit and its next value
+    assign charged = credit[c] - charge;
+    assign raised = credit[c] - charge + increment;
+    assign over_ceiling = (credit[c] - charge + increment - ceiling) > 0;
+    assign raised_high = raised > 0;
+    assign charged_high = charged > 0;
+    assign raised_low = (credit[c] - charge + increment - LowCredit) < 0;
+    assign charged_low = (credit[c] - charge - LowCredit) < 0;
 
     always_comb begin
-      next = charged;
       if (!gate_open[c]) begin
-        next = charged;
+        next = charged_low ? LowCredit : charged;
       end else if (waiting[c]) begin
-        next = (raised > ceiling) ? ceiling : raised;
-      end else if (charged > 0) begin
+        next = over_ceiling ? ceiling : (raised_low ? LowCredit : raised);
+      end else if (charged_high || raised_high) begin
         next = '0;
       end else begin
-        next = (raised > 0) ? '0 : raised;
-      end
-      if (next < LowCredit) begin
-        next = LowCredit;
+        next = raised_low ? LowCredit : raised;
       end
     end
 

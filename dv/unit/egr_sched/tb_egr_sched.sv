@@ -1580,6 +1580,8 @@ module tb_egr_sched;
     @(negedge clk);
     repeat (2) @(negedge clk);
     check(!ct_state.elig[high], "cut-through: shaped class not eligible after its charge");
+    // The projection takes three cycles and its offer to cut-through one more
+    repeat (2) @(negedge clk);
     check($signed(ct_state.free_ns - 32'(claim_end)) >= 0, "cut-through: free time past the claim");
 
     // The stored frame waits for the copy: picked no earlier than the pick

@@ -32,6 +32,7 @@ rtl/buf/gft_queue_mgr.sv
 rtl/buf/gft_pkt_mem.sv
 rtl/buf/gft_egr_reader.sv
 rtl/tx/gft_egr_shaper.sv
+rtl/tx/gft_egr_proj.sv
 rtl/tx/gft_egr_sched.sv
 rtl/tx/gft_frame_editor.sv
 rtl/tx/gft_tx_fcs.sv

@@ -83,18 +83,9 @@ module gft_egr_sched
   // A resumed preemptable frame pays a continuation's Start, preamble,
   // count byte, check value and gap
   localparam logic [31:0] ResumeNs = 32'((PreambleBytes + 1 + FcsBytes + MaxGapBytes) * 8) + SlotSlackNs;
-  // End an express frame this far ahead of its close, which covers the
-  // abort register, the MAC's word slot and the word on its way out
+  // End a preemptable mPacket this far ahead of its close, as the express
+  // frame
   localparam logic [31:0] AbortLeadNs = 32'd200;
-  // The MAC takes the hand-back one cycle after it is registered here, and
-  // the Start leaves one cycle later
-  localparam logic [31:0] StartLeadNs = 32'd25;
-  // The reader ends a handed-back frame within a few words, and the MAC
-  // drops the words already past the reader at one a cycle. The line is
-  // taken as busy for this long after the hand-back, the MAC's free time
-  // slack included.
-  localparam int unsigned DropCycles = 26;
-  localparam logic [31:0] DropNs = 32'((DropCycles * 25 + 1) / 2) + 32'd64;
   localparam int unsigned HoldW = $clog2(HeadCycles + 2);
   localparam int unsigned MaxPending = 3;
   localparam int unsigned PendW = 2;
@@ -109,31 +100,16 @@ module gft_egr_sched
   logic [31:0] shift_ns;
   logic [HoldW-1:0] hold;
 
-  // Line state, registered at the input
-  logic free_valid_q;
-  logic [31:0] free_ns_q;
+  // Preemptable line state, registered at the input
   logic pre_active_q;
   logic [31:0] pre_gap_q;
   logic [31:0] pre_fin_q;
 
   // Express chain of picks that have not started
   logic [31:0] proj_free;
-  logic [31:0] proj_pair[2];
-  logic [31:0] proj_line;
-  logic [31:0] proj_tails;
-  logic [31:0] proj_line_next;
   logic [PendW-1:0] pend_count;
-  logic [31:0] pend_start[MaxPending];
-  logic [31:0] pend_span[MaxPending];
-  logic [31:0] pend_tail[MaxPending];
-  logic [31:0] pend_total;
-  logic [31:0] pend_wire[MaxPending];
-  logic [ClassW-1:0] pend_tc[MaxPending];
-  logic [31:0] cur_end;
-  logic pend_pop;
-  logic pend_overdue;
+  logic cur_armed;
   logic [31:0] pick_first;
-  logic [31:0] pick_tail;
 
   // Preemptable context
   logic pre_on;
@@ -174,19 +150,9 @@ module gft_egr_sched
   logic [HoldW:0] recent[NumClasses];
   gft_cbs_slope_t slope;
 
-  // Frame on the wire of the express context
-  logic cur_armed;
-  logic [ClassW-1:0] cur_tc;
-  logic [31:0] cur_fin;
+  // Early ends
   logic abort_x;
   logic abort_p;
-
-  // Express context claimed by a cut-through copy
-  logic [31:0] ct_end;
-  logic [31:0] ct_start;
-  logic ct_due;
-  logic [PendW-1:0] ct_ahead;
-  logic ct_copy_start;
   logic [31:0] first_x_q;
 
   // Resends held ahead of their class queues, slot 0 from the express
@@ -213,16 +179,6 @@ module gft_egr_sched
 
   function automatic logic precedes(logic [31:0] a, logic [31:0] b);
     return $signed(a - b) < 0;
-  endfunction
-
-  // The later of two times moved by the step, with the two adds beside the
-  // compare rather than behind the select
-  function automatic logic [31:0] later_moved(logic [31:0] a, logic [31:0] b, logic [31:0] shift);
-    logic [31:0] a_moved;
-    logic [31:0] b_moved;
-    a_moved = a + shift;
-    b_moved = b + shift;
-    return ($signed(a - b) > 0) ? a_moved : b_moved;
   endfunction
 
   // The latest of three times moved by the step, from three compares side
@@ -260,17 +216,13 @@ module gft_egr_sched
     end
   end
 
-  // Register the MAC's figures, which come straight from its encoder state
+  // Register the merge sublayer's figures, which come straight from its state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid_q <= 1'b0;
-      free_ns_q <= '0;
       pre_active_q <= 1'b0;
       pre_gap_q <= '0;
       pre_fin_q <= '0;
     end else begin
-      free_valid_q <= tx_free_valid;
-      free_ns_q <= tx_free_ns + shift_ns;
       pre_active_q <= pre_active && MergeCapable;
       pre_gap_q <= pre_frag_end_ns + GapNs + shift_ns;
       pre_fin_q <= pre_fin_ns + shift_ns;
@@ -446,126 +398,56 @@ module gft_egr_sched
   assign deq_valid = (take_x && !from_held_q[winner_x]) || (take_p && !from_held_q[winner_p]);
   assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
 
-  // Chain the picked frames that have not started onto the end of the
-  // current one. The MAC's figure is exact once its last word is in, and
-  // until then the end is projected from the Start.
-  //
-  // Take the latest of the line's end plus every pending span and of each
-  // pick's start plus its own and later spans, kept in registers. This
-  // equals walking the picks in order and keeps the walk out of the cycle.
-  // The latest is taken over three cycles, one compare a cycle. A pick's own
-  // tail is the latest of all, so it is written into the first and second
-  // stages and into the projection at once, and the stages behind it carry
-  // it on. Between picks the projection lags the line by three cycles,
-  // which only leaves it later than the line.
-  always_ff @(posedge clk or negedge rst_n) begin
-    logic [31:0] tail[MaxPending];
-    if (!rst_n) begin
-      proj_pair[0] <= '0;
-      proj_pair[1] <= '0;
-      proj_line <= '0;
-      proj_tails <= '0;
-      proj_line_next <= '0;
-    end else if (soft_reset || IsCpu) begin
-      proj_pair[0] <= now_ns;
-      proj_pair[1] <= now_ns;
-      proj_line <= now_ns;
-      proj_tails <= now_ns;
-      proj_line_next <= now_ns;
-    end else begin
-      for (int k = 0; k < MaxPending; k++) begin
-        tail[k] = (PendW'(k) < pend_count) ? pend_tail[k] : ct_end;
-      end
-      proj_pair[0] <= take_x ? pick_tail : later_moved(tail[0], tail[1], shift_ns);
-      proj_pair[1] <= later_moved(tail[2], ct_end, shift_ns);
-      proj_line <= (free_valid_q ? free_ns_q : cur_end) + pend_total + shift_ns;
-      proj_tails <= take_x ? pick_tail : later_moved(proj_pair[0], proj_pair[1], shift_ns);
-      proj_line_next <= proj_line + shift_ns;
-    end
-  end
-
-  // A picked frame that cannot have been waiting this long was dropped on
-  // its way, so forget it rather than keep its span
-  assign pend_overdue = pend_count != '0 && $signed(now_ns - pend_start[0] - LongestSpanNs) > 0;
-  assign ct_copy_start = tx_start && ct_due && ct_ahead == '0;
-  assign pend_pop = ((tx_start && !ct_copy_start) || tx_withheld || pend_overdue) &&
-      pend_count != '0;
-
-  // Pending express picks, oldest first
+  // Pending express picks and the projection of the express line
   assign pick_first = ahead_q[winner_x] ? ahead_first_q : first_x_q;
-  assign pick_tail = pick_first + span_q[winner_x] + shift_ns;
 
+  gft_egr_proj #(
+      .CFG          (CFG),
+      .Port         (Port),
+      .PickToWireNs (PickToWireNs),
+      .AheadToWireNs(AheadToWireNs),
+      .GapNs        (GapNs),
+      .MarginNs     (MarginNs),
+      .LongestSpanNs(LongestSpanNs),
+      .gate_t       (gate_t),
+      .ct_claim_t   (ct_claim_t)
+  ) u_proj (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (soft_reset || IsCpu),
+      .now_ns        (now_ns),
+      .shift_ns      (shift_ns),
+      .gate          (gate),
+      .tx_start      (tx_start),
+      .tx_withheld   (tx_withheld),
+      .tx_free_valid (tx_free_valid),
+      .tx_free_ns    (tx_free_ns),
+      .take          (take_x),
+      .take_ahead    (ahead_q[winner_x]),
+      .take_first    (pick_first),
+      .take_span     (span_q[winner_x]),
+      .take_wire     (wire_q[winner_x]),
+      .take_tc       (ClassW'(winner_x)),
+      .ct_claim_valid(ct_claim_valid),
+      .ct_claim      (ct_claim),
+      .ct_release    (ct_release),
+      .check_start   (!pre_on),
+      .proj_free     (proj_free),
+      .pend_count    (pend_count),
+      .cur_armed     (cur_armed),
+      .abort_now     (abort_x),
+      .withhold      (withhold)
+  );
+
+  // Space the picks, and let a claim wait out the cycles that take its end
+  // into the projections and the ranking
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [PendW-1:0] kept;
-    logic [31:0] added;
     if (!rst_n) begin
-      proj_free <= '0;
-      cur_end <= '0;
-      pend_count <= '0;
       hold <= '0;
-      for (int k = 0; k < MaxPending; k++) begin
-        pend_start[k] <= '0;
-        pend_span[k] <= '0;
-        pend_tail[k] <= '0;
-        pend_wire[k] <= '0;
-        pend_tc[k] <= '0;
-      end
-      pend_total <= '0;
-    end else if (soft_reset || IsCpu) begin
-      proj_free <= now_ns;
-      cur_end <= now_ns;
-      pend_count <= '0;
-      pend_total <= '0;
-      hold <= (take_x || take_p) ? HoldW'(HeadCycles + 1) : ((hold != '0) ? hold - 1'b1 : '0);
-    end else begin
-      // Move every projection with the time base at a step, so that the
-      // step changes no wait
-      proj_free <= take_x ? pick_tail : later_moved(proj_tails, proj_line_next, shift_ns);
-
-      // A claim also waits out the cycles that take its end into the
-      // projections and the ranking
-      if (take_x || take_p || ct_claim_valid) begin
-        hold <= HoldW'(HeadCycles + 1);
-      end else if (hold != '0) begin
-        hold <= hold - 1'b1;
-      end
-
-      if (ct_copy_start) begin
-        cur_end <= ct_end + shift_ns;
-      end else if (ct_release) begin
-        cur_end <= now_ns + PickToWireNs + GapNs + shift_ns;
-      end else if (tx_start) begin
-        cur_end <= now_ns + shift_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
-      end else if (tx_withheld) begin
-        cur_end <= now_ns + DropNs + shift_ns;
-      end else begin
-        cur_end <= cur_end + shift_ns;
-      end
-
-      kept = pend_count - PendW'(pend_pop);
-      added = take_x ? span_q[winner_x] : '0;
-      for (int k = 0; k < MaxPending; k++) begin
-        pend_start[k] <= pend_start[k] + shift_ns;
-        pend_tail[k]  <= pend_tail[k] + added + shift_ns;
-      end
-      if (pend_pop) begin
-        for (int k = 0; k < MaxPending - 1; k++) begin
-          pend_start[k] <= pend_start[k+1] + shift_ns;
-          pend_span[k] <= pend_span[k+1];
-          pend_tail[k] <= pend_tail[k+1] + added + shift_ns;
-          pend_wire[k] <= pend_wire[k+1];
-          pend_tc[k] <= pend_tc[k+1];
-        end
-      end
-      if (take_x) begin
-        pend_start[kept] <= pick_first + shift_ns;
-        pend_span[kept] <= span_q[winner_x];
-        pend_tail[kept] <= pick_tail;
-        pend_wire[kept] <= wire_q[winner_x];
-        pend_tc[kept] <= ClassW'(winner_x);
-      end
-      pend_count <= kept + PendW'(take_x);
-      pend_total <= pend_total - (pend_pop ? pend_span[0] : '0) + added;
+    end else if (take_x || take_p || (ct_claim_valid && !soft_reset && !IsCpu)) begin
+      hold <= HoldW'(HeadCycles + 1);
+    end else if (hold != '0) begin
+      hold <= hold - 1'b1;
     end
   end
 
@@ -610,32 +492,6 @@ module gft_egr_sched
     end
   end
 
-  // Track the class and projected last byte of the express frame on the wire
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_armed <= 1'b0;
-      cur_tc <= '0;
-      cur_fin <= '0;
-    end else if (soft_reset || IsCpu) begin
-      cur_armed <= 1'b0;
-    end else begin
-      cur_fin <= cur_fin + shift_ns;
-      if (tx_start && pend_count != '0 && !ct_copy_start) begin
-        cur_armed <= 1'b1;
-        cur_tc <= pend_tc[0];
-        cur_fin <= now_ns + pend_wire[0] + shift_ns;
-      end else if (tx_free_valid || abort_x || ct_copy_start || !precedes(
-              now_ns, cur_fin + GapNs
-          )) begin
-        cur_armed <= 1'b0;
-      end
-    end
-  end
-
-  // End a frame whose gate closes before it can finish
-  assign abort_x = cur_armed && !tx_start && closes_first(
-      gate.open[GateIdxW'(cur_tc)], gate.open_until[cur_tc], cur_fin, now_ns + AbortLeadNs
-  );
   // End the preemptable mPacket on the wire early when its close comes
   // before its last byte, as for an express frame, and a suspended frame at
   // the close
@@ -651,60 +507,12 @@ module gft_egr_sched
     end
   end
 
-  // Hand the next express frame back unsent when, started now, it would no
-  // longer end before its class's gate closes. A cut-through copy due first
-  // is judged by cut-through.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      withhold <= 1'b0;
-    end else begin
-      withhold <= !IsCpu && !soft_reset && pend_count != '0 && !(ct_due && ct_ahead == '0) &&
-          closes_first(gate.open[GateIdxW'(pend_tc[0])], gate.open_until[pend_tc[0]],
-                       now_ns + StartLeadNs + pend_wire[0] + MarginNs,
-                       now_ns + StartLeadNs + pend_wire[0] + MarginNs);
-    end
-  end
-
   // Close of the gate of the preemptable frame in progress, for its resume
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_until_ns <= '0;
     end else begin
       pre_until_ns <= gate.open_until[pre_tc[0]];
-    end
-  end
-
-  // Keep the claimed span of a cut-through copy out of the projections and
-  // tell its Start from those of the stored frames picked before it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ct_end   <= '0;
-      ct_start <= '0;
-      ct_due   <= 1'b0;
-      ct_ahead <= '0;
-    end else if (soft_reset || IsCpu) begin
-      ct_end   <= now_ns;
-      ct_due   <= 1'b0;
-      ct_ahead <= '0;
-    end else begin
-      ct_end   <= ct_end + shift_ns;
-      ct_start <= ct_start + shift_ns;
-      if (ct_claim_valid) begin
-        ct_end   <= later(ct_end, ct_claim.end_ns + GapNs) + shift_ns;
-        ct_start <= ct_claim.start_ns + shift_ns;
-        ct_due   <= 1'b1;
-        ct_ahead <= pend_count - PendW'(pend_pop);
-      end else if (ct_release) begin
-        ct_end <= now_ns + PickToWireNs + GapNs + shift_ns;
-      end
-      if (!ct_claim_valid && ct_due) begin
-        // A copy that has not started well after its start time never will
-        if (ct_copy_start || precedes(ct_start + LongestSpanNs, now_ns)) begin
-          ct_due <= 1'b0;
-        end else if (pend_pop && ct_ahead != '0) begin
-          ct_ahead <= ct_ahead - 1'b1;
-        end
-      end
     end
   end
 
@@ -857,85 +665,6 @@ module gft_egr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_reset |-> !take_x && !take_p && !deq_valid);
 
-  // A pick must reach the wire before it is forgotten
-  pending_started :
-  assert property (@(posedge clk) disable iff (!rst_n) !pend_overdue);
-
-  // Follow the projected first byte of each pending pick
-  logic [31:0] check_first;
-  logic [31:0] check_first_ahead;
-  logic [31:0] check_proj  [MaxPending];
-  always_ff @(posedge clk) begin
-    check_first <= later(proj_free, now_ns + PickToWireNs) + shift_ns;
-    check_first_ahead <= later(proj_free, now_ns + AheadToWireNs) + shift_ns;
-    for (int k = 0; k < MaxPending; k++) check_proj[k] <= check_proj[k] + shift_ns;
-    if (pend_pop) begin
-      for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;
-    end
-    if (take_x) begin
-      check_proj[pend_count-PendW'(pend_pop)] <=
-          (ahead_q[winner_x] ? check_first_ahead : check_first) + shift_ns;
-    end
-  end
-
-  // Walk the pending picks in order, as the registered tails stand in for
-  logic [31:0] check_chain;
-  always_comb begin
-    check_chain = free_valid_q ? free_ns_q : cur_end;
-    for (int k = 0; k < MaxPending; k++) begin
-      if (PendW'(k) < pend_count) check_chain = later(check_chain, pend_start[k]) + pend_span[k];
-    end
-  end
-
-  // Compare the walk with the projection three cycles on, outside steps,
-  // soft resets and the cycles behind a pick, and a pick's tail with the
-  // walk in the next cycle
-  logic [31:0] check_walk[3];
-  logic [2:0] check_quiet;
-  always_ff @(posedge clk) begin
-    check_walk[0] <= later(check_chain, ct_end);
-    check_walk[1] <= check_walk[0];
-    check_walk[2] <= check_walk[1];
-    check_quiet <= {check_quiet[1:0], rst_n && !soft_reset && !IsCpu && !step.apply && !take_x};
-  end
-
-  chain_matches_walk :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || step.apply)
-      check_quiet == '1 |-> proj_free == check_walk[2]);
-
-  pick_tail_is_latest :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || step.apply)
-      take_x && !step.apply |=> proj_free == later(check_chain, ct_end));
-
-  // The MAC is free again within the drop time after a hand-back
-  int unsigned drop_age;
-  always_ff @(posedge clk) begin
-    if (!rst_n || tx_free_valid) drop_age <= 0;
-    else if (tx_withheld || drop_age != 0) drop_age <= drop_age + 1;
-  end
-
-  drop_within_lead :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
-      drop_age <= DropCycles)
-  else $error("gft_egr_sched %0d: MAC still dropping %0d cycles after a hand-back", Port, drop_age);
-
-  // The guard band holds only while the port starts no later than projected
-  start_by_projection :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || pre_on)
-      tx_start && pend_count != '0 |-> $signed(
-      now_ns - check_proj[0]
-  ) <= 0)
-  else
-    $error(
-        "gft_egr_sched %0d: start at %0d ns after the projected %0d ns",
-        Port,
-        $sampled(
-            now_ns
-        ),
-        $sampled(
-            check_proj[0]
-        )
-    );
 `endif
 
 endmodule

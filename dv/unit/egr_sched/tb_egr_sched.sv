@@ -1608,7 +1608,7 @@ module tb_egr_sched;
           "cut-through: stored frame picked %0d ns before the copy's end",
           longint'(claim_end - ct_pick_lin)
           ));
-    check(!u_ct.ct_due && u_ct.pend_count == 1, "cut-through: copy Start told from the picks");
+    check(!u_ct.u_proj.ct_due && u_ct.pend_count == 1, "cut-through: copy Start told from the picks");
     @(negedge clk);
     ct_start = 1'b1;
     @(negedge clk);

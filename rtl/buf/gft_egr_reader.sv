@@ -468,7 +468,14 @@ module gft_egr_reader
   logic [1:0] data_rd;
 
   assign data_valid = (data_count != '0);
-  assign data_beat  = data_ring[data_rd];
+
+  // Select the head by a loop, because the depth is not a power of two
+  always_comb begin
+    data_beat = '0;
+    for (int unsigned index = 0; index < DataDepth; index++) begin
+      if (32'(data_rd) == index) data_beat = data_ring[index];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,7 +494,9 @@ module gft_egr_reader
   end
 
   always_ff @(posedge clk) begin
-    if (data_push) data_ring[data_wr] <= rd_data;
+    for (int unsigned index = 0; index < DataDepth; index++) begin
+      if (data_push && 32'(data_wr) == index) data_ring[index] <= rd_data;
+    end
   end
 
   // ---------------------------------------------------------------------

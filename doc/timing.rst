@@ -146,7 +146,11 @@ figure.
      - 3.04
      - 1.40
    * - ``gft_egr_sched``
-     - 0.08
+     - 0.04
+     - Not run
+     - Not run
+   * - ``gft_egr_sched``, before the pipelined projection
+     - 0.24
      - 0.007
      - 0.008
    * - ``gft_frame_editor``
@@ -247,6 +251,35 @@ runs beside the longer update. Only the large build of ``gft_frer`` was
 measured again, at 11.5 ns and at 12.5 ns (0.14 ns after the change and
 0.16 ns before it, both with the spare time spent on area), and the other
 figures of the table are from earlier runs.
+
+The scheduler's projected free time took the latest of five times in three
+compare and select levels behind the pending pick count, and then added the
+step, in one cycle. Its fit checks added the wire time to the latest of two
+or three times before comparing with the gate's close, and the shaper
+multiplied the idle slope by 25 in front of four 38-bit sums and compares.
+The projection now takes three cycles with one compare a cycle, each fit
+check is one three-input sum against the close, and the shaper registers
+the slope's increment and forms every sum and compare from the credit at
+once. The default row of ``gft_egr_sched`` before the change is from the
+same design with the early end of a handed-back frame, and the small and
+large figures of that row from earlier runs. ``make synth-one
+SYNTH_TOP=gft_egr_sched CFG=GftCfgDefault`` gave these figures, the unit
+with its shaper and projection:
+
+==========================  ===============  ===============
+Figure                      Before           After
+==========================  ===============  ===============
+Cells (registers)           23,982 (1,830)   25,922 (2,142)
+Slack at 12.5 ns            0.24 ns          0.04 ns
+Spare for a speed build     3.46 ns          3.99 ns
+Latest path                 ``now`` to       ``now`` to
+                            ``cur_fin``      ``window_p_q``
+==========================  ===============  ===============
+
+The slack at 12.5 ns is what is left after synthesis spent the rest on
+area, so the spare time of a build for speed is the figure that shows the
+shorter logic. Both latest paths start at a unit input with its 2.5 ns
+input delay. The whole switch was not synthesized again after the change.
 
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not

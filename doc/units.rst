@@ -316,6 +316,21 @@ Transmit path
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
   input, because it comes from the MAC's encoder state.
 
+``gft_egr_proj`` (inside ``gft_egr_sched``)
+  Keeps up to three express picks that have not started, the projected
+  free time of the express line, the express frame on the wire and the
+  cut-through claim of the express context. It takes each express pick
+  (``take`` with its first byte, span, wire time and class), the MAC's line
+  state and the claims, and gives the scheduler ``proj_free``,
+  ``pend_count``, ``cur_armed``, the early end of the frame on the wire
+  (``abort_now``) and the hand-back (``withhold``). The projection takes
+  three cycles, and a pick writes its own tail into every stage at once, so
+  it is exact from the cycle after the pick. Between picks it lags the
+  line by three cycles, which leaves it later than the line. Its checks
+  compare the projection with a walk of the picks in order, hold every
+  Start to its projection on a port without ``PREEMPT_EN`` and bound the
+  MAC's drop after a hand-back.
+
 ``gft_frame_editor``
   Transmit streams with ``valid``/``ready``. The output carries the frame
   length after the edits, FCS excluded, as ``out_len`` with the first word.

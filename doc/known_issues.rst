@@ -26,8 +26,8 @@ Features not complete
   were made from the RTL of commit ``e46a9db``, and the first 28 from
   earlier RTL of this release. A unit whose RTL changed after its layout
   has not been laid out or proved again.
-* ``make elab`` passes with 17 waived warnings in the frame replication,
-  cut-through, forwarding, stream policing and egress reader units. Each is
+* ``make elab`` passes with 16 waived warnings in the frame replication,
+  cut-through, forwarding and stream policing units. Each is
   a read whose index can pass the end of an array whose depth is not a power
   of two, where simulation gives an unknown value and the netlist any value.
   These reads have not yet been rewritten as loop selects.
@@ -69,8 +69,14 @@ Targets missed
   projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384
   lone frames start in a later window than the one they fit in (249 before
   the read-ahead), the largest delay from fit to start inside one window is
-  600 ns, and every frame that the model reports late is preemptable. The
-  3- and 8-port builds start every such frame within 288 ns and 400 ns.
+  600 ns, every frame that the model reports late is preemptable, and the
+  idle-port start is judged for 383 of the 384 frames. The first two
+  figures are the same after this release's pipelined projection and early
+  end of a handed-back frame. A read-ahead of the preemptable head was reviewed and
+  not built, because it would hold the express reader's row request behind
+  it in the port's read share (Design review, Preemptable read-ahead
+  review). The 3- and 8-port builds start every such frame within 288 ns
+  and 400 ns.
   The shorter projection holds only while the first beat carries every
   byte the frame editor needs before its Start. On the 3-port build, whose
   beat is 16 bytes, the start came up to two cycles after it, so that build
@@ -101,6 +107,11 @@ Targets missed
   In the same run the guard band's bounds, from the main tracker's state,
   are the latest endpoints of the gate engines, 20 of the 200 latest of
   the whole switch, with about 1.6 ns more slack than the latest path.
+* The scheduler's projection, its fit checks and the shaper's credit were
+  pipelined after the last whole-switch synthesis, which named the
+  projection of port 2 as the latest path. The whole switch was not
+  synthesized again, so its slack after the change is not known. The
+  scheduler alone is in Timing.
 
 Open faults
 -----------
@@ -173,6 +184,12 @@ Open faults
   class 7, whose gate is open in every entry of both lists, never leave
   (``make top TEST=gate_ext_below_cycle``). With an extension of 2,000 ns
   all 80 frames of the test leave. The cause was not analysed.
+* The express reader closes a frame that the MAC has ended only while no
+  frame before it waits to be settled, which is when the oldest end it
+  holds belongs to the frame being sent. A frame ended while an earlier
+  frame still waits, for a release slot or because a resend is held, is
+  sent to its end and dropped by the MAC at one word a cycle, as before.
+  Found by reasoning, with no test.
 
 Verification gaps
 -----------------
@@ -265,3 +282,6 @@ Verification gaps
   slow. The model's check of a swap time allows 1 ns after a rate change,
   because the testbench takes a new increment after its register access
   ends while the design takes it inside the access.
+* The bound of 26 cycles on the MAC's drop after a hand-back, which the
+  scheduler adds to the line's free time, rests on the assertion
+  ``drop_within_lead`` in the tests that ran, not on a proof.

@@ -229,7 +229,7 @@ Buffer
   read.
   With ``EndEarly`` also set (the express reader of a port), a cut end
   reported while the frame is still being sent closes the frame at once
-  with an empty bad last word (``eof`` with ``keep`` all ones, data 0 and
+  with a bad last word of zeros (``eof`` with ``keep`` all ones and
   ``bad`` set). The reader stops reading the frame, drops its beats still
   in the ring or on their way, and keeps it for a resend as above. The MAC
   reports such an end only while it drops the rest of the frame, at a

@@ -528,7 +528,7 @@ module gft_egr_reader
   logic result_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // End the frame being sent with an empty bad word once the MAC reports it
+  // End the frame being sent with a bad word of zeros once the MAC reports it
   // ended, which it does only while it drops the rest of the frame, so that
   // the drop ends within the words already past the reader
   assign end_early = EndEarly && KeepToEnd && !flushing && !soft_reset && result_valid &&

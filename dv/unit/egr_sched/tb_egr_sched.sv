@@ -430,8 +430,8 @@ module tb_egr_sched;
   end
 
   // Reader model: a bounded fetch delay, then one word a cycle. A frame
-  // that the MAC hands back while it is being read is closed with an empty
-  // bad word, as the reader does, one cycle later than the reader.
+  // that the MAC hands back while it is being read is closed with a
+  // bad word of zeros, as the reader does, one cycle later than the reader.
   int unsigned read_pos = 0;
   byte unsigned read_bytes[$];
   bit cut_pending = 1'b0;

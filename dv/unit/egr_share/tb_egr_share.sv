@@ -376,7 +376,7 @@ module tb_egr_share;
           end
           // Rows are never bad here, so a bad last word is the reader's own
           if (early_pending && out[c].eof && out[c].bad) begin
-            // A frame ended early closes with an empty bad word
+            // A frame ended early closes with a bad word of zeros
             check(out[c].bad && out[c].keep == 4'b1111 && !out[c].sof, $sformatf(
                   "context %0d frame %0d ends early with a bad word", c, p.frame));
             early_short++;

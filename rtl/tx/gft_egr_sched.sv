@@ -12,6 +12,10 @@ module gft_egr_sched
     // A first beat under 32 bytes leaves the editor waiting for the second
     // one on the wheel, so such builds keep the full delay.
     parameter int unsigned AheadToWireCycles = (gft_beat_bits(CFG) >= 256) ? 14 : PickToWireCycles,
+    // A preemptable head read ahead passes the preemptable editor and the
+    // fragmenter on its way, which take two cycles more
+    parameter int unsigned PreAheadToWireCycles =
+        (gft_beat_bits(CFG) >= 256) ? 16 : PickToWireCycles,
     parameter int unsigned PickLeadCycles = 24,
     parameter int unsigned HeadCycles = 3,
     parameter type qhead_t = gft_qhead_t,
@@ -47,6 +51,9 @@ module gft_egr_sched
     output logic                       ahead_valid,
     output logic          [ CellW-1:0] ahead_frame,
     input  logic                       ahead_ready,
+    output logic                       pre_ahead_valid,
+    output logic          [ CellW-1:0] pre_ahead_frame,
+    input  logic                       pre_ahead_ready,
     output logic                       pre_pick_valid,
     input  logic                       pre_pick_ready,
     output pick_t                      pre_pick,
@@ -76,6 +83,7 @@ module gft_egr_sched
   // One extra cycle covers the eligibility register ahead of the pick
   localparam logic [31:0] PickToWireNs = 32'(((PickToWireCycles + 1) * 25 + 1) / 2);
   localparam logic [31:0] AheadToWireNs = 32'(((AheadToWireCycles + 1) * 25 + 1) / 2);
+  localparam logic [31:0] PreAheadToWireNs = 32'(((PreAheadToWireCycles + 1) * 25 + 1) / 2);
   localparam logic [31:0] WindowNs = 32'(((PickToWireCycles + PickLeadCycles) * 25 + 1) / 2);
   localparam logic [31:0] MarginNs = 32'd25;
   localparam logic [31:0] SlotSlackNs = 32'd64;
@@ -136,6 +144,9 @@ module gft_egr_sched
   logic [31:0] ahead_first_q;
   logic [NumClasses-1:0] ahead_q;
   logic [ClassW-1:0] ahead_tc;
+  logic [31:0] pre_ahead_first_q;
+  logic [NumClasses-1:0] pre_ahead_q;
+  logic [ClassW-1:0] pre_ahead_tc;
   logic [IndexW-1:0] winner_x;
   logic [IndexW-1:0] winner_p;
   logic take_x;
@@ -237,7 +248,10 @@ module gft_egr_sched
     logic [31:0] pre_line;
     logic [31:0] reach;
     logic [31:0] reach_ahead;
+    logic [31:0] reach_pre_ahead;
     logic use_ahead;
+    logic use_pre_ahead;
+    logic fits_reach_pre_ahead;
     logic [LenW:0] edited;
     logic [31:0] wire_ns;
     logic [31:0] fit_ns;
@@ -259,6 +273,8 @@ module gft_egr_sched
       first_x_q <= '0;
       ahead_first_q <= '0;
       ahead_q <= '0;
+      pre_ahead_first_q <= '0;
+      pre_ahead_q <= '0;
       pre_first_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         span_q[c]   <= '0;
@@ -274,9 +290,11 @@ module gft_egr_sched
       pre_line = pre_active_q ? pre_gap_q : proj_free;
       reach = now_ns + PickToWireNs;
       reach_ahead = now_ns + AheadToWireNs;
+      reach_pre_ahead = now_ns + PreAheadToWireNs;
       first_x_q <= latest_moved(reach, proj_free, pre_line, shift_ns);
       ahead_first_q <= latest_moved(reach_ahead, proj_free, pre_line, shift_ns);
       pre_first_q <= latest_moved(reach, proj_free, pre_end, shift_ns);
+      pre_ahead_first_q <= latest_moved(reach_pre_ahead, proj_free, pre_end, shift_ns);
       window_x_q <= IsCpu || ends_by(now_ns, proj_free, -WindowNs);
       window_p_q <= pre_on && ends_by(now_ns, proj_free, -WindowNs) && ends_by(now_ns, pre_end, -WindowNs);
       for (int c = 0; c < NumClasses; c++) begin
@@ -292,14 +310,18 @@ module gft_egr_sched
         // The head read ahead has the shorter path to the wire
         use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && !use_held &&
             qhead[c].entry.frame == ahead_frame;
+        use_pre_ahead = pre_ahead_valid && pre_ahead_ready && pre_ahead_tc == ClassW'(c) &&
+            !use_held && qhead[c].entry.frame == pre_ahead_frame;
         fits_reach = ends_by(gate.open_until[c], now_ns, fit_ns + PickToWireNs);
         fits_reach_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + AheadToWireNs);
+        fits_reach_pre_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + PreAheadToWireNs);
         fits_proj = ends_by(gate.open_until[c], proj_free, fit_ns);
         fits_line_x = !pre_active_q || ends_by(gate.open_until[c], pre_gap_q, fit_ns);
         fits_pre_end = ends_by(gate.open_until[c], pre_end, fit_ns);
         fits_x = IsCpu || ((use_ahead ? fits_reach_ahead : fits_reach) && fits_proj && fits_line_x);
-        fits_p = fits_reach && fits_proj && fits_pre_end;
+        fits_p = (use_pre_ahead ? fits_reach_pre_ahead : fits_reach) && fits_proj && fits_pre_end;
         ahead_q[c] <= use_ahead;
+        pre_ahead_q[c] <= use_pre_ahead;
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && fits_x;
@@ -350,6 +372,40 @@ module gft_egr_sched
           (!pre_on || (pre_count == '0 && !pre_active_q && !take_p));
       ahead_tc <= any_now ? tc_now : tc_head;
       ahead_frame <= qhead[IndexW'(any_now ? tc_now : tc_head)].entry.frame;
+    end
+  end
+
+  // Name the preemptable head for the preemptable reader the same way, while
+  // the preemptable context is idle. Its reads never delay the express
+  // reader, whose requests go first in the port's read share.
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic any_now;
+    logic any_head;
+    logic [ClassW-1:0] tc_now;
+    logic [ClassW-1:0] tc_head;
+    if (!rst_n) begin
+      pre_ahead_valid <= 1'b0;
+      pre_ahead_frame <= '0;
+      pre_ahead_tc <= '0;
+    end else begin
+      any_now = 1'b0;
+      any_head = 1'b0;
+      tc_now = '0;
+      tc_head = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if (qhead[c].valid && !held_classes[c] && !express_classes[c]) begin
+          any_head = 1'b1;
+          tc_head  = ClassW'(c);
+          if (gate.open[c] && credit_ok[c] && !gate.hold) begin
+            any_now = 1'b1;
+            tc_now  = ClassW'(c);
+          end
+        end
+      end
+      pre_ahead_valid <= !IsCpu && !soft_reset && pre_on && any_head && pre_count == '0 &&
+          !pre_active_q && !take_p;
+      pre_ahead_tc <= any_now ? tc_now : tc_head;
+      pre_ahead_frame <= qhead[IndexW'(any_now ? tc_now : tc_head)].entry.frame;
     end
   end
 
@@ -471,7 +527,8 @@ module gft_egr_sched
     end else begin
       pre_end <= pre_end + shift_ns;
       if (take_p) begin
-        pre_end <= pre_first_q + span_q[winner_p] + shift_ns;
+        pre_end <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) + span_q[winner_p] +
+            shift_ns;
       end else if (pre_done && pre_count == 2'd1) begin
         // The last preemptable frame has ended, whole or early, so the
         // context is free now and not at its projected end

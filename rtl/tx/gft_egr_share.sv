@@ -54,10 +54,10 @@ module gft_egr_share
     input  logic             ref_dec_ready
 );
 
-  // Pick a context, express first, and keep a request that waits for its
-  // grant until it is taken
-  logic ft_lock_valid;
-  logic ft_lock;
+  // Pick a context, express first, and keep a chain or release request that
+  // waits for its grant until it is taken. A waiting preemptable row request
+  // gives way to an express one, so that a preemptable read-ahead never
+  // holds up an express pick.
   logic ft_sel;
   logic nx_lock_valid;
   logic nx_lock;
@@ -67,7 +67,7 @@ module gft_egr_share
   logic dec_sel;
   logic rd_sel;
 
-  assign ft_sel  = ft_lock_valid ? ft_lock : !ctx_ft_rd_valid[0];
+  assign ft_sel  = !ctx_ft_rd_valid[0];
   assign nx_sel  = nx_lock_valid ? nx_lock : !ctx_nx_rd_valid[0];
   assign dec_sel = dec_lock_valid ? dec_lock : !ctx_ref_dec_valid[0];
 
@@ -133,15 +133,11 @@ module gft_egr_share
   // Hold each waiting request on its context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ft_lock_valid <= 1'b0;
-      ft_lock <= 1'b0;
       nx_lock_valid <= 1'b0;
       nx_lock <= 1'b0;
       dec_lock_valid <= 1'b0;
       dec_lock <= 1'b0;
     end else begin
-      ft_lock_valid <= ft_rd_valid && !ft_rd_ready;
-      ft_lock <= ft_sel;
       nx_lock_valid <= nx_rd_valid && !nx_rd_ready;
       nx_lock <= nx_sel;
       dec_lock_valid <= ref_dec_valid && !ref_dec_ready;

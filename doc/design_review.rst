@@ -437,14 +437,13 @@ Preemptable read-ahead review
 
 A read-ahead of the preemptable head, to bring a lone preemptable frame on
 the 16-port build within the 400 ns of Guard band, was reviewed from the
-specification and the design note before any RTL was written. The note
+specification and the design note before its RTL was written. The note
 named the head of the highest preemptable class that can go now, projected
 a pick of it with the short delay, and projected an express pick one wheel
 turn later while a preemptable read-ahead request waits for its grant in
 the port's read share. The review found that this moves the long
-projection onto express frames, so the change was not built in this
-release, and ``guard_tight`` on the 16-port build stays a listed known
-issue.
+projection onto express frames, so the built design gives the express
+reader's row requests priority in the read share instead.
 
 .. list-table::
    :header-rows: 1
@@ -459,37 +458,41 @@ issue.
      - High
      - A 200-byte express frame queued behind a closed gate on an idle
        16-port port, while the preemptable reader reads a class 0 head
-       ahead. When the express gate opens, its pick is projected 587.5 ns
-       out and can start about 200 ns past the idle-port check, or miss a
-       tight window.
-     - Not built. The express reader's requests must go ahead of a
-       preemptable read-ahead in the port's read share, so that the express
-       projection stays whole.
-     - ``pe_ahead_express_open``, not yet written on this branch.
+       ahead. When the express gate opens, its pick would be projected
+       587.5 ns out and could start about 200 ns past the idle-port check,
+       or miss a tight window.
+     - A waiting preemptable row request gives way to an express one in the
+       port's read share, and beat requests already go express first, so
+       the express projection is unchanged.
+     - ``pe_ahead_express_open`` on the verifier's branch, not run on this
+       branch.
    * - PRA-02
      - High
      - A preemptable frame abandoned at its close is held ahead of a second
-       frame of its class. A read-ahead of the queue head holds the second
-       frame's first beat when the held frame is picked.
-     - Not built. The read-ahead must name the held frame when one is held.
+       frame of its class. A read-ahead of the queue head would hold the
+       second frame's first beat when the held frame is picked.
+     - A class that holds a resend is not read ahead, as in the express
+       context, and a pick of any other frame ends a read-ahead.
      - ``make top TEST=pe_resume_fit``, ``pe_reset_resend``,
        ``pe_swap_on_wire`` and ``pe_swap_suspended``.
    * - PRA-03
      - Medium
      - ``PREEMPT_EN`` is cleared while a preemptable head is read ahead, and
        the frame is then picked as an express frame.
-     - Not built. The preemptable read-ahead must end at the write.
+     - The head is named only while ``PREEMPT_EN`` is set, and the reader
+       ends its read-ahead when the name goes.
      - None yet.
    * - PRA-04
      - Low
      - Hold is set while a preemptable head is read ahead.
-     - Not built. No pick is made under hold, so the read-ahead is harmless
-       while the pick waits.
+     - No change. No preemptable frame is picked under hold, so the
+       read-ahead only waits.
      - ``make top TEST=pe_hold_release``.
    * - PRA-05
      - Medium
      - Both read-aheads and the reads of an express frame at line rate share
        one access per bank per wheel turn on the 16-port build.
-     - Not built. The RAM access budget must show that both read-aheads
-       fit.
+     - The preemptable read-ahead runs only while the preemptable context
+       is idle, and its beat takes a slot only when the express reader does
+       not ask for that bank.
      - ``make top TEST=line_rate_b2b CFG=GftCfgLarge``, ``pe_line_rate``.

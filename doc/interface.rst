@@ -848,8 +848,19 @@ reaches the wire within 15 cycles (187.5 ns), and its P is taken with that
 delay. The first beat of the 3-port build holds only 16 bytes, too few for
 the frame editor to start, so there P keeps the full delay from pick to
 wire (23 cycles, 287.5 ns). A port with ``PREEMPT_EN``
-set reads a head ahead only while no preemptable frame is picked or in
-progress. For verification this gives two checks:
+set reads an express head ahead only while no preemptable frame is picked
+or in progress.
+
+In the same way, while no preemptable frame is picked or in progress on a
+port with ``PREEMPT_EN`` set, its preemptable reader reads ahead the head
+frame of the highest preemptable class that can go now (its gate open and
+hold clear), or else of the highest preemptable class that has a frame. On
+the 8- and 16-port builds a pick of that frame reaches the wire within 17
+cycles (212.5 ns), and its P is taken with that delay. The 3-port build
+keeps the full delay for it, as for an express frame. A class that holds a
+resend is not read ahead in either context. The express reader's row reads
+go ahead of the preemptable reader's, so a read-ahead of the preemptable
+head never delays an express pick. For verification this gives two checks:
 
 * no byte of a frame is on the wire after its gate has closed,
 * on an idle port, the head frame of the highest class that has one starts

@@ -55,33 +55,27 @@ Targets missed
   build, and the merged design of this release was not synthesized whole.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
-  there for a pick whose head was not read ahead, and the guard band is
-  more pessimistic than the specification allows. Two changes were tried.
-  The first projected each express pick from its own wait for the port's
-  wheel slot and was withdrawn, because the transmit start then came up to
-  three cycles after the projection in five top-level tests. The second,
-  which is in this release, has the express reader of an idle port read
-  ahead the row and first beat of the head it expects, which brings that
-  head's projection down to 187.5 ns on the 8- and 16-port builds. A frame
+  there for a pick whose head was not read ahead. Each context's reader
+  now reads ahead the row and first beat of the head it expects, which
+  brings the projection of that head down to 187.5 ns for an express frame
+  and 212.5 ns for a preemptable frame on the 8- and 16-port builds. A frame
   that becomes the head while its gate is already open, a head of a class
-  other than the one read ahead, a preemptable frame, and an express frame
-  while a preemptable one is picked or in progress still get the longer
-  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384
-  lone frames start in a later window than the one they fit in (249 before
-  the read-ahead), the largest delay from fit to start inside one window is
-  600 ns, every frame that the model reports late is preemptable, and the
-  idle-port start is judged for 383 of the 384 frames. The first two
-  figures are the same after this release's pipelined projection and early
-  end of a handed-back frame. A read-ahead of the preemptable head was reviewed and
-  not built, because it would hold the express reader's row request behind
-  it in the port's read share (Design review, Preemptable read-ahead
-  review). The 3- and 8-port builds start every such frame within 288 ns
-  and 400 ns.
+  other than the one read ahead, a resend, and an express frame while a
+  preemptable one is picked or in progress still get the longer
+  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
+  the 384 lone frames now starts in the window in which it fits, within
+  175 ns of the first cycle in which it fits (116 frames went to a later
+  window, and the largest delay inside a window was 600 ns, with only the
+  express head read ahead). The test still fails one check, because the
+  model judges the idle-port start for 383 of the 384 frames. It judged the
+  same 383 before the change, and the cause was not analysed. The 3- and
+  8-port builds start every such frame within 238 ns and 175 ns.
   The shorter projection holds only while the first beat carries every
   byte the frame editor needs before its Start. On the 3-port build, whose
   beat is 16 bytes, the start came up to two cycles after it, so that build
-  keeps the full delay. On the 8-port build (32-byte beats) this rests on
-  the tests that ran, not on a proof.
+  keeps the full delay. On the 8- and 16-port builds this rests on the tests
+  that ran, not on a proof, and no assertion compares the Start of a
+  preemptable frame with its projection.
 * The test command of continuous integration aims at half an hour. The
   last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core
   machine, shared with a synthesis run, of which ``make coverage`` took 14

@@ -146,7 +146,7 @@ figure.
      - 3.04
      - 1.40
    * - ``gft_egr_sched``
-     - 0.04
+     - 0.06
      - Not run
      - Not run
    * - ``gft_egr_sched``, before the pipelined projection
@@ -264,21 +264,22 @@ once. The default row of ``gft_egr_sched`` before the change is from the
 same design with the early end of a handed-back frame, and the small and
 large figures of that row from earlier runs. ``make synth-one
 SYNTH_TOP=gft_egr_sched CFG=GftCfgDefault`` gave these figures, the unit
-with its shaper and projection:
+with its shaper and projection. The last column adds the naming of the
+preemptable head for its read-ahead and its ranking.
 
-==========================  ===============  ===============
-Figure                      Before           After
-==========================  ===============  ===============
-Cells (registers)           23,982 (1,830)   25,922 (2,142)
-Slack at 12.5 ns            0.24 ns          0.04 ns
-Spare for a speed build     3.46 ns          3.99 ns
-Latest path                 ``now`` to       ``now`` to
-                            ``cur_fin``      ``window_p_q``
-==========================  ===============  ===============
+==========================  ===============  ===============  ===================
+Figure                      Before           Pipelined        With the read-ahead
+==========================  ===============  ===============  ===================
+Cells (registers)           23,982 (1,830)   25,922 (2,142)   27,174 (2,196)
+Slack at 12.5 ns            0.24 ns          0.04 ns          0.06 ns
+Spare for a speed build     3.46 ns          3.99 ns          3.82 ns
+Latest path                 ``now`` to       ``now`` to       ``step`` to
+                            ``cur_fin``      ``window_p_q``   ``pend_start``
+==========================  ===============  ===============  ===================
 
 The slack at 12.5 ns is what is left after synthesis spent the rest on
 area, so the spare time of a build for speed is the figure that shows the
-shorter logic. Both latest paths start at a unit input with its 2.5 ns
+shorter logic. Every latest path starts at a unit input with its 2.5 ns
 input delay. The whole switch was not synthesized again after the change.
 
 Every unit meets the clock in all three builds. The APB side of

@@ -241,10 +241,12 @@ Buffer
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one
   set of frame table, chain, beat and release ports (``ctx_*``, index 0
-  express). The express context wins each cycle, except that a row, chain or
+  express). The express context wins each cycle, except that a chain or
   release request already waiting for its grant keeps it, and that a beat
   request for the bank that reads in this cycle goes ahead of one for the
-  other bank. The unit counts the access wheel from reset as the packet
+  other bank. A preemptable row request that waits gives way to an express
+  one, so that a read-ahead of the preemptable head never holds up an
+  express pick. The unit counts the access wheel from reset as the packet
   memory does. Answers return in request order and are routed back by a
   queue of context bits.
 
@@ -268,6 +270,10 @@ Transmit path
                                      progress
   ``ahead_ready``         in         The named head's row and first beat are held, so its
                                      pick is projected with the shorter delay
+  ``pre_ahead_valid,``    out        Head for the preemptable reader to read ahead, only
+  ``pre_ahead_frame``                with ``PREEMPT_EN`` set and while no preemptable frame
+                                     is picked or in progress
+  ``pre_ahead_ready``     in         As ``ahead_ready``, for the preemptable head
   ``pre_pick_valid,``     out        Preemptable pick, offered only while ``pre_pick_ready``
   ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
                                      clear

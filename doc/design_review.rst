@@ -471,8 +471,8 @@ reader's row requests priority in the read share instead.
      - A preemptable frame abandoned at its close is held ahead of a second
        frame of its class. A read-ahead of the queue head would hold the
        second frame's first beat when the held frame is picked.
-     - A class that holds a resend is not read ahead, as in the express
-       context, and a pick of any other frame ends a read-ahead.
+     - The held frame is named for the read-ahead in place of the head of
+       its class, and a pick of any other frame ends a read-ahead.
      - ``make top TEST=pe_resume_fit``, ``pe_reset_resend``,
        ``pe_swap_on_wire`` and ``pe_swap_suspended``.
    * - PRA-03

@@ -857,8 +857,10 @@ frame of the highest preemptable class that can go now (its gate open and
 hold clear), or else of the highest preemptable class that has a frame. On
 the 8- and 16-port builds a pick of that frame reaches the wire within 17
 cycles (212.5 ns), and its P is taken with that delay. The 3-port build
-keeps the full delay for it, as for an express frame. A class that holds a
-resend is not read ahead in either context. The express reader's row reads
+keeps the full delay for it, as for an express frame. A preemptable
+resend held by the scheduler is read ahead in place of the head of its
+class, and an express class that holds a resend is not read ahead. The
+express reader's row reads
 go ahead of the preemptable reader's, so a read-ahead of the preemptable
 head never delays an express pick. For verification this gives two checks:
 

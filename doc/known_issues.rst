@@ -60,8 +60,8 @@ Targets missed
   brings the projection of that head down to 187.5 ns for an express frame
   and 212.5 ns for a preemptable frame on the 8- and 16-port builds. A frame
   that becomes the head while its gate is already open, a head of a class
-  other than the one read ahead, a resend, and an express frame while a
-  preemptable one is picked or in progress still get the longer
+  other than the one read ahead, an express resend, and an express frame
+  while a preemptable one is picked or in progress still get the longer
   projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
   the 384 lone frames now starts in the window in which it fits, within
   175 ns of the first cycle in which it fits (116 frames went to a later
@@ -279,3 +279,8 @@ Verification gaps
 * The bound of 26 cycles on the MAC's drop after a hand-back, which the
   scheduler adds to the line's free time, rests on the assertion
   ``drop_within_lead`` in the tests that ran, not on a proof.
+* The read-ahead of the preemptable head is checked only by the top-level
+  tests (``guard_tight`` on the three builds and the ``pe_*`` tests). The
+  scheduler unit test ties its ready input low, and no unit test drives the
+  preemptable reader's read-ahead against express row requests in the
+  read share.

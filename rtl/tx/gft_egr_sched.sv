@@ -311,7 +311,8 @@ module gft_egr_sched
         use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && !use_held &&
             qhead[c].entry.frame == ahead_frame;
         use_pre_ahead = pre_ahead_valid && pre_ahead_ready && pre_ahead_tc == ClassW'(c) &&
-            !use_held && qhead[c].entry.frame == pre_ahead_frame;
+            (use_held ? (held_slot && held_pick[1].frame == pre_ahead_frame) :
+                        qhead[c].entry.frame == pre_ahead_frame);
         fits_reach = ends_by(gate.open_until[c], now_ns, fit_ns + PickToWireNs);
         fits_reach_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + AheadToWireNs);
         fits_reach_pre_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + PreAheadToWireNs);
@@ -376,13 +377,16 @@ module gft_egr_sched
   end
 
   // Name the preemptable head for the preemptable reader the same way, while
-  // the preemptable context is idle. Its reads never delay the express
-  // reader, whose requests go first in the port's read share.
+  // the preemptable context is idle, with a held preemptable resend standing
+  // for the head of its class. Its reads never delay the express reader,
+  // whose requests go first in the port's read share.
   always_ff @(posedge clk or negedge rst_n) begin
     logic any_now;
     logic any_head;
     logic [ClassW-1:0] tc_now;
     logic [ClassW-1:0] tc_head;
+    logic held_here;
+    logic [CellW-1:0] frame_of[NumClasses];
     if (!rst_n) begin
       pre_ahead_valid <= 1'b0;
       pre_ahead_frame <= '0;
@@ -393,7 +397,10 @@ module gft_egr_sched
       tc_now = '0;
       tc_head = '0;
       for (int c = 0; c < NumClasses; c++) begin
-        if (qhead[c].valid && !held_classes[c] && !express_classes[c]) begin
+        held_here = held_valid[1] && held_pick[1].tc == ClassW'(c);
+        frame_of[c] = held_here ? held_pick[1].frame : qhead[c].entry.frame;
+        if ((qhead[c].valid || held_here) && !(held_valid[0] && held_pick[0].tc == ClassW'(c)) &&
+            !express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
           if (gate.open[c] && credit_ok[c] && !gate.hold) begin
@@ -403,9 +410,9 @@ module gft_egr_sched
         end
       end
       pre_ahead_valid <= !IsCpu && !soft_reset && pre_on && any_head && pre_count == '0 &&
-          !pre_active_q && !take_p;
+          !pre_active_q && !take_p && !resend_take && !(|held_clear);
       pre_ahead_tc <= any_now ? tc_now : tc_head;
-      pre_ahead_frame <= qhead[IndexW'(any_now ? tc_now : tc_head)].entry.frame;
+      pre_ahead_frame <= frame_of[IndexW'(any_now ? tc_now : tc_head)];
     end
   end
 

@@ -876,8 +876,21 @@ reaches the wire within 15 cycles (187.5 ns), and its P is taken with that
 delay. The first beat of the 3-port build holds only 16 bytes, too few for
 the frame editor to start, so there P keeps the full delay from pick to
 wire (23 cycles, 287.5 ns). A port with ``PREEMPT_EN``
-set reads a head ahead only while no preemptable frame is picked or in
-progress. For verification this gives two checks:
+set reads an express head ahead only while no preemptable frame is picked
+or in progress.
+
+In the same way, while no preemptable frame is picked or in progress on a
+port with ``PREEMPT_EN`` set, its preemptable reader reads ahead the head
+frame of the highest preemptable class that can go now (its gate open and
+hold clear), or else of the highest preemptable class that has a frame. On
+the 8- and 16-port builds a pick of that frame reaches the wire within 17
+cycles (212.5 ns), and its P is taken with that delay. The 3-port build
+keeps the full delay for it, as for an express frame. A preemptable
+resend held by the scheduler is read ahead in place of the head of its
+class, and an express class that holds a resend is not read ahead. The
+express reader's row reads
+go ahead of the preemptable reader's, so a read-ahead of the preemptable
+head never delays an express pick. For verification this gives two checks:
 
 * no byte of a frame is on the wire after its gate has closed,
 * on an idle port, the head frame of the highest class that has one starts
@@ -997,7 +1010,9 @@ in the cycle before its Start, by the rule of Guard band with P the time of
 its Start. When a swap has pulled its gate's close in since the pick and the
 frame no longer fits, it is handed back unsent. No word of it is on the
 wire, it is not counted in ``TX_FRAMES``, and it is held and sent again
-like a frame ended early.
+like a frame ended early. The port is free for the next frame within 400 ns
+of the hand-back, so P of a frame picked after it follows the rule of Guard
+band.
 
 A frame ended early or handed back, and a preemptable frame whose remainder
 is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class

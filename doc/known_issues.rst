@@ -26,8 +26,8 @@ Features not complete
   were made from the RTL of commit ``e46a9db``, and the first 28 from
   earlier RTL of this release. A unit whose RTL changed after its layout
   has not been laid out or proved again.
-* ``make elab`` passes with 17 waived warnings in the frame replication,
-  cut-through, forwarding, stream policing and egress reader units. Each is
+* ``make elab`` passes with 16 waived warnings in the frame replication,
+  cut-through, forwarding and stream policing units. Each is
   a read whose index can pass the end of an array whose depth is not a power
   of two, where simulation gives an unknown value and the netlist any value.
   These reads have not yet been rewritten as loop selects.
@@ -55,27 +55,27 @@ Targets missed
   build, and the merged design of this release was not synthesized whole.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
-  there for a pick whose head was not read ahead, and the guard band is
-  more pessimistic than the specification allows. Two changes were tried.
-  The first projected each express pick from its own wait for the port's
-  wheel slot and was withdrawn, because the transmit start then came up to
-  three cycles after the projection in five top-level tests. The second,
-  which is in this release, has the express reader of an idle port read
-  ahead the row and first beat of the head it expects, which brings that
-  head's projection down to 187.5 ns on the 8- and 16-port builds. A frame
+  there for a pick whose head was not read ahead. Each context's reader
+  now reads ahead the row and first beat of the head it expects, which
+  brings the projection of that head down to 187.5 ns for an express frame
+  and 212.5 ns for a preemptable frame on the 8- and 16-port builds. A frame
   that becomes the head while its gate is already open, a head of a class
-  other than the one read ahead, a preemptable frame, and an express frame
+  other than the one read ahead, an express resend, and an express frame
   while a preemptable one is picked or in progress still get the longer
-  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` 116 of 384
-  lone frames start in a later window than the one they fit in (249 before
-  the read-ahead), the largest delay from fit to start inside one window is
-  600 ns, and every frame that the model reports late is preemptable. The
-  3- and 8-port builds start every such frame within 288 ns and 400 ns.
+  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
+  the 384 lone frames now starts in the window in which it fits, within
+  175 ns of the first cycle in which it fits (116 frames went to a later
+  window, and the largest delay inside a window was 600 ns, with only the
+  express head read ahead). The test still fails one check, because the
+  model judges the idle-port start for 383 of the 384 frames. It judged the
+  same 383 before the change, and the cause was not analysed. The 3- and
+  8-port builds start every such frame within 238 ns and 175 ns.
   The shorter projection holds only while the first beat carries every
   byte the frame editor needs before its Start. On the 3-port build, whose
   beat is 16 bytes, the start came up to two cycles after it, so that build
-  keeps the full delay. On the 8-port build (32-byte beats) this rests on
-  the tests that ran, not on a proof.
+  keeps the full delay. On the 8- and 16-port builds this rests on the tests
+  that ran, not on a proof, and no assertion compares the Start of a
+  preemptable frame with its projection.
 * The test command of continuous integration aims at half an hour. The
   last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core
   machine, shared with a synthesis run, of which ``make coverage`` took 14
@@ -101,6 +101,11 @@ Targets missed
   In the same run the guard band's bounds, from the main tracker's state,
   are the latest endpoints of the gate engines, 20 of the 200 latest of
   the whole switch, with about 1.6 ns more slack than the latest path.
+* The scheduler's projection, its fit checks and the shaper's credit were
+  pipelined after the last whole-switch synthesis, which named the
+  projection of port 2 as the latest path. The whole switch was not
+  synthesized again, so its slack after the change is not known. The
+  scheduler alone is in Timing.
 
 Open faults
 -----------
@@ -188,6 +193,12 @@ Open faults
   class 7, whose gate is open in every entry of both lists, never leave
   (``make top TEST=gate_ext_below_cycle``). With an extension of 2,000 ns
   all 80 frames of the test leave. The cause was not analysed.
+* The express reader closes a frame that the MAC has ended only while no
+  frame before it waits to be settled, which is when the oldest end it
+  holds belongs to the frame being sent. A frame ended while an earlier
+  frame still waits, for a release slot or because a resend is held, is
+  sent to its end and dropped by the MAC at one word a cycle, as before.
+  Found by reasoning, with no test.
 
 Verification gaps
 -----------------
@@ -280,3 +291,11 @@ Verification gaps
   slow. The model's check of a swap time allows 1 ns after a rate change,
   because the testbench takes a new increment after its register access
   ends while the design takes it inside the access.
+* The bound of 26 cycles on the MAC's drop after a hand-back, which the
+  scheduler adds to the line's free time, rests on the assertion
+  ``drop_within_lead`` in the tests that ran, not on a proof.
+* The read-ahead of the preemptable head is checked only by the top-level
+  tests (``guard_tight`` on the three builds and the ``pe_*`` tests). The
+  scheduler unit test ties its ready input low, and no unit test drives the
+  preemptable reader's read-ahead against express row requests in the
+  read share.

@@ -268,14 +268,26 @@ Buffer
   While it flushes after a soft reset, the reader still takes a pick, which
   is then a resend handed back by the scheduler, and releases it without a
   read.
+  With ``EndEarly`` also set (the express reader of a port), a cut end
+  reported while the frame is still being sent closes the frame at once
+  with a bad last word of zeros (``eof`` with ``keep`` all ones and
+  ``bad`` set). The reader stops reading the frame, drops its beats still
+  in the ring or on their way, and keeps it for a resend as above. The MAC
+  reports such an end only while it drops the rest of the frame, at a
+  hand-back, an abort or an underrun, so the word never reaches the wire
+  and the drop ends with the words already past the reader. The
+  preemptable reader leaves ``EndEarly`` clear, because the merge sublayer
+  drops the rest of a preemptable frame that it ends or abandons itself.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one
   set of frame table, chain, beat and release ports (``ctx_*``, index 0
-  express). The express context wins each cycle, except that a row, chain or
+  express). The express context wins each cycle, except that a chain or
   release request already waiting for its grant keeps it, and that a beat
   request for the bank that reads in this cycle goes ahead of one for the
-  other bank. The unit counts the access wheel from reset as the packet
+  other bank. A preemptable row request that waits gives way to an express
+  one, so that a read-ahead of the preemptable head never holds up an
+  express pick. The unit counts the access wheel from reset as the packet
   memory does. Answers return in request order and are routed back by a
   queue of context bits.
 
@@ -299,10 +311,19 @@ Transmit path
                                      progress
   ``ahead_ready``         in         The named head's row and first beat are held, so its
                                      pick is projected with the shorter delay
+  ``pre_ahead_valid,``    out        Head for the preemptable reader to read ahead, only
+  ``pre_ahead_frame``                with ``PREEMPT_EN`` set and while no preemptable frame
+                                     is picked or in progress
+  ``pre_ahead_ready``     in         As ``ahead_ready``, for the preemptable head
   ``pre_pick_valid,``     out        Preemptable pick, offered only while ``pre_pick_ready``
   ``pre_pick``                       is high, never on the CPU port or with ``PREEMPT_EN``
                                      clear
   ``tx_start``            in         One pulse per express frame Start
+  ``withhold``            out        The next express frame no longer fits when started now,
+                                     so the MAC hands it back at its Start slot
+  ``tx_withheld``         in         One pulse per express frame handed back. The line is
+                                     taken as busy for 26 cycles and 64 ns after it, while
+                                     the MAC drops the frame's words already past the reader
   ``tx_free_valid,``      in         The express frame's end is known, and the time the line
   ``tx_free_ns``                     is free (low 32 bits of linear ns)
   ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
@@ -341,6 +362,21 @@ Transmit path
   The shaper registers reach it through ``port_cfg.cbs_slope`` and
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
   input, because it comes from the MAC's encoder state.
+
+``gft_egr_proj`` (inside ``gft_egr_sched``)
+  Keeps up to three express picks that have not started, the projected
+  free time of the express line, the express frame on the wire and the
+  cut-through claim of the express context. It takes each express pick
+  (``take`` with its first byte, span, wire time and class), the MAC's line
+  state and the claims, and gives the scheduler ``proj_free``,
+  ``pend_count``, ``cur_armed``, the early end of the frame on the wire
+  (``abort_now``) and the hand-back (``withhold``). The projection takes
+  three cycles, and a pick writes its own tail into every stage at once, so
+  it is exact from the cycle after the pick. Between picks it lags the
+  line by three cycles, which leaves it later than the line. Its checks
+  compare the projection with a walk of the picks in order, hold every
+  Start to its projection on a port without ``PREEMPT_EN`` and bound the
+  MAC's drop after a hand-back.
 
 ``gft_frame_editor``
   Transmit streams with ``valid``/``ready``. The output carries the frame

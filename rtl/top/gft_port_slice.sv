@@ -497,7 +497,8 @@ module gft_port_slice
       gft_egr_reader #(
           .CFG      (CFG),
           .Port     (Port),
-          .KeepToEnd(1'b1)
+          .KeepToEnd(1'b1),
+          .EndEarly (c == 0)
       ) u_reader (
           .clk            (clk),
           .rst_n          (rst_n),

@@ -12,6 +12,10 @@ module gft_egr_sched
     // A first beat under 32 bytes leaves the editor waiting for the second
     // one on the wheel, so such builds keep the full delay.
     parameter int unsigned AheadToWireCycles = (gft_beat_bits(CFG) >= 256) ? 14 : PickToWireCycles,
+    // A preemptable head read ahead passes the preemptable editor and the
+    // fragmenter on its way, which take two cycles more
+    parameter int unsigned PreAheadToWireCycles =
+        (gft_beat_bits(CFG) >= 256) ? 16 : PickToWireCycles,
     parameter int unsigned PickLeadCycles = 24,
     parameter int unsigned HeadCycles = 3,
     parameter type qhead_t = gft_qhead_t,
@@ -47,6 +51,9 @@ module gft_egr_sched
     output logic                       ahead_valid,
     output logic          [ CellW-1:0] ahead_frame,
     input  logic                       ahead_ready,
+    output logic                       pre_ahead_valid,
+    output logic          [ CellW-1:0] pre_ahead_frame,
+    input  logic                       pre_ahead_ready,
     output logic                       pre_pick_valid,
     input  logic                       pre_pick_ready,
     output pick_t                      pre_pick,
@@ -76,6 +83,7 @@ module gft_egr_sched
   // One extra cycle covers the eligibility register ahead of the pick
   localparam logic [31:0] PickToWireNs = 32'(((PickToWireCycles + 1) * 25 + 1) / 2);
   localparam logic [31:0] AheadToWireNs = 32'(((AheadToWireCycles + 1) * 25 + 1) / 2);
+  localparam logic [31:0] PreAheadToWireNs = 32'(((PreAheadToWireCycles + 1) * 25 + 1) / 2);
   localparam logic [31:0] WindowNs = 32'(((PickToWireCycles + PickLeadCycles) * 25 + 1) / 2);
   localparam logic [31:0] MarginNs = 32'd25;
   localparam logic [31:0] SlotSlackNs = 32'd64;
@@ -83,12 +91,9 @@ module gft_egr_sched
   // A resumed preemptable frame pays a continuation's Start, preamble,
   // count byte, check value and gap
   localparam logic [31:0] ResumeNs = 32'((PreambleBytes + 1 + FcsBytes + MaxGapBytes) * 8) + SlotSlackNs;
-  // End an express frame this far ahead of its close, which covers the
-  // abort register, the MAC's word slot and the word on its way out
+  // End a preemptable mPacket this far ahead of its close, as the express
+  // frame
   localparam logic [31:0] AbortLeadNs = 32'd200;
-  // The MAC takes the hand-back one cycle after it is registered here, and
-  // the Start leaves one cycle later
-  localparam logic [31:0] StartLeadNs = 32'd25;
   localparam int unsigned HoldW = $clog2(HeadCycles + 2);
   localparam int unsigned MaxPending = 3;
   localparam int unsigned PendW = 2;
@@ -103,26 +108,15 @@ module gft_egr_sched
   logic [31:0] shift_ns;
   logic [HoldW-1:0] hold;
 
-  // Line state, registered at the input
-  logic free_valid_q;
-  logic [31:0] free_ns_q;
+  // Preemptable line state, registered at the input
   logic pre_active_q;
-  logic [31:0] pre_frag_end_q;
+  logic [31:0] pre_gap_q;
   logic [31:0] pre_fin_q;
 
   // Express chain of picks that have not started
   logic [31:0] proj_free;
-  logic [31:0] proj_next;
   logic [PendW-1:0] pend_count;
-  logic [31:0] pend_start[MaxPending];
-  logic [31:0] pend_span[MaxPending];
-  logic [31:0] pend_tail[MaxPending];
-  logic [31:0] pend_total;
-  logic [31:0] pend_wire[MaxPending];
-  logic [ClassW-1:0] pend_tc[MaxPending];
-  logic [31:0] cur_end;
-  logic pend_pop;
-  logic pend_overdue;
+  logic cur_armed;
   logic [31:0] pick_first;
 
   // Preemptable context
@@ -150,6 +144,9 @@ module gft_egr_sched
   logic [31:0] ahead_first_q;
   logic [NumClasses-1:0] ahead_q;
   logic [ClassW-1:0] ahead_tc;
+  logic [31:0] pre_ahead_first_q;
+  logic [NumClasses-1:0] pre_ahead_q;
+  logic [ClassW-1:0] pre_ahead_tc;
   logic [IndexW-1:0] winner_x;
   logic [IndexW-1:0] winner_p;
   logic take_x;
@@ -164,19 +161,9 @@ module gft_egr_sched
   logic [HoldW:0] recent[NumClasses];
   gft_cbs_slope_t slope;
 
-  // Frame on the wire of the express context
-  logic cur_armed;
-  logic [ClassW-1:0] cur_tc;
-  logic [31:0] cur_fin;
+  // Early ends
   logic abort_x;
   logic abort_p;
-
-  // Express context claimed by a cut-through copy
-  logic [31:0] ct_end;
-  logic [31:0] ct_start;
-  logic ct_due;
-  logic [PendW-1:0] ct_ahead;
-  logic ct_copy_start;
   logic [31:0] first_x_q;
 
   // Resends held ahead of their class queues, slot 0 from the express
@@ -205,6 +192,27 @@ module gft_egr_sched
     return $signed(a - b) < 0;
   endfunction
 
+  // The latest of three times moved by the step, from three compares side
+  // by side
+  function automatic logic [31:0] latest_moved(logic [31:0] a, logic [31:0] b, logic [31:0] c,
+                                               logic [31:0] shift);
+    logic a_b;
+    logic a_c;
+    logic b_c;
+    a_b = $signed(a - b) > 0;
+    a_c = $signed(a - c) > 0;
+    b_c = $signed(b - c) > 0;
+    if (a_b && a_c) return a + shift;
+    else if (!a_b && b_c) return b + shift;
+    else return c + shift;
+  endfunction
+
+  // A frame of wire time plus margin span fits in front of a close when it
+  // starts at from, in one three-input sum
+  function automatic logic ends_by(logic [31:0] close_ns, logic [31:0] from, logic [31:0] span);
+    return $signed(close_ns - from - span) >= 0;
+  endfunction
+
   // A gate that is shut, or that closes before a frame's last byte and
   // within the abort lead, ends that frame early
   function automatic logic closes_first(logic is_open, logic [31:0] close_ns, logic [31:0] fin,
@@ -219,33 +227,39 @@ module gft_egr_sched
     end
   end
 
-  // Register the MAC's figures, which come straight from its encoder state
+  // Register the merge sublayer's figures, which come straight from its state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid_q <= 1'b0;
-      free_ns_q <= '0;
       pre_active_q <= 1'b0;
-      pre_frag_end_q <= '0;
+      pre_gap_q <= '0;
       pre_fin_q <= '0;
     end else begin
-      free_valid_q <= tx_free_valid;
-      free_ns_q <= tx_free_ns + shift_ns;
       pre_active_q <= pre_active && MergeCapable;
-      pre_frag_end_q <= pre_frag_end_ns + shift_ns;
+      pre_gap_q <= pre_frag_end_ns + GapNs + shift_ns;
       pre_fin_q <= pre_fin_ns + shift_ns;
     end
   end
 
-  // Rank the classes of both contexts one cycle ahead of the pick
+  // Rank the classes of both contexts one cycle ahead of the pick. A frame
+  // fits when it ends by its close from each of the times whose latest is
+  // its first byte, so every check is one sum and the latest itself is only
+  // registered for the pick.
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] pre_line;
     logic [31:0] reach;
-    logic [31:0] first_x;
-    logic [31:0] first_a;
-    logic [31:0] first_p;
+    logic [31:0] reach_ahead;
+    logic [31:0] reach_pre_ahead;
     logic use_ahead;
-    logic [31:0] line_free;
+    logic use_pre_ahead;
+    logic fits_reach_pre_ahead;
     logic [LenW:0] edited;
     logic [31:0] wire_ns;
+    logic [31:0] fit_ns;
+    logic fits_line_x;
+    logic fits_reach;
+    logic fits_reach_ahead;
+    logic fits_proj;
+    logic fits_pre_end;
     logic fits_x;
     logic fits_p;
     logic ready;
@@ -259,6 +273,8 @@ module gft_egr_sched
       first_x_q <= '0;
       ahead_first_q <= '0;
       ahead_q <= '0;
+      pre_ahead_first_q <= '0;
+      pre_ahead_q <= '0;
       pre_first_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         span_q[c]   <= '0;
@@ -269,22 +285,18 @@ module gft_egr_sched
       from_held_q <= '0;
       held_slot_q <= '0;
     end else begin
-      reach   = now_ns + PickToWireNs;
-      first_x = later(reach, proj_free);
-      if (pre_active_q) begin
-        first_x = later(first_x, pre_frag_end_q + GapNs);
-      end
-      first_a = later(now_ns + AheadToWireNs, proj_free);
-      if (pre_active_q) begin
-        first_a = later(first_a, pre_frag_end_q + GapNs);
-      end
-      line_free = later(proj_free, pre_end);
-      first_p   = later(reach, line_free);
-      first_x_q   <= first_x + shift_ns;
-      ahead_first_q <= first_a + shift_ns;
-      pre_first_q <= first_p + shift_ns;
-      window_x_q  <= IsCpu || !precedes(now_ns + WindowNs, proj_free);
-      window_p_q  <= pre_on && !precedes(now_ns + WindowNs, line_free);
+      // The preemptable line ends with the preemptable fragment, or with the
+      // express line when none is on the wire
+      pre_line = pre_active_q ? pre_gap_q : proj_free;
+      reach = now_ns + PickToWireNs;
+      reach_ahead = now_ns + AheadToWireNs;
+      reach_pre_ahead = now_ns + PreAheadToWireNs;
+      first_x_q <= latest_moved(reach, proj_free, pre_line, shift_ns);
+      ahead_first_q <= latest_moved(reach_ahead, proj_free, pre_line, shift_ns);
+      pre_first_q <= latest_moved(reach, proj_free, pre_end, shift_ns);
+      pre_ahead_first_q <= latest_moved(reach_pre_ahead, proj_free, pre_end, shift_ns);
+      window_x_q <= IsCpu || ends_by(now_ns, proj_free, -WindowNs);
+      window_p_q <= pre_on && ends_by(now_ns, proj_free, -WindowNs) && ends_by(now_ns, pre_end, -WindowNs);
       for (int c = 0; c < NumClasses; c++) begin
         // A held resend goes ahead of the head of its class
         held_slot = !(held_valid[0] && held_pick[0].tc == ClassW'(c));
@@ -294,14 +306,23 @@ module gft_egr_sched
           edited = (LenW + 1)'(MinEditedBytes);
         end
         wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
+        fit_ns = wire_ns + MarginNs;
         // The head read ahead has the shorter path to the wire
         use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && !use_held &&
             qhead[c].entry.frame == ahead_frame;
-        fits_x = IsCpu || !precedes(
-            gate.open_until[c], (use_ahead ? first_a : first_x) + wire_ns + MarginNs
-        );
+        use_pre_ahead = pre_ahead_valid && pre_ahead_ready && pre_ahead_tc == ClassW'(c) &&
+            (use_held ? (held_slot && held_pick[1].frame == pre_ahead_frame) :
+                        qhead[c].entry.frame == pre_ahead_frame);
+        fits_reach = ends_by(gate.open_until[c], now_ns, fit_ns + PickToWireNs);
+        fits_reach_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + AheadToWireNs);
+        fits_reach_pre_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + PreAheadToWireNs);
+        fits_proj = ends_by(gate.open_until[c], proj_free, fit_ns);
+        fits_line_x = !pre_active_q || ends_by(gate.open_until[c], pre_gap_q, fit_ns);
+        fits_pre_end = ends_by(gate.open_until[c], pre_end, fit_ns);
+        fits_x = IsCpu || ((use_ahead ? fits_reach_ahead : fits_reach) && fits_proj && fits_line_x);
+        fits_p = (use_pre_ahead ? fits_reach_pre_ahead : fits_reach) && fits_proj && fits_pre_end;
         ahead_q[c] <= use_ahead;
-        fits_p = !precedes(gate.open_until[c], first_p + wire_ns + MarginNs);
+        pre_ahead_q[c] <= use_pre_ahead;
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && fits_x;
@@ -355,6 +376,46 @@ module gft_egr_sched
     end
   end
 
+  // Name the preemptable head for the preemptable reader the same way, while
+  // the preemptable context is idle, with a held preemptable resend standing
+  // for the head of its class. Its reads never delay the express reader,
+  // whose requests go first in the port's read share.
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic any_now;
+    logic any_head;
+    logic [ClassW-1:0] tc_now;
+    logic [ClassW-1:0] tc_head;
+    logic held_here;
+    logic [CellW-1:0] frame_of[NumClasses];
+    if (!rst_n) begin
+      pre_ahead_valid <= 1'b0;
+      pre_ahead_frame <= '0;
+      pre_ahead_tc <= '0;
+    end else begin
+      any_now = 1'b0;
+      any_head = 1'b0;
+      tc_now = '0;
+      tc_head = '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        held_here = held_valid[1] && held_pick[1].tc == ClassW'(c);
+        frame_of[c] = held_here ? held_pick[1].frame : qhead[c].entry.frame;
+        if ((qhead[c].valid || held_here) && !(held_valid[0] && held_pick[0].tc == ClassW'(c)) &&
+            !express_classes[c]) begin
+          any_head = 1'b1;
+          tc_head  = ClassW'(c);
+          if (gate.open[c] && credit_ok[c] && !gate.hold) begin
+            any_now = 1'b1;
+            tc_now  = ClassW'(c);
+          end
+        end
+      end
+      pre_ahead_valid <= !IsCpu && !soft_reset && pre_on && any_head && pre_count == '0 &&
+          !pre_active_q && !take_p && !resend_take && !(|held_clear);
+      pre_ahead_tc <= any_now ? tc_now : tc_head;
+      pre_ahead_frame <= frame_of[IndexW'(any_now ? tc_now : tc_head)];
+    end
+  end
+
   // Strict priority in each context, the highest class wins
   always_comb begin
     winner_x = '0;
@@ -400,102 +461,56 @@ module gft_egr_sched
   assign deq_valid = (take_x && !from_held_q[winner_x]) || (take_p && !from_held_q[winner_p]);
   assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
 
-  // Chain the picked frames that have not started onto the end of the
-  // current one. The MAC's figure is exact once its last word is in, and
-  // until then the end is projected from the Start.
-  //
-  // Take the latest of the line's end plus every pending span and of each
-  // pick's start plus its own and later spans, kept in registers. This
-  // equals walking the picks in order and keeps the walk out of the cycle.
-  always_comb begin
-    logic [31:0] line_end;
-    logic [31:0] tail[MaxPending];
-    line_end = (free_valid_q ? free_ns_q : cur_end) + pend_total;
-    for (int k = 0; k < MaxPending; k++) begin
-      tail[k] = (PendW'(k) < pend_count) ? pend_tail[k] : ct_end;
-    end
-    proj_next = later(later(later(tail[0], tail[1]), later(tail[2], ct_end)), line_end);
-  end
-
-  // A picked frame that cannot have been waiting this long was dropped on
-  // its way, so forget it rather than keep its span
-  assign pend_overdue = pend_count != '0 && $signed(now_ns - pend_start[0] - LongestSpanNs) > 0;
-  assign ct_copy_start = tx_start && ct_due && ct_ahead == '0;
-  assign pend_pop = ((tx_start && !ct_copy_start) || tx_withheld || pend_overdue) &&
-      pend_count != '0;
-
-  // Pending express picks, oldest first
+  // Pending express picks and the projection of the express line
   assign pick_first = ahead_q[winner_x] ? ahead_first_q : first_x_q;
 
+  gft_egr_proj #(
+      .CFG          (CFG),
+      .Port         (Port),
+      .PickToWireNs (PickToWireNs),
+      .AheadToWireNs(AheadToWireNs),
+      .GapNs        (GapNs),
+      .MarginNs     (MarginNs),
+      .LongestSpanNs(LongestSpanNs),
+      .gate_t       (gate_t),
+      .ct_claim_t   (ct_claim_t)
+  ) u_proj (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (soft_reset || IsCpu),
+      .now_ns        (now_ns),
+      .shift_ns      (shift_ns),
+      .gate          (gate),
+      .tx_start      (tx_start),
+      .tx_withheld   (tx_withheld),
+      .tx_free_valid (tx_free_valid),
+      .tx_free_ns    (tx_free_ns),
+      .take          (take_x),
+      .take_ahead    (ahead_q[winner_x]),
+      .take_first    (pick_first),
+      .take_span     (span_q[winner_x]),
+      .take_wire     (wire_q[winner_x]),
+      .take_tc       (ClassW'(winner_x)),
+      .ct_claim_valid(ct_claim_valid),
+      .ct_claim      (ct_claim),
+      .ct_release    (ct_release),
+      .check_start   (!pre_on),
+      .proj_free     (proj_free),
+      .pend_count    (pend_count),
+      .cur_armed     (cur_armed),
+      .abort_now     (abort_x),
+      .withhold      (withhold)
+  );
+
+  // Space the picks, and let a claim wait out the cycles that take its end
+  // into the projections and the ranking
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [PendW-1:0] kept;
-    logic [31:0] added;
     if (!rst_n) begin
-      proj_free <= '0;
-      cur_end <= '0;
-      pend_count <= '0;
       hold <= '0;
-      for (int k = 0; k < MaxPending; k++) begin
-        pend_start[k] <= '0;
-        pend_span[k] <= '0;
-        pend_tail[k] <= '0;
-        pend_wire[k] <= '0;
-        pend_tc[k] <= '0;
-      end
-      pend_total <= '0;
-    end else if (soft_reset || IsCpu) begin
-      proj_free <= now_ns;
-      cur_end <= now_ns;
-      pend_count <= '0;
-      pend_total <= '0;
-      hold <= (take_x || take_p) ? HoldW'(HeadCycles + 1) : ((hold != '0) ? hold - 1'b1 : '0);
-    end else begin
-      // Move every projection with the time base at a step, so that the
-      // step changes no wait
-      proj_free <= proj_next + shift_ns;
-
-      // A claim also waits out the cycles that take its end into the
-      // projections and the ranking
-      if (take_x || take_p || ct_claim_valid) begin
-        hold <= HoldW'(HeadCycles + 1);
-      end else if (hold != '0) begin
-        hold <= hold - 1'b1;
-      end
-
-      if (ct_copy_start) begin
-        cur_end <= ct_end + shift_ns;
-      end else if (ct_release) begin
-        cur_end <= now_ns + PickToWireNs + GapNs + shift_ns;
-      end else if (tx_start) begin
-        cur_end <= now_ns + shift_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
-      end else begin
-        cur_end <= cur_end + shift_ns;
-      end
-
-      kept = pend_count - PendW'(pend_pop);
-      added = take_x ? span_q[winner_x] : '0;
-      for (int k = 0; k < MaxPending; k++) begin
-        pend_start[k] <= pend_start[k] + shift_ns;
-        pend_tail[k]  <= pend_tail[k] + added + shift_ns;
-      end
-      if (pend_pop) begin
-        for (int k = 0; k < MaxPending - 1; k++) begin
-          pend_start[k] <= pend_start[k+1] + shift_ns;
-          pend_span[k] <= pend_span[k+1];
-          pend_tail[k] <= pend_tail[k+1] + added + shift_ns;
-          pend_wire[k] <= pend_wire[k+1];
-          pend_tc[k] <= pend_tc[k+1];
-        end
-      end
-      if (take_x) begin
-        pend_start[kept] <= pick_first + shift_ns;
-        pend_span[kept] <= span_q[winner_x];
-        pend_tail[kept] <= pick_first + span_q[winner_x] + shift_ns;
-        pend_wire[kept] <= wire_q[winner_x];
-        pend_tc[kept] <= ClassW'(winner_x);
-      end
-      pend_count <= kept + PendW'(take_x);
-      pend_total <= pend_total - (pend_pop ? pend_span[0] : '0) + added;
+    end else if (take_x || take_p || (ct_claim_valid && !soft_reset && !IsCpu)) begin
+      hold <= HoldW'(HeadCycles + 1);
+    end else if (hold != '0) begin
+      hold <= hold - 1'b1;
     end
   end
 
@@ -519,7 +534,12 @@ module gft_egr_sched
     end else begin
       pre_end <= pre_end + shift_ns;
       if (take_p) begin
-        pre_end <= pre_first_q + span_q[winner_p] + shift_ns;
+        pre_end <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) + span_q[winner_p] +
+            shift_ns;
+      end else if (pre_done && pre_count == 2'd1) begin
+        // The last preemptable frame has ended, whole or early, so the
+        // context is free now and not at its projected end
+        pre_end <= now_ns + shift_ns;
       end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
         pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
       end
@@ -540,32 +560,6 @@ module gft_egr_sched
     end
   end
 
-  // Track the class and projected last byte of the express frame on the wire
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_armed <= 1'b0;
-      cur_tc <= '0;
-      cur_fin <= '0;
-    end else if (soft_reset || IsCpu) begin
-      cur_armed <= 1'b0;
-    end else begin
-      cur_fin <= cur_fin + shift_ns;
-      if (tx_start && pend_count != '0 && !ct_copy_start) begin
-        cur_armed <= 1'b1;
-        cur_tc <= pend_tc[0];
-        cur_fin <= now_ns + pend_wire[0] + shift_ns;
-      end else if (tx_free_valid || abort_x || ct_copy_start || !precedes(
-              now_ns, cur_fin + GapNs
-          )) begin
-        cur_armed <= 1'b0;
-      end
-    end
-  end
-
-  // End a frame whose gate closes before it can finish
-  assign abort_x = cur_armed && !tx_start && closes_first(
-      gate.open[GateIdxW'(cur_tc)], gate.open_until[cur_tc], cur_fin, now_ns + AbortLeadNs
-  );
   // End the preemptable mPacket on the wire early when its close comes
   // before its last byte, as for an express frame, and a suspended frame at
   // the close
@@ -581,60 +575,12 @@ module gft_egr_sched
     end
   end
 
-  // Hand the next express frame back unsent when, started now, it would no
-  // longer end before its class's gate closes. A cut-through copy due first
-  // is judged by cut-through.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      withhold <= 1'b0;
-    end else begin
-      withhold <= !IsCpu && !soft_reset && pend_count != '0 && !(ct_due && ct_ahead == '0) &&
-          closes_first(gate.open[GateIdxW'(pend_tc[0])], gate.open_until[pend_tc[0]],
-                       now_ns + StartLeadNs + pend_wire[0] + MarginNs,
-                       now_ns + StartLeadNs + pend_wire[0] + MarginNs);
-    end
-  end
-
   // Close of the gate of the preemptable frame in progress, for its resume
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_until_ns <= '0;
     end else begin
       pre_until_ns <= gate.open_until[pre_tc[0]];
-    end
-  end
-
-  // Keep the claimed span of a cut-through copy out of the projections and
-  // tell its Start from those of the stored frames picked before it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ct_end   <= '0;
-      ct_start <= '0;
-      ct_due   <= 1'b0;
-      ct_ahead <= '0;
-    end else if (soft_reset || IsCpu) begin
-      ct_end   <= now_ns;
-      ct_due   <= 1'b0;
-      ct_ahead <= '0;
-    end else begin
-      ct_end   <= ct_end + shift_ns;
-      ct_start <= ct_start + shift_ns;
-      if (ct_claim_valid) begin
-        ct_end   <= later(ct_end, ct_claim.end_ns + GapNs) + shift_ns;
-        ct_start <= ct_claim.start_ns + shift_ns;
-        ct_due   <= 1'b1;
-        ct_ahead <= pend_count - PendW'(pend_pop);
-      end else if (ct_release) begin
-        ct_end <= now_ns + PickToWireNs + GapNs + shift_ns;
-      end
-      if (!ct_claim_valid && ct_due) begin
-        // A copy that has not started well after its start time never will
-        if (ct_copy_start || precedes(ct_start + LongestSpanNs, now_ns)) begin
-          ct_due <= 1'b0;
-        end else if (pend_pop && ct_ahead != '0) begin
-          ct_ahead <= ct_ahead - 1'b1;
-        end
-      end
     end
   end
 
@@ -645,7 +591,7 @@ module gft_egr_sched
     end else begin
       ct_state <= '0;
       if (!IsCpu) begin
-        ct_state.free_ns <= pre_active_q ? later(proj_free, pre_frag_end_q + GapNs) : proj_free;
+        ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
           ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
           ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset;
@@ -787,57 +733,6 @@ module gft_egr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_reset |-> !take_x && !take_p && !deq_valid);
 
-  // A pick must reach the wire before it is forgotten
-  pending_started :
-  assert property (@(posedge clk) disable iff (!rst_n) !pend_overdue);
-
-  // Follow the projected first byte of each pending pick
-  logic [31:0] check_first;
-  logic [31:0] check_first_ahead;
-  logic [31:0] check_proj  [MaxPending];
-  always_ff @(posedge clk) begin
-    check_first <= later(proj_free, now_ns + PickToWireNs) + shift_ns;
-    check_first_ahead <= later(proj_free, now_ns + AheadToWireNs) + shift_ns;
-    for (int k = 0; k < MaxPending; k++) check_proj[k] <= check_proj[k] + shift_ns;
-    if (pend_pop) begin
-      for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;
-    end
-    if (take_x) begin
-      check_proj[pend_count-PendW'(pend_pop)] <=
-          (ahead_q[winner_x] ? check_first_ahead : check_first) + shift_ns;
-    end
-  end
-
-  // Walk the pending picks in order, as the registered tails stand in for
-  logic [31:0] check_chain;
-  always_comb begin
-    check_chain = free_valid_q ? free_ns_q : cur_end;
-    for (int k = 0; k < MaxPending; k++) begin
-      if (PendW'(k) < pend_count) check_chain = later(check_chain, pend_start[k]) + pend_span[k];
-    end
-  end
-
-  chain_matches_walk :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu)
-      proj_next == later(check_chain, ct_end));
-
-  // The guard band holds only while the port starts no later than projected
-  start_by_projection :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || IsCpu || pre_on)
-      tx_start && pend_count != '0 |-> $signed(
-      now_ns - check_proj[0]
-  ) <= 0)
-  else
-    $error(
-        "gft_egr_sched %0d: start at %0d ns after the projected %0d ns",
-        Port,
-        $sampled(
-            now_ns
-        ),
-        $sampled(
-            check_proj[0]
-        )
-    );
 `endif
 
 endmodule

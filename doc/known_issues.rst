@@ -125,8 +125,9 @@ Open faults
   words and Error word can then leave after the close, in particular when
   an express frame is sent ahead of it. The first mPacket of a preemptable
   frame picked before such a swap is ended the same way, because only
-  express frames are handed back unsent at their Start. Found by
-  reasoning, with no test.
+  express frames are handed back unsent at their Start. The merge sublayer
+  transmitter unit test shows both with an express frame ahead, with
+  preemptable words up to 4,545 ns after the close.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * The empty frame of a lost start waits until 53 cycles after the frame

@@ -419,6 +419,7 @@ module tb_mms_tx;
   int unsigned errors_seen = 0;
   int unsigned cut_seen = 0;
   int unsigned abandon_seen = 0;
+  int unsigned abandon_expected = 0;
   int unsigned express_aborts = 0;
   bit express_cut_expected = 1'b0;
   int unsigned pre_starts = 0;
@@ -458,6 +459,18 @@ module tb_mms_tx;
   int unsigned reset_at_terminate = 0;
   logic [31:0] pre_end_ns = '0;
 
+  // End of the latest wire word of a preemptable mPacket (Start, preamble,
+  // data or Error) while a late swap is judged
+  bit swap_watch = 1'b0;
+  bit pre_wire_any = 1'b0;
+  logic [31:0] pre_wire_last = '0;
+
+  function automatic void note_pre_word(logic [31:0] at_ns);
+    if (!swap_watch) return;
+    pre_wire_any  = 1'b1;
+    pre_wire_last = at_ns + 32'd32;
+  endfunction
+
   function automatic bit is_start(byte unsigned d);
     foreach (StartCode[i]) if (StartCode[i] == d) return 1'b1;
     return 1'b0;
@@ -486,6 +499,8 @@ module tb_mms_tx;
     f = pre_expect_q.pop_front();
     check(f.cut || f.abandoned || f.lost, $sformatf("frame %0d left unfinished (%s)", f.id, why));
     if (f.abandoned) abandon_seen++;
+    // A frame ended after its first mPacket went whole counts as abandoned
+    if (!f.lost) abandon_expected++;
   endtask
 
   task automatic end_mpacket(bit aborted);
@@ -678,10 +693,12 @@ module tb_mms_tx;
             // Only a soft reset ends an mPacket before its delimiter here
             check(soft_reset, "Error word in place of the preamble");
             errors_seen++;
+            note_pre_word(now.lin[31:0]);
             dec = DecIdle;
           end else begin
             check(tx_ctrl == 4'b0000 && tx_data[23:0] == 24'h555555, "preamble");
             dec_delim = tx_data[31:24];
+            if (dec_delim != Sfd) note_pre_word(now.lin[31:0]);
             dec_bytes.delete();
             fin_samples.delete();
             fin_last_taken = 1'b0;
@@ -707,6 +724,7 @@ module tb_mms_tx;
           end
         end
         default: begin
+          if (in_preempt) note_pre_word(now.lin[31:0]);
           for (int lane = 0; lane < 4; lane++) begin
             if (dec == DecData) begin
               if (!tx_ctrl[lane]) begin
@@ -967,6 +985,63 @@ module tb_mms_tx;
     end
   endtask
 
+  // A late swap ends a preemptable frame while one of its mPackets waits in
+  // the merge sublayer behind an express frame that took the line first. The
+  // mPacket is the frame's first, or a continuation resumed after a hold.
+  // The close is shown 150 ns ahead with the abort, during the express frame,
+  // so no byte of the waiting mPacket may reach the wire. The frame is
+  // reported cut, and a frame number that never reached the wire is used by
+  // the next frame.
+  task automatic ended_behind_express(bit continuation, int unsigned express_len);
+    int unsigned cut_ends;
+    int unsigned starts;
+    min_code = 2'd0;
+    exp_gap_pct = 0;
+    pre_gap_pct = 0;
+    cut_ends = pre_cut_ends;
+    queue_preempt(1, 1000, 1518);
+    if (continuation) begin
+      wait (model_frame != null && model_taken > 200);
+      @(negedge clk);
+      hold = 1'b1;
+      wait (model_frame == null || !model_in_packet);
+      check(model_frame != null, "ended behind express: the frame was split");
+      repeat (150) @(negedge clk);
+      hold = 1'b0;
+    end
+    starts = pre_starts;
+
+    // Queue the express frame as the merge sublayer takes the mPacket's first word
+    #1;
+    while (!pre_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    exp_send_q.push_back(make_frame(express_len));
+    wait (dec == DecData && !in_preempt);
+    @(negedge clk);
+    check(pre_starts == starts, "ended behind express: the express frame went first");
+
+    until_set = now.lin[31:0] + 32'd150;
+    until_far = 1'b0;
+    pre_wire_any = 1'b0;
+    swap_watch = 1'b1;
+    abort = 2'b10;
+    @(negedge clk);
+    abort = 2'b00;
+    repeat (express_len + 1000) @(negedge clk);
+    swap_watch = 1'b0;
+    until_far = 1'b1;
+    check(!pre_wire_any || $signed(until_set - pre_wire_last) >= 0, $sformatf(
+          "ended behind express (%s): a preemptable word until %0d ns after the close",
+          continuation ? "continuation" : "first mPacket", $signed(pre_wire_last - until_set)));
+    check(pre_cut_ends == cut_ends + 1, "ended behind express: the frame is reported cut");
+
+    // The next frame follows with the next frame number on the wire
+    queue_preempt(1, 100, 300);
+    wait_drained(100_000);
+  endtask
+
   task automatic queue_express(int unsigned count, int unsigned min_len, int unsigned max_len);
     for (int unsigned n = 0; n < count; n++)
       exp_send_q.push_back(make_frame($urandom_range(max_len, min_len)));
@@ -1221,6 +1296,10 @@ module tb_mms_tx;
     end
     check(express_aborts == 5, $sformatf("express frames cut: %0d", express_aborts));
 
+    // End a frame whose mPacket waits behind an express frame
+    $display("tb_mms_tx: frames ended while an mPacket waits behind an express frame");
+    for (int n = 0; n < 8; n++) ended_behind_express(n % 2 == 1, 100 + 150 * (n / 2));
+
     // Soft reset in the middle of a fragment and of a held remainder
     $display("tb_mms_tx: soft reset mid-fragment");
     for (int n = 0; n < 6; n++) begin
@@ -1283,8 +1362,8 @@ module tb_mms_tx;
           "fragments sent %0d, continuations seen %0d", frag_sent_count, continuations_seen));
     check(hold_start_count == hold_rises, $sformatf(
           "holds %0d, hold rises %0d", hold_start_count, hold_rises));
-    check(abandon_count == model_abandons, $sformatf(
-          "abandoned %0d, expected %0d", abandon_count, model_abandons));
+    check(abandon_count == abandon_expected, $sformatf(
+          "abandoned %0d, expected %0d", abandon_count, abandon_expected));
     check(cut_count == model_cuts, $sformatf("cut %0d, expected %0d", cut_count, model_cuts));
     check(abandon_seen == model_abandons, "abandoned remainders seen on the wire");
     check(pre_active_falls >= preempt_seen, $sformatf(

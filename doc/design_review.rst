@@ -327,6 +327,25 @@ row names the test that covers it.
      - ``make top TEST=reset_power_on`` on the three builds (both resets
        low from time zero, released synchronously, then table commands and
        a frame through the VLAN table and the FDB).
+   * - 5
+     - A late swap ends a preemptable frame while its first mPacket, or a
+       continuation resumed after a hold, waits in the merge sublayer
+       behind an express frame. The fragmenter cuts it, and its Start,
+       delimiter, first words and Error word leave after the close, up to
+       4,545 ns late in the unit test.
+     - The merge sublayer holds the MAC's abort for the preemptable context
+       until the ended frame has drained, and the MAC drops every mPacket of
+       it that has not sent its Start. The MAC numbers the frames by the
+       SMD-S delimiters it sends, so a withdrawn first mPacket takes no
+       number. A frame ended after its first mPacket left whole counts as an
+       abandoned remainder. Fixed. A frame that reaches an idle line inside
+       the 200 ns lead can still send its Start and Error word (Known
+       issues of the specification).
+     - ``mms_tx`` unit test (first mPackets and continuations ended behind
+       express frames of 100 to 550 bytes, and lone frames ended 1 to 16
+       cycles after their first word), and ``make top
+       TEST=pe_swap_behind_express`` where it is listed in
+       ``dv/top/tests.txt``.
 
 Cut-through path review
 -----------------------

@@ -217,9 +217,11 @@ First fragment  SMD-Sf           Frame bytes, check value
 Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
 ==============  ===============  ==================================================
 
-The frame number f (0 to 3) counts the preemptable frames started on the
-port, modulo 4, from 0 when the port leaves reset or soft reset. A frame
-sent again after its remainder was abandoned counts as a new frame. SMD-S0
+The frame number f (0 to 3) counts the SMD-S delimiters sent on the port,
+modulo 4, from 0 when the port leaves reset or soft reset. A frame whose
+first mPacket ends before its delimiter is sent, or is not sent at all (see
+Ending a frame early), takes no number. A frame sent again after its
+remainder was abandoned counts as a new frame. SMD-S0
 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0 to SMD-C3 are 0x61,
 0x52, 0x9E and 0x2A. The first continuation of a frame has fragment count
 0, and each next one adds 1 modulo 4. The fragment count byte for 0 to 3 is
@@ -305,6 +307,14 @@ A frame or mPacket ended early, by a soft reset of the port or by the gate
 rule of Egress scheduling, ends in its next valid word, which holds Error
 in every lane. The receiver sees it as ``RxCode``.
 
+When the gate rule ends a preemptable frame, only its mPacket on the wire
+ends this way. Every other mPacket of the frame that has not sent its Start,
+the first mPacket included, is withdrawn, and no word of it is sent. No byte
+of the frame therefore leaves after its class's close. A frame whose first
+mPacket was sent whole is left open at the receiver, which discards it at
+the next SMD-S as an abandoned remainder. The frame keeps its cells and is
+sent again whole, as Early end at a gate close describes.
+
 When transmit port p is put in soft reset, its mPacket on the wire ends
 this way, a suspended preemptable frame is dropped with its queued copies
 (``DropSoftReset`` at p) and no continuation of it is sent. After the
@@ -360,7 +370,9 @@ Count                    Event
 =======================  ============================================================
 Fragments sent           A continuation mPacket is sent to its Terminate.
 Holds                    Hold goes from clear to set while ``PREEMPT_EN`` is set.
-Abandoned remainders     A suspended frame is abandoned at its gate's close.
+Abandoned remainders     A frame whose first mPacket was sent whole ends without its
+                         final mPacket, because it is abandoned at its gate's close
+                         or ended early by the gate rule.
 Fragments received       A continuation mPacket ends good and is appended.
 Frames reassembled       A preemptable frame of two or more mPackets is delivered good.
 Delimiter errors         A reassembly error of kind Delimiter.
@@ -951,7 +963,8 @@ leaves no later than 400 ns after the cycle in which the gate status shows
 it. A step waits for the line to be idle (see Time base), so it never ends a
 frame early. A preemptable mPacket on the wire is ended early in the same
 way, once its close is less than 200 ns away and the bytes that the
-mPacket still has to send cannot end before it. These bytes include the
+mPacket still has to send cannot end before it, and the frame's mPackets
+that have not sent their Start are withdrawn (see Ending a frame early). These bytes include the
 words already inside the merge sublayer and the MAC, and a continuation of
 the same frame that has started behind the mPacket. While an express frame
 waits they run to the mPacket's next allowed boundary. Otherwise they run
@@ -2104,7 +2117,10 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A frame picked but not yet started when a late swap pulls its gate's
-  close in can put its first words on the wire after the close.
+* A preemptable frame that reaches the merge sublayer on an idle line when
+  a late swap has already brought its close within the 200 ns lead can send
+  its Start before the end reaches the MAC. The Error word then follows in
+  the next valid word, which can be after the close when the frame arrived
+  less than about 60 ns before it.
 
 .. include:: units.rst

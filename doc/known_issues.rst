@@ -119,15 +119,15 @@ Open faults
   path loses the number, as the specification states. It needs three
   failing stored frames of one context within 289 cycles, each with a
   cut-through copy. Found by reasoning, with no test.
-* A continuation that has entered the merge sublayer, but whose data
-  words the MAC has not begun to send, is ended by the fragmenter and not
-  by the MAC when a late swap ends its frame. Its Start, preamble, first
-  words and Error word can then leave after the close, in particular when
-  an express frame is sent ahead of it. The first mPacket of a preemptable
-  frame picked before such a swap is ended the same way, because only
-  express frames are handed back unsent at their Start. The merge sublayer
-  transmitter unit test shows both with an express frame ahead, with
-  preemptable words up to 4,545 ns after the close.
+* A preemptable frame that reaches the merge sublayer on an idle line when
+  a late swap has already brought its close within the 200 ns lead of the
+  scheduler's early end can send its Start before the end reaches the MAC,
+  which takes three cycles from the frame's first word. Its Error word then
+  follows in the next valid word, which can be after the close when the
+  frame arrived less than about 60 ns before it. Found by reasoning. The
+  merge sublayer transmitter unit test ends lone frames 1 to 16 cycles after
+  their first word, with the close 150 ns after the end, and sees no byte
+  after the close.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * The empty frame of a lost start waits until 53 cycles after the frame

@@ -312,20 +312,24 @@ Transmit path
 ``gft_mms_tx`` (merge-capable ports)
   Takes the express stream (``exp_*``) and the preemptable stream
   (``pre_*``, with ``pre_len`` on the first word) and gives the MAC one
-  stream of mPackets with their FCS or check value appended and the
-  delimiter in ``out_delim``. Further inputs are ``hold`` (the gate
+  stream of mPackets with their FCS or check value appended and the kind of
+  delimiter in ``out_delim`` (SMD-E, SMD-S0 or SMD-C0), into which the MAC
+  puts the frame number. Further inputs are ``hold`` (the gate
   engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
   ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
   MAC, the line state ``pre_active``, ``pre_frag_end_ns`` and
   ``pre_fin_ns`` for the scheduler, and one-cycle events ``cut`` (per context, a frame ended
-  early), ``abandon`` (a suspended remainder was dropped) and
-  ``hold_start``. An abort of the preemptable context ends its mPacket
-  with an empty last word (``eof`` with ``keep`` 0 and ``bad`` set), which
-  the MAC sends as an Error word, or drops a suspended remainder. Once the
-  frame's last word has left the fragmenter, the abort ends the mPacket at
-  the MAC, and the frame is reported cut when that word is dropped. An
-  abort is ignored while its context has no frame started. A suspended frame
+  early), ``abandon`` (a frame whose first mPacket left whole ended without
+  its final mPacket) and ``hold_start``. An abort of the preemptable
+  context ends its mPacket in the fragmenter with an empty last word
+  (``eof`` with ``keep`` 0 and ``bad`` set), or drops a suspended
+  remainder. It also holds ``mac_abort`` for the preemptable context until
+  every word of the frame already past the fragmenter has been taken by the
+  MAC, which cuts an mPacket on the wire and drops every other one before
+  its Start. A frame ended after its last word has left the fragmenter is
+  reported cut when the MAC takes that word. An abort is ignored while its
+  context has no frame started. A suspended frame
   resumes once no express frame waits, hold is clear and the continuation
   of all its remaining bytes, started 400 ns after the check, ends 25 ns
   or more before ``pre_until_ns``. A remainder that never fits waits for
@@ -335,8 +339,12 @@ Transmit path
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
   timestamps and the line state (``tx_start``, ``tx_free_valid``,
   ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
-  slot with an Error word and drops its other words. It is ignored outside
-  the frame's Start to last data word. A continuation mPacket is never
+  slot with an Error word and drops its other words. Between frames it
+  drops a preemptable mPacket at the input before its Start, in any cycle,
+  and it is ignored for an express frame that has not started. The MAC
+  numbers the preemptable frames: an SMD-S delimiter at the input is sent
+  with the count of SMD-S delimiters sent so far, and an SMD-C delimiter
+  with the number of the last one. A continuation mPacket is never
   stamped. ``exp_end_valid`` pulses once for each express frame when its
   last data word is sent, or with ``exp_end_cut`` when an Error word ends
   it, outside soft reset. The express reader of the port takes these as

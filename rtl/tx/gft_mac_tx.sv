@@ -89,7 +89,11 @@ module gft_mac_tx
   logic cut;
   logic abort_now;
   logic withdraw;
+  logic drop_start;
   logic continuation;
+  logic [1:0] frame_next;
+  logic [1:0] frame_sent;
+  side_t start_side;
 
   logic sfd_sent;
   gft_ptp_time_t sfd_time;
@@ -122,6 +126,21 @@ module gft_mac_tx
   // Drop an express frame at its Start slot, unsent, when asked
   assign withdraw = slot && !discard && state == EncIdle && gap_words == 0 && a_valid &&
       a_word.sof && !soft_reset && withhold && a_side.delim == DelimExpress;
+
+  // Drop an mPacket of an ended preemptable frame before its Start, in any cycle
+  assign drop_start = abort && state == EncIdle && !discard && a_valid && a_word.sof &&
+      !soft_reset && a_side.delim != DelimExpress;
+
+  // Number the preemptable frames by the SMD-S codes sent, so that a frame
+  // withdrawn or cut before its delimiter leaves no gap in the numbers
+  always_comb begin
+    start_side = a_side;
+    if (a_side.delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3}) begin
+      start_side.delim = start_code(frame_next);
+    end else if (a_side.delim inside {DelimCont0, DelimCont1, DelimCont2, DelimCont3}) begin
+      start_side.delim = cont_code(frame_sent);
+    end
+  end
 
   // Continuations carry no header, so they are never stamped
   assign continuation = frame_side.delim inside {DelimCont0, DelimCont1, DelimCont2, DelimCont3};
@@ -175,6 +194,8 @@ module gft_mac_tx
     pop = 1'b0;
     if (discard) begin
       pop = a_valid;
+    end else if (drop_start) begin
+      pop = 1'b1;
     end else if (slot) begin
       unique case (state)
         EncIdle: begin
@@ -245,6 +266,8 @@ module gft_mac_tx
       abort_q <= 1'b0;
       frame_side <= '0;
       word_index <= '0;
+      frame_next <= '0;
+      frame_sent <= '0;
     end else begin
       // Keep an abort until the next word slot of the frame
       if (abort_now) begin
@@ -255,6 +278,18 @@ module gft_mac_tx
 
       if (discard && (soft_reset || (pop && a_word.eof))) begin
         discard <= 1'b0;
+      end
+      if (drop_start) begin
+        discard <= !a_word.eof;
+      end
+
+      // Count an SMD-S once it is on the wire
+      if (soft_reset) begin
+        frame_next <= '0;
+      end else if (slot && state == EncPreamble && !abort_q && frame_side.delim inside {
+                       DelimStart0, DelimStart1, DelimStart2, DelimStart3}) begin
+        frame_next <= frame_next + 1'b1;
+        frame_sent <= frame_next;
       end
 
       // Restart the deficit count from 0 after a soft reset
@@ -270,7 +305,7 @@ module gft_mac_tx
               gap_words <= gap_words - 1'b1;
             end else if (enc_start) begin
               state <= EncPreamble;
-              frame_side <= a_side;
+              frame_side <= start_side;
               word_index <= '0;
             end else if (withdraw) begin
               discard <= !a_word.eof;
@@ -328,6 +363,24 @@ module gft_mac_tx
   // and the gaps average exactly 12 bytes.
   function automatic logic [1:0] gap_after(logic [1:0] deficit_now, logic [1:0] lane);
     return ({1'b0, deficit_now} + {1'b0, lane} <= 3'd3) ? ShortGapWords : LongGapWords;
+  endfunction
+
+  function automatic logic [7:0] start_code(logic [1:0] number);
+    unique case (number)
+      2'd0: return DelimStart0;
+      2'd1: return DelimStart1;
+      2'd2: return DelimStart2;
+      default: return DelimStart3;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] cont_code(logic [1:0] number);
+    unique case (number)
+      2'd0: return DelimCont0;
+      2'd1: return DelimCont1;
+      2'd2: return DelimCont2;
+      default: return DelimCont3;
+    endcase
   endfunction
 
   // Count the kept lanes of a last word, four counting as none

@@ -57,7 +57,6 @@ module gft_mms_frag
   logic flush_final;
   logic [SizeW-1:0] packet_bytes;
   logic [SizeW-1:0] left;
-  logic [1:0] frame_number;
   logic [1:0] fragment_count;
   logic abort_pending;
   edit_t edit_q;
@@ -103,7 +102,6 @@ module gft_mms_frag
       flush_final <= 1'b0;
       packet_bytes <= '0;
       left <= '0;
-      frame_number <= '0;
       fragment_count <= '0;
       abort_pending <= 1'b0;
       edit_q <= '0;
@@ -117,7 +115,6 @@ module gft_mms_frag
     end else if (clear) begin
       state <= FragIdle;
       flush <= 1'b0;
-      frame_number <= '0;
       fragment_count <= '0;
       abort_pending <= 1'b0;
       out_valid <= 1'b0;
@@ -138,21 +135,20 @@ module gft_mms_frag
           // An abort that met the end of its frame has nothing left to end
           abort_pending <= 1'b0;
 
-          // Start a frame with its first fragment
+          // Start a frame with its first fragment. The delimiters give the
+          // kind of mPacket only, and the MAC puts in the frame number.
           if (take) begin
             out_valid <= 1'b1;
             out <= in;
             out_edit <= in_edit;
-            out_delim <= start_code(frame_number);
+            out_delim <= DelimStart0;
             out_mcrc <= 1'b0;
             edit_q <= in_edit;
             shift <= 1'b0;
             fragment_count <= '0;
             packet_bytes <= SizeW'(in_bytes);
             left <= SizeW'(in_len) - SizeW'(in_bytes);
-            if (in.eof) begin
-              frame_number <= frame_number + 1'b1;
-            end else begin
+            if (!in.eof) begin
               state <= FragPacket;
             end
           end
@@ -172,7 +168,6 @@ module gft_mms_frag
             flush <= 1'b0;
             if (flush_final) begin
               state <= FragIdle;
-              frame_number <= frame_number + 1'b1;
             end else begin
               state <= FragSuspended;
             end
@@ -188,7 +183,6 @@ module gft_mms_frag
             out_mcrc <= 1'b0;
             abort_pending <= 1'b0;
             cut <= 1'b1;
-            frame_number <= frame_number + 1'b1;
             state <= FragDrain;
           end else if (take) begin
             out_valid <= 1'b1;
@@ -205,7 +199,6 @@ module gft_mms_frag
                 out.eof <= 1'b1;
                 out.keep <= keep_of(in_bytes + 3'd1);
                 state <= FragIdle;
-                frame_number <= frame_number + 1'b1;
               end else begin
                 out.eof <= 1'b0;
                 out.keep <= 4'b1111;
@@ -220,7 +213,6 @@ module gft_mms_frag
               out.eof  <= in.eof || end_here;
               if (in.eof) begin
                 state <= FragIdle;
-                frame_number <= frame_number + 1'b1;
               end else if (end_here) begin
                 state <= FragSuspended;
               end
@@ -233,7 +225,6 @@ module gft_mms_frag
             // Abandon the remainder without a byte on the wire
             abort_pending <= 1'b0;
             abandon <= 1'b1;
-            frame_number <= frame_number + 1'b1;
             state <= FragDrain;
           end else if (take) begin
             // Resume with a continuation, one byte behind the frame words
@@ -243,7 +234,7 @@ module gft_mms_frag
             out.bad <= 1'b0;
             out.err <= RxOk;
             out_edit <= edit_q;
-            out_delim <= cont_code(frame_number);
+            out_delim <= DelimCont0;
             out_mcrc <= 1'b0;
             carry <= in.data[31:24];
             shift <= 1'b1;
@@ -257,7 +248,6 @@ module gft_mms_frag
               out.bad <= in.bad;
               out.err <= in.err;
               state <= FragIdle;
-              frame_number <= frame_number + 1'b1;
             end else begin
               out.eof <= 1'b0;
               out.keep <= 4'b1111;
@@ -300,27 +290,14 @@ module gft_mms_frag
     end
   end
 
-  function automatic logic [7:0] start_code(logic [1:0] number);
-    unique case (number)
+  // Fragment counts use the SMD-S codes
+  function automatic logic [7:0] fragment_code(logic [1:0] count);
+    unique case (count)
       2'd0: return DelimStart0;
       2'd1: return DelimStart1;
       2'd2: return DelimStart2;
       default: return DelimStart3;
     endcase
-  endfunction
-
-  function automatic logic [7:0] cont_code(logic [1:0] number);
-    unique case (number)
-      2'd0: return DelimCont0;
-      2'd1: return DelimCont1;
-      2'd2: return DelimCont2;
-      default: return DelimCont3;
-    endcase
-  endfunction
-
-  // Fragment counts use the SMD-S codes
-  function automatic logic [7:0] fragment_code(logic [1:0] count);
-    return start_code(count);
   endfunction
 
   function automatic logic [3:0] keep_of(logic [2:0] count);

@@ -125,6 +125,15 @@ module gft_mms_tx
   owner_e sel;
   logic hold_q;
 
+  logic final_valid;
+  logic final_good;
+  logic final_done;
+  logic tail_done;
+  logic pre_drop;
+  logic pre_drained;
+  logic frame_end_pop;
+  logic first_whole;
+
   assign soft_reset = port_cfg.soft_reset;
 
   // Express frames take their FCS here
@@ -268,8 +277,44 @@ module gft_mms_tx
     end
   end
 
-  // Pass an abort to the MAC for the context that holds the line
-  assign mac_abort  = (abort[0] && owner == OwnExpress) || (abort[1] && owner == OwnPreempt);
+  // Pass an abort to the MAC for the context that holds the line. The
+  // preemptable side stays asserted until the ended frame has drained, so
+  // that the MAC cuts an mPacket already on the wire and drops every later
+  // one of the frame before its Start.
+  assign mac_abort = (abort[0] && owner == OwnExpress) ||
+      ((abort[1] || pre_drop) && owner == OwnPreempt);
+
+  // The last word of a frame, whole or cut, leaves for the MAC
+  assign frame_end_pop = pre_pop && pre_out.eof && final_valid && final_good;
+
+  // Nothing of the ended frame is left in the fragmenter or after it
+  assign pre_drained = !frag_active && !frag_valid && !pre_out_valid && owner != OwnPreempt;
+
+  // Mark a preemptable frame ended by an abort until it has drained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_drop <= 1'b0;
+    end else if (soft_reset) begin
+      pre_drop <= 1'b0;
+    end else if (abort[1] && pre_active && !frame_end_pop) begin
+      pre_drop <= 1'b1;
+    end else if (pre_drained) begin
+      pre_drop <= 1'b0;
+    end
+  end
+
+  // Note a frame whose first mPacket left whole, so that its end before the
+  // final mPacket counts as an abandoned remainder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_whole <= 1'b0;
+    end else if (soft_reset || frame_end_pop || (pre_drop && pre_drained)) begin
+      first_whole <= 1'b0;
+    end else if (pre_pop && pre_out.eof && pre_out.keep != 4'b0000 && !pre_drop &&
+                 pre_out_side.delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3}) begin
+      first_whole <= 1'b1;
+    end
+  end
 
   // Line state for the scheduler
   assign pre_active = frag_active || frag_valid || pre_out_valid || owner == OwnPreempt;
@@ -375,15 +420,8 @@ module gft_mms_tx
   // Report the end of each preemptable frame to its reader, in order. A frame
   // has left whole once the MAC has taken its last word, because an abort
   // no longer reaches it then. A frame cut or abandoned in the fragmenter
-  // ends with that event. An abort that reaches the MAC after the
-  // fragmenter has taken the frame's last word cuts it there, and the frame
-  // is reported cut when that word is dropped.
-  logic final_valid;
-  logic final_good;
-  logic final_done;
-  logic tail_cut;
-  logic tail_done;
-
+  // ends with that event. A frame ended after the fragmenter has taken its
+  // last word is reported cut when the MAC drops that word.
   gft_fifo #(
       .T    (logic),
       .Depth(2)
@@ -402,19 +440,8 @@ module gft_mms_tx
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Mark the mPacket at the MAC as cut until its last word is dropped
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_cut <= 1'b0;
-    end else if (soft_reset || (pre_pop && pre_out.eof)) begin
-      tail_cut <= 1'b0;
-    end else if (abort[1] && owner == OwnPreempt) begin
-      tail_cut <= 1'b1;
-    end
-  end
-
-  assign final_done = pre_pop && pre_out.eof && final_valid && final_good && !tail_cut;
-  assign tail_done  = pre_pop && pre_out.eof && final_valid && final_good && tail_cut;
+  assign final_done = frame_end_pop && !pre_drop;
+  assign tail_done  = frame_end_pop && pre_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,7 +463,7 @@ module gft_mms_tx
     end else begin
       hold_q <= hold && port_cfg.preempt_en;
       hold_start <= hold && port_cfg.preempt_en && !hold_q;
-      abandon <= frag_abandon;
+      abandon <= !soft_reset && pre_drop && pre_drained && first_whole;
       cut[0] <= abort[0] && owner == OwnExpress && !soft_reset;
       cut[1] <= (frag_cut || tail_done) && !soft_reset;
     end

@@ -462,6 +462,8 @@ module tb_mms_tx;
   // End of the latest wire word of a preemptable mPacket (Start, preamble,
   // data or Error) while a late swap is judged
   bit swap_watch = 1'b0;
+  bit start_abort_ok = 1'b0;
+  int unsigned start_errors = 0;
   bit pre_wire_any = 1'b0;
   logic [31:0] pre_wire_last = '0;
 
@@ -503,6 +505,26 @@ module tb_mms_tx;
     if (!f.lost) abandon_expected++;
   endtask
 
+  // A frame ended before its first mPacket reached the wire leaves nothing
+  // there. Skip such frames at the head of the expected list when a new
+  // first mPacket does not match them.
+  int unsigned withdrawn_seen = 0;
+
+  function automatic bit prefix_of(byte unsigned seen[$], byte unsigned bytes[$]);
+    if (seen.size() > bytes.size()) return 1'b0;
+    foreach (seen[i]) if (seen[i] != bytes[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic skip_withdrawn(byte unsigned seen[$]);
+    while (!dec_open && pre_expect_q.size() > 1 &&
+           (pre_expect_q[0].cut || pre_expect_q[0].abandoned) &&
+           !prefix_of(seen, pre_expect_q[0].bytes)) begin
+      void'(pre_expect_q.pop_front());
+      withdrawn_seen++;
+    end
+  endtask
+
   task automatic end_mpacket(bit aborted);
     byte unsigned body[$];
     logic [31:0] check_value;
@@ -525,6 +547,9 @@ module tb_mms_tx;
       end else begin
         if (is_start(dec_delim)) begin
           close_stranded("cut start");
+          skip_withdrawn(dec_bytes);
+          check(number_of(dec_delim) == dec_number, $sformatf(
+                "frame number %0d, expected %0d", number_of(dec_delim), dec_number));
           dec_number = (number_of(dec_delim) + 1) % 4;
           if (pre_expect_q.size() != 0) begin
             f = pre_expect_q.pop_front();
@@ -569,6 +594,7 @@ module tb_mms_tx;
     if (is_start(dec_delim)) begin
       // A new frame: an open reassembly must have been abandoned
       close_stranded("new start");
+      skip_withdrawn(body);
       preempt_seen++;
       check(number_of(dec_delim) == dec_number, $sformatf(
             "frame number %0d, expected %0d", number_of(dec_delim), dec_number));
@@ -690,8 +716,9 @@ module tb_mms_tx;
         end
         DecPreamble: begin
           if (tx_ctrl == 4'b1111 && tx_data == {4{CodeError}}) begin
-            // Only a soft reset ends an mPacket before its delimiter here
-            check(soft_reset, "Error word in place of the preamble");
+            // Only a soft reset or an abort ends an mPacket before its delimiter
+            check(soft_reset || start_abort_ok, "Error word in place of the preamble");
+            if (!soft_reset) start_errors++;
             errors_seen++;
             note_pre_word(now.lin[31:0]);
             dec = DecIdle;
@@ -995,6 +1022,8 @@ module tb_mms_tx;
   task automatic ended_behind_express(bit continuation, int unsigned express_len);
     int unsigned cut_ends;
     int unsigned starts;
+    int unsigned withdrawn;
+    int unsigned abandons;
     min_code = 2'd0;
     exp_gap_pct = 0;
     pre_gap_pct = 0;
@@ -1037,7 +1066,51 @@ module tb_mms_tx;
           continuation ? "continuation" : "first mPacket", $signed(pre_wire_last - until_set)));
     check(pre_cut_ends == cut_ends + 1, "ended behind express: the frame is reported cut");
 
-    // The next frame follows with the next frame number on the wire
+    // The next frame follows with the next frame number on the wire. A
+    // first mPacket left nothing there, and a continuation leaves its frame
+    // abandoned.
+    withdrawn = withdrawn_seen;
+    abandons = abandon_expected;
+    queue_preempt(1, 100, 300);
+    wait_drained(100_000);
+    if (continuation) begin
+      check(abandon_expected == abandons + 1, "ended behind express: the remainder was abandoned");
+    end else begin
+      check(withdrawn_seen == withdrawn + 1, "ended behind express: nothing of the frame was sent");
+    end
+  endtask
+
+  // A late swap ends a lone preemptable frame from 1 to 16 cycles after the
+  // fragmenter takes its first word, around the MAC's Start of its first
+  // mPacket, with the close 150 ns after the abort. No byte of the frame may
+  // be on the wire after the close, and the frame is reported cut.
+  task automatic ended_at_start(int unsigned delay);
+    int unsigned cut_ends;
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    cut_ends = pre_cut_ends;
+    queue_preempt(1, 200, 400);
+    wait (dut.frag_valid && dut.frag_word.sof);
+    @(negedge clk);
+    repeat (delay) @(negedge clk);
+    until_set = now.lin[31:0] + 32'd150;
+    until_far = 1'b0;
+    pre_wire_any = 1'b0;
+    swap_watch = 1'b1;
+    start_abort_ok = 1'b1;
+    abort = 2'b10;
+    @(negedge clk);
+    abort = 2'b00;
+    repeat (600) @(negedge clk);
+    swap_watch = 1'b0;
+    start_abort_ok = 1'b0;
+    until_far = 1'b1;
+    check(!pre_wire_any || $signed(until_set - pre_wire_last) >= 0, $sformatf(
+          "ended %0d cycles after its first word: a preemptable word until %0d ns after the close",
+          delay, $signed(pre_wire_last - until_set)));
+    check(pre_cut_ends == cut_ends + 1, $sformatf(
+          "ended %0d cycles after its first word: the frame is reported cut", delay));
     queue_preempt(1, 100, 300);
     wait_drained(100_000);
   endtask
@@ -1299,6 +1372,12 @@ module tb_mms_tx;
     // End a frame whose mPacket waits behind an express frame
     $display("tb_mms_tx: frames ended while an mPacket waits behind an express frame");
     for (int n = 0; n < 8; n++) ended_behind_express(n % 2 == 1, 100 + 150 * (n / 2));
+
+    // End a lone frame around the Start of its first mPacket
+    $display("tb_mms_tx: frames ended around the Start of their first mPacket");
+    for (int delay = 0; delay < 16; delay++) ended_at_start(delay);
+    $display("tb_mms_tx: %0d frames ended unsent, %0d ended by an Error word after their Start",
+             withdrawn_seen, start_errors);
 
     // Soft reset in the middle of a fragment and of a held remainder
     $display("tb_mms_tx: soft reset mid-fragment");

@@ -158,9 +158,9 @@ figure.
      - 0.10
      - 0.10
    * - ``gft_mms_tx``
-     - 0.31
-     - 0.31
-     - 0.31
+     - 0.21
+     - 0.21
+     - 0.21
    * - ``gft_mac_tx``
      - 0.06
      - 0.06
@@ -247,6 +247,45 @@ runs beside the longer update. Only the large build of ``gft_frer`` was
 measured again, at 11.5 ns and at 12.5 ns (0.14 ns after the change and
 0.16 ns before it, both with the spare time spent on area), and the other
 figures of the table are from earlier runs.
+
+The merge sublayer transmitter sums the fragment end time for the
+scheduler (``pre_frag_end_ns``) a cycle after the fragmenter has found the
+bytes up to its next allowed boundary. The fragmenter registers a bound on
+that distance that holds for the cycle it was found in and the next one, so
+the figure is never earlier than before. The boundary search, with its
+compares and selects on 12-bit counts, and the 32-bit sum with the time
+are now in separate cycles. ``make synth-one SYNTH_TOP=gft_mms_tx`` gives
+the same figures on the three builds, because the unit has no build
+parameter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - RTL
+     - Cells (registers)
+     - Slack (ns)
+     - Build for speed (ns)
+     - Latest path
+   * - Before the change
+     - 5,565 (800)
+     - 0.02
+     - 4.43
+     - ``port_cfg`` to ``pre_fin_ns``
+   * - After the change
+     - 5,691 (813)
+     - 0.21
+     - 4.44
+     - ``port_cfg`` to ``pre_fin_ns``
+
+The fragment end time was not the latest path of the unit run before the
+change either, so these runs do not show the gain on it. It was the latest
+path of the whole switch in the default run of commit 378cd65, and the
+whole switch was not synthesized again with the change. The latest path
+of the unit, the latest last byte of the preemptable mPackets
+(``pre_fin_ns``), still sums the byte counts of the pipeline and adds the
+time in one cycle. It was not pipelined, because the early end holds it to
+25 ns of the true end, which a figure a cycle late would not meet.
 
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not

@@ -31,6 +31,8 @@ module gft_mms_frag
     output logic                 active,
     output logic                 in_packet,
     output logic      [  LenW:0] to_boundary,
+    output logic                 bound_packet,
+    output logic      [  LenW:0] bound,
     output logic      [  LenW:0] remain,
     output logic                 taking,
     output logic                 carry_held,
@@ -67,6 +69,8 @@ module gft_mms_frag
   logic [2:0] in_bytes;
   logic boundary_ok;
   logic end_here;
+  logic [SizeW-1:0] first_bytes;
+  logic split_ok;
 
   assign advance = !out_valid || out_ready;
   assign min_bytes = SizeW'({min_frag, 6'd0}) + SizeW'(64);
@@ -279,14 +283,36 @@ module gft_mms_frag
   // end of the frame when none is left
   always_comb begin
     logic [SizeW-1:0] need;
-    logic [SizeW-1:0] first;
-    need  = (packet_bytes + CheckBytes >= min_bytes) ? '0 : min_bytes - packet_bytes - CheckBytes;
-    first = (need + SizeW'(3)) & ~SizeW'(3);
-    if (first == '0) first = WordBytes;
-    if (first < left && left - first + CountBytes + CheckBytes >= min_bytes) begin
-      to_boundary = first;
+    need = (packet_bytes + CheckBytes >= min_bytes) ? '0 : min_bytes - packet_bytes - CheckBytes;
+    first_bytes = (need + SizeW'(3)) & ~SizeW'(3);
+    if (first_bytes == '0) first_bytes = WordBytes;
+    split_ok = first_bytes < left && left - first_bytes + CountBytes + CheckBytes >= min_bytes;
+    to_boundary = split_ok ? first_bytes : left;
+  end
+
+  // Bound the bytes to the first allowed boundary over this cycle and the
+  // next, so that the fragment end time can be summed a cycle later. A word
+  // taken brings the boundary 4 bytes nearer, except past the last allowed
+  // one, where the rest of the frame follows. A new mPacket has no allowed
+  // boundary beyond twice the minimum.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_packet <= 1'b0;
+      bound <= '0;
+    end else if (clear) begin
+      bound_packet <= 1'b0;
+      bound <= '0;
     end else begin
-      to_boundary = left;
+      bound_packet <= state == FragPacket || (take && state != FragDrain);
+      if (take && (state == FragIdle || state == FragSuspended)) begin
+        bound <= min_bytes << 1;
+      end else if (state != FragPacket) begin
+        bound <= '0;
+      end else if (split_ok && first_bytes == WordBytes && left < min_bytes + SizeW'(3)) begin
+        bound <= left;
+      end else begin
+        bound <= to_boundary;
+      end
     end
   end
 

@@ -96,6 +96,9 @@ module gft_mms_tx
   logic frag_active;
   logic frag_in_packet;
   logic [LenW:0] frag_to_boundary;
+  logic frag_bound_packet;
+  logic [LenW:0] frag_bound;
+  logic owned;
   logic frag_cut;
   logic frag_abandon;
   logic [LenW:0] frag_remain;
@@ -189,6 +192,8 @@ module gft_mms_tx
       .active     (frag_active),
       .in_packet  (frag_in_packet),
       .to_boundary(frag_to_boundary),
+      .bound_packet(frag_bound_packet),
+      .bound      (frag_bound),
       .remain     (frag_remain),
       .taking     (frag_taking),
       .carry_held (frag_carry),
@@ -319,17 +324,25 @@ module gft_mms_tx
   // Line state for the scheduler
   assign pre_active = frag_active || frag_valid || pre_out_valid || owner == OwnPreempt;
 
+  // Sum the fragment end time a cycle behind the fragmenter's bound, which
+  // covers this cycle and the next, to keep the boundary search and the
+  // 32-bit sum in separate cycles
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [LenW+3:0] bytes;
+    if (!rst_n) begin
+      owned <= 1'b0;
+    end else begin
+      owned <= owner == OwnPreempt || (out_valid && sel == OwnPreempt);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_frag_end_ns <= '0;
+    end else if (frag_bound_packet || owned) begin
+      pre_frag_end_ns <= now.lin[31:0] + 32'({LineBytes, 3'b000}) +
+          (frag_bound_packet ? 32'({frag_bound, 3'b000}) : '0);
     end else begin
-      bytes = LineBytes + (frag_in_packet ? (LenW + 4)'(frag_to_boundary) : '0);
-      if (frag_in_packet || owner == OwnPreempt) begin
-        pre_frag_end_ns <= now.lin[31:0] + 32'({bytes, 3'b000});
-      end else begin
-        pre_frag_end_ns <= line_free_ns;
-      end
+      pre_frag_end_ns <= line_free_ns;
     end
   end
 

@@ -963,8 +963,7 @@ leaves no later than 400 ns after the cycle in which the gate status shows
 it. A step waits for the line to be idle (see Time base), so it never ends a
 frame early. A preemptable mPacket on the wire is ended early in the same
 way, once its close is less than 200 ns away and the bytes that the
-mPacket still has to send cannot end before it, and the frame's mPackets
-that have not sent their Start are withdrawn (see Ending a frame early). These bytes include the
+mPacket still has to send cannot end before it. These bytes include the
 words already inside the merge sublayer and the MAC, and a continuation of
 the same frame that has started behind the mPacket. While an express frame
 waits they run to the mPacket's next allowed boundary. Otherwise they run
@@ -973,7 +972,9 @@ boundary. An mPacket whose last byte would pass the close therefore always
 ends before it. One whose frame ends at least 25 ns before the close, with
 no continuation started behind it, is never ended early. Both rules hold
 while the time base runs up to 1,000 ppm off its nominal rate
-(``ptp_adjust`` with ppb from -1,000,000 to 1,000,000). A suspended frame
+(``ptp_adjust`` with ppb from -1,000,000 to 1,000,000). The mPackets of a
+frame ended early that have not sent their Start are withdrawn (see Ending
+a frame early). A suspended frame
 is abandoned when its class's gate closes. A frame ended early is not
 counted in ``TX_FRAMES``.
 

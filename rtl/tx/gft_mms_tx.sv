@@ -285,9 +285,11 @@ module gft_mms_tx
   // Pass an abort to the MAC for the context that holds the line. The
   // preemptable side stays asserted until the ended frame has drained, so
   // that the MAC cuts an mPacket already on the wire and drops every later
-  // one of the frame before its Start.
+  // one of the frame before its Start. It follows the word offered rather
+  // than the owner, which is set a cycle after the first offer, in which
+  // the MAC could otherwise send the Start.
   assign mac_abort = (abort[0] && owner == OwnExpress) ||
-      ((abort[1] || pre_drop) && owner == OwnPreempt);
+      ((abort[1] || pre_drop) && sel == OwnPreempt);
 
   // The last word of a frame, whole or cut, leaves for the MAC
   assign frame_end_pop = pre_pop && pre_out.eof && final_valid && final_good;

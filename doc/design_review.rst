@@ -343,9 +343,12 @@ row names the test that covers it.
        issues of the specification).
      - ``mms_tx`` unit test (first mPackets and continuations ended behind
        express frames of 100 to 550 bytes, and lone frames ended 1 to 16
-       cycles after their first word), and ``make top
-       TEST=pe_swap_behind_express`` where it is listed in
-       ``dv/top/tests.txt``.
+       cycles after their first word). ``make top
+       TEST=pe_swap_behind_express`` sends late swaps behind an express
+       frame from the ports, where it is listed in ``dv/top/tests.txt``,
+       but it did not reach a waiting mPacket on the design before the fix,
+       because that needs an express frame in the same cycle as the
+       mPacket's first word.
 
 Cut-through path review
 -----------------------

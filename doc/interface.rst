@@ -217,9 +217,11 @@ First fragment  SMD-Sf           Frame bytes, check value
 Continuation    SMD-Cf           Fragment count byte, frame bytes, check value
 ==============  ===============  ==================================================
 
-The frame number f (0 to 3) counts the preemptable frames started on the
-port, modulo 4, from 0 when the port leaves reset or soft reset. A frame
-sent again after its remainder was abandoned counts as a new frame. SMD-S0
+The frame number f (0 to 3) counts the SMD-S delimiters sent on the port,
+modulo 4, from 0 when the port leaves reset or soft reset. A frame whose
+first mPacket ends before its delimiter is sent, or is not sent at all (see
+Ending a frame early), takes no number. A frame sent again after its
+remainder was abandoned counts as a new frame. SMD-S0
 to SMD-S3 are 0xE6, 0x4C, 0x7F and 0xB3, and SMD-C0 to SMD-C3 are 0x61,
 0x52, 0x9E and 0x2A. The first continuation of a frame has fragment count
 0, and each next one adds 1 modulo 4. The fragment count byte for 0 to 3 is
@@ -305,6 +307,14 @@ A frame or mPacket ended early, by a soft reset of the port or by the gate
 rule of Egress scheduling, ends in its next valid word, which holds Error
 in every lane. The receiver sees it as ``RxCode``.
 
+When the gate rule ends a preemptable frame, only its mPacket on the wire
+ends this way. Every other mPacket of the frame that has not sent its Start,
+the first mPacket included, is withdrawn, and no word of it is sent. No byte
+of the frame therefore leaves after its class's close. A frame whose first
+mPacket was sent whole is left open at the receiver, which discards it at
+the next SMD-S as an abandoned remainder. The frame keeps its cells and is
+sent again whole, as Early end at a gate close describes.
+
 When transmit port p is put in soft reset, its mPacket on the wire ends
 this way, a suspended preemptable frame is dropped with its queued copies
 (``DropSoftReset`` at p) and no continuation of it is sent. After the
@@ -374,7 +384,9 @@ Count                    Event
 =======================  ============================================================
 Fragments sent           A continuation mPacket is sent to its Terminate.
 Holds                    Hold goes from clear to set while ``PREEMPT_EN`` is set.
-Abandoned remainders     A suspended frame is abandoned at its gate's close.
+Abandoned remainders     A frame whose first mPacket was sent whole ends without its
+                         final mPacket, because it is abandoned at its gate's close
+                         or ended early by the gate rule.
 Fragments received       A continuation mPacket ends good and is appended.
 Frames reassembled       A preemptable frame of two or more mPackets is delivered good.
 Delimiter errors         A reassembly error of kind Delimiter.
@@ -1001,7 +1013,9 @@ boundary. An mPacket whose last byte would pass the close therefore always
 ends before it. One whose frame ends at least 25 ns before the close, with
 no continuation started behind it, is never ended early. Both rules hold
 while the time base runs up to 1,000 ppm off its nominal rate
-(``ptp_adjust`` with ppb from -1,000,000 to 1,000,000). A suspended frame
+(``ptp_adjust`` with ppb from -1,000,000 to 1,000,000). The mPackets of a
+frame ended early that have not sent their Start are withdrawn (see Ending
+a frame early). A suspended frame
 is abandoned when its class's gate closes. A frame ended early is not
 counted in ``TX_FRAMES``.
 
@@ -2147,11 +2161,14 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Known issues
 ------------
 
-* A frame picked but not yet started when a late swap pulls its gate's
-  close in can put its first words on the wire after the close.
 * A runt that ends within the ingress close bound of the frame before it
   on the same port can lose a frame end in the ingress writer, and the
   bound on the 8-port and 16-port builds is above the 53 cycles between
   the ends of two minimum frames (see Buffer admission).
+* A preemptable frame that reaches the merge sublayer on an idle line when
+  a late swap has already brought its close within the 200 ns lead can send
+  its Start before the end reaches the MAC. The Error word then follows in
+  the next valid word, which can be after the close when the frame arrived
+  less than about 60 ns before it.
 
 .. include:: units.rst

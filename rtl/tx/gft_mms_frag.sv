@@ -31,6 +31,8 @@ module gft_mms_frag
     output logic                 active,
     output logic                 in_packet,
     output logic      [  LenW:0] to_boundary,
+    output logic                 bound_packet,
+    output logic      [  LenW:0] bound,
     output logic      [  LenW:0] remain,
     output logic                 taking,
     output logic                 carry_held,
@@ -57,7 +59,6 @@ module gft_mms_frag
   logic flush_final;
   logic [SizeW-1:0] packet_bytes;
   logic [SizeW-1:0] left;
-  logic [1:0] frame_number;
   logic [1:0] fragment_count;
   logic abort_pending;
   edit_t edit_q;
@@ -68,6 +69,8 @@ module gft_mms_frag
   logic [2:0] in_bytes;
   logic boundary_ok;
   logic end_here;
+  logic [SizeW-1:0] first_bytes;
+  logic split_ok;
 
   assign advance = !out_valid || out_ready;
   assign min_bytes = SizeW'({min_frag, 6'd0}) + SizeW'(64);
@@ -103,7 +106,6 @@ module gft_mms_frag
       flush_final <= 1'b0;
       packet_bytes <= '0;
       left <= '0;
-      frame_number <= '0;
       fragment_count <= '0;
       abort_pending <= 1'b0;
       edit_q <= '0;
@@ -117,7 +119,6 @@ module gft_mms_frag
     end else if (clear) begin
       state <= FragIdle;
       flush <= 1'b0;
-      frame_number <= '0;
       fragment_count <= '0;
       abort_pending <= 1'b0;
       out_valid <= 1'b0;
@@ -138,21 +139,20 @@ module gft_mms_frag
           // An abort that met the end of its frame has nothing left to end
           abort_pending <= 1'b0;
 
-          // Start a frame with its first fragment
+          // Start a frame with its first fragment. The delimiters give the
+          // kind of mPacket only, and the MAC puts in the frame number.
           if (take) begin
             out_valid <= 1'b1;
             out <= in;
             out_edit <= in_edit;
-            out_delim <= start_code(frame_number);
+            out_delim <= DelimStart0;
             out_mcrc <= 1'b0;
             edit_q <= in_edit;
             shift <= 1'b0;
             fragment_count <= '0;
             packet_bytes <= SizeW'(in_bytes);
             left <= SizeW'(in_len) - SizeW'(in_bytes);
-            if (in.eof) begin
-              frame_number <= frame_number + 1'b1;
-            end else begin
+            if (!in.eof) begin
               state <= FragPacket;
             end
           end
@@ -172,7 +172,6 @@ module gft_mms_frag
             flush <= 1'b0;
             if (flush_final) begin
               state <= FragIdle;
-              frame_number <= frame_number + 1'b1;
             end else begin
               state <= FragSuspended;
             end
@@ -188,7 +187,6 @@ module gft_mms_frag
             out_mcrc <= 1'b0;
             abort_pending <= 1'b0;
             cut <= 1'b1;
-            frame_number <= frame_number + 1'b1;
             state <= FragDrain;
           end else if (take) begin
             out_valid <= 1'b1;
@@ -205,7 +203,6 @@ module gft_mms_frag
                 out.eof <= 1'b1;
                 out.keep <= keep_of(in_bytes + 3'd1);
                 state <= FragIdle;
-                frame_number <= frame_number + 1'b1;
               end else begin
                 out.eof <= 1'b0;
                 out.keep <= 4'b1111;
@@ -220,7 +217,6 @@ module gft_mms_frag
               out.eof  <= in.eof || end_here;
               if (in.eof) begin
                 state <= FragIdle;
-                frame_number <= frame_number + 1'b1;
               end else if (end_here) begin
                 state <= FragSuspended;
               end
@@ -233,7 +229,6 @@ module gft_mms_frag
             // Abandon the remainder without a byte on the wire
             abort_pending <= 1'b0;
             abandon <= 1'b1;
-            frame_number <= frame_number + 1'b1;
             state <= FragDrain;
           end else if (take) begin
             // Resume with a continuation, one byte behind the frame words
@@ -243,7 +238,7 @@ module gft_mms_frag
             out.bad <= 1'b0;
             out.err <= RxOk;
             out_edit <= edit_q;
-            out_delim <= cont_code(frame_number);
+            out_delim <= DelimCont0;
             out_mcrc <= 1'b0;
             carry <= in.data[31:24];
             shift <= 1'b1;
@@ -257,7 +252,6 @@ module gft_mms_frag
               out.bad <= in.bad;
               out.err <= in.err;
               state <= FragIdle;
-              frame_number <= frame_number + 1'b1;
             end else begin
               out.eof <= 1'b0;
               out.keep <= 4'b1111;
@@ -289,38 +283,47 @@ module gft_mms_frag
   // end of the frame when none is left
   always_comb begin
     logic [SizeW-1:0] need;
-    logic [SizeW-1:0] first;
-    need  = (packet_bytes + CheckBytes >= min_bytes) ? '0 : min_bytes - packet_bytes - CheckBytes;
-    first = (need + SizeW'(3)) & ~SizeW'(3);
-    if (first == '0) first = WordBytes;
-    if (first < left && left - first + CountBytes + CheckBytes >= min_bytes) begin
-      to_boundary = first;
+    need = (packet_bytes + CheckBytes >= min_bytes) ? '0 : min_bytes - packet_bytes - CheckBytes;
+    first_bytes = (need + SizeW'(3)) & ~SizeW'(3);
+    if (first_bytes == '0) first_bytes = WordBytes;
+    split_ok = first_bytes < left && left - first_bytes + CountBytes + CheckBytes >= min_bytes;
+    to_boundary = split_ok ? first_bytes : left;
+  end
+
+  // Bound the bytes to the first allowed boundary over this cycle and the
+  // next, so that the fragment end time can be summed a cycle later. A word
+  // taken brings the boundary 4 bytes nearer, except past the last allowed
+  // one, where the rest of the frame follows. A new mPacket has no allowed
+  // boundary beyond twice the minimum.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_packet <= 1'b0;
+      bound <= '0;
+    end else if (clear) begin
+      bound_packet <= 1'b0;
+      bound <= '0;
     end else begin
-      to_boundary = left;
+      bound_packet <= state == FragPacket || (take && state != FragDrain);
+      if (take && (state == FragIdle || state == FragSuspended)) begin
+        bound <= min_bytes << 1;
+      end else if (state != FragPacket) begin
+        bound <= '0;
+      end else if (split_ok && first_bytes == WordBytes && left < min_bytes + SizeW'(3)) begin
+        bound <= left;
+      end else begin
+        bound <= to_boundary;
+      end
     end
   end
 
-  function automatic logic [7:0] start_code(logic [1:0] number);
-    unique case (number)
+  // Fragment counts use the SMD-S codes
+  function automatic logic [7:0] fragment_code(logic [1:0] count);
+    unique case (count)
       2'd0: return DelimStart0;
       2'd1: return DelimStart1;
       2'd2: return DelimStart2;
       default: return DelimStart3;
     endcase
-  endfunction
-
-  function automatic logic [7:0] cont_code(logic [1:0] number);
-    unique case (number)
-      2'd0: return DelimCont0;
-      2'd1: return DelimCont1;
-      2'd2: return DelimCont2;
-      default: return DelimCont3;
-    endcase
-  endfunction
-
-  // Fragment counts use the SMD-S codes
-  function automatic logic [7:0] fragment_code(logic [1:0] count);
-    return start_code(count);
   endfunction
 
   function automatic logic [3:0] keep_of(logic [2:0] count);

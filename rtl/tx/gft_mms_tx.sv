@@ -96,6 +96,9 @@ module gft_mms_tx
   logic frag_active;
   logic frag_in_packet;
   logic [LenW:0] frag_to_boundary;
+  logic frag_bound_packet;
+  logic [LenW:0] frag_bound;
+  logic owned;
   logic frag_cut;
   logic frag_abandon;
   logic [LenW:0] frag_remain;
@@ -124,6 +127,15 @@ module gft_mms_tx
   owner_e owner;
   owner_e sel;
   logic hold_q;
+
+  logic final_valid;
+  logic final_good;
+  logic final_done;
+  logic tail_done;
+  logic pre_drop;
+  logic pre_drained;
+  logic frame_end_pop;
+  logic first_whole;
 
   assign soft_reset = port_cfg.soft_reset;
 
@@ -180,6 +192,8 @@ module gft_mms_tx
       .active     (frag_active),
       .in_packet  (frag_in_packet),
       .to_boundary(frag_to_boundary),
+      .bound_packet(frag_bound_packet),
+      .bound      (frag_bound),
       .remain     (frag_remain),
       .taking     (frag_taking),
       .carry_held (frag_carry),
@@ -268,23 +282,69 @@ module gft_mms_tx
     end
   end
 
-  // Pass an abort to the MAC for the context that holds the line
-  assign mac_abort  = (abort[0] && owner == OwnExpress) || (abort[1] && owner == OwnPreempt);
+  // Pass an abort to the MAC for the context that holds the line. The
+  // preemptable side stays asserted until the ended frame has drained, so
+  // that the MAC cuts an mPacket already on the wire and drops every later
+  // one of the frame before its Start. It follows the word offered rather
+  // than the owner, which is set a cycle after the first offer, in which
+  // the MAC could otherwise send the Start.
+  assign mac_abort = (abort[0] && owner == OwnExpress) ||
+      ((abort[1] || pre_drop) && sel == OwnPreempt);
+
+  // The last word of a frame, whole or cut, leaves for the MAC
+  assign frame_end_pop = pre_pop && pre_out.eof && final_valid && final_good;
+
+  // Nothing of the ended frame is left in the fragmenter or after it
+  assign pre_drained = !frag_active && !frag_valid && !pre_out_valid && owner != OwnPreempt;
+
+  // Mark a preemptable frame ended by an abort until it has drained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_drop <= 1'b0;
+    end else if (soft_reset) begin
+      pre_drop <= 1'b0;
+    end else if (abort[1] && pre_active && !frame_end_pop) begin
+      pre_drop <= 1'b1;
+    end else if (pre_drained) begin
+      pre_drop <= 1'b0;
+    end
+  end
+
+  // Note a frame whose first mPacket left whole, so that its end before the
+  // final mPacket counts as an abandoned remainder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_whole <= 1'b0;
+    end else if (soft_reset || frame_end_pop || (pre_drop && pre_drained)) begin
+      first_whole <= 1'b0;
+    end else if (pre_pop && pre_out.eof && pre_out.keep != 4'b0000 && !pre_drop &&
+                 pre_out_side.delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3}) begin
+      first_whole <= 1'b1;
+    end
+  end
 
   // Line state for the scheduler
   assign pre_active = frag_active || frag_valid || pre_out_valid || owner == OwnPreempt;
 
+  // Sum the fragment end time a cycle behind the fragmenter's bound, which
+  // covers this cycle and the next, to keep the boundary search and the
+  // 32-bit sum in separate cycles
   always_ff @(posedge clk or negedge rst_n) begin
-    logic [LenW+3:0] bytes;
+    if (!rst_n) begin
+      owned <= 1'b0;
+    end else begin
+      owned <= owner == OwnPreempt || (out_valid && sel == OwnPreempt);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_frag_end_ns <= '0;
+    end else if (frag_bound_packet || owned) begin
+      pre_frag_end_ns <= now.lin[31:0] + 32'({LineBytes, 3'b000}) +
+          (frag_bound_packet ? 32'({frag_bound, 3'b000}) : '0);
     end else begin
-      bytes = LineBytes + (frag_in_packet ? (LenW + 4)'(frag_to_boundary) : '0);
-      if (frag_in_packet || owner == OwnPreempt) begin
-        pre_frag_end_ns <= now.lin[31:0] + 32'({bytes, 3'b000});
-      end else begin
-        pre_frag_end_ns <= line_free_ns;
-      end
+      pre_frag_end_ns <= line_free_ns;
     end
   end
 
@@ -375,15 +435,8 @@ module gft_mms_tx
   // Report the end of each preemptable frame to its reader, in order. A frame
   // has left whole once the MAC has taken its last word, because an abort
   // no longer reaches it then. A frame cut or abandoned in the fragmenter
-  // ends with that event. An abort that reaches the MAC after the
-  // fragmenter has taken the frame's last word cuts it there, and the frame
-  // is reported cut when that word is dropped.
-  logic final_valid;
-  logic final_good;
-  logic final_done;
-  logic tail_cut;
-  logic tail_done;
-
+  // ends with that event. A frame ended after the fragmenter has taken its
+  // last word is reported cut when the MAC drops that word.
   gft_fifo #(
       .T    (logic),
       .Depth(2)
@@ -402,19 +455,8 @@ module gft_mms_tx
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Mark the mPacket at the MAC as cut until its last word is dropped
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_cut <= 1'b0;
-    end else if (soft_reset || (pre_pop && pre_out.eof)) begin
-      tail_cut <= 1'b0;
-    end else if (abort[1] && owner == OwnPreempt) begin
-      tail_cut <= 1'b1;
-    end
-  end
-
-  assign final_done = pre_pop && pre_out.eof && final_valid && final_good && !tail_cut;
-  assign tail_done  = pre_pop && pre_out.eof && final_valid && final_good && tail_cut;
+  assign final_done = frame_end_pop && !pre_drop;
+  assign tail_done  = frame_end_pop && pre_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,7 +478,7 @@ module gft_mms_tx
     end else begin
       hold_q <= hold && port_cfg.preempt_en;
       hold_start <= hold && port_cfg.preempt_en && !hold_q;
-      abandon <= frag_abandon;
+      abandon <= !soft_reset && pre_drop && pre_drained && first_whole;
       cut[0] <= abort[0] && owner == OwnExpress && !soft_reset;
       cut[1] <= (frag_cut || tail_done) && !soft_reset;
     end

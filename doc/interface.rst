@@ -591,22 +591,25 @@ Recovery state
 
 A RECOVER stream has a committed state: a recovery number R, a history of L
 bits h[0] to h[L-1] where h[i] tells that number R - i was committed, and a
-take-any flag, set when the row is written. The row also keeps the newest
-accepted number N, which a header sets to its number when it is accepted
-with take-any set or with its number at or ahead of N. For a sequence
-number s let d be s - R and e be s - N, each taken modulo 65,536 as a
-signed value from -32,768 to 32,767. Without take-any, s is
+take-any flag, set when the row is written. For a sequence number s let d be
+s - R, taken modulo 65,536 as a signed value from -32,768 to 32,767. Without
+take-any, s is
 
-* rogue when e >= L or d <= -L,
+* rogue when d <= -L, which is behind the window,
 * a duplicate when -L < d <= 0 and h[-d] is set,
 * new otherwise, and with take-any set every number is new.
 
-The rule ahead is that of IEEE 802.1CB, measured from N rather than from
-R. R moves only at commits and lags every copy that is still pending, so a
-distance measured from R would call the next copies of a healthy path
-rogue while earlier ones wait for their ends. Note that when both paths
-lose L - 1 or more numbers in a row, every later number is rogue until
-the reset timer sets take-any.
+Every number ahead of R is new, however far ahead, and its commit restarts
+the window there (below). This departs from IEEE 802.1CB, which also calls
+a number rogue when d >= L and leaves the stream to the reset timer. With
+that rule a short history stops the stream after a single number lost on
+both paths: at L = 2, once R + 1 is lost, every later number is rogue until
+the reset timer sets take-any. Recovery still passes each number at most
+once, because R only moves forward, a committed number keeps its history
+bit until it leaves the window, and every number behind the window is
+rogue. This holds as long as no copy arrives 32,768 - L or more numbers
+after the window has passed it, which is far beyond any skew that the
+history can bridge.
 
 Committing s passes one copy of s and updates the state as follows, and
 only a commit changes R, the history or take-any.
@@ -615,6 +618,8 @@ only a commit changes R, the history or take-any.
 * With 0 < d, the history shifts up by d and h[0] is set. Every clear bit
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
+  With d >= L the whole window is restarted at s, and the lost counter goes
+  up by d less the number of bits set in the history before the commit.
 * With -L < d <= 0, h[-d] is set.
 * With d <= -L, the window does not change. If the number was counted as
   lost while a copy of it was pending, the lost counter goes down by one,

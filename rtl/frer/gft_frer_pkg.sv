@@ -45,7 +45,7 @@ package gft_frer_pkg;
 
   // Stream row width for a history vector of hist bits
   function automatic int unsigned gft_frer_row_bits(int unsigned hist);
-    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + SeqW + 32 + 2 * LatentTimeW +
+    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + 32 + 2 * LatentTimeW +
         FrerCounters * FrerCounterW;
   endfunction
 

@@ -52,7 +52,6 @@ module gft_frer_update
     logic                                      take_any;
     logic [SeqW-1:0]                           gen_seq;
     logic [TickW-1:0]                          last_pass;
-    logic [SeqW-1:0]                           newest;
     logic [31:0]                               latent_base;
     logic [LatentTimeW-1:0]                    latent_test_at;
     logic [LatentTimeW-1:0]                    latent_reset_at;
@@ -85,10 +84,6 @@ module gft_frer_update
 
   // Behind the window, as a late copy can find its number
   logic behind_window;
-
-  // Distance from the newest accepted number
-  logic [SeqW-1:0] from_newest;
-  logic too_far;
 
   // Latent error test
   logic [31:0] balance;
@@ -161,12 +156,6 @@ module gft_frer_update
 
   assign behind_window = !ahead && !in_window;
 
-  // A number the history length or more past the newest accepted one,
-  // pending or committed, is rogue. The committed number lags the pending
-  // copies, so it cannot serve as the reference here.
-  assign from_newest = seq - row.newest;
-  assign too_far = !from_newest[SeqW-1] && (from_newest >= SeqW'(hist_len));
-
   // Balance of passed and discarded copies over the paths
   always_comb begin
     balance = row.counters[CntPassed][31:0] * 32'(row.cfg.latent_paths - 3'd1) -
@@ -224,14 +213,9 @@ module gft_frer_update
               rsp.role = FrerParked;
               alloc = 1'b1;
               alloc_role = FrerParked;
-            end else if (!row.take_any && too_far) begin
-              rsp.drop = 1'b1;
-              rsp.reason = DropFrerRogue;
-              increment[CntRogue] = 1;
             end else if (row.take_any || ahead || (in_window && !seen)) begin
               rsp.role = FrerAccepted;
               alloc = 1'b1;
-              if (row.take_any || !from_newest[SeqW-1]) next.newest = seq;
             end else if (in_window) begin
               rsp.drop = 1'b1;
               rsp.reason = DropFrerDuplicate;
@@ -301,7 +285,6 @@ module gft_frer_update
               next.take_any = 1'b1;
               next.gen_seq = '0;
               next.last_pass = tick;
-              next.newest = '0;
               next.latent_base = balance;
               next.latent_test_at = latent_time;
               next.latent_reset_at = latent_time;

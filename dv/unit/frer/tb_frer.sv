@@ -104,7 +104,6 @@ module tb_frer;
     bit take_any;
     bit [15:0] gen;
     bit [15:0] last_pass;
-    bit [15:0] newest;
     bit latent_en;
     int unsigned latent_paths;
     int unsigned latent_difference;
@@ -123,7 +122,6 @@ module tb_frer;
   } model_rec_t;
 
   model_row_t rows[NumStreams];
-  int unsigned rogue_ahead[int unsigned];
   bit model_late_rogue;
   model_rec_t recs[  2*NumCtx];
 
@@ -229,17 +227,9 @@ module tb_frer;
       rows[q.stream].counters[1]++;
     end else if (match_count == 1) begin
       a.role = FrerParked;
-    end else if (!rows[q.stream].take_any && 16'(q.seq - rows[q.stream].newest) < 16'h8000 &&
-                 16'(q.seq - rows[q.stream].newest) >= rows[q.stream].hist_len) begin
-      a.drop   = 1;
-      a.reason = DropFrerRogue;
-      rows[q.stream].counters[3]++;
-      rogue_ahead[key(q.stream, q.seq)]++;
     end else if (rows[q.stream].take_any || ahead ||
                  (in_window && !rows[q.stream].history[behind])) begin
       a.role = FrerAccepted;
-      if (rows[q.stream].take_any || 16'(q.seq - rows[q.stream].newest) < 16'h8000)
-        rows[q.stream].newest = q.seq;
     end else if (in_window) begin
       a.drop   = 1;
       a.reason = DropFrerDuplicate;
@@ -375,7 +365,6 @@ module tb_frer;
       rows[s].latent_difference = t.data[62:47];
       rows[s].latent_period = t.data[78:63];
       rows[s].latent_reset_period = t.data[94:79];
-      rows[s].newest = 0;
       rows[s].recovery = 0;
       rows[s].history = 0;
       rows[s].take_any = 1;
@@ -804,7 +793,9 @@ module tb_frer;
     end
     a = next_slot(1);
     header(1, a, s, 16'd30 + 16'd3000);
-    expect_role(1, a, FrerNone, DropFrerRogue, "corrupted number far ahead is rogue");
+    expect_role(1, a, FrerAccepted, DropNone, "corrupted number far ahead accepted");
+    finish(1, a, 0, 1, pass);
+    check(!pass, "corrupted copy far ahead ends bad");
     a = next_slot(1);
     header(1, a, s, 16'd33);
     expect_role(1, a, FrerAccepted, DropNone, "corrupted number within the history accepted");
@@ -921,30 +912,75 @@ module tb_frer;
     settle();
   endtask
 
-  // A number the history length past the newest accepted one is rogue,
-  // and a pending number already counts as the newest
-  task automatic case_rogue_ahead(input int unsigned s);
+  // A number ahead of the window by the history length or more restarts it,
+  // and a number is never passed twice: each one below is offered again
+  // from the other path after it passed, and only numbers behind the
+  // window are rogue
+  task automatic case_window_restart(input int unsigned s, input int unsigned h);
     bit a;
     bit b;
     bit pass;
-    int unsigned h;
-    h = fit(8);
-    $display("tb_frer: numbers the history length past the newest accepted one");
+    bit [15:0] first;
+    bit [15:0] far;
+    $display("tb_frer: window restart ahead, history %0d", h);
     clear_counters(s);
     write_stream(s, 3, h);
+    first = 16'd60;
     a = next_slot(0);
-    deliver(0, a, s, 16'd60);
+    deliver(0, a, s, first);
+
+    // Exactly the history length ahead: passed, the window restarts there
     a = next_slot(0);
-    header(0, a, s, 16'(60 + h));
-    expect_role(0, a, FrerNone, DropFrerRogue, "history length past the newest");
-    a = next_slot(0);
-    header(0, a, s, 16'(60 + h - 1));
-    expect_role(0, a, FrerAccepted, DropNone, "one less than the history length past");
-    b = next_slot(1);
-    header(1, b, s, 16'(60 + 2 * h - 2));
-    expect_role(1, b, FrerAccepted, DropNone, "measured from a pending number");
+    header(0, a, s, 16'(first + h));
+    expect_role(0, a, FrerAccepted, DropNone, "history length ahead");
     finish(0, a, 1, 1, pass);
+    check(pass, "history length ahead passes");
+    b = next_slot(1);
+    header(1, b, s, 16'(first + h));
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "history length ahead, again");
+
+    // A skipped number still in the new window passes once
+    b = next_slot(1);
+    header(1, b, s, 16'(first + 1));
+    expect_role(1, b, FrerAccepted, DropNone, "skipped number inside the new window");
     finish(1, b, 1, 1, pass);
+    check(pass, "skipped number passes");
+    a = next_slot(0);
+    header(0, a, s, 16'(first + 1));
+    expect_role(0, a, FrerNone, DropFrerDuplicate, "skipped number, again");
+
+    // Far ahead: the old window is behind it and rogue
+    far = 16'(first + h + 1000);
+    a = next_slot(0);
+    deliver(0, a, s, far);
+    check(delivered.exists(key(s, far)), "number far ahead passes");
+    for (int k = 0; k <= h; k++) begin
+      b = next_slot(1);
+      header(1, b, s, 16'(first + k));
+      expect_role(1, b, FrerNone, DropFrerRogue, $sformatf("%0d behind the restarted window",
+                                                            first + k));
+    end
+    b = next_slot(1);
+    header(1, b, s, far);
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "far number, again");
+
+    // A pending copy whose number a restart leaves behind is rogue at its end
+    a = next_slot(0);
+    header(0, a, s, 16'(far + 1));
+    expect_role(0, a, FrerAccepted, DropNone, "next number pending");
+    b = next_slot(1);
+    deliver(1, b, s, 16'(far + 1 + h + 5));
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(!pass, "pending copy left behind by a restart is not passed");
+
+    // Half the sequence space less one ahead is new, and the old number is
+    // then behind the window
+    a = next_slot(0);
+    deliver(0, a, s, 16'(far + 1 + h + 5 + 32767));
+    b = next_slot(1);
+    header(1, b, s, 16'(far + 1 + h + 5));
+    expect_role(1, b, FrerNone, DropFrerRogue, "old number half the space behind");
     settle();
   endtask
 
@@ -1166,7 +1202,6 @@ module tb_frer;
     int unsigned base;
     int unsigned lost_both;
     int unsigned missing;
-    int unsigned past_newest;
     int unsigned dup_before;
     longint unsigned start;
     $display("tb_frer: two paths, %0d streams, %0d frames, loss %0d%%, bad %0d%%, refused %0d%%",
@@ -1225,11 +1260,8 @@ module tb_frer;
 
     lost_both = 0;
     missing   = 0;
-    past_newest = 0;
     foreach (arrived_good[k]) begin
-      if (!delivered.exists(k) && rogue_ahead.exists(k)) begin
-        past_newest++;
-      end else if (!delivered.exists(k)) begin
+      if (!delivered.exists(k)) begin
         missing++;
         $error("tb_frer: stream %0d number %0h arrived good and was not delivered", k / 65536,
                k % 65536);
@@ -1244,7 +1276,6 @@ module tb_frer;
     end
     $display("tb_frer: %0d numbers missing at the output, all lost or refused on both paths",
              lost_both);
-    $display("tb_frer: %0d good numbers rogue after a run lost on both paths", past_newest);
   endtask
 
   // Headers in consecutive cycles, one per context given
@@ -1708,7 +1739,9 @@ module tb_frer;
     if (MaxH >= 4) case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);
     check_counters(15);
-    case_rogue_ahead(4);
+    case_window_restart(4, fit(8));
+    case_window_restart(2, 2);
+    check_counters(2);
     case_end_behind(5);
     case_lost_commit(6);
     case_take_any_commit(7);

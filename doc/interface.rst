@@ -1211,14 +1211,23 @@ end. A copy of the number from another path that arrives while the record
 is kept is parked and waits for that outcome.
 
 A kept record leaves its context's ring of three records and is held aside,
-so the next headers of the context find their records free. Each context
-has two such places. A third record of the context that is kept while both
-places are in use stays in the ring, and a header of a RECOVER stream with
-an R-tag that comes to it there before it is released is discarded
-(``DropFrerDuplicate``) and not counted. That takes three frames of one
-context whose stored frames fail within 289 cycles of each other, each with
-a cut-through copy, and three more copies of the context before the third
-record is released.
+so the next headers of the context find their records free. Only the
+express contexts of the ports cut through, and each of them has six such
+places. A record is held aside from the cycle its end or done message is
+taken until its commit, or until its wait has run out and its release has
+been issued. The ends of one context are taken in the order of its frames
+and never before a frame's last word, and frames of at least 64 bytes
+start at least 53.76 cycles apart. Seven records held at once would need
+seven such ends within 289 + E + A cycles, where A is the longest time from
+a frame's last word to the taking of its end and E the longest wait of a
+release for its issue cycle, and 6 x 53.76 = 322.56 cycles exceeds that
+while A + E stays below 33 cycles. Frames shorter than 64 bytes, which end
+bad, can come closer together.
+
+A record that is kept while all six places of its context are in use stays
+in the ring, and a header of a RECOVER stream with an R-tag that comes to it
+there before it is released is discarded (``DropFrerDuplicate``) and not
+counted.
 
 The wait covers the longest path from the stored end to the commit, which
 the 16-port build gives with ``CT_DELAY`` at 64 and both tags removed. The

@@ -54,7 +54,8 @@ module gft_frer
 );
 
   localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
-  localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumCtx;
+  localparam int unsigned NumPorts = CFG.num_ports;
+  localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
   localparam int unsigned CutPlaces = FrerRecPerCtx + FrerAsidePerCtx;
   localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
@@ -187,9 +188,14 @@ module gft_frer
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
   endfunction
 
-  // The places aside of each context follow every ring
+  // The places aside of the express contexts follow every ring. Any other
+  // context is mapped onto the first one's, and has_places masks them off.
+  function automatic logic has_places(int unsigned ctx);
+    return ctx < NumPorts;
+  endfunction
+
   function automatic logic [RecW-1:0] aside_index(int unsigned ctx, int unsigned j);
-    return RecW'(NumRing + FrerAsidePerCtx * ctx + j);
+    return RecW'(NumRing + FrerAsidePerCtx * (has_places(ctx) ? ctx : 0) + j);
   endfunction
 
   // Records a cut-through commit can name: the ring, then the places aside
@@ -232,7 +238,8 @@ module gft_frer
       logic [RecIdxW-1:0] index;
       candidate = cut_index(32'(cut_msg.ctx), k);
       index = RecIdxW'(candidate);
-      if (records[index].valid && (records[index].role == FrerAccepted) &&
+      if ((k < FrerRecPerCtx || has_places(32'(cut_msg.ctx))) &&
+          records[index].valid && (records[index].role == FrerAccepted) &&
           (records[index].seq == cut_msg.seq) && (records[index].slot == cut_msg.slot)) begin
         cut_hit = 1'b1;
         cut_rec = candidate;
@@ -471,7 +478,8 @@ module gft_frer
       logic [RecIdxW-1:0] index;
       candidate = cut_index(32'(c_op.ctx), k);
       index = RecIdxW'(candidate);
-      if (!c_cut_found && records[index].valid && (records[index].role == FrerAccepted) &&
+      if (!c_cut_found && (k < FrerRecPerCtx || has_places(32'(c_op.ctx))) &&
+          records[index].valid && (records[index].role == FrerAccepted) &&
           (records[index].seq == c_op.seq) && (records[index].slot == c_op.slot)) begin
         c_cut_found = 1'b1;
         c_cut_rec = candidate;
@@ -493,7 +501,7 @@ module gft_frer
     c_alloc_next = rec_index(32'(c_op.ctx), next_k(alloc_k[CtxIdxW'(c_op.ctx)]));
     for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
       c_aside[j] = aside_index(32'(c_op.ctx), j);
-      c_aside_free[j] = !records[RecIdxW'(c_aside[j])].valid;
+      c_aside_free[j] = has_places(32'(c_op.ctx)) && !records[RecIdxW'(c_aside[j])].valid;
     end
   end
 
@@ -519,7 +527,7 @@ module gft_frer
         if (c_aside_free[j]) begin
           d_aside_open[j] <= !(d_valid && d_set_aside && (d_aside == c_aside[j]));
         end else begin
-          d_aside_open[j] <= d_release_cut && (d_rec == c_aside[j]);
+          d_aside_open[j] <= has_places(32'(c_op.ctx)) && d_release_cut && (d_rec == c_aside[j]);
         end
       end
     end
@@ -925,7 +933,9 @@ module gft_frer
     for (int unsigned k = 0; k < CutPlaces; k++) begin
       logic [RecIdxW-1:0] index;
       index = RecIdxW'(cut_index(32'(cut_msg.ctx), k));
-      if (expired_once[index] && (expired_seq[index] == cut_msg.seq)) late_cut = 1'b1;
+      if ((k < FrerRecPerCtx || has_places(32'(cut_msg.ctx))) && expired_once[index] &&
+          (expired_seq[index] == cut_msg.seq))
+        late_cut = 1'b1;
     end
   end
 
@@ -942,7 +952,9 @@ module gft_frer
     for (int unsigned k = 0; k < CutPlaces; k++) begin
       logic [RecIdxW-1:0] index;
       index = RecIdxW'(cut_index(32'(d_op.ctx), k));
-      if (expired_once[index] && (expired_seq[index] == d_op.seq)) d_late_cut = 1'b1;
+      if ((k < FrerRecPerCtx || has_places(32'(d_op.ctx))) && expired_once[index] &&
+          (expired_seq[index] == d_op.seq))
+        d_late_cut = 1'b1;
     end
   end
 

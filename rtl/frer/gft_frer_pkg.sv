@@ -50,13 +50,15 @@ package gft_frer_pkg;
   endfunction
 
   // Records per context: a ring for a parked copy's held end and two later
-  // frames, and places aside for waits for a cut-through commit
+  // frames. Only the express contexts of the ports cut through, and each of
+  // them also has places aside for waits for a cut-through commit.
   localparam int unsigned FrerRecPerCtx = 3;
-  localparam int unsigned FrerAsidePerCtx = 2;
+  localparam int unsigned FrerAsidePerCtx = 6;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
 
   // Record index wide enough for every record of the largest build
-  localparam int unsigned FrerMaxRecords = (FrerRecPerCtx + FrerAsidePerCtx) * (2 * MaxPorts + 1);
+  localparam int unsigned FrerMaxRecords = FrerRecPerCtx * (2 * MaxPorts + 1) +
+      FrerAsidePerCtx * MaxPorts;
   localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 
   // Cycles a record whose stored frame failed waits for a good cut-through

@@ -1544,6 +1544,47 @@ module tb_frer;
     settle();
   endtask
 
+  // Several stored frames of one context fail within the wait, each with a
+  // cut-through copy, and the context's next frames still find records
+  task automatic case_cut_wait_many(input int unsigned s, input int unsigned waits);
+    bit a;
+    bit pass;
+    bit waiting[];
+    bit [15:0] first;
+    $display("tb_frer: %0d records of one context waiting for cut-through copies", waits);
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    first = 16'd120;
+    waiting = new[waits];
+    for (int unsigned i = 0; i < waits; i++) begin
+      waiting[i] = next_slot(0);
+      header(0, waiting[i], s, 16'(first + i));
+      cut_decision(0, waiting[i], 16'(first + i));
+      send_end(0, waiting[i], 0);
+    end
+    for (int unsigned n = first + waits; n < first + waits + 4; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted while %0d records wait",
+                                                          n, waits));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("%0d passes while %0d records wait", n, waits));
+      end
+    end
+    for (int unsigned i = 0; i < waits; i++) cut_good(0, waiting[i], 16'(first + i));
+    settle();
+    expect_counter(s, 0, waits + 4, "every number passed once");
+    expect_counter(s, 1, 0, "no copy discarded");
+    for (int unsigned i = 0; i < waits; i++) begin
+      a = next_slot(1);
+      header(1, a, s, 16'(first + i));
+      expect_role(1, a, FrerNone, (waits + 3 - i < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
+                  $sformatf("%0d from the other path after its cut-through commit", first + i));
+    end
+    settle();
+  endtask
+
   // A good cut-through copy taken in the cycles right after its stored
   // frame's failed end, while that end moves the record aside
   task automatic case_cut_after_end(input int unsigned s);
@@ -1764,6 +1805,8 @@ module tb_frer;
     case_cut_through(NumStreams - 2);
     case_three_frames(NumStreams - 1);
     case_cut_wait_ring(NumStreams - 3);
+    case_cut_wait_many(NumStreams - 6, 3);
+    case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
 

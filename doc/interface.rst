@@ -743,9 +743,16 @@ Writing the row resets the base and starts both periods. A test takes
 place at the end of every period, and a reset at the end of every reset
 period, each counted from its own last occurrence. When both fall due
 together, the test comes first. The test and reset times are only as exact
-as the sweep over the streams: each takes place within 4,096 cycles after
-it falls due, and the next period counts from then. The unit of 1,024 ticks
-is 1.024 ms at the reset ``TICK_DIV`` of 80.
+as the sweep over the streams. The sweep visits one row in each cycle that
+FRER has no other work for, and after seven cycles without a visit it takes
+the next cycle that brings no header. Between two visits of a row there
+are therefore at most 8 x (S + 1) cycles without a header, where S is the
+build's stream count. With the header rate of FRER and cut-through (below),
+a window of T cycles holds at least that many on the 16-port build when
+T is 3,244 (1,322 on the 8-port build and 160 on the 3-port build), so
+each test and reset takes place within 4,096 cycles after it falls due,
+and the next period counts from then. The unit of 1,024 ticks is 1.024 ms
+at the reset ``TICK_DIV`` of 80.
 
 Note that the counts move at each copy's end, so frames in flight at a
 test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames

@@ -963,6 +963,26 @@ module gft_frer
       d_valid && (d_op.kind == OpCut) && d_op.flag && d_op.has_row && !d_cut_live |-> !d_late_cut)
   else $error("gft_frer: cut-through copy of number %0d met its record's expiry", d_op.seq);
 
+  // Every row is visited again in time for the latent test bound of 4,096
+  // cycles, less the three stages from issue to execute
+  localparam int unsigned SweepRoundBound = 4093;
+  logic [12:0] sweep_round;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_round <= '0;
+    end else if (!req_valid && (grant == '0) && !expire_take && !cut_take &&
+                 (32'(sweep_ptr) == NumStreams - 1)) begin
+      sweep_round <= '0;
+    end else if (sweep_round != '1) begin
+      sweep_round <= sweep_round + 1'b1;
+    end
+  end
+
+  sweep_round_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sweep_round) <= SweepRoundBound)
+  else $error("gft_frer: no sweep of row %0d for %0d cycles", sweep_ptr, sweep_round);
+
   bypass_matches_writes :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid |->
       (d_from_e == (e_write && (e_stream == d_op.stream))) &&

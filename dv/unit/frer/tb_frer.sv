@@ -1711,6 +1711,93 @@ module tb_frer;
     expect_counter(s, 1, 1, "one copy discarded");
   endtask
 
+  // Latent error tests under the heaviest header load of the 16-port build:
+  // every port's header every 54 cycles, all in one burst, the CPU port's
+  // every 16 cycles, and a table request in every other cycle. Each test
+  // must take place within 4,096 cycles after it falls due.
+  localparam int unsigned LatentDueBound = 4096;
+
+  bit load_on = 0;
+  int unsigned latent_units = 0;
+  longint unsigned unit_at[int unsigned];
+  longint unsigned latent_at[$];
+
+  always @(posedge clk) begin
+    if (now.tick_pulse && tick_pulses % 1024 == 1023) begin
+      latent_units++;
+      unit_at[latent_units] = cycle;
+    end
+    if (latent_error) latent_at.push_back(cycle);
+  end
+
+  task automatic case_latent_sweep(input int unsigned s);
+    int unsigned queued;
+    longint unsigned stop_at;
+    longint unsigned written_at;
+    longint unsigned worst;
+    int unsigned tests;
+    bit a;
+    $display("tb_frer: latent error tests under full header load");
+    clear_counters(s);
+    write_stream(s, 3, fit(8), 0, 0, 0, 2, 0, 1, 0);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd300);
+    settle();
+    latent_at.delete();
+    written_at = cycle;
+    tick_on = 1;
+    stop_at = cycle + 24 * 1024;
+    queued = 0;
+    @(negedge clk);
+    tbl_req_valid = 1'b1;
+    tbl_req.op = TblRead;
+    tbl_req.index = 16'(s);
+    tbl_req.data = '0;
+    while (cycle < stop_at) begin
+      if (cycle % 54 == 0) queued += 16;
+      if (cycle % 16 == 0) queued += 1;
+      req_valid = (queued != 0);
+      req = '0;
+      req.ctx = CtxW'(queued % NumCtx);
+      req.slot = 1'b0;
+      if (queued != 0) queued--;
+      @(negedge clk);
+    end
+    req_valid = 1'b0;
+
+    // Drop the table request only once it is taken
+    forever begin
+      #1;
+      if (tbl_req_ready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    tick_on = 0;
+    settle();
+
+    // Each test falls due at the first unit after the one before it
+    worst = 0;
+    tests = 0;
+    foreach (latent_at[i]) begin
+      longint unsigned after;
+      longint unsigned due;
+      after = (i == 0) ? written_at : latent_at[i-1];
+      due = 0;
+      foreach (unit_at[u]) begin
+        if (due == 0 && unit_at[u] + 2 > after) due = unit_at[u];
+      end
+      if (due != 0 && latent_at[i] > due) begin
+        tests++;
+        if (latent_at[i] - due > worst) worst = latent_at[i] - due;
+      end
+    end
+    $display("tb_frer: %0d latent tests, the latest %0d cycles after it fell due", tests, worst);
+    check(tests >= 4, $sformatf("%0d latent tests under load", tests));
+    check(worst <= LatentDueBound, $sformatf("latent test %0d cycles after it fell due", worst));
+    settle();
+  endtask
+
   // Compare every counter of a stream with the model
   task automatic check_counters(input int unsigned s);
     gft_tbl_rsp_t answer;
@@ -1809,6 +1896,7 @@ module tb_frer;
     case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
+    case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

@@ -226,10 +226,11 @@ Second review
        cut-through commit, each with a cut-through copy. The second record
        stays in the ring, and the third copy of the context after it is
        discarded, so its number is lost if the other path lost it too.
-     - Each context has two places aside. A third such wait still stays in
-       the ring (known issues).
-     - ``frer`` unit test, case of two records of one context waiting for
-       cut-through copies (``case_cut_wait_ring``).
+     - Each express context has six places aside, enough while frames are
+       at least 64 bytes apart and ends and releases are taken promptly. A
+       seventh such wait still stays in the ring (known issues).
+     - ``frer`` unit test, cases ``case_cut_wait_ring`` and
+       ``case_cut_wait_many`` (three and six records waiting at once).
    * - 8
      - A good cut-through copy whose commit is taken one or two cycles
        after its stored frame's failed end finds its record moved aside
@@ -256,9 +257,11 @@ Second review
    * - 11
      - With a history of 2, one number lost on both paths makes every
        later number rogue until the reset timer runs.
-     - Not fixed. The rule ahead follows IEEE 802.1CB, and the delivery
-       target at this history is a known issue.
-     - ``make top TEST=frer_recover_skew CFG=GftCfgSmall``.
+     - A number ahead of the window is new however far ahead, and its
+       commit restarts the window there, which departs from IEEE 802.1CB.
+       Only numbers behind the window are rogue. Fixed.
+     - ``frer`` unit test, ``case_window_restart`` at history 2 and 8, and
+       ``make top TEST=frer_recover_skew CFG=GftCfgSmall``.
    * - 12
      - With the time base 1,000 ppm fast, the figure by which the scheduler
        judges a preemptable mPacket on the wire rises by about 1 ns at a

@@ -113,12 +113,16 @@ Open faults
   cut-through copy comes after its record's wait ran out. The ``frer`` unit
   test drives the longest path at FRER's ports, but no top-level test
   drives it through the switch.
-* A FRER context holds two records aside for waits for a cut-through
-  commit. A third record that waits while both are in use stays in the
-  ring, and the third copy of the context after it is discarded, so that
-  path loses the number, as the specification states. It needs three
-  failing stored frames of one context within 289 cycles, each with a
-  cut-through copy. Found by reasoning, with no test.
+* Each express context holds six FRER records aside for waits for a
+  cut-through commit, which covers every wait while frames of the context
+  are at least 64 bytes long and the taking of an end and the issue of a
+  release together take less than 33 cycles (FRER and cut-through). No
+  bound on those two delays under full load was derived, and frames shorter
+  than 64 bytes, which end bad, can start closer together. A seventh record
+  that waits stays in the ring, and the third copy of the context after it
+  is discarded, so that path loses the number. Found by reasoning. The
+  ``frer`` unit test holds three and six waits at once, and no test drives
+  seven.
 * A continuation that has entered the merge sublayer, but whose data
   words the MAC has not begun to send, is ended by the fragmenter and not
   by the MAC when a late swap ends its frame. Its Start, preamble, first
@@ -136,14 +140,13 @@ Open faults
   TEST=pe_rx_short_orphan``, and no bound on its close time was derived.
   A runt from the MAC right behind a frame gives the writer a similar
   time, and no test sends one there. Both were found by reasoning.
-* With a FRER history of 2, a number lost on both paths makes every later
-  number rogue by the rule ahead (the history length or more past N) until
-  the reset timer sets take-any. ``make top TEST=frer_recover_skew
-  CFG=GftCfgSmall`` (skew of one frame, 10% loss on each path, no reset
-  time) delivers 10 of the 298 numbers that at least one path carried, and
-  the FRER counters agree with the reference model, so the switch follows
-  the specification and the rule misses the delivery target at this
-  history. On the 16-port build (history 64) the test passes.
+* The reference model of the top-level tests still calls a FRER number
+  rogue when it lies the history length or more past the newest accepted
+  number, a rule that the specification no longer has. ``make top
+  TEST=frer_recover_skew CFG=GftCfgSmall`` (history 2, skew of one frame,
+  10% loss on each path) delivers all 298 numbers that at least one path
+  carried, and fails on the 288 frames that the model expects to be rogue.
+  ``make top TEST=frer_rogue_ahead`` fails for the same reason.
 * A frame picked behind an express frame that is handed back at its Start
   can start later than its projected first byte, by up to the time the
   MAC takes to drop the handed-back frame's words at one word a cycle
@@ -231,11 +234,6 @@ Verification gaps
   in Verilator on the default build. The gate-level run of ``make gls``
   still starts from a reset with an edge, and a netlist was not run from a
   reset held low at time zero.
-* FRER's latent error test takes place within 4,096 cycles after it falls
-  due, a bound worked out while headers came at most every second cycle.
-  Headers of cut-through classes can now come in consecutive cycles and
-  hold off the forced sweep for a burst, and the bound was not worked out
-  again.
 * The hand-back of an express frame at its Start is checked only in the
   scheduler unit test, whose stand-in for the reader does not return
   frames. No test yet sends a handed-back frame again through the reader

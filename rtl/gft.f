@@ -24,6 +24,7 @@ rtl/fwd/gft_fwd_pipe.sv
 rtl/psfp/gft_psfp_meter.sv
 rtl/psfp/gft_psfp.sv
 rtl/frer/gft_frer_update.sv
+rtl/frer/gft_frer_records.sv
 rtl/frer/gft_frer.sv
 rtl/buf/gft_buf_arb.sv
 rtl/buf/gft_ing_writer.sv

@@ -53,10 +53,6 @@ module gft_frer
     output tbl_rsp_t tbl_rsp
 );
 
-  localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
-  localparam int unsigned NumPorts = CFG.num_ports;
-  localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
-  localparam int unsigned CutPlaces = FrerRecPerCtx + FrerAsidePerCtx;
   localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
@@ -65,27 +61,28 @@ module gft_frer
   localparam int unsigned ReqW = $clog2(NumReq + 1);
   localparam int unsigned TblReq = 2 * NumCtx;
   localparam int unsigned SweepWait = 7;
-  localparam int unsigned RecIdxW = $clog2(NumRec);
-  localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
-  gft_frer_rec_t records[NumRec];
-  logic [FrerCutHoldW-1:0] cut_timer[NumRec];
-
-  // Record of the next header, the next end and the last end of each context
-  logic [FrerRecKW-1:0] alloc_k[NumCtx];
-  logic [FrerRecKW-1:0] end_k[NumCtx];
-  logic [FrerRecKW-1:0] done_k[NumCtx];
+  // Records as the issue stage sees them
+  logic end_take[NumCtx];
+  logic end_slot[NumCtx];
+  logic end_hold[NumCtx];
+  logic [RecW-1:0] end_rec[NumCtx];
+  logic [RecW-1:0] done_rec[NumCtx];
+  logic [RecW-1:0] issue_rec;
+  logic [StreamW-1:0] issue_stream;
+  logic [SeqW-1:0] issue_seq;
+  logic expire_any;
+  logic end_good;
+  logic done_admitted;
 
   // Cut-through commits and records whose wait for one ran out
   logic cut_take;
   logic cut_hit;
   logic [RecW-1:0] cut_rec;
-  logic [NumRec-1:0] expired;
   logic expire_req;
   logic expire_take;
   logic [RecW-1:0] expire_rec;
   logic expire_in_flight;
-  logic [FrerRecPerCtx-1:0] dec_cut;
 
   // Issue stage signals
   logic [NumReq-1:0] requests;
@@ -142,37 +139,20 @@ module gft_frer
   logic ram_re;
   logic [RowW-1:0] ram_rdata;
 
-  // Records of the next operation, found a stage ahead
-  logic c_cut_found;
-  logic [RecW-1:0] c_cut_rec;
-  logic [RecW-1:0] c_rec;
-  logic [RecW-1:0] c_alloc_next;
-  logic [RecW-1:0] c_aside[FrerAsidePerCtx];
-  logic [FrerAsidePerCtx-1:0] c_aside_free;
-  logic [RecW-1:0] d_aside_at[FrerAsidePerCtx];
-  logic [FrerAsidePerCtx-1:0] d_aside_open;
-
   // Execute stage signals
-  logic [RecW-1:0] d_rec;
-  logic d_cut_live;
-  logic d_cut_wait;
-  logic [RecW-1:0] d_aside;
-  logic d_aside_free;
-  logic d_set_aside;
-  logic d_release_cut;
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
   logic d_from_w2;
   logic [RowW-1:0] d_row_next;
+  // The update reads the record's state, role and counts, the verdict its slot
+  /* verilator lint_off UNUSEDSIGNAL */
   gft_frer_rec_t self_rec;
-  logic [StreamW-1:0] key_stream;
-  logic [SeqW-1:0] key_seq;
-  logic [NumRec-1:0] match;
-  logic [NumRec-1:0] lost;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic match_any;
   logic match_multi;
   logic partner_lost;
+  logic d_cut_live;
   rsp_t d_rsp;
   logic d_alloc;
   gft_frer_role_e d_alloc_role;
@@ -181,32 +161,7 @@ module gft_frer
   logic d_leave_valid;
   logic [SeqW-1:0] d_leave_first;
   logic [SeqW-1:0] d_leave_span;
-  logic [NumRec-1:0] leaving;
   tbl_rsp_t d_tbl_rsp;
-
-  function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
-    return RecW'(FrerRecPerCtx * ctx + 32'(k));
-  endfunction
-
-  // The places aside of the express contexts follow every ring. Any other
-  // context is mapped onto the first one's, and has_places masks them off.
-  function automatic logic has_places(int unsigned ctx);
-    return ctx < NumPorts;
-  endfunction
-
-  function automatic logic [RecW-1:0] aside_index(int unsigned ctx, int unsigned j);
-    return RecW'(NumRing + FrerAsidePerCtx * (has_places(ctx) ? ctx : 0) + j);
-  endfunction
-
-  // Records a cut-through commit can name: the ring, then the places aside
-  function automatic logic [RecW-1:0] cut_index(int unsigned ctx, int unsigned k);
-    return (k >= FrerRecPerCtx) ? aside_index(ctx, k - FrerRecPerCtx) :
-        rec_index(ctx, FrerRecKW'(k));
-  endfunction
-
-  function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
-    return (32'(k) == FrerRecPerCtx - 1) ? '0 : k + 1'b1;
-  endfunction
 
   assign now_unused = now;
   assign tick = now.tick;
@@ -217,11 +172,7 @@ module gft_frer
   always_comb begin
     urgent = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(i, end_k[i]));
-      requests[i] = end_valid[i] && (end_urgent[i] ||
-          !(records[index].valid && (records[index].role == FrerParked) &&
-            (records[index].state != RecLost)));
+      requests[i] = end_valid[i] && (end_urgent[i] || !end_hold[i]);
       urgent[i] = end_valid[i] && end_urgent[i];
       requests[NumCtx+i] = done_valid[i];
     end
@@ -229,35 +180,12 @@ module gft_frer
     urgent_any = (urgent != '0);
   end
 
-  // Find the record a cut-through commit names, in the ring or aside
-  always_comb begin
-    cut_hit = 1'b0;
-    cut_rec = '0;
-    for (int unsigned k = 0; k < CutPlaces; k++) begin
-      logic [RecW-1:0] candidate;
-      logic [RecIdxW-1:0] index;
-      candidate = cut_index(32'(cut_msg.ctx), k);
-      index = RecIdxW'(candidate);
-      if ((k < FrerRecPerCtx || has_places(32'(cut_msg.ctx))) &&
-          records[index].valid && (records[index].role == FrerAccepted) &&
-          (records[index].seq == cut_msg.seq) && (records[index].slot == cut_msg.slot)) begin
-        cut_hit = 1'b1;
-        cut_rec = candidate;
-      end
-    end
-  end
-
   // Release one record at a time whose wait for a cut-through copy ran out
   always_comb begin
-    expire_rec = '0;
-    for (int i = NumRec - 1; i >= 0; i--) begin
-      expired[i] = records[i].valid && (records[i].state == RecCut) && (cut_timer[i] == '0);
-      if (expired[i]) expire_rec = RecW'(i);
-    end
     expire_in_flight = (b_valid && (b_op.kind == OpCut) && !b_op.flag) ||
         (c_valid && (c_op.kind == OpCut) && !c_op.flag) ||
         (d_valid && (d_op.kind == OpCut) && !d_op.flag);
-    expire_req = (expired != '0) && !expire_in_flight;
+    expire_req = expire_any && !expire_in_flight;
   end
 
   // Urgent ends go first, then cut-through commits, expiry and the round
@@ -287,6 +215,8 @@ module gft_frer
     for (int unsigned i = 0; i < NumCtx; i++) begin
       end_ready[i]  = grant[i];
       done_ready[i] = grant[NumCtx+i];
+      end_take[i] = grant[i];
+      end_slot[i] = end_msg[i].slot;
     end
   end
   // Show ready while idle once the rows are clear, so that software sees
@@ -322,7 +252,6 @@ module gft_frer
   // After reset the sweeper clears every row before tables are served, and
   // a header meanwhile sees its stream as off
 
-
   // Decode a table command
   always_comb begin
     logic [15:0] stream_index;
@@ -345,6 +274,29 @@ module gft_frer
     table_op.has_row = !table_op.tbl_err;
   end
 
+  // Name the record of the granted end, done or expiry, and its message
+  always_comb begin
+    issue_rec = '0;
+    end_good = 1'b0;
+    done_admitted = 1'b0;
+    if (expire_take) begin
+      issue_rec = expire_rec;
+    end else if (cut_take) begin
+      issue_rec = cut_rec;
+    end else begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (grant[i]) begin
+          issue_rec = end_rec[i];
+          end_good = end_msg[i].good;
+        end
+        if (grant[NumCtx+i]) begin
+          issue_rec = done_rec[i];
+          done_admitted = done_msg[i].admitted;
+        end
+      end
+    end
+  end
+
   // Form the operation of this cycle
   always_comb begin
     a_op = '0;
@@ -358,33 +310,33 @@ module gft_frer
           (32'(req.stream) < NumStreams);
     end else if (expire_take) begin
       a_op.kind = OpCut;
-      a_op.rec = expire_rec;
-      a_op.stream = records[RecIdxW'(expire_rec)].stream;
-      a_op.seq = records[RecIdxW'(expire_rec)].seq;
+      a_op.rec = issue_rec;
+      a_op.stream = issue_stream;
+      a_op.seq = issue_seq;
     end else if (cut_take) begin
       a_op.kind = OpCut;
       a_op.ctx = cut_msg.ctx;
-      a_op.rec = cut_rec;
+      a_op.rec = issue_rec;
       a_op.slot = cut_msg.slot;
       a_op.seq = cut_msg.seq;
       a_op.flag = 1'b1;
-      a_op.stream = records[RecIdxW'(cut_rec)].stream;
+      a_op.stream = issue_stream;
       a_op.has_row = cut_hit;
     end else if (grant_index < ReqW'(NumCtx) && grant != '0) begin
       a_op.kind = OpEnd;
       a_op.ctx = CtxW'(grant_index);
-      a_op.rec = rec_index(32'(grant_index), end_k[CtxIdxW'(grant_index)]);
-      a_op.flag = end_msg[CtxIdxW'(grant_index)].good;
-      a_op.stream = records[RecIdxW'(a_op.rec)].stream;
-      a_op.seq = records[RecIdxW'(a_op.rec)].seq;
+      a_op.rec = issue_rec;
+      a_op.flag = end_good;
+      a_op.stream = issue_stream;
+      a_op.seq = issue_seq;
       a_op.has_row = 1'b1;
     end else if (grant_index < ReqW'(TblReq) && grant != '0) begin
       a_op.kind = OpDone;
       a_op.ctx = CtxW'(grant_index - ReqW'(NumCtx));
-      a_op.rec = rec_index(32'(grant_index) - NumCtx, done_k[CtxIdxW'(grant_index-ReqW'(NumCtx))]);
-      a_op.flag = done_msg[CtxIdxW'(grant_index-ReqW'(NumCtx))].admitted;
-      a_op.stream = records[RecIdxW'(a_op.rec)].stream;
-      a_op.seq = records[RecIdxW'(a_op.rec)].seq;
+      a_op.rec = issue_rec;
+      a_op.flag = done_admitted;
+      a_op.stream = issue_stream;
+      a_op.seq = issue_seq;
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
@@ -419,23 +371,6 @@ module gft_frer
     b_op <= a_op;
   end
 
-  // Ends and done messages of a context come in header order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < NumCtx; i++) begin
-        end_k[i]  <= '0;
-        done_k[i] <= '0;
-      end
-    end else begin
-      for (int unsigned i = 0; i < NumCtx; i++) begin
-        if (grant[i]) begin
-          end_k[i]  <= next_k(end_k[i]);
-          done_k[i] <= end_k[i];
-        end
-      end
-    end
-  end
-
   // Read the row; a read of the row being written is left to the bypass
   assign ram_re = b_valid && b_op.has_row && !(e_write && (e_stream == b_op.stream));
 
@@ -468,71 +403,6 @@ module gft_frer
     d_read <= ram_rdata;
   end
 
-  // Look up the record of a commit again, since an end or done message ahead
-  // of it can have moved that record aside after the issue stage
-  always_comb begin
-    c_cut_found = 1'b0;
-    c_cut_rec = c_op.rec;
-    for (int unsigned k = 0; k < CutPlaces; k++) begin
-      logic [RecW-1:0] candidate;
-      logic [RecIdxW-1:0] index;
-      candidate = cut_index(32'(c_op.ctx), k);
-      index = RecIdxW'(candidate);
-      if (!c_cut_found && (k < FrerRecPerCtx || has_places(32'(c_op.ctx))) &&
-          records[index].valid && (records[index].role == FrerAccepted) &&
-          (records[index].seq == c_op.seq) && (records[index].slot == c_op.slot)) begin
-        c_cut_found = 1'b1;
-        c_cut_rec = candidate;
-      end
-    end
-  end
-
-  // Name the record and the free places aside of the next operation. A
-  // header takes its context's next record as it stands after every earlier
-  // update, which the operation leaving the execute stage can still move.
-  always_comb begin
-    if (c_op.kind == OpHeader) begin
-      c_rec = rec_index(32'(c_op.ctx), alloc_k[CtxIdxW'(c_op.ctx)]);
-    end else if ((c_op.kind == OpCut) && c_op.flag) begin
-      c_rec = c_cut_rec;
-    end else begin
-      c_rec = c_op.rec;
-    end
-    c_alloc_next = rec_index(32'(c_op.ctx), next_k(alloc_k[CtxIdxW'(c_op.ctx)]));
-    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
-      c_aside[j] = aside_index(32'(c_op.ctx), j);
-      c_aside_free[j] = has_places(32'(c_op.ctx)) && !records[RecIdxW'(c_aside[j])].valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_rec <= '0;
-      d_aside_open <= '0;
-      for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
-        d_aside_at[j] <= '0;
-      end
-    end else begin
-      if ((c_op.kind == OpHeader) && d_valid && (d_op.kind == OpHeader) && d_alloc &&
-          (d_op.ctx == c_op.ctx)) begin
-        d_rec <= c_alloc_next;
-      end else if ((c_op.kind == OpCut) && c_op.flag && d_valid && d_set_aside &&
-                   (d_rec == c_cut_rec)) begin
-        d_rec <= d_aside;
-      end else begin
-        d_rec <= c_rec;
-      end
-      for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
-        d_aside_at[j] <= c_aside[j];
-        if (c_aside_free[j]) begin
-          d_aside_open[j] <= !(d_valid && d_set_aside && (d_aside == c_aside[j]));
-        end else begin
-          d_aside_open[j] <= has_places(32'(c_op.ctx)) && d_release_cut && (d_rec == c_aside[j]);
-        end
-      end
-    end
-  end
-
   // Match the next row read against the writes it will meet, a cycle early
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,54 +429,44 @@ module gft_frer
     end
   end
 
-  // Compare the number with every pending record
-  assign self_rec = records[RecIdxW'(d_rec)];
-
-  assign d_cut_live = (d_op.kind == OpCut) && d_op.flag && d_op.has_row && self_rec.valid &&
-      (self_rec.stream == d_op.stream) && (self_rec.seq == d_op.seq) &&
-      (self_rec.role == FrerAccepted) &&
-      (self_rec.state != RecLost) && !self_rec.committed;
-
-  // A frame whose stored copies failed or were all refused waits for its
-  // cut-through copies
-  assign d_cut_wait = ((d_op.kind == OpEnd) || (d_op.kind == OpDone)) && !d_op.flag &&
-      self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
-      (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
-
-  // Move a record that starts its wait to a free place aside, so that its
-  // place in the ring serves the next headers
-  always_comb begin
-    d_aside = d_aside_at[0];
-    d_aside_free = 1'b0;
-    for (int j = FrerAsidePerCtx - 1; j >= 0; j--) begin
-      if (d_aside_open[j]) begin
-        d_aside = d_aside_at[j];
-        d_aside_free = 1'b1;
-      end
-    end
-  end
-
-  assign d_set_aside = d_cut_wait && d_aside_free;
-
-  // A commit or an expiry that releases a waiting record
-  assign d_release_cut = d_valid && (d_op.kind == OpCut) && self_rec.valid &&
-      (self_rec.state == RecCut) && (d_cut_live || !d_op.flag);
-
-  // The stream and number of a record are read at issue, because they stay
-  // fixed while it is pending, and keep the record lookup off this stage
-  always_comb begin
-    key_stream = d_op.stream;
-    key_seq = d_op.seq;
-    for (int unsigned i = 0; i < NumRec; i++) begin
-      match[i] = records[i].valid && (records[i].stream == key_stream) &&
-          (records[i].seq == key_seq) &&
-          ((d_op.kind == OpHeader) || (RecW'(i) != d_rec));
-      lost[i] = (records[i].state == RecLost);
-    end
-    match_any = (match != '0);
-    match_multi = ((match & (match - 1'b1)) != '0);
-    partner_lost = ((match & lost) != '0);
-  end
+  gft_frer_records #(
+      .CFG  (CFG),
+      .dec_t(dec_t),
+      .cut_t(cut_t)
+  ) u_records (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .end_take     (end_take),
+      .end_slot     (end_slot),
+      .end_hold     (end_hold),
+      .end_rec      (end_rec),
+      .done_rec     (done_rec),
+      .cut_msg      (cut_msg),
+      .cut_take     (cut_take),
+      .cut_hit      (cut_hit),
+      .cut_rec      (cut_rec),
+      .expire_any   (expire_any),
+      .expire_rec   (expire_rec),
+      .issue_rec    (issue_rec),
+      .issue_stream (issue_stream),
+      .issue_seq    (issue_seq),
+      .c_op         (c_op),
+      .d_valid      (d_valid),
+      .d_op         (d_op),
+      .d_alloc      (d_alloc),
+      .d_alloc_role (d_alloc_role),
+      .d_pass       (d_pass),
+      .d_leave_valid(d_leave_valid),
+      .d_leave_first(d_leave_first),
+      .d_leave_span (d_leave_span),
+      .self_rec     (self_rec),
+      .match_any    (match_any),
+      .match_multi  (match_multi),
+      .partner_lost (partner_lost),
+      .cut_live     (d_cut_live),
+      .dec_valid    (dec_valid),
+      .dec          (dec)
+  );
 
   gft_frer_update #(
       .CFG      (CFG),
@@ -641,138 +501,6 @@ module gft_frer
       .latent_error(d_latent_error),
       .tbl_rsp     (d_tbl_rsp)
   );
-
-  // Mark the records of frames that cut through
-  always_comb begin
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-      logic [RecIdxW-1:0] index;
-      index = RecIdxW'(rec_index(32'(dec.ctx), FrerRecKW'(k)));
-      dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
-          (dec.ct_mask != '0) && records[index].valid && (records[index].state == RecWait) &&
-          (records[index].slot == dec.slot) && (records[index].seq == dec.seq);
-    end
-  end
-
-  // Find the pending numbers that a commit counts lost
-  always_comb begin
-    for (int unsigned i = 0; i < NumRec; i++) begin
-      logic [SeqW-1:0] offset;
-      offset = records[i].seq - d_leave_first;
-      leaving[i] = d_leave_valid && records[i].valid && (records[i].stream == d_op.stream) &&
-          (offset < d_leave_span);
-    end
-  end
-
-  // Update the pending records
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < NumRec; i++) begin
-        records[i] <= '0;
-      end
-      for (int unsigned i = 0; i < NumCtx; i++) begin
-        alloc_k[i] <= '0;
-      end
-    end else begin
-      if (d_valid) begin
-        case (d_op.kind)
-          OpHeader: begin
-            if (d_alloc) begin
-              records[RecIdxW'(d_rec)].valid <= 1'b1;
-              records[RecIdxW'(d_rec)].stream <= d_op.req.stream;
-              records[RecIdxW'(d_rec)].seq <= d_op.req.seq;
-              records[RecIdxW'(d_rec)].slot <= d_op.req.slot;
-              records[RecIdxW'(d_rec)].role <= d_alloc_role;
-              records[RecIdxW'(d_rec)].state <= RecWait;
-              records[RecIdxW'(d_rec)].cut <= 1'b0;
-              records[RecIdxW'(d_rec)].committed <= 1'b0;
-              records[RecIdxW'(d_rec)].lost_counted <= 1'b0;
-              alloc_k[CtxIdxW'(d_op.ctx)] <= next_k(alloc_k[CtxIdxW'(d_op.ctx)]);
-            end
-          end
-          OpEnd: begin
-            if (d_pass) begin
-              records[RecIdxW'(d_rec)].state <= RecPassed;
-            end else if (d_set_aside) begin
-              records[RecIdxW'(d_aside)] <= self_rec;
-              records[RecIdxW'(d_aside)].state <= RecCut;
-              records[RecIdxW'(d_rec)].valid <= 1'b0;
-            end else if (d_cut_wait) begin
-              records[RecIdxW'(d_rec)].state <= RecCut;
-            end else begin
-              records[RecIdxW'(d_rec)].valid <= 1'b0;
-              if (self_rec.role == FrerAccepted) begin
-                for (int unsigned i = 0; i < NumRec; i++) begin
-                  if (match[i]) records[i].role <= FrerAccepted;
-                end
-              end
-            end
-          end
-          OpDone: begin
-            if (d_set_aside) begin
-              records[RecIdxW'(d_aside)] <= self_rec;
-              records[RecIdxW'(d_aside)].state <= RecCut;
-              records[RecIdxW'(d_rec)].valid <= 1'b0;
-            end else if (d_cut_wait) begin
-              records[RecIdxW'(d_rec)].state <= RecCut;
-            end else begin
-              records[RecIdxW'(d_rec)].valid <= 1'b0;
-              for (int unsigned i = 0; i < NumRec; i++) begin
-                if (match[i]) begin
-                  records[i].role <= FrerAccepted;
-                  if (d_op.flag) records[i].state <= RecLost;
-                end
-              end
-            end
-          end
-          // A good cut-through copy commits at once and makes its partners
-          // lost. A record whose wait ran out is released like a failed end.
-          OpCut: begin
-            if (d_cut_live) begin
-              records[RecIdxW'(d_rec)].committed <= 1'b1;
-              if (self_rec.state == RecCut) records[RecIdxW'(d_rec)].valid <= 1'b0;
-              for (int unsigned i = 0; i < NumRec; i++) begin
-                if (match[i]) begin
-                  records[i].role  <= FrerAccepted;
-                  records[i].state <= RecLost;
-                end
-              end
-            end else if (!d_op.flag && self_rec.valid && (self_rec.state == RecCut)) begin
-              records[RecIdxW'(d_rec)].valid <= 1'b0;
-              for (int unsigned i = 0; i < NumRec; i++) begin
-                if (match[i]) records[i].role <= FrerAccepted;
-              end
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      for (int unsigned i = 0; i < NumRec; i++) begin
-        if (leaving[i]) records[i].lost_counted <= 1'b1;
-      end
-
-      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-        if (dec_cut[k]) records[RecIdxW'(rec_index(32'(dec.ctx), FrerRecKW'(k)))].cut <= 1'b1;
-      end
-    end
-  end
-
-  // Count down the wait for a cut-through copy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < NumRec; i++) begin
-        cut_timer[i] <= '0;
-      end
-    end else begin
-      for (int unsigned i = 0; i < NumRec; i++) begin
-        if (d_valid && d_cut_wait && ((d_set_aside ? d_aside : d_rec) == RecW'(i))) begin
-          cut_timer[i] <= FrerCutHoldW'(FrerCutHold);
-        end else if (cut_timer[i] != '0) begin
-          cut_timer[i] <= cut_timer[i] - 1'b1;
-        end
-      end
-    end
-  end
 
   // Write stage and the rows kept for the bypass
   always_ff @(posedge clk or negedge rst_n) begin
@@ -817,29 +545,6 @@ module gft_frer
   assign tbl_rsp = e_tbl_rsp;
 
 `ifndef SYNTHESIS
-  // Every record has an index in the operation
-  if (NumRec > (1 << RecW)) begin : g_record_index
-    $error("gft_frer: %0d records do not fit a %0d-bit record index", NumRec, RecW);
-  end
-
-  // Records chosen a stage ahead agree with the records as they stand
-  header_record :
-  assert property (@(posedge clk) disable iff (!rst_n) d_valid && (d_op.kind == OpHeader) |->
-      d_rec == rec_index(32'(d_op.ctx), alloc_k[CtxIdxW'(d_op.ctx)]))
-  else $error("gft_frer: header of context %0d given record %0d", d_op.ctx, d_rec);
-
-  for (genvar j = 0; j < FrerAsidePerCtx; j++) begin : g_aside
-    aside_open_is_free :
-    assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_aside_open[j] |->
-        !records[RecIdxW'(d_aside_at[j])].valid &&
-        (d_aside_at[j] == aside_index(32'(d_op.ctx), j)))
-    else $error("gft_frer: place aside %0d of context %0d taken as free", j, d_op.ctx);
-  end
-
-  // Both places aside of a context in use
-  aside_full :
-  cover property (@(posedge clk) disable iff (!rst_n) d_valid && d_cut_wait && !d_aside_free);
-
   // Headers of one stream in consecutive cycles, served by the bypass
   header_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -859,13 +564,6 @@ module gft_frer
       tbl_req
   ))
   else $error("gft_frer: table request dropped or changed while stalled");
-
-  // A number has at most one partner copy pending
-  one_partner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) |-> !match_multi)
-  else $error("gft_frer: record %0d has two partner records", d_rec);
-
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_handshakes
     end_t  end_seen;
@@ -898,70 +596,9 @@ module gft_frer
     assert property (@(posedge clk) disable iff (!rst_n) end_urgent[i] |-> end_valid[i])
     else $error("gft_frer: context %0d marks an end urgent without one", i);
 
-    // Ends come in header order, so the next record is the frame's own
-    end_names_its_record :
-    assert property (@(posedge clk) disable iff (!rst_n) grant[i] |->
-        records[RecIdxW'(rec_index(i, end_k[i]))].valid &&
-        (records[RecIdxW'(rec_index(i, end_k[i]))].slot == end_seen.slot))
-    else $error("gft_frer: end message of context %0d does not match its next record", i);
-
     done_context :
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[i] |-> 32'(done_seen.ctx) == i);
   end
-
-  // Remember the numbers released when their wait ran out
-  logic [NumRec-1:0] expired_once;
-  logic [SeqW-1:0] expired_seq[NumRec];
-  logic late_cut;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expired_once <= '0;
-    end else if (d_valid) begin
-      if ((d_op.kind == OpHeader) && d_alloc) begin
-        expired_once[RecIdxW'(d_rec)] <= 1'b0;
-      end
-      if ((d_op.kind == OpCut) && !d_op.flag && self_rec.valid && (self_rec.state == RecCut)) begin
-        expired_once[RecIdxW'(d_rec)] <= 1'b1;
-        expired_seq[RecIdxW'(d_rec)]  <= self_rec.seq;
-      end
-    end
-  end
-
-  always_comb begin
-    late_cut = 1'b0;
-    for (int unsigned k = 0; k < CutPlaces; k++) begin
-      logic [RecIdxW-1:0] index;
-      index = RecIdxW'(cut_index(32'(cut_msg.ctx), k));
-      if ((k < FrerRecPerCtx || has_places(32'(cut_msg.ctx))) && expired_once[index] &&
-          (expired_seq[index] == cut_msg.seq))
-        late_cut = 1'b1;
-    end
-  end
-
-  cut_within_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_take && !cut_hit |-> !late_cut)
-  else $error("gft_frer: cut-through copy of number %0d came after its wait ran out", cut_msg.seq);
-
-  // Check again at execute, for a commit issued while its record's expiry
-  // was still in the pipeline
-  logic d_late_cut;
-
-  always_comb begin
-    d_late_cut = 1'b0;
-    for (int unsigned k = 0; k < CutPlaces; k++) begin
-      logic [RecIdxW-1:0] index;
-      index = RecIdxW'(cut_index(32'(d_op.ctx), k));
-      if ((k < FrerRecPerCtx || has_places(32'(d_op.ctx))) && expired_once[index] &&
-          (expired_seq[index] == d_op.seq))
-        d_late_cut = 1'b1;
-    end
-  end
-
-  cut_within_wait_execute :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid && (d_op.kind == OpCut) && d_op.flag && d_op.has_row && !d_cut_live |-> !d_late_cut)
-  else $error("gft_frer: cut-through copy of number %0d met its record's expiry", d_op.seq);
 
   // Every row is visited again in time for the latent test bound of 4,096
   // cycles, less the three stages from issue to execute

@@ -396,7 +396,7 @@ module gft_frer_formal
         slot_free[p][s] = (slot_state[p][s] == SlotFree);
         record_valid[p][s] = 1'b0;
         for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-          if (u_dut.records[FrerRecPerCtx*p+k].valid && (u_dut.records[FrerRecPerCtx*p+k].slot == 1'(s)))
+          if (u_dut.u_records.records[FrerRecPerCtx*p+k].valid && (u_dut.u_records.records[FrerRecPerCtx*p+k].slot == 1'(s)))
             record_valid[p][s] = 1'b1;
         end
       end
@@ -435,11 +435,11 @@ module gft_frer_formal
     // Records are taken in header order, so each one names its path's slot
     for (int unsigned c = 0; c < NumCtx; c++) begin
       for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-        if (u_dut.records[FrerRecPerCtx*c+k].valid) begin
+        if (u_dut.u_records.records[FrerRecPerCtx*c+k].valid) begin
           if (c >= NumPaths) begin
             records_owned = 1'b0;
-          end else if (slot_state[c][u_dut.records[FrerRecPerCtx*c+k].slot] == SlotFree &&
-                       release_wait[c][u_dut.records[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
+          end else if (slot_state[c][u_dut.u_records.records[FrerRecPerCtx*c+k].slot] == SlotFree &&
+                       release_wait[c][u_dut.u_records.records[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
             records_released = 1'b0;
           end
         end

@@ -10,6 +10,7 @@ rtl/buf/gft_cell_mgr.sv
 rtl/gate/gft_gcl_pkg.sv
 rtl/frer/gft_frer_pkg.sv
 rtl/frer/gft_frer_update.sv
+rtl/frer/gft_frer_records.sv
 rtl/frer/gft_frer.sv
 rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_tracker.sv

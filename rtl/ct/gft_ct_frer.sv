@@ -82,7 +82,9 @@ module gft_ct_frer
         if (pick_valid) begin
           ct_frer.ctx <= CtxW'(pick >> 1);
           ct_frer.slot <= pick[0];
-          ct_frer.seq <= pending_seq[pick];
+          for (int i = 0; i < Frames; i++) begin
+            if (32'(pick) == i) ct_frer.seq <= pending_seq[i];
+          end
           next_pending[pick] = 1'b0;
           next_first <= (32'(pick) == Frames - 1) ? '0 : pick + 1'b1;
         end

@@ -272,9 +272,11 @@ module gft_frer_update
         tbl_rsp.err = op.tbl_err;
         if (!op.tbl_err) begin
           if (op.tbl_counter) begin
-            tbl_rsp.data = TblDataW'(row.counters[op.tbl_select]);
-            if (op.tbl_write) begin
-              next.counters[op.tbl_select] = '0;
+            for (int unsigned c = 0; c < FrerCounters; c++) begin
+              if (32'(op.tbl_select) == c) begin
+                tbl_rsp.data = TblDataW'(row.counters[c]);
+                if (op.tbl_write) next.counters[c] = '0;
+              end
             end
           end else begin
             tbl_rsp.data = TblDataW'(row.cfg);

@@ -26,8 +26,8 @@ Features not complete
   were made from the RTL of commit ``e46a9db``, and the first 28 from
   earlier RTL of this release. A unit whose RTL changed after its layout
   has not been laid out or proved again.
-* ``make elab`` passes with 17 waived warnings in the frame replication,
-  cut-through, forwarding, stream policing and egress reader units. Each is
+* ``make elab`` passes with 9 waived warnings in the cut-through,
+  forwarding, stream policing and egress reader units. Each is
   a read whose index can pass the end of an array whose depth is not a power
   of two, where simulation gives an unknown value and the netlist any value.
   These reads have not yet been rewritten as loop selects.

@@ -434,3 +434,71 @@ design note before its RTL was written.
      - The text gives 6 to 8 cycles and the measured offsets with their
        make target.
      - ``make top TEST=ct_latency`` on the three builds.
+
+FRER records review
+-------------------
+
+The pending records of FRER were moved into a module of their own
+(``gft_frer_records``) with no change at FRER's ports. The review worked
+the cases in which a lookup or an update that crosses the new boundary one
+cycle late, or misses the places aside, would show at the switch's ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - FRR-01
+     - Medium
+     - The change gave each express context six places aside while the
+       specification still gave every context two, so the third of three
+       failing frames with cut-through copies stays in the ring and the
+       third copy of the context after it is discarded.
+     - The specification gives each express context six places aside and
+       the other contexts none, with the bound behind six (FRER and
+       cut-through).
+     - ``frer`` unit test, ``case_cut_wait_many`` with three and six
+       records waiting, and ``make top TEST=frer_ct_three_kept``.
+   * - FRR-02
+     - High
+     - A copy from another path whose number waits aside for a cut-through
+       commit must be parked. A lookup of the ring alone accepts it, and
+       the number leaves twice.
+     - No change. The execute stage matches the number against every
+       record, places aside included, and the commit's record is looked up
+       in the ring and the places aside at issue and again a stage later.
+     - ``frer`` unit test, ``case_cut_through`` and ``case_cut_wait_ring``,
+       and ``make top TEST=frer_ct_two_kept`` (default and large builds)
+       and ``frer_ct_longest``.
+   * - FRR-03
+     - High
+     - Two headers of one stream in consecutive cycles must see each
+       other's record. Matches registered at the boundary would let both
+       be accepted.
+     - No change. The matches are combinational in the execute stage, the
+       record is written at its end, and the next header's record is
+       chosen a stage ahead from the one being written.
+     - ``frer`` unit test, ``case_back_to_back``, and ``make top
+       TEST=frer_recover_zero``.
+   * - FRR-04
+     - Medium
+     - The end and done pointers of a context moved with the records. A
+       parked copy given up while four frames start behind it must be
+       discarded and the frames behind it decided in order.
+     - No change. The issue stage tells the records module which end it
+       takes, in the same cycle as before.
+     - ``make top TEST=frer_given_up`` (default and large builds) and
+       ``frer_three_frames``.
+   * - FRR-05
+     - Medium
+     - A port put in soft reset while its frame's record waits aside for a
+       cut-through commit. The stomped copy must commit nothing, the record
+       must be released when its wait runs out, and the other path's
+       parked copy must then pass.
+     - No change. Only a good cut-through copy commits, and a record is
+       released at the end of its wait whatever the port does.
+     - Not yet written (known issues).

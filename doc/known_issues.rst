@@ -263,3 +263,11 @@ Verification gaps
   slow. The model's check of a swap time allows 1 ns after a rate change,
   because the testbench takes a new increment after its register access
   ends while the design takes it inside the access.
+* No top-level test puts a port in soft reset while a record of its frame
+  waits aside for a cut-through commit, where the stomped copy must commit
+  nothing and the other path's parked copy must pass once the wait has run
+  out.
+* The Murphi models of FRER recovery (``make model``) still call a number
+  rogue when it lies the history length or more past the newest accepted
+  number, a rule that the specification no longer has, and keep two places
+  aside per context. They were not run on this design.

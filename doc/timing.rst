@@ -113,10 +113,18 @@ figure.
      - 0.05
      - 0.02
      - 0.03
-   * - ``gft_frer`` at 11.5 ns
+   * - ``gft_frer`` at 11.0 ns
      - Not run
      - Not run
-     - 0.004
+     - 0.04
+   * - ``gft_frer`` at 10.5 ns
+     - Not run
+     - Not run
+     - 0.02
+   * - ``gft_frer`` at 9.5 ns
+     - Not run
+     - Not run
+     - -0.04
    * - ``gft_frer`` at 11.5 ns, before the shorter update stage
      - Not run
      - Not run
@@ -226,27 +234,33 @@ figure.
      - 0.08
      - 0.57
 
-The two rows at 11.5 ns measure how much of the cycle FRER really needs,
-because a run at 12.5 ns spends any spare time on area. They were made
-with a copy of ``syn/unit.sdc`` whose clock period is 11.5 ns::
+The rows at 11.5 ns and below measure how much of the cycle FRER really
+needs, because a run at 12.5 ns spends any spare time on area. They were
+made with a copy of ``syn/unit.sdc`` whose clock period was changed::
 
     make synth-one SYNTH_TOP=gft_frer CFG=GftCfgLarge SYNTH_SDC=<that copy>
 
-Before the change the unit missed 11.5 ns by 0.59 ns, so it had about
-0.4 ns of real slack at 12.5 ns, and its latest path ran from the
-operation register through the window update into the 64-bit out-of-order
-counter. The update stage now takes a record's stream and number from the
-issue stage, chooses the operation's record and free places aside a stage
-earlier, adds a counter's step to its low 16 bits while the upper bits are
-incremented from the row alone, and compares the latent balance against
-both signs without negating it. The unit then meets 11.5 ns, so it keeps
-at least 1 ns at 12.5 ns, and its latest path runs from the row bypass
-through the header decision into the records. The decrement that takes
-back a lost count is still a 64-bit carry, but it starts from the row and
-runs beside the longer update. Only the large build of ``gft_frer`` was
-measured again, at 11.5 ns and at 12.5 ns (0.14 ns after the change and
-0.16 ns before it, both with the spare time spent on area), and the other
-figures of the table are from earlier runs.
+Before the update stage was shortened the unit missed 11.5 ns by 0.59 ns,
+so it had about 0.4 ns of real slack at 12.5 ns, and its latest path ran
+from the operation register through the window update into the 64-bit
+out-of-order counter. In that design the whole switch of the large build
+missed the clock by 0.18 ns on this path (Targets missed in
+``doc/known_issues.rst``), so the whole netlist took about 0.6 ns more
+than the unit alone. The update stage now takes a record's stream and
+number from the issue stage, chooses the operation's record and free places
+aside a stage earlier, adds a counter's step to its low 16 bits while the
+upper bits are incremented from the row alone, and compares the latent
+balance against both signs without negating it. The recovery rule no
+longer compares a header's number with the newest accepted number, so that
+subtraction and its row field have left the stage as well. The unit of
+this release meets 10.5 ns (134,313 cells) and misses 9.5 ns by 0.04 ns,
+so it keeps about 2 ns at 12.5 ns, and at both clocks its latest path runs
+from an end message input (``end_valid``, ``end_urgent``) through the
+issue stage's grant into the operation register, which includes the
+2.5 ns input budget of the unit constraints. The whole switch was not
+synthesized again
+with this design, and the 12.5 ns figures of ``gft_frer`` in the table are
+from the design before these changes.
 
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not

@@ -153,6 +153,21 @@ Header pipeline
   ``latent_error`` pulses for one cycle when a latent error test fails. One
   table command port.
 
+``gft_frer_records`` (inside ``gft_frer``)
+  Holds the pending records of every context, the wait timers of the records
+  kept for a cut-through commit, and each context's next header, end and
+  done record. To the issue stage it names the record of a context's next
+  end (``end_rec``, ``end_hold`` while that end is a parked copy's that must
+  wait), of its last end (``done_rec``), of a cut-through commit
+  (``cut_hit``, ``cut_rec``) and of a wait that ran out (``expire_any``,
+  ``expire_rec``), and reads the stream and number of the record an issued
+  operation names (``issue_rec``, ``issue_stream``, ``issue_seq``). It
+  chooses the record and the free places aside of the operation a stage
+  before execute (``c_op``), gives the execute stage the operation's own
+  record (``self_rec``) and its matches against every record, and applies
+  the execute stage's outcome (``d_alloc``, ``d_pass``, ``d_leave_*``) to
+  the records in the same cycle.
+
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
 when its frame ends, good or bad. After the verdict, a passed copy is
 enqueued and then sends one done message with ``admitted``. A copy that is

@@ -66,6 +66,16 @@ module gft_ct_frer
     pick_valid = (pending != '0);
   end
 
+  // Read the picked number as an OR of one-hot selects
+  logic [SeqW-1:0] picked_seq;
+
+  always_comb begin
+    picked_seq = '0;
+    for (int i = 0; i < Frames; i++) begin
+      picked_seq = picked_seq | (pending_seq[i] & {SeqW{32'(pick) == i}});
+    end
+  end
+
   assign take = !ct_frer_valid || ct_frer_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,9 +92,7 @@ module gft_ct_frer
         if (pick_valid) begin
           ct_frer.ctx <= CtxW'(pick >> 1);
           ct_frer.slot <= pick[0];
-          for (int i = 0; i < Frames; i++) begin
-            if (32'(pick) == i) ct_frer.seq <= pending_seq[i];
-          end
+          ct_frer.seq <= picked_seq;
           next_pending[pick] = 1'b0;
           next_first <= (32'(pick) == Frames - 1) ? '0 : pick + 1'b1;
         end

@@ -276,24 +276,22 @@ module gft_frer
 
   // Name the record of the granted end, done or expiry, and its message
   always_comb begin
-    issue_rec = '0;
+    logic [RecW-1:0] granted_rec;
+    granted_rec = '0;
     end_good = 1'b0;
     done_admitted = 1'b0;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      granted_rec = granted_rec | (end_rec[i] & {RecW{grant[i]}}) |
+          (done_rec[i] & {RecW{grant[NumCtx+i]}});
+      end_good = end_good || (grant[i] && end_msg[i].good);
+      done_admitted = done_admitted || (grant[NumCtx+i] && done_msg[i].admitted);
+    end
     if (expire_take) begin
       issue_rec = expire_rec;
     end else if (cut_take) begin
       issue_rec = cut_rec;
     end else begin
-      for (int unsigned i = 0; i < NumCtx; i++) begin
-        if (grant[i]) begin
-          issue_rec = end_rec[i];
-          end_good = end_msg[i].good;
-        end
-        if (grant[NumCtx+i]) begin
-          issue_rec = done_rec[i];
-          done_admitted = done_msg[i].admitted;
-        end
-      end
+      issue_rec = granted_rec;
     end
   end
 

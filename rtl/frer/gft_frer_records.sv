@@ -114,6 +114,12 @@ module gft_frer_records
     return (32'(k) == FrerRecPerCtx - 1) ? '0 : k + 1'b1;
   endfunction
 
+  // Keep a record only where its select is set, so that selects of one-hot
+  // conditions are ORed together rather than chained by priority
+  function automatic gft_frer_rec_t masked(gft_frer_rec_t rec, logic keep);
+    return gft_frer_rec_t'(rec & {$bits(gft_frer_rec_t){keep}});
+  endfunction
+
   // Tell which ends are parked copies still waiting for their partner
   always_comb begin
     for (int unsigned i = 0; i < NumCtx; i++) begin
@@ -122,7 +128,8 @@ module gft_frer_records
       /* verilator lint_on UNUSEDSIGNAL */
       next_end = '0;
       for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-        if (32'(end_k[i]) == k) next_end = records[RecIdxW'(rec_index(i, FrerRecKW'(k)))];
+        next_end = next_end | masked(records[RecIdxW'(rec_index(i, FrerRecKW'(k)))],
+                                     32'(end_k[i]) == k);
       end
       end_hold[i] = next_end.valid && (next_end.role == FrerParked) && (next_end.state != RecLost);
       end_rec[i] = rec_index(i, end_k[i]);
@@ -134,15 +141,18 @@ module gft_frer_records
   always_comb begin
     cut_hit = 1'b0;
     cut_rec = '0;
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      for (int unsigned k = 0; k < CutPlaces; k++) begin
-        if ((32'(cut_msg.ctx) == c) && (k < FrerRecPerCtx || has_places(c)) &&
-            records[RecIdxW'(cut_index(c, k))].valid && (records[RecIdxW'(cut_index(c, k))].role == FrerAccepted) &&
-            (records[RecIdxW'(cut_index(c, k))].seq == cut_msg.seq) &&
-            (records[RecIdxW'(cut_index(c, k))].slot == cut_msg.slot)) begin
-          cut_hit = 1'b1;
-          cut_rec = cut_index(c, k);
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
+      gft_frer_rec_t place;
+      place = '0;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (k < FrerRecPerCtx || has_places(c)) begin
+          place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(cut_msg.ctx) == c);
         end
+      end
+      if (place.valid && (place.role == FrerAccepted) && (place.seq == cut_msg.seq) &&
+          (place.slot == cut_msg.slot)) begin
+        cut_hit = 1'b1;
+        cut_rec = cut_index(32'(cut_msg.ctx), k);
       end
     end
   end
@@ -159,14 +169,13 @@ module gft_frer_records
 
   // Read the stream and number of the record an issued operation names
   always_comb begin
-    issue_stream = '0;
-    issue_seq = '0;
+    gft_frer_rec_t named;
+    named = '0;
     for (int unsigned i = 0; i < NumRec; i++) begin
-      if (RecW'(i) == issue_rec) begin
-        issue_stream = records[i].stream;
-        issue_seq = records[i].seq;
-      end
+      named = named | masked(records[i], RecW'(i) == issue_rec);
     end
+    issue_stream = named.stream;
+    issue_seq = named.seq;
   end
 
   // Ends and done messages of a context come in header order
@@ -191,15 +200,18 @@ module gft_frer_records
   always_comb begin
     c_cut_found = 1'b0;
     c_cut_rec = c_op.rec;
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      for (int unsigned k = 0; k < CutPlaces; k++) begin
-        if (!c_cut_found && (32'(c_op.ctx) == c) && (k < FrerRecPerCtx || has_places(c)) &&
-            records[RecIdxW'(cut_index(c, k))].valid && (records[RecIdxW'(cut_index(c, k))].role == FrerAccepted) &&
-            (records[RecIdxW'(cut_index(c, k))].seq == c_op.seq) &&
-            (records[RecIdxW'(cut_index(c, k))].slot == c_op.slot)) begin
-          c_cut_found = 1'b1;
-          c_cut_rec = cut_index(c, k);
+    for (int unsigned k = 0; k < CutPlaces; k++) begin
+      gft_frer_rec_t place;
+      place = '0;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (k < FrerRecPerCtx || has_places(c)) begin
+          place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(c_op.ctx) == c);
         end
+      end
+      if (!c_cut_found && place.valid && (place.role == FrerAccepted) &&
+          (place.seq == c_op.seq) && (place.slot == c_op.slot)) begin
+        c_cut_found = 1'b1;
+        c_cut_rec = cut_index(32'(c_op.ctx), k);
       end
     end
   end
@@ -211,7 +223,7 @@ module gft_frer_records
     logic [FrerRecKW-1:0] alloc_at;
     alloc_at = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      if (32'(c_op.ctx) == c) alloc_at = alloc_k[c];
+      alloc_at = alloc_at | (alloc_k[c] & {FrerRecKW{32'(c_op.ctx) == c}});
     end
     if (c_op.kind == OpHeader) begin
       c_rec = rec_index(32'(c_op.ctx), alloc_at);
@@ -225,7 +237,8 @@ module gft_frer_records
       c_aside[j] = aside_index(32'(c_op.ctx), j);
       c_aside_free[j] = 1'b0;
       for (int unsigned c = 0; c < NumPorts; c++) begin
-        if (32'(c_op.ctx) == c) c_aside_free[j] = !records[RecIdxW'(aside_index(c, j))].valid;
+        c_aside_free[j] = c_aside_free[j] ||
+            ((32'(c_op.ctx) == c) && !records[RecIdxW'(aside_index(c, j))].valid);
       end
     end
   end
@@ -262,7 +275,7 @@ module gft_frer_records
   always_comb begin
     self_rec = '0;
     for (int unsigned i = 0; i < NumRec; i++) begin
-      if (RecW'(i) == d_rec) self_rec = records[i];
+      self_rec = self_rec | masked(records[i], RecW'(i) == d_rec);
     end
   end
 
@@ -316,7 +329,7 @@ module gft_frer_records
       /* verilator lint_on UNUSEDSIGNAL */
       ring = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if (32'(dec.ctx) == c) ring = records[RecIdxW'(rec_index(c, FrerRecKW'(k)))];
+        ring = ring | masked(records[RecIdxW'(rec_index(c, FrerRecKW'(k)))], 32'(dec.ctx) == c);
       end
       dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
           (dec.ct_mask != '0) && ring.valid && (ring.state == RecWait) &&

@@ -51,8 +51,9 @@ Targets missed
   FRER's update stage from its operation register to its row register
   (``make synth CFG=GftCfgLarge``). The figures and paths are in
   ``doc/timing.rst``. Both runs were made before FRER's update stage was
-  shortened. The FRER unit alone now meets a clock of 11.5 ns on the large
-  build, and the merged design of this release was not synthesized whole.
+  shortened. The FRER unit alone now meets a clock of 10.5 ns on the large
+  build (``make synth-one SYNTH_TOP=gft_frer CFG=GftCfgLarge`` with that
+  clock), and the merged design of this release was not synthesized whole.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead, and the guard band is

@@ -113,18 +113,14 @@ figure.
      - 0.05
      - 0.02
      - 0.03
-   * - ``gft_frer`` at 11.0 ns
-     - Not run
-     - Not run
-     - 0.04
    * - ``gft_frer`` at 10.5 ns
      - Not run
      - Not run
-     - 0.02
+     - 0.03
    * - ``gft_frer`` at 9.5 ns
      - Not run
      - Not run
-     - -0.04
+     - -2.83
    * - ``gft_frer`` at 11.5 ns, before the shorter update stage
      - Not run
      - Not run
@@ -252,15 +248,22 @@ aside a stage earlier, adds a counter's step to its low 16 bits while the
 upper bits are incremented from the row alone, and compares the latent
 balance against both signs without negating it. The recovery rule no
 longer compares a header's number with the newest accepted number, so that
-subtraction and its row field have left the stage as well. The unit of
-this release meets 10.5 ns (134,313 cells) and misses 9.5 ns by 0.04 ns,
-so it keeps about 2 ns at 12.5 ns, and at both clocks its latest path runs
-from an end message input (``end_valid``, ``end_urgent``) through the
-issue stage's grant into the operation register, which includes the
-2.5 ns input budget of the unit constraints. The whole switch was not
-synthesized again
-with this design, and the 12.5 ns figures of ``gft_frer`` in the table are
-from the design before these changes.
+subtraction and its row field have left the stage as well, and the places
+aside are kept only for the contexts that cut through. The unit of this
+release meets 10.5 ns with 0.03 ns to spare (105,841 cells), so it keeps
+about 2 ns at 12.5 ns. With the 0.6 ns that the whole netlist took on this
+path before, the whole switch would leave FRER about 1.4 ns, an estimate
+that no whole run has checked. The unit's latest path at 10.5 ns runs from
+the row bypass select through the window update into the row register of
+the write stage. At 9.5 ns synthesis found the clock out of reach and gave
+up on the rest of the netlist, so that figure only tells that the unit
+needs more than 9.5 ns, on a path from the operation register to the row
+register. An earlier state of this release, whose record reads were still
+indexed, met 11.0 ns with 0.04 ns to spare and missed 9.5 ns by 0.04 ns,
+on paths from an end message input through the issue stage's grant into
+the operation register. The whole switch was not synthesized again with
+this design, and the 12.5 ns figures of ``gft_frer`` in the table are from
+the design before these changes.
 
 Every unit meets the clock in all three builds. The APB side of
 ``gft_apb_bridge`` runs on ``pclk``, which the unit constraints do not

@@ -604,8 +604,8 @@ the window there (below). This departs from IEEE 802.1CB, which also calls
 a number rogue when d >= L and leaves the stream to the reset timer. With
 that rule a short history stops the stream after a single number lost on
 both paths: at L = 2, once R + 1 is lost, every later number is rogue until
-the reset timer sets take-any. Recovery still passes each number at most
-once, because R only moves forward, a committed number keeps its history
+the reset timer sets take-any. While take-any is clear, recovery still
+passes each number at most once, because R only moves forward, a committed number keeps its history
 bit until it leaves the window, and every number behind the window is
 rogue. This holds as long as no copy arrives 32,768 - L or more numbers
 after the window has passed it, which is far beyond any skew that the

@@ -1585,6 +1585,53 @@ module tb_frer;
     settle();
   endtask
 
+  // A parked copy whose partner waits aside for its cut-through commit is
+  // given up by its context, then the commit lands
+  task automatic case_cut_given_up(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    $display("tb_frer: parked copy given up while its partner waits aside");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd130);
+    cut_decision(0, a, 16'd130);
+    finish(0, a, 0, 0, pass);
+    check(!pass, "truncated stored frame of 130 not passed");
+    b = next_slot(1);
+    header(1, b, s, 16'd130);
+    expect_role(1, b, FrerParked, DropNone, "other path's 130 parked behind the kept record");
+
+    // The parked end is held until its context marks it urgent
+    @(negedge clk);
+    end_valid[1] = 1'b1;
+    end_msg[1].ctx = CtxW'(1);
+    end_msg[1].slot = b;
+    end_msg[1].good = 1'b1;
+    repeat (20) @(negedge clk);
+    check(!end_ready[1] && !verdict_seen[2+b], "parked end held while 130 waits aside");
+    end_urgent[1] = 1'b1;
+    forever begin
+      #1;
+      if (end_ready[1]) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    end_valid[1] = 1'b0;
+    end_urgent[1] = 1'b0;
+    wait_verdict(1, b, pass);
+    check(!pass, "given-up parked copy of 130 discarded");
+    cut_good(0, a, 16'd130);
+    settle();
+    expect_counter(s, 0, 1, "130 committed by its cut-through copy");
+    expect_counter(s, 1, 1, "given-up parked copy counted discarded");
+    b = next_slot(1);
+    header(1, b, s, 16'd130);
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "130 again after its commit");
+    settle();
+  endtask
+
   // A good cut-through copy taken in the cycles right after its stored
   // frame's failed end, while that end moves the record aside
   task automatic case_cut_after_end(input int unsigned s);
@@ -1896,6 +1943,7 @@ module tb_frer;
     case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
+    case_cut_given_up(NumStreams - 9);
     case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);

@@ -226,10 +226,11 @@ Second review
        cut-through commit, each with a cut-through copy. The second record
        stays in the ring, and the third copy of the context after it is
        discarded, so its number is lost if the other path lost it too.
-     - Each context has two places aside. A third such wait still stays in
-       the ring (known issues).
-     - ``frer`` unit test, case of two records of one context waiting for
-       cut-through copies (``case_cut_wait_ring``).
+     - Each express context has six places aside, enough while frames are
+       at least 64 bytes apart and ends and releases are taken promptly. A
+       seventh such wait still stays in the ring (known issues).
+     - ``frer`` unit test, cases ``case_cut_wait_ring`` and
+       ``case_cut_wait_many`` (three and six records waiting at once).
    * - 8
      - A good cut-through copy whose commit is taken one or two cycles
        after its stored frame's failed end finds its record moved aside
@@ -256,9 +257,11 @@ Second review
    * - 11
      - With a history of 2, one number lost on both paths makes every
        later number rogue until the reset timer runs.
-     - Not fixed. The rule ahead follows IEEE 802.1CB, and the delivery
-       target at this history is a known issue.
-     - ``make top TEST=frer_recover_skew CFG=GftCfgSmall``.
+     - A number ahead of the window is new however far ahead, and its
+       commit restarts the window there, which departs from IEEE 802.1CB.
+       Only numbers behind the window are rogue. Fixed.
+     - ``frer`` unit test, ``case_window_restart`` at history 2 and 8, and
+       ``make top TEST=frer_recover_skew CFG=GftCfgSmall``.
    * - 12
      - With the time base 1,000 ppm fast, the figure by which the scheduler
        judges a preemptable mPacket on the wire rises by about 1 ns at a
@@ -467,6 +470,14 @@ the port's read share. The review found that this moves the long
 projection onto express frames, so the built design gives the express
 reader's row requests priority in the read share instead.
 
+FRER records review
+-------------------
+
+The pending records of FRER were moved into a module of their own
+(``gft_frer_records``) with no change at FRER's ports. The review worked
+the cases in which a lookup or an update that crosses the new boundary one
+cycle late, or misses the places aside, would show at the switch's ports.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 8 30 30 25
@@ -518,3 +529,53 @@ reader's row requests priority in the read share instead.
        is idle, and its beat takes a slot only when the express reader does
        not ask for that bank.
      - ``make top TEST=line_rate_b2b CFG=GftCfgLarge``, ``pe_line_rate``.
+   * - FRR-01
+     - Medium
+     - The change gave each express context six places aside while the
+       specification still gave every context two, so the third of three
+       failing frames with cut-through copies stays in the ring and the
+       third copy of the context after it is discarded.
+     - The specification gives each express context six places aside and
+       the other contexts none, with the bound behind six (FRER and
+       cut-through).
+     - ``frer`` unit test, ``case_cut_wait_many`` with three and six
+       records waiting, and ``make top TEST=frer_ct_three_kept``.
+   * - FRR-02
+     - High
+     - A copy from another path whose number waits aside for a cut-through
+       commit must be parked. A lookup of the ring alone accepts it, and
+       the number leaves twice.
+     - No change. The execute stage matches the number against every
+       record, places aside included, and the commit's record is looked up
+       in the ring and the places aside at issue and again a stage later.
+     - ``frer`` unit test, ``case_cut_through`` and ``case_cut_wait_ring``,
+       and ``make top TEST=frer_ct_two_kept`` (default and large builds)
+       and ``frer_ct_longest``.
+   * - FRR-03
+     - High
+     - Two headers of one stream in consecutive cycles must see each
+       other's record. Matches registered at the boundary would let both
+       be accepted.
+     - No change. The matches are combinational in the execute stage, the
+       record is written at its end, and the next header's record is
+       chosen a stage ahead from the one being written.
+     - ``frer`` unit test, ``case_back_to_back``, and ``make top
+       TEST=frer_recover_zero``.
+   * - FRR-04
+     - Medium
+     - The end and done pointers of a context moved with the records. A
+       parked copy given up while four frames start behind it must be
+       discarded and the frames behind it decided in order.
+     - No change. The issue stage tells the records module which end it
+       takes, in the same cycle as before.
+     - ``make top TEST=frer_given_up`` (default and large builds) and
+       ``frer_three_frames``.
+   * - FRR-05
+     - Medium
+     - A port put in soft reset while its frame's record waits aside for a
+       cut-through commit. The stomped copy must commit nothing, the record
+       must be released when its wait runs out, and the other path's
+       parked copy must then pass.
+     - No change. Only a good cut-through copy commits, and a record is
+       released at the end of its wait whatever the port does.
+     - Not yet written (known issues).

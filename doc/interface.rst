@@ -617,22 +617,25 @@ Recovery state
 
 A RECOVER stream has a committed state: a recovery number R, a history of L
 bits h[0] to h[L-1] where h[i] tells that number R - i was committed, and a
-take-any flag, set when the row is written. The row also keeps the newest
-accepted number N, which a header sets to its number when it is accepted
-with take-any set or with its number at or ahead of N. For a sequence
-number s let d be s - R and e be s - N, each taken modulo 65,536 as a
-signed value from -32,768 to 32,767. Without take-any, s is
+take-any flag, set when the row is written. For a sequence number s let d be
+s - R, taken modulo 65,536 as a signed value from -32,768 to 32,767. Without
+take-any, s is
 
-* rogue when e >= L or d <= -L,
+* rogue when d <= -L, which is behind the window,
 * a duplicate when -L < d <= 0 and h[-d] is set,
 * new otherwise, and with take-any set every number is new.
 
-The rule ahead is that of IEEE 802.1CB, measured from N rather than from
-R. R moves only at commits and lags every copy that is still pending, so a
-distance measured from R would call the next copies of a healthy path
-rogue while earlier ones wait for their ends. Note that when both paths
-lose L - 1 or more numbers in a row, every later number is rogue until
-the reset timer sets take-any.
+Every number ahead of R is new, however far ahead, and its commit restarts
+the window there (below). This departs from IEEE 802.1CB, which also calls
+a number rogue when d >= L and leaves the stream to the reset timer. With
+that rule a short history stops the stream after a single number lost on
+both paths: at L = 2, once R + 1 is lost, every later number is rogue until
+the reset timer sets take-any. While take-any is clear, recovery still
+passes each number at most once, because R only moves forward, a committed number keeps its history
+bit until it leaves the window, and every number behind the window is
+rogue. This holds as long as no copy arrives 32,768 - L or more numbers
+after the window has passed it, which is far beyond any skew that the
+history can bridge.
 
 Committing s passes one copy of s and updates the state as follows, and
 only a commit changes R, the history or take-any.
@@ -641,6 +644,8 @@ only a commit changes R, the history or take-any.
 * With 0 < d, the history shifts up by d and h[0] is set. Every clear bit
   shifted out beyond h[L-1] counts one lost frame, and when d > L the d - L
   numbers that never entered the window count as lost too. R becomes s.
+  With d >= L the whole window is restarted at s, and the lost counter goes
+  up by d less the number of bits set in the history before the commit.
 * With -L < d <= 0, h[-d] is set.
 * With d <= -L, the window does not change. If the number was counted as
   lost while a copy of it was pending, the lost counter goes down by one,
@@ -764,9 +769,16 @@ Writing the row resets the base and starts both periods. A test takes
 place at the end of every period, and a reset at the end of every reset
 period, each counted from its own last occurrence. When both fall due
 together, the test comes first. The test and reset times are only as exact
-as the sweep over the streams: each takes place within 4,096 cycles after
-it falls due, and the next period counts from then. The unit of 1,024 ticks
-is 1.024 ms at the reset ``TICK_DIV`` of 80.
+as the sweep over the streams. The sweep visits one row in each cycle that
+FRER has no other work for, and after seven cycles without a visit it takes
+the next cycle that brings no header. Between two visits of a row there
+are therefore at most 8 x (S + 1) cycles without a header, where S is the
+build's stream count. With the header rate of FRER and cut-through (below),
+a window of T cycles holds at least that many on the 16-port build when
+T is 3,244 (1,322 on the 8-port build and 160 on the 3-port build), so
+each test and reset takes place within 4,096 cycles after it falls due,
+and the next period counts from then. The unit of 1,024 ticks is 1.024 ms
+at the reset ``TICK_DIV`` of 80.
 
 Note that the counts move at each copy's end, so frames in flight at a
 test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames
@@ -1263,14 +1275,23 @@ end. A copy of the number from another path that arrives while the record
 is kept is parked and waits for that outcome.
 
 A kept record leaves its context's ring of three records and is held aside,
-so the next headers of the context find their records free. Each context
-has two such places. A third record of the context that is kept while both
-places are in use stays in the ring, and a header of a RECOVER stream with
-an R-tag that comes to it there before it is released is discarded
-(``DropFrerDuplicate``) and not counted. That takes three frames of one
-context whose stored frames fail within 289 cycles of each other, each with
-a cut-through copy, and three more copies of the context before the third
-record is released.
+so the next headers of the context find their records free. Only the
+express contexts of the ports cut through, and each of them has six such
+places. A record is held aside from the cycle its end or done message is
+taken until its commit, or until its wait has run out and its release has
+been issued. The ends of one context are taken in the order of its frames
+and never before a frame's last word, and frames of at least 64 bytes
+start at least 53.76 cycles apart. Seven records held at once would need
+seven such ends within 289 + E + A cycles, where A is the longest time from
+a frame's last word to the taking of its end and E the longest wait of a
+release for its issue cycle, and 6 x 53.76 = 322.56 cycles exceeds that
+while A + E stays below 33 cycles. Frames shorter than 64 bytes, which end
+bad, can come closer together.
+
+A record that is kept while all six places of its context are in use stays
+in the ring, and a header of a RECOVER stream with an R-tag that comes to it
+there before it is released is discarded (``DropFrerDuplicate``) and not
+counted.
 
 The wait covers the longest path from the stored end to the commit, which
 the 16-port build gives with ``CT_DELAY`` at 64 and both tags removed. The

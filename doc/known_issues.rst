@@ -26,8 +26,8 @@ Features not complete
   were made from the RTL of commit ``e46a9db``, and the first 28 from
   earlier RTL of this release. A unit whose RTL changed after its layout
   has not been laid out or proved again.
-* ``make elab`` passes with 16 waived warnings in the frame replication,
-  cut-through, forwarding and stream policing units. Each is
+* ``make elab`` passes with 9 waived warnings in the cut-through,
+  forwarding, stream policing and egress reader units. Each is
   a read whose index can pass the end of an array whose depth is not a power
   of two, where simulation gives an unknown value and the netlist any value.
   These reads have not yet been rewritten as loop selects.
@@ -51,8 +51,9 @@ Targets missed
   FRER's update stage from its operation register to its row register
   (``make synth CFG=GftCfgLarge``). The figures and paths are in
   ``doc/timing.rst``. Both runs were made before FRER's update stage was
-  shortened. The FRER unit alone now meets a clock of 11.5 ns on the large
-  build, and the merged design of this release was not synthesized whole.
+  shortened. The FRER unit alone now meets a clock of 10.5 ns on the large
+  build (``make synth-one SYNTH_TOP=gft_frer CFG=GftCfgLarge`` with that
+  clock), and the merged design of this release was not synthesized whole.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead. Each context's reader
@@ -118,12 +119,16 @@ Open faults
   cut-through copy comes after its record's wait ran out. The ``frer`` unit
   test drives the longest path at FRER's ports, but no top-level test
   drives it through the switch.
-* A FRER context holds two records aside for waits for a cut-through
-  commit. A third record that waits while both are in use stays in the
-  ring, and the third copy of the context after it is discarded, so that
-  path loses the number, as the specification states. It needs three
-  failing stored frames of one context within 289 cycles, each with a
-  cut-through copy. Found by reasoning, with no test.
+* Each express context holds six FRER records aside for waits for a
+  cut-through commit, which covers every wait while frames of the context
+  are at least 64 bytes long and the taking of an end and the issue of a
+  release together take less than 33 cycles (FRER and cut-through). No
+  bound on those two delays under full load was derived, and frames shorter
+  than 64 bytes, which end bad, can start closer together. A seventh record
+  that waits stays in the ring, and the third copy of the context after it
+  is discarded, so that path loses the number. Found by reasoning. The
+  ``frer`` unit test holds three and six waits at once, and no test drives
+  seven.
 * A preemptable frame that reaches the merge sublayer on an idle line when
   a late swap has already brought its close within the 200 ns lead of the
   scheduler's early end can send its Start before the end reaches the MAC,
@@ -157,14 +162,13 @@ Open faults
   for a quiet gap. In ``make unit U=mms_rx``, whose random section sends
   many stray continuations close together, 12, 17 and 66 of 363 lost
   starts pass no frame on the 3-port, 8-port and 16-port builds.
-* With a FRER history of 2, a number lost on both paths makes every later
-  number rogue by the rule ahead (the history length or more past N) until
-  the reset timer sets take-any. ``make top TEST=frer_recover_skew
-  CFG=GftCfgSmall`` (skew of one frame, 10% loss on each path, no reset
-  time) delivers 10 of the 298 numbers that at least one path carried, and
-  the FRER counters agree with the reference model, so the switch follows
-  the specification and the rule misses the delivery target at this
-  history. On the 16-port build (history 64) the test passes.
+* The reference model of the top-level tests still calls a FRER number
+  rogue when it lies the history length or more past the newest accepted
+  number, a rule that the specification no longer has. ``make top
+  TEST=frer_recover_skew CFG=GftCfgSmall`` (history 2, skew of one frame,
+  10% loss on each path) delivers all 298 numbers that at least one path
+  carried, and fails on the 288 frames that the model expects to be rogue.
+  ``make top TEST=frer_rogue_ahead`` fails for the same reason.
 * A frame picked behind an express frame that is handed back at its Start
   can start later than its projected first byte, by up to the time the
   MAC takes to drop the handed-back frame's words at one word a cycle
@@ -200,6 +204,16 @@ Open faults
   frame still waits, for a release slot or because a resend is held, is
   sent to its end and dropped by the MAC at one word a cycle, as before.
   Found by reasoning, with no test.
+
+* ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
+  1,000-byte frame of its own RECOVER stream that cuts through while its
+  stored frame is truncated, and right behind it the other path's 64-byte
+  copy of another port's number. On the design with two places aside per
+  context, FRER counter 1 (discarded) of one stream read 2 where the
+  reference model gives 3, while every number left once. The test was not
+  run on this design, and the cause was not analysed. The ``frer`` unit
+  test checks that a parked copy given up while its partner waits aside is
+  counted discarded.
 
 Verification gaps
 -----------------
@@ -258,11 +272,6 @@ Verification gaps
   in Verilator on the default build. The gate-level run of ``make gls``
   still starts from a reset with an edge, and a netlist was not run from a
   reset held low at time zero.
-* FRER's latent error test takes place within 4,096 cycles after it falls
-  due, a bound worked out while headers came at most every second cycle.
-  Headers of cut-through classes can now come in consecutive cycles and
-  hold off the forced sweep for a burst, and the bound was not worked out
-  again.
 * The hand-back of an express frame at its Start is checked only in the
   scheduler unit test, whose stand-in for the reader does not return
   frames. No test yet sends a handed-back frame again through the reader
@@ -300,3 +309,12 @@ Verification gaps
   scheduler unit test ties its ready input low, and no unit test drives the
   preemptable reader's read-ahead against express row requests in the
   read share.
+
+* No top-level test puts a port in soft reset while a record of its frame
+  waits aside for a cut-through commit, where the stomped copy must commit
+  nothing and the other path's parked copy must pass once the wait has run
+  out.
+* The Murphi models of FRER recovery (``make model``) still call a number
+  rogue when it lies the history length or more past the newest accepted
+  number, a rule that the specification no longer has, and keep two places
+  aside per context. They were not run on this design.

@@ -104,7 +104,6 @@ module tb_frer;
     bit take_any;
     bit [15:0] gen;
     bit [15:0] last_pass;
-    bit [15:0] newest;
     bit latent_en;
     int unsigned latent_paths;
     int unsigned latent_difference;
@@ -123,7 +122,6 @@ module tb_frer;
   } model_rec_t;
 
   model_row_t rows[NumStreams];
-  int unsigned rogue_ahead[int unsigned];
   bit model_late_rogue;
   model_rec_t recs[  2*NumCtx];
 
@@ -229,17 +227,9 @@ module tb_frer;
       rows[q.stream].counters[1]++;
     end else if (match_count == 1) begin
       a.role = FrerParked;
-    end else if (!rows[q.stream].take_any && 16'(q.seq - rows[q.stream].newest) < 16'h8000 &&
-                 16'(q.seq - rows[q.stream].newest) >= rows[q.stream].hist_len) begin
-      a.drop   = 1;
-      a.reason = DropFrerRogue;
-      rows[q.stream].counters[3]++;
-      rogue_ahead[key(q.stream, q.seq)]++;
     end else if (rows[q.stream].take_any || ahead ||
                  (in_window && !rows[q.stream].history[behind])) begin
       a.role = FrerAccepted;
-      if (rows[q.stream].take_any || 16'(q.seq - rows[q.stream].newest) < 16'h8000)
-        rows[q.stream].newest = q.seq;
     end else if (in_window) begin
       a.drop   = 1;
       a.reason = DropFrerDuplicate;
@@ -375,7 +365,6 @@ module tb_frer;
       rows[s].latent_difference = t.data[62:47];
       rows[s].latent_period = t.data[78:63];
       rows[s].latent_reset_period = t.data[94:79];
-      rows[s].newest = 0;
       rows[s].recovery = 0;
       rows[s].history = 0;
       rows[s].take_any = 1;
@@ -804,7 +793,9 @@ module tb_frer;
     end
     a = next_slot(1);
     header(1, a, s, 16'd30 + 16'd3000);
-    expect_role(1, a, FrerNone, DropFrerRogue, "corrupted number far ahead is rogue");
+    expect_role(1, a, FrerAccepted, DropNone, "corrupted number far ahead accepted");
+    finish(1, a, 0, 1, pass);
+    check(!pass, "corrupted copy far ahead ends bad");
     a = next_slot(1);
     header(1, a, s, 16'd33);
     expect_role(1, a, FrerAccepted, DropNone, "corrupted number within the history accepted");
@@ -921,30 +912,75 @@ module tb_frer;
     settle();
   endtask
 
-  // A number the history length past the newest accepted one is rogue,
-  // and a pending number already counts as the newest
-  task automatic case_rogue_ahead(input int unsigned s);
+  // A number ahead of the window by the history length or more restarts it,
+  // and a number is never passed twice: each one below is offered again
+  // from the other path after it passed, and only numbers behind the
+  // window are rogue
+  task automatic case_window_restart(input int unsigned s, input int unsigned h);
     bit a;
     bit b;
     bit pass;
-    int unsigned h;
-    h = fit(8);
-    $display("tb_frer: numbers the history length past the newest accepted one");
+    bit [15:0] first;
+    bit [15:0] far;
+    $display("tb_frer: window restart ahead, history %0d", h);
     clear_counters(s);
     write_stream(s, 3, h);
+    first = 16'd60;
     a = next_slot(0);
-    deliver(0, a, s, 16'd60);
+    deliver(0, a, s, first);
+
+    // Exactly the history length ahead: passed, the window restarts there
     a = next_slot(0);
-    header(0, a, s, 16'(60 + h));
-    expect_role(0, a, FrerNone, DropFrerRogue, "history length past the newest");
-    a = next_slot(0);
-    header(0, a, s, 16'(60 + h - 1));
-    expect_role(0, a, FrerAccepted, DropNone, "one less than the history length past");
-    b = next_slot(1);
-    header(1, b, s, 16'(60 + 2 * h - 2));
-    expect_role(1, b, FrerAccepted, DropNone, "measured from a pending number");
+    header(0, a, s, 16'(first + h));
+    expect_role(0, a, FrerAccepted, DropNone, "history length ahead");
     finish(0, a, 1, 1, pass);
+    check(pass, "history length ahead passes");
+    b = next_slot(1);
+    header(1, b, s, 16'(first + h));
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "history length ahead, again");
+
+    // A skipped number still in the new window passes once
+    b = next_slot(1);
+    header(1, b, s, 16'(first + 1));
+    expect_role(1, b, FrerAccepted, DropNone, "skipped number inside the new window");
     finish(1, b, 1, 1, pass);
+    check(pass, "skipped number passes");
+    a = next_slot(0);
+    header(0, a, s, 16'(first + 1));
+    expect_role(0, a, FrerNone, DropFrerDuplicate, "skipped number, again");
+
+    // Far ahead: the old window is behind it and rogue
+    far = 16'(first + h + 1000);
+    a = next_slot(0);
+    deliver(0, a, s, far);
+    check(delivered.exists(key(s, far)), "number far ahead passes");
+    for (int k = 0; k <= h; k++) begin
+      b = next_slot(1);
+      header(1, b, s, 16'(first + k));
+      expect_role(1, b, FrerNone, DropFrerRogue, $sformatf("%0d behind the restarted window",
+                                                            first + k));
+    end
+    b = next_slot(1);
+    header(1, b, s, far);
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "far number, again");
+
+    // A pending copy whose number a restart leaves behind is rogue at its end
+    a = next_slot(0);
+    header(0, a, s, 16'(far + 1));
+    expect_role(0, a, FrerAccepted, DropNone, "next number pending");
+    b = next_slot(1);
+    deliver(1, b, s, 16'(far + 1 + h + 5));
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(!pass, "pending copy left behind by a restart is not passed");
+
+    // Half the sequence space less one ahead is new, and the old number is
+    // then behind the window
+    a = next_slot(0);
+    deliver(0, a, s, 16'(far + 1 + h + 5 + 32767));
+    b = next_slot(1);
+    header(1, b, s, 16'(far + 1 + h + 5));
+    expect_role(1, b, FrerNone, DropFrerRogue, "old number half the space behind");
     settle();
   endtask
 
@@ -1166,7 +1202,6 @@ module tb_frer;
     int unsigned base;
     int unsigned lost_both;
     int unsigned missing;
-    int unsigned past_newest;
     int unsigned dup_before;
     longint unsigned start;
     $display("tb_frer: two paths, %0d streams, %0d frames, loss %0d%%, bad %0d%%, refused %0d%%",
@@ -1225,11 +1260,8 @@ module tb_frer;
 
     lost_both = 0;
     missing   = 0;
-    past_newest = 0;
     foreach (arrived_good[k]) begin
-      if (!delivered.exists(k) && rogue_ahead.exists(k)) begin
-        past_newest++;
-      end else if (!delivered.exists(k)) begin
+      if (!delivered.exists(k)) begin
         missing++;
         $error("tb_frer: stream %0d number %0h arrived good and was not delivered", k / 65536,
                k % 65536);
@@ -1244,7 +1276,6 @@ module tb_frer;
     end
     $display("tb_frer: %0d numbers missing at the output, all lost or refused on both paths",
              lost_both);
-    $display("tb_frer: %0d good numbers rogue after a run lost on both paths", past_newest);
   endtask
 
   // Headers in consecutive cycles, one per context given
@@ -1513,6 +1544,94 @@ module tb_frer;
     settle();
   endtask
 
+  // Several stored frames of one context fail within the wait, each with a
+  // cut-through copy, and the context's next frames still find records
+  task automatic case_cut_wait_many(input int unsigned s, input int unsigned waits);
+    bit a;
+    bit pass;
+    bit waiting[];
+    bit [15:0] first;
+    $display("tb_frer: %0d records of one context waiting for cut-through copies", waits);
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    first = 16'd120;
+    waiting = new[waits];
+    for (int unsigned i = 0; i < waits; i++) begin
+      waiting[i] = next_slot(0);
+      header(0, waiting[i], s, 16'(first + i));
+      cut_decision(0, waiting[i], 16'(first + i));
+      send_end(0, waiting[i], 0);
+    end
+    for (int unsigned n = first + waits; n < first + waits + 4; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted while %0d records wait",
+                                                          n, waits));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("%0d passes while %0d records wait", n, waits));
+      end
+    end
+    for (int unsigned i = 0; i < waits; i++) cut_good(0, waiting[i], 16'(first + i));
+    settle();
+    expect_counter(s, 0, waits + 4, "every number passed once");
+    expect_counter(s, 1, 0, "no copy discarded");
+    for (int unsigned i = 0; i < waits; i++) begin
+      a = next_slot(1);
+      header(1, a, s, 16'(first + i));
+      expect_role(1, a, FrerNone, (waits + 3 - i < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
+                  $sformatf("%0d from the other path after its cut-through commit", first + i));
+    end
+    settle();
+  endtask
+
+  // A parked copy whose partner waits aside for its cut-through commit is
+  // given up by its context, then the commit lands
+  task automatic case_cut_given_up(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    $display("tb_frer: parked copy given up while its partner waits aside");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd130);
+    cut_decision(0, a, 16'd130);
+    finish(0, a, 0, 0, pass);
+    check(!pass, "truncated stored frame of 130 not passed");
+    b = next_slot(1);
+    header(1, b, s, 16'd130);
+    expect_role(1, b, FrerParked, DropNone, "other path's 130 parked behind the kept record");
+
+    // The parked end is held until its context marks it urgent
+    @(negedge clk);
+    end_valid[1] = 1'b1;
+    end_msg[1].ctx = CtxW'(1);
+    end_msg[1].slot = b;
+    end_msg[1].good = 1'b1;
+    repeat (20) @(negedge clk);
+    check(!end_ready[1] && !verdict_seen[2+b], "parked end held while 130 waits aside");
+    end_urgent[1] = 1'b1;
+    forever begin
+      #1;
+      if (end_ready[1]) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    end_valid[1] = 1'b0;
+    end_urgent[1] = 1'b0;
+    wait_verdict(1, b, pass);
+    check(!pass, "given-up parked copy of 130 discarded");
+    cut_good(0, a, 16'd130);
+    settle();
+    expect_counter(s, 0, 1, "130 committed by its cut-through copy");
+    expect_counter(s, 1, 1, "given-up parked copy counted discarded");
+    b = next_slot(1);
+    header(1, b, s, 16'd130);
+    expect_role(1, b, FrerNone, DropFrerDuplicate, "130 again after its commit");
+    settle();
+  endtask
+
   // A good cut-through copy taken in the cycles right after its stored
   // frame's failed end, while that end moves the record aside
   task automatic case_cut_after_end(input int unsigned s);
@@ -1639,6 +1758,93 @@ module tb_frer;
     expect_counter(s, 1, 1, "one copy discarded");
   endtask
 
+  // Latent error tests under the heaviest header load of the 16-port build:
+  // every port's header every 54 cycles, all in one burst, the CPU port's
+  // every 16 cycles, and a table request in every other cycle. Each test
+  // must take place within 4,096 cycles after it falls due.
+  localparam int unsigned LatentDueBound = 4096;
+
+  bit load_on = 0;
+  int unsigned latent_units = 0;
+  longint unsigned unit_at[int unsigned];
+  longint unsigned latent_at[$];
+
+  always @(posedge clk) begin
+    if (now.tick_pulse && tick_pulses % 1024 == 1023) begin
+      latent_units++;
+      unit_at[latent_units] = cycle;
+    end
+    if (latent_error) latent_at.push_back(cycle);
+  end
+
+  task automatic case_latent_sweep(input int unsigned s);
+    int unsigned queued;
+    longint unsigned stop_at;
+    longint unsigned written_at;
+    longint unsigned worst;
+    int unsigned tests;
+    bit a;
+    $display("tb_frer: latent error tests under full header load");
+    clear_counters(s);
+    write_stream(s, 3, fit(8), 0, 0, 0, 2, 0, 1, 0);
+    a = next_slot(0);
+    deliver(0, a, s, 16'd300);
+    settle();
+    latent_at.delete();
+    written_at = cycle;
+    tick_on = 1;
+    stop_at = cycle + 24 * 1024;
+    queued = 0;
+    @(negedge clk);
+    tbl_req_valid = 1'b1;
+    tbl_req.op = TblRead;
+    tbl_req.index = 16'(s);
+    tbl_req.data = '0;
+    while (cycle < stop_at) begin
+      if (cycle % 54 == 0) queued += 16;
+      if (cycle % 16 == 0) queued += 1;
+      req_valid = (queued != 0);
+      req = '0;
+      req.ctx = CtxW'(queued % NumCtx);
+      req.slot = 1'b0;
+      if (queued != 0) queued--;
+      @(negedge clk);
+    end
+    req_valid = 1'b0;
+
+    // Drop the table request only once it is taken
+    forever begin
+      #1;
+      if (tbl_req_ready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+    tick_on = 0;
+    settle();
+
+    // Each test falls due at the first unit after the one before it
+    worst = 0;
+    tests = 0;
+    foreach (latent_at[i]) begin
+      longint unsigned after;
+      longint unsigned due;
+      after = (i == 0) ? written_at : latent_at[i-1];
+      due = 0;
+      foreach (unit_at[u]) begin
+        if (due == 0 && unit_at[u] + 2 > after) due = unit_at[u];
+      end
+      if (due != 0 && latent_at[i] > due) begin
+        tests++;
+        if (latent_at[i] - due > worst) worst = latent_at[i] - due;
+      end
+    end
+    $display("tb_frer: %0d latent tests, the latest %0d cycles after it fell due", tests, worst);
+    check(tests >= 4, $sformatf("%0d latent tests under load", tests));
+    check(worst <= LatentDueBound, $sformatf("latent test %0d cycles after it fell due", worst));
+    settle();
+  endtask
+
   // Compare every counter of a stream with the model
   task automatic check_counters(input int unsigned s);
     gft_tbl_rsp_t answer;
@@ -1708,7 +1914,9 @@ module tb_frer;
     if (MaxH >= 4) case_out_of_order(15);
     for (int unsigned s = 4; s < 12; s++) check_counters(s);
     check_counters(15);
-    case_rogue_ahead(4);
+    case_window_restart(4, fit(8));
+    case_window_restart(2, 2);
+    check_counters(2);
     case_end_behind(5);
     case_lost_commit(6);
     case_take_any_commit(7);
@@ -1731,8 +1939,12 @@ module tb_frer;
     case_cut_through(NumStreams - 2);
     case_three_frames(NumStreams - 1);
     case_cut_wait_ring(NumStreams - 3);
+    case_cut_wait_many(NumStreams - 6, 3);
+    case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
+    case_cut_given_up(NumStreams - 9);
+    case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

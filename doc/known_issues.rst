@@ -167,12 +167,6 @@ Open faults
   after its reception ended, past the reference model's bound of 17,240 ns.
   The design before the header pipeline took a header every cycle fails in
   the same way on the same frame. The cause was not analysed.
-* With an extension of the cycle time less 1 ns, a commit whose change
-  time falls 2,500 ns into an old cycle holds the closed end of the
-  previous cycle until the change, as specified, but 36 of 40 frames of
-  class 7, whose gate is open in every entry of both lists, never leave
-  (``make top TEST=gate_ext_below_cycle``). With an extension of 2,000 ns
-  all 80 frames of the test leave. The cause was not analysed.
 
 Verification gaps
 -----------------

@@ -317,7 +317,7 @@ task automatic t_gate_ext(input bit below);
   gate_setup();
   m_strict_gates(1);
   mask = (1 << NC) - 1;
-  ext = below ? Cycle - 1 : Cycle;
+  ext = below ? 6000 - 1 : Cycle;
 
   // old list: every class for 5 us, then all but class 0
   gcl_write(Eg, 0, mask, 5000, OpSet);

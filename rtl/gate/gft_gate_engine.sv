@@ -323,7 +323,7 @@ module gft_gate_engine
     pend_in.pending = 1'b1;
     pend_in.change = swap.change[31:0];
     pend_in.change_end = swap.change[31:0] + swap.cycle_ns;
-    pend_in.ext_ns = swap.ext_ns;
+    pend_in.hold_from = swap.change[31:0] - swap.ext_ns;
     pend_in.list.bank = !(main_load ? shadow_next.list.bank :
         main_fire_swap ? main_state.pend.list.bank : main_state.list.bank);
     pend_in.list.len = GclLenW'(swap.len);
@@ -712,7 +712,6 @@ module gft_gate_engine
       .swap_arrive     (swap_valid),
       .swap_near       (swap_near),
       .swap_change     (swap.change[31:0]),
-      .swap_ext        (swap.ext_ns),
       .step_apply      (step.apply),
       .apply           (main_load),
       .apply_gates     (shadow_next.cur_valid ? shadow_next.cur_gates : '1),

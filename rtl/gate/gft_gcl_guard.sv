@@ -24,7 +24,6 @@ module gft_gcl_guard
     input  logic                                  swap_arrive,
     input  logic                                  swap_near,
     input  logic           [          31:0]       swap_change,
-    input  logic           [          31:0]       swap_ext,
     input  logic                                  step_apply,
     input  logic                                  apply,
     input  logic           [  MaxGates-1:0]       apply_gates,
@@ -68,7 +67,9 @@ module gft_gcl_guard
   gft_gcl_ns_t horizon_q;
   gft_gcl_ns_t open_end;
   logic [31:0] inactive_bound;
-  logic [31:0] change_point;
+  logic raise_q;
+  gft_gcl_ns_t raise_to_q;
+  logic [NumBound-1:0] raise_open_q;
 
   gft_gcl_pos_t start_pos;
   gft_gcl_pos_t rescan_pos_in;
@@ -114,10 +115,16 @@ module gft_gcl_guard
       restart_q <= 1'b0;
       rescan_start_q <= 1'b0;
       walked_q <= 1'b0;
+      raise_q <= 1'b0;
+      raise_to_q <= '0;
+      raise_open_q <= '0;
     end else begin
       horizon_q <= now_ns + LookAheadNs;
       restart_q <= swap_arrive || step_apply;
       rescan_start_q <= need_rescan;
+      raise_q <= restart_q && start_pos.valid;
+      raise_to_q <= start_pos.start;
+      raise_open_q <= NumBound'(gates_after);
       if (restart_q) begin
         walked_q <= 1'b0;
       end else if (walk_out_valid && !quiet) begin
@@ -189,13 +196,12 @@ module gft_gcl_guard
   );
 
   // Entries walked before a restart belong to the old position
-  assign quiet = apply || restart_q;
+  assign quiet = apply || restart_q || swap_arrive;
 
   // Bound of a class with no list: open for 2^30 ns, or up to a pending swap
   assign open_end = now_ns + OpenEndedNs;
   assign inactive_bound = (main.pend.pending && pend_near &&
       gcl_before32(main.pend.change, open_end)) ? main.pend.change : open_end;
-  assign change_point = swap_change - swap_ext;
 
   // A class that reopens while the rescan runs waits for the next rescan,
   // because restarting the running one could keep it from ever finishing
@@ -242,6 +248,20 @@ module gft_gcl_guard
         end
       end
 
+      // Carry a class open at the restart up to the walker's first entry
+      // The restarted walker skips the held end of a stretched cycle, and a
+      // bound left short of its start would never be extended again.
+      if (raise_q && raise_open_q[c] && !swap_arrive && gcl_before32(bound_q[c], raise_to_q)) begin
+        bound_d[c] = raise_to_q;
+      end
+
+      // Cut every bound back to the change time of an arriving swap
+      // The held end of a stretched old cycle keeps the state of the entry
+      // before it, so no class open there closes before the change time.
+      if (swap_arrive && swap_near && main.active && gcl_before32(swap_change, bound_q[c])) begin
+        bound_d[c] = swap_change;
+      end
+
       // Hand the rescanned classes back to the walker, start the waiting ones
       if (handover) begin
         track_d[c] = track_d[c] || mask_d[c];
@@ -267,11 +287,6 @@ module gft_gcl_guard
             need_rescan = 1'b1;
           end
         end
-      end
-
-      // Cut every bound back to where the arriving swap can change the list
-      if (swap_arrive && swap_near && main.active && gcl_before32(change_point, bound_d[c])) begin
-        bound_d[c] = change_point;
       end
 
       // Let the restarted walker carry every open class again

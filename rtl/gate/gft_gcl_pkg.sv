@@ -19,12 +19,13 @@ package gft_gcl_pkg;
     logic [31:0]        cycle_ns;
   } gft_gcl_list_t;
 
-  // A pending swap as one cursor sees it
+  // A pending swap as one cursor sees it. An old cycle that would start
+  // after hold_from, the change time less the extension, is held off.
   typedef struct packed {
     logic          pending;
     gft_gcl_ns_t   change;
     gft_gcl_ns_t   change_end;
-    logic [31:0]   ext_ns;
+    gft_gcl_ns_t   hold_from;
     gft_gcl_list_t list;
   } gft_gcl_pend_t;
 
@@ -95,6 +96,11 @@ package gft_gcl_pkg;
 
   function automatic logic gcl_reached32(logic [31:0] a, logic [31:0] b);
     return signed'(a - b) >= 0;
+  endfunction
+
+  // Compare a with the sum b + c in one three-input adder
+  function automatic logic gcl_before_sum32(logic [31:0] a, logic [31:0] b, logic [31:0] c);
+    return signed'(a - b - c) < 0;
   endfunction
 
 endpackage

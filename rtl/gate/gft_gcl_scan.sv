@@ -56,7 +56,8 @@ module gft_gcl_scan
   // Settle the limits of the current cycle against the pending swap
   assign to_new = pos.pend.pending && pend_near &&
       (gcl_reached32(pos.cycle_end, pos.pend.change) ||
-       ((pos.pend.change - pos.cycle_end) < pos.pend.ext_ns));
+       (gcl_before32(pos.pend.hold_from, pos.cycle_end) &&
+        gcl_before_sum32(pos.pend.change, pos.cycle_end, pos.list.cycle_ns)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -64,14 +64,18 @@ module gft_gcl_tracker
   assign aft_limit = q.nxt_trunc ? q.nxt_end + q.list.cycle_ns : nxt_limit;
 
   // Hold an entry back when the pending swap cuts or stretches before it
-  // A change time further ahead than the horizon can do neither yet.
+  // A change time further ahead than the horizon can do neither yet. Only
+  // the old cycle that holds the change time is held off, so an extension
+  // longer than the old cycle reaches no earlier cycle start.
   assign change_set = q.pend.pending && pend_near;
   assign blocked = change_set &&
       (gcl_reached32(q.nxt_start, q.pend.change) ||
-       (q.nxt_wrap && ((q.pend.change - q.nxt_start) < q.pend.ext_ns)));
+       (q.nxt_wrap && gcl_before32(q.pend.hold_from, q.nxt_start) &&
+        gcl_before_sum32(q.pend.change, q.nxt_start, q.list.cycle_ns)));
   assign blocked_aft = change_set &&
       (gcl_reached32(q.nxt_end, q.pend.change) ||
-       (q.nxt_trunc && ((q.pend.change - q.nxt_end) < q.pend.ext_ns)));
+       (q.nxt_trunc && gcl_before32(q.pend.hold_from, q.nxt_end) &&
+        gcl_before_sum32(q.pend.change, q.nxt_end, q.list.cycle_ns)));
 
   // Change state in the first cycle at or after the event
   // An entry cut by the swap within the same cycle is skipped, and so is an

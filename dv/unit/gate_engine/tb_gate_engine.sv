@@ -889,6 +889,37 @@ module tb_gate_engine;
       check(swaps_seen[0] == swaps_before + 1, "first list after the reset swapped in");
     end
 
+    // Commits resolved 20 us ahead with an extension of the new cycle time
+    // less 1 ns, class 0 open in every entry of both lists. The first change
+    // time falls 2,500 ns into an old cycle, which then holds the end of the
+    // cycle before it. The second falls 100 ns before an old cycle end and
+    // cuts it. The change time less the extension lies behind the time, and
+    // class 0 never closes, so its bound must keep a longest frame and the
+    // pick lead ahead across both swaps.
+    $display("tb_gate_engine: extension of the cycle time less 1 ns, class 0 open throughout");
+    for (int r = 0; r < 2; r++) begin
+      longint unsigned interval;
+      longint unsigned offset;
+      interval = (r == 0) ? 3000 : 2500;
+      for (int j = 0; j < list_len; j++) begin
+        write_entry(0, j, 16'($urandom) | 16'h0001, interval, gft_gate_op_e'($urandom_range(2)));
+      end
+      cycle_ns = interval * list_len + 300;
+      offset = (r == 0) ? ((model[0].cur.cycle > 2600) ? 2500 : model[0].cur.cycle / 2) :
+          model[0].cur.cycle - 100;
+      base = boundary_after(0, lin + 30_000) + offset;
+      run_ns(base - 20_000 - lin);
+      min_lead = 17_000;
+      watch_bound = 1'b1;
+      commit(0, list_len, base, cycle_ns, cycle_ns - 1);
+      check(model[0].stretch == (r == 0), $sformatf("commit %0d ns into an old cycle %s it", offset,
+                                                   (r == 0) ? "holds the cycle before" : "cuts"));
+      check(signed'(base - (cycle_ns - 1) - lin) < 0, "change time less the extension already passed");
+      wait_swap(0);
+      run_ns(2 * cycle_ns);
+      watch_bound = 1'b0;
+    end
+
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
     check(readbacks > 3 * list_len, $sformatf("%0d admin read-backs", readbacks));
     $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);

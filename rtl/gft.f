@@ -45,6 +45,7 @@ rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_scan.sv
 rtl/gate/gft_gcl_tracker.sv
 rtl/gate/gft_gcl_guard.sv
+rtl/gate/gft_gcl_step.sv
 rtl/gate/gft_gate_engine.sv
 rtl/gate/gft_gcl_commit.sv
 rtl/regs/gft_apb_bridge.sv

@@ -38,13 +38,7 @@ module gft_gate_engine
 
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned RowW = 2 + NumGates + 32;
-  // Wide sums of the step placement run one chunk per cycle
-  localparam int unsigned ChunkW = 16;
-  localparam int unsigned Chunks = 64 / ChunkW;
-  // The stepped cycle start and its neighbours keep the low 32 bits only
-  localparam int unsigned NarrowChunks = 32 / ChunkW;
   localparam logic [31:0] SwapGuardNs = 32'd40;
-  localparam gft_lin_ns_t NearNs = 64'd1 << 30;
 
   typedef enum logic [2:0] {
     OwnMain,
@@ -54,18 +48,6 @@ module gft_gate_engine
     OwnRescan,
     OwnWalk
   } owner_e;
-
-  typedef enum logic [3:0] {
-    ShIdle,
-    ShDiff,
-    ShPick,
-    ShDivide,
-    ShEnd,
-    ShBounds,
-    ShLoad,
-    ShTrack,
-    ShNoList
-  } shadow_e;
 
   // RAM port
   logic ram_req;
@@ -123,22 +105,28 @@ module gft_gate_engine
   logic [MaxGates-1:0] shadow_gates;
   logic [MaxGates-1:0] shadow_skipped;
   logic shadow_hold;
+  logic shadow_fire_both;
   /* verilator lint_on UNUSEDSIGNAL */
   gft_gcl_track_t shadow_next;
   gft_gcl_track_t shadow_init;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The change time is kept whole from the swap
   gft_gcl_pend_t pend_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gft_gcl_pend_t pend;
   gft_gcl_first_t first;
   logic main_load;
   logic main_blocked;
   logic main_fire_entry;
   logic main_fire_swap;
+  logic main_fire_both;
   logic [MaxGates-1:0] main_gates;
   logic [MaxGates-1:0] main_skipped;
   logic main_hold;
   logic shadow_load;
   logic shadow_fire_entry;
   logic shadow_fire_swap;
-  gft_lin_ns_t shadow_time;
+  gft_gcl_ns_t shadow_time;
   logic admin_bank;
 
   // Entry 0 of the pending list
@@ -147,68 +135,24 @@ module gft_gate_engine
   logic first_requested;
   gft_lin_ns_t first_change;
   gft_gcl_ns_t first_change_end;
+  gft_lin_ns_t stepped_change;
   logic [31:0] first_cycle;
   logic [GclLenW-1:0] first_len;
   logic first_bank;
+  gft_gcl_ns_t first_hold_from;
   logic first_row_valid;
   logic first_row_wrap;
   gft_gcl_ns_t first_end;
   logic [MaxGates-1:0] first_row_gates;
   gft_gate_op_e first_row_op;
 
-  // Shadow position for a step
-  shadow_e sh_state;
-  logic sh_abort;
-  gft_lin_ns_t sh_t0;
-  gft_lin_ns_t sh_anchor;
-  gft_gcl_list_t sh_list;
-  gft_gcl_pend_t sh_pend;
-  gft_gcl_ns_t sh_cycle_start;
-  logic signed [63:0] sh_diff;
-  logic [63:0] sh_diff_neg;
-  gft_gcl_ns_t sh_next;
-  gft_gcl_ns_t sh_prev;
-  logic [31:0] sh_offset;
-  logic [2:0] sh_chunk;
-  logic [1:0] sh_lag;
-  logic [63:0] sh_cycle;
-  logic [63:0] sh_cycle2;
-  logic [ChunkW:0] sh_diff_sum;
-  logic [ChunkW:0] sh_neg_sum;
-  logic [ChunkW:0] sh_next_sum;
-  logic [ChunkW:0] sh_prev_sum;
-  logic [ChunkW:0] sh_below_one_sum;
-  logic [ChunkW:0] sh_below_two_sum;
-  logic [ChunkW:0] sh_back_sum;
-  logic [ChunkW:0] sh_end_sum;
-  logic sh_diff_borrow;
-  logic sh_neg_borrow;
-  logic sh_next_carry;
-  logic sh_prev_borrow;
-  logic sh_below_one;
-  logic sh_below_two;
-  logic sh_back_over;
-  logic sh_end_borrow;
-  gft_gcl_ns_t sh_before;
-  logic [ChunkW:0] sh_before_sum;
-  logic sh_before_borrow;
-  logic sh_in_cycle;
-  logic sh_in_next;
-  logic sh_in_prev;
-  logic sh_div_start;
-  logic sh_div_busy;
-  logic sh_div_done;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the remainder places the stepped cycle
-  logic [63:0] sh_div_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [31:0] sh_div_remainder;
-  gft_lin_ns_t step_target;
+  // Step placement
+  logic step_tracking;
+  logic step_no_list;
   logic swap_soon;
   logic main_near;
   logic swap_near;
   logic shadow_near;
-  gft_lin_ns_t main_cycle_start;
 
   // Status
   logic swapped_q;
@@ -320,15 +264,22 @@ module gft_gate_engine
 
   // Describe a newly committed list, which lives in the admin bank
   always_comb begin
-    pend_in.pending = 1'b1;
     pend_in.change = swap.change[31:0];
     pend_in.change_end = swap.change[31:0] + swap.cycle_ns;
     pend_in.hold_from = swap.change[31:0] - swap.ext_ns;
     pend_in.list.bank = !(main_load ? shadow_next.list.bank :
-        main_fire_swap ? main_state.pend.list.bank : main_state.list.bank);
+        main_fire_swap ? pend.list.bank : main_state.list.bank);
     pend_in.list.len = GclLenW'(swap.len);
     pend_in.list.cycle_ns = swap.cycle_ns;
   end
+
+  // Hold the pending swap once for every cursor
+  assign pend.change = first_change[31:0];
+  assign pend.change_end = first_change_end;
+  assign pend.hold_from = first_hold_from;
+  assign pend.list.bank = first_bank;
+  assign pend.list.len = first_len;
+  assign pend.list.cycle_ns = first_cycle;
 
   // Fetch entry 0 of the pending list
   assign first_req = first_need && !first_requested;
@@ -343,6 +294,7 @@ module gft_gate_engine
       first_cycle <= '0;
       first_len <= '0;
       first_bank <= 1'b0;
+      first_hold_from <= '0;
       first_row_valid <= 1'b0;
       first_row_wrap <= 1'b0;
       first_end <= '0;
@@ -359,6 +311,7 @@ module gft_gate_engine
       first_cycle <= pend_in.list.cycle_ns;
       first_len <= pend_in.list.len;
       first_bank <= pend_in.list.bank;
+      first_hold_from <= pend_in.hold_from;
     end else begin
       if (grant_first) begin
         first_requested <= 1'b1;
@@ -382,24 +335,29 @@ module gft_gate_engine
     end
   end
 
-  assign swap_near = signed'(swap.change - now.lin) < signed'(NearNs);
+  assign swap_near = gcl_near64(swap.change, now.lin);
 
   // Flag a pending change time within 2^30 ns of each timeline
   // Only this full-width compare sees a change time far ahead, so the
   // trackers and scanners hold 32-bit times. The flag follows an arriving
-  // swap in the cycle its pending list is taken.
+  // swap in the cycle its pending list is taken. The stepped timeline
+  // compares the change time less the step, registered first. It lags a
+  // new swap or step by a cycle, which the shadow never reads, because
+  // either one starts the shadow position again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_near <= 1'b0;
       shadow_near <= 1'b0;
+      stepped_change <= '0;
     end else begin
-      main_near <= swap_valid ? swap_near : (signed'(first_change - now.lin) < signed'(NearNs));
-      shadow_near <= signed'(first_change - shadow_time) < signed'(NearNs);
+      main_near <= swap_valid ? swap_near : gcl_near64(first_change, now.lin);
+      stepped_change <= gcl_sub64(first_change, step.delta_ns);
+      shadow_near <= gcl_near64(stepped_change, now.lin);
     end
   end
 
   // Run the operational list
-  assign main_load = step.apply && (sh_state == ShTrack);
+  assign main_load = step.apply && step_tracking;
 
   gft_gcl_tracker #(
       .CFG  (CFG),
@@ -411,7 +369,7 @@ module gft_gate_engine
       .load        (main_load),
       .load_state  (shadow_next),
       .pend_load   (swap_valid),
-      .pend        (pend_in),
+      .pend        (pend),
       .pend_near   (main_near),
       .first       (first),
       .rd_req      (main_req),
@@ -427,32 +385,33 @@ module gft_gate_engine
       .blocked     (main_blocked),
       .fire_entry  (main_fire_entry),
       .fire_swap   (main_fire_swap),
+      .fire_both   (main_fire_both),
       .gates_now   (main_gates),
       .gates_skipped(main_skipped),
       .hold_now    (main_hold)
   );
 
-  // Follow the same list on the stepped timeline while a step is pending
-  assign shadow_time = now.lin + step.delta_ns;
-  // Start again when the operational list changes under a pending step
-  assign sh_abort = (sh_state != ShIdle) &&
-      (step.apply || swap_valid || !step.pending || main_fire_swap);
-  assign shadow_load = (sh_state == ShLoad) || sh_abort;
+  // Place the list on the stepped timeline while a step is pending
+  gft_gcl_step u_step (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_lin       (now.lin),
+      .step_pending  (step.pending),
+      .step_apply    (step.apply),
+      .step_delta    (step.delta_ns),
+      .swap_valid    (swap_valid),
+      .main_state    (main_state),
+      .main_fire_swap(main_fire_swap),
+      .first_change  (first_change),
+      .pend_list     (pend.list),
+      .shadow_load   (shadow_load),
+      .shadow_init   (shadow_init),
+      .tracking      (step_tracking),
+      .no_list       (step_no_list)
+  );
 
-  always_comb begin
-    shadow_init = '0;
-    if ((sh_state == ShLoad) && !sh_abort) begin
-      shadow_init.active = 1'b1;
-      shadow_init.list = sh_list;
-      shadow_init.pend = sh_pend;
-      shadow_init.cycle_start = sh_before;
-      shadow_init.cycle_end = sh_cycle_start;
-      shadow_init.cur_gates = '1;
-      shadow_init.hold = main_state.hold;
-      shadow_init.nxt_start = sh_cycle_start;
-      shadow_init.nxt_wrap = 1'b1;
-    end
-  end
+  // Follow the same list on the stepped timeline from there
+  assign shadow_time = now.lin[31:0] + step.delta_ns[31:0];
 
   gft_gcl_tracker #(
       .CFG  (CFG),
@@ -460,11 +419,11 @@ module gft_gate_engine
   ) u_shadow (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_ns     (shadow_time[31:0]),
+      .time_ns     (shadow_time),
       .load        (shadow_load),
       .load_state  (shadow_init),
       .pend_load   (1'b0),
-      .pend        ('0),
+      .pend        (pend),
       .pend_near   (shadow_near),
       .first       (first),
       .rd_req      (shadow_req),
@@ -480,216 +439,32 @@ module gft_gate_engine
       .blocked     (shadow_blocked),
       .fire_entry  (shadow_fire_entry),
       .fire_swap   (shadow_fire_swap),
+      .fire_both   (shadow_fire_both),
       .gates_now   (shadow_gates),
       .gates_skipped(shadow_skipped),
       .hold_now    (shadow_hold)
   );
 
-  // Widen the running cycle start, which lies less than a cycle behind the time
-  assign main_cycle_start = now.lin - 64'(now.lin[31:0] - main_state.cycle_start);
-
-  // Find the start of the cycle that holds the stepped time
-  assign step_target = now.lin + step.delta_ns;
-  assign sh_in_cycle = !sh_diff[63] && sh_below_one;
-  assign sh_in_next = !sh_diff[63] && sh_below_two;
-  assign sh_in_prev = sh_diff[63] && !sh_back_over;
-
-  // Add one chunk of each sum, with the compares one chunk behind the
-  // distances they read
-  assign sh_cycle = 64'(sh_list.cycle_ns);
-  assign sh_cycle2 = {sh_cycle[62:0], 1'b0};
-  assign sh_lag = 2'(sh_chunk - 3'd1);
-  assign sh_diff_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_diff_borrow);
-  assign sh_neg_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_neg_borrow);
-  assign sh_next_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} +
-      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} + (ChunkW + 1)'(sh_next_carry);
-  assign sh_prev_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_prev_borrow);
-  assign sh_below_one_sum = {1'b0, sh_diff[ChunkW*sh_lag+:ChunkW]} -
-      {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_one);
-  assign sh_below_two_sum = {1'b0, sh_diff[ChunkW*sh_lag+:ChunkW]} -
-      {1'b0, sh_cycle2[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_two);
-  assign sh_back_sum = {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} -
-      {1'b0, sh_diff_neg[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_back_over);
-  assign sh_before_sum = {1'b0, sh_cycle_start[ChunkW*sh_chunk[0]+:ChunkW]} -
-      {1'b0, sh_cycle[ChunkW*sh_chunk[0]+:ChunkW]} - (ChunkW + 1)'(sh_before_borrow);
-  assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[0]+:ChunkW]} -
-      {1'b0, sh_offset[ChunkW*sh_chunk[0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
-  assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
-
-  gft_seq_divider #(
-      .DividendW(64),
-      .DivisorW (32)
-  ) u_divider (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (sh_div_start),
-      .dividend (sh_diff[63] ? sh_diff_neg : sh_diff),
-      .divisor  (sh_list.cycle_ns),
-      .busy     (sh_div_busy),
-      .done     (sh_div_done),
-      .quotient (sh_div_quotient),
-      .remainder(sh_div_remainder)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_state <= ShIdle;
-      sh_t0 <= '0;
-      sh_anchor <= '0;
-      sh_list <= '0;
-      sh_pend <= '0;
-      sh_cycle_start <= '0;
-      sh_diff <= '0;
-      sh_diff_neg <= '0;
-      sh_next <= '0;
-      sh_prev <= '0;
-      sh_offset <= '0;
-      sh_chunk <= '0;
-      sh_diff_borrow <= 1'b0;
-      sh_neg_borrow <= 1'b0;
-      sh_next_carry <= 1'b0;
-      sh_prev_borrow <= 1'b0;
-      sh_below_one <= 1'b0;
-      sh_below_two <= 1'b0;
-      sh_back_over <= 1'b0;
-      sh_end_borrow <= 1'b0;
-      sh_before <= '0;
-      sh_before_borrow <= 1'b0;
-    end else if (sh_abort) begin
-      sh_state <= ShIdle;
-    end else begin
-      case (sh_state)
-        ShIdle: begin
-          if (step.pending && !swap_valid && !main_fire_swap) begin
-            sh_t0 <= step_target;
-            sh_state <= ShDiff;
-            sh_chunk <= '0;
-            sh_diff_borrow <= 1'b0;
-            sh_neg_borrow <= 1'b0;
-            sh_next_carry <= 1'b0;
-            sh_prev_borrow <= 1'b0;
-            sh_below_one <= 1'b0;
-            sh_below_two <= 1'b0;
-            sh_back_over <= 1'b0;
-            if (main_state.pend.pending && (step_target >= first_change)) begin
-              sh_anchor <= first_change;
-              sh_list   <= main_state.pend.list;
-              sh_pend   <= '0;
-            end else if (main_state.active) begin
-              sh_anchor <= main_cycle_start;
-              sh_list   <= main_state.list;
-              sh_pend   <= main_state.pend;
-            end else begin
-              sh_state <= ShNoList;
-            end
-          end
-        end
-        // Work out the distance both ways, the neighbouring cycle starts and
-        // the compares with the cycle, one chunk per cycle
-        ShDiff: begin
-          sh_chunk <= sh_chunk + 3'd1;
-          if (sh_chunk < 3'(Chunks)) begin
-            sh_diff[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_diff_sum[ChunkW-1:0];
-            sh_diff_neg[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_neg_sum[ChunkW-1:0];
-            if (sh_chunk < 3'(NarrowChunks)) begin
-              sh_next[ChunkW*sh_chunk[0]+:ChunkW] <= sh_next_sum[ChunkW-1:0];
-              sh_prev[ChunkW*sh_chunk[0]+:ChunkW] <= sh_prev_sum[ChunkW-1:0];
-            end
-            sh_diff_borrow <= sh_diff_sum[ChunkW];
-            sh_neg_borrow <= sh_neg_sum[ChunkW];
-            sh_next_carry <= sh_next_sum[ChunkW];
-            sh_prev_borrow <= sh_prev_sum[ChunkW];
-          end
-          if (sh_chunk != 3'd0) begin
-            sh_below_one <= sh_below_one_sum[ChunkW];
-            sh_below_two <= sh_below_two_sum[ChunkW];
-            sh_back_over <= sh_back_sum[ChunkW];
-          end
-          if (sh_chunk == 3'(Chunks)) begin
-            sh_state <= ShPick;
-          end
-        end
-        ShPick: begin
-          sh_state <= ShBounds;
-          sh_chunk <= '0;
-          sh_before_borrow <= 1'b0;
-          if (sh_in_cycle) begin
-            sh_cycle_start <= sh_anchor[31:0];
-          end else if (sh_in_next) begin
-            sh_cycle_start <= sh_next;
-          end else if (sh_in_prev) begin
-            sh_cycle_start <= sh_prev;
-          end else begin
-            sh_state <= ShDivide;
-          end
-        end
-        // Step back from the stepped time to its cycle start
-        ShDivide: begin
-          if (sh_div_done) begin
-            sh_state <= ShEnd;
-            sh_chunk <= '0;
-            sh_end_borrow <= 1'b0;
-            if (!sh_diff[63]) begin
-              sh_offset <= sh_div_remainder;
-            end else if (sh_div_remainder == '0) begin
-              sh_offset <= '0;
-            end else begin
-              sh_offset <= sh_list.cycle_ns - sh_div_remainder;
-            end
-          end
-        end
-        ShEnd: begin
-          sh_chunk <= sh_chunk + 3'd1;
-          sh_cycle_start[ChunkW*sh_chunk[0]+:ChunkW] <= sh_end_sum[ChunkW-1:0];
-          sh_end_borrow <= sh_end_sum[ChunkW];
-          if (sh_chunk == 3'(NarrowChunks - 1)) begin
-            sh_state <= ShBounds;
-            sh_chunk <= '0;
-            sh_before_borrow <= 1'b0;
-          end
-        end
-        // Work out the cycle before and after the one found
-        ShBounds: begin
-          sh_chunk <= sh_chunk + 3'd1;
-          sh_before[ChunkW*sh_chunk[0]+:ChunkW] <= sh_before_sum[ChunkW-1:0];
-          sh_before_borrow <= sh_before_sum[ChunkW];
-          if (sh_chunk == 3'(NarrowChunks - 1)) begin
-            sh_state <= ShLoad;
-          end
-        end
-        ShLoad: begin
-          sh_state <= ShTrack;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
   // Hold the step off just before a swap, so that a swap never falls in the
   // cycle the step applies. The low 32 bits suffice, and a change time a
   // multiple of 2^32 ns away only delays a step by a few cycles.
-  assign swap_soon = main_state.pend.pending &&
-      (signed'(main_state.pend.change - now.lin[31:0]) < signed'(SwapGuardNs));
+  assign swap_soon = main_state.pending &&
+      (signed'(pend.change - now.lin[31:0]) < signed'(SwapGuardNs));
 
-  assign step_ready = step.pending && !swap_soon && (((sh_state == ShTrack) && !shadow_load &&
+  assign step_ready = step.pending && !swap_soon && ((step_tracking && !shadow_load &&
       shadow_state.cur_valid && shadow_state.nxt_ready && shadow_state.aft_ready &&
-      !shadow_fire_entry && !shadow_fire_swap) || (sh_state == ShNoList));
+      !shadow_fire_entry && !shadow_fire_swap) || step_no_list);
 
   // Guard band bounds
-  gft_gcl_ns_t main_event;
   gft_gcl_ns_t shadow_event;
   logic [MaxGates-1:0] gates_before;
 
-  assign main_event = (main_next.pend.pending && (swap_valid ? swap_near : main_near) &&
-      gcl_before32(main_next.pend.change, main_next.nxt_start)) ? main_next.pend.change :
-      main_next.nxt_start;
-  assign shadow_event = (shadow_next.pend.pending && shadow_near &&
-      gcl_before32(shadow_next.pend.change, shadow_next.nxt_start)) ? shadow_next.pend.change :
-      shadow_next.nxt_start;
+  // The event is taken from the shadow's registered state. A shadow entry
+  // that fires in the step's own cycle leaves it in the past, which only
+  // holds the bounds back until the restarted walker lifts them.
+  assign shadow_event = (shadow_state.pending && shadow_near &&
+      gcl_before32(pend.change, shadow_state.nxt_start)) ? pend.change :
+      shadow_state.nxt_start;
   // A class that closes and reopens within one clock cycle counts as reopened
   assign gates_before = ((main_state.active && main_state.cur_valid) ? main_state.cur_gates : '1) &
       main_skipped;
@@ -702,13 +477,17 @@ module gft_gate_engine
       .clk             (clk),
       .rst_n           (rst_n),
       .now_ns          (now.lin[31:0]),
+      .pend            (pend),
       .pend_near       (main_near),
       .main            (main_state),
       .main_blocked    (main_blocked),
       .fire            ((main_fire_entry || main_fire_swap) && !main_load),
       .gates_before    (gates_before),
       .gates_after     (main_gates),
-      .event_after     (main_event),
+      .next_sel        ({main_fire_swap, main_fire_both, main_fire_entry && !main_fire_both}),
+      .next_start      ('{main_state.nxt_end, main_state.aft_end, first.end_ns}),
+      .next_pending    (swap_valid ? swap_near : (main_state.pending && !main_fire_swap && main_near)),
+      .next_change     (swap_valid ? swap.change[31:0] : pend.change),
       .swap_arrive     (swap_valid),
       .swap_near       (swap_near),
       .swap_change     (swap.change[31:0]),
@@ -753,7 +532,7 @@ module gft_gate_engine
     end
   end
 
-  assign status.pending = main_state.pend.pending && !swap_now;
+  assign status.pending = main_state.pending && !swap_now;
   assign status.swapped = swapped_q || swap_now;
   assign status.swap_time = swap_now ? now.ptp : swap_time_q;
 
@@ -788,9 +567,6 @@ module gft_gate_engine
       {grant_main, grant_shadow, grant_first, grant_write, grant_read, grant_rescan, grant_walk}
   ));
 
-  divider_working :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (sh_state == ShDivide) |-> (sh_div_busy || sh_div_done));
 
   main_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) main_state.active |-> main_state.cur_valid);

@@ -11,6 +11,7 @@ module gft_gcl_guard
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  gft_gcl_ns_t                           now_ns,
+    input  gft_gcl_pend_t                         pend,
     input  logic                                  pend_near,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the position fields of the main tracker are read
@@ -18,9 +19,15 @@ module gft_gcl_guard
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  main_blocked,
     input  logic                                  fire,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Gates above the bounded classes are not read
     input  logic           [  MaxGates-1:0]       gates_before,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [  MaxGates-1:0]       gates_after,
-    input  gft_gcl_ns_t                           event_after,
+    input  logic           [           2:0]       next_sel,
+    input  gft_gcl_ns_t                           next_start[3],
+    input  logic                                  next_pending,
+    input  gft_gcl_ns_t                           next_change,
     input  logic                                  swap_arrive,
     input  logic                                  swap_near,
     input  logic           [          31:0]       swap_change,
@@ -70,6 +77,12 @@ module gft_gcl_guard
   logic raise_q;
   gft_gcl_ns_t raise_to_q;
   logic [NumBound-1:0] raise_open_q;
+  logic [2:0] start_first;
+  logic [2:0] start_walked;
+  logic change_walked;
+  logic event_pend;
+  gft_gcl_ns_t event_at;
+  logic event_walked;
 
   gft_gcl_pos_t start_pos;
   gft_gcl_pos_t rescan_pos_in;
@@ -93,15 +106,15 @@ module gft_gcl_guard
   // Start the scanners at the main tracker's next event
   always_comb begin
     start_pos = '0;
-    if (main.pend.pending && pend_near && (!main.active || main_blocked)) begin
+    if (main.pending && pend_near && (!main.active || main_blocked)) begin
       start_pos.valid = 1'b1;
-      start_pos.list = main.pend.list;
-      start_pos.start = main.pend.change;
-      start_pos.cycle_end = main.pend.change_end;
+      start_pos.list = pend.list;
+      start_pos.start = pend.change;
+      start_pos.cycle_end = pend.change_end;
     end else if (main.active) begin
       start_pos.valid = 1'b1;
       start_pos.list = main.list;
-      start_pos.pend = main.pend;
+      start_pos.pending = main.pending;
       start_pos.idx = main.nxt_idx;
       start_pos.start = main.nxt_start;
       start_pos.cycle_end = main.nxt_wrap ? main.cycle_end + main.list.cycle_ns : main.cycle_end;
@@ -141,6 +154,7 @@ module gft_gcl_guard
       .rst_n       (rst_n),
       .load        (restart_q),
       .load_pos    (start_pos),
+      .pend        (pend),
       .stop        (1'b0),
       .run         (gcl_before32(walk_position, horizon_q)),
       .pend_near   (pend_near),
@@ -176,6 +190,7 @@ module gft_gcl_guard
       .rst_n       (rst_n),
       .load        (rescan_load),
       .load_pos    (rescan_pos_in),
+      .pend        (pend),
       .stop        (rescan_stop),
       .run         (1'b1),
       .pend_near   (pend_near),
@@ -200,8 +215,24 @@ module gft_gcl_guard
 
   // Bound of a class with no list: open for 2^30 ns, or up to a pending swap
   assign open_end = now_ns + OpenEndedNs;
-  assign inactive_bound = (main.pend.pending && pend_near &&
-      gcl_before32(main.pend.change, open_end)) ? main.pend.change : open_end;
+  assign inactive_bound = (main.pending && pend_near &&
+      gcl_before32(pend.change, open_end)) ? pend.change : open_end;
+
+  // Find the event after a transition of the engine
+  // The next start is one of three registered times, picked by the kind of
+  // transition. Each is compared on its own and the results are picked, so
+  // that no compare follows another in the cycle.
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      start_first[k] = gcl_before32(next_change, next_start[k]);
+      start_walked[k] = gcl_reached32(next_start[k], walk_position);
+    end
+  end
+  assign change_walked = gcl_reached32(next_change, walk_position);
+  assign event_pend = next_pending && ((next_sel & start_first) != '0);
+  assign event_at = event_pend ? next_change : (next_sel[0] ? next_start[0] :
+      next_sel[1] ? next_start[1] : next_start[2]);
+  assign event_walked = event_pend ? change_walked : ((next_sel & start_walked) != '0);
 
   // A class that reopens while the rescan runs waits for the next rescan,
   // because restarting the running one could keep it from ever finishing
@@ -277,8 +308,8 @@ module gft_gcl_guard
           mask_d[c]  = 1'b0;
           wait_d[c]  = 1'b0;
         end else if (!gates_before[c] && gates_after[c]) begin
-          bound_d[c] = event_after;
-          if (!walk_active || gcl_reached32(event_after, walk_position)) begin
+          bound_d[c] = event_at;
+          if (!walk_active || event_walked) begin
             track_d[c] = 1'b1;
           end else if (rescan_busy || (handover && wait_q != '0)) begin
             wait_d[c] = 1'b1;

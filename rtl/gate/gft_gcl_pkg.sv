@@ -19,10 +19,9 @@ package gft_gcl_pkg;
     logic [31:0]        cycle_ns;
   } gft_gcl_list_t;
 
-  // A pending swap as one cursor sees it. An old cycle that would start
-  // after hold_from, the change time less the extension, is held off.
+  // The pending swap, held once for every cursor. An old cycle that would
+  // start after hold_from, the change time less the extension, is held off.
   typedef struct packed {
-    logic          pending;
     gft_gcl_ns_t   change;
     gft_gcl_ns_t   change_end;
     gft_gcl_ns_t   hold_from;
@@ -46,12 +45,12 @@ package gft_gcl_pkg;
   } gft_gcl_row_t;
 
   // Position of a tracker: the entry in force and the two after it. The
-  // second one starts where the first ends, so it keeps only its row.
+  // second one starts where the first ends, so it keeps only its row, and
+  // the running cycle starts one cycle time before cycle_end.
   typedef struct packed {
     logic                active;
     gft_gcl_list_t       list;
-    gft_gcl_pend_t       pend;
-    gft_gcl_ns_t         cycle_start;
+    logic                pending;
     gft_gcl_ns_t         cycle_end;
     logic                cur_valid;
     logic [MaxGates-1:0] cur_gates;
@@ -75,7 +74,7 @@ package gft_gcl_pkg;
   typedef struct packed {
     logic               valid;
     gft_gcl_list_t      list;
-    gft_gcl_pend_t      pend;
+    logic               pending;
     logic [GclIdxW-1:0] idx;
     gft_gcl_ns_t        start;
     gft_gcl_ns_t        cycle_end;
@@ -97,6 +96,36 @@ package gft_gcl_pkg;
   function automatic logic gcl_reached32(logic [31:0] a, logic [31:0] b);
     return signed'(a - b) >= 0;
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the top bits of the low half are read
+  // Flag a time c less than 2^30 ns after the time n, or already passed
+  // The high half is subtracted for both borrows of the low half at once,
+  // so that no carry runs over more than 32 bits.
+  function automatic logic gcl_near64(logic [63:0] c, logic [63:0] n);
+    logic [32:0] low;
+    logic [31:0] high_none;
+    logic [31:0] high_borrow;
+    logic [31:0] high;
+    low = {1'b0, c[31:0]} - {1'b0, n[31:0]};
+    high_none = c[63:32] - n[63:32];
+    high_borrow = c[63:32] + ~n[63:32];
+    high = low[32] ? high_borrow : high_none;
+    return high[31] || ((high == '0) && (low[31:30] == 2'b00));
+  endfunction
+
+  // Subtract two 64-bit times with the high half worked out for both
+  // borrows of the low half
+  function automatic logic [63:0] gcl_sub64(logic [63:0] a, logic [63:0] b);
+    logic [32:0] low;
+    logic [31:0] high_none;
+    logic [31:0] high_borrow;
+    low = {1'b0, a[31:0]} - {1'b0, b[31:0]};
+    high_none = a[63:32] - b[63:32];
+    high_borrow = a[63:32] + ~b[63:32];
+    return {low[32] ? high_borrow : high_none, low[31:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Compare a with the sum b + c in one three-input adder
   function automatic logic gcl_before_sum32(logic [31:0] a, logic [31:0] b, logic [31:0] c);

@@ -13,6 +13,10 @@ module gft_gcl_scan
     input  gft_gcl_pos_t                  load_pos,
     input  logic                          stop,
     input  logic                          run,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A scanner works out the new list's cycle ends itself
+    input  gft_gcl_pend_t                 pend,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          pend_near,
     output logic                          rd_req,
     output logic                          rd_bank,
@@ -54,10 +58,10 @@ module gft_gcl_scan
   gft_gcl_ns_t entry_end;
 
   // Settle the limits of the current cycle against the pending swap
-  assign to_new = pos.pend.pending && pend_near &&
-      (gcl_reached32(pos.cycle_end, pos.pend.change) ||
-       (gcl_before32(pos.pend.hold_from, pos.cycle_end) &&
-        gcl_before_sum32(pos.pend.change, pos.cycle_end, pos.list.cycle_ns)));
+  assign to_new = pos.pending && pend_near &&
+      (gcl_reached32(pos.cycle_end, pend.change) ||
+       (gcl_before32(pend.hold_from, pos.cycle_end) &&
+        gcl_before_sum32(pend.change, pos.cycle_end, pos.list.cycle_ns)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,10 +71,10 @@ module gft_gcl_scan
       next_cycle_end_q <= '0;
     end else begin
       to_new_q <= to_new;
-      limit_q <= (to_new && gcl_before32(pos.pend.change, pos.cycle_end)) ? pos.pend.change :
+      limit_q <= (to_new && gcl_before32(pend.change, pos.cycle_end)) ? pend.change :
           pos.cycle_end;
-      wrap_at_q <= to_new ? pos.pend.change : pos.cycle_end;
-      next_cycle_end_q <= wrap_at_q + (to_new_q ? pos.pend.list.cycle_ns : pos.list.cycle_ns);
+      wrap_at_q <= to_new ? pend.change : pos.cycle_end;
+      next_cycle_end_q <= wrap_at_q + (to_new_q ? pend.list.cycle_ns : pos.list.cycle_ns);
     end
   end
 
@@ -105,8 +109,8 @@ module gft_gcl_scan
       pos.idx <= '0;
       pos.cycle_end <= next_cycle_end_q;
       if (to_new_q) begin
-        pos.list <= pos.pend.list;
-        pos.pend.pending <= 1'b0;
+        pos.list <= pend.list;
+        pos.pending <= 1'b0;
       end
       issue_idx <= '0;
       epoch <= epoch + 1'b1;

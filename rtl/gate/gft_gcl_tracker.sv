@@ -29,6 +29,7 @@ module gft_gcl_tracker
     output logic                          blocked,
     output logic                          fire_entry,
     output logic                          fire_swap,
+    output logic                          fire_both,
     output logic           [MaxGates-1:0] gates_now,
     output logic           [MaxGates-1:0] gates_skipped,
     output logic                          hold_now
@@ -44,13 +45,16 @@ module gft_gcl_tracker
   logic [GclIdxW-1:0] aft_idx;
   logic [GclIdxW-1:0] fetch_idx;
   logic blocked_aft;
-  logic fire_both;
   logic change_set;
   gft_gcl_ns_t cycle_next_end;
   gft_gcl_ns_t nxt_limit;
   gft_gcl_ns_t aft_limit;
   gft_gcl_ns_t fetch_start;
   gft_gcl_ns_t fetch_limit;
+  gft_gcl_ns_t fetch_start_q;
+  gft_gcl_ns_t fetch_limit_q;
+  gft_gcl_ns_t fetch_room_q;
+  logic fetch_last_q;
   logic last;
   logic trunc;
   gft_gcl_ns_t row_end;
@@ -67,38 +71,58 @@ module gft_gcl_tracker
   // A change time further ahead than the horizon can do neither yet. Only
   // the old cycle that holds the change time is held off, so an extension
   // longer than the old cycle reaches no earlier cycle start.
-  assign change_set = q.pend.pending && pend_near;
+  assign change_set = q.pending && pend_near;
   assign blocked = change_set &&
-      (gcl_reached32(q.nxt_start, q.pend.change) ||
-       (q.nxt_wrap && gcl_before32(q.pend.hold_from, q.nxt_start) &&
-        gcl_before_sum32(q.pend.change, q.nxt_start, q.list.cycle_ns)));
+      (gcl_reached32(q.nxt_start, pend.change) ||
+       (q.nxt_wrap && gcl_before32(pend.hold_from, q.nxt_start) &&
+        gcl_before_sum32(pend.change, q.nxt_start, q.list.cycle_ns)));
   assign blocked_aft = change_set &&
-      (gcl_reached32(q.nxt_end, q.pend.change) ||
-       (q.nxt_trunc && gcl_before32(q.pend.hold_from, q.nxt_end) &&
-        gcl_before_sum32(q.pend.change, q.nxt_end, q.list.cycle_ns)));
+      (gcl_reached32(q.nxt_end, pend.change) ||
+       (q.nxt_trunc && gcl_before32(pend.hold_from, q.nxt_end) &&
+        gcl_before_sum32(pend.change, q.nxt_end, q.list.cycle_ns)));
 
   // Change state in the first cycle at or after the event
   // An entry cut by the swap within the same cycle is skipped, and so is an
   // entry that ends before the next cycle's time, hold included. Two cycle
   // wraps in one clock cycle need a cycle time below the supported minimum,
   // so the second entry waits for the next clock cycle then.
-  assign fire_swap = change_set && first.ready && gcl_reached32(time_ns, q.pend.change);
+  assign fire_swap = change_set && first.ready && gcl_reached32(time_ns, pend.change);
   assign fire_entry = q.active && q.nxt_ready && gcl_reached32(time_ns, q.nxt_start) && !blocked &&
       !fire_swap;
   assign fire_both = fire_entry && q.aft_ready && gcl_reached32(time_ns, q.nxt_end) &&
       !blocked_aft && !(q.nxt_wrap && q.nxt_trunc);
 
-  // Precompute the end of the fetched entry, which fills the first empty slot
+  // Work out the end of the fetched entry, which fills the first empty slot
+  // The start and limit are kept from the cycle the read is issued and the
+  // room between them from the cycle after, so that each cycle has one
+  // carry. They stay valid until the row returns, because only a fire of the
+  // first slot can come in between and it moves the second slot up whole.
   // An interval is compared with the room left in its cycle, so that a long
-  // one cannot wrap the 32-bit sum
+  // one cannot wrap the 32-bit sum.
   assign take = rd_valid && (rd_tag_epoch == epoch) && !load && !fire_swap;
   assign fill_aft = q.nxt_ready;
   assign fetch_idx = fill_aft ? aft_idx : q.nxt_idx;
   assign fetch_start = fill_aft ? q.nxt_end : q.nxt_start;
   assign fetch_limit = fill_aft ? aft_limit : nxt_limit;
   assign last = ({1'b0, fetch_idx} == (q.list.len - 1'b1));
-  assign trunc = last || (rd_row.interval_ns >= (fetch_limit - fetch_start));
-  assign row_end = trunc ? fetch_limit : fetch_start + rd_row.interval_ns;
+  assign trunc = fetch_last_q || (rd_row.interval_ns >= fetch_room_q);
+  assign row_end = trunc ? fetch_limit_q : fetch_start_q + rd_row.interval_ns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_start_q <= '0;
+      fetch_limit_q <= '0;
+      fetch_room_q <= '0;
+      fetch_last_q <= 1'b0;
+    end else begin
+      if (rd_req && rd_grant) begin
+        fetch_start_q <= fetch_start;
+        fetch_limit_q <= fetch_limit;
+        fetch_last_q <= last;
+      end
+      fetch_room_q <= fetch_limit_q - fetch_start_q;
+    end
+  end
 
   assign hold_nxt = gcl_hold_after(q.nxt_op, q.hold);
   assign hold_aft = gcl_hold_after(q.aft_op, q.hold);
@@ -111,7 +135,6 @@ module gft_gcl_tracker
       run.cur_gates = q.aft_gates;
       run.hold = hold_aft;
       if (q.nxt_wrap || q.nxt_trunc) begin
-        run.cycle_start = q.cycle_end;
         run.cycle_end   = cycle_next_end;
       end
       run.nxt_idx   = q.aft_trunc ? '0 : aft_idx + 1'b1;
@@ -124,7 +147,6 @@ module gft_gcl_tracker
       run.cur_gates = q.nxt_gates;
       run.hold = hold_nxt;
       if (q.nxt_wrap) begin
-        run.cycle_start = q.cycle_end;
         run.cycle_end   = cycle_next_end;
       end
       run.nxt_idx   = aft_idx;
@@ -138,10 +160,9 @@ module gft_gcl_tracker
       run.aft_ready = 1'b0;
     end else if (fire_swap) begin
       run.active = 1'b1;
-      run.list = q.pend.list;
-      run.pend.pending = 1'b0;
-      run.cycle_start = q.pend.change;
-      run.cycle_end = q.pend.change_end;
+      run.list = pend.list;
+      run.pending = 1'b0;
+      run.cycle_end = pend.change_end;
       run.cur_valid = 1'b1;
       run.cur_gates = first.gates;
       run.hold = gcl_hold_after(first.op, q.hold);
@@ -168,8 +189,8 @@ module gft_gcl_tracker
     end
     d = load ? load_state : run;
     if (pend_load) begin
-      run.pend = pend;
-      d.pend   = pend;
+      run.pending = 1'b1;
+      d.pending   = 1'b1;
     end
   end
 
@@ -240,8 +261,8 @@ module gft_gcl_tracker
 
   cycle_started :
   assert property (@(posedge clk) disable iff (!rst_n)
-      q.active |-> gcl_reached32(time_ns, q.cycle_start))
-  else $error("gft_gcl_tracker: cycle start %0d ahead of the time", q.cycle_start);
+      q.active |-> gcl_reached32(time_ns, q.cycle_end - q.list.cycle_ns))
+  else $error("gft_gcl_tracker: cycle start %0d ahead of the time", q.cycle_end - q.list.cycle_ns);
 
   second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) q.aft_ready |-> q.nxt_ready)

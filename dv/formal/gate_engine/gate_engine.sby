@@ -16,9 +16,9 @@ same_cycle: depth 12
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL --top gft_gate_engine_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_1p.sv gft_sram_1p_tile.sv gft_gcl_pkg.sv gft_seq_divider.sv gft_gcl_tracker.sv gft_gcl_scan.sv gft_gcl_guard.sv gft_gate_engine.sv gft_gate_engine_formal.sv
-cover: read_slang -D GFT_COVER -D SYNTHESIS -D FORMAL --top gft_gate_engine_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_1p.sv gft_sram_1p_tile.sv gft_gcl_pkg.sv gft_seq_divider.sv gft_gcl_tracker.sv gft_gcl_scan.sv gft_gcl_guard.sv gft_gate_engine.sv gft_gate_engine_formal.sv
-same_cycle: read_slang -D GFT_SAME_CYCLE -D SYNTHESIS -D FORMAL --top gft_gate_engine_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_1p.sv gft_sram_1p_tile.sv gft_gcl_pkg.sv gft_seq_divider.sv gft_gcl_tracker.sv gft_gcl_scan.sv gft_gcl_guard.sv gft_gate_engine.sv gft_gate_engine_formal.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top gft_gate_engine_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_1p.sv gft_sram_1p_tile.sv gft_gcl_pkg.sv gft_seq_divider.sv gft_gcl_tracker.sv gft_gcl_scan.sv gft_gcl_guard.sv gft_gcl_step.sv gft_gate_engine.sv gft_gate_engine_formal.sv
+cover: read_slang -D GFT_COVER -D SYNTHESIS -D FORMAL --top gft_gate_engine_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_1p.sv gft_sram_1p_tile.sv gft_gcl_pkg.sv gft_seq_divider.sv gft_gcl_tracker.sv gft_gcl_scan.sv gft_gcl_guard.sv gft_gcl_step.sv gft_gate_engine.sv gft_gate_engine_formal.sv
+same_cycle: read_slang -D GFT_SAME_CYCLE -D SYNTHESIS -D FORMAL --top gft_gate_engine_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_1p.sv gft_sram_1p_tile.sv gft_gcl_pkg.sv gft_seq_divider.sv gft_gcl_tracker.sv gft_gcl_scan.sv gft_gcl_guard.sv gft_gcl_step.sv gft_gate_engine.sv gft_gate_engine_formal.sv
 prep -top gft_gate_engine_formal
 opt -full
 
@@ -32,5 +32,6 @@ rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_tracker.sv
 rtl/gate/gft_gcl_scan.sv
 rtl/gate/gft_gcl_guard.sv
+rtl/gate/gft_gcl_step.sv
 rtl/gate/gft_gate_engine.sv
 dv/formal/gate_engine/gft_gate_engine_formal.sv

@@ -307,6 +307,29 @@ module gft_gate_engine_formal
     first_s1 = u_dut.s1_valid && (u_dut.s1_owner == OwnFirst) && (u_dut.s1_epoch == u_dut.first_epoch);
     first_s2 = u_dut.s2_valid && (u_dut.s2_owner == OwnFirst) && (u_dut.s2_epoch == u_dut.first_epoch);
     if ((main_s1 && main_s2) || (u_dut.u_main.requested != (main_s1 || main_s2))) inv_reads = 1'b0;
+
+    // The fetch kept at the issue still describes the slot the row fills
+    if (u_dut.u_main.requested && u_dut.main_state.nxt_ready && u_dut.main_state.aft_ready) begin
+      inv_reads = 1'b0;
+    end
+    if (u_dut.u_main.requested && ((u_dut.u_main.fetch_start_q != u_dut.u_main.fetch_start)
+        || (u_dut.u_main.fetch_limit_q != u_dut.u_main.fetch_limit)
+        || (u_dut.u_main.fetch_last_q != u_dut.u_main.last))) begin
+      inv_reads = 1'b0;
+    end
+    // A truncated entry ends at the limit it was fetched against
+    if (u_dut.main_state.nxt_ready && u_dut.main_state.nxt_trunc
+        && (u_dut.main_state.nxt_end != u_dut.u_main.nxt_limit)) begin
+      inv_reads = 1'b0;
+    end
+    if (u_dut.main_state.aft_ready && u_dut.main_state.aft_trunc
+        && (u_dut.main_state.aft_end != u_dut.u_main.aft_limit)) begin
+      inv_reads = 1'b0;
+    end
+    if (main_s2 && (u_dut.u_main.fetch_room_q
+        != (u_dut.u_main.fetch_limit_q - u_dut.u_main.fetch_start_q))) begin
+      inv_reads = 1'b0;
+    end
     if ((first_s1 && first_s2) || (u_dut.first_need
         && (u_dut.first_requested != (first_s1 || first_s2)))) begin
       inv_reads = 1'b0;
@@ -439,10 +462,10 @@ module gft_gate_engine_formal
 
   // The pending list and its fetched entry 0 are the committed ones
   always_comb begin
-    inv_first = !u_dut.first_need || u_dut.main_state.pend.pending;
-    if (u_dut.main_state.pend.pending) begin
-      if (!ghost_pending || (u_dut.main_state.pend.list.bank != !ghost_oper)
-          || (32'(u_dut.main_state.pend.list.len) != 32'(ghost_pend_len))
+    inv_first = !u_dut.first_need || u_dut.main_state.pending;
+    if (u_dut.main_state.pending) begin
+      if (!ghost_pending || (u_dut.pend.list.bank != !ghost_oper)
+          || (32'(u_dut.pend.list.len) != 32'(ghost_pend_len))
           || (u_dut.first_bank != !ghost_oper) || (32'(u_dut.first_len) != 32'(ghost_pend_len))
           || (ghost_pend_len == '0) || (32'(ghost_pend_len) > Depth)
           || !ghost_written[!ghost_oper][0]) begin
@@ -462,9 +485,9 @@ module gft_gate_engine_formal
   // Only a commit sets pending, and no step is ever in progress
   always_comb begin
     inv_status = 1'b1;
-    if (u_dut.main_state.pend.pending != ghost_pending) inv_status = 1'b0;
+    if (u_dut.main_state.pending != ghost_pending) inv_status = 1'b0;
     if (status.pending && status.swapped) inv_status = 1'b0;
-    if (u_dut.sh_state != '0) inv_status = 1'b0;
+    if (u_dut.u_step.sh_state != '0) inv_status = 1'b0;
     if (gcl_wr_valid && ghost_pending) inv_status = 1'b0;
     if (!ghost_active && ghost_oper) inv_status = 1'b0;
   end

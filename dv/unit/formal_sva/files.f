@@ -15,6 +15,7 @@ rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_tracker.sv
 rtl/gate/gft_gcl_scan.sv
 rtl/gate/gft_gcl_guard.sv
+rtl/gate/gft_gcl_step.sv
 rtl/gate/gft_gate_engine.sv
 dv/formal/cell_mgr/gft_cell_mgr_formal.sv
 dv/formal/cell_mgr/gft_cell_mgr_sva.sv

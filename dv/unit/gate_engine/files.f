@@ -7,6 +7,7 @@ rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_tracker.sv
 rtl/gate/gft_gcl_scan.sv
 rtl/gate/gft_gcl_guard.sv
+rtl/gate/gft_gcl_step.sv
 rtl/gate/gft_gate_engine.sv
 rtl/gate/gft_gcl_commit.sv
 dv/unit/gate_engine/tb_gate_engine.sv

@@ -86,21 +86,10 @@ Targets missed
   mutants, which joined ``make mutants`` after that run and run one after
   the other once every mutant has run, so the half-hour aim is not shown to
   be met.
-* Each gate engine is still about 28,000 cells (27,961 on the default
-  build, from 32,956), most of it in the guard band's per-class bounds and
-  scanners and in the two trackers.
-* Two kinds of long path stay in one cycle in each gate engine. The near
-  flags of the engine (``main_near``, ``shadow_near`` and ``swap_near``)
-  subtract 64-bit times and compare the difference with 2^30 ns, a carry of
-  64 bits, and ``swap_near`` feeds the tracker's swap in the same cycle. The
-  tracker's fetch adds the cycle time to the cycle end, subtracts the
-  start from the limit, compares the interval with the room left and adds
-  it to the start, three 32-bit carries in a row. Both met the clock in the
-  unit runs (0.094 ns to spare for ``main_near`` in the estimate of ``make
-  synth-paths CFG=GftCfgDefault``) and were not pipelined in this release.
-  In the same run the guard band's bounds, from the main tracker's state,
-  are the latest endpoints of the gate engines, 20 of the 200 latest of
-  the whole switch, with about 1.6 ns more slack than the latest path.
+* Each gate engine is still about 25,000 cells (25,037 on the default
+  build, from 27,961), most of it in the guard band's per-class bounds and
+  scanners and in the two trackers. The per-class bounds are still held in
+  flops, and moving them into a RAM was not tried.
 
 Open faults
 -----------

@@ -190,9 +190,9 @@ figure.
      - 0.12
      - 0.12
    * - ``gft_gate_engine``
-     - 0.07
-     - 0.24
-     - 0.08
+     - 0.13
+     - 0.004
+     - 0.01
    * - ``gft_gcl_commit``
      - 0.11
      - 0.16
@@ -258,12 +258,17 @@ Gate engine area
 A gate engine follows its list on the low 32 bits of the time. Its trackers,
 the guard band's walker and rescan, and their bounds compare times by signed
 32-bit differences, which hold while the times lie within 2^31 ns of each
-other. Full 64-bit times remain only in the step placement, in the copy of a
-pending change time, and in the compare that flags a change time within
-2^30 ns of the time (and of the stepped time). This limit is why the
-specification supports cycle times up to 2^29 ns. The table gives the cells
-of one engine on the default build (256 entries, so the list RAM is a macro
-and not counted), measured with::
+other. Full 64-bit times remain only in the step placement
+(``gft_gcl_step``), in the copy of a pending change time, and in the
+compares that flag a change time within 2^30 ns of the time and of the
+stepped time. This limit is why the specification supports cycle times up
+to 2^29 ns. The pending swap (change time, end of its first cycle, the point
+from which an old cycle is held off, and its list) is held once in the
+engine, and each tracker and scanner keeps only a flag that it is still
+ahead. The start of a tracker's running cycle is not kept, because it lies
+one cycle time before the cycle end. The table gives the cells of one
+engine on the default build (256 entries, so the list RAM is a macro and
+not counted), measured with::
 
     make synth-one SYNTH_TOP=gft_gate_engine CFG=GftCfgDefault
 
@@ -283,16 +288,47 @@ and not counted), measured with::
    * - 32-bit times, two entries fetched ahead
      - 27,961
      - 3,039
+   * - The same, with the pending swap held once and the long paths
+       pipelined
+     - 25,037
+     - 2,636
 
 The second fetched entry, which keeps a change that follows a short
-remainder within one cycle of its time, costs about 3,700 cells. Nine
-engines of this size come to about 252,000 cells, down from about 297,000.
-The figures are for 8 gates, and the stream gate engine, with 16 gates, was
-not measured on its own. Of the 27,961 cells, the guard band (``gft_gcl_guard``, 11,519
-cells with its two scanners of 2,271 each) and the two trackers
-(``gft_gcl_tracker``, 4,452 each) are the largest parts. The same command
-gives 31,125 cells on the small build, where the 8-entry list is held in
-flops, and 28,104 on the large build.
+remainder within one cycle of its time, costs about 3,700 cells. Registers
+fell from 3,039 to 2,636, although the pipelining adds about 300 of them
+(the kept fetch of each tracker, the change time less the step and the
+guard band's restart bound). Nine engines of
+this size come to about 225,000 cells. The figures are for 8 gates, and the
+stream gate engine, with 16 gates, was not measured on its own. The same
+command gives 27,856 cells (3,345 registers) on the small build, where the
+8-entry list is held in flops, and 25,004 (2,638 registers) on the large
+build, from 31,125 and 28,104 before. Synthesis trades spare time for area,
+so two runs of the same RTL differed by about 400 cells.
+
+Gate engine paths
+-----------------
+
+Each cycle of the gate engine holds at most one carry of 32 bits, with
+compares placed side by side and their results picked by multiplexers:
+
+* The flags of a change time within 2^30 ns of the time (``main_near``,
+  ``shadow_near`` and the flag of an arriving swap) subtract the low halves
+  of the two times and both possible differences of the high halves at
+  once. The stepped timeline compares a registered copy of the change time
+  less the step.
+* A tracker keeps the start and limit of a fetch from the cycle the read
+  is issued, and the room between them from the cycle after, so that the
+  returned row needs only its compare with the room and its sum with the
+  start.
+* The guard band compares the three registered candidates for the event
+  after a transition (the end of the next or second entry, or of the new
+  list's entry 0) and the change time with the walker's position and with
+  each other, and picks the results by the kind of transition. An arriving
+  swap cuts each bound by one compare with its change time.
+
+The unit synthesis above meets the clock with 0.13 ns to spare on the
+default build, 0.004 ns on the small build and 0.01 ns on the large build.
+The whole switch was not synthesized again with this engine.
 
 Whole switch
 ------------

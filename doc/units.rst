@@ -423,6 +423,12 @@ Time and gates
   admin bank, which after a swap holds the list that the swap replaced.
   Send the next request after the answer. ``status`` changes in the same
   cycle as the gates at a swap.
+  Inside, one tracker (``gft_gcl_tracker``) follows the list on the time
+  and a second one on the stepped time while a step is pending, placed
+  there by ``gft_gcl_step``. The guard band (``gft_gcl_guard``) keeps the
+  bound of each class with a walker and a rescan (``gft_gcl_scan``), which
+  share the list RAM with the trackers, the admin port and the fetch of the
+  pending list's entry 0.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

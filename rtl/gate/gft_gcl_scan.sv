@@ -48,6 +48,7 @@ module gft_gcl_scan
   gft_gcl_ns_t limit_q;
   gft_gcl_ns_t wrap_at_q;
   gft_gcl_ns_t next_cycle_end_q;
+  logic [31:0] cycle_q;
 
   logic take;
   logic issue_last;
@@ -69,12 +70,14 @@ module gft_gcl_scan
       limit_q <= '0;
       wrap_at_q <= '0;
       next_cycle_end_q <= '0;
+      cycle_q <= '0;
     end else begin
       to_new_q <= to_new;
       limit_q <= (to_new && gcl_before32(pend.change, pos.cycle_end)) ? pend.change :
           pos.cycle_end;
       wrap_at_q <= to_new ? pend.change : pos.cycle_end;
-      next_cycle_end_q <= wrap_at_q + (to_new_q ? pend.list.cycle_ns : pos.list.cycle_ns);
+      cycle_q <= to_new ? pend.list.cycle_ns : pos.list.cycle_ns;
+      next_cycle_end_q <= wrap_at_q + cycle_q;
     end
   end
 

@@ -86,7 +86,7 @@ Targets missed
   mutants, which joined ``make mutants`` after that run and run one after
   the other once every mutant has run, so the half-hour aim is not shown to
   be met.
-* Each gate engine is still about 25,000 cells (25,037 on the default
+* Each gate engine is still about 25,000 cells (25,105 on the default
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.

@@ -44,7 +44,11 @@ Results
 
 Every figure below is the estimated slack in ns at the slow corner, measured
 by ``make synth-one SYNTH_TOP=<unit> CFG=<build>`` with the build named in
-the column heading. A negative figure is a missed clock.
+the column heading. A negative figure is a missed clock. The default-build
+figures of ``gft_gcl_scan``, ``gft_gcl_tracker``, ``gft_gcl_guard`` and
+``gft_gcl_step`` are from the pipelined gate engine of this release, and
+their small and large figures are from the design before it, which was not
+run again.
 
 Synthesis spends any time left on a path to save area, so a unit that meets
 the clock usually shows a slack of a few tens of picoseconds. The same runs
@@ -178,21 +182,25 @@ figure.
      - 4.27
      - 4.27
    * - ``gft_gcl_scan``
-     - 0.05
+     - 0.04
      - 0.05
      - 0.05
    * - ``gft_gcl_tracker``
-     - 0.002
+     - 0.08
      - 0.002
      - 0.002
    * - ``gft_gcl_guard``
+     - 0.07
      - 0.12
      - 0.12
-     - 0.12
+   * - ``gft_gcl_step``
+     - 0.03
+     - not run
+     - not run
    * - ``gft_gate_engine``
-     - 0.13
-     - 0.004
-     - 0.01
+     - 0.16
+     - 0.06
+     - 0.04
    * - ``gft_gcl_commit``
      - 0.11
      - 0.16
@@ -290,20 +298,20 @@ not counted), measured with::
      - 3,039
    * - The same, with the pending swap held once and the long paths
        pipelined
-     - 25,037
-     - 2,636
+     - 25,105
+     - 2,700
 
 The second fetched entry, which keeps a change that follows a short
 remainder within one cycle of its time, costs about 3,700 cells. Registers
-fell from 3,039 to 2,636, although the pipelining adds about 300 of them
-(the kept fetch of each tracker, the change time less the step and the
-guard band's restart bound). Nine engines of
-this size come to about 225,000 cells. The figures are for 8 gates, and the
+fell from 3,039 to 2,700, although the pipelining adds about 360 of them
+(the kept fetch of each tracker, the change time less the step, the next
+cycle time of each scanner and the guard band's restart bound). Nine engines of
+this size come to about 226,000 cells. The figures are for 8 gates, and the
 stream gate engine, with 16 gates, was not measured on its own. The same
-command gives 27,856 cells (3,345 registers) on the small build, where the
-8-entry list is held in flops, and 25,004 (2,638 registers) on the large
+command gives 28,097 cells (3,409 registers) on the small build, where the
+8-entry list is held in flops, and 25,121 (2,702 registers) on the large
 build, from 31,125 and 28,104 before. Synthesis trades spare time for area,
-so two runs of the same RTL differed by about 400 cells.
+so two runs of nearly the same RTL differed by about 400 cells.
 
 Gate engine paths
 -----------------
@@ -326,8 +334,8 @@ compares placed side by side and their results picked by multiplexers:
   each other, and picks the results by the kind of transition. An arriving
   swap cuts each bound by one compare with its change time.
 
-The unit synthesis above meets the clock with 0.13 ns to spare on the
-default build, 0.004 ns on the small build and 0.01 ns on the large build.
+The unit synthesis above meets the clock with 0.16 ns to spare on the
+default build, 0.06 ns on the small build and 0.04 ns on the large build.
 The whole switch was not synthesized again with this engine.
 
 Whole switch

@@ -87,21 +87,10 @@ Targets missed
   mutants, which joined ``make mutants`` after that run and run one after
   the other once every mutant has run, so the half-hour aim is not shown to
   be met.
-* Each gate engine is still about 28,000 cells (27,961 on the default
-  build, from 32,956), most of it in the guard band's per-class bounds and
-  scanners and in the two trackers.
-* Two kinds of long path stay in one cycle in each gate engine. The near
-  flags of the engine (``main_near``, ``shadow_near`` and ``swap_near``)
-  subtract 64-bit times and compare the difference with 2^30 ns, a carry of
-  64 bits, and ``swap_near`` feeds the tracker's swap in the same cycle. The
-  tracker's fetch adds the cycle time to the cycle end, subtracts the
-  start from the limit, compares the interval with the room left and adds
-  it to the start, three 32-bit carries in a row. Both met the clock in the
-  unit runs (0.094 ns to spare for ``main_near`` in the estimate of ``make
-  synth-paths CFG=GftCfgDefault``) and were not pipelined in this release.
-  In the same run the guard band's bounds, from the main tracker's state,
-  are the latest endpoints of the gate engines, 20 of the 200 latest of
-  the whole switch, with about 1.6 ns more slack than the latest path.
+* Each gate engine is still about 25,000 cells (25,105 on the default
+  build, from 27,961), most of it in the guard band's per-class bounds and
+  scanners and in the two trackers. The per-class bounds are still held in
+  flops, and moving them into a RAM was not tried.
 * The scheduler's projection, its fit checks and the shaper's credit were
   pipelined after the last whole-switch synthesis, which named the
   projection of port 2 as the latest path. The whole switch was not
@@ -192,12 +181,6 @@ Open faults
   after its reception ended, past the reference model's bound of 17,240 ns.
   The design before the header pipeline took a header every cycle fails in
   the same way on the same frame. The cause was not analysed.
-* With an extension of the cycle time less 1 ns, a commit whose change
-  time falls 2,500 ns into an old cycle holds the closed end of the
-  previous cycle until the change, as specified, but 36 of 40 frames of
-  class 7, whose gate is open in every entry of both lists, never leave
-  (``make top TEST=gate_ext_below_cycle``). With an extension of 2,000 ns
-  all 80 frames of the test leave. The cause was not analysed.
 * The express reader closes a frame that the MAC has ended only while no
   frame before it waits to be settled, which is when the oldest end it
   holds belongs to the frame being sent. A frame ended while an earlier

@@ -44,7 +44,11 @@ Results
 
 Every figure below is the estimated slack in ns at the slow corner, measured
 by ``make synth-one SYNTH_TOP=<unit> CFG=<build>`` with the build named in
-the column heading. A negative figure is a missed clock.
+the column heading. A negative figure is a missed clock. The default-build
+figures of ``gft_gcl_scan``, ``gft_gcl_tracker``, ``gft_gcl_guard`` and
+``gft_gcl_step`` are from the pipelined gate engine of this release, and
+their small and large figures are from the design before it, which was not
+run again.
 
 Synthesis spends any time left on a path to save area, so a unit that meets
 the clock usually shows a slack of a few tens of picoseconds. The same runs
@@ -186,21 +190,25 @@ figure.
      - 4.27
      - 4.27
    * - ``gft_gcl_scan``
-     - 0.05
+     - 0.04
      - 0.05
      - 0.05
    * - ``gft_gcl_tracker``
-     - 0.002
+     - 0.08
      - 0.002
      - 0.002
    * - ``gft_gcl_guard``
-     - 0.12
-     - 0.12
-     - 0.12
-   * - ``gft_gate_engine``
      - 0.07
-     - 0.24
-     - 0.08
+     - 0.12
+     - 0.12
+   * - ``gft_gcl_step``
+     - 0.03
+     - not run
+     - not run
+   * - ``gft_gate_engine``
+     - 0.16
+     - 0.06
+     - 0.04
    * - ``gft_gcl_commit``
      - 0.11
      - 0.16
@@ -348,12 +356,17 @@ Gate engine area
 A gate engine follows its list on the low 32 bits of the time. Its trackers,
 the guard band's walker and rescan, and their bounds compare times by signed
 32-bit differences, which hold while the times lie within 2^31 ns of each
-other. Full 64-bit times remain only in the step placement, in the copy of a
-pending change time, and in the compare that flags a change time within
-2^30 ns of the time (and of the stepped time). This limit is why the
-specification supports cycle times up to 2^29 ns. The table gives the cells
-of one engine on the default build (256 entries, so the list RAM is a macro
-and not counted), measured with::
+other. Full 64-bit times remain only in the step placement
+(``gft_gcl_step``), in the copy of a pending change time, and in the
+compares that flag a change time within 2^30 ns of the time and of the
+stepped time. This limit is why the specification supports cycle times up
+to 2^29 ns. The pending swap (change time, end of its first cycle, the point
+from which an old cycle is held off, and its list) is held once in the
+engine, and each tracker and scanner keeps only a flag that it is still
+ahead. The start of a tracker's running cycle is not kept, because it lies
+one cycle time before the cycle end. The table gives the cells of one
+engine on the default build (256 entries, so the list RAM is a macro and
+not counted), measured with::
 
     make synth-one SYNTH_TOP=gft_gate_engine CFG=GftCfgDefault
 
@@ -373,16 +386,47 @@ and not counted), measured with::
    * - 32-bit times, two entries fetched ahead
      - 27,961
      - 3,039
+   * - The same, with the pending swap held once and the long paths
+       pipelined
+     - 25,105
+     - 2,700
 
 The second fetched entry, which keeps a change that follows a short
-remainder within one cycle of its time, costs about 3,700 cells. Nine
-engines of this size come to about 252,000 cells, down from about 297,000.
-The figures are for 8 gates, and the stream gate engine, with 16 gates, was
-not measured on its own. Of the 27,961 cells, the guard band (``gft_gcl_guard``, 11,519
-cells with its two scanners of 2,271 each) and the two trackers
-(``gft_gcl_tracker``, 4,452 each) are the largest parts. The same command
-gives 31,125 cells on the small build, where the 8-entry list is held in
-flops, and 28,104 on the large build.
+remainder within one cycle of its time, costs about 3,700 cells. Registers
+fell from 3,039 to 2,700, although the pipelining adds about 360 of them
+(the kept fetch of each tracker, the change time less the step, the next
+cycle time of each scanner and the guard band's restart bound). Nine engines of
+this size come to about 226,000 cells. The figures are for 8 gates, and the
+stream gate engine, with 16 gates, was not measured on its own. The same
+command gives 28,097 cells (3,409 registers) on the small build, where the
+8-entry list is held in flops, and 25,121 (2,702 registers) on the large
+build, from 31,125 and 28,104 before. Synthesis trades spare time for area,
+so two runs of nearly the same RTL differed by about 400 cells.
+
+Gate engine paths
+-----------------
+
+Each cycle of the gate engine holds at most one carry of 32 bits, with
+compares placed side by side and their results picked by multiplexers:
+
+* The flags of a change time within 2^30 ns of the time (``main_near``,
+  ``shadow_near`` and the flag of an arriving swap) subtract the low halves
+  of the two times and both possible differences of the high halves at
+  once. The stepped timeline compares a registered copy of the change time
+  less the step.
+* A tracker keeps the start and limit of a fetch from the cycle the read
+  is issued, and the room between them from the cycle after, so that the
+  returned row needs only its compare with the room and its sum with the
+  start.
+* The guard band compares the three registered candidates for the event
+  after a transition (the end of the next or second entry, or of the new
+  list's entry 0) and the change time with the walker's position and with
+  each other, and picks the results by the kind of transition. An arriving
+  swap cuts each bound by one compare with its change time.
+
+The unit synthesis above meets the clock with 0.16 ns to spare on the
+default build, 0.06 ns on the small build and 0.04 ns on the large build.
+The whole switch was not synthesized again with this engine.
 
 Whole switch
 ------------

@@ -431,3 +431,69 @@ design note before its RTL was written.
      - The text gives 6 to 8 cycles and the measured offsets with their
        make target.
      - ``make top TEST=ct_latency`` on the three builds.
+
+Delay line memory review
+------------------------
+
+Moving the cut-through delay lines from flops into SRAM was reviewed from
+the specification and the design note before its RTL was written. The note
+proposed one RAM row a cycle shared by every line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DLM-01
+     - High
+     - A change of ``CT_DELAY`` taken one cycle early re-reads a row when
+       D grows from 2 to 64 (the last word of a copy leaves twice) or skips
+       it when D falls from 64 to 2 (the copy underruns). A change taken in
+       the cycle a first word enters judges the copy with one D and sends
+       it with the other.
+     - No change to the rule. The quiet count is that of the flop line. A
+       line takes the new value at the end of its 65th cycle without a
+       word, so a word 66 or more cycles after the last takes the new D and
+       an earlier one the old.
+     - ``ct_delay`` unit test on the three builds, a first word 63 to 67
+       cycles after the last with D going from 2 to 64 and back. A change
+       one cycle early fails it.
+   * - DLM-02
+     - High
+     - With one read address the lines share one D, so a new ``CT_DELAY``
+       waits until every express port has been idle for 64 cycles at once,
+       without bound under traffic, and software cannot read which D is
+       in use.
+     - The shared row was dropped. Each line keeps its own RAM of two
+       64 x 32 two-port macros, so each line takes a new D after its own
+       64 quiet cycles as before.
+     - ``make top TEST=ct_all_headers CFG=GftCfgLarge`` (D changed on idle
+       ports).
+   * - DLM-03
+     - Low
+     - The RAM access budget did not list the delay line RAM, which is
+       written and read in every cycle.
+     - The budget has a row for it, with no spare access.
+     - None.
+   * - DLM-04
+     - Medium
+     - A 64-row macro gives its read data about 5 ns after the clock, too
+       late to feed the egress FIFO and its stomp logic in the same cycle.
+     - The line reads the row one cycle earlier into an output register.
+       At D = 2 that row is being written, so the register takes the
+       registered write data instead.
+     - ``make synth-one SYNTH_TOP=gft_ct_delay`` (the latest path ends at
+       the output register) and ``ct_delay`` unit test at D = 2.
+   * - DLM-05
+     - Medium
+     - A shared row would keep writing a port's column while the port is
+       in soft reset, and rows after core reset hold unknown words.
+     - With a RAM per line, soft reset changes only what the port's own
+       context delivers. The line reports no word until every row has been
+       written once, counted from the release of ``rst_n``.
+     - ``make top`` with ``ct_reset_port``, ``cov_ct_merge`` and
+       ``cov_reset_core`` on the default build.

@@ -2099,6 +2099,8 @@ GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahea
 Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
                                      per cycle (read and write), software reads in
                                      place of a flush read
+Delay line, per          1R 1W       One row written in every cycle, one read in every    1 + 1
+express-capable context              cycle except at ``CT_DELAY`` 2, no spare access
 =======================  ==========  ==================================================  ==========
 
 Known issues

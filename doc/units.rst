@@ -353,10 +353,17 @@ below as ``cycle``.
   Takes the context's receive stream (``in_valid``, ``in``) and
   ``sw_cfg.ct_delay``. Every word leaves on ``out_valid``, ``out`` exactly
   ``line_delay`` cycles after it entered, with ``out_slot`` (the frame's slot,
-  numbered as the parser numbers them) and ``out_cycle`` (its entry cycle).
-  ``sof_cycle[slot]`` holds the entry cycle of the first word of the last
-  frame of each slot. The delayed streams of all lines are broadcast to every
-  port.
+  numbered as the parser numbers them). ``sof_cycle[slot]`` holds the entry
+  cycle of the first word of the last frame of each slot. The delayed streams
+  of all lines are broadcast to every port.
+
+  The line is a 64-row RAM of two 64 x 32 two-port SRAM macros, of which
+  44 bits are used (valid, slot and the context word), written at one row
+  every cycle whether a word arrived or not. The row written
+  ``line_delay - 2`` cycles earlier is read into an output register. At
+  ``line_delay`` = 2 that row is the one being written, so the register
+  takes the registered write data instead and the RAM is not read. The
+  line reports no word until every row has been written once after reset.
 
 ``gft_ct_permit`` (inside ``gft_fwd_pipe``)
   Judges each copy of a decision in two cycles against ``ct_state[q]``

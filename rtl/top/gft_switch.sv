@@ -542,11 +542,6 @@ module gft_switch
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_ct_line
-    // The stamp of the delayed word is checked inside the line
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [CtCycleW-1:0] unused_out_cycle;
-    /* verilator lint_on UNUSEDSIGNAL */
-
     gft_ct_delay #(
         .CFG(CFG)
     ) u_ct_delay (
@@ -559,7 +554,6 @@ module gft_switch
         .out_valid (ct_line_valid[p]),
         .out       (ct_line_word[p]),
         .out_slot  (ct_line_slot[p]),
-        .out_cycle (unused_out_cycle),
         .line_delay(ct_line_delay[p]),
         .sof_cycle (ct_sof_cycle[p])
     );

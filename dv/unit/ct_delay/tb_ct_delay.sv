@@ -33,7 +33,6 @@ module tb_ct_delay;
   logic out_valid;
   gft_word_t out;
   logic out_slot;
-  logic [CtCycleW-1:0] out_cycle;
   logic [DelayW-1:0] line_delay;
   logic [CtCycleW-1:0] sof_cycle[2];
 
@@ -47,7 +46,6 @@ module tb_ct_delay;
       .out_valid (out_valid),
       .out       (out),
       .out_slot  (out_slot),
-      .out_cycle (out_cycle),
       .line_delay(line_delay),
       .sof_cycle (sof_cycle)
   );
@@ -91,7 +89,6 @@ module tb_ct_delay;
         check(out_valid, $sformatf("word due at cycle %0d missing", now_cycle));
         check(out == item.word, "delayed word");
         check(out_slot == item.slot, "delayed word slot");
-        check(32'(CtCycleW'(cycle - out_cycle)) == model_delay, "cycle stamp");
         passed_words++;
       end else begin
         check(!out_valid, $sformatf("word out of turn at cycle %0d", now_cycle));
@@ -192,6 +189,20 @@ module tb_ct_delay;
       send_frame($urandom_range(70, 30), 1'b1);
       send_frame($urandom_range(10, 1), 1'b0);
       idle(CtMaxDelay + 3);
+    end
+    idle(100);
+
+    // Words that arrive just before and just after the line takes a new
+    // delay, from the shortest delay to the longest and back
+    $display("tb_ct_delay: first word 63 to 67 cycles after the last, delay 2 and 64 in turn");
+    for (int gap = 61; gap <= 65; gap++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        delay = turn == 0 ? 8'd64 : 8'd2;
+        send_frame($urandom_range(8, 2), 1'b1);
+        idle(gap);
+        send_frame($urandom_range(8, 2), 1'b1);
+        idle(CtMaxDelay + 3);
+      end
     end
     idle(100);
 

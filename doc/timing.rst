@@ -622,12 +622,50 @@ band (``gft_gcl_guard``) holds 11,349 to 12,167, its two trackers 1,289 to
 around 32-bit times, with about 3,000 registers an engine. The port schedulers
 (``gft_egr_sched`` with its shaper) hold about 25,000 cells each.
 
-The eight cut-through delay lines (``gft_ct_delay``) hold 87,265 cells and
-21,712 registers, 6.6% of the cells. Each line writes a 64-entry array of
-60-bit words, whose 3,840 bits lie below the RAM wrapper's limit of 4,096,
-so it is built of flops (2,665 registers and about 10,800 cells a line).
-The flop arrays of the gate list registers (two of 1,530 registers) and of
-the port registers (1,326) are the next largest of their kind.
+In the table, the eight cut-through delay lines (``gft_ct_delay``) hold
+87,265 cells and 21,712 registers, 6.6% of the cells. Each line then wrote
+a 64-entry array of 60-bit words, whose 3,840 bits lie below the RAM
+wrapper's limit of 4,096, so it was built of flops (2,665 registers and
+about 10,800 cells a line). The flop arrays of the gate list registers (two
+of 1,530 registers) and of the port registers (1,326) are the next largest
+of their kind.
+
+Each line is now a RAM of two 64 x 32 two-port SRAM macros, which it
+places itself whatever the wrapper's limit, with the 16-bit entry cycle
+dropped from the row and the read data taken into a register. The table
+below compares one line as measured by::
+
+    make synth-one SYNTH_TOP=gft_ct_delay CFG=GftCfgDefault
+
+The line does not depend on the build, and the large build gives the same
+figures within five cells. The unit run keeps the entry cycle that the
+switch leaves unused, so the first row is larger than a line inside the
+switch. Each macro counts as one cell, and the area includes the macros
+(52,621 um² each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Line
+     - Cells
+     - Registers
+     - Area (um²)
+     - Slack (ns)
+   * - Flop array, commit ee6d437
+     - 16,608
+     - 3,956
+     - 315,471
+     - 4.59
+   * - Two SRAM macros
+     - 404
+     - 146
+     - 114,727
+     - 6.52
+
+The latest path of the new line runs from the macro's read data to the
+output register, which takes the read directly because a 64-row macro
+needs about 5.2 ns from the clock to its data at the slow corner.
 
 Timing exceptions
 -----------------

@@ -325,6 +325,11 @@ The first rows name the commit that each run was made on.
      - Cells (registers)
      - Slack (ns)
      - Latest path
+   * - ``make synth CFG=GftCfgDefault``, commit 1bd007c
+     - 1,275,316 (184,599)
+     - -3.18
+     - Pending pick count (bit 1) to the projected free time (bit 28) in
+       the scheduler of port 4
    * - ``make synth-paths CFG=GftCfgDefault``, commit 7c2b88f
      - 1,348,496 (205,174)
      - -3.42
@@ -386,7 +391,7 @@ loses more there the more cells and wires it passes, so a deep path that
 met its own estimate with little to spare, because synthesis spent the
 rest on area, misses by 2 ns or more whatever unit it lies in. This is why
 the stream filter's meter, which meets the clock alone, gave the latest
-path of the run in the fifth row. Its colour path ran from a 12-bit
+path of the run in the sixth row. Its colour path ran from a 12-bit
 subtract into a 12 x 32-bit product with a 44-bit carry in one cycle, and
 its write-back added, limited and charged 46-bit levels in the next. The
 path that comes out last moves between units with small changes
@@ -400,7 +405,15 @@ read pins, and no meter endpoint is among the 200 latest of its run,
 whose latest path is in the scheduler's projection. On the large build
 the latest path of commit 7c2b88f stays in FRER's update stage.
 
-The fifth and sixth rows were measured before this release's changes to
+The first row is the first run with the delay lines in SRAM macros (16 of
+64 x 32 two-port on the default build). Against the second row it has
+73,180 fewer cells and 20,575 fewer registers, most of them the lines'
+flops, although about a hundred other commits lie between the two. The
+run took 7.5 minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory
+on a shared machine. Its latest path stays in the scheduler's projection,
+as in the second row.
+
+The sixth and seventh rows were measured before this release's changes to
 the meter and to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
 machine shared with a test run (about 40 minutes for the large build and
 20 for the default build). Both builds miss the clock. On the large build
@@ -409,12 +422,12 @@ is taken from registered tails of the pending picks, and the latest path
 is in FRER's update stage. A large run made in between, before the
 changes to FRER and the merge sublayer transmitter, missed by 0.40 ns on
 the same FRER path. On the default build the latest path is in the stream
-filter's meter, whose RTL did not change since the run of the seventh row,
+filter's meter, whose RTL did not change since the run of the eighth row,
 which met the clock.
 
-The seventh and eighth rows were measured on the design before the registered
+The eighth and ninth rows were measured on the design before the registered
 tails and this release's last changes to FRER, the scheduler's read-ahead
-and the merge sublayer. When one path misses by as much as the eighth
+and the merge sublayer. When one path misses by as much as the ninth
 row's, synthesis stops aiming at the clock and other paths may miss by as
 much as the worst, so only the latest path of that run is meaningful.
 

@@ -107,6 +107,8 @@ module gft_ct_egress
   copy_t cap;
   logic [CountW-1:0] cap_bytes;
   logic line_hit;
+  logic line_live;
+  logic line_in_slot;
   word_t line_in;
   logic [CountW-1:0] bytes_after;
   logic over_limit;
@@ -118,8 +120,21 @@ module gft_ct_egress
   logic fifo_overrun;
   logic frame_done;
 
-  assign line_in = line_word[cap.line];
-  assign line_hit = line_valid[cap.line] && (line_slot[cap.line] == cap.slot);
+  // Select the copy's line
+  always_comb begin
+    line_live = 1'b0;
+    line_in_slot = 1'b0;
+    line_in = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (cap.line == LineW'(p)) begin
+        line_live = line_valid[p];
+        line_in_slot = line_slot[p];
+        line_in = line_word[p];
+      end
+    end
+  end
+
+  assign line_hit = line_live && (line_in_slot == cap.slot);
   assign bytes_after = cap_bytes + CountW'(line_in.eof ? gft_keep_bytes(line_in.keep) : 3'd4);
   // The limit has no FCS, so four more bytes are allowed before it is passed
   assign over_limit = bytes_after > CountW'(cap.limit) + CountW'(4);
@@ -195,15 +210,15 @@ module gft_ct_egress
           end
         end
         CapEnd: begin
-          if (line_valid[cap.line] && line_in.eof) begin
+          if (line_live && line_in.eof) begin
             frame_done <= 1'b1;
           end
           if (fifo_ready) begin
-            cap_state <= (frame_done || (line_valid[cap.line] && line_in.eof)) ? CapIdle : CapSkip;
+            cap_state <= (frame_done || (line_live && line_in.eof)) ? CapIdle : CapSkip;
           end
         end
         CapSkip: begin
-          if (line_valid[cap.line] && line_in.eof) begin
+          if (line_live && line_in.eof) begin
             cap_state <= CapIdle;
           end
         end

@@ -91,11 +91,20 @@ module gft_ct_permit
 
   // Count the lead from the next cycle, when the port state is sampled
   always_comb begin
+    logic [CtCycleW-1:0] line_sof;
+    logic [DelayW-1:0] line_wait;
+    line_sof = '0;
+    line_wait = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (line == LineW'(p)) begin
+        line_sof = sof_cycle[p][in.slot];
+        line_wait = line_delay[p];
+      end
+    end
     lead = '0;
     lead_ok = 1'b0;
     if (32'(in.ctx) < NumPorts) begin
-      lead = $signed(sof_cycle[line][in.slot] + CtCycleW'(line_delay[line])
-          - cycle - CtCycleW'(1));
+      lead = $signed(line_sof + CtCycleW'(line_wait) - cycle - CtCycleW'(1));
       lead_ok = (lead >= CtCycleW'(MinLead)) && (lead <= CtCycleW'(CtMaxDelay));
     end
   end

@@ -457,196 +457,230 @@ of each unit below the top with everything inside it. Its totals lie close
 to those of ``make synth`` but are not the same netlist. It also judges
 the clock by the modules' estimates, which meet it, so its slack is not
 the figure of the whole switch. The table gives the default build on
-commit 7c2b88f, 1,316,465 cells and 203,281 registers, against 1,348,496
-and 205,174 for ``make synth-paths`` on the same commit. Copies counts the
-instances below the top, and each SRAM macro counts as one cell. The large
-build was not run in the time of this release.
+commit a4f0ede, 1,257,688 cells and 183,914 registers with 109 SRAM macros.
+Copies counts the instances below the top, Macros the SRAM macros inside
+them, and each macro counts as one cell. The last column gives the cells
+of the same unit on commit 7c2b88f, before the delay lines moved to SRAM,
+when the run gave 1,316,465 cells and 203,281 registers. ``make synth``
+on commit 1bd007c, which differs only in how the cut-through egress and
+permission select a line, gave 1,275,316 cells and 184,599 registers. The
+large build was not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 18 18 18
+   :widths: 30 10 15 15 10 20
 
    * - Unit
      - Copies
      - Cells
      - Registers
-     - Share of cells
+     - Macros
+     - Cells at 7c2b88f
    * - ``gft_gate_engine``
      - 9
-     - 218,939
+     - 221,163
      - 27,164
-     - 16.6%
+     - 9
+     - 218,939
    * - ``gft_egr_sched``
      - 9
+     - 189,835
+     - 14,469
+     - 0
      - 186,621
-     - 14,455
-     - 14.2%
    * - ``gft_ing_writer``
      - 15
+     - 102,635
+     - 27,859
+     - 0
      - 102,752
-     - 27,874
-     - 7.8%
-   * - ``gft_ct_delay``
-     - 8
-     - 87,265
-     - 21,712
-     - 6.6%
    * - Top level, outside the units
      - 1
+     - 69,707
+     - 78
+     - 0
      - 75,413
-     - 84
-     - 5.7%
    * - ``gft_frame_editor``
      - 15
+     - 67,866
+     - 11,209
+     - 0
      - 68,155
-     - 11,207
-     - 5.2%
    * - ``gft_egr_reader``
      - 15
-     - 67,622
+     - 67,604
      - 17,487
-     - 5.1%
+     - 0
+     - 67,622
    * - ``gft_fwd_pipe``
      - 1
+     - 66,198
+     - 9,308
+     - 17
      - 59,282
-     - 8,700
-     - 4.5%
-   * - ``gft_cell_mgr``
-     - 1
-     - 54,513
-     - 4,737
-     - 4.1%
    * - ``gft_frer``
      - 1
+     - 66,137
+     - 7,208
+     - 22
      - 51,177
-     - 6,410
-     - 3.9%
+   * - ``gft_cell_mgr``
+     - 1
+     - 55,711
+     - 4,735
+     - 8
+     - 54,513
    * - ``gft_regs``
      - 1
-     - 50,859
+     - 50,850
      - 9,642
-     - 3.9%
+     - 0
+     - 50,859
    * - ``gft_rmon``
      - 1
+     - 49,801
+     - 7,164
+     - 2
      - 50,036
-     - 7,178
-     - 3.8%
    * - ``gft_parser``
      - 15
+     - 44,359
+     - 10,021
+     - 0
      - 43,262
-     - 10,019
-     - 3.3%
    * - ``gft_queue_mgr``
      - 1
+     - 27,457
+     - 5,645
+     - 18
      - 27,182
-     - 5,646
-     - 2.1%
    * - ``gft_mms_tx``
      - 6
+     - 25,608
+     - 2,487
+     - 0
      - 25,999
-     - 2,625
-     - 2.0%
    * - ``gft_ts_fifo``
      - 16
-     - 22,247
+     - 22,689
      - 6,400
-     - 1.7%
+     - 0
+     - 22,247
    * - ``gft_ct_egress``
      - 8
+     - 19,335
+     - 4,176
+     - 0
      - 19,241
-     - 4,192
-     - 1.5%
    * - ``gft_mac_rx``
      - 8
-     - 17,540
+     - 18,818
      - 3,338
-     - 1.3%
+     - 0
+     - 17,540
    * - ``gft_mms_rx``
      - 6
+     - 16,995
+     - 3,630
+     - 0
      - 16,809
-     - 3,592
-     - 1.3%
    * - ``gft_mac_tx``
      - 8
+     - 14,680
+     - 3,300
+     - 0
      - 14,415
-     - 3,292
-     - 1.1%
    * - ``gft_psfp``
      - 1
+     - 13,655
+     - 2,026
+     - 9
      - 13,664
-     - 2,020
-     - 1.0%
    * - ``gft_pkt_mem``
      - 1
-     - 12,421
+     - 12,747
      - 270
-     - 0.9%
+     - 8
+     - 12,421
    * - ``gft_rmon_tap``
      - 30
-     - 10,088
+     - 10,036
      - 2,203
-     - 0.8%
+     - 0
+     - 10,088
    * - ``gft_timebase``
      - 1
-     - 7,596
+     - 7,395
      - 848
-     - 0.6%
+     - 0
+     - 7,596
    * - ``gft_gcl_commit``
      - 1
-     - 5,305
+     - 5,383
      - 739
-     - 0.4%
+     - 0
+     - 5,305
    * - ``gft_ct_frer``
      - 1
+     - 3,603
+     - 297
+     - 0
      - 3,788
-     - 293
-     - 0.3%
+   * - ``gft_ct_delay``
+     - 8
+     - 3,126
+     - 1,057
+     - 16
+     - 87,265
    * - ``gft_cpu_port``
      - 1
-     - 2,202
+     - 2,197
      - 603
-     - 0.2%
+     - 0
+     - 2,202
    * - ``gft_egr_share``
      - 6
-     - 763
+     - 782
      - 216
-     - 0.1%
+     - 0
+     - 763
    * - ``gft_fifo``
      - 8
-     - 695
+     - 705
      - 144
-     - 0.1%
+     - 0
+     - 695
    * - ``gft_apb_bridge``
      - 1
-     - 614
+     - 611
      - 191
-     - 0.0%
+     - 0
+     - 614
    * - All
      - 195
+     - 1,257,688
+     - 183,914
+     - 109
      - 1,316,465
-     - 203,281
-     - 100%
-
 
 The nine gate engines (one per port and the stream gate engine) are the
-largest part. One engine holds 23,949 to 25,456 cells, of which its guard
-band (``gft_gcl_guard``) holds 11,349 to 12,167, its two trackers 1,289 to
-2,680 each and its two scanners about 2,300 each. Most of it is logic
+largest part. One engine holds 24,305 to 25,312 cells, of which its guard
+band (``gft_gcl_guard``) holds 11,535 to 12,113, its two trackers 1,431 to
+2,599 each and its two scanners about 2,300 each. Most of it is logic
 around 32-bit times, with about 3,000 registers an engine. The port schedulers
 (``gft_egr_sched`` with its shaper) hold about 25,000 cells each.
 
-In the table, the eight cut-through delay lines (``gft_ct_delay``) hold
-87,265 cells and 21,712 registers, 6.6% of the cells. Each line then wrote
-a 64-entry array of 60-bit words, whose 3,840 bits lie below the RAM
+The eight cut-through delay lines (``gft_ct_delay``) held 87,265 cells and
+21,712 registers on commit 7c2b88f, 6.6% of the cells. Each line then
+wrote a 64-entry array of 60-bit words, whose 3,840 bits lie below the RAM
 wrapper's limit of 4,096, so it was built of flops (2,665 registers and
-about 10,800 cells a line). The flop arrays of the gate list registers (two
-of 1,530 registers) and of the port registers (1,326) are the next largest
-of their kind.
+about 10,800 cells a line). The lines now hold 3,126 cells and 1,057 registers
+with 16 macros.
 
-Each line is now a RAM of two 64 x 32 two-port SRAM macros, which it
-places itself whatever the wrapper's limit, with the 16-bit entry cycle
-dropped from the row and the read data taken into a register. The table
-below compares one line as measured by::
+Each line is a RAM of two 64 x 32 two-port SRAM macros, which it places
+itself whatever the wrapper's limit, with the 16-bit entry cycle dropped
+from the row and the read data taken into a register. The table below
+compares one line as measured by::
 
     make synth-one SYNTH_TOP=gft_ct_delay CFG=GftCfgDefault
 
@@ -670,7 +704,7 @@ switch. Each macro counts as one cell, and the area includes the macros
      - 3,956
      - 315,471
      - 4.59
-   * - Two SRAM macros
+   * - Two SRAM macros, commit 53292dc
      - 404
      - 146
      - 114,727
@@ -679,6 +713,18 @@ switch. Each macro counts as one cell, and the area includes the macros
 The latest path of the new line runs from the macro's read data to the
 output register, which takes the read directly because a 64-row macro
 needs about 5.2 ns from the clock to its data at the slow corner.
+
+The largest flop stores left are buffers of a few entries that every
+context or port keeps for itself. Each port's ingress writer holds three
+beat entries of 256 bits (two for the CPU) and each egress reader a ring
+of three such beats, 11,264 registers in the 15 writers and 11,520 in the
+15 readers of the default build, which stage the words for the packet
+memory's wheel. The frame
+editors hold an eight-word data FIFO and a four-entry decision FIFO each,
+the parsers a two-entry header FIFO, and the gate list and port registers
+flop arrays of 1,530 (two) and 1,326 registers. Each is far shallower than
+the smallest macro of 64 rows, which would take more area than its flops,
+and a narrower beat needs another wheel, so none of them was changed.
 
 Timing exceptions
 -----------------

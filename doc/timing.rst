@@ -1042,6 +1042,9 @@ laid out earlier in this release, smallest first.
      - 0.27 / 0.19
      - Equal
 
+The layout of ``gft_ct_delay`` above was made when the line was a flop
+array. The line now holds two SRAM macros and was not laid out again.
+
 The second table gives the units laid out from the RTL of commit
 ``e46a9db``, smallest first. ``gft_ct_egress`` and ``gft_psfp_meter`` were
 laid out again from that RTL. Their earlier layouts, whose routed netlists
@@ -1309,10 +1312,13 @@ Unit                  Result        Macros  Notes
 ``gft_rmon_tap``      Proved equal  0       -
 ``gft_regs``          Proved equal  0       unknowns free
 ``gft_ct_permit``     Proved equal  0       -
-``gft_ct_delay``      Proved equal  0       -
+``gft_ct_delay``      Proved equal  2       -
 ``gft_ct_egress``     Proved equal  0       unknowns free
 ``gft_ct_frer``       Proved equal  0       -
 ====================  ============  ======  =============================
+
+The row of ``gft_ct_delay`` is from ``make equiv U=gft_ct_delay
+CFG=GftCfgDefault`` on commit 9237a4d, with the line in two SRAM macros.
 
 On the large build, ``make equiv-units CFG=GftCfgLarge`` with
 ``EQ_BUDGET_S=900`` proved ``gft_timebase``, ``gft_gcl_tracker``,

@@ -797,6 +797,93 @@ module gft_cell_mgr
   ft_write_before_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ft_any && fq_take && (ft_win.frame == fq_frame[fq_sel])));
+
+  // Free list counters stay within the buffer
+  free_counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(fresh_next) <= Cells) && (32'(pf_count) <= PrefetchDepth) && (32'(free_cells) <= Cells))
+  else $error("gft_cell_mgr: %0d fresh, %0d prefetched, %0d free", fresh_next, pf_count, free_cells);
+
+  list_read_needs_list :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pending |-> (ram_len != '0));
+
+  list_head_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ram_len != '0) && !head_pending) |-> (32'(free_head) < Cells) && (32'(free_tail) < Cells));
+
+  // Check the cells and frames in flight: each prefetched cell and each
+  // frame on its way back is a real cell, is there once and has no
+  // reference left
+  logic [PrefetchDepth-1:0] pf_live;
+  logic [1:0][FreeDepth-1:0] fq_live;
+  logic prefetch_sane;
+  logic release_sane;
+
+  always_comb begin
+    prefetch_sane = 1'b1;
+    for (int unsigned j = 0; j < PrefetchDepth; j++) begin
+      pf_live[j] = ((j + PrefetchDepth - 32'(u_prefetch.rd_ptr)) % PrefetchDepth) < 32'(pf_count);
+    end
+    for (int unsigned j = 0; j < PrefetchDepth; j++) begin
+      if (pf_live[j]) begin
+        if (32'(u_prefetch.entries[j]) >= Cells) prefetch_sane = 1'b0;
+        else if (ref_cnt[u_prefetch.entries[j]] != '0) prefetch_sane = 1'b0;
+        for (int unsigned k = j + 1; k < PrefetchDepth; k++) begin
+          if (pf_live[k] && (u_prefetch.entries[k] == u_prefetch.entries[j])) prefetch_sane = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [2*FreeDepth+1:0] pipe_valid;
+    logic [2*FreeDepth+1:0][CellW-1:0] pipe_frame;
+    release_sane = 1'b1;
+    for (int unsigned j = 0; j < FreeDepth; j++) begin
+      fq_live[0][j] = ((j + FreeDepth - 32'(g_free_queue[0].u_free_queue.rd_ptr)) % FreeDepth)
+          < 32'(g_free_queue[0].u_free_queue.count);
+      fq_live[1][j] = ((j + FreeDepth - 32'(g_free_queue[1].u_free_queue.rd_ptr)) % FreeDepth)
+          < 32'(g_free_queue[1].u_free_queue.count);
+      pipe_valid[j] = fq_live[0][j];
+      pipe_frame[j] = g_free_queue[0].u_free_queue.entries[j];
+      pipe_valid[FreeDepth+j] = fq_live[1][j];
+      pipe_frame[FreeDepth+j] = g_free_queue[1].u_free_queue.entries[j];
+    end
+    pipe_valid[2*FreeDepth] = f1_valid;
+    pipe_frame[2*FreeDepth] = f1_frame;
+    pipe_valid[2*FreeDepth+1] = f2_valid;
+    pipe_frame[2*FreeDepth+1] = f2_frame;
+    for (int unsigned j = 0; j < 2 * FreeDepth + 2; j++) begin
+      if (pipe_valid[j]) begin
+        if (32'(pipe_frame[j]) >= Cells) release_sane = 1'b0;
+        else if (ref_cnt[pipe_frame[j]] != '0) release_sane = 1'b0;
+        for (int unsigned k = j + 1; k < 2 * FreeDepth + 2; k++) begin
+          if (pipe_valid[k] && (pipe_frame[k] == pipe_frame[j])) release_sane = 1'b0;
+        end
+      end
+    end
+  end
+
+  prefetch_cells_free :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_sane)
+  else $error("gft_cell_mgr: a prefetched cell is out of range, held or there twice");
+
+  released_frames_once :
+  assert property (@(posedge clk) disable iff (!rst_n) release_sane)
+  else $error("gft_cell_mgr: a frame on its way back is out of range, counted or there twice");
+
+  returned_chain_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_fire |-> (f2_entry.cells != '0) && (32'(f2_entry.cells) + 32'(ram_len) <= Cells))
+  else $error("gft_cell_mgr: frame %0d returns %0d cells onto %0d", f2_frame, f2_entry.cells,
+              ram_len);
+
+  // Reference counts stay within the copies a frame can have
+  ref_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ref_add_valid || (32'(add_new) <= NumEgr + 1)) && (!deca_fire || (32'(deca_new) <= NumEgr + 1))
+      && (!decb_fire || (32'(decb_new) <= NumEgr + 1)))
+  else $error("gft_cell_mgr: reference count above %0d", NumEgr + 1);
 `endif
 
 endmodule

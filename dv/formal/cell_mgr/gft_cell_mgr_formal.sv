@@ -836,6 +836,20 @@ module gft_cell_mgr_formal
     inv_pipeline = (inv_pipeline_fault == '0);
   end
 
+  // The frames' cell counts add up to the cells held. This gives the
+  // solver the count outright, because deriving it from the locations is a
+  // pigeonhole argument that no solver finished.
+  logic [31:0] frame_cells_sum;
+  logic inv_census;
+
+  always_comb begin
+    frame_cells_sum = '0;
+    for (int unsigned f = 0; f < Cells; f++) begin
+      if (ghost_head[f]) frame_cells_sum += 32'(ghost_cells[f]);
+    end
+    inv_census = (frame_cells_sum == 32'(ghost_held_total));
+  end
+
   // Each waiting cycle either fills a stage or links a cell, so the
   // fill stages left plus the free cells bound the wait
   logic [5:0] stages_left;
@@ -847,15 +861,33 @@ module gft_cell_mgr_formal
   logic all_ok;
   assign all_ok = conserved && handed_fresh && returned_whole && returned_in_time && rams_clear
       && inv_fresh && inv_prefetch && inv_list && inv_frames && inv_counts && inv_writers
-      && inv_pipeline && inv_timer;
+      && inv_pipeline && inv_timer && inv_census;
 
 `ifdef FORMAL
-  // Start every trace in reset
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
-  always_comb if (!started) assume (!rst_n);
 
-`ifdef GFT_COVER
+`ifdef GFT_STEP
+  // Step from any state that meets every property and invariant. The
+  // registers start free, so the first cycle stands for every such state.
+`ifdef GFT_STEP_PICK
+  logic [13:0] step_parts;
+  assign step_parts = {inv_census, inv_timer, inv_pipeline, inv_writers, inv_counts, inv_frames,
+      inv_list, inv_prefetch, inv_fresh, rams_clear, returned_in_time, returned_whole,
+      handed_fresh, conserved};
+  always_comb if (!started && rst_n) assume ((step_parts | ~14'(`GFT_STEP_USE)) == '1);
+  always_comb if (started && rst_n) step_one_part : assert (step_parts[`GFT_STEP_PICK]);
+`else
+  always_comb if (!started && rst_n) assume (all_ok);
+  always_comb if (started && rst_n) step_all_properties : assert (all_ok);
+`endif
+`else
+  // Start every trace in reset
+  always_comb if (!started) assume (!rst_n);
+`endif
+
+`ifdef GFT_STEP
+`elsif GFT_COVER
   // Reach a refill from the RAM list and a second use of a returned cell
   logic [Cells-1:0] ever_returned;
 
@@ -878,7 +910,7 @@ module gft_cell_mgr_formal
       all_properties :
       assert (conserved && handed_fresh && returned_whole
       && returned_in_time && rams_clear && inv_fresh && inv_prefetch && inv_list && inv_frames
-      && inv_counts && inv_writers && inv_pipeline && inv_timer);
+      && inv_counts && inv_writers && inv_pipeline && inv_timer && inv_census);
 `elsif GFT_PROPERTIES_ONLY
   always_comb if (rst_n) cell_conservation : assert (conserved);
   always_comb if (rst_n) cell_handed_once : assert (handed_fresh);
@@ -899,6 +931,7 @@ module gft_cell_mgr_formal
   always_comb if (rst_n) inv_writer_frames : assert (inv_writers);
   always_comb if (rst_n) inv_free_pipeline : assert (inv_pipeline);
   always_comb if (rst_n) inv_return_timer : assert (inv_timer);
+  always_comb if (rst_n) inv_cell_census : assert (inv_census);
 `endif
 `endif
 

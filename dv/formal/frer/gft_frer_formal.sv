@@ -72,11 +72,6 @@ module gft_frer_formal
 
   assign now = '0;
 
-  // Keep every parked end held until its partner's outcome
-  for (genvar c = 0; c < NumCtx; c++) begin : g_urgent
-    assign end_urgent[c] = 1'b0;
-  end
-
   gft_frer #(
       .CFG(CFG)
   ) u_dut (
@@ -147,46 +142,83 @@ module gft_frer_formal
   end
 
   // ---------------------------------------------------------------------
-  // Member paths: each context carries frames in order with toggling slots
+  // Member paths: each context carries frames in order with toggling slots.
+  // A third frame may start once the two before it have ended, and the
+  // oldest end is then marked urgent, so a waiting parked copy is given up.
 
-  slot_state_e [NumPaths-1:0][1:0] slot_state;
-  logic [NumPaths-1:0][1:0][SeqW-1:0] slot_seq;
-  logic [NumPaths-1:0][1:0] slot_recover;
-  logic [NumPaths-1:0][1:0] slot_good;
-  gft_frer_role_e [NumPaths-1:0][1:0] slot_role;
+  localparam int unsigned Entries = 3;
+  localparam int unsigned EntryW = 2;
+
+  slot_state_e [NumPaths-1:0][Entries-1:0] slot_state;
+  logic [NumPaths-1:0][Entries-1:0][SeqW-1:0] slot_seq;
+  logic [NumPaths-1:0][Entries-1:0] slot_recover;
+  logic [NumPaths-1:0][Entries-1:0] slot_good;
+  logic [NumPaths-1:0][Entries-1:0] slot_bit;
+  logic [NumPaths-1:0][Entries-1:0] slot_given_up;
+  gft_frer_role_e [NumPaths-1:0][Entries-1:0] slot_role;
+  logic [NumPaths-1:0][Entries-1:0][Entries-1:0] slot_before;
   logic [NumPaths-1:0] next_slot;
-  logic [NumPaths-1:0][1:0][1:0] slot_age;
-  logic [NumPaths-1:0][1:0] path_count;
-  logic header_spacing;
 
-  // Headers carry their path and slot to the answer four cycles later
+  // Headers carry their path and entry to the answer four cycles later
   logic [FrerLatency-1:0] hdr_pipe_valid;
   logic [FrerLatency-1:0][PathW-1:0] hdr_pipe_path;
-  logic [FrerLatency-1:0] hdr_pipe_slot;
+  logic [FrerLatency-1:0][EntryW-1:0] hdr_pipe_entry;
 
   logic header_fire;
-  logic hdr_slot;
-  logic [NumPaths-1:0][1:0] slot_turn;
+  logic [EntryW-1:0] hdr_entry;
+  logic [NumPaths-1:0][Entries-1:0] slot_turn;
+  logic [NumPaths-1:0][Entries-1:0] ended_turn;
+  logic [NumPaths-1:0][Entries-1:0] verdict_turn;
+  logic [NumPaths-1:0][1:0] in_flight;
+  logic [NumPaths-1:0] path_open;
+  logic [NumPaths-1:0][EntryW-1:0] free_entry;
+  logic [NumPaths-1:0][EntryW-1:0] turn_entry;
 
-  assign hdr_slot = next_slot[header_path];
-  assign header_fire = header_go && (32'(header_path) < NumPaths) && !header_spacing
-      && (slot_state[header_path][hdr_slot] == SlotFree);
-
-  // A frame ends and finishes only after the older frame of its path
+  // Find the oldest frame of each path, a free entry, and whether a frame may start
   always_comb begin
     for (int unsigned p = 0; p < NumPaths; p++) begin
-      for (int unsigned s = 0; s < 2; s++) begin
-        slot_turn[p][s] = (slot_state[p][1-s] == SlotFree)
-            || (slot_age[p][s] + 2'd1 == slot_age[p][1-s]);
+      logic all_ended;
+      in_flight[p] = '0;
+      all_ended = 1'b1;
+      free_entry[p] = '0;
+      turn_entry[p] = '0;
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (slot_state[p][e] == SlotFree) begin
+          free_entry[p] = EntryW'(e);
+        end else begin
+          in_flight[p] += 2'd1;
+          if ((slot_state[p][e] == SlotHeader) || (slot_state[p][e] == SlotHeld)) begin
+            all_ended = 1'b0;
+          end
+        end
       end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        slot_turn[p][e] = slot_state[p][e] != SlotFree;
+        ended_turn[p][e] = 1'b1;
+        verdict_turn[p][e] = 1'b1;
+        for (int unsigned f = 0; f < Entries; f++) begin
+          if ((f != e) && (slot_state[p][f] != SlotFree) && slot_before[p][f][e]) begin
+            slot_turn[p][e] = 1'b0;
+            if (slot_state[p][f] <= SlotHeld) ended_turn[p][e] = 1'b0;
+            if ((slot_state[p][f] == SlotVerdict) && (slot_bit[p][f] == slot_bit[p][e])) begin
+              verdict_turn[p][e] = 1'b0;
+            end
+          end
+        end
+        if (slot_turn[p][e]) turn_entry[p] = EntryW'(e);
+      end
+      path_open[p] = (in_flight[p] < 2'd2) || ((in_flight[p] == 2'd2) && all_ended);
     end
   end
+
+  assign hdr_entry = free_entry[header_path];
+  assign header_fire = header_go && (32'(header_path) < NumPaths) && path_open[header_path];
 
   always_comb begin
     req_valid = header_fire;
     req = '0;
     req.ctx = CtxW'(header_path);
-    req.slot = hdr_slot;
+    req.slot = next_slot[header_path];
     req.port = PortW'(header_path);
     req.stream_valid = 1'b1;
     req.stream = StreamW'(stream_pick);
@@ -194,6 +226,7 @@ module gft_frer_formal
     req.seq = window_seq(seq_pick);
     for (int unsigned c = 0; c < NumCtx; c++) begin
       end_valid[c] = 1'b0;
+      end_urgent[c] = 1'b0;
       end_msg[c] = '0;
       done_valid[c] = 1'b0;
       done_msg[c] = '0;
@@ -201,16 +234,17 @@ module gft_frer_formal
       done_msg[c].ctx = CtxW'(c);
     end
     for (int unsigned p = 0; p < NumPaths; p++) begin
-      for (int unsigned s = 0; s < 2; s++) begin
-        if ((slot_state[p][s] == SlotEnd) && slot_turn[p][s]) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if ((slot_state[p][e] == SlotEnd) && slot_turn[p][e]) begin
           end_valid[p] = 1'b1;
-          end_msg[p].slot = 1'(s);
-          end_msg[p].good = slot_good[p][s];
+          end_urgent[p] = slot_turn[p][e] && (in_flight[p] == 2'd3);
+          end_msg[p].slot = slot_bit[p][e];
+          end_msg[p].good = slot_good[p][e];
         end
-        if ((slot_state[p][s] == SlotDone) && slot_turn[p][s]) begin
+        if ((slot_state[p][e] == SlotDone) && slot_turn[p][e]) begin
           done_valid[p] = 1'b1;
-          done_msg[p].slot = 1'(s);
-          done_msg[p].admitted = slot_good[p][s];
+          done_msg[p].slot = slot_bit[p][e];
+          done_msg[p].admitted = slot_good[p][e];
         end
       end
     end
@@ -222,70 +256,75 @@ module gft_frer_formal
       slot_seq <= '0;
       slot_recover <= '0;
       slot_good <= '0;
+      slot_bit <= '0;
+      slot_given_up <= '0;
       slot_role <= '{default: FrerNone};
+      slot_before <= '0;
       next_slot <= '0;
-      slot_age <= '0;
-      path_count <= '0;
-      header_spacing <= 1'b0;
       hdr_pipe_valid <= '0;
       hdr_pipe_path <= '0;
-      hdr_pipe_slot <= '0;
+      hdr_pipe_entry <= '0;
     end else begin
-      header_spacing <= header_fire;
       hdr_pipe_valid <= {hdr_pipe_valid[FrerLatency-2:0], header_fire};
       hdr_pipe_path  <= {hdr_pipe_path[FrerLatency-2:0], header_path};
-      hdr_pipe_slot  <= {hdr_pipe_slot[FrerLatency-2:0], hdr_slot};
+      hdr_pipe_entry <= {hdr_pipe_entry[FrerLatency-2:0], hdr_entry};
 
       // Start a frame
       if (header_fire) begin
-        slot_state[header_path][hdr_slot] <= SlotHeader;
-        slot_seq[header_path][hdr_slot] <= req.seq;
-        slot_recover[header_path][hdr_slot] <= configured && rtag_pick && !stream_pick;
-        next_slot[header_path] <= !hdr_slot;
-        slot_age[header_path][hdr_slot] <= path_count[header_path];
-        path_count[header_path] <= path_count[header_path] + 2'd1;
+        slot_state[header_path][hdr_entry] <= SlotHeader;
+        slot_seq[header_path][hdr_entry] <= req.seq;
+        slot_recover[header_path][hdr_entry] <= configured && rtag_pick && !stream_pick;
+        slot_bit[header_path][hdr_entry] <= next_slot[header_path];
+        slot_given_up[header_path][hdr_entry] <= 1'b0;
+        next_slot[header_path] <= !next_slot[header_path];
+        for (int unsigned f = 0; f < Entries; f++) begin
+          slot_before[header_path][f][hdr_entry] <= (slot_state[header_path][f] != SlotFree);
+          slot_before[header_path][hdr_entry][f] <= 1'b0;
+        end
       end
 
       // Keep the frame when the answer gives it a record
       if (hdr_pipe_valid[FrerLatency-1]) begin
         if (!rsp.drop && ((rsp.role == FrerAccepted) || (rsp.role == FrerParked))) begin
-          slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_slot[FrerLatency-1]] <= SlotHeld;
-          slot_role[hdr_pipe_path[FrerLatency-1]][hdr_pipe_slot[FrerLatency-1]]  <= rsp.role;
+          slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]] <= SlotHeld;
+          slot_role[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]]  <= rsp.role;
         end else begin
-          slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_slot[FrerLatency-1]] <= SlotFree;
+          slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]] <= SlotFree;
         end
       end
 
       for (int unsigned p = 0; p < NumPaths; p++) begin
-        for (int unsigned s = 0; s < 2; s++) begin
-          case (slot_state[p][s])
+        for (int unsigned e = 0; e < Entries; e++) begin
+          case (slot_state[p][e])
             SlotHeld: begin
-              if (end_go[p] && slot_turn[p][s]) begin
-                slot_state[p][s] <= SlotEnd;
-                slot_good[p][s]  <= good_pick[p];
+              if (end_go[p] && ended_turn[p][e]) begin
+                slot_state[p][e] <= SlotEnd;
+                slot_good[p][e]  <= good_pick[p];
               end
             end
             SlotEnd: begin
-              if (end_valid[p] && end_ready[p] && (end_msg[p].slot == 1'(s))) begin
-                slot_state[p][s] <= SlotVerdict;
+              if (end_valid[p] && end_ready[p] && slot_turn[p][e]) begin
+                slot_state[p][e] <= SlotVerdict;
+                slot_given_up[p][e] <= end_urgent[p] && (slot_role[p][e] == FrerParked);
               end
             end
             SlotVerdict: begin
-              if (verdict_valid && (32'(verdict.ctx) == p) && (verdict.slot == 1'(s))) begin
+              if (verdict_valid && (32'(verdict.ctx) == p) && (verdict.slot == slot_bit[p][e])
+                  && verdict_turn[p][e]) begin
                 if (verdict.pass) begin
-                  slot_state[p][s] <= SlotPassed;
-                  slot_good[p][s]  <= admit_pick[p];
+                  slot_state[p][e] <= SlotPassed;
+                  slot_good[p][e]  <= admit_pick[p];
                 end else begin
-                  slot_state[p][s] <= SlotFree;
+                  slot_state[p][e] <= SlotFree;
                 end
               end
             end
             SlotPassed: begin
-              if (done_go[p]) slot_state[p][s] <= SlotDone;
+              if (done_go[p]) slot_state[p][e] <= SlotDone;
             end
             SlotDone: begin
-              if (done_valid[p] && done_ready[p] && (done_msg[p].slot == 1'(s))) begin
-                slot_state[p][s] <= SlotFree;
+              if (done_valid[p] && done_ready[p] && slot_turn[p][e]) begin
+                slot_state[p][e] <= SlotFree;
               end
             end
             default: ;
@@ -309,8 +348,10 @@ module gft_frer_formal
   logic [SeqW-1:0] verdict_seq;
   logic verdict_good;
   logic verdict_recover;
+  logic verdict_given_up;
   gft_frer_role_e verdict_role;
   logic [NumPaths-1:0] done_fire;
+  logic [NumPaths-1:0][SeqW-1:0] done_seq;
   logic commit_fire;
   logic [SeqW-1:0] commit_seq;
   logic [SeqW-1:0] commit_delta;
@@ -321,17 +362,19 @@ module gft_frer_formal
     verdict_seq = '0;
     verdict_good = 1'b0;
     verdict_recover = 1'b0;
+    verdict_given_up = 1'b0;
     verdict_role = FrerNone;
     for (int unsigned p = 0; p < NumPaths; p++) begin
-      for (int unsigned s = 0; s < 2; s++) begin
-        if (verdict_valid && (32'(verdict.ctx) == p) && (verdict.slot == 1'(s))
-            && (slot_state[p][s] == SlotVerdict)) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (verdict_valid && (32'(verdict.ctx) == p) && (verdict.slot == slot_bit[p][e])
+            && (slot_state[p][e] == SlotVerdict) && verdict_turn[p][e]) begin
           verdict_seen = 1'b1;
           verdict_path = PathW'(p);
-          verdict_seq = slot_seq[p][s];
-          verdict_good = slot_good[p][s];
-          verdict_recover = slot_recover[p][s];
-          verdict_role = slot_role[p][s];
+          verdict_seq = slot_seq[p][e];
+          verdict_good = slot_good[p][e];
+          verdict_recover = slot_recover[p][e];
+          verdict_given_up = slot_given_up[p][e];
+          verdict_role = slot_role[p][e];
         end
       end
     end
@@ -339,9 +382,10 @@ module gft_frer_formal
     commit_seq  = '0;
     for (int unsigned p = 0; p < NumPaths; p++) begin
       done_fire[p] = done_valid[p] && done_ready[p];
+      done_seq[p] = slot_seq[p][turn_entry[p]];
       if (done_fire[p] && done_msg[p].admitted) begin
         commit_fire = 1'b1;
-        commit_seq  = slot_seq[p][done_msg[p].slot];
+        commit_seq  = done_seq[p];
       end
     end
     commit_delta = commit_seq - recovery;
@@ -366,8 +410,7 @@ module gft_frer_formal
       end
       for (int unsigned p = 0; p < NumPaths; p++) begin
         if (done_fire[p]) begin
-          passed_open[window_index(slot_seq[p][done_msg[p].slot])] <=
-              passed_open[window_index(slot_seq[p][done_msg[p].slot])] - 1'b1;
+          passed_open[window_index(done_seq[p])] <= passed_open[window_index(done_seq[p])] - 1'b1;
         end
       end
       if (commit_fire) begin
@@ -393,7 +436,10 @@ module gft_frer_formal
     verdict_behind = behind_window(verdict_seq);
     for (int unsigned p = 0; p < NumPaths; p++) begin
       for (int unsigned s = 0; s < 2; s++) begin
-        slot_free[p][s] = (slot_state[p][s] == SlotFree);
+        slot_free[p][s] = 1'b1;
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if ((slot_state[p][e] != SlotFree) && (slot_bit[p][e] == 1'(s))) slot_free[p][s] = 1'b0;
+        end
         record_valid[p][s] = 1'b0;
         for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
           if (u_dut.records[FrerRecPerCtx*p+k].valid && (u_dut.records[FrerRecPerCtx*p+k].slot == 1'(s)))
@@ -420,8 +466,10 @@ module gft_frer_formal
       verdict_seq
   )] == '0));
 
-  // A good copy is discarded only for a delivered or outdated number
-  assign good_not_lost = !(verdict_seen && !verdict.pass && verdict_good && verdict_recover)
+  // A good copy is discarded only for a delivered or outdated number, or
+  // when it was parked and given up by its context
+  assign good_not_lost = !(verdict_seen && !verdict.pass && verdict_good && verdict_recover
+      && !verdict_given_up)
       || committed[window_index(
       verdict_seq
   )] || behind_window(
@@ -438,7 +486,7 @@ module gft_frer_formal
         if (u_dut.records[FrerRecPerCtx*c+k].valid) begin
           if (c >= NumPaths) begin
             records_owned = 1'b0;
-          end else if (slot_state[c][u_dut.records[FrerRecPerCtx*c+k].slot] == SlotFree &&
+          end else if (slot_free[c][u_dut.records[FrerRecPerCtx*c+k].slot] &&
                        release_wait[c][u_dut.records[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
             records_released = 1'b0;
           end
@@ -453,7 +501,7 @@ module gft_frer_formal
     end else begin
       for (int unsigned p = 0; p < NumPaths; p++) begin
         for (int unsigned s = 0; s < 2; s++) begin
-          if ((slot_state[p][s] == SlotFree) && record_valid[p][s]) begin
+          if (slot_free[p][s] && record_valid[p][s]) begin
             if (release_wait[p][s] != '1) release_wait[p][s] <= release_wait[p][s] + 1'b1;
           end else begin
             release_wait[p][s] <= '0;
@@ -476,6 +524,14 @@ module gft_frer_formal
       cover_parked_pass :
       cover (verdict_seen && verdict.pass && verdict_recover && (verdict_role == FrerParked));
   always_comb if (rst_n) cover_second_commit : cover (commit_fire && !take_any);
+  always_comb
+    if (rst_n)
+      cover_given_up :
+      cover (verdict_seen && verdict_given_up && verdict_good && verdict_recover);
+  always_comb
+    if (rst_n)
+      cover_back_to_back :
+      cover (header_fire && hdr_pipe_valid[0] && (header_path == hdr_pipe_path[0]));
 `else
   always_comb if (rst_n) frer_passed_once : assert (passed_once);
   always_comb if (rst_n) frer_good_not_lost : assert (good_not_lost);

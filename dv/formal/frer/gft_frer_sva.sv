@@ -12,6 +12,7 @@ module gft_frer_sva #(
     input logic                     verdict_good,
     input logic                     verdict_recover,
     input logic                     verdict_parked,
+    input logic                     verdict_given_up,
     input logic [         3:0]      verdict_index,
     input logic                     verdict_behind,
     input logic [  Window-1:0]      committed,
@@ -27,6 +28,7 @@ module gft_frer_sva #(
   int unsigned commits = 0;
   int unsigned good_discards = 0;
   int unsigned parked_passes = 0;
+  int unsigned given_up = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -36,6 +38,7 @@ module gft_frer_sva #(
           + 32'(verdict_seen && !verdict_pass && verdict_good && verdict_recover);
       parked_passes <= parked_passes
           + 32'(verdict_seen && verdict_pass && verdict_recover && verdict_parked);
+      given_up <= given_up + 32'(verdict_seen && verdict_given_up);
     end
   end
 
@@ -50,7 +53,7 @@ module gft_frer_sva #(
 
   frer_good_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_seen && !verdict_pass && verdict_good && verdict_recover
+      verdict_seen && !verdict_pass && verdict_good && verdict_recover && !verdict_given_up
       |-> committed[verdict_index] || verdict_behind)
   else begin
     failures++;

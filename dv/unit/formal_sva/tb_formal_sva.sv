@@ -88,7 +88,7 @@ module tb_formal_sva;
       .rams_clear(rams_clear),
       .held_total(ghost_held_total),
       .invariants   (inv_fresh && inv_prefetch && inv_list && inv_frames && inv_counts
-                     && inv_writers && inv_pipeline && inv_timer)
+                     && inv_writers && inv_pipeline && inv_timer && inv_census)
   );
 
   // Draw a bit that is set with the given chance in percent
@@ -226,6 +226,7 @@ module tb_formal_sva;
       .verdict_good   (verdict_good),
       .verdict_recover(verdict_recover),
       .verdict_parked (verdict_role == FrerParked),
+      .verdict_given_up(verdict_given_up),
       .verdict_index  (verdict_index),
       .verdict_behind (verdict_behind),
       .committed      (committed),
@@ -343,6 +344,8 @@ module tb_formal_sva;
           "only %0d good copies discarded", u_frer.u_sva.good_discards));
     check(u_frer.u_sva.parked_passes >= 5, $sformatf(
           "only %0d parked copies passed", u_frer.u_sva.parked_passes));
+    check(u_frer.u_sva.given_up >= 5, $sformatf(
+          "only %0d parked copies given up", u_frer.u_sva.given_up));
     check(u_frer.u_sva.failures == 0, $sformatf("%0d FRER property failures", u_frer.u_sva.failures
           ));
     checks += u_frer.u_sva.passes + u_frer.u_sva.good_discards;

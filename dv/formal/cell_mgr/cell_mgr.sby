@@ -4,6 +4,7 @@ cover
 pdr
 induction
 step
+step_props
 
 [options]
 bmc: mode bmc
@@ -15,6 +16,8 @@ induction: mode prove
 induction: depth 1
 step: mode bmc
 step: depth 2
+step_props: mode bmc
+step_props: depth 2
 
 [engines]
 bmc: abc bmc3
@@ -22,12 +25,14 @@ cover: smtbmc yices
 pdr: abc pdr
 induction: smtbmc yices
 step: abc bmc3
+step_props: abc bmc3
 
 [script]
 bmc: read_slang -D GFT_PROPERTIES_ONLY -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 cover: read_slang -D GFT_COVER -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 induction: read_slang -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 step: read_slang -D GFT_STEP -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+step_props: read_slang -D GFT_STEP -D GFT_STEP_CHECK=4159 -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 pdr: read_slang -D GFT_ONE_ASSERT -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 prep -top gft_cell_mgr_formal
 memory_map

@@ -869,18 +869,22 @@ module gft_cell_mgr_formal
 
 `ifdef GFT_STEP
   // Step from any state that meets every property and invariant. The
-  // registers start free, so the first cycle stands for every such state.
-`ifdef GFT_STEP_PICK
+  // registers start free, so the first cycle stands for every such state,
+  // and a first cycle in reset stands for the base case.
   logic [13:0] step_parts;
+  logic [13:0] step_checked;
+
   assign step_parts = {inv_census, inv_timer, inv_pipeline, inv_writers, inv_counts, inv_frames,
       inv_list, inv_prefetch, inv_fresh, rams_clear, returned_in_time, returned_whole,
       handed_fresh, conserved};
-  always_comb if (!started && rst_n) assume ((step_parts | ~14'(`GFT_STEP_USE)) == '1);
-  always_comb if (started && rst_n) step_one_part : assert (step_parts[`GFT_STEP_PICK]);
+`ifdef GFT_STEP_CHECK
+  assign step_checked = 14'(`GFT_STEP_CHECK);
 `else
-  always_comb if (!started && rst_n) assume (all_ok);
-  always_comb if (started && rst_n) step_all_properties : assert (all_ok);
+  assign step_checked = '1;
 `endif
+
+  always_comb if (!started && rst_n) assume (all_ok);
+  always_comb if (started && rst_n) step_held : assert ((step_parts | ~step_checked) == '1);
 `else
   // Start every trace in reset
   always_comb if (!started) assume (!rst_n);

@@ -4,7 +4,8 @@ Formal proofs
 Three units are checked with SymbiYosys at small sizes: the cell manager
 (cell conservation), the gate engine (list-swap atomicity) and FRER
 (recovery). The gate engine has an unbounded proof, and the other two have
-bounded proofs whose depths are given below. Each proof puts the unit in a
+bounded proofs whose depths are given below. For the cell manager, a proof of
+one step also shows that its properties follow from its invariants. Each proof puts the unit in a
 harness under
 ``dv/formal/<unit>/``. The harness drives the unit's ports from free inputs,
 restricted only by the interface rules of the unit interfaces chapter, and
@@ -80,27 +81,88 @@ Property                          Meaning
                                   cycle.
 ================================  ===========================================
 
-The cell manager is proved only to a bounded depth of 10 cycles from reset
+The cell manager is proved to a bounded depth of 10 cycles from reset
 (``cell_mgr_bmc``). That depth does not reach a refill from the free list:
 the cover job first reaches one at step 17 and a second use of a returned
 cell at step 18, so the bounded proof says nothing about cells that come
-back through the free list. The harness also carries invariants
-(``inv_*``) that tie the ghost model to the unit's storage: the prefetch
-FIFO, the free list in the next-pointer RAM in rank order, the chain of
-every frame, the tail store, the reference counts and the free pipeline.
-They are meant to make the properties inductive, and they hold in every
-cycle of the ``formal_sva`` unit test. A separate bounded run reached depth
-11 without a failure in 6 minutes. An unbounded proof with the invariants did
-not finish: k-induction with yices and bitwuzla ran for more than 10 minutes
-without an answer, and abc pdr on the combined property was still at
-frame 8 after 25 minutes. In this release, k-induction of depth 1 with every
-property and invariant asserted (``cell_mgr_kinduction``) passed its base
-case, and its induction step had no answer after 50 minutes, of which
-the solver had 10 minutes of processor time on a shared machine. The
-jobs ``cell_mgr_induction`` (abc pdr) and ``cell_mgr_kinduction`` in
-``dv/formal/jobs_long.txt`` repeat these attempts outside ``make formal``::
+back through the free list.
+
+The harness also carries invariants (``inv_*``) that tie the ghost model to
+the unit's storage:
+
+====================  =======================================================
+Invariant             Meaning
+====================  =======================================================
+``inv_fresh``         The cells never handed out are exactly those at or
+                      above the fresh pointer.
+``inv_prefetch``      Each prefetched cell sits in its own live slot of the
+                      prefetch FIFO, and each live slot holds one.
+``inv_list``          The free list runs from its head through the
+                      next-pointer RAM in rank order to its tail, and its
+                      length is the unit's count.
+``inv_frames``        Every held cell lies on the chain of its frame, which
+                      starts at the frame's head and ends at its tail.
+``inv_counts``        The reference counts are the ghost's, and every drop
+                      in flight is covered by a count.
+``inv_writers``       Each writer's open frame is described by its
+                      registers.
+``inv_pipeline``      Each released frame sits once in a free queue or a
+                      stage of the free pipeline, with its tail store entry.
+``inv_timer``         The wait of the free pipeline is bounded by its stages
+                      and the free cells.
+``inv_census``        The cell counts of the frames add up to the cells
+                      held.
+====================  =======================================================
+
+They hold in every cycle of the ``formal_sva`` unit test. ``inv_census``
+gives the solver the count of held cells outright. Without it, each step of
+``cell_conservation`` has to rule out more held cells than the free count
+leaves, which follows from the locations only by a counting argument that
+the solvers did not finish.
+
+The unit itself checks the parts of these invariants that need no ghost
+model with concurrent assertions in ``gft_cell_mgr.sv``, so every simulation
+of the switch runs them:
+
+==========================  =================================================
+Assertion                   Meaning
+==========================  =================================================
+``free_counts_in_range``    The fresh pointer, the prefetch count and the
+                            free count stay within the buffer.
+``list_read_needs_list``    A read of the next head happens only while the
+                            free list holds cells.
+``list_head_in_range``      The head and tail of a non-empty free list are
+                            cells of the buffer.
+``prefetch_cells_free``     Each prefetched cell is a cell of the buffer, has
+                            no references and is prefetched once.
+``released_frames_once``    Each frame in the free queues and stages is a
+                            cell of the buffer, has no references and is
+                            there once.
+``returned_chain_whole``    A returned chain is not empty and fits the free
+                            list.
+``ref_count_in_range``      No reference count passes the number of copies
+                            a frame can have.
+==========================  =================================================
+
+The induction step is run as a bounded job of two cycles whose registers
+start free (``GFT_STEP``): the first cycle assumes every property and
+invariant, unless it is in reset, and the second checks them. Because the
+first cycle may also be in reset, the base case is part of the same check,
+so a pass proves the properties for every trace. ``cell_mgr_step_props``
+checks in the second cycle the five properties, ``inv_fresh`` and
+``inv_timer``, which shows that they follow in one step from the invariants.
+``cell_mgr_step`` checks every invariant as well, which would make the proof
+unbounded. It had no answer (see Results), so it is listed in
+``dv/formal/jobs_long.txt`` and cell conservation is not proved unbounded in
+this release. Run the long jobs with::
 
    bash scripts/formal.sh dv/formal/jobs_long.txt
+
+The earlier attempts, abc pdr on the combined property
+(``cell_mgr_induction``) and k-induction of depth 1 with yices
+(``cell_mgr_kinduction``), are kept in the same list. Neither finished
+before the census invariant was added: pdr was still at frame 8 after 25
+minutes, and the induction step of k-induction had no answer after 50.
 
 The per-frame return bound is not proved. A released frame has at most nine
 frames ahead of it in the free pipeline (two four-deep queues served
@@ -161,12 +223,21 @@ FRER recovery
 FRER is checked with a history of 4 on a build of two streams
 (``GftCfgSmall`` with ``frer_history`` 4 and ``num_streams`` 2). Stream 0 is
 configured once after reset for recovery with a history length of 2 to 4,
-and stream 1 is left off. Three contexts act as member paths. Each sends
-frames in order with toggling slots, at most one header every two cycles,
-and sends the end and done messages of its frames in frame order, with
-free delays, good or bad ends and admission results. The properties are
-stated against a ghost of the committed state kept by the rules of the
-Recovery section of the specification.
+and stream 1 is left off. Three contexts act as member paths. A path sends
+a header in any cycle, so headers of one stream can come in consecutive
+cycles, and it sends the end and done messages of its frames in frame order,
+with free delays, good or bad ends and admission results. The slot bit
+toggles with every header of the path. The properties are stated against a
+ghost of the committed state kept by the rules of the Recovery section of
+the specification.
+
+A path holds up to three frames. A frame ends only after every older frame
+of its path has ended. A second frame may start while one is in flight, and
+a third only once both frames ahead of it have ended. While three frames are
+in flight the oldest end is marked urgent (``end_urgent``), which is how a
+context gives up a parked copy whose end waits for its accepted copy. The
+end and done messages go out for the oldest frame only, so a done message
+always follows the end taken last, as the unit requires.
 
 The unit's sequence numbers are 16 bits wide and the unit has no parameter
 to narrow them. The harness therefore draws every number from the 16 values
@@ -189,14 +260,19 @@ Property                          Meaning
                                   its copy's last message.
 ================================  ===========================================
 
-FRER keeps three records per context, and the harness keeps two frames in
-flight per path, so the third record of a context is used only as the
-records rotate. For the same reason a second frame never starts behind a
-waiting parked copy, so no parked copy is given up. The cut-through commit
-and the decision inputs are tied off, so the wait of a failed stored frame
-for a cut-through copy, and the record held aside for it, are not proved
-here (the Murphi models cover them with the cuts given in their own
-chapter).
+``frer_good_not_lost`` does not judge a parked copy whose end was taken
+while marked urgent, because the specification discards a given-up copy
+even though its number is not yet delivered. ``frer_passed_once`` still
+judges such a copy, so one that passes is still checked for a duplicate.
+The harness pairs a record with its frame by context and slot bit only.
+With three frames in flight the oldest and the youngest share a slot bit,
+so a record left behind by the oldest is not caught by
+``frer_records_released`` while the youngest is in flight.
+
+The cut-through commit and the decision inputs are tied off, so the
+wait of a failed stored frame for a cut-through copy, and the record held
+aside for it, are not proved here (the Murphi models cover them with the
+cuts given in their own chapter).
 
 Header-time discards (a third copy, or a number already delivered) are not
 checked against the ghost model, the counters are not checked, and the
@@ -210,40 +286,62 @@ Proof depths
 A bounded job of depth N proves its properties in steps 0 to N - 1 of every
 trace from reset (step 0 is in reset), and says nothing beyond them. A
 cover job passes only when each of its covers is reached, so its depth
-needs only to exceed the step at which the last cover is reached. The table gives what each depth does and does not
-reach. The steps of first reach are those of the cover jobs.
+needs only to exceed the step at which the last cover is reached. The table
+gives, for every job of ``make formal``, what its depth covers and what it
+does not. The steps of first reach are those of the cover jobs.
 
-====================  =====  ==================================================
-Job                   Depth  What the depth covers
-====================  =====  ==================================================
-``gate_swap_prove``   2      Every trace, by k-induction. The base case checks
-                             the first two cycles after reset, and the
-                             induction step holds from any state that meets
-                             the properties and the five invariants.
-``gate_status_lag``   12     Steps 0 to 11: the first swap, reached at step
-                             8, and three cycles after it, but not the second
-                             swap (step 17). Its property is the expression of
-                             ``gate_in_list``, which ``gate_swap_prove``
-                             proves for every trace, so this job adds no
-                             claim of its own. It is kept because it does not
-                             rest on the invariants.
-``cell_mgr_bmc``      10     Steps 0 to 9: the first grants from the
-                             prefetch FIFO, frame table writes, copies added
-                             and dropped, and the first frames entering the
-                             free pipeline. The
-                             unit grants at most one cell a cycle, so fewer
-                             than 10 of the 16 cells are ever handed out and
-                             a full buffer is not reached. No cell comes back
-                             through the free list (first refill at step 17).
-``frer_bmc``          19     Steps 0 to 18, so the shortest parked pass and
-                             the shortest trace with a second commit (both at
-                             step 18) only just fit. Headers come at most
-                             every second cycle, so no trace holds more than
-                             9 headers.
-``cell_mgr_cover``    24     Refill at step 17, reuse at step 18.
-``gate_swap_cover``   24     First swap at step 8, second at step 17.
-``frer_cover``        24     Parked pass and second commit at step 18.
-====================  =====  ==================================================
+=========================  =====  =============================================
+Job                        Depth  What the depth covers
+=========================  =====  =============================================
+``gate_swap_prove``        2      Every trace, by k-induction. The base case
+                                  checks the first two cycles after reset, and
+                                  the induction step holds from any state that
+                                  meets the properties and the five
+                                  invariants. The depth limits nothing.
+``gate_status_lag``        12     Steps 0 to 11. They hold the first swap
+                                  (step 8), which swaps the all-open state
+                                  for a list, and three cycles after it. The
+                                  second swap, the first one from one list to
+                                  another (step 17), needs a depth of at
+                                  least 18 and is not covered. The job
+                                  therefore does not cover what its property
+                                  is about, the swap of a running list. Its
+                                  property is the expression of
+                                  ``gate_in_list``, which ``gate_swap_prove``
+                                  proves for every trace, so the claim rests
+                                  on that job. ``gate_status_lag`` is kept
+                                  because it does not rest on the invariants.
+``cell_mgr_step_props``    2      One step from any state that meets every
+                                  invariant, and the first cycle after reset.
+                                  That is the whole of its claim, so the
+                                  depth limits nothing, but the claim holds
+                                  only where the invariants hold.
+``cell_mgr_bmc``           10     Steps 0 to 9: the first grants from the
+                                  prefetch FIFO, frame table writes, copies
+                                  added and dropped, and the first frames
+                                  entering the free pipeline. The unit grants
+                                  at most one cell a cycle, so fewer than 10 of
+                                  the 16 cells are ever handed out, a full
+                                  buffer is not reached, and no cell comes
+                                  back through the free list (first refill at
+                                  step 17). The depth does not cover the reuse
+                                  of cells that conservation is about.
+``frer_bmc``               19     Steps 0 to 18. The shortest given-up parked
+                                  copy, the shortest parked pass and the
+                                  shortest second commit are all reached at
+                                  step 17, so each is covered with one cycle
+                                  to spare. A trace longer than 19 cycles is
+                                  not covered, for example one in which a
+                                  parked copy waits for a long accepted frame
+                                  or a path gives up two parked copies. The
+                                  shortest traces of such events were not
+                                  measured.
+``cell_mgr_cover``         24     Refill at step 17, reuse at step 18.
+``gate_swap_cover``        24     First swap at step 8, second at step 17.
+``frer_cover``             24     Headers of one path in consecutive cycles
+                                  at step 2, and a given-up parked copy, a
+                                  parked pass and a second commit at step 17.
+=========================  =====  =============================================
 
 A bounded proof would cover every reachable state once its depth reached
 the longest shortest path from reset to any reachable state of the harness
@@ -269,26 +367,60 @@ Results
 
 The table gives each job as ``make formal`` runs it, with its engine and
 depth. A k-induction depth of 2 assumes the properties in two consecutive
-cycles and proves them in the next. The times are from one run of ``JOBS=2
-make formal`` on a machine shared with other work, whose load average was
-45 to 70 on 8 cores, so the wall-clock times are several times those of an
-idle machine. The processor time is the one that sby reports. On an idle
-machine with a core for every job, ``make formal`` takes about as long as
-the processor time of its longest job.
+cycles and proves them in the next. The processor time is the one that sby
+reports. On an idle machine with a core for every job, ``make formal`` takes
+about as long as the processor time of its longest job.
 
-====================  ===================  ===================================  =========  ==========
-Job                   Engine               Result                               Processor  Wall clock
-====================  ===================  ===================================  =========  ==========
-``frer_bmc``          smtbmc bitwuzla      bounded, no failure to depth 19      497 s      2,743 s
-``cell_mgr_cover``    smtbmc yices         list refill at 17, reuse at 18       107 s      492 s
-``frer_cover``        smtbmc bitwuzla      parked pass and second commit at 18  187 s      1,305 s
-``cell_mgr_bmc``      abc bmc3             bounded, no failure to depth 10      34 s       148 s
-``gate_swap_cover``   smtbmc bitwuzla      first swap at 8, second at 17        17 s       80 s
-``gate_swap_prove``   smtbmc bitwuzla      proved, k-induction depth 2          14 s       66 s
-``gate_status_lag``   smtbmc bitwuzla      bounded, no failure to depth 12      12 s       40 s
-====================  ===================  ===================================  =========  ==========
+The rows of the FRER jobs and of the cell manager's jobs come from runs of
+the present harnesses, one job at a time (``bash scripts/formal.sh`` with a
+list of those jobs), on a machine whose load average was 40 to 110 on 8
+cores. The gate engine's rows come from an earlier run of ``JOBS=2 make
+formal`` at a load average of 45 to 70. ``frer_bmc`` is the longest job. Its
+processor time is 61% of the limit of 1,800 s, and its wall-clock time in
+that run was 83% of the limit of an hour, so on a machine that busy the job
+can time out. The
+wall-clock times are therefore several times those of an idle machine.
 
-That run took 51 minutes and 878 s of processor time in all.
+=======================  ===================  ===================================  =========  ==========
+Job                      Engine               Result                               Processor  Wall clock
+=======================  ===================  ===================================  =========  ==========
+``frer_bmc``             smtbmc bitwuzla      bounded, no failure to depth 19      1,101 s    2,973 s
+``cell_mgr_cover``       smtbmc yices         list refill at 17, reuse at 18       138 s      328 s
+``frer_cover``           smtbmc bitwuzla      back-to-back headers at 2, given-up  188 s      534 s
+                                              parked copy, parked pass and second
+                                              commit at 17
+``cell_mgr_step_props``  abc bmc3             passed, properties follow from the   92 s       213 s
+                                              invariants in one step
+``cell_mgr_bmc``         abc bmc3             bounded, no failure to depth 10      25 s       48 s
+``gate_swap_cover``      smtbmc bitwuzla      first swap at 8, second at 17        17 s       80 s
+``gate_swap_prove``      smtbmc bitwuzla      proved, k-induction depth 2          14 s       66 s
+``gate_status_lag``      smtbmc bitwuzla      bounded, no failure to depth 12      12 s       40 s
+=======================  ===================  ===================================  =========  ==========
+
+The induction step of the cell manager was also run for each part alone,
+with every property and invariant assumed in the first cycle and the one
+part checked in the second (``GFT_STEP_CHECK`` set to the part's bit), by
+abc bmc3. The machine's load average was 10 to 110, and the limits are
+wall-clock times, so a part without an answer may have had only a fraction
+of that time on a processor.
+
+==================================================  ====================================
+Part checked in the step                            Result
+==================================================  ====================================
+``cell_conservation``, ``cell_handed_once``,        passed, 38 s to 65 s each
+``frame_returned_whole``,
+``frame_returned_in_time``, ``ram_no_collision``,
+``inv_fresh``
+``inv_timer``                                       passed, 96 s
+``inv_prefetch``                                    no answer in 600 s, also with only
+                                                    ``inv_fresh``, ``inv_prefetch`` and
+                                                    ``inv_list`` assumed
+``inv_census``                                      no answer in 434 s
+``inv_list``, ``inv_frames``, ``inv_counts``,       no answer in 150 s or less
+``inv_writers``, ``inv_pipeline``
+All parts at once (``cell_mgr_step``)               no answer in 22 minutes, and none
+                                                    with smtbmc bitwuzla in 15 minutes
+==================================================  ====================================
 
 Before ``vcd_sim`` was set, ``frer_cover`` was the longest job of
 continuous integration, at a little over 900 s of processor time. In a run
@@ -304,12 +436,19 @@ Known issues
 ------------
 
 * The cell manager has no unbounded proof, and its bounded proof does not
-  reach the free list (see Cell conservation).
-* The FRER proof is bounded at 19 cycles. A parked copy first passes at
-  step 18, so only the shortest parked pass is inside the bound.
-* The FRER harness keeps two frames in flight per path and ties off the
-  cut-through commit, so a parked copy given up by its context and a record
-  held aside for a cut-through commit are not proved.
+  reach the free list. The properties follow in one step from the
+  invariants, but the steps of ``inv_prefetch``, ``inv_list``,
+  ``inv_frames``, ``inv_counts``, ``inv_writers``, ``inv_pipeline`` and
+  ``inv_census`` had no answer (see Cell conservation and Results).
+* The FRER proof is bounded at 19 cycles. A parked copy is first given up
+  and first passes at step 17, so only the shortest of each is inside the
+  bound.
+* The FRER harness ties off the cut-through commit, so a record held aside
+  for a cut-through commit is not proved. It holds at most three frames per
+  path, and ``frer_records_released`` cannot tell the records of the oldest
+  and youngest of three frames apart.
 * Neither bounded proof reaches the diameter of its harness (see Proof
   depths), so neither says anything about a state farther from reset than
   its depth.
+* ``frer_bmc`` took 2,973 s of its hour on a machine with a load average of
+  40 to 110, so it can time out on a busier machine (see Results).

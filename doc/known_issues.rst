@@ -177,10 +177,9 @@ Open faults
 Verification gaps
 -----------------
 
-* The FRER proof of ``make formal`` keeps two frames in flight per path and
-  ties off the cut-through commit, so it never gives up a parked copy and
+* The FRER proof of ``make formal`` ties off the cut-through commit, so it
   never holds a record aside. Only the Murphi models and the simulations
-  reach these rules.
+  reach that rule.
 * The Murphi models of FRER recovery cut dimensions to finish within 300
   seconds. The message model has three records per context only with
   history 2. The pipeline model has one record per context besides the
@@ -242,8 +241,9 @@ Verification gaps
   and the held resend, which is the path a frame ended early takes
   (``make top TEST=swap_on_wire``).
 * The proofs of cell conservation and FRER recovery are bounded at 10 and
-  19 cycles, and induction with the cell manager's invariants did not
-  finish. Both depths fall far short of the longest shortest path from
+  19 cycles. Induction with the cell manager's invariants shows that the
+  properties follow in one step from the invariants, but the steps of seven
+  of the nine invariants had no answer. Both depths fall far short of the longest shortest path from
   reset in their harnesses, as the Proof depths section of Formal proofs
   shows, so no depth was found that covers every reachable state.
 
@@ -252,11 +252,6 @@ Verification gaps
   once. ``ct_latency`` removes each tag alone and ``ct_all_headers`` sends
   unedited copies, so the 937.5 ns of that case on the 16-port build comes
   from the budget, not from a test of the suite.
-* The FRER proof of ``make formal`` sends at most one header every two
-  cycles, while the header pipeline now sends them in consecutive cycles.
-  The pipeline model of ``make model`` and the ``frer`` unit test
-  (``case_back_to_back``) take them, and the ``fwd_pipe`` unit test checks
-  that their requests leave in consecutive cycles.
 * Aging at its fastest setting against cut-through headers staggered over
   32 cycles, the case that made the tables serve their work in every cycle
   without a lookup, is not driven by any test.

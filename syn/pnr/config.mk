@@ -21,6 +21,12 @@ export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 export MACRO_PLACE_HALO = 20 20
 endif
 
+# Give the packet memory's eight macros wider halos, because with 20 um the
+# macro placer left too few tracks between them and global routing failed
+ifeq ($(DESIGN_NAME),gft_pkt_mem)
+export MACRO_PLACE_HALO = 40 40
+endif
+
 # Floorplan
 export PLACE_DENSITY = 0.60
 CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))

@@ -860,13 +860,6 @@ laid out earlier in this release, smallest first.
      - 1.79 / 6.48
      - 0.25 / 0.18
      - Equal
-   * - ``make pnr U=gft_hdr_arb``
-     - 3,556
-     - yes
-     - 0
-     - 2.76 / 5.38
-     - 0.50 / 0.20
-     - Equal
    * - ``make pnr U=gft_mac_tx``
      - 3,797
      - yes
@@ -880,13 +873,6 @@ laid out earlier in this release, smallest first.
      - 0
      - 3.59 / 7.17
      - 0.33 / 0.20
-     - Equal
-   * - ``make pnr U=gft_cpu_port``
-     - 4,208
-     - yes
-     - 0
-     - 5.16 / 6.63
-     - 0.29 / 0.20
      - Equal
    * - ``make pnr U=gft_parser``
      - 4,708
@@ -915,13 +901,6 @@ laid out earlier in this release, smallest first.
      - 0
      - 1.16 / 5.66
      - 0.33 / 0.20
-     - Equal
-   * - ``make pnr U=gft_queue_mgr``
-     - 10,701, 8 macros
-     - yes
-     - 0
-     - 2.00 / 5.30
-     - 0.43 / 0.10
      - Equal
    * - ``make pnr U=gft_regs_port``
      - 11,716
@@ -975,13 +954,6 @@ were not proved, are no longer listed.
      - 5.17 / 6.67
      - 0.30 / 0.20
      - Equal, two steps
-   * - ``make pnr U=gft_pkt_mem``
-     - 6,759, 8 macros
-     - yes
-     - 0
-     - 2.28 / 6.23
-     - 0.17 / 0.18
-     - Equal
    * - ``make pnr U=gft_gcl_tracker``
      - 6,768
      - yes
@@ -1017,13 +989,6 @@ were not proved, are no longer listed.
      - 5.88 / 8.13
      - 0.24 / 0.20
      - Equal, two steps
-   * - ``make pnr U=gft_fdb``
-     - 14,545, 5 macros
-     - yes
-     - 0
-     - 1.75 / 6.35
-     - 0.26 / 0.08
-     - Equal
    * - ``make pnr U=gft_gcl_guard``
      - 14,575
      - yes
@@ -1038,13 +1003,6 @@ were not proved, are no longer listed.
      - 1.54 / 5.94
      - 0.24 / 0.17
      - Equal, two steps
-   * - ``make pnr U=gft_rmon``
-     - 29,458, 2 macros
-     - yes
-     - 0
-     - 3.65 / 7.31
-     - 0.30 / 0.17
-     - Equal
    * - ``make pnr U=gft_psfp_meter``
      - 31,373
      - yes
@@ -1095,6 +1053,70 @@ were not proved, are no longer listed.
      - 0.26 / 0.16
      - Equal
 
+The third table gives the units whose RTL changed after their layout above
+and that were laid out again from the RTL of commit ``ee6d437``, smallest
+first. Their earlier rows are removed. ``gft_pkt_mem`` was laid out with
+wider macro halos (40 um instead of 20 um), set for that unit alone in
+``syn/pnr/config.mk``, because with 20 um the macro placer reported about 88
+wires too many between the macros and global routing failed with
+congestion. ``gft_psfp`` and ``gft_classifier``, whose RTL also changed after
+their layouts in the second table, were not laid out again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 8 8 12 12 12
+
+   * - Command
+     - Cells
+     - Routed
+     - DRC
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Routed netlist
+   * - ``make pnr U=gft_hdr_arb``
+     - 2,743
+     - yes
+     - 0
+     - 3.24 / 5.58
+     - 0.58 / 0.22
+     - Equal, two steps
+   * - ``make pnr U=gft_cpu_port``
+     - 4,279
+     - yes
+     - 0
+     - 5.67 / 7.03
+     - 0.27 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_pkt_mem``
+     - 7,010, 8 macros
+     - yes
+     - 0
+     - 1.76 / 6.26
+     - 0.02 / 0.17
+     - Equal, two steps
+   * - ``make pnr U=gft_queue_mgr``
+     - 10,714, 8 macros
+     - yes
+     - 0
+     - 2.18 / 5.34
+     - 0.39 / 0.08
+     - Equal, two steps
+   * - ``make pnr U=gft_fdb``
+     - 18,814, 5 macros
+     - yes
+     - 0
+     - 2.11 / 6.61
+     - 0.23 / 0.13
+     - Equal, two steps
+   * - ``make pnr U=gft_rmon``
+     - 29,509, 2 macros
+     - yes
+     - 0
+     - 3.75 / 7.33
+     - 0.19 / 0.10
+     - Equal, two steps
+
+
 The stream filter's meter as pipelined in commit ``378cd65`` was laid out
 and checked the same way, with ``make pnr U=gft_psfp_meter`` on that
 commit. It has 34,462 cells, every net routed and no router violation,
@@ -1102,10 +1124,11 @@ setup slack of 2.64 ns (slow) and 5.35 ns (fast) and hold slack of 0.22 ns
 and 0.18 ns, and its routed netlist was proved equal in two steps.
 
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
-and synchronizer wrappers and the top) is thus laid out, 28 in the first
-table and 19 in the second, except ``gft_fwd_pipe``, which is taken as
-its submodules. Every layout meets all the criteria above, and every
-routed netlist of the second table was proved equal to its RTL. A
+and synchronizer wrappers and the top) is thus laid out, 25 in the first
+table, 16 in the second and 6 in the third, except ``gft_fwd_pipe``, which
+is taken as its submodules. Every layout meets all the criteria above, and
+every routed netlist of the second and third tables was proved equal to its
+RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns. A
 one-step check of the routed ``gft_cell_mgr`` had given no answer after
 11 minutes when it was stopped, and the two-step check then passed. Each
 layout took 2 to 20 minutes with two threads on the shared machine.
@@ -1293,6 +1316,13 @@ APB control outputs            11,305 clock edges judged, none unknown
 
 Two earlier runs of this release, on a netlist of an earlier design, also
 passed (266 checks, ended at cycle 18,120).
+
+Run without settings, ``make gls`` takes the default build, seed 1 and the
+test ``acceptance``, and reads ``build/syn/gft_switch.GftCfgDefault.v``,
+which only ``make synth`` of the same working copy writes. It fails at once
+when that file is missing. The RTL has changed since commit ``e46a9db``, and
+no netlist of the later RTL has been simulated, so the results above
+describe that commit only.
 
 The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.5 million
 cells, 1.9 times the default build's. At

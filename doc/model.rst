@@ -27,8 +27,8 @@ copy has already committed the number. A copy whose number is held by
 another record is its junior and has the role ``FrerParked``.
 
 A copy of a RECOVER stream that carries an R-tag is decided as follows,
-with d the signed 16-bit distance from R to its number, e the distance
-from the newest accepted number N, and H the stream's history length.
+with d the signed 16-bit distance from R to its number and H the stream's
+history length.
 
 =====================================================  ==================================
 Condition, first match wins                            Outcome
@@ -38,15 +38,18 @@ Two records hold the number, or one in state lost      ``DropFrerDuplicate``, di
 d from -(H-1) to 0 and its history bit set             ``DropFrerDuplicate``, discarded
 One record holds the number                            ``FrerParked``
 Take-any is set                                        ``FrerAccepted``
-e from H to 32767 (H or more past N)                   ``DropFrerRogue``, rogue
 d from 1 to 32767 (ahead of R)                         ``FrerAccepted``
 d from -(H-1) to 0                                     ``FrerAccepted``
 d from -32768 to -H                                    ``DropFrerRogue``, rogue
 =====================================================  ==================================
 
-The rule ahead is measured from N, which an accepted header moves forward
-at once, and not from R. R lags every copy that is still pending, so a
-distance from R would make the next good copies of a healthy path rogue.
+A number ahead of R is never rogue, however far ahead. Its commit moves
+the window there, and the numbers it leaves behind become rogue. The
+switch had a rule ahead measured from the newest accepted number N, by
+which a run of H - 1 numbers lost on both paths made every later number
+rogue until the reset timer ran. The C model of the testbench follows the
+rule of this table. The two Murphi models below were written for the rule
+ahead and still carry it, and they have not been run with this table.
 
 The end message of a copy with a role gives its verdict.
 

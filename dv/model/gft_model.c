@@ -207,7 +207,6 @@ typedef struct {
   int gen;
   int take_any;
   int rseq;
-  int newest;
   uint64_t hbits;
   uint64_t cnt[7];
   uint8_t delivered[65536];
@@ -1318,22 +1317,15 @@ static void expect_cpu(const inflight_t *fi, int trap, int optional) {
 /* ---------------------------------------------------------------- */
 /* FRER */
 
-/*
- * 0 new, 1 duplicate, 2 rogue. At the header a number the history length or
- * more ahead of the newest accepted number is rogue too; at a copy's end only
- * the window behind R counts.
- */
-static int frer_class_at(frer_t *F, int s, int header) {
+/* 0 new, 1 duplicate, 2 rogue. Only a number behind the window is rogue, however far ahead it is. */
+static int frer_class(frer_t *F, int s) {
   int L = F->hist_len;
   if (F->take_any) return 0;
   int d = (int16_t)(uint16_t)(s - F->rseq);
-  int e = (int16_t)(uint16_t)(s - F->newest);
-  if (d <= -L || (header && e >= L)) return 2;
+  if (d <= -L) return 2;
   if (d <= 0) return ((F->hbits >> (-d)) & 1) ? 1 : 0;
   return 0;
 }
-
-static int frer_class(frer_t *F, int s) { return frer_class_at(F, s, 0); }
 
 /*
  * Flag the records of numbers that a commit moving R from r to s counts
@@ -1565,7 +1557,7 @@ static void rx_header(inflight_t *fi) {
         F->gen = (F->gen + 1) & 0xffff;
       }
     } else if (F->mode == 3 && fi->has_rtag) {
-      int c = frer_class_at(F, fi->seq, 1);
+      int c = frer_class(F, fi->seq);
       if (c == 2) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_ROGUE;
@@ -1587,7 +1579,6 @@ static void rx_header(inflight_t *fi) {
       }
       fi->frer_role = n == 0 ? 1 : 2;
       fi->rec = rec_new(fi->stream, fi->seq, fi->id);
-      if (n == 0 && (F->take_any || (int16_t)(uint16_t)(fi->seq - F->newest) >= 0)) F->newest = fi->seq;
     }
   }
   /* a port in soft reset may still take an optional copy, so an empty mask is judged at the end */

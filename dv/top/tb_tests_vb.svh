@@ -86,27 +86,40 @@ task automatic rec_counters();
   apb_sync();
 endtask
 
-// A number at least the history length ahead of R is rogue, and so is one far behind
+// Only numbers behind the window are rogue: numbers at and far past the history length ahead
+// restart the window, and a number far behind, one half the sequence space away and a number
+// that the restart left behind are rogue
 task automatic t_frer_rogue_ahead();
-  int history;
+  int history, delivered;
+  int numbers[8];
   history = 4;
+  numbers = '{100, 100 + history, 100 + history - 1, 100 + history - 1 + 1000, 100 + history, 100 + history - 30000,
+              100 + history + 32767, 100 + history + 1};
   recover_setup(history);
   // take-any: 100 becomes R
-  rec_alone(PathA, 100);
+  rec_alone(PathA, numbers[0]);
   // exactly the history length ahead, then one less
-  rec_alone(PathA, 100 + history);
-  rec_alone(PathB, 100 + history - 1);
-  // far ahead, then the next number
-  rec_alone(PathA, 100 + history - 1 + 1000);
-  rec_alone(PathB, 100 + history);
+  rec_alone(PathA, numbers[1]);
+  rec_alone(PathB, numbers[2]);
+  // far ahead, then a number it left behind
+  rec_alone(PathA, numbers[3]);
+  rec_alone(PathB, numbers[4]);
   // far behind, and the numbers around the wrap of the sequence space
-  rec_alone(PathA, 100 + history - 30000);
-  rec_alone(PathA, 100 + history + 32767);
-  rec_alone(PathB, 100 + history + 1);
+  rec_alone(PathA, numbers[5]);
+  rec_alone(PathA, numbers[6]);
+  rec_alone(PathB, numbers[7]);
   drain(20000);
-  check(m_frer_counter(RecStream, GFT_FRER_CNT_ROGUE) == 4, $sformatf(
-        "the stimulus makes 4 rogue numbers in the model, seen %0d", m_frer_counter(RecStream, GFT_FRER_CNT_ROGUE)));
-  check(tx_frames[Eg] == 4, $sformatf("%0d of 4 numbers delivered", tx_frames[Eg]));
+  delivered = 0;
+  foreach (numbers[i]) begin
+    bit first;
+    first = 1'b1;
+    for (int j = 0; j < i; j++) if ((numbers[j] & 'hffff) == (numbers[i] & 'hffff)) first = 1'b0;
+    if (first) delivered += m_frer_delivered(RecStream, numbers[i] & 'hffff);
+  end
+  check(m_frer_counter(RecStream, GFT_FRER_CNT_ROGUE) == 3, $sformatf(
+        "the stimulus makes 3 rogue numbers in the model, seen %0d", m_frer_counter(RecStream, GFT_FRER_CNT_ROGUE)));
+  check(delivered == 5, $sformatf("the model delivers %0d numbers, 5 expected of the stimulus", delivered));
+  check(tx_frames[Eg] == delivered, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], delivered));
   rec_counters();
 endtask
 

@@ -65,6 +65,7 @@ task automatic run_test(input string name);
       if (!found) run_test_vc(name, found);
       if (!found) run_test_vd(name, found);
       if (!found) run_test_ve(name, found);
+      if (!found) run_test_vf(name, found);
       if (!found) run_test_cov(name, found);
       if (!found) run_test_faults(name, found);
       if (!found) run_test_sched(name, found);

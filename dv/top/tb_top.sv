@@ -475,6 +475,13 @@ module tb_top;
               tx_smd[gp] = d[31:24];
               mm_tx_start(gp, d[31:24], t_start, tx_sfd_ptp[gp]);
               if (d[31:24] != 8'hd5 && mm_smd_kind(d[31:24], smd_f) == 2) mm_c_start[gp] = c_start;
+            end else if (c == 4'hf && d == 32'hfefe_fefe) begin
+              // Error words in place of the delimiter end an mPacket or frame with no byte sent
+              tx_aborts[gp]++;
+              if (!tx_reset_window[gp]) early_end_at_delimiter(gp, t_start);
+              state = 0;
+              gap_bytes = 0;
+              seen_frame = 1'b0;
             end else frame_error($sformatf("preamble word %08h ctrl %01h", d, c));
           end
           2: begin
@@ -806,6 +813,7 @@ module tb_top;
   `include "tb_tests_vc.svh"
   `include "tb_tests_vd.svh"
   `include "tb_tests_ve.svh"
+  `include "tb_tests_vf.svh"
   `include "tb_tests_cov.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_sched.svh"

@@ -277,7 +277,8 @@ DPI long long mm_log_end(int p, int i) { return mm[p].log_end[i]; }
 
 /*
  * The mPacket on the wire of port p ended early with Error words. Its frame
- * is abandoned and will be sent again whole with a new frame number.
+ * will be sent again whole with a new frame number. A cut first mPacket has
+ * used its number.
  */
 DPI int mm_tx_abort(int p) {
   mm_port_t *m = &mm[p];
@@ -289,7 +290,8 @@ DPI int mm_tx_abort(int p) {
     }
     m->last_f = f;
   }
-  if (m->open || kind == 2) {
+  /* a frame counts as abandoned only once its first mPacket was sent whole */
+  if (m->open) {
     m->cnt[MmAbandoned]++;
     printf("mms: port %d frame %d ended early after %d bytes in %d fragments\n", p, f, m->len + m->pkt_len, m->nfrag);
   }

@@ -259,14 +259,22 @@ function automatic void early_end(input int p, input longint t_start);
   tx_early_starts[p].push_back(t_start);
   if (tx_smd[p] != 8'hd5) begin
     int f, kind;
+    longint abandoned;
     kind = mm_smd_kind(tx_smd[p], f);
-    // the looped port sees a bad mPacket; whether a frame cut on the wire counts as abandoned is
-    // not given, so that count is no longer compared
+    // the looped port sees a bad mPacket, and the frame counts as abandoned when its first
+    // mPacket was sent whole
     for (int q = 0; q < NP; q++) if (rx_loop[q] == p) m_mm_rx(q, kind, f, mm_pkt_frag(p), 2);
-    m_vb_stat_unknown(p, GFT_STAT_MM_TX_ABANDONED);
+    abandoned = mm_count(p, 3);
     check(mm_tx_abort(p) == 0, $sformatf("port %0d mPacket ended early at %0d ns", p, t_start));
+    m_vb_stat_add(p, GFT_STAT_MM_TX_ABANDONED, mm_count(p, 3) - abandoned);
     loop_abandoned(p);
   end else check(m_tx_early_end(p, t_start) == 0, $sformatf("port %0d frame ended early at %0d ns", p, t_start));
+endfunction
+
+// Error words in place of the delimiter on port p: no byte left and no frame number was used
+function automatic void early_end_at_delimiter(input int p, input longint t_start);
+  tx_early_ends[p]++;
+  tx_early_starts[p].push_back(t_start);
 endfunction
 
 // A preempted frame handed to the looped port at its first fragment was abandoned, so the looped

@@ -302,9 +302,9 @@ task automatic t_pe_close_rate(input int ppb);
   check(mm_errors() == 0, "mPacket checks");
 endtask
 
-// An extension just below the cycle time: the commit's change time falls 2.5 us into an old
-// cycle, so that cycle never starts and the closed end of the previous one is held until the
-// change time. The gate state, strict gates and every frame follow the model.
+// An extension just below the new list's cycle time of 6 us: the change time falls 2.5 us into
+// an old cycle, so that cycle never starts and the closed end of the previous one is held until
+// the change time. The gate state, strict gates and every frame follow the model.
 task automatic t_gate_ext(input bit below);
   localparam longint Cycle = 10000;
   longint s0, change, ext;
@@ -317,7 +317,7 @@ task automatic t_gate_ext(input bit below);
   gate_setup();
   m_strict_gates(1);
   mask = (1 << NC) - 1;
-  ext = below ? Cycle - 1 : Cycle;
+  ext = below ? 6000 - 1 : Cycle;
 
   // old list: every class for 5 us, then all but class 0
   gcl_write(Eg, 0, mask, 5000, OpSet);

@@ -431,3 +431,115 @@ design note before its RTL was written.
      - The text gives 6 to 8 cycles and the measured offsets with their
        make target.
      - ``make top TEST=ct_latency`` on the three builds.
+
+Shared delay-line RAM review
+----------------------------
+
+The move of the cut-through delay lines from flops per context into one
+two-port RAM of 64 rows, with one read address for every line, was reviewed
+from the specification and the design note before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Resolution
+     - Test
+   * - DLR-01
+     - High
+     - A change of ``CT_DELAY`` taken one cycle early re-reads the last word
+       of the line that went quiet last (2 to 64) or skips it (64 to 2).
+       Taken in the cycle in which a frame's first word enters its line, the
+       copy is armed with one delay and its words leave with the other, so
+       it overruns or underruns.
+     - Open. The change must be taken only after 64 cycles without a word
+       in any line, and a first word must block it in its own cycle.
+     - ``make top TEST=ct_delay_change_edge``, and the ``ct_delay`` unit
+       test with the last word 62 to 65 cycles before the change.
+   * - DLR-02
+     - Medium
+     - With one delay for every line, a new ``CT_DELAY`` waits without bound
+       while any express port receives at line rate, and ``SW_FWD`` reads
+       back the written value, so software cannot tell the delay in use.
+     - Open. Either the per-line rule is kept or Delay line, ``ct_config``
+       and a read-only delay in use are changed together.
+     - None until the rule is settled. The tests that write ``CT_DELAY`` do
+       so with every port idle.
+   * - DLR-03
+     - Low
+     - The RAM is missing from RAM access budget.
+     - Open.
+     - None.
+   * - DLR-04
+     - Low
+     - The RAM read must go straight into a flop at about 5 ns clock to
+       output.
+     - Open.
+     - Timing report of the whole switch.
+   * - DLR-05
+     - Medium
+     - The column of a port in soft reset is written by every other port's
+       row write, so it must be forced empty while the port is held, and the
+       64-cycle gate after ``rst_n`` must count from the release.
+     - Open.
+     - ``make top TEST=ct_reset_port``, ``cov_ct_merge`` and
+       ``cov_reset_core``.
+
+FRER records module review
+--------------------------
+
+The move of the pending records, the places aside, the wait timers and the
+record lookups of ``gft_frer`` into a module of their own, with no change at
+FRER's ports, was reviewed from the specification and the design note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Resolution
+     - Test
+   * - FRM-01
+     - Medium
+     - The note gives six places aside per express context, and FRER and
+       cut-through gives two, after which a third kept record stays in the
+       ring and a header that comes to it is discarded. Three failing
+       stored frames of port 0 within 289 cycles, each cut through, and
+       three short frames behind them tell the two apart in
+       ``DropFrerDuplicate`` of port 0.
+     - Open. The reference model has no limit on places aside.
+     - ``make top TEST=frer_ct_three_kept``.
+   * - FRM-02
+     - High
+     - A lookup that misses the places aside accepts the other path's copy
+       of a number whose record waits for a cut-through commit, so the
+       number leaves twice.
+     - Open.
+     - ``make top TEST=frer_ct_longest``, ``frer_ct_two_kept``,
+       ``frer_ct_three_kept`` and ``frer_ct_wait_end``.
+   * - FRM-03
+     - High
+     - A match registered at the module boundary lets the second of two
+       headers of one stream in consecutive cycles miss the first's record,
+       so both copies are accepted.
+     - Open.
+     - ``make top TEST=frer_recover_zero``, ``ct_all_headers`` and the
+       ``frer`` unit test.
+   * - FRM-04
+     - Medium
+     - The end pointers of a context, moved across the boundary, must still
+       give up a waiting parked copy when the second frame behind it starts.
+     - Open.
+     - ``make top TEST=frer_given_up`` and ``frer_three_frames``.
+   * - FRM-05
+     - Medium
+     - A soft reset of the ingress port while its record waits aside must
+       stomp the copy and release the record at the end of its wait, so the
+       other path's parked copy passes.
+     - Open.
+     - Not yet written.

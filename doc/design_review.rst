@@ -543,3 +543,58 @@ FRER's ports, was reviewed from the specification and the design note.
        other path's parked copy passes.
      - Open.
      - Not yet written.
+
+Preemptable read-ahead review
+-----------------------------
+
+The read-ahead of the preemptable head by the preemptable reader, with the
+express projection moved one wheel turn while a preemptable read-ahead
+request waits, was reviewed from the specification and the design note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Resolution
+     - Test
+   * - PRA-01
+     - High
+     - On the 16-port build an express frame whose gate opens at T, with a
+       preemptable frame read ahead behind its closed gate, is projected
+       587.5 ns out, so it can start after T + 400 ns on an otherwise idle
+       port, against the second check of Guard band.
+     - Open.
+     - ``make top TEST=pe_ahead_express_open`` on the default and large
+       builds.
+   * - PRA-02
+     - High
+     - A frame held for resend must be the one read ahead. A pick of the
+       held frame while the reader holds the queue head's first beat would
+       send the wrong bytes.
+     - Open.
+     - ``make top TEST=pe_resume_fit``, ``pe_reset_resend``,
+       ``pe_swap_on_wire`` and ``pe_swap_suspended``.
+   * - PRA-03
+     - Medium
+     - ``PREEMPT_EN`` cleared while the preemptable reader holds a head
+       ahead must end the read-ahead, and the frame must leave as an
+       express frame with its own bytes.
+     - Open.
+     - Not yet written.
+   * - PRA-04
+     - Low
+     - A read-ahead under hold must not lead to a preemptable pick before
+       the release.
+     - Open.
+     - ``make top TEST=pe_hold_release``.
+   * - PRA-05
+     - Medium
+     - Both read-aheads and the frame on the wire share one read slot per
+       bank in each 32-cycle wheel, which must not underrun the frame on the
+       wire.
+     - Open.
+     - ``make top TEST=line_rate_b2b CFG=GftCfgLarge`` and
+       ``pe_line_rate``.

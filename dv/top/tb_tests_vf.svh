@@ -9,6 +9,7 @@ task automatic run_test_vf(input string name, output bit known);
     "pe_close_entered": t_pe_close_entered();
     "pe_close_first_pick": t_pe_close_first_pick();
     "pe_swap_behind_express": t_pe_swap_behind_express();
+    "pe_ahead_express_open": t_pe_ahead_express_open();
     "gate_handback_resend": t_gate_handback_resend();
     "frer_ct_three_kept": t_frer_ct_three_kept();
     "frer_ct_wait_end": t_frer_ct_wait_end();
@@ -210,6 +211,56 @@ task automatic t_pe_swap_behind_express();
   end
   check(ve_late_words == 0, $sformatf("%0d preemptable words left under a closed gate, the first at %0d ns",
                                       ve_late_words, ve_late_first));
+  check(tx_frames[PeFar] == far, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], far));
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A 1,500-byte preemptable class 0 frame waits behind its closed gate while a 200-byte express
+// frame waits for its own gate, which opens at T. The port sends nothing else, so the express
+// frame is the head of the highest class with a frame on an idle port and must start within
+// 400 ns of T (plus the 25 ns margin). T moves by 7 ns a round over the clock phase.
+task automatic t_pe_ahead_express_open();
+  localparam int Rounds = 8;
+  localparam int Shut = 14000;
+  longint to_tx, to_far, worst;
+  int unsigned mask, top;
+  int far;
+  pe_setup(64, to_tx, to_far);
+  m_strict_gates(1);
+  mask = (1 << NC) - 1;
+  top = 1 << (NC - 1);
+  far = 0;
+  worst = 0;
+  for (int r = 0; r < Rounds; r++) begin
+    longint t_open, t_sfd;
+    int unsigned e, ns;
+    bit err;
+    int logged;
+    ve_all_open(PeTx);
+    logged = tx_log_len[PeTx].size();
+
+    // both classes shut, then the express class open, then every class
+    gcl_write(PeTx, 0, mask & ~1 & ~top, Shut + 7 * r, OpSet);
+    gcl_write(PeTx, -1, mask & ~1, 20000, OpSet);
+    gcl_write(PeTx, -1, mask, 20000, OpSet);
+    apb_sync();
+    gcl_commit(PeTx, 3, longint'(ptp_ns) + 3000, Shut + 7 * r + 40000, 0);
+    gcl_wait_swap(PeTx);
+    e = GFT_GATE_BASE(PeTx);
+    rd_raw(e + GFT_GCL_SWAP_NS, ns, err);
+    t_open = longint'(ns) + Shut + 7 * r;
+    send(0, frame(to_tx, mac('h0200, 'h0000_fc20 + r), vtag(0, 2), -1, 1500));
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fc40 + r), vtag(7, 2), -1, 200));
+    far += 2;
+    drain(60000);
+    wait_log(PeTx, logged, 196, t_sfd);
+    if (t_sfd - 64 - t_open > worst) worst = t_sfd - 64 - t_open;
+    $display("tb_top: pe_ahead_express_open round %0d: express gate opens at %0d ns, Start %0d ns later", r, t_open,
+             t_sfd - 64 - t_open);
+    check(t_sfd - 64 >= t_open && t_sfd - 64 <= t_open + 425 + 13, $sformatf(
+          "round %0d: the express frame starts %0d ns after its gate opens, within 400 ns", r, t_sfd - 64 - t_open));
+  end
+  $display("tb_top: pe_ahead_express_open: latest Start %0d ns after the express gate opened", worst);
   check(tx_frames[PeFar] == far, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], far));
   check(mm_errors() == 0, "mPacket checks");
 endtask

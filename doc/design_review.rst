@@ -583,7 +583,7 @@ request waits, was reviewed from the specification and the design note.
        ahead must end the read-ahead, and the frame must leave as an
        express frame with its own bytes.
      - Open.
-     - Not yet written.
+     - ``make top TEST=pe_preempt_off_ahead``.
    * - PRA-04
      - Low
      - A read-ahead under hold must not lead to a preemptable pick before

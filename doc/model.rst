@@ -369,46 +369,90 @@ frames. Preemptable mPackets are checked by a watcher of their own, which
 fails any word of an mPacket (Start, delimiter, data or Error) sent while
 its class's gate is closed.
 
-========================  =======  ==============================================================
-Test                      Build    What it shows
-========================  =======  ==============================================================
-``gate_late_pick``        Default  Back-to-back 1,522-byte frames, and a swap resolved 2.5 to 12 us
-                                   ahead that closes their class near the end of the frame on the
-                                   wire. The frame picked behind it sends no word after the close
-                                   and leaves whole in a later window.
-``gate_late_pick_idle``   Default  A lone frame on an idle port, with the commit written 450 to
-                                   750 ns before a change time just ahead of its predicted Start
-                                   word, so that the swap can resolve after the pick.
-``pe_late_continuation``  Default  A preemptable frame split by an express frame, and a swap that
-                                   closes its class while the continuation waits or just after the
-                                   express frame. No Start, delimiter or Error word after the close.
-``pe_close_fast_rate``    Default  The time base 1,000 ppm fast, windows cut in 25 ns steps so that
-                                   the continuation after an express frame ends near the close.
-``pe_close_slow_rate``    Default  The same 1,000 ppm slow.
-``gate_ext_below_cycle``  Default  An extension of the cycle time less 1 ns: the old cycle in which
-                                   the change time falls never starts, the gate state follows the
-                                   model, and every frame leaves.
-``gate_ext_at_cycle``     Default  A commit with an extension equal to the cycle time, and 1 ns
-                                   more, ends with PSLVERR, nothing is pending and the old list
-                                   runs on.
-``frer_ct_two_kept``      Default, Two truncated stored frames of one port within the cut-through
-                          Large    commit wait, each with a good cut-through copy on its own port,
-                                   CT_DELAY at 64 and both tags removed, then three short frames.
-                                   The other path's copies come later. Every number leaves once.
-``frer_ct_longest``       Large    A truncated stored frame on the longest cut-through path
-                                   (CT_DELAY at 64, VLAN tag and R-tag removed), with the other
-                                   path's copy during the wait or after it.
-``cpu_short_once``        Default  Injected frames under 60 bytes count once, in ``DropShort`` of
-                                   the CPU port, and not in ``RX_RUNT`` or ``DropRxError``.
-``reset_from_zero``       Default  Both resets low from time zero with the clocks running, so they
-                                   never fall. The first table access after the bridge's eight
-                                   cycles completes and reads ``BUSY``, a table command then ends
-                                   with PSLVERR, and the switch forwards once the tables clear.
-``cov_reset_idle``        Default  ``presetn`` and then ``rst_n`` asserted with no frame moving,
-                                   for the reset cover crosses.
-========================  =======  ==============================================================
+========================  ========  ==============================================================
+Test                      Build     What it shows
+========================  ========  ==============================================================
+``gate_late_pick``        Default   Back-to-back 1,522-byte frames, and a swap resolved 2.5 to 12 us
+                                    ahead that closes their class near the end of the frame on the
+                                    wire. The frame picked behind it sends no word after the close
+                                    and leaves whole in a later window.
+``gate_late_pick_idle``   Default   A lone frame on an idle port, with the commit written 450 to
+                                    750 ns before a change time just ahead of its predicted Start
+                                    word, so that the swap can resolve after the pick.
+``pe_late_continuation``  Default   A preemptable frame split by an express frame, and a swap that
+                                    closes its class while the continuation waits or just after the
+                                    express frame. No Start, delimiter or Error word after the close.
+``pe_close_fast_rate``    Default   The time base 1,000 ppm fast, windows cut in 25 ns steps so that
+                                    the continuation after an express frame ends near the close.
+``pe_close_slow_rate``    Default   The same 1,000 ppm slow.
+``gate_ext_below_cycle``  Default   An extension of the new cycle time less 1 ns: the old cycle
+                                    in which the change time falls never starts, the gate state
+                                    follows the model, and every frame leaves.
+``gate_ext_at_cycle``     Default   A commit with an extension equal to the cycle time, and 1 ns
+                                    more, ends with PSLVERR, nothing is pending and the old list
+                                    runs on.
+``frer_ct_two_kept``      Default,  Two truncated stored frames of one port within the cut-through
+                          Large     commit wait, each with a good cut-through copy on its own port,
+                                    CT_DELAY at 64 and both tags removed, then three short frames.
+                                    The other path's copies come later. Every number leaves once.
+``frer_ct_longest``       Large     A truncated stored frame on the longest cut-through path
+                                    (CT_DELAY at 64, VLAN tag and R-tag removed), with the other
+                                    path's copy during the wait or after it.
+``cpu_short_once``        Default   Injected frames under 60 bytes count once, in ``DropShort`` of
+                                    the CPU port, and not in ``RX_RUNT`` or ``DropRxError``.
+``reset_from_zero``       Default   Both resets low from time zero with the clocks running, so they
+                                    never fall. The first table access after the bridge's eight
+                                    cycles completes and reads ``BUSY``, a table command then ends
+                                    with PSLVERR, and the switch forwards once the tables clear.
+``cov_reset_idle``        Default   ``presetn`` and then ``rst_n`` asserted with no frame moving,
+                                    for the reset cover crosses.
+========================  ========  ==============================================================
 
 ``frer_recover_skew`` and ``gate_timing`` also run on the small and large
 builds. The skew of ``frer_recover_skew`` is the build's history less one
 frame, and ``gate_timing`` fills the build's list depth with 500 ns entries
 and two 5 us windows, comparing only the gate bits of the build's classes.
+
+Top-level tests of late closes, kept records, aging and runts
+-------------------------------------------------------------
+
+These tests follow the same rules as those above. The preemptable watcher
+covers every round of the merge sublayer tests, and their expected frames,
+frame numbers and counts come from the reference model and the mPacket
+monitor. A frame ended by Error words in place of its delimiter has used no
+frame number, and a frame cut on the wire counts as abandoned only when its
+first mPacket was sent whole.
+
+============================  ========  ==========================================================
+Test                          Build     What it shows
+============================  ========  ==========================================================
+``pe_close_entered``          Default,  A continuation read into the merge sublayer but not yet
+                              Large     on the wire when a swap closes its class, behind an express
+                                        frame. No preemptable word after the close.
+``pe_close_first_pick``       Default,  A lone preemptable frame picked just before a swap that
+                              Large     closes its class near its Start. No word after the close,
+                                        and the resend within the idle-port lead.
+``pe_swap_behind_express``    Default   A preemptable frame picked behind an express frame, its
+                                        class closed around the express frame's end.
+``pe_ahead_express_open``     Default,  An express frame on an otherwise idle port starts within
+                              Large     400 ns of its gate opening while a preemptable frame waits
+                                        behind its closed gate.
+``pe_preempt_off_ahead``      Default   ``PREEMPT_EN`` cleared while a preemptable frame waits for
+                                        its gate. Every frame whole, once.
+``gate_handback_resend``      Default   A frame handed back at its Start by a late swap is read
+                                        again and sent first in its class when the port is free.
+``frer_ct_three_kept``        Default   Three failing stored frames of one port within the
+                                        cut-through commit wait, each cut through. Every number once.
+``frer_ct_wait_end``          Large     The 16 commits of every port at once on the longest path,
+                                        with the other path's copy parked behind each.
+``ct_latency_all_ports``      Large     Both tags removed with every header in one cycle, against
+                                        S + 20 and 962.5 ns.
+``ct_delay_change_edge``      Default   ``CT_DELAY`` changed at the first word of a frame. Each copy
+                                        with the old or the new delay, none stomped or underrun.
+``fdb_age_ct_headers``        Default   Aging at its fastest setting against cut-through headers
+                                        spread over 32 cycles.
+``rx_runt_behind``            Default   Runts at the minimum gap behind good frames.
+``pe_rx_orphan_after_error``  Default   A short continuation with no reassembly open right behind a
+                                        frame that closed on an error.
+============================  ========  ==========================================================
+

@@ -10,6 +10,7 @@ task automatic run_test_vf(input string name, output bit known);
     "pe_close_first_pick": t_pe_close_first_pick();
     "pe_swap_behind_express": t_pe_swap_behind_express();
     "pe_ahead_express_open": t_pe_ahead_express_open();
+    "pe_preempt_off_ahead": t_pe_preempt_off_ahead();
     "gate_handback_resend": t_gate_handback_resend();
     "frer_ct_three_kept": t_frer_ct_three_kept();
     "frer_ct_wait_end": t_frer_ct_wait_end();
@@ -262,6 +263,68 @@ task automatic t_pe_ahead_express_open();
   end
   $display("tb_top: pe_ahead_express_open: latest Start %0d ns after the express gate opened", worst);
   check(tx_frames[PeFar] == far, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], far));
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A 1,500-byte class 0 frame waits behind its closed gate on the preempting port, so the
+// preemptable context can hold its head, and PREEMPT_EN is cleared from 3 us to 100 ns before
+// class 0 opens. A frame picked after the write is an express frame. Every frame must leave
+// whole once, within its gate, and reach the far port, and frames split by an express frame
+// must pass again once PREEMPT_EN is set back.
+task automatic t_pe_preempt_off_ahead();
+  localparam int Shut = 24000;
+  int ahead_of_open[4] = '{3000, 1000, 300, 100};
+  longint to_tx, to_far;
+  int unsigned mask, e, ns;
+  bit err;
+  int far;
+  pe_setup(64, to_tx, to_far);
+  m_strict_gates(1);
+  ve_watch_port = PeTx;
+  ve_watch_class = 0;
+  mask = (1 << NC) - 1;
+  far = 0;
+  foreach (ahead_of_open[r]) begin
+    longint t_open;
+    int logged;
+    ve_all_open(PeTx);
+    logged = tx_log_len[PeTx].size();
+
+    // class 0 shut, then every class open
+    gcl_write(PeTx, 0, mask & ~1, Shut, OpSet);
+    gcl_write(PeTx, -1, mask, 20000, OpSet);
+    apb_sync();
+    gcl_commit(PeTx, 2, longint'(ptp_ns) + 3000, Shut + 20000, 0);
+    gcl_wait_swap(PeTx);
+    e = GFT_GATE_BASE(PeTx);
+    rd_raw(e + GFT_GCL_SWAP_NS, ns, err);
+    t_open = longint'(ns) + Shut;
+    send(0, frame(to_tx, mac('h0200, 'h0000_fc60 + r), vtag(0, 2), -1, 1500));
+    far++;
+
+    // preemption off shortly before class 0 opens
+    wait_ptp(t_open - ahead_of_open[r]);
+    wr(GFT_PORT_BASE(PeTx) + GFT_PORT_PREEMPT, 1 << (NC - 1));
+    apb_sync();
+    drain(60000);
+    for (int i = logged; i < tx_log_len[PeTx].size(); i++)
+      $display("tb_top: pe_preempt_off_ahead round %0d: %0d bytes at %0d ns, class 0 opened at %0d ns", r,
+               tx_log_len[PeTx][i], tx_log_sfd[PeTx][i], t_open);
+
+    // preemption back on, and a frame split by an express frame
+    preempt_cfg(PeTx, 1 << (NC - 1), 64);
+    apb_sync();
+    send(0, frame(to_tx, mac('h0200, 'h0000_fc80 + r), vtag(0, 2), -1, 1522));
+    wait_on_wire(PeTx);
+    idle(60);
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fca0 + r), vtag(7, 2), -1, 100));
+    far += 2;
+    drain(40000);
+  end
+  $display("tb_top: pe_preempt_off_ahead: %0d frames preempted", mm_count(PeTx, 2));
+  check(ve_late_words == 0, $sformatf("%0d preemptable words under a closed gate", ve_late_words));
+  check(tx_frames[PeFar] == far, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], far));
+  check(mm_count(PeTx, 2) >= 1, "a frame was preempted after PREEMPT_EN was set back");
   check(mm_errors() == 0, "mPacket checks");
 endtask
 

@@ -443,6 +443,9 @@ Test                          Build     What it shows
                                         again and sent first in its class when the port is free.
 ``frer_ct_three_kept``        Default   Three failing stored frames of one port within the
                                         cut-through commit wait, each cut through. Every number once.
+``frer_ct_bad_aside``         Default   Three, then six, failing frames of one port whose records
+                                        wait the whole commit wait, then four good frames. It
+                                        passes with six places aside per express context.
 ``frer_ct_wait_end``          Large     The 16 commits of every port at once on the longest path,
                                         with the other path's copy parked behind each.
 ``ct_latency_all_ports``      Large     Both tags removed with every header in one cycle, against

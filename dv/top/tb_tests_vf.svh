@@ -14,6 +14,7 @@ task automatic run_test_vf(input string name, output bit known);
     "gate_handback_resend": t_gate_handback_resend();
     "frer_ct_three_kept": t_frer_ct_three_kept();
     "frer_ct_wait_end": t_frer_ct_wait_end();
+    "frer_ct_bad_aside": t_frer_ct_bad_aside();
     "ct_latency_all_ports": t_ct_latency_all_ports();
     "ct_delay_change_edge": t_ct_delay_change_edge();
     "fdb_age_ct_headers": t_fdb_age_ct_headers();
@@ -496,16 +497,70 @@ task automatic t_frer_ct_three_kept();
   apb_sync();
 endtask
 
+// A RECOVER stream cuts through from CtIn to the idle CtOut. Three, then six, 64-byte frames of
+// it with a bad FCS come back to back on CtIn, so each cut-through copy is stomped, no commit
+// comes and each record waits the whole commit wait. Four good frames follow at the minimum
+// gap, within that wait, and the other path brings every number after the waits have run out.
+// The good numbers must leave once, from CtIn, and the bad ones once from the other path.
+task automatic t_frer_ct_bad_aside();
+  localparam int Stream = 28;
+  localparam int PathOther = 1;
+  int bad_runs[2] = '{3, 6};
+  longint dmac;
+  longint counters[7];
+  int first, sent;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d850);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  first = 600;
+  sent = 0;
+  foreach (bad_runs[r]) begin
+    int ids[$];
+    longint t0;
+    ids.delete();
+    for (int k = 0; k < bad_runs[r] + 4; k++)
+      ids.push_back(frame(dmac, mac('h0200, 'h0000_d85f), vtag(7, 1), first + k, 64));
+    apb_sync();
+    t0 = cyc + 20;
+    for (int k = 0; k < bad_runs[r] + 4; k++) begin
+      if (k < bad_runs[r]) begin
+        int bad;
+        bad = m_frame_copy(ids[k]);
+        m_frame_bad_fcs(bad);
+        send(CtIn, bad, 0, t0);
+      end else send(CtIn, ids[k], 0, t0);
+    end
+    for (int k = 0; k < bad_runs[r] + 4; k++) send(PathOther, ids[k], 0, t0 + 1500);
+    drain(30000);
+    for (int k = 0; k < bad_runs[r] + 4; k++)
+      check(m_frer_delivered(Stream, first + k) == 1, $sformatf("the model delivers %0d %0d times, once expected",
+                                                                first + k, m_frer_delivered(Stream, first + k)));
+    sent += bad_runs[r] + 4;
+    $display("tb_top: frer_ct_bad_aside: %0d bad frames and 4 good ones, %0d frames in all left port %0d",
+             bad_runs[r], tx_frames[CtOut], CtOut);
+    first += 20;
+  end
+  frer_stats(Stream, counters);
+  check(counters[0] == sent, $sformatf("FRER passed %0d of %0d numbers", counters[0], sent));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
 // Every port sends a 1,000-byte frame of its own RECOVER stream in the same cycle to the next
 // port, with CT_DELAY at 64 and both tags removed, and every stored frame is truncated by a
 // port limit of 3 cells while its cut-through copy leaves good. The 16 commits then queue
 // together behind the headers of the frames that follow. Right behind its long frame, port
 // p + N/2 sends the other path's 64-byte copy of port p's number, which is parked while the
-// record waits. A cut-through commit after the wait would pass that copy too. Every number must
-// leave exactly once.
+// record waits, and five short frames of every port follow, whose headers FRER serves ahead of
+// the commits. A cut-through commit after the wait would pass the parked copy too. Every number
+// must leave exactly once.
 task automatic t_frer_ct_wait_end();
   localparam int Rounds = 3;
-  longint dmac[NP];
+  longint dmac[NP], sink;
   longint counters[7];
   longint truncated;
   int first_stream;
@@ -513,6 +568,9 @@ task automatic t_frer_ct_wait_end();
   first_stream = CFG.num_streams > 2 * NP ? CFG.num_streams - NP : 0;
   bring_up();
   basic_setup();
+  // a static entry with no port, so the short frames are dropped at their headers and hold no cells
+  sink = mac('h0200, 'h0000_d980);
+  fdb_add(sink, 1, 0, 1'b1);
   for (int p = 0; p < NP; p++) begin
     dmac[p] = mac('h0200, 'h0000_d900 + p);
     fdb_add(dmac[p], 1, 1 << ((p + 1) % NP), 1'b1);
@@ -532,6 +590,8 @@ task automatic t_frer_ct_wait_end();
       send(p, frame(dmac[p], mac('h0200, 'h0000_d9f0 + p), vtag(7, 1), 700 + round, 1000), 0, start);
       // the other path of stream q, behind port p's own long frame
       send(p, frame(dmac[q], mac('h0200, 'h0000_d9f0 + q), vtag(7, 1), 700 + round, 64), 0, start);
+      // headers of every port through the wait, which FRER serves ahead of the commits
+      for (int k = 0; k < 5; k++) send(p, frame(sink, mac('h0300, 'h0000_d9e0 + p), -1, -1, 64), 0, start);
     end
     drain(40000);
     for (int p = 0; p < NP; p++) begin
@@ -543,7 +603,18 @@ task automatic t_frer_ct_wait_end();
       check(tx_log_len[d].size() == logged[d] + 1, $sformatf("round %0d: %0d copies of port %0d's number left port %0d, one expected",
                                                             round, tx_log_len[d].size() - logged[d], p, d));
     end
-    $display("tb_top: frer_ct_wait_end round %0d: every port sent its number and the other path of another", round);
+    begin
+      longint latest;
+      latest = 0;
+      // the long frame ended one 64-byte frame and its gap before the port's last end
+      for (int p = 0; p < NP; p++) begin
+        longint after_end;
+        after_end = (tx_last_ptp[(p + 1) % NP] - (rx_end_ptp[p] - (64 + 20) * 8)) * 10 / 125;
+        if (after_end > latest) latest = after_end;
+      end
+      $display("tb_top: frer_ct_wait_end round %0d: the last good copy ended %0d cycles after its stored frame, wait 289",
+               round, latest);
+    end
   end
   for (int p = 0; p < NP; p++) begin
     read_raw_counter(p, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);

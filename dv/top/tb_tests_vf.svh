@@ -144,14 +144,18 @@ task automatic t_pe_close_first_pick();
 endtask
 
 // A 1,522-byte express frame is on the wire and a 300-byte preemptable frame is picked behind
-// it, so its first mPacket waits in the merge sublayer. A commit 4, 1.6 or 0.7 us ahead closes
-// class 0 for 5 us from 300 ns before the express frame's last byte to 500 ns after it. No word of the
+// it, so its first mPacket waits in the merge sublayer. A commit 0.7 to 4 us ahead closes class 0
+// for 5 us from 300 ns before the express frame's last byte to 500 ns after it. No word of the
 // preemptable frame may leave under the closed gate, and it must reach the far port whole once,
 // after class 0 opens, with the frame number after the last one sent.
 task automatic t_pe_swap_behind_express();
   localparam int Closed = 5000;
-  int offsets[7] = '{-300, -100, 0, 60, 100, 250, 500};
-  int leads[3] = '{4000, 1600, 700};
+  // GCL_COMMIT written this long before the change time, which falls this long after the express
+  // frame's last byte; a write takes about 500 ns to land, and the frame is picked up to 675 ns
+  // ahead of its Start
+  int leads[19] = '{4000, 4000, 4000, 1600, 700, 700, 700, 1050, 1050, 1050, 1000, 1000, 1000, 950, 950, 950, 900,
+                    900, 900};
+  int offsets[19] = '{-300, 0, 500, 100, 0, 100, 250, 0, 100, 200, 0, 100, 200, 0, 100, 200, 0, 100, 200};
   longint to_tx, to_far;
   int far;
   pe_setup(64, to_tx, to_far);
@@ -159,7 +163,7 @@ task automatic t_pe_swap_behind_express();
   ve_watch_port = PeTx;
   ve_watch_class = 0;
   far = 0;
-  for (int r = 0; r < 21; r++) begin
+  foreach (leads[r]) begin
     longint express_end, close, opens;
     int logged, ended0, waited, received;
     int unsigned e, ns;
@@ -182,7 +186,7 @@ task automatic t_pe_swap_behind_express();
     send(0, frame(to_tx, mac('h0200, 'h0000_fb40 + r), vtag(0, 2), -1, 300));
     far += 2;
     ve_close_list(PeTx, Closed);
-    close = express_end + offsets[r % 7];
+    close = express_end + offsets[r];
 
     // every commit register but the commit itself now
     e = GFT_GATE_BASE(PeTx);
@@ -193,7 +197,7 @@ task automatic t_pe_swap_behind_express();
     wr(e + GFT_GCL_CYCLE, Closed + 20000);
     wr(e + GFT_GCL_EXT, 0);
     apb_sync();
-    wait_ptp(close - leads[r / 7]);
+    wait_ptp(close - leads[r]);
     wr(e + GFT_GCL_COMMIT, 1);
     gcl_wait_swap(PeTx);
     rd_raw(e + GFT_GCL_SWAP_NS, ns, err);
@@ -209,7 +213,7 @@ task automatic t_pe_swap_behind_express();
               tx_log_sfd[PeTx][i] - 64 - opens));
       end
     $display("tb_top: pe_swap_behind_express round %0d: class 0 closes %0d ns after the express frame, commit %0d ns ahead, %0d mPackets ended early, %0d late words so far",
-             r, offsets[r % 7], leads[r / 7], tx_early_ends[PeTx] - ended0, ve_late_words);
+             r, offsets[r], leads[r], tx_early_ends[PeTx] - ended0, ve_late_words);
   end
   check(ve_late_words == 0, $sformatf("%0d preemptable words left under a closed gate, the first at %0d ns",
                                       ve_late_words, ve_late_first));
@@ -857,11 +861,11 @@ endtask
 // ------------------------------------------------------------------
 // Runts and short orphans behind other frames
 
-// Good frames of 64 to 67 and 100 bytes, each followed at the minimum gap by a runt of 63 down
-// to 5 bytes and then by another good frame. Every good frame must leave, and each runt counts
-// once in RX_RUNT and DropRxError.
+// Good frames of 64 to 67, 100, 300, 1,000 and 1,522 bytes, each followed at the minimum gap by
+// a runt of 63 down to 5 bytes and then by another good frame. Every good frame must leave, and
+// each runt counts once in RX_RUNT and DropRxError.
 task automatic t_rx_runt_behind();
-  int goods[5] = '{64, 65, 66, 67, 100};
+  int goods[8] = '{64, 65, 66, 67, 100, 300, 1000, 1522};
   int runts[6] = '{63, 60, 44, 24, 12, 5};
   longint dmac, runt_count, drops, runt0, drops0;
   int n, sent;

@@ -236,32 +236,43 @@ Verification gaps
   Headers of cut-through classes can now come in consecutive cycles and
   hold off the forced sweep for a burst, and the bound was not worked out
   again.
-* The hand-back of an express frame at its Start is checked only in the
+* The hand-back of an express frame at its Start is checked in the
   scheduler unit test, whose stand-in for the reader does not return
-  frames. No test yet sends a handed-back frame again through the reader
-  and the held resend, which is the path a frame ended early takes
-  (``make top TEST=swap_on_wire``).
+  frames, and at the ports by ``make top TEST=gate_handback_resend``. That
+  test picks a frame behind a 1,522-byte one and then closes its gate with
+  a commit written 560 to 800 ns ahead, but the ports cannot tell a frame
+  handed back from one never picked, so the test does not show that the
+  hand-back took place in any of its rounds.
 * The proofs of cell conservation and FRER recovery are bounded at 10 and
   19 cycles, and induction with the cell manager's invariants did not
   finish. Both depths fall far short of the longest shortest path from
   reset in their harnesses, as the Proof depths section of Formal proofs
   shows, so no depth was found that covers every reachable state.
 
-* No top-level test sends the worst case of the cut-through budget, a copy
-  that removes both its VLAN tag and its R-tag while every port sends at
-  once. ``ct_latency`` removes each tag alone and ``ct_all_headers`` sends
-  unedited copies, so the 937.5 ns of that case on the 16-port build comes
-  from the budget, not from a test of the suite.
+* The worst case of the cut-through budget, a copy that removes both its
+  VLAN tag and its R-tag while every port sends at once, is sent by ``make
+  top TEST=ct_latency_all_ports CFG=GftCfgLarge`` only with the reset
+  ``CT_DELAY`` and receive words on their schedule. It measured 913 ns at
+  most on one run, against the budget's 962.5 ns.
 * The FRER proof of ``make formal`` sends at most one header every two
   cycles, while the header pipeline now sends them in consecutive cycles.
   The pipeline model of ``make model`` and the ``frer`` unit test
   (``case_back_to_back``) take them, and the ``fwd_pipe`` unit test checks
   that their requests leave in consecutive cycles.
 * Aging at its fastest setting against cut-through headers staggered over
-  32 cycles, the case that made the tables serve their work in every cycle
-  without a lookup, is not driven by any test.
+  32 cycles is driven by ``make top TEST=fdb_age_ct_headers`` at one
+  header period (203 cycles a port), which leaves most cycles without a
+  lookup. Headers in every cycle for longer than a burst of one header per
+  port are not driven.
 * The top-level tests ``pe_rate_fast`` and ``pe_rate_slow`` check late
   closes of preemptable mPackets with the time base 1,000 ppm fast and
   slow. The model's check of a swap time allows 1 ns after a rate change,
   because the testbench takes a new increment after its register access
   ends while the design takes it inside the access.
+
+* The reference model of the top-level testbench keeps every FRER record
+  as long as its copy needs it, with no ring of three per context and no
+  limit of places aside, so a header discarded because its context's next
+  record is still in use is not predicted. The tests stay within those
+  limits, and ``make top TEST=frer_ct_bad_aside`` sends six failing frames
+  of one context in a row but not seven.

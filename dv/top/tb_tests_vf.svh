@@ -610,10 +610,10 @@ task automatic t_frer_ct_wait_end();
     begin
       longint latest;
       latest = 0;
-      // the long frame ended one 64-byte frame and its gap before the port's last end
+      // the long frame ended six 64-byte frames with their gaps before the port's last end
       for (int p = 0; p < NP; p++) begin
         longint after_end;
-        after_end = (tx_last_ptp[(p + 1) % NP] - (rx_end_ptp[p] - (64 + 20) * 8)) * 10 / 125;
+        after_end = (tx_last_ptp[(p + 1) % NP] - (rx_end_ptp[p] - 6 * (64 + 20) * 8)) * 10 / 125;
         if (after_end > latest) latest = after_end;
       end
       $display("tb_top: frer_ct_wait_end round %0d: the last good copy ended %0d cycles after its stored frame, wait 289",
@@ -896,6 +896,7 @@ task automatic t_rx_runt_behind();
   check(tx_frames[Eg] == sent, $sformatf("%0d of %0d good frames left", tx_frames[Eg], sent));
   read_counters(0);
   apb_sync();
+  check_cells("after the runts");
 endtask
 
 // A continuation of 1 to 56 bytes with no reassembly open arrives right behind a frame that

@@ -512,8 +512,11 @@ FRER's ports, was reviewed from the specification and the design note.
        stored frames of port 0 within 289 cycles, each cut through, and
        three short frames behind them tell the two apart in
        ``DropFrerDuplicate`` of port 0.
-     - Open. The reference model has no limit on places aside.
-     - ``make top TEST=frer_ct_three_kept``.
+     - Six places aside per express context is the rule, and FRER and
+       cut-through now says so. The reference model has no limit on places
+       aside, which Verification gaps in the known issues lists.
+     - ``make top TEST=frer_ct_bad_aside`` (three and six failing frames in
+       a row), ``frer_ct_three_kept``.
    * - FRM-02
      - High
      - A lookup that misses the places aside accepts the other path's copy

@@ -569,7 +569,8 @@ request waits, was reviewed from the specification and the design note.
        preemptable frame read ahead behind its closed gate, is projected
        587.5 ns out, so it can start after T + 400 ns on an otherwise idle
        port, against the second check of Guard band.
-     - Open.
+     - The express reader's row reads go first in the port's read share,
+       so an express head never waits behind a preemptable read-ahead.
      - ``make top TEST=pe_ahead_express_open`` on the default and large
        builds.
    * - PRA-02

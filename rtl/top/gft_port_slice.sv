@@ -382,6 +382,9 @@ module gft_port_slice
   logic ahead_valid;
   logic [CellW-1:0] ahead_frame;
   logic ahead_ready;
+  logic pre_ahead_valid;
+  logic [CellW-1:0] pre_ahead_frame;
+  logic pre_ahead_ready;
 
   for (genvar k = 0; k < NumClasses; k++) begin : g_head
     assign class_head[k] = qhead[k];
@@ -420,6 +423,9 @@ module gft_port_slice
       .ahead_valid    (ahead_valid),
       .ahead_frame    (ahead_frame),
       .ahead_ready    (ahead_ready),
+      .pre_ahead_valid(pre_ahead_valid),
+      .pre_ahead_frame(pre_ahead_frame),
+      .pre_ahead_ready(pre_ahead_ready),
       .pre_pick_valid (sched_pre_pick_valid),
       .pre_pick_ready (sched_pre_pick_ready),
       .pre_pick       (sched_pre_pick),
@@ -464,13 +470,11 @@ module gft_port_slice
     gft_pick_t ctx_resend[2];
     logic [1:0] ctx_done_valid;
     logic [1:0] ctx_done_cut;
-    // Only the express reader reads ahead
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [1:0] ctx_ahead_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     assign sched_pre_pick_ready = ctx_pick_ready[1];
     assign ahead_ready = ctx_ahead_ready[0];
+    assign pre_ahead_ready = ctx_ahead_ready[1];
     assign ctx_done_valid = {port_pre_end_valid, port_exp_done};
     assign ctx_done_cut = {port_pre_end_cut, port_end_cut};
 
@@ -506,8 +510,8 @@ module gft_port_slice
           .pick_valid     ((c == 0) ? pick_valid : sched_pre_pick_valid),
           .pick_ready     (ctx_pick_ready[c]),
           .pick           ((c == 0) ? pick : sched_pre_pick),
-          .ahead_valid    ((c == 0) && ahead_valid),
-          .ahead_frame    (ahead_frame),
+          .ahead_valid    ((c == 0) ? ahead_valid : pre_ahead_valid),
+          .ahead_frame    ((c == 0) ? ahead_frame : pre_ahead_frame),
           .ahead_ready    (ctx_ahead_ready[c]),
           .ft_rd_valid    (ctx_ft_rd_valid[c]),
           .ft_rd_frame    (ctx_ft_rd_frame[c]),
@@ -583,9 +587,11 @@ module gft_port_slice
     gft_pick_t one_resend;
     logic unused_pre_pick;
 
-    // The scheduler offers no preemptable pick on this port
+    // The scheduler offers no preemptable pick or read-ahead on this port
     assign sched_pre_pick_ready = 1'b0;
-    assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick};
+    assign pre_ahead_ready = 1'b0;
+    assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick, pre_ahead_valid,
+                               pre_ahead_frame};
     assign resend.pre = 1'b0;
     assign resend.pick = one_resend;
 

@@ -679,6 +679,8 @@ module gft_switch
   logic unused_cpu_pre_pick;
   logic cpu_pre_pick_valid;
   gft_pick_t cpu_pre_pick;
+  logic cpu_pre_ahead_valid;
+  logic [CellW-1:0] cpu_pre_ahead_frame;
   logic [1:0] unused_cpu_abort;
   logic unused_cpu_withhold;
   logic [31:0] unused_cpu_pre_until_ns;
@@ -690,7 +692,8 @@ module gft_switch
     assign cpu_class_head[k] = qhead[CpuPort][k];
   end
 
-  assign unused_cpu_pre_pick = ^{cpu_pre_pick_valid, cpu_pre_pick};
+  assign unused_cpu_pre_pick = ^{cpu_pre_pick_valid, cpu_pre_pick, cpu_pre_ahead_valid,
+                                 cpu_pre_ahead_frame};
   assign cpu_resend.pre = 1'b0;
   assign cpu_resend.pick = cpu_one_resend;
 
@@ -723,6 +726,9 @@ module gft_switch
       .ahead_valid    (cpu_ahead_valid),
       .ahead_frame    (cpu_ahead_frame),
       .ahead_ready    (cpu_ahead_ready),
+      .pre_ahead_valid(cpu_pre_ahead_valid),
+      .pre_ahead_frame(cpu_pre_ahead_frame),
+      .pre_ahead_ready(1'b0),
       .pre_pick_valid (cpu_pre_pick_valid),
       .pre_pick_ready (1'b0),
       .pre_pick       (cpu_pre_pick),

@@ -330,6 +330,11 @@ The first rows name the commit that each run was made on.
      - -3.18
      - Pending pick count (bit 1) to the projected free time (bit 28) in
        the scheduler of port 4
+   * - ``make synth CFG=GftCfgLarge SYNTH_THREADS=3``, commit 9237a4d
+     - 2,382,250 (379,746)
+     - -1.22
+     - Linear time of the time base (bit 7) to the express eligibility of
+       class 0 in the scheduler of port 10
    * - ``make synth-paths CFG=GftCfgDefault``, commit 7c2b88f
      - 1,348,496 (205,174)
      - -3.42
@@ -391,7 +396,7 @@ loses more there the more cells and wires it passes, so a deep path that
 met its own estimate with little to spare, because synthesis spent the
 rest on area, misses by 2 ns or more whatever unit it lies in. This is why
 the stream filter's meter, which meets the clock alone, gave the latest
-path of the run in the sixth row. Its colour path ran from a 12-bit
+path of the run in the seventh row. Its colour path ran from a 12-bit
 subtract into a 12 x 32-bit product with a 44-bit carry in one cycle, and
 its write-back added, limited and charged 46-bit levels in the next. The
 path that comes out last moves between units with small changes
@@ -405,15 +410,19 @@ read pins, and no meter endpoint is among the 200 latest of its run,
 whose latest path is in the scheduler's projection. On the large build
 the latest path of commit 7c2b88f stays in FRER's update stage.
 
-The first row is the first run with the delay lines in SRAM macros (16 of
-64 x 32 two-port on the default build). Against the second row it has
-73,180 fewer cells and 20,575 fewer registers, most of them the lines'
-flops, although about a hundred other commits lie between the two. The
-run took 7.5 minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory
-on a shared machine. Its latest path stays in the scheduler's projection,
-as in the second row.
+The first two rows are the first runs with the delay lines in SRAM macros
+(16 of 64 x 32 two-port on the default build, 32 on the large build), on
+the same RTL. Against the runs of commit 7c2b88f the default build has
+73,180 fewer cells and 20,575 fewer registers and the large build 150,324
+and 39,762 fewer, most of them the lines' flops, although about a hundred
+other commits lie between them. On a shared machine the default run took
+7.5 minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory, and the
+large run 18.5 minutes with ``SYNTH_THREADS=3`` and at most 7.8 GB. The
+default build's latest path stays in the scheduler's projection. On the
+large build it moves from FRER's update stage into the scheduler of port
+10, and the miss grows from 0.18 ns to 1.22 ns.
 
-The sixth and seventh rows were measured before this release's changes to
+The seventh and eighth rows were measured before this release's changes to
 the meter and to the merge sublayer receiver, with ``SYNTH_THREADS=3`` on a
 machine shared with a test run (about 40 minutes for the large build and
 20 for the default build). Both builds miss the clock. On the large build
@@ -422,12 +431,12 @@ is taken from registered tails of the pending picks, and the latest path
 is in FRER's update stage. A large run made in between, before the
 changes to FRER and the merge sublayer transmitter, missed by 0.40 ns on
 the same FRER path. On the default build the latest path is in the stream
-filter's meter, whose RTL did not change since the run of the eighth row,
+filter's meter, whose RTL did not change since the run of the ninth row,
 which met the clock.
 
-The eighth and ninth rows were measured on the design before the registered
+The ninth and tenth rows were measured on the design before the registered
 tails and this release's last changes to FRER, the scheduler's read-ahead
-and the merge sublayer. When one path misses by as much as the ninth
+and the merge sublayer. When one path misses by as much as the tenth
 row's, synthesis stops aiming at the clock and other paths may miss by as
 much as the worst, so only the latest path of that run is meaningful.
 
@@ -463,8 +472,8 @@ them, and each macro counts as one cell. The last column gives the cells
 of the same unit on commit 7c2b88f, before the delay lines moved to SRAM,
 when the run gave 1,316,465 cells and 203,281 registers. ``make synth``
 on commit 1bd007c, which differs only in how the cut-through egress and
-permission select a line, gave 1,275,316 cells and 184,599 registers. The
-large build was not run.
+permission select a line, gave 1,275,316 cells and 184,599 registers.
+``make synth-units`` was not run on the large build.
 
 .. list-table::
    :header-rows: 1

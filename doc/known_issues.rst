@@ -180,12 +180,12 @@ Open faults
 * ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
   1,000-byte frame of its own RECOVER stream that cuts through while its
   stored frame is truncated, and right behind it the other path's 64-byte
-  copy of another port's number. On the design with two places aside per
-  context, FRER counter 1 (discarded) of one stream read 2 where the
-  reference model gives 3, while every number left once. The test was not
-  run on this design, and the cause was not analysed. The ``frer`` unit
-  test checks that a parked copy given up while its partner waits aside is
-  counted discarded.
+  copy of another port's number, in three rounds. FRER counter 1
+  (discarded) of the first port's stream reads 2 where the reference model
+  gives 3, while every number leaves once and the last port's stream reads
+  3. The cause was not analysed. The ``frer`` unit test checks that a
+  parked copy given up while its partner waits aside is counted
+  discarded.
 
 Verification gaps
 -----------------

@@ -184,6 +184,15 @@ Open faults
   frame still waits, for a release slot or because a resend is held, is
   sent to its end and dropped by the MAC at one word a cycle, as before.
   Found by reasoning, with no test.
+* The ``egr_sched`` unit test on the 16-port build fails two checks in
+  its contexts run with closes pulled in under the frame on the wire, which
+  now runs 800,000 cycles so that the 3-port build sees enough express
+  early ends. One design of this release ended an express frame early while
+  the testbench's line held no express frame, and the final design ends a
+  preemptable mPacket 18 us before its close and picks class 0 over an open
+  class 1 once. The run of 400,000 cycles passes on the 8- and 16-port
+  builds, and the 800,000-cycle run passed with the design before the
+  scheduler's projection was pipelined. The cause was not analysed.
 
 Verification gaps
 -----------------

@@ -1887,7 +1887,7 @@ module tb_egr_sched;
     check(ctx_p_picks > 50, "preemptable picks made");
 
     // Late swaps that close the gate of the frame on the wire
-    ctx_run("closes pulled in under the frame on the wire", 400_000, 1'b1);
+    ctx_run("closes pulled in under the frame on the wire", 800_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
     check(ctx_pre_early > 3, $sformatf("preemptable frames ended ahead of their close: %0d", ctx_pre_early));
 

@@ -150,16 +150,16 @@ Open faults
   the specification and the rule misses the delivery target at this
   history. On the 16-port build (history 64) the test passes.
 * A frame picked behind an express frame that is handed back at its Start
-  can start later than its projected first byte, by up to the time the
-  MAC takes to drop the handed-back frame's words at one word a cycle
-  (about 380 cycles for a 1,522-byte frame). Its own fit is checked again
-  at its Start, so it leaves no byte after its close, but it can be handed
-  back in turn. Seen in the scheduler unit test, which therefore lets the
-  MAC drop each handed-back frame before its next case, and in ``make
-  coverage``, where ``gate_step`` in Verilator fails on the scheduler's
-  assertion ``start_by_projection`` (a start 799 ns after its projection).
-  The same test passes in the simulator. Before the hand-back it passed in
-  both.
+  could start later than its projected first byte, by up to the time the
+  MAC took to drop the handed-back frame's words at one word a cycle
+  (about 380 cycles for a 1,522-byte frame), and ``gate_step`` in
+  Verilator failed on the scheduler's assertion ``start_by_projection`` (a
+  start 799 ns after its projection). The express reader now closes such a
+  frame within a few words and the scheduler takes the line as busy for the
+  bounded drop, so the scheduler unit test runs these cases back to back and
+  ``make top TEST=gate_step`` passes in the simulator. The Verilator run of
+  ``gate_step`` on this design did not finish building in the time of this
+  release, so its entry stays listed until it passes.
 * A cut-through copy that removes bytes relies on the receive schedule that
   the specification states (every word within one cycle of 25 in 64). A
   frame whose first three words are taken back to back starts its copy up

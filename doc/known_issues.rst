@@ -257,8 +257,9 @@ Verification gaps
   hold off the forced sweep for a burst, and the bound was not worked out
   again.
 * The hand-back of an express frame at its Start is checked only in the
-  scheduler unit test, whose stand-in for the reader does not return
-  frames. No test yet sends a handed-back frame again through the reader
+  scheduler unit test, whose stand-in for the reader closes a handed-back
+  frame as the reader does but does not return frames. The reader's own
+  early end is checked in the ``egr_share`` unit test. No test yet sends a handed-back frame again through the reader
   and the held resend, which is the path a frame ended early takes
   (``make top TEST=swap_on_wire``).
 * The proofs of cell conservation and FRER recovery are bounded at 10 and

@@ -536,10 +536,6 @@ module gft_egr_sched
       if (take_p) begin
         pre_end <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) + span_q[winner_p] +
             shift_ns;
-      end else if (pre_done && pre_count == 2'd1) begin
-        // The last preemptable frame has ended, whole or early, so the
-        // context is free now and not at its projected end
-        pre_end <= now_ns + shift_ns;
       end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
         pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
       end

@@ -193,6 +193,16 @@ Open faults
   class 1 once. The run of 400,000 cycles passes on the 8- and 16-port
   builds, and the 800,000-cycle run passed with the design before the
   scheduler's projection was pipelined. The cause was not analysed.
+* A preemptable frame whose first mPacket is ended early at a close is
+  held and sent again, but the scheduler keeps the projected end of the
+  whole first attempt as the end of the preemptable line, so the resend
+  starts about 7 us after the first cycle in which it fits
+  (``pe_close_first_pick`` on the 8- and 16-port builds, a top-level test
+  not yet in this release). A change that freed the line when the last
+  preemptable frame ends was made for it but not run against that test,
+  and with it ``make top TEST=pe_starvation`` ended one preemptable
+  mPacket at a close of an unchanged list, so the change was taken back.
+  The cause of that cut was not analysed.
 
 Verification gaps
 -----------------

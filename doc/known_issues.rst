@@ -187,10 +187,10 @@ Open faults
 * The ``egr_sched`` unit test on the 16-port build fails two checks in
   its contexts run with closes pulled in under the frame on the wire, which
   now runs 800,000 cycles so that the 3-port build sees enough express
-  early ends. One design of this release ended an express frame early while
-  the testbench's line held no express frame, and the final design ends a
-  preemptable mPacket 18 us before its close and picks class 0 over an open
-  class 1 once. The run of 400,000 cycles passes on the 8- and 16-port
+  early ends. At cycle 3,319,961 the scheduler ends an express frame early
+  while the testbench's line holds no express frame (checks "express abort
+  with a frame on the wire" and "express abort of a frame that would not
+  fit"). The run of 400,000 cycles passes on the 8- and 16-port
   builds, and the 800,000-cycle run passed with the design before the
   scheduler's projection was pipelined. The cause was not analysed.
 * A preemptable frame whose first mPacket is ended early at a close is

@@ -265,7 +265,9 @@ same design with the early end of a handed-back frame, and the small and
 large figures of that row from earlier runs. ``make synth-one
 SYNTH_TOP=gft_egr_sched CFG=GftCfgDefault`` gave these figures, the unit
 with its shaper and projection. The last column adds the naming of the
-preemptable head for its read-ahead and its ranking.
+preemptable head for its read-ahead and its ranking, measured on commit
+8fb4d20, before a held resend was named and before the freeing of the
+preemptable line at its last frame's end was taken back.
 
 ==========================  ===============  ===============  ===================
 Figure                      Before           Pipelined        With the read-ahead

@@ -154,16 +154,16 @@ Open faults
   carried, and fails on the 288 frames that the model expects to be rogue.
   ``make top TEST=frer_rogue_ahead`` fails for the same reason.
 * A frame picked behind an express frame that is handed back at its Start
-  can start later than its projected first byte, by up to the time the
-  MAC takes to drop the handed-back frame's words at one word a cycle
-  (about 380 cycles for a 1,522-byte frame). Its own fit is checked again
-  at its Start, so it leaves no byte after its close, but it can be handed
-  back in turn. Seen in the scheduler unit test, which therefore lets the
-  MAC drop each handed-back frame before its next case, and in ``make
-  coverage``, where ``gate_step`` in Verilator fails on the scheduler's
-  assertion ``start_by_projection`` (a start 799 ns after its projection).
-  The same test passes in the simulator. Before the hand-back it passed in
-  both.
+  could start later than its projected first byte, by up to the time the
+  MAC took to drop the handed-back frame's words at one word a cycle
+  (about 380 cycles for a 1,522-byte frame), and ``gate_step`` in
+  Verilator failed on the scheduler's assertion ``start_by_projection`` (a
+  start 799 ns after its projection). The express reader now closes such a
+  frame within a few words and the scheduler takes the line as busy for the
+  bounded drop, so the scheduler unit test runs these cases back to back and
+  ``make top TEST=gate_step`` passes in the simulator. The Verilator run of
+  ``gate_step`` on this design did not finish building in the time of this
+  release, so its entry stays listed until it passes.
 * A cut-through copy that removes bytes relies on the receive schedule that
   the specification states (every word within one cycle of 25 in 64). A
   frame whose first three words are taken back to back starts its copy up
@@ -182,6 +182,25 @@ Open faults
   frame still waits, for a release slot or because a resend is held, is
   sent to its end and dropped by the MAC at one word a cycle, as before.
   Found by reasoning, with no test.
+* The ``egr_sched`` unit test on the 16-port build fails two checks in
+  its contexts run with closes pulled in under the frame on the wire, which
+  now runs 800,000 cycles so that the 3-port build sees enough express
+  early ends. At cycle 3,319,961 the scheduler ends an express frame early
+  while the testbench's line holds no express frame (checks "express abort
+  with a frame on the wire" and "express abort of a frame that would not
+  fit"). The run of 400,000 cycles passes on the 8- and 16-port
+  builds, and the 800,000-cycle run passed with the design before the
+  scheduler's projection was pipelined. The cause was not analysed.
+* A preemptable frame whose first mPacket is ended early at a close is
+  held and sent again, but the scheduler keeps the projected end of the
+  whole first attempt as the end of the preemptable line, so the resend
+  starts about 7 us after the first cycle in which it fits
+  (``pe_close_first_pick`` on the 8- and 16-port builds, a top-level test
+  not yet in this release). A change that freed the line when the last
+  preemptable frame ends was made for it but not run against that test,
+  and with it ``make top TEST=pe_starvation`` ended one preemptable
+  mPacket at a close of an unchanged list, so the change was taken back.
+  The cause of that cut was not analysed.
 
 * ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
   1,000-byte frame of its own RECOVER stream that cuts through while its
@@ -256,7 +275,7 @@ Verification gaps
   again.
 * The hand-back of an express frame at its Start is checked in the
   scheduler unit test, whose stand-in for the reader does not return
-  frames, and at the ports by ``make top TEST=gate_handback_resend``. That
+  frames, in the ``egr_share`` unit test for the reader's own early end, and at the ports by ``make top TEST=gate_handback_resend``. That
   test picks a frame behind a 1,522-byte one and then closes its gate with
   a commit written 560 to 800 ns ahead, but the ports cannot tell a frame
   handed back from one never picked, so the test does not show that the

@@ -316,8 +316,12 @@ row names the test that covers it.
        open, right behind a start mPacket that ended bad, ends its empty
        ``RxFragment`` frame while the ingress writer still closes the frame
        before, and the second end is lost.
-     - The merge sublayer receiver holds the empty frame until 53 cycles
-       after the last frame end, or until the next mPacket starts. Fixed.
+     - The merge sublayer receiver holds the empty frame until no frame is
+       open and the lost-start gap (53, 57 and 105 cycles on the 3, 8 and
+       16-port builds) has passed since the last frame end. A frame that
+       starts meanwhile goes first. The ingress writer's close bound, from
+       which the gap follows, is checked by the assertion
+       ``close_in_bound``. Fixed.
      - ``make top TEST=pe_rx_short_orphan`` (continuations of 1 to 56
        bytes behind bad starts of 300 and 60 bytes), and the ``mms_rx``
        unit test.
@@ -352,6 +356,33 @@ row names the test that covers it.
        but it did not reach a waiting mPacket on the design before the fix,
        because that needs an express frame in the same cycle as the
        mPacket's first word.
+
+   * - 6
+     - With an extension of the new cycle time less 1 ns, a commit whose
+       change time falls inside an old cycle left a class that is open in
+       both lists with a guard bound in the past, so its frames never left.
+     - A swap cuts the bounds back to the change time, the bounds of open
+       classes are raised to the walker's start after a restart, and the
+       tracker and scanners hold off only the old cycle that holds the
+       change time. Fixed.
+     - ``make top TEST=gate_ext_below_cycle``, and the ``gate_engine`` unit
+       test (two commits with an extension of the new cycle less 1 ns).
+   * - 7
+     - A frame picked behind an express frame handed back at its Start
+       started up to the MAC's drop time of the handed-back frame after its
+       projection (799 ns in Verilator's run of ``gate_step``).
+     - The express reader ends a frame that the MAC has cut and drops its
+       remaining beats, and the scheduler counts the line busy for 26
+       cycles and 64 ns after a hand-back, checked by the assertion
+       ``drop_within_lead``. Fixed.
+     - ``egr_sched`` unit test (late closes back to back), ``egr_share``
+       unit test, ``make top TEST=gate_step`` and ``gate_handback_resend``.
+   * - 8
+     - A runt from the MAC right behind a frame reached the ingress writer
+       while it still closed the frame before.
+     - See Known issues.
+     - ``make unit U=buf_path`` (last phase), ``make top
+       TEST=rx_runt_behind``.
 
 Cut-through path review
 -----------------------
@@ -470,21 +501,6 @@ the port's read share. The review found that this moves the long
 projection onto express frames, so the built design gives the express
 reader's row requests priority in the read share instead.
 
-FRER records review
--------------------
-
-The pending records of FRER were moved into a module of their own
-(``gft_frer_records``) with no change at FRER's ports. The review worked
-the cases in which a lookup or an update that crosses the new boundary one
-cycle late, or misses the places aside, would show at the switch's ports.
-
-Delay line memory review
-------------------------
-
-Moving the cut-through delay lines from flops into SRAM was reviewed from
-the specification and the design note before its RTL was written. The note
-proposed one RAM row a cycle shared by every line.
-
 .. list-table::
    :header-rows: 1
    :widths: 7 8 30 30 25
@@ -504,8 +520,8 @@ proposed one RAM row a cycle shared by every line.
      - A waiting preemptable row request gives way to an express one in the
        port's read share, and beat requests already go express first, so
        the express projection is unchanged.
-     - ``pe_ahead_express_open`` on the verifier's branch, not run on this
-       branch.
+     - ``make top TEST=pe_ahead_express_open`` on the default and large
+       builds.
    * - PRA-02
      - High
      - A preemptable frame abandoned at its close is held ahead of a second
@@ -521,7 +537,7 @@ proposed one RAM row a cycle shared by every line.
        the frame is then picked as an express frame.
      - The head is named only while ``PREEMPT_EN`` is set, and the reader
        ends its read-ahead when the name goes.
-     - None yet.
+     - ``make top TEST=pe_preempt_off_ahead``.
    * - PRA-04
      - Low
      - Hold is set while a preemptable head is read ahead.
@@ -536,6 +552,24 @@ proposed one RAM row a cycle shared by every line.
        is idle, and its beat takes a slot only when the express reader does
        not ask for that bank.
      - ``make top TEST=line_rate_b2b CFG=GftCfgLarge``, ``pe_line_rate``.
+
+FRER records review
+-------------------
+
+The pending records of FRER were moved into a module of their own
+(``gft_frer_records``) with no change at FRER's ports. The review worked
+the cases in which a lookup or an update that crosses the new boundary one
+cycle late, or misses the places aside, would show at the switch's ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
    * - FRR-01
      - Medium
      - The change gave each express context six places aside while the
@@ -546,7 +580,8 @@ proposed one RAM row a cycle shared by every line.
        the other contexts none, with the bound behind six (FRER and
        cut-through).
      - ``frer`` unit test, ``case_cut_wait_many`` with three and six
-       records waiting, and ``make top TEST=frer_ct_three_kept``.
+       records waiting, and ``make top TEST=frer_ct_three_kept`` and
+       ``frer_ct_bad_aside`` (three and six failing frames in a row).
    * - FRR-02
      - High
      - A copy from another path whose number waits aside for a cut-through
@@ -586,6 +621,25 @@ proposed one RAM row a cycle shared by every line.
      - No change. Only a good cut-through copy commits, and a record is
        released at the end of its wait whatever the port does.
      - Not yet written (known issues).
+
+Delay line memory review
+------------------------
+
+Moving the cut-through delay lines from flops into SRAM was reviewed from
+the specification and the design note before its RTL was written. The note
+proposed one RAM row a cycle shared by every line. The review found that
+one read address gives every line one delay (DLM-02), so the built design
+keeps a RAM of its own for each line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
    * - DLM-01
      - High
      - A change of ``CT_DELAY`` taken one cycle early re-reads a row when
@@ -599,7 +653,8 @@ proposed one RAM row a cycle shared by every line.
        an earlier one the old.
      - ``ct_delay`` unit test on the three builds, a first word 63 to 67
        cycles after the last with D going from 2 to 64 and back. A change
-       one cycle early fails it.
+       one cycle early fails it. ``make top TEST=ct_delay_change_edge``
+       changes the delay in the middle of frames from the ports.
    * - DLM-02
      - High
      - With one read address the lines share one D, so a new ``CT_DELAY``

@@ -798,14 +798,25 @@ The writer of a port context closes a frame, with its last beat written and
 every cell of it answered, within the ingress close bound after its last
 word: the larger of two access wheels (2W cycles, where W is twice the port
 count rounded up to a power of two) and three rounds of the 2N + 1
-contexts, plus 4 cycles. A frame end that comes sooner on the same context
-is not supported, and a runt that ends within the bound of the frame before
-it can lose a frame end (see Known issues).
+contexts, plus 4 cycles. The receiver can end a frame 13 cycles after the
+end of the frame before it, when a runt of 5 bytes follows at the shortest
+gap, and it can do so again and again. The writer therefore keeps the ends
+of its closing frames in a queue, in frame order, with room for B / 13 + 1
+ends (the quotient rounded down) at a close bound of B cycles. The CPU
+context waits for room and keeps 2.
+
+The decisions of a context are kept in the order they arrive, which is the
+order of the context's frames, and the frame at the head of the end queue
+takes the oldest. A decision waits at most for the 3 ended frames ahead of
+it in the end queue, the closing frames and the open frame, so the writer
+keeps 4 more decisions than closing ends.
 
 =====================  =========  ==========  ==========
 Build                  3 ports    8 ports     16 ports
 =====================  =========  ==========  ==========
 Ingress close bound    25 cycles  55 cycles   103 cycles
+Closing ends held      2          5           8
+Decisions held         6          9           12
 =====================  =========  ==========  ==========
 
 The requests of the contexts are granted one at a time, in an order that is
@@ -2134,9 +2145,5 @@ Known issues
 
 * A frame picked but not yet started when a late swap pulls its gate's
   close in can put its first words on the wire after the close.
-* A runt that ends within the ingress close bound of the frame before it
-  on the same port can lose a frame end in the ingress writer, and the
-  bound on the 8-port and 16-port builds is above the 53 cycles between
-  the ends of two minimum frames (see Buffer admission).
 
 .. include:: units.rst

@@ -129,23 +129,6 @@ Open faults
   reasoning, with no test.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* The ingress writer of a port context closes one frame at a time and
-  holds the decisions of two, so a frame end that comes within the
-  ingress close bound of the frame before it on the same context loses a
-  frame end. A runt from the MAC 13 cycles behind a frame does so in
-  ``make unit U=buf_path`` on the 8-port and 16-port builds (a word lost,
-  an end record overwritten and a decision slot taken twice on express
-  contexts), while the 3-port build passes. The context then stays out of
-  step: its later frames take the decisions and lengths of other frames,
-  so some are forwarded that should be dropped and the other way round,
-  and cells leak (12 of 1,024 on the 8-port build at the end of that
-  test). A fix needs a queue of frame ends in the writer and decisions
-  held in frame order rather than by a one-bit slot. The empty frame of a lost
-  start is held for the lost-start gap and no longer meets this, and the
-  same test passes with empty frames on every preemptable context. The
-  bound (55 and 103 cycles on the 8-port and 16-port builds) is also
-  above the 53 cycles between the ends of two minimum frames, although
-  the longest close seen in that test was 34 and 64 cycles.
 * A lost start that finds seven empty frames waiting passes no frame, and
   under dense preemptable traffic the empty frames can wait a long time
   for a quiet gap. In ``make unit U=mms_rx``, whose random section sends

@@ -209,10 +209,12 @@ Buffer
   Takes the context's stream, the decision broadcast and ``port_cfg``. It
   allocates cells (``alloc_*``), writes beats (``wr_*`` to the packet
   memory), writes the frame table row (``ft_*``), enqueues (``enq_*``), drops
-  its own reference (``ref_dec_*``) and runs the FRER end protocol. It holds
-  a frame's end until that frame's decision has arrived. Its output
-  ``end_urgent`` is high while its end message waits and a second frame
-  has started behind it. It asks for the
+  its own reference (``ref_dec_*``) and runs the FRER end protocol. It takes
+  the decisions of its context in the order they come, which must be the
+  order of the context's frames, and holds a frame's end until that frame's
+  decision has arrived. The ``slot`` of a decision is only checked against
+  the frame's own. Its output ``end_urgent`` is high while its end message
+  waits and at least two frames have started behind it. It asks for the
   class charge on the allocation port as soon as the decision of the frame
   being received is in, or at the frame's end when the decision came later.
   At the end of a frame whose decision has ``metered`` set and does not drop

@@ -112,6 +112,15 @@ module gft_ing_writer
   localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
   localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
   localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
+  // Two frame ends of a port context are at least 13 cycles apart (a runt of 5 bytes behind a
+  // frame at the shortest gap), so at most CloseBound / 13 + 1 frames close at once
+  localparam int unsigned MinEndGap = 13;
+  localparam int unsigned CloseDepth = IsCpu ? 2 : CloseBound / MinEndGap + 1;
+  localparam int unsigned CloseW = $clog2(CloseDepth);
+  // Decisions of the frames ended and not yet started, and of the open frame
+  localparam int unsigned DecDepth = EndDepth + CloseDepth + 1;
+  localparam int unsigned DecW = $clog2(DecDepth);
+  localparam int unsigned NumW = $clog2(DecDepth + 2) + 1;
 
   // A port context keeps three beat entries. At a frame end the last two
   // beats can wait up to a whole wheel (or two behind the express context
@@ -168,7 +177,27 @@ module gft_ing_writer
     logic [TickW-1:0]    tick;
     gft_ptp_time_t       stamp;
     logic                slot;
+    logic [NumW-1:0]     num;
   } end_rec_t;
+
+  // Ended frame finishing its beats and cells
+  typedef struct packed {
+    logic [NumW-1:0]     num;
+    logic [LenW-1:0]     len;
+    logic                bad;
+    logic                aborted;
+    logic                short_frame;
+    logic [TickW-1:0]    tick;
+    gft_ptp_time_t       stamp;
+    logic                slot;
+    logic [CellW-1:0]    frame;
+    logic [CellW-1:0]    tail;
+    logic                has_cells;
+    logic                trunc;
+    logic [CellCntW-1:0] cells;
+    logic                charged;
+    gft_drop_e           reason;
+  } close_rec_t;
 
   function automatic logic [LenW-1:0] cells_len(logic [CellCntW-1:0] cells);
     return (32'(cells) * CellBytes > 2047) ? '1 : LenW'(32'(cells) * CellBytes);
@@ -183,6 +212,7 @@ module gft_ing_writer
   logic rx_open;
   logic [WordIdxW-1:0] rx_word;
   logic rx_slot;
+  logic [NumW-1:0] rx_num;
   logic [LenW-1:0] rx_len;
   logic [TickW-1:0] rx_tick;
   gft_ptp_time_t rx_stamp;
@@ -210,31 +240,54 @@ module gft_ing_writer
   logic as_trunc;
   logic [CellCntW-1:0] as_cells;
   logic as_live;
-  logic as_slot;
-  logic [2:0] as_num;
+  logic [NumW-1:0] as_num;
   logic as_charged;
   logic [ClassW-1:0] as_tc;
   logic as_yellow;
   gft_drop_e as_reason;
 
-  // Frame that has ended and is finishing its beats
-  logic close_valid;
-  logic close_cap;
-  logic close_done;
-  logic [LenW-1:0] close_len;
-  logic close_bad;
-  logic close_abort;
-  logic close_short;
-  logic [TickW-1:0] close_tick;
-  gft_ptp_time_t close_stamp;
-  logic close_slot;
-  logic [CellW-1:0] close_frame;
-  logic [CellW-1:0] close_tail;
-  logic close_has;
-  logic close_trunc;
-  logic [CellCntW-1:0] close_cells;
-  logic close_charged;
-  gft_drop_e close_reason;
+  // Frames that have ended and are finishing their beats, in frame order
+  close_rec_t [CloseDepth-1:0] cq;
+  logic [CloseDepth-1:0] cq_valid;
+  logic [CloseDepth-1:0] cq_cap;
+  logic [CloseDepth-1:0] cq_done;
+  logic [CloseW-1:0] cq_head;
+  logic [CloseW-1:0] cq_tail;
+  logic [CloseW-1:0] cq_next_cap;
+  logic [CloseW-1:0] cq_next_done;
+  logic [CloseW:0] cq_count;
+  logic cq_full;
+  logic cq_push;
+  close_rec_t cq_in;
+  close_rec_t head_rec;
+  logic head_closed;
+  logic cap_open;
+  logic [NumW-1:0] cap_num;
+
+  function automatic logic [CloseW-1:0] cq_next(logic [CloseW-1:0] index);
+    return (32'(index) == CloseDepth - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  // Select the head, the tail and the next capture by a loop, because the depth need not be a
+  // power of two
+  always_comb begin
+    cq_full = 1'b0;
+    head_rec = '0;
+    head_closed = 1'b0;
+    cap_open = 1'b0;
+    cap_num = '0;
+    for (int unsigned e = 0; e < CloseDepth; e++) begin
+      if (32'(cq_tail) == e) cq_full = cq_valid[e];
+      if (32'(cq_head) == e) begin
+        head_rec = cq[e];
+        head_closed = cq_valid[e] && cq_cap[e] && cq_done[e];
+      end
+      if (32'(cq_next_cap) == e) begin
+        cap_open = cq_valid[e] && !cq_cap[e];
+        cap_num = cq[e].num;
+      end
+    end
+  end
 
   // Word position
   logic [WordIdxW-1:0] widx;
@@ -293,7 +346,7 @@ module gft_ing_writer
     space_ok = 1'b1;
     if (new_beat && (wr_ent_state != EntFree)) space_ok = 1'b0;
     if (new_cell && (slot_state[next_slot] != SlotFree)) space_ok = 1'b0;
-    if (in.eof && close_valid) space_ok = 1'b0;
+    if (in.eof && cq_full) space_ok = 1'b0;
   end
 
   // Injection may wait; a port context never stalls
@@ -359,24 +412,50 @@ module gft_ing_writer
   req_kind_e req_kind;
   req_kind_e req_held;
 
-  // Decisions held by frame slot, and the count of decisions taken
-  logic [1:0] dh_valid;
-  decision_t [1:0] dh;
+  // Decisions held in frame order. The head belongs to frame start_num,
+  // the next one to take to frame dec_num.
+  decision_t [DecDepth-1:0] dq;
+  logic [DecW-1:0] dq_head;
+  logic [DecW-1:0] dq_tail;
+  logic [NumW-1:0] dec_num;
+  logic [NumW-1:0] start_num;
+  logic [NumW-1:0] dq_count;
+  logic [NumW-1:0] as_offset;
+  logic [DecW:0] as_index;
   logic dec_take;
-  logic [2:0] dec_num;
+  logic dec_ready;
   logic as_decided;
+
+  function automatic logic [DecW-1:0] dq_next(logic [DecW-1:0] index);
+    return (32'(index) == DecDepth - 1) ? '0 : index + 1'b1;
+  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Fields for the forwarding pipeline and FRER only
   decision_t cur;
   decision_t as_dec;
+  decision_t start_dec;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The frame being allocated has its decision once the decisions taken
-  // outnumber the frames before it. A slot alone could still hold the
-  // decision of the frame two ahead.
-  assign as_decided = ((dec_num - as_num - 3'd1) < 3'd4) && dh_valid[as_slot];
-  assign as_dec = dh[as_slot];
+  // Find the decision of the frame being allocated by its distance from the head
+  assign dq_count = dec_num - start_num;
+  assign dec_ready = (dq_count != '0);
+  assign as_offset = as_num - start_num;
+  assign as_decided = (as_offset < dq_count);
+  always_comb begin
+    as_index = (DecW + 1)'(dq_head) + (DecW + 1)'(as_offset);
+    if (32'(as_index) >= DecDepth) as_index = as_index - (DecW + 1)'(DecDepth);
+  end
+
+  // Select by a loop, because the depth need not be a power of two
+  always_comb begin
+    as_dec = '0;
+    start_dec = '0;
+    for (int unsigned e = 0; e < DecDepth; e++) begin
+      if (32'(as_index) == e) as_dec = dq[e];
+      if (32'(dq_head) == e) start_dec = dq[e];
+    end
+  end
 
   // Charge the class of a live frame once its decision lets it through
   assign charge_want = as_live && !as_trunc && !as_charged && as_decided && !as_dec.drop
@@ -422,55 +501,82 @@ module gft_ing_writer
       : (req_kind == ReqCharge) ? as_dec.yellow : as_yellow;
   assign alloc_req.held = (req_kind == ReqEndCharge) ? ef.cells : as_cells;
 
-  // Count the first cells asked for and not yet answered. A frame of one
-  // word ends before its own first cell is answered, and must not take
-  // the allocation state of the frame before it.
-  logic [1:0] first_pending;
-  logic [1:0] first_pending_next;
-  logic first_answer;
-  logic close_first_wait;
-
-  assign first_answer = alloc_fire && slot_first[alloc_slot];
-  assign first_pending_next = first_pending + 2'(take && in.sof) - 2'(first_answer);
-
-  // Every cell of the closing frame has an answer once its first cell has
-  // one and the next one to allocate is free or starts a new frame. A class
-  // charge on the way is waited for, because the close record takes its
-  // result.
-  assign capture = close_valid && !close_cap && !close_first_wait
+  // Every cell of the oldest frame not yet captured has an answer once the
+  // allocation side has reached that frame and the next cell to allocate is
+  // free or starts a new frame. A frame of one word ends before its own
+  // first cell is answered, and must not take the allocation state of the
+  // frame before it. A class charge on the way is waited for, because the
+  // close record takes its result.
+  assign capture = cap_open && (as_num == cap_num)
       && ((slot_state[alloc_slot] != SlotWant) || slot_first[alloc_slot])
       && (req_kind != ReqCharge);
 
-  assign ef_push = close_valid && close_cap && close_done && ef_in_ready;
-  assign ef_in.frame = close_frame;
-  assign ef_in.has_cells = close_has;
-  assign ef_in.tail = close_tail;
+  assign ef_push = head_closed && ef_in_ready;
+  assign ef_in.frame = head_rec.frame;
+  assign ef_in.has_cells = head_rec.has_cells;
+  assign ef_in.tail = head_rec.tail;
   // A bad frame is never read, so its length only has to name its cells
   // for the free. An aborted frame can end in an empty word that opened a
   // cell of its own.
-  assign ef_in.len = (close_bad || close_trunc) ? cells_len(close_cells) : close_len;
-  assign ef_in.cells = close_cells;
-  assign ef_in.bad = close_bad;
+  assign ef_in.len = (head_rec.bad || head_rec.trunc) ? cells_len(head_rec.cells) : head_rec.len;
+  assign ef_in.cells = head_rec.cells;
+  assign ef_in.bad = head_rec.bad;
   // An injected frame under 60 bytes comes from the CPU port as a runt
-  assign ef_in.reason = close_abort ? DropSoftReset : close_short ? DropShort : DropRxError;
-  assign ef_in.refused = close_trunc;
-  assign ef_in.refused_reason = close_reason;
-  assign ef_in.charged = close_charged;
-  assign ef_in.tick = close_tick;
-  assign ef_in.stamp = close_stamp;
-  assign ef_in.slot = close_slot;
+  assign ef_in.reason = head_rec.aborted ? DropSoftReset
+      : head_rec.short_frame ? DropShort : DropRxError;
+  assign ef_in.refused = head_rec.trunc;
+  assign ef_in.refused_reason = head_rec.reason;
+  assign ef_in.charged = head_rec.charged;
+  assign ef_in.tick = head_rec.tick;
+  assign ef_in.stamp = head_rec.stamp;
+  assign ef_in.slot = head_rec.slot;
+  assign ef_in.num = head_rec.num;
+
+  // Record of a frame end
+  logic word_bad;
+  logic [LenW:0] len_sum;
+
+  assign word_bad = in.bad || (in.err != RxOk);
+  assign len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(gft_keep_bytes(in.keep));
+  assign cq_push = take && in.eof;
+
+  always_comb begin
+    cq_in = '0;
+    cq_in.num = in.sof ? rx_num + 1'b1 : rx_num;
+    cq_in.len = len_sum[LenW] ? '1 : len_sum[LenW-1:0];
+    cq_in.bad = word_bad;
+    cq_in.aborted = (in.err == RxAbort);
+    cq_in.short_frame = IsCpu && (in.err == RxRunt);
+    cq_in.tick = in.sof ? now.tick : rx_tick;
+    cq_in.stamp = in.sof ? in_stamp : rx_stamp;
+    cq_in.slot = in.sof ? rx_slot : !rx_slot;
+  end
+
+  // Close records, written at the end and completed at the capture
+  always_ff @(posedge clk) begin
+    if (cq_push) begin
+      cq[cq_tail] <= cq_in;
+    end
+    if (capture) begin
+      cq[cq_next_cap].frame     <= as_frame;
+      cq[cq_next_cap].tail      <= as_tail;
+      cq[cq_next_cap].has_cells <= as_has;
+      cq[cq_next_cap].trunc     <= as_trunc;
+      cq[cq_next_cap].cells     <= as_cells;
+      cq[cq_next_cap].charged   <= as_charged;
+      cq[cq_next_cap].reason    <= as_reason;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Receive, pack and allocate
-
-  logic word_bad;
-  assign word_bad = in.bad || (in.err != RxOk);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_open       <= 1'b0;
       rx_word       <= '0;
       rx_slot       <= 1'b0;
+      rx_num        <= '1;
       rx_len        <= '0;
       rx_tick       <= '0;
       rx_stamp      <= '0;
@@ -492,39 +598,24 @@ module gft_ing_writer
       as_trunc      <= 1'b0;
       as_cells      <= '0;
       as_live       <= 1'b0;
-      as_slot       <= 1'b1;
       as_num        <= '1;
       as_charged    <= 1'b0;
       as_tc         <= '0;
       as_yellow     <= 1'b0;
       as_reason     <= DropNone;
-      close_valid   <= 1'b0;
-      close_cap     <= 1'b0;
-      close_done    <= 1'b0;
-      close_len     <= '0;
-      close_bad     <= 1'b0;
-      close_abort   <= 1'b0;
-      close_short   <= 1'b0;
-      close_tick    <= '0;
-      close_stamp   <= '0;
-      close_slot    <= 1'b0;
-      close_frame   <= '0;
-      close_tail    <= '0;
-      close_has     <= 1'b0;
-      close_trunc   <= 1'b0;
-      close_cells   <= '0;
-      close_charged <= 1'b0;
-      close_reason  <= DropNone;
-      first_pending <= '0;
-      close_first_wait <= 1'b0;
+      cq_valid      <= '0;
+      cq_cap        <= '0;
+      cq_done       <= '0;
+      cq_head       <= '0;
+      cq_tail       <= '0;
+      cq_next_cap   <= '0;
+      cq_next_done  <= '0;
+      cq_count      <= '0;
     end else begin
-      first_pending <= first_pending_next;
-      if (first_answer) close_first_wait <= 1'b0;
+      cq_count <= cq_count + (CloseW + 1)'(cq_push) - (CloseW + 1)'(ef_push);
 
       // Take one word
       if (take) begin
-        logic [LenW:0] len_sum;
-        len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(gft_keep_bytes(in.keep));
         rx_len  <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
         rx_word <= widx + 1'b1;
         rx_open <= !in.eof;
@@ -532,6 +623,7 @@ module gft_ing_writer
           rx_tick  <= now.tick;
           rx_stamp <= in_stamp;
           rx_slot  <= !rx_slot;
+          rx_num   <= rx_num + 1'b1;
         end
 
         if (new_cell) begin
@@ -550,17 +642,10 @@ module gft_ing_writer
         if (beat_done) ent_wr <= ent_next(ent_wr);
 
         if (in.eof) begin
-          close_first_wait <= (first_pending_next != '0);
-          close_valid <= 1'b1;
-          close_cap   <= 1'b0;
-          close_done  <= 1'b0;
-          close_len   <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
-          close_bad   <= word_bad;
-          close_abort <= (in.err == RxAbort);
-          close_short <= IsCpu && (in.err == RxRunt);
-          close_tick  <= in.sof ? now.tick : rx_tick;
-          close_stamp <= in.sof ? in_stamp : rx_stamp;
-          close_slot  <= in.sof ? rx_slot : !rx_slot;
+          cq_valid[cq_tail] <= 1'b1;
+          cq_cap[cq_tail]   <= 1'b0;
+          cq_done[cq_tail]  <= 1'b0;
+          cq_tail <= cq_next(cq_tail);
         end
       end
 
@@ -572,7 +657,8 @@ module gft_ing_writer
           slot_state[rd_ent_slot] <= SlotFree;
         end
         if (rd_ent_last) begin
-          close_done <= 1'b1;
+          cq_done[cq_next_done] <= 1'b1;
+          cq_next_done <= cq_next(cq_next_done);
         end
       end
 
@@ -580,8 +666,7 @@ module gft_ing_writer
       if (alloc_fire) begin
         alloc_slot <= alloc_slot + 1'b1;
         if (slot_first[alloc_slot]) begin
-          as_slot    <= !as_slot;
-          as_num     <= as_num + 3'd1;
+          as_num     <= as_num + 1'b1;
           as_live    <= alloc_rsp.ok;
           as_charged <= 1'b0;
         end
@@ -628,18 +713,13 @@ module gft_ing_writer
       end
 
       if (capture) begin
-        close_cap     <= 1'b1;
-        close_frame   <= as_frame;
-        close_tail    <= as_tail;
-        close_has     <= as_has;
-        close_trunc   <= as_trunc;
-        close_cells   <= as_cells;
-        close_charged <= as_charged;
-        close_reason  <= as_reason;
+        cq_cap[cq_next_cap] <= 1'b1;
+        cq_next_cap <= cq_next(cq_next_cap);
       end
 
       if (ef_push) begin
-        close_valid <= 1'b0;
+        cq_valid[cq_head] <= 1'b0;
+        cq_head <= cq_next(cq_head);
       end
     end
   end
@@ -648,6 +728,13 @@ module gft_ing_writer
   always_ff @(posedge clk) begin
     if (take) begin
       ent_data[ent_wr][32*lane+:32] <= in.data;
+    end
+  end
+
+  // Decisions, taken in frame order
+  always_ff @(posedge clk) begin
+    if (dec_take) begin
+      dq[dq_tail] <= dec;
     end
   end
 
@@ -664,19 +751,13 @@ module gft_ing_writer
   logic drop_q;
   gft_drop_e drop_reason_q;
 
-  assign start = (state == EndIdle) && ef_valid && dh_valid[ef.slot] && !charge_valid;
+  assign start = (state == EndIdle) && ef_valid && dec_ready && !charge_valid;
   assign has_role = (cur.frer_role != FrerNone);
 
   // Judge the frame once its decision is here
   logic start_good;
   gft_drop_e start_fate;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that judge the frame are read here
-  decision_t start_dec;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign start_dec = dh[ef.slot];
 
   always_comb begin
     start_good = 1'b0;
@@ -698,9 +779,10 @@ module gft_ing_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dh_valid      <= '0;
-      dh            <= '0;
+      dq_head       <= '0;
+      dq_tail       <= '0;
       dec_num       <= '0;
+      start_num     <= '0;
       state         <= EndIdle;
       cur           <= '0;
       cur_charged   <= 1'b0;
@@ -710,18 +792,18 @@ module gft_ing_writer
       drop_reason_q <= DropNone;
     end else begin
       if (start) begin
-        dh_valid[ef.slot] <= 1'b0;
+        dq_head <= dq_next(dq_head);
+        start_num <= start_num + 1'b1;
       end
       if (dec_take) begin
-        dh_valid[dec.slot] <= 1'b1;
-        dh[dec.slot] <= dec;
-        dec_num <= dec_num + 3'd1;
+        dq_tail <= dq_next(dq_tail);
+        dec_num <= dec_num + 1'b1;
       end
 
       unique case (state)
         EndIdle: begin
           if (start) begin
-            cur <= dh[ef.slot];
+            cur <= start_dec;
             cur_charged <= ef.charged;
             good <= start_good;
             drop_q <= !start_good;
@@ -826,10 +908,9 @@ module gft_ing_writer
   // Ask FRER to take a waiting end at once when the second frame behind it
   // starts. A parked copy's end is then no longer held, so that the third
   // frame's decision and end still find room.
-  logic [EndCountW:0] frames_behind;
+  int unsigned frames_behind;
 
-  assign frames_behind = (EndCountW + 1)'(ef_count) - 1'b1 + (EndCountW + 1)'(close_valid) +
-      (EndCountW + 1)'(rx_open);
+  assign frames_behind = 32'(ef_count) - 1 + 32'(cq_count) + 32'(rx_open);
   assign end_urgent = end_valid && (frames_behind >= 2);
 
   // Enqueue
@@ -868,7 +949,7 @@ module gft_ing_writer
 
   // Report idle once every frame has released its cells and been counted
   always_comb begin
-    idle = !rx_open && !close_valid && !ef_valid && (state == EndIdle) && !drop_done
+    idle = !rx_open && (cq_valid == '0) && !ef_valid && (state == EndIdle) && !drop_done
         && !charge_valid;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ent_state[e] != EntFree) idle = 1'b0;
@@ -899,23 +980,26 @@ module gft_ing_writer
   end
 
 `ifndef SYNTHESIS
-  // Count the cycles of the close in progress
-  int unsigned close_age;
+  // Check the age of every frame still closing
+  int unsigned cycle;
+  int unsigned close_born[CloseDepth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_age <= 0;
-    end else if (take && in.eof) begin
-      close_age <= 1;
-    end else if (close_valid && !ef_push) begin
-      close_age <= close_age + 1;
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (cq_push) close_born[cq_tail] <= cycle;
     end
   end
 
-  close_in_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!IsCpu && close_valid) |-> close_age <= CloseBound)
-  else $error("gft_ing_writer %0d: frame still closing %0d cycles after its end", Ctx, close_age);
+  for (genvar e = 0; e < CloseDepth; e++) begin : g_close_age
+    close_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!IsCpu && cq_valid[e] && !(cq_cap[e] && cq_done[e])) |-> (cycle - close_born[e] <= CloseBound))
+    else $error("gft_ing_writer %0d: frame still closing %0d cycles after its end", Ctx,
+                cycle - close_born[e]);
+  end
 
   port_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -926,20 +1010,30 @@ module gft_ing_writer
   assert property (@(posedge clk) disable iff (!rst_n) (take && rx_open) |-> !in.sof)
   else $error("gft_ing_writer %0d: start of frame inside a frame", Ctx);
 
-  // A closing frame never overwrites one that waits for the end queue
-  end_queue_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) (take && in.eof) |-> !close_valid)
-  else $error("gft_ing_writer %0d: end queue overflow, a frame end lost", Ctx);
+  close_queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) (take && in.eof) |-> !cq_full)
+  else $error("gft_ing_writer %0d: close queue overflow, a frame end lost", Ctx);
 
   end_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (close_valid && close_cap && close_done) |-> ef_in_ready || IsCpu)
+      head_closed |-> ef_in_ready || IsCpu)
   else $error("gft_ing_writer %0d: end queue full", Ctx);
 
-  decision_slot_free :
+  last_beat_of_closing_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_take |-> !dh_valid[dec.slot] || (start && (ef.slot == dec.slot)))
-  else $error("gft_ing_writer %0d: decision for slot %0d while one is held", Ctx, dec.slot);
+      (ent_leave && rd_ent_last) |-> cq_valid[cq_next_done] && !cq_done[cq_next_done])
+  else $error("gft_ing_writer %0d: last beat with no frame closing", Ctx);
+
+  decision_queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> (32'(dq_count) < DecDepth))
+  else $error("gft_ing_writer %0d: decision queue overflow", Ctx);
+
+  // The decisions must come in frame order, so the head decision belongs to the frame that starts
+  decisions_in_frame_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> (ef.num == start_num) && (start_dec.slot == ef.slot))
+  else $error("gft_ing_writer %0d: decision of slot %0d taken by frame %0d of slot %0d", Ctx,
+              start_dec.slot, ef.num, ef.slot);
 
   ft_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -972,10 +1066,6 @@ module gft_ing_writer
   ) && $stable(
       wr_beat
   ));
-
-  first_cells_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) first_pending_next <= 2'd2)
-  else $error("gft_ing_writer %0d: more than two first cells waiting", Ctx);
 
   charge_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -446,8 +446,8 @@ module tb_buf_path;
   logic [NumCtx-1:0] phase_done;
 
   // Bad tails right behind a frame on the port contexts: a runt from the
-  // MAC after the shortest wire gap, or the empty frame of a lost start
-  // after the merge sublayer receiver's hold
+  // MAC after the shortest wire gap (and another runt behind it), or the
+  // empty frame of a lost start after the merge sublayer receiver's hold
   int unsigned tail_rate = 0;
   localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
   localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
@@ -514,6 +514,7 @@ module tb_buf_path;
         int unsigned seen;
         int unsigned pace;
         int unsigned tail;
+        int unsigned tail_before;
         seen = 0;
         tail = 0;
         pace = 0;
@@ -530,7 +531,7 @@ module tb_buf_path;
             f.index = sent_count[c];
             sent_count[c]++;
             if (tail != 0) begin
-              f.len = (tail == 1) ? $urandom_range(4, 1) : 0;
+              f.len = (tail == 1) ? $urandom_range(59, 1) : 0;
             end else if (lockstep) begin
               f.len = min_len;
             end else if ($urandom_range(99) < short_rate) begin
@@ -635,10 +636,12 @@ module tb_buf_path;
             @(negedge clk);
             in_valid[c] = 1'b0;
 
-            // Gap, preamble and FCS of the wire, shorter ahead of a tail
+            // Gap, preamble and FCS of the wire, shorter ahead of a tail. A runt
+            // can follow a runt.
+            tail_before = tail;
             tail = 0;
-            if (c != CpuCtx && !f.bad && n + 1 < frames_per_ctx && $urandom_range(99) < tail_rate)
-            begin
+            if (c != CpuCtx && (!f.bad || tail_before == 1) && n + 1 < frames_per_ctx
+                && $urandom_range(99) < tail_rate) begin
               tail = (c < CFG.num_ports) ? 1 : 2;
               tails_sent++;
               runts_sent += (tail == 1);

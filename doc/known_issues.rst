@@ -171,6 +171,15 @@ Open faults
   class 7, whose gate is open in every entry of both lists, never leave
   (``make top TEST=gate_ext_below_cycle``). With an extension of 2,000 ns
   all 80 frames of the test leave. The cause was not analysed.
+* The ingress close bound was seen to be exceeded on the 16-port build
+  when nearly every frame is followed by a bad tail. With the last phase
+  of ``make unit U=buf_path CFG=GftCfgLarge`` changed to put a runt or an
+  empty frame behind 90% of the frames instead of 40%, a preemptable
+  context whose empty frames came 106 cycles apart took up to 116 cycles
+  to close a frame, and two other contexts then lost words. The 8-port
+  build passed the same change. The writer's queue of closing ends is
+  sized from the bound, so a longer close can overflow it. The cause was
+  not analysed.
 
 Verification gaps
 -----------------

@@ -124,23 +124,6 @@ Open faults
   after the close.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
-* The ingress writer of a port context closes one frame at a time and
-  holds the decisions of two, so a frame end that comes within the
-  ingress close bound of the frame before it on the same context loses a
-  frame end. A runt from the MAC 13 cycles behind a frame does so in
-  ``make unit U=buf_path`` on the 8-port and 16-port builds (a word lost,
-  an end record overwritten and a decision slot taken twice on express
-  contexts), while the 3-port build passes. The context then stays out of
-  step: its later frames take the decisions and lengths of other frames,
-  so some are forwarded that should be dropped and the other way round,
-  and cells leak (12 of 1,024 on the 8-port build at the end of that
-  test). A fix needs a queue of frame ends in the writer and decisions
-  held in frame order rather than by a one-bit slot. The empty frame of a lost
-  start is held for the lost-start gap and no longer meets this, and the
-  same test passes with empty frames on every preemptable context. The
-  bound (55 and 103 cycles on the 8-port and 16-port builds) is also
-  above the 53 cycles between the ends of two minimum frames, although
-  the longest close seen in that test was 34 and 64 cycles.
 * A lost start that finds seven empty frames waiting passes no frame, and
   under dense preemptable traffic the empty frames can wait a long time
   for a quiet gap. In ``make unit U=mms_rx``, whose random section sends
@@ -211,6 +194,15 @@ Open faults
   3. The cause was not analysed. The ``frer`` unit test checks that a
   parked copy given up while its partner waits aside is counted
   discarded.
+* The ingress close bound was seen to be exceeded on the 16-port build
+  when nearly every frame is followed by a bad tail. With the last phase
+  of ``make unit U=buf_path CFG=GftCfgLarge`` changed to put a runt or an
+  empty frame behind 90% of the frames instead of 40%, a preemptable
+  context whose empty frames came 106 cycles apart took up to 116 cycles
+  to close a frame, and two other contexts then lost words. The 8-port
+  build passed the same change. The writer's queue of closing ends is
+  sized from the bound, so a longer close can overflow it. The cause was
+  not analysed.
 
 Verification gaps
 -----------------

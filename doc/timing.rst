@@ -1031,13 +1031,6 @@ were not proved, are no longer listed.
      - 1.59 / 5.10
      - 0.39 / 0.08
      - Equal, two steps
-   * - ``make pnr U=gft_psfp``
-     - 44,496
-     - yes
-     - 0
-     - 1.51 / 5.44
-     - 0.41 / 0.17
-     - Equal, two steps
    * - ``make pnr U=gft_cell_mgr``
      - 59,234, 8 macros
      - yes
@@ -1053,14 +1046,14 @@ were not proved, are no longer listed.
      - 0.26 / 0.16
      - Equal
 
-The third table gives the units whose RTL changed after their layout above
+The third table gives the units whose RTL changed after their layouts above
 and that were laid out again from the RTL of commit ``ee6d437``, smallest
 first. Their earlier rows are removed. ``gft_pkt_mem`` was laid out with
 wider macro halos (40 um instead of 20 um), set for that unit alone in
 ``syn/pnr/config.mk``, because with 20 um the macro placer reported about 88
 wires too many between the macros and global routing failed with
-congestion. ``gft_psfp`` and ``gft_classifier``, whose RTL also changed after
-their layouts in the second table, were not laid out again.
+congestion. ``gft_classifier``, whose RTL also changed after its layout in
+the second table, was not laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -1115,7 +1108,13 @@ their layouts in the second table, were not laid out again.
      - 3.75 / 7.33
      - 0.19 / 0.10
      - Equal, two steps
-
+   * - ``make pnr U=gft_psfp``
+     - 45,351
+     - yes
+     - 0
+     - 2.78 / 5.40
+     - 0.34 / 0.16
+     - Equal, two steps
 
 The stream filter's meter as pipelined in commit ``378cd65`` was laid out
 and checked the same way, with ``make pnr U=gft_psfp_meter`` on that
@@ -1125,7 +1124,7 @@ and 0.18 ns, and its routed netlist was proved equal in two steps.
 
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
 and synchronizer wrappers and the top) is thus laid out, 25 in the first
-table, 16 in the second and 6 in the third, except ``gft_fwd_pipe``, which
+table, 15 in the second and 7 in the third, except ``gft_fwd_pipe``, which
 is taken as its submodules. Every layout meets all the criteria above, and
 every routed netlist of the second and third tables was proved equal to its
 RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns. A

@@ -22,11 +22,10 @@ Features not complete
   of the large build on the release's design was stopped by the kernel for
   lack of memory on the shared machine, so no netlist was left to simulate
   (Timing, Gate-level simulation).
-* Of the unit layouts of ``make pnr`` and their equivalence proofs, 7 were
-  made from the RTL of commit ``ee6d437``, 15 from that of commit
+* Of the unit layouts of ``make pnr`` and their equivalence proofs, 8 were
+  made from the RTL of commit ``ee6d437``, 14 from that of commit
   ``e46a9db`` and 25 from earlier RTL of this release. A unit whose RTL
-  changed after its layout, such as ``gft_classifier``, has not been laid
-  out or proved again.
+  changed after its layout has not been laid out or proved again.
 * ``make elab`` passes with 17 waived warnings in the frame replication,
   cut-through, forwarding, stream policing and egress reader units. Each is
   a read whose index can pass the end of an array whose depth is not a power

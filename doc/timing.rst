@@ -1038,13 +1038,6 @@ were not proved, are no longer listed.
      - 0.61 / 5.00
      - 0.08 / 0.14
      - Equal, two steps
-   * - ``make pnr U=gft_classifier``
-     - 63,239
-     - yes
-     - 0
-     - 2.98 / 6.95
-     - 0.26 / 0.16
-     - Equal
 
 The third table gives the units whose RTL changed after their layouts above
 and that were laid out again from the RTL of commit ``ee6d437``, smallest
@@ -1052,8 +1045,7 @@ first. Their earlier rows are removed. ``gft_pkt_mem`` was laid out with
 wider macro halos (40 um instead of 20 um), set for that unit alone in
 ``syn/pnr/config.mk``, because with 20 um the macro placer reported about 88
 wires too many between the macros and global routing failed with
-congestion. ``gft_classifier``, whose RTL also changed after its layout in
-the second table, was not laid out again.
+congestion.
 
 .. list-table::
    :header-rows: 1
@@ -1115,6 +1107,13 @@ the second table, was not laid out again.
      - 2.78 / 5.40
      - 0.34 / 0.16
      - Equal, two steps
+   * - ``make pnr U=gft_classifier``
+     - 63,906
+     - yes
+     - 0
+     - 3.61 / 7.24
+     - 0.24 / 0.14
+     - Equal, two steps
 
 The stream filter's meter as pipelined in commit ``378cd65`` was laid out
 and checked the same way, with ``make pnr U=gft_psfp_meter`` on that
@@ -1124,7 +1123,7 @@ and 0.18 ns, and its routed netlist was proved equal in two steps.
 
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
 and synchronizer wrappers and the top) is thus laid out, 25 in the first
-table, 15 in the second and 7 in the third, except ``gft_fwd_pipe``, which
+table, 14 in the second and 8 in the third, except ``gft_fwd_pipe``, which
 is taken as its submodules. Every layout meets all the criteria above, and
 every routed netlist of the second and third tables was proved equal to its
 RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns. A
@@ -1133,7 +1132,7 @@ one-step check of the routed ``gft_cell_mgr`` had given no answer after
 layout took 2 to 20 minutes with two threads on the shared machine.
 
 Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_fwd_pipe`` (64,934 cells), ``gft_classifier`` (45,754)
+small build: ``gft_fwd_pipe`` (64,934 cells), ``gft_classifier`` (45,695)
 and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out as its
 submodules ``gft_hdr_arb``, ``gft_vlan_table``, ``gft_fdb``,
 ``gft_classifier`` and ``gft_ct_permit``, each on its own, so its own

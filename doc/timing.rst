@@ -1129,7 +1129,8 @@ every routed netlist of the second and third tables was proved equal to its
 RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns. A
 one-step check of the routed ``gft_cell_mgr`` had given no answer after
 11 minutes when it was stopped, and the two-step check then passed. Each
-layout took 2 to 20 minutes with two threads on the shared machine.
+layout took 2 to 20 minutes with two threads on the shared machine, and up
+to 41 minutes (``gft_rmon``) while the machine's load average was near 100.
 
 Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_fwd_pipe`` (64,934 cells), ``gft_classifier`` (45,695)

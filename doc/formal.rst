@@ -412,12 +412,14 @@ Part checked in the step                            Result
 ``frame_returned_in_time``, ``ram_no_collision``,
 ``inv_fresh``
 ``inv_timer``                                       passed, 96 s
+``inv_writers``                                     passed, 206 s of processor time and
+                                                    270 s in all
 ``inv_prefetch``                                    no answer in 600 s, also with only
                                                     ``inv_fresh``, ``inv_prefetch`` and
                                                     ``inv_list`` assumed
 ``inv_census``                                      no answer in 434 s
 ``inv_list``, ``inv_frames``, ``inv_counts``,       no answer in 150 s or less
-``inv_writers``, ``inv_pipeline``
+``inv_pipeline``
 All parts at once (``cell_mgr_step``)               no answer in 22 minutes, and none
                                                     with smtbmc bitwuzla in 15 minutes
 ==================================================  ====================================
@@ -437,9 +439,10 @@ Known issues
 
 * The cell manager has no unbounded proof, and its bounded proof does not
   reach the free list. The properties follow in one step from the
-  invariants, but the steps of ``inv_prefetch``, ``inv_list``,
-  ``inv_frames``, ``inv_counts``, ``inv_writers``, ``inv_pipeline`` and
-  ``inv_census`` had no answer (see Cell conservation and Results).
+  invariants, and so does ``inv_writers``, but the steps of
+  ``inv_prefetch``, ``inv_list``, ``inv_frames``, ``inv_counts``,
+  ``inv_pipeline`` and ``inv_census`` had no answer (see Cell conservation
+  and Results).
 * The FRER proof is bounded at 19 cycles. A parked copy is first given up
   and first passes at step 17, so only the shortest of each is inside the
   bound.

@@ -414,12 +414,13 @@ Part checked in the step                            Result
 ``inv_timer``                                       passed, 96 s
 ``inv_writers``                                     passed, 206 s of processor time and
                                                     270 s in all
+``inv_counts``                                      passed, 360 s of processor time and
+                                                    379 s in all
 ``inv_prefetch``                                    no answer in 600 s, also with only
                                                     ``inv_fresh``, ``inv_prefetch`` and
                                                     ``inv_list`` assumed
 ``inv_census``                                      no answer in 434 s
-``inv_list``, ``inv_frames``, ``inv_counts``,       no answer in 150 s or less
-``inv_pipeline``
+``inv_list``, ``inv_frames``, ``inv_pipeline``      no answer in 150 s or less
 All parts at once (``cell_mgr_step``)               no answer in 22 minutes, and none
                                                     with smtbmc bitwuzla in 15 minutes
 ==================================================  ====================================
@@ -439,10 +440,9 @@ Known issues
 
 * The cell manager has no unbounded proof, and its bounded proof does not
   reach the free list. The properties follow in one step from the
-  invariants, and so does ``inv_writers``, but the steps of
-  ``inv_prefetch``, ``inv_list``, ``inv_frames``, ``inv_counts``,
-  ``inv_pipeline`` and ``inv_census`` had no answer (see Cell conservation
-  and Results).
+  invariants, and so do ``inv_writers`` and ``inv_counts``, but the steps
+  of ``inv_prefetch``, ``inv_list``, ``inv_frames``, ``inv_pipeline`` and
+  ``inv_census`` had no answer (see Cell conservation and Results).
 * The FRER proof is bounded at 19 cycles. A parked copy is first given up
   and first passes at step 17, so only the shortest of each is inside the
   bound.

@@ -420,7 +420,8 @@ Part checked in the step                            Result
                                                     ``inv_fresh``, ``inv_prefetch`` and
                                                     ``inv_list`` assumed
 ``inv_census``                                      no answer in 434 s
-``inv_list``, ``inv_frames``, ``inv_pipeline``      no answer in 150 s or less
+``inv_pipeline``                                    no answer in 840 s
+``inv_list``, ``inv_frames``                        no answer in 150 s
 All parts at once (``cell_mgr_step``)               no answer in 22 minutes, and none
                                                     with smtbmc bitwuzla in 15 minutes
 ==================================================  ====================================

@@ -22,11 +22,10 @@ Features not complete
   of the large build on the release's design was stopped by the kernel for
   lack of memory on the shared machine, so no netlist was left to simulate
   (Timing, Gate-level simulation).
-* Of the unit layouts of ``make pnr`` and their equivalence proofs, 6 were
-  made from the RTL of commit ``ee6d437``, 16 from that of commit
+* Of the unit layouts of ``make pnr`` and their equivalence proofs, 8 were
+  made from the RTL of commit ``ee6d437``, 14 from that of commit
   ``e46a9db`` and 25 from earlier RTL of this release. A unit whose RTL
-  changed after its layout, such as ``gft_psfp`` and ``gft_classifier``, has
-  not been laid out or proved again.
+  changed after its layout has not been laid out or proved again.
 
 Targets missed
 --------------
@@ -274,7 +273,7 @@ Verification gaps
   hand-back took place in any of its rounds.
 * The proofs of cell conservation and FRER recovery are bounded at 10 and
   19 cycles. Induction with the cell manager's invariants shows that the
-  properties follow in one step from the invariants, but the steps of seven
+  properties follow in one step from the invariants, but the steps of five
   of the nine invariants had no answer. Both depths fall far short of the longest shortest path from
   reset in their harnesses, as the Proof depths section of Formal proofs
   shows, so no depth was found that covers every reachable state.

@@ -596,10 +596,13 @@ module tb_cell_mgr;
       logic any;
       logic truncated;
       int unsigned frame;
+      int unsigned copies_max;
+      // Add no more copies than the build has egress ports
+      copies_max = (NumEgr < 5) ? NumEgr : 5;
       build_frame(0, 3, any, frame, truncated);
-      do_ref_add(frame, 5);
+      do_ref_add(frame, copies_max);
       do_ref_dec(0, 0, frame);
-      for (int unsigned i = 0; i < 4; i++) do_ref_dec(1, i % NumEgr, frame);
+      for (int unsigned i = 0; i < copies_max - 1; i++) do_ref_dec(1, i % NumEgr, frame);
       settle_and_count("one copy left");
       check(model_allocated == 3, "frame still held by its last copy");
       do_ref_dec(2, 0, frame);

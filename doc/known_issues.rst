@@ -18,36 +18,43 @@ Features not complete
   whole layout of the unit misses hold by 0.10 ns at the slow corner and
   0.13 ns at the fast corner, because the hold repair stops at its buffer
   limit (``make pnr U=gft_fwd_pipe``).
-* ``make gls CFG=GftCfgLarge`` was not run in this release. The synthesis
-  of the large build on the release's design was stopped by the kernel for
-  lack of memory on the shared machine, so no netlist was left to simulate
-  (Timing, Gate-level simulation).
+* ``make gls CFG=GftCfgLarge`` was not run in this release. The large
+  build's whole-switch synthesis now finishes on the shared machine (18.5
+  minutes and 7.8 GB at its peak in ``make synth CFG=GftCfgLarge
+  SYNTH_THREADS=3``), but its netlist was not simulated.
 * Of the unit layouts of ``make pnr`` and their equivalence proofs, 8 were
   made from the RTL of commit ``ee6d437``, 14 from that of commit
-  ``e46a9db`` and 25 from earlier RTL of this release. A unit whose RTL
-  changed after its layout has not been laid out or proved again.
-
+  ``e46a9db`` and 25 from earlier RTL of this release. The RTL of these
+  units changed after their layout and has not been laid out or proved
+  again: ``gft_cell_mgr``, ``gft_egr_reader``, ``gft_ing_writer``,
+  ``gft_ct_delay`` (now two SRAM macros a line), ``gft_ct_egress``,
+  ``gft_ct_permit``, ``gft_ct_frer``, ``gft_frer`` (with the new
+  ``gft_frer_records``), ``gft_frer_update``, ``gft_fwd_pipe``,
+  ``gft_gate_engine`` (with the new ``gft_gcl_step``), ``gft_gcl_guard``,
+  ``gft_gcl_scan``, ``gft_gcl_tracker``, ``gft_mms_rx``, ``gft_psfp_meter``,
+  ``gft_regs`` (with the new ``gft_regs_table``), ``gft_egr_sched`` (with
+  the new ``gft_egr_proj``), ``gft_egr_shaper``, ``gft_egr_share``,
+  ``gft_mac_tx``, ``gft_mms_frag`` and ``gft_mms_tx``.
 Targets missed
 --------------
 
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
   slow corner (``make synth``). On the default build of this release it
-  misses by 3.42 ns (1,348,496 cells), on a path in the scheduler of port 2
-  from its pending pick count to its projected free time (``make
-  synth-paths CFG=GftCfgDefault``). Synthesis meets the clock in every
-  module by its own estimate, but the final timing of the whole flat
+  misses by 2.53 ns (1,253,225 cells, commit ``28be5ba``), on a path in the
+  commit unit of the gate lists from its state register to the change time
+  it places, a 64-bit sum. The large build misses by LARGE_FIGURE. Two rounds
+  of changes aimed at the latest paths: the stream filter's meter was
+  pipelined, and then the scheduler's projection, fit checks and shaper
+  credit, the merge sublayer transmitter's fragment end time, the gate
+  engine's near flags and tracker fetch and FRER's update stage. Each
+  unit then meets the clock alone, but the final timing of the whole flat
   netlist draws wires from the whole area, so deep paths of any unit lose
   2 ns or more and the latest path moves between units from run to run
   (the stream filter's meter, the scheduler's shaper, the merge sublayer
-  transmitter and the scheduler's projection in the last four runs). The
-  meter was pipelined, and none of its paths is among the 200 latest
-  endpoints now. The large build misses by 0.18 ns (2,532,574 cells), on
-  FRER's update stage from its operation register to its row register
-  (``make synth CFG=GftCfgLarge``). The figures and paths are in
-  ``doc/timing.rst``. Both runs were made before FRER's update stage was
-  shortened. The FRER unit alone now meets a clock of 10.5 ns on the large
-  build (``make synth-one SYNTH_TOP=gft_frer CFG=GftCfgLarge`` with that
-  clock), and the merged design of this release was not synthesized whole.
+  transmitter, the scheduler's projection and the commit unit in the last
+  six runs). The clock is therefore a listed miss of this release, with
+  2.53 ns on the default build as its best figure. The runs and paths are
+  in ``doc/timing.rst``.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead. Each context's reader
@@ -85,12 +92,6 @@ Targets missed
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
-* The scheduler's projection, its fit checks and the shaper's credit were
-  pipelined after the last whole-switch synthesis, which named the
-  projection of port 2 as the latest path. The whole switch was not
-  synthesized again, so its slack after the change is not known. The
-  scheduler alone is in Timing.
-
 Open faults
 -----------
 
@@ -98,10 +99,11 @@ Open faults
   derived in the specification from the longest path to the commit. The
   commit queue's share of it rests on frames of at least 64 bytes on every
   port and on the CPU port's injection rate of the RAM access budget, which
-  nothing in the switch enforces. An assertion in FRER fails when a good
-  cut-through copy comes after its record's wait ran out. The ``frer`` unit
-  test drives the longest path at FRER's ports, but no top-level test
-  drives it through the switch.
+  nothing in the switch enforces. Runts, which start frames far more often,
+  were not checked against it. An assertion in FRER fails when a good
+  cut-through copy comes after its record's wait ran out, and it held in
+  ``make top TEST=frer_ct_longest CFG=GftCfgLarge`` and the ``frer`` unit
+  test.
 * Each express context holds six FRER records aside for waits for a
   cut-through commit, which covers every wait while frames of the context
   are at least 64 bytes long and the taking of an end and the issue of a
@@ -128,24 +130,14 @@ Open faults
   for a quiet gap. In ``make unit U=mms_rx``, whose random section sends
   many stray continuations close together, 12, 17 and 66 of 363 lost
   starts pass no frame on the 3-port, 8-port and 16-port builds.
-* The reference model of the top-level tests still calls a FRER number
-  rogue when it lies the history length or more past the newest accepted
-  number, a rule that the specification no longer has. ``make top
-  TEST=frer_recover_skew CFG=GftCfgSmall`` (history 2, skew of one frame,
-  10% loss on each path) delivers all 298 numbers that at least one path
-  carried, and fails on the 288 frames that the model expects to be rogue.
-  ``make top TEST=frer_rogue_ahead`` fails for the same reason.
-* A frame picked behind an express frame that is handed back at its Start
-  could start later than its projected first byte, by up to the time the
-  MAC took to drop the handed-back frame's words at one word a cycle
-  (about 380 cycles for a 1,522-byte frame), and ``gate_step`` in
-  Verilator failed on the scheduler's assertion ``start_by_projection`` (a
-  start 799 ns after its projection). The express reader now closes such a
-  frame within a few words and the scheduler takes the line as busy for the
-  bounded drop, so the scheduler unit test runs these cases back to back and
-  ``make top TEST=gate_step`` passes in the simulator. The Verilator run of
-  ``gate_step`` on this design did not finish building in the time of this
-  release, so its entry stays listed until it passes.
+* ``make top-vl TEST=gate_step`` failed on the design before this release's
+  scheduler changes, on the assertion ``start_by_projection`` (a start
+  799 ns after its projection behind a handed-back frame). The express
+  reader now ends a frame that the MAC has cut and drops its remaining
+  beats, and the scheduler counts the bounded drop as busy time, so the
+  scheduler unit test runs these cases back to back and ``make top
+  TEST=gate_step`` passes in the simulator. Its entry in the coverage run
+  stays listed until a Verilator run of this design passes.
 * A cut-through copy that removes bytes relies on the receive schedule that
   the specification states (every word within one cycle of 25 in 64). A
   frame whose first three words are taken back to back starts its copy up
@@ -155,9 +147,13 @@ Open faults
   schedule.
 * In ``make top TEST=ct_line_rate CFG=GftCfgSmall`` every frame arrives,
   but one stored frame of 260 bytes from port 0 leaves port 2 21,283 ns
-  after its reception ended, past the reference model's bound of 17,240 ns.
-  The design before the header pipeline took a header every cycle fails in
-  the same way on the same frame. The cause was not analysed.
+  after its reception ended, past the test's bound of 17,240 ns. By strict
+  priority it waits for the 1,522-byte frame on the wire and then for a
+  1,074-byte frame of a higher class that arrived after it, so the order is
+  the specified one and the port never idles. The bound, one longest frame
+  plus 5 us, holds for FIFO order only. The test is kept with its bound
+  until a check that the port never idles while a frame whose gate is open
+  is queued replaces it.
 * The express reader closes a frame that the MAC has ended only while no
   frame before it waits to be settled, which is when the oldest end it
   holds belongs to the frame being sent. A frame ended while an earlier
@@ -176,14 +172,13 @@ Open faults
 * A preemptable frame whose first mPacket is ended early at a close is
   held and sent again, but the scheduler keeps the projected end of the
   whole first attempt as the end of the preemptable line, so the resend
-  starts about 7 us after the first cycle in which it fits
-  (``pe_close_first_pick`` on the 8- and 16-port builds, a top-level test
-  not yet in this release). A change that freed the line when the last
-  preemptable frame ends was made for it but not run against that test,
-  and with it ``make top TEST=pe_starvation`` ended one preemptable
-  mPacket at a close of an unchanged list, so the change was taken back.
-  The cause of that cut was not analysed.
-
+  starts about 6.5 to 6.8 us after the first cycle in which it fits
+  instead of within the 400 ns of an idle port (``make top
+  TEST=pe_close_first_pick`` on the 8- and 16-port builds). No word leaves
+  after the close. A change that freed the line when the last preemptable
+  frame ends was tried, and with it ``make top TEST=pe_starvation`` ended
+  one preemptable mPacket at a close of an unchanged list, so the change
+  was taken back. The cause of that cut was not analysed.
 * ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
   1,000-byte frame of its own RECOVER stream that cuts through while its
   stored frame is truncated, and right behind it the other path's 64-byte
@@ -207,8 +202,9 @@ Verification gaps
 -----------------
 
 * The FRER proof of ``make formal`` ties off the cut-through commit, so it
-  never holds a record aside. Only the Murphi models and the simulations
-  reach that rule.
+  never holds a record aside. Its harness sends headers in consecutive
+  cycles and up to three frames a path, so it gives up parked copies. Only
+  the Murphi models and the simulations reach the records held aside.
 * The Murphi models of FRER recovery cut dimensions to finish within 300
   seconds. The message model has three records per context only with
   history 2. The pipeline model has one record per context besides the
@@ -259,11 +255,6 @@ Verification gaps
   in Verilator on the default build. The gate-level run of ``make gls``
   still starts from a reset with an edge, and a netlist was not run from a
   reset held low at time zero.
-* FRER's latent error test takes place within 4,096 cycles after it falls
-  due, a bound worked out while headers came at most every second cycle.
-  Headers of cut-through classes can now come in consecutive cycles and
-  hold off the forced sweep for a burst, and the bound was not worked out
-  again.
 * The hand-back of an express frame at its Start is checked in the
   scheduler unit test, whose stand-in for the reader does not return
   frames, in the ``egr_share`` unit test for the reader's own early end, and at the ports by ``make top TEST=gate_handback_resend``. That
@@ -277,17 +268,11 @@ Verification gaps
   of the nine invariants had no answer. Both depths fall far short of the longest shortest path from
   reset in their harnesses, as the Proof depths section of Formal proofs
   shows, so no depth was found that covers every reachable state.
-
 * The worst case of the cut-through budget, a copy that removes both its
   VLAN tag and its R-tag while every port sends at once, is sent by ``make
   top TEST=ct_latency_all_ports CFG=GftCfgLarge`` only with the reset
   ``CT_DELAY`` and receive words on their schedule. It measured 913 ns at
   most on one run, against the budget's 962.5 ns.
-* The FRER proof of ``make formal`` sends at most one header every two
-  cycles, while the header pipeline now sends them in consecutive cycles.
-  The pipeline model of ``make model`` and the ``frer`` unit test
-  (``case_back_to_back``) take them, and the ``fwd_pipe`` unit test checks
-  that their requests leave in consecutive cycles.
 * Aging at its fastest setting against cut-through headers staggered over
   32 cycles is driven by ``make top TEST=fdb_age_ct_headers`` at one
   header period (203 cycles a port), which leaves most cycles without a
@@ -306,7 +291,6 @@ Verification gaps
   scheduler unit test ties its ready input low, and no unit test drives the
   preemptable reader's read-ahead against express row requests in the
   read share.
-
 * No top-level test puts a port in soft reset while a record of its frame
   waits aside for a cut-through commit, where the stomped copy must commit
   nothing and the other path's parked copy must pass once the wait has run
@@ -315,7 +299,6 @@ Verification gaps
   rogue when it lies the history length or more past the newest accepted
   number, a rule that the specification no longer has, and keep two places
   aside per context. They were not run on this design.
-
 * The reference model of the top-level testbench keeps every FRER record
   as long as its copy needs it, with no ring of three per context and no
   limit of places aside, so a header discarded because its context's next

@@ -35,26 +35,36 @@ Features not complete
   ``gft_regs`` (with the new ``gft_regs_table``), ``gft_egr_sched`` (with
   the new ``gft_egr_proj``), ``gft_egr_shaper``, ``gft_egr_share``,
   ``gft_mac_tx``, ``gft_mms_frag`` and ``gft_mms_tx``.
+
 Targets missed
 --------------
 
 * The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner (``make synth``). On the default build of this release it
-  misses by 2.53 ns (1,253,225 cells, commit ``28be5ba``), on a path in the
-  commit unit of the gate lists from its state register to the change time
-  it places, a 64-bit sum. The large build misses by LARGE_FIGURE. Two rounds
-  of changes aimed at the latest paths: the stream filter's meter was
-  pipelined, and then the scheduler's projection, fit checks and shaper
-  credit, the merge sublayer transmitter's fragment end time, the gate
-  engine's near flags and tracker fetch and FRER's update stage. Each
-  unit then meets the clock alone, but the final timing of the whole flat
-  netlist draws wires from the whole area, so deep paths of any unit lose
-  2 ns or more and the latest path moves between units from run to run
-  (the stream filter's meter, the scheduler's shaper, the merge sublayer
-  transmitter, the scheduler's projection and the commit unit in the last
-  six runs). The clock is therefore a listed miss of this release, with
-  2.53 ns on the default build as its best figure. The runs and paths are
-  in ``doc/timing.rst``.
+  slow corner (``make synth``). On commit ``9293e18`` the default build
+  misses by 1.99 ns (1,343,613 cells), on a path in the scheduler of port 2
+  from its pending pick count to the finish time of its projection, and the
+  large build by 2.80 ns (2,680,166 cells), from the time base's state to
+  the projected free time of the scheduler of port 0. Two rounds of changes
+  aimed at the latest paths: the stream filter's meter was pipelined, and
+  then the scheduler's projection, fit checks and shaper credit, the merge
+  sublayer transmitter's fragment end time, the gate engine's near flags
+  and tracker fetch and FRER's update stage. Each unit then meets the clock
+  alone, but the final timing of the whole flat netlist draws wires from
+  the whole area, so deep paths of any unit lose 2 ns or more and the
+  latest path moves between units from run to run (the stream filter's
+  meter, the scheduler's shaper, the merge sublayer transmitter, the
+  scheduler's projection and the commit unit of the gate lists in the last
+  seven runs). The clock is therefore a listed miss of this release, with
+  1.99 ns on the default build and 1.22 ns on the large build (commit
+  ``9237a4d``, which had the cut-through changes of this release but not
+  the others) as its best figures. The
+  runs and paths are in ``doc/timing.rst``.
+* The ingress writer's queue of closing ends and its decisions kept in
+  frame order, which fixed the loss of a frame end behind a runt, added
+  about 90,000 cells to the default build (1,253,225 cells on commit
+  ``28be5ba`` before it, 1,343,613 on commit ``9293e18``, where nothing
+  else but four lines of the scheduler changed). That growth was not broken
+  down by unit, and the queues were not moved into RAM.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead. Each context's reader
@@ -92,6 +102,7 @@ Targets missed
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
+
 Open faults
 -----------
 

@@ -461,6 +461,21 @@ The first rows name the commit that each run was made on.
      - Cells (registers)
      - Slack (ns)
      - Latest path
+   * - ``make synth CFG=GftCfgDefault``, commit 9293e18
+     - 1,343,613 (203,790)
+     - -1.99
+     - Pending pick count (bit 1) to the finish time of the projection
+       (bit 31) in the scheduler of port 2
+   * - ``make synth CFG=GftCfgLarge SYNTH_THREADS=3``, commit 9293e18
+     - 2,680,166 (448,564)
+     - -2.80
+     - State of the time base (bit 0) to the projected free time (bit 31)
+       in the scheduler of port 0
+   * - ``make synth CFG=GftCfgDefault``, commit 28be5ba
+     - 1,253,225 (185,330)
+     - -2.53
+     - State of the gate lists' commit unit (bit 0) to the change time it
+       places (bit 63)
    * - ``make synth CFG=GftCfgDefault``, commit 1bd007c
      - 1,275,316 (184,599)
      - -3.18

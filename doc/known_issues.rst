@@ -88,16 +88,16 @@ Targets missed
   keeps the full delay. On the 8- and 16-port builds this rests on the tests
   that ran, not on a proof, and no assertion compares the Start of a
   preemptable frame with its projection.
-* The test command of continuous integration aims at half an hour. The
-  last run of ``.ci/run`` on a clean clone took 48 minutes on the 8-core
-  machine, shared with a synthesis run, of which ``make coverage`` took 14
-  and ``make formal`` about 9. ``make test`` now runs 190 cases. ``make
-  ci`` now runs the formal proofs beside the other targets, and its estimate
-  of 29 minutes on an idle machine rests on an earlier run, not on a run of
-  ``make ci`` itself. It leaves out the equivalence proofs of the surviving
-  mutants, which joined ``make mutants`` after that run and run one after
-  the other once every mutant has run, so the half-hour aim is not shown to
-  be met.
+* The test command of continuous integration aims at half an hour on eight
+  cores. ``.ci/run`` on a clean clone of commit ``61e99e7`` with an empty
+  home folder took 37.8 minutes on the 8-core machine with no other work,
+  of which ``make ci`` took 2,261 s. ``make test`` (235 cases) took 1,321 s
+  and ``make formal`` 1,839 s beside it on two jobs, and the coverage
+  testbench took 1,873 s to build in Verilator beside them, so the run is
+  held up by the longest tests, the FRER proof (``frer_bmc``, 1,584 s
+  alone in an earlier run) and the Verilator build. The half-hour aim is
+  missed by about 8 minutes, and a 2-core machine would take about four
+  times as long.
 * Each gate engine is still about 25,000 cells (25,105 on the default
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
@@ -141,14 +141,6 @@ Open faults
   for a quiet gap. In ``make unit U=mms_rx``, whose random section sends
   many stray continuations close together, 12, 17 and 66 of 363 lost
   starts pass no frame on the 3-port, 8-port and 16-port builds.
-* ``make top-vl TEST=gate_step`` failed on the design before this release's
-  scheduler changes, on the assertion ``start_by_projection`` (a start
-  799 ns after its projection behind a handed-back frame). The express
-  reader now ends a frame that the MAC has cut and drops its remaining
-  beats, and the scheduler counts the bounded drop as busy time, so the
-  scheduler unit test runs these cases back to back and ``make top
-  TEST=gate_step`` passes in the simulator. Its entry in the coverage run
-  stays listed until a Verilator run of this design passes.
 * A cut-through copy that removes bytes relies on the receive schedule that
   the specification states (every word within one cycle of 25 in 64). A
   frame whose first three words are taken back to back starts its copy up
@@ -246,10 +238,20 @@ Verification gaps
   design is no longer run. With the current design the test passes in
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
-* ``make coverage`` hits 184 of the 189 cover bins of the test plan (the
-  113 default-build top-level tests in Verilator, on commit ``caa637e``).
-  The reset crosses are all hit since ``cov_reset_idle`` and the sampling of
-  a port's soft reset in the setup phase of its write. Not hit are:
+* ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
+  125 default-build top-level tests in Verilator, on commit ``61e99e7``).
+  Not hit are:
+
+  * a transmitted oversize frame, which the switch never sends, because a
+    stored copy leaves only after its frame ended good, and a cut-through
+    copy of an oversize frame ends at 2,000 bytes (``make top
+    TEST=cov_ct_runt``),
+  * a transmitted express frame whose FCS has the form of a non-final
+    mPacket, which the switch never sends, because every express frame
+    leaves with a new FCS,
+  * a sent start or continuation mPacket with a bad check value, which the
+    specification does not produce, as ``dv/coverage_exclusions.txt``
+    explains.
 
   * a transmitted runt or oversize frame, which the switch never sends,
     because a stored copy leaves only after its frame ended good, and a

@@ -379,8 +379,15 @@ row names the test that covers it.
        unit test, ``make top TEST=gate_step`` and ``gate_handback_resend``.
    * - 8
      - A runt from the MAC right behind a frame reached the ingress writer
-       while it still closed the frame before.
-     - See Known issues.
+       while it still closed the frame before. The writer lost a word and a
+       frame end, took a decision slot twice, and the context then gave
+       later frames the decisions and lengths of others and leaked cells.
+     - The writer keeps the ends of closing frames in a queue sized from its
+       close bound and the shortest time between two ends, and its
+       decisions in frame order instead of by a one-bit slot, with
+       assertions on both queues and on the order. Fixed. A close past the
+       bound under much denser bad tails was seen on the 16-port build
+       (Known issues).
      - ``make unit U=buf_path`` (last phase), ``make top
        TEST=rx_runt_behind``.
 

@@ -624,7 +624,6 @@ of the same unit on commit 7c2b88f, before the delay lines moved to SRAM,
 when the run gave 1,316,465 cells and 203,281 registers. ``make synth``
 on commit 1bd007c, which differs only in how the cut-through egress and
 permission select a line, gave 1,275,316 cells and 184,599 registers.
-``make synth-units`` was not run on the large build.
 
 .. list-table::
    :header-rows: 1
@@ -822,6 +821,214 @@ permission select a line, gave 1,275,316 cells and 184,599 registers.
      - 183,914
      - 109
      - 1,316,465
+
+The large build on commit 9293e18, the same RTL as this release, gave
+2,679,770 cells and 448,009 registers with 160 SRAM macros in ``make
+synth-units CFG=GftCfgLarge SYNTH_THREADS=6`` (``make synth`` on the same
+commit gave 2,680,166 cells). The ingress writers are the largest unit, at
+601,449 cells for their 31 copies. Their queues of closing ends and of
+decisions in frame order, which fixed the loss of a frame end behind a
+runt, grow with the close bound and so with the port count, and added
+about 90,000 cells to the default build (``make synth`` on commits 28be5ba
+and 9293e18). The large build's writers were not measured before that
+change, and the queues were not moved into RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 15 15 10 20
+
+   * - Unit
+     - Copies
+     - Cells
+     - Registers
+     - Macros
+     - Share of cells
+   * - ``gft_ing_writer``
+     - 31
+     - 601,449
+     - 151,476
+     - 0
+     - 22.4%
+   * - ``gft_gate_engine``
+     - 17
+     - 317,407
+     - 42,474
+     - 17
+     - 11.8%
+   * - ``gft_egr_sched``
+     - 17
+     - 311,162
+     - 25,692
+     - 0
+     - 11.6%
+   * - ``gft_egr_reader``
+     - 31
+     - 223,835
+     - 60,881
+     - 0
+     - 8.4%
+   * - ``gft_frame_editor``
+     - 31
+     - 161,718
+     - 22,839
+     - 0
+     - 6.0%
+   * - Top level, outside the units
+     - 1
+     - 128,903
+     - 113
+     - 0
+     - 4.8%
+   * - ``gft_frer``
+     - 1
+     - 103,395
+     - 12,023
+     - 23
+     - 3.9%
+   * - ``gft_rmon``
+     - 1
+     - 96,227
+     - 13,489
+     - 4
+     - 3.6%
+   * - ``gft_parser``
+     - 31
+     - 90,671
+     - 20,942
+     - 0
+     - 3.4%
+   * - ``gft_fwd_pipe``
+     - 1
+     - 84,689
+     - 10,796
+     - 17
+     - 3.2%
+   * - ``gft_regs``
+     - 1
+     - 78,762
+     - 14,280
+     - 0
+     - 2.9%
+   * - ``gft_cell_mgr``
+     - 1
+     - 73,737
+     - 5,819
+     - 8
+     - 2.8%
+   * - ``gft_mms_tx``
+     - 14
+     - 58,571
+     - 5,827
+     - 0
+     - 2.2%
+   * - ``gft_pkt_mem``
+     - 1
+     - 46,586
+     - 530
+     - 16
+     - 1.7%
+   * - ``gft_ts_fifo``
+     - 32
+     - 46,094
+     - 12,800
+     - 0
+     - 1.7%
+   * - ``gft_ct_egress``
+     - 16
+     - 41,924
+     - 8,368
+     - 0
+     - 1.6%
+   * - ``gft_mms_rx``
+     - 14
+     - 39,720
+     - 8,428
+     - 0
+     - 1.5%
+   * - ``gft_mac_rx``
+     - 16
+     - 35,436
+     - 6,730
+     - 0
+     - 1.3%
+   * - ``gft_queue_mgr``
+     - 1
+     - 29,220
+     - 5,513
+     - 34
+     - 1.1%
+   * - ``gft_mac_tx``
+     - 16
+     - 27,677
+     - 6,452
+     - 0
+     - 1.0%
+   * - ``gft_rmon_tap``
+     - 62
+     - 21,184
+     - 4,641
+     - 0
+     - 0.8%
+   * - ``gft_psfp``
+     - 1
+     - 13,888
+     - 2,022
+     - 9
+     - 0.5%
+   * - ``gft_ct_frer``
+     - 1
+     - 13,085
+     - 571
+     - 0
+     - 0.5%
+   * - Port slice, outside its units
+     - 16
+     - 9,342
+     - 0
+     - 0
+     - 0.3%
+   * - ``gft_timebase``
+     - 1
+     - 7,549
+     - 848
+     - 0
+     - 0.3%
+   * - ``gft_ct_delay``
+     - 16
+     - 6,266
+     - 2,104
+     - 32
+     - 0.2%
+   * - ``gft_gcl_commit``
+     - 1
+     - 5,208
+     - 748
+     - 0
+     - 0.2%
+   * - ``gft_cpu_port``
+     - 1
+     - 2,332
+     - 643
+     - 0
+     - 0.1%
+   * - ``gft_egr_share``
+     - 14
+     - 1,797
+     - 481
+     - 0
+     - 0.1%
+   * - ``gft_fifo``
+     - 16
+     - 1,324
+     - 288
+     - 0
+     - 0.0%
+   * - ``gft_apb_bridge``
+     - 1
+     - 612
+     - 191
+     - 0
+     - 0.0%
 
 The nine gate engines (one per port and the stream gate engine) are the
 largest part. One engine holds 24,305 to 25,312 cells, of which its guard

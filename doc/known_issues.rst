@@ -133,7 +133,10 @@ Open faults
   frame arrived less than about 60 ns before it. Found by reasoning. The
   merge sublayer transmitter unit test ends lone frames 1 to 16 cycles after
   their first word, with the close 150 ns after the end, and sees no byte
-  after the close.
+  after the close. Its case of a frame that arrives 1 to 8 cycles before a
+  close already pulled in, with the end three cycles after the first word,
+  fails on every build: a byte is on the wire until 19 to 94 ns after the
+  close.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and

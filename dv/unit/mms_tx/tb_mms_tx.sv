@@ -509,6 +509,7 @@ module tb_mms_tx;
   // there. Skip such frames at the head of the expected list when a new
   // first mPacket does not match them.
   int unsigned withdrawn_seen = 0;
+  int unsigned near_close_unsent = 0;
 
   function automatic bit prefix_of(byte unsigned seen[$], byte unsigned bytes[$]);
     if (seen.size() > bytes.size()) return 1'b0;
@@ -864,6 +865,7 @@ module tb_mms_tx;
   // from the reported figure alone: end it once its gate is shut, or once
   // the close is within the abort lead and before the figure
   bit close_armed = 1'b0;
+  bit byte_watch = 1'b0;
   bit close_fired = 1'b0;
   bit close_active_q = 1'b0;
   logic [31:0] close_fin_q = '0;
@@ -894,7 +896,7 @@ module tb_mms_tx;
   always @(posedge clk) begin
     logic [31:0] word_end;
     bit has_byte;
-    if (rst_n && tx_valid && close_armed) begin
+    if (rst_n && tx_valid && (close_armed || byte_watch)) begin
       has_byte = 1'b0;
       word_end = '0;
       if (tx_ctrl == 4'b1111 && tx_data == {4{CodeError}}) begin
@@ -1111,6 +1113,55 @@ module tb_mms_tx;
           delay, $signed(pre_wire_last - until_set)));
     check(pre_cut_ends == cut_ends + 1, $sformatf(
           "ended %0d cycles after its first word: the frame is reported cut", delay));
+    queue_preempt(1, 100, 300);
+    wait_drained(100_000);
+  endtask
+
+  // A late swap has pulled the close of a lone preemptable frame in to lead
+  // cycles after the cycle in which the merge sublayer takes its first word
+  // on an idle line. The close is shown three cycles before the frame
+  // arrives, and the early end comes three cycles after the first word
+  // leaves the fragmenter, as soon as the scheduler can send it. No byte of
+  // the frame may be on the wire after the close, and the frame is reported
+  // cut, which hands it back for a resend.
+  task automatic start_near_close(int unsigned lead);
+    int unsigned cut_ends;
+    logic [31:0] take_ns;
+    min_code = 2'd0;
+    exp_gap_pct = 99;
+    pre_gap_pct = 0;
+    cut_ends = pre_cut_ends;
+    wait (!pre_active && dec == DecIdle && u_mac.state == 0 && u_mac.gap_words == 0);
+    @(negedge clk);
+
+    // Show the close, then let the frame reach the idle line
+    until_set = now.lin[31:0] + 32'((25 * (lead + 4) + 1) / 2);
+    until_far = 1'b0;
+    wire_any = 1'b0;
+    byte_watch = 1'b1;
+    start_abort_ok = 1'b1;
+    repeat (3) @(negedge clk);
+    queue_preempt(1, 200, 400);
+    @(negedge clk);
+    check(pre_valid && pre_ready && pre_word.sof, $sformatf(
+          "close %0d cycles after the first word: the frame is taken on arrival", lead));
+    take_ns = now.lin[31:0];
+
+    // Send the early end
+    repeat (4) @(negedge clk);
+    abort = 2'b10;
+    @(negedge clk);
+    abort = 2'b00;
+    repeat (600) @(negedge clk);
+    byte_watch = 1'b0;
+    start_abort_ok = 1'b0;
+    until_far = 1'b1;
+    if (!wire_any) near_close_unsent++;
+    check(!wire_any || $signed(until_set - wire_last_end) >= 0, $sformatf(
+          "close %0d ns after the first word: a byte until %0d ns after the close",
+          $signed(until_set - take_ns), $signed(wire_last_end - until_set)));
+    check(pre_cut_ends == cut_ends + 1, $sformatf(
+          "close %0d cycles after the first word: the frame is reported cut", lead));
     queue_preempt(1, 100, 300);
     wait_drained(100_000);
   endtask
@@ -1378,6 +1429,11 @@ module tb_mms_tx;
     for (int delay = 0; delay < 16; delay++) ended_at_start(delay);
     $display("tb_mms_tx: %0d frames ended unsent, %0d ended by an Error word after their Start",
              withdrawn_seen, start_errors);
+
+    // Start a lone frame on an idle line just before its close
+    $display("tb_mms_tx: frames that reach an idle line 1 to 8 cycles before their close");
+    for (int lead = 1; lead <= 8; lead++) start_near_close(lead);
+    $display("tb_mms_tx: %0d of 8 frames near their close handed back unsent", near_close_unsent);
 
     // Soft reset in the middle of a fragment and of a held remainder
     $display("tb_mms_tx: soft reset mid-fragment");

@@ -315,6 +315,15 @@ mPacket was sent whole is left open at the receiver, which discards it at
 the next SMD-S as an abandoned remainder. The frame keeps its cells and is
 sent again whole, as Early end at a gate close describes.
 
+A swap can also pull in the close of a preemptable frame that has been
+picked but has not reached the merge sublayer. The merge sublayer checks
+the gate of the frame's class when it takes the frame's first word, and
+hands the frame back unsent when that gate is shut or closes less than
+250 ns later. No word of the frame is sent and it takes no frame number.
+It is held and sent again like a frame ended early. A frame needs at least
+576 ns of wire time, so a frame that could end before its close is never
+handed back this way.
+
 When transmit port p is put in soft reset, its mPacket on the wire ends
 this way, a suspended preemptable frame is dropped with its queued copies
 (``DropSoftReset`` at p) and no continuation of it is sent. After the
@@ -2191,14 +2200,5 @@ Counters                 1R 1W       Round-robin flush of flop accumulators, one
 Delay line, per          1R 1W       One row written in every cycle, one read in every    1 + 1
 express-capable context              cycle except at ``CT_DELAY`` 2, no spare access
 =======================  ==========  ==================================================  ==========
-
-Known issues
-------------
-
-* A preemptable frame that reaches the merge sublayer on an idle line when
-  a late swap has already brought its close within the 200 ns lead can send
-  its Start before the end reaches the MAC. The Error word then follows in
-  the next valid word, which can be after the close when the frame arrived
-  less than about 60 ns before it.
 
 .. include:: units.rst

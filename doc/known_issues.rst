@@ -125,18 +125,6 @@ Open faults
   is discarded, so that path loses the number. Found by reasoning. The
   ``frer`` unit test holds three and six waits at once, and no test drives
   seven.
-* A preemptable frame that reaches the merge sublayer on an idle line when
-  a late swap has already brought its close within the 200 ns lead of the
-  scheduler's early end can send its Start before the end reaches the MAC,
-  which takes three cycles from the frame's first word. Its Error word then
-  follows in the next valid word, which can be after the close when the
-  frame arrived less than about 60 ns before it. Found by reasoning. The
-  merge sublayer transmitter unit test ends lone frames 1 to 16 cycles after
-  their first word, with the close 150 ns after the end, and sees no byte
-  after the close. Its case of a frame that arrives 1 to 8 cycles before a
-  close already pulled in, with the end three cycles after the first word,
-  fails on every build: a byte is on the wire until 19 to 94 ns after the
-  close.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and

@@ -408,8 +408,8 @@ Transmit path
   (``pre_*``, with ``pre_len`` on the first word) and gives the MAC one
   stream of mPackets with their FCS or check value appended and the kind of
   delimiter in ``out_delim`` (SMD-E, SMD-S0 or SMD-C0), into which the MAC
-  puts the frame number. Further inputs are ``hold`` (the gate
-  engine's hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
+  puts the frame number. Further inputs are ``gate`` and ``hold`` (the gate
+  engine's status and hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
   ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
   MAC, the line state ``pre_active``, ``pre_frag_end_ns`` and
@@ -427,7 +427,13 @@ Transmit path
   resumes once no express frame waits, hold is clear and the continuation
   of all its remaining bytes, started 400 ns after the check, ends 25 ns
   or more before ``pre_until_ns``. A remainder that never fits waits for
-  the scheduler's abort at the close.
+  the scheduler's abort at the close. A frame whose class (``pre_edit.tc``)
+  has its gate shut, or closing less than 250 ns after the cycle in which
+  the fragmenter takes its first word, is refused. The refusal acts in the
+  next cycle as a preemptable abort, while the first word is still in the
+  fragmenter, so the MAC drops the frame before its Start and the frame is
+  reported cut. The scheduler's own abort cannot reach the MAC sooner than
+  four cycles after that take.
 
 ``gft_mac_tx``
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit

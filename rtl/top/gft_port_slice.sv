@@ -785,6 +785,7 @@ module gft_port_slice
         .rst_n          (rst_n),
         .now            (now),
         .port_cfg       (port_cfg),
+        .gate           (gate_status),
         .hold           (gate_status.hold),
         .abort          (port_abort),
         .line_free_ns   (port_tx_free_ns),

@@ -6,37 +6,38 @@ module gft_mms_tx
     parameter gft_cfg_t CFG = GftCfgBuild,
     parameter type edit_t = gft_edit_t
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  gft_now_t                 now,
-    input  gft_port_cfg_t            port_cfg,
-    input  logic                     hold,
-    input  logic          [     1:0] abort,
-    input  logic          [    31:0] line_free_ns,
-    input  logic          [    31:0] pre_until_ns,
-    input  logic                     exp_valid,
-    output logic                     exp_ready,
-    input  gft_word_t                exp,
-    input  edit_t                    exp_edit,
-    input  logic                     pre_valid,
-    output logic                     pre_ready,
-    input  gft_word_t                pre,
-    input  edit_t                    pre_edit,
-    input  logic          [LenW-1:0] pre_len,
-    output logic                     out_valid,
-    input  logic                     out_ready,
-    output gft_word_t                out,
-    output edit_t                    out_edit,
-    output logic          [     7:0] out_delim,
-    output logic                     mac_abort,
-    output logic                     pre_active,
-    output logic          [    31:0] pre_frag_end_ns,
-    output logic          [    31:0] pre_fin_ns,
-    output logic          [     1:0] cut,
-    output logic                     hold_start,
-    output logic                     abandon,
-    output logic                     pre_end_valid,
-    output logic                     pre_end_cut
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  gft_now_t                    now,
+    input  gft_port_cfg_t               port_cfg,
+    input  gft_gate_status_t            gate,
+    input  logic                        hold,
+    input  logic             [     1:0] abort,
+    input  logic             [    31:0] line_free_ns,
+    input  logic             [    31:0] pre_until_ns,
+    input  logic                        exp_valid,
+    output logic                        exp_ready,
+    input  gft_word_t                   exp,
+    input  edit_t                       exp_edit,
+    input  logic                        pre_valid,
+    output logic                        pre_ready,
+    input  gft_word_t                   pre,
+    input  edit_t                       pre_edit,
+    input  logic             [LenW-1:0] pre_len,
+    output logic                        out_valid,
+    input  logic                        out_ready,
+    output gft_word_t                   out,
+    output edit_t                       out_edit,
+    output logic             [     7:0] out_delim,
+    output logic                        mac_abort,
+    output logic                        pre_active,
+    output logic             [    31:0] pre_frag_end_ns,
+    output logic             [    31:0] pre_fin_ns,
+    output logic             [     1:0] cut,
+    output logic                        hold_start,
+    output logic                        abandon,
+    output logic                        pre_end_valid,
+    output logic                        pre_end_cut
 );
 
   // Bytes behind the fragmenter (its register, the check stage and the MAC)
@@ -50,6 +51,10 @@ module gft_mms_tx
   // and one cycle more covers the register of the check
   localparam logic [31:0] ResumeLeadNs = 32'd413;
   localparam logic [31:0] MarginNs = 32'd25;
+  // The scheduler ends a frame whose close is within 200 ns, and its end
+  // reaches this unit four cycles after the first word is taken
+  localparam logic [31:0] StartLeadNs = 32'd250;
+  localparam int unsigned GateIdxW = $clog2(MaxGates);
 
   // The MAC takes words on a grid of 64/25 cycles. Times on it are kept in
   // units of 1/25 cycle (0.5 ns at the nominal rate), 16 units a byte.
@@ -81,6 +86,8 @@ module gft_mms_tx
   logic stop;
   logic final_room;
   logic line_clear;
+  logic refuse;
+  logic pre_end_now;
 
   logic exp_out_valid;
   logic exp_out_ready;
@@ -166,6 +173,24 @@ module gft_mms_tx
   // that pre_active drops between frames
   assign line_clear = !pre_out_valid && owner != OwnPreempt;
 
+  // Refuse a frame at its first word when its gate is shut or closes before
+  // the scheduler's end could reach the MAC. The refusal ends the frame as
+  // an abort does while the word is still in the fragmenter, so the MAC
+  // drops it before its Start and the frame is reported cut for a resend.
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] close_ns;
+    if (!rst_n) begin
+      refuse <= 1'b0;
+    end else begin
+      close_ns = gate.open_until[pre_edit.tc];
+      refuse <= !soft_reset && pre_valid && pre_ready && pre.sof &&
+          (!gate.open[GateIdxW'(pre_edit.tc)] ||
+           $signed(close_ns - now.lin[31:0] - StartLeadNs) < 0);
+    end
+  end
+
+  assign pre_end_now = abort[1] || refuse;
+
   gft_mms_frag #(
       .CFG   (CFG),
       .edit_t(edit_t)
@@ -177,7 +202,7 @@ module gft_mms_tx
       .stop       (stop),
       .line_clear (line_clear),
       .resume_ok  (resume_fits),
-      .abort      (abort[1]),
+      .abort      (pre_end_now),
       .in_valid   (pre_valid),
       .in_ready   (pre_ready),
       .in         (pre),
@@ -289,7 +314,7 @@ module gft_mms_tx
   // than the owner, which is set a cycle after the first offer, in which
   // the MAC could otherwise send the Start.
   assign mac_abort = (abort[0] && owner == OwnExpress) ||
-      ((abort[1] || pre_drop) && sel == OwnPreempt);
+      ((pre_end_now || pre_drop) && sel == OwnPreempt);
 
   // The last word of a frame, whole or cut, leaves for the MAC
   assign frame_end_pop = pre_pop && pre_out.eof && final_valid && final_good;
@@ -303,7 +328,7 @@ module gft_mms_tx
       pre_drop <= 1'b0;
     end else if (soft_reset) begin
       pre_drop <= 1'b0;
-    end else if (abort[1] && pre_active && !frame_end_pop) begin
+    end else if (pre_end_now && pre_active && !frame_end_pop) begin
       pre_drop <= 1'b1;
     end else if (pre_drained) begin
       pre_drop <= 1'b0;
@@ -494,10 +519,11 @@ module gft_mms_tx
     return valid ? bytes : 4'd0;
   endfunction
 
-  // Only the low time bits and the preemption fields are used here
+  // Only the low time bits, the preemption fields and the gates of the
+  // classes are used here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{now, port_cfg};
+  assign unused_inputs = ^{now, port_cfg, gate};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -569,6 +595,11 @@ module gft_mms_tx
       out_valid && out.sof |-> owner == OwnNone || $past(
       out_valid && !out_ready
   ));
+
+  // A refused frame's first word is still in the fragmenter
+  refused_before_mac :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      refuse |-> frag_valid && frag_word.sof);
 `endif
 
 endmodule

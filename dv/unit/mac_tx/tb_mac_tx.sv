@@ -117,6 +117,7 @@ module tb_mac_tx;
       .rst_n          (rst_n),
       .now            (now),
       .port_cfg       (port_cfg),
+      .gate           ('0),
       .hold           (1'b0),
       .abort          (2'b00),
       .line_free_ns   (free_ns_b),

@@ -74,6 +74,24 @@ module tb_mms_tx;
   logic [31:0] until_set = '0;
   assign pre_until_ns = until_far ? now.lin[31:0] + 32'h4000_0000 : until_set;
 
+  // Gates of the classes: every class closes at the close above, or only
+  // near_class when a case names one, and a gate is shut once its close has
+  // passed
+  int near_class = -1;
+  gft_gate_status_t gate;
+  always_comb begin
+    gate = '0;
+    gate.open = '1;
+    for (int c = 0; c < MaxClasses; c++) begin
+      if (near_class < 0 || c == near_class) begin
+        gate.open_until[c] = pre_until_ns;
+        gate.open[c] = until_far || $signed(until_set - now.lin[31:0]) > 0;
+      end else begin
+        gate.open_until[c] = now.lin[31:0] + 32'h4000_0000;
+      end
+    end
+  end
+
   assign port_cfg = '{
           soft_reset: soft_reset,
           preempt_en: 1'b1,
@@ -122,6 +140,7 @@ module tb_mms_tx;
       .rst_n          (rst_n),
       .now            (now),
       .port_cfg       (port_cfg),
+      .gate           (gate),
       .hold           (hold),
       .abort          (abort_in),
       .line_free_ns   (free_ns),
@@ -193,6 +212,7 @@ module tb_mms_tx;
   class frame_c;
     byte unsigned bytes[$];
     int unsigned id;
+    logic [ClassW-1:0] tc;
     int unsigned ends[$];
     bit cut;
     bit abandoned;
@@ -208,6 +228,7 @@ module tb_mms_tx;
     frame_c f = new();
     for (int unsigned i = 0; i < length; i++) f.bytes.push_back(8'($urandom));
     f.id = frame_ids++;
+    f.tc = '0;
     return f;
   endfunction
 
@@ -289,7 +310,7 @@ module tb_mms_tx;
         end
         if (pre_current != null) begin
           pre_word  <= word_of(pre_current, pre_pos);
-          pre_edit  <= '0;
+          pre_edit  <= '{tc: pre_current.tc, default: '0};
           pre_len   <= LenW'(pre_current.bytes.size());
           pre_valid <= 1'b1;
         end
@@ -1123,45 +1144,59 @@ module tb_mms_tx;
   // arrives, and the early end comes three cycles after the first word
   // leaves the fragmenter, as soon as the scheduler can send it. No byte of
   // the frame may be on the wire after the close, and the frame is reported
-  // cut, which hands it back for a resend.
-  task automatic start_near_close(int unsigned lead);
+  // cut, which hands it back for a resend. A frame of another class, whose
+  // own gate stays open, is sent whole past the close.
+  task automatic start_near_close(int unsigned lead, bit own_gate);
     int unsigned cut_ends;
+    int unsigned good_ends;
     logic [31:0] take_ns;
+    frame_c f;
     min_code = 2'd0;
     exp_gap_pct = 99;
     pre_gap_pct = 0;
     cut_ends = pre_cut_ends;
+    good_ends = pre_good_ends;
     wait (!pre_active && dec == DecIdle && u_mac.state == 0 && u_mac.gap_words == 0);
     @(negedge clk);
 
     // Show the close, then let the frame reach the idle line
+    f = make_frame($urandom_range(400, 200));
+    near_class = $urandom_range(6, 0);
+    f.tc = own_gate ? ClassW'(near_class) : ClassW'((near_class + 1) % 7);
     until_set = now.lin[31:0] + 32'((25 * (lead + 4) + 1) / 2);
     until_far = 1'b0;
     wire_any = 1'b0;
-    byte_watch = 1'b1;
+    byte_watch = own_gate;
     start_abort_ok = 1'b1;
     repeat (3) @(negedge clk);
-    queue_preempt(1, 200, 400);
+    pre_send_q.push_back(f);
     @(negedge clk);
     check(pre_valid && pre_ready && pre_word.sof, $sformatf(
           "close %0d cycles after the first word: the frame is taken on arrival", lead));
     take_ns = now.lin[31:0];
 
-    // Send the early end
+    // Send the early end of a frame whose own gate closes
     repeat (4) @(negedge clk);
-    abort = 2'b10;
+    abort = {own_gate, 1'b0};
     @(negedge clk);
     abort = 2'b00;
     repeat (600) @(negedge clk);
     byte_watch = 1'b0;
     start_abort_ok = 1'b0;
     until_far = 1'b1;
-    if (!wire_any) near_close_unsent++;
-    check(!wire_any || $signed(until_set - wire_last_end) >= 0, $sformatf(
-          "close %0d ns after the first word: a byte until %0d ns after the close",
-          $signed(until_set - take_ns), $signed(wire_last_end - until_set)));
-    check(pre_cut_ends == cut_ends + 1, $sformatf(
-          "close %0d cycles after the first word: the frame is reported cut", lead));
+    near_class = -1;
+    if (own_gate) begin
+      if (!wire_any) near_close_unsent++;
+      check(!wire_any || $signed(until_set - wire_last_end) >= 0, $sformatf(
+            "close %0d ns after the first word: a byte until %0d ns after the close",
+            $signed(until_set - take_ns), $signed(wire_last_end - until_set)));
+      check(pre_cut_ends == cut_ends + 1, $sformatf(
+            "close %0d cycles after the first word: the frame is reported cut", lead));
+    end else begin
+      check(pre_cut_ends == cut_ends && pre_good_ends == good_ends + 1, $sformatf(
+            "close of another class %0d cycles after the first word: the frame is sent whole",
+            lead));
+    end
     queue_preempt(1, 100, 300);
     wait_drained(100_000);
   endtask
@@ -1432,7 +1467,10 @@ module tb_mms_tx;
 
     // Start a lone frame on an idle line just before its close
     $display("tb_mms_tx: frames that reach an idle line 1 to 8 cycles before their close");
-    for (int lead = 1; lead <= 8; lead++) start_near_close(lead);
+    for (int lead = 1; lead <= 8; lead++) begin
+      start_near_close(lead, 1'b1);
+      start_near_close(lead, 1'b0);
+    end
     $display("tb_mms_tx: %0d of 8 frames near their close handed back unsent", near_close_unsent);
 
     // Soft reset in the middle of a fragment and of a held remainder

@@ -122,9 +122,18 @@ Open faults
   bound on those two delays under full load was derived, and frames shorter
   than 64 bytes, which end bad, can start closer together. A seventh record
   that waits stays in the ring, and the third copy of the context after it
-  is discarded, so that path loses the number. Found by reasoning. The
-  ``frer`` unit test holds three and six waits at once, and no test drives
-  seven.
+  is discarded, and so is every later header of the context until the
+  seventh wait ends, so that path loses those numbers. The ``frer`` unit
+  test holds three, six and seven waits at once. With seven it fails on
+  the three builds: the two headers after the two frames behind the
+  seventh wait are discarded. Frames shorter than 64 bytes that carry an
+  R-tag are accepted and can cut through, and a runt of about 24 bytes at
+  the shortest gap starts every 28 cycles or so, so seven waits of one
+  context fit in 170 cycles and no bound on the ports removes the case.
+  Every cut-through copy of a frame that ends bad is stomped, so such a
+  wait is needless, but the end message does not tell a bad frame from a
+  truncated or refused one. A fix needs the context's header held back until a place frees, which
+  changes the rate of the header pipeline and is not done.
 * A preemptable frame that reaches the merge sublayer on an idle line when
   a late swap has already brought its close within the 200 ns lead of the
   scheduler's early end can send its Start before the end reaches the MAC,

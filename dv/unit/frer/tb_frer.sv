@@ -1941,6 +1941,7 @@ module tb_frer;
     case_cut_wait_ring(NumStreams - 3);
     case_cut_wait_many(NumStreams - 6, 3);
     case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
+    case_cut_wait_many(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
     case_cut_given_up(NumStreams - 9);

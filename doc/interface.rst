@@ -1277,10 +1277,12 @@ commits nothing.
 The stored frame usually ends before its cut-through copies leave. When it
 ends bad, truncated, refused or over max SDU, or none of its stored copies
 is admitted, and the number is not yet committed, its record is kept for
-289 cycles after its end or done message is taken. That is the longest
-time a good cut-through copy of the frame can take to commit (below). The
-first good cut-through copy in that time commits the number and releases
-the record. Otherwise the record is released at the end of that time
+289 cycles after its end or done message is taken. A good cut-through copy
+of the frame reaches the commit queue within 89 of those cycles (below),
+and FRER issues no release of a kept record while any commit waits in the
+queue, so a good copy always commits before its record is released. The
+first good cut-through copy commits the number and releases the record.
+When no good copy comes, the record is released at the end of the wait
 without a commit, and a parked copy of the number then passes at its good
 end. A copy of the number from another path that arrives while the record
 is kept is parked and waits for that outcome.
@@ -1304,11 +1306,11 @@ in the ring, and a header of a RECOVER stream with an R-tag that comes to it
 there before it is released is discarded (``DropFrerDuplicate``) and not
 counted.
 
-The wait covers the longest path from the stored end to the commit, which
-the 16-port build gives with ``CT_DELAY`` at 64 and both tags removed. The
-stored end cannot be taken before the frame's last word enters the delay
-line, because the ingress writer receives that word in the same cycle, and
-the wait starts 3 cycles after the end is taken.
+The wait covers the longest path from the stored end to the commit queue,
+which the 16-port build gives with ``CT_DELAY`` at 64 and both tags
+removed. The stored end cannot be taken before the frame's last word enters
+the delay line, because the ingress writer receives that word in the same
+cycle, and the wait starts 3 cycles after the end is taken.
 
 ======================================  ======  ==============================================
 Step                                    Cycles  Bound
@@ -1321,23 +1323,24 @@ Egress FIFO                             24      A good copy has at most 8 words 
                                                 (25 words in 64 cycles). The start offset A of
                                                 removed tags only fills the FIFO
 Report to FRER                          3       Egress register, commit queue, its output
-Commit queue and FRER issue             200     Below
 Stored end to the start of its wait     -3
-Total                                   289
+Path to the commit queue                89
+Margin                                  200
+Wait                                    289
 ======================================  ======  ==============================================
 
+None of these steps depends on the load of the switch. The margin was
+first derived as the queue's own share under full load and is kept, and it
+only delays the release of a record whose copies all failed.
+
 The commit queue keeps one commit for each frame slot of each context (2N)
-and serves them round robin, so a commit waits for at most 2N - 1 = 31
-others. FRER takes a commit in every cycle without a header, a forced
-sweep or an urgent end, and ahead of a record whose wait ran out. In a
-window of T cycles a port starts at most (T + 8) / 53.76 + 1 frames,
-rounded down, which bounds both its headers and its urgent ends (a frame
-with its preamble and gap takes at least 53.76 cycles, and a header event
-comes at most 8 cycles earlier in one frame than in the one before). The
-CPU port adds at most T / 16 + 1 headers at the rate of the RAM access
-budget, and the sweep forces at most T / 8 + 1 cycles. With T = 200 on 16
-ports that is 32 commits, 77 headers, 26 sweeps and 64 urgent ends, 199
-cycles in all.
+and serves them round robin. FRER takes a commit in every cycle without a
+header, a forced sweep or an urgent end, and ahead of the release of a
+record whose wait ran out. A commit must be taken before the good copy of
+the context's frame two later reports, because that frame has the same
+slot. With frames of at least 64 bytes that report comes at least 83
+cycles later, 107.5 cycles of two frames less the 24 cycles by which the
+egress FIFO can shorten the path.
 
 Counts
 ~~~~~~

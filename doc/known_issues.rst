@@ -106,15 +106,27 @@ Targets missed
 Open faults
 -----------
 
-* The 289 cycles that a FRER record waits for a good cut-through copy are
-  derived in the specification from the longest path to the commit. The
-  commit queue's share of it rests on frames of at least 64 bytes on every
-  port and on the CPU port's injection rate of the RAM access budget, which
-  nothing in the switch enforces. Runts, which start frames far more often,
-  were not checked against it. An assertion in FRER fails when a good
-  cut-through copy comes after its record's wait ran out, and it held in
-  ``make top TEST=frer_ct_longest CFG=GftCfgLarge`` and the ``frer`` unit
-  test.
+* A good cut-through copy reaches FRER's commit queue within 89 cycles
+  of the start of its record's wait, whatever the load, and FRER issues
+  no release of a kept record while a commit waits in the queue, so the
+  wait of 289 cycles no longer rests on the queue's share (FRER and
+  cut-through). The queue holds one commit for each frame slot of each
+  context, though, and the good copy of the context's frame two later
+  replaces a commit that is still waiting. That report can come 83
+  cycles after the first one with frames of at least 64 bytes, and in 83
+  cycles of the worst load of the 16-port build (32 headers, 32 urgent
+  ends, 11 forced sweeps and 6 CPU headers) FRER can have only 2 cycles
+  for up to 32 waiting commits. Runts make it worse: every frame makes a
+  header event, a runt can start 13 cycles after the one before it, so
+  runts on 13 ports fill every cycle with an express header, and FRER
+  then takes no commit, end, done message or release while they last. A
+  lost commit of a record held aside lets the record run out and a
+  parked copy of its number pass, which duplicates the number. The
+  commit queue's assertion ``one_number_waits`` fails when a commit is
+  replaced, and ``cut_within_wait`` in FRER when a good copy commits
+  after its wait. Found by reasoning, with no test. The fix needs a share
+  of FRER's cycles that headers cannot take, which changes the rate of
+  the header pipeline.
 * Each express context holds six FRER records aside for waits for a
   cut-through commit, which covers every wait while frames of the context
   are at least 64 bytes long and the taking of an end and the issue of a

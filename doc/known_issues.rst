@@ -226,6 +226,15 @@ Open faults
   build passed the same change. The writer's queue of closing ends is
   sized from the bound, so a longer close can overflow it. The cause was
   not analysed.
+* FRER issues one operation a cycle, and a frame with a FRER role takes
+  three of them (its header, its end and, once passed, its done message),
+  or four when a good cut-through copy commits. On the 16-port build,
+  frames of 64 bytes of RECOVER streams on every port need 16 x 3 / 53.76
+  = 0.89 operations a cycle, or 1.19 with cut-through, before the forced
+  sweep's eighth of the cycles, so FRER falls behind and the end and done
+  messages of the writers wait without bound. The 8-port build needs
+  0.45 and 0.60. The specification states no limit on the share of such
+  frames. Found by reasoning, with no test.
 
 Verification gaps
 -----------------

@@ -697,3 +697,65 @@ keeps a RAM of its own for each line.
        written once, counted from the release of ``rst_n``.
      - ``make top`` with ``ct_reset_port``, ``cov_ct_merge`` and
        ``cov_reset_core`` on the default build.
+
+FRER header hold review
+-----------------------
+
+The change proposed to hold back the headers of an express context while
+its next ring record is kept for a cut-through commit, so that a seventh
+wait of the context no longer discards the headers behind it. The review
+rejected it, and the change was not made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - FHH-01
+     - High
+     - Seven 24-byte runts with an R-tag at the shortest gap on port 0 of
+       the 16-port build hold the context for about 124 cycles, while up
+       to four more headers arrive and the parser's header FIFO holds 2.
+     - None. The hold is dropped.
+     - None.
+   * - FHH-02
+     - High
+     - A held header holds its frame's decision, and the frames behind it
+       cannot close within the ingress close bound (25 cycles on the
+       3-port build), so the writer's end and decision queues overflow.
+     - None. The hold is dropped.
+     - None.
+   * - FHH-03
+     - Medium
+     - A context released from a hold sends its backlog of headers in
+       consecutive cycles, beyond the header count per port that the
+       commit queue's share assumed.
+     - None. The hold is dropped.
+     - None.
+   * - FHH-04
+     - High
+     - FRER issues no release of a kept record while any commit waits in
+       the queue. A queue that never empties under cut-through traffic on
+       every port keeps every record aside for good, so the places never
+       free.
+     - Not fixed. Listed in the known issues with the overcommitted FRER
+       issue slot. A release held only while a commit of the record's own
+       context and slot waits would remove it.
+     - None.
+   * - FHH-05
+     - High
+     - Every cut-through copy of a frame that ends bad at ingress is
+       stomped, so a record of such a frame waits 289 cycles for a commit
+       that cannot come, and runts with an R-tag are the only frames that
+       can start seven waits of one context.
+     - Not done. Release such a record at once, as for a failed end
+       without cut-through copies. The end message must then tell a frame
+       that ended bad from one that was truncated or refused, which it
+       does not. Six places then hold while the time from a frame's last
+       word to its end and the wait of a release stay below 33 cycles
+       together, which is not derived.
+     - ``make unit U=frer`` (seven waits, fails and is listed).

@@ -124,9 +124,12 @@ Open faults
   parked copy of its number pass, which duplicates the number. The
   commit queue's assertion ``one_number_waits`` fails when a commit is
   replaced, and ``cut_within_wait`` in FRER when a good copy commits
-  after its wait. Found by reasoning, with no test. The fix needs a share
-  of FRER's cycles that headers cannot take, which changes the rate of
-  the header pipeline.
+  after its wait. The same rule holds every kept record, and so every
+  place aside, for as long as the queue never empties, which FRER falling
+  behind can cause (below). Found by reasoning, with no test. The fix
+  needs a share of FRER's cycles that headers cannot take, which changes
+  the rate of the header pipeline, and a release held only while a commit
+  of the record's own context and slot waits.
 * Each express context holds six FRER records aside for waits for a
   cut-through commit, which covers every wait while frames of the context
   are at least 64 bytes long and the taking of an end and the issue of a

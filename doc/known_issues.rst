@@ -250,9 +250,11 @@ Verification gaps
   seconds. The message model has three records per context only with
   history 2. The pipeline model has one record per context besides the
   place aside, and its run with the cut-through commit allows two records
-  in use at once on both paths and no number lost on both paths. Neither
-  model has the counters, so the take-back of a lost count is not checked
-  there.
+  in use at once on both paths and no number lost on both paths. Both
+  models have the six places aside of the design as a constant, but no
+  run has more than two, and their check allows the headers discarded
+  behind a wait kept in the ring. Neither model has the counters, so the
+  take-back of a lost count is not checked there.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts
@@ -346,10 +348,6 @@ Verification gaps
   waits aside for a cut-through commit, where the stomped copy must commit
   nothing and the other path's parked copy must pass once the wait has run
   out.
-* The Murphi models of FRER recovery (``make model``) still call a number
-  rogue when it lies the history length or more past the newest accepted
-  number, a rule that the specification no longer has, and keep two places
-  aside per context. They were not run on this design.
 * The reference model of the top-level testbench keeps every FRER record
   as long as its copy needs it, with no ring of three per context and no
   limit of places aside, so a header discarded because its context's next

@@ -47,9 +47,8 @@ A number ahead of R is never rogue, however far ahead. Its commit moves
 the window there, and the numbers it leaves behind become rogue. The
 switch had a rule ahead measured from the newest accepted number N, by
 which a run of H - 1 numbers lost on both paths made every later number
-rogue until the reset timer ran. The C model of the testbench follows the
-rule of this table. The two Murphi models below were written for the rule
-ahead and still carry it, and they have not been run with this table.
+rogue until the reset timer ran. The C model of the testbench and the two
+Murphi models below follow the rule of this table.
 
 The end message of a copy with a role gives its verdict.
 
@@ -162,16 +161,15 @@ frame has no copy to admit, and its cut-through copy can leave good or
 stomped whatever the stored frame's end. A good cut-through copy is on the
 wire at once, and its commit message is a separate step that can come
 before or after the frame's end and done messages. Any message the current
-state does not expect is an error. The message model keeps one place
-aside per context, as the design had before its second.
+state does not expect is an error. The message model has ``Aside``
+places aside per context, as the pipeline model has.
 
 It checks these properties:
 
 * No number is delivered twice.
 * A copy is dropped at header time only when its number was delivered,
-  when it is rogue by the rule ahead (the history length or more past N),
-  or when its context's next record is held by a second wait for a
-  cut-through copy.
+  or when its context's next record is held by a wait for a cut-through
+  copy that found every place aside in use.
 * A good copy that admission would take is discarded at its end only when
   its number was delivered. A parked copy that is given up is exempt, as
   the rules allow.
@@ -187,8 +185,8 @@ It leaves out the following:
 * Each path holds at most one copy on its wire, the paths are a symmetric
   scalarset, and no copy lives longer than a live window behind the source.
 * The source keeps every copy on a wire within a skew bound (H - 1) of the
-  newest number, so a copy is rogue only by the rule ahead, after a run of
-  numbers that no path delivered. Such drops are allowed and not bounded.
+  newest number, so a copy of a number not yet delivered never falls
+  behind the window.
 * The reset timer fires only when nothing is in flight.
 * A header waits while its context's next record is busy with anything
   but a wait for a cut-through copy, because those outcomes come within a
@@ -312,34 +310,41 @@ Running the models
 with rumur for four threads (``MODEL_THREADS``), compiles it with ``gcc -O2
 -mcx16`` and fails on any error, on a missing tool or when a run passes 300
 seconds. The models are not part of CI. A slot below is one record of a
-context's ring. One run of ``make model`` gave the counts below, on a
-machine whose load average was between 40 and 60 on 8 cores, so the times
-vary widely between runs.
+context's ring, and every run has one place aside per context unless it
+says otherwise. One run of ``make model`` gave the counts below, on a
+machine whose load average was between 35 and 45 on 8 cores, so the times
+vary widely between runs. With two threads at a load average of 55 to 70,
+``msgs_h2_s3`` and ``pipe_h2`` took 388 s and 345 s, past the limit.
 
 ==========  ==================================================  =========  ======
 Run         Configuration                                       States     Time
 ==========  ==================================================  =========  ======
-msgs_h4     History 4, skew 3, live window 5, one slot,         530,136    160 s
+msgs_h4     History 4, skew 3, live window 5, one slot,         489,746    57 s
             cut-through
-msgs_h2     History 2, skew 1, live window 3, one slot,         10,968     1 s
+msgs_h2     History 2, skew 1, live window 3, one slot,         10,296     0 s
             cut-through
-msgs_h2_s2  History 2, skew 1, live window 3, two slots,        401,009    79 s
+msgs_h2_a2  History 2, skew 1, live window 3, one slot, two     21,690     3 s
+            places aside, cut-through
+msgs_h2_s2  History 2, skew 1, live window 3, two slots,        398,964    44 s
             cut-through
-msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,114,543  267 s
+msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,112,498  156 s
             cut-through
-pipe_h2     History 2, skew 1, live window 3, one slot, one     2,389,879  180 s
-            place aside, cut-through, at most two records in
-            use on both paths, no number lost on both paths,
-            headers at most every second cycle
-pipe_h3     History 3, skew 2, live window 4, one slot, no      318,812    24 s
+pipe_h2     History 2, skew 1, live window 3, one slot,         2,358,985  177 s
+            cut-through, at most two records in use on both
+            paths, no number lost on both paths, headers at
+            most every second cycle
+pipe_h3     History 3, skew 2, live window 4, one slot, no      291,369    21 s
             cut-through, headers in consecutive cycles
 ==========  ==================================================  =========  ======
 
 Each run covers every order of the steps that its configuration allows.
-The runs with three and two slots have the shortest history, so the rogue
-rule ahead of a longer window is checked with one slot only (``msgs_h4``).
+The runs with three and two slots have the shortest history, so a window
+longer than 2 is checked with one slot only (``msgs_h4``).
 No run has more than one stream, two paths or one copy per path on its
-wire. The message model runs have one place aside per context.
+wire. Both models take the design's six places aside as their default
+(``Aside``), but no run has more than two, so a wait kept in the ring is
+explored only as the second or third wait of a context, and the check
+allows the header discarded behind it.
 
 Two more runs of ``pipe_h2``'s configuration passed 300 seconds on the same
 machine and are therefore not in ``make model``. They were run by hand from

@@ -11,14 +11,15 @@ const
   CutThrough : 1;
   MaxRecords : 8;
   BothLost : 1;
+  Aside : 6;
 
 type
   seq_t : 0 .. SeqSpace - 1;
   dist_t : -HalfSpace .. HalfSpace - 1;
   path_t : scalarset(2);
   slot_t : 0 .. Slots - 1;
-  -- records of a context: its ring, then its place aside (Slots)
-  rec_t : 0 .. Slots;
+  -- records of a context: its ring, then its places aside
+  rec_t : 0 .. Slots + Aside - 1;
   wire_index_t : 0 .. WireLength - 1;
   wire_count_t : 0 .. WireLength;
 
@@ -59,7 +60,6 @@ var
   recovery : seq_t;
   history : array [0 .. History - 1] of boolean;
   take_any : boolean;
-  newest : seq_t;
 
   pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
@@ -186,19 +186,24 @@ begin
   return false;
 end;
 
--- A record that starts its wait for a cut-through copy moves to its
--- context's place aside when that is free, with its commit message if one
--- is on its way, so that its place in the ring serves the next headers
+-- A record that starts its wait for a cut-through copy moves to a free
+-- place aside of its context, with its commit message if one is on its
+-- way, so that its place in the ring serves the next headers
 procedure set_aside(p : path_t; s : slot_t);
+var moved : boolean;
 begin
-  if !pending[p][Slots].valid then
-    assert !cut[p][Slots].valid "commit message aside without its record";
-    pending[p][Slots] := pending[p][s];
-    cut[p][Slots] := cut[p][s];
-    free_pending(p, s);
-    cut[p][s].valid := false;
-    undefine cut[p][s].seq;
-  endif;
+  moved := false;
+  for a : Slots .. Slots + Aside - 1 do
+    if !moved & !pending[p][a].valid then
+      assert !cut[p][a].valid "commit message aside without its record";
+      pending[p][a] := pending[p][s];
+      cut[p][a] := cut[p][s];
+      free_pending(p, s);
+      cut[p][s].valid := false;
+      undefine cut[p][s].seq;
+      moved := true;
+    endif;
+  endfor;
 end;
 
 -- Commit a number into the committed state (vector recovery)
@@ -232,8 +237,8 @@ end;
 
 -- Records in use on both paths, which a run may bound to keep its state
 -- count down
-function records_in_use() : 0 .. 2 * Slots + 2;
-var count : 0 .. 2 * Slots + 2;
+function records_in_use() : 0 .. 2 * (Slots + Aside);
+var count : 0 .. 2 * (Slots + Aside);
 begin
   count := 0;
   for p : path_t do
@@ -328,11 +333,10 @@ ruleset p : path_t; ct : boolean do
   var n : seq_t;
       s : slot_t;
       g : slot_t;
-      matches : 0 .. 2 * Slots + 2;
+      matches : 0 .. 2 * (Slots + Aside);
       partner_lost : boolean;
       accept : boolean;
       park : boolean;
-      rogue_ahead : boolean;
       seen : boolean;
       busy : boolean;
       d : dist_t;
@@ -355,8 +359,8 @@ ruleset p : path_t; ct : boolean do
       clear_writer(p, g);
     endif;
 
-    -- the next record can only be busy with a second wait, kept in the ring
-    -- because the place aside was taken when it started
+    -- the next record can only be busy with a wait kept in the ring,
+    -- because every place aside was taken when it started
     s := 0;
     busy := pending[p][s].valid;
 
@@ -375,7 +379,6 @@ ruleset p : path_t; ct : boolean do
 
     accept := false;
     park := false;
-    rogue_ahead := false;
     seen := false;
     if !take_any then
       d := distance(n, recovery);
@@ -389,19 +392,9 @@ ruleset p : path_t; ct : boolean do
       park := true;
     elsif take_any then
       accept := true;
-    elsif distance(n, newest) >= History then
-      rogue_ahead := true;
-    elsif d > 0 then
-      accept := true;
     elsif d > -History then
+      -- every number ahead is new, and its commit restarts the window there
       accept := true;
-    endif;
-    if accept then
-      if take_any then
-        newest := n;
-      elsif distance(n, newest) >= 0 then
-        newest := n;
-      endif;
     endif;
 
     if accept | park then
@@ -419,9 +412,8 @@ ruleset p : path_t; ct : boolean do
       writer[p][s].cut_through := accept & ct;
       turn_ring(p);
     else
-      -- a copy may be dropped only when its number was delivered, or when
-      -- it is the history length or more ahead of the newest accepted one
-      assert delivered[n] | rogue_ahead | busy "a copy of an undelivered number was dropped";
+      -- a copy may be dropped only when its number was delivered
+      assert delivered[n] | busy "a copy of an undelivered number was dropped";
     endif;
     tidy();
   end;
@@ -658,13 +650,6 @@ ruleset p : path_t; copies : 0 .. 2 do
     if !take_any then
       shift_down(recovery);
     endif;
-    -- under take-any the newest number is not read, so an old one is dropped
-    if !isundefined(newest) then
-      shift_down(newest);
-      if take_any & distance(0, newest) > LiveWindow then
-        undefine newest;
-      endif;
-    endif;
     keep_delivered := delivered[0];
     for n : 0 .. SeqSpace - 2 do
       delivered[n] := delivered[n + 1];
@@ -683,14 +668,12 @@ begin
   take_any := true;
   undefine recovery;
   undefine history;
-  undefine newest;
 end;
 
 startstate
 begin
   undefine recovery;
   undefine history;
-  undefine newest;
   take_any := true;
   for p : path_t do
     undefine end_slot[p];
@@ -710,8 +693,8 @@ begin
   endfor;
 end;
 
-function records_of(n : seq_t) : 0 .. 2 * Slots + 2;
-var count : 0 .. 2 * Slots + 2;
+function records_of(n : seq_t) : 0 .. 2 * (Slots + Aside);
+var count : 0 .. 2 * (Slots + Aside);
 begin
   count := 0;
   for p : path_t do

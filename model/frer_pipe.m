@@ -10,7 +10,7 @@ const
   CutThrough : 1;
   MaxRecords : 4;
   BothLost : 1;
-  Aside : 2;
+  Aside : 6;
   BackToBack : 1;
 
 type
@@ -61,7 +61,6 @@ type
     recovery : seq_t;
     history : array [0 .. History - 1] of boolean;
     take_any : boolean;
-    newest : seq_t;
   end;
 
   op_kind_t : enum { OpHeader, OpEnd, OpDone, OpCut, OpWaitEnd };
@@ -82,7 +81,6 @@ type
     row : row_t;
     accept : boolean;
     park : boolean;
-    rogue_ahead : boolean;
     busy : boolean;
     pass : boolean;
   end;
@@ -110,6 +108,7 @@ var
   read_d : row_t;
   read_d_valid : boolean;
   stage_e : result_t;
+  header_last : boolean;
 
   pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
@@ -278,7 +277,6 @@ begin
   undefine result.row;
   undefine result.accept;
   undefine result.park;
-  undefine result.rogue_ahead;
   undefine result.busy;
   undefine result.pass;
 end;
@@ -344,7 +342,6 @@ begin
   result.op := op;
   result.accept := false;
   result.park := false;
-  result.rogue_ahead := false;
   result.busy := false;
   result.pass := false;
   p := op.path;
@@ -352,8 +349,8 @@ begin
   switch op.kind
   case OpHeader:
     n := op.seq;
-    -- the next record can only be busy with a second wait, kept in the ring
-    -- because the place aside was taken when it started
+    -- the next record can only be busy with a wait kept in the ring,
+    -- because every place aside was taken when it started
     result.busy := pending[p][s].valid;
     matches := 0;
     partner_lost := false;
@@ -380,18 +377,9 @@ begin
       result.park := true;
     elsif row.take_any then
       result.accept := true;
-    elsif distance(n, row.newest) >= History then
-      result.rogue_ahead := true;
     elsif d > -History then
+      -- every number ahead is new, and its commit restarts the window there
       result.accept := true;
-    endif;
-    -- an accepted header moves the newest number forward at once
-    if result.accept then
-      if row.take_any then
-        row.newest := n;
-      elsif distance(n, row.newest) >= 0 then
-        row.newest := n;
-      endif;
     endif;
     if result.accept | result.park then
       pending[p][s].valid := true;
@@ -574,7 +562,7 @@ ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
           writer[q][s].cut_through := stage_e.accept & ct;
           pending[q][s].cut_through := stage_e.accept & ct;
         else
-          assert delivered[stage_e.op.seq] | stage_e.rogue_ahead | stage_e.busy
+          assert delivered[stage_e.op.seq] | stage_e.busy
             "a copy of an undelivered number was dropped";
           clear_writer(q, s);
           if end_slot[q] = s then
@@ -764,13 +752,6 @@ begin
   if !row.take_any then
     shift_down(row.recovery);
   endif;
-  -- under take-any the newest number is not read, so an old one is dropped
-  if !isundefined(row.newest) then
-    shift_down(row.newest);
-    if row.take_any & distance(0, row.newest) > LiveWindow then
-      undefine row.newest;
-    endif;
-  endif;
 end;
 
 procedure shift_op(var op : op_t);
@@ -884,7 +865,6 @@ begin
   committed.take_any := true;
   undefine committed.recovery;
   undefine committed.history;
-  undefine committed.newest;
   ram := committed;
 end;
 
@@ -893,7 +873,6 @@ begin
   ram.take_any := true;
   undefine ram.recovery;
   undefine ram.history;
-  undefine ram.newest;
   committed := ram;
   undefine written1;
   undefine written2;
@@ -907,6 +886,7 @@ begin
   read_c_valid := false;
   undefine read_d;
   read_d_valid := false;
+  header_last := false;
   for p : path_t do
     next_slot[p] := 0;
     undefine end_slot[p];

@@ -456,3 +456,9 @@ Known issues
   its depth.
 * ``frer_bmc`` took 2,973 s of its hour on a machine with a load average of
   40 to 110, so it can time out on a busier machine (see Results).
+* Splitting ``frer_bmc`` by property does not bring a job under 15 minutes
+  of processor time. With the same depth and engine, ``frer_passed_once``
+  alone took 1,054 s and the other three properties together 297 s, at a
+  load average of 35 to 70. The abc bmc3 and smtbmc yices engines were
+  tried on the whole job and were stopped at steps 16 and 17 after 9 and
+  10 minutes. No unbounded proof of recovery was tried.

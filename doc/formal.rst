@@ -460,5 +460,5 @@ Known issues
   of processor time. With the same depth and engine, ``frer_passed_once``
   alone took 1,054 s and the other three properties together 297 s, at a
   load average of 35 to 70. The abc bmc3 and smtbmc yices engines were
-  tried on the whole job and were stopped at steps 16 and 17 after 9 and
+  tried on the whole job and were both stopped in step 16, after 11 and
   10 minutes. No unbounded proof of recovery was tried.

@@ -106,15 +106,30 @@ Targets missed
 Open faults
 -----------
 
-* The 289 cycles that a FRER record waits for a good cut-through copy are
-  derived in the specification from the longest path to the commit. The
-  commit queue's share of it rests on frames of at least 64 bytes on every
-  port and on the CPU port's injection rate of the RAM access budget, which
-  nothing in the switch enforces. Runts, which start frames far more often,
-  were not checked against it. An assertion in FRER fails when a good
-  cut-through copy comes after its record's wait ran out, and it held in
-  ``make top TEST=frer_ct_longest CFG=GftCfgLarge`` and the ``frer`` unit
-  test.
+* A good cut-through copy reaches FRER's commit queue within 89 cycles
+  of the start of its record's wait, whatever the load, and FRER issues
+  no release of a kept record while a commit waits in the queue, so the
+  wait of 289 cycles no longer rests on the queue's share (FRER and
+  cut-through). The queue holds one commit for each frame slot of each
+  context, though, and the good copy of the context's frame two later
+  replaces a commit that is still waiting. That report can come 83
+  cycles after the first one with frames of at least 64 bytes, and in 83
+  cycles of the worst load of the 16-port build (32 headers, 32 urgent
+  ends, 11 forced sweeps and 6 CPU headers) FRER can have only 2 cycles
+  for up to 32 waiting commits. Runts make it worse: every frame makes a
+  header event, a runt can start 13 cycles after the one before it, so
+  runts on 13 ports fill every cycle with an express header, and FRER
+  then takes no commit, end, done message or release while they last. A
+  lost commit of a record held aside lets the record run out and a
+  parked copy of its number pass, which duplicates the number. The
+  commit queue's assertion ``one_number_waits`` fails when a commit is
+  replaced, and ``cut_within_wait`` in FRER when a good copy commits
+  after its wait. The same rule holds every kept record, and so every
+  place aside, for as long as the queue never empties, which FRER falling
+  behind can cause (below). Found by reasoning, with no test. The fix
+  needs a share of FRER's cycles that headers cannot take, which changes
+  the rate of the header pipeline, and a release held only while a commit
+  of the record's own context and slot waits.
 * Each express context holds six FRER records aside for waits for a
   cut-through commit, which covers every wait while frames of the context
   are at least 64 bytes long and the taking of an end and the issue of a
@@ -122,9 +137,18 @@ Open faults
   bound on those two delays under full load was derived, and frames shorter
   than 64 bytes, which end bad, can start closer together. A seventh record
   that waits stays in the ring, and the third copy of the context after it
-  is discarded, so that path loses the number. Found by reasoning. The
-  ``frer`` unit test holds three and six waits at once, and no test drives
-  seven.
+  is discarded, and so is every later header of the context until the
+  seventh wait ends, so that path loses those numbers. The ``frer`` unit
+  test holds three, six and seven waits at once. With seven it fails on
+  the three builds: the two headers after the two frames behind the
+  seventh wait are discarded. Frames shorter than 64 bytes that carry an
+  R-tag are accepted and can cut through, and a runt of about 24 bytes at
+  the shortest gap starts every 28 cycles or so, so seven waits of one
+  context fit in 170 cycles and no bound on the ports removes the case.
+  Every cut-through copy of a frame that ends bad is stomped, so such a
+  wait is needless, but the end message does not tell a bad frame from a
+  truncated or refused one. A fix needs the context's header held back until a place frees, which
+  changes the rate of the header pipeline and is not done.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -191,6 +215,15 @@ Open faults
   build passed the same change. The writer's queue of closing ends is
   sized from the bound, so a longer close can overflow it. The cause was
   not analysed.
+* FRER issues one operation a cycle, and a frame with a FRER role takes
+  three of them (its header, its end and, once passed, its done message),
+  or four when a good cut-through copy commits. On the 16-port build,
+  frames of 64 bytes of RECOVER streams on every port need 16 x 3 / 53.76
+  = 0.89 operations a cycle, or 1.19 with cut-through, before the forced
+  sweep's eighth of the cycles, so FRER falls behind and the end and done
+  messages of the writers wait without bound. The 8-port build needs
+  0.45 and 0.60. The specification states no limit on the share of such
+  frames. Found by reasoning, with no test.
 
 Verification gaps
 -----------------
@@ -203,9 +236,11 @@ Verification gaps
   seconds. The message model has three records per context only with
   history 2. The pipeline model has one record per context besides the
   place aside, and its run with the cut-through commit allows two records
-  in use at once on both paths and no number lost on both paths. Neither
-  model has the counters, so the take-back of a lost count is not checked
-  there.
+  in use at once on both paths and no number lost on both paths. Both
+  models have the six places aside of the design as a constant, but no
+  run has more than two, and their check allows the headers discarded
+  behind a wait kept in the ring. Neither model has the counters, so the
+  take-back of a lost count is not checked there.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts
@@ -299,10 +334,6 @@ Verification gaps
   waits aside for a cut-through commit, where the stomped copy must commit
   nothing and the other path's parked copy must pass once the wait has run
   out.
-* The Murphi models of FRER recovery (``make model``) still call a number
-  rogue when it lies the history length or more past the newest accepted
-  number, a rule that the specification no longer has, and keep two places
-  aside per context. They were not run on this design.
 * The reference model of the top-level testbench keeps every FRER record
   as long as its copy needs it, with no ring of three per context and no
   limit of places aside, so a header discarded because its context's next

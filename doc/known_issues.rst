@@ -163,15 +163,6 @@ Open faults
   frame still waits, for a release slot or because a resend is held, is
   sent to its end and dropped by the MAC at one word a cycle, as before.
   Found by reasoning, with no test.
-* The ``egr_sched`` unit test on the 16-port build fails two checks in
-  its contexts run with closes pulled in under the frame on the wire, which
-  now runs 800,000 cycles so that the 3-port build sees enough express
-  early ends. At cycle 3,319,961 the scheduler ends an express frame early
-  while the testbench's line holds no express frame (checks "express abort
-  with a frame on the wire" and "express abort of a frame that would not
-  fit"). The run of 400,000 cycles passes on the 8- and 16-port
-  builds, and the 800,000-cycle run passed with the design before the
-  scheduler's projection was pipelined. The cause was not analysed.
 * A preemptable frame whose first mPacket is ended early at a close is
   held and sent again, but the scheduler keeps the projected end of the
   whole first attempt as the end of the preemptable line, so the resend

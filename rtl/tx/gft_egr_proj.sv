@@ -261,8 +261,10 @@ module gft_egr_proj
     end
   end
 
-  // End a frame whose gate closes before it can finish
-  assign abort_now = cur_armed && !tx_start && closes_first(
+  // End a frame whose gate closes before it can finish. The frame stays
+  // armed for a cycle after the MAC reports a free line, so a gate that
+  // shuts in that cycle is ignored, because the frame has already ended.
+  assign abort_now = cur_armed && !tx_start && !tx_free_valid && closes_first(
       gate.open[GateIdxW'(cur_tc)], gate.open_until[cur_tc], cur_fin, now_ns + AbortLeadNs
   );
 

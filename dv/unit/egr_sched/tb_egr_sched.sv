@@ -1085,6 +1085,8 @@ module tb_egr_sched;
   entry_t ctx_q[NumClasses][$];
   int unsigned ctx_refresh[NumClasses];
   longint unsigned ctx_close[NumClasses];
+  // Each close as the ranking saw it, a cycle before the pick
+  longint unsigned ctx_close_seen[NumClasses];
   longint unsigned ctx_line_free = 0;
   longint unsigned ctx_pre_free = 0;
 
@@ -1229,6 +1231,7 @@ module tb_egr_sched;
         ctx_head[c] <= '0;
         ctx_refresh[c] = 0;
         ctx_seen[c] = 0;
+        ctx_close_seen[c] = ctx_close[c];
       end
       ctx_due.delete();
       ctx_pre_due.delete();
@@ -1263,12 +1266,14 @@ module tb_egr_sched;
           r.start = cycle + CtxPickToStart;
           ctx_pre_due.push_back(r);
           // The whole frame must fit before its gate closes, except for a
-          // resend handed back in soft reset, which never reaches the line
+          // resend handed back in soft reset, which never reaches the line.
+          // A close pulled in during the cycle before the pick is judged
+          // when the frame reaches the line.
           fin = now.lin + 64'(CtxPickToStart * 13 + ctx_wire_ns(ctx_pre_pick.len));
-          check(ctx_cfg.soft_reset || fin <= ctx_close[ctx_pre_pick.tc], $sformatf(
+          check(ctx_cfg.soft_reset || fin <= ctx_close_seen[ctx_pre_pick.tc], $sformatf(
                 "preemptable class %0d frame picked %0d ns short of its close",
                 ctx_pre_pick.tc,
-                longint'(fin - ctx_close[ctx_pre_pick.tc])
+                longint'(fin - ctx_close_seen[ctx_pre_pick.tc])
                 ));
         end
         ctx_p_picks++;
@@ -1366,6 +1371,7 @@ module tb_egr_sched;
 
       // Queues with a two-cycle head refresh, lengths without edits
       for (int c = 0; c < NumClasses; c++) begin
+        ctx_close_seen[c] = ctx_close[c];
         if (ctx_refresh[c] != 0 || !ctx_feed) begin
           if (ctx_refresh[c] != 0) ctx_refresh[c]--;
           ctx_head[c] <= '0;

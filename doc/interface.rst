@@ -1059,6 +1059,14 @@ sent before the other frames of its class. Because the frame comes back
 without its edited length, it is judged and charged as if its edits added
 10 bytes.
 
+A frame that is ended while its reader is still sending it is closed by
+the reader within a few words, in either context, and the frame is held as
+soon as that last word has left the reader. A preemptable frame ended early, or whose remainder is abandoned,
+therefore frees its context a few cycles after the end, and its resend is
+judged from then rather than from the projected end of the first attempt.
+On an idle port the resend follows the second check of Guard band when its
+gate next allows.
+
 For verification this gives two checks:
 
 * when a swap moves the close of the frame on the wire to at least 400 ns

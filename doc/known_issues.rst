@@ -163,16 +163,6 @@ Open faults
   frame still waits, for a release slot or because a resend is held, is
   sent to its end and dropped by the MAC at one word a cycle, as before.
   Found by reasoning, with no test.
-* A preemptable frame whose first mPacket is ended early at a close is
-  held and sent again, but the scheduler keeps the projected end of the
-  whole first attempt as the end of the preemptable line, so the resend
-  starts about 6.5 to 6.8 us after the first cycle in which it fits
-  instead of within the 400 ns of an idle port (``make top
-  TEST=pe_close_first_pick`` on the 8- and 16-port builds). No word leaves
-  after the close. A change that freed the line when the last preemptable
-  frame ends was tried, and with it ``make top TEST=pe_starvation`` ended
-  one preemptable mPacket at a close of an unchanged list, so the change
-  was taken back. The cause of that cut was not analysed.
 * ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
   1,000-byte frame of its own RECOVER stream that cuts through while its
   stored frame is truncated, and right behind it the other path's 64-byte

@@ -502,7 +502,7 @@ module gft_port_slice
           .CFG      (CFG),
           .Port     (Port),
           .KeepToEnd(1'b1),
-          .EndEarly (c == 0)
+          .EndEarly (1'b1)
       ) u_reader (
           .clk            (clk),
           .rst_n          (rst_n),

@@ -536,6 +536,11 @@ module gft_egr_sched
       if (take_p) begin
         pre_end <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) + span_q[winner_p] +
             shift_ns;
+      end else if (resend_take && resend.pre && pre_count == '0 && !pre_active_q) begin
+        // Free the line when a preemptable resend comes back. pre_active
+        // drops while the merge sublayer still drains the rest of the ended
+        // frame, and the resend comes back only after that drain.
+        pre_end <= now_ns + shift_ns;
       end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
         pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
       end

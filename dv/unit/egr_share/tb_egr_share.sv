@@ -111,7 +111,7 @@ module tb_egr_share;
         .CFG      (CFG),
         .Port     (0),
         .KeepToEnd(1'b1),
-        .EndEarly (c == 0)
+        .EndEarly (1'b1)
     ) u_reader (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -254,11 +254,11 @@ module tb_egr_share;
   gft_pick_t handback_q[2][$];
   bit handing_back[2] = '{1'b0, 1'b0};
   int unsigned handed_back = 0;
-  // Ends reported while the express frame is still being read
+  // Ends reported while the frame is still being read
   bit early_on = 1'b0;
-  int unsigned early_reports = 0;
+  int unsigned early_reports[2] = '{0, 0};
   int unsigned early_words = 0;
-  int unsigned early_short = 0;
+  int unsigned early_short[2] = '{0, 0};
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     int unsigned offset = 0;
@@ -306,14 +306,15 @@ module tb_egr_share;
         resend_ready[c] <= 1'b0;
       end else begin
         done_valid[c] <= 1'b0;
-        if (c == 0 && early_on && !soft_reset && !early_pending && wait_end_q[c].size() == 0 &&
+        if (early_on && !soft_reset && !early_pending && wait_end_q[c].size() == 0 &&
             sent_q[c].size() != 0 && early_target != 0 && offset >= early_target) begin
-          // The MAC ends the frame being read, as at a hand-back or an abort
+          // The MAC or the merge sublayer ends the frame being read, as at a
+          // hand-back, an abort or an abandoned remainder
           done_valid[c] <= 1'b1;
           done_cut[c] <= 1'b1;
           resend_q[c].push_back(sent_q[c][0]);
           cut_ends[c]++;
-          early_reports++;
+          early_reports[c]++;
           early_pending = 1'b1;
           early_target = 0;
           early_after = 0;
@@ -379,7 +380,7 @@ module tb_egr_share;
             // A frame ended early closes with a bad word of zeros
             check(out[c].bad && out[c].keep == 4'b1111 && !out[c].sof, $sformatf(
                   "context %0d frame %0d ends early with a bad word", c, p.frame));
-            early_short++;
+            early_short[c]++;
           end else begin
             for (int k = 0; k < 4; k++) begin
               if (out[c].keep[k]) begin
@@ -389,8 +390,8 @@ module tb_egr_share;
             end
             check(out[c].eof == (offset + 4 >= p.len), $sformatf("context %0d eof", c));
           end
-          // Choose some express frames to end while they are read
-          if (out[c].sof && c == 0) begin
+          // Choose some frames to end while they are read
+          if (out[c].sof) begin
             early_target = ($urandom_range(99) < 40) ? 4 * $urandom_range((p.len - 1) / 4, 1) : 0;
           end
           offset += 4;
@@ -563,9 +564,11 @@ module tb_egr_share;
 
     $display("tb_egr_share: %0d express and %0d preemptable frames ended good, %0d cut and resent",
              good_ends[0], good_ends[1], cut_ends[0] + cut_ends[1]);
-    $display("tb_egr_share: %0d express frames ended while read, %0d of them short, %0d words after",
-             early_reports, early_short, early_words);
-    check(early_short >= 5, $sformatf("express frames closed early by the reader: %0d", early_short));
+    $display("tb_egr_share: %0d express and %0d preemptable frames ended while read, %0d and %0d of them short, %0d words after",
+             early_reports[0], early_reports[1], early_short[0], early_short[1], early_words);
+    check(early_short[0] >= 5, $sformatf("express frames closed early by the reader: %0d", early_short[0]));
+    check(early_short[1] >= 5, $sformatf("preemptable frames closed early by the reader: %0d",
+                                         early_short[1]));
     $display("tb_egr_share: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -157,12 +157,30 @@ Open faults
   plus 5 us, holds for FIFO order only. The test is kept with its bound
   until a check that the port never idles while a frame whose gate is open
   is queued replaces it.
-* The express reader closes a frame that the MAC has ended only while no
-  frame before it waits to be settled, which is when the oldest end it
-  holds belongs to the frame being sent. A frame ended while an earlier
-  frame still waits, for a release slot or because a resend is held, is
-  sent to its end and dropped by the MAC at one word a cycle, as before.
-  Found by reasoning, with no test.
+* Each reader closes a frame that the MAC or the merge sublayer has ended
+  only while no frame before it waits to be settled, which is when the
+  oldest end it holds belongs to the frame being sent. A frame ended while
+  an earlier frame still waits, for a release slot or because a resend is
+  held, is sent to its end and dropped at one word a cycle, up to about 380
+  cycles for a 1,518-byte frame. The scheduler takes the line as busy for
+  only 26 cycles after an express hand-back, so the next express frame can
+  then start up to about 4.4 us after its projected first byte, later than
+  the rule of Guard band allows, and be ended early at its close under an
+  unchanged list. No byte passes a closed gate, because that end still
+  comes 200 ns ahead of the close. On the preemptable side the held resend
+  waits for the drop. The express case needs a cut frame waiting to settle
+  behind a resend that the reader holds because the scheduler already holds
+  one, so four express frames ended early or handed back close together
+  while the first one's gate stays closed, or release slots held back by
+  the cell manager when the frame is ended. Found by reasoning. A draft of
+  an ``egr_share`` phase that holds back the resends for 3,000 to 8,000
+  cycles showed the reader sending the rest of such a frame. The same draft
+  also filled both queues of four frames that wait to settle, so that the
+  next end was lost (assertion ``end_has_frame``), and a reader whose queue
+  is full holds back the last word of the frame it sends, which the MAC
+  would end as an underrun. Whether the switch can hold a resend back that
+  long while four more frames end was not analysed. The draft was not
+  finished, and no test is in the suite.
 * ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
   1,000-byte frame of its own RECOVER stream that cuts through while its
   stored frame is truncated, and right behind it the other path's 64-byte

@@ -390,6 +390,20 @@ row names the test that covers it.
        (Known issues).
      - ``make unit U=buf_path`` (last phase), ``make top
        TEST=rx_runt_behind``.
+   * - 9
+     - With a runt or an empty frame behind 90% of the frames, a
+       preemptable context of the 16-port build took up to 151 cycles to
+       close an empty frame, past the close bound of 103 cycles. Runts of
+       the express context of its port took the bank 0 slot of every wheel
+       turn, and other contexts could then lose words.
+     - The writer skips the last beat of a frame that ended bad, because
+       such a frame is never read, so a runt or an empty frame takes no
+       wheel slot. The queue of closing ends is sized from the four cell
+       slots instead of the close bound, with 5 ends and 8 decisions on a
+       port context, and the assertion ``close_queue_never_overflows``
+       fails when an end finds it full. Fixed.
+     - ``make unit U=buf_path`` (phase with bad tails behind 90% of the
+       frames, on the three builds).
 
 Cut-through path review
 -----------------------

@@ -822,25 +822,33 @@ The writer of a port context closes a frame, with its last beat written and
 every cell of it answered, within the ingress close bound after its last
 word: the larger of two access wheels (2W cycles, where W is twice the port
 count rounded up to a power of two) and three rounds of the 2N + 1
-contexts, plus 4 cycles. The receiver can end a frame 13 cycles after the
-end of the frame before it, when a runt of 5 bytes follows at the shortest
-gap, and it can do so again and again. The writer therefore keeps the ends
-of its closing frames in a queue, in frame order, with room for B / 13 + 1
-ends (the quotient rounded down) at a close bound of B cycles. The CPU
-context waits for room and keeps 2.
+contexts, plus 4 cycles. A frame that ends bad is never read, so the last
+beat of such a frame is not written, and a run of runts takes no slot on
+the access wheel.
+
+The receiver can end a frame 13 cycles after the end of the frame before
+it, when a runt of 5 bytes follows at the shortest gap, and it can do so
+again and again. The writer keeps the ends of its closing frames in a
+queue, in frame order. Each frame holds one of the writer's four cell slots
+from its first word until its last beat has been written or skipped, and
+after that only a frame whose class charge is still waiting stays in the
+queue, because that charge also holds back every later cell of the
+context. A port context therefore keeps 5 closing ends, whatever the close
+time. The CPU context waits for room and keeps 2.
 
 The decisions of a context are kept in the order they arrive, which is the
 order of the context's frames, and the frame at the head of the end queue
 takes the oldest. A decision waits at most for the 3 ended frames ahead of
-it in the end queue, the closing frames and the open frame, so the writer
-keeps 4 more decisions than closing ends.
+it in the end queue and for the closing frames and the open frame, which
+together hold at most 5 on a port context, so the writer keeps 8
+decisions (6 on the CPU context).
 
 =====================  =========  ==========  ==========
 Build                  3 ports    8 ports     16 ports
 =====================  =========  ==========  ==========
 Ingress close bound    25 cycles  55 cycles   103 cycles
-Closing ends held      2          5           8
-Decisions held         6          9           12
+Closing ends held      5          5           5
+Decisions held         8          8           8
 =====================  =========  ==========  ==========
 
 The requests of the contexts are granted one at a time, in an order that is

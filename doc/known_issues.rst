@@ -191,15 +191,17 @@ Open faults
   3. The cause was not analysed. The ``frer`` unit test checks that a
   parked copy given up while its partner waits aside is counted
   discarded.
-* The ingress close bound was seen to be exceeded on the 16-port build
-  when nearly every frame is followed by a bad tail. With the last phase
-  of ``make unit U=buf_path CFG=GftCfgLarge`` changed to put a runt or an
-  empty frame behind 90% of the frames instead of 40%, a preemptable
-  context whose empty frames came 106 cycles apart took up to 116 cycles
-  to close a frame, and two other contexts then lost words. The 8-port
-  build passed the same change. The writer's queue of closing ends is
-  sized from the bound, so a longer close can overflow it. The cause was
-  not analysed.
+* The ingress close bound of Buffer admission takes the larger of the
+  wheel wait and the grant wait, but the last beat of a frame whose last
+  word opens a cell cannot wait for its wheel slot before that cell is
+  answered, so the two waits can add up. On the 16-port build the express
+  context of a port can also take two slots of a bank in a row, because
+  its frames' first beats can come 51 cycles apart against a wheel of 32.
+  Found by reasoning. The bound was not derived again. The writer's queues
+  no longer depend on it, but the lost-start gap of the merge sublayer
+  receiver does. The assertion ``close_in_bound`` held in ``make unit
+  U=buf_path`` on the three builds, with bad tails behind 40% and 90% of
+  the frames.
 
 Verification gaps
 -----------------

@@ -105,23 +105,6 @@ module gft_ing_writer
   // A parked FRER copy's held end and the two frames behind it
   localparam int unsigned EndDepth = 3;
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
-  // A port context closes a frame within this many cycles of taking its last word. The last
-  // beat waits at most a wheel for its bank's slot, and a second wheel when the express context
-  // of the port takes that slot first. The last cell waits behind at most the held request, the
-  // end charge and the class charge, each granted within one round of the contexts.
-  localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
-  localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
-  localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
-  // Two frame ends of a port context are at least 13 cycles apart (a runt of 5 bytes behind a
-  // frame at the shortest gap), so at most CloseBound / 13 + 1 frames close at once
-  localparam int unsigned MinEndGap = 13;
-  localparam int unsigned CloseDepth = IsCpu ? 2 : CloseBound / MinEndGap + 1;
-  localparam int unsigned CloseW = $clog2(CloseDepth);
-  // Decisions of the frames ended and not yet started, and of the open frame
-  localparam int unsigned DecDepth = EndDepth + CloseDepth + 1;
-  localparam int unsigned DecW = $clog2(DecDepth);
-  localparam int unsigned NumW = $clog2(DecDepth + 2) + 1;
-
   // A port context keeps three beat entries. At a frame end the last two
   // beats can wait up to a whole wheel (or two behind the express context
   // of the port) while the next frame starts after a 24-byte gap.
@@ -129,6 +112,26 @@ module gft_ing_writer
   localparam int unsigned EntW = $clog2(Entries);
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotW = 2;
+
+  // A port context closes a frame within this many cycles of taking its last word. The last
+  // beat waits at most a wheel for its bank's slot, and a second wheel when the express context
+  // of the port takes that slot first. The last cell waits behind at most the held request, the
+  // end charge and the class charge, each granted within one round of the contexts.
+  localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
+  localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
+  localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
+
+  // A closing frame holds a cell slot until its last beat leaves, and only a frame whose capture
+  // waits for its own class charge stays after that, because the charge also holds back every
+  // later cell. So a port context has at most Slots + 1 frames closing, whatever the close time.
+  localparam int unsigned CloseDepth = IsCpu ? 2 : Slots + 1;
+  localparam int unsigned CloseW = $clog2(CloseDepth);
+
+  // Decisions of the frames ended and not yet started, and of the open frame. The open frame
+  // holds a slot, so on a port context it and the closing frames together are Slots + 1 at most.
+  localparam int unsigned DecDepth = EndDepth + (IsCpu ? CloseDepth + 1 : Slots + 1);
+  localparam int unsigned DecW = $clog2(DecDepth);
+  localparam int unsigned NumW = $clog2(DecDepth + 2) + 1;
 
   typedef enum logic [1:0] {
     SlotFree,
@@ -224,6 +227,7 @@ module gft_ing_writer
   logic [Entries-1:0][SlotW-1:0] ent_slot;
   logic [Entries-1:0] ent_last;
   logic [Entries-1:0] ent_cell_last;
+  logic [Entries-1:0] ent_drop;
   logic [EntW-1:0] ent_wr;
   logic [EntW-1:0] ent_rd;
 
@@ -316,6 +320,7 @@ module gft_ing_writer
   logic [BeatBits-1:0] rd_ent_data;
   logic rd_ent_last;
   logic rd_ent_cell_last;
+  logic rd_ent_drop;
 
   always_comb begin
     wr_ent_state = EntFree;
@@ -325,6 +330,7 @@ module gft_ing_writer
     rd_ent_data = '0;
     rd_ent_last = 1'b0;
     rd_ent_cell_last = 1'b0;
+    rd_ent_drop = 1'b0;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (32'(ent_wr) == e) wr_ent_state = ent_state[e];
       if (32'(ent_rd) == e) begin
@@ -334,6 +340,7 @@ module gft_ing_writer
         rd_ent_data = ent_data[e];
         rd_ent_last = ent_last[e];
         rd_ent_cell_last = ent_cell_last[e];
+        rd_ent_drop = ent_drop[e];
       end
     end
   end
@@ -363,8 +370,11 @@ module gft_ing_writer
 
   assign ent_ready = (rd_ent_state == EntReady);
   assign ent_slot_ok = (slot_state[rd_ent_slot] == SlotOk);
-  assign ent_discard = ent_ready && (slot_state[rd_ent_slot] == SlotBad);
-  assign wr_valid = ent_ready && ent_slot_ok;
+  // Skip the last beat of a frame that ended bad, because such a frame is never read. A
+  // run of runts would otherwise take every slot of its bank on the wheel.
+  assign ent_discard = ent_ready
+      && ((slot_state[rd_ent_slot] == SlotBad) || (ent_slot_ok && rd_ent_drop));
+  assign wr_valid = ent_ready && ent_slot_ok && !rd_ent_drop;
   assign wr_cell = slot_id[rd_ent_slot];
   assign wr_beat = rd_ent_beat;
   assign wr_data = rd_ent_data;
@@ -586,6 +596,7 @@ module gft_ing_writer
       ent_slot      <= '0;
       ent_last      <= '0;
       ent_cell_last <= '0;
+      ent_drop      <= '0;
       ent_wr        <= '0;
       ent_rd        <= '0;
       slot_state    <= {Slots{SlotFree}};
@@ -639,6 +650,7 @@ module gft_ing_writer
         ent_state[ent_wr] <= beat_done ? EntReady : EntFill;
         ent_last[ent_wr] <= in.eof;
         ent_cell_last[ent_wr] <= cell_done;
+        ent_drop[ent_wr] <= in.eof && word_bad;
         if (beat_done) ent_wr <= ent_next(ent_wr);
 
         if (in.eof) begin

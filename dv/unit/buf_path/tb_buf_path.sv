@@ -457,6 +457,8 @@ module tb_buf_path;
   int unsigned empty_gap = LostGap;
   int unsigned tails_sent = 0;
   int unsigned runts_sent = 0;
+  int unsigned tails_before = 0;
+  int unsigned runts_before = 0;
 
   function automatic gft_decision_t random_decision(int unsigned ctx, logic slot, int unsigned len);
     gft_decision_t d;
@@ -1276,6 +1278,18 @@ module tb_buf_path;
     $display("tb_buf_path: %0d runts and %0d empty frames sent behind a frame", runts_sent,
              tails_sent - runts_sent);
     check(tails_sent > 10, "bad tails sent behind frames");
+
+    // Nearly every frame with a bad tail, so the closing ends of a context pile up
+    $display("tb_buf_path: bad tails behind 90%% of the frames");
+    tails_before = tails_sent;
+    runts_before = runts_sent;
+    tail_rate = 90;
+    run_phase(12);
+    tail_rate = 0;
+    drain("dense bad tails");
+    $display("tb_buf_path: %0d runts and %0d empty frames sent behind a frame",
+             runts_sent - runts_before, tails_sent - tails_before - (runts_sent - runts_before));
+    check(tails_sent - tails_before > 5 * (active_contexts() - 1), "dense bad tails sent behind frames");
 
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
     $display("tb_buf_path: %0d copies sent with a rewritten tag", tag_rewrites);

@@ -98,6 +98,7 @@ module gft_ing_writer
 
   localparam bit IsCpu = (Ctx == gft_cpu_ctx(CFG));
   localparam int unsigned Port = gft_ctx_port(CFG, Ctx);
+  localparam int unsigned EgrN = CFG.num_ports + 1;
   localparam int unsigned Lanes = BeatBits / 32;
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned WordIdxW = $clog2(CellBytes / 4);
@@ -130,7 +131,6 @@ module gft_ing_writer
   // Decisions of the frames ended and not yet started, and of the open frame. The open frame
   // holds a slot, so on a port context it and the closing frames together are Slots + 1 at most.
   localparam int unsigned DecDepth = EndDepth + (IsCpu ? CloseDepth + 1 : Slots + 1);
-  localparam int unsigned DecW = $clog2(DecDepth);
   localparam int unsigned NumW = $clog2(DecDepth + 2) + 1;
 
   typedef enum logic [1:0] {
@@ -183,16 +183,19 @@ module gft_ing_writer
     logic [NumW-1:0]     num;
   } end_rec_t;
 
-  // Ended frame finishing its beats and cells
+  // Closing frame as it ended
   typedef struct packed {
-    logic [NumW-1:0]     num;
-    logic [LenW-1:0]     len;
-    logic                bad;
-    logic                aborted;
-    logic                short_frame;
-    logic [TickW-1:0]    tick;
-    gft_ptp_time_t       stamp;
-    logic                slot;
+    logic [LenW-1:0]  len;
+    logic             bad;
+    logic             aborted;
+    logic             short_frame;
+    logic [TickW-1:0] tick;
+    gft_ptp_time_t    stamp;
+    logic             slot;
+  } close_end_t;
+
+  // Closing frame's cells, taken at the capture
+  typedef struct packed {
     logic [CellW-1:0]    frame;
     logic [CellW-1:0]    tail;
     logic                has_cells;
@@ -200,7 +203,32 @@ module gft_ing_writer
     logic [CellCntW-1:0] cells;
     logic                charged;
     gft_drop_e           reason;
-  } close_rec_t;
+  } close_cap_t;
+
+  // Decision as held until the frame starts. The context is known, the copies that cut through
+  // are taken out of the destinations, and the untag mask has a bit for each port and the CPU
+  // only. The slot is kept for the order check and has no load in the netlist.
+  typedef struct packed {
+    logic               slot;
+    logic               drop;
+    gft_drop_e          reason;
+    logic               has_dest;
+    logic [MaskW-1:0]   dest;
+    logic [ClassW-1:0]  tc;
+    logic               in_tagged;
+    logic [VidW-1:0]    vid;
+    logic [2:0]         pcp;
+    logic [EgrN-1:0]    untag;
+    gft_rtag_op_e       rtag_op;
+    logic [SeqW-1:0]    seq;
+    logic               has_role;
+    logic [StreamW-1:0] stream;
+    logic               yellow;
+    logic               metered;
+    logic [LenW-1:0]    max_sdu;
+    gft_trap_e          trap;
+    logic               ts_req;
+  } dec_entry_t;
 
   function automatic logic [LenW-1:0] cells_len(logic [CellCntW-1:0] cells);
     return (32'(cells) * CellBytes > 2047) ? '1 : LenW'(32'(cells) * CellBytes);
@@ -251,47 +279,19 @@ module gft_ing_writer
   gft_drop_e as_reason;
 
   // Frames that have ended and are finishing their beats, in frame order
-  close_rec_t [CloseDepth-1:0] cq;
-  logic [CloseDepth-1:0] cq_valid;
-  logic [CloseDepth-1:0] cq_cap;
-  logic [CloseDepth-1:0] cq_done;
-  logic [CloseW-1:0] cq_head;
-  logic [CloseW-1:0] cq_tail;
-  logic [CloseW-1:0] cq_next_cap;
-  logic [CloseW-1:0] cq_next_done;
-  logic [CloseW:0] cq_count;
-  logic cq_full;
-  logic cq_push;
-  close_rec_t cq_in;
-  close_rec_t head_rec;
+  logic close_full;
+  logic [CloseW:0] close_count;
+  logic close_busy;
+  logic close_push;
+  logic [NumW-1:0] close_num;
+  close_end_t close_end;
+  close_cap_t capture_data;
   logic head_closed;
+  logic [NumW-1:0] head_num;
+  close_end_t head_end;
+  close_cap_t head_cap;
   logic cap_open;
   logic [NumW-1:0] cap_num;
-
-  function automatic logic [CloseW-1:0] cq_next(logic [CloseW-1:0] index);
-    return (32'(index) == CloseDepth - 1) ? '0 : index + 1'b1;
-  endfunction
-
-  // Select the head, the tail and the next capture by a loop, because the depth need not be a
-  // power of two
-  always_comb begin
-    cq_full = 1'b0;
-    head_rec = '0;
-    head_closed = 1'b0;
-    cap_open = 1'b0;
-    cap_num = '0;
-    for (int unsigned e = 0; e < CloseDepth; e++) begin
-      if (32'(cq_tail) == e) cq_full = cq_valid[e];
-      if (32'(cq_head) == e) begin
-        head_rec = cq[e];
-        head_closed = cq_valid[e] && cq_cap[e] && cq_done[e];
-      end
-      if (32'(cq_next_cap) == e) begin
-        cap_open = cq_valid[e] && !cq_cap[e];
-        cap_num = cq[e].num;
-      end
-    end
-  end
 
   // Word position
   logic [WordIdxW-1:0] widx;
@@ -353,7 +353,7 @@ module gft_ing_writer
     space_ok = 1'b1;
     if (new_beat && (wr_ent_state != EntFree)) space_ok = 1'b0;
     if (new_cell && (slot_state[next_slot] != SlotFree)) space_ok = 1'b0;
-    if (in.eof && cq_full) space_ok = 1'b0;
+    if (in.eof && close_full) space_ok = 1'b0;
   end
 
   // Injection may wait; a port context never stalls
@@ -422,54 +422,62 @@ module gft_ing_writer
   req_kind_e req_kind;
   req_kind_e req_held;
 
-  // Decisions held in frame order. The head belongs to frame start_num,
-  // the next one to take to frame dec_num.
-  decision_t [DecDepth-1:0] dq;
-  logic [DecW-1:0] dq_head;
-  logic [DecW-1:0] dq_tail;
-  logic [NumW-1:0] dec_num;
-  logic [NumW-1:0] start_num;
-  logic [NumW-1:0] dq_count;
-  logic [NumW-1:0] as_offset;
-  logic [DecW:0] as_index;
+  // Decisions held in frame order
+  logic start;
   logic dec_take;
   logic dec_ready;
   logic as_decided;
-
-  function automatic logic [DecW-1:0] dq_next(logic [DecW-1:0] index);
-    return (32'(index) == DecDepth - 1) ? '0 : index + 1'b1;
-  endfunction
-
+  logic [NumW-1:0] start_num;
+  dec_entry_t dec_in;
+  dec_entry_t start_dec;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Fields for the forwarding pipeline and FRER only
-  decision_t cur;
-  decision_t as_dec;
-  decision_t start_dec;
+  // Only the charge fields of the frame being allocated, and no slot once started
+  dec_entry_t as_dec;
+  dec_entry_t cur;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Find the decision of the frame being allocated by its distance from the head
-  assign dq_count = dec_num - start_num;
-  assign dec_ready = (dq_count != '0);
-  assign as_offset = as_num - start_num;
-  assign as_decided = (as_offset < dq_count);
-  always_comb begin
-    as_index = (DecW + 1)'(dq_head) + (DecW + 1)'(as_offset);
-    if (32'(as_index) >= DecDepth) as_index = as_index - (DecW + 1)'(DecDepth);
-  end
-
-  // Select by a loop, because the depth need not be a power of two
-  always_comb begin
-    as_dec = '0;
-    start_dec = '0;
-    for (int unsigned e = 0; e < DecDepth; e++) begin
-      if (32'(as_index) == e) as_dec = dq[e];
-      if (32'(dq_head) == e) start_dec = dq[e];
-    end
-  end
+  gft_ing_order #(
+      .end_t     (close_end_t),
+      .cap_t     (close_cap_t),
+      .dec_t     (dec_entry_t),
+      .Ctx       (Ctx),
+      .CloseDepth(CloseDepth),
+      .DecDepth  (DecDepth),
+      .NumW      (NumW),
+      .CloseBound(IsCpu ? 0 : CloseBound)
+  ) u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .close_push   (close_push),
+      .close_num    (close_num),
+      .close_end    (close_end),
+      .close_full   (close_full),
+      .close_count  (close_count),
+      .close_busy   (close_busy),
+      .beat_last    (ent_leave && rd_ent_last),
+      .capture      (capture),
+      .capture_data (capture_data),
+      .cap_open     (cap_open),
+      .cap_num      (cap_num),
+      .head_closed  (head_closed),
+      .head_num     (head_num),
+      .head_end     (head_end),
+      .head_cap     (head_cap),
+      .close_pop    (ef_push),
+      .dec_push     (dec_take),
+      .dec_in       (dec_in),
+      .dec_pop      (start),
+      .dec_ready    (dec_ready),
+      .dec_head     (start_dec),
+      .dec_head_num (start_num),
+      .alloc_num    (as_num),
+      .alloc_decided(as_decided),
+      .alloc_dec    (as_dec)
+  );
 
   // Charge the class of a live frame once its decision lets it through
   assign charge_want = as_live && !as_trunc && !as_charged && as_decided && !as_dec.drop
-      && (as_dec.dest != '0);
+      && as_dec.has_dest;
   assign cell_want = (slot_state[alloc_slot] == SlotWant) && (slot_first[alloc_slot] || !as_trunc);
   assign end_charge_want = (state == EndCharge);
 
@@ -522,25 +530,25 @@ module gft_ing_writer
       && (req_kind != ReqCharge);
 
   assign ef_push = head_closed && ef_in_ready;
-  assign ef_in.frame = head_rec.frame;
-  assign ef_in.has_cells = head_rec.has_cells;
-  assign ef_in.tail = head_rec.tail;
+  assign ef_in.frame = head_cap.frame;
+  assign ef_in.has_cells = head_cap.has_cells;
+  assign ef_in.tail = head_cap.tail;
   // A bad frame is never read, so its length only has to name its cells
   // for the free. An aborted frame can end in an empty word that opened a
   // cell of its own.
-  assign ef_in.len = (head_rec.bad || head_rec.trunc) ? cells_len(head_rec.cells) : head_rec.len;
-  assign ef_in.cells = head_rec.cells;
-  assign ef_in.bad = head_rec.bad;
+  assign ef_in.len = (head_end.bad || head_cap.trunc) ? cells_len(head_cap.cells) : head_end.len;
+  assign ef_in.cells = head_cap.cells;
+  assign ef_in.bad = head_end.bad;
   // An injected frame under 60 bytes comes from the CPU port as a runt
-  assign ef_in.reason = head_rec.aborted ? DropSoftReset
-      : head_rec.short_frame ? DropShort : DropRxError;
-  assign ef_in.refused = head_rec.trunc;
-  assign ef_in.refused_reason = head_rec.reason;
-  assign ef_in.charged = head_rec.charged;
-  assign ef_in.tick = head_rec.tick;
-  assign ef_in.stamp = head_rec.stamp;
-  assign ef_in.slot = head_rec.slot;
-  assign ef_in.num = head_rec.num;
+  assign ef_in.reason = head_end.aborted ? DropSoftReset
+      : head_end.short_frame ? DropShort : DropRxError;
+  assign ef_in.refused = head_cap.trunc;
+  assign ef_in.refused_reason = head_cap.reason;
+  assign ef_in.charged = head_cap.charged;
+  assign ef_in.tick = head_end.tick;
+  assign ef_in.stamp = head_end.stamp;
+  assign ef_in.slot = head_end.slot;
+  assign ef_in.num = head_num;
 
   // Record of a frame end
   logic word_bad;
@@ -548,35 +556,28 @@ module gft_ing_writer
 
   assign word_bad = in.bad || (in.err != RxOk);
   assign len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(gft_keep_bytes(in.keep));
-  assign cq_push = take && in.eof;
+  assign close_push = take && in.eof;
+  assign close_num = in.sof ? rx_num + 1'b1 : rx_num;
 
   always_comb begin
-    cq_in = '0;
-    cq_in.num = in.sof ? rx_num + 1'b1 : rx_num;
-    cq_in.len = len_sum[LenW] ? '1 : len_sum[LenW-1:0];
-    cq_in.bad = word_bad;
-    cq_in.aborted = (in.err == RxAbort);
-    cq_in.short_frame = IsCpu && (in.err == RxRunt);
-    cq_in.tick = in.sof ? now.tick : rx_tick;
-    cq_in.stamp = in.sof ? in_stamp : rx_stamp;
-    cq_in.slot = in.sof ? rx_slot : !rx_slot;
+    close_end = '0;
+    close_end.len = len_sum[LenW] ? '1 : len_sum[LenW-1:0];
+    close_end.bad = word_bad;
+    close_end.aborted = (in.err == RxAbort);
+    close_end.short_frame = IsCpu && (in.err == RxRunt);
+    close_end.tick = in.sof ? now.tick : rx_tick;
+    close_end.stamp = in.sof ? in_stamp : rx_stamp;
+    close_end.slot = in.sof ? rx_slot : !rx_slot;
   end
 
-  // Close records, written at the end and completed at the capture
-  always_ff @(posedge clk) begin
-    if (cq_push) begin
-      cq[cq_tail] <= cq_in;
-    end
-    if (capture) begin
-      cq[cq_next_cap].frame     <= as_frame;
-      cq[cq_next_cap].tail      <= as_tail;
-      cq[cq_next_cap].has_cells <= as_has;
-      cq[cq_next_cap].trunc     <= as_trunc;
-      cq[cq_next_cap].cells     <= as_cells;
-      cq[cq_next_cap].charged   <= as_charged;
-      cq[cq_next_cap].reason    <= as_reason;
-    end
-  end
+  // Cells of the frame as the allocation side leaves it
+  assign capture_data.frame = as_frame;
+  assign capture_data.tail = as_tail;
+  assign capture_data.has_cells = as_has;
+  assign capture_data.trunc = as_trunc;
+  assign capture_data.cells = as_cells;
+  assign capture_data.charged = as_charged;
+  assign capture_data.reason = as_reason;
 
   // ---------------------------------------------------------------------
   // Receive, pack and allocate
@@ -614,17 +615,7 @@ module gft_ing_writer
       as_tc         <= '0;
       as_yellow     <= 1'b0;
       as_reason     <= DropNone;
-      cq_valid      <= '0;
-      cq_cap        <= '0;
-      cq_done       <= '0;
-      cq_head       <= '0;
-      cq_tail       <= '0;
-      cq_next_cap   <= '0;
-      cq_next_done  <= '0;
-      cq_count      <= '0;
     end else begin
-      cq_count <= cq_count + (CloseW + 1)'(cq_push) - (CloseW + 1)'(ef_push);
-
       // Take one word
       if (take) begin
         rx_len  <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
@@ -652,13 +643,6 @@ module gft_ing_writer
         ent_cell_last[ent_wr] <= cell_done;
         ent_drop[ent_wr] <= in.eof && word_bad;
         if (beat_done) ent_wr <= ent_next(ent_wr);
-
-        if (in.eof) begin
-          cq_valid[cq_tail] <= 1'b1;
-          cq_cap[cq_tail]   <= 1'b0;
-          cq_done[cq_tail]  <= 1'b0;
-          cq_tail <= cq_next(cq_tail);
-        end
       end
 
       // Write or discard the oldest full beat
@@ -667,10 +651,6 @@ module gft_ing_writer
         ent_rd <= ent_next(ent_rd);
         if (rd_ent_cell_last) begin
           slot_state[rd_ent_slot] <= SlotFree;
-        end
-        if (rd_ent_last) begin
-          cq_done[cq_next_done] <= 1'b1;
-          cq_next_done <= cq_next(cq_next_done);
         end
       end
 
@@ -723,16 +703,6 @@ module gft_ing_writer
           as_reason <= DropClassCells;
         end
       end
-
-      if (capture) begin
-        cq_cap[cq_next_cap] <= 1'b1;
-        cq_next_cap <= cq_next(cq_next_cap);
-      end
-
-      if (ef_push) begin
-        cq_valid[cq_head] <= 1'b0;
-        cq_head <= cq_next(cq_head);
-      end
     end
   end
 
@@ -744,13 +714,30 @@ module gft_ing_writer
   end
 
   // Decisions, taken in frame order
-  always_ff @(posedge clk) begin
-    if (dec_take) begin
-      dq[dq_tail] <= dec;
-    end
-  end
-
   assign dec_take = dec_valid && (32'(dec.ctx) == Ctx);
+
+  always_comb begin
+    dec_in = '0;
+    dec_in.slot = dec.slot;
+    dec_in.drop = dec.drop;
+    dec_in.reason = dec.reason;
+    dec_in.has_dest = (dec.dest != '0);
+    dec_in.dest = dec.dest & ~dec.ct_mask;
+    dec_in.tc = dec.tc;
+    dec_in.in_tagged = dec.in_tagged;
+    dec_in.vid = dec.vid;
+    dec_in.pcp = dec.pcp;
+    dec_in.untag = EgrN'(dec.untag);
+    dec_in.rtag_op = dec.rtag_op;
+    dec_in.seq = dec.seq;
+    dec_in.has_role = (dec.frer_role != FrerNone);
+    dec_in.stream = dec.stream;
+    dec_in.yellow = dec.yellow;
+    dec_in.metered = dec.metered;
+    dec_in.max_sdu = dec.max_sdu;
+    dec_in.trap = dec.trap;
+    dec_in.ts_req = dec.ts_req;
+  end
 
   // ---------------------------------------------------------------------
   // End of frame: row, FRER, enqueue, release
@@ -758,13 +745,12 @@ module gft_ing_writer
   logic good;
   logic cur_charged;
   logic admitted;
-  logic start;
   logic has_role;
   logic drop_q;
   gft_drop_e drop_reason_q;
 
   assign start = (state == EndIdle) && ef_valid && dec_ready && !charge_valid;
-  assign has_role = (cur.frer_role != FrerNone);
+  assign has_role = cur.has_role;
 
   // Judge the frame once its decision is here
   logic start_good;
@@ -778,7 +764,7 @@ module gft_ing_writer
       start_fate = ef.reason;
     end else if (start_dec.drop) begin
       start_fate = start_dec.reason;
-    end else if (start_dec.dest == '0) begin
+    end else if (!start_dec.has_dest) begin
       start_fate = DropNoDest;
     end else if (ef.refused) begin
       start_fate = ef.refused_reason;
@@ -791,10 +777,6 @@ module gft_ing_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dq_head       <= '0;
-      dq_tail       <= '0;
-      dec_num       <= '0;
-      start_num     <= '0;
       state         <= EndIdle;
       cur           <= '0;
       cur_charged   <= 1'b0;
@@ -803,15 +785,6 @@ module gft_ing_writer
       drop_q        <= 1'b0;
       drop_reason_q <= DropNone;
     end else begin
-      if (start) begin
-        dq_head <= dq_next(dq_head);
-        start_num <= start_num + 1'b1;
-      end
-      if (dec_take) begin
-        dq_tail <= dq_next(dq_tail);
-        dec_num <= dec_num + 1'b1;
-      end
-
       unique case (state)
         EndIdle: begin
           if (start) begin
@@ -822,7 +795,7 @@ module gft_ing_writer
             drop_reason_q <= start_fate;
             // A frame that ended before its decision is charged now
             if (ef.has_cells && !ef.bad && !ef.refused && !ef.charged && !start_dec.drop
-                && (start_dec.dest != '0)) begin
+                && start_dec.has_dest) begin
               state <= EndCharge;
             end else begin
               state <= ef.has_cells ? EndRow : EndFrer;
@@ -898,7 +871,7 @@ module gft_ing_writer
   assign ft_wr.row.vlan_tagged = cur.in_tagged;
   assign ft_wr.row.vid = cur.vid;
   assign ft_wr.row.pcp = cur.pcp;
-  assign ft_wr.row.untag = cur.untag;
+  assign ft_wr.row.untag = MaskW'(cur.untag);
   assign ft_wr.row.rtag_op = cur.rtag_op;
   assign ft_wr.row.seq = cur.seq;
   assign ft_wr.row.trap = cur.trap;
@@ -922,7 +895,7 @@ module gft_ing_writer
   // frame's decision and end still find room.
   int unsigned frames_behind;
 
-  assign frames_behind = 32'(ef_count) - 1 + 32'(cq_count) + 32'(rx_open);
+  assign frames_behind = 32'(ef_count) - 1 + 32'(close_count) + 32'(rx_open);
   assign end_urgent = end_valid && (frames_behind >= 2);
 
   // Enqueue
@@ -930,13 +903,13 @@ module gft_ing_writer
   assign enq_req.ctx = CtxW'(Ctx);
   assign enq_req.frame = ef.frame;
   assign enq_req.len = ef.len;
-  assign enq_req.dest = cur.dest & ~cur.ct_mask;
+  assign enq_req.dest = cur.dest;
   assign enq_req.tc = cur.tc;
   assign enq_req.src_port = PortW'(Port);
   assign enq_req.yellow = cur.yellow;
   assign enq_req.tick = ef.tick;
   assign enq_req.vlan_tagged = cur.in_tagged;
-  assign enq_req.untag = cur.untag;
+  assign enq_req.untag = MaskW'(cur.untag);
   assign enq_req.rtag_op = cur.rtag_op;
   assign enq_req.trap = cur.trap;
 
@@ -961,7 +934,7 @@ module gft_ing_writer
 
   // Report idle once every frame has released its cells and been counted
   always_comb begin
-    idle = !rx_open && (cq_valid == '0) && !ef_valid && (state == EndIdle) && !drop_done
+    idle = !rx_open && !close_busy && !ef_valid && (state == EndIdle) && !drop_done
         && !charge_valid;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ent_state[e] != EntFree) idle = 1'b0;
@@ -992,27 +965,6 @@ module gft_ing_writer
   end
 
 `ifndef SYNTHESIS
-  // Check the age of every frame still closing
-  int unsigned cycle;
-  int unsigned close_born[CloseDepth];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle <= 0;
-    end else begin
-      cycle <= cycle + 1;
-      if (cq_push) close_born[cq_tail] <= cycle;
-    end
-  end
-
-  for (genvar e = 0; e < CloseDepth; e++) begin : g_close_age
-    close_in_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (!IsCpu && cq_valid[e] && !(cq_cap[e] && cq_done[e])) |-> (cycle - close_born[e] <= CloseBound))
-    else $error("gft_ing_writer %0d: frame still closing %0d cycles after its end", Ctx,
-                cycle - close_born[e]);
-  end
-
   port_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!IsCpu && in_valid && (rx_open || (in.sof && !soft_reset))) |-> space_ok)
@@ -1022,23 +974,10 @@ module gft_ing_writer
   assert property (@(posedge clk) disable iff (!rst_n) (take && rx_open) |-> !in.sof)
   else $error("gft_ing_writer %0d: start of frame inside a frame", Ctx);
 
-  close_queue_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) (take && in.eof) |-> !cq_full)
-  else $error("gft_ing_writer %0d: close queue overflow, a frame end lost", Ctx);
-
   end_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_closed |-> ef_in_ready || IsCpu)
   else $error("gft_ing_writer %0d: end queue full", Ctx);
-
-  last_beat_of_closing_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ent_leave && rd_ent_last) |-> cq_valid[cq_next_done] && !cq_done[cq_next_done])
-  else $error("gft_ing_writer %0d: last beat with no frame closing", Ctx);
-
-  decision_queue_never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_take |-> (32'(dq_count) < DecDepth))
-  else $error("gft_ing_writer %0d: decision queue overflow", Ctx);
 
   // The decisions must come in frame order, so the head decision belongs to the frame that starts
   decisions_in_frame_order :

@@ -8,6 +8,7 @@ rtl/buf/gft_buf_arb.sv
 rtl/buf/gft_pkt_mem.sv
 rtl/buf/gft_cell_mgr.sv
 rtl/buf/gft_queue_mgr.sv
+rtl/buf/gft_ing_order.sv
 rtl/buf/gft_ing_writer.sv
 rtl/buf/gft_egr_reader.sv
 dv/unit/buf_path/tb_buf_path.sv

@@ -63,8 +63,13 @@ Targets missed
   frame order, which fixed the loss of a frame end behind a runt, added
   about 90,000 cells to the default build (1,253,225 cells on commit
   ``28be5ba`` before it, 1,343,613 on commit ``9293e18``, where nothing
-  else but four lines of the scheduler changed). That growth was not broken
-  down by unit, and the queues were not moved into RAM.
+  else but four lines of the scheduler changed). A decision entry now holds
+  only what the end stage needs, and both queues are sized from the cell
+  slots. ``make synth-one SYNTH_TOP=gft_ing_writer`` (a port context) gives
+  13,314 cells on the default build, from 15,145, and 16,889 on the large
+  build, from 21,611, but 11,602 on the small build, from 9,712, where the
+  queue of closing ends grew from 2 to 5. The whole switch was not
+  synthesized again, and the queues were not moved into RAM.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead. Each context's reader

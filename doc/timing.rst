@@ -134,9 +134,9 @@ figure.
      - 5.93
      - 5.93
    * - ``gft_ing_writer``
-     - 1.83
-     - 3.08
-     - 3.15
+     - 0.13
+     - 1.62
+     - 1.88
    * - ``gft_cell_mgr``
      - 0.03
      - 0.08

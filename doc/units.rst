@@ -237,6 +237,20 @@ Buffer
   without FCS. Output ``idle`` is high while it holds no frame, open,
   ending or waiting to be counted.
 
+``gft_ing_order`` (inside ``gft_ing_writer``)
+  Holds the writer's frames that have ended and are still closing, and its
+  decisions, both in frame order. A frame's end is pushed at its last word
+  (``close_*``), marked written when its last beat leaves (``beat_last``)
+  and completed with its cells at the capture (``capture``,
+  ``capture_data``), and the oldest is taken once all three are done
+  (``head_*``, ``close_pop``). Decisions are pushed as they come
+  (``dec_push``) and taken at each frame's start (``dec_pop``,
+  ``dec_head``), and the decision of the frame being allocated is found by
+  its frame number (``alloc_num``, ``alloc_dec``). The record and entry
+  types are parameters of the unit. Its assertions check that neither
+  queue overflows, that each beat, capture and pop belongs to a closing
+  frame, and the close bound of a port context.
+
 ``gft_cell_mgr``
   Allocation (``alloc_valid[ctx]``, ``alloc_req[ctx]``, ``alloc_ready[ctx]``,
   ``alloc_rsp``), frame table writes and reads, next-pointer reads for the

@@ -711,3 +711,72 @@ keeps a RAM of its own for each line.
        written once, counted from the release of ``rst_n``.
      - ``make top`` with ``ct_reset_port``, ``cov_ct_merge`` and
        ``cov_reset_core`` on the default build.
+
+Writer decision memory review
+-----------------------------
+
+Moving the wide part of every port context's decision queue into one
+two-port SRAM, written once per decision and read once per frame through a
+round robin over the contexts, was reviewed from the specification and the
+design note. The review did not approve it until the first two findings
+have an answer. The change was not built in this release, so the writer
+keeps its decisions in flops, with the narrower entry and the queue sizes
+from the cell slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - WDM-01
+     - High
+     - A head read that waits up to 2N - 1 cycles adds that wait to the
+       time from a frame's last word to the taking of its FRER end for
+       some frames and not for others, so seven ends of one express
+       context can come closer than the six places aside allow (seven
+       64-byte frames of one RECOVER stream with bad FCS on port 0 of the
+       16-port build).
+     - Open. The end message must be taken before the read, which then
+       feeds only the row and the enqueue, or the read wait must be
+       bounded inside the 33 cycles of FRER and cut-through.
+     - ``make top TEST=frer_ct_bad_aside`` and ``frer_ct_seven_aside``.
+   * - WDM-02
+     - High
+     - A head read granted in the cycle in which the same row is written
+       gives no defined data (an idle context whose decision arrives and
+       is granted at once).
+     - Open. The head request must start the cycle after the write, or
+       the written data must be forwarded.
+     - Writer unit test with a decision and a grant in one cycle on every
+       context in turn, not written.
+   * - WDM-03
+     - Medium
+     - Runts that carry a header end every 24.3 cycles on a port, and
+       express frames and short continuations of a merge-capable port
+       every 13 cycles, so the read rate can exceed one a cycle on 16
+       ports for a while, and the RAM access budget does not list the
+       memory.
+     - Open. A frame with no header needs no read, and the budget needs a
+       row for the memory with its rate and a bound on the end queue
+       while the rate is exceeded.
+     - ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge``.
+   * - WDM-04
+     - Medium
+     - A frame that has started and waits for its read holds a decision
+       that the decision queue size does not count.
+     - Open. The queue must count one more decision, or the start must
+       pop the decision only once the read is in.
+     - ``make unit U=buf_path`` (decision order assertion).
+   * - WDM-05
+     - Medium
+     - A read granted as the port enters soft reset, and a row not yet
+       overwritten since the reset, could give the first frame after the
+       release another frame's decision.
+     - Open. Pointers reset with the port, and a granted read must be
+       dropped when the port enters soft reset.
+     - ``make top TEST=ct_reset_port``, which does not reach the row
+       reuse.

@@ -63,8 +63,13 @@ Targets missed
   frame order, which fixed the loss of a frame end behind a runt, added
   about 90,000 cells to the default build (1,253,225 cells on commit
   ``28be5ba`` before it, 1,343,613 on commit ``9293e18``, where nothing
-  else but four lines of the scheduler changed). That growth was not broken
-  down by unit, and the queues were not moved into RAM.
+  else but four lines of the scheduler changed). A decision entry now holds
+  only what the end stage needs, and both queues are sized from the cell
+  slots. ``make synth-one SYNTH_TOP=gft_ing_writer`` (a port context) gives
+  13,314 cells on the default build, from 15,145, and 16,889 on the large
+  build, from 21,611, but 11,602 on the small build, from 9,712, where the
+  queue of closing ends grew from 2 to 5. The whole switch was not
+  synthesized again, and the queues were not moved into RAM.
 * On the large build the 32-slot access wheel alone can use the whole
   400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
   there for a pick whose head was not read ahead. Each context's reader
@@ -205,15 +210,6 @@ Open faults
   3. The cause was not analysed. The ``frer`` unit test checks that a
   parked copy given up while its partner waits aside is counted
   discarded.
-* The ingress close bound was seen to be exceeded on the 16-port build
-  when nearly every frame is followed by a bad tail. With the last phase
-  of ``make unit U=buf_path CFG=GftCfgLarge`` changed to put a runt or an
-  empty frame behind 90% of the frames instead of 40%, a preemptable
-  context whose empty frames came 106 cycles apart took up to 116 cycles
-  to close a frame, and two other contexts then lost words. The 8-port
-  build passed the same change. The writer's queue of closing ends is
-  sized from the bound, so a longer close can overflow it. The cause was
-  not analysed.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,
@@ -223,6 +219,17 @@ Open faults
   messages of the writers wait without bound. The 8-port build needs
   0.45 and 0.60. The specification states no limit on the share of such
   frames. Found by reasoning, with no test.
+* The ingress close bound of Buffer admission takes the larger of the
+  wheel wait and the grant wait, but the last beat of a frame whose last
+  word opens a cell cannot wait for its wheel slot before that cell is
+  answered, so the two waits can add up. On the 16-port build the express
+  context of a port can also take two slots of a bank in a row, because
+  its frames' first beats can come 51 cycles apart against a wheel of 32.
+  Found by reasoning. The bound was not derived again. The writer's queues
+  no longer depend on it, but the lost-start gap of the merge sublayer
+  receiver does. The assertion ``close_in_bound`` held in ``make unit
+  U=buf_path`` on the three builds, with bad tails behind 40% and 90% of
+  the frames.
 
 Verification gaps
 -----------------

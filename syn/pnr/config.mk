@@ -32,14 +32,19 @@ export PLACE_DENSITY = 0.60
 CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))
 PIN_COUNT := $(shell perl -ne '$$n += /^\s*(?:input|output|inout)\s+\[(\d+):(\d+)\]/ ? abs($$1 - $$2) + 1 : /^\s*(?:input|output|inout)\s/ ? 1 : 0; last if /^endmodule/; END { print $$n + 0 }' $(SYNTH_NETLIST_FILES))
 
-# Size the core by its cells at 40% utilization, with two exceptions. A unit
-# below 300 cells gets a 120 um core, the least that the power ring fits in.
-# A unit without macros and with more pins than such a core holds on its
+# Size the core by its cells at 40% utilization, with three exceptions. A
+# unit below 300 cells gets a 120 um core, the least that the power ring fits
+# in. A unit without macros and with more pins than such a core holds on its
 # edges gets a square core with 0.25 um of side for every pin, because the
-# pin placer fits about 1.1 pins in every um of die edge.
+# pin placer fits about 1.1 pins in every um of die edge. The delay line gets
+# a wide, low core, because its two 64 x 32 macros are 703 um wide and the
+# square core of 40% utilization is only 535 um wide.
 CELL_SIDE := $(shell echo $(CELL_COUNT) | awk '{ printf "%d", sqrt($$1 * 16 / 0.40) }')
 PIN_SIDE := $(shell echo $(PIN_COUNT) | awk '{ printf "%d", $$1 * 0.25 + 1 }')
-ifeq ($(shell test $(CELL_COUNT) -lt 300 && echo small),small)
+ifeq ($(DESIGN_NAME),gft_ct_delay)
+export DIE_AREA = 0 0 840 340
+export CORE_AREA = 20 20 820 320
+else ifeq ($(shell test $(CELL_COUNT) -lt 300 && echo small),small)
 export DIE_AREA = 0 0 160 160
 export CORE_AREA = 20 20 140 140
 else ifeq ($(SRAM_MACROS)$(shell test $(PIN_SIDE) -gt $(CELL_SIDE) && echo pins),pins)

@@ -12,29 +12,19 @@ Features not complete
 
 * KLayout's DRC and LVS decks of the PDK were not run on any unit layout
   of ``make pnr``. Only the router's own violation count is judged.
-* The forwarding pipeline ``gft_fwd_pipe`` (64,934 cells at the small
-  build) is laid out as its five submodules, so its own pipeline registers
-  and the logic between them are not laid out or timed after routing. A
-  whole layout of the unit misses hold by 0.10 ns at the slow corner and
-  0.13 ns at the fast corner, because the hold repair stops at its buffer
-  limit (``make pnr U=gft_fwd_pipe``).
 * ``make gls CFG=GftCfgLarge`` was not run in this release. The large
   build's whole-switch synthesis now finishes on the shared machine (18.5
   minutes and 7.8 GB at its peak in ``make synth CFG=GftCfgLarge
   SYNTH_THREADS=3``), but its netlist was not simulated.
-* Of the unit layouts of ``make pnr`` and their equivalence proofs, 8 were
-  made from the RTL of commit ``ee6d437``, 14 from that of commit
-  ``e46a9db`` and 25 from earlier RTL of this release. The RTL of these
-  units changed after their layout and has not been laid out or proved
-  again: ``gft_cell_mgr``, ``gft_egr_reader``, ``gft_ing_writer``,
-  ``gft_ct_delay`` (now two SRAM macros a line), ``gft_ct_egress``,
-  ``gft_ct_permit``, ``gft_ct_frer``, ``gft_frer`` (with the new
-  ``gft_frer_records``), ``gft_frer_update``, ``gft_fwd_pipe``,
-  ``gft_gate_engine`` (with the new ``gft_gcl_step``), ``gft_gcl_guard``,
-  ``gft_gcl_scan``, ``gft_gcl_tracker``, ``gft_mms_rx``, ``gft_psfp_meter``,
-  ``gft_regs`` (with the new ``gft_regs_table``), ``gft_egr_sched`` (with
-  the new ``gft_egr_proj``), ``gft_egr_shaper``, ``gft_egr_share``,
-  ``gft_mac_tx``, ``gft_mms_frag`` and ``gft_mms_tx``.
+* Of the unit layouts of ``make pnr`` and their equivalence proofs, 14
+  were made from the RTL of commit ``e526f2a``, 8 from that of commit
+  ``ee6d437``, 8 from that of commit ``e46a9db`` and 20 from earlier RTL of
+  this release. The RTL of these units changed after their layout and has
+  not been laid out or proved again: ``gft_cell_mgr``, ``gft_egr_reader``,
+  ``gft_ing_writer``, ``gft_ct_frer``, ``gft_frer``, ``gft_frer_update``,
+  ``gft_egr_sched``, ``gft_egr_shaper``, ``gft_egr_share``,
+  ``gft_mac_tx``, ``gft_mms_frag`` and ``gft_mms_tx``. ``gft_egr_proj``
+  and ``gft_frer_records`` have not been laid out on their own.
 
 Targets missed
 --------------
@@ -265,9 +255,9 @@ Verification gaps
     explains.
 * ``make top TEST=reset_power_on`` holds both resets low from time zero
   with no falling edge and passes in the simulator on the three builds and
-  in Verilator on the default build. The gate-level run of ``make gls``
-  still starts from a reset with an edge, and a netlist was not run from a
-  reset held low at time zero.
+  in Verilator on the default build. On the netlist of the default build
+  it passes too (``make gls GLS_TEST=reset_power_on``), and it was not run
+  on the netlists of the other builds.
 * The hand-back of an express frame at its Start is checked in the
   scheduler unit test, whose stand-in for the reader does not return
   frames, in the ``egr_share`` unit test for the reader's own early end, and at the ports by ``make top TEST=gate_handback_resend``. That

@@ -1160,13 +1160,13 @@ Input drive and output load    ``sg13g2_buf_2`` and 0.01 pF
 =============================  =============================================
 
 The layout settings are few. The core is sized for 40% utilization and
-placed at a density of 0.60, with two exceptions. A unit below 300 cells
+placed at a density of 0.60, with three exceptions. A unit below 300 cells
 gets a fixed core of 120 um, because the platform's power ring does not fit
 a smaller one. A unit without SRAM macros whose pins do not fit on the
-edges of such a core
-(counted at about 16 um² a cell) gets a square core with 0.25 um of side
-for every pin, because the pin placer fits about 1.1 pins in every um of
-die edge. Timing repair keeps 0.2 ns of hold margin and 0.05 ns of setup
+edges of such a core (counted at about 16 um² a cell) gets a square core
+with 0.25 um of side for every pin, because the pin placer fits about 1.1
+pins in every um of die edge. The cut-through delay line gets a core of
+800 um by 300 um, because its two SRAM macros are 703 um wide. Timing repair keeps 0.2 ns of hold margin and 0.05 ns of setup
 margin. Only the filler cells ``sg13g2_fill_1`` and ``sg13g2_fill_2`` are
 used, because the decap cells break rule M1.b of the PDK.
 
@@ -1185,15 +1185,22 @@ build with the equivalence check, in two steps::
 
 The synthesized netlist that the layout started from is proved equal to
 the RTL, and the routed netlist is then proved equal to that netlist
-register by register. Both proofs must pass. The two steps are needed
-because the hold repair of the clock tree step places delay cells in front
-of the registers (in front of 550 of the 553 registers of
-``gft_ct_egress``). A one-step check of the routed ``gft_ct_egress`` found
-no partner for 289 of the RTL's registers and gave no answer, as an earlier
-layout's check had done with the claim started from reset, while the
-netlist of the same layout after placement, before the clock tree, was
-proved in one step. Without ``EQ_VIA`` the command makes the check in one
-step. ``scripts/pnr_units.sh`` with ``PNR_EQUIV=1`` makes it in two.
+register by register. Both proofs must pass. Without ``EQ_VIA`` the command
+makes the check in one step, and ``scripts/pnr_units.sh`` with
+``PNR_EQUIV=1`` makes it in two.
+
+The flow keeps every register of the synthesized netlist, with its cell and
+its name, and adds buffers and the hold repair's delay cells around them.
+The routed ``gft_ct_egress`` of commit ``e526f2a``, for example, holds the
+same 550 registers as its synthesized netlist, 547 delay cells and 951
+buffers, and 4,568 cells against 2,947. The second step pairs the registers
+by name, so the delay cells in front of them do not matter to it. The
+two-step check was introduced because a one-step check of an earlier
+layout of ``gft_ct_egress`` paired none of the registers and gave no
+answer, and one of an earlier ``gft_psfp_meter`` left 1,742 compare points
+open after 1,800 s. On the layouts of commit ``e526f2a`` the one-step check
+of both units passed as well, in under a minute for ``gft_ct_egress`` and
+in about 4 minutes for ``gft_psfp_meter``.
 
 Cells counts the standard cells of the routed unit, with its buffers and
 clock tree but without fill and tap cells. DRC is the router's count of
@@ -1275,13 +1282,6 @@ laid out earlier in this release, smallest first.
      - 1.01 / 6.06
      - 0.20 / 0.20
      - Equal
-   * - ``make pnr U=gft_vlan_table``
-     - 1,646, 2 macros
-     - yes
-     - 0
-     - 2.86 / 8.49
-     - 0.19 / 0.21
-     - Equal
    * - ``make pnr U=gft_mms_frag``
      - 1,755
      - yes
@@ -1317,26 +1317,12 @@ laid out earlier in this release, smallest first.
      - 2.90 / 6.91
      - 0.23 / 0.20
      - Equal
-   * - ``make pnr U=gft_gcl_scan``
-     - 3,365
-     - yes
-     - 0
-     - 1.79 / 6.48
-     - 0.25 / 0.18
-     - Equal
    * - ``make pnr U=gft_mac_tx``
      - 3,797
      - yes
      - 0
      - 2.74 / 5.37
      - 0.22 / 0.20
-     - Equal
-   * - ``make pnr U=gft_mms_rx``
-     - 4,029
-     - yes
-     - 0
-     - 3.59 / 7.17
-     - 0.33 / 0.20
      - Equal
    * - ``make pnr U=gft_parser``
      - 4,708
@@ -1359,13 +1345,6 @@ laid out earlier in this release, smallest first.
      - 1.95 / 6.45
      - 0.34 / 0.19
      - Equal
-   * - ``make pnr U=gft_ct_permit``
-     - 9,463
-     - yes
-     - 0
-     - 1.16 / 5.66
-     - 0.33 / 0.20
-     - Equal
    * - ``make pnr U=gft_regs_port``
      - 11,716
      - yes
@@ -1380,21 +1359,9 @@ laid out earlier in this release, smallest first.
      - 6.06 / 6.75
      - 0.32 / 0.17
      - Equal
-   * - ``make pnr U=gft_ct_delay``
-     - 22,361
-     - yes
-     - 0
-     - 6.21 / 8.50
-     - 0.27 / 0.19
-     - Equal
-
-The layout of ``gft_ct_delay`` above was made when the line was a flop
-array. The line now holds two SRAM macros and was not laid out again.
 
 The second table gives the units laid out from the RTL of commit
-``e46a9db``, smallest first. ``gft_ct_egress`` and ``gft_psfp_meter`` were
-laid out again from that RTL. Their earlier layouts, whose routed netlists
-were not proved, are no longer listed.
+``e46a9db``, smallest first.
 
 .. list-table::
    :header-rows: 1
@@ -1407,13 +1374,6 @@ were not proved, are no longer listed.
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
      - Routed netlist
-   * - ``make pnr U=gft_ct_egress``
-     - 4,550
-     - yes
-     - 0
-     - 4.63 / 6.96
-     - 0.21 / 0.19
-     - Equal, two steps
    * - ``make pnr U=gft_egr_reader``
      - 6,168
      - yes
@@ -1421,13 +1381,6 @@ were not proved, are no longer listed.
      - 5.17 / 6.67
      - 0.30 / 0.20
      - Equal, two steps
-   * - ``make pnr U=gft_gcl_tracker``
-     - 6,768
-     - yes
-     - 0
-     - 1.18 / 4.75
-     - 0.24 / 0.19
-     - Equal
    * - ``make pnr U=gft_gcl_commit``
      - 6,954
      - yes
@@ -1456,40 +1409,12 @@ were not proved, are no longer listed.
      - 5.88 / 8.13
      - 0.24 / 0.20
      - Equal, two steps
-   * - ``make pnr U=gft_gcl_guard``
-     - 14,575
-     - yes
-     - 0
-     - 1.88 / 5.53
-     - 0.16 / 0.19
-     - Equal
    * - ``make pnr U=gft_egr_sched``
      - 15,877
      - yes
      - 0
      - 1.54 / 5.94
      - 0.24 / 0.17
-     - Equal, two steps
-   * - ``make pnr U=gft_psfp_meter``
-     - 31,373
-     - yes
-     - 0
-     - 2.20 / 5.93
-     - 0.31 / 0.17
-     - Equal, two steps
-   * - ``make pnr U=gft_regs``
-     - 34,916
-     - yes
-     - 0
-     - 2.57 / 6.81
-     - 0.30 / 0.15
-     - Equal
-   * - ``make pnr U=gft_gate_engine``
-     - 38,701
-     - yes
-     - 0
-     - 1.67 / 5.05
-     - 0.22 / 0.19
      - Equal, two steps
    * - ``make pnr U=gft_frer``
      - 41,232, 22 macros
@@ -1582,39 +1507,165 @@ congestion.
      - 0.24 / 0.14
      - Equal, two steps
 
-The stream filter's meter as pipelined in commit ``378cd65`` was laid out
-and checked the same way, with ``make pnr U=gft_psfp_meter`` on that
-commit. It has 34,462 cells, every net routed and no router violation,
-setup slack of 2.64 ns (slow) and 5.35 ns (fast) and hold slack of 0.22 ns
-and 0.18 ns, and its routed netlist was proved equal in two steps.
+The fourth table gives the units laid out from the RTL of commit
+``e526f2a``, smallest first, with their earlier rows removed. Every one
+of them had changed since its last layout, except ``gft_vlan_table``, whose
+RTL is unchanged but whose earlier layout has no recorded commit. ``gft_gcl_step`` and ``gft_regs_table`` are laid out for
+the first time. ``gft_ct_delay`` now holds two 64 x 32 two-port SRAM
+macros, each 703 um wide, which do not fit in the square core of 40%
+utilization (535 um), so ``syn/pnr/config.mk`` gives that unit a core of
+800 um by 300 um. Two layouts ran at a time, with two threads each, while
+the machine's load average was between 12 and 63, and each took 1 to 24
+minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 8 8 12 12 12
+
+   * - Command
+     - Cells
+     - Routed
+     - DRC
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Routed netlist
+   * - ``make pnr U=gft_ct_delay``
+     - 1,095, 2 macros
+     - yes
+     - 0
+     - 6.35 / 8.68
+     - 0.19 / 0.21
+     - Equal, two steps
+   * - ``make pnr U=gft_vlan_table``
+     - 1,646, 2 macros
+     - yes
+     - 0
+     - 2.86 / 8.49
+     - 0.19 / 0.21
+     - Equal, two steps
+   * - ``make pnr U=gft_gcl_scan``
+     - 3,049
+     - yes
+     - 0
+     - 1.40 / 6.30
+     - 0.27 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_mms_rx``
+     - 4,074
+     - yes
+     - 0
+     - 3.88 / 7.31
+     - 0.26 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_regs_table``
+     - 4,285
+     - yes
+     - 0
+     - 6.25 / 6.84
+     - 0.28 / 0.21
+     - Equal, two steps
+   * - ``make pnr U=gft_ct_egress``
+     - 4,568
+     - yes
+     - 0
+     - 4.89 / 7.01
+     - 0.27 / 0.20
+     - Equal, two steps and one step
+   * - ``make pnr U=gft_gcl_tracker``
+     - 5,627
+     - yes
+     - 0
+     - 1.37 / 4.78
+     - 0.23 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_gcl_step``
+     - 5,892
+     - yes
+     - 0
+     - 1.71 / 6.25
+     - 0.28 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_ct_permit``
+     - 9,493
+     - yes
+     - 0
+     - 1.31 / 5.72
+     - 0.37 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_gcl_guard``
+     - 13,427
+     - yes
+     - 0
+     - 1.73 / 5.16
+     - 0.23 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_psfp_meter``
+     - 33,386
+     - yes
+     - 0
+     - 2.65 / 5.34
+     - 0.18 / 0.18
+     - Equal, two steps and one step
+   * - ``make pnr U=gft_regs``
+     - 35,370
+     - yes
+     - 0
+     - 3.57 / 7.49
+     - 0.49 / 0.18
+     - Equal, two steps
+   * - ``make pnr U=gft_gate_engine``
+     - 35,634
+     - yes
+     - 0
+     - 1.40 / 4.99
+     - 0.24 / 0.18
+     - Equal, two steps
+   * - ``make pnr U=gft_fwd_pipe``
+     - 100,483, 7 macros
+     - yes
+     - 0
+     - 1.04 / 5.15
+     - 0.48 / 0.08
+     - Equal, two steps
 
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
-and synchronizer wrappers and the top) is thus laid out, 25 in the first
-table, 14 in the second and 8 in the third, except ``gft_fwd_pipe``, which
-is taken as its submodules. Every layout meets all the criteria above, and
-every routed netlist of the second and third tables was proved equal to its
-RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns. A
-one-step check of the routed ``gft_cell_mgr`` had given no answer after
-11 minutes when it was stopped, and the two-step check then passed. Each
-layout took 2 to 20 minutes with two threads on the shared machine, and up
-to 41 minutes (``gft_rmon``) while the machine's load average was near 100.
+and synchronizer wrappers, the port slice and the top) is thus laid out,
+20 in the first table, 8 in the second, 8 in the third and 14 in the
+fourth, except ``gft_egr_proj`` and ``gft_frer_records``, which were split
+from the scheduler and from FRER and have not been laid out on their own.
+Every layout meets all the criteria above, and every routed netlist of the
+second, third and fourth tables was proved equal to its RTL. The RTL of
+``gft_cell_mgr``, ``gft_egr_reader``, ``gft_egr_sched``,
+``gft_egr_shaper``, ``gft_egr_share``, ``gft_ing_writer``, ``gft_ct_frer``,
+``gft_frer``, ``gft_frer_update``, ``gft_mac_tx``, ``gft_mms_frag`` and
+``gft_mms_tx`` changed after their layouts above, which therefore describe
+earlier RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is
+0.016 ns. A one-step check of the routed ``gft_cell_mgr`` had given no
+answer after 11 minutes when it was stopped, and the two-step check then
+passed. Each layout of the first three tables took 2 to 20 minutes with two
+threads on the shared machine, and up to 41 minutes (``gft_rmon``) while
+the machine's load average was near 100.
 
 Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_fwd_pipe`` (64,934 cells), ``gft_classifier`` (45,695)
-and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out as its
-submodules ``gft_hdr_arb``, ``gft_vlan_table``, ``gft_fdb``,
-``gft_classifier`` and ``gft_ct_permit``, each on its own, so its own
-pipeline registers and the logic between the submodules are not laid out.
-A whole layout of ``gft_fwd_pipe`` from commit ``e46a9db`` (``make pnr
-U=gft_fwd_pipe``, 95,405 cells and 7 macros after routing) was tried as
-well. Every net was routed with no router violation and setup was met
-with 0.65 ns (slow) and 4.80 ns (fast) to spare, but hold was missed by
-0.10 ns (slow) and 0.13 ns (fast). The hold repair after the clock tree
-found 13,269 endpoints short of the margin and stopped at its buffer
-limit after inserting 15,451 buffers, and no variable of the flow raises
-that limit. The worst hold path runs from a command register of the VLAN
-table's port (``u_vlan.u_tbl_port.cmd[0]``) into the table's SRAM macro,
-which meets hold when ``gft_vlan_table`` is laid out alone. ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
+small build: ``gft_fwd_pipe`` (69,843 cells on commit ``e526f2a``),
+``gft_classifier`` (45,695) and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe``
+is laid out whole and as its submodules ``gft_hdr_arb``,
+``gft_vlan_table``, ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``,
+each on its own. The RTL of ``gft_hdr_arb``, ``gft_fdb`` and
+``gft_classifier`` has not changed since their layouts of the third table.
+The whole layout of commit ``e526f2a`` (100,483 cells and 7 macros after
+routing) meets every criterion, with a hold slack of 0.08 ns at the fast
+corner. Its hold repair after the clock tree found 13,830 endpoints short
+of the margin and stopped at its buffer limit after inserting 16,609
+buffers, and the repair after global routing then found 592 and inserted
+354 buffers. An earlier whole layout, from commit ``e46a9db`` (95,405
+cells), had missed hold by 0.10 ns (slow) and 0.13 ns (fast) after its
+repair had stopped at the same limit, on a path from a command register of
+the VLAN table's port (``u_vlan.u_tbl_port.cmd[0]``) into the table's SRAM
+macro. Why the new layout meets hold was not analysed, and with 0.08 ns to
+spare a later change of the pipeline can miss again.
+
+``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. Both meet every criterion.
 
@@ -1723,7 +1774,11 @@ On the RTL of commit ``e46a9db`` the same check (``make equiv
 U=gft_cell_mgr CFG=GftCfgLarge EQ_BUDGET_S=5400 EQ_THREADS=2``) proved the
 unit equal in 318 s, with its 70,777 cells and its 8 macros compared at
 their pins. Between the two runs the wrapper that places the SRAM macros
-was changed. Which change let the check end was not analysed.
+was changed. Which change let the check end was not analysed. On the RTL
+of commit ``e526f2a``, ``make equiv U=gft_cell_mgr CFG=GftCfgLarge
+EQ_BUDGET_S=4500 EQ_THREADS=2`` proved the unit equal in about 16.5
+minutes (69,439 cells, 5,872 of them registers, and 8 macros compared at
+their pins), while the machine's load average was near 60.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1767,41 +1822,48 @@ load the CRC-32 of zlib in this way, which is why the first run of ``make
 gls`` had not finished after 100 minutes. The model now computes the CRC-32
 itself.
 
-On commit ``e46a9db``, ``make gls CFG=GftCfgDefault`` was run with seed 1
-and with ``GLS_NETLIST`` naming the netlist of ``make synth
-CFG=GftCfgDefault`` of the same commit (1,348,143 cells, 204,967 of them
-registers), so the netlist and the testbench are of one design. The run
-ended with the script's pass line after about 6.5 minutes on the shared
-machine, and the simulator used at most 2.4 GB of memory.
+To start the netlist from both resets held low at time zero, with no
+falling edge, run the top-level test ``reset_power_on`` on it::
 
-=============================  ===========================================
-Check                          Result
-=============================  ===========================================
-``acceptance`` on the netlist  266 checks passed, none failed, ended at
-                               cycle 18,104
-Core control outputs           18,090 clock edges judged, none unknown
-APB control outputs            11,305 clock edges judged, none unknown
-=============================  ===========================================
+    make gls CFG=GftCfgDefault GLS_TEST=reset_power_on
 
-Two earlier runs of this release, on a netlist of an earlier design, also
-passed (266 checks, ended at cycle 18,120).
+The testbench then starts ``rst_n`` and ``presetn`` at 0 and checks that
+neither falls. The wrapper takes a reset from the clock edges seen while
+it is low as well as from its falling edge, so it judges the outputs from
+the fourth edge after the release in this test too.
 
-Run without settings, ``make gls`` takes the default build, seed 1 and the
+On commit ``e526f2a``, ``make synth CFG=GftCfgDefault`` wrote a netlist of
+1,343,613 cells, 203,790 of them registers, and ``make gls`` was run on it
+with seed 1, once with each test. Each run ended with the script's pass
+line, ``acceptance`` after about 4 minutes and ``reset_power_on`` after
+about 2.5 minutes on the shared machine.
+
+=====================================  ===================================
+Check                                  Result
+=====================================  ===================================
+``acceptance`` on the netlist          266 checks passed, none failed,
+                                       ended at cycle 18,104
+Core control outputs                   18,090 clock edges judged, none
+                                       unknown
+APB control outputs                    11,305 clock edges judged, none
+                                       unknown
+``reset_power_on`` on the netlist      71 checks passed, none failed,
+                                       ended at cycle 6,012
+Core control outputs                   5,998 clock edges judged, none
+                                       unknown
+APB control outputs                    3,748 clock edges judged, none
+                                       unknown
+=====================================  ===================================
+
+Earlier runs of ``acceptance`` in this release, on the netlists of commit
+``e46a9db`` and of an earlier design, also passed with 266 checks. Run
+without settings, ``make gls`` takes the default build, seed 1 and the
 test ``acceptance``, and reads ``build/syn/gft_switch.GftCfgDefault.v``,
 which only ``make synth`` of the same working copy writes. It fails at once
-when that file is missing. The RTL has changed since commit ``e46a9db``, and
-no netlist of the later RTL has been simulated, so the results above
-describe that commit only.
+when that file is missing.
 
-The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.5 million
-cells, 1.9 times the default build's. At
-the default run's 2.4 GB, the simulator would need about 4.5 GB for it,
-which fits the machine's 23 GiB. The large run was not made on commit
-``e46a9db``, because no netlist of that commit was finished.
-``make synth CFG=GftCfgLarge SYNTH_THREADS=2`` was stopped by the kernel
-for lack of memory after 19 minutes, at 3.9 GB, while other jobs held most
-of the shared machine's memory, and a second attempt was stopped the same
-way after 3 minutes.
+The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.7 million
+cells, twice the default build's, and no gate-level run was made on it.
 
 Pipeline changes made for timing
 --------------------------------

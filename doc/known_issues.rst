@@ -16,15 +16,12 @@ Features not complete
   build's whole-switch synthesis now finishes on the shared machine (18.5
   minutes and 7.8 GB at its peak in ``make synth CFG=GftCfgLarge
   SYNTH_THREADS=3``), but its netlist was not simulated.
-* Of the unit layouts of ``make pnr`` and their equivalence proofs, 14
+* Of the unit layouts of ``make pnr`` and their equivalence proofs, 25
   were made from the RTL of commit ``e526f2a``, 8 from that of commit
-  ``ee6d437``, 8 from that of commit ``e46a9db`` and 20 from earlier RTL of
-  this release. The RTL of these units changed after their layout and has
-  not been laid out or proved again: ``gft_cell_mgr``, ``gft_egr_reader``,
-  ``gft_ing_writer``, ``gft_ct_frer``, ``gft_frer``, ``gft_frer_update``,
-  ``gft_egr_sched``, ``gft_egr_shaper``, ``gft_egr_share``,
-  ``gft_mac_tx``, ``gft_mms_frag`` and ``gft_mms_tx``. ``gft_egr_proj``
-  and ``gft_frer_records`` have not been laid out on their own.
+  ``ee6d437``, 5 from that of commit ``e46a9db`` and 14 from earlier RTL of
+  this release. The RTL of ``gft_cell_mgr``, ``gft_ing_writer`` and
+  ``gft_mms_tx`` changed after their layouts, which have not been made or
+  proved again from this RTL.
 
 Targets missed
 --------------

@@ -1226,26 +1226,12 @@ laid out earlier in this release, smallest first.
      - 6.02 / 6.74
      - 0.55 / 0.21
      - Equal
-   * - ``make pnr U=gft_ct_frer``
-     - 176
-     - yes
-     - 0
-     - 7.55 / 8.85
-     - 0.45 / 0.21
-     - Equal
    * - ``make pnr U=gft_rmon_tap``
      - 270
      - yes
      - 0
      - 6.26 / 8.30
      - 0.26 / 0.21
-     - Equal
-   * - ``make pnr U=gft_egr_share``
-     - 479
-     - yes
-     - 0
-     - 5.51 / 6.52
-     - 0.27 / 0.20
      - Equal
    * - ``make pnr U=gft_irq_ctrl``
      - 533
@@ -1275,20 +1261,6 @@ laid out earlier in this release, smallest first.
      - 3.08 / 3.47
      - 0.27 / 0.20
      - Equal
-   * - ``make pnr U=gft_egr_shaper``
-     - 1,470
-     - yes
-     - 0
-     - 1.01 / 6.06
-     - 0.20 / 0.20
-     - Equal
-   * - ``make pnr U=gft_mms_frag``
-     - 1,755
-     - yes
-     - 0
-     - 3.39 / 5.64
-     - 0.22 / 0.20
-     - Equal
    * - ``make pnr U=gft_tbl_port``
      - 1,848
      - yes
@@ -1317,26 +1289,12 @@ laid out earlier in this release, smallest first.
      - 2.90 / 6.91
      - 0.23 / 0.20
      - Equal
-   * - ``make pnr U=gft_mac_tx``
-     - 3,797
-     - yes
-     - 0
-     - 2.74 / 5.37
-     - 0.22 / 0.20
-     - Equal
    * - ``make pnr U=gft_parser``
      - 4,708
      - yes
      - 0
      - 4.22 / 7.47
      - 0.19 / 0.20
-     - Equal
-   * - ``make pnr U=gft_frer_update``
-     - 6,690
-     - yes
-     - 0
-     - 1.05 / 4.66
-     - 1.12 / 0.91
      - Equal
    * - ``make pnr U=gft_timebase``
      - 7,892
@@ -1374,13 +1332,6 @@ The second table gives the units laid out from the RTL of commit
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
      - Routed netlist
-   * - ``make pnr U=gft_egr_reader``
-     - 6,168
-     - yes
-     - 0
-     - 5.17 / 6.67
-     - 0.30 / 0.20
-     - Equal, two steps
    * - ``make pnr U=gft_gcl_commit``
      - 6,954
      - yes
@@ -1408,20 +1359,6 @@ The second table gives the units laid out from the RTL of commit
      - 0
      - 5.88 / 8.13
      - 0.24 / 0.20
-     - Equal, two steps
-   * - ``make pnr U=gft_egr_sched``
-     - 15,877
-     - yes
-     - 0
-     - 1.54 / 5.94
-     - 0.24 / 0.17
-     - Equal, two steps
-   * - ``make pnr U=gft_frer``
-     - 41,232, 22 macros
-     - yes
-     - 0
-     - 1.59 / 5.10
-     - 0.39 / 0.08
      - Equal, two steps
    * - ``make pnr U=gft_cell_mgr``
      - 59,234, 8 macros
@@ -1510,11 +1447,12 @@ congestion.
 The fourth table gives the units laid out from the RTL of commit
 ``e526f2a``, smallest first, with their earlier rows removed. Every one
 of them had changed since its last layout, except ``gft_vlan_table``, whose
-RTL is unchanged but whose earlier layout has no recorded commit. ``gft_gcl_step`` and ``gft_regs_table`` are laid out for
-the first time. ``gft_ct_delay`` now holds two 64 x 32 two-port SRAM
-macros, each 703 um wide, which do not fit in the square core of 40%
-utilization (535 um), so ``syn/pnr/config.mk`` gives that unit a core of
-800 um by 300 um. Two layouts ran at a time, with two threads each, while
+RTL is unchanged but whose earlier layout has no recorded commit.
+``gft_gcl_step``, ``gft_regs_table``, ``gft_egr_proj`` and
+``gft_frer_records`` are laid out for the first time. ``gft_ct_delay``
+now holds two 64 x 32 two-port SRAM macros, each 703 um wide, which do not
+fit in the square core of 40% utilization (535 um), so
+``syn/pnr/config.mk`` gives that unit a core of 800 um by 300 um. Two layouts ran at a time, with two threads each, while
 the machine's load average was between 12 and 63, and each took 1 to 24
 minutes.
 
@@ -1529,12 +1467,33 @@ minutes.
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
      - Routed netlist
+   * - ``make pnr U=gft_egr_share``
+     - 484
+     - yes
+     - 0
+     - 5.59 / 6.56
+     - 0.27 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_ct_frer``
+     - 980
+     - yes
+     - 0
+     - 7.07 / 8.65
+     - 0.31 / 0.21
+     - Equal, two steps
    * - ``make pnr U=gft_ct_delay``
      - 1,095, 2 macros
      - yes
      - 0
      - 6.35 / 8.68
      - 0.19 / 0.21
+     - Equal, two steps
+   * - ``make pnr U=gft_egr_shaper``
+     - 1,504
+     - yes
+     - 0
+     - 1.89 / 6.55
+     - 0.23 / 0.19
      - Equal, two steps
    * - ``make pnr U=gft_vlan_table``
      - 1,646, 2 macros
@@ -1543,12 +1502,26 @@ minutes.
      - 2.86 / 8.49
      - 0.19 / 0.21
      - Equal, two steps
+   * - ``make pnr U=gft_mms_frag``
+     - 1,763
+     - yes
+     - 0
+     - 3.45 / 5.67
+     - 0.25 / 0.21
+     - Equal, two steps
    * - ``make pnr U=gft_gcl_scan``
      - 3,049
      - yes
      - 0
      - 1.40 / 6.30
      - 0.27 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_mac_tx``
+     - 3,935
+     - yes
+     - 0
+     - 2.55 / 5.28
+     - 0.22 / 0.19
      - Equal, two steps
    * - ``make pnr U=gft_mms_rx``
      - 4,074
@@ -1585,6 +1558,20 @@ minutes.
      - 1.71 / 6.25
      - 0.28 / 0.20
      - Equal, two steps
+   * - ``make pnr U=gft_egr_reader``
+     - 6,172
+     - yes
+     - 0
+     - 5.50 / 6.65
+     - 0.28 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_frer_update``
+     - 6,698
+     - yes
+     - 0
+     - 1.13 / 4.71
+     - 1.12 / 0.91
+     - Equal, two steps
    * - ``make pnr U=gft_ct_permit``
      - 9,493
      - yes
@@ -1592,12 +1579,33 @@ minutes.
      - 1.31 / 5.72
      - 0.37 / 0.20
      - Equal, two steps
+   * - ``make pnr U=gft_egr_proj``
+     - 11,571
+     - yes
+     - 0
+     - 1.41 / 5.17
+     - 0.22 / 0.19
+     - Equal, two steps
    * - ``make pnr U=gft_gcl_guard``
      - 13,427
      - yes
      - 0
      - 1.73 / 5.16
      - 0.23 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_egr_sched``
+     - 17,601
+     - yes
+     - 0
+     - 1.66 / 5.58
+     - 0.25 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_frer_records``
+     - 21,387
+     - yes
+     - 0
+     - 1.93 / 5.08
+     - 0.21 / 0.20
      - Equal, two steps
    * - ``make pnr U=gft_psfp_meter``
      - 33,386
@@ -1620,6 +1628,13 @@ minutes.
      - 1.40 / 4.99
      - 0.24 / 0.18
      - Equal, two steps
+   * - ``make pnr U=gft_frer``
+     - 42,694, 21 macros
+     - yes
+     - 0
+     - 1.41 / 4.93
+     - 0.27 / 0.13
+     - Equal, two steps
    * - ``make pnr U=gft_fwd_pipe``
      - 100,483, 7 macros
      - yes
@@ -1630,15 +1645,11 @@ minutes.
 
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
 and synchronizer wrappers, the port slice and the top) is thus laid out,
-20 in the first table, 8 in the second, 8 in the third and 14 in the
-fourth, except ``gft_egr_proj`` and ``gft_frer_records``, which were split
-from the scheduler and from FRER and have not been laid out on their own.
-Every layout meets all the criteria above, and every routed netlist of the
-second, third and fourth tables was proved equal to its RTL. The RTL of
-``gft_cell_mgr``, ``gft_egr_reader``, ``gft_egr_sched``,
-``gft_egr_shaper``, ``gft_egr_share``, ``gft_ing_writer``, ``gft_ct_frer``,
-``gft_frer``, ``gft_frer_update``, ``gft_mac_tx``, ``gft_mms_frag`` and
-``gft_mms_tx`` changed after their layouts above, which therefore describe
+14 in the first table, 5 in the second, 8 in the third and 25 in the
+fourth. Every layout meets all the criteria above, and every routed
+netlist of the second, third and fourth tables was proved equal to its
+RTL. The RTL of ``gft_cell_mgr``, ``gft_ing_writer`` and ``gft_mms_tx``
+changed after their layouts in the second table, which therefore describe
 earlier RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is
 0.016 ns. A one-step check of the routed ``gft_cell_mgr`` had given no
 answer after 11 minutes when it was stopped, and the two-step check then

@@ -12,10 +12,6 @@ Features not complete
 
 * KLayout's DRC and LVS decks of the PDK were not run on any unit layout
   of ``make pnr``. Only the router's own violation count is judged.
-* ``make gls CFG=GftCfgLarge`` was not run in this release. The large
-  build's whole-switch synthesis now finishes on the shared machine (18.5
-  minutes and 7.8 GB at its peak in ``make synth CFG=GftCfgLarge
-  SYNTH_THREADS=3``), but its netlist was not simulated.
 * Of the unit layouts of ``make pnr`` and their equivalence proofs, 25
   were made from the RTL of commit ``e526f2a``, 8 from that of commit
   ``ee6d437``, 5 from that of commit ``e46a9db`` and 14 from earlier RTL of
@@ -252,9 +248,9 @@ Verification gaps
     explains.
 * ``make top TEST=reset_power_on`` holds both resets low from time zero
   with no falling edge and passes in the simulator on the three builds and
-  in Verilator on the default build. On the netlist of the default build
-  it passes too (``make gls GLS_TEST=reset_power_on``), and it was not run
-  on the netlists of the other builds.
+  in Verilator on the default build. On the netlists of the default and
+  large builds it passes too (``make gls GLS_TEST=reset_power_on``), and it
+  was not run on the small build's netlist.
 * The hand-back of an express frame at its Start is checked in the
   scheduler unit test, whose stand-in for the reader does not return
   frames, in the ``egr_share`` unit test for the reader's own early end, and at the ports by ``make top TEST=gate_handback_resend``. That

@@ -561,6 +561,10 @@ read pins, and no meter endpoint is among the 200 latest of its run,
 whose latest path is in the scheduler's projection. On the large build
 the latest path of commit 7c2b88f stays in FRER's update stage.
 
+On commit ``e526f2a``, whose RTL is that of commit ``9293e18``, ``make
+synth`` gave the cells, slack and latest path of the first two rows again
+on both builds.
+
 The first two rows are the first runs with the delay lines in SRAM macros
 (16 of 64 x 32 two-port on the default build, 32 on the large build), on
 the same RTL. Against the runs of commit 7c2b88f the default build has
@@ -1873,8 +1877,31 @@ test ``acceptance``, and reads ``build/syn/gft_switch.GftCfgDefault.v``,
 which only ``make synth`` of the same working copy writes. It fails at once
 when that file is missing.
 
-The netlist of ``make synth CFG=GftCfgLarge`` holds about 2.7 million
-cells, twice the default build's, and no gate-level run was made on it.
+The large build was run the same way on commit ``e526f2a``. ``make synth
+CFG=GftCfgLarge SYNTH_THREADS=3`` wrote a netlist of 2,680,166 cells,
+448,564 of them registers, in about 39 minutes while the machine's load
+average was near 60, and ``make gls CFG=GftCfgLarge`` then ran both tests
+with seed 1. The simulator held about 4.2 GB while running ``acceptance``,
+which took about 9 minutes, and ``reset_power_on`` took about 4 minutes.
+
+=====================================  ===================================
+Check on the large build               Result
+=====================================  ===================================
+``acceptance`` on the netlist          290 checks passed, none failed,
+                                       ended at cycle 19,370
+Core control outputs                   19,356 clock edges judged, none
+                                       unknown
+APB control outputs                    12,097 clock edges judged, none
+                                       unknown
+``reset_power_on`` on the netlist      95 checks passed, none failed,
+                                       ended at cycle 6,156
+Core control outputs                   6,142 clock edges judged, none
+                                       unknown
+APB control outputs                    3,838 clock edges judged, none
+                                       unknown
+=====================================  ===================================
+
+The small build's netlist was not simulated.
 
 Pipeline changes made for timing
 --------------------------------

@@ -1647,6 +1647,60 @@ minutes.
      - 0.48 / 0.08
      - Equal, two steps
 
+The fifth table gives the layouts made from the later commits named in
+its second column, which change these units and are not part of the RTL
+above. Each was laid out and proved in a copy of its own commit, in the
+same way as the units above. ``gft_ing_order`` is split from the ingress
+writer and ``gft_cell_refs`` from the cell manager. Every net of these
+layouts is routed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 14 6 12 12 14
+
+   * - Command
+     - Commit
+     - Cells
+     - DRC
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+     - Routed netlist
+   * - ``make pnr U=gft_ing_order``
+     - ``0fa6d6b``
+     - 588
+     - 0
+     - 5.86 / 6.67
+     - 0.23 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_mms_tx``
+     - ``bffa35d``
+     - 8,234
+     - 0
+     - 1.77 / 6.33
+     - 0.24 / 0.20
+     - Equal, two steps
+   * - ``make pnr U=gft_ing_writer``
+     - ``0fa6d6b``
+     - 16,903
+     - 0
+     - 5.50 / 7.97
+     - 0.27 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_cell_refs``
+     - ``b868570``
+     - 44,085
+     - 0
+     - 1.13 / 4.73
+     - 0.42 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_cell_mgr``
+     - ``b868570``
+     - 57,331, 8 macros
+     - 0
+     - 0.75 / 5.23
+     - 0.32 / 0.17
+     - Equal, two steps
+
 Every unit of ``rtl/gft.f`` (every module but the packages, the memory
 and synchronizer wrappers, the port slice and the top) is thus laid out,
 14 in the first table, 5 in the second, 8 in the third and 25 in the
@@ -1654,7 +1708,8 @@ fourth. Every layout meets all the criteria above, and every routed
 netlist of the second, third and fourth tables was proved equal to its
 RTL. The RTL of ``gft_cell_mgr``, ``gft_ing_writer`` and ``gft_mms_tx``
 changed after their layouts in the second table, which therefore describe
-earlier RTL. The hold slack of ``gft_pkt_mem`` at the slow corner is
+earlier RTL, and the fifth table gives their layouts from later commits.
+The hold slack of ``gft_pkt_mem`` at the slow corner is
 0.016 ns. A one-step check of the routed ``gft_cell_mgr`` had given no
 answer after 11 minutes when it was stopped, and the two-step check then
 passed. Each layout of the first three tables took 2 to 20 minutes with two
@@ -1793,7 +1848,10 @@ was changed. Which change let the check end was not analysed. On the RTL
 of commit ``e526f2a``, ``make equiv U=gft_cell_mgr CFG=GftCfgLarge
 EQ_BUDGET_S=4500 EQ_THREADS=2`` proved the unit equal in about 16.5
 minutes (69,439 cells, 5,872 of them registers, and 8 macros compared at
-their pins), while the machine's load average was near 60.
+their pins), while the machine's load average was near 60. The same
+check, run in a copy of commit ``b868570``, which moves the reference
+counts into a unit of their own (``gft_cell_refs``), proved the unit
+equal in about 8.5 minutes, with the same cell count.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -17,7 +17,8 @@ Features not complete
   ``ee6d437``, 5 from that of commit ``e46a9db`` and 14 from earlier RTL of
   this release. The RTL of ``gft_cell_mgr``, ``gft_ing_writer`` and
   ``gft_mms_tx`` changed after their layouts, which have not been made or
-  proved again from this RTL. The later commits that change these units
+  proved again from this RTL. Later commits also change ``gft_egr_sched``
+  and ``gft_egr_proj``. The later commits that change these units
   and split ``gft_ing_order`` and ``gft_cell_refs`` from them were laid out
   and proved from their own RTL, as the Place and route section of Timing
   shows.

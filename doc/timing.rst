@@ -1651,7 +1651,8 @@ The fifth table gives the layouts made from the later commits named in
 its second column, which change these units and are not part of the RTL
 above. Each was laid out and proved in a copy of its own commit, in the
 same way as the units above. ``gft_ing_order`` is split from the ingress
-writer and ``gft_cell_refs`` from the cell manager. Every net of these
+writer and ``gft_cell_refs`` from the cell manager, and ``gft_egr_sched``
+holds ``gft_egr_proj``. Every net of these
 layouts is routed.
 
 .. list-table::
@@ -1679,12 +1680,26 @@ layouts is routed.
      - 1.77 / 6.33
      - 0.24 / 0.20
      - Equal, two steps
+   * - ``make pnr U=gft_egr_proj``
+     - ``3b0d3a8``
+     - 11,622
+     - 0
+     - 1.38 / 5.39
+     - 0.22 / 0.20
+     - Equal, two steps
    * - ``make pnr U=gft_ing_writer``
      - ``0fa6d6b``
      - 16,903
      - 0
      - 5.50 / 7.97
      - 0.27 / 0.19
+     - Equal, two steps
+   * - ``make pnr U=gft_egr_sched``
+     - ``3b0d3a8``
+     - 17,705
+     - 0
+     - 1.64 / 5.48
+     - 0.21 / 0.18
      - Equal, two steps
    * - ``make pnr U=gft_cell_refs``
      - ``b868570``

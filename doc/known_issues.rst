@@ -252,17 +252,6 @@ Verification gaps
   * a sent start or continuation mPacket with a bad check value, which the
     specification does not produce, as ``dv/coverage_exclusions.txt``
     explains.
-
-  * a transmitted runt or oversize frame, which the switch never sends,
-    because a stored copy leaves only after its frame ended good, and a
-    cut-through copy of a runt is padded to 64 bytes and one of an oversize
-    frame ends at 2,000 bytes (``make top TEST=cov_ct_runt``),
-  * a transmitted express frame whose FCS has the form of a non-final
-    mPacket, which the switch never sends, because every express frame
-    leaves with a new FCS,
-  * a sent start or continuation mPacket with a bad check value, which the
-    specification does not produce, as ``dv/coverage_exclusions.txt``
-    explains.
 * ``make top TEST=reset_power_on`` holds both resets low from time zero
   with no falling edge and passes in the simulator on the three builds and
   in Verilator on the default build. The gate-level run of ``make gls``

@@ -5,8 +5,12 @@ SYNTH := gatesyn
 PNR := laypnr
 EQUIV := eqcheck
 
+# Threads of one simulation, all cores unless SIM_THREADS is set. make ci sets 1, because it runs
+# one simulation a core and more threads only contend for the cores.
+SIM_THREAD_OPT = $(if $(SIM_THREADS),--threads $(SIM_THREADS))
+
 # Simulate a file list: $(1) file list, $(2) top, $(3) seed, $(4) extra options
-SIM_RUN = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
+SIM_RUN = $(SIM) sim $(SIM_THREAD_OPT) -f $(1) --top $(2) --seed $(3) $(4)
 
 # zlib's static archive, linked into the reference model
 ZLIB_A := $(shell cc -print-file-name=libz.a)
@@ -18,7 +22,7 @@ ZLIB_A := $(shell cc -print-file-name=libz.a)
 SIM_MODEL_RUN = mkdir -p $(BUILD_DIR)/model && \
   cc -shared -fPIC -O2 -o $(BUILD_DIR)/model/gft_model.$$$$.so $$(grep -E '\.c$$' $(1)) $(ZLIB_A) && \
   grep -vE '\.c$$' $(1) >$(BUILD_DIR)/model/sv.$$$$.f && \
-  { $(SIM) sim -f $(BUILD_DIR)/model/sv.$$$$.f -sv_lib $(BUILD_DIR)/model/gft_model.$$$$ \
+  { $(SIM) sim $(SIM_THREAD_OPT) -f $(BUILD_DIR)/model/sv.$$$$.f -sv_lib $(BUILD_DIR)/model/gft_model.$$$$ \
   --top $(2) --seed $(3) $(4); status=$$?; rm -f $(BUILD_DIR)/model/*.$$$$.*; exit $$status; }
 
 # Read the design and refuse latches, loops, undriven and multiply driven nets,

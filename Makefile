@@ -18,7 +18,7 @@ UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 # Tools of the coverage and formal runs
 TOOLS_NEEDED += verilator_coverage python3 sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
-.PHONY: all ci lint test elab unit unit-vl top top-vl model formal mutants mutant-proofs coverage clean
+.PHONY: all ci lint test elab unit unit-vl top top-vl model formal mutants mutant-proofs coverage test-times clean
 
 all: lint test elab
 
@@ -77,9 +77,19 @@ mutant-proofs:
 coverage:
 	@bash scripts/coverage.sh
 
-# Continuous integration: lint test elab mutants coverage formal, the proofs beside the rest
+# Continuous integration: lint test elab mutants coverage formal, the proofs and coverage beside the rest
 ci:
 	@bash scripts/ci.sh
+
+# Rewrite the run times that order the cases of make test and make coverage, from their last runs
+test-times:
+	@test -s $(BUILD_DIR)/test/times.txt -a -s $(BUILD_DIR)/coverage/times.txt || \
+	  { echo "test-times: run make test and make coverage first"; exit 1; }
+	@{ echo "# Seconds each case of make test and make coverage took in their last runs, written by"; \
+	  echo "# make test-times. Both targets start the longest cases first."; \
+	  sort -k2,2nr $(BUILD_DIR)/test/times.txt; \
+	  sed 's|^|coverage/|' $(BUILD_DIR)/coverage/times.txt | sort -k2,2nr; } >dv/test_times.txt
+	@echo "test-times: $$(grep -vc '^#' dv/test_times.txt) cases in dv/test_times.txt"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -8,9 +8,11 @@ build=${COV_BUILD:-GftCfgDefault}
 out_dir=${BUILD_DIR:-build}/coverage
 jobs=${COV_JOBS:-$(nproc)}
 build_jobs=${COV_BUILD_JOBS:-$(nproc)}
+build_nice=${COV_BUILD_NICE:-0}
 test_timeout=${COV_TIMEOUT:-1800}
 exclusions=dv/coverage_exclusions.txt
 known_file=dv/known_issues.txt
+times_file=dv/test_times.txt
 
 fail() {
   echo "coverage: $*"
@@ -21,7 +23,7 @@ fail() {
 for tool in verilator verilator_coverage python3 nice timeout; do
   command -v "$tool" >/dev/null || fail "$tool missing"
 done
-for file in dv/top/tests.txt dv/top/files.f "$exclusions"; do
+for file in dv/top/tests.txt dv/top/files.f "$exclusions" "$times_file"; do
   [[ -f $file ]] || fail "$file missing"
 done
 
@@ -45,7 +47,7 @@ if [[ ${COV_KEEP_BUILD:-0} == 1 && -x $obj/tb ]]; then
 else
   echo "coverage: building tb_top for $build"
   rm -rf "$obj"
-  if ! nice -n 10 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! nice -n "$build_nice" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --coverage-line --coverage-user -DGFT_BUILD="$build" -Mdir "$obj" -f dv/top/files.f \
     -LDFLAGS "$(cc -print-file-name=libz.a)" \
     --top-module tb_top -o tb >"$out_dir/build.log" 2>&1; then
@@ -54,16 +56,18 @@ else
   fi
 
   # Compile the largest file, the coroutine that holds every test, at -O0 and without the
-  # precompiled header, because at -Os it alone takes most of the build
+  # precompiled header, because at -Os it alone takes most of the build. It starts at once, told
+  # not to make the header, which the other files need built with their own options.
   make_vl() {
-    nice -n 10 make -s -C "$obj" -f Vtb_top.mk "$@" >>"$out_dir/build.log" 2>&1
+    nice -n "$build_nice" make -s -C "$obj" -f Vtb_top.mk "$@" >>"$out_dir/build.log" 2>&1
   }
   largest=$(cd "$obj" && ls -S -- *.cpp | head -n 1)
-  mapfile -t objects < <(cd "$obj" && ls -- *.cpp | grep -vxF "$largest" | sed 's/\.cpp$/.o/')
-  make_vl -j 2 Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch || fail "build failed, see $out_dir/build.log"
-  make_vl "${largest%.cpp}.o" OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h" &
+  mapfile -t objects < <(cd "$obj" && ls -S -- *.cpp | grep -vxF "$largest" | sed 's/\.cpp$/.o/')
+  make_vl -o Vtb_top__pch.h.fast.gch "${largest%.cpp}.o" OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h" &
   tests_pid=$!
-  make_vl -j "$build_jobs" "${objects[@]}" || fail "build failed, see $out_dir/build.log"
+  make_vl -j 2 Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch || fail "build failed, see $out_dir/build.log"
+  make_vl -j "$(((build_jobs > 1) ? build_jobs - 1 : 1))" "${objects[@]}" ||
+    fail "build failed, see $out_dir/build.log"
   wait "$tests_pid" || fail "build failed, see $out_dir/build.log"
   make_vl -j "$build_jobs" || fail "build failed, see $out_dir/build.log"
   [[ -x $obj/tb ]] || fail "no testbench binary in $obj"
@@ -78,12 +82,14 @@ fi
 
 # Run one test with its own data file and output folder
 run_one() {
-  local name=$1 log rc tally
+  local name=$1 log rc tally begin
+  begin=$(date +%s)
   log=$out_dir/logs/$name.log
   mkdir -p "$out_dir/out/$name"
   nice -n 10 timeout "$test_timeout" "$out_dir/obj/tb" +verilator+seed+"${SEED:-1}" +test="$name" \
     +outdir="$out_dir/out/$name" +verilator+coverage+file+"$out_dir/data/$name.dat" >"$log" 2>&1
   rc=$?
+  echo "$name $(($(date +%s) - begin))" >>"$out_dir/times.txt"
   tally=$(grep -E "^tb_top: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
   if [[ $rc -eq 0 && $tally =~ ", 0 failed"$ ]]; then
     echo "PASS $name"
@@ -94,9 +100,18 @@ run_one() {
 export -f run_one
 export out_dir test_timeout
 
-echo "coverage: ${#tests[@]} tests, $jobs at a time"
-results=$(printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort)
+# Start the longest tests first, from their run times in dv/test_times.txt, and a test not listed
+# there ahead of them all
+mapfile -t ordered < <(printf '%s\n' "${tests[@]}" | awk '
+  NR == FNR { if ($1 ~ /^coverage\// && NF >= 2) seconds[substr($1, 10)] = $2; next }
+  { print (($1 in seconds) ? seconds[$1] : 1e9), NR, $1 }' "$times_file" - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
+[[ ${#ordered[@]} -eq ${#tests[@]} ]] || fail "ordering the tests lost some of them"
+
+echo "coverage: ${#tests[@]} tests, $jobs at a time, the longest first"
+rm -f "$out_dir/times.txt"
+results=$(printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort)
 echo "$results"
+[[ $(grep -c . <<<"$results") -eq ${#tests[@]} ]] || fail "some tests left no verdict"
 
 # A failing test must be a listed known issue, in the simulator or in this build alone, and every
 # passing test must leave data

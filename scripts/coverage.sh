@@ -47,8 +47,11 @@ if [[ ${COV_KEEP_BUILD:-0} == 1 && -x $obj/tb ]]; then
 else
   echo "coverage: building tb_top for $build"
   rm -rf "$obj"
+
+  # Split the functions of the design at 3,000 statements, because -Os takes minutes on the
+  # largest of them whole and seconds on their parts
   if ! nice -n "$build_nice" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --coverage-line --coverage-user -DGFT_BUILD="$build" -Mdir "$obj" -f dv/top/files.f \
+    --coverage-line --coverage-user --output-split-cfuncs 3000 -DGFT_BUILD="$build" -Mdir "$obj" -f dv/top/files.f \
     -LDFLAGS "$(cc -print-file-name=libz.a)" \
     --top-module tb_top -o tb >"$out_dir/build.log" 2>&1; then
     tail -n 20 "$out_dir/build.log"

@@ -29,7 +29,7 @@ run_target() {
 }
 
 # Start the proofs and the coverage build first, and run every simulation at a lower priority. A
-# proof job is one solver process and the build waits on two large files, so neither may be
+# proof job is one solver process and the build waits on its largest file, so neither may be
 # starved by the many simulations. The build sits between the two, so that on two cores the
 # tests still get a share of the core that the proofs leave.
 echo "ci: make formal on $formal_jobs jobs, log in $log_dir/formal.log"

@@ -251,6 +251,15 @@ Buffer
   free returns the class cells. Output ``releasing`` is high while frames
   are on their way back to the free list.
 
+``gft_cell_refs``
+  The reference count of every frame, inside ``gft_cell_mgr``. The first
+  cell of a frame sets its count to one (``set_valid``, ``set_frame``), and
+  ``ref_add`` and the two decrement arbiters, one for the ingress contexts
+  and one for the readers and the queue manager, change it in the same
+  cycle. A frame whose count reaches zero is pushed to free queue 0 or 1
+  (``zero_valid``, ``zero_frame``), and a decrement waits while its queue is
+  full (``zero_ready``).
+
 ``gft_queue_mgr``
   Enqueue (``enq_valid[ctx]``, ``enq_ready[ctx]``, ``enq_req[ctx]``) with the
   broadcast ``enq_rsp``; heads ``qhead[port][class]`` (``gft_qhead_t``);

@@ -28,6 +28,7 @@ rtl/frer/gft_frer_records.sv
 rtl/frer/gft_frer.sv
 rtl/buf/gft_buf_arb.sv
 rtl/buf/gft_ing_writer.sv
+rtl/buf/gft_cell_refs.sv
 rtl/buf/gft_cell_mgr.sv
 rtl/buf/gft_queue_mgr.sv
 rtl/buf/gft_pkt_mem.sv

@@ -1,4 +1,4 @@
-// Cell manager: free list, cell chains, frame table and reference counts
+// Cell manager: free list, cell chains and frame table
 
 module gft_cell_mgr
   import gft_pkg::*;
@@ -75,12 +75,10 @@ module gft_cell_mgr
   localparam int unsigned CountW = CellW + 1;
   localparam int unsigned PoolW = CountW + $clog2(NumClasses + 1);
   localparam int unsigned FrameCellsW = LenW - 6;
-  localparam int unsigned RefW = $clog2(NumEgr + 2);
-  localparam int unsigned PrefetchDepth = 8;
+    localparam int unsigned PrefetchDepth = 8;
   localparam int unsigned FreeDepth = 4;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned EgrIdxW = $clog2(NumEgr);
-  localparam int unsigned DecBW = $clog2(NumEgr + 1);
   localparam int unsigned RowBits = $bits(frame_row_t);
 
   typedef struct packed {
@@ -622,111 +620,29 @@ module gft_cell_mgr
   // ---------------------------------------------------------------------
   // Reference counts
 
-  logic [RefW-1:0] ref_cnt[Cells];
-
-  logic [NumCtx-1:0] deca_grant;
-  logic [CtxIdxW-1:0] deca_idx;
-  logic deca_any;
-  logic deca_fire;
-  logic [CellW-1:0] deca_frame;
-
-  gft_buf_arb #(
-      .Width(NumCtx)
-  ) u_dec_ing_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (ref_dec_ing_valid),
-      .advance  (fq_ready[0]),
-      .grant    (deca_grant),
-      .grant_idx(deca_idx),
-      .any      (deca_any)
+  gft_cell_refs #(
+      .CFG      (CFG),
+      .ref_add_t(ref_add_t)
+  ) u_refs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .set_valid        (alloc_ok && alloc_win.first),
+      .set_frame        (pf_cell),
+      .ref_add_valid    (ref_add_valid),
+      .ref_add          (ref_add),
+      .ref_dec_ing_valid(ref_dec_ing_valid),
+      .ref_dec_ing_frame(ref_dec_ing_frame),
+      .ref_dec_ing_ready(ref_dec_ing_ready),
+      .ref_dec_egr_valid(ref_dec_egr_valid),
+      .ref_dec_egr_frame(ref_dec_egr_frame),
+      .ref_dec_egr_ready(ref_dec_egr_ready),
+      .ref_dec_que_valid(ref_dec_que_valid),
+      .ref_dec_que_frame(ref_dec_que_frame),
+      .ref_dec_que_ready(ref_dec_que_ready),
+      .zero_ready       (fq_ready),
+      .zero_valid       (fq_push),
+      .zero_frame       (fq_in)
   );
-
-  assign deca_fire = deca_any && fq_ready[0];
-
-  always_comb begin
-    deca_frame = '0;
-    for (int unsigned c = 0; c < NumCtx; c++) if (32'(deca_idx) == c) deca_frame = ref_dec_ing_frame[c];
-  end
-
-  assign ref_dec_ing_ready = fq_ready[0] ? deca_grant : '0;
-
-  logic [NumEgr:0] decb_req;
-  logic [NumEgr:0] decb_grant;
-  logic [DecBW-1:0] decb_idx;
-  logic decb_any;
-  logic decb_fire;
-  logic [CellW-1:0] decb_frame;
-
-  assign decb_req = {ref_dec_que_valid, ref_dec_egr_valid};
-
-  gft_buf_arb #(
-      .Width(NumEgr + 1)
-  ) u_dec_egr_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (decb_req),
-      .advance  (fq_ready[1]),
-      .grant    (decb_grant),
-      .grant_idx(decb_idx),
-      .any      (decb_any)
-  );
-
-  assign decb_fire = decb_any && fq_ready[1];
-
-  always_comb begin
-    decb_frame = ref_dec_que_frame;
-    for (int unsigned e = 0; e < NumEgr; e++) if (32'(decb_idx) == e) decb_frame = ref_dec_egr_frame[e];
-  end
-
-  assign ref_dec_egr_ready = fq_ready[1] ? decb_grant[NumEgr-1:0] : '0;
-  assign ref_dec_que_ready = fq_ready[1] && decb_grant[NumEgr];
-
-  // Merge the add and both decrements, which may name the same frame
-  logic set_fire;
-  logic [CellW-1:0] set_frame;
-  logic [RefW-1:0] add_new;
-  logic [RefW-1:0] deca_new;
-  logic [RefW-1:0] decb_new;
-
-  assign set_fire  = alloc_ok && alloc_win.first;
-  assign set_frame = pf_cell;
-
-  function automatic logic [RefW-1:0] merged(logic [RefW-1:0] count, logic [CellW-1:0] frame,
-                                             logic add_valid, ref_add_t add, logic a_fire,
-                                             logic [CellW-1:0] a_frame, logic b_fire,
-                                             logic [CellW-1:0] b_frame);
-    logic [RefW-1:0] value;
-    value = count;
-    if (add_valid && (add.frame == frame)) value = value + RefW'(add.count);
-    if (a_fire && (a_frame == frame)) value = value - 1'b1;
-    if (b_fire && (b_frame == frame)) value = value - 1'b1;
-    return value;
-  endfunction
-
-  assign add_new = merged(ref_cnt[ref_add.frame], ref_add.frame, ref_add_valid, ref_add, deca_fire,
-                          deca_frame, decb_fire, decb_frame);
-  assign deca_new = merged(ref_cnt[deca_frame], deca_frame, ref_add_valid, ref_add, deca_fire,
-                           deca_frame, decb_fire, decb_frame);
-  assign decb_new = merged(ref_cnt[decb_frame], decb_frame, ref_add_valid, ref_add, deca_fire,
-                           deca_frame, decb_fire, decb_frame);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < Cells; i++) ref_cnt[i] <= '0;
-    end else begin
-      if (ref_add_valid) ref_cnt[ref_add.frame] <= add_new;
-      if (deca_fire) ref_cnt[deca_frame] <= deca_new;
-      if (decb_fire) ref_cnt[decb_frame] <= decb_new;
-      if (set_fire) ref_cnt[set_frame] <= RefW'(1);
-    end
-  end
-
-  // Queue frames whose count reaches zero
-  assign fq_push[0] = deca_fire && (deca_new == '0);
-  assign fq_in[0]   = deca_frame;
-  assign fq_push[1] = decb_fire && (decb_new == '0) && !(fq_push[0] && (deca_frame == decb_frame));
-  assign fq_in[1]   = decb_frame;
 
 `ifndef SYNTHESIS
   // Every cell is free or held by a port
@@ -763,24 +679,6 @@ module gft_cell_mgr
   cell_conservation :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_cells) + held_sum == Cells)
   else $error("gft_cell_mgr: %0d free and %0d held of %0d cells", free_cells, held_sum, Cells);
-
-  no_dec_of_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(deca_fire && (ref_cnt[deca_frame] == '0)) && !(decb_fire && (ref_cnt[decb_frame] == '0)))
-  else $error("gft_cell_mgr: reference decrement of a free frame");
-
-  no_add_to_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ref_add_valid |-> (ref_cnt[ref_add.frame] != '0))
-  else $error("gft_cell_mgr: reference add to a free frame %0d", ref_add.frame);
-
-  set_of_free_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) set_fire |-> (ref_cnt[set_frame] == '0));
-
-  set_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) set_fire |->
-      !(ref_add_valid && (ref_add.frame == set_frame)) && !(deca_fire && (deca_frame == set_frame))
-      && !(decb_fire && (decb_frame == set_frame)));
 
   refill_head_not_tail :
   assert property (@(posedge clk) disable iff (!rst_n) refill_read |-> (free_head != free_tail));
@@ -827,7 +725,7 @@ module gft_cell_mgr
     for (int unsigned j = 0; j < PrefetchDepth; j++) begin
       if (pf_live[j]) begin
         if (32'(u_prefetch.entries[j]) >= Cells) prefetch_sane = 1'b0;
-        else if (ref_cnt[u_prefetch.entries[j]] != '0) prefetch_sane = 1'b0;
+        else if (u_refs.count[u_prefetch.entries[j]] != '0) prefetch_sane = 1'b0;
         for (int unsigned k = j + 1; k < PrefetchDepth; k++) begin
           if (pf_live[k] && (u_prefetch.entries[k] == u_prefetch.entries[j])) prefetch_sane = 1'b0;
         end
@@ -856,7 +754,7 @@ module gft_cell_mgr
     for (int unsigned j = 0; j < 2 * FreeDepth + 2; j++) begin
       if (pipe_valid[j]) begin
         if (32'(pipe_frame[j]) >= Cells) release_sane = 1'b0;
-        else if (ref_cnt[pipe_frame[j]] != '0) release_sane = 1'b0;
+        else if (u_refs.count[pipe_frame[j]] != '0) release_sane = 1'b0;
         for (int unsigned k = j + 1; k < 2 * FreeDepth + 2; k++) begin
           if (pipe_valid[k] && (pipe_frame[k] == pipe_frame[j])) release_sane = 1'b0;
         end
@@ -877,13 +775,6 @@ module gft_cell_mgr
       free_fire |-> (f2_entry.cells != '0) && (32'(f2_entry.cells) + 32'(ram_len) <= Cells))
   else $error("gft_cell_mgr: frame %0d returns %0d cells onto %0d", f2_frame, f2_entry.cells,
               ram_len);
-
-  // Reference counts stay within the copies a frame can have
-  ref_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!ref_add_valid || (32'(add_new) <= NumEgr + 1)) && (!deca_fire || (32'(deca_new) <= NumEgr + 1))
-      && (!decb_fire || (32'(decb_new) <= NumEgr + 1)))
-  else $error("gft_cell_mgr: reference count above %0d", NumEgr + 1);
 `endif
 
 endmodule

@@ -28,12 +28,12 @@ step: abc bmc3
 step_props: abc bmc3
 
 [script]
-bmc: read_slang -D GFT_PROPERTIES_ONLY -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
-cover: read_slang -D GFT_COVER -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
-induction: read_slang -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
-step: read_slang -D GFT_STEP -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
-step_props: read_slang -D GFT_STEP -D GFT_STEP_CHECK=4159 -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
-pdr: read_slang -D GFT_ONE_ASSERT -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+bmc: read_slang -D GFT_PROPERTIES_ONLY -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+cover: read_slang -D GFT_COVER -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+induction: read_slang -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+step: read_slang -D GFT_STEP -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+step_props: read_slang -D GFT_STEP -D GFT_STEP_CHECK=4159 -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+pdr: read_slang -D GFT_ONE_ASSERT -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 prep -top gft_cell_mgr_formal
 memory_map
 opt -full
@@ -45,5 +45,6 @@ rtl/mem/gft_ram_2p.sv
 rtl/mem/gft_sram_2p_tile.sv
 rtl/mem/gft_fifo.sv
 rtl/buf/gft_buf_arb.sv
+rtl/buf/gft_cell_refs.sv
 rtl/buf/gft_cell_mgr.sv
 dv/formal/cell_mgr/gft_cell_mgr_formal.sv

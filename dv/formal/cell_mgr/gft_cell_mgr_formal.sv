@@ -715,7 +715,7 @@ module gft_cell_mgr_formal
   always_comb begin
     inv_counts_fault = '0;
     for (int unsigned c = 0; c < Cells; c++) begin
-      if (32'(u_dut.ref_cnt[c]) != (ghost_head[c] ? 32'(ghost_count[c]) : 0))
+      if (32'(u_dut.u_refs.count[c]) != (ghost_head[c] ? 32'(ghost_count[c]) : 0))
         inv_counts_fault[0] = 1'b1;
       if (ghost_head[c]) begin
         if (32'(ghost_count[c]) > NumEgr + 1) inv_counts_fault[1] = 1'b1;

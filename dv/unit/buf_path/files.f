@@ -6,6 +6,7 @@ rtl/mem/gft_ram_2p.sv
 rtl/mem/gft_fifo.sv
 rtl/buf/gft_buf_arb.sv
 rtl/buf/gft_pkt_mem.sv
+rtl/buf/gft_cell_refs.sv
 rtl/buf/gft_cell_mgr.sv
 rtl/buf/gft_queue_mgr.sv
 rtl/buf/gft_ing_writer.sv

@@ -6,6 +6,7 @@ rtl/mem/gft_ram_1p.sv
 rtl/mem/gft_ram_2p.sv
 rtl/mem/gft_fifo.sv
 rtl/buf/gft_buf_arb.sv
+rtl/buf/gft_cell_refs.sv
 rtl/buf/gft_cell_mgr.sv
 rtl/gate/gft_gcl_pkg.sv
 rtl/frer/gft_frer_pkg.sv

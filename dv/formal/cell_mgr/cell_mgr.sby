@@ -5,6 +5,8 @@ pdr
 induction
 step
 step_props
+prove_small
+cover_small
 
 [options]
 bmc: mode bmc
@@ -18,6 +20,10 @@ step: mode bmc
 step: depth 2
 step_props: mode bmc
 step_props: depth 2
+prove_small: mode bmc
+prove_small: depth 2
+cover_small: mode cover
+cover_small: depth 16
 
 [engines]
 bmc: abc bmc3
@@ -26,6 +32,8 @@ pdr: abc pdr
 induction: smtbmc yices
 step: abc bmc3
 step_props: abc bmc3
+prove_small: smtbmc yices
+cover_small: smtbmc yices
 
 [script]
 bmc: read_slang -D GFT_PROPERTIES_ONLY -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
@@ -34,6 +42,8 @@ induction: read_slang -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.s
 step: read_slang -D GFT_STEP -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 step_props: read_slang -D GFT_STEP -D GFT_STEP_CHECK=4159 -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 pdr: read_slang -D GFT_ONE_ASSERT -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+prove_small: read_slang -D GFT_STEP -D GFT_FORMAL_CELLS=8 -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
+cover_small: read_slang -D GFT_COVER -D GFT_FORMAL_CELLS=8 -D SYNTHESIS -D FORMAL --top gft_cell_mgr_formal gft_pkg.sv gft_formal_pkg.sv gft_ram_2p.sv gft_sram_2p_tile.sv gft_fifo.sv gft_buf_arb.sv gft_cell_refs.sv gft_cell_mgr.sv gft_cell_mgr_formal.sv
 prep -top gft_cell_mgr_formal
 memory_map
 opt -full

@@ -5,7 +5,7 @@ module gft_cell_mgr_formal
   import gft_formal_pkg::*;
 #(
     parameter  gft_cfg_t    CFG         = FormalCellCfg,
-    parameter  int unsigned ReturnBound = 19,
+    parameter  int unsigned ReturnBound = gft_num_cells(CFG) + 3,
     localparam int unsigned NumPorts    = CFG.num_ports,
     localparam int unsigned NumCtx      = gft_num_ctx(CFG),
     localparam int unsigned NumEgr      = NumPorts + 1,

@@ -3,11 +3,18 @@
 package gft_formal_pkg;
   import gft_pkg::*;
 
-  // Build a 16-cell buffer from the small corner
+  // Size the cell manager's buffer, 16 cells unless a job asks for fewer
+`ifdef GFT_FORMAL_CELLS
+  localparam int unsigned FormalCells = `GFT_FORMAL_CELLS;
+`else
+  localparam int unsigned FormalCells = 16;
+`endif
+
+  // Build the cell manager's buffer from the small corner
   function automatic gft_cfg_t cell_cfg();
     gft_cfg_t cfg;
     cfg = GftCfgSmall;
-    cfg.buffer_bytes = 16 * CellBytes;
+    cfg.buffer_bytes = FormalCells * CellBytes;
     return cfg;
   endfunction
 

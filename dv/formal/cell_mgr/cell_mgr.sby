@@ -32,7 +32,7 @@ pdr: abc pdr
 induction: smtbmc yices
 step: abc bmc3
 step_props: abc bmc3
-prove_small: smtbmc yices
+prove_small: abc bmc3
 cover_small: smtbmc yices
 
 [script]

@@ -531,6 +531,7 @@ module gft_cell_mgr_formal
 
   logic inv_fresh;
   logic inv_prefetch;
+  logic [3:0] inv_prefetch_fault;
   logic inv_list;
   logic [6:0] inv_list_fault;
   logic inv_frames;
@@ -608,12 +609,12 @@ module gft_cell_mgr_formal
 
   // Each prefetched cell sits in its own live slot of the prefetch FIFO
   always_comb begin
-    inv_prefetch = 1'b1;
+    inv_prefetch_fault = '0;
     for (int unsigned c = 0; c < Cells; c++) begin
       if (ghost_loc[c] == LocPrefetch) begin
-        if (pf_mem[ghost_slot[c]] != CellW'(c)) inv_prefetch = 1'b0;
+        if (pf_mem[ghost_slot[c]] != CellW'(c)) inv_prefetch_fault[0] = 1'b1;
         if (32'(3'(ghost_slot[c] - 3'(u_dut.u_prefetch.rd_ptr))) >= 32'(u_dut.pf_count)) begin
-          inv_prefetch = 1'b0;
+          inv_prefetch_fault[1] = 1'b1;
         end
       end
     end
@@ -625,12 +626,13 @@ module gft_cell_mgr_formal
           )] != LocPrefetch) || (ghost_slot[cut(
               pf_mem[j]
           )] != 3'(j)))) begin
-        inv_prefetch = 1'b0;
+        inv_prefetch_fault[2] = 1'b1;
       end
     end
     if (!fifo_sane(u_dut.u_prefetch.wr_ptr, u_dut.u_prefetch.rd_ptr, u_dut.pf_count, PfDepth)) begin
-      inv_prefetch = 1'b0;
+      inv_prefetch_fault[3] = 1'b1;
     end
+    inv_prefetch = (inv_prefetch_fault == '0);
   end
 
   // The free list runs from the head through the next pointers in rank order
@@ -877,14 +879,27 @@ module gft_cell_mgr_formal
   assign step_parts = {inv_census, inv_timer, inv_pipeline, inv_writers, inv_counts, inv_frames,
       inv_list, inv_prefetch, inv_fresh, rams_clear, returned_in_time, returned_whole,
       handed_fresh, conserved};
+  always_comb if (!started && rst_n) assume (all_ok);
+
 `ifdef GFT_STEP_CHECK
   assign step_checked = 14'(`GFT_STEP_CHECK);
-`else
-  assign step_checked = '1;
-`endif
 
-  always_comb if (!started && rst_n) assume (all_ok);
   always_comb if (started && rst_n) step_held : assert ((step_parts | ~step_checked) == '1);
+`else
+  // Check each fault of every part as an assertion of its own. The solver
+  // then takes them one at a time, which at 8 cells is far faster than
+  // their conjunction.
+  logic [65:0] step_faults;
+
+  assign step_checked = '1;
+  assign step_faults = {!conserved, !handed_fresh, !returned_whole, !returned_in_time, !rams_clear,
+      !inv_fresh, inv_prefetch_fault, inv_list_fault, inv_frames_fault, inv_counts_fault,
+      inv_writers_fault, inv_pipeline_fault, !inv_timer, !inv_census};
+
+  for (genvar i = 0; i < $bits(step_faults); i++) begin : g_step
+    always_comb if (started && rst_n) step_fault_clear : assert (!step_faults[i]);
+  end
+`endif
 `else
   // Start every trace in reset
   always_comb if (!started) assume (!rst_n);

@@ -121,8 +121,8 @@ leaves, which follows from the locations only by a counting argument that
 the solvers did not finish.
 
 The unit itself checks the parts of these invariants that need no ghost
-model with concurrent assertions in ``gft_cell_mgr.sv``, so every simulation
-of the switch runs them:
+model with concurrent assertions in ``gft_cell_mgr.sv`` and in its reference
+counts, ``gft_cell_refs.sv``, so every simulation of the switch runs them:
 
 ==========================  =================================================
 Assertion                   Meaning
@@ -163,6 +163,33 @@ The earlier attempts, abc pdr on the combined property
 (``cell_mgr_kinduction``), are kept in the same list. Neither finished
 before the census invariant was added: pdr was still at frame 8 after 25
 minutes, and the induction step of k-induction had no answer after 50.
+
+A part of the step that fails shows a state that meets every invariant and
+breaks one of them a cycle later. Such a counterexample to induction names
+the unreachable state that a new invariant must exclude. To tell a missing
+invariant from a slow solver, the parts that had no answer were run again
+on the same harness and invariants with an 8-cell buffer
+(``GFT_FORMAL_CELLS`` set to 8, so ``buffer_bytes`` is 1,024), each fault
+of a part as a check of its own. Every invariant is kept as a vector of
+faults in the harness, one bit for each way it can break. No fault failed,
+so no counterexample to induction was found and no invariant was added. Most
+faults passed in seconds, where the whole parts had no answer in minutes.
+Three faults still had no answer after 9 to 11 minutes of processor time
+each: the next pointers of the free list in rank order (``inv_list``), the
+next pointers of a frame's chain (``inv_frames``) and the live entries of
+the free queues (``inv_pipeline``). The results are in the last table of
+Results.
+
+Without ``GFT_STEP_CHECK`` the step therefore asserts every fault of every
+part on its own, which abc bmc3 takes as 56 outputs of their own. At 8 cells
+this is the job ``cell_mgr_prove_small``, which would prove the properties
+for every trace of the 8-cell harness. ``cell_mgr_step`` takes the same form
+at 16 cells and was not run again in that form. ``cell_mgr_cover_small`` reaches a
+refill from the free list and a second use of a returned cell at step 11 of
+that harness. Both are in ``dv/formal/jobs_long.txt``, because
+``cell_mgr_prove_small`` has not finished within the time that ``make
+formal`` allows, so cell conservation is still not proved unbounded at
+either size.
 
 The per-frame return bound is not proved. A released frame has at most nine
 frames ahead of it in the free pipeline (two four-deep queues served
@@ -352,7 +379,14 @@ following lower bounds show.
   16 cells are handed out, each for the second time since reset, follows 32
   grants, so it lies at least 32 cycles from reset. The bounded job reached
   depth 11 in 6 minutes, and each further step costs more than the one
-  before.
+  before. No upper bound on the diameter was derived, so no depth is known
+  that would cover every reachable state. The free list can hold the cells
+  in any order in which their frames came back, and the next-pointer RAM
+  and the tail store keep a row for every cell, also while it is free, so a
+  bound would have to give a short path to each such order and set of rows.
+  The 8-cell harness is no exception: its first refill from the list is at
+  step 11, and a state with all 8 cells handed out for the second time lies
+  at least 16 cycles from reset.
 * FRER. The counters of the stream row are part of the proof's state. The
   rogue counter rises by at most one a cycle, so a state with a rogue count
   of 2^20 lies at least 2^20 cycles from reset. Such states are reachable,
@@ -426,6 +460,45 @@ All parts at once (``cell_mgr_step``)               no answer in 22 minutes, and
                                                     with smtbmc bitwuzla in 15 minutes
 ==================================================  ====================================
 
+The undecided parts were run again in a later run with smtbmc yices, with
+every property and invariant assumed in the first cycle, on a machine whose
+load average was 12 to 68 on 8 cores. The processor times are those of sby.
+The 8-cell rows use the harness with ``GFT_FORMAL_CELLS`` set to 8, and a
+fault row checks that one bit of the part's fault vector (for example
+``inv_list_fault[1]``). The faults of the properties, ``inv_fresh``,
+``inv_timer``, ``inv_counts`` and ``inv_writers`` were not run alone at 8
+cells, and a run that had no answer was stopped after 15 to 25 minutes of
+wall-clock time.
+
+==================================================  ====  ====================================
+Part or fault checked in the step                   Size  Result
+==================================================  ====  ====================================
+``inv_prefetch``, ``inv_list``, ``inv_frames``,     16    no answer after about 9 minutes of
+``inv_pipeline``, ``inv_census``, each alone              processor time each (20 minutes in
+                                                          all)
+``inv_census``                                      8     passed, 24 s
+``inv_prefetch``, each of its 4 faults              8     passed, 7 s to 42 s each
+``inv_list``, faults 0, 2, 4, 5 and 6               8     passed, 7 s to 54 s each
+``inv_list``, fault 1 (next pointers in rank        8     no answer after 10.9 minutes of
+order)                                                    processor time
+``inv_frames``, faults 0, 1, 5, 6 and 14            8     passed, 6 s to 182 s each
+``inv_frames``, fault 2 (position within the        8     passed, 261 s
+frame)
+``inv_frames``, fault 3 (next pointers of the       8     no answer after 10.9 minutes of
+chain)                                                    processor time
+``inv_pipeline``, faults 0 to 9, 11 and 12          8     passed, 9 s to 138 s each
+``inv_pipeline``, fault 13 (free queue entries)     8     no answer after about 9 minutes
+                                                          of processor time
+``inv_list``, ``inv_frames``, ``inv_pipeline``,     8     no answer after about 4.5 minutes
+``inv_counts`` with ``inv_writers``, each whole           of processor time each
+All parts at once, one assertion (smtbmc yices)     8     no answer after 8.8 minutes of
+                                                          processor time, and none with abc
+                                                          bmc3 after 8.5 minutes
+``cell_mgr_prove_small``                            8     no answer after 14.2 minutes of
+                                                          processor time (abc bmc3)
+``cell_mgr_cover_small``                            8     list refill and reuse at 11, 10 s
+==================================================  ====  ====================================
+
 Before ``vcd_sim`` was set, ``frer_cover`` was the longest job of
 continuous integration, at a little over 900 s of processor time. In a run
 of that job alone in this release (``bash scripts/formal.sh`` with a job
@@ -443,7 +516,10 @@ Known issues
   reach the free list. The properties follow in one step from the
   invariants, and so do ``inv_writers`` and ``inv_counts``, but the steps
   of ``inv_prefetch``, ``inv_list``, ``inv_frames``, ``inv_pipeline`` and
-  ``inv_census`` had no answer (see Cell conservation and Results).
+  ``inv_census`` had no answer with 16 cells. With 8 cells and each fault
+  checked alone, no fault failed, but three faults and the whole step
+  (``cell_mgr_prove_small``) still have no answer (see Cell conservation
+  and Results).
 * The FRER proof is bounded at 19 cycles. A parked copy is first given up
   and first passes at step 17, so only the shortest of each is inside the
   bound.

@@ -278,7 +278,8 @@ Verification gaps
 * The proofs of cell conservation and FRER recovery are bounded at 10 and
   19 cycles. Induction with the cell manager's invariants shows that the
   properties follow in one step from the invariants, but the steps of five
-  of the nine invariants had no answer. Both depths fall far short of the longest shortest path from
+  of the nine invariants had no answer. None of them failed, also with an
+  8-cell buffer, where two of the five pass. Both depths fall far short of the longest shortest path from
   reset in their harnesses, as the Proof depths section of Formal proofs
   shows, so no depth was found that covers every reachable state.
 * The worst case of the cut-through budget, a copy that removes both its

@@ -124,7 +124,7 @@ function automatic void guard_list(input int q, input guard_slot_t slots[$], inp
 endfunction
 
 // Queue the frames of port q for one cycle of its list starting at t; each enters one port up, after
-// the previous frame's last window
+// the previous frame's last window, and the first after the pad that opens the cycle
 task automatic guard_sends(input int q, input guard_slot_t slots[$], input longint span, input longint t);
   longint pad;
   pad = span;
@@ -132,8 +132,9 @@ task automatic guard_sends(input int q, input guard_slot_t slots[$], input longi
   foreach (slots[i]) begin
     guard_frame_t f;
     longint send_at;
+    if (i == 0) t += pad;
     send_at = t + 200;
-    t += slots[i].gap + (i == 0 ? pad : 0);
+    t += slots[i].gap;
     f.port = q;
     f.len = slots[i].len;
     f.tight_first = slots[i].tight_first;
@@ -159,7 +160,7 @@ endtask
 // that each frame starts within 400 ns of the first cycle in which it fits, with no tolerance.
 task automatic t_guard_tight();
   guard_slot_t slots[NP][$];
-  longint base, span, write_ns, t0;
+  longint base, span, write_ns, t0, swap_lead;
   int lists, per_port, writes, repeats;
   int short_sent, tight_sent, fallback_sent, tight_fit, other_sent;
   bring_up();
@@ -177,6 +178,8 @@ task automatic t_guard_tight();
   // one list per port for every group of frames, all with one base and cycle time
   write_ns = 300;
   writes = NP * GuardPerList * GuardEntries * 3;
+  // four reads a port at write_ns each, with one read to spare
+  swap_lead = NP * 5 * write_ns;
   base = longint'(ptp_ns) + 20000 + writes * write_ns;
   per_port = 0;
   lists = 0;
@@ -192,6 +195,11 @@ task automatic t_guard_tight();
       end
       if (need > span) span = need;
     end
+    // Leave every port a pad of swap_lead at the start of the cycle, which holds back its first
+    // frame. The model runs a new list only once its swap time has been read back, and the ports
+    // are read one after the other, so a frame that ended before then was judged against the old list.
+    span += swap_lead;
+
     // a cycle time 7 ns past a multiple of 25 ns moves every window by 7 ns of the clock phase
     span += (25 + 7 - span % 25) % 25;
     t0 = longint'(ptp_ns);
@@ -210,6 +218,10 @@ task automatic t_guard_tight();
     max_cycles = cyc + (base - longint'(ptp_ns) + repeats * span) * 2 / 25 + 200000;
     wait_ptp(base);
     for (int q = 0; q < NP; q++) gcl_wait_swap(q);
+    check(longint'(ptp_ns) < base + swap_lead, $sformatf("swaps of list %0d read back %0d ns after it started, %s",
+                                                         lists, longint'(ptp_ns) - base,
+                                                         $sformatf("before its first frame enters at %0d ns",
+                                                                   swap_lead)));
     $display("tb_top: guard_tight list %0d from %0d ns, %0d cycles of %0d ns", lists, base, repeats, span);
     base += repeats * span;
     per_port += repeats * GuardPerList;

@@ -180,15 +180,6 @@ Open faults
   frame ends was tried, and with it ``make top TEST=pe_starvation`` ended
   one preemptable mPacket at a close of an unchanged list, so the change
   was taken back. The cause of that cut was not analysed.
-* ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
-  1,000-byte frame of its own RECOVER stream that cuts through while its
-  stored frame is truncated, and right behind it the other path's 64-byte
-  copy of another port's number, in three rounds. FRER counter 1
-  (discarded) of the first port's stream reads 2 where the reference model
-  gives 3, while every number leaves once and the last port's stream reads
-  3. The cause was not analysed. The ``frer`` unit test checks that a
-  parked copy given up while its partner waits aside is counted
-  discarded.
 * The ingress close bound was seen to be exceeded on the 16-port build
   when nearly every frame is followed by a bad tail. With the last phase
   of ``make unit U=buf_path CFG=GftCfgLarge`` changed to put a runt or an
@@ -316,3 +307,13 @@ Verification gaps
   record is still in use is not predicted. The tests stay within those
   limits, and ``make top TEST=frer_ct_bad_aside`` sends six failing frames
   of one context in a row but not seven.
+* Unless a test turns on its cell accounting (``m_admission``), the
+  reference model checks a port's cell limit against each frame's length
+  alone.
+  It does not know that a port still holds the cells of its previous frame
+  until the writer has closed it, within the ingress close bound, so a
+  frame that starts sooner can be refused at its first cell
+  (``DropPortCells``) where the model expects it to pass. Tests with a low
+  ``PORT_CELL_LIMIT`` leave the close bound after a truncated frame
+  (``frer_ct_wait_end``, which before did not and saw a parked copy refused
+  there, so FRER counted it not discarded).

@@ -557,13 +557,15 @@ endtask
 // Every port sends a 1,000-byte frame of its own RECOVER stream in the same cycle to the next
 // port, with CT_DELAY at 64 and both tags removed, and every stored frame is truncated by a
 // port limit of 3 cells while its cut-through copy leaves good. The 16 commits then queue
-// together behind the headers of the frames that follow. Right behind its long frame, port
-// p + N/2 sends the other path's 64-byte copy of port p's number, which is parked while the
-// record waits, and five short frames of every port follow, whose headers FRER serves ahead of
-// the commits. A cut-through commit after the wait would pass the parked copy too. Every number
-// must leave exactly once.
+// together behind the headers of the frames that follow. Behind its long frame and two short
+// ones, port p + N/2 sends the other path's 64-byte copy of port p's number, which is parked if
+// it comes while the record waits, and three more short frames follow. FRER serves the headers
+// of the short frames ahead of the commits. A cut-through commit after the wait would pass the
+// parked copy too. Every number must leave exactly once.
 task automatic t_frer_ct_wait_end();
   localparam int Rounds = 3;
+  // receive cycles of the 1,000-byte frame with its preamble, at 25 words in 64 cycles
+  localparam int LongWords = (1008 / 4) * 64 / 25;
   longint dmac[NP], sink;
   longint counters[7];
   longint truncated;
@@ -592,10 +594,13 @@ task automatic t_frer_ct_wait_end();
       int q;
       q = (p + NP / 2) % NP;
       send(p, frame(dmac[p], mac('h0200, 'h0000_d9f0 + p), vtag(7, 1), 700 + round, 1000), 0, start);
-      // the other path of stream q, behind port p's own long frame
-      send(p, frame(dmac[q], mac('h0200, 'h0000_d9f0 + q), vtag(7, 1), 700 + round, 64), 0, start);
       // headers of every port through the wait, which FRER serves ahead of the commits
-      for (int k = 0; k < 5; k++) send(p, frame(sink, mac('h0300, 'h0000_d9e0 + p), -1, -1, 64), 0, start);
+      for (int k = 0; k < 2; k++) send(p, frame(sink, mac('h0300, 'h0000_d9e0 + p), -1, -1, 64), 0, start);
+      // The other path of stream q starts at least 118 cycles after port p's own long frame ends.
+      // Until the writer has closed that truncated frame, within the ingress close bound of 103
+      // cycles, the port holds its limit of cells, and the copy could be refused at its first cell.
+      send(p, frame(dmac[q], mac('h0200, 'h0000_d9f0 + q), vtag(7, 1), 700 + round, 64), 0, start + LongWords + 118);
+      for (int k = 0; k < 3; k++) send(p, frame(sink, mac('h0300, 'h0000_d9e0 + p), -1, -1, 64), 0, start);
     end
     drain(40000);
     for (int p = 0; p < NP; p++) begin

@@ -146,15 +146,6 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* In ``make top TEST=ct_line_rate CFG=GftCfgSmall`` every frame arrives,
-  but one stored frame of 260 bytes from port 0 leaves port 2 21,283 ns
-  after its reception ended, past the test's bound of 17,240 ns. By strict
-  priority it waits for the 1,522-byte frame on the wire and then for a
-  1,074-byte frame of a higher class that arrived after it, so the order is
-  the specified one and the port never idles. The bound, one longest frame
-  plus 5 us, holds for FIFO order only. The test is kept with its bound
-  until a check that the port never idles while a frame whose gate is open
-  is queued replaces it.
 * The express reader closes a frame that the MAC has ended only while no
   frame before it waits to be settled, which is when the oldest end it
   holds belongs to the frame being sent. A frame ended while an earlier

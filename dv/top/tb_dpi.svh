@@ -64,3 +64,6 @@ import "DPI-C" function void m_apb_peek(output int kind, output int addr, output
                                         output int limit);
 import "DPI-C" function void m_apb_pop();
 import "DPI-C" function void m_set_latency_bound(input longint ns);
+import "DPI-C" function void m_work_conserving(input int on);
+import "DPI-C" function longint m_work_judged();
+import "DPI-C" function longint m_work_idle_max();

@@ -1036,14 +1036,16 @@ task automatic t_ct_multicast();
   end
 endtask
 
-// Line rate on every port with a cut-through class mixed into uniform traffic
+// Line rate on every port with a cut-through class mixed into uniform traffic. Strict priority
+// lets a stored frame wait behind later frames of higher classes, so the model checks instead
+// that no port idles while a frame is queued, every gate being open.
 task automatic t_ct_line_rate();
   int n;
   bring_up();
   basic_setup();
   for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_5000 + p), 1, 1 << p, 1'b1);
   ct_enable(1 << (NC - 1));
-  m_set_latency_bound(5000 + 8 * (8 + 1522));
+  m_work_conserving(1);
   n = 40;
   apb_sync();
   // every port sends the round's length to a destination rotated by the round, so no egress
@@ -1060,6 +1062,9 @@ task automatic t_ct_line_rate();
   end
   drain(300000);
   for (int p = 0; p < NP; p++) check(tx_frames[p] == n, $sformatf("port %0d sent %0d of %0d frames", p, tx_frames[p], n));
+  check(m_work_judged() > 0, "the model judged no idle time against a queued frame");
+  $display("tb_top: ct_line_rate: %0d idle times judged against queued frames, the longest %0d ns past its due start",
+           m_work_judged(), m_work_idle_max());
 endtask
 
 // Soft reset of the ingress port while its frame cuts through to an idle port and is stored

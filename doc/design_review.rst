@@ -390,6 +390,32 @@ row names the test that covers it.
        (Known issues).
      - ``make unit U=buf_path`` (last phase), ``make top
        TEST=rx_runt_behind``.
+   * - 9
+     - A preemptable frame that reaches the merge sublayer on an idle line
+       10 to 60 ns before a close that a late swap pulled in can send its
+       Start and then an Error word after the close.
+     - Found by reasoning. The merge sublayer transmitter hands such a frame
+       back unsent.
+     - ``make top TEST=pe_close_idle_late`` on the default and large builds
+       (24 rounds, no word after the close). The ports cannot show that a
+       round reached the case.
+   * - 10
+     - Seven records of one context wait aside for a cut-through commit,
+       one more than the places aside, when runts come closer than 64-byte
+       frames can. The third header behind the seventh is discarded.
+     - Open (Known issues). Every number still leaves once when the other
+       path carries it.
+     - ``make top TEST=frer_ct_seven_aside`` (seven 32-byte runts in a row),
+       which fails because the switch does not discard that header.
+   * - 11
+     - Runts at the shortest gap start headers far more often than the
+       289-cycle wait assumes, so a good cut-through commit could come after
+       its record's wait ran out and a parked copy of the number pass too.
+     - Not seen with runts of 18 to 63 bytes on 13 ports of the 16-port
+       build, where the commit came within the wait and every number left
+       once. With runts of 16 to 40 bytes the ingress writers lose words
+       and miss their close bound first (Known issues).
+     - ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge``, which fails.
 
 Cut-through path review
 -----------------------
@@ -627,7 +653,8 @@ cycle late, or misses the places aside, would show at the switch's ports.
        parked copy must then pass.
      - No change. Only a good cut-through copy commits, and a record is
        released at the end of its wait whatever the port does.
-     - Not yet written (known issues).
+     - ``make top TEST=frer_ct_reset_aside`` (the other path's copy leaves
+       4.3 to 4.6 us after the reset write, past the wait of 3.6 us).
 
 Delay line memory review
 ------------------------

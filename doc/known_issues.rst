@@ -121,8 +121,7 @@ Open faults
   than 64 bytes, which end bad, can start closer together. A seventh record
   that waits stays in the ring, and the third copy of the context after it
   is discarded, so that path loses the number. Found by reasoning. The
-  ``frer`` unit test holds three and six waits at once, and no test drives
-  seven.
+  ``frer`` unit test holds three and six waits at once.
 * A preemptable frame that reaches the merge sublayer on an idle line when
   a late swap has already brought its close within the 200 ns lead of the
   scheduler's early end can send its Start before the end reaches the MAC,
@@ -131,7 +130,10 @@ Open faults
   frame arrived less than about 60 ns before it. Found by reasoning. The
   merge sublayer transmitter unit test ends lone frames 1 to 16 cycles after
   their first word, with the close 150 ns after the end, and sees no byte
-  after the close.
+  after the close. ``make top TEST=pe_close_idle_late`` pulls the close to
+  10 to 60 ns after the predicted Start of a lone 300-byte frame in 24
+  rounds on the default and large builds and sees no word after it either,
+  but the ports cannot show that any round reached the case.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -180,6 +182,23 @@ Open faults
   build passed the same change. The writer's queue of closing ends is
   sized from the bound, so a longer close can overflow it. The cause was
   not analysed.
+* ``make top TEST=frer_ct_seven_aside`` sends seven 32-byte runts of one
+  RECOVER stream back to back on port 0, each cut through stomped, and then
+  three good frames, while the other path brings every number later. By
+  the six places aside the seventh record stays in the ring and the third
+  header behind it (number 929) is discarded without a count, so that the
+  other path's copy passes. The switch passes port 0's copy instead, so
+  ``DropFrerDuplicate`` reads 0 at port 0 and 6 at port 1 and FRER counter
+  1 reads 6, where the model gives 1, 5 and 5. Every number still leaves
+  once. The cause was not analysed.
+* ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge`` sends runts of 16
+  to 40 bytes at the minimum gap on 13 ports while a stored FRER frame
+  fails and its cut-through copy waits for its commit. The ingress writers
+  of those ports lose words and close frames up to 113 cycles after their
+  end, past the ingress close bound of 103 cycles (assertions
+  ``port_never_waits``, ``wr_held`` and ``close_in_bound``), the fault
+  listed above for dense bad tails. With runts of 18 to 63 bytes the same
+  test passed, each number leaving once. The cause was not analysed.
 
 Verification gaps
 -----------------
@@ -284,20 +303,17 @@ Verification gaps
   scheduler unit test ties its ready input low, and no unit test drives the
   preemptable reader's read-ahead against express row requests in the
   read share.
-* No top-level test puts a port in soft reset while a record of its frame
-  waits aside for a cut-through commit, where the stomped copy must commit
-  nothing and the other path's parked copy must pass once the wait has run
-  out.
 * The Murphi models of FRER recovery (``make model``) still call a number
   rogue when it lies the history length or more past the newest accepted
   number, a rule that the specification no longer has, and keep two places
   aside per context. They were not run on this design.
-* The reference model of the top-level testbench keeps every FRER record
-  as long as its copy needs it, with no ring of three per context and no
-  limit of places aside, so a header discarded because its context's next
-  record is still in use is not predicted. The tests stay within those
-  limits, and ``make top TEST=frer_ct_bad_aside`` sends six failing frames
-  of one context in a row but not seven.
+* The reference model of the top-level testbench holds six records aside
+  per context only for frames that end bad, for 292 cycles from their end,
+  and counts only RECOVER headers with an R-tag in a context's ring of
+  three. It predicts the discard of the third such header behind a record
+  kept in the ring, and no other case of a busy next record. It does not
+  hold parked copies for the wait, so it checks that a parked copy passes
+  but not when, which ``frer_ct_reset_aside`` checks itself.
 * Unless a test turns on its cell accounting (``m_admission``), the
   reference model checks a port's cell limit against each frame's length
   alone.

@@ -265,6 +265,9 @@ typedef struct {
   uint32_t ct_good_sure, ct_good_maybe;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
+  /* cut-through copies it had at its end, and its place among its context's FRER headers */
+  uint32_t ct_had;
+  int64_t ring_header;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -288,6 +291,8 @@ static void ts_reset(void);
 #define RXF_PREEMPTABLE 8
 /* a preempted frame whose reassembly the receiver discarded */
 #define RXF_REASSEMBLY 16
+/* model only: received while its port was put in soft reset, so it ends with RxAbort */
+#define RXF_ABORT 32
 
 /* ---------------------------------------------------------------- */
 /* Frame builder */
@@ -1415,6 +1420,42 @@ static void frer_timer_poll(int64_t cyc) {
   }
 }
 
+/*
+ * Records held aside for a cut-through commit. Each express context has six
+ * places, and a record is held from its end for the commit wait of 289
+ * cycles plus the 3 before the wait starts. A record kept while all six are
+ * in use stays in the context's ring of three, and the RECOVER header that
+ * comes to it there, the third behind it, is discarded and not counted.
+ * Only RECOVER headers with an R-tag are counted in the ring, and a frame
+ * that ends bad is the only one held aside, which is all the tests need.
+ */
+#define CT_ASIDE 6
+#define CT_WAIT_CYC (289 + 3)
+static int64_t aside_until[MAX_PORTS][CT_ASIDE];
+static int64_t ring_headers[MAX_PORTS];
+static int64_t ring_kept_header[MAX_PORTS];
+static int64_t ring_kept_until[MAX_PORTS];
+
+static void ct_hold_aside(const inflight_t *fi) {
+  int p = fi->port;
+  for (int k = 0; k < CT_ASIDE; k++)
+    if (aside_until[p][k] <= fi->end_cyc) {
+      aside_until[p][k] = fi->end_cyc + CT_WAIT_CYC;
+      return;
+    }
+  note("port %d: record of stream %d seq %d finds every place aside in use and stays in the ring", p, fi->stream,
+       fi->seq);
+  ring_kept_header[p] = fi->ring_header;
+  ring_kept_until[p] = fi->end_cyc + CT_WAIT_CYC;
+}
+
+/* A RECOVER header that comes to a record kept in its context's ring */
+static int ct_ring_busy(inflight_t *fi) {
+  int p = fi->port;
+  fi->ring_header = ring_headers[p]++;
+  return ring_kept_until[p] > fi->hdr_cyc && fi->ring_header == ring_kept_header[p] + 3;
+}
+
 static int rec_count(int stream, int seq) {
   int n = 0;
   for (int i = 0; i < MAX_RECS; i++)
@@ -1557,6 +1598,12 @@ static void rx_header(inflight_t *fi) {
         F->gen = (F->gen + 1) & 0xffff;
       }
     } else if (F->mode == 3 && fi->has_rtag) {
+      if (ct_ring_busy(fi)) {
+        note("port %d stream %d seq %d: the context's next record is in use", p, fi->stream, fi->seq);
+        fi->drop = 1;
+        fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
+        return;
+      }
       int c = frer_class(F, fi->seq);
       if (c == 2) {
         fi->drop = 1;
@@ -1597,6 +1644,7 @@ static void ct_truncated(inflight_t *fi, frer_t *F);
 
 static int rx_error(const inflight_t *fi) {
   const frame_t *f = frames[fi->id];
+  if (fi->flags & RXF_ABORT) return GFT_CNT_RX_ABORT;
   if (fi->flags & RXF_REASSEMBLY) return GFT_CNT_RX_FRAGMENT;
   if (fi->flags & RXF_CODE) return GFT_CNT_RX_CODE;
   if (f->len > 2000) return GFT_CNT_RX_OVERSIZE;
@@ -1645,7 +1693,8 @@ static int rx_end_body(inflight_t *fi) {
 
   if (err) {
     count(p, err, 1);
-    count_drop(p, GFT_DROP_RX_ERROR);
+    count_drop(p, err == GFT_CNT_RX_ABORT ? GFT_DROP_SOFT_RESET : GFT_DROP_RX_ERROR);
+    if (fi->rec >= 0 && fi->frer_role == 1 && fi->ct_had) ct_hold_aside(fi);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     note("port %d frame %d ends bad (counter %d)", p, fi->id, err);
     return 0;
@@ -1753,6 +1802,7 @@ static void ct_header(inflight_t *fi);
 static void ct_end(inflight_t *fi);
 
 static int rx_end(inflight_t *fi) {
+  if (fi->ct_sure | fi->ct_maybe) fi->ct_had = fi->ct_sure | fi->ct_maybe;
   ct_end(fi);
   if (rx_end_body(fi)) return 1;
   adm_finish(fi);
@@ -1975,6 +2025,10 @@ DPI void m_inject_end(long long cyc, long long ptp) {
 DPI void m_port_optional(int p) {
   for (int i = 0; i < nexp[p]; i++) expq[p][i]->optional = 1;
 }
+
+/* Frames received across a soft reset write of their port end aborted, when a test asks for it */
+static int abort_on_reset;
+DPI void m_abort_on_reset(int on) { abort_on_reset = on; }
 
 /* Frames in flight become optional too */
 DPI void m_inflight_optional(void) {
@@ -2740,6 +2794,10 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
           m_port_optional(p);
           for (int i = 0; i < ninfl; i++)
             if (infl[i].port == p || ((infl[i].mask >> p) & 1)) infl[i].flags |= RXF_OPTIONAL;
+          /* a frame of p whose reception clearly spans the write ends aborted */
+          for (int i = 0; i < ninfl; i++)
+            if (abort_on_reset && infl[i].port == p && infl[i].sfd_cyc + 16 < cyc && infl[i].end_cyc > cyc + 16)
+              infl[i].flags |= RXF_ABORT;
           ct_ingress_reset(p);
           P->reset_cyc = cyc;
         }

@@ -25,6 +25,7 @@ import "DPI-C" function void m_rx_frame(input int p, input int id, input int fla
 import "DPI-C" function void m_inject(input int id, input int meta, input longint cyc, input longint ptp);
 import "DPI-C" function void m_port_optional(input int p);
 import "DPI-C" function void m_inflight_optional();
+import "DPI-C" function void m_abort_on_reset(input int on);
 import "DPI-C" function void m_obs_clear(input int p);
 import "DPI-C" function void m_obs_word(input int p, input int w, input int n);
 import "DPI-C" function int m_tx_frame(input int p, input longint t_start, input longint t_end, input longint c_start,

@@ -16,6 +16,10 @@ task automatic run_test_ve(input string name, output bit known);
     "cpu_short_once": t_cpu_short_once();
     "reset_from_zero": t_reset_from_zero();
     "cov_reset_idle": t_cov_reset_idle();
+    "pe_close_idle_late": t_pe_close_idle_late();
+    "frer_ct_seven_aside": t_frer_ct_seven_aside();
+    "frer_ct_runts_wait": t_frer_ct_runts_wait();
+    "frer_ct_reset_aside": t_frer_ct_reset_aside();
     default: known = 1'b0;
   endcase
 endtask
@@ -663,4 +667,283 @@ task automatic t_cov_reset_idle();
   send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
   drain(20000);
   check(tx_frames[Eg] == 3, $sformatf("%0d of 3 frames left port %0d", tx_frames[Eg], Eg));
+endtask
+
+// ------------------------------------------------------------------
+// Late closes of an idle port and records held aside
+
+// A lone 300-byte preemptable frame on an idle port. The first round measures the delay from its
+// reception to its Start word. In the later rounds a commit written 525 to 650 ns ahead pulls the
+// close of class 0 to 10 to 60 ns after that predicted Start, so the frame can be picked against
+// the old list and reach the merge sublayer just before the close. The ports cannot show that a
+// round reached that case, only that no word left after the close. No word of the frame (Start,
+// preamble, data or Error) may leave under the closed gate, and every frame must reach the far
+// port whole once, with the frame numbers running on at the receiver.
+task automatic t_pe_close_idle_late();
+  localparam int Closed = 5000;
+  localparam int Length = 300;
+  // GCL_COMMIT takes about 500 ns to land, so these leads resolve the swap from about the pick to
+  // just before the frame's first word
+  int leads[6] = '{525, 550, 575, 600, 625, 650};
+  int after[4] = '{10, 25, 40, 60};
+  longint to_tx, to_far, delay;
+  int far, round, as_written;
+  pe_setup(64, to_tx, to_far);
+  m_strict_gates(1);
+  ve_watch_port = PeTx;
+  ve_watch_class = 0;
+  ve_all_open(PeTx);
+  as_written = 0;
+
+  // measure the delay from the end of reception to the Start word
+  send(0, frame(to_tx, mac('h0200, 'h0000_fb60), vtag(0, 2), -1, Length));
+  wait_log(PeTx, 0, Length - 4, delay);
+  delay = delay - 8 * 8 - rx_end_ptp[0];
+  $display("tb_top: pe_close_idle_late: Start word %0d ns after the end of reception", delay);
+  drain(20000);
+  far = 1;
+  round = 0;
+  foreach (leads[l])
+    foreach (after[a]) begin
+      longint sfd_in, start, close;
+      int unsigned e;
+      int ended0;
+      ve_all_open(PeTx);
+      ve_close_list(PeTx, Closed);
+      ended0 = tx_early_ends[PeTx];
+      send(0, frame(to_tx, mac('h0200, 'h0000_fb61 + round), vtag(0, 2), -1, Length));
+      far++;
+      sfd_in = rx_last_ptp[0];
+      while (rx_last_ptp[0] == sfd_in) @(posedge clk);
+      start = rx_last_ptp[0] + Length * 8 + delay;
+      close = start + after[a];
+
+      // write every commit register but the commit itself now
+      e = GFT_GATE_BASE(PeTx);
+      wr(e + GFT_GCL_LEN, 2);
+      wr(e + GFT_GCL_BASE_SEC_LO, 0);
+      wr(e + GFT_GCL_BASE_SEC_HI, 0);
+      wr(e + GFT_GCL_BASE_NS, close);
+      wr(e + GFT_GCL_CYCLE, Closed + 20000);
+      wr(e + GFT_GCL_EXT, 0);
+      apb_sync();
+      wait_ptp(close - leads[l]);
+      wr(e + GFT_GCL_COMMIT, 1);
+      gcl_wait_swap(PeTx);
+
+      // a swap resolved too late for the change time as written runs from a later cycle
+      begin
+        int unsigned ns;
+        bit err;
+        rd_raw(e + GFT_GCL_SWAP_NS, ns, err);
+        if (longint'(ns) - close < 13) as_written++;
+      end
+      drain(40000);
+      $display("tb_top: pe_close_idle_late round %0d: Start expected at %0d ns, close %0d ns after it, commit %0d ns before the close, %0d mPackets ended early, %0d late words so far",
+               round, start, after[a], leads[l], tx_early_ends[PeTx] - ended0, ve_late_words);
+      round++;
+    end
+  $display("tb_top: pe_close_idle_late: %0d of %0d swaps at the close as written", as_written, round);
+  check(as_written > 0, "no swap took the close as written, so no round tested a pulled-in close");
+  check(ve_late_words == 0, $sformatf("%0d preemptable words left under a closed gate, the first at %0d ns",
+                                      ve_late_words, ve_late_first));
+  check(tx_frames[PeFar] == far, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], far));
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A RECOVER stream cuts through from CtIn to the idle CtOut. Six, then seven, 32-byte runts of it
+// come back to back on CtIn, so each cut-through copy is stomped, no commit comes and each record
+// waits the whole commit wait. Seven such ends fall within 200 cycles, so the seventh record
+// finds every place aside in use and stays in the ring, where the third header behind it must
+// be discarded and not counted. Three good 64-byte frames follow at the minimum gap, and the
+// other path brings every number after the waits have run out. No number may be lost, and each
+// must leave once.
+task automatic t_frer_ct_seven_aside();
+  localparam int Stream = 29;
+  localparam int PathOther = 1;
+  localparam int Good = 3;
+  int runs[2] = '{6, 7};
+  longint dmac;
+  longint counters[7];
+  int first, sent;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_dc50);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  apb_sync();
+  first = 900;
+  sent = 0;
+  foreach (runs[r]) begin
+    int ids[$];
+    longint t0;
+    ids.delete();
+    for (int k = 0; k < runs[r] + Good; k++)
+      ids.push_back(frame(dmac, mac('h0200, 'h0000_dc5f), vtag(7, 1), first + k, k < runs[r] ? 32 : 64));
+    apb_sync();
+    t0 = cyc + 20;
+    for (int k = 0; k < runs[r] + Good; k++) send(CtIn, ids[k], 0, t0);
+
+    // the other path: good copies of every number, after the waits
+    for (int k = 0; k < runs[r] + Good; k++) begin
+      int id;
+      id = k < runs[r] ? frame(dmac, mac('h0200, 'h0000_dc5f), vtag(7, 1), first + k, 64) : ids[k];
+      send(PathOther, id, 0, t0 + 1500);
+    end
+    drain(30000);
+    for (int k = 0; k < runs[r] + Good; k++)
+      check(m_frer_delivered(Stream, first + k) == 1, $sformatf("the model delivers %0d %0d times, once expected",
+                                                                first + k, m_frer_delivered(Stream, first + k)));
+    sent += runs[r] + Good;
+    $display("tb_top: frer_ct_seven_aside: %0d runts and %0d good frames, %0d frames in all left port %0d", runs[r],
+             Good, tx_frames[CtOut], CtOut);
+    first += 20;
+  end
+  frer_stats(Stream, counters);
+  check(counters[0] == sent, $sformatf("FRER passed %0d of %0d numbers", counters[0], sent));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A 1,000-byte frame of a RECOVER stream on CtIn cuts through to the idle CtOut with CT_DELAY at
+// 64, while runts of 16 to 40 bytes arrive at the minimum gap on every port but CtIn, CtOut and
+// the other path, from 300 cycles before its end to 1,600 cycles after it. In even rounds the
+// stored frame is truncated by a limit of 3 cells and its copy leaves good, so the commit must
+// come within the wait and the other path's copy, 130 cycles behind the end, is discarded. In
+// odd rounds the frame has a bad FCS, its copy is stomped, and the other path's copy passes once
+// the wait has run out. Each number must leave once.
+task automatic t_frer_ct_runts_wait();
+  localparam int Stream = 30;
+  localparam int PathOther = 1;
+  localparam int Rounds = 4;
+  localparam int Long = 1000;
+  localparam int LongCycles = ((Long + 8) / 4) * 64 / 25;
+  longint dmac, sink;
+  longint counters[7];
+  int runts;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_dc60);
+  sink = mac('h0200, 'h0000_dc6f);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  fdb_add(sink, 1, 0, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  runts = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    int id, other, logged;
+    longint t0, t_end;
+    id = frame(dmac, mac('h0200, 'h0000_dc61), vtag(7, 1), 1000 + round, Long);
+    other = m_frame_copy(id);
+    if (round % 2) m_frame_bad_fcs(id);
+    apb_sync();
+    logged = tx_frames[CtOut];
+    t0 = cyc + 100;
+    t_end = t0 + LongCycles;
+
+    // runts through the whole wait on every other port
+    for (int p = 0; p < NP; p++) begin
+      if (p == CtIn || p == CtOut || p == PathOther) continue;
+      for (longint t = t_end - 300; t < t_end + 1600; t += 30) begin
+        send(p, frame(sink, mac('h0300, 'h0000_dc70 + p), -1, -1, rnd(16, 40)), 0, t_end - 300);
+        runts++;
+      end
+    end
+    send(CtIn, id, 0, t0);
+    send(PathOther, other, 0, t_end + 130);
+    drain(40000);
+    check(m_frer_delivered(Stream, 1000 + round) == 1, $sformatf(
+          "round %0d: the model delivers the number %0d times, once expected", round,
+          m_frer_delivered(Stream, 1000 + round)));
+    // the stomped copy of a bad frame is a frame on the wire too
+    check(tx_frames[CtOut] == logged + 1 + round % 2, $sformatf("round %0d: %0d frames left port %0d, %0d expected",
+                                                               round, tx_frames[CtOut] - logged, CtOut, 1 + round % 2));
+    $display("tb_top: frer_ct_runts_wait round %0d: %s stored frame, %0d runts so far", round,
+             round % 2 ? "bad" : "truncated", runts);
+  end
+  frer_stats(Stream, counters);
+  check(counters[0] == Rounds, $sformatf("FRER passed %0d of %0d numbers", counters[0], Rounds));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A 1,000-byte frame of a RECOVER stream on CtIn cuts through to the idle CtOut with CT_DELAY at
+// 64, and CtIn is put in soft reset 400 to 600 cycles into it. The frame ends aborted, its copy
+// is stomped and commits nothing, and its record waits aside for the commit wait. The other
+// path's copy of the number comes 60 to 160 cycles after the reset, is parked, and must pass
+// exactly once, and only after the wait has run out.
+task automatic t_frer_ct_reset_aside();
+  localparam int Stream = 31;
+  localparam int PathOther = 1;
+  localparam int Rounds = 4;
+  localparam int Wait = 289;
+  longint dmac;
+  int unsigned v;
+  bit err;
+  bring_up();
+  basic_setup();
+  m_abort_on_reset(1);
+  dmac = mac('h0200, 'h0000_dc80);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  for (int round = 0; round < Rounds; round++) begin
+    int id, other, logged, whole, waited;
+    longint t0, t_reset, t_write, t_pass;
+    id = frame(dmac, mac('h0200, 'h0000_dc81), vtag(7, 1), 1100 + round, 1000);
+    other = frame(dmac, mac('h0200, 'h0000_dc81), vtag(7, 1), 1100 + round, 64);
+    apb_sync();
+    logged = tx_log_len[CtOut].size();
+    t0 = cyc + 50;
+    send(CtIn, id, 0, t0);
+    while (cyc < t0 + 400 + 50 * round) @(posedge clk);
+
+    // reset the ingress port in the middle of the frame
+    tx_reset_window[CtIn] = 1'b1;
+    tx_reset_window[CtOut] = 1'b1;
+    t_write = longint'(ptp_ns);
+    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+    apb_sync();
+    t_reset = cyc;
+    send(PathOther, other, 0, t_reset + 60 + 25 * round);
+
+    // wait for the port to settle in reset, then release it
+    waited = 0;
+    do begin
+      rd_raw(GFT_PORT_BASE(CtIn) + GFT_PORT_STATUS, v, err);
+      waited++;
+    end while (!(v & GFT_PORT_STATUS_IN_RESET) && waited < 200);
+    check(waited < 200, $sformatf("round %0d: port %0d reads IN_RESET", round, CtIn));
+    idle(1500);
+    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    apb_sync();
+    drain(40000);
+    tx_reset_window[CtIn] = 1'b0;
+    tx_reset_window[CtOut] = 1'b0;
+
+    // the stomped copy cut short, and one whole 64-byte copy after the wait
+    whole = 0;
+    t_pass = -1;
+    for (int i = logged; i < tx_log_len[CtOut].size(); i++) begin
+      if (tx_log_len[CtOut][i] == 1000) whole++;
+      if (tx_log_len[CtOut][i] == 64) begin
+        whole++;
+        t_pass = tx_log_sfd[CtOut][i];
+      end
+    end
+    check(whole == 1, $sformatf("round %0d: %0d whole copies of the number left port %0d, one expected", round, whole,
+                                CtOut));
+
+    // the record is released no sooner than the wait after the abort, which follows the write
+    check(t_pass > t_write + Wait * 25 / 2, $sformatf(
+          "round %0d: the other path's copy left %0d ns after the reset write began, before the wait of %0d cycles ran out",
+          round, t_pass - t_write, Wait));
+    $display("tb_top: frer_ct_reset_aside round %0d: reset written from %0d ns, the other path's copy left %0d ns later",
+             round, t_write, t_pass - t_write);
+  end
 endtask

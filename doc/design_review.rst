@@ -394,8 +394,8 @@ row names the test that covers it.
      - A preemptable frame that reaches the merge sublayer on an idle line
        10 to 60 ns before a close that a late swap pulled in can send its
        Start and then an Error word after the close.
-     - Found by reasoning. The merge sublayer transmitter hands such a frame
-       back unsent.
+     - Found by reasoning and still open (Known issues). Not seen at the
+       ports.
      - ``make top TEST=pe_close_idle_late`` on the default and large builds
        (24 rounds, no word after the close). The ports cannot show that a
        round reached the case.

@@ -189,8 +189,9 @@ Open faults
   header behind it (number 929) is discarded without a count, so that the
   other path's copy passes. The switch passes port 0's copy instead, so
   ``DropFrerDuplicate`` reads 0 at port 0 and 6 at port 1 and FRER counter
-  1 reads 6, where the model gives 1, 5 and 5. Every number still leaves
-  once. The cause was not analysed.
+  1 reads 6, where the model gives 1, 5 and 5, in the simulator and in
+  Verilator alike. Every number still leaves once. The cause was not
+  analysed.
 * ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge`` sends runts of 16
   to 40 bytes at the minimum gap on 13 ports while a stored FRER frame
   fails and its cut-through copy waits for its commit. The ingress writers

@@ -404,6 +404,36 @@ row names the test that covers it.
        fails when an end finds it full. Fixed.
      - ``make unit U=buf_path`` (phase with bad tails behind 90% of the
        frames, on the three builds).
+   * - 10
+     - A preemptable frame that reaches the merge sublayer on an idle line
+       10 to 60 ns before a close that a late swap pulled in can send its
+       Start and then an Error word after the close.
+     - The merge sublayer checks the gate of the frame's class when it
+       takes the first word, and hands back unsent a frame whose gate is
+       shut or closes less than 250 ns later, so no word of it reaches the
+       wire. Fixed.
+     - ``make unit U=mms_tx`` (lone frames 1 to 8 cycles before the close,
+       which failed on the three builds before the fix), and ``make top
+       TEST=pe_close_idle_late`` on the default and large builds (24
+       rounds, no word after the close), which cannot show from the ports
+       that a round reached the case.
+   * - 11
+     - Seven records of one context wait aside for a cut-through commit,
+       one more than the places aside, when runts come closer than 64-byte
+       frames can. The third header behind the seventh is discarded.
+     - Open (Known issues). Every number still leaves once when the other
+       path carries it.
+     - ``make top TEST=frer_ct_seven_aside`` (seven 32-byte runts in a row),
+       which fails because the switch does not discard that header.
+   * - 12
+     - Runts at the shortest gap start headers far more often than the
+       289-cycle wait assumes, so a good cut-through commit could come after
+       its record's wait ran out and a parked copy of the number pass too.
+     - Not seen with runts of 18 to 63 bytes on 13 ports of the 16-port
+       build, where the commit came within the wait and every number left
+       once. With runts of 16 to 40 bytes the ingress writers lose words
+       and miss their close bound first (Known issues).
+     - ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge``, which fails.
 
 Cut-through path review
 -----------------------
@@ -641,7 +671,8 @@ cycle late, or misses the places aside, would show at the switch's ports.
        parked copy must then pass.
      - No change. Only a good cut-through copy commits, and a record is
        released at the end of its wait whatever the port does.
-     - Not yet written (known issues).
+     - ``make top TEST=frer_ct_reset_aside`` (the other path's copy leaves
+       4.3 to 4.6 us after the reset write, past the wait of 3.6 us).
 
 Delay line memory review
 ------------------------

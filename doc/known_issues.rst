@@ -67,13 +67,11 @@ Targets missed
   other than the one read ahead, an express resend, and an express frame
   while a preemptable one is picked or in progress still get the longer
   projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
-  the 384 lone frames now starts in the window in which it fits, within
-  175 ns of the first cycle in which it fits (116 frames went to a later
-  window, and the largest delay inside a window was 600 ns, with only the
-  express head read ahead). The test still fails one check, because the
-  model judges the idle-port start for 383 of the 384 frames. It judged the
-  same 383 before the change, and the cause was not analysed. The 3- and
-  8-port builds start every such frame within 238 ns and 175 ns.
+  the 256 lone frames now starts in the window in which it fits, within
+  175 ns of the first cycle in which it fits. With only the express head
+  read ahead, 116 of 384 frames went to a later window, and the largest
+  delay inside a window was 600 ns. The 3- and 8-port builds start every
+  such frame within 237 ns and 175 ns.
   The shorter projection holds only while the first beat carries every
   byte the frame editor needs before its Start. On the 3-port build, whose
   beat is 16 bytes, the start came up to two cycles after it, so that build
@@ -165,15 +163,6 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* In ``make top TEST=ct_line_rate CFG=GftCfgSmall`` every frame arrives,
-  but one stored frame of 260 bytes from port 0 leaves port 2 21,283 ns
-  after its reception ended, past the test's bound of 17,240 ns. By strict
-  priority it waits for the 1,522-byte frame on the wire and then for a
-  1,074-byte frame of a higher class that arrived after it, so the order is
-  the specified one and the port never idles. The bound, one longest frame
-  plus 5 us, holds for FIFO order only. The test is kept with its bound
-  until a check that the port never idles while a frame whose gate is open
-  is queued replaces it.
 * Each reader closes a frame that the MAC or the merge sublayer has ended
   only while no frame before it waits to be settled, which is when the
   oldest end it holds belongs to the frame being sent. A frame ended while
@@ -198,15 +187,6 @@ Open faults
   would end as an underrun. Whether the switch can hold a resend back that
   long while four more frames end was not analysed. The draft was not
   finished, and no test is in the suite.
-* ``make top TEST=frer_ct_wait_end CFG=GftCfgLarge`` sends on every port a
-  1,000-byte frame of its own RECOVER stream that cuts through while its
-  stored frame is truncated, and right behind it the other path's 64-byte
-  copy of another port's number, in three rounds. FRER counter 1
-  (discarded) of the first port's stream reads 2 where the reference model
-  gives 3, while every number leaves once and the last port's stream reads
-  3. The cause was not analysed. The ``frer`` unit test checks that a
-  parked copy given up while its partner waits aside is counted
-  discarded.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,
@@ -227,6 +207,24 @@ Open faults
   receiver does. The assertion ``close_in_bound`` held in ``make unit
   U=buf_path`` on the three builds, with bad tails behind 40% and 90% of
   the frames.
+* ``make top TEST=frer_ct_seven_aside`` sends seven 32-byte runts of one
+  RECOVER stream back to back on port 0, each cut through stomped, and then
+  three good frames, while the other path brings every number later. By
+  the six places aside the seventh record stays in the ring and the third
+  header behind it (number 929) is discarded without a count, so that the
+  other path's copy passes. The switch passes port 0's copy instead, so
+  ``DropFrerDuplicate`` reads 0 at port 0 and 6 at port 1 and FRER counter
+  1 reads 6, where the model gives 1, 5 and 5, in the simulator and in
+  Verilator alike. Every number still leaves once. The cause was not
+  analysed.
+* ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge`` sends runts of 16
+  to 40 bytes at the minimum gap on 13 ports while a stored FRER frame
+  fails and its cut-through copy waits for its commit. The ingress writers
+  of those ports lose words and close frames up to 113 cycles after their
+  end, past the ingress close bound of 103 cycles (assertions
+  ``port_never_waits``, ``wr_held`` and ``close_in_bound``), the fault
+  listed above for dense bad tails. With runts of 18 to 63 bytes the same
+  test passed, each number leaving once. The cause was not analysed.
 
 Verification gaps
 -----------------
@@ -323,13 +321,20 @@ Verification gaps
   scheduler unit test ties its ready input low, and no unit test drives the
   preemptable reader's read-ahead against express row requests in the
   read share.
-* No top-level test puts a port in soft reset while a record of its frame
-  waits aside for a cut-through commit, where the stomped copy must commit
-  nothing and the other path's parked copy must pass once the wait has run
-  out.
-* The reference model of the top-level testbench keeps every FRER record
-  as long as its copy needs it, with no ring of three per context and no
-  limit of places aside, so a header discarded because its context's next
-  record is still in use is not predicted. The tests stay within those
-  limits, and ``make top TEST=frer_ct_bad_aside`` sends six failing frames
-  of one context in a row but not seven.
+* The reference model of the top-level testbench holds six records aside
+  per context only for frames that end bad, for 292 cycles from their end,
+  and counts only RECOVER headers with an R-tag in a context's ring of
+  three. It predicts the discard of the third such header behind a record
+  kept in the ring, and no other case of a busy next record. It does not
+  hold parked copies for the wait, so it checks that a parked copy passes
+  but not when, which ``frer_ct_reset_aside`` checks itself.
+* Unless a test turns on its cell accounting (``m_admission``), the
+  reference model checks a port's cell limit against each frame's length
+  alone.
+  It does not know that a port still holds the cells of its previous frame
+  until the writer has closed it, within the ingress close bound, so a
+  frame that starts sooner can be refused at its first cell
+  (``DropPortCells``) where the model expects it to pass. Tests with a low
+  ``PORT_CELL_LIMIT`` leave the close bound after a truncated frame
+  (``frer_ct_wait_end``, which before did not and saw a parked copy refused
+  there, so FRER counted it not discarded).

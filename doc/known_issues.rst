@@ -269,16 +269,18 @@ Verification gaps
   125 default-build top-level tests in Verilator, on commit ``61e99e7``).
   Not hit are:
 
-  * a transmitted oversize frame, which the switch never sends, because a
-    stored copy leaves only after its frame ended good, and a cut-through
-    copy of an oversize frame ends at 2,000 bytes (``make top
-    TEST=cov_ct_runt``),
+  * a transmitted frame over 2,000 bytes, which no default-build test
+    sends, although the edits of a stored frame of 1,995 to 2,000 bytes can
+    lengthen it to 2,010 bytes (Frame edits), and such a frame falls in no
+    size band of the port statistics,
   * a transmitted express frame whose FCS has the form of a non-final
     mPacket, which the switch never sends, because every express frame
-    leaves with a new FCS,
-  * a sent start or continuation mPacket with a bad check value, which the
-    specification does not produce, as ``dv/coverage_exclusions.txt``
-    explains.
+    leaves with a new FCS that is right or, for a stomped copy, inverted in
+    every bit,
+  * a sent start or continuation mPacket with a bad check value (two bins),
+    which the switch never sends, because a preemptable frame comes only
+    from the buffer, where a queued frame is never bad, and an mPacket
+    ended early ends with an Error word.
 * ``make top TEST=reset_power_on`` holds both resets low from time zero
   with no falling edge and passes in the simulator on the three builds and
   in Verilator on the default build. On the netlists of the default and

@@ -900,6 +900,7 @@ module gft_ing_writer
   assign end_msg.ctx = CtxW'(Ctx);
   assign end_msg.slot = ef.slot;
   assign end_msg.good = good;
+  assign end_msg.ended_bad = ef.bad;
   assign done_valid = (state == EndDone);
   assign done_msg.ctx = CtxW'(Ctx);
   assign done_msg.slot = ef.slot;

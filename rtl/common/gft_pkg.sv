@@ -464,6 +464,7 @@ package gft_pkg;
     logic [CtxW-1:0] ctx;
     logic            slot;
     logic            good;
+    logic            ended_bad;
   } gft_frer_end_t;
 
   typedef struct packed {

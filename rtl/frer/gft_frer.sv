@@ -73,6 +73,7 @@ module gft_frer
   logic [SeqW-1:0] issue_seq;
   logic expire_any;
   logic end_good;
+  logic end_bad;
   logic done_admitted;
 
   // Cut-through commits and records whose wait for one ran out
@@ -279,11 +280,13 @@ module gft_frer
     logic [RecW-1:0] granted_rec;
     granted_rec = '0;
     end_good = 1'b0;
+    end_bad = 1'b0;
     done_admitted = 1'b0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       granted_rec = granted_rec | (end_rec[i] & {RecW{grant[i]}}) |
           (done_rec[i] & {RecW{grant[NumCtx+i]}});
       end_good = end_good || (grant[i] && end_msg[i].good);
+      end_bad = end_bad || (grant[i] && end_msg[i].ended_bad);
       done_admitted = done_admitted || (grant[NumCtx+i] && done_msg[i].admitted);
     end
     if (expire_take) begin
@@ -325,6 +328,7 @@ module gft_frer
       a_op.ctx = CtxW'(grant_index);
       a_op.rec = issue_rec;
       a_op.flag = end_good;
+      a_op.ended_bad = end_bad;
       a_op.stream = issue_stream;
       a_op.seq = issue_seq;
       a_op.has_row = 1'b1;

@@ -106,6 +106,7 @@ package gft_frer_pkg;
     logic [FrerRecIdxW-1:0] rec;
     logic                   slot;
     logic                   flag;
+    logic                   ended_bad;
     logic [SeqW-1:0]        seq;
     gft_frer_req_t          req;
     logic                   tbl_write;

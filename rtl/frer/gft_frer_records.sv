@@ -284,8 +284,10 @@ module gft_frer_records
       (self_rec.role == FrerAccepted) && (self_rec.state != RecLost) && !self_rec.committed;
 
   // A frame whose stored copies failed or were all refused waits for its
-  // cut-through copies
+  // cut-through copies. A frame that ended bad at ingress is released at
+  // once, because every cut-through copy of it is stomped and commits nothing.
   assign d_cut_wait = ((d_op.kind == OpEnd) || (d_op.kind == OpDone)) && !d_op.flag &&
+      !((d_op.kind == OpEnd) && d_op.ended_bad) &&
       self_rec.cut && (self_rec.role == FrerAccepted) && !self_rec.committed &&
       (self_rec.state == ((d_op.kind == OpEnd) ? RecWait : RecPassed));
 
@@ -486,9 +488,16 @@ module gft_frer_records
     else $error("gft_frer_records: place aside %0d of context %0d taken as free", j, d_op.ctx);
   end
 
-  // Every place aside of a context in use
-  aside_full :
-  cover property (@(posedge clk) disable iff (!rst_n) d_valid && d_cut_wait && !d_aside_free);
+  // Only frames that end good wait, and they end at least 53.76 cycles
+  // apart, so a free place is always found
+  aside_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid && d_cut_wait |-> d_aside_free)
+  else $error("gft_frer_records: seventh record of context %0d waits for a cut-through copy",
+              d_op.ctx);
+
+  // The last free place aside of a context taken
+  aside_last :
+  cover property (@(posedge clk) disable iff (!rst_n) d_set_aside && $onehot(d_aside_open));
 
   // A number has at most one partner copy pending
   one_partner :

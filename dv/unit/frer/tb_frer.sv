@@ -566,12 +566,14 @@ module tb_frer;
   endtask
 
   // Offer an end message; returns once it was taken
-  task automatic send_end(input int unsigned ctx, input bit slot, input bit good);
+  task automatic send_end(input int unsigned ctx, input bit slot, input bit good,
+                          input bit ended_bad = 1'b0);
     @(negedge clk);
     end_valid[ctx] = 1'b1;
     end_msg[ctx].ctx = CtxW'(ctx);
     end_msg[ctx].slot = slot;
     end_msg[ctx].good = good;
+    end_msg[ctx].ended_bad = ended_bad;
     forever begin
       #1;
       if (end_ready[ctx]) break;
@@ -1585,6 +1587,82 @@ module tb_frer;
     settle();
   endtask
 
+  // Good frames truncated one after another at the port rate, each with a
+  // cut-through copy that fails, so every wait runs out. Frames of at least
+  // 64 bytes end at least 53.76 cycles apart, so the first place aside is
+  // free again before the seventh end.
+  task automatic case_cut_wait_spaced(input int unsigned s, input int unsigned waits);
+    bit a;
+    bit pass;
+    bit slot;
+    longint unsigned start;
+    $display("tb_frer: %0d truncated frames of one context at the port rate, no commits", waits);
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    start = cycle;
+    for (int unsigned i = 0; i < waits; i++) begin
+      slot = next_slot(0);
+      header(0, slot, s, 16'(140 + i));
+      cut_decision(0, slot, 16'(140 + i));
+      while (cycle < start + (i * 5376 + 99) / 100) @(posedge clk);
+      send_end(0, slot, 0);
+    end
+    for (int unsigned n = 140 + waits; n < 140 + waits + 4; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted after %0d waits", n, waits));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("%0d passes after %0d waits", n, waits));
+      end
+    end
+    repeat (gft_frer_pkg::FrerCutHold + 40) @(posedge clk);
+    expect_counter(s, 0, 4, "only the numbers after the waits passed");
+    expect_counter(s, 1, 0, "no copy discarded");
+    settle();
+  endtask
+
+  // Frames that end bad at ingress, back to back, each with a cut-through
+  // copy. Their copies are stomped, so the records are released at once and
+  // the other path's copies are accepted and pass.
+  task automatic case_cut_bad_many(input int unsigned s, input int unsigned frames);
+    bit a;
+    bit pass;
+    bit slot;
+    $display("tb_frer: %0d frames of one context with cut-through copies end bad", frames);
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    for (int unsigned i = 0; i < frames; i++) begin
+      slot = next_slot(0);
+      header(0, slot, s, 16'(160 + i));
+      cut_decision(0, slot, 16'(160 + i));
+      send_end(0, slot, 0, 1);
+    end
+    for (int unsigned i = 0; i < frames; i++) begin
+      a = next_slot(1);
+      header(1, a, s, 16'(160 + i));
+      expect_role(1, a, FrerAccepted, DropNone,
+                  $sformatf("other path's %0d accepted after its bad end", 160 + i));
+      if (rsp_got[2+a].role == FrerAccepted) begin
+        finish(1, a, 1, 1, pass);
+        check(pass, $sformatf("other path's %0d passes", 160 + i));
+      end
+    end
+    for (int unsigned n = 160 + frames; n < 160 + frames + 4; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted after %0d bad ends", n,
+                                                          frames));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("%0d passes after %0d bad ends", n, frames));
+      end
+    end
+    settle();
+    expect_counter(s, 0, frames + 4, "every number passed once");
+    expect_counter(s, 1, 0, "no copy discarded");
+  endtask
+
   // A parked copy whose partner waits aside for its cut-through commit is
   // given up by its context, then the commit lands
   task automatic case_cut_given_up(input int unsigned s);
@@ -1609,6 +1687,7 @@ module tb_frer;
     end_msg[1].ctx = CtxW'(1);
     end_msg[1].slot = b;
     end_msg[1].good = 1'b1;
+    end_msg[1].ended_bad = 1'b0;
     repeat (20) @(negedge clk);
     check(!end_ready[1] && !verdict_seen[2+b], "parked end held while 130 waits aside");
     end_urgent[1] = 1'b1;
@@ -1941,7 +2020,8 @@ module tb_frer;
     case_cut_wait_ring(NumStreams - 3);
     case_cut_wait_many(NumStreams - 6, 3);
     case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
-    case_cut_wait_many(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1);
+    case_cut_wait_spaced(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1);
+    case_cut_bad_many(NumStreams - 11, gft_frer_pkg::FrerAsidePerCtx + 3);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
     case_cut_given_up(NumStreams - 9);

@@ -704,7 +704,8 @@ FRER header hold review
 The change proposed to hold back the headers of an express context while
 its next ring record is kept for a cut-through commit, so that a seventh
 wait of the context no longer discards the headers behind it. The review
-rejected it, and the change was not made.
+rejected it, and the change was not made. The fix of FHH-05 was taken
+instead.
 
 .. list-table::
    :header-rows: 1
@@ -752,10 +753,15 @@ rejected it, and the change was not made.
        stomped, so a record of such a frame waits 289 cycles for a commit
        that cannot come, and runts with an R-tag are the only frames that
        can start seven waits of one context.
-     - Not done. Release such a record at once, as for a failed end
-       without cut-through copies. The end message must then tell a frame
-       that ended bad from one that was truncated or refused, which it
-       does not. Six places then hold while the time from a frame's last
-       word to its end and the wait of a release stay below 33 cycles
-       together, which is not derived.
-     - ``make unit U=frer`` (seven waits, fails and is listed).
+     - Fixed. The FRER end message carries ``ended_bad`` from the ingress
+       writer, and such a record is released at once, as for a failed end
+       without cut-through copies. Only good frames wait, at least 53.76
+       cycles apart, and the assertion ``aside_never_full`` fails if a
+       seventh record must wait. Six places hold while the time from a
+       frame's last word to its end and the wait of a release stay below
+       33 cycles together, which is not derived under full load and is
+       listed in the known issues.
+     - ``make unit U=frer`` on the three builds: nine bad ends with
+       cut-through copies back to back, the other path's copies accepted
+       and passed, nothing lost (fails on the old rule), and seven
+       truncated frames at the port rate.

@@ -685,8 +685,8 @@ cut-through).
 ==========================================================  =================================
 Finding at the copy's end                                   Result
 ==========================================================  =================================
-Ended bad, truncated, refused or over max SDU, accepted     Not passed, record kept for a
-with cut-through copies, s not committed                    cut-through commit
+Truncated, refused or over max SDU, accepted with           Not passed, record kept for a
+cut-through copies, s not committed                         cut-through commit
 Ended bad, truncated, refused or over max SDU otherwise     Not passed, record released
 Good, s committed by a cut-through copy of this frame       Passed, without a second commit
 Good, s now a duplicate                                     Discarded, counted discarded
@@ -1275,8 +1275,8 @@ a good end without a second commit. A cut-through copy with a stomped FCS
 commits nothing.
 
 The stored frame usually ends before its cut-through copies leave. When it
-ends bad, truncated, refused or over max SDU, or none of its stored copies
-is admitted, and the number is not yet committed, its record is kept for
+ends good but is truncated, refused or over max SDU, or none of its stored
+copies is admitted, and the number is not yet committed, its record is kept for
 289 cycles after its end or done message is taken. A good cut-through copy
 of the frame reaches the commit queue within 89 of those cycles (below),
 and FRER issues no release of a kept record while any commit waits in the
@@ -1285,7 +1285,10 @@ first good cut-through copy commits the number and releases the record.
 When no good copy comes, the record is released at the end of the wait
 without a commit, and a parked copy of the number then passes at its good
 end. A copy of the number from another path that arrives while the record
-is kept is parked and waits for that outcome.
+is kept is parked and waits for that outcome. A frame that ends bad at
+ingress, for any error code, ends every cut-through copy with a stomped FCS
+(Cut-through, Contents and errors), so no commit can come, and its record
+is released at its end like that of a frame without cut-through copies.
 
 A kept record leaves its context's ring of three records and is held aside,
 so the next headers of the context find their records free. Only the
@@ -1298,8 +1301,9 @@ start at least 53.76 cycles apart. Seven records held at once would need
 seven such ends within 289 + E + A cycles, where A is the longest time from
 a frame's last word to the taking of its end and E the longest wait of a
 release for its issue cycle, and 6 x 53.76 = 322.56 cycles exceeds that
-while A + E stays below 33 cycles. Frames shorter than 64 bytes, which end
-bad, can come closer together.
+while A + E stays below 33 cycles. Only frames that end good are kept, and
+a good frame is at least 64 bytes long, so frames shorter than 64 bytes,
+which can come closer together, never hold a place.
 
 A record that is kept while all six places of its context are in use stays
 in the ring, and a header of a RECOVER stream with an R-tag that comes to it

@@ -131,24 +131,15 @@ Open faults
   the rate of the header pipeline, and a release held only while a commit
   of the record's own context and slot waits.
 * Each express context holds six FRER records aside for waits for a
-  cut-through commit, which covers every wait while frames of the context
-  are at least 64 bytes long and the taking of an end and the issue of a
-  release together take less than 33 cycles (FRER and cut-through). No
-  bound on those two delays under full load was derived, and frames shorter
-  than 64 bytes, which end bad, can start closer together. A seventh record
-  that waits stays in the ring, and the third copy of the context after it
-  is discarded, and so is every later header of the context until the
-  seventh wait ends, so that path loses those numbers. The ``frer`` unit
-  test holds three, six and seven waits at once. With seven it fails on
-  the three builds: the two headers after the two frames behind the
-  seventh wait are discarded. Frames shorter than 64 bytes that carry an
-  R-tag are accepted and can cut through, and a runt of about 24 bytes at
-  the shortest gap starts every 28 cycles or so, so seven waits of one
-  context fit in 170 cycles and no bound on the ports removes the case.
-  Every cut-through copy of a frame that ends bad is stomped, so such a
-  wait is needless, but the end message does not tell a bad frame from a
-  truncated or refused one. A fix needs the context's header held back until a place frees, which
-  changes the rate of the header pipeline and is not done.
+  cut-through commit. Only frames that end good wait, so frames of the
+  context end at least 53.76 cycles apart, and six places cover every wait
+  while the taking of an end and the issue of a release together take less
+  than 33 cycles (FRER and cut-through). No bound on those two delays under
+  full load was derived. A seventh record that had to wait would stay in
+  the ring, and the headers of the context that come to it would be
+  discarded, and FRER's assertion ``aside_never_full`` fails if that
+  happens. The ``frer`` unit test ends seven truncated frames of one
+  context at that rate with no other load.
 * A preemptable frame that reaches the merge sublayer on an idle line when
   a late swap has already brought its close within the 200 ns lead of the
   scheduler's early end can send its Start before the end reaches the MAC,

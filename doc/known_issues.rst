@@ -15,13 +15,14 @@ Features not complete
 * Of the unit layouts of ``make pnr`` and their equivalence proofs, 25
   were made from the RTL of commit ``e526f2a``, 8 from that of commit
   ``ee6d437``, 5 from that of commit ``e46a9db`` and 14 from earlier RTL of
-  this release. The RTL of ``gft_cell_mgr``, ``gft_ing_writer`` and
-  ``gft_mms_tx`` changed after their layouts, which have not been made or
-  proved again from this RTL. Later commits also change ``gft_egr_sched``
-  and ``gft_egr_proj``. The later commits that change these units
-  and split ``gft_ing_order`` and ``gft_cell_refs`` from them were laid out
-  and proved from their own RTL, as the Place and route section of Timing
-  shows.
+  this release. ``gft_mms_tx``, ``gft_cell_mgr``, ``gft_cell_refs``,
+  ``gft_ing_order``, ``gft_egr_proj`` and ``gft_egr_sched`` were laid out
+  and proved from commits whose RTL of those units is that of the release,
+  as the Place and route section of Timing shows (the package differs only
+  in the FRER end message, which they do not use). The FRER end message then
+  gained the flag of a frame that ended bad, which changed ``gft_frer``,
+  ``gft_frer_records`` and one line of ``gft_ing_writer`` after their
+  layouts, and these three were not laid out or proved again.
 
 Targets missed
 --------------

@@ -265,9 +265,6 @@ typedef struct {
   uint32_t ct_good_sure, ct_good_maybe;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
-  /* cut-through copies it had at its end, and its place among its context's FRER headers */
-  uint32_t ct_had;
-  int64_t ring_header;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -1420,42 +1417,6 @@ static void frer_timer_poll(int64_t cyc) {
   }
 }
 
-/*
- * Records held aside for a cut-through commit. Each express context has six
- * places, and a record is held from its end for the commit wait of 289
- * cycles plus the 3 before the wait starts. A record kept while all six are
- * in use stays in the context's ring of three, and the RECOVER header that
- * comes to it there, the third behind it, is discarded and not counted.
- * Only RECOVER headers with an R-tag are counted in the ring, and a frame
- * that ends bad is the only one held aside, which is all the tests need.
- */
-#define CT_ASIDE 6
-#define CT_WAIT_CYC (289 + 3)
-static int64_t aside_until[MAX_PORTS][CT_ASIDE];
-static int64_t ring_headers[MAX_PORTS];
-static int64_t ring_kept_header[MAX_PORTS];
-static int64_t ring_kept_until[MAX_PORTS];
-
-static void ct_hold_aside(const inflight_t *fi) {
-  int p = fi->port;
-  for (int k = 0; k < CT_ASIDE; k++)
-    if (aside_until[p][k] <= fi->end_cyc) {
-      aside_until[p][k] = fi->end_cyc + CT_WAIT_CYC;
-      return;
-    }
-  note("port %d: record of stream %d seq %d finds every place aside in use and stays in the ring", p, fi->stream,
-       fi->seq);
-  ring_kept_header[p] = fi->ring_header;
-  ring_kept_until[p] = fi->end_cyc + CT_WAIT_CYC;
-}
-
-/* A RECOVER header that comes to a record kept in its context's ring */
-static int ct_ring_busy(inflight_t *fi) {
-  int p = fi->port;
-  fi->ring_header = ring_headers[p]++;
-  return ring_kept_until[p] > fi->hdr_cyc && fi->ring_header == ring_kept_header[p] + 3;
-}
-
 static int rec_count(int stream, int seq) {
   int n = 0;
   for (int i = 0; i < MAX_RECS; i++)
@@ -1598,12 +1559,6 @@ static void rx_header(inflight_t *fi) {
         F->gen = (F->gen + 1) & 0xffff;
       }
     } else if (F->mode == 3 && fi->has_rtag) {
-      if (ct_ring_busy(fi)) {
-        note("port %d stream %d seq %d: the context's next record is in use", p, fi->stream, fi->seq);
-        fi->drop = 1;
-        fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
-        return;
-      }
       int c = frer_class(F, fi->seq);
       if (c == 2) {
         fi->drop = 1;
@@ -1694,7 +1649,8 @@ static int rx_end_body(inflight_t *fi) {
   if (err) {
     count(p, err, 1);
     count_drop(p, err == GFT_CNT_RX_ABORT ? GFT_DROP_SOFT_RESET : GFT_DROP_RX_ERROR);
-    if (fi->rec >= 0 && fi->frer_role == 1 && fi->ct_had) ct_hold_aside(fi);
+    /* Release the record at once. Every cut-through copy of a bad frame is
+       stomped and commits nothing, so its record never waits aside. */
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     note("port %d frame %d ends bad (counter %d)", p, fi->id, err);
     return 0;
@@ -1802,7 +1758,6 @@ static void ct_header(inflight_t *fi);
 static void ct_end(inflight_t *fi);
 
 static int rx_end(inflight_t *fi) {
-  if (fi->ct_sure | fi->ct_maybe) fi->ct_had = fi->ct_sure | fi->ct_maybe;
   ct_end(fi);
   if (rx_end_body(fi)) return 1;
   adm_finish(fi);

@@ -752,12 +752,11 @@ task automatic t_pe_close_idle_late();
 endtask
 
 // A RECOVER stream cuts through from CtIn to the idle CtOut. Six, then seven, 32-byte runts of it
-// come back to back on CtIn, so each cut-through copy is stomped, no commit comes and each record
-// waits the whole commit wait. Seven such ends fall within 200 cycles, so the seventh record
-// finds every place aside in use and stays in the ring, where the third header behind it must
-// be discarded and not counted. Three good 64-byte frames follow at the minimum gap, and the
-// other path brings every number after the waits have run out. No number may be lost, and each
-// must leave once.
+// come back to back on CtIn, so each cut-through copy is stomped. A frame that ends bad releases
+// its record at its end and never holds a place aside, so seven such ends within 200 cycles
+// leave the ring free. Three good 64-byte frames follow at the minimum gap, and the other path
+// brings every number later. Each number must leave once, and the FRER counters must match the
+// model.
 task automatic t_frer_ct_seven_aside();
   localparam int Stream = 29;
   localparam int PathOther = 1;
@@ -802,6 +801,9 @@ task automatic t_frer_ct_seven_aside();
   end
   frer_stats(Stream, counters);
   check(counters[0] == sent, $sformatf("FRER passed %0d of %0d numbers", counters[0], sent));
+  for (int c = 0; c < 2; c++)
+    check(counters[c] == m_frer_counter(Stream, c), $sformatf("FRER counter %0d is %0d, model %0d", c, counters[c],
+                                                               m_frer_counter(Stream, c)));
   rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
   rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
   apb_sync();
@@ -812,8 +814,8 @@ endtask
 // the other path, from 300 cycles before its end to 1,600 cycles after it. In even rounds the
 // stored frame is truncated by a limit of 3 cells and its copy leaves good, so the commit must
 // come within the wait and the other path's copy, 130 cycles behind the end, is discarded. In
-// odd rounds the frame has a bad FCS, its copy is stomped, and the other path's copy passes once
-// the wait has run out. Each number must leave once.
+// odd rounds the frame has a bad FCS, its copy is stomped, its record is released at its end,
+// and the other path's copy passes at its own end. Each number must leave once.
 task automatic t_frer_ct_runts_wait();
   localparam int Stream = 30;
   localparam int PathOther = 1;
@@ -873,14 +875,12 @@ endtask
 
 // A 1,000-byte frame of a RECOVER stream on CtIn cuts through to the idle CtOut with CT_DELAY at
 // 64, and CtIn is put in soft reset 400 to 600 cycles into it. The frame ends aborted, its copy
-// is stomped and commits nothing, and its record waits aside for the commit wait. The other
-// path's copy of the number comes 60 to 160 cycles after the reset, is parked, and must pass
-// exactly once, and only after the wait has run out.
+// is stomped and commits nothing, and its record is released at its end. The other path's copy
+// of the number comes 60 to 160 cycles after the reset and must pass exactly once.
 task automatic t_frer_ct_reset_aside();
   localparam int Stream = 31;
   localparam int PathOther = 1;
   localparam int Rounds = 4;
-  localparam int Wait = 289;
   longint dmac;
   int unsigned v;
   bit err;
@@ -926,7 +926,7 @@ task automatic t_frer_ct_reset_aside();
     tx_reset_window[CtIn] = 1'b0;
     tx_reset_window[CtOut] = 1'b0;
 
-    // the stomped copy cut short, and one whole 64-byte copy after the wait
+    // count the whole copies
     whole = 0;
     t_pass = -1;
     for (int i = logged; i < tx_log_len[CtOut].size(); i++) begin
@@ -938,11 +938,6 @@ task automatic t_frer_ct_reset_aside();
     end
     check(whole == 1, $sformatf("round %0d: %0d whole copies of the number left port %0d, one expected", round, whole,
                                 CtOut));
-
-    // the record is released no sooner than the wait after the abort, which follows the write
-    check(t_pass > t_write + Wait * 25 / 2, $sformatf(
-          "round %0d: the other path's copy left %0d ns after the reset write began, before the wait of %0d cycles ran out",
-          round, t_pass - t_write, Wait));
     $display("tb_top: frer_ct_reset_aside round %0d: reset written from %0d ns, the other path's copy left %0d ns later",
              round, t_write, t_pass - t_write);
   end

@@ -2749,10 +2749,13 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
           m_port_optional(p);
           for (int i = 0; i < ninfl; i++)
             if (infl[i].port == p || ((infl[i].mask >> p) & 1)) infl[i].flags |= RXF_OPTIONAL;
-          /* a frame of p whose reception clearly spans the write ends aborted */
+          /* End a frame of p whose reception clearly spans the write as aborted
+             there, so a parked copy of its number never waits for its whole length */
           for (int i = 0; i < ninfl; i++)
-            if (abort_on_reset && infl[i].port == p && infl[i].sfd_cyc + 16 < cyc && infl[i].end_cyc > cyc + 16)
+            if (abort_on_reset && infl[i].port == p && infl[i].sfd_cyc + 16 < cyc && infl[i].end_cyc > cyc + 16) {
               infl[i].flags |= RXF_ABORT;
+              infl[i].end_cyc = cyc + 16;
+            }
           ct_ingress_reset(p);
           P->reset_cyc = cyc;
         }

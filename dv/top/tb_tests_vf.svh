@@ -503,8 +503,8 @@ endtask
 
 // A RECOVER stream cuts through from CtIn to the idle CtOut. Three, then six, 64-byte frames of
 // it with a bad FCS come back to back on CtIn, so each cut-through copy is stomped, no commit
-// comes and each record waits the whole commit wait. Four good frames follow at the minimum
-// gap, within that wait, and the other path brings every number after the waits have run out.
+// comes and each record is released at its end. Four good frames follow at the minimum gap,
+// within a commit wait, and the other path brings every number after such a wait.
 // The good numbers must leave once, from CtIn, and the bad ones once from the other path.
 task automatic t_frer_ct_bad_aside();
   localparam int Stream = 28;

@@ -198,24 +198,6 @@ Open faults
   receiver does. The assertion ``close_in_bound`` held in ``make unit
   U=buf_path`` on the three builds, with bad tails behind 40% and 90% of
   the frames.
-* ``make top TEST=frer_ct_seven_aside`` sends seven 32-byte runts of one
-  RECOVER stream back to back on port 0, each cut through stomped, and then
-  three good frames, while the other path brings every number later. By
-  the six places aside the seventh record stays in the ring and the third
-  header behind it (number 929) is discarded without a count, so that the
-  other path's copy passes. The switch passes port 0's copy instead, so
-  ``DropFrerDuplicate`` reads 0 at port 0 and 6 at port 1 and FRER counter
-  1 reads 6, where the model gives 1, 5 and 5, in the simulator and in
-  Verilator alike. Every number still leaves once. The cause was not
-  analysed.
-* ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge`` sends runts of 16
-  to 40 bytes at the minimum gap on 13 ports while a stored FRER frame
-  fails and its cut-through copy waits for its commit. The ingress writers
-  of those ports lose words and close frames up to 113 cycles after their
-  end, past the ingress close bound of 103 cycles (assertions
-  ``port_never_waits``, ``wr_held`` and ``close_in_bound``), the fault
-  listed above for dense bad tails. With runts of 18 to 63 bytes the same
-  test passed, each number leaving once. The cause was not analysed.
 
 Verification gaps
 -----------------
@@ -232,7 +214,10 @@ Verification gaps
   models have the six places aside of the design as a constant, but no
   run has more than two, and their check allows the headers discarded
   behind a wait kept in the ring. Neither model has the counters, so the
-  take-back of a lost count is not checked there.
+  take-back of a lost count is not checked there. Both models still keep
+  the record of a cut-through frame that ends bad for a commit, as the
+  rules did before such a record was released at its end, and they were
+  not changed or run again since.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts
@@ -314,13 +299,11 @@ Verification gaps
   scheduler unit test ties its ready input low, and no unit test drives the
   preemptable reader's read-ahead against express row requests in the
   read share.
-* The reference model of the top-level testbench holds six records aside
-  per context only for frames that end bad, for 292 cycles from their end,
-  and counts only RECOVER headers with an R-tag in a context's ring of
-  three. It predicts the discard of the third such header behind a record
-  kept in the ring, and no other case of a busy next record. It does not
-  hold parked copies for the wait, so it checks that a parked copy passes
-  but not when, which ``frer_ct_reset_aside`` checks itself.
+* The reference model of the top-level testbench releases the FRER record
+  of a frame that ends bad at its end and holds no record aside, so it
+  predicts no header discarded for a busy next record. It does not hold
+  parked copies for the commit wait of a good frame, so it checks that a
+  parked copy passes but not when.
 * Unless a test turns on its cell accounting (``m_admission``), the
   reference model checks a port's cell limit against each frame's length
   alone.

@@ -58,15 +58,21 @@ Record state and frame         Verdict and effect
 Waiting, good                  Pass, unless the number is now behind the
                                window (rogue). The record waits for its done
                                message.
-Waiting, bad, cut-through      No pass. The record waits for a cut-through
-frame not yet committed        copy.
-Waiting, bad                   No pass. The record is freed, and a junior of
-                               this copy becomes accepted.
+Waiting, truncated, refused    No pass. The record waits for a cut-through
+or over max SDU, cut-through   copy.
+frame not yet committed
+Waiting, bad or otherwise      No pass. The record is freed, and a junior of
+refused                        this copy becomes accepted.
 Lost, good                     No pass, counted as discarded.
 Lost, bad                      No pass.
 Committed by cut-through       Pass when good. The done message that follows
                                commits nothing.
 =============================  ===============================================
+
+A frame that ends bad never waits for a cut-through copy, because every
+cut-through copy of it is stomped. The two Murphi models below still let
+such a record wait, as the rules did before, and were not run again since
+the change.
 
 The end message of a junior copy is not taken (``end_ready`` stays low)
 while its accepted partner is still waiting or has passed. It is taken once
@@ -448,9 +454,9 @@ Test                          Build     What it shows
                                         again and sent first in its class when the port is free.
 ``frer_ct_three_kept``        Default   Three failing stored frames of one port within the
                                         cut-through commit wait, each cut through. Every number once.
-``frer_ct_bad_aside``         Default   Three, then six, failing frames of one port whose records
-                                        wait the whole commit wait, then four good frames. It
-                                        passes with six places aside per express context.
+``frer_ct_bad_aside``         Default   Three, then six, frames with a bad FCS of one port, each
+                                        cut through stomped and its record released at its end,
+                                        then four good frames.
 ``frer_ct_wait_end``          Large     The 16 commits of every port at once on the longest path,
                                         with the other path's copy parked behind each.
 ``ct_latency_all_ports``      Large     Both tags removed with every header in one cycle, against

@@ -421,19 +421,21 @@ row names the test that covers it.
      - Seven records of one context wait aside for a cut-through commit,
        one more than the places aside, when runts come closer than 64-byte
        frames can. The third header behind the seventh is discarded.
-     - Open (Known issues). Every number still leaves once when the other
-       path carries it.
+     - Fixed. A frame that ends bad releases its record at its end, because
+       every cut-through copy of it is stomped, so runts never hold a place
+       aside and only good frames, at least 53.76 cycles apart, can wait.
      - ``make top TEST=frer_ct_seven_aside`` (seven 32-byte runts in a row),
-       which fails because the switch does not discard that header.
+       which passes with every number leaving once and the FRER counters
+       and duplicate drops as the model gives them.
    * - 12
      - Runts at the shortest gap start headers far more often than the
        289-cycle wait assumes, so a good cut-through commit could come after
        its record's wait ran out and a parked copy of the number pass too.
-     - Not seen with runts of 18 to 63 bytes on 13 ports of the 16-port
+     - Not seen with runts of 16 to 40 bytes on 13 ports of the 16-port
        build, where the commit came within the wait and every number left
-       once. With runts of 16 to 40 bytes the ingress writers lose words
-       and miss their close bound first (Known issues).
-     - ``make top TEST=frer_ct_runts_wait CFG=GftCfgLarge``, which fails.
+       once.
+     - ``make top TEST=frer_ct_runts_wait`` on the default and large builds,
+       which passes with one seed.
 
 Cut-through path review
 -----------------------
@@ -669,10 +671,11 @@ cycle late, or misses the places aside, would show at the switch's ports.
        cut-through commit. The stomped copy must commit nothing, the record
        must be released when its wait runs out, and the other path's
        parked copy must then pass.
-     - No change. Only a good cut-through copy commits, and a record is
-       released at the end of its wait whatever the port does.
-     - ``make top TEST=frer_ct_reset_aside`` (the other path's copy leaves
-       4.3 to 4.6 us after the reset write, past the wait of 3.6 us).
+     - Only a good cut-through copy commits. The aborted frame ends bad, so
+       its record is now released at its end and does not wait aside.
+     - ``make top TEST=frer_ct_reset_aside`` (one whole copy of each
+       number, the other path's copy leaving 2.1 to 3.1 us after the reset
+       write).
 
 Delay line memory review
 ------------------------

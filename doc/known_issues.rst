@@ -79,26 +79,6 @@ Targets missed
   keeps the full delay. On the 8- and 16-port builds this rests on the tests
   that ran, not on a proof, and no assertion compares the Start of a
   preemptable frame with its projection.
-* The test command of continuous integration aims at half an hour on eight
-  cores. ``.ci/run`` on a clean clone of commit ``61e99e7`` with an empty
-  home folder took 37.8 minutes on the 8-core machine with no other work,
-  of which ``make ci`` took 2,261 s. In that run every simulation used as
-  many threads as there were cores and starved the few processes that held
-  up the run. ``frer_bmc`` got 822 s of processor time in its 1,837 s, and
-  the largest file of the coverage testbench, which needs about 70 s of
-  processor time, took 20 minutes, so the coverage tests could only start
-  after ``make test``. ``make ci`` now runs each simulation on one thread
-  and at a lower priority than the proofs and the coverage build, runs the
-  coverage tests beside ``make test`` and starts the longest cases first.
-  The coverage build also splits the design's functions, which took the
-  build alone from 1,625 s to 597 s of processor time on a shared machine
-  under different loads (``make coverage`` with ``COV_BUILD_ONLY=1``).
-  The new order was not run whole. The parts of that run come to an
-  estimated 14,600 s of processor time, which on 8 cores gives 27 to 31
-  minutes, depending on how much processor time one thread a simulation
-  saves, so the aim may still be missed by a minute. On a 2-core machine
-  the same work, with simulations that no longer share cores, comes to
-  about 1.5 hours.
 * Each gate engine is still about 25,000 cells (25,105 on the default
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
@@ -243,7 +223,7 @@ Verification gaps
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
 * ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
-  125 default-build top-level tests in Verilator, on commit ``61e99e7``).
+  128 default-build top-level tests in Verilator, on commit ``a1a8abd``).
   Not hit are:
 
   * a transmitted frame over 2,000 bytes, which no default-build test

@@ -75,7 +75,7 @@ module gft_cell_mgr
   localparam int unsigned CountW = CellW + 1;
   localparam int unsigned PoolW = CountW + $clog2(NumClasses + 1);
   localparam int unsigned FrameCellsW = LenW - 6;
-    localparam int unsigned PrefetchDepth = 8;
+  localparam int unsigned PrefetchDepth = 8;
   localparam int unsigned FreeDepth = 4;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned EgrIdxW = $clog2(NumEgr);

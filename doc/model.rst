@@ -44,11 +44,9 @@ d from -32768 to -H                                    ``DropFrerRogue``, rogue
 =====================================================  ==================================
 
 A number ahead of R is never rogue, however far ahead. Its commit moves
-the window there, and the numbers it leaves behind become rogue. The
-switch had a rule ahead measured from the newest accepted number N, by
-which a run of H - 1 numbers lost on both paths made every later number
-rogue until the reset timer ran. The C model of the testbench and the two
-Murphi models below follow the rule of this table.
+the window there, and the numbers it leaves behind become rogue. The C
+model of the testbench and the two Murphi models below follow the rule of
+this table.
 
 The end message of a copy with a role gives its verdict.
 
@@ -71,8 +69,7 @@ Committed by cut-through       Pass when good. The done message that follows
 
 A frame that ends bad never waits for a cut-through copy, because every
 cut-through copy of it is stomped. The two Murphi models below still let
-such a record wait, as the rules did before, and were not run again since
-the change.
+such a record wait, and were not run with this rule.
 
 The end message of a junior copy is not taken (``end_ready`` stays low)
 while its accepted partner is still waiting or has passed. It is taken once
@@ -285,16 +282,13 @@ Trace   Steps                                           Fault
 ======  ==============================================  ==========================
 
 The cut-through commit was checked the same way. A copy of the message
-model in which a stored frame that fails releases its record at once, as
-before the commit message existed, is a deliberate test fault. With
+model in which a stored frame that fails releases its record at once is a
+deliberate test fault. With
 history 2 and one slot it fails after 376 states: both paths carry n, path
 0 is accepted and cut through, its copy leaves good while its stored frame
 fails, the record is released, and path 1's copy is accepted and
 delivered again. This is the case of ``make top TEST=ct_frer_recover``.
-While the message model was brought up to these rules, two runs stopped on
-faults of the model itself (the end order with three slots, and a newest
-number forgotten while a record still needed it), which were fixed in the
-model. No run of the models in the table below found a fault in the rules.
+No run of the models in the table below found a fault in the rules.
 
 The pipeline model was also run on a copy with the bypass from the row
 written two cycles earlier removed, as a deliberate test fault. It failed

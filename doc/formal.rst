@@ -37,7 +37,10 @@ The cover tasks of the gate engine and FRER write their trace files with
 the simulator of Yosys from the solver's witness (``vcd_sim on``). Without
 it the solver's own trace dump asks the solver for every signal of every
 step, which for the FRER harness, with its seven 64-bit counters per
-stream row, took far longer than finding the trace (see Results).
+stream row, takes far longer than finding the trace. In one run of
+``frer_cover`` without it, writing the first trace file took 24.5 minutes
+after the solver had reached the cover in 63 s, and with it the whole job
+took 122 s.
 
 The proof engines read the RTL through Yosys's built-in SystemVerilog
 frontend, which accepts immediate assertions and clocked one-expression
@@ -158,11 +161,12 @@ this release. Run the long jobs with::
 
    bash scripts/formal.sh dv/formal/jobs_long.txt
 
-The earlier attempts, abc pdr on the combined property
+The same list holds abc pdr on the combined property
 (``cell_mgr_induction``) and k-induction of depth 1 with yices
-(``cell_mgr_kinduction``), are kept in the same list. Neither finished
-before the census invariant was added: pdr was still at frame 8 after 25
-minutes, and the induction step of k-induction had no answer after 50.
+(``cell_mgr_kinduction``). In the runs recorded, which were made before
+the census invariant was added, neither finished (pdr was still at frame 8
+after 25 minutes, and the induction step of k-induction had no answer
+after 50).
 
 A part of the step that fails shows a state that meets every invariant and
 breaks one of them a cycle later. Such a counterexample to induction names
@@ -498,16 +502,6 @@ All parts at once, one assertion (smtbmc yices)     8     no answer after 8.8 mi
                                                           processor time (abc bmc3)
 ``cell_mgr_cover_small``                            8     list refill and reuse at 11, 10 s
 ==================================================  ====  ====================================
-
-Before ``vcd_sim`` was set, ``frer_cover`` was the longest job of
-continuous integration, at a little over 900 s of processor time. In a run
-of that job alone in this release (``bash scripts/formal.sh`` with a job
-list of ``frer_cover`` only), the solver reached the second commit at step
-18 after 63 s. Writing that trace file then took 24.5 minutes, after which
-the parked pass was reached at step 18 in another 9 s. The run was stopped
-while it wrote the second trace file, after 666 s of the solver's processor
-time. With ``vcd_sim on`` the same job, with the same two covers, depth and
-engine, took 122 s, or 99 s of processor time, trace files included.
 
 Known issues
 ------------

@@ -8,7 +8,7 @@
 #include <zlib.h>
 
 #include "../../include/gft_regs.h"
-#include "gft_model_vb.h"
+#include "gft_model_stats.h"
 
 #ifdef __cplusplus
 #define DPI extern "C"
@@ -2067,7 +2067,7 @@ DPI void m_obs_word(int p, int w, int n) {
 static int64_t last_end_ptp[MAX_PORTS];
 
 #include "gft_model_ct.inc"
-#include "gft_model_gb.inc"
+#include "gft_model_guard_band.inc"
 
 DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;

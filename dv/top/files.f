@@ -3,5 +3,5 @@
 dv/top/tb_top.sv
 dv/model/gft_model.c
 dv/model/gft_mms.c
-dv/model/gft_model_vb.c
-dv/model/gft_model_vc.c
+dv/model/gft_model_stats.c
+dv/model/gft_model_stimulus.c

@@ -7,7 +7,7 @@ module tb_top;
 
   `include "gft_regs.svh"
   `include "tb_dpi.svh"
-  `include "tb_dpi_va.svh"
+  `include "tb_dpi_merge.svh"
 
   localparam gft_cfg_t CFG = GftCfgBuild;
   localparam int NP = CFG.num_ports;
@@ -807,16 +807,65 @@ module tb_top;
   endtask
 
   `include "tb_drivers.svh"
-  `include "tb_tests.svh"
-  `include "tb_tests_va.svh"
-  `include "tb_tests_vb.svh"
-  `include "tb_tests_vc.svh"
-  `include "tb_tests_vd.svh"
-  `include "tb_tests_ve.svh"
-  `include "tb_tests_vf.svh"
-  `include "tb_tests_cov.svh"
-  `include "tb_tests_faults.svh"
-  `include "tb_tests_sched.svh"
+
+  // ------------------------------------------------------------------
+  // Tests
+
+  localparam int unsigned OpSet = GFT_GCL_OP_SET;
+  localparam int unsigned OpHold = GFT_GCL_OP_SET_AND_HOLD;
+  localparam int unsigned OpRelease = GFT_GCL_OP_SET_AND_RELEASE;
+
+  // Egress port of the gate and FRER tests
+  localparam int Eg = NP > 6 ? 6 : NP - 1;
+  localparam int PathA = 1;
+  localparam int PathB = NP > 3 ? 2 : 0;
+
+  int seed = 1;
+
+  function automatic int rnd(input int lo, input int hi);
+    return lo + int'($urandom(seed++) % (hi - lo + 1));
+  endfunction
+
+  // Include every file before the files that use its constants
+  `include "tb_tests_traffic.svh"
+  `include "tb_tests_forwarding.svh"
+  `include "tb_tests_preemption.svh"
+  `include "tb_tests_cut_through.svh"
+  `include "tb_tests_frer.svh"
+  `include "tb_tests_gates.svh"
+  `include "tb_tests_guard_band.svh"
+  `include "tb_tests_resets.svh"
+  `include "tb_tests_buffer.svh"
+  `include "tb_tests_shaper.svh"
+  `include "tb_tests_meters.svh"
+  `include "tb_tests_counters.svh"
+  `include "tb_tests_cpu.svh"
+  `include "tb_tests_timestamps.svh"
+  `include "tb_tests_coverage.svh"
+
+  // Offer the name to each file's dispatch in turn
+  task automatic run_test(input string name);
+    bit found;
+    // The test reset_from_zero releases the resets itself
+    if (!$test$plusargs("test=reset_from_zero")) do_reset();
+    run_test_traffic(name, found);
+    if (!found) run_test_forwarding(name, found);
+    if (!found) run_test_preemption(name, found);
+    if (!found) run_test_cut_through(name, found);
+    if (!found) run_test_frer(name, found);
+    if (!found) run_test_gates(name, found);
+    if (!found) run_test_guard_band(name, found);
+    if (!found) run_test_resets(name, found);
+    if (!found) run_test_buffer(name, found);
+    if (!found) run_test_shaper(name, found);
+    if (!found) run_test_meters(name, found);
+    if (!found) run_test_counters(name, found);
+    if (!found) run_test_cpu(name, found);
+    if (!found) run_test_timestamps(name, found);
+    if (!found) run_test_coverage(name, found);
+    check(found, $sformatf("unknown test %s", name));
+  endtask
+
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

@@ -1,7 +1,7 @@
 /* Reference model: shaper registers, meters, port statistics, latent error test */
 
-#ifndef GFT_MODEL_VB_H
-#define GFT_MODEL_VB_H
+#ifndef GFT_MODEL_STATS_H
+#define GFT_MODEL_STATS_H
 
 #include <stdint.h>
 

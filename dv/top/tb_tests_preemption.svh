@@ -1,22 +1,9 @@
-// Cut-through, preemption, back-to-back and short gate entry tests
+// Preemption and merge sublayer tests
 
-task automatic run_test_va(input string name, output bit found);
+task automatic run_test_preemption(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "line_rate_b2b": t_line_rate_b2b();
     "loopback_mms": t_loopback_mms();
-    "gate_entry_short": t_gate_entry_short(1'b1);
-    "gate_remainder": t_gate_entry_short(1'b0);
-    "ct_latency": t_ct_latency_edits();
-    "ct_busy": t_ct_busy();
-    "ct_bad_fcs": t_ct_bad_fcs();
-    "ct_max_sdu": t_ct_max_sdu();
-    "ct_cpu_gaps": t_ct_cpu_gaps();
-    "ct_multicast": t_ct_multicast();
-    "ct_line_rate": t_ct_line_rate();
-    "ct_reset_port": t_ct_reset_port();
-    "ct_frer_recover": t_ct_frer_recover();
-    "ct_gate_close": t_ct_gate_close();
     "pe_rx_fragments": t_pe_rx_fragments();
     "pe_express": t_pe_express(64);
     "pe_min_frag_64": t_pe_express(64, 1);
@@ -29,181 +16,12 @@ task automatic run_test_va(input string name, output bit found);
     "pe_frer": t_pe_frer();
     "pe_swap_on_wire": t_pe_swap_on_wire(1'b0);
     "pe_swap_suspended": t_pe_swap_on_wire(1'b1);
+    "pe_resume_fit": t_pe_resume_fit(1'b0);
+    "pe_reset_resend": t_pe_resume_fit(1'b1);
+    "pe_rx_orphan_after_error": t_pe_rx_orphan_after_error();
+    "pe_rx_short_orphan": t_pe_rx_short_orphan();
     default: found = 1'b0;
   endcase
-endtask
-
-// ------------------------------------------------------------------
-// Back to back at line rate
-
-// Each port first multicasts to the next two ports and then sends to the next one only, so every
-// egress queue builds a backlog of Burst frames and keeps it while input and output run at the
-// same rate. From its second frame on every port must send at exactly the minimum gap.
-task automatic t_line_rate_b2b();
-  localparam int Burst = 3;
-  int n;
-  int lens[$];
-  longint group;
-  bring_up();
-  basic_setup();
-  group = mac('h0300, 'h0000_5100);
-  for (int p = 0; p < NP; p++) begin
-    fdb_add(mac('h0200, 'h0000_5000 + p), 1, 1 << p, 1'b1);
-    fdb_add(group + p, 1, (1 << ((p + 1) % NP)) | (1 << ((p + 2) % NP)), 1'b1);
-  end
-  n = 40;
-  // a long frame first, so that the short ones behind it arrive before the queue runs dry
-  for (int i = 0; i < n; i++) lens.push_back(i % 4 == 0 ? 1522 : i % 4 == 1 ? 64 : rnd(64, 1522));
-  apb_sync();
-
-  // send the same lengths from every port at the same time
-  for (int i = 0; i < n; i++)
-    for (int p = 0; p < NP; p++) begin
-      longint d;
-      d = i < Burst ? group + p : mac('h0200, 'h0000_5000 + (p + 1) % NP);
-      send(p, frame(d, mac('h0200, 'h0000_6000 + p), -1, -1, lens[i]), 0, cyc + 50);
-    end
-  drain(150000);
-  read_drop_counters();
-
-  // check the gaps and the rate of every port
-  for (int p = 0; p < NP; p++) begin
-    real rate;
-    rate = 8.0 * tx_wire_bytes[p] / real'(tx_last_ptp[p] - tx_first_ptp[p] + 12 * 8);
-    $display("tb_top: line_rate_b2b port %0d sent %0d frames, %0d at the minimum gap, %0.2f Mb/s", p, tx_frames[p],
-             tx_backtoback[p], 1000.0 * rate);
-    check(tx_frames[p] == n + Burst, $sformatf("port %0d sent %0d of %0d frames", p, tx_frames[p], n + Burst));
-    for (int i = 1; i < tx_gap_extra[p].size(); i++)
-      if (tx_gap_extra[p][i] != 0) $display("tb_top: port %0d frame %0d after a gap %0d bytes over the minimum", p, i,
-                                            tx_gap_extra[p][i]);
-    check(tx_backtoback[p] == tx_frames[p] - 1, $sformatf(
-          "port %0d sent %0d of %0d frames after the first at the minimum gap", p, tx_backtoback[p], tx_frames[p] - 1));
-    check(rate > 0.9995 && rate < 1.0005, $sformatf("port %0d sent at %0.2f Mb/s, not 1,000", p, 1000.0 * rate));
-  end
-endtask
-
-// ------------------------------------------------------------------
-// Gate entries shorter than 100 ns
-
-// A list with entries of 40 to 90 ns (or of 100 to 150 ns when short is clear), long entries,
-// and a last entry that the cycle boundary cuts to 53 ns. Each GATE_STATE read is sampled at a
-// point of the access that depends on the phase of pclk against clk. For each phase the test
-// finds the offset into the access that explains the most reads, allowing one cycle for the
-// clock crossing and one for the change, and every read must agree with the model's timeline
-// there. A change late by three cycles shows as a read that no offset explains, one late by
-// less than two cycles may not.
-task automatic t_gate_entry_short(input bit short);
-  localparam int Span = 320;
-  localparam int Jitter = 25;
-  localparam int Reads = 600;
-  // not a multiple of 100 ns, so that reads of each clock phase drift through the cycle
-  localparam int Cycle = 4013;
-  localparam int Phases = 5;
-  int late_short, late_long, agreed;
-  int classes[Reads];
-  longint t0s[Reads];
-  int unsigned vals[Reads];
-  bit ok[Reads][Span];
-  int longest;
-  int unsigned swap_ns;
-  bit err;
-  longint s0;
-  int intervals[9];
-  int starts[10];
-  int unsigned gates[9] = '{'hff, 'h7f, 'h80, 'hfe, 'h01, 'h0f, 'hf0, 'h33, 'h55};
-  gate_setup();
-  m_strict_gates(1);
-  // the first eight entries end at 3,960 ns, so the cycle cuts the last one to 53 ns
-  if (short) intervals = '{40, 60, 70, 90, 1700, 600, 600, 800, 80};
-  else intervals = '{100, 100, 120, 150, 1700, 600, 600, 590, 80};
-  starts[0] = 0;
-  for (int i = 0; i < 9; i++) begin
-    gcl_write(Eg, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
-    starts[i+1] = starts[i] + intervals[i];
-  end
-  apb_sync();
-  gcl_commit(Eg, 9, longint'(ptp_ns) + 6000, Cycle, 0);
-  gcl_wait_swap(Eg);
-  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, swap_ns, err);
-  s0 = swap_ns;
-
-  // class 0 frames that fit only the 1,700 ns entry, with strict gates
-  late_short = 0;
-  late_long = 0;
-  agreed = 0;
-  for (int i = 0; i < 6; i++) send(0, frame(gate_dmac, mac('h0200, 'h0000_0100), vtag(0, 1), -1, 64), 0, cyc + i * 300);
-
-  // sample the gates
-  longest = 0;
-  for (int r = 0; r < Reads; r++) begin
-    int unsigned v;
-    longint t0, t1;
-    idle(rnd(0, 7));
-    // rd_raw starts on a rising edge of pclk, which comes back to the same core clock phase
-    // every 100 ns
-    classes[r] = (int'($realtime) % 100) / 20;
-    t0 = longint'(ptp_ns);
-    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_GATE_STATE, v, err);
-    t1 = longint'(ptp_ns);
-    check(!err, "GATE_STATE read");
-    t0s[r] = t0;
-    vals[r] = v & 'hffff;
-    if (t1 - t0 > longest) longest = int'(t1 - t0);
-    for (int d = 0; d < Span; d++) ok[r][d] = (m_gate_now(Eg, t0 - 13 + d) & 'hffff) == vals[r];
-  end
-  check(longest + 26 < Span, $sformatf("reads of up to %0d ns fit the span searched", longest));
-
-  // Each phase of the APB clock against the core clock has its own fixed sampling point, so
-  // find for each phase the offset into the access that explains the most of its reads.
-  for (int k = 0; k < Phases; k++) begin
-    int count, best, best_offset;
-    count = 0;
-    for (int r = 0; r < Reads; r++) count += int'(classes[r] == k);
-    best = -1;
-    best_offset = 0;
-    for (int offset = 0; offset + Jitter < Span; offset++) begin
-      int agree;
-      agree = 0;
-      for (int r = 0; r < Reads; r++)
-        if (classes[r] == k) begin
-          bit any;
-          any = 1'b0;
-          for (int j = 0; j <= Jitter; j++) any |= ok[r][offset+j];
-          agree += int'(any);
-        end
-      if (agree > best) begin
-        best = agree;
-        best_offset = offset - 13;
-      end
-    end
-    $display("tb_top: %s: phase %0d: %0d of %0d reads agree with the model sampled %0d to %0d ns into the access",
-             test_name, k, best, count, best_offset, best_offset + Jitter);
-    agreed += best;
-    // show the reads that disagree, and count them by the length of the entry before the change
-    for (int r = 0; r < Reads; r++)
-      if (classes[r] == k) begin
-        bit any;
-        longint t, phase;
-        int i, previous;
-        any = 1'b0;
-        for (int j = 0; j <= Jitter; j++) any |= ok[r][best_offset+13+j];
-        if (any) continue;
-        t = t0s[r] + best_offset;
-        phase = (t - s0) % Cycle;
-        $display("tb_top: read at %0d ns (%0d ns into the cycle) shows %04h, model %04h to %04h", t, phase, vals[r],
-                 m_gate_now(Eg, t), m_gate_now(Eg, t + Jitter));
-        i = 0;
-        while (i < 8 && starts[i+1] <= phase + Jitter) i++;
-        previous = i == 0 ? Cycle - starts[8] : intervals[i-1];
-        if (previous < 100) late_short++;
-        else late_long++;
-      end
-  end
-  $display("tb_top: %s: %0d reads disagree near a change after an entry under 100 ns, %0d near one after a longer entry",
-           test_name, late_short, late_long);
-  check(agreed == Reads, $sformatf("%0d of %0d reads agree with the model's changes within one cycle", agreed, Reads));
-  drain(20000);
-  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 frames left in the 1,700 ns entry", tx_frames[Eg]));
 endtask
 
 // ------------------------------------------------------------------
@@ -801,403 +619,6 @@ task automatic t_pe_frer();
 endtask
 
 // ------------------------------------------------------------------
-// Cut-through
-
-localparam int CtIn = 0;
-localparam int CtOut = Eg;
-
-// Write CT_MASK and keep the build's CT_DELAY
-task automatic ct_enable(input int unsigned classes);
-  int unsigned v;
-  bit err;
-  rd_raw(GFT_SW_FWD, v, err);
-  check(!err, "SW_FWD read");
-  wr(GFT_SW_FWD, (v & ~GFT_SW_FWD_CT_MASK_MASK) | (classes << GFT_SW_FWD_CT_MASK_SHIFT));
-  rdc(GFT_SW_FWD);
-  apb_sync();
-endtask
-
-// Send one frame on port p, wait until port d has sent it and return the time from delimiter
-// in to delimiter out
-task automatic ct_one(input int p, input int d, input int id, output longint latency);
-  int sent;
-  longint t_in;
-  sent = tx_frames[d];
-  apb_sync();
-  send(p, id);
-  while (!rx_busy[p]) @(posedge clk);
-  wait_sent(d, sent + 1);
-  // rx_last_ptp holds the delimiter time of the port's latest frame
-  t_in = rx_last_ptp[p];
-  latency = tx_sfd_ptp[d] - t_in;
-  drain(10000);
-endtask
-
-// Latency from delimiter in to delimiter out of lone express frames, 64 and 1,522 bytes, with
-// no edit, a VLAN tag removed, a VLAN tag pushed, an R-tag inserted and an R-tag removed. The
-// delimiter must also leave between the start cycle S = f + CT_DELAY + A and S + 20, one cycle
-// either way for where the testbench samples the ports.
-task automatic t_ct_latency_edits();
-  longint dmac_plain, dmac_split, dmac_recover, lat, worst;
-  int unsigned fwd;
-  bit err;
-  int delay;
-  int adds[5] = '{0, 3, 0, 0, 4};
-  int lens[2] = '{64, 1522};
-  string edits[5] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted", "R-tag removed"};
-  bring_up();
-  basic_setup();
-  dmac_plain = mac('h0200, 'h0000_d006);
-  dmac_split = mac('h0200, 'h0000_d016);
-  dmac_recover = mac('h0200, 'h0000_d026);
-  // VLAN 5 is tagged everywhere, VLAN 1 untagged
-  vlan_write(5, (1 << NP) - 1, 0);
-  fdb_add(dmac_plain, 1, 1 << CtOut, 1'b1);
-  fdb_add(dmac_plain, 5, 1 << CtOut, 1'b1);
-  stream_add(21, dmac_split, 5, NC - 1, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
-  fdb_add(dmac_recover, 5, 1 << CtOut, 1'b1);
-  stream_add(25, dmac_recover, 5, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
-  ct_enable(1 << (NC - 1));
-  rd_raw(GFT_SW_FWD, fwd, err);
-  delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
-  if (delay > 64) delay = 64;
-  worst = 0;
-  for (int e = 0; e < 5; e++)
-    for (int k = 0; k < 2; k++) begin
-      int id;
-      case (e)
-        0: id = frame(dmac_plain, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
-        1: id = frame(dmac_plain, mac('h0200, 'h0000_d100), vtag(7, 1), -1, lens[k]);
-        2: begin
-          // untagged in with port default PCP 7 and PVID 5
-          wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 5 | (7 << 12));
-          id = frame(dmac_plain, mac('h0200, 'h0000_d100), -1, -1, lens[k]);
-        end
-        3: id = frame(dmac_split, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
-        default: id = frame(dmac_recover, mac('h0200, 'h0000_d100), vtag(7, 5), 200 + k, lens[k]);
-      endcase
-      ct_one(CtIn, CtOut, id, lat);
-      if (e == 2) wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 1);
-      $display("tb_top: ct_latency %0d ports: %0d-byte frame, %s: %0d ns from delimiter in to delimiter out", NP,
-               lens[k], edits[e], lat);
-      check(lat <= 1000, $sformatf("%0d-byte frame with %s: latency %0d ns, at most 1,000 ns", lens[k], edits[e], lat));
-      begin
-        longint s;
-        s = rx_data_cyc[CtIn] + delay + adds[e];
-        $display("tb_top: ct_latency: delimiter out in cycle S + %0d (CT_DELAY %0d)", tx_sfd_cyc[CtOut] - s, delay);
-        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 21, $sformatf(
-              "%0d-byte frame with %s: delimiter out %0d cycles after S", lens[k], edits[e], tx_sfd_cyc[CtOut] - s));
-      end
-      if (lat > worst) worst = lat;
-    end
-  $display("tb_top: ct_latency worst %0d ns on the %0d-port build", worst, NP);
-endtask
-
-// Egress busy or a lower class queued: copies are stored and order per class is kept
-task automatic t_ct_busy();
-  longint dmac, lat;
-  bring_up();
-  basic_setup();
-  dmac = mac('h0200, 'h0000_d206);
-  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  ct_enable(1 << (NC - 1));
-  // a lone express frame cuts through
-  ct_one(CtIn, CtOut, frame(dmac, mac('h0200, 'h0000_d200), vtag(7, 1), -1, 200), lat);
-  check(lat <= 1000, $sformatf("lone express frame latency %0d ns", lat));
-  // long best-effort frames from two ports keep the egress busy and a lower class queued
-  for (int i = 0; i < 6; i++) begin
-    send(1, frame(dmac, mac('h0200, 'h0000_d210), vtag(0, 1), -1, 1522));
-    send(2, frame(dmac, mac('h0200, 'h0000_d220), vtag(0, 1), -1, 1522));
-  end
-  // express frames behind them from two ports, some while the wire is busy
-  for (int i = 0; i < 12; i++) begin
-    send(CtIn, frame(dmac, mac('h0200, 'h0000_d230), vtag(7, 1), -1, rnd(64, 400)), 0, cyc + 300 + i * 900);
-    send(3, frame(dmac, mac('h0200, 'h0000_d240), vtag(7, 1), -1, rnd(64, 400)), 0, cyc + 700 + i * 1100);
-  end
-  drain(100000);
-  check(tx_frames[CtOut] == 37, $sformatf("%0d of 37 frames left", tx_frames[CtOut]));
-endtask
-
-// Bad FCS at ingress: every copy that cut through leaves with a stomped FCS
-task automatic t_ct_bad_fcs();
-  longint dmac, group;
-  int id;
-  bring_up();
-  basic_setup();
-  dmac = mac('h0200, 'h0000_d306);
-  group = mac('h0300, 'h0000_d3ff);
-  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  fdb_add(group, 1, (1 << CtOut) | (1 << 1) | (1 << 2), 1'b1);
-  ct_enable(1 << (NC - 1));
-  apb_sync();
-  for (int i = 0; i < 4; i++) begin
-    id = frame(i % 2 ? group : dmac, mac('h0200, 'h0000_d300), vtag(7, 1), -1, i < 2 ? 300 : 1522);
-    m_frame_bad_fcs(id);
-    send(CtIn, id);
-    drain(20000);
-    // a good one behind it
-    send(CtIn, frame(dmac, mac('h0200, 'h0000_d300), vtag(7, 1), -1, 200));
-    drain(20000);
-  end
-  check(m_counter(CtIn, GFT_CNT_RX_FCS) == 4, "four frames ended with a bad FCS");
-  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_RX_FCS));
-  apb_sync();
-endtask
-
-// Over max SDU: a cut-through copy over its stream's max SDU, or over the queue max SDU of its
-// port, is truncated and stomped. A frame over the queue max SDU of one port only is stored
-// to its other ports as usual.
-task automatic t_ct_max_sdu();
-  longint dmac, group;
-  int c, reg_index;
-  int unsigned v;
-  bit err;
-  bring_up();
-  basic_setup();
-  dmac = mac('h0200, 'h0000_d406);
-  group = mac('h0300, 'h0000_d4ff);
-  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  fdb_add(group, 1, (1 << CtOut) | (1 << 1), 1'b1);
-  stream_add(22, dmac, 1, NC - 1, GFT_FRER_MODE_OFF, CFG.frer_history, 0, 0, 1'b0, 500);
-  // queue max SDU of 300 bytes for the top class on the cut-through port only
-  c = NC - 1;
-  reg_index = c / 2;
-  rd_raw(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index, v, err);
-  v = c % 2 ? (v & 'h0000_ffff) | (300 << 16) : (v & 'hffff_0000) | 300;
-  wr(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index, v);
-  rdc(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index);
-  ct_enable(1 << c);
-  apb_sync();
-  // the stream's max SDU of 500
-  for (int i = 0; i < 4; i++) begin
-    send(CtIn, frame(dmac, mac('h0200, 'h0000_d400), vtag(7, 1), -1, i % 2 ? 1200 : 280));
-    drain(20000);
-  end
-  check(m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_MAX_SDU)) == 2, "two frames over the stream's max SDU");
-  // the queue max SDU of 300 on one of two destinations
-  for (int i = 0; i < 4; i++) begin
-    send(CtIn, frame(group, mac('h0200, 'h0000_d410), vtag(7, 1), -1, i % 2 ? 800 : 200));
-    drain(20000);
-  end
-  check(tx_frames[1] == 4, $sformatf("%0d of 4 multicast copies left whole on port 1", tx_frames[1]));
-endtask
-
-// CPU injection in a cut-through class with long tvalid gaps: never cut through, never underrun
-task automatic t_ct_cpu_gaps();
-  longint dmac;
-  bring_up();
-  basic_setup();
-  dmac = mac('h0200, 'h0000_d506);
-  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  ct_enable('hff);
-  apb_sync();
-  inject_pause_cycles = 160;
-  inject_pause_every = 40;
-  for (int i = 0; i < 6; i++) begin
-    longint t_last;
-    int sent;
-    sent = tx_frames[CtOut];
-    cpu_inject(frame(dmac, mac('h0200, 'h0000_d500), vtag(7, 1), -1, i % 2 ? 1500 : 200), 0);
-    t_last = longint'(ptp_ns);
-    wait_sent(CtOut, sent + 1);
-    $display("tb_top: ct_cpu_gaps: injected frame %0d took its last word at %0d ns, delimiter out at %0d ns", i,
-             t_last, tx_sfd_ptp[CtOut]);
-    check(tx_sfd_ptp[CtOut] > t_last, "an injected frame starts only after its last word was taken");
-  end
-  drain(20000);
-endtask
-
-// Multicast with some destinations busy: each destination decides on its own
-task automatic t_ct_multicast();
-  longint group, busy;
-  int d1, d2;
-  bring_up();
-  basic_setup();
-  d1 = 1;
-  d2 = NP > 3 ? 3 : 2;
-  group = mac('h0300, 'h0000_d6ff);
-  busy = mac('h0200, 'h0000_d606);
-  fdb_add(group, 1, (1 << CtOut) | (1 << d1) | (1 << d2), 1'b1);
-  fdb_add(busy, 1, 1 << CtOut, 1'b1);
-  ct_enable(1 << (NC - 1));
-  apb_sync();
-  for (int i = 0; i < 8; i++) begin
-    longint t0;
-    // keep CtOut busy with a long best-effort frame from another port
-    send(d1, frame(busy, mac('h0200, 'h0000_d610), vtag(0, 1), -1, 1522));
-    wait_on_wire(CtOut);
-    t0 = longint'(ptp_ns);
-    send(CtIn, frame(group, mac('h0200, 'h0000_d600), vtag(7, 1), -1, rnd(64, 600)));
-    while (rx_busy[CtIn]) @(posedge clk);
-    drain(30000);
-    // the idle destinations cut through
-    check(tx_sfd_ptp[d2] - rx_last_ptp[CtIn] <= 1000, $sformatf("idle destination latency %0d ns",
-                                                               tx_sfd_ptp[d2] - rx_last_ptp[CtIn]));
-  end
-endtask
-
-// Line rate on every port with a cut-through class mixed into uniform traffic. Strict priority
-// lets a stored frame wait behind later frames of higher classes, so the model checks instead
-// that no port idles while a frame is queued, every gate being open.
-task automatic t_ct_line_rate();
-  int n;
-  bring_up();
-  basic_setup();
-  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_5000 + p), 1, 1 << p, 1'b1);
-  ct_enable(1 << (NC - 1));
-  m_work_conserving(1);
-  n = 40;
-  apb_sync();
-  // every port sends the round's length to a destination rotated by the round, so no egress
-  // takes more than one frame a round
-  for (int i = 0; i < n; i++) begin
-    int len;
-    len = i % 3 == 0 ? 1522 : rnd(64, 1522);
-    for (int p = 0; p < NP; p++) begin
-      int d;
-      d = (p + 1 + i % (NP - 1)) % NP;
-      send(p, frame(mac('h0200, 'h0000_5000 + d), mac('h0200, 'h0000_6000 + p), vtag((i + p) % 4 == 1 ? 7 : 0, 1), -1,
-                    len), 0, cyc + 50);
-    end
-  end
-  drain(300000);
-  for (int p = 0; p < NP; p++) check(tx_frames[p] == n, $sformatf("port %0d sent %0d of %0d frames", p, tx_frames[p], n));
-  check(m_work_judged() > 0, "the model judged no idle time against a queued frame");
-  $display("tb_top: ct_line_rate: %0d idle times judged against queued frames, the longest %0d ns past its due start",
-           m_work_judged(), m_work_idle_max());
-endtask
-
-// Soft reset of the ingress port while its frame cuts through to an idle port and is stored
-// for a busy one. Nothing of the frame may leave whole, the cut-through copy ends stomped, and
-// every cell comes back.
-task automatic t_ct_reset_port();
-  longint group, busy;
-  int unsigned free0, v;
-  bit err;
-  int d2, logged, logged2, full;
-  bring_up();
-  basic_setup();
-  d2 = NP > 3 ? 3 : 2;
-  group = mac('h0300, 'h0000_d7ff);
-  busy = mac('h0200, 'h0000_d703);
-  fdb_add(group, 1, (1 << CtOut) | (1 << d2), 1'b1);
-  fdb_add(busy, 1, 1 << d2, 1'b1);
-  ct_enable(1 << (NC - 1));
-  rd_raw(GFT_SW_FREE_CELLS, free0, err);
-  for (int round = 0; round < 3; round++) begin
-    int received;
-    // the second destination is busy with a long best-effort frame
-    send(1, frame(busy, mac('h0200, 'h0000_d710), vtag(0, 1), -1, 1522));
-    wait_on_wire(d2);
-    logged = tx_log_len[CtOut].size();
-    logged2 = tx_log_len[d2].size();
-    received = rx_frames[CtIn];
-    full = 1400 - 200 * round;
-    send(CtIn, frame(group, mac('h0200, 'h0000_d700), vtag(7, 1), -1, full + 4));
-    while (rx_frames[CtIn] == received) @(posedge clk);
-    idle(300 + 100 * round);
-    tx_reset_window[CtIn] = 1'b1;
-    tx_reset_window[CtOut] = 1'b1;
-    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
-    apb_sync();
-    idle(2000);
-    m_inflight_optional();
-    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
-    apb_sync();
-    drain(40000);
-    tx_reset_window[CtIn] = 1'b0;
-    tx_reset_window[CtOut] = 1'b0;
-    // the copy that cut through was cut short, and no copy left whole
-    begin
-      int cut, whole;
-      cut = 0;
-      whole = 0;
-      for (int i = logged; i < tx_log_len[CtOut].size(); i++) begin
-        if (tx_log_len[CtOut][i] < full) cut++;
-        if (tx_log_len[CtOut][i] == full) whole++;
-      end
-      for (int i = logged2; i < tx_log_len[d2].size(); i++) if (tx_log_len[d2][i] == full) whole++;
-      check(cut == 1, $sformatf("round %0d: %0d cut copies on port %0d, one expected", round, cut, CtOut));
-      check(whole == 0, $sformatf("round %0d: %0d whole copies of the reset frame left", round, whole));
-    end
-  end
-  // every cell is free again
-  rd_raw(GFT_SW_FREE_CELLS, v, err);
-  check(!err && v == free0, $sformatf("%0d free cells after the drain, %0d before the test", v, free0));
-  for (int p = 0; p < NP; p++) begin
-    rd_raw(GFT_PORT_BASE(p) + GFT_PORT_CELLS_USED, v, err);
-    check(!err && (v & GFT_PORT_CELLS_MASK) == 0, $sformatf("port %0d holds %0d cells after the drain", p, v));
-  end
-endtask
-
-// A RECOVER stream whose cut-through copy leaves good while its stored frame is truncated by
-// the port cell limit: the number is committed, so the second path's copy is discarded
-task automatic t_ct_frer_recover();
-  longint dmac;
-  longint counters[7];
-  longint truncated;
-  int path_b;
-  bring_up();
-  basic_setup();
-  path_b = 1;
-  dmac = mac('h0200, 'h0000_d806);
-  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  stream_add(23, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
-  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
-  ct_enable(1 << (NC - 1));
-  for (int seq = 0; seq < 4; seq++) begin
-    int id;
-    id = frame(dmac, mac('h0200, 'h0000_d800), vtag(7, 1), seq, 1000);
-    send(CtIn, id);
-    // the second path's copy arrives after the first has ended
-    send(path_b, id, 0, cyc + 1200);
-    drain(30000);
-  end
-  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
-  $display("tb_top: ct_frer_recover: %0d stored frames truncated on port %0d", truncated, CtIn);
-  check(truncated == 4, $sformatf("%0d of 4 stored frames truncated by the port cell limit", truncated));
-  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
-  check(tx_frames[CtOut] == 4, $sformatf("%0d of 4 numbers delivered", tx_frames[CtOut]));
-  frer_stats(23, counters);
-  rdc(GFT_PORT_BASE(path_b) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
-  apb_sync();
-endtask
-
-// A gate that closes before the class's max SDU would end from the cut-through start: the copy
-// is stored and sent in the next window
-task automatic t_ct_gate_close();
-  longint dmac, s0, close;
-  int unsigned ns;
-  bit err;
-  bring_up();
-  basic_setup();
-  dmac = mac('h0200, 'h0000_d906);
-  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
-  ct_enable(1 << (NC - 1));
-  // every class open for 14 us, then only class 0 for 6 us
-  gcl_write(CtOut, 0, 'hff, 14000, OpSet);
-  gcl_write(CtOut, -1, 'h01, 6000, OpSet);
-  apb_sync();
-  gcl_commit(CtOut, 2, longint'(ptp_ns) + 10000, 20000, 0);
-  gcl_wait_swap(CtOut);
-  rd_raw(GFT_GATE_BASE(CtOut) + GFT_GCL_SWAP_NS, ns, err);
-  s0 = ns;
-  for (int i = 0; i < 4; i++) begin
-    int sent;
-    // a 600-byte frame whose delimiter arrives 5.5 us before the close
-    close = s0 + ((longint'(ptp_ns) - s0) / 20000 + 1) * 20000 + 14000;
-    wait_ptp(close - 5500 - 200);
-    sent = tx_frames[CtOut];
-    send(CtIn, frame(dmac, mac('h0200, 'h0000_d900), vtag(7, 1), -1, 600));
-    wait_sent(CtOut, sent + 1);
-    $display("tb_top: ct_gate_close: gate closed at %0d ns, frame out at %0d ns", close, tx_sfd_ptp[CtOut]);
-    check(tx_sfd_ptp[CtOut] >= close + 6000, $sformatf("the copy waited for the next window (out at %0d ns)",
-                                                      tx_sfd_ptp[CtOut]));
-    drain(10000);
-  end
-endtask
-
-// ------------------------------------------------------------------
 // mPackets of the receive models looped into the transmit monitors
 
 task automatic t_loopback_mms();
@@ -1237,4 +658,309 @@ task automatic t_loopback_mms();
   for (int i = 0; i < m_frame_len(bad); i += 4)
     mm_tx_word(NP, m_frame_word(bad, i), m_frame_len(bad) - i < 4 ? m_frame_len(bad) - i : 4);
   check(mm_tx_end(NP, 0) < 0 && mm_errors() == errors + 1, "a bad check value is found");
+endtask
+
+// ------------------------------------------------------------------
+// Resume fit of a suspended preemptable frame
+
+localparam int FitCycle = 80000;
+localparam int FitWindow = 40000;
+localparam int FitExpressSrc = NP > 5 ? 5 : 0;
+localparam int FitExpressLen = 500;
+localparam int FitExpressCount = 4;
+localparam int FitLongLen = 1522;
+localparam int FitShortLen = 1000;
+
+// Length of a frame of the test as it leaves the preempting port, which sends VLAN 2 untagged
+function automatic int fit_out_len(input int len);
+  return len - 4;
+endfunction
+
+// End of the last express frame on port p that started in [t0, t1)
+function automatic longint fit_express_end(input int p, input longint t0, input longint t1);
+  longint t_end;
+  t_end = t0;
+  for (int i = 0; i < tx_log_len[p].size(); i++)
+    if (tx_log_len[p][i] == fit_out_len(FitExpressLen) && tx_log_sfd[p][i] >= t0 && tx_log_sfd[p][i] < t1 &&
+        tx_log_sfd[p][i] + tx_log_len[p][i] * 8 > t_end)
+      t_end = tx_log_sfd[p][i] + tx_log_len[p][i] * 8;
+  return t_end;
+endfunction
+
+// A 1,522-byte frame of class 0 starts as its window opens and is suspended at once by a backlog
+// of express frames from two ports, which ends several microseconds before the window closes.
+// Its remainder no longer fits, so it must not resume: no mPacket may start between the last
+// express frame and the close, the frame is abandoned at the close and sent again whole first
+// in the next window, ahead of a 1,000-byte frame of its class. With reset set, the port is put
+// in soft reset while the scheduler holds the abandoned frame for its resend: IN_RESET must read
+// 1 with every cell free, neither frame may leave afterwards, and the path must work again.
+task automatic t_pe_resume_fit(input bit reset);
+  longint to_tx, to_far, s0, c0, w1, t_free, first_start, first_end, rem_ns;
+  int unsigned ns, v, free0;
+  bit err;
+  int sent, first, cut, held, logged_far, logged_tx;
+  max_cycles = 600000;
+  pe_setup(64, to_tx, to_far);
+  check(NP > 5 && NC > 2, "the build has an express source besides the looped ports");
+  vlan_write(2, (1 << 0) | (1 << PeSrc) | (1 << FitExpressSrc) | (1 << PeTx), 1 << PeTx);
+  // the express class always open, class 0 open in the first half of every cycle
+  gcl_write(PeTx, 0, (1 << (NC - 1)) | 'h1, FitWindow, OpSet);
+  gcl_write(PeTx, -1, 1 << (NC - 1), FitCycle - FitWindow, OpSet);
+  apb_sync();
+  gcl_commit(PeTx, 2, longint'(ptp_ns) + 10000, FitCycle, 0);
+  gcl_wait_swap(PeTx);
+  rd_raw(GFT_GATE_BASE(PeTx) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  rd_raw(GFT_SW_FREE_CELLS, free0, err);
+
+  // queue both class 0 frames while their gate is closed
+  c0 = s0 + ((longint'(ptp_ns) - s0) / FitCycle + 1) * FitCycle;
+  w1 = c0 + FitCycle;
+  wait_ptp(c0 + FitWindow + 1000);
+  send(0, frame(to_tx, mac('h0200, 'h0000_fe00), vtag(0, 2), -1, FitLongLen));
+  send(0, frame(to_tx, mac('h0200, 'h0000_fe01), vtag(0, 2), -1, FitShortLen));
+
+  // express frames from two ports, ready from just after the window opens, twice the line rate
+  wait_ptp(w1 - 3400);
+  for (int i = 0; i < FitExpressCount; i++)
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fe10), vtag(7, 2), -1, FitExpressLen));
+  wait_ptp(w1 - 1000);
+  for (int i = 0; i < FitExpressCount; i++)
+    send(FitExpressSrc, frame(to_tx, mac('h0200, 'h0000_fe20), vtag(7, 2), -1, FitExpressLen));
+  wait_ptp(w1 + FitWindow + 2000);
+
+  // the long frame's first mPacket opened the window
+  first = -1;
+  for (int i = 0; i < mm_log_count(PeTx); i++)
+    if (first < 0 && mm_log_start(PeTx, i) >= w1) first = i;
+  check(first >= 0, "a preemptable mPacket started in the window");
+  if (first < 0) return;
+  first_start = mm_log_start(PeTx, first);
+  first_end = mm_log_end(PeTx, first);
+  sent = int'((first_end - first_start) / 8) - 8 - 4;
+  rem_ns = longint'(fit_out_len(FitLongLen) - sent + 1 + 8) * 8;
+  t_free = fit_express_end(PeTx, w1, w1 + FitWindow);
+  $display("tb_top: %s: first mPacket %0d to %0d ns (%0d frame bytes), express until %0d ns, close at %0d ns",
+           test_name, first_start, first_end, sent, t_free, w1 + FitWindow);
+  $display("tb_top: %s: %0d ns left after the express frames, the remainder needs %0d ns", test_name,
+           w1 + FitWindow - t_free, rem_ns);
+  check(first_start < w1 + 2000 && sent < 400, "the long frame started as its window opened and was suspended early");
+  check(t_free > first_end && t_free + 2000 < w1 + FitWindow, "express frames ended at least 2 us before the close");
+  check(rem_ns > w1 + FitWindow - t_free + 400, "the remainder does not fit between the express frames and the close");
+
+  // the remainder stays suspended, and no mPacket is cut at the close
+  cut = 0;
+  for (int i = 0; i < tx_early_starts[PeTx].size(); i++) cut += int'(tx_early_starts[PeTx][i] >= t_free);
+  check(mpackets_within(PeTx, t_free, w1 + FitWindow) + cut == 0, $sformatf(
+        "no preemptable mPacket on the wire between %0d ns and the close at %0d ns (%0d whole, %0d ended early)",
+        t_free, w1 + FitWindow, mpackets_within(PeTx, t_free, w1 + FitWindow), cut));
+  check(tx_early_ends[PeTx] == 0, $sformatf("%0d mPackets ended early with Error words", tx_early_ends[PeTx]));
+
+  if (reset) begin
+    int polls;
+    longint t_reset;
+    logged_tx = tx_log_len[PeTx].size();
+    // soft reset while the abandoned frame waits for its resend
+    t_reset = longint'(ptp_ns);
+    tx_reset_window[PeTx] = 1'b1;
+    wr(GFT_PORT_BASE(PeTx) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+    apb_sync();
+    polls = 0;
+    do begin
+      rd_raw(GFT_PORT_BASE(PeTx) + GFT_PORT_STATUS, v, err);
+      polls++;
+    end while ((err || !(v & GFT_PORT_STATUS_IN_RESET)) && polls < 400);
+    check(!err && (v & GFT_PORT_STATUS_IN_RESET), $sformatf(
+          "IN_RESET of port %0d reads 1 within %0d reads of the soft reset at %0d ns", PeTx, polls, t_reset));
+    // a reassembly still open at the looped port holds its cells, because IN_RESET waits only for
+    // the frames of the port in reset
+    held = mm_open(PeTx) ? (mm_open_len(PeTx) + 127) / 128 : 0;
+    rd_raw(GFT_SW_FREE_CELLS, v, err);
+    check(!err && v == free0 - held, $sformatf(
+          "%0d free cells when IN_RESET reads 1, %0d before the test less %0d held by the looped port's reassembly", v,
+          free0, held));
+    // the sender drops the suspended frame and restarts its frame numbers
+    mm_port_restart(PeTx);
+    loop_abandoned(PeTx);
+    wr(GFT_PORT_BASE(PeTx) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    apb_sync();
+    idle(1000);
+    tx_reset_window[PeTx] = 1'b0;
+    // the path works again, for a preemptable and an express frame
+    logged_far = tx_frames[PeFar];
+    wait_ptp(s0 + ((longint'(ptp_ns) - s0) / FitCycle + 1) * FitCycle);
+    send(0, frame(to_tx, mac('h0200, 'h0000_fe30), vtag(0, 2), -1, 800));
+    send(PeSrc, frame(to_tx, mac('h0200, 'h0000_fe40), vtag(7, 2), -1, 100), 0, cyc + 400);
+    drain(60000);
+    check(tx_frames[PeFar] == logged_far + 2, $sformatf("%0d of 2 frames through the loop after the reset",
+                                                         tx_frames[PeFar] - logged_far));
+    for (int i = logged_tx; i < tx_log_len[PeTx].size(); i++)
+      check(tx_log_len[PeTx][i] != fit_out_len(FitLongLen) && tx_log_len[PeTx][i] != fit_out_len(FitShortLen),
+            $sformatf("no frame queued before the reset leaves port %0d after it (%0d bytes at %0d ns)", PeTx,
+                      tx_log_len[PeTx][i], tx_log_sfd[PeTx][i]));
+    rd_raw(GFT_SW_FREE_CELLS, v, err);
+    check(!err && v == free0, $sformatf("%0d free cells after the drain, %0d before the test", v, free0));
+  end else begin
+    longint t_long, t_short;
+    drain(80000);
+    check(mm_count(PeTx, 3) == 1, $sformatf("%0d frames abandoned on port %0d, one expected", mm_count(PeTx, 3), PeTx));
+    // both class 0 frames reach the far port whole, the long one first in the next window
+    t_long = -1;
+    t_short = -1;
+    for (int i = 0; i < tx_log_len[PeTx].size(); i++) begin
+      if (tx_log_len[PeTx][i] == fit_out_len(FitLongLen) && t_long < 0) t_long = tx_log_sfd[PeTx][i];
+      if (tx_log_len[PeTx][i] == fit_out_len(FitShortLen) && t_short < 0) t_short = tx_log_sfd[PeTx][i];
+    end
+    check(t_long >= w1 + FitCycle && t_long < w1 + FitCycle + FitWindow, $sformatf(
+          "the abandoned frame is sent whole in the next window (at %0d ns)", t_long));
+    check(t_short > t_long, $sformatf("the other class 0 frame follows it (at %0d ns)", t_short));
+    check(tx_frames[PeFar] == 2 + 2 * FitExpressCount, $sformatf("%0d of %0d frames reached the far port",
+                                                                 tx_frames[PeFar], 2 + 2 * FitExpressCount));
+    rd_raw(GFT_STAT_BASE(PeTx) + GFT_STAT_LO(GFT_STAT_MM_TX_ABANDONED), v, err);
+    check(!err && v == 1, $sformatf("MM_TX_ABANDONED of port %0d reads %0d, one expected", PeTx, v));
+  end
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// ------------------------------------------------------------------
+// Runts and short orphans behind other frames
+
+// A continuation of 1 to 56 bytes with no reassembly open arrives right behind a frame that
+// closed on an error: an express frame with an Error code, an express frame with a bad FCS, or
+// a preempted frame whose continuation ends with an Error code. Each orphan counts once in
+// RX_FRAGMENT and DropRxError, with the frame before it, and a good frame behind is delivered.
+task automatic t_pe_rx_orphan_after_error();
+  longint dmac, fragments, drops, codes, fcs, fragments0, drops0, codes0, fcs0;
+  int f, rx, out, orphans, reassemblies, code_frames, fcs_frames, good;
+  int whole[$];
+  rx = 0;
+  while (rx < NP - 1 && !CFG.merge_mask[rx]) rx++;
+  out = (rx + 1) % NP;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_dd04);
+  fdb_add(dmac, 1, 1 << out, 1'b1);
+  apb_sync();
+  check(CFG.merge_mask[rx], "the receiving port is merge capable");
+  read_raw_counter(rx, GFT_CNT_RX_FRAGMENT, fragments0);
+  read_raw_counter(rx, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drops0);
+  read_raw_counter(rx, GFT_CNT_RX_CODE, codes0);
+  read_raw_counter(rx, GFT_CNT_RX_FCS, fcs0);
+  f = 0;
+  orphans = 0;
+  reassemblies = 0;
+  code_frames = 0;
+  fcs_frames = 0;
+  good = 0;
+  for (int n = 1; n <= 56; n += 11)
+    for (int kind = 0; kind < 3; kind++) begin
+      int id, orphan, bad, cut[$];
+      id = frame(dmac, mac('h0200, 'h0000_dd10 + n), vtag(0, 1), -1, 400);
+      case (kind)
+        0: begin
+          send(rx, id, RxfCode, 0, 30);
+          code_frames++;
+        end
+        1: begin
+          bad = m_frame_copy(id);
+          m_frame_bad_fcs(bad);
+          send(rx, bad);
+          fcs_frames++;
+        end
+        default: begin
+          cut = '{200};
+          send_fragments(rx, id, f, cut, -1, FaultCode, 1);
+          reassemblies++;
+        end
+      endcase
+
+      // the orphan right behind, with the frame number of the closed frame or the next one
+      orphan = mm_build(id, n % 2, 200, n, n % 3 == 0, 0);
+      send(rx, orphan, 0, 0, -1, mm_smd_c(kind == 2 && n % 2 ? f : (f + 1) % 4));
+      m_mm_rx(rx, 3, kind == 2 && n % 2 ? f : (f + 1) % 4, n % 2, n % 3 == 0 ? 0 : 1);
+      orphans++;
+      if (kind == 2) f = (f + 1) % 4;
+
+      // a good frame behind them
+      send(rx, frame(dmac, mac('h0200, 'h0000_dd80 + n), vtag(0, 1), -1, 100));
+      good++;
+    end
+  drain(30000);
+  read_raw_counter(rx, GFT_CNT_RX_FRAGMENT, fragments);
+  read_raw_counter(rx, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drops);
+  read_raw_counter(rx, GFT_CNT_RX_CODE, codes);
+  read_raw_counter(rx, GFT_CNT_RX_FCS, fcs);
+  $display("tb_top: pe_rx_orphan_after_error: %0d orphans, RX_FRAGMENT %0d, DropRxError %0d, RX_CODE %0d, RX_FCS %0d",
+           orphans, fragments - fragments0, drops - drops0, codes - codes0, fcs - fcs0);
+  check(fragments - fragments0 == orphans + reassemblies, $sformatf("RX_FRAGMENT counted %0d, %0d expected",
+                                                                    fragments - fragments0, orphans + reassemblies));
+  check(drops - drops0 == orphans + reassemblies + code_frames + fcs_frames, $sformatf(
+        "DropRxError counted %0d, %0d expected", drops - drops0, orphans + reassemblies + code_frames + fcs_frames));
+  check(codes - codes0 == code_frames, $sformatf("RX_CODE counted %0d of %0d", codes - codes0, code_frames));
+  check(fcs - fcs0 == fcs_frames, $sformatf("RX_FCS counted %0d of %0d", fcs - fcs0, fcs_frames));
+  check(tx_frames[out] == good, $sformatf("%0d of %0d good frames left port %0d", tx_frames[out], good, out));
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// ------------------------------------------------------------------
+// A continuation with no reassembly open, shorter than a minimum frame, right behind a start
+// mPacket that ends bad. Both discarded reassemblies are counted, and a good frame behind
+// them is delivered.
+
+task automatic t_pe_rx_short_orphan();
+  longint dmac, fragments, drops, fragments_before, drops_before;
+  int f, rounds, Rx, Out;
+  int whole[$];
+  // the first merge-capable port receives, and the next port sends the good frames on
+  Rx = 0;
+  while (Rx < NP - 1 && !CFG.merge_mask[Rx]) Rx++;
+  Out = (Rx + 1) % NP;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_e804);
+  fdb_add(dmac, 1, 1 << Out, 1'b1);
+  apb_sync();
+  check(CFG.merge_mask[Rx], "the receiving port is merge capable");
+  read_raw_counter(Rx, GFT_CNT_RX_FRAGMENT, fragments_before);
+  read_raw_counter(Rx, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drops_before);
+  f = 0;
+  rounds = 0;
+
+  // continuations of 1 to 56 bytes after the fragment count, each behind a bad start of its
+  // own length
+  for (int n = 1; n <= 56; n += 5) begin
+    int id, start, orphan;
+    for (int k = 0; k < 2; k++) begin
+      int len;
+      len = k == 0 ? 300 : 60;
+      id = frame(dmac, mac('h0200, 'h0000_e900 + n), vtag(0, 1), -1, len + 200);
+      start = mm_build(id, -1, 0, len, 0, 1);
+      orphan = mm_build(id, 0, len, n, 0, 0);
+      send(Rx, start, 0, 0, -1, mm_smd_s(f));
+      m_mm_rx(Rx, 2, f, -1, 2);
+      send(Rx, orphan, 0, 0, -1, mm_smd_c((f + 1) % 4));
+      m_mm_rx(Rx, 3, (f + 1) % 4, 0, 1);
+      f = (f + 2) % 4;
+      rounds++;
+      // the second one is followed at once by a good preemptable frame in one mPacket
+      if (k == 1) begin
+        send_fragments(Rx, frame(dmac, mac('h0200, 'h0000_eb00 + n), vtag(0, 1), -1, 80), f, whole);
+        f = (f + 1) % 4;
+      end
+    end
+    // a good frame behind them
+    send(Rx, frame(dmac, mac('h0200, 'h0000_ea00 + n), vtag(0, 1), -1, 100));
+    drain(20000);
+  end
+  $display("tb_top: pe_rx_short_orphan: %0d bad starts, each followed by a short continuation", rounds);
+
+  read_raw_counter(Rx, GFT_CNT_RX_FRAGMENT, fragments);
+  read_raw_counter(Rx, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drops);
+  $display("tb_top: pe_rx_short_orphan: RX_FRAGMENT %0d, DropRxError %0d", fragments - fragments_before,
+           drops - drops_before);
+  check(fragments - fragments_before == 2 * rounds, $sformatf(
+        "RX_FRAGMENT counted %0d reassemblies discarded, %0d sent", fragments - fragments_before, 2 * rounds));
+  check(drops - drops_before == 2 * rounds, $sformatf("DropRxError counted %0d frames, %0d sent",
+                                                      drops - drops_before, 2 * rounds));
+  check(mm_errors() == 0, "mPacket checks");
 endtask

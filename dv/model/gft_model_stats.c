@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "gft_model_vb.h"
+#include "gft_model_stats.h"
 
 #ifdef __cplusplus
 #define DPI extern "C"

@@ -5,7 +5,7 @@
 #include <zlib.h>
 
 #include "../../include/gft_regs.h"
-#include "gft_model_vb.h"
+#include "gft_model_stats.h"
 
 #ifdef __cplusplus
 #define DPI extern "C"

@@ -1,4 +1,4 @@
-// Test plan closure tests
+// Coverage closure tests
 
 import "DPI-C" function void m_drop_add(input int p, input int r, input int n);
 
@@ -10,9 +10,10 @@ localparam int CovFar = NP > 3 ? 3 : 2;
 localparam int CovFeed = NP > 4 ? 4 : 0;
 localparam int CovOther = NP > 5 ? 5 : 0;
 
-task automatic run_test_cov(input string name, output bit found);
+task automatic run_test_coverage(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "cov_reset_idle": t_cov_reset_idle();
     "cov_tx_pcp": t_cov_tx_pcp();
     "cov_cpu_short": t_cov_cpu_short();
     "cov_cpu_stall": t_cov_cpu_stall();
@@ -25,6 +26,58 @@ task automatic run_test_cov(input string name, output bit found);
     "cov_ct_runt": t_cov_ct_runt();
     default: found = 1'b0;
   endcase
+endtask
+
+// ------------------------------------------------------------------
+// Resets of an idle switch
+
+// presetn and then rst_n asserted alone with no frame moving, and a frame through after each
+task automatic t_cov_reset_idle();
+  longint dmac;
+  bit moving;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_c9d1);
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
+  drain(20000);
+
+  // presetn alone
+  moving = 1'b0;
+  for (int p = 0; p < NP; p++) moving |= rx_busy[p] || tx_in_frame[p];
+  check(!moving, "no frame moving at presetn");
+  @(posedge pclk);
+  presetn = 1'b0;
+  repeat (12) @(posedge pclk);
+  presetn = 1'b1;
+  first_access_after_reset("presetn");
+  rdc(GFT_SW_FWD);
+  send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
+  drain(20000);
+  check(tx_frames[Eg] == 2, $sformatf("%0d of 2 frames left port %0d across presetn", tx_frames[Eg], Eg));
+
+  // rst_n alone, just after an edge as in the other reset tests
+  moving = 1'b0;
+  for (int p = 0; p < NP; p++) moving |= rx_busy[p] || tx_in_frame[p];
+  check(!moving, "no frame moving at rst_n");
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  repeat (20) @(posedge clk);
+  rst_n = 1'b1;
+  m_reset_core(cyc);
+  @(posedge pclk);
+  first_access_after_reset("rst_n");
+
+  // the switch comes back empty and forwards again
+  bring_up();
+  basic_setup();
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  send(0, frame(dmac, mac('h0200, 'h0000_c9d0), -1, -1, 100));
+  drain(20000);
+  check(tx_frames[Eg] == 3, $sformatf("%0d of 3 frames left port %0d", tx_frames[Eg], Eg));
 endtask
 
 // ------------------------------------------------------------------

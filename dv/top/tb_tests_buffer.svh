@@ -1,0 +1,146 @@
+// Buffer admission tests
+
+task automatic run_test_buffer(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "admission": t_admission();
+    "residence": t_residence();
+    default: found = 1'b0;
+  endcase
+endtask
+
+// ------------------------------------------------------------------
+// Buffer admission under congestion
+
+// Send one frame and wait until it has been received, so that frames never compete for a cell
+task automatic send_alone(input int p, input int pcp, input int len);
+  int id;
+  id = frame(gate_dmac, mac('h0200, 'h0000_0e00 + p), pcp > 0 ? vtag(pcp, 1) : -1, -1, len);
+  apb_sync();
+  send(p, id);
+  repeat (2) @(posedge clk);
+  while (rx_busy[p]) @(posedge clk);
+  idle(150);
+  // the admission drop counters of the ingress and egress ports after every frame
+  for (int r = GFT_DROP_PORT_CELLS; r <= GFT_DROP_TRUNCATED; r++) begin
+    rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(GFT_CNT_DROP(r)));
+    rdc(GFT_PORT_BASE(Eg) + GFT_COUNTER_LO(GFT_CNT_DROP(r)));
+  end
+  apb_sync();
+endtask
+
+task automatic check_cells(input string when);
+  int unsigned v;
+  bit err;
+  for (int p = 0; p < NP; p++) begin
+    rd_raw(GFT_PORT_BASE(p) + GFT_PORT_CELLS_USED, v, err);
+    check(!err && int'(v & GFT_PORT_CELLS_MASK) == m_cells_used(p), $sformatf(
+          "%s: port %0d holds %0d cells, model %0d", when, p, v, m_cells_used(p)));
+  end
+  rd_raw(GFT_SW_FREE_CELLS, v, err);
+  check(!err && int'(v & GFT_SW_FREE_CELLS_MASK) == m_free_cells(), $sformatf(
+        "%s: %0d free cells, model %0d", when, v, m_free_cells()));
+endtask
+
+task automatic read_drop_counters();
+  for (int p = 0; p <= NP; p++)
+    for (int r = 1; r <= 15; r++) begin
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(GFT_CNT_DROP(r)));
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_HI(GFT_CNT_DROP(r)));
+    end
+  apb_sync();
+endtask
+
+// Ports 0 to 5 send to port Eg while its gates are closed, so that nothing leaves while cells
+// are granted. The model decides every grant and every drop.
+task automatic t_admission();
+  int unsigned ns;
+  bit err;
+  longint s0;
+  gate_setup();
+  // reserve 4 cells per class, shared pool of 6, 4 frames per queue, port 1 limited to 6 cells
+  wr(GFT_SW_CELLS, 4 | (6 << 16));
+  wr(GFT_SW_QUEUE, 4);
+  wr(GFT_PORT_BASE(1) + GFT_PORT_CELL_LIMIT, 6);
+  gcl_write(Eg, 0, 'h00, 400000, OpSet);
+  gcl_write(Eg, -1, 'hff, 100000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 500000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wait_ptp(s0 + 500);
+  m_admission(1);
+
+  // class 3: four frames in the reserve, then two over the queue limit
+  for (int i = 0; i < 6; i++) send_alone(4 + i % 2, 3, 100);
+  // class 0 from port 1: two frames of 3 cells fill its limit of 6, the next is refused
+  send_alone(1, 0, 300);
+  send_alone(1, 0, 300);
+  send_alone(1, 0, 100);
+  // with a limit of 8 a frame of 3 cells is cut at its third cell
+  wr(GFT_PORT_BASE(1) + GFT_PORT_CELL_LIMIT, 8);
+  send_alone(1, 0, 300);
+  // class 1 from port 2 fills its reserve and the shared pool, the fifth frame is refused
+  for (int i = 0; i < 4; i++) send_alone(2, 1, 200);
+  send_alone(2, 1, 100);
+  // class 2 still has its reserve, and is cut once the reserve is full
+  send_alone(3, 2, 300);
+  send_alone(3, 2, 200);
+  // class 0 is over its reserve and the pool is full
+  send_alone(0, 0, 100);
+  drain(2000);
+  $display("tb_top: admission fill done at %0d ns, gate opens at %0d ns", longint'(ptp_ns), s0 + 400000);
+  check(longint'(ptp_ns) < s0 + 400000, "every frame arrived while the gates were closed");
+  check_cells("gates closed");
+
+  // the stimulus reaches every targeted reason
+  check(m_counter(1, GFT_CNT_DROP(GFT_DROP_PORT_CELLS)) > 0, "a frame refused by the port limit");
+  check(m_counter(1, GFT_CNT_DROP(GFT_DROP_TRUNCATED)) > 0, "a frame cut by the port limit");
+  check(m_counter(2, GFT_CNT_DROP(GFT_DROP_CLASS_CELLS)) > 0, "a frame refused by the shared pool");
+  check(m_counter(3, GFT_CNT_DROP(GFT_DROP_TRUNCATED)) > 0, "a frame cut by the class reserve");
+  check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_QUEUE_FULL)) > 0, "a copy refused by the queue limit");
+
+  // the gates open and every admitted copy leaves
+  wait_ptp(s0 + 400000);
+  drain(60000);
+  check_cells("after the drain");
+  read_drop_counters();
+endtask
+
+// Copies that waited behind a closed gate longer than the maximum residence are dropped
+task automatic t_residence();
+  int unsigned ns;
+  bit err;
+  longint s0;
+  gate_setup();
+  // one tick per microsecond, aging off, residence limit 40 ticks
+  wr(GFT_SW_TICK, 80);
+  wr(GFT_SW_RESIDENCE, 40);
+  gcl_write(Eg, 0, 'h00, 100000, OpSet);
+  gcl_write(Eg, -1, 'hff, 60000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 160000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+
+  // old copies arrive in the first 20 us of the closed window
+  wait_ptp(s0 + 2000);
+  for (int i = 0; i < 4; i++) begin
+    send(i % 2, frame(gate_dmac, mac('h0200, 'h0000_0f00 + i), -1, -1, rnd(64, 400)), 0, cyc + i * 200);
+    send(2, frame(gate_dmac, mac('h0200, 'h0000_0f10 + i), vtag(5, 1), -1, rnd(64, 400)), 0, cyc + i * 300);
+  end
+  // young copies arrive in the last 12 us
+  wait_ptp(s0 + 88000);
+  for (int i = 0; i < 3; i++) begin
+    send(3, frame(gate_dmac, mac('h0200, 'h0000_0f20 + i), -1, -1, rnd(64, 300)), 0, cyc + i * 150);
+    send(4, frame(gate_dmac, mac('h0200, 'h0000_0f30 + i), vtag(5, 1), -1, rnd(64, 300)), 0, cyc + i * 150);
+  end
+  wait_ptp(s0 + 100000);
+  drain(60000);
+  check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE)) == 8, $sformatf(
+        "the model drops %0d old copies", m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE))));
+  check(tx_frames[Eg] == 6, $sformatf("%0d of 6 young copies left", tx_frames[Eg]));
+  read_drop_counters();
+endtask

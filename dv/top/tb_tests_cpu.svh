@@ -1,0 +1,127 @@
+// CPU port tests
+
+task automatic run_test_cpu(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "cpu_inject_gaps": t_cpu_inject_gaps();
+    "cpu_short_once": t_cpu_short_once();
+    "cpu_short_counters": t_cpu_short_counters();
+    default: found = 1'b0;
+  endcase
+endtask
+
+// ------------------------------------------------------------------
+// CPU injection with long tvalid pauses inside frames
+
+task automatic t_cpu_inject_gaps();
+  longint src;
+  bring_up();
+  basic_setup();
+  src = mac('h0200, 'h0000_c000);
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_c100 + p), 1, 1 << p, 1'b1);
+  apb_sync();
+  // 2 us pauses every 50 words and around the first and last data words
+  inject_pause_cycles = 160;
+  inject_pause_every = 50;
+  for (int round = 0; round < 2; round++)
+    for (int c = 0; c < NC; c++) begin
+      int pcp, d, len;
+      pcp = (c * 8 + NC - 1) / NC;
+      d = (c + round) % NP;
+      len = round == 0 ? 1500 : rnd(64, 1500);
+      $display("tb_top: class %0d: forwarded frame of %0d bytes to port %0d", c, len, d);
+      cpu_inject(frame(mac('h0200, 'h0000_c100 + d), src, vtag(pcp, 1), -1, len), 0);
+      len = round == 0 ? 64 : rnd(64, 1500);
+      $display("tb_top: class %0d: directed frame of %0d bytes to ports %0d and %0d", c, len, d, (d + 1) % NP);
+      cpu_inject(frame(mac('h0200, 'h0000_c1ff), src, -1, -1, len), GFT_INJ_DIRECTED | (c << GFT_INJ_TC_SHIFT) |
+                 (1 << d) | (1 << ((d + 1) % NP)));
+    end
+  // a broadcast to every port
+  cpu_inject(frame(mac('hffff, 'hffff_ffff), src, -1, -1, 1200), 0);
+  drain(60000);
+  for (int p = 0; p <= NP; p++)
+    for (int k = 0; k < 4; k++) begin
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(k));
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_HI(k));
+    end
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Short injected frames
+
+// Short injected frames, directed and forwarded, are dropped and counted once each, in DropShort
+// of the CPU port, and in no receive error counter
+task automatic t_cpu_short_once();
+  longint dmac, src, short_drops, error_drops, runts;
+  int sent;
+  bring_up();
+  basic_setup(1'b1);
+  dmac = mac('h0200, 'h0000_c9b1);
+  src = mac('h0200, 'h0000_c9b0);
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  sent = tx_frames[Eg];
+
+  // 59 and 56 bytes injected, then one of 60 that passes
+  cpu_inject(frame(dmac, src, -1, -1, 63), GFT_INJ_DIRECTED | (1 << Eg));
+  cpu_inject(frame(dmac, src + 1, -1, -1, 60), 0);
+  cpu_inject(frame(dmac, src + 2, -1, -1, 64), 0);
+  drain(20000);
+
+  read_raw_counter(CPU, GFT_CNT_DROP(GFT_DROP_SHORT), short_drops);
+  read_raw_counter(CPU, GFT_CNT_DROP(GFT_DROP_RX_ERROR), error_drops);
+  read_raw_counter(CPU, GFT_CNT_RX_RUNT, runts);
+  $display("tb_top: cpu_short_once: DropShort %0d, DropRxError %0d, RX_RUNT %0d", short_drops, error_drops, runts);
+  check(short_drops == 2, $sformatf("DropShort of the CPU port is %0d, 2 expected", short_drops));
+  check(error_drops == 0, $sformatf("DropRxError of the CPU port is %0d, 0 expected", error_drops));
+  check(runts == 0, $sformatf("RX_RUNT of the CPU port is %0d, 0 expected", runts));
+  check(m_counter(CPU, GFT_CNT_DROP(GFT_DROP_SHORT)) == 2, "the model counts 2 short injections");
+  check(tx_frames[Eg] == sent + 1, $sformatf("%0d of 1 long injected frame left", tx_frames[Eg] - sent));
+  rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_SHORT)));
+  rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_LO(GFT_CNT_RX_RUNT));
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Short injections are counted once, as DropShort, and never as RX_RUNT
+
+task automatic t_cpu_short_counters();
+  longint dmac, src, runts, shorts;
+  int unsigned directed;
+  int out, sent;
+  bring_up();
+  basic_setup(1'b1);
+  out = NP > 1 ? 1 : 0;
+  dmac = mac('h0200, 'h0000_ca01);
+  src = mac('h0200, 'h0000_ca00);
+  fdb_add(dmac, 1, 1 << out, 1'b1);
+  apb_sync();
+  sent = tx_frames[out];
+  directed = GFT_INJ_DIRECTED | (1 << GFT_INJ_TC_SHIFT) | (1 << out);
+
+  // inject 40, 56 and 59 bytes (short), then 60 bytes, directed and forwarded
+  $display("tb_top: cpu_short_counters: three short and one minimum injection of each kind");
+  for (int kind = 0; kind < 2; kind++) begin
+    int lens[4] = '{44, 60, 63, 64};
+    for (int i = 0; i < 4; i++)
+      cpu_inject(frame(dmac, src + 4 * kind + i, -1, -1, lens[i]), kind == 0 ? directed : 0);
+  end
+  drain(20000);
+  check(tx_frames[out] == sent + 2, $sformatf("%0d of 2 minimum injections left port %0d", tx_frames[out] - sent,
+                                              out));
+
+  // the model counts only the drops
+  check(m_counter(CPU, GFT_CNT_DROP(GFT_DROP_SHORT)) == 6, "the model counts six DropShort");
+  check(m_counter(CPU, GFT_CNT_RX_RUNT) == 0, "the model counts no RX_RUNT on the CPU port");
+  read_raw_counter(CPU, GFT_CNT_RX_RUNT, runts);
+  read_raw_counter(CPU, GFT_CNT_DROP(GFT_DROP_SHORT), shorts);
+  $display("tb_top: cpu_short_counters: RX_RUNT %0d, DropShort %0d", runts, shorts);
+  for (int k = 0; k < 32; k++)
+    if (k == GFT_CNT_RX_FRAMES || k == GFT_CNT_RX_RUNT || k == GFT_CNT_DROP(GFT_DROP_SHORT) ||
+        k == GFT_CNT_DROP(GFT_DROP_RX_ERROR)) begin
+      rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_LO(k));
+      rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_HI(k));
+    end
+  apb_sync();
+endtask

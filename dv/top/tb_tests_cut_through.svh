@@ -1,0 +1,688 @@
+// Cut-through tests
+
+task automatic run_test_cut_through(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "ct_latency": t_ct_latency_edits();
+    "ct_busy": t_ct_busy();
+    "ct_bad_fcs": t_ct_bad_fcs();
+    "ct_max_sdu": t_ct_max_sdu();
+    "ct_cpu_gaps": t_ct_cpu_gaps();
+    "ct_multicast": t_ct_multicast();
+    "ct_line_rate": t_ct_line_rate();
+    "ct_reset_port": t_ct_reset_port();
+    "ct_frer_recover": t_ct_frer_recover();
+    "ct_gate_close": t_ct_gate_close();
+    "ct_all_headers": t_ct_all_headers();
+    "ct_latency_all_ports": t_ct_latency_all_ports();
+    "ct_delay_change_edge": t_ct_delay_change_edge();
+    default: found = 1'b0;
+  endcase
+endtask
+
+// ------------------------------------------------------------------
+// Cut-through
+
+localparam int CtIn = 0;
+localparam int CtOut = Eg;
+
+// Write CT_MASK and keep the build's CT_DELAY
+task automatic ct_enable(input int unsigned classes);
+  int unsigned v;
+  bit err;
+  rd_raw(GFT_SW_FWD, v, err);
+  check(!err, "SW_FWD read");
+  wr(GFT_SW_FWD, (v & ~GFT_SW_FWD_CT_MASK_MASK) | (classes << GFT_SW_FWD_CT_MASK_SHIFT));
+  rdc(GFT_SW_FWD);
+  apb_sync();
+endtask
+
+// Send one frame on port p, wait until port d has sent it and return the time from delimiter
+// in to delimiter out
+task automatic ct_one(input int p, input int d, input int id, output longint latency);
+  int sent;
+  longint t_in;
+  sent = tx_frames[d];
+  apb_sync();
+  send(p, id);
+  while (!rx_busy[p]) @(posedge clk);
+  wait_sent(d, sent + 1);
+  // rx_last_ptp holds the delimiter time of the port's latest frame
+  t_in = rx_last_ptp[p];
+  latency = tx_sfd_ptp[d] - t_in;
+  drain(10000);
+endtask
+
+// Latency from delimiter in to delimiter out of lone express frames, 64 and 1,522 bytes, with
+// no edit, a VLAN tag removed, a VLAN tag pushed, an R-tag inserted and an R-tag removed. The
+// delimiter must also leave between the start cycle S = f + CT_DELAY + A and S + 20, one cycle
+// either way for where the testbench samples the ports.
+task automatic t_ct_latency_edits();
+  longint dmac_plain, dmac_split, dmac_recover, lat, worst;
+  int unsigned fwd;
+  bit err;
+  int delay;
+  int adds[5] = '{0, 3, 0, 0, 4};
+  int lens[2] = '{64, 1522};
+  string edits[5] = '{"no edit", "VLAN tag removed", "VLAN tag pushed", "R-tag inserted", "R-tag removed"};
+  bring_up();
+  basic_setup();
+  dmac_plain = mac('h0200, 'h0000_d006);
+  dmac_split = mac('h0200, 'h0000_d016);
+  dmac_recover = mac('h0200, 'h0000_d026);
+  // VLAN 5 is tagged everywhere, VLAN 1 untagged
+  vlan_write(5, (1 << NP) - 1, 0);
+  fdb_add(dmac_plain, 1, 1 << CtOut, 1'b1);
+  fdb_add(dmac_plain, 5, 1 << CtOut, 1'b1);
+  stream_add(21, dmac_split, 5, NC - 1, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << CtOut);
+  fdb_add(dmac_recover, 5, 1 << CtOut, 1'b1);
+  stream_add(25, dmac_recover, 5, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FWD, fwd, err);
+  delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  if (delay > 64) delay = 64;
+  worst = 0;
+  for (int e = 0; e < 5; e++)
+    for (int k = 0; k < 2; k++) begin
+      int id;
+      case (e)
+        0: id = frame(dmac_plain, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
+        1: id = frame(dmac_plain, mac('h0200, 'h0000_d100), vtag(7, 1), -1, lens[k]);
+        2: begin
+          // untagged in with port default PCP 7 and PVID 5
+          wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 5 | (7 << 12));
+          id = frame(dmac_plain, mac('h0200, 'h0000_d100), -1, -1, lens[k]);
+        end
+        3: id = frame(dmac_split, mac('h0200, 'h0000_d100), vtag(7, 5), -1, lens[k]);
+        default: id = frame(dmac_recover, mac('h0200, 'h0000_d100), vtag(7, 5), 200 + k, lens[k]);
+      endcase
+      ct_one(CtIn, CtOut, id, lat);
+      if (e == 2) wr(GFT_PORT_BASE(CtIn) + GFT_PORT_VLAN, 1);
+      $display("tb_top: ct_latency %0d ports: %0d-byte frame, %s: %0d ns from delimiter in to delimiter out", NP,
+               lens[k], edits[e], lat);
+      check(lat <= 1000, $sformatf("%0d-byte frame with %s: latency %0d ns, at most 1,000 ns", lens[k], edits[e], lat));
+      begin
+        longint s;
+        s = rx_data_cyc[CtIn] + delay + adds[e];
+        $display("tb_top: ct_latency: delimiter out in cycle S + %0d (CT_DELAY %0d)", tx_sfd_cyc[CtOut] - s, delay);
+        check(tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 21, $sformatf(
+              "%0d-byte frame with %s: delimiter out %0d cycles after S", lens[k], edits[e], tx_sfd_cyc[CtOut] - s));
+      end
+      if (lat > worst) worst = lat;
+    end
+  $display("tb_top: ct_latency worst %0d ns on the %0d-port build", worst, NP);
+endtask
+
+// Egress busy or a lower class queued: copies are stored and order per class is kept
+task automatic t_ct_busy();
+  longint dmac, lat;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d206);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  ct_enable(1 << (NC - 1));
+  // a lone express frame cuts through
+  ct_one(CtIn, CtOut, frame(dmac, mac('h0200, 'h0000_d200), vtag(7, 1), -1, 200), lat);
+  check(lat <= 1000, $sformatf("lone express frame latency %0d ns", lat));
+  // long best-effort frames from two ports keep the egress busy and a lower class queued
+  for (int i = 0; i < 6; i++) begin
+    send(1, frame(dmac, mac('h0200, 'h0000_d210), vtag(0, 1), -1, 1522));
+    send(2, frame(dmac, mac('h0200, 'h0000_d220), vtag(0, 1), -1, 1522));
+  end
+  // express frames behind them from two ports, some while the wire is busy
+  for (int i = 0; i < 12; i++) begin
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d230), vtag(7, 1), -1, rnd(64, 400)), 0, cyc + 300 + i * 900);
+    send(3, frame(dmac, mac('h0200, 'h0000_d240), vtag(7, 1), -1, rnd(64, 400)), 0, cyc + 700 + i * 1100);
+  end
+  drain(100000);
+  check(tx_frames[CtOut] == 37, $sformatf("%0d of 37 frames left", tx_frames[CtOut]));
+endtask
+
+// Bad FCS at ingress: every copy that cut through leaves with a stomped FCS
+task automatic t_ct_bad_fcs();
+  longint dmac, group;
+  int id;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d306);
+  group = mac('h0300, 'h0000_d3ff);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  fdb_add(group, 1, (1 << CtOut) | (1 << 1) | (1 << 2), 1'b1);
+  ct_enable(1 << (NC - 1));
+  apb_sync();
+  for (int i = 0; i < 4; i++) begin
+    id = frame(i % 2 ? group : dmac, mac('h0200, 'h0000_d300), vtag(7, 1), -1, i < 2 ? 300 : 1522);
+    m_frame_bad_fcs(id);
+    send(CtIn, id);
+    drain(20000);
+    // a good one behind it
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d300), vtag(7, 1), -1, 200));
+    drain(20000);
+  end
+  check(m_counter(CtIn, GFT_CNT_RX_FCS) == 4, "four frames ended with a bad FCS");
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_RX_FCS));
+  apb_sync();
+endtask
+
+// Over max SDU: a cut-through copy over its stream's max SDU, or over the queue max SDU of its
+// port, is truncated and stomped. A frame over the queue max SDU of one port only is stored
+// to its other ports as usual.
+task automatic t_ct_max_sdu();
+  longint dmac, group;
+  int c, reg_index;
+  int unsigned v;
+  bit err;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d406);
+  group = mac('h0300, 'h0000_d4ff);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  fdb_add(group, 1, (1 << CtOut) | (1 << 1), 1'b1);
+  stream_add(22, dmac, 1, NC - 1, GFT_FRER_MODE_OFF, CFG.frer_history, 0, 0, 1'b0, 500);
+  // queue max SDU of 300 bytes for the top class on the cut-through port only
+  c = NC - 1;
+  reg_index = c / 2;
+  rd_raw(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index, v, err);
+  v = c % 2 ? (v & 'h0000_ffff) | (300 << 16) : (v & 'hffff_0000) | 300;
+  wr(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index, v);
+  rdc(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * reg_index);
+  ct_enable(1 << c);
+  apb_sync();
+  // the stream's max SDU of 500
+  for (int i = 0; i < 4; i++) begin
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d400), vtag(7, 1), -1, i % 2 ? 1200 : 280));
+    drain(20000);
+  end
+  check(m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_MAX_SDU)) == 2, "two frames over the stream's max SDU");
+  // the queue max SDU of 300 on one of two destinations
+  for (int i = 0; i < 4; i++) begin
+    send(CtIn, frame(group, mac('h0200, 'h0000_d410), vtag(7, 1), -1, i % 2 ? 800 : 200));
+    drain(20000);
+  end
+  check(tx_frames[1] == 4, $sformatf("%0d of 4 multicast copies left whole on port 1", tx_frames[1]));
+endtask
+
+// CPU injection in a cut-through class with long tvalid gaps: never cut through, never underrun
+task automatic t_ct_cpu_gaps();
+  longint dmac;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d506);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  ct_enable('hff);
+  apb_sync();
+  inject_pause_cycles = 160;
+  inject_pause_every = 40;
+  for (int i = 0; i < 6; i++) begin
+    longint t_last;
+    int sent;
+    sent = tx_frames[CtOut];
+    cpu_inject(frame(dmac, mac('h0200, 'h0000_d500), vtag(7, 1), -1, i % 2 ? 1500 : 200), 0);
+    t_last = longint'(ptp_ns);
+    wait_sent(CtOut, sent + 1);
+    $display("tb_top: ct_cpu_gaps: injected frame %0d took its last word at %0d ns, delimiter out at %0d ns", i,
+             t_last, tx_sfd_ptp[CtOut]);
+    check(tx_sfd_ptp[CtOut] > t_last, "an injected frame starts only after its last word was taken");
+  end
+  drain(20000);
+endtask
+
+// Multicast with some destinations busy: each destination decides on its own
+task automatic t_ct_multicast();
+  longint group, busy;
+  int d1, d2;
+  bring_up();
+  basic_setup();
+  d1 = 1;
+  d2 = NP > 3 ? 3 : 2;
+  group = mac('h0300, 'h0000_d6ff);
+  busy = mac('h0200, 'h0000_d606);
+  fdb_add(group, 1, (1 << CtOut) | (1 << d1) | (1 << d2), 1'b1);
+  fdb_add(busy, 1, 1 << CtOut, 1'b1);
+  ct_enable(1 << (NC - 1));
+  apb_sync();
+  for (int i = 0; i < 8; i++) begin
+    longint t0;
+    // keep CtOut busy with a long best-effort frame from another port
+    send(d1, frame(busy, mac('h0200, 'h0000_d610), vtag(0, 1), -1, 1522));
+    wait_on_wire(CtOut);
+    t0 = longint'(ptp_ns);
+    send(CtIn, frame(group, mac('h0200, 'h0000_d600), vtag(7, 1), -1, rnd(64, 600)));
+    while (rx_busy[CtIn]) @(posedge clk);
+    drain(30000);
+    // the idle destinations cut through
+    check(tx_sfd_ptp[d2] - rx_last_ptp[CtIn] <= 1000, $sformatf("idle destination latency %0d ns",
+                                                               tx_sfd_ptp[d2] - rx_last_ptp[CtIn]));
+  end
+endtask
+
+// Line rate on every port with a cut-through class mixed into uniform traffic. Strict priority
+// lets a stored frame wait behind later frames of higher classes, so the model checks instead
+// that no port idles while a frame is queued, every gate being open.
+task automatic t_ct_line_rate();
+  int n;
+  bring_up();
+  basic_setup();
+  for (int p = 0; p < NP; p++) fdb_add(mac('h0200, 'h0000_5000 + p), 1, 1 << p, 1'b1);
+  ct_enable(1 << (NC - 1));
+  m_work_conserving(1);
+  n = 40;
+  apb_sync();
+  // every port sends the round's length to a destination rotated by the round, so no egress
+  // takes more than one frame a round
+  for (int i = 0; i < n; i++) begin
+    int len;
+    len = i % 3 == 0 ? 1522 : rnd(64, 1522);
+    for (int p = 0; p < NP; p++) begin
+      int d;
+      d = (p + 1 + i % (NP - 1)) % NP;
+      send(p, frame(mac('h0200, 'h0000_5000 + d), mac('h0200, 'h0000_6000 + p), vtag((i + p) % 4 == 1 ? 7 : 0, 1), -1,
+                    len), 0, cyc + 50);
+    end
+  end
+  drain(300000);
+  for (int p = 0; p < NP; p++) check(tx_frames[p] == n, $sformatf("port %0d sent %0d of %0d frames", p, tx_frames[p], n));
+  check(m_work_judged() > 0, "the model judged no idle time against a queued frame");
+  $display("tb_top: ct_line_rate: %0d idle times judged against queued frames, the longest %0d ns past its due start",
+           m_work_judged(), m_work_idle_max());
+endtask
+
+// Soft reset of the ingress port while its frame cuts through to an idle port and is stored
+// for a busy one. Nothing of the frame may leave whole, the cut-through copy ends stomped, and
+// every cell comes back.
+task automatic t_ct_reset_port();
+  longint group, busy;
+  int unsigned free0, v;
+  bit err;
+  int d2, logged, logged2, full;
+  bring_up();
+  basic_setup();
+  d2 = NP > 3 ? 3 : 2;
+  group = mac('h0300, 'h0000_d7ff);
+  busy = mac('h0200, 'h0000_d703);
+  fdb_add(group, 1, (1 << CtOut) | (1 << d2), 1'b1);
+  fdb_add(busy, 1, 1 << d2, 1'b1);
+  ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FREE_CELLS, free0, err);
+  for (int round = 0; round < 3; round++) begin
+    int received;
+    // the second destination is busy with a long best-effort frame
+    send(1, frame(busy, mac('h0200, 'h0000_d710), vtag(0, 1), -1, 1522));
+    wait_on_wire(d2);
+    logged = tx_log_len[CtOut].size();
+    logged2 = tx_log_len[d2].size();
+    received = rx_frames[CtIn];
+    full = 1400 - 200 * round;
+    send(CtIn, frame(group, mac('h0200, 'h0000_d700), vtag(7, 1), -1, full + 4));
+    while (rx_frames[CtIn] == received) @(posedge clk);
+    idle(300 + 100 * round);
+    tx_reset_window[CtIn] = 1'b1;
+    tx_reset_window[CtOut] = 1'b1;
+    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+    apb_sync();
+    idle(2000);
+    m_inflight_optional();
+    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    apb_sync();
+    drain(40000);
+    tx_reset_window[CtIn] = 1'b0;
+    tx_reset_window[CtOut] = 1'b0;
+    // the copy that cut through was cut short, and no copy left whole
+    begin
+      int cut, whole;
+      cut = 0;
+      whole = 0;
+      for (int i = logged; i < tx_log_len[CtOut].size(); i++) begin
+        if (tx_log_len[CtOut][i] < full) cut++;
+        if (tx_log_len[CtOut][i] == full) whole++;
+      end
+      for (int i = logged2; i < tx_log_len[d2].size(); i++) if (tx_log_len[d2][i] == full) whole++;
+      check(cut == 1, $sformatf("round %0d: %0d cut copies on port %0d, one expected", round, cut, CtOut));
+      check(whole == 0, $sformatf("round %0d: %0d whole copies of the reset frame left", round, whole));
+    end
+  end
+  // every cell is free again
+  rd_raw(GFT_SW_FREE_CELLS, v, err);
+  check(!err && v == free0, $sformatf("%0d free cells after the drain, %0d before the test", v, free0));
+  for (int p = 0; p < NP; p++) begin
+    rd_raw(GFT_PORT_BASE(p) + GFT_PORT_CELLS_USED, v, err);
+    check(!err && (v & GFT_PORT_CELLS_MASK) == 0, $sformatf("port %0d holds %0d cells after the drain", p, v));
+  end
+endtask
+
+// A RECOVER stream whose cut-through copy leaves good while its stored frame is truncated by
+// the port cell limit: the number is committed, so the second path's copy is discarded
+task automatic t_ct_frer_recover();
+  longint dmac;
+  longint counters[7];
+  longint truncated;
+  int path_b;
+  bring_up();
+  basic_setup();
+  path_b = 1;
+  dmac = mac('h0200, 'h0000_d806);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(23, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  for (int seq = 0; seq < 4; seq++) begin
+    int id;
+    id = frame(dmac, mac('h0200, 'h0000_d800), vtag(7, 1), seq, 1000);
+    send(CtIn, id);
+    // the second path's copy arrives after the first has ended
+    send(path_b, id, 0, cyc + 1200);
+    drain(30000);
+  end
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+  $display("tb_top: ct_frer_recover: %0d stored frames truncated on port %0d", truncated, CtIn);
+  check(truncated == 4, $sformatf("%0d of 4 stored frames truncated by the port cell limit", truncated));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
+  check(tx_frames[CtOut] == 4, $sformatf("%0d of 4 numbers delivered", tx_frames[CtOut]));
+  frer_stats(23, counters);
+  rdc(GFT_PORT_BASE(path_b) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A gate that closes before the class's max SDU would end from the cut-through start: the copy
+// is stored and sent in the next window
+task automatic t_ct_gate_close();
+  longint dmac, s0, close;
+  int unsigned ns;
+  bit err;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d906);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  ct_enable(1 << (NC - 1));
+  // every class open for 14 us, then only class 0 for 6 us
+  gcl_write(CtOut, 0, 'hff, 14000, OpSet);
+  gcl_write(CtOut, -1, 'h01, 6000, OpSet);
+  apb_sync();
+  gcl_commit(CtOut, 2, longint'(ptp_ns) + 10000, 20000, 0);
+  gcl_wait_swap(CtOut);
+  rd_raw(GFT_GATE_BASE(CtOut) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  for (int i = 0; i < 4; i++) begin
+    int sent;
+    // a 600-byte frame whose delimiter arrives 5.5 us before the close
+    close = s0 + ((longint'(ptp_ns) - s0) / 20000 + 1) * 20000 + 14000;
+    wait_ptp(close - 5500 - 200);
+    sent = tx_frames[CtOut];
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d900), vtag(7, 1), -1, 600));
+    wait_sent(CtOut, sent + 1);
+    $display("tb_top: ct_gate_close: gate closed at %0d ns, frame out at %0d ns", close, tx_sfd_ptp[CtOut]);
+    check(tx_sfd_ptp[CtOut] >= close + 6000, $sformatf("the copy waited for the next window (out at %0d ns)",
+                                                      tx_sfd_ptp[CtOut]));
+    drain(10000);
+  end
+endtask
+
+// ------------------------------------------------------------------
+// Every port sends a cut-through header in the same cycle
+
+localparam int AllStream = 30;
+
+// Read a port statistic as a 64-bit value without comparing it to the model
+task automatic stat_raw(input int p, input int k, output longint v);
+  int unsigned lo, hi;
+  bit err;
+  rd_raw(GFT_STAT_BASE(p) + GFT_STAT_LO(k), lo, err);
+  rd_raw(GFT_STAT_BASE(p) + GFT_STAT_LO(k) + 4, hi, err);
+  v = {hi, lo};
+endtask
+
+// Every port sends an R-tagged frame of its own metered RECOVER stream, which keeps the tag, all
+// delimiters in the same cycle, each to the next port, which is idle. A copy cut through when its
+// delimiter leaves from S - 1 to S + 21 cycles (S = f + CT_DELAY, no edit), else it was stored and
+// starts after its frame has ended. With the reset CT_DELAY, which covers the longest header
+// path with every context sending a header at once, every copy must cut through, within the
+// 1.0 us target. With CT_DELAY at 2 no decision can reach its port by S, so every copy must be
+// stored. CT_SENT and CT_STORED must count the copies seen.
+task automatic t_ct_all_headers();
+  localparam int Rounds = 3;
+  longint dmac[NP];
+  longint sent0[NP], stored0[NP];
+  int unsigned fwd;
+  bit err;
+  int reset_delay;
+  int lens[Rounds] = '{64, 1522, 1522};
+  max_cycles = 300000;
+  bring_up();
+  basic_setup();
+  vlan_write(5, (1 << NP) - 1, 0);
+  for (int p = 0; p < NP; p++) begin
+    dmac[p] = mac('h0200, 'h0000_e000 + p);
+    fdb_add(dmac[p], 5, 1 << ((p + 1) % NP), 1'b1);
+    stream_add(AllStream + p, dmac[p], 5, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b1);
+    // a meter at 1 Gb/s with a deep bucket, so every frame is green
+    psfp_meter(AllStream + p, 1000000, 100000, 0);
+  end
+  ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FWD, fwd, err);
+  reset_delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  check(reset_delay == CFG.ct_delay, $sformatf("CT_DELAY reads its reset value %0d", reset_delay));
+  for (int p = 0; p < NP; p++) begin
+    stat_raw(p, GFT_STAT_CT_SENT, sent0[p]);
+    stat_raw(p, GFT_STAT_CT_STORED, stored0[p]);
+  end
+
+  for (int round = 0; round < Rounds; round++) begin
+    int delay, cut, stored;
+    int logged[NP];
+    longint start;
+    delay = round < 2 ? reset_delay : 2;
+    if (round == 2) begin
+      wr(GFT_SW_FWD, (fwd & ~GFT_SW_FWD_CT_DELAY_MASK) | (delay << GFT_SW_FWD_CT_DELAY_SHIFT));
+      apb_sync();
+      // a delay line takes the new value after 64 cycles without a word
+      idle(200);
+    end
+    for (int p = 0; p < NP; p++) logged[p] = tx_log_len[p].size();
+    start = cyc + 100;
+    for (int p = 0; p < NP; p++)
+      send(p, frame(dmac[p], mac('h0200, 'h0000_e100 + p), vtag(7, 5), round, lens[round]), 0, start);
+    drain(40000);
+    idle(400);
+    cut = 0;
+    stored = 0;
+    for (int p = 0; p < NP; p++) begin
+      int d;
+      longint s, latency;
+      d = (p + 1) % NP;
+      check(tx_log_len[d].size() == logged[d] + 1, $sformatf("round %0d: one copy from port %0d left port %0d",
+                                                             round, p, d));
+      if (tx_log_len[d].size() != logged[d] + 1) continue;
+      s = rx_data_cyc[p] + (delay > 64 ? 64 : delay);
+      latency = tx_log_sfd[d][logged[d]] - rx_last_ptp[p];
+      if (tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 21) begin
+        cut++;
+        $display("tb_top: ct_all_headers round %0d: port %0d to %0d cut through, S + %0d, %0d ns", round, p, d,
+                 tx_sfd_cyc[d] - s, latency);
+        check(latency <= 1000, $sformatf("round %0d: the copy to port %0d takes %0d ns, at most 1,000 ns", round, d,
+                                         latency));
+      end else begin
+        stored++;
+        $display("tb_top: ct_all_headers round %0d: port %0d to %0d stored, S + %0d, %0d ns", round, p, d,
+                 tx_sfd_cyc[d] - s, latency);
+        check(latency > longint'(lens[round] + 8) * 8, $sformatf(
+              "round %0d: the stored copy to port %0d starts after its frame ended", round, d));
+      end
+    end
+    $display("tb_top: ct_all_headers round %0d, %0d-byte frames, CT_DELAY %0d: %0d cut through, %0d stored", round,
+             lens[round], delay, cut, stored);
+    if (delay == reset_delay)
+      check(cut == NP, $sformatf("round %0d: %0d of %0d copies cut through with the reset CT_DELAY", round, cut, NP));
+    else check(stored == NP, $sformatf("round %0d: %0d of %0d copies stored with CT_DELAY 2", round, stored, NP));
+
+    // the counts of every port follow what left it
+    for (int d = 0; d < NP; d++) begin
+      longint sent_now, stored_now;
+      int was_cut;
+      stat_raw(d, GFT_STAT_CT_SENT, sent_now);
+      stat_raw(d, GFT_STAT_CT_STORED, stored_now);
+      was_cut = 0;
+      if (tx_log_len[d].size() == logged[d] + 1) begin
+        longint s;
+        int p;
+        p = (d + NP - 1) % NP;
+        s = rx_data_cyc[p] + (delay > 64 ? 64 : delay);
+        was_cut = tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 21;
+      end
+      check(sent_now == sent0[d] + was_cut && stored_now == stored0[d] + 1 - was_cut, $sformatf(
+            "round %0d: port %0d CT_SENT %0d and CT_STORED %0d, %0d and %0d expected", round, d, sent_now - sent0[d],
+            stored_now - stored0[d], was_cut, 1 - was_cut));
+      sent0[d] = sent_now;
+      stored0[d] = stored_now;
+    end
+  end
+endtask
+
+// ------------------------------------------------------------------
+// Cut-through latency with every header at once
+
+// Every port sends a frame with a VLAN tag and an R-tag of its own RECOVER stream in the same
+// cycle to the next port, which is idle, and every copy leaves with both tags removed. With the
+// reset CT_DELAY each copy must cut through, its delimiter word leaving from S to S + 20 cycles
+// (S = f + CT_DELAY + 7, one cycle either way for where the testbench samples), and at most
+// 962.5 ns after its receive delimiter word, the bound that Start time gives.
+task automatic t_ct_latency_all_ports();
+  localparam int Rounds = 4;
+  localparam int Removed = 7;
+  longint dmac[NP];
+  int unsigned fwd;
+  bit err;
+  int delay, first_stream;
+  longint worst;
+  int lens[Rounds] = '{64, 1522, 64, 700};
+  max_cycles = 200000;
+  first_stream = CFG.num_streams > 2 * NP ? CFG.num_streams - 2 * NP : 0;
+  bring_up();
+  basic_setup();
+  for (int p = 0; p < NP; p++) begin
+    dmac[p] = mac('h0200, 'h0000_da00 + p);
+    fdb_add(dmac[p], 1, 1 << ((p + 1) % NP), 1'b1);
+    stream_add(first_stream + p, dmac[p], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  end
+  ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FWD, fwd, err);
+  delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  check(delay == CFG.ct_delay, $sformatf("CT_DELAY reads its reset value %0d", delay));
+  worst = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    int logged[NP];
+    int cut;
+    longint start;
+    for (int p = 0; p < NP; p++) logged[p] = tx_log_len[p].size();
+    start = cyc + 100 + 17 * round;
+    for (int p = 0; p < NP; p++)
+      send(p, frame(dmac[p], mac('h0200, 'h0000_da80 + p), vtag(7, 1), 900 + round, lens[round]), 0, start);
+    drain(40000);
+    idle(400);
+    cut = 0;
+    for (int p = 0; p < NP; p++) begin
+      int d;
+      longint s, latency;
+      d = (p + 1) % NP;
+      check(tx_log_len[d].size() == logged[d] + 1, $sformatf("round %0d: one copy from port %0d left port %0d",
+                                                             round, p, d));
+      if (tx_log_len[d].size() != logged[d] + 1) continue;
+      // a copy shorter than 64 bytes is padded
+      check(tx_log_len[d][logged[d]] == (lens[round] - 10 < 64 ? 64 : lens[round] - 10), $sformatf(
+            "round %0d: the copy to port %0d has %0d bytes, both tags removed", round, d, tx_log_len[d][logged[d]]));
+      s = rx_data_cyc[p] + delay + Removed;
+      latency = tx_log_sfd[d][logged[d]] - rx_last_ptp[p];
+      if (latency > worst) worst = latency;
+      $display("tb_top: ct_latency_all_ports round %0d: port %0d to %0d, delimiter out at S + %0d, %0d ns", round, p,
+               d, tx_sfd_cyc[d] - s, latency);
+      check(tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 21, $sformatf(
+            "round %0d: the copy to port %0d leaves its delimiter word at S + %0d, S to S + 20 expected", round, d,
+            tx_sfd_cyc[d] - s));
+      check(latency <= 963, $sformatf("round %0d: the copy to port %0d takes %0d ns, at most 962.5 ns", round, d,
+                                      latency));
+      cut += tx_sfd_cyc[d] >= s - 1 && tx_sfd_cyc[d] <= s + 21;
+    end
+    $display("tb_top: ct_latency_all_ports round %0d, %0d-byte frames: %0d of %0d copies cut through", round,
+             lens[round], cut, NP);
+  end
+  $display("tb_top: ct_latency_all_ports: worst %0d ns from delimiter in to delimiter out on the %0d-port build",
+           worst, NP);
+endtask
+
+// A copy of port p's latest frame left port d either by cut-through, its delimiter word from S - 1
+// to S + 21 cycles for S = f + D + A with D the old or the new delay, or stored after its frame
+// ended. Returns 1 for a cut-through copy.
+function automatic bit vf_ct_either(input string what, input int p, input int d, input int len, input int removed,
+                                    input int old_delay, input int new_delay);
+  longint s_old, s_new, latency;
+  bit in_old, in_new;
+  s_old = rx_data_cyc[p] + old_delay + removed;
+  s_new = rx_data_cyc[p] + new_delay + removed;
+  in_old = tx_sfd_cyc[d] >= s_old - 1 && tx_sfd_cyc[d] <= s_old + 21;
+  in_new = tx_sfd_cyc[d] >= s_new - 1 && tx_sfd_cyc[d] <= s_new + 21;
+  latency = tx_sfd_ptp[d] - rx_last_ptp[p];
+  check(in_old || in_new || latency > longint'(len + 8) * 8, $sformatf(
+        "%s: delimiter out at S + %0d for the old delay %0d and S + %0d for the new %0d, and not stored", what,
+        tx_sfd_cyc[d] - s_old, old_delay, tx_sfd_cyc[d] - s_new, new_delay));
+  return in_old || in_new;
+endfunction
+
+// CT_DELAY is written alternately to 64 and 2 while port 1 receives a 300-byte frame of a
+// RECOVER stream that cuts through, and port 0 starts a 200-byte cut-through frame 48 to 71
+// cycles after port 1's frame has ended, so that the new delay is taken before, in or after the
+// cycle of port 0's first word. Each copy must leave once and whole, cut through with the old or
+// the new delay or stored, and no Error word may leave a port.
+task automatic t_ct_delay_change_edge();
+  localparam int Rounds = 48;
+  localparam int Stream = 31;
+  localparam int OtherOut = NP > 4 ? 4 : 2;
+  longint dmac_recover, dmac_plain;
+  longint counters[7];
+  int unsigned fwd;
+  bit err;
+  int old_delay, cut;
+  bring_up();
+  basic_setup();
+  dmac_recover = mac('h0200, 'h0000_de01);
+  dmac_plain = mac('h0200, 'h0000_de02);
+  fdb_add(dmac_recover, 1, 1 << OtherOut, 1'b1);
+  fdb_add(dmac_plain, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac_recover, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FWD, fwd, err);
+  old_delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  cut = 0;
+  rx_past_writes = 1'b1;
+  for (int r = 0; r < Rounds; r++) begin
+    int new_delay, logged_a, logged_b;
+    longint t_end;
+    new_delay = r % 2 ? 2 : 64;
+    logged_a = tx_log_len[OtherOut].size();
+    logged_b = tx_log_len[CtOut].size();
+    send(1, frame(dmac_recover, mac('h0200, 'h0000_de11), vtag(7, 1), 1000 + r, 300));
+    while (!rx_busy[1]) @(posedge clk);
+    idle(40);
+    wr(GFT_SW_FWD, (fwd & ~GFT_SW_FWD_CT_DELAY_MASK) | (new_delay << GFT_SW_FWD_CT_DELAY_SHIFT));
+    while (rx_busy[1]) @(posedge clk);
+    t_end = cyc;
+    send(0, frame(dmac_plain, mac('h0200, 'h0000_de12), vtag(7, 1), -1, 200), 0, t_end + 48 + r / 2);
+    drain(20000);
+    idle(200);
+    check(tx_log_len[OtherOut].size() == logged_a + 1 && tx_log_len[CtOut].size() == logged_b + 1, $sformatf(
+          "round %0d: one copy of each frame left", r));
+    if (tx_log_len[OtherOut].size() == logged_a + 1)
+      cut += vf_ct_either($sformatf("round %0d, port 1 to %0d", r, OtherOut), 1, OtherOut, 300, 7, old_delay,
+                          new_delay);
+    if (tx_log_len[CtOut].size() == logged_b + 1)
+      cut += vf_ct_either($sformatf("round %0d, port 0 to %0d", r, CtOut), 0, CtOut, 200, 3, old_delay, new_delay);
+    $display("tb_top: ct_delay_change_edge round %0d: delay %0d to %0d, port 0 starts %0d cycles after port 1's frame",
+             r, old_delay, new_delay, 48 + r / 2);
+    old_delay = new_delay;
+  end
+  rx_past_writes = 1'b0;
+  rdc(GFT_SW_FWD);
+  $display("tb_top: ct_delay_change_edge: %0d of %0d copies cut through", cut, 2 * Rounds);
+  for (int p = 0; p < NP; p++)
+    check(tx_aborts[p] == 0, $sformatf("port %0d ended %0d frames with Error words", p, tx_aborts[p]));
+  frer_stats(Stream, counters);
+  apb_sync();
+endtask

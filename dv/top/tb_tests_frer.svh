@@ -1,0 +1,969 @@
+// FRER tests
+
+import "DPI-C" function int m_vb_latent_irq();
+import "DPI-C" function void m_vb_latent_irq_clear();
+import "DPI-C" function int m_vb_latent_tests(input int s);
+import "DPI-C" function int m_vb_latent_errors(input int s);
+
+// Interrupt bit of the latent error test
+localparam int unsigned VbIrqFrerLatent = 1 << 2;
+
+task automatic run_test_frer(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "frer_split": t_frer_split();
+    "frer_recover_skew": t_frer_recover(CFG.frer_history - 1, 10, 0, 300);
+    "frer_recover_zero": t_frer_zero_skew();
+    "frer_wrap": t_frer_recover(CFG.frer_history / 2, 10, 65536 - 60, 120);
+    "frer_rogue_ahead": t_frer_rogue_ahead();
+    "frer_late_window": t_frer_late_window();
+    "frer_lost_commit": t_frer_lost_commit();
+    "frer_three_frames": t_frer_three_frames();
+    "frer_latent": t_frer_latent();
+    "frer_given_up": t_frer_given_up();
+    "frer_ct_ring": t_frer_ct_ring();
+    "frer_ct_two_kept": t_frer_ct_two_kept();
+    "frer_ct_longest": t_frer_ct_longest();
+    "frer_ct_seven_aside": t_frer_ct_seven_aside();
+    "frer_ct_runts_wait": t_frer_ct_runts_wait();
+    "frer_ct_reset_aside": t_frer_ct_reset_aside();
+    "frer_ct_three_kept": t_frer_ct_three_kept();
+    "frer_ct_wait_end": t_frer_ct_wait_end();
+    "frer_ct_bad_aside": t_frer_ct_bad_aside();
+    default: found = 1'b0;
+  endcase
+endtask
+
+// ------------------------------------------------------------------
+// FRER
+
+longint frer_dmac = 0;
+
+task automatic t_frer_split();
+  longint counters[7];
+  int e2;
+  bring_up();
+  basic_setup();
+  e2 = NP > 4 ? 4 : 1;
+  frer_dmac = mac('h0200, 'h0000_0777);
+  vlan_write(50, (1 << NP) - 1, 0);
+  capture((1 << Eg) | (1 << e2));
+  stream_add(20, frer_dmac, 50, 5, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, (1 << Eg) | (1 << e2));
+  apb_sync();
+  for (int i = 0; i < 40; i++) send(0, frame(frer_dmac, mac('h0200, 'h0000_0200), vtag(5, 50), -1, rnd(64, 300)));
+  drain(40000);
+  check(tx_frames[Eg] == 40 && tx_frames[e2] == 40, "split copies on both ports");
+  dissect((1 << Eg) | (1 << e2));
+  frer_stats(20, counters);
+endtask
+
+// Two member paths, skewed by a number of frames, each losing a share at random
+task automatic t_frer_recover(input int skew, input int loss_pct, input int first_seq, input int n);
+  longint counters[7];
+  int ids[$];
+  int sid;
+  int both_lost;
+  int spacing;
+  bring_up();
+  basic_setup();
+  frer_dmac = mac('h0200, 'h0000_0888);
+  fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
+  // the small build has 16 streams and 2 classes
+  sid = CFG.num_streams > 30 ? 30 : CFG.num_streams - 1;
+  stream_add(sid, frer_dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  spacing = 160;
+  both_lost = 0;
+  for (int i = 0; i < n; i++) begin
+    int id;
+    bit lost_a, lost_b;
+    id = frame(frer_dmac, mac('h0200, 'h0000_0300), -1, (first_seq + i) & 'hffff, rnd(64, 200));
+    lost_a = rnd(0, 99) < loss_pct;
+    lost_b = rnd(0, 99) < loss_pct;
+    both_lost += lost_a && lost_b;
+    apb_sync();
+    if (!lost_a) send(PathA, id, 0, cyc + 100 + i * spacing);
+    if (!lost_b) send(PathB, id, 0, cyc + 100 + (i + skew) * spacing + spacing / 3);
+  end
+  drain(300000);
+  $display("tb_top: %s skew %0d frames, %0d numbers lost on both paths, %0d delivered", test_name, skew, both_lost,
+           tx_frames[Eg]);
+  check(tx_frames[Eg] == n - both_lost, $sformatf("%0d delivered, expected %0d", tx_frames[Eg], n - both_lost));
+  frer_stats(sid, counters);
+endtask
+
+// Zero skew: one copy of some numbers ends bad, fails admission or exceeds max SDU
+task automatic t_frer_zero_skew();
+  longint counters[7];
+  int n;
+  bring_up();
+  basic_setup();
+  frer_dmac = mac('h0200, 'h0000_0999);
+  fdb_add(frer_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(31, frer_dmac, 1, 7, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0, 400);
+  n = 0;
+  apb_sync();
+  for (int i = 0; i < 90; i++) begin
+    int id, other, bad_path;
+    id = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, rnd(64, 300));
+    other = id;
+    bad_path = i % 2 ? PathA : PathB;
+    case (i % 3)
+      0: begin
+        other = m_frame_copy(id);
+        m_frame_bad_fcs(other);
+      end
+      1: begin
+        other = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, 500);
+      end
+      default: ;
+    endcase
+    send(bad_path, other, 0, cyc + 200 + i * 500);
+    send(bad_path == PathA ? PathB : PathA, id, 0, cyc + 200 + i * 500);
+  end
+  drain(100000);
+  check(tx_frames[Eg] == 90, $sformatf("%0d of 90 numbers delivered", tx_frames[Eg]));
+  // admission: path B refused at its first cell, path A delivers
+  wr(GFT_PORT_BASE(PathB) + GFT_PORT_CELL_LIMIT, 0);
+  for (int i = 90; i < 120; i++) begin
+    int id;
+    id = frame(frer_dmac, mac('h0200, 'h0000_0400), -1, i, rnd(64, 300));
+    send(PathB, id, 0, cyc + 200 + (i - 90) * 500);
+    send(PathA, id, 0, cyc + 200 + (i - 90) * 500);
+  end
+  drain(100000);
+  check(tx_frames[Eg] == 120, $sformatf("%0d of 120 numbers delivered", tx_frames[Eg]));
+  frer_stats(31, counters);
+  read_counters(PathB);
+endtask
+
+// ------------------------------------------------------------------
+// FRER recovery faults
+
+localparam int RecStream = 40;
+
+longint rec_dmac = 0;
+
+// A RECOVER stream on VLAN 1 to port Eg, with the given history length
+task automatic recover_setup(input int history);
+  bring_up();
+  basic_setup();
+  rec_dmac = mac('h0200, 'h0000_0a40);
+  fdb_add(rec_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(RecStream, rec_dmac, 1, 6, GFT_FRER_MODE_RECOVER, history);
+  apb_sync();
+endtask
+
+function automatic int rec_frame(input int seq, input int len = 64);
+  return frame(rec_dmac, mac('h0200, 'h0000_0b00), -1, seq & 'hffff, len);
+endfunction
+
+// Send one copy and wait until the port has sent it and the switch has decided it
+task automatic rec_alone(input int p, input int seq, input int len = 64);
+  apb_sync();
+  send(p, rec_frame(seq, len));
+  repeat (2) @(posedge clk);
+  while (rx_busy[p]) @(posedge clk);
+  idle(200);
+endtask
+
+// Compare the recovery counters and the FRER drop counters of both paths with the model
+task automatic rec_counters();
+  longint counters[7];
+  frer_stats(RecStream, counters);
+  for (int i = 0; i < 2; i++) begin
+    int p;
+    p = i == 0 ? PathA : PathB;
+    rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+    rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_ROGUE)));
+  end
+  apb_sync();
+endtask
+
+// Only numbers behind the window are rogue: numbers at and far past the history length ahead
+// restart the window, and a number far behind, one half the sequence space away and a number
+// that the restart left behind are rogue
+task automatic t_frer_rogue_ahead();
+  int history, delivered;
+  int numbers[8];
+  history = 4;
+  numbers = '{100, 100 + history, 100 + history - 1, 100 + history - 1 + 1000, 100 + history, 100 + history - 30000,
+              100 + history + 32767, 100 + history + 1};
+  recover_setup(history);
+  // take-any: 100 becomes R
+  rec_alone(PathA, numbers[0]);
+  // exactly the history length ahead, then one less
+  rec_alone(PathA, numbers[1]);
+  rec_alone(PathB, numbers[2]);
+  // far ahead, then a number it left behind
+  rec_alone(PathA, numbers[3]);
+  rec_alone(PathB, numbers[4]);
+  // far behind, and the numbers around the wrap of the sequence space
+  rec_alone(PathA, numbers[5]);
+  rec_alone(PathA, numbers[6]);
+  rec_alone(PathB, numbers[7]);
+  drain(20000);
+  delivered = 0;
+  foreach (numbers[i]) begin
+    bit first;
+    first = 1'b1;
+    for (int j = 0; j < i; j++) if ((numbers[j] & 'hffff) == (numbers[i] & 'hffff)) first = 1'b0;
+    if (first) delivered += m_frer_delivered(RecStream, numbers[i] & 'hffff);
+  end
+  check(m_frer_counter(RecStream, GFT_FRER_CNT_ROGUE) == 3, $sformatf(
+        "the stimulus makes 3 rogue numbers in the model, seen %0d", m_frer_counter(RecStream, GFT_FRER_CNT_ROGUE)));
+  check(delivered == 5, $sformatf("the model delivers %0d numbers, 5 expected of the stimulus", delivered));
+  check(tx_frames[Eg] == delivered, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], delivered));
+  rec_counters();
+endtask
+
+// A long copy of s is still arriving when the other path commits s + L, so at its end s is behind
+// the window and must be discarded as rogue
+task automatic t_frer_late_window();
+  int history;
+  longint t0;
+  history = 4;
+  recover_setup(history);
+  rec_alone(PathA, 9);
+  apb_sync();
+  t0 = cyc + 50;
+  send(PathA, rec_frame(10, 1500), 0, t0);
+  for (int s = 11; s <= 10 + history; s++) send(PathB, rec_frame(s, 64), 0, t0 + 120);
+  drain(20000);
+  check(m_frer_delivered(RecStream, 10) == 0, "the model discards number 10");
+  check(tx_frames[Eg] == 1 + history, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], 1 + history));
+  // the window goes on from the numbers of path B
+  rec_alone(PathA, 11 + history);
+  rec_counters();
+endtask
+
+// Lost counts only numbers that never commit: late numbers inside the window are not lost, a
+// number never sent is, and so is a pending number that leaves the window and ends rogue
+task automatic t_frer_lost_commit();
+  int history;
+  longint t0;
+  history = 8;
+  recover_setup(history);
+  rec_alone(PathA, 0);
+  rec_alone(PathA, 2);
+  rec_alone(PathA, 3);
+  // number 1 arrives late on path B, inside the window
+  rec_alone(PathB, 1);
+  rec_alone(PathA, 4);
+  // number 5 is never sent, and the window moves past it
+  for (int s = 6; s <= 5 + history + 2; s++) rec_alone(s % 2 ? PathA : PathB, s);
+  for (int s = 5 + history + 3; s < 20; s++) rec_alone(PathA, s);
+  // number 20 is pending on path A while path B commits 21 to 20 + L
+  apb_sync();
+  t0 = cyc + 50;
+  send(PathA, rec_frame(20, 1500), 0, t0);
+  for (int s = 21; s <= 20 + history; s++) send(PathB, rec_frame(s, 64), 0, t0 + 120);
+  drain(20000);
+  for (int s = 21 + history; s < 21 + 2 * history; s++) rec_alone(PathA, s);
+  drain(20000);
+  // the L - 1 clear bits behind the first number count as lost when they leave the window
+  check(m_frer_counter(RecStream, GFT_FRER_CNT_LOST) == history - 1 + 2, $sformatf(
+        "the model counts numbers 5 and 20 lost besides the %0d behind the first, %0d in all", history - 1,
+        m_frer_counter(RecStream, GFT_FRER_CNT_LOST)));
+  rec_counters();
+endtask
+
+// A parked copy of s ends good while the accepted copy of s is still arriving, so its end waits,
+// and its context receives two more headers meanwhile. Neither may be dropped.
+task automatic t_frer_three_frames();
+  int history;
+  longint t0;
+  history = 8;
+  recover_setup(history);
+  rec_alone(PathA, 40);
+  apb_sync();
+  t0 = cyc + 50;
+  // accepted copy of 41: long, on path A
+  send(PathA, rec_frame(41, 1500), 0, t0);
+  // parked copy of 41 and two decisions on path B, all while 41 arrives on path A
+  send(PathB, rec_frame(41, 64), 0, t0 + 60);
+  send(PathB, rec_frame(42, 64), 0, t0 + 60);
+  send(PathB, rec_frame(43, 64), 0, t0 + 60);
+  drain(20000);
+  check(tx_frames[Eg] == 4, $sformatf("%0d of 4 numbers delivered", tx_frames[Eg]));
+  for (int s = 41; s <= 43; s++)
+    check(m_frer_delivered(RecStream, s) == 1, $sformatf("the model delivers number %0d once", s));
+  // the same with the accepted copy injected by the CPU with long pauses
+  inject_pause_cycles = 300;
+  inject_pause_every = 40;
+  fork
+    cpu_inject(rec_frame(44, 600), 0);
+    begin
+      idle(400);
+      send(PathB, rec_frame(44, 64));
+      send(PathB, rec_frame(45, 64));
+      send(PathB, rec_frame(46, 64));
+    end
+  join
+  inject_pause_every = 0;
+  drain(30000);
+  check(tx_frames[Eg] == 7, $sformatf("%0d of 7 numbers delivered", tx_frames[Eg]));
+  rec_counters();
+endtask
+
+// ------------------------------------------------------------------
+// FRER latent error test
+
+// Paths 2, difference 8, TICK_DIV 32, a test every 2,048 ticks (65,536 cycles) and a reset every
+// 5,120 ticks, so that no reset can fall due together with a test. Path B is broken from before
+// the second test to after it, for more than a whole test period, and the reset between the second
+// and the third test clears the error. The phases keep every test and reset window of the model
+// inside one phase.
+task automatic t_frer_latent();
+  int unsigned v;
+  bit err;
+  longint t_row, counters[7];
+  int seq;
+  max_cycles = 900000;
+  bring_up();
+  basic_setup();
+  wr(GFT_SW_TICK, 32);
+  rec_dmac = mac('h0200, 'h0000_0a41);
+  fdb_add(rec_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(RecStream, rec_dmac, 1, 6, GFT_FRER_MODE_RECOVER, 8);
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, RecStream, GFT_FRER_MODE_RECOVER | (8 << 19), (1 << 11) | (2 << 12) |
+          (8 << 15), 1 | (5 << 15));
+  apb_sync();
+  t_row = cyc;
+  seq = 0;
+  while (cyc < t_row + 216000) begin
+    bit broken;
+    broken = cyc > t_row + 72000 && cyc < t_row + 140000;
+    send(PathA, frame(rec_dmac, mac('h0200, 'h0000_0b01), -1, seq & 'hffff, 64), 0, cyc);
+    if (!broken) send(PathB, frame(rec_dmac, mac('h0200, 'h0000_0b01), -1, seq & 'hffff, 64), 0, cyc + 80);
+    seq++;
+    idle(160);
+    if (seq % 200 == 0) begin
+      rd_raw(GFT_IRQ_STATUS, v, err);
+      $display("tb_top: frer_latent at cycle %0d: %0d tests and %0d latent errors in the model, IRQ_STATUS %08h",
+               cyc - t_row, m_vb_latent_tests(RecStream), m_vb_latent_errors(RecStream), v);
+    end
+  end
+  drain(20000);
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && ((v & VbIrqFrerLatent) != 0) == (m_vb_latent_irq() != 0), $sformatf(
+        "IRQ_STATUS %08h, FRER_LATENT expected %0d", v, m_vb_latent_irq()));
+  check(m_vb_latent_tests(RecStream) == 3 && m_vb_latent_errors(RecStream) == 1, $sformatf(
+        "the model ran %0d tests with %0d errors", m_vb_latent_tests(RecStream), m_vb_latent_errors(RecStream)));
+  wr(GFT_IRQ_STATUS, VbIrqFrerLatent);
+  m_vb_latent_irq_clear();
+  apb_sync();
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && (v & VbIrqFrerLatent) == 0, "FRER_LATENT clears when written with 1");
+  frer_stats(RecStream, counters);
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, RecStream);
+  for (int i = 0; i < 3; i++) rdc(GFT_TBL_DATA(i));
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// FRER: parked copies and records of crowded contexts
+
+// A parked copy of s waits for a long accepted copy of s on the other path while four frames start
+// behind it on its own path. When the second of them starts, the parked copy is given up, and the
+// frames behind are decided without waiting. The accepted copy passes s in the first round and ends
+// bad in the second, so s is lost there.
+task automatic t_frer_given_up();
+  int history;
+  history = 8;
+  recover_setup(history);
+  rec_alone(PathA, 40);
+  for (int round = 0; round < 2; round++) begin
+    int first, accepted;
+    longint t0;
+    first = 41 + 10 * round;
+    apb_sync();
+    t0 = cyc + 50;
+    accepted = rec_frame(first, 1500);
+    if (round == 1) m_frame_bad_fcs(accepted);
+    send(PathA, accepted, 0, t0);
+    for (int k = 0; k < 4; k++) send(PathB, rec_frame(first + k, 64), 0, t0 + 60);
+    drain(20000);
+    check(m_frer_delivered(RecStream, first) == (round == 0 ? 1 : 0), $sformatf(
+          "the model delivers %0d %0d times", first, m_frer_delivered(RecStream, first)));
+    for (int k = 1; k < 4; k++)
+      check(m_frer_delivered(RecStream, first + k) == 1, $sformatf("the model delivers %0d once", first + k));
+    rec_counters();
+  end
+
+  // the window moves past the number lost in the second round
+  for (int s = 55; s <= 52 + history + 1; s++) rec_alone(PathA, s);
+  drain(20000);
+  rec_counters();
+  check(tx_frames[Eg] == 8 + history - 1, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], 8 + history - 1));
+endtask
+
+// A stored frame of a RECOVER stream is truncated by its port's cell limit while its copy cuts
+// through, so its record waits for the cut-through copy's commit. Three short frames of the stream
+// follow at once on the same port, and each must find a record and pass. In the later rounds the
+// queue max SDU stomps the cut-through copy, so the record waits its full 192 cycles without a
+// commit while the three headers come.
+task automatic t_frer_ct_ring();
+  longint dmac, truncated;
+  longint counters[7];
+  int unsigned v;
+  bit err;
+  int index;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d807);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(24, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  for (int round = 0; round < 8; round++) begin
+    int first;
+    first = 60 + 10 * round;
+
+    // queue max SDU of 600 bytes for the top class from the fifth round
+    if (round == 4) begin
+      index = (NC - 1) / 2;
+      rd_raw(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * index, v, err);
+      v = (NC - 1) % 2 ? (v & 'h0000_ffff) | (600 << 16) : (v & 'hffff_0000) | 600;
+      wr(GFT_PORT_BASE(CtOut) + GFT_PORT_MAX_SDU0 + 4 * index, v);
+    end
+    apb_sync();
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d800), vtag(7, 1), first, 1000));
+    for (int k = 1; k < 4; k++) send(CtIn, frame(dmac, mac('h0200, 'h0000_d800), vtag(7, 1), first + k, 64));
+    drain(30000);
+    check(m_frer_delivered(24, first) == (round < 4 ? 1 : 0), $sformatf("the model delivers %0d %0d times", first,
+                                                                       m_frer_delivered(24, first)));
+    for (int k = 1; k < 4; k++)
+      check(m_frer_delivered(24, first + k) == 1, $sformatf("the model delivers %0d once", first + k));
+  end
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+  check(truncated == 8, $sformatf("%0d of 8 long stored frames truncated by the port cell limit", truncated));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  frer_stats(24, counters);
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Kept FRER records
+
+// Two 200-byte frames of two RECOVER streams end within 192 cycles of each other on one port, and
+// each stored frame is truncated by a one-cell port limit while its cut-through copy leaves good
+// on its own idle port, with CT_DELAY at its largest and both tags removed. Three short frames of the streams follow on the same port, and the other
+// path's copies of all five numbers come later, during the kept time in even rounds and after it
+// in odd rounds. Every number must leave exactly once.
+task automatic t_frer_ct_two_kept();
+  localparam int PathOther = 1;
+  localparam int OtherOut = NP > 4 ? 4 : 2;
+  int stream[2] = '{26, 28};
+  int out[2];
+  longint dmac[2];
+  longint truncated;
+  longint counters[7];
+  int numbers[2];
+  int unsigned fwd;
+  bit err;
+  bring_up();
+  basic_setup();
+  out = '{CtOut, OtherOut};
+  for (int k = 0; k < 2; k++) begin
+    dmac[k] = mac('h0200, 'h0000_d810 + k);
+    fdb_add(dmac[k], 1, 1 << out[k], 1'b1);
+    stream_add(stream[k], dmac[k], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  end
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 1);
+  ct_enable(1 << (NC - 1));
+
+  // the longest delay line, so that the cut-through commits come as late as they can
+  rd_raw(GFT_SW_FWD, fwd, err);
+  wr(GFT_SW_FWD, (fwd & ~32'h0000_ff00) | (64 << 8));
+  rdc(GFT_SW_FWD);
+  apb_sync();
+  idle(200);
+  numbers = '{0, 0};
+  for (int round = 0; round < 6; round++) begin
+    int ids[5], which[5], seq[5];
+    int first;
+    first = 200 + 10 * round;
+
+    // long frames of each stream, then short ones of both
+    which = '{0, 1, 0, 1, 0};
+    seq = '{first, first, first + 1, first + 1, first + 2};
+    for (int k = 0; k < 5; k++)
+      ids[k] = frame(dmac[which[k]], mac('h0200, 'h0000_d81f), vtag(7, 1), seq[k], k < 2 ? 200 : 64);
+    apb_sync();
+    for (int k = 0; k < 5; k++) send(CtIn, ids[k]);
+    for (int k = 0; k < 5; k++) send(PathOther, ids[k], 0, cyc + (round % 2 ? 1500 : 250));
+    numbers[0] += 3;
+    numbers[1] += 2;
+    drain(30000);
+    for (int k = 0; k < 5; k++)
+      check(m_frer_delivered(stream[which[k]], seq[k]) == 1, $sformatf(
+            "the model delivers %0d of stream %0d %0d times, once expected", seq[k], stream[which[k]],
+            m_frer_delivered(stream[which[k]], seq[k])));
+    $display("tb_top: frer_ct_two_kept round %0d: %0d and %0d numbers left ports %0d and %0d", round, tx_frames[CtOut],
+             tx_frames[OtherOut], CtOut, OtherOut);
+  end
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+  $display("tb_top: frer_ct_two_kept: %0d stored frames truncated on port %0d", truncated, CtIn);
+  for (int k = 0; k < 2; k++) begin
+    check(tx_frames[out[k]] == numbers[k], $sformatf("%0d of %0d numbers of stream %0d left, each once",
+                                                     tx_frames[out[k]], numbers[k], stream[k]));
+    frer_stats(stream[k], counters);
+  end
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// The longest cut-through path: CT_DELAY at its largest, and a VLAN tag and an R-tag removed. The
+// stored 1,000-byte frame is truncated by the port cell limit while its cut-through copy leaves
+// good, and the other path's copy comes during the kept time or after it. Every number must
+// leave exactly once.
+task automatic t_frer_ct_longest();
+  localparam int Stream = 27;
+  localparam int PathOther = 1;
+  longint dmac, truncated;
+  longint counters[7];
+  int unsigned v;
+  bit err;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d820);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  rd_raw(GFT_SW_FWD, v, err);
+  wr(GFT_SW_FWD, (v & ~32'h0000_ff00) | (64 << 8));
+  rdc(GFT_SW_FWD);
+  apb_sync();
+  // the delay lines take the new value after 64 idle cycles
+  idle(200);
+  for (int seq = 0; seq < 6; seq++) begin
+    int id;
+    id = frame(dmac, mac('h0200, 'h0000_d821), vtag(7, 1), 300 + seq, 1000);
+    apb_sync();
+    send(CtIn, id);
+    send(PathOther, id, 0, cyc + (seq % 2 ? 1400 : 700));
+    drain(30000);
+    check(m_frer_delivered(Stream, 300 + seq) == 1, $sformatf("the model delivers %0d %0d times, once expected",
+                                                              300 + seq, m_frer_delivered(Stream, 300 + seq)));
+  end
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+  $display("tb_top: frer_ct_longest: %0d stored frames truncated on port %0d", truncated, CtIn);
+  check(truncated == 6, $sformatf("%0d of 6 stored frames truncated by the port cell limit", truncated));
+  check(tx_frames[CtOut] == 6, $sformatf("%0d of 6 numbers left, each once", tx_frames[CtOut]));
+  frer_stats(Stream, counters);
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Records held aside
+
+// A RECOVER stream cuts through from CtIn to the idle CtOut. Six, then seven, 32-byte runts of it
+// come back to back on CtIn, so each cut-through copy is stomped. A frame that ends bad releases
+// its record at its end and never holds a place aside, so seven such ends within 200 cycles
+// leave the ring free. Three good 64-byte frames follow at the minimum gap, and the other path
+// brings every number later. Each number must leave once, and the FRER counters must match the
+// model.
+task automatic t_frer_ct_seven_aside();
+  localparam int Stream = 29;
+  localparam int PathOther = 1;
+  localparam int Good = 3;
+  int runs[2] = '{6, 7};
+  longint dmac;
+  longint counters[7];
+  int first, sent;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_dc50);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  apb_sync();
+  first = 900;
+  sent = 0;
+  foreach (runs[r]) begin
+    int ids[$];
+    longint t0;
+    ids.delete();
+    for (int k = 0; k < runs[r] + Good; k++)
+      ids.push_back(frame(dmac, mac('h0200, 'h0000_dc5f), vtag(7, 1), first + k, k < runs[r] ? 32 : 64));
+    apb_sync();
+    t0 = cyc + 20;
+    for (int k = 0; k < runs[r] + Good; k++) send(CtIn, ids[k], 0, t0);
+
+    // the other path: good copies of every number, after the waits
+    for (int k = 0; k < runs[r] + Good; k++) begin
+      int id;
+      id = k < runs[r] ? frame(dmac, mac('h0200, 'h0000_dc5f), vtag(7, 1), first + k, 64) : ids[k];
+      send(PathOther, id, 0, t0 + 1500);
+    end
+    drain(30000);
+    for (int k = 0; k < runs[r] + Good; k++)
+      check(m_frer_delivered(Stream, first + k) == 1, $sformatf("the model delivers %0d %0d times, once expected",
+                                                                first + k, m_frer_delivered(Stream, first + k)));
+    sent += runs[r] + Good;
+    $display("tb_top: frer_ct_seven_aside: %0d runts and %0d good frames, %0d frames in all left port %0d", runs[r],
+             Good, tx_frames[CtOut], CtOut);
+    first += 20;
+  end
+  frer_stats(Stream, counters);
+  check(counters[0] == sent, $sformatf("FRER passed %0d of %0d numbers", counters[0], sent));
+  for (int c = 0; c < 2; c++)
+    check(counters[c] == m_frer_counter(Stream, c), $sformatf("FRER counter %0d is %0d, model %0d", c, counters[c],
+                                                               m_frer_counter(Stream, c)));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A 1,000-byte frame of a RECOVER stream on CtIn cuts through to the idle CtOut with CT_DELAY at
+// 64, while runts of 16 to 40 bytes arrive at the minimum gap on every port but CtIn, CtOut and
+// the other path, from 300 cycles before its end to 1,600 cycles after it. In even rounds the
+// stored frame is truncated by a limit of 3 cells and its copy leaves good, so the commit must
+// come within the wait and the other path's copy, 130 cycles behind the end, is discarded. In
+// odd rounds the frame has a bad FCS, its copy is stomped, its record is released at its end,
+// and the other path's copy passes at its own end. Each number must leave once.
+task automatic t_frer_ct_runts_wait();
+  localparam int Stream = 30;
+  localparam int PathOther = 1;
+  localparam int Rounds = 4;
+  localparam int Long = 1000;
+  localparam int LongCycles = ((Long + 8) / 4) * 64 / 25;
+  longint dmac, sink;
+  longint counters[7];
+  int runts;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_dc60);
+  sink = mac('h0200, 'h0000_dc6f);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  fdb_add(sink, 1, 0, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  runts = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    int id, other, logged;
+    longint t0, t_end;
+    id = frame(dmac, mac('h0200, 'h0000_dc61), vtag(7, 1), 1000 + round, Long);
+    other = m_frame_copy(id);
+    if (round % 2) m_frame_bad_fcs(id);
+    apb_sync();
+    logged = tx_frames[CtOut];
+    t0 = cyc + 100;
+    t_end = t0 + LongCycles;
+
+    // runts through the whole wait on every other port
+    for (int p = 0; p < NP; p++) begin
+      if (p == CtIn || p == CtOut || p == PathOther) continue;
+      for (longint t = t_end - 300; t < t_end + 1600; t += 30) begin
+        send(p, frame(sink, mac('h0300, 'h0000_dc70 + p), -1, -1, rnd(16, 40)), 0, t_end - 300);
+        runts++;
+      end
+    end
+    send(CtIn, id, 0, t0);
+    send(PathOther, other, 0, t_end + 130);
+    drain(40000);
+    check(m_frer_delivered(Stream, 1000 + round) == 1, $sformatf(
+          "round %0d: the model delivers the number %0d times, once expected", round,
+          m_frer_delivered(Stream, 1000 + round)));
+    // the stomped copy of a bad frame is a frame on the wire too
+    check(tx_frames[CtOut] == logged + 1 + round % 2, $sformatf("round %0d: %0d frames left port %0d, %0d expected",
+                                                               round, tx_frames[CtOut] - logged, CtOut, 1 + round % 2));
+    $display("tb_top: frer_ct_runts_wait round %0d: %s stored frame, %0d runts so far", round,
+             round % 2 ? "bad" : "truncated", runts);
+  end
+  frer_stats(Stream, counters);
+  check(counters[0] == Rounds, $sformatf("FRER passed %0d of %0d numbers", counters[0], Rounds));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A 1,000-byte frame of a RECOVER stream on CtIn cuts through to the idle CtOut with CT_DELAY at
+// 64, and CtIn is put in soft reset 400 to 600 cycles into it. The frame ends aborted, its copy
+// is stomped and commits nothing, and its record is released at its end. The other path's copy
+// of the number comes 60 to 160 cycles after the reset and must pass exactly once.
+task automatic t_frer_ct_reset_aside();
+  localparam int Stream = 31;
+  localparam int PathOther = 1;
+  localparam int Rounds = 4;
+  longint dmac;
+  int unsigned v;
+  bit err;
+  bring_up();
+  basic_setup();
+  m_abort_on_reset(1);
+  dmac = mac('h0200, 'h0000_dc80);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  for (int round = 0; round < Rounds; round++) begin
+    int id, other, logged, whole, waited;
+    longint t0, t_reset, t_write, t_pass;
+    id = frame(dmac, mac('h0200, 'h0000_dc81), vtag(7, 1), 1100 + round, 1000);
+    other = frame(dmac, mac('h0200, 'h0000_dc81), vtag(7, 1), 1100 + round, 64);
+    apb_sync();
+    logged = tx_log_len[CtOut].size();
+    t0 = cyc + 50;
+    send(CtIn, id, 0, t0);
+    while (cyc < t0 + 400 + 50 * round) @(posedge clk);
+
+    // reset the ingress port in the middle of the frame
+    tx_reset_window[CtIn] = 1'b1;
+    tx_reset_window[CtOut] = 1'b1;
+    t_write = longint'(ptp_ns);
+    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+    apb_sync();
+    t_reset = cyc;
+    send(PathOther, other, 0, t_reset + 60 + 25 * round);
+
+    // wait for the port to settle in reset, then release it
+    waited = 0;
+    do begin
+      rd_raw(GFT_PORT_BASE(CtIn) + GFT_PORT_STATUS, v, err);
+      waited++;
+    end while (!(v & GFT_PORT_STATUS_IN_RESET) && waited < 200);
+    check(waited < 200, $sformatf("round %0d: port %0d reads IN_RESET", round, CtIn));
+    idle(1500);
+    wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    apb_sync();
+    drain(40000);
+    tx_reset_window[CtIn] = 1'b0;
+    tx_reset_window[CtOut] = 1'b0;
+
+    // count the whole copies
+    whole = 0;
+    t_pass = -1;
+    for (int i = logged; i < tx_log_len[CtOut].size(); i++) begin
+      if (tx_log_len[CtOut][i] == 1000) whole++;
+      if (tx_log_len[CtOut][i] == 64) begin
+        whole++;
+        t_pass = tx_log_sfd[CtOut][i];
+      end
+    end
+    check(whole == 1, $sformatf("round %0d: %0d whole copies of the number left port %0d, one expected", round, whole,
+                                CtOut));
+    $display("tb_top: frer_ct_reset_aside round %0d: reset written from %0d ns, the other path's copy left %0d ns later",
+             round, t_write, t_pass - t_write);
+  end
+endtask
+
+// ------------------------------------------------------------------
+// Kept FRER records
+
+// Set CT_DELAY to its largest, so that cut-through commits come as late as one copy allows
+task automatic vf_ct_delay_64();
+  int unsigned fwd;
+  bit err;
+  rd_raw(GFT_SW_FWD, fwd, err);
+  wr(GFT_SW_FWD, (fwd & ~GFT_SW_FWD_CT_DELAY_MASK) | (64 << GFT_SW_FWD_CT_DELAY_SHIFT));
+  rdc(GFT_SW_FWD);
+  apb_sync();
+  // the delay lines take the new value after 64 idle cycles
+  idle(200);
+endtask
+
+// Three 140-byte frames of three RECOVER streams arrive back to back on CtIn, each to its own
+// idle port, so their stored ends fall within 205 cycles, less than the commit wait of 289. Each
+// stored frame is truncated by a one-cell port limit while its cut-through copy leaves good.
+// Three 64-byte frames of the streams follow on CtIn, right behind in even rounds and 8 us later
+// in odd rounds. The other path brings every number too, while the records wait in rounds 0 to
+// 3 and later in rounds 4 and 5. Every number must leave exactly once.
+task automatic t_frer_ct_three_kept();
+  localparam int PathOther = 1;
+  localparam int Rounds = 6;
+  int stream[3] = '{29, 30, 31};
+  int out[3];
+  longint dmac[3];
+  longint truncated, refused;
+  longint counters[7];
+  int numbers[3];
+  out = '{CtOut, NP > 4 ? 4 : 2, NP > 5 ? 5 : 2};
+  bring_up();
+  basic_setup();
+  for (int k = 0; k < 3; k++) begin
+    dmac[k] = mac('h0200, 'h0000_d830 + k);
+    fdb_add(dmac[k], 1, 1 << out[k], 1'b1);
+    stream_add(stream[k], dmac[k], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  end
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 1);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  numbers = '{0, 0, 0};
+  for (int round = 0; round < Rounds; round++) begin
+    int ids[6];
+    int first, other_at;
+    longint t0;
+    first = 400 + 10 * round;
+    for (int k = 0; k < 6; k++)
+      ids[k] = frame(dmac[k % 3], mac('h0200, 'h0000_d83f), vtag(7, 1), first + k / 3, k < 3 ? 140 : 64);
+    apb_sync();
+    t0 = cyc + 20;
+    for (int k = 0; k < 3; k++) send(CtIn, ids[k], 0, t0);
+    for (int k = 3; k < 6; k++) send(CtIn, ids[k], 0, round % 2 ? t0 + 640 : t0);
+    other_at = round < 4 ? 60 + 40 * round : 1500;
+    for (int k = 0; k < 6; k++) send(PathOther, ids[k], 0, t0 + other_at);
+    for (int k = 0; k < 3; k++) numbers[k] += 2;
+    drain(30000);
+    for (int k = 0; k < 6; k++)
+      check(m_frer_delivered(stream[k % 3], first + k / 3) == 1, $sformatf(
+            "the model delivers %0d of stream %0d %0d times, once expected", first + k / 3, stream[k % 3],
+            m_frer_delivered(stream[k % 3], first + k / 3)));
+    $display("tb_top: frer_ct_three_kept round %0d: other path %0d cycles behind, %0d, %0d and %0d numbers left",
+             round, other_at, tx_frames[out[0]], tx_frames[out[1]], tx_frames[out[2]]);
+  end
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_PORT_CELLS), refused);
+  $display("tb_top: frer_ct_three_kept: %0d stored frames truncated and %0d refused on port %0d, model %0d and %0d",
+           truncated, refused, CtIn, m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_TRUNCATED)),
+           m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_PORT_CELLS)));
+  // a long frame is refused at its first cell instead when the cells of the frame ahead are not
+  // yet free, and a short one behind it can be refused too; the records wait either way
+  check(truncated + refused >= 3 * Rounds, $sformatf(
+        "%0d stored frames truncated or refused by the port cell limit, at least %0d expected", truncated + refused,
+        3 * Rounds));
+  for (int k = 0; k < 3; k++) begin
+    check(tx_frames[out[k]] == numbers[k], $sformatf("%0d of %0d numbers of stream %0d left, each once",
+                                                     tx_frames[out[k]], numbers[k], stream[k]));
+    frer_stats(stream[k], counters);
+  end
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A RECOVER stream cuts through from CtIn to the idle CtOut. Three, then six, 64-byte frames of
+// it with a bad FCS come back to back on CtIn, so each cut-through copy is stomped, no commit
+// comes and each record is released at its end. Four good frames follow at the minimum gap,
+// within a commit wait, and the other path brings every number after such a wait.
+// The good numbers must leave once, from CtIn, and the bad ones once from the other path.
+task automatic t_frer_ct_bad_aside();
+  localparam int Stream = 28;
+  localparam int PathOther = 1;
+  int bad_runs[2] = '{3, 6};
+  longint dmac;
+  longint counters[7];
+  int first, sent;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d850);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  first = 600;
+  sent = 0;
+  foreach (bad_runs[r]) begin
+    int ids[$];
+    longint t0;
+    ids.delete();
+    for (int k = 0; k < bad_runs[r] + 4; k++)
+      ids.push_back(frame(dmac, mac('h0200, 'h0000_d85f), vtag(7, 1), first + k, 64));
+    apb_sync();
+    t0 = cyc + 20;
+    for (int k = 0; k < bad_runs[r] + 4; k++) begin
+      if (k < bad_runs[r]) begin
+        int bad;
+        bad = m_frame_copy(ids[k]);
+        m_frame_bad_fcs(bad);
+        send(CtIn, bad, 0, t0);
+      end else send(CtIn, ids[k], 0, t0);
+    end
+    for (int k = 0; k < bad_runs[r] + 4; k++) send(PathOther, ids[k], 0, t0 + 1500);
+    drain(30000);
+    for (int k = 0; k < bad_runs[r] + 4; k++)
+      check(m_frer_delivered(Stream, first + k) == 1, $sformatf("the model delivers %0d %0d times, once expected",
+                                                                first + k, m_frer_delivered(Stream, first + k)));
+    sent += bad_runs[r] + 4;
+    $display("tb_top: frer_ct_bad_aside: %0d bad frames and 4 good ones, %0d frames in all left port %0d",
+             bad_runs[r], tx_frames[CtOut], CtOut);
+    first += 20;
+  end
+  frer_stats(Stream, counters);
+  check(counters[0] == sent, $sformatf("FRER passed %0d of %0d numbers", counters[0], sent));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// Every port sends a 1,000-byte frame of its own RECOVER stream in the same cycle to the next
+// port, with CT_DELAY at 64 and both tags removed, and every stored frame is truncated by a
+// port limit of 3 cells while its cut-through copy leaves good. The 16 commits then queue
+// together behind the headers of the frames that follow. Behind its long frame and two short
+// ones, port p + N/2 sends the other path's 64-byte copy of port p's number, which is parked if
+// it comes while the record waits, and three more short frames follow. FRER serves the headers
+// of the short frames ahead of the commits. A cut-through commit after the wait would pass the
+// parked copy too. Every number must leave exactly once.
+task automatic t_frer_ct_wait_end();
+  localparam int Rounds = 3;
+  // receive cycles of the 1,000-byte frame with its preamble, at 25 words in 64 cycles
+  localparam int LongWords = (1008 / 4) * 64 / 25;
+  longint dmac[NP], sink;
+  longint counters[7];
+  longint truncated;
+  int first_stream;
+  max_cycles = 200000;
+  first_stream = CFG.num_streams > 2 * NP ? CFG.num_streams - NP : 0;
+  bring_up();
+  basic_setup();
+  // a static entry with no port, so the short frames are dropped at their headers and hold no cells
+  sink = mac('h0200, 'h0000_d980);
+  fdb_add(sink, 1, 0, 1'b1);
+  for (int p = 0; p < NP; p++) begin
+    dmac[p] = mac('h0200, 'h0000_d900 + p);
+    fdb_add(dmac[p], 1, 1 << ((p + 1) % NP), 1'b1);
+    stream_add(first_stream + p, dmac[p], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+    wr(GFT_PORT_BASE(p) + GFT_PORT_CELL_LIMIT, 3);
+  end
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  for (int round = 0; round < Rounds; round++) begin
+    longint start;
+    int logged[NP];
+    for (int p = 0; p < NP; p++) logged[p] = tx_log_len[p].size();
+    start = cyc + 100 + 16 * round;
+    for (int p = 0; p < NP; p++) begin
+      int q;
+      q = (p + NP / 2) % NP;
+      send(p, frame(dmac[p], mac('h0200, 'h0000_d9f0 + p), vtag(7, 1), 700 + round, 1000), 0, start);
+      // headers of every port through the wait, which FRER serves ahead of the commits
+      for (int k = 0; k < 2; k++) send(p, frame(sink, mac('h0300, 'h0000_d9e0 + p), -1, -1, 64), 0, start);
+      // The other path of stream q starts at least 118 cycles after port p's own long frame ends.
+      // Until the writer has closed that truncated frame, within the ingress close bound of 103
+      // cycles, the port holds its limit of cells, and the copy could be refused at its first cell.
+      send(p, frame(dmac[q], mac('h0200, 'h0000_d9f0 + q), vtag(7, 1), 700 + round, 64), 0, start + LongWords + 118);
+      for (int k = 0; k < 3; k++) send(p, frame(sink, mac('h0300, 'h0000_d9e0 + p), -1, -1, 64), 0, start);
+    end
+    drain(40000);
+    for (int p = 0; p < NP; p++) begin
+      int d;
+      d = (p + 1) % NP;
+      check(m_frer_delivered(first_stream + p, 700 + round) == 1, $sformatf(
+            "round %0d: the model delivers stream %0d's number %0d times, once expected", round, first_stream + p,
+            m_frer_delivered(first_stream + p, 700 + round)));
+      check(tx_log_len[d].size() == logged[d] + 1, $sformatf("round %0d: %0d copies of port %0d's number left port %0d, one expected",
+                                                            round, tx_log_len[d].size() - logged[d], p, d));
+    end
+    begin
+      longint latest;
+      latest = 0;
+      // the long frame ended six 64-byte frames with their gaps before the port's last end
+      for (int p = 0; p < NP; p++) begin
+        longint after_end;
+        after_end = (tx_last_ptp[(p + 1) % NP] - (rx_end_ptp[p] - 6 * (64 + 20) * 8)) * 10 / 125;
+        if (after_end > latest) latest = after_end;
+      end
+      $display("tb_top: frer_ct_wait_end round %0d: the last good copy ended %0d cycles after its stored frame, wait 289",
+               round, latest);
+    end
+  end
+  for (int p = 0; p < NP; p++) begin
+    read_raw_counter(p, GFT_CNT_DROP(GFT_DROP_TRUNCATED), truncated);
+    check(truncated == Rounds, $sformatf("port %0d truncated %0d of %0d stored frames", p, truncated, Rounds));
+  end
+  frer_stats(first_stream, counters);
+  frer_stats(first_stream + NP - 1, counters);
+  apb_sync();
+endtask

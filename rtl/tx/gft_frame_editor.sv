@@ -226,7 +226,7 @@ module gft_frame_editor
     chunk_first = 1'b0;
     chunk_last = data_word.eof;
     chunk_data = data_word.data;
-    chunk_count = data_word.eof ? keep_count(data_word.keep) : 3'd4;
+    chunk_count = data_word.eof ? gft_keep_bytes(data_word.keep) : 3'd4;
     chunk_bad = data_word.bad || frame_dec.edit.stomp;
     chunk_err = data_word.err;
     data_pop = 1'b0;
@@ -267,7 +267,7 @@ module gft_frame_editor
           end else begin
             chunk_valid = 1'b1;
             chunk_data  = {16'h0, data_word.data[31:16]};
-            chunk_count = data_word.eof ? upper_count(data_word.keep) : 3'd2;
+            chunk_count = data_word.eof ? gft_keep_bytes({2'b00, data_word.keep[3:2]}) : 3'd2;
           end
         end
       end
@@ -279,26 +279,6 @@ module gft_frame_editor
       end
     endcase
   end
-
-  // Count kept bytes of a contiguous keep
-  function automatic logic [2:0] keep_count(logic [3:0] keep);
-    unique case (keep)
-      4'b0001: return 3'd1;
-      4'b0011: return 3'd2;
-      4'b0111: return 3'd3;
-      4'b1111: return 3'd4;
-      default: return 3'd0;
-    endcase
-  endfunction
-
-  // Count kept bytes in lanes 2 and 3
-  function automatic logic [2:0] upper_count(logic [3:0] keep);
-    unique case (keep)
-      4'b0111: return 3'd1;
-      4'b1111: return 3'd2;
-      default: return 3'd0;
-    endcase
-  endfunction
 
   // Step the generator
   always_ff @(posedge clk or negedge rst_n) begin

@@ -343,8 +343,8 @@ module gft_mac_tx
                   state <= EncTerminate;
                 end else begin
                   state <= EncIdle;
-                  gap_words <= gap_after(deficit, lane_count(a_word.keep));
-                  deficit <= deficit + lane_count(a_word.keep);
+                  gap_words <= gap_after(deficit, 2'(gft_keep_bytes(a_word.keep)));
+                  deficit <= deficit + 2'(gft_keep_bytes(a_word.keep));
                 end
               end
             end
@@ -380,16 +380,6 @@ module gft_mac_tx
       2'd1: return DelimCont1;
       2'd2: return DelimCont2;
       default: return DelimCont3;
-    endcase
-  endfunction
-
-  // Count the kept lanes of a last word, four counting as none
-  function automatic logic [1:0] lane_count(logic [3:0] keep);
-    unique case (keep)
-      4'b0001: return 2'd1;
-      4'b0011: return 2'd2;
-      4'b0111: return 2'd3;
-      default: return 2'd0;
     endcase
   endfunction
 

@@ -208,26 +208,28 @@ module gft_ing_order #(
   end
 
 `ifndef SYNTHESIS
-  // Check the age of every frame still closing
-  int unsigned cycle;
-  int unsigned close_born[CloseDepth];
+  // Check the age of every frame still closing, where a bound is given. The CPU context has none.
+  if (CloseBound != 0) begin : g_close_bound
+    int unsigned cycle;
+    int unsigned close_born[CloseDepth];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle <= 0;
-    end else begin
-      cycle <= cycle + 1;
-      if (close_push) close_born[cq_tail] <= cycle;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cycle <= 0;
+      end else begin
+        cycle <= cycle + 1;
+        if (close_push) close_born[cq_tail] <= cycle;
+      end
     end
-  end
 
-  for (genvar e = 0; e < CloseDepth; e++) begin : g_close_age
-    close_in_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (CloseBound != 0 && cq_valid[e] && !(cq_cap[e] && cq_done[e]))
-        |-> (cycle - close_born[e] <= CloseBound))
-    else $error("gft_ing_writer %0d: frame still closing %0d cycles after its end", Ctx,
-                cycle - close_born[e]);
+    for (genvar e = 0; e < CloseDepth; e++) begin : g_close_age
+      close_in_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (cq_valid[e] && !(cq_cap[e] && cq_done[e]))
+          |-> (cycle - close_born[e] <= CloseBound))
+      else $error("gft_ing_writer %0d: frame still closing %0d cycles after its end", Ctx,
+                  cycle - close_born[e]);
+    end
   end
 
   close_queue_never_overflows :

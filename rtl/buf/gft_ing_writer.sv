@@ -966,10 +966,13 @@ module gft_ing_writer
   end
 
 `ifndef SYNTHESIS
-  port_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!IsCpu && in_valid && (rx_open || (in.sof && !soft_reset))) |-> space_ok)
-  else $error("gft_ing_writer %0d: word lost, beat buffer, cell slot or end record busy", Ctx);
+  // Check a port context only, because the CPU context waits on in_ready
+  if (!IsCpu) begin : g_port_space
+    port_never_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (in_valid && (rx_open || (in.sof && !soft_reset))) |-> space_ok)
+    else $error("gft_ing_writer %0d: word lost, beat buffer, cell slot or end record busy", Ctx);
+  end
 
   sof_only_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n) (take && rx_open) |-> !in.sof)

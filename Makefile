@@ -18,7 +18,7 @@ UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 # Tools of the coverage and formal runs
 TOOLS_NEEDED += verilator_coverage python3 sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
-.PHONY: all ci lint test elab unit unit-vl top top-vl model formal mutants mutant-proofs coverage test-times clean
+.PHONY: all ci lint test elab unit unit-vl top top-vl model model-lib formal mutants mutant-proofs coverage test-times clean
 
 all: lint test elab
 
@@ -36,12 +36,22 @@ unit-vl:
 	  -Mdir $(BUILD_DIR)/vl/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o tb >/dev/null
 	$(BUILD_DIR)/vl/$(U)/tb +verilator+seed+$(SEED)
 
+# Reference model of the top-level testbench, one shared library for every build and case
+MODEL_C = $(shell grep -E '\.c$$' $(TOP_FILES))
+MODEL_LIB := $(BUILD_DIR)/model/gft_model.so
+
+model-lib: $(MODEL_LIB)
+
+$(MODEL_LIB): $(TOP_FILES) $(MODEL_C) $(wildcard $(foreach dir,$(sort $(dir $(MODEL_C))),$(dir)*.h $(dir)*.inc))
+	@mkdir -p $(@D)
+	@cc -shared -fPIC -O2 -o $@.$$$$ $(MODEL_C) $(ZLIB_A) && mv -f $@.$$$$ $@
+
 # One top-level test in the simulator
-top:
+top: $(MODEL_LIB)
 	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
 	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
 	@$(call SIM_MODEL_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST) \
-	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))))
+	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))),$(MODEL_LIB))
 
 # One top-level test in Verilator
 top-vl:

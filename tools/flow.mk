@@ -5,9 +5,9 @@ SYNTH := gatesyn
 PNR := laypnr
 EQUIV := eqcheck
 
-# Threads of one simulation, all cores unless SIM_THREADS is set. make ci sets 1, because it runs
-# one simulation a core and more threads only contend for the cores.
-SIM_THREAD_OPT = $(if $(SIM_THREADS),--threads $(SIM_THREADS))
+# Threads of one simulation and of its build, all cores unless SIM_THREADS is set. The scheduler of
+# the checks sets it to the cores that it gives the job.
+SIM_THREAD_OPT = $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS))
 
 # Simulate a file list: $(1) file list, $(2) top, $(3) seed, $(4) extra options
 SIM_RUN = $(SIM) sim $(SIM_THREAD_OPT) -f $(1) --top $(2) --seed $(3) $(4)
@@ -15,15 +15,13 @@ SIM_RUN = $(SIM) sim $(SIM_THREAD_OPT) -f $(1) --top $(2) --seed $(3) $(4)
 # zlib's static archive, linked into the reference model
 ZLIB_A := $(shell cc -print-file-name=libz.a)
 
-# Simulate a file list whose C files form the reference model. The simulator links no archive
-# into the C that it compiles, so the C files are built into one shared object with zlib inside
-# and given as the DPI library. The files carry the shell's process number, because several
+# Simulate a file list whose C files form the reference model, with $(5) the shared library built
+# from them. The simulator would compile the C files itself, but it links no archive into them, so
+# they are left out of the list. The list carries the shell's process number, because several
 # runs can share the build folder.
-SIM_MODEL_RUN = mkdir -p $(BUILD_DIR)/model && \
-  cc -shared -fPIC -O2 -o $(BUILD_DIR)/model/gft_model.$$$$.so $$(grep -E '\.c$$' $(1)) $(ZLIB_A) && \
-  grep -vE '\.c$$' $(1) >$(BUILD_DIR)/model/sv.$$$$.f && \
-  { $(SIM) sim $(SIM_THREAD_OPT) -f $(BUILD_DIR)/model/sv.$$$$.f -sv_lib $(BUILD_DIR)/model/gft_model.$$$$ \
-  --top $(2) --seed $(3) $(4); status=$$?; rm -f $(BUILD_DIR)/model/*.$$$$.*; exit $$status; }
+SIM_MODEL_RUN = mkdir -p $(BUILD_DIR)/model && grep -vE '\.c$$' $(1) >$(BUILD_DIR)/model/sv.$$$$.f && \
+  { $(SIM) sim $(SIM_THREAD_OPT) -f $(BUILD_DIR)/model/sv.$$$$.f -sv_lib $(basename $(5)) \
+  --top $(2) --seed $(3) $(4); status=$$?; rm -f $(BUILD_DIR)/model/sv.$$$$.f; exit $$status; }
 
 # Read the design and refuse latches, loops, undriven and multiply driven nets,
 # and every warning that elab_waivers.txt does not list

@@ -77,7 +77,7 @@ formal:
 	@bash scripts/formal.sh
 
 mutants:
-	@python3 scripts/mutants.py run --jobs $${JOBS:-$$(nproc)}
+	@python3 scripts/mutants.py run --jobs $${JOBS:-$$(nproc)} $(if $(MUTANTS),--ids $(MUTANTS))
 
 # Equivalence proofs of surviving mutants, outside CI (dv/formal/eqy)
 mutant-proofs:
@@ -87,19 +87,21 @@ mutant-proofs:
 coverage:
 	@bash scripts/coverage.sh
 
-# Continuous integration: lint test elab mutants coverage formal, the proofs and coverage beside the rest
+# Continuous integration: lint elab test mutants coverage formal in one schedule
 ci:
 	@bash scripts/ci.sh
 
-# Rewrite the run times that order the cases of make test and make coverage, from their last runs
+# Rewrite the run times that order the jobs of the checks, from the processor times of their last runs
+TIMES_FILES = $(wildcard $(addsuffix /times.txt,$(addprefix $(BUILD_DIR)/,test coverage formal lint mutants) build/elab))
+
 test-times:
 	@test -s $(BUILD_DIR)/test/times.txt -a -s $(BUILD_DIR)/coverage/times.txt || \
 	  { echo "test-times: run make test and make coverage first"; exit 1; }
-	@{ echo "# Seconds each case of make test and make coverage took in their last runs, written by"; \
-	  echo "# make test-times. Both targets start the longest cases first."; \
-	  sort -k2,2nr $(BUILD_DIR)/test/times.txt; \
-	  sed 's|^|coverage/|' $(BUILD_DIR)/coverage/times.txt | sort -k2,2nr; } >dv/test_times.txt
-	@echo "test-times: $$(grep -vc '^#' dv/test_times.txt) cases in dv/test_times.txt"
+	@{ echo "# Processor seconds of the jobs of the checks in their last runs, written by make test-times."; \
+	  echo "# Every target starts the longest chains of work first, and a job missing here gets the"; \
+	  echo "# longest time of its target."; \
+	  cat $(TIMES_FILES) | sort -k2,2nr -k1,1; } >dv/test_times.txt
+	@echo "test-times: $$(grep -vc '^#' dv/test_times.txt) jobs in dv/test_times.txt"
 
 clean:
 	rm -rf $(BUILD_DIR)

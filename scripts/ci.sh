@@ -4,80 +4,58 @@
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-jobs=${JOBS:-$(nproc)}
-formal_jobs=${FORMAL_JOBS:-$(((jobs + 3) / 4))}
-cov_build_jobs=${COV_BUILD_JOBS:-$(((jobs + 1) / 2))}
-cov_jobs=${COV_JOBS:-$(((jobs + 1) / 2))}
+targets=(lint elab test mutants coverage formal)
+export JOBS=${JOBS:-$(nproc)}
 log_dir=${BUILD_DIR:-build}/ci
 rm -rf "$log_dir"
 mkdir -p "$log_dir"
 start=$(date +%s)
 
-# Run each simulation on one thread, since the targets below already keep every core busy
-export SIM_THREADS=${SIM_THREADS:-1}
-
-# Run one make target with a job count and keep its exit code and run time
-run_target() {
-  local target=$1 count=$2 begin rc
-  shift 2
-  begin=$(date +%s)
-  JOBS=$count "$@" make -s "$target"
-  rc=$?
-  echo "$rc $(($(date +%s) - begin))" >"$log_dir/$target.result"
-  echo "ci: make $target finished with exit code $rc after $(($(date +%s) - begin)) s"
-  return "$rc"
-}
-
-# Start the proofs and the coverage build first, and run every simulation at a lower priority. A
-# proof job is one solver process and the build waits on its largest file, so neither may be
-# starved by the many simulations. The build sits between the two, so that on two cores the
-# tests still get a share of the core that the proofs leave.
-echo "ci: make formal on $formal_jobs jobs, log in $log_dir/formal.log"
-run_target formal "$formal_jobs" >"$log_dir/formal.log" 2>&1 &
-formal_pid=$!
-
-# Build the coverage testbench on half the jobs, then run its tests on half the jobs beside
-# make test, which coverage.sh does at the lower priority
-echo "ci: make coverage, building on $cov_build_jobs jobs and testing on $cov_jobs, log in $log_dir/coverage.log"
-COV_BUILD_NICE=5 COV_BUILD_JOBS=$cov_build_jobs COV_JOBS=$cov_jobs run_target coverage "$jobs" >"$log_dir/coverage.log" 2>&1 &
-coverage_pid=$!
-
-# Lint and elaborate side by side, then run the simulations on every job
-echo "ci: make lint and make elab side by side"
-run_target elab "$jobs" >"$log_dir/elab.log" 2>&1 &
-elab_pid=$!
-run_target lint "$jobs"
-wait "$elab_pid"
-cat "$log_dir/elab.log"
-for target in test mutants; do
-  echo "ci: make $target on $jobs jobs"
-  run_target "$target" "$jobs" nice -n 10
-done
-
-echo "ci: waiting for make coverage"
-wait "$coverage_pid"
-cat "$log_dir/coverage.log"
-
-echo "ci: waiting for make formal"
-wait "$formal_pid"
-cat "$log_dir/formal.log"
-
-# Tally every target; a target that left no verdict fails
-failed=0
-printf '%-10s %-6s %8s\n' target result seconds
-for target in lint elab test mutants coverage formal; do
-  if [[ ! -f $log_dir/$target.result ]]; then
-    printf '%-10s %-6s %8s\n' "$target" MISSING -
-    failed=$((failed + 1))
-    continue
-  fi
-  read -r rc seconds <"$log_dir/$target.result"
-  if [[ $rc == 0 ]]; then
-    printf '%-10s %-6s %8s\n' "$target" PASS "$seconds"
+# Collect the jobs of every target into one schedule
+plan=$log_dir/jobs.tsv
+results=$log_dir/results.tsv
+: >"$plan"
+declare -A planned
+for target in "${targets[@]}"; do
+  if SCHED_PLAN=$plan make -s "$target" >"$log_dir/$target.plan.log" 2>&1; then
+    planned[$target]=1
   else
-    printf '%-10s %-6s %8s\n' "$target" FAIL "$seconds"
-    failed=$((failed + 1))
+    echo "ci: make $target could not list its jobs"
+  fi
+  cat "$log_dir/$target.plan.log"
+done
+
+# Run them all on JOBS cores, the longest chains of work first
+echo "ci: running $(grep -c . "$plan") jobs on $JOBS cores, log of each in its target's folder"
+python3 scripts/sched.py --jobs "$JOBS" --results "$results" "$plan" || echo "ci: the scheduler failed"
+
+# Judge each target from the verdicts of its jobs
+for target in "${targets[@]}"; do
+  [[ -n ${planned[$target]:-} ]] || continue
+  SCHED_RESULTS=$results make -s "$target" >"$log_dir/$target.log" 2>&1
+  echo "$?" >"$log_dir/$target.rc"
+  echo "ci: make $target finished with exit code $(cat "$log_dir/$target.rc"), log in $log_dir/$target.log"
+  if [[ $(cat "$log_dir/$target.rc") == 0 ]]; then
+    tail -n 3 "$log_dir/$target.log"
+  else
+    cat "$log_dir/$target.log"
   fi
 done
-echo "ci: $failed of 6 targets failed, $(($(date +%s) - start)) s in all"
+
+# Tally every target with its share of the schedule; a target that left no verdict fails
+failed=0
+printf '%-10s %-7s %6s %8s %8s %12s\n' target result jobs 'start s' 'end s' 'processor s'
+for target in "${targets[@]}"; do
+  result=MISSING
+  if [[ -f $log_dir/$target.rc ]]; then
+    result=FAIL
+    [[ $(cat "$log_dir/$target.rc") == 0 ]] && result=PASS
+  fi
+  [[ $result == PASS ]] || failed=$((failed + 1))
+  awk -F'\t' -v target="$target" -v result="$result" '
+    $2 == target {jobs++; cpu += $8; if ($3 != "SKIP") {if (!seen || $6 < first) first = $6; if ($6 + $7 > last) last = $6 + $7; seen = 1}}
+    END {printf "%-10s %-7s %6d %8.0f %8.0f %12.0f\n", target, result, jobs, first, last, cpu}' "$results" 2>/dev/null ||
+    printf '%-10s %-7s\n' "$target" "$result"
+done
+echo "ci: $failed of ${#targets[@]} targets failed, $(($(date +%s) - start)) s in all on $JOBS cores"
 ((failed == 0))

@@ -3,13 +3,11 @@
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
+source scripts/jobs.sh
 
 build=${COV_BUILD:-GftCfgDefault}
 out_dir=${BUILD_DIR:-build}/coverage
-jobs=${COV_JOBS:-$(nproc)}
-build_jobs=${COV_BUILD_JOBS:-$(nproc)}
-build_nice=${COV_BUILD_NICE:-0}
-test_timeout=${COV_TIMEOUT:-1800}
+build_jobs=${COV_BUILD_JOBS:-$(((${JOBS:-$(nproc)} + 1) / 2))}
 exclusions=dv/coverage_exclusions.txt
 known_file=dv/known_issues.txt
 times_file=dv/test_times.txt
@@ -20,7 +18,7 @@ fail() {
 }
 
 # Refuse to run without the tools and files the run needs
-for tool in verilator verilator_coverage python3 nice timeout; do
+for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || fail "$tool missing"
 done
 for file in dv/top/tests.txt dv/top/files.f "$exclusions" "$times_file"; do
@@ -36,21 +34,18 @@ if [[ -n ${COV_TESTS:-} ]]; then
 fi
 [[ ${#tests[@]} -gt 0 ]] || fail "no top-level tests for $build in dv/top/tests.txt"
 
-rm -rf "$out_dir/data" "$out_dir/logs" "$out_dir/out"
-mkdir -p "$out_dir/data" "$out_dir/logs" "$out_dir/out"
-start=$(date +%s)
 obj=$out_dir/obj
 
-# Build the testbench with line, branch and cover group counting, or keep the last build on request
-if [[ ${COV_KEEP_BUILD:-0} == 1 && -x $obj/tb ]]; then
-  echo "coverage: keeping the build in $obj"
-else
-  echo "coverage: building tb_top for $build"
+# Build the testbench with line, branch and cover group counting
+build_testbench() {
+  local begin
+  begin=$(date +%s)
+  echo "coverage: building tb_top for $build on $build_jobs jobs"
   rm -rf "$obj"
 
   # Split the functions of the design at 3,000 statements, because -Os takes minutes on the
   # largest of them whole and seconds on their parts
-  if ! nice -n "$build_nice" verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --coverage-line --coverage-user --output-split-cfuncs 3000 -DGFT_BUILD="$build" -Mdir "$obj" -f dv/top/files.f \
     -LDFLAGS "$(cc -print-file-name=libz.a)" \
     --top-module tb_top -o tb >"$out_dir/build.log" 2>&1; then
@@ -62,7 +57,7 @@ else
   # precompiled header, because at -Os it alone takes most of the build. It starts at once, told
   # not to make the header, which the other files need built with their own options.
   make_vl() {
-    nice -n "$build_nice" make -s -C "$obj" -f Vtb_top.mk "$@" >>"$out_dir/build.log" 2>&1
+    make -s -C "$obj" -f Vtb_top.mk "$@" >>"$out_dir/build.log" 2>&1
   }
   largest=$(cd "$obj" && ls -S -- *.cpp | head -n 1)
   mapfile -t objects < <(cd "$obj" && ls -S -- *.cpp | grep -vxF "$largest" | sed 's/\.cpp$/.o/')
@@ -74,80 +69,91 @@ else
   wait "$tests_pid" || fail "build failed, see $out_dir/build.log"
   make_vl -j "$build_jobs" || fail "build failed, see $out_dir/build.log"
   [[ -x $obj/tb ]] || fail "no testbench binary in $obj"
-  echo "coverage: built in $(($(date +%s) - start)) s"
-fi
+  echo "coverage: built in $(($(date +%s) - begin)) s"
+}
 
-# Stop after the build on request, so that the build can run beside other work
+# Merge the data of every test and judge the figures
+merge_data() {
+  mapfile -t data_files < <(find "$out_dir/data" -name '*.dat' -size +0 | sort)
+  [[ ${#data_files[@]} -gt 0 ]] || fail "no coverage data written"
+  verilator_coverage --write "$out_dir/merged.dat" "${data_files[@]}" >"$out_dir/merge.log" 2>&1 ||
+    fail "merge failed, see $out_dir/merge.log"
+  verilator_coverage --annotate "$out_dir/annotated" --annotate-min 1 "$out_dir/merged.dat" \
+    >"$out_dir/annotate.log" 2>&1 || fail "annotation failed, see $out_dir/annotate.log"
+  echo "coverage: merged ${#data_files[@]} data files, annotated sources in $out_dir/annotated"
+  python3 scripts/coverage_report.py "$out_dir/merged.dat" --exclusions "$exclusions" \
+    --report "$out_dir/report.txt"
+}
+
+# Steps run as jobs of the schedule
+case ${1:-} in
+  build)
+    build_testbench
+    exit 0
+    ;;
+  merge)
+    merge_data
+    exit $?
+    ;;
+esac
+
+# Build, one job a test, then the merge behind them all
+fresh_dirs "$out_dir/data" "$out_dir/logs" "$out_dir/out"
+new_jobs coverage "$out_dir/jobs.tsv"
+build_job=build/coverage:$build
+if [[ ${COV_KEEP_BUILD:-0} == 1 && -x $obj/tb ]]; then
+  echo "coverage: keeping the build in $obj"
+  build_job=-
+else
+  add_job "$build_job" "$build_jobs" - 3600 7200 "$out_dir/build.out" "COV_BUILD_JOBS=$build_jobs bash scripts/coverage.sh build"
+fi
 if [[ ${COV_BUILD_ONLY:-0} == 1 ]]; then
   echo "coverage: build only, no tests run"
-  exit 0
+  tests=()
 fi
-
-# Run one test with its own data file and output folder
-run_one() {
-  local name=$1 log rc tally begin
-  begin=$(date +%s)
-  log=$out_dir/logs/$name.log
+for name in "${tests[@]}"; do
   mkdir -p "$out_dir/out/$name"
-  nice -n 10 timeout "$test_timeout" "$out_dir/obj/tb" +verilator+seed+"${SEED:-1}" +test="$name" \
-    +outdir="$out_dir/out/$name" +verilator+coverage+file+"$out_dir/data/$name.dat" >"$log" 2>&1
-  rc=$?
-  echo "$name $(($(date +%s) - begin))" >>"$out_dir/times.txt"
-  tally=$(grep -E "^tb_top: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && $tally =~ ", 0 failed"$ ]]; then
-    echo "PASS $name"
-  else
-    echo "FAIL $name (exit $rc${tally:+, $tally})"
-  fi
-}
-export -f run_one
-export out_dir test_timeout
+  add_job "coverage/$name" 1 "$build_job" "$sim_cpu_limit" "$sim_wall_limit" "$out_dir/logs/$name.log" \
+    "$obj/tb +verilator+seed+${SEED:-1} +test=$name +outdir=$out_dir/out/$name +verilator+coverage+file+$out_dir/data/$name.dat"
+done
+if [[ ${#tests[@]} -gt 0 ]]; then
+  add_job merge/coverage 1 "~coverage/*" 1800 3600 "$out_dir/merge.out" "bash scripts/coverage.sh merge"
+fi
+echo "coverage: ${#tests[@]} tests of $build"
+schedule
 
-# Start the longest tests first, from their run times in dv/test_times.txt, and a test not listed
-# there ahead of them all
-mapfile -t ordered < <(printf '%s\n' "${tests[@]}" | awk '
-  NR == FNR { if ($1 ~ /^coverage\// && NF >= 2) seconds[substr($1, 10)] = $2; next }
-  { print (($1 in seconds) ? seconds[$1] : 1e9), NR, $1 }' "$times_file" - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
-[[ ${#ordered[@]} -eq ${#tests[@]} ]] || fail "ordering the tests lost some of them"
-
-echo "coverage: ${#tests[@]} tests, $jobs at a time, the longest first"
-rm -f "$out_dir/times.txt"
-results=$(printf '%s\n' "${ordered[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort)
-echo "$results"
-[[ $(grep -c . <<<"$results") -eq ${#tests[@]} ]] || fail "some tests left no verdict"
-
-# A failing test must be a listed known issue, in the simulator or in this build alone, and every
-# passing test must leave data
+# The build must pass, and so must every test that is not a listed known issue
+read -r status _ <<<"$(job_result "$build_job")"
+if [[ $build_job != - && $status != PASS ]]; then
+  tail -n 20 "$out_dir/build.out"
+  fail "build $status, see $out_dir/build.out and $out_dir/build.log"
+fi
+cat "$out_dir/build.out" 2>/dev/null
+[[ ${#tests[@]} -gt 0 ]] || exit 0
 failed=0
-while read -r verdict name _; do
-  [[ -z $verdict ]] && continue
-  if [[ $verdict == PASS ]]; then
+for name in $(printf '%s\n' "${tests[@]}" | sort); do
+  read -r status rc _ <<<"$(job_result "coverage/$name")"
+  tally=$(grep -E "^tb_top: [0-9]+ passed, [0-9]+ failed$" "$out_dir/logs/$name.log" 2>/dev/null | tail -n 1)
+  if [[ $status == PASS && $tally =~ ", 0 failed"$ ]]; then
+    echo "PASS $name"
     [[ -s $out_dir/data/$name.dat ]] || { echo "coverage: $name passed but wrote no data"; failed=$((failed + 1)); }
   elif grep -q "^\(coverage/\)\?top/$name:$build " "$known_file"; then
+    echo "FAIL $name ($status, exit $rc${tally:+, $tally})"
     echo "coverage: known issue: top/$name:$build"
   else
+    echo "FAIL $name ($status, exit $rc${tally:+, $tally}, see $out_dir/logs/$name.log)"
     failed=$((failed + 1))
   fi
-done <<<"$results"
+done
+write_times "$out_dir/times.txt"
 ((failed == 0)) || fail "$failed tests failed or left no data, logs in $out_dir/logs"
 
-# Merge the data of every test
-mapfile -t data_files < <(find "$out_dir/data" -name '*.dat' -size +0 | sort)
-[[ ${#data_files[@]} -gt 0 ]] || fail "no coverage data written"
-verilator_coverage --write "$out_dir/merged.dat" "${data_files[@]}" >"$out_dir/merge.log" 2>&1 ||
-  fail "merge failed, see $out_dir/merge.log"
-verilator_coverage --annotate "$out_dir/annotated" --annotate-min 1 "$out_dir/merged.dat" \
-  >"$out_dir/annotate.log" 2>&1 || fail "annotation failed, see $out_dir/annotate.log"
-echo "coverage: merged ${#data_files[@]} data files, annotated sources in $out_dir/annotated"
-
-# Figures of the RTL and the cover points
-python3 scripts/coverage_report.py "$out_dir/merged.dat" --exclusions "$exclusions" \
-  --report "$out_dir/report.txt"
-rc=$?
-echo "coverage: finished in $(($(date +%s) - start)) s"
-case $rc in
-  0) exit 0 ;;
-  3)
+# Figures of the RTL and the cover points, from the merge job
+cat "$out_dir/merge.out" 2>/dev/null
+read -r status rc _ <<<"$(job_result merge/coverage)"
+case $status:$rc in
+  PASS:0) exit 0 ;;
+  FAIL:3)
     # A miss against the target is allowed only while it is a listed known issue
     if grep -q "^coverage/$build " "$known_file"; then
       echo "coverage: known issue: $(grep "^coverage/$build " "$known_file")"
@@ -155,5 +161,5 @@ case $rc in
     fi
     fail "miss against the target, and not a listed known issue"
     ;;
-  *) fail "report failed" ;;
+  *) fail "report $status (exit $rc), see $out_dir/merge.out" ;;
 esac

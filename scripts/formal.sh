@@ -3,13 +3,13 @@
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
+source scripts/jobs.sh
 
-job_list=${1:-dv/formal/jobs.txt}
+job_list=${1:-${FORMAL_LIST:-dv/formal/jobs.txt}}
 known_file=dv/formal/known_issues.txt
 out_dir=${BUILD_DIR:-build}/formal
 job_timeout=${FORMAL_TIMEOUT:-3600}
 cpu_limit=${FORMAL_CPU_LIMIT:-1800}
-jobs=${JOBS:-$(nproc)}
 
 # Refuse to run without the tools every job needs
 for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do
@@ -46,60 +46,61 @@ fi
 
 mkdir -p "$out_dir"
 
-# Run one job and write its status and run time beside its folder
-run_job() {
-  local name=$1 file=$2 task=$3
-  local dir=$out_dir/$name start rc status
-  start=$(date +%s)
-  rc=0
-  # Bound each process by its processor time, so that a busy machine slows a job but does not
-  # fail it, and keep a far wall-clock bound for a job that hangs
-  (
-    ulimit -t "$cpu_limit"
-    TMPDIR=/tmp timeout "$job_timeout" sby -f -d "$dir" "$file" "$task"
-  ) >"$dir.log" 2>&1 || rc=$?
-  case $rc in
-    0) status=PASS ;;
-    2) status=FAIL ;;
-    4) status=UNKNOWN ;;
-    124) status=TIMEOUT ;;
-    *) status=ERROR ;;
-  esac
-  # A pass must also be what the tool itself wrote
-  if [[ $status == PASS ]] && ! grep -q "DONE (PASS, rc=0)" "$dir.log"; then
-    status=ERROR
+# Processes of one job: a prove task of smtbmc runs its base case and induction side by side
+job_slots() {
+  local file=$1 task=$2 mode engine
+  mode=$(awk -v task="$task" '$1 == task ":" && $2 == "mode" {print $3} $1 == "mode" {print $2}' "$file" | head -n 1)
+  engine=$(awk -v task="$task" '/^\[/ {inside = ($0 == "[engines]"); next}
+    inside && ($1 == task ":" || $1 !~ /:$/) && NF {print ($1 ~ /:$/) ? $2 : $1; exit}' "$file")
+  if [[ $mode == prove && $engine == smtbmc ]]; then
+    echo 2
+  else
+    echo 1
   fi
-  echo "$status $(($(date +%s) - start))" >"$dir.result"
-  echo "formal: $name finished: $status in $(($(date +%s) - start)) s"
 }
 
-echo "formal: ${#names[@]} jobs, up to $jobs at a time, $cpu_limit s of processor time for each process and $job_timeout s in all for each job"
-running=0
+# One job a proof, bounded by the processor time of each process and by a far wall-clock limit
+new_jobs formal "$out_dir/jobs.tsv"
 for i in "${!names[@]}"; do
-  rm -f "$out_dir/${names[$i]}.result"
-  echo "formal: starting ${names[$i]} (${files[$i]}, task ${tasks[$i]})"
-  run_job "${names[$i]}" "${files[$i]}" "${tasks[$i]}" &
-  running=$((running + 1))
-  if ((running >= jobs)); then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  name=${names[$i]}
+  rm -f "$out_dir/$name.result"
+  add_job "formal/$name" "$(job_slots "${files[$i]}" "${tasks[$i]}")" - "$cpu_limit" "$job_timeout" "$out_dir/$name.log" \
+    "TMPDIR=/tmp sby -f -d $out_dir/$name ${files[$i]} ${tasks[$i]}"
 done
-wait || true
+echo "formal: ${#names[@]} jobs, $cpu_limit s of processor time for each process and $job_timeout s in all for each job"
+schedule
+
+# Name each verdict from the exit code of sby, and take a pass only when sby wrote one
+for name in "${names[@]}"; do
+  read -r status rc seconds <<<"$(job_result "formal/$name")"
+  case $status:$rc in
+    PASS:0) status=PASS ;;
+    FAIL:2) status=FAIL ;;
+    FAIL:4) status=UNKNOWN ;;
+    TIMEOUT:*) status=TIMEOUT ;;
+    MISSING:*) continue ;;
+    *) status=ERROR ;;
+  esac
+  if [[ $status == PASS ]] && ! grep -q "DONE (PASS, rc=0)" "$out_dir/$name.log"; then
+    status=ERROR
+  fi
+  echo "$status $seconds" >"$out_dir/$name.result"
+done
+write_times "$out_dir/times.txt"
 
 # Tally; a listed known issue may fail, but never error or time out
 failed=0
 known=0
-printf '%-24s %-8s %8s\n' job result seconds
+printf '%-24s %-8s %12s\n' job result 'processor s'
 for name in "${names[@]}"; do
   result_file=$out_dir/$name.result
   if [[ ! -f $result_file ]]; then
-    printf '%-24s %-8s %8s\n' "$name" MISSING -
+    printf '%-24s %-8s %12s\n' "$name" MISSING -
     failed=$((failed + 1))
     continue
   fi
   read -r status seconds <"$result_file"
-  printf '%-24s %-8s %8s\n' "$name" "$status" "$seconds"
+  printf '%-24s %-8s %12s\n' "$name" "$status" "$seconds"
   if [[ $status == PASS ]]; then
     if [[ -f $known_file ]] && grep -q "^$name " "$known_file"; then
       echo "formal: $name is listed as a known issue but passed"

@@ -3,12 +3,13 @@
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
+source scripts/jobs.sh
 
 file_list=rtl/gft.f
 top=gft_switch
-jobs=${JOBS:-$(nproc)}
 log_dir=${BUILD_DIR:-build}/lint
 
+fresh_dirs "$log_dir"
 if [[ ! -f $file_list ]]; then
   echo "lint: $file_list missing"
   exit 1
@@ -28,48 +29,35 @@ else
   done
 fi
 
-# Run one tool on one unit and build, and leave its output and verdict in the log folder
-lint_one() {
-  local tool=$1 unit=$2 build=$3 log rc
-  log=$log_dir/$tool.$unit.$build
-  if [[ $tool == verilator ]]; then
-    verilator --lint-only --quiet -Wall -DGFT_SRAM_MACROS -DGFT_BUILD="$build" \
-      lint/verilator.vlt -f "$file_list" --top-module "$unit" >"$log.log" 2>&1
-  else
-    slang --quiet -DGFT_SRAM_MACROS -DGFT_BUILD="$build" -f "$file_list" \
-      --top "$unit" >"$log.log" 2>&1
-  fi
-  rc=$?
-  echo "$rc" >"$log.rc"
-  echo "lint: $tool finished $unit in $build"
-}
-export -f lint_one
-export log_dir file_list
-
-rm -rf "$log_dir"
-mkdir -p "$log_dir"
+# One job a tool, unit and build
+new_jobs lint "$log_dir/jobs.tsv"
 checks=()
 for build in "$@"; do
   for unit in "${tops[@]}"; do
     checks+=("verilator $unit $build" "slang $unit $build")
+    add_job "lint/verilator:$unit:$build" 1 - 1800 3600 "$log_dir/verilator.$unit.$build.log" \
+      "verilator --lint-only --quiet -Wall -DGFT_SRAM_MACROS -DGFT_BUILD=$build lint/verilator.vlt -f $file_list --top-module $unit"
+    add_job "lint/slang:$unit:$build" 1 - 1800 3600 "$log_dir/slang.$unit.$build.log" \
+      "slang --quiet -DGFT_SRAM_MACROS -DGFT_BUILD=$build -f $file_list --top $unit"
   done
 done
-echo "lint: ${#checks[@]} checks, $jobs at a time"
-printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -L 1 bash -c 'lint_one "$@"' lint_one
+echo "lint: ${#checks[@]} checks"
+schedule
 
 # Print every check's output in a fixed order, and fail on any refusal or missing verdict
 status=0
 for check in "${checks[@]}"; do
   read -r tool unit build <<<"$check"
-  log=$log_dir/$tool.$unit.$build
-  cat "$log.log" 2>/dev/null
-  if [[ ! -f $log.rc || $(cat "$log.rc") != 0 ]]; then
+  cat "$log_dir/$tool.$unit.$build.log" 2>/dev/null
+  read -r result rc _ <<<"$(job_result "lint/$tool:$unit:$build")"
+  if [[ $result != PASS ]]; then
     name=Verilator
     [[ $tool == slang ]] && name=slang
-    echo "lint: $name refused $unit in $build"
+    echo "lint: $name refused $unit in $build ($result, exit $rc)"
     status=1
   fi
 done
+write_times "$log_dir/times.txt"
 
 if [[ $status -eq 0 ]]; then
   echo "lint: clean"

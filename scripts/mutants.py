@@ -8,10 +8,10 @@ watchdog fires. A row that does not build is reported as such and is no kill.
 """
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -44,6 +44,10 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "formal", "eqy"))
 import run as proofs  # noqa: E402
 
 CONTROL_WORDS = ("if ", "if(", "state", "valid", "ready", "case", "? ")
+
+# Processor time of each process of a row's test, and the wall-clock time of the whole test
+CPU_LIMIT = int(os.environ.get("SIM_CPU_LIMIT", "1800"))
+WALL_LIMIT = int(os.environ.get("SIM_WALL_LIMIT", "5400"))
 
 
 def design_files():
@@ -249,19 +253,89 @@ def run_row(row):
     else:
         command = ["make", "-s", "unit", "U=" + row["test"]]
     command.append("BUILD_DIR=" + os.path.join(work, "build"))
+
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (CPU_LIMIT, CPU_LIMIT + 30))
+
     try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=900)
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=WALL_LIMIT,
+                                preexec_fn=limit)
     except subprocess.TimeoutExpired:
         return "wall-clock time-out, no kill"
     output = result.stdout + result.stderr
+    with open(os.path.join(work, "test.log"), "w") as handle:
+        handle.write(output)
     tally = re.findall(r"^tb_\w+: (\d+) passed, (\d+) failed$", output, re.M)
     if not re.search(r"^tb_\w+: ", output, re.M):
         return "no build"
+    if "CPU time limit exceeded" in output or "Error 152" in output:
+        return "processor time limit, no kill"
     if "watchdog" in output:
         return "killed"
     if result.returncode != 0 or (tally and int(tally[-1][1]) > 0):
         return "killed"
     return "survived"
+
+
+def verdict_path(row_id):
+    return os.path.join(ROOT, "build", "mutants", row_id + ".verdict")
+
+
+def run_one(args):
+    """Run one row and leave its verdict for the tally."""
+    rows = {row["id"]: row for row in read_table()}
+    if args.id not in rows:
+        print(f"mutants: no row {args.id}")
+        return 1
+    row = rows[args.id]
+    print(f"mutants: {row['id']} {row['file']}:{row['line']}: {row['old']} -> {row['new']}, test {row['test']}",
+          flush=True)
+    verdict = run_row(row)
+    with open(verdict_path(row["id"]), "w") as handle:
+        handle.write(verdict + "\n")
+    print(f"mutants: {row['id']} {verdict}")
+    return 0
+
+
+def schedule(selected, jobs):
+    """Run one job a row, or hand them to the schedule of make ci; return the verdicts file."""
+    folder = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(folder, exist_ok=True)
+    job_file = os.path.join(folder, "jobs.tsv")
+    with open(job_file, "w") as handle:
+        for row in selected:
+            # The row's own process bounds its test, so a limit it hits is named as no kill
+            log = os.path.join(folder, row["id"] + ".log")
+            command = f"python3 scripts/mutants.py one {row['id']}"
+            handle.write("\t".join([f"mutants/{row['id']}", "mutants", "1", "-", "0", str(WALL_LIMIT + 600),
+                                    log, command]) + "\n")
+    if os.environ.get("SCHED_PLAN"):
+        with open(os.environ["SCHED_PLAN"], "a") as plan, open(job_file) as handle:
+            plan.write(handle.read())
+        print(f"mutants: {len(selected)} jobs handed to the schedule")
+        return None
+    if os.environ.get("SCHED_RESULTS"):
+        return os.environ["SCHED_RESULTS"]
+    results = os.path.join(folder, "jobs.results")
+    if os.path.exists(results):
+        os.remove(results)
+    command = [sys.executable, os.path.join(ROOT, "scripts", "sched.py"), "--results", results, job_file]
+    if jobs:
+        command += ["--jobs", str(jobs)]
+    if subprocess.run(command, cwd=ROOT).returncode != 0:
+        print("mutants: the scheduler failed")
+    return results
+
+
+def read_results(path):
+    results = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 8 and not line.startswith("#"):
+                    results[fields[0]] = fields
+    return results
 
 
 def run(args):
@@ -280,8 +354,27 @@ def run(args):
         selected = [row for row in rows if row["test"] in enabled]
         print(f"mutants: {len(selected)} of {len(rows)} rows belong to enabled units")
     killed = survived = waived = proved = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(run_row, selected))
+    if not os.environ.get("SCHED_RESULTS"):
+        for row in selected:
+            if os.path.exists(verdict_path(row["id"])):
+                os.remove(verdict_path(row["id"]))
+    results_file = schedule(selected, args.jobs)
+    if results_file is None:
+        return 0
+    results = read_results(results_file)
+    verdicts = []
+    for row in selected:
+        fields = results.get(f"mutants/{row['id']}")
+        if fields is None or fields[2] != "PASS" or not os.path.exists(verdict_path(row["id"])):
+            status = fields[2] if fields else "MISSING"
+            verdicts.append(f"no verdict ({status}), see build/mutants/{row['id']}.log")
+            continue
+        with open(verdict_path(row["id"])) as handle:
+            verdicts.append(handle.read().strip())
+    with open(os.path.join(ROOT, "build", "mutants", "times.txt"), "w") as handle:
+        for name, fields in sorted(results.items()):
+            if fields[1] == "mutants" and fields[2] != "SKIP":
+                handle.write(f"{name} {float(fields[7]):.0f}\n")
     for row, verdict in zip(selected, verdicts):
         if verdict == "survived" and row.get("proof"):
             # Accept a survivor only while its recorded proof matches the sources
@@ -317,11 +410,15 @@ def main():
     draw_parser.add_argument("--files", nargs="+", help="draw only from these design files")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", nargs="+", help="run only these rows, enabled or not")
-    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    run_parser.add_argument("--jobs", type=int, default=0)
+    one_parser = sub.add_parser("one")
+    one_parser.add_argument("id")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "one":
+        return run_one(args)
     return run(args)
 
 

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Run the unit tests in the simulator
+# Run the unit tests and top-level tests in the simulator
 
 set -uo pipefail
 cd "$(dirname "$0")/.."
+source scripts/jobs.sh
 
 log_dir=${BUILD_DIR:-build}/test
 known_file=dv/known_issues.txt
-jobs=${JOBS:-$(nproc)}
+seed=${SEED:-1}
 mkdir -p "$log_dir"
 
 # List every unit and build to run
@@ -29,82 +30,64 @@ if [[ -f dv/top/tests.txt ]]; then
   done <dv/top/tests.txt
 fi
 
+# Keep only the cases that CASES matches, on request
+if [[ -n ${CASES:-} ]]; then
+  mapfile -t cases < <(printf '%s\n' "${cases[@]}" | grep -E -- "$CASES")
+  echo "test: only the cases that match $CASES"
+fi
+
 if [[ ${#cases[@]} -eq 0 ]]; then
-  echo "test: no unit tests found"
+  echo "test: no cases found"
   exit 1
 fi
 
-# Start the longest cases first, from the run times in dv/test_times.txt, and a case not listed
-# there ahead of them all
-times_file=dv/test_times.txt
-if [[ ! -f $times_file ]]; then
-  echo "test: $times_file missing"
-  exit 1
-fi
-mapfile -t ordered < <(printf '%s\n' "${cases[@]}" | awk '
-  NR == FNR { if ($1 !~ /^#/ && NF >= 2) seconds[$1] = $2; next }
-  { print (($1 in seconds) ? seconds[$1] : 1e9), NR, $1 }' "$times_file" - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
-if [[ ${#ordered[@]} -ne ${#cases[@]} ]]; then
-  echo "test: ordering the cases lost some of them"
-  exit 1
-fi
-cases=("${ordered[@]}")
-
-# Run one case and classify it from its exit code and closing line
-run_case() {
-  local id=$1 unit=${1%%:*} build=${1##*:}
-  local log rc tally begin
-  begin=$(date +%s)
+# Build the reference model once, then one job a case
+new_jobs test "$log_dir/jobs.tsv"
+add_job build/model 1 - 1800 3600 "$log_dir/model.log" "make -s model-lib"
+declare -A logs
+for id in "${cases[@]}"; do
+  unit=${id%%:*}
+  build=${id##*:}
   if [[ $unit == top/* ]]; then
-    log=$log_dir/top.${unit#top/}.${build}.log
-    make -s top TEST="${unit#top/}" CFG="$build" SEED="${SEED:-1}" >"$log" 2>&1
-    rc=$?
-    unit=top
+    logs[$id]=$log_dir/top.${unit#top/}.$build.log
+    add_job "$id" 1 build/model "$sim_cpu_limit" "$sim_wall_limit" "${logs[$id]}" \
+      "make -s top TEST=${unit#top/} CFG=$build SEED=$seed"
   else
-    log=$log_dir/${unit}.${build}.log
-    make -s unit U="$unit" CFG="$build" SEED="${SEED:-1}" >"$log" 2>&1
-    rc=$?
+    logs[$id]=$log_dir/$unit.$build.log
+    add_job "$id" 1 - "$sim_cpu_limit" "$sim_wall_limit" "${logs[$id]}" "make -s unit U=$unit CFG=$build SEED=$seed"
   fi
-  echo "$id $(($(date +%s) - begin))" >>"$log_dir/times.txt"
-  tally=$(grep -E "^tb_${unit}: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $tally && $tally =~ ", 0 failed"$ ]]; then
-    echo "PASS $id ($tally)"
-  elif [[ -z $tally ]]; then
-    echo "FAIL $id (exit $rc, no closing line, see $log)"
-  else
-    echo "FAIL $id (exit $rc, $tally, see $log)"
-  fi
-}
-export -f run_case
-export log_dir
+done
+echo "test: ${#cases[@]} cases"
+schedule
 
-echo "test: ${#cases[@]} cases on $jobs jobs, the longest first"
-rm -f "$log_dir/times.txt"
-results=$(printf '%s\n' "${cases[@]}" | xargs -P "$jobs" -I{} bash -c 'run_case {}' | sort)
-echo "$results"
-
-# Tally, with listed known issues reported but not failing
+# Classify each case from its exit code and closing line
 passed=0
 failed=0
 known=0
-while read -r verdict id _; do
-  [[ -z $verdict ]] && continue
-  if [[ $verdict == PASS ]]; then
+read -r status _ <<<"$(job_result build/model)"
+if [[ $status != PASS ]]; then
+  echo "test: the reference model did not build ($status), see $log_dir/model.log"
+  failed=$((failed + 1))
+fi
+for id in $(printf '%s\n' "${cases[@]}" | sort); do
+  unit=${id%%:*}
+  [[ $unit == top/* ]] && unit=top
+  read -r status rc _ <<<"$(job_result "$id")"
+  tally=$(grep -E "^tb_${unit}: [0-9]+ passed, [0-9]+ failed$" "${logs[$id]}" 2>/dev/null | tail -n 1)
+  if [[ $status == PASS && $tally =~ ", 0 failed"$ ]]; then
+    echo "PASS $id ($tally)"
     passed=$((passed + 1))
-  elif [[ -f $known_file ]] && grep -q "^$id " "$known_file"; then
-    known=$((known + 1))
+    continue
+  fi
+  echo "FAIL $id ($status, exit $rc${tally:+, $tally}, see ${logs[$id]})"
+  if [[ -f $known_file ]] && grep -q "^$id " "$known_file"; then
     echo "known issue: $id"
+    known=$((known + 1))
   else
     failed=$((failed + 1))
   fi
-done <<<"$results"
-
-# Every case must have left a verdict
-missing=$((${#cases[@]} - passed - failed - known))
-if ((missing != 0)); then
-  echo "test: $missing cases left no verdict"
-  failed=$((failed + missing))
-fi
+done
+write_times "$log_dir/times.txt"
 
 echo "test: $known failing cases are listed known issues"
 echo "$passed passed, $failed failed"

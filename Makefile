@@ -42,7 +42,7 @@ MODEL_LIB := $(BUILD_DIR)/model/gft_model.so
 
 model-lib: $(MODEL_LIB)
 
-$(MODEL_LIB): $(TOP_FILES) $(MODEL_C) $(wildcard $(foreach dir,$(sort $(dir $(MODEL_C))),$(dir)*.h $(dir)*.inc))
+$(MODEL_LIB): $(TOP_FILES) $(MODEL_C) $(wildcard $(foreach dir,$(sort $(dir $(MODEL_C))),$(dir)*.h $(dir)*.inc) include/*.h)
 	@mkdir -p $(@D)
 	@cc -shared -fPIC -O2 -o $@.$$$$ $(MODEL_C) $(ZLIB_A) && mv -f $@.$$$$ $@
 

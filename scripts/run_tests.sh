@@ -30,6 +30,9 @@ if [[ -f dv/top/tests.txt ]]; then
   done <dv/top/tests.txt
 fi
 
+# Run a case listed twice once
+mapfile -t cases < <(printf '%s\n' "${cases[@]}" | awk '!seen[$0]++')
+
 # Keep only the cases that CASES matches, on request
 if [[ -n ${CASES:-} ]]; then
   mapfile -t cases < <(printf '%s\n' "${cases[@]}" | grep -E -- "$CASES")
@@ -43,7 +46,7 @@ fi
 
 # Build the reference model once, then one job a case
 new_jobs test "$log_dir/jobs.tsv"
-add_job build/model 1 - 1800 3600 "$log_dir/model.log" "make -s model-lib"
+add_job build/model 1 - 1800 3600 "$log_dir/model.log" "make -s -B model-lib"
 declare -A logs
 for id in "${cases[@]}"; do
   unit=${id%%:*}

@@ -36,11 +36,9 @@ fi
 
 obj=$out_dir/obj
 
-# Build the testbench with line, branch and cover group counting
-build_testbench() {
-  local begin
-  begin=$(date +%s)
-  echo "coverage: building tb_top for $build on $build_jobs jobs"
+# Translate the testbench with line, branch and cover group counting, on one core
+verilate_testbench() {
+  echo "coverage: translating tb_top for $build"
   rm -rf "$obj"
 
   # Split the functions of the design at 3,000 statements, because -Os takes minutes on the
@@ -52,6 +50,15 @@ build_testbench() {
     tail -n 20 "$out_dir/build.log"
     fail "verilator failed, see $out_dir/build.log"
   fi
+  tail -n 1 "$out_dir/build.log"
+}
+
+# Compile the translated testbench on build_jobs cores
+build_testbench() {
+  local begin
+  begin=$(date +%s)
+  echo "coverage: compiling tb_top for $build on $build_jobs jobs"
+  [[ -f $obj/Vtb_top.mk ]] || fail "no translated testbench in $obj"
 
   # Compile the largest file, the coroutine that holds every test, at -O0 and without the
   # precompiled header, because at -Os it alone takes most of the build. It starts at once, told
@@ -69,7 +76,7 @@ build_testbench() {
   wait "$tests_pid" || fail "build failed, see $out_dir/build.log"
   make_vl -j "$build_jobs" || fail "build failed, see $out_dir/build.log"
   [[ -x $obj/tb ]] || fail "no testbench binary in $obj"
-  echo "coverage: built in $(($(date +%s) - begin)) s"
+  echo "coverage: compiled in $(($(date +%s) - begin)) s"
 }
 
 # Merge the data of every test and judge the figures
@@ -87,6 +94,10 @@ merge_data() {
 
 # Steps run as jobs of the schedule
 case ${1:-} in
+  verilate)
+    verilate_testbench
+    exit 0
+    ;;
   build)
     build_testbench
     exit 0
@@ -105,7 +116,9 @@ if [[ ${COV_KEEP_BUILD:-0} == 1 && -x $obj/tb ]]; then
   echo "coverage: keeping the build in $obj"
   build_job=-
 else
-  add_job "$build_job" "$build_jobs" - 3600 7200 "$out_dir/build.out" "COV_BUILD_JOBS=$build_jobs bash scripts/coverage.sh build"
+  add_job "verilate/coverage:$build" 1 - 3600 7200 "$out_dir/verilate.out" "bash scripts/coverage.sh verilate"
+  add_job "$build_job" "$build_jobs" "verilate/coverage:$build" 3600 7200 "$out_dir/build.out" \
+    "COV_BUILD_JOBS=$build_jobs bash scripts/coverage.sh build"
 fi
 if [[ ${COV_BUILD_ONLY:-0} == 1 ]]; then
   echo "coverage: build only, no tests run"
@@ -123,12 +136,13 @@ echo "coverage: ${#tests[@]} tests of $build"
 schedule
 
 # The build must pass, and so must every test that is not a listed known issue
-read -r status _ <<<"$(job_result "$build_job")"
-if [[ $build_job != - && $status != PASS ]]; then
-  tail -n 20 "$out_dir/build.out"
-  fail "build $status, see $out_dir/build.out and $out_dir/build.log"
+if [[ $build_job != - ]]; then
+  for step in verilate build; do
+    read -r status _ <<<"$(job_result "$step/coverage:$build")"
+    cat "$out_dir/$step.out" 2>/dev/null
+    [[ $status == PASS ]] || fail "$step $status, see $out_dir/$step.out and $out_dir/build.log"
+  done
 fi
-cat "$out_dir/build.out" 2>/dev/null
 [[ ${#tests[@]} -gt 0 ]] || exit 0
 failed=0
 for name in $(printf '%s\n' "${tests[@]}" | sort); do

@@ -140,7 +140,10 @@ def start(job, cpus, root):
     def confine():
         os.setsid()
         if os.environ.get("SCHED_PIN", "1") != "0":
-            os.sched_setaffinity(0, cpus)
+            try:
+                os.sched_setaffinity(0, cpus)
+            except OSError as error:
+                print(f"sched: cannot bind the job to cores {cpus}: {error}", flush=True)
         if job.cpu_limit > 0:
             resource.setrlimit(resource.RLIMIT_CPU, (job.cpu_limit, job.cpu_limit + 30))
 

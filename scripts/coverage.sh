@@ -7,7 +7,8 @@ source scripts/jobs.sh
 
 build=${COV_BUILD:-GftCfgDefault}
 out_dir=${BUILD_DIR:-build}/coverage
-build_jobs=${COV_BUILD_JOBS:-$(((${JOBS:-$(nproc)} + 1) / 2))}
+export JOBS=${COV_JOBS:-${JOBS:-$(nproc)}}
+build_jobs=${COV_BUILD_JOBS:-$(((JOBS + 1) / 2))}
 exclusions=dv/coverage_exclusions.txt
 known_file=dv/known_issues.txt
 times_file=dv/test_times.txt

@@ -50,7 +50,7 @@ schedule() {
   }
 }
 
-# Status, exit code and processor time of one job, empty when it left no verdict
+# Status, exit code and processor time of one job, MISSING when it left no verdict
 job_result() {
   awk -F'\t' -v name="$1" '$1 == name {print $3, $4, $8; found = 1} END {if (!found) print "MISSING - 0"}' "$results"
 }

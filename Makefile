@@ -18,7 +18,7 @@ UNITS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 # Tools of the coverage and formal runs
 TOOLS_NEEDED += verilator_coverage python3 sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
-.PHONY: all ci lint test elab unit unit-vl top top-vl model formal mutants mutant-proofs coverage test-times clean
+.PHONY: all ci lint test elab unit unit-vl top top-vl model model-lib formal mutants mutant-proofs coverage test-times clean
 
 all: lint test elab
 
@@ -36,12 +36,22 @@ unit-vl:
 	  -Mdir $(BUILD_DIR)/vl/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o tb >/dev/null
 	$(BUILD_DIR)/vl/$(U)/tb +verilator+seed+$(SEED)
 
+# Reference model of the top-level testbench, one shared library for every build and case
+MODEL_C = $(shell grep -E '\.c$$' $(TOP_FILES))
+MODEL_LIB := $(BUILD_DIR)/model/gft_model.so
+
+model-lib: $(MODEL_LIB)
+
+$(MODEL_LIB): $(TOP_FILES) $(MODEL_C) $(wildcard $(foreach dir,$(sort $(dir $(MODEL_C))),$(dir)*.h $(dir)*.inc) include/*.h)
+	@mkdir -p $(@D)
+	@cc -shared -fPIC -O2 -o $@.$$$$ $(MODEL_C) $(ZLIB_A) && mv -f $@.$$$$ $@
+
 # One top-level test in the simulator
-top:
+top: $(MODEL_LIB)
 	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
 	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
 	@$(call SIM_MODEL_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST) \
-	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))))
+	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))),$(MODEL_LIB))
 
 # One top-level test in Verilator
 top-vl:
@@ -67,7 +77,7 @@ formal:
 	@bash scripts/formal.sh
 
 mutants:
-	@python3 scripts/mutants.py run --jobs $${JOBS:-$$(nproc)}
+	@python3 scripts/mutants.py run --jobs $${JOBS:-$$(nproc)} $(if $(MUTANTS),--ids $(MUTANTS))
 
 # Equivalence proofs of surviving mutants, outside CI (dv/formal/eqy)
 mutant-proofs:
@@ -77,19 +87,21 @@ mutant-proofs:
 coverage:
 	@bash scripts/coverage.sh
 
-# Continuous integration: lint test elab mutants coverage formal, the proofs and coverage beside the rest
+# Continuous integration: lint elab test mutants coverage formal in one schedule
 ci:
 	@bash scripts/ci.sh
 
-# Rewrite the run times that order the cases of make test and make coverage, from their last runs
+# Rewrite the run times that order the jobs of the checks, from the processor times of their last runs
+TIMES_FILES = $(wildcard $(addsuffix /times.txt,$(addprefix $(BUILD_DIR)/,test coverage formal lint mutants) build/elab))
+
 test-times:
 	@test -s $(BUILD_DIR)/test/times.txt -a -s $(BUILD_DIR)/coverage/times.txt || \
 	  { echo "test-times: run make test and make coverage first"; exit 1; }
-	@{ echo "# Seconds each case of make test and make coverage took in their last runs, written by"; \
-	  echo "# make test-times. Both targets start the longest cases first."; \
-	  sort -k2,2nr $(BUILD_DIR)/test/times.txt; \
-	  sed 's|^|coverage/|' $(BUILD_DIR)/coverage/times.txt | sort -k2,2nr; } >dv/test_times.txt
-	@echo "test-times: $$(grep -vc '^#' dv/test_times.txt) cases in dv/test_times.txt"
+	@{ echo "# Processor seconds of the jobs of the checks in their last runs, written by make test-times."; \
+	  echo "# Every target starts the longest chains of work first, and a job missing here gets the"; \
+	  echo "# longest time of its target."; \
+	  cat $(TIMES_FILES) | sort -k2,2nr -k1,1; } >dv/test_times.txt
+	@echo "test-times: $$(grep -vc '^#' dv/test_times.txt) jobs in dv/test_times.txt"
 
 clean:
 	rm -rf $(BUILD_DIR)

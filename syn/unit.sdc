@@ -1,6 +1,12 @@
 # Unit timing constraints, one core clock
 
-create_clock -name clk -period 12.5 [get_ports clk]
+# Take the period from CLOCK_PERIOD where it is set, so that a unit can be
+# synthesized at a shorter period than the switch to leave room for its wires
+set clock_period 12.5
+if {[info exists ::env(CLOCK_PERIOD)] && $::env(CLOCK_PERIOD) ne ""} {
+  set clock_period $::env(CLOCK_PERIOD)
+}
+create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
 # Unit ports meet flops of the neighbouring units, so a budget of 2.5 ns on

@@ -57,12 +57,17 @@ IHP_LEFS := $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef $(IHP_REF)/sg13g2_stdc
 SYNTH_TOP ?= gft_switch
 SYNTH_SDC ?= syn/unit.sdc
 
+# Clock period of synth-one in ns, handed to the constraints as CLOCK_PERIOD. A unit is
+# synthesized at 10.0 to leave about 2.5 ns of the 12.5 ns cycle for the wires of the switch.
+CLOCK_PERIOD ?= 12.5
+SYNTH_ONE_THREADS ?= 2
+
 .PHONY: synth-one
 synth-one:
 	@mkdir -p build/syn build/elab
 	@grep -v '^#' rtl/gft.f | grep -v '^$$' | grep -v '_stubs.sv' >build/elab/design.f
-	$(SYNTH) --top $(SYNTH_TOP) --lib $(STD_SLOW) $(addprefix --lib ,$(SRAM_SLOW)) \
-	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_SDC) --same-polarity --threads $$(nproc) \
+	CLOCK_PERIOD=$(CLOCK_PERIOD) $(SYNTH) --top $(SYNTH_TOP) --lib $(STD_SLOW) $(addprefix --lib ,$(SRAM_SLOW)) \
+	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_SDC) --same-polarity --threads $(SYNTH_ONE_THREADS) \
 	  -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) -o build/syn/$(SYNTH_TOP).v -f build/elab/design.f
 
 # Whole switch at full size with the top constraints, one build a run

@@ -37,6 +37,7 @@ task automatic run_test(input string name);
     "gate_close_pick": t_gate_close_pick();
     "gate_adjust": t_gate_adjust();
     "gate_step": t_gate_step();
+    "step_short_lists": t_step_short_lists();
     "frer_split": t_frer_split();
     "frer_recover_skew": t_frer_recover(CFG.frer_history - 1, 10, 0, 300);
     "frer_recover_zero": t_frer_zero_skew();
@@ -502,6 +503,30 @@ task automatic t_gate_step();
   drain(80000);
   check_time();
   check(tx_frames[Eg] == 200, $sformatf("%0d of 200 frames left", tx_frames[Eg]));
+endtask
+
+// Steps while ports 0 and 1 run lists of 100 ns entries half an entry apart
+task automatic t_step_short_lists();
+  longint base;
+  gate_setup();
+  for (int p = 0; p < 2; p++) begin
+    for (int j = 0; j < 4; j++) gcl_write(p, (j == 0) ? 0 : -1, (j % 2 == 0) ? 'h7f : 'hff, 100, OpSet);
+  end
+  apb_sync();
+  base = longint'(ptp_ns) + 20000;
+  gcl_commit(0, 4, base, 400, 0);
+  gcl_commit(1, 4, base + 50, 400, 0);
+  gcl_wait_swap(0);
+  gcl_wait_swap(1);
+  apb_sync();
+  idle(200);
+  ptp_step(1000);
+  idle(300);
+  ptp_step(-1000);
+  idle(300);
+  ptp_step(50);
+  idle(300);
+  check_time();
 endtask
 
 // ------------------------------------------------------------------

@@ -38,7 +38,18 @@ module gft_gate_engine
 
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned RowW = 2 + NumGates + 32;
-  localparam logic [31:0] SwapGuardNs = 32'd40;
+  // The readiness passes a register at the top and the time base's state,
+  // and the apply the register at the engine's input, so an apply arrives
+  // three cycles after the shadow was found ready. Neither the shadow nor
+  // the list may move in the two cycles before it, so the swap guard of
+  // 40 ns grows by that lead.
+  localparam logic [31:0] StepLeadNs = 32'd26;
+  localparam logic [31:0] SwapGuardNs = 32'd40 + StepLeadNs;
+  // The entry after the shadow's next one may still be on its way when the
+  // step applies, as long as the main tracker can read it again before the
+  // next one ends: the lead, the apply cycle, a read of four cycles and one
+  // cycle for an entry shorter than a cycle, with room to spare
+  localparam logic [31:0] AfterNextNs = 32'd128;
 
   typedef enum logic [2:0] {
     OwnMain,
@@ -158,6 +169,10 @@ module gft_gate_engine
   logic swapped_q;
   gft_ptp_time_t swap_time_q;
   logic swap_now;
+  gft_gcl_ns_t shadow_event;
+  logic shadow_quiet;
+  logic shadow_after_far;
+  logic [2:0] ready_age;
 
   // Arbitrate the one RAM port, trackers first
   assign grant_main = main_req;
@@ -451,12 +466,18 @@ module gft_gate_engine
   assign swap_soon = main_state.pending &&
       (signed'(pend.change - now.lin[31:0]) < signed'(SwapGuardNs));
 
+  // Report ready only while the shadow's next event is beyond the lead
+  assign shadow_quiet = gcl_before_sum32(shadow_time, shadow_event, -StepLeadNs);
+
+  // Let the entry after the next one be read again after the apply
+  assign shadow_after_far = gcl_before_sum32(shadow_time, shadow_state.nxt_end, -AfterNextNs);
+
   assign step_ready = step.pending && !swap_soon && ((step_tracking && !shadow_load &&
-      shadow_state.cur_valid && shadow_state.nxt_ready && shadow_state.aft_ready &&
-      !shadow_fire_entry && !shadow_fire_swap) || step_no_list);
+      shadow_state.cur_valid && shadow_state.nxt_ready &&
+      (shadow_state.aft_ready || shadow_after_far) && !shadow_fire_entry && !shadow_fire_swap &&
+      shadow_quiet) || step_no_list);
 
   // Guard band bounds
-  gft_gcl_ns_t shadow_event;
   logic [MaxGates-1:0] gates_before;
 
   // The event is taken from the shadow's registered state. A shadow entry
@@ -558,9 +579,16 @@ module gft_gate_engine
       swap_valid |-> (swap.len != '0) && (32'(swap.len) <= Depth) && (swap.cycle_ns != '0))
   else $error("gft_gate_engine: swap with length %0d or cycle %0d", swap.len, swap.cycle_ns);
 
+  // Count the cycles since the engine last reported ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_age <= '1;
+    else if (step_ready) ready_age <= '0;
+    else if (ready_age != '1) ready_age <= ready_age + 1'b1;
+  end
+
   apply_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) step.apply |-> $past(step_ready))
-  else $error("gft_gate_engine: step applied before the shadow was ready");
+  assert property (@(posedge clk) disable iff (!rst_n) step.apply |-> ready_age < 3'd4)
+  else $error("gft_gate_engine: step applied %0d cycles after the shadow was ready", ready_age);
 
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

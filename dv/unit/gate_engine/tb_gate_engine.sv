@@ -576,6 +576,7 @@ module tb_gate_engine;
 
   // Step the time, the way the time base does. The step can be held pending
   // for a while after the engines first become ready, as the schedulers do.
+  int unsigned step_waited;
   task automatic do_step(input longint signed delta, input longint unsigned hold_ns = 0);
     int unsigned waited;
     @(posedge clk);
@@ -592,7 +593,11 @@ module tb_gate_engine;
       @(posedge clk);
       waited++;
     end
-    check(&step_ready, $sformatf("engines ready for a step of %0d", delta));
+    check(&step_ready, $sformatf("engines ready for a step of %0d (ready %b)", delta, step_ready));
+    step_waited = waited;
+    // Apply three cycles after the ready, as the time base of the switch
+    // does behind its registers
+    repeat (2) @(posedge clk);
     #1;
     step.pending = 1'b0;
     step.apply   = 1'b1;
@@ -612,6 +617,7 @@ module tb_gate_engine;
   // far from a cycle boundary of the old list
   localparam int unsigned ShortRemainders[9] = '{1, 2, 5, 12, 13, 25, 50, 87, 99};
   localparam longint signed SwapOffsets[6] = '{1, 3, 13, -1, -2, -13};
+  localparam longint signed HalfEntrySteps[6] = '{1000, -1000, 50, -50, 1013, -987};
 
   int list_len;
   longint unsigned cycle_ns;
@@ -918,6 +924,28 @@ module tb_gate_engine;
       wait_swap(0);
       run_ns(2 * cycle_ns);
       watch_bound = 1'b0;
+    end
+
+    // Steps under lists of 100 ns entries half an entry apart on two
+    // engines, and on one engine by half an entry. Each must apply within
+    // 2,048 cycles, well inside the time a read may wait for a step.
+    $display("tb_gate_engine: steps under 100 ns lists half an entry apart");
+    // The other engines run entries of 20 us, which hold no step back
+    base = lin + 20_000;
+    for (int e = 0; e < NumEngines; e++) begin
+      for (int j = 0; j < list_len; j++) begin
+        write_entry(e, j, 16'($urandom), (e < 2) ? 100 : 20_000, gft_gate_op_e'($urandom_range(2)));
+      end
+      commit(e, list_len, base + 64'(50 * e), ((e < 2) ? 100 : 20_000) * list_len, 0);
+    end
+    for (int e = 0; e < NumEngines; e++) wait_swap(e);
+    run_ns(3_000);
+    foreach (HalfEntrySteps[k]) begin
+      do_step(HalfEntrySteps[k]);
+      $display("tb_gate_engine: step of %0d ns ready after %0d cycles", HalfEntrySteps[k], step_waited);
+      check(step_waited < 2048, $sformatf("step of %0d ready after %0d cycles", HalfEntrySteps[k],
+                                          step_waited));
+      run_ns(2_000 + 37 * k);
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));

@@ -44,6 +44,8 @@ rtl/tx/gft_mms_frag.sv
 rtl/tx/gft_mms_tx.sv
 rtl/tx/gft_mac_tx.sv
 rtl/time/gft_timebase.sv
+rtl/time/gft_time_reg.sv
+rtl/time/gft_step_reg.sv
 rtl/time/gft_ts_fifo.sv
 rtl/gate/gft_seq_divider.sv
 rtl/gate/gft_gcl_scan.sv

@@ -9,7 +9,9 @@ module gft_timebase
     /* verilator lint_on UNUSEDPARAM */
     parameter type tb_ctl_t = gft_tb_ctl_t,
     parameter type now_t = gft_now_t,
-    parameter type step_t = gft_step_t
+    parameter type step_t = gft_step_t,
+    // Increment of TB_INCR_NS and TB_INCR_FRAC after reset
+    parameter logic [39:0] StartIncr = 40'h0C_8000_0000
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -86,6 +88,9 @@ module gft_timebase
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] div_remainder;
 
+  logic pps_lead;
+  gft_lin_ns_t lin_seen;
+
   logic [40:0] incr_now;
   logic [41:0] frac_sum;
   logic signed [9:0] advance;
@@ -159,20 +164,28 @@ module gft_timebase
     end
   end
 
-  // Advance the time
+  // Advance the time one cycle ahead of the units
+  // Every unit takes the time through a register at its input, so the state
+  // here holds the time of the next cycle. It leaves reset at the time of
+  // the first cycle, one start increment on from 0, and pps is registered
+  // once more to stay in line with the time that the units see.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sec  <= '0;
-      ns   <= '0;
-      frac <= '0;
-      lin  <= '0;
-      pps  <= 1'b0;
+      sec      <= '0;
+      ns       <= 30'(StartIncr[39:32]);
+      frac     <= StartIncr[31:0];
+      lin      <= 64'(StartIncr[39:32]);
+      pps_lead <= 1'b0;
+      pps      <= 1'b0;
+      lin_seen <= '0;
     end else begin
-      sec  <= sec_next;
-      ns   <= ns_next;
-      frac <= frac_sum[31:0];
-      lin  <= lin_next;
-      pps  <= sec_moves;
+      sec      <= sec_next;
+      ns       <= ns_next;
+      frac     <= frac_sum[31:0];
+      lin      <= lin_next;
+      pps_lead <= sec_moves;
+      pps      <= pps_lead;
+      lin_seen <= lin;
     end
   end
 
@@ -207,9 +220,16 @@ module gft_timebase
     end
   end
 
-  // Report what is left of the slew, rounded away from zero
+  // Report what is left of the slew, rounded away from zero, a cycle late
+  // like the time
   assign slew_round = 32'(({1'b0, slew_mag} + 41'd255) >> 8);
-  assign slew_left = slew_neg ? (~slew_round + 32'd1) : slew_round;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_left <= '0;
+    end else begin
+      slew_left <= slew_neg ? (~slew_round + 32'd1) : slew_round;
+    end
+  end
 
   // Split the step on the divider
   assign div_start = (state == StStart);
@@ -284,7 +304,7 @@ module gft_timebase
             load_sec <= 64'(ctl.load_time.sec);
             load_ns <= 64'(ctl.load_time.ns);
             conv_window <= {ctl.load_time.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
-            delta_minus <= lin;
+            delta_minus <= lin_seen;
             state <= StLoadSum;
           end
         end
@@ -357,6 +377,11 @@ module gft_timebase
   apply_after_ready :
   assert property (@(posedge clk) disable iff (!rst_n) apply |-> $past(step_ready))
   else $error("gft_timebase: step applied before every engine was ready");
+
+  // The state leaves reset one start increment ahead
+  start_increment :
+  assert property (@(posedge clk) $rose(rst_n) |-> ctl.incr == StartIncr)
+  else $error("gft_timebase: increment %h after reset, the start assumes %h", ctl.incr, StartIncr);
 
   apply_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) apply |=> !apply);

@@ -160,6 +160,51 @@ module gft_port_slice
 
   localparam bit Merge = CFG.merge_mask[Port];
 
+  // Time and configuration, registered at the slice input
+  gft_now_t slice_now;
+  gft_step_t slice_step;
+  gft_port_cfg_t slice_cfg;
+  gft_port_cfg_t port_cfg_q;
+
+  gft_time_reg u_time (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now),
+      .now   (slice_now)
+  );
+
+  gft_step_reg u_step (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_in(step),
+      .step   (slice_step)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_cfg_q <= '0;
+    end else begin
+      port_cfg_q <= port_cfg;
+    end
+  end
+
+  // Take the soft reset straight, because the buffer and queue managers
+  // see it in the same cycle as the slice
+  always_comb begin
+    slice_cfg = port_cfg_q;
+    slice_cfg.soft_reset = port_cfg.soft_reset;
+  end
+
+  // Register the scheduler's step readiness on its way to the time base
+  logic sched_idle_for_step;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_step_ready <= 1'b0;
+    end else begin
+      sched_step_ready <= sched_idle_for_step;
+    end
+  end
+
   // Header timestamps of both contexts
   logic [1:0] parser_ts_valid;
   gft_ts_entry_t parser_ts[2];
@@ -205,8 +250,8 @@ module gft_port_slice
       .rx_data  (rx_data),
       .rx_ctrl  (rx_ctrl),
       .rx_valid (rx_valid),
-      .now      (now),
-      .port_cfg (port_cfg),
+      .now      (slice_now),
+      .port_cfg (slice_cfg),
       .out_valid(mac_rx_valid),
       .out      (mac_rx_word),
       .out_stamp(mac_rx_stamp),
@@ -222,7 +267,7 @@ module gft_port_slice
         .in_valid  (mac_rx_valid),
         .in        (mac_rx_word),
         .in_stamp  (mac_rx_stamp),
-        .soft_reset(port_cfg.soft_reset),
+        .soft_reset(slice_cfg.soft_reset),
         .exp_valid (context_valid[0]),
         .exp       (context_word[0]),
         .exp_stamp (context_stamp[0]),
@@ -288,8 +333,8 @@ module gft_port_slice
           .in_ready     (unused_writer_ready),
           .dec_valid    (dec_valid),
           .dec          (dec),
-          .now          (now),
-          .port_cfg     (port_cfg),
+          .now          (slice_now),
+          .port_cfg     (slice_cfg),
           .alloc_valid  (alloc_valid[k]),
           .alloc_req    (alloc_req[k]),
           .alloc_ready  (alloc_ready[k]),
@@ -402,9 +447,9 @@ module gft_port_slice
       .rst_n          (rst_n),
       .qhead          (class_head),
       .gate           (gate_status),
-      .now            (now),
-      .step           (step),
-      .port_cfg       (port_cfg),
+      .now            (slice_now),
+      .step           (slice_step),
+      .port_cfg       (slice_cfg),
       .tx_start       (port_tx_start),
       .tx_withheld    (port_tx_withheld),
       .tx_free_valid  (port_tx_free_valid),
@@ -432,7 +477,7 @@ module gft_port_slice
       .abort          (sched_abort),
       .withhold       (sched_withhold),
       .pre_until_ns   (sched_pre_until_ns),
-      .step_ready     (sched_step_ready),
+      .step_ready     (sched_idle_for_step),
       .ct_state       (ct_state),
       .ct_hold        (ct_hold),
       .ct_claim_valid (ct_claim_valid),
@@ -506,7 +551,7 @@ module gft_port_slice
       ) u_reader (
           .clk            (clk),
           .rst_n          (rst_n),
-          .port_cfg       (port_cfg),
+          .port_cfg       (slice_cfg),
           .pick_valid     ((c == 0) ? pick_valid : sched_pre_pick_valid),
           .pick_ready     (ctx_pick_ready[c]),
           .pick           ((c == 0) ? pick : sched_pre_pick),
@@ -602,7 +647,7 @@ module gft_port_slice
     ) u_reader (
         .clk            (clk),
         .rst_n          (rst_n),
-        .port_cfg       (port_cfg),
+        .port_cfg       (slice_cfg),
         .pick_valid     (pick_valid),
         .pick_ready     (pick_ready),
         .pick           (pick),
@@ -668,7 +713,7 @@ module gft_port_slice
   ) u_ct_egress (
       .clk         (clk),
       .rst_n       (rst_n),
-      .port_cfg    (port_cfg),
+      .port_cfg    (slice_cfg),
       .dec_valid   (dec_valid),
       .dec         (dec),
       .line_valid  (ct_line_valid),
@@ -698,7 +743,7 @@ module gft_port_slice
   ) u_editor (
       .clk      (clk),
       .rst_n    (rst_n),
-      .port_cfg (port_cfg),
+      .port_cfg (slice_cfg),
       .in_valid (ct_out_valid),
       .in_ready (ct_out_ready),
       .in       (ct_out_word),
@@ -726,7 +771,7 @@ module gft_port_slice
   ) u_source (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (port_cfg.soft_reset),
+      .clear    (slice_cfg.soft_reset),
       .in_valid (ct_out_valid && ct_out_ready && ct_out_word.sof),
       .in_ready (unused_source_room),
       .in_data  (egress_valid && egress_ready),
@@ -760,7 +805,7 @@ module gft_port_slice
     ) u_pre_editor (
         .clk      (clk),
         .rst_n    (rst_n),
-        .port_cfg (port_cfg),
+        .port_cfg (slice_cfg),
         .in_valid (pre_egress_valid),
         .in_ready (pre_egress_ready),
         .in       (pre_egress_word),
@@ -783,8 +828,8 @@ module gft_port_slice
     ) u_mms_tx (
         .clk            (clk),
         .rst_n          (rst_n),
-        .now            (now),
-        .port_cfg       (port_cfg),
+        .now            (slice_now),
+        .port_cfg       (slice_cfg),
         .gate           (gate_status),
         .hold           (gate_status.hold),
         .abort          (port_abort),
@@ -858,8 +903,8 @@ module gft_port_slice
   ) u_mac_tx (
       .clk          (clk),
       .rst_n        (rst_n),
-      .now          (now),
-      .port_cfg     (port_cfg),
+      .now          (slice_now),
+      .port_cfg     (slice_cfg),
       .in_valid     (mac_tx_valid),
       .in_ready     (mac_tx_ready),
       .in           (mac_tx_word),
@@ -888,8 +933,8 @@ module gft_port_slice
   ) u_engine (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now             (now),
-      .step            (step),
+      .now             (slice_now),
+      .step            (slice_step),
       .step_ready      (engine_step_ready),
       .gcl_wr_valid    (gcl_wr_valid),
       .gcl_wr_ready    (gcl_wr_ready),

@@ -68,8 +68,20 @@ module gft_switch
   localparam int unsigned TblFrer = 4;
 
   // Time and configuration
-  gft_now_t now;
-  gft_step_t step;
+  gft_now_t now_lead;
+  gft_step_t step_lead;
+  logic step_ready_q;
+  gft_now_t now_cpu;
+  gft_step_t step_cpu;
+  gft_now_t now_fwd;
+  gft_now_t now_frer;
+  gft_now_t now_queue;
+  gft_now_t now_stream_gate;
+  gft_step_t step_stream_gate;
+  gft_now_t now_commit;
+  gft_step_t step_commit;
+  gft_now_t now_regs;
+  gft_step_t step_regs;
   gft_tb_ctl_t tb_ctl;
   logic [31:0] slew_left;
   logic [NumEngines-1:0] engine_step_ready;
@@ -255,11 +267,100 @@ module gft_switch
       .rst_n     (rst_n),
       .ctl       (tb_ctl),
       .tick_div  (sw_cfg.tick_div),
-      .step_ready(&engine_step_ready && &sched_step_ready),
-      .now       (now),
-      .step      (step),
+      .step_ready(step_ready_q),
+      .now       (now_lead),
+      .step      (step_lead),
       .slew_left (slew_left),
       .pps       (pps)
+  );
+
+  // Register the step readiness of every engine and scheduler before the
+  // time base, as it gathers them from the whole die
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_ready_q <= 1'b0;
+    end else begin
+      step_ready_q <= &engine_step_ready && &sched_step_ready;
+    end
+  end
+
+  // Register the time at the input of each shared unit, as each port slice
+  // does at its own. The time base runs one cycle ahead to make up for it.
+  gft_time_reg u_time_cpu (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_cpu)
+  );
+
+  gft_step_reg u_step_cpu (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_in(step_lead),
+      .step   (step_cpu)
+  );
+
+  gft_time_reg u_time_fwd (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_fwd)
+  );
+
+  gft_time_reg u_time_frer (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_frer)
+  );
+
+  gft_time_reg u_time_queue (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_queue)
+  );
+
+  gft_time_reg u_time_stream_gate (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_stream_gate)
+  );
+
+  gft_step_reg u_step_stream_gate (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_in(step_lead),
+      .step   (step_stream_gate)
+  );
+
+  gft_time_reg u_time_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_commit)
+  );
+
+  gft_step_reg u_step_commit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_in(step_lead),
+      .step   (step_commit)
+  );
+
+  gft_time_reg u_time_regs (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now_regs)
+  );
+
+  gft_step_reg u_step_regs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_in(step_lead),
+      .step   (step_regs)
   );
 
   // Edit extracted copies like those of any other port
@@ -295,7 +396,7 @@ module gft_switch
   ) u_cpu_port (
       .clk      (clk),
       .rst_n    (rst_n),
-      .now      (now),
+      .now      (now_cpu),
       .s_tdata  (s_tdata),
       .s_tkeep  (s_tkeep),
       .s_tlast  (s_tlast),
@@ -359,7 +460,7 @@ module gft_switch
       .in_ready     (cpu_inj_ready),
       .dec_valid    (dec_valid),
       .dec          (dec),
-      .now          (now),
+      .now          (now_cpu),
       .port_cfg     (port_cfg[CpuPort]),
       .alloc_valid  (alloc_valid[CpuCtx]),
       .alloc_req    (alloc_req[CpuCtx]),
@@ -472,7 +573,7 @@ module gft_switch
   ) u_fwd_pipe (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .now                 (now),
+      .now                 (now_fwd),
       .sw_cfg              (sw_cfg),
       .port_cfg            (port_cfg),
       .gate                (gate_status[0:NumPorts-1]),
@@ -551,7 +652,7 @@ module gft_switch
   ) u_frer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .now          (now),
+      .now          (now_frer),
       .req_valid    (frer_req_valid),
       .req          (frer_req),
       .rsp          (frer_rsp),
@@ -624,7 +725,7 @@ module gft_switch
   ) u_queue_mgr (
       .clk          (clk),
       .rst_n        (rst_n),
-      .now          (now),
+      .now          (now_queue),
       .sw_cfg       (sw_cfg),
       .port_cfg     (port_cfg_packed),
       .enq_valid    (enq_valid),
@@ -705,8 +806,8 @@ module gft_switch
       .rst_n          (rst_n),
       .qhead          (cpu_class_head),
       .gate           ('0),
-      .now            (now),
-      .step           (step),
+      .now            (now_cpu),
+      .step           (step_cpu),
       .port_cfg       (port_cfg[CpuPort]),
       .tx_start       (1'b0),
       .tx_withheld    (1'b0),
@@ -838,8 +939,8 @@ module gft_switch
     ) u_slice (
         .clk               (clk),
         .rst_n             (rst_n),
-        .now               (now),
-        .step              (step),
+        .now               (now_lead),
+        .step              (step_lead),
         .port_cfg          (port_cfg[p]),
         .rx_data           (rx_data[p]),
         .rx_ctrl           (rx_ctrl[p]),
@@ -1015,8 +1116,8 @@ module gft_switch
   ) u_stream_gate (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now             (now),
-      .step            (step),
+      .now             (now_stream_gate),
+      .step            (step_stream_gate),
       .step_ready      (engine_step_ready[NumPorts]),
       .gcl_wr_valid    (gcl_wr_valid[NumPorts]),
       .gcl_wr_ready    (gcl_wr_ready[NumPorts]),
@@ -1036,8 +1137,8 @@ module gft_switch
   ) u_gcl_commit (
       .clk       (clk),
       .rst_n     (rst_n),
-      .now       (now),
-      .step      (step),
+      .now       (now_commit),
+      .step      (step_commit),
       .req_valid (commit_valid),
       .req_ready (commit_ready),
       .req_engine(commit_engine),
@@ -1260,8 +1361,8 @@ module gft_switch
       .sw_cfg          (sw_cfg),
       .port_cfg        (port_cfg),
       .tb_ctl          (tb_ctl),
-      .now             (now),
-      .step            (step),
+      .now             (now_regs),
+      .step            (step_regs),
       .slew_left       (slew_left),
       .tbl_req_valid   (tbl_req_valid),
       .tbl_req_ready   (tbl_req_ready),

@@ -30,6 +30,8 @@ module tb_timebase;
   gft_tb_ctl_t ctl;
   logic [15:0] tick_div;
   logic step_ready;
+  gft_now_t now_lead;
+  gft_step_t step_lead;
   gft_now_t now;
   gft_step_t step;
   logic [31:0] slew_left;
@@ -41,10 +43,26 @@ module tb_timebase;
       .ctl       (ctl),
       .tick_div  (tick_div),
       .step_ready(step_ready),
-      .now       (now),
-      .step      (step),
+      .now       (now_lead),
+      .step      (step_lead),
       .slew_left (slew_left),
       .pps       (pps)
+  );
+
+  // The units see the time through one register, and the checks below are
+  // made on that view
+  gft_time_reg u_time_reg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .now_in(now_lead),
+      .now   (now)
+  );
+
+  gft_step_reg u_step_reg (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_in(step_lead),
+      .step   (step)
   );
 
   // Time model, written from the time base rules
@@ -58,6 +76,11 @@ module tb_timebase;
   logic m_tick_pulse;
   logic m_pps;
   logic model_on = 1'b0;
+  // Rate, slew, tick divider and start of the previous cycle, which is what
+  // moves the time that the units see in this cycle
+  gft_tb_ctl_t ctl_prev;
+  logic [15:0] tick_div_prev;
+  logic tick_started = 1'b0;
   int unsigned double_carries = 0;
 
   // Expected step
@@ -106,7 +129,7 @@ module tb_timebase;
         longint unsigned sum;
         longint unsigned whole;
         logic [127:0] full;
-        incr_now = longint'(ctl.incr);
+        incr_now = longint'(ctl_prev.incr);
         if (m_slew > 0) incr_now = incr_now + (64'd1 << 24);
         if (m_slew < 0) incr_now = incr_now - (64'd1 << 24);
         sum = m_frac + incr_now;
@@ -124,14 +147,16 @@ module tb_timebase;
         m_pps = ((full / NsPerSecond) != 128'(m_sec));
         m_sec = 64'(full / NsPerSecond) & 64'h0000_ffff_ffff_ffff;
         m_ns  = 64'(full % NsPerSecond);
-        if (ctl.slew_req) begin
-          m_slew = longint'(signed'(ctl.slew_ns)) * 256;
+        if (ctl_prev.slew_req) begin
+          m_slew = longint'(signed'(ctl_prev.slew_ns)) * 256;
         end else if (m_slew > 0) begin
           m_slew = m_slew - 1;
         end else if (m_slew < 0) begin
           m_slew = m_slew + 1;
         end
-        if (tick_div <= 1 || m_tick_count == tick_div - 1) begin
+        if (!tick_started) begin
+          tick_started = 1'b1;
+        end else if (tick_div_prev <= 1 || m_tick_count == tick_div_prev - 1) begin
           m_tick = (m_tick + 1) % 65536;
           m_tick_count = 0;
           m_tick_pulse = 1'b1;
@@ -139,6 +164,8 @@ module tb_timebase;
           m_tick_count++;
           m_tick_pulse = 1'b0;
         end
+        ctl_prev = ctl;
+        tick_div_prev = tick_div;
       end
     end
   end
@@ -234,6 +261,8 @@ module tb_timebase;
     m_tick_pulse = 1'b0;
     m_pps = 1'b0;
     pps_count = 0;
+    ctl_prev = ctl;
+    tick_div_prev = tick_div;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -346,7 +375,7 @@ module tb_timebase;
       pulse_step(64'sd1_999_999_999);
       do
       @(negedge clk);
-      while (!(step.pending && now.ptp.ns >= 30'd999_999_975 && now.ptp.ns < 30'd999_999_988));
+      while (!(step.pending && now.ptp.ns >= 30'd999_999_962 && now.ptp.ns < 30'd999_999_975));
       finish_step(0);
       idle(2);
     end
@@ -370,6 +399,9 @@ module tb_timebase;
     m_tick_count = 0;
     m_tick_pulse = 1'b0;
     m_pps = 1'b0;
+    ctl_prev = ctl;
+    tick_div_prev = tick_div;
+    tick_started = 1'b0;
     step_expected = 1'b0;
     #1;
     rst_n = 1'b1;

@@ -882,3 +882,75 @@ from the cell slots.
        dropped when the port enters soft reset.
      - ``make top TEST=ct_reset_port``, which does not reach the row
        reuse.
+
+Time distribution review
+------------------------
+
+Registering the time, the step and the port configuration at the input of
+every port slice and shared unit, with the time base run one cycle ahead,
+was reviewed from the specification and the design note before its RTL was
+written. The note also proposed a step-free time frame for the schedulers,
+which has not been built, so the findings below concern the registered time
+and the step handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - TDS-01
+     - High
+     - A step applies three cycles after the engines report ready, so an
+       engine that must not change in that time can refuse every cycle.
+       Two ports run lists of 100 ns entries 50 ns apart, and the AND of
+       the ready bits is never 1, so ``STEP_BUSY`` stays set and a
+       ``GCL_READ`` waits beyond its limit. The two-engine case failed
+       before this change too, because each engine was not ready for about
+       half of every entry while its shadow read the entry after the next
+       one again.
+     - An engine asks for no change in the two cycles before the apply
+       only of its shadow list (26 ns) and of a swap due on the running
+       list (66 ns). It no longer waits for the entry after the shadow's
+       next one while that entry can be read again by the running tracker
+       before the next one ends (128 ns ahead), so after each change an
+       engine is ready again a cycle later.
+     - ``gate_engine`` unit test (two engines on 100 ns lists 50 ns apart,
+       steps of 50, -50, 1,000, -1,000, 1,013 and -987 ns, each ready
+       within 2,048 cycles, with every gate change checked in its cycle),
+       and ``make top TEST=step_short_lists`` on the small and default
+       builds.
+   * - TDS-02
+     - Medium
+     - A forward step past a pending change time would wait for the old
+       timeline to reach it, because the swap is already due on the
+       shadow.
+     - No change. When the stepped time is at or past the pending change
+       time, the shadow is placed on the new list and holds no pending
+       swap. Only a swap due within 66 ns on the running timeline holds a
+       step back, so a step never applies in the cycle of a swap.
+     - ``gate_engine`` unit test (steps with a pending swap, one of them
+       past the change time), ``make top TEST=gate_step``.
+   * - TDS-03
+     - High
+     - A cut-through copy decided before a step is pending can send its
+       Start after the port has reported ready, and the step then applies
+       with the copy on the wire.
+     - Open. The permission of cut-through does not look at a pending
+       step, and the scheduler's readiness does not count a claimed copy.
+       This was so before the change, which lengthens the window by two
+       cycles. It is a known issue.
+     - Not written.
+   * - TDS-04
+     - Medium
+     - A base one cycle ahead of its resolution would swap a cycle late if
+       the commit reached the engine through the slice's configuration
+       register.
+     - No change. The commit goes from the commit unit's register to the
+       engine without a further register, and only the port configuration
+       (``gft_port_cfg_t``) is registered at the slice. Both units see the
+       same time behind their own input registers.
+     - ``make top TEST=gate_commit_near`` and ``gate_commit_boundary``.

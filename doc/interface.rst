@@ -1391,10 +1391,13 @@ top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
 new slew replaces what is left of the last one. A step or a load is applied
 in two phases: it stays pending (``STEP_BUSY``) while every gate engine
 computes its position on the new timeline and every port finishes the
-frames it has already picked, and in the cycle when all are ready the time
-and every engine change together. No port picks a frame while a step is
-pending, so a step never finds a frame on the wire. A slew or a rate change
-needs no such preparation. The tick used by aging, residence and FRER timers
+frames it has already picked, and the time and every engine change together
+four cycles after the cycle in which all are ready. An engine is ready only
+while no change of its list on the new timeline falls within the next
+26 ns and no swap of its running list within the next 66 ns, so that
+neither comes between the ready and the change. No port picks a frame
+while a step is pending, so a step never finds a frame on the wire. A slew
+or a rate change needs no such preparation. The tick used by aging, residence and FRER timers
 counts clock cycles and does not follow steps.
 
 Timestamps

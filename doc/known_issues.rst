@@ -87,6 +87,16 @@ Targets missed
 Open faults
 -----------
 
+* A step can apply while a cut-through copy is on the wire. Cut-through
+  permission does not look at a pending step, and a port reports itself
+  ready for a step without counting a copy that it has claimed, so a copy
+  decided before the port sees the step pending can send its Start up to
+  about 20 cycles later, after the port reported ready. A step that then
+  moves the close of the copy's class nearer than the copy's end breaks
+  the rule that a step never finds a frame on the wire, and bytes can leave
+  under a closed gate. The registered time distribution lengthens the
+  window by two cycles. Found by reasoning, with no test.
+
 * A good cut-through copy reaches FRER's commit queue within 89 cycles
   of the start of its record's wait, whatever the load, and FRER issues
   no release of a kept record while a commit waits in the queue, so the

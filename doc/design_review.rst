@@ -891,7 +891,9 @@ every port slice and shared unit, with the time base run one cycle ahead,
 was reviewed from the specification and the design note before its RTL was
 written. The note also proposed a step-free time frame for the schedulers,
 which has not been built, so the findings below concern the registered time
-and the step handshake.
+and the step handshake. The review also asked whether ``pps`` gains a
+cycle. It is registered once more in the time base, and the ``timebase``
+unit test checks it in every cycle against the time that the units see.
 
 .. list-table::
    :header-rows: 1

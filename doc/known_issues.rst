@@ -42,11 +42,18 @@ Targets missed
   latest path moves between units from run to run (the stream filter's
   meter, the scheduler's shaper, the merge sublayer transmitter, the
   scheduler's projection and the commit unit of the gate lists in the last
-  seven runs). The clock is therefore a listed miss of this release, with
-  1.99 ns on the default build and 1.22 ns on the large build (commit
-  ``9237a4d``, which had the cut-through changes of this release but not
-  the others) as its best figures. The
-  runs and paths are in ``doc/timing.rst``.
+  seven runs). The time, the step and the port configuration are now
+  registered at the input of every port slice and shared unit, with the
+  time base one cycle ahead, and on commit ``d70363e`` the default build
+  misses by 1.89 ns (1,352,412 cells) on a path inside the MAC of port 1,
+  from the slice's time register through the 48-bit increment of the
+  seconds of the transmit timestamp. The large build was not synthesized
+  again. The step-free time frame of the schedulers, which would take the
+  adders of the step out of their time registers, has not been built. The
+  clock is therefore a listed miss of this release, with 1.89 ns on the
+  default build and 1.22 ns on the large build (commit ``9237a4d``, which
+  had the cut-through changes of this release but not the others) as its
+  best figures. The runs and paths are in ``doc/timing.rst``.
 * The ingress writer's queue of closing ends and its decisions kept in
   frame order, which fixed the loss of a frame end behind a runt, added
   about 90,000 cells to the default build (1,253,225 cells on commit

@@ -30,7 +30,7 @@ the wires between them.
 =======================  =============================================
 Setting                  Value
 =======================  =============================================
-Clock period             12.5 ns
+Clock period             12.5 ns, or ``CLOCK_PERIOD`` where it is set
 Clock uncertainty        0.25 ns
 Input delay              2.5 ns maximum, 0.5 ns minimum, every input
 Output delay             2.5 ns maximum, 0.5 ns minimum, every output
@@ -53,6 +53,15 @@ at the slow corner and the unit constraints, and prints the estimated slack
 and the latest path at the end of its run. The netlist is written to
 ``build/syn/<module>.v``. Set ``SYNTH_SDC`` to time the unit against
 another copy of the constraints.
+
+A unit must also meet 10.0 ns on its own, which leaves about 2.5 ns of the
+cycle for the wires of the whole netlist. To measure that margin, give the
+period on the command line::
+
+    make synth-one SYNTH_TOP=<module> CFG=<build> CLOCK_PERIOD=10.0
+
+The input and output delays stay at 2.5 ns, so a path from an input to an
+output has 4.75 ns inside the unit at that period.
 
 Unit results
 ------------
@@ -343,6 +352,148 @@ of reach (-2.83 ns) and gave up on the rest of the netlist, so that figure
 only shows that the unit needs more than 9.5 ns. The RTL of ``gft_frer``
 has changed since that commit.
 
+Unit results at 10.0 ns
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit should meet 10.0 ns on its own, so that about 2.5 ns of the
+cycle is left for the wires of the whole netlist. The table gives the 10 ns
+column for the units most likely to miss, from ``make synth-one
+SYNTH_TOP=<unit> CFG=<build> CLOCK_PERIOD=10.0``, with the slack in ns and
+the cells and registers of one copy on the default build. The other units
+were not run at 10.0 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 22 15 15
+
+   * - Unit
+     - ``CFG=GftCfgDefault``
+     - ``CFG=GftCfgLarge``
+     - Cells (registers), default
+     - Commit
+     - RTL since
+   * - ``gft_egr_sched``
+     - 0.07
+     - 0.10
+     - 28,916 (2,196)
+     - ``5bebdb5``
+     - same
+   * - ``gft_egr_proj``
+     - 0.09
+     - 0.09
+     - 9,885 (788)
+     - ``5bebdb5``
+     - same
+   * - ``gft_egr_shaper``
+     - 0.12
+     - 0.16
+     - 5,252 (592)
+     - ``5bebdb5``
+     - same
+   * - ``gft_gate_engine``
+     - 0.05
+     - 0.04
+     - 25,977 (2,700)
+     - ``5bebdb5``
+     - changed
+   * - ``gft_gate_engine``
+     - -0.18
+     - -0.04
+     - 26,439 (2,700)
+     - ``d70363e``
+     - same
+   * - ``gft_gcl_guard``
+     - 0.008
+     - 0.008
+     - 10,358 (1,024)
+     - ``5bebdb5``
+     - same
+   * - ``gft_gcl_scan``
+     - 0.04
+     - 0.04
+     - 2,034 (342)
+     - ``5bebdb5``
+     - same
+   * - ``gft_gcl_commit``
+     - 0.06
+     - 0.09
+     - 6,067 (739)
+     - ``5bebdb5``
+     - same
+   * - ``gft_gcl_step``
+     - 0.03
+     - 0.03
+     - 4,574 (566)
+     - ``5bebdb5``
+     - same
+   * - ``gft_gcl_tracker``
+     - 0.009
+     - 0.009
+     - 4,031 (343)
+     - ``5bebdb5``
+     - same
+   * - ``gft_mms_tx``
+     - 0.07
+     - 0.07
+     - 6,063 (814)
+     - ``5bebdb5``
+     - same
+   * - ``gft_mms_frag``
+     - 0.009
+     - 0.009
+     - 1,053 (226)
+     - ``5bebdb5``
+     - same
+   * - ``gft_frer_update``
+     - -1.50
+     - -2.10
+     - 5,952 (0)
+     - ``5bebdb5``
+     - same
+   * - ``gft_psfp_meter``
+     - 0.07
+     - -0.41
+     - 12,638 (1,529)
+     - ``5bebdb5``
+     - same
+   * - ``gft_timebase``
+     - 0.003
+     - 0.003
+     - 6,407 (848)
+     - ``5bebdb5``
+     - changed
+   * - ``gft_timebase``
+     - 0.08
+     - Not run
+     - 6,507 (945)
+     - ``d70363e``
+     - same
+
+Commit ``5bebdb5`` has the RTL from before the registered time
+distribution, and commit ``d70363e`` that with it. The time base's state
+now runs a cycle ahead, and its 97 added registers hold the time that the
+units see, ``pps`` and the slew left.
+
+Three units miss. The gate engine misses on the path from ``now`` to
+``step_ready``, which enters and leaves it without a register and so has
+4.75 ns inside the unit at this period. On it the stepped time, a sum of
+the time and the step, is compared with the shadow's next change. In the
+switch ``now`` comes from the slice's time register beside the engine and
+``step_ready`` goes to a register at the top, and at 12.5 ns the path has
+7.25 ns. Registering the compare would add a cycle to the window in which
+the shadow must not change, and the two engines of the step test of the
+gate engine then no longer step together (TDS-01 of the design review), so
+the path was left as it is.
+
+``gft_frer_update``, FRER's recovery update, has no register in these runs
+and misses on a path that enters and leaves it (``row_in`` to ``row_out``
+on the default build, ``op`` to ``row_out`` on the large build), so it has
+4.75 ns inside the unit. ``gft_frer``, which holds it, was not run at
+10.0 ns. ``gft_psfp_meter`` misses on the large build on the combinational
+path from ``charge_valid`` to ``charge_ready``, which also enters and
+leaves the unit without a register. Neither of these two was pipelined for
+it.
+
 Whole switch
 ------------
 
@@ -367,6 +518,11 @@ synthesis and also writes the estimate behind the slack
      - Cells (registers)
      - Slack (ns)
      - Latest path
+   * - ``make synth CFG=GftCfgDefault SYNTH_THREADS=2``
+     - 1,352,412 (207,865)
+     - -1.89
+     - Time register of the slice of port 1 (seconds, bit 0) to the
+       seconds of the transmit SFD time (bit 47) in the MAC of port 1
    * - ``make synth CFG=GftCfgDefault``
      - 1,343,613 (203,790)
      - -1.99
@@ -378,15 +534,25 @@ synthesis and also writes the estimate behind the slack
      - State of the time base (bit 0) to the projected free time (bit 31)
        in the scheduler of port 0
 
-Both runs were made on commit ``9293e18`` and gave the same cells, slack
-and latest path again on commit ``e526f2a``, whose RTL is the same. Both
-builds miss the clock, which is a listed miss of this release (Known
-issues). Since then the ingress writer's queues have moved into
-``gft_ing_order``, the cell manager's reference counts into
-``gft_cell_refs``, and ``gft_mms_tx``, ``gft_egr_sched``, ``gft_egr_proj``,
-``gft_frer`` and ``gft_frer_records`` have changed, and the whole switch
-was not synthesized again. On a shared machine the default run took 7.5
-minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory, and the
+The first run was made on commit ``d70363e``, with the registered time
+distribution (Time distribution). The other two were made on commit
+``9293e18`` and gave the same cells, slack and latest path again on commit
+``e526f2a``, whose RTL is the same. Every run misses the clock, which is a
+listed miss of this release (Known issues). On commit ``d70363e`` the
+latest path no longer starts at the time base. It runs inside the MAC from
+the slice's time register through the 48-bit increment of the seconds of
+the transmit timestamp, a carry that synthesis builds as a ripple, and
+synthesis notes 64 nets that drive many register inputs, among them the
+bits of the time registers of the slices, whose buffers it leaves to the
+layout. The run took 42 minutes with ``SYNTH_THREADS=2`` on a machine
+loaded about six times over, and the large build was not synthesized
+again. Between commits ``9293e18`` and ``d70363e`` the ingress writer's
+queues moved into ``gft_ing_order``, the cell manager's reference counts
+into ``gft_cell_refs``, and ``gft_mms_tx``, ``gft_egr_sched``,
+``gft_egr_proj``, ``gft_frer`` and ``gft_frer_records`` changed, so the
+difference between the two default runs is not that of the time
+distribution alone. On a less loaded machine the default run of commit
+``9293e18`` took 7.5 minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory, and the
 large run 18.5 minutes with ``SYNTH_THREADS=3`` and at most 7.8 GB.
 
 Synthesis builds and sizes every unit against an estimate of its own
@@ -466,6 +632,13 @@ Port slice, outside its units  -        -                    -        16       9
 ``gft_apb_bridge``             1        611 (191)            0        1        612 (191)            0
 All                            195      1,257,688 (183,914)  109      -        2,679,770 (448,009)  160
 =============================  =======  ===================  =======  =======  ===================  =======
+
+The table predates the registered time distribution of commit
+``d70363e``, which adds 6,859 register bits to the default build and
+12,243 to the large build (Time distribution). ``make synth-units`` was not
+run on it. ``make synth`` of the default build gave 1,352,412 cells and
+207,865 registers on it (Whole switch), but other units changed between
+that run and the one before it.
 
 The nine gate engines of the default build (one per port and the stream
 gate engine) are the largest part. Most of an engine is logic around
@@ -895,6 +1068,66 @@ Core control outputs, edges judged     5,998, none unknown   6,142, none unknown
 APB control outputs, edges judged      3,748, none unknown   3,838, none unknown
 =====================================  ====================  ====================
 
+Time distribution
+-----------------
+
+The time base's state, its step phases and the port configuration no longer
+drive the units straight. Each port slice, the CPU port group (CPU port,
+its writer and scheduler), the forwarding pipeline, FRER, the queue
+manager, the stream gate engine, the commit unit and the register block
+takes the time through a register of its own (``gft_time_reg``), and every
+unit that reads the step takes it through another (``gft_step_reg``). Each
+port slice also registers its ``gft_port_cfg_t``. The time and step
+registers carry the ``keep`` attribute, so that synthesis does not join the
+equal copies back into one register that drives the whole die.
+
+The time base runs its state one cycle ahead of the time that it
+distributes. It leaves reset at the time of the first cycle, one start
+increment (12.5 ns) on from 0, and registers ``pps`` and the slew left once
+more, so every unit sees behind its input register the same time in the
+same cycle as before. Gate changes, timestamps, the time read from
+``TB_TIME_*`` and the guard band keep their cycle. A load takes its
+difference from the time that the units see.
+
+A step keeps its two phases, but the units see ``pending`` and ``apply`` one
+cycle later, and the AND of the readiness of every engine and scheduler is
+registered at the top before the time base takes it. A gate engine therefore
+sees the apply three cycles after the cycle in which it reported ready, and
+reports ready only while no change of its shadow list falls within the next
+26 ns and no swap of its running list within the next 66 ns. A scheduler's
+readiness, an idle line while the step is pending, is registered in its
+slice.
+
+These paths still cross a unit boundary without a register:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Budget and reason
+   * - Gate engine readiness to the top register
+     - The engine's ``step_ready`` is combinational from ``now``, its shadow
+       state and three 32-bit compares. The unit meets 12.5 ns with the
+       unit constraints' 2.5 ns on each side (0.25 ns to spare on commit
+       ``d70363e``) and misses 10.0 ns on this path (Unit results at
+       10.0 ns). A register in the engine would add a cycle to the window in
+       which the shadow must not change, which holds steps back under short
+       lists (TDS-01 of the design review).
+   * - Port soft reset into the slice
+     - ``soft_reset`` of the port configuration reaches the slice straight,
+       because the buffer and queue managers see it in the same cycle as
+       the slice. It is one bit a port from a register of ``gft_regs``.
+
+The registers added are 159 bits of time in every copy, 66 bits of step
+in the copies that read it, 447 bits of port configuration in each slice,
+the scheduler's readiness in each slice, 97 bits in the time base (the
+time that the units see, for a load, ``pps`` and the slew left) and the
+readiness at the top: 6,859 bits on the default build and 12,243 on the
+large build. The time registers keep all their bits, also those that a
+unit does not read.
+
+
 Pipelining for timing
 ---------------------
 
@@ -947,7 +1180,9 @@ the table gives what the pipelining moves at the unit's boundary.
        cycle, and the signed split is registered when the divider is done.
        ``step.pending`` rises five cycles after a step request and nine
        after a load request, and the earliest apply comes 136 cycles after
-       a step request and 140 after a load request. A step therefore stays
+       a step request and 140 after a load request. The units see each
+       phase one cycle later behind their input registers, and the
+       readiness reaches the time base a cycle late. A step therefore stays
        pending about 160 cycles (2 us) when the engines must divide. The
        specification sets no limit on it.
    * - ``gft_gcl_commit``

@@ -202,7 +202,7 @@ typedef struct {
 
 typedef struct {
   uint32_t w0, w1, w2;
-  int mode, hist_len, keep;
+  int mode, hist_len, keep, rogue_ahead;
   uint32_t split_mask;
   int gen;
   int take_any;
@@ -1319,12 +1319,17 @@ static void expect_cpu(const inflight_t *fi, int trap, int optional) {
 /* ---------------------------------------------------------------- */
 /* FRER */
 
-/* 0 new, 1 duplicate, 2 rogue. Only a number behind the window is rogue, however far ahead it is. */
+/*
+ * 0 new, 1 duplicate, 2 rogue. A number behind the window is rogue. Ahead of it, a number L or
+ * more ahead is rogue under the rule of IEEE 802.1CB (ROGUE_AHEAD set), and under the restart
+ * rule only from 32,768 - L on, where a late copy of the old window would lie ahead of a restart.
+ */
 static int frer_class(frer_t *F, int s) {
   int L = F->hist_len;
   if (F->take_any) return 0;
   int d = (int16_t)(uint16_t)(s - F->rseq);
   if (d <= -L) return 2;
+  if (d >= (F->rogue_ahead ? L : 32768 - L)) return 2;
   if (d <= 0) return ((F->hbits >> (-d)) & 1) ? 1 : 0;
   return 0;
 }
@@ -2641,11 +2646,12 @@ static void tbl_execute(void) {
         memcpy(F->cnt, keepc, sizeof(keepc));
         F->w0 = d[0];
         F->w1 = d[1];
-        F->w2 = d[2] & 0x7fffffff;
+        F->w2 = d[2];
         F->mode = mode;
         F->hist_len = hl;
         F->split_mask = (d[0] >> 2) & 0x1ffff;
         F->keep = (d[1] >> 10) & 1;
+        F->rogue_ahead = (d[2] >> 31) & 1;
         F->take_any = 1;
         F->gen = 0;
         vb_latent_row(index, d, now_cyc, frer_get, frer_add);

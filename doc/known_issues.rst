@@ -24,6 +24,14 @@ Features not complete
   ``gft_frer_records`` and one line of ``gft_ing_writer`` after their
   layouts, and these three were not laid out or proved again.
 
+* The ``ROGUE_AHEAD`` bit of the FRER row, which selects the rule of IEEE
+  802.1CB for a number L or more ahead of the window, and the limit of the
+  restart rule at 32,768 - L ahead are not built. ``make top
+  TEST=frer_stray_ahead`` passes its round under the restart rule with a
+  stray number 1,000 ahead and fails the round with the bit set, where the
+  row reads the bit back as 0 and the stray frame passes and restarts the
+  window. The checks of the later rounds then follow from that.
+
 Targets missed
 --------------
 
@@ -107,10 +115,18 @@ Open faults
   replaced, and ``cut_within_wait`` in FRER when a good copy commits
   after its wait. The same rule holds every kept record, and so every
   place aside, for as long as the queue never empties, which FRER falling
-  behind can cause (below). Found by reasoning, with no test. The fix
-  needs a share of FRER's cycles that headers cannot take, which changes
-  the rate of the header pipeline, and a release held only while a commit
-  of the record's own context and slot waits.
+  behind can cause (below). The fix needs a share of FRER's cycles that
+  headers cannot take, which changes the rate of the header pipeline, and
+  a release held only while a commit of the record's own context and slot
+  waits. ``make top TEST=frer_commits_wait CFG=GftCfgLarge`` sends two
+  such commits of one context (frames two apart, each truncated while its
+  copy cuts through good) through a burst of runts on the 14 other ports.
+  On this design no commit was lost in its four rounds, but the runts of 5
+  to 8 bytes, which come 16 cycles apart, overflow the ingress writers of
+  the runt ports (assertions ``port_never_waits`` and the queues of
+  closing ends and decisions in ``gft_ing_order``), frame ends are lost,
+  and the writers then report frames still closing thousands of cycles
+  after their end.
 * Each express context holds six FRER records aside for waits for a
   cut-through commit. Only frames that end good wait, so frames of the
   context end at least 53.76 cycles apart, and six places cover every wait
@@ -167,7 +183,20 @@ Open faults
   sweep's eighth of the cycles, so FRER falls behind and the end and done
   messages of the writers wait without bound. The 8-port build needs
   0.45 and 0.60. The specification states no limit on the share of such
-  frames. Found by reasoning, with no test.
+  frames. ``make top TEST=frer_load_single CFG=GftCfgLarge``, in which every
+  port carries a RECOVER stream of its own in back-to-back 64-byte frames
+  that cut through, fails within 150 cycles of the start: the second
+  frame of most ports leaves ahead of the first, which did not cut through
+  to its idle port. The cause was not analysed further, and FRER falling
+  behind would explain it. ``make top TEST=frer_runt_flood CFG=GftCfgLarge``,
+  with runts of 24 to 30 bytes with R-tags back to back on 13 ports and
+  RECOVER traffic on the other three, overflows the end queues, the queues
+  of closing ends and the decision queues of the writers of those three
+  ports, loses frame ends and sends copies out of order. Both tests pass
+  their checks on the 8-port build (``frer_load_single`` and
+  ``frer_load_pairs``), and ``frer_load_pairs`` on the 16-port build, where
+  half the copies are duplicates that take only a header, delivered every
+  number once at line rate.
 * The ingress close bound of Buffer admission takes the larger of the
   wheel wait and the grant wait, but the last beat of a frame whose last
   word opens a cell cannot wait for its wheel slot before that cell is
@@ -195,10 +224,13 @@ Verification gaps
   models have the six places aside of the design as a constant, but no
   run has more than two, and their check allows the headers discarded
   behind a wait kept in the ring. Neither model has the counters, so the
-  take-back of a lost count is not checked there. Both models still keep
-  the record of a cut-through frame that ends bad for a commit, as the
-  rules did before such a record was released at its end, and they were
-  not changed or run again since.
+  take-back of a lost count is not checked there. The pipeline model keeps
+  the single update pipeline of the earlier design, through which every
+  operation passes, and does not model the two lanes of FRER, the messages
+  taken beside them or the commit queue of two commits per context. Only
+  the message model sends stray numbers, and only without cut-through.
+  Neither model has time, so the skew bound of the source also holds back
+  every copy whose end is not yet taken.
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts

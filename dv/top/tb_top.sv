@@ -817,6 +817,7 @@ module tb_top;
   `include "tb_tests_cov.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_sched.svh"
+  `include "tb_tests_frer_load.svh"
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

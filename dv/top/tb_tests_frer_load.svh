@@ -1,0 +1,573 @@
+// Top-level tests of FRER under full load
+
+// Run one of the tests of this file; returns 0 for a name it does not know
+task automatic run_test_frer_load(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "frer_load_pairs": t_frer_load(1'b1);
+    "frer_load_single": t_frer_load(1'b0);
+    "frer_runt_flood": t_frer_runt_flood();
+    "frer_commits_wait": t_frer_commits_wait();
+    "frer_stray_ahead": t_frer_stray_ahead();
+    default: known = 1'b0;
+  endcase
+endtask
+
+// ------------------------------------------------------------------
+// Egress count of every recovered number
+
+// First stream row of these tests, and the 64-byte frame period at 25 words in 64 cycles
+localparam int FlStream = 200 % CFG.num_streams;
+localparam real FlSlotCycles = 21.0 * 64.0 / 25.0;
+
+// Stream and number of each frame built by these tests, by its unique id: stream in bits 23:16
+// and number in bits 15:0. Counts seen whole and good per egress port in bits 31:24.
+int fl_key_of_uid[int];
+int fl_seen[int];
+int fl_stomped = 0;
+bit fl_watch = 1'b0;
+bit fl_tables_on = 1'b0;
+bit fl_tables_done = 1'b1;
+
+function automatic int fl_frame(input int stream, input int seq, input longint dmac, input longint smac,
+                                input int vlan, input int len);
+  int id;
+  id = frame(dmac, smac, vlan, seq & 'hffff, len);
+  fl_key_of_uid[uid-1] = (stream << 16) | (seq & 'hffff);
+  return id;
+endfunction
+
+function automatic logic [31:0] fl_crc_byte(input logic [31:0] r, input logic [7:0] b);
+  r = r ^ {24'h0, b};
+  for (int i = 0; i < 8; i++) r = r[0] ? (r >> 1) ^ 32'hedb8_8320 : r >> 1;
+  return r;
+endfunction
+
+// Decode every frame on the wire on its own, apart from the model, and count the numbers of the
+// frames these tests built. A good frame leaves the CRC register at the standard residue.
+for (genvar gp = 0; gp < NP; gp++) begin : g_frer_load_mon
+  int state = 0;
+  int count = 0;
+  logic [31:0] crc;
+  logic [7:0] head[40];
+
+  always @(posedge clk) begin
+    if (!rst_n || !fl_watch) state = 0;
+    else if (tx_valid[gp] === 1'b1) begin
+      logic [31:0] d;
+      logic [3:0] c;
+      d = tx_data[gp];
+      c = tx_ctrl[gp];
+      case (state)
+        0: if (c == 4'h1 && d == 32'h5555_55fb) state = 1;
+        1: begin
+          state = c == 4'h0 && d == 32'hd555_5555 ? 2 : 0;
+          count = 0;
+          crc = '1;
+        end
+        default: begin
+          for (int k = 0; k < 4; k++) begin
+            if (state != 2) continue;
+            if (!c[k]) begin
+              crc = fl_crc_byte(crc, d[8*k+:8]);
+              if (count < 40) head[count] = d[8*k+:8];
+              count++;
+            end else begin
+              if (d[8*k+:8] == 8'hfd && count >= 24) fl_frame_seen(gp, head, count, crc == 32'hdebb_20e3);
+              state = 0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+end
+
+function automatic void fl_frame_seen(input int p, input logic [7:0] head[40], input int count, input bit good);
+  int o, id;
+  o = 12;
+  if (head[o] == 8'h81 && head[o+1] == 8'h00) o += 4;
+  if (head[o] == 8'hf1 && head[o+1] == 8'hc1) o += 6;
+  if (count < o + 6) return;
+  id = {head[o+2], head[o+3], head[o+4], head[o+5]};
+  if (!fl_key_of_uid.exists(id)) return;
+  if (!good) fl_stomped++;
+  else fl_seen[(p<<24)|fl_key_of_uid[id]]++;
+endfunction
+
+function automatic int fl_count(input int p, input int stream, input int seq);
+  int key;
+  key = (p << 24) | (stream << 16) | (seq & 'hffff);
+  return fl_seen.exists(key) ? fl_seen[key] : 0;
+endfunction
+
+// Compare the counts of one number on the ports of a mask; returns the number of mismatches
+function automatic int fl_expect(input int stream, input int seq, input int unsigned ports, input int want,
+                                 inout int shown);
+  int bad;
+  bad = 0;
+  for (int p = 0; p < NP; p++) begin
+    int got;
+    if (!ports[p]) continue;
+    got = fl_count(p, stream, seq);
+    if (got == want) continue;
+    bad++;
+    if (shown < 8)
+      $display("tb_top: %s: number %0d of stream %0d left port %0d %0d times, %0d expected", test_name, seq, stream,
+               p, got, want);
+    shown++;
+  end
+  return bad;
+endfunction
+
+// ------------------------------------------------------------------
+// Set-up helpers
+
+// Queue max SDU of class c on port q, in bytes
+task automatic fl_queue_sdu(input int q, input int c, input int bytes);
+  int unsigned addr, v;
+  bit err;
+  addr = GFT_PORT_BASE(q) + GFT_PORT_MAX_SDU0 + 4 * (c / 2);
+  rd_raw(addr, v, err);
+  check(!err, $sformatf("port %0d PORT_MAX_SDU read", q));
+  if (c % 2) v = (v & 32'h0000_ffff) | (bytes << GFT_PORT_MAX_SDU_ODD_SHIFT);
+  else v = (v & 32'hffff_0000) | bytes;
+  wr(addr, v);
+  rdc(addr);
+endtask
+
+// Table commands in the background: VLAN rows and static FDB entries that no frame uses
+task automatic fl_tables_start();
+  fl_tables_on = 1'b1;
+  fl_tables_done = 1'b0;
+  rx_past_writes = 1'b1;
+  fork
+    begin
+      int j;
+      j = 0;
+      while (fl_tables_on) begin
+        if (j % 2) fdb_add(mac('h0400, 'h0000_0000 + j), 1, 0, 1'b1);
+        else vlan_write(2 + (j / 2) % 8, (1 << NP) - 1, 0);
+        apb_sync();
+        idle(200);
+        j++;
+      end
+      $display("tb_top: %s: %0d table commands in the background", test_name, j);
+      fl_tables_done = 1'b1;
+    end
+  join_none
+endtask
+
+task automatic fl_tables_stop();
+  fl_tables_on = 1'b0;
+  while (!fl_tables_done) @(posedge clk);
+  apb_sync();
+  rx_past_writes = 1'b0;
+endtask
+
+// Runts back to back from cycle t0 on port p for a span of cycles, and the count added to n.
+// Runts of 24 to 30 bytes carry the R-tag of the port's own RECOVER stream to a sink port whose
+// queue max SDU of the class is 0, so no runt cuts through and nothing of them leaves. With
+// tiny_pct above 0, that share of the runts are of 5 to 8 bytes instead, which still make a
+// header event each and come closer together.
+task automatic fl_runts(input int p, input longint t0, input longint span, inout int n, input int tiny_pct = 0);
+  longint dmac;
+  longint t;
+  dmac = mac('h0200, 'h0000_f200 + p);
+  t = 0;
+  while (t < span) begin
+    if (rnd(0, 99) < tiny_pct) begin
+      // 4 words and a gap of 2 or 3
+      send(p, frame(dmac, mac('h0200, 'h0000_f280 + p), -1, -1, rnd(5, 8)), 0, t0);
+      t += 16;
+    end else begin
+      // 9 or 10 words and a gap of 2 or 3
+      send(p, frame(dmac, mac('h0200, 'h0000_f280 + p), -1, (n + 1000 * p) & 'hffff, rnd(24, 30)), 0, t0);
+      t += 28;
+    end
+    n++;
+  end
+endtask
+
+task automatic fl_runt_streams(input int unsigned ports, input int first_stream, input int sink);
+  for (int p = 0; p < NP; p++) begin
+    if (!ports[p]) continue;
+    fdb_add(mac('h0200, 'h0000_f200 + p), 1, 1 << sink, 1'b1);
+    stream_add(first_stream + p, mac('h0200, 'h0000_f200 + p), 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  end
+  fl_queue_sdu(sink, NC - 1, 0);
+endtask
+
+// ------------------------------------------------------------------
+// Line rate on every port
+
+// Read the FRER counters of a stream and compare passed with the count the test expects and
+// discarded, rogue and lost with the model. The out-of-order count is printed only. A number
+// that one path brings late commits either before or after the next number of the other path,
+// depending on whether that copy cut through, which the model cannot know under load.
+task automatic fl_frer_counts(input int stream, input int passed);
+  longint v[7];
+  for (int c = 0; c < 7; c++) begin
+    int unsigned lo, hi;
+    bit err;
+    tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, GFT_FRER_COUNTER(stream, c));
+    apb_sync();
+    rd_raw(GFT_TBL_DATA(0), lo, err);
+    rd_raw(GFT_TBL_DATA(1), hi, err);
+    v[c] = {hi, lo};
+  end
+  $display("tb_top: %s: stream %0d passed %0d, discarded %0d, out of order %0d, rogue %0d, lost %0d (model %0d %0d %0d %0d %0d)",
+           test_name, stream, v[0], v[1], v[2], v[3], v[4], m_frer_counter(stream, 0), m_frer_counter(stream, 1),
+           m_frer_counter(stream, 2), m_frer_counter(stream, 3), m_frer_counter(stream, 4));
+  check(v[0] == passed && m_frer_counter(stream, 0) == passed, $sformatf(
+        "stream %0d passed %0d numbers, model %0d, %0d expected", stream, v[0], m_frer_counter(stream, 0), passed));
+  foreach (v[c])
+    if (c == 1 || c == 3 || c == 4)
+      check(v[c] == m_frer_counter(stream, c), $sformatf("stream %0d FRER counter %0d is %0d, model %0d", stream, c,
+                                                         v[c], m_frer_counter(stream, c)));
+endtask
+
+// With two paths, pair k takes ports 2k and 2k+1 as the paths of stream FlStream + k, and its
+// recovered frames go to both ports of the next pair, so every port receives and sends one frame
+// a slot. Each path loses 10% of the numbers at random, a lost frame leaving its slot idle, and
+// path B runs 0, 0.5 or 1.5 slots behind path A. The half slot keeps two numbers of a stream from
+// arriving together. With one path, every port carries a stream of its own with no loss, so every
+// copy is accepted, passes and commits, and its frames go to the next port. Every copy is in a
+// cut-through class, with the VLAN tag and (on every other stream) the R-tag removed, while table
+// commands and learning run.
+task automatic t_frer_load(input bit two_paths);
+  localparam int Slots = 240;
+  localparam int First = 500;
+  int streams, loss_pct, shown, bad, both_lost_all, delivered_all;
+  int unsigned out_mask[NP];
+  int path_a[NP];
+  int path_b[NP];
+  bit lost_a[NP][Slots];
+  bit lost_b[NP][Slots];
+  // skew of path B in half slots
+  int skew[NP];
+  int delivered[NP];
+  int source[NP];
+  longint dmac[NP];
+  longint t0;
+  fl_watch = 1'b1;
+  check(NP >= 8, $sformatf("%s needs 8 ports or more", test_name));
+  if (NP < 8) return;
+  bring_up();
+  basic_setup();
+  streams = two_paths ? NP / 2 : NP;
+  loss_pct = two_paths ? 10 : 0;
+  ct_enable(1 << (NC - 1));
+  for (int k = 0; k < streams; k++) begin
+    dmac[k] = mac('h0200, 'h0000_f100 + k);
+    if (two_paths) begin
+      path_a[k] = 2 * k;
+      path_b[k] = 2 * k + 1;
+      out_mask[k] = 3 << (2 * ((k + 1) % streams));
+      skew[k] = k % 3 == 0 ? 0 : k % 3 == 1 ? 1 : 3;
+    end else begin
+      path_a[k] = k;
+      path_b[k] = -1;
+      out_mask[k] = 1 << ((k + 1) % NP);
+      skew[k] = 0;
+    end
+    for (int q = 0; q < NP; q++) if (out_mask[k][q]) source[q] = k;
+    fdb_add(dmac[k], 1, out_mask[k], 1'b1);
+    stream_add(FlStream + k, dmac[k], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, k % 2);
+  end
+  // keeping pace: every copy ends within 4 us of the end of its reception
+  m_set_latency_bound(4000);
+  apb_sync();
+
+  // draw the losses and queue the paths of every stream
+  t0 = cyc + 400;
+  max_cycles = t0 + 60000;
+  both_lost_all = 0;
+  for (int k = 0; k < streams; k++) begin
+    delivered[k] = 0;
+    for (int i = 0; i < Slots; i++) begin
+      int id;
+      lost_a[k][i] = rnd(0, 99) < loss_pct;
+      lost_b[k][i] = two_paths ? rnd(0, 99) < loss_pct : 1'b1;
+      if (lost_a[k][i] && lost_b[k][i]) both_lost_all++;
+      else delivered[k]++;
+      id = fl_frame(FlStream + k, First + i, dmac[k], mac('h0200, 'h0001_0000 + (k << 8) + i % 32), vtag(7, 1),
+                    64);
+      if (!lost_a[k][i]) send(path_a[k], id, 0, t0 + longint'($floor(i * FlSlotCycles)) - 4);
+      if (!lost_b[k][i])
+        send(path_b[k], id, 0, t0 + longint'($floor((i + skew[k] / 2.0) * FlSlotCycles)) - 4);
+    end
+  end
+  $display("tb_top: %s: %0d streams of %0d slots from cycle %0d, %0d numbers lost on every path", test_name,
+           streams, Slots, t0, both_lost_all);
+  fl_tables_start();
+  while (cyc < t0 + longint'((Slots + 2) * FlSlotCycles)) begin
+    idle(2000);
+    $display("tb_top: %s: cycle %0d, %0d frames sent on port 0 and %0d on port %0d", test_name, cyc, tx_frames[0],
+             tx_frames[NP-1], NP - 1);
+  end
+  fl_tables_stop();
+  drain(15000);
+
+  // every number once on each of its ports, unless lost on every path
+  shown = 0;
+  bad = 0;
+  delivered_all = 0;
+  for (int k = 0; k < streams; k++)
+    for (int i = 0; i < Slots; i++)
+      bad += fl_expect(FlStream + k, First + i, out_mask[k], lost_a[k][i] && lost_b[k][i] ? 0 : 1, shown);
+  for (int k = 0; k < streams; k++) delivered_all += delivered[k];
+  check(bad == 0, $sformatf("%0d counts of numbers on the egress ports differ from once, or none when lost", bad));
+  check(fl_stomped == 0, $sformatf("%0d copies of the test's frames left stomped", fl_stomped));
+
+  // every egress keeps up with its stream: all of its frames within the slots they came in
+  for (int q = 0; q < NP; q++) begin
+    int k;
+    longint span_in, span_out;
+    k = source[q];
+    span_in = longint'($floor((Slots + skew[k] / 2.0) * FlSlotCycles * 12.5));
+    span_out = tx_last_ptp[q] - tx_first_ptp[q];
+    $display("tb_top: %s: port %0d sent %0d frames (stream %0d delivered %0d) in %0d ns, %0.1f Mb/s", test_name, q,
+             tx_frames[q], FlStream + k, delivered[k], span_out, 8000.0 * tx_wire_bytes[q] / real'(span_out + 96));
+    check(tx_frames[q] == delivered[k], $sformatf("port %0d sent %0d frames, %0d expected", q, tx_frames[q],
+                                                  delivered[k]));
+    check(span_out <= span_in + 2000, $sformatf("port %0d took %0d ns for slots of %0d ns", q, span_out, span_in));
+  end
+  for (int k = 0; k < streams; k++) fl_frer_counts(FlStream + k, delivered[k]);
+  $display("tb_top: %s: %0d numbers delivered, %0d lost on every path", test_name, delivered_all, both_lost_all);
+endtask
+
+// ------------------------------------------------------------------
+// Runts on 13 ports against two-path traffic
+
+// Ports 0 to 12 receive runts of RECOVER streams with R-tags back to back. Ports 13 to 15 carry
+// three streams on two paths each, every port alternating path A of its own stream with path B of
+// the stream of the port before it, at line rate with 10% loss on each path. Stream j leaves on
+// port j, which is idle apart from it, by cut-through. Every number must leave once unless it was
+// lost on both paths.
+task automatic t_frer_runt_flood();
+  localparam int Slots = 240;
+  localparam int LossPct = 10;
+  localparam int First = 700;
+  localparam int RuntPorts = 13;
+  localparam int Sink = 3;
+  int shown, bad, runts;
+  bit lost_a[3][Slots / 2];
+  bit lost_b[3][Slots / 2];
+  int delivered[3];
+  longint dmac[3];
+  longint t0;
+  fl_watch = 1'b1;
+  check(NP >= 16, "frer_runt_flood needs 16 ports");
+  if (NP < 16) return;
+  bring_up();
+  basic_setup();
+  ct_enable(1 << (NC - 1));
+  for (int j = 0; j < 3; j++) begin
+    dmac[j] = mac('h0200, 'h0000_f140 + j);
+    fdb_add(dmac[j], 1, 1 << j, 1'b1);
+    stream_add(FlStream + j, dmac[j], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  end
+  fl_runt_streams((1 << RuntPorts) - 1, FlStream + 8, Sink);
+  m_set_latency_bound(4000);
+  apb_sync();
+
+  t0 = cyc + 400;
+  max_cycles = t0 + 60000;
+  runts = 0;
+  for (int p = 0; p < RuntPorts; p++) fl_runts(p, t0 - 200, longint'((Slots + 8) * FlSlotCycles), runts);
+  for (int i = 0; i < Slots / 2; i++)
+    for (int j = 0; j < 3; j++) begin
+      int id;
+      lost_a[j][i] = rnd(0, 99) < LossPct;
+      lost_b[j][i] = rnd(0, 99) < LossPct;
+      id = fl_frame(FlStream + j, First + i, dmac[j], mac('h0200, 'h0001_4000 + (j << 8) + i % 32), vtag(7, 1), 64);
+      if (!lost_a[j][i]) send(13 + j, id, 0, t0 + longint'($floor(2 * i * FlSlotCycles)) - 4);
+      if (!lost_b[j][i]) send(13 + (j + 1) % 3, id, 0, t0 + longint'($floor((2 * i + 1) * FlSlotCycles)) - 4);
+    end
+  $display("tb_top: frer_runt_flood: %0d runts on ports 0 to %0d, three streams of %0d numbers from cycle %0d", runts,
+           RuntPorts - 1, Slots / 2, t0);
+  fl_tables_start();
+  while (cyc < t0 + longint'((Slots + 8) * FlSlotCycles)) begin
+    idle(2000);
+    $display("tb_top: frer_runt_flood: cycle %0d, %0d, %0d and %0d frames sent on ports 0 to 2", cyc, tx_frames[0],
+             tx_frames[1], tx_frames[2]);
+  end
+  fl_tables_stop();
+  drain(15000);
+
+  shown = 0;
+  bad = 0;
+  for (int j = 0; j < 3; j++) begin
+    delivered[j] = 0;
+    for (int i = 0; i < Slots / 2; i++) begin
+      int want;
+      want = lost_a[j][i] && lost_b[j][i] ? 0 : 1;
+      delivered[j] += want;
+      bad += fl_expect(FlStream + j, First + i, 1 << j, want, shown);
+    end
+    check(tx_frames[j] == delivered[j], $sformatf("port %0d sent %0d frames, %0d expected", j, tx_frames[j],
+                                                  delivered[j]));
+  end
+  check(bad == 0, $sformatf("%0d good numbers did not leave exactly once", bad));
+  check(fl_stomped == 0, $sformatf("%0d copies of the good frames left stomped", fl_stomped));
+  for (int p = 3; p < RuntPorts; p++)
+    check(tx_frames[p] == 0, $sformatf("port %0d sent %0d frames, runts must not leave", p, tx_frames[p]));
+  for (int j = 0; j < 3; j++) fl_frer_counts(FlStream + j, delivered[j]);
+endtask
+
+// ------------------------------------------------------------------
+// Two commits of one context waiting through a header burst
+
+// Three 140-byte frames of three RECOVER streams arrive back to back on CtIn, each truncated by a
+// cell limit of 1 while its copy cuts through good to its own idle port with CT_DELAY at 64 and
+// both tags removed. Each record is held aside for its cut-through commit, and the first and
+// third frames share a frame slot of the context, so both commits are reported while runts
+// arrive back to back on the 14 other ports, three in four of 5 to 8 bytes and the rest of 24 to
+// 30 bytes with R-tags of RECOVER streams. The other path brings each number inside the wait, or
+// after it in the last round. A commit that is lost lets the record run out and the parked copy
+// pass too.
+task automatic t_frer_commits_wait();
+  localparam int PathOther = 1;
+  localparam int Rounds = 4;
+  localparam int Sink = 3;
+  int out[3];
+  int other_at[Rounds] = '{200, 260, 330, 1500};
+  int unsigned burst_ports;
+  longint dmac[3];
+  int shown, bad, runts;
+  fl_watch = 1'b1;
+  check(NP >= 8, "frer_commits_wait needs 8 ports or more");
+  if (NP < 8) return;
+  out = '{CtOut, 4, 5};
+  bring_up();
+  basic_setup();
+  for (int k = 0; k < 3; k++) begin
+    dmac[k] = mac('h0200, 'h0000_f160 + k);
+    fdb_add(dmac[k], 1, 1 << out[k], 1'b1);
+    stream_add(FlStream + k, dmac[k], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  end
+  burst_ports = ((1 << NP) - 1) & ~((1 << CtIn) | (1 << PathOther));
+  fl_runt_streams(burst_ports, FlStream + 8, Sink);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 1);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  max_cycles = cyc + 40000;
+  runts = 0;
+  shown = 0;
+  bad = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    int ids[3];
+    int first;
+    longint t0;
+    first = 800 + 10 * round;
+    for (int k = 0; k < 3; k++)
+      ids[k] = fl_frame(FlStream + k, first, dmac[k], mac('h0200, 'h0000_f16f), vtag(7, 1), 140);
+    apb_sync();
+    t0 = cyc + 100;
+
+    // the burst from before the first header to past the last wait
+    for (int p = 0; p < NP; p++)
+      if (burst_ports[p]) fl_runts(p, t0 - 60, 1100, runts, 75);
+    for (int k = 0; k < 3; k++) send(CtIn, ids[k], 0, t0);
+    for (int k = 0; k < 3; k++) send(PathOther, ids[k], 0, t0 + other_at[round]);
+    drain(40000);
+    for (int k = 0; k < 3; k++) bad += fl_expect(FlStream + k, first, 1 << out[k], 1, shown);
+    $display("tb_top: frer_commits_wait round %0d: other path %0d cycles behind, %0d runts so far, %0d counts wrong",
+             round, other_at[round], runts, bad);
+  end
+  check(bad == 0, $sformatf("%0d numbers did not leave exactly once", bad));
+  check(fl_stomped == 0, $sformatf("%0d copies of the test's frames left stomped", fl_stomped));
+  for (int k = 0; k < 3; k++) fl_frer_counts(FlStream + k, Rounds);
+endtask
+
+// ------------------------------------------------------------------
+// A stray number far ahead under both rules of ROGUE_AHEAD
+
+// A RECOVER stream runs on two paths to Eg, path B holding back its copies of the last three
+// numbers. Then one frame on path A carries a number d ahead of R, path B sends its three late
+// copies, and the next ten numbers come on both paths. With ROGUE_AHEAD clear a stray number
+// with d below 32,768 - L is new, passes and restarts the window, so the late copies and the next
+// numbers are behind it and rogue, and from 32,768 - L on it is rogue. At d = 32,767 a restart
+// would put the late copies ahead of the new window, and they would pass a second time. With
+// ROGUE_AHEAD set (IEEE 802.1CB) the stray frame is rogue and the next numbers pass. The expected deliveries and
+// rogue counts follow from Recovery state, and the row must read back ROGUE_AHEAD as written.
+task automatic t_frer_stray_ahead();
+  localparam int Run = 10;
+  localparam int Late = 3;
+  int rules[4];
+  int ahead[4];
+  longint dmac;
+  int shown, bad;
+  rules = '{0, 1, 0, 0};
+  ahead = '{1000, 1000, 32767, 32767 - CFG.frer_history};
+  fl_watch = 1'b1;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_f180);
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  shown = 0;
+  bad = 0;
+  for (int round = 0; round < 4; round++) begin
+    int stream, base, stray, rule;
+    bit restart;
+    longint t0;
+    longint rogue;
+    int ids[Run];
+    int unsigned lo, hi;
+    bit err;
+    rule = rules[round];
+    stream = FlStream + 30 + round;
+    base = 3000 + 5000 * round;
+    stray = (base + Run - 1 + ahead[round]) & 'hffff;
+    restart = rule == 0 && ahead[round] < 32768 - CFG.frer_history;
+    stream_add(stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+    // write the row again with ROGUE_AHEAD (bit 31 of the third data word) as the round asks
+    tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, stream, GFT_FRER_MODE_RECOVER | (CFG.frer_history << 19), 0, rule << 31);
+    tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, stream);
+    rdc(GFT_TBL_DATA(2));
+    apb_sync();
+
+    // a running stream, the stray frame, path B's late copies, then the next numbers
+    t0 = cyc + 100;
+    for (int i = 0; i < Run; i++) begin
+      ids[i] = fl_frame(stream, base + i, dmac, mac('h0200, 'h0000_f18f), vtag(7, 1), rnd(64, 200));
+      send(PathA, ids[i], 0, t0 + 300 * i);
+      if (i < Run - Late) send(PathB, ids[i], 0, t0 + 300 * i + 100);
+    end
+    send(PathA, fl_frame(stream, stray, dmac, mac('h0200, 'h0000_f18f), vtag(7, 1), 100), 0, t0 + 300 * Run);
+    for (int i = Run - Late; i < Run; i++) send(PathB, ids[i], 0, t0 + 300 * Run + 200);
+    for (int i = Run; i < 2 * Run; i++) begin
+      int id;
+      id = fl_frame(stream, base + i, dmac, mac('h0200, 'h0000_f18f), vtag(7, 1), rnd(64, 200));
+      send(PathA, id, 0, t0 + 300 * (i + 2));
+      send(PathB, id, 0, t0 + 300 * (i + 2) + 100);
+    end
+    drain(40000);
+
+    // every number of the running stream once, and the rule decides the rest
+    for (int i = 0; i < 2 * Run; i++) begin
+      int want;
+      want = i < Run || !restart ? 1 : 0;
+      bad += fl_expect(stream, base + i, 1 << Eg, want, shown);
+      check(m_frer_delivered(stream, base + i) == want, $sformatf(
+            "round %0d: the model delivers %0d %0d times, %0d expected", round, base + i,
+            m_frer_delivered(stream, base + i), want));
+    end
+    bad += fl_expect(stream, stray, 1 << Eg, restart ? 1 : 0, shown);
+    check(m_frer_delivered(stream, stray) == (restart ? 1 : 0), $sformatf(
+          "round %0d: the model delivers the stray number %0d times", round, m_frer_delivered(stream, stray)));
+    fl_frer_counts(stream, restart ? Run + 1 : 2 * Run);
+    tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, GFT_FRER_COUNTER(stream, GFT_FRER_CNT_ROGUE));
+    apb_sync();
+    rd_raw(GFT_TBL_DATA(0), lo, err);
+    rd_raw(GFT_TBL_DATA(1), hi, err);
+    rogue = {hi, lo};
+    // after a restart the late copies and both copies of each later number are rogue
+    check(rogue == (restart ? 2 * Run + Late : 1), $sformatf("round %0d: rogue count %0d, %0d expected", round, rogue,
+                                                            restart ? 2 * Run + Late : 1));
+    $display("tb_top: frer_stray_ahead round %0d: ROGUE_AHEAD %0d, stray %0d ahead, %0s, %0d frames left port %0d", round,
+             rule, ahead[round], restart ? "restart" : "rogue", tx_frames[Eg], Eg);
+  end
+  check(bad == 0, $sformatf("%0d numbers left a wrong number of times", bad));
+endtask

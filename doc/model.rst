@@ -70,9 +70,9 @@ Committed by cut-through       Pass when good. The done message that follows
 =============================  ===============================================
 
 A frame that ends bad never waits for a cut-through copy, because every
-cut-through copy of it is stomped. The two Murphi models below still let
-such a record wait, as the rules did before, and were not run again since
-the change.
+cut-through copy of it is stomped. Both Murphi models below release such a
+record at its end, and a parked copy that ends bad is released at its end
+without waiting for its accepted copy.
 
 The end message of a junior copy is not taken (``end_ready`` stays low)
 while its accepted partner is still waiting or has passed. It is taken once
@@ -170,15 +170,27 @@ before or after the frame's end and done messages. Any message the current
 state does not expect is an error. The message model has ``Aside``
 places aside per context, as the pipeline model has.
 
+``Standard`` set selects the rule of IEEE 802.1CB (``ROGUE_AHEAD`` set), by
+which a number ``History`` or more ahead of R is rogue. Clear, a number is
+rogue from half the sequence space less ``History`` ahead of R on, and new
+below that. With ``Strays`` set, one good copy per run carries a number
+from ``History`` to half the sequence space ahead of R, on either path and
+at any time while take-any is clear, so that a restart of the window meets
+the late copies of the old window. A good copy whose number such a restart
+has left behind the window is rogue at its end, as the rules say.
+
 It checks these properties:
 
 * No number is delivered twice.
 * A copy is dropped at header time only when its number was delivered,
-  or when its context's next record is held by a wait for a cut-through
-  copy that found every place aside in use.
+  when its context's next record is held by a wait for a cut-through
+  copy that found every place aside in use, or when it is rogue ahead.
 * A good copy that admission would take is discarded at its end only when
   its number was delivered. A parked copy that is given up is exempt, as
   the rules allow.
+* After a stray copy, the numbers that a restart leaves behind are lost by
+  rule, so both checks above are off from then on, and only the check that
+  no number is delivered twice remains.
 * A commit never finds its history bit set, and no number has more than two
   records.
 * The state graph has no deadlock.
@@ -187,12 +199,16 @@ It leaves out the following:
 
 * Numbers are stored relative to the next number the source sends, which
   removes the translation symmetry of the sequence space. Every distance is
-  still taken modulo 16, so every window straddles zero.
+  still taken modulo the sequence space (16 numbers, or 32 where a run
+  says so), so every window straddles zero.
 * Each path holds at most one copy on its wire, the paths are a symmetric
   scalarset, and no copy lives longer than a live window behind the source.
-* The source keeps every copy on a wire within a skew bound (H - 1) of the
-  newest number, so a copy of a number not yet delivered never falls
-  behind the window.
+* The source keeps every copy on a wire, still arriving or with its end
+  not yet taken within a skew bound (H - 1) of the newest number, so a
+  copy of a number not yet delivered never falls behind the window. The
+  bound stands for the time in which the switch takes an end, which the
+  model does not have. Without it an end left untaken while the window
+  moves on would be discarded as rogue, as the rules say.
 * The reset timer fires only when nothing is in flight.
 * A header waits while its context's next record is busy with anything
   but a wait for a cut-through copy, because those outcomes come within a
@@ -202,7 +218,8 @@ It leaves out the following:
 * Only frames that hold records count as frames behind a parked copy, so a
   frame dropped at header time never gives a parked copy up.
 * The wait for a cut-through copy ends only when no good cut-through copy
-  of the number is still on its way, which stands for the 289 cycles.
+  of the number is still on its way, which stands for the wait of 292
+  cycles from the frame's last word.
 * The ring is turned after every record taken, so that the next record
   is always the first. This merges states that differ only in where the
   ring starts.
@@ -228,6 +245,13 @@ expect is an error, and the end-to-end checks of the message model apply.
 
 It leaves out the following:
 
+* It keeps the single update pipeline of the earlier design, through which
+  every operation passes with the bypass of the row. It does not model the
+  two lanes of Lanes and waits in the specification, the messages taken
+  beside them, or the commit queue's two commits a context, and it sends no
+  stray copies. The message model's atomic steps take every order of a
+  header and an outcome of the same number, which covers the order within
+  a cycle that the specification gives.
 * It has one stream, so every bypass compare matches. The stream compare is
   covered by the unit test, where streams share cycles.
 * It has one slot per context, so the ring holds one record besides the
@@ -309,6 +333,17 @@ wait ends, and path 1's copy is accepted and delivered again. The pipeline
 model, with the constants of ``model/frer_pipe.m``, failed the same way
 after 365,996 states.
 
+The limit of the restart rule was checked with a deliberate test fault: a
+copy of the message model in which the restart rule takes every number
+ahead as new, with the configuration of ``msgs_h4_stray``. It failed after
+88,748 states with a number delivered twice. Path 1's copy of a number
+runs late while path 0 delivers it, and a stray copy 15 ahead of R on path
+0 then restarts the window. Path 1's late copy lies more than half the
+sequence space behind the new window, so it counts as ahead of it and
+passes a second time. The round of ``make top
+TEST=frer_stray_ahead`` with a stray number 32,767 ahead and three late
+copies on the other path is this case.
+
 Running the models
 ------------------
 
@@ -317,31 +352,40 @@ with rumur for four threads (``MODEL_THREADS``), compiles it with ``gcc -O2
 -mcx16`` and fails on any error, on a missing tool or when a run passes 300
 seconds. The models are not part of CI. A slot below is one record of a
 context's ring, and every run has one place aside per context unless it
-says otherwise. One run of ``make model`` gave the counts below, on a
-machine whose load average was between 35 and 45 on 8 cores, so the times
-vary widely between runs. With two threads at a load average of 55 to 70,
-``msgs_h2_s3`` and ``pipe_h2`` took 388 s and 345 s, past the limit.
+says otherwise. One run of ``make model`` with four threads gave the counts
+below, on a machine whose load average was between 45 and 55 on 8 cores,
+so the times vary widely between runs. An earlier run with two threads at
+that load passed 300 s on ``msgs_h2_s3``. Runs on 32
+numbers have a sequence space of 32, so that the restart rule's limit
+(rogue from 16 - H ahead) lies beyond a restart at H ahead. The others have
+16 numbers.
 
-==========  ==================================================  =========  ======
-Run         Configuration                                       States     Time
-==========  ==================================================  =========  ======
-msgs_h4     History 4, skew 3, live window 5, one slot,         489,746    57 s
-            cut-through
-msgs_h2     History 2, skew 1, live window 3, one slot,         10,296     0 s
-            cut-through
-msgs_h2_a2  History 2, skew 1, live window 3, one slot, two     21,690     3 s
-            places aside, cut-through
-msgs_h2_s2  History 2, skew 1, live window 3, two slots,        398,964    44 s
-            cut-through
-msgs_h2_s3  History 2, skew 1, live window 3, three slots,      1,112,498  156 s
-            cut-through
-pipe_h2     History 2, skew 1, live window 3, one slot,         2,358,985  177 s
-            cut-through, at most two records in use on both
-            paths, no number lost on both paths, headers at
-            most every second cycle
-pipe_h3     History 3, skew 2, live window 4, one slot, no      291,369    21 s
-            cut-through, headers in consecutive cycles
-==========  ==================================================  =========  ======
+=================  ==============================================  =========  ======
+Run                Configuration                                   States     Time
+=================  ==============================================  =========  ======
+msgs_h4            History 4, 32 numbers, skew 3, live window 5,   381,663    225 s
+                   one slot, cut-through
+msgs_h2            History 2, skew 1, live window 3, one slot,     6,645      2 s
+                   cut-through
+msgs_h2_a2         History 2, skew 1, live window 3, one slot,     13,939     3 s
+                   two places aside, cut-through
+msgs_h2_s2         History 2, skew 1, live window 3, two slots,    128,457    23 s
+                   cut-through
+msgs_h2_s3         History 2, skew 1, live window 3, three slots,  266,615    57 s
+                   cut-through
+pipe_h2            History 2, skew 1, live window 3, one slot,     1,926,082  183 s
+                   cut-through, at most two records in use on
+                   both paths, no number lost on both paths,
+                   headers at most every second cycle
+pipe_h3            History 3, skew 2, live window 4, one slot, no  303,114    17 s
+                   cut-through, headers in consecutive cycles
+msgs_h2_std        As ``msgs_h2`` with the rule of IEEE 802.1CB    6,097      1 s
+msgs_h4_stray      History 4, 32 numbers, skew 3, live window 5,   239,046    46 s
+                   one slot, no cut-through, one stray copy
+msgs_h4_stray_std  As ``msgs_h4_stray`` with the rule of IEEE      160,995    30 s
+                   802.1CB
+pipe_h2_std        As ``pipe_h2`` with the rule of IEEE 802.1CB    1,658,641  194 s
+=================  ==============================================  =========  ======
 
 Each run covers every order of the steps that its configuration allows.
 The runs with three and two slots have the shortest history, so a window
@@ -352,8 +396,9 @@ wire. Both models take the design's six places aside as their default
 explored only as the second or third wait of a context, and the check
 allows the header discarded behind it.
 
-Two more runs of ``pipe_h2``'s configuration passed 300 seconds on the same
-machine and are therefore not in ``make model``. They were run by hand from
+Two more runs of ``pipe_h2``'s configuration, made before the release of
+records at a bad end and the ``ROGUE_AHEAD`` rule and not made again, passed
+300 seconds and are therefore not in ``make model``. They were run by hand from
 copies of ``model/frer_pipe.m`` with the constants set, built and compiled
 as the script does. With headers in consecutive cycles (``BackToBack``
 set) it found no error in 2,418,767 states and 488 s, and with two places

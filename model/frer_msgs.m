@@ -12,6 +12,8 @@ const
   MaxRecords : 8;
   BothLost : 1;
   Aside : 6;
+  Standard : 0;
+  Strays : 0;
 
 type
   seq_t : 0 .. SeqSpace - 1;
@@ -69,6 +71,8 @@ var
 
   -- ghost state for the checks
   delivered : array [seq_t] of boolean;
+  -- one stray copy per run, and whether it came
+  stray_sent : boolean;
 
 -- Signed distance a - b in the sequence space
 function distance(a : seq_t; b : seq_t) : dist_t;
@@ -340,6 +344,7 @@ ruleset p : path_t; ct : boolean do
       seen : boolean;
       busy : boolean;
       d : dist_t;
+      rogue_ahead : boolean;
   begin
     n := wire[p].frames[0];
     for i : wire_index_t do
@@ -380,20 +385,27 @@ ruleset p : path_t; ct : boolean do
     accept := false;
     park := false;
     seen := false;
+    rogue_ahead := false;
     if !take_any then
       d := distance(n, recovery);
       seen := d <= 0 & d > -History & history[-d];
+      -- a number History or more ahead is rogue under the rule of IEEE
+      -- 802.1CB, and from HalfSpace - History on under the restart rule
+      rogue_ahead := (Standard = 1 & d >= History) | d >= HalfSpace - History;
     endif;
     if busy then
       -- discarded, not counted, and the path loses the number
     elsif matches >= 2 | partner_lost | seen then
       -- duplicate
+    elsif rogue_ahead then
+      -- rogue, and the number is lost
     elsif matches = 1 then
       park := true;
     elsif take_any then
       accept := true;
     elsif d > -History then
-      -- every number ahead is new, and its commit restarts the window there
+      -- with the restart rule every number ahead is new, and its commit
+      -- restarts the window there
       accept := true;
     endif;
 
@@ -413,20 +425,25 @@ ruleset p : path_t; ct : boolean do
       turn_ring(p);
     else
       -- a copy may be dropped only when its number was delivered
-      assert delivered[n] | busy "a copy of an undelivered number was dropped";
+      -- after a stray number restarted the window, the numbers it left
+      -- behind are rogue and lost, as the restart rule intends
+      assert delivered[n] | busy | rogue_ahead | stray_sent
+        "a copy of an undelivered number was dropped";
     endif;
     tidy();
   end;
 endruleset;
 
 -- End message: verdict from the record state
+-- A parked copy that ends bad is released at its end and does not wait
 function end_allowed(p : path_t) : boolean;
 begin
   return !isundefined(end_slot[p]) &
     writer[p][end_slot[p]].phase = WEnd &
     (!pending[p][end_slot[p]].valid |
      !pending[p][end_slot[p]].junior |
-     pending[p][end_slot[p]].state = RecLost);
+     pending[p][end_slot[p]].state = RecLost |
+     !writer[p][end_slot[p]].good);
 end;
 
 procedure end_message(p : path_t);
@@ -439,15 +456,19 @@ begin
     assert pending[p][s].valid "end message without a pending record";
     assert pending[p][s].state != RecPassed "end message for a passed copy";
     n := pending[p][s].seq;
-    pass := writer[p][s].good & pending[p][s].state = RecWait;
+    -- a good copy whose number a restart left behind the window is rogue
+    pass := writer[p][s].good & pending[p][s].state = RecWait &
+      (take_any | distance(n, recovery) > -History);
     -- a good copy that admission would take is discarded only once its
     -- number was delivered
-    assert pass | !writer[p][s].good | !writer[p][s].admit | delivered[n]
+    assert pass | !writer[p][s].good | !writer[p][s].admit | delivered[n] | stray_sent
       "a good copy of an undelivered number was discarded";
     if pass then
       pending[p][s].state := RecPassed;
-    elsif writer[p][s].cut_through & !pending[p][s].committed then
-      -- the stored frame failed, so the record waits for a cut-through copy
+    elsif writer[p][s].good & writer[p][s].cut_through & !pending[p][s].committed then
+      -- the stored frame was truncated or refused, so the record waits for a
+      -- cut-through copy. A frame that ends bad stomps every cut-through
+      -- copy, so its record is released at its end.
       pending[p][s].state := RecCut;
     else
       -- a senior that ends bad lets its junior go on alone
@@ -487,7 +508,7 @@ endruleset;
 -- can leave good while the stored frame is truncated or refused.
 ruleset p : path_t; s : slot_t; good : boolean; admit : boolean; cut_good : boolean do
   rule "frame ends"
-    writer[p][s].phase = WArriving & (good | !admit) &
+    writer[p][s].phase = WArriving & (good | !admit) & (good | !cut_good) &
     (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good)
   ==>
   begin
@@ -597,10 +618,16 @@ begin
     if wire[p].count = WireLength then
       return false;
     endif;
-    -- bound the skew: no copy on a wire is older than MaxSkew numbers
+    -- bound the skew: no copy on a wire, still arriving or with its end
+    -- not yet taken is older than MaxSkew numbers
     if wire[p].count > 0 & distance(0, wire[p].frames[0]) > MaxSkew then
       return false;
     endif;
+    for s : slot_t do
+      if awaiting_end(p, s) & distance(0, pending[p][s].seq) > MaxSkew then
+        return false;
+      endif;
+    endfor;
     for s : rec_t do
       if pending[p][s].valid & distance(0, pending[p][s].seq) >= LiveWindow then
         return false;
@@ -659,6 +686,19 @@ ruleset p : path_t; copies : 0 .. 2 do
   end;
 endruleset;
 
+-- Stray copy: a good frame on path p whose R-tag carries a number k ahead
+-- of R, once per run
+ruleset p : path_t; k : 1 .. HalfSpace - 1 do
+  rule "stray"
+    Strays = 1 & !stray_sent & !take_any & k >= History & wire[p].count < WireLength
+  ==>
+  begin
+    stray_sent := true;
+    wire[p].frames[wire[p].count] := (recovery + k) % SeqSpace;
+    wire[p].count := wire[p].count + 1;
+  end;
+endruleset;
+
 -- Reset timer, run only when no copy is in flight, so that it never
 -- takes a late copy of a number already passed
 rule "reset timer"
@@ -691,6 +731,7 @@ begin
   for n : seq_t do
     delivered[n] := false;
   endfor;
+  stray_sent := false;
 end;
 
 function records_of(n : seq_t) : 0 .. 2 * (Slots + Aside);

@@ -12,6 +12,7 @@ const
   BothLost : 1;
   Aside : 6;
   BackToBack : 1;
+  Standard : 0;
 
 type
   seq_t : 0 .. SeqSpace - 1;
@@ -82,6 +83,7 @@ type
     accept : boolean;
     park : boolean;
     busy : boolean;
+    rogue_ahead : boolean;
     pass : boolean;
   end;
 
@@ -278,6 +280,7 @@ begin
   undefine result.accept;
   undefine result.park;
   undefine result.busy;
+  undefine result.rogue_ahead;
   undefine result.pass;
 end;
 
@@ -343,6 +346,7 @@ begin
   result.accept := false;
   result.park := false;
   result.busy := false;
+  result.rogue_ahead := false;
   result.pass := false;
   p := op.path;
   s := op.slot;
@@ -368,11 +372,16 @@ begin
     if !row.take_any then
       d := distance(n, row.recovery);
       seen := d <= 0 & d > -History & row.history[-d];
+      -- a number History or more ahead is rogue under the rule of IEEE
+      -- 802.1CB, and from HalfSpace - History on under the restart rule
+      result.rogue_ahead := (Standard = 1 & d >= History) | d >= HalfSpace - History;
     endif;
     if result.busy then
       -- discarded, not counted, and the path loses the number
     elsif matches >= 2 | partner_lost | seen then
       -- duplicate
+    elsif result.rogue_ahead then
+      -- rogue, and the number is lost
     elsif matches = 1 then
       result.park := true;
     elsif row.take_any then
@@ -392,15 +401,17 @@ begin
   case OpEnd:
     assert pending[p][s].valid "end message without a pending record";
     assert pending[p][s].state != RecPassed "end message for a passed copy";
-    assert !pending[p][s].junior | pending[p][s].state = RecLost
-      "end message of a junior copy taken while its senior is pending";
+    assert !pending[p][s].junior | pending[p][s].state = RecLost | !op.good
+      "good end of a junior copy taken while its senior is pending";
     n := pending[p][s].seq;
     result.op.seq := n;
     result.pass := op.good & pending[p][s].state = RecWait;
     if result.pass then
       pending[p][s].state := RecPassed;
-    elsif pending[p][s].cut_through & !pending[p][s].committed then
-      -- the stored frame failed, so the record waits for a cut-through copy
+    elsif op.good & pending[p][s].cut_through & !pending[p][s].committed then
+      -- the stored frame was truncated or refused, so the record waits for a
+      -- cut-through copy. A frame that ends bad stomps every cut-through
+      -- copy, so its record is released at its end.
       pending[p][s].state := RecCut;
       set_aside(p, s);
     else
@@ -452,13 +463,15 @@ begin
   result.row := row;
 end;
 
+-- A parked copy that ends bad is released at its end and does not wait
 function end_allowed(p : path_t) : boolean;
 begin
   return !isundefined(end_slot[p]) &
     writer[p][end_slot[p]].phase = WEnd &
     (!pending[p][end_slot[p]].valid |
      !pending[p][end_slot[p]].junior |
-     pending[p][end_slot[p]].state = RecLost);
+     pending[p][end_slot[p]].state = RecLost |
+     !writer[p][end_slot[p]].good);
 end;
 
 function done_offered(p : path_t) : boolean;
@@ -507,7 +520,7 @@ begin
 end;
 
 -- The wait of a record for a cut-through copy can end once no such copy is
--- still coming, which stands for its 289 cycles
+-- still coming, which stands for its 292 cycles from the last word
 function wait_may_end(p : path_t; s : rec_t) : boolean;
 begin
   return pending[p][s].valid & pending[p][s].state = RecCut &
@@ -562,7 +575,7 @@ ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
           writer[q][s].cut_through := stage_e.accept & ct;
           pending[q][s].cut_through := stage_e.accept & ct;
         else
-          assert delivered[stage_e.op.seq] | stage_e.busy
+          assert delivered[stage_e.op.seq] | stage_e.busy | stage_e.rogue_ahead
             "a copy of an undelivered number was dropped";
           clear_writer(q, s);
           if end_slot[q] = s then
@@ -706,7 +719,7 @@ endruleset;
 -- leave good while the stored frame is truncated or refused.
 ruleset p : path_t; s : slot_t; good : boolean; admit : boolean; cut_good : boolean do
   rule "frame ends"
-    writer[p][s].phase = WArriving & (good | !admit) &
+    writer[p][s].phase = WArriving & (good | !admit) & (good | !cut_good) &
     (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good)
   ==>
   begin

@@ -40,11 +40,15 @@ run() {
   grep -E "^\s+[0-9]+ states" "$out/$name.log" | tail -1
 }
 
-run msgs_h4 frer_msgs.m History=4 MaxSkew=3 LiveWindow=5 Slots=1 CutThrough=1 Aside=1
+run msgs_h4 frer_msgs.m SeqSpace=32 HalfSpace=16 History=4 MaxSkew=3 LiveWindow=5 Slots=1 CutThrough=1 Aside=1
 run msgs_h2 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1 Aside=1
 run msgs_h2_a2 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1 Aside=2
 run msgs_h2_s2 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=2 CutThrough=1 Aside=1
 run msgs_h2_s3 frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=3 CutThrough=1 Aside=1
 run pipe_h2 frer_pipe.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1 MaxRecords=2 BothLost=0 Aside=1 BackToBack=0
 run pipe_h3 frer_pipe.m History=3 MaxSkew=2 LiveWindow=4 Slots=1 CutThrough=0 Aside=1
+run msgs_h2_std frer_msgs.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1 Aside=1 Standard=1
+run msgs_h4_stray frer_msgs.m SeqSpace=32 HalfSpace=16 History=4 MaxSkew=3 LiveWindow=5 Slots=1 CutThrough=0 Aside=1 Strays=1
+run msgs_h4_stray_std frer_msgs.m SeqSpace=32 HalfSpace=16 History=4 MaxSkew=3 LiveWindow=5 Slots=1 CutThrough=0 Aside=1 Strays=1 Standard=1
+run pipe_h2_std frer_pipe.m History=2 MaxSkew=1 LiveWindow=3 Slots=1 CutThrough=1 MaxRecords=2 BothLost=0 Aside=1 BackToBack=0 Standard=1
 echo "model: all models passed"

@@ -136,7 +136,12 @@ Open faults
   the ring, and the headers of the context that come to it would be
   discarded, and FRER's assertion ``aside_never_full`` fails if that
   happens. The ``frer`` unit test ends seven truncated frames of one
-  context at that rate with no other load.
+  context at that rate with no other load. In ``make top
+  TEST=frer_load_single`` every copy cuts through and no stored copy is
+  admitted, so every frame's record waits aside for its commit at the
+  worst load. The assertion held in the 8-port run. The 16-port run was
+  stopped after about 4,000 cycles of that load, once the failures above
+  had shown, and the assertion had held until then.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and

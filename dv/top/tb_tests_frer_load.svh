@@ -120,6 +120,14 @@ function automatic int fl_expect(input int stream, input int seq, input int unsi
   return bad;
 endfunction
 
+// End a run that has already failed many checks within 2,000 cycles, through the watchdog,
+// rather than drain a switch that has stopped
+function automatic void fl_stop_early();
+  if (n_fail + m_errors() <= 20 || max_cycles <= cyc + 2000) return;
+  $display("tb_top: %s: %0d checks failed, ending the run", test_name, n_fail + m_errors());
+  max_cycles = cyc + 2000;
+endfunction
+
 // ------------------------------------------------------------------
 // Set-up helpers
 
@@ -305,6 +313,7 @@ task automatic t_frer_load(input bit two_paths);
     idle(2000);
     $display("tb_top: %s: cycle %0d, %0d frames sent on port 0 and %0d on port %0d", test_name, cyc, tx_frames[0],
              tx_frames[NP-1], NP - 1);
+    fl_stop_early();
   end
   fl_tables_stop();
   drain(15000);
@@ -392,6 +401,7 @@ task automatic t_frer_runt_flood();
     idle(2000);
     $display("tb_top: frer_runt_flood: cycle %0d, %0d, %0d and %0d frames sent on ports 0 to 2", cyc, tx_frames[0],
              tx_frames[1], tx_frames[2]);
+    fl_stop_early();
   end
   fl_tables_stop();
   drain(15000);

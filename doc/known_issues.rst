@@ -193,7 +193,9 @@ Open faults
   that cut through, fails within 150 cycles of the start: the second
   frame of most ports leaves ahead of the first, which did not cut through
   to its idle port. The cause was not analysed further, and FRER falling
-  behind would explain it. ``make top TEST=frer_runt_flood CFG=GftCfgLarge``,
+  behind would explain it. After that every number of the 240 a port
+  left once, every egress kept line rate and the FRER counters matched
+  the model, so this run showed no unbounded wait. ``make top TEST=frer_runt_flood CFG=GftCfgLarge``,
   with runts of 24 to 30 bytes with R-tags back to back on 13 ports and
   RECOVER traffic on the other three, overflows the end queues, the queues
   of closing ends and the decision queues of the writers of those three

@@ -842,6 +842,7 @@ module tb_top;
   `include "tb_tests_cpu.svh"
   `include "tb_tests_timestamps.svh"
   `include "tb_tests_coverage.svh"
+  `include "tb_tests_frer_load.svh"
 
   // Offer the name to each file's dispatch in turn
   task automatic run_test(input string name);
@@ -863,6 +864,7 @@ module tb_top;
     if (!found) run_test_cpu(name, found);
     if (!found) run_test_timestamps(name, found);
     if (!found) run_test_coverage(name, found);
+    if (!found) run_test_frer_load(name, found);
     check(found, $sformatf("unknown test %s", name));
   endtask
 

@@ -83,6 +83,11 @@ Targets missed
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
+* The run of ``.ci/run`` on 2 cores may miss its 90 minutes. Its parts took
+  about 12,100 s of processor time on a shared machine at a load average
+  near 50, which is 101 minutes on 2 cores. An idle machine should need
+  less, but no whole run has been measured with the one schedule of the
+  checks (README, Building and testing).
 
 Open faults
 -----------

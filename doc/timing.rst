@@ -384,8 +384,8 @@ builds miss the clock, which is a listed miss of this release (Known
 issues). Since then the ingress writer's queues have moved into
 ``gft_ing_order``, the cell manager's reference counts into
 ``gft_cell_refs``, and ``gft_mms_tx``, ``gft_egr_sched``, ``gft_egr_proj``,
-``gft_frer`` and ``gft_frer_records`` have changed, and the whole switch
-was not synthesized again. On a shared machine the default run took 7.5
+``gft_frer``, ``gft_frer_records``, ``gft_mac_tx`` and ``gft_frame_editor``
+have changed, and the whole switch was not synthesized again. On a shared machine the default run took 7.5
 minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory, and the
 large run 18.5 minutes with ``SYNTH_THREADS=3`` and at most 7.8 GB.
 
@@ -643,7 +643,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_hdr_arb``       ``ee6d437``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
 ``gft_gcl_scan``      ``e526f2a``  3,049    0       1.40/6.30   0.27/0.20  two steps  same
 ``gft_mac_rx``        ``cdc4873``  3,136    0       2.90/6.91   0.23/0.20  one step   same
-``gft_mac_tx``        ``e526f2a``  3,935    0       2.55/5.28   0.22/0.19  two steps  same
+``gft_mac_tx``        ``e526f2a``  3,935    0       2.55/5.28   0.22/0.19  two steps  changed
 ``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
 ``gft_cpu_port``      ``ee6d437``  4,279    0       5.67/7.03   0.27/0.20  two steps  same
 ``gft_regs_table``    ``e526f2a``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
@@ -680,16 +680,18 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_fwd_pipe``      ``e526f2a``  100,483  7       1.04/5.15   0.48/0.08  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
-Eleven of the 54 layouts describe earlier RTL. ``gft_frer``,
+Twelve of the 54 layouts describe earlier RTL. ``gft_frer``,
 ``gft_frer_records`` and ``gft_ing_writer`` changed with the bad-end flag
 of the FRER end message. ``gft_gcl_commit`` changed with the refusal of an
 extension at or above the cycle time, ``gft_regs_port`` and
 ``gft_regs_gcl`` with the selects by loops, ``gft_rmon_tap`` with the
 count of a frame that ends in the first cycle of a soft reset, and
 ``gft_psfp`` with the pipelined meter, whose own layout has the release's
-RTL. ``gft_parser``, ``gft_ts_fifo`` and ``gft_frame_editor`` changed only
-through ``gft_fifo``, whose head is now selected by a loop. None of these
-eleven was laid out or proved again.
+RTL. ``gft_parser`` and ``gft_ts_fifo`` changed only through ``gft_fifo``,
+whose head is now selected by a loop, and ``gft_frame_editor`` through
+``gft_fifo`` and its count of a last word's bytes, which it now takes from
+``gft_keep_bytes``, as does ``gft_mac_tx``. None of these twelve was laid
+out or proved again.
 
 Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_fwd_pipe`` (69,843 cells on commit ``e526f2a``),

@@ -156,9 +156,19 @@ Open faults
   also filled both queues of four frames that wait to settle, so that the
   next end was lost (assertion ``end_has_frame``), and a reader whose queue
   is full holds back the last word of the frame it sends, which the MAC
-  would end as an underrun. Whether the switch can hold a resend back that
-  long while four more frames end was not analysed. The draft was not
-  finished, and no test is in the suite.
+  would end as an underrun.
+  Two top-level tests now bring the case about from the ports with late
+  swaps, and both fail. In ``make top TEST=ends_pick_behind_drop`` on the
+  default build, a frame of a lower class whose gate is open was not started
+  after the second hand-back in any of the 15 rounds, and it waited for the
+  100 us hold to end, and ``drop_within_lead`` fails. In ``make top
+  TEST=ends_held_express``, three late swaps end six frames while the first
+  one's resend is held for 100 us. On the default build the frame behind
+  them started up to 70 us late and was ended early in five of six rounds,
+  twice under an unchanged list, and never left again, another frame was
+  sent whole twice, and ``end_has_frame``, ``start_by_projection`` and
+  ``drop_within_lead`` fail. On the 3-port build, with four frames, only
+  ``drop_within_lead`` fails.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,

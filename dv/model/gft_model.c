@@ -280,6 +280,9 @@ static int inj_pending = -1;
 
 static void adm_reset(void);
 static void ts_reset(void);
+static void ends_reset(void);
+static void ends_mark(int p, exp_t *e);
+static void ends_commit(int e, int64_t t0, int64_t t1);
 
 /* Flags from the testbench */
 #define RXF_CODE 1
@@ -545,6 +548,7 @@ DPI void m_reset_core(long long cyc) {
   clear_expected();
   adm_reset();
   ts_reset();
+  ends_reset();
   n_inj_copies = 0;
   inj_pending = -1;
   now_cyc = cyc;
@@ -2068,6 +2072,7 @@ static int64_t last_end_ptp[MAX_PORTS];
 
 #include "gft_model_ct.inc"
 #include "gft_model_gb.inc"
+#include "gft_model_ends.inc"
 
 DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start, long long c_end, long long t_sfd) {
   int found = -1;
@@ -2818,6 +2823,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
           E->pending = 1;
           E->commit_t0 = t0;
           E->commit_t1 = t1;
+          ends_commit(e, t0, t1);
           E->pend_len = E->len;
           E->pend_base_lo = E->base_lo;
           E->pend_base_hi = E->base_hi;

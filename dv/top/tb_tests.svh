@@ -69,6 +69,7 @@ task automatic run_test(input string name);
       if (!found) run_test_cov(name, found);
       if (!found) run_test_faults(name, found);
       if (!found) run_test_sched(name, found);
+      if (!found) run_test_egress_ends(name, found);
       check(found, $sformatf("unknown test %s", name));
     end
   endcase

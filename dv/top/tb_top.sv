@@ -474,11 +474,13 @@ module tb_top;
               tx_sfd_cyc[gp] = cyc;
               tx_smd[gp] = d[31:24];
               mm_tx_start(gp, d[31:24], t_start, tx_sfd_ptp[gp]);
+              ends_start(gp, t_start);
               if (d[31:24] != 8'hd5 && mm_smd_kind(d[31:24], smd_f) == 2) mm_c_start[gp] = c_start;
             end else if (c == 4'hf && d == 32'hfefe_fefe) begin
               // Error words in place of the delimiter end an mPacket or frame with no byte sent
               tx_aborts[gp]++;
               if (!tx_reset_window[gp]) early_end_at_delimiter(gp, t_start);
+              if (!tx_reset_window[gp]) ends_cut(gp, t_start, 1);
               state = 0;
               gap_bytes = 0;
               seen_frame = 1'b0;
@@ -494,6 +496,7 @@ module tb_top;
             if (c == 4'hf && d == 32'hfefe_fefe) begin
               tx_aborts[gp]++;
               if (!tx_reset_window[gp]) early_end(gp, t_start);
+              if (!tx_reset_window[gp]) ends_cut(gp, t_start, tx_smd[gp] == 8'hd5 ? 0 : 2);
               state = 0;
               gap_bytes = 0;
               seen_frame = 1'b0;
@@ -817,6 +820,7 @@ module tb_top;
   `include "tb_tests_cov.svh"
   `include "tb_tests_faults.svh"
   `include "tb_tests_sched.svh"
+  `include "tb_tests_egress_ends.svh"
   `include "tb_cover.svh"
 
   // ------------------------------------------------------------------

@@ -11,6 +11,7 @@ import "DPI-C" function int m_ends_cut_copies(input int p);
 import "DPI-C" function int m_ends_cut_resent(input int p);
 import "DPI-C" function int m_ends_cut_class(input int p, input int k);
 import "DPI-C" function int m_ends_cut_len(input int p, input int k);
+import "DPI-C" function int m_ends_handed_back(input int p, input int len);
 
 // Close bound of an ended frame, and the time after a hand-back at which the scheduler projects
 // the line free (Early end at a gate close)
@@ -183,6 +184,8 @@ task automatic ends_round(input int round, input ends_frame_t frames[$], input i
              test_name, round, t_sfd, j, ahead[j], t_open);
     ends_commit(Eg, gates.size(), change, t_open - change + After, lead);
     t_change.push_back(change);
+    check(m_ends_handed_back(Eg, frames[2*j+1].len - 4) == 0, $sformatf(
+          "round %0d: the frame behind pair %0d's cut is still queued for the model", round, j));
   end
 
   // the resends once every class is open again
@@ -235,7 +238,7 @@ task automatic ends_round(input int round, input ends_frame_t frames[$], input i
 endtask
 
 // Frames of pairs of classes for the rounds: distinct classes from NC - 2 down when the build has
-// enough, else one class a pair from the top
+// enough, else one class a pair from the top, and the tail frame's class below them
 function automatic int ends_class(input int i, input int pairs);
   return NC >= 2 * pairs + 2 ? NC - 2 - i : NC - 1 - i / 2;
 endfunction
@@ -306,8 +309,8 @@ task automatic t_ends_pick_behind_drop();
   m_strict_gates(1);
   ends_rules_on();
   apb_sync();
-  check(NC >= 6, $sformatf("the build has %0d classes, and the test needs six", NC));
-  if (NC < 6) return;
+  check(NC >= 3, $sformatf("the build has %0d classes, and the test needs three", NC));
+  if (NC < 3) return;
   max_cycles = 400000 + 15 * 30000;
   for (int r = 0; r < 15; r++) begin
     ends_frame_t frames[$], tail;

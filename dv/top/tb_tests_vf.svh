@@ -93,6 +93,7 @@ task automatic t_pe_close_first_pick();
   int far, round;
   pe_setup(64, to_tx, to_far);
   m_strict_gates(1);
+  ends_rules_on();
   ve_watch_port = PeTx;
   ve_watch_class = 0;
   ve_all_open(PeTx);
@@ -141,6 +142,7 @@ task automatic t_pe_close_first_pick();
                                       ve_late_words, ve_late_first));
   check(tx_frames[PeFar] == far, $sformatf("%0d of %0d frames reached the far port", tx_frames[PeFar], far));
   check(mm_errors() == 0, "mPacket checks");
+  ends_report();
 endtask
 
 // A 1,522-byte express frame is on the wire and a 300-byte preemptable frame is picked behind

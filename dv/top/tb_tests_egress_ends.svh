@@ -10,7 +10,6 @@ import "DPI-C" function longint m_ends_seen(input int p);
 import "DPI-C" function int m_ends_cut_copies(input int p);
 import "DPI-C" function int m_ends_cut_resent(input int p);
 import "DPI-C" function int m_ends_cut_class(input int p, input int k);
-import "DPI-C" function int m_ends_cut_len(input int p, input int k);
 import "DPI-C" function int m_ends_handed_back(input int p, input int len);
 
 // Close bound of an ended frame, and the time after a hand-back at which the scheduler projects

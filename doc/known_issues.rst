@@ -67,7 +67,11 @@ Targets missed
   that becomes the head while its gate is already open, a head of a class
   other than the one read ahead, an express resend, and an express frame
   while a preemptable one is picked or in progress still get the longer
-  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
+  projection. An express resend held while its class is closed therefore
+  started 470 to 532 ns after its class opened on an otherwise idle port in
+  ``make top TEST=ends_held_express CFG=GftCfgLarge`` and
+  ``ends_pick_behind_drop``, which fail for it, on the 16-port build only.
+  In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
   the 256 lone frames now starts in the window in which it fits, within
   175 ns of the first cycle in which it fits. With only the express head
   read ahead, 116 of 384 frames went to a later window, and the largest

@@ -165,7 +165,7 @@ Open faults
   swaps, and both fail. In ``make top TEST=ends_pick_behind_drop`` on the
   default build, a frame of a lower class whose gate is open was not started
   after the second hand-back in any of the 15 rounds, and it waited for the
-  100 us hold to end, and ``drop_within_lead`` fails. In ``make top
+  60 us hold to end, and ``drop_within_lead`` fails. In ``make top
   TEST=ends_held_express``, three late swaps end six frames while the first
   one's resend is held for 100 us. On the default build the frame behind
   them started up to 70 us late and was ended early in five of six rounds,

@@ -171,8 +171,8 @@ Open faults
   them started up to 70 us late and was ended early in five of six rounds,
   twice under an unchanged list, and never left again, in four rounds a
   frame was sent whole twice, and ``end_has_frame``, ``start_by_projection``
-  and ``drop_within_lead`` fail. Verilator shows the same 30 failures. On the 3-port build, with four frames, only
-  ``drop_within_lead`` fails.
+  and ``drop_within_lead`` fail. Verilator shows the same 30 failures. On
+  the 3-port build, with four frames, only ``drop_within_lead`` fails.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,

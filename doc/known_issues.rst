@@ -82,7 +82,11 @@ Targets missed
   that becomes the head while its gate is already open, a head of a class
   other than the one read ahead, an express resend, and an express frame
   while a preemptable one is picked or in progress still get the longer
-  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
+  projection. An express resend held while its class is closed therefore
+  started 470 to 532 ns after its class opened on an otherwise idle port in
+  ``make top TEST=ends_held_express CFG=GftCfgLarge`` and
+  ``ends_pick_behind_drop``, which fail for it, on the 16-port build only.
+  In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
   the 256 lone frames now starts in the window in which it fits, within
   175 ns of the first cycle in which it fits. With only the express head
   read ahead, 116 of 384 frames went to a later window, and the largest
@@ -199,9 +203,19 @@ Open faults
   also filled both queues of four frames that wait to settle, so that the
   next end was lost (assertion ``end_has_frame``), and a reader whose queue
   is full holds back the last word of the frame it sends, which the MAC
-  would end as an underrun. Whether the switch can hold a resend back that
-  long while four more frames end was not analysed. The draft was not
-  finished, and no test is in the suite.
+  would end as an underrun.
+  Two top-level tests now bring the case about from the ports with late
+  swaps, and both fail. In ``make top TEST=ends_pick_behind_drop`` on the
+  default build, a frame of a lower class whose gate is open was not started
+  after the second hand-back in any of the 15 rounds, and it waited for the
+  60 us hold to end, and ``drop_within_lead`` fails. In ``make top
+  TEST=ends_held_express``, three late swaps end six frames while the first
+  one's resend is held for 100 us. On the default build the frame behind
+  them started up to 70 us late and was ended early in five of six rounds,
+  twice under an unchanged list, and never left again, in four rounds a
+  frame was sent whole twice, and ``end_has_frame``, ``start_by_projection``
+  and ``drop_within_lead`` fail. Verilator shows the same 30 failures. On
+  the 3-port build, with four frames, only ``drop_within_lead`` fails.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,

@@ -324,6 +324,15 @@ It is held and sent again like a frame ended early. A frame needs at least
 576 ns of wire time, so a frame that could end before its close is never
 handed back this way.
 
+The transmitter drops every word of an ended frame that is still on its way
+to it, and the frame's reader closes the frame at its next word, whatever
+earlier frames of the context still wait for. The drop therefore ends
+within the close bound of 26 cycles (325 ns) after the end, in either
+context. The end is the Error word of a frame or mPacket ended on the wire,
+the Start slot of an express frame handed back, and the cycle in which the
+merge sublayer withdraws or refuses a preemptable frame. The words of the
+drop never reach the wire.
+
 When transmit port p is put in soft reset, its mPacket on the wire ends
 this way, a suspended preemptable frame is dropped with its queued copies
 (``DropSoftReset`` at p) and no continuation of it is sent. After the
@@ -915,7 +924,8 @@ A frame fits when P + W + 25 ns is at or before the time its class's gate
 next closes, where W is the frame's wire time after its edits and P is its
 projected first byte. P is the latest of the time now plus the worst delay
 from pick to wire (at most 32 cycles, 400 ns) and the end of the frame on
-the wire plus its gap, and the port starts the frame no later than P. The
+the wire plus its gap, and the port starts the frame no later than P, in
+either context. The
 25 ns margin covers 1,000 ppm of rate change over the longest frame. The
 next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
@@ -1064,9 +1074,15 @@ in the cycle before its Start, by the rule of Guard band with P the time of
 its Start. When a swap has pulled its gate's close in since the pick and the
 frame no longer fits, it is handed back unsent. No word of it is on the
 wire, it is not counted in ``TX_FRAMES``, and it is held and sent again
-like a frame ended early. The port is free for the next frame within 400 ns
-of the hand-back, so P of a frame picked after it follows the rule of Guard
-band.
+like a frame ended early.
+
+After a hand-back or an early end, the line counts as busy until the drop
+of the ended frame has ended. While the drop after a hand-back lasts, the
+scheduler projects the line free 26 cycles and 64 ns (389 ns) after the
+hand-back, which covers the close bound, and while the drop after an early
+end lasts, at the projected end of the frame ended early. Every frame picked
+then or later follows the rule of Guard band with that P, and it starts no
+later than its P.
 
 A frame ended early or handed back, and a preemptable frame whose remainder
 is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class
@@ -1076,13 +1092,36 @@ sent before the other frames of its class. Because the frame comes back
 without its edited length, it is judged and charged as if its edits added
 10 bytes.
 
-A frame that is ended while its reader is still sending it is closed by
-the reader within a few words, in either context, and the frame is held as
-soon as that last word has left the reader. A preemptable frame ended early, or whose remainder is abandoned,
-therefore frees its context a few cycles after the end, and its resend is
-judged from then rather than from the projected end of the first attempt.
-On an idle port the resend follows the second check of Guard band when its
-gate next allows.
+A preemptable frame ended early, handed back or abandoned frees its
+context once its drop has ended, within the close bound. Its resend is
+judged from then rather than from the projected end of the first attempt,
+with P the latest of the time now plus 400 ns and the end of the express
+frames picked before it plus their gaps. On an idle port the resend follows
+the second check of Guard band when its gate next allows.
+
+Each egress context keeps a frame from its pick until it settles. A frame
+that ends whole settles at its end on the wire, and a frame ended early,
+handed back or abandoned settles when the scheduler takes it back as a
+resend. The scheduler takes the resends of a context one at a time, in the
+order their frames ended, and a resend waiting in one context never holds
+up those of the other. A context keeps at most six frames: the frames being
+read, the frames sent and waiting for their end, and the frames ended early
+waiting for the scheduler to take them back. No frame of the context is
+picked while it keeps six. No end of a frame is therefore lost, and no
+frame ever waits for room in the middle of being sent, so the transmitter
+never runs dry inside a frame. A context whose six kept frames all wait to
+be taken back picks nothing until the scheduler's held resend of that
+context is picked again, which can take until that frame's gate next
+allows.
+
+==========================================  =========================
+Figure                                      Value, every build
+==========================================  =========================
+Close bound                                 26 cycles (325 ns)
+Line busy after a hand-back                 26 cycles and 64 ns
+Frames kept per egress context              6
+Resends held by the scheduler per context   1
+==========================================  =========================
 
 For verification this gives two checks:
 

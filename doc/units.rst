@@ -299,25 +299,35 @@ Buffer
   starts its output in the next cycle. A pick of another frame, a change of
   the name or a soft reset ends the read-ahead, and a beat still on its way
   is dropped when it arrives.
-  With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
-  until the transmit path reports the frame's end on the wire, in order,
-  with ``done_valid`` and ``done_cut``. A frame that ended whole is
-  released. A frame cut short keeps its cells and is offered back on
-  ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
-  time. A soft reset releases every kept frame and a resend not yet taken.
+  With ``KeepToEnd`` set it keeps each frame that has left it until the
+  transmit path reports the frame's end on the wire, in order, with
+  ``done_valid`` and ``done_cut``. A frame that ended whole is released. A
+  frame cut short keeps its cells and moves to a queue of resends, which
+  offers them back in the order they ended on ``resend_valid``,
+  ``resend_ready``, ``resend`` (``gft_pick_t``), so that whole frames behind
+  a resend that waits still settle at their ends. The frames being read,
+  those waiting for their end and the resends together never exceed six
+  (``KeepDepth``), because ``pick_ready`` stays low while six are kept. The
+  room is judged one cycle late, from registered counts. The sent queue and
+  the end queue therefore never fill, no last word waits for room and no
+  end is lost. A soft reset releases every kept frame and every resend not
+  yet taken.
   While it flushes after a soft reset, the reader still takes a pick, which
   is then a resend handed back by the scheduler, and releases it without a
   read.
-  With ``EndEarly`` also set (the express reader of a port), a cut end
-  reported while the frame is still being sent closes the frame at once
-  with a bad last word of zeros (``eof`` with ``keep`` all ones and
-  ``bad`` set). The reader stops reading the frame, drops its beats still
-  in the ring or on their way, and keeps it for a resend as above. The MAC
-  reports such an end only while it drops the rest of the frame, at a
-  hand-back, an abort or an underrun, so the word never reaches the wire
-  and the drop ends with the words already past the reader. The
-  preemptable reader leaves ``EndEarly`` clear, because the merge sublayer
-  drops the rest of a preemptable frame that it ends or abandons itself.
+  With ``EndEarly`` also set, a cut end reported while the frame is still
+  being sent closes the frame at its next word with a bad last word of
+  zeros (``eof`` with ``keep`` all ones and ``bad`` set). Ends come in frame
+  order, so the reader knows such an end by its end queue holding one end
+  more than it has frames waiting, whatever those frames still wait for.
+  The reader stops reading the frame, drops its beats still in the ring or
+  on their way, and keeps it for a resend as above. The MAC and the merge
+  sublayer report such an end only while they drop the rest of the frame,
+  at a hand-back, an abort, a refusal or an underrun, so the word never
+  reaches the wire and the drop ends with the words already past the
+  reader. Both readers of a merge-capable port and the reader of any other
+  port set ``EndEarly``. The assertion ``close_in_bound`` holds the close
+  to 12 cycles after the end is reported.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one

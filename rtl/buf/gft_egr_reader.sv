@@ -86,7 +86,10 @@ module gft_egr_reader
   localparam int unsigned DataDepth = 3;
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned CellCntW = LenW - 6;
-  localparam int unsigned SentDepth = 4;
+  // Frames kept from their pick until they settle: records, frames waiting
+  // for their end on the wire and frames waiting to be taken back
+  localparam int unsigned KeepDepth = 6;
+  localparam int unsigned KeepW = $clog2(KeepDepth + 1);
 
   typedef enum logic [1:0] {
     FetchIdle,
@@ -144,6 +147,7 @@ module gft_egr_reader
   logic [1:0] rec_count;
   logic [1:0] rec_unread;
   logic flushing;
+  logic keep_room;
 
   assign rec_count  = wr_ptr - out_ptr;
   assign rec_unread = wr_ptr - rd_ptr;
@@ -190,7 +194,8 @@ module gft_egr_reader
   // still on its way. The row is needed only by the first word out. While
   // flushing, a pick is a resend handed back by the scheduler, whose record
   // is released without a read.
-  assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2);
+  assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2) &&
+      (flushing || keep_room);
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
@@ -522,17 +527,27 @@ module gft_egr_reader
   logic end_release;
   logic [CellW-1:0] end_frame;
   logic settle;
-  logic resend_held;
-  // Read only by an assertion
+  logic [KeepW-1:0] sent_count;
+  logic [KeepW-1:0] result_count;
+  logic [KeepW-1:0] back_count;
+  logic end_owed;
+  logic back_valid;
+  logic back_pop;
+  logic back_flush;
+  // Read only by assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_room;
+  logic back_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // End the frame being sent with a bad word of zeros once the MAC reports it
   // ended, which it does only while it drops the rest of the frame, so that
-  // the drop ends within the words already past the reader
-  assign end_early = EndEarly && KeepToEnd && !flushing && !soft_reset && result_valid &&
-      result_cut && !sent_valid && (rec_count != '0) && (out_sent != '0) && !out_wait;
+  // the drop ends within the words already past the reader. Ends come in
+  // frame order, so an end beyond the frames that have left is this frame's,
+  // and it is always a cut, whatever the frames before it still wait for.
+  assign end_owed = (result_count > sent_count);
+  assign end_early = EndEarly && KeepToEnd && !flushing && !soft_reset && end_owed &&
+      (rec_count != '0) && (out_sent != '0) && !out_wait;
   assign early_fire = end_early && out_fire;
   assign early_on_read = rs_active && (rd_ptr - out_ptr == 2'd1);
 
@@ -594,7 +609,7 @@ module gft_egr_reader
   // A frame cut short keeps its cells and goes back to the scheduler whole.
   gft_fifo #(
       .T    (pick_t),
-      .Depth(SentDepth)
+      .Depth(KeepDepth)
   ) u_sent (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -605,14 +620,12 @@ module gft_egr_reader
       .out_valid(sent_valid),
       .out_ready(sent_pop),
       .out_data (sent_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (sent_count)
   );
 
   gft_fifo #(
       .T    (logic),
-      .Depth(SentDepth)
+      .Depth(KeepDepth)
   ) u_result (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -623,35 +636,53 @@ module gft_egr_reader
       .out_valid(result_valid),
       .out_ready(settle),
       .out_data (result_cut),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (result_count)
   );
 
   // Settle the oldest frame once its end is known, or drop every waiting
-  // frame and a held resend while flushing
+  // frame and every resend not yet taken while flushing
   assign settle = !flushing && sent_valid && result_valid &&
-      (result_cut ? !resend_held : (rq_ready && !flush_release));
+      (result_cut ? back_room : (rq_ready && !flush_release));
   assign end_release = !flush_release && rq_ready &&
-      ((settle && !result_cut) || (flushing && (sent_valid || resend_held)));
+      ((settle && !result_cut) || (flushing && (sent_valid || back_valid)));
   assign end_frame = (flushing && !sent_valid) ? resend.frame : sent_head.frame;
   assign sent_pop = settle || (end_release && flushing && sent_valid);
+  assign back_flush = end_release && flushing && !sent_valid;
+  assign back_pop = (resend_valid && resend_ready) || back_flush;
 
-  // A held resend is not offered in soft reset, and the flush releases it
+  // Frames cut short wait here, in the order they ended, until the
+  // scheduler takes them back, so that whole frames behind them settle at
+  // their ends
+  gft_fifo #(
+      .T    (pick_t),
+      .Depth(KeepDepth)
+  ) u_back (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (settle && result_cut),
+      .in_ready (back_room),
+      .in_data  (sent_head),
+      .out_valid(back_valid),
+      .out_ready(back_pop),
+      .out_data (resend),
+      .count    (back_count)
+  );
+
+  // A resend is not offered in soft reset, and the flush releases it
+  assign resend_valid = back_valid && !soft_reset && !flushing;
+
+  // Take a pick only while every kept frame, the new one included, has its
+  // place in the sent and end queues. The room is judged a cycle late,
+  // which only leaves it smaller.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resend_held <= 1'b0;
-      resend <= '0;
-    end else if (settle && result_cut) begin
-      resend_held <= 1'b1;
-      resend <= sent_head;
-    end else if (resend_held && (resend_valid && resend_ready ||
-                                 (end_release && flushing && !sent_valid))) begin
-      resend_held <= 1'b0;
+      keep_room <= 1'b1;
+    end else begin
+      keep_room <= !KeepToEnd ||
+          (32'(rec_count) + 32'(sent_count) + 32'(back_count) + 32'(rec_push) < KeepDepth);
     end
   end
-
-  assign resend_valid = resend_held && !soft_reset && !flushing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -681,7 +712,7 @@ module gft_egr_reader
         flushing <= 1'b1;
       end else if (flushing && (rec_count == '0) && (fetch_state == FetchIdle)
                    && (inflight == '0) && (nx_state != NextWait) && !sent_valid &&
-                   !resend_held) begin
+                   !back_valid) begin
         flushing <= 1'b0;
       end
     end
@@ -758,10 +789,44 @@ module gft_egr_reader
       early_fire |-> 32'(out_sent >> BeatShift) + 32'(early_on_read ? rs_beats_left : '0) <=
       (32'(rec_len[out_ptr[0]]) + BeatBytes - 1) / BeatBytes);
 
-  // Every end reported belongs to a frame that has left the reader
+  // Every end reported belongs to a frame that has left the reader or to the
+  // frame being sent
   if (KeepToEnd) begin : g_keep_checks
     end_has_frame :
     assert property (@(posedge clk) disable iff (!rst_n || soft_reset) done_valid |-> result_room);
+
+    end_of_frame_sent :
+    assert property (@(posedge clk) disable iff (!rst_n || soft_reset || flushing)
+        end_owed |-> result_count == sent_count + 1'b1 && rec_count != '0);
+
+    // A last word never waits for room, so the MAC never runs dry at the end
+    last_word_room :
+    assert property (@(posedge clk) disable iff (!rst_n || flushing)
+        rec_count != '0 && rec_row[out_ptr[0]] && skip_beats == '0 &&
+        (end_early || (data_valid && out_eof)) |-> sent_ready);
+
+    kept_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(rec_count) + 32'(sent_count) + 32'(back_count) <= KeepDepth);
+
+    cut_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n) settle && result_cut |-> back_room);
+  end
+
+  // Close a frame the MAC has ended within a few cycles of its report, while
+  // the transmit path drains
+  if (KeepToEnd && EndEarly) begin : g_close_checks
+    localparam int unsigned CloseCycles = 12;
+    int unsigned owed_age;
+    always_ff @(posedge clk) begin
+      if (!rst_n || flushing || soft_reset || !end_owed) owed_age <= 0;
+      else owed_age <= owed_age + 1;
+    end
+
+    close_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_age <= CloseCycles)
+    else
+      $error("gft_egr_reader %0d: ended frame not closed %0d cycles after its end", Port, owed_age);
   end
 `endif
 

@@ -259,6 +259,13 @@ module tb_egr_share;
   int unsigned early_reports[2] = '{0, 0};
   int unsigned early_words = 0;
   int unsigned early_short[2] = '{0, 0};
+  int unsigned early_pct = 40;
+  // Resends held back by the scheduler, and frames ended behind them
+  bit hold_back = 1'b0;
+  int unsigned early_behind[2] = '{0, 0};
+  int unsigned settled_held[2] = '{0, 0};
+  int unsigned most_kept[2] = '{0, 0};
+  int unsigned max_len = 1518;
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     int unsigned offset = 0;
@@ -315,6 +322,7 @@ module tb_egr_share;
           resend_q[c].push_back(sent_q[c][0]);
           cut_ends[c]++;
           early_reports[c]++;
+          if (hold_back && resend_q[c].size() != 0) early_behind[c]++;
           early_pending = 1'b1;
           early_target = 0;
           early_after = 0;
@@ -331,6 +339,7 @@ module tb_egr_share;
             done_cut[c] <= 1'b0;
             good_pending[p.frame]++;
             good_ends[c]++;
+            if (hold_back && resend_q[c].size() != 0) settled_held[c]++;
           end
         end
         if (resend_valid[c] && resend_ready[c] && !soft_reset) begin
@@ -349,7 +358,19 @@ module tb_egr_share;
           // Pick it again ahead of the queue, as the scheduler does
           pick_q[c].push_front(resend[c]);
         end
-        resend_ready[c] <= !soft_reset && $urandom_range(3) == 0;
+        resend_ready[c] <= !soft_reset && !hold_back && $urandom_range(3) == 0;
+      end
+    end
+
+    // A context keeps at most six frames from pick to settle, the frames
+    // being read, those waiting for their end and those to be taken back
+    always @(posedge clk) begin
+      if (rst_n && !soft_reset) begin
+        int unsigned kept;
+        // A frame ended while read waits for its resend and is still read
+        kept = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() - 32'(early_pending);
+        if (kept > most_kept[c]) most_kept[c] = kept;
+        check(kept <= 6, $sformatf("context %0d keeps %0d frames", c, kept));
       end
     end
 
@@ -392,7 +413,8 @@ module tb_egr_share;
           end
           // Choose some frames to end while they are read
           if (out[c].sof) begin
-            early_target = ($urandom_range(99) < 40) ? 4 * $urandom_range((p.len - 1) / 4, 1) : 0;
+            early_target =
+                ($urandom_range(99) < early_pct) ? 4 * $urandom_range((p.len - 1) / 4, 1) : 0;
           end
           offset += 4;
           if (early_pending) begin
@@ -445,7 +467,7 @@ module tb_egr_share;
       for (int c = 0; c < 2; c++) begin
         gft_pick_t p;
         p.frame = CellW'(next_head);
-        p.len = LenW'($urandom_range(1518, 60));
+        p.len = LenW'($urandom_range(max_len, 60));
         p.tc = '0;
         frame_len[next_head] = p.len;
         next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
@@ -545,6 +567,43 @@ module tb_egr_share;
       @(posedge clk);
     end
     repeat (200) @(posedge clk);
+
+    // Resends held back for thousands of cycles while frames of both
+    // contexts end early or are cut close together behind them
+    $display("tb_egr_share: resends held back while frames end behind them");
+    early_pct = 60;
+    cut_pct = 25;
+    max_len = 300;
+    for (int r = 0; r < 4; r++) begin
+      int unsigned hold_cycles;
+      hold_cycles = $urandom_range(3000, 8000);
+      queue_picks(24);
+      hold_back = 1'b1;
+      repeat (hold_cycles) @(posedge clk);
+      $display("tb_egr_share: round %0d, resends held for %0d cycles, %0d and %0d frames kept at most",
+               r, hold_cycles, most_kept[0], most_kept[1]);
+      hold_back = 1'b0;
+      for (
+          int n = 0;
+          n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
+                                      sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
+                                      wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
+                                      resend_q[0].size() != 0 || resend_q[1].size() != 0);
+          n++
+      ) begin
+        @(posedge clk);
+      end
+    end
+    repeat (200) @(posedge clk);
+    $display("tb_egr_share: %0d and %0d frames ended early behind held resends, %0d and %0d ended whole behind them",
+             early_behind[0], early_behind[1], settled_held[0], settled_held[1]);
+    for (int c = 0; c < 2; c++) begin
+      check(early_behind[c] >= 4, $sformatf(
+            "context %0d frames ended early behind held resends: %0d", c, early_behind[c]));
+      check(settled_held[c] >= 1, $sformatf(
+            "context %0d frames ended whole behind held resends: %0d", c, settled_held[c]));
+      check(most_kept[c] == 6, $sformatf("context %0d kept %0d frames at most", c, most_kept[c]));
+    end
 
     release_total = 0;
     foreach (released[i]) release_total += released[i];

@@ -1080,9 +1080,12 @@ After a hand-back or an early end, the line counts as busy until the drop
 of the ended frame has ended. While the drop after a hand-back lasts, the
 scheduler projects the line free 26 cycles and 64 ns (389 ns) after the
 hand-back, which covers the close bound, and while the drop after an early
-end lasts, at the projected end of the frame ended early. Every frame picked
-then or later follows the rule of Guard band with that P, and it starts no
-later than its P.
+end lasts, at the projected end of the frame ended early. No frame of the
+context is picked while its reader has yet to close an ended frame, which
+takes at most 12 cycles from the end, so the path of a frame picked after
+the end to the wire starts behind the close. Every frame picked then or
+later follows the rule of Guard band with that P, and it starts no later
+than its P.
 
 A frame ended early or handed back, and a preemptable frame whose remainder
 is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class
@@ -1095,9 +1098,10 @@ without its edited length, it is judged and charged as if its edits added
 A preemptable frame ended early, handed back or abandoned frees its
 context once its drop has ended, within the close bound. Its resend is
 judged from then rather than from the projected end of the first attempt,
-with P the latest of the time now plus 400 ns and the end of the express
-frames picked before it plus their gaps. On an idle port the resend follows
-the second check of Guard band when its gate next allows.
+with P as for any preemptable frame (see Preemption contexts): the end of
+a preemptable frame picked behind the ended one still counts. On an idle
+port the resend follows the second check of Guard band when its gate next
+allows.
 
 Each egress context keeps a frame from its pick until it settles. A frame
 that ends whole settles at its end on the wire, and a frame ended early,
@@ -1105,19 +1109,30 @@ handed back or abandoned settles when the scheduler takes it back as a
 resend. The scheduler takes the resends of a context one at a time, in the
 order their frames ended, and a resend waiting in one context never holds
 up those of the other. A context keeps at most six frames: the frames being
-read, the frames sent and waiting for their end, and the frames ended early
-waiting for the scheduler to take them back. No frame of the context is
-picked while it keeps six. No end of a frame is therefore lost, and no
-frame ever waits for room in the middle of being sent, so the transmitter
-never runs dry inside a frame. A context whose six kept frames all wait to
-be taken back picks nothing until the scheduler's held resend of that
-context is picked again, which can take until that frame's gate next
+read, the frames sent and waiting for their end, the frames ended early
+waiting for the scheduler to take them back, and the resend that the
+scheduler holds. No new frame of the context is picked while it keeps six,
+but the held resend is, because it already counts. No end of a frame is
+therefore lost, and no frame ever waits for room in the middle of being
+sent, so the transmitter never runs dry inside a frame. A context whose
+kept frames are six resends picks nothing but its held resend until that
+resend is picked again, which can take until that frame's gate next
 allows.
+
+A resend that waits in the reader behind the held one does not stop later
+frames of its own class from being picked ahead of it, so the order of a
+class is kept only while at most one of its context's frames waits for a
+resend.
+
+When the port is put in soft reset, the held resends and those waiting in
+the readers are released with the frame being sent, and like it they are
+not counted as drops. ``IN_RESET`` reads 1 only after they are released.
 
 ==========================================  =========================
 Figure                                      Value, every build
 ==========================================  =========================
 Close bound                                 26 cycles (325 ns)
+Reader close after the end                  12 cycles at most
 Line busy after a hand-back                 26 cycles and 64 ns
 Frames kept per egress context              6
 Resends held by the scheduler per context   1

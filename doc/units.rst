@@ -378,6 +378,8 @@ Transmit path
   ``tx_free_ns``                     is free (low 32 bits of linear ns)
   ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
                                      at least one cycle between two such frames
+  ``pre_start``           in         One pulse per Start of a preemptable frame's first
+                                     mPacket, for the check of its projection only
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
@@ -397,6 +399,9 @@ Transmit path
                                      reset a held resend is offered once more on its
                                      context's pick, without a dequeue, so that its reader
                                      releases it
+  ``resend_room``         out        Bit k is high while the resend slot of context k is free.
+                                     The port offers the preemptable reader's resend while the
+                                     express one waits for a full slot
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
                                      with an open gate and a credit not below 0
@@ -426,7 +431,14 @@ Transmit path
   line by three cycles, which leaves it later than the line. Its checks
   compare the projection with a walk of the picks in order, hold every
   Start to its projection on a port without ``PREEMPT_EN`` and bound the
-  MAC's drop after a hand-back.
+  MAC's drop after a hand-back. The scheduler's own check
+  ``pre_start_by_projection`` holds the Start of every preemptable frame's
+  first mPacket to the projected first byte of its pick.
+
+  When a preemptable resend comes back while its ended frame still drains
+  in the merge sublayer, the preemptable line is taken as free when that
+  drain ends (``pre_active`` falls), not at the projected end of the first
+  attempt.
 
 ``gft_frame_editor``
   Transmit streams with ``valid``/``ready``. The output carries the frame
@@ -471,7 +483,8 @@ Transmit path
 ``gft_mac_tx``
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
   timestamps and the line state (``tx_start``, ``tx_free_valid``,
-  ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
+  ``tx_free_ns``). ``tx_pre_start`` pulses at the Start of each preemptable
+  frame's first mPacket, for the scheduler's check. ``abort`` ends the frame on the wire at its next word
   slot with an Error word and drops its other words. Between frames it
   drops a preemptable mPacket at the input before its Start, in any cycle,
   and it is ignored for an express frame that has not started. The MAC

@@ -87,7 +87,8 @@ module gft_egr_reader
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned CellCntW = LenW - 6;
   // Frames kept from their pick until they settle: records, frames waiting
-  // for their end on the wire and frames waiting to be taken back
+  // for their end on the wire, frames waiting to be taken back and the one
+  // the scheduler holds for a resend
   localparam int unsigned KeepDepth = 6;
   localparam int unsigned KeepW = $clog2(KeepDepth + 1);
 
@@ -148,6 +149,10 @@ module gft_egr_reader
   logic [1:0] rec_unread;
   logic flushing;
   logic keep_room;
+  logic end_owed;
+  logic given_valid;
+  logic [CellW-1:0] given_frame;
+  logic given_pick;
 
   assign rec_count  = wr_ptr - out_ptr;
   assign rec_unread = wr_ptr - rd_ptr;
@@ -194,8 +199,12 @@ module gft_egr_reader
   // still on its way. The row is needed only by the first word out. While
   // flushing, a pick is a resend handed back by the scheduler, whose record
   // is released without a read.
+  // A pick waits while the reader owes the close of an ended frame, so
+  // that its path to the wire starts after the close. The resend that the
+  // scheduler holds already has its place among the kept frames.
+  assign given_pick = given_valid && (pick.frame == given_frame);
   assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2) &&
-      (flushing || keep_room);
+      (flushing || ((keep_room || given_pick) && !end_owed));
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
@@ -530,7 +539,6 @@ module gft_egr_reader
   logic [KeepW-1:0] sent_count;
   logic [KeepW-1:0] result_count;
   logic [KeepW-1:0] back_count;
-  logic end_owed;
   logic back_valid;
   logic back_pop;
   logic back_flush;
@@ -672,15 +680,30 @@ module gft_egr_reader
   // A resend is not offered in soft reset, and the flush releases it
   assign resend_valid = back_valid && !soft_reset && !flushing;
 
-  // Take a pick only while every kept frame, the new one included, has its
-  // place in the sent and end queues. The room is judged a cycle late,
+  // Count the resend the scheduler holds as kept until it is picked again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      given_valid <= 1'b0;
+      given_frame <= '0;
+    end else if (flushing) begin
+      given_valid <= 1'b0;
+    end else if (resend_valid && resend_ready) begin
+      given_valid <= 1'b1;
+      given_frame <= resend.frame;
+    end else if (rec_push && given_pick) begin
+      given_valid <= 1'b0;
+    end
+  end
+
+  // Take a new pick only while every kept frame, the new one included, has
+  // its place in the sent and end queues. The room is judged a cycle late,
   // which only leaves it smaller.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keep_room <= 1'b1;
     end else begin
-      keep_room <= !KeepToEnd ||
-          (32'(rec_count) + 32'(sent_count) + 32'(back_count) + 32'(rec_push) < KeepDepth);
+      keep_room <= !KeepToEnd || (32'(rec_count) + 32'(sent_count) + 32'(back_count) +
+                                  32'(given_valid) + 32'(rec_push && !given_pick) < KeepDepth);
     end
   end
 
@@ -807,7 +830,12 @@ module gft_egr_reader
 
     kept_in_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(rec_count) + 32'(sent_count) + 32'(back_count) <= KeepDepth);
+        32'(rec_count) + 32'(sent_count) + 32'(back_count) + 32'(given_valid) <= KeepDepth);
+
+    // The scheduler holds one resend of the context at a time
+    one_resend_given :
+    assert property (@(posedge clk) disable iff (!rst_n || flushing)
+        resend_valid && resend_ready |-> !given_valid);
 
     cut_has_room :
     assert property (@(posedge clk) disable iff (!rst_n) settle && result_cut |-> back_room);

@@ -167,6 +167,7 @@ module gft_port_slice
   // Transmitter state for the scheduler
   logic port_tx_start;
   logic port_tx_withheld;
+  logic port_tx_pre_start;
   logic port_withhold;
   logic port_tx_free_valid;
   logic [31:0] port_tx_free_ns;
@@ -379,6 +380,7 @@ module gft_port_slice
   logic resend_valid;
   logic resend_ready;
   gft_resend_t resend;
+  logic [1:0] resend_room;
   logic ahead_valid;
   logic [CellW-1:0] ahead_frame;
   logic ahead_ready;
@@ -410,11 +412,13 @@ module gft_port_slice
       .tx_free_valid  (port_tx_free_valid),
       .tx_free_ns     (port_tx_free_ns),
       .pre_active     (port_pre_active),
+      .pre_start      (port_tx_pre_start),
       .pre_frag_end_ns(port_pre_frag_end_ns),
       .pre_fin_ns     (port_pre_fin_ns),
       .resend_valid   (resend_valid),
       .resend_ready   (resend_ready),
       .resend         (resend),
+      .resend_room    (resend_room),
       .deq_valid      (deq_valid),
       .deq_tc         (deq_tc),
       .pick_valid     (pick_valid),
@@ -478,12 +482,13 @@ module gft_port_slice
     assign ctx_done_valid = {port_pre_end_valid, port_exp_done};
     assign ctx_done_cut = {port_pre_end_cut, port_end_cut};
 
-    // Offer the express context's resend first
-    assign resend_valid = |ctx_resend_valid;
-    assign resend.pre = !ctx_resend_valid[0];
-    assign resend.pick = ctx_resend_valid[0] ? ctx_resend[0] : ctx_resend[1];
-    assign ctx_resend_ready[0] = resend_ready && ctx_resend_valid[0];
-    assign ctx_resend_ready[1] = resend_ready && !ctx_resend_valid[0];
+    // Offer the express context's resend first, unless only the
+    // preemptable slot has room
+    assign resend.pre = !ctx_resend_valid[0] || (!resend_room[0] && resend_room[1]);
+    assign resend.pick = resend.pre ? ctx_resend[1] : ctx_resend[0];
+    assign resend_valid = resend.pre ? ctx_resend_valid[1] : ctx_resend_valid[0];
+    assign ctx_resend_ready[0] = resend_ready && !resend.pre;
+    assign ctx_resend_ready[1] = resend_ready && resend.pre;
 
     assign pick_ready = ctx_pick_ready[0];
     assign egress_valid = ctx_out_valid[0];
@@ -591,7 +596,7 @@ module gft_port_slice
     assign sched_pre_pick_ready = 1'b0;
     assign pre_ahead_ready = 1'b0;
     assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick, pre_ahead_valid,
-                               pre_ahead_frame};
+                               pre_ahead_frame, resend_room};
     assign resend.pre = 1'b0;
     assign resend.pick = one_resend;
 
@@ -874,6 +879,7 @@ module gft_port_slice
       .ts           (tx_ts),
       .tx_start     (port_tx_start),
       .tx_withheld  (port_tx_withheld),
+      .tx_pre_start (port_tx_pre_start),
       .tx_free_valid(port_tx_free_valid),
       .tx_free_ns   (port_tx_free_ns),
       .exp_end_valid(port_end_valid),

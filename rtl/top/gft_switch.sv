@@ -683,6 +683,7 @@ module gft_switch
   logic [CellW-1:0] cpu_pre_ahead_frame;
   logic [1:0] unused_cpu_abort;
   logic unused_cpu_withhold;
+  logic [1:0] unused_cpu_resend_room;
   logic [31:0] unused_cpu_pre_until_ns;
   /* verilator lint_off UNUSEDSIGNAL */
   gft_ct_sched_t unused_cpu_ct_state;
@@ -713,11 +714,13 @@ module gft_switch
       .tx_free_valid  (1'b0),
       .tx_free_ns     ('0),
       .pre_active     (1'b0),
+      .pre_start      (1'b0),
       .pre_frag_end_ns('0),
       .pre_fin_ns     ('0),
       .resend_valid   (cpu_resend_valid),
       .resend_ready   (cpu_resend_ready),
       .resend         (cpu_resend),
+      .resend_room    (unused_cpu_resend_room),
       .deq_valid      (deq_valid[CpuPort]),
       .deq_tc         (deq_tc[CpuPort]),
       .pick_valid     (cpu_pick_valid),

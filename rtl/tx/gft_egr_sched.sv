@@ -38,11 +38,13 @@ module gft_egr_sched
     input  logic                       tx_free_valid,
     input  logic          [      31:0] tx_free_ns,
     input  logic                       pre_active,
+    input  logic                       pre_start,
     input  logic          [      31:0] pre_frag_end_ns,
     input  logic          [      31:0] pre_fin_ns,
     input  logic                       resend_valid,
     output logic                       resend_ready,
     input  resend_t                    resend,
+    output logic          [       1:0] resend_room,
     output logic                       deq_valid,
     output logic          [ClassW-1:0] deq_tc,
     output logic                       pick_valid,
@@ -129,6 +131,7 @@ module gft_egr_sched
   logic pre_done;
   logic pre_slot;
   logic pre_aborted;
+  logic pre_back;
 
   // Ranked classes
   logic [NumClasses-1:0] elig_x_q;
@@ -177,6 +180,8 @@ module gft_egr_sched
   logic [1:0] held_clear;
   logic release_x;
   logic release_p;
+  logic release_sel_x;
+  logic release_sel_p;
 
   assign soft_reset = port_cfg.soft_reset && !IsCpu;
   assign now_ns = now.lin[31:0];
@@ -450,14 +455,18 @@ module gft_egr_sched
   assign release_x = soft_reset && held_valid[0] && pick_ready;
   assign release_p = soft_reset && held_valid[1] && pre_pick_ready && !release_x;
 
+  // Choose the pick's content without its reader's ready, which the reader
+  // takes from the pick's frame
+  assign release_sel_x = soft_reset && held_valid[0];
+  assign release_sel_p = soft_reset && held_valid[1];
   assign pick_valid = take_x || release_x;
-  assign pick.frame = release_x ? held_pick[0].frame : head_q[winner_x].frame;
-  assign pick.len = release_x ? held_pick[0].len : head_q[winner_x].len;
-  assign pick.tc = release_x ? held_pick[0].tc : ClassW'(winner_x);
+  assign pick.frame = release_sel_x ? held_pick[0].frame : head_q[winner_x].frame;
+  assign pick.len = release_sel_x ? held_pick[0].len : head_q[winner_x].len;
+  assign pick.tc = release_sel_x ? held_pick[0].tc : ClassW'(winner_x);
   assign pre_pick_valid = take_p || release_p;
-  assign pre_pick.frame = release_p ? held_pick[1].frame : head_q[winner_p].frame;
-  assign pre_pick.len = release_p ? held_pick[1].len : head_q[winner_p].len;
-  assign pre_pick.tc = release_p ? held_pick[1].tc : ClassW'(winner_p);
+  assign pre_pick.frame = release_sel_p ? held_pick[1].frame : head_q[winner_p].frame;
+  assign pre_pick.len = release_sel_p ? held_pick[1].len : head_q[winner_p].len;
+  assign pre_pick.tc = release_sel_p ? held_pick[1].tc : ClassW'(winner_p);
   assign deq_valid = (take_x && !from_held_q[winner_x]) || (take_p && !from_held_q[winner_p]);
   assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
 
@@ -524,6 +533,7 @@ module gft_egr_sched
       pre_end <= '0;
       pre_count <= '0;
       pre_aborted <= 1'b0;
+      pre_back <= 1'b0;
       for (int k = 0; k < MaxPrePending; k++) begin
         pre_tc[k] <= '0;
       end
@@ -531,6 +541,7 @@ module gft_egr_sched
       pre_end <= now_ns;
       pre_count <= '0;
       pre_aborted <= 1'b0;
+      pre_back <= 1'b0;
     end else begin
       pre_end <= pre_end + shift_ns;
       if (take_p) begin
@@ -540,6 +551,10 @@ module gft_egr_sched
         // Free the line when a preemptable resend comes back. pre_active
         // drops while the merge sublayer still drains the rest of the ended
         // frame, and the resend comes back only after that drain.
+        pre_end <= now_ns + shift_ns;
+      end else if (pre_done && pre_count == 2'd1 && (pre_back || (resend_take && resend.pre))) begin
+        // A resend that came back while its frame still drained frees the
+        // line when the drain ends
         pre_end <= now_ns + shift_ns;
       end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
         pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
@@ -557,6 +572,12 @@ module gft_egr_sched
         pre_aborted <= 1'b0;
       end else if (abort_p) begin
         pre_aborted <= 1'b1;
+      end
+
+      if (pre_done) begin
+        pre_back <= 1'b0;
+      end else if (resend_take && resend.pre && (pre_count != '0 || pre_active_q)) begin
+        pre_back <= 1'b1;
       end
     end
   end
@@ -601,8 +622,10 @@ module gft_egr_sched
     end
   end
 
-  // Hold one resend per context until it is picked again
+  // Hold one resend per context until it is picked again. The port offers
+  // the other context's resend while one context's slot is full.
   assign resend_ready = !held_valid[resend.pre];
+  assign resend_room  = ~held_valid;
   assign resend_take  = resend_valid && resend_ready;
 
   always_comb begin
@@ -695,7 +718,7 @@ module gft_egr_sched
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse,
-                           gate.open[MaxGates-1:NumClasses], port_cfg};
+                           gate.open[MaxGates-1:NumClasses], port_cfg, pre_start};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -733,6 +756,48 @@ module gft_egr_sched
   quiet_in_soft_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_reset |-> !take_x && !take_p && !deq_valid);
+
+  // Follow the projected first byte of each preemptable pick until its
+  // frame is done, and whether its first mPacket has started
+  logic [31:0] check_pre_first[MaxPrePending];
+  logic [MaxPrePending-1:0] check_pre_started;
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MaxPrePending; k++) begin
+      check_pre_first[k] <= check_pre_first[k] + shift_ns;
+    end
+    if (pre_start) begin
+      check_pre_started[0] <= 1'b1;
+    end
+    if (pre_done && pre_count != '0) begin
+      check_pre_first[0]   <= check_pre_first[1] + shift_ns;
+      check_pre_started[0] <= check_pre_started[1];
+    end
+    if (take_p) begin
+      check_pre_first[pre_slot] <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) +
+          shift_ns;
+      check_pre_started[pre_slot] <= 1'b0;
+    end
+  end
+
+  // The guard band holds only while a preemptable frame starts no later
+  // than projected, as an express frame does
+  pre_start_by_projection :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || !MergeCapable)
+      pre_start |-> pre_count != '0 && !check_pre_started[0] &&
+      $signed(
+      now_ns - check_pre_first[0]
+  ) <= 0)
+  else
+    $error(
+        "gft_egr_sched %0d: preemptable start at %0d ns after the projected %0d ns",
+        Port,
+        $sampled(
+            now_ns
+        ),
+        $sampled(
+            check_pre_first[0]
+        )
+    );
 
 `endif
 

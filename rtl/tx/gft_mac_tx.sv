@@ -26,6 +26,7 @@ module gft_mac_tx
     output ts_t                  ts,
     output logic                 tx_start,
     output logic                 tx_withheld,
+    output logic                 tx_pre_start,
     output logic                 tx_free_valid,
     output logic          [31:0] tx_free_ns,
     output logic                 exp_end_valid,
@@ -401,6 +402,7 @@ module gft_mac_tx
       tx_ctrl  <= 4'b1111;
       tx_start <= 1'b0;
       tx_withheld <= 1'b0;
+      tx_pre_start <= 1'b0;
       sfd_sent <= 1'b0;
     end else begin
       tx_valid <= slot;
@@ -408,6 +410,8 @@ module gft_mac_tx
       tx_ctrl  <= enc_ctrl;
       tx_start <= slot && enc_start && a_side.delim == DelimExpress;
       tx_withheld <= withdraw;
+      tx_pre_start <= slot && enc_start &&
+          start_side.delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3};
       sfd_sent <= slot && enc_sfd;
     end
   end

@@ -596,6 +596,20 @@ module gft_mms_tx
       out_valid && !out_ready
   ));
 
+  // An ended frame has left the fragmenter within the close bound, because
+  // its reader closes it at its next word
+  localparam int unsigned CloseBoundCycles = 26;
+  int unsigned drop_age;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_reset || !pre_drop) drop_age <= 0;
+    else drop_age <= drop_age + 1;
+  end
+
+  drop_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) drop_age <= CloseBoundCycles)
+  else
+    $error("gft_mms_tx: ended preemptable frame still drains %0d cycles after its end", drop_age);
+
   // A refused frame's first word is still in the fragmenter
   refused_before_mac :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)

@@ -252,20 +252,22 @@ module tb_egr_share;
   int unsigned cut_pct = 15;
   int unsigned flushed = 0;
   gft_pick_t handback_q[2][$];
-  bit handing_back[2] = '{1'b0, 1'b0};
   int unsigned handed_back = 0;
+  int unsigned handback_pushed = 0;
   // Ends reported while the frame is still being read
   bit early_on = 1'b0;
   int unsigned early_reports[2] = '{0, 0};
   int unsigned early_words = 0;
   int unsigned early_short[2] = '{0, 0};
   int unsigned early_pct = 40;
-  // Resends held back by the scheduler, and frames ended behind them
+  // The held resend waits for its gate, so later resends wait in the reader
   bit hold_back = 1'b0;
   int unsigned early_behind[2] = '{0, 0};
   int unsigned settled_held[2] = '{0, 0};
   int unsigned most_kept[2] = '{0, 0};
+  int unsigned full_of_resends[2] = '{0, 0};
   int unsigned max_len = 1518;
+  bit every_context = 1'b0;
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     int unsigned offset = 0;
@@ -273,34 +275,63 @@ module tb_egr_share;
     bit early_pending = 1'b0;
     int unsigned early_after = 0;
 
+    // Offer a pick only while the reader takes it, as the scheduler does,
+    // with the held resend ahead of the queue
+    gft_pick_t cand;
+    bit cand_valid = 1'b0;
+    bit cand_slot = 1'b0;
+    bit cand_handback = 1'b0;
+    bit slot_valid = 1'b0;
+    gft_pick_t slot_pick;
+
+    assign pick[c] = cand;
+    assign pick_valid[c] = cand_valid && pick_ready[c];
+
     always @(posedge clk) begin
       if (!rst_n) begin
-        pick_valid[c] <= 1'b0;
+        cand_valid <= 1'b0;
       end else begin
-        if (pick_valid[c] && pick_ready[c]) begin
-          if (handing_back[c]) begin
+        bit taken;
+        taken = pick_valid[c];
+        if (taken) begin
+          if (cand_handback) begin
             handed_back++;
           end else if (soft_reset) begin
             // A pick taken in soft reset is released unread by the flush
-            good_pending[pick[c].frame]++;
+            good_pending[cand.frame]++;
             flushed++;
           end else begin
-            sent_q[c].push_back(pick[c]);
+            sent_q[c].push_back(cand);
           end
-          pick_valid[c] <= 1'b0;
+          if (cand_slot) slot_valid = 1'b0;
         end
-        if (soft_reset) begin
-          // Offer each resend the scheduler held, which the reader releases
-          if (!(pick_valid[c] && !pick_ready[c]) && handback_q[c].size() != 0) begin
-            pick[c] <= handback_q[c].pop_front();
-            pick_valid[c] <= 1'b1;
-            handing_back[c] = 1'b1;
+        // The scheduler gives its held resend back in soft reset
+        if (soft_reset && slot_valid && !cand_slot) begin
+          handback_q[c].push_back(slot_pick);
+          good_pending[slot_pick.frame]++;
+          handback_pushed++;
+          slot_valid = 1'b0;
+        end
+        if (taken || !cand_valid || (slot_valid && !hold_back && !cand_slot && !cand_handback) ||
+            (soft_reset && !cand_handback && handback_q[c].size() != 0)) begin
+          if (cand_valid && !taken && !cand_slot && !cand_handback) pick_q[c].push_front(cand);
+          cand_valid <= 1'b0;
+          cand_slot <= 1'b0;
+          cand_handback <= 1'b0;
+          if (soft_reset) begin
+            if (handback_q[c].size() != 0) begin
+              cand <= handback_q[c].pop_front();
+              cand_valid <= 1'b1;
+              cand_handback <= 1'b1;
+            end
+          end else if (slot_valid && !hold_back) begin
+            cand <= slot_pick;
+            cand_valid <= 1'b1;
+            cand_slot <= 1'b1;
+          end else if (pick_q[c].size() != 0 && $urandom_range(3) == 0) begin
+            cand <= pick_q[c].pop_front();
+            cand_valid <= 1'b1;
           end
-        end else if (!soft_reset && !(pick_valid[c] && !pick_ready[c]) && pick_q[c].size() != 0 &&
-                     $urandom_range(3) == 0) begin
-          pick[c] <= pick_q[c].pop_front();
-          pick_valid[c] <= 1'b1;
-          handing_back[c] = 1'b0;
         end
         out_ready[c] <= $urandom_range(99) < 70;
       end
@@ -355,21 +386,26 @@ module tb_egr_share;
             void'(resend_q[c].pop_front());
           end
           resends_taken[c]++;
-          // Pick it again ahead of the queue, as the scheduler does
-          pick_q[c].push_front(resend[c]);
+          // Hold it, one a context, and pick it again ahead of the queue
+          slot_pick = resend[c];
+          slot_valid = 1'b1;
         end
-        resend_ready[c] <= !soft_reset && !hold_back && $urandom_range(3) == 0;
+        resend_ready[c] <= !soft_reset && !slot_valid &&
+            !(resend_valid[c] && resend_ready[c]) && $urandom_range(3) == 0;
       end
     end
 
     // A context keeps at most six frames from pick to settle, the frames
-    // being read, those waiting for their end and those to be taken back
+    // being read, those waiting for their end, those to be taken back and
+    // the resend held by the scheduler
     always @(posedge clk) begin
       if (rst_n && !soft_reset) begin
         int unsigned kept;
         // A frame ended while read waits for its resend and is still read
-        kept = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() - 32'(early_pending);
+        kept = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() - 32'(early_pending) +
+            32'(slot_valid);
         if (kept > most_kept[c]) most_kept[c] = kept;
+        if (kept == 6 && resend_q[c].size() + 32'(slot_valid) == 6) full_of_resends[c]++;
         check(kept <= 6, $sformatf("context %0d keeps %0d frames", c, kept));
       end
     end
@@ -471,7 +507,7 @@ module tb_egr_share;
         p.tc = '0;
         frame_len[next_head] = p.len;
         next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
-        if (c == 1 || $urandom_range(2) == 0) pick_q[c].push_back(p);
+        if (c == 1 || every_context || $urandom_range(2) == 0) pick_q[c].push_back(p);
       end
     end
   endtask
@@ -541,6 +577,7 @@ module tb_egr_share;
         p.tc = '0;
         good_pending[p.frame]++;
         handback_q[c].push_back(p);
+        handback_pushed++;
       end
       repeat (300) @(negedge clk);
       soft_reset = 1'b0;
@@ -552,7 +589,8 @@ module tb_egr_share;
       end
     end
     check(flushed >= 10, $sformatf("frames flushed: %0d", flushed));
-    check(handed_back == 10, $sformatf("resends handed back in soft reset: %0d of 10", handed_back));
+    check(handed_back == handback_pushed && handed_back >= 10, $sformatf(
+          "resends handed back in soft reset: %0d of %0d", handed_back, handback_pushed));
     cut_pct = 15;
     early_on = 1'b1;
     queue_picks(20);
@@ -561,7 +599,9 @@ module tb_egr_share;
         n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
                                     sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
                                     wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
-                                    resend_q[0].size() != 0 || resend_q[1].size() != 0);
+                                    resend_q[0].size() != 0 || resend_q[1].size() != 0 ||
+                                    g_source[0].cand_valid || g_source[1].cand_valid ||
+                                    g_source[0].slot_valid || g_source[1].slot_valid);
         n++
     ) begin
       @(posedge clk);
@@ -574,6 +614,7 @@ module tb_egr_share;
     early_pct = 60;
     cut_pct = 25;
     max_len = 300;
+    every_context = 1'b1;
     for (int r = 0; r < 4; r++) begin
       int unsigned hold_cycles;
       hold_cycles = $urandom_range(3000, 8000);
@@ -588,7 +629,9 @@ module tb_egr_share;
           n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
                                       sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
                                       wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
-                                      resend_q[0].size() != 0 || resend_q[1].size() != 0);
+                                      resend_q[0].size() != 0 || resend_q[1].size() != 0 ||
+                                      g_source[0].cand_valid || g_source[1].cand_valid ||
+                                      g_source[0].slot_valid || g_source[1].slot_valid);
           n++
       ) begin
         @(posedge clk);
@@ -597,12 +640,16 @@ module tb_egr_share;
     repeat (200) @(posedge clk);
     $display("tb_egr_share: %0d and %0d frames ended early behind held resends, %0d and %0d ended whole behind them",
              early_behind[0], early_behind[1], settled_held[0], settled_held[1]);
+    $display("tb_egr_share: %0d and %0d cycles with six resends kept", full_of_resends[0],
+             full_of_resends[1]);
     for (int c = 0; c < 2; c++) begin
       check(early_behind[c] >= 4, $sformatf(
             "context %0d frames ended early behind held resends: %0d", c, early_behind[c]));
       check(settled_held[c] >= 1, $sformatf(
             "context %0d frames ended whole behind held resends: %0d", c, settled_held[c]));
       check(most_kept[c] == 6, $sformatf("context %0d kept %0d frames at most", c, most_kept[c]));
+      // Every kept frame then waits for a resend, and the held one still goes
+      check(full_of_resends[c] != 0, $sformatf("context %0d never kept six resends", c));
     end
 
     release_total = 0;

@@ -191,6 +191,7 @@ module tb_mms_tx;
       .ts           (ts),
       .tx_start     (tx_start),
       .tx_withheld  (),
+      .tx_pre_start (),
       .tx_free_valid(free_valid),
       .tx_free_ns   (free_ns),
       .exp_end_valid(exp_end_valid),

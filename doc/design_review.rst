@@ -436,6 +436,21 @@ row names the test that covers it.
        once.
      - ``make top TEST=frer_ct_runts_wait`` on the default and large builds,
        which passes with one seed.
+   * - 13
+     - A frame ended while an earlier frame of its context still waited to
+       settle (for a release slot, or because its resend was held) was not
+       closed by its reader, which sent the rest of it to be dropped at one
+       word a cycle, up to about 380 cycles. The next express frame could
+       start up to about 4.4 us after its P, and resends held back for
+       thousands of cycles filled the queues of frames waiting to settle,
+       so an end was lost (``end_has_frame``) or a last word held back.
+     - Fixed. The reader closes a frame whose end it holds beyond the
+       frames that left it, cut frames move to a queue of resends so that
+       whole frames behind them settle, and a context keeps at most six
+       frames, the held resend included (Early end at a gate close).
+     - ``egr_share`` unit test, phase of held resends, on the three builds,
+       which fails on the earlier reader with ``end_has_frame`` and more
+       than three words after an early end.
 
 Cut-through path review
 -----------------------
@@ -882,3 +897,77 @@ from the cell slots.
        dropped when the port enters soft reset.
      - ``make top TEST=ct_reset_port``, which does not reach the row
        reuse.
+
+Ended frame close review
+------------------------
+
+The change that lets each egress reader close an ended frame whatever
+earlier frames of its context wait for, keeps cut frames in a queue of
+resends and limits the frames kept per context to six was reviewed from
+the interface specification and a change note, without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - ECB-01
+     - High
+     - Six resends waiting in the reader and one held by the scheduler. The
+       held resend becomes eligible, but its pick would be a seventh kept
+       frame, so the reader refuses it and the context never picks again.
+     - Fixed. The resend that the scheduler holds counts among the six
+       kept frames, and the reader takes the pick of that frame whatever
+       its room. The scheduler chooses the content of a pick without the
+       reader's ready, so the reader's test of the frame adds no loop.
+     - ``egr_share`` unit test, phase of held resends, which keeps six
+       resends for thousands of cycles in each context on the three builds
+       and then drains. With the held resend refused the phase never
+       drained.
+   * - ECB-02
+     - High
+     - The scheduler holds one resend per context, so the resends behind
+       it wait in the reader until it is picked, whatever their own gates.
+       Meanwhile the heads of their classes are picked ahead of them, and
+       they are not sent when their gates next allow.
+     - Open. The specification states the limit (Early end at a gate
+       close). Holding resends per class and stopping picks of a class
+       while its resend waits in the reader changes the scheduler's held
+       resends and ranking, and is listed in the known issues.
+     - None yet.
+   * - ECB-03
+     - Medium
+     - An express frame picked during the drop after a hand-back, while
+       its reader still closes the handed-back frame, starts its path to
+       the wire behind the close and can start after its P.
+     - Fixed. The reader refuses a pick while it owes a close, which it
+       makes at most 12 cycles after the end (assertion
+       ``close_in_bound``). A pick made before the end is known still has
+       the projected end of the handed-back frame in its P.
+     - ``egr_share`` unit test (assertion ``close_in_bound``), ``make top
+       TEST=gate_handback_resend`` with ``start_by_projection``, and the
+       top-level tests of the hand-back written from the specification.
+   * - ECB-04
+     - Medium
+     - The P given for a preemptable resend left out a preemptable frame
+       picked behind the ended one.
+     - Not a fault of the design, whose P of a preemptable frame always
+       includes the end of every preemptable frame picked before it. The
+       specification said otherwise and now refers to the rule of
+       Preemption contexts. The scheduler's assertion
+       ``pre_start_by_projection`` holds every first mPacket's Start to
+       its P.
+     - The ``pe_*`` top-level tests with the assertion on.
+   * - ECB-05
+     - Low
+     - A soft reset with resends waiting had no stated count or release.
+     - Fixed in the specification (Early end at a gate close): they are
+       released with the frame being sent, counted as no drop, before
+       ``IN_RESET`` reads 1. The reader's flush releases them one a cycle
+       and the scheduler offers its held one back as a pick.
+     - ``egr_share`` unit test, soft reset phase, which now gives back the
+       held resend of each context. No top-level test counts the drops.

@@ -1033,7 +1033,15 @@ The guard band of each context uses its own projected first byte P:
   gap.
 
 A preemptable frame is picked only if all of it fits before its gate
-closes, by the rule of Guard band. No preemptable frame is picked while the
+closes, by the rule of Guard band. Its first mPacket starts no later than
+its P, moved later by the span (wire time and gap) of every express frame
+picked after it and before that Start, because an express frame ready
+first goes first. While a hold lasts the Start is not due, and it comes
+at the latest the worst delay from pick to wire of Guard band after the
+hold's release. A frame picked while the preemptable frame before it is
+still in progress starts at the latest by the same delay after that frame
+has left the merge sublayer, because holds and express frames delay it
+too. No preemptable frame is picked while the
 port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
 set). Express frames picked later can still suspend it. When the remainder
 of a suspended preemptable frame can no longer end before its gate closes,
@@ -1121,8 +1129,8 @@ allows.
 
 A resend that waits in the reader behind the held one does not stop later
 frames of its own class from being picked ahead of it, so the order of a
-class is kept only while at most one of its context's frames waits for a
-resend.
+class is kept only while none of its frames waits in the reader for the
+scheduler to take it back.
 
 When the port is put in soft reset, the held resends and those waiting in
 the readers are released with the frame being sent, and like it they are

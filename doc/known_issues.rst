@@ -67,7 +67,12 @@ Targets missed
   that becomes the head while its gate is already open, a head of a class
   other than the one read ahead, an express resend, and an express frame
   while a preemptable one is picked or in progress still get the longer
-  projection. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
+  projection. An express resend held while its class is shut, the head of
+  the highest class on an idle port when every class opens, therefore
+  started up to 532 ns after the opening on the 16-port build in the
+  top-level test ``ends_held_express``, against the 400 ns of the second
+  check of Guard band, and within it on the 8-port build. In ``make top
+  TEST=guard_tight CFG=GftCfgLarge`` every one of
   the 256 lone frames now starts in the window in which it fits, within
   175 ns of the first cycle in which it fits. With only the express head
   read ahead, 116 of 384 frames went to a later window, and the largest
@@ -77,8 +82,9 @@ Targets missed
   byte the frame editor needs before its Start. On the 3-port build, whose
   beat is 16 bytes, the start came up to two cycles after it, so that build
   keeps the full delay. On the 8- and 16-port builds this rests on the tests
-  that ran, not on a proof, and no assertion compares the Start of a
-  preemptable frame with its projection.
+  that ran, not on a proof. The scheduler's assertion
+  ``pre_start_by_projection`` compares the Start of every preemptable
+  frame's first mPacket with its projection in those tests.
 * Each gate engine is still about 25,000 cells (25,105 on the default
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
@@ -135,30 +141,15 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* Each reader closes a frame that the MAC or the merge sublayer has ended
-  only while no frame before it waits to be settled, which is when the
-  oldest end it holds belongs to the frame being sent. A frame ended while
-  an earlier frame still waits, for a release slot or because a resend is
-  held, is sent to its end and dropped at one word a cycle, up to about 380
-  cycles for a 1,518-byte frame. The scheduler takes the line as busy for
-  only 26 cycles after an express hand-back, so the next express frame can
-  then start up to about 4.4 us after its projected first byte, later than
-  the rule of Guard band allows, and be ended early at its close under an
-  unchanged list. No byte passes a closed gate, because that end still
-  comes 200 ns ahead of the close. On the preemptable side the held resend
-  waits for the drop. The express case needs a cut frame waiting to settle
-  behind a resend that the reader holds because the scheduler already holds
-  one, so four express frames ended early or handed back close together
-  while the first one's gate stays closed, or release slots held back by
-  the cell manager when the frame is ended. Found by reasoning. A draft of
-  an ``egr_share`` phase that holds back the resends for 3,000 to 8,000
-  cycles showed the reader sending the rest of such a frame. The same draft
-  also filled both queues of four frames that wait to settle, so that the
-  next end was lost (assertion ``end_has_frame``), and a reader whose queue
-  is full holds back the last word of the frame it sends, which the MAC
-  would end as an underrun. Whether the switch can hold a resend back that
-  long while four more frames end was not analysed. The draft was not
-  finished, and no test is in the suite.
+* The scheduler holds one resend per egress context, so the resends behind
+  it wait in the reader until it is picked again, whatever their own gates,
+  and the heads of their classes can be picked ahead of them. Express frames
+  of classes 6 and 7 ended at one swap, with class 7 closed for the rest of
+  the cycle, leave class 6's resends waiting for class 7's next opening, and
+  later class 6 frames leave first. Early end at a gate close states the
+  limit. Found in the review of the close bound, with no test. The fix
+  needs resends held per class and picks of a class stopped while its
+  resend waits in the reader.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,
@@ -272,9 +263,17 @@ Verification gaps
   slow. The model's check of a swap time allows 1 ns after a rate change,
   because the testbench takes a new increment after its register access
   ends while the design takes it inside the access.
-* The bound of 26 cycles on the MAC's drop after a hand-back, which the
-  scheduler adds to the line's free time, rests on the assertion
-  ``drop_within_lead`` in the tests that ran, not on a proof.
+* The close bound of 26 cycles, which the scheduler adds to the line's free
+  time after a hand-back, rests on the reader's close within 12 cycles of
+  the end (assertion ``close_in_bound``) and on the words that the transmit
+  path can hold ahead of the close, which the MAC and the merge sublayer
+  drop at one a cycle. It is checked by ``drop_within_lead`` in the MAC's
+  projection and ``drop_within_bound`` in the merge sublayer transmitter in
+  the tests that ran, and was not proved.
+* The preemptable context's Start checks compare with the projection made
+  at the pick. An express frame picked after a preemptable frame that has
+  not started yet and sent ahead of it would delay that Start, and no test
+  was built to find such a case.
 * The read-ahead of the preemptable head is checked only by the top-level
   tests (``guard_tight`` on the three builds and the ``pe_*`` tests). The
   scheduler unit test ties its ready input low, and no unit test drives the

@@ -758,18 +758,30 @@ module gft_egr_sched
       soft_reset |-> !take_x && !take_p && !deq_valid);
 
   // Follow the projected first byte of each preemptable pick until its
-  // frame is done, and whether its first mPacket has started
+  // frame is done, and whether its first mPacket has started. An express
+  // frame picked before that Start may go first, so it moves the Start by
+  // its span. While a hold lasts, and when the preemptable frame before it
+  // leaves, the Start may follow by the delay from pick to wire, because
+  // holds and express frames delay that frame too.
   logic [31:0] check_pre_first[MaxPrePending];
   logic [MaxPrePending-1:0] check_pre_started;
   always_ff @(posedge clk) begin
+    logic [31:0] moved[MaxPrePending];
     for (int k = 0; k < MaxPrePending; k++) begin
-      check_pre_first[k] <= check_pre_first[k] + shift_ns;
+      moved[k] = check_pre_first[k] + shift_ns;
+      if (take_x && !check_pre_started[k]) begin
+        moved[k] = moved[k] + span_q[winner_x];
+      end
+      if (gate.hold && !check_pre_started[k]) begin
+        moved[k] = later(moved[k], now_ns + PickToWireNs + shift_ns);
+      end
+      check_pre_first[k] <= moved[k];
     end
     if (pre_start) begin
       check_pre_started[0] <= 1'b1;
     end
     if (pre_done && pre_count != '0) begin
-      check_pre_first[0]   <= check_pre_first[1] + shift_ns;
+      check_pre_first[0]   <= later(moved[1], now_ns + PickToWireNs + shift_ns);
       check_pre_started[0] <= check_pre_started[1];
     end
     if (take_p) begin

@@ -328,7 +328,9 @@ The transmitter drops every word of an ended frame that is still on its way
 to it, and the frame's reader closes the frame at its next word, whatever
 earlier frames of the context still wait for. The drop therefore ends
 within the close bound of 26 cycles (325 ns) after the end, in either
-context. The end is the Error word of a frame or mPacket ended on the wire,
+context. For a preemptable frame the cycles in which an express frame is on
+the wire or ready to go are not counted, because the end of the cut mPacket
+waits for them. The end is the Error word of a frame or mPacket ended on the wire,
 the Start slot of an express frame handed back, and the cycle in which the
 merge sublayer withdraws or refuses a preemptable frame. The words of the
 drop never reach the wire.

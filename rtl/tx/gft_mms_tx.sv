@@ -597,12 +597,14 @@ module gft_mms_tx
   ));
 
   // An ended frame has left the fragmenter within the close bound, because
-  // its reader closes it at its next word
+  // its reader closes it at its next word. Cycles in which an express frame
+  // holds or waits for the line do not count, because the cut word of the
+  // ended mPacket waits for them.
   localparam int unsigned CloseBoundCycles = 26;
   int unsigned drop_age;
   always_ff @(posedge clk) begin
     if (!rst_n || soft_reset || !pre_drop) drop_age <= 0;
-    else drop_age <= drop_age + 1;
+    else if (!express_waiting && owner != OwnExpress) drop_age <= drop_age + 1;
   end
 
   drop_within_bound :

@@ -291,14 +291,29 @@ module tb_mms_tx;
     end
   end
 
+  // Close a frame that the merge sublayer has ended while it is still being
+  // sent, at its next word, as the egress reader does. Ends come in frame
+  // order, so an end beyond the frames that have left belongs to it.
+  int unsigned pre_src_left = 0;
+  int unsigned pre_src_ends = 0;
+  int unsigned pre_src_closed = 0;
+  always @(posedge clk) begin
+    if (!rst_n || soft_reset) pre_src_ends = 0;
+    else if (pre_end_valid) pre_src_ends++;
+  end
+
   always @(posedge clk) begin
     if (!rst_n || soft_reset) begin
       pre_valid <= 1'b0;
       pre_current = null;
+      pre_src_left = 0;
     end else begin
       if (pre_valid && pre_ready) begin
         pre_pos += 4;
-        if (pre_pos >= pre_current.bytes.size()) pre_current = null;
+        if (pre_word.eof) begin
+          pre_src_left++;
+          pre_current = null;
+        end
       end
       if (!(pre_valid && !pre_ready)) begin
         pre_valid <= 1'b0;
@@ -314,6 +329,10 @@ module tb_mms_tx;
           pre_edit  <= '{tc: pre_current.tc, default: '0};
           pre_len   <= LenW'(pre_current.bytes.size());
           pre_valid <= 1'b1;
+          if (pre_pos != 0 && pre_src_ends > pre_src_left) begin
+            pre_word <= '{sof: 1'b0, eof: 1'b1, keep: 4'b1111, data: '0, bad: 1'b1, err: RxOk};
+            pre_src_closed++;
+          end
         end
       end
     end
@@ -1572,6 +1591,8 @@ module tb_mms_tx;
 
     $display("tb_mms_tx: %0d express, %0d preemptable frames, %0d splits, %0d continuations",
              express_seen, preempt_seen, split_seen, continuations_seen);
+    $display("tb_mms_tx: %0d preemptable frames closed by the source after their end",
+             pre_src_closed);
     $display("tb_mms_tx: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -70,8 +70,9 @@ Targets missed
   projection. An express resend held while its class is shut, the head of
   the highest class on an idle port when every class opens, therefore
   started up to 532 ns after the opening on the 16-port build in the
-  top-level test ``ends_held_express``, against the 400 ns of the second
-  check of Guard band, and within it on the 8-port build. In ``make top
+  top-level tests ``ends_held_express`` and ``ends_pick_behind_drop``,
+  against the 400 ns of the second check of Guard band, and within it on
+  the 3- and 8-port builds. In ``make top
   TEST=guard_tight CFG=GftCfgLarge`` every one of
   the 256 lone frames now starts in the window in which it fits, within
   175 ns of the first cycle in which it fits. With only the express head

@@ -271,10 +271,11 @@ Verification gaps
   drop at one a cycle. It is checked by ``drop_within_lead`` in the MAC's
   projection and ``drop_within_bound`` in the merge sublayer transmitter in
   the tests that ran, and was not proved.
-* The preemptable context's Start checks compare with the projection made
-  at the pick. An express frame picked after a preemptable frame that has
-  not started yet and sent ahead of it would delay that Start, and no test
-  was built to find such a case.
+* The check ``pre_start_by_projection`` moves a preemptable frame's
+  projection by every express pick before its Start, and to the delay from
+  pick to wire after a hold and after the preemptable frame before it, as
+  Preemption contexts states. It compares a Start with the projection of
+  its pick as such only on an otherwise idle preemptable context.
 * The read-ahead of the preemptable head is checked only by the top-level
   tests (``guard_tight`` on the three builds and the ``pe_*`` tests). The
   scheduler unit test ties its ready input low, and no unit test drives the

@@ -324,6 +324,17 @@ It is held and sent again like a frame ended early. A frame needs at least
 576 ns of wire time, so a frame that could end before its close is never
 handed back this way.
 
+The transmitter drops every word of an ended frame that is still on its way
+to it, and the frame's reader closes the frame at its next word, whatever
+earlier frames of the context still wait for. The drop therefore ends
+within the close bound of 26 cycles (325 ns) after the end, in either
+context. For a preemptable frame the cycles in which an express frame is on
+the wire or ready to go are not counted, because the end of the cut mPacket
+waits for them. The end is the Error word of a frame or mPacket ended on the wire,
+the Start slot of an express frame handed back, and the cycle in which the
+merge sublayer withdraws or refuses a preemptable frame. The words of the
+drop never reach the wire.
+
 When transmit port p is put in soft reset, its mPacket on the wire ends
 this way, a suspended preemptable frame is dropped with its queued copies
 (``DropSoftReset`` at p) and no continuation of it is sent. After the
@@ -915,7 +926,8 @@ A frame fits when P + W + 25 ns is at or before the time its class's gate
 next closes, where W is the frame's wire time after its edits and P is its
 projected first byte. P is the latest of the time now plus the worst delay
 from pick to wire (at most 32 cycles, 400 ns) and the end of the frame on
-the wire plus its gap, and the port starts the frame no later than P. The
+the wire plus its gap, and the port starts the frame no later than P, in
+either context. The
 25 ns margin covers 1,000 ppm of rate change over the longest frame. The
 next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
@@ -1023,7 +1035,15 @@ The guard band of each context uses its own projected first byte P:
   gap.
 
 A preemptable frame is picked only if all of it fits before its gate
-closes, by the rule of Guard band. No preemptable frame is picked while the
+closes, by the rule of Guard band. Its first mPacket starts no later than
+its P, moved later by the span (wire time and gap) of every express frame
+picked after it and before that Start, because an express frame ready
+first goes first. While a hold lasts the Start is not due, and it comes
+at the latest the worst delay from pick to wire of Guard band after the
+hold's release. A frame picked while the preemptable frame before it is
+still in progress starts at the latest by the same delay after that frame
+has left the merge sublayer, because holds and express frames delay it
+too. No preemptable frame is picked while the
 port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
 set). Express frames picked later can still suspend it. When the remainder
 of a suspended preemptable frame can no longer end before its gate closes,
@@ -1064,9 +1084,18 @@ in the cycle before its Start, by the rule of Guard band with P the time of
 its Start. When a swap has pulled its gate's close in since the pick and the
 frame no longer fits, it is handed back unsent. No word of it is on the
 wire, it is not counted in ``TX_FRAMES``, and it is held and sent again
-like a frame ended early. The port is free for the next frame within 400 ns
-of the hand-back, so P of a frame picked after it follows the rule of Guard
-band.
+like a frame ended early.
+
+After a hand-back or an early end, the line counts as busy until the drop
+of the ended frame has ended. While the drop after a hand-back lasts, the
+scheduler projects the line free 26 cycles and 64 ns (389 ns) after the
+hand-back, which covers the close bound, and while the drop after an early
+end lasts, at the projected end of the frame ended early. No frame of the
+context is picked while its reader has yet to close an ended frame, which
+takes at most 12 cycles from the end, so the path of a frame picked after
+the end to the wire starts behind the close. Every frame picked then or
+later follows the rule of Guard band with that P, and it starts no later
+than its P.
 
 A frame ended early or handed back, and a preemptable frame whose remainder
 is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class
@@ -1076,13 +1105,48 @@ sent before the other frames of its class. Because the frame comes back
 without its edited length, it is judged and charged as if its edits added
 10 bytes.
 
-A frame that is ended while its reader is still sending it is closed by
-the reader within a few words, in either context, and the frame is held as
-soon as that last word has left the reader. A preemptable frame ended early, or whose remainder is abandoned,
-therefore frees its context a few cycles after the end, and its resend is
-judged from then rather than from the projected end of the first attempt.
-On an idle port the resend follows the second check of Guard band when its
-gate next allows.
+A preemptable frame ended early, handed back or abandoned frees its
+context once its drop has ended, within the close bound. Its resend is
+judged from then rather than from the projected end of the first attempt,
+with P as for any preemptable frame (see Preemption contexts): the end of
+a preemptable frame picked behind the ended one still counts. On an idle
+port the resend follows the second check of Guard band when its gate next
+allows.
+
+Each egress context keeps a frame from its pick until it settles. A frame
+that ends whole settles at its end on the wire, and a frame ended early,
+handed back or abandoned settles when the scheduler takes it back as a
+resend. The scheduler takes the resends of a context one at a time, in the
+order their frames ended, and a resend waiting in one context never holds
+up those of the other. A context keeps at most six frames: the frames being
+read, the frames sent and waiting for their end, the frames ended early
+waiting for the scheduler to take them back, and the resend that the
+scheduler holds. No new frame of the context is picked while it keeps six,
+but the held resend is, because it already counts. No end of a frame is
+therefore lost, and no frame ever waits for room in the middle of being
+sent, so the transmitter never runs dry inside a frame. A context whose
+kept frames are six resends picks nothing but its held resend until that
+resend is picked again, which can take until that frame's gate next
+allows.
+
+A resend that waits in the reader behind the held one does not stop later
+frames of its own class from being picked ahead of it, so the order of a
+class is kept only while none of its frames waits in the reader for the
+scheduler to take it back.
+
+When the port is put in soft reset, the held resends and those waiting in
+the readers are released with the frame being sent, and like it they are
+not counted as drops. ``IN_RESET`` reads 1 only after they are released.
+
+==========================================  =========================
+Figure                                      Value, every build
+==========================================  =========================
+Close bound                                 26 cycles (325 ns)
+Reader close after the end                  12 cycles at most
+Line busy after a hand-back                 26 cycles and 64 ns
+Frames kept per egress context              6
+Resends held by the scheduler per context   1
+==========================================  =========================
 
 For verification this gives two checks:
 

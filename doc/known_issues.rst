@@ -82,11 +82,13 @@ Targets missed
   that becomes the head while its gate is already open, a head of a class
   other than the one read ahead, an express resend, and an express frame
   while a preemptable one is picked or in progress still get the longer
-  projection. An express resend held while its class is closed therefore
-  started 470 to 532 ns after its class opened on an otherwise idle port in
-  ``make top TEST=ends_held_express CFG=GftCfgLarge`` and
-  ``ends_pick_behind_drop``, which fail for it, on the 16-port build only.
-  In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of
+  projection. An express resend held while its class is shut, the head of
+  the highest class on an idle port when every class opens, therefore
+  started up to 532 ns after the opening on the 16-port build in the
+  top-level tests ``ends_held_express`` and ``ends_pick_behind_drop``,
+  against the 400 ns of the second check of Guard band, and within it on
+  the 3- and 8-port builds. In ``make top
+  TEST=guard_tight CFG=GftCfgLarge`` every one of
   the 256 lone frames now starts in the window in which it fits, within
   175 ns of the first cycle in which it fits. With only the express head
   read ahead, 116 of 384 frames went to a later window, and the largest
@@ -96,8 +98,9 @@ Targets missed
   byte the frame editor needs before its Start. On the 3-port build, whose
   beat is 16 bytes, the start came up to two cycles after it, so that build
   keeps the full delay. On the 8- and 16-port builds this rests on the tests
-  that ran, not on a proof, and no assertion compares the Start of a
-  preemptable frame with its projection.
+  that ran, not on a proof. The scheduler's assertion
+  ``pre_start_by_projection`` compares the Start of every preemptable
+  frame's first mPacket with its projection in those tests.
 * Each gate engine is still about 25,000 cells (25,105 on the default
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
@@ -182,40 +185,15 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* Each reader closes a frame that the MAC or the merge sublayer has ended
-  only while no frame before it waits to be settled, which is when the
-  oldest end it holds belongs to the frame being sent. A frame ended while
-  an earlier frame still waits, for a release slot or because a resend is
-  held, is sent to its end and dropped at one word a cycle, up to about 380
-  cycles for a 1,518-byte frame. The scheduler takes the line as busy for
-  only 26 cycles after an express hand-back, so the next express frame can
-  then start up to about 4.4 us after its projected first byte, later than
-  the rule of Guard band allows, and be ended early at its close under an
-  unchanged list. No byte passes a closed gate, because that end still
-  comes 200 ns ahead of the close. On the preemptable side the held resend
-  waits for the drop. The express case needs a cut frame waiting to settle
-  behind a resend that the reader holds because the scheduler already holds
-  one, so four express frames ended early or handed back close together
-  while the first one's gate stays closed, or release slots held back by
-  the cell manager when the frame is ended. Found by reasoning. A draft of
-  an ``egr_share`` phase that holds back the resends for 3,000 to 8,000
-  cycles showed the reader sending the rest of such a frame. The same draft
-  also filled both queues of four frames that wait to settle, so that the
-  next end was lost (assertion ``end_has_frame``), and a reader whose queue
-  is full holds back the last word of the frame it sends, which the MAC
-  would end as an underrun.
-  Two top-level tests now bring the case about from the ports with late
-  swaps, and both fail. In ``make top TEST=ends_pick_behind_drop`` on the
-  default build, a frame of a lower class whose gate is open was not started
-  after the second hand-back in any of the 15 rounds, and it waited for the
-  60 us hold to end, and ``drop_within_lead`` fails. In ``make top
-  TEST=ends_held_express``, three late swaps end six frames while the first
-  one's resend is held for 100 us. On the default build the frame behind
-  them started up to 70 us late and was ended early in five of six rounds,
-  twice under an unchanged list, and never left again, in four rounds a
-  frame was sent whole twice, and ``end_has_frame``, ``start_by_projection``
-  and ``drop_within_lead`` fail. Verilator shows the same 30 failures. On
-  the 3-port build, with four frames, only ``drop_within_lead`` fails.
+* The scheduler holds one resend per egress context, so the resends behind
+  it wait in the reader until it is picked again, whatever their own gates,
+  and the heads of their classes can be picked ahead of them. Express frames
+  of classes 6 and 7 ended at one swap, with class 7 closed for the rest of
+  the cycle, leave class 6's resends waiting for class 7's next opening, and
+  later class 6 frames leave first. Early end at a gate close states the
+  limit. Found in the review of the close bound, with no test. The fix
+  needs resends held per class and picks of a class stopped while its
+  resend waits in the reader.
 * FRER issues one operation a cycle, and a frame with a FRER role takes
   three of them (its header, its end and, once passed, its done message),
   or four when a good cut-through copy commits. On the 16-port build,
@@ -347,9 +325,18 @@ Verification gaps
   slow. The model's check of a swap time allows 1 ns after a rate change,
   because the testbench takes a new increment after its register access
   ends while the design takes it inside the access.
-* The bound of 26 cycles on the MAC's drop after a hand-back, which the
-  scheduler adds to the line's free time, rests on the assertion
-  ``drop_within_lead`` in the tests that ran, not on a proof.
+* The close bound of 26 cycles, which the scheduler adds to the line's free
+  time after a hand-back, rests on the reader's close within 12 cycles of
+  the end (assertion ``close_in_bound``) and on the words that the transmit
+  path can hold ahead of the close, which the MAC and the merge sublayer
+  drop at one a cycle. It is checked by ``drop_within_lead`` in the MAC's
+  projection and ``drop_within_bound`` in the merge sublayer transmitter in
+  the tests that ran, and was not proved.
+* The check ``pre_start_by_projection`` moves a preemptable frame's
+  projection by every express pick before its Start, and to the delay from
+  pick to wire after a hold and after the preemptable frame before it, as
+  Preemption contexts states. It compares a Start with the projection of
+  its pick as such only on an otherwise idle preemptable context.
 * The read-ahead of the preemptable head is checked only by the top-level
   tests (``guard_tight`` on the three builds and the ``pe_*`` tests). The
   scheduler unit test ties its ready input low, and no unit test drives the

@@ -299,25 +299,35 @@ Buffer
   starts its output in the next cycle. A pick of another frame, a change of
   the name or a soft reset ends the read-ahead, and a beat still on its way
   is dropped when it arrives.
-  With ``KeepToEnd`` set it keeps each frame that has left it (up to four)
-  until the transmit path reports the frame's end on the wire, in order,
-  with ``done_valid`` and ``done_cut``. A frame that ended whole is
-  released. A frame cut short keeps its cells and is offered back on
-  ``resend_valid``, ``resend_ready``, ``resend`` (``gft_pick_t``), one at a
-  time. A soft reset releases every kept frame and a resend not yet taken.
+  With ``KeepToEnd`` set it keeps each frame that has left it until the
+  transmit path reports the frame's end on the wire, in order, with
+  ``done_valid`` and ``done_cut``. A frame that ended whole is released. A
+  frame cut short keeps its cells and moves to a queue of resends, which
+  offers them back in the order they ended on ``resend_valid``,
+  ``resend_ready``, ``resend`` (``gft_pick_t``), so that whole frames behind
+  a resend that waits still settle at their ends. The frames being read,
+  those waiting for their end and the resends together never exceed six
+  (``KeepDepth``), because ``pick_ready`` stays low while six are kept. The
+  room is judged one cycle late, from registered counts. The sent queue and
+  the end queue therefore never fill, no last word waits for room and no
+  end is lost. A soft reset releases every kept frame and every resend not
+  yet taken.
   While it flushes after a soft reset, the reader still takes a pick, which
   is then a resend handed back by the scheduler, and releases it without a
   read.
-  With ``EndEarly`` also set (the express reader of a port), a cut end
-  reported while the frame is still being sent closes the frame at once
-  with a bad last word of zeros (``eof`` with ``keep`` all ones and
-  ``bad`` set). The reader stops reading the frame, drops its beats still
-  in the ring or on their way, and keeps it for a resend as above. The MAC
-  reports such an end only while it drops the rest of the frame, at a
-  hand-back, an abort or an underrun, so the word never reaches the wire
-  and the drop ends with the words already past the reader. The
-  preemptable reader leaves ``EndEarly`` clear, because the merge sublayer
-  drops the rest of a preemptable frame that it ends or abandons itself.
+  With ``EndEarly`` also set, a cut end reported while the frame is still
+  being sent closes the frame at its next word with a bad last word of
+  zeros (``eof`` with ``keep`` all ones and ``bad`` set). Ends come in frame
+  order, so the reader knows such an end by its end queue holding one end
+  more than it has frames waiting, whatever those frames still wait for.
+  The reader stops reading the frame, drops its beats still in the ring or
+  on their way, and keeps it for a resend as above. The MAC and the merge
+  sublayer report such an end only while they drop the rest of the frame,
+  at a hand-back, an abort, a refusal or an underrun, so the word never
+  reaches the wire and the drop ends with the words already past the
+  reader. Both readers of a merge-capable port and the reader of any other
+  port set ``EndEarly``. The assertion ``close_in_bound`` holds the close
+  to 12 cycles after the end is reported.
 
 ``gft_egr_share`` (merge-capable ports)
   Places the express and the preemptable reader of a port on the port's one
@@ -368,6 +378,8 @@ Transmit path
   ``tx_free_ns``                     is free (low 32 bits of linear ns)
   ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
                                      at least one cycle between two such frames
+  ``pre_start``           in         One pulse per Start of a preemptable frame's first
+                                     mPacket, for the check of its projection only
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
@@ -387,6 +399,9 @@ Transmit path
                                      reset a held resend is offered once more on its
                                      context's pick, without a dequeue, so that its reader
                                      releases it
+  ``resend_room``         out        Bit k is high while the resend slot of context k is free.
+                                     The port offers the preemptable reader's resend while the
+                                     express one waits for a full slot
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
                                      with an open gate and a credit not below 0
@@ -416,7 +431,16 @@ Transmit path
   line by three cycles, which leaves it later than the line. Its checks
   compare the projection with a walk of the picks in order, hold every
   Start to its projection on a port without ``PREEMPT_EN`` and bound the
-  MAC's drop after a hand-back.
+  MAC's drop after a hand-back. The scheduler's own check
+  ``pre_start_by_projection`` holds the Start of every preemptable frame's
+  first mPacket to the projected first byte of its pick, moved by the span
+  of each express pick before that Start, and to the delay from pick to
+  wire after a hold or after the preemptable frame before it leaves.
+
+  When a preemptable resend comes back while its ended frame still drains
+  in the merge sublayer, the preemptable line is taken as free when that
+  drain ends (``pre_active`` falls), not at the projected end of the first
+  attempt.
 
 ``gft_frame_editor``
   Transmit streams with ``valid``/``ready``. The output carries the frame
@@ -461,7 +485,8 @@ Transmit path
 ``gft_mac_tx``
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
   timestamps and the line state (``tx_start``, ``tx_free_valid``,
-  ``tx_free_ns``). ``abort`` ends the frame on the wire at its next word
+  ``tx_free_ns``). ``tx_pre_start`` pulses at the Start of each preemptable
+  frame's first mPacket, for the scheduler's check. ``abort`` ends the frame on the wire at its next word
   slot with an Error word and drops its other words. Between frames it
   drops a preemptable mPacket at the input before its Start, in any cycle,
   and it is ignored for an express frame that has not started. The MAC

@@ -160,11 +160,10 @@ module gft_port_slice
 
   localparam bit Merge = CFG.merge_mask[Port];
 
-  // Time and configuration, registered at the slice input
+  // Time and step, registered at the slice input
   gft_now_t slice_now;
   gft_step_t slice_step;
   gft_port_cfg_t slice_cfg;
-  gft_port_cfg_t port_cfg_q;
 
   gft_time_reg u_time (
       .clk   (clk),
@@ -180,20 +179,9 @@ module gft_port_slice
       .step   (slice_step)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_cfg_q <= '0;
-    end else begin
-      port_cfg_q <= port_cfg;
-    end
-  end
-
-  // Take the soft reset straight, because the buffer and queue managers
-  // see it in the same cycle as the slice
-  always_comb begin
-    slice_cfg = port_cfg_q;
-    slice_cfg.soft_reset = port_cfg.soft_reset;
-  end
+  // Take the port configuration straight, because a register here let the
+  // scheduler pick a preemptable frame just after PREEMPT_EN was cleared
+  assign slice_cfg = port_cfg;
 
   // Register the scheduler's step readiness on its way to the time base
   logic sched_idle_for_step;

@@ -952,7 +952,7 @@ unit test checks it in every cycle against the time that the units see.
        the commit reached the engine through the slice's configuration
        register.
      - No change. The commit goes from the commit unit's register to the
-       engine without a further register, and only the port configuration
-       (``gft_port_cfg_t``) is registered at the slice. Both units see the
-       same time behind their own input registers.
+       engine without a further register, and the port configuration is
+       not registered at the slice either. Both units see the same time
+       behind their own input registers.
      - ``make top TEST=gate_commit_near`` and ``gate_commit_boundary``.

@@ -42,7 +42,7 @@ Targets missed
   latest path moves between units from run to run (the stream filter's
   meter, the scheduler's shaper, the merge sublayer transmitter, the
   scheduler's projection and the commit unit of the gate lists in the last
-  seven runs). The time, the step and the port configuration are now
+  seven runs). The time and the step are now
   registered at the input of every port slice and shared unit, with the
   time base one cycle ahead, and on commit ``d70363e`` the default build
   misses by 1.89 ns (1,352,412 cells) on a path inside the MAC of port 1,

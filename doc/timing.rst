@@ -634,8 +634,9 @@ All                            195      1,257,688 (183,914)  109      -        2
 =============================  =======  ===================  =======  =======  ===================  =======
 
 The table predates the registered time distribution of commit
-``d70363e``, which adds 6,859 register bits to the default build and
-12,243 to the large build (Time distribution). ``make synth-units`` was not
+``d70363e``, which added 6,859 register bits to the default build and
+12,243 to the large build, 3,283 and 5,091 without the port configuration
+registers that were taken out again (Time distribution). ``make synth-units`` was not
 run on it. ``make synth`` of the default build gave 1,352,412 cells and
 207,865 registers on it (Whole switch), but other units changed between
 that run and the one before it.
@@ -1076,8 +1077,11 @@ drive the units straight. Each port slice, the CPU port group (CPU port,
 its writer and scheduler), the forwarding pipeline, FRER, the queue
 manager, the stream gate engine, the commit unit and the register block
 takes the time through a register of its own (``gft_time_reg``), and every
-unit that reads the step takes it through another (``gft_step_reg``). Each
-port slice also registers its ``gft_port_cfg_t``. The time and step
+unit that reads the step takes it through another (``gft_step_reg``).
+Commit ``d70363e`` also registered ``gft_port_cfg_t`` at each slice, which
+let a scheduler pick a preemptable frame just after ``PREEMPT_EN`` was
+cleared, so the configuration again reaches the slice straight. The time
+and step
 registers carry the ``keep`` attribute, so that synthesis does not join the
 equal copies back into one register that drives the whole die.
 
@@ -1114,17 +1118,16 @@ These paths still cross a unit boundary without a register:
        10.0 ns). A register in the engine would add a cycle to the window in
        which the shadow must not change, which holds steps back under short
        lists (TDS-01 of the design review).
-   * - Port soft reset into the slice
-     - ``soft_reset`` of the port configuration reaches the slice straight,
-       because the buffer and queue managers see it in the same cycle as
-       the slice. It is one bit a port from a register of ``gft_regs``.
+   * - Port configuration into the slice
+     - ``gft_port_cfg_t`` reaches the slice straight from the registers of
+       ``gft_regs``, as before.
 
 The registers added are 159 bits of time in every copy, 66 bits of step
-in the copies that read it, 447 bits of port configuration in each slice,
-the scheduler's readiness in each slice, 97 bits in the time base (the
-time that the units see, for a load, ``pps`` and the slew left) and the
-readiness at the top: 6,859 bits on the default build and 12,243 on the
-large build. The time registers keep all their bits, also those that a
+in the copies that read it, the scheduler's readiness in each slice, 97
+bits in the time base (the time that the units see, for a load, ``pps``
+and the slew left) and the readiness at the top: 3,283 bits on the default
+build and 5,091 on the large build. Commit ``d70363e`` had 447 bits of port
+configuration more in each slice. The time registers keep all their bits, also those that a
 unit does not read.
 
 

@@ -631,20 +631,37 @@ s - R, taken modulo 65,536 as a signed value from -32,768 to 32,767. Without
 take-any, s is
 
 * rogue when d <= -L, which is behind the window,
+* rogue when d >= L and the row's ``ROGUE_AHEAD`` bit is set,
 * a duplicate when -L < d <= 0 and h[-d] is set,
 * new otherwise, and with take-any set every number is new.
 
-Every number ahead of R is new, however far ahead, and its commit restarts
-the window there (below). This departs from IEEE 802.1CB, which also calls
-a number rogue when d >= L and leaves the stream to the reset timer. With
-that rule a short history stops the stream after a single number lost on
-both paths: at L = 2, once R + 1 is lost, every later number is rogue until
-the reset timer sets take-any. While take-any is clear, recovery still
-passes each number at most once, because R only moves forward, a committed number keeps its history
-bit until it leaves the window, and every number behind the window is
-rogue. This holds as long as no copy arrives 32,768 - L or more numbers
-after the window has passed it, which is far beyond any skew that the
-history can bridge.
+The ``ROGUE_AHEAD`` bit (bit 95 of the FRER row, 0 after ``rst_n`` and after
+a row write that leaves it clear) selects between two rules for a number
+far ahead of the window.
+
+=================  ==========================================================
+``ROGUE_AHEAD``    A stray number s = R + d with d >= L on a running stream
+=================  ==========================================================
+0, restart         s is new. Its commit restarts the window at s and counts
+                   the numbers it skips as lost. The good numbers after R
+                   that follow it are then behind the window and rogue,
+                   until the stream's numbers pass s or the reset timer
+                   sets take-any.
+1, IEEE 802.1CB    s is rogue, discarded (``DropFrerRogue``) and counted
+                   rogue, and R and the history do not change, so the next
+                   good numbers R + 1, R + 2 and on pass as before.
+=================  ==========================================================
+
+The restart rule departs from IEEE 802.1CB, whose rule the bit set selects.
+With the standard's rule a short history stops the stream after a single
+number lost on both paths: at L = 2, once R + 1 is lost, every later number
+is rogue until the reset timer sets take-any. The restart rule avoids that,
+at the cost of the stray number above. With either rule, while take-any is
+clear, recovery passes each number at most once, because R only moves
+forward, a committed number keeps its history bit until it leaves the
+window, and every number behind the window is rogue. This holds as long as
+no copy arrives 32,768 - L or more numbers after the window has passed it,
+which is far beyond any skew that the history can bridge.
 
 Committing s passes one copy of s and updates the state as follows, and
 only a commit changes R, the history or take-any.
@@ -667,15 +684,20 @@ A commit without take-any and with d other than 1 counts as out of order.
 Copies and records
 ~~~~~~~~~~~~~~~~~~
 
-Each ingress context has three records, taken in the order of its headers.
-Two paths can therefore hold different pending numbers of one stream at the
-same time, and a context can hold a parked copy's waiting end and two later
-frames. A copy's record lives from its header until its outcome is final.
-A header of a RECOVER stream with an R-tag that finds its context's next
-record still in use is discarded (``DropFrerDuplicate``) and not counted in
-the FRER counters. Otherwise, at header time the copy is checked against the
-committed state and then against the records of every context for the same
-stream and number.
+A copy's record lives from its header until its outcome is final. Each
+ingress context can have three records in flight, which a record is from
+its header until its end is taken, or for a passed copy until its done
+message is taken. Two paths can therefore hold different pending numbers of
+one stream at the same time, and a context can hold a parked copy's waiting
+end and two later frames. The express context of a port has six more
+records for the copies that wait for a cut-through commit after their end
+(see FRER and cut-through), nine in all, and every other context has three.
+A record kept for a commit stays where it is and no longer counts as in
+flight. A header of a RECOVER stream with an R-tag that finds three records
+of its context in flight, or none free, is discarded
+(``DropFrerDuplicate``) and not counted in the FRER counters. Otherwise, at
+header time the copy is checked against the committed state and then
+against the records of every context for the same stream and number.
 
 =========================================  =========================================
 Finding at header time                     Result
@@ -719,7 +741,8 @@ tests should aim at:
   releases s, and a parked copy of s then passes at its own good end.
 * A parked copy that ends good while the accepted copy of s is still
   arriving or waiting for its outcome waits too, because its end is not
-  taken until the accepted copy's outcome is final. It is discarded if s is
+  taken until the accepted copy's outcome is final. A parked copy that
+  ends bad is released at its end and does not wait. It is discarded if s is
   committed. If s is released, it is judged like any good end at that
   time, so it passes unless s has meanwhile fallen behind the window
   (counted rogue). Passing it ahead of the accepted copy was found by the
@@ -750,6 +773,100 @@ Counter 5 counts the resets of the reset timer: a RECOVER stream with a
 non-zero reset time that passes nothing for that many ticks returns to
 take-any. Counter 6 counts latent errors (below).
 
+Lanes and waits
+~~~~~~~~~~~~~~~
+
+FRER works in two lanes. The header lane takes the header of every frame in
+the cycle it arrives, at most one a cycle, and answers ``FrerLatency``
+cycles later. It reads the recovery state and the records, makes the
+records, and writes only the sequence numbers of SPLIT streams and its own
+count of the copies it discards, per stream. Every other change of a
+stream's row is made by the outcome lane, which takes one operation a
+cycle. Headers therefore never take a cycle from the outcome lane, however
+close together they come.
+
+==========================================  ==================================
+Message or event                            Taken by
+==========================================  ==================================
+Header                                      Header lane
+Good end of a copy                          Outcome lane, which answers with
+                                            the verdict
+Done message that commits (admitted, s not  Outcome lane
+committed)
+Good cut-through copy whose record is       Outcome lane
+waiting and s not committed
+Table command                               Outcome lane
+Visit of the sweep                          Outcome lane
+End of a copy that is not good (ended bad,  At once, beside the lanes
+truncated, refused or over max SDU)
+Done message that commits nothing           At once, beside the lanes
+Cut-through copy with nothing to commit     Dropped from the queue
+Wait for a cut-through commit run out       At once, beside the lanes
+==========================================  ==================================
+
+A message taken beside the lanes changes only its own record and answers
+nothing, and the writer of a frame that is not good moves on once its end
+is taken. Only a good end gets a verdict. A done message whose record has a
+commit in the outcome lane waits until that commit is done, at most 3
+cycles. The copies discarded by the header lane are counted at once in the
+header lane's own count of the stream, which the outcome lane adds to the
+discarded and rogue counters whenever it reads the row, and at the latest
+at the next visit of the sweep. A counter read returns every copy
+discarded at a header that came at least 4 cycles before the command was
+taken, and whether a closer one is included is free.
+
+Within a cycle the changes are applied as if in this order: the messages
+taken beside the lanes, then the header, then the outcome lane's
+operation. A header therefore sees every outcome of an earlier cycle. A
+header that meets a commit of its own number in its cycle is judged
+without that commit, so it is parked against the committing copy's record,
+and the commit then treats it like any other copy of a committed number,
+which is discarded at its good end. A release in the header's cycle leaves
+no record for the header to be parked against.
+
+The outcome lane chooses its operation as follows.
+
+* The sweep takes the cycle when it has had no visit for 7 cycles.
+* Otherwise the messages (good ends and committing done messages, round
+  robin over the contexts, with the table port as one more member) go
+  first in even cycles, and the commit queue (round robin over the
+  contexts, below) in odd cycles. When the class that goes first has
+  nothing, the other takes the cycle.
+* A cycle that neither class takes is a visit of the sweep.
+
+A parked copy's good end does not ask for the lane while its accepted
+copy's outcome is not final, and that time is not a wait of the lane. Once
+the parked copy is given up, its end asks for the lane like any other. In
+any 16 cycles each class goes first in at least 6 that the sweep does not
+take, so a member waits for at most M grants of its class, where M is the
+number of members, and at most 16 x ceil(M / 6) cycles, counted from the
+cycle its message is presented to the cycle it is taken. The second
+commit of a context in the queue waits at most twice the bound of the
+commit class. The assertions ``end_wait_bound``, ``done_wait_bound`` and
+``commit_wait_bound`` of FRER check these bounds.
+
+===================================  =========  ==========  ==========
+Bound                                3 ports    8 ports     16 ports
+===================================  =========  ==========  ==========
+Message members, 2N + 2              8          18          34
+End or done message wait             32         48          96
+Commit queue members, N              3          8           16
+Commit wait                          16         32          48
+Second commit of a context           32         64          96
+Sweep visits of one row, at most     8 x S      8 x S       8 x S
+apart (S the stream count)           (128)      (1,024)     (2,048)
+===================================  =========  ==========  ==========
+
+At the worst legal load of the 16-port build, back-to-back 64-byte frames
+of RECOVER streams with an R-tag on every port (0.298 frames a cycle) and
+5 million frames a second from the CPU (0.0625 a cycle), each copy takes at
+most one outcome cycle for its good end and one for its commit, so the
+outcome lane is busy for at most 0.72 of the cycles, and the sweep takes at
+least 0.125 of them when it must. The 8-port build needs 0.42. Runts and
+frames that end bad take no outcome cycle. The header lane takes 0.36
+headers a cycle at this load and one a cycle under runts at the shortest
+gap on 13 ports or more.
+
 Latent error test
 ~~~~~~~~~~~~~~~~~
 
@@ -778,16 +895,14 @@ Writing the row resets the base and starts both periods. A test takes
 place at the end of every period, and a reset at the end of every reset
 period, each counted from its own last occurrence. When both fall due
 together, the test comes first. The test and reset times are only as exact
-as the sweep over the streams. The sweep visits one row in each cycle that
-FRER has no other work for, and after seven cycles without a visit it takes
-the next cycle that brings no header. Between two visits of a row there
-are therefore at most 8 x (S + 1) cycles without a header, where S is the
-build's stream count. With the header rate of FRER and cut-through (below),
-a window of T cycles holds at least that many on the 16-port build when
-T is 3,244 (1,322 on the 8-port build and 160 on the 3-port build), so
-each test and reset takes place within 4,096 cycles after it falls due,
-and the next period counts from then. The unit of 1,024 ticks is 1.024 ms
-at the reset ``TICK_DIV`` of 80.
+as the sweep over the streams. The sweep runs in the outcome lane and
+visits one row in each cycle that the lane has no other work for, and
+takes the next cycle after seven cycles without a visit, whatever the load.
+Two visits of a row are therefore at most 8 x S cycles apart, where S is
+the build's stream count (2,048 cycles at 256 streams), so each test and
+reset takes place within that time after it falls due, and the next
+period counts from then. The reset timer is checked at the same visits.
+The unit of 1,024 ticks is 1.024 ms at the reset ``TICK_DIV`` of 80.
 
 Note that the counts move at each copy's end, so frames in flight at a
 test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames
@@ -829,11 +944,17 @@ has left or been dropped and the writer has finished.
 
 The writer of a port context closes a frame, with its last beat written and
 every cell of it answered, within the ingress close bound after its last
-word: the larger of two access wheels (2W cycles, where W is twice the port
-count rounded up to a power of two) and three rounds of the 2N + 1
-contexts, plus 4 cycles. A frame that ends bad is never read, so the last
-beat of such a frame is not written, and a run of runts takes no slot on
-the access wheel.
+word. The last cell of a frame waits for at most three rounds of the 2N + 1
+contexts (the held request, the end charge and the class charge), and a
+last beat that opens a cell cannot be written before that cell is
+answered, so its wait for the access wheel comes after those rounds. The
+wheel wait is at most two wheels (2W cycles, where W is twice the port
+count rounded up to a power of two), because the express context of the
+port can take its slot first. The bound is therefore 2W + 3 (2N + 1) + 4
+cycles. A frame that ends bad is never read, so the last beat of such a
+frame is not written, and a run of runts takes no slot on the access wheel.
+FRER's waits do not enter this bound, and no FRER bound depends on it,
+because the wait of a kept record counts from the frame's last word.
 
 The receiver can end a frame 13 cycles after the end of the frame before
 it, when a runt of 5 bytes follows at the shortest gap, and it can do so
@@ -855,7 +976,7 @@ decisions (6 on the CPU context).
 =====================  =========  ==========  ==========
 Build                  3 ports    8 ports     16 ports
 =====================  =========  ==========  ==========
-Ingress close bound    25 cycles  55 cycles   103 cycles
+Ingress close bound    41 cycles  87 cycles   167 cycles
 Closing ends held      5          5           5
 Decisions held         8          8           8
 =====================  =========  ==========  ==========
@@ -1301,45 +1422,45 @@ commits nothing.
 
 The stored frame usually ends before its cut-through copies leave. When it
 ends good but is truncated, refused or over max SDU, or none of its stored
-copies is admitted, and the number is not yet committed, its record is kept for
-289 cycles after its end or done message is taken. A good cut-through copy
-of the frame reaches the commit queue within 89 of those cycles (below),
-and FRER issues no release of a kept record while any commit waits in the
-queue, so a good copy always commits before its record is released. The
-first good cut-through copy commits the number and releases the record.
-When no good copy comes, the record is released at the end of the wait
-without a commit, and a parked copy of the number then passes at its good
-end. A copy of the number from another path that arrives while the record
-is kept is parked and waits for that outcome. A frame that ends bad at
-ingress, for any error code, ends every cut-through copy with a stomped FCS
-(Cut-through, Contents and errors), so no commit can come, and its record
-is released at its end like that of a frame without cut-through copies.
+copies is admitted, and the number is not yet committed, its record is kept
+until 292 cycles after the frame's last word was received. The writer
+tells FRER in the end message how many cycles have passed since that word,
+so the wait does not depend on how long the end took to reach FRER. A good
+cut-through copy of the frame reaches the commit queue within 92 of those
+cycles (below). The first good cut-through copy commits the number and
+releases the record. When no good copy comes, the record is released when
+the wait runs out, without a commit, and a parked copy of the number then
+passes at its good end. The release is held back only while a commit of
+the record's own context and slot waits in the queue or in the outcome
+lane, so a commit that arrived in time is never overtaken, and commits of
+other frames never hold it. A copy of the number from another path that
+arrives while the record is kept is parked and waits for that outcome. A
+frame that ends bad at ingress, for any error code, ends every cut-through
+copy with a stomped FCS (Cut-through, Contents and errors), so no commit can
+come, and its record is released at its end like that of a frame without
+cut-through copies.
 
-A kept record leaves its context's ring of three records and is held aside,
-so the next headers of the context find their records free. Only the
-express contexts of the ports cut through, and each of them has six such
-places. A record is held aside from the cycle its end or done message is
-taken until its commit, or until its wait has run out and its release has
-been issued. The ends of one context are taken in the order of its frames
-and never before a frame's last word, and frames of at least 64 bytes
-start at least 53.76 cycles apart. Seven records held at once would need
-seven such ends within 289 + E + A cycles, where A is the longest time from
-a frame's last word to the taking of its end and E the longest wait of a
-release for its issue cycle, and 6 x 53.76 = 322.56 cycles exceeds that
-while A + E stays below 33 cycles. Only frames that end good are kept, and
-a good frame is at least 64 bytes long, so frames shorter than 64 bytes,
-which can come closer together, never hold a place.
+A kept record no longer counts as in flight, so the next headers of the
+context find records free. Only the express contexts of the ports cut
+through, and each of them has six records for kept copies beyond its three
+in flight. A record is kept from the cycle its end or done message is taken
+until its commit, or until its wait has run out and it is released, which
+is at most 293 cycles after the frame's last word: a commit reaches the
+queue within 92 cycles, waits there at most 96 (the second commit of a
+context on the 16-port build, Lanes and waits) and executes 3 cycles after
+it is taken, 191 cycles in all, and an expiry is taken in the cycle after
+its wait runs out. Only frames that end good are kept, a good frame is at
+least 64 bytes long, and the last words of two such frames of one context
+are at least 53.76 cycles apart. Seven records kept at once would need
+seven last words within 293 cycles, and 6 x 53.76 = 322.56 cycles exceeds
+that, so six records are always enough, on every build and at any load.
+The assertion ``kept_never_full`` of FRER fails if a seventh is needed.
+Frames shorter than 64 bytes, which can come closer together, end bad and
+are never kept.
 
-A record that is kept while all six places of its context are in use stays
-in the ring, and a header of a RECOVER stream with an R-tag that comes to it
-there before it is released is discarded (``DropFrerDuplicate``) and not
-counted.
-
-The wait covers the longest path from the stored end to the commit queue,
-which the 16-port build gives with ``CT_DELAY`` at 64 and both tags
-removed. The stored end cannot be taken before the frame's last word enters
-the delay line, because the ingress writer receives that word in the same
-cycle, and the wait starts 3 cycles after the end is taken.
+The wait covers the longest path from the frame's last word to the commit
+queue, which the 16-port build gives with ``CT_DELAY`` at 64 and both tags
+removed.
 
 ======================================  ======  ==============================================
 Step                                    Cycles  Bound
@@ -1352,24 +1473,26 @@ Egress FIFO                             24      A good copy has at most 8 words 
                                                 (25 words in 64 cycles). The start offset A of
                                                 removed tags only fills the FIFO
 Report to FRER                          3       Egress register, commit queue, its output
-Stored end to the start of its wait     -3
-Path to the commit queue                89
+Path to the commit queue                92
 Margin                                  200
-Wait                                    289
+Wait                                    292
 ======================================  ======  ==============================================
 
-None of these steps depends on the load of the switch. The margin was
-first derived as the queue's own share under full load and is kept, and it
-only delays the release of a record whose copies all failed.
+None of these steps depends on the load of the switch. The margin is kept
+from an earlier derivation and only delays the release of a record whose
+copies all failed.
 
-The commit queue keeps one commit for each frame slot of each context (2N)
-and serves them round robin. FRER takes a commit in every cycle without a
-header, a forced sweep or an urgent end, and ahead of the release of a
-record whose wait ran out. A commit must be taken before the good copy of
-the context's frame two later reports, because that frame has the same
-slot. With frames of at least 64 bytes that report comes at least 83
-cycles later, 107.5 cycles of two frames less the 24 cycles by which the
-egress FIFO can shorten the path.
+The commit queue keeps the commits of each express context in frame order,
+two at a time, and never replaces one. Reports of one frame from several
+egress ports carry the same number and are merged into one commit. The
+good copies of two frames of one context report at least 29.76 cycles
+apart (53.76 cycles between the frames less the 24 by which the egress FIFO
+can shorten the path), and the first of two commits is taken within 48
+cycles on the 16-port build, so a third report never finds two waiting.
+The assertion ``one_number_waits`` of the commit queue fails if a report
+finds no room. A commit whose record is released, committed, or has a
+commit in the outcome lane is dropped from the queue without taking an
+outcome cycle. The queue serves the contexts round robin.
 
 Counts
 ~~~~~~
@@ -1985,7 +2108,10 @@ stream_add(id, match, dmac, vid, tc, frer, history, reset_ticks)
   43 (``LATENT_EN``), the paths in 46:44, the difference in 62:47, the
   period in 78:63 and the reset period in 94:79 of the same row, which
   puts them in ``TBL_DATA1`` to ``TBL_DATA2``. FRER answers ``ERR`` when
-  ``LATENT_EN`` is set with paths outside 2 to 7.
+  ``LATENT_EN`` is set with paths outside 2 to 7. Bit 95 (``ROGUE_AHEAD``,
+  bit 31 of ``TBL_DATA2``) set makes a number L or more ahead of the window
+  rogue, as in IEEE 802.1CB (Recovery state). A row read returns the bit as
+  written.
 
 frer_stats(id)
   For c = 0 to 6 write ``TBL_CMD`` = (0x8000 + 8 id + c) << 16 | 0x40
@@ -2144,10 +2270,23 @@ Two member copies of one sequence       Headers are classified one at a time. Wh
 number                                  accepted and which is parked is free, and the outcome
                                         (one copy delivered if any ends good and is admitted)
                                         is not.
-FRER header check against a commit of   The FRER state is a pipelined read-modify-write with a
-the same stream                         bypass, so each sees every earlier update.
+FRER header against an outcome          The header sees every outcome taken in an earlier
+operation of the same stream            cycle. In the same cycle the header comes first: a
+                                        commit of its number makes it neither rogue nor a
+                                        duplicate, the header is parked against the
+                                        committing record and its copy is then discarded at
+                                        its good end, counted discarded.
+FRER header against a release of a      A release taken in the header's cycle comes first,
+record of its number                    so the header finds no record for the number and is
+                                        judged against the committed state alone.
 Two FRER headers of one stream in       Taken in the order they come, the second seeing the
-consecutive cycles                      first's update and its record, as if they were apart.
+consecutive cycles                      first's record and sequence number, as if they were
+                                        apart.
+FRER row write against headers and      The write is an outcome operation. Headers before it
+records of the stream                   see the old row, later ones the new. Records already
+                                        made keep their roles, and their commits go against
+                                        the new state (with take-any set, the first commit
+                                        restarts the window at its number).
 Cut-through commit against the frame's  Either can be taken first, and the outcome is the same
 stored end                              (see FRER and cut-through).
 Multicast copies against admission      All copies of one frame are judged in one step, each
@@ -2212,8 +2351,12 @@ Stream filter            1 port      Lookup 0.36, CPU in the rest               
 Meter state              1R 1W       Reads: color 0.36, charge 0.36, refresh sweep and    1 + 1
                                      row writes in the rest. Writes: charge 0.36,
                                      refresh sweep, row writes
-FRER state               1R 1W       Header update 0.36 read and write, commit 0.36       1 + 1
-                                     read and write
+FRER row                 1R 1W       Outcome lane: good ends 0.36 read, commits 0.36      1 + 1
+                                     read and write, sweep and table in the rest
+FRER state copy          1R 1W       Header lane read 0.36 (1 under runts), written       1 + 1
+                                     with every write of the row
+FRER header counts and   2 x 1R 1W   Header lane read and write 0.36 (1 under runts),     1 + 1
+sequence numbers                     outcome lane read of the second copy                 each
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
                                      walker 0.125 on average, rescan and CPU writes in
                                      the rest

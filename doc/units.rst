@@ -728,7 +728,9 @@ Operation      ``index``             ``data``
                                      43 latent test enable, 46:44 paths,
                                      62:47 difference, 78:63 period and
                                      94:79 reset period in units of 1,024
-                                     ticks. Writing a row resets its
+                                     ticks, 95 ``ROGUE_AHEAD`` (a number L
+                                     or more ahead is rogue, as in IEEE
+                                     802.1CB). Writing a row resets its
                                      recovery state to take-any, its
                                      sequence generator to 0 and its latent
                                      test base and periods.

@@ -159,6 +159,9 @@
 #define GFT_FRER_LATENT_PERIOD_LSB 63u
 #define GFT_FRER_LATENT_RESET_LSB 79u
 
+/* FRER row bit: a number L or more ahead of the window is rogue (IEEE 802.1CB) */
+#define GFT_FRER_ROGUE_AHEAD_BIT  95u
+
 /* Stream filter row fields of the meter, bit positions in the row */
 #define GFT_PSFP_CIR_LSB          17u
 #define GFT_PSFP_CBS_LSB          49u

@@ -29,6 +29,7 @@ package gft_frer_pkg;
 
   // Per-stream configuration, in table field order
   typedef struct packed {
+    logic                    rogue_ahead;
     logic [15:0]             latent_reset_period;
     logic [15:0]             latent_period;
     logic [15:0]             latent_difference;

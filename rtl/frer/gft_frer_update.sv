@@ -205,6 +205,11 @@ module gft_frer_update
             if (self_valid) begin
               rsp.drop   = 1'b1;
               rsp.reason = DropFrerDuplicate;
+            end else if (!row.take_any && ahead && far_ahead && row.cfg.rogue_ahead) begin
+              // IEEE 802.1CB: a number the history length or more ahead is rogue
+              rsp.drop = 1'b1;
+              rsp.reason = DropFrerRogue;
+              increment[CntRogue] = 1;
             end else if (match_multi || partner_lost || (!row.take_any && seen)) begin
               rsp.drop = 1'b1;
               rsp.reason = DropFrerDuplicate;

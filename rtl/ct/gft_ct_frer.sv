@@ -7,72 +7,101 @@ module gft_ct_frer
     parameter type ct_frer_t = gft_ct_frer_t,
     localparam int unsigned NumPorts = CFG.num_ports
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic [NumPorts-1:0] good_valid,
-    input  ct_frer_t            good       [NumPorts],
-    output logic                ct_frer_valid,
-    input  logic                ct_frer_ready,
-    output ct_frer_t            ct_frer
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [  NumPorts-1:0] good_valid,
+    input  ct_frer_t              good       [NumPorts],
+    output logic                  ct_frer_valid,
+    input  logic                  ct_frer_ready,
+    output ct_frer_t              ct_frer,
+    // Commits waiting here, by context and slot ({ctx, slot})
+    output logic [2*NumPorts-1:0] waiting
 );
 
-  localparam int unsigned Frames = 2 * NumPorts;
-  localparam int unsigned FrameW = $clog2(Frames);
+  localparam int unsigned Depth = 2;
+  localparam int unsigned CtxIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
-  // One waiting commit per context and slot
-  logic [Frames-1:0] pending;
-  logic [SeqW-1:0] pending_seq[Frames];
-  logic [Frames-1:0] report;
-  logic [SeqW-1:0] report_seq[Frames];
-  logic [FrameW-1:0] pick;
+  typedef struct packed {
+    logic            valid;
+    logic            slot;
+    logic [SeqW-1:0] seq;
+  } entry_t;
+
+  // Two commits per express context, oldest first
+  entry_t entries[NumPorts][Depth];
+
+  // Reports of this cycle per context; copies of one frame carry one number
+  logic [NumPorts-1:0] report;
+  logic report_slot[NumPorts];
+  logic [SeqW-1:0] report_seq[NumPorts];
+  logic [NumPorts-1:0] merged;
+  logic [NumPorts-1:0] overflow;
+
+  logic [NumPorts-1:0] ready_ctx;
+  logic [CtxIdxW-1:0] pick;
   logic pick_valid;
+  logic [CtxIdxW-1:0] next_first;
   logic take;
-  logic [FrameW-1:0] next_first;
+  entry_t picked;
 
-  // Gather this cycle's good copies; copies of one frame carry one number
+  // Gather the reports by context
   always_comb begin
     report = '0;
-    for (int i = 0; i < Frames; i++) begin
-      report_seq[i] = '0;
+    for (int c = 0; c < NumPorts; c++) begin
+      report_slot[c] = 1'b0;
+      report_seq[c]  = '0;
     end
     for (int q = 0; q < NumPorts; q++) begin
       if (good_valid[q] && (32'(good[q].ctx) < NumPorts)) begin
-        report[{good[q].ctx[FrameW-2:0], good[q].slot}] = 1'b1;
-        report_seq[{good[q].ctx[FrameW-2:0], good[q].slot}] = good[q].seq;
+        report[CtxIdxW'(good[q].ctx)] = 1'b1;
+        report_slot[CtxIdxW'(good[q].ctx)] = good[q].slot;
+        report_seq[CtxIdxW'(good[q].ctx)] = good[q].seq;
       end
     end
   end
 
-  // Send the first waiting frame from the round-robin pointer, so that a
-  // commit waits for no more than one commit of every other frame
+  // Merge a report with a waiting commit of the same frame
   always_comb begin
-    logic [Frames-1:0] later;
+    for (int c = 0; c < NumPorts; c++) begin
+      merged[c] = 1'b0;
+      for (int e = 0; e < Depth; e++) begin
+        if (entries[c][e].valid && (entries[c][e].slot == report_slot[c]) &&
+            (entries[c][e].seq == report_seq[c])) begin
+          merged[c] = 1'b1;
+        end
+      end
+      overflow[c] = report[c] && !merged[c] && entries[c][Depth-1].valid &&
+          !(take && pick_valid && (32'(pick) == c));
+    end
+  end
+
+  // Send the oldest commit of the first context from the round-robin pointer
+  always_comb begin
     logic found_later;
+    for (int c = 0; c < NumPorts; c++) begin
+      ready_ctx[c] = entries[c][0].valid;
+    end
     pick = '0;
-    pick_valid = 1'b0;
     found_later = 1'b0;
-    for (int i = Frames - 1; i >= 0; i--) begin
-      later[i] = (i >= 32'(next_first));
-      if (pending[i] && later[i]) begin
-        pick = FrameW'(i);
+    for (int c = NumPorts - 1; c >= 0; c--) begin
+      if (ready_ctx[c] && (c >= 32'(next_first))) begin
+        pick = CtxIdxW'(c);
         found_later = 1'b1;
       end
     end
     if (!found_later) begin
-      for (int i = Frames - 1; i >= 0; i--) begin
-        if (pending[i]) pick = FrameW'(i);
+      for (int c = NumPorts - 1; c >= 0; c--) begin
+        if (ready_ctx[c]) pick = CtxIdxW'(c);
       end
     end
-    pick_valid = (pending != '0);
+    pick_valid = (ready_ctx != '0);
   end
 
-  // Read the picked number as an OR of one-hot selects
-  logic [SeqW-1:0] picked_seq;
-
+  // Read the picked head as an OR of one-hot selects
   always_comb begin
-    picked_seq = '0;
-    for (int i = 0; i < Frames; i++) begin
-      picked_seq = picked_seq | (pending_seq[i] & {SeqW{32'(pick) == i}});
+    picked = '0;
+    for (int c = 0; c < NumPorts; c++) begin
+      picked = picked | (entries[c][0] & {$bits(entry_t){32'(pick) == c}});
     end
   end
 
@@ -80,31 +109,73 @@ module gft_ct_frer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending <= '0;
       ct_frer_valid <= 1'b0;
       ct_frer <= '0;
       next_first <= '0;
+      for (int c = 0; c < NumPorts; c++) begin
+        for (int e = 0; e < Depth; e++) begin
+          entries[c][e] <= '0;
+        end
+      end
     end else begin
-      logic [Frames-1:0] next_pending;
-      next_pending = pending;
       if (take) begin
         ct_frer_valid <= pick_valid;
         if (pick_valid) begin
-          ct_frer.ctx <= CtxW'(pick >> 1);
-          ct_frer.slot <= pick[0];
-          ct_frer.seq <= picked_seq;
-          next_pending[pick] = 1'b0;
-          next_first <= (32'(pick) == Frames - 1) ? '0 : pick + 1'b1;
+          ct_frer.ctx <= CtxW'(pick);
+          ct_frer.slot <= picked.slot;
+          ct_frer.seq <= picked.seq;
+          next_first <= (32'(pick) == NumPorts - 1) ? '0 : pick + 1'b1;
         end
       end
-      pending <= next_pending | report;
+
+      for (int c = 0; c < NumPorts; c++) begin
+        entry_t queue[Depth];
+        entry_t arrival;
+        logic placed;
+        for (int e = 0; e < Depth; e++) begin
+          queue[e] = entries[c][e];
+        end
+
+        // Pop the head that leaves
+        if (take && pick_valid && (32'(pick) == c)) begin
+          for (int e = 0; e < Depth - 1; e++) begin
+            queue[e] = queue[e+1];
+          end
+          queue[Depth-1] = '0;
+        end
+
+        // Push a new frame behind the waiting ones, never over one
+        arrival.valid = 1'b1;
+        arrival.slot = report_slot[c];
+        arrival.seq = report_seq[c];
+        placed = 1'b0;
+        if (report[c] && !merged[c]) begin
+          for (int e = 0; e < Depth; e++) begin
+            if (!placed && !queue[e].valid) begin
+              queue[e] = arrival;
+              placed = 1'b1;
+            end
+          end
+        end
+
+        for (int e = 0; e < Depth; e++) begin
+          entries[c][e] <= queue[e];
+        end
+      end
     end
   end
 
-  // Merge a report with a waiting commit of the same number
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < Frames; i++) begin
-      if (report[i]) pending_seq[i] <= report_seq[i];
+  // Tell FRER which context and slot still has a commit to come
+  always_comb begin
+    waiting = '0;
+    for (int c = 0; c < NumPorts; c++) begin
+      for (int e = 0; e < Depth; e++) begin
+        if (entries[c][e].valid) waiting[2*c+32'(entries[c][e].slot)] = 1'b1;
+      end
+      if (report[c]) waiting[2*c+32'(report_slot[c])] = 1'b1;
+    end
+    if (ct_frer_valid && (32'(ct_frer.ctx) < NumPorts)) begin
+      waiting[2*32'(ct_frer.ctx)+32'(ct_frer.slot)] = 1'b1;
     end
   end
 
@@ -113,13 +184,21 @@ module gft_ct_frer
   assert property (@(posedge clk) disable iff (!rst_n)
       ct_frer_valid && !ct_frer_ready |=> ct_frer_valid && $stable(ct_frer));
 
-  for (genvar i = 0; i < Frames; i++) begin : g_frames
+  for (genvar c = 0; c < NumPorts; c++) begin : g_contexts
+    // A report never replaces a waiting commit, and two always have room
     one_number_waits :
+    assert property (@(posedge clk) disable iff (!rst_n) !overflow[c])
+    else $error("gft_ct_frer: context %0d reports a third frame while two commits wait", c);
+
+    // Commits of one context stay in frame order behind their head
+    head_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        report[i] && pending[i] && !(take && pick_valid && (32'(pick) == i)) |->
-        report_seq[i] == pending_seq[i])
-    else $error("gft_ct_frer: frame %0d reports a new number while a commit waits", i);
+        entries[c][1].valid |-> entries[c][0].valid);
   end
+
+  // Two commits of one context waiting at once
+  second_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) entries[0][1].valid);
 `endif
 
 endmodule

@@ -15,7 +15,8 @@ module gft_frer
     parameter type tbl_req_t = gft_tbl_req_t,
     parameter type tbl_rsp_t = gft_tbl_rsp_t,
     parameter type now_t = gft_now_t,
-    localparam int unsigned NumCtx = gft_num_ctx(CFG)
+    localparam int unsigned NumCtx = gft_num_ctx(CFG),
+    localparam int unsigned NumPorts = CFG.num_ports
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -43,6 +44,8 @@ module gft_frer
     input  logic     cut_valid,
     output logic     cut_ready,
     input  cut_t     cut_msg,
+    // Commits still to come, by context and slot ({ctx, slot})
+    input  logic [2*NumPorts-1:0] cut_waiting,
     // Latent error found, one-cycle pulse
     output logic     latent_error,
     // Table commands
@@ -84,6 +87,8 @@ module gft_frer
   logic expire_take;
   logic [RecW-1:0] expire_rec;
   logic expire_in_flight;
+  logic [2*NumPorts-1:0] commit_held;
+  logic commits_first;
 
   // Issue stage signals
   logic [NumReq-1:0] requests;
@@ -189,11 +194,36 @@ module gft_frer
     expire_req = expire_any && !expire_in_flight;
   end
 
-  // Urgent ends go first, then cut-through commits, expiry and the round
-  // robin. A commit goes ahead of an expiry, which only waits the longer.
-  assign cut_take = cut_valid && !req_valid && !sweep_forced && !urgent_any;
-  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any && !cut_valid;
+  // Hold the release of a kept record while a commit of its own context and
+  // slot waits in the queue or is on its way through the pipeline
+  always_comb begin
+    commit_held = cut_waiting;
+    if (b_valid && (b_op.kind == OpCut) && b_op.flag && (32'(b_op.ctx) < NumPorts)) begin
+      commit_held[2*32'(b_op.ctx)+32'(b_op.slot)] = 1'b1;
+    end
+    if (c_valid && (c_op.kind == OpCut) && c_op.flag && (32'(c_op.ctx) < NumPorts)) begin
+      commit_held[2*32'(c_op.ctx)+32'(c_op.slot)] = 1'b1;
+    end
+    if (d_valid && (d_op.kind == OpCut) && d_op.flag && (32'(d_op.ctx) < NumPorts)) begin
+      commit_held[2*32'(d_op.ctx)+32'(d_op.slot)] = 1'b1;
+    end
+  end
+
+  // Urgent ends go first, then expiry, and then the commits and the round
+  // robin of messages, each going first in every other cycle. An expiry is
+  // rare and never waits for commits of other frames.
+  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any;
+  assign cut_take = cut_valid && !req_valid && !sweep_forced && !urgent_any && !expire_take &&
+      (commits_first || (requests == '0));
   assign cut_ready = cut_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commits_first <= 1'b0;
+    end else begin
+      commits_first <= !commits_first;
+    end
+  end
 
   // Round-robin grant from the pointer, only when no header arrives
   always_comb begin
@@ -449,6 +479,7 @@ module gft_frer
       .cut_rec      (cut_rec),
       .expire_any   (expire_any),
       .expire_rec   (expire_rec),
+      .commit_held  (commit_held),
       .issue_rec    (issue_rec),
       .issue_stream (issue_stream),
       .issue_seq    (issue_seq),

@@ -24,6 +24,7 @@ module gft_frer_records
     output logic           [     RecW-1:0] cut_rec,
     output logic                           expire_any,
     output logic           [     RecW-1:0] expire_rec,
+    input  logic           [2*CFG.num_ports-1:0] commit_held,
     input  logic           [     RecW-1:0] issue_rec,
     output logic           [  StreamW-1:0] issue_stream,
     output logic           [     SeqW-1:0] issue_seq,
@@ -157,11 +158,20 @@ module gft_frer_records
     end
   end
 
-  // Release one record at a time whose wait for a cut-through copy ran out
+  // Context of each record, fixed by its index
+  function automatic int unsigned rec_ctx(int unsigned i);
+    return (i < NumRing) ? i / FrerRecPerCtx : (i - NumRing) / FrerAsidePerCtx;
+  endfunction
+
+  // Release one record at a time whose wait for a cut-through copy ran out,
+  // unless a commit of its own context and slot is still to come
   always_comb begin
     expire_rec = '0;
     for (int i = NumRec - 1; i >= 0; i--) begin
-      expired[i] = records[i].valid && (records[i].state == RecCut) && (cut_timer[i] == '0);
+      logic held;
+      held = (rec_ctx(i) < NumPorts) && commit_held[2*rec_ctx(i)+32'(records[i].slot)];
+      expired[i] = records[i].valid && (records[i].state == RecCut) && (cut_timer[i] == '0) &&
+          !held;
       if (expired[i]) expire_rec = RecW'(i);
     end
     expire_any = (expired != '0);

@@ -450,6 +450,7 @@ module gft_switch
   gft_ct_frer_t ct_good_frer[NumPorts];
   logic ct_frer_valid;
   logic ct_frer_ready;
+  logic [2*NumPorts-1:0] ct_frer_waiting;
   gft_ct_frer_t ct_frer;
 
   gft_ct_frer #(
@@ -461,7 +462,8 @@ module gft_switch
       .good         (ct_good_frer),
       .ct_frer_valid(ct_frer_valid),
       .ct_frer_ready(ct_frer_ready),
-      .ct_frer      (ct_frer)
+      .ct_frer      (ct_frer),
+      .waiting      (ct_frer_waiting)
   );
 
   assign ct_release = ct_good | ct_stomp;
@@ -569,6 +571,7 @@ module gft_switch
       .cut_valid    (ct_frer_valid),
       .cut_ready    (ct_frer_ready),
       .cut_msg      (ct_frer),
+      .cut_waiting  (ct_frer_waiting),
       .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),
       .tbl_req_ready(tbl_req_ready[TblFrer]),

@@ -95,6 +95,7 @@ module gft_frer_formal
       .cut_valid    (1'b0),
       .cut_ready    (),
       .cut_msg      ('0),
+      .cut_waiting  ('0),
       .latent_error (),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),

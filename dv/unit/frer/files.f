@@ -5,4 +5,5 @@ rtl/frer/gft_frer_pkg.sv
 rtl/frer/gft_frer_update.sv
 rtl/frer/gft_frer_records.sv
 rtl/frer/gft_frer.sv
+rtl/ct/gft_ct_frer.sv
 dv/unit/frer/tb_frer.sv

@@ -57,6 +57,23 @@ module tb_frer;
   logic cut_valid;
   logic cut_ready;
   gft_ct_frer_t cut_msg;
+  logic [2*CFG.num_ports-1:0] cut_waiting;
+  logic [CFG.num_ports-1:0] report_valid;
+  gft_ct_frer_t report[CFG.num_ports];
+
+  // Good cut-through copies reach FRER through the commit queue
+  gft_ct_frer #(
+      .CFG(CFG)
+  ) u_commits (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .good_valid   (report_valid),
+      .good         (report),
+      .ct_frer_valid(cut_valid),
+      .ct_frer_ready(cut_ready),
+      .ct_frer      (cut_msg),
+      .waiting      (cut_waiting)
+  );
 
   gft_frer #(
       .CFG(CFG)
@@ -81,6 +98,7 @@ module tb_frer;
       .cut_valid    (cut_valid),
       .cut_ready    (cut_ready),
       .cut_msg      (cut_msg),
+      .cut_waiting  (cut_waiting),
       .latent_error (latent_error),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),
@@ -109,6 +127,7 @@ module tb_frer;
     int unsigned latent_difference;
     int unsigned latent_period;
     int unsigned latent_reset_period;
+    bit rogue_ahead;
     longint unsigned counters[7];
   } model_row_t;
 
@@ -221,7 +240,12 @@ module tb_frer;
     behind = rows[q.stream].recovery - q.seq;
     ahead = (delta != 0) && (delta < 16'h8000);
     in_window = !ahead && (behind < rows[q.stream].hist_len);
-    if (match_count >= 2 || partner_lost) begin
+    if (!rows[q.stream].take_any && ahead && delta >= rows[q.stream].hist_len &&
+        rows[q.stream].rogue_ahead) begin
+      a.drop   = 1;
+      a.reason = DropFrerRogue;
+      rows[q.stream].counters[3]++;
+    end else if (match_count >= 2 || partner_lost) begin
       a.drop   = 1;
       a.reason = DropFrerDuplicate;
       rows[q.stream].counters[1]++;
@@ -354,6 +378,7 @@ module tb_frer;
     a.data[62:47] = 16'(rows[s].latent_difference);
     a.data[78:63] = 16'(rows[s].latent_period);
     a.data[94:79] = 16'(rows[s].latent_reset_period);
+    a.data[95] = rows[s].rogue_ahead;
     if (t.op == TblWrite) begin
       rows[s].mode = t.data[1:0];
       rows[s].split_mask = t.data[18:2];
@@ -365,6 +390,7 @@ module tb_frer;
       rows[s].latent_difference = t.data[62:47];
       rows[s].latent_period = t.data[78:63];
       rows[s].latent_reset_period = t.data[94:79];
+      rows[s].rogue_ahead = t.data[95];
       rows[s].recovery = 0;
       rows[s].history = 0;
       rows[s].take_any = 1;
@@ -511,7 +537,8 @@ module tb_frer;
                               input int unsigned hist, input int unsigned mask = 0,
                               input bit keep = 0, input int unsigned reset_ticks = 0,
                               input int unsigned paths = 0, input int unsigned difference = 0,
-                              input int unsigned period = 0, input int unsigned reset_period = 0);
+                              input int unsigned period = 0, input int unsigned reset_period = 0,
+                              input bit rogue_ahead = 0);
     logic [TblDataW-1:0] data;
     gft_tbl_rsp_t answer;
     data = '0;
@@ -525,6 +552,7 @@ module tb_frer;
     data[62:47] = 16'(difference);
     data[78:63] = 16'(period);
     data[94:79] = 16'(reset_period);
+    data[95] = rogue_ahead;
     table_op(TblWrite, s, data, answer);
     check(!answer.err, $sformatf("row write of stream %0d", s));
   endtask
@@ -986,6 +1014,60 @@ module tb_frer;
     settle();
   endtask
 
+  // A stray number far ahead of a running stream, then the next good
+  // numbers, under the restart rule and under the rule of IEEE 802.1CB
+  task automatic case_rogue_ahead(input int unsigned s, input int unsigned h, input bit ieee);
+    bit a;
+    bit pass;
+    bit [15:0] first;
+    $display("tb_frer: stray number far ahead, history %0d, %s rule", h,
+             ieee ? "IEEE 802.1CB" : "restart");
+    clear_counters(s);
+    write_stream(s, 3, h, 0, 0, 0, 0, 0, 0, 0, ieee);
+    // Numbers apart from every other case of the stream
+    first = ieee ? 16'd4000 : 16'd500;
+    for (int k = 0; k < 3; k++) begin
+      a = next_slot(0);
+      deliver(0, a, s, 16'(first + k));
+    end
+
+    // Stray copies exactly the history length ahead and far ahead
+    a = next_slot(0);
+    header(0, a, s, 16'(first + 2 + h));
+    if (ieee) begin
+      expect_role(0, a, FrerNone, DropFrerRogue, "stray number the history length ahead");
+    end else begin
+      expect_role(0, a, FrerAccepted, DropNone, "stray number the history length ahead");
+      finish(0, a, 1, 1, pass);
+      check(pass, "stray number passes under the restart rule");
+    end
+    a = next_slot(0);
+    header(0, a, s, 16'(first + 2 + h + 900));
+    if (ieee) begin
+      expect_role(0, a, FrerNone, DropFrerRogue, "stray number far ahead");
+    end else begin
+      expect_role(0, a, FrerAccepted, DropNone, "stray number far ahead");
+      finish(0, a, 1, 1, pass);
+    end
+
+    // The next good numbers
+    for (int k = 3; k < 6; k++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(first + k));
+      if (ieee) begin
+        expect_role(0, a, FrerAccepted, DropNone, $sformatf("good number %0d after strays",
+                                                             first + k));
+        finish(0, a, 1, 1, pass);
+        check(pass, "good number after strays passes");
+      end else begin
+        expect_role(0, a, FrerNone, DropFrerRogue, $sformatf("good number %0d behind restart",
+                                                              first + k));
+      end
+    end
+    expect_counter(s, 3, ieee ? 2 : 3, "rogue count after strays");
+    settle();
+  endtask
+
   // Start a reused stream with its counters at zero
   task automatic clear_counters(input int unsigned s);
     gft_tbl_rsp_t answer;
@@ -1368,20 +1450,164 @@ module tb_frer;
     dec_valid = 1'b0;
   endtask
 
-  // Good cut-through copy of a frame
-  task automatic cut_good(input int unsigned ctx, input bit slot, input bit [15:0] seq);
+  // Report a good cut-through copy of a frame to the commit queue
+  task automatic cut_report(input int unsigned ctx, input bit slot, input bit [15:0] seq,
+                            input int unsigned port = 0);
     @(negedge clk);
-    cut_valid = 1'b1;
-    cut_msg.ctx = CtxW'(ctx);
-    cut_msg.slot = slot;
-    cut_msg.seq = seq;
+    report_valid[port] = 1'b1;
+    report[port].ctx = CtxW'(ctx);
+    report[port].slot = slot;
+    report[port].seq = seq;
+    @(negedge clk);
+    report_valid[port] = 1'b0;
+  endtask
+
+  // Good cut-through copy of a frame; returns once FRER took its commit
+  task automatic cut_good(input int unsigned ctx, input bit slot, input bit [15:0] seq);
+    cut_report(ctx, slot, seq);
     forever begin
-      #1;
-      if (cut_ready) break;
-      @(negedge clk);
+      @(posedge clk);
+      if (cut_valid && cut_ready && (32'(cut_msg.ctx) == ctx) && (cut_msg.slot == slot) &&
+          (cut_msg.seq == seq))
+        break;
     end
     @(negedge clk);
-    cut_valid = 1'b0;
+  endtask
+
+  // Headers of no stream in every cycle, which take every FRER cycle
+  task automatic header_flood(input int unsigned ctx, input int unsigned cycles);
+    header_port.get(1);
+    @(negedge clk);
+    while (cycle < last_header + 2) @(negedge clk);
+    for (int unsigned i = 0; i < cycles; i++) begin
+      req_valid = 1'b1;
+      req = '0;
+      req.ctx = CtxW'(ctx);
+      req.slot = i[0];
+      req.port = PortW'(ctx);
+      last_header = cycle;
+      @(negedge clk);
+    end
+    req_valid = 1'b0;
+    header_port.put(1);
+  endtask
+
+  // A kept record whose own commit never comes is released when its wait
+  // runs out, while commits of other frames keep the queue busy in every
+  // cycle, and the other path's parked copy then passes
+  task automatic case_release_beside_commits(input int unsigned s);
+    bit a;
+    bit b;
+    bit pass;
+    bit stop;
+    longint unsigned end_at;
+    $display("tb_frer: kept record released while other commits stream through the queue");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd700);
+    cut_decision(0, a, 16'd700);
+    b = next_slot(1);
+    header(1, b, s, 16'd700);
+    expect_role(1, b, FrerParked, DropNone, "other path's 700 parked");
+    send_end(0, a, 0);
+    end_at = cycle;
+    stop = 0;
+    fork
+      begin
+        // Commits of frames of contexts 1 and 2 that hold no record, enough
+        // to keep one waiting behind the queue's output in every cycle
+        for (int unsigned i = 0; !stop; i++) begin
+          @(negedge clk);
+          report_valid[1] = !(u_commits.entries[1][0].valid && u_commits.entries[2][0].valid);
+          report[1].ctx = CtxW'(1 + (i % 2));
+          report[1].slot = i[1];
+          report[1].seq = 16'(2000 + i);
+        end
+        @(negedge clk);
+        report_valid[1] = 1'b0;
+      end
+      begin
+        fork
+          send_end(1, b, 1);
+          wait_verdict(1, b, pass);
+        join
+        check(pass, "parked 700 passes after the kept record's wait ran out");
+        check(cycle - end_at < gft_frer_pkg::FrerCutHold + 40, $sformatf(
+              "kept record released %0d cycles after its end", cycle - end_at));
+        stop = 1;
+      end
+      begin
+        repeat (3 * gft_frer_pkg::FrerCutHold) @(posedge clk);
+        check(stop, "kept record released while other commits wait");
+        stop = 1;
+      end
+    join_any
+    wait (stop);
+    repeat (4) @(posedge clk);
+    if (pass) send_done(1, b, 1);
+    settle();
+    expect_counter(s, 0, 1, "700 passed once, by the parked copy");
+  endtask
+
+  // Two frames of one context, two apart and so of one slot, end truncated
+  // with a good cut-through copy each, and both commits wait in the queue
+  // behind a third at its output while headers take every cycle for longer
+  // than the wait. The other
+  // path's copies are parked behind them. Each number leaves once.
+  task automatic case_commits_wait_burst(input int unsigned s);
+    bit first;
+    bit middle;
+    bit third;
+    bit other[2];
+    bit pass;
+    bit [15:0] n;
+    $display("tb_frer: two commits of one slot wait through a header flood");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    n = 16'd300;
+    first = next_slot(0);
+    header(0, first, s, n);
+    cut_decision(0, first, n);
+    send_end(0, first, 0);
+    middle = next_slot(0);
+    header(0, middle, s, 16'(n + 1));
+    finish(0, middle, 1, 1, pass);
+    check(pass, "middle frame passes");
+    third = next_slot(0);
+    check(third == first, "first and third frame share a slot");
+    header(0, third, s, 16'(n + 2));
+    cut_decision(0, third, 16'(n + 2));
+    send_end(0, third, 0);
+    other[0] = next_slot(1);
+    header(1, other[0], s, n);
+    expect_role(1, other[0], FrerParked, DropNone, "other path's copy of the first frame");
+    fork
+      header_flood(2, gft_frer_pkg::FrerCutHold + 120);
+      begin
+        // A commit of a frame with no record holds the queue's output
+        repeat (10) @(posedge clk);
+        cut_report(2, 1'b0, 16'd999, 2);
+        repeat (10) @(posedge clk);
+        cut_report(0, first, n);
+        repeat (40) @(posedge clk);
+        cut_report(0, third, 16'(n + 2), 1);
+        repeat (5) @(posedge clk);
+        check(cut_valid && !cut_ready && (cut_msg.seq == 16'd999) &&
+              u_commits.entries[0][1].valid, "two commits of one slot of context 0 wait together");
+      end
+    join
+    fork
+      send_end(1, other[0], 1);
+      wait_verdict(1, other[0], pass);
+    join
+    check(!pass, "parked copy of a committed number is discarded");
+    other[1] = next_slot(1);
+    header(1, other[1], s, 16'(n + 2));
+    expect_role(1, other[1], FrerNone, DropFrerDuplicate, "other path's third number after commit");
+    settle();
+    expect_counter(s, 0, 3, "three numbers passed once each");
+    expect_counter(s, 1, 2, "two copies discarded");
   endtask
 
   task automatic expect_counter(input int unsigned s, input int unsigned c, input longint want,
@@ -1782,7 +2008,8 @@ module tb_frer;
     fork
       send_end(1, b, 1);
     join_none
-    while (cycle < end_at + 3 + CutPathLongest - 1) @(negedge clk);
+    // The queue's entry and output register come first
+    while (cycle < end_at + 3 + CutPathLongest - 3) @(negedge clk);
     check(!verdict_seen[2+b], "parked 110 held until the commit");
     cut_good(0, a, 16'd110);
     cut_at = cycle - 1;
@@ -1949,8 +2176,8 @@ module tb_frer;
     tbl_req = '0;
     dec_valid = 1'b0;
     dec = '0;
-    cut_valid = 1'b0;
-    cut_msg = '0;
+    report_valid = '0;
+    for (int unsigned i = 0; i < CFG.num_ports; i++) report[i] = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       end_valid[i] = 1'b0;
       end_msg[i] = '0;
@@ -1996,6 +2223,11 @@ module tb_frer;
     case_window_restart(4, fit(8));
     case_window_restart(2, 2);
     check_counters(2);
+    case_rogue_ahead(3, fit(8), 0);
+    case_rogue_ahead(3, fit(8), 1);
+    case_rogue_ahead(2, 2, 1);
+    check_counters(3);
+    check_counters(2);
     case_end_behind(5);
     case_lost_commit(6);
     case_take_any_commit(7);
@@ -2025,6 +2257,8 @@ module tb_frer;
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
     case_cut_given_up(NumStreams - 9);
+    case_commits_wait_burst(NumStreams - 12);
+    case_release_beside_commits(NumStreams - 13);
     case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);

@@ -128,6 +128,7 @@ module tb_frer_ends;
       .cut_valid    (1'b0),
       .cut_ready    (),
       .cut_msg      ('0),
+      .cut_waiting  ('0),
       .latent_error (),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),

@@ -85,6 +85,9 @@ module gft_frer_update
   // Behind the window, as a late copy can find its number
   logic behind_window;
 
+  // Rogue ahead of the window
+  logic rogue_ahead;
+
   // Latent error test
   logic [31:0] balance;
   logic [31:0] balance_change;
@@ -156,6 +159,13 @@ module gft_frer_update
 
   assign behind_window = !ahead && !in_window;
 
+  // A number the history length or more ahead is rogue under the rule of
+  // IEEE 802.1CB. The restart rule takes it up to half the sequence space
+  // less the history, so that no late copy of the old window looks ahead of
+  // the restarted one.
+  assign rogue_ahead = ahead && (row.cfg.rogue_ahead ? far_ahead :
+      (delta >= SeqW'(32'h8000 - 32'(hist_len))));
+
   // Balance of passed and discarded copies over the paths
   always_comb begin
     balance = row.counters[CntPassed][31:0] * 32'(row.cfg.latent_paths - 3'd1) -
@@ -205,8 +215,7 @@ module gft_frer_update
             if (self_valid) begin
               rsp.drop   = 1'b1;
               rsp.reason = DropFrerDuplicate;
-            end else if (!row.take_any && ahead && far_ahead && row.cfg.rogue_ahead) begin
-              // IEEE 802.1CB: a number the history length or more ahead is rogue
+            end else if (!row.take_any && rogue_ahead) begin
               rsp.drop = 1'b1;
               rsp.reason = DropFrerRogue;
               increment[CntRogue] = 1;

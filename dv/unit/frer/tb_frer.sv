@@ -240,8 +240,9 @@ module tb_frer;
     behind = rows[q.stream].recovery - q.seq;
     ahead = (delta != 0) && (delta < 16'h8000);
     in_window = !ahead && (behind < rows[q.stream].hist_len);
-    if (!rows[q.stream].take_any && ahead && delta >= rows[q.stream].hist_len &&
-        rows[q.stream].rogue_ahead) begin
+    if (!rows[q.stream].take_any && ahead &&
+        (rows[q.stream].rogue_ahead ? (delta >= rows[q.stream].hist_len) :
+         (delta >= 32768 - rows[q.stream].hist_len))) begin
       a.drop   = 1;
       a.reason = DropFrerRogue;
       rows[q.stream].counters[3]++;
@@ -1004,10 +1005,13 @@ module tb_frer;
     wait_verdict(0, a, pass);
     check(!pass, "pending copy left behind by a restart is not passed");
 
-    // Half the sequence space less one ahead is new, and the old number is
-    // then behind the window
+    // Half the sequence space less the history ahead is the farthest new
+    // number, and the old number is then behind the window
     a = next_slot(0);
-    deliver(0, a, s, 16'(far + 1 + h + 5 + 32767));
+    header(0, a, s, 16'(far + 1 + h + 5 + 32768 - h));
+    expect_role(0, a, FrerNone, DropFrerRogue, "half the space less the history ahead");
+    a = next_slot(0);
+    deliver(0, a, s, 16'(far + 1 + h + 5 + 32767 - h));
     b = next_slot(1);
     header(1, b, s, 16'(far + 1 + h + 5));
     expect_role(1, b, FrerNone, DropFrerRogue, "old number half the space behind");
@@ -1067,6 +1071,57 @@ module tb_frer;
     expect_counter(s, 3, ieee ? 2 : 3, "rogue count after strays");
     settle();
   endtask
+
+  // A stray number almost half the sequence space ahead while the other
+  // path lags by up to the history less one: no late copy passes twice
+  task automatic case_stray_half(input int unsigned s, input int unsigned h, input bit ieee);
+    bit a;
+    bit b;
+    bit pass;
+    bit [15:0] first;
+    bit [15:0] recovery;
+    int unsigned lag;
+    $display("tb_frer: stray number half the space ahead, history %0d, %s rule", h,
+             ieee ? "IEEE 802.1CB" : "restart");
+    clear_counters(s);
+    write_stream(s, 3, h, 0, 0, 0, 0, 0, 0, 0, ieee);
+    first = ieee ? 16'd9000 : 16'd8000;
+    lag = (h > 1) ? h - 1 : 1;
+    for (int unsigned k = 0; k < lag + 1; k++) begin
+      a = next_slot(0);
+      deliver(0, a, s, 16'(first + k));
+    end
+    recovery = 16'(first + lag);
+
+    // Strays at half the space less one, and at half the space less the history
+    foreach (int_pair[i]) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(recovery + int_pair[i]));
+      expect_role(0, a, FrerNone, DropFrerRogue, $sformatf("stray %0d ahead", int_pair[i]));
+    end
+
+    // The farthest restart under the restart rule
+    if (!ieee) begin
+      a = next_slot(0);
+      deliver(0, a, s, 16'(recovery + 32767 - h));
+    end
+
+    // The lagging path's copies of the committed numbers
+    for (int unsigned k = 0; k < lag + 1; k++) begin
+      b = next_slot(1);
+      header(1, b, s, 16'(first + k));
+      if (rsp_got[2+b].role != FrerNone) begin
+        finish(1, b, 1, 1, pass);
+        check(!pass, $sformatf("late copy of %0d not passed again", first + k));
+      end else begin
+        check(rsp_got[2+b].reason == (ieee ? DropFrerDuplicate : DropFrerRogue), $sformatf(
+              "late copy of %0d: reason %s", first + k, rsp_got[2+b].reason.name()));
+      end
+    end
+    settle();
+  endtask
+
+  int unsigned int_pair[2];
 
   // Start a reused stream with its counters at zero
   task automatic clear_counters(input int unsigned s);
@@ -2226,6 +2281,11 @@ module tb_frer;
     case_rogue_ahead(3, fit(8), 0);
     case_rogue_ahead(3, fit(8), 1);
     case_rogue_ahead(2, 2, 1);
+    int_pair = '{32767, 32768 - fit(32)};
+    case_stray_half(3, fit(32), 0);
+    case_stray_half(3, fit(32), 1);
+    int_pair = '{32767, 32766};
+    case_stray_half(2, 2, 0);
     check_counters(3);
     check_counters(2);
     case_end_behind(5);

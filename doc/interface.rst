@@ -632,6 +632,7 @@ take-any, s is
 
 * rogue when d <= -L, which is behind the window,
 * rogue when d >= L and the row's ``ROGUE_AHEAD`` bit is set,
+* rogue when d >= 32,768 - L and ``ROGUE_AHEAD`` is clear,
 * a duplicate when -L < d <= 0 and h[-d] is set,
 * new otherwise, and with take-any set every number is new.
 
@@ -642,11 +643,14 @@ far ahead of the window.
 =================  ==========================================================
 ``ROGUE_AHEAD``    A stray number s = R + d with d >= L on a running stream
 =================  ==========================================================
-0, restart         s is new. Its commit restarts the window at s and counts
-                   the numbers it skips as lost. The good numbers after R
-                   that follow it are then behind the window and rogue,
-                   until the stream's numbers pass s or the reset timer
-                   sets take-any.
+0, restart         s is new when d < 32,768 - L. Its commit restarts the
+                   window at s and counts the numbers it skips as lost. The
+                   good numbers after R that follow it are then behind the
+                   window and rogue, until the stream's numbers pass s or
+                   the reset timer sets take-any. With d >= 32,768 - L, s
+                   is rogue, because a late copy of a number of the old
+                   window would otherwise lie ahead of the restarted one
+                   and pass a second time.
 1, IEEE 802.1CB    s is rogue, discarded (``DropFrerRogue``) and counted
                    rogue, and R and the history do not change, so the next
                    good numbers R + 1, R + 2 and on pass as before.
@@ -659,8 +663,9 @@ is rogue until the reset timer sets take-any. The restart rule avoids that,
 at the cost of the stray number above. With either rule, while take-any is
 clear, recovery passes each number at most once, because R only moves
 forward, a committed number keeps its history bit until it leaves the
-window, and every number behind the window is rogue. This holds as long as
-no copy arrives 32,768 - L or more numbers after the window has passed it,
+window, every number behind the window is rogue, and a restart never puts
+a number of the old window ahead of the new one. This holds as long as no
+copy arrives 32,768 - L or more numbers after the window has passed it,
 which is far beyond any skew that the history can bridge.
 
 Committing s passes one copy of s and updates the state as follows, and
@@ -684,17 +689,20 @@ A commit without take-any and with d other than 1 counts as out of order.
 Copies and records
 ~~~~~~~~~~~~~~~~~~
 
-A copy's record lives from its header until its outcome is final. Each
-ingress context can have three records in flight, which a record is from
-its header until its end is taken, or for a passed copy until its done
-message is taken. Two paths can therefore hold different pending numbers of
-one stream at the same time, and a context can hold a parked copy's waiting
-end and two later frames. The express context of a port has six more
+A copy's record lives from its header until its outcome is final. A record
+is in flight from its header until its end is taken, or for a passed copy
+until its done message is taken, and each record in flight belongs to a
+frame that the context's writer still holds: the open frame, a closing
+frame, or an ended frame at or waiting for the end stage. A port context
+holds at most 1 + 5 + 3 = 9 such frames and the CPU context 1 + 2 + 3 = 6
+(Buffer admission), so each context has that many records for copies in
+flight, and a header never lacks one while its writer keeps within its
+queues. Two paths can therefore hold different pending numbers of one
+stream at the same time. The express context of a port has six more
 records for the copies that wait for a cut-through commit after their end
-(see FRER and cut-through), nine in all, and every other context has three.
-A record kept for a commit stays where it is and no longer counts as in
-flight. A header of a RECOVER stream with an R-tag that finds three records
-of its context in flight, or none free, is discarded
+(see FRER and cut-through), 15 in all. A record kept for a commit stays
+where it is and no longer counts as in flight. A header of a RECOVER
+stream with an R-tag that finds no free record of its context is discarded
 (``DropFrerDuplicate``) and not counted in the FRER counters. Otherwise, at
 header time the copy is checked against the committed state and then
 against the records of every context for the same stream and number.
@@ -804,9 +812,11 @@ Cut-through copy with nothing to commit     Dropped from the queue
 Wait for a cut-through commit run out       At once, beside the lanes
 ==========================================  ==================================
 
-A message taken beside the lanes changes only its own record and answers
-nothing, and the writer of a frame that is not good moves on once its end
-is taken. Only a good end gets a verdict. A done message whose record has a
+A context presents one message at a time: the end of its oldest frame,
+then, once that copy is passed, its done message, and the next frame's end
+only after the done message is taken. A message taken beside the lanes
+changes only its own record and answers nothing, and the writer of a frame
+that is not good moves on once its end is taken. Only a good end gets a verdict. A done message whose record has a
 commit in the outcome lane waits until that commit is done, at most 3
 cycles. The copies discarded by the header lane are counted at once in the
 header lane's own count of the stream, which the outcome lane adds to the
@@ -814,6 +824,20 @@ discarded and rogue counters whenever it reads the row, and at the latest
 at the next visit of the sweep. A counter read returns every copy
 discarded at a header that came at least 4 cycles before the command was
 taken, and whether a closer one is included is free.
+
+The header lane keeps each stream's SPLIT number and discard count with
+the generation of the row it last saw. A row write flips the generation in
+the recovery state, and the first header that sees the new generation
+draws sequence number 0 and starts its discard count from 0, including a
+header already in the header lane when the write's cycle came. Clearing
+counter 1 or 3 takes the header lane's count at that moment as the new
+base of the fold.
+
+The header lane takes what the header pipeline issues, at most one header
+a cycle (Latency budget). Runts at the shortest gap make a header every 13
+cycles on each port, so on more than 13 ports they arrive faster than the
+header pipeline issues them. How the header pipeline holds or sheds them is
+not specified in this release (see the known issues).
 
 Within a cycle the changes are applied as if in this order: the messages
 taken beside the lanes, then the header, then the outcome lane's
@@ -1438,11 +1462,14 @@ arrives while the record is kept is parked and waits for that outcome. A
 frame that ends bad at ingress, for any error code, ends every cut-through
 copy with a stomped FCS (Cut-through, Contents and errors), so no commit can
 come, and its record is released at its end like that of a frame without
-cut-through copies.
+cut-through copies. A soft reset of the ingress port does not touch FRER:
+the records of its contexts, kept or in flight, and its commits in the
+queue stay until their commit, end or expiry, because a cut-through copy
+that left the delay line before the reset can still commit.
 
 A kept record no longer counts as in flight, so the next headers of the
 context find records free. Only the express contexts of the ports cut
-through, and each of them has six records for kept copies beyond its three
+through, and each of them has six records for kept copies beyond its nine
 in flight. A record is kept from the cycle its end or done message is taken
 until its commit, or until its wait has run out and it is released, which
 is at most 293 cycles after the frame's last word: a commit reaches the

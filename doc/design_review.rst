@@ -882,3 +882,106 @@ from the cell slots.
        dropped when the port enters soft reset.
      - ``make top TEST=ct_reset_port``, which does not reach the row
        reuse.
+
+FRER lanes review
+-----------------
+
+The change splits FRER into a header lane and an outcome lane, takes
+messages that change only their own record beside the lanes, keeps two
+cut-through commits per context in frame order, holds a kept record's
+release only for its own commit, counts a kept record's wait from the
+frame's last word and adds the ``ROGUE_AHEAD`` bit. It was reviewed from
+the specification and the design note before its RTL. The commit queue,
+the release rule, the alternating issue of commits and messages and the
+``ROGUE_AHEAD`` bit were built in this release, and the lanes, the side
+takes, the wait from the last word and the larger record count were not
+(see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - FLC-01
+     - High
+     - Three records in flight per context are too few once ends and done
+       messages wait up to 96 cycles each. Back-to-back 64-byte frames
+       leave frame k in flight until its done message is taken, about 195
+       cycles after its last word, when the header of k + 3 arrives, and a
+       parked copy given up behind a kept partner keeps the frame behind
+       it in flight for about 358 cycles. The fourth header is discarded
+       and a number lost on one path only goes missing.
+     - The specification sizes the records in flight from the frames the
+       writer holds (9 on a port context, 6 on the CPU context, 15 with
+       the kept records of an express context), so a header lacks a record
+       only when its writer overflows. The RTL still has three per
+       context. Open.
+     - None yet. The verifier's top-level run at full load with two paths
+       and 10% loss on the 16-port build would show the discarded headers.
+   * - FLC-02
+     - Medium
+     - The wait bound counts one message per context, but a context could
+       present its done message and its next end at once and wait two
+       rounds.
+     - No change to the bound. A context presents one message at a time
+       (the writer sends the next end only after the done message is
+       taken), which the specification now states.
+     - None. No test measures the waits, because the lanes were not
+       built.
+   * - FLC-03
+     - High
+     - Under the restart rule a stray number 32,767 ahead (history 32)
+       restarts the window so far that a late copy of a number of the old
+       window, up to L - 1 behind, lies ahead of the new window modulo
+       65,536, passes again and restarts the window back. Numbers are
+       delivered twice.
+     - Fixed. Under the restart rule a number 32,768 - L or more ahead is
+       rogue, so the farthest restart leaves every number of the old
+       window behind the new one.
+     - ``make unit U=frer`` on the three builds, ``case_stray_half``
+       (strays 32,767 and 32,768 - L ahead with the other path lagging by
+       L - 1, under both rules, and the farthest restart). It fails with
+       the old limit.
+   * - FLC-04
+     - Medium
+     - Runts at the shortest gap make a header every 13 cycles a port, so
+       on more than 13 ports (or 13 runt ports beside RECOVER traffic)
+       headers arrive faster than one a cycle, and the lookup RAMs have no
+       cycle left for learning, aging, CPU commands and meter charges.
+     - Not fixed in FRER, which takes what the header pipeline issues. The
+       specification states the limit, and the header pipeline's rule for
+       more than one header a cycle is listed in the known issues.
+     - None.
+   * - FLC-05
+     - Medium
+     - The header lane owns the SPLIT numbers and its discard counts, which
+       the outcome lane's row write cannot reset, so a header right after
+       a row write draws the old number.
+     - The row carries a generation that a write flips, and the header
+       lane restarts the number and its count when it sees a new one. The
+       RTL keeps the number in the row and writes it in one pipeline, so
+       it has no such case.
+     - None, because the lanes were not built.
+   * - FLC-06
+     - Medium
+     - A soft reset of the ingress port that cleared its kept records or
+       queued commits would drop a good cut-through commit, and the other
+       path's copy would then pass a second time.
+     - No change in the RTL, which resets neither with a port. The
+       specification now states that a port's soft reset leaves FRER's
+       records and commits alone.
+     - ``make top TEST=frer_ct_reset_aside`` covers one reset time. The
+       sweep of reset times from the last word on was not written.
+
+The cases the change note named as risky were also worked with the new
+tests of ``make unit U=frer``: two commits of one slot of a context that
+wait through a header flood longer than the wait, each with a record kept
+(``case_commits_wait_burst``, which loses the first commit with a queue
+that replaces), and a kept record whose own commit never comes while
+commits of other frames stream through the queue in every cycle
+(``case_release_beside_commits``, which fails under the old rule that held
+every release while any commit waited, FHH-04).

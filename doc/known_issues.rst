@@ -87,40 +87,6 @@ Targets missed
 Open faults
 -----------
 
-* A good cut-through copy reaches FRER's commit queue within 89 cycles
-  of the start of its record's wait, whatever the load, and FRER issues
-  no release of a kept record while a commit waits in the queue, so the
-  wait of 289 cycles no longer rests on the queue's share (FRER and
-  cut-through). The queue holds one commit for each frame slot of each
-  context, though, and the good copy of the context's frame two later
-  replaces a commit that is still waiting. That report can come 83
-  cycles after the first one with frames of at least 64 bytes, and in 83
-  cycles of the worst load of the 16-port build (32 headers, 32 urgent
-  ends, 11 forced sweeps and 6 CPU headers) FRER can have only 2 cycles
-  for up to 32 waiting commits. Runts make it worse: every frame makes a
-  header event, a runt can start 13 cycles after the one before it, so
-  runts on 13 ports fill every cycle with an express header, and FRER
-  then takes no commit, end, done message or release while they last. A
-  lost commit of a record held aside lets the record run out and a
-  parked copy of its number pass, which duplicates the number. The
-  commit queue's assertion ``one_number_waits`` fails when a commit is
-  replaced, and ``cut_within_wait`` in FRER when a good copy commits
-  after its wait. The same rule holds every kept record, and so every
-  place aside, for as long as the queue never empties, which FRER falling
-  behind can cause (below). Found by reasoning, with no test. The fix
-  needs a share of FRER's cycles that headers cannot take, which changes
-  the rate of the header pipeline, and a release held only while a commit
-  of the record's own context and slot waits.
-* Each express context holds six FRER records aside for waits for a
-  cut-through commit. Only frames that end good wait, so frames of the
-  context end at least 53.76 cycles apart, and six places cover every wait
-  while the taking of an end and the issue of a release together take less
-  than 33 cycles (FRER and cut-through). No bound on those two delays under
-  full load was derived. A seventh record that had to wait would stay in
-  the ring, and the headers of the context that come to it would be
-  discarded, and FRER's assertion ``aside_never_full`` fails if that
-  happens. The ``frer`` unit test ends seven truncated frames of one
-  context at that rate with no other load.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -159,26 +125,64 @@ Open faults
   would end as an underrun. Whether the switch can hold a resend back that
   long while four more frames end was not analysed. The draft was not
   finished, and no test is in the suite.
-* FRER issues one operation a cycle, and a frame with a FRER role takes
-  three of them (its header, its end and, once passed, its done message),
-  or four when a good cut-through copy commits. On the 16-port build,
-  frames of 64 bytes of RECOVER streams on every port need 16 x 3 / 53.76
-  = 0.89 operations a cycle, or 1.19 with cut-through, before the forced
-  sweep's eighth of the cycles, so FRER falls behind and the end and done
-  messages of the writers wait without bound. The 8-port build needs
-  0.45 and 0.60. The specification states no limit on the share of such
-  frames. Found by reasoning, with no test.
-* The ingress close bound of Buffer admission takes the larger of the
-  wheel wait and the grant wait, but the last beat of a frame whose last
-  word opens a cell cannot wait for its wheel slot before that cell is
-  answered, so the two waits can add up. On the 16-port build the express
-  context of a port can also take two slots of a bank in a row, because
-  its frames' first beats can come 51 cycles apart against a wheel of 32.
-  Found by reasoning. The bound was not derived again. The writer's queues
-  no longer depend on it, but the lost-start gap of the merge sublayer
-  receiver does. The assertion ``close_in_bound`` held in ``make unit
-  U=buf_path`` on the three builds, with bad tails behind 40% and 90% of
-  the frames.
+* FRER is not yet built in the two lanes of Lanes and waits. It issues one
+  operation a cycle, a header takes its cycle ahead of everything else,
+  and a frame of a RECOVER stream needs three operations (header, end,
+  done) or four when a good cut-through copy commits. Back-to-back 64-byte
+  RECOVER frames on all 16 ports need 0.89 operations a cycle, 1.19 with
+  cut-through, before the forced sweep's share, so FRER falls behind and
+  the writers' end and done messages wait without bound. Runts with an
+  R-tag at the shortest gap on 13 ports fill every cycle with headers, and
+  then no end, done message or commit is taken while they last. The
+  messages taken beside the lanes, the verdict for good ends only, the
+  parked copy that ends bad taken at once, the generation of the row and
+  the header lane's own counts are not built either. Commits and messages
+  now go first in alternate cycles, and an expiry is taken ahead of both,
+  so a stream of commits no longer holds back the ends and a kept record's
+  release. Found by reasoning. The top-level tests of the full load and
+  the runt flood are the verifier's, and the bounds of Lanes and waits
+  have no assertion in the RTL.
+* The RTL keeps three records per context in its ring, where the
+  specification gives 9 in flight on a port context and 6 on the CPU
+  context (finding FLC-01 of the design review). Under waits near the
+  bounds of Lanes and waits a fourth frame's header finds its record busy
+  and is discarded, which can lose a number that only one path lost. Not
+  changed because the larger ring doubles the records and the FRER proof
+  of ``make formal`` was not run with it.
+* A kept record's wait of the RTL starts 3 cycles after its end or done
+  message is taken and lasts 289 cycles, where the specification counts
+  292 cycles from the frame's last word with the elapsed cycles in the end
+  message. The six places kept per express context cover every wait only
+  while the time from a frame's last word to the taking of its end stays
+  below about 33 cycles, which the RTL does not bound. A seventh record
+  that had to wait stays in the ring, the context's headers that come to
+  it are discarded, and the assertion ``aside_never_full`` fails. The
+  ``frer`` unit test ends seven truncated frames of one context at that
+  rate with no other load.
+* A port context holds at most three ended frames at its end stage, so
+  runts at the shortest gap right behind a good frame whose end or done
+  message waits more than about 30 cycles in FRER fill the writer's queue
+  of ended frames (assertion ``end_queue_room``). The bounds of Lanes and
+  waits (96 cycles on the 16-port build) do not keep within that. Found by
+  reasoning, with no test.
+* Runts at the shortest gap make a header every 13 cycles on each port, so
+  on more than 13 ports headers arrive faster than the header pipeline's
+  one a cycle, and the lookup RAMs then have no cycle for learning, aging,
+  table commands and meter charges (finding FLC-04). The specification
+  does not say how the header pipeline holds or sheds them. Found by
+  reasoning, with no test.
+* The ingress close bound of Buffer admission is now derived as the sum of
+  the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
+  and 167 cycles), because the last beat of a frame whose last word opens a
+  cell cannot wait for its wheel slot before that cell is answered. The
+  writer's assertion ``close_in_bound`` and the lost-start gap of the merge
+  sublayer receiver (Reassembly) still use the larger of the two waits
+  (25, 55 and 103 cycles), so a frame can close later than the gap allows
+  for. On the 16-port build the express context of a port can also take
+  two slots of a bank in a row, because its frames' first beats can come
+  51 cycles apart against a wheel of 32. Found by reasoning. The assertion
+  ``close_in_bound`` held in ``make unit U=buf_path`` on the three builds,
+  with bad tails behind 40% and 90% of the frames.
 
 Verification gaps
 -----------------

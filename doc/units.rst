@@ -190,9 +190,15 @@ Header pipeline
   ahead of the other requests, even when it is a parked copy's. It reads
   the decision broadcast (``dec_valid``, ``dec``) to mark the accepted
   copies that cut through, and takes the good cut-through copies on
-  ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``). Output
-  ``latent_error`` pulses for one cycle when a latent error test fails. One
-  table command port.
+  ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``), with the
+  commit queue's ``waiting`` on ``cut_waiting``. Output ``latent_error``
+  pulses for one cycle when a latent error test fails. One table command
+  port. A header takes its cycle ahead of everything else. In the other
+  cycles the forced sweep goes first, then an urgent end, then the release
+  of a kept record whose wait ran out and whose own context and slot has no
+  commit coming, and then the commits and the round robin of ends, done
+  messages and table commands, the commits first in every other cycle and
+  the round robin in the rest.
 
 ``gft_frer_records`` (inside ``gft_frer``)
   Holds the pending records of every context, the wait timers of the records
@@ -519,9 +525,15 @@ below as ``cycle``.
 ``gft_ct_frer``
   Collects the good-copy reports of every port, with the number each copy
   carries, and sends them on ``ct_frer_valid``, ``ct_frer_ready``,
-  ``ct_frer`` (``gft_ct_frer_t``) towards FRER. Reports of one frame that
-  meet while the frame waits are merged, and FRER ignores any further
-  report of a number already committed.
+  ``ct_frer`` (``gft_ct_frer_t``) towards FRER. Each express context keeps
+  two commits in frame order, and a report never replaces one. Reports of
+  one frame that meet while the frame waits are merged, and FRER ignores
+  any further report of a number already committed. The contexts are
+  served round robin. Output ``waiting`` has bit 2c + s set while a commit
+  of context c and slot s waits, in the queue or at its output, and FRER
+  holds the release of a kept record of that context and slot meanwhile.
+  The assertion ``one_number_waits`` fails when a report finds two commits
+  of its context waiting.
 
 Counter events
 --------------

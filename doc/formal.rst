@@ -296,10 +296,12 @@ With three frames in flight the oldest and the youngest share a slot bit,
 so a record left behind by the oldest is not caught by
 ``frer_records_released`` while the youngest is in flight.
 
-The cut-through commit and the decision inputs are tied off, so the
-wait of a failed stored frame for a cut-through copy, and the record held
-aside for it, are not proved here (the Murphi models cover them with the
-cuts given in their own chapter).
+The cut-through commit, the commit queue's ``cut_waiting`` flags and the
+decision inputs are tied off, so the wait of a failed stored frame for a
+cut-through copy, the record held aside for it and the release held for
+its own commit are not proved here. The Murphi models cover the wait and
+the place aside with the cuts given in their own chapter, and the unit
+test of FRER drives the commit queue and the release rule.
 
 Header-time discards (a third copy, or a number already delivered) are not
 checked against the ghost model, the counters are not checked, and the

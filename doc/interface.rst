@@ -1481,7 +1481,7 @@ least 64 bytes long, and the last words of two such frames of one context
 are at least 53.76 cycles apart. Seven records kept at once would need
 seven last words within 293 cycles, and 6 x 53.76 = 322.56 cycles exceeds
 that, so six records are always enough, on every build and at any load.
-The assertion ``kept_never_full`` of FRER fails if a seventh is needed.
+The assertion ``aside_never_full`` of FRER fails if a seventh is needed.
 Frames shorter than 64 bytes, which can come closer together, end bad and
 are never kept.
 
@@ -1511,7 +1511,8 @@ copies all failed.
 
 The commit queue keeps the commits of each express context in frame order,
 two at a time, and never replaces one. Reports of one frame from several
-egress ports carry the same number and are merged into one commit. The
+egress ports carry the same context, slot and number, and a report that
+matches a waiting commit in all three is merged into it. The
 good copies of two frames of one context report at least 29.76 cycles
 apart (53.76 cycles between the frames less the 24 by which the egress FIFO
 can shorten the path), and the first of two commits is taken within 48

@@ -139,9 +139,13 @@ Open faults
   the header lane's own counts are not built either. Commits and messages
   now go first in alternate cycles, and an expiry is taken ahead of both,
   so a stream of commits no longer holds back the ends and a kept record's
-  release. Found by reasoning. The top-level tests of the full load and
-  the runt flood are the verifier's, and the bounds of Lanes and waits
-  have no assertion in the RTL.
+  release. While headers take every cycle, no commit is taken either, so
+  a third good frame of one context can report while two of its commits
+  wait, and its commit is then dropped (assertion ``one_number_waits``)
+  and its kept record released at the end of its wait, which lets a
+  parked copy of the number pass a second time. Found by reasoning. The
+  top-level tests of the full load and the runt flood are the verifier's,
+  and the bounds of Lanes and waits have no assertion in the RTL.
 * The RTL keeps three records per context in its ring, where the
   specification gives 9 in flight on a port context and 6 on the CPU
   context (finding FLC-01 of the design review). Under waits near the

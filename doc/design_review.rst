@@ -791,10 +791,13 @@ instead.
        the queue. A queue that never empties under cut-through traffic on
        every port keeps every record aside for good, so the places never
        free.
-     - Not fixed. Listed in the known issues with the overcommitted FRER
-       issue slot. A release held only while a commit of the record's own
-       context and slot waits would remove it.
-     - None.
+     - Fixed later (FRER lanes review). The release is held only while a
+       commit of the record's own context and slot waits in the queue or is
+       in FRER's pipeline, and it goes ahead of the commits.
+     - ``make unit U=frer`` on the three builds,
+       ``case_release_beside_commits`` (a kept record released at the end
+       of its wait while commits of other frames wait in every cycle),
+       which fails under the old rule.
    * - FHH-05
      - High
      - Every cut-through copy of a frame that ends bad at ingress is

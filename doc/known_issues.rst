@@ -145,7 +145,14 @@ Open faults
   and its kept record released at the end of its wait, which lets a
   parked copy of the number pass a second time. Found by reasoning. The
   top-level tests of the full load and the runt flood are the verifier's,
-  and the bounds of Lanes and waits have no assertion in the RTL.
+  and the bounds of Lanes and waits have no assertion in the RTL. ``make
+  top TEST=frer_runt_flood CFG=GftCfgLarge`` (runts with R-tags about one
+  every 28 cycles on 13 ports, RECOVER pairs on the other 3) fails this
+  way: every runt's bad end takes an issue cycle beside the headers, the
+  writers of the three RECOVER ports overflow their end, closing and
+  decision queues, and 7, 7 and 5 of about 116 numbers leave. The side
+  takes of Lanes and waits, which release a bad end's record without an
+  issue cycle, would remove that load.
 * The RTL keeps three records per context in its ring, where the
   specification gives 9 in flight on a port context and 6 on the CPU
   context (finding FLC-01 of the design review). Under waits near the
@@ -163,6 +170,14 @@ Open faults
   it are discarded, and the assertion ``aside_never_full`` fails. The
   ``frer`` unit test ends seven truncated frames of one context at that
   rate with no other load.
+* ``make top TEST=frer_load_single CFG=GftCfgLarge`` (every port a
+  RECOVER stream of back-to-back 64-byte frames that cut through) sees the
+  second frame of most ports leave before the first, which was stored
+  although its egress port was idle, and two streams then count their
+  first numbers out of order and one lost number fewer. The assertion
+  ``pick_tail_is_latest`` of the egress projection failed once on port
+  13. The same order shows on the RTL before the FRER changes of this
+  release. The cause was not analysed.
 * A port context holds at most three ended frames at its end stage, so
   runts at the shortest gap right behind a good frame whose end or done
   message waits more than about 30 cycles in FRER fill the writer's queue

@@ -821,7 +821,8 @@ module gft_ing_writer
           if (!has_role) begin
             state <= good ? EndEnqueue : EndRelease;
           end else if (end_ready) begin
-            state <= EndVerdict;
+            // FRER gives no verdict for a frame that ended bad
+            state <= ef.bad ? EndRelease : EndVerdict;
           end
         end
         EndVerdict: begin

@@ -64,6 +64,7 @@ module gft_frer
   localparam int unsigned ReqW = $clog2(NumReq + 1);
   localparam int unsigned TblReq = 2 * NumCtx;
   localparam int unsigned SweepWait = 7;
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
   // Records as the issue stage sees them
   logic end_take[NumCtx];
@@ -89,6 +90,15 @@ module gft_frer
   logic expire_in_flight;
   logic [2*NumPorts-1:0] commit_held;
   logic commits_first;
+
+  // Ends of frames that ended bad, taken beside the pipeline
+  logic [NumCtx-1:0] side_want;
+  logic [NumCtx-1:0] side_grant;
+  logic [CtxIdxW-1:0] side_ptr;
+  logic side_take;
+  logic [RecW-1:0] side_rec;
+  logic [2:0] side_valid_pipe;
+  logic [RecW-1:0] side_rec_pipe[3];
 
   // Issue stage signals
   logic [NumReq-1:0] requests;
@@ -178,8 +188,8 @@ module gft_frer
   always_comb begin
     urgent = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      requests[i] = end_valid[i] && (end_urgent[i] || !end_hold[i]);
-      urgent[i] = end_valid[i] && end_urgent[i];
+      requests[i] = end_valid[i] && !end_msg[i].ended_bad && (end_urgent[i] || !end_hold[i]);
+      urgent[i] = end_valid[i] && !end_msg[i].ended_bad && end_urgent[i];
       requests[NumCtx+i] = done_valid[i];
     end
     requests[TblReq] = tbl_req_valid && !clearing;
@@ -242,11 +252,52 @@ module gft_frer
     end
   end
 
+  // Take one end of a frame that ended bad in every cycle, round robin.
+  // It only releases its record and hands the number to a parked copy, so
+  // it needs no row and no verdict, and runts take no issue cycle.
+  always_comb begin
+    logic [NumCtx-1:0] side_later;
+    logic [NumCtx-1:0] side_first;
+    logic [NumCtx-1:0] side_pick;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      side_want[i] = end_valid[i] && end_msg[i].ended_bad;
+      side_later[i] = (i >= 32'(side_ptr));
+    end
+    side_first = side_want & side_later;
+    side_pick = (side_first != '0) ? side_first : side_want;
+    side_grant = side_pick & (~side_pick + 1'b1);
+    side_take = (side_want != '0);
+    side_rec = '0;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      side_rec = side_rec | (end_rec[i] & {RecW{side_grant[i]}});
+    end
+  end
+
+  // Carry the side take to the execute stage, so that it meets the
+  // operations issued with it in the order of their issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_ptr <= '0;
+      side_valid_pipe <= '0;
+    end else begin
+      side_valid_pipe <= {side_valid_pipe[1:0], side_take};
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (side_grant[i]) side_ptr <= (i == NumCtx - 1) ? '0 : CtxIdxW'(i + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    side_rec_pipe[0] <= side_rec;
+    side_rec_pipe[1] <= side_rec_pipe[0];
+    side_rec_pipe[2] <= side_rec_pipe[1];
+  end
+
   always_comb begin
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      end_ready[i]  = grant[i];
+      end_ready[i]  = grant[i] || side_grant[i];
       done_ready[i] = grant[NumCtx+i];
-      end_take[i] = grant[i];
+      end_take[i] = grant[i] || side_grant[i];
       end_slot[i] = end_msg[i].slot;
     end
   end
@@ -492,6 +543,8 @@ module gft_frer
       .d_leave_valid(d_leave_valid),
       .d_leave_first(d_leave_first),
       .d_leave_span (d_leave_span),
+      .side_valid   (side_valid_pipe[2]),
+      .side_rec     (side_rec_pipe[2]),
       .self_rec     (self_rec),
       .match_any    (match_any),
       .match_multi  (match_multi),

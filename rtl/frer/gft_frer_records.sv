@@ -41,6 +41,9 @@ module gft_frer_records
     input  logic                           d_leave_valid,
     input  logic           [     SeqW-1:0] d_leave_first,
     input  logic           [     SeqW-1:0] d_leave_span,
+    // End of a frame that ended bad, at the execute stage beside the operation
+    input  logic                           side_valid,
+    input  logic           [     RecW-1:0] side_rec,
     output gft_frer_rec_t                  self_rec,
     output logic                           match_any,
     output logic                           match_multi,
@@ -90,6 +93,9 @@ module gft_frer_records
   logic [NumRec-1:0] leaving;
   logic [NumRec-1:0] expired;
   logic [FrerRecPerCtx-1:0] dec_cut;
+  gft_frer_rec_t side_self;
+  logic [NumRec-1:0] side_match;
+  logic side_alloc_match;
 
   function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
@@ -333,6 +339,24 @@ module gft_frer_records
     partner_lost = ((match & lost) != '0);
   end
 
+  // Find the record of a bad end taken beside the pipeline and its partners,
+  // including a record that this cycle's header makes for the same number.
+  // The header comes first, so it still sees the record being released.
+  always_comb begin
+    side_self = '0;
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      side_self = side_self | masked(records[i], RecW'(i) == side_rec);
+    end
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      side_match[i] = side_valid && side_self.valid && (side_self.role == FrerAccepted) &&
+          records[i].valid && (RecW'(i) != side_rec) && (records[i].stream == side_self.stream) &&
+          (records[i].seq == side_self.seq);
+    end
+    side_alloc_match = side_valid && side_self.valid && (side_self.role == FrerAccepted) &&
+        d_valid && (d_op.kind == OpHeader) && d_alloc &&
+        (d_op.req.stream == side_self.stream) && (d_op.req.seq == side_self.seq);
+  end
+
   // Mark the records of frames that cut through
   always_comb begin
     for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
@@ -452,6 +476,12 @@ module gft_frer_records
         end
 
         if (leaving[i]) records[i].lost_counted <= 1'b1;
+
+        // A bad end releases its record and makes its partners accepted
+        if (side_valid && (RecW'(i) == side_rec)) records[i].valid <= 1'b0;
+        if (side_match[i] || (side_alloc_match && (RecW'(i) == d_rec))) begin
+          records[i].role <= FrerAccepted;
+        end
       end
 
       for (int unsigned c = 0; c < NumCtx; c++) begin

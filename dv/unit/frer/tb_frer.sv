@@ -281,7 +281,7 @@ module tb_frer;
     return r.valid && r.parked && r.state != 2;
   endfunction
 
-  function automatic bit model_end(int unsigned ctx, bit slot, bit good);
+  function automatic bit model_end(int unsigned ctx, bit slot, bit good, bit ended_bad = 0);
     int unsigned idx;
     bit pass;
     idx = 2 * ctx + slot;
@@ -291,7 +291,7 @@ module tb_frer;
       errors++;
       return 0;
     end
-    if (model_blocked(ctx, slot)) begin
+    if (model_blocked(ctx, slot) && !ended_bad) begin
       $error("tb_frer: end message of a parked copy taken while its partner is pending");
       errors++;
     end
@@ -473,9 +473,10 @@ module tb_frer;
           e = '{due: cycle + Latency, kind: 1, default: '0};
           e.verdict.ctx = CtxW'(i);
           e.verdict.slot = end_msg[i].slot;
-          e.verdict.pass = model_end(i, end_msg[i].slot, end_msg[i].good);
+          e.verdict.pass = model_end(i, end_msg[i].slot, end_msg[i].good, end_msg[i].ended_bad);
           e.verdict.rogue = model_late_rogue;
-          expected.push_back(e);
+          // A frame that ended bad gets no verdict
+          if (!end_msg[i].ended_bad) expected.push_back(e);
         end
         if (done_valid[i] && done_ready[i]) begin
           model_done(i, done_msg[i].slot, done_msg[i].admitted);
@@ -1324,8 +1325,14 @@ module tb_frer;
     header(a.ctx, slot, a.stream, a.seq);
     if (rsp_got[2*a.ctx+slot].role != FrerNone) begin
       repeat (EndCycles + $urandom_range(3)) @(posedge clk);
-      send_end(a.ctx, slot, a.good);
-      wait_verdict(a.ctx, slot, pass);
+      // Half the bad copies end bad at ingress and get no verdict
+      if (!a.good && ($urandom_range(1) == 1)) begin
+        send_end(a.ctx, slot, 0, 1);
+        pass = 0;
+      end else begin
+        send_end(a.ctx, slot, a.good);
+        wait_verdict(a.ctx, slot, pass);
+      end
       if (pass) begin
         repeat ($urandom_range(1, 6)) @(posedge clk);
         send_done(a.ctx, slot, a.admit);

@@ -133,10 +133,14 @@ Open faults
   cut-through, before the forced sweep's share, so FRER falls behind and
   the writers' end and done messages wait without bound. Runts with an
   R-tag at the shortest gap on 13 ports fill every cycle with headers, and
-  then no end, done message or commit is taken while they last. The
-  messages taken beside the lanes, the verdict for good ends only, the
-  parked copy that ends bad taken at once, the generation of the row and
-  the header lane's own counts are not built either. Commits and messages
+  then no end, done message or commit is taken while they last. Of the
+  messages taken beside the lanes only the end of a frame that ended bad
+  at ingress is built: one such end a cycle is taken beside the pipeline,
+  releases its record at the execute stage and gets no verdict, also for a
+  parked copy. Ends that are truncated, refused or over max SDU, done
+  messages that commit nothing and expiries still take an issue cycle, and
+  the generation of the row and the header lane's own counts are not
+  built. Commits and messages
   now go first in alternate cycles, and an expiry is taken ahead of both,
   so a stream of commits no longer holds back the ends and a kept record's
   release. While headers take every cycle, no commit is taken either, so
@@ -147,12 +151,14 @@ Open faults
   top-level tests of the full load and the runt flood are the verifier's,
   and the bounds of Lanes and waits have no assertion in the RTL. ``make
   top TEST=frer_runt_flood CFG=GftCfgLarge`` (runts with R-tags about one
-  every 28 cycles on 13 ports, RECOVER pairs on the other 3) fails this
-  way: every runt's bad end takes an issue cycle beside the headers, the
-  writers of the three RECOVER ports overflow their end, closing and
-  decision queues, and 7, 7 and 5 of about 116 numbers leave. The side
-  takes of Lanes and waits, which release a bad end's record without an
-  issue cycle, would remove that load.
+  every 28 cycles on 13 ports, RECOVER pairs on the other 3) failed this
+  way before the bad ends were taken beside the pipeline: every runt's bad
+  end took an issue cycle beside the headers, the writers of the three
+  RECOVER ports overflowed their end, closing and decision queues, and 7,
+  7 and 5 of about 116 numbers left. With the side take it passed (1,466
+  checks, 0 failed), run from a copy of this branch's RTL with the
+  verifier's testbench. Runts at 13 cycles on 13 ports, one header a
+  cycle, were not run.
 * The RTL keeps three records per context in its ring, where the
   specification gives 9 in flight on a port context and 6 on the CPU
   context (finding FLC-01 of the design review). Under waits near the

@@ -193,7 +193,10 @@ Header pipeline
   ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``), with the
   commit queue's ``waiting`` on ``cut_waiting``. Output ``latent_error``
   pulses for one cycle when a latent error test fails. One table command
-  port. A header takes its cycle ahead of everything else. In the other
+  port. The end of a frame that ended bad (``ended_bad``) is taken beside
+  the pipeline, one a cycle round robin over the contexts, and releases
+  its record three cycles later, after the operation issued with it, with
+  no verdict. A header takes its cycle ahead of everything else. In the other
   cycles the forced sweep goes first, then an urgent end, then the release
   of a kept record whose wait ran out and whose own context and slot has no
   commit coming, and then the commits and the round robin of ends, done
@@ -216,8 +219,9 @@ Header pipeline
   the records in the same cycle.
 
 A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
-when its frame ends, good or bad. After the verdict, a passed copy is
-enqueued and then sends one done message with ``admitted``. A copy that is
+when its frame ends, good or bad. A frame that ended bad gets no verdict,
+and its writer moves on once the end is taken. After the verdict, a passed
+copy is enqueued and then sends one done message with ``admitted``. A copy that is
 not passed sends no done message. The end and done messages of a context
 come in the order of its headers, and FRER finds each one's record by that
 order. A cut-through message names the context, slot and number of its

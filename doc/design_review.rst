@@ -895,10 +895,11 @@ cut-through commits per context in frame order, holds a kept record's
 release only for its own commit, counts a kept record's wait from the
 frame's last word and adds the ``ROGUE_AHEAD`` bit. It was reviewed from
 the specification and the design note before its RTL. The commit queue,
-the release rule, the alternating issue of commits and messages and the
-``ROGUE_AHEAD`` bit were built in this release, and the lanes, the side
-takes, the wait from the last word and the larger record count were not
-(see the known issues).
+the release rule, the alternating issue of commits and messages, the side
+take of the end of a frame that ended bad and the ``ROGUE_AHEAD`` bit were
+built in this release, and the lanes, the other side takes, the wait from
+the last word and the larger record count were not (see the known
+issues).
 
 .. list-table::
    :header-rows: 1

@@ -188,12 +188,12 @@ Open faults
   back on 14 ports (a header event about every 16 cycles, most of them 5
   to 8 bytes long and without a FRER role) overflow the writers of those
   ports: words are lost, close and decision queues overflow and frames stay
-  closing past the ingress close bound. On the RTL before the ends of bad
-  frames were taken beside FRER's pipeline every FRER number of the test
-  left once and the counters matched, and the overflow was the same on the
-  RTL before the FRER changes of this release and after the side take, so
-  it does not come from FRER's ends. Its cause in the writer's close path
-  was not analysed.
+  closing past the ingress close bound. Every FRER number of the test left
+  once and the FRER counters matched the model, before and after the ends
+  of bad frames were taken beside FRER's pipeline, and the overflow was
+  the same on the RTL before the FRER changes of this release, so it does
+  not come from FRER's ends. Its cause in the writer's close path was not
+  analysed.
 * A port context holds at most three ended frames at its end stage, so
   runts at the shortest gap right behind a good frame whose end or done
   message waits more than about 30 cycles in FRER fill the writer's queue

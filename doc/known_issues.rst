@@ -123,54 +123,6 @@ Open faults
   the rule that a step never finds a frame on the wire, and bytes can leave
   under a closed gate. The registered time distribution lengthens the
   window by two cycles. Found by reasoning, with no test.
-
-* A good cut-through copy reaches FRER's commit queue within 89 cycles
-  of the start of its record's wait, whatever the load, and FRER issues
-  no release of a kept record while a commit waits in the queue, so the
-  wait of 289 cycles no longer rests on the queue's share (FRER and
-  cut-through). The queue holds one commit for each frame slot of each
-  context, though, and the good copy of the context's frame two later
-  replaces a commit that is still waiting. That report can come 83
-  cycles after the first one with frames of at least 64 bytes, and in 83
-  cycles of the worst load of the 16-port build (32 headers, 32 urgent
-  ends, 11 forced sweeps and 6 CPU headers) FRER can have only 2 cycles
-  for up to 32 waiting commits. Runts make it worse: every frame makes a
-  header event, a runt can start 13 cycles after the one before it, so
-  runts on 13 ports fill every cycle with an express header, and FRER
-  then takes no commit, end, done message or release while they last. A
-  lost commit of a record held aside lets the record run out and a
-  parked copy of its number pass, which duplicates the number. The
-  commit queue's assertion ``one_number_waits`` fails when a commit is
-  replaced, and ``cut_within_wait`` in FRER when a good copy commits
-  after its wait. The same rule holds every kept record, and so every
-  place aside, for as long as the queue never empties, which FRER falling
-  behind can cause (below). The fix needs a share of FRER's cycles that
-  headers cannot take, which changes the rate of the header pipeline, and
-  a release held only while a commit of the record's own context and slot
-  waits. ``make top TEST=frer_commits_wait CFG=GftCfgLarge`` sends two
-  such commits of one context (frames two apart, each truncated while its
-  copy cuts through good) through a burst of runts on the 14 other ports.
-  On this design no commit was lost in its four rounds, but the runts of 5
-  to 8 bytes, which come 16 cycles apart, overflow the ingress writers of
-  the runt ports (assertions ``port_never_waits`` and the queues of
-  closing ends and decisions in ``gft_ing_order``), frame ends are lost,
-  and the writers then report frames still closing thousands of cycles
-  after their end.
-* Each express context holds six FRER records aside for waits for a
-  cut-through commit. Only frames that end good wait, so frames of the
-  context end at least 53.76 cycles apart, and six places cover every wait
-  while the taking of an end and the issue of a release together take less
-  than 33 cycles (FRER and cut-through). No bound on those two delays under
-  full load was derived. A seventh record that had to wait would stay in
-  the ring, and the headers of the context that come to it would be
-  discarded, and FRER's assertion ``aside_never_full`` fails if that
-  happens. The ``frer`` unit test ends seven truncated frames of one
-  context at that rate with no other load. In ``make top
-  TEST=frer_load_single`` every copy cuts through and no stored copy is
-  admitted, so every frame's record waits aside for its commit at the
-  worst load. The assertion held in the 8-port run. The 16-port run was
-  stopped after about 4,000 cycles of that load, once the failures above
-  had shown, and the assertion had held until then.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -194,41 +146,99 @@ Open faults
   limit. Found in the review of the close bound, with no test. The fix
   needs resends held per class and picks of a class stopped while its
   resend waits in the reader.
-* FRER issues one operation a cycle, and a frame with a FRER role takes
-  three of them (its header, its end and, once passed, its done message),
-  or four when a good cut-through copy commits. On the 16-port build,
-  frames of 64 bytes of RECOVER streams on every port need 16 x 3 / 53.76
-  = 0.89 operations a cycle, or 1.19 with cut-through, before the forced
-  sweep's eighth of the cycles, so FRER falls behind and the end and done
-  messages of the writers wait without bound. The 8-port build needs
-  0.45 and 0.60. The specification states no limit on the share of such
-  frames. ``make top TEST=frer_load_single CFG=GftCfgLarge``, in which every
-  port carries a RECOVER stream of its own in back-to-back 64-byte frames
-  that cut through, fails within 150 cycles of the start: the second
-  frame of most ports leaves ahead of the first, which did not cut through
-  to its idle port. The cause was not analysed further, and FRER falling
-  behind would explain it. After that every number of the 240 a port
-  left once, every egress kept line rate and the FRER counters matched
-  the model, so this run showed no unbounded wait. ``make top TEST=frer_runt_flood CFG=GftCfgLarge``,
-  with runts of 24 to 30 bytes with R-tags back to back on 13 ports and
-  RECOVER traffic on the other three, overflows the end queues, the queues
-  of closing ends and the decision queues of the writers of those three
-  ports, loses frame ends and sends copies out of order. Both tests pass
-  their checks on the 8-port build (``frer_load_single`` and
-  ``frer_load_pairs``), and ``frer_load_pairs`` on the 16-port build, where
-  half the copies are duplicates that take only a header, delivered every
-  number once at line rate.
-* The ingress close bound of Buffer admission takes the larger of the
-  wheel wait and the grant wait, but the last beat of a frame whose last
-  word opens a cell cannot wait for its wheel slot before that cell is
-  answered, so the two waits can add up. On the 16-port build the express
-  context of a port can also take two slots of a bank in a row, because
-  its frames' first beats can come 51 cycles apart against a wheel of 32.
-  Found by reasoning. The bound was not derived again. The writer's queues
-  no longer depend on it, but the lost-start gap of the merge sublayer
-  receiver does. The assertion ``close_in_bound`` held in ``make unit
-  U=buf_path`` on the three builds, with bad tails behind 40% and 90% of
-  the frames.
+* FRER is not yet built in the two lanes of Lanes and waits. It issues one
+  operation a cycle, a header takes its cycle ahead of everything else,
+  and a frame of a RECOVER stream needs three operations (header, end,
+  done) or four when a good cut-through copy commits. Back-to-back 64-byte
+  RECOVER frames on all 16 ports need 0.89 operations a cycle, 1.19 with
+  cut-through, before the forced sweep's share, so FRER falls behind and
+  the writers' end and done messages wait without bound. Runts with an
+  R-tag at the shortest gap on 13 ports fill every cycle with headers, and
+  then no end, done message or commit is taken while they last. Of the
+  messages taken beside the lanes only the end of a frame that ended bad
+  at ingress is built: one such end a cycle is taken beside the pipeline,
+  releases its record at the execute stage and gets no verdict, also for a
+  parked copy. Ends that are truncated, refused or over max SDU, done
+  messages that commit nothing and expiries still take an issue cycle, and
+  the generation of the row and the header lane's own counts are not
+  built. Commits and messages
+  now go first in alternate cycles, and an expiry is taken ahead of both,
+  so a stream of commits no longer holds back the ends and a kept record's
+  release. While headers take every cycle, no commit is taken either, so
+  a third good frame of one context can report while two of its commits
+  wait, and its commit is then dropped (assertion ``one_number_waits``)
+  and its kept record released at the end of its wait, which lets a
+  parked copy of the number pass a second time. Found by reasoning. The
+  top-level tests of the full load and the runt flood are the verifier's,
+  and the bounds of Lanes and waits have no assertion in the RTL. ``make
+  top TEST=frer_runt_flood CFG=GftCfgLarge`` (runts with R-tags about one
+  every 28 cycles on 13 ports, RECOVER pairs on the other 3) failed this
+  way before the bad ends were taken beside the pipeline: every runt's bad
+  end took an issue cycle beside the headers, the writers of the three
+  RECOVER ports overflowed their end, closing and decision queues, and 7,
+  7 and 5 of about 116 numbers left. With the side take it passed (1,466
+  checks, 0 failed), run from a copy of this branch's RTL with the
+  verifier's testbench. Runts at 13 cycles on 13 ports, one header a
+  cycle, were not run.
+* The RTL keeps three records per context in its ring, where the
+  specification gives 9 in flight on a port context and 6 on the CPU
+  context (finding FLC-01 of the design review). Under waits near the
+  bounds of Lanes and waits a fourth frame's header finds its record busy
+  and is discarded, which can lose a number that only one path lost. Not
+  changed because the larger ring doubles the records and the FRER proof
+  of ``make formal`` was not run with it.
+* A kept record's wait of the RTL starts 3 cycles after its end or done
+  message is taken and lasts 289 cycles, where the specification counts
+  292 cycles from the frame's last word with the elapsed cycles in the end
+  message. The six places kept per express context cover every wait only
+  while the time from a frame's last word to the taking of its end stays
+  below about 33 cycles, which the RTL does not bound. A seventh record
+  that had to wait stays in the ring, the context's headers that come to
+  it are discarded, and the assertion ``aside_never_full`` fails. The
+  ``frer`` unit test ends seven truncated frames of one context at that
+  rate with no other load.
+* ``make top TEST=frer_load_single CFG=GftCfgLarge`` (every port a
+  RECOVER stream of back-to-back 64-byte frames that cut through) sees the
+  second frame of most ports leave before the first, which was stored
+  although its egress port was idle, and two streams then count their
+  first numbers out of order and one lost number fewer. The assertion
+  ``pick_tail_is_latest`` of the egress projection failed once on port
+  13. The same order shows on the RTL before the FRER changes of this
+  release. The cause was not analysed.
+* In ``make top TEST=frer_commits_wait CFG=GftCfgLarge`` runts back to
+  back on 14 ports (a header event about every 16 cycles, most of them 5
+  to 8 bytes long and without a FRER role) overflow the writers of those
+  ports: words are lost, close and decision queues overflow and frames stay
+  closing past the ingress close bound. Every FRER number of the test left
+  once and the FRER counters matched the model, before and after the ends
+  of bad frames were taken beside FRER's pipeline, and the overflow was
+  the same on the RTL before the FRER changes of this release, so it does
+  not come from FRER's ends. Its cause in the writer's close path was not
+  analysed.
+* A port context holds at most three ended frames at its end stage, so
+  runts at the shortest gap right behind a good frame whose end or done
+  message waits more than about 30 cycles in FRER fill the writer's queue
+  of ended frames (assertion ``end_queue_room``). The bounds of Lanes and
+  waits (96 cycles on the 16-port build) do not keep within that. Found by
+  reasoning, with no test.
+* Runts at the shortest gap make a header every 13 cycles on each port, so
+  on more than 13 ports headers arrive faster than the header pipeline's
+  one a cycle, and the lookup RAMs then have no cycle for learning, aging,
+  table commands and meter charges (finding FLC-04). The specification
+  does not say how the header pipeline holds or sheds them. Found by
+  reasoning, with no test.
+* The ingress close bound of Buffer admission is now derived as the sum of
+  the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
+  and 167 cycles), because the last beat of a frame whose last word opens a
+  cell cannot wait for its wheel slot before that cell is answered. The
+  writer's assertion ``close_in_bound`` and the lost-start gap of the merge
+  sublayer receiver (Reassembly) still use the larger of the two waits
+  (25, 55 and 103 cycles), so a frame can close later than the gap allows
+  for. On the 16-port build the express context of a port can also take
+  two slots of a bank in a row, because its frames' first beats can come
+  51 cycles apart against a wheel of 32. Found by reasoning. The assertion
+  ``close_in_bound`` held in ``make unit U=buf_path`` on the three builds,
+  with bad tails behind 40% and 90% of the frames.
 
 Verification gaps
 -----------------

@@ -1048,7 +1048,6 @@ the interface specification and a change note, without the RTL.
        and the scheduler offers its held one back as a pick.
      - ``egr_share`` unit test, soft reset phase, which now gives back the
        held resend of each context. No top-level test counts the drops.
-       reuse.
 
 FRER lanes review
 -----------------

@@ -1087,8 +1087,9 @@ issues).
        the kept records of an express context), so a header lacks a record
        only when its writer overflows. The RTL still has three per
        context. Open.
-     - None yet. The verifier's top-level run at full load with two paths
-       and 10% loss on the 16-port build would show the discarded headers.
+     - None yet. ``make top TEST=frer_load_pairs CFG=GftCfgLarge``, at
+       full load with two paths and 10% loss, would show the discarded
+       headers once the ring is sized from the writer.
    * - FLC-02
      - Medium
      - The wait bound counts one message per context, but a context could

@@ -12,25 +12,17 @@ Features not complete
 
 * KLayout's DRC and LVS decks of the PDK were not run on any unit layout
   of ``make pnr``. Only the router's own violation count is judged.
-* Of the unit layouts of ``make pnr`` and their equivalence proofs, 25
-  were made from the RTL of commit ``e526f2a``, 8 from that of commit
-  ``ee6d437``, 5 from that of commit ``e46a9db`` and 14 from earlier RTL of
-  this release. ``gft_mms_tx``, ``gft_cell_mgr``, ``gft_cell_refs``,
-  ``gft_ing_order``, ``gft_egr_proj`` and ``gft_egr_sched`` were laid out
-  and proved from commits whose RTL of those units is that of the release,
-  as the Place and route section of Timing shows (the package differs only
-  in the FRER end message, which they do not use). The FRER end message then
-  gained the flag of a frame that ended bad, which changed ``gft_frer``,
-  ``gft_frer_records`` and one line of ``gft_ing_writer`` after their
-  layouts, and these three were not laid out or proved again.
-
-* The ``ROGUE_AHEAD`` bit of the FRER row, which selects the rule of IEEE
-  802.1CB for a number L or more ahead of the window, and the limit of the
-  restart rule at 32,768 - L ahead are not built. ``make top
-  TEST=frer_stray_ahead`` passes its round under the restart rule with a
-  stray number 1,000 ahead and fails the round with the bit set, where the
-  row reads the bit back as 0 and the stray frame passes and restarts the
-  window. The checks of the later rounds then follow from that.
+* The unit layouts of ``make pnr`` and their equivalence proofs were made
+  from earlier RTL of this release, as the Place and route section of
+  Timing gives commit by commit. These units changed after their layouts
+  and were not laid out or proved again: ``gft_egr_reader``,
+  ``gft_egr_sched``, ``gft_mms_tx``, ``gft_mac_tx``, ``gft_frame_editor``,
+  ``gft_ing_writer``, ``gft_ing_order``, ``gft_frer``, ``gft_frer_records``,
+  ``gft_frer_update``, ``gft_ct_frer``, ``gft_gate_engine``,
+  ``gft_timebase``, ``gft_gcl_commit``, ``gft_regs_port``, ``gft_regs_gcl``,
+  ``gft_rmon_tap``, ``gft_psfp``, ``gft_parser`` and ``gft_ts_fifo``. The
+  new time and step registers (``gft_time_reg``, ``gft_step_reg``) were
+  not laid out. The netlist runs of ``make gls`` are also of earlier RTL.
 
 Targets missed
 --------------
@@ -169,17 +161,15 @@ Open faults
   wait, and its commit is then dropped (assertion ``one_number_waits``)
   and its kept record released at the end of its wait, which lets a
   parked copy of the number pass a second time. Found by reasoning. The
-  top-level tests of the full load and the runt flood are the verifier's,
-  and the bounds of Lanes and waits have no assertion in the RTL. ``make
-  top TEST=frer_runt_flood CFG=GftCfgLarge`` (runts with R-tags about one
+  bounds of Lanes and waits have no assertion in the RTL. ``make top
+  TEST=frer_runt_flood CFG=GftCfgLarge`` (runts with R-tags about one
   every 28 cycles on 13 ports, RECOVER pairs on the other 3) failed this
   way before the bad ends were taken beside the pipeline: every runt's bad
   end took an issue cycle beside the headers, the writers of the three
   RECOVER ports overflowed their end, closing and decision queues, and 7,
-  7 and 5 of about 116 numbers left. With the side take it passed (1,466
-  checks, 0 failed), run from a copy of this branch's RTL with the
-  verifier's testbench. Runts at 13 cycles on 13 ports, one header a
-  cycle, were not run.
+  7 and 5 of about 116 numbers left. With the side take it passes (1,466
+  checks, 0 failed). Runts at 13 cycles on 13 ports, one header a cycle,
+  were not run.
 * The RTL keeps three records per context in its ring, where the
   specification gives 9 in flight on a port context and 6 on the CPU
   context (finding FLC-01 of the design review). Under waits near the
@@ -243,6 +233,13 @@ Open faults
 Verification gaps
 -----------------
 
+* ``frer_recover_skew`` on the 3-port build, built in Verilator as
+  ``make top-vl`` builds it, fails 2 checks with seed 1: a FRER counter
+  reads 58 where the model expects 56. The same failure shows on the RTL
+  before this release's FRER changes, and the simulator passes the test,
+  whose random draws differ. The coverage run of ``make ci`` builds only
+  the default build in Verilator, so it does not run this case. The cause
+  was not analysed.
 * The FRER proof of ``make formal`` ties off the cut-through commit, so it
   never holds a record aside. Its harness sends headers in consecutive
   cycles and up to three frames a path, so it gives up parked copies. Only

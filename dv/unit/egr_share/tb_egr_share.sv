@@ -512,6 +512,22 @@ module tb_egr_share;
     end
   endtask
 
+  // Wait until every pick, sent frame, end and resend of both contexts is gone
+  task automatic wait_drained();
+    for (
+        int n = 0;
+        n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
+                        sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
+                        wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
+                        resend_q[0].size() != 0 || resend_q[1].size() != 0 ||
+                        g_source[0].cand_valid || g_source[1].cand_valid ||
+                        g_source[0].slot_valid || g_source[1].slot_valid);
+        n++
+    ) begin
+      @(posedge clk);
+    end
+  endtask
+
   initial begin
     int unsigned expect_frames [2];
     early_on = 1'b1;
@@ -594,18 +610,7 @@ module tb_egr_share;
     cut_pct = 15;
     early_on = 1'b1;
     queue_picks(20);
-    for (
-        int n = 0;
-        n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
-                                    sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
-                                    wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
-                                    resend_q[0].size() != 0 || resend_q[1].size() != 0 ||
-                                    g_source[0].cand_valid || g_source[1].cand_valid ||
-                                    g_source[0].slot_valid || g_source[1].slot_valid);
-        n++
-    ) begin
-      @(posedge clk);
-    end
+    wait_drained();
     repeat (200) @(posedge clk);
 
     // Resends held back for thousands of cycles while frames of both
@@ -624,18 +629,7 @@ module tb_egr_share;
       $display("tb_egr_share: round %0d, resends held for %0d cycles, %0d and %0d frames kept at most",
                r, hold_cycles, most_kept[0], most_kept[1]);
       hold_back = 1'b0;
-      for (
-          int n = 0;
-          n < 400_000 && (pick_q[0].size() != 0 || pick_q[1].size() != 0 ||
-                                      sent_q[0].size() != 0 || sent_q[1].size() != 0 ||
-                                      wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
-                                      resend_q[0].size() != 0 || resend_q[1].size() != 0 ||
-                                      g_source[0].cand_valid || g_source[1].cand_valid ||
-                                      g_source[0].slot_valid || g_source[1].slot_valid);
-          n++
-      ) begin
-        @(posedge clk);
-      end
+      wait_drained();
     end
     repeat (200) @(posedge clk);
     $display("tb_egr_share: %0d and %0d frames ended early behind held resends, %0d and %0d ended whole behind them",

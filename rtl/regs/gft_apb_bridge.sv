@@ -35,12 +35,16 @@ module gft_apb_bridge
     ApbDone
   } apb_state_e;
 
-  // Either reset holds both halves. Assertion is asynchronous in both
-  // domains and each release is synchronized to the local clock, so the two
-  // toggles always leave reset at zero together.
+  // Either reset holds the APB half and the answer path of the core half at
+  // once. The request path of the core half, which busy, req_valid and req
+  // belong to, is reset asynchronously by rst_n alone and sees presetn only
+  // through the synchronizer u_core_run, so presetn never changes its inputs
+  // between clock edges.
   logic both_rst_n;
   logic apb_rst_n;
   logic core_rst_n;
+  logic core_run;
+  logic request_rst_n;
 
   assign both_rst_n = rst_n & presetn;
 
@@ -65,6 +69,22 @@ module gft_apb_bridge
       .d    (1'b1),
       .q    (core_rst_n)
   );
+
+  gft_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b0)
+  ) u_core_run (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (core_rst_n),
+      .q    (core_run)
+  );
+
+  // Clear the request path just after the clock edge at which core_run
+  // falls. Its reset pins are driven from a flop of clk, so recovery and
+  // removal are timed like any path of clk.
+  assign request_rst_n = rst_n & core_run;
 
   // APB half
   apb_state_e apb_state;
@@ -149,6 +169,7 @@ module gft_apb_bridge
   logic abandoned;
   logic req_new;
   logic rsp_take;
+  logic core_cleared;
 
   gft_sync #(
       .Width     (1),
@@ -156,13 +177,13 @@ module gft_apb_bridge
       .ResetValue(1'b0)
   ) u_to_core (
       .clk  (clk),
-      .rst_n(core_rst_n),
+      .rst_n(request_rst_n),
       .d    (req_toggle),
       .q    (req_sync)
   );
 
-  assign req_new  = (req_sync != req_seen) && core_up && !busy;
-  assign rsp_take = busy && rsp_valid && !abandoned && core_rst_n;
+  assign req_new  = (req_sync != req_seen) && core_run && !busy;
+  assign rsp_take = busy && rsp_valid && !abandoned && core_run;
 
   // Issue and track the request on rst_n alone. The register block keeps
   // running through a presetn, so a request issued just before it must still
@@ -180,21 +201,33 @@ module gft_apb_bridge
       end else if (rsp_valid) begin
         busy <= 1'b0;
       end
-      abandoned <= busy && !rsp_valid && (abandoned || !core_rst_n);
+      abandoned <= busy && !rsp_valid && (abandoned || !core_run);
     end
   end
 
-  // Issue the request and return its response
+  // Note the request taken
+  always_ff @(posedge clk or negedge request_rst_n) begin
+    if (!request_rst_n) begin
+      req_seen <= 1'b0;
+    end else if (req_new) begin
+      req_seen <= req_sync;
+    end
+  end
+
+  // Return the response. The APB half is told that the core half is up only
+  // after a cycle of core_run low has cleared the request path, because
+  // core_rst_n can rise before core_run has fallen.
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      req_seen <= 1'b0;
       ack_toggle <= 1'b0;
+      core_cleared <= 1'b0;
+      core_up <= 1'b0;
+    end else if (!core_run) begin
+      ack_toggle <= 1'b0;
+      core_cleared <= 1'b1;
       core_up <= 1'b0;
     end else begin
-      core_up <= 1'b1;
-      if (req_new) begin
-        req_seen <= req_sync;
-      end
+      core_up <= core_cleared;
       if (rsp_take) begin
         ack_toggle <= ~ack_toggle;
       end
@@ -234,7 +267,11 @@ module gft_apb_bridge
   else $error("gft_apb_bridge: response without a request");
 
   request_is_pulse :
-  assert property (@(posedge clk) disable iff (!core_rst_n) req_valid |=> !req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid);
+
+  busy_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> req_valid)
+  else $error("gft_apb_bridge: busy without a request");
 
   apb_enable_with_select :
   assert property (@(posedge pclk) disable iff (!apb_rst_n) penable |-> psel);

@@ -135,9 +135,10 @@ module tb_apb_bridge;
   // Count answers to aborted accesses, which the bridge must drop
   int unsigned stale_answers = 0;
 
-  // A request issued just before a reset may reach the core up to two
-  // cycles after the reset is asserted, and counts for the aborted access.
-  localparam int unsigned LateCycles = 2;
+  // A request may still reach the core up to four cycles after presetn is
+  // asserted, because the core half sees presetn through a two-stage
+  // synchronizer. It counts for the aborted access.
+  localparam int unsigned LateCycles = 4;
   gft_reg_req_t aborted_req;
   logic aborted_valid = 1'b0;
   int unsigned late_requests = 0;
@@ -161,6 +162,10 @@ module tb_apb_bridge;
     exec_t mine[$];
     logic  hit;
     hit = (last_assert >= started) || reset_at_start;
+
+    // A reset asserted in the time step of the edge that ends the access may
+    // come after the edge, and the access then completes normally
+    if (last_assert + 1 == finished && !err) hit = reset_at_start;
     while (executed.size() != 0 && executed[0].when <= finished) begin
       exec_t entry;
       entry = executed.pop_front();
@@ -301,6 +306,62 @@ module tb_apb_bridge;
     traffic(20 + $urandom_range(20));
   endtask
 
+  // Release presetn on its own clock, wait until the bridge must be idle
+  // and up, then start an access, which the checker expects to complete
+  task automatic presetn_recover();
+    int unsigned cycles;
+    logic err;
+    repeat ($urandom_range(1, 3)) @(posedge pclk);
+    #1 presetn = 1'b1;
+    apb_released = $time;
+    note_release();
+
+    cycles = 0;
+    while (u_dut.busy && cycles < MaxLatency + 2 * UpCycles) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(!u_dut.busy, "bridge still busy after presetn");
+
+    while ($time < up_after) @(posedge pclk);
+    late_checked++;
+    apb_access($urandom_range(1), 16'($urandom), $urandom, 4'($urandom), err);
+  endtask
+
+  // Assert presetn alone at every time step of one access, or after it
+  // where the access is shorter than the span
+  task automatic presetn_sweep(input int unsigned span);
+    for (int unsigned offset = 0; offset < span; offset++) begin
+      fork
+        random_access();
+        begin
+          wait (psel);
+          #(offset);
+          presetn = 1'b0;
+        end
+      join
+      presetn_recover();
+    end
+  endtask
+
+  // Assert presetn alone one time unit before, at or after the clk edge that
+  // ends the cycle of req_new, where the request register samples it
+  task automatic presetn_at_request(input int shift);
+    longint unsigned edge_time;
+    int delay;
+    fork
+      random_access();
+      begin
+        wait (u_dut.req_new);
+        edge_time = (($time - ClkHalf) / (2 * ClkHalf) + 1) * 2 * ClkHalf + ClkHalf;
+        delay = int'(edge_time - $time) + shift;
+        #(delay);
+        presetn = 1'b0;
+      end
+    join
+    presetn_recover();
+  endtask
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -346,6 +407,13 @@ module tb_apb_bridge;
       repeat (6) reset_episode(1'b0, 1'b1);
       $display("tb_apb_bridge: both resets");
       repeat (2) reset_episode(1'b1, 1'b1);
+
+      $display("tb_apb_bridge: presetn at every step of an access");
+      presetn_sweep(24 * 2 * ClkHalf);
+      $display("tb_apb_bridge: presetn at the edge after req_new");
+      for (int shift = -1; shift <= 1; shift++) begin
+        repeat (10) presetn_at_request(shift);
+      end
     end
 
     // Nothing may execute after the last access

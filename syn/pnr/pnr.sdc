@@ -16,9 +16,20 @@ if {[llength [get_ports -quiet clk]] > 0} {
 # APB clock where the unit has one
 if {[llength [get_ports -quiet pclk]] > 0} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 set_clock_uncertainty 0.25 [all_clocks]
+
+# Bound the paths between the unrelated clocks to one core clock period, as at the top, because
+# the APB bridge reads the data of a crossing two synchronizer stages after its toggle. Give them
+# no hold check, and let each reset enter the other clock only at a reset synchronizer.
+if {[llength [get_ports -quiet pclk]] > 0} {
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk]
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -from [get_ports rst_n] -to [get_clocks pclk]
+  set_false_path -from [get_ports presetn] -to [get_clocks clk]
+}
 
 # Sort the ports by clock, the APB bus and its reset belong to pclk
 set apb_names {presetn paddr psel penable pwrite pwdata pstrb prdata pready pslverr}

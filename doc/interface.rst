@@ -56,7 +56,10 @@ Top-level ports
 Every signal except the APB group is in the core clock domain ``clk``
 (80 MHz, 12.5 ns). The APB slave runs on ``pclk``. Both resets are
 active-low, asserted asynchronously and released synchronously to their
-own clock by the integrator. Every output is driven from a flop.
+own clock by the integrator, because their release is timed like any other
+input of that clock. Every output is driven from a flop, except ``pready``
+and ``pslverr``, which also follow ``psel`` and ``penable`` in the same
+cycle while an access is refused (see Errors).
 
 =========================  =========  =================  ============================================
 Signal                     Direction  Width              Meaning
@@ -1751,7 +1754,8 @@ An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
 cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
 cycles while its engine serves its own reads, and a ``GCL_READ`` up to
-4,096 further ``clk`` cycles while a step is pending.
+4,096 further ``clk`` cycles while a step is pending. The design is timed
+for a ``pclk`` of at most 50 MHz (20 ns).
 
 Address map
 ~~~~~~~~~~~
@@ -2304,8 +2308,11 @@ the bridge. An access in progress when either reset is asserted ends with
 PSLVERR and zero read data, and it is carried out at most once. After
 ``rst_n`` its effect is gone with the reset. After ``presetn`` alone,
 whether its write took effect, or its read popped a FIFO or latched a
-counter, is free. Accesses during a reset end at once with PSLVERR. After
-either reset is released, accesses end with PSLVERR until both halves are
+counter, is free, but it is carried out whole or not at all, never with
+the address, data or byte enables of another access. The core half sees
+``presetn`` through a synchronizer, so such an access can still reach the
+registers up to four ``clk`` cycles after ``presetn`` is asserted.
+Accesses during a reset end at once with PSLVERR. After either reset is released, accesses end with PSLVERR until both halves are
 out of reset, which takes at most eight cycles of each clock, and the
 first access after that completes normally. A table command issued before the tables are clear ends
 with PSLVERR because ``BUSY`` is set.

@@ -682,7 +682,12 @@ cell, and its area of 114,727 um² includes them. Of those units only
 Timing exceptions
 -----------------
 
-``syn/gft.sdc`` holds two exceptions, and the unit constraints hold none.
+``syn/gft.sdc`` holds the exceptions below, and the unit constraints hold
+none. Both resets have a maximum and a minimum input delay against their
+own clock, like the other ports of that clock (5.0 and 0.5 ns against
+``clk``, 8.0 and 0.5 ns against ``pclk``), so the release of each is timed
+for recovery by synthesis and for recovery and removal by the layout. You
+must therefore release each reset from a flop of its own clock.
 
 .. list-table::
    :header-rows: 1
@@ -690,13 +695,23 @@ Timing exceptions
 
    * - Exception
      - Reason
-   * - ``set_clock_groups -asynchronous`` between ``clk`` and ``pclk``
-     - The clocks are unrelated. The APB bridge passes each request and
-       response through its synchronizers, so no path between the two
-       clocks can be timed.
-   * - ``set_false_path -from`` ``rst_n`` and ``presetn``
-     - Both resets assert asynchronously. You must release them in step
-       with their own clocks.
+   * - ``set_max_delay 12.5 -ignore_clock_latency`` from ``clk`` to
+       ``pclk`` and from ``pclk`` to ``clk``
+     - The clocks are unrelated. Every path between them ends in the APB
+       bridge, at a synchronizer or at a request or response register
+       that is read two synchronizer stages after its toggle, so data that
+       arrives within one core clock period has settled when it is read.
+   * - ``set_false_path -hold`` between ``clk`` and ``pclk``
+     - The edges of unrelated clocks have no fixed distance, so there is
+       no hold requirement between them.
+   * - ``set_false_path`` from ``rst_n`` to ``pclk`` and from ``presetn``
+       to ``clk``
+     - Each reset enters the other clock only at a reset synchronizer of
+       the APB bridge, whose first stage can go metastable on the release.
+
+Synthesis and the layout do not read ``-datapath_only``. The maximum
+delay without clock latency, together with the false path for hold, gives
+the same bound.
 
 Place and route
 ---------------
@@ -729,14 +744,18 @@ and collect their summary lines in ``build/pnr/results.txt``, run::
     scripts/pnr_units.sh <module> <module> ...
 
 The constraints follow ``syn/unit.sdc``. They add a virtual clock for a
-unit without a clock port, the APB clock and its ports where a unit has
-them, and a driving cell on every input.
+unit without a clock port, the APB clock, its ports and the exceptions of
+the whole switch between the two clocks where a unit has them, and a
+driving cell on every input.
 
 =============================  =============================================
 Setting                        Value
 =============================  =============================================
 Core clock ``clk``             12.5 ns, virtual for a unit without a clock
-APB clock ``pclk``             20 ns, asynchronous to ``clk``, where present
+APB clock ``pclk``             20 ns, unrelated to ``clk``, where present
+Between ``clk`` and ``pclk``   12.5 ns maximum without clock latency and no
+                               hold check, both ways. ``rst_n`` is not timed
+                               to ``pclk``, nor ``presetn`` to ``clk``
 Clock uncertainty              0.25 ns, for setup and hold
 Core ports                     2.5 ns maximum and 0.5 ns minimum on every
                                input and output, ``rst_n`` included

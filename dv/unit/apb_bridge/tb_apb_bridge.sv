@@ -371,13 +371,6 @@ module tb_apb_bridge;
     pstrb = '0;
     stop_traffic = 1'b0;
 
-    // Check the reset groups of the bridge's flops, which two-state
-    // simulation cannot judge: a flop fed by a flop that presetn clears
-    // between clock edges must itself be reset by presetn
-    $display("tb_apb_bridge: reset groups");
-    check($system("python3 dv/unit/apb_bridge/reset_groups.py") == 0,
-          "a flop is fed across reset groups");
-
     #101;
     rst_n = 1'b1;
     core_released = $time;

@@ -336,8 +336,9 @@ merge sublayer withdraws or refuses a preemptable frame. The words of the
 drop never reach the wire.
 
 When transmit port p is put in soft reset, its mPacket on the wire ends
-this way, a suspended preemptable frame is dropped with its queued copies
-(``DropSoftReset`` at p) and no continuation of it is sent. After the
+this way, a suspended preemptable frame is released with the frame being
+sent, without a drop count, and its queued copies are dropped
+(``DropSoftReset`` at p). No continuation of it is sent. After the
 release the frame number restarts at 0, so the receiver at the far end
 discards any reassembly still open at the first SMD-S.
 
@@ -380,8 +381,9 @@ stream of the port has had no frame end for the lost-start gap below and
 no reassembled frame is open, so its ``DropRxError`` is counted after the
 last word of the continuation. A frame that starts while the empty frame
 waits is passed first, and the empty frame then waits for the gap after
-that frame's end. The gap is the ingress close bound of Buffer admission
-plus 2 cycles, and at least 53 cycles.
+that frame's end. The end of a continuation that arrives with no
+reassembly open is not a frame end for this gap. The gap is the ingress
+close bound of Buffer admission plus 2 cycles, and at least 53 cycles.
 
 =====================  =========  ==========  ==========
 Build                  3 ports    8 ports     16 ports
@@ -438,8 +440,8 @@ the R-tag, if any) is 0x88F7 is trapped with reason ``TrapPtp``. Any other frame
 destination address is 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped
 with reason ``TrapLinkLocal``. A trapped frame goes to the CPU port only,
 unedited, is not learned and does not take part in stream filtering or
-FRER. Injected frames are never trapped. ``TrapLearnMiss`` is not produced
-in this release.
+FRER. Injected frames are never trapped. A frame dropped by the VLAN
+checks is not trapped. ``TrapLearnMiss`` is not produced in this release.
 
 Forwarding database
 ~~~~~~~~~~~~~~~~~~~
@@ -501,7 +503,7 @@ Every frame that is not trapped or directed is looked up in the stream
 table with its destination address and VID. A miss is tried against the
 masked rules, and the lowest matching rule wins. A match gives the stream
 number, and the stream's class replaces the frame's class when its class
-valid bit is set. The hash table has two banks of ``num_streams / 2``
+valid bit is set. A stream class at or above C is taken as C - 1. The hash table has two banks of ``num_streams / 2``
 buckets of four ways, indexed by the two hashes of Shared rules, and a
 stash of eight entries. An add goes to the
 emptier of its two buckets (bank 0 on a tie), then to the stash, and is
@@ -528,7 +530,8 @@ interfaces.
 
 A directed frame goes to the ports in its mask (bit N is ignored) in the
 class it names, without lookup, learning, VLAN checks, stream filtering,
-FRER or VLAN edits. Any other injected frame is forwarded like a frame
+FRER or VLAN edits. A directed frame is sent to the ports in its mask
+whether or not they are enabled; ports in soft reset are left out. Any other injected frame is forwarded like a frame
 received on port N, with port N's VLAN and PCP settings, and never back to
 the CPU port. An injected frame shorter than 60 bytes is dropped
 (``DropShort``), and one longer than 1,996 bytes is dropped as
@@ -1055,6 +1058,9 @@ Reason                     r       Cause                                  Counte
 ``DropShort``              15      Injected frame under 60 bytes          CPU port
 =========================  ======  =====================================  ================
 
+A frame that ends bad is counted as ``DropRxError`` whatever its header
+decided.
+
 Egress scheduling
 -----------------
 
@@ -1463,7 +1469,8 @@ q would, with the same edits and a new FCS. It ends with a stomped FCS in
 the following cases, and its receiver sees it as ``RxFcs``:
 
 * The frame ends bad at ingress for any error code. A frame that ends
-  without a Terminate (``RxCode``) ends the copy at the same byte.
+  without a Terminate (``RxCode``) ends the copy at the same byte, padded
+  to 64 bytes as in Frame edits, with a stomped FCS.
 * The frame's received length without FCS is above the queue max SDU of c
   on q or above the stream's max SDU (when that is not 0). The copy is
   truncated no more than 8 bytes after the byte that passes the smaller
@@ -1600,7 +1607,8 @@ Time base
 The time base keeps PTP seconds (48 bits) and nanoseconds (30 bits) with a
 32-bit fraction and starts at 0 after ``rst_n``. Every cycle it adds the
 increment of ``TB_INCR_NS`` and ``TB_INCR_FRAC``, carrying into the seconds
-at 10^9 ns. ``pps`` pulses in the first cycle of each new second. A slew
+at 10^9 ns. ``pps`` pulses in the first cycle of each new seconds value,
+also one set by a step or load. A slew
 moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
 top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
 new slew replaces what is left of the last one. A step or a load is applied
@@ -1948,9 +1956,10 @@ to ``GCL_READ``. The access completes when the engine has answered, with
 the entry's gate bits in ``GCL_GATES``, its interval in ``GCL_INTERVAL``
 and its operation in ``GCL_WRITE``, and ``GCL_INDEX`` then advances as
 after a write. An entry never written reads as zero. While a commit is
-pending, the admin bank holds the list that the swap will replace, and
-that list is what a read returns. Gate bit c of a port engine is the gate
-of class c, and gate bit g of the stream gate engine is stream gate g.
+pending, a read returns the committed list, which the swap makes
+operational. Gate bit c of a port engine is the gate of class c, and gate
+bit g of the stream gate engine is stream gate g. A port engine keeps gate
+bits 0 to C-1 only; the others are not stored and read as zero.
 
 ======  ============  ======  ==========  ===================================================
 Offset  Name          Access  Reset       Fields
@@ -1992,8 +2001,12 @@ Offset  Name             Access  Reset       Fields
 0x20    GCL_SWAP_SEC_LO  RO      0x00000000  31:0 swap time seconds, bits 31:0
 0x24    GCL_SWAP_SEC_HI  RO      0x00000000  15:0 swap time seconds, bits 47:32
 0x28    GCL_SWAP_NS      RO      0x00000000  29:0 swap time ns
-0x2C    GCL_GATE_STATE   RO      0x0000FFFF  15:0 gate states now, 16 hold
+0x2C    GCL_GATE_STATE   RO      see below   15:0 gate states now, 16 hold
 ======  ===============  ======  ==========  ================================================
+
+``GCL_GATE_STATE`` resets with every gate of the engine open and hold
+clear: 0x000000FF for a port engine of the default build, 0x00000003 on the
+small build and 0x0000000F on the large build, and 0x0000FFFF for engine N.
 
 A ``GCL_COMMIT`` write with bit 0 set ends with PSLVERR and commits nothing
 when ``PENDING`` is set, when ``GCL_LEN`` is 0 or above the GCL depth,
@@ -2092,7 +2105,8 @@ k      Name                 Counts
 =====  ===================  ====================================================
 
 On the CPU port, received frames are injected frames and sent frames are
-extracted frames, and octets exclude the metadata words. The section Drop
+extracted frames. On the CPU port, octets exclude the metadata words and
+the FCS. The section Drop
 reasons says at which port each drop is counted.
 
 A frame on port 0 to N-1 is counted as sent when its last word leaves the

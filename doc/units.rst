@@ -590,7 +590,11 @@ Time and gates
 
 ``gft_timebase``
   Input ``ctl`` (``gft_tb_ctl_t``) and ``step_ready`` from every gate engine.
-  Outputs ``now``, ``step`` and ``pps``.
+  Outputs ``now``, ``step`` and ``pps``. The linear count ``now.lin`` is the
+  PTP time in ns modulo 2^64, and ``step.delta_ns`` moves it modulo 2^64. A
+  load moves the PTP seconds and nanoseconds by their own exact difference,
+  because a PTP time of 2^63 ns or more has no place in a signed 64-bit
+  difference.
 
 ``gft_gate_engine`` (one per port, one for stream gates)
   Inputs ``now``, ``step``, the admin write port (``gcl_wr_valid``,

@@ -61,6 +61,8 @@ module gft_timebase
   logic [63:0] delta_minus;
   logic [63:0] load_sec;
   logic [63:0] load_ns;
+  logic [63:0] load_from;
+  logic loading;
   logic [2:0] chunk;
   logic [1:0] chunk_next;
   logic [3*ChunkW-1:0] conv_window;
@@ -68,8 +70,10 @@ module gft_timebase
   logic [ColumnW-1:0] conv_column;
   logic [ChunkW:0] delta_sum;
   logic [ChunkW:0] back_sum;
+  logic [ChunkW:0] load_sec_sum;
   logic delta_borrow;
   logic back_borrow;
+  logic load_borrow;
   logic [47:0] sec_step_q;
   logic signed [32:0] ns_step_q;
   logic sec_step_zero;
@@ -90,6 +94,7 @@ module gft_timebase
 
   logic pps_lead;
   gft_lin_ns_t lin_seen;
+  gft_ptp_time_t ptp_seen;
 
   logic [40:0] incr_now;
   logic [41:0] frac_sum;
@@ -178,6 +183,7 @@ module gft_timebase
       pps_lead <= 1'b0;
       pps      <= 1'b0;
       lin_seen <= '0;
+      ptp_seen <= '0;
     end else begin
       sec      <= sec_next;
       ns       <= ns_next;
@@ -186,11 +192,13 @@ module gft_timebase
       pps_lead <= sec_moves;
       pps      <= pps_lead;
       lin_seen <= lin;
+      ptp_seen <= '{sec: sec, ns: ns};
     end
   end
 
   // Count ticks
-  assign tick_move = (tick_div <= 16'd1) || (tick_count == tick_div - 16'd1);
+  // Compare with >= so that a divider lowered below the count ticks at once
+  assign tick_move = (tick_div <= 16'd1) || (tick_count >= tick_div - 16'd1);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick <= '0;
@@ -268,6 +276,11 @@ module gft_timebase
   assign back_sum = {1'b0, delta_minus[ChunkW*chunk[1:0]+:ChunkW]} -
       {1'b0, delta_plus[ChunkW*chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(back_borrow);
 
+  // Take the seconds of a load from those seen at the request in the same
+  // way, because the linear difference wraps at 2^64 ns
+  assign load_sec_sum = {1'b0, load_sec[ChunkW*chunk[1:0]+:ChunkW]} -
+      {1'b0, load_from[ChunkW*chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(load_borrow);
+
   // Run a step or a load in two phases
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,11 +291,14 @@ module gft_timebase
       delta_minus <= '0;
       load_sec <= '0;
       load_ns <= '0;
+      load_from <= '0;
+      loading <= 1'b0;
       chunk <= '0;
       conv_window <= '0;
       conv_carry <= '0;
       delta_borrow <= 1'b0;
       back_borrow <= 1'b0;
+      load_borrow <= 1'b0;
       sec_step_q <= '0;
       ns_step_q <= '0;
       sec_step_zero <= 1'b1;
@@ -295,16 +311,21 @@ module gft_timebase
           chunk <= '0;
           delta_borrow <= 1'b0;
           back_borrow <= 1'b0;
+          load_borrow <= 1'b0;
           conv_carry <= '0;
           if (ctl.step_req) begin
             delta_plus <= ctl.step_ns;
             delta_minus <= '0;
+            loading <= 1'b0;
             state <= StLoadDelta;
           end else if (ctl.load_req) begin
             load_sec <= 64'(ctl.load_time.sec);
             load_ns <= 64'(ctl.load_time.ns);
             conv_window <= {ctl.load_time.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
             delta_minus <= lin_seen;
+            load_from <= 64'(ptp_seen.sec);
+            ns_step_q <= signed'({3'd0, ctl.load_time.ns}) - signed'({3'd0, ptp_seen.ns});
+            loading <= 1'b1;
             state <= StLoadSum;
           end
         end
@@ -324,8 +345,14 @@ module gft_timebase
           delta_borrow <= delta_sum[ChunkW];
           back_borrow <= back_sum[ChunkW];
           chunk <= chunk + 3'd1;
+          if (loading) begin
+            load_sec[ChunkW*chunk[1:0]+:ChunkW] <= load_sec_sum[ChunkW-1:0];
+            load_borrow <= load_sec_sum[ChunkW];
+          end
+          // Skip the divider on a load, whose seconds are known by now
           if (chunk == 3'(Chunks - 1)) begin
-            state <= StStart;
+            state <= loading ? StWait : StStart;
+            if (loading) sec_step_q <= load_sec[47:0];
           end
         end
         StStart: begin
@@ -347,12 +374,14 @@ module gft_timebase
       // Sign the split step once the divider is done
       if (div_done) begin
         sec_step_q <= delta_neg ? (~div_quotient[47:0] + 48'd1) : div_quotient[47:0];
-        ns_step_q <= delta_neg ? -signed'({1'b0, div_remainder}) : signed'({1'b0, div_remainder});
-        sec_step_zero <= (div_quotient[47:0] == 48'd0);
-        sec_step_one <= !delta_neg && (div_quotient[47:0] == 48'd1);
-        sec_step_minus_one <= delta_neg && (div_quotient[47:0] == 48'd1);
-        sec_step_minus_two <= delta_neg && (div_quotient[47:0] == 48'd2);
+        ns_step_q  <= delta_neg ? -signed'({1'b0, div_remainder}) : signed'({1'b0, div_remainder});
       end
+
+      // Classify the seconds a cycle later, which is still before StApply
+      sec_step_zero <= (sec_step_q == 48'd0);
+      sec_step_one <= (sec_step_q == 48'd1);
+      sec_step_minus_one <= (sec_step_q == '1);
+      sec_step_minus_two <= (sec_step_q == ~48'd1);
     end
   end
 

@@ -83,9 +83,12 @@ module tb_timebase;
   logic tick_started = 1'b0;
   int unsigned double_carries = 0;
 
-  // Expected step
+  // Expected step, and for a load the exact move of the PTP time, which can
+  // exceed the 64-bit linear count
   logic step_expected = 1'b0;
   longint signed step_delta;
+  logic load_expected = 1'b0;
+  logic [127:0] load_move;
   int unsigned step_wait;
   logic ready_q = 1'b0;
   int unsigned applies = 0;
@@ -140,9 +143,10 @@ module tb_timebase;
         if (step.apply) begin
           if (m_ns + whole + (longint'(step_delta) % NsPerSecond) >= 2 * NsPerSecond)
             double_carries++;
-          full = full + 128'(signed'(step_delta));
+          full = full + (load_expected ? load_move : 128'(signed'(step_delta)));
           m_lin = m_lin + longint'(step_delta);
           step_expected = 1'b0;
+          load_expected = 1'b0;
         end
         m_pps = ((full / NsPerSecond) != 128'(m_sec));
         m_sec = 64'(full / NsPerSecond) & 64'h0000_ffff_ffff_ffff;
@@ -156,7 +160,7 @@ module tb_timebase;
         end
         if (!tick_started) begin
           tick_started = 1'b1;
-        end else if (tick_div_prev <= 1 || m_tick_count == tick_div_prev - 1) begin
+        end else if (tick_div_prev <= 1 || m_tick_count + 1 >= tick_div_prev) begin
           m_tick = (m_tick + 1) % 65536;
           m_tick_count = 0;
           m_tick_pulse = 1'b1;
@@ -197,8 +201,11 @@ module tb_timebase;
     @(negedge clk);
     // The load is a step from the time of the request cycle
     step_expected = 1'b1;
+    load_expected = 1'b1;
     saw_pending = 1'b0;
     step_delta = longint'(sec * NsPerSecond + ns - now.lin);
+    load_move = 128'(sec) * NsPerSecond + 128'(ns) -
+        (128'(now.ptp.sec) * NsPerSecond + 128'(now.ptp.ns));
     @(posedge clk);
     #1;
     ctl.load_req = 1'b0;
@@ -299,6 +306,28 @@ module tb_timebase;
     tick_div = 16'd80;
     idle(500);
 
+    // Lower the divider from 80 to 3 while the count is well above 2
+    $display("tb_timebase: tick divider lowered below the count");
+    @(negedge clk);
+    while (!now.tick_pulse) @(negedge clk);
+    idle(40);
+    #1;
+    tick_div = 16'd3;
+    begin
+      int unsigned tick_start;
+      @(negedge clk);
+      tick_start = now.tick;
+      idle(300);
+      @(negedge clk);
+      check(16'(now.tick - 16'(tick_start)) inside {[16'd99 : 16'd101]}, $sformatf(
+            "%0d ticks in 300 cycles after the divider fell to 3", 16'(now.tick - 16'(tick_start))
+            ));
+    end
+    @(posedge clk);
+    #1;
+    tick_div = 16'd80;
+    idle(200);
+
     // Seconds roll over, with a pulse on each
     $display("tb_timebase: second roll-over");
     pulse_load(41, 999_990_000);
@@ -340,6 +369,34 @@ module tb_timebase;
     $display("tb_timebase: load");
     pulse_load(64'h0000_1234_5678_9abc, 123_456_789);
     finish_step(5);
+    idle(30);
+
+    // Load times of 2^63 ns and more, up to the last second, and back
+    $display("tb_timebase: loads beyond the 64-bit linear count");
+    pulse_load(64'd1 << 40, 0);
+    finish_step(2);
+    idle(30);
+    @(negedge clk);
+    check(now.ptp.sec == 48'h100_0000_0000, $sformatf(
+          "seconds %0d after a load of 2^40 s", now.ptp.sec));
+    pulse_load(64'd18_446_744_073, 999_990_000);
+    finish_step(0);
+    idle(2000);
+    @(negedge clk);
+    check(now.ptp.sec == 48'd18_446_744_074, $sformatf(
+          "seconds %0d after a load of 18,446,744,073 s 999,990,000 ns", now.ptp.sec));
+    pulse_load(64'h0000_ffff_ffff_ffff, 999_000_000);
+    finish_step(1);
+    idle(2000);
+    @(negedge clk);
+    check(now.ptp.sec == 48'hffff_ffff_ffff && now.ptp.ns > 30'd999_000_000, $sformatf(
+          "time %0d.%09d in the last second", now.ptp.sec, now.ptp.ns));
+    pulse_load(64'h0000_ffff_ffff_fffe, 3);
+    finish_step(0);
+    pulse_step(-64'sd2_000_000_123);
+    finish_step(0);
+    pulse_load(6, 999_999_999);
+    finish_step(0);
     idle(30);
 
     // Slew both ways, with a rate change and a replacement on the way

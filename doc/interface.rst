@@ -2002,7 +2002,8 @@ A commit sets ``PENDING`` and clears ``SWAPPED``.
 The swap clears ``PENDING``, sets ``SWAPPED`` and ``ACTIVE``, stores the
 swap time and sets bit e of ``IRQ_SWAP``. The swap time is the PTP time of
 the clock cycle in which the swap takes effect, the first cycle at or after
-the change time S0, so it lies up to one cycle after S0.
+the change time S0, so it lies up to one cycle after S0. After a step past
+S0 it is the time of the step's cycle on the new timeline.
 
 Ports
 ~~~~~

@@ -169,6 +169,8 @@ module gft_gate_engine
   logic swapped_q;
   gft_ptp_time_t swap_time_q;
   logic swap_now;
+  logic step_swap;
+  logic step_swap_q;
   gft_gcl_ns_t shadow_event;
   logic shadow_quiet;
   logic shadow_after_far;
@@ -537,25 +539,31 @@ module gft_gate_engine
   // Report the swap in the cycle the gates show it
   // A swap at its change time shows on the gates at once, so its status is
   // taken from the compare. A swap carried by a step shows on both one cycle
-  // later, when the tracker takes the loaded position.
+  // later, when the tracker takes the loaded position and the time has
+  // moved, so its time is taken in that cycle too.
   assign swap_now = main_fire_swap && !main_load;
+  assign step_swap = main_load && shadow_next.active &&
+      (!main_state.active || (shadow_next.list.bank != main_state.list.bank));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      step_swap_q <= 1'b0;
       swapped_q   <= 1'b0;
       swap_time_q <= '0;
-    end else if (swap_valid) begin
-      swapped_q <= 1'b0;
-    end else if (swap_now || (main_load && shadow_next.active &&
-                 (!main_state.active || (shadow_next.list.bank != main_state.list.bank)))) begin
-      swapped_q   <= 1'b1;
-      swap_time_q <= now.ptp;
+    end else begin
+      step_swap_q <= step_swap;
+      if (swap_valid) begin
+        swapped_q <= 1'b0;
+      end else if (swap_now || step_swap_q) begin
+        swapped_q   <= 1'b1;
+        swap_time_q <= now.ptp;
+      end
     end
   end
 
   assign status.pending = main_state.pending && !swap_now;
-  assign status.swapped = swapped_q || swap_now;
-  assign status.swap_time = swap_now ? now.ptp : swap_time_q;
+  assign status.swapped = swapped_q || swap_now || step_swap_q;
+  assign status.swap_time = (swap_now || step_swap_q) ? now.ptp : swap_time_q;
 
   assign gate.open = MaxGates'(main_gates[NumGates-1:0]);
   assign gate.hold = main_hold;

@@ -490,6 +490,7 @@ module gft_gate_engine_formal
     if (u_dut.u_step.sh_state != '0) inv_status = 1'b0;
     if (gcl_wr_valid && ghost_pending) inv_status = 1'b0;
     if (!ghost_active && ghost_oper) inv_status = 1'b0;
+    if (u_dut.step_swap_q) inv_status = 1'b0;
   end
 
 `ifdef FORMAL

@@ -300,10 +300,12 @@ module tb_gate_engine;
   GclList commit_list[NumEngines];
   int unsigned swaps_seen[NumEngines];
 
-  // Expected status
+  // Expected status; a swap carried by a step takes the time of the next
+  // cycle, the first on the new timeline
   logic exp_pending[NumEngines];
   logic exp_swapped[NumEngines];
   gft_ptp_time_t exp_swap_time[NumEngines];
+  logic swap_time_next[NumEngines];
 
   // Cached model answers
   logic st_valid[NumEngines];
@@ -340,6 +342,10 @@ module tb_gate_engine;
         longint unsigned t;
         num_gates = (e == 0) ? 8 : 16;
         t = lin;
+        if (swap_time_next[e]) begin
+          exp_swap_time[e]  = ptp_of(t);
+          swap_time_next[e] = 1'b0;
+        end
 
         // The swap takes effect in the first cycle at or after the change, and the
         // status reports it in that same cycle
@@ -424,9 +430,9 @@ module tb_gate_engine;
           model[e].swap_done();
           exchange_banks(e);
           invalidate(e);
-          exp_pending[e]   = 1'b0;
-          exp_swapped[e]   = 1'b1;
-          exp_swap_time[e] = ptp_of(t);
+          exp_pending[e] = 1'b0;
+          exp_swapped[e] = 1'b1;
+          swap_time_next[e] = 1'b1;
           swaps_seen[e]++;
         end
 
@@ -618,6 +624,7 @@ module tb_gate_engine;
   localparam int unsigned ShortRemainders[9] = '{1, 2, 5, 12, 13, 25, 50, 87, 99};
   localparam longint signed SwapOffsets[6] = '{1, 3, 13, -1, -2, -13};
   localparam longint signed HalfEntrySteps[6] = '{1000, -1000, 50, -50, 1013, -987};
+  localparam longint signed FarSteps[2] = '{600_013, 2_000_000};
 
   int list_len;
   longint unsigned cycle_ns;
@@ -638,6 +645,7 @@ module tb_gate_engine;
       exp_pending[e] = 1'b0;
       exp_swapped[e] = 1'b0;
       exp_swap_time[e] = '0;
+      swap_time_next[e] = 1'b0;
       swaps_seen[e] = 0;
       invalidate(e);
       wr_valid[e] = 1'b0;
@@ -838,6 +846,35 @@ module tb_gate_engine;
     commit(0, list_len, lin - 1, cycle_ns, 100);
     wait_swap(0);
     run_ns(3 * cycle_ns);
+
+    // Steps past change times 500 us ahead on both engines. The swap time is
+    // the time of the step's cycle on the new timeline.
+    $display("tb_gate_engine: steps of 0.6 and 2 ms past change times 500 us ahead");
+    foreach (FarSteps[k]) begin
+      longint unsigned landed;
+      for (int e = 0; e < NumEngines; e++) begin
+        write_list(e, list_len, 150, 2000);
+        commit(e, list_len, lin + 500_000, list_sum(e, list_len) + 300, 0);
+      end
+      do_step(FarSteps[k]);
+      @(negedge clk);
+      landed = lin;
+      for (int e = 0; e < NumEngines; e++) begin
+        longint unsigned swap_ns;
+        swap_ns = longint'(status[e].swap_time.sec) * NsPerSecond + longint'(status[e].swap_time.ns);
+        check(status[e].swapped && !model[e].pending, $sformatf(
+              "engine %0d swapped by the step of %0d ns", e, FarSteps[k]));
+        check(swap_ns == landed && swap_ns >= model[e].cur_start, $sformatf(
+              "engine %0d swap time %0d after the step of %0d ns, expected %0d at or after %0d",
+              e,
+              swap_ns,
+              FarSteps[k],
+              landed,
+              model[e].cur_start
+              ));
+      end
+      run_ns(3 * model[0].cur.cycle);
+    end
 
     // Reset in mid-run with a commit pending, then write and commit in the
     // first cycles after the reset ends

@@ -1751,7 +1751,10 @@ An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
 cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
 cycles while its engine serves its own reads, and a ``GCL_READ`` up to
-4,096 further ``clk`` cycles while a step is pending.
+4,096 further ``clk`` cycles while a step is pending. After ``rst_n`` a
+``GCL_WRITE``, ``GCL_READ`` or ``GCL_COMMIT`` can also be held until its
+engine has cleared its lists, at most 2 x GCL depth ``clk`` cycles after the
+release (2,048 at depth 1,024).
 
 Address map
 ~~~~~~~~~~~
@@ -1947,9 +1950,12 @@ To read an admin entry back, select the engine and the entry and write 1
 to ``GCL_READ``. The access completes when the engine has answered, with
 the entry's gate bits in ``GCL_GATES``, its interval in ``GCL_INTERVAL``
 and its operation in ``GCL_WRITE``, and ``GCL_INDEX`` then advances as
-after a write. An entry never written reads as zero. While a commit is
-pending, the admin bank holds the list that the swap will replace, and
-that list is what a read returns. Gate bit c of a port engine is the gate
+after a write. An entry never written reads as zero. After ``rst_n`` every
+engine clears both banks of its list, one entry per ``clk`` cycle, which
+takes 2 x GCL depth cycles. Until its clear ends, a ``GCL_WRITE``,
+``GCL_READ`` or ``GCL_COMMIT`` of that engine is held with ``pready`` low
+and then carried out. While a commit is pending, the admin bank holds the
+list that the swap will replace, and that list is what a read returns. Gate bit c of a port engine is the gate
 of class c, and gate bit g of the stream gate engine is stream gate g.
 
 ======  ============  ======  ==========  ===================================================

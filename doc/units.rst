@@ -605,7 +605,11 @@ Time and gates
   ``gcl_rd_rsp_valid`` and ``gcl_rd_entry`` (``gft_gcl_entry_t``) from the
   admin bank, which after a swap holds the list that the swap replaced.
   Send the next request after the answer. ``status`` changes in the same
-  cycle as the gates at a swap.
+  cycle as the gates at a swap. After reset the engine writes zero to both
+  banks of the list RAM, one row per cycle, and holds ``gcl_wr_ready`` low
+  and admin reads back until the last row is written. The commit must not
+  arrive before then, and ``gft_regs_gcl`` holds a ``GCL_COMMIT`` until it
+  has seen ``gcl_wr_ready`` high once since reset.
   Inside, one tracker (``gft_gcl_tracker``) follows the list on the time
   and a second one on the stepped time while a step is pending, placed
   there by ``gft_gcl_step``. The guard band (``gft_gcl_guard``) keeps the

@@ -165,6 +165,11 @@ module gft_gate_engine
   logic swap_near;
   logic shadow_near;
 
+  // List clear after reset
+  logic clearing;
+  logic clear_grant;
+  logic [IdxW:0] clear_addr;
+
   // Status
   logic swapped_q;
   gft_ptp_time_t swap_time_q;
@@ -180,7 +185,7 @@ module gft_gate_engine
   assign grant_main = main_req;
   assign grant_shadow = !grant_main && shadow_req;
   assign grant_first = !grant_main && !shadow_req && first_req;
-  assign gcl_wr_ready = !main_req && !shadow_req && !first_req;
+  assign gcl_wr_ready = !clearing && !main_req && !shadow_req && !first_req;
   assign grant_write = gcl_wr_ready && gcl_wr_valid;
   assign grant_read = gcl_wr_ready && !gcl_wr_valid && admin_rd_pending;
   assign grant_rescan = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && rescan_req;
@@ -207,12 +212,34 @@ module gft_gate_engine
       ram_addr = {rescan_bank, rescan_idx[IdxW-1:0]};
     end else if (grant_walk) begin
       ram_addr = {walk_bank, walk_idx[IdxW-1:0]};
+    end else if (clearing) begin
+      ram_we   = 1'b1;
+      ram_addr = clear_addr;
     end else begin
       ram_req = 1'b0;
     end
   end
 
-  assign ram_wdata = {gcl_wr.entry.op, gcl_wr.entry.gates[NumGates-1:0], gcl_wr.entry.interval_ns};
+  assign ram_wdata = clearing ? '0 :
+      {gcl_wr.entry.op, gcl_wr.entry.gates[NumGates-1:0], gcl_wr.entry.interval_ns};
+
+  // Clear both banks after reset, one row per cycle
+  // The RAM holds no reset, and an entry never written must read as zero.
+  // Until the last row is clear gcl_wr_ready stays low, which also holds
+  // admin reads and, in the registers, commits.
+  assign clear_grant = clearing && !main_req && !shadow_req && !first_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing   <= 1'b1;
+      clear_addr <= '0;
+    end else if (clear_grant) begin
+      clear_addr <= clear_addr + 1'b1;
+      if (32'(clear_addr) == 2 * Depth - 1) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
 
   gft_ram_1p #(
       .Depth(2 * Depth),
@@ -606,6 +633,11 @@ module gft_gate_engine
 
   main_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) main_state.active |-> main_state.cur_valid);
+
+  no_list_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clearing |-> !swap_valid && !main_req && !shadow_req && !first_req)
+  else $error("gft_gate_engine: list in use before both banks were cleared");
 `endif
 
 endmodule

@@ -114,6 +114,7 @@ module gft_regs_gcl
   logic [NumEngines-1:0] swapped_seen;
   logic [NumEngines-1:0] status_pending;
   logic [NumEngines-1:0] status_swapped;
+  logic [NumEngines-1:0] lists_clear;
   logic [EngineW-1:0] hand_engine;
   logic [EngineW-1:0] next_hand;
 
@@ -188,6 +189,7 @@ module gft_regs_gcl
   logic sel_swapped;
   logic sel_waiting;
   logic sel_written;
+  logic sel_clear;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the swap time, the gate bits and the hold are read
   commit_status_t sel_commit;
@@ -200,6 +202,7 @@ module gft_regs_gcl
     sel_swapped = 1'b0;
     sel_waiting = 1'b0;
     sel_written = 1'b0;
+    sel_clear = 1'b0;
     sel_commit = '0;
     sel_gate = '0;
     for (int unsigned e = 0; e < NumEngines; e++) begin
@@ -209,6 +212,7 @@ module gft_regs_gcl
         sel_swapped = status_swapped[e];
         sel_waiting = queued[e] || holding[e] || handed[e];
         sel_written = admin_written[e];
+        sel_clear = lists_clear[e];
         sel_commit = commit_status[e];
         sel_gate = gate_status[e];
       end
@@ -217,6 +221,13 @@ module gft_regs_gcl
 
   assign commit_write = in_engine && (offset == OffCommit) && req_q.write && full_write &&
       req_q.wdata[0] && !sel_pending;
+
+  // Hold a commit until its engine has cleared its lists after reset
+  // An engine keeps gcl_wr_ready low until then and raises it in the first
+  // cycle after, because no list can run yet to hold it low.
+  logic commit_hold;
+
+  assign commit_hold = in_engine && (offset == OffCommit) && req_q.write && !sel_clear;
 
   // Select the engine of the list window the same way
   logic window_pending;
@@ -370,7 +381,7 @@ module gft_regs_gcl
         end
       end
       StDecode: begin
-        admin_req = param_reg || commit_write;
+        admin_req = (param_reg || commit_write) && !commit_hold;
       end
       StRamUse: begin
         if (offset == OffCommit) begin
@@ -404,6 +415,7 @@ module gft_regs_gcl
       handed <= '0;
       active <= '0;
       swapped_seen <= '0;
+      lists_clear <= '0;
       hand_engine <= '0;
       commit_valid <= 1'b0;
       commit_engine <= '0;
@@ -414,6 +426,7 @@ module gft_regs_gcl
       end
 
       swapped_seen <= status_swapped;
+      lists_clear <= lists_clear | gcl_wr_ready;
       active <= active | status_swapped;
       handed <= handed & ~status_pending & ~swap_event;
 
@@ -434,7 +447,9 @@ module gft_regs_gcl
         end
 
         StDecode: begin
-          if (admin_req) begin
+          if (commit_hold) begin
+            state <= StDecode;
+          end else if (admin_req) begin
             state <= StRamWait;
           end else begin
             rsp_valid <= 1'b1;
@@ -573,6 +588,24 @@ module gft_regs_gcl
     $error(
         "gft_regs_gcl: engine %0d took over %0d cycles to take an admin write", sel, GclWaitCycles
     );
+
+  localparam int unsigned ClearCycles = 2 * Depth + 2;
+  logic [11:0] reset_age;
+
+  // Count the cycles since reset, up to the end of every engine's clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_age <= '0;
+    end else if (32'(reset_age) <= ClearCycles) begin
+      reset_age <= reset_age + 1'b1;
+    end
+  end
+
+  commit_hold_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == StDecode && commit_hold) |-> 32'(reset_age) <= ClearCycles)
+  else $error("gft_regs_gcl: engine %0d still clearing its lists %0d cycles after reset", engine,
+              reset_age);
 
   one_gcl_read :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gcl_rd_valid));

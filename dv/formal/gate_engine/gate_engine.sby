@@ -7,10 +7,10 @@ same_cycle
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 24
+cover: depth 40
 cover: vcd_sim on
 same_cycle: mode bmc
-same_cycle: depth 12
+same_cycle: depth 28
 
 [engines]
 smtbmc bitwuzla

@@ -229,9 +229,14 @@ module gft_gate_engine_formal
   assign status_together = ((pending_q && !status.pending) == (!swapped_q && status.swapped))
       && !(status.pending && status.swapped);
 
-  // An admin write never lands in the bank that is running or about to run
-  assign oper_untouched = !(u_dut.ram_we && (u_dut.ram_addr[IdxW] == list_bank)) &&
-      !(u_dut.ram_we && ghost_pending);
+  // An admin write never lands in the bank that is running or about to run,
+  // and the clear after reset only writes while no entry has been written
+  logic admin_we;
+
+  assign admin_we = u_dut.ram_we && !u_dut.clearing;
+  assign oper_untouched = !(admin_we && (u_dut.ram_addr[IdxW] == list_bank)) &&
+      !(admin_we && ghost_pending) &&
+      !(u_dut.clearing && (ghost_active || ghost_pending || (ghost_written != '0)));
 
 
   // ---------------------------------------------------------------------
@@ -482,7 +487,8 @@ module gft_gate_engine_formal
     end
   end
 
-  // Only a commit sets pending, and no step is ever in progress
+  // Only a commit sets pending, no step is ever in progress and nothing is
+  // written or committed before the clear ends
   always_comb begin
     inv_status = 1'b1;
     if (u_dut.main_state.pending != ghost_pending) inv_status = 1'b0;
@@ -491,6 +497,9 @@ module gft_gate_engine_formal
     if (gcl_wr_valid && ghost_pending) inv_status = 1'b0;
     if (!ghost_active && ghost_oper) inv_status = 1'b0;
     if (u_dut.step_swap_q) inv_status = 1'b0;
+    if (u_dut.clearing && (ghost_active || ghost_pending || (ghost_written != '0))) begin
+      inv_status = 1'b0;
+    end
   end
 
 `ifdef FORMAL

@@ -158,7 +158,7 @@ module tb_formal_sva;
       .swap_seen      (swap_seen),
       .gates_from_list(gates_from_list),
       .new_entry0     (MaxGates'(ghost_bank[list_bank][0])),
-      .ram_we         (u_dut.ram_we),
+      .ram_we         (u_dut.ram_we && !u_dut.clearing),
       .ram_addr       (u_dut.ram_addr),
       .list_bank      (list_bank),
       .ghost_pending  (ghost_pending),

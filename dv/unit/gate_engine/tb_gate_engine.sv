@@ -485,9 +485,16 @@ module tb_gate_engine;
   endtask
 
   // Read one admin entry back; the admin bank holds the entries written since
-  // the last swap, or the list that the swap replaced
+  // the last swap, or the list that the swap replaced, and an entry never
+  // written since the reset reads as zero. A read waits for the clear of
+  // both banks after the reset.
   task automatic read_back(input int e, input int idx);
-    check(admin_known[e][idx], $sformatf("engine %0d admin entry %0d known to the test", e, idx));
+    logic [15:0] exp_gates;
+    logic [31:0] exp_interval;
+    gft_gate_op_e exp_op;
+    exp_gates = admin_known[e][idx] ? admin_gates[e][idx] : '0;
+    exp_interval = admin_known[e][idx] ? 32'(admin_interval[e][idx]) : '0;
+    exp_op = admin_known[e][idx] ? admin_op[e][idx] : GateSet;
     readbacks++;
     @(posedge clk);
     #1;
@@ -496,16 +503,37 @@ module tb_gate_engine;
     @(posedge clk);
     #1;
     rd_valid[e] = 1'b0;
-    for (int n = 0; n < 200; n++) begin
+    for (int n = 0; n < 2 * Depth + 200; n++) begin
       @(negedge clk);
       if (rd_rsp_valid[e]) break;
     end
     check(rd_rsp_valid[e], "admin read answered");
-    check(
-        rd_entry[e].gates == admin_gates[e][idx] &&
-          rd_entry[e].interval_ns == 32'(admin_interval[e][idx]) &&
-          rd_entry[e].op == admin_op[e][idx],
-        $sformatf("engine %0d admin entry %0d", e, idx));
+    check(rd_entry[e].gates === MaxGates'(exp_gates) && rd_entry[e].interval_ns === exp_interval &&
+              rd_entry[e].op === exp_op, $sformatf(
+          "engine %0d admin entry %0d reads %0s %04x %0d, expected %0s %04x %0d",
+          e,
+          idx,
+          rd_entry[e].op.name(),
+          rd_entry[e].gates,
+          rd_entry[e].interval_ns,
+          exp_op.name(),
+          exp_gates,
+          exp_interval
+          ));
+  endtask
+
+  // Count the cycles from the reset to the end of the list clear
+  task automatic time_clear(input int e);
+    int unsigned waited;
+    waited = 0;
+    while (!wr_ready[e] && waited < 4 * Depth) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("tb_gate_engine: engine %0d ready for list accesses %0d cycles after the reset", e,
+             waited);
+    check(wr_ready[e] && waited <= 2 * Depth + 2, $sformatf(
+          "engine %0d list clear took %0d cycles, the bound is %0d", e, waited, 2 * Depth + 2));
   endtask
 
   // Write a random list of n entries into the admin bank
@@ -667,9 +695,18 @@ module tb_gate_engine;
     checking = 1'b1;
     list_len = (Depth < 12) ? Depth : 12;
 
-    // No list yet: every gate open with an open-ended bound
-    $display("tb_gate_engine: no list");
+    // No list yet: every gate open with an open-ended bound, and entries of
+    // both banks that were never written read as zero
+    $display("tb_gate_engine: no list, entries never written read as zero");
+    fork
+      time_clear(0);
+      time_clear(1);
+    join
     run_ns(2000);
+    for (int e = 0; e < NumEngines; e++) begin
+      read_back(e, 0);
+      read_back(e, Depth - 1);
+    end
 
     // First lists, a few cycles ahead; sums shorter than the cycle
     $display("tb_gate_engine: first commit, base a few cycles ahead");
@@ -684,6 +721,11 @@ module tb_gate_engine;
     wait_swap(0);
     wait_swap(1);
     run_ns(4 * cycle_ns);
+    for (int e = 0; e < NumEngines; e++) begin
+      read_back(e, 0);
+      read_back(e, list_len - 1);
+      read_back(e, Depth - 1);
+    end
 
     // Admin writes while the list runs, then a base in the past and a sum
     // longer than the cycle
@@ -877,7 +919,8 @@ module tb_gate_engine;
     end
 
     // Reset in mid-run with a commit pending, then write and commit in the
-    // first cycles after the reset ends
+    // first cycles after the reset ends. The lists and what was written
+    // before the reset are gone.
     $display("tb_gate_engine: reset in mid-run");
     write_list(0, list_len, 150, 2000);
     commit(0, list_len, lin + 50_000, list_sum(0, list_len), 0);
@@ -902,6 +945,9 @@ module tb_gate_engine;
     rst_n = 1'b1;
     @(negedge clk);
     checking = 1'b1;
+    read_back(0, 0);
+    read_back(0, list_len - 1);
+    read_back(1, 1);
     write_entry(1, 0, 16'h00f0, 900, GateSetHold);
     write_entry(1, 1, 16'h0f0f, 1100, GateSetRelease);
     commit(1, 2, lin + 1000, 2000, 0);

@@ -1762,8 +1762,11 @@ An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
 cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
 cycles while its engine serves its own reads, and a ``GCL_READ`` up to
-4,096 further ``clk`` cycles while a step is pending. The design is timed
-for a ``pclk`` of at most 50 MHz (20 ns).
+4,096 further ``clk`` cycles while a step is pending. After ``rst_n`` a
+``GCL_WRITE``, ``GCL_READ`` or ``GCL_COMMIT`` can also be held until its
+engine has cleared its lists, at most 2 x GCL depth ``clk`` cycles after the
+release (2,048 at depth 1,024). The design is timed for a ``pclk`` of at
+most 50 MHz (20 ns).
 
 Address map
 ~~~~~~~~~~~
@@ -1959,11 +1962,15 @@ To read an admin entry back, select the engine and the entry and write 1
 to ``GCL_READ``. The access completes when the engine has answered, with
 the entry's gate bits in ``GCL_GATES``, its interval in ``GCL_INTERVAL``
 and its operation in ``GCL_WRITE``, and ``GCL_INDEX`` then advances as
-after a write. An entry never written reads as zero. While a commit is
-pending, a read returns the committed list, which the swap makes
-operational. Gate bit c of a port engine is the gate of class c, and gate
-bit g of the stream gate engine is stream gate g. A port engine keeps gate
-bits 0 to C-1 only; the others are not stored and read as zero.
+after a write. An entry never written reads as zero. After ``rst_n`` every
+engine clears both banks of its list, one entry per ``clk`` cycle, which
+takes 2 x GCL depth cycles. Until its clear ends, a ``GCL_WRITE``,
+``GCL_READ`` or ``GCL_COMMIT`` of that engine is held with ``pready`` low
+and then carried out. While a commit is pending, a read returns the
+committed list, which the swap makes operational. Gate bit c of a port
+engine is the gate of class c, and gate bit g of the stream gate engine is
+stream gate g. A port engine keeps gate bits 0 to C-1 only; the others are
+not stored and read as zero.
 
 ======  ============  ======  ==========  ===================================================
 Offset  Name          Access  Reset       Fields
@@ -2019,7 +2026,8 @@ A commit sets ``PENDING`` and clears ``SWAPPED``.
 The swap clears ``PENDING``, sets ``SWAPPED`` and ``ACTIVE``, stores the
 swap time and sets bit e of ``IRQ_SWAP``. The swap time is the PTP time of
 the clock cycle in which the swap takes effect, the first cycle at or after
-the change time S0, so it lies up to one cycle after S0.
+the change time S0, so it lies up to one cycle after S0. After a step past
+S0 it is the time of the step's cycle on the new timeline.
 
 Ports
 ~~~~~

@@ -590,7 +590,11 @@ Time and gates
 
 ``gft_timebase``
   Input ``ctl`` (``gft_tb_ctl_t``) and ``step_ready`` from every gate engine.
-  Outputs ``now``, ``step`` and ``pps``.
+  Outputs ``now``, ``step`` and ``pps``. The linear count ``now.lin`` is the
+  PTP time in ns modulo 2^64, and ``step.delta_ns`` moves it modulo 2^64. A
+  load moves the PTP seconds and nanoseconds by their own exact difference,
+  because a PTP time of 2^63 ns or more has no place in a signed 64-bit
+  difference.
 
 ``gft_gate_engine`` (one per port, one for stream gates)
   Inputs ``now``, ``step``, the admin write port (``gcl_wr_valid``,
@@ -601,7 +605,11 @@ Time and gates
   ``gcl_rd_rsp_valid`` and ``gcl_rd_entry`` (``gft_gcl_entry_t``) from the
   admin bank, which after a swap holds the list that the swap replaced.
   Send the next request after the answer. ``status`` changes in the same
-  cycle as the gates at a swap.
+  cycle as the gates at a swap. After reset the engine writes zero to both
+  banks of the list RAM, one row per cycle, and holds ``gcl_wr_ready`` low
+  and admin reads back until the last row is written. The commit must not
+  arrive before then, and ``gft_regs_gcl`` holds a ``GCL_COMMIT`` until it
+  has seen ``gcl_wr_ready`` high once since reset.
   Inside, one tracker (``gft_gcl_tracker``) follows the list on the time
   and a second one on the stepped time while a step is pending, placed
   there by ``gft_gcl_step``. The guard band (``gft_gcl_guard``) keeps the

@@ -611,7 +611,8 @@ Time and gates
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,
-  ``count``.
+  ``count``. While ``clear`` is high (the port's ``IN_RESET``) the FIFO is
+  empty and pushes are dropped without an overflow.
 
 Registers
 ---------

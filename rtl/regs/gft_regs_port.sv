@@ -333,6 +333,7 @@ module gft_regs_port
 
   logic pop_now;
   logic [NumPorts-1:0][1:0] pop_bits;
+  logic [NumPorts-1:0][1:0] ts_held;
   logic latch_hit;
   logic [31:0] stamp_rdata;
 
@@ -346,6 +347,11 @@ module gft_regs_port
   always_comb begin
     pop_bits = '0;
     pop_bits[port_index][ts_dir] = pop_now;
+  end
+
+  // Clear the overflow flags of a port held in soft reset with its FIFOs
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) ts_held[p] = {2{port_in_reset[p]}};
   end
 
   assign latch_hit = latch_valid && high_word && (latch_port == port) && (latch_counter == counter);
@@ -398,7 +404,7 @@ module gft_regs_port
       rsp_valid <= 1'b0;
       cnt_rd_valid <= 1'b0;
       ts_pop <= pop_bits;
-      ts_overflow <= (ts_overflow & ~pop_bits) | ts_lost;
+      ts_overflow <= (ts_overflow & ~pop_bits & ~ts_held) | ts_lost;
 
       unique case (state)
         StIdle: begin

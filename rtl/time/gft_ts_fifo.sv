@@ -10,6 +10,7 @@ module gft_ts_fifo
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   clear,
     input  logic                   push_valid,
     input  ts_entry_t              push,
     input  logic                   pop,
@@ -23,7 +24,7 @@ module gft_ts_fifo
   logic out_valid;
 
   // Offer only pushes that fit, so a dropped one never looks stalled
-  assign in_valid = push_valid && in_ready;
+  assign in_valid = push_valid && in_ready && !clear;
 
   gft_fifo #(
       .T    (ts_entry_t),
@@ -31,7 +32,7 @@ module gft_ts_fifo
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
+      .clear    (clear),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (push),
@@ -41,12 +42,12 @@ module gft_ts_fifo
       .count    (count)
   );
 
-  // Drop a push into a full FIFO
+  // Drop a push into a full FIFO, and any push while held clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow <= 1'b0;
     end else begin
-      overflow <= push_valid && !in_ready;
+      overflow <= push_valid && !in_ready && !clear;
     end
   end
 
@@ -58,6 +59,9 @@ module gft_ts_fifo
   // A pop of an empty FIFO is ignored
   empty_pop_ignored :
   assert property (@(posedge clk) disable iff (!rst_n) (pop && !out_valid && !push_valid) |=> count == '0);
+
+  empty_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> count == '0 && !overflow);
 `endif
 
 endmodule

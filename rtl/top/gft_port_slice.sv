@@ -155,7 +155,8 @@ module gft_port_slice
     output gft_ts_entry_t                ts_head [2],
     output logic          [TsCountW-1:0] ts_count[2],
     output logic          [         1:0] ts_lost,
-    input  logic          [         1:0] ts_pop
+    input  logic          [         1:0] ts_pop,
+    input  logic                         ts_clear
 );
 
   localparam bit Merge = CFG.merge_mask[Port];
@@ -966,6 +967,7 @@ module gft_port_slice
   ) u_rx_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (ts_clear),
       .push_valid(rx_push),
       .push      (rx_entry),
       .pop       (ts_pop[0]),
@@ -979,6 +981,7 @@ module gft_port_slice
   ) u_tx_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (ts_clear),
       .push_valid(tx_ts_valid),
       .push      (tx_ts),
       .pop       (ts_pop[1]),

@@ -1061,7 +1061,8 @@ module gft_switch
         .ts_head           (ts_head[p]),
         .ts_count          (ts_count[p]),
         .ts_lost           (ts_lost[p]),
-        .ts_pop            (ts_pop[p])
+        .ts_pop            (ts_pop[p]),
+        .ts_clear          (port_in_reset[p])
     );
 
     // Join the slice's two contexts to the switch's context arrays

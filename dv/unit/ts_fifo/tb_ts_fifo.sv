@@ -27,6 +27,7 @@ module tb_ts_fifo;
     end
   endtask
 
+  logic clear;
   logic push_valid;
   gft_ts_entry_t push;
   logic pop;
@@ -37,6 +38,7 @@ module tb_ts_fifo;
   gft_ts_fifo u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
+      .clear     (clear),
       .push_valid(push_valid),
       .push      (push),
       .pop       (pop),
@@ -56,10 +58,15 @@ module tb_ts_fifo;
       check(overflow == overflow_expected, "overflow pulse");
       overflow_expected = 1'b0;
       // Apply this cycle's requests; a push finding the FIFO full is lost
-      // even when a pop leaves in the same cycle
-      if (push_valid && model.size() >= Depth) overflow_expected = 1'b1;
-      if (pop && model.size() > 0) void'(model.pop_front());
-      if (push_valid && !overflow_expected) model.push_back(push);
+      // even when a pop leaves in the same cycle. A clear empties the FIFO
+      // and drops the cycle's push without an overflow.
+      if (clear) begin
+        model.delete();
+      end else begin
+        if (push_valid && model.size() >= Depth) overflow_expected = 1'b1;
+        if (pop && model.size() > 0) void'(model.pop_front());
+        if (push_valid && !overflow_expected) model.push_back(push);
+      end
     end
   end
 
@@ -73,6 +80,7 @@ module tb_ts_fifo;
   endfunction
 
   initial begin
+    clear = 1'b0;
     push_valid = 1'b0;
     push = '0;
     pop = 1'b0;
@@ -103,6 +111,44 @@ module tb_ts_fifo;
     #1;
     pop = 1'b0;
 
+    // Fill past the depth, then hold the FIFO clear while pushes keep coming
+    $display("tb_ts_fifo: clear");
+    for (int n = 0; n < Depth + 2; n++) begin
+      @(posedge clk);
+      #1;
+      push_valid = 1'b1;
+      push = random_entry();
+    end
+    @(posedge clk);
+    #1;
+    clear = 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      #1;
+      push = random_entry();
+      pop = $urandom_range(1);
+    end
+    clear = 1'b0;
+    push_valid = 1'b0;
+    pop = 1'b0;
+    @(posedge clk);
+    #1;
+    check(count == '0, "FIFO empty after the clear");
+
+    // The first push after the clear is the head
+    push_valid = 1'b1;
+    push = random_entry();
+    @(posedge clk);
+    #1;
+    push_valid = 1'b0;
+    @(posedge clk);
+    #1;
+    check(32'(count) == 1, "one entry after the clear");
+    pop = 1'b1;
+    @(posedge clk);
+    #1;
+    pop = 1'b0;
+
     // Random pushes and pops
     $display("tb_ts_fifo: random traffic");
     for (int n = 0; n < 5000; n++) begin
@@ -111,7 +157,9 @@ module tb_ts_fifo;
       push_valid = ($urandom_range(2) == 0);
       push = random_entry();
       pop = ($urandom_range(2) == 0);
+      clear = ($urandom_range(199) == 0);
     end
+    clear = 1'b0;
     @(posedge clk);
     #1;
     push_valid = 1'b0;

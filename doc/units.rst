@@ -267,7 +267,8 @@ Buffer
   readers, reference count increments (``ref_add``) and decrements
   (``ref_dec_*``), and the free-cell count. It keeps the cells held per
   ingress port and per class, and reads ``CLASS_RESERVE`` and
-  ``SHARED_LIMIT`` from ``sw_cfg``. An allocation request with ``charge``
+  ``SHARED_LIMIT`` from ``sw_cfg`` and ``PORT_CELL_LIMIT`` of ports 0 to N
+  from ``port_cfg``. An allocation request with ``charge``
   set takes no cell and charges ``held`` cells to class ``tc``, and a cell
   request with ``charged`` set is charged to ``tc`` and must pass the class
   rule. ``alloc_rsp.port_full`` tells that the port limit refused the

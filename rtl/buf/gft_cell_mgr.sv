@@ -17,10 +17,10 @@ module gft_cell_mgr
     input logic clk,
     input logic rst_n,
 
-    input port_cfg_t [CFG.num_ports-1:0] port_cfg,
+    input port_cfg_t [CFG.num_ports:0] port_cfg,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the class reserve and the shared limit are used
-    input sw_cfg_t                       sw_cfg,
+    input sw_cfg_t                     sw_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Allocation
@@ -149,13 +149,13 @@ module gft_cell_mgr
 
   assign none_left = !pf_valid && (32'(fresh_next) == Cells) && (ram_len == '0) && !head_pending;
 
-  // Check the ingress port's cell limit. The class flags are a cycle
-  // old, so a request that touches the class counts waits out the cycle
-  // after a class grant.
+  // Check the ingress port's cell limit, the CPU port's included. The class
+  // flags are a cycle old, so a request that touches the class counts waits
+  // out the cycle after a class grant.
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
       limit_hit[c] = 1'b0;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned p = 0; p < NumEgr; p++) begin
         if ((32'(alloc_req[c].port) == p) && (held[p] >= port_cfg[p].cell_limit)) begin
           limit_hit[c] = 1'b1;
         end

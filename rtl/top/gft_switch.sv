@@ -89,9 +89,15 @@ module gft_switch
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
   gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
+  gft_port_cfg_t [NumPorts:0] port_cfg_all;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_cfg
     assign port_cfg_packed[p] = port_cfg[p];
+  end
+
+  // Buffer admission also limits the CPU port
+  for (genvar p = 0; p <= NumPorts; p++) begin : g_port_cfg_all
+    assign port_cfg_all[p] = port_cfg[p];
   end
 
   // Receive streams per context
@@ -687,7 +693,7 @@ module gft_switch
   ) u_cell_mgr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .port_cfg         (port_cfg_packed),
+      .port_cfg         (port_cfg_all),
       .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),

@@ -18,7 +18,7 @@ module gft_cell_mgr_formal
     input logic rst_n,
 
     // Free choices of the environment
-    input gft_port_cfg_t [NumPorts-1:0]      port_cfg,
+    input gft_port_cfg_t [  NumPorts:0]      port_cfg,
     input logic          [  NumCtx-1:0]      alloc_go,
     input logic          [  NumCtx-1:0]      end_go,
     input logic          [  NumCtx-1:0]      release_go,

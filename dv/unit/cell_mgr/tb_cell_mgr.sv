@@ -33,7 +33,7 @@ module tb_cell_mgr;
   endtask
 
   // DUT
-  gft_port_cfg_t [NumPorts-1:0] port_cfg;
+  gft_port_cfg_t [NumPorts:0] port_cfg;
   gft_sw_cfg_t sw_cfg;
   logic [NumCtx-1:0] alloc_valid;
   gft_alloc_req_t [NumCtx-1:0] alloc_req;
@@ -555,7 +555,7 @@ module tb_cell_mgr;
       ctx_yellow[x] = 1'b0;
     end
     // A limit of every cell lets each port use the whole buffer
-    for (int p = 0; p < NumPorts; p++) port_cfg[p].cell_limit = (CellW + 1)'(Cells);
+    for (int p = 0; p <= NumPorts; p++) port_cfg[p].cell_limit = (CellW + 1)'(Cells);
     alloc_valid = '0;
     alloc_req = '0;
     ft_valid = '0;
@@ -664,6 +664,46 @@ module tb_cell_mgr;
       foreach (heads[i]) do_ref_dec(0, 1, heads[i]);
       settle_and_count("limit frames freed");
       port_cfg[1].cell_limit = (CellW + 1)'(Cells);
+    end
+
+    // The CPU port's limit holds for its injections like any other port's
+    $display("tb_cell_mgr: CPU port cell limit");
+    begin
+      int unsigned cpu_ctx;
+      int unsigned limit;
+      logic ok;
+      int unsigned cell_id;
+      int heads[$];
+      cpu_ctx = gft_cpu_ctx(CFG);
+      limit = 2;
+      port_cfg[NumPorts].cell_limit = (CellW + 1)'(limit);
+      for (int n = 0; n < 4; n++) begin
+        logic any;
+        logic truncated;
+        int unsigned frame;
+        build_frame(cpu_ctx, 1, any, frame, truncated);
+        if (any) heads.push_back(frame);
+      end
+      check(model_port_held[NumPorts] == limit, $sformatf(
+            "CPU port holds %0d cells after four one-cell frames, limit %0d",
+            model_port_held[NumPorts], limit));
+      check(heads.size() == limit, $sformatf("%0d of four CPU frames admitted, %0d expected",
+                                             heads.size(), limit));
+      do_alloc(cpu_ctx, 1'b1, 0, ok, cell_id);
+      check(!ok && last_port_full, "CPU frame at the limit refused by the port limit");
+      if (ok) begin
+        model_ref[cell_id] = 1;
+        model_port_of[cell_id] = NumPorts;
+        frame_chain[cell_id] = '{cell_id};
+        rows[cell_id] = random_row();
+        rows[cell_id].len = LenW'(1);
+        rows[cell_id].tail = CellW'(cell_id);
+        do_ft_write(cpu_ctx, '{frame: CellW'(cell_id), row: rows[cell_id], charged: 1'b0, tc: '0});
+        heads.push_back(cell_id);
+      end
+      foreach (heads[i]) do_ref_dec(0, cpu_ctx, heads[i]);
+      settle_and_count("CPU frames freed");
+      port_cfg[NumPorts].cell_limit = (CellW + 1)'(Cells);
     end
 
     // Out of cells: every cell_id goes, then allocation is refused

@@ -2328,7 +2328,9 @@ FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
-with ``tlast`` on its next word.
+with ``tlast`` on its next word. A word already offered with ``m_tvalid``
+is sent unchanged, and the word after it carries ``tlast``. The rest of an
+injected packet cut by the reset is dropped up to its ``tlast``.
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes
 the port from final masks. Copies already queued are still sent. Every

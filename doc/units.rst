@@ -146,9 +146,14 @@ Receive path
 
 ``gft_cpu_port``
   AXI-Stream slave ``s_tdata``, ``s_tkeep``, ``s_tlast``, ``s_tvalid``,
-  ``s_tready`` and master ``m_*``. Injection produces the CPU context's
-  receive stream and ``inj_meta``. Extraction takes the CPU egress stream
-  (``gft_word_t`` and ``gft_edit_t``, ``valid``/``ready``).
+  ``s_tready`` and master ``m_*``, and the CPU port's ``port_cfg``.
+  Injection produces the CPU context's receive stream and ``inj_meta``.
+  Extraction takes the CPU egress stream (``gft_word_t`` and
+  ``gft_edit_t``, ``valid``/``ready``). ``m_*`` is registered. In soft
+  reset an injected frame ends with ``RxAbort``, and every extracted frame
+  is taken and dropped once the packet on ``m_*`` has ended. ``sent_valid``,
+  ``sent`` and ``sent_tc`` report the frame words that leave on ``m_*``, for
+  the transmit counters.
 
 Header pipeline
 ---------------

@@ -10,13 +10,15 @@ module gft_cpu_port
     parameter type word_t = gft_word_t,
     parameter type meta_t = gft_cpu_meta_t,
     parameter type edit_t = gft_edit_t,
-    parameter type now_t = gft_now_t
+    parameter type now_t = gft_now_t,
+    parameter type port_cfg_t = gft_port_cfg_t
 ) (
     input logic clk,
     input logic rst_n,
-    // Only the PTP time is used
+    // Only the PTP time and the port's enable and soft reset are used
     /* verilator lint_off UNUSEDSIGNAL */
     input now_t now,
+    input port_cfg_t port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Injection
@@ -34,7 +36,7 @@ module gft_cpu_port
     // Extraction
     input  logic             xtr_valid,
     output logic             xtr_ready,
-    // Extraction uses only the source port, trap reason and stamp of the edit
+    // Extraction uses only the source port, trap reason, class and stamp of the edit
     /* verilator lint_off UNUSEDSIGNAL */
     input  word_t            xtr,
     input  edit_t            xtr_edit,
@@ -44,7 +46,12 @@ module gft_cpu_port
     output logic  [     3:0] m_tkeep,
     output logic             m_tlast,
     output logic             m_tvalid,
-    input  logic             m_tready
+    input  logic             m_tready,
+
+    // Frame words that leave on m_*, for the transmit counters
+    output logic               sent_valid,
+    output word_t              sent,
+    output logic  [ClassW-1:0] sent_tc
 );
 
   // Injected frames carry no FCS
@@ -92,6 +99,10 @@ module gft_cpu_port
   logic beat_store;
   logic hold_open;
 
+  // Take no beat while the port is in soft reset or disabled
+  logic inj_halt;
+
+  assign inj_halt   = port_cfg.soft_reset || !port_cfg.enable;
   assign hold_open  = hold_valid && !hold_final;
   assign beat_bytes = gft_keep_bytes(s_tkeep);
   assign count_next = byte_count + CountW'(beat_bytes);
@@ -99,7 +110,7 @@ module gft_cpu_port
 
   always_comb begin
     s_tready = 1'b0;
-    if (rst_n) begin
+    if (rst_n && !inj_halt) begin
       case (inj_state)
         InjData: s_tready = (!hold_valid || word_in_ready) && (!first || info_in_ready);
         default: s_tready = 1'b1;
@@ -176,6 +187,17 @@ module gft_cpu_port
           if (beat && s_tlast) inj_state <= InjMeta;
         end
       endcase
+
+      // End a frame cut by a soft reset as aborted, and drop the rest of its packet
+      if (port_cfg.soft_reset) begin
+        if (inj_state != InjMeta) inj_state <= InjDrop;
+        if (hold_open) begin
+          hold_final <= 1'b1;
+          hold.eof   <= 1'b1;
+          hold.bad   <= 1'b1;
+          hold.err   <= RxAbort;
+        end
+      end
     end
   end
 
@@ -221,53 +243,73 @@ module gft_cpu_port
   assign inj_stamp = info_out.stamp;
 
   // Send three metadata words, then the frame
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     XtrLength,
     XtrSeconds,
     XtrNanoseconds,
-    XtrData
+    XtrData,
+    XtrDrop
   } xtr_state_e;
 
   typedef struct packed {
-    logic [31:0] data;
-    logic [3:0]  keep;
-    logic        last;
+    word_t             word;
+    logic              meta;
+    logic [ClassW-1:0] tc;
   } beat_t;
 
   xtr_state_e xtr_state;
   beat_t beat_in;
   logic beat_in_valid;
   logic beat_in_ready;
-  beat_t beat_out;
+  logic head_valid;
+  beat_t head;
+  logic load;
+
+  // A soft reset ends the packet on m_* with its next word and then drops
+  // every frame, until the port leaves reset and the cut frame has passed
+  logic xtr_halt;
+  logic packet_open;
+  logic closed;
+
+  assign xtr_halt = port_cfg.soft_reset;
+  assign closed   = xtr_halt && !packet_open;
 
   always_comb begin
     beat_in = '0;
-    beat_in.keep = 4'b1111;
+    beat_in.meta = 1'b1;
+    beat_in.word.keep = 4'b1111;
     case (xtr_state)
       XtrLength: begin
-        beat_in.data[LenW-1:0] = xtr_len;
-        beat_in.data[16+:PortW] = xtr_edit.src_port;
-        beat_in.data[25:24] = xtr_edit.trap;
+        beat_in.word.data[LenW-1:0] = xtr_len;
+        beat_in.word.data[16+:PortW] = xtr_edit.src_port;
+        beat_in.word.data[25:24] = xtr_edit.trap;
       end
-      XtrSeconds: beat_in.data = xtr_edit.stamp.sec[31:0];
-      XtrNanoseconds: beat_in.data = 32'(xtr_edit.stamp.ns);
+      XtrSeconds: beat_in.word.data = xtr_edit.stamp.sec[31:0];
+      XtrNanoseconds: beat_in.word.data = 32'(xtr_edit.stamp.ns);
       default: begin
+        beat_in.word = xtr;
+        beat_in.meta = 1'b0;
+        beat_in.tc   = xtr_edit.tc;
         // Send lanes past the end as zero
         for (int lane = 0; lane < 4; lane++) begin
-          beat_in.data[8*lane+:8] = xtr.keep[lane] ? xtr.data[8*lane+:8] : 8'h00;
+          beat_in.word.data[8*lane+:8] = xtr.keep[lane] ? xtr.data[8*lane+:8] : 8'h00;
         end
-        beat_in.keep = xtr.keep;
-        beat_in.last = xtr.eof;
       end
     endcase
   end
 
-  assign beat_in_valid = xtr_valid;
-  assign xtr_ready = xtr_state == XtrData && beat_in_ready;
+  assign beat_in_valid = xtr_valid && !closed && xtr_state != XtrDrop;
+  assign xtr_ready = closed || xtr_state == XtrDrop || (xtr_state == XtrData && beat_in_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xtr_state <= XtrLength;
+    end else if (closed) begin
+      // Drop every frame, and the rest of one already started
+      if (xtr_valid) xtr_state <= xtr.eof ? XtrLength : XtrDrop;
+      else if (xtr_state != XtrLength) xtr_state <= XtrDrop;
+    end else if (xtr_state == XtrDrop) begin
+      if (xtr_valid && xtr.eof) xtr_state <= XtrLength;
     end else if (xtr_valid && beat_in_ready) begin
       case (xtr_state)
         XtrLength: xtr_state <= XtrSeconds;
@@ -284,21 +326,55 @@ module gft_cpu_port
   ) u_beat_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (1'b0),
+      .clear    (closed),
       .in_valid (beat_in_valid),
       .in_ready (beat_in_ready),
       .in_data  (beat_in),
-      .out_valid(m_tvalid),
-      .out_ready(m_tready),
-      .out_data (beat_out),
+      .out_valid(head_valid),
+      .out_ready(load),
+      .out_data (head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign m_tdata = beat_out.data;
-  assign m_tkeep = beat_out.keep;
-  assign m_tlast = beat_out.last;
+  // Register m_*, so that a word once offered stays as it was. In soft reset
+  // the word after the one on offer is loaded with tlast forced.
+  logic  out_valid;
+  logic  out_cut;
+  beat_t out_beat;
+  logic  out_free;
+  logic  head_last;
+
+  assign out_free  = !out_valid || m_tready;
+  assign head_last = !head.meta && head.word.eof;
+  assign load      = out_free && head_valid && (!xtr_halt || packet_open);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_cut <= 1'b0;
+      out_beat <= '0;
+      packet_open <= 1'b0;
+    end else begin
+      if (out_free) out_valid <= load;
+      if (load) begin
+        out_beat <= head;
+        out_cut <= xtr_halt && !head_last;
+        packet_open <= !head_last && !xtr_halt;
+      end
+    end
+  end
+
+  assign m_tvalid = out_valid;
+  assign m_tdata = out_beat.word.data;
+  assign m_tkeep = out_beat.word.keep;
+  assign m_tlast = (!out_beat.meta && out_beat.word.eof) || out_cut;
+
+  // Report frame words, so that a cut frame never reaches its end
+  assign sent_valid = out_valid && m_tready && !out_beat.meta;
+  assign sent = out_beat.word;
+  assign sent_tc = out_beat.tc;
 
 `ifndef SYNTHESIS
   // Only the last injected beat may be partial
@@ -322,6 +398,13 @@ module gft_cpu_port
 
   no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_tready);
+
+  no_ready_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_halt |-> !s_tready);
+
+  quiet_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed && $past(closed) && !$past(m_tvalid) |-> !m_tvalid);
 
   xtr_starts_frame :
   assert property (@(posedge clk) disable iff (!rst_n)

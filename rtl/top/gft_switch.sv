@@ -397,32 +397,40 @@ module gft_switch
   );
 
   // CPU port
+  logic cpu_sent_valid;
+  gft_word_t cpu_sent;
+  logic [ClassW-1:0] cpu_sent_tc;
+
   gft_cpu_port #(
       .CFG(CFG)
   ) u_cpu_port (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .now      (now_cpu),
-      .s_tdata  (s_tdata),
-      .s_tkeep  (s_tkeep),
-      .s_tlast  (s_tlast),
-      .s_tvalid (s_tvalid),
-      .s_tready (s_tready),
-      .inj_valid(context_valid[CpuCtx]),
-      .inj_ready(cpu_inj_ready),
-      .inj      (context_word[CpuCtx]),
-      .inj_meta (cpu_inj_meta),
-      .inj_stamp(context_stamp[CpuCtx]),
-      .xtr_valid(xtr_valid),
-      .xtr_ready(xtr_ready),
-      .xtr      (xtr_word),
-      .xtr_edit (xtr_edit),
-      .xtr_len  (xtr_len),
-      .m_tdata  (m_tdata),
-      .m_tkeep  (m_tkeep),
-      .m_tlast  (m_tlast),
-      .m_tvalid (m_tvalid),
-      .m_tready (m_tready)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now_cpu),
+      .port_cfg   (port_cfg[CpuPort]),
+      .s_tdata    (s_tdata),
+      .s_tkeep    (s_tkeep),
+      .s_tlast    (s_tlast),
+      .s_tvalid   (s_tvalid),
+      .s_tready   (s_tready),
+      .inj_valid  (context_valid[CpuCtx]),
+      .inj_ready  (cpu_inj_ready),
+      .inj        (context_word[CpuCtx]),
+      .inj_meta   (cpu_inj_meta),
+      .inj_stamp  (context_stamp[CpuCtx]),
+      .xtr_valid  (xtr_valid),
+      .xtr_ready  (xtr_ready),
+      .xtr        (xtr_word),
+      .xtr_edit   (xtr_edit),
+      .xtr_len    (xtr_len),
+      .m_tdata    (m_tdata),
+      .m_tkeep    (m_tkeep),
+      .m_tlast    (m_tlast),
+      .m_tvalid   (m_tvalid),
+      .m_tready   (m_tready),
+      .sent_valid (cpu_sent_valid),
+      .sent       (cpu_sent),
+      .sent_tc    (cpu_sent_tc)
   );
 
   // Parser and buffer writer of the CPU context, whose words move on valid and ready
@@ -1117,10 +1125,11 @@ module gft_switch
       assign tx_tap_tc[Ctx] = slice_tap_tc[k];
     end
   end
-  // Extraction counts as the CPU's transmit
-  assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
-  assign tx_tap_word[CpuCtx] = xtr_word;
-  assign tx_tap_tc[CpuCtx] = xtr_edit.tc;
+  // Extraction counts as the CPU's transmit, at m_* so that a packet cut by
+  // a soft reset is not counted
+  assign tx_tap_take[CpuCtx] = cpu_sent_valid;
+  assign tx_tap_word[CpuCtx] = cpu_sent;
+  assign tx_tap_tc[CpuCtx] = cpu_sent_tc;
 
   // Stream gate engine
   gft_gate_engine #(

@@ -58,11 +58,16 @@ module tb_cpu_port;
   logic m_tlast;
   logic m_tvalid;
   logic m_tready;
+  gft_port_cfg_t port_cfg;
+  logic sent_valid;
+  gft_word_t sent;
+  logic [ClassW-1:0] sent_tc;
 
   gft_cpu_port u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .now      (now),
+      .port_cfg (port_cfg),
       .s_tdata  (s_tdata),
       .s_tkeep  (s_tkeep),
       .s_tlast  (s_tlast),
@@ -82,7 +87,10 @@ module tb_cpu_port;
       .m_tkeep  (m_tkeep),
       .m_tlast  (m_tlast),
       .m_tvalid (m_tvalid),
-      .m_tready (m_tready)
+      .m_tready (m_tready),
+      .sent_valid(sent_valid),
+      .sent      (sent),
+      .sent_tc   (sent_tc)
   );
 
   // Expected injected frame
@@ -193,7 +201,7 @@ module tb_cpu_port;
   endtask
 
   // Extraction source: one frame with its edit, valid held until taken
-  task automatic extract_frame();
+  task automatic extract_frame(input int fixed_length = 0);
     int length;
     int words;
     gft_edit_t edit;
@@ -201,6 +209,7 @@ module tb_cpu_port;
     beat_t b;
     int epoch;
     length = ($urandom_range(3) == 0) ? $urandom_range(1, 2000) : $urandom_range(1, 200);
+    if (fixed_length != 0) length = fixed_length;
     repeat (length) bytes.push_back(8'($urandom));
     edit = gft_edit_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
     words = (length + 3) / 4;
@@ -322,9 +331,13 @@ module tb_cpu_port;
   end
 
   // Check extraction output
+  bit xtr_unchecked = 0;
+  int unsigned m_beats = 0;
+
   always @(posedge clk) begin
     beat_t b;
-    if (rst_n && m_tvalid && m_tready) begin
+    if (rst_n && m_tvalid && m_tready) m_beats++;
+    if (rst_n && m_tvalid && m_tready && !xtr_unchecked) begin
       if (expected_xtr.size() == 0) begin
         check(0, "extraction beat not expected");
       end else begin
@@ -370,8 +383,120 @@ module tb_cpu_port;
     rst_n = 1'b1;
   endtask
 
+  // Port behaviour while in soft reset or disabled
+  int unsigned halt_ready = 0;
+  int unsigned reset_beats = 0;
+  int unsigned reset_last_at = 0;
+  int unsigned reset_late = 0;
+  int unsigned reset_sent_ends = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((port_cfg.soft_reset || !port_cfg.enable) && s_tready) halt_ready++;
+      if (sent_valid) begin
+        check(m_tvalid && m_tready && sent.data == m_tdata && sent.keep == m_tkeep,
+              "counted word is not the word on m_*");
+      end
+      if (port_cfg.soft_reset) begin
+        if (sent_valid && sent.eof) reset_sent_ends++;
+        if (reset_last_at != 0 && m_tvalid) reset_late++;
+        if (m_tvalid && m_tready) begin
+          reset_beats++;
+          if (m_tlast && reset_last_at == 0) reset_last_at = reset_beats;
+        end
+      end
+    end
+  end
+
+  // Offer one injection beat and wait for it to be taken
+  task automatic send_beat(input logic [31:0] data, input logic [3:0] keep, input logic last,
+                           output gft_ptp_time_t stamp);
+    s_tvalid = 1'b1;
+    s_tdata  = data;
+    s_tkeep  = keep;
+    s_tlast  = last;
+    do @(posedge clk); while (!s_tready);
+    stamp = now.ptp;
+    @(negedge clk);
+    s_tvalid = 1'b0;
+    s_tlast  = 1'b0;
+  endtask
+
+  // Soft reset in the middle of an injection and of a 1,500-byte extraction
+  task automatic soft_reset_phase();
+    frame_c f;
+    logic [31:0] meta_word;
+    logic [31:0] data;
+    logic [31:0] rest[4];
+    gft_ptp_time_t stamp;
+    bit source_done;
+    int unsigned start_beats;
+    xtr_unchecked = 1;
+    expected_xtr.delete();
+    source_done = 0;
+    fork
+      begin
+        extract_frame(1500);
+        source_done = 1;
+      end
+    join_none
+
+    // Ten data beats of an injection, which the reset must end as aborted
+    f = new();
+    meta_word = $urandom;
+    f.meta.directed = meta_word[31];
+    f.meta.ts_req = meta_word[24];
+    f.meta.tc = meta_word[22:20];
+    f.meta.dest = meta_word[16:0];
+    f.bad = 1'b1;
+    f.err = RxAbort;
+    send_beat(meta_word, 4'b1111, 1'b0, stamp);
+    for (int b = 0; b < 10; b++) begin
+      data = $urandom;
+      for (int lane = 0; lane < 4; lane++) f.bytes.push_back(data[8*lane+:8]);
+      send_beat(data, 4'b1111, 1'b0, stamp);
+      if (b == 0) f.stamp = stamp;
+    end
+    expected_inj.push_back(f);
+    foreach (rest[b]) rest[b] = $urandom;
+
+    // Cut the extraction 60 words in
+    start_beats = m_beats;
+    wait (m_beats >= start_beats + 60);
+    @(negedge clk);
+    port_cfg.soft_reset = 1'b1;
+    s_tvalid = 1'b1;
+    s_tdata = rest[0];
+    s_tkeep = 4'b1111;
+    s_tlast = 1'b0;
+    repeat (600) @(negedge clk);
+    $display("tb_cpu_port: %0d words left in soft reset, tlast on word %0d", reset_beats,
+             reset_last_at);
+    check(reset_last_at == 1 || reset_last_at == 2, $sformatf(
+          "packet in extraction ends on word %0d of the soft reset, 1 or 2 expected", reset_last_at));
+    check(reset_late == 0, $sformatf("m_tvalid high in %0d cycles after the cut", reset_late));
+    check(source_done, "the cut frame was not taken from the extraction stream");
+    check(reset_sent_ends == 0, "the cut frame was counted as sent");
+    port_cfg.soft_reset = 1'b0;
+
+    // Disabled, the port takes no beat either
+    port_cfg.enable = 1'b0;
+    repeat (50) @(negedge clk);
+    check(halt_ready == 0, $sformatf("s_tready high in %0d cycles of soft reset or disable",
+                                     halt_ready));
+    port_cfg.enable = 1'b1;
+
+    // The rest of the cut packet is dropped, and the next one is taken whole
+    foreach (rest[b]) send_beat(rest[b], 4'b1111, b == 3, stamp);
+    expected_xtr.delete();
+    xtr_unchecked = 0;
+    run_traffic(40);
+  endtask
+
   initial begin
     now = '0;
+    port_cfg = '0;
+    port_cfg.enable = 1'b1;
     s_tdata = '0;
     s_tkeep = '0;
     s_tlast = 1'b0;
@@ -407,6 +532,8 @@ module tb_cpu_port;
       wait fork;
       run_traffic(20);
     end
+    $display("tb_cpu_port: soft reset and disable");
+    soft_reset_phase();
     repeat (50) @(negedge clk);
     check(expected_inj.size() == 0, $sformatf("%0d injected frames missing", expected_inj.size()));
     check(expected_xtr.size() == 0, $sformatf("%0d extraction beats missing", expected_xtr.size()));

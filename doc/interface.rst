@@ -993,7 +993,9 @@ because the wait of a kept record counts from the frame's last word.
 
 The receiver can end a frame 13 cycles after the end of the frame before
 it, when a runt of 5 bytes follows at the shortest gap, and it can do so
-again and again. The writer keeps the ends of its closing frames in a
+again and again. Frames that end within their first four bytes or on
+their Start or preamble word end sooner, down to one in every receive
+word. The writer keeps the ends of its closing frames in a
 queue, in frame order. Each frame holds one of the writer's four cell slots
 from its first word until its last beat has been written or skipped, and
 after that only a frame whose class charge is still waiting stays in the

@@ -112,7 +112,10 @@ Receive path
 ``gft_mac_rx`` (one per port, parameter ``MergeCapable``)
   Inputs ``rx_data``, ``rx_ctrl``, ``rx_valid``, ``now``, ``port_cfg``.
   Outputs ``out_valid``, ``out`` (``gft_mac_word_t``) and ``out_stamp``.
-  The FCS is checked and removed. On a merge-capable port every delimiter of
+  The FCS is checked and removed, and a frame that ends without a
+  Terminate keeps its last four bytes. A frame that ends with no byte to
+  pass on, also on its Start or preamble word, is one empty word (``keep``
+  0), with the SFD as its delimiter when it had none. On a merge-capable port every delimiter of
   the fragment format is passed on in ``delim`` and ``mcrc`` tells that the
   last four bytes matched the mCRC. On any other port a delimiter other than
   the SFD ends the frame with ``RxCode``. While ``port_cfg.soft_reset`` is

@@ -125,6 +125,7 @@ module tb_mac_rx;
     gft_ptp_time_t stamp;
     bit abort;
     bit may_be_absent;
+    bit check_stamp;
     int max_bytes;
   endclass
 
@@ -155,10 +156,21 @@ module tb_mac_rx;
     EndStart
   } end_kind_e;
 
+  // Control codes in the Start or preamble word
+  typedef enum int {
+    EarlyNone,
+    EarlyStart,
+    EarlyPreamble,
+    EarlyBoth,
+    EarlyRestart
+  } early_kind_e;
+
   class wire_c;
     byte unsigned bytes[$];
     logic [7:0] delim;
     bit bad_preamble;
+    early_kind_e early;
+    int delim_index;
     int code_at;
     end_kind_e end_kind;
     logic [31:0] data[$];
@@ -185,6 +197,29 @@ module tb_mac_rx;
       w.data[0] = {{3{BytePreamble}}, CodeStart};
       w.data[1][8*$urandom_range(0, 2)+:8] = 8'hd5;
     end
+    w.delim_index = 1;
+    case (w.early)
+      EarlyStart: begin
+        lane = $urandom_range(1, 3);
+        w.data[0][8*lane+:8] = ($urandom_range(1)) ? CodeError : CodeTerminate;
+        w.ctrl[0][lane] = 1'b1;
+      end
+      EarlyPreamble: begin
+        lane = $urandom_range(0, 3);
+        w.data[1][8*lane+:8] = ($urandom_range(1)) ? CodeError : CodeIdle;
+        w.ctrl[1][lane] = 1'b1;
+      end
+      EarlyBoth: begin
+        w.data[1] = {CodeIdle, CodeIdle, CodeError, CodeStart};
+        w.ctrl[1] = 4'b1111;
+      end
+      EarlyRestart: begin
+        w.data.push_front({{3{BytePreamble}}, CodeStart});
+        w.ctrl.push_front(4'b0001);
+        w.delim_index = 2;
+      end
+      default: ;
+    endcase
     total = w.bytes.size();
     lane  = 0;
     data  = '0;
@@ -238,27 +273,43 @@ module tb_mac_rx;
     logic [31:0] fcs;
     logic [31:0] tail;
     int out_bytes;
-    if (w.bad_preamble) return null;
+    bit code_end;
     f = new();
+    f.check_stamp = 1;
+    if (w.early inside {EarlyStart, EarlyPreamble, EarlyBoth}) begin
+      // The frame ends on its Start or preamble word with no byte
+      f.err = RxCode;
+      f.bad = 1'b1;
+      f.mcrc = 1'b0;
+      f.delim = DelimExpress;
+      f.check_stamp = 0;
+      return f;
+    end
     known = (w.delim == DelimExpress) || (merge && is_smd(w.delim));
     limited = !(merge && is_smd(w.delim));
     wire_bytes = (w.code_at >= 0) ? w.code_at : w.bytes.size();
     oversize = limited && wire_bytes > int'(MaxFrameBytes);
-    code = !known || (!oversize && (w.code_at >= 0 || w.end_kind != EndTerminate));
+    // Only a Terminate follows the FCS, so any other end keeps every byte
+    code_end = !oversize && (w.code_at >= 0 || w.end_kind != EndTerminate);
+    code = !known || code_end;
     runt = limited && wire_bytes < int'(MinFrameBytes);
-    out_bytes = oversize ? int'(MaxFrameBytes) : wire_bytes - 4;
-    if (out_bytes <= 0) return null;
+    out_bytes = oversize ? int'(MaxFrameBytes) : code_end ? wire_bytes : wire_bytes - 4;
+    if (out_bytes < 0) out_bytes = 0;
     for (int i = 0; i < out_bytes; i++) f.bytes.push_back(w.bytes[i]);
-    fcs = ref_crc(w.bytes, wire_bytes - 4);
-    tail = {
-      w.bytes[wire_bytes-1], w.bytes[wire_bytes-2], w.bytes[wire_bytes-3], w.bytes[wire_bytes-4]
-    };
+    fcs  = '0;
+    tail = '1;
+    if (wire_bytes >= 4) begin
+      fcs = ref_crc(w.bytes, wire_bytes - 4);
+      tail = {
+        w.bytes[wire_bytes-1], w.bytes[wire_bytes-2], w.bytes[wire_bytes-3], w.bytes[wire_bytes-4]
+      };
+    end
     f.mcrc = 1'b0;
     if (code) f.err = RxCode;
     else if (oversize) f.err = RxOversize;
     else if (runt) f.err = RxRunt;
-    else if (tail == fcs) f.err = RxOk;
-    else if (merge && is_smd(w.delim) && tail == (fcs ^ McrcXor)) begin
+    else if (wire_bytes >= 4 && tail == fcs) f.err = RxOk;
+    else if (wire_bytes >= 4 && merge && is_smd(w.delim) && tail == (fcs ^ McrcXor)) begin
       f.err  = RxOk;
       f.mcrc = 1'b1;
     end else f.err = RxFcs;
@@ -274,18 +325,18 @@ module tb_mac_rx;
   function automatic int size_kind(input wire_c w, input bit merge);
     int wire_bytes;
     bit fcs_right;
-    if (w.bad_preamble) return -1;
+    if (w.early inside {EarlyStart, EarlyPreamble, EarlyBoth}) return -1;
     if (!(w.delim == DelimExpress || (merge && is_smd(w.delim)))) return -1;
     if (merge && is_smd(w.delim)) return -1;
     wire_bytes = (w.code_at >= 0) ? w.code_at : w.bytes.size();
-    fcs_right = (w.bytes.size() > 4) && (ref_crc(w.bytes, w.bytes.size() - 4) == {
+    fcs_right = (w.bytes.size() >= 4) && (ref_crc(w.bytes, w.bytes.size() - 4) == {
       w.bytes[w.bytes.size()-1], w.bytes[w.bytes.size()-2], w.bytes[w.bytes.size()-3],
       w.bytes[w.bytes.size()-4]
     });
     if (wire_bytes > int'(MaxFrameBytes)) begin
       return (w.code_at < 0 && w.end_kind == EndTerminate && fcs_right) ? 2 : 3;
     end
-    if (w.code_at >= 0 || w.end_kind != EndTerminate || wire_bytes <= 4) return -1;
+    if (w.code_at >= 0 || w.end_kind != EndTerminate) return -1;
     if (wire_bytes < int'(MinFrameBytes)) return fcs_right ? 0 : 1;
     return -1;
   endfunction
@@ -333,6 +384,8 @@ module tb_mac_rx;
       for (int i = 0; i < 4; i++) w.bytes[length-4+i] = fcs[8*i+:8];
     end
     w.bad_preamble = !clean && $urandom_range(39) == 0;
+    pick = $urandom_range(99);
+    w.early = (clean || pick >= 8) ? EarlyNone : early_kind_e'(1 + pick % 4);
     w.code_at = (!clean && $urandom_range(24) == 0) ? $urandom_range(length - 1) : -1;
     pick = $urandom_range(99);
     w.end_kind = (clean || pick < 90) ? EndTerminate : (pick < 95) ? EndIdle : EndStart;
@@ -367,6 +420,21 @@ module tb_mac_rx;
     end
   endtask
 
+  // Queue the frames that one wire frame gives
+  function automatic void expect_frame(input int port, input wire_c w);
+    frame_c f;
+    wire_c plain;
+    if (w.early == EarlyBoth) expected[port].push_back(model(w, port == 1));
+    if (w.early == EarlyRestart) begin
+      plain = new();
+      plain.early = EarlyStart;
+      expected[port].push_back(model(plain, port == 1));
+    end
+    f = model(w, port == 1);
+    expected[port].push_back(f);
+    if (size_kind(w, port == 1) >= 0) size_expected[port][size_kind(w, port == 1)]++;
+  endfunction
+
   // Send a stream of random frames and predict each
   task automatic run_traffic(input int port, input int count);
     wire_c w;
@@ -376,12 +444,11 @@ module tb_mac_rx;
       w = random_frame(port == 1, 0);
       port_cfg[port].rx_latency_ns = 16'($urandom);
       max_gap = ($urandom_range(3) == 0) ? 0 : 3;
-      f = model(w, port == 1);
-      if (f != null) expected[port].push_back(f);
-      if (size_kind(w, port == 1) >= 0) size_expected[port][size_kind(w, port == 1)]++;
+      expect_frame(port, w);
+      f = expected[port][$];
       for (int i = 0; i < w.data.size(); i++) begin
         drive_word(port, w.data[i], w.ctrl[i], max_gap);
-        if (i == 1 && f != null) f.stamp = ref_stamp(now.ptp, port_cfg[port].rx_latency_ns);
+        if (i == w.delim_index) f.stamp = ref_stamp(now.ptp, port_cfg[port].rx_latency_ns);
       end
       if (!w.start_merged) drive_idle(port, $urandom_range(2));
       if (n % 100 == 0) $display("tb_mac_rx: port %0d frame %0d", port, n);
@@ -389,6 +456,104 @@ module tb_mac_rx;
     // Close a frame left open by a Start in lane 0
     drive_word(port, {4{CodeIdle}}, 4'b1111, 0);
     drive_idle(port, 4);
+  endtask
+
+  // Wire frame of the given length with a right FCS
+  function automatic wire_c make_frame(input int length, input int code_at = -1,
+                                       input end_kind_e end_kind = EndTerminate,
+                                       input early_kind_e early = EarlyNone);
+    wire_c w;
+    logic [31:0] fcs;
+    w = new();
+    for (int i = 0; i < length; i++) w.bytes.push_back(8'($urandom));
+    if (length >= 4) begin
+      fcs = ref_crc(w.bytes, length - 4);
+      for (int i = 0; i < 4; i++) w.bytes[length-4+i] = fcs[8*i+:8];
+    end
+    w.delim = DelimExpress;
+    w.bad_preamble = 0;
+    w.early = early;
+    w.code_at = code_at;
+    w.end_kind = end_kind;
+    w.start_merged = 0;
+    build_words(w);
+    return w;
+  endfunction
+
+  // Send one frame with the given gap and predict it
+  task automatic send_frame(input int port, input wire_c w, input int max_gap);
+    frame_c f;
+    expect_frame(port, w);
+    f = expected[port][$];
+    for (int i = 0; i < w.data.size(); i++) begin
+      drive_word(port, w.data[i], w.ctrl[i], max_gap);
+      if (i == w.delim_index) f.stamp = ref_stamp(now.ptp, port_cfg[port].rx_latency_ns);
+    end
+    if (!w.start_merged) drive_idle(port, 2);
+  endtask
+
+  // Frames that end within their first four bytes or on their Start or
+  // preamble word, which must each be passed on as a bad frame
+  task automatic run_short(input int port);
+    wire_c w;
+    for (int length = 0; length <= 4; length++) send_frame(port, make_frame(length), 1);
+    for (int at = 0; at <= 4; at++) send_frame(port, make_frame(64, at), 1);
+    for (int kind = int'(EarlyStart); kind <= int'(EarlyRestart); kind++) begin
+      repeat (4) send_frame(port, make_frame(100, -1, EndTerminate, early_kind_e'(kind)), 1);
+    end
+
+    // Back to back Start words with a control code, then a long code end
+    // followed at once by another
+    w = make_frame(64, -1, EndTerminate, EarlyStart);
+    for (int n = 0; n < 20; n++) begin
+      expect_frame(port, w);
+      drive_word(port, w.data[0], w.ctrl[0], 0);
+    end
+    w = make_frame(64, 14);
+    expect_frame(port, w);
+    for (int i = 0; i < w.data.size(); i++) drive_word(port, w.data[i], w.ctrl[i], 0);
+    w = make_frame(64, -1, EndTerminate, EarlyStart);
+    expect_frame(port, w);
+    drive_word(port, w.data[0], w.ctrl[0], 0);
+    w = make_frame(64, -1, EndTerminate, EarlyBoth);
+    expect_frame(port, w);
+    drive_word(port, w.data[0], w.ctrl[0], 0);
+    drive_word(port, w.data[1], w.ctrl[1], 0);
+    drive_idle(port, 4);
+  endtask
+
+  // Good frames with one preamble byte other than 0x55
+  task automatic run_preamble(input int port);
+    wire_c w;
+    for (int position = 1; position <= 6; position++) begin
+      w = make_frame(100);
+      if (position <= 3) w.data[0][8*position+:8] = 8'($urandom_range(0, 255)) ^ 8'h80;
+      else w.data[1][8*(position-4)+:8] = 8'h55 ^ 8'($urandom_range(1, 255));
+      send_frame(port, w, 1);
+    end
+  endtask
+
+  // Frames ended by a control code other than Terminate keep every byte
+  task automatic run_code_ends(input int port);
+    send_frame(port, make_frame(128, 44), 1);
+    for (int at = 5; at <= 16; at++) send_frame(port, make_frame(128, at), $urandom_range(1));
+    for (int length = 5; length <= 12; length++) begin
+      send_frame(port, make_frame(length, -1, EndIdle), 1);
+      send_frame(port, make_frame(length + 64, -1, EndIdle), 1);
+    end
+    send_frame(port, make_frame(90, -1, EndStart), 1);
+    send_frame(port, make_frame(100), 1);
+  endtask
+
+  // End a directed phase with nothing left expected
+  task automatic settle_phase();
+    repeat (20) @(posedge clk);
+    for (int port = 0; port < 2; port++) begin
+      check(expected[port].size() == 0, $sformatf(
+            "port %0d: %0d frames of the phase never arrived", port, expected[port].size()));
+      expected[port].delete();
+    end
+    $display("tb_mac_rx: %0d failed checks so far", errors);
   endtask
 
   // Abort frames by soft reset or disable at random points
@@ -401,14 +566,16 @@ module tb_mac_rx;
       w = random_frame(port == 1, 1);
       port_cfg[port].rx_latency_ns = 16'($urandom);
       abort_at = $urandom_range(w.data.size() - 2);
-      data_words = abort_at - 2;
+      data_words = (abort_at < 2) ? 0 : abort_at - 2;
       f = model(w, port == 1);
       f.abort = 1;
       f.bad = 1'b1;
       f.err = RxAbort;
       f.max_bytes = 4 * data_words;
-      f.may_be_absent = data_words < 4;
-      if (data_words > 1) expected[port].push_back(f);
+      f.may_be_absent = 0;
+      // A frame cut before its delimiter carries no stamp
+      f.check_stamp = abort_at >= 2;
+      if (abort_at >= 1) expected[port].push_back(f);
       for (int i = 0; i < w.data.size(); i++) begin
         if (i == abort_at) begin
           @(negedge clk);
@@ -466,7 +633,7 @@ module tb_mac_rx;
           continue;
         end
         void'(expected[port].pop_front());
-        check(match && got_stamp[port] == f.stamp, $sformatf(
+        check(match && (!f.check_stamp || got_stamp[port] == f.stamp), $sformatf(
               "port %0d: aborted frame wrong (%0d bytes, err %s, allowed %0d)",
               port,
               got_bytes[port].size(),
@@ -496,7 +663,7 @@ module tb_mac_rx;
       check(mcrc == f.mcrc, $sformatf("port %0d: mcrc %0d, want %0d", port, mcrc, f.mcrc));
       check(got_delim[port] == f.delim, $sformatf(
             "port %0d: delimiter %h, want %h", port, got_delim[port], f.delim));
-      check(got_stamp[port] == f.stamp, $sformatf(
+      check(!f.check_stamp || got_stamp[port] == f.stamp, $sformatf(
             "port %0d: stamp %0d.%0d, want %0d.%0d",
             port,
             got_stamp[port].sec,
@@ -508,7 +675,7 @@ module tb_mac_rx;
     end
   endtask
 
-  // The merge sublayer relies on two idle cycles between frames
+  // The merge sublayer relies on two idle cycles ahead of each mPacket
   localparam int unsigned MinIdle = 2;
   int unsigned since_eof[2];
 
@@ -518,7 +685,7 @@ module tb_mac_rx;
       if (rst_n && out_valid[port]) begin
         if (out[port].word.sof) begin
           if (got_open[port]) check(0, $sformatf("port %0d: start inside a frame", port));
-          if (since_eof[port] <= MinIdle) begin
+          if (since_eof[port] <= MinIdle && is_smd(out[port].delim)) begin
             check(0, $sformatf(
                   "port %0d: frame starts %0d cycles after the last end", port, since_eof[port]));
           end
@@ -571,8 +738,27 @@ module tb_mac_rx;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    $display("tb_mac_rx: random traffic");
+    $display("tb_mac_rx: frames that end within four bytes or on a control code early");
     size_counting = 1;
+    fork
+      run_short(0);
+      run_short(1);
+    join
+    settle_phase();
+    $display("tb_mac_rx: preamble bytes not checked");
+    fork
+      run_preamble(0);
+      run_preamble(1);
+    join
+    settle_phase();
+    $display("tb_mac_rx: code ends keep their last four bytes");
+    fork
+      run_code_ends(0);
+      run_code_ends(1);
+    join
+    settle_phase();
+
+    $display("tb_mac_rx: random traffic");
     fork
       run_traffic(0, NumFrames);
       run_traffic(1, NumFrames);

@@ -30,6 +30,7 @@ task automatic run_test_frer(input string name, output bit found);
     "frer_ct_three_kept": t_frer_ct_three_kept();
     "frer_ct_wait_end": t_frer_ct_wait_end();
     "frer_ct_bad_aside": t_frer_ct_bad_aside();
+    "frer_split_tagged": t_frer_split_tagged();
     default: found = 1'b0;
   endcase
 endtask
@@ -966,4 +967,40 @@ task automatic t_frer_ct_wait_end();
   frer_stats(first_stream, counters);
   frer_stats(first_stream + NP - 1, counters);
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// SPLIT of frames that carry their own R-tag
+
+// A SPLIT stream to port 1 whose row was just written takes a frame with an R-tag of 0x1234, then
+// one without. The first copy keeps its own R-tag only, and the second draws number 0.
+task automatic t_frer_split_tagged();
+  localparam int In = 0;
+  localparam int Out = 1;
+  longint dmac;
+  longint counters[7];
+  int with_rtag, plain, sent, sid;
+  bring_up();
+  basic_setup();
+  sid = CFG.num_streams > 22 ? 22 : CFG.num_streams - 1;
+  dmac = mac('h0200, 'h0000_0e06);
+  stream_add(sid, dmac, 1, 5, GFT_FRER_MODE_SPLIT, CFG.frer_history, 0, 1 << Out);
+  apb_sync();
+  with_rtag = frame(dmac, mac('h0200, 'h0000_0e10), -1, 'h1234, 100);
+  plain = frame(dmac, mac('h0200, 'h0000_0e11), -1, -1, 100);
+  sent = tx_frames[Out];
+
+  // send the tagged frame, then the plain one
+  send(In, with_rtag);
+  send(In, plain, 0, cyc + 600);
+  drain(20000);
+  $display("tb_top: frer_split_tagged: %0d copies on port %0d, lengths %p", tx_frames[Out] - sent, Out, tx_log_len[Out]);
+  check(tx_frames[Out] - sent == 2, $sformatf("%0d of 2 copies left port %0d", tx_frames[Out] - sent, Out));
+  check(tx_log_len[Out].size() >= 2 && tx_log_len[Out][0] == 100, $sformatf(
+        "the tagged frame leaves with its own length of 100 bytes"));
+  check(tx_log_len[Out].size() >= 2 && tx_log_len[Out][1] == 106, $sformatf(
+        "the plain frame leaves with one R-tag, 106 bytes"));
+  frer_stats(sid, counters);
+  read_counters(In);
+  read_counters(Out);
 endtask

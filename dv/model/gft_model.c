@@ -265,6 +265,8 @@ typedef struct {
   uint32_t ct_good_sure, ct_good_maybe;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
+  /* FRER counter of a discard at the header (-1 none), counted only if the frame ends good */
+  int frer_count;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
@@ -1459,6 +1461,7 @@ static void rx_header(inflight_t *fi) {
   fi->frer_role = 0;
   fi->rec = -1;
   fi->split_seq = -1;
+  fi->frer_count = -1;
   if (len < 18) {
     fi->drop = 1;
     return;
@@ -1569,23 +1572,24 @@ static void rx_header(inflight_t *fi) {
       }
     } else if (F->mode == 3 && fi->has_rtag) {
       int c = frer_class(F, fi->seq);
+      /* Recovery of IEEE 802.1CB never sees a bad frame, so the count of a discard waits for a good end */
       if (c == 2) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_ROGUE;
-        F->cnt[3]++;
+        fi->frer_count = 3;
         return;
       }
       if (c == 1) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
-        F->cnt[1]++;
+        fi->frer_count = 1;
         return;
       }
       int n = rec_count(fi->stream, fi->seq);
       if (n >= 2) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
-        F->cnt[1]++;
+        fi->frer_count = 1;
         return;
       }
       fi->frer_role = n == 0 ? 1 : 2;
@@ -1677,6 +1681,7 @@ static int rx_end_body(inflight_t *fi) {
   }
   if (fi->drop) {
     count_drop(p, fi->drop_reason);
+    if (fi->frer_count >= 0 && F) F->cnt[fi->frer_count]++;
     return 0;
   }
   if (!fi->mask && !opt) {

@@ -500,3 +500,6 @@ DPI void m_vb_latent_irq_clear(void) { latent_irq = 0; }
 DPI int m_vb_latent_tests(int s) { return latent[s & (VB_STREAMS - 1)].tests; }
 
 DPI int m_vb_latent_errors(int s) { return latent[s & (VB_STREAMS - 1)].errors; }
+
+/* A test whose window is open may or may not have taken place yet */
+DPI int m_vb_latent_open(int s) { return latent[s & (VB_STREAMS - 1)].in_test; }

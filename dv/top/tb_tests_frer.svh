@@ -4,6 +4,7 @@ import "DPI-C" function int m_vb_latent_irq();
 import "DPI-C" function void m_vb_latent_irq_clear();
 import "DPI-C" function int m_vb_latent_tests(input int s);
 import "DPI-C" function int m_vb_latent_errors(input int s);
+import "DPI-C" function int m_vb_latent_open(input int s);
 
 // Interrupt bit of the latent error test
 localparam int unsigned VbIrqFrerLatent = 1 << 2;
@@ -31,6 +32,7 @@ task automatic run_test_frer(input string name, output bit found);
     "frer_ct_wait_end": t_frer_ct_wait_end();
     "frer_ct_bad_aside": t_frer_ct_bad_aside();
     "frer_split_tagged": t_frer_split_tagged();
+    "frer_latent_bad_path": t_frer_latent_bad_path();
     default: found = 1'b0;
   endcase
 endtask
@@ -970,7 +972,7 @@ task automatic t_frer_ct_wait_end();
 endtask
 
 // ------------------------------------------------------------------
-// SPLIT of frames that carry their own R-tag
+// SPLIT and latent errors against frames that carry their own R-tag or end bad
 
 // A SPLIT stream to port 1 whose row was just written takes a frame with an R-tag of 0x1234, then
 // one without. The first copy keeps its own R-tag only, and the second draws number 0.
@@ -1003,4 +1005,83 @@ task automatic t_frer_split_tagged();
   frer_stats(sid, counters);
   read_counters(In);
   read_counters(Out);
+endtask
+
+// Read the FRER counters of stream s. Counters 0 to 5 are compared with the model. A latent error
+// test whose window is open may or may not have taken place, so counter 6 must lie between the
+// model's count before the read and its count after it with the open test.
+task automatic frer_stats_latent(input int s, output longint latent);
+  int unsigned lo, hi;
+  bit err;
+  longint low_bound;
+  for (int c = 0; c < 6; c++) begin
+    tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, GFT_FRER_COUNTER(s, c));
+    rd(GFT_TBL_DATA(0), lo);
+    rd(GFT_TBL_DATA(1), hi);
+    $display("tb_top: stream %0d counter %0d: %0d, model %0d", s, c, {hi, lo}, m_frer_counter(s, c));
+  end
+  apb_sync();
+  low_bound = m_frer_counter(s, 6);
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, GFT_FRER_COUNTER(s, 6));
+  apb_sync();
+  rd_raw(GFT_TBL_DATA(0), lo, err);
+  rd_raw(GFT_TBL_DATA(1), hi, err);
+  latent = {hi, lo};
+  $display("tb_top: stream %0d counter 6: %0d, model %0d to %0d", s, latent, low_bound,
+           m_frer_counter(s, 6) + m_vb_latent_open(s));
+  check(!err && latent >= low_bound && latent <= m_frer_counter(s, 6) + m_vb_latent_open(s), $sformatf(
+        "stream %0d latent errors %0d, model %0d to %0d", s, latent, low_bound,
+        m_frer_counter(s, 6) + m_vb_latent_open(s)));
+endtask
+
+// Two paths of a RECOVER stream under the latent error test (2 paths, difference 3, period 4,
+// no reset period, TICK_DIV 1). Path A delivers every number good, and path B brings each one
+// 200 cycles later with a bad FCS. The bad copies count in no FRER counter, so the balance grows
+// by one a number, and every test from the first finds a latent error.
+task automatic t_frer_latent_bad_path();
+  localparam int Numbers = 19;
+  localparam int Spacing = 700;
+  int unsigned v;
+  bit err;
+  longint latent;
+  int sid;
+  bring_up();
+  basic_setup();
+  sid = CFG.num_streams > RecStream ? RecStream : CFG.num_streams - 1;
+  wr(GFT_SW_TICK, 1);
+  rec_dmac = mac('h0200, 'h0000_0a47);
+  fdb_add(rec_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(sid, rec_dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+
+  // write the row with the latent error test
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, sid, GFT_FRER_MODE_RECOVER | (CFG.frer_history << 19),
+          (1 << 11) | (2 << 12) | (3 << 15), 4 >> 1);
+  apb_sync();
+
+  // send each number good on path A and bad on path B
+  for (int i = 0; i < Numbers; i++) begin
+    int good, bad;
+    good = frame(rec_dmac, mac('h0200, 'h0000_0b07), -1, i, 64);
+    bad = m_frame_copy(good);
+    m_frame_bad_fcs(bad);
+    send(PathA, good, 0, cyc + 20);
+    send(PathB, bad, 0, cyc + 220);
+    idle(Spacing);
+  end
+  drain(20000);
+  $display("tb_top: frer_latent_bad_path: %0d numbers, %0d delivered, the model ran %0d tests with %0d errors",
+           Numbers, tx_frames[Eg], m_vb_latent_tests(sid), m_vb_latent_errors(sid));
+  check(tx_frames[Eg] == Numbers, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], Numbers));
+  check(m_vb_latent_errors(sid) >= 1, $sformatf("the model found %0d latent errors", m_vb_latent_errors(sid)));
+
+  // counters, interrupt and drops
+  frer_stats_latent(sid, latent);
+  check(latent > 0, "the latent errors are counted");
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && (v & VbIrqFrerLatent) != 0 && m_vb_latent_irq() != 0, $sformatf(
+        "IRQ_STATUS %08h, FRER_LATENT expected set", v));
+  rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_RX_FCS));
+  rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_RX_ERROR)));
+  rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
 endtask

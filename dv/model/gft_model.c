@@ -267,11 +267,16 @@ typedef struct {
   int meter_color, meter_live;
   /* FRER counter of a discard at the header (-1 none), counted only if the frame ends good */
   int frer_count;
+  /* byte of the frame that holds the code of an RxCode end, when the testbench gives it (-1 none) */
+  int code_at;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
 static inflight_t infl[MAX_INFLIGHT];
 static int ninfl;
+
+/* Byte that holds the code of the next frame's RxCode end on port p (-1 none) */
+static int rx_code_next[MAX_PORTS];
 
 static int64_t now_cyc, now_ptp;
 
@@ -512,6 +517,7 @@ DPI void m_reset_core(long long cyc) {
     port[p].preempt = 0xff;
     for (int k = 0; k < 4; k++) port[p].max_sdu[k] = 0x05EE05EEu;
     port[p].cell_limit = 0x400;
+    rx_code_next[p] = -1;
   }
   sw_tick = 0x50;
   sw_res = 0;
@@ -1880,9 +1886,13 @@ static void frer_give_up(const inflight_t *nf) {
   }
 }
 
+DPI void m_rx_code_at(int p, int byte_index) { rx_code_next[p] = byte_index; }
+
 /* A frame whose delimiter word is sent now on port p */
 DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_ptp) {
   const frame_t *f = frames[id];
+  int code_at = rx_code_next[p];
+  rx_code_next[p] = -1;
   if (flags & RXF_LOST) return;
   if (!(port[p].ctrl & 1) || (port[p].ctrl & 2)) {
     note("port %d disabled, frame %d ignored", p, id);
@@ -1900,6 +1910,7 @@ DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_p
   fi->sfd_cyc = sfd_cyc;
   fi->sfd_ptp = sfd_ptp - (p < np ? (port[p].latency & 0xffff) : 0);
   fi->sfd_raw = sfd_ptp;
+  fi->code_at = code_at;
   /* words arrive 25 in 64 cycles on average */
   fi->hdr_cyc = sfd_cyc + (int64_t)((22 / 4 + 1) * 64) / 25;
   fi->end_cyc = sfd_cyc + (int64_t)((f->len / 4 + 1) * 64) / 25 + 1;

@@ -22,6 +22,7 @@ import "DPI-C" function void m_tags_close();
 import "DPI-C" function void m_advance(input longint c, input longint ptp);
 import "DPI-C" function void m_rx_frame(input int p, input int id, input int flags, input longint sfd_cyc,
                                         input longint sfd_ptp);
+import "DPI-C" function void m_rx_code_at(input int p, input int byte_index);
 import "DPI-C" function void m_inject(input int id, input int meta, input longint cyc, input longint ptp);
 import "DPI-C" function void m_port_optional(input int p);
 import "DPI-C" function void m_inflight_optional();

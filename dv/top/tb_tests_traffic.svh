@@ -12,6 +12,8 @@ task automatic run_test_traffic(input string name, output bit found);
     "line_rate_large": t_line_rate_uniform();
     "line_rate_b2b": t_line_rate_b2b();
     "rx_runt_behind": t_rx_runt_behind();
+    "rx_short_counts": t_rx_short_counts();
+    "rx_preamble_any": t_rx_preamble_any();
     default: found = 1'b0;
   endcase
 endtask
@@ -331,4 +333,120 @@ task automatic t_rx_runt_behind();
   read_counters(0);
   apb_sync();
   check_cells("after the runts");
+endtask
+
+// ------------------------------------------------------------------
+// Frames that end in their first bytes or in the preamble, and preambles that are not 0x55
+
+// Read a counter of port p and check how far it moved from its value before
+task automatic counter_moved(input int p, input int k, input longint earlier, input longint expected,
+                             input string what);
+  longint now;
+  read_raw_counter(p, k, now);
+  $display("tb_top: %s: port %0d counter %0d moved by %0d, expected %0d", test_name, p, k, now - earlier, expected);
+  check(now - earlier == expected, $sformatf("%s: counter %0d moved by %0d, expected %0d", what, k, now - earlier,
+                                            expected));
+endtask
+
+// On port 0, each followed by a good frame 400 cycles later: frames of 0 to 4 bytes with a
+// Terminate (RxRunt), 100-byte frames with an Error code in byte 0 to 4 (RxCode), and 100-byte
+// frames with an Error or Idle code in lanes 1 to 3 of the Start word or lanes 0 to 2 of the
+// preamble word (RxCode, the rest of the frame ignored). Each bad frame counts once in its error
+// counter and in DropRxError, and every good frame leaves.
+task automatic t_rx_short_counts();
+  localparam int In = 0;
+  longint dmac, runt0, code0, drop0, frames0;
+  int goods, runts, codes;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_e501);
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  read_raw_counter(In, GFT_CNT_RX_RUNT, runt0);
+  read_raw_counter(In, GFT_CNT_RX_CODE, code0);
+  read_raw_counter(In, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drop0);
+  read_raw_counter(In, GFT_CNT_RX_FRAMES, frames0);
+  goods = 0;
+  runts = 0;
+  codes = 0;
+
+  // send runts of 0 to 4 bytes
+  for (int len = 0; len <= 4; len++) begin
+    int id;
+    id = m_frame_copy(frame(dmac, mac('h0200, 'h0000_e510), -1, -1, 64));
+    m_frame_set_len(id, len);
+    send(In, id, 0, cyc + 20);
+    send(In, frame(dmac, mac('h0200, 'h0000_e511), -1, -1, 64), 0, cyc + 400);
+    runts++;
+    goods++;
+    drain(4000);
+  end
+
+  // send an Error code in byte 0 to 4; the model sees the bytes before it
+  for (int b = 0; b <= 4; b++) begin
+    int id, seen;
+    id = frame(dmac, mac('h0200, 'h0000_e520), -1, -1, 100);
+    seen = m_frame_copy(id);
+    m_frame_set_len(seen, b);
+    send_marred(In, id, RxfCode, b, -1, 0, 1'b0, seen, cyc + 20);
+    send(In, frame(dmac, mac('h0200, 'h0000_e521), -1, -1, 64), 0, cyc + 400);
+    codes++;
+    goods++;
+    drain(4000);
+  end
+
+  // send an Error or Idle code in preamble byte 1 to 6; the model sees a frame of no bytes
+  for (int k = 0; k < 12; k++) begin
+    int id, seen;
+    id = frame(dmac, mac('h0200, 'h0000_e530), -1, -1, 100);
+    seen = m_frame_copy(id);
+    m_frame_set_len(seen, 0);
+    send_marred(In, id, RxfCode, -1, 1 + k % 6, k < 6 ? 'hfe : 'h07, 1'b1, seen, cyc + 20);
+    send(In, frame(dmac, mac('h0200, 'h0000_e531), -1, -1, 64), 0, cyc + 400);
+    codes++;
+    goods++;
+    drain(4000);
+  end
+
+  // check the counts
+  $display("tb_top: rx_short_counts: %0d runts, %0d code ends, %0d good frames, %0d left port %0d", runts, codes,
+           goods, tx_frames[Eg], Eg);
+  check(tx_frames[Eg] == goods, $sformatf("%0d of %0d good frames left", tx_frames[Eg], goods));
+  counter_moved(In, GFT_CNT_RX_RUNT, runt0, runts, "RX_RUNT");
+  counter_moved(In, GFT_CNT_RX_CODE, code0, codes, "RX_CODE");
+  counter_moved(In, GFT_CNT_DROP(GFT_DROP_RX_ERROR), drop0, runts + codes, "DropRxError");
+  counter_moved(In, GFT_CNT_RX_FRAMES, frames0, goods, "RX_FRAMES");
+  read_counters(In);
+  apb_sync();
+endtask
+
+// Good 100-byte frames on port 0 with one preamble byte, 1 to 6, other than 0x55. The preamble
+// is not checked, so every frame is forwarded and counted good.
+task automatic t_rx_preamble_any();
+  localparam int In = 0;
+  int unsigned values[6] = '{'h00, 'hd5, 'h54, 'hff, 'haa, 'h5d};
+  longint dmac, frames0;
+  int sent;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_e601);
+  fdb_add(dmac, 1, 1 << Eg, 1'b1);
+  apb_sync();
+  read_raw_counter(In, GFT_CNT_RX_FRAMES, frames0);
+  sent = 0;
+
+  // send every value in every preamble byte
+  for (int b = 1; b <= 6; b++)
+    foreach (values[v]) begin
+      send_marred(In, frame(dmac, mac('h0200, 'h0000_e610 + b), -1, -1, 100), 0, -1, b, values[v], 1'b0, -1,
+                  cyc + 20);
+      sent++;
+      drain(3000);
+    end
+  $display("tb_top: rx_preamble_any: %0d frames with a changed preamble byte, %0d left port %0d", sent, tx_frames[Eg],
+           Eg);
+  check(tx_frames[Eg] == sent, $sformatf("%0d of %0d frames left", tx_frames[Eg], sent));
+  counter_moved(In, GFT_CNT_RX_FRAMES, frames0, sent, "RX_FRAMES");
+  read_counters(In);
+  apb_sync();
 endtask

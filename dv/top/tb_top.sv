@@ -184,6 +184,15 @@ module tb_top;
     // mPacket delimiter (0xD5 for a whole frame), and the frame that a final mPacket completes
     int smd;
     int whole;
+    // Lane of the Error code in word err_word, and the byte that the model learns the code is in
+    int err_lane;
+    int code_byte;
+    // Preamble byte 1 to 6 replaced by a value or a control code (-1: none)
+    int pre_byte;
+    int pre_value;
+    bit pre_ctrl;
+    // Frame handed to the model in place of the one on the wire (-1: the same)
+    int model_id;
   } rx_req_t;
 
   rx_req_t rx_queue[NP][$];
@@ -212,7 +221,27 @@ module tb_top;
     r.flags = flags;
     r.start_cyc = start_cyc;
     r.err_word = err_word;
+    r.err_lane = 0;
+    r.code_byte = -1;
+    r.pre_byte = -1;
+    r.pre_value = 0;
+    r.pre_ctrl = 1'b0;
+    r.model_id = -1;
     rx_queue[p].push_back(r);
+  endtask
+
+  // Send a frame with an Error code at byte err_byte (-1: none), a preamble byte changed, or the
+  // model told of another frame
+  task automatic send_marred(input int p, input int id, input int flags, input int err_byte, input int pre_byte = -1,
+                             input int pre_value = 0, input bit pre_ctrl = 1'b0, input int model_id = -1,
+                             input longint start_cyc = 0);
+    send(p, id, flags, start_cyc, err_byte < 0 ? -1 : err_byte / 4);
+    rx_queue[p][$].err_lane = err_byte < 0 ? 0 : err_byte % 4;
+    rx_queue[p][$].code_byte = err_byte;
+    rx_queue[p][$].pre_byte = pre_byte;
+    rx_queue[p][$].pre_value = pre_value;
+    rx_queue[p][$].pre_ctrl = pre_ctrl;
+    rx_queue[p][$].model_id = model_id;
   endtask
 
   for (genvar gp = 0; gp < NP; gp++) begin : g_rx
@@ -257,7 +286,8 @@ module tb_top;
           end
           if (index == 2) rx_data_cyc[gp] = cyc + 1;
           if (index == 1 && cur.smd == 'hd5) begin
-            m_rx_frame(gp, cur.id, cur.flags, cyc + 1, longint'(ptp_ns) + 12);
+            if (cur.code_byte >= 0) m_rx_code_at(gp, cur.code_byte);
+            m_rx_frame(gp, cur.model_id >= 0 ? cur.model_id : cur.id, cur.flags, cyc + 1, longint'(ptp_ns) + 12);
             rx_last_ptp[gp] = longint'(ptp_ns) + 12;
           end
           index++;
@@ -308,8 +338,8 @@ module tb_top;
               end
             end
             if (cur.err_word == i / 4) begin
-              w[7:0] = 8'hfe;
-              c[0]   = 1'b1;
+              w[8*cur.err_lane+:8] = 8'hfe;
+              c[cur.err_lane] = 1'b1;
             end
             words.push_back(w);
             ctrls.push_back(c);
@@ -317,6 +347,10 @@ module tb_top;
           if (len % 4 == 0) begin
             words.push_back(32'h0707_07fd);
             ctrls.push_back(4'hf);
+          end
+          if (cur.pre_byte >= 1 && cur.pre_byte <= 6) begin
+            words[cur.pre_byte/4][8*(cur.pre_byte%4)+:8] = cur.pre_value[7:0];
+            ctrls[cur.pre_byte/4][cur.pre_byte%4] = cur.pre_ctrl;
           end
           if (rx_frames[gp] == 0) rx_first_ptp[gp] = longint'(ptp_ns);
           rx_frames[gp]++;

@@ -230,6 +230,8 @@ typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
   int capture, crec, held;
   int ct_stomp;
+  /* A stomped copy of an RxCode end: its length, and the bytes of the frame it carries (0: any) */
+  int stomp_len, stomp_keep;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;

@@ -16,6 +16,7 @@ task automatic run_test_cut_through(input string name, output bit found);
     "ct_all_headers": t_ct_all_headers();
     "ct_latency_all_ports": t_ct_latency_all_ports();
     "ct_delay_change_edge": t_ct_delay_change_edge();
+    "ct_rxcode_end": t_ct_rxcode_end();
     default: found = 1'b0;
   endcase
 endtask
@@ -684,5 +685,46 @@ task automatic t_ct_delay_change_edge();
   for (int p = 0; p < NP; p++)
     check(tx_aborts[p] == 0, $sformatf("port %0d ended %0d frames with Error words", p, tx_aborts[p]));
   frer_stats(Stream, counters);
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// A frame that ends with an Error code in place of its Terminate
+
+// Lone 128-byte express frames that cut through to an idle port, with an Error code in byte 44,
+// 46 or 61, each to a port of its own where the build has enough. The copy carries the bytes ahead of the code, padded with
+// zeros to 60 bytes, and a stomped FCS, so it is 64, 64 and 65 bytes long on the wire. The model
+// checks the bytes, and the frame counts in RX_CODE.
+task automatic t_ct_rxcode_end();
+  int code_bytes[3] = '{44, 46, 61};
+  int outs[3];
+  longint dmac[3];
+  bring_up();
+  basic_setup();
+  vlan_write(5, (1 << NP) - 1, 0);
+  // every port but the ingress in turn, so the 3-port build uses port 2 twice
+  foreach (outs[k]) outs[k] = 1 + (CtOut - 1 + k) % (NP - 1);
+  foreach (dmac[k]) begin
+    dmac[k] = mac('h0200, 'h0000_d0c0 + k);
+    fdb_add(dmac[k], 5, 1 << outs[k], 1'b1);
+  end
+  ct_enable(1 << (NC - 1));
+  foreach (code_bytes[k]) begin
+    int sent, length;
+    sent = tx_log_len[outs[k]].size();
+    length = (code_bytes[k] < 60 ? 60 : code_bytes[k]) + 4;
+    apb_sync();
+    send_marred(CtIn, frame(dmac[k], mac('h0200, 'h0000_d1c0 + k), vtag(7, 5), -1, 128), RxfCode, code_bytes[k]);
+    drain(10000);
+    check(tx_log_len[outs[k]].size() == sent + 1, $sformatf(
+          "one copy of the frame with the code in byte %0d left port %0d", code_bytes[k], outs[k]));
+    if (tx_log_len[outs[k]].size() > sent) begin
+      $display("tb_top: ct_rxcode_end: code in byte %0d, copy of %0d bytes on port %0d, %0d expected", code_bytes[k],
+               tx_log_len[outs[k]][sent], outs[k], length);
+      check(tx_log_len[outs[k]][sent] == length, $sformatf("code in byte %0d: copy of %0d bytes, %0d expected",
+                                                           code_bytes[k], tx_log_len[outs[k]][sent], length));
+    end
+  end
+  read_counters(CtIn);
   apb_sync();
 endtask

@@ -2258,6 +2258,21 @@ DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
     found = i;
     break;
   }
+  /*
+   * A soft reset of the CPU port ends the packet in extraction with tlast on its next word. The
+   * copy was made optional by the reset, or by the test just ahead of it.
+   */
+  if (found < 0) {
+    int n = obs_len > 4 ? obs_len - 4 : 0;
+    for (int i = 0; i < nexp[p]; i++) {
+      exp_t *e = expq[p][i];
+      if (e->done || !e->optional || obs_len > e->len || memcmp(e->b, obs, n)) continue;
+      note("CPU port: extraction of a %d-byte frame cut after %d bytes by the soft reset", e->len, obs_len);
+      e->done = 1;
+      adm_copy_gone(e);
+      return 0;
+    }
+  }
   if (found < 0) {
     fail("CPU port: unexpected extracted frame of %d bytes (meta %08x)", obs_len, meta0);
     return 1;

@@ -6,6 +6,7 @@ task automatic run_test_cpu(input string name, output bit found);
     "cpu_inject_gaps": t_cpu_inject_gaps();
     "cpu_short_once": t_cpu_short_once();
     "cpu_short_counters": t_cpu_short_counters();
+    "cpu_soft_reset": t_cpu_soft_reset();
     default: found = 1'b0;
   endcase
 endtask
@@ -123,5 +124,106 @@ task automatic t_cpu_short_counters();
       rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_LO(k));
       rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_HI(k));
     end
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Soft reset and disable of the CPU port
+
+// Extraction handshakes, and the count at the latest tlast
+longint cpu_ext_beats = 0;
+longint cpu_ext_last_beats = 0;
+always @(posedge clk)
+  if (rst_n && m_tvalid === 1'b1 && m_tready === 1'b1) begin
+    cpu_ext_beats++;
+    if (m_tlast === 1'b1) cpu_ext_last_beats = cpu_ext_beats;
+  end
+
+// Check that no extraction word is offered and no injection word is taken for n cycles
+task automatic cpu_port_quiet(input int n, input bit offered, input string when);
+  int offers, takes;
+  offers = 0;
+  takes = 0;
+  repeat (n) begin
+    @(negedge clk);
+    offers += m_tvalid === 1'b1;
+    takes += s_tready === 1'b1;
+  end
+  $display("tb_top: cpu_soft_reset %s: m_tvalid high in %0d and s_tready high in %0d of %0d cycles", when, offers,
+           takes, n);
+  if (offered) check(offers == 0, $sformatf("%s: m_tvalid high in %0d of %0d cycles", when, offers, n));
+  check(takes == 0, $sformatf("%s: s_tready high in %0d of %0d cycles", when, takes, n));
+endtask
+
+// A 1,500-byte frame to the CPU, taken with m_tready high in 30% of cycles, is 200 cycles into
+// its extraction when the CPU port is put in soft reset. The packet must end with tlast on its next word, and while IN_RESET reads 1 no
+// word may be offered or taken. Then the CPU port is disabled, which must also hold s_tready
+// low, and after each release frames pass both ways again.
+task automatic t_cpu_soft_reset();
+  localparam int In = 0;
+  int unsigned v;
+  bit err;
+  longint dmac, beats_at_write;
+  int frames_at_write, waited;
+  bring_up();
+  basic_setup(1'b1);
+  dmac = mac('h0200, 'h0000_c5c0);
+  fdb_add(dmac, 1, 1 << CPU, 1'b1);
+  fdb_add(mac('h0200, 'h0000_c5c1), 1, 1 << Eg, 1'b1);
+  apb_sync();
+  extract_ready_pct = 30;
+
+  // start the extraction of a long frame
+  send(In, frame(dmac, mac('h0200, 'h0000_c5d0), -1, -1, 1500));
+  waited = 0;
+  while (cpu_ext_beats == 0 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(cpu_ext_beats > 0, "the extraction starts");
+  idle(200);
+
+  // soft reset of the CPU port 200 cycles into the extraction
+  m_port_optional(CPU);
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+  apb_sync();
+  beats_at_write = cpu_ext_beats;
+  frames_at_write = cpu_frames;
+  $display("tb_top: cpu_soft_reset: %0d words extracted when the soft reset write completed", beats_at_write);
+
+  // wait for IN_RESET, from then on nothing may pass
+  for (int i = 0; i < 2000; i++) begin
+    rd_raw(GFT_PORT_BASE(CPU) + GFT_PORT_STATUS, v, err);
+    if (!err && v[0]) break;
+  end
+  check(!err && v[0], "the CPU port reports IN_RESET");
+  $display("tb_top: cpu_soft_reset: IN_RESET reads 1 after %0d more words", cpu_ext_beats - beats_at_write);
+  cpu_port_quiet(2000, 1'b1, "in soft reset");
+
+  // The write completes a few cycles after the core has taken it, so one word after the reset is
+  // allowed three more for the crossing.
+  $display("tb_top: cpu_soft_reset: %0d more words up to tlast", cpu_ext_last_beats - beats_at_write);
+  check(cpu_frames > frames_at_write && cpu_ext_last_beats - beats_at_write <= 4, $sformatf(
+        "the packet in extraction ends with tlast %0d words after the soft reset", cpu_ext_last_beats - beats_at_write));
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  apb_sync();
+  idle(100);
+
+  // frames pass both ways after the release
+  cpu_inject(frame(mac('h0200, 'h0000_c5c1), mac('h0200, 'h0000_c5d1), -1, -1, 200), 0);
+  send(In, frame(dmac, mac('h0200, 'h0000_c5d2), -1, -1, 300));
+  drain(20000);
+
+  // disable the CPU port, then enable it again
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, 0);
+  apb_sync();
+  idle(20);
+  cpu_port_quiet(1000, 1'b0, "disabled");
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  apb_sync();
+  idle(100);
+  cpu_inject(frame(mac('h0200, 'h0000_c5c1), mac('h0200, 'h0000_c5d3), -1, -1, 200), 0);
+  drain(20000);
+  read_counters(CPU);
   apb_sync();
 endtask

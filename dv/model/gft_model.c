@@ -2802,6 +2802,11 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
             }
           ct_ingress_reset(p);
           P->reset_cyc = cyc;
+          /* empty the port's timestamp FIFOs, which are held in reset */
+          if (p < np) {
+            tsn[0][p] = tsn[1][p] = 0;
+            tsovf[0][p] = tsovf[1][p] = 0;
+          }
         }
         break;
       }

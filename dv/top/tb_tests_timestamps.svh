@@ -5,6 +5,7 @@ task automatic run_test_timestamps(input string name, output bit found);
   case (name)
     "timestamps": t_timestamps();
     "ptp_rtag": t_ptp_rtag();
+    "ts_fifo_soft_reset": t_ts_fifo_soft_reset();
     default: found = 1'b0;
   endcase
 endtask
@@ -154,4 +155,63 @@ task automatic t_ptp_rtag();
   cpu_inject(ids[0], GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << tp));
   drain(6000);
   ts_pop_all(tp, 1'b1);
+endtask
+
+// ------------------------------------------------------------------
+// Timestamp FIFOs across a port soft reset
+
+// Port 1 fills both FIFOs past their depth, so OVERFLOW is set in each, and is then put in soft
+// reset. The FIFOs are held in reset, so IRQ_TS drops the port's bits and every pop, in reset
+// and after the release, finds them empty. A new message then stamps as usual.
+task automatic t_ts_fifo_soft_reset();
+  localparam int Port = 1;
+  int unsigned v;
+  bit err;
+  int seq;
+  bring_up();
+  basic_setup();
+  apb_sync();
+  seq = 'h200;
+
+  // fill both FIFOs of the port past their depth
+  for (int i = 0; i < CFG.ts_fifo_depth + 2; i++) send(Port, ptp_frame(Port, 0, seq++));
+  for (int i = 0; i < CFG.ts_fifo_depth + 2; i++)
+    cpu_inject(ptp_frame(NP, 1, seq++), GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << Port));
+  drain(30000);
+  $display("tb_top: ts_fifo_soft_reset: the model holds %0d receive and %0d transmit entries", m_ts_count(Port, 0),
+           m_ts_count(Port, 1));
+  check(m_ts_count(Port, 0) == CFG.ts_fifo_depth && m_ts_count(Port, 1) == CFG.ts_fifo_depth,
+        "both FIFOs of the model are full");
+  rdc(GFT_IRQ_TS);
+
+  // soft reset of the port
+  tx_reset_window[Port] = 1'b1;
+  wr(GFT_PORT_BASE(Port) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+  for (int i = 0; i < 2000; i++) begin
+    rd_raw(GFT_PORT_BASE(Port) + GFT_PORT_STATUS, v, err);
+    if (!err && v[0]) break;
+  end
+  check(!err && v[0], $sformatf("port %0d reports IN_RESET", Port));
+  rdc(GFT_IRQ_TS);
+  ts_pop_check(Port, 1'b0);
+  ts_pop_check(Port, 1'b1);
+
+  // release, then the FIFOs are still empty
+  wr(GFT_PORT_BASE(Port) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  apb_sync();
+  idle(200);
+  tx_reset_window[Port] = 1'b0;
+  rdc(GFT_IRQ_TS);
+  ts_pop_check(Port, 1'b0);
+  ts_pop_check(Port, 1'b1);
+
+  // a new message in each direction stamps as usual
+  send(Port, ptp_frame(Port, 0, seq++));
+  cpu_inject(ptp_frame(NP, 1, seq++), GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << Port));
+  drain(30000);
+  rdc(GFT_IRQ_TS);
+  ts_pop_all(Port, 1'b0);
+  ts_pop_all(Port, 1'b1);
+  rdc(GFT_IRQ_TS);
+  apb_sync();
 endtask

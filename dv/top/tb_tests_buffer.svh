@@ -5,6 +5,7 @@ task automatic run_test_buffer(input string name, output bit found);
   case (name)
     "admission": t_admission();
     "residence": t_residence();
+    "cpu_cell_limit": t_cpu_cell_limit();
     default: found = 1'b0;
   endcase
 endtask
@@ -142,5 +143,56 @@ task automatic t_residence();
   check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE)) == 8, $sformatf(
         "the model drops %0d old copies", m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE))));
   check(tx_frames[Eg] == 6, $sformatf("%0d of 6 young copies left", tx_frames[Eg]));
+  read_drop_counters();
+endtask
+
+// ------------------------------------------------------------------
+// Cell limit of the CPU port
+
+// With the CPU port's PORT_CELL_LIMIT at 2, four one-cell injections wait behind the shut gates
+// of port Eg. The ingress port's limit applies to the CPU port too, so the first two hold a cell
+// each and the last two are refused at their first cell (DropPortCells at the CPU port). The
+// model does not follow cells without admission on, and admission on would stop it where a
+// frame reaches its port limit with its first cell, so the test gives the two drops from the
+// rule and leaves the copies to port Eg optional, counting the two that must leave.
+task automatic t_cpu_cell_limit();
+  localparam int Injections = 4;
+  localparam int Limit = 2;
+  int unsigned ns, v;
+  bit err;
+  longint s0;
+  gate_setup();
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CELL_LIMIT, Limit);
+  rdc(GFT_PORT_BASE(CPU) + GFT_PORT_CELL_LIMIT);
+  gcl_write(Eg, 0, 'h00, 200000, OpSet);
+  gcl_write(Eg, -1, 'hff, 100000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 300000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wait_ptp(s0 + 500);
+
+  // inject four one-cell frames behind the shut gates
+  for (int i = 0; i < Injections; i++) begin
+    cpu_inject(frame(gate_dmac, mac('h0200, 'h0000_0c10 + i), -1, -1, 100), 0);
+    idle(200);
+  end
+  m_port_optional(Eg);
+  m_drop_add(CPU, GFT_DROP_PORT_CELLS, Injections - Limit);
+  rd_raw(GFT_PORT_BASE(CPU) + GFT_PORT_CELLS_USED, v, err);
+  $display("tb_top: cpu_cell_limit: the CPU port holds %0d cells with a limit of %0d", v & GFT_PORT_CELLS_MASK, Limit);
+  check(!err && (v & GFT_PORT_CELLS_MASK) == Limit, $sformatf("the CPU port holds %0d cells, limit %0d",
+                                                               v & GFT_PORT_CELLS_MASK, Limit));
+  check(longint'(ptp_ns) < s0 + 200000, "every injection came while the gates were shut");
+  rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_PORT_CELLS)));
+
+  // the gates open and the admitted copies leave
+  wait_ptp(s0 + 200000);
+  drain(40000);
+  $display("tb_top: cpu_cell_limit: %0d copies left port %0d", tx_frames[Eg], Eg);
+  check(tx_frames[Eg] == Limit, $sformatf("%0d copies left port %0d, %0d expected", tx_frames[Eg], Eg, Limit));
+  rd_raw(GFT_PORT_BASE(CPU) + GFT_PORT_CELLS_USED, v, err);
+  check(!err && (v & GFT_PORT_CELLS_MASK) == 0, $sformatf("the CPU port holds %0d cells after the drain", v));
   read_drop_counters();
 endtask

@@ -230,6 +230,8 @@ typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
   int capture, crec, held;
   int ct_stomp;
+  /* A stomped copy of an RxCode end: its length, and the bytes of the frame it carries (0: any) */
+  int stomp_len, stomp_keep;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
@@ -265,11 +267,18 @@ typedef struct {
   uint32_t ct_good_sure, ct_good_maybe;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
+  /* FRER counter of a discard at the header (-1 none), counted only if the frame ends good */
+  int frer_count;
+  /* byte of the frame that holds the code of an RxCode end, when the testbench gives it (-1 none) */
+  int code_at;
 } inflight_t;
 
 #define MAX_INFLIGHT 4096
 static inflight_t infl[MAX_INFLIGHT];
 static int ninfl;
+
+/* Byte that holds the code of the next frame's RxCode end on port p (-1 none) */
+static int rx_code_next[MAX_PORTS];
 
 static int64_t now_cyc, now_ptp;
 
@@ -510,6 +519,7 @@ DPI void m_reset_core(long long cyc) {
     port[p].preempt = 0xff;
     for (int k = 0; k < 4; k++) port[p].max_sdu[k] = 0x05EE05EEu;
     port[p].cell_limit = 0x400;
+    rx_code_next[p] = -1;
   }
   sw_tick = 0x50;
   sw_res = 0;
@@ -1459,6 +1469,7 @@ static void rx_header(inflight_t *fi) {
   fi->frer_role = 0;
   fi->rec = -1;
   fi->split_seq = -1;
+  fi->frer_count = -1;
   if (len < 18) {
     fi->drop = 1;
     return;
@@ -1569,23 +1580,24 @@ static void rx_header(inflight_t *fi) {
       }
     } else if (F->mode == 3 && fi->has_rtag) {
       int c = frer_class(F, fi->seq);
+      /* Recovery of IEEE 802.1CB never sees a bad frame, so the count of a discard waits for a good end */
       if (c == 2) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_ROGUE;
-        F->cnt[3]++;
+        fi->frer_count = 3;
         return;
       }
       if (c == 1) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
-        F->cnt[1]++;
+        fi->frer_count = 1;
         return;
       }
       int n = rec_count(fi->stream, fi->seq);
       if (n >= 2) {
         fi->drop = 1;
         fi->drop_reason = GFT_DROP_FRER_DUPLICATE;
-        F->cnt[1]++;
+        fi->frer_count = 1;
         return;
       }
       fi->frer_role = n == 0 ? 1 : 2;
@@ -1677,6 +1689,7 @@ static int rx_end_body(inflight_t *fi) {
   }
   if (fi->drop) {
     count_drop(p, fi->drop_reason);
+    if (fi->frer_count >= 0 && F) F->cnt[fi->frer_count]++;
     return 0;
   }
   if (!fi->mask && !opt) {
@@ -1875,9 +1888,13 @@ static void frer_give_up(const inflight_t *nf) {
   }
 }
 
+DPI void m_rx_code_at(int p, int byte_index) { rx_code_next[p] = byte_index; }
+
 /* A frame whose delimiter word is sent now on port p */
 DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_ptp) {
   const frame_t *f = frames[id];
+  int code_at = rx_code_next[p];
+  rx_code_next[p] = -1;
   if (flags & RXF_LOST) return;
   if (!(port[p].ctrl & 1) || (port[p].ctrl & 2)) {
     note("port %d disabled, frame %d ignored", p, id);
@@ -1895,6 +1912,7 @@ DPI void m_rx_frame(int p, int id, int flags, long long sfd_cyc, long long sfd_p
   fi->sfd_cyc = sfd_cyc;
   fi->sfd_ptp = sfd_ptp - (p < np ? (port[p].latency & 0xffff) : 0);
   fi->sfd_raw = sfd_ptp;
+  fi->code_at = code_at;
   /* words arrive 25 in 64 cycles on average */
   fi->hdr_cyc = sfd_cyc + (int64_t)((22 / 4 + 1) * 64) / 25;
   fi->end_cyc = sfd_cyc + (int64_t)((f->len / 4 + 1) * 64) / 25 + 1;
@@ -2239,6 +2257,21 @@ DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
     if (e->done || e->len != obs_len || memcmp(e->b, obs, obs_len)) continue;
     found = i;
     break;
+  }
+  /*
+   * A soft reset of the CPU port ends the packet in extraction with tlast on its next word. The
+   * copy was made optional by the reset, or by the test just ahead of it.
+   */
+  if (found < 0) {
+    int n = obs_len > 4 ? obs_len - 4 : 0;
+    for (int i = 0; i < nexp[p]; i++) {
+      exp_t *e = expq[p][i];
+      if (e->done || !e->optional || obs_len > e->len || memcmp(e->b, obs, n)) continue;
+      note("CPU port: extraction of a %d-byte frame cut after %d bytes by the soft reset", e->len, obs_len);
+      e->done = 1;
+      adm_copy_gone(e);
+      return 0;
+    }
   }
   if (found < 0) {
     fail("CPU port: unexpected extracted frame of %d bytes (meta %08x)", obs_len, meta0);
@@ -2769,6 +2802,11 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
             }
           ct_ingress_reset(p);
           P->reset_cyc = cyc;
+          /* empty the port's timestamp FIFOs, which are held in reset */
+          if (p < np) {
+            tsn[0][p] = tsn[1][p] = 0;
+            tsovf[0][p] = tsovf[1][p] = 0;
+          }
         }
         break;
       }

@@ -385,6 +385,8 @@ module gft_mac_rx
         runt_ev[1] <= !tail_oversize && tail_runt && (tail_short || crc_now != GoodResidue);
       end
 
+      // Send the tail. An mPacket of four bytes or fewer is never good, because
+      // an empty word cannot pass on a good frame.
       if (tail_valid) begin
         out_valid <= 1'b1;
         out.word.sof <= tail_sof;
@@ -409,10 +411,10 @@ module gft_mac_rx
         end else if (tail_runt) begin
           out.word.bad <= 1'b1;
           out.word.err <= RxRunt;
-        end else if (!tail_short && crc_now == GoodResidue) begin
+        end else if (tail_keep != '0 && crc_now == GoodResidue) begin
           out.word.bad <= 1'b0;
           out.word.err <= RxOk;
-        end else if (!tail_short && tail_merge && crc_now == McrcResidue) begin
+        end else if (tail_keep != '0 && tail_merge && crc_now == McrcResidue) begin
           out.word.bad <= 1'b0;
           out.word.err <= RxOk;
           out.mcrc <= 1'b1;

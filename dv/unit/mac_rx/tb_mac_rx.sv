@@ -308,8 +308,8 @@ module tb_mac_rx;
     if (code) f.err = RxCode;
     else if (oversize) f.err = RxOversize;
     else if (runt) f.err = RxRunt;
-    else if (wire_bytes >= 4 && tail == fcs) f.err = RxOk;
-    else if (wire_bytes >= 4 && merge && is_smd(w.delim) && tail == (fcs ^ McrcXor)) begin
+    else if (wire_bytes > 4 && tail == fcs) f.err = RxOk;
+    else if (wire_bytes > 4 && merge && is_smd(w.delim) && tail == (fcs ^ McrcXor)) begin
       f.err  = RxOk;
       f.mcrc = 1'b1;
     end else f.err = RxFcs;
@@ -461,7 +461,8 @@ module tb_mac_rx;
   // Wire frame of the given length with a right FCS
   function automatic wire_c make_frame(input int length, input int code_at = -1,
                                        input end_kind_e end_kind = EndTerminate,
-                                       input early_kind_e early = EarlyNone);
+                                       input early_kind_e early = EarlyNone,
+                                       input logic [7:0] delim = DelimExpress);
     wire_c w;
     logic [31:0] fcs;
     w = new();
@@ -470,7 +471,7 @@ module tb_mac_rx;
       fcs = ref_crc(w.bytes, length - 4);
       for (int i = 0; i < 4; i++) w.bytes[length-4+i] = fcs[8*i+:8];
     end
-    w.delim = DelimExpress;
+    w.delim = delim;
     w.bad_preamble = 0;
     w.early = early;
     w.code_at = code_at;
@@ -496,7 +497,10 @@ module tb_mac_rx;
   // preamble word, which must each be passed on as a bad frame
   task automatic run_short(input int port);
     wire_c w;
-    for (int length = 0; length <= 4; length++) send_frame(port, make_frame(length), 1);
+    for (int length = 0; length <= 4; length++) begin
+      send_frame(port, make_frame(length), 1);
+      if (port == 1) send_frame(port, make_frame(length, -1, EndTerminate, EarlyNone, DelimStart0), 1);
+    end
     for (int at = 0; at <= 4; at++) send_frame(port, make_frame(64, at), 1);
     for (int kind = int'(EarlyStart); kind <= int'(EarlyRestart); kind++) begin
       repeat (4) send_frame(port, make_frame(100, -1, EndTerminate, early_kind_e'(kind)), 1);

@@ -42,6 +42,11 @@ module tb_buf_path;
   gft_now_t now;
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t [NumPorts-1:0] port_cfg;
+  gft_port_cfg_t cpu_cfg;
+  gft_port_cfg_t [NumPorts:0] cell_cfg;
+
+  // The cell manager also takes the CPU port's limit
+  assign cell_cfg = {cpu_cfg, port_cfg};
 
   logic [NumCtx-1:0] in_valid;
   gft_word_t [NumCtx-1:0] in_word;
@@ -215,7 +220,7 @@ module tb_buf_path;
   ) u_cell_mgr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .port_cfg         (port_cfg),
+      .port_cfg         (cell_cfg),
       .sw_cfg           (sw_cfg),
       .releasing        (cells_releasing),
       .alloc_valid      (alloc_valid),
@@ -1129,6 +1134,8 @@ module tb_buf_path;
     port_cfg = '0;
     // A limit of every cell lets each port use the whole buffer
     for (int p = 0; p < CFG.num_ports; p++) port_cfg[p].cell_limit = (CellW + 1)'(Cells);
+    cpu_cfg = '0;
+    cpu_cfg.cell_limit = (CellW + 1)'(Cells);
     dec_valid = 1'b0;
     dec = '0;
     verdict_valid = 1'b0;

@@ -40,7 +40,7 @@ module tb_formal_sva;
   // ---------------------------------------------------------------------
   // Cell manager harness with random requests
 
-  gft_port_cfg_t [NumPorts-1:0] port_cfg;
+  gft_port_cfg_t [NumPorts:0] port_cfg;
   logic [NumCtx-1:0] alloc_go;
   logic [NumCtx-1:0] end_go;
   logic [NumCtx-1:0] release_go;
@@ -101,6 +101,9 @@ module tb_formal_sva;
       port_cfg[p] = '0;
       port_cfg[p].cell_limit = chance(10) ? (CellW + 1)'($urandom_range(8, 1)) : '1;
     end
+    // Leave the CPU port unlimited, drawing no random number
+    port_cfg[NumPorts] = '0;
+    port_cfg[NumPorts].cell_limit = '1;
     for (int unsigned c = 0; c < NumCtx; c++) begin
       alloc_go[c] = chance(busy);
       end_go[c] = chance(20);

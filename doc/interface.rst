@@ -999,7 +999,9 @@ because the wait of a kept record counts from the frame's last word.
 
 The receiver can end a frame 13 cycles after the end of the frame before
 it, when a runt of 5 bytes follows at the shortest gap, and it can do so
-again and again. The writer keeps the ends of its closing frames in a
+again and again. Frames that end within their first four bytes or on
+their Start or preamble word end sooner, down to one in every receive
+word. The writer keeps the ends of its closing frames in a
 queue, in frame order. Each frame holds one of the writer's four cell slots
 from its first word until its last beat has been written or skipped, and
 after that only a frame whose class charge is still waiting stays in the
@@ -2357,7 +2359,9 @@ FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
-with ``tlast`` on its next word.
+with ``tlast`` on its next word. A word already offered with ``m_tvalid``
+is sent unchanged, and the word after it carries ``tlast``. The rest of an
+injected packet cut by the reset is dropped up to its ``tlast``.
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes
 the port from final masks. Copies already queued are still sent. Every

@@ -112,7 +112,10 @@ Receive path
 ``gft_mac_rx`` (one per port, parameter ``MergeCapable``)
   Inputs ``rx_data``, ``rx_ctrl``, ``rx_valid``, ``now``, ``port_cfg``.
   Outputs ``out_valid``, ``out`` (``gft_mac_word_t``) and ``out_stamp``.
-  The FCS is checked and removed. On a merge-capable port every delimiter of
+  The FCS is checked and removed, and a frame that ends without a
+  Terminate keeps its last four bytes. A frame that ends with no byte to
+  pass on, also on its Start or preamble word, is one empty word (``keep``
+  0), with the SFD as its delimiter when it had none. On a merge-capable port every delimiter of
   the fragment format is passed on in ``delim`` and ``mcrc`` tells that the
   last four bytes matched the mCRC. On any other port a delimiter other than
   the SFD ends the frame with ``RxCode``. While ``port_cfg.soft_reset`` is
@@ -146,9 +149,14 @@ Receive path
 
 ``gft_cpu_port``
   AXI-Stream slave ``s_tdata``, ``s_tkeep``, ``s_tlast``, ``s_tvalid``,
-  ``s_tready`` and master ``m_*``. Injection produces the CPU context's
-  receive stream and ``inj_meta``. Extraction takes the CPU egress stream
-  (``gft_word_t`` and ``gft_edit_t``, ``valid``/``ready``).
+  ``s_tready`` and master ``m_*``, and the CPU port's ``port_cfg``.
+  Injection produces the CPU context's receive stream and ``inj_meta``.
+  Extraction takes the CPU egress stream (``gft_word_t`` and
+  ``gft_edit_t``, ``valid``/``ready``). ``m_*`` is registered. In soft
+  reset an injected frame ends with ``RxAbort``, and every extracted frame
+  is taken and dropped once the packet on ``m_*`` has ended. ``sent_valid``,
+  ``sent`` and ``sent_tc`` report the frame words that leave on ``m_*``, for
+  the transmit counters.
 
 Header pipeline
 ---------------
@@ -267,7 +275,8 @@ Buffer
   readers, reference count increments (``ref_add``) and decrements
   (``ref_dec_*``), and the free-cell count. It keeps the cells held per
   ingress port and per class, and reads ``CLASS_RESERVE`` and
-  ``SHARED_LIMIT`` from ``sw_cfg``. An allocation request with ``charge``
+  ``SHARED_LIMIT`` from ``sw_cfg`` and ``PORT_CELL_LIMIT`` of ports 0 to N
+  from ``port_cfg``. An allocation request with ``charge``
   set takes no cell and charges ``held`` cells to class ``tc``, and a cell
   request with ``charged`` set is charged to ``tc`` and must pass the class
   rule. ``alloc_rsp.port_full`` tells that the port limit refused the
@@ -619,7 +628,8 @@ Time and gates
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,
-  ``count``.
+  ``count``. While ``clear`` is high (the port's ``IN_RESET``) the FIFO is
+  empty and pushes are dropped without an overflow.
 
 Registers
 ---------

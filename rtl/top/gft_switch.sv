@@ -89,9 +89,15 @@ module gft_switch
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
   gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
+  gft_port_cfg_t [NumPorts:0] port_cfg_all;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_cfg
     assign port_cfg_packed[p] = port_cfg[p];
+  end
+
+  // Buffer admission also limits the CPU port
+  for (genvar p = 0; p <= NumPorts; p++) begin : g_port_cfg_all
+    assign port_cfg_all[p] = port_cfg[p];
   end
 
   // Receive streams per context
@@ -391,32 +397,40 @@ module gft_switch
   );
 
   // CPU port
+  logic cpu_sent_valid;
+  gft_word_t cpu_sent;
+  logic [ClassW-1:0] cpu_sent_tc;
+
   gft_cpu_port #(
       .CFG(CFG)
   ) u_cpu_port (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .now      (now_cpu),
-      .s_tdata  (s_tdata),
-      .s_tkeep  (s_tkeep),
-      .s_tlast  (s_tlast),
-      .s_tvalid (s_tvalid),
-      .s_tready (s_tready),
-      .inj_valid(context_valid[CpuCtx]),
-      .inj_ready(cpu_inj_ready),
-      .inj      (context_word[CpuCtx]),
-      .inj_meta (cpu_inj_meta),
-      .inj_stamp(context_stamp[CpuCtx]),
-      .xtr_valid(xtr_valid),
-      .xtr_ready(xtr_ready),
-      .xtr      (xtr_word),
-      .xtr_edit (xtr_edit),
-      .xtr_len  (xtr_len),
-      .m_tdata  (m_tdata),
-      .m_tkeep  (m_tkeep),
-      .m_tlast  (m_tlast),
-      .m_tvalid (m_tvalid),
-      .m_tready (m_tready)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now_cpu),
+      .port_cfg   (port_cfg[CpuPort]),
+      .s_tdata    (s_tdata),
+      .s_tkeep    (s_tkeep),
+      .s_tlast    (s_tlast),
+      .s_tvalid   (s_tvalid),
+      .s_tready   (s_tready),
+      .inj_valid  (context_valid[CpuCtx]),
+      .inj_ready  (cpu_inj_ready),
+      .inj        (context_word[CpuCtx]),
+      .inj_meta   (cpu_inj_meta),
+      .inj_stamp  (context_stamp[CpuCtx]),
+      .xtr_valid  (xtr_valid),
+      .xtr_ready  (xtr_ready),
+      .xtr        (xtr_word),
+      .xtr_edit   (xtr_edit),
+      .xtr_len    (xtr_len),
+      .m_tdata    (m_tdata),
+      .m_tkeep    (m_tkeep),
+      .m_tlast    (m_tlast),
+      .m_tvalid   (m_tvalid),
+      .m_tready   (m_tready),
+      .sent_valid (cpu_sent_valid),
+      .sent       (cpu_sent),
+      .sent_tc    (cpu_sent_tc)
   );
 
   // Parser and buffer writer of the CPU context, whose words move on valid and ready
@@ -687,7 +701,7 @@ module gft_switch
   ) u_cell_mgr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .port_cfg         (port_cfg_packed),
+      .port_cfg         (port_cfg_all),
       .sw_cfg           (sw_cfg),
       .alloc_valid      (alloc_valid),
       .alloc_req        (alloc_req),
@@ -1061,7 +1075,8 @@ module gft_switch
         .ts_head           (ts_head[p]),
         .ts_count          (ts_count[p]),
         .ts_lost           (ts_lost[p]),
-        .ts_pop            (ts_pop[p])
+        .ts_pop            (ts_pop[p]),
+        .ts_clear          (port_in_reset[p])
     );
 
     // Join the slice's two contexts to the switch's context arrays
@@ -1110,10 +1125,11 @@ module gft_switch
       assign tx_tap_tc[Ctx] = slice_tap_tc[k];
     end
   end
-  // Extraction counts as the CPU's transmit
-  assign tx_tap_take[CpuCtx] = xtr_valid && xtr_ready;
-  assign tx_tap_word[CpuCtx] = xtr_word;
-  assign tx_tap_tc[CpuCtx] = xtr_edit.tc;
+  // Extraction counts as the CPU's transmit, at m_* so that a packet cut by
+  // a soft reset is not counted
+  assign tx_tap_take[CpuCtx] = cpu_sent_valid;
+  assign tx_tap_word[CpuCtx] = cpu_sent;
+  assign tx_tap_tc[CpuCtx] = cpu_sent_tc;
 
   // Stream gate engine
   gft_gate_engine #(

@@ -627,7 +627,8 @@ Mode     Behaviour
          65,535. The destination mask is replaced by the split mask, less the
          ingress port and ports disabled or in soft reset, and every copy has an
          R-tag with the number inserted. A frame that already has an R-tag keeps
-         it and draws no number.
+         it and draws no number. Such a frame is still sent to the split mask,
+         with its own R-tag.
 3        Recovery as below. Copies leave with the R-tag removed unless the row's
 RECOVER  keep bit is set. A frame without an R-tag passes without recovery.
 =======  ==========================================================================

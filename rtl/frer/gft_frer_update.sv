@@ -205,11 +205,13 @@ module gft_frer_update
       OpHeader: begin
         if (op.has_row && !op.req.discard) begin
           if (row.cfg.mode == FrerModeSplit) begin
-            rsp.seq = row.gen_seq;
             rsp.split = 1'b1;
             rsp.split_mask = row.cfg.split_mask;
-            rsp.rtag_op = RtagInsert;
-            next.gen_seq = row.gen_seq + 1'b1;
+            if (!op.req.rtag) begin
+              rsp.seq = row.gen_seq;
+              rsp.rtag_op = RtagInsert;
+              next.gen_seq = row.gen_seq + 1'b1;
+            end
           end else if (header_recover) begin
             rsp.rtag_op = row.cfg.keep_rtag ? RtagKeep : RtagStrip;
             if (self_valid) begin

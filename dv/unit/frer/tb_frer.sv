@@ -212,12 +212,15 @@ module tb_frer;
     a.rtag_op = RtagKeep;
     a.seq = q.seq;
     if (!q.stream_valid || q.discard || q.stream >= NumStreams) return a;
+    // A frame that already has an R-tag keeps it and draws no number
     if (rows[q.stream].mode == 2) begin
-      a.seq = rows[q.stream].gen;
       a.split = 1;
       a.split_mask = rows[q.stream].split_mask;
-      a.rtag_op = RtagInsert;
-      rows[q.stream].gen++;
+      if (!q.rtag) begin
+        a.seq = rows[q.stream].gen;
+        a.rtag_op = RtagInsert;
+        rows[q.stream].gen++;
+      end
       return a;
     end
     if (rows[q.stream].mode != 3 || !q.rtag) return a;
@@ -1299,6 +1302,33 @@ module tb_frer;
     settle();
   endtask
 
+  // A SPLIT frame that already has an R-tag goes to the split mask with its
+  // own R-tag and leaves the sequence generator alone
+  task automatic case_split_rtag(input int unsigned s);
+    bit a;
+    $display("tb_frer: split of a frame that already has an R-tag");
+    write_stream(s, 2, 2, 17'h00002);
+    a = next_slot(0);
+    header(0, a, s, 16'h1234, 1);
+    check(rsp_got[a].split && rsp_got[a].split_mask == 17'h00002 && !rsp_got[a].drop, $sformatf(
+          "R-tagged frame sent to the split mask, split %0d mask %0h", rsp_got[a].split,
+          rsp_got[a].split_mask));
+    check(rsp_got[a].rtag_op == RtagKeep && rsp_got[a].seq == 16'h1234, $sformatf(
+          "R-tagged frame keeps its own R-tag, %s with %0h", rsp_got[a].rtag_op.name(),
+          rsp_got[a].seq));
+    for (int n = 0; n < 2; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'h5555, 0);
+      check(rsp_got[a].rtag_op == RtagInsert && rsp_got[a].seq == 16'(n), $sformatf(
+            "frame without an R-tag draws %0d, want %0d", rsp_got[a].seq, n));
+      a = next_slot(0);
+      header(0, a, s, 16'h0777, 1);
+      check(rsp_got[a].rtag_op == RtagKeep && rsp_got[a].seq == 16'h0777,
+            "second R-tagged frame keeps its R-tag");
+    end
+    settle();
+  endtask
+
   // ---------------------------------------------------------------------
   // Two member paths with skew and loss
   // ---------------------------------------------------------------------
@@ -1426,7 +1456,7 @@ module tb_frer;
 
   // Headers in consecutive cycles, one per context given
   task automatic header_burst(input int unsigned ctxs[], input bit slots[], input int unsigned s,
-                              input bit [15:0] seqs[]);
+                              input bit [15:0] seqs[], input bit rtag = 1'b1);
     header_port.get(1);
     @(negedge clk);
     while (cycle < last_header + 2) @(negedge clk);
@@ -1438,7 +1468,7 @@ module tb_frer;
       req.port = PortW'(ctxs[i]);
       req.stream_valid = 1'b1;
       req.stream = StreamW'(s);
-      req.rtag = 1'b1;
+      req.rtag = rtag;
       req.seq = seqs[i];
       rsp_seen[2*ctxs[i]+slots[i]] = 0;
       in_slot[2*ctxs[i]+slots[i]].stream = s;
@@ -1494,7 +1524,7 @@ module tb_frer;
     // Split numbers drawn back to back follow each other
     ctxs = '{0, 1, 2};
     slots = '{next_slot(0), next_slot(1), next_slot(2)};
-    header_burst(ctxs, slots, split, seqs);
+    header_burst(ctxs, slots, split, seqs, 1'b0);
     settle();
   endtask
 
@@ -2269,6 +2299,7 @@ module tb_frer;
     check(answer.err, "stream out of range");
 
     case_modes();
+    case_split_rtag(0);
     case_wrap(4, MaxH);
     case_wrap(5, 2);
     case_take_any(6);

@@ -731,13 +731,17 @@ New, two records of s                      Discarded (``DropFrerDuplicate``)
 
 Accepted and parked copies are stored, and each stored copy is decided at
 its own end. An accepted copy can also cut through (see FRER and
-cut-through).
+cut-through). A discarded copy also makes a record, which is no partner of
+any other copy and is released at the copy's end, where the copy is counted
+(Lanes and waits).
 
 ==========================================================  =================================
 Finding at the copy's end                                   Result
 ==========================================================  =================================
 Truncated, refused or over max SDU, accepted with           Not passed, record kept for a
 cut-through copies, s not committed                         cut-through commit
+Discarded at its header, not ended bad                      Counted rogue or discarded as
+                                                            its header found, record released
 Ended bad, truncated, refused or over max SDU otherwise     Not passed, record released
 Good, s committed by a cut-through copy of this frame       Passed, without a second commit
 Good, s now a duplicate                                     Discarded, counted discarded
@@ -788,7 +792,8 @@ the waiting parked copy starts, the parked copy is given up at once:
 A frame starts in the cycle its first word is received.
 
 The counters move only when an outcome is final: passed at each commit,
-discarded and rogue at each discard, out of order and lost at commits.
+discarded and rogue at the end of each discarded copy, out of order and
+lost at commits.
 Counter 5 counts the resets of the reset timer: a RECOVER stream with a
 non-zero reset time that passes nothing for that many ticks returns to
 take-any. Counter 6 counts latent errors (below).
@@ -799,11 +804,10 @@ Lanes and waits
 FRER works in two lanes. The header lane takes the header of every frame in
 the cycle it arrives, at most one a cycle, and answers ``FrerLatency``
 cycles later. It reads the recovery state and the records, makes the
-records, and writes only the sequence numbers of SPLIT streams and its own
-count of the copies it discards, per stream. Every other change of a
-stream's row is made by the outcome lane, which takes one operation a
-cycle. Headers therefore never take a cycle from the outcome lane, however
-close together they come.
+records, and writes only the sequence numbers of SPLIT streams. Every other
+change of a stream's row is made by the outcome lane, which takes one
+operation a cycle. Headers therefore never take a cycle from the outcome
+lane, however close together they come.
 
 ==========================================  ==================================
 Message or event                            Taken by
@@ -811,6 +815,9 @@ Message or event                            Taken by
 Header                                      Header lane
 Good end of a copy                          Outcome lane, which answers with
                                             the verdict
+End of a copy discarded at its header that  Outcome lane, which counts the
+did not end bad                             copy and answers with a verdict
+                                            that does not pass
 Done message that commits (admitted, s not  Outcome lane
 committed)
 Good cut-through copy whose record is       Outcome lane
@@ -828,22 +835,22 @@ A context presents one message at a time: the end of its oldest frame,
 then, once that copy is passed, its done message, and the next frame's end
 only after the done message is taken. A message taken beside the lanes
 changes only its own record and answers nothing, and the writer of a frame
-that is not good moves on once its end is taken. Only a good end gets a verdict. A done message whose record has a
-commit in the outcome lane waits until that commit is done, at most 3
-cycles. The copies discarded by the header lane are counted at once in the
-header lane's own count of the stream, which the outcome lane adds to the
-discarded and rogue counters whenever it reads the row, and at the latest
-at the next visit of the sweep. A counter read returns every copy
-discarded at a header that came at least 4 cycles before the command was
-taken, and whether a closer one is included is free.
+that is not good moves on once its end is taken. Only a good end and the
+end of a copy discarded at its header that did not end bad get a verdict.
+A done message whose record has a commit in the outcome lane waits until
+that commit is done, at most 3 cycles.
 
-The header lane keeps each stream's SPLIT number and discard count with
-the generation of the row it last saw. A row write flips the generation in
-the recovery state, and the first header that sees the new generation
-draws sequence number 0 and starts its discard count from 0, including a
-header already in the header lane when the write's cycle came. Clearing
-counter 1 or 3 takes the header lane's count at that moment as the new
-base of the fold.
+A copy discarded by the header lane is counted discarded or rogue, as the
+header lane found it, when the outcome lane takes its end. A copy that
+ends bad is counted in no FRER counter, whatever its header found, so a
+path that delivers only bad frames moves the balance of the latent error
+test like a path that loses every number.
+
+The header lane keeps each stream's SPLIT number with the generation of
+the row it last saw. A row write flips the generation in the recovery
+state, and the first header that sees the new generation draws sequence
+number 0, including a header already in the header lane when the write's
+cycle came.
 
 The header lane takes what the header pipeline issues, at most one header
 a cycle (Latency budget). Runts at the shortest gap make a header every 13
@@ -1034,7 +1041,9 @@ Drop reasons
 ~~~~~~~~~~~~
 
 Every dropped frame or copy is counted once, at the port named below, in
-``DROP_r`` and in ``IRQ_DROP``.
+``DROP_r`` and in ``IRQ_DROP``. A frame that ends bad is counted as
+``DropRxError`` whatever its header decided, unless its cause is
+``DropSoftReset`` or ``DropShort``.
 
 =========================  ======  =====================================  ================
 Reason                     r       Cause                                  Counted at

@@ -216,16 +216,20 @@ Header pipeline
   before execute (``c_op``), gives the execute stage the operation's own
   record (``self_rec``) and its matches against every record, and applies
   the execute stage's outcome (``d_alloc``, ``d_pass``, ``d_leave_*``) to
-  the records in the same cycle.
+  the records in the same cycle. The record of a copy discarded at its
+  header keeps the counter that its end goes to and matches no other copy.
 
-A copy with role ``FrerAccepted`` or ``FrerParked`` sends one end message
-when its frame ends, good or bad. A frame that ended bad gets no verdict,
-and its writer moves on once the end is taken. After the verdict, a passed
-copy is enqueued and then sends one done message with ``admitted``. A copy that is
-not passed sends no done message. The end and done messages of a context
-come in the order of its headers, and FRER finds each one's record by that
-order. A cut-through message names the context, slot and number of its
-frame and can come before or after the frame's end message.
+A copy with role ``FrerAccepted``, ``FrerParked`` or ``FrerDiscarded`` (a
+copy that FRER dropped at its header) sends one end message when its frame
+ends, good or bad. A frame that ended bad gets no verdict, and its writer
+moves on once the end is taken. FRER counts a ``FrerDiscarded`` copy when
+its end was not bad and answers it with a verdict that does not pass.
+After the verdict, a passed copy is enqueued and then sends one done
+message with ``admitted``. A copy that is not passed sends no done message.
+The end and done messages of a context come in the order of its headers,
+and FRER finds each one's record by that order. A cut-through message names
+the context, slot and number of its frame and can come before or after the
+frame's end message.
 
 Buffer
 ------

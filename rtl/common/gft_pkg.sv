@@ -307,11 +307,13 @@ package gft_pkg;
   } gft_rtag_op_e;
 
   // FRER role of one copy: pending acceptance, parked behind a pending
-  // copy, or outside recovery
+  // copy, discarded at the header and counted at its end, or outside
+  // recovery
   typedef enum logic [1:0] {
     FrerNone,
     FrerAccepted,
-    FrerParked
+    FrerParked,
+    FrerDiscarded
   } gft_frer_role_e;
 
   // Classification and forwarding decision, one per header event

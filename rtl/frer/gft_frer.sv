@@ -172,6 +172,7 @@ module gft_frer
   rsp_t d_rsp;
   logic d_alloc;
   gft_frer_role_e d_alloc_role;
+  logic d_alloc_rogue;
   logic d_pass;
   logic d_late_rogue;
   logic d_leave_valid;
@@ -539,6 +540,7 @@ module gft_frer
       .d_op         (d_op),
       .d_alloc      (d_alloc),
       .d_alloc_role (d_alloc_role),
+      .d_alloc_rogue(d_alloc_rogue),
       .d_pass       (d_pass),
       .d_leave_valid(d_leave_valid),
       .d_leave_first(d_leave_first),
@@ -574,11 +576,14 @@ module gft_frer
       .self_committed(self_rec.committed),
       .self_parked (self_rec.role == FrerParked),
       .self_lost_counted(self_rec.lost_counted),
+      .self_discarded(self_rec.role == FrerDiscarded),
+      .self_rogue  (self_rec.rogue),
       .cut_commit  (d_cut_live),
       .row_out     (d_row_next),
       .rsp         (d_rsp),
       .alloc       (d_alloc),
       .alloc_role  (d_alloc_role),
+      .alloc_rogue (d_alloc_rogue),
       .pass        (d_pass),
       .late_rogue  (d_late_rogue),
       .leave_valid (d_leave_valid),

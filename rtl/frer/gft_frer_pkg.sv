@@ -77,6 +77,9 @@ package gft_frer_pkg;
     RecCut
   } gft_frer_rec_state_e;
 
+  // A copy discarded at its header keeps a record with role FrerDiscarded
+  // until its end, so that only an end that is not bad is counted, in the
+  // rogue counter when rogue is set and as discarded otherwise
   typedef struct packed {
     logic                valid;
     logic [StreamW-1:0]  stream;
@@ -87,6 +90,7 @@ package gft_frer_pkg;
     logic                cut;
     logic                committed;
     logic                lost_counted;
+    logic                rogue;
   } gft_frer_rec_t;
 
   typedef enum logic [2:0] {

@@ -37,6 +37,7 @@ module gft_frer_records
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           d_alloc,
     input  gft_frer_role_e                 d_alloc_role,
+    input  logic                           d_alloc_rogue,
     input  logic                           d_pass,
     input  logic                           d_leave_valid,
     input  logic           [     SeqW-1:0] d_leave_first,
@@ -327,10 +328,12 @@ module gft_frer_records
       (self_rec.state == RecCut) && (cut_live || !d_op.flag);
 
   // The stream and number of a record are read at issue, because they stay
-  // fixed while it is pending, and keep the record lookup off this stage
+  // fixed while it is pending, and keep the record lookup off this stage. A
+  // copy discarded at its header is no partner of any other.
   always_comb begin
     for (int unsigned i = 0; i < NumRec; i++) begin
-      match[i] = records[i].valid && (records[i].stream == d_op.stream) &&
+      match[i] = records[i].valid && (records[i].role != FrerDiscarded) &&
+          (records[i].stream == d_op.stream) &&
           (records[i].seq == d_op.seq) && ((d_op.kind == OpHeader) || (RecW'(i) != d_rec));
       lost[i] = (records[i].state == RecLost);
     end
@@ -349,11 +352,11 @@ module gft_frer_records
     end
     for (int unsigned i = 0; i < NumRec; i++) begin
       side_match[i] = side_valid && side_self.valid && (side_self.role == FrerAccepted) &&
-          records[i].valid && (RecW'(i) != side_rec) && (records[i].stream == side_self.stream) &&
-          (records[i].seq == side_self.seq);
+          records[i].valid && (records[i].role != FrerDiscarded) && (RecW'(i) != side_rec) &&
+          (records[i].stream == side_self.stream) && (records[i].seq == side_self.seq);
     end
     side_alloc_match = side_valid && side_self.valid && (side_self.role == FrerAccepted) &&
-        d_valid && (d_op.kind == OpHeader) && d_alloc &&
+        d_valid && (d_op.kind == OpHeader) && d_alloc && (d_alloc_role != FrerDiscarded) &&
         (d_op.req.stream == side_self.stream) && (d_op.req.seq == side_self.seq);
   end
 
@@ -419,6 +422,7 @@ module gft_frer_records
                 records[i].cut <= 1'b0;
                 records[i].committed <= 1'b0;
                 records[i].lost_counted <= 1'b0;
+                records[i].rogue <= d_alloc_rogue;
               end
             end
             OpEnd: begin
@@ -542,7 +546,8 @@ module gft_frer_records
   // A number has at most one partner copy pending
   one_partner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) |-> !match_multi)
+      d_valid && (d_op.kind == OpEnd || d_op.kind == OpDone) && (self_rec.role != FrerDiscarded)
+      |-> !match_multi)
   else $error("gft_frer_records: record %0d has two partner records", d_rec);
 
   // Ends come in header order, so the next record is the frame's own

@@ -28,11 +28,14 @@ module gft_frer_update
     input  logic                            self_committed,
     input  logic                            self_parked,
     input  logic                            self_lost_counted,
+    input  logic                            self_discarded,
+    input  logic                            self_rogue,
     input  logic                            cut_commit,
     output logic                [ RowW-1:0] row_out,
     output rsp_t                            rsp,
     output logic                            alloc,
     output gft_frer_role_e                  alloc_role,
+    output logic                            alloc_rogue,
     output logic                            pass,
     output logic                            late_rogue,
     output logic                            leave_valid,
@@ -101,6 +104,10 @@ module gft_frer_update
 
   logic is_recover;
   logic header_recover;
+
+  // Copy discarded at the header, counted at its end
+  logic discard;
+  logic discard_rogue;
 
   // Add a step of at most SeqW bits to a counter. The upper part is
   // incremented from the row alone and only selected by the late carry, to
@@ -196,6 +203,9 @@ module gft_frer_update
     rsp.seq = op.req.seq;
     alloc = 1'b0;
     alloc_role = FrerAccepted;
+    alloc_rogue = 1'b0;
+    discard = 1'b0;
+    discard_rogue = 1'b0;
     pass = 1'b0;
     late_rogue = 1'b0;
     latent_error = 1'b0;
@@ -218,13 +228,10 @@ module gft_frer_update
               rsp.drop   = 1'b1;
               rsp.reason = DropFrerDuplicate;
             end else if (!row.take_any && rogue_ahead) begin
-              rsp.drop = 1'b1;
-              rsp.reason = DropFrerRogue;
-              increment[CntRogue] = 1;
+              discard = 1'b1;
+              discard_rogue = 1'b1;
             end else if (match_multi || partner_lost || (!row.take_any && seen)) begin
-              rsp.drop = 1'b1;
-              rsp.reason = DropFrerDuplicate;
-              increment[CntDiscarded] = 1;
+              discard = 1'b1;
             end else if (match_any) begin
               rsp.role = FrerParked;
               alloc = 1'b1;
@@ -233,31 +240,50 @@ module gft_frer_update
               rsp.role = FrerAccepted;
               alloc = 1'b1;
             end else if (in_window) begin
-              rsp.drop = 1'b1;
-              rsp.reason = DropFrerDuplicate;
-              increment[CntDiscarded] = 1;
+              discard = 1'b1;
             end else begin
-              rsp.drop = 1'b1;
-              rsp.reason = DropFrerRogue;
-              increment[CntRogue] = 1;
+              discard = 1'b1;
+              discard_rogue = 1'b1;
             end
           end
         end
+
+        // Count a discarded copy only at its end, which a frame that ends
+        // bad never reaches, so a path of corrupt frames moves the balance
+        if (discard) begin
+          rsp.drop = 1'b1;
+          rsp.reason = discard_rogue ? DropFrerRogue : DropFrerDuplicate;
+          rsp.role = FrerDiscarded;
+          alloc = 1'b1;
+          alloc_role = FrerDiscarded;
+          alloc_rogue = discard_rogue;
+        end
       end
 
-      // A good copy whose number fell behind the window while it arrived
-      // is checked again and counted rogue. A parked copy whose end comes
-      // while its accepted copy is pending was given up by its context.
+      // A copy discarded at its header is counted here, because a bad end
+      // is taken beside the pipeline. A good copy whose number fell behind
+      // the window while it arrived is checked again and counted rogue. A
+      // parked copy whose end comes while its accepted copy is pending was
+      // given up by its context.
       OpEnd: begin
-        pass = op.flag && (self_state == RecWait) && !self_parked &&
-            (self_committed || row.take_any || !behind_window);
-        if (op.flag && ((self_state == RecLost) || (self_parked && (self_state == RecWait)))) begin
-          increment[CntDiscarded] = 1;
-        end
-        if (op.flag && (self_state == RecWait) && !self_parked && !self_committed &&
-            !row.take_any && behind_window) begin
-          increment[CntRogue] = 1;
-          late_rogue = 1'b1;
+        if (self_discarded) begin
+          if (self_rogue) begin
+            increment[CntRogue] = 1;
+          end else begin
+            increment[CntDiscarded] = 1;
+          end
+        end else begin
+          pass = op.flag && (self_state == RecWait) && !self_parked &&
+              (self_committed || row.take_any || !behind_window);
+          if (op.flag &&
+              ((self_state == RecLost) || (self_parked && (self_state == RecWait)))) begin
+            increment[CntDiscarded] = 1;
+          end
+          if (op.flag && (self_state == RecWait) && !self_parked && !self_committed &&
+              !row.take_any && behind_window) begin
+            increment[CntRogue] = 1;
+            late_rogue = 1'b1;
+          end
         end
       end
 

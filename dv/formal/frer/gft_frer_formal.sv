@@ -284,9 +284,10 @@ module gft_frer_formal
         end
       end
 
-      // Keep the frame when the answer gives it a record
+      // Keep the frame when the answer gives it a record, also a discarded
+      // copy's, which is released by its end
       if (hdr_pipe_valid[FrerLatency-1]) begin
-        if (!rsp.drop && ((rsp.role == FrerAccepted) || (rsp.role == FrerParked))) begin
+        if (rsp.role != FrerNone) begin
           slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]] <= SlotHeld;
           slot_role[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]]  <= rsp.role;
         end else begin
@@ -298,9 +299,10 @@ module gft_frer_formal
         for (int unsigned e = 0; e < Entries; e++) begin
           case (slot_state[p][e])
             SlotHeld: begin
+              // A writer never calls a dropped frame good
               if (end_go[p] && ended_turn[p][e]) begin
                 slot_state[p][e] <= SlotEnd;
-                slot_good[p][e]  <= good_pick[p];
+                slot_good[p][e]  <= good_pick[p] && (slot_role[p][e] != FrerDiscarded);
               end
             end
             SlotEnd: begin

@@ -138,6 +138,7 @@ module tb_frer;
     bit parked;
     int unsigned state;  // 0 wait, 1 passed, 2 lost
     bit lost_counted;
+    int unsigned discard;  // 0 none, 1 duplicate, 2 rogue
   } model_rec_t;
 
   model_row_t rows[NumStreams];
@@ -234,7 +235,8 @@ module tb_frer;
     match_count  = 0;
     partner_lost = 0;
     foreach (recs[i]) begin
-      if (recs[i].valid && recs[i].stream == q.stream && recs[i].seq == q.seq) begin
+      if (recs[i].valid && recs[i].discard == 0 && recs[i].stream == q.stream &&
+          recs[i].seq == q.seq) begin
         match_count++;
         if (recs[i].state == 2) partner_lost = 1;
       end
@@ -243,38 +245,34 @@ module tb_frer;
     behind = rows[q.stream].recovery - q.seq;
     ahead = (delta != 0) && (delta < 16'h8000);
     in_window = !ahead && (behind < rows[q.stream].hist_len);
+    // A discarded copy keeps a record until its end, where it is counted
     if (!rows[q.stream].take_any && ahead &&
         (rows[q.stream].rogue_ahead ? (delta >= rows[q.stream].hist_len) :
          (delta >= 32768 - rows[q.stream].hist_len))) begin
-      a.drop   = 1;
       a.reason = DropFrerRogue;
-      rows[q.stream].counters[3]++;
     end else if (match_count >= 2 || partner_lost) begin
-      a.drop   = 1;
       a.reason = DropFrerDuplicate;
-      rows[q.stream].counters[1]++;
     end else if (match_count == 1) begin
       a.role = FrerParked;
     end else if (rows[q.stream].take_any || ahead ||
                  (in_window && !rows[q.stream].history[behind])) begin
       a.role = FrerAccepted;
     end else if (in_window) begin
-      a.drop   = 1;
       a.reason = DropFrerDuplicate;
-      rows[q.stream].counters[1]++;
     end else begin
-      a.drop   = 1;
       a.reason = DropFrerRogue;
-      rows[q.stream].counters[3]++;
     end
-    if (a.role != FrerNone) begin
-      recs[idx].valid = 1;
-      recs[idx].stream = q.stream;
-      recs[idx].seq = q.seq;
-      recs[idx].parked = (a.role == FrerParked);
-      recs[idx].state = 0;
-      recs[idx].lost_counted = 0;
+    if (a.reason != DropNone) begin
+      a.drop = 1;
+      a.role = FrerDiscarded;
     end
+    recs[idx].valid = 1;
+    recs[idx].stream = q.stream;
+    recs[idx].seq = q.seq;
+    recs[idx].parked = (a.role == FrerParked);
+    recs[idx].state = 0;
+    recs[idx].lost_counted = 0;
+    recs[idx].discard = (a.reason == DropFrerRogue) ? 2 : (a.reason == DropFrerDuplicate) ? 1 : 0;
     return a;
   endfunction
 
@@ -298,6 +296,13 @@ module tb_frer;
       $error("tb_frer: end message of a parked copy taken while its partner is pending");
       errors++;
     end
+
+    // Count a discarded copy unless its frame ended bad
+    if (recs[idx].discard != 0) begin
+      if (!ended_bad) rows[recs[idx].stream].counters[(recs[idx].discard == 2) ? 3 : 1]++;
+      recs[idx].valid = 0;
+      return 0;
+    end
     begin
       model_row_t r;
       bit [15:0] behind;
@@ -317,8 +322,8 @@ module tb_frer;
     end else begin
       if (!recs[idx].parked) begin
         foreach (recs[i]) begin
-          if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
-              recs[i].seq == recs[idx].seq)
+          if (i != idx && recs[i].valid && recs[i].discard == 0 &&
+              recs[i].stream == recs[idx].stream && recs[i].seq == recs[idx].seq)
             recs[i].parked = 0;
         end
       end
@@ -337,8 +342,8 @@ module tb_frer;
     end
     if (admitted) model_commit(recs[idx].stream, recs[idx].seq, recs[idx].lost_counted);
     foreach (recs[i]) begin
-      if (i != idx && recs[i].valid && recs[i].stream == recs[idx].stream &&
-          recs[i].seq == recs[idx].seq) begin
+      if (i != idx && recs[i].valid && recs[i].discard == 0 &&
+          recs[i].stream == recs[idx].stream && recs[i].seq == recs[idx].seq) begin
         recs[i].parked = 0;
         if (admitted) recs[i].state = 2;
       end
@@ -503,11 +508,32 @@ module tb_frer;
     end
   end
 
+  // Ends taken that get a verdict, oldest first, so that the verdict of a
+  // discarded copy is not taken for a later copy of the same slot
+  typedef struct {
+    int unsigned ctx;
+    bit slot;
+    bit discarded;
+  } judged_t;
+
+  judged_t judged[$];
+
   // Verdicts and responses for the drivers
   always @(posedge clk) begin
     if (verdict_valid) begin
-      verdict_seen[2*verdict.ctx+verdict.slot] = 1;
-      verdict_pass[2*verdict.ctx+verdict.slot] = verdict.pass;
+      bit discarded;
+      discarded = 0;
+      foreach (judged[i]) begin
+        if (judged[i].ctx == verdict.ctx && judged[i].slot == verdict.slot) begin
+          discarded = judged[i].discarded;
+          judged.delete(i);
+          break;
+        end
+      end
+      if (!discarded) begin
+        verdict_seen[2*verdict.ctx+verdict.slot] = 1;
+        verdict_pass[2*verdict.ctx+verdict.slot] = verdict.pass;
+      end
     end
   end
 
@@ -598,9 +624,57 @@ module tb_frer;
     in_slot[2*ctx+slot].role = rsp.role;
   endtask
 
-  // Offer an end message; returns once it was taken
-  task automatic send_end(input int unsigned ctx, input bit slot, input bit good,
-                          input bit ended_bad = 1'b0);
+  // Ends each context still owes, in header order, as a writer sends them.
+  // Copies discarded at the header get a good end from end_discards unless
+  // a case sends their ends itself.
+  typedef struct {
+    bit slot;
+    bit discarded;
+  } owed_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned ctx;
+    bit slot;
+  } asked_t;
+
+  owed_t owed[NumCtx][$];
+  asked_t asked[$];
+  semaphore end_port[NumCtx];
+  bit auto_discard_ends = 1'b1;
+
+  function automatic bit recovers(gft_frer_role_e role);
+    return (role == FrerAccepted) || (role == FrerParked);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (end_valid[i] && end_ready[i] && owed[i].size() > 0) begin
+          if (!end_msg[i].ended_bad) begin
+            judged.push_back('{ctx: i, slot: end_msg[i].slot, discarded: owed[i][0].discarded});
+          end
+          void'(owed[i].pop_front());
+        end
+      end
+      while (asked.size() > 0 && asked[0].due == cycle) begin
+        asked_t q;
+        q = asked.pop_front();
+        if (rsp.role != FrerNone) begin
+          owed[q.ctx].push_back('{slot: q.slot, discarded: (rsp.role == FrerDiscarded)});
+        end
+      end
+      if (req_valid) asked.push_back('{due: cycle + Latency, ctx: req.ctx, slot: req.slot});
+    end
+  end
+
+  function automatic bit discard_first(int unsigned ctx);
+    return auto_discard_ends && (owed[ctx].size() > 0) && owed[ctx][0].discarded;
+  endfunction
+
+  // Present one end until it is taken
+  task automatic offer_end(input int unsigned ctx, input bit slot, input bit good,
+                           input bit ended_bad);
     @(negedge clk);
     end_valid[ctx] = 1'b1;
     end_msg[ctx].ctx = CtxW'(ctx);
@@ -615,6 +689,41 @@ module tb_frer;
     @(negedge clk);
     end_valid[ctx] = 1'b0;
   endtask
+
+  // Offer an end message; returns once it was taken
+  task automatic send_end(input int unsigned ctx, input bit slot, input bit good,
+                          input bit ended_bad = 1'b0);
+    forever begin
+      while (discard_first(ctx)) @(negedge clk);
+      end_port[ctx].get(1);
+      if (!discard_first(ctx)) break;
+      end_port[ctx].put(1);
+    end
+    offer_end(ctx, slot, good, ended_bad);
+    end_port[ctx].put(1);
+  endtask
+
+  // End the discarded copies at the head of a context's list
+  task automatic end_discards(input int unsigned ctx);
+    forever begin
+      @(posedge clk);
+      if (discard_first(ctx) && end_port[ctx].try_get(1)) begin
+        if (discard_first(ctx)) offer_end(ctx, owed[ctx][0].slot, 1'b0, 1'b0);
+        end_port[ctx].put(1);
+      end
+    end
+  endtask
+
+  // Start the enders outside the main process, whose cases wait on their forks
+  initial begin
+    foreach (end_port[i]) begin
+      end_port[i] = new(1);
+      fork
+        automatic int unsigned ctx = i;
+        end_discards(ctx);
+      join_none
+    end
+  end
 
   task automatic send_done(input int unsigned ctx, input bit slot, input bit admitted);
     @(negedge clk);
@@ -653,7 +762,7 @@ module tb_frer;
                          input bit [15:0] seq);
     bit pass;
     header(ctx, slot, s, seq);
-    if (rsp_got[2*ctx+slot].role != FrerNone) finish(ctx, slot, 1, 1, pass);
+    if (recovers(rsp_got[2*ctx+slot].role)) finish(ctx, slot, 1, 1, pass);
   endtask
 
   function automatic longint unsigned model_counter(int unsigned s, int unsigned c);
@@ -697,16 +806,16 @@ module tb_frer;
     // A late number across zero is taken once
     sa = next_slot(1);
     header(1, sa, s, 16'hfffe);
-    expect_role(1, sa, (h >= 6) ? FrerAccepted : FrerNone, (h >= 6) ? DropNone : DropFrerRogue,
-                "late number across zero");
-    if (rsp_got[2+sa].role != FrerNone) finish(1, sa, 1, 1, pass);
+    expect_role(1, sa, (h >= 6) ? FrerAccepted : FrerDiscarded,
+                (h >= 6) ? DropNone : DropFrerRogue, "late number across zero");
+    if (recovers(rsp_got[2+sa].role)) finish(1, sa, 1, 1, pass);
     sa = next_slot(1);
     header(1, sa, s, 16'h0003);
-    expect_role(1, sa, FrerNone, DropFrerDuplicate, "duplicate after wrap");
+    expect_role(1, sa, FrerDiscarded, DropFrerDuplicate, "duplicate after wrap");
     // Rogue: far behind the window
     sa = next_slot(1);
     header(1, sa, s, 16'(3 - h));
-    expect_role(1, sa, FrerNone, DropFrerRogue, "rogue number");
+    expect_role(1, sa, FrerDiscarded, DropFrerRogue, "rogue number");
     settle();
   endtask
 
@@ -726,7 +835,7 @@ module tb_frer;
     finish(0, sa, 1, 1, pass);
     sa = next_slot(1);
     header(1, sa, s, 16'd101);
-    expect_role(1, sa, FrerNone, DropFrerRogue, "old number after take-any");
+    expect_role(1, sa, FrerDiscarded, DropFrerRogue, "old number after take-any");
     settle();
   endtask
 
@@ -838,7 +947,7 @@ module tb_frer;
     check(!pass, "corrupted copy ends bad");
     a = next_slot(1);
     header(1, a, s, 16'd31);
-    expect_role(1, a, FrerNone, DropFrerDuplicate, "window did not move");
+    expect_role(1, a, FrerDiscarded, DropFrerDuplicate, "window did not move");
     a = next_slot(0);
     deliver(0, a, s, 16'd33);
     check(delivered.exists(key(s, 33)), "next number passes");
@@ -972,7 +1081,7 @@ module tb_frer;
     check(pass, "history length ahead passes");
     b = next_slot(1);
     header(1, b, s, 16'(first + h));
-    expect_role(1, b, FrerNone, DropFrerDuplicate, "history length ahead, again");
+    expect_role(1, b, FrerDiscarded, DropFrerDuplicate, "history length ahead, again");
 
     // A skipped number still in the new window passes once
     b = next_slot(1);
@@ -982,7 +1091,7 @@ module tb_frer;
     check(pass, "skipped number passes");
     a = next_slot(0);
     header(0, a, s, 16'(first + 1));
-    expect_role(0, a, FrerNone, DropFrerDuplicate, "skipped number, again");
+    expect_role(0, a, FrerDiscarded, DropFrerDuplicate, "skipped number, again");
 
     // Far ahead: the old window is behind it and rogue
     far = 16'(first + h + 1000);
@@ -992,12 +1101,12 @@ module tb_frer;
     for (int k = 0; k <= h; k++) begin
       b = next_slot(1);
       header(1, b, s, 16'(first + k));
-      expect_role(1, b, FrerNone, DropFrerRogue, $sformatf("%0d behind the restarted window",
+      expect_role(1, b, FrerDiscarded, DropFrerRogue, $sformatf("%0d behind the restarted window",
                                                             first + k));
     end
     b = next_slot(1);
     header(1, b, s, far);
-    expect_role(1, b, FrerNone, DropFrerDuplicate, "far number, again");
+    expect_role(1, b, FrerDiscarded, DropFrerDuplicate, "far number, again");
 
     // A pending copy whose number a restart leaves behind is rogue at its end
     a = next_slot(0);
@@ -1013,12 +1122,12 @@ module tb_frer;
     // number, and the old number is then behind the window
     a = next_slot(0);
     header(0, a, s, 16'(far + 1 + h + 5 + 32768 - h));
-    expect_role(0, a, FrerNone, DropFrerRogue, "half the space less the history ahead");
+    expect_role(0, a, FrerDiscarded, DropFrerRogue, "half the space less the history ahead");
     a = next_slot(0);
     deliver(0, a, s, 16'(far + 1 + h + 5 + 32767 - h));
     b = next_slot(1);
     header(1, b, s, 16'(far + 1 + h + 5));
-    expect_role(1, b, FrerNone, DropFrerRogue, "old number half the space behind");
+    expect_role(1, b, FrerDiscarded, DropFrerRogue, "old number half the space behind");
     settle();
   endtask
 
@@ -1043,7 +1152,7 @@ module tb_frer;
     a = next_slot(0);
     header(0, a, s, 16'(first + 2 + h));
     if (ieee) begin
-      expect_role(0, a, FrerNone, DropFrerRogue, "stray number the history length ahead");
+      expect_role(0, a, FrerDiscarded, DropFrerRogue, "stray number the history length ahead");
     end else begin
       expect_role(0, a, FrerAccepted, DropNone, "stray number the history length ahead");
       finish(0, a, 1, 1, pass);
@@ -1052,7 +1161,7 @@ module tb_frer;
     a = next_slot(0);
     header(0, a, s, 16'(first + 2 + h + 900));
     if (ieee) begin
-      expect_role(0, a, FrerNone, DropFrerRogue, "stray number far ahead");
+      expect_role(0, a, FrerDiscarded, DropFrerRogue, "stray number far ahead");
     end else begin
       expect_role(0, a, FrerAccepted, DropNone, "stray number far ahead");
       finish(0, a, 1, 1, pass);
@@ -1068,12 +1177,12 @@ module tb_frer;
         finish(0, a, 1, 1, pass);
         check(pass, "good number after strays passes");
       end else begin
-        expect_role(0, a, FrerNone, DropFrerRogue, $sformatf("good number %0d behind restart",
+        expect_role(0, a, FrerDiscarded, DropFrerRogue, $sformatf("good number %0d behind restart",
                                                               first + k));
       end
     end
-    expect_counter(s, 3, ieee ? 2 : 3, "rogue count after strays");
     settle();
+    expect_counter(s, 3, ieee ? 2 : 3, "rogue count after strays");
   endtask
 
   // A stray number almost half the sequence space ahead while the other
@@ -1101,7 +1210,7 @@ module tb_frer;
     foreach (int_pair[i]) begin
       a = next_slot(0);
       header(0, a, s, 16'(recovery + int_pair[i]));
-      expect_role(0, a, FrerNone, DropFrerRogue, $sformatf("stray %0d ahead", int_pair[i]));
+      expect_role(0, a, FrerDiscarded, DropFrerRogue, $sformatf("stray %0d ahead", int_pair[i]));
     end
 
     // The farthest restart under the restart rule
@@ -1114,7 +1223,7 @@ module tb_frer;
     for (int unsigned k = 0; k < lag + 1; k++) begin
       b = next_slot(1);
       header(1, b, s, 16'(first + k));
-      if (rsp_got[2+b].role != FrerNone) begin
+      if (recovers(rsp_got[2+b].role)) begin
         finish(1, b, 1, 1, pass);
         check(!pass, $sformatf("late copy of %0d not passed again", first + k));
       end else begin
@@ -1329,6 +1438,55 @@ module tb_frer;
     settle();
   endtask
 
+  // Path a delivers every number and path b corrupts every frame, so its
+  // copies end bad. They must not be counted, and the balance then moves
+  // by one a number as if path b lost them all.
+  task automatic case_latent_corrupt(input int unsigned s);
+    longint unsigned stop_at;
+    longint unsigned discarded;
+    int unsigned n;
+    int unsigned numbers;
+    bit a;
+    bit b;
+    bit pass;
+    gft_tbl_rsp_t answer;
+    $display("tb_frer: latent error test with one path corrupting every frame");
+    clear_counters(s);
+    write_stream(s, 3, fit(8), 0, 0, 0, 2, 3, 4, 0);
+    latent_pulses = 0;
+    auto_discard_ends = 0;
+    n = 400;
+    numbers = 0;
+    tick_on = 1;
+    stop_at = tick_pulses + 3 * 4 * 1024 + 64;
+    while (tick_pulses < stop_at) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      if (recovers(rsp_got[a].role)) finish(0, a, 1, 1, pass);
+      b = next_slot(1);
+      header(1, b, s, 16'(n));
+      if (rsp_got[2+b].role != FrerNone) send_end(1, b, 0, 1);
+      n++;
+      numbers++;
+    end
+    tick_on = 0;
+    auto_discard_ends = 1;
+    settle();
+    table_op(TblRead, 16'h8000 + s * 8 + 1, '0, answer);
+    discarded = answer.data[63:0];
+    check(discarded == 0, $sformatf("%0d of %0d corrupt copies counted discarded", discarded,
+                                    numbers));
+    check(latent_pulses >= 2, $sformatf("%0d latent errors in three periods of a corrupting path",
+                                        latent_pulses));
+    $display("tb_frer: %0d numbers, %0d latent errors with one path corrupting", numbers,
+             latent_pulses);
+    rows[s].counters[6] += latent_pulses;
+    table_op(TblRead, 16'h8000 + s * 8 + 6, '0, answer);
+    check(answer.data[63:0] == latent_pulses, $sformatf(
+          "counter 6 reads %0d, %0d interrupts", answer.data[63:0], latent_pulses));
+    settle();
+  endtask
+
   // ---------------------------------------------------------------------
   // Two member paths with skew and loss
   // ---------------------------------------------------------------------
@@ -1353,7 +1511,10 @@ module tb_frer;
   task automatic copy_life(input arrival_t a, input bit slot);
     bit pass;
     header(a.ctx, slot, a.stream, a.seq);
-    if (rsp_got[2*a.ctx+slot].role != FrerNone) begin
+    if (rsp_got[2*a.ctx+slot].role == FrerDiscarded) begin
+      repeat (EndCycles + $urandom_range(3)) @(posedge clk);
+      send_end(a.ctx, slot, 0, !a.good && ($urandom_range(1) == 1));
+    end else if (rsp_got[2*a.ctx+slot].role != FrerNone) begin
       repeat (EndCycles + $urandom_range(3)) @(posedge clk);
       // Half the bad copies end bad at ingress and get no verdict
       if (!a.good && ($urandom_range(1) == 1)) begin
@@ -1417,6 +1578,7 @@ module tb_frer;
       end
     end
     arrivals.sort() with (item.time_at);
+    auto_discard_ends = 0;
 
     // Play the arrivals; each copy runs on its own
     foreach (arrivals[k]) begin
@@ -1432,6 +1594,7 @@ module tb_frer;
       @(posedge clk);
     end
     wait fork;
+    auto_discard_ends = 1;
     settle();
 
     lost_both = 0;
@@ -1696,7 +1859,8 @@ module tb_frer;
     check(!pass, "parked copy of a committed number is discarded");
     other[1] = next_slot(1);
     header(1, other[1], s, 16'(n + 2));
-    expect_role(1, other[1], FrerNone, DropFrerDuplicate, "other path's third number after commit");
+    expect_role(1, other[1], FrerDiscarded, DropFrerDuplicate,
+                "other path's third number after commit");
     settle();
     expect_counter(s, 0, 3, "three numbers passed once each");
     expect_counter(s, 1, 2, "two copies discarded");
@@ -1753,7 +1917,7 @@ module tb_frer;
     settle();
     b = next_slot(1);
     header(1, b, s, 16'd51);
-    expect_role(1, b, FrerNone, DropFrerDuplicate, "51 after its cut-through commit");
+    expect_role(1, b, FrerDiscarded, DropFrerDuplicate, "51 after its cut-through commit");
     finish(0, a, 1, 1, pass);
     check(pass, "stored frame of committed 51 passes");
     settle();
@@ -1858,7 +2022,7 @@ module tb_frer;
     for (int n = 64; n <= 65; n++) begin
       a = next_slot(1);
       header(1, a, s, 16'(n));
-      expect_role(1, a, FrerNone, (68 - n < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
+      expect_role(1, a, FrerDiscarded, (68 - n < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
                   $sformatf("%0d from the other path after its commit", n));
     end
     settle();
@@ -1899,7 +2063,7 @@ module tb_frer;
     for (int unsigned i = 0; i < waits; i++) begin
       a = next_slot(1);
       header(1, a, s, 16'(first + i));
-      expect_role(1, a, FrerNone, (waits + 3 - i < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
+      expect_role(1, a, FrerDiscarded, (waits + 3 - i < fit(8)) ? DropFrerDuplicate : DropFrerRogue,
                   $sformatf("%0d from the other path after its cut-through commit", first + i));
     end
     settle();
@@ -2025,7 +2189,7 @@ module tb_frer;
     expect_counter(s, 1, 1, "given-up parked copy counted discarded");
     b = next_slot(1);
     header(1, b, s, 16'd130);
-    expect_role(1, b, FrerNone, DropFrerDuplicate, "130 again after its commit");
+    expect_role(1, b, FrerDiscarded, DropFrerDuplicate, "130 again after its commit");
     settle();
   endtask
 
@@ -2050,7 +2214,7 @@ module tb_frer;
       settle();
       b = next_slot(1);
       header(1, b, s, n);
-      expect_role(1, b, FrerNone, DropFrerDuplicate,
+      expect_role(1, b, FrerDiscarded, DropFrerDuplicate,
                   $sformatf("%0d after its commit %0d cycles behind the end", n, gap));
       expect_counter(s, 0, gap + 1, $sformatf("%0d committed by its cut-through copy", n));
     end
@@ -2330,7 +2494,8 @@ module tb_frer;
     case_lost_commit(6);
     case_take_any_commit(7);
     case_latent(8);
-    for (int unsigned s = 4; s < 9; s++) check_counters(s);
+    case_latent_corrupt(9);
+    for (int unsigned s = 4; s < 10; s++) check_counters(s);
 
     // Histories 2, the default 32 where the build has it, and the build's own
     h_mid   = (MaxH >= 32) ? 32 : MaxH;

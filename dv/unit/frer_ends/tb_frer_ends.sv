@@ -302,8 +302,9 @@ module tb_frer_ends;
     header_port.put(1);
   endtask
 
-  // Receive one frame of 16 words on path B
-  task automatic b_frame(input bit frer, input bit [15:0] seq, input logic [MaskW-1:0] dest);
+  // Receive one frame of 16 words on path B, with a bad FCS when asked
+  task automatic b_frame(input bit frer, input bit [15:0] seq, input logic [MaskW-1:0] dest,
+                         input bit bad_fcs = 1'b0);
     gft_frer_rsp_t answer;
     bit slot;
     slot = b_slot;
@@ -318,6 +319,7 @@ module tb_frer_ends;
           in_word.eof = (w == 15);
           in_word.keep = 4'hf;
           in_word.data = 32'(w);
+          if (w == 15 && bad_fcs) in_word.err = RxFcs;
           @(negedge clk);
           in_valid = 1'b0;
           if (!line_rate || (w % 5 == 1) || (w % 5 >= 3)) @(negedge clk);
@@ -441,6 +443,56 @@ module tb_frer_ends;
     check(idle, "writer idle at the end");
   endtask
 
+  // Path B's copies of numbers that path A delivered, and of a number
+  // behind the window, end bad. They are dropped as receive errors and
+  // counted in no FRER counter, and good copies of the same numbers are.
+  task automatic case_corrupt_copies(input bit [15:0] seq);
+    gft_frer_rsp_t answer;
+    longint unsigned at_start[4];
+    longint unsigned at_end[4];
+    $display("tb_frer_ends: path B copies end bad");
+    enqueued.delete();
+    dropped.delete();
+    for (int unsigned c = 0; c < 4; c++) counter(c, at_start[c]);
+    header(PathA, a_slot, 1'b1, seq, bit_of(0), answer);
+    check(answer.role == FrerAccepted, $sformatf("path A copy of %0d accepted", seq));
+    a_end(a_slot, 1'b1);
+    a_done(a_slot);
+    a_slot = !a_slot;
+
+    // Corrupt copies of the delivered number and of one far behind
+    b_frame(1'b1, seq, bit_of(1), 1'b1);
+    b_frame(1'b1, seq - 16'd10, bit_of(1), 1'b1);
+    settle();
+    check(enqueued.size() == 0, $sformatf("%0d corrupt copies enqueued", enqueued.size()));
+    check(dropped.size() == 2, $sformatf("%0d of 2 corrupt copies dropped", dropped.size()));
+    foreach (dropped[i]) begin
+      check(dropped[i] == DropRxError, $sformatf("corrupt copy %0d dropped as %s", i,
+                                                 dropped[i].name()));
+    end
+    for (int unsigned c = 0; c < 4; c++) counter(c, at_end[c]);
+    check(at_end[0] == at_start[0] + 1, $sformatf("passed moved by %0d, want 1",
+                                                   at_end[0] - at_start[0]));
+    check(at_end[1] == at_start[1], $sformatf("discarded moved by %0d for a corrupt copy",
+                                               at_end[1] - at_start[1]));
+    check(at_end[3] == at_start[3], $sformatf("rogue moved by %0d for a corrupt copy",
+                                               at_end[3] - at_start[3]));
+
+    // Good copies of the same numbers are counted
+    dropped.delete();
+    b_frame(1'b1, seq, bit_of(1));
+    b_frame(1'b1, seq - 16'd10, bit_of(1));
+    settle();
+    check(dropped.size() == 2 && dropped[0] == DropFrerDuplicate && dropped[1] == DropFrerRogue,
+          $sformatf("%0d good copies dropped, as duplicate and rogue", dropped.size()));
+    for (int unsigned c = 0; c < 4; c++) counter(c, at_end[c]);
+    check(at_end[1] == at_start[1] + 1, $sformatf("discarded moved by %0d, want 1",
+                                                   at_end[1] - at_start[1]));
+    check(at_end[3] == at_start[3] + 1, $sformatf("rogue moved by %0d, want 1",
+                                                   at_end[3] - at_start[3]));
+    check(idle, "writer idle at the end");
+  endtask
+
   initial begin
     gft_tbl_rsp_t answer;
     logic [TblDataW-1:0] data;
@@ -475,6 +527,7 @@ module tb_frer_ends;
     line_rate = 1'b1;
     $display("tb_frer_ends: path B at line rate, early headers");
     case_crowded(16'd7);
+    case_corrupt_copies(16'd8);
 
     $display("tb_frer_ends: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer_ends: failed");

@@ -1073,9 +1073,6 @@ Reason                     r       Cause                                  Counte
 ``DropShort``              15      Injected frame under 60 bytes          CPU port
 =========================  ======  =====================================  ================
 
-A frame that ends bad is counted as ``DropRxError`` whatever its header
-decided.
-
 Egress scheduling
 -----------------
 

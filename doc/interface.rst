@@ -545,8 +545,11 @@ Frames reach the CPU when they are trapped or when port N is in their
 final mask. Each extracted packet is three metadata words followed by the
 frame without its FCS, as edited for the CPU port (a trapped frame is not
 edited). Extracted frames leave in strict priority of their class, and the
-CPU port has no gates. ``s_tready`` is low during ``rst_n`` and while the
-CPU port is in soft reset or disabled.
+CPU port has no gates. Each frame is picked by strict priority when the port
+picks it, up to two frames ahead of the frame on ``m_tdata``, and a frame of
+a higher class that arrives after the pick waits behind the picked frames.
+``s_tready`` is low during ``rst_n`` and while the CPU port is in soft
+reset or disabled.
 
 Stream filter
 -------------

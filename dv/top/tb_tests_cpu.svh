@@ -7,6 +7,7 @@ task automatic run_test_cpu(input string name, output bit found);
     "cpu_short_once": t_cpu_short_once();
     "cpu_short_counters": t_cpu_short_counters();
     "cpu_soft_reset": t_cpu_soft_reset();
+    "cpu_pick_ahead": t_cpu_pick_ahead();
     default: found = 1'b0;
   endcase
 endtask
@@ -224,6 +225,102 @@ task automatic t_cpu_soft_reset();
   idle(100);
   cpu_inject(frame(mac('h0200, 'h0000_c5c1), mac('h0200, 'h0000_c5d3), -1, -1, 200), 0);
   drain(20000);
+  read_counters(CPU);
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Frames picked ahead of the frame on m_tdata
+
+// Byte 11 of every extracted frame (the last source address byte), in order
+int xtr_order[$];
+int xtr_beat = 0;
+longint xtr_taken = 0;
+always @(posedge clk)
+  if (rst_n && m_tvalid === 1'b1 && m_tready === 1'b1) begin
+    if (xtr_beat == 5) xtr_order.push_back(int'(m_tdata[31:24]));
+    xtr_beat = m_tlast === 1'b1 ? 0 : xtr_beat + 1;
+    xtr_taken++;
+  end
+
+// Take exactly n more extraction words, then hold m_tready low
+task automatic take_words(input longint n);
+  longint target;
+  target = xtr_taken + n;
+  while (xtr_taken < target) begin
+    @(negedge clk);
+    // m_tready follows the setting at the next edge, which also takes the word on offer
+    extract_ready_pct = (xtr_taken + 1 == target && m_tvalid === 1'b1 && m_tready === 1'b1) ? 0 : 100;
+  end
+  extract_ready_pct = 0;
+endtask
+
+// Six minimum frames of the lowest class wait for the CPU with m_tready low. Each round lets
+// 0 to 17 words of the first one leave (three metadata words and 15 frame words), holds
+// m_tready low again and sends one frame of the highest class. At most two of the low frames
+// behind the one on m_tdata may leave before it.
+task automatic t_cpu_pick_ahead();
+  localparam int Low = 6;
+  localparam int High = 'h80;
+  longint dmac;
+  int worst, worst_words, high_in;
+  bring_up();
+  basic_setup(1'b1);
+  dmac = mac('h0200, 'h0000_cae0);
+  fdb_add(dmac, 1, 1 << CPU, 1'b1);
+  apb_sync();
+  high_in = NP > 1 ? 1 : 0;
+  extract_ready_pct = 0;
+  idle(10);
+  worst = -1;
+  worst_words = -1;
+
+  for (int words = 0; words < 18; words++) begin
+    int position, ahead, low;
+    bit in_order;
+    xtr_order.delete();
+
+    // queue the low frames behind a stalled m_tready
+    for (int i = 0; i < Low; i++) send(0, frame(dmac, mac('h0200, 'h0000_cc00 + i), vtag(0, 1), -1, 64));
+    while (rx_busy[0]) @(posedge clk);
+    idle(1500);
+
+    // let part of the first frame out, then add the high frame
+    take_words(words);
+    idle(200);
+    send(high_in, frame(dmac, mac('h0200, 'h0000_cd00 + High), vtag(7, 1), -1, 64));
+    while (rx_busy[high_in]) @(posedge clk);
+    idle(1500);
+
+    // release m_tready and find the high frame in the extracted order
+    extract_ready_pct = 100;
+    drain(20000);
+    extract_ready_pct = 0;
+    position = -1;
+    in_order = 1'b1;
+    foreach (xtr_order[k]) if (xtr_order[k] == High) position = k;
+    low = 0;
+    foreach (xtr_order[k])
+      if (xtr_order[k] != High) begin
+        in_order &= xtr_order[k] == low;
+        low++;
+      end
+    ahead = position - 1;
+    $display("tb_top: cpu_pick_ahead: %0d words taken, high frame extracted after %0d low frames", words, position);
+    check(xtr_order.size() == Low + 1 && position >= 1, $sformatf(
+          "%0d words taken: %0d of %0d frames extracted, high frame at %0d", words, xtr_order.size(), Low + 1,
+          position));
+    check(in_order, $sformatf("%0d words taken: low frames extracted in their order", words));
+    check(ahead <= 2, $sformatf("%0d words taken: %0d frames picked ahead of the frame on m_tdata, at most 2", words,
+                                ahead));
+    if (ahead > worst) begin
+      worst = ahead;
+      worst_words = words;
+    end
+  end
+
+  extract_ready_pct = 100;
+  $display("tb_top: cpu_pick_ahead: at most %0d frames picked ahead, first with %0d words taken", worst, worst_words);
   read_counters(CPU);
   apb_sync();
 endtask

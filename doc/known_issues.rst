@@ -230,9 +230,61 @@ Open faults
   ``close_in_bound`` held in ``make unit U=buf_path`` on the three builds,
   with bad tails behind 40% and 90% of the frames.
 
+* The receiver passes on, as bad frames, frames that end within their
+  first four bytes or on their Start or preamble word, so that they are
+  counted. Such frames can come every 5 receive words (about 13 cycles). A
+  probe with 60 of them on each of 7 ports of the 8-port build overflowed
+  the ingress writers' queues of ended frames and the parser's header
+  buffer, leaked cells and lost 6 good frames. Runts of 6 words passed
+  clean. The probe is not in the suite, and the writer and header path
+  were not changed.
+* Copies that reach the CPU port while it is in soft reset, queued before
+  the reset or trapped, are taken and dropped by the CPU port without a
+  ``DropSoftReset`` count, because the queue manager drops queued copies at
+  a soft reset only for ports 0 to N-1. Found by reasoning, with no test.
+* A copy that FRER discards at its header holds a record of its context's
+  ring of three until its end is taken, so that a copy that then ends bad
+  is counted in no FRER counter. Under waits near the bounds of Lanes and
+  waits, a later header of that context finds its record busy more often,
+  and is then discarded uncounted. Found by reasoning, with no test.
+* FRER counts the latent error period in units of 1,024 ticks from
+  ``rst_n``, not from the row write or the last test, so a latent error
+  test can take place up to 1,023 ticks before its period ends. Found by
+  reading the RTL, with no test.
+* A time loaded into the last second, 2^48 - 1 s, wraps the seconds to 0
+  while the linear count runs on, and the assertion
+  ``linear_matches_ptp`` then fails. The specification does not say what
+  follows the last second. Found by reasoning and a unit-test probe.
+* A change time or base time 2^63 ns (about 292 years) or more away from
+  the time is misjudged, because the commit unit and the gate engines
+  compare 64-bit linear differences. Found by reasoning, with no test.
+
 Verification gaps
 -----------------
 
+* No simulation shows the race that a ``presetn`` alone during an access
+  could cause in the APB bridge's core half. The bridge now keeps
+  ``presetn`` out of its request path through a synchronizer, found by
+  reasoning about its reset groups, and its unit test asserts ``presetn``
+  at every phase of an access, but those phases also pass on the bridge
+  before the change, because two-state simulation settles the race one
+  way. No reset-crossing check is part of the flow.
+* The release of ``rst_n`` is now timed at the top (``syn/gft.sdc``), but
+  its recovery across the whole switch, about 146,000 flops, has not been
+  measured, because synthesis leaves reset nets unbuffered and the whole
+  switch is never laid out in one piece.
+* The hold of a ``GCL_COMMIT`` until its engine has cleared its lists after
+  ``rst_n`` is covered by no committed test. A probe of the register block
+  with the real engines on the large build saw a commit written right after
+  the reset complete after 2,037 cycles.
+* The FRER proof harness never ends a discarded copy bad and checks no
+  counters, and the Murphi models give a discarded copy no record. The rule
+  that a copy that ends bad is counted in no FRER counter is checked by
+  ``make unit U=frer``, ``make unit U=frer_ends`` and ``make top
+  TEST=frer_latent_bad_path``.
+* The gate engine part of the ``formal_sva`` unit test trips its own
+  assertions when one more random number is drawn per step. The cause was
+  not analysed, and the committed test keeps its random stream.
 * ``frer_recover_skew`` on the 3-port build, built in Verilator as
   ``make top-vl`` builds it, fails 2 checks with seed 1: a FRER counter
   reads 58 where the model expects 56. The same failure shows on the RTL

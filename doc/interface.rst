@@ -307,6 +307,11 @@ A frame or mPacket ended early, by a soft reset of the port or by the gate
 rule of Egress scheduling, ends in its next valid word, which holds Error
 in every lane. The receiver sees it as ``RxCode``.
 
+A preemptable mPacket whose data does not arrive in time for a word slot
+ends in that slot with an Error word, and its frame is then ended as by the
+gate rule, so no continuation of it is sent. This never happens in normal
+operation.
+
 When the gate rule ends a preemptable frame, only its mPacket on the wire
 ends this way. Every other mPacket of the frame that has not sent its Start,
 the first mPacket included, is withdrawn, and no word of it is sent. No byte

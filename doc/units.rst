@@ -345,7 +345,10 @@ Buffer
   express). The express context wins each cycle, except that a chain or
   release request already waiting for its grant keeps it, and that a beat
   request for the bank that reads in this cycle goes ahead of one for the
-  other bank. A preemptable row request that waits gives way to an express
+  other bank. While ``pre_sending`` is high (the fragmenter takes a
+  preemptable mPacket) the preemptable chain and beat requests go first,
+  because an express frame read meanwhile cannot start before that mPacket
+  ends. A preemptable row request that waits gives way to an express
   one, so that a read-ahead of the preemptable head never holds up an
   express pick. The unit counts the access wheel from reset as the packet
   memory does. Answers return in request order and are routed back by a
@@ -468,9 +471,10 @@ Transmit path
   puts the frame number. Further inputs are ``gate`` and ``hold`` (the gate
   engine's status and hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
-  ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
-  MAC, the line state ``pre_active``, ``pre_frag_end_ns`` and
-  ``pre_fin_ns`` for the scheduler, and one-cycle events ``cut`` (per context, a frame ended
+  ``pre_until_ns`` (from the scheduler) and ``tx_slot`` (the MAC's
+  ``tx_valid``). It drives ``mac_abort`` to the MAC, the line state
+  ``pre_active``, ``pre_frag_end_ns`` and ``pre_fin_ns`` for the scheduler,
+  ``pre_sending`` for the read share, and one-cycle events ``cut`` (per context, a frame ended
   early), ``abandon`` (a frame whose first mPacket left whole ended without
   its final mPacket) and ``hold_start``. An abort of the preemptable
   context ends its mPacket in the fragmenter with an empty last word
@@ -480,7 +484,10 @@ Transmit path
   MAC, which cuts an mPacket on the wire and drops every other one before
   its Start. A frame ended after its last word has left the fragmenter is
   reported cut when the MAC takes that word. An abort is ignored while its
-  context has no frame started. A suspended frame
+  context has no frame started. A preemptable mPacket that runs dry on the
+  wire (no word in a MAC slot after its first data word) ends its frame as
+  an abort does, so the frame is reported cut and no continuation follows.
+  A suspended frame
   resumes once no express frame waits, hold is clear and the continuation
   of all its remaining bytes, started 400 ns after the check, ends 25 ns
   or more before ``pre_until_ns``. A remainder that never fits waits for

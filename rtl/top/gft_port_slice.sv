@@ -209,6 +209,7 @@ module gft_port_slice
   logic [31:0] port_pre_frag_end_ns;
   logic [31:0] port_pre_until_ns;
   logic [31:0] port_pre_fin_ns;
+  logic port_pre_sending;
   logic [1:0] port_abort;
   logic tx_ts_valid;
   gft_ts_entry_t tx_ts;
@@ -588,6 +589,7 @@ module gft_port_slice
     ) u_share (
         .clk                (clk),
         .rst_n              (rst_n),
+        .pre_sending        (port_pre_sending),
         .ctx_ft_rd_valid    (ctx_ft_rd_valid),
         .ctx_ft_rd_frame    (ctx_ft_rd_frame),
         .ctx_ft_rd_ready    (ctx_ft_rd_ready),
@@ -828,6 +830,7 @@ module gft_port_slice
         .abort          (port_abort),
         .line_free_ns   (port_tx_free_ns),
         .pre_until_ns   (port_pre_until_ns),
+        .tx_slot        (tx_valid),
         .exp_valid      (edit_valid),
         .exp_ready      (edit_ready),
         .exp            (edit_word),
@@ -850,11 +853,13 @@ module gft_port_slice
         .hold_start     (mm_hold_ev),
         .abandon        (mm_abandon_ev),
         .pre_end_valid  (port_pre_end_valid),
-        .pre_end_cut    (port_pre_end_cut)
+        .pre_end_cut    (port_pre_end_cut),
+        .pre_sending    (port_pre_sending)
     );
   end else begin : g_whole_tx
     logic unused_pre_abort;
     logic [31:0] unused_pre_until_ns;
+    logic unused_pre_sending;
 
     assign mac_tx_valid = edit_valid;
     assign edit_ready = mac_tx_ready;
@@ -865,11 +870,13 @@ module gft_port_slice
     assign mac_tx_abort = port_abort[0];
     assign unused_pre_abort = port_abort[1];
     assign unused_pre_until_ns = port_pre_until_ns;
+    assign unused_pre_sending = port_pre_sending;
     assign port_pre_active = 1'b0;
     assign port_pre_frag_end_ns = port_tx_free_ns;
     assign port_pre_fin_ns = '0;
     assign port_pre_end_valid = 1'b0;
     assign port_pre_end_cut = 1'b0;
+    assign port_pre_sending = 1'b0;
     assign mm_hold_ev = 1'b0;
     assign mm_abandon_ev = 1'b0;
 

@@ -17,6 +17,9 @@ module gft_egr_share
     input logic clk,
     input logic rst_n,
 
+    // A preemptable mPacket is being taken by the fragmenter
+    input logic pre_sending,
+
     // Context side, index 0 express and 1 preemptable
     input  logic [1:0]            ctx_ft_rd_valid,
     input  logic [1:0][CellW-1:0] ctx_ft_rd_frame,
@@ -57,7 +60,10 @@ module gft_egr_share
   // Pick a context, express first, and keep a chain or release request that
   // waits for its grant until it is taken. A waiting preemptable row request
   // gives way to an express one, so that a preemptable read-ahead never
-  // holds up an express pick.
+  // holds up an express pick. While a preemptable mPacket is being sent its
+  // chain and beat requests go first instead, because an express frame read
+  // in the meantime cannot start before that mPacket ends, and the mPacket
+  // would otherwise run dry on the wire.
   logic ft_sel;
   logic nx_lock_valid;
   logic nx_lock;
@@ -67,13 +73,15 @@ module gft_egr_share
   logic dec_sel;
   logic rd_sel;
 
-  assign ft_sel  = !ctx_ft_rd_valid[0];
-  assign nx_sel  = nx_lock_valid ? nx_lock : !ctx_nx_rd_valid[0];
+  assign ft_sel = !ctx_ft_rd_valid[0];
+  assign nx_sel  = nx_lock_valid ? nx_lock :
+      (pre_sending ? ctx_nx_rd_valid[1] : !ctx_nx_rd_valid[0]);
   assign dec_sel = dec_lock_valid ? dec_lock : !ctx_ref_dec_valid[0];
 
-  // Offer the beat of the bank that reads in this cycle, express first. The
-  // slot count mirrors the packet memory's access wheel, which runs freely
-  // from reset, because a request for the other bank would waste the slot.
+  // Offer the beat of the bank that reads in this cycle, express first
+  // unless a preemptable mPacket is being sent. The slot count mirrors the
+  // packet memory's access wheel, which runs freely from reset, because a
+  // request for the other bank would waste the slot.
   logic [SlotW-1:0] slot;
   logic read_bank;
 
@@ -88,9 +96,15 @@ module gft_egr_share
   assign read_bank = !slot[SlotW-1];
 
   always_comb begin
-    if (ctx_rd_valid[0] && ctx_rd_beat[0][0] == read_bank) begin
+    logic [1:0] bank_hit;
+    for (int c = 0; c < 2; c++) begin
+      bank_hit[c] = ctx_rd_valid[c] && ctx_rd_beat[c][0] == read_bank;
+    end
+    if (pre_sending && bank_hit[1]) begin
+      rd_sel = 1'b1;
+    end else if (bank_hit[0]) begin
       rd_sel = 1'b0;
-    end else if (ctx_rd_valid[1] && ctx_rd_beat[1][0] == read_bank) begin
+    end else if (bank_hit[1]) begin
       rd_sel = 1'b1;
     end else begin
       rd_sel = !ctx_rd_valid[0];

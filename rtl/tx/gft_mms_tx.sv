@@ -15,6 +15,7 @@ module gft_mms_tx
     input  logic             [     1:0] abort,
     input  logic             [    31:0] line_free_ns,
     input  logic             [    31:0] pre_until_ns,
+    input  logic                        tx_slot,
     input  logic                        exp_valid,
     output logic                        exp_ready,
     input  gft_word_t                   exp,
@@ -37,7 +38,8 @@ module gft_mms_tx
     output logic                        hold_start,
     output logic                        abandon,
     output logic                        pre_end_valid,
-    output logic                        pre_end_cut
+    output logic                        pre_end_cut,
+    output logic                        pre_sending
 );
 
   // Bytes behind the fragmenter (its register, the check stage and the MAC)
@@ -87,6 +89,8 @@ module gft_mms_tx
   logic final_room;
   logic line_clear;
   logic refuse;
+  logic starved;
+  logic missed;
   logic pre_end_now;
 
   logic exp_out_valid;
@@ -189,7 +193,19 @@ module gft_mms_tx
     end
   end
 
-  assign pre_end_now = abort[1] || refuse;
+  // End the frame when its mPacket on the wire runs dry. The MAC has
+  // already sent the Error word and drops the rest of the mPacket, so the
+  // frame is cut as at an abort and no continuation of it follows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missed <= 1'b0;
+    end else begin
+      missed <= !soft_reset && on_wire && owner == OwnPreempt && !pre_out_valid && !pre_drop;
+    end
+  end
+
+  assign starved = tx_slot && missed;
+  assign pre_end_now = abort[1] || refuse || starved;
 
   gft_mms_frag #(
       .CFG   (CFG),
@@ -225,6 +241,8 @@ module gft_mms_tx
       .cut        (frag_cut),
       .abandon    (frag_abandon)
   );
+
+  assign pre_sending = frag_in_packet;
 
   // Resume a suspended frame only when all of it that is left ends before
   // its gate closes

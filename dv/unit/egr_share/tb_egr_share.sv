@@ -52,6 +52,7 @@ module tb_egr_share;
 
   gft_port_cfg_t port_cfg;
   logic soft_reset = 1'b0;
+  logic pre_sending;
   assign port_cfg = '{soft_reset: soft_reset, default: '0};
 
   // Two readers and the share
@@ -159,6 +160,7 @@ module tb_egr_share;
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .pre_sending        (pre_sending),
       .ctx_ft_rd_valid    (ctx_ft_rd_valid),
       .ctx_ft_rd_frame    (ctx_ft_rd_frame),
       .ctx_ft_rd_ready    (ctx_ft_rd_ready),
@@ -212,17 +214,30 @@ module tb_egr_share;
       end
       nx_rd_rsp_valid <= nx_rd_valid && nx_rd_ready;
       if (nx_rd_valid && nx_rd_ready) nx_rd_next <= CellW'((int'(nx_rd_cell) + 1) % Cells);
-      ft_rd_ready <= $urandom_range(99) < grant_pct;
-      nx_rd_ready <= $urandom_range(99) < grant_pct;
+      ft_rd_ready <= wheel_on || $urandom_range(99) < grant_pct;
+      nx_rd_ready <= wheel_on || $urandom_range(99) < grant_pct;
     end
   end
 
-  // Beats leave a fixed number of cycles after their grant
+  // Beats leave a fixed number of cycles after their grant. In wheel mode
+  // the port is granted as by the packet memory: in its own slot of each
+  // half of the wheel, for the bank that reads in that half.
+  localparam int unsigned Slots = gft_wheel_slots(CFG);
+  localparam int unsigned Half = Slots / 2;
   logic [DataLatency-1:0] beat_pipe;
   logic [BeatBits-1:0] beat_data[DataLatency];
   logic beat_slot;
+  bit wheel_on = 1'b0;
+  int unsigned wheel_slot = 0;
+  logic wheel_grant;
 
-  assign rd_ack = rd_valid && beat_slot;
+  always @(posedge clk) begin
+    if (!rst_n) wheel_slot <= 0;
+    else wheel_slot <= (wheel_slot + 1) % Slots;
+  end
+
+  assign wheel_grant = (wheel_slot % Half == 0) && (rd_beat[0] != (wheel_slot >= Half));
+  assign rd_ack = rd_valid && (wheel_on ? wheel_grant : beat_slot);
   assign rd_data_valid = beat_pipe[DataLatency-1];
   assign rd_data = beat_data[DataLatency-1];
 
@@ -235,6 +250,87 @@ module tb_egr_share;
       beat_pipe <= {beat_pipe[DataLatency-2:0], rd_ack};
       for (int i = DataLatency - 1; i > 0; i--) beat_data[i] <= beat_data[i-1];
       for (int k = 0; k < BeatBytes; k++) beat_data[0][8*k+:8] <= pattern(rd_cell, rd_beat, k);
+    end
+  end
+
+  // Line model for the preemptable context's frames: the line takes a word
+  // in 25 of every 64 cycles and serves the two contexts a frame at a time,
+  // in turn while both have one. Express words go through a buffer ahead of
+  // the line, which keeps taking them while a preemptable frame has the
+  // line, as the frame editor and the merge sublayer do. An express frame
+  // is picked as each preemptable frame takes the line, so that its reads
+  // meet those of the preemptable frame.
+  localparam int unsigned ExpressBufferWords = 48;
+  typedef enum {
+    LineIdle,
+    LineExpress,
+    LinePreempt
+  } line_e;
+  bit pace_on = 1'b0;
+  line_e line_owner = LineIdle;
+  bit express_last = 1'b0;
+  logic [5:0] pace_acc = '0;
+  logic pace_slot;
+  logic [1:0] paced_ready;
+  logic [1:0] out_ready_free;
+  bit express_buffer[$];
+  int unsigned pre_lead = 0;
+  int unsigned pre_dry = 0;
+  int unsigned express_dry = 0;
+  int unsigned pre_paced_words = 0;
+  int unsigned express_paced_words = 0;
+  int unsigned pre_line_frames = 0;
+  bit express_wanted = 1'b0;
+
+  assign pace_slot = {1'b0, pace_acc} + 7'd25 >= 7'd64;
+  assign paced_ready[0] = express_buffer.size() < ExpressBufferWords;
+  assign paced_ready[1] = pace_slot && line_owner == LinePreempt && pre_lead == 0;
+  assign out_ready = pace_on ? paced_ready : out_ready_free;
+  assign pre_sending = pace_on && line_owner == LinePreempt;
+
+  always @(posedge clk) begin
+    pace_acc <= pace_acc + 6'd25;
+    if (!pace_on) begin
+      line_owner <= LineIdle;
+      express_buffer.delete();
+    end else begin
+      if (out_valid[0] && out_ready[0]) begin
+        express_buffer.push_back(out[0].eof);
+        express_paced_words++;
+      end
+      if (pre_lead != 0) pre_lead <= pre_lead - 1;
+      unique case (line_owner)
+        LineExpress: begin
+          if (pace_slot) begin
+            if (express_buffer.size() == 0) begin
+              express_dry++;
+            end else if (express_buffer.pop_front()) begin
+              line_owner <= LineIdle;
+            end
+          end
+        end
+        LinePreempt: begin
+          if (paced_ready[1] && !out_valid[1]) pre_dry++;
+          if (out_valid[1] && out_ready[1]) begin
+            pre_paced_words++;
+            if (out[1].eof) line_owner <= LineIdle;
+          end
+        end
+        default: begin
+          // Take turns, and start a preemptable frame with its first word in
+          // hand and the Start and preamble still to go
+          if (out_valid[1] && out[1].sof && (express_last || express_buffer.size() == 0)) begin
+            line_owner <= LinePreempt;
+            pre_lead <= 8;
+            express_wanted <= 1'b1;
+            express_last <= 1'b0;
+            pre_line_frames++;
+          end else if (express_buffer.size() != 0) begin
+            line_owner <= LineExpress;
+            express_last <= 1'b1;
+          end
+        end
+      endcase
     end
   end
 
@@ -333,7 +429,7 @@ module tb_egr_share;
             cand_valid <= 1'b1;
           end
         end
-        out_ready[c] <= $urandom_range(99) < 70;
+        out_ready_free[c] <= $urandom_range(99) < 70;
       end
     end
 
@@ -512,6 +608,17 @@ module tb_egr_share;
     end
   endtask
 
+  // A long frame in cells of its own
+  function automatic gft_pick_t long_pick();
+    gft_pick_t p;
+    p.frame = CellW'(next_head);
+    p.len = LenW'(1518 - 4 * $urandom_range(20));
+    p.tc = '0;
+    frame_len[next_head] = p.len;
+    next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
+    return p;
+  endfunction
+
   // Wait until every pick, sent frame, end and resend of both contexts is gone
   task automatic wait_drained();
     for (
@@ -536,7 +643,7 @@ module tb_egr_share;
     nx_rd_next  = '0;
     ft_rd_ready = 1'b0;
     nx_rd_ready = 1'b0;
-    out_ready   = '0;
+    out_ready_free = '0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
@@ -645,6 +752,40 @@ module tb_egr_share;
       // Every kept frame then waits for a resend, and the held one still goes
       check(full_of_resends[c] != 0, $sformatf("context %0d never kept six resends", c));
     end
+
+    // A preemptable frame on the line beside express frames read without
+    // pause, with the beats granted on the wheel
+    $display("tb_egr_share: preemptable frame on the line beside express reads");
+    early_on = 1'b0;
+    early_pct = 0;
+    cut_pct = 0;
+    max_len = 1518;
+    every_context = 1'b1;
+    // Switch the grants and the line between clock edges
+    @(negedge clk);
+    wheel_on = 1'b1;
+    pace_on = 1'b1;
+    for (int n = 0; n < 8; n++) pick_q[1].push_back(long_pick());
+    for (int n = 0; n < 400_000 && (pick_q[1].size() != 0 || sent_q[1].size() != 0); n++) begin
+      @(negedge clk);
+      if (express_wanted) begin
+        express_wanted = 1'b0;
+        pick_q[0].push_back(long_pick());
+      end
+    end
+    $display("tb_egr_share: %0d preemptable frames and %0d words, %0d express words, %0d and %0d line slots with no word",
+             pre_line_frames, pre_paced_words, express_paced_words, pre_dry, express_dry);
+    check(pre_dry == 0, $sformatf("preemptable frame ran dry in %0d line slots", pre_dry));
+    check(express_dry == 0, $sformatf("express frame ran dry in %0d line slots", express_dry));
+    check(pre_line_frames == 8 && pre_paced_words > 8 * 350 && express_paced_words > 4 * 350,
+          $sformatf("paced line: %0d preemptable frames, %0d and %0d words", pre_line_frames,
+                    pre_paced_words, express_paced_words));
+    @(negedge clk);
+    pace_on = 1'b0;
+    wait_drained();
+    @(negedge clk);
+    wheel_on = 1'b0;
+    repeat (200) @(posedge clk);
 
     release_total = 0;
     foreach (released[i]) release_total += released[i];

@@ -124,6 +124,7 @@ module tb_mms_tx;
   logic abandon;
   logic pre_end_valid;
   logic pre_end_cut;
+  logic pre_sending;
   logic [31:0] tx_data;
   logic [3:0] tx_ctrl;
   logic tx_valid;
@@ -145,6 +146,7 @@ module tb_mms_tx;
       .abort          (abort_in),
       .line_free_ns   (free_ns),
       .pre_until_ns   (pre_until_ns),
+      .tx_slot        (tx_valid),
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),
       .exp            (exp_word),
@@ -167,7 +169,8 @@ module tb_mms_tx;
       .hold_start     (hold_start),
       .abandon        (abandon),
       .pre_end_valid  (pre_end_valid),
-      .pre_end_cut    (pre_end_cut)
+      .pre_end_cut    (pre_end_cut),
+      .pre_sending    (pre_sending)
   );
 
   gft_mac_tx #(
@@ -297,6 +300,7 @@ module tb_mms_tx;
   int unsigned pre_src_left = 0;
   int unsigned pre_src_ends = 0;
   int unsigned pre_src_closed = 0;
+  bit pre_stall = 1'b0;
   always @(posedge clk) begin
     if (!rst_n || soft_reset) pre_src_ends = 0;
     else if (pre_end_valid) pre_src_ends++;
@@ -317,14 +321,14 @@ module tb_mms_tx;
       end
       if (!(pre_valid && !pre_ready)) begin
         pre_valid <= 1'b0;
-        if (pre_current == null && pre_send_q.size() != 0 && $urandom_range(
+        if (!pre_stall && pre_current == null && pre_send_q.size() != 0 && $urandom_range(
                 99
             ) >= pre_gap_pct) begin
           pre_current = pre_send_q.pop_front();
           pre_pos = 0;
           pre_expect_q.push_back(pre_current);
         end
-        if (pre_current != null) begin
+        if (pre_current != null && !pre_stall) begin
           pre_word  <= word_of(pre_current, pre_pos);
           pre_edit  <= '{tc: pre_current.tc, default: '0};
           pre_len   <= LenW'(pre_current.bytes.size());
@@ -1548,6 +1552,45 @@ module tb_mms_tx;
       while (pre_expect_q.size() != 0 && pre_expect_q[0].lost) void'(pre_expect_q.pop_front());
       while (exp_expect_q.size() != 0 && exp_expect_q[0].lost) void'(exp_expect_q.pop_front());
       wait_drained(100_000);
+    end
+
+    // An mPacket that runs dry on the wire ends its frame. An express frame
+    // arrives after the Error word, so that the mPacket would otherwise end
+    // at its next allowed boundary and the frame go on with a continuation.
+    $display("tb_mms_tx: preemptable mPackets that run dry");
+    min_code = 2'd0;
+    exp_gap_pct = 0;
+    pre_gap_pct = 0;
+    begin
+      int unsigned errors_before;
+      int unsigned continuations_before;
+      int unsigned cuts_before;
+      errors_before = errors_seen;
+      continuations_before = continuations_seen;
+      cuts_before = cut_count;
+      for (int n = 0; n < 6; n++) begin
+        queue_preempt(1, 1000, 1518);
+        wait (model_frame != null && model_taken > 100 + 8 * n);
+        @(negedge clk);
+        pre_stall = 1'b1;
+        model_frame.cut = 1'b1;
+        model_cuts++;
+        model_frame = null;
+        model_in_packet = 1'b0;
+        model_draining = 1'b1;
+        repeat (40) @(negedge clk);
+        queue_express(1, 60, 120);
+        repeat (40) @(negedge clk);
+        pre_stall = 1'b0;
+        wait_drained(100_000);
+      end
+      check(errors_seen == errors_before + 6, $sformatf(
+            "%0d Error words for 6 mPackets that ran dry", errors_seen - errors_before));
+      check(continuations_seen == continuations_before, $sformatf(
+            "%0d continuations after mPackets that ran dry", continuations_seen - continuations_before
+            ));
+      check(cut_count == cuts_before + 6, $sformatf(
+            "%0d frames reported cut for 6 mPackets that ran dry", cut_count - cuts_before));
     end
 
     // Events against what the decoder saw

@@ -198,7 +198,11 @@ several mPackets and put together again by the receiver at the far end. On
 any other port, and while ``PREEMPT_EN`` is clear, every frame is an express
 frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
 to frames picked after it, and a preemptable frame already started is
-finished in its own context.
+finished in its own context with the ``MIN_FRAG`` it started with. While
+``PREEMPT_EN`` is clear, no express frame is picked until the preemptable
+frames picked before the write have been sent, and a class is not picked
+for the express context while the preemptable context still holds a frame
+of it.
 
 mPackets
 ~~~~~~~~
@@ -266,8 +270,9 @@ otherwise for the rest of the mPacket, which is then shorter than
 projected first byte of an express frame (see Egress scheduling).
 
 Express frames ready back to back are all sent before the preemptable frame
-resumes. It resumes with a continuation once no express frame is ready, and
-a continuation can be preempted again at its own allowed boundaries. A
+resumes. It resumes with a continuation once no express frame is picked
+and waiting for its Start, and a continuation can be preempted again at its
+own allowed boundaries. A preemptable frame also starts only then. A
 preemptable frame never interrupts another, so a started preemptable frame
 is finished or abandoned before the next one starts.
 

@@ -395,6 +395,11 @@ Transmit path
                                      mPacket, for the check of its projection only
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
+  ``pre_begin``           in         A preemptable mPacket starts or resumes in this cycle.
+                                     No express frame is picked then or in the three
+                                     cycles after, until its fragment end is ranked
+  ``exp_due``             out        An express pick or a cut-through claim has not
+                                     started, so no preemptable mPacket starts or resumes
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
                                      way, the words inside the merge sublayer included, up
                                      to the next allowed boundary while an express frame
@@ -427,6 +432,10 @@ Transmit path
                                      so a pending step can apply
   ======================  =========  =======================================================
 
+  No express frame is picked while ``PREEMPT_EN`` is clear and a preemptable
+  frame is picked or in progress, and no class is picked for the express
+  context while the preemptable context holds a frame of it.
+
   The shaper registers reach it through ``port_cfg.cbs_slope`` and
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
   input, because it comes from the MAC's encoder state.
@@ -437,7 +446,8 @@ Transmit path
   cut-through claim of the express context. It takes each express pick
   (``take`` with its first byte, span, wire time and class), the MAC's line
   state and the claims, and gives the scheduler ``proj_free``,
-  ``pend_count``, ``cur_armed``, the early end of the frame on the wire
+  ``pend_count``, ``ct_due`` (a claimed copy has not started),
+  ``cur_armed``, the early end of the frame on the wire
   (``abort_now``) and the hand-back (``withhold``). The projection takes
   three cycles, and a pick writes its own tail into every stage at once, so
   it is exact from the cycle after the pick. Between picks it lags the
@@ -471,10 +481,10 @@ Transmit path
   puts the frame number. Further inputs are ``gate`` and ``hold`` (the gate
   engine's status and hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
-  ``pre_until_ns`` (from the scheduler) and ``tx_slot`` (the MAC's
-  ``tx_valid``). It drives ``mac_abort`` to the MAC, the line state
-  ``pre_active``, ``pre_frag_end_ns`` and ``pre_fin_ns`` for the scheduler,
-  ``pre_sending`` for the read share, and one-cycle events ``cut`` (per context, a frame ended
+  ``pre_until_ns`` and ``exp_due`` (from the scheduler) and ``tx_slot`` (the
+  MAC's ``tx_valid``). It drives ``mac_abort`` to the MAC, the line state
+  ``pre_active``, ``pre_frag_end_ns``, ``pre_fin_ns`` and ``pre_begin`` for
+  the scheduler, ``pre_sending`` for the read share, and one-cycle events ``cut`` (per context, a frame ended
   early), ``abandon`` (a frame whose first mPacket left whole ended without
   its final mPacket) and ``hold_start``. An abort of the preemptable
   context ends its mPacket in the fragmenter with an empty last word
@@ -487,7 +497,8 @@ Transmit path
   context has no frame started. A preemptable mPacket that runs dry on the
   wire (no word in a MAC slot after its first data word) ends its frame as
   an abort does, so the frame is reported cut and no continuation follows.
-  A suspended frame
+  A frame keeps the ``min_frag`` it started with. A frame starts, and a
+  suspended frame resumes, only while ``exp_due`` is low. A suspended frame
   resumes once no express frame waits, hold is clear and the continuation
   of all its remaining bytes, started 400 ns after the check, ends 25 ns
   or more before ``pre_until_ns``. A remainder that never fits waits for

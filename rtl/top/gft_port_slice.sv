@@ -209,7 +209,9 @@ module gft_port_slice
   logic [31:0] port_pre_frag_end_ns;
   logic [31:0] port_pre_until_ns;
   logic [31:0] port_pre_fin_ns;
+  logic port_pre_begin;
   logic port_pre_sending;
+  logic port_exp_due;
   logic [1:0] port_abort;
   logic tx_ts_valid;
   gft_ts_entry_t tx_ts;
@@ -449,6 +451,8 @@ module gft_port_slice
       .pre_start      (port_tx_pre_start),
       .pre_frag_end_ns(port_pre_frag_end_ns),
       .pre_fin_ns     (port_pre_fin_ns),
+      .pre_begin      (port_pre_begin),
+      .exp_due        (port_exp_due),
       .resend_valid   (resend_valid),
       .resend_ready   (resend_ready),
       .resend         (resend),
@@ -830,6 +834,7 @@ module gft_port_slice
         .abort          (port_abort),
         .line_free_ns   (port_tx_free_ns),
         .pre_until_ns   (port_pre_until_ns),
+        .exp_due        (port_exp_due),
         .tx_slot        (tx_valid),
         .exp_valid      (edit_valid),
         .exp_ready      (edit_ready),
@@ -854,12 +859,13 @@ module gft_port_slice
         .abandon        (mm_abandon_ev),
         .pre_end_valid  (port_pre_end_valid),
         .pre_end_cut    (port_pre_end_cut),
-        .pre_sending    (port_pre_sending)
+        .pre_sending    (port_pre_sending),
+        .pre_begin      (port_pre_begin)
     );
   end else begin : g_whole_tx
     logic unused_pre_abort;
     logic [31:0] unused_pre_until_ns;
-    logic unused_pre_sending;
+    logic unused_exp_due;
 
     assign mac_tx_valid = edit_valid;
     assign edit_ready = mac_tx_ready;
@@ -870,12 +876,13 @@ module gft_port_slice
     assign mac_tx_abort = port_abort[0];
     assign unused_pre_abort = port_abort[1];
     assign unused_pre_until_ns = port_pre_until_ns;
-    assign unused_pre_sending = port_pre_sending;
+    assign unused_exp_due = ^{port_exp_due, port_pre_sending};
     assign port_pre_active = 1'b0;
     assign port_pre_frag_end_ns = port_tx_free_ns;
     assign port_pre_fin_ns = '0;
     assign port_pre_end_valid = 1'b0;
     assign port_pre_end_cut = 1'b0;
+    assign port_pre_begin = 1'b0;
     assign port_pre_sending = 1'b0;
     assign mm_hold_ev = 1'b0;
     assign mm_abandon_ev = 1'b0;

@@ -789,6 +789,7 @@ module gft_switch
   logic unused_cpu_withhold;
   logic [1:0] unused_cpu_resend_room;
   logic [31:0] unused_cpu_pre_until_ns;
+  logic unused_cpu_exp_due;
   /* verilator lint_off UNUSEDSIGNAL */
   gft_ct_sched_t unused_cpu_ct_state;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -821,6 +822,8 @@ module gft_switch
       .pre_start      (1'b0),
       .pre_frag_end_ns('0),
       .pre_fin_ns     ('0),
+      .pre_begin      (1'b0),
+      .exp_due        (unused_cpu_exp_due),
       .resend_valid   (cpu_resend_valid),
       .resend_ready   (cpu_resend_ready),
       .resend         (cpu_resend),

@@ -40,6 +40,7 @@ module gft_egr_proj
     input  logic                    check_start,
     output logic        [     31:0] proj_free,
     output logic        [PendW-1:0] pend_count,
+    output logic                    ct_due,
     output logic                    cur_armed,
     output logic                    abort_now,
     output logic                    withhold
@@ -88,7 +89,6 @@ module gft_egr_proj
   // Cut-through claim of the express context
   logic [31:0] ct_end;
   logic [31:0] ct_start;
-  logic ct_due;
   logic [PendW-1:0] ct_ahead;
   logic ct_copy_start;
 

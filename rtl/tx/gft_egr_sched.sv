@@ -41,6 +41,8 @@ module gft_egr_sched
     input  logic                       pre_start,
     input  logic          [      31:0] pre_frag_end_ns,
     input  logic          [      31:0] pre_fin_ns,
+    input  logic                       pre_begin,
+    output logic                       exp_due,
     input  logic                       resend_valid,
     output logic                       resend_ready,
     input  resend_t                    resend,
@@ -132,6 +134,10 @@ module gft_egr_sched
   logic pre_slot;
   logic pre_aborted;
   logic pre_back;
+  logic [NumClasses-1:0] pre_classes;
+  logic [2:0] begin_seen;
+  logic express_wait;
+  logic ct_due;
 
   // Ranked classes
   logic [NumClasses-1:0] elig_x_q;
@@ -330,7 +336,7 @@ module gft_egr_sched
         pre_ahead_q[c] <= use_pre_ahead;
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
-        elig_x_q[c] <= ready && express_classes[c] && fits_x;
+        elig_x_q[c] <= ready && express_classes[c] && !pre_classes[c] && fits_x;
         elig_p_q[c] <= ready && !express_classes[c] && fits_p && !gate.hold;
         span_q[c]   <= wire_ns + GapNs;
         wire_q[c]   <= wire_ns;
@@ -439,7 +445,7 @@ module gft_egr_sched
   // The queue manager dequeues one frame a cycle, so the express context
   // goes first.
   assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
-      !resend_take_q && !ct_hold &&
+      !resend_take_q && !ct_hold && !express_wait &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
       !resend_take_q &&
@@ -506,6 +512,7 @@ module gft_egr_sched
       .check_start   (!pre_on),
       .proj_free     (proj_free),
       .pend_count    (pend_count),
+      .ct_due        (ct_due),
       .cur_armed     (cur_armed),
       .abort_now     (abort_x),
       .withhold      (withhold)
@@ -582,6 +589,37 @@ module gft_egr_sched
     end
   end
 
+  // Keep a class out of the express context while the preemptable context
+  // still holds a frame of it, so that a change of EXPRESS_MASK keeps the
+  // order of the class
+  always_comb begin
+    pre_classes = '0;
+    for (int k = 0; k < MaxPrePending; k++) begin
+      if (2'(k) < pre_count) begin
+        pre_classes[IndexW'(pre_tc[k])] = 1'b1;
+      end
+    end
+  end
+
+  // Hold preemptable starts and resumes behind express picks
+  assign exp_due = pend_count != '0 || ct_due;
+
+  // Pick no express frame while a preemptable mPacket starts or resumes,
+  // nor in the three cycles its fragment end takes to reach the ranking.
+  // With PREEMPT_EN clear, pick none until the preemptable frames picked
+  // before the write have left, because steady express traffic would keep
+  // a suspended one from resuming.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      begin_seen <= '0;
+    end else begin
+      begin_seen <= {begin_seen[1:0], pre_begin && MergeCapable};
+    end
+  end
+
+  assign express_wait = MergeCapable && ((pre_begin || begin_seen != '0) ||
+      (!port_cfg.preempt_en && (pre_count != '0 || pre_active_q)));
+
   // End the preemptable mPacket on the wire early when its close comes
   // before its last byte, as for an express frame, and a suspended frame at
   // the close
@@ -616,7 +654,8 @@ module gft_egr_sched
         ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
           ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
-          ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset;
+          ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset && !express_wait &&
+              !pre_classes[c];
         end
       end
     end

@@ -62,6 +62,7 @@ module gft_mms_frag
   logic [1:0] fragment_count;
   logic abort_pending;
   edit_t edit_q;
+  logic [1:0] frame_min_frag;
 
   logic advance;
   logic take;
@@ -73,7 +74,10 @@ module gft_mms_frag
   logic split_ok;
 
   assign advance = !out_valid || out_ready;
-  assign min_bytes = SizeW'({min_frag, 6'd0}) + SizeW'(64);
+
+  // Keep the minimum a frame started with, so that a write of the port's
+  // setting applies to later frames only
+  assign min_bytes = SizeW'({(state == FragIdle) ? min_frag : frame_min_frag, 6'd0}) + SizeW'(64);
   assign in_bytes = gft_keep_bytes(in.keep);
 
   // Allow a boundary after this word when both sides reach the minimum
@@ -109,6 +113,7 @@ module gft_mms_frag
       fragment_count <= '0;
       abort_pending <= 1'b0;
       edit_q <= '0;
+      frame_min_frag <= '0;
       out_valid <= 1'b0;
       out <= '0;
       out_edit <= '0;
@@ -148,6 +153,7 @@ module gft_mms_frag
             out_delim <= DelimStart0;
             out_mcrc <= 1'b0;
             edit_q <= in_edit;
+            frame_min_frag <= min_frag;
             shift <= 1'b0;
             fragment_count <= '0;
             packet_bytes <= SizeW'(in_bytes);

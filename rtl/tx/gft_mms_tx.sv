@@ -15,6 +15,7 @@ module gft_mms_tx
     input  logic             [     1:0] abort,
     input  logic             [    31:0] line_free_ns,
     input  logic             [    31:0] pre_until_ns,
+    input  logic                        exp_due,
     input  logic                        tx_slot,
     input  logic                        exp_valid,
     output logic                        exp_ready,
@@ -39,7 +40,8 @@ module gft_mms_tx
     output logic                        abandon,
     output logic                        pre_end_valid,
     output logic                        pre_end_cut,
-    output logic                        pre_sending
+    output logic                        pre_sending,
+    output logic                        pre_begin
 );
 
   // Bytes behind the fragmenter (its register, the check stage and the MAC)
@@ -216,8 +218,8 @@ module gft_mms_tx
       .clear      (soft_reset),
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
-      .line_clear (line_clear),
-      .resume_ok  (resume_fits),
+      .line_clear (line_clear && !exp_due),
+      .resume_ok  (resume_fits && !exp_due),
       .abort      (pre_end_now),
       .in_valid   (pre_valid),
       .in_ready   (pre_ready),
@@ -241,6 +243,15 @@ module gft_mms_tx
       .cut        (frag_cut),
       .abandon    (frag_abandon)
   );
+
+  // A preemptable frame starts or resumes only while no express frame is
+  // picked and not yet started, because the projection of such a pick
+  // counted the line as free of it. The scheduler picks no express frame
+  // in the cycle of a start or resume, nor until its fragment end reaches
+  // the projection.
+  assign pre_begin = !soft_reset && pre_valid && !stop && !exp_due &&
+      ((frag_active && !frag_in_packet && resume_fits) ||
+       (!frag_active && !frag_valid && pre.sof && line_clear));
 
   assign pre_sending = frag_in_packet;
 
@@ -629,6 +640,12 @@ module gft_mms_tx
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset) drop_age <= CloseBoundCycles)
   else
     $error("gft_mms_tx: ended preemptable frame still drains %0d cycles after its end", drop_age);
+
+  // A preemptable mPacket starts or resumes only in a cycle announced to the
+  // scheduler, and never while an express pick waits for its Start
+  begin_announced :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      pre_valid && pre_ready && (pre.sof || (frag_active && !frag_in_packet)) |-> pre_begin);
 
   // A refused frame's first word is still in the fragmenter
   refused_before_mac :

@@ -154,6 +154,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
+      .pre_begin      (1'b0),
+      .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -271,6 +273,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
+      .pre_begin      (1'b0),
+      .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -718,6 +722,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
+      .pre_begin      (1'b0),
+      .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -866,6 +872,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
+      .pre_begin      (1'b0),
+      .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -1084,6 +1092,7 @@ module tb_egr_sched;
   logic ctx_step_ready;
   logic ctx_start;
   logic ctx_pre_active;
+  logic ctx_pre_begin = 1'b0;
   logic [31:0] ctx_pre_end_ns;
   logic ctx_resend_valid;
   logic ctx_resend_ready;
@@ -1091,6 +1100,8 @@ module tb_egr_sched;
   bit ctx_resend_pre;
   bit ctx_on = 1'b0;
   bit ctx_hold = 1'b0;
+  // Hold as the scheduler ranked the pick, a clock edge before it is seen
+  bit ctx_hold_ranked = 1'b0;
   entry_t ctx_q[NumClasses][$];
   int unsigned ctx_refresh[NumClasses];
   longint unsigned ctx_close[NumClasses];
@@ -1130,6 +1141,8 @@ module tb_egr_sched;
   int unsigned ctx_resent = 0;
   int unsigned ctx_cuts = 0;
   int unsigned ctx_seen[NumClasses];
+  longint unsigned ctx_pre_seen_at[NumClasses];
+  longint unsigned ctx_cfg_at = 0;
 
   assign ctx_pre_end_ns = ctx_pre_busy ? 32'(ctx_pre_until) : now.lin[31:0];
 
@@ -1161,6 +1174,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(ctx_pre_end_ns),
       .pre_fin_ns     (ctx_pre_end_ns),
+      .pre_begin      (ctx_pre_begin),
+      .exp_due        (),
       .resend_valid   (ctx_resend_valid),
       .resend_ready   (ctx_resend_ready),
       .resend         ({ctx_resend_pre, ctx_resend_pick}),
@@ -1203,9 +1218,10 @@ module tb_egr_sched;
     int unsigned c;
     c = int'(p.tc);
     ctx_again = 1'b0;
-    check(ctx_express(c) == !pre, $sformatf(
+    // A pick in the two cycles after a write of the configuration was ranked before it
+    check(ctx_express(c) == !pre || cycle <= ctx_cfg_at + 2, $sformatf(
           "class %0d picked for the %s context", c, pre ? "preemptable" : "express"));
-    if (pre) check(!ctx_hold, "no preemptable pick while hold is set");
+    if (pre) check(!ctx_hold_ranked, "no preemptable pick while hold is set");
     if (ctx_held[c].size() != 0) begin
       check(!dequeued && p.frame == CellW'(ctx_held[c][0].id), $sformatf(
             "class %0d picks its resend %0d before its queue, frame %0d",
@@ -1225,13 +1241,16 @@ module tb_egr_sched;
     end
     // Every queue is backlogged, so the highest open class of the context wins
     for (int h = c + 1; h < NumClasses; h++) begin
+      // An express class waits while the preemptable context holds a frame of it
       if (ctx_express(
               h
           ) == !pre && ctx_seen[h] >= 3 && now.lin + 64'd40_000 < ctx_close[h] &&
-              cycle > ctx_opened[h] + 3)
+              cycle > ctx_opened[h] + 3 && cycle > ctx_pre_seen_at[h] + 6 && cycle > ctx_cfg_at + 6)
         check(1'b0, $sformatf("class %0d picked over open class %0d", c, h));
     end
   endtask
+
+  always @(posedge clk) ctx_hold_ranked <= ctx_hold;
 
   always @(posedge clk) begin
     if (!rst_n || !ctx_on) begin
@@ -1396,9 +1415,10 @@ module tb_egr_sched;
           ctx_head[c] <= '0;
         end
         ctx_seen[c] = ctx_head[c].valid ? ctx_seen[c] + 1 : 0;
+        if (ctx_pre_holds(c)) ctx_pre_seen_at[c] = cycle;
         // Keep the preemptable classes backlogged and the express ones
         // lightly loaded, so that both contexts get the line
-        if (ctx_q[c].size() < 2 && (!ctx_express(c) || $urandom_range(9999) < 2)) begin
+        if (ctx_q[c].size() < 2 && (!ctx_express(c) || ctx_backlog || $urandom_range(9999) < 2)) begin
           entry_t e;
           e.id   = 100 * (c + 1) + $urandom_range(99);
           e.len  = $urandom_range(1518, 60);
@@ -1406,6 +1426,105 @@ module tb_egr_sched;
           ctx_q[c].push_back(e);
         end
       end
+    end
+  end
+
+  // Writes of PORT_PREEMPT while the preemptable context holds frames:
+  // PREEMPT_EN cleared, or a preemptable class added to EXPRESS_MASK. No
+  // express frame is picked while PREEMPT_EN is clear and a preemptable
+  // frame picked before the write is unfinished, and no frame of a class
+  // while the preemptable context still holds one of it. The port then
+  // serves every class in the express context. While PREEMPT_EN is clear,
+  // resumes are announced on pre_begin, in whose cycle and the three after
+  // no express frame is picked.
+  bit ctx_writes = 1'b0;
+  bit ctx_backlog = 1'b0;
+  int unsigned ctx_write_rounds = 0;
+  int unsigned ctx_write_early = 0;
+  int unsigned ctx_write_later = 0;
+  int unsigned ctx_begins = 0;
+  int unsigned ctx_begin_picks = 0;
+  int unsigned ctx_begin_age = 4;
+  longint unsigned ctx_write_at = 0;
+  gft_port_cfg_t ctx_cfg_before;
+  typedef enum {
+    WriteIdle,
+    WriteBusy,
+    WriteAfter
+  } write_state_e;
+  write_state_e ctx_write_state = WriteIdle;
+
+  function automatic bit ctx_pre_holds(int unsigned c);
+    if (ctx_pre_busy && ctx_pre_wire.cls == c) return 1'b1;
+    foreach (ctx_pre_due[i]) if (ctx_pre_due[i].cls == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Announce a resume for one cycle now and then while PREEMPT_EN is clear
+  always @(posedge clk) begin
+    ctx_pre_begin <= ctx_writes && ctx_on && ctx_write_state == WriteAfter &&
+        !ctx_cfg.preempt_en && cycle % 53 == 0;
+    if (ctx_pre_begin) ctx_begins++;
+  end
+
+  always @(negedge clk) begin
+    if (!ctx_writes || !ctx_on) begin
+      ctx_write_state <= WriteIdle;
+      ctx_backlog = 1'b0;
+    end else begin
+      // An announced resume holds express picks off in its cycle and the three after
+      if (ctx_pre_begin) ctx_begin_age = 0;
+      else if (ctx_begin_age < 4) ctx_begin_age++;
+      if (ctx_begin_age < 4 && ctx_pick_valid) begin
+        ctx_begin_picks++;
+        check(1'b0, $sformatf("class %0d picked %0d cycles after an announced resume",
+                              ctx_pick.tc, ctx_begin_age));
+      end
+      unique case (ctx_write_state)
+        WriteIdle: begin
+          if (ctx_pre_busy && cycle > ctx_write_at + 3000) begin
+            ctx_cfg_before = ctx_cfg;
+            if (ctx_write_rounds % 2 == 0) begin
+              ctx_cfg.preempt_en = 1'b0;
+            end else begin
+              ctx_cfg.express_mask[ctx_pre_wire.cls] = 1'b1;
+            end
+            ctx_write_rounds++;
+            ctx_write_at = cycle;
+            ctx_cfg_at = cycle;
+            ctx_write_state <= WriteBusy;
+          end
+        end
+        WriteBusy: begin
+          // Picks in the cycle of the write were ranked before it
+          if (ctx_pick_valid && cycle > ctx_write_at + 1 &&
+              ((!ctx_cfg.preempt_en &&
+                (ctx_pre_due.size() != 0 || ctx_pre_busy || ctx_pre_active)) ||
+               ctx_pre_holds(ctx_pick.tc))) begin
+            ctx_write_early++;
+            check(1'b0, $sformatf(
+                  "class %0d picked %0d cycles after a write, preemptable line %0d active %0d due %0d",
+                  ctx_pick.tc, cycle - ctx_write_at, ctx_pre_busy, ctx_pre_active,
+                  ctx_pre_due.size()));
+          end
+          if (ctx_pre_due.size() == 0 && !ctx_pre_busy && !ctx_pre_active) begin
+            ctx_write_at = cycle;
+            // Keep every class busy, so that express picks follow closely
+            ctx_backlog = 1'b1;
+            ctx_write_state <= WriteAfter;
+          end
+        end
+        default: begin
+          if (ctx_pick_valid) ctx_write_later++;
+          if (cycle > ctx_write_at + 3000) begin
+            ctx_cfg = ctx_cfg_before;
+            ctx_write_at = cycle;
+            ctx_cfg_at = cycle;
+            ctx_backlog = 1'b0;
+            ctx_write_state <= WriteIdle;
+          end
+        end
+      endcase
     end
   end
 
@@ -1520,6 +1639,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
+      .pre_begin      (1'b0),
+      .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -1905,6 +2026,24 @@ module tb_egr_sched;
     ctx_run("express and preemptable classes", 300_000, 1'b0);
     check(ctx_p_picks > 50, "preemptable picks made");
 
+    // Writes of PORT_PREEMPT under way
+    ctx_writes  = 1'b1;
+    ctx_run("PORT_PREEMPT written while preemptable frames are under way", 200_000, 1'b0);
+    ctx_writes  = 1'b0;
+    $display("tb_egr_sched: %0d writes, %0d express picks after them, %0d resumes announced",
+             ctx_write_rounds, ctx_write_later, ctx_begins);
+    check(ctx_write_rounds >= 10 && ctx_write_later >= 50 && ctx_begins >= 100, $sformatf(
+          "PORT_PREEMPT writes: %0d, picks after them %0d, resumes %0d", ctx_write_rounds,
+          ctx_write_later, ctx_begins));
+    check(ctx_write_early == 0, $sformatf(
+          "%0d express picks while the preemptable context held frames from before the write",
+          ctx_write_early));
+    check(ctx_begin_picks == 0, $sformatf("%0d express picks next to an announced resume",
+                                          ctx_begin_picks));
+    ctx_cfg = '0;
+    ctx_cfg.preempt_en = 1'b1;
+    ctx_cfg.express_mask = MaxClasses'((1 << NumClasses) - (1 << (NumClasses / 2)));
+
     // Late swaps that close the gate of the frame on the wire
     ctx_run("closes pulled in under the frame on the wire", 800_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
@@ -2063,6 +2202,8 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
+      .pre_begin      (1'b0),
+      .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),

@@ -123,6 +123,7 @@ module tb_mac_tx;
       .abort          (2'b00),
       .line_free_ns   (free_ns_b),
       .pre_until_ns   ('0),
+      .exp_due        (1'b0),
       .tx_slot        (1'b0),
       .exp_valid      (in_valid),
       .exp_ready      (ready_b),

@@ -124,7 +124,9 @@ module tb_mms_tx;
   logic abandon;
   logic pre_end_valid;
   logic pre_end_cut;
+  logic exp_due = 1'b0;
   logic pre_sending;
+  logic pre_begin;
   logic [31:0] tx_data;
   logic [3:0] tx_ctrl;
   logic tx_valid;
@@ -146,6 +148,7 @@ module tb_mms_tx;
       .abort          (abort_in),
       .line_free_ns   (free_ns),
       .pre_until_ns   (pre_until_ns),
+      .exp_due        (exp_due),
       .tx_slot        (tx_valid),
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),
@@ -170,7 +173,8 @@ module tb_mms_tx;
       .abandon        (abandon),
       .pre_end_valid  (pre_end_valid),
       .pre_end_cut    (pre_end_cut),
-      .pre_sending    (pre_sending)
+      .pre_sending    (pre_sending),
+      .pre_begin      (pre_begin)
   );
 
   gft_mac_tx #(
@@ -221,6 +225,8 @@ module tb_mms_tx;
     bit cut;
     bit abandoned;
     bit lost;
+    // MIN_FRAG in bytes when the frame's first word was taken
+    int unsigned min;
   endclass
 
   int unsigned min_bytes;
@@ -385,6 +391,7 @@ module tb_mms_tx;
         end else begin
           if (pre_word.sof) begin
             model_frame = pre_current;
+            model_frame.min = min_bytes;
             model_taken = 0;
             model_start = 0;
             model_header = 0;
@@ -399,8 +406,8 @@ module tb_mms_tx;
             model_in_packet = 1'b0;
             model_tail = model_frame;
             model_frame = null;
-          end else if (stop && model_header + model_taken - model_start + 4 >= min_bytes &&
-                       1 + model_frame.bytes.size() - model_taken + 4 >= min_bytes) begin
+          end else if (stop && model_header + model_taken - model_start + 4 >= model_frame.min &&
+                       1 + model_frame.bytes.size() - model_taken + 4 >= model_frame.min) begin
             model_frame.ends.push_back(model_taken);
             model_in_packet = 1'b0;
           end
@@ -571,6 +578,12 @@ module tb_mms_tx;
     end
   endtask
 
+  // MIN_FRAG of the frame at the head of the expected list
+  function automatic int unsigned open_min();
+    if (pre_expect_q.size() != 0 && pre_expect_q[0].min != 0) return pre_expect_q[0].min;
+    return min_bytes;
+  endfunction
+
   task automatic end_mpacket(bit aborted);
     byte unsigned body[$];
     logic [31:0] check_value;
@@ -657,7 +670,7 @@ module tb_mms_tx;
       check(body.size() >= 1 && body[0] == StartCode[dec_count], $sformatf(
             "fragment count byte %h, expected %h", body[0], StartCode[dec_count]));
       dec_count = (dec_count + 1) % 4;
-      check(size >= min_bytes, $sformatf("continuation of %0d bytes under %0d", size, min_bytes));
+      check(size >= open_min(), $sformatf("continuation of %0d bytes under %0d", size, open_min()));
       body.delete(0);
       dec_frame = {dec_frame, body};
     end else begin
@@ -674,9 +687,9 @@ module tb_mms_tx;
     if (!final_packet) begin
       // A non-final mPacket ends where the split model says
       split_seen++;
-      check(size >= min_bytes, $sformatf("fragment of %0d bytes under %0d", size, min_bytes));
+      check(size >= f.min, $sformatf("fragment of %0d bytes under %0d", size, f.min));
       check(dec_frame.size() % 4 == 0, "fragment ends after a multiple of four bytes");
-      check(1 + f.bytes.size() - dec_frame.size() + 4 >= min_bytes,
+      check(1 + f.bytes.size() - dec_frame.size() + 4 >= f.min,
             "remainder reaches the minimum");
       if (f.ends.size() != 0) begin
         check(f.ends[0] == dec_frame.size(), $sformatf(
@@ -1591,6 +1604,81 @@ module tb_mms_tx;
             ));
       check(cut_count == cuts_before + 6, $sformatf(
             "%0d frames reported cut for 6 mPackets that ran dry", cut_count - cuts_before));
+    end
+
+    // A write of MIN_FRAG while a frame is suspended applies to later frames.
+    // The continuation keeps the minimum its frame started with, which the
+    // split model and the decoder take from the frame.
+    $display("tb_mms_tx: MIN_FRAG written while a frame is suspended");
+    exp_gap_pct = 0;
+    pre_gap_pct = 0;
+    begin
+      int unsigned splits_before;
+      splits_before = split_seen;
+      for (int n = 0; n < 8; n++) begin
+        min_code = (n % 2 == 0) ? 2'd0 : 2'd3;
+        queue_preempt(1, 1400, 1518);
+        wait (model_frame != null && model_taken > 600);
+        @(negedge clk);
+        hold = 1'b1;
+        wait (model_frame == null || !model_in_packet);
+        repeat (50) @(negedge clk);
+        min_code = (n % 2 == 0) ? 2'd3 : 2'd0;
+        repeat (50) @(negedge clk);
+        hold = 1'b0;
+        // An express frame during the continuation splits it again
+        wait (model_frame != null && model_in_packet);
+        queue_express(1, 60, 100);
+        wait_drained(100_000);
+      end
+      $display("tb_mms_tx: %0d splits around MIN_FRAG writes", split_seen - splits_before);
+      check(split_seen >= splits_before + 16, $sformatf(
+            "%0d splits around MIN_FRAG writes", split_seen - splits_before));
+      min_code = 2'd0;
+    end
+
+    // A suspended frame does not resume, and a frame does not start, while
+    // an express frame is picked and has not started, even before any word
+    // of it has arrived
+    $display("tb_mms_tx: express frames picked ahead of a resume or a start");
+    exp_gap_pct = 0;
+    pre_gap_pct = 0;
+    begin
+      int unsigned held_back;
+      held_back = 0;
+      for (int n = 0; n < 8; n++) begin
+        int unsigned starts;
+        if (n % 2 == 0) begin
+          queue_preempt(1, 1000, 1518);
+          wait (model_frame != null && model_taken > 200);
+          @(negedge clk);
+          hold = 1'b1;
+          wait (model_frame == null || !model_in_packet);
+          repeat (100) @(negedge clk);
+          exp_due = 1'b1;
+          starts = pre_starts;
+          hold = 1'b0;
+        end else begin
+          exp_due = 1'b1;
+          starts = pre_starts;
+          queue_preempt(1, 200, 600);
+        end
+        repeat (300) @(negedge clk);
+        check(pre_starts == starts, $sformatf(
+              "case %0d: a preemptable mPacket started while an express frame was picked", n));
+        if (pre_starts == starts) held_back++;
+        // The picked frame arrives and starts, and the preemptable one follows
+        queue_express(1, 60, 100);
+        @(posedge tx_start);
+        @(negedge clk);
+        exp_due = 1'b0;
+        wait_drained(100_000);
+        check(pre_starts == starts + 1, $sformatf(
+              "case %0d: %0d preemptable Starts after the express frame", n, pre_starts - starts));
+      end
+      $display("tb_mms_tx: %0d of 8 preemptable mPackets held back behind a picked express frame",
+               held_back);
+      check(held_back == 8, $sformatf("%0d of 8 preemptable mPackets held back", held_back));
     end
 
     // Events against what the decoder saw

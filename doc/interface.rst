@@ -199,10 +199,11 @@ any other port, and while ``PREEMPT_EN`` is clear, every frame is an express
 frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
 to frames picked after it, and a preemptable frame already started is
 finished in its own context with the ``MIN_FRAG`` it started with. While
-``PREEMPT_EN`` is clear, no express frame is picked until the preemptable
-frames picked before the write have been sent, and a class is not picked
-for the express context while the preemptable context still holds a frame
-of it.
+``PREEMPT_EN`` is clear and such a frame is unfinished, at most three
+express frames are picked after the write, and then none until the
+preemptable frames picked before the write have been sent. A class is not
+picked for the express context while the preemptable context still holds
+a frame of it.
 
 mPackets
 ~~~~~~~~
@@ -272,9 +273,9 @@ projected first byte of an express frame (see Egress scheduling).
 Express frames ready back to back are all sent before the preemptable frame
 resumes. It resumes with a continuation once no express frame is picked
 and waiting for its Start, and a continuation can be preempted again at its
-own allowed boundaries. A preemptable frame also starts only then. A
-preemptable frame never interrupts another, so a started preemptable frame
-is finished or abandoned before the next one starts.
+own allowed boundaries. A preemptable frame never interrupts another, so a
+started preemptable frame is finished or abandoned before the next one
+starts.
 
 A preemptable frame starts, and a suspended frame resumes, only when all of
 it that remains ends before its class's gate closes, by the rule of Egress

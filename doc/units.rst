@@ -308,7 +308,8 @@ Buffer
   while it holds both for the frame still named. A pick of that frame then
   starts its output in the next cycle. A pick of another frame, a change of
   the name or a soft reset ends the read-ahead, and a beat still on its way
-  is dropped when it arrives.
+  is dropped when it arrives. ``rd_lead`` marks a beat request among the
+  first 32 bytes of its frame, which the frame editor needs to start.
   With ``KeepToEnd`` set it keeps each frame that has left it until the
   transmit path reports the frame's end on the wire, in order, with
   ``done_valid`` and ``done_cut``. A frame that ended whole is released. A
@@ -348,9 +349,10 @@ Buffer
   other bank. While ``pre_sending`` is high (the fragmenter takes a
   preemptable mPacket) the preemptable chain and beat requests go first,
   because an express frame read meanwhile cannot start before that mPacket
-  ends. A preemptable row request that waits gives way to an express
-  one, so that a read-ahead of the preemptable head never holds up an
-  express pick. The unit counts the access wheel from reset as the packet
+  ends. A beat that the express reader marks with ``rd_lead`` still goes
+  first, so that the delay of an express pick to the wire is kept. A
+  preemptable row request that waits gives way to an express one, so that a
+  read-ahead of the preemptable head never holds up an express pick. The unit counts the access wheel from reset as the packet
   memory does. Answers return in request order and are routed back by a
   queue of context bits.
 
@@ -399,7 +401,7 @@ Transmit path
                                      No express frame is picked then or in the three
                                      cycles after, until its fragment end is ranked
   ``exp_due``             out        An express pick or a cut-through claim has not
-                                     started, so no preemptable mPacket starts or resumes
+                                     started, so no suspended preemptable frame resumes
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
                                      way, the words inside the merge sublayer included, up
                                      to the next allowed boundary while an express frame
@@ -432,9 +434,10 @@ Transmit path
                                      so a pending step can apply
   ======================  =========  =======================================================
 
-  No express frame is picked while ``PREEMPT_EN`` is clear and a preemptable
-  frame is picked or in progress, and no class is picked for the express
-  context while the preemptable context holds a frame of it.
+  While ``PREEMPT_EN`` is clear and a preemptable frame is picked or in
+  progress, at most three express frames are picked, and then none until
+  that frame has left. No class is picked for the express context while the
+  preemptable context holds a frame of it.
 
   The shaper registers reach it through ``port_cfg.cbs_slope`` and
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
@@ -497,11 +500,10 @@ Transmit path
   context has no frame started. A preemptable mPacket that runs dry on the
   wire (no word in a MAC slot after its first data word) ends its frame as
   an abort does, so the frame is reported cut and no continuation follows.
-  A frame keeps the ``min_frag`` it started with. A frame starts, and a
-  suspended frame resumes, only while ``exp_due`` is low. A suspended frame
-  resumes once no express frame waits, hold is clear and the continuation
-  of all its remaining bytes, started 400 ns after the check, ends 25 ns
-  or more before ``pre_until_ns``. A remainder that never fits waits for
+  A frame keeps the ``min_frag`` it started with. A suspended frame
+  resumes once no express frame waits or is due (``exp_due``), hold is clear
+  and the continuation of all its remaining bytes, started 400 ns after the
+  check, ends 25 ns or more before ``pre_until_ns``. A remainder that never fits waits for
   the scheduler's abort at the close. A frame whose class (``pre_edit.tc``)
   has its gate shut, or closing less than 250 ns after the cycle in which
   the fragmenter takes its first word, is refused. The refusal acts in the

@@ -57,6 +57,8 @@ module gft_egr_reader
     input  logic                rd_ack,
     input  logic                rd_data_valid,
     input  logic [BeatBits-1:0] rd_data,
+    // The beat asked for is among the first 32 bytes of its frame
+    output logic                rd_lead,
 
     // Transmit stream
     output logic             out_valid,
@@ -84,6 +86,10 @@ module gft_egr_reader
   localparam int unsigned BeatBytes = BeatBits / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned DataDepth = 3;
+  // Beats that hold the first 32 bytes of a frame, which the frame editor
+  // needs before it starts
+  localparam int unsigned LeadBeats = (32 + BeatBytes - 1) / BeatBytes;
+  localparam int unsigned LeadW = $clog2(LeadBeats + 1);
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned CellCntW = LenW - 6;
   // Frames kept from their pick until they settle: records, frames waiting
@@ -229,6 +235,7 @@ module gft_egr_reader
   logic rs_req;
   logic beat_ack;
   logic last_in_cell;
+  logic [LeadW-1:0] rs_lead_left;
 
   logic data_push;
   logic data_valid;
@@ -243,6 +250,7 @@ module gft_egr_reader
   assign rd_valid = rs_req || ah_beat_go;
   assign rd_cell = rs_active ? rs_cell : ah_frame;
   assign rd_beat = rs_active ? rs_beat : '0;
+  assign rd_lead = rs_active ? rs_lead_left != '0 : ah_beat_go;
   assign beat_ack = rs_req && rd_ack;
   assign ah_beat_ack = ah_beat_go && rd_ack;
   assign last_in_cell = (32'(rs_beat) == Bpc - 1);
@@ -268,6 +276,7 @@ module gft_egr_reader
       rs_beat       <= '0;
       rs_beats_left <= '0;
       rs_cells_left <= '0;
+      rs_lead_left  <= '0;
       nx_state      <= NextIdle;
       rs_next       <= '0;
       inflight      <= '0;
@@ -325,6 +334,7 @@ module gft_egr_reader
         rs_beat <= ah_hit ? BeatW'(1) : '0;
         rs_beats_left <= ah_hit ? beats - LenW'(1) : beats;
         rs_cells_left <= CellCntW'((32'(len) + CellBytes - 1) / CellBytes - 1);
+        rs_lead_left <= ah_hit ? LeadW'(LeadBeats - 1) : LeadW'(LeadBeats);
         rd_ptr <= rd_ptr + 1'b1;
       end
 
@@ -356,6 +366,7 @@ module gft_egr_reader
 
       // Step through the beats
       if (beat_ack) begin
+        if (rs_lead_left != '0) rs_lead_left <= rs_lead_left - 1'b1;
         rs_beat <= last_in_cell ? '0 : rs_beat + 1'b1;
         rs_beats_left <= rs_beats_left - 1'b1;
         if (rs_beats_left == LenW'(1)) begin

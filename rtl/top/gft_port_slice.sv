@@ -496,6 +496,7 @@ module gft_port_slice
     logic [1:0] ctx_rd_valid;
     logic [1:0][CellW-1:0] ctx_rd_cell;
     logic [1:0][BeatW-1:0] ctx_rd_beat;
+    logic [1:0] ctx_rd_lead;
     logic [1:0] ctx_rd_ack;
     logic [1:0] ctx_rd_data_valid;
     logic [1:0] ctx_ref_dec_valid;
@@ -572,6 +573,7 @@ module gft_port_slice
           .rd_ack         (ctx_rd_ack[c]),
           .rd_data_valid  (ctx_rd_data_valid[c]),
           .rd_data        (rd_data),
+          .rd_lead        (ctx_rd_lead[c]),
           .out_valid      (ctx_out_valid[c]),
           .out_ready      (ctx_out_ready[c]),
           .out            (ctx_out[c]),
@@ -605,6 +607,7 @@ module gft_port_slice
         .ctx_rd_valid       (ctx_rd_valid),
         .ctx_rd_cell        (ctx_rd_cell),
         .ctx_rd_beat        (ctx_rd_beat),
+        .ctx_rd_lead        (ctx_rd_lead),
         .ctx_rd_ack         (ctx_rd_ack),
         .ctx_rd_data_valid  (ctx_rd_data_valid),
         .ctx_ref_dec_valid  (ctx_ref_dec_valid),
@@ -669,6 +672,9 @@ module gft_port_slice
         .rd_ack         (rd_ack),
         .rd_data_valid  (rd_data_valid),
         .rd_data        (rd_data),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .rd_lead        (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .out_valid      (egress_valid),
         .out_ready      (egress_ready),
         .out            (egress_word),

@@ -883,6 +883,9 @@ module gft_switch
       .rd_ack         (rd_ack[CpuPort]),
       .rd_data_valid  (rd_data_valid[CpuPort]),
       .rd_data        (rd_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rd_lead        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_valid      (cpu_egress_valid),
       .out_ready      (cpu_egress_ready),
       .out            (cpu_egress_word),

@@ -136,6 +136,7 @@ module gft_egr_sched
   logic pre_back;
   logic [NumClasses-1:0] pre_classes;
   logic [2:0] begin_seen;
+  logic [PendW-1:0] off_picks;
   logic express_wait;
   logic ct_due;
 
@@ -606,19 +607,27 @@ module gft_egr_sched
 
   // Pick no express frame while a preemptable mPacket starts or resumes,
   // nor in the three cycles its fragment end takes to reach the ranking.
-  // With PREEMPT_EN clear, pick none until the preemptable frames picked
-  // before the write have left, because steady express traffic would keep
-  // a suspended one from resuming.
+  // With PREEMPT_EN clear, pick at most a chain of express frames more
+  // while the preemptable frames picked before the write are unfinished,
+  // because steady express traffic would keep a suspended one from
+  // resuming.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       begin_seen <= '0;
+      off_picks  <= '0;
     end else begin
       begin_seen <= {begin_seen[1:0], pre_begin && MergeCapable};
+      if (port_cfg.preempt_en || (pre_count == '0 && !pre_active_q)) begin
+        off_picks <= '0;
+      end else if (take_x) begin
+        off_picks <= off_picks + 1'b1;
+      end
     end
   end
 
   assign express_wait = MergeCapable && ((pre_begin || begin_seen != '0) ||
-      (!port_cfg.preempt_en && (pre_count != '0 || pre_active_q)));
+      (!port_cfg.preempt_en && (pre_count != '0 || pre_active_q) &&
+       off_picks == PendW'(MaxPending)));
 
   // End the preemptable mPacket on the wire early when its close comes
   // before its last byte, as for an express frame, and a suspended frame at

@@ -32,6 +32,7 @@ module gft_egr_share
     input  logic [1:0]            ctx_rd_valid,
     input  logic [1:0][CellW-1:0] ctx_rd_cell,
     input  logic [1:0][BeatW-1:0] ctx_rd_beat,
+    input  logic [1:0]            ctx_rd_lead,
     output logic [1:0]            ctx_rd_ack,
     output logic [1:0]            ctx_rd_data_valid,
     input  logic [1:0]            ctx_ref_dec_valid,
@@ -63,7 +64,8 @@ module gft_egr_share
   // holds up an express pick. While a preemptable mPacket is being sent its
   // chain and beat requests go first instead, because an express frame read
   // in the meantime cannot start before that mPacket ends, and the mPacket
-  // would otherwise run dry on the wire.
+  // would otherwise run dry on the wire. The lead beats of an express frame,
+  // which set its delay from pick to wire, still go first.
   logic ft_sel;
   logic nx_lock_valid;
   logic nx_lock;
@@ -100,7 +102,7 @@ module gft_egr_share
     for (int c = 0; c < 2; c++) begin
       bank_hit[c] = ctx_rd_valid[c] && ctx_rd_beat[c][0] == read_bank;
     end
-    if (pre_sending && bank_hit[1]) begin
+    if (pre_sending && bank_hit[1] && !(bank_hit[0] && ctx_rd_lead[0])) begin
       rd_sel = 1'b1;
     end else if (bank_hit[0]) begin
       rd_sel = 1'b0;
@@ -110,6 +112,12 @@ module gft_egr_share
       rd_sel = !ctx_rd_valid[0];
     end
   end
+
+  // Only the lead beats of an express frame change the order
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_lead;
+  assign unused_lead = ctx_rd_lead[1];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Frame table rows
   assign ft_rd_valid = ctx_ft_rd_valid[ft_sel];

@@ -218,7 +218,7 @@ module gft_mms_tx
       .clear      (soft_reset),
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
-      .line_clear (line_clear && !exp_due),
+      .line_clear (line_clear),
       .resume_ok  (resume_fits && !exp_due),
       .abort      (pre_end_now),
       .in_valid   (pre_valid),
@@ -244,13 +244,13 @@ module gft_mms_tx
       .abandon    (frag_abandon)
   );
 
-  // A preemptable frame starts or resumes only while no express frame is
-  // picked and not yet started, because the projection of such a pick
-  // counted the line as free of it. The scheduler picks no express frame
-  // in the cycle of a start or resume, nor until its fragment end reaches
-  // the projection.
-  assign pre_begin = !soft_reset && pre_valid && !stop && !exp_due &&
-      ((frag_active && !frag_in_packet && resume_fits) ||
+  // A suspended frame resumes only while no express frame is picked and not
+  // yet started, because the projection of such a pick took the suspended
+  // frame as off the line. The scheduler picks no express frame in the
+  // cycle of a start or resume, nor until its fragment end reaches the
+  // projection.
+  assign pre_begin = !soft_reset && pre_valid && !stop &&
+      ((frag_active && !frag_in_packet && resume_fits && !exp_due) ||
        (!frag_active && !frag_valid && pre.sof && line_clear));
 
   assign pre_sending = frag_in_packet;
@@ -642,7 +642,7 @@ module gft_mms_tx
     $error("gft_mms_tx: ended preemptable frame still drains %0d cycles after its end", drop_age);
 
   // A preemptable mPacket starts or resumes only in a cycle announced to the
-  // scheduler, and never while an express pick waits for its Start
+  // scheduler
   begin_announced :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
       pre_valid && pre_ready && (pre.sof || (frag_active && !frag_in_packet)) |-> pre_begin);

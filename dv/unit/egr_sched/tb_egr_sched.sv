@@ -1100,6 +1100,8 @@ module tb_egr_sched;
   bit ctx_resend_pre;
   bit ctx_on = 1'b0;
   bit ctx_hold = 1'b0;
+  // Keep every queue backlogged, express ones included
+  bit ctx_backlog = 1'b0;
   // Hold as the scheduler ranked the pick, a clock edge before it is seen
   bit ctx_hold_ranked = 1'b0;
   entry_t ctx_q[NumClasses][$];
@@ -1430,18 +1432,19 @@ module tb_egr_sched;
   end
 
   // Writes of PORT_PREEMPT while the preemptable context holds frames:
-  // PREEMPT_EN cleared, or a preemptable class added to EXPRESS_MASK. No
-  // express frame is picked while PREEMPT_EN is clear and a preemptable
-  // frame picked before the write is unfinished, and no frame of a class
-  // while the preemptable context still holds one of it. The port then
-  // serves every class in the express context. While PREEMPT_EN is clear,
-  // resumes are announced on pre_begin, in whose cycle and the three after
-  // no express frame is picked.
+  // PREEMPT_EN cleared, or a preemptable class added to EXPRESS_MASK. At
+  // most three express frames are picked while PREEMPT_EN is clear and a
+  // preemptable frame picked before the write is unfinished, and no frame
+  // of a class while the preemptable context still holds one of it. The
+  // port then serves every class in the express context. While PREEMPT_EN
+  // is clear, resumes are announced on pre_begin, in whose cycle and the
+  // three after no express frame is picked.
   bit ctx_writes = 1'b0;
-  bit ctx_backlog = 1'b0;
   int unsigned ctx_write_rounds = 0;
   int unsigned ctx_write_early = 0;
   int unsigned ctx_write_later = 0;
+  int unsigned ctx_off_picks = 0;
+  int unsigned ctx_off_most = 0;
   int unsigned ctx_begins = 0;
   int unsigned ctx_begin_picks = 0;
   int unsigned ctx_begin_age = 4;
@@ -1486,10 +1489,12 @@ module tb_egr_sched;
             ctx_cfg_before = ctx_cfg;
             if (ctx_write_rounds % 2 == 0) begin
               ctx_cfg.preempt_en = 1'b0;
+              ctx_backlog = 1'b1;
             end else begin
               ctx_cfg.express_mask[ctx_pre_wire.cls] = 1'b1;
             end
             ctx_write_rounds++;
+            ctx_off_picks = 0;
             ctx_write_at = cycle;
             ctx_cfg_at = cycle;
             ctx_write_state <= WriteBusy;
@@ -1497,15 +1502,17 @@ module tb_egr_sched;
         end
         WriteBusy: begin
           // Picks in the cycle of the write were ranked before it
-          if (ctx_pick_valid && cycle > ctx_write_at + 1 &&
-              ((!ctx_cfg.preempt_en &&
-                (ctx_pre_due.size() != 0 || ctx_pre_busy || ctx_pre_active)) ||
-               ctx_pre_holds(ctx_pick.tc))) begin
-            ctx_write_early++;
-            check(1'b0, $sformatf(
-                  "class %0d picked %0d cycles after a write, preemptable line %0d active %0d due %0d",
-                  ctx_pick.tc, cycle - ctx_write_at, ctx_pre_busy, ctx_pre_active,
-                  ctx_pre_due.size()));
+          if (ctx_pick_valid && cycle > ctx_write_at + 1) begin
+            if (!ctx_cfg.preempt_en && (ctx_pre_due.size() != 0 || ctx_pre_busy || ctx_pre_active))
+              ctx_off_picks++;
+            if (ctx_off_picks > ctx_off_most) ctx_off_most = ctx_off_picks;
+            if (ctx_pre_holds(ctx_pick.tc) || ctx_off_picks > 3) begin
+              ctx_write_early++;
+              check(1'b0, $sformatf(
+                    "class %0d picked %0d cycles after a write, %0d picked since, preemptable line %0d due %0d",
+                    ctx_pick.tc, cycle - ctx_write_at, ctx_off_picks, ctx_pre_busy,
+                    ctx_pre_due.size()));
+            end
           end
           if (ctx_pre_due.size() == 0 && !ctx_pre_busy && !ctx_pre_active) begin
             ctx_write_at = cycle;
@@ -2030,13 +2037,17 @@ module tb_egr_sched;
     ctx_writes  = 1'b1;
     ctx_run("PORT_PREEMPT written while preemptable frames are under way", 200_000, 1'b0);
     ctx_writes  = 1'b0;
-    $display("tb_egr_sched: %0d writes, %0d express picks after them, %0d resumes announced",
-             ctx_write_rounds, ctx_write_later, ctx_begins);
+    $display("tb_egr_sched: %0d writes, %0d express picks after them, %0d at most before the preemptable frames left, %0d resumes announced",
+             ctx_write_rounds, ctx_write_later, ctx_off_most, ctx_begins);
+    // With two classes one is held by the preemptable context, and the other
+    // does not always fill the limit
+    check(ctx_off_most == 3 || NumClasses < 3, $sformatf(
+          "%0d express picks at most while PREEMPT_EN was clear", ctx_off_most));
     check(ctx_write_rounds >= 10 && ctx_write_later >= 50 && ctx_begins >= 100, $sformatf(
           "PORT_PREEMPT writes: %0d, picks after them %0d, resumes %0d", ctx_write_rounds,
           ctx_write_later, ctx_begins));
     check(ctx_write_early == 0, $sformatf(
-          "%0d express picks while the preemptable context held frames from before the write",
+          "%0d express picks of a held class or beyond three while the preemptable context held frames from before the write",
           ctx_write_early));
     check(ctx_begin_picks == 0, $sformatf("%0d express picks next to an announced resume",
                                           ctx_begin_picks));

@@ -70,6 +70,7 @@ module tb_egr_share;
   logic [1:0] ctx_rd_valid;
   logic [1:0][CellW-1:0] ctx_rd_cell;
   logic [1:0][BeatW-1:0] ctx_rd_beat;
+  logic [1:0] ctx_rd_lead;
   logic [1:0] ctx_rd_ack;
   logic [1:0] ctx_rd_data_valid;
   logic [1:0] ctx_ref_dec_valid;
@@ -139,6 +140,7 @@ module tb_egr_share;
         .rd_ack         (ctx_rd_ack[c]),
         .rd_data_valid  (ctx_rd_data_valid[c]),
         .rd_data        (rd_data),
+        .rd_lead        (ctx_rd_lead[c]),
         .out_valid      (out_valid[c]),
         .out_ready      (out_ready[c]),
         .out            (out[c]),
@@ -172,6 +174,7 @@ module tb_egr_share;
       .ctx_rd_valid       (ctx_rd_valid),
       .ctx_rd_cell        (ctx_rd_cell),
       .ctx_rd_beat        (ctx_rd_beat),
+      .ctx_rd_lead        (ctx_rd_lead),
       .ctx_rd_ack         (ctx_rd_ack),
       .ctx_rd_data_valid  (ctx_rd_data_valid),
       .ctx_ref_dec_valid  (ctx_ref_dec_valid),

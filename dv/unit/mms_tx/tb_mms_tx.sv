@@ -1637,10 +1637,9 @@ module tb_mms_tx;
       min_code = 2'd0;
     end
 
-    // A suspended frame does not resume, and a frame does not start, while
-    // an express frame is picked and has not started, even before any word
-    // of it has arrived
-    $display("tb_mms_tx: express frames picked ahead of a resume or a start");
+    // A suspended frame does not resume while an express frame is picked and
+    // has not started, even before any word of it has arrived
+    $display("tb_mms_tx: express frames picked ahead of a resume");
     exp_gap_pct = 0;
     pre_gap_pct = 0;
     begin
@@ -1648,26 +1647,20 @@ module tb_mms_tx;
       held_back = 0;
       for (int n = 0; n < 8; n++) begin
         int unsigned starts;
-        if (n % 2 == 0) begin
-          queue_preempt(1, 1000, 1518);
-          wait (model_frame != null && model_taken > 200);
-          @(negedge clk);
-          hold = 1'b1;
-          wait (model_frame == null || !model_in_packet);
-          repeat (100) @(negedge clk);
-          exp_due = 1'b1;
-          starts = pre_starts;
-          hold = 1'b0;
-        end else begin
-          exp_due = 1'b1;
-          starts = pre_starts;
-          queue_preempt(1, 200, 600);
-        end
+        queue_preempt(1, 1000, 1518);
+        wait (model_frame != null && model_taken > 200 + 40 * n);
+        @(negedge clk);
+        hold = 1'b1;
+        wait (model_frame == null || !model_in_packet);
+        repeat (100) @(negedge clk);
+        exp_due = 1'b1;
+        starts = pre_starts;
+        hold = 1'b0;
         repeat (300) @(negedge clk);
         check(pre_starts == starts, $sformatf(
-              "case %0d: a preemptable mPacket started while an express frame was picked", n));
+              "case %0d: a suspended frame resumed while an express frame was picked", n));
         if (pre_starts == starts) held_back++;
-        // The picked frame arrives and starts, and the preemptable one follows
+        // The picked frame arrives and starts, and the continuation follows
         queue_express(1, 60, 100);
         @(posedge tx_start);
         @(negedge clk);
@@ -1676,9 +1669,9 @@ module tb_mms_tx;
         check(pre_starts == starts + 1, $sformatf(
               "case %0d: %0d preemptable Starts after the express frame", n, pre_starts - starts));
       end
-      $display("tb_mms_tx: %0d of 8 preemptable mPackets held back behind a picked express frame",
+      $display("tb_mms_tx: %0d of 8 suspended frames held back behind a picked express frame",
                held_back);
-      check(held_back == 8, $sformatf("%0d of 8 preemptable mPackets held back", held_back));
+      check(held_back == 8, $sformatf("%0d of 8 suspended frames held back", held_back));
     end
 
     // Events against what the decoder saw

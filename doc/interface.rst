@@ -201,7 +201,12 @@ several mPackets and put together again by the receiver at the far end. On
 any other port, and while ``PREEMPT_EN`` is clear, every frame is an express
 frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
 to frames picked after it, and a preemptable frame already started is
-finished in its own context.
+finished in its own context with the ``MIN_FRAG`` it started with. While
+``PREEMPT_EN`` is clear and such a frame is unfinished, at most three
+express frames are picked after the write, and then none until the
+preemptable frames picked before the write have been sent. A class is not
+picked for the express context while the preemptable context still holds
+a frame of it.
 
 mPackets
 ~~~~~~~~
@@ -269,10 +274,11 @@ otherwise for the rest of the mPacket, which is then shorter than
 projected first byte of an express frame (see Egress scheduling).
 
 Express frames ready back to back are all sent before the preemptable frame
-resumes. It resumes with a continuation once no express frame is ready, and
-a continuation can be preempted again at its own allowed boundaries. A
-preemptable frame never interrupts another, so a started preemptable frame
-is finished or abandoned before the next one starts.
+resumes. It resumes with a continuation once no express frame is picked
+and waiting for its Start, and a continuation can be preempted again at its
+own allowed boundaries. A preemptable frame never interrupts another, so a
+started preemptable frame is finished or abandoned before the next one
+starts.
 
 A preemptable frame starts, and a suspended frame resumes, only when all of
 it that remains ends before its class's gate closes, by the rule of Egress
@@ -309,6 +315,11 @@ Ending a frame early
 A frame or mPacket ended early, by a soft reset of the port or by the gate
 rule of Egress scheduling, ends in its next valid word, which holds Error
 in every lane. The receiver sees it as ``RxCode``.
+
+A preemptable mPacket whose data does not arrive in time for a word slot
+ends in that slot with an Error word, and its frame is then ended as by the
+gate rule, so no continuation of it is sent. This never happens in normal
+operation.
 
 When the gate rule ends a preemptable frame, only its mPacket on the wire
 ends this way. Every other mPacket of the frame that has not sent its Start,

@@ -321,7 +321,8 @@ Buffer
   while it holds both for the frame still named. A pick of that frame then
   starts its output in the next cycle. A pick of another frame, a change of
   the name or a soft reset ends the read-ahead, and a beat still on its way
-  is dropped when it arrives.
+  is dropped when it arrives. ``rd_lead`` marks a beat request among the
+  first 32 bytes of its frame, which the frame editor needs to start.
   With ``KeepToEnd`` set it keeps each frame that has left it until the
   transmit path reports the frame's end on the wire, in order, with
   ``done_valid`` and ``done_cut``. A frame that ended whole is released. A
@@ -358,9 +359,13 @@ Buffer
   express). The express context wins each cycle, except that a chain or
   release request already waiting for its grant keeps it, and that a beat
   request for the bank that reads in this cycle goes ahead of one for the
-  other bank. A preemptable row request that waits gives way to an express
-  one, so that a read-ahead of the preemptable head never holds up an
-  express pick. The unit counts the access wheel from reset as the packet
+  other bank. While ``pre_sending`` is high (the fragmenter takes a
+  preemptable mPacket) the preemptable chain and beat requests go first,
+  because an express frame read meanwhile cannot start before that mPacket
+  ends. A beat that the express reader marks with ``rd_lead`` still goes
+  first, so that the delay of an express pick to the wire is kept. A
+  preemptable row request that waits gives way to an express one, so that a
+  read-ahead of the preemptable head never holds up an express pick. The unit counts the access wheel from reset as the packet
   memory does. Answers return in request order and are routed back by a
   queue of context bits.
 
@@ -405,6 +410,11 @@ Transmit path
                                      mPacket, for the check of its projection only
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
+  ``pre_begin``           in         A preemptable mPacket starts or resumes in this cycle.
+                                     No express frame is picked then or in the three
+                                     cycles after, until its fragment end is ranked
+  ``exp_due``             out        An express pick or a cut-through claim has not
+                                     started, so no suspended preemptable frame resumes
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
                                      way, the words inside the merge sublayer included, up
                                      to the next allowed boundary while an express frame
@@ -437,6 +447,11 @@ Transmit path
                                      so a pending step can apply
   ======================  =========  =======================================================
 
+  While ``PREEMPT_EN`` is clear and a preemptable frame is picked or in
+  progress, at most three express frames are picked, and then none until
+  that frame has left. No class is picked for the express context while the
+  preemptable context holds a frame of it.
+
   The shaper registers reach it through ``port_cfg.cbs_slope`` and
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the
   input, because it comes from the MAC's encoder state.
@@ -447,7 +462,8 @@ Transmit path
   cut-through claim of the express context. It takes each express pick
   (``take`` with its first byte, span, wire time and class), the MAC's line
   state and the claims, and gives the scheduler ``proj_free``,
-  ``pend_count``, ``cur_armed``, the early end of the frame on the wire
+  ``pend_count``, ``ct_due`` (a claimed copy has not started),
+  ``cur_armed``, the early end of the frame on the wire
   (``abort_now``) and the hand-back (``withhold``). The projection takes
   three cycles, and a pick writes its own tail into every stage at once, so
   it is exact from the cycle after the pick. Between picks it lags the
@@ -481,9 +497,10 @@ Transmit path
   puts the frame number. Further inputs are ``gate`` and ``hold`` (the gate
   engine's status and hold), ``abort`` (bit 0 express, bit 1 preemptable, one-cycle
   pulses), ``line_free_ns`` (the MAC's ``tx_free_ns``) and
-  ``pre_until_ns`` (from the scheduler). It drives ``mac_abort`` to the
-  MAC, the line state ``pre_active``, ``pre_frag_end_ns`` and
-  ``pre_fin_ns`` for the scheduler, and one-cycle events ``cut`` (per context, a frame ended
+  ``pre_until_ns`` and ``exp_due`` (from the scheduler) and ``tx_slot`` (the
+  MAC's ``tx_valid``). It drives ``mac_abort`` to the MAC, the line state
+  ``pre_active``, ``pre_frag_end_ns``, ``pre_fin_ns`` and ``pre_begin`` for
+  the scheduler, ``pre_sending`` for the read share, and one-cycle events ``cut`` (per context, a frame ended
   early), ``abandon`` (a frame whose first mPacket left whole ended without
   its final mPacket) and ``hold_start``. An abort of the preemptable
   context ends its mPacket in the fragmenter with an empty last word
@@ -493,10 +510,13 @@ Transmit path
   MAC, which cuts an mPacket on the wire and drops every other one before
   its Start. A frame ended after its last word has left the fragmenter is
   reported cut when the MAC takes that word. An abort is ignored while its
-  context has no frame started. A suspended frame
-  resumes once no express frame waits, hold is clear and the continuation
-  of all its remaining bytes, started 400 ns after the check, ends 25 ns
-  or more before ``pre_until_ns``. A remainder that never fits waits for
+  context has no frame started. A preemptable mPacket that runs dry on the
+  wire (no word in a MAC slot after its first data word) ends its frame as
+  an abort does, so the frame is reported cut and no continuation follows.
+  A frame keeps the ``min_frag`` it started with. A suspended frame
+  resumes once no express frame waits or is due (``exp_due``), hold is clear
+  and the continuation of all its remaining bytes, started 400 ns after the
+  check, ends 25 ns or more before ``pre_until_ns``. A remainder that never fits waits for
   the scheduler's abort at the close. A frame whose class (``pre_edit.tc``)
   has its gate shut, or closing less than 250 ns after the cycle in which
   the fragmenter takes its first word, is refused. The refusal acts in the

@@ -210,6 +210,9 @@ module gft_port_slice
   logic [31:0] port_pre_frag_end_ns;
   logic [31:0] port_pre_until_ns;
   logic [31:0] port_pre_fin_ns;
+  logic port_pre_begin;
+  logic port_pre_sending;
+  logic port_exp_due;
   logic [1:0] port_abort;
   logic tx_ts_valid;
   gft_ts_entry_t tx_ts;
@@ -449,6 +452,8 @@ module gft_port_slice
       .pre_start      (port_tx_pre_start),
       .pre_frag_end_ns(port_pre_frag_end_ns),
       .pre_fin_ns     (port_pre_fin_ns),
+      .pre_begin      (port_pre_begin),
+      .exp_due        (port_exp_due),
       .resend_valid   (resend_valid),
       .resend_ready   (resend_ready),
       .resend         (resend),
@@ -492,6 +497,7 @@ module gft_port_slice
     logic [1:0] ctx_rd_valid;
     logic [1:0][CellW-1:0] ctx_rd_cell;
     logic [1:0][BeatW-1:0] ctx_rd_beat;
+    logic [1:0] ctx_rd_lead;
     logic [1:0] ctx_rd_ack;
     logic [1:0] ctx_rd_data_valid;
     logic [1:0] ctx_ref_dec_valid;
@@ -568,6 +574,7 @@ module gft_port_slice
           .rd_ack         (ctx_rd_ack[c]),
           .rd_data_valid  (ctx_rd_data_valid[c]),
           .rd_data        (rd_data),
+          .rd_lead        (ctx_rd_lead[c]),
           .out_valid      (ctx_out_valid[c]),
           .out_ready      (ctx_out_ready[c]),
           .out            (ctx_out[c]),
@@ -589,6 +596,7 @@ module gft_port_slice
     ) u_share (
         .clk                (clk),
         .rst_n              (rst_n),
+        .pre_sending        (port_pre_sending),
         .ctx_ft_rd_valid    (ctx_ft_rd_valid),
         .ctx_ft_rd_frame    (ctx_ft_rd_frame),
         .ctx_ft_rd_ready    (ctx_ft_rd_ready),
@@ -600,6 +608,7 @@ module gft_port_slice
         .ctx_rd_valid       (ctx_rd_valid),
         .ctx_rd_cell        (ctx_rd_cell),
         .ctx_rd_beat        (ctx_rd_beat),
+        .ctx_rd_lead        (ctx_rd_lead),
         .ctx_rd_ack         (ctx_rd_ack),
         .ctx_rd_data_valid  (ctx_rd_data_valid),
         .ctx_ref_dec_valid  (ctx_ref_dec_valid),
@@ -664,6 +673,9 @@ module gft_port_slice
         .rd_ack         (rd_ack),
         .rd_data_valid  (rd_data_valid),
         .rd_data        (rd_data),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .rd_lead        (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .out_valid      (egress_valid),
         .out_ready      (egress_ready),
         .out            (egress_word),
@@ -829,6 +841,8 @@ module gft_port_slice
         .abort          (port_abort),
         .line_free_ns   (port_tx_free_ns),
         .pre_until_ns   (port_pre_until_ns),
+        .exp_due        (port_exp_due),
+        .tx_slot        (tx_valid),
         .exp_valid      (edit_valid),
         .exp_ready      (edit_ready),
         .exp            (edit_word),
@@ -851,11 +865,14 @@ module gft_port_slice
         .hold_start     (mm_hold_ev),
         .abandon        (mm_abandon_ev),
         .pre_end_valid  (port_pre_end_valid),
-        .pre_end_cut    (port_pre_end_cut)
+        .pre_end_cut    (port_pre_end_cut),
+        .pre_sending    (port_pre_sending),
+        .pre_begin      (port_pre_begin)
     );
   end else begin : g_whole_tx
     logic unused_pre_abort;
     logic [31:0] unused_pre_until_ns;
+    logic unused_exp_due;
 
     assign mac_tx_valid = edit_valid;
     assign edit_ready = mac_tx_ready;
@@ -866,11 +883,14 @@ module gft_port_slice
     assign mac_tx_abort = port_abort[0];
     assign unused_pre_abort = port_abort[1];
     assign unused_pre_until_ns = port_pre_until_ns;
+    assign unused_exp_due = ^{port_exp_due, port_pre_sending};
     assign port_pre_active = 1'b0;
     assign port_pre_frag_end_ns = port_tx_free_ns;
     assign port_pre_fin_ns = '0;
     assign port_pre_end_valid = 1'b0;
     assign port_pre_end_cut = 1'b0;
+    assign port_pre_begin = 1'b0;
+    assign port_pre_sending = 1'b0;
     assign mm_hold_ev = 1'b0;
     assign mm_abandon_ev = 1'b0;
 

@@ -803,6 +803,7 @@ module gft_switch
   logic unused_cpu_withhold;
   logic [1:0] unused_cpu_resend_room;
   logic [31:0] unused_cpu_pre_until_ns;
+  logic unused_cpu_exp_due;
   /* verilator lint_off UNUSEDSIGNAL */
   gft_ct_sched_t unused_cpu_ct_state;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -835,6 +836,8 @@ module gft_switch
       .pre_start      (1'b0),
       .pre_frag_end_ns('0),
       .pre_fin_ns     ('0),
+      .pre_begin      (1'b0),
+      .exp_due        (unused_cpu_exp_due),
       .resend_valid   (cpu_resend_valid),
       .resend_ready   (cpu_resend_ready),
       .resend         (cpu_resend),
@@ -894,6 +897,9 @@ module gft_switch
       .rd_ack         (rd_ack[CpuPort]),
       .rd_data_valid  (rd_data_valid[CpuPort]),
       .rd_data        (rd_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rd_lead        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_valid      (cpu_egress_valid),
       .out_ready      (cpu_egress_ready),
       .out            (cpu_egress_word),

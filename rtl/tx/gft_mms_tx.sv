@@ -15,6 +15,8 @@ module gft_mms_tx
     input  logic             [     1:0] abort,
     input  logic             [    31:0] line_free_ns,
     input  logic             [    31:0] pre_until_ns,
+    input  logic                        exp_due,
+    input  logic                        tx_slot,
     input  logic                        exp_valid,
     output logic                        exp_ready,
     input  gft_word_t                   exp,
@@ -37,7 +39,9 @@ module gft_mms_tx
     output logic                        hold_start,
     output logic                        abandon,
     output logic                        pre_end_valid,
-    output logic                        pre_end_cut
+    output logic                        pre_end_cut,
+    output logic                        pre_sending,
+    output logic                        pre_begin
 );
 
   // Bytes behind the fragmenter (its register, the check stage and the MAC)
@@ -87,6 +91,8 @@ module gft_mms_tx
   logic final_room;
   logic line_clear;
   logic refuse;
+  logic starved;
+  logic missed;
   logic pre_end_now;
 
   logic exp_out_valid;
@@ -189,7 +195,19 @@ module gft_mms_tx
     end
   end
 
-  assign pre_end_now = abort[1] || refuse;
+  // End the frame when its mPacket on the wire runs dry. The MAC has
+  // already sent the Error word and drops the rest of the mPacket, so the
+  // frame is cut as at an abort and no continuation of it follows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missed <= 1'b0;
+    end else begin
+      missed <= !soft_reset && on_wire && owner == OwnPreempt && !pre_out_valid && !pre_drop;
+    end
+  end
+
+  assign starved = tx_slot && missed;
+  assign pre_end_now = abort[1] || refuse || starved;
 
   gft_mms_frag #(
       .CFG   (CFG),
@@ -201,7 +219,7 @@ module gft_mms_tx
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
       .line_clear (line_clear),
-      .resume_ok  (resume_fits),
+      .resume_ok  (resume_fits && !exp_due),
       .abort      (pre_end_now),
       .in_valid   (pre_valid),
       .in_ready   (pre_ready),
@@ -225,6 +243,17 @@ module gft_mms_tx
       .cut        (frag_cut),
       .abandon    (frag_abandon)
   );
+
+  // A suspended frame resumes only while no express frame is picked and not
+  // yet started, because the projection of such a pick took the suspended
+  // frame as off the line. The scheduler picks no express frame in the
+  // cycle of a start or resume, nor until its fragment end reaches the
+  // projection.
+  assign pre_begin = !soft_reset && pre_valid && !stop &&
+      ((frag_active && !frag_in_packet && resume_fits && !exp_due) ||
+       (!frag_active && !frag_valid && pre.sof && line_clear));
+
+  assign pre_sending = frag_in_packet;
 
   // Resume a suspended frame only when all of it that is left ends before
   // its gate closes
@@ -611,6 +640,12 @@ module gft_mms_tx
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset) drop_age <= CloseBoundCycles)
   else
     $error("gft_mms_tx: ended preemptable frame still drains %0d cycles after its end", drop_age);
+
+  // A preemptable mPacket starts or resumes only in a cycle announced to the
+  // scheduler
+  begin_announced :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      pre_valid && pre_ready && (pre.sof || (frag_active && !frag_in_packet)) |-> pre_begin);
 
   // A refused frame's first word is still in the fragmenter
   refused_before_mac :

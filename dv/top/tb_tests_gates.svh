@@ -26,6 +26,7 @@ task automatic run_test_gates(input string name, output bit found);
     "gate_ext_at_cycle": t_gate_ext_at_cycle();
     "gcl_ext_below_cycle": t_gcl_ext(1'b0);
     "gcl_ext_at_cycle": t_gcl_ext(1'b1);
+    "time_load_wide": t_time_load_wide();
     default: found = 1'b0;
   endcase
 endtask
@@ -883,4 +884,58 @@ task automatic t_gcl_ext(input bit at_cycle);
   gate_state_compare("around the change time");
   drain(60000);
   check(tx_frames[Eg] == 120, $sformatf("%0d of 120 frames left", tx_frames[Eg]));
+endtask
+
+// ------------------------------------------------------------------
+// Loads of the time base beyond 2^64 ns
+
+// Load a time, wait for STEP_DONE and read the time back twice, the second time after the
+// nanoseconds have carried into the next second when near is set. The time read must be the
+// load plus the cycles since, between the write and STEP_DONE for the start.
+task automatic time_load_check(input longint unsigned sec, input int unsigned ns_in, input bit near);
+  int unsigned lo, hi, ns;
+  bit err;
+  longint c_write, c_done;
+  wr(GFT_IRQ_ENABLE, GFT_IRQ_STEP_DONE);
+  wr(GFT_TB_LOAD_SEC_LO, sec[31:0]);
+  wr(GFT_TB_LOAD_SEC_HI, sec[47:32]);
+  wr(GFT_TB_LOAD_NS, ns_in);
+  apb_sync();
+  c_write = cyc;
+  wr(GFT_TB_CTRL, GFT_TB_CTRL_LOAD);
+  apb_sync();
+  while (irq !== 1'b1 && cyc < c_write + 20000) @(posedge clk);
+  c_done = cyc;
+  check(irq === 1'b1, "the load raises STEP_DONE");
+  wr(GFT_IRQ_STATUS, GFT_IRQ_STEP_DONE);
+  wr(GFT_IRQ_ENABLE, 0);
+  apb_sync();
+
+  // read the time now, and after the next second for a load near its end
+  for (int k = 0; k < 2; k++) begin
+    longint c0, c1, sec_diff, diff, least, most;
+    if (k == 1) idle(near ? 1000 : 100);
+    c0 = cyc;
+    rd_raw(GFT_TB_TIME_NS, ns, err);
+    c1 = cyc;
+    rd_raw(GFT_TB_TIME_SEC_LO, lo, err);
+    rd_raw(GFT_TB_TIME_SEC_HI, hi, err);
+    sec_diff = longint'({hi[15:0], lo}) - longint'(sec);
+    least = longint'(real'(c0 - c_done) * 12.5) - 13;
+    most = longint'(real'(c1 - c_write) * 12.5) + 13;
+    diff = sec_diff > -1000 && sec_diff < 1000 ? sec_diff * 1000000000 + longint'(ns) - longint'(ns_in) : -1;
+    $display("tb_top: time_load_wide: load %0d s %0d ns, read %0d s %0d ns, %0d ns later, %0d to %0d expected", sec,
+             ns_in, {hi[15:0], lo}, ns, diff, least, most);
+    check(!err && diff >= least && diff <= most, $sformatf("load of %0d s %0d ns reads %0d s %0d ns", sec, ns_in,
+                                                           {hi[15:0], lo}, ns));
+  end
+endtask
+
+// Loads of 18,446,744,073 s 999,990,000 ns, just past 2^64 ns after 10 us, and of 2^40 s. The
+// time base keeps 48-bit seconds, so both read back as loaded plus the time since.
+task automatic t_time_load_wide();
+  bring_up();
+  basic_setup();
+  time_load_check(64'd18446744073, 999990000, 1'b1);
+  time_load_check(64'd1 << 40, 0, 1'b0);
 endtask

@@ -6,6 +6,7 @@ task automatic run_test_buffer(input string name, output bit found);
     "admission": t_admission();
     "residence": t_residence();
     "cpu_cell_limit": t_cpu_cell_limit();
+    "tick_div_change": t_tick_div_change();
     default: found = 1'b0;
   endcase
 endtask
@@ -194,5 +195,46 @@ task automatic t_cpu_cell_limit();
   check(tx_frames[Eg] == Limit, $sformatf("%0d copies left port %0d, %0d expected", tx_frames[Eg], Eg, Limit));
   rd_raw(GFT_PORT_BASE(CPU) + GFT_PORT_CELLS_USED, v, err);
   check(!err && (v & GFT_PORT_CELLS_MASK) == 0, $sformatf("the CPU port holds %0d cells after the drain", v));
+  read_drop_counters();
+endtask
+
+// ------------------------------------------------------------------
+// A change of TICK_DIV
+
+// TICK_DIV goes from 80 to 3 when the prescaler has counted about 40 cycles, and MAX_RESIDENCE is
+// 300 ticks. One frame then waits about 29 us (770 ticks) behind the shut gates of port Eg and
+// is dropped, and one waits about 3 us (80 ticks) and leaves.
+task automatic t_tick_div_change();
+  int unsigned ns;
+  bit err;
+  longint s0;
+  gate_setup();
+  wr(GFT_SW_RESIDENCE, 300);
+  gcl_write(Eg, 0, 'h00, 30000, OpSet);
+  gcl_write(Eg, -1, 'hff, 70000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 100000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+
+  // change TICK_DIV with the prescaler well past 2; the write lands some 15 cycles after it starts
+  while ((cyc - cyc_rst) % 80 != 25) @(posedge clk);
+  wr(GFT_SW_TICK, 3);
+  apb_sync();
+  rdc(GFT_SW_TICK);
+  $display("tb_top: tick_div_change: TICK_DIV 3 from cycle %0d, %0d after rst_n", cyc, cyc - cyc_rst);
+
+  // an old and a young frame in the next shut window
+  wait_ptp(s0 + 100000 + 500);
+  send(0, frame(gate_dmac, mac('h0200, 'h0000_0f50), -1, -1, 200));
+  wait_ptp(s0 + 100000 + 27000);
+  send(1, frame(gate_dmac, mac('h0200, 'h0000_0f51), -1, -1, 200));
+  wait_ptp(s0 + 100000 + 30000);
+  drain(40000);
+  $display("tb_top: tick_div_change: %0d copies left port %0d, the model drops %0d", tx_frames[Eg], Eg,
+           m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE)));
+  check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE)) == 1, "the model drops the old copy");
+  check(tx_frames[Eg] == 1, $sformatf("%0d of 1 young copy left", tx_frames[Eg]));
   read_drop_counters();
 endtask

@@ -27,6 +27,7 @@ task automatic run_test_gates(input string name, output bit found);
     "gcl_ext_below_cycle": t_gcl_ext(1'b0);
     "gcl_ext_at_cycle": t_gcl_ext(1'b1);
     "time_load_wide": t_time_load_wide();
+    "gcl_read_cleared": t_gcl_read_cleared();
     default: found = 1'b0;
   endcase
 endtask
@@ -938,4 +939,60 @@ task automatic t_time_load_wide();
   basic_setup();
   time_load_check(64'd18446744073, 999990000, 1'b1);
   time_load_check(64'd1 << 40, 0, 1'b0);
+endtask
+
+// ------------------------------------------------------------------
+// Gate lists cleared by rst_n
+
+// Both banks of engine Eg and the admin bank of the stream gate engine hold entries when rst_n
+// is asserted. Every engine loses its lists, so every entry reads as zero after the release, and
+// after the first swap the admin bank, which no write has reached since, reads as zero too.
+task automatic t_gcl_read_cleared();
+  int unsigned g1[6] = '{'h0081, 'h00ff, 'h0042, 'h0018, 'h00c3, 'h0001};
+  int unsigned i1[6] = '{11000, 12000, 13000, 14000, 15000, 16000};
+  int unsigned o1[6] = '{OpHold, OpRelease, OpSet, OpHold, OpRelease, OpSet};
+  int unsigned g2[6] = '{'h00f0, 'h000f, 'h0ff0, 'h0f0f, 'h3c3c, 'h00aa};
+  int unsigned i2[6] = '{21000, 22000, 23000, 24000, 25000, 26000};
+  int unsigned o2[6] = '{OpSet, OpHold, OpRelease, OpSet, OpHold, OpRelease};
+  int unsigned zero[6] = '{0, 0, 0, 0, 0, 0};
+  int unsigned g3[6];
+  gate_setup();
+
+  // fill both banks of engine Eg, and the stream gate engine's admin bank
+  foreach (g1[i]) g1[i] &= (1 << NC) - 1;
+  foreach (g3[i]) g3[i] = g2[i] & ((1 << CFG.stream_gates) - 1);
+  foreach (g2[i]) g2[i] &= (1 << NC) - 1;
+  for (int i = 0; i < 6; i++) gcl_write(Eg, i == 0 ? 0 : -1, g1[i], i1[i], o1[i]);
+  apb_sync();
+  gcl_commit(Eg, 6, longint'(ptp_ns) + 20000, 200000, 0);
+  gcl_wait_swap(Eg);
+  for (int i = 0; i < 6; i++) gcl_write(Eg, i == 0 ? 0 : -1, g2[i], i2[i], o2[i]);
+  for (int i = 0; i < 6; i++) gcl_write(NP, i == 0 ? 0 : -1, g3[i], i2[i], o2[i]);
+  apb_sync();
+  gcl_read_check(Eg, 0, 6, g2, i2, o2, "engine Eg before rst_n");
+  gcl_read_check(NP, 0, 6, g3, i2, o2, "stream gate engine before rst_n");
+
+  // rst_n alone, away from the clock edge
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  repeat (20) @(posedge clk);
+  rst_n = 1'b1;
+  m_reset_core(cyc);
+  @(posedge pclk);
+  first_access_after_reset("rst_n");
+  bring_up();
+  basic_setup();
+  apb_sync();
+
+  // every entry reads as zero
+  gcl_read_check(Eg, 0, 6, zero, zero, zero, "engine Eg after rst_n");
+  gcl_read_check(NP, 0, 6, zero, zero, zero, "stream gate engine after rst_n");
+
+  // the first swap after rst_n leaves the other bank, never written since, in the admin bank
+  for (int i = 0; i < 3; i++) gcl_write(Eg, i == 0 ? 0 : -1, 'hff >> i, 30000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 3, longint'(ptp_ns) + 20000, 90000, 0);
+  gcl_wait_swap(Eg);
+  gcl_read_check(Eg, 0, 6, zero, zero, zero, "engine Eg after its first swap");
 endtask

@@ -148,7 +148,7 @@ typedef struct {
   uint8_t adm_op[MAX_GCL], oper_op[MAX_GCL];
   uint32_t len, base_lo, base_hi, base_ns, cycle, ext;
   int pending;
-  int64_t commit_t0, commit_t1;
+  int64_t commit_t0, commit_t1, commit_cyc;
   uint32_t pend_len, pend_base_lo, pend_base_hi, pend_base_ns, pend_cycle, pend_ext;
   glist_t *hist[MAX_LISTS];
   int nlists;
@@ -157,6 +157,8 @@ typedef struct {
 static engine_t eng[MAX_ENGINES];
 static int64_t step_cyc[64];
 static int64_t step_ptp[64];
+/* time on the new timeline when the testbench saw each step done */
+static int64_t step_new[64];
 static int nsteps;
 
 /* Forwarding tables */
@@ -2341,6 +2343,9 @@ static int64_t ptp_of(uint32_t sec_lo, uint32_t sec_hi, uint32_t ns) {
   return ((int64_t)(((uint64_t)(sec_hi & 0xffff) << 32) | sec_lo)) * 1000000000 + ns;
 }
 
+/* Slack between a step's cycle and the testbench seeing STEP_DONE */
+#define STEP_SWAP_NS 250
+
 /* The swap time read back: check it against the rules, then run the list from it */
 DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
   engine_t *E = &eng[e];
@@ -2353,43 +2358,62 @@ DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
   int64_t base = ptp_of(E->pend_base_lo, E->pend_base_hi, E->pend_base_ns);
   int64_t T = E->pend_cycle;
   /*
+   * A forward step past a change time still ahead swaps the lists in the step's cycle, so the swap
+   * time is that cycle's time on the new timeline, and the new list runs from the change time.
+   * The step applies a few cycles before the testbench sees STEP_DONE.
+   */
+  int stepped = 0;
+  for (int k = 0; k < nsteps && !stepped; k++) {
+    if (step_cyc[k] <= E->commit_cyc || step_ptp[k] <= 0) continue;
+    if (base <= step_new[k] - step_ptp[k] || base > step_new[k]) continue;
+    stepped = 1;
+    if (s0 < step_new[k] - STEP_SWAP_NS || s0 > step_new[k] + 13) {
+      fail("engine %d: change time %lld ns passed by a step to %lld ns, swap time reads %lld ns", e, (long long)base,
+           (long long)step_new[k], (long long)s0);
+      rc = 1;
+    }
+  }
+  /*
    * The register holds the time of the first cycle at or after the change
    * time. Take the change time, the base plus whole cycles, that lies less
    * than a cycle before the value read, and check that the value is that
    * cycle's time.
    */
   int64_t s0_read = s0;
-  if (T > 0 && s0 >= base) s0 = base + floordiv(s0 - base, T) * T;
-  if (s0_read - s0 >= 13) s0 = s0_read;
-  int64_t first = gb_first_cycle_at(s0);
-  /*
-   * The testbench takes a new increment after its access has ended and the
-   * design inside it, so after a rate change the two times can differ by 1 ns.
-   */
-  if (first != INF_NS && rate_changed && (first - s0_read <= 1 && s0_read - first <= 1)) first = s0_read;
-  if (first != INF_NS && first != s0_read) {
-    fail("engine %d: swap time reads %lld ns, the first cycle at or after the change time %lld ns is at %lld ns", e,
-         (long long)s0_read, (long long)s0, (long long)first);
-    rc = 1;
+  if (!stepped) {
+    if (T > 0 && s0 >= base) s0 = base + floordiv(s0 - base, T) * T;
+    if (s0_read - s0 >= 13) s0 = s0_read;
+    int64_t first = gb_first_cycle_at(s0);
+    /*
+     * The testbench takes a new increment after its access has ended and the
+     * design inside it, so after a rate change the two times can differ by 1 ns.
+     */
+    if (first != INF_NS && rate_changed && (first - s0_read <= 1 && s0_read - first <= 1)) first = s0_read;
+    if (first != INF_NS && first != s0_read) {
+      fail("engine %d: swap time reads %lld ns, the first cycle at or after the change time %lld ns is at %lld ns", e,
+           (long long)s0_read, (long long)s0, (long long)first);
+      rc = 1;
+    }
+    if (base >= E->commit_t1 + 1000) {
+      if (s0 != base) {
+        fail("engine %d: base %lld ns ahead of the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);
+        rc = 1;
+      }
+    } else if (base < E->commit_t0) {
+      if (s0 < E->commit_t0 + 2000 || s0 >= E->commit_t1 + 3000 + T || (s0 - base) % T != 0) {
+        fail("engine %d: passed base %lld ns, commit access %lld to %lld ns, cycle %lld: swap at %lld ns outside the "
+             "rule",
+             e, (long long)base, (long long)E->commit_t0, (long long)E->commit_t1, (long long)T, (long long)s0_read);
+        rc = 1;
+      }
+    } else {
+      if (s0 != base && ((s0 - base) % T != 0 || s0 < base)) {
+        fail("engine %d: base %lld ns near the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);
+        rc = 1;
+      }
+    }
   }
-  if (base >= E->commit_t1 + 1000) {
-    if (s0 != base) {
-      fail("engine %d: base %lld ns ahead of the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);
-      rc = 1;
-    }
-  } else if (base < E->commit_t0) {
-    if (s0 < E->commit_t0 + 2000 || s0 >= E->commit_t1 + 3000 + T || (s0 - base) % T != 0) {
-      fail("engine %d: passed base %lld ns, commit access %lld to %lld ns, cycle %lld: swap at %lld ns outside the "
-           "rule",
-           e, (long long)base, (long long)E->commit_t0, (long long)E->commit_t1, (long long)T, (long long)s0_read);
-      rc = 1;
-    }
-  } else {
-    if (s0 != base && ((s0 - base) % T != 0 || s0 < base)) {
-      fail("engine %d: base %lld ns near the commit, swap at %lld ns", e, (long long)base, (long long)s0_read);
-      rc = 1;
-    }
-  }
+  if (stepped) s0 = base;
   glist_t *L = (glist_t *)calloc(1, sizeof(glist_t));
   L->n = (int)E->pend_len;
   memcpy(L->gates, E->adm_gates, sizeof(L->gates));
@@ -2429,6 +2453,7 @@ DPI void m_step_applied(long long cyc, long long delta) {
   if (nsteps < 64) {
     step_cyc[nsteps] = cyc;
     step_ptp[nsteps] = delta;
+    step_new[nsteps] = now_ptp + delta;
     nsteps++;
   }
 }
@@ -2867,6 +2892,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
           E->pending = 1;
           E->commit_t0 = t0;
           E->commit_t1 = t1;
+          E->commit_cyc = cyc;
           ends_commit(e, t0, t1);
           E->pend_len = E->len;
           E->pend_base_lo = E->base_lo;

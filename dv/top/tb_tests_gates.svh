@@ -28,6 +28,7 @@ task automatic run_test_gates(input string name, output bit found);
     "gcl_ext_at_cycle": t_gcl_ext(1'b1);
     "time_load_wide": t_time_load_wide();
     "gcl_read_cleared": t_gcl_read_cleared();
+    "gcl_swap_after_step": t_gcl_swap_after_step();
     default: found = 1'b0;
   endcase
 endtask
@@ -995,4 +996,38 @@ task automatic t_gcl_read_cleared();
   gcl_commit(Eg, 3, longint'(ptp_ns) + 20000, 90000, 0);
   gcl_wait_swap(Eg);
   gcl_read_check(Eg, 0, 6, zero, zero, zero, "engine Eg after its first swap");
+endtask
+
+// ------------------------------------------------------------------
+// A forward step past a pending change time
+
+// A commit with its base 500 us ahead, then a step of 0.6, 1.3 or 2 ms forward. The lists swap in
+// the step's cycle, so the swap time is that cycle's time after the step, past the base.
+task automatic t_gcl_swap_after_step();
+  longint deltas[3] = '{600000, 1300000, 2000000};
+  gate_setup();
+  foreach (deltas[k]) begin
+    longint base, earlier;
+    int unsigned lo, hi, ns;
+    bit err;
+    longint swap;
+    two_entry_list(Eg, 40000, 60000);
+    apb_sync();
+    base = longint'(ptp_ns) + 500000;
+    gcl_commit(Eg, 2, base, 100000, 0);
+    apb_sync();
+    idle(100);
+    earlier = longint'(ptp_ns);
+    ptp_step(deltas[k]);
+    gcl_wait_swap(Eg);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_SEC_LO, lo, err);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_SEC_HI, hi, err);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+    swap = longint'({hi[15:0], lo}) * 1000000000 + ns;
+    $display("tb_top: gcl_swap_after_step: base %0d ns, step of %0d ns at %0d ns, swap time %0d ns", base, deltas[k],
+             earlier, swap);
+    check(swap >= earlier + deltas[k] && swap >= base, $sformatf(
+          "step of %0d ns past the base %0d ns: swap time %0d ns, the step came at %0d ns", deltas[k], base, swap,
+          earlier + deltas[k]));
+  end
 endtask

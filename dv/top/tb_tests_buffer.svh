@@ -188,7 +188,7 @@ task automatic t_cpu_cell_limit();
   check(longint'(ptp_ns) < s0 + 200000, "every injection came while the gates were shut");
   rdc(GFT_PORT_BASE(CPU) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_PORT_CELLS)));
 
-  // the gates open and the admitted copies leave
+  // open the gates and let the admitted copies leave
   wait_ptp(s0 + 200000);
   drain(40000);
   $display("tb_top: cpu_cell_limit: %0d copies left port %0d", tx_frames[Eg], Eg);
@@ -218,14 +218,14 @@ task automatic t_tick_div_change();
   rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
   s0 = ns;
 
-  // change TICK_DIV with the prescaler well past 2; the write lands some 15 cycles after it starts
+  // change TICK_DIV with the prescaler well past 2, which the write reaches some 15 cycles later
   while ((cyc - cyc_rst) % 80 != 25) @(posedge clk);
   wr(GFT_SW_TICK, 3);
   apb_sync();
   rdc(GFT_SW_TICK);
   $display("tb_top: tick_div_change: TICK_DIV 3 from cycle %0d, %0d after rst_n", cyc, cyc - cyc_rst);
 
-  // an old and a young frame in the next shut window
+  // send an old and a young frame in the next shut window
   wait_ptp(s0 + 100000 + 500);
   send(0, frame(gate_dmac, mac('h0200, 'h0000_0f50), -1, -1, 200));
   wait_ptp(s0 + 100000 + 27000);

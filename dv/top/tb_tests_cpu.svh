@@ -156,9 +156,10 @@ task automatic cpu_port_quiet(input int n, input bit offered, input string when)
 endtask
 
 // A 1,500-byte frame to the CPU, taken with m_tready high in 30% of cycles, is 200 cycles into
-// its extraction when the CPU port is put in soft reset. The packet must end with tlast on its next word, and while IN_RESET reads 1 no
-// word may be offered or taken. Then the CPU port is disabled, which must also hold s_tready
-// low, and after each release frames pass both ways again.
+// its extraction when the CPU port is put in soft reset. The packet must end with tlast on its
+// next word, and while IN_RESET reads 1 no word may be offered or taken. Then the CPU port is
+// disabled, which must also hold s_tready low, and after each release frames pass both ways
+// again.
 task automatic t_cpu_soft_reset();
   localparam int In = 0;
   int unsigned v;
@@ -183,7 +184,7 @@ task automatic t_cpu_soft_reset();
   check(cpu_ext_beats > 0, "the extraction starts");
   idle(200);
 
-  // soft reset of the CPU port 200 cycles into the extraction
+  // put the CPU port in soft reset 200 cycles into the extraction
   m_port_optional(CPU);
   wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
   apb_sync();
@@ -209,7 +210,7 @@ task automatic t_cpu_soft_reset();
   apb_sync();
   idle(100);
 
-  // frames pass both ways after the release
+  // pass frames both ways after the release
   cpu_inject(frame(mac('h0200, 'h0000_c5c1), mac('h0200, 'h0000_c5d1), -1, -1, 200), 0);
   send(In, frame(dmac, mac('h0200, 'h0000_c5d2), -1, -1, 300));
   drain(20000);

@@ -692,9 +692,9 @@ endtask
 // A frame that ends with an Error code in place of its Terminate
 
 // Lone 128-byte express frames that cut through to an idle port, with an Error code in byte 44,
-// 46 or 61, each to a port of its own where the build has enough. The copy carries the bytes ahead of the code, padded with
-// zeros to 60 bytes, and a stomped FCS, so it is 64, 64 and 65 bytes long on the wire. The model
-// checks the bytes, and the frame counts in RX_CODE.
+// 46 or 61, each to a port of its own where the build has enough. The copy carries the bytes
+// ahead of the code, padded with zeros to 60 bytes, and a stomped FCS, so it is 64, 64 and 65
+// bytes long on the wire. The model checks the bytes, and the frame counts in RX_CODE.
 task automatic t_ct_rxcode_end();
   int code_bytes[3] = '{44, 46, 61};
   int outs[3];

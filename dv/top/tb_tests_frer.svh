@@ -1074,7 +1074,7 @@ task automatic t_frer_latent_bad_path();
   check(tx_frames[Eg] == Numbers, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], Numbers));
   check(m_vb_latent_errors(sid) >= 1, $sformatf("the model found %0d latent errors", m_vb_latent_errors(sid)));
 
-  // counters, interrupt and drops
+  // read the counters, the interrupt and the drops
   frer_stats_latent(sid, latent);
   check(latent > 0, "the latent errors are counted");
   rd_raw(GFT_IRQ_STATUS, v, err);

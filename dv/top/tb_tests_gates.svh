@@ -973,7 +973,7 @@ task automatic t_gcl_read_cleared();
   gcl_read_check(Eg, 0, 6, g2, i2, o2, "engine Eg before rst_n");
   gcl_read_check(NP, 0, 6, g3, i2, o2, "stream gate engine before rst_n");
 
-  // rst_n alone, away from the clock edge
+  // assert rst_n alone, away from the clock edge
   @(posedge clk);
   #1;
   rst_n = 1'b0;
@@ -986,11 +986,11 @@ task automatic t_gcl_read_cleared();
   basic_setup();
   apb_sync();
 
-  // every entry reads as zero
+  // read every entry as zero
   gcl_read_check(Eg, 0, 6, zero, zero, zero, "engine Eg after rst_n");
   gcl_read_check(NP, 0, 6, zero, zero, zero, "stream gate engine after rst_n");
 
-  // the first swap after rst_n leaves the other bank, never written since, in the admin bank
+  // swap once, which leaves the other bank, never written since, in the admin bank
   for (int i = 0; i < 3; i++) gcl_write(Eg, i == 0 ? 0 : -1, 'hff >> i, 30000, OpSet);
   apb_sync();
   gcl_commit(Eg, 3, longint'(ptp_ns) + 20000, 90000, 0);

@@ -184,7 +184,7 @@ task automatic t_ts_fifo_soft_reset();
         "both FIFOs of the model are full");
   rdc(GFT_IRQ_TS);
 
-  // soft reset of the port
+  // put the port in soft reset
   tx_reset_window[Port] = 1'b1;
   wr(GFT_PORT_BASE(Port) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
   for (int i = 0; i < 2000; i++) begin
@@ -196,7 +196,7 @@ task automatic t_ts_fifo_soft_reset();
   ts_pop_check(Port, 1'b0);
   ts_pop_check(Port, 1'b1);
 
-  // release, then the FIFOs are still empty
+  // release it, and pop the FIFOs empty again
   wr(GFT_PORT_BASE(Port) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
   apb_sync();
   idle(200);
@@ -205,7 +205,7 @@ task automatic t_ts_fifo_soft_reset();
   ts_pop_check(Port, 1'b0);
   ts_pop_check(Port, 1'b1);
 
-  // a new message in each direction stamps as usual
+  // stamp a new message in each direction
   send(Port, ptp_frame(Port, 0, seq++));
   cpu_inject(ptp_frame(NP, 1, seq++), GFT_INJ_DIRECTED | GFT_INJ_TS_REQ | (1 << Port));
   drain(30000);

@@ -26,6 +26,9 @@ task automatic run_test_gates(input string name, output bit found);
     "gate_ext_at_cycle": t_gate_ext_at_cycle();
     "gcl_ext_below_cycle": t_gcl_ext(1'b0);
     "gcl_ext_at_cycle": t_gcl_ext(1'b1);
+    "time_load_wide": t_time_load_wide();
+    "gcl_read_cleared": t_gcl_read_cleared();
+    "gcl_swap_after_step": t_gcl_swap_after_step();
     default: found = 1'b0;
   endcase
 endtask
@@ -883,4 +886,148 @@ task automatic t_gcl_ext(input bit at_cycle);
   gate_state_compare("around the change time");
   drain(60000);
   check(tx_frames[Eg] == 120, $sformatf("%0d of 120 frames left", tx_frames[Eg]));
+endtask
+
+// ------------------------------------------------------------------
+// Loads of the time base beyond 2^64 ns
+
+// Load a time, wait for STEP_DONE and read the time back twice, the second time after the
+// nanoseconds have carried into the next second when near is set. The time read must be the
+// load plus the cycles since, between the write and STEP_DONE for the start.
+task automatic time_load_check(input longint unsigned sec, input int unsigned ns_in, input bit near);
+  int unsigned lo, hi, ns;
+  bit err;
+  longint c_write, c_done;
+  wr(GFT_IRQ_ENABLE, GFT_IRQ_STEP_DONE);
+  wr(GFT_TB_LOAD_SEC_LO, sec[31:0]);
+  wr(GFT_TB_LOAD_SEC_HI, sec[47:32]);
+  wr(GFT_TB_LOAD_NS, ns_in);
+  apb_sync();
+  c_write = cyc;
+  wr(GFT_TB_CTRL, GFT_TB_CTRL_LOAD);
+  apb_sync();
+  while (irq !== 1'b1 && cyc < c_write + 20000) @(posedge clk);
+  c_done = cyc;
+  check(irq === 1'b1, "the load raises STEP_DONE");
+  wr(GFT_IRQ_STATUS, GFT_IRQ_STEP_DONE);
+  wr(GFT_IRQ_ENABLE, 0);
+  apb_sync();
+
+  // read the time now, and after the next second for a load near its end
+  for (int k = 0; k < 2; k++) begin
+    longint c0, c1, sec_diff, diff, least, most;
+    if (k == 1) idle(near ? 1000 : 100);
+    c0 = cyc;
+    rd_raw(GFT_TB_TIME_NS, ns, err);
+    c1 = cyc;
+    rd_raw(GFT_TB_TIME_SEC_LO, lo, err);
+    rd_raw(GFT_TB_TIME_SEC_HI, hi, err);
+    sec_diff = longint'({hi[15:0], lo}) - longint'(sec);
+    least = longint'(real'(c0 - c_done) * 12.5) - 13;
+    most = longint'(real'(c1 - c_write) * 12.5) + 13;
+    diff = sec_diff > -1000 && sec_diff < 1000 ? sec_diff * 1000000000 + longint'(ns) - longint'(ns_in) : -1;
+    $display("tb_top: time_load_wide: load %0d s %0d ns, read %0d s %0d ns, %0d ns later, %0d to %0d expected", sec,
+             ns_in, {hi[15:0], lo}, ns, diff, least, most);
+    check(!err && diff >= least && diff <= most, $sformatf("load of %0d s %0d ns reads %0d s %0d ns", sec, ns_in,
+                                                           {hi[15:0], lo}, ns));
+  end
+endtask
+
+// Loads of 18,446,744,073 s 999,990,000 ns, just past 2^64 ns after 10 us, and of 2^40 s. The
+// time base keeps 48-bit seconds, so both read back as loaded plus the time since.
+task automatic t_time_load_wide();
+  bring_up();
+  basic_setup();
+  time_load_check(64'd18446744073, 999990000, 1'b1);
+  time_load_check(64'd1 << 40, 0, 1'b0);
+endtask
+
+// ------------------------------------------------------------------
+// Gate lists cleared by rst_n
+
+// Both banks of engine Eg and the admin bank of the stream gate engine hold entries when rst_n
+// is asserted. Every engine loses its lists, so every entry reads as zero after the release, and
+// after the first swap the admin bank, which no write has reached since, reads as zero too.
+task automatic t_gcl_read_cleared();
+  int unsigned g1[6] = '{'h0081, 'h00ff, 'h0042, 'h0018, 'h00c3, 'h0001};
+  int unsigned i1[6] = '{11000, 12000, 13000, 14000, 15000, 16000};
+  int unsigned o1[6] = '{OpHold, OpRelease, OpSet, OpHold, OpRelease, OpSet};
+  int unsigned g2[6] = '{'h00f0, 'h000f, 'h0ff0, 'h0f0f, 'h3c3c, 'h00aa};
+  int unsigned i2[6] = '{21000, 22000, 23000, 24000, 25000, 26000};
+  int unsigned o2[6] = '{OpSet, OpHold, OpRelease, OpSet, OpHold, OpRelease};
+  int unsigned zero[6] = '{0, 0, 0, 0, 0, 0};
+  int unsigned g3[6];
+  gate_setup();
+
+  // fill both banks of engine Eg, and the stream gate engine's admin bank
+  foreach (g1[i]) g1[i] &= (1 << NC) - 1;
+  foreach (g3[i]) g3[i] = g2[i] & ((1 << CFG.stream_gates) - 1);
+  foreach (g2[i]) g2[i] &= (1 << NC) - 1;
+  for (int i = 0; i < 6; i++) gcl_write(Eg, i == 0 ? 0 : -1, g1[i], i1[i], o1[i]);
+  apb_sync();
+  gcl_commit(Eg, 6, longint'(ptp_ns) + 20000, 200000, 0);
+  gcl_wait_swap(Eg);
+  for (int i = 0; i < 6; i++) gcl_write(Eg, i == 0 ? 0 : -1, g2[i], i2[i], o2[i]);
+  for (int i = 0; i < 6; i++) gcl_write(NP, i == 0 ? 0 : -1, g3[i], i2[i], o2[i]);
+  apb_sync();
+  gcl_read_check(Eg, 0, 6, g2, i2, o2, "engine Eg before rst_n");
+  gcl_read_check(NP, 0, 6, g3, i2, o2, "stream gate engine before rst_n");
+
+  // assert rst_n alone, away from the clock edge
+  @(posedge clk);
+  #1;
+  rst_n = 1'b0;
+  repeat (20) @(posedge clk);
+  rst_n = 1'b1;
+  m_reset_core(cyc);
+  @(posedge pclk);
+  first_access_after_reset("rst_n");
+  bring_up();
+  basic_setup();
+  apb_sync();
+
+  // read every entry as zero
+  gcl_read_check(Eg, 0, 6, zero, zero, zero, "engine Eg after rst_n");
+  gcl_read_check(NP, 0, 6, zero, zero, zero, "stream gate engine after rst_n");
+
+  // swap once, which leaves the other bank, never written since, in the admin bank
+  for (int i = 0; i < 3; i++) gcl_write(Eg, i == 0 ? 0 : -1, 'hff >> i, 30000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 3, longint'(ptp_ns) + 20000, 90000, 0);
+  gcl_wait_swap(Eg);
+  gcl_read_check(Eg, 0, 6, zero, zero, zero, "engine Eg after its first swap");
+endtask
+
+// ------------------------------------------------------------------
+// A forward step past a pending change time
+
+// A commit with its base 500 us ahead, then a step of 0.6, 1.3 or 2 ms forward. The lists swap in
+// the step's cycle, so the swap time is that cycle's time after the step, past the base.
+task automatic t_gcl_swap_after_step();
+  longint deltas[3] = '{600000, 1300000, 2000000};
+  gate_setup();
+  foreach (deltas[k]) begin
+    longint base, earlier;
+    int unsigned lo, hi, ns;
+    bit err;
+    longint swap;
+    two_entry_list(Eg, 40000, 60000);
+    apb_sync();
+    base = longint'(ptp_ns) + 500000;
+    gcl_commit(Eg, 2, base, 100000, 0);
+    apb_sync();
+    idle(100);
+    earlier = longint'(ptp_ns);
+    ptp_step(deltas[k]);
+    gcl_wait_swap(Eg);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_SEC_LO, lo, err);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_SEC_HI, hi, err);
+    rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+    swap = longint'({hi[15:0], lo}) * 1000000000 + ns;
+    $display("tb_top: gcl_swap_after_step: base %0d ns, step of %0d ns at %0d ns, swap time %0d ns", base, deltas[k],
+             earlier, swap);
+    check(swap >= earlier + deltas[k] && swap >= base, $sformatf(
+          "step of %0d ns past the base %0d ns: swap time %0d ns, the step came at %0d ns", deltas[k], base, swap,
+          earlier + deltas[k]));
+  end
 endtask

@@ -437,12 +437,13 @@ module gft_egr_sched
 
   // Offer a pick only while the reader is ready, so it is taken at once.
   // The queue manager dequeues one frame a cycle, so the express context
-  // goes first.
+  // goes first. A preemptable pick also skips the first cycle of a hold,
+  // which the ranking has not seen yet.
   assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
       !resend_take_q && !ct_hold &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
-      !resend_take_q &&
+      !resend_take_q && !gate.hold &&
       !take_x && pre_count != 2'(MaxPrePending) && !step.pending;
 
   // Let a pending step apply only once the line is idle, because a step can

@@ -414,7 +414,8 @@ Transmit path
                                      express one waits for a full slot
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
-                                     with an open gate and a credit not below 0
+                                     with a frame waiting, an open gate and a credit not
+                                     below 0
   ``ct_hold``             in         No new express pick while high
   ``ct_claim_valid,``     in         A cut-through copy owns the express context up to
   ``ct_claim``                       ``end_ns``, its class is charged ``wire_bytes`` + 12

@@ -607,7 +607,8 @@ module gft_egr_sched
     end
   end
 
-  // Offer the express context's state to cut-through
+  // Offer the express context's state to cut-through. A class blocks a
+  // copy of a lower class only while it has a frame waiting.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ct_state <= '0;
@@ -617,7 +618,7 @@ module gft_egr_sched
         ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
           ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
-          ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset;
+          ct_state.elig[c] <= waiting[c] && gate.open[c] && credit_ok[c] && !soft_reset;
         end
       end
     end

@@ -1485,6 +1485,8 @@ module tb_egr_sched;
   logic ct_release = 1'b0;
   logic ct_start = 1'b0;
   logic ct_free_valid = 1'b1;
+  logic ct_resend_valid = 1'b0;
+  gft_pick_t ct_resend_pick = '0;
   logic ct_deq_valid;
   logic [ClassW-1:0] ct_deq_tc;
   logic ct_pick_valid;
@@ -1493,6 +1495,7 @@ module tb_egr_sched;
   longint unsigned ct_pick_lin = 0;
   int unsigned ct_picks = 0;
   int ct_pick_tc = -1;
+  int unsigned ct_pick_frame = 0;
 
   always_comb begin
     ct_gate = '0;
@@ -1520,9 +1523,9 @@ module tb_egr_sched;
       .pre_start      (1'b0),
       .pre_frag_end_ns(32'h0),
       .pre_fin_ns     (32'h0),
-      .resend_valid   (1'b0),
+      .resend_valid   (ct_resend_valid),
       .resend_ready   (),
-      .resend         ('0),
+      .resend         ({1'b0, ct_resend_pick}),
       .resend_room    (),
       .deq_valid      (ct_deq_valid),
       .deq_tc         (ct_deq_tc),
@@ -1554,6 +1557,7 @@ module tb_egr_sched;
       ct_picks++;
       ct_pick_lin = now.lin;
       ct_pick_tc  = int'(ct_pick.tc);
+      ct_pick_frame = int'(ct_pick.frame);
       ct_head[ct_pick.tc] <= '0;
     end
   end
@@ -1580,11 +1584,55 @@ module tb_egr_sched;
     ct_cfg.cbs_hi_credit[high] = 16'd4096;
     repeat (20) @(posedge clk);
 
-    // Idle port: every class empty and eligible, free from about now
+    // Idle port: every class empty and none eligible, free from about now
     check(ct_state.class_empty[NumClasses-1:0] == '1, "cut-through: every class empty");
-    check(ct_state.elig[NumClasses-1:0] == '1, "cut-through: every class eligible");
+    check(ct_state.elig[NumClasses-1:0] == '0, $sformatf(
+          "cut-through: classes %b eligible with every queue empty", ct_state.elig[NumClasses-1:0]));
     check($signed(ct_state.free_ns - now.lin[31:0]) >= 0 && $signed(ct_state.free_ns - now.lin[31:0]
           ) < 1_000, "cut-through: idle port free now");
+
+    // A class is eligible, and blocks the copies of lower classes, only
+    // while its queue holds a frame or a resend of it is held
+    $display("tb_egr_sched: cut-through, eligible classes");
+    @(negedge clk);
+    ct_hold = 1'b1;
+    for (int c = 0; c < NumClasses; c++) begin
+      ct_put(c, 200);
+      repeat (8) @(negedge clk);
+      check(ct_state.elig[NumClasses-1:0] == NumClasses'(1 << c), $sformatf(
+            "cut-through: classes %b eligible with a frame of class %0d alone",
+            ct_state.elig[NumClasses-1:0],
+            c
+            ));
+      ct_head[c] = '0;
+      repeat (8) @(negedge clk);
+      check(ct_state.elig[NumClasses-1:0] == '0, $sformatf(
+            "cut-through: classes %b eligible once class %0d is empty again",
+            ct_state.elig[NumClasses-1:0],
+            c
+            ));
+    end
+    picks_before = ct_picks;
+    ct_resend_pick = '{frame: CellW'(600), len: LenW'(200), tc: ClassW'(0)};
+    ct_resend_valid = 1'b1;
+    @(negedge clk);
+    ct_resend_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    check(ct_state.elig[NumClasses-1:0] == NumClasses'(1) && !ct_state.class_empty[0], $sformatf(
+          "cut-through: classes %b eligible with a resend of class 0 held",
+          ct_state.elig[NumClasses-1:0]
+          ));
+    ct_hold = 1'b0;
+    for (int n = 0; n < 200 && ct_picks == picks_before; n++) @(negedge clk);
+    check(ct_picks == picks_before + 1 && ct_pick_frame == 600,
+          "cut-through: held resend picked once the hold ends");
+    repeat (10) @(negedge clk);
+    ct_start = 1'b1;
+    @(negedge clk);
+    ct_start = 1'b0;
+    repeat (8) @(negedge clk);
+    check(ct_state.elig[NumClasses-1:0] == '0 && u_ct.pend_count == 0,
+          "cut-through: no class eligible once the resend has left");
 
     // Hold: a queued frame is not picked while cut-through decides
     @(negedge clk);

@@ -146,6 +146,8 @@ module gft_egr_sched
   logic window_p_q;
   logic [31:0] ahead_first_q;
   logic [NumClasses-1:0] ahead_q;
+  logic [NumClasses-1:0] go_ahead_x_q;
+  logic [NumClasses-1:0] go_ahead_p_q;
   logic [ClassW-1:0] ahead_tc;
   logic [31:0] pre_ahead_first_q;
   logic [NumClasses-1:0] pre_ahead_q;
@@ -267,6 +269,8 @@ module gft_egr_sched
     logic fits_pre_end;
     logic fits_x;
     logic fits_p;
+    logic fits_ahead_x;
+    logic fits_ahead_p;
     logic ready;
     logic use_held;
     logic held_slot;
@@ -280,6 +284,8 @@ module gft_egr_sched
       ahead_q <= '0;
       pre_ahead_first_q <= '0;
       pre_ahead_q <= '0;
+      go_ahead_x_q <= '0;
+      go_ahead_p_q <= '0;
       pre_first_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         span_q[c]   <= '0;
@@ -326,12 +332,17 @@ module gft_egr_sched
         fits_pre_end = ends_by(gate.open_until[c], pre_end, fit_ns);
         fits_x = IsCpu || ((use_ahead ? fits_reach_ahead : fits_reach) && fits_proj && fits_line_x);
         fits_p = (use_pre_ahead ? fits_reach_pre_ahead : fits_reach) && fits_proj && fits_pre_end;
+        fits_ahead_x = IsCpu || (fits_reach_ahead && fits_proj && fits_line_x);
+        fits_ahead_p = fits_reach_pre_ahead && fits_proj && fits_pre_end;
         ahead_q[c] <= use_ahead;
         pre_ahead_q[c] <= use_pre_ahead;
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && fits_x;
         elig_p_q[c] <= ready && !express_classes[c] && fits_p && !gate.hold;
+        // Classes that can go at once when their head is read ahead
+        go_ahead_x_q[c] <= ready && express_classes[c] && fits_ahead_x;
+        go_ahead_p_q[c] <= ready && !express_classes[c] && fits_ahead_p && !gate.hold;
         span_q[c]   <= wire_ns + GapNs;
         wire_q[c]   <= wire_ns;
         charge_q[c] <= ChargeW'(edited) + ChargeW'(FcsBytes + ShaperExtraBytes);
@@ -347,9 +358,11 @@ module gft_egr_sched
   end
 
   // Name the head for the reader to read ahead, the highest express class
-  // that can go now or else the highest with a frame. A port that preempts
-  // reads ahead only while its preemptable context is idle, because the
-  // extra read could take the preemptable reader's slot.
+  // that can go now or else the highest with a frame. A class counts as
+  // able to go only when its head fits, because a head that waits for its
+  // next window would take the read-ahead from a class about to open. A
+  // port that preempts reads ahead only while its preemptable context is
+  // idle, because the extra read could take the preemptable reader's slot.
   always_ff @(posedge clk or negedge rst_n) begin
     logic any_now;
     logic any_head;
@@ -368,7 +381,7 @@ module gft_egr_sched
         if (qhead[c].valid && !held_classes[c] && express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
-          if (gate.open[c] && credit_ok[c]) begin
+          if (go_ahead_x_q[c]) begin
             any_now = 1'b1;
             tc_now  = ClassW'(c);
           end
@@ -408,7 +421,7 @@ module gft_egr_sched
             !express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
-          if (gate.open[c] && credit_ok[c] && !gate.hold) begin
+          if (go_ahead_p_q[c]) begin
             any_now = 1'b1;
             tc_now  = ClassW'(c);
           end

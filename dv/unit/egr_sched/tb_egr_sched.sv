@@ -302,10 +302,15 @@ module tb_egr_sched;
   // Scheduler with its default delays for the build, against the lone-frame
   // rule: a frame that fits with its first byte 400 ns after its gate opens
   // is picked as the gate opens. Its gate closes exactly 400 ns plus the
-  // wire time plus the 25 ns margin after it opens.
+  // wire time plus the 25 ns margin after it opens, plus a slack when asked.
+  // A lower class can open just ahead of it for a window too short for its
+  // head.
   localparam int unsigned LoneLen = 300;
   localparam int unsigned LoneClass = NumClasses - 1;
+  localparam int unsigned LowClass = NumClasses - 2;
   localparam int unsigned SpecLeadNs = 400;
+  localparam int unsigned LoneFetchCycles = 4;
+  localparam int unsigned LowWindowNs = 300;
   gft_qhead_t lone_head[NumClasses];
   gft_gate_status_t lone_gate;
   logic lone_deq_valid;
@@ -324,6 +329,11 @@ module tb_egr_sched;
   logic [CellW-1:0] lone_ahead_held = '0;
   int unsigned lone_ahead_age = 0;
   bit lone_ahead_named = 1'b0;
+  logic lone_pick_ready;
+  bit lone_low_on = 1'b0;
+  longint unsigned lone_low_open_at = 0;
+  longint unsigned lone_slack = 0;
+  longint unsigned lone_start_lin = 0;
 
   // Picked frames, in the order they must reach the wire
   typedef struct {
@@ -1879,6 +1889,39 @@ module tb_egr_sched;
             ));
     lone_armed = 1'b0;
 
+    // A lower class opens two cycles ahead for a window its head cannot
+    // use. The head of the highest class with a frame stays read ahead, so
+    // it starts within 400 ns of its own gate opening.
+    $display("tb_egr_sched: lone frame whose gate opens just after a lower class's short window");
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    lone_picks = 0;
+    lone_seen_open = 0;
+    lone_low_on = 1'b1;
+    lone_slack = 150;
+    lone_open_at = now.lin + 64'd2_000;
+    lone_low_open_at = lone_open_at - 64'd25;
+    lone_armed = 1'b1;
+    while (now.lin < lone_open_at) @(negedge clk);
+    check(lone_ahead_valid && lone_ahead_frame == CellW'(7), $sformatf(
+          "read-ahead names frame %0d as the gate opens, expected the lone frame",
+          lone_ahead_frame));
+    repeat (400) @(posedge clk);
+    check(lone_picks == 1, $sformatf("lone frame picked %0d times, expected once", lone_picks));
+    if (lone_picks == 1) begin
+      $display("tb_egr_sched: lone frame picked %0d cycles after its gate opened, Start %0d ns after",
+               lone_picked_at - lone_seen_open, lone_start_lin - lone_open_at);
+      check(lone_start_lin <= lone_open_at + 64'(SpecLeadNs), $sformatf(
+            "lone frame starts %0d ns after its gate opened, expected at most %0d",
+            lone_start_lin - lone_open_at,
+            SpecLeadNs
+            ));
+    end
+    @(negedge clk);
+    lone_armed = 1'b0;
+    lone_low_on = 1'b0;
+    lone_slack = 0;
+
     $display("tb_egr_sched: long pick lead, strict priority while the next head is presented");
     begin
       int unsigned loaded;
@@ -2085,12 +2128,19 @@ module tb_egr_sched;
     lone_gate = '0;
     lone_gate.open[LoneClass] = lone_armed && now.lin >= lone_open_at;
     lone_gate.open_until[LoneClass] = 32'(lone_open_at + 64'(SpecLeadNs) +
-                                          64'((LoneLen + 4 + 8) * 8) + 64'd25);
+                                          64'((LoneLen + 4 + 8) * 8) + 64'd25 + lone_slack);
+    lone_gate.open[LowClass] = lone_low_on && now.lin >= lone_low_open_at &&
+        now.lin < lone_low_open_at + 64'(LowWindowNs);
+    lone_gate.open_until[LowClass] = 32'(lone_low_open_at + 64'(LowWindowNs));
     for (int c = 0; c < NumClasses; c++) lone_head[c] = '0;
     lone_head[LoneClass].valid = lone_armed && lone_picks == 0;
     lone_head[LoneClass].entry.frame = CellW'(7);
     lone_head[LoneClass].entry.len = LenW'(LoneLen);
     lone_head[LoneClass].entry.edit_len = LenW'(LoneLen);
+    lone_head[LowClass].valid = lone_low_on;
+    lone_head[LowClass].entry.frame = CellW'(9);
+    lone_head[LowClass].entry.len = LenW'(LoneLen);
+    lone_head[LowClass].entry.edit_len = LenW'(LoneLen);
   end
 
   gft_egr_sched #(
@@ -2118,7 +2168,7 @@ module tb_egr_sched;
       .deq_valid      (lone_deq_valid),
       .deq_tc         (lone_deq_tc),
       .pick_valid     (lone_pick_valid),
-      .pick_ready     (1'b1),
+      .pick_ready     (lone_pick_ready),
       .pick           (lone_pick),
       .ahead_valid    (lone_ahead_valid),
       .ahead_frame    (lone_ahead_frame),
@@ -2144,14 +2194,21 @@ module tb_egr_sched;
     if (lone_deq_valid) begin
       lone_picks++;
       lone_picked_at = cycle;
-      check(lone_armed && now.lin >= lone_open_at, "lone frame picked only once its gate is open");
+      check(lone_armed && now.lin >= lone_open_at && int'(lone_deq_tc) == LoneClass,
+            "lone frame picked only once its gate is open");
+      // Time the Start by the path the reader gives the pick
+      lone_start_lin = now.lin + ((lone_ahead_ready && lone_pick.frame == lone_ahead_held) ?
+          (64'(u_default.AheadToWireCycles) * 25) / 2 : (64'(u_default.PickToWireCycles) * 25) / 2);
     end
     // Stand in for the transmitter's start a little after the pick
     lone_start <= lone_picks != 0 && cycle == lone_picked_at + 12;
   end
 
   // Stand in for the reader, which holds the named head's row and first
-  // beat six cycles after it is named
+  // beat six cycles after it is named, and takes no pick while it fetches
+  // the row of a newly named head
+  assign lone_pick_ready = !(lone_ahead_valid && lone_ahead_age < LoneFetchCycles);
+
   always @(posedge clk) begin
     if (lone_ahead_valid && lone_ahead_frame == lone_ahead_held) begin
       lone_ahead_age <= lone_ahead_age + 1;

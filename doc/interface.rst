@@ -1189,6 +1189,10 @@ at the latest the worst delay from pick to wire of Guard band after the
 hold's release. A frame picked while the preemptable frame before it is
 still in progress starts at the latest by the same delay after that frame
 has left the merge sublayer, because holds and express frames delay it
+too. These two bounds also wait for the express frames already picked, and
+move with the span of every express frame picked after the preemptable
+frame. A later P takes the end of a picked preemptable frame from these
+bounds, so a hold or an express frame that delays the frame delays that P
 too. No preemptable frame is picked while the
 port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
 set). Express frames picked later can still suspend it. When the remainder

@@ -444,9 +444,10 @@ Transmit path
   Start to its projection on a port without ``PREEMPT_EN`` and bound the
   MAC's drop after a hand-back. The scheduler's own check
   ``pre_start_by_projection`` holds the Start of every preemptable frame's
-  first mPacket to the projected first byte of its pick, moved by the span
-  of each express pick before that Start, and to the delay from pick to
-  wire after a hold or after the preemptable frame before it leaves.
+  first mPacket to the later of the projected first byte of its pick and
+  the delay from pick to wire, behind the express line, after a hold or
+  after the preemptable frame before it leaves. Each express pick before
+  that Start moves both by its span.
 
   When a preemptable resend comes back while its ended frame still drains
   in the merge sublayer, the preemptable line is taken as free when that

@@ -132,6 +132,10 @@ module gft_egr_sched
   logic pre_slot;
   logic pre_aborted;
   logic pre_back;
+  logic [31:0] pre_last_span;
+  logic [31:0] now_last;
+  logic hold_last;
+  logic pre_moved;
 
   // Ranked classes
   logic [NumClasses-1:0] elig_x_q;
@@ -450,13 +454,14 @@ module gft_egr_sched
 
   // Offer a pick only while the reader is ready, so it is taken at once.
   // The queue manager dequeues one frame a cycle, so the express context
-  // goes first. A preemptable pick also skips the first cycle of a hold,
-  // which the ranking has not seen yet.
+  // goes first. A preemptable pick also skips the cycle after a frame
+  // leaves with another behind it, whose ranking predates the moved end,
+  // and the first cycle of a hold, which the ranking has not seen yet.
   assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
       !resend_take_q && !ct_hold &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
-      !resend_take_q && !gate.hold &&
+      !resend_take_q && !pre_moved && !gate.hold &&
       !take_x && pre_count != 2'(MaxPrePending) && !step.pending;
 
   // Let a pending step apply only once the line is idle, because a step can
@@ -539,15 +544,24 @@ module gft_egr_sched
 
   // Project the end of the preemptable frames. Every express frame picked
   // while one is still to finish pushes it back by its span and a resume.
+  // A hold stops the frame on the wire, and a frame not yet started is due
+  // the delay from pick to wire after the release. The frame picked behind
+  // one that leaves is due that delay after it leaves, behind the express
+  // frames picked by then.
   assign pre_done = pre_active_q && !(pre_active && MergeCapable);
   assign pre_slot = (pre_done && pre_count != '0) ? pre_count[1] : pre_count[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] base;
     if (!rst_n) begin
       pre_end <= '0;
       pre_count <= '0;
       pre_aborted <= 1'b0;
       pre_back <= 1'b0;
+      pre_last_span <= '0;
+      now_last <= '0;
+      hold_last <= 1'b0;
+      pre_moved <= 1'b0;
       for (int k = 0; k < MaxPrePending; k++) begin
         pre_tc[k] <= '0;
       end
@@ -556,11 +570,32 @@ module gft_egr_sched
       pre_count <= '0;
       pre_aborted <= 1'b0;
       pre_back <= 1'b0;
+      now_last <= now_ns + shift_ns;
+      hold_last <= 1'b0;
+      pre_moved <= 1'b0;
     end else begin
-      pre_end <= pre_end + shift_ns;
+      now_last  <= now_ns + shift_ns;
+      hold_last <= gate.hold;
+      pre_moved <= pre_done && pre_count == 2'd2;
+
+      // Move the end with a hold and with the frame that leaves
+      base = pre_end;
+      if (gate.hold && pre_count != '0) begin
+        if (pre_active_q) begin
+          base = pre_end + (now_ns - now_last) + (hold_last ? '0 : ResumeNs);
+        end else begin
+          base = later(pre_end, now_ns + PickToWireNs + pre_last_span);
+        end
+      end
+      if (pre_done && pre_count == 2'd2) begin
+        base = later(base, later(now_ns + PickToWireNs, proj_free) + pre_last_span);
+      end
+
+      pre_end <= base + shift_ns;
       if (take_p) begin
         pre_end <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) + span_q[winner_p] +
             shift_ns;
+        pre_last_span <= span_q[winner_p];
       end else if (resend_take && resend.pre && pre_count == '0 && !pre_active_q) begin
         // Free the line when a preemptable resend comes back. pre_active
         // drops while the merge sublayer still drains the rest of the ended
@@ -570,8 +605,8 @@ module gft_egr_sched
         // A resend that came back while its frame still drained frees the
         // line when the drain ends
         pre_end <= now_ns + shift_ns;
-      end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
-        pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
+      end else if (take_x && pre_count != '0 && precedes(now_ns, base)) begin
+        pre_end <= base + span_q[winner_x] + ResumeNs + shift_ns;
       end
 
       if (pre_done && pre_count != '0) begin
@@ -773,34 +808,44 @@ module gft_egr_sched
       soft_reset |-> !take_x && !take_p && !deq_valid);
 
   // Follow the projected first byte of each preemptable pick until its
-  // frame is done, and whether its first mPacket has started. An express
-  // frame picked before that Start may go first, so it moves the Start by
-  // its span. While a hold lasts, and when the preemptable frame before it
-  // leaves, the Start may follow by the delay from pick to wire, because
-  // holds and express frames delay that frame too.
+  // frame is done, and whether its first mPacket has started. The Start is
+  // due by the later of that projection and the allowances of a hold and of
+  // the preemptable frame before it leaving, each the delay from pick to
+  // wire behind the express line. An express frame picked before the Start
+  // may go first, so it moves the projection and the allowances by its span.
   logic [31:0] check_pre_first[MaxPrePending];
+  logic [31:0] check_pre_allow[MaxPrePending];
   logic [MaxPrePending-1:0] check_pre_started;
   always_ff @(posedge clk) begin
     logic [31:0] moved[MaxPrePending];
+    logic [31:0] allowed[MaxPrePending];
+    logic [31:0] due;
+    due = later(now_ns + PickToWireNs, proj_free) + shift_ns;
     for (int k = 0; k < MaxPrePending; k++) begin
-      moved[k] = check_pre_first[k] + shift_ns;
+      moved[k]   = check_pre_first[k] + shift_ns;
+      allowed[k] = check_pre_allow[k] + shift_ns;
       if (take_x && !check_pre_started[k]) begin
-        moved[k] = moved[k] + span_q[winner_x];
+        moved[k]   = moved[k] + span_q[winner_x];
+        allowed[k] = allowed[k] + span_q[winner_x];
       end
       if (gate.hold && !check_pre_started[k]) begin
-        moved[k] = later(moved[k], now_ns + PickToWireNs + shift_ns);
+        allowed[k] = later(allowed[k], due);
       end
       check_pre_first[k] <= moved[k];
+      check_pre_allow[k] <= allowed[k];
     end
     if (pre_start) begin
       check_pre_started[0] <= 1'b1;
     end
     if (pre_done && pre_count != '0) begin
-      check_pre_first[0]   <= later(moved[1], now_ns + PickToWireNs + shift_ns);
+      check_pre_first[0]   <= moved[1];
+      check_pre_allow[0]   <= later(allowed[1], due);
       check_pre_started[0] <= check_pre_started[1];
     end
     if (take_p) begin
       check_pre_first[pre_slot] <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) +
+          shift_ns;
+      check_pre_allow[pre_slot] <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) +
           shift_ns;
       check_pre_started[pre_slot] <= 1'b0;
     end
@@ -812,7 +857,7 @@ module gft_egr_sched
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || !MergeCapable)
       pre_start |-> pre_count != '0 && !check_pre_started[0] &&
       $signed(
-      now_ns - check_pre_first[0]
+      now_ns - later(check_pre_first[0], check_pre_allow[0])
   ) <= 0)
   else
     $error(
@@ -822,7 +867,7 @@ module gft_egr_sched
             now_ns
         ),
         $sampled(
-            check_pre_first[0]
+            later(check_pre_first[0], check_pre_allow[0])
         )
     );
 

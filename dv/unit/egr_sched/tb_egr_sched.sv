@@ -1738,6 +1738,304 @@ module tb_egr_sched;
     check(ct_picks == picks_before + 1 && ct_pick_tc == 0,
           "cut-through: picked once its gate allows");
     for (int c = 0; c < NumClasses; c++) ct_head[c] = '0;
+    // Clear the port, whose last pick never reaches a line, before the
+    // checks that run behind these
+    @(negedge clk);
+    ct_cfg.soft_reset = 1'b1;
+    repeat (5) @(negedge clk);
+    ct_cfg.soft_reset = 1'b0;
+  endtask
+
+  // Preemptable frames behind a hold on one scheduler. The line model sends
+  // one preemptable frame at a time, without boundaries, stops it while the
+  // hold lasts and sends a waiting express frame between two preemptable
+  // ones. A preemptable frame starts as late as the delay from pick to wire
+  // allows after the one before it leaves. Each preemptable pick must fit
+  // before its close when started after the frames picked before it.
+  localparam int unsigned HoldPickToStart = 20;
+  localparam int unsigned HoldGapNs = 96;
+  localparam int unsigned HoldXClass = NumClasses - 1;
+  gft_qhead_t hold_head[NumClasses];
+  gft_gate_status_t hold_gate;
+  gft_port_cfg_t hold_cfg;
+  logic hold_deq_valid;
+  logic [ClassW-1:0] hold_deq_tc;
+  logic hold_pick_valid;
+  gft_pick_t hold_pick;
+  logic hold_pre_pick_valid;
+  gft_pick_t hold_pre_pick;
+  logic hold_tx_start = 1'b0;
+  logic hold_pre_start = 1'b0;
+  logic hold_pre_active = 1'b0;
+  logic [31:0] hold_pre_end_ns;
+  bit hold_run = 1'b0;
+  bit hold_on = 1'b0;
+  longint unsigned hold_close[NumClasses];
+
+  typedef struct {
+    int unsigned id;
+    int unsigned cls;
+    longint unsigned wire_time;
+    longint unsigned due;
+  } hold_rec_t;
+  hold_rec_t hold_pre_q[$];
+  hold_rec_t hold_x_q[$];
+  bit hold_pre_busy = 1'b0;
+  longint hold_pre_left = 0;
+  longint unsigned hold_pre_free = 0;
+  longint unsigned hold_pre_next = 0;
+  bit hold_x_busy = 1'b0;
+  longint unsigned hold_x_end = 0;
+  longint unsigned hold_x_free = 0;
+  longint unsigned hold_last_lin = 0;
+  int unsigned hold_pre_id = 0;
+  int unsigned hold_pre_picks = 0;
+  int unsigned hold_x_picks = 0;
+  int unsigned hold_pre_starts = 0;
+  int unsigned hold_x_starts = 0;
+  int unsigned hold_last_id = 0;
+  int unsigned hold_order_errors = 0;
+  int unsigned hold_x_behind = 0;
+
+  always_comb begin
+    hold_gate = '0;
+    hold_gate.hold = hold_on;
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_gate.open[c] = now.lin < hold_close[c];
+      hold_gate.open_until[c] = 32'(hold_close[c]);
+    end
+  end
+
+  assign hold_pre_end_ns = hold_pre_busy ? 32'(now.lin + 64'(hold_pre_left)) :
+      hold_x_busy ? 32'(hold_x_end) : now.lin[31:0];
+
+  gft_egr_sched #(
+      .Port(0)
+  ) u_hold (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .qhead          (hold_head),
+      .gate           (hold_gate),
+      .now            (now),
+      .step           ('0),
+      .port_cfg       (hold_cfg),
+      .tx_start       (hold_tx_start),
+      .tx_withheld    (1'b0),
+      .tx_free_valid  (!hold_x_busy),
+      .tx_free_ns     (now.lin[31:0] + 32'd100),
+      .pre_active     (hold_pre_active),
+      .pre_start      (hold_pre_start),
+      .pre_frag_end_ns(hold_pre_end_ns),
+      .pre_fin_ns     (hold_pre_end_ns),
+      .resend_valid   (1'b0),
+      .resend_ready   (),
+      .resend         ('0),
+      .resend_room    (),
+      .deq_valid      (hold_deq_valid),
+      .deq_tc         (hold_deq_tc),
+      .pick_valid     (hold_pick_valid),
+      .pick_ready     (1'b1),
+      .pick           (hold_pick),
+      .ahead_valid    (),
+      .ahead_frame    (),
+      .ahead_ready    (1'b0),
+      .pre_ahead_valid(),
+      .pre_ahead_frame(),
+      .pre_ahead_ready(1'b0),
+      .pre_pick_valid (hold_pre_pick_valid),
+      .pre_pick_ready (1'b1),
+      .pre_pick       (hold_pre_pick),
+      .abort          (),
+      .withhold       (),
+      .step_ready     (),
+      .ct_state       (),
+      .ct_hold        (1'b0),
+      .ct_claim_valid (1'b0),
+      .ct_claim       ('0),
+      .ct_release     (1'b0)
+  );
+
+  always @(posedge clk) begin
+    longint unsigned elapsed;
+    elapsed = now.lin - hold_last_lin;
+    hold_last_lin = now.lin;
+    if (!rst_n || !hold_run) begin
+      hold_tx_start <= 1'b0;
+      hold_pre_start <= 1'b0;
+      hold_pre_active <= 1'b0;
+      hold_pre_q.delete();
+      hold_x_q.delete();
+      hold_pre_busy = 1'b0;
+      hold_x_busy = 1'b0;
+      hold_pre_free = now.lin;
+      hold_pre_next = now.lin;
+      hold_x_free = now.lin;
+    end else begin
+      // Take the picks, and check each preemptable one against the least
+      // time that the frames picked before it hold the line
+      if (hold_pre_pick_valid) begin
+        hold_rec_t r;
+        longint unsigned first;
+        r.id = hold_pre_pick.frame;
+        r.cls = hold_pre_pick.tc;
+        r.wire_time = 64'(wire_ns(int'(hold_pre_pick.len)) - 80);
+        r.due = cycle + HoldPickToStart;
+        first = now.lin;
+        if (hold_pre_busy) first += 64'(hold_pre_left) + HoldGapNs;
+        foreach (hold_pre_q[k]) first += hold_pre_q[k].wire_time + HoldGapNs;
+        check(first + r.wire_time + 25 <= hold_close[r.cls], $sformatf(
+              "hold: class %0d frame %0d picked %0d ns short of its close behind the frames picked before it",
+              r.cls,
+              r.id,
+              longint'(first + r.wire_time + 25 - hold_close[r.cls])
+              ));
+        check(hold_head[r.cls].valid && hold_pre_pick.frame == hold_head[r.cls].entry.frame,
+              "hold: preemptable pick is the head of its queue");
+        $display("tb_egr_sched: hold: frame %0d picked at %0d ns, first byte %0d ns on at the earliest",
+                 r.id, now.lin, first - now.lin);
+        hold_pre_q.push_back(r);
+        hold_pre_picks++;
+        hold_head[r.cls] <= '0;
+      end
+      if (hold_pick_valid) begin
+        hold_rec_t r;
+        r.id = hold_pick.frame;
+        r.cls = hold_pick.tc;
+        r.wire_time = 64'(wire_ns(int'(hold_pick.len)) - 80);
+        r.due = cycle + HoldPickToStart;
+        hold_x_q.push_back(r);
+        hold_x_picks++;
+        hold_head[r.cls] <= '0;
+      end
+
+      // Express line: the frame waits for the preemptable frame to end
+      hold_tx_start <= 1'b0;
+      if (hold_x_busy && now.lin >= hold_x_end) begin
+        hold_x_busy = 1'b0;
+        hold_x_free = now.lin + HoldGapNs;
+      end
+      if (!hold_x_busy && !hold_pre_busy && hold_x_q.size() != 0 && cycle >= hold_x_q[0].due &&
+          now.lin >= hold_pre_free) begin
+        hold_rec_t r;
+        r = hold_x_q.pop_front();
+        hold_x_busy = 1'b1;
+        hold_x_end = now.lin + r.wire_time;
+        hold_tx_start <= 1'b1;
+        hold_x_starts++;
+        hold_x_behind = hold_pre_starts;
+      end
+
+      // Preemptable line: no headway under a hold, whole frames in order
+      hold_pre_start <= 1'b0;
+      if (hold_pre_busy && !hold_on) begin
+        hold_pre_left -= longint'(elapsed);
+        if (hold_pre_left <= 0) begin
+          hold_pre_busy = 1'b0;
+          hold_pre_free = now.lin + HoldGapNs;
+          hold_pre_next = now.lin + (64'(u_hold.PickToWireCycles) * 25) / 2;
+        end
+      end
+      if (!hold_pre_busy && !hold_pre_active && !hold_on && !hold_x_busy &&
+          hold_x_q.size() == 0 && hold_pre_q.size() != 0 && cycle >= hold_pre_q[0].due &&
+          now.lin >= hold_pre_next && now.lin >= hold_x_free) begin
+        hold_rec_t r;
+        r = hold_pre_q.pop_front();
+        if (r.id <= hold_last_id) hold_order_errors++;
+        hold_last_id = r.id;
+        hold_pre_busy = 1'b1;
+        hold_pre_left = longint'(r.wire_time);
+        hold_pre_start <= 1'b1;
+        hold_pre_starts++;
+      end
+      hold_pre_active <= hold_pre_busy;
+    end
+  end
+
+  task automatic hold_put(input int unsigned c, input int unsigned len);
+    @(negedge clk);
+    hold_pre_id++;
+    hold_head[c].valid = 1'b1;
+    hold_head[c].entry = '{
+        frame: CellW'(800 + hold_pre_id),
+        len: LenW'(len),
+        tick: '0,
+        edit_len: LenW'(len)
+    };
+  endtask
+
+  task automatic hold_wait(input string what, input int unsigned picks, input bit pre);
+    int unsigned n;
+    n = 0;
+    while ((pre ? hold_pre_picks : hold_x_picks) < picks && n < 100_000) begin
+      @(negedge clk);
+      n++;
+    end
+    check(n < 100_000, $sformatf("hold: %s picked", what));
+  endtask
+
+  // A frame picked ahead of a hold, and a frame picked behind it before it
+  // starts. The close of their class leaves room for the first two only.
+  task automatic hold_tests();
+    longint unsigned release_at;
+    longint unsigned z_left;
+    $display("tb_egr_sched: preemptable frames behind a hold");
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = now.lin + 64'd100_000_000;
+    end
+    hold_cfg = '0;
+    hold_cfg.preempt_en = 1'b1;
+    hold_cfg.express_mask = MaxClasses'(1 << HoldXClass);
+    hold_on = 1'b0;
+    hold_run = 1'b1;
+    repeat (20) @(negedge clk);
+
+    // The first frame starts, the second is picked near its end and the
+    // hold stops the first with a few hundred ns left
+    hold_put(0, 1500);
+    hold_wait("first frame", 1, 1'b1);
+    hold_put(0, 1500);
+    hold_wait("second frame", 2, 1'b1);
+    @(negedge clk);
+    hold_on = 1'b1;
+    release_at = now.lin + 64'd17_000;
+    z_left = hold_pre_busy ? 64'(hold_pre_left) : 64'd0;
+    check(hold_pre_busy && hold_pre_q.size() == 1, "hold: first frame on the wire, second picked");
+    hold_close[0] = release_at + z_left + (64'(u_hold.PickToWireCycles) * 25) / 2 +
+        64'(wire_ns(1500) - 80) + 64'd1_000;
+    $display("tb_egr_sched: hold of 17 us with %0d ns of the first frame left, class 0 closes %0d ns after the release",
+             z_left, hold_close[0] - release_at);
+    hold_put(0, 300);
+    while (now.lin < release_at) @(negedge clk);
+    hold_on = 1'b0;
+
+    // The third frame does not fit behind the second, which has not started
+    while (hold_pre_starts < 2 && now.lin < release_at + 64'd20_000) @(negedge clk);
+    check(hold_pre_starts == 2, "hold: second frame started after the release");
+    repeat (200) @(negedge clk);
+    check(hold_pre_picks == 2, $sformatf(
+          "hold: %0d preemptable picks while the third frame cannot fit, expected 2", hold_pre_picks));
+
+    // With its close moved out it is picked, and an express frame picked
+    // next goes between the second and third frames
+    hold_close[0] = now.lin + 64'd100_000_000;
+    hold_wait("third frame", 3, 1'b1);
+    hold_put(HoldXClass, 200);
+    hold_wait("express frame", 1, 1'b0);
+    for (int n = 0; n < 100_000 && (hold_pre_q.size() != 0 || hold_x_q.size() != 0 ||
+         hold_pre_busy || hold_x_busy); n++)
+      @(negedge clk);
+    check(hold_pre_starts == 3 && hold_x_starts == 1 && hold_order_errors == 0, $sformatf(
+          "hold: %0d preemptable and %0d express frames started, %0d out of order",
+          hold_pre_starts, hold_x_starts, hold_order_errors));
+    check(hold_x_behind == 2, $sformatf(
+          "hold: express frame sent behind %0d preemptable frames, expected 2", hold_x_behind));
+    $display("tb_egr_sched: hold: %0d preemptable and %0d express frames sent", hold_pre_starts,
+             hold_x_starts);
+    repeat (100) @(negedge clk);
+    hold_run = 1'b0;
+    hold_cfg = '0;
+    repeat (20) @(negedge clk);
   endtask
 
   task automatic drain(int unsigned limit);
@@ -1792,6 +2090,11 @@ module tb_egr_sched;
     ctx_resend_pick = '0;
     ct_cfg = '0;
     ct_claim = '0;
+    hold_cfg = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = 64'd100_000_000;
+    end
     for (int c = 0; c < NumClasses; c++) begin
       ct_head[c]  = '0;
       ct_close[c] = 64'd100_000_000;
@@ -2115,6 +2418,8 @@ module tb_egr_sched;
     end
 
     ct_tests();
+
+    hold_tests();
 
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",

@@ -6,6 +6,9 @@ import "DPI-C" function longint m_lone_missed();
 import "DPI-C" function longint m_lone_delay_max();
 import "DPI-C" function longint m_lone_in_window_max();
 import "DPI-C" function void m_lone_report();
+import "DPI-C" function void m_head_rule(input int on);
+import "DPI-C" function longint m_head_checked();
+import "DPI-C" function longint m_head_delay_max();
 
 task automatic run_test_guard_band(input string name, output bit found);
   found = 1'b1;
@@ -25,6 +28,7 @@ task automatic run_test_guard_band(input string name, output bit found);
     "gate_handback_resend": t_gate_handback_resend();
     "pe_rate_fast": t_pe_rate_close(1000);
     "pe_rate_slow": t_pe_rate_close(-1000);
+    "guard_open_head": t_guard_open_head();
     default: found = 1'b0;
   endcase
 endtask
@@ -1134,4 +1138,77 @@ task automatic t_pe_rate_close(input int rate_ppm);
   end
   $display("tb_top: pe_rate_close: %0d mPackets ended early, %0d whole", cut, whole);
   check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// ------------------------------------------------------------------
+// Head frames as their gates open
+
+// Port 1 runs a list of 256 entries (the GCL depth if smaller) of 100 ns to 1.5 us, in which each
+// class has a window of four entries of at least 1,150 ns and the other gate bits are random.
+// Tagged frames of every class, 64 to 300 bytes, come from the other ports 4 to 12 us apart. The
+// model judges each frame that starts as the head of the highest class holding a frame on an
+// idle port: it must start within 400 ns of the first cycle in which it fits.
+task automatic t_guard_open_head();
+  localparam int Frames = 150;
+  localparam int Run = 4;
+  int q, entries, per_class, sent;
+  int unsigned gates[$];
+  int unsigned intervals[$];
+  longint dmac, cycle_ns, t;
+  q = 1;
+  seed = 4800;
+  bring_up();
+  basic_setup();
+  m_strict_gates(1);
+  m_head_rule(1);
+  dmac = mac('h0200, 'h0000_c801);
+  vlan_write(5, (1 << NP) - 1, 0);
+  fdb_add(dmac, 5, 1 << q, 1'b1);
+
+  // random entries, then one window a class
+  entries = CFG.gcl_depth < 256 ? CFG.gcl_depth : 256;
+  per_class = entries / NC;
+  check(per_class >= Run, $sformatf("%0d entries give each class a window", entries));
+  for (int i = 0; i < entries; i++) begin
+    int unsigned g;
+    g = 0;
+    for (int c = 0; c < NC; c++) if (rnd(0, 9) < 3) g |= 1 << c;
+    gates.push_back(g);
+    intervals.push_back(rnd(100, 1500));
+  end
+  for (int c = 0; c < NC; c++) begin
+    int at;
+    at = c * per_class + rnd(0, per_class - Run);
+    for (int j = 0; j < Run; j++) begin
+      gates[at+j] |= 1 << c;
+      intervals[at+j] = rnd(1150, 1500);
+    end
+  end
+  cycle_ns = 0;
+  foreach (gates[i]) begin
+    gcl_write(q, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
+    cycle_ns += intervals[i];
+  end
+  apb_sync();
+  gcl_commit(q, entries, longint'(ptp_ns) + 20000, cycle_ns, 0);
+  gcl_wait_swap(q);
+  $display("tb_top: guard_open_head: port %0d list of %0d entries, cycle %0d ns", q, entries, cycle_ns);
+
+  // frames of every class from the other ports
+  sent = 0;
+  t = cyc + 100;
+  for (int i = 0; i < Frames; i++) begin
+    int src;
+    src = (q + 1 + i % (NP - 1)) % NP;
+    send(src, frame(dmac, mac('h0200, 'h0000_c810 + src), vtag(rnd(0, 7), 5), -1, rnd(64, 300)), 0, t);
+    sent++;
+    t += rnd(320, 960);
+  end
+  max_cycles = t + 300000;
+  drain(200000);
+  $display("tb_top: guard_open_head: %0d head frames judged, longest delay from fit to Start %0d ns, %0d lone frames",
+           m_head_checked(), m_head_delay_max(), m_lone_checked());
+  m_lone_report();
+  check(m_head_checked() > 0, "some head frames were judged");
+  check(tx_frames[q] == sent, $sformatf("%0d of %0d frames left port %0d", tx_frames[q], sent, q));
 endtask

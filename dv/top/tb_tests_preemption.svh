@@ -20,6 +20,7 @@ task automatic run_test_preemption(input string name, output bit found);
     "pe_reset_resend": t_pe_resume_fit(1'b1);
     "pe_rx_orphan_after_error": t_pe_rx_orphan_after_error();
     "pe_rx_short_orphan": t_pe_rx_short_orphan();
+    "pe_underrun_read_ahead": t_pe_underrun_read_ahead();
     default: found = 1'b0;
   endcase
 endtask
@@ -962,5 +963,97 @@ task automatic t_pe_rx_short_orphan();
         "RX_FRAGMENT counted %0d reassemblies discarded, %0d sent", fragments - fragments_before, 2 * rounds));
   check(drops - drops_before == 2 * rounds, $sformatf("DropRxError counted %0d frames, %0d sent",
                                                       drops - drops_before, 2 * rounds));
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// ------------------------------------------------------------------
+// Egress of the merge sublayer under express traffic and PORT_PREEMPT writes
+
+// Lowest PCP that the reset PCP map gives class c
+function automatic int class_pcp(input int c);
+  return (c * 8 + NC - 1) / NC;
+endfunction
+
+// Preemptable frames of 300 to 1,500 bytes at the line rate with zero to three short express
+// frames between them, each 50 to 400 cycles after the last, on a port whose express mask is 0x1D
+// with MIN_FRAG 192, then preemptable frames one at a time with an express frame close behind.
+// The line is clean and no list is written, so no mPacket may end with Error words, every
+// mPacket must meet MIN_FRAG and every frame must leave whole.
+task automatic t_pe_underrun_read_ahead();
+  localparam int Frames = 120;
+  int tx, pre_src, ex_src, express_mask, sent, express, pre_classes[$], ex_classes[$];
+  longint dmac, t_pre, t_ex;
+  tx = NP > 6 ? 4 : 0;
+  pre_src = NP > 6 ? 5 : 1;
+  ex_src = NP > 6 ? 6 : 2;
+  seed = 4100;
+  bring_up();
+  basic_setup();
+  m_strict_gates(1);
+  ends_rules_on();
+  check(CFG.merge_mask[tx], $sformatf("port %0d is merge capable", tx));
+  express_mask = 'h1d & ((1 << NC) - 1);
+  for (int c = 0; c < NC; c++)
+    if ((express_mask >> c) & 1) ex_classes.push_back(c);
+    else pre_classes.push_back(c);
+  check(pre_classes.size() > 0 && ex_classes.size() > 0, "the build has express and preemptable classes");
+  dmac = mac('h0200, 'h0000_c104);
+  fdb_add(dmac, 1, 1 << tx, 1'b1);
+  preempt_cfg(tx, express_mask, 192);
+  mm_set_min_frag(tx, 192);
+  apb_sync();
+  $display("tb_top: pe_underrun_read_ahead: port %0d, express mask %0h, MIN_FRAG 192", tx, express_mask);
+
+  // queue the whole stimulus, timed from now
+  sent = 0;
+  express = 0;
+  t_pre = cyc + 100;
+  for (int i = 0; i < Frames; i++) begin
+    int len, k;
+    len = rnd(300, 1500);
+    send(pre_src, frame(dmac, mac('h0200, 'h0000_c110), vtag(class_pcp(pre_classes[rnd(0, pre_classes.size() - 1)]),
+                                                           1), -1, len), 0, t_pre);
+    sent++;
+    t_ex = t_pre;
+    k = rnd(0, 3);
+    for (int j = 0; j < k; j++) begin
+      t_ex += rnd(50, 400);
+      send(ex_src, frame(dmac, mac('h0200, 'h0000_c120), vtag(class_pcp(ex_classes[rnd(0, ex_classes.size() - 1)]), 1),
+                         -1, rnd(64, 200)), 0, t_ex);
+      sent++;
+      express++;
+    end
+    t_pre += (len + 20) * 8 * 10 / 125;
+  end
+  max_cycles = t_pre + 200000;
+  drain(200000);
+  $display("tb_top: pe_underrun_read_ahead: %0d frames at the line rate sent, %0d left port %0d", sent, tx_frames[tx],
+           tx);
+
+  // Then each preemptable frame alone, with an express frame whose reception ends from 600 ns
+  // before to 3 us after the preemptable frame's, so that it is read as that frame starts.
+  t_pre = cyc + 100;
+  for (int i = 0; i < Frames; i++) begin
+    int len, ex_len;
+    len = rnd(300, 1500);
+    ex_len = rnd(64, 200);
+    send(pre_src, frame(dmac, mac('h0200, 'h0000_c130), vtag(class_pcp(pre_classes[rnd(0, pre_classes.size() - 1)]),
+                                                           1), -1, len), 0, t_pre);
+    t_ex = t_pre + (len - ex_len) * 8 * 10 / 125 + rnd(-50, 250);
+    send(ex_src, frame(dmac, mac('h0200, 'h0000_c140), vtag(class_pcp(ex_classes[rnd(0, ex_classes.size() - 1)]), 1),
+                       -1, ex_len), 0, t_ex);
+    sent += 2;
+    express++;
+    t_pre += (len + ex_len + 40) * 8 * 10 / 125 + rnd(300, 600);
+  end
+  max_cycles = t_pre + 200000;
+  drain(200000);
+  $display("tb_top: pe_underrun_read_ahead: %0d frames (%0d express), %0d left port %0d, %0d preempted, %0d ended early",
+           sent, express, tx_frames[tx], tx, mm_count(tx, 2), tx_early_ends[tx]);
+  ends_report();
+  check(tx_early_ends[tx] == 0, $sformatf("%0d frames or mPackets ended with Error words on a clean line, the first at %0d ns",
+                                          tx_early_ends[tx], tx_early_ends[tx] ? tx_early_starts[tx][0] : 0));
+  check(tx_frames[tx] == sent, $sformatf("%0d of %0d frames left port %0d whole", tx_frames[tx], sent, tx));
+  check(mm_count(tx, 2) > 0, "express frames preempted some frames");
   check(mm_errors() == 0, "mPacket checks");
 endtask

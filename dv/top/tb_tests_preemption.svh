@@ -21,6 +21,7 @@ task automatic run_test_preemption(input string name, output bit found);
     "pe_rx_orphan_after_error": t_pe_rx_orphan_after_error();
     "pe_rx_short_orphan": t_pe_rx_short_orphan();
     "pe_underrun_read_ahead": t_pe_underrun_read_ahead();
+    "pe_disable_suspended": t_pe_disable_suspended();
     default: found = 1'b0;
   endcase
 endtask
@@ -1055,5 +1056,90 @@ task automatic t_pe_underrun_read_ahead();
                                           tx_early_ends[tx], tx_early_ends[tx] ? tx_early_starts[tx][0] : 0));
   check(tx_frames[tx] == sent, $sformatf("%0d of %0d frames left port %0d whole", tx_frames[tx], sent, tx));
   check(mm_count(tx, 2) > 0, "express frames preempted some frames");
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A class 0 frame of 470, 1,000 or 1,500 bytes is suspended by class 1 frames, and PORT_PREEMPT is
+// written with PREEMPT_EN clear while it waits. Class 0 and class 1 traffic then goes on with
+// class 1 frames spaced apart, so the port has idle express time. The suspended frame must be
+// finished in its own context before any class 0 frame received after the write leaves, and
+// while PREEMPT_EN stays clear.
+task automatic t_pe_disable_suspended();
+  int lengths[3] = '{470, 1000, 1500};
+  int tx, src, ex_src, far_sent, express_pcp;
+  longint dmac;
+  tx = 0;
+  src = 1;
+  ex_src = 2;
+  seed = 4200;
+  bring_up();
+  basic_setup();
+  ends_rules_on();
+  check(CFG.merge_mask[tx] && NC >= 2, $sformatf("port %0d is merge capable and the build has two classes", tx));
+  dmac = mac('h0200, 'h0000_c204);
+  fdb_add(dmac, 1, 1 << tx, 1'b1);
+  express_pcp = class_pcp(1);
+  foreach (lengths[r]) begin
+    int logged, waited, overtaken, done_at, n0;
+    longint t_write, t_on, t_done;
+    bit suspended;
+    preempt_cfg(tx, 1 << 1, 64);
+    mm_set_min_frag(tx, 64);
+    apb_sync();
+    drain(20000);
+    logged = tx_log_len[tx].size();
+
+    // the class 0 frame, then class 1 frames that suspend it
+    send(src, frame(dmac, mac('h0200, 'h0000_c210 + r), vtag(0, 1), -1, lengths[r]));
+    wait_on_wire(tx);
+    send(ex_src, frame(dmac, mac('h0200, 'h0000_c220), vtag(express_pcp, 1), -1, 64));
+    for (int i = 0; i < 5; i++) send(ex_src, frame(dmac, mac('h0200, 'h0000_c220), vtag(express_pcp, 1), -1, 200));
+    waited = 0;
+    suspended = 1'b0;
+    while (!suspended && waited < 20000) begin
+      @(negedge clk);
+      suspended = mm_open(tx) && tx_in_frame[tx] && tx_smd[tx] == 8'hd5;
+      waited++;
+    end
+    check(suspended, $sformatf("round %0d: the %0d-byte frame is suspended behind an express frame", r, lengths[r]));
+
+    // preemption off while it waits
+    wr(GFT_PORT_BASE(tx) + GFT_PORT_PREEMPT, 1 << 1);
+    apb_sync();
+    t_write = longint'(ptp_ns);
+    n0 = tx_log_len[tx].size();
+    $display("tb_top: pe_disable_suspended round %0d: %0d-byte frame suspended, PREEMPT_EN cleared at %0d ns", r,
+             lengths[r], t_write);
+
+    // class 0 frames have odd lengths and class 1 frames even ones, so the log tells them apart
+    for (int i = 0; i < 8; i++) begin
+      int len;
+      len = rnd(150, 750) * 2;
+      send(src, frame(dmac, mac('h0200, 'h0000_c230), vtag(i % 2 ? express_pcp : 0, 1), -1, i % 2 ? len : len + 1));
+    end
+    for (int i = 0; i < 12; i++)
+      send(ex_src, frame(dmac, mac('h0200, 'h0000_c240), vtag(express_pcp, 1), -1, rnd(32, 100) * 2), 0,
+           cyc + i * 400 + rnd(0, 150));
+    drain(40000);
+
+    // the suspended frame, and the class 0 frames that left ahead of it
+    t_done = -1;
+    done_at = -1;
+    for (int i = logged; i < tx_log_len[tx].size(); i++)
+      if (tx_log_len[tx][i] == lengths[r] - 4 && done_at < 0) done_at = i;
+    overtaken = 0;
+    for (int i = n0; i < (done_at < 0 ? tx_log_len[tx].size() : done_at); i++) overtaken += tx_log_len[tx][i] % 2;
+    if (done_at >= 0) t_done = tx_log_sfd[tx][done_at];
+    $display("tb_top: pe_disable_suspended round %0d: frame done %s, %0d class 0 frames left ahead of it", r,
+             done_at >= 0 ? "yes" : "no", overtaken);
+    check(done_at >= 0, $sformatf("round %0d: the suspended frame was finished while PREEMPT_EN stayed clear", r));
+    check(overtaken == 0, $sformatf("round %0d: %0d class 0 frames received after the write left before the frame", r,
+                                    overtaken));
+
+    // preemption back on, so that a stuck frame can leave before the next round
+    preempt_cfg(tx, 1 << 1, 64);
+    apb_sync();
+    drain(40000);
+  end
   check(mm_errors() == 0, "mPacket checks");
 endtask

@@ -22,6 +22,7 @@ task automatic run_test_preemption(input string name, output bit found);
     "pe_rx_short_orphan": t_pe_rx_short_orphan();
     "pe_underrun_read_ahead": t_pe_underrun_read_ahead();
     "pe_disable_suspended": t_pe_disable_suspended();
+    "pe_write_resume_ahead": t_pe_write_resume_ahead();
     default: found = 1'b0;
   endcase
 endtask
@@ -975,6 +976,34 @@ function automatic int class_pcp(input int c);
   return (c * 8 + NC - 1) / NC;
 endfunction
 
+// Wire log of one port: every frame or mPacket with its Start, its end (Terminate or Error word)
+// and its delimiter kind (1 express, 2 SMD-S, 3 SMD-C), and whether the port's reassembly was
+// closed after it
+int wl_port = -1;
+longint wl_start[$];
+longint wl_end[$];
+int wl_kind[$];
+bit wl_closed[$];
+bit wl_in = 1'b0;
+longint wl_t0 = 0;
+
+// Sample after the monitors have taken the rising edge
+always @(negedge clk) begin
+  if (wl_port >= 0) begin
+    bit now_in;
+    now_in = tx_in_frame[wl_port];
+    if (now_in && !wl_in) wl_t0 = longint'(ptp_ns) - 12;
+    if (!now_in && wl_in) begin
+      int f;
+      wl_start.push_back(wl_t0);
+      wl_end.push_back(longint'(ptp_ns) - 12);
+      wl_kind.push_back(mm_smd_kind(tx_smd[wl_port], f));
+      wl_closed.push_back(!mm_open(wl_port));
+    end
+    wl_in = now_in;
+  end
+end
+
 // Preemptable frames of 300 to 1,500 bytes at the line rate with zero to three short express
 // frames between them, each 50 to 400 cycles after the last, on a port whose express mask is 0x1D
 // with MIN_FRAG 192, then preemptable frames one at a time with an express frame close behind.
@@ -1141,5 +1170,209 @@ task automatic t_pe_disable_suspended();
     apb_sync();
     drain(40000);
   end
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// Queue a 1,522-byte class 0 frame that ends its reception 6 us before t_open, and class c_long
+// frames of long_len and 100 bytes and a 100-byte class c_short frame ahead of it
+task automatic wra_round_frames(input int r, input longint dmac, input int long_len, input int c_long,
+                                input int c_short, input longint t_open);
+  send(2, frame(dmac, mac('h0200, 'h0000_c320 + r), vtag(class_pcp(c_long), 1), -1, long_len));
+  send(2, frame(dmac, mac('h0200, 'h0000_c330 + r), vtag(class_pcp(c_short), 1), -1, 100));
+  send(1, frame(dmac, mac('h0200, 'h0000_c310 + r), vtag(0, 1), -1, 1522), 0,
+       cyc + (t_open - 6000 - (1522 + 20) * 8 - longint'(ptp_ns)) * 10 / 125);
+endtask
+
+// The two express frames of a round in the wire log from entry n0 on, and what left between them
+task automatic wra_pair(input string part, input int r, input int n0, output int e1, output int e2);
+  e1 = -1;
+  e2 = -1;
+  for (int i = n0; i < wl_kind.size(); i++) begin
+    $display("tb_top: pe_write_resume_ahead %s round %0d: kind %0d from %0d to %0d ns%s", part, r, wl_kind[i],
+             wl_start[i], wl_end[i], wl_closed[i] ? "" : ", frame open");
+    if (wl_kind[i] == 1 && e1 >= 0 && e2 < 0) e2 = i;
+    if (wl_kind[i] == 1 && e1 < 0) e1 = i;
+  end
+  check(e1 >= 0 && e2 > e1, $sformatf("%s round %0d: both express frames left", part, r));
+endtask
+
+// Bound of the end of a preemptable mPacket that an express frame preempts. The express frame is
+// ready at the merge sublayer by its pick plus the worst delay from pick to wire (400 ns), the
+// merge sublayer decides a boundary up to 200 ns ahead of the wire, and the express frame then
+// waits for at most MIN_FRAG + 3 bytes of the mPacket, here with the MIN_FRAG of 64 that the
+// class 0 frame started with. An mPacket is never shorter than MIN_FRAG.
+function automatic longint wra_cut_bound(input longint t_pick, input longint mpacket_start);
+  longint bound;
+  bound = t_pick + 400 + 200 + (64 + 3) * 8;
+  if (bound < mpacket_start + (8 + 64) * 8) bound = mpacket_start + (8 + 64) * 8;
+  return bound;
+endfunction
+
+// The long express frame e1 was picked as its gate opened at t_open, with the class 0 frame's first
+// mPacket on the wire, so that mPacket ends by the bound above and e1 follows it at the gap.
+// Returns 1 when it started later.
+function automatic bit wra_long_late(input string part, input int r, input int e1, input longint t_open);
+  longint bound;
+  if (e1 < 1 || wl_kind[e1-1] != 2 || wl_start[e1-1] > t_open) begin
+    check(1'b0, $sformatf("%s round %0d: the class 0 frame's first mPacket was on the wire as the gate opened", part,
+                          r));
+    return 1'b1;
+  end
+  bound = wra_cut_bound(t_open, wl_start[e1-1]) + 128;
+  check(wl_start[e1] <= bound + 45, $sformatf(
+        "%s round %0d: the long express frame starts at %0d ns, %0d ns after the bound %0d ns", part, r, wl_start[e1],
+        wl_start[e1] - bound, bound));
+  return wl_start[e1] > bound + 45;
+endfunction
+
+// A 1,522-byte class 0 frame is on the wire when the gate of a queued long express frame opens at
+// T1, so that frame suspends it. PORT_PREEMPT is then written with PREEMPT_EN clear and MIN_FRAG
+// 256 while the class 0 frame waits. The write applies to frames picked after it, and the class 0
+// frame keeps its own context.
+//
+// In part A a 100-byte express frame of the same class was queued with the long one, so it was
+// picked while the long one was on the wire and must follow it at the minimum gap. The write
+// lands from 1.8 us before the long frame's end to 300 ns after it, or near T1. In both parts the
+// long frame must start by its own projected first byte, with the class 0 frame's first mPacket
+// ending at a boundary of its own MIN_FRAG.
+//
+// In part B (builds with three classes) the short frame is of a second express class whose gate
+// opens at T2, 0 to 500 ns before the end of the long frame, and the write lands near T2. It is
+// picked at T2, so it must start by its projected first byte, the later of T2 + 400 ns and the
+// end of the long frame plus the gap, and a continuation of the class 0 frame in front of it must
+// end at a boundary of MIN_FRAG 64. The long frame's length is set from the delay to its Start
+// seen in part A.
+task automatic t_pe_write_resume_ahead();
+  localparam int Shut = 20000;
+  localparam int Open = 20000;
+  localparam int Gap = 128;
+  localparam int Slack = 45;
+  localparam int ToT2 = 10000;
+  int offsets[12] = '{-2000, -1000, -600, -400, -300, -200, -150, -100, 0, 100, 200, 300};
+  int at_open[4] = '{-200, 0, 200, 400};
+  int before_end[5] = '{500, 300, 200, 100, 0};
+  int leads[3] = '{350, 200, 50};
+  int tx, c_long, c_short, late, rounds;
+  int unsigned mask, all;
+  longint dmac, s0, start_delay;
+  int unsigned ns;
+  bit err;
+  tx = 0;
+  bring_up();
+  basic_setup();
+  m_strict_gates(1);
+  ends_rules_on();
+  check(CFG.merge_mask[tx] && NC >= 2, $sformatf("port %0d is merge capable and the build has two classes", tx));
+  dmac = mac('h0200, 'h0000_c304);
+  fdb_add(dmac, 1, 1 << tx, 1'b1);
+  c_long = NC - 1;
+  c_short = NC >= 3 ? NC - 2 : NC - 1;
+  mask = (1 << c_long) | (1 << c_short);
+  all = (1 << NC) - 1;
+
+  // express gates shut until T1, then the short frame's class until T2
+  if (c_short != c_long) begin
+    gcl_write(tx, 0, all & ~mask, Shut, OpSet);
+    gcl_write(tx, -1, all & ~(1 << c_short), ToT2, OpSet);
+    gcl_write(tx, -1, all, Open - ToT2, OpSet);
+  end else begin
+    gcl_write(tx, 0, all & ~mask, Shut, OpSet);
+    gcl_write(tx, -1, all, Open, OpSet);
+  end
+  apb_sync();
+  gcl_commit(tx, c_short != c_long ? 3 : 2, longint'(ptp_ns) + 10000, Shut + Open, 0);
+  gcl_wait_swap(tx);
+  rd_raw(GFT_GATE_BASE(tx) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wl_port = tx;
+  late = 0;
+  rounds = 0;
+  start_delay = -1;
+
+  // part A
+  for (int r = 0; r < $size(offsets) + $size(at_open); r++) begin
+    longint c0, t_open, e1_sfd, gap;
+    int n0, waited, e1, e2;
+    preempt_cfg(tx, mask, 64);
+    mm_set_min_frag(tx, 64);
+    apb_sync();
+    drain(20000);
+    c0 = s0 + ((longint'(ptp_ns) - s0) / (Shut + Open) + 1) * (Shut + Open);
+    t_open = c0 + Shut;
+    wait_ptp(c0 + 500);
+    wra_round_frames(r, dmac, 1200, c_long, c_long, t_open);
+    n0 = wl_kind.size();
+    if (r >= $size(offsets)) begin
+      wait_ptp(t_open + at_open[r-$size(offsets)] - 200);
+      wr(GFT_PORT_BASE(tx) + GFT_PORT_PREEMPT, mask | (3 << 9));
+      apb_sync();
+    end
+
+    // the long express frame on the wire after T1
+    waited = 0;
+    while (!(tx_in_frame[tx] && tx_smd[tx] == 8'hd5 && longint'(ptp_ns) > t_open) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 40000, $sformatf("part A round %0d: the long express frame started after its gate opened", r));
+    e1_sfd = tx_sfd_ptp[tx];
+    if (r < $size(offsets)) begin
+      wait_ptp(e1_sfd + 1196 * 8 + offsets[r] - 200);
+      wr(GFT_PORT_BASE(tx) + GFT_PORT_PREEMPT, mask | (3 << 9));
+      apb_sync();
+    end
+    $display("tb_top: pe_write_resume_ahead part A round %0d: long express frame from %0d ns, %s %0d ns", r, e1_sfd,
+             "PORT_PREEMPT written by", longint'(ptp_ns));
+    drain(40000);
+    wra_pair("part A", r, n0, e1, e2);
+    if (e1 < 0 || e2 <= e1) continue;
+    if (start_delay < 0) start_delay = wl_start[e1] - t_open;
+    gap = wl_start[e2] - wl_end[e1];
+    rounds++;
+    if (wra_long_late("part A", r, e1, t_open) || e2 != e1 + 1 || gap > Gap + Slack) late++;
+    check(e2 == e1 + 1 && gap <= Gap + Slack, $sformatf(
+          "part A round %0d: the short express frame starts %0d ns after the long one, behind %0d mPackets", r, gap,
+          e2 - e1 - 1));
+  end
+
+  // part B
+  if (c_short != c_long && start_delay >= 0)
+    foreach (before_end[x])
+      foreach (leads[w]) begin
+        longint c0, t_open, t2, bound;
+        int n0, e1, e2, long_len;
+        preempt_cfg(tx, mask, 64);
+        mm_set_min_frag(tx, 64);
+        apb_sync();
+        drain(20000);
+        c0 = s0 + ((longint'(ptp_ns) - s0) / (Shut + Open) + 1) * (Shut + Open);
+        t_open = c0 + Shut;
+        t2 = t_open + ToT2;
+        long_len = int'((ToT2 + before_end[x] - start_delay) / 8) - 8 + 4;
+        wait_ptp(c0 + 500);
+        wra_round_frames(100 + rounds, dmac, long_len, c_long, c_short, t_open);
+        n0 = wl_kind.size();
+        wait_ptp(t2 - leads[w]);
+        wr(GFT_PORT_BASE(tx) + GFT_PORT_PREEMPT, mask | (3 << 9));
+        apb_sync();
+        $display("tb_top: pe_write_resume_ahead part B: %0d-byte express frame, second class opens at %0d ns, %s %0d ns",
+                 long_len, t2, "PORT_PREEMPT written by", longint'(ptp_ns));
+        drain(40000);
+        wra_pair("part B", x * $size(leads) + w, n0, e1, e2);
+        if (e1 < 0 || e2 <= e1) continue;
+        bound = t2 + 400 > wl_end[e1] + Gap ? t2 + 400 : wl_end[e1] + Gap;
+        for (int i = e1 + 1; i < e2; i++)
+          check(wl_end[i] <= wra_cut_bound(t2, wl_start[i]) + Slack, $sformatf(
+                "part B: the continuation from %0d ns in front of the short express frame ends at %0d ns, %0d ns %s",
+                wl_start[i], wl_end[i], wl_end[i] - wra_cut_bound(t2, wl_start[i]), "after its bound for MIN_FRAG 64"));
+        rounds++;
+        if (wra_long_late("part B", x * $size(leads) + w, e1, t_open) || wl_start[e2] > bound + Slack) late++;
+        check(wl_start[e2] <= bound + Slack, $sformatf(
+              "part B: the short express frame picked at %0d ns starts at %0d ns, %0d ns after its projection %0d ns",
+              t2, wl_start[e2], wl_start[e2] - bound, bound));
+      end
+  $display("tb_top: pe_write_resume_ahead: %0d of %0d rounds with the short express frame late", late, rounds);
+  preempt_cfg(tx, mask, 64);
+  apb_sync();
   check(mm_errors() == 0, "mPacket checks");
 endtask

@@ -16,6 +16,7 @@ task automatic run_test_cut_through(input string name, output bit found);
     "ct_all_headers": t_ct_all_headers();
     "ct_latency_all_ports": t_ct_latency_all_ports();
     "ct_delay_change_edge": t_ct_delay_change_edge();
+    "ct_every_class": t_ct_every_class();
     default: found = 1'b0;
   endcase
 endtask
@@ -685,4 +686,50 @@ task automatic t_ct_delay_change_edge();
     check(tx_aborts[p] == 0, $sformatf("port %0d ended %0d frames with Error words", p, tx_aborts[p]));
   frer_stats(Stream, counters);
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Every class in CT_MASK
+
+// CT_MASK holds every class and the egress port has no list. One 300-byte frame of each class,
+// from the highest class down and twice over, arrives while the port is idle and has been for
+// microseconds. Each must cut through: its delimiter leaves between S - 1 and S + 21 cycles
+// with S = f + CT_DELAY, at most 1.0 us after it came in, and CT_SENT counts it.
+task automatic t_ct_every_class();
+  localparam int Rounds = 2;
+  longint dmac, lat;
+  int unsigned fwd, v;
+  bit err;
+  int delay, stored;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_d506);
+  vlan_write(5, (1 << NP) - 1, 0);
+  fdb_add(dmac, 5, 1 << CtOut, 1'b1);
+  ct_enable((1 << NC) - 1);
+  rd_raw(GFT_SW_FWD, fwd, err);
+  delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  if (delay > 64) delay = 64;
+  if (delay < 2) delay = 2;
+  stored = 0;
+  for (int r = 0; r < Rounds; r++)
+    for (int c = NC - 1; c >= 0; c--) begin
+      longint s;
+      bit cut;
+      ct_one(CtIn, CtOut, frame(dmac, mac('h0200, 'h0000_d510 + c), vtag(class_pcp(c), 5), -1, 300), lat);
+      s = rx_data_cyc[CtIn] + delay;
+      cut = tx_sfd_cyc[CtOut] >= s - 1 && tx_sfd_cyc[CtOut] <= s + 21;
+      if (!cut) stored++;
+      $display("tb_top: ct_every_class: class %0d, delimiter out %0d ns after delimiter in, cycle S + %0d", c, lat,
+               tx_sfd_cyc[CtOut] - s);
+      check(cut && lat <= 1000, $sformatf("class %0d cuts through: delimiter out in cycle S + %0d, %0d ns after it came in",
+                                          c, tx_sfd_cyc[CtOut] - s, lat));
+    end
+  $display("tb_top: ct_every_class: %0d of %0d copies stored", stored, Rounds * NC);
+
+  // counts of the model, and the design's own
+  rd(GFT_STAT_BASE(CtOut) + GFT_STAT_LO(GFT_STAT_CT_SENT), v);
+  check(v == Rounds * NC, $sformatf("CT_SENT of port %0d reads %0d, %0d copies sent", CtOut, v, Rounds * NC));
+  rd(GFT_STAT_BASE(CtOut) + GFT_STAT_LO(GFT_STAT_CT_STORED), v);
+  check(v == 0, $sformatf("CT_STORED of port %0d reads %0d", CtOut, v));
 endtask

@@ -28,6 +28,7 @@ task automatic run_test_guard_band(input string name, output bit found);
     "gate_handback_resend": t_gate_handback_resend();
     "pe_rate_fast": t_pe_rate_close(1000);
     "pe_rate_slow": t_pe_rate_close(-1000);
+    "pe_start_after_hold": t_pe_start_after_hold();
     "guard_open_head": t_guard_open_head();
     default: found = 1'b0;
   endcase
@@ -1137,6 +1138,163 @@ task automatic t_pe_rate_close(input int rate_ppm);
     end
   end
   $display("tb_top: pe_rate_close: %0d mPackets ended early, %0d whole", cut, whole);
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// ------------------------------------------------------------------
+// Start of a preemptable frame against its allowances
+
+// Reception ends of the frames of one port, in order
+int rl_port = -1;
+longint rl_end[$];
+longint rl_last = 0;
+
+always @(negedge clk) begin
+  if (rl_port >= 0 && rx_end_ptp[rl_port] != rl_last) rl_end.push_back(rx_end_ptp[rl_port]);
+  if (rl_port >= 0) rl_last = rx_end_ptp[rl_port];
+end
+
+// Class 1 express and class 0 preemptable with MIN_FRAG 192, under a list of SET_AND_HOLD for
+// 17 us and SET_AND_RELEASE for 26 us with every gate open. One port sends class 0 frames of 300
+// to 1,500 bytes and every third frame is a class 1 frame of 64 to 200 bytes from another port.
+// Every preemptable frame B after the first must start by the latest of its queued time plus
+// 400 ns and the end of the frame before it plus the gap and 400 ns, moved later by the span of
+// every express frame on the wire in between and, when a hold meets that time, to 400 ns after
+// the release. The end of the frame on the wire stands in for its leaving the merge sublayer,
+// the frame counts as queued 5 us after its reception and every build takes 400 ns from pick
+// to wire, all of which can only make the bound later.
+task automatic t_pe_start_after_hold();
+  localparam int HoldNs = 17000;
+  localparam int ReleaseNs = 26000;
+  localparam int Frames = 90;
+  int tx, src, ex_src, judged, late, k, judge_until;
+  longint dmac, s0, t, worst;
+  int unsigned ns;
+  bit err;
+  tx = 0;
+  src = 1;
+  ex_src = 2;
+  seed = 4400;
+  bring_up();
+  basic_setup();
+  m_strict_gates(1);
+  ends_rules_on();
+  check(CFG.merge_mask[tx] && NC >= 2, $sformatf("port %0d is merge capable and the build has two classes", tx));
+  dmac = mac('h0200, 'h0000_c404);
+  fdb_add(dmac, 1, 1 << tx, 1'b1);
+  preempt_cfg(tx, 1 << 1, 192);
+  mm_set_min_frag(tx, 192);
+  gcl_write(tx, 0, (1 << NC) - 1, HoldNs, OpHold);
+  gcl_write(tx, -1, (1 << NC) - 1, ReleaseNs, OpRelease);
+  apb_sync();
+  gcl_commit(tx, 2, longint'(ptp_ns) + 10000, HoldNs + ReleaseNs, 0);
+  gcl_wait_swap(tx);
+  rd_raw(GFT_GATE_BASE(tx) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wl_port = tx;
+  rl_port = src;
+  rl_last = rx_end_ptp[src];
+
+  // first one stream of frames at the line rate split over two ports, then class 0 frames back to
+  // back with the class 1 frames on top
+  for (int phase = 0; phase < 2; phase++) begin
+    longint t_class1;
+    t = cyc + 100;
+    t_class1 = t;
+    for (int i = 0; i < Frames; i++) begin
+      int len;
+      if (i % 3 == 2) begin
+        len = rnd(64, 200);
+        send(ex_src, frame(dmac, mac('h0200, 'h0000_c420), vtag(class_pcp(1), 1), -1, len), 0, phase ? t_class1 : t);
+      end else begin
+        len = rnd(300, 1500);
+        send(src, frame(dmac, mac('h0200, 'h0000_c410), vtag(0, 1), -1, len), 0, phase ? 0 : t);
+      end
+      t += (len + 20) * 8 * 10 / 125;
+      if (i % 3 == 1) t_class1 = t + rnd(0, 600);
+    end
+    max_cycles = t + 300000;
+    drain(200000);
+    $display("tb_top: pe_start_after_hold: phase %0d sent, %0d frames left port %0d", phase, tx_frames[tx], tx);
+  end
+  judge_until = wl_kind.size();
+
+  // Then class 0 closes for the last 2 us of every cycle, so that the fit of every preemptable
+  // frame is judged against a close. The model's strict gates and early-end rules check that
+  // no word leaves under the closed gate and no mPacket ends with Error words under this list.
+  gcl_write(tx, 0, (1 << NC) - 1, HoldNs, OpHold);
+  gcl_write(tx, -1, (1 << NC) - 1, ReleaseNs - 2000, OpRelease);
+  gcl_write(tx, -1, ((1 << NC) - 1) & ~1, 2000, OpSet);
+  apb_sync();
+  gcl_commit(tx, 3, longint'(ptp_ns) + 10000, HoldNs + ReleaseNs, 0);
+  gcl_wait_swap(tx);
+  t = cyc + 100;
+  for (int i = 0; i < Frames; i++) begin
+    if (i % 3 == 2) begin
+      t += rnd(1000, 2000);
+      send(ex_src, frame(dmac, mac('h0200, 'h0000_c420), vtag(class_pcp(1), 1), -1, rnd(64, 200)), 0, t);
+    end else send(src, frame(dmac, mac('h0200, 'h0000_c410), vtag(0, 1), -1, rnd(300, 1500)));
+  end
+  max_cycles = t + 300000;
+  drain(200000);
+  $display("tb_top: pe_start_after_hold: phase 2 sent, %0d frames left port %0d, %0d ended early, %0d abandoned",
+           tx_frames[tx], tx, tx_early_ends[tx], mm_count(tx, 3));
+
+  // judge every preemptable frame after the first
+  judged = 0;
+  late = 0;
+  worst = -1000000;
+  k = 0;
+  for (int b = 0; b < judge_until; b++) begin
+    longint a_end, queued, w0, allow;
+    bit used[$];
+    bit changed;
+    if (wl_kind[b] != 2) continue;
+    k++;
+    if (k == 1 || k > rl_end.size()) continue;
+    a_end = 0;
+    for (int j = 0; j < b; j++) if (wl_kind[j] >= 2) a_end = wl_end[j];
+    queued = rl_end[k-1] + 5000;
+    w0 = rl_end[k-1] > a_end ? rl_end[k-1] : a_end;
+    allow = queued + 400 > a_end + 128 + 400 ? queued + 400 : a_end + 128 + 400;
+    used.delete();
+    for (int j = 0; j < wl_kind.size(); j++) used.push_back(1'b0);
+    do begin
+      changed = 1'b0;
+      for (longint h = s0; h <= allow; h += HoldNs + ReleaseNs)
+        if (h + HoldNs + 13 > w0 && h + HoldNs + 13 + 400 > allow) begin
+          allow = h + HoldNs + 13 + 400;
+          changed = 1'b1;
+        end
+      for (int j = 0; j < wl_kind.size(); j++)
+        if (wl_kind[j] == 1 && !used[j] && wl_end[j] > w0 && wl_start[j] <= allow) begin
+          allow += wl_end[j] - wl_start[j] + 128;
+          used[j] = 1'b1;
+          changed = 1'b1;
+        end
+    end while (changed);
+    judged++;
+    $display("tb_top: pe_start_after_hold: frame %0d starts at %0d ns, bound %0d ns (queued %0d ns, frame before it ended at %0d ns)",
+             k - 1, wl_start[b], allow, queued, a_end);
+    if (wl_start[b] > a_end + 128 + 400)
+      for (int j = 0; j < b; j++)
+        if (wl_end[j] > a_end - 2000)
+          $display("tb_top: pe_start_after_hold:   before it, kind %0d from %0d to %0d ns", wl_kind[j], wl_start[j],
+                   wl_end[j]);
+    if (wl_start[b] - allow > worst) worst = wl_start[b] - allow;
+    if (wl_start[b] > allow + 25) begin
+      late++;
+      if (late <= 5)
+        $display("tb_top: pe_start_after_hold: frame %0d starts at %0d ns, %0d ns after its bound (queued %0d ns, %s",
+                 k - 1, wl_start[b], wl_start[b] - allow, queued, $sformatf("frame before it ended at %0d ns)", a_end));
+    end
+  end
+  $display("tb_top: pe_start_after_hold: %0d frames judged, %0d late, latest Start %0d ns from its bound", judged, late,
+           worst);
+  check(judged > Frames, $sformatf("%0d preemptable frames judged", judged));
+  check(late == 0, $sformatf("%0d preemptable frames started after every allowance", late));
+  check(tx_frames[tx] == 3 * Frames, $sformatf("%0d of %0d frames left port %0d", tx_frames[tx], 3 * Frames, tx));
+  check(tx_early_ends[tx] == 0, $sformatf("%0d mPackets ended with Error words under unchanged lists", tx_early_ends[tx]));
   check(mm_errors() == 0, "mPacket checks");
 endtask
 

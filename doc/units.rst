@@ -389,7 +389,9 @@ Transmit path
   ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
                                      at least one cycle between two such frames
   ``pre_start``           in         One pulse per Start of a preemptable frame's first
-                                     mPacket, for the check of its projection only
+                                     mPacket. The projected end of the only preemptable
+                                     frame is taken from it while no express frame is
+                                     picked or on the wire
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their

@@ -135,6 +135,7 @@ module gft_egr_sched
   logic [31:0] pre_last_span;
   logic [31:0] now_last;
   logic hold_last;
+  logic hold_before;
   logic pre_moved;
 
   // Ranked classes
@@ -545,9 +546,9 @@ module gft_egr_sched
   // Project the end of the preemptable frames. Every express frame picked
   // while one is still to finish pushes it back by its span and a resume.
   // A hold stops the frame on the wire, and a frame not yet started is due
-  // the delay from pick to wire after the release. The frame picked behind
-  // one that leaves is due that delay after it leaves, behind the express
-  // frames picked by then.
+  // the delay from pick to wire after the release, behind the express line.
+  // The frame picked behind one that leaves is due that delay after it
+  // leaves, also behind the express line.
   assign pre_done = pre_active_q && !(pre_active && MergeCapable);
   assign pre_slot = (pre_done && pre_count != '0) ? pre_count[1] : pre_count[0];
 
@@ -561,6 +562,7 @@ module gft_egr_sched
       pre_last_span <= '0;
       now_last <= '0;
       hold_last <= 1'b0;
+      hold_before <= 1'b0;
       pre_moved <= 1'b0;
       for (int k = 0; k < MaxPrePending; k++) begin
         pre_tc[k] <= '0;
@@ -572,19 +574,32 @@ module gft_egr_sched
       pre_back <= 1'b0;
       now_last <= now_ns + shift_ns;
       hold_last <= 1'b0;
+      hold_before <= 1'b0;
       pre_moved <= 1'b0;
     end else begin
-      now_last  <= now_ns + shift_ns;
+      now_last <= now_ns + shift_ns;
       hold_last <= gate.hold;
+      hold_before <= hold_last;
       pre_moved <= pre_done && pre_count == 2'd2;
 
-      // Move the end with a hold and with the frame that leaves
+      // Move the end with a hold and with the frame that leaves. The hold is
+      // taken a cycle late, from its register, to keep the gate status off
+      // this path. The express frames picked during a hold count at its
+      // release, when the frame on the wire resumes behind those still to
+      // go.
       base = pre_end;
-      if (gate.hold && pre_count != '0) begin
-        if (pre_active_q) begin
-          base = pre_end + (now_ns - now_last) + (hold_last ? '0 : ResumeNs);
-        end else begin
-          base = later(pre_end, now_ns + PickToWireNs + pre_last_span);
+      if ((hold_last || hold_before) && pre_count != '0) begin
+        if (!pre_active_q) begin
+          base = later(pre_end, later(now_ns + PickToWireNs, proj_free) + pre_last_span);
+        end else if (hold_last && hold_before) begin
+          base = pre_end + (now_ns - now_last);
+        end else if (hold_last) begin
+          // The frame runs on to its next allowed boundary, then waits for
+          // the release and a resume
+          base = pre_end + (now_ns - now_last) + ResumeNs -
+              (precedes(now_ns, pre_gap_q - GapNs) ? pre_gap_q - GapNs - now_ns : '0);
+        end else if (precedes(now_ns, proj_free)) begin
+          base = pre_end + (proj_free - now_ns);
         end
       end
       if (pre_done && pre_count == 2'd2) begin
@@ -605,8 +620,15 @@ module gft_egr_sched
         // A resend that came back while its frame still drained frees the
         // line when the drain ends
         pre_end <= now_ns + shift_ns;
-      end else if (take_x && pre_count != '0 && precedes(now_ns, base)) begin
-        pre_end <= base + span_q[winner_x] + ResumeNs + shift_ns;
+      end else if (pre_start && pre_count == 2'd1 && pend_count == '0 && !cur_armed && !take_x &&
+                   !hold_last && precedes(now_ns + pre_last_span, base)) begin
+        // Take the end of the only frame from its Start while no express
+        // frame is picked or on the wire, so that the slack of the
+        // projections before it does not add up over a train of frames
+        pre_end <= now_ns + pre_last_span + shift_ns;
+      end else if (take_x && !hold_last && pre_count != '0 && precedes(now_ns, pre_end)) begin
+        // Only a frame already on the wire pays a resume
+        pre_end <= base + span_q[winner_x] + (pre_active_q ? ResumeNs : '0) + shift_ns;
       end
 
       if (pre_done && pre_count != '0) begin
@@ -768,7 +790,7 @@ module gft_egr_sched
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse,
-                           gate.open[MaxGates-1:NumClasses], port_cfg, pre_start};
+                           gate.open[MaxGates-1:NumClasses], port_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

@@ -1111,10 +1111,11 @@ back frames run at line rate.
 
 While the express context of a port has nothing to read, its reader reads
 ahead the frame table row and first beat of one head frame, that of the
-highest express class that can go now or else of the highest express class
-that has a frame. On the 8- and 16-port builds a pick of that frame
-reaches the wire within 15 cycles (187.5 ns), and its P is taken with that
-delay. The first beat of the 3-port build holds only 16 bytes, too few for
+highest express class that can go now (its gate open, its credit not
+negative and its head fitting before the close when read ahead) or else of
+the highest express class that has a frame. On the 8- and 16-port builds a
+pick of that frame reaches the wire within 15 cycles (187.5 ns), and its P
+is taken with that delay. The first beat of the 3-port build holds only 16 bytes, too few for
 the frame editor to start, so there P keeps the full delay from pick to
 wire (23 cycles, 287.5 ns). A port with ``PREEMPT_EN``
 set reads an express head ahead only while no preemptable frame is picked
@@ -1122,7 +1123,7 @@ or in progress.
 
 In the same way, while no preemptable frame is picked or in progress on a
 port with ``PREEMPT_EN`` set, its preemptable reader reads ahead the head
-frame of the highest preemptable class that can go now (its gate open and
+frame of the highest preemptable class that can go now (as above, with the
 hold clear), or else of the highest preemptable class that has a frame. On
 the 8- and 16-port builds a pick of that frame reaches the wire within 17
 cycles (212.5 ns), and its P is taken with that delay. The 3-port build
@@ -1220,6 +1221,10 @@ at the latest the worst delay from pick to wire of Guard band after the
 hold's release. A frame picked while the preemptable frame before it is
 still in progress starts at the latest by the same delay after that frame
 has left the merge sublayer, because holds and express frames delay it
+too. These two bounds also wait for the express frames already picked, and
+move with the span of every express frame picked after the preemptable
+frame. A later P takes the end of a picked preemptable frame from these
+bounds, so a hold or an express frame that delays the frame delays that P
 too. No preemptable frame is picked while the
 port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
 set). Express frames picked later can still suspend it. When the remainder

@@ -407,7 +407,9 @@ Transmit path
   ``pre_active``          in         A preemptable frame is on the wire or suspended, low for
                                      at least one cycle between two such frames
   ``pre_start``           in         One pulse per Start of a preemptable frame's first
-                                     mPacket, for the check of its projection only
+                                     mPacket. The projected end of the only preemptable
+                                     frame is taken from it while no express frame is
+                                     picked or on the wire
   ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
                                      wire, the line's free time when there is none
   ``pre_begin``           in         A preemptable mPacket starts or resumes in this cycle.
@@ -437,7 +439,8 @@ Transmit path
                                      express one waits for a full slot
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
-                                     with an open gate and a credit not below 0
+                                     with a frame waiting, an open gate and a credit not
+                                     below 0
   ``ct_hold``             in         No new express pick while high
   ``ct_claim_valid,``     in         A cut-through copy owns the express context up to
   ``ct_claim``                       ``end_ns``, its class is charged ``wire_bytes`` + 12
@@ -472,9 +475,10 @@ Transmit path
   Start to its projection on a port without ``PREEMPT_EN`` and bound the
   MAC's drop after a hand-back. The scheduler's own check
   ``pre_start_by_projection`` holds the Start of every preemptable frame's
-  first mPacket to the projected first byte of its pick, moved by the span
-  of each express pick before that Start, and to the delay from pick to
-  wire after a hold or after the preemptable frame before it leaves.
+  first mPacket to the later of the projected first byte of its pick and
+  the delay from pick to wire, behind the express line, after a hold or
+  after the preemptable frame before it leaves. Each express pick before
+  that Start moves both by its span.
 
   When a preemptable resend comes back while its ended frame still drains
   in the merge sublayer, the preemptable line is taken as free when that

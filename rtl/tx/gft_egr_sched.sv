@@ -139,6 +139,11 @@ module gft_egr_sched
   logic [PendW-1:0] off_picks;
   logic express_wait;
   logic ct_due;
+  logic [31:0] pre_last_span;
+  logic [31:0] now_last;
+  logic hold_last;
+  logic hold_before;
+  logic pre_moved;
 
   // Ranked classes
   logic [NumClasses-1:0] elig_x_q;
@@ -153,6 +158,8 @@ module gft_egr_sched
   logic window_p_q;
   logic [31:0] ahead_first_q;
   logic [NumClasses-1:0] ahead_q;
+  logic [NumClasses-1:0] go_ahead_x_q;
+  logic [NumClasses-1:0] go_ahead_p_q;
   logic [ClassW-1:0] ahead_tc;
   logic [31:0] pre_ahead_first_q;
   logic [NumClasses-1:0] pre_ahead_q;
@@ -274,6 +281,8 @@ module gft_egr_sched
     logic fits_pre_end;
     logic fits_x;
     logic fits_p;
+    logic fits_ahead_x;
+    logic fits_ahead_p;
     logic ready;
     logic use_held;
     logic held_slot;
@@ -287,6 +296,8 @@ module gft_egr_sched
       ahead_q <= '0;
       pre_ahead_first_q <= '0;
       pre_ahead_q <= '0;
+      go_ahead_x_q <= '0;
+      go_ahead_p_q <= '0;
       pre_first_q <= '0;
       for (int c = 0; c < NumClasses; c++) begin
         span_q[c]   <= '0;
@@ -333,12 +344,17 @@ module gft_egr_sched
         fits_pre_end = ends_by(gate.open_until[c], pre_end, fit_ns);
         fits_x = IsCpu || ((use_ahead ? fits_reach_ahead : fits_reach) && fits_proj && fits_line_x);
         fits_p = (use_pre_ahead ? fits_reach_pre_ahead : fits_reach) && fits_proj && fits_pre_end;
+        fits_ahead_x = IsCpu || (fits_reach_ahead && fits_proj && fits_line_x);
+        fits_ahead_p = fits_reach_pre_ahead && fits_proj && fits_pre_end;
         ahead_q[c] <= use_ahead;
         pre_ahead_q[c] <= use_pre_ahead;
         ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
             !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && !pre_classes[c] && fits_x;
         elig_p_q[c] <= ready && !express_classes[c] && fits_p && !gate.hold;
+        // Classes that can go at once when their head is read ahead
+        go_ahead_x_q[c] <= ready && express_classes[c] && fits_ahead_x;
+        go_ahead_p_q[c] <= ready && !express_classes[c] && fits_ahead_p && !gate.hold;
         span_q[c]   <= wire_ns + GapNs;
         wire_q[c]   <= wire_ns;
         charge_q[c] <= ChargeW'(edited) + ChargeW'(FcsBytes + ShaperExtraBytes);
@@ -354,9 +370,11 @@ module gft_egr_sched
   end
 
   // Name the head for the reader to read ahead, the highest express class
-  // that can go now or else the highest with a frame. A port that preempts
-  // reads ahead only while its preemptable context is idle, because the
-  // extra read could take the preemptable reader's slot.
+  // that can go now or else the highest with a frame. A class counts as
+  // able to go only when its head fits, because a head that waits for its
+  // next window would take the read-ahead from a class about to open. A
+  // port that preempts reads ahead only while its preemptable context is
+  // idle, because the extra read could take the preemptable reader's slot.
   always_ff @(posedge clk or negedge rst_n) begin
     logic any_now;
     logic any_head;
@@ -375,7 +393,7 @@ module gft_egr_sched
         if (qhead[c].valid && !held_classes[c] && express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
-          if (gate.open[c] && credit_ok[c]) begin
+          if (go_ahead_x_q[c]) begin
             any_now = 1'b1;
             tc_now  = ClassW'(c);
           end
@@ -415,7 +433,7 @@ module gft_egr_sched
             !express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
-          if (gate.open[c] && credit_ok[c] && !gate.hold) begin
+          if (go_ahead_p_q[c]) begin
             any_now = 1'b1;
             tc_now  = ClassW'(c);
           end
@@ -444,12 +462,14 @@ module gft_egr_sched
 
   // Offer a pick only while the reader is ready, so it is taken at once.
   // The queue manager dequeues one frame a cycle, so the express context
-  // goes first.
+  // goes first. A preemptable pick also skips the cycle after a frame
+  // leaves with another behind it, whose ranking predates the moved end,
+  // and the first cycle of a hold, which the ranking has not seen yet.
   assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
       !resend_take_q && !ct_hold && !express_wait &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&
-      !resend_take_q &&
+      !resend_take_q && !pre_moved && !gate.hold &&
       !take_x && pre_count != 2'(MaxPrePending) && !step.pending;
 
   // Let a pending step apply only once the line is idle, because a step can
@@ -533,15 +553,25 @@ module gft_egr_sched
 
   // Project the end of the preemptable frames. Every express frame picked
   // while one is still to finish pushes it back by its span and a resume.
+  // A hold stops the frame on the wire, and a frame not yet started is due
+  // the delay from pick to wire after the release, behind the express line.
+  // The frame picked behind one that leaves is due that delay after it
+  // leaves, also behind the express line.
   assign pre_done = pre_active_q && !(pre_active && MergeCapable);
   assign pre_slot = (pre_done && pre_count != '0) ? pre_count[1] : pre_count[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [31:0] base;
     if (!rst_n) begin
       pre_end <= '0;
       pre_count <= '0;
       pre_aborted <= 1'b0;
       pre_back <= 1'b0;
+      pre_last_span <= '0;
+      now_last <= '0;
+      hold_last <= 1'b0;
+      hold_before <= 1'b0;
+      pre_moved <= 1'b0;
       for (int k = 0; k < MaxPrePending; k++) begin
         pre_tc[k] <= '0;
       end
@@ -550,11 +580,45 @@ module gft_egr_sched
       pre_count <= '0;
       pre_aborted <= 1'b0;
       pre_back <= 1'b0;
+      now_last <= now_ns + shift_ns;
+      hold_last <= 1'b0;
+      hold_before <= 1'b0;
+      pre_moved <= 1'b0;
     end else begin
-      pre_end <= pre_end + shift_ns;
+      now_last <= now_ns + shift_ns;
+      hold_last <= gate.hold;
+      hold_before <= hold_last;
+      pre_moved <= pre_done && pre_count == 2'd2;
+
+      // Move the end with a hold and with the frame that leaves. The hold is
+      // taken a cycle late, from its register, to keep the gate status off
+      // this path. The express frames picked during a hold count at its
+      // release, when the frame on the wire resumes behind those still to
+      // go.
+      base = pre_end;
+      if ((hold_last || hold_before) && pre_count != '0) begin
+        if (!pre_active_q) begin
+          base = later(pre_end, later(now_ns + PickToWireNs, proj_free) + pre_last_span);
+        end else if (hold_last && hold_before) begin
+          base = pre_end + (now_ns - now_last);
+        end else if (hold_last) begin
+          // The frame runs on to its next allowed boundary, then waits for
+          // the release and a resume
+          base = pre_end + (now_ns - now_last) + ResumeNs -
+              (precedes(now_ns, pre_gap_q - GapNs) ? pre_gap_q - GapNs - now_ns : '0);
+        end else if (precedes(now_ns, proj_free)) begin
+          base = pre_end + (proj_free - now_ns);
+        end
+      end
+      if (pre_done && pre_count == 2'd2) begin
+        base = later(base, later(now_ns + PickToWireNs, proj_free) + pre_last_span);
+      end
+
+      pre_end <= base + shift_ns;
       if (take_p) begin
         pre_end <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) + span_q[winner_p] +
             shift_ns;
+        pre_last_span <= span_q[winner_p];
       end else if (resend_take && resend.pre && pre_count == '0 && !pre_active_q) begin
         // Free the line when a preemptable resend comes back. pre_active
         // drops while the merge sublayer still drains the rest of the ended
@@ -564,8 +628,15 @@ module gft_egr_sched
         // A resend that came back while its frame still drained frees the
         // line when the drain ends
         pre_end <= now_ns + shift_ns;
-      end else if (take_x && pre_count != '0 && precedes(now_ns, pre_end)) begin
-        pre_end <= pre_end + span_q[winner_x] + ResumeNs + shift_ns;
+      end else if (pre_start && pre_count == 2'd1 && pend_count == '0 && !cur_armed && !take_x &&
+                   !hold_last && precedes(now_ns + pre_last_span, base)) begin
+        // Take the end of the only frame from its Start while no express
+        // frame is picked or on the wire, so that the slack of the
+        // projections before it does not add up over a train of frames
+        pre_end <= now_ns + pre_last_span + shift_ns;
+      end else if (take_x && !hold_last && pre_count != '0 && precedes(now_ns, pre_end)) begin
+        // Only a frame already on the wire pays a resume
+        pre_end <= base + span_q[winner_x] + (pre_active_q ? ResumeNs : '0) + shift_ns;
       end
 
       if (pre_done && pre_count != '0) begin
@@ -653,7 +724,8 @@ module gft_egr_sched
     end
   end
 
-  // Offer the express context's state to cut-through
+  // Offer the express context's state to cut-through. A class blocks a
+  // copy of a lower class only while it has a frame waiting.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ct_state <= '0;
@@ -663,8 +735,8 @@ module gft_egr_sched
         ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
           ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
-          ct_state.elig[c] <= gate.open[c] && credit_ok[c] && !soft_reset && !express_wait &&
-              !pre_classes[c];
+          ct_state.elig[c] <= waiting[c] && gate.open[c] && credit_ok[c] && !soft_reset &&
+              !express_wait && !pre_classes[c];
         end
       end
     end
@@ -766,7 +838,7 @@ module gft_egr_sched
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse,
-                           gate.open[MaxGates-1:NumClasses], port_cfg, pre_start};
+                           gate.open[MaxGates-1:NumClasses], port_cfg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -806,34 +878,44 @@ module gft_egr_sched
       soft_reset |-> !take_x && !take_p && !deq_valid);
 
   // Follow the projected first byte of each preemptable pick until its
-  // frame is done, and whether its first mPacket has started. An express
-  // frame picked before that Start may go first, so it moves the Start by
-  // its span. While a hold lasts, and when the preemptable frame before it
-  // leaves, the Start may follow by the delay from pick to wire, because
-  // holds and express frames delay that frame too.
+  // frame is done, and whether its first mPacket has started. The Start is
+  // due by the later of that projection and the allowances of a hold and of
+  // the preemptable frame before it leaving, each the delay from pick to
+  // wire behind the express line. An express frame picked before the Start
+  // may go first, so it moves the projection and the allowances by its span.
   logic [31:0] check_pre_first[MaxPrePending];
+  logic [31:0] check_pre_allow[MaxPrePending];
   logic [MaxPrePending-1:0] check_pre_started;
   always_ff @(posedge clk) begin
     logic [31:0] moved[MaxPrePending];
+    logic [31:0] allowed[MaxPrePending];
+    logic [31:0] due;
+    due = later(now_ns + PickToWireNs, proj_free) + shift_ns;
     for (int k = 0; k < MaxPrePending; k++) begin
-      moved[k] = check_pre_first[k] + shift_ns;
+      moved[k]   = check_pre_first[k] + shift_ns;
+      allowed[k] = check_pre_allow[k] + shift_ns;
       if (take_x && !check_pre_started[k]) begin
-        moved[k] = moved[k] + span_q[winner_x];
+        moved[k]   = moved[k] + span_q[winner_x];
+        allowed[k] = allowed[k] + span_q[winner_x];
       end
       if (gate.hold && !check_pre_started[k]) begin
-        moved[k] = later(moved[k], now_ns + PickToWireNs + shift_ns);
+        allowed[k] = later(allowed[k], due);
       end
       check_pre_first[k] <= moved[k];
+      check_pre_allow[k] <= allowed[k];
     end
     if (pre_start) begin
       check_pre_started[0] <= 1'b1;
     end
     if (pre_done && pre_count != '0) begin
-      check_pre_first[0]   <= later(moved[1], now_ns + PickToWireNs + shift_ns);
+      check_pre_first[0]   <= moved[1];
+      check_pre_allow[0]   <= later(allowed[1], due);
       check_pre_started[0] <= check_pre_started[1];
     end
     if (take_p) begin
       check_pre_first[pre_slot] <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) +
+          shift_ns;
+      check_pre_allow[pre_slot] <= (pre_ahead_q[winner_p] ? pre_ahead_first_q : pre_first_q) +
           shift_ns;
       check_pre_started[pre_slot] <= 1'b0;
     end
@@ -845,7 +927,7 @@ module gft_egr_sched
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset || !MergeCapable)
       pre_start |-> pre_count != '0 && !check_pre_started[0] &&
       $signed(
-      now_ns - check_pre_first[0]
+      now_ns - later(check_pre_first[0], check_pre_allow[0])
   ) <= 0)
   else
     $error(
@@ -855,7 +937,7 @@ module gft_egr_sched
             now_ns
         ),
         $sampled(
-            check_pre_first[0]
+            later(check_pre_first[0], check_pre_allow[0])
         )
     );
 

@@ -187,10 +187,10 @@ task automatic t_cpu_soft_reset();
 
   // put the CPU port in soft reset 200 cycles into the extraction
   m_port_optional(CPU);
+  frames_at_write = cpu_frames;
   wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
   apb_sync();
   beats_at_write = cpu_ext_beats;
-  frames_at_write = cpu_frames;
   $display("tb_top: cpu_soft_reset: %0d words extracted when the soft reset write completed", beats_at_write);
 
   // wait for IN_RESET, from then on nothing may pass
@@ -202,8 +202,8 @@ task automatic t_cpu_soft_reset();
   $display("tb_top: cpu_soft_reset: IN_RESET reads 1 after %0d more words", cpu_ext_beats - beats_at_write);
   cpu_port_quiet(2000, 1'b1, "in soft reset");
 
-  // The write completes a few cycles after the core has taken it, so one word after the reset is
-  // allowed three more for the crossing.
+  // The core takes the write a few cycles before it completes on APB, so the tlast may come
+  // before the completion, and one word after the reset is allowed three more for the crossing.
   $display("tb_top: cpu_soft_reset: %0d more words up to tlast", cpu_ext_last_beats - beats_at_write);
   check(cpu_frames > frames_at_write && cpu_ext_last_beats - beats_at_write <= 4, $sformatf(
         "the packet in extraction ends with tlast %0d words after the soft reset", cpu_ext_last_beats - beats_at_write));

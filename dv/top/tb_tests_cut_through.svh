@@ -728,6 +728,9 @@ task automatic t_ct_rxcode_end();
   end
   read_counters(CtIn);
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
 // Every class in CT_MASK
 
 // CT_MASK holds every class and the egress port has no list. One 300-byte frame of each class,

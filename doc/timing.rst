@@ -14,10 +14,10 @@ commit given is the one that recorded the figure. The column RTL since
 compares the unit's own files, and the files of every module it
 instantiates, with this release (``git diff -w``). Same means that none
 of them has changed since that commit, and changed means that the figure
-describes earlier RTL of the unit. The packages have changed since every
-one of these commits. Since commit ``e526f2a`` they differ only by the flag
-of a FRER end message whose frame ended bad, and whether the earlier
-package changes reach each unit was not analysed.
+describes earlier RTL of the unit. The packages have changed since most of
+these commits. Since commit ``c295473`` they differ only by a fourth value
+of the two-bit FRER role of a copy (``FrerDiscarded``), and whether that or
+the earlier package changes reach each unit was not analysed.
 
 Unit constraints
 ----------------
@@ -234,7 +234,7 @@ and ``gft_gcl_tracker``, for which the runs give no such figure.
      - 0.02
      - 0.02
      - ``e73d2bc``
-     - same
+     - changed
    * - ``gft_ts_fifo``
      - 5.73
      - 5.73
@@ -276,7 +276,7 @@ and ``gft_gcl_tracker``, for which the runs give no such figure.
      - 0.06
      - 0.04
      - ``60f24a5``
-     - same
+     - changed
    * - ``gft_gcl_commit``
      - 0.11
      - 0.16
@@ -288,7 +288,7 @@ and ``gft_gcl_tracker``, for which the runs give no such figure.
      - 6.42
      - 6.42
      - ``d2acd71``
-     - same
+     - changed
    * - ``gft_irq_ctrl``
      - 7.96
      - 7.96
@@ -377,13 +377,19 @@ were not run at 10.0 ns.
      - 0.10
      - 28,916 (2,196)
      - ``5bebdb5``
-     - same
+     - changed
+   * - ``gft_egr_sched``
+     - 0.06
+     - Not run
+     - Not recorded
+     - ``718522a``
+     - changed
    * - ``gft_egr_proj``
      - 0.09
      - 0.09
      - 9,885 (788)
      - ``5bebdb5``
-     - same
+     - changed
    * - ``gft_egr_shaper``
      - 0.12
      - 0.16
@@ -401,6 +407,12 @@ were not run at 10.0 ns.
      - -0.04
      - 26,439 (2,700)
      - ``d70363e``
+     - changed
+   * - ``gft_gate_engine``
+     - -0.20
+     - -0.03
+     - 26,911 (2,711)
+     - ``3363818``
      - same
    * - ``gft_gcl_guard``
      - 0.008
@@ -437,19 +449,19 @@ were not run at 10.0 ns.
      - 0.07
      - 6,063 (814)
      - ``5bebdb5``
-     - same
+     - changed
    * - ``gft_mms_frag``
      - 0.009
      - 0.009
      - 1,053 (226)
      - ``5bebdb5``
-     - same
+     - changed
    * - ``gft_frer_update``
      - -1.50
      - -2.10
      - 5,952 (0)
      - ``5bebdb5``
-     - same
+     - changed
    * - ``gft_psfp_meter``
      - 0.07
      - -0.41
@@ -467,7 +479,7 @@ were not run at 10.0 ns.
      - Not run
      - 6,507 (945)
      - ``d70363e``
-     - same
+     - changed
 
 Commit ``5bebdb5`` has the RTL from before the registered time
 distribution, and commit ``d70363e`` that with it. The time base's state
@@ -818,73 +830,68 @@ a copy of that commit.
 Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof      RTL since
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 ``gft_buf_arb``       ``cdc4873``  42       0       6.02/6.74   0.55/0.21  one step   same
-``gft_rmon_tap``      ``cdc4873``  270      0       6.26/8.30   0.26/0.21  one step   changed
-``gft_egr_share``     ``e526f2a``  484      0       5.59/6.56   0.27/0.20  two steps  same
+``gft_rmon_tap``      ``c295473``  270      0       6.26/8.30   0.26/0.21  two steps  same
+``gft_step_reg``      ``274af10``  290      0       8.98/9.43   0.28/0.26  two steps  same
+``gft_egr_share``     ``9b9fd76``  494      0       5.46/6.50   0.26/0.21  two steps  same
 ``gft_irq_ctrl``      ``cdc4873``  533      0       7.73/8.92   0.22/0.22  one step   same
 ``gft_crc32``         ``cdc4873``  553      0       1.32/4.77   1.23/0.95  one step   same
-``gft_ing_order``     ``0fa6d6b``  588      0       5.86/6.67   0.23/0.20  two steps  same
-``gft_ct_frer``       ``e526f2a``  980      0       7.07/8.65   0.31/0.21  two steps  same
+``gft_ing_order``     ``c295473``  588      0       5.86/6.67   0.23/0.20  two steps  same
+``gft_time_reg``      ``274af10``  638      0       8.89/9.39   0.22/0.24  two steps  same
 ``gft_seq_divider``   ``cdc4873``  1,017    0       4.77/7.67   0.30/0.21  one step   same
 ``gft_ct_delay``      ``e526f2a``  1,095    2       6.35/8.68   0.19/0.21  two steps  same
-``gft_apb_bridge``    ``cdc4873``  1,114    0       3.08/3.47   0.27/0.20  one step   same
+``gft_apb_bridge``    ``d172576``  1,096    0       3.20/3.52   0.30/0.20  two steps  same
+``gft_ct_frer``       ``f3dea79``  1,199    0       4.82/6.23   0.33/0.21  two steps  same
 ``gft_egr_shaper``    ``e526f2a``  1,504    0       1.89/6.55   0.23/0.19  two steps  same
 ``gft_vlan_table``    ``e526f2a``  1,646    2       2.86/8.49   0.19/0.21  two steps  same
-``gft_mms_frag``      ``e526f2a``  1,763    0       3.45/5.67   0.25/0.21  two steps  same
+``gft_mms_frag``      ``9b9fd76``  1,809    0       3.69/5.78   0.21/0.20  two steps  same
 ``gft_tbl_port``      ``cdc4873``  1,848    0       6.79/7.06   0.40/0.21  one step   same
 ``gft_tx_fcs``        ``cdc4873``  2,147    0       2.77/6.84   0.26/0.20  one step   same
-``gft_ts_fifo``       ``cdc4873``  2,468    0       5.95/8.19   0.27/0.20  one step   changed
+``gft_ts_fifo``       ``274af10``  2,473    0       7.09/8.64   0.25/0.21  two steps  same
 ``gft_hdr_arb``       ``ee6d437``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
 ``gft_gcl_scan``      ``e526f2a``  3,049    0       1.40/6.30   0.27/0.20  two steps  same
-``gft_mac_rx``        ``cdc4873``  3,136    0       2.90/6.91   0.23/0.20  one step   same
-``gft_mac_tx``        ``e526f2a``  3,935    0       2.55/5.28   0.22/0.19  two steps  changed
+``gft_mac_rx``        ``274af10``  3,498    0       3.13/7.01   0.25/0.20  two steps  same
+``gft_mac_tx``        ``c295473``  3,873    0       1.97/5.05   0.21/0.20  two steps  same
 ``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
-``gft_cpu_port``      ``ee6d437``  4,279    0       5.67/7.03   0.27/0.20  two steps  same
 ``gft_regs_table``    ``e526f2a``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
 ``gft_ct_egress``     ``e526f2a``  4,568    0       4.89/7.01   0.27/0.20  both       same
-``gft_parser``        ``cdc4873``  4,708    0       4.22/7.47   0.19/0.20  one step   changed
+``gft_parser``        ``c295473``  4,697    0       3.77/7.30   0.29/0.20  two steps  same
+``gft_cpu_port``      ``274af10``  4,784    0       5.70/6.66   0.22/0.20  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_gcl_step``      ``e526f2a``  5,892    0       1.71/6.25   0.28/0.20  two steps  same
-``gft_egr_reader``    ``e526f2a``  6,172    0       5.50/6.65   0.28/0.20  two steps  same
-``gft_frer_update``   ``e526f2a``  6,698    0       1.13/4.71   1.12/0.91  two steps  same
-``gft_gcl_commit``    ``e46a9db``  6,954    0       1.66/6.36   0.26/0.19  two steps  changed
+``gft_egr_reader``    ``9b9fd76``  6,167    0       5.71/6.64   0.29/0.20  two steps  same
+``gft_frer_update``   ``f3dea79``  6,669    0       1.16/4.71   1.11/0.90  two steps  same
+``gft_gcl_commit``    ``274af10``  6,954    0       1.66/6.36   0.26/0.19  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
-``gft_timebase``      ``e6cf950``  7,892    0       1.95/6.45   0.34/0.19  one step   same
-``gft_mms_tx``        ``bffa35d``  8,234    0       1.77/6.33   0.24/0.20  two steps  same
-``gft_frame_editor``  ``e46a9db``  8,634    0       4.99/6.89   0.24/0.20  two steps  changed
+``gft_mms_tx``        ``9b9fd76``  8,236    0       1.86/6.46   0.24/0.18  two steps  same
+``gft_frame_editor``  ``c295473``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
+``gft_timebase``      ``274af10``  9,209    0       1.98/6.49   0.22/0.18  two steps  same
 ``gft_ct_permit``     ``e526f2a``  9,493    0       1.31/5.72   0.37/0.20  two steps  same
 ``gft_queue_mgr``     ``ee6d437``  10,714   8       2.18/5.34   0.39/0.08  two steps  same
-``gft_egr_proj``      ``3b0d3a8``  11,622   0       1.38/5.39   0.22/0.20  two steps  same
-``gft_regs_port``     ``e6cf950``  11,716   0       4.71/7.75   0.25/0.19  one step   changed
+``gft_egr_proj``      ``9b9fd76``  11,728   0       1.60/5.22   0.26/0.19  two steps  same
+``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
 ``gft_gcl_guard``     ``e526f2a``  13,427   0       1.73/5.16   0.23/0.19  two steps  same
-``gft_regs_gcl``      ``e6cf950``  13,920   0       6.06/6.75   0.32/0.17  one step   changed
-``gft_ing_writer``    ``0fa6d6b``  16,903   0       5.50/7.97   0.27/0.19  two steps  changed
-``gft_egr_sched``     ``3b0d3a8``  17,705   0       1.64/5.48   0.21/0.18  two steps  same
+``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
+``gft_ing_writer``    ``c295473``  16,863   0       5.70/8.07   0.29/0.19  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
-``gft_frer_records``  ``e526f2a``  21,387   0       1.93/5.08   0.21/0.20  two steps  changed
+``gft_egr_sched``     ``9b9fd76``  21,395   0       1.61/5.95   0.19/0.18  two steps  same
+``gft_frer_records``  ``f3dea79``  25,733   0       1.50/4.99   0.29/0.20  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
-``gft_regs``          ``e526f2a``  35,370   0       3.57/7.49   0.49/0.18  two steps  same
-``gft_gate_engine``   ``e526f2a``  35,634   0       1.40/4.99   0.24/0.18  two steps  same
-``gft_frer``          ``e526f2a``  42,694   21      1.41/4.93   0.27/0.13  two steps  changed
+``gft_regs``          ``274af10``  35,186   0       3.76/7.26   0.35/0.19  two steps  same
+``gft_gate_engine``   ``274af10``  36,423   0       0.82/4.58   0.22/0.18  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
-``gft_psfp``          ``ee6d437``  45,351   0       2.78/5.40   0.34/0.16  two steps  changed
-``gft_cell_mgr``      ``b868570``  57,331   8       0.75/5.23   0.32/0.17  two steps  same
+``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
+``gft_frer``          ``f3dea79``  47,124   21      1.45/5.00   0.41/0.06  two steps  same
+``gft_cell_mgr``      ``274af10``  58,113   8       0.18/4.69   0.40/0.19  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
 ``gft_fwd_pipe``      ``e526f2a``  100,483  7       1.04/5.15   0.48/0.08  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
-Twelve of the 54 layouts describe earlier RTL. ``gft_frer``,
-``gft_frer_records`` and ``gft_ing_writer`` changed with the bad-end flag
-of the FRER end message. ``gft_gcl_commit`` changed with the refusal of an
-extension at or above the cycle time, ``gft_regs_port`` and
-``gft_regs_gcl`` with the selects by loops, ``gft_rmon_tap`` with the
-count of a frame that ends in the first cycle of a soft reset, and
-``gft_psfp`` with the pipelined meter, whose own layout has the release's
-RTL. ``gft_parser`` and ``gft_ts_fifo`` changed only through ``gft_fifo``,
-whose head is now selected by a loop, and ``gft_frame_editor`` through
-``gft_fifo`` and its count of a last word's bytes, which it now takes from
-``gft_keep_bytes``, as does ``gft_mac_tx``. None of these twelve was laid
-out or proved again.
+Every layout in the table has its unit's RTL of this release. The units
+whose RTL changed after their first layouts were laid out and proved again
+on the commits given, with the two-step check of ``scripts/pnr_units.sh``
+and ``PNR_EQUIV=1``. ``gft_time_reg`` and ``gft_step_reg`` have their first
+layouts.
 
 Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_fwd_pipe`` (69,843 cells on commit ``e526f2a``),

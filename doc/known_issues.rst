@@ -12,17 +12,11 @@ Features not complete
 
 * KLayout's DRC and LVS decks of the PDK were not run on any unit layout
   of ``make pnr``. Only the router's own violation count is judged.
-* The unit layouts of ``make pnr`` and their equivalence proofs were made
-  from earlier RTL of this release, as the Place and route section of
-  Timing gives commit by commit. These units changed after their layouts
-  and were not laid out or proved again: ``gft_egr_reader``,
-  ``gft_egr_sched``, ``gft_mms_tx``, ``gft_mac_tx``, ``gft_frame_editor``,
-  ``gft_ing_writer``, ``gft_ing_order``, ``gft_frer``, ``gft_frer_records``,
-  ``gft_frer_update``, ``gft_ct_frer``, ``gft_gate_engine``,
-  ``gft_timebase``, ``gft_gcl_commit``, ``gft_regs_port``, ``gft_regs_gcl``,
-  ``gft_rmon_tap``, ``gft_psfp``, ``gft_parser`` and ``gft_ts_fifo``. The
-  new time and step registers (``gft_time_reg``, ``gft_step_reg``) were
-  not laid out. The netlist runs of ``make gls`` are also of earlier RTL.
+* The netlist runs of ``make gls`` and the whole-switch synthesis of
+  ``make synth`` were made from earlier RTL of this release, as the
+  Whole switch and Netlist checks sections of Timing give. Every unit
+  layout of ``make pnr`` and its equivalence proof has the RTL of this
+  release.
 
 Targets missed
 --------------

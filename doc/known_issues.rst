@@ -223,7 +223,6 @@ Open faults
   51 cycles apart against a wheel of 32. Found by reasoning. The assertion
   ``close_in_bound`` held in ``make unit U=buf_path`` on the three builds,
   with bad tails behind 40% and 90% of the frames.
-
 * The receiver passes on, as bad frames, frames that end within their
   first four bytes or on their Start or preamble word, so that they are
   counted. Such frames can come every 5 receive words (about 13 cycles). A
@@ -252,6 +251,44 @@ Open faults
 * A change time or base time 2^63 ns (about 292 years) or more away from
   the time is misjudged, because the commit unit and the gate engines
   compare 64-bit linear differences. Found by reasoning, with no test.
+* An express frame picked after ``PREEMPT_EN`` is cleared, while a
+  suspended preemptable frame is being finished, can start up to 162 ns
+  after its projection, because the projection does not count the rest of
+  the suspended frame (assertion ``start_by_projection`` in ``make top
+  TEST=pe_disable_suspended`` on the three builds). In ``make top
+  TEST=pe_write_resume_ahead`` on the 8- and 16-port builds two express
+  frames start 163 ns after the test's bound, behind a continuation that
+  resumed legally before they were picked, which the test's bound leaves
+  out. Not analysed further.
+* A preemptable frame can still start after its projection behind a frame
+  that a hold stopped and the release resumed, because the scheduler's
+  projected end of that frame stays about 1 us late after the release and
+  the next frame is picked late (``make top TEST=pe_start_after_hold``,
+  647 to 972 ns on the three builds). The scheduler's hold rules are
+  approximations: a resume is charged at every hold start, and an express
+  frame picked while a frame waits unstarted adds its whole span.
+* A cut-through claim made within about two cycles of a preemptable start
+  or resume can use a projection that has not seen the start yet, because
+  the scheduler's state for cut-through is registered. Found by reasoning,
+  with no test.
+* An mPacket that runs dry after the frame's first mPacket went whole is
+  counted as an abandoned remainder as well as cut. Found by reasoning,
+  with no test.
+* The read-ahead names its class one cycle after the class state it is
+  chosen from. Found by reasoning, with no test.
+* ``make unit U=egr_sched`` fails in its phase that writes
+  ``PORT_PREEMPT`` while preemptable frames are under way. On the 8-port
+  build the phase sees at most 2 express picks while ``PREEMPT_EN`` is
+  clear, where it expects to reach the limit of 3, which is never passed.
+  On the 16-port build the assertion ``pick_tail_is_latest`` fires once,
+  1 ns off, which the testbench's model of the express line may cause. The
+  first appeared when the scheduler's two sets of changes of this release
+  were merged, the second with the phase itself, and neither was analysed.
+* ``make top TEST=frer_latent_bad_path`` counts 3 latent errors where the
+  model allows 1 to 2 at the read. The model keeps one open test window a
+  stream, and the design counts its period from ``rst_n`` (above), and
+  which one is wrong here was not settled. FRER discarded reads 0, as the
+  model expects.
 
 Verification gaps
 -----------------

@@ -248,10 +248,14 @@ def run_row(row):
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    if row["test"].startswith("top/"):
-        command = ["make", "-s", "top", "TEST=" + row["test"][4:]]
+    # A test may name its build after a colon, as the test list does
+    test, _, build = row["test"].partition(":")
+    if test.startswith("top/"):
+        command = ["make", "-s", "top", "TEST=" + test[4:]]
     else:
-        command = ["make", "-s", "unit", "U=" + row["test"]]
+        command = ["make", "-s", "unit", "U=" + test]
+    if build:
+        command.append("CFG=" + build)
     command.append("BUILD_DIR=" + os.path.join(work, "build"))
 
     def limit():
@@ -351,7 +355,7 @@ def run(args):
         selected = [row for row in rows if row["id"] in args.ids]
         print(f"mutants: {len(selected)} of {len(rows)} rows chosen by id")
     else:
-        selected = [row for row in rows if row["test"] in enabled]
+        selected = [row for row in rows if row["test"].partition(":")[0] in enabled]
         print(f"mutants: {len(selected)} of {len(rows)} rows belong to enabled units")
     killed = survived = waived = proved = 0
     if not os.environ.get("SCHED_RESULTS"):

@@ -181,14 +181,24 @@ Open faults
   it are discarded, and the assertion ``aside_never_full`` fails. The
   ``frer`` unit test ends seven truncated frames of one context at that
   rate with no other load.
-* ``make top TEST=frer_load_single CFG=GftCfgLarge`` (every port a
-  RECOVER stream of back-to-back 64-byte frames that cut through) sees the
-  second frame of most ports leave before the first, which was stored
-  although its egress port was idle, and two streams then count their
-  first numbers out of order and one lost number fewer. The assertion
-  ``pick_tail_is_latest`` of the egress projection failed once on port
-  13. The same order shows on the RTL before the FRER changes of this
-  release. The cause was not analysed.
+* Cut-through permission can let a frame overtake the stored copy of the
+  frame before it from the same ingress context. Permission checks the
+  egress class queue (condition 6), but not an earlier frame of the context
+  that is still closing in the writer, waiting for its FRER verdict or
+  being enqueued, which the ingress close bound and the FRER waits allow to
+  last longer than the next frame's header takes on the 16-port build. The
+  earlier frame is stored because its egress port is busy with the copy
+  before it, and the next frame then finds the port free and the queue
+  empty and cuts through. In ``make top TEST=frer_load_pairs
+  CFG=GftCfgLarge`` frame 639 of port 10 was decided in cycle 17261 and
+  stored, reached its queue in cycle 17315, and frame 640, decided in
+  that cycle, cut through ahead of it to port 13. ``make top
+  TEST=frer_load_single CFG=GftCfgLarge`` fails the same way on several
+  ports, and both tests list it. ``frer_load_pairs`` passed before the ends
+  of discarded FRER copies took their turns in the outcome lane, which
+  moved one verdict two cycles earlier and with it the egress timing. The
+  mend needs a permission rule that also counts the frames of the context
+  not yet enqueued, in the specification and the RTL, and was not made.
 * In ``make top TEST=frer_commits_wait CFG=GftCfgLarge`` runts back to
   back on 14 ports (a header event about every 16 cycles, most of them 5
   to 8 bytes long and without a FRER role) overflow the writers of those

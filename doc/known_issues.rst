@@ -194,7 +194,9 @@ Open faults
   stored, reached its queue in cycle 17315, and frame 640, decided in
   that cycle, cut through ahead of it to port 13. ``make top
   TEST=frer_load_single CFG=GftCfgLarge`` fails the same way on several
-  ports, and both tests list it. ``frer_load_pairs`` passed before the ends
+  ports, where two streams then count their first numbers out of order and
+  the assertion ``pick_tail_is_latest`` of the egress projection failed
+  once on port 13, and both tests list it. ``frer_load_pairs`` passed before the ends
   of discarded FRER copies took their turns in the outcome lane, which
   moved one verdict two cycles earlier and with it the egress timing. The
   mend needs a permission rule that also counts the frames of the context

@@ -61,13 +61,15 @@ build_testbench() {
   echo "coverage: compiling tb_top for $build on $build_jobs jobs"
   [[ -f $obj/Vtb_top.mk ]] || fail "no translated testbench in $obj"
 
-  # Compile the largest file, the coroutine that holds every test, at -O0 and without the
+  # Compile the largest fast file, the coroutine that holds every test, at -O0 and without the
   # precompiled header, because at -Os it alone takes most of the build. It starts at once, told
-  # not to make the header, which the other files need built with their own options.
+  # not to make the header, which the other files need built with their own options. A slow
+  # file, such as the coverage set-up, may be larger, but it would make the slow header beside
+  # the build below and leave it corrupt.
   make_vl() {
     make -s -C "$obj" -f Vtb_top.mk "$@" >>"$out_dir/build.log" 2>&1
   }
-  largest=$(cd "$obj" && ls -S -- *.cpp | head -n 1)
+  largest=$(cd "$obj" && ls -S -- *.cpp | grep -v '__Slow\.cpp$' | head -n 1)
   mapfile -t objects < <(cd "$obj" && ls -S -- *.cpp | grep -vxF "$largest" | sed 's/\.cpp$/.o/')
   make_vl -o Vtb_top__pch.h.fast.gch "${largest%.cpp}.o" OPT_FAST=-O0 VK_PCH_I_FAST="-include Vtb_top__pch.h" &
   tests_pid=$!

@@ -91,11 +91,10 @@ Targets missed
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
-* The run of ``.ci/run`` on 2 cores misses its 90 minutes by estimate. On
-  commit ``8e78a5d`` its jobs used 13,274 s of processor time on an 8-core
-  machine with no other work (29.3 minutes), which is at least 111 minutes on
-  2 cores. A 2-core run was not made. The largest shares are the top-level
-  tests (6,566 s) and the coverage build and tests (4,715 s).
+* Whether ``.ci/run`` meets its 90 minutes on 2 cores is not known. On
+  commit ``9835d71`` its jobs used 8,320 s of processor time on an 8-core
+  machine (at least 69 minutes on 2 cores), and on commit ``8e78a5d``
+  13,274 s (at least 111 minutes). A 2-core run was not made.
 
 Open faults
 -----------
@@ -378,7 +377,7 @@ Verification gaps
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
 * ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
-  134 default-build top-level tests in Verilator, on commit ``8e78a5d``).
+  153 default-build top-level tests in Verilator, on commit ``9835d71``).
   Not hit are:
 
   * a transmitted frame over 2,000 bytes, which no default-build test

@@ -14,6 +14,8 @@ const
   Aside : 6;
   Standard : 0;
   Strays : 0;
+  LateReset : 0;
+  QueueDepth : 2;
 
 type
   seq_t : 0 .. SeqSpace - 1;
@@ -23,6 +25,8 @@ type
   -- records of a context: its ring, then its places aside
   rec_t : 0 .. Slots + Aside - 1;
   wire_index_t : 0 .. WireLength - 1;
+  queue_index_t : 0 .. QueueDepth - 1;
+  queue_count_t : 0 .. QueueDepth;
   wire_count_t : 0 .. WireLength;
 
   -- Writer of one frame slot of a path's context
@@ -42,11 +46,12 @@ type
     valid : boolean;
     seq : seq_t;
     junior : boolean;
+    discarded : boolean;
     state : record_state_t;
     committed : boolean;
   end;
 
-  -- Commit message of a good cut-through copy, on its way to FRER
+  -- Commit of a good cut-through copy, on its way to the commit queue
   cut_msg_t : record
     valid : boolean;
     seq : seq_t;
@@ -55,6 +60,12 @@ type
   wire_t : record
     count : wire_count_t;
     frames : array [wire_index_t] of seq_t;
+  end;
+
+  -- Commit queue of a context, oldest first
+  queue_t : record
+    count : queue_count_t;
+    seqs : array [queue_index_t] of seq_t;
   end;
 
 var
@@ -68,9 +79,12 @@ var
   end_slot : array [path_t] of slot_t;
   wire : array [path_t] of wire_t;
   cut : array [path_t] of array [rec_t] of cut_msg_t;
+  queue : array [path_t] of queue_t;
 
   -- ghost state for the checks
   delivered : array [seq_t] of boolean;
+  -- numbers in flight when the reset timer set take-any
+  exempt : array [seq_t] of boolean;
   -- one stray copy per run, and whether it came
   stray_sent : boolean;
 
@@ -101,6 +115,11 @@ begin
         return true;
       endif;
     endfor;
+    for i : queue_index_t do
+      if i < queue[p].count & queue[p].seqs[i] = n then
+        return true;
+      endif;
+    endfor;
   endfor;
   return false;
 end;
@@ -109,8 +128,9 @@ end;
 procedure tidy();
 begin
   for n : seq_t do
-    if delivered[n] & !in_flight(n) then
+    if (delivered[n] | exempt[n]) & !in_flight(n) then
       delivered[n] := false;
+      exempt[n] := false;
     endif;
   endfor;
 end;
@@ -123,7 +143,7 @@ end;
 function all_idle() : boolean;
 begin
   for p : path_t do
-    if wire[p].count != 0 then
+    if wire[p].count != 0 | queue[p].count != 0 then
       return false;
     endif;
     for r : rec_t do
@@ -159,6 +179,7 @@ begin
   pending[p][s].valid := false;
   undefine pending[p][s].seq;
   undefine pending[p][s].junior;
+  undefine pending[p][s].discarded;
   undefine pending[p][s].state;
   undefine pending[p][s].committed;
 end;
@@ -169,7 +190,8 @@ procedure release_partners(p : path_t; s : rec_t; n : seq_t; committed : boolean
 begin
   for q : path_t do
     for r : rec_t do
-      if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
+      if pending[q][r].valid & pending[q][r].seq = n & !pending[q][r].discarded &
+         !(q = p & r = s) then
         pending[q][r].junior := false;
         if committed then
           pending[q][r].state := RecLost;
@@ -179,7 +201,8 @@ begin
   endfor;
 end;
 
--- A good cut-through copy of this number is still on its way to FRER
+-- A good cut-through copy of this number is still on its way to the
+-- commit queue
 function cut_coming(p : path_t; n : seq_t) : boolean;
 begin
   for r : rec_t do
@@ -373,7 +396,7 @@ ruleset p : path_t; ct : boolean do
     partner_lost := false;
     for q : path_t do
       for r : rec_t do
-        if pending[q][r].valid & pending[q][r].seq = n then
+        if pending[q][r].valid & pending[q][r].seq = n & !pending[q][r].discarded then
           matches := matches + 1;
           if pending[q][r].state = RecLost then
             partner_lost := true;
@@ -409,26 +432,29 @@ ruleset p : path_t; ct : boolean do
       accept := true;
     endif;
 
-    if accept | park then
-      -- the end port sends ends in frame order
+    if !accept & !park then
+      -- a copy may be dropped only when its number was delivered. After a
+      -- stray number restarted the window, the numbers it left behind are
+      -- rogue and lost, as the restart rule intends.
+      assert delivered[n] | busy | rogue_ahead | stray_sent | exempt[n]
+        "a copy of an undelivered number was dropped";
+    endif;
+    if !busy then
+      -- the end port sends ends in frame order, and a discarded copy holds
+      -- its record until its end
       if isundefined(end_slot[p]) then
         end_slot[p] := s;
       endif;
       pending[p][s].valid := true;
       pending[p][s].seq := n;
       pending[p][s].junior := park;
+      pending[p][s].discarded := !accept & !park;
       pending[p][s].state := RecWait;
       pending[p][s].committed := false;
       writer[p][s].phase := WArriving;
       -- only an accepted copy may cut through
       writer[p][s].cut_through := accept & ct;
       turn_ring(p);
-    else
-      -- a copy may be dropped only when its number was delivered
-      -- after a stray number restarted the window, the numbers it left
-      -- behind are rogue and lost, as the restart rule intends
-      assert delivered[n] | busy | rogue_ahead | stray_sent
-        "a copy of an undelivered number was dropped";
     endif;
     tidy();
   end;
@@ -458,10 +484,11 @@ begin
     n := pending[p][s].seq;
     -- a good copy whose number a restart left behind the window is rogue
     pass := writer[p][s].good & pending[p][s].state = RecWait &
-      (take_any | distance(n, recovery) > -History);
+      !pending[p][s].discarded & (take_any | distance(n, recovery) > -History);
     -- a good copy that admission would take is discarded only once its
     -- number was delivered
-    assert pass | !writer[p][s].good | !writer[p][s].admit | delivered[n] | stray_sent
+    assert pass | !writer[p][s].good | !writer[p][s].admit | delivered[n] | stray_sent |
+      exempt[n]
       "a good copy of an undelivered number was discarded";
     if pass then
       pending[p][s].state := RecPassed;
@@ -471,8 +498,9 @@ begin
       -- copy, so its record is released at its end.
       pending[p][s].state := RecCut;
     else
-      -- a senior that ends bad lets its junior go on alone
-      if !pending[p][s].junior then
+      -- a senior that ends bad lets its junior go on alone. A discarded
+      -- copy is no partner.
+      if !pending[p][s].junior & !pending[p][s].discarded then
         release_partners(p, s, n, false);
       endif;
       free_pending(p, s);
@@ -509,7 +537,8 @@ endruleset;
 ruleset p : path_t; s : slot_t; good : boolean; admit : boolean; cut_good : boolean do
   rule "frame ends"
     writer[p][s].phase = WArriving & (good | !admit) & (good | !cut_good) &
-    (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good)
+    (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good) &
+    (!pending[p][s].discarded | !good)
   ==>
   begin
     writer[p][s].phase := WEnd;
@@ -561,18 +590,42 @@ ruleset p : path_t; s : slot_t do
   end;
 endruleset;
 
--- Commit message of a good cut-through copy, taken before or after the
--- frame's end message
+-- Report of a good cut-through copy to its context's commit queue, before
+-- or after the frame's end message. It waits for room, because the queue
+-- never replaces a commit.
 ruleset p : path_t; s : rec_t do
+  rule "cut-through report"
+    cut[p][s].valid & queue[p].count < QueueDepth
+  ==>
+  begin
+    queue[p].seqs[queue[p].count] := cut[p][s].seq;
+    queue[p].count := queue[p].count + 1;
+    cut[p][s].valid := false;
+    undefine cut[p][s].seq;
+  end;
+endruleset;
+
+-- Outcome lane takes the oldest commit of a context. The accepted record of
+-- the number, not yet committed, commits it, and a commit with nothing to
+-- commit is dropped.
+ruleset p : path_t do
   rule "cut-through commit"
-    cut[p][s].valid
+    queue[p].count > 0
   ==>
   var n : seq_t;
   begin
-    n := cut[p][s].seq;
+    n := queue[p].seqs[0];
+    for i : queue_index_t do
+      if i + 1 < queue[p].count then
+        queue[p].seqs[i] := queue[p].seqs[i + 1];
+      endif;
+    endfor;
+    queue[p].count := queue[p].count - 1;
+    undefine queue[p].seqs[queue[p].count];
     for r : rec_t do
       if pending[p][r].valid & pending[p][r].seq = n & !pending[p][r].junior &
-         pending[p][r].state != RecLost & !pending[p][r].committed then
+         !pending[p][r].discarded & pending[p][r].state != RecLost &
+         !pending[p][r].committed then
         commit(n);
         pending[p][r].committed := true;
         release_partners(p, r, n, true);
@@ -581,18 +634,28 @@ ruleset p : path_t; s : rec_t do
         endif;
       endif;
     endfor;
-    cut[p][s].valid := false;
-    undefine cut[p][s].seq;
     tidy();
   end;
 endruleset;
 
--- The wait of a record for a cut-through copy runs out. It outlasts every
--- cut-through copy, so no commit of the number is still on its way.
+-- A commit of this number waits in the context's queue
+function commit_waits(p : path_t; n : seq_t) : boolean;
+begin
+  for i : queue_index_t do
+    if i < queue[p].count & queue[p].seqs[i] = n then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- The wait of a record for a cut-through copy runs out. Every good copy
+-- reaches the commit queue well inside the wait, and the release is held
+-- while the record's own commit waits there.
 ruleset p : path_t; s : rec_t do
   rule "cut-through wait ends"
     pending[p][s].valid & pending[p][s].state = RecCut &
-    !cut_coming(p, pending[p][s].seq)
+    !cut_coming(p, pending[p][s].seq) & !commit_waits(p, pending[p][s].seq)
   ==>
   begin
     release_partners(p, s, pending[p][s].seq, false);
@@ -636,6 +699,11 @@ begin
         return false;
       endif;
     endfor;
+    for i : queue_index_t do
+      if i < queue[p].count & distance(0, queue[p].seqs[i]) >= LiveWindow then
+        return false;
+      endif;
+    endfor;
   endfor;
   return true;
 end;
@@ -646,10 +714,12 @@ ruleset p : path_t; copies : 0 .. 2 do
     may_send() & (BothLost = 1 | copies > 0)
   ==>
   var keep_delivered : boolean;
+      keep_exempt : boolean;
   begin
     -- the number LiveWindow behind can no longer arrive
     assert !in_flight(SeqSpace - LiveWindow) "a copy outlived the live window";
     delivered[SeqSpace - LiveWindow] := false;
+    exempt[SeqSpace - LiveWindow] := false;
 
     for q : path_t do
       if copies = 2 | (copies = 1 & q = p) then
@@ -673,15 +743,23 @@ ruleset p : path_t; copies : 0 .. 2 do
           shift_down(cut[p][s].seq);
         endif;
       endfor;
+      for i : queue_index_t do
+        if i < queue[p].count then
+          shift_down(queue[p].seqs[i]);
+        endif;
+      endfor;
     endfor;
     if !take_any then
       shift_down(recovery);
     endif;
     keep_delivered := delivered[0];
+    keep_exempt := exempt[0];
     for n : 0 .. SeqSpace - 2 do
       delivered[n] := delivered[n + 1];
+      exempt[n] := exempt[n + 1];
     endfor;
     delivered[SeqSpace - 1] := keep_delivered;
+    exempt[SeqSpace - 1] := keep_exempt;
     tidy();
   end;
 endruleset;
@@ -699,15 +777,22 @@ ruleset p : path_t; k : 1 .. HalfSpace - 1 do
   end;
 endruleset;
 
--- Reset timer, run only when no copy is in flight, so that it never
--- takes a late copy of a number already passed
+-- Reset timer, a visit of the sweep. Without LateReset it fires only when
+-- no copy is in flight. With it, the numbers then in flight may pass again
+-- or be lost, as take-any allows, so the checks leave them out.
 rule "reset timer"
-  !take_any & all_idle()
+  !take_any & (all_idle() | LateReset = 1)
 ==>
 begin
   take_any := true;
   undefine recovery;
   undefine history;
+  for n : seq_t do
+    if in_flight(n) then
+      exempt[n] := true;
+    endif;
+    delivered[n] := false;
+  endfor;
 end;
 
 startstate
@@ -724,12 +809,15 @@ begin
       cut[p][s].valid := false;
       undefine cut[p][s].seq;
     endfor;
+    queue[p].count := 0;
+    undefine queue[p].seqs;
     for s : slot_t do
       clear_writer(p, s);
     endfor;
   endfor;
   for n : seq_t do
     delivered[n] := false;
+    exempt[n] := false;
   endfor;
   stray_sent := false;
 end;
@@ -740,7 +828,7 @@ begin
   count := 0;
   for p : path_t do
     for s : rec_t do
-      if pending[p][s].valid & pending[p][s].seq = n then
+      if pending[p][s].valid & pending[p][s].seq = n & !pending[p][s].discarded then
         count := count + 1;
       endif;
     endfor;

@@ -1,4 +1,4 @@
--- FRER per-stream update pipeline, cycle by cycle
+-- FRER lanes, cycle by cycle
 
 const
   SeqSpace : 16;
@@ -11,8 +11,9 @@ const
   MaxRecords : 4;
   BothLost : 1;
   Aside : 6;
-  BackToBack : 1;
   Standard : 0;
+  LaneDepth : 3;
+  QueueDepth : 2;
 
 type
   seq_t : 0 .. SeqSpace - 1;
@@ -21,14 +22,16 @@ type
   slot_t : 0 .. Slots - 1;
   -- records of a context: its ring, then its places aside
   rec_t : 0 .. Slots + Aside - 1;
+  stage_t : 0 .. LaneDepth - 1;
+  queue_index_t : 0 .. QueueDepth - 1;
+  queue_count_t : 0 .. QueueDepth;
 
   -- Writer of one frame slot of a path's context
   writer_phase_t : enum {
     WIdle,      -- free
-    WHeader,    -- header in the pipeline, awaiting the response
-    WArriving,  -- frame arriving with a role
+    WArriving,  -- frame arriving with a record
     WEnd,       -- end message offered
-    WVerdict,   -- end message taken, awaiting the verdict
+    WVerdict,   -- good end taken by the outcome lane, awaiting the verdict
     WPassed,    -- passed, to be enqueued
     WDone       -- done message offered
   };
@@ -46,45 +49,38 @@ type
     valid : boolean;
     seq : seq_t;
     junior : boolean;
+    discarded : boolean;
     state : record_state_t;
     cut_through : boolean;
     committed : boolean;
   end;
 
-  -- Commit message of a good cut-through copy, on its way to FRER
+  -- Commit of a good cut-through copy, on its way to the commit queue
   cut_msg_t : record
     valid : boolean;
     seq : seq_t;
   end;
 
-  -- Stream row: committed recovery state
+  queue_t : record
+    count : queue_count_t;
+    seqs : array [queue_index_t] of seq_t;
+  end;
+
   row_t : record
     recovery : seq_t;
     history : array [0 .. History - 1] of boolean;
     take_any : boolean;
   end;
 
-  op_kind_t : enum { OpHeader, OpEnd, OpDone, OpCut, OpWaitEnd };
+  op_kind_t : enum { OpEnd, OpDone, OpCommit };
 
+  -- Operation of the outcome lane, applied when it leaves the last stage
   op_t : record
     valid : boolean;
     kind : op_kind_t;
     path : path_t;
-    slot : rec_t;       -- the record for a cut-through commit and a wait end
-    seq : seq_t;        -- header and cut-through commit
-    good : boolean;     -- end only
-    admitted : boolean; -- done only
-  end;
-
-  -- Result registered at the end of the execute stage
-  result_t : record
-    op : op_t;
-    row : row_t;
-    accept : boolean;
-    park : boolean;
-    busy : boolean;
-    rogue_ahead : boolean;
-    pass : boolean;
+    slot : slot_t;  -- end and done
+    seq : seq_t;    -- commit of a cut-through copy
   end;
 
   wire_t : record
@@ -93,24 +89,8 @@ type
   end;
 
 var
-  -- stream row RAM (one stream) and the rows written in the last two cycles
-  ram : row_t;
-  written1 : row_t;
-  written1_valid : boolean;
-  written2 : row_t;
-  written2_valid : boolean;
-
-  -- stages: B reads the RAM, C registers the read data, D executes, E
-  -- writes the RAM and drives the response or the verdict
-  stage_b : op_t;
-  stage_c : op_t;
-  read_c : row_t;
-  read_c_valid : boolean;
-  stage_d : op_t;
-  read_d : row_t;
-  read_d_valid : boolean;
-  stage_e : result_t;
-  header_last : boolean;
+  row : row_t;
+  lane : array [stage_t] of op_t;
 
   pending : array [path_t] of array [rec_t] of pending_t;
   writer : array [path_t] of array [slot_t] of writer_t;
@@ -118,9 +98,9 @@ var
   end_slot : array [path_t] of slot_t;
   wire : array [path_t] of wire_t;
   cut : array [path_t] of array [rec_t] of cut_msg_t;
+  queue : array [path_t] of queue_t;
 
   -- ghost state for the checks
-  committed : row_t;
   delivered : array [seq_t] of boolean;
 
 function distance(a : seq_t; b : seq_t) : dist_t;
@@ -133,20 +113,24 @@ begin
   return d;
 end;
 
-function header_in(var op : op_t; n : seq_t) : boolean;
+function lane_empty() : boolean;
 begin
-  return op.valid & op.kind = OpHeader & op.seq = n;
+  return forall i : stage_t do !lane[i].valid endforall;
 end;
 
-function cut_in(var op : op_t; n : seq_t) : boolean;
+-- A commit of this number for context p is in the outcome lane
+function commit_in_lane(p : path_t; n : seq_t) : boolean;
 begin
-  return op.valid & op.kind = OpCut & op.seq = n;
+  return exists i : stage_t do
+    lane[i].valid & lane[i].kind = OpCommit & lane[i].path = p & lane[i].seq = n
+  endexists;
 end;
 
--- The end of the wait of record (p, s) is in the pipeline
-function wait_end_in(var op : op_t; p : path_t; s : rec_t) : boolean;
+function commit_queued(p : path_t; n : seq_t) : boolean;
 begin
-  return op.valid & op.kind = OpWaitEnd & op.path = p & op.slot = s;
+  return exists i : queue_index_t do
+    i < queue[p].count & queue[p].seqs[i] = n
+  endexists;
 end;
 
 function in_flight(n : seq_t) : boolean;
@@ -163,10 +147,11 @@ begin
         return true;
       endif;
     endfor;
+    if commit_queued(p, n) | commit_in_lane(p, n) then
+      return true;
+    endif;
   endfor;
-  return header_in(stage_b, n) | header_in(stage_c, n) | header_in(stage_d, n) |
-         cut_in(stage_b, n) | cut_in(stage_c, n) | cut_in(stage_d, n) |
-         (stage_e.op.valid & stage_e.op.seq = n);
+  return false;
 end;
 
 procedure tidy();
@@ -180,8 +165,7 @@ end;
 
 function awaiting_end(p : path_t; s : slot_t) : boolean;
 begin
-  return writer[p][s].phase = WHeader | writer[p][s].phase = WArriving |
-         writer[p][s].phase = WEnd;
+  return writer[p][s].phase = WArriving | writer[p][s].phase = WEnd;
 end;
 
 -- The end port moves on to the next frame in slot order that still awaits
@@ -196,16 +180,10 @@ begin
   endfor;
 end;
 
-function pipeline_empty() : boolean;
-begin
-  return !stage_b.valid & !stage_c.valid & !stage_d.valid & !stage_e.op.valid &
-         !written1_valid & !written2_valid;
-end;
-
 function all_idle() : boolean;
 begin
   for p : path_t do
-    if wire[p].full then
+    if wire[p].full | queue[p].count != 0 then
       return false;
     endif;
     for r : rec_t do
@@ -219,7 +197,7 @@ begin
       endif;
     endfor;
   endfor;
-  return pipeline_empty();
+  return lane_empty();
 end;
 
 procedure deliver(n : seq_t);
@@ -241,25 +219,10 @@ begin
   pending[p][s].valid := false;
   undefine pending[p][s].seq;
   undefine pending[p][s].junior;
+  undefine pending[p][s].discarded;
   undefine pending[p][s].state;
   undefine pending[p][s].cut_through;
   undefine pending[p][s].committed;
-end;
-
--- Partners of a number on other records go on alone, and lose it when it
--- was committed
-procedure release_partners(p : path_t; s : rec_t; n : seq_t; committed : boolean);
-begin
-  for q : path_t do
-    for r : rec_t do
-      if pending[q][r].valid & pending[q][r].seq = n & !(q = p & r = s) then
-        pending[q][r].junior := false;
-        if committed then
-          pending[q][r].state := RecLost;
-        endif;
-      endif;
-    endfor;
-  endfor;
 end;
 
 procedure clear_op(var op : op_t);
@@ -269,22 +232,26 @@ begin
   undefine op.path;
   undefine op.slot;
   undefine op.seq;
-  undefine op.good;
-  undefine op.admitted;
 end;
 
-procedure clear_result(var result : result_t);
+-- Partners of a number on other records go on alone, and lose it when it
+-- was committed. A discarded copy is no partner.
+procedure release_partners(p : path_t; s : rec_t; n : seq_t; committed : boolean);
 begin
-  clear_op(result.op);
-  undefine result.row;
-  undefine result.accept;
-  undefine result.park;
-  undefine result.busy;
-  undefine result.rogue_ahead;
-  undefine result.pass;
+  for q : path_t do
+    for r : rec_t do
+      if pending[q][r].valid & pending[q][r].seq = n & !pending[q][r].discarded &
+         !(q = p & r = s) then
+        pending[q][r].junior := false;
+        if committed then
+          pending[q][r].state := RecLost;
+        endif;
+      endif;
+    endfor;
+  endfor;
 end;
 
-procedure commit(var row : row_t; n : seq_t);
+procedure commit(n : seq_t);
 var d : dist_t;
 begin
   if row.take_any then
@@ -312,16 +279,16 @@ begin
   endif;
 end;
 
--- A record that starts its wait for a cut-through copy moves to its
--- context's place aside when that is free, with its commit message if one
--- is on its way, so that its place in the ring serves the next headers
+-- A record that starts its wait for a cut-through copy moves to a free
+-- place aside of its context, with its report if one is on its way, so
+-- that its place in the ring serves the next headers
 procedure set_aside(p : path_t; s : rec_t);
 var moved : boolean;
 begin
   moved := false;
   for a : Slots .. Slots + Aside - 1 do
     if s < Slots & !moved & !pending[p][a].valid then
-      assert !cut[p][a].valid "commit message aside without its record";
+      assert !cut[p][a].valid "report aside without its record";
       pending[p][a] := pending[p][s];
       cut[p][a] := cut[p][s];
       free_pending(p, s);
@@ -330,153 +297,6 @@ begin
       moved := true;
     endif;
   endfor;
-end;
-
--- Execute stage: one operation against the row and the records
-procedure execute(var op : op_t; var row : row_t; var result : result_t);
-var matches : 0 .. 2 * (Slots + Aside);
-    partner_lost : boolean;
-    seen : boolean;
-    d : dist_t;
-    n : seq_t;
-    p : path_t;
-    s : rec_t;
-begin
-  result.op := op;
-  result.accept := false;
-  result.park := false;
-  result.busy := false;
-  result.rogue_ahead := false;
-  result.pass := false;
-  p := op.path;
-  s := op.slot;
-  switch op.kind
-  case OpHeader:
-    n := op.seq;
-    -- the next record can only be busy with a wait kept in the ring,
-    -- because every place aside was taken when it started
-    result.busy := pending[p][s].valid;
-    matches := 0;
-    partner_lost := false;
-    for q : path_t do
-      for r : rec_t do
-        if pending[q][r].valid & pending[q][r].seq = n then
-          matches := matches + 1;
-          if pending[q][r].state = RecLost then
-            partner_lost := true;
-          endif;
-        endif;
-      endfor;
-    endfor;
-    seen := false;
-    if !row.take_any then
-      d := distance(n, row.recovery);
-      seen := d <= 0 & d > -History & row.history[-d];
-      -- a number History or more ahead is rogue under the rule of IEEE
-      -- 802.1CB, and from HalfSpace - History on under the restart rule
-      result.rogue_ahead := (Standard = 1 & d >= History) | d >= HalfSpace - History;
-    endif;
-    if result.busy then
-      -- discarded, not counted, and the path loses the number
-    elsif matches >= 2 | partner_lost | seen then
-      -- duplicate
-    elsif result.rogue_ahead then
-      -- rogue, and the number is lost
-    elsif matches = 1 then
-      result.park := true;
-    elsif row.take_any then
-      result.accept := true;
-    elsif d > -History then
-      -- every number ahead is new, and its commit restarts the window there
-      result.accept := true;
-    endif;
-    if result.accept | result.park then
-      pending[p][s].valid := true;
-      pending[p][s].seq := n;
-      pending[p][s].junior := result.park;
-      pending[p][s].state := RecWait;
-      pending[p][s].cut_through := false;
-      pending[p][s].committed := false;
-    endif;
-  case OpEnd:
-    assert pending[p][s].valid "end message without a pending record";
-    assert pending[p][s].state != RecPassed "end message for a passed copy";
-    assert !pending[p][s].junior | pending[p][s].state = RecLost | !op.good
-      "good end of a junior copy taken while its senior is pending";
-    n := pending[p][s].seq;
-    result.op.seq := n;
-    result.pass := op.good & pending[p][s].state = RecWait;
-    if result.pass then
-      pending[p][s].state := RecPassed;
-    elsif op.good & pending[p][s].cut_through & !pending[p][s].committed then
-      -- the stored frame was truncated or refused, so the record waits for a
-      -- cut-through copy. A frame that ends bad stomps every cut-through
-      -- copy, so its record is released at its end.
-      pending[p][s].state := RecCut;
-      set_aside(p, s);
-    else
-      -- a senior that ends bad lets its junior go on alone
-      if !pending[p][s].junior then
-        release_partners(p, s, n, false);
-      endif;
-      free_pending(p, s);
-    endif;
-  case OpDone:
-    assert pending[p][s].valid & pending[p][s].state = RecPassed
-      "done message for a copy that did not pass";
-    n := pending[p][s].seq;
-    result.op.seq := n;
-    if op.admitted & !pending[p][s].committed then
-      commit(row, n);
-    endif;
-    if !op.admitted & pending[p][s].cut_through & !pending[p][s].committed then
-      -- no stored copy admitted, so the record waits for a cut-through copy
-      pending[p][s].state := RecCut;
-      set_aside(p, s);
-    else
-      release_partners(p, s, n, op.admitted);
-      free_pending(p, s);
-    endif;
-  case OpCut:
-    -- the accepted record of the number in the copy's context, not yet
-    -- committed, commits it at once
-    n := op.seq;
-    for r : rec_t do
-      if pending[p][r].valid & pending[p][r].seq = n & !pending[p][r].junior &
-         pending[p][r].state != RecLost & !pending[p][r].committed then
-        commit(row, n);
-        pending[p][r].committed := true;
-        release_partners(p, r, n, true);
-        if pending[p][r].state = RecCut then
-          free_pending(p, r);
-        endif;
-      endif;
-    endfor;
-  case OpWaitEnd:
-    assert pending[p][s].valid & pending[p][s].state = RecCut
-      "end of a wait for a record that does not wait";
-    n := pending[p][s].seq;
-    result.op.seq := n;
-    release_partners(p, s, n, false);
-    free_pending(p, s);
-  endswitch;
-  result.row := row;
-end;
-
--- A parked copy that ends bad is released at its end and does not wait
-function end_allowed(p : path_t) : boolean;
-begin
-  return !isundefined(end_slot[p]) &
-    writer[p][end_slot[p]].phase = WEnd &
-    (!pending[p][end_slot[p]].valid |
-     !pending[p][end_slot[p]].junior |
-     pending[p][end_slot[p]].state = RecLost |
-     !writer[p][end_slot[p]].good);
-end;
-
-function done_offered(p : path_t) : boolean;
-begin
-  return exists s : slot_t do writer[p][s].phase = WDone endexists;
 end;
 
 -- Records in use on both paths, which a run may bound to keep its state
@@ -495,220 +315,349 @@ begin
   return count;
 end;
 
--- A header waits while its slot's record is busy with anything but a wait
--- for a cut-through copy, because those outcomes come within a few cycles
--- and a frame takes longer. Headers of the two paths come in consecutive
--- cycles only where BackToBack is set.
+-- Header lane: check a copy against the committed state and the records,
+-- and make its record. A header waits while its slot's record is busy with
+-- anything but a wait for a cut-through copy, because those outcomes come
+-- within a few cycles and a frame takes longer.
 function header_possible(p : path_t) : boolean;
 begin
-  return records_in_use() < MaxRecords & (BackToBack = 1 | !header_last) & wire[p].full & writer[p][next_slot[p]].phase = WIdle &
+  return records_in_use() < MaxRecords & wire[p].full &
+         writer[p][next_slot[p]].phase = WIdle &
          (!pending[p][next_slot[p]].valid | pending[p][next_slot[p]].state = RecCut);
 end;
 
--- A good cut-through copy of this number is still on its way to the
--- execute stage
-function cut_coming(p : path_t; n : seq_t) : boolean;
+procedure header(p : path_t; ct : boolean);
+var n : seq_t;
+    s : slot_t;
+    matches : 0 .. 2 * (Slots + Aside);
+    partner_lost : boolean;
+    seen : boolean;
+    busy : boolean;
+    rogue_ahead : boolean;
+    accept : boolean;
+    park : boolean;
+    d : dist_t;
 begin
-  for r : rec_t do
-    if cut[p][r].valid & cut[p][r].seq = n then
-      return true;
+  n := wire[p].seq;
+  wire[p].full := false;
+  undefine wire[p].seq;
+  s := next_slot[p];
+  -- the next record can only be busy with a wait kept in the ring,
+  -- because every place aside was taken when it started
+  busy := pending[p][s].valid;
+  matches := 0;
+  partner_lost := false;
+  for q : path_t do
+    for r : rec_t do
+      if pending[q][r].valid & pending[q][r].seq = n & !pending[q][r].discarded then
+        matches := matches + 1;
+        if pending[q][r].state = RecLost then
+          partner_lost := true;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  seen := false;
+  rogue_ahead := false;
+  if !row.take_any then
+    d := distance(n, row.recovery);
+    seen := d <= 0 & d > -History & row.history[-d];
+    -- a number History or more ahead is rogue under the rule of IEEE
+    -- 802.1CB, and from HalfSpace - History on under the restart rule
+    rogue_ahead := (Standard = 1 & d >= History) | d >= HalfSpace - History;
+  endif;
+  accept := false;
+  park := false;
+  if busy | matches >= 2 | partner_lost | seen | rogue_ahead then
+  elsif matches = 1 then
+    park := true;
+  elsif row.take_any | d > -History then
+    accept := true;
+  endif;
+  if !accept & !park then
+    assert delivered[n] | busy | rogue_ahead "a copy of an undelivered number was dropped";
+  endif;
+  if !busy then
+    next_slot[p] := (s + 1) % Slots;
+    if isundefined(end_slot[p]) then
+      end_slot[p] := s;
+    endif;
+    pending[p][s].valid := true;
+    pending[p][s].seq := n;
+    pending[p][s].junior := park;
+    pending[p][s].discarded := !accept & !park;
+    pending[p][s].state := RecWait;
+    pending[p][s].committed := false;
+    -- only an accepted copy may cut through, and its record learns that
+    -- from the decision
+    pending[p][s].cut_through := accept & ct;
+    writer[p][s].phase := WArriving;
+    writer[p][s].cut_through := accept & ct;
+  endif;
+end;
+
+-- A parked copy's good end does not ask for the lane while its accepted
+-- copy's outcome is not final
+function end_offered(p : path_t) : boolean;
+begin
+  return !isundefined(end_slot[p]) & writer[p][end_slot[p]].phase = WEnd;
+end;
+
+function end_held(p : path_t) : boolean;
+var s : slot_t;
+begin
+  s := end_slot[p];
+  return pending[p][s].junior & pending[p][s].state != RecLost & writer[p][s].good;
+end;
+
+function done_slot(p : path_t) : slot_t;
+var found : slot_t;
+begin
+  undefine found;
+  for s : slot_t do
+    if writer[p][s].phase = WDone then
+      found := s;
     endif;
   endfor;
-  return (stage_b.valid & stage_b.path = p & cut_in(stage_b, n)) |
-         (stage_c.valid & stage_c.path = p & cut_in(stage_c, n)) |
-         (stage_d.valid & stage_d.path = p & cut_in(stage_d, n));
+  return found;
 end;
 
--- The wait of a record for a cut-through copy can end once no such copy is
--- still coming, which stands for its 292 cycles from the last word
-function wait_may_end(p : path_t; s : rec_t) : boolean;
+-- A done message commits when a stored copy was admitted and the number is
+-- not yet committed. Every done message waits while a commit of its record
+-- is in the outcome lane.
+function done_commits(p : path_t) : boolean;
+var s : slot_t;
 begin
-  return pending[p][s].valid & pending[p][s].state = RecCut &
-         !cut_coming(p, pending[p][s].seq) &
-         !wait_end_in(stage_b, p, s) & !wait_end_in(stage_c, p, s) &
-         !wait_end_in(stage_d, p, s);
+  s := done_slot(p);
+  return writer[p][s].admit & !pending[p][s].committed;
 end;
 
--- One clock cycle. choice 0 idles the input, 1 takes a header from path
--- p, 2 grants the end message of path p and 3 its done message, 4 takes
--- the cut-through commit of slot r of path p and 5 ends the wait of that
--- slot's record. ct is the cut-through choice of a copy whose response
--- leaves this cycle.
-ruleset p : path_t; choice : 0 .. 5; ct : boolean; r : rec_t do
+function done_offered(p : path_t) : boolean;
+var s : slot_t;
+begin
+  if !exists k : slot_t do writer[p][k].phase = WDone endexists then
+    return false;
+  endif;
+  s := done_slot(p);
+  return !commit_in_lane(p, pending[p][s].seq);
+end;
+
+-- Messages taken beside the lanes: an end that is not good, a done message
+-- that commits nothing, and a wait for a cut-through commit that ran out
+procedure side_end(p : path_t);
+var s : slot_t;
+    n : seq_t;
+begin
+  s := end_slot[p];
+  next_end(p, s);
+  assert pending[p][s].valid & pending[p][s].state != RecPassed "bad end without a record";
+  n := pending[p][s].seq;
+  -- a frame that ends bad stomps every cut-through copy, so its record is
+  -- released at its end, and a senior lets its junior go on alone
+  if !pending[p][s].junior & !pending[p][s].discarded then
+    release_partners(p, s, n, false);
+  endif;
+  free_pending(p, s);
+  clear_writer(p, s);
+end;
+
+procedure side_done(p : path_t);
+var s : slot_t;
+    n : seq_t;
+begin
+  s := done_slot(p);
+  assert pending[p][s].valid & pending[p][s].state = RecPassed
+    "done message for a copy that did not pass";
+  n := pending[p][s].seq;
+  if !writer[p][s].admit & pending[p][s].cut_through & !pending[p][s].committed then
+    -- no stored copy admitted, so the record waits for a cut-through copy
+    pending[p][s].state := RecCut;
+    set_aside(p, s);
+  else
+    release_partners(p, s, n, pending[p][s].committed);
+    free_pending(p, s);
+  endif;
+  clear_writer(p, s);
+end;
+
+-- The wait of a record for a cut-through copy can run out once no good
+-- copy of its number is still on its way to the queue, which stands for
+-- its 292 cycles from the last word. The release is held while the
+-- record's own commit waits in the queue or in the outcome lane.
+function wait_may_end(p : path_t; r : rec_t) : boolean;
+var n : seq_t;
+begin
+  if !pending[p][r].valid then
+    return false;
+  endif;
+  if pending[p][r].state != RecCut then
+    return false;
+  endif;
+  n := pending[p][r].seq;
+  return !(exists a : rec_t do cut[p][a].valid & cut[p][a].seq = n endexists) &
+         !commit_queued(p, n) & !commit_in_lane(p, n);
+end;
+
+procedure side_expire(p : path_t; r : rec_t);
+begin
+  release_partners(p, r, pending[p][r].seq, false);
+  free_pending(p, r);
+end;
+
+-- Outcome lane: apply the operation that leaves the last stage
+procedure apply(var op : op_t);
+var p : path_t;
+    s : slot_t;
+    n : seq_t;
+    pass : boolean;
+begin
+  p := op.path;
+  switch op.kind
+  case OpEnd:
+    s := op.slot;
+    assert writer[p][s].phase = WVerdict "verdict not expected";
+    assert pending[p][s].valid & pending[p][s].state != RecPassed
+      "end message without a waiting record";
+    n := pending[p][s].seq;
+    -- a good copy whose number a restart left behind the window is rogue
+    pass := writer[p][s].good & !pending[p][s].discarded & pending[p][s].state = RecWait &
+            (row.take_any | distance(n, row.recovery) > -History);
+    assert pass | pending[p][s].discarded | !writer[p][s].admit | delivered[n]
+      "a good copy of an undelivered number was discarded";
+    if pass then
+      pending[p][s].state := RecPassed;
+      writer[p][s].phase := WPassed;
+    else
+      if pending[p][s].cut_through & !pending[p][s].committed &
+         pending[p][s].state = RecWait then
+        pending[p][s].state := RecCut;
+        set_aside(p, s);
+      else
+        if !pending[p][s].junior & !pending[p][s].discarded then
+          release_partners(p, s, n, false);
+        endif;
+        free_pending(p, s);
+      endif;
+      clear_writer(p, s);
+    endif;
+  case OpDone:
+    s := op.slot;
+    assert pending[p][s].valid & pending[p][s].state = RecPassed
+      "committing done message for a copy that did not pass";
+    n := pending[p][s].seq;
+    if !pending[p][s].committed then
+      commit(n);
+    endif;
+    release_partners(p, s, n, true);
+    free_pending(p, s);
+  case OpCommit:
+    -- the accepted record of the number in the copy's context, not yet
+    -- committed, commits it at once
+    n := op.seq;
+    for r : rec_t do
+      if pending[p][r].valid & pending[p][r].seq = n & !pending[p][r].junior &
+         !pending[p][r].discarded & pending[p][r].state != RecLost &
+         !pending[p][r].committed then
+        commit(n);
+        pending[p][r].committed := true;
+        release_partners(p, r, n, true);
+        if pending[p][r].state = RecCut then
+          free_pending(p, r);
+        endif;
+      endif;
+    endfor;
+  endswitch;
+end;
+
+-- One clock cycle, as if in this order: one message taken beside the
+-- lanes (side 1 an end that is not good, 2 a done message that commits
+-- nothing, 3 the end of record r's wait), then a header of path hp when h
+-- is set, then the operation leaving the outcome lane. The lane takes a
+-- new operation of path op_p (take 1 a good end, 2 a committing done
+-- message, 3 the oldest commit of the queue). ct is the cut-through
+-- choice of the header's copy. Unused path and record choices are tied to
+-- one value to keep the rule count down.
+ruleset side : 0 .. 3; side_p : path_t; r : rec_t; h : boolean; hp : path_t;
+        take : 0 .. 3; op_p : path_t; ct : boolean do
   rule "cycle"
-    (CutThrough = 1 | !ct) & (choice >= 4 | r = 0) &
-    ((choice = 0 & !pipeline_empty()) |
-     (choice = 1 & header_possible(p)) |
-     (choice = 2 & end_allowed(p)) |
-     (choice = 3 & done_offered(p)) |
-     (choice = 4 & cut[p][r].valid) |
-     (choice = 5 & wait_may_end(p, r)))
+    (CutThrough = 1 | !ct) & (h | !ct) &
+    (side = 3 | r = 0) &
+    (side > 0 | side_p = hp) & (h | hp = op_p) & (take > 0 | op_p = side_p) &
+    (side != 1 | (end_offered(side_p) &
+                  (!writer[side_p][end_slot[side_p]].good | pending[side_p][end_slot[side_p]].discarded))) &
+    (side != 2 | (done_offered(side_p) & !done_commits(side_p))) &
+    (side != 3 | wait_may_end(side_p, r)) &
+    (!h | header_possible(hp)) &
+    (take != 1 | (end_offered(op_p) & writer[op_p][end_slot[op_p]].good & !end_held(op_p) &
+                  !pending[op_p][end_slot[op_p]].discarded)) &
+    (take != 2 | (done_offered(op_p) & done_commits(op_p))) &
+    (take != 3 | queue[op_p].count > 0) &
+    -- one message of a context a cycle
+    !(side > 0 & side < 3 & take > 0 & take < 3 & side_p = op_p) &
+    (side > 0 | h | take > 0 | !lane_empty())
   ==>
-  var result : result_t;
-      row : row_t;
-      op : op_t;
+  var op : op_t;
+      leaving : op_t;
       s : slot_t;
-      q : path_t;
-      read_now : row_t;
-      read_now_valid : boolean;
-      cut_seq : seq_t;
   begin
-    -- take the cut-through commit first, because the execute stage below
-    -- can move its slot aside
-    if choice = 4 then
-      cut_seq := cut[p][r].seq;
-      cut[p][r].valid := false;
-      undefine cut[p][r].seq;
-    endif;
-
-    -- response or verdict of the operation in E
-    if stage_e.op.valid then
-      q := stage_e.op.path;
-      switch stage_e.op.kind
-      case OpHeader:
-        s := stage_e.op.slot;
-        assert writer[q][s].phase = WHeader "response not expected";
-        if stage_e.accept | stage_e.park then
-          writer[q][s].phase := WArriving;
-          -- only an accepted copy may cut through, and its record learns
-          -- that from the decision
-          writer[q][s].cut_through := stage_e.accept & ct;
-          pending[q][s].cut_through := stage_e.accept & ct;
-        else
-          assert delivered[stage_e.op.seq] | stage_e.busy | stage_e.rogue_ahead
-            "a copy of an undelivered number was dropped";
-          clear_writer(q, s);
-          if end_slot[q] = s then
-            next_end(q, s);
-          endif;
-        endif;
-      case OpEnd:
-        s := stage_e.op.slot;
-        assert writer[q][s].phase = WVerdict "verdict not expected";
-        assert stage_e.pass | !writer[q][s].good | !writer[q][s].admit |
-               delivered[stage_e.op.seq]
-          "a good copy of an undelivered number was discarded";
-        if stage_e.pass then
-          writer[q][s].phase := WPassed;
-          undefine writer[q][s].good;
-        else
-          clear_writer(q, s);
-        endif;
-      else
-      endswitch;
-    endif;
-
-    -- execute stage with the bypass from the three rows not yet in the RAM
-    if stage_d.valid then
-      if stage_e.op.valid then
-        row := stage_e.row;
-      elsif written1_valid then
-        row := written1;
-      elsif written2_valid then
-        row := written2;
-      else
-        assert read_d_valid "execute without valid row data";
-        row := read_d;
-      endif;
-      assert row = committed "execute stage sees a stale row";
-      op := stage_d;
-      execute(op, row, result);
-      committed := result.row;
-    else
-      clear_result(result);
-    endif;
-
-    -- read stage: a read of the row being written is suppressed
-    read_now_valid := stage_b.valid & !stage_e.op.valid;
-    if read_now_valid then
-      read_now := ram;
-    else
-      undefine read_now;
-    endif;
-
-    -- write stage
-    if stage_e.op.valid then
-      ram := stage_e.row;
-    endif;
-
-    -- advance
-    written2 := written1;
-    written2_valid := written1_valid;
-    if stage_e.op.valid then
-      written1 := stage_e.row;
-      written1_valid := true;
-    else
-      undefine written1;
-      written1_valid := false;
-    endif;
-    stage_e := result;
-    stage_d := stage_c;
-    read_d := read_c;
-    read_d_valid := read_c_valid;
-    stage_c := stage_b;
-    read_c := read_now;
-    read_c_valid := read_now_valid;
-
-    -- issue
-    clear_op(op);
-    header_last := (choice = 1) & (BackToBack = 0);
-    switch choice
+    -- beside the lanes
+    switch side
     case 1:
-      s := next_slot[p];
-      next_slot[p] := (s + 1) % Slots;
-      if isundefined(end_slot[p]) then
-        end_slot[p] := s;
-      endif;
-      op.valid := true;
-      op.kind := OpHeader;
-      op.path := p;
-      op.slot := s;
-      op.seq := wire[p].seq;
-      wire[p].full := false;
-      undefine wire[p].seq;
-      writer[p][s].phase := WHeader;
+      side_end(side_p);
     case 2:
-      s := end_slot[p];
-      next_end(p, s);
+      side_done(side_p);
+    case 3:
+      side_expire(side_p, r);
+    else
+    endswitch;
+
+    -- header lane
+    if h then
+      header(hp, ct);
+    endif;
+
+    -- outcome lane
+    leaving := lane[LaneDepth - 1];
+    if leaving.valid then
+      apply(leaving);
+    endif;
+    for i : stage_t do
+      if i < LaneDepth - 1 then
+        lane[LaneDepth - 1 - i] := lane[LaneDepth - 2 - i];
+      endif;
+    endfor;
+    clear_op(op);
+    switch take
+    case 1:
+      s := end_slot[op_p];
+      next_end(op_p, s);
       op.valid := true;
       op.kind := OpEnd;
-      op.path := p;
+      op.path := op_p;
       op.slot := s;
-      op.good := writer[p][s].good;
-      writer[p][s].phase := WVerdict;
+      writer[op_p][s].phase := WVerdict;
+    case 2:
+      s := done_slot(op_p);
+      op.valid := true;
+      op.kind := OpDone;
+      op.path := op_p;
+      op.slot := s;
+      clear_writer(op_p, s);
     case 3:
-      for r : slot_t do
-        if writer[p][r].phase = WDone & !op.valid then
-          op.valid := true;
-          op.kind := OpDone;
-          op.path := p;
-          op.slot := r;
-          op.admitted := writer[p][r].admit;
-          clear_writer(p, r);
+      op.valid := true;
+      op.kind := OpCommit;
+      op.path := op_p;
+      op.seq := queue[op_p].seqs[0];
+      for i : queue_index_t do
+        if i + 1 < queue[op_p].count then
+          queue[op_p].seqs[i] := queue[op_p].seqs[i + 1];
         endif;
       endfor;
-    case 4:
-      op.valid := true;
-      op.kind := OpCut;
-      op.path := p;
-      op.slot := r;
-      op.seq := cut_seq;
-    case 5:
-      op.valid := true;
-      op.kind := OpWaitEnd;
-      op.path := p;
-      op.slot := r;
+      queue[op_p].count := queue[op_p].count - 1;
+      undefine queue[op_p].seqs[queue[op_p].count];
+    else
     endswitch;
-    stage_b := op;
-    if !written2_valid then
-      undefine written2;
-    endif;
-    if !read_c_valid then
-      undefine read_c;
-    endif;
-    if !read_d_valid then
-      undefine read_d;
-    endif;
+    lane[0] := op;
     tidy();
   end;
 endruleset;
@@ -716,26 +665,39 @@ endruleset;
 -- Frame end on the path: good or bad, whether admission would take the
 -- stored frame, and whether a cut-through copy leaves good. A frame that
 -- cuts through has no stored copy to admit, and its cut-through copy can
--- leave good while the stored frame is truncated or refused.
+-- leave good while the stored frame is refused.
 ruleset p : path_t; s : slot_t; good : boolean; admit : boolean; cut_good : boolean do
   rule "frame ends"
     writer[p][s].phase = WArriving & (good | !admit) & (good | !cut_good) &
-    (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good)
+    (!writer[p][s].cut_through | !admit) & (writer[p][s].cut_through | !cut_good) &
+    (!pending[p][s].discarded | !admit)
   ==>
   begin
     writer[p][s].phase := WEnd;
     writer[p][s].good := good;
-    if good then
-      writer[p][s].admit := admit;
-    endif;
-    -- a good cut-through copy is on the wire, and its commit follows
+    writer[p][s].admit := admit;
+    -- a good cut-through copy is on the wire, and its report follows
     if cut_good then
       deliver(pending[p][s].seq);
-      assert !cut[p][s].valid "two cut-through commits of one slot";
+      assert !cut[p][s].valid "two reports of one slot";
       cut[p][s].valid := true;
       cut[p][s].seq := pending[p][s].seq;
     endif;
     tidy();
+  end;
+endruleset;
+
+-- Report of a good cut-through copy to its context's commit queue, which
+-- never replaces a commit
+ruleset p : path_t; r : rec_t do
+  rule "cut-through report"
+    cut[p][r].valid & queue[p].count < QueueDepth
+  ==>
+  begin
+    queue[p].seqs[queue[p].count] := cut[p][r].seq;
+    queue[p].count := queue[p].count + 1;
+    cut[p][r].valid := false;
+    undefine cut[p][r].seq;
   end;
 endruleset;
 
@@ -760,23 +722,9 @@ begin
   n := (n + SeqSpace - 1) % SeqSpace;
 end;
 
-procedure shift_row(var row : row_t);
-begin
-  if !row.take_any then
-    shift_down(row.recovery);
-  endif;
-end;
-
-procedure shift_op(var op : op_t);
-begin
-  if op.valid & !isundefined(op.seq) then
-    shift_down(op.seq);
-  endif;
-end;
-
 function may_send() : boolean;
 begin
-  if !committed.take_any & distance(0, committed.recovery) >= LiveWindow then
+  if !row.take_any & distance(0, row.recovery) >= LiveWindow then
     return false;
   endif;
   for p : path_t do
@@ -787,26 +735,24 @@ begin
       if pending[p][s].valid & distance(0, pending[p][s].seq) >= LiveWindow then
         return false;
       endif;
+      -- the skew bound holds back every copy whose end is not yet taken
+      if s < Slots then
+        if awaiting_end(p, s) & distance(0, pending[p][s].seq) > MaxSkew then
+          return false;
+        endif;
+      endif;
       if cut[p][s].valid & distance(0, cut[p][s].seq) >= LiveWindow then
         return false;
       endif;
     endfor;
+    for i : queue_index_t do
+      if i < queue[p].count & distance(0, queue[p].seqs[i]) >= LiveWindow then
+        return false;
+      endif;
+    endfor;
   endfor;
-  if stage_e.op.valid & distance(0, stage_e.op.seq) >= LiveWindow then
-    return false;
-  endif;
-  -- headers in the pipeline are at most MaxSkew behind
-  for i : 0 .. 2 do
-    if i = 0 & stage_b.valid & stage_b.kind = OpHeader &
-       distance(0, stage_b.seq) > MaxSkew then
-      return false;
-    endif;
-    if i = 1 & stage_c.valid & stage_c.kind = OpHeader &
-       distance(0, stage_c.seq) > MaxSkew then
-      return false;
-    endif;
-    if i = 2 & stage_d.valid & stage_d.kind = OpHeader &
-       distance(0, stage_d.seq) > MaxSkew then
+  for i : stage_t do
+    if lane[i].valid & lane[i].kind = OpCommit & distance(0, lane[i].seq) >= LiveWindow then
       return false;
     endif;
   endfor;
@@ -839,27 +785,19 @@ ruleset p : path_t; copies : 0 .. 2 do
           shift_down(cut[q][s].seq);
         endif;
       endfor;
+      for i : queue_index_t do
+        if i < queue[q].count then
+          shift_down(queue[q].seqs[i]);
+        endif;
+      endfor;
     endfor;
-    shift_op(stage_b);
-    shift_op(stage_c);
-    shift_op(stage_d);
-    shift_op(stage_e.op);
-    shift_row(ram);
-    shift_row(committed);
-    if written1_valid then
-      shift_row(written1);
-    endif;
-    if written2_valid then
-      shift_row(written2);
-    endif;
-    if read_c_valid then
-      shift_row(read_c);
-    endif;
-    if read_d_valid then
-      shift_row(read_d);
-    endif;
-    if stage_e.op.valid then
-      shift_row(stage_e.row);
+    for i : stage_t do
+      if lane[i].valid & lane[i].kind = OpCommit then
+        shift_down(lane[i].seq);
+      endif;
+    endfor;
+    if !row.take_any then
+      shift_down(row.recovery);
     endif;
     keep_delivered := delivered[0];
     for n : 0 .. SeqSpace - 2 do
@@ -870,41 +808,31 @@ ruleset p : path_t; copies : 0 .. 2 do
   end;
 endruleset;
 
--- Reset timer, run only when nothing is in flight
+-- Reset timer, a visit of the sweep, run only when nothing is in flight
 rule "reset timer"
-  !committed.take_any & all_idle()
+  !row.take_any & all_idle()
 ==>
 begin
-  committed.take_any := true;
-  undefine committed.recovery;
-  undefine committed.history;
-  ram := committed;
+  row.take_any := true;
+  undefine row.recovery;
+  undefine row.history;
 end;
 
 startstate
 begin
-  ram.take_any := true;
-  undefine ram.recovery;
-  undefine ram.history;
-  committed := ram;
-  undefine written1;
-  undefine written2;
-  written1_valid := false;
-  written2_valid := false;
-  clear_op(stage_b);
-  clear_op(stage_c);
-  clear_op(stage_d);
-  clear_result(stage_e);
-  undefine read_c;
-  read_c_valid := false;
-  undefine read_d;
-  read_d_valid := false;
-  header_last := false;
+  row.take_any := true;
+  undefine row.recovery;
+  undefine row.history;
+  for i : stage_t do
+    clear_op(lane[i]);
+  endfor;
   for p : path_t do
     next_slot[p] := 0;
     undefine end_slot[p];
     wire[p].full := false;
     undefine wire[p].seq;
+    queue[p].count := 0;
+    undefine queue[p].seqs;
     for s : rec_t do
       free_pending(p, s);
       cut[p][s].valid := false;
@@ -918,3 +846,22 @@ begin
     delivered[n] := false;
   endfor;
 end;
+
+function records_of(n : seq_t) : 0 .. 2 * (Slots + Aside);
+var count : 0 .. 2 * (Slots + Aside);
+begin
+  count := 0;
+  for p : path_t do
+    for s : rec_t do
+      if pending[p][s].valid & pending[p][s].seq = n & !pending[p][s].discarded then
+        count := count + 1;
+      endif;
+    endfor;
+  endfor;
+  return count;
+end;
+
+invariant "at most two records per number"
+  forall n : seq_t do
+    records_of(n) <= 2
+  endforall;

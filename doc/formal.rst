@@ -257,8 +257,10 @@ configured once after reset for recovery with a history length of 2 to 4,
 and stream 1 is left off. Three contexts act as member paths. A path sends
 a header in any cycle, so headers of one stream can come in consecutive
 cycles, and it sends the end and done messages of its frames in frame order,
-with free delays, good or bad ends and admission results. The slot bit
-toggles with every header of the path. The properties are stated against a
+with free delays and admission results. An end is good, failed (truncated,
+refused or over max SDU) or ended bad, also for a copy discarded at its
+header. An end that ended bad gets no verdict, and its writer moves on once
+it is taken. The slot bit toggles with every header of the path. The properties are stated against a
 ghost of the committed state kept by the rules of the Recovery section of
 the specification.
 
@@ -285,11 +287,27 @@ Property                          Meaning
 ``frer_good_not_lost``            A copy that ends good is discarded only when
                                   its number was delivered or lies behind the
                                   window.
-``frer_records_owned``            Every pending record belongs to a copy in
+``frer_records_owned``            Every pending record that does not wait for
+                                  a cut-through commit belongs to a copy in
                                   flight on a member path.
-``frer_records_released``         A record is released within 6 cycles of
-                                  its copy's last message.
+``frer_records_released``         Such a record is released within 6 cycles
+                                  of its copy's last message.
+``frer_cut_once``                 A good cut-through copy leaves only with a
+                                  number that no other frame delivered.
+``frer_kept_for_cut``             A record waits for a cut-through commit
+                                  only for a number of a cut-through frame
+                                  of its context whose stored copies failed
+                                  or were all refused, and that did not end
+                                  bad.
+``frer_kept_released``            A record that waits for a cut-through
+                                  commit is released within 3 cycles of the
+                                  unit taking the commit of its context and
+                                  number.
 ================================  ===========================================
+
+The last three hold only in the job with cut-through
+(``frer_cut_bmc``). The bound of 3 cycles of ``frer_kept_released`` is
+tight: with 2 the random run of ``make unit U=formal_sva`` fails it.
 
 ``frer_good_not_lost`` does not judge a parked copy whose end was taken
 while marked urgent, because the specification discards a given-up copy
@@ -300,12 +318,32 @@ With three frames in flight the oldest and the youngest share a slot bit,
 so a record left behind by the oldest is not caught by
 ``frer_records_released`` while the youngest is in flight.
 
-The cut-through commit, the commit queue's ``cut_waiting`` flags and the
-decision inputs are tied off, so the wait of a failed stored frame for a
-cut-through copy, the record held aside for it and the release held for
-its own commit are not proved here. The Murphi models cover the wait and
-the place aside with the cuts given in their own chapter, and the unit
-test of FRER drives the commit queue and the release rule.
+The jobs ``frer_cut_bmc`` and ``frer_cut_cover`` set the harness's
+``CutCommits`` parameter and run two paths. The harness then gives the
+decision of an accepted copy in the cycle after its answer, at will with a
+cut-through port, and a frame that cuts through and does not end bad may
+send one good cut-through copy. The copy leaves at a free time after the
+frame's end at ingress, one a path at a time, and its commit enters a
+queue of two commits of its context, in frame order and only when there is
+room. The commit at the head of any context is offered to the unit on its
+cut-through port and held until taken, and ``cut_waiting`` tells the unit
+which context and slot have a commit queued or on offer. The ghost takes a
+good cut-through copy as delivered and commits its number as the copy
+leaves, and the stored copies of the same frame may still pass. The jobs
+``frer_bmc`` and ``frer_cover`` keep three paths and tie the cut-through
+inputs off.
+
+The wait of a kept record for its commit runs for 289 cycles, so no trace
+of the bounded job reaches its end, and the release held while the
+record's own commit is queued is not proved here. The Murphi models cover
+the end of the wait and the held release with the cuts given in their own
+chapter, and the unit test of FRER drives the commit queue and the release
+rule.
+
+Every port of the unit that the harness drives is wired in one block of
+the harness, so a change of the unit's ports is made there alone.
+``FailedEndVerdict`` in the same block tells whether a failed end that did
+not end bad gets a verdict.
 
 Header-time discards (a third copy, or a number already delivered) are not
 checked against the ghost model, the counters are not checked, and the
@@ -369,11 +407,28 @@ Job                        Depth  What the depth covers
                                   or a path gives up two parked copies. The
                                   shortest traces of such events were not
                                   measured.
+``frer_cut_bmc``           16     Steps 0 to 15. A record is first set aside
+                                  and its cut-through commit taken at step
+                                  14, so the shortest such trace and one
+                                  cycle after it are covered. The release of
+                                  the kept record that
+                                  ``frer_kept_released`` checks is first due
+                                  at step 18 and is not covered, nor are the
+                                  given-up parked copy, the parked pass and
+                                  the discard of a parked copy behind a good
+                                  cut-through copy (step 17). Step 16 alone
+                                  took 22 minutes of processor time, so a
+                                  depth of 19 is out of reach.
 ``cell_mgr_cover``         24     Refill at step 17, reuse at step 18.
 ``gate_swap_cover``        24     First swap at step 8, second at step 17.
 ``frer_cover``             24     Headers of one path in consecutive cycles
                                   at step 2, and a given-up parked copy, a
                                   parked pass and a second commit at step 17.
+``frer_cut_cover``         24     A record set aside when its commit is
+                                  taken at step 14, a second commit at 16,
+                                  and a given-up parked copy, a parked pass
+                                  and a parked copy discarded behind a good
+                                  cut-through copy at 17.
 =========================  =====  =============================================
 
 A bounded proof would cover every reachable state once its depth reached
@@ -411,22 +466,25 @@ cycles and proves them in the next. The processor time is the one that sby
 reports. On an idle machine with a core for every job, ``make formal`` takes
 about as long as the processor time of its longest job.
 
-The rows of the FRER jobs and of the cell manager's jobs come from runs of
-the present harnesses, one job at a time (``bash scripts/formal.sh`` with a
-list of those jobs), on a machine whose load average was 40 to 110 on 8
-cores. The gate engine's rows come from an earlier run of ``JOBS=2 make
-formal`` at a load average of 45 to 70. ``frer_bmc`` is the longest job. Its
-processor time is 61% of the limit of 1,800 s, and its wall-clock time in
-that run was 83% of the limit of an hour, so on a machine that busy the job
-can time out. The
-wall-clock times are therefore several times those of an idle machine.
+The rows of the FRER jobs come from one run of the four jobs two at a time
+(``JOBS=2 bash scripts/formal.sh`` with a list of those jobs), on a machine
+whose load average was 2 to 6 on 8 cores, and took 1,313 s of processor
+time together. The cell manager's rows come from runs one job at a time on
+a machine whose load average was 40 to 110, and the gate engine's rows
+from an earlier run of ``JOBS=2 make formal`` at a load average of 45 to
+70, so their wall-clock times are several times those of an idle machine.
+``frer_bmc`` is the longest job, at 30% of the limit of 1,800 s.
 
 =======================  ===================  ===================================  =========  ==========
 Job                      Engine               Result                               Processor  Wall clock
 =======================  ===================  ===================================  =========  ==========
-``frer_bmc``             smtbmc bitwuzla      bounded, no failure to depth 19      1,101 s    2,973 s
+``frer_bmc``             smtbmc bitwuzla      bounded, no failure to depth 19      539 s      541 s
+``frer_cut_bmc``         smtbmc bitwuzla      bounded, no failure to depth 16      462 s      464 s
 ``cell_mgr_cover``       smtbmc yices         list refill at 17, reuse at 18       138 s      328 s
-``frer_cover``           smtbmc bitwuzla      back-to-back headers at 2, given-up  188 s      534 s
+``frer_cut_cover``       smtbmc bitwuzla      record aside at 14, second commit    175 s      175 s
+                                              at 16, given-up and parked copies
+                                              at 17
+``frer_cover``           smtbmc bitwuzla      back-to-back headers at 2, given-up  137 s      137 s
                                               parked copy, parked pass and second
                                               commit at 17
 ``cell_mgr_step_props``  abc bmc3             passed, properties follow from the   92 s       213 s
@@ -519,17 +577,21 @@ Known issues
 * The FRER proof is bounded at 19 cycles. A parked copy is first given up
   and first passes at step 17, so only the shortest of each is inside the
   bound.
-* The FRER harness ties off the cut-through commit, so a record held aside
-  for a cut-through commit is not proved. It holds at most three frames per
-  path, and ``frer_records_released`` cannot tell the records of the oldest
-  and youngest of three frames apart.
+* The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
+  cycles, so the release of a kept record after its commit
+  (``frer_kept_released``, first due at step 18) is not proved, and no
+  trace reaches the end of a kept record's wait of 289 cycles. It runs two
+  paths, one good cut-through copy per frame and one such copy on its way
+  per path, and it checks only the last commit taken for its release.
+* The FRER harness holds at most three frames per path, and
+  ``frer_records_released`` cannot tell the records of the oldest and
+  youngest of three frames apart.
 * Neither bounded proof reaches the diameter of its harness (see Proof
   depths), so neither says anything about a state farther from reset than
   its depth.
-* ``frer_bmc`` took 2,973 s of its hour on a machine with a load average of
-  40 to 110, so it can time out on a busier machine (see Results).
-* Splitting ``frer_bmc`` by property does not bring a job under 15 minutes
-  of processor time. With the same depth and engine, ``frer_passed_once``
+* In runs of an earlier harness without ended-bad ends, splitting
+  ``frer_bmc`` by property did not bring a job under 15 minutes of
+  processor time. With the same depth and engine, ``frer_passed_once``
   alone took 1,054 s and the other three properties together 297 s, at a
   load average of 35 to 70. The abc bmc3 and smtbmc yices engines were
   tried on the whole job and were both stopped in step 16, after 11 and

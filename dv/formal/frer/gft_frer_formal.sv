@@ -8,7 +8,10 @@ module gft_frer_formal
     parameter  gft_cfg_t    CFG          = FormalFrerCfg,
     parameter  int unsigned NumPaths     = 3,
     parameter  int unsigned ReleaseBound = 6,
+    parameter  int unsigned KeptBound    = 3,
+    parameter  bit          CutCommits   = 1'b0,
     localparam int unsigned NumCtx       = gft_num_ctx(CFG),
+    localparam int unsigned NumPorts     = CFG.num_ports,
     localparam int unsigned PathW        = $clog2(NumPaths)
 ) (
     input logic clk,
@@ -23,8 +26,15 @@ module gft_frer_formal
     input logic                stream_pick,
     input logic [NumPaths-1:0] end_go,
     input logic [NumPaths-1:0] good_pick,
+    input logic [NumPaths-1:0] bad_pick,
     input logic [NumPaths-1:0] done_go,
-    input logic [NumPaths-1:0] admit_pick
+    input logic [NumPaths-1:0] admit_pick,
+    input logic                cut_pick,
+    input logic [NumPaths-1:0] cut_good_pick,
+    input logic                leave_go,
+    input logic [   PathW-1:0] leave_path,
+    input logic                offer_go,
+    input logic [   PathW-1:0] offer_path
 );
 
   localparam int unsigned WindowW = 4;
@@ -50,7 +60,11 @@ module gft_frer_formal
     return seq[WindowW-1:0];
   endfunction
 
-  // Unit under proof
+  // Unit under proof. Every port that the harness drives is wired here, so
+  // a change of the unit's ports is made in this block alone. A failed end
+  // that did not end bad gets a verdict from this unit (FailedEndVerdict).
+  localparam bit FailedEndVerdict = 1'b1;
+
   logic req_valid;
   gft_frer_req_t req;
   gft_frer_rsp_t rsp;
@@ -63,6 +77,12 @@ module gft_frer_formal
   logic done_valid[NumCtx];
   logic done_ready[NumCtx];
   gft_frer_done_t done_msg[NumCtx];
+  logic dec_valid;
+  gft_decision_t dec;
+  logic cut_valid;
+  logic cut_ready;
+  gft_ct_frer_t cut_msg;
+  logic [2*NumPorts-1:0] cut_waiting;
   logic tbl_req_valid;
   logic tbl_req_ready;
   gft_tbl_req_t tbl_req;
@@ -90,12 +110,12 @@ module gft_frer_formal
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done_msg     (done_msg),
-      .dec_valid    (1'b0),
-      .dec          ('0),
-      .cut_valid    (1'b0),
-      .cut_ready    (),
-      .cut_msg      ('0),
-      .cut_waiting  ('0),
+      .dec_valid    (dec_valid),
+      .dec          (dec),
+      .cut_valid    (cut_valid),
+      .cut_ready    (cut_ready),
+      .cut_msg      (cut_msg),
+      .cut_waiting  (cut_waiting),
       .latent_error (),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),
@@ -103,6 +123,21 @@ module gft_frer_formal
       .tbl_rsp_valid(tbl_rsp_valid),
       .tbl_rsp      (tbl_rsp)
   );
+
+  // Records of the unit, the rings and then the places aside
+  localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
+  localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
+
+  gft_frer_rec_t unit_rec[NumRec];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRec; i++) unit_rec[i] = u_dut.u_records.records[i];
+  end
+
+  // Context of a record, fixed by its index
+  function automatic int unsigned rec_ctx(int unsigned i);
+    return (i < NumRing) ? i / FrerRecPerCtx : (i - NumRing) / FrerAsidePerCtx;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Configuration: stream 0 recovers with a history of 2 to 4, once
@@ -154,11 +189,39 @@ module gft_frer_formal
   logic [NumPaths-1:0][Entries-1:0][SeqW-1:0] slot_seq;
   logic [NumPaths-1:0][Entries-1:0] slot_recover;
   logic [NumPaths-1:0][Entries-1:0] slot_good;
+  logic [NumPaths-1:0][Entries-1:0] slot_bad;
+  logic [NumPaths-1:0][Entries-1:0] slot_cut;
+  logic [NumPaths-1:0][Entries-1:0] slot_owed;
+  logic [NumPaths-1:0][Entries-1:0] slot_cut_left;
   logic [NumPaths-1:0][Entries-1:0] slot_bit;
   logic [NumPaths-1:0][Entries-1:0] slot_given_up;
   gft_frer_role_e [NumPaths-1:0][Entries-1:0] slot_role;
   logic [NumPaths-1:0][Entries-1:0][Entries-1:0] slot_before;
   logic [NumPaths-1:0] next_slot;
+
+  // Cut-through: the decision after the answer, one good copy a path on its
+  // way out, and a commit queue of two a context with the commit on offer
+  localparam int unsigned QueueDepth = 2;
+
+  logic dec_next;
+  logic [NumPaths-1:0][EntryW-1:0] turn_held;
+  logic [NumPaths-1:0] owe_cut;
+  logic [NumPaths-1:0] owed_valid;
+  logic [NumPaths-1:0][EntryW-1:0] owed_entry;
+  logic [NumPaths-1:0] owed_bit;
+  logic [NumPaths-1:0][SeqW-1:0] owed_seq;
+  logic [NumPaths-1:0] owed_own_commit;
+  logic [NumPaths-1:0][QueueDepth-1:0] queue_valid;
+  logic [NumPaths-1:0][QueueDepth-1:0] queue_bit;
+  logic [NumPaths-1:0][QueueDepth-1:0][SeqW-1:0] queue_seq;
+  logic offer_valid;
+  logic [PathW-1:0] offer_ctx;
+  logic offer_bit;
+  logic [SeqW-1:0] offer_seq;
+  logic leave_fire;
+  logic [SeqW-1:0] leave_seq;
+  logic offer_load;
+  logic [NumPaths-1:0] done_fire;
 
   // Headers carry their path and entry to the answer four cycles later
   logic [FrerLatency-1:0] hdr_pipe_valid;
@@ -241,6 +304,7 @@ module gft_frer_formal
           end_urgent[p] = slot_turn[p][e] && (in_flight[p] == 2'd3);
           end_msg[p].slot = slot_bit[p][e];
           end_msg[p].good = slot_good[p][e];
+          end_msg[p].ended_bad = slot_bad[p][e];
         end
         if ((slot_state[p][e] == SlotDone) && slot_turn[p][e]) begin
           done_valid[p] = 1'b1;
@@ -257,6 +321,9 @@ module gft_frer_formal
       slot_seq <= '0;
       slot_recover <= '0;
       slot_good <= '0;
+      slot_bad <= '0;
+      slot_cut <= '0;
+      slot_owed <= '0;
       slot_bit <= '0;
       slot_given_up <= '0;
       slot_role <= '{default: FrerNone};
@@ -277,6 +344,8 @@ module gft_frer_formal
         slot_recover[header_path][hdr_entry] <= configured && rtag_pick && !stream_pick;
         slot_bit[header_path][hdr_entry] <= next_slot[header_path];
         slot_given_up[header_path][hdr_entry] <= 1'b0;
+        slot_cut[header_path][hdr_entry] <= 1'b0;
+        slot_owed[header_path][hdr_entry] <= 1'b0;
         next_slot[header_path] <= !next_slot[header_path];
         for (int unsigned f = 0; f < Entries; f++) begin
           slot_before[header_path][f][hdr_entry] <= (slot_state[header_path][f] != SlotFree);
@@ -290,6 +359,7 @@ module gft_frer_formal
         if (rsp.role != FrerNone) begin
           slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]] <= SlotHeld;
           slot_role[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]]  <= rsp.role;
+          slot_cut[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]]   <= dec_next;
         end else begin
           slot_state[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]] <= SlotFree;
         end
@@ -299,15 +369,24 @@ module gft_frer_formal
         for (int unsigned e = 0; e < Entries; e++) begin
           case (slot_state[p][e])
             SlotHeld: begin
-              // A writer never calls a dropped frame good
+              // A writer never calls a dropped frame good, and a frame that
+              // ends bad stomps its cut-through copies
               if (end_go[p] && ended_turn[p][e]) begin
                 slot_state[p][e] <= SlotEnd;
-                slot_good[p][e]  <= good_pick[p] && (slot_role[p][e] != FrerDiscarded);
+                slot_good[p][e] <= good_pick[p] && !bad_pick[p] &&
+                    (slot_role[p][e] != FrerDiscarded);
+                slot_bad[p][e] <= bad_pick[p];
+                if (owe_cut[p] && (turn_held[p] == EntryW'(e))) slot_owed[p][e] <= 1'b1;
               end
             end
             SlotEnd: begin
               if (end_valid[p] && end_ready[p] && slot_turn[p][e]) begin
-                slot_state[p][e] <= SlotVerdict;
+                if (slot_bad[p][e] || (!FailedEndVerdict && !slot_good[p][e] &&
+                                       (slot_role[p][e] != FrerDiscarded))) begin
+                  slot_state[p][e] <= SlotFree;
+                end else begin
+                  slot_state[p][e] <= SlotVerdict;
+                end
                 slot_given_up[p][e] <= end_urgent[p] && (slot_role[p][e] == FrerParked);
               end
             end
@@ -338,10 +417,155 @@ module gft_frer_formal
   end
 
   // ---------------------------------------------------------------------
+  // Cut-through copies and their commits
+
+  // Mark an accepted copy as cutting through in the cycle after its answer
+  assign dec_next = CutCommits && hdr_pipe_valid[FrerLatency-1] && (rsp.role == FrerAccepted) &&
+      cut_pick;
+
+  // Find the frame of each path that ends at ingress, and whether a good
+  // cut-through copy of it will leave
+  always_comb begin
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      logic found;
+      found = 1'b0;
+      turn_held[p] = '0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if ((slot_state[p][e] == SlotHeld) && ended_turn[p][e] && !found) begin
+          turn_held[p] = EntryW'(e);
+          found = 1'b1;
+        end
+      end
+      owe_cut[p] = CutCommits && found && end_go[p] && slot_cut[p][turn_held[p]] &&
+          !bad_pick[p] && cut_good_pick[p] && !owed_valid[p];
+    end
+  end
+
+  assign leave_fire = CutCommits && leave_go && (32'(leave_path) < NumPaths) &&
+      owed_valid[leave_path] && !queue_valid[leave_path][QueueDepth-1];
+  assign leave_seq = owed_seq[leave_path];
+  assign offer_load = (!offer_valid || cut_ready) && offer_go && (32'(offer_path) < NumPaths) &&
+      queue_valid[offer_path][0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid <= 1'b0;
+      dec <= '0;
+      owed_valid <= '0;
+      owed_entry <= '0;
+      owed_bit <= '0;
+      owed_seq <= '0;
+      owed_own_commit <= '0;
+      queue_valid <= '0;
+      queue_bit <= '0;
+      queue_seq <= '0;
+      offer_valid <= 1'b0;
+      offer_ctx <= '0;
+      offer_bit <= 1'b0;
+      offer_seq <= '0;
+    end else begin
+      dec_valid <= dec_next;
+      dec <= '0;
+      dec.ctx <= CtxW'(hdr_pipe_path[FrerLatency-1]);
+      dec.slot <= slot_bit[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]];
+      dec.seq <= slot_seq[hdr_pipe_path[FrerLatency-1]][hdr_pipe_entry[FrerLatency-1]];
+      dec.stream <= '0;
+      dec.frer_role <= FrerAccepted;
+      dec.ct_mask <= MaskW'(1);
+
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        logic [QueueDepth-1:0] valid;
+        logic [QueueDepth-1:0] bits;
+        logic [QueueDepth-1:0][SeqW-1:0] seqs;
+        valid = queue_valid[p];
+        bits = queue_bit[p];
+        seqs = queue_seq[p];
+
+        // Hold the copy of a frame that ends good at ingress
+        if (owe_cut[p]) begin
+          owed_valid[p] <= 1'b1;
+          owed_entry[p] <= turn_held[p];
+          owed_bit[p] <= slot_bit[p][turn_held[p]];
+          owed_seq[p] <= slot_seq[p][turn_held[p]];
+          owed_own_commit[p] <= 1'b0;
+        end
+
+        // Note a commit of the owed number by the frame's own done message
+        if (owed_valid[p] && done_fire[p] && done_msg[p].admitted &&
+            (turn_entry[p] == owed_entry[p]) && slot_owed[p][owed_entry[p]]) begin
+          owed_own_commit[p] <= 1'b1;
+        end
+
+        // Pop the head that goes on offer
+        if (offer_load && (32'(offer_path) == p)) begin
+          valid = {1'b0, valid[QueueDepth-1:1]};
+          bits = {1'b0, bits[QueueDepth-1:1]};
+          seqs = {SeqW'(0), seqs[QueueDepth-1:1]};
+        end
+
+        // Send the copy, and queue its commit behind the waiting ones
+        if (leave_fire && (32'(leave_path) == p)) begin
+          owed_valid[p] <= 1'b0;
+          if (!valid[0]) begin
+            valid[0] = 1'b1;
+            bits[0] = owed_bit[p];
+            seqs[0] = owed_seq[p];
+          end else begin
+            valid[1] = 1'b1;
+            bits[1] = owed_bit[p];
+            seqs[1] = owed_seq[p];
+          end
+        end
+        queue_valid[p] <= valid;
+        queue_bit[p] <= bits;
+        queue_seq[p] <= seqs;
+      end
+
+      if (cut_valid && cut_ready) offer_valid <= 1'b0;
+      if (offer_load) begin
+        offer_valid <= 1'b1;
+        offer_ctx <= offer_path;
+        offer_bit <= queue_bit[offer_path][0];
+        offer_seq <= queue_seq[offer_path][0];
+      end
+    end
+  end
+
+  // Present the offer, and tell the unit which commits are still to come
+  always_comb begin
+    cut_valid = offer_valid;
+    cut_msg = '0;
+    cut_msg.ctx = CtxW'(offer_ctx);
+    cut_msg.slot = offer_bit;
+    cut_msg.seq = offer_seq;
+    cut_waiting = '0;
+    if (offer_valid) cut_waiting[2*32'(offer_ctx)+32'(offer_bit)] = 1'b1;
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned q = 0; q < QueueDepth; q++) begin
+        if (queue_valid[p][q]) cut_waiting[2*p+32'(queue_bit[p][q])] = 1'b1;
+      end
+    end
+  end
+
+  // Mark a frame whose own cut-through copy has left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_cut_left <= '0;
+    end else begin
+      if (header_fire) slot_cut_left[header_path][hdr_entry] <= 1'b0;
+      if (leave_fire && slot_owed[leave_path][owed_entry[leave_path]] &&
+          (slot_state[leave_path][owed_entry[leave_path]] != SlotFree)) begin
+        slot_cut_left[leave_path][owed_entry[leave_path]] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Ghost of the committed state of stream 0, kept by the rules of the
   // specification
 
   logic [Window-1:0] committed;
+  logic [Window-1:0] cut_delivered;
   logic [Window-1:0][1:0] passed_open;
   logic [SeqW-1:0] recovery;
   logic take_any;
@@ -352,12 +576,11 @@ module gft_frer_formal
   logic verdict_good;
   logic verdict_recover;
   logic verdict_given_up;
+  logic verdict_cut_left;
   gft_frer_role_e verdict_role;
-  logic [NumPaths-1:0] done_fire;
   logic [NumPaths-1:0][SeqW-1:0] done_seq;
   logic commit_fire;
   logic [SeqW-1:0] commit_seq;
-  logic [SeqW-1:0] commit_delta;
 
   always_comb begin
     verdict_seen = 1'b0;
@@ -366,6 +589,7 @@ module gft_frer_formal
     verdict_good = 1'b0;
     verdict_recover = 1'b0;
     verdict_given_up = 1'b0;
+    verdict_cut_left = 1'b0;
     verdict_role = FrerNone;
     for (int unsigned p = 0; p < NumPaths; p++) begin
       for (int unsigned e = 0; e < Entries; e++) begin
@@ -377,6 +601,7 @@ module gft_frer_formal
           verdict_good = slot_good[p][e];
           verdict_recover = slot_recover[p][e];
           verdict_given_up = slot_given_up[p][e];
+          verdict_cut_left = slot_cut_left[p][e];
           verdict_role = slot_role[p][e];
         end
       end
@@ -391,7 +616,6 @@ module gft_frer_formal
         commit_seq  = done_seq[p];
       end
     end
-    commit_delta = commit_seq - recovery;
   end
 
   // A number is behind the window when it lies hist_len or more back
@@ -401,9 +625,18 @@ module gft_frer_formal
     return !take_any && !back[SeqW-1] && (back >= SeqW'(hist_len_q));
   endfunction
 
+  // Move the ghost's window to a committed number ahead of it
+  function automatic logic [SeqW-1:0] commit_recovery(logic [SeqW-1:0] seq, logic [SeqW-1:0] r,
+                                                     logic any);
+    logic [SeqW-1:0] delta;
+    delta = seq - r;
+    return (any || (!delta[SeqW-1] && (delta != '0))) ? seq : r;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed <= '0;
+      cut_delivered <= '0;
       passed_open <= '0;
       recovery <= '0;
       take_any <= 1'b1;
@@ -416,12 +649,24 @@ module gft_frer_formal
           passed_open[window_index(done_seq[p])] <= passed_open[window_index(done_seq[p])] - 1'b1;
         end
       end
-      if (commit_fire) begin
-        committed[window_index(commit_seq)] <= 1'b1;
-        if (take_any || (!commit_delta[SeqW-1] && (commit_delta != '0))) begin
-          recovery <= commit_seq;
+      // A good cut-through copy commits its number as it leaves
+      begin
+        logic [SeqW-1:0] r;
+        logic any;
+        r = recovery;
+        any = take_any;
+        if (commit_fire) begin
+          committed[window_index(commit_seq)] <= 1'b1;
+          r   = commit_recovery(commit_seq, r, any);
+          any = 1'b0;
         end
-        take_any <= 1'b0;
+        if (leave_fire) begin
+          cut_delivered[window_index(leave_seq)] <= 1'b1;
+          r   = commit_recovery(leave_seq, r, any);
+          any = 1'b0;
+        end
+        recovery <= r;
+        take_any <= any;
       end
     end
   end
@@ -445,7 +690,8 @@ module gft_frer_formal
         end
         record_valid[p][s] = 1'b0;
         for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-          if (u_dut.u_records.records[FrerRecPerCtx*p+k].valid && (u_dut.u_records.records[FrerRecPerCtx*p+k].slot == 1'(s)))
+          if (unit_rec[FrerRecPerCtx*p+k].valid && (unit_rec[FrerRecPerCtx*p+k].slot == 1'(s)) &&
+              (unit_rec[FrerRecPerCtx*p+k].state != RecCut))
             record_valid[p][s] = 1'b1;
         end
       end
@@ -459,25 +705,80 @@ module gft_frer_formal
   logic good_not_lost;
   logic records_owned;
   logic records_released;
+  logic cut_once;
+  logic kept_for_cut;
+  logic kept_released;
   logic [NumPaths-1:0][1:0][2:0] release_wait;
+  logic [NumPaths-1:0][Window-1:0] kept_allowed;
+  logic taken_valid;
+  logic [PathW-1:0] taken_ctx;
+  logic [SeqW-1:0] taken_seq;
+  logic [2:0] taken_wait;
 
-  // A copy passes only when its number has no delivered or passed copy
+  // A copy passes only when its number has no delivered or passed copy. A
+  // good cut-through copy of its own frame does not count.
   assign passed_once = !(verdict_seen && verdict.pass && verdict_recover)
-      || (!committed[window_index(
-      verdict_seq
-  )] && (passed_open[window_index(
-      verdict_seq
-  )] == '0));
+      || (!committed[window_index(verdict_seq)] && (passed_open[window_index(verdict_seq)] == '0)
+          && (!cut_delivered[window_index(verdict_seq)] || verdict_cut_left));
+
+  // A good cut-through copy leaves only with a number that no other frame
+  // delivered
+  assign cut_once = !leave_fire || (!cut_delivered[window_index(leave_seq)] &&
+      (!committed[window_index(leave_seq)] || owed_own_commit[leave_path]));
 
   // A good copy is discarded only for a delivered or outdated number, or
   // when it was parked and given up by its context
   assign good_not_lost = !(verdict_seen && !verdict.pass && verdict_good && verdict_recover
       && !verdict_given_up)
-      || committed[window_index(
-      verdict_seq
-  )] || behind_window(
-      verdict_seq
-  );
+      || committed[window_index(verdict_seq)] || cut_delivered[window_index(verdict_seq)]
+      || behind_window(verdict_seq);
+
+  // A record is kept only for a cut-through frame of its context whose
+  // stored copies failed, and goes soon after the unit takes its commit
+  always_comb begin
+    kept_for_cut  = 1'b1;
+    kept_released = 1'b1;
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      if (unit_rec[i].valid && (unit_rec[i].state == RecCut)) begin
+        if ((rec_ctx(i) >= NumPaths) ||
+            !kept_allowed[rec_ctx(i)][window_index(unit_rec[i].seq)]) begin
+          kept_for_cut = 1'b0;
+        end
+        if (taken_valid && (taken_wait >= 3'(KeptBound)) && (rec_ctx(i) == 32'(taken_ctx)) &&
+            (unit_rec[i].seq == taken_seq)) begin
+          kept_released = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_allowed <= '0;
+      taken_valid <= 1'b0;
+      taken_ctx <= '0;
+      taken_seq <= '0;
+      taken_wait <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if (slot_cut[p][e] && slot_turn[p][e] && !slot_bad[p][e] &&
+              ((slot_state[p][e] == SlotEnd) && end_valid[p] && end_ready[p] && !slot_good[p][e] ||
+               (slot_state[p][e] == SlotDone) && done_fire[p] && !done_msg[p].admitted)) begin
+            kept_allowed[p][window_index(slot_seq[p][e])] <= 1'b1;
+          end
+        end
+      end
+      if (cut_valid && cut_ready) begin
+        taken_valid <= 1'b1;
+        taken_ctx <= offer_ctx;
+        taken_seq <= offer_seq;
+        taken_wait <= '0;
+      end else if (taken_wait != '1) begin
+        taken_wait <= taken_wait + 1'b1;
+      end
+    end
+  end
 
   // Every record belongs to a copy in flight, and goes soon after its last message
   always_comb begin
@@ -486,11 +787,11 @@ module gft_frer_formal
     // Records are taken in header order, so each one names its path's slot
     for (int unsigned c = 0; c < NumCtx; c++) begin
       for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-        if (u_dut.u_records.records[FrerRecPerCtx*c+k].valid) begin
+        if (unit_rec[FrerRecPerCtx*c+k].valid && (unit_rec[FrerRecPerCtx*c+k].state != RecCut)) begin
           if (c >= NumPaths) begin
             records_owned = 1'b0;
-          end else if (slot_free[c][u_dut.u_records.records[FrerRecPerCtx*c+k].slot] &&
-                       release_wait[c][u_dut.u_records.records[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
+          end else if (slot_free[c][unit_rec[FrerRecPerCtx*c+k].slot] &&
+                       release_wait[c][unit_rec[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
             records_released = 1'b0;
           end
         end
@@ -535,11 +836,31 @@ module gft_frer_formal
     if (rst_n)
       cover_back_to_back :
       cover (header_fire && hdr_pipe_valid[0] && (header_path == hdr_pipe_path[0]));
+  if (CutCommits) begin : g_cut_covers
+    logic aside_used;
+    always_comb begin
+      aside_used = 1'b0;
+      for (int unsigned i = NumRing; i < NumRec; i++) begin
+        if (unit_rec[i].valid) aside_used = 1'b1;
+      end
+    end
+    always_comb if (rst_n) cover_kept_aside : cover (aside_used && cut_valid && cut_ready);
+    always_comb
+      if (rst_n)
+        cover_parked_after_cut :
+        cover (verdict_seen && !verdict.pass && verdict_good && verdict_recover
+               && (verdict_role == FrerParked) && cut_delivered[window_index(verdict_seq)]);
+  end
 `else
   always_comb if (rst_n) frer_passed_once : assert (passed_once);
   always_comb if (rst_n) frer_good_not_lost : assert (good_not_lost);
   always_comb if (rst_n) frer_records_owned : assert (records_owned);
   always_comb if (rst_n) frer_records_released : assert (records_released);
+  if (CutCommits) begin : g_cut_asserts
+    always_comb if (rst_n) frer_cut_once : assert (cut_once);
+    always_comb if (rst_n) frer_kept_for_cut : assert (kept_for_cut);
+    always_comb if (rst_n) frer_kept_released : assert (kept_released);
+  end
 `endif
 `endif
 

@@ -17,6 +17,11 @@ module gft_frer_sva #(
     input logic                     verdict_behind,
     input logic [  Window-1:0]      committed,
     input logic [  Window-1:0]      passed_open,
+    input logic [  Window-1:0]      cut_delivered,
+    input logic                     verdict_cut_left,
+    input logic                     cut_once,
+    input logic                     kept_for_cut,
+    input logic                     kept_released,
     input logic                     commit_fire,
     input logic                     records_owned,
     input logic [NumPaths-1:0][1:0] slot_free,
@@ -45,7 +50,8 @@ module gft_frer_sva #(
   frer_passed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_seen && verdict_pass && verdict_recover
-      |-> !committed[verdict_index] && !passed_open[verdict_index])
+      |-> !committed[verdict_index] && !passed_open[verdict_index] &&
+          (!cut_delivered[verdict_index] || verdict_cut_left))
   else begin
     failures++;
     $error("gft_frer_sva: number %0d passed again", verdict_index);
@@ -54,7 +60,7 @@ module gft_frer_sva #(
   frer_good_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       verdict_seen && !verdict_pass && verdict_good && verdict_recover && !verdict_given_up
-      |-> committed[verdict_index] || verdict_behind)
+      |-> committed[verdict_index] || cut_delivered[verdict_index] || verdict_behind)
   else begin
     failures++;
     $error("gft_frer_sva: good copy of number %0d discarded", verdict_index);
@@ -65,6 +71,27 @@ module gft_frer_sva #(
   else begin
     failures++;
     $error("gft_frer_sva: a record has no copy in flight");
+  end
+
+  frer_cut_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_once)
+  else begin
+    failures++;
+    $error("gft_frer_sva: cut-through copy of a delivered number");
+  end
+
+  frer_kept_for_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_for_cut)
+  else begin
+    failures++;
+    $error("gft_frer_sva: record kept without a failed cut-through frame");
+  end
+
+  frer_kept_released :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_released)
+  else begin
+    failures++;
+    $error("gft_frer_sva: kept record stays after its commit");
   end
 
   for (genvar p = 0; p < NumPaths; p++) begin : g_path

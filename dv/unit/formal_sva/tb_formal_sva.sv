@@ -200,9 +200,18 @@ module tb_formal_sva;
   logic [FrerPaths-1:0] frer_good_pick;
   logic [FrerPaths-1:0] frer_done_go;
   logic [FrerPaths-1:0] frer_admit_pick;
+  logic [FrerPaths-1:0] frer_bad_pick;
+  logic frer_cut_pick;
+  logic [FrerPaths-1:0] frer_cut_good_pick;
+  logic frer_leave_go;
+  logic [1:0] frer_leave_path;
+  logic frer_offer_go;
+  logic [1:0] frer_offer_path;
   int unsigned seq_base;
 
-  gft_frer_formal u_frer (
+  gft_frer_formal #(
+      .CutCommits(1'b1)
+  ) u_frer (
       .clk        (clk),
       .rst_n      (frer_rst_n),
       .hist_pick  (frer_hist_pick),
@@ -214,7 +223,14 @@ module tb_formal_sva;
       .end_go     (frer_end_go),
       .good_pick  (frer_good_pick),
       .done_go    (frer_done_go),
-      .admit_pick (frer_admit_pick)
+      .admit_pick (frer_admit_pick),
+      .bad_pick   (frer_bad_pick),
+      .cut_pick   (frer_cut_pick),
+      .cut_good_pick(frer_cut_good_pick),
+      .leave_go   (frer_leave_go),
+      .leave_path (frer_leave_path),
+      .offer_go   (frer_offer_go),
+      .offer_path (frer_offer_path)
   );
 
   bind gft_frer_formal gft_frer_sva #(
@@ -234,6 +250,11 @@ module tb_formal_sva;
       .verdict_behind (verdict_behind),
       .committed      (committed),
       .passed_open    (passed_open_any),
+      .cut_delivered  (cut_delivered),
+      .verdict_cut_left(verdict_cut_left),
+      .cut_once       (cut_once),
+      .kept_for_cut   (kept_for_cut),
+      .kept_released  (kept_released),
       .commit_fire    (commit_fire),
       .records_owned  (records_owned),
       .slot_free      (slot_free),
@@ -252,6 +273,13 @@ module tb_formal_sva;
     frer_good_pick = {chance(85), chance(85), chance(85)};
     frer_done_go = FrerPaths'($urandom);
     frer_admit_pick = {chance(90), chance(90), chance(90)};
+    frer_bad_pick = {chance(10), chance(10), chance(10)};
+    frer_cut_pick = chance(40);
+    frer_cut_good_pick = {chance(70), chance(70), chance(70)};
+    frer_leave_go = chance(50);
+    frer_leave_path = 2'($urandom_range(FrerPaths - 1));
+    frer_offer_go = chance(60);
+    frer_offer_path = 2'($urandom_range(FrerPaths - 1));
     seq_base = (seq_base + 1) % 256;
   endtask
 
@@ -260,8 +288,20 @@ module tb_formal_sva;
 
   int unsigned refills;
   int unsigned live_swaps;
+  int unsigned cut_commits;
+  int unsigned kept_commits;
 
   always @(posedge clk) begin
+    if (frer_rst_n && u_frer.cut_valid && u_frer.cut_ready) begin
+      cut_commits++;
+      for (int unsigned i = 0; i < u_frer.NumRec; i++) begin
+        if (u_frer.unit_rec[i].valid && (u_frer.unit_rec[i].state == gft_frer_pkg::RecCut) &&
+            (u_frer.rec_ctx(i) == 32'(u_frer.cut_msg.ctx)) &&
+            (u_frer.unit_rec[i].seq == u_frer.cut_msg.seq)) begin
+          kept_commits++;
+        end
+      end
+    end
     if (cell_rst_n && u_cell.u_dut.refill_read) refills++;
     if (gate_rst_n && u_gate.swap_seen && u_gate.ghost_active) live_swaps++;
   end
@@ -270,6 +310,8 @@ module tb_formal_sva;
     process::self().srandom(32'd20261220);
     refills = 0;
     live_swaps = 0;
+    cut_commits = 0;
+    kept_commits = 0;
     cell_drive(0);
     gate_drive();
 
@@ -349,6 +391,10 @@ module tb_formal_sva;
           "only %0d parked copies passed", u_frer.u_sva.parked_passes));
     check(u_frer.u_sva.given_up >= 5, $sformatf(
           "only %0d parked copies given up", u_frer.u_sva.given_up));
+    $display("tb_formal_sva: FRER, %0d cut-through commits, %0d of kept records", cut_commits,
+             kept_commits);
+    check(cut_commits >= 100, $sformatf("only %0d cut-through commits", cut_commits));
+    check(kept_commits >= 10, $sformatf("only %0d commits of kept records", kept_commits));
     check(u_frer.u_sva.failures == 0, $sformatf("%0d FRER property failures", u_frer.u_sva.failures
           ));
     checks += u_frer.u_sva.passes + u_frer.u_sva.good_discards;

@@ -152,21 +152,32 @@ incremented.
 The message model
 -----------------
 
-``model/frer_msgs.m`` takes every step of the protocol as one atomic rule.
-A source sends each number on two member paths, and each copy may be lost.
-A path's context headers its copies in order into the records of its ring
-in turn, and a header comes only after the context's last frame has ended.
-A record that starts a wait for a cut-through copy moves aside with its
-commit message when the context's place aside is free. A second frame that
-starts behind a waiting parked copy gives that copy up. A copy with a role
-ends good or bad, with a fate that says whether admission
-would take it. An accepted copy may be cut through, and then its stored
-frame has no copy to admit, and its cut-through copy can leave good or
-stomped whatever the stored frame's end. A good cut-through copy is on the
-wire at once, and its commit message is a separate step that can come
-before or after the frame's end and done messages. Any message the current
-state does not expect is an error. The message model has ``Aside``
-places aside per context, as the pipeline model has.
+``model/frer_msgs.m`` takes every step of the protocol as one atomic rule,
+so it covers every order of the steps of the two lanes and of the messages
+taken beside them. A source sends each number on two member paths, and each
+copy may be lost. A path's context headers its copies in order into the
+records of its ring in turn, and a header comes only after the context's
+last frame has ended. The header reads the committed state and the records
+and makes a record for every copy that it does not drop for want of one:
+accepted, parked or discarded. A discarded copy's record is no partner of
+any other copy and is released at the copy's end, and its frame counts as a
+frame behind a waiting parked copy, so a second frame behind the parked copy
+gives it up. A copy with a role ends good or bad, with a fate that says
+whether admission would take it. An accepted copy may be cut through, and
+then its stored frame has no copy to admit, and its cut-through copy can
+leave good or stomped whatever the stored frame's end.
+
+A good cut-through copy is on the wire at once. Its report is a separate
+step that can come before or after the frame's end and done messages, and
+it enters its context's commit queue of ``QueueDepth`` commits, taken oldest
+first. A report waits for room, because the queue never replaces a commit.
+A taken commit commits its number when the context holds the accepted record
+of it, not yet committed, and is dropped otherwise. A record that starts a
+wait for a cut-through commit moves aside with its report when the context's
+place aside is free. The wait ends only when no report of its number is
+still on its way to the queue, and its release is held while the record's
+own commit waits in the queue. Any message the current state does not
+expect is an error.
 
 ``Standard`` set selects the rule of IEEE 802.1CB (``ROGUE_AHEAD`` set), by
 which a number ``History`` or more ahead of R is rogue. Clear, a number is
@@ -177,20 +188,28 @@ at any time while take-any is clear, so that a restart of the window meets
 the late copies of the old window. A good copy whose number such a restart
 has left behind the window is rogue at its end, as the rules say.
 
+The reset timer is a visit of the sweep. Without ``LateReset`` it fires only
+when no copy is in flight. With ``LateReset`` set it fires at any time while
+take-any is clear, and the numbers in flight at that moment may then pass a
+second time or be lost, as take-any allows.
+
 It checks these properties:
 
-* No number is delivered twice.
+* No number is delivered twice while take-any is clear. A number in flight
+  when the reset timer fired may be delivered once more after it.
 * A copy is dropped at header time only when its number was delivered,
   when its context's next record is held by a wait for a cut-through
   copy that found every place aside in use, or when it is rogue ahead.
 * A good copy that admission would take is discarded at its end only when
   its number was delivered. A parked copy that is given up is exempt, as
-  the rules allow.
+  the rules allow. Together with the check above, a number is lost only
+  when every copy of it failed or was given up.
 * After a stray copy, the numbers that a restart leaves behind are lost by
-  rule, so both checks above are off from then on, and only the check that
-  no number is delivered twice remains.
+  rule, so both loss checks are off from then on, and only the check that
+  no number is delivered twice remains. The numbers in flight at a late
+  reset are likewise left out of the loss checks.
 * A commit never finds its history bit set, and no number has more than two
-  records.
+  records besides the discarded ones.
 * The state graph has no deadlock.
 
 It leaves out the following:
@@ -207,17 +226,15 @@ It leaves out the following:
   bound stands for the time in which the switch takes an end, which the
   model does not have. Without it an end left untaken while the window
   moves on would be discarded as rogue, as the rules say.
-* The reset timer fires only when nothing is in flight.
 * A header waits while its context's next record is busy with anything
   but a wait for a cut-through copy, because those outcomes come within a
   few cycles and a frame takes longer. The discard of a header that finds
   its next record busy is therefore explored only for a second wait kept
   in the ring.
-* Only frames that hold records count as frames behind a parked copy, so a
-  frame dropped at header time never gives a parked copy up.
-* The wait for a cut-through copy ends only when no good cut-through copy
-  of the number is still on its way, which stands for the wait of 292
-  cycles from the frame's last word.
+* A discarded copy never ends good, which only its counters would tell
+  apart, and a frame has one cut-through copy, so reports are never merged.
+* Reports may enter the queue in any order, which includes the frame order
+  that the specification gives.
 * The ring is turned after every record taken, so that the next record
   is always the first. This merges states that differ only in where the
   ring starts.
@@ -229,37 +246,46 @@ It leaves out the following:
 The pipeline model
 ------------------
 
-``model/frer_pipe.m`` runs stages B to E cycle by cycle with the row RAM,
-the three bypass rows, the pending records and the same paths and writers.
-A cycle either takes a header, grants an end or done message, takes a
-cut-through commit, ends a record's wait for one, or idles, and the choice
-is free, so every arbiter order is covered. Headers of the two paths can
-come in consecutive cycles when ``BackToBack`` is set, and then the second
-one's stage D takes its row from the first one's stage E. The records, the
-places aside (``Aside`` of them), the commit messages and the frame ends
-follow the message model. A ghost copy of the committed row is updated at stage D, and stage
-D must see exactly that row. A verdict or response that its writer does not
-expect is an error, and the end-to-end checks of the message model apply.
+``model/frer_pipe.m`` runs the two lanes of FRER cycle by cycle with the
+same paths, writers, records, places aside (``Aside`` of them) and commit
+queues as the message model. Each cycle applies its changes in the order of
+Lanes and waits in the specification: one message taken beside the lanes,
+then a header, then the operation that leaves the outcome lane. The header
+lane judges a header against the committed state and the records as they
+stand at that point, so a header sees every outcome of an earlier cycle, a
+header that meets a commit of its own number in its cycle is parked against
+the committing record, and a release in its cycle leaves it no record. The
+outcome lane takes at most one operation a cycle and applies it
+``LaneDepth`` cycles later: a good end, whose verdict then goes to its
+writer, a done message that commits, or the oldest commit of a context's
+queue. The messages taken beside the lanes are an end that is not good,
+a done message that commits nothing and the end of a wait for a cut-through
+commit. Every choice of a cycle is free, so every order of the arbiters is
+covered, and the lane may idle, which stands for a visit of the sweep.
+
+A context presents one message at a time, and its next end only after its
+done message is taken. A parked copy's good end does not ask for the lane
+while its accepted copy's outcome is not final. A done message waits while
+a commit of its record is in the outcome lane, and the end of a wait is
+held while a commit of its number waits in the queue or in the lane. A
+verdict or message that its writer does not expect is an error, and the
+end-to-end checks of the message model apply.
 
 It leaves out the following:
 
-* It keeps the single update pipeline of the earlier design, through which
-  every operation passes with the bypass of the row. It does not model the
-  two lanes of Lanes and waits in the specification, the messages taken
-  beside them, or the commit queue's two commits a context, and it sends no
-  stray copies. The message model's atomic steps take every order of a
-  header and an outcome of the same number, which covers the order within
-  a cycle that the specification gives.
-* It has one stream, so every bypass compare matches. The stream compare is
-  covered by the unit test, where streams share cycles.
+* Only one message is taken beside the lanes in a cycle. Two such messages
+  of different contexts in one cycle are covered by the same messages in
+  consecutive cycles.
+* The header's answer reaches its writer in the header's cycle, not
+  ``FrerLatency`` cycles later. A frame cannot end within that time, so
+  the model only adds orders.
+* It has one stream and sends no stray copies. It has no table commands,
+  and the reset timer fires only when nothing is in flight.
 * It has one slot per context, so the ring holds one record besides the
-  places aside, and a parked copy is never given up. It has no table
-  commands and no sweeper.
-* The wait for a cut-through copy ends only when no commit message of the
-  number is on its way or in the pipeline.
-* A suppressed read returns no data at all, so a wrong bypass shows up as a
-  missing row. The RAM wrapper's own assertion catches a read during a write
-  in simulation.
+  places aside, and a parked copy is never given up.
+* A queued commit whose record is gone takes a lane cycle and commits
+  nothing, where the specification drops it from the queue. Both change no
+  state of the stream.
 
 Decisions
 ---------
@@ -306,109 +332,111 @@ Trace   Steps                                           Fault
         admitted.
 ======  ==============================================  ==========================
 
-The cut-through commit was checked the same way. A copy of the message
-model in which a stored frame that fails releases its record at once is a
-deliberate test fault. With
-history 2 and one slot it fails after 376 states: both paths carry n, path
-0 is accepted and cut through, its copy leaves good while its stored frame
-fails, the record is released, and path 1's copy is accepted and
-delivered again. This is the case of ``make top TEST=ct_frer_recover``.
-No run of the models in the table below found a fault in the rules.
+Deliberate test faults
+~~~~~~~~~~~~~~~~~~~~~~
 
-The pipeline model was also run on a copy with the bypass from the row
-written two cycles earlier removed, as a deliberate test fault. It failed
-after 342 states with stage D lacking valid row data.
+The checks were shown to fail on copies of the models with one rule
+broken. These are deliberate test faults, never a switch in the models.
+Each row gives the run whose constants the copy had and the states
+explored up to the failure. No run of ``make model`` on the models
+themselves found a fault in the rules.
 
-The place aside was checked with a deliberate test fault in copies of both
-models: a cut-through commit that looks for its record in the ring only.
-The message model, with history 2 and one ring record, failed after 1,695
-states. Path 0 is accepted and cut through, its stored frame ends bad and
-its record moves aside, its good cut-through copy then commits nothing, the
-wait ends, and path 1's copy is accepted and delivered again. The pipeline
-model, with the constants of ``model/frer_pipe.m``, failed the same way
-after 365,996 states.
+====================================================  ===================  ========================
+Fault in the copy                                     Run                  Result
+====================================================  ===================  ========================
+A stored frame of a cut-through copy with no copy     ``msgs_h2``          Number delivered twice
+admitted releases its record at once instead of                            after 375 states
+waiting for a cut-through commit
+A queued commit looks for its record in the ring      ``msgs_h2``          Number delivered twice
+only, not aside                                                            after 2,405 states
+The same, in the outcome lane                         ``pipe_h2``          Number delivered twice
+                                                                           after 36,771 states
+The wait of a kept record ends while its own commit   ``msgs_h2``          Number delivered twice
+waits in the queue                                                         after 1,382 states
+The wait of a kept record ends while its own commit   ``pipe_h2`` with     Number delivered twice
+is in the outcome lane                                ``MaxRecords`` 2     after 13,871 states
+The restart rule takes every number ahead as new      ``msgs_h4_stray``    Number delivered twice
+                                                                           after 110,543 states
+====================================================  ===================  ========================
 
-The limit of the restart rule was checked with a deliberate test fault: a
-copy of the message model in which the restart rule takes every number
-ahead as new, with the configuration of ``msgs_h4_stray``. It failed after
-88,748 states with a number delivered twice. Path 1's copy of a number
-runs late while path 0 delivers it, and a stray copy 15 ahead of R on path
-0 then restarts the window. Path 1's late copy lies more than half the
-sequence space behind the new window, so it counts as ahead of it and
-passes a second time. The round of ``make top
-TEST=frer_stray_ahead`` with a stray number 32,767 ahead and three late
-copies on the other path is this case.
+In the first fault, path 0 is accepted and cut through, its copy leaves
+good while its stored frame has no copy admitted, the record is released,
+and path 1's copy is accepted and delivered again. This is the case of
+``make top TEST=ct_frer_recover``. In the fourth, the wait runs out while
+the commit of the good cut-through copy is queued, the record goes, the
+commit then finds nothing, and the other path's copy passes a second
+time. In the last, path 1's copy of a number runs late while path 0
+delivers it, and a stray copy far ahead of R on path 0 restarts the
+window. Path 1's late copy lies more than half the sequence space behind
+the new window, so it counts as ahead of it and passes a second time. The
+round of ``make top TEST=frer_stray_ahead`` is this case.
+
+A copy of the pipeline model in which a done message that commits nothing
+is taken while a commit of its record is in the outcome lane found no
+fault with ``MaxRecords`` 2 (60,101 states). The record then waits aside
+or is already committed, and the lane's commit finds it there, so the
+model does not show what that wait of the specification guards against.
 
 Running the models
 ------------------
 
-``make model`` runs ``scripts/model.sh``, which builds each configuration
-with rumur for four threads (``MODEL_THREADS``), compiles it with ``gcc -O2
--mcx16`` and fails on any error, on a missing tool or when a run passes 300
-seconds. The models are not part of CI. A slot below is one record of a
-context's ring, and every run has one place aside per context unless it
-says otherwise. One run of ``make model`` with four threads gave the counts
-below, on a machine whose load average was between 45 and 55 on 8 cores,
-so the times vary widely between runs. An earlier run with two threads at
-that load passed 300 s on ``msgs_h2_s3``. Runs on 32
-numbers have a sequence space of 32, so that the restart rule's limit
-(rogue from 16 - H ahead) lies beyond a restart at H ahead. The others have
-16 numbers.
+Run every configuration with::
 
-=================  ==============================================  =========  ======
-Run                Configuration                                   States     Time
-=================  ==============================================  =========  ======
-msgs_h4            History 4, 32 numbers, skew 3, live window 5,   381,663    225 s
-                   one slot, cut-through
-msgs_h2            History 2, skew 1, live window 3, one slot,     6,645      2 s
-                   cut-through
-msgs_h2_a2         History 2, skew 1, live window 3, one slot,     13,939     3 s
-                   two places aside, cut-through
-msgs_h2_s2         History 2, skew 1, live window 3, two slots,    128,457    23 s
-                   cut-through
-msgs_h2_s3         History 2, skew 1, live window 3, three slots,  266,615    57 s
-                   cut-through
-pipe_h2            History 2, skew 1, live window 3, one slot,     1,926,082  183 s
-                   cut-through, at most two records in use on
-                   both paths, no number lost on both paths,
-                   headers at most every second cycle
-pipe_h3            History 3, skew 2, live window 4, one slot, no  303,114    17 s
-                   cut-through, headers in consecutive cycles
-msgs_h2_std        As ``msgs_h2`` with the rule of IEEE 802.1CB    6,097      1 s
-msgs_h4_stray      History 4, 32 numbers, skew 3, live window 5,   239,046    46 s
-                   one slot, no cut-through, one stray copy
-msgs_h4_stray_std  As ``msgs_h4_stray`` with the rule of IEEE      160,995    30 s
-                   802.1CB
-pipe_h2_std        As ``pipe_h2`` with the rule of IEEE 802.1CB    1,658,641  194 s
-=================  ==============================================  =========  ======
+   make model
+
+``scripts/model.sh`` builds each configuration with rumur for one thread
+(``MODEL_THREADS``), compiles it with ``gcc -O2 -mcx16`` and fails on any
+error, on a missing tool, or when a run uses more than 300 s of processor
+time (``MODEL_CPU_LIMIT``) or four times that on the wall clock. The
+models are not part of CI. A slot below is one record of a context's ring.
+Every run has two paths, one stream, one copy per path on its wire and one
+place aside per context unless it says otherwise. The message runs have a
+commit queue of two commits per context and the pipeline runs an outcome
+lane of 3 stages (``LaneDepth``). Runs on 32 numbers have a sequence space
+of 32, so that the restart rule's limit (rogue from 16 - H ahead) lies
+beyond a restart at H ahead. The others have 16 numbers.
+
+One run of ``make model`` on a machine whose load average was 2 to 6 on 8
+cores gave the counts below. It took 598 s of processor time in all,
+building included. Each run is single-threaded, so its time on the wall
+clock, which the table gives, is close to its processor time.
+
+=====================  ==============================================  =========  ======
+Run                    Configuration                                   States     Time
+=====================  ==============================================  =========  ======
+``msgs_h4``            History 4, 32 numbers, skew 3, live window 5,   948,196    173 s
+                       one slot, cut-through
+``msgs_h2``            History 2, skew 1, live window 3, one slot,     12,890     1 s
+                       cut-through
+``msgs_h2_late``       As ``msgs_h2``, with the reset timer free to    59,917     7 s
+                       fire with copies in flight
+``msgs_h2_a2``         As ``msgs_h2`` with two places aside            30,956     3 s
+``msgs_h2_s2``         As ``msgs_h2`` with two slots                   253,370    30 s
+``msgs_h2_s3``         As ``msgs_h2`` with three slots                 532,346    83 s
+``msgs_h2_std``        As ``msgs_h2`` with the rule of IEEE 802.1CB    12,268     1 s
+``msgs_h4_stray``      History 4, 32 numbers, skew 3, live window 5,   281,176    36 s
+                       one slot, no cut-through, one stray copy
+``msgs_h4_stray_std``  As ``msgs_h4_stray`` with the rule of IEEE      221,761    26 s
+                       802.1CB
+``pipe_h2``            History 2, skew 1, live window 3, one slot,     244,908    94 s
+                       cut-through, every record of both paths in use
+                       at once, numbers lost on both paths
+``pipe_h2_std``        As ``pipe_h2`` with the rule of IEEE 802.1CB    235,059    92 s
+``pipe_h3``            History 3, skew 2, live window 4, one slot, no  36,605     10 s
+                       cut-through
+=====================  ==============================================  =========  ======
 
 Each run covers every order of the steps that its configuration allows.
 The runs with three and two slots have the shortest history, so a window
-longer than 2 is checked with one slot only (``msgs_h4``).
-No run has more than one stream, two paths or one copy per path on its
-wire. Both models take the design's six places aside as their default
-(``Aside``), but no run has more than two, so a wait kept in the ring is
-explored only as the second or third wait of a context, and the check
-allows the header discarded behind it.
-
-Two more runs of ``pipe_h2``'s configuration, made before the release of
-records at a bad end and the ``ROGUE_AHEAD`` rule and not made again, passed
-300 seconds and are therefore not in ``make model``. They were run by hand from
-copies of ``model/frer_pipe.m`` with the constants set, built and compiled
-as the script does. With headers in consecutive cycles (``BackToBack``
-set) it found no error in 2,418,767 states and 488 s, and with two places
-aside (``Aside`` 2) it found no error in 3,770,807 states and 483 s. No run
-has both at once.
-
-A run of the pipeline model with the cut-through commit, the place aside
-and three records in use had explored more than 10 million states when it
-was stopped at 290 seconds, so ``pipe_h2`` allows two records at a time on
-both paths together. A commit
-message with a parked partner, and a record aside with the next frame of
-its context behind it, are each within that bound, but not both at once.
-``pipe_h2`` also sends every number on at least one path, which leaves out
-the rogue rule ahead in the pipeline. ``pipe_h3`` has the longer history
-without cut-through.
+longer than 2 is checked with one slot only (``msgs_h4``). The pipeline
+model has cut-through only with history 2: with history 3, skew 2 and
+three records in use it took 784 s of processor time for 2,011,716 states,
+and with four records it passed 300 s. Both models take the design's six
+places aside as their default (``Aside``), but no run has more than two,
+so a wait kept in the ring is explored only as the second or third wait
+of a context, and the check allows the header discarded behind it. Only
+the message model sends stray copies, and only without cut-through, and
+only ``msgs_h2_late`` lets the reset timer fire with copies in flight.
 
 Top-level tests of late swaps, kept records and reset corners
 -------------------------------------------------------------

@@ -44,7 +44,7 @@ run() {
   fi
   local states
   states=$(grep -E "^\s+[0-9]+ states" "$out/$name.log" | tail -1 | awk '{print $1}')
-  echo "model: $name passed, $states states, $((end - start)) s"
+  echo "model: $name passed, $states states, $((end - start)) s on the wall clock"
 }
 
 run msgs_h4 frer_msgs.m SeqSpace=32 HalfSpace=16 History=4 MaxSkew=3 LiveWindow=5 Slots=1 CutThrough=1 Aside=1

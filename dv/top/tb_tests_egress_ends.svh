@@ -23,6 +23,7 @@ task automatic run_test_egress_ends(input string name, output bit known);
   case (name)
     "ends_held_express": t_ends_held_express();
     "ends_pick_behind_drop": t_ends_pick_behind_drop();
+    "ends_resend_per_class": t_ends_resend_per_class();
     default: known = 1'b0;
   endcase
 endtask
@@ -334,4 +335,235 @@ task automatic t_ends_pick_behind_drop();
   end
   ends_report();
   check(m_ends_starts() > 0, "some Start followed an end and was judged against the bound");
+endtask
+
+// ------------------------------------------------------------------
+// Resends held per class
+
+// Gate list from change on, with every class in closed shut until its own open_at[c] and every
+// gate open for after ns from the last of them
+task automatic ends_reopen_list(input int unsigned closed, input longint open_at[$], input longint change,
+                                input longint after, output int len, output longint cycle_ns);
+  int unsigned gates[$];
+  longint intervals[$], times[$];
+  longint t;
+
+  // sort the openings ahead
+  for (int c = 0; c < NC; c++)
+    if (closed[c] && open_at[c] > change) times.push_back(open_at[c]);
+  times.sort();
+  times = times.unique();
+
+  // add an entry per opening
+  t = change;
+  foreach (times[i]) begin
+    int unsigned g;
+    g = ends_all();
+    for (int c = 0; c < NC; c++) if (closed[c] && open_at[c] > t) g &= ~(1 << c);
+    gates.push_back(g);
+    intervals.push_back(times[i] - t);
+    t = times[i];
+  end
+  gates.push_back(ends_all());
+  intervals.push_back(after);
+  ends_write_list(Eg, gates, intervals);
+  len = gates.size();
+  cycle_ns = 0;
+  foreach (intervals[i]) cycle_ns += intervals[i];
+endtask
+
+// Index in the log of port Eg, from entry n, of the first frame of len bytes, or -1
+function automatic int ends_log_index(input int n, input int len);
+  for (int i = n; i < tx_log_len[Eg].size(); i++) if (tx_log_len[Eg][i] == len) return i;
+  return -1;
+endfunction
+
+// Check that the frames of one class, given by their logged lengths in queue order, left in that
+// order, the first within the lead of a pick once its class opened at t_open and the line was free
+task automatic ends_check_class(input int round, input int cls, input int n, input int lens[$], input longint t_open);
+  int at[$];
+  longint free_at;
+  foreach (lens[k]) begin
+    at.push_back(ends_log_index(n, lens[k]));
+    check(at[k] >= 0, $sformatf("round %0d: the %0d-byte frame of class %0d left whole", round, lens[k], cls));
+  end
+  if (at[0] < 0) return;
+
+  // take the line as free at the opening or after the frame ahead
+  free_at = t_open;
+  if (at[0] > n && tx_log_sfd[Eg][at[0]-1] + 8 * tx_log_len[Eg][at[0]-1] + 96 > free_at)
+    free_at = tx_log_sfd[Eg][at[0]-1] + 8 * tx_log_len[Eg][at[0]-1] + 96;
+  $display("tb_top: %s round %0d: class %0d opened at %0d ns, its first frame starts %0d ns after the line was free",
+           test_name, round, cls, t_open, tx_log_sfd[Eg][at[0]] - 64 - free_at);
+  check(tx_log_sfd[Eg][at[0]] > t_open && tx_log_sfd[Eg][at[0]] - 64 <= free_at + 425 + 13, $sformatf(
+        "round %0d: the first %0d-byte frame of class %0d starts %0d ns after its class opened at %0d ns %s", round,
+        lens[0], cls, tx_log_sfd[Eg][at[0]] - 64 - free_at, t_open, "and the line was free, within 400 ns"));
+
+  // check the queue order
+  for (int k = 1; k < lens.size(); k++)
+    if (at[k] >= 0)
+      check(at[k] > at[k-1], $sformatf("round %0d: the %0d-byte frame of class %0d left after the %0d-byte one", round,
+                                       lens[k], cls, lens[k-1]));
+endtask
+
+// Length of the later frame k of pair j in round r: frames 0 and 1 of the class behind, then one
+// of the class on the wire, each length once in a round
+function automatic int ends_later_len(input int r, input int j, input int k);
+  return 120 + 16 * k + 8 * j + r;
+endfunction
+
+// Write the list for a swap at change, with every class in closed shut until its open_at, and
+// commit it lead ns ahead
+task automatic ends_swap(input int r, input string what, input longint change, input int unsigned closed,
+                         input longint open_at[$], input int lead);
+  longint cycle_ns;
+  int entries;
+  ends_reopen_list(closed, open_at, change, 300000, entries, cycle_ns);
+  $display("tb_top: %s round %0d: swap at %0d ns ends %s, classes 0x%0h shut", test_name, r, change, what, closed);
+  ends_commit(Eg, entries, change, cycle_ns, lead);
+endtask
+
+// Each pair j has a frame A of class NC - 1 - 2j and a frame B of class NC - 2 - 2j. Behind B come
+// a frame B' two bytes longer and a short frame of B's class from B's port, and a short frame of
+// each class from A's port. The pairs go one after the other. A swap near the end of A ends it
+// early, shuts A's class for 120 us (9,600 cycles) and B's class for 1 us, so B is handed back if
+// it was picked. A second swap ends the frame of B's class then on the wire (B, or B' when B waits
+// unseen), keeps B's class shut until 2 us after the last swap of the round and lets the next
+// pair out. Every frame of B's class must then leave in queue order, the first within the lead of
+// a pick, while A's resend is still held, and A's class must keep its order when it opens.
+task automatic t_ends_resend_per_class();
+  localparam longint Queue = 40000;
+  localparam longint After = 300000;
+  localparam longint Short = 1000;
+  localparam longint Soon = 2000;
+  localparam longint HoldWire = 120000;
+  int aheads[6] = '{40, 100, 60, 80, 40, 70};
+  int leads[6] = '{560, 600, 660, 580, 620, 640};
+  int b_lens[6] = '{900, 1000, 1100, 1200, 1300, 1400};
+  int pairs, rounds, sources;
+  gate_setup();
+  m_strict_gates(1);
+  ends_rules_on();
+  apb_sync();
+  pairs = NC >= 4 ? 2 : 1;
+  rounds = 6;
+  sources = NP > 6 ? 5 : NP - 1;
+  max_cycles = 400000 + rounds * 30000;
+  for (int r = 0; r < rounds; r++) begin
+    ends_frame_t a[$], b[$];
+    longint open_at[$];
+    int unsigned closed;
+    longint s0, t_later, t_from, t_wire, t_behind;
+    int logged, copies0, swaps;
+    logged = tx_log_len[Eg].size();
+    copies0 = m_ends_cut_copies(Eg);
+
+    // choose the pairs
+    closed = 0;
+    for (int j = 0; j < pairs; j++) begin
+      ends_frame_t fa, fb;
+      fa.cls = NC - 1 - 2 * j;
+      fa.len = j == 0 ? 1522 - 2 * r : 1200 + 2 * r;
+      fa.src = (2 * j) % sources;
+      fb.cls = NC - 2 - 2 * j;
+      fb.len = b_lens[(r + 3 * j) % 6] + 2 * j;
+      fb.src = (2 * j + 1) % sources;
+      a.push_back(fa);
+      b.push_back(fb);
+      if (j > 0) closed |= (1 << fa.cls) | (1 << fb.cls);
+    end
+
+    // shut every gate while the frames queue, then open the first pair
+    ends_write_list(Eg, '{0, ends_all() & ~closed, ends_all()}, '{Queue, Queue + HoldWire, After});
+    gcl_commit(Eg, 3, longint'(ptp_ns) + 3000, Queue + Queue + HoldWire + After, 0);
+    gcl_wait_swap(Eg);
+    begin
+      int unsigned ns;
+      bit err;
+      rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+      s0 = ns;
+    end
+    t_later = cyc + (2 * 1410 + 200) * 8 * 10 / 125;
+    for (int j = 0; j < pairs; j++) begin
+      int unsigned sa, sb;
+      sa = 'h0000_0e20 + 2 * j;
+      sb = 'h0000_0e21 + 2 * j;
+      send(a[j].src, frame(gate_dmac, mac('h0200, sa), vtag(ends_pcp(a[j].cls), 1), -1, a[j].len));
+      send(b[j].src, frame(gate_dmac, mac('h0200, sb), vtag(ends_pcp(b[j].cls), 1), -1, b[j].len));
+      send(b[j].src, frame(gate_dmac, mac('h0200, sb), vtag(ends_pcp(b[j].cls), 1), -1, b[j].len + 2));
+      send(b[j].src, frame(gate_dmac, mac('h0200, sb), vtag(ends_pcp(b[j].cls), 1), -1, ends_later_len(r, j, 0)));
+      // Send these after the frames from B's port have been received, so that each class's queue
+      // order is known.
+      send(a[j].src, frame(gate_dmac, mac('h0200, sa), vtag(ends_pcp(b[j].cls), 1), -1, ends_later_len(r, j, 1)), 0,
+           t_later);
+      send(a[j].src, frame(gate_dmac, mac('h0200, sa), vtag(ends_pcp(a[j].cls), 1), -1, ends_later_len(r, j, 2)), 0,
+           t_later);
+    end
+
+    // end both frames of each pair
+    for (int c = 0; c < NC; c++) open_at.push_back(0);
+    t_from = s0 + Queue - 100;
+    t_wire = 0;
+    t_behind = 0;
+    swaps = 0;
+    for (int j = 0; j < pairs; j++) begin
+      longint t_sfd, change;
+      int k;
+
+      // end A, and hand B back if it was picked
+      k = (r + 2 * j) % 6;
+      ends_wait_start(Eg, t_from, 8000, t_sfd);
+      if (t_sfd < 0) break;
+      // allow for the tag removed at egress
+      change = t_sfd + 8 * (a[j].len - 4) - aheads[k];
+      if (j == 0) t_wire = change + HoldWire;
+      closed |= (1 << a[j].cls) | (1 << b[j].cls);
+      for (int c = 0; c < NC; c++) if (closed[c]) open_at[c] = t_wire;
+      open_at[b[j].cls] = change + Short;
+      ends_swap(r, $sformatf("the class %0d frame on the wire", a[j].cls), change, closed, open_at, leads[k]);
+      swaps++;
+
+      // end the first frame of B's class
+      k = (r + 2 * j + 1) % 6;
+      ends_wait_start(Eg, change + Short - 100, 4000, t_sfd);
+      if (t_sfd < 0) break;
+      change = t_sfd + 8 * (b[j].len - 4) - aheads[k];
+      if (j == pairs - 1) begin
+        t_behind = change + Soon;
+        for (int i = 0; i <= j; i++) open_at[b[i].cls] = t_behind;
+      end else begin
+        open_at[b[j].cls] = t_wire;
+        closed &= ~((1 << a[j+1].cls) | (1 << b[j+1].cls));
+      end
+      ends_swap(r, $sformatf("the class %0d frame on the wire", b[j].cls), change, closed, open_at, leads[k]);
+      swaps++;
+      t_from = change - 400;
+    end
+
+    // wait for the upper classes to open
+    wait_ptp(t_wire);
+    drain(60000);
+    for (int i = logged; i < tx_log_len[Eg].size(); i++)
+      $display("tb_top: %s round %0d: %0d bytes, delimiter at %0d ns", test_name, r, tx_log_len[Eg][i],
+               tx_log_sfd[Eg][i]);
+
+    // count the early ends
+    check(swaps == 2 * pairs && m_ends_cut_copies(Eg) - copies0 == swaps, $sformatf(
+          "round %0d: %0d copies ended early by %0d of %0d swaps", r, m_ends_cut_copies(Eg) - copies0, swaps, 2 * pairs));
+    for (int i = 0; i < swaps && copies0 + i < m_ends_cut_copies(Eg); i++)
+      check(m_ends_cut_class(Eg, copies0 + i) == (i % 2 ? b[i/2].cls : a[i/2].cls), $sformatf(
+            "round %0d: end %0d is of class %0d, expected %0d", r, i, m_ends_cut_class(Eg, copies0 + i),
+            i % 2 ? b[i/2].cls : a[i/2].cls));
+    check(m_ends_cut_resent(Eg) == m_ends_cut_copies(Eg), $sformatf("round %0d: %0d of %0d copies cut were resent whole",
+                                                                    r, m_ends_cut_resent(Eg), m_ends_cut_copies(Eg)));
+
+    // check each class from its opening
+    for (int j = 0; j < pairs && swaps == 2 * pairs; j++) begin
+      ends_check_class(r, b[j].cls, logged, '{b[j].len - 4, b[j].len - 2, ends_later_len(r, j, 0) - 4,
+                                              ends_later_len(r, j, 1) - 4}, t_behind);
+      ends_check_class(r, a[j].cls, logged, '{a[j].len - 4, ends_later_len(r, j, 2) - 4}, t_wire);
+    end
+  end
+  ends_report();
+  check(m_ends_judged() > 0, "some Start after an end was judged against the bound of a queued frame");
 endtask

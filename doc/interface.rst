@@ -1381,8 +1381,9 @@ decision:
 4. Class c goes to the express context of q, so ``PREEMPT_EN`` of q is
    clear or c is in its ``EXPRESS_MASK``.
 5. The queue max SDU of class c on q is not 0.
-6. The class queue c of q is empty and q holds no frame of class c for
-   sending again.
+6. The class queue c of q is empty, q holds no frame of class c for
+   sending again, and no earlier frame of the same ingress context and
+   class has a stored copy to q that is not yet enqueued (below).
 7. No class above c on q is eligible (its queue holds a frame, its gate is
    open and, with a shaper, its credit is not negative).
 8. The express context of q is free at P, the copy's projected first byte
@@ -1400,6 +1401,17 @@ While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
 any condition is stored and forwarded like any other and counted as
 ``CT_STORED`` at q.
+
+Condition 6 keeps the frame order of a class and ingress port. A stored
+copy to q counts against the later frames of its context from its frame's
+decision until the copy is enqueued, or until the end of its frame finds
+the frame dropped. It therefore also counts while the frame is still
+received, while the writer closes it, while its end waits for the ends
+ahead of it, its FRER verdict or a parked copy's outcome, and while it is
+being enqueued. A stored copy of an earlier frame to another port, or of
+another class, does not hold the copy back. Under a steady load a context
+whose copy to q was stored stores its next frames of that class to q as
+well, until the earlier copies have reached the queue.
 
 Start time
 ~~~~~~~~~~

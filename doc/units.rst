@@ -257,7 +257,10 @@ Buffer
   At the end of a frame whose decision has ``metered`` set and does not drop
   it, it sends one meter charge with the stream, the color and the length
   without FCS. Output ``idle`` is high while it holds no frame, open,
-  ending or waiting to be counted.
+  ending or waiting to be counted. Output ``held_copies[c]`` (registered)
+  has bit q set while a decision it holds, or the frame at its end stage up
+  to the enqueue's answer, names a stored copy to port q in class c and
+  does not drop the frame.
 
 ``gft_ing_order`` (inside ``gft_ing_writer``)
   Holds the writer's frames that have ended and are still closing, and its
@@ -268,7 +271,8 @@ Buffer
   (``head_*``, ``close_pop``). Decisions are pushed as they come
   (``dec_push``) and taken at each frame's start (``dec_pop``,
   ``dec_head``), and the decision of the frame being allocated is found by
-  its frame number (``alloc_num``, ``alloc_dec``). The record and entry
+  its frame number (``alloc_num``, ``alloc_dec``). Every decision it holds
+  is shown on ``dec_list`` and ``dec_live``. The record and entry
   types are parameters of the unit. Its assertions check that neither
   queue overflows, that each beat, capture and pop belongs to a closing
   frame, and the close bound of a port context.
@@ -575,7 +579,11 @@ below as ``cycle``.
   the decision enters until the claim cycle, and in the cycle of
   ``dec_valid`` it drives ``ct_claim_valid[q]`` and ``ct_claim[q]``
   (``gft_ct_claim_t``) for every copy in ``dec.ct_mask``, and ``ct_stored[q]``
-  for every copy that met the ingress conditions and is stored.
+  for every copy that met the ingress conditions and is stored. Input
+  ``held_copies[p][c]`` has bit q set while an earlier frame of context p in
+  class c has a stored copy to q not yet enqueued. The writers show a
+  decision there from the fourth cycle after the permission judged it, so
+  the permission adds the stored copies of its own last three decisions.
 
 ``gft_ct_egress`` (one per port)
   Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words

@@ -47,6 +47,8 @@ module gft_ing_order #(
     output logic            dec_ready,
     output dec_t            dec_head,
     output logic [NumW-1:0] dec_head_num,
+    output dec_t [DecDepth-1:0] dec_list,
+    output logic [DecDepth-1:0] dec_live,
 
     // Decision of the frame being allocated, if it has come
     input  logic [NumW-1:0] alloc_num,
@@ -189,17 +191,22 @@ module gft_ing_order #(
       dq_tail      <= '0;
       dec_num      <= '0;
       dec_head_num <= '0;
+      dec_live     <= '0;
     end else begin
       if (dec_pop) begin
         dq_head <= dq_next(dq_head);
         dec_head_num <= dec_head_num + 1'b1;
+        dec_live[dq_head] <= 1'b0;
       end
       if (dec_push) begin
         dq_tail <= dq_next(dq_tail);
         dec_num <= dec_num + 1'b1;
+        dec_live[dq_tail] <= 1'b1;
       end
     end
   end
+
+  assign dec_list = dq;
 
   always_ff @(posedge clk) begin
     if (dec_push) begin

@@ -34,6 +34,8 @@ module gft_ing_writer
 
     input logic      dec_valid,
     input decision_t dec,
+    // Stored copies of decided frames not yet enqueued, by class and egress port
+    output logic [MaxClasses-1:0][CFG.num_ports-1:0] held_copies,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the tick and the soft reset are used
     input now_t      now,
@@ -434,7 +436,9 @@ module gft_ing_writer
   // Only the charge fields of the frame being allocated, and no slot once started
   dec_entry_t as_dec;
   dec_entry_t cur;
+  dec_entry_t [DecDepth-1:0] dec_list;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [DecDepth-1:0] dec_live;
 
   gft_ing_order #(
       .end_t     (close_end_t),
@@ -470,6 +474,8 @@ module gft_ing_writer
       .dec_ready    (dec_ready),
       .dec_head     (start_dec),
       .dec_head_num (start_num),
+      .dec_list     (dec_list),
+      .dec_live     (dec_live),
       .alloc_num    (as_num),
       .alloc_decided(as_decided),
       .alloc_dec    (as_dec)
@@ -860,6 +866,35 @@ module gft_ing_writer
   end
 
   assign ef_pop = (state == EndRelease) && (!ef.has_cells || ref_dec_ready);
+
+  // Stored copies that a later frame of the context must not overtake. A copy counts from
+  // its decision until the cycle after its enqueue is answered, when the class queue shows it.
+  logic cur_held;
+  logic [MaxClasses-1:0][CFG.num_ports-1:0] held_next;
+
+  assign cur_held = !drop_q && (state inside {EndCharge, EndRow, EndFrer, EndVerdict, EndEnqueue,
+                                              EndResponse});
+
+  always_comb begin
+    held_next = '0;
+    for (int unsigned e = 0; e < DecDepth; e++) begin
+      if (dec_live[e] && !dec_list[e].drop) begin
+        held_next[dec_list[e].tc] = held_next[dec_list[e].tc]
+            | dec_list[e].dest[CFG.num_ports-1:0];
+      end
+    end
+    if (cur_held) begin
+      held_next[cur.tc] = held_next[cur.tc] | cur.dest[CFG.num_ports-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_copies <= '0;
+    end else begin
+      held_copies <= held_next;
+    end
+  end
 
   // Row
   assign ft_valid = (state == EndRow);

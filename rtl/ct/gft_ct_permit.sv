@@ -23,6 +23,7 @@ module gft_ct_permit
     input  logic [CtCycleW-1:0] sof_cycle     [NumPorts][2],
     input  logic [  DelayW-1:0] line_delay    [NumPorts],
     input  ct_sched_t           ct_state      [NumPorts],
+    input  logic [MaxClasses-1:0][NumPorts-1:0] held_copies [NumPorts],
     input  logic [NumPorts-1:0] ct_release,
     output logic [NumPorts-1:0] ct_hold,
     output logic [NumPorts-1:0] ct_claim_valid,
@@ -49,6 +50,8 @@ module gft_ct_permit
   localparam int unsigned RelW = 12;
   localparam int unsigned WireW = 15;
   localparam int unsigned LineW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  // Decisions that the writers do not show yet in held_copies
+  localparam int unsigned Recent = 3;
 
   typedef struct packed {
     logic                          valid;
@@ -56,6 +59,7 @@ module gft_ct_permit
     logic [NumPorts-1:0]           cand;
     logic [NumPorts-1:0]           ingress_ok;
     logic                          lead_ok;
+    logic [NumPorts-1:0]           held;
     logic [NumPorts-1:0][RelW-1:0] rel_ns;
     logic [NumPorts-1:0][WireW-1:0] wire_ns;
     logic [NumPorts-1:0][LenW-1:0] wire_bytes;
@@ -90,15 +94,19 @@ module gft_ct_permit
   assign line = LineW'(in.ctx);
 
   // Count the lead from the next cycle, when the port state is sampled
+  logic [NumPorts-1:0] held;
+
   always_comb begin
     logic [CtCycleW-1:0] line_sof;
     logic [DelayW-1:0] line_wait;
     line_sof = '0;
     line_wait = '0;
+    held = '0;
     for (int p = 0; p < NumPorts; p++) begin
       if (line == LineW'(p)) begin
         line_sof = sof_cycle[p][in.slot];
         line_wait = line_delay[p];
+        held = held_copies[p][in.tc];
       end
     end
     lead = '0;
@@ -131,7 +139,27 @@ module gft_ct_permit
   end
 
   // Stage 2: judge each copy against its port
+  typedef struct packed {
+    logic                valid;
+    logic [CtxW-1:0]     ctx;
+    logic [ClassW-1:0]   tc;
+    logic [NumPorts-1:0] stored;
+  } recent_t;
+
+  recent_t [Recent-1:0] recent;
+  logic [NumPorts-1:0] behind;
   logic [NumPorts-1:0] permit;
+
+  // Add the stored copies of the context's last decisions, which its writer does not show yet
+  always_comb begin
+    behind = s2.held;
+    for (int r = 0; r < Recent; r++) begin
+      if (recent[r].valid && (recent[r].ctx == s2.dec.ctx) && (recent[r].tc == s2.dec.tc)) begin
+        behind = behind | recent[r].stored;
+      end
+    end
+  end
+
   logic [NumPorts-1:0][31:0] start_ns;
   logic [NumPorts-1:0] claim_live;
   logic [NumPorts-1:0][31:0] claim_end;
@@ -155,7 +183,7 @@ module gft_ct_permit
       gate_ok = gate[q].open[$clog2(MaxGates)'(tc)] &&
           ($signed(close_rel) >= $signed(32'(s2.rel_ns[q]) + 32'(s2.wire_ns[q])));
       start_ns[q] = now_ns + 32'(s2.rel_ns[q]);
-      permit[q] = s2.cand[q] && s2.lead_ok && ct_state[q].class_empty[tc] &&
+      permit[q] = s2.cand[q] && s2.lead_ok && ct_state[q].class_empty[tc] && !behind[q] &&
           ((ct_state[q].elig & above) == '0) && free_ok && gate_ok;
     end
   end
@@ -170,6 +198,7 @@ module gft_ct_permit
       ct_stored <= '0;
       claim_live <= '0;
       claim_end <= '0;
+      recent <= '0;
       for (int q = 0; q < NumPorts; q++) begin
         ct_claim[q] <= '0;
       end
@@ -178,6 +207,7 @@ module gft_ct_permit
       s2.cand <= cand;
       s2.ingress_ok <= ingress_ok;
       s2.lead_ok <= lead_ok;
+      s2.held <= held;
       s2.rel_ns <= rel_ns;
       s2.wire_ns <= wire_ns;
       s2.wire_bytes <= wire_bytes;
@@ -192,6 +222,14 @@ module gft_ct_permit
       end
       ct_claim_valid <= permit;
       ct_stored <= s2.ingress_ok & ~permit;
+
+      recent[0].valid <= s2.valid && !s2.dec.drop;
+      recent[0].ctx <= s2.dec.ctx;
+      recent[0].tc <= s2.dec.tc;
+      recent[0].stored <= s2.dec.dest[NumPorts-1:0] & ~permit;
+      for (int r = 1; r < Recent; r++) begin
+        recent[r] <= recent[r-1];
+      end
 
       for (int q = 0; q < NumPorts; q++) begin
         if (permit[q]) begin

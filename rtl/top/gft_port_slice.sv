@@ -41,6 +41,7 @@ module gft_port_slice
     output gft_hdr_t      hdr      [2],
     input  logic          dec_valid,
     input  gft_decision_t dec,
+    output logic [MaxClasses-1:0][NumPorts-1:0] ct_held,
 
     // Buffer writers
     output logic           [1:0]               alloc_valid,
@@ -285,7 +286,13 @@ module gft_port_slice
     assign mm_rx_ev = '0;
   end
 
-  // Parser and buffer writer of each context
+  // Parser and buffer writer of each context. Only the express context cuts through.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MaxClasses-1:0][NumPorts-1:0] writer_held[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ct_held = writer_held[0];
+
   for (genvar k = 0; k < 2; k++) begin : g_ctx
     localparam int unsigned Ctx = k * NumPorts + Port;
 
@@ -326,6 +333,7 @@ module gft_port_slice
           .in_ready     (unused_writer_ready),
           .dec_valid    (dec_valid),
           .dec          (dec),
+          .held_copies  (writer_held[k]),
           .now          (slice_now),
           .port_cfg     (slice_cfg),
           .alloc_valid  (alloc_valid[k]),
@@ -375,6 +383,7 @@ module gft_port_slice
           || charge_ready[k];
       assign context_take[k] = 1'b0;
       assign writer_idle[k] = 1'b1;
+      assign writer_held[k] = '0;
       assign hdr_valid[k] = 1'b0;
       assign hdr[k] = '0;
       assign parser_ts_valid[k] = 1'b0;

@@ -119,6 +119,7 @@ module gft_switch
   gft_hdr_t hdr[NumCtx];
   logic dec_valid;
   gft_decision_t dec;
+  logic [MaxClasses-1:0][NumPorts-1:0] ct_held[NumPorts];
   logic psfp_req_valid;
   gft_psfp_req_t psfp_req;
   gft_psfp_rsp_t psfp_rsp;
@@ -474,6 +475,9 @@ module gft_switch
       .in_ready     (cpu_inj_ready),
       .dec_valid    (dec_valid),
       .dec          (dec),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .held_copies  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .now          (now_cpu),
       .port_cfg     (port_cfg[CpuPort]),
       .alloc_valid  (alloc_valid[CpuCtx]),
@@ -597,6 +601,7 @@ module gft_switch
       .ct_sof_cycle        (ct_sof_cycle),
       .ct_line_delay       (ct_line_delay),
       .ct_state            (ct_state),
+      .ct_held             (ct_held),
       .ct_release          (ct_release),
       .ct_hold             (ct_hold),
       .ct_claim_valid      (ct_claim_valid),
@@ -985,6 +990,7 @@ module gft_switch
         .hdr               (slice_hdr),
         .dec_valid         (dec_valid),
         .dec               (dec),
+        .ct_held           (ct_held[p]),
         .alloc_valid       (slice_alloc_valid),
         .alloc_req         (slice_alloc_req),
         .alloc_ready       (slice_alloc_ready),

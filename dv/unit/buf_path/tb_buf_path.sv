@@ -54,6 +54,7 @@ module tb_buf_path;
   logic [NumCtx-1:0] in_ready;
   logic dec_valid;
   gft_decision_t dec;
+  logic [MaxClasses-1:0][NumPorts-1:0] held_copies[NumCtx];
 
   logic [NumCtx-1:0] alloc_valid;
   gft_alloc_req_t [NumCtx-1:0] alloc_req;
@@ -154,6 +155,7 @@ module tb_buf_path;
           .in_ready     (in_ready[c]),
           .dec_valid    (dec_valid),
           .dec          (dec),
+          .held_copies  (held_copies[c]),
           .now          (now),
           .port_cfg     (writer_cfg),
           .alloc_valid  (alloc_valid[c]),
@@ -212,6 +214,7 @@ module tb_buf_path;
       assign wdrop_valid[c] = 1'b0;
       assign wdrop[c] = '0;
       assign writer_idle[c] = 1'b1;
+      assign held_copies[c] = '0;
     end
   end
 
@@ -864,6 +867,39 @@ module tb_buf_path;
   end
 
   // ---------------------------------------------------------------------
+  // Held copies: every stored copy of a decided frame shows from the second edge after its
+  // decision until the frame is enqueued, and nothing shows while the writer is idle
+
+  longint unsigned decided_at[NumCtx][$];
+  logic [NumCtx-1:0] idle_before = '0;
+  int unsigned held_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (!gft_ctx_exists(CFG, c)) continue;
+        for (int unsigned i = resolved[c]; i < decided_at[c].size() && i < sent[c].size(); i++) begin
+          frame_t f;
+          logic [NumPorts-1:0] want;
+          f = sent[c][i];
+          want = f.dec.dest[NumPorts-1:0];
+          if (cycle_count < decided_at[c][i] + 2 || !f.good || f.may_truncate) continue;
+          if (f.dec.frer_role != FrerNone && f.verdict_known && !f.pass) continue;
+          held_checks++;
+          check((held_copies[c][f.dec.tc] & want) == want, $sformatf(
+                "ctx %0d frame %0d: held copies %b of class %0d miss its stored copies %b", c, i,
+                held_copies[c][f.dec.tc], f.dec.tc, want));
+        end
+        if (idle_before[c] && writer_idle[c]) begin
+          check(held_copies[c] == '0, $sformatf("ctx %0d: copies held by an idle writer", c));
+        end
+        idle_before[c] = writer_idle[c];
+      end
+      if (dec_valid) decided_at[dec.ctx].push_back(cycle_count);
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Scheduler stand-in: highest class first, pick and dequeue together
 
   always @(negedge clk) begin
@@ -1299,6 +1335,8 @@ module tb_buf_path;
     check(tails_sent - tails_before > 5 * (active_contexts() - 1), "dense bad tails sent behind frames");
 
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
+    $display("tb_buf_path: %0d checks of held copies", held_checks);
+    check(held_checks > 1000, "stored copies of decided frames checked against the held copies");
     $display("tb_buf_path: %0d copies sent with a rewritten tag", tag_rewrites);
     check(tag_rewrites != 0, "copies sent with a rewritten tag");
     $display("tb_buf_path: %0d passed, %0d failed", checks - errors, errors);

@@ -38,6 +38,7 @@ module tb_ct_permit;
   logic [CtCycleW-1:0] sof_cycle[Ports][2];
   logic [DelayW-1:0] line_delay[Ports];
   gft_ct_sched_t ct_state[Ports];
+  logic [MaxClasses-1:0][Ports-1:0] held_copies[Ports];
   logic [Ports-1:0] ct_release;
   logic [Ports-1:0] ct_hold;
   logic [Ports-1:0] ct_claim_valid;
@@ -61,6 +62,7 @@ module tb_ct_permit;
       .sof_cycle     (sof_cycle),
       .line_delay    (line_delay),
       .ct_state      (ct_state),
+      .held_copies   (held_copies),
       .ct_release    (ct_release),
       .ct_hold       (ct_hold),
       .ct_claim_valid(ct_claim_valid),
@@ -94,6 +96,43 @@ module tb_ct_permit;
   logic [31:0] claim_end[Ports];
   int unsigned reasons[string];
 
+  // Stored copies of the decisions of the last three cycles, which no writer shows yet
+  localparam int Recent = 3;
+
+  typedef struct {
+    logic [CtCycleW-1:0] judged;
+    logic [CtxW-1:0]     ctx;
+    logic [ClassW-1:0]   tc;
+    logic [Ports-1:0]    stored;
+  } recent_t;
+
+  recent_t recent[$];
+
+  function automatic logic [Ports-1:0] behind_of(input gft_decision_t d,
+                                                 input logic [CtCycleW-1:0] judge_cycle);
+    logic [Ports-1:0] behind;
+    behind = (32'(d.ctx) < Ports) ? held_copies[d.ctx][d.tc] : '0;
+    foreach (recent[r]) begin
+      if (32'(CtCycleW'(judge_cycle - recent[r].judged)) <= Recent && recent[r].ctx == d.ctx &&
+          recent[r].tc == d.tc)
+        behind |= recent[r].stored;
+    end
+    return behind;
+  endfunction
+
+  // Keep the stored copies of a judged decision for the next ones
+  task automatic remember(input gft_decision_t d, input logic [CtCycleW-1:0] judge_cycle,
+                          input logic [Ports-1:0] permit);
+    recent_t entry;
+    if (d.drop) return;
+    entry.judged = judge_cycle;
+    entry.ctx = d.ctx;
+    entry.tc = d.tc;
+    entry.stored = d.dest[Ports-1:0] & ~permit;
+    recent.push_back(entry);
+    if (recent.size() > 4) void'(recent.pop_front());
+  endtask
+
   // Start allowance after the copy's wait, in cycles
   localparam int StartSlack = 7;
 
@@ -107,6 +146,8 @@ module tb_ct_permit;
   function automatic verdict_t judge(input gft_decision_t d, input logic [CtCycleW-1:0] judge_cycle,
                                      input logic [31:0] judge_ns);
     verdict_t v;
+    logic [Ports-1:0] behind;
+    behind = behind_of(d, judge_cycle);
     for (int q = 0; q < Ports; q++) begin
       logic ingress;
       logic cand;
@@ -142,6 +183,7 @@ module tb_ct_permit;
         if (ingress) reasons["port setting"]++;
       end else if (lead < 2 || lead > 64) reasons["late decision"]++;
       else if (!ct_state[q].class_empty[d.tc]) reasons["class queued"]++;
+      else if (behind[q]) reasons["earlier frame of the context not enqueued"]++;
       else if (higher) reasons["higher class eligible"]++;
       else if ($signed(ct_state[q].free_ns - judge_ns) > rel) reasons["port busy"]++;
       else if (claimed[q] && $signed(claim_end[q] + 128 - judge_ns) > rel) reasons["earlier copy"]++;
@@ -186,6 +228,9 @@ module tb_ct_permit;
       sof_cycle[q][0] = CtCycleW'($urandom);
       sof_cycle[q][1] = CtCycleW'($urandom);
       line_delay[q] = DelayW'($urandom_range(CtMaxDelay, CtMinDelay));
+      for (int c = 0; c < MaxClasses; c++) begin
+        held_copies[q][c] = ($urandom_range(3) == 0) ? Ports'($urandom & $urandom & $urandom) : '0;
+      end
     end
   endtask
 
@@ -243,6 +288,7 @@ module tb_ct_permit;
       sof_cycle[q][0] = '0;
       sof_cycle[q][1] = '0;
       line_delay[q] = DelayW'(CtMinDelay);
+      held_copies[q] = '0;
     end
     claimed = '0;
     ct_release = '0;
@@ -265,6 +311,7 @@ module tb_ct_permit;
       #1;
       in_valid = 1'b0;
       want = judge(in, cycle, now_ns);
+      remember(in, cycle, want.permit);
       @(posedge clk);
       #1;
       check(out_valid, "decision passed on");
@@ -321,6 +368,7 @@ module tb_ct_permit;
         ct_state[p].class_empty = '1;
         ct_state[p].elig = '0;
         line_delay[p] = DelayW'(40);
+        held_copies[p] = '0;
       end
       first = '0;
       first.ctx = CtxW'(n % Ports);
@@ -351,6 +399,100 @@ module tb_ct_permit;
       repeat (250) @(posedge clk);
     end
 
+    // A frame stored to a busy class holds back the next frame of its context and class,
+    // first through the permission's own record, then through the writer's held copies
+    $display("tb_ct_permit: a stored frame and the next frame of its context and class");
+    for (int n = 0; n < 60; n++) begin
+      gft_decision_t first;
+      gft_decision_t second;
+      gft_decision_t other;
+      int unsigned q;
+      int unsigned gap;
+      q = $urandom_range(Ports - 1);
+      gap = n % 5;
+      #1;
+      set_idle_ports();
+      first = '0;
+      first.ctx = CtxW'($urandom_range(Ports - 1));
+      first.slot = 1'($urandom);
+      first.dest = MaskW'(1) << q;
+      first.tc = ClassW'($urandom_range(Classes - 1));
+      first.frer_role = FrerNone;
+      first.trap = TrapNone;
+      second = first;
+      second.slot = !first.slot;
+      other = second;
+      other.ctx = CtxW'((32'(first.ctx) + 1) % Ports);
+      sof_cycle[first.ctx][first.slot] = cycle - CtCycleW'(20);
+      sof_cycle[second.ctx][second.slot] = cycle - CtCycleW'(19);
+
+      // Store the first copy behind a queued frame of its class
+      ct_state[q].class_empty[first.tc] = 1'b0;
+      in = first;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in = second;
+      in_valid = (gap == 0);
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ctx == first.ctx && !out.ct_mask[q] && ct_stored[q], $sformatf(
+            "round %0d: the first copy to port %0d is stored", n, q));
+
+      // Offer the next frame with the queue empty, the writer showing the first copy from the
+      // fourth cycle on
+      ct_state[q].class_empty = '1;
+      if (gap >= Recent) held_copies[first.ctx][first.tc][q] = 1'b1;
+      if (gap > 0) begin
+        in_valid = 1'b0;
+        repeat (gap - 1) @(posedge clk);
+        #1;
+        sof_cycle[second.ctx][second.slot] = cycle - CtCycleW'(19);
+        in_valid = 1'b1;
+        @(posedge clk);
+        #1;
+      end
+      in_valid = 1'b0;
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ctx == second.ctx && !out.ct_mask[q] && ct_stored[q], $sformatf(
+            "round %0d: the next frame %0d cycles behind stays behind its stored copy to port %0d",
+            n, gap + 1, q));
+
+      // A frame of another context is not held back
+      sof_cycle[other.ctx][other.slot] = cycle - CtCycleW'(19);
+      in = other;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ctx == other.ctx && out.ct_mask[q] && ct_claim_valid[q], $sformatf(
+            "round %0d: a frame of another context cuts through to port %0d", n, q));
+      repeat (250) @(posedge clk);
+
+      // Once the stored copy is enqueued the context cuts through again, and a copy of another
+      // class is never held back
+      #1;
+      set_idle_ports();
+      if (Classes > 1) begin
+        held_copies[first.ctx][first.tc][q] = 1'b1;
+        second.tc = ClassW'((32'(first.tc) + 1) % Classes);
+      end
+      sof_cycle[second.ctx][second.slot] = cycle - CtCycleW'(19);
+      in = second;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ct_mask[q] && ct_claim_valid[q], $sformatf(
+            "round %0d: the context cuts through to port %0d once nothing is held", n, q));
+      repeat (250) @(posedge clk);
+    end
+
     foreach (reasons[r]) $display("tb_ct_permit: %0d copies %s", reasons[r], r);
     check(permits > Decisions * Ports / 200, $sformatf("only %0d copies permitted", permits));
     check(releases > permits / 4, $sformatf("only %0d claims released early", releases));
@@ -358,6 +500,24 @@ module tb_ct_permit;
     if (errors != 0) $fatal(1, "tb_ct_permit: failed");
     $finish;
   end
+
+  // Every port idle, open and empty, nothing held
+  task automatic set_idle_ports();
+    ct_classes = '1;
+    for (int p = 0; p < Ports; p++) begin
+      port_cfg[p].preempt_en = 1'b0;
+      for (int c = 0; c < MaxClasses; c++) begin
+        port_cfg[p].ct_max_sdu[c] = LenW'(100);
+        gate[p].open[c] = 1'b1;
+        gate[p].open_until[c] = now_ns + 32'd100000;
+      end
+      ct_state[p].free_ns = now_ns;
+      ct_state[p].class_empty = '1;
+      ct_state[p].elig = '0;
+      line_delay[p] = DelayW'(40);
+      held_copies[p] = '0;
+    end
+  endtask
 
   function automatic logic [Ports-1:0] want_hold();
     logic [Ports-1:0] hold;

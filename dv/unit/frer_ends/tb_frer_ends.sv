@@ -149,6 +149,7 @@ module tb_frer_ends;
       .in_ready     (),
       .dec_valid    (dec_valid),
       .dec          (dec),
+      .held_copies  (),
       .now          (now),
       .port_cfg     (port_cfg),
       .alloc_valid  (alloc_valid),

@@ -101,6 +101,7 @@ module tb_fwd_pipe;
       .ct_sof_cycle        (ct_sof_cycle),
       .ct_line_delay       (ct_line_delay),
       .ct_state            (ct_state),
+      .ct_held             ('{default: '0}),
       .ct_release          ('0),
       .ct_hold             (ct_hold),
       .ct_claim_valid      (ct_claim_valid),

@@ -582,8 +582,9 @@ below as ``cycle``.
   for every copy that met the ingress conditions and is stored. Input
   ``held_copies[p][c]`` has bit q set while an earlier frame of context p in
   class c has a stored copy to q not yet enqueued. The writers show a
-  decision there from the fourth cycle after the permission judged it, so
-  the permission adds the stored copies of its own last three decisions.
+  decision there from the second cycle after its ``dec_valid``, and the
+  permission samples them a cycle ahead of its judgement, so it adds the
+  stored copies of its own last three decisions itself.
 
 ``gft_ct_egress`` (one per port)
   Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words

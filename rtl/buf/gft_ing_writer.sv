@@ -117,12 +117,13 @@ module gft_ing_writer
   localparam int unsigned SlotW = 2;
 
   // A port context closes a frame within this many cycles of taking its last word. The last
-  // beat waits at most a wheel for its bank's slot, and a second wheel when the express context
-  // of the port takes that slot first. The last cell waits behind at most the held request, the
-  // end charge and the class charge, each granted within one round of the contexts.
+  // cell waits behind at most the held request, the end charge and the class charge, each
+  // granted within one round of the contexts. A last beat that opens that cell can only wait
+  // for its bank's slot after the answer, at most two wheels when the express context of the
+  // port takes the slot first, so the two waits add up.
   localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
   localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
-  localparam int unsigned CloseBound = ((WheelRound > GrantRound) ? WheelRound : GrantRound) + 4;
+  localparam int unsigned CloseBound = WheelRound + GrantRound + 4;
 
   // A closing frame holds a cell slot until its last beat leaves, and only a frame whose capture
   // waits for its own class charge stays after that, because the charge also holds back every

@@ -409,6 +409,8 @@ module tb_buf_path;
 
   always @(posedge clk) cycle_count <= cycle_count + 1;
   int unsigned tag_rewrites = 0;
+  int unsigned held_checks = 0;
+  logic [NumCtx-1:0] rx_inside = '0;
   localparam int unsigned GapWords = 5;
   byte unsigned got[NumEgr][$];
 
@@ -867,39 +869,6 @@ module tb_buf_path;
   end
 
   // ---------------------------------------------------------------------
-  // Held copies: every stored copy of a decided frame shows from the second edge after its
-  // decision until the frame is enqueued, and nothing shows while the writer is idle
-
-  longint unsigned decided_at[NumCtx][$];
-  logic [NumCtx-1:0] idle_before = '0;
-  int unsigned held_checks = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-        if (!gft_ctx_exists(CFG, c)) continue;
-        for (int unsigned i = resolved[c]; i < decided_at[c].size() && i < sent[c].size(); i++) begin
-          frame_t f;
-          logic [NumPorts-1:0] want;
-          f = sent[c][i];
-          want = f.dec.dest[NumPorts-1:0];
-          if (cycle_count < decided_at[c][i] + 2 || !f.good || f.may_truncate) continue;
-          if (f.dec.frer_role != FrerNone && f.verdict_known && !f.pass) continue;
-          held_checks++;
-          check((held_copies[c][f.dec.tc] & want) == want, $sformatf(
-                "ctx %0d frame %0d: held copies %b of class %0d miss its stored copies %b", c, i,
-                held_copies[c][f.dec.tc], f.dec.tc, want));
-        end
-        if (idle_before[c] && writer_idle[c]) begin
-          check(held_copies[c] == '0, $sformatf("ctx %0d: copies held by an idle writer", c));
-        end
-        idle_before[c] = writer_idle[c];
-      end
-      if (dec_valid) decided_at[dec.ctx].push_back(cycle_count);
-    end
-  end
-
-  // ---------------------------------------------------------------------
   // Scheduler stand-in: highest class first, pick and dequeue together
 
   always @(negedge clk) begin
@@ -1239,10 +1208,11 @@ module tb_buf_path;
     phase++;
     repeat (1000) @(negedge clk);
 
-    // Reset while the port's reader is inside a frame
+    // Reset while the port's reader and its receiver are both inside a frame
     for (int unsigned n = 0; n < 20000; n++) begin
       @(negedge clk);
-      if (got[soft_port].size() != 0 && frame_copy[soft_port].size() != 0) break;
+      if (got[soft_port].size() != 0 && frame_copy[soft_port].size() != 0 && rx_inside[soft_port])
+        break;
     end
     @(posedge clk);
     port_cfg[soft_port].soft_reset <= 1'b1;
@@ -1342,6 +1312,46 @@ module tb_buf_path;
     $display("tb_buf_path: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_buf_path: failed");
     $finish;
+  end
+
+  // ---------------------------------------------------------------------
+  // Held copies: every stored copy of a decided frame shows from the second edge after its
+  // decision until the frame is enqueued, and nothing shows while the writer is idle
+
+  longint unsigned decided_at[NumCtx][$];
+
+  // Mark the contexts inside a frame
+  always @(posedge clk) begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (in_valid[c] && (c != CpuCtx || in_ready[c])) rx_inside[c] <= !in_word[c].eof;
+    end
+  end
+
+  logic [NumCtx-1:0] idle_before = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (!gft_ctx_exists(CFG, c)) continue;
+        for (int unsigned i = resolved[c]; i < decided_at[c].size() && i < sent[c].size(); i++) begin
+          frame_t f;
+          logic [NumPorts-1:0] want;
+          f = sent[c][i];
+          want = f.dec.dest[NumPorts-1:0];
+          if (cycle_count < decided_at[c][i] + 2 || !f.good || f.may_truncate) continue;
+          if (f.dec.frer_role != FrerNone && f.verdict_known && !f.pass) continue;
+          held_checks++;
+          check((held_copies[c][f.dec.tc] & want) == want, $sformatf(
+                "ctx %0d frame %0d: held copies %b of class %0d miss its stored copies %b", c, i,
+                held_copies[c][f.dec.tc], f.dec.tc, want));
+        end
+        if (idle_before[c] && writer_idle[c]) begin
+          check(held_copies[c] == '0, $sformatf("ctx %0d: copies held by an idle writer", c));
+        end
+        idle_before[c] = writer_idle[c];
+      end
+      if (dec_valid) decided_at[dec.ctx].push_back(cycle_count);
+    end
   end
 
 endmodule

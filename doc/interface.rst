@@ -1458,7 +1458,20 @@ express-capable context in every cycle, ahead of every other header,
 because a stream can still give its frame a cut-through class after the
 header is taken. Other headers, and every header while ``CT_MASK`` is 0,
 are taken in every second cycle only. The table commands, learning and
-aging use the cycles without a lookup. The reset value of ``CT_DELAY`` is
+aging use the cycles without a lookup.
+
+A header waits in its parser from the frame's byte 17 (byte 21 behind both
+a VLAN tag and an R-tag), or from its last word when the frame ends sooner.
+When a frame ends bad before its header has been taken, the header is shed
+in the cycle of the last word. A shed header reaches neither the lookups
+nor the stream filter or FRER, the frame is not learned and gets no
+decision, and its writer drops it at its end as ``DropRxError`` (or
+``DropSoftReset``). A frame that ends bad before byte 17 therefore never
+takes a cycle of the header pipeline. A frame that ends bad later takes one
+only if its header is taken before its end, which on a port can happen at
+most once in 26 cycles (17 bytes, the FCS, the preamble and the gap at 25
+in 64), 0.62 headers a cycle on 16 ports. The header of a frame that ends
+good is kept until it is taken. The reset value of ``CT_DELAY`` is
 the sum of the header path below, counted from the cycle in which the
 frame's first word enters its delay line, with the N express-capable
 contexts of the build each sending a header in the same cycle:

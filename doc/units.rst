@@ -143,9 +143,12 @@ Receive path
   two headers are buffered), and ``ts_valid``, ``ts`` (``gft_ts_entry_t``)
   for each gPTP event message, also behind an R-tag. The header's
   ``ethertype`` is the one after the VLAN tag and the R-tag, and ``rtag``
-  tells that an R-tag was passed. Exactly one header event leaves for every
-  first word, with ``slot`` toggling from frame to frame of the context,
-  starting at 0 after reset.
+  tells that an R-tag was passed. One header event leaves for every first
+  word, with ``slot`` toggling from frame to frame of the context, starting
+  at 0 after reset, unless the frame ends bad before its header is taken.
+  Such a header is withdrawn, and ``hdr_shed`` is high with the last word.
+  The open frame's header is held apart from the queue of headers of frames
+  that ended good, which is offered first.
 
 ``gft_cpu_port``
   AXI-Stream slave ``s_tdata``, ``s_tkeep``, ``s_tlast``, ``s_tvalid``,
@@ -249,8 +252,11 @@ Buffer
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It takes
   the decisions of its context in the order they come, which must be the
   order of the context's frames, and holds a frame's end until that frame's
-  decision has arrived. The ``slot`` of a decision is only checked against
-  the frame's own. Its output ``end_urgent`` is high while its end message
+  decision has arrived. A frame whose last word came with ``in_shed`` gets
+  no decision and is dropped at its end without one. The writer numbers the
+  frames that get a decision and finds each frame's decision by that
+  number. The ``slot`` of a decision is only checked against the frame's
+  own. Its output ``end_urgent`` is high while its end message
   waits and at least two frames have started behind it. It asks for the
   class charge on the allocation port as soon as the decision of the frame
   being received is in, or at the frame's end when the decision came later.

@@ -32,6 +32,7 @@ module gft_ing_order #(
     input  cap_t            capture_data,
     output logic            cap_open,
     output logic [NumW-1:0] cap_num,
+    output end_t            cap_end,
 
     // Oldest closing frame, taken once closed
     output logic            head_closed,
@@ -84,6 +85,7 @@ module gft_ing_order #(
     head_closed = 1'b0;
     cap_open = 1'b0;
     cap_num = '0;
+    cap_end = '0;
     for (int unsigned e = 0; e < CloseDepth; e++) begin
       if (32'(cq_tail) == e) close_full = cq_valid[e];
       if (32'(cq_head) == e) begin
@@ -95,6 +97,7 @@ module gft_ing_order #(
       if (32'(cq_next_cap) == e) begin
         cap_open = cq_valid[e] && !cq_cap[e];
         cap_num = cq_num[e];
+        cap_end = cq_end[e];
       end
     end
   end

@@ -31,6 +31,8 @@ module gft_ing_writer
     input  word_t         in,
     input  gft_ptp_time_t in_stamp,
     output logic          in_ready,
+    // With the last word: the parser shed the frame's header, so no decision comes for it
+    input  logic          in_shed,
 
     input logic      dec_valid,
     input decision_t dec,
@@ -183,7 +185,8 @@ module gft_ing_writer
     logic [TickW-1:0]    tick;
     gft_ptp_time_t       stamp;
     logic                slot;
-    logic [NumW-1:0]     num;
+    logic                decided;
+    logic [NumW-1:0]     dnum;
   } end_rec_t;
 
   // Closing frame as it ended
@@ -195,6 +198,8 @@ module gft_ing_writer
     logic [TickW-1:0] tick;
     gft_ptp_time_t    stamp;
     logic             slot;
+    logic             decided;
+    logic [NumW-1:0]  dnum;
   } close_end_t;
 
   // Closing frame's cells, taken at the capture
@@ -247,6 +252,7 @@ module gft_ing_writer
   logic [WordIdxW-1:0] rx_word;
   logic rx_slot;
   logic [NumW-1:0] rx_num;
+  logic [NumW-1:0] rx_dnum;
   logic [LenW-1:0] rx_len;
   logic [TickW-1:0] rx_tick;
   gft_ptp_time_t rx_stamp;
@@ -266,6 +272,7 @@ module gft_ing_writer
   slot_state_e [Slots-1:0] slot_state;
   logic [Slots-1:0] slot_first;
   logic [Slots-1:0][CellW-1:0] slot_id;
+  logic [Slots-1:0][NumW-1:0] slot_dnum;
   logic [SlotW-1:0] alloc_slot;
 
   // Allocation side of the frame whose cells are being allocated
@@ -276,6 +283,7 @@ module gft_ing_writer
   logic [CellCntW-1:0] as_cells;
   logic as_live;
   logic [NumW-1:0] as_num;
+  logic [NumW-1:0] as_dnum;
   logic as_charged;
   logic [ClassW-1:0] as_tc;
   logic as_yellow;
@@ -290,11 +298,18 @@ module gft_ing_writer
   close_end_t close_end;
   close_cap_t capture_data;
   logic head_closed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Frames are matched to decisions by their decision number since headers can be shed
   logic [NumW-1:0] head_num;
+  /* verilator lint_on UNUSEDSIGNAL */
   close_end_t head_end;
   close_cap_t head_cap;
   logic cap_open;
   logic [NumW-1:0] cap_num;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bad flag of the next frame to capture
+  close_end_t cap_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Word position
   logic [WordIdxW-1:0] widx;
@@ -428,6 +443,7 @@ module gft_ing_writer
   // Decisions held in frame order
   logic start;
   logic dec_take;
+  logic dec_pop;
   logic dec_ready;
   logic as_decided;
   logic [NumW-1:0] start_num;
@@ -464,6 +480,7 @@ module gft_ing_writer
       .capture_data (capture_data),
       .cap_open     (cap_open),
       .cap_num      (cap_num),
+      .cap_end      (cap_end),
       .head_closed  (head_closed),
       .head_num     (head_num),
       .head_end     (head_end),
@@ -471,20 +488,21 @@ module gft_ing_writer
       .close_pop    (ef_push),
       .dec_push     (dec_take),
       .dec_in       (dec_in),
-      .dec_pop      (start),
+      .dec_pop      (dec_pop),
       .dec_ready    (dec_ready),
       .dec_head     (start_dec),
       .dec_head_num (start_num),
       .dec_list     (dec_list),
       .dec_live     (dec_live),
-      .alloc_num    (as_num),
+      .alloc_num    (as_dnum),
       .alloc_decided(as_decided),
       .alloc_dec    (as_dec)
   );
 
-  // Charge the class of a live frame once its decision lets it through
+  // Charge the class of a live frame once its decision lets it through. A frame that has
+  // ended bad is never charged, also because a shed frame's lookup finds the next decision.
   assign charge_want = as_live && !as_trunc && !as_charged && as_decided && !as_dec.drop
-      && as_dec.has_dest;
+      && as_dec.has_dest && !(cap_open && (cap_num == as_num) && cap_end.bad);
   assign cell_want = (slot_state[alloc_slot] == SlotWant) && (slot_first[alloc_slot] || !as_trunc);
   assign end_charge_want = (state == EndCharge);
 
@@ -555,7 +573,8 @@ module gft_ing_writer
   assign ef_in.tick = head_end.tick;
   assign ef_in.stamp = head_end.stamp;
   assign ef_in.slot = head_end.slot;
-  assign ef_in.num = head_num;
+  assign ef_in.decided = head_end.decided;
+  assign ef_in.dnum = head_end.dnum;
 
   // Record of a frame end
   logic word_bad;
@@ -575,6 +594,8 @@ module gft_ing_writer
     close_end.tick = in.sof ? now.tick : rx_tick;
     close_end.stamp = in.sof ? in_stamp : rx_stamp;
     close_end.slot = in.sof ? rx_slot : !rx_slot;
+    close_end.decided = !in_shed;
+    close_end.dnum = rx_dnum;
   end
 
   // Cells of the frame as the allocation side leaves it
@@ -595,6 +616,7 @@ module gft_ing_writer
       rx_word       <= '0;
       rx_slot       <= 1'b0;
       rx_num        <= '1;
+      rx_dnum       <= '0;
       rx_len        <= '0;
       rx_tick       <= '0;
       rx_stamp      <= '0;
@@ -610,6 +632,7 @@ module gft_ing_writer
       slot_state    <= {Slots{SlotFree}};
       slot_first    <= '0;
       slot_id       <= '0;
+      slot_dnum     <= '0;
       alloc_slot    <= '0;
       as_frame      <= '0;
       as_tail       <= '0;
@@ -618,6 +641,7 @@ module gft_ing_writer
       as_cells      <= '0;
       as_live       <= 1'b0;
       as_num        <= '1;
+      as_dnum       <= '0;
       as_charged    <= 1'b0;
       as_tc         <= '0;
       as_yellow     <= 1'b0;
@@ -628,6 +652,7 @@ module gft_ing_writer
         rx_len  <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
         rx_word <= widx + 1'b1;
         rx_open <= !in.eof;
+        if (in.eof && !in_shed) rx_dnum <= rx_dnum + 1'b1;
         if (in.sof) begin
           rx_tick  <= now.tick;
           rx_stamp <= in_stamp;
@@ -639,6 +664,7 @@ module gft_ing_writer
           cur_slot <= next_slot;
           slot_state[next_slot] <= SlotWant;
           slot_first[next_slot] <= in.sof;
+          if (in.sof) slot_dnum[next_slot] <= rx_dnum;
         end
 
         if (new_beat) begin
@@ -666,6 +692,7 @@ module gft_ing_writer
         alloc_slot <= alloc_slot + 1'b1;
         if (slot_first[alloc_slot]) begin
           as_num     <= as_num + 1'b1;
+          as_dnum    <= slot_dnum[alloc_slot];
           as_live    <= alloc_rsp.ok;
           as_charged <= 1'b0;
         end
@@ -756,7 +783,21 @@ module gft_ing_writer
   logic drop_q;
   gft_drop_e drop_reason_q;
 
-  assign start = (state == EndIdle) && ef_valid && dec_ready && !charge_valid;
+  assign start = (state == EndIdle) && ef_valid && (dec_ready || !ef.decided) && !charge_valid;
+
+  // A frame whose header was shed ended bad and has no decision. Its end takes this one.
+  dec_entry_t shed_dec;
+  dec_entry_t start_eff;
+
+  always_comb begin
+    shed_dec = '0;
+    shed_dec.slot = ef.slot;
+    shed_dec.drop = 1'b1;
+    shed_dec.reason = DropRxError;
+    start_eff = ef.decided ? start_dec : shed_dec;
+  end
+
+  assign dec_pop = start && ef.decided;
   assign has_role = cur.has_role;
 
   // Judge the frame once its decision is here
@@ -769,13 +810,13 @@ module gft_ing_writer
     start_fate = DropNone;
     if (ef.bad) begin
       start_fate = ef.reason;
-    end else if (start_dec.drop) begin
-      start_fate = start_dec.reason;
-    end else if (!start_dec.has_dest) begin
+    end else if (start_eff.drop) begin
+      start_fate = start_eff.reason;
+    end else if (!start_eff.has_dest) begin
       start_fate = DropNoDest;
     end else if (ef.refused) begin
       start_fate = ef.refused_reason;
-    end else if ((start_dec.max_sdu != '0) && (ef.len > start_dec.max_sdu)) begin
+    end else if ((start_eff.max_sdu != '0) && (ef.len > start_eff.max_sdu)) begin
       start_fate = DropMaxSdu;
     end else begin
       start_good = 1'b1;
@@ -795,14 +836,14 @@ module gft_ing_writer
       unique case (state)
         EndIdle: begin
           if (start) begin
-            cur <= start_dec;
+            cur <= start_eff;
             cur_charged <= ef.charged;
             good <= start_good;
             drop_q <= !start_good;
             drop_reason_q <= start_fate;
             // A frame that ended before its decision is charged now
-            if (ef.has_cells && !ef.bad && !ef.refused && !ef.charged && !start_dec.drop
-                && start_dec.has_dest) begin
+            if (ef.has_cells && !ef.bad && !ef.refused && !ef.charged && !start_eff.drop
+                && start_eff.has_dest) begin
               state <= EndCharge;
             end else begin
               state <= ef.has_cells ? EndRow : EndFrer;
@@ -992,10 +1033,10 @@ module gft_ing_writer
     if (!rst_n) begin
       charge_valid <= 1'b0;
       charge <= '0;
-    end else if (start && start_dec.metered && !start_dec.drop) begin
+    end else if (start && start_eff.metered && !start_eff.drop) begin
       charge_valid <= 1'b1;
-      charge.stream <= start_dec.stream;
-      charge.yellow <= start_dec.yellow;
+      charge.stream <= start_eff.stream;
+      charge.yellow <= start_eff.yellow;
       charge.len <= ef.len;
     end else if (charge_ready) begin
       charge_valid <= 1'b0;
@@ -1023,9 +1064,13 @@ module gft_ing_writer
   // The decisions must come in frame order, so the head decision belongs to the frame that starts
   decisions_in_frame_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> (ef.num == start_num) && (start_dec.slot == ef.slot))
+      start && ef.decided |-> (ef.dnum == start_num) && (start_dec.slot == ef.slot))
   else $error("gft_ing_writer %0d: decision of slot %0d taken by frame %0d of slot %0d", Ctx,
-              start_dec.slot, ef.num, ef.slot);
+              start_dec.slot, ef.dnum, ef.slot);
+
+  shed_frame_ended_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) take && in.eof && in_shed |-> word_bad)
+  else $error("gft_ing_writer %0d: header of a good frame shed", Ctx);
 
   ft_held :
   assert property (@(posedge clk) disable iff (!rst_n)

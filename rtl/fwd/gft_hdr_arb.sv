@@ -144,10 +144,11 @@ module gft_hdr_arb
     grant_has_request :
     assert property (@(posedge clk) disable iff (!rst_n) hdr_ready[ctx] |-> hdr_valid[ctx]);
 
+    // A parser sheds a waiting header when its frame ends bad, but never changes one
     header_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        waiting_q[ctx] |-> hdr_valid[ctx] && (held == earlier))
-    else $error("gft_hdr_arb: header %0d dropped or changed while waiting", ctx);
+        waiting_q[ctx] && hdr_valid[ctx] |-> (held == earlier))
+    else $error("gft_hdr_arb: header %0d changed while waiting", ctx);
   end
 `endif
 

@@ -22,6 +22,8 @@ module gft_parser
     output logic          hdr_valid,
     input  logic          hdr_ready,
     output hdr_t          hdr,
+    // With the last word: the frame ended bad before its header was taken, so it has none
+    output logic          hdr_shed,
     output logic          ts_valid,
     output ts_entry_t     ts
 );
@@ -66,6 +68,7 @@ module gft_parser
   logic done;
   logic rtag_wait;
   logic slot;
+  logic frame_slot;
   gft_ptp_time_t stamp;
   meta_t meta;
 
@@ -158,7 +161,7 @@ module gft_parser
   always_comb begin
     hdr_next = '0;
     hdr_next.ctx = CtxW'(Ctx);
-    hdr_next.slot = slot;
+    hdr_next.slot = in.sof ? slot : frame_slot;
     hdr_next.port = Port;
     hdr_next.short_frame = push_short;
     hdr_next.dmac = fields_next.dmac;
@@ -175,6 +178,28 @@ module gft_parser
     if (IsCpu) hdr_next.cpu = in.sof ? in_meta : meta;
   end
 
+  // Hold the open frame's header on its own, so that it can be shed when the frame ends bad
+  // before the header is taken. Headers of frames that ended otherwise wait in the queue, and
+  // the oldest is offered first.
+  logic open_valid;
+  hdr_t open_hdr;
+  logic open_take;
+  logic fifo_valid;
+  hdr_t fifo_hdr;
+  logic fifo_push;
+  hdr_t fifo_in;
+  logic word_bad;
+  logic last_good;
+
+  assign word_bad = in.bad || (in.err != RxOk);
+  assign last_good = in_valid && in.eof && !word_bad;
+  assign open_take = open_valid && !fifo_valid && hdr_ready;
+  assign hdr_shed = in_valid && in.eof && word_bad && (push || (open_valid && !open_take));
+
+  // Queue the header of a frame that ended good, the open one or one made with the last word
+  assign fifo_push = last_good && (push || (open_valid && !open_take));
+  assign fifo_in = push ? hdr_next : open_hdr;
+
   gft_fifo #(
       .T(hdr_t),
       .Depth(HdrDepth)
@@ -182,16 +207,34 @@ module gft_parser
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (push),
+      .in_valid (fifo_push),
       .in_ready (hdr_in_ready),
-      .in_data  (hdr_next),
-      .out_valid(hdr_valid),
-      .out_ready(hdr_ready),
-      .out_data (hdr),
+      .in_data  (fifo_in),
+      .out_valid(fifo_valid),
+      .out_ready(hdr_ready && fifo_valid),
+      .out_data (fifo_hdr),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign hdr_valid = fifo_valid || open_valid;
+  assign hdr = fifo_valid ? fifo_hdr : open_hdr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid <= 1'b0;
+      open_hdr <= '0;
+    end else begin
+      if (open_take || (in_valid && in.eof)) begin
+        open_valid <= 1'b0;
+      end
+      if (push && !(in_valid && in.eof)) begin
+        open_valid <= 1'b1;
+        open_hdr <= hdr_next;
+      end
+    end
+  end
 
   // Track the frame
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,6 +245,7 @@ module gft_parser
       done <= 1'b0;
       rtag_wait <= 1'b0;
       slot <= 1'b0;
+      frame_slot <= 1'b0;
       stamp <= '0;
       meta <= '0;
     end else if (in_valid) begin
@@ -212,9 +256,12 @@ module gft_parser
         stamp <= in_stamp;
         meta  <= in_meta;
       end
+      if (in.sof) begin
+        frame_slot <= slot;
+        slot <= !slot;
+      end
       if (push) begin
         done <= 1'b1;
-        slot <= !slot;
       end else if (in.sof) begin
         done <= 1'b0;
       end
@@ -269,8 +316,12 @@ module gft_parser
 
 `ifndef SYNTHESIS
   hdr_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> hdr_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> hdr_in_ready)
   else $error("gft_parser: header arrived with the buffer full");
+
+  open_header_taken_or_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !in.eof |-> !open_valid || open_take)
+  else $error("gft_parser: header of the open frame still waiting at the next header");
 
   sof_after_eof :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in.sof |-> !in_frame)

@@ -290,6 +290,7 @@ module gft_port_slice
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MaxClasses-1:0][NumPorts-1:0] writer_held[2];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic hdr_shed[2];
 
   assign ct_held = writer_held[0];
 
@@ -317,6 +318,7 @@ module gft_port_slice
           .hdr_valid(hdr_valid[k]),
           .hdr_ready(hdr_ready[k]),
           .hdr      (hdr[k]),
+          .hdr_shed (hdr_shed[k]),
           .ts_valid (parser_ts_valid[k]),
           .ts       (parser_ts[k])
       );
@@ -331,6 +333,7 @@ module gft_port_slice
           .in           (context_word[k]),
           .in_stamp     (context_stamp[k]),
           .in_ready     (unused_writer_ready),
+          .in_shed      (hdr_shed[k]),
           .dec_valid    (dec_valid),
           .dec          (dec),
           .held_copies  (writer_held[k]),
@@ -384,6 +387,7 @@ module gft_port_slice
       assign context_take[k] = 1'b0;
       assign writer_idle[k] = 1'b1;
       assign writer_held[k] = '0;
+      assign hdr_shed[k] = 1'b0;
       assign hdr_valid[k] = 1'b0;
       assign hdr[k] = '0;
       assign parser_ts_valid[k] = 1'b0;

@@ -441,6 +441,7 @@ module gft_switch
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cpu_ts;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic cpu_hdr_shed;
 
   assign cpu_take = context_valid[CpuCtx] && cpu_inj_ready;
   assign context_take[CpuCtx] = cpu_take;
@@ -459,6 +460,7 @@ module gft_switch
       .hdr_valid(hdr_valid[CpuCtx]),
       .hdr_ready(hdr_ready[CpuCtx]),
       .hdr      (hdr[CpuCtx]),
+      .hdr_shed (cpu_hdr_shed),
       .ts_valid (cpu_parser_ts_valid),
       .ts       (cpu_parser_ts)
   );
@@ -473,6 +475,7 @@ module gft_switch
       .in           (context_word[CpuCtx]),
       .in_stamp     (context_stamp[CpuCtx]),
       .in_ready     (cpu_inj_ready),
+      .in_shed      (cpu_hdr_shed),
       .dec_valid    (dec_valid),
       .dec          (dec),
       /* verilator lint_off PINCONNECTEMPTY */

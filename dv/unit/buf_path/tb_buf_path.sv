@@ -153,6 +153,7 @@ module tb_buf_path;
           .in           (in_word[c]),
           .in_stamp     (in_stamp[c]),
           .in_ready     (in_ready[c]),
+          .in_shed      (1'b0),
           .dec_valid    (dec_valid),
           .dec          (dec),
           .held_copies  (held_copies[c]),

@@ -147,6 +147,7 @@ module tb_frer_ends;
       .in           (in_word),
       .in_stamp     ('0),
       .in_ready     (),
+      .in_shed      (1'b0),
       .dec_valid    (dec_valid),
       .dec          (dec),
       .held_copies  (),

@@ -45,6 +45,7 @@ module tb_parser;
   logic hdr_valid[NumDuts];
   logic hdr_ready;
   gft_hdr_t hdr[NumDuts];
+  logic hdr_shed[NumDuts];
   logic ts_valid[NumDuts];
   gft_ts_entry_t ts[NumDuts];
 
@@ -61,6 +62,7 @@ module tb_parser;
       .hdr_valid(hdr_valid[0]),
       .hdr_ready(hdr_ready),
       .hdr      (hdr[0]),
+      .hdr_shed (hdr_shed[0]),
       .ts_valid (ts_valid[0]),
       .ts       (ts[0])
   );
@@ -78,6 +80,7 @@ module tb_parser;
       .hdr_valid(hdr_valid[1]),
       .hdr_ready(hdr_ready),
       .hdr      (hdr[1]),
+      .hdr_shed (hdr_shed[1]),
       .ts_valid (ts_valid[1]),
       .ts       (ts[1])
   );
@@ -87,6 +90,7 @@ module tb_parser;
     gft_hdr_t hdr;
     longint unsigned due;
     bit timed;
+    bit bad;
   endclass
 
   event_c expected_hdr[NumDuts][$];
@@ -98,6 +102,10 @@ module tb_parser;
   int unsigned stats_ts = 0;
   int unsigned stats_ptp_general = 0;
   int unsigned stats_rtag_ts = 0;
+  int unsigned stats_shed = 0;
+  int unsigned stats_bad_taken = 0;
+  event_c open_event[NumDuts];
+  int unsigned short_bad_rate = 0;
 
   // Random frame bytes with the header kinds mixed
   function automatic void random_frame(output byte unsigned bytes[$]);
@@ -241,6 +249,13 @@ module tb_parser;
     bit frame_bad;
     random_frame(bytes);
     frame_bad = $urandom_range(7) == 0;
+    // A port passes on frames under 60 bytes only as bad frames
+    if ($urandom_range(99) < short_bad_rate) begin
+      frame_bad = 1'b1;
+      while (bytes.size() > 8) void'(bytes.pop_back());
+    end else if (short_bad_rate != 0) begin
+      while (bytes.size() < 60) bytes.push_back(8'($urandom));
+    end
     stamp = {16'($urandom), $urandom, 30'($urandom)};
     meta = gft_cpu_meta_t'({$urandom, $urandom});
     for (int dut = 0; dut < NumDuts; dut++) begin
@@ -248,6 +263,7 @@ module tb_parser;
       e[dut] = new();
       e[dut].hdr = h;
       e[dut].timed = back_to_back;
+      e[dut].bad = frame_bad;
       expected_hdr[dut].push_back(e[dut]);
       // A timestamp is kept only for a frame that ends good
       if (ts_push && !frame_bad) expected_ts[dut].push_back(t);
@@ -278,6 +294,9 @@ module tb_parser;
           in_word.data[8*lane+:8] = 8'($urandom);
         end
       end
+      if (w == 0) begin
+        for (int dut = 0; dut < NumDuts; dut++) open_event[dut] = e[dut];
+      end
       in_stamp = (w == 0) ? stamp : {16'($urandom), $urandom, 30'($urandom)};
       in_meta  = (w == 0) ? meta : gft_cpu_meta_t'({$urandom, $urandom});
       if (w == due_byte / 4) begin
@@ -296,8 +315,11 @@ module tb_parser;
   // Consumer: stalls of at most three cycles, never while back to back
   logic stall_allowed;
 
+  logic slow_consumer = 1'b0;
+
   always @(negedge clk) begin
-    if (!stall_allowed) hdr_ready <= 1'b1;
+    if (slow_consumer) hdr_ready <= $urandom_range(3) == 0;
+    else if (!stall_allowed) hdr_ready <= 1'b1;
     else if (!hdr_ready) hdr_ready <= 1'b1;
     else hdr_ready <= $urandom_range(3) != 0;
   end
@@ -318,6 +340,30 @@ module tb_parser;
                   "dut %0d: header %0d cycles after its byte", dut, cycle - e.due));
           end
         end
+      end
+      // A frame that ends bad before its header is taken has its header shed, and no other
+      if (rst_n && in_valid && in_word.eof) begin
+        logic waiting;
+        int at;
+        waiting = 1'b0;
+        at = 0;
+        for (int i = 0; i < expected_hdr[dut].size(); i++) begin
+          if (expected_hdr[dut][i] == open_event[dut]) begin
+            waiting = 1'b1;
+            at = i;
+          end
+        end
+        if (open_event[dut].bad && waiting) begin
+          check(hdr_shed[dut], $sformatf("dut %0d: bad frame's waiting header not shed", dut));
+          expected_hdr[dut].delete(at);
+          stats_shed += (dut == 0);
+        end else begin
+          check(!hdr_shed[dut], $sformatf("dut %0d: header shed, frame bad %0d, waiting %0d", dut,
+                                          open_event[dut].bad, waiting));
+          stats_bad_taken += (dut == 0 && open_event[dut].bad);
+        end
+      end else if (rst_n) begin
+        check(!hdr_shed[dut], $sformatf("dut %0d: header shed without a last word", dut));
       end
       if (rst_n && ts_valid[dut]) begin
         if (expected_ts[dut].size() == 0) begin
@@ -363,6 +409,26 @@ module tb_parser;
     @(negedge clk);
     in_valid = 1'b0;
     repeat (10) @(negedge clk);
+
+    // Runts of at most 8 bytes back to back among other frames, while the consumer takes a
+    // header only now and then, as the header pipeline does when every port sends runts
+    $display("tb_parser: runts back to back with a slow consumer");
+    short_bad_rate = 60;
+    slow_consumer = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int n = 0; n < NumFrames; n++) begin
+      send_frame(0);
+      if (n % 500 == 0) $display("tb_parser: frame %0d", n);
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    slow_consumer = 1'b0;
+    short_bad_rate = 0;
+    repeat (200) @(negedge clk);
+    $display("tb_parser: %0d headers shed, %0d headers of bad frames taken", stats_shed,
+             stats_bad_taken);
+    check(stats_shed > NumFrames / 4, "headers of bad frames shed");
+    check(stats_bad_taken != 0, "headers of bad frames taken before their end");
 
     for (int dut = 0; dut < NumDuts; dut++) begin
       check(expected_hdr[dut].size() == 0, $sformatf(

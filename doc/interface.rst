@@ -1381,8 +1381,9 @@ decision:
 4. Class c goes to the express context of q, so ``PREEMPT_EN`` of q is
    clear or c is in its ``EXPRESS_MASK``.
 5. The queue max SDU of class c on q is not 0.
-6. The class queue c of q is empty and q holds no frame of class c for
-   sending again.
+6. The class queue c of q is empty, q holds no frame of class c for
+   sending again, and no earlier frame of the same ingress context and
+   class has a stored copy to q that is not yet enqueued (below).
 7. No class above c on q is eligible (its queue holds a frame, its gate is
    open and, with a shaper, its credit is not negative).
 8. The express context of q is free at P, the copy's projected first byte
@@ -1400,6 +1401,17 @@ While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
 any condition is stored and forwarded like any other and counted as
 ``CT_STORED`` at q.
+
+Condition 6 keeps the frame order of a class and ingress port. A stored
+copy to q counts against the later frames of its context from its frame's
+decision until the copy is enqueued, or until the end of its frame finds
+the frame dropped. It therefore also counts while the frame is still
+received, while the writer closes it, while its end waits for the ends
+ahead of it, its FRER verdict or a parked copy's outcome, and while it is
+being enqueued. A stored copy of an earlier frame to another port, or of
+another class, does not hold the copy back. Under a steady load a context
+whose copy to q was stored stores its next frames of that class to q as
+well, until the earlier copies have reached the queue.
 
 Start time
 ~~~~~~~~~~
@@ -1446,7 +1458,20 @@ express-capable context in every cycle, ahead of every other header,
 because a stream can still give its frame a cut-through class after the
 header is taken. Other headers, and every header while ``CT_MASK`` is 0,
 are taken in every second cycle only. The table commands, learning and
-aging use the cycles without a lookup. The reset value of ``CT_DELAY`` is
+aging use the cycles without a lookup.
+
+A header waits in its parser from the frame's byte 17 (byte 21 behind both
+a VLAN tag and an R-tag), or from its last word when the frame ends sooner.
+When a frame ends bad before its header has been taken, the header is shed
+in the cycle of the last word. A shed header reaches neither the lookups
+nor the stream filter or FRER, the frame is not learned and gets no
+decision, and its writer drops it at its end as ``DropRxError`` (or
+``DropSoftReset``). A frame that ends bad before byte 17 therefore never
+takes a cycle of the header pipeline. A frame that ends bad later takes one
+only if its header is taken before its end, which on a port can happen at
+most once in 26 cycles (17 bytes, the FCS, the preamble and the gap at 25
+in 64), 0.62 headers a cycle on 16 ports. The header of a frame that ends
+good is kept until it is taken. The reset value of ``CT_DELAY`` is
 the sum of the header path below, counted from the cycle in which the
 frame's first word enters its delay line, with the N express-capable
 contexts of the build each sending a header in the same cycle:

@@ -143,9 +143,12 @@ Receive path
   two headers are buffered), and ``ts_valid``, ``ts`` (``gft_ts_entry_t``)
   for each gPTP event message, also behind an R-tag. The header's
   ``ethertype`` is the one after the VLAN tag and the R-tag, and ``rtag``
-  tells that an R-tag was passed. Exactly one header event leaves for every
-  first word, with ``slot`` toggling from frame to frame of the context,
-  starting at 0 after reset.
+  tells that an R-tag was passed. One header event leaves for every first
+  word, with ``slot`` toggling from frame to frame of the context, starting
+  at 0 after reset, unless the frame ends bad before its header is taken.
+  Such a header is withdrawn, and ``hdr_shed`` is high with the last word.
+  The open frame's header is held apart from the queue of headers of frames
+  that ended good, which is offered first.
 
 ``gft_cpu_port``
   AXI-Stream slave ``s_tdata``, ``s_tkeep``, ``s_tlast``, ``s_tvalid``,
@@ -249,15 +252,21 @@ Buffer
   its own reference (``ref_dec_*``) and runs the FRER end protocol. It takes
   the decisions of its context in the order they come, which must be the
   order of the context's frames, and holds a frame's end until that frame's
-  decision has arrived. The ``slot`` of a decision is only checked against
-  the frame's own. Its output ``end_urgent`` is high while its end message
+  decision has arrived. A frame whose last word came with ``in_shed`` gets
+  no decision and is dropped at its end without one. The writer numbers the
+  frames that get a decision and finds each frame's decision by that
+  number. The ``slot`` of a decision is only checked against the frame's
+  own. Its output ``end_urgent`` is high while its end message
   waits and at least two frames have started behind it. It asks for the
   class charge on the allocation port as soon as the decision of the frame
   being received is in, or at the frame's end when the decision came later.
   At the end of a frame whose decision has ``metered`` set and does not drop
   it, it sends one meter charge with the stream, the color and the length
   without FCS. Output ``idle`` is high while it holds no frame, open,
-  ending or waiting to be counted.
+  ending or waiting to be counted. Output ``held_copies[c]`` (registered)
+  has bit q set while a decision it holds, or the frame at its end stage up
+  to the enqueue's answer, names a stored copy to port q in class c and
+  does not drop the frame.
 
 ``gft_ing_order`` (inside ``gft_ing_writer``)
   Holds the writer's frames that have ended and are still closing, and its
@@ -268,7 +277,8 @@ Buffer
   (``head_*``, ``close_pop``). Decisions are pushed as they come
   (``dec_push``) and taken at each frame's start (``dec_pop``,
   ``dec_head``), and the decision of the frame being allocated is found by
-  its frame number (``alloc_num``, ``alloc_dec``). The record and entry
+  its frame number (``alloc_num``, ``alloc_dec``). Every decision it holds
+  is shown on ``dec_list`` and ``dec_live``. The record and entry
   types are parameters of the unit. Its assertions check that neither
   queue overflows, that each beat, capture and pop belongs to a closing
   frame, and the close bound of a port context.
@@ -575,7 +585,12 @@ below as ``cycle``.
   the decision enters until the claim cycle, and in the cycle of
   ``dec_valid`` it drives ``ct_claim_valid[q]`` and ``ct_claim[q]``
   (``gft_ct_claim_t``) for every copy in ``dec.ct_mask``, and ``ct_stored[q]``
-  for every copy that met the ingress conditions and is stored.
+  for every copy that met the ingress conditions and is stored. Input
+  ``held_copies[p][c]`` has bit q set while an earlier frame of context p in
+  class c has a stored copy to q not yet enqueued. The writers show a
+  decision there from the second cycle after its ``dec_valid``, and the
+  permission samples them a cycle ahead of its judgement, so it adds the
+  stored copies of its own last three decisions itself.
 
 ``gft_ct_egress`` (one per port)
   Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words

@@ -32,6 +32,7 @@ module gft_ing_order #(
     input  cap_t            capture_data,
     output logic            cap_open,
     output logic [NumW-1:0] cap_num,
+    output end_t            cap_end,
 
     // Oldest closing frame, taken once closed
     output logic            head_closed,
@@ -47,6 +48,8 @@ module gft_ing_order #(
     output logic            dec_ready,
     output dec_t            dec_head,
     output logic [NumW-1:0] dec_head_num,
+    output dec_t [DecDepth-1:0] dec_list,
+    output logic [DecDepth-1:0] dec_live,
 
     // Decision of the frame being allocated, if it has come
     input  logic [NumW-1:0] alloc_num,
@@ -82,6 +85,7 @@ module gft_ing_order #(
     head_closed = 1'b0;
     cap_open = 1'b0;
     cap_num = '0;
+    cap_end = '0;
     for (int unsigned e = 0; e < CloseDepth; e++) begin
       if (32'(cq_tail) == e) close_full = cq_valid[e];
       if (32'(cq_head) == e) begin
@@ -93,6 +97,7 @@ module gft_ing_order #(
       if (32'(cq_next_cap) == e) begin
         cap_open = cq_valid[e] && !cq_cap[e];
         cap_num = cq_num[e];
+        cap_end = cq_end[e];
       end
     end
   end
@@ -189,17 +194,22 @@ module gft_ing_order #(
       dq_tail      <= '0;
       dec_num      <= '0;
       dec_head_num <= '0;
+      dec_live     <= '0;
     end else begin
       if (dec_pop) begin
         dq_head <= dq_next(dq_head);
         dec_head_num <= dec_head_num + 1'b1;
+        dec_live[dq_head] <= 1'b0;
       end
       if (dec_push) begin
         dq_tail <= dq_next(dq_tail);
         dec_num <= dec_num + 1'b1;
+        dec_live[dq_tail] <= 1'b1;
       end
     end
   end
+
+  assign dec_list = dq;
 
   always_ff @(posedge clk) begin
     if (dec_push) begin

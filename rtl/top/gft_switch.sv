@@ -119,6 +119,7 @@ module gft_switch
   gft_hdr_t hdr[NumCtx];
   logic dec_valid;
   gft_decision_t dec;
+  logic [MaxClasses-1:0][NumPorts-1:0] ct_held[NumPorts];
   logic psfp_req_valid;
   gft_psfp_req_t psfp_req;
   gft_psfp_rsp_t psfp_rsp;
@@ -440,6 +441,7 @@ module gft_switch
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_cpu_ts;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic cpu_hdr_shed;
 
   assign cpu_take = context_valid[CpuCtx] && cpu_inj_ready;
   assign context_take[CpuCtx] = cpu_take;
@@ -458,6 +460,7 @@ module gft_switch
       .hdr_valid(hdr_valid[CpuCtx]),
       .hdr_ready(hdr_ready[CpuCtx]),
       .hdr      (hdr[CpuCtx]),
+      .hdr_shed (cpu_hdr_shed),
       .ts_valid (cpu_parser_ts_valid),
       .ts       (cpu_parser_ts)
   );
@@ -472,8 +475,12 @@ module gft_switch
       .in           (context_word[CpuCtx]),
       .in_stamp     (context_stamp[CpuCtx]),
       .in_ready     (cpu_inj_ready),
+      .in_shed      (cpu_hdr_shed),
       .dec_valid    (dec_valid),
       .dec          (dec),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .held_copies  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .now          (now_cpu),
       .port_cfg     (port_cfg[CpuPort]),
       .alloc_valid  (alloc_valid[CpuCtx]),
@@ -597,6 +604,7 @@ module gft_switch
       .ct_sof_cycle        (ct_sof_cycle),
       .ct_line_delay       (ct_line_delay),
       .ct_state            (ct_state),
+      .ct_held             (ct_held),
       .ct_release          (ct_release),
       .ct_hold             (ct_hold),
       .ct_claim_valid      (ct_claim_valid),
@@ -985,6 +993,7 @@ module gft_switch
         .hdr               (slice_hdr),
         .dec_valid         (dec_valid),
         .dec               (dec),
+        .ct_held           (ct_held[p]),
         .alloc_valid       (slice_alloc_valid),
         .alloc_req         (slice_alloc_req),
         .alloc_ready       (slice_alloc_ready),

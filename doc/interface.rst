@@ -854,11 +854,17 @@ Wait for a cut-through commit run out       At once, beside the lanes
 A context presents one message at a time: the end of its oldest frame,
 then, once that copy is passed, its done message, and the next frame's end
 only after the done message is taken. A message taken beside the lanes
-changes only its own record and answers nothing, and the writer of a frame
-that is not good moves on once its end is taken. Only a good end and the
-end of a copy discarded at its header that did not end bad get a verdict.
-A done message whose record has a commit in the outcome lane waits until
-that commit is done, at most 3 cycles.
+changes only its own record and the roles of that record's partners. The
+writer of a frame that ended bad moves on once its end is taken. The end
+of a frame that is truncated, refused or over max SDU gets a verdict that
+does not pass, in the first cycle in which the outcome lane sends no
+verdict, because the writer waits for a verdict of every end that did not
+end bad. Messages are taken beside the lanes one a cycle, a record whose
+wait ran out first and then the contexts round robin. Each of them
+releases or keeps a record that a header made, so over time they come no
+faster than the headers. A message whose record has a commit in the
+outcome lane, issued in its cycle or on its way, waits until that commit
+is done, at most 4 cycles.
 
 A copy discarded by the header lane is counted discarded or rogue, as the
 header lane found it, when the outcome lane takes its end. A copy that

@@ -194,38 +194,102 @@ Header pipeline
   (``gft_frer_end_t``) answered by the broadcast ``verdict_valid``,
   ``verdict`` (``gft_frer_verdict_t``), and ``done_valid[ctx]``,
   ``done_ready[ctx]``, ``done_msg[ctx]`` (``gft_frer_done_t``), and
-  ``end_urgent[ctx]``, which makes FRER take the context's end at once,
-  ahead of the other requests, even when it is a parked copy's. It reads
-  the decision broadcast (``dec_valid``, ``dec``) to mark the accepted
-  copies that cut through, and takes the good cut-through copies on
-  ``cut_valid``, ``cut_ready``, ``cut_msg`` (``gft_ct_frer_t``), with the
-  commit queue's ``waiting`` on ``cut_waiting``. Output ``latent_error``
-  pulses for one cycle when a latent error test fails. One table command
-  port. The end of a frame that ended bad (``ended_bad``) is taken beside
-  the pipeline, one a cycle round robin over the contexts, and releases
-  its record three cycles later, after the operation issued with it, with
-  no verdict. A header takes its cycle ahead of everything else. In the other
-  cycles the forced sweep goes first, then an urgent end, then the release
-  of a kept record whose wait ran out and whose own context and slot has no
-  commit coming, and then the commits and the round robin of ends, done
-  messages and table commands, the commits first in every other cycle and
-  the round robin in the rest.
+  ``end_urgent[ctx]``, which gives up a parked copy's end so that it asks
+  for the outcome lane like any other. It reads the decision broadcast
+  (``dec_valid``, ``dec``) to mark the accepted copies that cut through,
+  and takes the good cut-through copies on ``cut_valid``, ``cut_ready``,
+  ``cut_msg`` (``gft_ct_frer_t``), with the commit queue's ``waiting`` on
+  ``cut_waiting``. Output ``latent_error`` pulses for one cycle when a
+  latent error test fails. One table command port.
+
+  FRER runs two pipelines of the same four stages (issue, row read, read
+  data, execute), followed by a write stage. The header lane
+  (``h_a_op`` to ``h_d_op``) takes every header. It reads a copy of the
+  leading part of each stream row (``u_head_rows``: configuration,
+  recovery number, history, take-any and the row's generation), which is
+  written together with the row RAM (``u_rows``), and the SPLIT numbers
+  (``u_split``), which only the header lane writes. The outcome lane
+  (``a_op`` to ``d_op``) takes one operation a cycle: the forced sweep,
+  then the messages (good ends, ends of discarded copies that did not end
+  bad, committing done messages and the table port, round robin over
+  ``NumCtx`` + 1 members) and the commits, each class going first in
+  alternate cycles, and otherwise a sweep visit. A third pipeline of the
+  same depth (``side_b_op`` to ``side_d_op``) takes one message beside
+  the lanes a cycle: a kept record whose wait ran out first, then the
+  other ends and done messages, round robin over the contexts. A
+  commit with nothing left to commit is dropped from the queue in the
+  cycle it is presented.
+
+  The header's row read is bypassed from the outcome lane's write stage
+  and the two rows written before it (``h_from_e``, ``h_from_w1``,
+  ``h_from_w2``), with the selects registered a cycle early, as
+  for the outcome lane's own read. It therefore sees every operation
+  that executed before its own execute cycle and none of the one that
+  executes with it. The SPLIT numbers have the same bypass from the
+  header lane's own writes (``s_from_e``, ``s_from_w1``,
+  ``s_from_w2``), so two headers of one stream in consecutive cycles draw
+  consecutive numbers. A row write flips the generation, and a header
+  that finds its stream's SPLIT number drawn under the other generation
+  draws 0. The reset sweep clears the SPLIT numbers with the rows.
+
+  The end of a copy that is not good and did not end bad, and that was
+  not discarded at its header, gets a verdict that does not pass from
+  ``verdict_owed`` in the first cycle in which the outcome lane sends no
+  verdict, because the ingress writer waits for a verdict of every such
+  end. A message beside the lanes whose record has a commit in the
+  outcome lane, issued in the same cycle or on its way, waits until that
+  commit has executed, so that the two never name one record in one
+  cycle. A done message waits for such a commit in the same way and is
+  then sorted again.
+
+  The assertions ``end_wait_bound`` and ``done_wait_bound`` fail when a
+  message waits more than 16 x ceil((``NumCtx`` + 1) / 6) cycles for the
+  outcome lane, counted while it asks for the lane, and
+  ``commit_wait_bound`` when an express context has a commit waiting for
+  more than 16 x ceil(N / 6) cycles without one of its commits being
+  taken or dropped. ``verdict_owed_bound`` fails when an owed verdict
+  waits longer than the message bound.
 
 ``gft_frer_records`` (inside ``gft_frer``)
   Holds the pending records of every context, the wait timers of the records
   kept for a cut-through commit, and each context's next header, end and
   done record. To the issue stage it names the record of a context's next
   end (``end_rec``, ``end_hold`` while that end is a parked copy's that must
-  wait), of its last end (``done_rec``), of a cut-through commit
-  (``cut_hit``, ``cut_rec``) and of a wait that ran out (``expire_any``,
-  ``expire_rec``), and reads the stream and number of the record an issued
-  operation names (``issue_rec``, ``issue_stream``, ``issue_seq``). It
-  chooses the record and the free places aside of the operation a stage
-  before execute (``c_op``), gives the execute stage the operation's own
-  record (``self_rec``) and its matches against every record, and applies
-  the execute stage's outcome (``d_alloc``, ``d_pass``, ``d_leave_*``) to
-  the records in the same cycle. The record of a copy discarded at its
-  header keeps the counter that its end goes to and matches no other copy.
+  wait, ``end_discarded`` for a copy discarded at its header), of its last
+  end (``done_rec``, ``done_committed``), of a cut-through commit that
+  still has a number to commit (``cut_hit``, ``cut_rec``) and of a wait
+  that ran out (``expire_any``, ``expire_rec``), and reads the stream and
+  number of the record an issued operation names (``issue_rec``,
+  ``issue_stream``, ``issue_seq``). It gives the header lane's execute
+  stage the header's record (``h_busy``) and its matches
+  (``h_match_any``, ``h_match_multi``, ``h_partner_lost``), the outcome
+  lane's execute stage the operation's own record (``self_rec``), and
+  applies the three execute stages to the records in one cycle, in the
+  order of Lanes and waits: the message beside the lanes, then the header,
+  then the outcome lane.
+
+  A header's record is chosen a stage ahead (``h_c_rec``), from the
+  context's next record and one more when the header at execute takes one
+  of the same context. The header at execute is judged against the
+  records as they stand at the start of the cycle, less the record that
+  the message beside the lanes releases in the same cycle. A record that
+  message moves aside still counts, and the place it leaves in the ring is
+  free for the header. The second of two headers of one stream in
+  consecutive cycles sees the first one's record, which is written at the
+  end of the first one's execute cycle. A header of a number that the
+  outcome lane commits or releases in the same cycle is judged without
+  that outcome, so it is parked against the committing copy's record. The
+  outcome lane then applies its partner update to the header's new record
+  as well (``h_join``): a commit makes it lost, so its good end is
+  discarded, and a release makes it accepted. The lost count that a
+  commit notes on the pending records of numbers leaving the window is
+  noted on the header's new record in the same way (``h_leaving``).
+
+  The record of a copy discarded at its header keeps the counter that its
+  end goes to and matches no other copy. A message beside the lanes moves
+  a record that starts its wait for a cut-through commit to a free place
+  aside, and a commit a stage before execute looks its record up again
+  in case that move came after its issue.
 
 A copy with role ``FrerAccepted``, ``FrerParked`` or ``FrerDiscarded`` (a
 copy that FRER dropped at its header) sends one end message when its frame

@@ -56,13 +56,16 @@ module gft_frer
     output tbl_rsp_t tbl_rsp
 );
 
+
   localparam int unsigned RecW = FrerRecIdxW;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned RowIdxW = $clog2(NumStreams);
   localparam int unsigned RowW = gft_frer_row_bits(CFG.frer_history);
-  localparam int unsigned NumReq = 2 * NumCtx + 1;
-  localparam int unsigned ReqW = $clog2(NumReq + 1);
-  localparam int unsigned TblReq = 2 * NumCtx;
+  localparam int unsigned HeadW = gft_frer_head_bits(CFG.frer_history);
+  localparam int unsigned SplitW = $bits(gft_frer_split_t);
+  localparam int unsigned NumMembers = NumCtx + 1;
+  localparam int unsigned MemberW = $clog2(NumMembers + 1);
+  localparam int unsigned TblMember = NumCtx;
   localparam int unsigned SweepWait = 7;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
@@ -70,52 +73,66 @@ module gft_frer
   logic end_take[NumCtx];
   logic end_slot[NumCtx];
   logic end_hold[NumCtx];
+  logic end_discarded[NumCtx];
   logic [RecW-1:0] end_rec[NumCtx];
   logic [RecW-1:0] done_rec[NumCtx];
+  logic done_committed[NumCtx];
   logic [RecW-1:0] issue_rec;
   logic [StreamW-1:0] issue_stream;
   logic [SeqW-1:0] issue_seq;
-  logic expire_any;
-  logic end_good;
-  logic end_bad;
-  logic done_admitted;
+
+  // Messages sorted by the lane that takes them
+  logic to_lane[NumCtx];
+  logic lane_end[NumCtx];
+  logic lane_done[NumCtx];
+  logic side_end[NumCtx];
+  logic side_done[NumCtx];
+  logic [2*NumPorts-1:0] commit_near;
+  logic [2*NumPorts-1:0] commit_issued;
 
   // Cut-through commits and records whose wait for one ran out
-  logic cut_take;
   logic cut_hit;
   logic [RecW-1:0] cut_rec;
-  logic expire_req;
-  logic expire_take;
+  logic cut_live_issue;
+  logic cut_take;
+  logic expire_any;
   logic [RecW-1:0] expire_rec;
   logic expire_in_flight;
   logic [2*NumPorts-1:0] commit_held;
   logic commits_first;
 
-  // Ends of frames that ended bad, taken beside the pipeline
+  // Messages taken beside the lanes, one a cycle
   logic [NumCtx-1:0] side_want;
   logic [NumCtx-1:0] side_grant;
   logic [CtxIdxW-1:0] side_ptr;
+  logic side_expire;
   logic side_take;
-  logic [RecW-1:0] side_rec;
-  logic [2:0] side_valid_pipe;
-  logic [RecW-1:0] side_rec_pipe[3];
+  gft_frer_op_t side_op;
+  logic side_b_valid;
+  gft_frer_op_t side_b_op;
+  logic side_c_valid;
+  gft_frer_op_t side_c_op;
+  logic side_d_valid;
+  gft_frer_op_t side_d_op;
+  logic [NumCtx-1:0] verdict_owed;
+  logic owed_slot[NumCtx];
+  logic [NumCtx-1:0] owed_pick;
 
-  // Issue stage signals
-  logic [NumReq-1:0] requests;
-  logic [NumReq-1:0] urgent;
-  logic urgent_any;
-  logic [NumReq-1:0] pool;
-  logic [NumReq-1:0] later;
-  logic [NumReq-1:0] grant;
-  logic [ReqW-1:0] grant_index;
-  logic [ReqW-1:0] rr_ptr;
+  // Outcome lane issue
+  logic [NumMembers-1:0] requests;
+  logic [NumMembers-1:0] later;
+  logic [NumMembers-1:0] grant;
+  logic [MemberW-1:0] grant_index;
+  logic [MemberW-1:0] rr_ptr;
+  logic messages_take;
+  logic sweep_visit;
   logic [RowIdxW-1:0] sweep_ptr;
   logic clearing;
   logic a_table;
   gft_frer_op_t a_op;
   gft_frer_op_t table_op;
 
-  // Pipeline registers
+  // Outcome lane registers
   logic b_valid;
   gft_frer_op_t b_op;
   logic c_valid;
@@ -126,7 +143,6 @@ module gft_frer
   logic e_write;
   logic [StreamW-1:0] e_stream;
   logic [RowW-1:0] e_row;
-  rsp_t e_rsp;
   logic e_verdict_valid;
   verdict_t e_verdict;
   logic e_table;
@@ -138,6 +154,42 @@ module gft_frer
   logic [StreamW-1:0] w2_stream;
   logic [RowW-1:0] w2_row;
 
+  // Header lane registers
+  gft_frer_op_t h_a_op;
+  logic h_b_valid;
+  gft_frer_op_t h_b_op;
+  logic h_c_valid;
+  gft_frer_op_t h_c_op;
+  logic h_d_valid;
+  gft_frer_op_t h_d_op;
+  logic [HeadW-1:0] h_d_read;
+  logic h_from_e;
+  logic h_from_w1;
+  logic h_from_w2;
+  logic [HeadW-1:0] h_head;
+  logic [RowW-1:0] h_row;
+  rsp_t h_rsp;
+  rsp_t e_rsp;
+
+  // SPLIT numbers, written by the header lane only
+  logic split_re;
+  gft_frer_split_t split_rdata;
+  gft_frer_split_t h_d_split_read;
+  gft_frer_split_t h_split;
+  gft_frer_split_t h_split_next;
+  logic h_split_reset;
+  logic s_from_e;
+  logic s_from_w1;
+  logic s_from_w2;
+  logic [StreamW-1:0] s_next_stream;
+  logic s_write;
+  logic [StreamW-1:0] s_stream;
+  gft_frer_split_t s_data;
+  logic s_w1_valid;
+  logic [StreamW-1:0] s_w1_stream;
+  gft_frer_split_t s_w1_data;
+  gft_frer_split_t s_w2_data;
+
   // Only the coarse tick of the time broadcast is used
   /* verilator lint_off UNUSEDSIGNAL */
   now_t now_unused;
@@ -147,15 +199,17 @@ module gft_frer
   logic [LatentTimeW-1:0] latent_time;
   logic d_latent_error;
 
-  // Sweep slots kept free of messages
+  // Sweep slots kept free of messages and commits
   logic [2:0] sweep_wait;
   logic sweep_forced;
 
-  // Row RAM
+  // Row RAM and its header copy
   logic ram_re;
   logic [RowW-1:0] ram_rdata;
+  logic head_re;
+  logic [HeadW-1:0] head_rdata;
 
-  // Execute stage signals
+  // Execute stages
   logic [RowW-1:0] d_row;
   logic d_from_e;
   logic d_from_w1;
@@ -165,68 +219,122 @@ module gft_frer
   /* verilator lint_off UNUSEDSIGNAL */
   gft_frer_rec_t self_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic match_any;
-  logic match_multi;
-  logic partner_lost;
   logic d_cut_live;
-  rsp_t d_rsp;
-  logic d_alloc;
-  gft_frer_role_e d_alloc_role;
-  logic d_alloc_rogue;
   logic d_pass;
   logic d_late_rogue;
   logic d_leave_valid;
   logic [SeqW-1:0] d_leave_first;
   logic [SeqW-1:0] d_leave_span;
   tbl_rsp_t d_tbl_rsp;
+  logic h_busy;
+  logic h_match_any;
+  logic h_match_multi;
+  logic h_partner_lost;
+  logic h_alloc;
+  gft_frer_role_e h_alloc_role;
+  logic h_alloc_rogue;
+
+  // Outputs of each lane's update that the other lane serves
+  /* verilator lint_off UNUSEDSIGNAL */
+  rsp_t d_rsp_unused;
+  logic d_alloc_unused;
+  gft_frer_role_e d_alloc_role_unused;
+  logic d_alloc_rogue_unused;
+  logic [RowW-1:0] h_row_unused;
+  logic h_pass_unused;
+  logic h_late_rogue_unused;
+  logic h_leave_valid_unused;
+  logic [SeqW-1:0] h_leave_first_unused;
+  logic [SeqW-1:0] h_leave_span_unused;
+  logic h_latent_unused;
+  tbl_rsp_t h_tbl_rsp_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign now_unused = now;
   assign tick = now.tick;
 
-  // Collect end, done and table requests. An end message of a parked copy
-  // waits while its accepted copy is still pending, unless its context
-  // runs out of room and marks it urgent.
-  always_comb begin
-    urgent = '0;
-    for (int unsigned i = 0; i < NumCtx; i++) begin
-      requests[i] = end_valid[i] && !end_msg[i].ended_bad && (end_urgent[i] || !end_hold[i]);
-      urgent[i] = end_valid[i] && !end_msg[i].ended_bad && end_urgent[i];
-      requests[NumCtx+i] = done_valid[i];
-    end
-    requests[TblReq] = tbl_req_valid && !clearing;
-    urgent_any = (urgent != '0);
-  end
+  function automatic logic commit_at(logic [2*NumPorts-1:0] commits, int unsigned ctx, logic slot);
+    return (ctx < NumPorts) && commits[2*ctx+32'(slot)];
+  endfunction
 
-  // Release one record at a time whose wait for a cut-through copy ran out
+  // Note the commits of each context and slot on their way through the
+  // outcome lane, and those still in the queue
   always_comb begin
-    expire_in_flight = (b_valid && (b_op.kind == OpCut) && !b_op.flag) ||
-        (c_valid && (c_op.kind == OpCut) && !c_op.flag) ||
-        (d_valid && (d_op.kind == OpCut) && !d_op.flag);
-    expire_req = expire_any && !expire_in_flight;
-  end
-
-  // Hold the release of a kept record while a commit of its own context and
-  // slot waits in the queue or is on its way through the pipeline
-  always_comb begin
-    commit_held = cut_waiting;
+    commit_near = '0;
     if (b_valid && (b_op.kind == OpCut) && b_op.flag && (32'(b_op.ctx) < NumPorts)) begin
-      commit_held[2*32'(b_op.ctx)+32'(b_op.slot)] = 1'b1;
+      commit_near[2*32'(b_op.ctx)+32'(b_op.slot)] = 1'b1;
     end
     if (c_valid && (c_op.kind == OpCut) && c_op.flag && (32'(c_op.ctx) < NumPorts)) begin
-      commit_held[2*32'(c_op.ctx)+32'(c_op.slot)] = 1'b1;
+      commit_near[2*32'(c_op.ctx)+32'(c_op.slot)] = 1'b1;
     end
     if (d_valid && (d_op.kind == OpCut) && d_op.flag && (32'(d_op.ctx) < NumPorts)) begin
-      commit_held[2*32'(d_op.ctx)+32'(d_op.slot)] = 1'b1;
+      commit_near[2*32'(d_op.ctx)+32'(d_op.slot)] = 1'b1;
     end
   end
 
-  // Urgent ends go first, then expiry, and then the commits and the round
-  // robin of messages, each going first in every other cycle. An expiry is
-  // rare and never waits for commits of other frames.
-  assign expire_take = expire_req && !req_valid && !sweep_forced && !urgent_any;
-  assign cut_take = cut_valid && !req_valid && !sweep_forced && !urgent_any && !expire_take &&
-      (commits_first || (requests == '0));
-  assign cut_ready = cut_take;
+  always_comb begin
+    commit_issued = '0;
+    if (cut_take && (32'(cut_msg.ctx) < NumPorts)) begin
+      commit_issued[2*32'(cut_msg.ctx)+32'(cut_msg.slot)] = 1'b1;
+    end
+    commit_held = cut_waiting | commit_near | commit_issued;
+  end
+
+  // Sort the messages. Good ends, ends of copies discarded at their header
+  // that did not end bad, and done messages that commit go to the outcome
+  // lane. A parked copy's end waits while its accepted copy is pending,
+  // unless its context gives it up. The rest are taken beside the lanes,
+  // after any commit of their own record on its way.
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      to_lane[i] = end_msg[i].good || (end_discarded[i] && !end_msg[i].ended_bad);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      lane_end[i] = end_valid[i] && to_lane[i] && (end_urgent[i] || !end_hold[i]);
+      lane_done[i] = done_valid[i] && done_msg[i].admitted && !done_committed[i] &&
+          !commit_at(commit_near, i, done_msg[i].slot);
+      requests[i] = lane_end[i] || lane_done[i];
+    end
+    requests[TblMember] = tbl_req_valid && !clearing;
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      side_end[i] = end_valid[i] && !to_lane[i] &&
+          !commit_at(commit_near | commit_issued, i, end_msg[i].slot);
+      side_done[i] = done_valid[i] && !(done_msg[i].admitted && !done_committed[i]) &&
+          !commit_at(commit_near | commit_issued, i, done_msg[i].slot);
+    end
+  end
+
+  // Drop a commit with nothing left to commit without a lane cycle
+  assign cut_live_issue = cut_hit && !commit_at(commit_near, 32'(cut_msg.ctx), cut_msg.slot);
+
+  // Give the sweep a cycle after SweepWait cycles without one, so that
+  // every row is visited within a bounded time under full load
+  assign sweep_forced = (sweep_wait == 3'(SweepWait));
+
+  // Let the messages and the commits go first in alternate cycles
+  always_comb begin
+    logic commit_want;
+    commit_want = cut_valid && cut_live_issue;
+    if (sweep_forced) begin
+      cut_take = 1'b0;
+      messages_take = 1'b0;
+    end else if (commits_first) begin
+      cut_take = commit_want;
+      messages_take = !commit_want && (requests != '0);
+    end else begin
+      messages_take = (requests != '0);
+      cut_take = commit_want && !messages_take;
+    end
+    sweep_visit = !cut_take && !messages_take;
+  end
+
+  assign cut_ready = cut_take || (cut_valid && !cut_live_issue);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,52 +344,81 @@ module gft_frer
     end
   end
 
-  // Round-robin grant from the pointer, only when no header arrives
+  // Round-robin grant of the messages from the pointer
   always_comb begin
-    logic [NumReq-1:0] first;
-    logic [NumReq-1:0] pick;
-    for (int unsigned i = 0; i < NumReq; i++) begin
+    logic [NumMembers-1:0] first;
+    logic [NumMembers-1:0] pick;
+    for (int unsigned i = 0; i < NumMembers; i++) begin
       later[i] = (i >= 32'(rr_ptr));
     end
-    pool = urgent_any ? urgent : requests;
-    first = pool & later;
-    pick = (first != '0) ? first : pool;
-    grant = (req_valid || sweep_forced || expire_take || cut_take) ? '0 : (pick & (~pick + 1'b1));
+    first = requests & later;
+    pick = (first != '0) ? first : requests;
+    grant = messages_take ? (pick & (~pick + 1'b1)) : '0;
     grant_index = '0;
-    for (int unsigned i = 0; i < NumReq; i++) begin
-      if (grant[i]) grant_index = ReqW'(i);
+    for (int unsigned i = 0; i < NumMembers; i++) begin
+      if (grant[i]) grant_index = MemberW'(i);
     end
   end
 
-  // Take one end of a frame that ended bad in every cycle, round robin.
-  // It only releases its record and hands the number to a parked copy, so
-  // it needs no row and no verdict, and runts take no issue cycle.
+  // Take one message beside the lanes a cycle, a record whose wait ran out
+  // first and then the contexts round robin
+  always_comb begin
+    expire_in_flight = (side_b_valid && (side_b_op.kind == OpExpire)) ||
+        (side_c_valid && (side_c_op.kind == OpExpire)) ||
+        (side_d_valid && (side_d_op.kind == OpExpire));
+    side_expire = expire_any && !expire_in_flight;
+  end
+
   always_comb begin
     logic [NumCtx-1:0] side_later;
     logic [NumCtx-1:0] side_first;
     logic [NumCtx-1:0] side_pick;
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      side_want[i] = end_valid[i] && end_msg[i].ended_bad;
+      side_want[i] = side_end[i] || side_done[i];
       side_later[i] = (i >= 32'(side_ptr));
     end
     side_first = side_want & side_later;
     side_pick = (side_first != '0) ? side_first : side_want;
-    side_grant = side_pick & (~side_pick + 1'b1);
-    side_take = (side_want != '0);
-    side_rec = '0;
-    for (int unsigned i = 0; i < NumCtx; i++) begin
-      side_rec = side_rec | (end_rec[i] & {RecW{side_grant[i]}});
+    side_grant = side_expire ? '0 : (side_pick & (~side_pick + 1'b1));
+    side_take = side_expire || (side_want != '0);
+
+    side_op = '0;
+    if (side_expire) begin
+      side_op.kind = OpExpire;
+      side_op.rec = expire_rec;
+    end else begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (side_grant[i]) begin
+          side_op.kind = side_end[i] ? OpEnd : OpDone;
+          side_op.ctx = CtxW'(i);
+          side_op.rec = side_end[i] ? end_rec[i] : done_rec[i];
+          side_op.ended_bad = end_msg[i].ended_bad;
+        end
+      end
     end
   end
 
-  // Carry the side take to the execute stage, so that it meets the
-  // operations issued with it in the order of their issue
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      end_ready[i] = (grant[i] && lane_end[i]) || (side_grant[i] && side_end[i]);
+      done_ready[i] = (grant[i] && !lane_end[i]) || (side_grant[i] && !side_end[i]);
+      end_take[i] = end_ready[i];
+      end_slot[i] = end_msg[i].slot;
+    end
+  end
+
+  // Carry the messages beside the lanes to the execute stage, where they
+  // meet the operations issued with them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_ptr <= '0;
-      side_valid_pipe <= '0;
+      side_b_valid <= 1'b0;
+      side_c_valid <= 1'b0;
+      side_d_valid <= 1'b0;
     end else begin
-      side_valid_pipe <= {side_valid_pipe[1:0], side_take};
+      side_b_valid <= side_take;
+      side_c_valid <= side_b_valid;
+      side_d_valid <= side_c_valid;
       for (int unsigned i = 0; i < NumCtx; i++) begin
         if (side_grant[i]) side_ptr <= (i == NumCtx - 1) ? '0 : CtxIdxW'(i + 1);
       end
@@ -289,23 +426,41 @@ module gft_frer
   end
 
   always_ff @(posedge clk) begin
-    side_rec_pipe[0] <= side_rec;
-    side_rec_pipe[1] <= side_rec_pipe[0];
-    side_rec_pipe[2] <= side_rec_pipe[1];
+    side_b_op <= side_op;
+    side_c_op <= side_b_op;
+    side_d_op <= side_c_op;
   end
 
+  // Answer an end taken beside the lanes that did not end bad with a
+  // verdict that does not pass, in a cycle without a verdict of the lane
   always_comb begin
-    for (int unsigned i = 0; i < NumCtx; i++) begin
-      end_ready[i]  = grant[i] || side_grant[i];
-      done_ready[i] = grant[NumCtx+i];
-      end_take[i] = grant[i] || side_grant[i];
-      end_slot[i] = end_msg[i].slot;
+    owed_pick = verdict_owed & (~verdict_owed + 1'b1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_owed <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (side_grant[i] && side_end[i] && !end_msg[i].ended_bad) begin
+          verdict_owed[i] <= 1'b1;
+        end else if (owed_pick[i] && !(d_valid && (d_op.kind == OpEnd))) begin
+          verdict_owed[i] <= 1'b0;
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      if (side_grant[i]) owed_slot[i] <= end_msg[i].slot;
+    end
+  end
+
   // Show ready while idle once the rows are clear, so that software sees
   // the table come out of its reset sweep
-  assign tbl_req_ready = tbl_req_valid ? grant[TblReq] : !clearing;
-  assign a_table = grant[TblReq];
+  assign tbl_req_ready = tbl_req_valid ? grant[TblMember] : !clearing;
+  assign a_table = grant[TblMember];
 
   // Count the latent test time
   always_ff @(posedge clk or negedge rst_n) begin
@@ -318,14 +473,10 @@ module gft_frer
     end
   end
 
-  // Give the sweep a cycle after SweepWait cycles without one, so that
-  // every row is visited within a bounded time under full load
-  assign sweep_forced = (sweep_wait == 3'(SweepWait));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_wait <= '0;
-    end else if (!req_valid && (grant == '0) && !expire_take && !cut_take) begin
+    end else if (sweep_visit) begin
       sweep_wait <= '0;
     end else if (!sweep_forced) begin
       sweep_wait <= sweep_wait + 1'b1;
@@ -357,46 +508,18 @@ module gft_frer
     table_op.has_row = !table_op.tbl_err;
   end
 
-  // Name the record of the granted end, done or expiry, and its message
+  // Name the record of the granted message or commit
   always_comb begin
-    logic [RecW-1:0] granted_rec;
-    granted_rec = '0;
-    end_good = 1'b0;
-    end_bad = 1'b0;
-    done_admitted = 1'b0;
+    issue_rec = cut_rec;
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      granted_rec = granted_rec | (end_rec[i] & {RecW{grant[i]}}) |
-          (done_rec[i] & {RecW{grant[NumCtx+i]}});
-      end_good = end_good || (grant[i] && end_msg[i].good);
-      end_bad = end_bad || (grant[i] && end_msg[i].ended_bad);
-      done_admitted = done_admitted || (grant[NumCtx+i] && done_msg[i].admitted);
-    end
-    if (expire_take) begin
-      issue_rec = expire_rec;
-    end else if (cut_take) begin
-      issue_rec = cut_rec;
-    end else begin
-      issue_rec = granted_rec;
+      if (grant[i]) issue_rec = lane_end[i] ? end_rec[i] : done_rec[i];
     end
   end
 
-  // Form the operation of this cycle
+  // Form the outcome lane's operation of this cycle
   always_comb begin
     a_op = '0;
-    if (req_valid) begin
-      a_op.kind = OpHeader;
-      a_op.req = gft_frer_req_t'(req);
-      a_op.ctx = (32'(req.ctx) < NumCtx) ? req.ctx : '0;
-      a_op.stream = req.stream;
-      a_op.seq = req.seq;
-      a_op.has_row = req.stream_valid && !req.discard && !clearing &&
-          (32'(req.stream) < NumStreams);
-    end else if (expire_take) begin
-      a_op.kind = OpCut;
-      a_op.rec = issue_rec;
-      a_op.stream = issue_stream;
-      a_op.seq = issue_seq;
-    end else if (cut_take) begin
+    if (cut_take) begin
       a_op.kind = OpCut;
       a_op.ctx = cut_msg.ctx;
       a_op.rec = issue_rec;
@@ -404,26 +527,17 @@ module gft_frer
       a_op.seq = cut_msg.seq;
       a_op.flag = 1'b1;
       a_op.stream = issue_stream;
-      a_op.has_row = cut_hit;
-    end else if (grant_index < ReqW'(NumCtx) && grant != '0) begin
-      a_op.kind = OpEnd;
-      a_op.ctx = CtxW'(grant_index);
-      a_op.rec = issue_rec;
-      a_op.flag = end_good;
-      a_op.ended_bad = end_bad;
-      a_op.stream = issue_stream;
-      a_op.seq = issue_seq;
-      a_op.has_row = 1'b1;
-    end else if (grant_index < ReqW'(TblReq) && grant != '0) begin
-      a_op.kind = OpDone;
-      a_op.ctx = CtxW'(grant_index - ReqW'(NumCtx));
-      a_op.rec = issue_rec;
-      a_op.flag = done_admitted;
-      a_op.stream = issue_stream;
-      a_op.seq = issue_seq;
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
+    end else if (grant != '0) begin
+      a_op.kind = lane_end[CtxIdxW'(grant_index)] ? OpEnd : OpDone;
+      a_op.ctx = CtxW'(grant_index);
+      a_op.rec = issue_rec;
+      a_op.flag = lane_end[CtxIdxW'(grant_index)] ? end_msg[CtxIdxW'(grant_index)].good : 1'b1;
+      a_op.stream = issue_stream;
+      a_op.seq = issue_seq;
+      a_op.has_row = 1'b1;
     end else begin
       a_op.kind = OpSweep;
       a_op.stream = StreamW'(sweep_ptr);
@@ -442,9 +556,9 @@ module gft_frer
     end else begin
       b_valid <= 1'b1;
       if (grant != '0) begin
-        rr_ptr <= (32'(grant_index) == NumReq - 1) ? '0 : grant_index + 1'b1;
+        rr_ptr <= (32'(grant_index) == NumMembers - 1) ? '0 : grant_index + 1'b1;
       end
-      if (!req_valid && (grant == '0) && !expire_take && !cut_take) begin
+      if (sweep_visit) begin
         sweep_ptr <= (32'(sweep_ptr) == NumStreams - 1) ? '0 : sweep_ptr + 1'b1;
         if (32'(sweep_ptr) == NumStreams - 1) clearing <= 1'b0;
       end
@@ -513,84 +627,274 @@ module gft_frer
     end
   end
 
+  // Header lane: take the header of this cycle
+  always_comb begin
+    h_a_op = '0;
+    h_a_op.kind = OpHeader;
+    h_a_op.req = gft_frer_req_t'(req);
+    h_a_op.ctx = (32'(req.ctx) < NumCtx) ? req.ctx : '0;
+    h_a_op.stream = req.stream;
+    h_a_op.seq = req.seq;
+    h_a_op.has_row = req.stream_valid && !req.discard && !clearing &&
+        (32'(req.stream) < NumStreams);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_b_valid <= 1'b0;
+      h_c_valid <= 1'b0;
+      h_d_valid <= 1'b0;
+    end else begin
+      h_b_valid <= req_valid;
+      h_c_valid <= h_b_valid;
+      h_d_valid <= h_c_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    h_b_op <= h_a_op;
+    h_c_op <= h_b_op;
+    h_d_op <= h_c_op;
+    h_d_read <= head_rdata;
+    h_d_split_read <= split_rdata;
+  end
+
+  // Read the header copy of the row, which every row write also updates
+  assign head_re = h_b_valid && h_b_op.has_row && !(e_write && (e_stream == h_b_op.stream));
+
+  gft_ram_2p #(
+      .Depth(NumStreams),
+      .Width(HeadW)
+  ) u_head_rows (
+      .clk  (clk),
+      .we   (e_write),
+      .waddr(RowIdxW'(e_stream)),
+      .wdata(e_row[RowW-1-:HeadW]),
+      .re   (head_re),
+      .raddr(RowIdxW'(h_b_op.stream)),
+      .rdata(head_rdata)
+  );
+
+  // Match the header's row against the outcome lane's writes, so that it
+  // sees every operation executed before its own cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_from_e  <= 1'b0;
+      h_from_w1 <= 1'b0;
+      h_from_w2 <= 1'b0;
+      s_from_e  <= 1'b0;
+      s_from_w1 <= 1'b0;
+      s_from_w2 <= 1'b0;
+    end else begin
+      h_from_e  <= d_valid && d_op.has_row && (d_op.stream == h_c_op.stream);
+      h_from_w1 <= e_write && (e_stream == h_c_op.stream);
+      h_from_w2 <= w1_valid && (w1_stream == h_c_op.stream);
+      s_from_e  <= ((h_d_valid && h_d_op.has_row) || (d_valid && (d_op.kind == OpSweep) &&
+                    d_op.flag)) && (s_next_stream == h_c_op.stream);
+      s_from_w1 <= s_write && (s_stream == h_c_op.stream);
+      s_from_w2 <= s_w1_valid && (s_w1_stream == h_c_op.stream);
+    end
+  end
+
+  always_comb begin
+    if (h_from_e) begin
+      h_head = e_row[RowW-1-:HeadW];
+    end else if (h_from_w1) begin
+      h_head = w1_row[RowW-1-:HeadW];
+    end else if (h_from_w2) begin
+      h_head = w2_row[RowW-1-:HeadW];
+    end else begin
+      h_head = h_d_read;
+    end
+    h_row = {h_head, (RowW - HeadW)'(0)};
+  end
+
+  // Draw SPLIT numbers. A stream whose row generation changed since its
+  // last number starts again at 0.
+  assign split_re = h_b_valid && h_b_op.has_row && !(s_write && (s_stream == h_b_op.stream));
+
+  gft_ram_2p #(
+      .Depth(NumStreams),
+      .Width(SplitW)
+  ) u_split (
+      .clk  (clk),
+      .we   (s_write),
+      .waddr(RowIdxW'(s_stream)),
+      .wdata(s_data),
+      .re   (split_re),
+      .raddr(RowIdxW'(h_b_op.stream)),
+      .rdata(split_rdata)
+  );
+
+  always_comb begin
+    if (s_from_e) begin
+      h_split = s_data;
+    end else if (s_from_w1) begin
+      h_split = s_w1_data;
+    end else if (s_from_w2) begin
+      h_split = s_w2_data;
+    end else begin
+      h_split = h_d_split_read;
+    end
+  end
+
+  assign h_split_reset = (h_split.generation != h_head[0]);
+
+  always_comb begin
+    h_split_next = h_split;
+    if (h_rsp.rtag_op == RtagInsert) begin
+      h_split_next.generation = h_head[0];
+      h_split_next.seq = (h_split_reset ? '0 : h_split.seq) + 1'b1;
+    end
+  end
+
+  // Write the SPLIT number back, or clear it with its row after reset
+  assign s_next_stream = (h_d_valid && h_d_op.has_row) ? h_d_op.stream : d_op.stream;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_write <= 1'b0;
+      s_w1_valid <= 1'b0;
+    end else begin
+      s_write <= (h_d_valid && h_d_op.has_row) || (d_valid && (d_op.kind == OpSweep) && d_op.flag);
+      s_w1_valid <= s_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s_stream <= s_next_stream;
+    s_data <= (h_d_valid && h_d_op.has_row) ? h_split_next : '0;
+    s_w1_stream <= s_stream;
+    s_w1_data <= s_data;
+    s_w2_data <= s_w1_data;
+  end
+
   gft_frer_records #(
       .CFG  (CFG),
       .dec_t(dec_t),
       .cut_t(cut_t)
   ) u_records (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .end_take     (end_take),
-      .end_slot     (end_slot),
-      .end_hold     (end_hold),
-      .end_rec      (end_rec),
-      .done_rec     (done_rec),
-      .cut_msg      (cut_msg),
-      .cut_take     (cut_take),
-      .cut_hit      (cut_hit),
-      .cut_rec      (cut_rec),
-      .expire_any   (expire_any),
-      .expire_rec   (expire_rec),
-      .commit_held  (commit_held),
-      .issue_rec    (issue_rec),
-      .issue_stream (issue_stream),
-      .issue_seq    (issue_seq),
-      .c_op         (c_op),
-      .d_valid      (d_valid),
-      .d_op         (d_op),
-      .d_alloc      (d_alloc),
-      .d_alloc_role (d_alloc_role),
-      .d_alloc_rogue(d_alloc_rogue),
-      .d_pass       (d_pass),
-      .d_leave_valid(d_leave_valid),
-      .d_leave_first(d_leave_first),
-      .d_leave_span (d_leave_span),
-      .side_valid   (side_valid_pipe[2]),
-      .side_rec     (side_rec_pipe[2]),
-      .self_rec     (self_rec),
-      .match_any    (match_any),
-      .match_multi  (match_multi),
-      .partner_lost (partner_lost),
-      .cut_live     (d_cut_live),
-      .dec_valid    (dec_valid),
-      .dec          (dec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .end_take      (end_take),
+      .end_slot      (end_slot),
+      .end_hold      (end_hold),
+      .end_discarded (end_discarded),
+      .end_rec       (end_rec),
+      .done_rec      (done_rec),
+      .done_committed(done_committed),
+      .cut_valid     (cut_valid),
+      .cut_msg       (cut_msg),
+      .cut_hit       (cut_hit),
+      .cut_rec       (cut_rec),
+      .expire_any    (expire_any),
+      .expire_rec    (expire_rec),
+      .commit_held   (commit_held),
+      .issue_rec     (issue_rec),
+      .issue_stream  (issue_stream),
+      .issue_seq     (issue_seq),
+      .h_c_op        (h_c_op),
+      .h_d_valid     (h_d_valid),
+      .h_d_op        (h_d_op),
+      .h_alloc       (h_alloc),
+      .h_alloc_role  (h_alloc_role),
+      .h_alloc_rogue (h_alloc_rogue),
+      .h_busy        (h_busy),
+      .h_match_any   (h_match_any),
+      .h_match_multi (h_match_multi),
+      .h_partner_lost(h_partner_lost),
+      .c_op          (c_op),
+      .d_valid       (d_valid),
+      .d_op          (d_op),
+      .d_pass        (d_pass),
+      .d_leave_valid (d_leave_valid),
+      .d_leave_first (d_leave_first),
+      .d_leave_span  (d_leave_span),
+      .self_rec      (self_rec),
+      .cut_live      (d_cut_live),
+      .side_c_op     (side_c_op),
+      .side_d_valid  (side_d_valid),
+      .side_d_op     (side_d_op),
+      .dec_valid     (dec_valid),
+      .dec           (dec)
   );
 
+  // Header lane's judgement
+  gft_frer_update #(
+      .CFG      (CFG),
+      .rsp_t    (rsp_t),
+      .tbl_rsp_t(tbl_rsp_t)
+  ) u_header (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid         (h_d_valid),
+      .op               (h_d_op),
+      .row_in           (h_row),
+      .tick             (tick),
+      .latent_time      (latent_time),
+      .match_any        (h_match_any),
+      .match_multi      (h_match_multi),
+      .partner_lost     (h_partner_lost),
+      .self_valid       (h_busy),
+      .self_state       (RecWait),
+      .self_committed   (1'b0),
+      .self_parked      (1'b0),
+      .self_lost_counted(1'b0),
+      .self_discarded   (1'b0),
+      .self_rogue       (1'b0),
+      .cut_commit       (1'b0),
+      .split_seq        (h_split_reset ? '0 : h_split.seq),
+      .row_out          (h_row_unused),
+      .rsp              (h_rsp),
+      .alloc            (h_alloc),
+      .alloc_role       (h_alloc_role),
+      .alloc_rogue      (h_alloc_rogue),
+      .pass             (h_pass_unused),
+      .late_rogue       (h_late_rogue_unused),
+      .leave_valid      (h_leave_valid_unused),
+      .leave_first      (h_leave_first_unused),
+      .leave_span       (h_leave_span_unused),
+      .latent_error     (h_latent_unused),
+      .tbl_rsp          (h_tbl_rsp_unused)
+  );
+
+  // Outcome lane's update of the row
   gft_frer_update #(
       .CFG      (CFG),
       .rsp_t    (rsp_t),
       .tbl_rsp_t(tbl_rsp_t)
   ) u_update (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .op_valid    (d_valid),
-      .op          (d_op),
-      .row_in      (d_row),
-      .tick        (tick),
-      .latent_time (latent_time),
-      .match_any   (match_any),
-      .match_multi (match_multi),
-      .partner_lost(partner_lost),
-      .self_valid  (self_rec.valid),
-      .self_state  (self_rec.state),
-      .self_committed(self_rec.committed),
-      .self_parked (self_rec.role == FrerParked),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid         (d_valid),
+      .op               (d_op),
+      .row_in           (d_row),
+      .tick             (tick),
+      .latent_time      (latent_time),
+      .match_any        (1'b0),
+      .match_multi      (1'b0),
+      .partner_lost     (1'b0),
+      .self_valid       (self_rec.valid),
+      .self_state       (self_rec.state),
+      .self_committed   (self_rec.committed),
+      .self_parked      (self_rec.role == FrerParked),
       .self_lost_counted(self_rec.lost_counted),
-      .self_discarded(self_rec.role == FrerDiscarded),
-      .self_rogue  (self_rec.rogue),
-      .cut_commit  (d_cut_live),
-      .row_out     (d_row_next),
-      .rsp         (d_rsp),
-      .alloc       (d_alloc),
-      .alloc_role  (d_alloc_role),
-      .alloc_rogue (d_alloc_rogue),
-      .pass        (d_pass),
-      .late_rogue  (d_late_rogue),
-      .leave_valid (d_leave_valid),
-      .leave_first (d_leave_first),
-      .leave_span  (d_leave_span),
-      .latent_error(d_latent_error),
-      .tbl_rsp     (d_tbl_rsp)
+      .self_discarded   (self_rec.role == FrerDiscarded),
+      .self_rogue       (self_rec.rogue),
+      .cut_commit       (d_cut_live),
+      .split_seq        ('0),
+      .row_out          (d_row_next),
+      .rsp              (d_rsp_unused),
+      .alloc            (d_alloc_unused),
+      .alloc_role       (d_alloc_role_unused),
+      .alloc_rogue      (d_alloc_rogue_unused),
+      .pass             (d_pass),
+      .late_rogue       (d_late_rogue),
+      .leave_valid      (d_leave_valid),
+      .leave_first      (d_leave_first),
+      .leave_span       (d_leave_span),
+      .latent_error     (d_latent_error),
+      .tbl_rsp          (d_tbl_rsp)
   );
 
   // Write stage and the rows kept for the bypass
@@ -605,7 +909,7 @@ module gft_frer
     end else begin
       e_write <= d_valid && d_op.has_row;
       latent_error <= d_valid && d_latent_error;
-      e_verdict_valid <= d_valid && (d_op.kind == OpEnd);
+      e_verdict_valid <= (d_valid && (d_op.kind == OpEnd)) || (verdict_owed != '0);
       e_table <= d_valid && (d_op.kind == OpTable);
       w1_valid <= e_write;
       w2_valid <= w1_valid;
@@ -615,13 +919,26 @@ module gft_frer
   always_ff @(posedge clk) begin
     e_stream <= d_op.stream;
     e_row <= d_row_next;
-    if (d_valid && (d_op.kind == OpHeader)) begin
-      e_rsp <= d_rsp;
+    if (h_d_valid) begin
+      e_rsp <= h_rsp;
     end
-    e_verdict.ctx <= d_op.ctx;
-    e_verdict.slot <= self_rec.slot;
-    e_verdict.pass <= d_pass;
-    e_verdict.rogue <= d_late_rogue;
+    if (d_valid && (d_op.kind == OpEnd)) begin
+      e_verdict.ctx <= d_op.ctx;
+      e_verdict.slot <= self_rec.slot;
+      e_verdict.pass <= d_pass;
+      e_verdict.rogue <= d_late_rogue;
+    end else begin
+      e_verdict.ctx <= '0;
+      e_verdict.slot <= 1'b0;
+      e_verdict.pass <= 1'b0;
+      e_verdict.rogue <= 1'b0;
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (owed_pick[i]) begin
+          e_verdict.ctx  <= CtxW'(i);
+          e_verdict.slot <= owed_slot[i];
+        end
+      end
+    end
     e_tbl_rsp <= d_tbl_rsp;
     w1_stream <= e_stream;
     w1_row <= e_row;
@@ -636,11 +953,20 @@ module gft_frer
   assign tbl_rsp = e_tbl_rsp;
 
 `ifndef SYNTHESIS
+  // Bounds of the waits for the outcome lane
+  localparam int unsigned MessageWaitBound = 16 * ((NumMembers + 5) / 6);
+  localparam int unsigned CommitWaitBound = 16 * ((NumPorts + 5) / 6);
+
   // Headers of one stream in consecutive cycles, served by the bypass
   header_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
-      d_valid && c_valid && (d_op.kind == OpHeader) && (c_op.kind == OpHeader) &&
-      d_op.has_row && c_op.has_row && (c_op.stream == d_op.stream));
+      h_d_valid && h_c_valid && h_d_op.has_row && h_c_op.has_row &&
+      (h_c_op.stream == h_d_op.stream));
+
+  // A header meets an outcome lane operation of its own stream
+  header_beside_outcome :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      h_d_valid && d_valid && h_d_op.has_row && d_op.has_row && (h_d_op.stream == d_op.stream));
 
   header_context :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -648,6 +974,14 @@ module gft_frer
 
   grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  one_operation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({cut_take, messages_take, sweep_visit}) && (cut_take || messages_take || sweep_visit));
+
+  split_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(h_d_valid && h_d_op.has_row && d_valid && (d_op.kind == OpSweep) && d_op.flag));
 
   table_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -661,6 +995,8 @@ module gft_frer
     done_t done_seen;
     end_t  end_last;
     done_t done_last;
+    int unsigned end_wait;
+    int unsigned done_wait;
     assign end_seen  = end_msg[i];
     assign done_seen = done_msg[i];
 
@@ -669,6 +1005,29 @@ module gft_frer
       end_last  <= end_seen;
       done_last <= done_seen;
     end
+
+    // Count the cycles a message asks for the outcome lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_wait  <= 0;
+        done_wait <= 0;
+      end else begin
+        end_wait  <= (lane_end[i] && !end_ready[i]) ? end_wait + 1 : 0;
+        done_wait <= (lane_done[i] && !done_ready[i]) ? done_wait + 1 : 0;
+      end
+    end
+
+    end_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_end[i] && (end_wait >= MessageWaitBound) |-> end_ready[i])
+    else $error("gft_frer: end message of context %0d waits more than %0d cycles", i,
+                MessageWaitBound);
+
+    done_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_done[i] && (done_wait >= MessageWaitBound) |-> done_ready[i])
+    else $error("gft_frer: done message of context %0d waits more than %0d cycles", i,
+                MessageWaitBound);
 
     end_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -689,6 +1048,35 @@ module gft_frer
 
     done_context :
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[i] |-> 32'(done_seen.ctx) == i);
+
+    // The lane's own verdict goes first, and an owed one is not starved
+    verdict_owed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict_owed[i] |-> ##[0:MessageWaitBound] !verdict_owed[i])
+    else $error("gft_frer: context %0d waits too long for its verdict", i);
+  end
+
+  // A commit of an express context waits in the queue for at most the
+  // bound of the commit class, counted again after each commit it gives
+  for (genvar c = 0; c < NumPorts; c++) begin : g_commits
+    int unsigned commit_wait;
+    logic taken;
+
+    assign taken = cut_ready && (32'(cut_msg.ctx) == c);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_wait <= 0;
+      end else begin
+        commit_wait <= ((cut_waiting[2*c+:2] != '0) && !taken) ? commit_wait + 1 : 0;
+      end
+    end
+
+    commit_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (cut_waiting[2*c+:2] != '0) && (commit_wait >= CommitWaitBound) |-> taken)
+    else $error("gft_frer: commit of context %0d waits more than %0d cycles", c,
+                CommitWaitBound);
   end
 
   // Every row is visited again in time for the latent test bound of 4,096
@@ -699,8 +1087,7 @@ module gft_frer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_round <= '0;
-    end else if (!req_valid && (grant == '0) && !expire_take && !cut_take &&
-                 (32'(sweep_ptr) == NumStreams - 1)) begin
+    end else if (sweep_visit && (32'(sweep_ptr) == NumStreams - 1)) begin
       sweep_round <= '0;
     end else if (sweep_round != '1) begin
       sweep_round <= sweep_round + 1'b1;
@@ -717,6 +1104,13 @@ module gft_frer
       (d_from_w1 == (w1_valid && (w1_stream == d_op.stream))) &&
       (d_from_w2 == (w2_valid && (w2_stream == d_op.stream))))
   else $error("gft_frer: early bypass select disagrees with the writes");
+
+  header_bypass_matches_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) h_d_valid |->
+      (h_from_e == (e_write && (e_stream == h_d_op.stream))) &&
+      (h_from_w1 == (w1_valid && (w1_stream == h_d_op.stream))) &&
+      (h_from_w2 == (w2_valid && (w2_stream == h_d_op.stream))))
+  else $error("gft_frer: early bypass select of the header lane disagrees with the writes");
 `endif
 
 endmodule

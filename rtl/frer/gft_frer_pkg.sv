@@ -44,11 +44,23 @@ package gft_frer_pkg;
 
   localparam int unsigned FrerCfgW = $bits(gft_frer_cfg_t);
 
-  // Stream row width for a history vector of hist bits
+  // Stream row width for a history vector of hist bits. The header lane
+  // keeps a copy of the leading part, the recovery state and the row's
+  // generation.
+  function automatic int unsigned gft_frer_head_bits(int unsigned hist);
+    return FrerCfgW + SeqW + hist + 1 + 1;
+  endfunction
+
   function automatic int unsigned gft_frer_row_bits(int unsigned hist);
-    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + 32 + 2 * LatentTimeW +
+    return gft_frer_head_bits(hist) + TickW + 32 + 2 * LatentTimeW +
         FrerCounters * FrerCounterW;
   endfunction
+
+  // SPLIT number of a stream and the row generation it was drawn under
+  typedef struct packed {
+    logic            generation;
+    logic [SeqW-1:0] seq;
+  } gft_frer_split_t;
 
   // Records per context: a ring for a parked copy's held end and two later
   // frames. Only the express contexts of the ports cut through, and each of
@@ -99,7 +111,8 @@ package gft_frer_pkg;
     OpDone,
     OpTable,
     OpSweep,
-    OpCut
+    OpCut,
+    OpExpire
   } gft_frer_op_e;
 
   // One operation in the update pipeline

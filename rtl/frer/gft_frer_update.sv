@@ -31,6 +31,7 @@ module gft_frer_update
     input  logic                            self_discarded,
     input  logic                            self_rogue,
     input  logic                            cut_commit,
+    input  logic                [ SeqW-1:0] split_seq,
     output logic                [ RowW-1:0] row_out,
     output rsp_t                            rsp,
     output logic                            alloc,
@@ -53,7 +54,7 @@ module gft_frer_update
     logic [SeqW-1:0]                           recovery;
     logic [HistW-1:0]                          history;
     logic                                      take_any;
-    logic [SeqW-1:0]                           gen_seq;
+    logic                                      generation;
     logic [TickW-1:0]                          last_pass;
     logic [31:0]                               latent_base;
     logic [LatentTimeW-1:0]                    latent_test_at;
@@ -218,9 +219,8 @@ module gft_frer_update
             rsp.split = 1'b1;
             rsp.split_mask = row.cfg.split_mask;
             if (!op.req.rtag) begin
-              rsp.seq = row.gen_seq;
+              rsp.seq = split_seq;
               rsp.rtag_op = RtagInsert;
-              next.gen_seq = row.gen_seq + 1'b1;
             end
           end else if (header_recover) begin
             rsp.rtag_op = row.cfg.keep_rtag ? RtagKeep : RtagStrip;
@@ -327,7 +327,7 @@ module gft_frer_update
               next.recovery = '0;
               next.history = '0;
               next.take_any = 1'b1;
-              next.gen_seq = '0;
+              next.generation = !row.generation;
               next.last_pass = tick;
               next.latent_base = balance;
               next.latent_test_at = latent_time;

@@ -8,6 +8,8 @@ module tb_frer;
   localparam int unsigned NumStreams = CFG.num_streams;
   localparam int unsigned MaxH = CFG.frer_history;
   localparam int unsigned Latency = FrerLatency;
+  localparam int unsigned CommitBound = 16 * ((CFG.num_ports + 5) / 6);
+  localparam int unsigned MessageBound = 16 * ((NumCtx + 1 + 5) / 6);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -292,7 +294,7 @@ module tb_frer;
       errors++;
       return 0;
     end
-    if (model_blocked(ctx, slot) && !ended_bad) begin
+    if (model_blocked(ctx, slot) && good) begin
       $error("tb_frer: end message of a parked copy taken while its partner is pending");
       errors++;
     end
@@ -424,6 +426,10 @@ module tb_frer;
 
   expect_t expected[$];
 
+  // Verdicts of ends taken beside the lanes, which come in a free cycle
+  expect_t verdicts_owed[$];
+  localparam int unsigned OwedBound = 96;
+
   // Per copy bookkeeping for the scenario drivers
   typedef struct {
     int unsigned stream;
@@ -466,7 +472,26 @@ module tb_frer;
           end
         endcase
       end
-      check(verdict_valid == verdict_due, "verdict only in answer to an end message");
+      if (verdict_valid && !verdict_due) begin
+        bit found;
+        found = 0;
+        foreach (verdicts_owed[i]) begin
+          if (!found && verdicts_owed[i].verdict.ctx == verdict.ctx &&
+              verdicts_owed[i].verdict.slot == verdict.slot) begin
+            check(!verdict.pass, $sformatf("verdict %p of an end taken beside the lanes", verdict));
+            verdicts_owed.delete(i);
+            found = 1;
+          end
+        end
+        check(found, "verdict only in answer to an end message");
+      end else begin
+        check(verdict_valid == verdict_due, "verdict only in answer to an end message");
+      end
+      foreach (verdicts_owed[i]) begin
+        check(verdicts_owed[i].due > cycle,
+              $sformatf("no verdict for context %0d slot %0d in time",
+                        verdicts_owed[i].verdict.ctx, verdicts_owed[i].verdict.slot));
+      end
       check(tbl_rsp_valid == table_due, "table answer only in answer to a request");
 
       // Messages accepted in this cycle, in the order the pipeline takes them
@@ -478,13 +503,21 @@ module tb_frer;
       for (int unsigned i = 0; i < NumCtx; i++) begin
         if (end_valid[i] && end_ready[i]) begin
           expect_t e;
+          bit beside;
           e = '{due: cycle + Latency, kind: 1, default: '0};
           e.verdict.ctx = CtxW'(i);
           e.verdict.slot = end_msg[i].slot;
+          beside = !end_msg[i].good && recs[2*i+end_msg[i].slot].discard == 0;
           e.verdict.pass = model_end(i, end_msg[i].slot, end_msg[i].good, end_msg[i].ended_bad);
           e.verdict.rogue = model_late_rogue;
-          // A frame that ended bad gets no verdict
-          if (!end_msg[i].ended_bad) expected.push_back(e);
+          // A frame that ended bad gets no verdict, and one that is not good
+          // otherwise gets one that does not pass in a free cycle
+          if (beside && !end_msg[i].ended_bad) begin
+            e.due = cycle + OwedBound;
+            verdicts_owed.push_back(e);
+          end else if (!end_msg[i].ended_bad) begin
+            expected.push_back(e);
+          end
         end
         if (done_valid[i] && done_ready[i]) begin
           model_done(i, done_msg[i].slot, done_msg[i].admitted);
@@ -1806,10 +1839,10 @@ module tb_frer;
   endtask
 
   // Two frames of one context, two apart and so of one slot, end truncated
-  // with a good cut-through copy each, and both commits wait in the queue
-  // behind a third at its output while headers take every cycle for longer
-  // than the wait. The other
-  // path's copies are parked behind them. Each number leaves once.
+  // with a good cut-through copy each, and their commits come while headers
+  // take every cycle for longer than the wait. The header lane leaves the
+  // outcome lane free, so the commits are taken within their bound. The
+  // other path's copies are parked behind them. Each number leaves once.
   task automatic case_commits_wait_burst(input int unsigned s);
     bit first;
     bit middle;
@@ -1817,7 +1850,7 @@ module tb_frer;
     bit other[2];
     bit pass;
     bit [15:0] n;
-    $display("tb_frer: two commits of one slot wait through a header flood");
+    $display("tb_frer: two commits of one slot taken through a header flood");
     write_stream(s, 3, fit(8));
     clear_counters(s);
     n = 16'd300;
@@ -1847,9 +1880,9 @@ module tb_frer;
         cut_report(0, first, n);
         repeat (40) @(posedge clk);
         cut_report(0, third, 16'(n + 2), 1);
-        repeat (5) @(posedge clk);
-        check(cut_valid && !cut_ready && (cut_msg.seq == 16'd999) &&
-              u_commits.entries[0][1].valid, "two commits of one slot of context 0 wait together");
+        repeat (CommitBound) @(posedge clk);
+        check(!u_commits.entries[0][0].valid && !(cut_valid && (cut_msg.ctx == 0)),
+              "commits of context 0 taken while headers take every cycle");
       end
     join
     fork
@@ -1864,6 +1897,57 @@ module tb_frer;
     settle();
     expect_counter(s, 0, 3, "three numbers passed once each");
     expect_counter(s, 1, 2, "two copies discarded");
+  endtask
+
+  // Headers in every cycle for longer than any bound, while good ends, done
+  // messages and a cut-through commit of other contexts still need the
+  // outcome lane. Each must be taken within its bound of Lanes and waits.
+  task automatic case_outcomes_under_headers(input int unsigned s);
+    bit slot[3];
+    bit pass;
+    bit [15:0] n;
+    longint unsigned start;
+    $display("tb_frer: ends, done messages and a commit while headers take every cycle");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    n = 16'd500;
+    slot[0] = next_slot(0);
+    header(0, slot[0], s, n);
+    slot[1] = next_slot(1);
+    header(1, slot[1], s, 16'(n + 1));
+    slot[2] = next_slot(3);
+    header(3, slot[2], s, 16'(n + 2));
+    cut_decision(3, slot[2], 16'(n + 2));
+    fork
+      header_flood(2, 4 * MessageBound + 200);
+      begin
+        repeat (20) @(posedge clk);
+        for (int unsigned i = 0; i < 2; i++) begin
+          start = cycle;
+          send_end(i, slot[i], 1);
+          check(cycle - start <= MessageBound + 2, $sformatf(
+                "good end of context %0d taken after %0d cycles under headers", i, cycle - start));
+          wait_verdict(i, slot[i], pass);
+          check(pass, $sformatf("number %0d passes under headers", n + i));
+          start = cycle;
+          send_done(i, slot[i], 1);
+          check(cycle - start <= MessageBound + 2, $sformatf(
+                "done message of context %0d taken after %0d cycles under headers", i,
+                cycle - start));
+        end
+        send_end(3, slot[2], 0);
+        start = cycle;
+        cut_report(3, slot[2], 16'(n + 2), 1);
+        while ((cycle - start <= CommitBound + 4) &&
+               !(cut_valid && cut_ready && (cut_msg.ctx == 3))) begin
+          @(posedge clk);
+        end
+        check(cycle - start <= CommitBound + 4, $sformatf(
+              "commit of context 3 taken after %0d cycles under headers", cycle - start));
+      end
+    join
+    settle();
+    expect_counter(s, 0, 3, "three numbers passed under headers");
   endtask
 
   task automatic expect_counter(input int unsigned s, input int unsigned c, input longint want,
@@ -2521,6 +2605,7 @@ module tb_frer;
     case_cut_longest(NumStreams - 5);
     case_cut_given_up(NumStreams - 9);
     case_commits_wait_burst(NumStreams - 12);
+    case_outcomes_under_headers(NumStreams - 14);
     case_release_beside_commits(NumStreams - 13);
     case_latent_sweep(NumStreams - 8);
 

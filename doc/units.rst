@@ -251,9 +251,10 @@ Header pipeline
   waits longer than the message bound.
 
 ``gft_frer_records`` (inside ``gft_frer``)
-  Holds the pending records of every context, the wait timers of the records
-  kept for a cut-through commit, and each context's next header, end and
-  done record. To the issue stage it names the record of a context's next
+  Holds the pending records of every context, a ring of 9 on a port
+  context and 6 on the CPU context with 6 places aside on each express
+  context, the wait timers of the records kept for a cut-through commit,
+  and each context's next header, end and done record. To the issue stage it names the record of a context's next
   end (``end_rec``, ``end_hold`` while that end is a parked copy's that must
   wait, ``end_discarded`` for a copy discarded at its header), of its last
   end (``done_rec``, ``done_committed``), of a cut-through commit that

@@ -62,15 +62,18 @@ package gft_frer_pkg;
     logic [SeqW-1:0] seq;
   } gft_frer_split_t;
 
-  // Records per context: a ring for a parked copy's held end and two later
-  // frames. Only the express contexts of the ports cut through, and each of
-  // them also has places aside for waits for a cut-through commit.
-  localparam int unsigned FrerRecPerCtx = 3;
+  // Records per context: a ring for every frame that the context's writer
+  // can hold (the open frame, 5 closing and 3 ended on a port context, 2
+  // closing on the CPU context). Only the express contexts of the ports cut
+  // through, and each of them also has places aside for waits for a
+  // cut-through commit.
+  localparam int unsigned FrerRecPerCtx = 1 + 5 + 3;
+  localparam int unsigned FrerRecCpu = 1 + 2 + 3;
   localparam int unsigned FrerAsidePerCtx = 6;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
 
   // Record index wide enough for every record of the largest build
-  localparam int unsigned FrerMaxRecords = FrerRecPerCtx * (2 * MaxPorts + 1) +
+  localparam int unsigned FrerMaxRecords = FrerRecPerCtx * 2 * MaxPorts + FrerRecCpu +
       FrerAsidePerCtx * MaxPorts;
   localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 

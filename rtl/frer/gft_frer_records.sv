@@ -69,7 +69,8 @@ module gft_frer_records
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
-  localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
+  localparam int unsigned CpuCtx = gft_cpu_ctx(CFG);
+  localparam int unsigned NumRing = FrerRecPerCtx * CpuCtx + FrerRecCpu;
   localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
   localparam int unsigned CutPlaces = FrerRecPerCtx + FrerAsidePerCtx;
   localparam int unsigned RecIdxW = $clog2(NumRec);
@@ -115,6 +116,11 @@ module gft_frer_records
   logic [NumRec-1:0] expired;
   logic [FrerRecPerCtx-1:0] dec_cut;
 
+  // The CPU context's ring is the last and the shortest
+  function automatic int unsigned ring_size(int unsigned ctx);
+    return (ctx == CpuCtx) ? FrerRecCpu : FrerRecPerCtx;
+  endfunction
+
   function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
     return RecW'(FrerRecPerCtx * ctx + 32'(k));
   endfunction
@@ -135,8 +141,8 @@ module gft_frer_records
         rec_index(ctx, FrerRecKW'(k));
   endfunction
 
-  function automatic logic [FrerRecKW-1:0] next_k(logic [FrerRecKW-1:0] k);
-    return (32'(k) == FrerRecPerCtx - 1) ? '0 : k + 1'b1;
+  function automatic logic [FrerRecKW-1:0] next_k(int unsigned ctx, logic [FrerRecKW-1:0] k);
+    return (32'(k) == ring_size(ctx) - 1) ? '0 : k + 1'b1;
   endfunction
 
   // Keep a record only where its select is set, so that selects of one-hot
@@ -168,7 +174,7 @@ module gft_frer_records
       /* verilator lint_on UNUSEDSIGNAL */
       next_end = '0;
       last_end = '0;
-      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+      for (int unsigned k = 0; k < ring_size(i); k++) begin
         next_end = next_end | masked(records[RecIdxW'(rec_index(i, FrerRecKW'(k)))],
                                      32'(end_k[i]) == k);
         last_end = last_end | masked(records[RecIdxW'(rec_index(i, FrerRecKW'(k)))],
@@ -191,7 +197,7 @@ module gft_frer_records
       gft_frer_rec_t place;
       place = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if (k < FrerRecPerCtx || has_places(c)) begin
+        if ((k < ring_size(c)) || ((k >= FrerRecPerCtx) && has_places(c))) begin
           place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(cut_msg.ctx) == c);
         end
       end
@@ -237,7 +243,7 @@ module gft_frer_records
     end else begin
       for (int unsigned i = 0; i < NumCtx; i++) begin
         if (end_take[i]) begin
-          end_k[i]  <= next_k(end_k[i]);
+          end_k[i]  <= next_k(i, end_k[i]);
           done_k[i] <= end_k[i];
         end
       end
@@ -253,7 +259,7 @@ module gft_frer_records
       alloc_at = alloc_at | (alloc_k[c] & {FrerRecKW{32'(h_c_op.ctx) == c}});
     end
     if (h_d_valid && h_alloc && (h_d_op.ctx == h_c_op.ctx)) begin
-      alloc_at = next_k(alloc_at);
+      alloc_at = next_k(32'(h_c_op.ctx), alloc_at);
     end
     h_c_rec = rec_index(32'(h_c_op.ctx), alloc_at);
   end
@@ -275,7 +281,7 @@ module gft_frer_records
       gft_frer_rec_t place;
       place = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if (k < FrerRecPerCtx || has_places(c)) begin
+        if ((k < ring_size(c)) || ((k >= FrerRecPerCtx) && has_places(c))) begin
           place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(c_op.ctx) == c);
         end
       end
@@ -398,7 +404,9 @@ module gft_frer_records
       /* verilator lint_on UNUSEDSIGNAL */
       ring = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        ring = ring | masked(records[RecIdxW'(rec_index(c, FrerRecKW'(k)))], 32'(dec.ctx) == c);
+        if (k < ring_size(c)) begin
+          ring = ring | masked(records[RecIdxW'(rec_index(c, FrerRecKW'(k)))], 32'(dec.ctx) == c);
+        end
       end
       dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
           (dec.ct_mask != '0) && ring.valid && (ring.state == RecWait) &&
@@ -433,7 +441,7 @@ module gft_frer_records
     end else begin
       if (h_d_valid && h_alloc) begin
         for (int unsigned c = 0; c < NumCtx; c++) begin
-          if (32'(h_d_op.ctx) == c) alloc_k[c] <= next_k(alloc_k[c]);
+          if (32'(h_d_op.ctx) == c) alloc_k[c] <= next_k(c, alloc_k[c]);
         end
       end
 
@@ -512,7 +520,7 @@ module gft_frer_records
       end
 
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+        for (int unsigned k = 0; k < ring_size(c); k++) begin
           if ((32'(dec.ctx) == c) && dec_cut[k]) begin
             records[RecIdxW'(rec_index(c, FrerRecKW'(k)))].cut <= 1'b1;
           end

@@ -1915,11 +1915,11 @@ module tb_frer;
     header(0, slot[0], s, n);
     slot[1] = next_slot(1);
     header(1, slot[1], s, 16'(n + 1));
-    slot[2] = next_slot(3);
-    header(3, slot[2], s, 16'(n + 2));
-    cut_decision(3, slot[2], 16'(n + 2));
+    slot[2] = next_slot(2);
+    header(2, slot[2], s, 16'(n + 2));
+    cut_decision(2, slot[2], 16'(n + 2));
     fork
-      header_flood(2, 4 * MessageBound + 200);
+      header_flood(NumCtx - 1, 4 * MessageBound + 200);
       begin
         repeat (20) @(posedge clk);
         for (int unsigned i = 0; i < 2; i++) begin
@@ -1935,19 +1935,55 @@ module tb_frer;
                 "done message of context %0d taken after %0d cycles under headers", i,
                 cycle - start));
         end
-        send_end(3, slot[2], 0);
+        send_end(2, slot[2], 0);
         start = cycle;
-        cut_report(3, slot[2], 16'(n + 2), 1);
+        cut_report(2, slot[2], 16'(n + 2), 1);
         while ((cycle - start <= CommitBound + 4) &&
-               !(cut_valid && cut_ready && (cut_msg.ctx == 3))) begin
+               !(cut_valid && cut_ready && (cut_msg.ctx == 2))) begin
           @(posedge clk);
         end
         check(cycle - start <= CommitBound + 4, $sformatf(
-              "commit of context 3 taken after %0d cycles under headers", cycle - start));
+              "commit of context 2 taken after %0d cycles under headers", cycle - start));
       end
     join
     settle();
     expect_counter(s, 0, 3, "three numbers passed under headers");
+  endtask
+
+  // A context's writer can hold records for 9 frames on a port context and
+  // 6 on the CPU context before any end. Every one of them is accepted, and
+  // one more header finds no free record and is dropped uncounted.
+  task automatic case_ring_depth(input int unsigned s, input int unsigned ctx,
+                                 input int unsigned depth);
+    bit slot[$];
+    bit extra;
+    bit pass;
+    bit [15:0] n;
+    $display("tb_frer: %0d frames of context %0d in flight", depth, ctx);
+    write_stream(s, 3, fit(32));
+    clear_counters(s);
+    n = 16'd800;
+    for (int unsigned i = 0; i < depth; i++) begin
+      slot.push_back(next_slot(ctx));
+      header(ctx, slot[i], s, 16'(n + i));
+      expect_role(ctx, slot[i], FrerAccepted, DropNone, $sformatf(
+                  "frame %0d of %0d in flight accepted", i + 1, depth));
+    end
+    extra = next_slot(ctx);
+    header(ctx, extra, s, 16'(n + depth));
+    check(rsp_got[2*ctx+extra].drop && (rsp_got[2*ctx+extra].role == FrerNone) &&
+          (rsp_got[2*ctx+extra].reason == DropFrerDuplicate),
+          "header beyond the context's records dropped");
+    for (int unsigned i = 0; i < depth; i++) begin
+      verdict_seen[2*ctx+slot[i]] = 0;
+      send_end(ctx, slot[i], 1);
+      wait_verdict(ctx, slot[i], pass);
+      check(pass, $sformatf("frame %0d of %0d in flight passes", i + 1, depth));
+      if (pass) send_done(ctx, slot[i], 1);
+    end
+    settle();
+    expect_counter(s, 0, depth, "every frame in flight passed once");
+    expect_counter(s, 1, 0, "nothing counted discarded");
   endtask
 
   task automatic expect_counter(input int unsigned s, input int unsigned c, input longint want,
@@ -2606,6 +2642,8 @@ module tb_frer;
     case_cut_given_up(NumStreams - 9);
     case_commits_wait_burst(NumStreams - 12);
     case_outcomes_under_headers(NumStreams - 14);
+    case_ring_depth(NumStreams - 15, 1, gft_frer_pkg::FrerRecPerCtx);
+    case_ring_depth(NumStreams - 15, gft_cpu_ctx(CFG), gft_frer_pkg::FrerRecCpu);
     case_release_beside_commits(NumStreams - 13);
     case_latent_sweep(NumStreams - 8);
 

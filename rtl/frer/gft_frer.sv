@@ -195,7 +195,6 @@ module gft_frer
   now_t now_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TickW-1:0] tick;
-  logic [$clog2(LatentUnitTicks)-1:0] latent_prescale;
   logic [LatentTimeW-1:0] latent_time;
   logic d_latent_error;
 
@@ -462,14 +461,12 @@ module gft_frer
   assign tbl_req_ready = tbl_req_valid ? grant[TblMember] : !clearing;
   assign a_table = grant[TblMember];
 
-  // Count the latent test time
+  // Count the latent test time in ticks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      latent_prescale <= '0;
       latent_time <= '0;
     end else if (now.tick_pulse) begin
-      latent_prescale <= latent_prescale + 1'b1;
-      if (latent_prescale == '1) latent_time <= latent_time + 1'b1;
+      latent_time <= latent_time + 1'b1;
     end
   end
 

@@ -16,9 +16,9 @@ package gft_frer_pkg;
   localparam int unsigned CntResets = 5;
   localparam int unsigned CntLatent = 6;
 
-  // Latent error test times count units of 1,024 ticks
-  localparam int unsigned LatentTimeW = 16;
-  localparam int unsigned LatentUnitTicks = 1024;
+  // Latent error periods are set in units of 1,024 ticks and timed in ticks
+  localparam int unsigned LatentUnitW = 10;
+  localparam int unsigned LatentTimeW = 16 + LatentUnitW;
 
   typedef enum logic [1:0] {
     FrerModeOff,

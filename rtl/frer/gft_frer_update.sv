@@ -184,9 +184,9 @@ module gft_frer_update
     over_limit = balance_change[31] ? ($signed(balance_change) < -$signed(limit)) :
         (balance_change > limit);
     test_due = (row.cfg.latent_period != '0) &&
-        ((latent_time - row.latent_test_at) >= row.cfg.latent_period);
+        ((latent_time - row.latent_test_at) >= {row.cfg.latent_period, LatentUnitW'(0)});
     reset_due = (row.cfg.latent_reset_period != '0) &&
-        ((latent_time - row.latent_reset_at) >= row.cfg.latent_reset_period);
+        ((latent_time - row.latent_reset_at) >= {row.cfg.latent_reset_period, LatentUnitW'(0)});
   end
 
   // A number that a cut-through copy committed is not committed again at done

@@ -2447,33 +2447,42 @@ module tb_frer;
   localparam int unsigned LatentDueBound = 4096;
 
   bit load_on = 0;
-  int unsigned latent_units = 0;
-  longint unsigned unit_at[int unsigned];
+  longint unsigned ticks_seen = 0;
+  longint unsigned tick_at[longint unsigned];
   longint unsigned latent_at[$];
+  longint unsigned latent_ticks[$];
 
   always @(posedge clk) begin
-    if (now.tick_pulse && tick_pulses % 1024 == 1023) begin
-      latent_units++;
-      unit_at[latent_units] = cycle;
+    if (now.tick_pulse) begin
+      ticks_seen++;
+      tick_at[ticks_seen] = cycle;
     end
-    if (latent_error) latent_at.push_back(cycle);
+    if (latent_error) begin
+      latent_at.push_back(cycle);
+      latent_ticks.push_back(ticks_seen);
+    end
   end
 
   task automatic case_latent_sweep(input int unsigned s);
     int unsigned queued;
     longint unsigned stop_at;
-    longint unsigned written_at;
+    longint unsigned written_ticks;
     longint unsigned worst;
     int unsigned tests;
     bit a;
     $display("tb_frer: latent error tests under full header load");
+    // Turn off the other rows, so that every latent error comes from this one
+    for (int unsigned t = 0; t < NumStreams; t++) begin
+      if (t != s) write_stream(t, 0, 2);
+    end
     clear_counters(s);
     write_stream(s, 3, fit(8), 0, 0, 0, 2, 0, 1, 0);
     a = next_slot(0);
     deliver(0, a, s, 16'd300);
     settle();
     latent_at.delete();
-    written_at = cycle;
+    latent_ticks.delete();
+    written_ticks = ticks_seen;
     tick_on = 1;
     stop_at = cycle + 24 * 1024;
     queued = 0;
@@ -2505,20 +2514,20 @@ module tb_frer;
     tick_on = 0;
     settle();
 
-    // Each test falls due at the first unit after the one before it
+    // Each test falls due one period of 1,024 ticks after the row write or
+    // the test before it
     worst = 0;
     tests = 0;
     foreach (latent_at[i]) begin
       longint unsigned after;
       longint unsigned due;
-      after = (i == 0) ? written_at : latent_at[i-1];
-      due = 0;
-      foreach (unit_at[u]) begin
-        if (due == 0 && unit_at[u] + 2 > after) due = unit_at[u];
-      end
-      if (due != 0 && latent_at[i] > due) begin
+      after = (i == 0) ? written_ticks : latent_ticks[i-1];
+      due = tick_at.exists(after + 1024) ? tick_at[after+1024] : 0;
+      check(due != 0 && latent_at[i] + 2 >= due, $sformatf(
+            "latent test %0d in cycle %0d, due in cycle %0d", i, latent_at[i], due));
+      if (due != 0) begin
         tests++;
-        if (latent_at[i] - due > worst) worst = latent_at[i] - due;
+        if (latent_at[i] > due && latent_at[i] - due > worst) worst = latent_at[i] - due;
       end
     end
     $display("tb_frer: %0d latent tests, the latest %0d cycles after it fell due", tests, worst);

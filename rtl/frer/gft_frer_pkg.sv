@@ -16,9 +16,9 @@ package gft_frer_pkg;
   localparam int unsigned CntResets = 5;
   localparam int unsigned CntLatent = 6;
 
-  // Latent error test times count units of 1,024 ticks
-  localparam int unsigned LatentTimeW = 16;
-  localparam int unsigned LatentUnitTicks = 1024;
+  // Latent error periods are set in units of 1,024 ticks and timed in ticks
+  localparam int unsigned LatentUnitW = 10;
+  localparam int unsigned LatentTimeW = 16 + LatentUnitW;
 
   typedef enum logic [1:0] {
     FrerModeOff,
@@ -44,21 +44,36 @@ package gft_frer_pkg;
 
   localparam int unsigned FrerCfgW = $bits(gft_frer_cfg_t);
 
-  // Stream row width for a history vector of hist bits
+  // Stream row width for a history vector of hist bits. The header lane
+  // keeps a copy of the leading part, the recovery state and the row's
+  // generation.
+  function automatic int unsigned gft_frer_head_bits(int unsigned hist);
+    return FrerCfgW + SeqW + hist + 1 + 1;
+  endfunction
+
   function automatic int unsigned gft_frer_row_bits(int unsigned hist);
-    return FrerCfgW + SeqW + hist + 1 + SeqW + TickW + 32 + 2 * LatentTimeW +
+    return gft_frer_head_bits(hist) + TickW + 32 + 2 * LatentTimeW +
         FrerCounters * FrerCounterW;
   endfunction
 
-  // Records per context: a ring for a parked copy's held end and two later
-  // frames. Only the express contexts of the ports cut through, and each of
-  // them also has places aside for waits for a cut-through commit.
-  localparam int unsigned FrerRecPerCtx = 3;
+  // SPLIT number of a stream and the row generation it was drawn under
+  typedef struct packed {
+    logic            generation;
+    logic [SeqW-1:0] seq;
+  } gft_frer_split_t;
+
+  // Records per context: a ring for every frame that the context's writer
+  // can hold (the open frame, 5 closing and 3 ended on a port context, 2
+  // closing on the CPU context). Only the express contexts of the ports cut
+  // through, and each of them also has places aside for waits for a
+  // cut-through commit.
+  localparam int unsigned FrerRecPerCtx = 1 + 5 + 3;
+  localparam int unsigned FrerRecCpu = 1 + 2 + 3;
   localparam int unsigned FrerAsidePerCtx = 6;
   localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
 
   // Record index wide enough for every record of the largest build
-  localparam int unsigned FrerMaxRecords = FrerRecPerCtx * (2 * MaxPorts + 1) +
+  localparam int unsigned FrerMaxRecords = FrerRecPerCtx * 2 * MaxPorts + FrerRecCpu +
       FrerAsidePerCtx * MaxPorts;
   localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 
@@ -99,7 +114,8 @@ package gft_frer_pkg;
     OpDone,
     OpTable,
     OpSweep,
-    OpCut
+    OpCut,
+    OpExpire
   } gft_frer_op_e;
 
   // One operation in the update pipeline

@@ -410,8 +410,10 @@ Transmit path
                                      mPacket. The projected end of the only preemptable
                                      frame is taken from it while no express frame is
                                      picked or on the wire
-  ``pre_frag_end_ns``     in         Earliest allowed end of the preemptable mPacket on the
-                                     wire, the line's free time when there is none
+  ``pre_frag_end_ns``     in         End of the preemptable mPacket on the wire at the
+                                     allowed boundary that an express frame picked now
+                                     reaches, or at its frame's end when none is left by
+                                     then, the line's free time when there is none
   ``pre_begin``           in         A preemptable mPacket starts or resumes in this cycle.
                                      No express frame is picked then or in the three
                                      cycles after, until its fragment end is ranked
@@ -517,7 +519,11 @@ Transmit path
   context has no frame started. A preemptable mPacket that runs dry on the
   wire (no word in a MAC slot after its first data word) ends its frame as
   an abort does, so the frame is reported cut and no continuation follows.
-  A frame keeps the ``min_frag`` it started with. A suspended frame
+  A frame keeps the ``min_frag`` it started with. The fragmenter
+  (``gft_mms_frag``) offers each start or resume on ``pre_begin`` before
+  its first word can leave, and finds the boundary of ``pre_frag_end_ns``
+  one pick-to-wire delay of bytes ahead (36, 52 and 76 bytes on the 3-, 8-
+  and 16-port builds). A suspended frame
   resumes once no express frame waits or is due (``exp_due``), hold is clear
   and the continuation of all its remaining bytes, started 400 ns after the
   check, ends 25 ns or more before ``pre_until_ns``. A remainder that never fits waits for

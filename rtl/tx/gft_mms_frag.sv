@@ -3,10 +3,7 @@
 module gft_mms_frag
   import gft_pkg::*;
 #(
-    // The configuration is taken for the common module form only
-    /* verilator lint_off UNUSEDPARAM */
     parameter gft_cfg_t CFG = GftCfgBuild,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type edit_t = gft_edit_t
 ) (
     input  logic                 clk,
@@ -14,7 +11,7 @@ module gft_mms_frag
     input  logic                 clear,
     input  logic      [     1:0] min_frag,
     input  logic                 stop,
-    input  logic                 line_clear,
+    input  logic                 start_ok,
     input  logic                 resume_ok,
     input  logic                 abort,
     input  logic                 in_valid,
@@ -35,6 +32,7 @@ module gft_mms_frag
     output logic      [  LenW:0] bound,
     output logic      [  LenW:0] remain,
     output logic                 taking,
+    output logic                 opening,
     output logic                 carry_held,
     output logic                 cut,
     output logic                 abandon
@@ -44,6 +42,10 @@ module gft_mms_frag
   localparam logic [SizeW-1:0] CheckBytes = SizeW'(4);
   localparam logic [SizeW-1:0] CountBytes = SizeW'(1);
   localparam logic [SizeW-1:0] WordBytes = SizeW'(4);
+  // Bytes sent while an express frame picked now is still on its way here,
+  // at most the scheduler's delay from pick to wire, in whole words
+  localparam int unsigned PickToWireNs = ((gft_wheel_slots(CFG) + 15) * 25 + 1) / 2;
+  localparam logic [SizeW-1:0] LeadBytes = SizeW'(((PickToWireNs + 31) / 32) * 4);
 
   typedef enum logic [1:0] {
     FragIdle,
@@ -72,6 +74,8 @@ module gft_mms_frag
   logic end_here;
   logic [SizeW-1:0] first_bytes;
   logic split_ok;
+  logic [SizeW-1:0] ahead_bytes;
+  logic split_ahead;
 
   assign advance = !out_valid || out_ready;
 
@@ -85,6 +89,19 @@ module gft_mms_frag
       (left - WordBytes + CountBytes + CheckBytes >= min_bytes);
   assign end_here = state == FragPacket && boundary_ok && stop;
 
+  // Offer a start or a resume, which the scheduler sees before the word
+  // can leave the output register, so that it holds its express picks
+  always_comb begin
+    opening = 1'b0;
+    if (!clear && in_valid && !stop) begin
+      unique case (state)
+        FragIdle: opening = !out_valid && start_ok;
+        FragSuspended: opening = !abort_pending && resume_ok;
+        default: ;
+      endcase
+    end
+  end
+
   // Take a word when it can be placed in the output register
   always_comb begin
     take = 1'b0;
@@ -92,8 +109,8 @@ module gft_mms_frag
       unique case (state)
         FragDrain: take = in_valid;
         FragPacket: take = in_valid && advance && !flush && !abort_pending;
-        FragSuspended: take = in_valid && advance && !stop && !abort_pending && resume_ok;
-        default: take = in_valid && !out_valid && !stop && line_clear;
+        FragSuspended: take = opening && advance;
+        default: take = opening;
       endcase
     end
   end
@@ -296,11 +313,21 @@ module gft_mms_frag
     to_boundary = split_ok ? first_bytes : left;
   end
 
-  // Bound the bytes to the first allowed boundary over this cycle and the
-  // next, so that the fragment end time can be summed a cycle later. A word
-  // taken brings the boundary 4 bytes nearer, except past the last allowed
-  // one, where the rest of the frame follows. A new mPacket has no allowed
-  // boundary beyond twice the minimum.
+  // Find the boundary where an express frame picked now ends the mPacket.
+  // The mPacket runs on while the frame is on its way, so the boundary lies
+  // at least the lead ahead, and past the last allowed one the rest of the
+  // frame follows.
+  always_comb begin
+    ahead_bytes = (first_bytes < LeadBytes) ? LeadBytes : first_bytes;
+    split_ahead = ahead_bytes < left &&
+        left - ahead_bytes + CountBytes + CheckBytes >= min_bytes;
+  end
+
+  // Bound the bytes to that boundary over this cycle and the next, so that
+  // the fragment end time can be summed a cycle later. A word taken brings
+  // the boundary at most 4 bytes nearer, except past the last allowed one,
+  // where the rest of the frame follows. A new mPacket has no allowed
+  // boundary beyond twice the minimum, which is more than the lead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bound_packet <= 1'b0;
@@ -314,10 +341,10 @@ module gft_mms_frag
         bound <= min_bytes << 1;
       end else if (state != FragPacket) begin
         bound <= '0;
-      end else if (split_ok && first_bytes == WordBytes && left < min_bytes + SizeW'(3)) begin
+      end else if (!split_ahead || left < min_bytes + ahead_bytes + SizeW'(3)) begin
         bound <= left;
       end else begin
-        bound <= to_boundary;
+        bound <= ahead_bytes;
       end
     end
   end

@@ -116,6 +116,7 @@ module gft_mms_tx
   logic frag_abandon;
   logic [LenW:0] frag_remain;
   logic frag_taking;
+  logic frag_opening;
   logic frag_carry;
   logic resume_fits;
 
@@ -218,7 +219,7 @@ module gft_mms_tx
       .clear      (soft_reset),
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
-      .line_clear (line_clear),
+      .start_ok   (line_clear),
       .resume_ok  (resume_fits && !exp_due),
       .abort      (pre_end_now),
       .in_valid   (pre_valid),
@@ -239,6 +240,7 @@ module gft_mms_tx
       .bound      (frag_bound),
       .remain     (frag_remain),
       .taking     (frag_taking),
+      .opening    (frag_opening),
       .carry_held (frag_carry),
       .cut        (frag_cut),
       .abandon    (frag_abandon)
@@ -249,9 +251,7 @@ module gft_mms_tx
   // frame as off the line. The scheduler picks no express frame in the
   // cycle of a start or resume, nor until its fragment end reaches the
   // projection.
-  assign pre_begin = !soft_reset && pre_valid && !stop &&
-      ((frag_active && !frag_in_packet && resume_fits && !exp_due) ||
-       (!frag_active && !frag_valid && pre.sof && line_clear));
+  assign pre_begin = frag_opening;
 
   assign pre_sending = frag_in_packet;
 

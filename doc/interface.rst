@@ -1205,9 +1205,14 @@ for the express context.
 The guard band of each context uses its own projected first byte P:
 
 * For an express frame, P is the latest of the time now plus 400 ns, the end
-  of the express frames picked before it plus their gaps, and the next
-  allowed end of the preemptable mPacket on the wire plus its gap. With no
+  of the express frames picked before it plus their gaps, and the end of the
+  preemptable mPacket on the wire plus its gap. The mPacket runs on while
+  the express frame is on its way, so its end is taken at its first allowed
+  boundary once the worst delay from pick to wire has passed, or at the end
+  of its frame when no allowed boundary is left by then. With no
   preemptable mPacket on the wire that end is the time the line is free.
+  This also holds while ``PREEMPT_EN`` is clear and a preemptable frame
+  started before the write is being finished.
 * For a preemptable frame, P is the latest of the time now plus 400 ns and
   the end of every frame picked on the port, in either context, plus its
   gap.
@@ -1225,11 +1230,25 @@ too. These two bounds also wait for the express frames already picked, and
 move with the span of every express frame picked after the preemptable
 frame. A later P takes the end of a picked preemptable frame from these
 bounds, so a hold or an express frame that delays the frame delays that P
-too. No preemptable frame is picked while the
-port's gate engine holds preemptable traffic (``GCL_GATE_STATE`` bit 16
-set). Express frames picked later can still suspend it. When the remainder
-of a suspended preemptable frame can no longer end before its gate closes,
-it is abandoned as described in Early end at a gate close.
+too. Once the last picked preemptable frame has left the merge sublayer,
+a later P takes its end from the words it still has on their way to the
+wire, and when a frame leaves with another picked behind it, the end of
+that other frame is taken from its own bound after the departure. Express
+frames picked later can still suspend a preemptable frame. When the
+remainder of a suspended preemptable frame can no longer end before its
+gate closes, it is abandoned as described in Early end at a gate close.
+
+The rules of ``PORT_PREEMPT``, of holds and of the read-ahead hold picks
+back together, and each applies whatever the others allow. No preemptable
+frame is picked while the port's gate engine holds preemptable traffic
+(``GCL_GATE_STATE`` bit 16 set). No express frame is picked in the cycle in
+which a preemptable mPacket starts or resumes, nor in the three cycles
+after. While ``PREEMPT_EN`` is clear and a preemptable frame picked before
+the write is unfinished, at most three express frames are picked, as
+described in Frame preemption. A head read ahead only shortens the delay
+from pick to wire that P is taken with, and it is picked by the same rules
+as any other head. With ``PREEMPT_EN`` set, neither reader reads ahead
+while a preemptable frame is picked or in progress.
 
 Early end at a gate close
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -474,8 +474,8 @@ Transmit path
   it is exact from the cycle after the pick. Between picks it lags the
   line by three cycles, which leaves it later than the line. Its checks
   compare the projection with a walk of the picks in order, hold every
-  Start to its projection on a port without ``PREEMPT_EN`` and bound the
-  MAC's drop after a hand-back. The scheduler's own check
+  Start to its projection, with the preemptable mPacket on the line, while
+  ``PREEMPT_EN`` is clear, and bound the MAC's drop after a hand-back. The scheduler's own check
   ``pre_start_by_projection`` holds the Start of every preemptable frame's
   first mPacket to the later of the projected first byte of its pick and
   the delay from pick to wire, behind the express line, after a hold or
@@ -485,7 +485,10 @@ Transmit path
   When a preemptable resend comes back while its ended frame still drains
   in the merge sublayer, the preemptable line is taken as free when that
   drain ends (``pre_active`` falls), not at the projected end of the first
-  attempt.
+  attempt. When the last picked preemptable frame leaves the merge
+  sublayer, its projected end is taken from ``pre_frag_end_ns``. The
+  fragment end is moved by 25 ns, the two cycles it ages in the scheduler's
+  registers.
 
 ``gft_frame_editor``
   Transmit streams with ``valid``/``ready``. The output carries the frame

@@ -38,6 +38,8 @@ module gft_egr_proj
     input  ct_claim_t               ct_claim,
     input  logic                    ct_release,
     input  logic                    check_start,
+    input  logic                    check_pre_busy,
+    input  logic        [     31:0] check_pre_free,
     output logic        [     31:0] proj_free,
     output logic        [PendW-1:0] pend_count,
     output logic                    ct_due,
@@ -320,7 +322,8 @@ module gft_egr_proj
   // the check inputs feed only the checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{ct_claim, take_ahead, check_start, gate.hold};
+  assign unused_inputs = ^{ct_claim, take_ahead, check_start, check_pre_busy, check_pre_free,
+                           gate.hold};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -332,13 +335,17 @@ module gft_egr_proj
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       take |-> pend_count != PendW'(MaxPending) || pend_pop);
 
-  // Follow the projected first byte of each pending pick
+  // Follow the projected first byte of each pending pick, behind the
+  // preemptable mPacket on the line when there is one
   logic [31:0] check_first;
   logic [31:0] check_first_ahead;
   logic [31:0] check_proj  [MaxPending];
+  logic [31:0] check_line;
+  assign check_line = check_pre_busy ? later(proj_free, check_pre_free) : proj_free;
+
   always_ff @(posedge clk) begin
-    check_first <= later(proj_free, now_ns + PickToWireNs) + shift_ns;
-    check_first_ahead <= later(proj_free, now_ns + AheadToWireNs) + shift_ns;
+    check_first <= later(check_line, now_ns + PickToWireNs) + shift_ns;
+    check_first_ahead <= later(check_line, now_ns + AheadToWireNs) + shift_ns;
     for (int k = 0; k < MaxPending; k++) check_proj[k] <= check_proj[k] + shift_ns;
     if (pend_pop) begin
       for (int k = 0; k < MaxPending - 1; k++) check_proj[k] <= check_proj[k+1] + shift_ns;

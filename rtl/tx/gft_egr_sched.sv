@@ -95,6 +95,10 @@ module gft_egr_sched
   // A resumed preemptable frame pays a continuation's Start, preamble,
   // count byte, check value and gap
   localparam logic [31:0] ResumeNs = 32'((PreambleBytes + 1 + FcsBytes + MaxGapBytes) * 8) + SlotSlackNs;
+  // Age of the fragment end at the ranking. Once every word of an mPacket is
+  // an allowed boundary its end moves on with the time, so the end is moved
+  // by the two registers it passes here.
+  localparam logic [31:0] FragAgeNs = 32'd25;
   // End a preemptable mPacket this far ahead of its close, as the express
   // frame
   localparam logic [31:0] AbortLeadNs = 32'd200;
@@ -254,7 +258,7 @@ module gft_egr_sched
       pre_fin_q <= '0;
     end else begin
       pre_active_q <= pre_active && MergeCapable;
-      pre_gap_q <= pre_frag_end_ns + GapNs + shift_ns;
+      pre_gap_q <= pre_frag_end_ns + GapNs + FragAgeNs + shift_ns;
       pre_fin_q <= pre_fin_ns + shift_ns;
     end
   end
@@ -531,6 +535,8 @@ module gft_egr_sched
       .ct_claim      (ct_claim),
       .ct_release    (ct_release),
       .check_start   (!pre_on),
+      .check_pre_busy(pre_active_q),
+      .check_pre_free(pre_gap_q),
       .proj_free     (proj_free),
       .pend_count    (pend_count),
       .ct_due        (ct_due),
@@ -602,16 +608,18 @@ module gft_egr_sched
         end else if (hold_last && hold_before) begin
           base = pre_end + (now_ns - now_last);
         end else if (hold_last) begin
-          // The frame runs on to its next allowed boundary, then waits for
-          // the release and a resume
-          base = pre_end + (now_ns - now_last) + ResumeNs -
-              (precedes(now_ns, pre_gap_q - GapNs) ? pre_gap_q - GapNs - now_ns : '0);
+          // Charge the hold from its first cycle, with a resume. The run to
+          // the boundary is not taken off, because the fragment end looks a
+          // pick's delay past the boundary that the hold stops the frame at.
+          base = pre_end + (now_ns - now_last) + ResumeNs;
         end else if (precedes(now_ns, proj_free)) begin
           base = pre_end + (proj_free - now_ns);
         end
       end
+      // Restart the frame behind the one that leaves from its own bound, so
+      // that an allowance charged to the frame before it is not carried on
       if (pre_done && pre_count == 2'd2) begin
-        base = later(base, later(now_ns + PickToWireNs, proj_free) + pre_last_span);
+        base = later(now_ns + PickToWireNs, proj_free) + pre_last_span;
       end
 
       pre_end <= base + shift_ns;
@@ -628,6 +636,10 @@ module gft_egr_sched
         // A resend that came back while its frame still drained frees the
         // line when the drain ends
         pre_end <= now_ns + shift_ns;
+      end else if (pre_done && pre_count == 2'd1) begin
+        // Take the end of the last frame from the words it has left, once
+        // it has left the merge sublayer
+        pre_end <= pre_gap_q + shift_ns;
       end else if (pre_start && pre_count == 2'd1 && pend_count == '0 && !cur_armed && !take_x &&
                    !hold_last && precedes(now_ns + pre_last_span, base)) begin
         // Take the end of the only frame from its Start while no express

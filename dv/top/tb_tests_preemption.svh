@@ -1239,9 +1239,9 @@ endfunction
 // In part B (builds with three classes) the short frame is of a second express class whose gate
 // opens at T2, 0 to 500 ns before the end of the long frame, and the write lands near T2. It is
 // picked at T2, so it must start by its projected first byte, the later of T2 + 400 ns and the
-// end of the long frame plus the gap, and a continuation of the class 0 frame in front of it must
-// end at a boundary of MIN_FRAG 64. The long frame's length is set from the delay to its Start
-// seen in part A.
+// end of the frame in front of it plus the gap. That frame is the long one, or a continuation of
+// the class 0 frame that resumed before the pick, which must end at a boundary of MIN_FRAG 64.
+// The long frame's length is set from the delay to its Start seen in part A.
 task automatic t_pe_write_resume_ahead();
   localparam int Shut = 20000;
   localparam int Open = 20000;
@@ -1360,7 +1360,9 @@ task automatic t_pe_write_resume_ahead();
         drain(40000);
         wra_pair("part B", x * $size(leads) + w, n0, e1, e2);
         if (e1 < 0 || e2 <= e1) continue;
-        bound = t2 + 400 > wl_end[e1] + Gap ? t2 + 400 : wl_end[e1] + Gap;
+        // a continuation that resumed before the pick is on the line ahead of the short frame,
+        // which then follows it at the gap
+        bound = t2 + 400 > wl_end[e2-1] + Gap ? t2 + 400 : wl_end[e2-1] + Gap;
         for (int i = e1 + 1; i < e2; i++)
           check(wl_end[i] <= wra_cut_bound(t2, wl_start[i]) + Slack, $sformatf(
                 "part B: the continuation from %0d ns in front of the short express frame ends at %0d ns, %0d ns %s",

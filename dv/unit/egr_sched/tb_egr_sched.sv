@@ -1120,6 +1120,8 @@ module tb_egr_sched;
   // Each close as the ranking saw it, a cycle before the pick
   longint unsigned ctx_close_seen[NumClasses];
   longint unsigned ctx_line_free = 0;
+  longint unsigned ctx_free_at = 0;
+  logic [31:0] ctx_free_ns;
   longint unsigned ctx_pre_free = 0;
 
   typedef struct {
@@ -1158,6 +1160,11 @@ module tb_egr_sched;
 
   assign ctx_pre_end_ns = ctx_pre_busy ? 32'(ctx_pre_until) : now.lin[31:0];
 
+  // Report the line free at the time the express line next allows a Start,
+  // which holds still while it waits out the gap after a frame, as the MAC's
+  // figure does
+  assign ctx_free_ns = (now.lin < ctx_free_at) ? 32'(ctx_free_at) : now.lin[31:0] + 32'd13;
+
   // Class gates with a close that can be pulled in by a late swap
   always_comb begin
     ctx_gate = '0;
@@ -1181,7 +1188,7 @@ module tb_egr_sched;
       .tx_start       (ctx_start),
       .tx_withheld    (1'b0),
       .tx_free_valid  (!ctx_wire_busy),
-      .tx_free_ns     (now.lin[31:0] + 32'd100),
+      .tx_free_ns     (ctx_free_ns),
       .pre_active     (ctx_pre_active),
       .pre_start      (1'b0),
       .pre_frag_end_ns(ctx_pre_end_ns),
@@ -1326,6 +1333,7 @@ module tb_egr_sched;
       if (ctx_wire_busy && now.lin >= ctx_wire_end) begin
         ctx_wire_busy = 1'b0;
         ctx_line_free = cycle + 8;
+        ctx_free_at = now.lin + 64'd100;
       end
       if (!ctx_wire_busy && ctx_due.size() != 0 && cycle >= ctx_due[0].start &&
           cycle >= ctx_line_free) begin
@@ -1367,6 +1375,7 @@ module tb_egr_sched;
         end
         ctx_wire_busy = 1'b0;
         ctx_line_free = cycle + 8;
+        ctx_free_at = now.lin + 64'd100;
       end
       if (ctx_abort[1]) begin
         // The abort can trail a frame that ended as its gate closed by a
@@ -1511,12 +1520,15 @@ module tb_egr_sched;
           end
         end
         WriteBusy: begin
-          // Picks in the cycle of the write were ranked before it
-          if (ctx_pick_valid && cycle > ctx_write_at + 1) begin
+          // Count every pick made under the written setting towards the
+          // limit, as the scheduler does. A pick in the cycle after the write
+          // was ranked before it, so only later ones are held to the class
+          // rule.
+          if (ctx_pick_valid && cycle > ctx_write_at) begin
             if (!ctx_cfg.preempt_en && (ctx_pre_due.size() != 0 || ctx_pre_busy || ctx_pre_active))
               ctx_off_picks++;
             if (ctx_off_picks > ctx_off_most) ctx_off_most = ctx_off_picks;
-            if (ctx_pre_holds(ctx_pick.tc) || ctx_off_picks > 3) begin
+            if ((ctx_pre_holds(ctx_pick.tc) && cycle > ctx_write_at + 1) || ctx_off_picks > 3) begin
               ctx_write_early++;
               check(1'b0, $sformatf(
                     "class %0d picked %0d cycles after a write, %0d picked since, preemptable line %0d due %0d",

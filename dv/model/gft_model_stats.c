@@ -370,16 +370,27 @@ DPI void m_vb_tx_entry(int p, int i, int *cls, int *len, long long *t) {
 /* ---------------------------------------------------------------- */
 /* Latent error test */
 
-#define SWEEP_CYC 4096
+/* Test windows that may be open at once, and the slack of a row write's table command */
+#define LATENT_OPEN 16
+#define ROW_CYC 200
 
+/*
+ * Every test and reset takes place within a sweep after it falls due, and the
+ * next period counts from then, so the due windows of later tests widen by a
+ * sweep each. Test k may take place before test k - 1 is certain once they
+ * widen past the period, so one window is kept for each test that may have
+ * taken place but is not yet certain.
+ */
 typedef struct {
   int en, paths;
-  int64_t diff, period_cyc, reset_cyc;
-  /* window of the next test and of the next reset, in cycles */
+  int64_t diff, period_cyc, reset_cyc, sweep_cyc;
+  /* due window of the oldest test not yet certain, and of the next reset */
   int64_t t_lo, t_hi, r_lo, r_hi;
   int64_t base_lo, base_hi;
+  /* open tests, oldest first, with the balance seen while each was open */
   int in_test, in_reset;
-  int64_t tmin, tmax, rmin, rmax;
+  int64_t tmin[LATENT_OPEN], tmax[LATENT_OPEN];
+  int64_t rmin, rmax;
   int tests, errors;
 } latent_t;
 
@@ -411,18 +422,23 @@ void vb_latent_row(int stream, const uint32_t *d, int64_t cyc, vb_frer_get_fn ge
   int64_t reset = (d[2] >> 15) & 0xffff;
   L->period_cyc = period * 1024 * tick_cycles();
   L->reset_cyc = reset * 1024 * tick_cycles();
+  /* two visits of a row are at most 8 x S cycles apart */
+  L->sweep_cyc = 8 * (int64_t)vb_nstreams;
   L->base_lo = L->base_hi = balance(stream, L);
-  /* the row takes effect within the table command */
+  /* the row takes effect within the table command, and the period counts whole ticks */
   L->t_lo = cyc + L->period_cyc;
-  L->t_hi = cyc + 200 + L->period_cyc;
+  L->t_hi = cyc + ROW_CYC + tick_cycles() + L->period_cyc;
   L->r_lo = cyc + L->reset_cyc;
-  L->r_hi = cyc + 200 + L->reset_cyc;
-  vb_note("latent %d: %d paths, difference %lld, period %lld cycles, reset period %lld cycles, base %lld", stream,
-          L->paths, (long long)L->diff, (long long)L->period_cyc, (long long)L->reset_cyc, (long long)L->base_lo);
+  L->r_hi = cyc + ROW_CYC + tick_cycles() + L->reset_cyc;
+  vb_note("latent %d: %d paths, difference %lld, period %lld cycles, reset period %lld cycles, sweep %lld cycles, "
+          "base %lld",
+          stream, L->paths, (long long)L->diff, (long long)L->period_cyc, (long long)L->reset_cyc,
+          (long long)L->sweep_cyc, (long long)L->base_lo);
 }
 
+/* End the oldest open test, which has now taken place */
 static void latent_test_end(int s, latent_t *L) {
-  int64_t dmin = L->tmin - L->base_hi, dmax = L->tmax - L->base_lo;
+  int64_t dmin = L->tmin[0] - L->base_hi, dmax = L->tmax[0] - L->base_lo;
   int all_err = dmin > L->diff || dmax < -L->diff;
   int all_ok = dmin >= -L->diff && dmax <= L->diff;
   if (!all_err && !all_ok)
@@ -437,10 +453,14 @@ static void latent_test_end(int s, latent_t *L) {
   }
   vb_note("latent %d: test %d, balance less base %lld to %lld, %s", s, L->tests, (long long)dmin, (long long)dmax,
           all_err ? "error" : "no error");
+  for (int i = 1; i < L->in_test; i++) {
+    L->tmin[i - 1] = L->tmin[i];
+    L->tmax[i - 1] = L->tmax[i];
+  }
+  L->in_test--;
   /* the next period counts from the test, which takes place within a sweep after it falls due */
   L->t_lo += L->period_cyc;
-  L->t_hi += SWEEP_CYC + L->period_cyc;
-  L->in_test = 0;
+  L->t_hi += L->sweep_cyc + L->period_cyc;
 }
 
 static void latent_reset_end(int s, latent_t *L) {
@@ -448,20 +468,28 @@ static void latent_reset_end(int s, latent_t *L) {
   L->base_hi = L->rmax;
   vb_note("latent %d: reset, base %lld to %lld", s, (long long)L->base_lo, (long long)L->base_hi);
   L->r_lo += L->reset_cyc;
-  L->r_hi += SWEEP_CYC + L->reset_cyc;
+  L->r_hi += L->sweep_cyc + L->reset_cyc;
   L->in_reset = 0;
 }
 
 void vb_latent_poll(int64_t cyc) {
+  /* the flush at the end of a run is no time at which a test can take place */
+  if (cyc >= INT64_MAX / 4) return;
   for (int s = 0; s < vb_nstreams && s < VB_STREAMS; s++) {
     latent_t *L = &latent[s];
     if (!L->en || !L->period_cyc) continue;
     int64_t b = balance(s, L);
-    if (cyc >= L->t_lo) {
-      if (!L->in_test) L->tmin = L->tmax = b;
-      L->in_test = 1;
-      if (b < L->tmin) L->tmin = b;
-      if (b > L->tmax) L->tmax = b;
+
+    /* open every test that may have fallen due, the later ones a period after the one before */
+    while (L->in_test < LATENT_OPEN && cyc >= L->t_lo + L->in_test * L->period_cyc) {
+      L->tmin[L->in_test] = L->tmax[L->in_test] = b;
+      L->in_test++;
+    }
+    if (L->in_test == LATENT_OPEN && cyc >= L->t_lo + LATENT_OPEN * L->period_cyc)
+      vb_fail("latent %d: more than %d tests may have taken place without one being certain", s, LATENT_OPEN);
+    for (int i = 0; i < L->in_test; i++) {
+      if (b < L->tmin[i]) L->tmin[i] = b;
+      if (b > L->tmax[i]) L->tmax[i] = b;
     }
     if (L->reset_cyc && cyc >= L->r_lo) {
       if (!L->in_reset) L->rmin = L->rmax = b;
@@ -469,9 +497,12 @@ void vb_latent_poll(int64_t cyc) {
       if (b < L->rmin) L->rmin = b;
       if (b > L->rmax) L->rmax = b;
     }
+
     /* a test and a reset due together: the test first */
-    int test_done = L->in_test && cyc > L->t_hi + SWEEP_CYC;
-    int reset_done = L->in_reset && cyc > L->r_hi + SWEEP_CYC;
+    int test_done = L->in_test && cyc > L->t_hi + L->sweep_cyc;
+    int reset_done = L->in_reset && cyc > L->r_hi + L->sweep_cyc;
+    if (L->in_reset && L->in_test > 1 && L->t_lo + L->period_cyc < L->r_hi + L->sweep_cyc)
+      vb_fail("latent %d: a reset may fall between two tests that may both have taken place", s);
     if (test_done && reset_done) {
       if (L->r_lo < L->t_lo)
         vb_fail("latent %d: a reset falls due before a test whose window it overlaps", s);
@@ -501,5 +532,5 @@ DPI int m_vb_latent_tests(int s) { return latent[s & (VB_STREAMS - 1)].tests; }
 
 DPI int m_vb_latent_errors(int s) { return latent[s & (VB_STREAMS - 1)].errors; }
 
-/* A test whose window is open may or may not have taken place yet */
+/* Tests whose windows are open may or may not have taken place yet */
 DPI int m_vb_latent_open(int s) { return latent[s & (VB_STREAMS - 1)].in_test; }

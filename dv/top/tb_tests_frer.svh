@@ -33,6 +33,7 @@ task automatic run_test_frer(input string name, output bit found);
     "frer_ct_bad_aside": t_frer_ct_bad_aside();
     "frer_split_tagged": t_frer_split_tagged();
     "frer_latent_bad_path": t_frer_latent_bad_path();
+    "frer_latent_from_row": t_frer_latent_from_row();
     default: found = 1'b0;
   endcase
 endtask
@@ -1057,6 +1058,7 @@ task automatic t_frer_latent_bad_path();
   tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, sid, GFT_FRER_MODE_RECOVER | (CFG.frer_history << 19),
           (1 << 11) | (2 << 12) | (3 << 15), 4 >> 1);
   apb_sync();
+  $display("tb_top: frer_latent_bad_path: row written by cycle %0d, a test due every 4,096 cycles", cyc);
 
   // send each number good on path A and bad on path B
   for (int i = 0; i < Numbers; i++) begin
@@ -1075,6 +1077,7 @@ task automatic t_frer_latent_bad_path();
   check(m_vb_latent_errors(sid) >= 1, $sformatf("the model found %0d latent errors", m_vb_latent_errors(sid)));
 
   // read the counters, the interrupt and the drops
+  $display("tb_top: frer_latent_bad_path: counters read from cycle %0d", cyc);
   frer_stats_latent(sid, latent);
   check(latent > 0, "the latent errors are counted");
   rd_raw(GFT_IRQ_STATUS, v, err);
@@ -1084,4 +1087,61 @@ task automatic t_frer_latent_bad_path();
   rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_RX_ERROR)));
   rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
   apb_sync();
+endtask
+
+// A latent error test with a period of one unit (1,024 ticks, 81,920 cycles at the reset
+// TICK_DIV of 80), written about 5,000 cycles after rst_n. Path A delivers eight numbers and path
+// B none, so the first test finds an error. No test may take place before a whole period after
+// the row write, so counter 6 must still read 0 some 4,000 cycles before then, and 1 once the
+// test is certain. A period counted from rst_n would end about 5,000 cycles early.
+task automatic t_frer_latent_from_row();
+  localparam int Numbers = 8;
+  localparam longint PeriodCycles = 1024 * 80;
+  longint latent, t_row;
+  int unsigned v;
+  bit err;
+  int sid;
+  max_cycles = 200000;
+  bring_up();
+  basic_setup();
+  sid = CFG.num_streams > RecStream ? RecStream : CFG.num_streams - 1;
+  rec_dmac = mac('h0200, 'h0000_0a48);
+  fdb_add(rec_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(sid, rec_dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  apb_sync();
+  while (cyc < cyc_rst + 5000) @(posedge clk);
+
+  // write the row with the latent error test: 2 paths, difference 3, period 1
+  tbl_cmd(GFT_TBL_FRER, GFT_OP_WRITE, sid, GFT_FRER_MODE_RECOVER | (CFG.frer_history << 19),
+          (1 << 11) | (2 << 12) | (3 << 15) | (1 << 31), 0);
+  apb_sync();
+  t_row = cyc;
+  $display("tb_top: frer_latent_from_row: row written by cycle %0d, %0d cycles after rst_n, the test due at cycle %0d",
+           t_row, t_row - cyc_rst, t_row + PeriodCycles);
+
+  // send every number on path A only
+  for (int i = 0; i < Numbers; i++) begin
+    send(PathA, frame(rec_dmac, mac('h0200, 'h0000_0b08), -1, i, 64), 0, cyc + 20);
+    idle(300);
+  end
+  drain(20000);
+  check(tx_frames[Eg] == Numbers, $sformatf("%0d of %0d numbers delivered", tx_frames[Eg], Numbers));
+
+  // read counter 6 before the period has run, then after the test
+  while (cyc < t_row + PeriodCycles - 4000) @(posedge clk);
+  $display("tb_top: frer_latent_from_row: counters read from cycle %0d, %0d cycles after the row write", cyc,
+           cyc - t_row);
+  frer_stats_latent(sid, latent);
+  check(latent == 0, $sformatf("%0d latent errors counted before a whole period after the row write", latent));
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && (v & VbIrqFrerLatent) == 0, $sformatf("IRQ_STATUS %08h, FRER_LATENT clear before the test", v));
+  while (cyc < t_row + PeriodCycles + 200 + 80 + 8 * CFG.num_streams + 500) @(posedge clk);
+  $display("tb_top: frer_latent_from_row: counters read from cycle %0d, the model ran %0d tests with %0d errors", cyc,
+           m_vb_latent_tests(sid), m_vb_latent_errors(sid));
+  frer_stats_latent(sid, latent);
+  check(m_vb_latent_tests(sid) == 1 && m_vb_latent_errors(sid) == 1, "the model's first test finds an error");
+  check(latent == 1, $sformatf("%0d latent errors counted after the first test, 1 expected", latent));
+  rd_raw(GFT_IRQ_STATUS, v, err);
+  check(!err && (v & VbIrqFrerLatent) != 0 && m_vb_latent_irq() != 0, $sformatf(
+        "IRQ_STATUS %08h, FRER_LATENT expected set", v));
 endtask

@@ -234,6 +234,8 @@ typedef struct exp_s {
   int ct_stomp;
   /* A stomped copy of an RxCode end: its length, and the bytes of the frame it carries (0: any) */
   int stomp_len, stomp_keep;
+  /* A stomped copy truncated at a max SDU: the bytes known to lead it (0: the whole copy) */
+  int stomp_prefix;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
@@ -2321,6 +2323,14 @@ DPI int m_expected_count(int p) {
   int n = 0;
   for (int i = 0; i < nexp[p]; i++)
     if (!expq[p][i]->optional) n++;
+  return n;
+}
+
+/* Wire bytes of the copies expected on port p, each with its preamble and a 12-byte gap */
+DPI long long m_expected_wire_bytes(int p) {
+  long long n = 0;
+  for (int i = 0; i < nexp[p]; i++)
+    if (!expq[p][i]->optional) n += expq[p][i]->len + 20;
   return n;
 }
 

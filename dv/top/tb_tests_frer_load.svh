@@ -6,9 +6,11 @@ task automatic run_test_frer_load(input string name, output bit known);
   case (name)
     "frer_load_pairs": t_frer_load(1'b1);
     "frer_load_single": t_frer_load(1'b0);
-    "frer_runt_flood": t_frer_runt_flood();
+    "frer_runt_flood": t_frer_runt_flood(1'b0);
+    "frer_runt_flood_shortest": t_frer_runt_flood(1'b1);
     "frer_commits_wait": t_frer_commits_wait();
     "frer_stray_ahead": t_frer_stray_ahead();
+    "frer_aside_load": t_frer_aside_load();
     default: known = 1'b0;
   endcase
 endtask
@@ -197,6 +199,32 @@ task automatic fl_runts(input int p, input longint t0, input longint span, inout
   end
 endtask
 
+// Runts at the shortest gap from cycle t0 on port p for a span of cycles, and the count added to
+// n. A runt of no bytes is a Start word, a preamble word and a Terminate word, and with the two
+// Idle words of the gap it takes 5 receive words, 12.8 cycles. One runt in 16 is instead 18 bytes
+// long, just long enough to carry the R-tag of the port's RECOVER stream.
+task automatic fl_runts_shortest(input int p, input longint t0, input longint span, inout int n);
+  longint dmac;
+  real t;
+  dmac = mac('h0200, 'h0000_f200 + p);
+  t = 0.0;
+  while (t < span) begin
+    int id;
+    if (n % 16 == 15) begin
+      // 7 words and a gap of 2 or 3
+      id = m_frame_copy(frame(dmac, mac('h0200, 'h0000_f280 + p), -1, (n + 1000 * p) & 'hffff, 64));
+      m_frame_set_len(id, 18);
+      t += 9.5 * 64.0 / 25.0;
+    end else begin
+      id = m_frame_copy(frame(dmac, mac('h0200, 'h0000_f280 + p), -1, -1, 64));
+      m_frame_set_len(id, 0);
+      t += 5.0 * 64.0 / 25.0;
+    end
+    send(p, id, 0, t0);
+    n++;
+  end
+endtask
+
 task automatic fl_runt_streams(input int unsigned ports, input int first_stream, input int sink);
   for (int p = 0; p < NP; p++) begin
     if (!ports[p]) continue;
@@ -208,6 +236,22 @@ endtask
 
 // ------------------------------------------------------------------
 // Line rate on every port
+
+import "DPI-C" function longint m_expected_wire_bytes(input int p);
+
+// Time by which an egress port may send a stream later than it arrived, in ns. The first copy
+// of an idle port cuts through, and the last copy may instead be stored: it waits for its whole
+// 64-byte frame, the ingress close bound of Buffer admission (2W + 3 (2N + 1) + 4 cycles), an
+// end wait of Lanes and waits (16 cycles for every 6 message members, 2N + 2 of them) and the
+// 400 ns from a pick to the wire of Guard band.
+function automatic real fl_span_allowance_ns();
+  int wheel, close_bound, end_wait;
+  wheel = 1;
+  while (wheel < 2 * NP) wheel *= 2;
+  close_bound = 2 * wheel + 3 * (2 * NP + 1) + 4;
+  end_wait = 16 * ((2 * NP + 2 + 5) / 6);
+  return FlSlotCycles * 12.5 + (close_bound + end_wait) * 12.5 + 400.0;
+endfunction
 
 // Read the FRER counters of a stream and compare passed with the count the test expects and
 // discarded, rogue and lost with the model. The out-of-order count is printed only. A number
@@ -242,11 +286,15 @@ endtask
 // arriving together. With one path, every port carries a stream of its own with no loss, so every
 // copy is accepted, passes and commits, and its frames go to the next port. Every copy is in a
 // cut-through class, with the VLAN tag and (on every other stream) the R-tag removed, while table
-// commands and learning run.
+// commands and learning run. The ports' frames share one slot grid, so the good ends of every
+// port context reach FRER's outcome lane within a few cycles of each other in every slot, and
+// every egress must be as busy as the model's copies make it over the slots they came in.
 task automatic t_frer_load(input bit two_paths);
   localparam int Slots = 240;
   localparam int First = 500;
   int streams, loss_pct, shown, bad, both_lost_all, delivered_all;
+  longint ct_sent_all;
+  real allowance;
   int unsigned out_mask[NP];
   int path_a[NP];
   int path_b[NP];
@@ -322,6 +370,7 @@ task automatic t_frer_load(input bit two_paths);
   shown = 0;
   bad = 0;
   delivered_all = 0;
+  ct_sent_all = 0;
   for (int k = 0; k < streams; k++)
     for (int i = 0; i < Slots; i++)
       bad += fl_expect(FlStream + k, First + i, out_mask[k], lost_a[k][i] && lost_b[k][i] ? 0 : 1, shown);
@@ -330,18 +379,42 @@ task automatic t_frer_load(input bit two_paths);
   check(fl_stomped == 0, $sformatf("%0d copies of the test's frames left stomped", fl_stomped));
 
   // every egress keeps up with its stream: all of its frames within the slots they came in
+  allowance = fl_span_allowance_ns();
   for (int q = 0; q < NP; q++) begin
     int k;
-    longint span_in, span_out;
+    longint span_in, span_out, wire_model;
+    real busy_in, busy_out;
     k = source[q];
     span_in = longint'($floor((Slots + skew[k] / 2.0) * FlSlotCycles * 12.5));
     span_out = tx_last_ptp[q] - tx_first_ptp[q];
+    wire_model = m_expected_wire_bytes(q);
+    busy_in = 8.0 * wire_model / real'(span_in);
+    busy_out = 8.0 * tx_wire_bytes[q] / real'(span_out + 96);
     $display("tb_top: %s: port %0d sent %0d frames (stream %0d delivered %0d) in %0d ns, %0.1f Mb/s", test_name, q,
              tx_frames[q], FlStream + k, delivered[k], span_out, 8000.0 * tx_wire_bytes[q] / real'(span_out + 96));
+    $display("tb_top: %s: port %0d busy %0.4f of its time, the model's copies %0.4f of the slots, at least %0.4f",
+             test_name, q, busy_out, busy_in, busy_in * span_in / (span_in + allowance));
     check(tx_frames[q] == delivered[k], $sformatf("port %0d sent %0d frames, %0d expected", q, tx_frames[q],
                                                   delivered[k]));
     check(span_out <= span_in + 2000, $sformatf("port %0d took %0d ns for slots of %0d ns", q, span_out, span_in));
+    check(tx_wire_bytes[q] == wire_model, $sformatf("port %0d sent %0d wire bytes, the model's copies %0d", q,
+                                                    tx_wire_bytes[q], wire_model));
+    check(busy_out >= busy_in * span_in / (span_in + allowance), $sformatf(
+          "port %0d busy %0.4f of its time, below %0.4f of the model's copies over %0d ns and %0.1f ns allowed", q,
+          busy_out, busy_in, span_in, allowance));
   end
+
+  // cut-through counts: no copy stomped, and how many cut through
+  for (int q = 0; q < NP; q++) begin
+    longint sent, stomped, stored;
+    stat_raw(q, GFT_STAT_CT_SENT, sent);
+    stat_raw(q, GFT_STAT_CT_STOMPED, stomped);
+    stat_raw(q, GFT_STAT_CT_STORED, stored);
+    $display("tb_top: %s: port %0d CT_SENT %0d, CT_STORED %0d, CT_STOMPED %0d", test_name, q, sent, stored, stomped);
+    check(stomped == 0, $sformatf("port %0d stomped %0d cut-through copies", q, stomped));
+    ct_sent_all += sent;
+  end
+  $display("tb_top: %s: %0d of %0d copies cut through", test_name, ct_sent_all, (two_paths ? 2 : 1) * delivered_all);
   for (int k = 0; k < streams; k++) fl_frer_counts(FlStream + k, delivered[k]);
   $display("tb_top: %s: %0d numbers delivered, %0d lost on every path", test_name, delivered_all, both_lost_all);
 endtask
@@ -349,26 +422,28 @@ endtask
 // ------------------------------------------------------------------
 // Runts on 13 ports against two-path traffic
 
-// Ports 0 to 12 receive runts of RECOVER streams with R-tags back to back. Ports 13 to 15 carry
-// three streams on two paths each, every port alternating path A of its own stream with path B of
-// the stream of the port before it, at line rate with 10% loss on each path. Stream j leaves on
-// port j, which is idle apart from it, by cut-through. Every number must leave once unless it was
-// lost on both paths.
-task automatic t_frer_runt_flood();
-  localparam int Slots = 240;
+// Ports 0 to 12 receive runts of RECOVER streams with R-tags back to back, or with shortest set
+// runts at the shortest gap, which make a header every 12.8 cycles on each of them. Ports 13 to
+// 15 carry three streams on two paths each, every port alternating path A of its own stream with
+// path B of the stream of the port before it, at line rate with 10% loss on each path. Stream j
+// leaves on port j, which is idle apart from it, by cut-through. Every number must leave once
+// unless it was lost on both paths.
+task automatic t_frer_runt_flood(input bit shortest);
+  localparam int MaxSlots = 240;
   localparam int LossPct = 10;
-  localparam int First = 700;
   localparam int RuntPorts = 13;
   localparam int Sink = 3;
-  int shown, bad, runts;
-  bit lost_a[3][Slots / 2];
-  bit lost_b[3][Slots / 2];
+  int slots, first, shown, bad, runts, progress;
+  bit lost_a[3][MaxSlots / 2];
+  bit lost_b[3][MaxSlots / 2];
   int delivered[3];
   longint dmac[3];
-  longint t0;
+  longint t0, span;
   fl_watch = 1'b1;
-  check(NP >= 16, "frer_runt_flood needs 16 ports");
+  check(NP >= 16, $sformatf("%s needs 16 ports", test_name));
   if (NP < 16) return;
+  slots = shortest ? 120 : MaxSlots;
+  first = shortest ? 900 : 700;
   bring_up();
   basic_setup();
   ct_enable(1 << (NC - 1));
@@ -384,37 +459,52 @@ task automatic t_frer_runt_flood();
   t0 = cyc + 400;
   max_cycles = t0 + 60000;
   runts = 0;
-  for (int p = 0; p < RuntPorts; p++) fl_runts(p, t0 - 200, longint'((Slots + 8) * FlSlotCycles), runts);
-  for (int i = 0; i < Slots / 2; i++)
+  span = longint'((slots + 8) * FlSlotCycles);
+  for (int p = 0; p < RuntPorts; p++)
+    if (shortest) fl_runts_shortest(p, t0 - 200, span, runts);
+    else fl_runts(p, t0 - 200, span, runts);
+  for (int i = 0; i < slots / 2; i++)
     for (int j = 0; j < 3; j++) begin
       int id;
       lost_a[j][i] = rnd(0, 99) < LossPct;
       lost_b[j][i] = rnd(0, 99) < LossPct;
-      id = fl_frame(FlStream + j, First + i, dmac[j], mac('h0200, 'h0001_4000 + (j << 8) + i % 32), vtag(7, 1), 64);
+      id = fl_frame(FlStream + j, first + i, dmac[j], mac('h0200, 'h0001_4000 + (j << 8) + i % 32), vtag(7, 1), 64);
       if (!lost_a[j][i]) send(13 + j, id, 0, t0 + longint'($floor(2 * i * FlSlotCycles)) - 4);
       if (!lost_b[j][i]) send(13 + (j + 1) % 3, id, 0, t0 + longint'($floor((2 * i + 1) * FlSlotCycles)) - 4);
     end
-  $display("tb_top: frer_runt_flood: %0d runts on ports 0 to %0d, three streams of %0d numbers from cycle %0d", runts,
-           RuntPorts - 1, Slots / 2, t0);
+  $display("tb_top: %s: %0d runts on ports 0 to %0d, three streams of %0d numbers from cycle %0d", test_name, runts,
+           RuntPorts - 1, slots / 2, t0);
   fl_tables_start();
-  while (cyc < t0 + longint'((Slots + 8) * FlSlotCycles)) begin
+  progress = 0;
+  while (cyc < t0 + span) begin
+    int sent;
     idle(2000);
-    $display("tb_top: frer_runt_flood: cycle %0d, %0d, %0d and %0d frames sent on ports 0 to 2", cyc, tx_frames[0],
+    sent = tx_frames[0] + tx_frames[1] + tx_frames[2];
+    $display("tb_top: %s: cycle %0d, %0d, %0d and %0d frames sent on ports 0 to 2", test_name, cyc, tx_frames[0],
              tx_frames[1], tx_frames[2]);
     fl_stop_early();
+
+    // end a run whose streams have stopped, because its writers' assertions then fire every cycle
+    check(sent > progress, $sformatf("no frame left ports 0 to 2 in the 2,000 cycles to cycle %0d", cyc));
+    if (sent <= progress) begin
+      $display("tb_top: %s: the streams have stopped, ending the run", test_name);
+      max_cycles = cyc + 200;
+    end
+    progress = sent;
   end
   fl_tables_stop();
   drain(15000);
 
+  // every number once unless lost on both paths, and nothing of the runts
   shown = 0;
   bad = 0;
   for (int j = 0; j < 3; j++) begin
     delivered[j] = 0;
-    for (int i = 0; i < Slots / 2; i++) begin
+    for (int i = 0; i < slots / 2; i++) begin
       int want;
       want = lost_a[j][i] && lost_b[j][i] ? 0 : 1;
       delivered[j] += want;
-      bad += fl_expect(FlStream + j, First + i, 1 << j, want, shown);
+      bad += fl_expect(FlStream + j, first + i, 1 << j, want, shown);
     end
     check(tx_frames[j] == delivered[j], $sformatf("port %0d sent %0d frames, %0d expected", j, tx_frames[j],
                                                   delivered[j]));
@@ -424,6 +514,7 @@ task automatic t_frer_runt_flood();
   for (int p = 3; p < RuntPorts; p++)
     check(tx_frames[p] == 0, $sformatf("port %0d sent %0d frames, runts must not leave", p, tx_frames[p]));
   for (int j = 0; j < 3; j++) fl_frer_counts(FlStream + j, delivered[j]);
+  $display("tb_top: %s: %0d runts, %0d numbers delivered", test_name, runts, delivered[0] + delivered[1] + delivered[2]);
 endtask
 
 // ------------------------------------------------------------------
@@ -580,4 +671,94 @@ task automatic t_frer_stray_ahead();
              rule, ahead[round], restart ? "restart" : "rogue", tx_frames[Eg], Eg);
   end
   check(bad == 0, $sformatf("%0d numbers left a wrong number of times", bad));
+endtask
+
+// ------------------------------------------------------------------
+// Seven records aside behind a load burst
+
+// Seven 64-byte frames of RECOVER streams S0 to S6 come back to back on CtIn behind a burst in
+// which every other port but CtOut, Out2 and PathA sends 64-byte frames of its own RECOVER stream
+// at line rate, in a class without cut-through, ending with the frame of S0. Each stream Sk cuts
+// through to one of the three idle ports in turn. Its stream max SDU is 40 bytes, so its stored
+// frame is dropped at its end, its cut-through copy is stomped, and its record is kept aside for
+// the whole wait. The burst delays the close of the frame of S0, and the six behind it close on
+// an idle switch. The wait of a kept record counts from the frame's last word, so six places are
+// enough. Three frames of streams T0 to T2 then follow on CtIn, each cutting through good, and
+// each must pass. Afterwards the max SDU of S0 to S6 is cleared, and the first load port brings
+// their seven numbers, which must leave once each.
+task automatic t_frer_aside_load();
+  localparam int Kept = 7;
+  localparam int Burst = 24;
+  localparam int Out2 = 7;
+  int unsigned load_ports;
+  int load_list[$];
+  int out[3];
+  longint dmac[Kept + 3];
+  longint dmac_load[NP];
+  int ids[Kept];
+  int shown, bad, other;
+  longint t0, t_last;
+  fl_watch = 1'b1;
+  check(NP >= 8, $sformatf("%s needs 8 ports or more", test_name));
+  if (NP < 8) return;
+  out = '{CtOut, Out2, PathA};
+  bring_up();
+  basic_setup();
+  ct_enable(1 << (NC - 1));
+
+  // streams S0 to S6 and T0 to T2 of CtIn, and a load stream a port in a ring over the load ports
+  for (int k = 0; k < Kept + 3; k++) begin
+    dmac[k] = mac('h0200, 'h0000_f1a0 + k);
+    fdb_add(dmac[k], 1, 1 << out[k % 3], 1'b1);
+    stream_add(FlStream + 40 + k, dmac[k], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0,
+               k < Kept ? 40 : 0);
+  end
+  load_ports = ((1 << NP) - 1) & ~((1 << CtIn) | (1 << CtOut) | (1 << Out2) | (1 << PathA));
+  for (int p = 0; p < NP; p++) if (load_ports[p]) load_list.push_back(p);
+  foreach (load_list[i]) begin
+    int p;
+    p = load_list[i];
+    dmac_load[p] = mac('h0200, 'h0000_f1b0 + p);
+    fdb_add(dmac_load[p], 1, 1 << load_list[(i + 1) % load_list.size()], 1'b1);
+    stream_add((FlStream + 50 + i) % CFG.num_streams, dmac_load[p], 1, NC - 2, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  end
+  apb_sync();
+
+  // the load burst, ending together with the frame of S0, and the rest of CtIn's frames behind it
+  t0 = cyc + 200;
+  foreach (load_list[i])
+    for (int k = 0; k < Burst; k++)
+      send(load_list[i], fl_frame((FlStream + 50 + i) % CFG.num_streams, 100 + k, dmac_load[load_list[i]],
+                                  mac('h0200, 'h0000_f1c0 + load_list[i]), vtag(7, 1), 64), 0,
+           t0 + longint'($floor(k * FlSlotCycles)));
+  for (int k = 0; k < Kept; k++) begin
+    ids[k] = fl_frame(FlStream + 40 + k, 300, dmac[k], mac('h0200, 'h0000_f1af), vtag(7, 1), 64);
+    send(CtIn, ids[k], 0, t0 + longint'($floor((Burst - 1) * FlSlotCycles)));
+  end
+  t_last = t0 + longint'($floor((Burst - 1 + Kept) * FlSlotCycles));
+  for (int k = Kept; k < Kept + 3; k++)
+    send(CtIn, fl_frame(FlStream + 40 + k, 300, dmac[k], mac('h0200, 'h0000_f1af), vtag(7, 1), 64), 0,
+         t_last + 60 * (k - Kept));
+  $display("tb_top: %s: a burst of %0d frames on %0d ports from cycle %0d, %0d kept frames and 3 good ones on port %0d",
+           test_name, Burst, load_list.size(), t0, Kept, CtIn);
+  drain(20000);
+
+  // T0 to T2 pass, and S0 to S6 leave only stomped
+  shown = 0;
+  bad = 0;
+  for (int k = 0; k < Kept + 3; k++) bad += fl_expect(FlStream + 40 + k, 300, 1 << out[k % 3], k < Kept ? 0 : 1, shown);
+  $display("tb_top: %s: %0d stomped copies of the kept frames", test_name, fl_stomped);
+  check(fl_stomped == Kept, $sformatf("%0d stomped copies of the kept frames, %0d expected", fl_stomped, Kept));
+
+  // the other path of S0 to S6 once every record has been released
+  other = load_list[0];
+  for (int k = 0; k < Kept; k++) tbl_cmd(GFT_TBL_PSFP, GFT_OP_WRITE, FlStream + 40 + k, 1 << 16);
+  apb_sync();
+  t0 = cyc + 100;
+  for (int k = 0; k < Kept; k++) send(other, ids[k], 0, t0 + 200 * k);
+  drain(20000);
+  for (int k = 0; k < Kept; k++) bad += fl_expect(FlStream + 40 + k, 300, 1 << out[k % 3], 1, shown);
+  check(bad == 0, $sformatf("%0d numbers of CtIn's streams left a wrong number of times", bad));
+  check(fl_stomped == Kept, $sformatf("%0d more copies left stomped", fl_stomped - Kept));
+  for (int k = 0; k < Kept + 3; k++) fl_frer_counts(FlStream + 40 + k, 1);
 endtask

@@ -124,8 +124,8 @@ module gft_frer_formal
       .tbl_rsp      (tbl_rsp)
   );
 
-  // Records of the unit, the rings and then the places aside
-  localparam int unsigned NumRing = FrerRecPerCtx * NumCtx;
+  // Records of the unit, the rings (the CPU context's last and shortest) and then the places aside
+  localparam int unsigned NumRing = FrerRecPerCtx * (NumCtx - 1) + FrerRecCpu;
   localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
 
   gft_frer_rec_t unit_rec[NumRec];
@@ -786,7 +786,7 @@ module gft_frer_formal
     records_released = 1'b1;
     // Records are taken in header order, so each one names its path's slot
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+      for (int unsigned k = 0; k < ((c == NumCtx - 1) ? FrerRecCpu : FrerRecPerCtx); k++) begin
         if (unit_rec[FrerRecPerCtx*c+k].valid && (unit_rec[FrerRecPerCtx*c+k].state != RecCut)) begin
           if (c >= NumPaths) begin
             records_owned = 1'b0;

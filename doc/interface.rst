@@ -1127,9 +1127,9 @@ frame of the highest preemptable class that can go now (as above, with the
 hold clear), or else of the highest preemptable class that has a frame. On
 the 8- and 16-port builds a pick of that frame reaches the wire within 17
 cycles (212.5 ns), and its P is taken with that delay. The 3-port build
-keeps the full delay for it, as for an express frame. A preemptable
-resend held by the scheduler is read ahead in place of the head of its
-class, and an express class that holds a resend is not read ahead. The
+keeps the full delay for it, as for an express frame. A resend held by the
+scheduler is read ahead in place of the head of its class, in either
+context, and a class whose resend waits in a reader is not read ahead. The
 express reader's row reads
 go ahead of the preemptable reader's, so a read-ahead of the preemptable
 head never delays an express pick. For verification this gives two checks:
@@ -1162,7 +1162,8 @@ Gate open, nothing waiting, credit below 0          plus 25 s, but not above 0
 ==================================================  ==========================================
 
 A frame is waiting while the class's queue holds a frame, while the
-scheduler holds a resend of the class (see Early end at a gate close), and
+scheduler or a reader holds a resend of the class (see Early end at a gate
+close), and
 in the five cycles after each pick of the class, while the queue presents
 its next head. In the cycle a frame of the class is picked, the credit is
 also charged with the frame's bytes on the wire plus 20 (eight bytes of
@@ -1280,12 +1281,11 @@ later follows the rule of Guard band with that P, and it starts no later
 than its P.
 
 A frame ended early or handed back, and a preemptable frame whose remainder
-is abandoned, keeps its cells. The scheduler holds it ahead of the head of its class
-queue, one such frame per context, and picks it again whole, without a
-second dequeue, when it is eligible by the same rules as the head. It is
-sent before the other frames of its class. Because the frame comes back
-without its edited length, it is judged and charged as if its edits added
-10 bytes.
+is abandoned, keeps its cells. The scheduler holds it ahead of the head of
+its class queue, one such frame per class, and picks it again whole,
+without a second dequeue, when it is eligible by the same rules as the
+head. Because the frame comes back without its edited length, it is
+judged and charged as if its edits added 10 bytes.
 
 A preemptable frame ended early, handed back or abandoned frees its
 context once its drop has ended, within the close bound. Its resend is
@@ -1298,23 +1298,28 @@ allows.
 Each egress context keeps a frame from its pick until it settles. A frame
 that ends whole settles at its end on the wire, and a frame ended early,
 handed back or abandoned settles when the scheduler takes it back as a
-resend. The scheduler takes the resends of a context one at a time, in the
-order their frames ended, and a resend waiting in one context never holds
-up those of the other. A context keeps at most six frames: the frames being
+resend. The scheduler takes a resend as soon as it holds none of that
+class, one a cycle, the express context's first. A resend whose class
+already has one held waits in its reader, and the resends of other classes
+behind it are taken ahead of it. Of the resends of one class, the oldest is
+always taken first. A context keeps at most six frames: the frames being
 read, the frames sent and waiting for their end, the frames ended early
-waiting for the scheduler to take them back, and the resend that the
-scheduler holds. No new frame of the context is picked while it keeps six,
-but the held resend is, because it already counts. No end of a frame is
-therefore lost, and no frame ever waits for room in the middle of being
-sent, so the transmitter never runs dry inside a frame. A context whose
-kept frames are six resends picks nothing but its held resend until that
-resend is picked again, which can take until that frame's gate next
-allows.
+waiting for the scheduler to take them back, and the resends that the
+scheduler holds for it. No new frame of the context is picked while it
+keeps six, but a held resend is, because it already counts. No end of a
+frame is therefore lost, and no frame ever waits for room in the middle of
+being sent, so the transmitter never runs dry inside a frame. A context
+whose kept frames are six resends picks nothing but its held resends until
+one of them is picked again.
 
-A resend that waits in the reader behind the held one does not stop later
-frames of its own class from being picked ahead of it, so the order of a
-class is kept only while none of its frames waits in the reader for the
-scheduler to take it back.
+No frame of a class is picked from its queue while the scheduler holds a
+resend of the class or one waits in a reader, and a reader refuses every
+pick from the cycle after a cut end is reported until that frame has
+joined its resends. Each resend is therefore picked when its own gate next
+allows, whatever the gates of the other classes, and the frames of its
+class that were still queued at its end leave after it. Frames of the class
+already picked behind the ended one are not held back, and one that still
+fits before the close at its own Start is sent ahead of the resend.
 
 When the port is put in soft reset, the held resends and those waiting in
 the readers are released with the frame being sent, and like it they are
@@ -1327,7 +1332,7 @@ Close bound                                 26 cycles (325 ns)
 Reader close after the end                  12 cycles at most
 Line busy after a hand-back                 26 cycles and 64 ns
 Frames kept per egress context              6
-Resends held by the scheduler per context   1
+Resends held by the scheduler per class     1
 ==========================================  =========================
 
 For verification this gives two checks:

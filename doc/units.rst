@@ -326,16 +326,27 @@ Buffer
   With ``KeepToEnd`` set it keeps each frame that has left it until the
   transmit path reports the frame's end on the wire, in order, with
   ``done_valid`` and ``done_cut``. A frame that ended whole is released. A
-  frame cut short keeps its cells and moves to a queue of resends, which
-  offers them back in the order they ended on ``resend_valid``,
-  ``resend_ready``, ``resend`` (``gft_pick_t``), so that whole frames behind
-  a resend that waits still settle at their ends. The frames being read,
-  those waiting for their end and the resends together never exceed six
-  (``KeepDepth``), because ``pick_ready`` stays low while six are kept. The
-  room is judged one cycle late, from registered counts. The sent queue and
-  the end queue therefore never fill, no last word waits for room and no
-  end is lost. A soft reset releases every kept frame and every resend not
-  yet taken.
+  frame cut short keeps its cells and moves to a queue of resends, so that
+  whole frames behind a resend that waits still settle at their ends. The
+  queue offers on ``resend_valid``, ``resend_ready``, ``resend``
+  (``gft_pick_t``) the oldest resend whose class is set in ``resend_free``
+  (no resend of the class held by the scheduler) and not already given by
+  this reader, so a resend that waits for its class never holds up those of
+  other classes. An entry taken from the middle closes the gap behind it.
+  ``resend_classes`` marks the classes of the resends in the queue and of
+  a cut frame about to join it, and the scheduler picks no head of those
+  classes. ``pick_ready`` stays low from the cycle after a cut end is
+  reported until that frame has joined the queue. The reader counts the
+  resends it has given until they come back as picks, and a pick of a class
+  it has given is that resend. A class slot that becomes free without such
+  a pick (the other context picked the resend) also ends the count. The
+  frames being read, those waiting for their end, the resends in the queue
+  and those given together never exceed six (``KeepDepth``), because
+  ``pick_ready`` stays low while six are kept, except for a given resend.
+  The room is judged one cycle late, from registered counts. The sent queue
+  and the end queue therefore never fill, no last word waits for room and
+  no end is lost. A soft reset releases every kept frame and every resend
+  not yet taken.
   While it flushes after a soft reset, the reader still takes a pick, which
   is then a resend handed back by the scheduler, and releases it without a
   read.
@@ -384,8 +395,9 @@ Transmit path
   ``deq_valid, deq_tc``   out        Dequeue the head of class ``deq_tc``, at most one a cycle
   ``pick_valid, pick``    out        Express (or whole-frame) pick, ``gft_pick_t``, offered
                                      only while ``pick_ready`` is high
-  ``ahead_valid,``        out        Head for the express reader to read ahead, never on the
-  ``ahead_frame``                    CPU port or while a preemptable frame is picked or in
+  ``ahead_valid,``        out        Head for the express reader to read ahead, a held
+  ``ahead_frame``                    resend standing for the head of its class, never on the
+                                     CPU port or while a preemptable frame is picked or in
                                      progress
   ``ahead_ready``         in         The named head's row and first beat are held, so its
                                      pick is projected with the shorter delay
@@ -429,14 +441,17 @@ Transmit path
                                      progress stays open (low 32 bits of linear ns)
   ``resend_valid,``       in         A frame ended early or abandoned comes back
   ``resend``                         (``resend.pre`` names its context, ``resend.pick`` the
-                                     frame) and is held ahead of its class queue
-  ``resend_ready``        out        Low while the context's resend slot is full. In soft
-                                     reset a held resend is offered once more on its
-                                     context's pick, without a dequeue, so that its reader
-                                     releases it
-  ``resend_room``         out        Bit k is high while the resend slot of context k is free.
-                                     The port offers the preemptable reader's resend while the
-                                     express one waits for a full slot
+                                     frame) and is held ahead of its class queue, one a class
+  ``resend_ready``        out        Low while a resend of the offered class is held. In soft
+                                     reset each held resend is offered once more on its
+                                     context's pick, one a cycle, without a dequeue, so that
+                                     its reader releases it
+  ``resend_room``         out        Bit c is high while no resend of class c is held. Each
+                                     reader offers only resends of such classes, and the port
+                                     offers the express reader's first
+  ``resend_wait``         in         Bit c is high while a reader holds a resend of class c.
+                                     The head of class c is then neither picked nor read
+                                     ahead, and the class counts as waiting for its shaper
   ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
                                      classes with an empty queue and no resend, classes
                                      with a frame waiting, an open gate and a credit not

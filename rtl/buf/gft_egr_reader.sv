@@ -16,7 +16,8 @@ module gft_egr_reader
     parameter  bit          EndEarly    = 1'b1,
     localparam int unsigned BeatBits    = gft_beat_bits(CFG),
     localparam int unsigned Bpc         = gft_beats_per_cell(CFG),
-    localparam int unsigned BeatW       = (Bpc > 1) ? $clog2(Bpc) : 1
+    localparam int unsigned BeatW       = (Bpc > 1) ? $clog2(Bpc) : 1,
+    localparam int unsigned NumClasses  = CFG.num_classes
 ) (
     input logic clk,
     input logic rst_n,
@@ -73,11 +74,15 @@ module gft_egr_reader
     input  logic             ref_dec_ready,
 
     // End of each frame on the wire, in order, and a frame to send again
-    input  logic  done_valid,
-    input  logic  done_cut,
-    output logic  resend_valid,
-    input  logic  resend_ready,
-    output pick_t resend
+    input  logic                   done_valid,
+    input  logic                   done_cut,
+    output logic                   resend_valid,
+    input  logic                   resend_ready,
+    output pick_t                  resend,
+    // Classes with no resend held by the scheduler, and classes with a
+    // resend still in this reader
+    input  logic  [NumClasses-1:0] resend_free,
+    output logic  [NumClasses-1:0] resend_classes
 );
 
   localparam bit IsCpu = (Port == gft_cpu_port(CFG));
@@ -97,6 +102,8 @@ module gft_egr_reader
   // the scheduler holds for a resend
   localparam int unsigned KeepDepth = 6;
   localparam int unsigned KeepW = $clog2(KeepDepth + 1);
+  localparam int unsigned BackW = $clog2(KeepDepth);
+  localparam int unsigned IndexW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
 
   typedef enum logic [1:0] {
     FetchIdle,
@@ -156,8 +163,9 @@ module gft_egr_reader
   logic flushing;
   logic keep_room;
   logic end_owed;
-  logic given_valid;
-  logic [CellW-1:0] given_frame;
+  logic cut_owed;
+  logic [NumClasses-1:0] given;
+  logic [KeepW-1:0] given_count;
   logic given_pick;
 
   assign rec_count  = wr_ptr - out_ptr;
@@ -206,11 +214,13 @@ module gft_egr_reader
   // flushing, a pick is a resend handed back by the scheduler, whose record
   // is released without a read.
   // A pick waits while the reader owes the close of an ended frame, so
-  // that its path to the wire starts after the close. The resend that the
-  // scheduler holds already has its place among the kept frames.
-  assign given_pick = given_valid && (pick.frame == given_frame);
+  // that its path to the wire starts after the close, and until a frame cut
+  // short has joined the resends, whose classes the scheduler then holds
+  // back. A resend that the scheduler holds already has its place among the
+  // kept frames, and is the only frame of its class it can pick.
+  assign given_pick = given[IndexW'(pick.tc)];
   assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2) &&
-      (flushing || ((keep_room || given_pick) && !end_owed));
+      (flushing || ((keep_room || given_pick) && !end_owed && !cut_owed));
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
@@ -553,6 +563,11 @@ module gft_egr_reader
   logic back_valid;
   logic back_pop;
   logic back_flush;
+  pick_t back_entry[KeepDepth];
+  logic [BackW-1:0] back_sel;
+  logic [BackW-1:0] back_out;
+  logic offer_valid;
+  logic [KeepW-1:0] cut_count;
   // Read only by assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_room;
@@ -664,45 +679,97 @@ module gft_egr_reader
       (result_cut ? back_room : (rq_ready && !flush_release));
   assign end_release = !flush_release && rq_ready &&
       ((settle && !result_cut) || (flushing && (sent_valid || back_valid)));
-  assign end_frame = (flushing && !sent_valid) ? resend.frame : sent_head.frame;
+  assign end_frame = (flushing && !sent_valid) ? back_entry[0].frame : sent_head.frame;
   assign sent_pop = settle || (end_release && flushing && sent_valid);
   assign back_flush = end_release && flushing && !sent_valid;
   assign back_pop = (resend_valid && resend_ready) || back_flush;
+  assign back_valid = (back_count != '0);
+  assign back_room = (back_count < KeepW'(KeepDepth));
 
   // Frames cut short wait here, in the order they ended, until the
   // scheduler takes them back, so that whole frames behind them settle at
-  // their ends
-  gft_fifo #(
-      .T    (pick_t),
-      .Depth(KeepDepth)
-  ) u_back (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (settle && result_cut),
-      .in_ready (back_room),
-      .in_data  (sent_head),
-      .out_valid(back_valid),
-      .out_ready(back_pop),
-      .out_data (resend),
-      .count    (back_count)
-  );
+  // their ends. Offer the oldest one whose class the scheduler does not
+  // hold, so that a resend waiting for its own class never holds up those
+  // of other classes.
+  always_comb begin
+    offer_valid = 1'b0;
+    back_sel = '0;
+    resend_classes = '0;
+    for (int k = KeepDepth - 1; k >= 0; k--) begin
+      if (KeepW'(k) < back_count) begin
+        resend_classes[IndexW'(back_entry[k].tc)] = 1'b1;
+        if (resend_free[IndexW'(back_entry[k].tc)] && !given[IndexW'(back_entry[k].tc)]) begin
+          offer_valid = 1'b1;
+          back_sel = BackW'(k);
+        end
+      end
+    end
+    // Count the frame cut short on its way into the queue
+    if (sent_valid && result_valid && result_cut) begin
+      resend_classes[IndexW'(sent_head.tc)] = 1'b1;
+    end
+  end
 
   // A resend is not offered in soft reset, and the flush releases it
-  assign resend_valid = back_valid && !soft_reset && !flushing;
+  assign resend_valid = offer_valid && !soft_reset && !flushing;
+  assign resend = back_entry[back_sel];
+  assign back_out = back_flush ? '0 : back_sel;
 
-  // Count the resend the scheduler holds as kept until it is picked again
+  // Close the gap of the entry taken out and append behind the others
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      given_valid <= 1'b0;
-      given_frame <= '0;
+      back_count <= '0;
+      for (int k = 0; k < KeepDepth; k++) begin
+        back_entry[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < KeepDepth - 1; k++) begin
+        if (back_pop && BackW'(k) >= back_out) begin
+          back_entry[k] <= back_entry[k+1];
+        end
+      end
+      if (settle && result_cut) begin
+        back_entry[BackW'(back_count - KeepW'(back_pop))] <= sent_head;
+      end
+      back_count <= back_count + KeepW'(settle && result_cut) - KeepW'(back_pop);
+    end
+  end
+
+  // Count the cut ends not yet in the queue of resends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_count <= '0;
     end else if (flushing) begin
-      given_valid <= 1'b0;
-    end else if (resend_valid && resend_ready) begin
-      given_valid <= 1'b1;
-      given_frame <= resend.frame;
-    end else if (rec_push && given_pick) begin
-      given_valid <= 1'b0;
+      cut_count <= '0;
+    end else begin
+      cut_count <= cut_count + KeepW'(KeepToEnd && done_valid && done_cut && !soft_reset) -
+          KeepW'(settle && result_cut);
+    end
+  end
+
+  assign cut_owed = (cut_count != '0);
+
+  // Count the resends the scheduler holds as kept until they are picked
+  // again. One picked in the other context frees its class's slot without
+  // reaching this reader, so a free slot also ends it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [NumClasses-1:0] next_given;
+    if (!rst_n) begin
+      given <= '0;
+      given_count <= '0;
+    end else if (flushing) begin
+      given <= '0;
+      given_count <= '0;
+    end else begin
+      next_given = given & ~resend_free;
+      if (rec_push && given_pick) begin
+        next_given[IndexW'(pick.tc)] = 1'b0;
+      end
+      if (resend_valid && resend_ready) begin
+        next_given[IndexW'(resend.tc)] = 1'b1;
+      end
+      given <= next_given;
+      given_count <= KeepW'($countones(next_given));
     end
   end
 
@@ -714,7 +781,7 @@ module gft_egr_reader
       keep_room <= 1'b1;
     end else begin
       keep_room <= !KeepToEnd || (32'(rec_count) + 32'(sent_count) + 32'(back_count) +
-                                  32'(given_valid) + 32'(rec_push && !given_pick) < KeepDepth);
+                                  32'(given_count) + 32'(rec_push && !given_pick) < KeepDepth);
     end
   end
 
@@ -784,11 +851,19 @@ module gft_egr_reader
       out
   ));
 
-  resend_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset || flushing)
-      resend_valid && !resend_ready |=> resend_valid && $stable(
-      resend
-  ));
+  // The resend offered is the oldest of its class
+  logic offer_oldest;
+  always_comb begin
+    offer_oldest = 1'b1;
+    for (int k = 0; k < KeepDepth; k++) begin
+      if (BackW'(k) < back_sel && back_entry[k].tc == resend.tc) begin
+        offer_oldest = 1'b0;
+      end
+    end
+  end
+
+  resend_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) resend_valid |-> offer_oldest);
 
   data_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> (32'(data_count) < DataDepth));
@@ -841,12 +916,12 @@ module gft_egr_reader
 
     kept_in_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(rec_count) + 32'(sent_count) + 32'(back_count) + 32'(given_valid) <= KeepDepth);
+        32'(rec_count) + 32'(sent_count) + 32'(back_count) + 32'(given_count) <= KeepDepth);
 
-    // The scheduler holds one resend of the context at a time
+    // The scheduler holds one resend of a class at a time
     one_resend_given :
     assert property (@(posedge clk) disable iff (!rst_n || flushing)
-        resend_valid && resend_ready |-> !given_valid);
+        resend_valid && resend_ready |-> !given[IndexW'(resend.tc)]);
 
     cut_has_room :
     assert property (@(posedge clk) disable iff (!rst_n) settle && result_cut |-> back_room);

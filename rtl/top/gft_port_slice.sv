@@ -417,7 +417,8 @@ module gft_port_slice
   logic resend_valid;
   logic resend_ready;
   gft_resend_t resend;
-  logic [1:0] resend_room;
+  logic [NumClasses-1:0] resend_room;
+  logic [NumClasses-1:0] resend_wait;
   logic ahead_valid;
   logic [CellW-1:0] ahead_frame;
   logic ahead_ready;
@@ -458,6 +459,7 @@ module gft_port_slice
       .resend_ready   (resend_ready),
       .resend         (resend),
       .resend_room    (resend_room),
+      .resend_wait    (resend_wait),
       .deq_valid      (deq_valid),
       .deq_tc         (deq_tc),
       .pick_valid     (pick_valid),
@@ -512,6 +514,7 @@ module gft_port_slice
     logic [1:0] ctx_resend_valid;
     logic [1:0] ctx_resend_ready;
     gft_pick_t ctx_resend[2];
+    logic [NumClasses-1:0] ctx_resend_classes[2];
     logic [1:0] ctx_done_valid;
     logic [1:0] ctx_done_cut;
     logic [1:0] ctx_ahead_ready;
@@ -522,9 +525,10 @@ module gft_port_slice
     assign ctx_done_valid = {port_pre_end_valid, port_exp_done};
     assign ctx_done_cut = {port_pre_end_cut, port_end_cut};
 
-    // Offer the express context's resend first, unless only the
-    // preemptable slot has room
-    assign resend.pre = !ctx_resend_valid[0] || (!resend_room[0] && resend_room[1]);
+    // Offer the express context's resend first. Each reader offers only
+    // resends whose class has a free slot.
+    assign resend.pre = !ctx_resend_valid[0];
+    assign resend_wait = ctx_resend_classes[0] | ctx_resend_classes[1];
     assign resend.pick = resend.pre ? ctx_resend[1] : ctx_resend[0];
     assign resend_valid = resend.pre ? ctx_resend_valid[1] : ctx_resend_valid[0];
     assign ctx_resend_ready[0] = resend_ready && !resend.pre;
@@ -587,7 +591,9 @@ module gft_port_slice
           .done_cut       (ctx_done_cut[c]),
           .resend_valid   (ctx_resend_valid[c]),
           .resend_ready   (ctx_resend_ready[c]),
-          .resend         (ctx_resend[c])
+          .resend         (ctx_resend[c]),
+          .resend_free    (resend_room),
+          .resend_classes (ctx_resend_classes[c])
       );
     end
 
@@ -639,7 +645,7 @@ module gft_port_slice
     assign sched_pre_pick_ready = 1'b0;
     assign pre_ahead_ready = 1'b0;
     assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick, pre_ahead_valid,
-                               pre_ahead_frame, resend_room};
+                               pre_ahead_frame};
     assign resend.pre = 1'b0;
     assign resend.pick = one_resend;
 
@@ -688,7 +694,9 @@ module gft_port_slice
         .done_cut       (port_end_cut),
         .resend_valid   (resend_valid),
         .resend_ready   (resend_ready),
-        .resend         (one_resend)
+        .resend         (one_resend),
+        .resend_free    (resend_room),
+        .resend_classes (resend_wait)
     );
   end
 

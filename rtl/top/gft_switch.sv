@@ -801,7 +801,8 @@ module gft_switch
   logic [CellW-1:0] cpu_pre_ahead_frame;
   logic [1:0] unused_cpu_abort;
   logic unused_cpu_withhold;
-  logic [1:0] unused_cpu_resend_room;
+  logic [NumClasses-1:0] cpu_resend_room;
+  logic [NumClasses-1:0] cpu_resend_wait;
   logic [31:0] unused_cpu_pre_until_ns;
   logic unused_cpu_exp_due;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -841,7 +842,8 @@ module gft_switch
       .resend_valid   (cpu_resend_valid),
       .resend_ready   (cpu_resend_ready),
       .resend         (cpu_resend),
-      .resend_room    (unused_cpu_resend_room),
+      .resend_room    (cpu_resend_room),
+      .resend_wait    (cpu_resend_wait),
       .deq_valid      (deq_valid[CpuPort]),
       .deq_tc         (deq_tc[CpuPort]),
       .pick_valid     (cpu_pick_valid),
@@ -912,7 +914,9 @@ module gft_switch
       .done_cut       (1'b0),
       .resend_valid   (cpu_resend_valid),
       .resend_ready   (cpu_resend_ready),
-      .resend         (cpu_one_resend)
+      .resend         (cpu_one_resend),
+      .resend_free    (cpu_resend_room),
+      .resend_classes (cpu_resend_wait)
   );
 
   // Port slices

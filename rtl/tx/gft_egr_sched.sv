@@ -46,7 +46,8 @@ module gft_egr_sched
     input  logic                       resend_valid,
     output logic                       resend_ready,
     input  resend_t                    resend,
-    output logic          [       1:0] resend_room,
+    output logic          [NumClasses-1:0] resend_room,
+    input  logic          [NumClasses-1:0] resend_wait,
     output logic                       deq_valid,
     output logic          [ClassW-1:0] deq_tc,
     output logic                       pick_valid,
@@ -153,7 +154,6 @@ module gft_egr_sched
   logic [ChargeW-1:0] charge_q[NumClasses];
   gft_qentry_t head_q[NumClasses];
   logic [NumClasses-1:0] from_held_q;
-  logic [NumClasses-1:0] held_slot_q;
   logic window_x_q;
   logic window_p_q;
   logic [31:0] ahead_first_q;
@@ -183,19 +183,22 @@ module gft_egr_sched
   logic abort_p;
   logic [31:0] first_x_q;
 
-  // Resends held ahead of their class queues, slot 0 from the express
-  // context and slot 1 from the preemptable one
-  logic [1:0] held_valid;
-  gft_pick_t held_pick[2];
-  logic [LenW:0] held_edit[2];
-  logic [NumClasses-1:0] held_classes;
+  // Resends held ahead of their class queues, one a class, with the context
+  // that sent each for its release in soft reset
+  logic [NumClasses-1:0] held_valid;
+  logic [NumClasses-1:0] held_pre;
+  logic [CellW-1:0] held_frame[NumClasses];
+  logic [LenW-1:0] held_len[NumClasses];
+  logic [LenW:0] held_edit[NumClasses];
   logic resend_take;
   logic resend_take_q;
-  logic [1:0] held_clear;
+  logic [NumClasses-1:0] held_clear;
   logic release_x;
   logic release_p;
   logic release_sel_x;
   logic release_sel_p;
+  logic [IndexW-1:0] release_tc_x;
+  logic [IndexW-1:0] release_tc_p;
 
   assign soft_reset = port_cfg.soft_reset && !IsCpu;
   assign now_ns = now.lin[31:0];
@@ -285,7 +288,7 @@ module gft_egr_sched
     logic fits_ahead_p;
     logic ready;
     logic use_held;
-    logic held_slot;
+    logic [CellW-1:0] frame;
     if (!rst_n) begin
       elig_x_q <= '0;
       elig_p_q <= '0;
@@ -306,7 +309,6 @@ module gft_egr_sched
         head_q[c]   <= '0;
       end
       from_held_q <= '0;
-      held_slot_q <= '0;
     end else begin
       // The preemptable line ends with the preemptable fragment, or with the
       // express line when none is on the wire
@@ -322,20 +324,18 @@ module gft_egr_sched
       window_p_q <= pre_on && ends_by(now_ns, proj_free, -WindowNs) && ends_by(now_ns, pre_end, -WindowNs);
       for (int c = 0; c < NumClasses; c++) begin
         // A held resend goes ahead of the head of its class
-        held_slot = !(held_valid[0] && held_pick[0].tc == ClassW'(c));
-        use_held = held_valid[held_slot] && held_pick[held_slot].tc == ClassW'(c);
-        edited = use_held ? held_edit[held_slot] : (LenW + 1)'(qhead[c].entry.edit_len);
+        use_held = held_valid[c];
+        frame = use_held ? held_frame[c] : qhead[c].entry.frame;
+        edited = use_held ? held_edit[c] : (LenW + 1)'(qhead[c].entry.edit_len);
         if (edited < (LenW + 1)'(MinEditedBytes)) begin
           edited = (LenW + 1)'(MinEditedBytes);
         end
         wire_ns = (32'(edited) + 32'(PreambleBytes + FcsBytes)) << 3;
         fit_ns = wire_ns + MarginNs;
         // The head read ahead has the shorter path to the wire
-        use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && !use_held &&
-            qhead[c].entry.frame == ahead_frame;
+        use_ahead = ahead_valid && ahead_ready && ahead_tc == ClassW'(c) && frame == ahead_frame;
         use_pre_ahead = pre_ahead_valid && pre_ahead_ready && pre_ahead_tc == ClassW'(c) &&
-            (use_held ? (held_slot && held_pick[1].frame == pre_ahead_frame) :
-                        qhead[c].entry.frame == pre_ahead_frame);
+            frame == pre_ahead_frame;
         fits_reach = ends_by(gate.open_until[c], now_ns, fit_ns + PickToWireNs);
         fits_reach_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + AheadToWireNs);
         fits_reach_pre_ahead = ends_by(gate.open_until[c], now_ns, fit_ns + PreAheadToWireNs);
@@ -348,8 +348,9 @@ module gft_egr_sched
         fits_ahead_p = fits_reach_pre_ahead && fits_proj && fits_pre_end;
         ahead_q[c] <= use_ahead;
         pre_ahead_q[c] <= use_pre_ahead;
-        ready   = (qhead[c].valid || use_held) && (IsCpu || gate.open[c]) && credit_ok[c] &&
-            !soft_reset;
+        // The head waits behind a resend of its class still in a reader
+        ready   = (use_held || (qhead[c].valid && !resend_wait[c])) && (IsCpu || gate.open[c]) &&
+            credit_ok[c] && !soft_reset;
         elig_x_q[c] <= ready && express_classes[c] && !pre_classes[c] && fits_x;
         elig_p_q[c] <= ready && !express_classes[c] && fits_p && !gate.hold;
         // Classes that can go at once when their head is read ahead
@@ -360,17 +361,17 @@ module gft_egr_sched
         charge_q[c] <= ChargeW'(edited) + ChargeW'(FcsBytes + ShaperExtraBytes);
         head_q[c]   <= qhead[c].entry;
         if (use_held) begin
-          head_q[c].frame <= held_pick[held_slot].frame;
-          head_q[c].len   <= held_pick[held_slot].len;
+          head_q[c].frame <= held_frame[c];
+          head_q[c].len   <= held_len[c];
         end
         from_held_q[c] <= use_held;
-        held_slot_q[c] <= held_slot;
       end
     end
   end
 
   // Name the head for the reader to read ahead, the highest express class
-  // that can go now or else the highest with a frame. A class counts as
+  // that can go now or else the highest with a frame, with a held resend
+  // standing for the head of its class. A class counts as
   // able to go only when its head fits, because a head that waits for its
   // next window would take the read-ahead from a class about to open. A
   // port that preempts reads ahead only while its preemptable context is
@@ -380,6 +381,7 @@ module gft_egr_sched
     logic any_head;
     logic [ClassW-1:0] tc_now;
     logic [ClassW-1:0] tc_head;
+    logic [CellW-1:0] frame_of[NumClasses];
     if (!rst_n) begin
       ahead_valid <= 1'b0;
       ahead_frame <= '0;
@@ -390,7 +392,8 @@ module gft_egr_sched
       tc_now = '0;
       tc_head = '0;
       for (int c = 0; c < NumClasses; c++) begin
-        if (qhead[c].valid && !held_classes[c] && express_classes[c]) begin
+        frame_of[c] = held_valid[c] ? held_frame[c] : qhead[c].entry.frame;
+        if ((held_valid[c] || (qhead[c].valid && !resend_wait[c])) && express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
           if (go_ahead_x_q[c]) begin
@@ -402,7 +405,7 @@ module gft_egr_sched
       ahead_valid <= !IsCpu && !soft_reset && any_head &&
           (!pre_on || (pre_count == '0 && !pre_active_q && !take_p));
       ahead_tc <= any_now ? tc_now : tc_head;
-      ahead_frame <= qhead[IndexW'(any_now ? tc_now : tc_head)].entry.frame;
+      ahead_frame <= frame_of[IndexW'(any_now ? tc_now : tc_head)];
     end
   end
 
@@ -415,7 +418,6 @@ module gft_egr_sched
     logic any_head;
     logic [ClassW-1:0] tc_now;
     logic [ClassW-1:0] tc_head;
-    logic held_here;
     logic [CellW-1:0] frame_of[NumClasses];
     if (!rst_n) begin
       pre_ahead_valid <= 1'b0;
@@ -427,10 +429,8 @@ module gft_egr_sched
       tc_now = '0;
       tc_head = '0;
       for (int c = 0; c < NumClasses; c++) begin
-        held_here = held_valid[1] && held_pick[1].tc == ClassW'(c);
-        frame_of[c] = held_here ? held_pick[1].frame : qhead[c].entry.frame;
-        if ((qhead[c].valid || held_here) && !(held_valid[0] && held_pick[0].tc == ClassW'(c)) &&
-            !express_classes[c]) begin
+        frame_of[c] = held_valid[c] ? held_frame[c] : qhead[c].entry.frame;
+        if ((held_valid[c] || (qhead[c].valid && !resend_wait[c])) && !express_classes[c]) begin
           any_head = 1'b1;
           tc_head  = ClassW'(c);
           if (go_ahead_p_q[c]) begin
@@ -477,23 +477,38 @@ module gft_egr_sched
   assign step_ready = IsCpu || soft_reset ||
       !(cur_armed || pend_count != '0 || pre_active_q || pre_count != '0);
 
-  // Give each held resend back to its reader in soft reset, which releases
-  // its cells, because the reader no longer offers it again
-  assign release_x = soft_reset && held_valid[0] && pick_ready;
-  assign release_p = soft_reset && held_valid[1] && pre_pick_ready && !release_x;
+  // Give the held resends back to their readers in soft reset, one a cycle,
+  // which releases their cells, because a reader no longer offers them again
+  always_comb begin
+    release_sel_x = 1'b0;
+    release_sel_p = 1'b0;
+    release_tc_x = '0;
+    release_tc_p = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      if (held_valid[c] && !held_pre[c]) begin
+        release_sel_x = soft_reset;
+        release_tc_x  = IndexW'(c);
+      end
+      if (held_valid[c] && held_pre[c]) begin
+        release_sel_p = soft_reset;
+        release_tc_p  = IndexW'(c);
+      end
+    end
+  end
+
+  assign release_x = release_sel_x && pick_ready;
+  assign release_p = release_sel_p && pre_pick_ready && !release_x;
 
   // Choose the pick's content without its reader's ready, which the reader
-  // takes from the pick's frame
-  assign release_sel_x = soft_reset && held_valid[0];
-  assign release_sel_p = soft_reset && held_valid[1];
+  // takes from the pick's class
   assign pick_valid = take_x || release_x;
-  assign pick.frame = release_sel_x ? held_pick[0].frame : head_q[winner_x].frame;
-  assign pick.len = release_sel_x ? held_pick[0].len : head_q[winner_x].len;
-  assign pick.tc = release_sel_x ? held_pick[0].tc : ClassW'(winner_x);
+  assign pick.frame = release_sel_x ? held_frame[release_tc_x] : head_q[winner_x].frame;
+  assign pick.len = release_sel_x ? held_len[release_tc_x] : head_q[winner_x].len;
+  assign pick.tc = release_sel_x ? ClassW'(release_tc_x) : ClassW'(winner_x);
   assign pre_pick_valid = take_p || release_p;
-  assign pre_pick.frame = release_sel_p ? held_pick[1].frame : head_q[winner_p].frame;
-  assign pre_pick.len = release_sel_p ? held_pick[1].len : head_q[winner_p].len;
-  assign pre_pick.tc = release_sel_p ? held_pick[1].tc : ClassW'(winner_p);
+  assign pre_pick.frame = release_sel_p ? held_frame[release_tc_p] : head_q[winner_p].frame;
+  assign pre_pick.len = release_sel_p ? held_len[release_tc_p] : head_q[winner_p].len;
+  assign pre_pick.tc = release_sel_p ? ClassW'(release_tc_p) : ClassW'(winner_p);
   assign deq_valid = (take_x && !from_held_q[winner_x]) || (take_p && !from_held_q[winner_p]);
   assign deq_tc = take_x ? ClassW'(winner_x) : ClassW'(winner_p);
 
@@ -734,7 +749,8 @@ module gft_egr_sched
       if (!IsCpu) begin
         ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
-          ct_state.class_empty[c] <= !qhead[c].valid && !held_classes[c] && recent[c] == '0;
+          ct_state.class_empty[c] <= !qhead[c].valid && !held_valid[c] && !resend_wait[c] &&
+              recent[c] == '0;
           ct_state.elig[c] <= waiting[c] && gate.open[c] && credit_ok[c] && !soft_reset &&
               !express_wait && !pre_classes[c];
         end
@@ -742,37 +758,37 @@ module gft_egr_sched
     end
   end
 
-  // Hold one resend per context until it is picked again. The port offers
-  // the other context's resend while one context's slot is full.
-  assign resend_ready = !held_valid[resend.pre];
+  // Hold one resend per class until it is picked again. A reader offers
+  // only the resends of classes whose slot is free.
+  assign resend_ready = !held_valid[IndexW'(resend.pick.tc)];
   assign resend_room  = ~held_valid;
   assign resend_take  = resend_valid && resend_ready;
 
   always_comb begin
-    held_clear = {release_p, release_x};
+    held_clear = '0;
+    if (release_x) begin
+      held_clear[release_tc_x] = 1'b1;
+    end
+    if (release_p) begin
+      held_clear[release_tc_p] = 1'b1;
+    end
     if (take_x && from_held_q[winner_x]) begin
-      held_clear[held_slot_q[winner_x]] = 1'b1;
+      held_clear[winner_x] = 1'b1;
     end
     if (take_p && from_held_q[winner_p]) begin
-      held_clear[held_slot_q[winner_p]] = 1'b1;
-    end
-    held_classes = '0;
-    for (int c = 0; c < NumClasses; c++) begin
-      for (int k = 0; k < 2; k++) begin
-        if (held_valid[k] && held_pick[k].tc == ClassW'(c)) begin
-          held_classes[c] = 1'b1;
-        end
-      end
+      held_clear[winner_p] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid <= '0;
+      held_pre <= '0;
       resend_take_q <= 1'b0;
-      for (int k = 0; k < 2; k++) begin
-        held_pick[k] <= '0;
-        held_edit[k] <= '0;
+      for (int c = 0; c < NumClasses; c++) begin
+        held_frame[c] <= '0;
+        held_len[c]   <= '0;
+        held_edit[c]  <= '0;
       end
     end else begin
       // Skip one pick after a resend arrives, so that the ranking sees it
@@ -780,11 +796,14 @@ module gft_egr_sched
       resend_take_q <= resend_take;
       held_valid <= held_valid & ~held_clear;
       if (resend_take) begin
-        held_valid[resend.pre] <= 1'b1;
-        held_pick[resend.pre]  <= resend.pick;
+        held_valid[IndexW'(resend.pick.tc)] <= 1'b1;
+        held_pre[IndexW'(resend.pick.tc)]   <= resend.pre;
+        held_frame[IndexW'(resend.pick.tc)] <= resend.pick.frame;
+        held_len[IndexW'(resend.pick.tc)]   <= resend.pick.len;
         // The resend comes back without its edited length, so allow for
         // the largest edits
-        held_edit[resend.pre]  <= (LenW + 1)'(resend.pick.len) + (LenW + 1)'(MaxEditBytes);
+        held_edit[IndexW'(resend.pick.tc)]  <= (LenW + 1)'(resend.pick.len) +
+            (LenW + 1)'(MaxEditBytes);
       end
     end
   end
@@ -808,7 +827,7 @@ module gft_egr_sched
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      waiting[c] = qhead[c].valid || held_classes[c] || recent[c] != '0;
+      waiting[c] = qhead[c].valid || held_valid[c] || resend_wait[c] || recent[c] != '0;
       charge_valid[c] = (take_x && winner_x == IndexW'(c)) || (take_p && winner_p == IndexW'(c)) ||
           (ct_claim_valid && ct_claim.tc == ClassW'(c));
       // A copy's bytes after the delimiter, its Start and preamble and the average gap
@@ -856,7 +875,7 @@ module gft_egr_sched
   // A resend is never taken into a slot that is in use or being emptied
   resend_into_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resend_take |-> !held_valid[resend.pre] && !held_clear[resend.pre]);
+      resend_take |-> !held_valid[IndexW'(resend.pick.tc)] && !held_clear[IndexW'(resend.pick.tc)]);
 
   // Cut-through holds the express context while it decides and claims
   no_pick_under_ct_hold :

@@ -10,6 +10,8 @@ module tb_egr_share;
   localparam int unsigned Bpc = gft_beats_per_cell(CFG);
   localparam int unsigned BeatW = (Bpc > 1) ? $clog2(Bpc) : 1;
   localparam int unsigned DataLatency = 3;
+  localparam int unsigned NumClasses = CFG.num_classes;
+  localparam int unsigned IndexW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,6 +88,8 @@ module tb_egr_share;
   logic [1:0] resend_valid;
   logic [1:0] resend_ready;
   gft_pick_t resend[2];
+  logic [NumClasses-1:0] resend_free[2];
+  logic [NumClasses-1:0] resend_classes[2];
 
   gft_frame_row_t ft_rd_row;
   logic [CellW-1:0] nx_rd_next;
@@ -153,7 +157,9 @@ module tb_egr_share;
         .done_cut       (done_cut[c]),
         .resend_valid   (resend_valid[c]),
         .resend_ready   (resend_ready[c]),
-        .resend         (resend[c])
+        .resend         (resend[c]),
+        .resend_free    (resend_free[c]),
+        .resend_classes (resend_classes[c])
     );
   end
 
@@ -359,7 +365,7 @@ module tb_egr_share;
   int unsigned early_words = 0;
   int unsigned early_short[2] = '{0, 0};
   int unsigned early_pct = 40;
-  // The held resend waits for its gate, so later resends wait in the reader
+  // The held resends wait for their gates, so later frames end behind them
   bit hold_back = 1'b0;
   int unsigned early_behind[2] = '{0, 0};
   int unsigned settled_held[2] = '{0, 0};
@@ -367,6 +373,18 @@ module tb_egr_share;
   int unsigned full_of_resends[2] = '{0, 0};
   int unsigned max_len = 1518;
   bit every_context = 1'b0;
+  // Resends held per class: classes whose held resend waits as for a shut
+  // gate, and a pick model that keeps each class behind its resends
+  localparam int unsigned WaitCycles = 64;
+  longint unsigned resend_at[2][$];
+  bit [NumClasses-1:0] hold_classes = '0;
+  bit class_order = 1'b0;
+  int unsigned pick_classes = 1;
+  int unsigned end_wait = 10;
+  bit six_wanted = 1'b0;
+  int unsigned overtaken[2] = '{0, 0};
+  int unsigned free_taken[2] = '{0, 0};
+  int unsigned order_checked[2] = '{0, 0};
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     int unsigned offset = 0;
@@ -375,22 +393,29 @@ module tb_egr_share;
     int unsigned early_after = 0;
 
     // Offer a pick only while the reader takes it, as the scheduler does,
-    // with the held resend ahead of the queue
+    // with the held resends ahead of the queue. The choice is registered,
+    // as the scheduler's ranking is.
     gft_pick_t cand;
     bit cand_valid = 1'b0;
     bit cand_slot = 1'b0;
     bit cand_handback = 1'b0;
-    bit slot_valid = 1'b0;
-    gft_pick_t slot_pick;
+    bit [NumClasses-1:0] slot_valid = '0;
+    gft_pick_t slot_pick[NumClasses];
+    int unsigned free_age[NumClasses];
 
     assign pick[c] = cand;
     assign pick_valid[c] = cand_valid && pick_ready[c];
+
+    // Show the held classes to the reader between clock edges
+    always @(negedge clk) resend_free[c] <= ~slot_valid;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         cand_valid <= 1'b0;
       end else begin
         bit taken;
+        bit [NumClasses-1:0] blocked;
+        int slot_go;
         taken = pick_valid[c];
         if (taken) begin
           if (cand_handback) begin
@@ -400,18 +425,50 @@ module tb_egr_share;
             good_pending[cand.frame]++;
             flushed++;
           end else begin
+            // Check that no head is picked behind a resend of its class
+            // reported before the pick's cycle
+            if (class_order && !cand_slot) begin
+              foreach (resend_q[c][i]) begin
+                if (resend_q[c][i].tc == cand.tc && resend_at[c][i] + 1 < cycle) begin
+                  check(1'b0, $sformatf(
+                        "context %0d picks frame %0d of class %0d behind its resend %0d",
+                        c,
+                        cand.frame,
+                        cand.tc,
+                        resend_q[c][i].frame
+                        ));
+                end
+              end
+              order_checked[c]++;
+            end
             sent_q[c].push_back(cand);
           end
-          if (cand_slot) slot_valid = 1'b0;
+          if (cand_slot) slot_valid[IndexW'(cand.tc)] = 1'b0;
         end
-        // The scheduler gives its held resend back in soft reset
-        if (soft_reset && slot_valid && !cand_slot) begin
-          handback_q[c].push_back(slot_pick);
-          good_pending[slot_pick.frame]++;
-          handback_pushed++;
-          slot_valid = 1'b0;
+        // The scheduler gives its held resends back in soft reset
+        if (soft_reset) begin
+          for (int k = 0; k < NumClasses; k++) begin
+            if (slot_valid[k] && !(cand_valid && cand_slot && int'(cand.tc) == k)) begin
+              handback_q[c].push_back(slot_pick[k]);
+              good_pending[slot_pick[k].frame]++;
+              handback_pushed++;
+              slot_valid[k] = 1'b0;
+            end
+          end
         end
-        if (taken || !cand_valid || (slot_valid && !hold_back && !cand_slot && !cand_handback) ||
+        // Hold back the heads of classes with a resend held, and under the
+        // class rule those with a resend in the reader, and choose a held
+        // resend whose class is open
+        blocked = slot_valid | (class_order ? resend_classes[c] : '0);
+        // The slot of a resend taken in the last cycle may not show yet
+        if (resend_valid[c] && resend_ready[c]) blocked[IndexW'(resend[c].tc)] = 1'b1;
+        slot_go = -1;
+        for (int k = 0; k < NumClasses; k++) begin
+          if (slot_valid[k] && !hold_back && !hold_classes[k]) slot_go = k;
+        end
+        if (taken || !cand_valid || (slot_go >= 0 && !cand_slot && !cand_handback) ||
+            (!cand_slot && !cand_handback && blocked[IndexW'(cand.tc)]) ||
+            (cand_slot && (hold_back || hold_classes[IndexW'(cand.tc)])) ||
             (soft_reset && !cand_handback && handback_q[c].size() != 0)) begin
           if (cand_valid && !taken && !cand_slot && !cand_handback) pick_q[c].push_front(cand);
           cand_valid <= 1'b0;
@@ -423,13 +480,22 @@ module tb_egr_share;
               cand_valid <= 1'b1;
               cand_handback <= 1'b1;
             end
-          end else if (slot_valid && !hold_back) begin
-            cand <= slot_pick;
+          end else if (slot_go >= 0) begin
+            cand <= slot_pick[slot_go];
             cand_valid <= 1'b1;
             cand_slot <= 1'b1;
           end else if (pick_q[c].size() != 0 && $urandom_range(3) == 0) begin
-            cand <= pick_q[c].pop_front();
-            cand_valid <= 1'b1;
+            // The oldest frame of a class that is not held back
+            int found;
+            found = -1;
+            foreach (pick_q[c][i]) begin
+              if (found < 0 && !blocked[IndexW'(pick_q[c][i].tc)]) found = i;
+            end
+            if (found >= 0) begin
+              cand <= pick_q[c][found];
+              pick_q[c].delete(found);
+              cand_valid <= 1'b1;
+            end
           end
         end
         out_ready_free[c] <= $urandom_range(99) < 70;
@@ -450,47 +516,84 @@ module tb_egr_share;
           done_valid[c] <= 1'b1;
           done_cut[c] <= 1'b1;
           resend_q[c].push_back(sent_q[c][0]);
+          resend_at[c].push_back(cycle);
           cut_ends[c]++;
           early_reports[c]++;
-          if (hold_back && resend_q[c].size() != 0) early_behind[c]++;
+          if (hold_back && resend_q[c].size() + $countones(slot_valid) > 1) early_behind[c]++;
           early_pending = 1'b1;
           early_target = 0;
           early_after = 0;
         end else if (!soft_reset && wait_end_q[c].size() != 0 && !early_pending &&
-                     $urandom_range(9) == 0) begin
+                     $urandom_range(end_wait - 1) == 0) begin
           gft_pick_t p;
           p = wait_end_q[c].pop_front();
           done_valid[c] <= 1'b1;
-          if ($urandom_range(99) < cut_pct) begin
+          if ($urandom_range(99) < ((six_wanted && full_of_resends[c] == 0) ? 100 : cut_pct)) begin
             done_cut[c] <= 1'b1;
             resend_q[c].push_back(p);
+            resend_at[c].push_back(cycle);
             cut_ends[c]++;
           end else begin
             done_cut[c] <= 1'b0;
             good_pending[p.frame]++;
             good_ends[c]++;
-            if (hold_back && resend_q[c].size() != 0) settled_held[c]++;
+            if (hold_back && resend_q[c].size() + $countones(slot_valid) != 0) settled_held[c]++;
           end
         end
         if (resend_valid[c] && resend_ready[c] && !soft_reset) begin
-          if (resend_q[c].size() == 0) begin
+          int found;
+          int unsigned k;
+          k = int'(resend[c].tc);
+          found = -1;
+          foreach (resend_q[c][i]) begin
+            if (found < 0 && resend_q[c][i].tc == resend[c].tc) found = i;
+          end
+          check(!slot_valid[k], $sformatf(
+                "context %0d offers a resend of class %0d while one is held", c, k));
+          if (found < 0) begin
             check(1'b0, $sformatf("context %0d resends a frame that was not cut", c));
           end else begin
-            check(resend[c] == resend_q[c][0], $sformatf(
+            // The oldest resend of its class, which may pass those of others
+            check(resend[c] == resend_q[c][found], $sformatf(
                   "context %0d resends frame %0d, expected %0d",
                   c,
                   resend[c].frame,
-                  resend_q[c][0].frame
+                  resend_q[c][found].frame
                   ));
-            void'(resend_q[c].pop_front());
+            if (found != 0) overtaken[c]++;
+            if (hold_classes != '0 && !hold_classes[k]) free_taken[c]++;
+            resend_q[c].delete(found);
+            resend_at[c].delete(found);
           end
           resends_taken[c]++;
-          // Hold it, one a context, and pick it again ahead of the queue
-          slot_pick = resend[c];
-          slot_valid = 1'b1;
+          // Hold it, one a class, and pick it again ahead of the queue
+          slot_pick[k] = resend[c];
+          slot_valid[k] = 1'b1;
         end
-        resend_ready[c] <= !soft_reset && !slot_valid &&
-            !(resend_valid[c] && resend_ready[c]) && $urandom_range(3) == 0;
+        resend_ready[c] <= !soft_reset && !(resend_valid[c] && resend_ready[c]) &&
+            $urandom_range(3) == 0;
+      end
+    end
+
+    // A resend whose class has no held resend is taken within a bound of
+    // its end: the reader's close, its move to the resends and the offer
+    always @(posedge clk) begin
+      for (int k = 0; k < NumClasses; k++) begin
+        free_age[k] = slot_valid[k] ? 0 : free_age[k] + 1;
+      end
+      if (rst_n && !soft_reset && class_order) begin
+        foreach (resend_q[c][i]) begin
+          if (cycle > resend_at[c][i] + WaitCycles &&
+              free_age[IndexW'(resend_q[c][i].tc)] > WaitCycles) begin
+            check(1'b0, $sformatf(
+                  "context %0d resend %0d of class %0d waits %0d cycles with its class free",
+                  c,
+                  resend_q[c][i].frame,
+                  resend_q[c][i].tc,
+                  cycle - resend_at[c][i]
+                  ));
+          end
+        end
       end
     end
 
@@ -502,9 +605,9 @@ module tb_egr_share;
         int unsigned kept;
         // A frame ended while read waits for its resend and is still read
         kept = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() - 32'(early_pending) +
-            32'(slot_valid);
+            $countones(slot_valid);
         if (kept > most_kept[c]) most_kept[c] = kept;
-        if (kept == 6 && resend_q[c].size() + 32'(slot_valid) == 6) full_of_resends[c]++;
+        if (kept == 6 && resend_q[c].size() + $countones(slot_valid) == 6) full_of_resends[c]++;
         check(kept <= 6, $sformatf("context %0d keeps %0d frames", c, kept));
       end
     end
@@ -603,7 +706,7 @@ module tb_egr_share;
         gft_pick_t p;
         p.frame = CellW'(next_head);
         p.len = LenW'($urandom_range(max_len, 60));
-        p.tc = '0;
+        p.tc = ClassW'($urandom_range(pick_classes - 1));
         frame_len[next_head] = p.len;
         next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
         if (c == 1 || every_context || $urandom_range(2) == 0) pick_q[c].push_back(p);
@@ -631,7 +734,7 @@ module tb_egr_share;
                         wait_end_q[0].size() != 0 || wait_end_q[1].size() != 0 ||
                         resend_q[0].size() != 0 || resend_q[1].size() != 0 ||
                         g_source[0].cand_valid || g_source[1].cand_valid ||
-                        g_source[0].slot_valid || g_source[1].slot_valid);
+                        g_source[0].slot_valid != '0 || g_source[1].slot_valid != '0);
         n++
     ) begin
       @(posedge clk);
@@ -693,6 +796,7 @@ module tb_egr_share;
         sent_q[c].delete();
         wait_end_q[c].delete();
         resend_q[c].delete();
+        resend_at[c].delete();
         pick_q[c].delete();
       end
       // A resend held by the scheduler comes back to each reader
@@ -727,9 +831,16 @@ module tb_egr_share;
     // contexts end early or are cut close together behind them
     $display("tb_egr_share: resends held back while frames end behind them");
     early_pct = 60;
+    // No head is picked behind a held resend of its class, so six resends
+    // are kept only when the frames in flight are cut. Cut every frame until
+    // a context has kept six, and with two classes let frames wait longer
+    // for their ends, so that more of them are in flight.
     cut_pct = 25;
+    six_wanted = 1'b1;
+    end_wait = (NumClasses > 2) ? 10 : 60;
     max_len = 300;
     every_context = 1'b1;
+    pick_classes = NumClasses;
     for (int r = 0; r < 4; r++) begin
       int unsigned hold_cycles;
       hold_cycles = $urandom_range(3000, 8000);
@@ -746,6 +857,8 @@ module tb_egr_share;
              early_behind[0], early_behind[1], settled_held[0], settled_held[1]);
     $display("tb_egr_share: %0d and %0d cycles with six resends kept", full_of_resends[0],
              full_of_resends[1]);
+    end_wait = 10;
+    six_wanted = 1'b0;
     for (int c = 0; c < 2; c++) begin
       check(early_behind[c] >= 4, $sformatf(
             "context %0d frames ended early behind held resends: %0d", c, early_behind[c]));
@@ -755,6 +868,44 @@ module tb_egr_share;
       // Every kept frame then waits for a resend, and the held one still goes
       check(full_of_resends[c] != 0, $sformatf("context %0d never kept six resends", c));
     end
+
+    // Resends of two classes in each context. The held resends of class 1
+    // wait for thousands of cycles, as for a gate shut for the rest of the
+    // cycle, while those of class 0 are taken and picked again, and no head
+    // of a class is picked while a resend of it waits.
+    $display("tb_egr_share: resends held per class while class 1 is shut");
+    hold_back = 1'b0;
+    class_order = 1'b1;
+    pick_classes = 2;
+    early_on = 1'b1;
+    early_pct = 50;
+    cut_pct = 25;
+    max_len = 300;
+    every_context = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      int unsigned hold_cycles;
+      hold_cycles = $urandom_range(3000, 6000);
+      queue_picks(30);
+      hold_classes = 2'b10;
+      repeat (hold_cycles) @(posedge clk);
+      $display("tb_egr_share: round %0d, class 1 held for %0d cycles, %0d and %0d class 0 resends taken meanwhile",
+               r, hold_cycles, free_taken[0], free_taken[1]);
+      hold_classes = '0;
+      wait_drained();
+    end
+    repeat (200) @(posedge clk);
+    $display("tb_egr_share: %0d and %0d resends taken ahead of an older one, %0d and %0d heads checked",
+             overtaken[0], overtaken[1], order_checked[0], order_checked[1]);
+    for (int c = 0; c < 2; c++) begin
+      check(free_taken[c] >= 8, $sformatf(
+            "context %0d class 0 resends taken while class 1 is held: %0d", c, free_taken[c]));
+      check(overtaken[c] >= 2, $sformatf(
+            "context %0d resends taken ahead of an older one: %0d", c, overtaken[c]));
+      check(order_checked[c] >= 40, $sformatf(
+            "context %0d heads picked under the class rule: %0d", c, order_checked[c]));
+    end
+    class_order = 1'b0;
+    pick_classes = 1;
 
     // A preemptable frame on the line beside express frames read without
     // pause, with the beats granted on the wheel

@@ -340,6 +340,14 @@ module tb_egr_sched;
   longint unsigned lone_low_open_at = 0;
   longint unsigned lone_slack = 0;
   longint unsigned lone_start_lin = 0;
+  // A resend held while its gate is shut, judged with 10 bytes of edits, so
+  // that it needs exactly the lone frame's window
+  localparam int unsigned LoneResendFrame = 11;
+  bit lone_head_on = 1'b1;
+  logic lone_resend_valid = 1'b0;
+  logic lone_resend_ready;
+  gft_resend_t lone_resend;
+  bit lone_resend_named = 1'b0;
 
   // Picked frames, in the order they must reach the wire
   typedef struct {
@@ -2362,6 +2370,41 @@ module tb_egr_sched;
     lone_low_on = 1'b0;
     lone_slack = 0;
 
+    // A resend held while its class is shut is the only frame of the port.
+    // It is read ahead as the head would be, so it starts within 400 ns of
+    // its gate opening on every build.
+    $display("tb_egr_sched: held express resend against the 400 ns lead");
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    lone_picks = 0;
+    lone_seen_open = 0;
+    lone_head_on = 1'b0;
+    lone_open_at = now.lin + 64'd2_000;
+    lone_armed = 1'b1;
+    lone_resend.pre = 1'b0;
+    lone_resend.pick.frame = CellW'(LoneResendFrame);
+    lone_resend.pick.len = LenW'(LoneLen - 10);
+    lone_resend.pick.tc = ClassW'(LoneClass);
+    lone_resend_valid = 1'b1;
+    while (now.lin < lone_open_at) @(negedge clk);
+    check(!lone_resend_valid, "held resend taken by the scheduler");
+    check(lone_resend_named, "held resend named for the read-ahead");
+    check(lone_picks == 0, "held resend not picked while its gate is shut");
+    repeat (400) @(posedge clk);
+    check(lone_picks == 1, $sformatf("held resend picked %0d times, expected once", lone_picks));
+    if (lone_picks == 1) begin
+      $display("tb_egr_sched: held resend picked %0d cycles after its gate opened, Start %0d ns after",
+               lone_picked_at - lone_seen_open, lone_start_lin - lone_open_at);
+      check(lone_start_lin <= lone_open_at + 64'(SpecLeadNs), $sformatf(
+            "held resend starts %0d ns after its gate opened, expected at most %0d",
+            lone_start_lin - lone_open_at,
+            SpecLeadNs
+            ));
+    end
+    @(negedge clk);
+    lone_armed = 1'b0;
+    lone_head_on = 1'b1;
+
     $display("tb_egr_sched: long pick lead, strict priority while the next head is presented");
     begin
       int unsigned loaded;
@@ -2597,7 +2640,7 @@ module tb_egr_sched;
         now.lin < lone_low_open_at + 64'(LowWindowNs);
     lone_gate.open_until[LowClass] = 32'(lone_low_open_at + 64'(LowWindowNs));
     for (int c = 0; c < NumClasses; c++) lone_head[c] = '0;
-    lone_head[LoneClass].valid = lone_armed && lone_picks == 0;
+    lone_head[LoneClass].valid = lone_armed && lone_head_on && lone_picks == 0;
     lone_head[LoneClass].entry.frame = CellW'(7);
     lone_head[LoneClass].entry.len = LenW'(LoneLen);
     lone_head[LoneClass].entry.edit_len = LenW'(LoneLen);
@@ -2627,9 +2670,9 @@ module tb_egr_sched;
       .pre_fin_ns     (32'h0),
       .pre_begin      (1'b0),
       .exp_due        (),
-      .resend_valid   (1'b0),
-      .resend_ready   (),
-      .resend         ('0),
+      .resend_valid   (lone_resend_valid),
+      .resend_ready   (lone_resend_ready),
+      .resend         (lone_resend),
       .resend_room    (),
       .resend_wait    ('0),
       .deq_valid      (lone_deq_valid),
@@ -2667,6 +2710,17 @@ module tb_egr_sched;
       lone_start_lin = now.lin + ((lone_ahead_ready && lone_pick.frame == lone_ahead_held) ?
           (64'(u_default.AheadToWireCycles) * 25) / 2 : (64'(u_default.PickToWireCycles) * 25) / 2);
     end
+    // Time a resend's Start the same way, and check it took no dequeue
+    if (lone_pick_valid && lone_pick.frame == CellW'(LoneResendFrame)) begin
+      check(!lone_deq_valid && int'(lone_pick.tc) == LoneClass, "held resend picked without a dequeue");
+      check(lone_armed && now.lin >= lone_open_at, "held resend picked only once its gate is open");
+      lone_picks++;
+      lone_picked_at = cycle;
+      lone_start_lin = now.lin + ((lone_ahead_ready && lone_pick.frame == lone_ahead_held) ?
+          (64'(u_default.AheadToWireCycles) * 25) / 2 : (64'(u_default.PickToWireCycles) * 25) / 2);
+    end
+    if (lone_resend_valid && lone_resend_ready) lone_resend_valid <= 1'b0;
+    if (lone_ahead_valid && lone_ahead_frame == CellW'(LoneResendFrame)) lone_resend_named = 1'b1;
     // Stand in for the transmitter's start a little after the pick
     lone_start <= lone_picks != 0 && cycle == lone_picked_at + 12;
   end

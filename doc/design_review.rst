@@ -1011,11 +1011,12 @@ the interface specification and a change note, without the RTL.
        it wait in the reader until it is picked, whatever their own gates.
        Meanwhile the heads of their classes are picked ahead of them, and
        they are not sent when their gates next allow.
-     - Open. The specification states the limit (Early end at a gate
-       close). Holding resends per class and stopping picks of a class
-       while its resend waits in the reader changes the scheduler's held
-       resends and ranking, and is listed in the known issues.
-     - None yet.
+     - Fixed. The scheduler holds one resend per class, and no frame of a
+       class is picked from its queue while a resend of the class is held
+       or waits in the reader (Early end at a gate close, reviewed in Class
+       order review).
+     - ``egr_share`` unit test, phase of resends held per class, and ``make
+       top TEST=ends_resend_per_class`` on the three builds.
    * - ECB-03
      - Medium
      - An express frame picked during the drop after a hand-back, while
@@ -1060,8 +1061,8 @@ frame's last word and adds the ``ROGUE_AHEAD`` bit. It was reviewed from
 the specification and the design note before its RTL. The commit queue,
 the release rule, the alternating issue of commits and messages, the side
 take of the end of a frame that ended bad and the ``ROGUE_AHEAD`` bit were
-built in this release, and the lanes, the other side takes, the wait from
-the last word and the larger record count were not (see the known
+built in this release, and so were the lanes, the other side takes and
+the record count. The wait from the last word was not (see the known
 issues).
 
 .. list-table::
@@ -1085,11 +1086,10 @@ issues).
      - The specification sizes the records in flight from the frames the
        writer holds (9 on a port context, 6 on the CPU context, 15 with
        the kept records of an express context), so a header lacks a record
-       only when its writer overflows. The RTL still has three per
-       context. Open.
-     - None yet. ``make top TEST=frer_load_pairs CFG=GftCfgLarge``, at
-       full load with two paths and 10% loss, would show the discarded
-       headers once the ring is sized from the writer.
+       only when its writer overflows. The RTL has these counts.
+     - ``make unit U=frer``, phase with 9 frames of a port context and 6
+       of the CPU context in flight, and ``make top TEST=frer_load_pairs``
+       on the 8- and 16-port builds.
    * - FLC-02
      - Medium
      - The wait bound counts one message per context, but a context could
@@ -1130,10 +1130,9 @@ issues).
        the outcome lane's row write cannot reset, so a header right after
        a row write draws the old number.
      - The row carries a generation that a write flips, and the header
-       lane restarts the number and its count when it sees a new one. The
-       RTL keeps the number in the row and writes it in one pipeline, so
-       it has no such case.
-     - None, because the lanes were not built.
+       lane restarts the number and its count when it sees a new one.
+     - None for a header in the cycle of the write. ``make top
+       TEST=frer_split`` checks numbers from 0 after a row write.
    * - FLC-06
      - Medium
      - A soft reset of the ingress port that cleared its kept records or
@@ -1153,3 +1152,123 @@ that replaces), and a kept record whose own commit never comes while
 commits of other frames stream through the queue in every cycle
 (``case_release_beside_commits``, which fails under the old rule that held
 every release while any commit waited, FHH-04).
+
+Class order review
+------------------
+
+Two changes that keep the frame order of a class were reviewed from the
+interface specification and a change note, without the RTL. In the first,
+cut-through permission also refuses a copy while an earlier frame of the
+same ingress context and class has a stored copy to the same port that is
+not yet enqueued (condition 6 of Permission). In the second, the scheduler
+holds one resend per class instead of one per context, and no frame of a
+class is picked from its queue while a resend of the class is held or
+waits in the reader (Early end at a gate close).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - CTO-01
+     - Medium
+     - On the 16-port build a class 6 frame of 1,518 bytes is stored behind
+       a busy port, and 64-byte frames of the same context and class follow
+       at the shortest gap. Each next decision comes before the frame ahead
+       of it is enqueued, so every later copy is stored, although the port
+       is idle with its gate open. Cut-through latency then exceeds 1.0 us
+       for as long as the burst lasts.
+     - Open. The hold is what keeps the order, and the target of Start
+       time is not qualified for it. Listed in the known issues.
+     - None. The FRER load tests show few copies cutting through at line
+       rate (known issues).
+   * - CTO-02
+     - Medium
+     - A frame whose earlier frame of the same context and class is still
+       closing can be stored or cut through depending on a close time that
+       the specification only bounds, with no change at the egress port, so
+       the reference model cannot tell which outcome is right.
+     - Open. The model's free-outcome rule does not cover this case.
+       Listed under verification gaps.
+     - None.
+   * - CTO-03
+     - Low
+     - A stored copy that is refused at its enqueue (``DropQueueFull``)
+       while the frame's other copies are admitted is never enqueued, so the
+       wording "until the copy is enqueued" would hold the port for ever.
+     - Fixed in the specification: the copy counts until its enqueue is
+       answered, admitted or not. The writer already clears it at the
+       answer.
+     - ``buf_path`` unit test, which checks the writer's held copies
+       against its model.
+   * - CTO-04
+     - Medium
+     - If the writer stopped showing a stored copy before the class queue
+       showed it queued, a later frame could cut through in the gap.
+     - No change. The writer shows the copy until the cycle after its
+       enqueue is answered, when the class queue already shows it, and the
+       permission adds its own last three decisions. No assertion checks
+       the hand-off.
+     - ``ct_permit`` unit test, phase that offers the next frame one to
+       five cycles after a stored one.
+   * - CTO-05
+     - Low
+     - On a merge-capable port a class c frame on the preemptable context
+       is still closing when a class c frame on the express context cuts
+       through, so order holds per ingress context, not per ingress port.
+     - Open, and so before the change. Listed in the known issues.
+     - None.
+   * - RPC-01
+     - High
+     - Two frames of one class are picked, the first is handed back at a
+       swap, and the second, checked again at its Start, still fits and is
+       sent before the first one's resend.
+     - Open. The specification states the limit (Early end at a gate
+       close), and the known issues list it.
+     - None.
+   * - RPC-02
+     - High
+     - A resend of class 5 is picked again and the class's held place is
+       refilled by a younger resend. The older frame is then ended again at
+       a second swap and joins the reader behind it, so the younger one
+       leaves first.
+     - Open. Listed in the known issues.
+     - None.
+   * - RPC-03
+     - Medium
+     - Between a cut end and the frame joining the reader's resends, a
+       cut-through decision of the same class could pass condition 6.
+     - Fixed. The reader marks the class of a cut frame about to join its
+       resends (``resend_classes``), and the scheduler counts that class as
+       waiting for cut-through and for its shaper, and picks nothing of it.
+     - ``egr_share`` unit test, phase of resends held per class. No
+       top-level sweep around the hand-back was written.
+   * - RPC-04
+     - Medium
+     - Six kept resends of classes whose gates stay shut after a swap keep
+       the context from picking class 7, which is open.
+     - Open, and so before the change. A bound needs a drop rule that the
+       specification does not have. Listed in the known issues.
+     - None.
+   * - RPC-05
+     - Low
+     - A soft reset must also end the stop of picks of the classes whose
+       resends are released.
+     - The scheduler gives back every held resend on a soft reset, and the
+       reader's flush empties its resends. Not checked separately.
+     - ``egr_share`` unit test, soft reset phase.
+   * - RPC-06
+     - Low
+     - "A class whose resend waits in a reader is not read ahead" can be
+       read as barring the read-ahead of the held resend itself.
+     - Open, wording only. The held resend is read ahead in place of the
+       head of its class.
+     - ``egr_sched`` unit test, phase of the held express resend against
+       the 400 ns lead.
+
+A cut-through copy ended early at a swap holds no cells and cannot be sent
+again. The reviewer noted it outside both changes, and it was not worked.

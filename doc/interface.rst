@@ -1432,10 +1432,10 @@ so a stored frame never collides with a cut-through copy. A copy that fails
 any condition is stored and forwarded like any other and counted as
 ``CT_STORED`` at q.
 
-Condition 6 keeps the frame order of a class and ingress port. A stored
+Condition 6 keeps the frame order of a class and ingress context. A stored
 copy to q counts against the later frames of its context from its frame's
-decision until the copy is enqueued, or until the end of its frame finds
-the frame dropped. It therefore also counts while the frame is still
+decision until its enqueue is answered, admitted or not, or until the end
+of its frame finds the frame dropped. It therefore also counts while the frame is still
 received, while the writer closes it, while its end waits for the ends
 ahead of it, its FRER verdict or a parked copy's outcome, and while it is
 being enqueued. A stored copy of an earlier frame to another port, or of

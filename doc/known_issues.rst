@@ -59,34 +59,28 @@ Targets missed
   build, from 21,611, but 11,602 on the small build, from 9,712, where the
   queue of closing ends grew from 2 to 5. The whole switch was not
   synthesized again, and the queues were not moved into RAM.
-* On the large build the 32-slot access wheel alone can use the whole
-  400 ns budget from a pick to the wire, so the scheduler projects 587.5 ns
-  there for a pick whose head was not read ahead. Each context's reader
-  now reads ahead the row and first beat of the head it expects, which
-  brings the projection of that head down to 187.5 ns for an express frame
-  and 212.5 ns for a preemptable frame on the 8- and 16-port builds. A frame
-  that becomes the head while its gate is already open, a head of a class
-  other than the one read ahead, an express resend, and an express frame
-  while a preemptable one is picked or in progress still get the longer
-  projection. An express resend held while its class is shut, the head of
-  the highest class on an idle port when every class opens, therefore
-  started up to 532 ns after the opening on the 16-port build in the
-  top-level tests ``ends_held_express`` and ``ends_pick_behind_drop``,
-  against the 400 ns of the second check of Guard band, and within it on
-  the 3- and 8-port builds. In ``make top
-  TEST=guard_tight CFG=GftCfgLarge`` every one of
-  the 256 lone frames now starts in the window in which it fits, within
-  175 ns of the first cycle in which it fits. With only the express head
-  read ahead, 116 of 384 frames went to a later window, and the largest
-  delay inside a window was 600 ns. The 3- and 8-port builds start every
-  such frame within 237 ns and 175 ns.
-  The shorter projection holds only while the first beat carries every
-  byte the frame editor needs before its Start. On the 3-port build, whose
-  beat is 16 bytes, the start came up to two cycles after it, so that build
-  keeps the full delay. On the 8- and 16-port builds this rests on the tests
-  that ran, not on a proof. The scheduler's assertion
-  ``pre_start_by_projection`` compares the Start of every preemptable
-  frame's first mPacket with its projection in those tests.
+* On the large build the 32-slot access wheel alone can use the whole 400 ns
+  budget from a pick to the wire, so the scheduler projects 587.5 ns there
+  for a pick whose head was not read ahead. Each context's reader now reads
+  ahead the row and first beat of the head it expects, which brings the
+  projection of that head down to 187.5 ns for an express frame and 212.5 ns
+  for a preemptable frame on the 8- and 16-port builds. A frame that becomes
+  the head while its gate is already open, a head of a class other than the
+  one read ahead, and an express frame while a preemptable one is picked or
+  in progress still get the longer projection. A resend held by the
+  scheduler is read ahead in place of the head of its class, in either
+  context. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of the
+  256 lone frames now starts in the window in which it fits, within 175 ns
+  of the first cycle in which it fits. With only the express head read
+  ahead, 116 of 384 frames went to a later window, and the largest delay
+  inside a window was 600 ns. The 3- and 8-port builds start every such
+  frame within 237 ns and 175 ns. The shorter projection holds only while
+  the first beat carries every byte the frame editor needs before its Start.
+  On the 3-port build, whose beat is 16 bytes, the start came up to two
+  cycles after it, so that build keeps the full delay. On the 8- and 16-port
+  builds this rests on the tests that ran, not on a proof. The scheduler's
+  assertion ``pre_start_by_projection`` compares the Start of every
+  preemptable frame's first mPacket with its projection in those tests.
 * Each gate engine is still about 25,000 cells (25,105 on the default
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
@@ -122,54 +116,38 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* The scheduler holds one resend per egress context, so the resends behind
-  it wait in the reader until it is picked again, whatever their own gates,
-  and the heads of their classes can be picked ahead of them. Express frames
-  of classes 6 and 7 ended at one swap, with class 7 closed for the rest of
-  the cycle, leave class 6's resends waiting for class 7's next opening, and
-  later class 6 frames leave first. Early end at a gate close states the
-  limit. Found in the review of the close bound, with no test. The fix
-  needs resends held per class and picks of a class stopped while its
-  resend waits in the reader.
-* FRER is not yet built in the two lanes of Lanes and waits. It issues one
-  operation a cycle, a header takes its cycle ahead of everything else,
-  and a frame of a RECOVER stream needs three operations (header, end,
-  done) or four when a good cut-through copy commits. Back-to-back 64-byte
-  RECOVER frames on all 16 ports need 0.89 operations a cycle, 1.19 with
-  cut-through, before the forced sweep's share, so FRER falls behind and
-  the writers' end and done messages wait without bound. Runts with an
-  R-tag at the shortest gap on 13 ports fill every cycle with headers, and
-  then no end, done message or commit is taken while they last. Of the
-  messages taken beside the lanes only the end of a frame that ended bad
-  at ingress is built: one such end a cycle is taken beside the pipeline,
-  releases its record at the execute stage and gets no verdict, also for a
-  parked copy. Ends that are truncated, refused or over max SDU, done
-  messages that commit nothing and expiries still take an issue cycle, and
-  the generation of the row and the header lane's own counts are not
-  built. Commits and messages
-  now go first in alternate cycles, and an expiry is taken ahead of both,
-  so a stream of commits no longer holds back the ends and a kept record's
-  release. While headers take every cycle, no commit is taken either, so
-  a third good frame of one context can report while two of its commits
-  wait, and its commit is then dropped (assertion ``one_number_waits``)
-  and its kept record released at the end of its wait, which lets a
-  parked copy of the number pass a second time. Found by reasoning. The
-  bounds of Lanes and waits have no assertion in the RTL. ``make top
-  TEST=frer_runt_flood CFG=GftCfgLarge`` (runts with R-tags about one
-  every 28 cycles on 13 ports, RECOVER pairs on the other 3) failed this
-  way before the bad ends were taken beside the pipeline: every runt's bad
-  end took an issue cycle beside the headers, the writers of the three
-  RECOVER ports overflowed their end, closing and decision queues, and 7,
-  7 and 5 of about 116 numbers left. With the side take it passes (1,466
-  checks, 0 failed). Runts at 13 cycles on 13 ports, one header a cycle,
-  were not run.
-* The RTL keeps three records per context in its ring, where the
-  specification gives 9 in flight on a port context and 6 on the CPU
-  context (finding FLC-01 of the design review). Under waits near the
-  bounds of Lanes and waits a fourth frame's header finds its record busy
-  and is discarded, which can lose a number that only one path lost. Not
-  changed because the larger ring doubles the records and the FRER proof
-  of ``make formal`` was not run with it.
+* Frames of a class already picked behind a frame that is ended early or
+  handed back are not held back, and one that still fits at its own Start is
+  sent ahead of the resend, as is a frame of the class picked in the cycle
+  of the end. The order of the class then breaks (finding RPC-01 of the
+  design review). Found by reasoning, with no test.
+* A resend picked again frees its class's held place, which a younger resend
+  of the class then takes. If the older frame is ended early a second time
+  it joins the reader behind the younger one, which then leaves first
+  (finding RPC-02). Found by reasoning, with no test.
+* Six kept resends of classes whose gates stay shut after a swap keep their
+  context from picking any other class, however long those gates stay shut,
+  because the specification has no rule that gives a resend up (finding
+  RPC-04). Found by reasoning, with no test.
+* In ``make top TEST=ends_resend_per_class`` on the 8- and 16-port builds,
+  after three of four early ends close together, no frame starts on the port
+  for about 100 us although a frame of a lower class fits, and on the
+  16-port build one frame starts 88 ns after the model's bound. The stall
+  was seen on the one-resend-per-context design as well, and its cause was
+  not analysed. The 3-port build passes.
+* The handshake that gives the scheduler a reader's resend is combinational
+  across the reader, the port slice and the scheduler (a priority choice
+  over six entries and a class lookup). It has not been synthesized or
+  timed.
+* Messages beside the FRER lanes are taken one a cycle, an expiry first and
+  then the contexts round robin. Over time they come no faster than headers,
+  but no bound on their wait is derived. The not-passing verdict owed to a
+  truncated, refused or over max SDU end is checked against the bound of an
+  end message (assertion ``verdict_owed_bound``), which is not derived for
+  it either.
+* The FRER record rings of 9 and 6 records, the six places aside and the
+  header lane's copy of the rows were not synthesized, so their area and
+  timing are not known.
 * A kept record's wait of the RTL starts 3 cycles after its end or done
   message is taken and lasts 289 cycles, where the specification counts
   292 cycles from the frame's last word with the elapsed cycles in the end
@@ -180,81 +158,61 @@ Open faults
   it are discarded, and the assertion ``aside_never_full`` fails. The
   ``frer`` unit test ends seven truncated frames of one context at that
   rate with no other load.
-* Cut-through permission can let a frame overtake the stored copy of the
-  frame before it from the same ingress context. Permission checks the
-  egress class queue (condition 6), but not an earlier frame of the context
-  that is still closing in the writer, waiting for its FRER verdict or
-  being enqueued, which the ingress close bound and the FRER waits allow to
-  last longer than the next frame's header takes on the 16-port build. The
-  earlier frame is stored because its egress port is busy with the copy
-  before it, and the next frame then finds the port free and the queue
-  empty and cuts through. In ``make top TEST=frer_load_pairs
-  CFG=GftCfgLarge`` frame 639 of port 10 was decided in cycle 17261 and
-  stored, reached its queue in cycle 17315, and frame 640, decided in
-  that cycle, cut through ahead of it to port 13. ``make top
-  TEST=frer_load_single CFG=GftCfgLarge`` fails the same way on several
-  ports, where two streams then count their first numbers out of order and
-  the assertion ``pick_tail_is_latest`` of the egress projection failed
-  once on port 13, and both tests list it. ``frer_load_pairs`` passed before the ends
-  of discarded FRER copies took their turns in the outcome lane, which
-  moved one verdict two cycles earlier and with it the egress timing. The
-  mend needs a permission rule that also counts the frames of the context
-  not yet enqueued, in the specification and the RTL, and was not made.
-* In ``make top TEST=frer_commits_wait CFG=GftCfgLarge`` runts back to
-  back on 14 ports (a header event about every 16 cycles, most of them 5
-  to 8 bytes long and without a FRER role) overflow the writers of those
-  ports: words are lost, close and decision queues overflow and frames stay
-  closing past the ingress close bound. Every FRER number of the test left
-  once and the FRER counters matched the model, before and after the ends
-  of bad frames were taken beside FRER's pipeline, and the overflow was
-  the same on the RTL before the FRER changes of this release, so it does
-  not come from FRER's ends. Its cause in the writer's close path was not
-  analysed.
+* Condition 6 of cut-through Permission holds back every copy of a class
+  behind a stored copy of the same ingress context and class that is not yet
+  enqueued. A context whose copy was stored behind a busy port therefore
+  stores its next frames of that class as well until a gap lets the stored
+  copies reach their queue, so an express frame can exceed the 1.0 us
+  cut-through latency of the requirements while its port is idle (finding
+  CTO-01). In ``make top TEST=frer_load_pairs`` at line rate only a few of
+  the copies cut through, but the test does not check how many should. Found
+  by reasoning.
+* Frame order is kept per class and ingress context. On a merge-capable port
+  a frame of the express context can cut through ahead of a frame of the
+  same class on the preemptable context that is still closing (finding
+  CTO-05). Found by reasoning, with no test.
+* Runts still cost the ingress writer a cell grant, a frame-table row and a
+  release, each from an arbiter that serves one a cycle. Runts back to back
+  on 14 ports need 0.875 of each, so the writers of those ports lose words
+  and their close and decision queues overflow (``make top
+  TEST=frer_commits_wait CFG=GftCfgLarge``, and ``frer_runt_flood_shortest``
+  with runts of no bytes every 5 receive words on 13 ports, where the cycle
+  watchdog then ends the run). Every FRER number of ``frer_commits_wait``
+  leaves once. A spare cell kept for a context's next frame after a runt
+  would remove the cost, and was not built. The header path now sheds the
+  header of a frame that ends bad before the header is taken (Latency
+  budget), so runts no longer overflow the parser's header buffer.
 * A port context holds at most three ended frames at its end stage, so
   runts at the shortest gap right behind a good frame whose end or done
   message waits more than about 30 cycles in FRER fill the writer's queue
   of ended frames (assertion ``end_queue_room``). The bounds of Lanes and
   waits (96 cycles on the 16-port build) do not keep within that. Found by
   reasoning, with no test.
-* Runts at the shortest gap make a header every 13 cycles on each port, so
-  on more than 13 ports headers arrive faster than the header pipeline's
-  one a cycle, and the lookup RAMs then have no cycle for learning, aging,
-  table commands and meter charges (finding FLC-04). The specification
-  does not say how the header pipeline holds or sheds them. Found by
-  reasoning, with no test.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a
   cell cannot wait for its wheel slot before that cell is answered. The
-  writer's assertion ``close_in_bound`` and the lost-start gap of the merge
-  sublayer receiver (Reassembly) still use the larger of the two waits
-  (25, 55 and 103 cycles), so a frame can close later than the gap allows
-  for. On the 16-port build the express context of a port can also take
-  two slots of a bank in a row, because its frames' first beats can come
-  51 cycles apart against a wheel of 32. Found by reasoning. The assertion
-  ``close_in_bound`` held in ``make unit U=buf_path`` on the three builds,
-  with bad tails behind 40% and 90% of the frames.
-* The receiver passes on, as bad frames, frames that end within their
-  first four bytes or on their Start or preamble word, so that they are
-  counted. Such frames can come every 5 receive words (about 13 cycles). A
-  probe with 60 of them on each of 7 ports of the 8-port build overflowed
-  the ingress writers' queues of ended frames and the parser's header
-  buffer, leaked cells and lost 6 good frames. Runts of 6 words passed
-  clean. The probe is not in the suite, and the writer and header path
-  were not changed.
+  writer's assertion ``close_in_bound`` uses this bound, but the lost-start
+  gap of the merge sublayer receiver (Reassembly) still uses the larger of
+  the two waits (25, 55 and 103 cycles), so a frame can close later than the
+  gap allows for. On the 16-port build the express context of a port can
+  also take two slots of a bank in a row, because its frames' first beats
+  can come 51 cycles apart against a wheel of 32. Found by reasoning. The
+  assertion ``close_in_bound`` held in ``make unit U=buf_path`` on the three
+  builds, with bad tails behind 40% and 90% of the frames.
+* The receiver passes on, as bad frames, frames that end within their first
+  four bytes or on their Start or preamble word, so that they are counted.
+  Such frames can come every 5 receive words (about 13 cycles). A probe with
+  60 of them on each of 7 ports of the 8-port build overflowed the ingress
+  writers' queues of ended frames and the parser's header buffer, leaked
+  cells and lost 6 good frames. Runts of 6 words passed clean. The probe is
+  not in the suite and was not run again after the header path began to shed
+  the headers of such frames. The writer's cost of a runt is unchanged
+  (above).
 * Copies that reach the CPU port while it is in soft reset, queued before
   the reset or trapped, are taken and dropped by the CPU port without a
   ``DropSoftReset`` count, because the queue manager drops queued copies at
   a soft reset only for ports 0 to N-1. Found by reasoning, with no test.
-* A copy that FRER discards at its header holds a record of its context's
-  ring of three until its end is taken, so that a copy that then ends bad
-  is counted in no FRER counter. Under waits near the bounds of Lanes and
-  waits, a later header of that context finds its record busy more often,
-  and is then discarded uncounted. Found by reasoning, with no test.
-* FRER counts the latent error period in units of 1,024 ticks from
-  ``rst_n``, not from the row write or the last test, so a latent error
-  test can take place up to 1,023 ticks before its period ends. Found by
-  reading the RTL, with no test.
 * A time loaded into the last second, 2^48 - 1 s, wraps the seconds to 0
   while the linear count runs on, and the assertion
   ``linear_matches_ptp`` then fails. The specification does not say what
@@ -262,22 +220,23 @@ Open faults
 * A change time or base time 2^63 ns (about 292 years) or more away from
   the time is misjudged, because the commit unit and the gate engines
   compare 64-bit linear differences. Found by reasoning, with no test.
-* An express frame picked after ``PREEMPT_EN`` is cleared, while a
-  suspended preemptable frame is being finished, can start up to 162 ns
-  after its projection, because the projection does not count the rest of
-  the suspended frame (assertion ``start_by_projection`` in ``make top
-  TEST=pe_disable_suspended`` on the three builds). In ``make top
-  TEST=pe_write_resume_ahead`` on the 8- and 16-port builds two express
-  frames start 163 ns after the test's bound, behind a continuation that
-  resumed legally before they were picked, which the test's bound leaves
-  out. Not analysed further.
-* A preemptable frame can still start after its projection behind a frame
-  that a hold stopped and the release resumed, because the scheduler's
-  projected end of that frame stays about 1 us late after the release and
-  the next frame is picked late (``make top TEST=pe_start_after_hold``,
-  647 to 972 ns on the three builds). The scheduler's hold rules are
-  approximations: a resume is charged at every hold start, and an express
-  frame picked while a frame waits unstarted adds its whole span.
+* While a preemptable frame is in progress the scheduler's projected end of
+  it stays approximate: a resume is charged at every hold start, a hold is
+  charged from its first cycle rather than from the boundary the frame stops
+  at, and an express frame picked while a frame waits unstarted adds its
+  whole span. The excess is dropped when the frame leaves the merge
+  sublayer, so it can delay the pick of the frame behind it only until then.
+  Found by reading the RTL, with no failing test.
+* A preemptable frame can start or resume while an express frame is picked
+  and has not started, because the merge sublayer holds back only resumes
+  while ``exp_due`` is high. The express frame then waits for the
+  preemptable mPacket. In ``make top TEST=pe_write_resume_ahead`` on the 8-
+  and 16-port builds three short express frames start 351 to 388 ns after
+  their projection behind a continuation that started after their class
+  opened, and a probe that enabled ``start_by_projection`` on a port with
+  ``PREEMPT_EN`` set saw one express Start 1,356 ns after its projection in
+  ``make top TEST=pe_start_after_hold`` on the 8-port build. That check
+  stays disabled with ``PREEMPT_EN`` set.
 * A cut-through claim made within about two cycles of a preemptable start
   or resume can use a projection that has not seen the start yet, because
   the scheduler's state for cut-through is registered. Found by reasoning,
@@ -287,19 +246,6 @@ Open faults
   with no test.
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
-* ``make unit U=egr_sched`` fails in its phase that writes
-  ``PORT_PREEMPT`` while preemptable frames are under way. On the 8-port
-  build the phase sees at most 2 express picks while ``PREEMPT_EN`` is
-  clear, where it expects to reach the limit of 3, which is never passed.
-  On the 16-port build the assertion ``pick_tail_is_latest`` fires once,
-  1 ns off, which the testbench's model of the express line may cause. The
-  first appeared when the scheduler's two sets of changes of this release
-  were merged, the second with the phase itself, and neither was analysed.
-* ``make top TEST=frer_latent_bad_path`` counts 3 latent errors where the
-  model allows 1 to 2 at the read. The model keeps one open test window a
-  stream, and the design counts its period from ``rst_n`` (above), and
-  which one is wrong here was not settled. FRER discarded reads 0, as the
-  model expects.
 
 Verification gaps
 -----------------
@@ -319,8 +265,7 @@ Verification gaps
   ``rst_n`` is covered by no committed test. A probe of the register block
   with the real engines on the large build saw a commit written right after
   the reset complete after 2,037 cycles.
-* The FRER proof harness never ends a discarded copy bad and checks no
-  counters, and the Murphi models give a discarded copy no record. The rule
+* The FRER proof harness and the Murphi models check no counters. The rule
   that a copy that ends bad is counted in no FRER counter is checked by
   ``make unit U=frer``, ``make unit U=frer_ends`` and ``make top
   TEST=frer_latent_bad_path``.
@@ -334,25 +279,26 @@ Verification gaps
   whose random draws differ. The coverage run of ``make ci`` builds only
   the default build in Verilator, so it does not run this case. The cause
   was not analysed.
-* The FRER proof of ``make formal`` ties off the cut-through commit, so it
-  never holds a record aside. Its harness sends headers in consecutive
-  cycles and up to three frames a path, so it gives up parked copies. Only
-  the Murphi models and the simulations reach the records held aside.
-* The Murphi models of FRER recovery cut dimensions to finish within 300
-  seconds. The message model has three records per context only with
-  history 2. The pipeline model has one record per context besides the
-  place aside, and its run with the cut-through commit allows two records
-  in use at once on both paths and no number lost on both paths. Both
-  models have the six places aside of the design as a constant, but no
-  run has more than two, and their check allows the headers discarded
-  behind a wait kept in the ring. Neither model has the counters, so the
-  take-back of a lost count is not checked there. The pipeline model keeps
-  the single update pipeline of the earlier design, through which every
-  operation passes, and does not model the two lanes of FRER, the messages
-  taken beside them or the commit queue of two commits per context. Only
-  the message model sends stray numbers, and only without cut-through.
-  Neither model has time, so the skew bound of the source also holds back
-  every copy whose end is not yet taken.
+* The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
+  cycles, so the release of a kept record after its commit
+  (``frer_kept_released``, first due at step 18) is not proved, and no trace
+  reaches the end of a kept record's 289-cycle wait. It runs two paths, and
+  no more than one good cut-through copy per path is on its way at a time.
+* The Murphi models cut dimensions to stay within 300 s of processor time on
+  one core (FRER models, model runs). The pipeline model has cut-through
+  only with history 2, one slot and one place aside, takes one message
+  beside the lanes per cycle and sends no stray copies. No run has more than
+  two places aside. Only ``msgs_h2_late`` lets the reset timer fire with
+  copies in flight. Neither model has time or counters, so the skew bound
+  still holds back every copy whose end is not yet taken, and the take-back
+  of a lost count is not checked. A copy of the pipeline model in which a
+  done message does not wait for a commit of its record in the outcome lane
+  found no fault, so the models do not show what that wait guards against.
+* A frame whose earlier frame of the same ingress context and class is still
+  closing can be stored or cut through depending on a close time that the
+  specification only bounds, with no change at the egress port, so the
+  reference model cannot tell which outcome is right and accepts either
+  (finding CTO-02).
 * The 64-bit counter reads through the registers are checked only below
   2^32, because the specification gives no way to preset a counter. The
   rmon unit test presets counters in the counter RAM and checks counts

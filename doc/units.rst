@@ -505,7 +505,7 @@ Transmit path
                                      No express frame is picked then or in the three
                                      cycles after, until its fragment end is ranked
   ``exp_due``             out        An express pick or a cut-through claim has not
-                                     started, so no preemptable frame starts or resumes
+                                     started, so no suspended preemptable frame resumes
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
                                      way, the words inside the merge sublayer included, up
                                      to the next allowed boundary while an express frame
@@ -616,9 +616,8 @@ Transmit path
   (``gft_mms_frag``) offers each start or resume on ``pre_begin`` before
   its first word can leave, and finds the boundary of ``pre_frag_end_ns``
   one pick-to-wire delay of bytes ahead (36, 52 and 76 bytes on the 3-, 8-
-  and 16-port builds). A new frame starts only while no express frame is
-  due (``exp_due``), and a suspended frame
-  resumes once no express frame waits or is due, hold is clear
+  and 16-port builds). A suspended frame
+  resumes once no express frame waits or is due (``exp_due``), hold is clear
   and the continuation of all its remaining bytes, started 400 ns after the
   check, ends 25 ns or more before ``pre_until_ns``. A remainder that never fits waits for
   the scheduler's abort at the close. A frame whose class (``pre_edit.tc``)

@@ -90,8 +90,6 @@ module gft_mms_tx
   logic stop;
   logic final_room;
   logic line_clear;
-  logic pre_clear;
-  logic pre_resume;
   logic refuse;
   logic starved;
   logic missed;
@@ -182,10 +180,6 @@ module gft_mms_tx
   // that pre_active drops between frames
   assign line_clear = !pre_out_valid && owner != OwnPreempt;
 
-  // Hold starts and resumes behind a picked express frame
-  assign pre_clear = line_clear && !exp_due;
-  assign pre_resume = resume_fits && !exp_due;
-
   // Refuse a frame at its first word when its gate is shut or closes before
   // the scheduler's end could reach the MAC. The refusal ends the frame as
   // an abort does while the word is still in the fragmenter, so the MAC
@@ -225,8 +219,8 @@ module gft_mms_tx
       .clear      (soft_reset),
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
-      .start_ok   (pre_clear),
-      .resume_ok  (pre_resume),
+      .start_ok   (line_clear),
+      .resume_ok  (resume_fits && !exp_due),
       .abort      (pre_end_now),
       .in_valid   (pre_valid),
       .in_ready   (pre_ready),
@@ -252,11 +246,10 @@ module gft_mms_tx
       .abandon    (frag_abandon)
   );
 
-  // A preemptable frame starts or resumes only while no express frame is
-  // picked and not yet started, because the projection of such a pick took
-  // the preemptable line as idle. The pick raises exp_due a cycle later,
-  // which leaves no gap, because the scheduler picks no express frame in
-  // the cycle of a start or resume, nor until its fragment end reaches the
+  // A suspended frame resumes only while no express frame is picked and not
+  // yet started, because the projection of such a pick took the suspended
+  // frame as off the line. The scheduler picks no express frame in the
+  // cycle of a start or resume, nor until its fragment end reaches the
   // projection.
   assign pre_begin = frag_opening;
 
@@ -653,10 +646,6 @@ module gft_mms_tx
   begin_announced :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
       pre_valid && pre_ready && (pre.sof || (frag_active && !frag_in_packet)) |-> pre_begin);
-
-  // No start or resume is offered behind a picked express frame
-  begin_after_express :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) pre_begin |-> !exp_due);
 
   // A refused frame's first word is still in the fragmenter
   refused_before_mac :

@@ -1674,37 +1674,6 @@ module tb_mms_tx;
       check(held_back == 8, $sformatf("%0d of 8 suspended frames held back", held_back));
     end
 
-    // A new preemptable frame does not start while an express frame is
-    // picked and has not started, and starts once that frame has
-    $display("tb_mms_tx: preemptable frames offered behind a picked express frame");
-    begin
-      int unsigned held_back;
-      held_back = 0;
-      for (int n = 0; n < 8; n++) begin
-        int unsigned starts;
-        @(negedge clk);
-        exp_due = 1'b1;
-        starts = pre_starts;
-        queue_preempt(1, 64 + 180 * n, 64 + 180 * n);
-        repeat (20 + 40 * n) @(negedge clk);
-        check(pre_starts == starts, $sformatf(
-              "start case %0d: a preemptable frame started while an express frame was picked", n));
-        if (pre_starts == starts) held_back++;
-
-        // Release the hold at the express frame's Start
-        queue_express(1, 60, 100);
-        @(posedge tx_start);
-        @(negedge clk);
-        exp_due = 1'b0;
-        wait_drained(100_000);
-        check(pre_starts == starts + 1, $sformatf(
-              "start case %0d: %0d preemptable Starts after the express frame", n, pre_starts - starts));
-      end
-      $display("tb_mms_tx: %0d of 8 new preemptable frames held back behind a picked express frame",
-               held_back);
-      check(held_back == 8, $sformatf("%0d of 8 new preemptable frames held back", held_back));
-    end
-
     // Events against what the decoder saw
     check(frag_sent_count == continuations_seen, $sformatf(
           "fragments sent %0d, continuations seen %0d", frag_sent_count, continuations_seen));

@@ -1718,6 +1718,7 @@ module tb_mms_tx;
     $display("tb_mms_tx: %0d preemptable frames closed by the source after their end",
              pre_src_closed);
     $display("tb_mms_tx: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_mms_tx: %0d checks failed", failed);
     $finish;
   end
 

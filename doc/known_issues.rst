@@ -227,16 +227,25 @@ Open faults
   whole span. The excess is dropped when the frame leaves the merge
   sublayer, so it can delay the pick of the frame behind it only until then.
   Found by reading the RTL, with no failing test.
-* A preemptable frame can start or resume while an express frame is picked
-  and has not started, because the merge sublayer holds back only resumes
-  while ``exp_due`` is high. The express frame then waits for the
-  preemptable mPacket. In ``make top TEST=pe_write_resume_ahead`` on the 8-
-  and 16-port builds three short express frames start 351 to 388 ns after
-  their projection behind a continuation that started after their class
-  opened, and a probe that enabled ``start_by_projection`` on a port with
+* A new preemptable frame's first mPacket can start while an express frame
+  picked before it has not started, because only resumes wait on
+  ``exp_due``. The express frame then waits for the preemptable mPacket.
+  Holding every start as well was tried (a unit phase of ``mms_tx`` that
+  failed before it), but then a preemptable frame picked before the express
+  frame starts up to 73 ns after its projection (``pre_start_by_projection``
+  in ``make top TEST=pe_underrun_read_ahead`` on the 8- and 16-port builds),
+  because Preemption contexts lets only express frames picked after it delay
+  it. A probe that enabled ``start_by_projection`` on a port with
   ``PREEMPT_EN`` set saw one express Start 1,356 ns after its projection in
   ``make top TEST=pe_start_after_hold`` on the 8-port build. That check
   stays disabled with ``PREEMPT_EN`` set.
+* In ``make top TEST=pe_write_resume_ahead`` on the 8- and 16-port builds
+  three short express frames start 351 to 388 ns after the test's bound. A
+  continuation resumed at the merge sublayer about 50 ns before their pick,
+  which waits out the resume, and reached the wire after their class opened.
+  The test's bound counts only continuations on the wire by then, and the
+  specification does not say whether an express frame's P counts a
+  continuation resumed but not yet on the wire.
 * A cut-through claim made within about two cycles of a preemptable start
   or resume can use a projection that has not seen the start yet, because
   the scheduler's state for cut-through is registered. Found by reasoning,

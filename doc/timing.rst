@@ -835,45 +835,45 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_egr_share``     ``9b9fd76``  494      0       5.46/6.50   0.26/0.21  two steps  same
 ``gft_irq_ctrl``      ``cdc4873``  533      0       7.73/8.92   0.22/0.22  one step   same
 ``gft_crc32``         ``cdc4873``  553      0       1.32/4.77   1.23/0.95  one step   same
-``gft_ing_order``     ``c295473``  588      0       5.86/6.67   0.23/0.20  two steps  same
 ``gft_time_reg``      ``274af10``  638      0       8.89/9.39   0.22/0.24  two steps  same
+``gft_ing_order``     ``40cc0fb``  641      0       5.45/6.50   0.25/0.21  two steps  same
 ``gft_seq_divider``   ``cdc4873``  1,017    0       4.77/7.67   0.30/0.21  one step   same
 ``gft_ct_delay``      ``e526f2a``  1,095    2       6.35/8.68   0.19/0.21  two steps  same
 ``gft_apb_bridge``    ``d172576``  1,096    0       3.20/3.52   0.30/0.20  two steps  same
 ``gft_ct_frer``       ``f3dea79``  1,199    0       4.82/6.23   0.33/0.21  two steps  same
 ``gft_egr_shaper``    ``e526f2a``  1,504    0       1.89/6.55   0.23/0.19  two steps  same
 ``gft_vlan_table``    ``e526f2a``  1,646    2       2.86/8.49   0.19/0.21  two steps  same
-``gft_mms_frag``      ``9b9fd76``  1,809    0       3.69/5.78   0.21/0.20  two steps  same
+``gft_mms_frag``      ``40cc0fb``  1,808    0       3.60/5.75   0.24/0.20  two steps  same
 ``gft_tbl_port``      ``cdc4873``  1,848    0       6.79/7.06   0.40/0.21  one step   same
 ``gft_tx_fcs``        ``cdc4873``  2,147    0       2.77/6.84   0.26/0.20  one step   same
 ``gft_ts_fifo``       ``274af10``  2,473    0       7.09/8.64   0.25/0.21  two steps  same
-``gft_hdr_arb``       ``ee6d437``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
+``gft_hdr_arb``       ``40cc0fb``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
 ``gft_gcl_scan``      ``e526f2a``  3,049    0       1.40/6.30   0.27/0.20  two steps  same
 ``gft_mac_rx``        ``274af10``  3,498    0       3.13/7.01   0.25/0.20  two steps  same
 ``gft_mac_tx``        ``c295473``  3,873    0       1.97/5.05   0.21/0.20  two steps  same
 ``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
 ``gft_regs_table``    ``e526f2a``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
 ``gft_ct_egress``     ``e526f2a``  4,568    0       4.89/7.01   0.27/0.20  both       same
-``gft_parser``        ``c295473``  4,697    0       3.77/7.30   0.29/0.20  two steps  same
 ``gft_cpu_port``      ``274af10``  4,784    0       5.70/6.66   0.22/0.20  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_gcl_step``      ``e526f2a``  5,892    0       1.71/6.25   0.28/0.20  two steps  same
-``gft_egr_reader``    ``9b9fd76``  6,167    0       5.71/6.64   0.29/0.20  two steps  same
+``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
+``gft_egr_reader``    ``40cc0fb``  6,144    0       5.03/6.61   0.25/0.20  two steps  same
 ``gft_frer_update``   ``f3dea79``  6,669    0       1.16/4.71   1.11/0.90  two steps  same
 ``gft_gcl_commit``    ``274af10``  6,954    0       1.66/6.36   0.26/0.19  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
-``gft_mms_tx``        ``9b9fd76``  8,236    0       1.86/6.46   0.24/0.18  two steps  same
+``gft_mms_tx``        ``40cc0fb``  8,314    0       1.96/5.96   0.24/0.20  two steps  same
 ``gft_frame_editor``  ``c295473``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
 ``gft_timebase``      ``274af10``  9,209    0       1.98/6.49   0.22/0.18  two steps  same
-``gft_ct_permit``     ``e526f2a``  9,493    0       1.31/5.72   0.37/0.20  two steps  same
+``gft_ct_permit``     ``40cc0fb``  9,666    0       1.30/5.66   0.34/0.19  two steps  same
 ``gft_queue_mgr``     ``ee6d437``  10,714   8       2.18/5.34   0.39/0.08  two steps  same
-``gft_egr_proj``      ``9b9fd76``  11,728   0       1.60/5.22   0.26/0.19  two steps  same
+``gft_egr_proj``      ``40cc0fb``  11,588   0       1.45/5.38   0.18/0.19  two steps  same
 ``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
 ``gft_gcl_guard``     ``e526f2a``  13,427   0       1.73/5.16   0.23/0.19  two steps  same
 ``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
-``gft_ing_writer``    ``c295473``  16,863   0       5.70/8.07   0.29/0.19  two steps  same
+``gft_ing_writer``    ``40cc0fb``  17,565   0       5.01/7.78   0.30/0.18  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
-``gft_egr_sched``     ``9b9fd76``  21,395   0       1.61/5.95   0.19/0.18  two steps  same
+``gft_egr_sched``     ``40cc0fb``  20,024   0       1.49/5.67   0.24/0.18  two steps  same
 ``gft_frer_records``  ``f3dea79``  25,733   0       1.50/4.99   0.29/0.20  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
@@ -884,7 +884,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_frer``          ``f3dea79``  47,124   21      1.45/5.00   0.41/0.06  two steps  same
 ``gft_cell_mgr``      ``274af10``  58,113   8       0.18/4.69   0.40/0.19  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
-``gft_fwd_pipe``      ``e526f2a``  100,483  7       1.04/5.15   0.48/0.08  two steps  same
+``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
 Every layout in the table has its unit's RTL of this release. The units

@@ -323,11 +323,15 @@ The jobs ``frer_cut_bmc`` and ``frer_cut_cover`` set the harness's
 decision of an accepted copy in the cycle after its answer, at will with a
 cut-through port, and a frame that cuts through and does not end bad may
 send one good cut-through copy. The copy leaves at a free time after the
-frame's end at ingress, one a path at a time, and its commit enters a
-queue of two commits of its context, in frame order and only when there is
-room. The commit at the head of any context is offered to the unit on its
-cut-through port and held until taken, and ``cut_waiting`` tells the unit
-which context and slot have a commit queued or on offer. The ghost takes a
+frame's end at ingress, one a path at a time, and at the latest 88 cycles
+after that end, because a good copy reaches the commit queue within 92
+cycles of the frame's last word. Its commit enters a queue of two commits
+of its context, in frame order and only when there is room. Like the
+commit queue of the switch, the harness offers the head of the next
+context round robin whenever the offer is free or taken, and holds it
+until the unit takes it, so that the unit's commit wait bound applies.
+``cut_waiting`` tells the unit which context and slot have a commit
+reported in the cycle, queued or on offer. The ghost takes a
 good cut-through copy as delivered and commits its number as the copy
 leaves, and the stored copies of the same frame may still pass. The jobs
 ``frer_bmc`` and ``frer_cover`` keep three paths and tie the cut-through

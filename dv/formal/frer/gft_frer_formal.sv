@@ -32,9 +32,7 @@ module gft_frer_formal
     input logic                cut_pick,
     input logic [NumPaths-1:0] cut_good_pick,
     input logic                leave_go,
-    input logic [   PathW-1:0] leave_path,
-    input logic                offer_go,
-    input logic [   PathW-1:0] offer_path
+    input logic [   PathW-1:0] leave_path
 );
 
   localparam int unsigned WindowW = 4;
@@ -202,6 +200,7 @@ module gft_frer_formal
   // Cut-through: the decision after the answer, one good copy a path on its
   // way out, and a commit queue of two a context with the commit on offer
   localparam int unsigned QueueDepth = 2;
+  localparam int unsigned LeaveBound = 88;
 
   logic dec_next;
   logic [NumPaths-1:0][EntryW-1:0] turn_held;
@@ -210,11 +209,16 @@ module gft_frer_formal
   logic [NumPaths-1:0][EntryW-1:0] owed_entry;
   logic [NumPaths-1:0] owed_bit;
   logic [NumPaths-1:0][SeqW-1:0] owed_seq;
+  logic [NumPaths-1:0][6:0] owed_age;
+  logic [PathW-1:0] leave_pick;
   logic [NumPaths-1:0] owed_own_commit;
   logic [NumPaths-1:0][QueueDepth-1:0] queue_valid;
   logic [NumPaths-1:0][QueueDepth-1:0] queue_bit;
   logic [NumPaths-1:0][QueueDepth-1:0][SeqW-1:0] queue_seq;
   logic offer_valid;
+  logic [PathW-1:0] offer_next;
+  logic [PathW-1:0] offer_pick;
+  logic offer_any;
   logic [PathW-1:0] offer_ctx;
   logic offer_bit;
   logic [SeqW-1:0] offer_seq;
@@ -441,11 +445,48 @@ module gft_frer_formal
     end
   end
 
-  assign leave_fire = CutCommits && leave_go && (32'(leave_path) < NumPaths) &&
-      owed_valid[leave_path] && !queue_valid[leave_path][QueueDepth-1];
-  assign leave_seq = owed_seq[leave_path];
-  assign offer_load = (!offer_valid || cut_ready) && offer_go && (32'(offer_path) < NumPaths) &&
-      queue_valid[offer_path][0];
+  // Send a copy at will, but never later than the commit queue expects its
+  // report after the frame's last word
+  always_comb begin
+    logic forced;
+    forced = 1'b0;
+    leave_pick = leave_path;
+    for (int p = NumPaths - 1; p >= 0; p--) begin
+      if (owed_valid[p] && (32'(owed_age[p]) >= LeaveBound)) begin
+        leave_pick = PathW'(p);
+        forced = 1'b1;
+      end
+    end
+    leave_fire = CutCommits && (leave_go || forced) && (32'(leave_pick) < NumPaths) &&
+        owed_valid[leave_pick] && !queue_valid[leave_pick][QueueDepth-1];
+  end
+
+  assign leave_seq = owed_seq[leave_pick];
+
+  // Offer the head of the next context round robin whenever the offer is
+  // free or taken, as the commit queue does
+  always_comb begin
+    logic found_later;
+    offer_pick = '0;
+    offer_any = 1'b0;
+    found_later = 1'b0;
+    for (int p = NumPaths - 1; p >= 0; p--) begin
+      if (queue_valid[p][0]) begin
+        offer_any = 1'b1;
+        if (32'(p) >= 32'(offer_next)) begin
+          offer_pick = PathW'(p);
+          found_later = 1'b1;
+        end
+      end
+    end
+    if (!found_later) begin
+      for (int p = NumPaths - 1; p >= 0; p--) begin
+        if (queue_valid[p][0]) offer_pick = PathW'(p);
+      end
+    end
+  end
+
+  assign offer_load = (!offer_valid || cut_ready) && offer_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,11 +496,13 @@ module gft_frer_formal
       owed_entry <= '0;
       owed_bit <= '0;
       owed_seq <= '0;
+      owed_age <= '0;
       owed_own_commit <= '0;
       queue_valid <= '0;
       queue_bit <= '0;
       queue_seq <= '0;
       offer_valid <= 1'b0;
+      offer_next <= '0;
       offer_ctx <= '0;
       offer_bit <= 1'b0;
       offer_seq <= '0;
@@ -482,7 +525,9 @@ module gft_frer_formal
         seqs = queue_seq[p];
 
         // Hold the copy of a frame that ends good at ingress
+        if (owed_valid[p] && (owed_age[p] != '1)) owed_age[p] <= owed_age[p] + 1'b1;
         if (owe_cut[p]) begin
+          owed_age[p] <= '0;
           owed_valid[p] <= 1'b1;
           owed_entry[p] <= turn_held[p];
           owed_bit[p] <= slot_bit[p][turn_held[p]];
@@ -497,14 +542,14 @@ module gft_frer_formal
         end
 
         // Pop the head that goes on offer
-        if (offer_load && (32'(offer_path) == p)) begin
+        if (offer_load && (32'(offer_pick) == p)) begin
           valid = {1'b0, valid[QueueDepth-1:1]};
           bits = {1'b0, bits[QueueDepth-1:1]};
           seqs = {SeqW'(0), seqs[QueueDepth-1:1]};
         end
 
         // Send the copy, and queue its commit behind the waiting ones
-        if (leave_fire && (32'(leave_path) == p)) begin
+        if (leave_fire && (32'(leave_pick) == p)) begin
           owed_valid[p] <= 1'b0;
           if (!valid[0]) begin
             valid[0] = 1'b1;
@@ -524,14 +569,16 @@ module gft_frer_formal
       if (cut_valid && cut_ready) offer_valid <= 1'b0;
       if (offer_load) begin
         offer_valid <= 1'b1;
-        offer_ctx <= offer_path;
-        offer_bit <= queue_bit[offer_path][0];
-        offer_seq <= queue_seq[offer_path][0];
+        offer_next <= (32'(offer_pick) == NumPaths - 1) ? '0 : offer_pick + 1'b1;
+        offer_ctx <= offer_pick;
+        offer_bit <= queue_bit[offer_pick][0];
+        offer_seq <= queue_seq[offer_pick][0];
       end
     end
   end
 
-  // Present the offer, and tell the unit which commits are still to come
+  // Present the offer, and tell the unit which commits are still to come,
+  // the report of this cycle included
   always_comb begin
     cut_valid = offer_valid;
     cut_msg = '0;
@@ -540,6 +587,7 @@ module gft_frer_formal
     cut_msg.seq = offer_seq;
     cut_waiting = '0;
     if (offer_valid) cut_waiting[2*32'(offer_ctx)+32'(offer_bit)] = 1'b1;
+    if (leave_fire) cut_waiting[2*32'(leave_pick)+32'(owed_bit[leave_pick])] = 1'b1;
     for (int unsigned p = 0; p < NumPaths; p++) begin
       for (int unsigned q = 0; q < QueueDepth; q++) begin
         if (queue_valid[p][q]) cut_waiting[2*p+32'(queue_bit[p][q])] = 1'b1;
@@ -553,9 +601,9 @@ module gft_frer_formal
       slot_cut_left <= '0;
     end else begin
       if (header_fire) slot_cut_left[header_path][hdr_entry] <= 1'b0;
-      if (leave_fire && slot_owed[leave_path][owed_entry[leave_path]] &&
-          (slot_state[leave_path][owed_entry[leave_path]] != SlotFree)) begin
-        slot_cut_left[leave_path][owed_entry[leave_path]] <= 1'b1;
+      if (leave_fire && slot_owed[leave_pick][owed_entry[leave_pick]] &&
+          (slot_state[leave_pick][owed_entry[leave_pick]] != SlotFree)) begin
+        slot_cut_left[leave_pick][owed_entry[leave_pick]] <= 1'b1;
       end
     end
   end
@@ -724,7 +772,7 @@ module gft_frer_formal
   // A good cut-through copy leaves only with a number that no other frame
   // delivered
   assign cut_once = !leave_fire || (!cut_delivered[window_index(leave_seq)] &&
-      (!committed[window_index(leave_seq)] || owed_own_commit[leave_path]));
+      (!committed[window_index(leave_seq)] || owed_own_commit[leave_pick]));
 
   // A good copy is discarded only for a delivered or outdated number, or
   // when it was parked and given up by its context

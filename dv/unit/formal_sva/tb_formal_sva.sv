@@ -205,8 +205,6 @@ module tb_formal_sva;
   logic [FrerPaths-1:0] frer_cut_good_pick;
   logic frer_leave_go;
   logic [1:0] frer_leave_path;
-  logic frer_offer_go;
-  logic [1:0] frer_offer_path;
   int unsigned seq_base;
 
   gft_frer_formal #(
@@ -228,9 +226,7 @@ module tb_formal_sva;
       .cut_pick   (frer_cut_pick),
       .cut_good_pick(frer_cut_good_pick),
       .leave_go   (frer_leave_go),
-      .leave_path (frer_leave_path),
-      .offer_go   (frer_offer_go),
-      .offer_path (frer_offer_path)
+      .leave_path (frer_leave_path)
   );
 
   bind gft_frer_formal gft_frer_sva #(
@@ -278,8 +274,6 @@ module tb_formal_sva;
     frer_cut_good_pick = {chance(70), chance(70), chance(70)};
     frer_leave_go = chance(50);
     frer_leave_path = 2'($urandom_range(FrerPaths - 1));
-    frer_offer_go = chance(60);
-    frer_offer_path = 2'($urandom_range(FrerPaths - 1));
     seq_base = (seq_base + 1) % 256;
   endtask
 

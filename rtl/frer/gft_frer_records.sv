@@ -385,12 +385,13 @@ module gft_frer_records
       (self_rec.role == FrerAccepted) && (self_rec.state != RecLost) && !self_rec.committed;
 
   // Find the partners of the outcome lane's operation, including the
-  // record that this cycle's header makes, which comes first
+  // record that this cycle's header makes, which comes first. A record
+  // released beside the lanes in this cycle is gone by then.
   always_comb begin
     for (int unsigned i = 0; i < NumRec; i++) begin
       match[i] = records[i].valid && (records[i].role != FrerDiscarded) &&
           (records[i].stream == d_op.stream) && (records[i].seq == d_op.seq) &&
-          (RecW'(i) != d_rec);
+          (RecW'(i) != d_rec) && !(side_release && (RecW'(i) == side_d_op.rec));
     end
     h_join = h_d_valid && h_alloc && (h_alloc_role != FrerDiscarded) &&
         (h_d_op.req.stream == d_op.stream) && (h_d_op.req.seq == d_op.seq);

@@ -2313,6 +2313,90 @@ module tb_frer;
     settle();
   endtask
 
+  // The parked copy's failed end is released beside the lanes in the cycle
+  // in which the accepted copy's done message commits and a third path's
+  // header of the same number arrives. The header is parked against the
+  // committing copy only, and its good end is then discarded.
+  task automatic case_release_meets_commit(input int unsigned s);
+    bit a;
+    bit b;
+    bit c;
+    bit pass;
+    longint unsigned done_at;
+    longint unsigned end_at;
+    longint unsigned header_at;
+    $display("tb_frer: parked copy released beside a commit and a header of its number");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd910);
+    b = next_slot(1);
+    header(1, b, s, 16'd910);
+    expect_role(1, b, FrerParked, DropNone, "second path's 910 parked");
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "accepted 910 passes");
+    settle();
+
+    // Present the done message, the parked end and the header in one cycle
+    c = next_slot(2);
+    done_at = 0;
+    end_at = 0;
+    header_at = 0;
+    fork
+      begin
+        header(2, c, s, 16'd910);
+      end
+      begin
+        @(negedge clk);
+        header_at = cycle;
+      end
+      begin
+        @(negedge clk);
+        done_valid[0] = 1'b1;
+        done_msg[0].ctx = CtxW'(0);
+        done_msg[0].slot = a;
+        done_msg[0].admitted = 1'b1;
+        forever begin
+          #1;
+          if (done_ready[0]) break;
+          @(negedge clk);
+        end
+        done_at = cycle;
+        @(negedge clk);
+        done_valid[0] = 1'b0;
+      end
+      begin
+        end_port[1].get(1);
+        @(negedge clk);
+        end_valid[1] = 1'b1;
+        end_msg[1].ctx = CtxW'(1);
+        end_msg[1].slot = b;
+        end_msg[1].good = 1'b0;
+        end_msg[1].ended_bad = 1'b0;
+        forever begin
+          #1;
+          if (end_ready[1]) break;
+          @(negedge clk);
+        end
+        end_at = cycle;
+        @(negedge clk);
+        end_valid[1] = 1'b0;
+        end_port[1].put(1);
+      end
+    join
+    check(done_at == header_at && end_at == header_at, $sformatf(
+          "done taken at %0d, parked end at %0d, header at %0d, wanted one cycle", done_at, end_at,
+          header_at));
+    expect_role(2, c, FrerParked, DropNone, "third path's 910 parked against the committing copy");
+    send_end(2, c, 1);
+    wait_verdict(2, c, pass);
+    check(!pass, "third path's 910 discarded after the commit");
+    settle();
+    expect_counter(s, 0, 1, "910 passed once");
+    expect_counter(s, 1, 1, "third path's copy counted discarded");
+  endtask
+
   // A good cut-through copy taken in the cycles right after its stored
   // frame's failed end, while that end moves the record aside
   task automatic case_cut_after_end(input int unsigned s);
@@ -2654,6 +2738,7 @@ module tb_frer;
     case_ring_depth(NumStreams - 15, 1, gft_frer_pkg::FrerRecPerCtx);
     case_ring_depth(NumStreams - 15, gft_cpu_ctx(CFG), gft_frer_pkg::FrerRecCpu);
     case_release_beside_commits(NumStreams - 13);
+    case_release_meets_commit(NumStreams - 2);
     case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);

@@ -292,8 +292,22 @@ Header pipeline
   The record of a copy discarded at its header keeps the counter that its
   end goes to and matches no other copy. A message beside the lanes moves
   a record that starts its wait for a cut-through commit to a free place
-  aside, and a commit a stage before execute looks its record up again
-  in case that move came after its issue.
+  aside, and a commit a stage before execute looks its record up again,
+  by the stream found at issue, in case that move came after its issue.
+
+  Frames of different streams on one context can carry the same slot and
+  number, so a cut-through commit can match more than one record. The
+  commit names the newest frame among the accepted, uncommitted records
+  whose decision showed cut-through copies: the newest in the ring, counted
+  back from the context's next header, or else the place aside kept last.
+  A kept frame whose cut-through copies were all stomped, as when its
+  stored frame is over max SDU, then does not take the commit of a later
+  frame. Because the message carries no stream, two cases are still
+  resolved wrongly. A commit of an older frame that comes while a newer
+  frame of the same slot and number is pending is taken by the newer
+  frame. A commit of a frame whose done message has already committed its
+  number is taken by an older kept frame of the same slot and number, if
+  one waits.
 
 A copy with role ``FrerAccepted``, ``FrerParked`` or ``FrerDiscarded`` (a
 copy that FRER dropped at its header) sends one end message when its frame

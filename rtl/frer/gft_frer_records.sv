@@ -188,25 +188,80 @@ module gft_frer_records
     end
   end
 
-  // Find the record a cut-through commit names, in the ring or aside, and
-  // tell whether it still has a number to commit
+  // Find the record a cut-through commit names. Frames of other streams on
+  // one context can share the slot and the number, so prefer the newest
+  // frame that cuts through: the ring from the last header back, then the
+  // record kept aside most recently. An older kept frame whose copies were
+  // all stomped would otherwise take the commit of a later good frame.
   always_comb begin
-    cut_hit = 1'b0;
-    cut_rec = '0;
+    logic [FrerRecKW-1:0] alloc_at;
+    logic [FrerRecPerCtx-1:0] ring_hit;
+    logic [FrerAsidePerCtx-1:0] aside_hit;
+    logic [FrerCutHoldW-1:0] aside_timer[FrerAsidePerCtx];
+    logic [RecW-1:0] ring_rec;
+    logic ring_low;
+    logic [RecW-1:0] aside_rec;
+
+    alloc_at = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      alloc_at = alloc_at | (alloc_k[c] & {FrerRecKW{32'(cut_msg.ctx) == c}});
+    end
+
+    // Candidates in the ring and aside
+    ring_hit = '0;
+    aside_hit = '0;
+    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) aside_timer[j] = '0;
     for (int unsigned k = 0; k < CutPlaces; k++) begin
       gft_frer_rec_t place;
+      logic [FrerCutHoldW-1:0] timer;
+      logic hit;
       place = '0;
+      timer = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if ((k < ring_size(c)) || ((k >= FrerRecPerCtx) && has_places(c))) begin
           place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(cut_msg.ctx) == c);
+          timer = timer | (cut_timer[RecIdxW'(cut_index(c, k))] &
+                           {FrerCutHoldW{32'(cut_msg.ctx) == c}});
         end
       end
-      if (place.valid && (place.role == FrerAccepted) && (place.seq == cut_msg.seq) &&
-          (place.slot == cut_msg.slot) && !place.committed && (place.state != RecLost)) begin
-        cut_hit = 1'b1;
-        cut_rec = cut_index(32'(cut_msg.ctx), k);
+      hit = place.valid && place.cut && (place.role == FrerAccepted) &&
+          (place.seq == cut_msg.seq) && (place.slot == cut_msg.slot) && !place.committed &&
+          (place.state != RecLost);
+      if (k < FrerRecPerCtx) begin
+        ring_hit[k] = hit;
+      end else begin
+        aside_hit[k-FrerRecPerCtx] = hit;
+        aside_timer[k-FrerRecPerCtx] = timer;
       end
     end
+
+    // Take the ring's newest: the last hit below the next header's record,
+    // or else the last hit above it, where the ring wrapped
+    ring_rec = '0;
+    ring_low = 1'b0;
+    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+      if (ring_hit[k] && ((FrerRecKW'(k) < alloc_at) || !ring_low)) begin
+        ring_rec = cut_index(32'(cut_msg.ctx), k);
+        ring_low = FrerRecKW'(k) < alloc_at;
+      end
+    end
+
+    // Take the place kept last, which has the most of its wait left
+    aside_rec = '0;
+    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
+      logic newest;
+      newest = aside_hit[j];
+      for (int unsigned o = 0; o < FrerAsidePerCtx; o++) begin
+        if ((o != j) && aside_hit[o] && ((aside_timer[o] > aside_timer[j]) ||
+                                         ((aside_timer[o] == aside_timer[j]) && (o < j)))) begin
+          newest = 1'b0;
+        end
+      end
+      if (newest) aside_rec = cut_index(32'(cut_msg.ctx), FrerRecPerCtx + j);
+    end
+
+    cut_hit = (ring_hit != '0) || (aside_hit != '0);
+    cut_rec = (ring_hit != '0) ? ring_rec : aside_rec;
   end
 
   // Release one record at a time whose wait for a cut-through copy ran out,
@@ -272,8 +327,8 @@ module gft_frer_records
     end
   end
 
-  // Look up the record of a commit again, since a message beside the lanes
-  // can have moved it aside after the issue stage
+  // Look up the record of a commit again by its stream, since a message
+  // beside the lanes can have moved it aside after the issue stage
   always_comb begin
     c_cut_found = 1'b0;
     c_cut_rec = c_op.rec;
@@ -285,8 +340,9 @@ module gft_frer_records
           place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(c_op.ctx) == c);
         end
       end
-      if (!c_cut_found && place.valid && (place.role == FrerAccepted) &&
-          (place.seq == c_op.seq) && (place.slot == c_op.slot)) begin
+      if (!c_cut_found && place.valid && place.cut && (place.role == FrerAccepted) &&
+          (place.stream == c_op.stream) && (place.seq == c_op.seq) &&
+          (place.slot == c_op.slot)) begin
         c_cut_found = 1'b1;
         c_cut_rec = cut_index(32'(c_op.ctx), k);
       end

@@ -2313,6 +2313,62 @@ module tb_frer;
     settle();
   endtask
 
+  // Frames of three streams on one context carry the same number, and the
+  // first and the third share a slot. The first waits aside for a
+  // cut-through copy that never comes, and the commit of the third must
+  // name the third, not the kept first.
+  task automatic case_cut_same_number(input int unsigned s_kept, input int unsigned s_between,
+                                      input int unsigned s_good);
+    bit kept;
+    bit between;
+    bit good;
+    bit other;
+    bit pass;
+    $display("tb_frer: commit of a frame whose slot and number a kept frame of another stream shares");
+    write_stream(s_kept, 3, fit(8));
+    write_stream(s_between, 3, fit(8));
+    write_stream(s_good, 3, fit(8));
+    clear_counters(s_kept);
+    clear_counters(s_between);
+    clear_counters(s_good);
+
+    // Send the frame that is kept, then one of another slot
+    kept = next_slot(0);
+    header(0, kept, s_kept, 16'd900);
+    cut_decision(0, kept, 16'd900);
+    finish(0, kept, 0, 0, pass);
+    check(!pass, "over-size stored frame of the kept stream not passed");
+    between = next_slot(0);
+    header(0, between, s_between, 16'd900);
+    finish(0, between, 1, 1, pass);
+    check(pass, "frame between passes");
+
+    // Commit the good frame while it is still arriving
+    good = next_slot(0);
+    check(good == kept, "kept and good frames share a slot");
+    header(0, good, s_good, 16'd900);
+    expect_role(0, good, FrerAccepted, DropNone, "good frame accepted");
+    cut_decision(0, good, 16'd900);
+    cut_good(0, good, 16'd900);
+    settle();
+    expect_counter(s_good, 0, 1, "good frame committed by its cut-through copy");
+    expect_counter(s_kept, 0, 0, "kept frame not committed by the good frame's copy");
+    finish(0, good, 1, 1, pass);
+    check(pass, "stored copy of the good frame passes without a second commit");
+    settle();
+    expect_counter(s_good, 0, 1, "good frame passed once");
+
+    // Pass the kept stream's number from the other path once the wait runs out
+    other = next_slot(1);
+    header(1, other, s_kept, 16'd900);
+    expect_role(1, other, FrerParked, DropNone, "other path parked behind the kept frame");
+    finish(1, other, 1, 1, pass);
+    check(pass, "other path's copy passes after the kept frame's wait");
+    settle();
+    expect_counter(s_kept, 0, 1, "kept stream's number passed once");
+    expect_counter(s_kept, 1, 0, "kept stream's copy not discarded");
+  endtask
+
   // The parked copy's failed end is released beside the lanes in the cycle
   // in which the accepted copy's done message commits and a third path's
   // header of the same number arrives. The header is parked against the
@@ -2739,6 +2795,7 @@ module tb_frer;
     case_ring_depth(NumStreams - 15, gft_cpu_ctx(CFG), gft_frer_pkg::FrerRecCpu);
     case_release_beside_commits(NumStreams - 13);
     case_release_meets_commit(NumStreams - 2);
+    case_cut_same_number(NumStreams - 3, NumStreams - 4, NumStreams - 5);
     case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);

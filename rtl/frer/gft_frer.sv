@@ -94,6 +94,7 @@ module gft_frer
   logic cut_hit;
   logic [RecW-1:0] cut_rec;
   logic cut_live_issue;
+  logic done_near;
   logic cut_take;
   logic expire_any;
   logic [RecW-1:0] expire_rec;
@@ -309,8 +310,16 @@ module gft_frer
     end
   end
 
-  // Drop a commit with nothing left to commit without a lane cycle
-  assign cut_live_issue = cut_hit && !commit_at(commit_near, 32'(cut_msg.ctx), cut_msg.slot);
+  // Drop a commit with nothing left to commit without a lane cycle, also
+  // when a done message of its record commits in the outcome lane
+  always_comb begin
+    done_near = (b_valid && (b_op.kind == OpDone) && (b_op.rec == cut_rec)) ||
+        (c_valid && (c_op.kind == OpDone) && (c_op.rec == cut_rec)) ||
+        (d_valid && (d_op.kind == OpDone) && (d_op.rec == cut_rec));
+  end
+
+  assign cut_live_issue = cut_hit && !done_near &&
+      !commit_at(commit_near, 32'(cut_msg.ctx), cut_msg.slot);
 
   // Give the sweep a cycle after SweepWait cycles without one, so that
   // every row is visited within a bounded time under full load

@@ -2453,6 +2453,51 @@ module tb_frer;
     expect_counter(s, 1, 1, "third path's copy counted discarded");
   endtask
 
+  // A good cut-through copy reaches FRER while the done message of its
+  // frame's stored copy commits the number in the outcome lane. The commit
+  // has nothing left to commit and is dropped without a lane cycle.
+  task automatic case_cut_behind_done(input int unsigned s);
+    bit a;
+    bit pass;
+    bit lane_taken;
+    bit dropped;
+    bit stop;
+    $display("tb_frer: cut-through commit behind the committing done message of its frame");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd920);
+    cut_decision(0, a, 16'd920);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "stored copy of 920 passes");
+    settle();
+    lane_taken = 0;
+    dropped = 0;
+    stop = 0;
+    fork
+      send_done(0, a, 1);
+      cut_report(0, a, 16'd920);
+      begin
+        while (!stop) begin
+          @(posedge clk);
+          if (cut_valid && cut_ready && (32'(cut_msg.ctx) == 0) && (cut_msg.slot == a) &&
+              (cut_msg.seq == 16'd920)) begin
+            if (u_dut.cut_take) lane_taken = 1;
+            else dropped = 1;
+          end
+        end
+      end
+      begin
+        repeat (40) @(posedge clk);
+        stop = 1;
+      end
+    join
+    check(dropped && !lane_taken, "commit behind the done message dropped without a lane cycle");
+    settle();
+    expect_counter(s, 0, 1, "920 passed once");
+  endtask
+
   // A good cut-through copy taken in the cycles right after its stored
   // frame's failed end, while that end moves the record aside
   task automatic case_cut_after_end(input int unsigned s);
@@ -2795,6 +2840,7 @@ module tb_frer;
     case_ring_depth(NumStreams - 15, gft_cpu_ctx(CFG), gft_frer_pkg::FrerRecCpu);
     case_release_beside_commits(NumStreams - 13);
     case_release_meets_commit(NumStreams - 2);
+    case_cut_behind_done(NumStreams - 6);
     case_cut_same_number(NumStreams - 3, NumStreams - 4, NumStreams - 5);
     case_latent_sweep(NumStreams - 8);
 

@@ -2313,6 +2313,191 @@ module tb_frer;
     settle();
   endtask
 
+  // Frames of three streams on one context carry the same number, and the
+  // first and the third share a slot. The first waits aside for a
+  // cut-through copy that never comes, and the commit of the third must
+  // name the third, not the kept first.
+  task automatic case_cut_same_number(input int unsigned s_kept, input int unsigned s_between,
+                                      input int unsigned s_good);
+    bit kept;
+    bit between;
+    bit good;
+    bit other;
+    bit pass;
+    $display("tb_frer: commit of a frame whose slot and number a kept frame of another stream shares");
+    write_stream(s_kept, 3, fit(8));
+    write_stream(s_between, 3, fit(8));
+    write_stream(s_good, 3, fit(8));
+    clear_counters(s_kept);
+    clear_counters(s_between);
+    clear_counters(s_good);
+
+    // Send the frame that is kept, then one of another slot
+    kept = next_slot(0);
+    header(0, kept, s_kept, 16'd900);
+    cut_decision(0, kept, 16'd900);
+    finish(0, kept, 0, 0, pass);
+    check(!pass, "over-size stored frame of the kept stream not passed");
+    between = next_slot(0);
+    header(0, between, s_between, 16'd900);
+    finish(0, between, 1, 1, pass);
+    check(pass, "frame between passes");
+
+    // Commit the good frame while it is still arriving
+    good = next_slot(0);
+    check(good == kept, "kept and good frames share a slot");
+    header(0, good, s_good, 16'd900);
+    expect_role(0, good, FrerAccepted, DropNone, "good frame accepted");
+    cut_decision(0, good, 16'd900);
+    cut_good(0, good, 16'd900);
+    settle();
+    expect_counter(s_good, 0, 1, "good frame committed by its cut-through copy");
+    expect_counter(s_kept, 0, 0, "kept frame not committed by the good frame's copy");
+    finish(0, good, 1, 1, pass);
+    check(pass, "stored copy of the good frame passes without a second commit");
+    settle();
+    expect_counter(s_good, 0, 1, "good frame passed once");
+
+    // Pass the kept stream's number from the other path once the wait runs out
+    other = next_slot(1);
+    header(1, other, s_kept, 16'd900);
+    expect_role(1, other, FrerParked, DropNone, "other path parked behind the kept frame");
+    finish(1, other, 1, 1, pass);
+    check(pass, "other path's copy passes after the kept frame's wait");
+    settle();
+    expect_counter(s_kept, 0, 1, "kept stream's number passed once");
+    expect_counter(s_kept, 1, 0, "kept stream's copy not discarded");
+  endtask
+
+  // The parked copy's failed end is released beside the lanes in the cycle
+  // in which the accepted copy's done message commits and a third path's
+  // header of the same number arrives. The header is parked against the
+  // committing copy only, and its good end is then discarded.
+  task automatic case_release_meets_commit(input int unsigned s);
+    bit a;
+    bit b;
+    bit c;
+    bit pass;
+    longint unsigned done_at;
+    longint unsigned end_at;
+    longint unsigned header_at;
+    $display("tb_frer: parked copy released beside a commit and a header of its number");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd910);
+    b = next_slot(1);
+    header(1, b, s, 16'd910);
+    expect_role(1, b, FrerParked, DropNone, "second path's 910 parked");
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "accepted 910 passes");
+    settle();
+
+    // Present the done message, the parked end and the header in one cycle
+    c = next_slot(2);
+    done_at = 0;
+    end_at = 0;
+    header_at = 0;
+    fork
+      begin
+        header(2, c, s, 16'd910);
+      end
+      begin
+        @(negedge clk);
+        header_at = cycle;
+      end
+      begin
+        @(negedge clk);
+        done_valid[0] = 1'b1;
+        done_msg[0].ctx = CtxW'(0);
+        done_msg[0].slot = a;
+        done_msg[0].admitted = 1'b1;
+        forever begin
+          #1;
+          if (done_ready[0]) break;
+          @(negedge clk);
+        end
+        done_at = cycle;
+        @(negedge clk);
+        done_valid[0] = 1'b0;
+      end
+      begin
+        end_port[1].get(1);
+        @(negedge clk);
+        end_valid[1] = 1'b1;
+        end_msg[1].ctx = CtxW'(1);
+        end_msg[1].slot = b;
+        end_msg[1].good = 1'b0;
+        end_msg[1].ended_bad = 1'b0;
+        forever begin
+          #1;
+          if (end_ready[1]) break;
+          @(negedge clk);
+        end
+        end_at = cycle;
+        @(negedge clk);
+        end_valid[1] = 1'b0;
+        end_port[1].put(1);
+      end
+    join
+    check(done_at == header_at && end_at == header_at, $sformatf(
+          "done taken at %0d, parked end at %0d, header at %0d, wanted one cycle", done_at, end_at,
+          header_at));
+    expect_role(2, c, FrerParked, DropNone, "third path's 910 parked against the committing copy");
+    send_end(2, c, 1);
+    wait_verdict(2, c, pass);
+    check(!pass, "third path's 910 discarded after the commit");
+    settle();
+    expect_counter(s, 0, 1, "910 passed once");
+    expect_counter(s, 1, 1, "third path's copy counted discarded");
+  endtask
+
+  // A good cut-through copy reaches FRER while the done message of its
+  // frame's stored copy commits the number in the outcome lane. The commit
+  // has nothing left to commit and is dropped without a lane cycle.
+  task automatic case_cut_behind_done(input int unsigned s);
+    bit a;
+    bit pass;
+    bit lane_taken;
+    bit dropped;
+    bit stop;
+    $display("tb_frer: cut-through commit behind the committing done message of its frame");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd920);
+    cut_decision(0, a, 16'd920);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "stored copy of 920 passes");
+    settle();
+    lane_taken = 0;
+    dropped = 0;
+    stop = 0;
+    fork
+      send_done(0, a, 1);
+      cut_report(0, a, 16'd920);
+      begin
+        while (!stop) begin
+          @(posedge clk);
+          if (cut_valid && cut_ready && (32'(cut_msg.ctx) == 0) && (cut_msg.slot == a) &&
+              (cut_msg.seq == 16'd920)) begin
+            if (u_dut.cut_take) lane_taken = 1;
+            else dropped = 1;
+          end
+        end
+      end
+      begin
+        repeat (40) @(posedge clk);
+        stop = 1;
+      end
+    join
+    check(dropped && !lane_taken, "commit behind the done message dropped without a lane cycle");
+    settle();
+    expect_counter(s, 0, 1, "920 passed once");
+  endtask
+
   // A good cut-through copy taken in the cycles right after its stored
   // frame's failed end, while that end moves the record aside
   task automatic case_cut_after_end(input int unsigned s);
@@ -2654,6 +2839,9 @@ module tb_frer;
     case_ring_depth(NumStreams - 15, 1, gft_frer_pkg::FrerRecPerCtx);
     case_ring_depth(NumStreams - 15, gft_cpu_ctx(CFG), gft_frer_pkg::FrerRecCpu);
     case_release_beside_commits(NumStreams - 13);
+    case_release_meets_commit(NumStreams - 2);
+    case_cut_behind_done(NumStreams - 6);
+    case_cut_same_number(NumStreams - 3, NumStreams - 4, NumStreams - 5);
     case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);

@@ -148,6 +148,16 @@ Open faults
 * The FRER record rings of 9 and 6 records, the six places aside and the
   header lane's copy of the rows were not synthesized, so their area and
   timing are not known.
+* A cut-through commit names its frame only by context, slot and number, and
+  frames of other streams on one context can share both. FRER gives the
+  commit to the newest frame of the context that cuts through with that slot
+  and number. The commit still goes to the wrong frame when an older frame's
+  commit comes while a newer frame of the same slot and number is pending,
+  and when a frame's report comes after its done message committed the
+  number while an older kept frame of the same slot and number waits. A
+  number can then count as passed though nothing left, and a parked copy of
+  the other number can pass a second time. The fix needs a stream or frame
+  tag in the commit message. Found by reasoning, with no test.
 * A kept record's wait of the RTL starts 3 cycles after its end or done
   message is taken and lasts 289 cycles, where the specification counts
   292 cycles from the frame's last word with the elapsed cycles in the end

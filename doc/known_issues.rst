@@ -146,8 +146,11 @@ Open faults
   end message (assertion ``verdict_owed_bound``), which is not derived for
   it either.
 * The FRER record rings of 9 and 6 records, the six places aside and the
-  header lane's copy of the rows were not synthesized, so their area and
-  timing are not known.
+  header lane's copy of the rows were laid out only as units at the small
+  build, where ``gft_frer`` grew from 47,124 to 94,122 routed cells and
+  meets the clock by 0.23 ns (Timing, Routed units). The whole switch was
+  not synthesized with them, so their area and timing at the default and
+  large builds are not known.
 * A cut-through commit names its frame only by context, slot and number, and
   frames of other streams on one context can share both. FRER gives the
   commit to the newest frame of the context that cuts through with that slot

@@ -874,16 +874,16 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_ing_writer``    ``40cc0fb``  17,565   0       5.01/7.78   0.30/0.18  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
 ``gft_egr_sched``     ``40cc0fb``  20,024   0       1.49/5.67   0.24/0.18  two steps  same
-``gft_frer_records``  ``f3dea79``  25,733   0       1.50/4.99   0.29/0.20  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
 ``gft_regs``          ``274af10``  35,186   0       3.76/7.26   0.35/0.19  two steps  same
 ``gft_gate_engine``   ``274af10``  36,423   0       0.82/4.58   0.22/0.18  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
-``gft_frer``          ``f3dea79``  47,124   21      1.45/5.00   0.41/0.06  two steps  same
 ``gft_cell_mgr``      ``274af10``  58,113   8       0.18/4.69   0.40/0.19  two steps  same
+``gft_frer_records``  ``abe69a8``  62,918   0       0.72/4.58   0.29/0.20  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
+``gft_frer``          ``abe69a8``  94,122   21      0.23/4.53   0.42/0.10  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
@@ -893,14 +893,19 @@ on the commits given, with the two-step check of ``scripts/pnr_units.sh``
 and ``PNR_EQUIV=1``. ``gft_time_reg`` and ``gft_step_reg`` have their first
 layouts.
 
-Three units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_fwd_pipe`` (69,843 cells on commit ``e526f2a``),
-``gft_classifier`` (45,695) and ``gft_cell_mgr`` (42,967).
-``gft_fwd_pipe`` is laid out whole and also as its submodules
-``gft_hdr_arb``, ``gft_vlan_table``, ``gft_fdb``, ``gft_classifier`` and
-``gft_ct_permit``. ``gft_classifier`` and ``gft_cell_mgr`` are laid out
-whole, because the small build is already the smallest and most of their
-logic lies outside their submodules.
+Five units exceed 40,000 cells in the synthesis of ``make pnr`` at the
+small build: ``gft_frer`` (72,703 cells on commit ``abe69a8``),
+``gft_fwd_pipe`` (70,000 on commit ``40cc0fb``), ``gft_frer_records``
+(51,595 on commit ``abe69a8``), ``gft_classifier`` (45,695 on commit
+``e526f2a``) and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out
+whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
+``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
+whole and as ``gft_frer_records`` and ``gft_frer_update``.
+``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
+small build is already the smallest and most of their logic lies outside
+their submodules. The FRER records doubled with the rings of 9 and 6
+records (25,733 routed cells before, 62,918 now), and ``gft_frer`` meets
+the clock at the slow corner by 0.23 ns.
 
 The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns, and that
 of the whole ``gft_fwd_pipe`` at the fast corner 0.08 ns. The hold repair

@@ -879,10 +879,11 @@ number 0, including a header already in the header lane when the write's
 cycle came.
 
 The header lane takes what the header pipeline issues, at most one header
-a cycle (Latency budget). Runts at the shortest gap make a header every 13
-cycles on each port, so on more than 13 ports they arrive faster than the
-header pipeline issues them. How the header pipeline holds or sheds them is
-not specified in this release (see the known issues).
+a cycle (Latency budget). A frame that ends bad before its header is
+taken sheds the header in its parser, so runts reach neither the header
+pipeline nor FRER, and frames that end bad after their header was taken
+come at most once every 26 cycles a port (0.62 headers a cycle on 16
+ports).
 
 Within a cycle the changes are applied as if in this order: the messages
 taken beside the lanes, then the header, then the outcome lane's
@@ -933,8 +934,7 @@ most one outcome cycle for its good end and one for its commit, so the
 outcome lane is busy for at most 0.72 of the cycles, and the sweep takes at
 least 0.125 of them when it must. The 8-port build needs 0.42. Runts and
 frames that end bad take no outcome cycle. The header lane takes 0.36
-headers a cycle at this load and one a cycle under runts at the shortest
-gap on 13 ports or more.
+headers a cycle at this load.
 
 Latent error test
 ~~~~~~~~~~~~~~~~~

@@ -712,7 +712,12 @@ module gft_egr_reader
 
   // A resend is not offered in soft reset, and the flush releases it
   assign resend_valid = offer_valid && !soft_reset && !flushing;
-  assign resend = back_entry[back_sel];
+  always_comb begin
+    resend = '0;
+    for (int k = 0; k < KeepDepth; k++) begin
+      if (back_sel == BackW'(k)) resend = back_entry[k];
+    end
+  end
   assign back_out = back_flush ? '0 : back_sel;
 
   // Close the gap of the entry taken out and append behind the others

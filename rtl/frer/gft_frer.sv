@@ -254,7 +254,12 @@ module gft_frer
   assign tick = now.tick;
 
   function automatic logic commit_at(logic [2*NumPorts-1:0] commits, int unsigned ctx, logic slot);
-    return (ctx < NumPorts) && commits[2*ctx+32'(slot)];
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned i = 0; i < 2 * NumPorts; i++) begin
+      hit = hit | (commits[i] && (i == 2 * ctx + 32'(slot)));
+    end
+    return hit;
   endfunction
 
   // Note the commits of each context and slot on their way through the
@@ -365,6 +370,21 @@ module gft_frer
     grant_index = '0;
     for (int unsigned i = 0; i < NumMembers; i++) begin
       if (grant[i]) grant_index = MemberW'(i);
+    end
+  end
+
+  // Select the granted context's end
+  logic grant_end;
+  logic grant_good;
+
+  always_comb begin
+    grant_end  = 1'b0;
+    grant_good = 1'b0;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      if (grant[i]) begin
+        grant_end  = lane_end[i];
+        grant_good = end_msg[i].good;
+      end
     end
   end
 
@@ -537,10 +557,10 @@ module gft_frer
     end else if (a_table) begin
       a_op = table_op;
     end else if (grant != '0) begin
-      a_op.kind = lane_end[CtxIdxW'(grant_index)] ? OpEnd : OpDone;
+      a_op.kind = grant_end ? OpEnd : OpDone;
       a_op.ctx = CtxW'(grant_index);
       a_op.rec = issue_rec;
-      a_op.flag = lane_end[CtxIdxW'(grant_index)] ? end_msg[CtxIdxW'(grant_index)].good : 1'b1;
+      a_op.flag = grant_end ? grant_good : 1'b1;
       a_op.stream = issue_stream;
       a_op.seq = issue_seq;
       a_op.has_row = 1'b1;

@@ -85,14 +85,11 @@ Targets missed
   build, from 27,961), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
-* Whether ``.ci/run`` meets its 90 minutes on 2 cores is not known. On
-  commit ``9835d71`` its jobs used 8,320 s of processor time on an 8-core
-  machine (at least 69 minutes on 2 cores), and on commit ``8e78a5d``
-  13,274 s (at least 111 minutes). A 2-core run was not made.
-
-Open faults
------------
-
+* Whether ``.ci/run`` meets its 90 minutes on 2 cores is not known, and
+  it may not. On commit ``ebad735`` its jobs used 11,003 s of processor
+  time on an 8-core machine (at least 92 minutes on 2 cores), on commit
+  ``9835d71`` 8,320 s and on commit ``8e78a5d`` 13,274 s. A 2-core run was
+  not made.
 * A step can apply while a cut-through copy is on the wire. Cut-through
   permission does not look at a pending step, and a port reports itself
   ready for a step without counting a copy that it has claimed, so a copy

@@ -858,7 +858,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_gcl_step``      ``e526f2a``  5,892    0       1.71/6.25   0.28/0.20  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_egr_reader``    ``40cc0fb``  6,144    0       5.03/6.61   0.25/0.20  two steps  same
+``gft_egr_reader``    ``ca61b24``  6,144    0       5.03/6.61   0.25/0.20  two steps  same
 ``gft_frer_update``   ``40cc0fb``  6,720    0       1.08/4.68   1.12/0.91  two steps  same
 ``gft_gcl_commit``    ``274af10``  6,954    0       1.66/6.36   0.26/0.19  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same

@@ -144,8 +144,8 @@ Targets missed
   it either.
 * The FRER record rings of 9 and 6 records, the six places aside and the
   header lane's copy of the rows were laid out only as units at the small
-  build, where ``gft_frer`` grew from 47,124 to 94,122 routed cells and
-  meets the clock by 0.23 ns (Timing, Routed units). The whole switch was
+  build, where ``gft_frer`` grew from 47,124 to 94,732 routed cells and
+  meets the clock by 0.21 ns (Timing, Routed units). The whole switch was
   not synthesized with them, so their area and timing at the default and
   large builds are not known.
 * A cut-through commit names its frame only by context, slot and number, and

@@ -883,7 +883,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_cell_mgr``      ``274af10``  58,113   8       0.18/4.69   0.40/0.19  two steps  same
 ``gft_frer_records``  ``abe69a8``  62,918   0       0.72/4.58   0.29/0.20  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
-``gft_frer``          ``abe69a8``  94,122   21      0.23/4.53   0.42/0.10  two steps  same
+``gft_frer``          ``ca61b24``  94,732   21      0.21/4.51   0.52/0.14  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
@@ -894,7 +894,7 @@ and ``PNR_EQUIV=1``. ``gft_time_reg`` and ``gft_step_reg`` have their first
 layouts.
 
 Five units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_frer`` (72,703 cells on commit ``abe69a8``),
+small build: ``gft_frer`` (72,567 cells on commit ``ca61b24``),
 ``gft_fwd_pipe`` (70,000 on commit ``40cc0fb``), ``gft_frer_records``
 (51,595 on commit ``abe69a8``), ``gft_classifier`` (45,695 on commit
 ``e526f2a``) and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out
@@ -905,7 +905,7 @@ whole and as ``gft_frer_records`` and ``gft_frer_update``.
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6
 records (25,733 routed cells before, 62,918 now), and ``gft_frer`` meets
-the clock at the slow corner by 0.23 ns.
+the clock at the slow corner by 0.21 ns.
 
 The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns, and that
 of the whole ``gft_fwd_pipe`` at the fast corner 0.08 ns. The hold repair

@@ -90,6 +90,9 @@ Targets missed
   time on an 8-core machine (at least 92 minutes on 2 cores), on commit
   ``9835d71`` 8,320 s and on commit ``8e78a5d`` 13,274 s. A 2-core run was
   not made.
+Open faults
+-----------
+
 * A step can apply while a cut-through copy is on the wire. Cut-through
   permission does not look at a pending step, and a port reports itself
   ready for a step without counting a copy that it has claimed, so a copy

@@ -393,8 +393,11 @@ Buffer
   decision's tag state, untag mask, R-tag operation and trap, from which
   each copy's entry gets ``edit_len``, its length after the edits of its
   egress port (FCS excluded, padded to 60 bytes) as the frame editor makes
-  them. Output ``port_busy[port]`` is high while a copy for the port is in
-  admission, queued or being dropped.
+  them. It takes ``port_cfg`` of ports 0 to N. While a port is in soft
+  reset, the CPU port included, its heads are dropped and new copies for it
+  are refused, each counted as ``DropSoftReset`` at that port. Output
+  ``port_busy[port]`` is high while a copy for the port is in admission,
+  queued or being dropped.
 
 ``gft_pkt_mem``
   Write requests per context and read requests per egress context, served
@@ -475,7 +478,8 @@ Transmit path
 ``gft_egr_sched`` (one per port and one for the CPU port)
   Inputs ``qhead[class]``, ``gate`` (``gft_gate_status_t``), ``now``,
   ``step``, ``port_cfg`` and the line state below. Outputs the dequeue and
-  one pick per context. It contains ``gft_egr_shaper``, which keeps the
+  one pick per context. It picks nothing while its port is in soft reset,
+  the CPU port included. It contains ``gft_egr_shaper``, which keeps the
   credit of every class.
 
   ======================  =========  =======================================================

@@ -24,7 +24,7 @@ module gft_queue_mgr
     // Only the tick, the admission settings and the soft resets are used
     input now_t                          now,
     input sw_cfg_t                       sw_cfg,
-    input port_cfg_t [CFG.num_ports-1:0] port_cfg,
+    input port_cfg_t [    NumEgr-1:0] port_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Enqueue
@@ -52,7 +52,6 @@ module gft_queue_mgr
     output logic [NumEgr-1:0] port_busy
 );
 
-  localparam int unsigned NumPorts = CFG.num_ports;
   localparam int unsigned Depth = CFG.queue_depth;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned QLenW = $clog2(Depth + 1);
@@ -92,7 +91,7 @@ module gft_queue_mgr
 
   always_comb begin
     soft_reset = '0;
-    for (int unsigned p = 0; p < NumPorts; p++) soft_reset[p] = port_cfg[p].soft_reset;
+    for (int unsigned p = 0; p < NumEgr; p++) soft_reset[p] = port_cfg[p].soft_reset;
   end
 
   // ---------------------------------------------------------------------

@@ -88,14 +88,9 @@ module gft_switch
   logic [NumEgr-1:0] sched_step_ready;
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
-  gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
   gft_port_cfg_t [NumPorts:0] port_cfg_all;
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port_cfg
-    assign port_cfg_packed[p] = port_cfg[p];
-  end
-
-  // Buffer admission also limits the CPU port
+  // Buffer admission and the queues also take the CPU port's configuration
   for (genvar p = 0; p <= NumPorts; p++) begin : g_port_cfg_all
     assign port_cfg_all[p] = port_cfg[p];
   end
@@ -752,7 +747,7 @@ module gft_switch
       .rst_n        (rst_n),
       .now          (now_queue),
       .sw_cfg       (sw_cfg),
-      .port_cfg     (port_cfg_packed),
+      .port_cfg     (port_cfg_all),
       .enq_valid    (enq_valid),
       .enq_ready    (enq_ready),
       .enq_req      (enq_req),

@@ -468,8 +468,10 @@ module gft_egr_sched
   // The queue manager dequeues one frame a cycle, so the express context
   // goes first. A preemptable pick also skips the cycle after a frame
   // leaves with another behind it, whose ranking predates the moved end,
-  // and the first cycle of a hold, which the ranking has not seen yet.
-  assign take_x = |elig_x_q && hold == '0 && window_x_q && !soft_reset && pick_ready &&
+  // and the first cycle of a hold, which the ranking has not seen yet. The
+  // CPU port also stops picking in soft reset, because the queue manager
+  // drops its heads then and the ranking is a cycle older than they are.
+  assign take_x = |elig_x_q && hold == '0 && window_x_q && !port_cfg.soft_reset && pick_ready &&
       !resend_take_q && !ct_hold && !express_wait &&
       (IsCpu || (pend_count != PendW'(MaxPending) && !step.pending));
   assign take_p = |elig_p_q && hold == '0 && window_p_q && !soft_reset && pre_pick_ready &&

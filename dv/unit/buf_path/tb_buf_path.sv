@@ -265,7 +265,7 @@ module tb_buf_path;
       .rst_n        (rst_n),
       .now          (now),
       .sw_cfg       (sw_cfg),
-      .port_cfg     (port_cfg),
+      .port_cfg     (cell_cfg),
       .enq_valid    (enq_valid),
       .enq_ready    (enq_ready),
       .enq_req      (enq_req),

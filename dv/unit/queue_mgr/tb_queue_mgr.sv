@@ -34,7 +34,7 @@ module tb_queue_mgr;
   // DUT
   gft_now_t now;
   gft_sw_cfg_t sw_cfg;
-  gft_port_cfg_t [NumPorts-1:0] port_cfg;
+  gft_port_cfg_t [NumEgr-1:0] port_cfg;
   logic [NumCtx-1:0] enq_valid;
   logic [NumCtx-1:0] enq_ready;
   gft_enq_req_t [NumCtx-1:0] enq_req;
@@ -110,6 +110,8 @@ module tb_queue_mgr;
   expect_t expected[$];
   int unsigned refusals[gft_drop_e];
   int unsigned head_drops[gft_drop_e];
+  int unsigned reset_head_drops[NumEgr];
+  int unsigned reset_refusals[NumEgr];
   int unsigned admitted_copies = 0;
   int unsigned pending_drops[$];
 
@@ -134,7 +136,7 @@ module tb_queue_mgr;
       if (!req.dest[d]) continue;
       ok  = 1'b0;
       why = DropNone;
-      if (d < NumPorts && port_cfg[d].soft_reset) begin
+      if (port_cfg[d].soft_reset) begin
         why = DropSoftReset;
       end else if (model_q[d][req.tc].size() >= limit) begin
         why = DropQueueFull;
@@ -199,7 +201,7 @@ module tb_queue_mgr;
           logic found;
           logic in_reset;
           found = 1'b0;
-          in_reset = (d < NumPorts) && port_cfg[d].soft_reset;
+          in_reset = port_cfg[d].soft_reset;
           check(ref_dec_valid, "head drop offers its frame");
           for (int unsigned c = 0; c < NumClasses; c++) begin
             if (!found && model_q[d][c].size() != 0
@@ -216,6 +218,9 @@ module tb_queue_mgr;
           check(found, $sformatf(
                 "head drop at port %0d of frame %0d not at a model front", d, ref_dec_frame));
           head_drops[drop_ev[d].reason]++;
+          if (drop_ev[d].reason == DropSoftReset) reset_head_drops[d]++;
+          check(drop_ev[d].port == PortW'(d), $sformatf(
+                "head drop at port %0d counted at port %0d", d, drop_ev[d].port));
           check(drop_ev[d].reason == (in_reset ? DropSoftReset : DropResidence), $sformatf(
                 "head drop reason %s at port %0d", drop_ev[d].reason.name(), d));
         end
@@ -250,9 +255,7 @@ module tb_queue_mgr;
               check(age_of(qhead[d][c].entry.tick) <= sw_cfg.max_residence, $sformatf(
                     "expired head shown at port %0d class %0d", d, c));
             end
-            if (d < NumPorts) begin
-              check(!port_cfg[d].soft_reset, $sformatf("head shown on port %0d in soft reset", d));
-            end
+            check(!port_cfg[d].soft_reset, $sformatf("head shown on port %0d in soft reset", d));
           end
         end
       end
@@ -291,6 +294,7 @@ module tb_queue_mgr;
                 drop_ev_valid[d] && drop_ev[d].reason == rsp_expect.refused_reason[d]
                   && drop_ev[d].port == PortW'(d), $sformatf("refusal event at port %0d", d));
             refusals[rsp_expect.refused_reason[d]]++;
+            if (rsp_expect.refused_reason[d] == DropSoftReset) reset_refusals[d]++;
           end
         end
       end else begin
@@ -482,6 +486,8 @@ module tb_queue_mgr;
     deq_tc = '0;
     ref_dec_ready = 1'b1;
     enq_ready_seen = '0;
+    reset_head_drops = '{default: 0};
+    reset_refusals = '{default: 0};
     for (gft_drop_e r = r.first();; r = r.next()) begin
       refusals[r]   = 0;
       head_drops[r] = 0;
@@ -573,6 +579,42 @@ module tb_queue_mgr;
     drain_all();
     idle(20);
     check(pending_drops.size() == 0, "every head drop released");
+
+    // Soft reset of the CPU port drops each queued copy once and refuses new ones
+    $display("tb_queue_mgr: soft reset drain of the CPU port");
+    begin
+      int unsigned queued;
+      int unsigned drops_before;
+      int unsigned refusals_before;
+      deq_on = 1'b0;
+      run(600);
+      queued = 0;
+      for (int unsigned c = 0; c < NumClasses; c++) queued += model_q[NumPorts][c].size();
+      drops_before = reset_head_drops[NumPorts];
+      refusals_before = reset_refusals[NumPorts];
+      port_cfg[NumPorts].soft_reset = 1'b1;
+      run(600);
+      deq_on = 1'b1;
+      deq_ports = '1;
+      deq_ports[NumPorts] = 1'b0;
+      deq_rate = 100;
+      wait_empty(30000);
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        check(model_q[NumPorts][c].size() == 0, $sformatf("CPU port class %0d drained", c));
+      end
+      $display("tb_queue_mgr: CPU port held %0d copies at its soft reset, %0d dropped, %0d refused",
+               queued, reset_head_drops[NumPorts] - drops_before,
+               reset_refusals[NumPorts] - refusals_before);
+      check(queued != 0, "copies queued for the CPU port at its soft reset");
+      check(reset_head_drops[NumPorts] - drops_before == queued, $sformatf(
+            "%0d of %0d queued copies dropped as DropSoftReset at the CPU port",
+            reset_head_drops[NumPorts] - drops_before, queued));
+      check(reset_refusals[NumPorts] != refusals_before, "soft reset refusals at the CPU port");
+      port_cfg[NumPorts].soft_reset = 1'b0;
+      drain_all();
+      idle(20);
+      check(pending_drops.size() == 0, "every head drop of the CPU port released");
+    end
 
     $display(
         "tb_queue_mgr: %0d copies admitted, %0d queue full, %0d residence, %0d soft reset",

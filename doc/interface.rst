@@ -2441,7 +2441,9 @@ FIFOs are held in reset. Clearing
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
 with ``tlast`` on its next word. A word already offered with ``m_tvalid``
-is sent unchanged, and the word after it carries ``tlast``. The rest of an
+is sent unchanged, and the word after it carries ``tlast``. The frames
+picked ahead of that packet count as queued copies, so each is dropped as
+``DropSoftReset`` at port N. The rest of an
 injected packet cut by the reset is dropped up to its ``tlast``.
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes

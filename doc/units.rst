@@ -157,9 +157,11 @@ Receive path
   Extraction takes the CPU egress stream (``gft_word_t`` and
   ``gft_edit_t``, ``valid``/``ready``). ``m_*`` is registered. In soft
   reset an injected frame ends with ``RxAbort``, and every extracted frame
-  is taken and dropped once the packet on ``m_*`` has ended. ``sent_valid``,
-  ``sent`` and ``sent_tc`` report the frame words that leave on ``m_*``, for
-  the transmit counters.
+  is taken and dropped once the packet on ``m_*`` has ended. Each frame
+  dropped before its first metadata word reached ``m_*`` is reported once on
+  ``drop_ev_valid``, ``drop_ev`` as ``DropSoftReset`` at port N, and the cut
+  packet is not reported. ``sent_valid``, ``sent`` and ``sent_tc`` report
+  the frame words that leave on ``m_*``, for the transmit counters.
 
 Header pipeline
 ---------------

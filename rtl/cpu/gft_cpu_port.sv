@@ -3,15 +3,13 @@
 module gft_cpu_port
   import gft_pkg::*;
 #(
-    // The port has no build-dependent logic
-    /* verilator lint_off UNUSEDPARAM */
     parameter gft_cfg_t CFG = GftCfgBuild,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type word_t = gft_word_t,
     parameter type meta_t = gft_cpu_meta_t,
     parameter type edit_t = gft_edit_t,
     parameter type now_t = gft_now_t,
-    parameter type port_cfg_t = gft_port_cfg_t
+    parameter type port_cfg_t = gft_port_cfg_t,
+    parameter type drop_ev_t = gft_drop_ev_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,7 +49,11 @@ module gft_cpu_port
     // Frame words that leave on m_*, for the transmit counters
     output logic               sent_valid,
     output word_t              sent,
-    output logic  [ClassW-1:0] sent_tc
+    output logic  [ClassW-1:0] sent_tc,
+
+    // Frames dropped by a soft reset before they began on m_*
+    output logic     drop_ev_valid,
+    output drop_ev_t drop_ev
 );
 
   // Injected frames carry no FCS
@@ -254,6 +256,7 @@ module gft_cpu_port
   typedef struct packed {
     word_t             word;
     logic              meta;
+    logic              first;
     logic [ClassW-1:0] tc;
   } beat_t;
 
@@ -280,6 +283,7 @@ module gft_cpu_port
     beat_in.word.keep = 4'b1111;
     case (xtr_state)
       XtrLength: begin
+        beat_in.first = 1'b1;
         beat_in.word.data[LenW-1:0] = xtr_len;
         beat_in.word.data[16+:PortW] = xtr_edit.src_port;
         beat_in.word.data[25:24] = xtr_edit.trap;
@@ -342,7 +346,10 @@ module gft_cpu_port
   // the word after the one on offer is loaded with tlast forced.
   logic  out_valid;
   logic  out_cut;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The first-word mark is needed only as the word leaves the beat FIFO
   beat_t out_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  out_free;
   logic  head_last;
 
@@ -375,6 +382,33 @@ module gft_cpu_port
   assign sent_valid = out_valid && m_tready && !out_beat.meta;
   assign sent = out_beat.word;
   assign sent_tc = out_beat.tc;
+
+  // Mark the frame on xtr_* once its first metadata word is loaded for m_*.
+  // The first word is loaded before the frame's last word can enter the
+  // beat FIFO, so a frame that ends on xtr_* unmarked was dropped whole.
+  logic started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (xtr_valid && xtr_ready && xtr.eof) begin
+      started <= 1'b0;
+    end else if (load && head.first) begin
+      started <= 1'b1;
+    end
+  end
+
+  // Count each frame dropped whole, and not the cut frame, which has begun
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_ev_valid <= 1'b0;
+    end else begin
+      drop_ev_valid <= xtr_valid && xtr_ready && xtr.eof && !started;
+    end
+  end
+
+  assign drop_ev.port   = PortW'(gft_cpu_port(CFG));
+  assign drop_ev.reason = DropSoftReset;
 
 `ifndef SYNTHESIS
   // Only the last injected beat may be partial
@@ -409,6 +443,14 @@ module gft_cpu_port
   xtr_starts_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
       xtr_valid && xtr_state == XtrLength |-> xtr.sof);
+
+  ended_frame_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_in_valid && beat_in_ready && xtr_state == XtrData && xtr.eof |-> started)
+  else $error("gft_cpu_port: a frame ends into the beat FIFO before it began on m_*");
+
+  first_word_once :
+  assert property (@(posedge clk) disable iff (!rst_n) load && head.first |-> !started);
 
   xtr_held :
   assert property (@(posedge clk) disable iff (!rst_n)

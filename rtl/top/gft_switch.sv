@@ -396,6 +396,8 @@ module gft_switch
   logic cpu_sent_valid;
   gft_word_t cpu_sent;
   logic [ClassW-1:0] cpu_sent_tc;
+  logic cpu_drop_valid;
+  gft_drop_ev_t cpu_drop;
 
   gft_cpu_port #(
       .CFG(CFG)
@@ -426,7 +428,9 @@ module gft_switch
       .m_tready   (m_tready),
       .sent_valid (cpu_sent_valid),
       .sent       (cpu_sent),
-      .sent_tc    (cpu_sent_tc)
+      .sent_tc    (cpu_sent_tc),
+      .drop_ev_valid(cpu_drop_valid),
+      .drop_ev      (cpu_drop)
   );
 
   // Parser and buffer writer of the CPU context, whose words move on valid and ready
@@ -1247,7 +1251,7 @@ module gft_switch
   end
 
   // Port counters, fed by taps on the context streams
-  localparam int unsigned NumDropSources = NumCtx + NumEgr;
+  localparam int unsigned NumDropSources = NumCtx + NumEgr + 1;
 
   logic [NumCtx-1:0] count_rx_valid;
   logic [NumCtx-1:0][LenW-1:0] count_rx_len;
@@ -1354,6 +1358,10 @@ module gft_switch
     assign count_drop_valid[NumCtx+e] = queue_drop_valid[e];
     assign count_drop[NumCtx+e] = queue_drop[e];
   end
+
+  // Count the frames the CPU port drops in soft reset
+  assign count_drop_valid[NumCtx+NumEgr] = cpu_drop_valid;
+  assign count_drop[NumCtx+NumEgr] = cpu_drop;
 
   gft_rmon #(
       .CFG           (CFG),

@@ -62,6 +62,8 @@ module tb_cpu_port;
   logic sent_valid;
   gft_word_t sent;
   logic [ClassW-1:0] sent_tc;
+  logic drop_ev_valid;
+  gft_drop_ev_t drop_ev;
 
   gft_cpu_port u_dut (
       .clk      (clk),
@@ -90,7 +92,9 @@ module tb_cpu_port;
       .m_tready (m_tready),
       .sent_valid(sent_valid),
       .sent      (sent),
-      .sent_tc   (sent_tc)
+      .sent_tc   (sent_tc),
+      .drop_ev_valid(drop_ev_valid),
+      .drop_ev      (drop_ev)
   );
 
   // Expected injected frame
@@ -270,10 +274,13 @@ module tb_cpu_port;
     stats_extracted++;
   endtask
 
-  // Consumers with random stalls
+  // Consumers with random stalls, or m_tready held low or high
+  bit m_hold = 0;
+  bit m_full = 0;
+
   always @(negedge clk) begin
     inj_ready <= $urandom_range(3) != 0;
-    m_tready  <= $urandom_range(2) != 0;
+    m_tready  <= !m_hold && (m_full || $urandom_range(2) != 0);
   end
 
   // Count transfers in the first cycle out of reset
@@ -408,6 +415,35 @@ module tb_cpu_port;
     end
   end
 
+  // Frames that end on xtr_*, packets that begin on m_*, and drop events
+  int unsigned xtr_frames = 0;
+  int unsigned m_packets = 0;
+  int unsigned drops = 0;
+  bit m_open = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_open = 0;
+    end else begin
+      if (xtr_valid && xtr_ready && xtr.eof) xtr_frames++;
+      if (m_tvalid && m_tready) begin
+        if (!m_open) m_packets++;
+        m_open = !m_tlast;
+      end
+      if (drop_ev_valid) begin
+        drops++;
+        check(drop_ev.port == PortW'(gft_cpu_port(GftCfgBuild)) && drop_ev.reason == DropSoftReset,
+              $sformatf("drop counted as %s at port %0d", drop_ev.reason.name(), drop_ev.port));
+      end
+    end
+  end
+
+  task automatic clear_tallies();
+    xtr_frames = 0;
+    m_packets = 0;
+    drops = 0;
+  endtask
+
   // Offer one injection beat and wait for it to be taken
   task automatic send_beat(input logic [31:0] data, input logic [3:0] keep, input logic last,
                            output gft_ptp_time_t stamp);
@@ -493,6 +529,93 @@ module tb_cpu_port;
     run_traffic(40);
   endtask
 
+  // Eight frames wait behind m_tready held low when the soft reset comes.
+  // The packet on offer ends with tlast on the word after it, and each of
+  // the seven frames behind it is dropped and counted once.
+  task automatic soft_reset_drop_phase();
+    bit source_done;
+    bit offered;
+    int unsigned drops_held;
+    int unsigned lengths[8];
+    xtr_unchecked = 1;
+    expected_xtr.delete();
+    m_hold = 1;
+    m_full = 1;
+    repeat (2) @(negedge clk);
+    check(!m_tvalid && !m_open, "no packet open before the phase");
+    clear_tallies();
+    foreach (lengths[k]) lengths[k] = $urandom_range(100, 300);
+    source_done = 0;
+    fork
+      begin
+        foreach (lengths[k]) extract_frame(lengths[k]);
+        source_done = 1;
+      end
+    join_none
+    repeat (200) @(negedge clk);
+    offered = m_tvalid;
+    check(offered && m_tdata[LenW-1:0] == LenW'(lengths[0]), "the first frame's length word is on offer");
+    reset_beats = 0;
+    reset_last_at = 0;
+    reset_late = 0;
+    port_cfg.soft_reset = 1'b1;
+    @(negedge clk);
+    m_hold = 0;
+    for (int n = 0; n < 5000 && !source_done; n++) @(negedge clk);
+    repeat (20) @(negedge clk);
+    $display("tb_cpu_port: %0d of 8 frames taken from xtr_*, %0d packet on m_* ending on word %0d, %0d dropped",
+             xtr_frames, m_packets, reset_last_at, drops);
+    check(source_done && xtr_frames == 8, $sformatf("%0d of 8 frames taken in soft reset", xtr_frames));
+    check(reset_last_at == 2 && m_packets == 1, $sformatf(
+          "%0d packets on m_*, tlast on word %0d of the soft reset, 2 expected", m_packets, reset_last_at));
+    check(reset_late == 0, $sformatf("m_tvalid high in %0d cycles after the cut", reset_late));
+    check(drops == 7, $sformatf("%0d of 7 frames behind the cut one counted as DropSoftReset", drops));
+    drops_held = drops;
+    port_cfg.soft_reset = 1'b0;
+    m_full = 0;
+    repeat (20) @(negedge clk);
+    check(drops == drops_held, "no drop counted after the release");
+  endtask
+
+  // Soft resets at random times in extraction traffic with stalls. Every
+  // frame that ends on xtr_* either begins on m_* or is counted once.
+  task automatic soft_reset_tally_phase(input int rounds);
+    int unsigned frames_total = 0;
+    int unsigned drops_total = 0;
+    xtr_unchecked = 1;
+    expected_xtr.delete();
+    for (int r = 0; r < rounds; r++) begin
+      bit source_done;
+      int frames;
+      clear_tallies();
+      frames = $urandom_range(1, 6);
+      source_done = 0;
+      fork
+        begin
+          for (int n = 0; n < frames; n++) extract_frame();
+          source_done = 1;
+        end
+      join_none
+      repeat ($urandom_range(0, 400)) @(negedge clk);
+      port_cfg.soft_reset = 1'b1;
+      repeat ($urandom_range(1, 300)) @(negedge clk);
+      port_cfg.soft_reset = 1'b0;
+      for (int n = 0; n < 100_000 && !source_done; n++) @(negedge clk);
+      repeat (300) @(negedge clk);
+      check(source_done && !m_tvalid && !m_open, $sformatf("round %0d did not settle", r));
+      check(xtr_frames == frames && xtr_frames == m_packets + drops, $sformatf(
+            "round %0d: %0d of %0d frames taken, %0d packets on m_* and %0d dropped",
+            r, xtr_frames, frames, m_packets, drops));
+      frames_total += xtr_frames;
+      drops_total += drops;
+    end
+    $display("tb_cpu_port: %0d soft resets, %0d frames, %0d counted as dropped", rounds, frames_total,
+             drops_total);
+    check(drops_total != 0, "soft resets dropped frames");
+    expected_xtr.delete();
+    xtr_unchecked = 0;
+  endtask
+
   initial begin
     now = '0;
     port_cfg = '0;
@@ -532,8 +655,15 @@ module tb_cpu_port;
       wait fork;
       run_traffic(20);
     end
+    check(drops == 0, $sformatf("%0d drops counted before any soft reset", drops));
     $display("tb_cpu_port: soft reset and disable");
     soft_reset_phase();
+    check(drops == 0, $sformatf("%0d drops counted for the one frame, which was cut", drops));
+    $display("tb_cpu_port: soft reset drops behind a held m_tready");
+    soft_reset_drop_phase();
+    $display("tb_cpu_port: soft resets at random times");
+    soft_reset_tally_phase(60);
+    run_traffic(40);
     repeat (50) @(negedge clk);
     check(expected_inj.size() == 0, $sformatf("%0d injected frames missing", expected_inj.size()));
     check(expected_xtr.size() == 0, $sformatf("%0d extraction beats missing", expected_xtr.size()));

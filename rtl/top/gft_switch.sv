@@ -88,14 +88,9 @@ module gft_switch
   logic [NumEgr-1:0] sched_step_ready;
   gft_sw_cfg_t sw_cfg;
   gft_port_cfg_t port_cfg[NumPorts+1];
-  gft_port_cfg_t [NumPorts-1:0] port_cfg_packed;
   gft_port_cfg_t [NumPorts:0] port_cfg_all;
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port_cfg
-    assign port_cfg_packed[p] = port_cfg[p];
-  end
-
-  // Buffer admission also limits the CPU port
+  // Buffer admission and the queues also take the CPU port's configuration
   for (genvar p = 0; p <= NumPorts; p++) begin : g_port_cfg_all
     assign port_cfg_all[p] = port_cfg[p];
   end
@@ -401,6 +396,8 @@ module gft_switch
   logic cpu_sent_valid;
   gft_word_t cpu_sent;
   logic [ClassW-1:0] cpu_sent_tc;
+  logic cpu_drop_valid;
+  gft_drop_ev_t cpu_drop;
 
   gft_cpu_port #(
       .CFG(CFG)
@@ -431,7 +428,9 @@ module gft_switch
       .m_tready   (m_tready),
       .sent_valid (cpu_sent_valid),
       .sent       (cpu_sent),
-      .sent_tc    (cpu_sent_tc)
+      .sent_tc    (cpu_sent_tc),
+      .drop_ev_valid(cpu_drop_valid),
+      .drop_ev      (cpu_drop)
   );
 
   // Parser and buffer writer of the CPU context, whose words move on valid and ready
@@ -752,7 +751,7 @@ module gft_switch
       .rst_n        (rst_n),
       .now          (now_queue),
       .sw_cfg       (sw_cfg),
-      .port_cfg     (port_cfg_packed),
+      .port_cfg     (port_cfg_all),
       .enq_valid    (enq_valid),
       .enq_ready    (enq_ready),
       .enq_req      (enq_req),
@@ -1252,7 +1251,7 @@ module gft_switch
   end
 
   // Port counters, fed by taps on the context streams
-  localparam int unsigned NumDropSources = NumCtx + NumEgr;
+  localparam int unsigned NumDropSources = NumCtx + NumEgr + 1;
 
   logic [NumCtx-1:0] count_rx_valid;
   logic [NumCtx-1:0][LenW-1:0] count_rx_len;
@@ -1359,6 +1358,10 @@ module gft_switch
     assign count_drop_valid[NumCtx+e] = queue_drop_valid[e];
     assign count_drop[NumCtx+e] = queue_drop[e];
   end
+
+  // Count the frames the CPU port drops in soft reset
+  assign count_drop_valid[NumCtx+NumEgr] = cpu_drop_valid;
+  assign count_drop[NumCtx+NumEgr] = cpu_drop;
 
   gft_rmon #(
       .CFG           (CFG),

@@ -1213,13 +1213,15 @@ The guard band of each context uses its own projected first byte P:
 
 * For an express frame, P is the latest of the time now plus 400 ns, the end
   of the express frames picked before it plus their gaps, and the end of the
-  preemptable mPacket on the wire plus its gap. The mPacket runs on while
-  the express frame is on its way, so its end is taken at its first allowed
-  boundary once the worst delay from pick to wire has passed, or at the end
-  of its frame when no allowed boundary is left by then. With no
-  preemptable mPacket on the wire that end is the time the line is free.
-  This also holds while ``PREEMPT_EN`` is clear and a preemptable frame
-  started before the write is being finished.
+  preemptable mPacket on the line plus its gap. An mPacket counts as on the
+  line once it has begun in the merge sublayer, a first mPacket or a
+  continuation alike, even while its first word has not reached the wire.
+  The mPacket runs on while the express frame is on its way, so its end is
+  taken at its first allowed boundary once the worst delay from pick to wire
+  has passed, or at the end of its frame when no allowed boundary is left
+  by then. With no preemptable mPacket on the line that end is the time the
+  line is free. This also holds while ``PREEMPT_EN`` is clear and a
+  preemptable frame started before the write is being finished.
 * For a preemptable frame, P is the latest of the time now plus 400 ns and
   the end of every frame picked on the port, in either context, plus its
   gap.
@@ -1233,12 +1235,17 @@ at the latest the worst delay from pick to wire of Guard band after the
 hold's release. A frame picked while the preemptable frame before it is
 still in progress starts at the latest by the same delay after that frame
 has left the merge sublayer, because holds and express frames delay it
-too. These two bounds also wait for the express frames already picked, and
-move with the span of every express frame picked after the preemptable
-frame. A later P takes the end of a picked preemptable frame from these
-bounds, so a hold or an express frame that delays the frame delays that P
-too. Once the last picked preemptable frame has left the merge sublayer,
-a later P takes its end from the words it still has on their way to the
+too. These two bounds also move with the span of every express frame
+picked after the preemptable frame. In addition, each of the three bounds
+waits for every express frame picked before the Start, whether it was
+picked before or after the preemptable frame: the Start is due no earlier
+than the P of that express frame plus its span. This matters for an
+express frame picked after the preemptable frame, because it starts by its
+own P, which can lie up to the worst delay from pick to wire after its
+pick and therefore past the preemptable frame's moved P. A later P takes
+the end of a picked preemptable frame from these bounds, so a hold or an
+express frame that delays the frame delays that P too. Once the last
+picked preemptable frame has left the merge sublayer, a later P takes its end from the words it still has on their way to the
 wire, and when a frame leaves with another picked behind it, the end of
 that other frame is taken from its own bound after the departure. Express
 frames picked later can still suspend a preemptable frame. When the
@@ -1250,8 +1257,13 @@ back together, and each applies whatever the others allow. No preemptable
 frame is picked while the port's gate engine holds preemptable traffic
 (``GCL_GATE_STATE`` bit 16 set). No express frame is picked in the cycle in
 which a preemptable mPacket starts or resumes, nor in the three cycles
-after. While ``PREEMPT_EN`` is clear and a preemptable frame picked before
-the write is unfinished, at most three express frames are picked, as
+after. In turn, no preemptable mPacket starts or resumes in the merge
+sublayer while an express frame picked for the port, or a cut-through copy
+claimed for it, has not sent its Start, because the P of that frame did not
+count the mPacket. A first mPacket and a continuation wait alike, so a
+preemptable mPacket that cannot be split never delays an express frame
+picked before it began. While ``PREEMPT_EN`` is clear and a preemptable
+frame picked before the write is unfinished, at most three express frames are picked, as
 described in Frame preemption. A head read ahead only shortens the delay
 from pick to wire that P is taken with, and it is picked by the same rules
 as any other head. With ``PREEMPT_EN`` set, neither reader reads ahead

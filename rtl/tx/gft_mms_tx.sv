@@ -219,7 +219,7 @@ module gft_mms_tx
       .clear      (soft_reset),
       .min_frag   (port_cfg.min_frag),
       .stop       (stop),
-      .start_ok   (line_clear),
+      .start_ok   (line_clear && !exp_due),
       .resume_ok  (resume_fits && !exp_due),
       .abort      (pre_end_now),
       .in_valid   (pre_valid),
@@ -246,11 +246,12 @@ module gft_mms_tx
       .abandon    (frag_abandon)
   );
 
-  // A suspended frame resumes only while no express frame is picked and not
-  // yet started, because the projection of such a pick took the suspended
-  // frame as off the line. The scheduler picks no express frame in the
-  // cycle of a start or resume, nor until its fragment end reaches the
-  // projection.
+  // A frame starts and a suspended frame resumes only while no express
+  // frame is picked and not yet started, because the projection of such a
+  // pick took the preemptable line as free, and a first mPacket that begins
+  // behind the pick may have no allowed boundary before the express P. The
+  // scheduler picks no express frame in the cycle of a start or resume, nor
+  // until its fragment end reaches the projection.
   assign pre_begin = frag_opening;
 
   assign pre_sending = frag_in_packet;

@@ -475,6 +475,11 @@ module tb_mms_tx;
   int unsigned express_aborts = 0;
   bit express_cut_expected = 1'b0;
   int unsigned pre_starts = 0;
+  int unsigned pre_begins = 0;
+  int unsigned express_at_pre_start = 0;
+
+  // Count the starts and resumes announced to the scheduler
+  always @(posedge clk) if (rst_n && !soft_reset && pre_begin) pre_begins++;
   bit last_final = 1'b0;
 
   // Latest last byte reported while each preemptable mPacket is on the
@@ -793,7 +798,10 @@ module tb_mms_tx;
             check(start_flagged == (dec_delim == Sfd), $sformatf(
                   "tx_start %0d for delimiter %h", start_flagged, dec_delim));
             in_preempt = dec_delim != Sfd;
-            if (in_preempt) pre_starts++;
+            if (in_preempt) begin
+              pre_starts++;
+              express_at_pre_start = express_seen;
+            end
             if (in_preempt && hold && hold_seen && cycle - hold_since > hold_limit_cycles()) begin
               check(1'b0, "preemptable mPacket started long after the hold");
             end
@@ -1672,6 +1680,51 @@ module tb_mms_tx;
       $display("tb_mms_tx: %0d of 8 suspended frames held back behind a picked express frame",
                held_back);
       check(held_back == 8, $sformatf("%0d of 8 suspended frames held back", held_back));
+    end
+
+    // A new frame does not start while an express frame is picked and has
+    // not started either. The frames of 420 to 500 bytes have no allowed
+    // boundary at MIN_FRAG 256, so a first mPacket that began here would
+    // keep the express frame waiting for all of it.
+    $display("tb_mms_tx: express frames picked ahead of a first mPacket");
+    min_code = 2'd3;
+    exp_gap_pct = 0;
+    pre_gap_pct = 0;
+    begin
+      int unsigned held_back;
+      held_back = 0;
+      for (int n = 0; n < 8; n++) begin
+        int unsigned starts;
+        int unsigned begins;
+        int unsigned express_before;
+        exp_due = 1'b1;
+        starts = pre_starts;
+        begins = pre_begins;
+        express_before = express_seen;
+        queue_preempt(1, 420, 500);
+        repeat (300 + 20 * n) @(negedge clk);
+        check(pre_starts == starts && pre_begins == begins, $sformatf(
+              "case %0d: a first mPacket began while an express frame was picked (%0d begins)", n,
+              pre_begins - begins));
+        if (pre_starts == starts && pre_begins == begins) held_back++;
+
+        // Start the picked frame, and the preemptable frame follows it
+        queue_express(1, 60, 100);
+        @(posedge tx_start);
+        @(negedge clk);
+        exp_due = 1'b0;
+        wait_drained(100_000);
+        check(express_seen == express_before + 1 && pre_starts == starts + 1, $sformatf(
+              "case %0d: %0d express frames and %0d preemptable Starts after the wait", n,
+              express_seen - express_before, pre_starts - starts));
+        check(express_at_pre_start == express_before + 1, $sformatf(
+              "case %0d: the preemptable frame started behind %0d express frames, expected 1", n,
+              express_at_pre_start - express_before));
+      end
+      $display("tb_mms_tx: %0d of 8 new frames held back behind a picked express frame",
+               held_back);
+      check(held_back == 8, $sformatf("%0d of 8 new frames held back", held_back));
+      min_code = 2'd0;
     end
 
     // Events against what the decoder saw

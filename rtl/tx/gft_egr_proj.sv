@@ -37,7 +37,6 @@ module gft_egr_proj
     input  logic                    ct_claim_valid,
     input  ct_claim_t               ct_claim,
     input  logic                    ct_release,
-    input  logic                    check_start,
     input  logic                    check_pre_busy,
     input  logic        [     31:0] check_pre_free,
     output logic        [     31:0] proj_free,
@@ -322,8 +321,7 @@ module gft_egr_proj
   // the check inputs feed only the checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{ct_claim, take_ahead, check_start, check_pre_busy, check_pre_free,
-                           gate.hold};
+  assign unused_inputs = ^{ct_claim, take_ahead, check_pre_busy, check_pre_free, gate.hold};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -398,7 +396,7 @@ module gft_egr_proj
 
   // The guard band holds only while the port starts no later than projected
   start_by_projection :
-  assert property (@(posedge clk) disable iff (!rst_n || clear || !check_start)
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
       tx_start && pend_count != '0 |-> $signed(
       now_ns - check_proj[0]
   ) <= 0)

@@ -145,6 +145,8 @@ module gft_egr_sched
   logic express_wait;
   logic ct_due;
   logic [31:0] pre_last_span;
+  logic [31:0] pre_behind_express;
+  logic pre_picked;
   logic [31:0] now_last;
   logic hold_last;
   logic hold_before;
@@ -549,7 +551,6 @@ module gft_egr_sched
       .ct_claim_valid(ct_claim_valid),
       .ct_claim      (ct_claim),
       .ct_release    (ct_release),
-      .check_start   (!pre_on),
       .check_pre_busy(pre_active_q),
       .check_pre_free(pre_gap_q),
       .proj_free     (proj_free),
@@ -589,6 +590,8 @@ module gft_egr_sched
       pre_aborted <= 1'b0;
       pre_back <= 1'b0;
       pre_last_span <= '0;
+      pre_behind_express <= '0;
+      pre_picked <= 1'b0;
       now_last <= '0;
       hold_last <= 1'b0;
       hold_before <= 1'b0;
@@ -605,11 +608,14 @@ module gft_egr_sched
       hold_last <= 1'b0;
       hold_before <= 1'b0;
       pre_moved <= 1'b0;
+      pre_picked <= 1'b0;
     end else begin
       now_last <= now_ns + shift_ns;
       hold_last <= gate.hold;
       hold_before <= hold_last;
       pre_moved <= pre_done && pre_count == 2'd2;
+      pre_picked <= take_p;
+      pre_behind_express <= proj_free + pre_last_span + shift_ns;
 
       // Move the end with a hold and with the frame that leaves. The hold is
       // taken a cycle late, from its register, to keep the gate status off
@@ -631,6 +637,15 @@ module gft_egr_sched
           base = pre_end + (proj_free - now_ns);
         end
       end
+      // Keep a frame that has not begun behind every express frame picked
+      // so far, because each starts by its own P, which can be later than
+      // the frame's P moved by the express spans. The sum is a cycle old,
+      // so it is skipped in the cycle after a pick, when it still holds the
+      // span of the frame before.
+      if (pre_count != '0 && !pre_active_q && !pre_picked) begin
+        base = later(base, pre_behind_express);
+      end
+
       // Restart the frame behind the one that leaves from its own bound, so
       // that an allowance charged to the frame before it is not carried on
       if (pre_done && pre_count == 2'd2) begin
@@ -913,7 +928,8 @@ module gft_egr_sched
   // due by the later of that projection and the allowances of a hold and of
   // the preemptable frame before it leaving, each the delay from pick to
   // wire behind the express line. An express frame picked before the Start
-  // may go first, so it moves the projection and the allowances by its span.
+  // may go first, so it moves the projection and the allowances by its span,
+  // and the allowance waits for the express line's projected end.
   logic [31:0] check_pre_first[MaxPrePending];
   logic [31:0] check_pre_allow[MaxPrePending];
   logic [MaxPrePending-1:0] check_pre_started;
@@ -928,6 +944,9 @@ module gft_egr_sched
       if (take_x && !check_pre_started[k]) begin
         moved[k]   = moved[k] + span_q[winner_x];
         allowed[k] = allowed[k] + span_q[winner_x];
+      end
+      if (!check_pre_started[k]) begin
+        allowed[k] = later(allowed[k], proj_free + shift_ns);
       end
       if (gate.hold && !check_pre_started[k]) begin
         allowed[k] = later(allowed[k], due);

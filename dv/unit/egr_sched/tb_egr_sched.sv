@@ -1921,6 +1921,7 @@ module tb_egr_sched;
   logic hold_tx_start = 1'b0;
   logic hold_pre_start = 1'b0;
   logic hold_pre_active = 1'b0;
+  logic hold_pre_begin = 1'b0;
   logic [31:0] hold_pre_end_ns;
   bit hold_run = 1'b0;
   bit hold_on = 1'b0;
@@ -1950,6 +1951,10 @@ module tb_egr_sched;
   int unsigned hold_last_id = 0;
   int unsigned hold_order_errors = 0;
   int unsigned hold_x_behind = 0;
+  int unsigned hold_lead = HoldPickToStart;
+  bit hold_check_first = 1'b0;
+  longint unsigned hold_x_pick_lin = 0;
+  int unsigned hold_first_checks = 0;
 
   always_comb begin
     hold_gate = '0;
@@ -1981,7 +1986,7 @@ module tb_egr_sched;
       .pre_start      (hold_pre_start),
       .pre_frag_end_ns(hold_pre_end_ns),
       .pre_fin_ns     (hold_pre_end_ns),
-      .pre_begin      (1'b0),
+      .pre_begin      (hold_pre_begin),
       .exp_due        (),
       .resend_valid   (1'b0),
       .resend_ready   (),
@@ -2019,6 +2024,7 @@ module tb_egr_sched;
     if (!rst_n || !hold_run) begin
       hold_tx_start <= 1'b0;
       hold_pre_start <= 1'b0;
+      hold_pre_begin <= 1'b0;
       hold_pre_active <= 1'b0;
       hold_pre_q.delete();
       hold_x_q.delete();
@@ -2036,10 +2042,29 @@ module tb_egr_sched;
         r.id = hold_pre_pick.frame;
         r.cls = hold_pre_pick.tc;
         r.wire_time = 64'(wire_ns(int'(hold_pre_pick.len)) - 80);
-        r.due = cycle + HoldPickToStart;
+        r.due = cycle + hold_lead;
         first = now.lin;
         if (hold_pre_busy) first += 64'(hold_pre_left) + HoldGapNs;
         foreach (hold_pre_q[k]) first += hold_pre_q[k].wire_time + HoldGapNs;
+        if (hold_check_first) begin
+          // Count the express frames that go first, each no earlier than
+          // its due cycle, and compare the least first byte with the P
+          // that the pick was judged with
+          first = now.lin;
+          if (hold_pre_busy) first += 64'(hold_pre_left) + HoldGapNs;
+          if (hold_x_busy) first = hold_x_end + HoldGapNs;
+          foreach (hold_x_q[k]) begin
+            longint unsigned x_due;
+            x_due = now.lin + ((hold_x_q[k].due - cycle) * 25) / 2;
+            if (first < x_due) first = x_due;
+            first += hold_x_q[k].wire_time + HoldGapNs;
+          end
+          foreach (hold_pre_q[k]) first += hold_pre_q[k].wire_time + HoldGapNs;
+          check($signed(u_hold.pre_first_q - 32'(first)) >= 0, $sformatf(
+                "hold: class %0d frame %0d picked with P %0d ns before its least first byte",
+                r.cls, r.id, $signed(32'(first) - u_hold.pre_first_q)));
+          hold_first_checks++;
+        end
         check(first + r.wire_time + 25 <= hold_close[r.cls], $sformatf(
               "hold: class %0d frame %0d picked %0d ns short of its close behind the frames picked before it",
               r.cls,
@@ -2059,8 +2084,9 @@ module tb_egr_sched;
         r.id = hold_pick.frame;
         r.cls = hold_pick.tc;
         r.wire_time = 64'(wire_ns(int'(hold_pick.len)) - 80);
-        r.due = cycle + HoldPickToStart;
+        r.due = cycle + hold_lead;
         hold_x_q.push_back(r);
+        hold_x_pick_lin = now.lin;
         hold_x_picks++;
         hold_head[r.cls] <= '0;
       end
@@ -2082,8 +2108,11 @@ module tb_egr_sched;
         hold_x_behind = hold_pre_starts;
       end
 
-      // Preemptable line: no headway under a hold, whole frames in order
+      // Preemptable line: no headway under a hold, whole frames in order.
+      // A frame begins and starts in one cycle, which it announces as the
+      // merge sublayer does.
       hold_pre_start <= 1'b0;
+      hold_pre_begin <= 1'b0;
       if (hold_pre_busy && !hold_on) begin
         hold_pre_left -= longint'(elapsed);
         if (hold_pre_left <= 0) begin
@@ -2102,6 +2131,7 @@ module tb_egr_sched;
         hold_pre_busy = 1'b1;
         hold_pre_left = longint'(r.wire_time);
         hold_pre_start <= 1'b1;
+        hold_pre_begin <= 1'b1;
         hold_pre_starts++;
       end
       hold_pre_active <= hold_pre_busy;
@@ -2189,6 +2219,81 @@ module tb_egr_sched;
           "hold: express frame sent behind %0d preemptable frames, expected 2", hold_x_behind));
     $display("tb_egr_sched: hold: %0d preemptable and %0d express frames sent", hold_pre_starts,
              hold_x_starts);
+    repeat (100) @(negedge clk);
+    hold_run = 1'b0;
+    hold_cfg = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Express frames picked after a preemptable frame and before its Start.
+  // The line model starts every frame as late as the delay from pick to
+  // wire allows, so an express frame picked some cycles after the
+  // preemptable one ends after the preemptable P moved by the express span.
+  // The preemptable frame then starts behind it, and a preemptable frame
+  // picked behind both must be judged from the express frame's end.
+  task automatic express_first_tests();
+    int unsigned rounds;
+    int unsigned behind;
+    $display("tb_egr_sched: express frames picked before a preemptable Start");
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = now.lin + 64'd100_000_000;
+    end
+    hold_cfg = '0;
+    hold_cfg.preempt_en = 1'b1;
+    hold_cfg.express_mask = MaxClasses'(1 << HoldXClass);
+    hold_on = 1'b0;
+    // The Start reaches the scheduler a cycle after the model sends it
+    hold_lead = u_hold.PickToWireCycles - 1;
+    hold_check_first = 1'b1;
+    hold_first_checks = 0;
+    hold_run = 1'b1;
+    repeat (20) @(negedge clk);
+
+    // Place the express head from 3 to the delay from pick to wire less 2
+    // cycles after the preemptable pick
+    rounds = 0;
+    behind = 0;
+    for (int delay = 3; delay + 2 < int'(u_hold.PickToWireCycles); delay++) begin
+      int unsigned pre_picks;
+      int unsigned x_picks;
+      int unsigned starts;
+      bit first_pick;
+      pre_picks = hold_pre_picks;
+      x_picks = hold_x_picks;
+      starts = hold_pre_starts;
+      hold_put(0, 100 + 4 * delay);
+      hold_wait("preemptable frame", pre_picks + 1, 1'b1);
+      repeat (delay) @(negedge clk);
+      hold_put(HoldXClass, 64 + delay);
+      hold_wait("express frame", x_picks + 1, 1'b0);
+
+      // Pick a second preemptable frame behind both
+      first_pick = hold_pre_starts == starts;
+      if (first_pick) begin
+        behind++;
+        hold_put(0, 120);
+        hold_wait("frame behind", pre_picks + 2, 1'b1);
+      end
+      for (int n = 0; n < 100_000 && (hold_pre_q.size() != 0 || hold_x_q.size() != 0 ||
+           hold_pre_busy || hold_x_busy); n++)
+        @(negedge clk);
+      check(hold_x_behind == starts + (first_pick ? 0 : 1), $sformatf(
+            "express first, delay %0d: express frame sent behind %0d preemptable frames, expected %0d",
+            delay, hold_x_behind - starts, first_pick ? 0 : 1));
+      repeat (50) @(negedge clk);
+      rounds++;
+    end
+    $display("tb_egr_sched: express first: %0d rounds, %0d express picks before the preemptable Start, %0d first bytes checked",
+             rounds, behind, hold_first_checks);
+    check(behind + 2 >= rounds, $sformatf(
+          "express first: %0d of %0d express frames picked before the preemptable Start", behind,
+          rounds));
+    check(hold_first_checks == rounds + behind, $sformatf(
+          "express first: %0d preemptable first bytes checked, expected %0d", hold_first_checks,
+          rounds + behind));
+    hold_check_first = 1'b0;
+    hold_lead = HoldPickToStart;
     repeat (100) @(negedge clk);
     hold_run = 1'b0;
     hold_cfg = '0;
@@ -2634,6 +2739,8 @@ module tb_egr_sched;
     ct_tests();
 
     hold_tests();
+
+    express_first_tests();
 
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",

@@ -1238,7 +1238,7 @@ has left the merge sublayer, because holds and express frames delay it
 too. These two bounds also move with the span of every express frame
 picked after the preemptable frame. In addition, each of the three bounds
 waits for every express frame picked before the Start, whether it was
-picked before or after the preemptable frame: the Start is due no earlier
+picked before or after the preemptable frame, so that no bound is earlier
 than the P of that express frame plus its span. This matters for an
 express frame picked after the preemptable frame, because it starts by its
 own P, which can lie up to the worst delay from pick to wire after its

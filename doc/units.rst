@@ -519,7 +519,7 @@ Transmit path
                                      No express frame is picked then or in the three
                                      cycles after, until its fragment end is ranked
   ``exp_due``             out        An express pick or a cut-through claim has not
-                                     started, so no suspended preemptable frame resumes
+                                     started, so no preemptable frame starts or resumes
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
                                      way, the words inside the merge sublayer included, up
                                      to the next allowed boundary while an express frame
@@ -578,13 +578,14 @@ Transmit path
   it is exact from the cycle after the pick. Between picks it lags the
   line by three cycles, which leaves it later than the line. Its checks
   compare the projection with a walk of the picks in order, hold every
-  Start to its projection, with the preemptable mPacket on the line, while
-  ``PREEMPT_EN`` is clear, and bound the MAC's drop after a hand-back. The scheduler's own check
+  Start to its projection, with the preemptable mPacket on the line, and
+  bound the MAC's drop after a hand-back. The scheduler's own check
   ``pre_start_by_projection`` holds the Start of every preemptable frame's
   first mPacket to the later of the projected first byte of its pick and
   the delay from pick to wire, behind the express line, after a hold or
   after the preemptable frame before it leaves. Each express pick before
-  that Start moves both by its span.
+  that Start moves both by its span, and the allowance is never earlier
+  than the projected end of the express line before the Start.
 
   When a preemptable resend comes back while its ended frame still drains
   in the merge sublayer, the preemptable line is taken as free when that
@@ -630,7 +631,8 @@ Transmit path
   (``gft_mms_frag``) offers each start or resume on ``pre_begin`` before
   its first word can leave, and finds the boundary of ``pre_frag_end_ns``
   one pick-to-wire delay of bytes ahead (36, 52 and 76 bytes on the 3-, 8-
-  and 16-port builds). A suspended frame
+  and 16-port builds). A new frame starts only while no express frame is
+  due (``exp_due``). A suspended frame
   resumes once no express frame waits or is due (``exp_due``), hold is clear
   and the continuation of all its remaining bytes, started 400 ns after the
   check, ends 25 ns or more before ``pre_until_ns``. A remainder that never fits waits for

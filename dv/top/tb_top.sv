@@ -882,6 +882,7 @@ module tb_top;
   `include "tb_tests_frer_load.svh"
   `include "tb_tests_egress_ends.svh"
   `include "tb_tests_class_order.svh"
+  `include "tb_tests_frer_tags.svh"
 
   // Offer the name to each file's dispatch in turn
   task automatic run_test(input string name);
@@ -906,6 +907,7 @@ module tb_top;
     if (!found) run_test_frer_load(name, found);
     if (!found) run_test_egress_ends(name, found);
     if (!found) run_test_class_order(name, found);
+    if (!found) run_test_frer_tags(name, found);
     check(found, $sformatf("unknown test %s", name));
   endtask
 

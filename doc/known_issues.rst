@@ -139,6 +139,15 @@ Open faults
   across the reader, the port slice and the scheduler (a priority choice
   over six entries and a class lookup). It has not been synthesized or
   timed.
+* A soft reset of a port 0 to N-1 releases the copy picked behind the frame
+  being sent, and the resends held in the reader, without a
+  ``DropSoftReset`` count, because the egress reader has no drop output.
+  Found by reasoning, with no test.
+* A head that expires under the maximum residence time in the cycle in
+  which the scheduler picks it may be dequeued and dropped in that cycle,
+  because the scheduler's ranking is a cycle older than the queue heads.
+  The queue manager's assertion ``dequeue_of_presented_head`` would then
+  fail. Found by reasoning, with no test.
 * Messages beside the FRER lanes are taken one a cycle, an expiry first and
   then the contexts round robin. Over time they come no faster than headers,
   but no bound on their wait is derived. The not-passing verdict owed to a
@@ -222,10 +231,6 @@ Open faults
   not in the suite and was not run again after the header path began to shed
   the headers of such frames. The writer's cost of a runt is unchanged
   (above).
-* Copies that reach the CPU port while it is in soft reset, queued before
-  the reset or trapped, are taken and dropped by the CPU port without a
-  ``DropSoftReset`` count, because the queue manager drops queued copies at
-  a soft reset only for ports 0 to N-1. Found by reasoning, with no test.
 * A time loaded into the last second, 2^48 - 1 s, wraps the seconds to 0
   while the linear count runs on, and the assertion
   ``linear_matches_ptp`` then fails. The specification does not say what
@@ -240,18 +245,6 @@ Open faults
   whole span. The excess is dropped when the frame leaves the merge
   sublayer, so it can delay the pick of the frame behind it only until then.
   Found by reading the RTL, with no failing test.
-* A new preemptable frame's first mPacket can start while an express frame
-  picked before it has not started, because only resumes wait on
-  ``exp_due``. The express frame then waits for the preemptable mPacket.
-  Holding every start as well was tried (a unit phase of ``mms_tx`` that
-  failed before it), but then a preemptable frame picked before the express
-  frame starts up to 73 ns after its projection (``pre_start_by_projection``
-  in ``make top TEST=pe_underrun_read_ahead`` on the 8- and 16-port builds),
-  because Preemption contexts lets only express frames picked after it delay
-  it. A probe that enabled ``start_by_projection`` on a port with
-  ``PREEMPT_EN`` set saw one express Start 1,356 ns after its projection in
-  ``make top TEST=pe_start_after_hold`` on the 8-port build. That check
-  stays disabled with ``PREEMPT_EN`` set.
 * In ``make top TEST=pe_write_resume_ahead`` on the 8- and 16-port builds
   three short express frames start 351 to 388 ns after the test's bound. A
   continuation resumed at the merge sublayer about 50 ns before their pick,
@@ -403,9 +396,13 @@ Verification gaps
   the tests that ran, and was not proved.
 * The check ``pre_start_by_projection`` moves a preemptable frame's
   projection by every express pick before its Start, and to the delay from
-  pick to wire after a hold and after the preemptable frame before it, as
-  Preemption contexts states. It compares a Start with the projection of
-  its pick as such only on an otherwise idle preemptable context.
+  pick to wire after a hold and after the preemptable frame before it, and
+  waits for the projected end of the express frames picked before the Start,
+  as Preemption contexts states. It compares a Start with the projection of
+  its pick as such only on an otherwise idle preemptable context. The hold
+  model of the scheduler unit test begins a preemptable mPacket and starts
+  it in the same cycle, so the 4 to 11 cycles between the two are exercised
+  only by the top-level tests.
 * The read-ahead of the preemptable head is checked only by the top-level
   tests (``guard_tight`` on the three builds and the ``pe_*`` tests). The
   scheduler unit test ties its ready input low, and no unit test drives the

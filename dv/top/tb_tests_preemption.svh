@@ -1208,11 +1208,18 @@ function automatic longint wra_cut_bound(input longint t_pick, input longint mpa
   return bound;
 endfunction
 
-// Next allowed end of the continuation i, which was on the wire before the short express frame's
-// class opened. It is at least MIN_FRAG bytes long, so with MIN_FRAG 64 it ends after at most
-// 67 bytes unless no boundary is left and it runs to the end of its frame.
+// Next allowed end of the continuation i, which had begun in the merge sublayer before the short
+// express frame's pick. It is at least MIN_FRAG bytes long, so with MIN_FRAG 64 it ends after at
+// most 67 bytes unless no boundary is left and it runs to the end of its frame.
 function automatic longint wra_next_end(input int i);
   return wl_closed[i] ? wl_end[i] : wl_start[i] + (8 + 64 + 3) * 8;
+endfunction
+
+// Latest Start on the wire of a continuation that resumed in the merge sublayer before a pick in
+// the gate change at t. A pick waits out the cycle of a resume and the three after it (50 ns),
+// and the merge sublayer runs at most 200 ns ahead of the wire.
+function automatic longint wra_resumed_by(input longint t);
+  return t + 50 + 200;
 endfunction
 
 // The long express frame e1 was picked as its gate opened at t_open, with the class 0 frame's first
@@ -1246,9 +1253,11 @@ endfunction
 // In part B (builds with three classes) the short frame is of a second express class whose gate
 // opens at T2, 0 to 500 ns before the end of the long frame, and the write lands near T2. It is
 // picked at T2, so it must start by its projected first byte, the latest of T2 + 400 ns, the
-// end of the long frame plus the gap and, when a continuation of the class 0 frame resumed before
-// T2, that continuation's next allowed end plus the gap. A continuation in front of it must end
-// at a boundary of MIN_FRAG 64. The long frame's length is set from the delay to its Start
+// end of the long frame plus the gap and, when a continuation of the class 0 frame had resumed
+// in the merge sublayer before the pick, that continuation's next allowed end plus the gap. Such
+// a continuation can reach the wire after T2, and every continuation that starts by
+// wra_resumed_by(T2) is taken as one. A continuation in front of it must end at a boundary of
+// MIN_FRAG 64. The long frame's length is set from the delay to its Start
 // seen in part A.
 task automatic t_pe_write_resume_ahead();
   localparam int Shut = 20000;
@@ -1370,7 +1379,7 @@ task automatic t_pe_write_resume_ahead();
         if (e1 < 0 || e2 <= e1) continue;
         bound = t2 + 400 > wl_end[e1] + Gap ? t2 + 400 : wl_end[e1] + Gap;
         for (int i = e1 + 1; i < e2; i++)
-          if (wl_start[i] <= t2 && wra_next_end(i) + Gap > bound) bound = wra_next_end(i) + Gap;
+          if (wl_start[i] <= wra_resumed_by(t2) && wra_next_end(i) + Gap > bound) bound = wra_next_end(i) + Gap;
         for (int i = e1 + 1; i < e2; i++)
           check(wl_end[i] <= wra_cut_bound(t2, wl_start[i]) + Slack, $sformatf(
                 "part B: the continuation from %0d ns in front of the short express frame ends at %0d ns, %0d ns %s",

@@ -881,6 +881,7 @@ module tb_top;
   `include "tb_tests_coverage.svh"
   `include "tb_tests_frer_load.svh"
   `include "tb_tests_egress_ends.svh"
+  `include "tb_tests_late_start.svh"
 
   // Offer the name to each file's dispatch in turn
   task automatic run_test(input string name);
@@ -904,6 +905,7 @@ module tb_top;
     if (!found) run_test_coverage(name, found);
     if (!found) run_test_frer_load(name, found);
     if (!found) run_test_egress_ends(name, found);
+    if (!found) run_test_late_start(name, found);
     check(found, $sformatf("unknown test %s", name));
   endtask
 

@@ -8,6 +8,7 @@ task automatic run_test_cpu(input string name, output bit found);
     "cpu_short_counters": t_cpu_short_counters();
     "cpu_soft_reset": t_cpu_soft_reset();
     "cpu_pick_ahead": t_cpu_pick_ahead();
+    "cpu_soft_reset_drops": t_cpu_soft_reset_drops();
     default: found = 1'b0;
   endcase
 endtask
@@ -324,4 +325,92 @@ task automatic t_cpu_pick_ahead();
   $display("tb_top: cpu_pick_ahead: at most %0d frames picked ahead, first with %0d words taken", worst, worst_words);
   read_counters(CPU);
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Copies dropped by a soft reset of the CPU port
+
+// Eight trapped frames of 100 to 300 bytes from random ports wait for the CPU with m_tready low,
+// after 4 to 12 words of the first have been taken. The CPU port is put in soft reset and
+// m_tready goes high. The packet in extraction ends with tlast, and every other copy queued
+// before the reset is dropped and counted once as DropSoftReset at the CPU port. Only the
+// packet being sent is exempt, so the count is the copies the model holds less the packets
+// extracted. After the release the next trapped frame is the only one extracted.
+task automatic t_cpu_soft_reset_drops();
+  localparam int Frames = 8;
+  localparam int Late = 'h80;
+  int unsigned v;
+  bit err;
+  longint dmac, drops, drops_before;
+  int queued, frames_at_reset, extracted, words;
+  bring_up();
+  basic_setup(1'b1);
+  dmac = mac('h0180, 'hc200_0004);
+  extract_ready_pct = 0;
+  apb_sync();
+  read_raw_counter(CPU, GFT_CNT_DROP(GFT_DROP_SOFT_RESET), drops_before);
+
+  // trap frames from random ports
+  for (int i = 0; i < Frames; i++) begin
+    int src, len;
+    src = rnd(0, NP - 1);
+    len = rnd(100, 300);
+    $display("tb_top: cpu_soft_reset_drops: trapped frame %0d of %0d bytes from port %0d", i, len, src);
+    send(src, frame(dmac, mac('h0200, 'h0000_cb00 + i), -1, -1, len));
+  end
+  while (1) begin
+    bit busy;
+    busy = 1'b0;
+    for (int p = 0; p < NP; p++) busy |= rx_busy[p];
+    if (!busy) break;
+    @(posedge clk);
+  end
+  idle(1500);
+  queued = m_outstanding(CPU);
+  check(queued == Frames, $sformatf("the model holds %0d copies for the CPU port, %0d expected", queued, Frames));
+
+  // start the first extraction, then hold m_tready low again
+  xtr_order.delete();
+  words = rnd(4, 12);
+  take_words(words);
+  idle(200);
+  check(m_tvalid === 1'b1, "the next word of the packet in extraction is offered");
+
+  // reset the CPU port and raise m_tready
+  m_port_optional(CPU);
+  frames_at_reset = cpu_frames;
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+  apb_sync();
+  extract_ready_pct = 100;
+  for (int i = 0; i < 2000; i++) begin
+    rd_raw(GFT_PORT_BASE(CPU) + GFT_PORT_STATUS, v, err);
+    if (!err && v[0]) break;
+  end
+  check(!err && v[0], "the CPU port reports IN_RESET");
+  idle(200);
+  extracted = cpu_frames - frames_at_reset;
+  $display("tb_top: cpu_soft_reset_drops: %0d words taken before the reset, %0d packets ended after it", words,
+           extracted);
+  check(extracted == 1, $sformatf("%0d packets ended after the reset, the packet in extraction expected", extracted));
+
+  // release, and look for stale copies ahead of a new trapped frame
+  wr(GFT_PORT_BASE(CPU) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  apb_sync();
+  idle(2000);
+  send(0, frame(dmac, mac('h0200, 'h0000_cb00 + Late), -1, -1, 120));
+  drain(20000);
+  $display("tb_top: cpu_soft_reset_drops: %0d packets extracted in all, %0d after the release", xtr_order.size(),
+           cpu_frames - frames_at_reset - extracted);
+  check(cpu_frames - frames_at_reset - extracted == 1 && xtr_order.size() > 0 && xtr_order[$] == Late, $sformatf(
+        "only the new trapped frame is extracted after the release, %0d packets", cpu_frames - frames_at_reset -
+        extracted));
+
+  // count every copy not extracted, once
+  read_raw_counter(CPU, GFT_CNT_DROP(GFT_DROP_SOFT_RESET), drops);
+  $display("tb_top: cpu_soft_reset_drops: DropSoftReset of the CPU port %0d, %0d expected", drops - drops_before,
+           queued - extracted);
+  check(drops - drops_before == queued - extracted, $sformatf(
+        "DropSoftReset of the CPU port counts %0d, %0d copies queued less %0d extracted expected", drops - drops_before,
+        queued, extracted));
+  m_drop_add(CPU, GFT_DROP_SOFT_RESET, queued - extracted);
 endtask

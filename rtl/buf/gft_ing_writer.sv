@@ -964,6 +964,34 @@ module gft_ing_writer
   assign end_msg.slot = ef.slot;
   assign end_msg.good = good;
   assign end_msg.ended_bad = ef.bad;
+
+  // Count the cycles since the last word of each decided frame, by its
+  // decision number. FRER times the wait of a cut-through frame's record
+  // from them, so only the express contexts of the ports count.
+  localparam int unsigned AgeDepth = 2 ** (NumW - 1);
+  localparam int unsigned AgeW = $bits(end_msg.elapsed);
+
+  if (Ctx < CFG.num_ports) begin : g_last_age
+    logic [AgeW-1:0] last_age[AgeDepth];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned a = 0; a < AgeDepth; a++) last_age[a] <= '1;
+      end else begin
+        for (int unsigned a = 0; a < AgeDepth; a++) begin
+          if (close_push && !in_shed && (32'(rx_dnum[NumW-2:0]) == a)) begin
+            last_age[a] <= AgeW'(1);
+          end else if (last_age[a] != '1) begin
+            last_age[a] <= last_age[a] + 1'b1;
+          end
+        end
+      end
+    end
+
+    assign end_msg.elapsed = last_age[ef.dnum[NumW-2:0]];
+  end else begin : g_no_age
+    assign end_msg.elapsed = '1;
+  end
   assign done_valid = (state == EndDone);
   assign done_msg.ctx = CtxW'(Ctx);
   assign done_msg.slot = ef.slot;
@@ -1084,10 +1112,11 @@ module gft_ing_writer
       enq_req
   ));
 
+  // The elapsed count goes on while the end waits
   end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (end_valid && !end_ready) |=> end_valid && $stable(
-      end_msg
+      {end_msg.ctx, end_msg.slot, end_msg.good, end_msg.ended_bad}
   ));
 
   done_held :

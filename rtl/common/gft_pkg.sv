@@ -461,12 +461,14 @@ package gft_pkg;
     logic [ClassW-1:0] tc;
   } gft_edit_t;
 
-  // FRER end of frame: the writer reports each copy that has a role
+  // FRER end of frame: the writer reports each copy that has a role, with
+  // the cycles since the frame's last word, which stop at 511
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic            slot;
     logic            good;
     logic            ended_bad;
+    logic [8:0]      elapsed;
   } gft_frer_end_t;
 
   typedef struct packed {
@@ -701,11 +703,13 @@ package gft_pkg;
     logic [LenW-1:0]   wire_bytes;
   } gft_ct_claim_t;
 
-  // Frame whose cut-through copy left with a good FCS, with its number
+  // Frame whose cut-through copy left with a good FCS, with its number and
+  // stream, which together name one pending frame of the context
   typedef struct packed {
-    logic [CtxW-1:0] ctx;
-    logic            slot;
-    logic [SeqW-1:0] seq;
+    logic [CtxW-1:0]    ctx;
+    logic               slot;
+    logic [SeqW-1:0]    seq;
+    logic [StreamW-1:0] stream;
   } gft_ct_frer_t;
 
   // Cycles a cut-through copy waits: the wire time of the bytes its edits remove, rounded up

@@ -61,12 +61,13 @@ module gft_ct_egress
 
   // One copy as armed by its decision
   typedef struct packed {
-    logic [LineW-1:0] line;
-    logic             slot;
-    logic [LenW-1:0]  limit;
-    logic [3:0]       wait_cycles;
-    logic             frer;
-    edit_t            edit;
+    logic [LineW-1:0]   line;
+    logic               slot;
+    logic [LenW-1:0]    limit;
+    logic [3:0]         wait_cycles;
+    logic               frer;
+    logic [StreamW-1:0] stream;
+    edit_t              edit;
   } copy_t;
 
   typedef struct packed {
@@ -92,6 +93,7 @@ module gft_ct_egress
     armed.slot = dec.slot;
     armed.limit = limit;
     armed.frer = dec.frer_role == FrerAccepted;
+    armed.stream = dec.stream;
     armed.edit.push = !dec.untag[Port];
     armed.edit.pop = dec.in_tagged;
     armed.edit.rtag_op = dec.rtag_op;
@@ -359,6 +361,7 @@ module gft_ct_egress
         frer.ctx <= CtxW'(head_copy.line);
         frer.slot <= head_copy.slot;
         frer.seq <= head_copy.edit.seq;
+        frer.stream <= head_copy.stream;
       end
     end
   end

@@ -2,6 +2,7 @@
 
 module gft_ct_frer
   import gft_pkg::*;
+  import gft_frer_pkg::*;
 #(
     parameter gft_cfg_t CFG = GftCfgBuild,
     parameter type ct_frer_t = gft_ct_frer_t,
@@ -14,17 +15,19 @@ module gft_ct_frer
     output logic                  ct_frer_valid,
     input  logic                  ct_frer_ready,
     output ct_frer_t              ct_frer,
-    // Commits waiting here, by context and slot ({ctx, slot})
-    output logic [2*NumPorts-1:0] waiting
+    // Commits waiting here per context, the queue's and this cycle's report
+    output logic                  waiting_valid[NumPorts][FrerCutQueued],
+    output ct_frer_t              waiting      [NumPorts][FrerCutQueued]
 );
 
   localparam int unsigned Depth = 2;
   localparam int unsigned CtxIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
   typedef struct packed {
-    logic            valid;
-    logic            slot;
-    logic [SeqW-1:0] seq;
+    logic               valid;
+    logic               slot;
+    logic [SeqW-1:0]    seq;
+    logic [StreamW-1:0] stream;
   } entry_t;
 
   // Two commits per express context, oldest first
@@ -34,6 +37,7 @@ module gft_ct_frer
   logic [NumPorts-1:0] report;
   logic report_slot[NumPorts];
   logic [SeqW-1:0] report_seq[NumPorts];
+  logic [StreamW-1:0] report_stream[NumPorts];
   logic [NumPorts-1:0] merged;
   logic [NumPorts-1:0] overflow;
 
@@ -49,13 +53,15 @@ module gft_ct_frer
     report = '0;
     for (int c = 0; c < NumPorts; c++) begin
       report_slot[c] = 1'b0;
-      report_seq[c]  = '0;
+      report_seq[c] = '0;
+      report_stream[c] = '0;
     end
     for (int q = 0; q < NumPorts; q++) begin
       if (good_valid[q] && (32'(good[q].ctx) < NumPorts)) begin
         report[CtxIdxW'(good[q].ctx)] = 1'b1;
         report_slot[CtxIdxW'(good[q].ctx)] = good[q].slot;
         report_seq[CtxIdxW'(good[q].ctx)] = good[q].seq;
+        report_stream[CtxIdxW'(good[q].ctx)] = good[q].stream;
       end
     end
   end
@@ -66,7 +72,8 @@ module gft_ct_frer
       merged[c] = 1'b0;
       for (int e = 0; e < Depth; e++) begin
         if (entries[c][e].valid && (entries[c][e].slot == report_slot[c]) &&
-            (entries[c][e].seq == report_seq[c])) begin
+            (entries[c][e].seq == report_seq[c]) &&
+            (entries[c][e].stream == report_stream[c])) begin
           merged[c] = 1'b1;
         end
       end
@@ -124,6 +131,7 @@ module gft_ct_frer
           ct_frer.ctx <= CtxW'(pick);
           ct_frer.slot <= picked.slot;
           ct_frer.seq <= picked.seq;
+          ct_frer.stream <= picked.stream;
           next_first <= (32'(pick) == NumPorts - 1) ? '0 : pick + 1'b1;
         end
       end
@@ -148,6 +156,7 @@ module gft_ct_frer
         arrival.valid = 1'b1;
         arrival.slot = report_slot[c];
         arrival.seq = report_seq[c];
+        arrival.stream = report_stream[c];
         placed = 1'b0;
         if (report[c] && !merged[c]) begin
           for (int e = 0; e < Depth; e++) begin
@@ -165,21 +174,33 @@ module gft_ct_frer
     end
   end
 
-  // Tell FRER which context and slot still has a commit to come
+  // Tell FRER which frames still have a commit to come here
   always_comb begin
-    waiting = '0;
     for (int c = 0; c < NumPorts; c++) begin
-      for (int e = 0; e < Depth; e++) begin
-        if (entries[c][e].valid) waiting[2*c+32'(entries[c][e].slot)] = 1'b1;
+      for (int e = 0; e < FrerCutQueued; e++) begin
+        waiting_valid[c][e] = 1'b0;
+        waiting[c][e] = '0;
+        waiting[c][e].ctx = CtxW'(c);
       end
-      if (report[c]) waiting[2*c+32'(report_slot[c])] = 1'b1;
-    end
-    if (ct_frer_valid && (32'(ct_frer.ctx) < NumPorts)) begin
-      waiting[2*32'(ct_frer.ctx)+32'(ct_frer.slot)] = 1'b1;
+      for (int e = 0; e < Depth; e++) begin
+        waiting_valid[c][e] = entries[c][e].valid;
+        waiting[c][e].slot = entries[c][e].slot;
+        waiting[c][e].seq = entries[c][e].seq;
+        waiting[c][e].stream = entries[c][e].stream;
+      end
+      waiting_valid[c][Depth] = report[c];
+      waiting[c][Depth].slot = report_slot[c];
+      waiting[c][Depth].seq = report_seq[c];
+      waiting[c][Depth].stream = report_stream[c];
     end
   end
 
 `ifndef SYNTHESIS
+  if (FrerCutQueued != Depth + 1) begin : g_queued
+    $error("gft_ct_frer: FRER expects %0d waiting commits a context, the queue gives %0d",
+           FrerCutQueued, Depth + 1);
+  end
+
   held_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       ct_frer_valid && !ct_frer_ready |=> ct_frer_valid && $stable(ct_frer));

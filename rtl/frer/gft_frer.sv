@@ -44,8 +44,9 @@ module gft_frer
     input  logic     cut_valid,
     output logic     cut_ready,
     input  cut_t     cut_msg,
-    // Commits still to come, by context and slot ({ctx, slot})
-    input  logic [2*NumPorts-1:0] cut_waiting,
+    // Commits still to come in the queue, per context
+    input  logic     cut_waiting_valid[NumPorts][FrerCutQueued],
+    input  cut_t     cut_waiting      [NumPorts][FrerCutQueued],
     // Latent error found, one-cycle pulse
     output logic     latent_error,
     // Table commands
@@ -72,11 +73,16 @@ module gft_frer
   // Records as the issue stage sees them
   logic end_take[NumCtx];
   logic end_slot[NumCtx];
+  logic [FrerCutWaitW-1:0] end_cut_wait[NumCtx];
   logic end_hold[NumCtx];
   logic end_discarded[NumCtx];
   logic [RecW-1:0] end_rec[NumCtx];
   logic [RecW-1:0] done_rec[NumCtx];
   logic done_committed[NumCtx];
+  cut_t end_frame[NumCtx];
+  cut_t done_frame[NumCtx];
+  logic [NumCtx-1:0] end_cut_near;
+  logic [NumCtx-1:0] done_cut_near;
   logic [RecW-1:0] issue_rec;
   logic [StreamW-1:0] issue_stream;
   logic [SeqW-1:0] issue_seq;
@@ -88,7 +94,6 @@ module gft_frer
   logic side_end[NumCtx];
   logic side_done[NumCtx];
   logic [2*NumPorts-1:0] commit_near;
-  logic [2*NumPorts-1:0] commit_issued;
 
   // Cut-through commits and records whose wait for one ran out
   logic cut_hit;
@@ -98,8 +103,8 @@ module gft_frer
   logic cut_take;
   logic expire_any;
   logic [RecW-1:0] expire_rec;
-  logic expire_in_flight;
-  logic [2*NumPorts-1:0] commit_held;
+  logic lane_cut_valid[FrerLaneCuts];
+  cut_t lane_cut[FrerLaneCuts];
   logic commits_first;
 
   // Messages taken beside the lanes, one a cycle
@@ -118,6 +123,8 @@ module gft_frer
   logic [NumCtx-1:0] verdict_owed;
   logic owed_slot[NumCtx];
   logic [NumCtx-1:0] owed_pick;
+  logic [CtxIdxW-1:0] owed_ptr;
+  logic owed_send;
 
   // Outcome lane issue
   logic [NumMembers-1:0] requests;
@@ -263,7 +270,7 @@ module gft_frer
   endfunction
 
   // Note the commits of each context and slot on their way through the
-  // outcome lane, and those still in the queue
+  // outcome lane
   always_comb begin
     commit_near = '0;
     if (b_valid && (b_op.kind == OpCut) && b_op.flag && (32'(b_op.ctx) < NumPorts)) begin
@@ -277,12 +284,28 @@ module gft_frer
     end
   end
 
+  // Name the frames of the commits at the queue's output and in the lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cut_t lane_frame(gft_frer_op_t op);
+    cut_t frame;
+    frame = '0;
+    frame.ctx = op.ctx;
+    frame.slot = op.slot;
+    frame.seq = op.seq;
+    frame.stream = op.stream;
+    return frame;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
-    commit_issued = '0;
-    if (cut_take && (32'(cut_msg.ctx) < NumPorts)) begin
-      commit_issued[2*32'(cut_msg.ctx)+32'(cut_msg.slot)] = 1'b1;
-    end
-    commit_held = cut_waiting | commit_near | commit_issued;
+    lane_cut_valid[0] = cut_valid;
+    lane_cut[0] = cut_msg;
+    lane_cut_valid[1] = b_valid && (b_op.kind == OpCut) && b_op.flag;
+    lane_cut[1] = lane_frame(b_op);
+    lane_cut_valid[2] = c_valid && (c_op.kind == OpCut) && c_op.flag;
+    lane_cut[2] = lane_frame(c_op);
+    lane_cut_valid[3] = d_valid && (d_op.kind == OpCut) && d_op.flag;
+    lane_cut[3] = lane_frame(d_op);
   end
 
   // Sort the messages. Good ends, ends of copies discarded at their header
@@ -306,12 +329,25 @@ module gft_frer
     requests[TblMember] = tbl_req_valid && !clearing;
   end
 
+  // Find the commits of each message's own frame in the outcome lane,
+  // issued in this cycle or on their way
   always_comb begin
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      side_end[i] = end_valid[i] && !to_lane[i] &&
-          !commit_at(commit_near | commit_issued, i, end_msg[i].slot);
+      end_cut_near[i] = cut_take && (cut_msg == end_frame[i]);
+      done_cut_near[i] = cut_take && (cut_msg == done_frame[i]);
+      for (int unsigned l = 1; l < FrerLaneCuts; l++) begin
+        end_cut_near[i] = end_cut_near[i] || (lane_cut_valid[l] && (lane_cut[l] == end_frame[i]));
+        done_cut_near[i] = done_cut_near[i] ||
+            (lane_cut_valid[l] && (lane_cut[l] == done_frame[i]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      side_end[i] = end_valid[i] && !to_lane[i] && !end_cut_near[i];
       side_done[i] = done_valid[i] && !(done_msg[i].admitted && !done_committed[i]) &&
-          !commit_at(commit_near | commit_issued, i, done_msg[i].slot);
+          !done_cut_near[i];
     end
   end
 
@@ -390,12 +426,7 @@ module gft_frer
 
   // Take one message beside the lanes a cycle, a record whose wait ran out
   // first and then the contexts round robin
-  always_comb begin
-    expire_in_flight = (side_b_valid && (side_b_op.kind == OpExpire)) ||
-        (side_c_valid && (side_c_op.kind == OpExpire)) ||
-        (side_d_valid && (side_d_op.kind == OpExpire));
-    side_expire = expire_any && !expire_in_flight;
-  end
+  assign side_expire = expire_any;
 
   always_comb begin
     logic [NumCtx-1:0] side_later;
@@ -432,6 +463,8 @@ module gft_frer
       done_ready[i] = (grant[i] && !lane_end[i]) || (side_grant[i] && !side_end[i]);
       end_take[i] = end_ready[i];
       end_slot[i] = end_msg[i].slot;
+      end_cut_wait[i] = (32'(end_msg[i].elapsed) >= FrerCutWait) ? '0 :
+          FrerCutWaitW'(FrerCutWait - 32'(end_msg[i].elapsed));
     end
   end
 
@@ -460,21 +493,31 @@ module gft_frer
   end
 
   // Answer an end taken beside the lanes that did not end bad with a
-  // verdict that does not pass, in a cycle without a verdict of the lane
+  // verdict that does not pass, in a cycle without a verdict of the lane,
+  // the contexts round robin
   always_comb begin
-    owed_pick = verdict_owed & (~verdict_owed + 1'b1);
+    logic [NumCtx-1:0] owed_later;
+    logic [NumCtx-1:0] owed_first;
+    logic [NumCtx-1:0] owed_any;
+    for (int unsigned i = 0; i < NumCtx; i++) owed_later[i] = (i >= 32'(owed_ptr));
+    owed_first = verdict_owed & owed_later;
+    owed_any = (owed_first != '0) ? owed_first : verdict_owed;
+    owed_pick = owed_any & (~owed_any + 1'b1);
+    owed_send = (verdict_owed != '0) && !(d_valid && (d_op.kind == OpEnd));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_owed <= '0;
+      owed_ptr <= '0;
     end else begin
       for (int unsigned i = 0; i < NumCtx; i++) begin
         if (side_grant[i] && side_end[i] && !end_msg[i].ended_bad) begin
           verdict_owed[i] <= 1'b1;
-        end else if (owed_pick[i] && !(d_valid && (d_op.kind == OpEnd))) begin
+        end else if (owed_pick[i] && owed_send) begin
           verdict_owed[i] <= 1'b0;
         end
+        if (owed_pick[i] && owed_send) owed_ptr <= (i == NumCtx - 1) ? '0 : CtxIdxW'(i + 1);
       end
     end
   end
@@ -552,7 +595,7 @@ module gft_frer
       a_op.slot = cut_msg.slot;
       a_op.seq = cut_msg.seq;
       a_op.flag = 1'b1;
-      a_op.stream = issue_stream;
+      a_op.stream = cut_msg.stream;
       a_op.has_row = 1'b1;
     end else if (a_table) begin
       a_op = table_op;
@@ -804,18 +847,24 @@ module gft_frer
       .rst_n         (rst_n),
       .end_take      (end_take),
       .end_slot      (end_slot),
+      .end_wait      (end_cut_wait),
       .end_hold      (end_hold),
       .end_discarded (end_discarded),
       .end_rec       (end_rec),
       .done_rec      (done_rec),
       .done_committed(done_committed),
+      .end_frame     (end_frame),
+      .done_frame    (done_frame),
       .cut_valid     (cut_valid),
       .cut_msg       (cut_msg),
       .cut_hit       (cut_hit),
       .cut_rec       (cut_rec),
       .expire_any    (expire_any),
       .expire_rec    (expire_rec),
-      .commit_held   (commit_held),
+      .cut_queued_valid(cut_waiting_valid),
+      .cut_queued    (cut_waiting),
+      .lane_cut_valid(lane_cut_valid),
+      .lane_cut      (lane_cut),
       .issue_rec     (issue_rec),
       .issue_stream  (issue_stream),
       .issue_seq     (issue_seq),
@@ -838,6 +887,9 @@ module gft_frer
       .d_leave_span  (d_leave_span),
       .self_rec      (self_rec),
       .cut_live      (d_cut_live),
+      .side_b_valid  (side_b_valid),
+      .side_b_op     (side_b_op),
+      .side_c_valid  (side_c_valid),
       .side_c_op     (side_c_op),
       .side_d_valid  (side_d_valid),
       .side_d_op     (side_d_op),
@@ -982,6 +1034,14 @@ module gft_frer
   // Bounds of the waits for the outcome lane
   localparam int unsigned MessageWaitBound = 16 * ((NumMembers + 5) / 6);
   localparam int unsigned CommitWaitBound = 16 * ((NumPorts + 5) / 6);
+  // Beside the lanes: 4 cycles of a commit of the message's own frame, two
+  // rounds of the other contexts and the releases of the records, which
+  // take at most N(W / 53.76 + 1) of any W cycles
+  localparam int unsigned SideWaitBound =
+      ((5 + 2 * (NumCtx - 1) + NumPorts) * 5376) / (5376 - 100 * NumPorts);
+  // Every 8 cycles one has no verdict of the lane, and each owed context
+  // takes one such cycle in turn
+  localparam int unsigned OwedVerdictBound = 8 * NumCtx;
 
   // Headers of one stream in consecutive cycles, served by the bypass
   header_back_to_back :
@@ -1055,10 +1115,20 @@ module gft_frer
     else $error("gft_frer: done message of context %0d waits more than %0d cycles", i,
                 MessageWaitBound);
 
+    // The elapsed count goes on while the message waits
     end_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (end_valid[i] && !end_ready[i]) |=> end_valid[i] && (end_seen == end_last))
+        (end_valid[i] && !end_ready[i]) |=> end_valid[i] &&
+        (end_seen.ctx == end_last.ctx) && (end_seen.slot == end_last.slot) &&
+        (end_seen.good == end_last.good) && (end_seen.ended_bad == end_last.ended_bad))
     else $error("gft_frer: end message of context %0d dropped or changed", i);
+
+    end_elapsed_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (end_valid[i] && !end_ready[i]) |=> (end_seen.elapsed == end_last.elapsed + 1'b1) ||
+        ((end_seen.elapsed == '1) && (end_last.elapsed == '1)))
+    else $error("gft_frer: elapsed count of context %0d went from %0d to %0d while waiting", i,
+                end_last.elapsed, end_seen.elapsed);
 
     done_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -1075,11 +1145,34 @@ module gft_frer
     done_context :
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[i] |-> 32'(done_seen.ctx) == i);
 
-    // The lane's own verdict goes first, and an owed one is not starved
+    // The lane's own verdict goes first, and the owed ones share the cycles
+    // without one round robin
     verdict_owed_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        verdict_owed[i] |-> ##[0:MessageWaitBound] !verdict_owed[i])
-    else $error("gft_frer: context %0d waits too long for its verdict", i);
+        verdict_owed[i] |-> ##[0:OwedVerdictBound] !verdict_owed[i])
+    else $error("gft_frer: context %0d waits more than %0d cycles for its verdict", i,
+                OwedVerdictBound);
+
+    // A message beside the lanes waits behind releases, the other contexts
+    // and a commit of its own frame
+    int unsigned side_wait;
+    logic side_asks;
+
+    assign side_asks = (end_valid[i] && !to_lane[i]) ||
+        (done_valid[i] && !(done_msg[i].admitted && !done_committed[i]));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        side_wait <= 0;
+      end else begin
+        side_wait <= (side_asks && !side_grant[i]) ? side_wait + 1 : 0;
+      end
+    end
+
+    side_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) side_wait <= SideWaitBound)
+    else $error("gft_frer: message of context %0d waits more than %0d cycles beside the lanes",
+                i, SideWaitBound);
   end
 
   // A commit of an express context waits in the queue for at most the
@@ -1088,19 +1181,26 @@ module gft_frer
     int unsigned commit_wait;
     logic taken;
 
+    logic queued;
+
     assign taken = cut_ready && (32'(cut_msg.ctx) == c);
+
+    always_comb begin
+      queued = cut_valid && (32'(cut_msg.ctx) == c);
+      for (int unsigned e = 0; e < FrerCutQueued; e++) queued = queued || cut_waiting_valid[c][e];
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         commit_wait <= 0;
       end else begin
-        commit_wait <= ((cut_waiting[2*c+:2] != '0) && !taken) ? commit_wait + 1 : 0;
+        commit_wait <= (queued && !taken) ? commit_wait + 1 : 0;
       end
     end
 
     commit_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (cut_waiting[2*c+:2] != '0) && (commit_wait >= CommitWaitBound) |-> taken)
+        queued && (commit_wait >= CommitWaitBound) |-> taken)
     else $error("gft_frer: commit of context %0d waits more than %0d cycles", c,
                 CommitWaitBound);
   end

@@ -77,10 +77,19 @@ package gft_frer_pkg;
       FrerAsidePerCtx * MaxPorts;
   localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 
-  // Cycles a record whose stored frame failed waits for a good cut-through
-  // copy, the longest path to its commit on the 16-port build
-  localparam int unsigned FrerCutHold = 289;
-  localparam int unsigned FrerCutHoldW = $clog2(FrerCutHold + 1);
+  // Cycles from a stored frame's last word that its record waits for a good
+  // cut-through copy when the stored frame failed. The end message counts
+  // the cycles already gone, and a count of the wait or more leaves none.
+  localparam int unsigned FrerCutWait = 292;
+  localparam int unsigned FrerCutWaitW = $clog2(FrerCutWait + 1);
+
+  // Commits of one express context that can wait for FRER outside the
+  // outcome lane: the queue's two and the report of this cycle
+  localparam int unsigned FrerCutQueued = 3;
+
+  // Commits between the queue and the records: the queue's output and the
+  // outcome lane's three stages to execute
+  localparam int unsigned FrerLaneCuts = 4;
 
   // Pending record state: waiting for the end, passed and waiting for the
   // done message, lost to a partner copy that committed the number, or

@@ -15,18 +15,26 @@ module gft_frer_records
     // Issue stage: ends taken, and the records the messages name
     input  logic                                 end_take      [NumCtx],
     input  logic                                 end_slot      [NumCtx],
+    input  logic                 [FrerCutWaitW-1:0] end_wait   [NumCtx],
     output logic                                 end_hold      [NumCtx],
     output logic                                 end_discarded [NumCtx],
     output logic                 [     RecW-1:0] end_rec       [NumCtx],
     output logic                 [     RecW-1:0] done_rec      [NumCtx],
     output logic                                 done_committed[NumCtx],
+    output cut_t                                 end_frame     [NumCtx],
+    output cut_t                                 done_frame    [NumCtx],
     input  logic                                 cut_valid,
     input  cut_t                                 cut_msg,
     output logic                                 cut_hit,
     output logic                 [     RecW-1:0] cut_rec,
     output logic                                 expire_any,
     output logic                 [     RecW-1:0] expire_rec,
-    input  logic                 [2*CFG.num_ports-1:0] commit_held,
+    // Commits still to come: in the queue per context, and at the queue's
+    // output or in the outcome lane
+    input  logic                                 cut_queued_valid[CFG.num_ports][FrerCutQueued],
+    input  cut_t                                 cut_queued      [CFG.num_ports][FrerCutQueued],
+    input  logic                                 lane_cut_valid  [FrerLaneCuts],
+    input  cut_t                                 lane_cut        [FrerLaneCuts],
     input  logic                 [     RecW-1:0] issue_rec,
     output logic                 [  StreamW-1:0] issue_stream,
     output logic                 [     SeqW-1:0] issue_seq,
@@ -55,8 +63,11 @@ module gft_frer_records
     input  logic                 [     SeqW-1:0] d_leave_span,
     output gft_frer_rec_t                        self_rec,
     output logic                                 cut_live,
-    // Messages taken beside the lanes, a stage ahead of execute and at execute
+    // Messages taken beside the lanes, from issue to execute
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                 side_b_valid,
+    input  gft_frer_op_t                         side_b_op,
+    input  logic                                 side_c_valid,
     input  gft_frer_op_t                         side_c_op,
     input  logic                                 side_d_valid,
     input  gft_frer_op_t                         side_d_op,
@@ -77,7 +88,11 @@ module gft_frer_records
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
   gft_frer_rec_t records[NumRec];
-  logic [FrerCutHoldW-1:0] cut_timer[NumRec];
+  logic [FrerCutWaitW-1:0] cut_timer[NumRec];
+  logic [NumRec-1:0] end_load;
+  logic [FrerCutWaitW-1:0] end_load_wait[NumRec];
+  logic [NumRec-1:0] held;
+  logic [NumRec-1:0] expiring;
 
   // Record of the next header, the next end and the last end of each context
   logic [FrerRecKW-1:0] alloc_k[NumCtx];
@@ -105,6 +120,8 @@ module gft_frer_records
   logic [RecW-1:0] d_aside_at[FrerAsidePerCtx];
   logic [FrerAsidePerCtx-1:0] d_aside_open;
   gft_frer_rec_t side_self;
+  logic [FrerCutWaitW-1:0] side_timer;
+  logic side_wait_left;
   logic side_keep;
   logic [RecW-1:0] side_aside;
   logic side_aside_free;
@@ -160,6 +177,23 @@ module gft_frer_records
     return found;
   endfunction
 
+  function automatic logic [FrerCutWaitW-1:0] read_timer(logic [FrerCutWaitW-1:0] timers[NumRec],
+                                                         logic [RecW-1:0] at);
+    logic [FrerCutWaitW-1:0] found;
+    found = '0;
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      found = found | (timers[i] & {FrerCutWaitW{RecW'(i) == at}});
+    end
+    return found;
+  endfunction
+
+  // A commit names its frame by slot, number and stream within its context
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic names_frame(cut_t msg, gft_frer_rec_t rec);
+    return (msg.slot == rec.slot) && (msg.seq == rec.seq) && (msg.stream == rec.stream);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Context of each record, fixed by its index
   function automatic int unsigned rec_ctx(int unsigned i);
     return (i < NumRing) ? i / FrerRecPerCtx : (i - NumRing) / FrerAsidePerCtx;
@@ -185,94 +219,68 @@ module gft_frer_records
       end_rec[i] = rec_index(i, end_k[i]);
       done_rec[i] = rec_index(i, done_k[i]);
       done_committed[i] = last_end.committed;
+      end_frame[i] = '0;
+      end_frame[i].ctx = CtxW'(i);
+      end_frame[i].slot = next_end.slot;
+      end_frame[i].seq = next_end.seq;
+      end_frame[i].stream = next_end.stream;
+      done_frame[i] = '0;
+      done_frame[i].ctx = CtxW'(i);
+      done_frame[i].slot = last_end.slot;
+      done_frame[i].seq = last_end.seq;
+      done_frame[i].stream = last_end.stream;
     end
   end
 
-  // Find the record a cut-through commit names. Frames of other streams on
-  // one context can share the slot and the number, so prefer the newest
-  // frame that cuts through: the ring from the last header back, then the
-  // record kept aside most recently. An older kept frame whose copies were
-  // all stomped would otherwise take the commit of a later good frame.
+  // Find the record a cut-through commit names, in the ring or aside
+  logic [CutPlaces-1:0] cut_places;
+
   always_comb begin
-    logic [FrerRecKW-1:0] alloc_at;
-    logic [FrerRecPerCtx-1:0] ring_hit;
-    logic [FrerAsidePerCtx-1:0] aside_hit;
-    logic [FrerCutHoldW-1:0] aside_timer[FrerAsidePerCtx];
-    logic [RecW-1:0] ring_rec;
-    logic ring_low;
-    logic [RecW-1:0] aside_rec;
-
-    alloc_at = '0;
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      alloc_at = alloc_at | (alloc_k[c] & {FrerRecKW{32'(cut_msg.ctx) == c}});
-    end
-
-    // Candidates in the ring and aside
-    ring_hit = '0;
-    aside_hit = '0;
-    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) aside_timer[j] = '0;
-    for (int unsigned k = 0; k < CutPlaces; k++) begin
+    cut_places = '0;
+    cut_rec = '0;
+    for (int k = CutPlaces - 1; k >= 0; k--) begin
       gft_frer_rec_t place;
-      logic [FrerCutHoldW-1:0] timer;
-      logic hit;
       place = '0;
-      timer = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if ((k < ring_size(c)) || ((k >= FrerRecPerCtx) && has_places(c))) begin
-          place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(cut_msg.ctx) == c);
-          timer = timer | (cut_timer[RecIdxW'(cut_index(c, k))] &
-                           {FrerCutHoldW{32'(cut_msg.ctx) == c}});
+        if ((32'(k) < ring_size(c)) || ((32'(k) >= FrerRecPerCtx) && has_places(c))) begin
+          place = place | masked(records[RecIdxW'(cut_index(c, 32'(k)))], 32'(cut_msg.ctx) == c);
         end
       end
-      hit = place.valid && place.cut && (place.role == FrerAccepted) &&
-          (place.seq == cut_msg.seq) && (place.slot == cut_msg.slot) && !place.committed &&
-          (place.state != RecLost);
-      if (k < FrerRecPerCtx) begin
-        ring_hit[k] = hit;
-      end else begin
-        aside_hit[k-FrerRecPerCtx] = hit;
-        aside_timer[k-FrerRecPerCtx] = timer;
-      end
+      cut_places[k] = place.valid && place.cut && (place.role == FrerAccepted) &&
+          names_frame(cut_msg, place) && !place.committed && (place.state != RecLost);
+      if (cut_places[k]) cut_rec = cut_index(32'(cut_msg.ctx), 32'(k));
     end
-
-    // Take the ring's newest: the last hit below the next header's record,
-    // or else the last hit above it, where the ring wrapped
-    ring_rec = '0;
-    ring_low = 1'b0;
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-      if (ring_hit[k] && ((FrerRecKW'(k) < alloc_at) || !ring_low)) begin
-        ring_rec = cut_index(32'(cut_msg.ctx), k);
-        ring_low = FrerRecKW'(k) < alloc_at;
-      end
-    end
-
-    // Take the place kept last, which has the most of its wait left
-    aside_rec = '0;
-    for (int unsigned j = 0; j < FrerAsidePerCtx; j++) begin
-      logic newest;
-      newest = aside_hit[j];
-      for (int unsigned o = 0; o < FrerAsidePerCtx; o++) begin
-        if ((o != j) && aside_hit[o] && ((aside_timer[o] > aside_timer[j]) ||
-                                         ((aside_timer[o] == aside_timer[j]) && (o < j)))) begin
-          newest = 1'b0;
-        end
-      end
-      if (newest) aside_rec = cut_index(32'(cut_msg.ctx), FrerRecPerCtx + j);
-    end
-
-    cut_hit = (ring_hit != '0) || (aside_hit != '0);
-    cut_rec = (ring_hit != '0) ? ring_rec : aside_rec;
+    cut_hit = (cut_places != '0);
   end
 
-  // Release one record at a time whose wait for a cut-through copy ran out,
-  // unless a commit of its own context and slot is still to come
+  // Hold the release of a record while a commit of its own frame is still
+  // to come, and skip one whose release is already on its way
+  always_comb begin
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      held[i] = 1'b0;
+      if (rec_ctx(i) < NumPorts) begin
+        for (int unsigned e = 0; e < FrerCutQueued; e++) begin
+          held[i] = held[i] || (cut_queued_valid[rec_ctx(i)][e] &&
+                                names_frame(cut_queued[rec_ctx(i)][e], records[i]));
+        end
+        for (int unsigned l = 0; l < FrerLaneCuts; l++) begin
+          held[i] = held[i] || (lane_cut_valid[l] && (32'(lane_cut[l].ctx) == rec_ctx(i)) &&
+                                names_frame(lane_cut[l], records[i]));
+        end
+      end
+      expiring[i] =
+          (side_b_valid && (side_b_op.kind == OpExpire) && (side_b_op.rec == RecW'(i))) ||
+          (side_c_valid && (side_c_op.kind == OpExpire) && (side_c_op.rec == RecW'(i))) ||
+          (side_d_valid && (side_d_op.kind == OpExpire) && (side_d_op.rec == RecW'(i)));
+    end
+  end
+
+  // Release one record a cycle whose wait for a cut-through copy ran out
   always_comb begin
     expire_rec = '0;
     for (int i = NumRec - 1; i >= 0; i--) begin
-      logic held;
-      held = (rec_ctx(i) < NumPorts) && commit_held[2*rec_ctx(i)+32'(records[i].slot)];
       expired[i] = records[i].valid && (records[i].state == RecCut) && (cut_timer[i] == '0) &&
-          !held;
+          !held[i] && !expiring[i];
       if (expired[i]) expire_rec = RecW'(i);
     end
     expire_any = (expired != '0);
@@ -389,10 +397,13 @@ module gft_frer_records
   // place in the ring serves the next headers.
   always_comb begin
     side_self = read_rec(records, side_d_op.rec);
+    side_timer = read_timer(cut_timer, side_d_op.rec);
+    side_wait_left = (side_timer != '0) || ((held & (NumRec'(1) << side_d_op.rec)) != '0);
     side_keep = (((side_d_op.kind == OpEnd) && !side_d_op.ended_bad) ||
                  (side_d_op.kind == OpDone)) &&
         side_self.cut && (side_self.role == FrerAccepted) && !side_self.committed &&
-        (side_self.state == ((side_d_op.kind == OpEnd) ? RecWait : RecPassed));
+        (side_self.state == ((side_d_op.kind == OpEnd) ? RecWait : RecPassed)) &&
+        side_wait_left;
     side_aside = d_aside_at[0];
     side_aside_free = 1'b0;
     for (int j = FrerAsidePerCtx - 1; j >= 0; j--) begin
@@ -466,8 +477,9 @@ module gft_frer_records
         end
       end
       dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
-          (dec.ct_mask != '0) && ring.valid && (ring.state == RecWait) &&
-          (ring.slot == dec.slot) && (ring.seq == dec.seq);
+          (dec.ct_mask != '0) && ring.valid && (ring.role == FrerAccepted) &&
+          (ring.state == RecWait) && (ring.slot == dec.slot) && (ring.seq == dec.seq) &&
+          (ring.stream == dec.stream);
     end
   end
 
@@ -586,7 +598,20 @@ module gft_frer_records
     end
   end
 
-  // Count down the wait for a cut-through copy
+  // Start each express ring record's wait when its end is taken, from the
+  // cycles the end message says have gone since the frame's last word
+  always_comb begin
+    end_load = '0;
+    for (int unsigned i = 0; i < NumRec; i++) end_load_wait[i] = '0;
+    for (int unsigned c = 0; c < NumPorts; c++) begin
+      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+        end_load[RecIdxW'(rec_index(c, FrerRecKW'(k)))] = end_take[c] && (32'(end_k[c]) == k);
+        end_load_wait[RecIdxW'(rec_index(c, FrerRecKW'(k)))] = end_wait[c];
+      end
+    end
+  end
+
+  // Count the wait down, and carry it with a record moved aside
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < NumRec; i++) begin
@@ -594,9 +619,10 @@ module gft_frer_records
       end
     end else begin
       for (int unsigned i = 0; i < NumRec; i++) begin
-        if (side_d_valid && side_keep &&
-            ((side_aside_free ? side_aside : side_d_op.rec) == RecW'(i))) begin
-          cut_timer[i] <= FrerCutHoldW'(FrerCutHold);
+        if (side_set_aside && (side_aside == RecW'(i))) begin
+          cut_timer[i] <= (side_timer != '0) ? side_timer - 1'b1 : '0;
+        end else if (end_load[i] && (records[i].state != RecCut)) begin
+          cut_timer[i] <= end_load_wait[i];
         end else if (cut_timer[i] != '0) begin
           cut_timer[i] <= cut_timer[i] - 1'b1;
         end
@@ -624,6 +650,41 @@ module gft_frer_records
     else $error("gft_frer_records: place aside %0d of context %0d taken as free", j,
                 side_d_op.ctx);
   end
+
+  // A commit names at most one frame
+  cut_names_one :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_valid |-> $onehot0(cut_places))
+  else $error("gft_frer_records: commit of context %0d slot %0d number %0d stream %0d %s",
+              cut_msg.ctx, cut_msg.slot, cut_msg.seq, cut_msg.stream, "names two records");
+
+  // The waits of one context run out at least 53.76 cycles apart, and one
+  // release is taken a cycle, so a release waits at most
+  // floor(N / (1 - N / 53.76)) cycles behind those of other contexts
+  localparam int unsigned ExpireWaitBound = (NumPorts * 5376) / (5376 - 100 * NumPorts);
+
+  for (genvar i = 0; i < NumRec; i++) begin : g_expiries
+    int unsigned expire_wait;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expire_wait <= 0;
+      end else begin
+        expire_wait <= (expired[i] && (expire_rec != RecW'(i))) ? expire_wait + 1 : 0;
+      end
+    end
+
+    expire_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(expire_wait) <= ExpireWaitBound)
+    else $error("gft_frer_records: release of record %0d waits %0d cycles after its wait ran out",
+                i, expire_wait);
+  end
+
+  // A record released at its end or done message because its wait for a
+  // commit has already run out
+  released_after_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      side_d_valid && (side_d_op.kind inside {OpEnd, OpDone}) && side_self.cut &&
+      (side_self.role == FrerAccepted) && !side_self.committed && !side_wait_left);
 
   // Only frames that end good wait, and they end at least 53.76 cycles
   // apart, so a free place is always found

@@ -572,7 +572,8 @@ module gft_switch
   gft_ct_frer_t ct_good_frer[NumPorts];
   logic ct_frer_valid;
   logic ct_frer_ready;
-  logic [2*NumPorts-1:0] ct_frer_waiting;
+  logic ct_frer_waiting_valid[NumPorts][gft_frer_pkg::FrerCutQueued];
+  gft_ct_frer_t ct_frer_waiting[NumPorts][gft_frer_pkg::FrerCutQueued];
   gft_ct_frer_t ct_frer;
 
   gft_ct_frer #(
@@ -585,6 +586,7 @@ module gft_switch
       .ct_frer_valid(ct_frer_valid),
       .ct_frer_ready(ct_frer_ready),
       .ct_frer      (ct_frer),
+      .waiting_valid(ct_frer_waiting_valid),
       .waiting      (ct_frer_waiting)
   );
 
@@ -694,6 +696,7 @@ module gft_switch
       .cut_valid    (ct_frer_valid),
       .cut_ready    (ct_frer_ready),
       .cut_msg      (ct_frer),
+      .cut_waiting_valid(ct_frer_waiting_valid),
       .cut_waiting  (ct_frer_waiting),
       .latent_error (frer_latent),
       .tbl_req_valid(tbl_req_valid[TblFrer]),

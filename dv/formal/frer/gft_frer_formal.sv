@@ -80,7 +80,8 @@ module gft_frer_formal
   logic cut_valid;
   logic cut_ready;
   gft_ct_frer_t cut_msg;
-  logic [2*NumPorts-1:0] cut_waiting;
+  logic cut_waiting_valid[NumPorts][FrerCutQueued];
+  gft_ct_frer_t cut_waiting[NumPorts][FrerCutQueued];
   logic tbl_req_valid;
   logic tbl_req_ready;
   gft_tbl_req_t tbl_req;
@@ -113,6 +114,7 @@ module gft_frer_formal
       .cut_valid    (cut_valid),
       .cut_ready    (cut_ready),
       .cut_msg      (cut_msg),
+      .cut_waiting_valid(cut_waiting_valid),
       .cut_waiting  (cut_waiting),
       .latent_error (),
       .tbl_req_valid(tbl_req_valid),
@@ -195,6 +197,7 @@ module gft_frer_formal
   logic [NumPaths-1:0][Entries-1:0] slot_given_up;
   gft_frer_role_e [NumPaths-1:0][Entries-1:0] slot_role;
   logic [NumPaths-1:0][Entries-1:0][Entries-1:0] slot_before;
+  logic [NumPaths-1:0][Entries-1:0][8:0] slot_age;
   logic [NumPaths-1:0] next_slot;
 
   // Cut-through: the decision after the answer, one good copy a path on its
@@ -309,6 +312,7 @@ module gft_frer_formal
           end_msg[p].slot = slot_bit[p][e];
           end_msg[p].good = slot_good[p][e];
           end_msg[p].ended_bad = slot_bad[p][e];
+          end_msg[p].elapsed = slot_age[p][e];
         end
         if ((slot_state[p][e] == SlotDone) && slot_turn[p][e]) begin
           done_valid[p] = 1'b1;
@@ -419,6 +423,30 @@ module gft_frer_formal
       end
     end
   end
+
+  // Count the cycles since each frame ended at ingress for its end message.
+  // The proof leaves the count at 0, so each wait is timed from the end's
+  // own cycle, and the simulation of this harness counts as a writer does.
+
+`ifdef FORMAL
+  assign slot_age = '0;
+`else
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_age <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if ((slot_state[p][e] == SlotHeld) && end_go[p] && ended_turn[p][e]) begin
+            slot_age[p][e] <= 9'd1;
+          end else if (slot_age[p][e] != '1) begin
+            slot_age[p][e] <= slot_age[p][e] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------
   // Cut-through copies and their commits
@@ -577,20 +605,32 @@ module gft_frer_formal
     end
   end
 
-  // Present the offer, and tell the unit which commits are still to come,
-  // the report of this cycle included
+  // Present the offer, and tell the unit which commits are still to come in
+  // the queue, the report of this cycle included. Only stream 0 recovers,
+  // so every commit names it.
   always_comb begin
     cut_valid = offer_valid;
     cut_msg = '0;
     cut_msg.ctx = CtxW'(offer_ctx);
     cut_msg.slot = offer_bit;
     cut_msg.seq = offer_seq;
-    cut_waiting = '0;
-    if (offer_valid) cut_waiting[2*32'(offer_ctx)+32'(offer_bit)] = 1'b1;
-    if (leave_fire) cut_waiting[2*32'(leave_pick)+32'(owed_bit[leave_pick])] = 1'b1;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned q = 0; q < FrerCutQueued; q++) begin
+        cut_waiting_valid[p][q] = 1'b0;
+        cut_waiting[p][q] = '0;
+        cut_waiting[p][q].ctx = CtxW'(p);
+      end
+    end
     for (int unsigned p = 0; p < NumPaths; p++) begin
-      for (int unsigned q = 0; q < QueueDepth; q++) begin
-        if (queue_valid[p][q]) cut_waiting[2*p+32'(queue_bit[p][q])] = 1'b1;
+      if (p < NumPorts) begin
+        for (int unsigned q = 0; q < QueueDepth; q++) begin
+          cut_waiting_valid[p][q] = queue_valid[p][q];
+          cut_waiting[p][q].slot = queue_bit[p][q];
+          cut_waiting[p][q].seq = queue_seq[p][q];
+        end
+        cut_waiting_valid[p][QueueDepth] = leave_fire && (32'(leave_pick) == p);
+        cut_waiting[p][QueueDepth].slot = owed_bit[p];
+        cut_waiting[p][QueueDepth].seq = owed_seq[p];
       end
     end
   end

@@ -286,6 +286,8 @@ module tb_ct_egress;
     dec.rtag_op = gft_rtag_op_e'($urandom_range(2));
     dec.seq = SeqW'($urandom);
     dec.frer_role = gft_frer_role_e'($urandom_range(2));
+    // Take the stream from bits already drawn, so the random sequence stays as it was
+    dec.stream = StreamW'({dec.pcp, dec.vid});
     dec.max_sdu = ($urandom_range(3) == 0) ? LenW'($urandom_range(300, 60)) : '0;
     port_cfg.ct_max_sdu[dec.tc] = ($urandom_range(3) == 0) ? LenW'($urandom_range(400, 60)) : LenW'(1518);
 
@@ -339,7 +341,7 @@ module tb_ct_egress;
     if (f.truncated) cut_trunc++;
     if (f.frer && !f.words[$].bad) begin
       frer_want++;
-      frer_log.push_back('{ctx: CtxW'(l), slot: slot});
+      frer_log.push_back('{ctx: CtxW'(l), slot: slot, seq: dec.seq, stream: dec.stream});
     end
     // The next copy may be armed once this one has passed its line
     while (line_queue[l].size() > 0) begin

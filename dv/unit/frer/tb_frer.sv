@@ -59,7 +59,8 @@ module tb_frer;
   logic cut_valid;
   logic cut_ready;
   gft_ct_frer_t cut_msg;
-  logic [2*CFG.num_ports-1:0] cut_waiting;
+  logic cut_waiting_valid[CFG.num_ports][gft_frer_pkg::FrerCutQueued];
+  gft_ct_frer_t cut_waiting[CFG.num_ports][gft_frer_pkg::FrerCutQueued];
   logic [CFG.num_ports-1:0] report_valid;
   gft_ct_frer_t report[CFG.num_ports];
 
@@ -74,6 +75,7 @@ module tb_frer;
       .ct_frer_valid(cut_valid),
       .ct_frer_ready(cut_ready),
       .ct_frer      (cut_msg),
+      .waiting_valid(cut_waiting_valid),
       .waiting      (cut_waiting)
   );
 
@@ -100,6 +102,7 @@ module tb_frer;
       .cut_valid    (cut_valid),
       .cut_ready    (cut_ready),
       .cut_msg      (cut_msg),
+      .cut_waiting_valid(cut_waiting_valid),
       .cut_waiting  (cut_waiting),
       .latent_error (latent_error),
       .tbl_req_valid(tbl_req_valid),
@@ -704,6 +707,37 @@ module tb_frer;
   function automatic bit discard_first(int unsigned ctx);
     return auto_discard_ends && (owed[ctx].size() > 0) && owed[ctx][0].discarded;
   endfunction
+
+  // Cycle of the last word of each context's next end, if a case sets one;
+  // else the end is offered as its last word arrives
+  longint unsigned last_word[NumCtx];
+  bit last_word_set[NumCtx];
+  bit end_fresh[NumCtx];
+
+  initial foreach (end_fresh[i]) end_fresh[i] = 1'b1;
+
+  always @(posedge clk) begin
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      if (end_valid[i] && end_ready[i]) end_fresh[i] <= 1'b1;
+    end
+  end
+
+  // Count the cycles since the last word in every end message, as a writer does
+  always @(negedge clk) begin
+    #2;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      if (end_valid[i]) begin
+        longint unsigned gone;
+        if (end_fresh[i]) begin
+          if (!last_word_set[i]) last_word[i] = cycle;
+          last_word_set[i] = 1'b0;
+          end_fresh[i] = 1'b0;
+        end
+        gone = cycle - last_word[i];
+        end_msg[i].elapsed = (gone > 511) ? 9'd511 : 9'(gone);
+      end
+    end
+  end
 
   // Present one end until it is taken
   task automatic offer_end(input int unsigned ctx, input bit slot, input bit good,
@@ -1725,13 +1759,15 @@ module tb_frer;
   endtask
 
   // Decision of a copy whose frame cuts through
-  task automatic cut_decision(input int unsigned ctx, input bit slot, input bit [15:0] seq);
+  task automatic cut_decision(input int unsigned ctx, input bit slot, input bit [15:0] seq,
+                              input int s = -1);
     @(negedge clk);
     dec_valid = 1'b1;
     dec = '0;
     dec.ctx = CtxW'(ctx);
     dec.slot = slot;
     dec.seq = seq;
+    dec.stream = StreamW'((s < 0) ? in_slot[2*ctx+slot].stream : s);
     dec.frer_role = FrerAccepted;
     dec.ct_mask = MaskW'(1);
     @(negedge clk);
@@ -1740,19 +1776,21 @@ module tb_frer;
 
   // Report a good cut-through copy of a frame to the commit queue
   task automatic cut_report(input int unsigned ctx, input bit slot, input bit [15:0] seq,
-                            input int unsigned port = 0);
+                            input int unsigned port = 0, input int s = -1);
     @(negedge clk);
     report_valid[port] = 1'b1;
     report[port].ctx = CtxW'(ctx);
     report[port].slot = slot;
     report[port].seq = seq;
+    report[port].stream = StreamW'((s < 0) ? in_slot[2*ctx+slot].stream : s);
     @(negedge clk);
     report_valid[port] = 1'b0;
   endtask
 
   // Good cut-through copy of a frame; returns once FRER took its commit
-  task automatic cut_good(input int unsigned ctx, input bit slot, input bit [15:0] seq);
-    cut_report(ctx, slot, seq);
+  task automatic cut_good(input int unsigned ctx, input bit slot, input bit [15:0] seq,
+                          input int s = -1);
+    cut_report(ctx, slot, seq, 0, s);
     forever begin
       @(posedge clk);
       if (cut_valid && cut_ready && (32'(cut_msg.ctx) == ctx) && (cut_msg.slot == slot) &&
@@ -1821,12 +1859,12 @@ module tb_frer;
           wait_verdict(1, b, pass);
         join
         check(pass, "parked 700 passes after the kept record's wait ran out");
-        check(cycle - end_at < gft_frer_pkg::FrerCutHold + 40, $sformatf(
+        check(cycle - end_at < gft_frer_pkg::FrerCutWait + 40, $sformatf(
               "kept record released %0d cycles after its end", cycle - end_at));
         stop = 1;
       end
       begin
-        repeat (3 * gft_frer_pkg::FrerCutHold) @(posedge clk);
+        repeat (3 * gft_frer_pkg::FrerCutWait) @(posedge clk);
         check(stop, "kept record released while other commits wait");
         stop = 1;
       end
@@ -1871,7 +1909,7 @@ module tb_frer;
     header(1, other[0], s, n);
     expect_role(1, other[0], FrerParked, DropNone, "other path's copy of the first frame");
     fork
-      header_flood(2, gft_frer_pkg::FrerCutHold + 120);
+      header_flood(2, gft_frer_pkg::FrerCutWait + 120);
       begin
         // A commit of a frame with no record holds the queue's output
         repeat (10) @(posedge clk);
@@ -2054,7 +2092,7 @@ module tb_frer;
     fork
       send_end(1, b, 1);
       begin
-        repeat (gft_frer_pkg::FrerCutHold - 40) @(posedge clk);
+        repeat (gft_frer_pkg::FrerCutWait - 40) @(posedge clk);
         check(!verdict_seen[2+b], "parked 52 held during the wait");
       end
     join
@@ -2218,8 +2256,81 @@ module tb_frer;
         check(pass, $sformatf("%0d passes after %0d waits", n, waits));
       end
     end
-    repeat (gft_frer_pkg::FrerCutHold + 40) @(posedge clk);
+    repeat (gft_frer_pkg::FrerCutWait + 40) @(posedge clk);
     expect_counter(s, 0, 4, "only the numbers after the waits passed");
+    expect_counter(s, 1, 0, "no copy discarded");
+    settle();
+  endtask
+
+  // The same truncated frames, with the first end taken late. Its record
+  // is released 292 cycles after its last word all the same, so the
+  // seventh frame finds a place aside, and the other path's parked copy of
+  // the first number passes once that wait has run out.
+  task automatic case_cut_wait_late(input int unsigned s, input int unsigned waits,
+                                    input int unsigned late);
+    bit a;
+    bit b;
+    bit pass;
+    bit parked_pass;
+    bit parked_done;
+    bit slot;
+    longint unsigned start;
+    longint unsigned first_word;
+    longint unsigned verdict_at;
+    $display("tb_frer: %0d truncated frames of one context at the port rate, %s %0d cycles late",
+             waits, "the first end", late);
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    parked_done = 1'b0;
+    start = cycle + 40;
+    first_word = start;
+    for (int unsigned i = 0; i < waits; i++) begin
+      longint unsigned word_at;
+      slot = next_slot(0);
+      header(0, slot, s, 16'(170 + i));
+      cut_decision(0, slot, 16'(170 + i));
+      if (i == 0) begin
+        b = next_slot(1);
+        header(1, b, s, 16'd170);
+        expect_role(1, b, FrerParked, DropNone, "other path's 170 parked");
+        fork
+          begin
+            send_end(1, b, 1);
+            wait_verdict(1, b, parked_pass);
+            verdict_at = cycle;
+            if (parked_pass) send_done(1, b, 1);
+            parked_done = 1'b1;
+          end
+        join_none
+      end
+      word_at = start + (i * 5376 + 99) / 100;
+      while (cycle < word_at + ((i == 0) ? late : 0)) @(posedge clk);
+      last_word[0] = word_at;
+      last_word_set[0] = 1'b1;
+      send_end(0, slot, 0);
+    end
+    wait (parked_done);
+    $display("tb_frer: parked 170 judged %0d cycles after the first frame's last word",
+             verdict_at - first_word);
+    check(parked_pass, "parked 170 passes after the first record's wait");
+    // Release in the cycle the wait runs out, 3 stages to execute, then the
+    // parked end's lane wait and 4 stages to its verdict
+    check(verdict_at >= first_word + gft_frer_pkg::FrerCutWait + 7 &&
+              verdict_at <= first_word + gft_frer_pkg::FrerCutWait + 8 + MessageBound,
+          $sformatf("parked 170 judged %0d cycles after the first last word, want %0d to %0d",
+                    verdict_at - first_word, gft_frer_pkg::FrerCutWait + 7,
+                    gft_frer_pkg::FrerCutWait + 8 + MessageBound));
+    for (int unsigned n = 170 + waits; n < 170 + waits + 4; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted after %0d waits", n, waits));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("%0d passes after %0d waits", n, waits));
+      end
+    end
+    repeat (gft_frer_pkg::FrerCutWait + 40) @(posedge clk);
+    expect_counter(s, 0, 5, "170 by the parked copy and the numbers after the waits passed");
     expect_counter(s, 1, 0, "no copy discarded");
     settle();
   endtask
@@ -2367,6 +2478,96 @@ module tb_frer;
     settle();
     expect_counter(s_kept, 0, 1, "kept stream's number passed once");
     expect_counter(s_kept, 1, 0, "kept stream's copy not discarded");
+  endtask
+
+  // Frames of two streams on one context share a slot and a number. The
+  // older frame's commit comes while the newer one is pending, and must
+  // commit the older frame's stream only. Then a newer frame's report comes
+  // after its done message committed its number, while an older kept frame
+  // of another stream with the same slot and number waits, and must commit
+  // nothing.
+  task automatic case_cut_streams_share(input int unsigned s_old, input int unsigned s_new,
+                                        input int unsigned s_kept, input int unsigned s_done);
+    bit older;
+    bit between;
+    bit newer;
+    bit other;
+    bit pass;
+    $display("tb_frer: commits of two streams on one context that share a slot and a number");
+    write_stream(s_old, 3, fit(8));
+    write_stream(s_new, 3, fit(8));
+    write_stream(s_kept, 3, fit(8));
+    write_stream(s_done, 3, fit(8));
+    clear_counters(s_old);
+    clear_counters(s_new);
+    clear_counters(s_kept);
+    clear_counters(s_done);
+
+    // The older frame's commit while the newer frame is pending
+    older = next_slot(0);
+    header(0, older, s_old, 16'd950);
+    cut_decision(0, older, 16'd950);
+    between = next_slot(0);
+    header(0, between, s_old, 16'd951);
+    newer = next_slot(0);
+    check(newer == older, "older and newer frames share a slot");
+    header(0, newer, s_new, 16'd950);
+    expect_role(0, newer, FrerAccepted, DropNone, "newer frame accepted");
+    cut_decision(0, newer, 16'd950);
+    cut_good(0, older, 16'd950, s_old);
+    settle();
+    expect_counter(s_old, 0, 1, "older frame's number committed by its own copy");
+    expect_counter(s_new, 0, 0, "newer frame not committed by the older frame's copy");
+    other = next_slot(1);
+    header(1, other, s_new, 16'd950);
+    expect_role(1, other, FrerParked, DropNone, "other path's copy of the newer number parked");
+    finish(0, older, 1, 1, pass);
+    check(pass, "older stored frame passes without a second commit");
+    finish(0, between, 1, 1, pass);
+    check(pass, "frame between passes");
+    cut_good(0, newer, 16'd950, s_new);
+    settle();
+    expect_counter(s_new, 0, 1, "newer frame committed by its own copy");
+    finish(0, newer, 1, 1, pass);
+    check(pass, "newer stored frame passes without a second commit");
+    finish(1, other, 1, 1, pass);
+    check(!pass, "other path's copy discarded after the newer frame's commit");
+    settle();
+    expect_counter(s_old, 0, 2, "older stream passed 950 and 951 once each");
+    expect_counter(s_new, 0, 1, "newer stream passed 950 once");
+    expect_counter(s_new, 1, 1, "other path's copy counted discarded");
+
+    // A late report of a frame that its done message committed, while an
+    // older frame of the same slot and number waits aside
+    older = next_slot(0);
+    header(0, older, s_kept, 16'd960);
+    cut_decision(0, older, 16'd960);
+    finish(0, older, 0, 0, pass);
+    check(!pass, "truncated older frame not passed");
+    between = next_slot(0);
+    header(0, between, s_kept, 16'd961);
+    finish(0, between, 1, 1, pass);
+    check(pass, "frame between passes");
+    newer = next_slot(0);
+    check(newer == older, "kept and newer frames share a slot");
+    header(0, newer, s_done, 16'd960);
+    cut_decision(0, newer, 16'd960);
+    finish(0, newer, 1, 1, pass);
+    check(pass, "newer frame passes at its stored end");
+    settle();
+    expect_counter(s_done, 0, 1, "newer frame committed by its done message");
+    cut_good(0, newer, 16'd960, s_done);
+    settle();
+    expect_counter(s_kept, 0, 1, "kept frame's number not committed by the late report");
+    expect_counter(s_done, 0, 1, "late report commits nothing more");
+    other = next_slot(1);
+    header(1, other, s_kept, 16'd960);
+    expect_role(1, other, FrerParked, DropNone, "other path parked behind the kept frame");
+    finish(1, other, 1, 1, pass);
+    check(pass, "other path's copy passes after the kept frame's wait");
+    settle();
+    expect_counter(s_kept, 0, 2, "kept stream passed 960 once, by the other path");
+    expect_counter(s_kept, 1, 0, "kept stream's copies not discarded");
   endtask
 
   // The parked copy's failed end is released beside the lanes in the cycle
@@ -2830,6 +3031,8 @@ module tb_frer;
     case_cut_wait_many(NumStreams - 6, 3);
     case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
     case_cut_wait_spaced(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1);
+    case_cut_wait_late(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1, 40);
+    case_cut_wait_late(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1, 100);
     case_cut_bad_many(NumStreams - 11, gft_frer_pkg::FrerAsidePerCtx + 3);
     case_cut_after_end(NumStreams - 4);
     case_cut_longest(NumStreams - 5);
@@ -2842,6 +3045,7 @@ module tb_frer;
     case_release_meets_commit(NumStreams - 2);
     case_cut_behind_done(NumStreams - 6);
     case_cut_same_number(NumStreams - 3, NumStreams - 4, NumStreams - 5);
+    case_cut_streams_share(NumStreams - 3, NumStreams - 4, NumStreams - 5, NumStreams - 6);
     case_latent_sweep(NumStreams - 8);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);

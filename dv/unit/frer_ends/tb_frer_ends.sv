@@ -128,7 +128,8 @@ module tb_frer_ends;
       .cut_valid    (1'b0),
       .cut_ready    (),
       .cut_msg      ('0),
-      .cut_waiting  ('0),
+      .cut_waiting_valid('{default: '{default: 1'b0}}),
+      .cut_waiting  ('{default: '{default: '0}}),
       .latent_error (),
       .tbl_req_valid(tbl_req_valid),
       .tbl_req_ready(tbl_req_ready),
@@ -346,6 +347,7 @@ module tb_frer_ends;
       #1;
       if (end_ready[PathA]) break;
       @(negedge clk);
+      if (a_end_msg.elapsed != '1) a_end_msg.elapsed++;
     end
     @(negedge clk);
     a_end_valid = 1'b0;
@@ -370,6 +372,30 @@ module tb_frer_ends;
   task automatic settle();
     repeat (200) @(posedge clk);
   endtask
+
+  // Check that each end of path B counts the cycles since its frame's last
+  // word, up to 511
+  longint unsigned b_last_word[2];
+  bit b_word_slot = 1'b0;
+  int unsigned b_elapsed_checks = 0;
+  int unsigned b_elapsed_longest = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_word.eof) begin
+      b_last_word[b_word_slot] = cycle;
+      b_word_slot = !b_word_slot;
+    end
+    if (rst_n && b_end_valid && end_ready[PathB]) begin
+      longint unsigned gone;
+      gone = cycle - b_last_word[b_end_msg.slot];
+      if (gone > 511) gone = 511;
+      check(64'(b_end_msg.elapsed) == gone, $sformatf(
+            "path B end of slot %0d says %0d cycles since its last word, want %0d",
+            b_end_msg.slot, b_end_msg.elapsed, gone));
+      b_elapsed_checks++;
+      if (32'(gone) > b_elapsed_longest) b_elapsed_longest = 32'(gone);
+    end
+  end
 
   function automatic logic [MaskW-1:0] bit_of(int unsigned n);
     return MaskW'(1) << n;
@@ -495,6 +521,32 @@ module tb_frer_ends;
     check(idle, "writer idle at the end");
   endtask
 
+  // A parked end held for longer than the count reaches is taken with 511
+  task automatic case_held_long(input bit [15:0] seq);
+    gft_frer_rsp_t answer;
+    longint unsigned at_start;
+    longint unsigned at_end;
+    $display("tb_frer_ends: parked end held past the largest elapsed count");
+    enqueued.delete();
+    dropped.delete();
+    counter(0, at_start);
+    header(PathA, a_slot, 1'b1, seq, bit_of(0), answer);
+    check(answer.role == FrerAccepted, $sformatf("path A copy of %0d accepted", seq));
+    b_frame(1'b1, seq, bit_of(1));
+    repeat (600) @(posedge clk);
+    check(enqueued.size() == 0, "parked copy held while path A's copy is pending");
+    a_end(a_slot, 1'b0);
+    a_slot = !a_slot;
+    settle();
+    check(enqueued.size() == 1 && enqueued[0] == bit_of(1), $sformatf(
+          "parked copy passes after path A failed, %0d enqueued", enqueued.size()));
+    counter(0, at_end);
+    check(at_end == at_start + 1, $sformatf("passed moved by %0d, want 1", at_end - at_start));
+    check(b_elapsed_longest == 511, $sformatf("longest elapsed count %0d, want 511",
+                                              b_elapsed_longest));
+    check(idle, "writer idle at the end");
+  endtask
+
   initial begin
     gft_tbl_rsp_t answer;
     logic [TblDataW-1:0] data;
@@ -530,6 +582,10 @@ module tb_frer_ends;
     $display("tb_frer_ends: path B at line rate, early headers");
     case_crowded(16'd7);
     case_corrupt_copies(16'd8);
+    case_held_long(16'd12);
+    $display("tb_frer_ends: %0d path B ends checked for their elapsed count, the longest %0d",
+             b_elapsed_checks, b_elapsed_longest);
+    check(b_elapsed_checks > 0, "path B ends checked");
 
     $display("tb_frer_ends: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer_ends: failed");

@@ -759,7 +759,7 @@ any other copy and is released at the copy's end, where the copy is counted
 Finding at the copy's end                                   Result
 ==========================================================  =================================
 Truncated, refused or over max SDU, accepted with           Not passed, record kept for a
-cut-through copies, s not committed                         cut-through commit
+cut-through copies, s not committed, wait not run out       cut-through commit
 Discarded at its header, not ended bad                      Counted rogue or discarded as
                                                             its header found, record released
 Ended bad, truncated, refused or over max SDU otherwise     Not passed, record released
@@ -857,14 +857,28 @@ only after the done message is taken. A message taken beside the lanes
 changes only its own record and the roles of that record's partners. The
 writer of a frame that ended bad moves on once its end is taken. The end
 of a frame that is truncated, refused or over max SDU gets a verdict that
-does not pass, in the first cycle in which the outcome lane sends no
-verdict, because the writer waits for a verdict of every end that did not
-end bad. Messages are taken beside the lanes one a cycle, a record whose
-wait ran out first and then the contexts round robin. Each of them
-releases or keeps a record that a header made, so over time they come no
-faster than the headers. A message whose record has a commit in the
-outcome lane, issued in its cycle or on its way, waits until that commit
-is done, at most 4 cycles.
+does not pass in a cycle in which the outcome lane sends no verdict,
+because the writer waits for a verdict of every end that did not end bad.
+When several contexts are owed such a verdict, they are served round robin.
+The sweep takes at least one issue cycle in every 8, and its visit sends
+no verdict, so an owed verdict is sent within 8 x (2N + 1) cycles
+(assertion ``verdict_owed_bound``).
+
+Messages are taken beside the lanes one a cycle, a record whose wait for a
+cut-through commit ran out first and then the contexts round robin. A
+message whose own frame has a commit in the outcome lane, issued in its
+cycle or on its way, waits until that commit is done, at most 4 cycles,
+and a frame has at most one commit in the lane. The waits of the records
+kept by one express context run out at least 53.76 cycles apart (FRER and
+cut-through), so the waits of at most N x (W / 53.76 + 1) records run out
+in any W cycles. Releases take every cycle of a run only while that many
+are due, so a release waits at most floor(N / (1 - N / 53.76)) cycles
+behind the others. A message of a context waits for the commit of its own
+frame and for at most two rounds of the other 2N contexts, one before and
+one after that commit, besides the releases, so it is taken within
+floor((5 + 2 x 2N + N) / (1 - N / 53.76)) cycles of the cycle it is
+presented. The assertions ``expire_wait_bound`` and ``side_wait_bound``
+of FRER check these bounds.
 
 A copy discarded by the header lane is counted discarded or rogue, as the
 header lane found it, when the outcome lane takes its end. A copy that
@@ -923,6 +937,9 @@ End or done message wait             32         48          96
 Commit queue members, N              3          8           16
 Commit wait                          16         32          48
 Second commit of a context           32         64          96
+Release of a record after its wait   3          9           22
+Message beside the lanes wait        21         52          121
+Owed verdict, 8 x (2N + 1)           56         136         264
 Sweep visits of one row, at most     8 x S      8 x S       8 x S
 apart (S the stream count)           (128)      (1,024)     (2,048)
 ===================================  =========  ==========  ==========
@@ -1601,18 +1618,33 @@ later copy of it is a duplicate, and the stored copies of the frame pass at
 a good end without a second commit. A cut-through copy with a stomped FCS
 commits nothing.
 
+A cut-through copy that leaves with a good FCS reports its frame by
+context, slot, sequence number and stream, and the commit carries all
+four. Frames of other streams on one context can share the slot and the
+number, but two pending frames of one stream cannot, because the second
+copy of a number finds the first one's record at its header and is parked
+or discarded, and a parked copy never cuts through. The four fields
+therefore name exactly one pending frame, and the commit goes to that
+frame's record, in the ring or aside, or to none. A commit whose frame has
+no record left, because the record was released or the frame's done
+message committed the number, commits nothing.
+
 The stored frame usually ends before its cut-through copies leave. When it
 ends good but is truncated, refused or over max SDU, or none of its stored
 copies is admitted, and the number is not yet committed, its record is kept
 until 292 cycles after the frame's last word was received. The writer
-tells FRER in the end message how many cycles have passed since that word,
-so the wait does not depend on how long the end took to reach FRER. A good
+tells FRER in the end message how many cycles have passed since that word
+(the field ``elapsed``, 9 bits, which stops at 511), so the wait does not
+depend on how long the end took to reach FRER. FRER starts the wait when
+it takes the end, with the 292 cycles less the count, and a record whose
+wait has run out by the time its end or done message is executed is
+released there, like that of a frame without cut-through copies. A good
 cut-through copy of the frame reaches the commit queue within 92 of those
 cycles (below). The first good cut-through copy commits the number and
 releases the record. When no good copy comes, the record is released when
 the wait runs out, without a commit, and a parked copy of the number then
 passes at its good end. The release is held back only while a commit of
-the record's own context and slot waits in the queue or in the outcome
+the record's own frame waits in the queue, at its output or in the outcome
 lane, so a commit that arrived in time is never overtaken, and commits of
 other frames never hold it. A copy of the number from another path that
 arrives while the record is kept is parked and waits for that outcome. A
@@ -1627,20 +1659,25 @@ that left the delay line before the reset can still commit.
 A kept record no longer counts as in flight, so the next headers of the
 context find records free. Only the express contexts of the ports cut
 through, and each of them has six records for kept copies beyond its nine
-in flight. A record is kept from the cycle its end or done message is taken
-until its commit, or until its wait has run out and it is released, which
-is at most 293 cycles after the frame's last word: a commit reaches the
-queue within 92 cycles, waits there at most 96 (the second commit of a
-context on the 16-port build, Lanes and waits) and executes 3 cycles after
-it is taken, 191 cycles in all, and an expiry is taken in the cycle after
-its wait runs out. Only frames that end good are kept, a good frame is at
-least 64 bytes long, and the last words of two such frames of one context
-are at least 53.76 cycles apart. Seven records kept at once would need
-seven last words within 293 cycles, and 6 x 53.76 = 322.56 cycles exceeds
-that, so six records are always enough, on every build and at any load.
-The assertion ``aside_never_full`` of FRER fails if a seventh is needed.
-Frames shorter than 64 bytes, which can come closer together, end bad and
-are never kept.
+in flight. A record is kept from the cycle its end or done message is
+executed, which is after the frame's last word, until its commit or its
+release. A commit of its own frame reaches the queue within 92 cycles of
+the last word, waits there at most 96 (the second commit of a context on
+the 16-port build, Lanes and waits) and executes 3 cycles after it is
+taken, 191 cycles in all, so it never holds a release back. The wait runs
+out 292 cycles after the last word, and the record asks for its release
+in that cycle. A release waits at most 22 cycles behind those of other
+records (Lanes and waits, the 16-port build) and executes 3 cycles after
+it is taken, so every kept record is gone 292 + 22 + 3 = 317 cycles after
+its frame's last word, however late its end or done message was taken.
+Only frames that end good are kept, a good frame is at least 64 bytes
+long, and the last words of two such frames of one context are at least
+53.76 cycles apart. Seven records kept at once would need seven last words
+within 317 cycles, and 6 x 53.76 = 322.56 cycles exceeds that, so six
+records are always enough, on every build, at any load and whatever the
+delay of the end messages. The assertion ``aside_never_full`` of FRER
+fails if a seventh is needed. Frames shorter than 64 bytes, which can come
+closer together, end bad and are never kept.
 
 The wait covers the longest path from the frame's last word to the commit
 queue, which the 16-port build gives with ``CT_DELAY`` at 64 and both tags
@@ -1668,8 +1705,8 @@ copies all failed.
 
 The commit queue keeps the commits of each express context in frame order,
 two at a time, and never replaces one. Reports of one frame from several
-egress ports carry the same context, slot and number, and a report that
-matches a waiting commit in all three is merged into it. The
+egress ports carry the same context, slot, number and stream, and a report
+that matches a waiting commit in all four is merged into it. The
 good copies of two frames of one context report at least 29.76 cycles
 apart (53.76 cycles between the frames less the 24 by which the egress FIFO
 can shorten the path), and the first of two commits is taken within 48

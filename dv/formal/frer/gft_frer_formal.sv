@@ -32,7 +32,8 @@ module gft_frer_formal
     input logic                cut_pick,
     input logic [NumPaths-1:0] cut_good_pick,
     input logic                leave_go,
-    input logic [   PathW-1:0] leave_path
+    input logic [   PathW-1:0] leave_path,
+    input logic [NumPaths-1:0] late_pick
 );
 
   localparam int unsigned WindowW = 4;
@@ -198,6 +199,7 @@ module gft_frer_formal
   gft_frer_role_e [NumPaths-1:0][Entries-1:0] slot_role;
   logic [NumPaths-1:0][Entries-1:0][Entries-1:0] slot_before;
   logic [NumPaths-1:0][Entries-1:0][8:0] slot_age;
+  logic [NumPaths-1:0][Entries-1:0] slot_late;
   logic [NumPaths-1:0] next_slot;
 
   // Cut-through: the decision after the answer, one good copy a path on its
@@ -425,12 +427,35 @@ module gft_frer_formal
   end
 
   // Count the cycles since each frame ended at ingress for its end message.
-  // The proof leaves the count at 0, so each wait is timed from the end's
-  // own cycle, and the simulation of this harness counts as a writer does.
+  // The proof takes either 0, which times the wait from the end's own cycle,
+  // or 511, whose wait has run out, and the simulation of this harness
+  // counts as a writer does. Only a frame without a good cut-through copy on
+  // its way can end that late, because its copy would long have left.
 
 `ifdef FORMAL
-  assign slot_age = '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_late <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if ((slot_state[p][e] == SlotHeld) && end_go[p] && ended_turn[p][e]) begin
+            slot_late[p][e] <= CutCommits && late_pick[p] &&
+                !(owe_cut[p] && (turn_held[p] == EntryW'(e)));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPaths; p++) begin
+      for (int unsigned e = 0; e < Entries; e++) slot_age[p][e] = slot_late[p][e] ? '1 : '0;
+    end
+  end
 `else
+  assign slot_late = '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_age <= '0;
@@ -933,6 +958,21 @@ module gft_frer_formal
       end
     end
     always_comb if (rst_n) cover_kept_aside : cover (aside_used && cut_valid && cut_ready);
+
+    // A failed end of a frame that cut through, taken after its wait ran out
+    logic late_end;
+    always_comb begin
+      late_end = 1'b0;
+      for (int unsigned p = 0; p < NumPaths; p++) begin
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if ((slot_state[p][e] == SlotEnd) && slot_turn[p][e] && end_valid[p] && end_ready[p] &&
+              slot_cut[p][e] && slot_late[p][e] && !slot_good[p][e] && !slot_bad[p][e]) begin
+            late_end = 1'b1;
+          end
+        end
+      end
+    end
+    always_comb if (rst_n) cover_released_late : cover (late_end);
     always_comb
       if (rst_n)
         cover_parked_after_cut :

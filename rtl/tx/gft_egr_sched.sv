@@ -715,15 +715,18 @@ module gft_egr_sched
     end
   end
 
-  // Hold preemptable starts and resumes behind express picks
-  assign exp_due = pend_count != '0 || ct_due;
+  // Hold preemptable starts and resumes behind express picks and claims.
+  // A claim reaches ct_due a cycle after it lands, so the landing cycle
+  // holds them too.
+  assign exp_due = pend_count != '0 || ct_due || ct_claim_valid;
 
   // Pick no express frame while a preemptable mPacket starts or resumes,
   // nor in the three cycles its fragment end takes to reach the ranking.
-  // With PREEMPT_EN clear, pick at most a chain of express frames more
-  // while the preemptable frames picked before the write are unfinished,
-  // because steady express traffic would keep a suspended one from
-  // resuming.
+  // With PREEMPT_EN clear, pick or claim at most a chain of express frames
+  // more while the preemptable frames picked before the write are
+  // unfinished, because steady express traffic would keep a suspended one
+  // from resuming. The count stops at the chain, because a claim can land
+  // in the cycle the chain fills.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       begin_seen <= '0;
@@ -732,7 +735,8 @@ module gft_egr_sched
       begin_seen <= {begin_seen[1:0], pre_begin && MergeCapable};
       if (port_cfg.preempt_en || (pre_count == '0 && !pre_active_q)) begin
         off_picks <= '0;
-      end else if (take_x) begin
+      end else if ((take_x || (ct_claim_valid && !soft_reset)) &&
+                   off_picks != PendW'(MaxPending)) begin
         off_picks <= off_picks + 1'b1;
       end
     end
@@ -767,17 +771,21 @@ module gft_egr_sched
   end
 
   // Offer the express context's state to cut-through. A class blocks a
-  // copy of a lower class only while it has a frame waiting.
+  // copy of a lower class only while it has a frame waiting, and its own
+  // copy while the preemptable context holds a frame of it. While no
+  // express frame may be picked the port is shown busy, so that no claim
+  // lands before a preemptable start reaches this state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ct_state <= '0;
     end else begin
       ct_state <= '0;
       if (!IsCpu) begin
-        ct_state.free_ns <= pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
+        ct_state.free_ns <= express_wait ? now_ns + LongestSpanNs :
+            pre_active_q ? later(proj_free, pre_gap_q) : proj_free;
         for (int c = 0; c < NumClasses; c++) begin
           ct_state.class_empty[c] <= !qhead[c].valid && !held_valid[c] && !resend_wait[c] &&
-              recent[c] == '0;
+              recent[c] == '0 && !pre_classes[c];
           ct_state.elig[c] <= waiting[c] && gate.open[c] && credit_ok[c] && !soft_reset &&
               !express_wait && !pre_classes[c];
         end

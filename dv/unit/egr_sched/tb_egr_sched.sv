@@ -1923,6 +1923,10 @@ module tb_egr_sched;
   logic hold_pre_active = 1'b0;
   logic hold_pre_begin = 1'b0;
   logic [31:0] hold_pre_end_ns;
+  logic hold_exp_due;
+  gft_ct_sched_t hold_ct_state;
+  logic hold_claim_valid = 1'b0;
+  gft_ct_claim_t hold_claim = '0;
   bit hold_run = 1'b0;
   bit hold_on = 1'b0;
   longint unsigned hold_close[NumClasses];
@@ -1987,7 +1991,7 @@ module tb_egr_sched;
       .pre_frag_end_ns(hold_pre_end_ns),
       .pre_fin_ns     (hold_pre_end_ns),
       .pre_begin      (hold_pre_begin),
-      .exp_due        (),
+      .exp_due        (hold_exp_due),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -2010,10 +2014,10 @@ module tb_egr_sched;
       .abort          (),
       .withhold       (),
       .step_ready     (),
-      .ct_state       (),
+      .ct_state       (hold_ct_state),
       .ct_hold        (1'b0),
-      .ct_claim_valid (1'b0),
-      .ct_claim       ('0),
+      .ct_claim_valid (hold_claim_valid),
+      .ct_claim       (hold_claim),
       .ct_release     (1'b0)
   );
 
@@ -2294,6 +2298,94 @@ module tb_egr_sched;
           rounds + behind));
     hold_check_first = 1'b0;
     hold_lead = HoldPickToStart;
+    repeat (100) @(negedge clk);
+    hold_run = 1'b0;
+    hold_cfg = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Land one cut-through claim of the express class for the hold instance
+  task automatic hold_claim_once();
+    @(negedge clk);
+    hold_claim.tc = ClassW'(HoldXClass);
+    hold_claim.start_ns = now.lin[31:0] + 32'd300;
+    hold_claim.end_ns = now.lin[31:0] + 32'd900;
+    hold_claim.wire_bytes = LenW'(75);
+    hold_claim_valid = 1'b1;
+    #1;
+    check(hold_exp_due, "cut-through hold: preemptable starts held in the cycle a claim lands");
+    @(negedge clk);
+    hold_claim_valid = 1'b0;
+  endtask
+
+  // Cut-through state of a port behind a preemptable start, and claims
+  // while a preemptable frame picked before a write of PREEMPT_EN is
+  // unfinished. A claim sees the port through a registered state, so the
+  // port must be shown busy from the cycle after the start, before the
+  // fragment end reaches that state.
+  task automatic hold_ct_tests();
+    int unsigned starts;
+    $display("tb_egr_sched: cut-through behind preemptable starts");
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = now.lin + 64'd100_000_000;
+    end
+    hold_cfg = '0;
+    hold_cfg.preempt_en = 1'b1;
+    hold_cfg.express_mask = MaxClasses'(1 << HoldXClass);
+    hold_on = 1'b0;
+    hold_run = 1'b1;
+    repeat (20) @(negedge clk);
+
+    // Check the free time of the port in the cycles after a start
+    starts = hold_pre_starts;
+    hold_put(0, 500);
+    for (int n = 0; n < 10_000 && !hold_pre_begin; n++) @(negedge clk);
+    check(hold_pre_begin, "cut-through hold: preemptable frame begins");
+    for (int k = 1; k <= 8; k++) begin
+      @(negedge clk);
+      check($signed(hold_ct_state.free_ns - now.lin[31:0]) >= $signed(32'(hold_pre_left)),
+            $sformatf("cut-through hold: port shown free %0d ns from now %0d cycles after a preemptable start, with %0d ns of it left",
+                      $signed(hold_ct_state.free_ns - now.lin[31:0]), k, hold_pre_left));
+    end
+    for (int n = 0; n < 100_000 && (hold_pre_busy || hold_pre_active); n++) @(negedge clk);
+    repeat (50) @(negedge clk);
+
+    // Hold preemptable starts from the cycle a claim lands
+    check(!hold_exp_due, "cut-through hold: nothing due on an idle port");
+    hold_claim_once();
+    check(hold_exp_due, "cut-through hold: preemptable starts held behind a claim");
+    for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: a claim that never starts is forgotten");
+    repeat (50) @(negedge clk);
+
+    // With PREEMPT_EN cleared behind a started frame, keep its class from
+    // cutting through and claim no more than the chain of express frames
+    starts = hold_pre_starts;
+    hold_put(0, 1500);
+    for (int n = 0; n < 10_000 && !hold_pre_begin; n++) @(negedge clk);
+    check(hold_pre_begin, "cut-through hold: long preemptable frame begins");
+    hold_cfg.preempt_en = 1'b0;
+    repeat (10) @(negedge clk);
+    check(!hold_ct_state.class_empty[0], "cut-through hold: class 0 refused while the preemptable context holds it");
+    for (int k = 1; k <= 3; k++) begin
+      check($signed(hold_ct_state.free_ns - now.lin[31:0]) < 16_000, $sformatf(
+            "cut-through hold: port refused before claim %0d after the write", k));
+      hold_claim_once();
+      repeat (30) @(negedge clk);
+    end
+    check(hold_pre_busy, "cut-through hold: long preemptable frame still on the line after three claims");
+    check($signed(hold_ct_state.free_ns - now.lin[31:0]) >= 16_000, $sformatf(
+          "cut-through hold: port shown free %0d ns from now after three claims behind the write",
+          $signed(hold_ct_state.free_ns - now.lin[31:0])));
+    for (int n = 0; n < 100_000 && (hold_pre_busy || hold_pre_active); n++) @(negedge clk);
+    repeat (10) @(negedge clk);
+    check(hold_ct_state.class_empty[0], "cut-through hold: class 0 free once the preemptable frame has ended");
+    check($signed(hold_ct_state.free_ns - now.lin[31:0]) < 16_000,
+          "cut-through hold: port offered again once the preemptable frame has ended");
+    for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: claims forgotten");
+    $display("tb_egr_sched: cut-through hold: %0d preemptable frames started", hold_pre_starts - starts + 1);
     repeat (100) @(negedge clk);
     hold_run = 1'b0;
     hold_cfg = '0;
@@ -2741,6 +2833,8 @@ module tb_egr_sched;
     hold_tests();
 
     express_first_tests();
+
+    hold_ct_tests();
 
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",

@@ -1926,6 +1926,7 @@ module tb_egr_sched;
   logic hold_exp_due;
   gft_ct_sched_t hold_ct_state;
   logic hold_claim_valid = 1'b0;
+  logic hold_withheld = 1'b0;
   gft_ct_claim_t hold_claim = '0;
   bit hold_run = 1'b0;
   bit hold_on = 1'b0;
@@ -1983,7 +1984,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (hold_cfg),
       .tx_start       (hold_tx_start),
-      .tx_withheld    (1'b0),
+      .tx_withheld    (hold_withheld),
       .tx_free_valid  (!hold_x_busy),
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (hold_pre_active),
@@ -2325,6 +2326,7 @@ module tb_egr_sched;
   // fragment end reaches that state.
   task automatic hold_ct_tests();
     int unsigned starts;
+    int unsigned x_picks;
     $display("tb_egr_sched: cut-through behind preemptable starts");
     for (int c = 0; c < NumClasses; c++) begin
       hold_head[c]  = '0;
@@ -2357,6 +2359,30 @@ module tb_egr_sched;
     check(hold_exp_due, "cut-through hold: preemptable starts held behind a claim");
     for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
     check(!hold_exp_due, "cut-through hold: a claim that never starts is forgotten");
+    repeat (50) @(negedge clk);
+
+    // End the wait at a hand-back, with the model keeping the pick back
+    x_picks = hold_x_picks;
+    hold_lead = 1_000;
+    hold_put(HoldXClass, 100);
+    hold_wait("express frame to hand back", x_picks + 1, 1'b0);
+    @(negedge clk);
+    check(hold_exp_due, "cut-through hold: preemptable starts held behind an express pick");
+    hold_withheld = 1'b1;
+    @(negedge clk);
+    hold_withheld = 1'b0;
+    void'(hold_x_q.pop_back());
+    @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: wait ends at the hand-back");
+    hold_lead = HoldPickToStart;
+    repeat (50) @(negedge clk);
+
+    // End the wait for a claim at a soft reset
+    hold_claim_once();
+    hold_cfg.soft_reset = 1'b1;
+    repeat (3) @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: wait ends at a soft reset");
+    hold_cfg.soft_reset = 1'b0;
     repeat (50) @(negedge clk);
 
     // With PREEMPT_EN cleared behind a started frame, keep its class from

@@ -203,10 +203,11 @@ frame. Uplinks carry whole frames only. A write of ``PORT_PREEMPT`` applies
 to frames picked after it, and a preemptable frame already started is
 finished in its own context with the ``MIN_FRAG`` it started with. While
 ``PREEMPT_EN`` is clear and such a frame is unfinished, at most three
-express frames are picked after the write, and then none until the
-preemptable frames picked before the write have been sent. A class is not
-picked for the express context while the preemptable context still holds
-a frame of it.
+express frames are picked or cut through after the write, and then none
+until the preemptable frames picked before the write have been sent. A
+class is not picked for the express context, and no copy of it cuts
+through to the port, while the preemptable context still holds a frame of
+it.
 
 mPackets
 ~~~~~~~~
@@ -274,11 +275,13 @@ otherwise for the rest of the mPacket, which is then shorter than
 projected first byte of an express frame (see Egress scheduling).
 
 Express frames ready back to back are all sent before the preemptable frame
-resumes. It resumes with a continuation once no express frame is picked
-and waiting for its Start, and a continuation can be preempted again at its
-own allowed boundaries. A preemptable frame never interrupts another, so a
-started preemptable frame is finished or abandoned before the next one
-starts.
+resumes with a continuation, and a continuation can be preempted again at
+its own allowed boundaries. A preemptable mPacket, a first mPacket as well
+as a continuation, begins in the merge sublayer only once every express
+frame picked for the port and every cut-through copy claimed for it has
+sent its Start (see Preemption contexts). A preemptable frame never
+interrupts another, so a started preemptable frame is finished or
+abandoned before the next one starts.
 
 A preemptable frame starts, and a suspended frame resumes, only when all of
 it that remains ends before its class's gate closes, by the rule of Egress
@@ -1143,6 +1146,10 @@ head never delays an express pick. For verification this gives two checks:
 * no byte of a frame is on the wire after its gate has closed,
 * on an idle port, the head frame of the highest class that has one starts
   within 400 ns when it would fit with its first byte 400 ns from now.
+  When an express frame is picked, or a cut-through copy is claimed,
+  before a preemptable head has begun in the merge sublayer, that head
+  starts by its bound of Preemption contexts instead, which that express
+  frame or copy moves.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -1213,61 +1220,94 @@ The guard band of each context uses its own projected first byte P:
 
 * For an express frame, P is the latest of the time now plus 400 ns, the end
   of the express frames picked before it plus their gaps, and the end of the
-  preemptable mPacket on the line plus its gap. An mPacket counts as on the
-  line once it has begun in the merge sublayer, a first mPacket or a
-  continuation alike, even while its first word has not reached the wire.
-  The mPacket runs on while the express frame is on its way, so its end is
-  taken at its first allowed boundary once the worst delay from pick to wire
-  has passed, or at the end of its frame when no allowed boundary is left
-  by then. With no preemptable mPacket on the line that end is the time the
-  line is free. This also holds while ``PREEMPT_EN`` is clear and a
-  preemptable frame started before the write is being finished.
+  last preemptable mPacket that has begun in the merge sublayer plus its
+  gap. An mPacket has begun once the merge sublayer has taken its first
+  word, a first mPacket or a continuation alike, even while that word has
+  not reached the wire, and its end lies behind the words that earlier
+  mPackets still have on their way. The mPacket runs on while the express
+  frame is on its way, so its end is taken at its first allowed boundary
+  once the worst delay from pick to wire has passed, or at the end of its
+  frame when no allowed boundary is left by then. With no preemptable
+  mPacket begun that end is the time the line is free. This also holds
+  while ``PREEMPT_EN`` is clear and a preemptable frame started before the
+  write is being finished.
 * For a preemptable frame, P is the latest of the time now plus 400 ns and
   the end of every frame picked on the port, in either context, plus its
   gap.
 
+A preemptable mPacket, a first mPacket or a continuation, begins in the
+merge sublayer only while every express frame picked for the port, and
+every cut-through copy claimed for it, has sent its Start, because the P
+of such a frame or copy did not count the mPacket. The wait also ends when
+the express frame is handed back, when the copy has not sent its Start
+16,328 ns (the longest span) after its P, and when the port is put in soft
+reset. In turn, no express frame is picked in the cycle in which a
+preemptable mPacket begins in the merge sublayer, nor in the three cycles
+after, and no copy is claimed by a decision in the four cycles after that
+cycle. A decision in the cycle of the begin does not see it yet, so a copy
+claimed then can wait behind the mPacket. Apart from that case, a
+preemptable mPacket that cannot be split never delays an express frame or
+a copy that was picked or claimed before it began.
+
 A preemptable frame is picked only if all of it fits before its gate
-closes, by the rule of Guard band. Its first mPacket starts no later than
-its P, moved later by the span (wire time and gap) of every express frame
-picked after it and before that Start, because an express frame ready
-first goes first. While a hold lasts the Start is not due, and it comes
-at the latest the worst delay from pick to wire of Guard band after the
-hold's release. A frame picked while the preemptable frame before it is
-still in progress starts at the latest by the same delay after that frame
-has left the merge sublayer, because holds and express frames delay it
-too. These two bounds also move with the span of every express frame
-picked after the preemptable frame. In addition, each of the three bounds
-waits for every express frame picked before the Start, whether it was
-picked before or after the preemptable frame, so that no bound is earlier
-than the P of that express frame plus its span. This matters for an
-express frame picked after the preemptable frame, because it starts by its
-own P, which can lie up to the worst delay from pick to wire after its
-pick and therefore past the preemptable frame's moved P. A later P takes
-the end of a picked preemptable frame from these bounds, so a hold or an
-express frame that delays the frame delays that P too. Once the last
-picked preemptable frame has left the merge sublayer, a later P takes its end from the words it still has on their way to the
+closes, by the rule of Guard band. Its first mPacket sends its Start by a
+bound that is the latest of the following:
+
+* its P,
+* when a hold lasts after the pick, the worst delay from pick to wire of
+  Guard band after the hold's release,
+* when the frame is picked while the preemptable frame before it is still
+  in progress, the same delay after that frame has left the merge
+  sublayer.
+
+Each of these moves later by the span (wire time and gap) of every express
+frame picked after the preemptable frame and before its Start, because an
+express frame ready first goes first. In addition, the bound is at least
+the P plus span of every express frame picked before the Start, whether
+before or after the preemptable frame. An express frame picked after the
+preemptable frame starts by its own P, which can lie up to the worst delay
+from pick to wire after its pick and therefore past the moved bound. A
+cut-through copy claimed before the Start counts in this wait as an express
+frame picked in its claim cycle, with the end that it was claimed with,
+which is its P plus W of condition 9 of Permission plus its gap. The
+copy's delimiter word can leave up to five cycles (62.5 ns) after its P,
+and W holds the eight bytes (64 ns) of its Start, preamble and delimiter,
+so this end is not earlier than that of the copy. For an express frame
+handed back before its Start, the bound is at least the end of the
+line-busy time after the hand-back (see Early end at a gate close).
+
+A later P takes the end of a picked preemptable frame from this bound, so
+a hold, an express frame or a copy that delays the frame delays that P
+too. Once the last picked preemptable frame has left the merge sublayer, a
+later P takes its end from the words it still has on their way to the
 wire, and when a frame leaves with another picked behind it, the end of
 that other frame is taken from its own bound after the departure. Express
-frames picked later can still suspend a preemptable frame. When the
-remainder of a suspended preemptable frame can no longer end before its
-gate closes, it is abandoned as described in Early end at a gate close.
+frames picked later can still suspend a preemptable frame.
+
+The fit of a preemptable frame is judged only at its pick. A frame whose
+Start an express frame or a copy delays until it no longer fits still
+begins, and the gate rule ends it early before its close and sends it again
+(see Early end at a gate close). When the remainder of a suspended
+preemptable frame can no longer end before its gate closes, it is abandoned
+in the same way.
+
+No bound is given for the wait of a preemptable frame under express load.
+While express frames are picked so that one is always picked and has not
+sent its Start, no preemptable mPacket begins, even when the line idles
+between the express frames, so a first mPacket can wait as long as such a
+stream lasts. A suspended frame waits for its resume in the same way, as
+it did before first mPackets were held.
 
 The rules of ``PORT_PREEMPT``, of holds and of the read-ahead hold picks
 back together, and each applies whatever the others allow. No preemptable
 frame is picked while the port's gate engine holds preemptable traffic
-(``GCL_GATE_STATE`` bit 16 set). No express frame is picked in the cycle in
-which a preemptable mPacket starts or resumes, nor in the three cycles
-after. In turn, no preemptable mPacket starts or resumes in the merge
-sublayer while an express frame picked for the port, or a cut-through copy
-claimed for it, has not sent its Start, because the P of that frame did not
-count the mPacket. A first mPacket and a continuation wait alike, so a
-preemptable mPacket that cannot be split never delays an express frame
-picked before it began. While ``PREEMPT_EN`` is clear and a preemptable
-frame picked before the write is unfinished, at most three express frames are picked, as
-described in Frame preemption. A head read ahead only shortens the delay
-from pick to wire that P is taken with, and it is picked by the same rules
-as any other head. With ``PREEMPT_EN`` set, neither reader reads ahead
-while a preemptable frame is picked or in progress.
+(``GCL_GATE_STATE`` bit 16 set). While ``PREEMPT_EN`` is clear and a
+preemptable frame picked before the write is unfinished, at most three
+express frames are picked or cut through, as described in Frame
+preemption. A head read ahead only shortens the delay from pick to wire
+that P is taken with, and it is picked by the same rules as any other
+head. With ``PREEMPT_EN`` set, neither reader reads ahead while a
+preemptable frame is picked or in progress.
 
 Early end at a gate close
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1424,13 +1464,21 @@ decision:
    clear or c is in its ``EXPRESS_MASK``.
 5. The queue max SDU of class c on q is not 0.
 6. The class queue c of q is empty, q holds no frame of class c for
-   sending again, and no earlier frame of the same ingress context and
-   class has a stored copy to q that is not yet enqueued (below).
+   sending again, its preemptable context holds no frame of class c, and
+   no earlier frame of the same ingress context and class has a stored
+   copy to q that is not yet enqueued (below).
 7. No class above c on q is eligible (its queue holds a frame, its gate is
    open and, with a shaper, its credit is not negative).
-8. The express context of q is free at P, the copy's projected first byte
-   (below): every frame picked before the decision, and every earlier
-   cut-through copy, ends with its gap at or before P.
+8. The line of q is free at P, the copy's projected first byte (below):
+   every express frame picked before the decision, every earlier
+   cut-through copy and the last preemptable mPacket that has begun in the
+   merge sublayer end with their gaps at or before P. The mPacket's end is
+   taken as for the P of an express frame (see Preemption contexts). A
+   preemptable frame picked but not begun does not count, because it waits
+   for the copy's Start. The line also counts as busy in the four cycles
+   after the cycle in which a preemptable mPacket begins, and while no
+   further express frame may be picked after a write of ``PREEMPT_EN``
+   (see Frame preemption).
 9. The gate of class c is open, and P + W + 25 ns is at or before the time
    it next closes. W is the wire time of the longest copy that the limits
    allow: the smaller of the queue max SDU and the stream's max SDU (when

@@ -518,8 +518,9 @@ Transmit path
   ``pre_begin``           in         A preemptable mPacket starts or resumes in this cycle.
                                      No express frame is picked then or in the three
                                      cycles after, until its fragment end is ranked
-  ``exp_due``             out        An express pick or a cut-through claim has not
-                                     started, so no preemptable frame starts or resumes
+  ``exp_due``             out        An express pick or a cut-through claim, from the
+                                     cycle it lands, has not started, so no preemptable
+                                     frame starts or resumes
   ``pre_fin_ns``          in         Latest last byte of the preemptable mPackets on their
                                      way, the words inside the merge sublayer included, up
                                      to the next allowed boundary while an express frame
@@ -543,10 +544,11 @@ Transmit path
   ``resend_wait``         in         Bit c is high while a reader holds a resend of class c.
                                      The head of class c is then neither picked nor read
                                      ahead, and the class counts as waiting for its shaper
-  ``ct_state``            out        ``gft_ct_sched_t``: the express context's free time,
-                                     classes with an empty queue and no resend, classes
-                                     with a frame waiting, an open gate and a credit not
-                                     below 0
+  ``ct_state``            out        ``gft_ct_sched_t``: the line's free time, far ahead
+                                     while no express frame may be picked, classes with an
+                                     empty queue, no resend and no preemptable frame,
+                                     classes with a frame waiting, an open gate and a
+                                     credit not below 0
   ``ct_hold``             in         No new express pick while high
   ``ct_claim_valid,``     in         A cut-through copy owns the express context up to
   ``ct_claim``                       ``end_ns``, its class is charged ``wire_bytes`` + 12
@@ -557,9 +559,9 @@ Transmit path
   ======================  =========  =======================================================
 
   While ``PREEMPT_EN`` is clear and a preemptable frame is picked or in
-  progress, at most three express frames are picked, and then none until
-  that frame has left. No class is picked for the express context while the
-  preemptable context holds a frame of it.
+  progress, at most three express frames are picked or claimed, and then
+  none until that frame has left. No class is picked for the express
+  context, or claimed, while the preemptable context holds a frame of it.
 
   The shaper registers reach it through ``port_cfg.cbs_slope`` and
   ``port_cfg.cbs_hi_credit``. The MAC's line state is registered at the

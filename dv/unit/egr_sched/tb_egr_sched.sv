@@ -2305,13 +2305,25 @@ module tb_egr_sched;
     repeat (20) @(negedge clk);
   endtask
 
-  // Land one cut-through claim of the express class for the hold instance
-  task automatic hold_claim_once();
+  // Land one cut-through claim of the express class for the hold instance.
+  // With copy_bytes set the model also sends the copy from its P, for that
+  // many bytes on the wire.
+  task automatic hold_claim_once(input int unsigned copy_bytes = 0);
+    int unsigned bytes;
     @(negedge clk);
+    bytes = (copy_bytes != 0) ? copy_bytes : 75;
     hold_claim.tc = ClassW'(HoldXClass);
     hold_claim.start_ns = now.lin[31:0] + 32'd300;
-    hold_claim.end_ns = now.lin[31:0] + 32'd900;
-    hold_claim.wire_bytes = LenW'(75);
+    hold_claim.end_ns = now.lin[31:0] + 32'd300 + 32'(bytes * 8);
+    hold_claim.wire_bytes = LenW'(bytes);
+    if (copy_bytes != 0) begin
+      hold_rec_t r;
+      r.id = 0;
+      r.cls = HoldXClass;
+      r.wire_time = 64'(bytes * 8);
+      r.due = cycle + 24;
+      hold_x_q.push_back(r);
+    end
     hold_claim_valid = 1'b1;
     #1;
     check(hold_exp_due, "cut-through hold: preemptable starts held in the cycle a claim lands");
@@ -2327,6 +2339,7 @@ module tb_egr_sched;
   task automatic hold_ct_tests();
     int unsigned starts;
     int unsigned x_picks;
+    int unsigned pre_picks;
     $display("tb_egr_sched: cut-through behind preemptable starts");
     for (int c = 0; c < NumClasses; c++) begin
       hold_head[c]  = '0;
@@ -2359,6 +2372,35 @@ module tb_egr_sched;
     check(hold_exp_due, "cut-through hold: preemptable starts held behind a claim");
     for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
     check(!hold_exp_due, "cut-through hold: a claim that never starts is forgotten");
+    repeat (50) @(negedge clk);
+
+    // Claim a copy between a preemptable pick and its Start. The frame
+    // waits behind the copy, which the model sends at its P, so the
+    // scheduler's bound of its Start must take the copy's claimed end. The
+    // P of the next frame is checked against the model's line.
+    hold_lead = u_hold.PickToWireCycles - 1;
+    hold_check_first = 1'b1;
+    hold_first_checks = 0;
+    pre_picks = hold_pre_picks;
+    starts = hold_pre_starts;
+    hold_put(0, 200);
+    hold_wait("preemptable frame before a claim", pre_picks + 1, 1'b1);
+    repeat (2) @(negedge clk);
+    hold_claim_once(1516);
+    hold_put(0, 120);
+    hold_wait("preemptable frame behind a claim", pre_picks + 2, 1'b1);
+    for (int n = 0; n < 100_000 && (hold_pre_q.size() != 0 || hold_x_q.size() != 0 ||
+         hold_pre_busy || hold_x_busy); n++)
+      @(negedge clk);
+    check(hold_pre_starts == starts + 2 && hold_x_behind == starts, $sformatf(
+          "cut-through hold: %0d preemptable frames started, copy sent behind %0d of them",
+          hold_pre_starts - starts, hold_x_behind - starts));
+    check(hold_first_checks == 2, $sformatf(
+          "cut-through hold: %0d preemptable first bytes checked behind a claim, expected 2",
+          hold_first_checks));
+    hold_check_first = 1'b0;
+    hold_lead = HoldPickToStart;
+    for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
     repeat (50) @(negedge clk);
 
     // End the wait at a hand-back, with the model keeping the pick back

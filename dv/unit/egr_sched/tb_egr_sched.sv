@@ -1927,6 +1927,9 @@ module tb_egr_sched;
   gft_ct_sched_t hold_ct_state;
   logic hold_claim_valid = 1'b0;
   logic hold_withheld = 1'b0;
+  logic [1:0] hold_abort;
+  longint unsigned hold_abort_at = 0;
+  longint unsigned hold_pre_start_at = 0;
   gft_ct_claim_t hold_claim = '0;
   bit hold_run = 1'b0;
   bit hold_on = 1'b0;
@@ -2012,7 +2015,7 @@ module tb_egr_sched;
       .pre_pick_valid (hold_pre_pick_valid),
       .pre_pick_ready (1'b1),
       .pre_pick       (hold_pre_pick),
-      .abort          (),
+      .abort          (hold_abort),
       .withhold       (),
       .step_ready     (),
       .ct_state       (hold_ct_state),
@@ -2118,6 +2121,12 @@ module tb_egr_sched;
       // merge sublayer does.
       hold_pre_start <= 1'b0;
       hold_pre_begin <= 1'b0;
+      if (hold_pre_busy && hold_abort[1]) begin
+        hold_pre_busy = 1'b0;
+        hold_pre_free = now.lin + HoldGapNs;
+        hold_pre_next = now.lin + (64'(u_hold.PickToWireCycles) * 25) / 2;
+        hold_abort_at = now.lin;
+      end
       if (hold_pre_busy && !hold_on) begin
         hold_pre_left -= longint'(elapsed);
         if (hold_pre_left <= 0) begin
@@ -2138,6 +2147,7 @@ module tb_egr_sched;
         hold_pre_start <= 1'b1;
         hold_pre_begin <= 1'b1;
         hold_pre_starts++;
+        hold_pre_start_at = now.lin;
       end
       hold_pre_active <= hold_pre_busy;
     end
@@ -2454,6 +2464,56 @@ module tb_egr_sched;
     for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
     check(!hold_exp_due, "cut-through hold: claims forgotten");
     $display("tb_egr_sched: cut-through hold: %0d preemptable frames started", hold_pre_starts - starts + 1);
+    repeat (100) @(negedge clk);
+    hold_run = 1'b0;
+    hold_cfg = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // A preemptable frame that fits at its pick is held behind an express
+  // frame picked just after it and no longer fits. It still begins, and
+  // the gate rule ends it before its close.
+  task automatic hold_late_fit_tests();
+    longint unsigned close;
+    int unsigned pre_picks;
+    int unsigned x_picks;
+    int unsigned starts;
+    $display("tb_egr_sched: preemptable frame held past its fit");
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = now.lin + 64'd100_000_000;
+    end
+    hold_cfg = '0;
+    hold_cfg.preempt_en = 1'b1;
+    hold_cfg.express_mask = MaxClasses'(1 << HoldXClass);
+    hold_on = 1'b0;
+    hold_run = 1'b1;
+    repeat (20) @(negedge clk);
+
+    pre_picks = hold_pre_picks;
+    x_picks = hold_x_picks;
+    starts = hold_pre_starts;
+    hold_abort_at = 0;
+    close = now.lin + 64'(700 + wire_ns(200) + 25);
+    hold_close[0] = close;
+    hold_put(0, 200);
+    hold_wait("preemptable frame that just fits", pre_picks + 1, 1'b1);
+    hold_put(HoldXClass, 64);
+    hold_wait("express frame behind it", x_picks + 1, 1'b0);
+    for (int n = 0; n < 100_000 && (hold_pre_q.size() != 0 || hold_x_q.size() != 0 ||
+         hold_pre_busy || hold_x_busy); n++)
+      @(negedge clk);
+    check(hold_pre_starts == starts + 1 && hold_x_behind == starts, $sformatf(
+          "late fit: %0d preemptable frames began, express frame sent behind %0d",
+          hold_pre_starts - starts, hold_x_behind - starts));
+    check(hold_pre_start_at + 64'(wire_ns(200) - 80) > close, $sformatf(
+          "late fit: frame began %0d ns before its close, which it still fits",
+          longint'(close) - longint'(hold_pre_start_at)));
+    check(hold_abort_at > hold_pre_start_at && hold_abort_at < close, $sformatf(
+          "late fit: frame began at %0d ns and was ended at %0d ns, close at %0d ns",
+          hold_pre_start_at, hold_abort_at, close));
+    $display("tb_egr_sched: late fit: began %0d ns and ended %0d ns before the close",
+             longint'(close) - longint'(hold_pre_start_at), longint'(close) - longint'(hold_abort_at));
     repeat (100) @(negedge clk);
     hold_run = 1'b0;
     hold_cfg = '0;
@@ -2903,6 +2963,8 @@ module tb_egr_sched;
     express_first_tests();
 
     hold_ct_tests();
+
+    hold_late_fit_tests();
 
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",

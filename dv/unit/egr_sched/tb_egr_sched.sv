@@ -1923,6 +1923,14 @@ module tb_egr_sched;
   logic hold_pre_active = 1'b0;
   logic hold_pre_begin = 1'b0;
   logic [31:0] hold_pre_end_ns;
+  logic hold_exp_due;
+  gft_ct_sched_t hold_ct_state;
+  logic hold_claim_valid = 1'b0;
+  logic hold_withheld = 1'b0;
+  logic [1:0] hold_abort;
+  longint unsigned hold_abort_at = 0;
+  longint unsigned hold_pre_start_at = 0;
+  gft_ct_claim_t hold_claim = '0;
   bit hold_run = 1'b0;
   bit hold_on = 1'b0;
   longint unsigned hold_close[NumClasses];
@@ -1979,7 +1987,7 @@ module tb_egr_sched;
       .step           ('0),
       .port_cfg       (hold_cfg),
       .tx_start       (hold_tx_start),
-      .tx_withheld    (1'b0),
+      .tx_withheld    (hold_withheld),
       .tx_free_valid  (!hold_x_busy),
       .tx_free_ns     (now.lin[31:0] + 32'd100),
       .pre_active     (hold_pre_active),
@@ -1987,7 +1995,7 @@ module tb_egr_sched;
       .pre_frag_end_ns(hold_pre_end_ns),
       .pre_fin_ns     (hold_pre_end_ns),
       .pre_begin      (hold_pre_begin),
-      .exp_due        (),
+      .exp_due        (hold_exp_due),
       .resend_valid   (1'b0),
       .resend_ready   (),
       .resend         ('0),
@@ -2007,13 +2015,13 @@ module tb_egr_sched;
       .pre_pick_valid (hold_pre_pick_valid),
       .pre_pick_ready (1'b1),
       .pre_pick       (hold_pre_pick),
-      .abort          (),
+      .abort          (hold_abort),
       .withhold       (),
       .step_ready     (),
-      .ct_state       (),
+      .ct_state       (hold_ct_state),
       .ct_hold        (1'b0),
-      .ct_claim_valid (1'b0),
-      .ct_claim       ('0),
+      .ct_claim_valid (hold_claim_valid),
+      .ct_claim       (hold_claim),
       .ct_release     (1'b0)
   );
 
@@ -2113,6 +2121,12 @@ module tb_egr_sched;
       // merge sublayer does.
       hold_pre_start <= 1'b0;
       hold_pre_begin <= 1'b0;
+      if (hold_pre_busy && hold_abort[1]) begin
+        hold_pre_busy = 1'b0;
+        hold_pre_free = now.lin + HoldGapNs;
+        hold_pre_next = now.lin + (64'(u_hold.PickToWireCycles) * 25) / 2;
+        hold_abort_at = now.lin;
+      end
       if (hold_pre_busy && !hold_on) begin
         hold_pre_left -= longint'(elapsed);
         if (hold_pre_left <= 0) begin
@@ -2133,6 +2147,7 @@ module tb_egr_sched;
         hold_pre_start <= 1'b1;
         hold_pre_begin <= 1'b1;
         hold_pre_starts++;
+        hold_pre_start_at = now.lin;
       end
       hold_pre_active <= hold_pre_busy;
     end
@@ -2294,6 +2309,211 @@ module tb_egr_sched;
           rounds + behind));
     hold_check_first = 1'b0;
     hold_lead = HoldPickToStart;
+    repeat (100) @(negedge clk);
+    hold_run = 1'b0;
+    hold_cfg = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Land one cut-through claim of the express class for the hold instance.
+  // With copy_bytes set the model also sends the copy from its P, for that
+  // many bytes on the wire.
+  task automatic hold_claim_once(input int unsigned copy_bytes = 0);
+    int unsigned bytes;
+    @(negedge clk);
+    bytes = (copy_bytes != 0) ? copy_bytes : 75;
+    hold_claim.tc = ClassW'(HoldXClass);
+    hold_claim.start_ns = now.lin[31:0] + 32'd300;
+    hold_claim.end_ns = now.lin[31:0] + 32'd300 + 32'(bytes * 8);
+    hold_claim.wire_bytes = LenW'(bytes);
+    if (copy_bytes != 0) begin
+      hold_rec_t r;
+      r.id = 0;
+      r.cls = HoldXClass;
+      r.wire_time = 64'(bytes * 8);
+      r.due = cycle + 24;
+      hold_x_q.push_back(r);
+    end
+    hold_claim_valid = 1'b1;
+    #1;
+    check(hold_exp_due, "cut-through hold: preemptable starts held in the cycle a claim lands");
+    @(negedge clk);
+    hold_claim_valid = 1'b0;
+  endtask
+
+  // Cut-through state of a port behind a preemptable start, and claims
+  // while a preemptable frame picked before a write of PREEMPT_EN is
+  // unfinished. A claim sees the port through a registered state, so the
+  // port must be shown busy from the cycle after the start, before the
+  // fragment end reaches that state.
+  task automatic hold_ct_tests();
+    int unsigned starts;
+    int unsigned x_picks;
+    int unsigned pre_picks;
+    $display("tb_egr_sched: cut-through behind preemptable starts");
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = now.lin + 64'd100_000_000;
+    end
+    hold_cfg = '0;
+    hold_cfg.preempt_en = 1'b1;
+    hold_cfg.express_mask = MaxClasses'(1 << HoldXClass);
+    hold_on = 1'b0;
+    hold_run = 1'b1;
+    repeat (20) @(negedge clk);
+
+    // Check the free time of the port in the cycles after a start
+    starts = hold_pre_starts;
+    hold_put(0, 500);
+    for (int n = 0; n < 10_000 && !hold_pre_begin; n++) @(negedge clk);
+    check(hold_pre_begin, "cut-through hold: preemptable frame begins");
+    for (int k = 1; k <= 8; k++) begin
+      @(negedge clk);
+      check($signed(hold_ct_state.free_ns - now.lin[31:0]) >= $signed(32'(hold_pre_left)),
+            $sformatf("cut-through hold: port shown free %0d ns from now %0d cycles after a preemptable start, with %0d ns of it left",
+                      $signed(hold_ct_state.free_ns - now.lin[31:0]), k, hold_pre_left));
+    end
+    for (int n = 0; n < 100_000 && (hold_pre_busy || hold_pre_active); n++) @(negedge clk);
+    repeat (50) @(negedge clk);
+
+    // Hold preemptable starts from the cycle a claim lands
+    check(!hold_exp_due, "cut-through hold: nothing due on an idle port");
+    hold_claim_once();
+    check(hold_exp_due, "cut-through hold: preemptable starts held behind a claim");
+    for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: a claim that never starts is forgotten");
+    repeat (50) @(negedge clk);
+
+    // Claim a copy between a preemptable pick and its Start. The frame
+    // waits behind the copy, which the model sends at its P, so the
+    // scheduler's bound of its Start must take the copy's claimed end. The
+    // P of the next frame is checked against the model's line.
+    hold_lead = u_hold.PickToWireCycles - 1;
+    hold_check_first = 1'b1;
+    hold_first_checks = 0;
+    pre_picks = hold_pre_picks;
+    starts = hold_pre_starts;
+    hold_put(0, 200);
+    hold_wait("preemptable frame before a claim", pre_picks + 1, 1'b1);
+    repeat (2) @(negedge clk);
+    hold_claim_once(1516);
+    hold_put(0, 120);
+    hold_wait("preemptable frame behind a claim", pre_picks + 2, 1'b1);
+    for (int n = 0; n < 100_000 && (hold_pre_q.size() != 0 || hold_x_q.size() != 0 ||
+         hold_pre_busy || hold_x_busy); n++)
+      @(negedge clk);
+    check(hold_pre_starts == starts + 2 && hold_x_behind == starts, $sformatf(
+          "cut-through hold: %0d preemptable frames started, copy sent behind %0d of them",
+          hold_pre_starts - starts, hold_x_behind - starts));
+    check(hold_first_checks == 2, $sformatf(
+          "cut-through hold: %0d preemptable first bytes checked behind a claim, expected 2",
+          hold_first_checks));
+    hold_check_first = 1'b0;
+    hold_lead = HoldPickToStart;
+    for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
+    repeat (50) @(negedge clk);
+
+    // End the wait at a hand-back, with the model keeping the pick back
+    x_picks = hold_x_picks;
+    hold_lead = 1_000;
+    hold_put(HoldXClass, 100);
+    hold_wait("express frame to hand back", x_picks + 1, 1'b0);
+    @(negedge clk);
+    check(hold_exp_due, "cut-through hold: preemptable starts held behind an express pick");
+    hold_withheld = 1'b1;
+    @(negedge clk);
+    hold_withheld = 1'b0;
+    void'(hold_x_q.pop_back());
+    @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: wait ends at the hand-back");
+    hold_lead = HoldPickToStart;
+    repeat (50) @(negedge clk);
+
+    // End the wait for a claim at a soft reset
+    hold_claim_once();
+    hold_cfg.soft_reset = 1'b1;
+    repeat (3) @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: wait ends at a soft reset");
+    hold_cfg.soft_reset = 1'b0;
+    repeat (50) @(negedge clk);
+
+    // With PREEMPT_EN cleared behind a started frame, keep its class from
+    // cutting through and claim no more than the chain of express frames
+    starts = hold_pre_starts;
+    hold_put(0, 1500);
+    for (int n = 0; n < 10_000 && !hold_pre_begin; n++) @(negedge clk);
+    check(hold_pre_begin, "cut-through hold: long preemptable frame begins");
+    hold_cfg.preempt_en = 1'b0;
+    repeat (10) @(negedge clk);
+    check(!hold_ct_state.class_empty[0], "cut-through hold: class 0 refused while the preemptable context holds it");
+    for (int k = 1; k <= 3; k++) begin
+      check($signed(hold_ct_state.free_ns - now.lin[31:0]) < 16_000, $sformatf(
+            "cut-through hold: port refused before claim %0d after the write", k));
+      hold_claim_once();
+      repeat (30) @(negedge clk);
+    end
+    check(hold_pre_busy, "cut-through hold: long preemptable frame still on the line after three claims");
+    check($signed(hold_ct_state.free_ns - now.lin[31:0]) >= 16_000, $sformatf(
+          "cut-through hold: port shown free %0d ns from now after three claims behind the write",
+          $signed(hold_ct_state.free_ns - now.lin[31:0])));
+    for (int n = 0; n < 100_000 && (hold_pre_busy || hold_pre_active); n++) @(negedge clk);
+    repeat (10) @(negedge clk);
+    check(hold_ct_state.class_empty[0], "cut-through hold: class 0 free once the preemptable frame has ended");
+    check($signed(hold_ct_state.free_ns - now.lin[31:0]) < 16_000,
+          "cut-through hold: port offered again once the preemptable frame has ended");
+    for (int n = 0; n < 3_000 && hold_exp_due; n++) @(negedge clk);
+    check(!hold_exp_due, "cut-through hold: claims forgotten");
+    $display("tb_egr_sched: cut-through hold: %0d preemptable frames started", hold_pre_starts - starts + 1);
+    repeat (100) @(negedge clk);
+    hold_run = 1'b0;
+    hold_cfg = '0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // A preemptable frame that fits at its pick is held behind an express
+  // frame picked just after it and no longer fits. It still begins, and
+  // the gate rule ends it before its close.
+  task automatic hold_late_fit_tests();
+    longint unsigned close;
+    int unsigned pre_picks;
+    int unsigned x_picks;
+    int unsigned starts;
+    $display("tb_egr_sched: preemptable frame held past its fit");
+    for (int c = 0; c < NumClasses; c++) begin
+      hold_head[c]  = '0;
+      hold_close[c] = now.lin + 64'd100_000_000;
+    end
+    hold_cfg = '0;
+    hold_cfg.preempt_en = 1'b1;
+    hold_cfg.express_mask = MaxClasses'(1 << HoldXClass);
+    hold_on = 1'b0;
+    hold_run = 1'b1;
+    repeat (20) @(negedge clk);
+
+    pre_picks = hold_pre_picks;
+    x_picks = hold_x_picks;
+    starts = hold_pre_starts;
+    hold_abort_at = 0;
+    close = now.lin + 64'(700 + wire_ns(200) + 25);
+    hold_close[0] = close;
+    hold_put(0, 200);
+    hold_wait("preemptable frame that just fits", pre_picks + 1, 1'b1);
+    hold_put(HoldXClass, 64);
+    hold_wait("express frame behind it", x_picks + 1, 1'b0);
+    for (int n = 0; n < 100_000 && (hold_pre_q.size() != 0 || hold_x_q.size() != 0 ||
+         hold_pre_busy || hold_x_busy); n++)
+      @(negedge clk);
+    check(hold_pre_starts == starts + 1 && hold_x_behind == starts, $sformatf(
+          "late fit: %0d preemptable frames began, express frame sent behind %0d",
+          hold_pre_starts - starts, hold_x_behind - starts));
+    check(hold_pre_start_at + 64'(wire_ns(200) - 80) > close, $sformatf(
+          "late fit: frame began %0d ns before its close, which it still fits",
+          longint'(close) - longint'(hold_pre_start_at)));
+    check(hold_abort_at > hold_pre_start_at && hold_abort_at < close, $sformatf(
+          "late fit: frame began at %0d ns and was ended at %0d ns, close at %0d ns",
+          hold_pre_start_at, hold_abort_at, close));
+    $display("tb_egr_sched: late fit: began %0d ns and ended %0d ns before the close",
+             longint'(close) - longint'(hold_pre_start_at), longint'(close) - longint'(hold_abort_at));
     repeat (100) @(negedge clk);
     hold_run = 1'b0;
     hold_cfg = '0;
@@ -2741,6 +2961,10 @@ module tb_egr_sched;
     hold_tests();
 
     express_first_tests();
+
+    hold_ct_tests();
+
+    hold_late_fit_tests();
 
     check(cpu_picks > 100, $sformatf("CPU instance made %0d picks", cpu_picks));
     $display("tb_egr_sched: %0d picks, %0d frames on the wire, %0d gate checks, %0d CPU picks",

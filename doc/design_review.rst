@@ -1272,3 +1272,112 @@ waits in the reader (Early end at a gate close).
 
 A cut-through copy ended early at a swap holds no cells and cannot be sent
 again. The reviewer noted it outside both changes, and it was not worked.
+
+Preemptable start review
+------------------------
+
+A change to Preemption contexts was reviewed from the interface
+specification and the change alone. No preemptable mPacket, first or
+continuation, begins in the merge sublayer while an express frame picked
+for the port or a cut-through copy claimed for it has not sent its Start.
+An express frame's P counts a preemptable mPacket once it has begun in the
+merge sublayer, and every bound of a preemptable Start also waits for P plus
+span of each express frame picked before the Start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - PCR-01
+     - High
+     - 64-byte express frames every 800 ns, each picked before the express
+       frame ahead of it ends. Some express pick always waits for its Start,
+       so a picked preemptable frame never begins, although the line is idle
+       for 128 ns of every period.
+     - Open. The hold is what lets an express frame start by its P, which
+       is the fault this change mends. The specification now states that a
+       preemptable frame's wait has no bound under express load. Resumes
+       had the same property before the change. Listed in the known issues.
+     - None.
+   * - PCR-02
+     - High
+     - An express frame handed back before its Start never sends it, so by
+       the wording a preemptable frame picked behind it waits until the
+       resend.
+     - The scheduler already ended the wait at a hand-back and at a soft
+       reset. The specification now says so, and that the line-busy time
+       after the hand-back takes its place.
+     - ``egr_sched`` unit test, phase of the hand-back and soft reset.
+   * - PCR-03
+     - High
+     - A cut-through copy claimed after a preemptable pick holds the
+       preemptable start, but the Start bound names only express frames
+       picked, so the preemptable frame can start 13 us past its bound.
+     - The bound already waited for the express line's projection, which
+       holds each claim's end. The specification now counts a claimed copy
+       as an express frame picked in its claim cycle, ending at P + W + gap.
+     - ``egr_sched`` unit test, phase of a claim between a preemptable
+       pick and its Start.
+   * - PCR-04
+     - High
+     - An unsplittable preemptable mPacket begins in cycle t, and a
+       cut-through claim decided in cycle t + 1 does not see it, so the copy
+       overruns and is stomped.
+     - Fixed for claims decided in the four cycles after the begin, which
+       are refused, and a claim that has just landed holds preemptable
+       starts. Condition 8 of Permission lists what it counts. A claim
+       decided in the cycle of the begin itself is still open and listed.
+     - ``egr_sched`` unit test, claim phase (fails 5 checks before the
+       fix).
+   * - PCR-05
+     - Medium
+     - With ``PREEMPT_EN`` cleared while a frame is suspended, a stream of
+       cut-through copies bypasses the limit of three express frames, so
+       the frame never resumes.
+     - Fixed. Claims count toward the three, and condition 6 also refuses a
+       copy of a class that the preemptable context still holds.
+     - ``egr_sched`` unit test, claim phase.
+   * - PCR-06
+     - Medium
+     - An express pick 12.5 ns after a preemptable head's pick on an idle
+       port makes the head start after 900 ns, which fails the second check
+       of Guard band.
+     - Specification only. That check now lets an express pick or claim
+       made before the head begins move the head's bound.
+     - None.
+   * - PCR-07
+     - Medium
+     - Two preemptable mPackets can be on the line at once, so "the
+       preemptable mPacket on the line" is ambiguous.
+     - Specification only. The text names the last preemptable mPacket
+       that has begun in the merge sublayer, which is what the fragment end
+       of the merge sublayer transmitter gives.
+     - None.
+   * - PCR-08
+     - Medium
+     - After an express frame picked before a preemptable one is ended
+       early, its drop can end up to about 80 ns after its projected end, so
+       the preemptable bound P + span can be short.
+     - Open. The scheduler waits for the projected end, and the drop was not
+       shown to end before it. Listed in the known issues.
+     - None.
+   * - PCR-09
+     - Medium
+     - A first mPacket that fitted at its pick is held about 950 ns by an
+       express pick and no longer fits. Its fate is not stated.
+     - Specification only. The frame starts without a new fit check and is
+       ended early before its close by the gate rule.
+     - ``egr_sched`` unit test, phase of a frame held past its fit (ended
+       176 ns before its close on the three builds).
+   * - PCR-10
+     - Low
+     - Wording: "starts or resumes" for the pick lockout, Preemption and
+       resume naming only continuations, "these two bounds" and "each of the
+       three bounds".
+     - Mended in the text.
+     - None.

@@ -148,38 +148,12 @@ Open faults
   because the scheduler's ranking is a cycle older than the queue heads.
   The queue manager's assertion ``dequeue_of_presented_head`` would then
   fail. Found by reasoning, with no test.
-* Messages beside the FRER lanes are taken one a cycle, an expiry first and
-  then the contexts round robin. Over time they come no faster than headers,
-  but no bound on their wait is derived. The not-passing verdict owed to a
-  truncated, refused or over max SDU end is checked against the bound of an
-  end message (assertion ``verdict_owed_bound``), which is not derived for
-  it either.
 * The FRER record rings of 9 and 6 records, the six places aside and the
   header lane's copy of the rows were laid out only as units at the small
   build, where ``gft_frer`` grew from 47,124 to 94,732 routed cells and
   meets the clock by 0.21 ns (Timing, Routed units). The whole switch was
   not synthesized with them, so their area and timing at the default and
   large builds are not known.
-* A cut-through commit names its frame only by context, slot and number, and
-  frames of other streams on one context can share both. FRER gives the
-  commit to the newest frame of the context that cuts through with that slot
-  and number. The commit still goes to the wrong frame when an older frame's
-  commit comes while a newer frame of the same slot and number is pending,
-  and when a frame's report comes after its done message committed the
-  number while an older kept frame of the same slot and number waits. A
-  number can then count as passed though nothing left, and a parked copy of
-  the other number can pass a second time. The fix needs a stream or frame
-  tag in the commit message. Found by reasoning, with no test.
-* A kept record's wait of the RTL starts 3 cycles after its end or done
-  message is taken and lasts 289 cycles, where the specification counts
-  292 cycles from the frame's last word with the elapsed cycles in the end
-  message. The six places kept per express context cover every wait only
-  while the time from a frame's last word to the taking of its end stays
-  below about 33 cycles, which the RTL does not bound. A seventh record
-  that had to wait stays in the ring, the context's headers that come to
-  it are discarded, and the assertion ``aside_never_full`` fails. The
-  ``frer`` unit test ends seven truncated frames of one context at that
-  rate with no other load.
 * Condition 6 of cut-through Permission holds back every copy of a class
   behind a stored copy of the same ingress context and class that is not yet
   enqueued. A context whose copy was stored behind a busy port therefore
@@ -245,17 +219,24 @@ Open faults
   whole span. The excess is dropped when the frame leaves the merge
   sublayer, so it can delay the pick of the frame behind it only until then.
   Found by reading the RTL, with no failing test.
-* In ``make top TEST=pe_write_resume_ahead`` on the 8- and 16-port builds
-  three short express frames start 351 to 388 ns after the test's bound. A
-  continuation resumed at the merge sublayer about 50 ns before their pick,
-  which waits out the resume, and reached the wire after their class opened.
-  The test's bound counts only continuations on the wire by then, and the
-  specification does not say whether an express frame's P counts a
-  continuation resumed but not yet on the wire.
-* A cut-through claim made within about two cycles of a preemptable start
-  or resume can use a projection that has not seen the start yet, because
-  the scheduler's state for cut-through is registered. Found by reasoning,
-  with no test.
+* A cut-through claim decided in the cycle in which a preemptable mPacket
+  begins in the merge sublayer uses the scheduler's state of the cycle
+  before, which has not seen the begin, so the copy can meet an mPacket
+  that its projection did not count (finding PCR-04). Claims decided in the
+  four cycles after the begin are refused. Holding preemptable starts behind
+  every cut-through candidate would close it, but the Start bound of
+  Preemption contexts does not allow for that. Found by reasoning, with no
+  test.
+* A preemptable frame has no bound on its wait under express load. While
+  some express pick always waits for its Start, no preemptable mPacket
+  begins, even where the line is idle between express frames (finding
+  PCR-01). Preemption contexts states this. Found by reasoning, with no
+  test.
+* After an express frame picked before a preemptable frame is ended early,
+  the scheduler holds the preemptable Start to the express frame's
+  projected end, and the drop of the ended frame was not shown to end
+  before it. The reviewer's case misses the preemptable bound by up to
+  about 80 ns (finding PCR-08). Found by reasoning, with no test.
 * An mPacket that runs dry after the frame's first mPacket went whole is
   counted as an abandoned remainder as well as cut. Found by reasoning,
   with no test.
@@ -297,8 +278,10 @@ Verification gaps
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace
-  reaches the end of a kept record's 289-cycle wait. It runs two paths, and
-  no more than one good cut-through copy per path is on its way at a time.
+  reaches the end of a kept record's 292-cycle wait. The harness gives each
+  end that does not pass an elapsed count of 0 or 511, so only a release at
+  the end itself is reached. It runs two paths, and no more than one good
+  cut-through copy per path is on its way at a time.
 * The Murphi models cut dimensions to stay within 300 s of processor time on
   one core (FRER models, model runs). The pipeline model has cut-through
   only with history 2, one slot and one place aside, takes one message

@@ -1327,24 +1327,46 @@ resend. The scheduler takes a resend as soon as it holds none of that
 class, one a cycle, the express context's first. A resend whose class
 already has one held waits in its reader, and the resends of other classes
 behind it are taken ahead of it. Of the resends of one class, the oldest is
-always taken first. A context keeps at most six frames: the frames being
-read, the frames sent and waiting for their end, the frames ended early
-waiting for the scheduler to take them back, and the resends that the
-scheduler holds for it. No new frame of the context is picked while it
-keeps six, but a held resend is, because it already counts. No end of a
-frame is therefore lost, and no frame ever waits for room in the middle of
-being sent, so the transmitter never runs dry inside a frame. A context
-whose kept frames are six resends picks nothing but its held resends until
-one of them is picked again.
+always taken first. A held resend that is picked again and then ended or
+handed back again is older than every resend of its class that was not
+picked again, so it is taken ahead of them, and such resends are taken in
+the order they ended.
+
+The reader of a context keeps at most six frames: the frames being read,
+the frames sent and waiting for their end, and the frames ended early
+waiting for the scheduler to take them back. The resends that the scheduler
+holds, one a class, are not counted, so a resend whose gate stays shut
+holds back only its own class. Every pick needs a free place, a held
+resend's too, except that a held resend is also picked into a full reader
+when a younger resend of its class waits there. The reader then keeps seven
+frames until the scheduler takes the younger resend into the freed place,
+and its queue of resends has room for seven. No end of a frame is therefore
+lost, and no frame ever waits for room in the middle of being sent, so the
+transmitter never runs dry inside a frame. A context whose reader keeps six
+resends, each behind a held resend of its class, picks only those held
+resends until one of them is picked again.
 
 No frame of a class is picked from its queue while the scheduler holds a
 resend of the class or one waits in a reader, and a reader refuses every
-pick from the cycle after a cut end is reported until that frame has
-joined its resends. Each resend is therefore picked when its own gate next
-allows, whatever the gates of the other classes, and the frames of its
-class that were still queued at its end leave after it. Frames of the class
-already picked behind the ended one are not held back, and one that still
-fits before the close at its own Start is sent ahead of the resend.
+pick from the cycle in which a cut end is reported until that frame has
+joined its resends. A reader shows the class of a frame cut short from the
+cycle after its end is reported when the frame is still being read, and
+otherwise once the frames sent ahead of it have settled. An express frame
+is handed back at its Start, in the same way as one that no longer fits,
+while the scheduler holds a resend of its class or a reader shows one. A
+held resend picked again is handed back this way only while a resend of its
+class that was picked again before it waits to be resent, because the other
+resends of its class are younger. An express frame of the class already
+picked behind the ended one therefore leaves after the resend. Each resend
+is picked when its own gate next allows, whatever the gates of the other
+classes, and the frames of its class that were still queued at its end
+leave after it.
+
+A preemptable frame is not held back this way. One picked behind a frame
+of its class that the merge sublayer refuses, abandons or ends by the gate
+rule is refused at its own first word, because the gate is then shut or
+closes less than 250 ns later, unless the gate opens again before that
+word is taken.
 
 When the port is put in soft reset, the held resends and those waiting in
 the readers are released with the frame being sent, and like it they are
@@ -1356,7 +1378,8 @@ Figure                                      Value, every build
 Close bound                                 26 cycles (325 ns)
 Reader close after the end                  12 cycles at most
 Line busy after a hand-back                 26 cycles and 64 ns
-Frames kept per egress context              6
+Frames kept per reader                      6, 7 while a held resend is
+                                            picked into a full reader
 Resends held by the scheduler per class     1
 ==========================================  =========================
 

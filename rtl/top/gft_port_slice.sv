@@ -473,6 +473,7 @@ module gft_port_slice
       .resend         (resend),
       .resend_room    (resend_room),
       .resend_wait    (resend_wait),
+      .resend_again   ('0),
       .deq_valid      (deq_valid),
       .deq_tc         (deq_tc),
       .pick_valid     (pick_valid),

@@ -852,6 +852,7 @@ module gft_switch
       .resend         (cpu_resend),
       .resend_room    (cpu_resend_room),
       .resend_wait    (cpu_resend_wait),
+      .resend_again   ('0),
       .deq_valid      (deq_valid[CpuPort]),
       .deq_tc         (deq_tc[CpuPort]),
       .pick_valid     (cpu_pick_valid),

@@ -34,6 +34,11 @@ module gft_egr_proj
     input  logic        [     31:0] take_span,
     input  logic        [     31:0] take_wire,
     input  logic        [ClassW-1:0] take_tc,
+    // The pick is a held resend picked again, the classes with an older
+    // frame still to be resent, and those whose older frame is such a resend
+    input  logic                    take_again,
+    input  logic    [MaxClasses-1:0] order_hold,
+    input  logic    [MaxClasses-1:0] again_hold,
     input  logic                    ct_claim_valid,
     input  ct_claim_t               ct_claim,
     input  logic                    ct_release,
@@ -73,6 +78,7 @@ module gft_egr_proj
   logic [31:0] pend_total;
   logic [31:0] pend_wire[MaxPending];
   logic [ClassW-1:0] pend_tc[MaxPending];
+  logic [MaxPending-1:0] pend_again;
   logic [31:0] cur_end;
   logic pend_pop;
   logic pend_overdue;
@@ -196,6 +202,7 @@ module gft_egr_proj
         pend_wire[k] <= '0;
         pend_tc[k] <= '0;
       end
+      pend_again <= '0;
       pend_total <= '0;
     end else if (clear) begin
       cur_end <= now_ns;
@@ -227,6 +234,7 @@ module gft_egr_proj
           pend_tail[k] <= pend_tail[k+1] + added + shift_ns;
           pend_wire[k] <= pend_wire[k+1];
           pend_tc[k] <= pend_tc[k+1];
+          pend_again[k] <= pend_again[k+1];
         end
       end
       if (take) begin
@@ -235,6 +243,7 @@ module gft_egr_proj
         pend_tail[kept] <= take_tail;
         pend_wire[kept] <= take_wire;
         pend_tc[kept] <= take_tc;
+        pend_again[kept] <= take_again;
       end
       pend_count <= kept + PendW'(take);
       pend_total <= pend_total - (pend_pop ? pend_span[0] : '0) + added;
@@ -271,16 +280,20 @@ module gft_egr_proj
   );
 
   // Hand the next express frame back unsent when, started now, it would no
-  // longer end before its class's gate closes. A cut-through copy due first
-  // is judged by cut-through.
+  // longer end before its class's gate closes, or when an older frame of its
+  // class was ended or handed back and is still to be resent, so that it
+  // cannot leave ahead of that resend. Of a held resend picked again, only a
+  // resend picked again before it and cut again is older. A cut-through copy
+  // due first is judged by cut-through.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       withhold <= 1'b0;
     end else begin
       withhold <= !clear && pend_count != '0 && !(ct_due && ct_ahead == '0) &&
-          closes_first(gate.open[GateIdxW'(pend_tc[0])], gate.open_until[pend_tc[0]],
-                       now_ns + StartLeadNs + pend_wire[0] + MarginNs,
-                       now_ns + StartLeadNs + pend_wire[0] + MarginNs);
+          (closes_first(gate.open[GateIdxW'(pend_tc[0])], gate.open_until[pend_tc[0]],
+                        now_ns + StartLeadNs + pend_wire[0] + MarginNs,
+                        now_ns + StartLeadNs + pend_wire[0] + MarginNs) ||
+           (pend_again[0] ? again_hold[pend_tc[0]] : order_hold[pend_tc[0]]));
     end
   end
 

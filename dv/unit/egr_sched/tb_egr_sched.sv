@@ -131,6 +131,9 @@ module tb_egr_sched;
   gft_pick_t pick;
   bit soft_reset = 1'b0;
 
+  // Classes that a reader shows with a frame waiting to be resent
+  logic [NumClasses-1:0] order_wait = '0;
+
   assign port_cfg  = '{tx_latency_ns: 16'd100, default: '0};
   assign sched_cfg = '{soft_reset: soft_reset, default: '0};
 
@@ -160,7 +163,8 @@ module tb_egr_sched;
       .resend_ready   (),
       .resend         ('0),
       .resend_room    (),
-      .resend_wait    ('0),
+      .resend_wait    (order_wait),
+      .resend_again   ('0),
       .deq_valid      (deq_valid),
       .deq_tc         (deq_tc),
       .pick_valid     (pick_valid),
@@ -281,6 +285,7 @@ module tb_egr_sched;
       .resend         ('0),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (cpu_deq_valid),
       .deq_tc         (cpu_deq_tc),
       .pick_valid     (cpu_pick_valid),
@@ -749,6 +754,7 @@ module tb_egr_sched;
       .resend         ('0),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (lead_deq_valid),
       .deq_tc         (lead_deq_tc),
       .pick_valid     (lead_pick_valid),
@@ -900,6 +906,7 @@ module tb_egr_sched;
       .resend         ('0),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (shape_deq_valid),
       .deq_tc         (shape_deq_tc),
       .pick_valid     (shape_pick_valid),
@@ -1212,6 +1219,7 @@ module tb_egr_sched;
       .resend         ({ctx_resend_pre, ctx_resend_pick}),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (ctx_deq_valid),
       .deq_tc         (ctx_deq_tc),
       .pick_valid     (ctx_pick_valid),
@@ -1691,6 +1699,7 @@ module tb_egr_sched;
       .resend         ({1'b0, ct_resend_pick}),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (ct_deq_valid),
       .deq_tc         (ct_deq_tc),
       .pick_valid     (ct_pick_valid),
@@ -1988,6 +1997,7 @@ module tb_egr_sched;
       .resend         ('0),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (hold_deq_valid),
       .deq_tc         (hold_deq_tc),
       .pick_valid     (hold_pick_valid),
@@ -2631,6 +2641,60 @@ module tb_egr_sched;
       while ((cycle - section_start) % 32_000 != 0) @(posedge clk);
     end
 
+    // A frame is picked, and before its Start the reader shows an older
+    // frame of its class that was ended early and waits to be resent, as
+    // after an early end at a swap whose gate opens again before the drop is
+    // over. The frame fits, but it must be handed back at its Start so that
+    // it cannot leave ahead of that resend. Once the resend has left, the
+    // next frame of the class goes.
+    $display("tb_egr_sched: a frame whose class has an older frame to resend at its Start");
+    begin
+      int unsigned behind_backs;
+      behind_backs = 0;
+      gate_mode = GatesOpen;
+      drain(200_000);
+      for (int r = 0; r < 2 * NumClasses; r++) begin
+        entry_t e;
+        int unsigned frames_before;
+        int unsigned backs_before;
+        int unsigned picked;
+        e.id = next_id % 1000 + 1;
+        next_id++;
+        e.len = 60 + 97 * r;
+        e.push = 1'b0;
+        late_class = r % NumClasses;
+        frames_before = frames_seen;
+        backs_before = late_handbacks;
+        @(negedge clk);
+        queue_q[late_class].push_back(e);
+        picked = 0;
+        for (int n = 0; n < 4_000 && picked == 0; n++) begin
+          @(negedge clk);
+          if (deq_valid) picked++;
+        end
+        order_wait[late_class] = 1'b1;
+        for (int n = 0; n < 4_000 && late_handbacks == backs_before && frames_seen == frames_before;
+             n++) begin
+          @(posedge clk);
+        end
+        repeat (100) @(posedge clk);
+        check(picked == 1 && late_handbacks == backs_before + 1 && frames_seen == frames_before,
+              $sformatf("round %0d: class %0d, %0d picked, %0d handed back, %0d sent", r, late_class,
+                        picked, late_handbacks - backs_before, frames_seen - frames_before));
+        behind_backs += late_handbacks - backs_before;
+        @(negedge clk);
+        order_wait = '0;
+        e.id = next_id % 1000 + 1;
+        next_id++;
+        queue_q[late_class].push_back(e);
+        drain(20_000);
+        check(frames_seen == frames_before + 1, $sformatf(
+              "round %0d: the next frame of class %0d sent once the resend left", r, late_class));
+      end
+      $display("tb_egr_sched: %0d of %0d frames handed back behind a resend of their class",
+               behind_backs, 2 * NumClasses);
+    end
+
     ct_tests();
 
     hold_tests();
@@ -2687,6 +2751,7 @@ module tb_egr_sched;
       .resend         (lone_resend),
       .resend_room    (),
       .resend_wait    ('0),
+      .resend_again   ('0),
       .deq_valid      (lone_deq_valid),
       .deq_tc         (lone_deq_tc),
       .pick_valid     (lone_pick_valid),

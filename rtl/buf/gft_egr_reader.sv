@@ -79,10 +79,12 @@ module gft_egr_reader
     output logic                   resend_valid,
     input  logic                   resend_ready,
     output pick_t                  resend,
-    // Classes with no resend held by the scheduler, and classes with a
-    // resend still in this reader
+    // Classes with no resend held by the scheduler, classes with a resend
+    // still in this reader, and those of them whose resend was a held
+    // resend picked again
     input  logic  [NumClasses-1:0] resend_free,
-    output logic  [NumClasses-1:0] resend_classes
+    output logic  [NumClasses-1:0] resend_classes,
+    output logic  [NumClasses-1:0] again_classes
 );
 
   localparam bit IsCpu = (Port == gft_cpu_port(CFG));
@@ -97,13 +99,24 @@ module gft_egr_reader
   localparam int unsigned LeadW = $clog2(LeadBeats + 1);
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned CellCntW = LenW - 6;
-  // Frames kept from their pick until they settle: records, frames waiting
-  // for their end on the wire, frames waiting to be taken back and the one
-  // the scheduler holds for a resend
+  // Frames kept in the reader from their pick until they settle: records,
+  // frames waiting for their end on the wire and frames waiting to be taken
+  // back. The resends that the scheduler holds are kept there, not here.
   localparam int unsigned KeepDepth = 6;
   localparam int unsigned KeepW = $clog2(KeepDepth + 1);
-  localparam int unsigned BackW = $clog2(KeepDepth);
+  // Resends waiting to be taken back. A held resend picked into a full
+  // reader leaves a seventh frame kept until it settles, and it needs a
+  // place here if it is cut again.
+  localparam int unsigned BackDepth = KeepDepth + 1;
+  localparam int unsigned BackW = $clog2(BackDepth);
   localparam int unsigned IndexW = (NumClasses > 1) ? $clog2(NumClasses) : 1;
+
+  // A frame that left the reader, and whether it is a held resend picked
+  // again
+  typedef struct packed {
+    pick_t pick;
+    logic  again;
+  } kept_t;
 
   typedef enum logic [1:0] {
     FetchIdle,
@@ -155,6 +168,7 @@ module gft_egr_reader
   logic [1:0][ClassW-1:0] rec_tc;
   edit_t [1:0] rec_edit;
   logic [1:0] rec_row;
+  logic [1:0] rec_again;
   logic [1:0] wr_ptr;
   logic [1:0] rd_ptr;
   logic [1:0] out_ptr;
@@ -162,11 +176,13 @@ module gft_egr_reader
   logic [1:0] rec_unread;
   logic flushing;
   logic keep_room;
+  logic keep_spare;
   logic end_owed;
   logic cut_owed;
   logic [NumClasses-1:0] given;
-  logic [KeepW-1:0] given_count;
   logic given_pick;
+  logic [NumClasses-1:0] back_classes;
+  logic cut_now;
 
   assign rec_count  = wr_ptr - out_ptr;
   assign rec_unread = wr_ptr - rd_ptr;
@@ -214,13 +230,18 @@ module gft_egr_reader
   // flushing, a pick is a resend handed back by the scheduler, whose record
   // is released without a read.
   // A pick waits while the reader owes the close of an ended frame, so
-  // that its path to the wire starts after the close, and until a frame cut
-  // short has joined the resends, whose classes the scheduler then holds
-  // back. A resend that the scheduler holds already has its place among the
-  // kept frames, and is the only frame of its class it can pick.
+  // that its path to the wire starts after the close, and from the cycle a
+  // cut end is reported until that frame has joined the resends, whose
+  // classes the scheduler then holds back.
+  // A held resend needs a place like any new frame, unless a younger resend
+  // of its class waits here. Refusing it then could stop the reader for
+  // good, and the younger one goes to the scheduler into the place that the
+  // pick frees, so the reader keeps seven frames for a few cycles.
   assign given_pick = given[IndexW'(pick.tc)];
+  assign cut_now = KeepToEnd && done_valid && done_cut && !soft_reset;
   assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2) &&
-      (flushing || ((keep_room || given_pick) && !end_owed && !cut_owed));
+      (flushing || ((keep_room || (given_pick && keep_spare && back_classes[IndexW'(pick.tc)])) &&
+                    !end_owed && !cut_owed && !cut_now));
   assign ft_rd_valid = (fetch_state == FetchReq);
   assign ft_rd_frame = fetch_frame;
   assign rec_push = pick_valid && pick_ready;
@@ -274,6 +295,7 @@ module gft_egr_reader
       fetch_frame   <= '0;
       fetch_slot    <= 1'b0;
       rec_row       <= '0;
+      rec_again     <= '0;
       rec_frame     <= '0;
       rec_len       <= '0;
       rec_tc        <= '0;
@@ -317,6 +339,7 @@ module gft_egr_reader
         rec_frame[wr_ptr[0]] <= pick.frame;
         rec_len[wr_ptr[0]] <= pick.len;
         rec_tc[wr_ptr[0]] <= pick.tc;
+        rec_again[wr_ptr[0]] <= given_pick && !flushing;
         rec_row[wr_ptr[0]] <= ah_hit;
         wr_ptr <= wr_ptr + 1'b1;
       end
@@ -549,6 +572,8 @@ module gft_egr_reader
   logic [CellW-1:0] rq_frame;
   logic flush_release;
   pick_t sent_head;
+  kept_t sent_out;
+  logic sent_again;
   logic sent_ready;
   logic sent_valid;
   logic sent_pop;
@@ -563,7 +588,9 @@ module gft_egr_reader
   logic back_valid;
   logic back_pop;
   logic back_flush;
-  pick_t back_entry[KeepDepth];
+  pick_t back_entry[BackDepth];
+  logic [BackDepth-1:0] back_again;
+  logic [NumClasses-1:0] again_back;
   logic [BackW-1:0] back_sel;
   logic [BackW-1:0] back_out;
   logic offer_valid;
@@ -642,7 +669,7 @@ module gft_egr_reader
   // Frames that have left the reader wait here for their end on the wire.
   // A frame cut short keeps its cells and goes back to the scheduler whole.
   gft_fifo #(
-      .T    (pick_t),
+      .T    (kept_t),
       .Depth(KeepDepth)
   ) u_sent (
       .clk      (clk),
@@ -650,12 +677,16 @@ module gft_egr_reader
       .clear    (1'b0),
       .in_valid (KeepToEnd && out_fire && out_last),
       .in_ready (sent_ready),
-      .in_data  ('{frame: rec_frame[out_ptr[0]], len: rec_len[out_ptr[0]], tc: rec_tc[out_ptr[0]]}),
+      .in_data  ('{pick: '{frame: rec_frame[out_ptr[0]], len: rec_len[out_ptr[0]],
+                          tc: rec_tc[out_ptr[0]]}, again: rec_again[out_ptr[0]]}),
       .out_valid(sent_valid),
       .out_ready(sent_pop),
-      .out_data (sent_head),
+      .out_data (sent_out),
       .count    (sent_count)
   );
+
+  assign sent_head  = sent_out.pick;
+  assign sent_again = sent_out.again;
 
   gft_fifo #(
       .T    (logic),
@@ -684,29 +715,60 @@ module gft_egr_reader
   assign back_flush = end_release && flushing && !sent_valid;
   assign back_pop = (resend_valid && resend_ready) || back_flush;
   assign back_valid = (back_count != '0);
-  assign back_room = (back_count < KeepW'(KeepDepth));
+  assign back_room = (back_count < KeepW'(BackDepth));
 
   // Frames cut short wait here, in the order they ended, until the
   // scheduler takes them back, so that whole frames behind them settle at
   // their ends. Offer the oldest one whose class the scheduler does not
   // hold, so that a resend waiting for its own class never holds up those
   // of other classes.
+  // A held resend picked again and cut again is older than every resend of
+  // its class that ended while it was away, so those resends are offered
+  // first, in the order they ended, and then the others.
   always_comb begin
-    offer_valid = 1'b0;
-    back_sel = '0;
-    resend_classes = '0;
-    for (int k = KeepDepth - 1; k >= 0; k--) begin
+    back_classes = '0;
+    again_back = '0;
+    for (int k = 0; k < BackDepth; k++) begin
       if (KeepW'(k) < back_count) begin
-        resend_classes[IndexW'(back_entry[k].tc)] = 1'b1;
-        if (resend_free[IndexW'(back_entry[k].tc)] && !given[IndexW'(back_entry[k].tc)]) begin
-          offer_valid = 1'b1;
-          back_sel = BackW'(k);
-        end
+        back_classes[IndexW'(back_entry[k].tc)] = 1'b1;
+        if (back_again[k]) again_back[IndexW'(back_entry[k].tc)] = 1'b1;
       end
     end
-    // Count the frame cut short on its way into the queue
+  end
+
+  // Show the classes of those resends, and of a frame picked again that is
+  // cut on its way in, so that the scheduler hands back a younger resend of
+  // the class picked behind it
+  always_comb begin
+    again_classes = again_back;
+    if (sent_valid && result_valid && result_cut && sent_again) begin
+      again_classes[IndexW'(sent_head.tc)] = 1'b1;
+    end
+    if (end_owed && rec_count != '0 && rec_again[out_ptr[0]]) begin
+      again_classes[IndexW'(rec_tc[out_ptr[0]])] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic [IndexW-1:0] tc;
+    offer_valid = 1'b0;
+    back_sel = '0;
+    resend_classes = back_classes;
+    for (int k = BackDepth - 1; k >= 0; k--) begin
+      tc = IndexW'(back_entry[k].tc);
+      if (KeepW'(k) < back_count && resend_free[tc] && !given[tc] &&
+          (back_again[k] || !again_back[tc])) begin
+        offer_valid = 1'b1;
+        back_sel = BackW'(k);
+      end
+    end
+    // Count the frame cut short on its way into the queue, and the one
+    // being read that the transmitter has ended
     if (sent_valid && result_valid && result_cut) begin
       resend_classes[IndexW'(sent_head.tc)] = 1'b1;
+    end
+    if (end_owed && rec_count != '0) begin
+      resend_classes[IndexW'(rec_tc[out_ptr[0]])] = 1'b1;
     end
   end
 
@@ -714,7 +776,7 @@ module gft_egr_reader
   assign resend_valid = offer_valid && !soft_reset && !flushing;
   always_comb begin
     resend = '0;
-    for (int k = 0; k < KeepDepth; k++) begin
+    for (int k = 0; k < BackDepth; k++) begin
       if (back_sel == BackW'(k)) resend = back_entry[k];
     end
   end
@@ -724,17 +786,20 @@ module gft_egr_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back_count <= '0;
-      for (int k = 0; k < KeepDepth; k++) begin
+      back_again <= '0;
+      for (int k = 0; k < BackDepth; k++) begin
         back_entry[k] <= '0;
       end
     end else begin
-      for (int k = 0; k < KeepDepth - 1; k++) begin
+      for (int k = 0; k < BackDepth - 1; k++) begin
         if (back_pop && BackW'(k) >= back_out) begin
           back_entry[k] <= back_entry[k+1];
+          back_again[k] <= back_again[k+1];
         end
       end
       if (settle && result_cut) begin
         back_entry[BackW'(back_count - KeepW'(back_pop))] <= sent_head;
+        back_again[BackW'(back_count - KeepW'(back_pop))] <= sent_again;
       end
       back_count <= back_count + KeepW'(settle && result_cut) - KeepW'(back_pop);
     end
@@ -754,17 +819,15 @@ module gft_egr_reader
 
   assign cut_owed = (cut_count != '0);
 
-  // Count the resends the scheduler holds as kept until they are picked
+  // Mark the classes whose resend the scheduler holds until it is picked
   // again. One picked in the other context frees its class's slot without
   // reaching this reader, so a free slot also ends it.
   always_ff @(posedge clk or negedge rst_n) begin
     logic [NumClasses-1:0] next_given;
     if (!rst_n) begin
       given <= '0;
-      given_count <= '0;
     end else if (flushing) begin
       given <= '0;
-      given_count <= '0;
     end else begin
       next_given = given & ~resend_free;
       if (rec_push && given_pick) begin
@@ -774,19 +837,21 @@ module gft_egr_reader
         next_given[IndexW'(resend.tc)] = 1'b1;
       end
       given <= next_given;
-      given_count <= KeepW'($countones(next_given));
     end
   end
 
-  // Take a new pick only while every kept frame, the new one included, has
+  // Take a pick only while every frame kept here, the new one included, has
   // its place in the sent and end queues. The room is judged a cycle late,
   // which only leaves it smaller.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keep_room <= 1'b1;
+      keep_room  <= 1'b1;
+      keep_spare <= 1'b1;
     end else begin
       keep_room <= !KeepToEnd || (32'(rec_count) + 32'(sent_count) + 32'(back_count) +
-                                  32'(given_count) + 32'(rec_push && !given_pick) < KeepDepth);
+                                  32'(rec_push) < KeepDepth);
+      keep_spare <= !KeepToEnd || (32'(rec_count) + 32'(sent_count) + 32'(back_count) +
+                                   32'(rec_push) <= KeepDepth);
     end
   end
 
@@ -856,12 +921,19 @@ module gft_egr_reader
       out
   ));
 
-  // The resend offered is the oldest of its class
+  // The resend offered is the oldest of its class, a resend picked again
+  // and cut again being older than every other that is not
   logic offer_oldest;
   always_comb begin
+    logic sel_again;
+    sel_again = 1'b0;
+    for (int k = 0; k < BackDepth; k++) begin
+      if (BackW'(k) == back_sel) sel_again = back_again[k];
+    end
     offer_oldest = 1'b1;
-    for (int k = 0; k < KeepDepth; k++) begin
-      if (BackW'(k) < back_sel && back_entry[k].tc == resend.tc) begin
+    for (int k = 0; k < BackDepth; k++) begin
+      if (KeepW'(k) < back_count && BackW'(k) != back_sel && back_entry[k].tc == resend.tc &&
+          ((back_again[k] && !sel_again) || (BackW'(k) < back_sel && back_again[k] == sel_again))) begin
         offer_oldest = 1'b0;
       end
     end
@@ -919,9 +991,12 @@ module gft_egr_reader
         rec_count != '0 && rec_row[out_ptr[0]] && skip_beats == '0 &&
         (end_early || (data_valid && out_eof)) |-> sent_ready);
 
+    // A held resend picked into a full reader hands its place to a younger
+    // resend of its class before anything settles
     kept_in_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(rec_count) + 32'(sent_count) + 32'(back_count) + 32'(given_count) <= KeepDepth);
+        32'(rec_count) + 32'(sent_count) + 32'(back_count) <= KeepDepth + 1 &&
+        32'(rec_count) + 32'(sent_count) <= KeepDepth);
 
     // The scheduler holds one resend of a class at a time
     one_resend_given :

@@ -432,6 +432,7 @@ module gft_port_slice
   gft_resend_t resend;
   logic [NumClasses-1:0] resend_room;
   logic [NumClasses-1:0] resend_wait;
+  logic [NumClasses-1:0] resend_again;
   logic ahead_valid;
   logic [CellW-1:0] ahead_frame;
   logic ahead_ready;
@@ -473,7 +474,7 @@ module gft_port_slice
       .resend         (resend),
       .resend_room    (resend_room),
       .resend_wait    (resend_wait),
-      .resend_again   ('0),
+      .resend_again   (resend_again),
       .deq_valid      (deq_valid),
       .deq_tc         (deq_tc),
       .pick_valid     (pick_valid),
@@ -529,6 +530,7 @@ module gft_port_slice
     logic [1:0] ctx_resend_ready;
     gft_pick_t ctx_resend[2];
     logic [NumClasses-1:0] ctx_resend_classes[2];
+    logic [NumClasses-1:0] ctx_again_classes[2];
     logic [1:0] ctx_done_valid;
     logic [1:0] ctx_done_cut;
     logic [1:0] ctx_ahead_ready;
@@ -543,6 +545,7 @@ module gft_port_slice
     // resends whose class has a free slot.
     assign resend.pre = !ctx_resend_valid[0];
     assign resend_wait = ctx_resend_classes[0] | ctx_resend_classes[1];
+    assign resend_again = ctx_again_classes[0] | ctx_again_classes[1];
     assign resend.pick = resend.pre ? ctx_resend[1] : ctx_resend[0];
     assign resend_valid = resend.pre ? ctx_resend_valid[1] : ctx_resend_valid[0];
     assign ctx_resend_ready[0] = resend_ready && !resend.pre;
@@ -607,7 +610,8 @@ module gft_port_slice
           .resend_ready   (ctx_resend_ready[c]),
           .resend         (ctx_resend[c]),
           .resend_free    (resend_room),
-          .resend_classes (ctx_resend_classes[c])
+          .resend_classes (ctx_resend_classes[c]),
+          .again_classes  (ctx_again_classes[c])
       );
     end
 
@@ -710,7 +714,8 @@ module gft_port_slice
         .resend_ready   (resend_ready),
         .resend         (one_resend),
         .resend_free    (resend_room),
-        .resend_classes (resend_wait)
+        .resend_classes (resend_wait),
+        .again_classes  (resend_again)
     );
   end
 

@@ -811,6 +811,7 @@ module gft_switch
   logic unused_cpu_withhold;
   logic [NumClasses-1:0] cpu_resend_room;
   logic [NumClasses-1:0] cpu_resend_wait;
+  logic [NumClasses-1:0] cpu_resend_again;
   logic [31:0] unused_cpu_pre_until_ns;
   logic unused_cpu_exp_due;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -852,7 +853,7 @@ module gft_switch
       .resend         (cpu_resend),
       .resend_room    (cpu_resend_room),
       .resend_wait    (cpu_resend_wait),
-      .resend_again   ('0),
+      .resend_again   (cpu_resend_again),
       .deq_valid      (deq_valid[CpuPort]),
       .deq_tc         (deq_tc[CpuPort]),
       .pick_valid     (cpu_pick_valid),
@@ -925,7 +926,8 @@ module gft_switch
       .resend_ready   (cpu_resend_ready),
       .resend         (cpu_one_resend),
       .resend_free    (cpu_resend_room),
-      .resend_classes (cpu_resend_wait)
+      .resend_classes (cpu_resend_wait),
+      .again_classes  (cpu_resend_again)
   );
 
   // Port slices
@@ -1216,7 +1218,9 @@ module gft_switch
   for (genvar p = 0; p <= NumPorts; p++) begin : g_port_state
     localparam int unsigned ExpressCtx = (p == NumPorts) ? CpuCtx : p;
     localparam int unsigned PreemptCtx = (p == NumPorts) ? CpuCtx : NumPorts + p;
-    localparam int unsigned CopyW = 3;
+    // Each reader keeps up to seven copies, and the scheduler holds up to
+    // one resend a class besides
+    localparam int unsigned CopyW = 5;
 
     logic [CopyW-1:0] reader_copies;
     logic reader_release;

@@ -159,7 +159,8 @@ module tb_egr_share;
         .resend_ready   (resend_ready[c]),
         .resend         (resend[c]),
         .resend_free    (resend_free[c]),
-        .resend_classes (resend_classes[c])
+        .resend_classes (resend_classes[c]),
+        .again_classes  ()
     );
   end
 
@@ -356,6 +357,7 @@ module tb_egr_share;
   int unsigned resends_taken[2];
   int unsigned cut_pct = 15;
   int unsigned flushed = 0;
+  int unsigned resends_flushed = 0;
   gft_pick_t handback_q[2][$];
   int unsigned handed_back = 0;
   int unsigned handback_pushed = 0;
@@ -370,7 +372,7 @@ module tb_egr_share;
   int unsigned early_behind[2] = '{0, 0};
   int unsigned settled_held[2] = '{0, 0};
   int unsigned most_kept[2] = '{0, 0};
-  int unsigned full_of_resends[2] = '{0, 0};
+  int unsigned full_picks[2] = '{0, 0};
   int unsigned max_len = 1518;
   bit every_context = 1'b0;
   // Resends held per class: classes whose held resend waits as for a shut
@@ -383,6 +385,20 @@ module tb_egr_share;
   int unsigned end_wait = 10;
   bit six_wanted = 1'b0;
   int unsigned overtaken[2] = '{0, 0};
+  // Class order: frames of a class end whole in the order they were queued.
+  // The end model then hands back, as the transmitter does at the Start,
+  // every frame picked from the queue while an older frame of its class is
+  // still to be resent, and checks the order of the whole ends.
+  bit order_on = 1'b0;
+  int unsigned seq_of[int unsigned];
+  int unsigned next_seq = 1;
+  bit ends_paused = 1'b0;
+  bit cut_all = 1'b0;
+  bit cut_again_once = 1'b0;
+  int unsigned again_cut[2] = '{0, 0};
+  int unsigned order_ends[2] = '{0, 0};
+  int unsigned order_breaks[2] = '{0, 0};
+  int unsigned again_passed[2] = '{0, 0};
   int unsigned free_taken[2] = '{0, 0};
   int unsigned order_checked[2] = '{0, 0};
 
@@ -402,6 +418,68 @@ module tb_egr_share;
     bit [NumClasses-1:0] slot_valid = '0;
     gft_pick_t slot_pick[NumClasses];
     int unsigned free_age[NumClasses];
+    // Held resends picked again and not yet settled, and the frames of each
+    // class cut and not yet ended whole, by frame
+    bit again_of[int unsigned];
+    bit resent_again[int unsigned];
+    int unsigned cut_pending[int unsigned];
+    int unsigned last_whole[NumClasses];
+
+    // A frame queued ahead of another
+    function automatic bit older(int unsigned a, int unsigned b);
+      return seq_of.exists(a) && seq_of.exists(b) && seq_of[a] < seq_of[b];
+    endfunction
+
+    // Queue a resend in the order it ended, a held resend cut again ahead of
+    // the resends of its class that were not, which under the class rule
+    // are all younger
+    function automatic void push_resend(gft_pick_t p, longint unsigned at);
+      int place;
+      place = resend_q[c].size();
+      if (again_of.exists(p.frame)) begin
+        foreach (resend_q[c][i]) begin
+          if (place == resend_q[c].size() && resend_q[c][i].tc == p.tc &&
+              !resent_again.exists(resend_q[c][i].frame))
+            place = i;
+        end
+        again_of.delete(p.frame);
+        resent_again[p.frame] = 1'b1;
+        again_cut[c]++;
+      end
+      resend_q[c].insert(place, p);
+      resend_at[c].insert(place, at);
+      cut_pending[p.frame] = int'(p.tc);
+    endfunction
+
+    // Check a whole end against the order of its class
+    function automatic void end_whole(gft_pick_t p);
+      int unsigned k;
+      k = int'(p.tc);
+      if (again_of.exists(p.frame)) again_of.delete(p.frame);
+      cut_pending.delete(p.frame);
+      if (order_on && seq_of.exists(p.frame)) begin
+        foreach (cut_pending[f]) begin
+          if (cut_pending[f] == k && seq_of.exists(f) && seq_of[f] < seq_of[p.frame]) begin
+            check(1'b0, $sformatf("context %0d frame %0d of class %0d ends whole ahead of frame %0d, still to be resent",
+                                  c, p.frame, k, f));
+            order_breaks[c]++;
+          end
+        end
+        if (seq_of[p.frame] <= last_whole[k]) order_breaks[c]++;
+        check(seq_of[p.frame] > last_whole[k], $sformatf(
+              "context %0d frame %0d of class %0d ends whole out of its queue order", c, p.frame, k));
+        last_whole[k] = seq_of[p.frame];
+        order_ends[c]++;
+      end
+    endfunction
+
+    // A frame that reaches its end while an older one of its class is still
+    // to be resent
+    function automatic bit behind_resend(gft_pick_t p);
+      if (!order_on) return 1'b0;
+      foreach (cut_pending[f]) if (cut_pending[f] == int'(p.tc) && older(f, p.frame)) return 1'b1;
+      return 1'b0;
+    endfunction
 
     assign pick[c] = cand;
     assign pick_valid[c] = cand_valid && pick_ready[c];
@@ -426,10 +504,10 @@ module tb_egr_share;
             flushed++;
           end else begin
             // Check that no head is picked behind a resend of its class
-            // reported before the pick's cycle
+            // reported by the pick's cycle
             if (class_order && !cand_slot) begin
               foreach (resend_q[c][i]) begin
-                if (resend_q[c][i].tc == cand.tc && resend_at[c][i] + 1 < cycle) begin
+                if (resend_q[c][i].tc == cand.tc && resend_at[c][i] < cycle) begin
                   check(1'b0, $sformatf(
                         "context %0d picks frame %0d of class %0d behind its resend %0d",
                         c,
@@ -442,6 +520,12 @@ module tb_egr_share;
               order_checked[c]++;
             end
             sent_q[c].push_back(cand);
+            if (cand_slot) begin
+              again_of[cand.frame] = 1'b1;
+              if (sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() -
+                  32'(early_pending) == 6)
+                full_picks[c]++;
+            end
           end
           if (cand_slot) slot_valid[IndexW'(cand.tc)] = 1'b0;
         end
@@ -515,26 +599,30 @@ module tb_egr_share;
           // hand-back, an abort or an abandoned remainder
           done_valid[c] <= 1'b1;
           done_cut[c] <= 1'b1;
-          resend_q[c].push_back(sent_q[c][0]);
-          resend_at[c].push_back(cycle);
+          push_resend(sent_q[c][0], cycle);
           cut_ends[c]++;
           early_reports[c]++;
           if (hold_back && resend_q[c].size() + $countones(slot_valid) > 1) early_behind[c]++;
           early_pending = 1'b1;
           early_target = 0;
           early_after = 0;
-        end else if (!soft_reset && wait_end_q[c].size() != 0 && !early_pending &&
+        end else if (!soft_reset && wait_end_q[c].size() != 0 && !early_pending && !ends_paused &&
                      $urandom_range(end_wait - 1) == 0) begin
           gft_pick_t p;
+          bit cut;
           p = wait_end_q[c].pop_front();
           done_valid[c] <= 1'b1;
-          if ($urandom_range(99) < ((six_wanted && full_of_resends[c] == 0) ? 100 : cut_pct)) begin
+          cut = $urandom_range(99) < ((six_wanted && hold_back && most_kept[c] < 6 &&
+                                       int'(p.tc) >= NumClasses / 2) ? 100 : cut_pct);
+          if (cut_all || behind_resend(p)) cut = 1'b1;
+          if (cut_again_once && again_of.exists(p.frame) && again_cut[c] == 0) cut = 1'b1;
+          if (cut) begin
             done_cut[c] <= 1'b1;
-            resend_q[c].push_back(p);
-            resend_at[c].push_back(cycle);
+            push_resend(p, cycle);
             cut_ends[c]++;
           end else begin
             done_cut[c] <= 1'b0;
+            end_whole(p);
             good_pending[p.frame]++;
             good_ends[c]++;
             if (hold_back && resend_q[c].size() + $countones(slot_valid) != 0) settled_held[c]++;
@@ -550,6 +638,26 @@ module tb_egr_share;
           end
           check(!slot_valid[k], $sformatf(
                 "context %0d offers a resend of class %0d while one is held", c, k));
+          // A head picked in the cycle before a cut report can be ahead of a
+          // held resend picked again, and without the class rule any head can
+          // be. The reader offers whichever of the two has joined its resends
+          // while the other has not, so either is taken. The scheduler then
+          // hands the younger one back at its Start, which the end model
+          // does, and the order of the whole ends is still checked.
+          if (found >= 0 && resend[c] != resend_q[c][found]) begin
+            int expected;
+            expected = found;
+            foreach (resend_q[c][i]) begin
+              if (resend_q[c][i] == resend[c] &&
+                  (!class_order ? (resent_again.exists(resend[c].frame) ||
+                                   resent_again.exists(resend_q[c][expected].frame)) :
+                                  (resent_again.exists(resend_q[c][expected].frame) &&
+                                   resend_at[c][expected] + 16 > cycle))) begin
+                found = i;
+                again_passed[c]++;
+              end
+            end
+          end
           if (found < 0) begin
             check(1'b0, $sformatf("context %0d resends a frame that was not cut", c));
           end else begin
@@ -562,6 +670,7 @@ module tb_egr_share;
                   ));
             if (found != 0) overtaken[c]++;
             if (hold_classes != '0 && !hold_classes[k]) free_taken[c]++;
+            resent_again.delete(resend_q[c][found].frame);
             resend_q[c].delete(found);
             resend_at[c].delete(found);
           end
@@ -597,18 +706,21 @@ module tb_egr_share;
       end
     end
 
-    // A context keeps at most six frames from pick to settle, the frames
-    // being read, those waiting for their end, those to be taken back and
-    // the resend held by the scheduler
+    // A reader keeps at most six frames from pick to settle, the frames
+    // being read, those waiting for their end and those to be taken back,
+    // and a seventh only from the pick of a held resend into a full reader
+    // until the scheduler takes the younger resend of its class. The
+    // resends held by the scheduler are kept there.
     always @(posedge clk) begin
       if (rst_n && !soft_reset) begin
         int unsigned kept;
+        int unsigned flight;
         // A frame ended while read waits for its resend and is still read
-        kept = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() - 32'(early_pending) +
-            $countones(slot_valid);
+        kept = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() - 32'(early_pending);
+        flight = sent_q[c].size() + wait_end_q[c].size() - 32'(early_pending);
         if (kept > most_kept[c]) most_kept[c] = kept;
-        if (kept == 6 && resend_q[c].size() + $countones(slot_valid) == 6) full_of_resends[c]++;
-        check(kept <= 6, $sformatf("context %0d keeps %0d frames", c, kept));
+        check(kept <= 7 && flight <= 6, $sformatf("context %0d keeps %0d frames, %0d in flight", c,
+                                                  kept, flight));
       end
     end
 
@@ -708,6 +820,7 @@ module tb_egr_share;
         p.len = LenW'($urandom_range(max_len, 60));
         p.tc = ClassW'($urandom_range(pick_classes - 1));
         frame_len[next_head] = p.len;
+        seq_of[next_head] = next_seq++;
         next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
         if (c == 1 || every_context || $urandom_range(2) == 0) pick_q[c].push_back(p);
       end
@@ -724,6 +837,52 @@ module tb_egr_share;
     next_head = (next_head + (p.len + CellBytes - 1) / CellBytes) % Cells;
     return p;
   endfunction
+
+  // A frame of one class in cells of its own, queued in order
+  function automatic gft_pick_t class_pick(int unsigned cls, int unsigned len);
+    gft_pick_t p;
+    p.frame = CellW'(next_head);
+    p.len = LenW'(len);
+    p.tc = ClassW'(cls);
+    frame_len[next_head] = len;
+    seq_of[next_head] = next_seq++;
+    next_head = (next_head + (len + CellBytes - 1) / CellBytes) % Cells;
+    return p;
+  endfunction
+
+  // Wait up to a number of cycles until both contexts have a number of
+  // frames waiting for their ends and of resends waiting, and optionally a
+  // resend of class 1 held
+  task automatic wait_both(input string what, input int unsigned cycles, input int unsigned ends,
+                           input int unsigned backs, input bit want_slot);
+    int unsigned n;
+    for (n = 0; n < cycles; n++) begin
+      if (wait_end_q[0].size() >= ends && wait_end_q[1].size() >= ends &&
+          resend_q[0].size() >= backs && resend_q[1].size() >= backs &&
+          (!want_slot || (g_source[0].slot_valid[1] && g_source[1].slot_valid[1])))
+        break;
+      @(posedge clk);
+    end
+    check(n < cycles, $sformatf(
+          "%s within %0d cycles: %0d and %0d frames waiting for their ends, %0d and %0d resends waiting",
+          what, cycles, wait_end_q[0].size(), wait_end_q[1].size(), resend_q[0].size(),
+          resend_q[1].size()));
+  endtask
+
+  // Cut every frame of class 1 picked in a burst while its gate is shut, so
+  // that one resend is held and the others wait in each reader
+  task automatic shut_class_burst(input int unsigned count);
+    hold_classes = 2'b10;
+    ends_paused = 1'b1;
+    for (int n = 0; n < count; n++) begin
+      for (int c = 0; c < 2; c++) pick_q[c].push_back(class_pick(1, 64 + 4 * n));
+    end
+    wait_both("burst picked", 20_000, count, 0, 1'b0);
+    cut_all = 1'b1;
+    ends_paused = 1'b0;
+    wait_both("burst cut", 20_000, 0, count - 1, 1'b1);
+    cut_all = 1'b0;
+  endtask
 
   // Wait until every pick, sent frame, end and resend of both contexts is gone
   task automatic wait_drained();
@@ -793,12 +952,19 @@ module tb_egr_share;
         foreach (wait_end_q[c][i]) good_pending[wait_end_q[c][i].frame]++;
         foreach (resend_q[c][i]) good_pending[resend_q[c][i].frame]++;
         flushed += sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size();
+        resends_flushed += resend_q[c].size();
         sent_q[c].delete();
         wait_end_q[c].delete();
         resend_q[c].delete();
         resend_at[c].delete();
         pick_q[c].delete();
       end
+      g_source[0].again_of.delete();
+      g_source[1].again_of.delete();
+      g_source[0].cut_pending.delete();
+      g_source[1].cut_pending.delete();
+      g_source[0].resent_again.delete();
+      g_source[1].resent_again.delete();
       // A resend held by the scheduler comes back to each reader
       for (int c = 0; c < 2; c++) begin
         gft_pick_t p;
@@ -831,17 +997,19 @@ module tb_egr_share;
     // contexts end early or are cut close together behind them
     $display("tb_egr_share: resends held back while frames end behind them");
     early_pct = 60;
-    // No head is picked behind a held resend of its class, so six resends
-    // are kept only when the frames in flight are cut. Cut every frame until
-    // a context has kept six, and with two classes let frames wait longer
-    // for their ends, so that more of them are in flight.
+    // No head is picked behind a held resend of its class, so resends build
+    // up only when the frames in flight are cut. Cut every frame of the upper
+    // half of the classes while the resends are held, until a reader has
+    // kept six frames, so that frames of the lower classes still end whole
+    // behind them, and with two classes let frames wait longer for their
+    // ends, so that more of them are in flight.
     cut_pct = 25;
     six_wanted = 1'b1;
     end_wait = (NumClasses > 2) ? 10 : 60;
     max_len = 300;
     every_context = 1'b1;
     pick_classes = NumClasses;
-    for (int r = 0; r < 4; r++) begin
+    for (int r = 0; r < 6; r++) begin
       int unsigned hold_cycles;
       hold_cycles = $urandom_range(3000, 8000);
       queue_picks(24);
@@ -855,8 +1023,8 @@ module tb_egr_share;
     repeat (200) @(posedge clk);
     $display("tb_egr_share: %0d and %0d frames ended early behind held resends, %0d and %0d ended whole behind them",
              early_behind[0], early_behind[1], settled_held[0], settled_held[1]);
-    $display("tb_egr_share: %0d and %0d cycles with six resends kept", full_of_resends[0],
-             full_of_resends[1]);
+    $display("tb_egr_share: %0d and %0d held resends picked into a full reader", full_picks[0],
+             full_picks[1]);
     end_wait = 10;
     six_wanted = 1'b0;
     for (int c = 0; c < 2; c++) begin
@@ -864,9 +1032,10 @@ module tb_egr_share;
             "context %0d frames ended early behind held resends: %0d", c, early_behind[c]));
       check(settled_held[c] >= 1, $sformatf(
             "context %0d frames ended whole behind held resends: %0d", c, settled_held[c]));
-      check(most_kept[c] == 6, $sformatf("context %0d kept %0d frames at most", c, most_kept[c]));
-      // Every kept frame then waits for a resend, and the held one still goes
-      check(full_of_resends[c] != 0, $sformatf("context %0d never kept six resends", c));
+      check(most_kept[c] >= 6, $sformatf("context %0d kept %0d frames at most", c, most_kept[c]));
+      // A reader full of frames still takes a held resend behind which a
+      // younger one of its class waits
+      check(full_picks[c] != 0, $sformatf("context %0d never picked a held resend into a full reader", c));
     end
 
     // Resends of two classes in each context. The held resends of class 1
@@ -876,6 +1045,7 @@ module tb_egr_share;
     $display("tb_egr_share: resends held per class while class 1 is shut");
     hold_back = 1'b0;
     class_order = 1'b1;
+    order_on = 1'b1;
     pick_classes = 2;
     early_on = 1'b1;
     early_pct = 50;
@@ -894,8 +1064,9 @@ module tb_egr_share;
       wait_drained();
     end
     repeat (200) @(posedge clk);
-    $display("tb_egr_share: %0d and %0d resends taken ahead of an older one, %0d and %0d heads checked",
-             overtaken[0], overtaken[1], order_checked[0], order_checked[1]);
+    $display("tb_egr_share: %0d and %0d resends taken ahead of an older one, %0d and %0d of them ahead of a resend cut a second time, %0d and %0d heads checked, %0d and %0d whole ends out of class order",
+             overtaken[0], overtaken[1], again_passed[0], again_passed[1], order_checked[0],
+             order_checked[1], order_breaks[0], order_breaks[1]);
     for (int c = 0; c < 2; c++) begin
       check(free_taken[c] >= 8, $sformatf(
             "context %0d class 0 resends taken while class 1 is held: %0d", c, free_taken[c]));
@@ -904,6 +1075,57 @@ module tb_egr_share;
       check(order_checked[c] >= 40, $sformatf(
             "context %0d heads picked under the class rule: %0d", c, order_checked[c]));
     end
+
+    // With one resend of class 1 held and five waiting in each reader, both
+    // behind a shut gate, each reader keeps five frames and still takes
+    // frames of class 0
+    $display("tb_egr_share: class 0 goes while six resends of the shut class 1 wait");
+    early_on = 1'b0;
+    early_pct = 0;
+    cut_pct = 0;
+    shut_class_burst(6);
+    begin
+      int unsigned ends_before[2];
+      int unsigned n;
+      ends_before = good_ends;
+      for (int k = 0; k < 4; k++) begin
+        for (int c = 0; c < 2; c++) pick_q[c].push_back(class_pick(0, 200));
+      end
+      for (n = 0; n < 20_000 && (good_ends[0] < ends_before[0] + 4 || good_ends[1] < ends_before[1] + 4); n++) begin
+        @(posedge clk);
+      end
+      $display("tb_egr_share: %0d and %0d class 0 frames ended whole in %0d cycles behind six resends",
+               good_ends[0] - ends_before[0], good_ends[1] - ends_before[1], n);
+      for (int c = 0; c < 2; c++) begin
+        check(good_ends[c] == ends_before[c] + 4, $sformatf(
+              "context %0d sent %0d of 4 class 0 frames while six resends of class 1 waited", c,
+              good_ends[c] - ends_before[c]));
+      end
+    end
+    hold_classes = '0;
+    wait_drained();
+    repeat (200) @(posedge clk);
+
+    // A held resend picked again and cut again keeps its place ahead of the
+    // younger resends of its class that wait in its reader
+    $display("tb_egr_share: a resend cut a second time leaves ahead of the younger ones of its class");
+    again_cut = '{0, 0};
+    order_ends = '{0, 0};
+    order_breaks = '{0, 0};
+    shut_class_burst(3);
+    cut_again_once = 1'b1;
+    hold_classes = '0;
+    wait_drained();
+    cut_again_once = 1'b0;
+    repeat (200) @(posedge clk);
+    $display("tb_egr_share: %0d and %0d resends cut a second time, %0d and %0d whole ends, %0d and %0d out of class order",
+             again_cut[0], again_cut[1], order_ends[0], order_ends[1], order_breaks[0], order_breaks[1]);
+    for (int c = 0; c < 2; c++) begin
+      check(again_cut[c] >= 1 && order_ends[c] == 3 && order_breaks[c] == 0, $sformatf(
+            "context %0d: %0d resends cut a second time, %0d of 3 whole ends checked", c, again_cut[c],
+            order_ends[c]));
+    end
+    order_on = 1'b0;
     class_order = 1'b0;
     pick_classes = 1;
 
@@ -950,11 +1172,13 @@ module tb_egr_share;
           flushed,
           handed_back
           ));
+    // A resend still in its reader at a soft reset is released by the flush
     check(
-        cut_ends[0] + cut_ends[1] >= 10 && resends_taken[0] + resends_taken[1] ==
+        cut_ends[0] + cut_ends[1] >= 10 && resends_taken[0] + resends_taken[1] + resends_flushed ==
           cut_ends[0] + cut_ends[1],
         $sformatf(
-        "%0d frames cut, %0d resent", cut_ends[0] + cut_ends[1], resends_taken[0] + resends_taken[1]
+        "%0d frames cut, %0d resent, %0d flushed", cut_ends[0] + cut_ends[1],
+        resends_taken[0] + resends_taken[1], resends_flushed
         ));
 
     $display("tb_egr_share: %0d express and %0d preemptable frames ended good, %0d cut and resent",

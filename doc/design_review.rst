@@ -1227,17 +1227,36 @@ waits in the reader (Early end at a gate close).
      - Two frames of one class are picked, the first is handed back at a
        swap, and the second, checked again at its Start, still fits and is
        sent before the first one's resend.
-     - Open. The specification states the limit (Early end at a gate
-       close), and the known issues list it.
-     - None.
+     - Fixed for the express context. The scheduler hands an express
+       frame back at its Start while a resend of its class is held or a
+       reader shows one. A held resend picked again is handed back only
+       while one of its class picked again before it waits. A reader shows the class of a frame it still closes, and
+       refuses picks in the cycle in which a cut end is reported too. A
+       preemptable frame is still not held back, and the merge sublayer's
+       gate check at its first word refuses it unless the gate opens again
+       within the drop (known issues).
+     - ``egr_sched`` unit test, phase of a frame whose class has an older
+       frame to resend at its Start, which fails with the rule taken out.
+       ``egr_share`` unit test, class order check of the phase of resends
+       held per class, which now also flags a pick in the cycle of the
+       report. No top-level case drives the gate open again within the
+       drop.
    * - RPC-02
      - High
      - A resend of class 5 is picked again and the class's held place is
        refilled by a younger resend. The older frame is then ended again at
        a second swap and joins the reader behind it, so the younger one
        leaves first.
-     - Open. Listed in the known issues.
-     - None.
+     - Fixed. A held resend picked again and cut again is offered ahead of
+       the resends of its class that were not picked again, and the readers
+       show its class to the scheduler, which hands back at its Start a
+       younger resend of the class picked again behind it. After an
+       ``EXPRESS_MASK`` change the resends of one class in the two readers
+       are still taken express first, whatever their age.
+     - ``egr_share`` unit test, phase of a resend cut a second time, which
+       finds three whole ends out of class order in each context with the
+       old reader, and the class order check of the phase of resends held
+       per class.
    * - RPC-03
      - Medium
      - Between a cut end and the frame joining the reader's resends, a
@@ -1251,9 +1270,14 @@ waits in the reader (Early end at a gate close).
      - Medium
      - Six kept resends of classes whose gates stay shut after a swap keep
        the context from picking class 7, which is open.
-     - Open, and so before the change. A bound needs a drop rule that the
-       specification does not have. Listed in the known issues.
-     - None.
+     - Fixed in the specification and the reader. The resends that the
+       scheduler holds no longer count among a reader's six kept frames, so
+       a held resend holds back only its own class. A context still picks
+       only held resends while its reader keeps six resends, each behind a
+       held resend of its class. No drop rule was added.
+     - ``egr_share`` unit test, phase in which six resends of a shut class
+       1 wait and four class 0 frames must still leave, which none does
+       with the old reader. ``make top TEST=ends_resend_per_class``.
    * - RPC-05
      - Low
      - A soft reset must also end the stop of picks of the classes whose

@@ -997,10 +997,12 @@ the interface specification and a change note, without the RTL.
      - Six resends waiting in the reader and one held by the scheduler. The
        held resend becomes eligible, but its pick would be a seventh kept
        frame, so the reader refuses it and the context never picks again.
-     - Fixed. The resend that the scheduler holds counts among the six
-       kept frames, and the reader takes the pick of that frame whatever
-       its room. The scheduler chooses the content of a pick without the
-       reader's ready, so the reader's test of the frame adds no loop.
+     - Fixed. A resend held by the scheduler does not count among the six
+       kept frames, and the pick of a held resend into a full reader is
+       taken when a younger resend of its class waits there, into a
+       seventh place of the resend queue. The scheduler chooses the content
+       of a pick without the reader's ready, so the reader's test of the
+       frame adds no loop.
      - ``egr_share`` unit test, phase of held resends, which keeps six
        resends for thousands of cycles in each context on the three builds
        and then drains. With the held resend refused the phase never

@@ -116,19 +116,20 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* Frames of a class already picked behind a frame that is ended early or
-  handed back are not held back, and one that still fits at its own Start is
-  sent ahead of the resend, as is a frame of the class picked in the cycle
-  of the end. The order of the class then breaks (finding RPC-01 of the
-  design review). Found by reasoning, with no test.
-* A resend picked again frees its class's held place, which a younger resend
-  of the class then takes. If the older frame is ended early a second time
-  it joins the reader behind the younger one, which then leaves first
-  (finding RPC-02). Found by reasoning, with no test.
-* Six kept resends of classes whose gates stay shut after a swap keep their
-  context from picking any other class, however long those gates stay shut,
-  because the specification has no rule that gives a resend up (finding
-  RPC-04). Found by reasoning, with no test.
+* A preemptable frame picked behind a frame of its class that the merge
+  sublayer refuses, abandons or ends by the gate rule is not held back. It
+  is refused at its own first word only because its gate is then shut or
+  closes within 250 ns, so a gate that opens again before that word is
+  taken lets it leave ahead of the resend (finding RPC-01, open for the
+  preemptable context). Found by reasoning, with no test.
+* A reader shows the class of a cut frame that has already left it only
+  once the frames ahead of it have settled, and an express frame of that
+  class whose Start check falls in that wait is not held back. No bound on
+  that wait is derived. Found by reasoning, with no test.
+* A context whose reader keeps six resends, each behind a held resend of
+  its class, picks only those held resends until one of their gates opens
+  (finding RPC-04). The class rule appears to keep a reader from reaching
+  that state, but this rests on reasoning only.
 * In ``make top TEST=ends_resend_per_class`` on the 8- and 16-port builds,
   after three of four early ends close together, no frame starts on the port
   for about 100 us although a frame of a lower class fits, and on the
@@ -137,8 +138,10 @@ Open faults
   not analysed. The 3-port build passes.
 * The handshake that gives the scheduler a reader's resend is combinational
   across the reader, the port slice and the scheduler (a priority choice
-  over six entries and a class lookup). It has not been synthesized or
-  timed.
+  over six entries and a class lookup). The classes that the readers show
+  also feed the register of the projection's Start check, and a cut report
+  feeds the reader's ready and so the pick. None of these paths has been
+  synthesized or timed.
 * A soft reset of a port 0 to N-1 releases the copy picked behind the frame
   being sent, and the resends held in the reader, without a
   ``DropSoftReset`` count, because the egress reader has no drop output.

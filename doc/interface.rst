@@ -1009,7 +1009,29 @@ bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
 counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
 drop by the decision is counted ahead of an admission refusal. Cells return
 to the free list, and leave their port and class, when every admitted copy
-has left or been dropped and the writer has finished.
+has left or been dropped and the writer has finished, unless the cell
+becomes a spare (below).
+
+A port context keeps the cell of a frame that ends bad while it holds only
+its first cell and is not charged to a class, such as a runt, as its
+spare. The next frame of the context starts in the spare
+instead of asking for a cell. A frame that ends this way therefore takes no
+cell grant, no frame-table row and no release from the cell manager, and it
+is dropped and counted as above. A context keeps at most one spare, and the
+CPU context keeps none. A frame whose class was charged before it ended
+bad returns its cell in the usual way.
+
+A spare holds no frame, so the registers show it as free. ``SW_FREE_CELLS``
+counts it, ``PORT_CELLS_USED`` does not, and the port limit does not count
+it either. Free cells and the cells held by the ports therefore add up to
+the total in every cycle. A frame that starts in the spare is judged against
+its port's ``PORT_CELL_LIMIT`` like a request, with the counts after every
+grant of that cycle, and is dropped as ``DropPortCells`` when the limit
+refuses it. The spare then stays with the context. Only its own context can
+start a frame in a spare, so a request can be refused for want of a free
+cell (``DropClassCells``) while ``SW_FREE_CELLS`` still counts up to 2N
+spares. A soft reset of the port leaves its spares in place, still counted
+free, and ``rst_n`` empties them with the rest of the buffer.
 
 The writer of a port context closes a frame, with its last beat written and
 every cell of it answered, within the ingress close bound after its last
@@ -1037,6 +1059,23 @@ queue, because that charge also holds back every later cell of the
 context. A port context therefore keeps 5 closing ends, whatever the close
 time. The CPU context waits for room and keeps 2.
 
+A closed frame moves from the head of the closing queue to the end queue,
+which holds 3 ended frames, including the one at the end stage. On a port
+context, a frame whose header was shed and which holds no cell once it has
+closed, such as a runt whose cell became the spare, does not enter the end
+queue. It leaves the closing queue at its head and its drop is counted
+there. Now take a good frame G whose FRER end message and then its done
+message each wait the full bound of Lanes and waits, followed by runts at
+the shortest gap, which end before their headers are taken. G holds the head of the end queue for its whole end stage. The runts behind
+it enter neither the end queue nor the decision queue, and each leaves the
+closing queue once its last beat is skipped and its cell is answered, which
+takes no grant when it starts in the spare. The closing queue then holds
+only the runts still closing, at most 5 by the slot count above, and the
+end queue holds only G. Neither depends on how long G waits, so runts at
+the shortest gap cannot fill either queue on any build, whatever the bound
+of Lanes and waits. Frames behind G that carry a decision still enter the
+end queue in order.
+
 The decisions of a context are kept in the order they arrive, which is the
 order of the context's frames, and the frame at the head of the end queue
 takes the oldest. A decision waits at most for the 3 ended frames ahead of
@@ -1049,7 +1088,9 @@ Build                  3 ports    8 ports     16 ports
 =====================  =========  ==========  ==========
 Ingress close bound    41 cycles  87 cycles   167 cycles
 Closing ends held      5          5           5
+Ended frames held      3          3           3
 Decisions held         8          8           8
+Spare cells a context  1          1           1
 =====================  =========  ==========  ==========
 
 The requests of the contexts are granted one at a time, in an order that is

@@ -1051,30 +1051,43 @@ The receiver can end a frame 13 cycles after the end of the frame before
 it, when a runt of 5 bytes follows at the shortest gap, and it can do so
 again and again. Frames that end within their first four bytes or on
 their Start or preamble word end sooner, down to one in every receive
-word. The writer keeps the ends of its closing frames in a
-queue, in frame order. Each frame holds one of the writer's four cell slots
-from its first word until its last beat has been written or skipped, and
-after that only a frame whose class charge is still waiting stays in the
-queue, because that charge also holds back every later cell of the
-context. A port context therefore keeps 5 closing ends, whatever the close
-time. The CPU context waits for room and keeps 2.
+word. The writer keeps the ends of its closing frames in a queue, in frame
+order. Each frame holds one of the writer's four cell slots from its first
+word until its last beat has been written or skipped, and after that only a
+frame whose class charge is still waiting stays in the queue, because that
+charge also holds back every later cell of the context. A new cell takes
+any free slot, and the slots are answered in the order they were opened, so
+a slot whose last beat waits for the wheel holds up no later frame. A port
+context therefore keeps 5 closing ends. The CPU context waits for room and
+keeps 2.
 
-A closed frame moves from the head of the closing queue to the end queue,
-which holds 3 ended frames, including the one at the end stage. On a port
-context, a frame whose header was shed and which holds no cell once it has
-closed, such as a runt whose cell became the spare, does not enter the end
-queue. It leaves the closing queue at its head and its drop is counted
-there. Now take a good frame G whose FRER end message and then its done
-message each wait the full bound of Lanes and waits, followed by runts at
-the shortest gap, which end before their headers are taken. G holds the head of the end queue for its whole end stage. The runts behind
-it enter neither the end queue nor the decision queue, and each leaves the
-closing queue once its last beat is skipped and its cell is answered, which
-takes no grant when it starts in the spare. The closing queue then holds
-only the runts still closing, at most 5 by the slot count above, and the
-end queue holds only G. Neither depends on how long G waits, so runts at
-the shortest gap cannot fill either queue on any build, whatever the bound
-of Lanes and waits. Frames behind G that carry a decision still enter the
-end queue in order.
+On a port context, a frame that ends bad within its first beat takes no
+beat entry, and one that ends bad in its first word takes no cell and no
+slot either. A frame whose header was shed and that ends bad within its
+first beat, such as a runt, leaves no closing end when it needs no cell, or
+when its only cell has been answered and every older frame has been
+captured, because the cell then becomes the spare at once. Its drop is
+counted directly. Any other shed frame that holds no cell once it has
+closed leaves the closing queue at its head without entering the end queue.
+The end queue holds 3 ended frames, including the one at the end stage.
+
+Now take a good frame G whose FRER end message and then its done message
+each wait the full bound of Lanes and waits, followed by runts at the
+shortest gap, which end before their headers are taken. G holds the head of
+the end queue for its whole end stage. No runt behind it enters the end
+queue or the decision queue, so the end queue holds only G, however long G
+waits. A runt that ends in its first word takes nothing but its drop count.
+The first runt of 5 bytes or more behind G asks for a cell, because G
+started in the spare or none was kept, and it keeps a closing end until
+that cell is answered and the runt is captured. The cell then becomes the
+spare, and every later runt starts in it, is answered at once
+and leaves no closing end. Runts at the shortest gap therefore fill neither
+queue on any build, whatever the bound of Lanes and waits, as long as the
+first runt's cell is answered within 13 cycles. When that cell waits
+longer, each runt of 5 bytes or more that ends meanwhile keeps a closing
+end and a cell slot until it is answered, one for every 13 cycles of the
+wait, which is at most three rounds of the 2N + 1 contexts (above). Frames
+behind G that carry a decision still enter the end queue in order.
 
 The decisions of a context are kept in the order they arrive, which is the
 order of the context's frames, and the frame at the head of the end queue

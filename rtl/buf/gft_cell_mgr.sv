@@ -29,6 +29,12 @@ module gft_cell_mgr
     output logic       [NumCtx-1:0] alloc_ready,
     output alloc_rsp_t              alloc_rsp,
 
+    // Spare cells of the port contexts: a kept cell leaves its port, and a
+    // frame that starts in it is judged against the port limit
+    input  logic [NumCtx-1:0] spare_keep,
+    input  logic [NumCtx-1:0] spare_take,
+    output logic [NumCtx-1:0] spare_ok,
+
     // Frame table writes from the writers
     input  logic      [NumCtx-1:0] ft_valid,
     input  ft_write_t [NumCtx-1:0] ft_wr,
@@ -80,6 +86,7 @@ module gft_cell_mgr
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned EgrIdxW = $clog2(NumEgr);
   localparam int unsigned RowBits = $bits(frame_row_t);
+  localparam int unsigned SpareW = $clog2(NumCtx + 1);
 
   typedef struct packed {
     logic [CellW-1:0]       tail;
@@ -437,15 +444,49 @@ module gft_cell_mgr
     end
   end
 
-  // Cells held per ingress port
+  // Judge the spare takes in context order, each with the counts after this
+  // cycle's grant, the kept cells and the takes before it
+  logic [NumEgr-1:0][CountW-1:0] held_keep;
+  logic [NumEgr-1:0][CountW-1:0] held_after;
+  logic [SpareW-1:0] spare_cells;
+  logic [SpareW-1:0] keep_count;
+  logic [SpareW-1:0] take_count;
+
+  always_comb begin
+    keep_count = '0;
+    take_count = '0;
+    for (int unsigned p = 0; p < NumEgr; p++) begin
+      held_keep[p] = held[p];
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if ((gft_ctx_port(CFG, c) == p) && spare_keep[c]) held_keep[p] = held_keep[p] - 1'b1;
+      end
+      held_after[p] = held_keep[p] + CountW'(alloc_ok && (32'(alloc_win.port) == p));
+    end
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      spare_ok[c] = 1'b0;
+      for (int unsigned p = 0; p < NumEgr; p++) begin
+        if ((gft_ctx_port(CFG, c) == p) && spare_take[c]
+            && (held_after[p] < port_cfg[p].cell_limit)) begin
+          spare_ok[c] = 1'b1;
+          held_after[p] = held_after[p] + 1'b1;
+        end
+      end
+      keep_count = keep_count + SpareW'(spare_keep[c]);
+      take_count = take_count + SpareW'(spare_ok[c]);
+    end
+  end
+
+  // Cells held per ingress port, spares left out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= '0;
+      spare_cells <= '0;
     end else begin
       for (int unsigned p = 0; p < NumEgr; p++) begin
-        held[p] <= held[p] + CountW'(alloc_ok && (32'(alloc_win.port) == p))
+        held[p] <= held_after[p]
             - ((free_fire && (32'(f2_entry.port) == p)) ? CountW'(f2_entry.cells) : '0);
       end
+      spare_cells <= spare_cells + keep_count - take_count;
     end
   end
 
@@ -492,7 +533,9 @@ module gft_cell_mgr
       pool_open <= pool_used < PoolW'(sw_cfg.shared_limit);
     end
   end
-  assign free_cells = CountW'(pf_count) + ram_len + (CountW'(Cells) - fresh_next);
+  // A spare holds no frame and counts as free
+  assign free_cells = CountW'(pf_count) + ram_len + (CountW'(Cells) - fresh_next)
+      + CountW'(spare_cells);
 
   // ---------------------------------------------------------------------
   // Frame table and tail store writes
@@ -682,6 +725,23 @@ module gft_cell_mgr
 
   refill_head_not_tail :
   assert property (@(posedge clk) disable iff (!rst_n) refill_read |-> (free_head != free_tail));
+
+  // A kept cell is held by its port, and a frame starts only in a spare that was kept
+  logic keeps_held;
+
+  always_comb begin
+    keeps_held = 1'b1;
+    for (int unsigned p = 0; p < NumEgr; p++) if (held_keep[p] > held[p]) keeps_held = 1'b0;
+  end
+
+  spare_of_held_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keeps_held && (32'(spare_cells) + 32'(keep_count) >= 32'(take_count)))
+  else $error("gft_cell_mgr: spare kept with no cell held or taken with none kept");
+
+  spare_on_port_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !spare_keep[gft_cpu_ctx(CFG)] && !spare_take[gft_cpu_ctx(CFG)]);
 
   alloc_port_range :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_ok |-> (32'(alloc_win.port) <= NumPorts));

@@ -70,6 +70,9 @@ module gft_cell_mgr_formal
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
   gft_sw_cfg_t sw_cfg;
+  logic [NumCtx-1:0] spare_keep;
+  logic [NumCtx-1:0] spare_take;
+  logic [NumCtx-1:0] spare_ok;
 
   // Frames are never charged to a class here, so the class rule is left open
   always_comb begin
@@ -88,6 +91,9 @@ module gft_cell_mgr_formal
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
       .alloc_rsp        (alloc_rsp),
+      .spare_keep       (spare_keep),
+      .spare_take       (spare_take),
+      .spare_ok         (spare_ok),
       .ft_valid         (ft_valid),
       .ft_wr            (ft_wr),
       .ft_ready         (ft_ready),
@@ -128,6 +134,9 @@ module gft_cell_mgr_formal
   logic [NumCtx-1:0][FrameCellsW-1:0] ctx_cells;
   logic [NumCtx-1:0][LenW-1:0] ctx_len;
   logic [NumCtx-1:0] ctx_added;
+  // A port context may keep the only cell of its frame as a spare instead of
+  // writing the frame, and start its next frame in it
+  logic [NumCtx-1:0] ctx_spare;
 
   logic [NumCtx-1:0] alloc_fire;
   logic alloc_any;
@@ -145,6 +154,15 @@ module gft_cell_mgr_formal
   function automatic logic writer_on(int unsigned ctx);
     return gft_ctx_exists(CFG, ctx);
   endfunction
+
+  // Keep a one-cell frame when the end draws the top length bit
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      spare_keep[c] = writer_on(c) && (c != gft_cpu_ctx(CFG)) && (ctx_state[c] == CtxBuild)
+          && end_go[c] && len_pick[c][5] && (ctx_cells[c] == FrameCellsW'(1)) && !ctx_spare[c];
+      spare_take[c] = writer_on(c) && ctx_spare[c] && (ctx_state[c] == CtxIdle) && alloc_go[c];
+    end
+  end
 
   // Drive the requests from the context states
   always_comb begin
@@ -176,7 +194,7 @@ module gft_cell_mgr_formal
     alloc_prev  = '0;
     alloc_port  = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      ctx_owns[c] = (ctx_state[c] != CtxIdle) && (ctx_cells[c] != '0);
+      ctx_owns[c] = ((ctx_state[c] != CtxIdle) && (ctx_cells[c] != '0)) || ctx_spare[c];
       if (alloc_fire[c]) begin
         alloc_first = alloc_req[c].first;
         alloc_head  = ctx_head[c];
@@ -217,6 +235,7 @@ module gft_cell_mgr_formal
       ctx_cells <= '0;
       ctx_len   <= '0;
       ctx_added <= '0;
+      ctx_spare <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (add_fire[c]) ctx_added[c] <= 1'b1;
@@ -224,7 +243,14 @@ module gft_cell_mgr_formal
         else
           case (ctx_state[c])
             CtxIdle: begin
-              if (alloc_go[c]) begin
+              if (spare_take[c]) begin
+                // A refused take leaves the spare in place
+                if (spare_ok[c]) begin
+                  ctx_state[c] <= CtxBuild;
+                  ctx_spare[c] <= 1'b0;
+                  ctx_added[c] <= 1'b0;
+                end
+              end else if (alloc_go[c] && !ctx_spare[c]) begin
                 ctx_state[c] <= CtxAlloc;
                 ctx_cells[c] <= '0;
                 ctx_added[c] <= 1'b0;
@@ -243,7 +269,10 @@ module gft_cell_mgr_formal
               end
             end
             CtxBuild: begin
-              if (end_go[c]) begin
+              if (spare_keep[c]) begin
+                ctx_state[c] <= CtxIdle;
+                ctx_spare[c] <= 1'b1;
+              end else if (end_go[c]) begin
                 ctx_state[c] <= CtxWrite;
                 ctx_len[c]   <= LenW'(32'(ctx_cells[c]) * CellBytes - 1 - 32'(len_pick[c]));
               end else if (alloc_go[c]) begin
@@ -304,6 +333,7 @@ module gft_cell_mgr_formal
 
   logic [Cells-1:0] ghost_held;
   logic [Cells-1:0] ghost_head;
+  logic [Cells-1:0] ghost_spare;
   logic [Cells-1:0] ghost_zero;
   logic [Cells-1:0][GhostRefW-1:0] ghost_claimed;
   logic [Cells-1:0][GhostRefW-1:0] ghost_dec;
@@ -341,7 +371,12 @@ module gft_cell_mgr_formal
     ghost_held_count = '0;
     for (int unsigned f = 0; f < Cells; f++) begin
       ghost_held[f] = (ghost_loc[f] == LocHeld);
-      ghost_held_count += 5'(ghost_held[f]);
+      ghost_spare[f] = 1'b0;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (ctx_spare[c] && (ctx_head[c] == IdW'(f))) ghost_spare[f] = 1'b1;
+      end
+      // A spare counts as free
+      ghost_held_count += 5'(ghost_held[f] && !ghost_spare[f]);
     end
     for (int unsigned f = 0; f < Cells; f++) begin
       ghost_head[f] = ghost_held[f] && (ghost_frame[f] == IdW'(f));
@@ -488,8 +523,8 @@ module gft_cell_mgr_formal
     if (!rst_n) begin
       ghost_held_total <= '0;
     end else begin
-      ghost_held_total <= ghost_held_total + 5'(alloc_ok)
-          - (ret_fire ? ghost_cells[ret_frame] : 5'd0);
+      ghost_held_total <= ghost_held_total + 5'(alloc_ok) + 5'($countones(spare_ok))
+          - 5'($countones(spare_keep)) - (ret_fire ? ghost_cells[ret_frame] : 5'd0);
     end
   end
 
@@ -537,7 +572,7 @@ module gft_cell_mgr_formal
   logic inv_frames;
   logic [14:0] inv_frames_fault;
   logic inv_counts;
-  logic [4:0] inv_counts_fault;
+  logic [5:0] inv_counts_fault;
   logic inv_writers;
   logic [12:0] inv_writers_fault;
   logic inv_pipeline;
@@ -729,6 +764,7 @@ module gft_cell_mgr_formal
         inv_counts_fault[4] = 1'b1;
       end
     end
+    if (32'(u_dut.spare_cells) != $countones(ctx_spare)) inv_counts_fault[5] = 1'b1;
     inv_counts = (inv_counts_fault == '0);
   end
 
@@ -847,7 +883,7 @@ module gft_cell_mgr_formal
   always_comb begin
     frame_cells_sum = '0;
     for (int unsigned f = 0; f < Cells; f++) begin
-      if (ghost_head[f]) frame_cells_sum += 32'(ghost_cells[f]);
+      if (ghost_head[f] && !ghost_spare[f]) frame_cells_sum += 32'(ghost_cells[f]);
     end
     inv_census = (frame_cells_sum == 32'(ghost_held_total));
   end
@@ -858,7 +894,7 @@ module gft_cell_mgr_formal
 
   assign stages_left = u_dut.f2_valid ? 6'd0 : u_dut.f1_valid ? 6'd1 : 6'd2;
   assign inv_timer = !pipe_busy ? (ret_wait == '0)
-      : (32'(ret_wait) + 32'(stages_left) + 32'(free_cells) <= Cells + 2);
+      : (32'(ret_wait) + 32'(stages_left) + 32'(free_cells) - 32'(u_dut.spare_cells) <= Cells + 2);
 
   logic all_ok;
   assign all_ok = conserved && handed_fresh && returned_whole && returned_in_time && rams_clear
@@ -889,7 +925,7 @@ module gft_cell_mgr_formal
   // Check each fault of every part as an assertion of its own. The solver
   // then takes them one at a time, which at 8 cells is far faster than
   // their conjunction.
-  logic [65:0] step_faults;
+  logic [66:0] step_faults;
 
   assign step_checked = '1;
   assign step_faults = {!conserved, !handed_fresh, !returned_whole, !returned_in_time, !rams_clear,

@@ -65,6 +65,9 @@ module tb_cell_mgr;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
   logic [CFG.num_ports:0][CellW:0] port_cells;
+  logic [NumCtx-1:0] spare_keep = '0;
+  logic [NumCtx-1:0] spare_take = '0;
+  logic [NumCtx-1:0] spare_ok;
 
   gft_cell_mgr #(
       .CFG(CFG)
@@ -77,6 +80,9 @@ module tb_cell_mgr;
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
       .alloc_rsp        (alloc_rsp),
+      .spare_keep       (spare_keep),
+      .spare_take       (spare_take),
+      .spare_ok         (spare_ok),
       .ft_valid         (ft_valid),
       .ft_wr            (ft_wr),
       .ft_ready         (ft_ready),
@@ -226,6 +232,48 @@ module tb_cell_mgr;
     end
     @(negedge clk);
     alloc_valid[ctx] = 1'b0;
+  endtask
+
+  // Keep and take spare cells in one cycle, with the answers to the takes
+  task automatic do_spare(input logic [NumCtx-1:0] keep, input logic [NumCtx-1:0] take,
+                          output logic [NumCtx-1:0] ok);
+    @(negedge clk);
+    spare_keep = keep;
+    spare_take = take;
+    @(posedge clk);
+    ok = spare_ok;
+    @(negedge clk);
+    spare_keep = '0;
+    spare_take = '0;
+  endtask
+
+  // A spare counts as free and leaves its port, but stays out of the free list
+  function automatic void model_keep(int unsigned port);
+    model_port_held[port]--;
+    model_allocated--;
+  endfunction
+
+  function automatic void model_reuse(int unsigned cell_id, int unsigned port);
+    model_port_held[port]++;
+    model_allocated++;
+    frame_chain[cell_id] = '{cell_id};
+    model_ref[cell_id] = 1;
+    model_port_of[cell_id] = port;
+    model_charged[cell_id] = 1'b0;
+  endfunction
+
+  // Write a one-cell frame's row and drop the writer's reference
+  task automatic free_one_cell(input int unsigned ctx, input int unsigned cell_id);
+    frame_chain[cell_id] = '{cell_id};
+    model_ref[cell_id] = 1;
+    model_port_of[cell_id] = gft_ctx_port(CFG, ctx);
+    model_charged[cell_id] = 1'b0;
+    rows[cell_id] = random_row();
+    rows[cell_id].len = LenW'(1);
+    rows[cell_id].tail = CellW'(cell_id);
+    rows[cell_id].src_port = PortW'(gft_ctx_port(CFG, ctx));
+    do_ft_write(ctx, '{frame: CellW'(cell_id), row: rows[cell_id], charged: 1'b0, tc: '0});
+    do_ref_dec(0, ctx, cell_id);
   endtask
 
   task automatic do_ft_write(input int unsigned ctx, input gft_ft_write_t wr);
@@ -664,6 +712,80 @@ module tb_cell_mgr;
       foreach (heads[i]) do_ref_dec(0, 1, heads[i]);
       settle_and_count("limit frames freed");
       port_cfg[1].cell_limit = (CellW + 1)'(Cells);
+    end
+
+    // Spare cells: a kept cell counts as free and is handed to no one else, and a frame that
+    // starts in it is judged against the port limit after the cycle's grant and the takes before
+    $display("tb_cell_mgr: spare cells");
+    begin
+      int unsigned ctx_a;
+      int unsigned ctx_b;
+      int unsigned cell_a;
+      int unsigned cell_b;
+      int unsigned cell_c;
+      logic ok;
+      logic [NumCtx-1:0] take_ok;
+      logic [NumCtx-1:0] pair;
+      ctx_a = 1;
+      ctx_b = NumPorts + 1;
+      do_alloc(ctx_a, 1'b1, 0, ok, cell_a);
+      check(ok, "first cell of the spare granted");
+      do_spare(NumCtx'(1) << ctx_a, '0, take_ok);
+      model_keep(1);
+      settle_and_count("cell kept as a spare");
+      check(port_cells[1] == 0, $sformatf("port 1 shows %0d cells with only a spare", port_cells[1]));
+
+      // Traffic from every context never gets the spare
+      run_phase(4);
+      settle_and_count("traffic around a spare");
+
+      // At the limit the take is refused and the spare stays
+      port_cfg[1].cell_limit = (CellW + 1)'(1);
+      do_alloc(ctx_a, 1'b1, 0, ok, cell_b);
+      check(ok, "one cell below the limit granted");
+      do_spare('0, NumCtx'(1) << ctx_a, take_ok);
+      check(!take_ok[ctx_a], "take refused at the port limit");
+      free_one_cell(ctx_a, cell_b);
+      settle_and_count("limit frame freed");
+      do_spare('0, NumCtx'(1) << ctx_a, take_ok);
+      check(take_ok[ctx_a], "take below the port limit granted");
+      if (take_ok[ctx_a]) model_reuse(cell_a, 1);
+      settle_and_count("frame started in the spare");
+      check(port_cells[1] == 1, $sformatf("port 1 shows %0d cells after the take", port_cells[1]));
+
+      // A cell kept and taken again in one cycle is judged without itself
+      do_spare(NumCtx'(1) << ctx_a, NumCtx'(1) << ctx_a, take_ok);
+      check(take_ok[ctx_a], "same-cycle keep and take granted at a limit of 1");
+      settle_and_count("same-cycle keep and take");
+      free_one_cell(ctx_a, cell_a);
+      settle_and_count("spare frame freed");
+
+      // Two contexts of one port take in the same cycle with room for one
+      if (gft_ctx_exists(CFG, ctx_b)) begin
+        port_cfg[1].cell_limit = (CellW + 1)'(Cells);
+        do_alloc(ctx_a, 1'b1, 0, ok, cell_a);
+        do_alloc(ctx_b, 1'b1, 0, ok, cell_c);
+        pair = (NumCtx'(1) << ctx_a) | (NumCtx'(1) << ctx_b);
+        do_spare(pair, '0, take_ok);
+        model_keep(1);
+        model_keep(1);
+        settle_and_count("two spares of one port");
+        port_cfg[1].cell_limit = (CellW + 1)'(1);
+        do_spare('0, pair, take_ok);
+        check(take_ok[ctx_a] && !take_ok[ctx_b], $sformatf(
+              "takes of one port in one cycle with room for one: %b", take_ok & pair));
+        if (take_ok[ctx_a]) model_reuse(cell_a, 1);
+        settle_and_count("one of two takes granted");
+        free_one_cell(ctx_a, cell_a);
+        settle_and_count("first spare frame freed");
+        do_spare('0, NumCtx'(1) << ctx_b, take_ok);
+        check(take_ok[ctx_b], "second spare taken once the port has room");
+        if (take_ok[ctx_b]) model_reuse(cell_c, 1);
+        free_one_cell(ctx_b, cell_c);
+        settle_and_count("both spare frames freed");
+      end
+      port_cfg[1].cell_limit = (CellW + 1)'(Cells);
+      check(model_allocated == 0, "every spare frame returned");
     end
 
     // The CPU port's limit holds for its injections like any other port's

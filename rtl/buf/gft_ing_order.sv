@@ -20,6 +20,8 @@ module gft_ing_order #(
     input  logic            close_push,
     input  logic [NumW-1:0] close_num,
     input  end_t            close_end,
+    // The frame has no last beat to wait for
+    input  logic            close_done,
     output logic            close_full,
     output logic [CloseW:0] close_count,
     output logic            close_busy,
@@ -70,6 +72,7 @@ module gft_ing_order #(
   logic [CloseW-1:0] cq_tail;
   logic [CloseW-1:0] cq_next_cap;
   logic [CloseW-1:0] cq_next_done;
+  logic done_open;
 
   function automatic logic [CloseW-1:0] cq_next(logic [CloseW-1:0] index);
     return (32'(index) == CloseDepth - 1) ? '0 : index + 1'b1;
@@ -104,6 +107,21 @@ module gft_ing_order #(
 
   assign close_busy = (cq_valid != '0);
 
+  // Find the oldest frame still waiting for its last beat, past the frames that had none
+  always_comb begin
+    cq_next_done = cq_tail;
+    done_open = 1'b0;
+    for (int unsigned k = 0; k < CloseDepth; k++) begin
+      for (int unsigned e = 0; e < CloseDepth; e++) begin
+        if ((e == (32'(cq_head) + k) % CloseDepth) && !done_open && cq_valid[e] && !cq_done[e])
+        begin
+          cq_next_done = CloseW'(e);
+          done_open = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_valid     <= '0;
@@ -112,7 +130,6 @@ module gft_ing_order #(
       cq_head      <= '0;
       cq_tail      <= '0;
       cq_next_cap  <= '0;
-      cq_next_done <= '0;
       close_count  <= '0;
     end else begin
       close_count <= close_count + (CloseW + 1)'(close_push) - (CloseW + 1)'(close_pop);
@@ -120,13 +137,12 @@ module gft_ing_order #(
       if (close_push) begin
         cq_valid[cq_tail] <= 1'b1;
         cq_cap[cq_tail]   <= 1'b0;
-        cq_done[cq_tail]  <= 1'b0;
+        cq_done[cq_tail]  <= close_done;
         cq_tail <= cq_next(cq_tail);
       end
 
       if (beat_last) begin
         cq_done[cq_next_done] <= 1'b1;
-        cq_next_done <= cq_next(cq_next_done);
       end
 
       if (capture) begin
@@ -248,7 +264,7 @@ module gft_ing_order #(
 
   last_beat_of_closing_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_last |-> cq_valid[cq_next_done] && !cq_done[cq_next_done])
+      beat_last |-> done_open)
   else $error("gft_ing_writer %0d: last beat with no frame closing", Ctx);
 
   capture_of_closing_frame :

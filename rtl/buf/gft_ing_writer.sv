@@ -50,6 +50,12 @@ module gft_ing_writer
     input  logic       alloc_ready,
     input  alloc_rsp_t alloc_rsp,
 
+    // Spare cell: kept at the capture of a frame that ended bad in its first
+    // cell, and taken by the next frame, which the cell manager judges at once
+    output logic spare_keep,
+    output logic spare_take,
+    input  logic spare_ok,
+
     // Beats
     output logic                wr_valid,
     output logic [   CellW-1:0] wr_cell,
@@ -117,6 +123,8 @@ module gft_ing_writer
   localparam int unsigned EntW = $clog2(Entries);
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotW = 2;
+  // Drops of frames that leave the closing queue without an end record
+  localparam int unsigned SkipW = 4;
 
   // A port context closes a frame within this many cycles of taking its last word. The last
   // cell waits behind at most the held request, the end charge and the class charge, each
@@ -200,6 +208,7 @@ module gft_ing_writer
     logic             slot;
     logic             decided;
     logic [NumW-1:0]  dnum;
+    logic             no_cell;
   } close_end_t;
 
   // Closing frame's cells, taken at the capture
@@ -273,7 +282,13 @@ module gft_ing_writer
   logic [Slots-1:0] slot_first;
   logic [Slots-1:0][CellW-1:0] slot_id;
   logic [Slots-1:0][NumW-1:0] slot_dnum;
+  logic [Slots-1:0][NumW-1:0] slot_num;
   logic [SlotW-1:0] alloc_slot;
+  logic want_any;
+  logic slot_free_any;
+  logic [Slots-1:0][SlotW-1:0] want_slot;
+  logic [SlotW-1:0] want_head;
+  logic [SlotW:0] want_count;
 
   // Allocation side of the frame whose cells are being allocated
   logic [CellW-1:0] as_frame;
@@ -301,13 +316,14 @@ module gft_ing_writer
   /* verilator lint_off UNUSEDSIGNAL */
   // Frames are matched to decisions by their decision number since headers can be shed
   logic [NumW-1:0] head_num;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A frame without a cell has been captured by the time it reaches the head
   close_end_t head_end;
+  /* verilator lint_on UNUSEDSIGNAL */
   close_cap_t head_cap;
   logic cap_open;
   logic [NumW-1:0] cap_num;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the bad flag of the next frame to capture
+  // Only the flags of the next frame to capture
   close_end_t cap_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -328,7 +344,46 @@ module gft_ing_writer
   assign new_beat = (lane == '0);
   assign beat_done = (32'(lane) == Lanes - 1) || in.eof;
   assign cell_done = (widx == '1) || in.eof;
-  assign next_slot = cur_slot + 1'b1;
+  // Open a new cell in any free slot, because a slot whose last beat waits for
+  // the wheel must not hold up the frames behind it. The slots that wait for
+  // a cell are answered in the order they were opened.
+  always_comb begin
+    next_slot = '0;
+    slot_free_any = 1'b0;
+    for (int n = Slots - 1; n >= 0; n--) begin
+      if (slot_state[n] == SlotFree) begin
+        next_slot = SlotW'(n);
+        slot_free_any = 1'b1;
+      end
+    end
+  end
+
+  assign want_any = (want_count != '0);
+  assign alloc_slot = want_slot[want_head];
+
+  // A frame that ends bad within its first beat has no beat to write or skip, so it takes no
+  // beat entry and its cell slot is freed as soon as the cell is answered. Runts in every
+  // receive word would otherwise fill the entries behind a last beat that waits for the wheel.
+  logic rx_first_cell;
+  logic skip_beat;
+  logic [SlotW-1:0] skip_slot;
+  logic [Slots-1:0] slot_empty;
+
+  assign skip_beat = !IsCpu && in.eof && (in.bad || (in.err != RxOk)) && (in.sof || rx_first_cell)
+      && ((widx >> LaneW) == '0);
+  assign skip_slot = new_cell ? next_slot : cur_slot;
+
+  // A frame that ends bad in its first word needs no cell at all. It opens no
+  // slot and is captured empty in its turn, because such frames can come in
+  // every receive word, faster than the cells of earlier frames are answered.
+  logic no_cell;
+
+  assign no_cell = skip_beat && in.sof;
+
+  logic slot_empty_now;
+
+  assign slot_empty_now = slot_empty[alloc_slot]
+      || (take && skip_beat && !new_cell && (skip_slot == alloc_slot));
 
   // Select the write and read entries by a loop, because three entries are no power of two
   ent_state_e wr_ent_state;
@@ -369,8 +424,8 @@ module gft_ing_writer
 
   always_comb begin
     space_ok = 1'b1;
-    if (new_beat && (wr_ent_state != EntFree)) space_ok = 1'b0;
-    if (new_cell && (slot_state[next_slot] != SlotFree)) space_ok = 1'b0;
+    if (new_beat && !skip_beat && (wr_ent_state != EntFree)) space_ok = 1'b0;
+    if (new_cell && !no_cell && !slot_free_any) space_ok = 1'b0;
     if (in.eof && close_full) space_ok = 1'b0;
   end
 
@@ -402,6 +457,8 @@ module gft_ing_writer
   // End queue
 
   logic ef_push;
+  logic close_skip;
+  logic close_pop;
   logic ef_in_ready;
   end_rec_t ef_in;
   logic ef_valid;
@@ -472,6 +529,7 @@ module gft_ing_writer
       .close_push   (close_push),
       .close_num    (close_num),
       .close_end    (close_end),
+      .close_done   (skip_beat),
       .close_full   (close_full),
       .close_count  (close_count),
       .close_busy   (close_busy),
@@ -485,7 +543,7 @@ module gft_ing_writer
       .head_num     (head_num),
       .head_end     (head_end),
       .head_cap     (head_cap),
-      .close_pop    (ef_push),
+      .close_pop    (close_pop),
       .dec_push     (dec_take),
       .dec_in       (dec_in),
       .dec_pop      (dec_pop),
@@ -503,8 +561,36 @@ module gft_ing_writer
   // ended bad is never charged, also because a shed frame's lookup finds the next decision.
   assign charge_want = as_live && !as_trunc && !as_charged && as_decided && !as_dec.drop
       && as_dec.has_dest && !(cap_open && (cap_num == as_num) && cap_end.bad);
-  assign cell_want = (slot_state[alloc_slot] == SlotWant) && (slot_first[alloc_slot] || !as_trunc);
   assign end_charge_want = (state == EndCharge);
+
+  // Keep the only cell of a frame that ended bad, uncharged, as the spare. A first cell takes
+  // the spare, or one kept in the same cycle, instead of a request. A request already waiting
+  // is kept, so the spare then waits for a later frame.
+  logic charge_sel;
+  logic spare_valid;
+  logic [CellW-1:0] spare_id;
+  logic keep_now;
+  logic spare_avail;
+  logic [CellW-1:0] spare_cell;
+  logic spare_want;
+
+  logic keep_ok;
+  logic keep_fast;
+
+  assign keep_ok = as_has && (as_cells == CellCntW'(1)) && !as_charged && !spare_valid;
+  assign keep_now = !IsCpu && keep_ok
+      && ((capture && !cap_end.no_cell && cap_end.bad) || keep_fast);
+  assign spare_avail = spare_valid || keep_now;
+  assign spare_cell = spare_valid ? spare_id : as_frame;
+  assign spare_want = spare_avail && want_any && slot_first[alloc_slot];
+  assign cell_want = want_any && (slot_first[alloc_slot] || !as_trunc)
+      && !spare_want;
+  assign spare_take = spare_want && !charge_sel && (req_held != ReqCell);
+  assign spare_keep = keep_now;
+
+  // A class charge goes ahead of the first cell of the next frame and of the capture
+  assign charge_sel = (req_held == ReqCharge)
+      || ((req_held == ReqNone) && !end_charge_want && charge_want);
 
   // Keep a request that waits, else serve the end, the charge, the cell
   always_comb begin
@@ -529,8 +615,19 @@ module gft_ing_writer
   end
 
   assign alloc_valid = (req_kind != ReqNone);
-  assign alloc_skip = (slot_state[alloc_slot] == SlotWant) && !slot_first[alloc_slot] && as_trunc;
+  assign alloc_skip = want_any && !slot_first[alloc_slot] && as_trunc;
   assign alloc_fire = alloc_ready && (req_kind == ReqCell);
+
+  // Answer of a first cell, from the cell manager or from the spare
+  logic cell_answer;
+  logic answer_ok;
+  logic [CellW-1:0] answer_cell;
+  gft_drop_e answer_reason;
+
+  assign cell_answer = alloc_fire || spare_take;
+  assign answer_ok = spare_take ? spare_ok : alloc_rsp.ok;
+  assign answer_cell = spare_take ? spare_cell : alloc_rsp.cell_id;
+  assign answer_reason = (spare_take || alloc_rsp.port_full) ? DropPortCells : DropClassCells;
   assign charge_fire = alloc_ready && (req_kind == ReqCharge);
   assign end_charge_fire = alloc_ready && (req_kind == ReqEndCharge);
   assign alloc_req.first = (req_kind == ReqCell) && slot_first[alloc_slot];
@@ -550,11 +647,15 @@ module gft_ing_writer
   // first cell is answered, and must not take the allocation state of the
   // frame before it. A class charge on the way is waited for, because the
   // close record takes its result.
-  assign capture = cap_open && (as_num == cap_num)
-      && ((slot_state[alloc_slot] != SlotWant) || slot_first[alloc_slot])
-      && (req_kind != ReqCharge);
+  assign capture = cap_open && (cap_end.no_cell || ((as_num == cap_num)
+      && (!want_any || slot_first[alloc_slot]) && !charge_sel));
 
-  assign ef_push = head_closed && ef_in_ready;
+  // A shed frame that ended bad and holds no cell needs no end stage, so it
+  // leaves the closing queue at its head and only its drop is counted
+  assign close_skip = !IsCpu && head_closed && !head_end.decided && head_end.bad
+      && !head_cap.has_cells;
+  assign ef_push = head_closed && ef_in_ready && !close_skip;
+  assign close_pop = ef_push || close_skip;
   assign ef_in.frame = head_cap.frame;
   assign ef_in.has_cells = head_cap.has_cells;
   assign ef_in.tail = head_cap.tail;
@@ -582,7 +683,16 @@ module gft_ing_writer
 
   assign word_bad = in.bad || (in.err != RxOk);
   assign len_sum = (in.sof ? '0 : {1'b0, rx_len}) + (LenW + 1)'(gft_keep_bytes(in.keep));
-  assign close_push = take && in.eof;
+  // A shed frame that ends bad in its first beat leaves no record when it needs no cell, or when
+  // its only cell is answered and no older frame waits for its capture, so that the cell
+  // becomes the spare at once. Its drop is counted without the end stage.
+  logic fast_drop;
+
+  assign keep_fast = !IsCpu && take && skip_beat && in_shed && !no_cell && !cap_open
+      && (as_num == close_num) && !charge_sel && keep_ok;
+  assign fast_drop = !IsCpu && take && skip_beat && in_shed
+      && (no_cell || (!cap_open && (as_num == close_num) && !charge_sel && (keep_ok || !as_has)));
+  assign close_push = take && in.eof && !fast_drop;
   assign close_num = in.sof ? rx_num + 1'b1 : rx_num;
 
   always_comb begin
@@ -596,16 +706,22 @@ module gft_ing_writer
     close_end.slot = in.sof ? rx_slot : !rx_slot;
     close_end.decided = !in_shed;
     close_end.dnum = rx_dnum;
+    close_end.no_cell = no_cell;
   end
 
-  // Cells of the frame as the allocation side leaves it
-  assign capture_data.frame = as_frame;
-  assign capture_data.tail = as_tail;
-  assign capture_data.has_cells = as_has;
-  assign capture_data.trunc = as_trunc;
-  assign capture_data.cells = as_cells;
-  assign capture_data.charged = as_charged;
-  assign capture_data.reason = as_reason;
+  // Cells of the frame as the allocation side leaves it, none for a frame without a cell
+  always_comb begin
+    capture_data = '0;
+    if (!cap_end.no_cell) begin
+      capture_data.frame = as_frame;
+      capture_data.tail = as_tail;
+      capture_data.has_cells = as_has && !keep_now;
+      capture_data.trunc = as_trunc;
+      capture_data.cells = keep_now ? '0 : as_cells;
+      capture_data.charged = as_charged;
+      capture_data.reason = as_reason;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Receive, pack and allocate
@@ -613,6 +729,7 @@ module gft_ing_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_open       <= 1'b0;
+      rx_first_cell <= 1'b0;
       rx_word       <= '0;
       rx_slot       <= 1'b0;
       rx_num        <= '1;
@@ -631,9 +748,13 @@ module gft_ing_writer
       ent_rd        <= '0;
       slot_state    <= {Slots{SlotFree}};
       slot_first    <= '0;
+      slot_empty    <= '0;
       slot_id       <= '0;
       slot_dnum     <= '0;
-      alloc_slot    <= '0;
+      slot_num      <= '0;
+      want_slot     <= '0;
+      want_head     <= '0;
+      want_count    <= '0;
       as_frame      <= '0;
       as_tail       <= '0;
       as_has        <= 1'b0;
@@ -646,12 +767,23 @@ module gft_ing_writer
       as_tc         <= '0;
       as_yellow     <= 1'b0;
       as_reason     <= DropNone;
+      spare_valid   <= 1'b0;
+      spare_id      <= '0;
     end else begin
+      // Keep the spare, or hand it to the frame that takes it
+      if (spare_take && spare_ok) begin
+        spare_valid <= 1'b0;
+      end else if (keep_now) begin
+        spare_valid <= 1'b1;
+        spare_id    <= as_frame;
+      end
+
       // Take one word
       if (take) begin
         rx_len  <= len_sum[LenW] ? '1 : len_sum[LenW-1:0];
         rx_word <= widx + 1'b1;
         rx_open <= !in.eof;
+        rx_first_cell <= (in.sof || rx_first_cell) && !cell_done;
         if (in.eof && !in_shed) rx_dnum <= rx_dnum + 1'b1;
         if (in.sof) begin
           rx_tick  <= now.tick;
@@ -660,22 +792,36 @@ module gft_ing_writer
           rx_num   <= rx_num + 1'b1;
         end
 
-        if (new_cell) begin
+        if (new_cell && !no_cell) begin
           cur_slot <= next_slot;
+          want_slot[want_head+SlotW'(want_count)] <= next_slot;
           slot_state[next_slot] <= SlotWant;
           slot_first[next_slot] <= in.sof;
-          if (in.sof) slot_dnum[next_slot] <= rx_dnum;
+          if (in.sof) begin
+            slot_dnum[next_slot] <= rx_dnum;
+            slot_num[next_slot]  <= rx_num + 1'b1;
+          end
         end
 
-        if (new_beat) begin
-          ent_beat[ent_wr] <= BeatW'(widx >> LaneW);
-          ent_slot[ent_wr] <= new_cell ? next_slot : cur_slot;
+        if (skip_beat) begin
+          // Give back the entry the frame opened, or free a slot already answered
+          if (!in.sof) ent_state[ent_wr] <= EntFree;
+          if (!new_cell && (slot_state[cur_slot] inside {SlotOk, SlotBad})) begin
+            slot_state[cur_slot] <= SlotFree;
+          end else if (!no_cell) begin
+            slot_empty[skip_slot] <= 1'b1;
+          end
+        end else begin
+          if (new_beat) begin
+            ent_beat[ent_wr] <= BeatW'(widx >> LaneW);
+            ent_slot[ent_wr] <= new_cell ? next_slot : cur_slot;
+          end
+          ent_state[ent_wr] <= beat_done ? EntReady : EntFill;
+          ent_last[ent_wr] <= in.eof;
+          ent_cell_last[ent_wr] <= cell_done;
+          ent_drop[ent_wr] <= in.eof && word_bad;
+          if (beat_done) ent_wr <= ent_next(ent_wr);
         end
-        ent_state[ent_wr] <= beat_done ? EntReady : EntFill;
-        ent_last[ent_wr] <= in.eof;
-        ent_cell_last[ent_wr] <= cell_done;
-        ent_drop[ent_wr] <= in.eof && word_bad;
-        if (beat_done) ent_wr <= ent_next(ent_wr);
       end
 
       // Write or discard the oldest full beat
@@ -687,21 +833,20 @@ module gft_ing_writer
         end
       end
 
-      // Answer of the cell manager, or a skipped cell of a truncated frame
-      if (alloc_fire) begin
-        alloc_slot <= alloc_slot + 1'b1;
+      // Answer of the cell manager or the spare, or a skipped cell of a truncated frame
+      if (cell_answer) begin
         if (slot_first[alloc_slot]) begin
-          as_num     <= as_num + 1'b1;
+          as_num     <= slot_num[alloc_slot];
           as_dnum    <= slot_dnum[alloc_slot];
-          as_live    <= alloc_rsp.ok;
+          as_live    <= answer_ok;
           as_charged <= 1'b0;
         end
-        if (alloc_rsp.ok) begin
-          as_tail <= alloc_rsp.cell_id;
+        if (answer_ok) begin
+          as_tail <= answer_cell;
           slot_state[alloc_slot] <= SlotOk;
-          slot_id[alloc_slot] <= alloc_rsp.cell_id;
+          slot_id[alloc_slot] <= answer_cell;
           if (slot_first[alloc_slot]) begin
-            as_frame <= alloc_rsp.cell_id;
+            as_frame <= answer_cell;
             as_has   <= 1'b1;
             as_trunc <= 1'b0;
             as_cells <= CellCntW'(1);
@@ -714,16 +859,26 @@ module gft_ing_writer
           if (slot_first[alloc_slot]) begin
             as_has    <= 1'b0;
             as_cells  <= '0;
-            as_reason <= alloc_rsp.port_full ? DropPortCells : DropClassCells;
+            as_reason <= answer_reason;
           end else begin
             as_reason <= DropTruncated;
           end
         end
       end else if (alloc_skip) begin
-        alloc_slot <= alloc_slot + 1'b1;
         slot_state[alloc_slot] <= SlotBad;
-      end else if (capture) begin
+      end else if ((capture && !cap_end.no_cell) || (fast_drop && !no_cell)) begin
         as_live <= 1'b0;
+      end
+
+      // Keep the order of the slots that wait for a cell
+      want_count <= want_count + (SlotW + 1)'(take && new_cell && !no_cell)
+          - (SlotW + 1)'(cell_answer || alloc_skip);
+      if (cell_answer || alloc_skip) want_head <= want_head + 1'b1;
+
+      // Free an answered slot that has no beat left
+      if (cell_answer && slot_empty_now) begin
+        slot_state[alloc_slot] <= SlotFree;
+        slot_empty[alloc_slot] <= 1'b0;
       end
 
       // Class charge at the decision: a refusal drops the frame whole
@@ -1011,10 +1166,31 @@ module gft_ing_writer
     end
   end
 
+  // Count the drops of frames that skipped the end queue in the cycles the end stage leaves
+  logic [SkipW-1:0] skip_rx;
+  logic [SkipW-1:0] skip_abort;
+  logic skip_emit;
+  logic skip_emit_rx;
+
+  assign skip_emit = !drop_done && ((skip_rx != '0) || (skip_abort != '0));
+  assign skip_emit_rx = skip_emit && (skip_rx != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_rx    <= '0;
+      skip_abort <= '0;
+    end else begin
+      skip_rx <= skip_rx + SkipW'(close_skip && !head_end.aborted)
+          + SkipW'(fast_drop && (in.err != RxAbort)) - SkipW'(skip_emit_rx);
+      skip_abort <= skip_abort + SkipW'(close_skip && head_end.aborted)
+          + SkipW'(fast_drop && (in.err == RxAbort)) - SkipW'(skip_emit && !skip_emit_rx);
+    end
+  end
+
   // Report idle once every frame has released its cells and been counted
   always_comb begin
     idle = !rx_open && !close_busy && !ef_valid && (state == EndIdle) && !drop_done
-        && !charge_valid;
+        && !charge_valid && (skip_rx == '0) && (skip_abort == '0);
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ent_state[e] != EntFree) idle = 1'b0;
     end
@@ -1023,8 +1199,9 @@ module gft_ing_writer
     end
   end
 
-  assign drop_ev_valid  = drop_done;
-  assign drop_ev.reason = drop_done_reason;
+  assign drop_ev_valid  = drop_done || skip_emit;
+  assign drop_ev.reason = drop_done ? drop_done_reason
+      : skip_emit_rx ? DropRxError : DropSoftReset;
   assign drop_ev.port   = PortW'(Port);
 
   // Charge the stream's meter once per metered frame that its header kept.
@@ -1058,7 +1235,7 @@ module gft_ing_writer
 
   end_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_closed |-> ef_in_ready || IsCpu)
+      (head_closed && !close_skip) |-> ef_in_ready || IsCpu)
   else $error("gft_ing_writer %0d: end queue full", Ctx);
 
   // The decisions must come in frame order, so the head decision belongs to the frame that starts
@@ -1067,6 +1244,22 @@ module gft_ing_writer
       start && ef.decided |-> (ef.dnum == start_num) && (start_dec.slot == ef.slot))
   else $error("gft_ing_writer %0d: decision of slot %0d taken by frame %0d of slot %0d", Ctx,
               start_dec.slot, ef.dnum, ef.slot);
+
+  skip_counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (close_skip || fast_drop) |-> (32'(skip_rx) + 2 < 2 ** SkipW)
+      && (32'(skip_abort) + 2 < 2 ** SkipW))
+  else $error("gft_ing_writer %0d: too many skipped drops waiting", Ctx);
+
+  spare_only_first_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keep_now |-> !want_any || slot_first[alloc_slot])
+  else $error("gft_ing_writer %0d: spare kept while its frame waits for a cell", Ctx);
+
+  slots_wait_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !want_any || (slot_state[alloc_slot] == SlotWant))
+  else $error("gft_ing_writer %0d: slot %0d answered out of order", Ctx, alloc_slot);
 
   shed_frame_ended_bad :
   assert property (@(posedge clk) disable iff (!rst_n) take && in.eof && in_shed |-> word_bad)

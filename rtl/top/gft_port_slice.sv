@@ -48,6 +48,9 @@ module gft_port_slice
     output gft_alloc_req_t [1:0]               alloc_req,
     input  logic           [1:0]               alloc_ready,
     input  gft_alloc_rsp_t                     alloc_rsp,
+    output logic           [1:0]               spare_keep,
+    output logic           [1:0]               spare_take,
+    input  logic           [1:0]               spare_ok,
     output logic           [1:0]               wr_valid,
     output logic           [1:0][   CellW-1:0] wr_cell,
     output logic           [1:0][   BeatW-1:0] wr_beat,
@@ -343,6 +346,9 @@ module gft_port_slice
           .alloc_req    (alloc_req[k]),
           .alloc_ready  (alloc_ready[k]),
           .alloc_rsp    (alloc_rsp),
+          .spare_keep   (spare_keep[k]),
+          .spare_take   (spare_take[k]),
+          .spare_ok     (spare_ok[k]),
           .wr_valid     (wr_valid[k]),
           .wr_cell      (wr_cell[k]),
           .wr_beat      (wr_beat[k]),
@@ -383,7 +389,7 @@ module gft_port_slice
 
       assign unused_answers = alloc_ready[k] || wr_ack[k] || ft_ready[k] || enq_ready[k]
           || ref_dec_ing_ready[k] || end_ready[k] || done_ready[k] || hdr_ready[k]
-          || charge_ready[k];
+          || charge_ready[k] || spare_ok[k];
       assign context_take[k] = 1'b0;
       assign writer_idle[k] = 1'b1;
       assign writer_held[k] = '0;
@@ -394,6 +400,8 @@ module gft_port_slice
       assign parser_ts[k] = '0;
       assign alloc_valid[k] = 1'b0;
       assign alloc_req[k] = '0;
+      assign spare_keep[k] = 1'b0;
+      assign spare_take[k] = 1'b0;
       assign wr_valid[k] = 1'b0;
       assign wr_cell[k] = '0;
       assign wr_beat[k] = '0;

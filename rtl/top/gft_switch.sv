@@ -141,6 +141,9 @@ module gft_switch
   gft_alloc_req_t [NumCtx-1:0] alloc_req;
   logic [NumCtx-1:0] alloc_ready;
   gft_alloc_rsp_t alloc_rsp;
+  logic [NumCtx-1:0] spare_keep;
+  logic [NumCtx-1:0] spare_take;
+  logic [NumCtx-1:0] spare_ok;
   logic [NumCtx-1:0] wr_valid;
   logic [NumCtx-1:0][CellW-1:0] wr_cell;
   logic [NumCtx-1:0][BeatW-1:0] wr_beat;
@@ -487,6 +490,9 @@ module gft_switch
       .alloc_req    (alloc_req[CpuCtx]),
       .alloc_ready  (alloc_ready[CpuCtx]),
       .alloc_rsp    (alloc_rsp),
+      .spare_keep   (spare_keep[CpuCtx]),
+      .spare_take   (spare_take[CpuCtx]),
+      .spare_ok     (spare_ok[CpuCtx]),
       .wr_valid     (wr_valid[CpuCtx]),
       .wr_cell      (wr_cell[CpuCtx]),
       .wr_beat      (wr_beat[CpuCtx]),
@@ -715,6 +721,9 @@ module gft_switch
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
       .alloc_rsp        (alloc_rsp),
+      .spare_keep       (spare_keep),
+      .spare_take       (spare_take),
+      .spare_ok         (spare_ok),
       .ft_valid         (ft_valid),
       .ft_wr            (ft_wr),
       .ft_ready         (ft_ready),
@@ -940,6 +949,9 @@ module gft_switch
     logic [1:0] slice_alloc_valid;
     gft_alloc_req_t [1:0] slice_alloc_req;
     logic [1:0] slice_alloc_ready;
+    logic [1:0] slice_spare_keep;
+    logic [1:0] slice_spare_take;
+    logic [1:0] slice_spare_ok;
     logic [1:0] slice_wr_valid;
     logic [1:0][CellW-1:0] slice_wr_cell;
     logic [1:0][BeatW-1:0] slice_wr_beat;
@@ -1002,6 +1014,9 @@ module gft_switch
         .alloc_req         (slice_alloc_req),
         .alloc_ready       (slice_alloc_ready),
         .alloc_rsp         (alloc_rsp),
+        .spare_keep        (slice_spare_keep),
+        .spare_take        (slice_spare_take),
+        .spare_ok          (slice_spare_ok),
         .wr_valid          (slice_wr_valid),
         .wr_cell           (slice_wr_cell),
         .wr_beat           (slice_wr_beat),
@@ -1112,6 +1127,9 @@ module gft_switch
       assign alloc_valid[Ctx] = slice_alloc_valid[k];
       assign alloc_req[Ctx] = slice_alloc_req[k];
       assign slice_alloc_ready[k] = alloc_ready[Ctx];
+      assign spare_keep[Ctx] = slice_spare_keep[k];
+      assign spare_take[Ctx] = slice_spare_take[k];
+      assign slice_spare_ok[k] = spare_ok[Ctx];
       assign wr_valid[Ctx] = slice_wr_valid[k];
       assign wr_cell[Ctx] = slice_wr_cell[k];
       assign wr_beat[Ctx] = slice_wr_beat[k];

@@ -52,14 +52,19 @@ module tb_buf_path;
   gft_word_t [NumCtx-1:0] in_word;
   gft_ptp_time_t [NumCtx-1:0] in_stamp;
   logic [NumCtx-1:0] in_ready;
+  logic [NumCtx-1:0] in_shed;
   logic dec_valid;
   gft_decision_t dec;
+  int unsigned dec_index;
   logic [MaxClasses-1:0][NumPorts-1:0] held_copies[NumCtx];
 
   logic [NumCtx-1:0] alloc_valid;
   gft_alloc_req_t [NumCtx-1:0] alloc_req;
   logic [NumCtx-1:0] alloc_ready;
   gft_alloc_rsp_t alloc_rsp;
+  logic [NumCtx-1:0] spare_keep;
+  logic [NumCtx-1:0] spare_take;
+  logic [NumCtx-1:0] spare_ok;
   logic [NumCtx-1:0] wr_valid;
   logic [NumCtx-1:0][CellW-1:0] wr_cell;
   logic [NumCtx-1:0][BeatW-1:0] wr_beat;
@@ -153,7 +158,7 @@ module tb_buf_path;
           .in           (in_word[c]),
           .in_stamp     (in_stamp[c]),
           .in_ready     (in_ready[c]),
-          .in_shed      (1'b0),
+          .in_shed      (in_shed[c]),
           .dec_valid    (dec_valid),
           .dec          (dec),
           .held_copies  (held_copies[c]),
@@ -163,6 +168,9 @@ module tb_buf_path;
           .alloc_req    (alloc_req[c]),
           .alloc_ready  (alloc_ready[c]),
           .alloc_rsp    (alloc_rsp),
+          .spare_keep   (spare_keep[c]),
+          .spare_take   (spare_take[c]),
+          .spare_ok     (spare_ok[c]),
           .wr_valid     (wr_valid[c]),
           .wr_cell      (wr_cell[c]),
           .wr_beat      (wr_beat[c]),
@@ -198,6 +206,8 @@ module tb_buf_path;
       assign in_ready[c] = 1'b0;
       assign alloc_valid[c] = 1'b0;
       assign alloc_req[c] = '0;
+      assign spare_keep[c] = 1'b0;
+      assign spare_take[c] = 1'b0;
       assign wr_valid[c] = 1'b0;
       assign wr_cell[c] = '0;
       assign wr_beat[c] = '0;
@@ -231,6 +241,9 @@ module tb_buf_path;
       .alloc_req        (alloc_req),
       .alloc_ready      (alloc_ready),
       .alloc_rsp        (alloc_rsp),
+      .spare_keep       (spare_keep),
+      .spare_take       (spare_take),
+      .spare_ok         (spare_ok),
       .ft_valid         (ft_valid),
       .ft_wr            (ft_wr),
       .ft_ready         (ft_ready),
@@ -372,6 +385,8 @@ module tb_buf_path;
     logic may_truncate;
     logic aborted;
     logic slot;
+    logic shed;
+    logic gone;
   } frame_t;
 
   frame_t sent[NumCtx][$];
@@ -435,6 +450,20 @@ module tb_buf_path;
     return DropFrerDuplicate;
   endfunction
 
+  // Oldest frame of a context not yet resolved, among the shed frames or the others. A shed
+  // frame's drop can come ahead of older frames, because it never reaches the end stage.
+  function automatic int unsigned oldest_open(int unsigned c, logic shed);
+    for (int unsigned i = resolved[c]; i < sent[c].size(); i++) begin
+      if (!sent[c][i].gone && (sent[c][i].shed == shed)) return i;
+    end
+    return sent[c].size();
+  endfunction
+
+  function automatic void resolve(int unsigned c, int unsigned i);
+    sent[c][i].gone = 1'b1;
+    while (resolved[c] < sent[c].size() && sent[c][resolved[c]].gone) resolved[c]++;
+  endfunction
+
   // ---------------------------------------------------------------------
   // Traffic settings
 
@@ -470,6 +499,32 @@ module tb_buf_path;
   int unsigned runts_sent = 0;
   int unsigned tails_before = 0;
   int unsigned runts_before = 0;
+
+  // Runs of runts that end before their header is taken, so the parser sheds them: runt_run of
+  // them behind every frame that is not a runt, the first at the shortest gap and the others in
+  // every receive word
+  int unsigned runt_run = 0;
+  int unsigned shed_sent = 0;
+  int unsigned other_sent = 0;
+  int unsigned others_before = 0;
+
+  // Requests that reach the cell manager's arbiters
+  int unsigned first_grants = 0;
+  int unsigned row_writes = 0;
+  int unsigned writer_releases = 0;
+  int unsigned grants_before = 0;
+  int unsigned rows_before = 0;
+  int unsigned releases_before = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (alloc_valid[c] && alloc_ready[c] && alloc_req[c].first) first_grants++;
+        if (ft_valid[c] && ft_ready[c]) row_writes++;
+        if (ing_dec_valid[c] && ing_dec_ready[c]) writer_releases++;
+      end
+    end
+  end
 
   function automatic gft_decision_t random_decision(int unsigned ctx, logic slot, int unsigned len);
     gft_decision_t d;
@@ -514,6 +569,7 @@ module tb_buf_path;
     int unsigned   ctx;
     int unsigned   due;
     gft_decision_t dec;
+    int unsigned   index;
   } dec_item_t;
 
   dec_item_t   dec_queue [NumCtx][$];
@@ -528,12 +584,17 @@ module tb_buf_path;
         int unsigned pace;
         int unsigned tail;
         int unsigned tail_before;
+        int unsigned tail_left;
+        int unsigned next_len;
         seen = 0;
+        next_len = 0;
         tail = 0;
+        tail_left = 0;
         pace = 0;
         in_valid[c] = 1'b0;
         in_word[c] = '0;
         in_stamp[c] = '0;
+        in_shed[c] = 1'b0;
         forever begin
           wait (phase != seen);
           seen = phase;
@@ -543,7 +604,9 @@ module tb_buf_path;
             f.ctx   = c;
             f.index = sent_count[c];
             sent_count[c]++;
-            if (tail != 0) begin
+            if (tail != 0 && runt_run != 0) begin
+              f.len = next_len;
+            end else if (tail != 0) begin
               f.len = (tail == 1) ? $urandom_range(59, 1) : 0;
             end else if (lockstep) begin
               f.len = min_len;
@@ -556,6 +619,10 @@ module tb_buf_path;
             foreach (f.bytes[i]) f.bytes[i] = 8'($urandom);
             f.bad = (tail != 0) || ($urandom_range(99) < bad_rate);
             f.aborted = 1'b0;
+            f.shed = (tail != 0) && (runt_run != 0);
+            f.gone = 1'b0;
+            if (f.shed) shed_sent++;
+            else other_sent++;
 
             // A port in soft reset starts nothing, and its slots carry on
             // from before as the parser's do
@@ -607,8 +674,10 @@ module tb_buf_path;
                 do @(posedge clk); while (!in_ready[c]);
                 if (w == 0) begin
                   sent[c][sent[c].size()-1].tick = now.tick;
-                  dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
-                                         f.dec});
+                  if (!f.shed) begin
+                    dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
+                                           f.dec, f.index});
+                  end
                 end
                 @(negedge clk);
                 in_valid[c] = 1'b0;
@@ -623,6 +692,7 @@ module tb_buf_path;
                   word.err = RxAbort;
                   in_valid[c] = 1'b1;
                   in_word[c] = word;
+                  in_shed[c] = f.shed;
                   sent[c][sent[c].size()-1].aborted = 1'b1;
                   sent[c][sent[c].size()-1].bad = 1'b1;
                   sent[c][sent[c].size()-1].good = 1'b0;
@@ -638,29 +708,55 @@ module tb_buf_path;
                 pace -= 64;
                 in_valid[c] = 1'b1;
                 in_word[c]  = word;
+                in_shed[c]  = word.eof && f.shed;
                 in_stamp[c] = f.stamp;
                 if (w == 0) begin
                   sent[c][sent[c].size()-1].tick = now.tick;
-                  dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
-                                         f.dec});
+                  if (!f.shed) begin
+                    dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
+                                           f.dec, f.index});
+                  end
                 end
               end
             end
             @(negedge clk);
             in_valid[c] = 1'b0;
+            in_shed[c]  = 1'b0;
 
             // Gap, preamble and FCS of the wire, shorter ahead of a tail. A runt
             // can follow a runt.
             tail_before = tail;
             tail = 0;
-            if (c != CpuCtx && (!f.bad || tail_before == 1) && n + 1 < frames_per_ctx
-                && $urandom_range(99) < tail_rate) begin
-              tail = (c < CFG.num_ports) ? 1 : 2;
-              tails_sent++;
-              runts_sent += (tail == 1);
+            if (runt_run != 0) begin
+              // A run of shed runts behind every other frame of a port context
+              if (c != CpuCtx && n + 1 < frames_per_ctx) begin
+                if (!f.shed) tail_left = runt_run;
+                if (tail_left != 0) begin
+                  tail = 1;
+                  tail_left--;
+                  tails_sent++;
+                  runts_sent++;
+                end
+              end
+              // A runt that ends in its first word can follow in the next receive word, and one
+              // of 5 bytes only at the shortest gap
+              next_len = $urandom_range(5, 0);
+              if (tail == 1 && f.shed && next_len < 5) begin
+                // Next runt in the next receive word
+              end else begin
+                repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : 16)
+                  @(negedge clk);
+              end
+            end else begin
+              if (c != CpuCtx && (!f.bad || tail_before == 1) && n + 1 < frames_per_ctx
+                  && $urandom_range(99) < tail_rate) begin
+                tail = (c < CFG.num_ports) ? 1 : 2;
+                tails_sent++;
+                runts_sent += (tail == 1);
+              end
+              repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : (tail == 2) ?
+                      empty_gap : 16) @(negedge clk);
             end
-            repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : (tail == 2) ?
-                    empty_gap : 16) @(negedge clk);
           end
           phase_done[c] = 1'b1;
         end
@@ -670,6 +766,7 @@ module tb_buf_path;
         in_valid[c] = 1'b0;
         in_word[c]  = '0;
         in_stamp[c] = '0;
+        in_shed[c]  = 1'b0;
       end
     end
   end
@@ -685,6 +782,7 @@ module tb_buf_path;
       if (dec_queue[c].size() != 0 && dec_queue[c][0].due <= cycle) begin
         dec_valid <= 1'b1;
         dec <= dec_queue[c][0].dec;
+        dec_index <= dec_queue[c][0].index;
         void'(dec_queue[c].pop_front());
         dec_turn = c + 1;
         break;
@@ -704,10 +802,31 @@ module tb_buf_path;
   int unsigned frer_ends = 0;
   int unsigned frer_dones = 0;
 
+  // When frer_hold is set, every end and done message waits that many cycles, the bound of
+  // a message in FRER's outcome lane
+  localparam int unsigned FrerWait = 16 * ((2 * NumPorts + 2 + 5) / 6);
+  int unsigned frer_hold = 0;
+  int unsigned end_waited[NumCtx];
+  int unsigned done_waited[NumCtx];
+  int unsigned frer_held_ends = 0;
+
+  always @(posedge clk) begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      end_waited[c]  <= (end_valid[c] && !end_ready[c]) ? end_waited[c] + 1 : 0;
+      done_waited[c] <= (done_valid[c] && !done_ready[c]) ? done_waited[c] + 1 : 0;
+      if (frer_hold != 0 && end_valid[c] && end_ready[c]) frer_held_ends++;
+    end
+  end
+
   always @(negedge clk) begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      end_ready[c]  <= ($urandom_range(3) != 0);
-      done_ready[c] <= ($urandom_range(3) != 0);
+      if (frer_hold != 0) begin
+        end_ready[c]  <= end_valid[c] && (end_waited[c] + 1 >= frer_hold);
+        done_ready[c] <= done_valid[c] && (done_waited[c] + 1 >= frer_hold);
+      end else begin
+        end_ready[c]  <= ($urandom_range(3) != 0);
+        done_ready[c] <= ($urandom_range(3) != 0);
+      end
     end
     verdict_valid <= 1'b0;
     if (verdicts.size() != 0 && verdicts[0].due <= cycle) begin
@@ -728,7 +847,7 @@ module tb_buf_path;
         // FRER end message for the oldest open frame of the context
         if (end_valid[c] && end_ready[c]) begin
           int unsigned i;
-          i = resolved[c];
+          i = oldest_open(c, 1'b0);
           frer_ends++;
           check(i < sent[c].size(), $sformatf("ctx %0d end message without a frame", c));
           if (i < sent[c].size()) begin
@@ -750,7 +869,7 @@ module tb_buf_path;
         // Enqueue of the oldest open frame
         if (enq_valid[c] && enq_ready[c]) begin
           int unsigned i;
-          i = resolved[c];
+          i = oldest_open(c, 1'b0);
           check(i < sent[c].size(), $sformatf("ctx %0d enqueue without a frame", c));
           if (i < sent[c].size()) begin
             frame_t f;
@@ -773,7 +892,7 @@ module tb_buf_path;
             pending_enq_frame[c] = enq_req[c].frame;
             pending_enq_index[c] = i;
             stored[enq_req[c].frame] = f;
-            resolved[c]++;
+            resolve(c, i);
             frames_enqueued++;
           end
         end
@@ -781,7 +900,28 @@ module tb_buf_path;
         // Drop event of the oldest open frame
         if (wdrop_valid[c]) begin
           int unsigned i;
-          i = resolved[c];
+          int unsigned i_shed;
+          logic other_fits;
+          i = oldest_open(c, 1'b0);
+          i_shed = oldest_open(c, 1'b1);
+
+          // Give the drop to the oldest shed frame when it is older, or when the oldest other
+          // frame cannot be dropped yet for this reason
+          other_fits = 1'b0;
+          if (i < sent[c].size()) begin
+            frame_t f;
+            f = sent[c][i];
+            other_fits = (drop_reason(f) == wdrop[c].reason)
+                && (f.dec.frer_role == FrerNone || f.verdict_known);
+          end
+          if (i_shed < sent[c].size() && (i_shed < i || !other_fits)) begin
+            check(wdrop[c].reason == (sent[c][i_shed].aborted ? DropSoftReset : DropRxError),
+                  $sformatf("ctx %0d shed frame %0d dropped for %s", c, i_shed,
+                            wdrop[c].reason.name()));
+            check(wdrop[c].port == PortW'(gft_ctx_port(CFG, c)), "drop event port");
+            frames_dropped[wdrop[c].reason]++;
+            resolve(c, i_shed);
+          end else begin
           check(i < sent[c].size(), $sformatf("ctx %0d drop without a frame", c));
           if (i < sent[c].size()) begin
             frame_t f;
@@ -805,7 +945,8 @@ module tb_buf_path;
                   ));
             check(wdrop[c].port == PortW'(gft_ctx_port(CFG, c)), "drop event port");
             frames_dropped[wdrop[c].reason]++;
-            resolved[c]++;
+            resolve(c, i);
+          end
           end
         end
 
@@ -1305,6 +1446,42 @@ module tb_buf_path;
              runts_sent - runts_before, tails_sent - tails_before - (runts_sent - runts_before));
     check(tails_sent - tails_before > 5 * (active_contexts() - 1), "dense bad tails sent behind frames");
 
+    // Runs of shed runts on every port context, each behind a frame whose FRER end and done
+    // messages wait the whole bound of the outcome lane, so the runts outlast both waits
+    runt_run = ((2 * FrerWait + 64) * 25 + 63) / 64;
+    $display("tb_buf_path: runs of %0d shed runts behind frames whose FRER messages wait %0d cycles",
+             runt_run, FrerWait);
+    tails_before = tails_sent;
+    runts_before = shed_sent;
+    others_before = other_sent;
+    grants_before = first_grants;
+    rows_before = row_writes;
+    releases_before = writer_releases;
+    bad_rate = 0;
+    sdu_rate = 0;
+    frer_rate = 100;
+    short_rate = 100;
+    frer_hold = FrerWait;
+    run_phase(4 * (runt_run + 1));
+    runt_run = 0;
+    frer_hold = 0;
+    drain("runt runs");
+    $display("tb_buf_path: %0d shed runts behind %0d other frames, %0d first-cell grants, %0d rows, %0d releases",
+             shed_sent - runts_before, other_sent - others_before, first_grants - grants_before,
+             row_writes - rows_before, writer_releases - releases_before);
+    check(shed_sent - runts_before > 3 * (other_sent - others_before), "shed runts sent in runs");
+    check(frer_held_ends != 0, "FRER ends held for the bound");
+    // The first runt of a run takes a cell, and the frame behind the run starts in its spare
+    check(first_grants - grants_before <= other_sent - others_before + NumCtx, $sformatf(
+          "runt runs: %0d first-cell grants for %0d frames other than runts",
+          first_grants - grants_before, other_sent - others_before));
+    check(row_writes - rows_before <= other_sent - others_before, $sformatf(
+          "runt runs: %0d frame-table rows for %0d frames other than runts", row_writes - rows_before,
+          other_sent - others_before));
+    check(writer_releases - releases_before <= other_sent - others_before, $sformatf(
+          "runt runs: %0d writer releases for %0d frames other than runts",
+          writer_releases - releases_before, other_sent - others_before));
+
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
     $display("tb_buf_path: %0d checks of held copies", held_checks);
     check(held_checks > 1000, "stored copies of decided frames checked against the held copies");
@@ -1319,7 +1496,7 @@ module tb_buf_path;
   // Held copies: every stored copy of a decided frame shows from the second edge after its
   // decision until the frame is enqueued, and nothing shows while the writer is idle
 
-  longint unsigned decided_at[NumCtx][$];
+  longint unsigned decided_at[NumCtx][int unsigned];
 
   // Mark the contexts inside a frame
   always @(posedge clk) begin
@@ -1334,10 +1511,12 @@ module tb_buf_path;
     if (rst_n) begin
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (!gft_ctx_exists(CFG, c)) continue;
-        for (int unsigned i = resolved[c]; i < decided_at[c].size() && i < sent[c].size(); i++) begin
+        for (int unsigned i = resolved[c]; i < sent[c].size(); i++) begin
           frame_t f;
           logic [NumPorts-1:0] want;
+          if (!decided_at[c].exists(i)) continue;
           f = sent[c][i];
+          if (f.gone) continue;
           want = f.dec.dest[NumPorts-1:0];
           if (cycle_count < decided_at[c][i] + 2 || !f.good || f.may_truncate) continue;
           if (f.dec.frer_role != FrerNone && f.verdict_known && !f.pass) continue;
@@ -1351,7 +1530,7 @@ module tb_buf_path;
         end
         idle_before[c] = writer_idle[c];
       end
-      if (dec_valid) decided_at[dec.ctx].push_back(cycle_count);
+      if (dec_valid) decided_at[dec.ctx][dec_index] = cycle_count;
     end
   end
 

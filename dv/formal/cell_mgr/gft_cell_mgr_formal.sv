@@ -239,8 +239,10 @@ module gft_cell_mgr_formal
     end else begin
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (add_fire[c]) ctx_added[c] <= 1'b1;
-        if (!writer_on(c)) ctx_state[c] <= CtxIdle;
-        else
+        if (!writer_on(c)) begin
+          ctx_state[c] <= CtxIdle;
+          ctx_spare[c] <= 1'b0;
+        end else
           case (ctx_state[c])
             CtxIdle: begin
               if (spare_take[c]) begin
@@ -574,7 +576,7 @@ module gft_cell_mgr_formal
   logic inv_counts;
   logic [5:0] inv_counts_fault;
   logic inv_writers;
-  logic [12:0] inv_writers_fault;
+  logic [13:0] inv_writers_fault;
   logic inv_pipeline;
   logic [13:0] inv_pipeline_fault;
   logic inv_timer;
@@ -807,6 +809,11 @@ module gft_cell_mgr_formal
         inv_writers_fault[11] = 1'b1;
       end
       if (ctx_state[c] > CtxRelease) inv_writers_fault[12] = 1'b1;
+      // A spare belongs to an idle port context that kept its one-cell frame unwritten
+      if (ctx_spare[c] && (!writer_on(c) || (c == gft_cpu_ctx(CFG)) || (ctx_state[c] != CtxIdle)
+          || (ctx_cells[c] != FrameCellsW'(1)) || ctx_added[c])) begin
+        inv_writers_fault[13] = 1'b1;
+      end
     end
     inv_writers = (inv_writers_fault == '0);
   end
@@ -925,7 +932,7 @@ module gft_cell_mgr_formal
   // Check each fault of every part as an assertion of its own. The solver
   // then takes them one at a time, which at 8 cells is far faster than
   // their conjunction.
-  logic [66:0] step_faults;
+  logic [67:0] step_faults;
 
   assign step_checked = '1;
   assign step_faults = {!conserved, !handed_fresh, !returned_whole, !returned_in_time, !rams_clear,

@@ -1029,7 +1029,29 @@ bad and dropped at its end as ``DropTruncated``. A frame that ended bad is
 counted as ``DropRxError`` (or ``DropSoftReset``) whatever its cells, and a
 drop by the decision is counted ahead of an admission refusal. Cells return
 to the free list, and leave their port and class, when every admitted copy
-has left or been dropped and the writer has finished.
+has left or been dropped and the writer has finished, unless the cell
+becomes a spare (below).
+
+A port context keeps the cell of a frame that ends bad while it holds only
+its first cell and is not charged to a class, such as a runt, as its
+spare. The next frame of the context starts in the spare
+instead of asking for a cell. A frame that ends this way therefore takes no
+cell grant, no frame-table row and no release from the cell manager, and it
+is dropped and counted as above. A context keeps at most one spare, and the
+CPU context keeps none. A frame whose class was charged before it ended
+bad returns its cell in the usual way.
+
+A spare holds no frame, so the registers show it as free. ``SW_FREE_CELLS``
+counts it, ``PORT_CELLS_USED`` does not, and the port limit does not count
+it either. Free cells and the cells held by the ports therefore add up to
+the total in every cycle. A frame that starts in the spare is judged against
+its port's ``PORT_CELL_LIMIT`` like a request, with the counts after every
+grant of that cycle, and is dropped as ``DropPortCells`` when the limit
+refuses it. The spare then stays with the context. Only its own context can
+start a frame in a spare, so a request can be refused for want of a free
+cell (``DropClassCells``) while ``SW_FREE_CELLS`` still counts up to 2N
+spares. A soft reset of the port leaves its spares in place, still counted
+free, and ``rst_n`` empties them with the rest of the buffer.
 
 The writer of a port context closes a frame, with its last beat written and
 every cell of it answered, within the ingress close bound after its last
@@ -1049,13 +1071,43 @@ The receiver can end a frame 13 cycles after the end of the frame before
 it, when a runt of 5 bytes follows at the shortest gap, and it can do so
 again and again. Frames that end within their first four bytes or on
 their Start or preamble word end sooner, down to one in every receive
-word. The writer keeps the ends of its closing frames in a
-queue, in frame order. Each frame holds one of the writer's four cell slots
-from its first word until its last beat has been written or skipped, and
-after that only a frame whose class charge is still waiting stays in the
-queue, because that charge also holds back every later cell of the
-context. A port context therefore keeps 5 closing ends, whatever the close
-time. The CPU context waits for room and keeps 2.
+word. The writer keeps the ends of its closing frames in a queue, in frame
+order. Each frame holds one of the writer's four cell slots from its first
+word until its last beat has been written or skipped, and after that only a
+frame whose class charge is still waiting stays in the queue, because that
+charge also holds back every later cell of the context. A new cell takes
+any free slot, and the slots are answered in the order they were opened, so
+a slot whose last beat waits for the wheel holds up no later frame. A port
+context therefore keeps 5 closing ends. The CPU context waits for room and
+keeps 2.
+
+On a port context, a frame that ends bad within its first beat takes no
+beat entry, and one that ends bad in its first word takes no cell and no
+slot either. A frame whose header was shed and that ends bad within its
+first beat, such as a runt, leaves no closing end when it needs no cell, or
+when its only cell has been answered and every older frame has been
+captured, because the cell then becomes the spare at once. Its drop is
+counted directly. Any other shed frame that holds no cell once it has
+closed leaves the closing queue at its head without entering the end queue.
+The end queue holds 3 ended frames, including the one at the end stage.
+
+Now take a good frame G whose FRER end message and then its done message
+each wait the full bound of Lanes and waits, followed by runts at the
+shortest gap, which end before their headers are taken. G holds the head of
+the end queue for its whole end stage. No runt behind it enters the end
+queue or the decision queue, so the end queue holds only G, however long G
+waits. A runt that ends in its first word takes nothing but its drop count.
+The first runt of 5 bytes or more behind G asks for a cell, because G
+started in the spare or none was kept, and it keeps a closing end until
+that cell is answered and the runt is captured. The cell then becomes the
+spare, and every later runt starts in it, is answered at once
+and leaves no closing end. Runts at the shortest gap therefore fill neither
+queue on any build, whatever the bound of Lanes and waits, as long as the
+first runt's cell is answered within 13 cycles. When that cell waits
+longer, each runt of 5 bytes or more that ends meanwhile keeps a closing
+end and a cell slot until it is answered, one for every 13 cycles of the
+wait, which is at most three rounds of the 2N + 1 contexts (above). Frames
+behind G that carry a decision still enter the end queue in order.
 
 The decisions of a context are kept in the order they arrive, which is the
 order of the context's frames, and the frame at the head of the end queue
@@ -1069,7 +1121,9 @@ Build                  3 ports    8 ports     16 ports
 =====================  =========  ==========  ==========
 Ingress close bound    41 cycles  87 cycles   167 cycles
 Closing ends held      5          5           5
+Ended frames held      3          3           3
 Decisions held         8          8           8
+Spare cells a context  1          1           1
 =====================  =========  ==========  ==========
 
 The requests of the contexts are granted one at a time, in an order that is

@@ -198,7 +198,8 @@ package gft_pkg;
 
   typedef logic [63:0] gft_lin_ns_t;
 
-  // Time broadcast: the same instant as PTP time and as a linear ns count
+  // Time broadcast: the same instant as PTP time and as a linear ns count,
+  // seconds times 10^9 plus ns modulo 2^64
   typedef struct packed {
     gft_ptp_time_t    ptp;
     gft_lin_ns_t      lin;
@@ -206,11 +207,17 @@ package gft_pkg;
     logic             tick_pulse;
   } gft_now_t;
 
-  // Two-phase step: pending while the engines prepare, apply for one cycle
+  // Two-phase step: pending while the engines prepare, apply for one cycle.
+  // The split gives the same move as seconds modulo 2^48 and signed ns,
+  // because the 64-bit delta of a load wraps. It is valid from the cycle
+  // split is set until the apply.
   typedef struct packed {
     logic        pending;
     logic        apply;
     logic [63:0] delta_ns;
+    logic        split;
+    logic [47:0] split_sec;
+    logic [30:0] split_ns;
   } gft_step_t;
 
   // Receive errors, carried on the last word of a frame

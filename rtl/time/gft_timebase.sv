@@ -27,6 +27,10 @@ module gft_timebase
   localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
   localparam logic signed [32:0] NsPerSecondS = 33'sd1_000_000_000;
   localparam logic signed [32:0] TwoSecondsS = 33'sd2_000_000_000;
+  // 2^48 s in ns modulo 2^64. The linear time drops by this when the seconds
+  // wrap to 0, so that it stays seconds times 10^9 plus ns. It is a multiple
+  // of 2^57, so the low 57 bits of the linear time run on across the wrap.
+  localparam logic [63:0] WrapNs = 64'hCA00_0000_0000_0000;
   // One slew share is 1/256 ns, bit 24 of the 32-bit fraction
   localparam logic [40:0] SlewShare = 41'h0_0100_0000;
   // The load time and the step's difference and magnitude are worked out
@@ -74,7 +78,8 @@ module gft_timebase
   logic delta_borrow;
   logic back_borrow;
   logic load_borrow;
-  logic [47:0] sec_step_q;
+  // Seconds of the step, signed, wide enough for a load of any seconds
+  logic [49:0] sec_step_q;
   logic signed [32:0] ns_step_q;
   logic sec_step_zero;
   logic sec_step_one;
@@ -105,8 +110,12 @@ module gft_timebase
   logic signed [32:0] ns_sum;
   logic signed [2:0] sec_carry;
   logic [29:0] ns_next;
-  logic [47:0] sec_step;
+  logic [49:0] sec_step;
+  logic [49:0] sec_sum;
   logic [47:0] sec_next;
+  logic sec_wrap_up;
+  logic sec_wrap_down;
+  gft_lin_ns_t lin_moved;
   gft_lin_ns_t lin_next;
   logic tick_move;
   logic [31:0] slew_round;
@@ -151,8 +160,21 @@ module gft_timebase
     if (apply) begin
       sec_step = sec_step_q;
     end
-    sec_next = sec + 48'(sec_carry) + sec_step;
-    lin_next = lin + 64'(advance) + (apply ? delta : 64'd0);
+    sec_sum = {2'b00, sec} + {{47{sec_carry[2]}}, sec_carry} + sec_step;
+    sec_next = sec_sum[47:0];
+    lin_moved = lin + 64'(advance) + (apply ? delta : 64'd0);
+  end
+
+  // Wrap the seconds modulo 2^48 and the linear time with them
+  assign sec_wrap_up = (sec_sum[49:48] == 2'b01);
+  assign sec_wrap_down = sec_sum[49];
+  always_comb begin
+    lin_next = lin_moved;
+    if (sec_wrap_up) begin
+      lin_next = lin_moved - WrapNs;
+    end else if (sec_wrap_down) begin
+      lin_next = lin_moved + WrapNs;
+    end
   end
 
   // Tell from the carry alone whether the seconds move, as the sum is late
@@ -349,10 +371,11 @@ module gft_timebase
             load_sec[ChunkW*chunk[1:0]+:ChunkW] <= load_sec_sum[ChunkW-1:0];
             load_borrow <= load_sec_sum[ChunkW];
           end
-          // Skip the divider on a load, whose seconds are known by now
+          // Skip the divider on a load, whose seconds are known by now. The
+          // seconds difference keeps its sign, from the 64-bit subtraction.
           if (chunk == 3'(Chunks - 1)) begin
             state <= loading ? StWait : StStart;
-            if (loading) sec_step_q <= load_sec[47:0];
+            if (loading) sec_step_q <= {load_sec_sum[1:0], load_sec[47:0]};
           end
         end
         StStart: begin
@@ -373,15 +396,15 @@ module gft_timebase
 
       // Sign the split step once the divider is done
       if (div_done) begin
-        sec_step_q <= delta_neg ? (~div_quotient[47:0] + 48'd1) : div_quotient[47:0];
+        sec_step_q <= delta_neg ? (~div_quotient[49:0] + 50'd1) : div_quotient[49:0];
         ns_step_q  <= delta_neg ? -signed'({1'b0, div_remainder}) : signed'({1'b0, div_remainder});
       end
 
       // Classify the seconds a cycle later, which is still before StApply
-      sec_step_zero <= (sec_step_q == 48'd0);
-      sec_step_one <= (sec_step_q == 48'd1);
-      sec_step_minus_one <= (sec_step_q == '1);
-      sec_step_minus_two <= (sec_step_q == ~48'd1);
+      sec_step_zero <= (sec_step_q[47:0] == 48'd0);
+      sec_step_one <= (sec_step_q[47:0] == 48'd1);
+      sec_step_minus_one <= (sec_step_q[47:0] == '1);
+      sec_step_minus_two <= (sec_step_q[47:0] == ~48'd1);
     end
   end
 
@@ -393,6 +416,9 @@ module gft_timebase
   assign step.pending = (state == StStart) || (state == StDivide) || (state == StWait);
   assign step.apply = apply;
   assign step.delta_ns = delta;
+  assign step.split = (state == StWait) || apply;
+  assign step.split_sec = sec_step_q[47:0];
+  assign step.split_ns = 31'(ns_step_q);
 
 `ifndef SYNTHESIS
   ns_in_range :

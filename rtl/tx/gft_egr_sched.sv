@@ -869,7 +869,8 @@ module gft_egr_sched
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse,
-                           gate.open[MaxGates-1:NumClasses], port_cfg};
+                           gate.open[MaxGates-1:NumClasses], port_cfg, step.split,
+                           step.split_sec, step.split_ns};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

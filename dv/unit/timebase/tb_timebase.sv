@@ -89,6 +89,9 @@ module tb_timebase;
   longint signed step_delta;
   logic load_expected = 1'b0;
   logic [127:0] load_move;
+  // The same move as seconds modulo 2^48 and signed ns
+  logic [47:0] split_sec;
+  longint signed split_ns;
   int unsigned step_wait;
   logic ready_q = 1'b0;
   int unsigned applies = 0;
@@ -114,6 +117,12 @@ module tb_timebase;
             "slew left %0d, expected %0d", signed'(slew_left), slew_left_model()));
 
       // Two phases: pending with the delta, then one apply after ready
+      if (step.split) begin
+        check(step.pending || step.apply, "split without a step");
+        check(step.split_sec == split_sec && longint'(signed'(step.split_ns)) == split_ns, $sformatf(
+              "split %0d s %0d ns, expected %0d s %0d ns", step.split_sec, signed'(step.split_ns),
+              split_sec, split_ns));
+      end
       if (step.pending) begin
         saw_pending = 1'b1;
         check(step_expected, "step pending without a request");
@@ -139,18 +148,20 @@ module tb_timebase;
         whole = sum >> 32;
         m_frac = sum & 64'hffff_ffff;
         full = 128'(m_sec) * NsPerSecond + 128'(m_ns) + 128'(whole);
-        m_lin = m_lin + whole;
         if (step.apply) begin
           if (m_ns + whole + (longint'(step_delta) % NsPerSecond) >= 2 * NsPerSecond)
             double_carries++;
           full = full + (load_expected ? load_move : 128'(signed'(step_delta)));
-          m_lin = m_lin + longint'(step_delta);
           step_expected = 1'b0;
           load_expected = 1'b0;
         end
+        // The seconds count modulo 2^48, and the linear time is seconds times
+        // 10^9 plus ns modulo 2^64
+        if (full[127]) full = full + (128'd1 << 48) * NsPerSecond;
         m_pps = ((full / NsPerSecond) != 128'(m_sec));
         m_sec = 64'(full / NsPerSecond) & 64'h0000_ffff_ffff_ffff;
         m_ns  = 64'(full % NsPerSecond);
+        m_lin = 64'(128'(m_sec) * NsPerSecond + 128'(m_ns));
         if (ctl_prev.slew_req) begin
           m_slew = longint'(signed'(ctl_prev.slew_ns)) * 256;
         end else if (m_slew > 0) begin
@@ -187,6 +198,8 @@ module tb_timebase;
     step_expected = 1'b1;
     saw_pending = 1'b0;
     step_delta = delta_ns;
+    split_sec = 48'(delta_ns / longint'(NsPerSecond));
+    split_ns = delta_ns % longint'(NsPerSecond);
     @(posedge clk);
     #1;
     ctl.step_req = 1'b0;
@@ -206,6 +219,8 @@ module tb_timebase;
     step_delta = longint'(sec * NsPerSecond + ns - now.lin);
     load_move = 128'(sec) * NsPerSecond + 128'(ns) -
         (128'(now.ptp.sec) * NsPerSecond + 128'(now.ptp.ns));
+    split_sec = 48'(sec) - now.ptp.sec;
+    split_ns = longint'(ns) - longint'(now.ptp.ns);
     @(posedge clk);
     #1;
     ctl.load_req = 1'b0;
@@ -399,6 +414,41 @@ module tb_timebase;
     finish_step(0);
     idle(30);
 
+    // Carry out of the last second: the seconds wrap to 0 and the linear
+    // time follows them. Then steps and loads across the wrap both ways.
+    $display("tb_timebase: seconds wrap from 2^48 - 1 s to 0 s");
+    pulse_load(64'h0000_ffff_ffff_ffff, 999_990_000);
+    finish_step(0);
+    idle(4);
+    pps_count = 0;
+    idle(800);
+    @(negedge clk);
+    check(now.ptp.sec == 48'd0 && now.ptp.ns < 30'd10_000 && pps_count == 1, $sformatf(
+          "time %0d.%09d and %0d pps 10 us after a load of 2^48 - 1 s 999,990,000 ns",
+          now.ptp.sec, now.ptp.ns, pps_count));
+    check(now.lin == 64'(now.ptp.ns), $sformatf("linear time %0d after the wrap", now.lin));
+    pulse_step(-64'sd1_000_000_000);
+    finish_step(0);
+    idle(10);
+    @(negedge clk);
+    check(now.ptp.sec == 48'hffff_ffff_ffff, $sformatf("seconds %0d after a step back across the wrap",
+                                                       now.ptp.sec));
+    pulse_step(64'sd2_000_003_000);
+    finish_step(1);
+    idle(10);
+    @(negedge clk);
+    check(now.ptp.sec == 48'd1, $sformatf("seconds %0d after a step on across the wrap", now.ptp.sec));
+    pulse_load(64'h0000_ffff_ffff_fffe, 999_999_000);
+    finish_step(0);
+    pulse_load(2, 0);
+    finish_step(0);
+    pulse_load(64'h0000_ffff_ffff_ffff, 999_999_990);
+    // The wrap falls between the request and the apply
+    finish_step(3);
+    pulse_load(5, 17);
+    finish_step(2);
+    idle(30);
+
     // Slew both ways, with a rate change and a replacement on the way
     $display("tb_timebase: slew");
     slew(100);
@@ -470,6 +520,8 @@ module tb_timebase;
     step_expected = 1'b1;
     saw_pending = 1'b0;
     step_delta = 64'sd2_000_000_007;
+    split_sec = 48'd2;
+    split_ns = 7;
     @(posedge clk);
     #1;
     ctl.step_req = 1'b0;

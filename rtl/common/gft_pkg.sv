@@ -516,9 +516,11 @@ package gft_pkg;
     logic [GclIdxW:0] len;
   } gft_commit_t;
 
-  // Commit handed to one engine, with the change time already resolved
+  // Commit handed to one engine, with the change time already resolved, as
+  // a PTP time and as the low 32 bits of its linear time
   typedef struct packed {
-    gft_lin_ns_t      change;
+    gft_ptp_time_t    change;
+    logic [31:0]      change_lin;
     logic [31:0]      cycle_ns;
     logic [31:0]      ext_ns;
     logic [GclIdxW:0] len;

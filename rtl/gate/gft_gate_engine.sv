@@ -18,7 +18,7 @@ module gft_gate_engine
     input  logic                     clk,
     input  logic                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The tick is not used here
+    // The tick and the high half of the linear time are not used here
     input  now_t                     now,
     /* verilator lint_on UNUSEDSIGNAL */
     input  step_t                    step,
@@ -144,9 +144,11 @@ module gft_gate_engine
   logic first_need;
   gft_gcl_epoch_t first_epoch;
   logic first_requested;
-  gft_lin_ns_t first_change;
+  gft_ptp_time_t first_change;
+  gft_gcl_ns_t first_change_lin;
   gft_gcl_ns_t first_change_end;
-  gft_lin_ns_t stepped_change;
+  gft_ptp_time_t stepped_change;
+  logic stepped_valid;
   logic [31:0] first_cycle;
   logic [GclLenW-1:0] first_len;
   logic first_bank;
@@ -308,9 +310,9 @@ module gft_gate_engine
 
   // Describe a newly committed list, which lives in the admin bank
   always_comb begin
-    pend_in.change = swap.change[31:0];
-    pend_in.change_end = swap.change[31:0] + swap.cycle_ns;
-    pend_in.hold_from = swap.change[31:0] - swap.ext_ns;
+    pend_in.change = swap.change_lin;
+    pend_in.change_end = swap.change_lin + swap.cycle_ns;
+    pend_in.hold_from = swap.change_lin - swap.ext_ns;
     pend_in.list.bank = !(main_load ? shadow_next.list.bank :
         main_fire_swap ? pend.list.bank : main_state.list.bank);
     pend_in.list.len = GclLenW'(swap.len);
@@ -318,7 +320,7 @@ module gft_gate_engine
   end
 
   // Hold the pending swap once for every cursor
-  assign pend.change = first_change[31:0];
+  assign pend.change = first_change_lin;
   assign pend.change_end = first_change_end;
   assign pend.hold_from = first_hold_from;
   assign pend.list.bank = first_bank;
@@ -334,6 +336,7 @@ module gft_gate_engine
       first_epoch <= '0;
       first_requested <= 1'b0;
       first_change <= '0;
+      first_change_lin <= '0;
       first_change_end <= '0;
       first_cycle <= '0;
       first_len <= '0;
@@ -351,6 +354,7 @@ module gft_gate_engine
       first_epoch <= first_epoch + 1'b1;
       first_requested <= 1'b0;
       first_change <= swap.change;
+      first_change_lin <= swap.change_lin;
       first_change_end <= pend_in.change_end;
       first_cycle <= pend_in.list.cycle_ns;
       first_len <= pend_in.list.len;
@@ -367,7 +371,7 @@ module gft_gate_engine
         first_row_gates <= row.gates;
         first_row_op <= row.op;
         first_row_wrap <= (first_len == GclLenW'(1)) || (row.interval_ns >= first_cycle);
-        first_end <= first_change[31:0] + row.interval_ns;
+        first_end <= first_change_lin + row.interval_ns;
       end
       if (first_row_valid) begin
         first.ready <= 1'b1;
@@ -379,24 +383,26 @@ module gft_gate_engine
     end
   end
 
-  assign swap_near = gcl_near64(swap.change, now.lin);
+  assign swap_near = gcl_ptp_near(swap.change, now.ptp);
 
   // Flag a pending change time within 2^30 ns of each timeline
-  // Only this full-width compare sees a change time far ahead, so the
+  // Only these compares of the PTP time see a change time far ahead, so the
   // trackers and scanners hold 32-bit times. The flag follows an arriving
   // swap in the cycle its pending list is taken. The stepped timeline
-  // compares the change time less the step, registered first. It lags a
-  // new swap or step by a cycle, which the shadow never reads, because
-  // either one starts the shadow position again.
+  // compares the change time less the step's split, registered first. It
+  // lags a new swap or split by a cycle, so the step placement waits for
+  // stepped_valid, and the shadow reads the flag only after that.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_near <= 1'b0;
       shadow_near <= 1'b0;
       stepped_change <= '0;
+      stepped_valid <= 1'b0;
     end else begin
-      main_near <= swap_valid ? swap_near : gcl_near64(first_change, now.lin);
-      stepped_change <= gcl_sub64(first_change, step.delta_ns);
-      shadow_near <= gcl_near64(stepped_change, now.lin);
+      main_near <= swap_valid ? swap_near : gcl_ptp_near(first_change, now.ptp);
+      stepped_change <= gcl_ptp_back(first_change, step.split_sec, step.split_ns);
+      stepped_valid <= step.split && !swap_valid;
+      shadow_near <= gcl_ptp_near(stepped_change, now.ptp);
     end
   end
 
@@ -439,14 +445,19 @@ module gft_gate_engine
   gft_gcl_step u_step (
       .clk           (clk),
       .rst_n         (rst_n),
-      .now_lin       (now.lin),
+      .now_lin       (now.lin[31:0]),
+      .now_ptp       (now.ptp),
       .step_pending  (step.pending),
       .step_apply    (step.apply),
-      .step_delta    (step.delta_ns),
+      .step_delta    (step.delta_ns[31:0]),
+      .step_split_sec(step.split_sec),
+      .step_split_ns (step.split_ns),
+      .stepped_valid (stepped_valid),
+      .stepped_change(stepped_change),
       .swap_valid    (swap_valid),
       .main_state    (main_state),
       .main_fire_swap(main_fire_swap),
-      .first_change  (first_change),
+      .first_change  (first_change_lin),
       .pend_list     (pend.list),
       .shadow_load   (shadow_load),
       .shadow_init   (shadow_init),
@@ -490,9 +501,10 @@ module gft_gate_engine
   );
 
   // Hold the step off just before a swap, so that a swap never falls in the
-  // cycle the step applies. The low 32 bits suffice, and a change time a
-  // multiple of 2^32 ns away only delays a step by a few cycles.
-  assign swap_soon = main_state.pending &&
+  // cycle the step applies. The low 32 bits suffice once the change time is
+  // near, and a change time further ahead would otherwise hold a step back
+  // whenever its low 32 bits lie behind those of the time.
+  assign swap_soon = main_state.pending && main_near &&
       (signed'(pend.change - now.lin[31:0]) < signed'(SwapGuardNs));
 
   // Report ready only while the shadow's next event is beyond the lead
@@ -537,10 +549,10 @@ module gft_gate_engine
       .next_sel        ({main_fire_swap, main_fire_both, main_fire_entry && !main_fire_both}),
       .next_start      ('{main_state.nxt_end, main_state.aft_end, first.end_ns}),
       .next_pending    (swap_valid ? swap_near : (main_state.pending && !main_fire_swap && main_near)),
-      .next_change     (swap_valid ? swap.change[31:0] : pend.change),
+      .next_change     (swap_valid ? swap.change_lin : pend.change),
       .swap_arrive     (swap_valid),
       .swap_near       (swap_near),
-      .swap_change     (swap.change[31:0]),
+      .swap_change     (swap.change_lin),
       .step_apply      (step.apply),
       .apply           (main_load),
       .apply_gates     (shadow_next.cur_valid ? shadow_next.cur_gates : '1),

@@ -2,6 +2,7 @@
 
 module gft_gcl_commit
   import gft_pkg::*;
+  import gft_gcl_pkg::*;
 #(
     parameter gft_cfg_t CFG = GftCfgBuild,
     parameter int unsigned NumEngines = CFG.num_ports + 1,
@@ -13,7 +14,7 @@ module gft_gcl_commit
     input  logic                     clk,
     input  logic                     rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the linear time and the step phases are read
+    // Only the time and the step phases are read
     input  now_t                     now,
     input  step_t                    step,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,81 +28,127 @@ module gft_gcl_commit
 
   // A base counts as ahead when it leaves the engine this long to fetch
   // entry 0 and set up its walker
-  localparam gft_lin_ns_t SetupNs = 64'd256;
+  localparam logic [31:0] SetupNs = 32'd256;
   // A passed base moves to a cycle boundary at least this far past the
-  // resolution, which covers the divider
-  localparam gft_lin_ns_t PassedLeadNs = 64'd2000;
-  localparam gft_lin_ns_t NsPerSecond = 64'd1_000_000_000;
+  // resolution, which covers the divider of a distance under 2^64 ns
+  localparam logic [31:0] PassedLeadNs = 32'd2000;
+  localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
   localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
-  // The base is converted 16 bits of the result per cycle, each a column sum
-  // of the shifted seconds, so that no carry crosses more than one chunk
+  // The distance of a passed base is seconds times 10^9 plus ns, under 2^77
+  // ns, and the low 32 bits of a base ahead are its linear time. Both are
+  // summed 16 bits per cycle, each a column of the shifted seconds, so that
+  // no carry crosses more than one chunk.
   localparam int unsigned ChunkW = 16;
-  localparam int unsigned Chunks = 64 / ChunkW;
+  localparam int unsigned DistW = 80;
+  localparam int unsigned NearW = 64;
+  localparam int unsigned Chunks = DistW / ChunkW;
+  localparam int unsigned NarrowChunks = 32 / ChunkW;
   localparam int unsigned ColumnW = ChunkW + 4;
 
   typedef enum logic [2:0] {
     CmIdle,
-    CmConvert,
     CmCheck,
+    CmJudge,
+    CmConvert,
     CmStart,
     CmDivide,
+    CmCarry,
     CmRecheck
   } commit_state_e;
 
   commit_state_e state;
   commit_t req_q;
   logic [EngineW-1:0] engine_q;
-  gft_lin_ns_t base_lin;
+  gft_ptp_time_t ref_time;
+  logic [30:0] ref_ns_sum;
+  gft_gcl_ns_t ref_lin;
+  logic passed;
   logic [2:0] conv_chunk;
   logic [3*ChunkW-1:0] conv_window;
   logic [ColumnW-ChunkW-1:0] conv_carry;
   logic [ColumnW-1:0] conv_column;
-  logic [1:0] conv_next;
-  logic [63:0] base_sec;
-  logic [63:0] base_ns;
-  logic [63:0] dividend;
-  gft_lin_ns_t reference;
-  gft_lin_ns_t change;
-  gft_lin_ns_t setup_point;
+  logic [DistW-1:0] conv_sec_rest;
+  logic [DistW-1:0] conv_ns_rest;
+  logic [DistW-1:0] distance;
+  logic [47:0] passed_sec;
+  logic signed [31:0] passed_ns;
+  logic [47:0] change_sec;
+  logic [32:0] change_ns;
+  gft_gcl_ns_t change_lin;
+  logic [31:0] round_up;
   swap_t swap_q;
   logic stepping;
 
+  logic far;
   logic div_start;
-  logic div_busy;
+  logic near_busy;
+  logic near_done;
+  logic far_busy;
+  logic far_done;
   logic div_done;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the remainder places the change time
-  logic [63:0] div_quotient;
+  logic [NearW-1:0] near_quotient;
+  logic [DistW-1:0] far_quotient;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] near_remainder;
+  logic [31:0] far_remainder;
   logic [31:0] div_remainder;
 
   assign req_ready = (state == CmIdle);
-  assign setup_point = now.lin + SetupNs;
   assign stepping = step.pending || step.apply;
   assign div_start = (state == CmStart) && !step.apply;
 
+  // Divide a distance of 2^64 ns or more on a wider and slower divider. Its
+  // commit can take one cycle more than the lead asks, because the recheck
+  // finds the boundary too close.
+  assign far = (distance[DistW-1:NearW] != '0);
+  assign div_done = far ? far_done : near_done;
+  assign div_remainder = far ? far_remainder : near_remainder;
+
   gft_seq_divider #(
-      .DividendW(64),
+      .DividendW(NearW),
       .DivisorW (32)
   ) u_divider (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (div_start),
-      .dividend (dividend),
+      .start    (div_start && !far),
+      .dividend (distance[NearW-1:0]),
       .divisor  (req_q.cycle_ns),
-      .busy     (div_busy),
-      .done     (div_done),
-      .quotient (div_quotient),
-      .remainder(div_remainder)
+      .busy     (near_busy),
+      .done     (near_done),
+      .quotient (near_quotient),
+      .remainder(near_remainder)
   );
+
+  gft_seq_divider #(
+      .DividendW(DistW),
+      .DivisorW (32)
+  ) u_divider_far (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (div_start && far),
+      .dividend (distance),
+      .divisor  (req_q.cycle_ns),
+      .busy     (far_busy),
+      .done     (far_done),
+      .quotient (far_quotient),
+      .remainder(far_remainder)
+  );
+
+  // Take the reference time, the time plus the setup, as a PTP time
+  assign ref_ns_sum = {1'b0, now.ptp.ns} + 31'(SetupNs);
+
+  // Measure a passed base back from the reference, with the lead added
+  assign passed_sec = ref_time.sec - req_q.base.sec;
+  assign passed_ns = signed'({2'b00, ref_time.ns}) - signed'({2'b00, req_q.base.ns}) +
+      signed'(PassedLeadNs);
+  assign round_up = (div_remainder == '0) ? 32'd0 : req_q.cycle_ns - div_remainder;
 
   // Sum one column of seconds times 10^9 plus nanoseconds; the window holds
   // the seconds from 32 bits below the chunk
-  assign base_sec  = 64'(req_q.base.sec);
-  assign conv_next = 2'(conv_chunk + 3'd1);
-  assign base_ns   = 64'(req_q.base.ns);
   always_comb begin
-    conv_column = ColumnW'(conv_carry) + ColumnW'(base_ns[ChunkW*conv_chunk[1:0]+:ChunkW]);
+    conv_column = ColumnW'(conv_carry) + ColumnW'(conv_ns_rest[ChunkW-1:0]);
     for (int bit_index = 0; bit_index < 30; bit_index++) begin
       if (NsPerSecond[bit_index]) begin
         conv_column = conv_column + ColumnW'(conv_window[2*ChunkW-bit_index+:ChunkW]);
@@ -115,13 +162,18 @@ module gft_gcl_commit
       state <= CmIdle;
       req_q <= '0;
       engine_q <= '0;
-      base_lin <= '0;
+      ref_time <= '0;
+      ref_lin <= '0;
+      passed <= 1'b0;
       conv_chunk <= '0;
       conv_window <= '0;
       conv_carry <= '0;
-      dividend <= '0;
-      reference <= '0;
-      change <= '0;
+      conv_sec_rest <= '0;
+      conv_ns_rest <= '0;
+      distance <= '0;
+      change_sec <= '0;
+      change_ns <= '0;
+      change_lin <= '0;
       swap_q <= '0;
       swap_valid <= '0;
     end else begin
@@ -131,62 +183,106 @@ module gft_gcl_commit
           if (req_valid) begin
             req_q <= req;
             engine_q <= EngineW'(req_engine);
-            conv_chunk <= '0;
-            conv_window <= {req.base.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
-            conv_carry <= '0;
+            state <= CmCheck;
+          end
+        end
+        // Resolve only on a settled timeline
+        CmCheck: begin
+          if (!stepping) begin
+            ref_time.sec <= now.ptp.sec;
+            ref_time.ns <= ref_ns_sum[29:0];
+            if (ref_ns_sum >= 31'(NsPerSecond)) begin
+              ref_time.sec <= now.ptp.sec + 48'd1;
+              ref_time.ns <= 30'(ref_ns_sum - 31'(NsPerSecond));
+            end
+            ref_lin <= now.lin[31:0] + SetupNs;
+            state <= CmJudge;
+          end
+        end
+        // Judge the base on the 48-bit seconds, and convert either the base
+        // or the distance of a passed base to ns
+        CmJudge: begin
+          conv_chunk <= '0;
+          conv_carry <= '0;
+          distance <= '0;
+          if (stepping) begin
+            state <= CmCheck;
+          end else if (!gcl_ptp_before(req_q.base, ref_time)) begin
+            passed <= 1'b0;
+            conv_window <= {req_q.base.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
+            conv_sec_rest <= DistW'(req_q.base.sec) >> ChunkW;
+            conv_ns_rest <= DistW'(req_q.base.ns);
+            state <= CmConvert;
+          end else begin
+            passed <= 1'b1;
+            conv_window <= {passed_sec[ChunkW-1:0], (2 * ChunkW)'(0)};
+            conv_sec_rest <= DistW'(passed_sec) >> ChunkW;
+            conv_ns_rest <= DistW'(passed_ns);
             state <= CmConvert;
           end
         end
         CmConvert: begin
-          base_lin[ChunkW*conv_chunk[1:0]+:ChunkW] <= conv_column[ChunkW-1:0];
+          distance <= {conv_column[ChunkW-1:0], distance[DistW-1:ChunkW]};
           conv_carry <= conv_column[ColumnW-1:ChunkW];
-          conv_window <= {base_sec[ChunkW*conv_next+:ChunkW], conv_window[3*ChunkW-1:ChunkW]};
+          conv_window <= {conv_sec_rest[ChunkW-1:0], conv_window[3*ChunkW-1:ChunkW]};
+          conv_sec_rest <= DistW'(conv_sec_rest[DistW-1:ChunkW]);
+          conv_ns_rest <= {{ChunkW{conv_ns_rest[DistW-1]}}, conv_ns_rest[DistW-1:ChunkW]};
           conv_chunk <= conv_chunk + 3'd1;
-          if (conv_chunk == 3'(Chunks - 1)) begin
+          if (stepping) begin
             state <= CmCheck;
-          end
-        end
-        CmCheck: begin
-          // Resolve only on a settled timeline
-          if (!stepping) begin
-            if (signed'(base_lin - setup_point) >= 0) begin
-              swap_q.change <= base_lin;
-              swap_q.cycle_ns <= req_q.cycle_ns;
-              swap_q.ext_ns <= req_q.ext_ns;
-              swap_q.len <= req_q.len;
-              swap_valid[engine_q] <= 1'b1;
-              state <= CmIdle;
-            end else begin
-              reference <= setup_point + PassedLeadNs;
-              dividend <= setup_point + PassedLeadNs - base_lin;
-              state <= CmStart;
-            end
+          end else if (!passed && (conv_chunk == 3'(NarrowChunks - 1))) begin
+            // Hand a base ahead on as it stands
+            swap_q.change <= req_q.base;
+            swap_q.change_lin <= {conv_column[ChunkW-1:0], distance[DistW-1-:ChunkW]};
+            swap_q.cycle_ns <= req_q.cycle_ns;
+            swap_q.ext_ns <= req_q.ext_ns;
+            swap_q.len <= req_q.len;
+            swap_valid[engine_q] <= 1'b1;
+            state <= CmIdle;
+          end else if (conv_chunk == 3'(Chunks - 1)) begin
+            state <= CmStart;
           end
         end
         CmStart: begin
           state <= step.apply ? CmCheck : CmDivide;
         end
+        // Round the reference plus the lead up to the next cycle boundary
         CmDivide: begin
           if (step.apply) begin
             state <= CmCheck;
           end else if (div_done) begin
-            change <= reference + ((div_remainder == '0) ? 64'd0 :
-                64'(req_q.cycle_ns - div_remainder));
+            change_sec <= ref_time.sec;
+            change_ns <= 33'(ref_time.ns) + 33'(PassedLeadNs) + 33'(round_up);
+            change_lin <= ref_lin + PassedLeadNs + round_up;
+            state <= CmCarry;
+          end
+        end
+        // Carry the ns of the change time into its seconds, a second a cycle
+        CmCarry: begin
+          if (step.apply) begin
+            state <= CmCheck;
+          end else if (change_ns >= 33'(NsPerSecond)) begin
+            change_ns <= change_ns - 33'(NsPerSecond);
+            change_sec <= change_sec + 48'd1;
+          end else begin
             state <= CmRecheck;
           end
         end
         CmRecheck: begin
           if (stepping) begin
             state <= CmCheck;
-          end else if (signed'(change - setup_point) >= 0) begin
-            swap_q.change <= change;
+          end else if (signed'(change_lin - now.lin[31:0] - SetupNs) >= 0) begin
+            swap_q.change <= '{sec: change_sec, ns: change_ns[29:0]};
+            swap_q.change_lin <= change_lin;
             swap_q.cycle_ns <= req_q.cycle_ns;
             swap_q.ext_ns <= req_q.ext_ns;
             swap_q.len <= req_q.len;
             swap_valid[engine_q] <= 1'b1;
             state <= CmIdle;
           end else begin
-            change <= change + 64'(req_q.cycle_ns);
+            change_ns <= change_ns + 33'(req_q.cycle_ns);
+            change_lin <= change_lin + req_q.cycle_ns;
+            state <= CmCarry;
           end
         end
         default: begin
@@ -224,15 +320,19 @@ module gft_gcl_commit
   ));
 
   divider_idle_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> !div_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> !near_busy && !far_busy);
 
   one_swap_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(swap_valid));
 
   change_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (swap_valid != '0) |-> (signed'(swap_q.change - now.lin) > 0))
+      (swap_valid != '0) |-> gcl_ptp_before(now.ptp, swap_q.change))
   else $error("gft_gcl_commit: change time already passed at hand-off");
+
+  change_ns_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swap_valid != '0) |-> (swap_q.change.ns < 30'(NsPerSecond)));
 `endif
 
 endmodule

@@ -97,35 +97,60 @@ package gft_gcl_pkg;
     return signed'(a - b) >= 0;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the top bits of the low half are read
-  // Flag a time c less than 2^30 ns after the time n, or already passed
-  // The high half is subtracted for both borrows of the low half at once,
-  // so that no carry runs over more than 32 bits.
-  function automatic logic gcl_near64(logic [63:0] c, logic [63:0] n);
-    logic [32:0] low;
-    logic [31:0] high_none;
-    logic [31:0] high_borrow;
-    logic [31:0] high;
-    low = {1'b0, c[31:0]} - {1'b0, n[31:0]};
-    high_none = c[63:32] - n[63:32];
-    high_borrow = c[63:32] + ~n[63:32];
-    high = low[32] ? high_borrow : high_none;
-    return high[31] || ((high == '0) && (low[31:30] == 2'b00));
+  // Times far apart are compared by their seconds modulo 2^48, read as a
+  // signed difference, so that a time up to 2^47 - 1 s ahead, also across the
+  // wrap of the seconds, counts as ahead and any other as passed
+  localparam logic signed [30:0] NsPerSecondS = 31'sd1_000_000_000;
+  // 2^30 ns less one and two seconds
+  localparam logic signed [30:0] NearOneS = 31'sd73_741_824;
+  localparam logic signed [30:0] NearTwoS = -31'sd926_258_176;
+
+  // Flag a time c at or before the time n
+  function automatic logic gcl_ptp_reached(gft_ptp_time_t c, gft_ptp_time_t n);
+    logic [47:0] sec_diff;
+    logic signed [30:0] ns_diff;
+    sec_diff = c.sec - n.sec;
+    ns_diff = signed'({1'b0, c.ns}) - signed'({1'b0, n.ns});
+    return sec_diff[47] || ((sec_diff == '0) && (ns_diff <= 0));
   endfunction
 
-  // Subtract two 64-bit times with the high half worked out for both
-  // borrows of the low half
-  function automatic logic [63:0] gcl_sub64(logic [63:0] a, logic [63:0] b);
-    logic [32:0] low;
-    logic [31:0] high_none;
-    logic [31:0] high_borrow;
-    low = {1'b0, a[31:0]} - {1'b0, b[31:0]};
-    high_none = a[63:32] - b[63:32];
-    high_borrow = a[63:32] + ~b[63:32];
-    return {low[32] ? high_borrow : high_none, low[31:0]};
+  // Flag a time c before the time n
+  function automatic logic gcl_ptp_before(gft_ptp_time_t c, gft_ptp_time_t n);
+    logic [47:0] sec_diff;
+    logic signed [30:0] ns_diff;
+    sec_diff = c.sec - n.sec;
+    ns_diff = signed'({1'b0, c.ns}) - signed'({1'b0, n.ns});
+    return sec_diff[47] || ((sec_diff == '0) && (ns_diff < 0));
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Flag a time c less than 2^30 ns after the time n, or already passed
+  function automatic logic gcl_ptp_near(gft_ptp_time_t c, gft_ptp_time_t n);
+    logic [47:0] sec_diff;
+    logic signed [30:0] ns_diff;
+    sec_diff = c.sec - n.sec;
+    ns_diff = signed'({1'b0, c.ns}) - signed'({1'b0, n.ns});
+    return sec_diff[47] || (sec_diff == 48'd0) || ((sec_diff == 48'd1) && (ns_diff < NearOneS)) ||
+        ((sec_diff == 48'd2) && (ns_diff < NearTwoS));
+  endfunction
+
+  // Subtract a signed move of seconds and ns from a time, modulo 2^48 s
+  function automatic gft_ptp_time_t gcl_ptp_back(gft_ptp_time_t c, logic [47:0] sec,
+                                                 logic [30:0] ns);
+    logic signed [31:0] ns_left;
+    gft_ptp_time_t result;
+    ns_left = signed'({2'b00, c.ns}) - 32'(signed'(ns));
+    result.sec = c.sec - sec;
+    if (ns_left < 0) begin
+      result.ns  = 30'(ns_left + 32'(NsPerSecondS));
+      result.sec = result.sec - 48'd1;
+    end else if (ns_left >= 32'(NsPerSecondS)) begin
+      result.ns  = 30'(ns_left - 32'(NsPerSecondS));
+      result.sec = result.sec + 48'd1;
+    end else begin
+      result.ns = 30'(ns_left);
+    end
+    return result;
+  endfunction
 
   // Compare a with the sum b + c in one three-input adder
   function automatic logic gcl_before_sum32(logic [31:0] a, logic [31:0] b, logic [31:0] c);

@@ -6,17 +6,22 @@ module gft_gcl_step
 (
     input  logic           clk,
     input  logic           rst_n,
-    input  gft_lin_ns_t    now_lin,
+    input  gft_gcl_ns_t    now_lin,
+    input  gft_ptp_time_t  now_ptp,
     input  logic           step_pending,
     input  logic           step_apply,
-    input  gft_lin_ns_t    step_delta,
+    input  gft_gcl_ns_t    step_delta,
+    input  logic    [47:0] step_split_sec,
+    input  logic    [30:0] step_split_ns,
+    input  logic           stepped_valid,
+    input  gft_ptp_time_t  stepped_change,
     input  logic           swap_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the list, the pending flag, the cycle start and hold are read
     input  gft_gcl_track_t main_state,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           main_fire_swap,
-    input  gft_lin_ns_t    first_change,
+    input  gft_gcl_ns_t    first_change,
     input  gft_gcl_list_t  pend_list,
     output logic           shadow_load,
     output gft_gcl_track_t shadow_init,
@@ -24,9 +29,13 @@ module gft_gcl_step
     output logic           no_list
 );
 
-  // Wide sums of the step placement run one chunk per cycle
+  localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
+  // The distance from the anchor to the stepped time is seconds times 10^9
+  // plus ns, up to 2^47 s either way, summed 16 bits per cycle
   localparam int unsigned ChunkW = 16;
-  localparam int unsigned Chunks = 64 / ChunkW;
+  localparam int unsigned DistW = 80;
+  localparam int unsigned Chunks = DistW / ChunkW;
+  localparam int unsigned ColumnW = ChunkW + 4;
   // The stepped cycle start and its neighbours keep the low 32 bits only
   localparam int unsigned NarrowChunks = 32 / ChunkW;
 
@@ -44,36 +53,32 @@ module gft_gcl_step
   // Shadow position
   shadow_e sh_state;
   logic sh_abort;
-  gft_lin_ns_t sh_t0;
-  gft_lin_ns_t sh_anchor;
+  gft_gcl_ns_t sh_t0;
+  gft_gcl_ns_t sh_anchor;
   gft_gcl_list_t sh_list;
   logic sh_pending;
   gft_gcl_ns_t sh_cycle_start;
-  logic signed [63:0] sh_diff;
-  logic [63:0] sh_diff_neg;
+  logic [DistW-1:0] sh_diff;
+  logic [DistW-1:0] sh_diff_neg;
+  logic [DistW-1:0] sh_sec_rest;
+  logic [DistW-1:0] sh_ns_rest;
+  logic [3*ChunkW-1:0] sh_window;
+  logic [ColumnW-ChunkW-1:0] sh_carry;
+  logic [ColumnW-1:0] sh_column;
   gft_gcl_ns_t sh_next;
   gft_gcl_ns_t sh_prev;
   logic [31:0] sh_offset;
   logic [2:0] sh_chunk;
-  logic [1:0] sh_lag;
-  logic [63:0] sh_cycle;
-  logic [63:0] sh_cycle2;
-  logic [ChunkW:0] sh_diff_sum;
+  logic [32:0] sh_cycle2;
   logic [ChunkW:0] sh_neg_sum;
   logic [ChunkW:0] sh_next_sum;
   logic [ChunkW:0] sh_prev_sum;
-  logic [ChunkW:0] sh_below_one_sum;
-  logic [ChunkW:0] sh_below_two_sum;
-  logic [ChunkW:0] sh_back_sum;
   logic [ChunkW:0] sh_end_sum;
-  logic sh_diff_borrow;
   logic sh_neg_borrow;
   logic sh_next_carry;
   logic sh_prev_borrow;
-  logic sh_below_one;
-  logic sh_below_two;
-  logic sh_back_over;
   logic sh_end_borrow;
+  logic sh_negative;
   logic sh_in_cycle;
   logic sh_in_next;
   logic sh_in_prev;
@@ -82,11 +87,15 @@ module gft_gcl_step
   logic sh_div_done;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the remainder places the stepped cycle
-  logic [63:0] sh_div_quotient;
+  logic [DistW-1:0] sh_div_quotient;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] sh_div_remainder;
-  gft_lin_ns_t step_target;
-  gft_lin_ns_t main_cycle_start;
+  gft_gcl_ns_t step_target;
+  gft_gcl_ns_t main_elapsed;
+  gft_gcl_ns_t main_cycle_start;
+  logic [47:0] pend_sec;
+  logic signed [31:0] pend_ns;
+  logic signed [33:0] run_ns;
 
   // Start again when the operational list changes under a pending step
   assign sh_abort = (sh_state != ShIdle) &&
@@ -107,46 +116,49 @@ module gft_gcl_step
     end
   end
 
-  // Widen the running cycle start, which lies less than a cycle behind the time
-  assign main_cycle_start = now_lin - 64'(gft_gcl_ns_t'(now_lin[31:0] - main_state.cycle_end + main_state.list.cycle_ns));
+  // Find the running cycle start, which lies less than a cycle behind the time
+  assign main_elapsed = now_lin - main_state.cycle_end + main_state.list.cycle_ns;
+  assign main_cycle_start = now_lin - main_elapsed;
 
-  // Find the start of the cycle that holds the stepped time
+  // Take the distance to the stepped time as seconds and ns: from a passed
+  // change time it is the time less the change time moved back by the step,
+  // and from the running cycle start the step plus the time into the cycle
   assign step_target = now_lin + step_delta;
-  assign sh_in_cycle = !sh_diff[63] && sh_below_one;
-  assign sh_in_next = !sh_diff[63] && sh_below_two;
-  assign sh_in_prev = sh_diff[63] && !sh_back_over;
+  assign pend_sec = now_ptp.sec - stepped_change.sec;
+  assign pend_ns = signed'({2'b00, now_ptp.ns}) - signed'({2'b00, stepped_change.ns});
+  assign run_ns = 34'(signed'(step_split_ns)) + signed'({2'b00, main_elapsed});
 
-  // Add one chunk of each sum, with the compares one chunk behind the
-  // distances they read
-  assign sh_cycle = 64'(sh_list.cycle_ns);
-  assign sh_cycle2 = {sh_cycle[62:0], 1'b0};
-  assign sh_lag = 2'(sh_chunk - 3'd1);
-  assign sh_diff_sum = {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_diff_borrow);
-  assign sh_neg_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_t0[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_neg_borrow);
-  assign sh_next_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} +
-      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} + (ChunkW + 1)'(sh_next_carry);
-  assign sh_prev_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[1:0]+:ChunkW]} -
-      {1'b0, sh_cycle[ChunkW*sh_chunk[1:0]+:ChunkW]} - (ChunkW + 1)'(sh_prev_borrow);
-  assign sh_below_one_sum = {1'b0, sh_diff[ChunkW*sh_lag+:ChunkW]} -
-      {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_one);
-  assign sh_below_two_sum = {1'b0, sh_diff[ChunkW*sh_lag+:ChunkW]} -
-      {1'b0, sh_cycle2[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_below_two);
-  assign sh_back_sum = {1'b0, sh_cycle[ChunkW*sh_lag+:ChunkW]} -
-      {1'b0, sh_diff_neg[ChunkW*sh_lag+:ChunkW]} - (ChunkW + 1)'(sh_back_over);
+  // Sum one column of the seconds times 10^9 plus the ns; the window holds
+  // the seconds from 32 bits below the chunk
+  always_comb begin
+    sh_column = ColumnW'(sh_carry) + ColumnW'(sh_ns_rest[ChunkW-1:0]);
+    for (int bit_index = 0; bit_index < 30; bit_index++) begin
+      if (NsPerSecond[bit_index]) begin
+        sh_column = sh_column + ColumnW'(sh_window[2*ChunkW-bit_index+:ChunkW]);
+      end
+    end
+  end
+
+  // Negate the distance and add the neighbouring cycle starts one chunk per cycle
+  assign sh_cycle2 = {sh_list.cycle_ns, 1'b0};
+  assign sh_neg_sum = {1'b0, ChunkW'(0)} - {1'b0, sh_column[ChunkW-1:0]} -
+      (ChunkW + 1)'(sh_neg_borrow);
+  assign sh_next_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[0]+:ChunkW]} +
+      {1'b0, sh_list.cycle_ns[ChunkW*sh_chunk[0]+:ChunkW]} + (ChunkW + 1)'(sh_next_carry);
+  assign sh_prev_sum = {1'b0, sh_anchor[ChunkW*sh_chunk[0]+:ChunkW]} -
+      {1'b0, sh_list.cycle_ns[ChunkW*sh_chunk[0]+:ChunkW]} - (ChunkW + 1)'(sh_prev_borrow);
   assign sh_end_sum = {1'b0, sh_t0[ChunkW*sh_chunk[0]+:ChunkW]} -
       {1'b0, sh_offset[ChunkW*sh_chunk[0]+:ChunkW]} - (ChunkW + 1)'(sh_end_borrow);
   assign sh_div_start = (sh_state == ShPick) && !shadow_load && !sh_in_next && !sh_in_prev;
 
   gft_seq_divider #(
-      .DividendW(64),
+      .DividendW(DistW),
       .DivisorW (32)
   ) u_divider (
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (sh_div_start),
-      .dividend (sh_diff[63] ? sh_diff_neg : sh_diff),
+      .dividend (sh_negative ? sh_diff_neg : sh_diff),
       .divisor  (sh_list.cycle_ns),
       .busy     (sh_div_busy),
       .done     (sh_div_done),
@@ -164,76 +176,88 @@ module gft_gcl_step
       sh_cycle_start <= '0;
       sh_diff <= '0;
       sh_diff_neg <= '0;
+      sh_sec_rest <= '0;
+      sh_ns_rest <= '0;
+      sh_window <= '0;
+      sh_carry <= '0;
       sh_next <= '0;
       sh_prev <= '0;
       sh_offset <= '0;
       sh_chunk <= '0;
-      sh_diff_borrow <= 1'b0;
       sh_neg_borrow <= 1'b0;
       sh_next_carry <= 1'b0;
       sh_prev_borrow <= 1'b0;
-      sh_below_one <= 1'b0;
-      sh_below_two <= 1'b0;
-      sh_back_over <= 1'b0;
       sh_end_borrow <= 1'b0;
+      sh_negative <= 1'b0;
+      sh_in_cycle <= 1'b0;
+      sh_in_next <= 1'b0;
+      sh_in_prev <= 1'b0;
     end else if (sh_abort) begin
       sh_state <= ShIdle;
     end else begin
       case (sh_state)
         ShIdle: begin
-          if (step_pending && !swap_valid && !main_fire_swap) begin
+          if (step_pending && stepped_valid && !swap_valid && !main_fire_swap) begin
             sh_t0 <= step_target;
             sh_state <= ShDiff;
             sh_chunk <= '0;
-            sh_diff_borrow <= 1'b0;
+            sh_carry <= '0;
             sh_neg_borrow <= 1'b0;
             sh_next_carry <= 1'b0;
             sh_prev_borrow <= 1'b0;
-            sh_below_one <= 1'b0;
-            sh_below_two <= 1'b0;
-            sh_back_over <= 1'b0;
-            if (main_state.pending && (step_target >= first_change)) begin
+            if (main_state.pending && gcl_ptp_reached(stepped_change, now_ptp)) begin
               sh_anchor <= first_change;
-              sh_list   <= pend_list;
+              sh_list <= pend_list;
               sh_pending <= 1'b0;
+              sh_window <= {pend_sec[ChunkW-1:0], (2 * ChunkW)'(0)};
+              sh_sec_rest <= DistW'(pend_sec) >> ChunkW;
+              sh_ns_rest <= DistW'(pend_ns);
             end else if (main_state.active) begin
               sh_anchor <= main_cycle_start;
-              sh_list   <= main_state.list;
+              sh_list <= main_state.list;
               sh_pending <= main_state.pending;
+              sh_window <= {step_split_sec[ChunkW-1:0], (2 * ChunkW)'(0)};
+              sh_sec_rest <= DistW'(signed'(step_split_sec)) >>> ChunkW;
+              sh_ns_rest <= DistW'(run_ns);
             end else begin
               sh_state <= ShNoList;
             end
           end
         end
-        // Work out the distance both ways, the neighbouring cycle starts and
-        // the compares with the cycle, one chunk per cycle
+        // Sum the distance and its negation from the low chunk up, and the
+        // neighbouring cycle starts, then compare the distance with the cycle
         ShDiff: begin
           sh_chunk <= sh_chunk + 3'd1;
           if (sh_chunk < 3'(Chunks)) begin
-            sh_diff[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_diff_sum[ChunkW-1:0];
-            sh_diff_neg[ChunkW*sh_chunk[1:0]+:ChunkW] <= sh_neg_sum[ChunkW-1:0];
+            sh_diff <= {sh_column[ChunkW-1:0], sh_diff[DistW-1:ChunkW]};
+            sh_diff_neg <= {sh_neg_sum[ChunkW-1:0], sh_diff_neg[DistW-1:ChunkW]};
+            sh_carry <= sh_column[ColumnW-1:ChunkW];
+            sh_neg_borrow <= sh_neg_sum[ChunkW];
+            sh_window <= {sh_sec_rest[ChunkW-1:0], sh_window[3*ChunkW-1:ChunkW]};
+            sh_sec_rest <= {{ChunkW{sh_sec_rest[DistW-1]}}, sh_sec_rest[DistW-1:ChunkW]};
+            sh_ns_rest <= {{ChunkW{sh_ns_rest[DistW-1]}}, sh_ns_rest[DistW-1:ChunkW]};
             if (sh_chunk < 3'(NarrowChunks)) begin
               sh_next[ChunkW*sh_chunk[0]+:ChunkW] <= sh_next_sum[ChunkW-1:0];
               sh_prev[ChunkW*sh_chunk[0]+:ChunkW] <= sh_prev_sum[ChunkW-1:0];
+              sh_next_carry <= sh_next_sum[ChunkW];
+              sh_prev_borrow <= sh_prev_sum[ChunkW];
             end
-            sh_diff_borrow <= sh_diff_sum[ChunkW];
-            sh_neg_borrow <= sh_neg_sum[ChunkW];
-            sh_next_carry <= sh_next_sum[ChunkW];
-            sh_prev_borrow <= sh_prev_sum[ChunkW];
-          end
-          if (sh_chunk != 3'd0) begin
-            sh_below_one <= sh_below_one_sum[ChunkW];
-            sh_below_two <= sh_below_two_sum[ChunkW];
-            sh_back_over <= sh_back_sum[ChunkW];
           end
           if (sh_chunk == 3'(Chunks)) begin
             sh_state <= ShPick;
+            sh_negative <= sh_diff[DistW-1];
+            sh_in_cycle <= !sh_diff[DistW-1] && (sh_diff[DistW-1:32] == '0) &&
+                (sh_diff[31:0] < sh_list.cycle_ns);
+            sh_in_next <= !sh_diff[DistW-1] && (sh_diff[DistW-1:33] == '0) &&
+                (sh_diff[32:0] < sh_cycle2);
+            sh_in_prev <= sh_diff[DistW-1] && (sh_diff_neg[DistW-1:32] == '0) &&
+                (sh_diff_neg[31:0] <= sh_list.cycle_ns);
           end
         end
         ShPick: begin
           sh_state <= ShLoad;
           if (sh_in_cycle) begin
-            sh_cycle_start <= sh_anchor[31:0];
+            sh_cycle_start <= sh_anchor;
           end else if (sh_in_next) begin
             sh_cycle_start <= sh_next;
           end else if (sh_in_prev) begin
@@ -248,7 +272,7 @@ module gft_gcl_step
             sh_state <= ShEnd;
             sh_chunk <= '0;
             sh_end_borrow <= 1'b0;
-            if (!sh_diff[63]) begin
+            if (!sh_negative) begin
               sh_offset <= sh_div_remainder;
             end else if (sh_div_remainder == '0) begin
               sh_offset <= '0;

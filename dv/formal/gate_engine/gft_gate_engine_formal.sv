@@ -121,7 +121,11 @@ module gft_gate_engine_formal
 
   always_comb begin
     swap = '0;
-    swap.change = lin + 64'(commit_lead);
+    // The seconds stay 0, so a lead of 2^30 ns or more is put 3 s ahead,
+    // where the engine judges it far, as the time base would
+    swap.change.sec = (commit_lead[31:30] != 2'd0) ? 48'd3 : 48'd0;
+    swap.change.ns = lin[29:0] + commit_lead[29:0];
+    swap.change_lin = lin[31:0] + commit_lead;
     swap.cycle_ns = (commit_cycle < MinIntervalNs) ? MinIntervalNs :
         (commit_cycle > MaxCycleNs) ? MaxCycleNs : commit_cycle;
     swap.ext_ns = commit_ext;

@@ -11,7 +11,7 @@ module tb_gate_engine;
   localparam longint unsigned SetupNs = 256;
   localparam longint unsigned PassedLeadNs = 2000;
   // How far the model looks for the next close of a class
-  localparam longint unsigned SearchNs = 100_000;
+  localparam longint unsigned SearchNs = 250_000;
   localparam longint unsigned OpenEndedNs = 64'd1 << 30;
   localparam logic [39:0] Incr12p5 = 40'h0C_8000_0000;
 
@@ -36,17 +36,30 @@ module tb_gate_engine;
     end
   endtask
 
-  // Time source, with the two-phase step of the time base
+  // Time source, with the two-phase step of the time base. The PTP time
+  // is the linear time plus an origin, modulo 2^48 s. The origin is a
+  // multiple of 2^32 ns, like 2^48 s, so the low 32 bits of the linear time
+  // stay those of the PTP time in ns.
   longint unsigned lin;
   longint unsigned frac;
   logic [39:0] incr;
   gft_now_t now;
   gft_step_t step;
+  localparam logic [127:0] WrapNs = (128'd1 << 48) * NsPerSecond;
+  logic [127:0] origin = '0;
+
+  function automatic gft_ptp_time_t ptp_of(longint unsigned t);
+    gft_ptp_time_t p;
+    logic [127:0] at;
+    at = (128'(t) + origin) % WrapNs;
+    p.sec = 48'(at / NsPerSecond);
+    p.ns  = 30'(at % NsPerSecond);
+    return p;
+  endfunction
 
   always_comb begin
     now.lin = lin;
-    now.ptp.sec = 48'(lin / NsPerSecond);
-    now.ptp.ns = 30'(lin % NsPerSecond);
+    now.ptp = ptp_of(lin);
     now.tick = '0;
     now.tick_pulse = 1'b0;
   end
@@ -178,14 +191,15 @@ module tb_gate_engine;
     function void periodic(GclList l, longint unsigned start, longint unsigned t,
                            output logic [15:0] g, output gft_gate_op_e op,
                            output longint unsigned from, output longint unsigned to);
-      longint signed d;
-      longint signed k;
       longint unsigned cycle_start;
       int j;
-      d = longint'(t - start);
-      if (d >= 0) k = d / longint'(l.cycle);
-      else k = -(((-d) + longint'(l.cycle) - 1) / longint'(l.cycle));
-      cycle_start = start + longint'(k * longint'(l.cycle));
+      // Count unsigned both ways, because the time can lie 2^63 ns or more
+      // after the start
+      if (t >= start) begin
+        cycle_start = start + ((t - start) / l.cycle) * l.cycle;
+      end else begin
+        cycle_start = start - ((start - t + l.cycle - 1) / l.cycle) * l.cycle;
+      end
       j = l.index_at(t - cycle_start);
       g = l.gates[j];
       op = l.ops[j];
@@ -322,12 +336,6 @@ module tb_gate_engine;
   longint unsigned min_lead;
   int unsigned bound_checks = 0;
 
-  function automatic gft_ptp_time_t ptp_of(longint unsigned t);
-    gft_ptp_time_t p;
-    p.sec = 48'(t / NsPerSecond);
-    p.ns  = 30'(t % NsPerSecond);
-    return p;
-  endfunction
 
   function automatic void invalidate(int e);
     st_valid[e] = 1'b0;
@@ -395,9 +403,12 @@ module tb_gate_engine;
               check(bound == 32'(t + OpenEndedNs), $sformatf(
                     "engine %0d class %0d open-ended bound", e, c));
             end else begin
+              // Search again once the bound passes the searched span, which a
+              // class open through an entry of 100 us does
               if (!(close_valid[e][c] && close_from[e][c] <= t &&
                     ((close_at[e][c] != 0 && t < close_at[e][c]) ||
-                     (close_at[e][c] == 0 && t + 30_000 < close_from[e][c] + SearchNs)))) begin
+                     (close_at[e][c] == 0 && t + 30_000 < close_from[e][c] + SearchNs &&
+                      signed'(bound - 32'(close_from[e][c] + SearchNs)) <= 0)))) begin
                 close_at[e][c] = model[e].next_close(c, t);
                 close_from[e][c] = t;
                 close_valid[e][c] = 1'b1;
@@ -449,12 +460,13 @@ module tb_gate_engine;
             k = (target - commit_base[e] + commit_list[e].cycle - 1) / commit_list[e].cycle;
             expected = commit_base[e] + k * commit_list[e].cycle;
           end
-          check(swap[e].change == expected, $sformatf(
-                "engine %0d change %0d, expected %0d", e, swap[e].change, expected));
+          check(swap[e].change == ptp_of(expected) && swap[e].change_lin == 32'(expected), $sformatf(
+                "engine %0d change %0d.%09d (linear %0d), expected %0d", e, swap[e].change.sec,
+                swap[e].change.ns, swap[e].change_lin, expected));
           check(swap[e].cycle_ns == 32'(commit_list[e].cycle), "swap cycle");
           check(swap[e].ext_ns == 32'(commit_ext[e]), "swap extension");
           check(32'(swap[e].len) == commit_list[e].n, "swap length");
-          model[e].arrive(swap[e].change, commit_ext[e], commit_list[e], t);
+          model[e].arrive(expected, commit_ext[e], commit_list[e], t);
           invalidate(e);
           commit_open[e] = 1'b0;
           exp_pending[e] = 1'b1;
@@ -591,9 +603,7 @@ module tb_gate_engine;
     #1;
     req_valid = 1'b0;
     commit_open[e] = 1'b1;
-    // The unit resolves two cycles after it takes the request
-    @(posedge clk);
-    #1;
+    // The unit takes its reference time in the cycle after it takes the request
     commit_check_time[e] = lin;
     while (commit_open[e]) @(posedge clk);
   endtask
@@ -617,6 +627,12 @@ module tb_gate_engine;
     #1;
     step.pending  = 1'b1;
     step.delta_ns = 64'(delta);
+    // The split follows later, as after the divider of the time base
+    repeat (2) @(posedge clk);
+    #1;
+    step.split = 1'b1;
+    step.split_sec = 48'(delta / longint'(NsPerSecond));
+    step.split_ns = 31'(delta % longint'(NsPerSecond));
     repeat (3) @(posedge clk);
     if (hold_ns != 0) begin
       while (!(&step_ready)) @(posedge clk);
@@ -638,6 +654,7 @@ module tb_gate_engine;
     @(posedge clk);
     #1;
     step.apply = 1'b0;
+    step.split = 1'b0;
   endtask
 
   // Next cycle boundary of the running list at or after t
@@ -653,6 +670,7 @@ module tb_gate_engine;
   localparam longint signed SwapOffsets[6] = '{1, 3, 13, -1, -2, -13};
   localparam longint signed HalfEntrySteps[6] = '{1000, -1000, 50, -50, 1013, -987};
   localparam longint signed FarSteps[2] = '{600_013, 2_000_000};
+  localparam longint unsigned PassedSeconds[2] = '{0, 9_999_999_999};
 
   int list_len;
   longint unsigned cycle_ns;
@@ -1029,6 +1047,69 @@ module tb_gate_engine;
       check(step_waited < 2048, $sformatf("step of %0d ready after %0d cycles", HalfEntrySteps[k],
                                           step_waited));
       run_ns(2_000 + 37 * k);
+    end
+
+    // A change time 2^63 ns and 100 us ahead stays pending, also across a
+    // step of 5 * 10^18 ns, and a second such step passes it and swaps the
+    // lists
+    $display("tb_gate_engine: change time 2^63 ns ahead");
+    write_entry(0, 0, 16'h00a5, 40_000, GateSet);
+    commit(0, 1, lin + (64'd1 << 63) + 64'd100_000, 100_000, 0);
+    run_ns(150_000);
+    check(status[0].pending && model[0].pending, "change time 2^63 ns ahead still pending");
+    do_step(64'sd5_000_000_000_000_000_000);
+    run_ns(150_000);
+    check(status[0].pending && model[0].pending, "change time 2^63 ns ahead pending after a step");
+    do_step(64'sd5_000_000_000_000_000_000);
+    @(negedge clk);
+    check(!status[0].pending && status[0].swapped, "second step passed the change time 2^63 ns ahead");
+    run_ns(250_000);
+    check(now.ptp.sec >= 48'd10_000_000_000, $sformatf("time %0d s after the steps", now.ptp.sec));
+
+    // Bases of 0 s and 9,999,999,999 s with the time beyond 10^10 s, so
+    // more than 2^63 ns after 0 s. Both have passed and swap within a cycle.
+    $display("tb_gate_engine: bases of 0 s and 9,999,999,999 s at 10,000,000,000 s");
+    foreach (PassedSeconds[k]) begin
+      longint unsigned started;
+      write_entry(0, 0, (k == 0) ? 16'h0042 : 16'h0081, 30_000, GateSet);
+      started = lin;
+      commit(0, 1, PassedSeconds[k] * NsPerSecond, 100_000, 0);
+      check(model[0].change <= started + 100_000 + SetupNs + PassedLeadNs + 50, $sformatf(
+            "base %0d s advanced to %0d, within a cycle", PassedSeconds[k], model[0].change));
+      run_ns(150_000);
+      check(status[0].swapped && !status[0].pending, $sformatf(
+            "base %0d s swapped within 150 us", PassedSeconds[k]));
+    end
+
+    // Wrap of the seconds from 2^48 - 1 s to 0 s while engine 0 runs a
+    // list, with a base of 0 s committed on engine 1 at 2^48 - 1 s. The
+    // origin moves while no commit is pending, which the engines cannot see
+    // but through their swap times, and a step brings the time close to the
+    // wrap.
+    $display("tb_gate_engine: seconds wrap from 2^48 - 1 s to 0 s under a running list");
+    begin
+      longint unsigned wrap_at;
+      write_list(0, list_len, 150, 2000);
+      commit(0, list_len, lin + 10_000, list_sum(0, list_len) + 700, 0);
+      wait_swap(0);
+      run_ns(1_000);
+      wrap_at = ((lin + NsPerSecond) | 64'hffff_ffff) + 64'd1;
+      origin = WrapNs - 128'(wrap_at);
+      do_step(longint'(wrap_at - lin - 200_000));
+      check(now.ptp.sec == 48'hffff_ffff_ffff, $sformatf("time %0d.%09d before the wrap",
+                                                         now.ptp.sec, now.ptp.ns));
+      write_entry(1, 0, 16'h3c3c, 10_000, GateSetHold);
+      write_entry(1, 1, 16'hc3c3, 20_000, GateSetRelease);
+      commit(1, 2, wrap_at, 50_000, 0);
+      check(model[1].change == wrap_at, "base of 0 s ahead of 2^48 - 1 s used as it stands");
+      run_ns(300_000);
+      check(now.ptp.sec == 48'd0 && status[1].swapped && status[1].swap_time.sec == 48'd0 &&
+            status[1].swap_time.ns < 30'd13, $sformatf(
+            "time %0d.%09d, engine 1 swapped at %0d.%09d after the wrap", now.ptp.sec,
+            now.ptp.ns, status[1].swap_time.sec, status[1].swap_time.ns));
+      do_step(-64'sd150_000);
+      run_ns(100_000);
+      check(now.ptp.sec == 48'd0, "time after the wrap again");
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));

@@ -1693,7 +1693,7 @@ Time base
 The time base keeps PTP seconds (48 bits) and nanoseconds (30 bits) with a
 32-bit fraction and starts at 0 after ``rst_n``. Every cycle it adds the
 increment of ``TB_INCR_NS`` and ``TB_INCR_FRAC``, carrying into the seconds
-at 10^9 ns. ``pps`` pulses in the first cycle of each new seconds value,
+at 10^9 ns. The seconds count modulo 2^48. ``pps`` pulses in the first cycle of each new seconds value,
 also one set by a step or load. A slew
 moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
 top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
@@ -1750,7 +1750,9 @@ unchanged. Intervals and cycle times below 100 ns are not supported.
 Cycle times above 2^29 ns (536,870,912 ns) are not supported either,
 because the engine follows its list on the low 32 bits of the time. The
 extension must be below the cycle time, and a commit of a larger one is
-refused. A change time can lie any distance ahead.
+refused. A change time can lie up to 2^47 - 1 s ahead (see Commit and
+swap). A list keeps its cycles across the wrap of the seconds from
+2^48 - 1 s to 0 s, as if the seconds ran on.
 
 Commit and swap
 ~~~~~~~~~~~~~~~
@@ -1759,7 +1761,23 @@ A commit copies the admin length, base, cycle time and extension of the
 engine and resolves the change time S0. A base time that is still ahead
 when the commit is resolved is used as it stands. A base time that has
 passed is advanced by the smallest whole number of cycles that puts it at
-or after the time of resolution plus 2,000 ns. The commit is resolved
+or after the time of resolution plus 2,000 ns.
+
+A base or change time b is judged against the time t by the difference of
+their seconds, b minus t modulo 2^48, read as a signed 48-bit number. b has
+passed when that difference is negative, or zero with the nanoseconds of b
+at or below those of t, and b lies ahead otherwise. A base up to 2^47 - 1 s
+ahead therefore counts as ahead, also across the wrap of the seconds. With
+the time at 2^48 - 1 s, a base of 0 s lies ahead, is used as it stands, and
+the list starts after the wrap. A base that is 2^47 s or more above the
+time in plain numbers lies behind it after the wrap and has passed, so
+with the time at 0 s a base of 2^48 - 1 s is advanced from 1 s back. A
+passed base is advanced over this distance back, which is at most
+2^47 s. For a base 2^64 ns (about 584 years) or more behind the time the
+resolution takes longer, and S0 can then lie one cycle later than the rule
+gives, within the bounds below.
+
+The commit is resolved
 no earlier than the start of the ``GCL_COMMIT`` access and no later than
 1 us after its end, so a test can expect the following:
 
@@ -1783,10 +1801,12 @@ Step
 
 After a step or load each engine is where the running list would be on the
 new timeline: cycle k = floor((t - S0) / T) and the entry of t - Sk within
-it, with truncation, stretch and extension as above. A backward step is
+it, with truncation, stretch and extension as above. The distance t - S0
+is taken in the order of Commit and swap, so it lies within 2^47 s either
+way, also after a load to a time far from S0. A backward step is
 handled like a forward one, and no gate is forced closed. A pending change
-time S0 is a PTP time and stays one across a step, so a forward step past
-it swaps the lists in the step's cycle. A swap that happens while a step is
+time S0 is a PTP time and stays one across a step, so a step that puts the
+time at or after S0 in that order swaps the lists in the step's cycle. A swap that happens while a step is
 pending stands, so a backward step to before S0 lands in a cycle of the new
 list with k below 0. A step never applies in the cycle of a swap.
 

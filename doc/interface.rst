@@ -1765,21 +1765,19 @@ or after the time of resolution plus 2,000 ns.
 
 A base or change time b is judged against the time t by the difference of
 their seconds, b minus t modulo 2^48, read as a signed 48-bit number. b has
-passed when that difference is negative, or zero with the nanoseconds of b
-at or below those of t, and b lies ahead otherwise. A base up to 2^47 - 1 s
-ahead therefore counts as ahead, also across the wrap of the seconds. With
-the time at 2^48 - 1 s, a base of 0 s lies ahead, is used as it stands, and
-the list starts after the wrap. A base that is 2^47 s or more above the
-time in plain numbers lies behind it after the wrap and has passed, so
-with the time at 0 s a base of 2^48 - 1 s is advanced from 1 s back. A
-passed base is advanced over this distance back, which is at most
-2^47 s. For a base 2^64 ns (about 584 years) or more behind the time the
-resolution takes longer, and S0 can then lie one cycle later than the rule
-gives, within the bounds below.
+passed when the difference is negative, or when it is zero and the
+nanoseconds of b are at or below those of t. Otherwise b lies ahead. A base
+up to 2^47 - 1 s ahead therefore counts as ahead, also across the wrap of
+the seconds. With the time at 2^48 - 1 s, a base of 0 s lies ahead and is
+used as it stands, so the list starts after the wrap. A base whose seconds
+are 2^47 or more above those of the time lies behind it, across the wrap.
+With the time at 0 s, a base of 2^48 - 1 s has passed by 1 s and is
+advanced. The distance over which a passed base is advanced is taken the
+same way, so it is at most 2^47 s.
 
-The commit is resolved
-no earlier than the start of the ``GCL_COMMIT`` access and no later than
-1 us after its end, so a test can expect the following:
+The commit is resolved no earlier than the start of the ``GCL_COMMIT``
+access and no later than 1 us after its end, so a test can expect the
+following:
 
 * a base at or after the end of the access plus 1 us is used as it stands,
 * a base before the start of the access is advanced, S0 lies at or after

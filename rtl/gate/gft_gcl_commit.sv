@@ -32,6 +32,10 @@ module gft_gcl_commit
   // A passed base moves to a cycle boundary at least this far past the
   // resolution, which covers the divider of a distance under 2^64 ns
   localparam logic [31:0] PassedLeadNs = 32'd2000;
+  // A base 2^34 s or more behind is divided on the wider divider, which
+  // takes 400 ns longer, so its reference is taken that much later. The
+  // resolution then still ends within 1 us of the register access.
+  localparam logic [31:0] FarLeadNs = 32'd400;
   localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
   localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;
   // The distance of a passed base is seconds times 10^9 plus ns, under 2^77
@@ -67,8 +71,8 @@ module gft_gcl_commit
   logic [3*ChunkW-1:0] conv_window;
   logic [ColumnW-ChunkW-1:0] conv_carry;
   logic [ColumnW-1:0] conv_column;
-  logic [DistW-1:0] conv_sec_rest;
-  logic [DistW-1:0] conv_ns_rest;
+  logic [47:0] conv_sec_rest;
+  logic [31:0] conv_ns_rest;
   logic [DistW-1:0] distance;
   logic [47:0] passed_sec;
   logic signed [31:0] passed_ns;
@@ -80,6 +84,7 @@ module gft_gcl_commit
   logic stepping;
 
   logic far;
+  logic far_q;
   logic div_start;
   logic near_busy;
   logic near_done;
@@ -99,12 +104,9 @@ module gft_gcl_commit
   assign stepping = step.pending || step.apply;
   assign div_start = (state == CmStart) && !step.apply;
 
-  // Divide a distance of 2^64 ns or more on a wider and slower divider. Its
-  // commit can take one cycle more than the lead asks, because the recheck
-  // finds the boundary too close.
-  assign far = (distance[DistW-1:NearW] != '0);
-  assign div_done = far ? far_done : near_done;
-  assign div_remainder = far ? far_remainder : near_remainder;
+  // Divide the distance of a far base on a wider and slower divider
+  assign div_done = far_q ? far_done : near_done;
+  assign div_remainder = far_q ? far_remainder : near_remainder;
 
   gft_seq_divider #(
       .DividendW(NearW),
@@ -112,7 +114,7 @@ module gft_gcl_commit
   ) u_divider (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (div_start && !far),
+      .start    (div_start && !far_q),
       .dividend (distance[NearW-1:0]),
       .divisor  (req_q.cycle_ns),
       .busy     (near_busy),
@@ -127,7 +129,7 @@ module gft_gcl_commit
   ) u_divider_far (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (div_start && far),
+      .start    (div_start && far_q),
       .dividend (distance),
       .divisor  (req_q.cycle_ns),
       .busy     (far_busy),
@@ -141,8 +143,9 @@ module gft_gcl_commit
 
   // Measure a passed base back from the reference, with the lead added
   assign passed_sec = ref_time.sec - req_q.base.sec;
+  assign far = (passed_sec[47:34] != '0);
   assign passed_ns = signed'({2'b00, ref_time.ns}) - signed'({2'b00, req_q.base.ns}) +
-      signed'(PassedLeadNs);
+      signed'(PassedLeadNs) + (far ? signed'(FarLeadNs) : 32'sd0);
   assign round_up = (div_remainder == '0) ? 32'd0 : req_q.cycle_ns - div_remainder;
 
   // Sum one column of seconds times 10^9 plus nanoseconds; the window holds
@@ -165,6 +168,7 @@ module gft_gcl_commit
       ref_time <= '0;
       ref_lin <= '0;
       passed <= 1'b0;
+      far_q <= 1'b0;
       conv_chunk <= '0;
       conv_window <= '0;
       conv_carry <= '0;
@@ -210,14 +214,15 @@ module gft_gcl_commit
           end else if (!gcl_ptp_before(req_q.base, ref_time)) begin
             passed <= 1'b0;
             conv_window <= {req_q.base.sec[ChunkW-1:0], (2 * ChunkW)'(0)};
-            conv_sec_rest <= DistW'(req_q.base.sec) >> ChunkW;
-            conv_ns_rest <= DistW'(req_q.base.ns);
+            conv_sec_rest <= 48'(req_q.base.sec[47:ChunkW]);
+            conv_ns_rest <= 32'(req_q.base.ns);
             state <= CmConvert;
           end else begin
             passed <= 1'b1;
+            far_q <= far;
             conv_window <= {passed_sec[ChunkW-1:0], (2 * ChunkW)'(0)};
-            conv_sec_rest <= DistW'(passed_sec) >> ChunkW;
-            conv_ns_rest <= DistW'(passed_ns);
+            conv_sec_rest <= 48'(passed_sec[47:ChunkW]);
+            conv_ns_rest <= passed_ns;
             state <= CmConvert;
           end
         end
@@ -225,8 +230,8 @@ module gft_gcl_commit
           distance <= {conv_column[ChunkW-1:0], distance[DistW-1:ChunkW]};
           conv_carry <= conv_column[ColumnW-1:ChunkW];
           conv_window <= {conv_sec_rest[ChunkW-1:0], conv_window[3*ChunkW-1:ChunkW]};
-          conv_sec_rest <= DistW'(conv_sec_rest[DistW-1:ChunkW]);
-          conv_ns_rest <= {{ChunkW{conv_ns_rest[DistW-1]}}, conv_ns_rest[DistW-1:ChunkW]};
+          conv_sec_rest <= 48'(conv_sec_rest[47:ChunkW]);
+          conv_ns_rest <= {{ChunkW{conv_ns_rest[31]}}, conv_ns_rest[31:ChunkW]};
           conv_chunk <= conv_chunk + 3'd1;
           if (stepping) begin
             state <= CmCheck;
@@ -252,8 +257,9 @@ module gft_gcl_commit
             state <= CmCheck;
           end else if (div_done) begin
             change_sec <= ref_time.sec;
-            change_ns <= 33'(ref_time.ns) + 33'(PassedLeadNs) + 33'(round_up);
-            change_lin <= ref_lin + PassedLeadNs + round_up;
+            change_ns <= 33'(ref_time.ns) + 33'(PassedLeadNs) + (far_q ? 33'(FarLeadNs) : 33'd0) +
+                33'(round_up);
+            change_lin <= ref_lin + PassedLeadNs + (far_q ? FarLeadNs : 32'd0) + round_up;
             state <= CmCarry;
           end
         end

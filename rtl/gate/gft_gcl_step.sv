@@ -36,6 +36,10 @@ module gft_gcl_step
   localparam int unsigned DistW = 80;
   localparam int unsigned Chunks = DistW / ChunkW;
   localparam int unsigned ColumnW = ChunkW + 4;
+  // The seconds and ns of the distance are signed, and only their sign
+  // extends past these widths
+  localparam int unsigned SecW = 49;
+  localparam int unsigned NsW = 34;
   // The stepped cycle start and its neighbours keep the low 32 bits only
   localparam int unsigned NarrowChunks = 32 / ChunkW;
 
@@ -60,8 +64,8 @@ module gft_gcl_step
   gft_gcl_ns_t sh_cycle_start;
   logic [DistW-1:0] sh_diff;
   logic [DistW-1:0] sh_diff_neg;
-  logic [DistW-1:0] sh_sec_rest;
-  logic [DistW-1:0] sh_ns_rest;
+  logic [SecW-1:0] sh_sec_rest;
+  logic [NsW-1:0] sh_ns_rest;
   logic [3*ChunkW-1:0] sh_window;
   logic [ColumnW-ChunkW-1:0] sh_carry;
   logic [ColumnW-1:0] sh_column;
@@ -210,15 +214,15 @@ module gft_gcl_step
               sh_list <= pend_list;
               sh_pending <= 1'b0;
               sh_window <= {pend_sec[ChunkW-1:0], (2 * ChunkW)'(0)};
-              sh_sec_rest <= DistW'(pend_sec) >> ChunkW;
-              sh_ns_rest <= DistW'(pend_ns);
+              sh_sec_rest <= SecW'(pend_sec[47:ChunkW]);
+              sh_ns_rest <= NsW'(pend_ns);
             end else if (main_state.active) begin
               sh_anchor <= main_cycle_start;
               sh_list <= main_state.list;
               sh_pending <= main_state.pending;
               sh_window <= {step_split_sec[ChunkW-1:0], (2 * ChunkW)'(0)};
-              sh_sec_rest <= DistW'(signed'(step_split_sec)) >>> ChunkW;
-              sh_ns_rest <= DistW'(run_ns);
+              sh_sec_rest <= SecW'(signed'(step_split_sec[47:ChunkW]));
+              sh_ns_rest <= run_ns;
             end else begin
               sh_state <= ShNoList;
             end
@@ -234,8 +238,8 @@ module gft_gcl_step
             sh_carry <= sh_column[ColumnW-1:ChunkW];
             sh_neg_borrow <= sh_neg_sum[ChunkW];
             sh_window <= {sh_sec_rest[ChunkW-1:0], sh_window[3*ChunkW-1:ChunkW]};
-            sh_sec_rest <= {{ChunkW{sh_sec_rest[DistW-1]}}, sh_sec_rest[DistW-1:ChunkW]};
-            sh_ns_rest <= {{ChunkW{sh_ns_rest[DistW-1]}}, sh_ns_rest[DistW-1:ChunkW]};
+            sh_sec_rest <= {{ChunkW{sh_sec_rest[SecW-1]}}, sh_sec_rest[SecW-1:ChunkW]};
+            sh_ns_rest <= {{ChunkW{sh_ns_rest[NsW-1]}}, sh_ns_rest[NsW-1:ChunkW]};
             if (sh_chunk < 3'(NarrowChunks)) begin
               sh_next[ChunkW*sh_chunk[0]+:ChunkW] <= sh_next_sum[ChunkW-1:0];
               sh_prev[ChunkW*sh_chunk[0]+:ChunkW] <= sh_prev_sum[ChunkW-1:0];

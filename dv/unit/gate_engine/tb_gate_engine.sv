@@ -10,6 +10,8 @@ module tb_gate_engine;
   // Resolution rule of the commit unit
   localparam longint unsigned SetupNs = 256;
   localparam longint unsigned PassedLeadNs = 2000;
+  // A base 2^34 s or more behind is measured from a reference this much later
+  localparam longint unsigned FarLeadNs = 400;
   // How far the model looks for the next close of a class
   localparam longint unsigned SearchNs = 250_000;
   localparam longint unsigned OpenEndedNs = 64'd1 << 30;
@@ -309,6 +311,9 @@ module tb_gate_engine;
   // Commit waiting for its resolution
   logic commit_open[NumEngines];
   longint unsigned commit_base[NumEngines];
+  // A base 2^64 ns or more behind, as signed ns on the linear timeline
+  logic commit_far[NumEngines];
+  logic signed [127:0] commit_far_base[NumEngines];
   longint unsigned commit_check_time[NumEngines];
   longint unsigned commit_ext[NumEngines];
   GclList commit_list[NumEngines];
@@ -451,7 +456,17 @@ module tb_gate_engine;
         if (swap_valid[e]) begin
           longint unsigned expected;
           check(commit_open[e], $sformatf("engine %0d swap without a commit", e));
-          if (commit_base[e] >= commit_check_time[e] + SetupNs) begin
+          if (commit_far[e]) begin
+            logic signed [127:0] target;
+            logic signed [127:0] k;
+            target = 128'(commit_check_time[e] + SetupNs + PassedLeadNs);
+            if (128'(commit_check_time[e]) - commit_far_base[e] >= (128'd1 << 34) * NsPerSecond) begin
+              target = target + FarLeadNs;
+            end
+            k = (target - commit_far_base[e] + 128'(commit_list[e].cycle) - 1) /
+                128'(commit_list[e].cycle);
+            expected = 64'(commit_far_base[e] + k * 128'(commit_list[e].cycle));
+          end else if (commit_base[e] >= commit_check_time[e] + SetupNs) begin
             expected = commit_base[e];
           end else begin
             longint unsigned target;
@@ -598,12 +613,39 @@ module tb_gate_engine;
     req.len = (GclIdxW + 1)'(n);
     commit_list[e] = admin_list(e, n, cycle);
     commit_base[e] = base;
+    commit_far[e] = 1'b0;
     commit_ext[e] = ext;
     do @(posedge clk); while (!req_ready);
     #1;
     req_valid = 1'b0;
     commit_open[e] = 1'b1;
     // The unit takes its reference time in the cycle after it takes the request
+    commit_check_time[e] = lin;
+    while (commit_open[e]) @(posedge clk);
+  endtask
+
+  // Commit with a base the given distance behind the time, 2^64 ns or more
+  task automatic commit_behind(input int e, input int n, input logic [127:0] back,
+                               input longint unsigned cycle);
+    logic [127:0] at;
+    @(posedge clk);
+    #1;
+    at = (128'(lin) + origin + WrapNs - (back % WrapNs)) % WrapNs;
+    req_valid = 1'b1;
+    req_engine = PortW'(e);
+    req.base.sec = 48'(at / NsPerSecond);
+    req.base.ns = 30'(at % NsPerSecond);
+    req.cycle_ns = 32'(cycle);
+    req.ext_ns = '0;
+    req.len = (GclIdxW + 1)'(n);
+    commit_list[e] = admin_list(e, n, cycle);
+    commit_far[e] = 1'b1;
+    commit_far_base[e] = signed'(128'(lin)) - signed'(back);
+    commit_ext[e] = 0;
+    do @(posedge clk); while (!req_ready);
+    #1;
+    req_valid = 1'b0;
+    commit_open[e] = 1'b1;
     commit_check_time[e] = lin;
     while (commit_open[e]) @(posedge clk);
   endtask
@@ -671,6 +713,8 @@ module tb_gate_engine;
   localparam longint signed HalfEntrySteps[6] = '{1000, -1000, 50, -50, 1013, -987};
   localparam longint signed FarSteps[2] = '{600_013, 2_000_000};
   localparam longint unsigned PassedSeconds[2] = '{0, 9_999_999_999};
+  localparam logic [127:0] FarBack[4] = '{128'd0, 128'd12_345_678_901, 128'd77 << 64,
+                                          (128'd1 << 47) * NsPerSecond - (128'd1 << 64) - 128'd3};
 
   int list_len;
   longint unsigned cycle_ns;
@@ -688,6 +732,7 @@ module tb_gate_engine;
       oper_op[e] = new[Depth];
       oper_known[e] = new[Depth];
       commit_open[e] = 1'b0;
+      commit_far[e] = 1'b0;
       exp_pending[e] = 1'b0;
       exp_swapped[e] = 1'b0;
       exp_swap_time[e] = '0;
@@ -1110,6 +1155,17 @@ module tb_gate_engine;
       do_step(-64'sd150_000);
       run_ns(100_000);
       check(now.ptp.sec == 48'd0, "time after the wrap again");
+    end
+
+    // Bases 2^64 ns and more behind the time, which the wider divider
+    // places, across the wrap of the seconds
+    $display("tb_gate_engine: bases 2^64 ns and more behind the time");
+    foreach (FarBack[k]) begin
+      write_entry(0, 0, 16'h0018 << k, 20_000, GateSet);
+      write_entry(0, 1, 16'h00c0 >> k, 20_000, GateSet);
+      commit_behind(0, 2, (128'd1 << 64) + FarBack[k], 100_000 + 64'(k) * 1_111);
+      wait_swap(0);
+      run_ns(150_000);
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));

@@ -49,6 +49,9 @@ module tb_gate_engine;
   gft_step_t step;
   localparam logic [127:0] WrapNs = (128'd1 << 48) * NsPerSecond;
   logic [127:0] origin = '0;
+  // Move of the origin at the next apply, for a load that moves the PTP
+  // time further than the linear time
+  logic [127:0] origin_move = '0;
 
   function automatic gft_ptp_time_t ptp_of(longint unsigned t);
     gft_ptp_time_t p;
@@ -72,6 +75,7 @@ module tb_gate_engine;
       sum = frac + longint'(incr[31:0]);
       frac <= sum & 64'hffff_ffff;
       lin  <= lin + longint'(incr[39:32]) + (sum >> 32) + (step.apply ? step.delta_ns : 64'd0);
+      if (step.apply) origin <= (origin + origin_move) % WrapNs;
     end
   end
 
@@ -663,7 +667,10 @@ module tb_gate_engine;
   // Step the time, the way the time base does. The step can be held pending
   // for a while after the engines first become ready, as the schedulers do.
   int unsigned step_waited;
-  task automatic do_step(input longint signed delta, input longint unsigned hold_ns = 0);
+  // A far move is the PTP move of a load, which the linear time follows
+  // only in its low 32 bits
+  task automatic do_step(input longint signed delta, input longint unsigned hold_ns = 0,
+                         input logic [127:0] far_move = '0);
     int unsigned waited;
     @(posedge clk);
     #1;
@@ -675,6 +682,12 @@ module tb_gate_engine;
     step.split = 1'b1;
     step.split_sec = 48'(delta / longint'(NsPerSecond));
     step.split_ns = 31'(delta % longint'(NsPerSecond));
+    origin_move = '0;
+    if (far_move != '0) begin
+      step.split_sec = 48'(far_move / NsPerSecond);
+      step.split_ns = 31'(far_move % NsPerSecond);
+      origin_move = (far_move + WrapNs - 128'(delta)) % WrapNs;
+    end
     repeat (3) @(posedge clk);
     if (hold_ns != 0) begin
       while (!(&step_ready)) @(posedge clk);
@@ -1166,6 +1179,37 @@ module tb_gate_engine;
       commit_behind(0, 2, (128'd1 << 64) + FarBack[k], 100_000 + 64'(k) * 1_111);
       wait_swap(0);
       run_ns(150_000);
+    end
+
+    // A load that moves the PTP time 2^47 s less 5 s and 123 ns on under
+    // running lists. The linear time moves by the same amount modulo 2^32
+    // only, so the model's lists start earlier on the linear timeline by
+    // the rest of the move modulo their cycles, which are no powers of two.
+    $display("tb_gate_engine: load 2^47 s less 5 s ahead under running lists");
+    begin
+      logic [127:0] far_move;
+      longint unsigned lin_move;
+      gft_ptp_time_t from_time;
+      for (int e = 0; e < NumEngines; e++) begin
+        write_entry(e, 0, 16'h5a5a, 20_000, GateSetHold);
+        write_entry(e, 1, 16'ha5a5, 30_000, GateSetRelease);
+        commit(e, 2, lin + 20_000 + 64'(e) * 3_000, 70_000 + 64'(e) * 7_777, 0);
+      end
+      for (int e = 0; e < NumEngines; e++) wait_swap(e);
+      run_ns(100_000);
+      far_move = (128'd1 << 47) * NsPerSecond - 5 * NsPerSecond + 123;
+      lin_move = 64'(far_move[31:0]) + (64'd1 << 32);
+      from_time = now.ptp;
+      do_step(longint'(lin_move), 0, far_move);
+      for (int e = 0; e < NumEngines; e++) begin
+        model[e].cur_start -= 64'((far_move - 128'(lin_move)) % 128'(model[e].cur.cycle));
+        invalidate(e);
+      end
+      @(negedge clk);
+      check(now.ptp.sec - from_time.sec >= 48'd140_737_488_355_322, $sformatf(
+            "time %0d.%09d after the load from %0d.%09d", now.ptp.sec, now.ptp.ns, from_time.sec,
+            from_time.ns));
+      run_ns(200_000);
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));

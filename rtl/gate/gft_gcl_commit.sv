@@ -30,11 +30,11 @@ module gft_gcl_commit
   // entry 0 and set up its walker
   localparam logic [31:0] SetupNs = 32'd256;
   // A passed base moves to a cycle boundary at least this far past the
-  // resolution, which covers the divider of a distance under 2^64 ns
+  // resolution, which covers the 64-bit divider
   localparam logic [31:0] PassedLeadNs = 32'd2000;
-  // A base 2^34 s or more behind is divided on the wider divider, which
-  // takes 400 ns longer, so its reference is taken that much later. The
-  // resolution then still ends within 1 us of the register access.
+  // A base 2^34 s or more behind goes to the 80-bit divider, which takes
+  // 400 ns longer, so its lead grows by that much, as if the commit were
+  // resolved later. That still lies within 1 us of the register access.
   localparam logic [31:0] FarLeadNs = 32'd400;
   localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
   localparam int unsigned EngineW = (NumEngines > 1) ? $clog2(NumEngines) : 1;

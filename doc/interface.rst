@@ -1693,8 +1693,8 @@ Time base
 The time base keeps PTP seconds (48 bits) and nanoseconds (30 bits) with a
 32-bit fraction and starts at 0 after ``rst_n``. Every cycle it adds the
 increment of ``TB_INCR_NS`` and ``TB_INCR_FRAC``, carrying into the seconds
-at 10^9 ns. The seconds count modulo 2^48. ``pps`` pulses in the first cycle of each new seconds value,
-also one set by a step or load. A slew
+at 10^9 ns. The seconds count modulo 2^48. ``pps`` pulses in the first
+cycle of each new seconds value, also one set by a step or load. A slew
 moves the time by the signed ``TB_SLEW`` in shares of 1/256 ns per cycle on
 top of the increment, so a slew of 100 ns or -100 ns takes 25,600 cycles. A
 new slew replaces what is left of the last one. A step or a load is applied
@@ -1804,9 +1804,10 @@ is taken in the order of Commit and swap, so it lies within 2^47 s either
 way, also after a load to a time far from S0. A backward step is
 handled like a forward one, and no gate is forced closed. A pending change
 time S0 is a PTP time and stays one across a step, so a step that puts the
-time at or after S0 in that order swaps the lists in the step's cycle. A swap that happens while a step is
-pending stands, so a backward step to before S0 lands in a cycle of the new
-list with k below 0. A step never applies in the cycle of a swap.
+time at or after S0 in that order swaps the lists in the step's cycle. A
+swap that happens while a step is pending stands, so a backward step to
+before S0 lands in a cycle of the new list with k below 0. A step never
+applies in the cycle of a swap.
 
 The guard band looks past a pending change time into the new list, so a swap
 resolved at least one longest frame time (16.2 us) ahead never closes a gate

@@ -10,8 +10,10 @@ module tb_gate_engine;
   // Resolution rule of the commit unit
   localparam longint unsigned SetupNs = 256;
   localparam longint unsigned PassedLeadNs = 2000;
+  // A base 2^34 s or more behind is measured from a reference this much later
+  localparam longint unsigned FarLeadNs = 400;
   // How far the model looks for the next close of a class
-  localparam longint unsigned SearchNs = 100_000;
+  localparam longint unsigned SearchNs = 250_000;
   localparam longint unsigned OpenEndedNs = 64'd1 << 30;
   localparam logic [39:0] Incr12p5 = 40'h0C_8000_0000;
 
@@ -36,17 +38,33 @@ module tb_gate_engine;
     end
   endtask
 
-  // Time source, with the two-phase step of the time base
+  // Time source, with the two-phase step of the time base. The PTP time
+  // is the linear time plus an origin, modulo 2^48 s. The origin is a
+  // multiple of 2^32 ns, like 2^48 s, so the low 32 bits of the linear time
+  // stay those of the PTP time in ns.
   longint unsigned lin;
   longint unsigned frac;
   logic [39:0] incr;
   gft_now_t now;
   gft_step_t step;
+  localparam logic [127:0] WrapNs = (128'd1 << 48) * NsPerSecond;
+  logic [127:0] origin = '0;
+  // Move of the origin at the next apply, for a load that moves the PTP
+  // time further than the linear time
+  logic [127:0] origin_move = '0;
+
+  function automatic gft_ptp_time_t ptp_of(longint unsigned t);
+    gft_ptp_time_t p;
+    logic [127:0] at;
+    at = (128'(t) + origin) % WrapNs;
+    p.sec = 48'(at / NsPerSecond);
+    p.ns  = 30'(at % NsPerSecond);
+    return p;
+  endfunction
 
   always_comb begin
     now.lin = lin;
-    now.ptp.sec = 48'(lin / NsPerSecond);
-    now.ptp.ns = 30'(lin % NsPerSecond);
+    now.ptp = ptp_of(lin);
     now.tick = '0;
     now.tick_pulse = 1'b0;
   end
@@ -57,6 +75,7 @@ module tb_gate_engine;
       sum = frac + longint'(incr[31:0]);
       frac <= sum & 64'hffff_ffff;
       lin  <= lin + longint'(incr[39:32]) + (sum >> 32) + (step.apply ? step.delta_ns : 64'd0);
+      if (step.apply) origin <= (origin + origin_move) % WrapNs;
     end
   end
 
@@ -178,14 +197,15 @@ module tb_gate_engine;
     function void periodic(GclList l, longint unsigned start, longint unsigned t,
                            output logic [15:0] g, output gft_gate_op_e op,
                            output longint unsigned from, output longint unsigned to);
-      longint signed d;
-      longint signed k;
       longint unsigned cycle_start;
       int j;
-      d = longint'(t - start);
-      if (d >= 0) k = d / longint'(l.cycle);
-      else k = -(((-d) + longint'(l.cycle) - 1) / longint'(l.cycle));
-      cycle_start = start + longint'(k * longint'(l.cycle));
+      // Count unsigned both ways, because the time can lie 2^63 ns or more
+      // after the start
+      if (t >= start) begin
+        cycle_start = start + ((t - start) / l.cycle) * l.cycle;
+      end else begin
+        cycle_start = start - ((start - t + l.cycle - 1) / l.cycle) * l.cycle;
+      end
       j = l.index_at(t - cycle_start);
       g = l.gates[j];
       op = l.ops[j];
@@ -295,6 +315,9 @@ module tb_gate_engine;
   // Commit waiting for its resolution
   logic commit_open[NumEngines];
   longint unsigned commit_base[NumEngines];
+  // A base 2^64 ns or more behind, as signed ns on the linear timeline
+  logic commit_far[NumEngines];
+  logic signed [127:0] commit_far_base[NumEngines];
   longint unsigned commit_check_time[NumEngines];
   longint unsigned commit_ext[NumEngines];
   GclList commit_list[NumEngines];
@@ -322,12 +345,6 @@ module tb_gate_engine;
   longint unsigned min_lead;
   int unsigned bound_checks = 0;
 
-  function automatic gft_ptp_time_t ptp_of(longint unsigned t);
-    gft_ptp_time_t p;
-    p.sec = 48'(t / NsPerSecond);
-    p.ns  = 30'(t % NsPerSecond);
-    return p;
-  endfunction
 
   function automatic void invalidate(int e);
     st_valid[e] = 1'b0;
@@ -395,9 +412,12 @@ module tb_gate_engine;
               check(bound == 32'(t + OpenEndedNs), $sformatf(
                     "engine %0d class %0d open-ended bound", e, c));
             end else begin
+              // Search again once the bound passes the searched span, which a
+              // class open through an entry of 100 us does
               if (!(close_valid[e][c] && close_from[e][c] <= t &&
                     ((close_at[e][c] != 0 && t < close_at[e][c]) ||
-                     (close_at[e][c] == 0 && t + 30_000 < close_from[e][c] + SearchNs)))) begin
+                     (close_at[e][c] == 0 && t + 30_000 < close_from[e][c] + SearchNs &&
+                      signed'(bound - 32'(close_from[e][c] + SearchNs)) <= 0)))) begin
                 close_at[e][c] = model[e].next_close(c, t);
                 close_from[e][c] = t;
                 close_valid[e][c] = 1'b1;
@@ -440,7 +460,17 @@ module tb_gate_engine;
         if (swap_valid[e]) begin
           longint unsigned expected;
           check(commit_open[e], $sformatf("engine %0d swap without a commit", e));
-          if (commit_base[e] >= commit_check_time[e] + SetupNs) begin
+          if (commit_far[e]) begin
+            logic signed [127:0] target;
+            logic signed [127:0] k;
+            target = 128'(commit_check_time[e] + SetupNs + PassedLeadNs);
+            if (128'(commit_check_time[e]) - commit_far_base[e] >= (128'd1 << 34) * NsPerSecond) begin
+              target = target + FarLeadNs;
+            end
+            k = (target - commit_far_base[e] + 128'(commit_list[e].cycle) - 1) /
+                128'(commit_list[e].cycle);
+            expected = 64'(commit_far_base[e] + k * 128'(commit_list[e].cycle));
+          end else if (commit_base[e] >= commit_check_time[e] + SetupNs) begin
             expected = commit_base[e];
           end else begin
             longint unsigned target;
@@ -449,12 +479,13 @@ module tb_gate_engine;
             k = (target - commit_base[e] + commit_list[e].cycle - 1) / commit_list[e].cycle;
             expected = commit_base[e] + k * commit_list[e].cycle;
           end
-          check(swap[e].change == expected, $sformatf(
-                "engine %0d change %0d, expected %0d", e, swap[e].change, expected));
+          check(swap[e].change == ptp_of(expected) && swap[e].change_lin == 32'(expected), $sformatf(
+                "engine %0d change %0d.%09d (linear %0d), expected %0d", e, swap[e].change.sec,
+                swap[e].change.ns, swap[e].change_lin, expected));
           check(swap[e].cycle_ns == 32'(commit_list[e].cycle), "swap cycle");
           check(swap[e].ext_ns == 32'(commit_ext[e]), "swap extension");
           check(32'(swap[e].len) == commit_list[e].n, "swap length");
-          model[e].arrive(swap[e].change, commit_ext[e], commit_list[e], t);
+          model[e].arrive(expected, commit_ext[e], commit_list[e], t);
           invalidate(e);
           commit_open[e] = 1'b0;
           exp_pending[e] = 1'b1;
@@ -586,14 +617,39 @@ module tb_gate_engine;
     req.len = (GclIdxW + 1)'(n);
     commit_list[e] = admin_list(e, n, cycle);
     commit_base[e] = base;
+    commit_far[e] = 1'b0;
     commit_ext[e] = ext;
     do @(posedge clk); while (!req_ready);
     #1;
     req_valid = 1'b0;
     commit_open[e] = 1'b1;
-    // The unit resolves two cycles after it takes the request
+    // The unit takes its reference time in the cycle after it takes the request
+    commit_check_time[e] = lin;
+    while (commit_open[e]) @(posedge clk);
+  endtask
+
+  // Commit with a base the given distance behind the time, 2^64 ns or more
+  task automatic commit_behind(input int e, input int n, input logic [127:0] back,
+                               input longint unsigned cycle);
+    logic [127:0] at;
     @(posedge clk);
     #1;
+    at = (128'(lin) + origin + WrapNs - (back % WrapNs)) % WrapNs;
+    req_valid = 1'b1;
+    req_engine = PortW'(e);
+    req.base.sec = 48'(at / NsPerSecond);
+    req.base.ns = 30'(at % NsPerSecond);
+    req.cycle_ns = 32'(cycle);
+    req.ext_ns = '0;
+    req.len = (GclIdxW + 1)'(n);
+    commit_list[e] = admin_list(e, n, cycle);
+    commit_far[e] = 1'b1;
+    commit_far_base[e] = signed'(128'(lin)) - signed'(back);
+    commit_ext[e] = 0;
+    do @(posedge clk); while (!req_ready);
+    #1;
+    req_valid = 1'b0;
+    commit_open[e] = 1'b1;
     commit_check_time[e] = lin;
     while (commit_open[e]) @(posedge clk);
   endtask
@@ -611,12 +667,27 @@ module tb_gate_engine;
   // Step the time, the way the time base does. The step can be held pending
   // for a while after the engines first become ready, as the schedulers do.
   int unsigned step_waited;
-  task automatic do_step(input longint signed delta, input longint unsigned hold_ns = 0);
+  // A far move is the PTP move of a load, which the linear time follows
+  // only in its low 32 bits
+  task automatic do_step(input longint signed delta, input longint unsigned hold_ns = 0,
+                         input logic [127:0] far_move = '0);
     int unsigned waited;
     @(posedge clk);
     #1;
     step.pending  = 1'b1;
     step.delta_ns = 64'(delta);
+    // The split follows later, as after the divider of the time base
+    repeat (2) @(posedge clk);
+    #1;
+    step.split = 1'b1;
+    step.split_sec = 48'(delta / longint'(NsPerSecond));
+    step.split_ns = 31'(delta % longint'(NsPerSecond));
+    origin_move = '0;
+    if (far_move != '0) begin
+      step.split_sec = 48'(far_move / NsPerSecond);
+      step.split_ns = 31'(far_move % NsPerSecond);
+      origin_move = (far_move + WrapNs - 128'(delta)) % WrapNs;
+    end
     repeat (3) @(posedge clk);
     if (hold_ns != 0) begin
       while (!(&step_ready)) @(posedge clk);
@@ -638,6 +709,7 @@ module tb_gate_engine;
     @(posedge clk);
     #1;
     step.apply = 1'b0;
+    step.split = 1'b0;
   endtask
 
   // Next cycle boundary of the running list at or after t
@@ -653,6 +725,9 @@ module tb_gate_engine;
   localparam longint signed SwapOffsets[6] = '{1, 3, 13, -1, -2, -13};
   localparam longint signed HalfEntrySteps[6] = '{1000, -1000, 50, -50, 1013, -987};
   localparam longint signed FarSteps[2] = '{600_013, 2_000_000};
+  localparam longint unsigned PassedSeconds[2] = '{0, 9_999_999_999};
+  localparam logic [127:0] FarBack[4] = '{128'd0, 128'd12_345_678_901, 128'd77 << 64,
+                                          (128'd1 << 47) * NsPerSecond - (128'd1 << 64) - 128'd3};
 
   int list_len;
   longint unsigned cycle_ns;
@@ -670,6 +745,7 @@ module tb_gate_engine;
       oper_op[e] = new[Depth];
       oper_known[e] = new[Depth];
       commit_open[e] = 1'b0;
+      commit_far[e] = 1'b0;
       exp_pending[e] = 1'b0;
       exp_swapped[e] = 1'b0;
       exp_swap_time[e] = '0;
@@ -1029,6 +1105,111 @@ module tb_gate_engine;
       check(step_waited < 2048, $sformatf("step of %0d ready after %0d cycles", HalfEntrySteps[k],
                                           step_waited));
       run_ns(2_000 + 37 * k);
+    end
+
+    // A change time 2^63 ns and 100 us ahead stays pending, also across a
+    // step of 5 * 10^18 ns, and a second such step passes it and swaps the
+    // lists
+    $display("tb_gate_engine: change time 2^63 ns ahead");
+    write_entry(0, 0, 16'h00a5, 40_000, GateSet);
+    commit(0, 1, lin + (64'd1 << 63) + 64'd100_000, 100_000, 0);
+    run_ns(150_000);
+    check(status[0].pending && model[0].pending, "change time 2^63 ns ahead still pending");
+    do_step(64'sd5_000_000_000_000_000_000);
+    run_ns(150_000);
+    check(status[0].pending && model[0].pending, "change time 2^63 ns ahead pending after a step");
+    do_step(64'sd5_000_000_000_000_000_000);
+    @(negedge clk);
+    check(!status[0].pending && status[0].swapped, "second step passed the change time 2^63 ns ahead");
+    run_ns(250_000);
+    check(now.ptp.sec >= 48'd10_000_000_000, $sformatf("time %0d s after the steps", now.ptp.sec));
+
+    // Bases of 0 s and 9,999,999,999 s with the time beyond 10^10 s, so
+    // more than 2^63 ns after 0 s. Both have passed and swap within a cycle.
+    $display("tb_gate_engine: bases of 0 s and 9,999,999,999 s at 10,000,000,000 s");
+    foreach (PassedSeconds[k]) begin
+      longint unsigned started;
+      write_entry(0, 0, (k == 0) ? 16'h0042 : 16'h0081, 30_000, GateSet);
+      started = lin;
+      commit(0, 1, PassedSeconds[k] * NsPerSecond, 100_000, 0);
+      check(model[0].change <= started + 100_000 + SetupNs + PassedLeadNs + 50, $sformatf(
+            "base %0d s advanced to %0d, within a cycle", PassedSeconds[k], model[0].change));
+      run_ns(150_000);
+      check(status[0].swapped && !status[0].pending, $sformatf(
+            "base %0d s swapped within 150 us", PassedSeconds[k]));
+    end
+
+    // Wrap of the seconds from 2^48 - 1 s to 0 s while engine 0 runs a
+    // list, with a base of 0 s committed on engine 1 at 2^48 - 1 s. The
+    // origin moves while no commit is pending, which the engines cannot see
+    // but through their swap times, and a step brings the time close to the
+    // wrap.
+    $display("tb_gate_engine: seconds wrap from 2^48 - 1 s to 0 s under a running list");
+    begin
+      longint unsigned wrap_at;
+      write_list(0, list_len, 150, 2000);
+      commit(0, list_len, lin + 10_000, list_sum(0, list_len) + 700, 0);
+      wait_swap(0);
+      run_ns(1_000);
+      wrap_at = ((lin + NsPerSecond) | 64'hffff_ffff) + 64'd1;
+      origin = WrapNs - 128'(wrap_at);
+      do_step(longint'(wrap_at - lin - 200_000));
+      check(now.ptp.sec == 48'hffff_ffff_ffff, $sformatf("time %0d.%09d before the wrap",
+                                                         now.ptp.sec, now.ptp.ns));
+      write_entry(1, 0, 16'h3c3c, 10_000, GateSetHold);
+      write_entry(1, 1, 16'hc3c3, 20_000, GateSetRelease);
+      commit(1, 2, wrap_at, 50_000, 0);
+      check(model[1].change == wrap_at, "base of 0 s ahead of 2^48 - 1 s used as it stands");
+      run_ns(300_000);
+      check(now.ptp.sec == 48'd0 && status[1].swapped && status[1].swap_time.sec == 48'd0 &&
+            status[1].swap_time.ns < 30'd13, $sformatf(
+            "time %0d.%09d, engine 1 swapped at %0d.%09d after the wrap", now.ptp.sec,
+            now.ptp.ns, status[1].swap_time.sec, status[1].swap_time.ns));
+      do_step(-64'sd150_000);
+      run_ns(100_000);
+      check(now.ptp.sec == 48'd0, "time after the wrap again");
+    end
+
+    // Bases 2^64 ns and more behind the time, which the wider divider
+    // places, across the wrap of the seconds
+    $display("tb_gate_engine: bases 2^64 ns and more behind the time");
+    foreach (FarBack[k]) begin
+      write_entry(0, 0, 16'h0018 << k, 20_000, GateSet);
+      write_entry(0, 1, 16'h00c0 >> k, 20_000, GateSet);
+      commit_behind(0, 2, (128'd1 << 64) + FarBack[k], 100_000 + 64'(k) * 1_111);
+      wait_swap(0);
+      run_ns(150_000);
+    end
+
+    // A load that moves the PTP time 2^47 s less 5 s and 123 ns on under
+    // running lists. The linear time moves by the same amount modulo 2^32
+    // only, so the model's lists start earlier on the linear timeline by
+    // the rest of the move modulo their cycles, which are no powers of two.
+    $display("tb_gate_engine: load 2^47 s less 5 s ahead under running lists");
+    begin
+      logic [127:0] far_move;
+      longint unsigned lin_move;
+      gft_ptp_time_t from_time;
+      for (int e = 0; e < NumEngines; e++) begin
+        write_entry(e, 0, 16'h5a5a, 20_000, GateSetHold);
+        write_entry(e, 1, 16'ha5a5, 30_000, GateSetRelease);
+        commit(e, 2, lin + 20_000 + 64'(e) * 3_000, 70_000 + 64'(e) * 7_777, 0);
+      end
+      for (int e = 0; e < NumEngines; e++) wait_swap(e);
+      run_ns(100_000);
+      far_move = (128'd1 << 47) * NsPerSecond - 5 * NsPerSecond + 123;
+      lin_move = 64'(far_move[31:0]) + (64'd1 << 32);
+      from_time = now.ptp;
+      do_step(longint'(lin_move), 0, far_move);
+      for (int e = 0; e < NumEngines; e++) begin
+        model[e].cur_start -= 64'((far_move - 128'(lin_move)) % 128'(model[e].cur.cycle));
+        invalidate(e);
+      end
+      @(negedge clk);
+      check(now.ptp.sec - from_time.sec >= 48'd140_737_488_355_322, $sformatf(
+            "time %0d.%09d after the load from %0d.%09d", now.ptp.sec, now.ptp.ns, from_time.sec,
+            from_time.ns));
+      run_ns(200_000);
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));

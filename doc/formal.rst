@@ -330,15 +330,16 @@ of its context, in frame order and only when there is room. Like the
 commit queue of the switch, the harness offers the head of the next
 context round robin whenever the offer is free or taken, and holds it
 until the unit takes it, so that the unit's commit wait bound applies.
-``cut_waiting`` tells the unit which context and slot have a commit
-reported in the cycle, queued or on offer. The ghost takes a
+``cut_waiting_valid`` and ``cut_waiting`` show the unit each commit
+reported in the cycle or queued, with its slot, number and stream, per
+context. The ghost takes a
 good cut-through copy as delivered and commits its number as the copy
 leaves, and the stored copies of the same frame may still pass. The jobs
 ``frer_bmc`` and ``frer_cover`` keep three paths and tie the cut-through
 inputs off.
 
-The wait of a kept record for its commit runs for 289 cycles, so no trace
-of the bounded job reaches its end, and the release held while the
+The wait of a kept record for its commit runs for 192 cycles from the
+frame's last word, so no trace of the bounded job reaches its end, and the release held while the
 record's own commit is queued is not proved here. The Murphi models cover
 the end of the wait and the held release with the cuts given in their own
 chapter, and the unit test of FRER drives the commit queue and the release

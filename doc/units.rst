@@ -201,8 +201,9 @@ Header pipeline
   for the outcome lane like any other. It reads the decision broadcast
   (``dec_valid``, ``dec``) to mark the accepted copies that cut through,
   and takes the good cut-through copies on ``cut_valid``, ``cut_ready``,
-  ``cut_msg`` (``gft_ct_frer_t``), with the commit queue's ``waiting`` on
-  ``cut_waiting``. Output ``latent_error`` pulses for one cycle when a
+  ``cut_msg`` (``gft_ct_frer_t``). The commit queue shows every commit
+  still to come per context, with its slot, number and stream, on
+  ``cut_waiting_valid`` and ``cut_waiting``. Output ``latent_error`` pulses for one cycle when a
   latent error test fails. One table command port.
 
   FRER runs two pipelines of the same four stages (issue, row read, read

@@ -2159,6 +2159,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   int rc = 0;
   e->done = 1;
   adm_copy_gone(e);
+  ends_left_whole(p, e);
   if (e->capture && p < np) {
     int msg = 0, seq = 0;
     if (!ptp_fields(obs, obs_len, &msg, &seq)) msg = seq = 0;

@@ -2097,6 +2097,9 @@ DPI void m_obs_word(int p, int w, int n) {
 
 static int64_t last_end_ptp[MAX_PORTS];
 
+/* Cycles of the last soft reset write of the CPU port, with slack for the crossing */
+static int64_t cpu_reset_from_cyc = -1, cpu_reset_to_cyc = -1;
+
 #include "gft_model_ct.inc"
 #include "gft_model_guard_band.inc"
 #include "gft_model_ends.inc"
@@ -2252,35 +2255,83 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   return rc;
 }
 
-/* Extraction: metadata words and the frame without FCS */
-DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
+/*
+ * A packet of the CPU port cut by its soft reset: it was offered at first_cyc
+ * at the latest as the write completed, and it ended no earlier than the
+ * write began. Every word but the last went out unchanged, so the metadata
+ * words and data bytes before it must match a copy that the reset or the
+ * test made optional.
+ */
+typedef struct {
+  int meta[3], words;
+  long long first_cyc, cyc;
+  uint8_t b[MAX_FRAME];
+} cpu_cut_t;
+static cpu_cut_t cpu_pending;
+static int cpu_npending;
+
+static int cpu_cut(const cpu_cut_t *k) {
+  int p = np;
+  int data = k->words > 4 ? 4 * (k->words - 4) : 0;
+  if (k->first_cyc > cpu_reset_to_cyc || k->cyc < cpu_reset_from_cyc) return 1;
+  for (int i = 0; i < nexp[p]; i++) {
+    exp_t *e = expq[p][i];
+    if (e->done || !e->optional || data >= e->len || memcmp(e->b, k->b, data)) continue;
+    if (k->words > 1 && ((k->meta[0] & GFT_EXT_LEN_MASK) != e->len || ((k->meta[0] >> 16) & 0x1f) != e->ingress ||
+                         ((k->meta[0] >> 24) & 3) != e->trap))
+      continue;
+    if (k->words > 3 && e->ingress < np) {
+      int64_t stamp = (int64_t)(uint32_t)k->meta[1] * 1000000000 + (uint32_t)k->meta[2];
+      if (stamp < e->sfd_ptp - 40 || stamp > e->sfd_ptp + 40) continue;
+    }
+    note("CPU port: extraction of a %d-byte frame cut after %d words by the soft reset", e->len, k->words);
+    e->done = 1;
+    adm_copy_gone(e);
+    return 0;
+  }
+  return 1;
+}
+
+static void cpu_cut_fail(const cpu_cut_t *k) {
+  fail("CPU port: extracted packet of %d words (meta %08x), offered at cycle %lld and ended at cycle %lld, matches "
+       "no expected copy whole and was not cut by a soft reset of the port (last written from cycle %lld to %lld)",
+       k->words, k->meta[0], k->first_cyc, k->cyc, (long long)cpu_reset_from_cyc, (long long)cpu_reset_to_cyc);
+}
+
+/*
+ * The core takes a soft reset write some cycles before the access completes,
+ * so a packet that ends before the model sees the write is judged when the
+ * write completes, or fails at the end of the test.
+ */
+static void cpu_cut_judge_pending(void) {
+  if (!cpu_npending) return;
+  cpu_npending = 0;
+  if (cpu_cut(&cpu_pending)) cpu_cut_fail(&cpu_pending);
+}
+
+/* Extraction: metadata words and the frame without FCS, words in all, offered first at first_cyc */
+DPI int m_cpu_frame(int meta0, int meta1, int meta2, int words, long long first_cyc, long long cyc) {
   int p = np, found = -1;
   const uint8_t *obs = obs_buf[np];
   int obs_len = obs_count[np];
-  (void)cyc;
-  for (int i = 0; i < nexp[p]; i++) {
+  for (int i = 0; words > 3 && i < nexp[p]; i++) {
     exp_t *e = expq[p][i];
     if (e->done || e->len != obs_len || memcmp(e->b, obs, obs_len)) continue;
     found = i;
     break;
   }
-  /*
-   * A soft reset of the CPU port ends the packet in extraction with tlast on its next word. The
-   * copy was made optional by the reset, or by the test just ahead of it.
-   */
   if (found < 0) {
-    int n = obs_len > 4 ? obs_len - 4 : 0;
-    for (int i = 0; i < nexp[p]; i++) {
-      exp_t *e = expq[p][i];
-      if (e->done || !e->optional || obs_len > e->len || memcmp(e->b, obs, n)) continue;
-      note("CPU port: extraction of a %d-byte frame cut after %d bytes by the soft reset", e->len, obs_len);
-      e->done = 1;
-      adm_copy_gone(e);
+    cpu_cut_t k = {{meta0, meta1, meta2}, words, first_cyc, cyc, {0}};
+    memcpy(k.b, obs, obs_len < MAX_FRAME ? obs_len : MAX_FRAME);
+    if (!cpu_cut(&k)) return 0;
+    if (cyc > cpu_reset_to_cyc) {
+      cpu_cut_judge_pending();
+      cpu_pending = k;
+      cpu_npending = 1;
+      note("CPU port: packet of %d words at cycle %lld waits for a soft reset write of the port", words, cyc);
       return 0;
     }
-  }
-  if (found < 0) {
-    fail("CPU port: unexpected extracted frame of %d bytes (meta %08x)", obs_len, meta0);
+    cpu_cut_fail(&k);
     return 1;
   }
   exp_t *e = expq[p][found];
@@ -2307,6 +2358,7 @@ DPI int m_cpu_frame(int meta0, int meta1, int meta2, long long cyc) {
 DPI int m_final(void) {
   int missing = 0;
   m_advance(INT64_MAX / 2, now_ptp);
+  cpu_cut_judge_pending();
   for (int p = 0; p <= np; p++)
     for (int i = 0; i < nexp[p]; i++) {
       exp_t *e = expq[p][i];
@@ -2839,6 +2891,11 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
             }
           ct_ingress_reset(p);
           P->reset_cyc = cyc;
+          if (p == np) {
+            cpu_reset_from_cyc = cyc - ((t1 - t0) * 2 + 24) / 25 - 4;
+            cpu_reset_to_cyc = cyc + 16;
+            cpu_cut_judge_pending();
+          }
           /* empty the port's timestamp FIFOs, which are held in reset */
           if (p < np) {
             tsn[0][p] = tsn[1][p] = 0;

@@ -41,7 +41,8 @@ import "DPI-C" function void m_ts_pop(input int p, input int dir, output int val
                                       output int msg, output longint stamp);
 import "DPI-C" function int m_ts_count(input int p, input int dir);
 import "DPI-C" function void m_inject_end(input longint cyc, input longint ptp);
-import "DPI-C" function int m_cpu_frame(input int meta0, input int meta1, input int meta2, input longint cyc);
+import "DPI-C" function int m_cpu_frame(input int meta0, input int meta1, input int meta2, input int words,
+                                         input longint first_cyc, input longint cyc);
 import "DPI-C" function int m_final();
 import "DPI-C" function int m_expected_count(input int p);
 import "DPI-C" function int m_outstanding(input int p);

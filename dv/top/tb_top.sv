@@ -665,25 +665,30 @@ module tb_top;
   // Extraction monitor with random backpressure
   int ext_words = 0;
   int unsigned ext_meta[3];
+  longint ext_first_cyc = -1;
   always @(posedge clk) begin
     if (!rst_n) begin
       ext_words = 0;
+      ext_first_cyc = -1;
       m_tready <= 1'b0;
     end else begin
+      // note the cycle the packet first offers a word, so the model can tell a packet cut by a soft reset
+      if (m_tvalid === 1'b1 && ext_words == 0 && ext_first_cyc < 0) ext_first_cyc = cyc;
       if (m_tvalid === 1'b1 && m_tready === 1'b1) begin
+        if (ext_words == 0) m_obs_clear(CPU);
         if (ext_words < 3) ext_meta[ext_words] = m_tdata;
         else begin
           int n;
           n = m_tkeep[3] ? 4 : m_tkeep[2] ? 3 : m_tkeep[1] ? 2 : 1;
-          if (ext_words == 3) m_obs_clear(CPU);
           m_obs_word(CPU, m_tdata, m_tlast ? n : 4);
         end
         ext_words++;
         if (m_tlast) begin
           cpu_frames++;
-          check(ext_words > 3 && m_cpu_frame(ext_meta[0], ext_meta[1], ext_meta[2], cyc) == 0,
+          check(m_cpu_frame(ext_meta[0], ext_meta[1], ext_meta[2], ext_words, ext_first_cyc, cyc) == 0,
                 "extracted frame matches the model");
           ext_words = 0;
+          ext_first_cyc = -1;
         end
       end
       m_tready <= ($urandom(axi_seed++) % 100) < extract_ready_pct;

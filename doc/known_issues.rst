@@ -102,6 +102,38 @@ Open faults
   the rule that a step never finds a frame on the wire, and bytes can leave
   under a closed gate. The registered time distribution lengthens the
   window by two cycles. Found by reasoning, with no test.
+* The commit unit's leads of 256, 2,000 and 400 ns are sized for the
+  nominal 12.5 ns a cycle. At an increment far above it, resolving a passed
+  base takes longer than its lead, and S0 can come one or more cycles later
+  than the smallest. Found by reasoning, with no test.
+* The pps pulse of a time load comes 15 or 16 cycles after the loaded time
+  takes effect, so it is late against the second it marks (``make top
+  TEST=time_load_pps``). The cause was not analysed.
+* ``make top TEST=pe_late_start`` and ``pe_late_start_list`` on the 3- and
+  8-port builds fail in a few pairs, where the express frame starts about
+  3 us after the test's bound behind a class 0 frame that reached the wire
+  225 to 340 ns after the express frame's last word. The scheduler's own
+  check ``start_by_projection`` holds, so that frame's first mPacket began
+  in the merge sublayer before the express pick, which Preemption contexts
+  allows, but the ports cannot show it. The specification gives no latest
+  time from a frame's last word to its queue and no longest lead of the
+  merge sublayer over the wire, so the test's bound is taken from the
+  design's delay of a lone frame. On the RTL before the held start 22 and
+  14 of 36 pairs failed by 2.9 to 3.6 us.
+* Base and change times are judged by their 48-bit seconds against the
+  time, up to 2^47 s either way (Commit and swap), and these findings of a
+  review of that rule were not worked: a step after a load that left the
+  time more than 2^47 s from a running list's S0 can place the list off its
+  phase when the cycle time does not divide 2^48 s (TBW-01), a load can turn
+  a pending base into one about 2^47 s ahead, and no register withdraws a
+  pending commit (TBW-02), and an old cycle that starts while a commit is
+  still being resolved can break the extension rule (TBW-07).
+* A frame over its stream's max SDU keeps its FRER record aside until its
+  wait runs out, although no cut-through copy of it can commit (FCT-04), and
+  the commit of a record from before a row write is taken against the new
+  row, where with take-any set it can restart the window far from the new
+  stream's numbers (FCT-05). Found by review of the specification, with no
+  test.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -130,12 +162,22 @@ Open faults
   its class, picks only those held resends until one of their gates opens
   (finding RPC-04). The class rule appears to keep a reader from reaching
   that state, but this rests on reasoning only.
-* In ``make top TEST=ends_resend_per_class`` on the 8- and 16-port builds,
-  after three of four early ends close together, no frame starts on the port
-  for about 100 us although a frame of a lower class fits, and on the
-  16-port build one frame starts 88 ns after the model's bound. The stall
-  was seen on the one-resend-per-context design as well, and its cause was
-  not analysed. The 3-port build passes.
+* In ``make top TEST=ends_resend_per_class CFG=GftCfgLarge`` six Starts
+  after an early end come 50 to 175 ns after the model's bound, and one
+  class 2 frame starts 452 ns after its class opens. While no class can go,
+  the read-ahead names the held resend of a class shut for 120 us, so the
+  frame of the class that opens first is picked without read-ahead (up to
+  575 ns from pick to wire on this build). The gate status gives no time at
+  which a shut gate opens. The 3- and 8-port builds pass.
+* In ``make top TEST=order_resend_ended_twice`` on the 8- and 16-port
+  builds a frame ended early a second time leaves behind the younger frame
+  of its class that was held meanwhile (finding RPC-02). When the younger
+  frame, held by the scheduler, is picked again, the older one is taken
+  into the freed hold, so the reader stops showing its class among the
+  resends picked again, and the younger frame is not handed back at its
+  Start. The reader should keep offering no resend picked again of a class
+  while a frame of that class picked again from the hold is still in it.
+  The mend was not built.
 * The handshake that gives the scheduler a reader's resend is combinational
   across the reader, the port slice and the scheduler (a priority choice
   over six entries and a class lookup). The classes that the readers show
@@ -168,25 +210,31 @@ Open faults
   by reasoning.
 * Frame order is kept per class and ingress context. On a merge-capable port
   a frame of the express context can cut through ahead of a frame of the
-  same class on the preemptable context that is still closing (finding
-  CTO-05). Found by reasoning, with no test.
-* Runts still cost the ingress writer a cell grant, a frame-table row and a
-  release, each from an arbiter that serves one a cycle. Runts back to back
-  on 14 ports need 0.875 of each, so the writers of those ports lose words
-  and their close and decision queues overflow (``make top
-  TEST=frer_commits_wait CFG=GftCfgLarge``, and ``frer_runt_flood_shortest``
-  with runts of no bytes every 5 receive words on 13 ports, where the cycle
-  watchdog then ends the run). Every FRER number of ``frer_commits_wait``
-  leaves once. A spare cell kept for a context's next frame after a runt
-  would remove the cost, and was not built. The header path now sheds the
-  header of a frame that ends bad before the header is taken (Latency
-  budget), so runts no longer overflow the parser's header buffer.
-* A port context holds at most three ended frames at its end stage, so
-  runts at the shortest gap right behind a good frame whose end or done
-  message waits more than about 30 cycles in FRER fill the writer's queue
-  of ended frames (assertion ``end_queue_room``). The bounds of Lanes and
-  waits (96 cycles on the 16-port build) do not keep within that. Found by
-  reasoning, with no test.
+  same class on the preemptable context that is still closing, or parked
+  behind a FRER copy (finding CTO-05). ``make top TEST=order_contexts_ct``
+  fails in those rounds on the 8- and 16-port builds. The specification
+  orders only the frames of one ingress context.
+* Frames that carry a decision (good frames, and frames that end bad after
+  their header was taken, at most one in 26 cycles a port) still take the 3
+  entries of the end queue, so more than two of them behind a frame whose
+  FRER end or done message waits its full bound fill it (assertion
+  ``end_queue_room``). Found by reasoning, with no test.
+* The first runt of 5 bytes or more behind a good frame asks for a cell.
+  Until that cell is answered, each such runt that ends keeps a closing end
+  and a cell slot, one every 13 cycles. The wait is at most three rounds of
+  the contexts (21, 51 and 99 cycles), so under the longest grant wait the 4
+  cell slots or 5 closing ends of the 8- and 16-port builds can run out.
+  Found by reasoning, with no test.
+* The spare cell of a port context (Buffer admission) was reviewed from the
+  specification alone, and these findings were not worked: a runt whose
+  class charge is granted after its end may leave a class charged for a
+  cell that has become the spare (SPC-01), shed runts behind a frame that
+  carries a decision can still fill the closing queue (SPC-02), a second
+  cell granted to a context that has a spare is not described (SPC-03), a
+  spare of a port that goes quiet stays until ``rst_n`` and no register
+  shows spares (SPC-04), and the Resets table does not list spares as kept
+  at a soft reset (SPC-05). The RTL was not checked against SPC-01 to
+  SPC-03.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a
@@ -205,16 +253,9 @@ Open faults
   60 of them on each of 7 ports of the 8-port build overflowed the ingress
   writers' queues of ended frames and the parser's header buffer, leaked
   cells and lost 6 good frames. Runts of 6 words passed clean. The probe is
-  not in the suite and was not run again after the header path began to shed
-  the headers of such frames. The writer's cost of a runt is unchanged
-  (above).
-* A time loaded into the last second, 2^48 - 1 s, wraps the seconds to 0
-  while the linear count runs on, and the assertion
-  ``linear_matches_ptp`` then fails. The specification does not say what
-  follows the last second. Found by reasoning and a unit-test probe.
-* A change time or base time 2^63 ns (about 292 years) or more away from
-  the time is misjudged, because the commit unit and the gate engines
-  compare 64-bit linear differences. Found by reasoning, with no test.
+  not in the suite and was not run again. The runt phase of ``make unit
+  U=buf_path`` now sends such frames in every receive word on every context
+  and passes on the three builds.
 * While a preemptable frame is in progress the scheduler's projected end of
   it stays approximate: a resume is charged at every hold start, a hold is
   charged from its first cycle rather than from the boundary the frame stops

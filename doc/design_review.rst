@@ -1407,3 +1407,181 @@ span of each express frame picked before the Start.
        three bounds".
      - Mended in the text.
      - None.
+
+Spare cell review
+-----------------
+
+A change to Buffer admission was reviewed from the interface specification
+and the change alone. A port context keeps the cell of a frame that ends
+bad while it holds only its first cell, and is not charged to a class, as
+its spare for its next frame, so such a frame takes no cell grant, no
+frame-table row and no release. A shed frame with no cell leaves the
+closing queue without entering the end queue. The findings reached the
+integration after the RTL was built and were not worked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - SPC-01
+     - High
+     - A 40-byte runt whose decision comes about 12 cycles after its last
+       word holds one uncharged cell at its end, which becomes the spare.
+       The decision then charges the cell to its class, and no release
+       follows, so the class count drifts up with every such runt.
+     - Open. The RTL was not checked against the case. Listed in the known
+       issues.
+     - None.
+   * - SPC-02
+     - High
+     - On the 16-port build three good frames fill the end queue behind a
+       frame whose FRER messages wait their full bounds, and 5-byte runts
+       every 13 cycles then fill the closing queue behind the third.
+     - Open. Listed in the known issues with the end queue entry.
+     - None.
+   * - SPC-03
+     - Medium
+     - A runt whose cell request is still waiting when a second runt of
+       the context starts leaves two cells that could become spares, and
+       the text does not say how the surplus cell is released.
+     - Open. Listed in the known issues.
+     - ``cell_mgr`` unit test, spare phase, drives a keep and a take in
+       one cycle, not this case.
+   * - SPC-04
+     - Medium
+     - A port that receives one runt and then goes quiet keeps its spare
+       until ``rst_n``, and no register shows spares, so a class can be
+       refused while ``SW_FREE_CELLS`` is not zero.
+     - Open. Listed in the known issues.
+     - None.
+   * - SPC-05
+     - Medium
+     - Port soft reset keeps spares, but the Resets table does not list
+       them among what a soft reset keeps.
+     - Open, wording. Listed in the known issues.
+     - None.
+   * - SPC-06
+     - Low
+     - Wording of the grant rule, the order of a spare start against the
+       grants of the same cycle, and the frame-table row of a frame that
+       starts in the spare.
+     - Open, wording.
+     - None.
+
+48-bit seconds and FRER commit review
+-------------------------------------
+
+Two changes were reviewed from the interface specification and the changes
+alone. In the first, the seconds count modulo 2^48, and base and change
+times are judged against the time by their 48-bit seconds, up to 2^47 s
+either way. In the second, the FRER end message carries the cycles elapsed
+since the frame's last word, a kept record's wait is timed from that word,
+and a cut-through commit names its frame's stream as well as its context,
+slot and number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - TBW-01
+     - Medium
+     - A load leaves the time just under 2^47 s from a running list's S0
+       with a cycle of 77,777 ns. Ten seconds later a step of 1 ns reads
+       the distance as negative and places the list 31,079 ns off its
+       phase.
+     - Open. Listed in the known issues.
+     - None.
+   * - TBW-02
+     - Medium
+     - A commit with base 20 s at 10 s, then a load to 2^47 + 21 s. The
+       base now reads as almost 2^47 s ahead, and no register withdraws the
+       pending commit.
+     - Open. Listed in the known issues.
+     - None.
+   * - TBW-03
+     - Low
+     - The extremes of "2^47 s" ahead and behind are off by up to one
+       second in the text.
+     - Open, wording.
+     - None.
+   * - TBW-04
+     - Low
+     - "The low 32 bits of the time" does not say that it means the linear
+       nanoseconds, whose low bits run on across the wrap because 2^48 s is
+       a multiple of 2^32 ns.
+     - Open, wording.
+     - None.
+   * - TBW-05
+     - Low
+     - The swap time, the multiple of T and the receive and transmit stamps
+       do not say that their seconds carry and borrow modulo 2^48.
+     - Open, wording.
+     - ``make top TEST=time_seconds_wrap`` checks stamps across the wrap.
+   * - TBW-06
+     - Low
+     - The driver call ``ptp_step`` says that a load is carried out as a
+       step by the difference, which TB_STEP cannot hold for far loads.
+     - Open, wording.
+     - None.
+   * - TBW-07
+     - Medium
+     - An old cycle that starts while a commit with a passed base is still
+       being resolved can start less than the extension before the S0 that
+       the resolution then gives. Not introduced by the change.
+     - Open. Listed in the known issues.
+     - None.
+   * - FCT-01
+     - High
+     - Seven 64-byte frames of one express context at an 8-byte gap, each
+       ending good but refused, keep seven records together, because six
+       frame spacings (307 cycles) are shorter than the 317-cycle wait.
+     - Fixed. The wait is 192 cycles, so every kept record is gone 220
+       cycles after its last word, and six spacings of the shortest
+       spacing that Receive allows (41.92 cycles) take 251.5 cycles.
+     - ``frer`` unit test, phase of seven truncated frames 41.92 cycles
+       apart (fails on the 292-cycle wait).
+   * - FCT-02
+     - High
+     - A parked copy of the same stream and number can share context and
+       slot with a kept record that cuts through, so a commit matched on
+       the four fields could reach the parked copy.
+     - No change. The commit only matches a record that is accepted and
+       marked as cutting through, which a parked copy never is.
+     - ``frer`` unit test, phase of a parked twin (passes before and
+       after).
+   * - FCT-03
+     - Low
+     - The rule of Copies and records leaves out that a record whose wait
+       has run out is released.
+     - Mended in the text.
+     - None.
+   * - FCT-04
+     - Low
+     - A frame over its stream's max SDU is kept for its whole wait,
+       although no cut-through copy of it can commit.
+     - Open. The release at the end needs a bit of the end message. Listed
+       in the known issues.
+     - None.
+   * - FCT-05
+     - Medium
+     - After a row write, the commit of a record from before it restarts
+       the window of the new stream far from its numbers.
+     - Open. Not introduced by the change. Listed in the known issues.
+     - None.
+   * - FCT-06
+     - Low
+     - A truncated end can hold its context's end stage for 401 cycles on
+       the 16-port build, and the text does not say what the writer does
+       when its queues fill meanwhile.
+     - Open, wording.
+     - None.

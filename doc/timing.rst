@@ -831,20 +831,20 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 ``gft_buf_arb``       ``cdc4873``  42       0       6.02/6.74   0.55/0.21  one step   same
 ``gft_rmon_tap``      ``c295473``  270      0       6.26/8.30   0.26/0.21  two steps  same
-``gft_step_reg``      ``274af10``  290      0       8.98/9.43   0.28/0.26  two steps  same
 ``gft_egr_share``     ``9b9fd76``  494      0       5.46/6.50   0.26/0.21  two steps  same
 ``gft_irq_ctrl``      ``cdc4873``  533      0       7.73/8.92   0.22/0.22  one step   same
 ``gft_crc32``         ``cdc4873``  553      0       1.32/4.77   1.23/0.95  one step   same
+``gft_step_reg``      ``413c94c``  600      0       8.86/9.38   0.26/0.26  two steps  same
 ``gft_time_reg``      ``274af10``  638      0       8.89/9.39   0.22/0.24  two steps  same
-``gft_ing_order``     ``40cc0fb``  641      0       5.45/6.50   0.25/0.21  two steps  same
+``gft_ing_order``     ``413c94c``  750      0       5.43/6.49   0.28/0.20  two steps  same
 ``gft_seq_divider``   ``cdc4873``  1,017    0       4.77/7.67   0.30/0.21  one step   same
 ``gft_ct_delay``      ``e526f2a``  1,095    2       6.35/8.68   0.19/0.21  two steps  same
 ``gft_apb_bridge``    ``d172576``  1,096    0       3.20/3.52   0.30/0.20  two steps  same
-``gft_ct_frer``       ``f3dea79``  1,199    0       4.82/6.23   0.33/0.21  two steps  same
 ``gft_egr_shaper``    ``e526f2a``  1,504    0       1.89/6.55   0.23/0.19  two steps  same
 ``gft_vlan_table``    ``e526f2a``  1,646    2       2.86/8.49   0.19/0.21  two steps  same
 ``gft_mms_frag``      ``40cc0fb``  1,808    0       3.60/5.75   0.24/0.20  two steps  same
 ``gft_tbl_port``      ``cdc4873``  1,848    0       6.79/7.06   0.40/0.21  one step   same
+``gft_ct_frer``       ``413c94c``  1,905    0       4.40/6.12   0.48/0.21  two steps  same
 ``gft_tx_fcs``        ``cdc4873``  2,147    0       2.77/6.84   0.26/0.20  one step   same
 ``gft_ts_fifo``       ``274af10``  2,473    0       7.09/8.64   0.25/0.21  two steps  same
 ``gft_hdr_arb``       ``40cc0fb``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
@@ -853,36 +853,36 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_mac_tx``        ``c295473``  3,873    0       1.97/5.05   0.21/0.20  two steps  same
 ``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
 ``gft_regs_table``    ``e526f2a``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
-``gft_ct_egress``     ``e526f2a``  4,568    0       4.89/7.01   0.27/0.20  both       same
-``gft_cpu_port``      ``274af10``  4,784    0       5.70/6.66   0.22/0.20  two steps  same
+``gft_cpu_port``      ``413c94c``  4,699    0       5.31/6.56   0.30/0.20  two steps  same
+``gft_ct_egress``     ``413c94c``  4,741    0       5.22/6.99   0.39/0.19  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
-``gft_gcl_step``      ``e526f2a``  5,892    0       1.71/6.25   0.28/0.20  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_egr_reader``    ``ca61b24``  6,144    0       5.03/6.61   0.25/0.20  two steps  same
+``gft_egr_reader``    ``413c94c``  6,229    0       5.74/6.63   0.31/0.19  two steps  same
 ``gft_frer_update``   ``40cc0fb``  6,720    0       1.08/4.68   1.12/0.91  two steps  same
-``gft_gcl_commit``    ``274af10``  6,954    0       1.66/6.36   0.26/0.19  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
-``gft_mms_tx``        ``40cc0fb``  8,314    0       1.96/5.96   0.24/0.20  two steps  same
+``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
+``gft_mms_tx``        ``413c94c``  8,414    0       1.63/6.11   0.27/0.19  two steps  same
 ``gft_frame_editor``  ``c295473``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
-``gft_timebase``      ``274af10``  9,209    0       1.98/6.49   0.22/0.18  two steps  same
+``gft_gcl_commit``    ``413c94c``  9,252    0       1.99/6.52   0.23/0.18  two steps  same
+``gft_timebase``      ``413c94c``  9,402    0       1.95/6.47   0.24/0.18  two steps  same
 ``gft_ct_permit``     ``40cc0fb``  9,666    0       1.30/5.66   0.34/0.19  two steps  same
-``gft_queue_mgr``     ``ee6d437``  10,714   8       2.18/5.34   0.39/0.08  two steps  same
-``gft_egr_proj``      ``40cc0fb``  11,588   0       1.45/5.38   0.18/0.19  two steps  same
+``gft_queue_mgr``     ``413c94c``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
+``gft_egr_proj``      ``413c94c``  11,618   0       1.56/5.37   0.23/0.19  two steps  same
 ``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
 ``gft_gcl_guard``     ``e526f2a``  13,427   0       1.73/5.16   0.23/0.19  two steps  same
 ``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
-``gft_ing_writer``    ``40cc0fb``  17,565   0       5.01/7.78   0.30/0.18  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
-``gft_egr_sched``     ``40cc0fb``  20,024   0       1.49/5.67   0.24/0.18  two steps  same
+``gft_ing_writer``    ``413c94c``  19,741   0       3.53/5.94   0.28/0.19  two steps  same
+``gft_egr_sched``     ``413c94c``  21,165   0       1.04/5.69   0.17/0.19  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
-``gft_regs``          ``274af10``  35,186   0       3.76/7.26   0.35/0.19  two steps  same
-``gft_gate_engine``   ``274af10``  36,423   0       0.82/4.58   0.22/0.18  two steps  same
+``gft_regs``          ``413c94c``  36,161   0       2.99/7.28   0.47/0.19  two steps  same
+``gft_gate_engine``   ``413c94c``  39,398   0       0.67/4.67   0.26/0.16  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
 ``gft_cell_mgr``      ``274af10``  58,113   8       0.18/4.69   0.40/0.19  two steps  same
-``gft_frer_records``  ``abe69a8``  62,918   0       0.72/4.58   0.29/0.20  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
+``gft_frer_records``  ``413c94c``  90,917   0       0.56/4.63   0.42/0.18  two steps  same
 ``gft_frer``          ``ca61b24``  94,732   21      0.21/4.51   0.52/0.14  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========

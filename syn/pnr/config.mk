@@ -59,6 +59,12 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 
+# Repair setup harder on the two units whose first layout at this RTL missed
+# the slow corner after routing (FRER by 0.66 ns, the cell manager by 0.03 ns)
+ifneq ($(filter gft_frer gft_cell_mgr,$(DESIGN_NAME)),)
+export SETUP_SLACK_MARGIN = 0.4
+endif
+
 # Fill cells only, because decap cells break rule M1.b
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export USE_FILL = 1

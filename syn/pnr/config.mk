@@ -59,9 +59,10 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 
-# Repair setup harder on the two units whose first layout at this RTL missed
-# the slow corner after routing (FRER by 0.66 ns, the cell manager by 0.03 ns)
-ifneq ($(filter gft_frer gft_cell_mgr,$(DESIGN_NAME)),)
+# Repair setup harder on FRER, whose layout missed the slow corner by
+# 0.66 ns with the usual margin and by 0.09 ns with this one. The cell
+# manager keeps the usual margin, with which it missed by less.
+ifeq ($(DESIGN_NAME),gft_frer)
 export SETUP_SLACK_MARGIN = 0.4
 endif
 

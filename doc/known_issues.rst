@@ -81,10 +81,20 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is still about 25,000 cells (25,105 on the default
-  build, from 27,961), most of it in the guard band's per-class bounds and
+* Each gate engine is still about 28,000 cells (27,743 on the default
+  build in synthesis of the unit alone, from 25,518 before the comparisons
+  of the 48-bit seconds), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
+* The unit layouts of ``gft_frer`` and ``gft_cell_mgr`` at the small
+  build miss the 12.5 ns clock at the slow corner on commit ``413c94c``,
+  after two layouts each: ``gft_frer`` by 0.09 ns at best (128,190 routed
+  cells, from 94,732, since FRER's commits now name their stream and each
+  record compares with every queued and in-lane commit of its context) and
+  ``gft_cell_mgr`` by 0.03 ns at best, after its spare cells (Timing,
+  Routed units). The RTL was not changed for them. The whole switch was not
+  synthesized with this release's FRER, so its area and timing at the
+  default and large builds are not known.
 * Whether ``.ci/run`` meets its 90 minutes on 2 cores is not known, and
   it may not. On commit ``ebad735`` its jobs used 11,003 s of processor
   time on an 8-core machine (at least 92 minutes on 2 cores), on commit
@@ -193,12 +203,6 @@ Open faults
   because the scheduler's ranking is a cycle older than the queue heads.
   The queue manager's assertion ``dequeue_of_presented_head`` would then
   fail. Found by reasoning, with no test.
-* The FRER record rings of 9 and 6 records, the six places aside and the
-  header lane's copy of the rows were laid out only as units at the small
-  build, where ``gft_frer`` grew from 47,124 to 94,732 routed cells and
-  meets the clock by 0.21 ns (Timing, Routed units). The whole switch was
-  not synthesized with them, so their area and timing at the default and
-  large builds are not known.
 * Condition 6 of cut-through Permission holds back every copy of a class
   behind a stored copy of the same ingress context and class that is not yet
   enqueued. A context whose copy was stored behind a busy port therefore

@@ -818,7 +818,9 @@ check can give no answer within its budget (``gft_cell_mgr`` had given none
 after 11 minutes when it was stopped).
 
 Every layout in the table routes every net and ends with no router
-violation, and no setup or hold slack is negative at either corner. Cells
+violation, and no hold slack is negative at either corner. No setup slack is
+negative either, except at the slow corner of ``gft_frer`` and
+``gft_cell_mgr``, which miss the clock (below). Cells
 counts the standard cells of the routed unit, with its buffers and clock
 tree but without fill and tap cells. Equal means that the equivalence check
 of the routed netlist exited with 0, in one step unless the column says
@@ -880,24 +882,35 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_gate_engine``   ``413c94c``  39,398   0       0.67/4.67   0.26/0.16  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
-``gft_cell_mgr``      ``274af10``  58,113   8       0.18/4.69   0.40/0.19  two steps  same
+``gft_cell_mgr``      ``413c94c``  58,596   8       -0.03/4.51  0.38/0.17  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
 ``gft_frer_records``  ``413c94c``  90,917   0       0.56/4.63   0.42/0.18  two steps  same
-``gft_frer``          ``ca61b24``  94,732   21      0.21/4.51   0.52/0.14  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
+``gft_frer``          ``413c94c``  128,190  21      -0.09/4.54  0.36/0.06  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
 Every layout in the table has its unit's RTL of this release. The units
 whose RTL changed after their first layouts were laid out and proved again
 on the commits given, with the two-step check of ``scripts/pnr_units.sh``
-and ``PNR_EQUIV=1``. ``gft_time_reg`` and ``gft_step_reg`` have their first
-layouts.
+and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
+type of the package grew.
+
+Two units miss the 12.5 ns clock at the slow corner on the RTL of commit
+``413c94c``, after two layouts each. ``gft_frer`` missed by 0.66 ns
+(127,897 cells) with the usual setup margin of 0.05 ns and by 0.09 ns with
+a margin of 0.4 ns, which ``syn/pnr/config.mk`` now sets for it (commit
+``80dbf13``). Its commit matching of this release compares each record
+with the queued and in-lane commits of its context, and the records grew
+with it. ``gft_cell_mgr`` missed by 0.03 ns with the usual margin and by
+0.49 ns with 0.4 ns, so it keeps the usual one. The table gives the best
+layout of each. Both routed netlists were proved equal to their RTL.
 
 Five units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_frer`` (72,567 cells on commit ``ca61b24``),
-``gft_fwd_pipe`` (70,000 on commit ``40cc0fb``), ``gft_frer_records``
-(51,595 on commit ``abe69a8``), ``gft_classifier`` (45,695 on commit
-``e526f2a``) and ``gft_cell_mgr`` (42,967). ``gft_fwd_pipe`` is laid out
+small build: ``gft_frer`` (93,549 cells on commit ``413c94c``),
+``gft_frer_records`` (73,135 on commit ``413c94c``), ``gft_fwd_pipe``
+(70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
+``e526f2a``) and ``gft_cell_mgr`` (42,938 on commit ``413c94c``).
+``gft_fwd_pipe`` is laid out
 whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
 whole and as ``gft_frer_records`` and ``gft_frer_update``.

@@ -338,7 +338,7 @@ leaves, and the stored copies of the same frame may still pass. The jobs
 ``frer_bmc`` and ``frer_cover`` keep three paths and tie the cut-through
 inputs off.
 
-The wait of a kept record for its commit runs for 192 cycles from the
+The wait of a kept record for its commit runs for 292 cycles from the
 frame's last word, so no trace of the bounded job reaches its end, and the release held while the
 record's own commit is queued is not proved here. The Murphi models cover
 the end of the wait and the held release with the cuts given in their own

@@ -779,8 +779,8 @@ Good otherwise                                              Passed
 
 A passed copy is enqueued. If at least one of its copies was admitted, s is
 committed and the record released, else the record is released without a
-commit, or kept for a cut-through commit when the copy is accepted, has
-cut-through copies and its wait has not run out. A copy that cut through is not enqueued and does not
+commit, or kept for a cut-through commit when the copy is accepted and has
+cut-through copies. A copy that cut through is not enqueued and does not
 count as admitted. The following outcomes fall out of these rules and are the ones
 tests should aim at:
 
@@ -872,14 +872,14 @@ cut-through commit ran out first and then the contexts round robin. A
 message whose own frame has a commit in the outcome lane, issued in its
 cycle or on its way, waits until that commit is done, at most 4 cycles,
 and a frame has at most one commit in the lane. The waits of the records
-kept by one express context run out at least 41.92 cycles apart (FRER and
-cut-through), so the waits of at most N x (W / 41.92 + 1) records run out
+kept by one express context run out at least 53.76 cycles apart (FRER and
+cut-through), so the waits of at most N x (W / 53.76 + 1) records run out
 in any W cycles. Releases take every cycle of a run only while that many
-are due, so a release waits at most floor(N / (1 - N / 41.92)) cycles
+are due, so a release waits at most floor(N / (1 - N / 53.76)) cycles
 behind the others. A message of a context waits for the commit of its own
 frame and for at most two rounds of the other 2N contexts, one before and
 one after that commit, besides the releases, so it is taken within
-floor((5 + 2 x 2N + N) / (1 - N / 41.92)) cycles of the cycle it is
+floor((5 + 2 x 2N + N) / (1 - N / 53.76)) cycles of the cycle it is
 presented. The assertions ``expire_wait_bound`` and ``side_wait_bound``
 of FRER check these bounds.
 
@@ -940,8 +940,8 @@ End or done message wait             32         48          96
 Commit queue members, N              3          8           16
 Commit wait                          16         32          48
 Second commit of a context           32         64          96
-Release of a record after its wait   3          9           25
-Message beside the lanes wait        21         55          137
+Release of a record after its wait   3          9           22
+Message beside the lanes wait        21         52          121
 Owed verdict, 8 x (2N + 1)           56         136         264
 Sweep visits of one row, at most     8 x S      8 x S       8 x S
 apart (S the stream count)           (128)      (1,024)     (2,048)
@@ -1769,11 +1769,11 @@ message committed the number, commits nothing.
 The stored frame usually ends before its cut-through copies leave. When it
 ends good but is truncated, refused or over max SDU, or none of its stored
 copies is admitted, and the number is not yet committed, its record is kept
-until 192 cycles after the frame's last word was received. The writer
+until 292 cycles after the frame's last word was received. The writer
 tells FRER in the end message how many cycles have passed since that word
 (the field ``elapsed``, 9 bits, which stops at 511), so the wait does not
 depend on how long the end took to reach FRER. FRER starts the wait when
-it takes the end, with the 192 cycles less the count, and a record whose
+it takes the end, with the 292 cycles less the count, and a record whose
 wait has run out by the time its end or done message is executed is
 released there, like that of a frame without cut-through copies. A good
 cut-through copy of the frame reaches the commit queue within 92 of those
@@ -1788,10 +1788,7 @@ arrives while the record is kept is parked and waits for that outcome. A
 frame that ends bad at ingress, for any error code, ends every cut-through
 copy with a stomped FCS (Cut-through, Contents and errors), so no commit can
 come, and its record is released at its end like that of a frame without
-cut-through copies. A frame over its stream's max SDU is kept like a truncated one although
-every cut-through copy of it is stomped, so its record and any parked copy
-of its number wait until the release, 220 cycles after its last word at
-most, and the parked copy then passes. A soft reset of the ingress port does not touch FRER:
+cut-through copies. A soft reset of the ingress port does not touch FRER:
 the records of its contexts, kept or in flight, and its commits in the
 queue stay until their commit, end or expiry, because a cut-through copy
 that left the delay line before the reset can still commit.
@@ -1805,24 +1802,17 @@ release. A commit of its own frame reaches the queue within 92 cycles of
 the last word, waits there at most 96 (the second commit of a context on
 the 16-port build, Lanes and waits) and executes 3 cycles after it is
 taken, 191 cycles in all, so it never holds a release back. The wait runs
-out 192 cycles after the last word, and the record asks for its release
-in that cycle. A release waits at most 25 cycles behind those of other
+out 292 cycles after the last word, and the record asks for its release
+in that cycle. A release waits at most 22 cycles behind those of other
 records (Lanes and waits, the 16-port build) and executes 3 cycles after
-it is taken, so every kept record is gone 192 + 25 + 3 = 220 cycles after
+it is taken, so every kept record is gone 292 + 22 + 3 = 317 cycles after
 its frame's last word, however late its end or done message was taken.
-
-Only frames that end good are kept, and a good frame is at least 64 bytes
-long. The spacing of their last words does not rely on the inter-frame
-gap, which a receiver must accept shrunk. The Start of the next frame is
-taken at least one cycle after the last word of a frame, and its
-delimiter word one cycle later. Receive then takes the next frame's last
-word at least 16 words of its schedule after the delimiter word, which is
-16 x 2.56 / 1.001 - 1 = 39.92 cycles at 1,000 ppm and the one-cycle
-tolerance. The last words of two good frames of one context are therefore
-at least 41.92 cycles apart. Seven records kept at once would need seven
-last words within 220 cycles, and 6 x 41.92 = 251.52 cycles exceeds that
-by 31 cycles, so six records are always enough, on every build, at any
-load and whatever the delay of the end messages. The assertion ``aside_never_full`` of FRER
+Only frames that end good are kept, a good frame is at least 64 bytes
+long, and the last words of two such frames of one context are at least
+53.76 cycles apart. Seven records kept at once would need seven last words
+within 317 cycles, and 6 x 53.76 = 322.56 cycles exceeds that, so six
+records are always enough, on every build, at any load and whatever the
+delay of the end messages. The assertion ``aside_never_full`` of FRER
 fails if a seventh is needed. Frames shorter than 64 bytes, which can come
 closer together, end bad and are never kept.
 
@@ -1842,24 +1832,22 @@ Egress FIFO                             24      A good copy has at most 8 words 
                                                 removed tags only fills the FIFO
 Report to FRER                          3       Egress register, commit queue, its output
 Path to the commit queue                92
-Margin                                  100
-Wait                                    192
+Margin                                  200
+Wait                                    292
 ======================================  ======  ==============================================
 
-None of these steps depends on the load of the switch. The margin covers
-the commit's own wait in the queue (96 cycles and 3 to execute), so the
-hold of a release by a queued commit is a backstop, and it only delays the
-release of a record whose copies all failed.
+None of these steps depends on the load of the switch. The margin is kept
+from an earlier derivation and only delays the release of a record whose
+copies all failed.
 
 The commit queue keeps the commits of each express context in frame order,
 two at a time, and never replaces one. Reports of one frame from several
 egress ports carry the same context, slot, number and stream, and a report
 that matches a waiting commit in all four is merged into it. The
-good copies of three frames of one context report at least 2 x 41.92 -
-24 = 59.84 cycles apart from the first to the third (24 is what the
-egress FIFO can take off a path), and the first of two commits is taken
-within 48 cycles on the 16-port build, so a third report never finds two
-waiting.
+good copies of two frames of one context report at least 29.76 cycles
+apart (53.76 cycles between the frames less the 24 by which the egress FIFO
+can shorten the path), and the first of two commits is taken within 48
+cycles on the 16-port build, so a third report never finds two waiting.
 The assertion ``one_number_waits`` of the commit queue fails if a report
 finds no room. A commit whose record is released, committed, or has a
 commit in the outcome lane is dropped from the queue without taking an

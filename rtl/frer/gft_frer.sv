@@ -1036,9 +1036,9 @@ module gft_frer
   localparam int unsigned CommitWaitBound = 16 * ((NumPorts + 5) / 6);
   // Beside the lanes: 4 cycles of a commit of the message's own frame, two
   // rounds of the other contexts and the releases of the records, which
-  // take at most N(W / 41.92 + 1) of any W cycles
+  // take at most N(W / 53.76 + 1) of any W cycles
   localparam int unsigned SideWaitBound =
-      ((5 + 2 * (NumCtx - 1) + NumPorts) * 4192) / (4192 - 100 * NumPorts);
+      ((5 + 2 * (NumCtx - 1) + NumPorts) * 5376) / (5376 - 100 * NumPorts);
   // Every 8 cycles one has no verdict of the lane, and each owed context
   // takes one such cycle in turn
   localparam int unsigned OwedVerdictBound = 8 * NumCtx;

@@ -80,7 +80,7 @@ package gft_frer_pkg;
   // Cycles from a stored frame's last word that its record waits for a good
   // cut-through copy when the stored frame failed. The end message counts
   // the cycles already gone, and a count of the wait or more leaves none.
-  localparam int unsigned FrerCutWait = 192;
+  localparam int unsigned FrerCutWait = 292;
   localparam int unsigned FrerCutWaitW = $clog2(FrerCutWait + 1);
 
   // Commits of one express context that can wait for FRER outside the

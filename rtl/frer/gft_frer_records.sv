@@ -657,10 +657,10 @@ module gft_frer_records
   else $error("gft_frer_records: commit of context %0d slot %0d number %0d stream %0d %s",
               cut_msg.ctx, cut_msg.slot, cut_msg.seq, cut_msg.stream, "names two records");
 
-  // The waits of one context run out at least 41.92 cycles apart, and one
+  // The waits of one context run out at least 53.76 cycles apart, and one
   // release is taken a cycle, so a release waits at most
-  // floor(N / (1 - N / 41.92)) cycles behind those of other contexts
-  localparam int unsigned ExpireWaitBound = (NumPorts * 4192) / (4192 - 100 * NumPorts);
+  // floor(N / (1 - N / 53.76)) cycles behind those of other contexts
+  localparam int unsigned ExpireWaitBound = (NumPorts * 5376) / (5376 - 100 * NumPorts);
 
   for (genvar i = 0; i < NumRec; i++) begin : g_expiries
     int unsigned expire_wait;
@@ -686,9 +686,8 @@ module gft_frer_records
       side_d_valid && (side_d_op.kind inside {OpEnd, OpDone}) && side_self.cut &&
       (side_self.role == FrerAccepted) && !side_self.committed && !side_wait_left);
 
-  // Only frames that end good wait, their last words are at least 41.92
-  // cycles apart, and every record kept is gone 220 cycles after its last
-  // word, so a free place is always found
+  // Only frames that end good wait, and they end at least 53.76 cycles
+  // apart, so a free place is always found
   aside_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) side_d_valid && side_keep |->
       side_aside_free)

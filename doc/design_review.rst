@@ -1544,26 +1544,28 @@ slot and number.
      - High
      - Seven 64-byte frames of one express context at an 8-byte gap, each
        ending good but refused, keep seven records together, because six
-       frame spacings (307 cycles) are shorter than the 317-cycle wait.
-     - Fixed. The wait is 192 cycles, so every kept record is gone 220
-       cycles after its last word, and six spacings of the shortest
-       spacing that Receive allows (41.92 cycles) take 251.5 cycles.
-     - ``frer`` unit test, phase of seven truncated frames 41.92 cycles
-       apart (fails on the 292-cycle wait).
+       frame spacings (307 cycles) are shorter than the kept record's wait
+       of 292 cycles plus its release (317 cycles).
+     - Open. A wait of 192 cycles was built and passed the FRER unit test,
+       but in the Verilator build of ``frer_slot_report_after_done`` a
+       cut-through copy sent with ``CT_DELAY`` 64 then committed after its
+       record's wait ran out (assertion ``cut_within_wait``), so the
+       292-cycle wait stays. Listed in the known issues.
+     - None in the suite.
    * - FCT-02
      - High
      - A parked copy of the same stream and number can share context and
        slot with a kept record that cuts through, so a commit matched on
        the four fields could reach the parked copy.
-     - No change. The commit only matches a record that is accepted and
-       marked as cutting through, which a parked copy never is.
-     - ``frer`` unit test, phase of a parked twin (passes before and
-       after).
+     - No change. The RTL matches a commit only to a record that is
+       accepted and marked as cutting through, which a parked copy never
+       is (read in the RTL).
+     - None in the suite.
    * - FCT-03
      - Low
      - The rule of Copies and records leaves out that a record whose wait
        has run out is released.
-     - Mended in the text.
+     - Open, wording.
      - None.
    * - FCT-04
      - Low

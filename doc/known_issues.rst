@@ -144,6 +144,15 @@ Open faults
   row, where with take-any set it can restart the window far from the new
   stream's numbers (FCT-05). Found by review of the specification, with no
   test.
+* The six places aside of an express context hold every kept record only
+  while the last words of the context's good frames are at least 53.76
+  cycles apart (64-byte frames with a 12-byte gap). Receive accepts frames
+  closer together, and seven 64-byte frames at an 8-byte gap, each kept
+  for a commit that never comes, need a seventh place, so the assertion
+  ``aside_never_full`` fails and a later header of the context is
+  discarded (finding FCT-01). A wait of 192 cycles would cover the shortest
+  spacing but let a cut-through commit with ``CT_DELAY`` 64 come after the
+  wait. Found by review of the specification, with no test in the suite.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and

@@ -86,15 +86,15 @@ Targets missed
   of the 48-bit seconds), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
-* The unit layouts of ``gft_frer`` and ``gft_cell_mgr`` at the small
-  build miss the 12.5 ns clock at the slow corner on commit ``413c94c``,
-  after two layouts each: ``gft_frer`` by 0.09 ns at best (128,190 routed
-  cells, from 94,732, since FRER's commits now name their stream and each
-  record compares with every queued and in-lane commit of its context) and
-  ``gft_cell_mgr`` by 0.03 ns at best, after its spare cells (Timing,
-  Routed units). The RTL was not changed for them. The whole switch was not
-  synthesized with this release's FRER, so its area and timing at the
-  default and large builds are not known.
+* The unit layout of ``gft_cell_mgr`` at the small build misses the
+  12.5 ns clock at the slow corner by 0.03 ns on commit ``413c94c``, after
+  two layouts, since its spare cells (Timing, Routed units). The RTL was
+  not changed for it. ``gft_frer`` meets the clock with a setup margin of
+  0.4 ns at 130,714 routed cells, from 94,732, because FRER's commits now
+  name their stream and each record compares with every queued and in-lane
+  commit of its context. The whole switch was not synthesized with this
+  release's FRER, so its area and timing at the default and large builds
+  are not known.
 * Whether ``.ci/run`` meets its 90 minutes on 2 cores is not known, and
   it may not. On commit ``ebad735`` its jobs used 11,003 s of processor
   time on an 8-core machine (at least 92 minutes on 2 cores), on commit

@@ -884,9 +884,9 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
 ``gft_cell_mgr``      ``413c94c``  58,596   8       -0.03/4.51  0.38/0.17  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
-``gft_frer_records``  ``413c94c``  90,917   0       0.56/4.63   0.42/0.18  two steps  same
+``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
-``gft_frer``          ``413c94c``  128,190  21      -0.09/4.54  0.36/0.06  two steps  same
+``gft_frer``          ``3c92272``  130,714  21      0.12/4.47   0.36/0.09  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
 Every layout in the table has its unit's RTL of this release. The units
@@ -895,19 +895,20 @@ on the commits given, with the two-step check of ``scripts/pnr_units.sh``
 and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
 type of the package grew.
 
-Two units miss the 12.5 ns clock at the slow corner on the RTL of commit
-``413c94c``, after two layouts each. ``gft_frer`` missed by 0.66 ns
-(127,897 cells) with the usual setup margin of 0.05 ns and by 0.09 ns with
-a margin of 0.4 ns, which ``syn/pnr/config.mk`` now sets for it (commit
-``80dbf13``). Its commit matching of this release compares each record
-with the queued and in-lane commits of its context, and the records grew
-with it. ``gft_cell_mgr`` missed by 0.03 ns with the usual margin and by
-0.49 ns with 0.4 ns, so it keeps the usual one. The table gives the best
-layout of each. Both routed netlists were proved equal to their RTL.
+``gft_cell_mgr`` misses the 12.5 ns clock at the slow corner on the RTL
+of commit ``413c94c``, after two layouts: by 0.03 ns with the usual setup
+margin of 0.05 ns and by 0.49 ns with a margin of 0.4 ns. The table gives
+the first. ``gft_frer`` missed by 0.66 ns with the usual margin and by
+0.09 ns with 0.4 ns on commit ``413c94c``, and meets the clock with 0.4 ns
+on the RTL of commit ``3c92272``, whose records have a wider wait timer, so
+``syn/pnr/config.mk`` sets that margin for it. Its commit matching of this
+release compares each record with the queued and in-lane commits of its
+context, and the records grew with it. Both routed netlists were proved
+equal to their RTL.
 
 Five units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_frer`` (93,549 cells on commit ``413c94c``),
-``gft_frer_records`` (73,135 on commit ``413c94c``), ``gft_fwd_pipe``
+small build: ``gft_frer`` (93,987 cells on commit ``3c92272``),
+``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
 (70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
 ``e526f2a``) and ``gft_cell_mgr`` (42,938 on commit ``413c94c``).
 ``gft_fwd_pipe`` is laid out

@@ -60,8 +60,8 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 
 # Repair setup harder on FRER, whose layout missed the slow corner by
-# 0.66 ns with the usual margin and by 0.09 ns with this one. The cell
-# manager keeps the usual margin, with which it missed by less.
+# 0.66 ns with the usual margin. The cell manager keeps the usual margin,
+# with which it missed by less than with this one.
 ifeq ($(DESIGN_NAME),gft_frer)
 export SETUP_SLACK_MARGIN = 0.4
 endif

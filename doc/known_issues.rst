@@ -95,13 +95,13 @@ Targets missed
   commit of its context. The whole switch was not synthesized with this
   release's FRER, so its area and timing at the default and large builds
   are not known.
-* Whether ``.ci/run`` meets its 90 minutes on 2 cores is not known, and
-  it may not. On commit ``ebad735`` its jobs used 11,003 s of processor
-  time on an 8-core machine (at least 92 minutes on 2 cores), on commit
-  ``9835d71`` 8,320 s and on commit ``8e78a5d`` 13,274 s. A 2-core run was
-  not made.
-Open faults
------------
+* ``.ci/run`` took 2,059 s (34.3 minutes) on 8 cores on commit
+  ``0e1326d``, over its 30 minutes, with two unit layouts running beside it
+  for its first minutes, and its jobs used 13,288 s of processor time. On 2
+  cores that gives at least 111 minutes, over the 90 minutes of that
+  target. A 2-core run was not made. The processor time was 11,003 s on
+  commit ``ebad735`` and 8,320 s on commit ``9835d71``, and it grows with
+  the top-level tests of every release.
 
 * A step can apply while a cut-through copy is on the wire. Cut-through
   permission does not look at a pending step, and a port reports itself
@@ -378,7 +378,7 @@ Verification gaps
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
 * ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
-  153 default-build top-level tests in Verilator, on commit ``9835d71``).
+  168 default-build top-level tests in Verilator, on commit ``0e1326d``).
   Not hit are:
 
   * a transmitted frame over 2,000 bytes, which no default-build test

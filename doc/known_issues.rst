@@ -103,6 +103,9 @@ Targets missed
   commit ``ebad735`` and 8,320 s on commit ``9835d71``, and it grows with
   the top-level tests of every release.
 
+Open faults
+-----------
+
 * A step can apply while a cut-through copy is on the wire. Cut-through
   permission does not look at a pending step, and a port reports itself
   ready for a step without counting a copy that it has claimed, so a copy

@@ -819,8 +819,8 @@ after 11 minutes when it was stopped).
 
 Every layout in the table routes every net and ends with no router
 violation, and no hold slack is negative at either corner. No setup slack is
-negative either, except at the slow corner of ``gft_frer`` and
-``gft_cell_mgr``, which miss the clock (below). Cells
+negative either, except at the slow corner of ``gft_cell_mgr``, which
+misses the clock (below). Cells
 counts the standard cells of the routed unit, with its buffers and clock
 tree but without fill and tap cells. Equal means that the equivalence check
 of the routed netlist exited with 0, in one step unless the column says
@@ -918,8 +918,7 @@ whole and as ``gft_frer_records`` and ``gft_frer_update``.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6
-records (25,733 routed cells before, 62,918 now), and ``gft_frer`` meets
-the clock at the slow corner by 0.21 ns.
+records (25,733 routed cells before, 62,918 now).
 
 The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns, and that
 of the whole ``gft_fwd_pipe`` at the fast corner 0.08 ns. The hold repair

@@ -2540,7 +2540,10 @@ ptp_step(delta_ns)
   has taken its new position and the step has been applied, and then
   ``IRQ_STATUS.STEP_DONE`` is set. Error: a step or load already busy. A
   load (``TB_CTRL`` = 2) sets the time to the load registers and is carried
-  out as a step by the difference.
+  out as a step by the difference between the load registers and the time
+  in the cycle in which the write of ``TB_CTRL`` takes effect. The time runs
+  on while the load is pending, so once it is applied the time reads the
+  load registers plus the time from that cycle to the apply.
 
 ts_pop(port, direction)
   Read ``TS_RX_POP`` (or ``TS_TX_POP``) of the port. If ``VALID`` is set,

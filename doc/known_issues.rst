@@ -119,19 +119,6 @@ Open faults
   nominal 12.5 ns a cycle. At an increment far above it, resolving a passed
   base takes longer than its lead, and S0 can come one or more cycles later
   than the smallest. Found by reasoning, with no test.
-* ``make top TEST=time_load_pps`` on the 3- and 8-port builds expects the
-  pps pulses of a load and of the next carry 800 cycles apart, and they come
-  784 cycles apart in every run made. The time base takes the load's
-  difference from the time of the request cycle and applies it when the
-  step's pending phase ends, 16 cycles later in this case. The loaded
-  seconds therefore begin, and pulse, in the cycle of the apply, while the
-  carry comes 10 us after the request. The test assumes instead that the
-  time equals the load registers in the cycle of the apply. Time base
-  carries a load out as a step by the difference, and an engine's readiness
-  is judged on a new timeline that runs while the step is pending, so that
-  assumption cannot hold for a pending phase of any length. Time base does
-  not say from which cycle's time the difference is taken, which leaves the
-  exact spacing open.
 * ``make top TEST=pe_late_start`` and ``pe_late_start_list`` on the 3- and
   8-port builds fail in a few pairs, where the express frame starts about
   3 us after the test's bound behind a class 0 frame that reached the wire

@@ -238,6 +238,14 @@ always @(posedge clk)
 // write to STEP_DONE, or one instant when a later event pins it
 longint tw_from, tw_to;
 
+// Cycles of the last load's TB_CTRL write (psel to pready) and of its STEP_DONE
+longint tw_write_c0, tw_write_c1, tw_done_c;
+
+// Cycles of the last TB_TIME_NS read (psel to pready) and the time it gave
+longint tw_read_c0, tw_read_c1;
+longint unsigned tw_read_sec;
+longint tw_read_ns;
+
 // Load sec and ns and wait for STEP_DONE
 task automatic tw_load(input longint unsigned sec, input int unsigned ns_in);
   int n0;
@@ -252,8 +260,11 @@ task automatic tw_load(input longint unsigned sec, input int unsigned ns_in);
   tw_from = longint'(ptp_ns);
   wr(GFT_TB_CTRL, GFT_TB_CTRL_LOAD);
   apb_sync();
+  tw_write_c0 = apb_c0;
+  tw_write_c1 = apb_c1;
   while (irq !== 1'b1 && cyc < c_write + 20000) @(posedge clk);
   tw_to = longint'(ptp_ns);
+  tw_done_c = cyc;
   check(irq === 1'b1, "the load raises STEP_DONE");
   idle(8);
   check(pps_cyc.size() > n0, "the load gives a pps pulse");
@@ -303,9 +314,13 @@ task automatic tw_read(input longint unsigned sec0, input longint ns0, input str
   t0 = longint'(ptp_ns);
   rd_raw(GFT_TB_TIME_NS, ns, err);
   t1 = longint'(ptp_ns);
+  tw_read_c0 = apb_c0;
+  tw_read_c1 = apb_c1;
   rd_raw(GFT_TB_TIME_SEC_LO, lo, err);
   rd_raw(GFT_TB_TIME_SEC_HI, hi, err);
   check(!err, $sformatf("the time is read %s", when));
+  tw_read_sec = {hi[15:0], lo};
+  tw_read_ns = ns;
   tw_judge(sec0, ns0, {hi[15:0], lo}, ns, t0, t1, $sformatf("the time %s reads", when));
 endtask
 
@@ -480,22 +495,71 @@ task automatic t_gcl_commit_wide_time();
   end
 endtask
 
-// A load of 5 s 999,990,000 ns starts a new seconds value, and the next one starts 10 us (800
-// cycles) later, so the pps pulse of the load and that of the carry must be 800 cycles apart
+// A load of 5 s 999,990,000 ns is a step by its difference from the time in the cycle in which
+// the TB_CTRL write takes effect, so the time reaches 6 s exactly 800 cycles after that cycle,
+// however long the step stays pending. That cycle lies within the write and is placed by each
+// time read since. The pps of the load must come at the apply, before STEP_DONE, and that of the
+// carry exactly 800 cycles after the write took effect.
 task automatic t_time_load_pps();
+  localparam longint unsigned Sec0 = 5;
+  localparam longint Ns0 = 999990000;
+  localparam longint CarryCycles = 800;
   int n0;
+  int unsigned status;
+  bit err;
+  longint first, last, pps_load, pps_carry;
   bring_up();
   basic_setup();
   n0 = pps_cyc.size();
-  tw_load(5, 999990000);
-  tw_read(5, 999990000, "after the load");
+
+  // load, and check that STEP_BUSY is clear once STEP_DONE is seen
+  tw_load(Sec0, Ns0);
+  rd_raw(GFT_TB_STATUS, status, err);
+  check(!err && (status & GFT_TB_STATUS_STEP_BUSY) == 0, $sformatf("TB_STATUS %0h after STEP_DONE, STEP_BUSY clear",
+                                                                    status));
+  first = tw_write_c0;
+  last = tw_write_c1;
+  $display("tb_top: %s: TB_CTRL write in cycles %0d to %0d, STEP_DONE in cycle %0d", test_name, tw_write_c0,
+           tw_write_c1, tw_done_c);
+
+  // check the pps of the load, which the apply gives
+  pps_load = pps_cyc.size() > n0 ? pps_cyc[n0] : -1;
+  check(pps_load >= tw_write_c0 && pps_load <= tw_done_c, $sformatf(
+        "the pps of the load in cycle %0d, %0d to %0d expected (the write to STEP_DONE)", pps_load, tw_write_c0,
+        tw_done_c));
+  if (pps_load >= 0 && last > pps_load) last = pps_load;
+
+  // read the time, and let it place the cycle of the write's effect
+  tw_read(Sec0, Ns0, "after the load");
+  tw_narrow_load(Sec0, Ns0, "after the load", first, last);
   wait_ptp(tw_to + 10000 + 200);
-  tw_read(5, 999990000, "after the carry");
+  tw_read(Sec0, Ns0, "after the carry");
+  tw_narrow_load(Sec0, Ns0, "after the carry", first, last);
+  check(first <= last, "the reads of the time agree with the write on the cycle of the load's effect");
+
+  // the carry must come exactly 800 cycles after that cycle
   check(pps_cyc.size() == n0 + 2, $sformatf("%0d pps pulses, 2 expected", pps_cyc.size() - n0));
-  if (pps_cyc.size() == n0 + 2) begin
-    $display("tb_top: time_load_pps: pps of the carry %0d cycles after that of the load", pps_cyc[n0+1] - pps_cyc[n0]);
-    check(pps_cyc[n0+1] - pps_cyc[n0] == 800, $sformatf(
-          "the pps pulses of the load and of the carry are %0d cycles apart, 800 expected", pps_cyc[n0+1] -
-          pps_cyc[n0]));
-  end
+  if (pps_cyc.size() != n0 + 2 || first > last) return;
+  pps_carry = pps_cyc[n0+1];
+  $display("tb_top: %s: pps of the carry %0d cycles after that of the load, %0d to %0d expected", test_name,
+           pps_carry - pps_load, first + CarryCycles - pps_load, last + CarryCycles - pps_load);
+  check(pps_carry >= first + CarryCycles && pps_carry <= last + CarryCycles, $sformatf(
+        "the pps pulses of the load and of the carry are %0d cycles apart, %0d to %0d expected", pps_carry - pps_load,
+        first + CarryCycles - pps_load, last + CarryCycles - pps_load));
+endtask
+
+// Narrow the cycles first to last in which the load of sec0 s ns0 ns took effect by the last time
+// read. The read gives the time of one cycle within its access, which must be a whole number of
+// 12.5 ns cycles after the loaded time. The 1 ns allowed covers the rounding to whole ns.
+task automatic tw_narrow_load(input longint unsigned sec0, input longint ns0, input string when,
+                              inout longint first, inout longint last);
+  longint rel, cycles;
+  rel = tw_since(sec0, ns0, tw_read_sec, tw_read_ns);
+  cycles = (2 * rel + 12) / 25;
+  check(rel >= 0 && 2 * rel >= 25 * cycles - 2 && 2 * rel <= 25 * cycles + 2, $sformatf(
+        "the time %s is %0d ns after the load, a whole number of cycles expected", when, rel));
+  if (tw_read_c0 - cycles > first) first = tw_read_c0 - cycles;
+  if (tw_read_c1 - cycles < last) last = tw_read_c1 - cycles;
+  $display("tb_top: %s: the time %s read in cycles %0d to %0d, %0d cycles after the load took effect in %0d to %0d",
+           test_name, when, tw_read_c0, tw_read_c1, cycles, first, last);
 endtask

@@ -303,6 +303,12 @@ Open faults
 Verification gaps
 -----------------
 
+* ``time_load_pps`` places the cycle in which a load takes effect only
+  within its ``TB_CTRL`` write, which takes 12 cycles at the ports, so a
+  carry ``pps`` up to about 5 cycles off the true change of the seconds
+  would still pass. A PTP frame received after the load, whose receive
+  stamp fixes its cycle, would narrow that to about one cycle, and is not
+  part of the case.
 * No simulation shows the race that a ``presetn`` alone during an access
   could cause in the APB bridge's core half. The bridge now keeps
   ``presetn`` out of its request path through a synchronizer, found by

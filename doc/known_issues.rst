@@ -206,7 +206,12 @@ Targets missed
 * A soft reset of a port 0 to N-1 releases the copy picked behind the frame
   being sent, and the resends held in the reader, without a
   ``DropSoftReset`` count, because the egress reader has no drop output.
-  Found by reasoning, with no test.
+  ``make top TEST=reset_drops_picked`` fails on the three builds. With
+  three copies queued behind a 1,500-byte frame, ``DropSoftReset`` of the
+  port moves by 2 when the frame's Error word comes 87 to 213 ns before its
+  end, and by 3 when it comes 725 to 1,300 ns before it, before the next
+  copy is picked. On the 16-port build a cut 525 ns before the end also
+  moved it by 2, because the pick comes earlier there.
 * A head that expires under the maximum residence time in the cycle in
   which the scheduler picks it may be dequeued and dropped in that cycle,
   because the scheduler's ranking is a cycle older than the queue heads.

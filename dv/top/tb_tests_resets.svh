@@ -10,6 +10,7 @@ task automatic run_test_resets(input string name, output bit found);
     "reset_port_cells": t_reset_port_cells();
     "reset_from_zero": t_reset_from_zero();
     "reset_power_on": t_reset_power_on();
+    "reset_drops_picked": t_reset_drops_picked();
     default: found = 1'b0;
   endcase
 endtask
@@ -312,4 +313,183 @@ task automatic t_reset_power_on();
   drain(20000);
   rd_raw(GFT_TBL_STATUS, v, err);
   check(!err && v == 0, $sformatf("TBL_STATUS %0h after the accesses", v));
+endtask
+
+// ------------------------------------------------------------------
+// Soft reset with copies queued and picked behind a long frame on the wire
+
+int unsigned picked_victims = 0;
+// Delay from each SOFT_RESET write to its Error word, to aim the next write
+longint picked_latencies[$];
+
+// Read the 15 drop counters of port p
+task automatic read_drops(input int p, output longint drops[16]);
+  drops[0] = 0;
+  for (int r = 1; r <= 15; r++) read_raw_counter(p, GFT_CNT_DROP(r), drops[r]);
+endtask
+
+// Compare every listed counter of every port with the model, except DropSoftReset of the ports
+// that this test resets, which each round checks by its own step.
+function automatic void picked_counters_against_model();
+  for (int p = 0; p <= NP; p++)
+    for (int k = 0; k < 32; k++) begin
+      if ((k >= 4 && k <= 8) || k == 15 || k == 16) continue;
+      if (k == GFT_CNT_DROP(GFT_DROP_SOFT_RESET) && p < NP && picked_victims[p]) continue;
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_LO(k));
+      rdc(GFT_PORT_BASE(p) + GFT_COUNTER_HI(k));
+    end
+endfunction
+
+// One round on port p: a 1,500-byte frame on the wire, three tagged copies queued behind it, and
+// SOFT_RESET written so that the frame is cut about lead ns before its end.
+task automatic picked_round(input int p, input int round, input int lead, input bit late);
+  longint dmac, drops_before[16], drops_after[16], sfd_cyc, t_sfd, t_end, t_push, t_cut, latency;
+  int src, long_id, frames_before, aborts_before, achieved;
+  int unsigned v;
+  bit err, cut;
+  string aim;
+  dmac = mac('h0200, 'h0000_ce00 + p);
+  src = (p + 1) % NP;
+  read_drops(p, drops_before);
+  frames_before = tx_frames[p];
+  aborts_before = tx_aborts[p];
+
+  // send the long frame and wait for its Start on p
+  sfd_cyc = tx_sfd_cyc[p];
+  long_id = frame(dmac, mac('h0200, 'h0000_cf00 + round), -1, -1, 1500);
+  send(src, long_id);
+  for (int i = 0; i < 4000 && tx_sfd_cyc[p] == sfd_cyc; i++) @(posedge clk);
+  check(tx_sfd_cyc[p] != sfd_cyc, $sformatf("round %0d: the long frame starts on port %0d", round, p));
+  t_sfd = tx_sfd_ptp[p];
+  t_end = t_sfd + 8 * m_frame_len(long_id);
+
+  // queue three tagged copies behind it
+  for (int i = 0; i < 3; i++) begin
+    int from, len, pcp;
+    from = (p + 1 + i % (NP - 1)) % NP;
+    len = rnd(64, 100);
+    pcp = rnd(0, 7);
+    send(from, frame(dmac, mac('h0200, 'h0000_d000 + 4 * round + i), vtag(pcp, 1), -1, len));
+    $display("tb_top: reset_drops_picked: round %0d: copy %0d of %0d bytes, PCP %0d, from port %0d", round, i, len,
+             pcp, from);
+  end
+  while (1) begin
+    bit busy;
+    busy = 1'b0;
+    for (int q = 0; q < NP; q++) busy |= rx_busy[q];
+    if (!busy) break;
+    @(posedge clk);
+  end
+  idle(200);
+  check(m_outstanding(p) == 4, $sformatf("round %0d: the model holds %0d copies for port %0d, 4 expected", round,
+                                         m_outstanding(p), p));
+
+  // write SOFT_RESET so that the cut comes lead ns before the end
+  // The first write of the test has no measured delay, so 250 ns is taken and its round is early.
+  latency = 250;
+  if (picked_latencies.size() > 0) begin
+    latency = 0;
+    foreach (picked_latencies[i]) latency += picked_latencies[i];
+    latency /= picked_latencies.size();
+  end
+  t_push = t_end - lead - latency;
+  check(t_push > longint'(ptp_ns) + 100, $sformatf("round %0d: the write can still be placed", round));
+  apb_sync();
+  wait_ptp(t_push);
+  check(tx_in_frame[p], $sformatf("round %0d: the long frame is on the wire at the write", round));
+  tx_reset_window[p] = 1'b1;
+  m_port_optional(p);
+  t_push = longint'(ptp_ns);
+  wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+
+  // wait for the Error word or the end of the frame
+  for (int i = 0; i < 2000 && tx_aborts[p] == aborts_before && tx_frames[p] == frames_before; i++)
+    @(posedge clk);
+  t_cut = longint'(ptp_ns);
+  cut = tx_aborts[p] == aborts_before + 1 && tx_frames[p] == frames_before;
+  achieved = int'(t_end - t_cut);
+  if (late) aim = "late";
+  else aim = "early";
+  if (cut) picked_latencies.push_back(t_cut - t_push);
+  $display("tb_top: reset_drops_picked: round %0d port %0d: cut %0d ns before the end, aimed at %0d ns (%s), %s",
+           round, p, achieved, lead, aim, $sformatf("%0d ns after the write began", t_cut - t_push));
+  check(cut, $sformatf("round %0d: the long frame on port %0d ends with an Error word", round, p));
+  if (late)
+    check(achieved >= 50 && achieved <= 250, $sformatf(
+          "round %0d: the cut comes %0d ns before the end, within 50 to 250 ns", round, achieved));
+  else check(achieved > 250, $sformatf("round %0d: the cut comes %0d ns before the end, over 250 ns", round, achieved));
+
+  // wait for IN_RESET
+  apb_sync();
+  for (int i = 0; i < 2000; i++) begin
+    rd_raw(GFT_PORT_BASE(p) + GFT_PORT_STATUS, v, err);
+    if (!err && v[0]) break;
+  end
+  check(!err && v[0], $sformatf("round %0d: port %0d reports IN_RESET", round, p));
+  idle(400);
+
+  // release, and look for any of the copies
+  m_inflight_optional();
+  wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  apb_sync();
+  idle(2000);
+  tx_reset_window[p] = 1'b0;
+  check(tx_frames[p] == frames_before, $sformatf("round %0d: %0d frames left port %0d after the reset, none expected",
+                                                 round, tx_frames[p] - frames_before, p));
+
+  // a new frame through the port
+  send(src, frame(dmac, mac('h0200, 'h0000_cf80 + round), -1, -1, 200));
+  drain(20000);
+  check(tx_frames[p] == frames_before + 1, $sformatf("round %0d: %0d frames left port %0d, only the new frame expected",
+                                                     round, tx_frames[p] - frames_before, p));
+
+  // DropSoftReset counts the three copies, and no other drop counter of p moves
+  read_drops(p, drops_after);
+  $display("tb_top: reset_drops_picked: round %0d port %0d: DropSoftReset moved by %0d, 3 expected", round, p,
+           drops_after[GFT_DROP_SOFT_RESET] - drops_before[GFT_DROP_SOFT_RESET]);
+  check(drops_after[GFT_DROP_SOFT_RESET] - drops_before[GFT_DROP_SOFT_RESET] == 3, $sformatf(
+        "round %0d (cut %0d ns before the end): DropSoftReset of port %0d moved by %0d, 3 expected", round, achieved, p,
+        drops_after[GFT_DROP_SOFT_RESET] - drops_before[GFT_DROP_SOFT_RESET]));
+  for (int r = 1; r <= 15; r++)
+    if (r != GFT_DROP_SOFT_RESET)
+      check(drops_after[r] == drops_before[r], $sformatf("round %0d: drop counter %0d of port %0d moved by %0d", round,
+                                                         r, p, drops_after[r] - drops_before[r]));
+  m_drop_add(p, GFT_DROP_SOFT_RESET, 3);
+
+  // every other counter as the model has it
+  picked_counters_against_model();
+  apb_sync();
+endtask
+
+// Each round on two ports cuts a 1,500-byte frame with a soft reset while three tagged copies
+// wait behind it. Late rounds cut it 50 to 250 ns before its end, when the next copy is likely
+// picked, and early rounds aim at 700 to 1,200 ns before it. The moment is taken at the Error
+// word on the wire, and the write is aimed from the delay of the writes before it.
+task automatic t_reset_drops_picked();
+  int victims[2];
+  int round;
+  bring_up();
+  basic_setup();
+
+  // Draw the lengths, classes and aims from the run's seed, which rnd alone does not follow
+  seed += int'($urandom_range(0, 9999));
+  $display("tb_top: reset_drops_picked: stimulus seed %0d", seed);
+  victims[0] = 1;
+  victims[1] = NP - 1;
+  foreach (victims[i]) begin
+    picked_victims[victims[i]] = 1'b1;
+    fdb_add(mac('h0200, 'h0000_ce00 + victims[i]), 1, 1 << victims[i], 1'b1);
+  end
+  apb_sync();
+
+  round = 0;
+  foreach (victims[i])
+    for (int k = 0; k < 6; k++) begin
+      bit late;
+      int lead;
+      late = k >= 1 && k <= 4;
+      lead = late ? 110 + 30 * (k - 1) + rnd(-8, 8) : rnd(700, 1200);
+      picked_round(victims[i], round, lead, late);
+      round++;
+    end
 endtask

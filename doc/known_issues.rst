@@ -308,6 +308,11 @@ Open faults
 Verification gaps
 -----------------
 
+* The top-level testbench draws its stimulus with ``rnd``, whose generator
+  starts from the same value whatever ``SEED`` is, so ``make top SEED=n``
+  changes only the simulator's own random values and not the traffic.
+  Only ``reset_drops_picked`` adds a value drawn from the run's seed. Every
+  top-level result of this release comes from one stimulus per case.
 * ``time_load_pps`` places the cycle in which a load takes effect only
   within its ``TB_CTRL`` write, which takes 12 cycles at the ports, so a
   carry ``pps`` up to about 5 cycles off the true change of the seconds

@@ -919,6 +919,7 @@ module tb_top;
   endtask
 
   `include "tb_cover.svh"
+  `include "tb_bounds.svh"
 
   // ------------------------------------------------------------------
   // Sequence

@@ -1294,8 +1294,9 @@ The guard band of each context uses its own projected first byte P:
   last preemptable mPacket that has begun in the merge sublayer plus its
   gap. An mPacket has begun once the merge sublayer has taken its first
   word, a first mPacket or a continuation alike, even while that word has
-  not reached the wire, and its end lies behind the words that earlier
-  mPackets still have on their way. The mPacket runs on while the express
+  not reached the wire. Its Start reaches the wire at most 17 cycles
+  (212.5 ns) after it begins, and its end lies behind the words that
+  earlier mPackets still have on their way. The mPacket runs on while the express
   frame is on its way, so its end is taken at its first allowed boundary
   once the worst delay from pick to wire has passed, or at the end of its
   frame when no allowed boundary is left by then. With no preemptable

@@ -125,11 +125,36 @@ Targets missed
   225 to 340 ns after the express frame's last word. The scheduler's own
   check ``start_by_projection`` holds, so that frame's first mPacket began
   in the merge sublayer before the express pick, which Preemption contexts
-  allows, but the ports cannot show it. The specification gives no latest
-  time from a frame's last word to its queue and no longest lead of the
-  merge sublayer over the wire, so the test's bound is taken from the
-  design's delay of a lone frame. On the RTL before the held start 22 and
-  14 of 36 pairs failed by 2.9 to 3.6 us.
+  allows, but the ports cannot show it. Preemption contexts bounds the
+  lead of an mPacket's begin over its Start at 17 cycles, but the
+  specification gives no latest or earliest time from a frame's last word
+  to its queue, so the test's bound is taken from the design's delay of a
+  lone frame. On the RTL before the held start 22 and 14 of 36 pairs
+  failed by 2.9 to 3.6 us.
+* A preemptable mPacket can begin while an express frame or a cut-through
+  copy is partway through the merge sublayer, when the express feed offers
+  no word for two cycles in a row after the MAC has taken one. The merge
+  sublayer holds the preemptable side only while the express check stage
+  or its input holds a word, and a picked frame or claimed copy holds it
+  only until its Start. Such an mPacket waits for the end of that frame,
+  far beyond the 17 cycles of Preemption contexts. Whether the frame
+  editor or the egress FIFO of a copy can leave that gap was not analysed.
+  The assertion ``start_within_bound`` of the top-level testbench held in
+  every case run. Found by reasoning.
+* The specification gives no latest time from a frame's last word to its
+  enqueue (Buffer admission), and the ingress close bound is not one,
+  because the end stage follows the close. It takes the frame's decision,
+  the row write, for a FRER role the end message and its verdict, the
+  grant of the enqueue among the contexts and the two cycles of admission,
+  and it first waits for the end stages of the frames ahead in the
+  context. A parked FRER copy, and every frame behind it, waits until the
+  accepted copy of its number has ended on the other path, so no fixed
+  bound exists for those frames. In ``make top TEST=frer_recover_zero`` on
+  the 8-port build, frames reached their queues up to 297 cycles after
+  their last word. The top-level assertion ``enqueue_within_bound`` holds
+  every frame whose end stage meets no FRER message to the ingress close
+  bound, and no case broke it, but no bound was derived for them, because
+  the waits for the decision and for the grants were not bounded.
 * Base and change times are judged by their 48-bit seconds against the
   time, up to 2^47 s either way (Commit and swap), and these findings of a
   review of that rule were not worked: a step after a load that left the

@@ -65,6 +65,12 @@ module tb_buf_path;
   logic [NumCtx-1:0] spare_keep;
   logic [NumCtx-1:0] spare_take;
   logic [NumCtx-1:0] spare_ok;
+  logic [NumCtx-1:0] mgr_alloc_valid;
+  logic [NumCtx-1:0] mgr_alloc_ready;
+  logic [NumCtx-1:0] grant_hold;
+  logic [NumCtx-1:0] writer_spare;
+  logic [NumCtx-1:0] two_firsts;
+  logic [NumCtx-1:0] first_request;
   logic [NumCtx-1:0] wr_valid;
   logic [NumCtx-1:0][CellW-1:0] wr_cell;
   logic [NumCtx-1:0][BeatW-1:0] wr_beat;
@@ -202,7 +208,17 @@ module tb_buf_path;
           .charge_ready (1'b0),
           .idle         (writer_idle[c])
       );
+
+      // Spare held, and two first cells waiting for their answer
+      assign writer_spare[c] = u_writer.spare_valid;
+      assign first_request[c] = alloc_req[c].first;
+      assign two_firsts[c] = (u_writer.want_count >= 2)
+          && u_writer.slot_first[u_writer.want_slot[u_writer.want_head]]
+          && u_writer.slot_first[u_writer.want_slot[u_writer.want_head+1'b1]];
     end else begin : g_off
+      assign writer_spare[c] = 1'b0;
+      assign first_request[c] = 1'b0;
+      assign two_firsts[c] = 1'b0;
       assign in_ready[c] = 1'b0;
       assign alloc_valid[c] = 1'b0;
       assign alloc_req[c] = '0;
@@ -229,6 +245,11 @@ module tb_buf_path;
     end
   end
 
+  // Hold the first-cell requests of the port contexts away from the cell manager for a while,
+  // as the grants of the other contexts and the class charges ahead of them can
+  assign mgr_alloc_valid = alloc_valid & ~grant_hold;
+  assign alloc_ready = mgr_alloc_ready & ~grant_hold;
+
   gft_cell_mgr #(
       .CFG(CFG)
   ) u_cell_mgr (
@@ -237,9 +258,9 @@ module tb_buf_path;
       .port_cfg         (cell_cfg),
       .sw_cfg           (sw_cfg),
       .releasing        (cells_releasing),
-      .alloc_valid      (alloc_valid),
+      .alloc_valid      (mgr_alloc_valid),
       .alloc_req        (alloc_req),
-      .alloc_ready      (alloc_ready),
+      .alloc_ready      (mgr_alloc_ready),
       .alloc_rsp        (alloc_rsp),
       .spare_keep       (spare_keep),
       .spare_take       (spare_take),
@@ -387,6 +408,7 @@ module tb_buf_path;
     logic slot;
     logic shed;
     logic gone;
+    int unsigned last_at;
   } frame_t;
 
   frame_t sent[NumCtx][$];
@@ -504,6 +526,7 @@ module tb_buf_path;
   // them behind every frame that is not a runt, the first at the shortest gap and the others in
   // every receive word
   int unsigned runt_run = 0;
+  int unsigned shed_min = 0;
   int unsigned shed_sent = 0;
   int unsigned other_sent = 0;
   int unsigned others_before = 0;
@@ -515,6 +538,61 @@ module tb_buf_path;
   int unsigned grants_before = 0;
   int unsigned rows_before = 0;
   int unsigned releases_before = 0;
+
+  // Runt lengths, and decisions timed from the last word of their frame (dec_after_end) instead
+  // of from its first
+  int unsigned runt_min = 1;
+  int unsigned runt_max = 59;
+  logic dec_after_end = 1'b0;
+  int unsigned late_runt_decisions = 0;
+
+  // First-cell requests of the port contexts held from hold_min to hold_max cycles (0 for none)
+  int unsigned hold_min = 0;
+  int unsigned hold_max = 0;
+  int unsigned hold_wait[NumCtx];
+  int unsigned hold_due[NumCtx];
+  int unsigned held_requests = 0;
+  int unsigned spare_keeps = 0;
+  int unsigned spare_takes = 0;
+  int unsigned two_first_waits = 0;
+  logic [NumCtx-1:0] two_firsts_before = '0;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      grant_hold[c] = (hold_max != 0) && (c != CpuCtx) && alloc_valid[c] && alloc_req[c].first
+          && (hold_wait[c] < hold_due[c]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (alloc_valid[c] && !alloc_ready[c]) begin
+        if (hold_wait[c] == 0 && grant_hold[c]) held_requests++;
+        hold_wait[c] <= hold_wait[c] + 1;
+      end else begin
+        hold_wait[c] <= 0;
+        hold_due[c] <= (hold_max == 0) ? 0 : $urandom_range(hold_max, hold_min);
+      end
+    end
+  end
+
+  // Count the spares kept and taken, and check that the cell manager counts exactly the spares
+  // that the writers hold
+  always @(posedge clk) begin
+    if (rst_n) begin
+      spare_keeps += $countones(spare_keep);
+      spare_takes += $countones(spare_take & spare_ok);
+      two_first_waits += $countones(two_firsts & ~two_firsts_before);
+      two_firsts_before = two_firsts;
+      check(32'($countones(writer_spare)) == 32'(u_cell_mgr.spare_cells), $sformatf(
+            "writers hold %0d spares, cell manager counts %0d", $countones(writer_spare),
+            u_cell_mgr.spare_cells));
+      // A context that holds a spare starts its next frame in it and never asks for a first cell
+      check((alloc_valid & writer_spare & first_request) == '0, $sformatf(
+            "first cell requested by contexts %b while they hold a spare",
+            alloc_valid & writer_spare & first_request));
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -607,7 +685,7 @@ module tb_buf_path;
             if (tail != 0 && runt_run != 0) begin
               f.len = next_len;
             end else if (tail != 0) begin
-              f.len = (tail == 1) ? $urandom_range(59, 1) : 0;
+              f.len = (tail == 1) ? $urandom_range(runt_max, runt_min) : 0;
             end else if (lockstep) begin
               f.len = min_len;
             end else if ($urandom_range(99) < short_rate) begin
@@ -638,6 +716,7 @@ module tb_buf_path;
             f.dec = random_decision(c, f.slot, f.len);
             f.stamp = {$urandom, $urandom, $urandom};
             f.started = 1'b0;
+            f.last_at = 0;
             f.good = frame_good(f);
             f.pass = 1'b0;
             f.verdict_known = 1'b0;
@@ -712,10 +791,11 @@ module tb_buf_path;
                 in_stamp[c] = f.stamp;
                 if (w == 0) begin
                   sent[c][sent[c].size()-1].tick = now.tick;
-                  if (!f.shed) begin
-                    dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
-                                           f.dec, f.index});
-                  end
+                end
+                if (w == words - 1) sent[c][sent[c].size()-1].last_at = cycle;
+                if (!f.shed && (dec_after_end ? (w == words - 1) : (w == 0))) begin
+                  dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
+                                         f.dec, f.index});
                 end
               end
             end
@@ -740,7 +820,7 @@ module tb_buf_path;
               end
               // A runt that ends in its first word can follow in the next receive word, and one
               // of 5 bytes only at the shortest gap
-              next_len = $urandom_range(5, 0);
+              next_len = $urandom_range(5, shed_min);
               if (tail == 1 && f.shed && next_len < 5) begin
                 // Next runt in the next receive word
               end else begin
@@ -767,6 +847,18 @@ module tb_buf_path;
         in_word[c]  = '0;
         in_stamp[c] = '0;
         in_shed[c]  = 1'b0;
+      end
+    end
+  end
+
+  // Count the decisions of runts that come well after the runt's last word, when its only cell
+  // has already been captured
+  always @(posedge clk) begin
+    if (rst_n && dec_valid && dec.ctx != CtxW'(CpuCtx)) begin
+      frame_t f;
+      f = sent[dec.ctx][dec_index];
+      if (f.bad && !f.aborted && f.len < 60 && f.len > 4 && cycle >= f.last_at + 8) begin
+        late_runt_decisions++;
       end
     end
   end
@@ -1268,6 +1360,11 @@ module tb_buf_path;
           "%s: %0d copies out and %0d lost, %0d due", what, copies_out, copies_lost, copies_due));
     check(32'(free_cells) == Cells, $sformatf("%s: %0d cells free of %0d", what, free_cells, Cells
           ));
+    // With every frame gone, no class holds a cell
+    for (int unsigned k = 0; k < NumClasses; k++) begin
+      check(u_cell_mgr.class_cells[k] == '0, $sformatf("%s: class %0d holds %0d cells", what, k,
+            u_cell_mgr.class_cells[k]));
+    end
     check(writer_idle == '1 && !cells_releasing && port_busy == '0, $sformatf(
           "%s: writers idle %b, cells releasing %0d, ports busy %b", what, writer_idle,
           cells_releasing, port_busy));
@@ -1481,6 +1578,63 @@ module tb_buf_path;
     check(writer_releases - releases_before <= other_sent - others_before, $sformatf(
           "runt runs: %0d writer releases for %0d frames other than runts",
           writer_releases - releases_before, other_sent - others_before));
+
+    // Runts of 40 bytes behind frames and behind each other, each decided up to 16 cycles after
+    // its last word, so that many decisions come after the runt's cell has become the spare
+    $display("tb_buf_path: 40-byte runts decided up to 16 cycles after their last word");
+    grants_before = first_grants;
+    runts_before = runts_sent;
+    late_runt_decisions = 0;
+    spare_keeps = 0;
+    spare_takes = 0;
+    frer_rate = 20;
+    short_rate = 50;
+    runt_min = 40;
+    runt_max = 40;
+    dec_after_end = 1'b1;
+    dec_delay_min = 4;
+    dec_delay_max = 16;
+    tail_rate = 80;
+    run_phase(24);
+    tail_rate = 0;
+    drain("late runt decisions");
+    $display("tb_buf_path: %0d runts, %0d decided 8 or more cycles after their last word, %0d spares kept, %0d taken, %0d first-cell grants",
+             runts_sent - runts_before, late_runt_decisions, spare_keeps, spare_takes,
+             first_grants - grants_before);
+    check(runts_sent - runts_before > 4 * (active_contexts() - 1), "40-byte runts sent");
+    check(late_runt_decisions > (runts_sent - runts_before) / 2,
+          "runts decided after their cell was captured");
+    check(spare_keeps > (runts_sent - runts_before) / 2, "runt cells kept as spares");
+
+    // Runts at the shortest gap whose first-cell requests are held long enough that the next
+    // runt of the context starts while the request still waits
+    hold_min = 16;
+    hold_max = (3 * NumCtx < 26) ? 3 * NumCtx : 26;
+    runt_run = 6;
+    shed_min = 5;
+    $display("tb_buf_path: runs of %0d shed runts of 5 bytes at the shortest gap, first cells held %0d to %0d cycles",
+             runt_run, hold_min, hold_max);
+    grants_before = first_grants;
+    runts_before = shed_sent;
+    spare_keeps = 0;
+    spare_takes = 0;
+    two_first_waits = 0;
+    held_requests = 0;
+    runt_min = 1;
+    runt_max = 59;
+    dec_after_end = 1'b0;
+    dec_delay_min = 4;
+    dec_delay_max = 60;
+    run_phase(8 * (runt_run + 1));
+    runt_run = 0;
+    shed_min = 0;
+    hold_max = 0;
+    drain("held runt requests");
+    $display("tb_buf_path: %0d runts, %0d requests held, %0d times two first cells waited, %0d spares kept, %0d taken",
+             shed_sent - runts_before, held_requests, two_first_waits, spare_keeps, spare_takes);
+    check(two_first_waits >= active_contexts() - 1,
+          "a runt started while the request of the one before waited");
+    check(spare_takes > active_contexts(), "runts started in spares");
 
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
     $display("tb_buf_path: %0d checks of held copies", held_checks);

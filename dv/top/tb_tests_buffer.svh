@@ -7,6 +7,7 @@ task automatic run_test_buffer(input string name, output bit found);
     "residence": t_residence();
     "cpu_cell_limit": t_cpu_cell_limit();
     "tick_div_change": t_tick_div_change();
+    "buf_runt_class": t_buf_runt_class();
     default: found = 1'b0;
   endcase
 endtask
@@ -106,6 +107,65 @@ task automatic t_admission();
   // the gates open and every admitted copy leaves
   wait_ptp(s0 + 400000);
   drain(60000);
+  check_cells("after the drain");
+  read_drop_counters();
+endtask
+
+// Runts of one class, many of them decided after their only cell has become the spare, must
+// leave the class charge at zero, so that the class reserve then admits exactly its own cells
+task automatic t_buf_runt_class();
+  int unsigned ns;
+  bit err;
+  longint s0;
+  longint class_drops0;
+  longint class_drops;
+  longint error_drops0;
+  longint error_drops;
+  int runts;
+  gate_setup();
+  // reserve 4 cells per class and no shared pool, class 3 shut at port Eg for the first 200 us
+  wr(GFT_SW_CELLS, 4);
+  gcl_write(Eg, 0, 'h00, 200000, OpSet);
+  gcl_write(Eg, -1, 'hff, 100000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 2, longint'(ptp_ns) + 10000, 300000, 0);
+  gcl_wait_swap(Eg);
+  rd_raw(GFT_GATE_BASE(Eg) + GFT_GCL_SWAP_NS, ns, err);
+  s0 = ns;
+  wait_ptp(s0 + 500);
+  m_admission(1);
+  read_raw_counter(0, GFT_CNT_DROP(GFT_DROP_CLASS_CELLS), class_drops0);
+  read_raw_counter(0, GFT_CNT_DROP(GFT_DROP_RX_ERROR), error_drops0);
+
+  // send bursts of runts of 20 to 59 bytes at the minimum gap
+  runts = 0;
+  for (int b = 0; b < 4; b++) begin
+    for (int i = 0; i < 12; i++) begin
+      send(0, frame(gate_dmac, mac('h0200, 'h0000_0e40), vtag(3, 1), -1, rnd(20, 59)));
+      runts++;
+    end
+    repeat (2) @(posedge clk);
+    while (rx_busy[0]) @(posedge clk);
+    idle(200);
+  end
+  read_raw_counter(0, GFT_CNT_DROP(GFT_DROP_RX_ERROR), error_drops);
+  check(error_drops - error_drops0 == runts, $sformatf("DropRxError counted %0d of %0d runts",
+        error_drops - error_drops0, runts));
+  check_cells("after the runts");
+
+  // fill the reserve of class 3 with four one-cell frames, and see the fifth refused
+  for (int i = 0; i < 5; i++) send_alone(0, 3, 100);
+  read_raw_counter(0, GFT_CNT_DROP(GFT_DROP_CLASS_CELLS), class_drops);
+  $display("tb_top: buf_runt_class: %0d runts, then %0d of 5 frames refused by the class reserve",
+           runts, class_drops - class_drops0);
+  check(class_drops - class_drops0 == 1, $sformatf("%0d of 5 frames refused by a reserve of 4 cells",
+        class_drops - class_drops0));
+  check_cells("reserve full");
+
+  // open the gate and let the four admitted frames leave
+  wait_ptp(s0 + 200000);
+  drain(60000);
+  check(tx_frames[Eg] == 4, $sformatf("%0d of 4 admitted frames left", tx_frames[Eg]));
   check_cells("after the drain");
   read_drop_counters();
 endtask

@@ -1417,7 +1417,9 @@ bad while it holds only its first cell, and is not charged to a class, as
 its spare for its next frame, so such a frame takes no cell grant, no
 frame-table row and no release. A shed frame with no cell leaves the
 closing queue without entering the end queue. The findings reached the
-integration after the RTL was built and were not worked.
+integration after the RTL was built. SPC-01 and SPC-03 were later checked
+against the RTL with the tests named below and found not to be faults,
+SPC-05 was mended in the text, and the others are open.
 
 .. list-table::
    :header-rows: 1
@@ -1434,9 +1436,19 @@ integration after the RTL was built and were not worked.
        word holds one uncharged cell at its end, which becomes the spare.
        The decision then charges the cell to its class, and no release
        follows, so the class count drifts up with every such runt.
-     - Open. The RTL was not checked against the case. Listed in the known
-       issues.
-     - None.
+     - Not a fault. The writer asks for a class charge only while the
+       frame is live and has not been seen to end bad, and the capture that
+       keeps the cell as the spare also ends the frame's live state, so a
+       decision that comes later charges nothing. A frame charged before it
+       ended bad does not keep its cell. Buffer admission now says that a
+       frame that ended bad before its decision came is not charged.
+     - ``buf_path`` unit test, phase of 40-byte runts decided 4 to 16
+       cycles after their last word, and the top-level case
+       ``buf_runt_class`` (48 runts of one class, after which a reserve of
+       4 cells admits exactly four one-cell frames), on the three builds.
+       Every phase of ``buf_path`` ends with every class count at zero.
+       With a deliberate fault on a copy of the writer that leaves a kept
+       runt live, both fail.
    * - SPC-02
      - High
      - On the 16-port build three good frames fill the end queue behind a
@@ -1449,22 +1461,34 @@ integration after the RTL was built and were not worked.
      - A runt whose cell request is still waiting when a second runt of
        the context starts leaves two cells that could become spares, and
        the text does not say how the surplus cell is released.
-     - Open. Listed in the known issues.
-     - ``cell_mgr`` unit test, spare phase, drives a keep and a take in
-       one cycle, not this case.
+     - Not a fault. No cell can be granted to the second runt before the
+       first runt's, and the first runt is captured in the cycle after its
+       grant, so its cell becomes the spare and the second runt starts in
+       it at once. A context that holds a spare never asks for a first
+       cell, so no surplus cell arises. The rule is stated in Buffer
+       admission.
+     - ``buf_path`` unit test, phase of runs of 5-byte shed runts at the
+       shortest gap whose first-cell grants the testbench holds 16 to 26
+       cycles (21 on the 3-port build), so that the next runt starts while
+       the request waits. Every cycle checks that no context with a spare
+       asks for a first cell and that the cell manager counts exactly the
+       spares the writers hold, and no cell is missing after the phase.
    * - SPC-04
      - Medium
      - A port that receives one runt and then goes quiet keeps its spare
        until ``rst_n``, and no register shows spares, so a class can be
        refused while ``SW_FREE_CELLS`` is not zero.
-     - Open. Listed in the known issues.
+     - Open. No register shows spares, and none is added in this
+       release. Listed in the known issues.
      - None.
    * - SPC-05
      - Medium
      - Port soft reset keeps spares, but the Resets table does not list
        them among what a soft reset keeps.
-     - Open, wording. Listed in the known issues.
-     - None.
+     - Mended. The writer clears its spare only at ``rst_n``, and the
+       Resets table now lists the spare cells of the port's contexts among
+       what a soft reset keeps.
+     - None. Read from the RTL.
    * - SPC-06
      - Low
      - Wording of the grant rule, the order of a spare start against the

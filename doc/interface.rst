@@ -1018,8 +1018,8 @@ class rule alone holds. The class rule is that the class holds fewer cells
 than ``CLASS_RESERVE``, or that the frame is green and the shared pool
 holds fewer cells than ``SHARED_LIMIT``. Yellow frames are thereby kept out
 of the shared pool. Only a meter makes a frame yellow (see Meters). A
-frame whose decision drops it, or gives it no
-destination, is not charged to a class.
+frame whose decision drops it, or gives it no destination, is not charged
+to a class, and neither is a frame that ended bad before its decision came.
 
 A frame refused at its first cell is dropped whole, as ``DropPortCells``
 when the port limit refused it and as ``DropClassCells`` when no cell was
@@ -1034,12 +1034,22 @@ becomes a spare (below).
 
 A port context keeps the cell of a frame that ends bad while it holds only
 its first cell and is not charged to a class, such as a runt, as its
-spare. The next frame of the context starts in the spare
-instead of asking for a cell. A frame that ends this way therefore takes no
-cell grant, no frame-table row and no release from the cell manager, and it
-is dropped and counted as above. A context keeps at most one spare, and the
-CPU context keeps none. A frame whose class was charged before it ended
-bad returns its cell in the usual way.
+spare. The cell becomes the spare when the frame is captured, at the latest
+in the cycle after the frame's end or after the cell's grant, whichever
+comes later, and a decision that comes after that charges no class. The
+next frame of the context starts in the spare instead of asking for a cell.
+A frame that ends this way therefore takes no cell grant, no frame-table
+row and no release from the cell manager, and it is dropped and counted as
+above. A frame whose class was charged before it ended bad returns its
+cell in the usual way.
+
+A context keeps at most one spare, and the CPU context keeps none. A
+context that holds a spare never asks for a first cell. When a runt's cell
+is still being requested as the next frame of the context starts, no cell
+can be granted to that frame before the runt's, and the runt is captured in
+the cycle after its grant. Its cell then becomes the spare and the next
+frame starts in it at once, so no second cell is granted and there is no
+surplus cell to release.
 
 A spare holds no frame, so the registers show it as free. ``SW_FREE_CELLS``
 counts it, ``PORT_CELLS_USED`` does not, and the port limit does not count
@@ -2594,8 +2604,10 @@ Reset            Effect                                                       Ke
 ``presetn``      Both halves of the APB bridge are held in reset.             Every register, table, counter
                                                                               and frame, and the time
 Soft reset of    Frames in flight on the port end as errors, its queued       The port's registers and
-port p           copies are dropped, and its MAC, contexts and timestamp      counters, the rest of the
-                 FIFOs are then held in reset (see below).                    switch
+port p           copies are dropped, and its MAC, contexts and timestamp      counters, the spare cells of
+                 FIFOs are then held in reset (see below).                    its contexts (Buffer
+                                                                              admission), the rest of the
+                                                                              switch
 ===============  ===========================================================  ==============================
 
 APB across resets

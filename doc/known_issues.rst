@@ -238,16 +238,12 @@ Targets missed
   the contexts (21, 51 and 99 cycles), so under the longest grant wait the 4
   cell slots or 5 closing ends of the 8- and 16-port builds can run out.
   Found by reasoning, with no test.
-* The spare cell of a port context (Buffer admission) was reviewed from the
-  specification alone, and these findings were not worked: a runt whose
-  class charge is granted after its end may leave a class charged for a
-  cell that has become the spare (SPC-01), shed runts behind a frame that
-  carries a decision can still fill the closing queue (SPC-02), a second
-  cell granted to a context that has a spare is not described (SPC-03), a
-  spare of a port that goes quiet stays until ``rst_n`` and no register
-  shows spares (SPC-04), and the Resets table does not list spares as kept
-  at a soft reset (SPC-05). The RTL was not checked against SPC-01 to
-  SPC-03.
+* Two findings of the review of the spare cell of a port context (Buffer
+  admission) are open. Shed runts behind a frame that carries a decision
+  can still fill the closing queue (SPC-02). The spare of a port that goes
+  quiet stays until ``rst_n``, a soft reset of the port included, and no
+  register shows spares (SPC-04), so a class can be refused while
+  ``SW_FREE_CELLS`` is not zero. Found by reasoning, with no test.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a

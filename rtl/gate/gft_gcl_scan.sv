@@ -83,8 +83,9 @@ module gft_gcl_scan
 
   // Walk one entry per returned row
   // An interval is compared with the room left before the limit, so that a
-  // long one cannot wrap the 32-bit sum
-  assign take = active && rd_valid && (rd_tag_epoch == epoch) && !load;
+  // long one cannot wrap the 32-bit sum. A row that returns in the cycle of a
+  // stop is dropped, because the owner has already handed its classes on.
+  assign take = active && rd_valid && (rd_tag_epoch == epoch) && !load && !stop;
   assign last = ({1'b0, pos.idx} == (pos.list.len - 1'b1));
   assign raw_end = pos.start + rd_row.interval_ns;
   assign room = limit_q - pos.start;
@@ -156,6 +157,10 @@ module gft_gcl_scan
   index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> (32'(pos.idx) < Depth))
   else $error("gft_gcl_scan: entry %0d beyond the depth", pos.idx);
+
+  nothing_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |=> !out_valid)
+  else $error("gft_gcl_scan: entry handed on after a stop");
 
   entries_move_forward :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> gcl_before32(pos.start, entry_end))

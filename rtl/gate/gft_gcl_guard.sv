@@ -57,6 +57,9 @@ module gft_gcl_guard
   // The walker stays this far ahead of the time, beyond the longest frame
   localparam int unsigned LookAheadNs = 20480;
   localparam gft_gcl_ns_t OpenEndedNs = 32'd1 << 30;
+  // Closes held per class between the time and the walker
+  localparam int unsigned CloseDepth = 4;
+  localparam int unsigned CountW = $clog2(CloseDepth + 1);
 
   logic [31:0] bound_q[NumBound];
   logic [31:0] bound_d[NumBound];
@@ -102,6 +105,27 @@ module gft_gcl_guard
   logic rescan_stop;
   logic handover;
   logic quiet;
+
+  // Closes ahead of the time, as the walker passed them
+  logic [31:0] close_q[NumBound][CloseDepth];
+  logic [31:0] close_d[NumBound][CloseDepth];
+  logic [CountW-1:0] count_q[NumBound];
+  logic [CountW-1:0] count_d[NumBound];
+  logic [NumBound-1:0] lost_q;
+  logic [NumBound-1:0] lost_d;
+  logic [NumBound-1:0] walk_open_q;
+  logic [NumBound-1:0] walk_open_d;
+  gft_gcl_ns_t walked_end_q;
+  gft_gcl_ns_t walked_end_d;
+  logic walk_step;
+  gft_gcl_ns_t walk_end_now;
+  logic [NumBound-1:0] walk_open_now;
+  logic [NumBound-1:0] walk_close;
+  logic [NumBound-1:0] head_passed;
+  logic [NumBound-1:0] second_passed;
+  logic [NumBound-1:0] close_ahead;
+  logic [NumBound-1:0] queue_clear;
+  logic [31:0] close_next[NumBound];
 
   // Start the scanners at the main tracker's next event
   always_comb begin
@@ -234,6 +258,26 @@ module gft_gcl_guard
       next_sel[1] ? next_start[1] : next_start[2]);
   assign event_walked = event_pend ? change_walked : ((next_sel & start_walked) != '0);
 
+  // Look up the next close of each class in its queue
+  // A head at or before the time is dropped in this cycle, so the second
+  // entry stands in for it.
+  assign walk_step = walk_out_valid && !quiet;
+  assign walk_end_now = walk_step ? walk_out_end : walked_end_q;
+
+  always_comb begin
+    for (int c = 0; c < NumBound; c++) begin
+      head_passed[c] = (count_q[c] != '0) && gcl_reached32(now_ns, close_q[c][0]);
+      second_passed[c] = (count_q[c] > CountW'(1)) && gcl_reached32(now_ns, close_q[c][1]);
+      close_ahead[c] = (count_q[c] != '0) &&
+          (!head_passed[c] || ((count_q[c] > CountW'(1)) && !second_passed[c]));
+      close_next[c] = head_passed[c] ? close_q[c][1] : close_q[c][0];
+      queue_clear[c] = (count_q[c] == '0) || ((count_q[c] == CountW'(1)) && head_passed[c]) ||
+          ((count_q[c] == CountW'(2)) && second_passed[c]);
+      walk_open_now[c] = walk_step ? walk_out_gates[c] : walk_open_q[c];
+      walk_close[c] = walk_step && walk_open_q[c] && !walk_out_gates[c];
+    end
+  end
+
   // A class that reopens while the rescan runs waits for the next rescan,
   // because restarting the running one could keep it from ever finishing
   always_comb begin
@@ -262,6 +306,41 @@ module gft_gcl_guard
         end else if (gcl_before32(bound_q[c], walk_out_end)) begin
           track_d[c] = 1'b0;
         end
+      end
+
+      // Drop a close once the time has reached it
+      close_d[c] = close_q[c];
+      count_d[c] = count_q[c];
+      lost_d[c] = lost_q[c];
+      walk_open_d[c] = walk_open_q[c];
+      if (head_passed[c]) begin
+        for (int k = 0; k < CloseDepth - 1; k++) begin
+          close_d[c][k] = close_q[c][k+1];
+        end
+        count_d[c] = count_q[c] - 1'b1;
+      end
+
+      // Queue every close the walker passes while the class is not tracked
+      // A full queue loses this close and all later ones, and the class then
+      // falls back to the rescan until the walker tracks it again.
+      if (walk_step) begin
+        walk_open_d[c] = walk_out_gates[c];
+        if (walk_close[c] && !track_q[c] && !lost_q[c]) begin
+          if (count_d[c] == CountW'(CloseDepth)) begin
+            lost_d[c] = 1'b1;
+          end else begin
+            for (int k = 0; k < CloseDepth; k++) begin
+              if (count_d[c] == CountW'(k)) close_d[c][k] = walk_out_start;
+            end
+            count_d[c] = count_d[c] + 1'b1;
+          end
+        end
+      end
+
+      // Forget the closes behind a tracked class, which all lie in the past
+      if (track_q[c]) begin
+        count_d[c] = '0;
+        lost_d[c]  = 1'b0;
       end
 
       // Same for the classes under rescan
@@ -311,6 +390,13 @@ module gft_gcl_guard
           bound_d[c] = event_at;
           if (!walk_active || event_walked) begin
             track_d[c] = 1'b1;
+          end else if (!quiet && close_ahead[c]) begin
+            bound_d[c] = close_next[c];
+          end else if (!quiet && !lost_q[c] && queue_clear[c] && walk_close[c]) begin
+            bound_d[c] = walk_out_start;
+          end else if (!quiet && !lost_q[c] && queue_clear[c] && walk_open_now[c]) begin
+            bound_d[c] = walk_end_now;
+            track_d[c] = 1'b1;
           end else if (rescan_busy || (handover && wait_q != '0)) begin
             wait_d[c] = 1'b1;
           end else begin
@@ -323,19 +409,32 @@ module gft_gcl_guard
       // Let the restarted walker carry every open class again
       if (restart_q) begin
         track_d[c] = gates_after[c];
-        mask_d[c]  = 1'b0;
-        wait_d[c]  = 1'b0;
+        mask_d[c] = 1'b0;
+        wait_d[c] = 1'b0;
+        count_d[c] = '0;
+        lost_d[c] = 1'b0;
+        walk_open_d[c] = gates_after[c];
       end
 
       // Take the bounds of the new timeline after a step
       if (apply) begin
         bound_d[c] = apply_event;
         track_d[c] = apply_gates[c];
-        mask_d[c]  = 1'b0;
-        wait_d[c]  = 1'b0;
+        mask_d[c] = 1'b0;
+        wait_d[c] = 1'b0;
+        count_d[c] = '0;
+        lost_d[c] = 1'b0;
+        walk_open_d[c] = apply_gates[c];
       end
     end
     if (restart_q || apply) need_rescan = 1'b0;
+  end
+
+  // Follow the end of the walked entries
+  always_comb begin
+    walked_end_d = walk_end_now;
+    if (restart_q) walked_end_d = start_pos.start;
+    if (apply) walked_end_d = apply_event;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,6 +452,30 @@ module gft_gcl_guard
       track_q <= track_d;
       mask_q  <= mask_d;
       wait_q  <= wait_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumBound; c++) begin
+        for (int k = 0; k < CloseDepth; k++) begin
+          close_q[c][k] <= '0;
+        end
+        count_q[c] <= '0;
+      end
+      lost_q <= '0;
+      walk_open_q <= '0;
+      walked_end_q <= '0;
+    end else begin
+      for (int c = 0; c < NumBound; c++) begin
+        for (int k = 0; k < CloseDepth; k++) begin
+          close_q[c][k] <= close_d[c][k];
+        end
+        count_q[c] <= count_d[c];
+      end
+      lost_q <= lost_d;
+      walk_open_q <= walk_open_d;
+      walked_end_q <= walked_end_d;
     end
   end
 

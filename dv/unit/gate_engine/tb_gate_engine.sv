@@ -345,6 +345,15 @@ module tb_gate_engine;
   longint unsigned min_lead;
   int unsigned bound_checks = 0;
 
+  // Exact bounds of engine 0 from the cycle after a class opens. A close
+  // further ahead than OpenLeadNs only needs a bound that far ahead.
+  localparam longint unsigned OpenLeadNs = 12_000;
+  logic watch_open = 1'b0;
+  logic [7:0] open_exempt = '0;
+  logic [7:0] was_open = '0;
+  int unsigned open_checks = 0;
+  int unsigned handover_openings = 0;
+
 
   function automatic void invalidate(int e);
     st_valid[e] = 1'b0;
@@ -437,6 +446,18 @@ module tb_gate_engine;
                       "engine %0d class %0d bound %0d too far", e, c, signed'(bound - 32'(t))));
               end
               bound_checks++;
+              if (watch_open && e == 0 && was_open[c] && !open_exempt[c]) begin
+                if (close_at[e][c] != 0 && close_at[e][c] - t <= OpenLeadNs) begin
+                  check(bound == 32'(close_at[e][c]), $sformatf(
+                        "class %0d bound %0d after it opened, its close is %0d at %0d",
+                        c, signed'(bound - 32'(t)), close_at[e][c] - t, t));
+                end else begin
+                  check(signed'(bound - 32'(t)) >= signed'(32'(OpenLeadNs)), $sformatf(
+                        "class %0d bound only %0d ns ahead after it opened at %0d",
+                        c, signed'(bound - 32'(t)), t));
+                end
+                open_checks++;
+              end
             end
             if (watch_bound && e == 0 && c == 0) begin
               check(signed'(bound - 32'(t)) >= signed'(32'(min_lead)), $sformatf(
@@ -444,6 +465,8 @@ module tb_gate_engine;
             end
           end
         end
+
+        if (e == 0) was_open = st_gates[e][7:0];
 
         // A step past a pending change swaps the lists in the step's cycle
         if (step.apply && model[e].pending && t + step.delta_ns >= model[e].change) begin
@@ -490,6 +513,19 @@ module tb_gate_engine;
           commit_open[e] = 1'b0;
           exp_pending[e] = 1'b1;
           exp_swapped[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the classes of engine 0 that open while a rescan hands over
+  always @(posedge clk) begin
+    if (watch_open && g_engine[0].u_engine.u_guard.handover &&
+        g_engine[0].u_engine.u_guard.fire) begin
+      for (int c = 0; c < 8; c++) begin
+        if (!g_engine[0].u_engine.u_guard.gates_before[c] &&
+            g_engine[0].u_engine.u_guard.gates_after[c]) begin
+          handover_openings++;
         end
       end
     end
@@ -575,6 +611,51 @@ module tb_gate_engine;
       op = gft_gate_op_e'($urandom_range(2));
       write_entry(e, j, 16'($urandom), min_ns + $urandom_range(32'(max_ns - min_ns)), op);
     end
+  endtask
+
+  // Write a list in which every class opens for 4 us or more and closes for
+  // 3 us or more, also across the cycle end, so that the walker never passes
+  // more than four closes of a class. With busy set, class 0 changes at
+  // every entry instead.
+  task automatic write_open_list(input int e, input int n, input longint unsigned shortest,
+                                 input longint unsigned longest, input bit busy);
+    longint unsigned interval[];
+    longint unsigned start[];
+    logic [7:0] g[];
+    longint unsigned total;
+    interval = new[n];
+    start = new[n];
+    g = new[n];
+
+    // Draw the entries
+    total = 0;
+    for (int j = 0; j < n; j++) begin
+      start[j] = total;
+      interval[j] = shortest + $urandom_range(32'(longest - shortest));
+      total += interval[j];
+    end
+
+    // Place the runs of each class
+    for (int c = 0; c < 8; c++) begin
+      bit open;
+      longint unsigned open_to;
+      open = 1'b0;
+      open_to = 1000 + $urandom_range(4000);
+      for (int j = 0; j < n; j++) begin
+        if (busy && c == 0) begin
+          open = (j % 2) == 1;
+        end else if (open && (start[j] >= open_to || start[j] + 3500 >= total)) begin
+          open  = 1'b0;
+          open_to = start[j] + 3000 + $urandom_range(3000);
+        end else if (!open && start[j] >= open_to && start[j] + 8000 <= total) begin
+          open  = 1'b1;
+          open_to = start[j] + 4000 + $urandom_range(5000);
+        end
+        g[j][c] = open;
+      end
+    end
+
+    for (int j = 0; j < n; j++) write_entry(e, j, {8'd0, g[j]}, interval[j], GateSet);
   endtask
 
   function automatic GclList admin_list(int e, int n, longint unsigned cycle);
@@ -1032,7 +1113,7 @@ module tb_gate_engine;
     check(swaps_seen[1] > 0 && !model[1].pending, "commit right after a reset swapped");
 
     // First list of an engine with no list, class 0 open in every entry.
-    // The gates stay open until the change time and class 0 never closes,
+    // The gates stay open open_to the change time and class 0 never closes,
     // so its bound must keep a longest frame plus the pick lead ahead while
     // the swap is pending, across the change time and after it.
     $display("tb_gate_engine: first list after the reset, class 0 bound across the change time");
@@ -1211,6 +1292,35 @@ module tb_gate_engine;
             from_time.ns));
       run_ns(200_000);
     end
+
+    // Classes open behind the walker. The second list keeps the rescan busy
+    // with class 0, which changes at every entry of 100 to 400 ns, so that
+    // other classes open in the cycles it hands over.
+    $display("tb_gate_engine: bounds of classes as they open, every class then with class 0 busy");
+    for (int v = 0; v < 2; v++) begin
+      int n;
+      if (Depth < 32) begin
+        n = Depth;
+        write_open_list(0, n, 1000, 4000, v == 1);
+      end else if (v == 0) begin
+        n = (Depth < 48) ? Depth : 48;
+        write_open_list(0, n, 100, 1500, 1'b0);
+      end else begin
+        n = (Depth < 160) ? Depth : 160;
+        write_open_list(0, n, 100, 400, 1'b1);
+      end
+      cycle_ns = list_sum(0, n);
+      commit(0, n, boundary_after(0, lin + 40_000), cycle_ns, 0);
+      wait_swap(0);
+      run_ns(30_000);
+      open_exempt = (v == 1) ? 8'h01 : 8'h00;
+      watch_open = 1'b1;
+      run_ns(1_000_000);
+      watch_open = 1'b0;
+      $display("tb_gate_engine: %0d bound checks after an opening, %0d openings at a handover",
+               open_checks, handover_openings);
+    end
+    check(open_checks > 50_000, $sformatf("%0d bound checks after an opening", open_checks));
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
     check(readbacks > 3 * list_len, $sformatf("%0d admin read-backs", readbacks));

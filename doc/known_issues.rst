@@ -300,6 +300,15 @@ Targets missed
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
+* The guard band keeps four closes per class. A class that closes more
+  than four times between the time and the end of the walker, which runs
+  20,480 ns ahead, is bounded at its opening by the rescan, whose bound
+  reaches the true close only as it reads the entries in between, at about
+  two cycles an entry. A head frame that fits by the true close can be
+  held for that time and a lower class picked first. Found by reasoning.
+  ``make unit U=gate_engine`` checks the bound after an opening only on
+  classes with at most four closes in that span.
+
 Verification gaps
 -----------------
 
@@ -325,6 +334,12 @@ Verification gaps
 * The gate engine part of the ``formal_sva`` unit test trips its own
   assertions when one more random number is drawn per step. The cause was
   not analysed, and the committed test keeps its random stream.
+* ``make unit-vl U=gate_engine`` fails 2 checks with seed 1 in its phase
+  of bases 2^64 ns and more behind the time: a base is advanced to a
+  change time that is not within a cycle of the check time, and the swap
+  does not follow within 150 us. The same failure shows on the RTL and
+  testbench before the guard band's queue of closes, and the simulator
+  passes the test. The cause was not analysed.
 * ``frer_recover_skew`` on the 3-port build, built in Verilator as
   ``make top-vl`` builds it, fails 2 checks with seed 1: a FRER counter
   reads 58 where the model expects 56. The same failure shows on the RTL

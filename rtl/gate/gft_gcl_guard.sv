@@ -58,7 +58,7 @@ module gft_gcl_guard
   localparam int unsigned LookAheadNs = 20480;
   localparam gft_gcl_ns_t OpenEndedNs = 32'd1 << 30;
   // Closes held per class between the time and the walker
-  localparam int unsigned CloseDepth = 4;
+  localparam int unsigned CloseDepth = 8;
   localparam int unsigned CountW = $clog2(CloseDepth + 1);
 
   logic [31:0] bound_q[NumBound];
@@ -109,6 +109,8 @@ module gft_gcl_guard
   // Closes ahead of the time, as the walker passed them
   logic [31:0] close_q[NumBound][CloseDepth];
   logic [31:0] close_d[NumBound][CloseDepth];
+  logic [CloseDepth-1:0] gap_q[NumBound];
+  logic [CloseDepth-1:0] gap_d[NumBound];
   logic [CountW-1:0] count_q[NumBound];
   logic [CountW-1:0] count_d[NumBound];
   logic [NumBound-1:0] lost_q;
@@ -124,6 +126,7 @@ module gft_gcl_guard
   logic [NumBound-1:0] head_passed;
   logic [NumBound-1:0] second_passed;
   logic [NumBound-1:0] close_ahead;
+  logic [NumBound-1:0] close_gap;
   logic [NumBound-1:0] queue_clear;
   logic [31:0] close_next[NumBound];
 
@@ -271,6 +274,7 @@ module gft_gcl_guard
       close_ahead[c] = (count_q[c] != '0) &&
           (!head_passed[c] || ((count_q[c] > CountW'(1)) && !second_passed[c]));
       close_next[c] = head_passed[c] ? close_q[c][1] : close_q[c][0];
+      close_gap[c] = head_passed[c] ? gap_q[c][1] : gap_q[c][0];
       queue_clear[c] = (count_q[c] == '0) || ((count_q[c] == CountW'(1)) && head_passed[c]) ||
           ((count_q[c] == CountW'(2)) && second_passed[c]);
       walk_open_now[c] = walk_step ? walk_out_gates[c] : walk_open_q[c];
@@ -310,29 +314,36 @@ module gft_gcl_guard
 
       // Drop a close once the time has reached it
       close_d[c] = close_q[c];
+      gap_d[c] = gap_q[c];
       count_d[c] = count_q[c];
       lost_d[c] = lost_q[c];
       walk_open_d[c] = walk_open_q[c];
       if (head_passed[c]) begin
         for (int k = 0; k < CloseDepth - 1; k++) begin
           close_d[c][k] = close_q[c][k+1];
+          gap_d[c][k] = gap_q[c][k+1];
         end
         count_d[c] = count_q[c] - 1'b1;
       end
 
       // Queue every close the walker passes while the class is not tracked
-      // A full queue loses this close and all later ones, and the class then
-      // falls back to the rescan until the walker tracks it again.
+      // A close that finds the queue full is lost, and the next close queued
+      // is marked, because closes before it are missing. A class whose next
+      // close is marked falls back to the rescan.
       if (walk_step) begin
         walk_open_d[c] = walk_out_gates[c];
-        if (walk_close[c] && !track_q[c] && !lost_q[c]) begin
+        if (walk_close[c] && !track_q[c]) begin
           if (count_d[c] == CountW'(CloseDepth)) begin
             lost_d[c] = 1'b1;
           end else begin
             for (int k = 0; k < CloseDepth; k++) begin
-              if (count_d[c] == CountW'(k)) close_d[c][k] = walk_out_start;
+              if (count_d[c] == CountW'(k)) begin
+                close_d[c][k] = walk_out_start;
+                gap_d[c][k] = lost_q[c];
+              end
             end
             count_d[c] = count_d[c] + 1'b1;
+            lost_d[c] = 1'b0;
           end
         end
       end
@@ -390,7 +401,7 @@ module gft_gcl_guard
           bound_d[c] = event_at;
           if (!walk_active || event_walked) begin
             track_d[c] = 1'b1;
-          end else if (!quiet && close_ahead[c]) begin
+          end else if (!quiet && close_ahead[c] && !close_gap[c]) begin
             bound_d[c] = close_next[c];
           end else if (!quiet && !lost_q[c] && queue_clear[c] && walk_close[c]) begin
             bound_d[c] = walk_out_start;
@@ -461,6 +472,7 @@ module gft_gcl_guard
         for (int k = 0; k < CloseDepth; k++) begin
           close_q[c][k] <= '0;
         end
+        gap_q[c] <= '0;
         count_q[c] <= '0;
       end
       lost_q <= '0;
@@ -471,6 +483,7 @@ module gft_gcl_guard
         for (int k = 0; k < CloseDepth; k++) begin
           close_q[c][k] <= close_d[c][k];
         end
+        gap_q[c] <= gap_d[c];
         count_q[c] <= count_d[c];
       end
       lost_q <= lost_d;

@@ -613,10 +613,10 @@ module tb_gate_engine;
     end
   endtask
 
-  // Write a list in which every class opens for 4 us or more and closes for
-  // 3 us or more, also across the cycle end, so that the walker never passes
-  // more than four closes of a class. With busy set, class 0 changes at
-  // every entry instead.
+  // Write a list in which every class opens for 2 us or more and closes for
+  // 1.5 us or more, also across the cycle end, so that the walker never
+  // passes more than eight closes of a class. With busy set, class 0 changes
+  // at every entry instead.
   task automatic write_open_list(input int e, input int n, input longint unsigned shortest,
                                  input longint unsigned longest, input bit busy);
     longint unsigned interval[];
@@ -644,12 +644,12 @@ module tb_gate_engine;
       for (int j = 0; j < n; j++) begin
         if (busy && c == 0) begin
           open = (j % 2) == 1;
-        end else if (open && (start[j] >= open_to || start[j] + 3500 >= total)) begin
+        end else if (open && (start[j] >= open_to || start[j] + 2500 >= total)) begin
           open  = 1'b0;
-          open_to = start[j] + 3000 + $urandom_range(3000);
-        end else if (!open && start[j] >= open_to && start[j] + 8000 <= total) begin
+          open_to = start[j] + 1500 + $urandom_range(3000);
+        end else if (!open && start[j] >= open_to && start[j] + 5000 <= total) begin
           open  = 1'b1;
-          open_to = start[j] + 4000 + $urandom_range(5000);
+          open_to = start[j] + 2000 + $urandom_range(5000);
         end
         g[j][c] = open;
       end
@@ -1113,7 +1113,7 @@ module tb_gate_engine;
     check(swaps_seen[1] > 0 && !model[1].pending, "commit right after a reset swapped");
 
     // First list of an engine with no list, class 0 open in every entry.
-    // The gates stay open open_to the change time and class 0 never closes,
+    // The gates stay open until the change time and class 0 never closes,
     // so its bound must keep a longest frame plus the pick lead ahead while
     // the swap is pending, across the change time and after it.
     $display("tb_gate_engine: first list after the reset, class 0 bound across the change time");

@@ -300,14 +300,15 @@ Targets missed
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
-* The guard band keeps four closes per class. A class that closes more
-  than four times between the time and the end of the walker, which runs
-  20,480 ns ahead, is bounded at its opening by the rescan, whose bound
-  reaches the true close only as it reads the entries in between, at about
-  two cycles an entry. A head frame that fits by the true close can be
-  held for that time and a lower class picked first. Found by reasoning.
+* The guard band keeps eight closes per class. When a class closes more
+  than eight times between the time and the end of the walker, which runs
+  20,480 ns ahead, a later opening of that class whose close may lie
+  behind a lost one is bounded by the rescan. Its bound reaches the true
+  close only as the rescan reads the entries in between, at about two
+  cycles an entry, so a head frame that fits by the true close can be held
+  for that time and a lower class picked first. Found by reasoning.
   ``make unit U=gate_engine`` checks the bound after an opening only on
-  classes with at most four closes in that span.
+  classes with at most eight closes in that span.
 
 Verification gaps
 -----------------

@@ -783,14 +783,14 @@ Time and gates
   share the list RAM with the trackers, the admin port and the fetch of the
   pending list's entry 0. The walker runs up to 20,480 ns ahead of the time
   and extends the bound of every class that is open through it. For every
-  other class it keeps the next four closes it has passed, and a class that
+  other class it keeps the next eight closes it has passed, and a class that
   opens takes its bound from them, or from the walker's end when it is
   open that far, so ``open_until`` holds the true close from the cycle
-  after the gate opens. A class with more than four closes between the
-  time and the walker falls back to the rescan, which reads the list from
-  the tracker's next entry at about two cycles an entry and hands the class
-  to the walker when it catches up. A scanner drops a row that returns in
-  the cycle it is stopped.
+  after the gate opens. A close that finds the queue full is lost, and a
+  class whose next close may lie behind a lost one falls back to the
+  rescan, which reads the list from the tracker's next entry at about two
+  cycles an entry and hands the class to the walker when it catches up. A
+  scanner drops a row that returns in the cycle it is stopped.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

@@ -850,7 +850,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_tx_fcs``        ``cdc4873``  2,147    0       2.77/6.84   0.26/0.20  one step   same
 ``gft_ts_fifo``       ``274af10``  2,473    0       7.09/8.64   0.25/0.21  two steps  same
 ``gft_hdr_arb``       ``40cc0fb``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
-``gft_gcl_scan``      ``e526f2a``  3,049    0       1.40/6.30   0.27/0.20  two steps  same
+``gft_gcl_scan``      ``cae8db5``  3,035    0       1.58/6.39   0.23/0.20  two steps  same
 ``gft_mac_rx``        ``274af10``  3,498    0       3.13/7.01   0.25/0.20  two steps  same
 ``gft_mac_tx``        ``c295473``  3,873    0       1.97/5.05   0.21/0.20  two steps  same
 ``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
@@ -871,17 +871,17 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_queue_mgr``     ``413c94c``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
 ``gft_egr_proj``      ``413c94c``  11,618   0       1.56/5.37   0.23/0.19  two steps  same
 ``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
-``gft_gcl_guard``     ``e526f2a``  13,427   0       1.73/5.16   0.23/0.19  two steps  same
 ``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
 ``gft_ing_writer``    ``413c94c``  19,741   0       3.53/5.94   0.28/0.19  two steps  same
 ``gft_egr_sched``     ``413c94c``  21,165   0       1.04/5.69   0.17/0.19  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
+``gft_gcl_guard``     ``ce187f5``  29,755   0       1.37/4.88   0.26/0.17  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
 ``gft_regs``          ``413c94c``  36,161   0       2.99/7.28   0.47/0.19  two steps  same
-``gft_gate_engine``   ``413c94c``  39,398   0       0.67/4.67   0.26/0.16  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
+``gft_gate_engine``   ``ce187f5``  56,486   0       0.97/4.77   0.23/0.18  two steps  same
 ``gft_cell_mgr``      ``413c94c``  58,596   8       -0.03/4.51  0.38/0.17  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
 ``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
@@ -906,15 +906,19 @@ release compares each record with the queued and in-lane commits of its
 context, and the records grew with it. Both routed netlists were proved
 equal to their RTL.
 
-Five units exceed 40,000 cells in the synthesis of ``make pnr`` at the
+Six units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (93,987 cells on commit ``3c92272``),
 ``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
 (70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
-``e526f2a``) and ``gft_cell_mgr`` (42,938 on commit ``413c94c``).
+``e526f2a``), ``gft_gate_engine`` (43,729 on commit ``ce187f5``) and
+``gft_cell_mgr`` (42,938 on commit ``413c94c``).
 ``gft_fwd_pipe`` is laid out
 whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
 whole and as ``gft_frer_records`` and ``gft_frer_update``.
+``gft_gate_engine`` is laid out whole and as its guard band
+(``gft_gcl_guard``), whose queues of eight closes per class took its
+routed cells from 13,427 to 29,755.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6

@@ -2226,6 +2226,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
       if (!expq[p][i]->done && !expq[p][i]->optional) others++;
     if (!others && last_end_ptp[p] + 200 < e->ready_ptp) rc = gb_lone_check(p, e, t_start, c_start);
     else if (gb_head_check(p, e, t_start, c_start)) rc = 1;
+    if (gb_order_check(p, e, t_start, c_start)) rc = 1;
     if (wc_check(p, e, t_start, last_end_ptp[p])) rc = 1;
   }
   if (e->stream >= 0 && e->seq >= 0 && frer[e->stream] && frer[e->stream]->mode == 3) {

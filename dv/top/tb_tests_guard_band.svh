@@ -9,6 +9,9 @@ import "DPI-C" function void m_lone_report();
 import "DPI-C" function void m_head_rule(input int on);
 import "DPI-C" function longint m_head_checked();
 import "DPI-C" function longint m_head_delay_max();
+import "DPI-C" function void m_head_order(input int on);
+import "DPI-C" function longint m_head_order_judged();
+import "DPI-C" function longint m_head_order_late_max();
 
 task automatic run_test_guard_band(input string name, output bit found);
   found = 1'b1;
@@ -30,6 +33,7 @@ task automatic run_test_guard_band(input string name, output bit found);
     "pe_rate_slow": t_pe_rate_close(-1000);
     "pe_start_after_hold": t_pe_start_after_hold();
     "guard_open_head": t_guard_open_head();
+    "guard_open_bound": t_guard_open_bound();
     default: found = 1'b0;
   endcase
 endtask
@@ -1369,4 +1373,154 @@ task automatic t_guard_open_head();
   m_lone_report();
   check(m_head_checked() > 0, "some head frames were judged");
   check(tx_frames[q] == sent, $sformatf("%0d of %0d frames left port %0d", tx_frames[q], sent, q));
+endtask
+
+// ------------------------------------------------------------------
+// Head frames while the guard bound of their class catches up
+
+localparam int BoundRounds = NP > 3 ? 16 : 48;
+localparam int BoundRunNs = 4500;
+localparam int BoundTrafficNs = 200000;
+
+function automatic longint bound_dmac(input int q);
+  return mac('h0200, 'h0000_c900 + q);
+endfunction
+
+// Write a random list for port q and return its cycle time
+function automatic longint bound_list(input int q, input int round);
+  int unsigned gates[$];
+  int unsigned intervals[$];
+  int entries, per_class;
+  longint sum_ns, cycle_ns, run_end;
+  entries = CFG.gcl_depth < 256 ? CFG.gcl_depth : 256;
+  per_class = entries / NC;
+
+  // random gates, half the intervals from the short end
+  for (int i = 0; i < entries; i++) begin
+    int unsigned g;
+    g = 0;
+    for (int c = 0; c < NC; c++) if (rnd(0, 9) < 6) g |= 1 << c;
+    gates.push_back(g);
+    intervals.push_back(rnd(0, 1) == 1 ? rnd(100, 400) : rnd(100, 1500));
+  end
+
+  // one open run of at least 4.5 us a class, lengthening its entries where its slot ends first
+  run_end = 0;
+  for (int c = 0; c < NC; c++) begin
+    int at, j;
+    longint open_ns, end_ns;
+    at = c * per_class + rnd(0, per_class - 3);
+    open_ns = 0;
+    j = at;
+    while (open_ns < BoundRunNs && j < (c + 1) * per_class) begin
+      gates[j] |= 1 << c;
+      open_ns += intervals[j];
+      j++;
+    end
+    for (int k = at; k < j && open_ns < BoundRunNs; k++) begin
+      open_ns += 1500 - intervals[k];
+      intervals[k] = 1500;
+    end
+    check(open_ns >= BoundRunNs, $sformatf("round %0d: class %0d open for %0d ns in one run", round, c, open_ns));
+    end_ns = 0;
+    for (int k = 0; k < j; k++) end_ns += intervals[k];
+    if (end_ns > run_end) run_end = end_ns;
+  end
+
+  // cycle up to 3 us off the sum, but never cutting into a run
+  sum_ns = 0;
+  foreach (intervals[i]) sum_ns += intervals[i];
+  cycle_ns = sum_ns + rnd(-3000, 3000);
+  if (cycle_ns < run_end) cycle_ns = run_end;
+  foreach (gates[i]) gcl_write(q, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
+  $display("tb_top: guard_open_bound round %0d: port %0d list of %0d entries, %0d ns, cycle %0d ns", round, q, entries,
+           sum_ns, cycle_ns);
+  return cycle_ns;
+endfunction
+
+// Each round commits a new list on one port, turning from port to port: 256 entries (the GCL
+// depth if smaller) of 100 ns to 1.5 us with random gates, half of them drawn from the short end,
+// in which every class has one run of entries open for at least 4.5 us. The cycle time is the sum
+// of the intervals or up to 3 us more or less, so the list is stretched or cut. Tagged frames of
+// every class, 64 to 300 bytes, come from the other ports 1 to 4 us apart for two cycles of the
+// list, and at least 200 us, so the port is often idle and heads wait for their gates to open.
+// The model checks that no byte leaves under a closed gate, that each head frame on an idle port
+// starts within 400 ns of the first cycle in which it fits, and that no frame of a lower class
+// starts later than that while a higher class's head fits. The next list is written while the
+// frames of a round are on their way, to another port's admin list, and a round is committed
+// only once the port has sent every frame of the previous one.
+task automatic t_guard_open_bound();
+  int sent, sent_total, failed_rounds;
+  longint cycle_ns, next_cycle_ns;
+  bring_up();
+  basic_setup();
+  m_strict_gates(1);
+  m_head_rule(1);
+  m_head_order(1);
+  vlan_write(5, (1 << NP) - 1, 0);
+  for (int q = 0; q < NP; q++) fdb_add(bound_dmac(q), 5, 1 << q, 1'b1);
+  apb_sync();
+  rx_past_writes = 1'b1;
+
+  // stimulus follows the simulator's seed
+  seed = 5200 + int'($urandom() % 100000);
+  $display("tb_top: guard_open_bound: stimulus seed %0d", seed);
+  next_cycle_ns = bound_list(1 % NP, 0);
+  apb_sync();
+  sent = 0;
+  failed_rounds = 0;
+  for (int round = 0; round < BoundRounds; round++) begin
+    int q, frames;
+    longint judged, errors, t, t_end, t0_ns, wire0, span;
+    q = (round + 1) % NP;
+    cycle_ns = next_cycle_ns;
+    judged = m_head_checked() + m_head_order_judged() + m_lone_checked();
+    errors = m_errors();
+    gcl_commit(q, CFG.gcl_depth < 256 ? CFG.gcl_depth : 256, longint'(ptp_ns) + 10000, int'(cycle_ns), 0);
+    gcl_wait_swap(q);
+
+    // frames of every class from the other ports
+    t = cyc + 100;
+    t0_ns = longint'(ptp_ns) + 1250;
+    wire0 = tx_wire_bytes[q];
+    t_end = t + (cycle_ns > BoundTrafficNs / 2 ? 2 * cycle_ns : BoundTrafficNs) * 2 / 25;
+    frames = 0;
+    while (t < t_end) begin
+      int src;
+      src = (q + 1 + frames % (NP - 1)) % NP;
+      send(src, frame(bound_dmac(q), mac('h0200, 'h0000_c910 + src), vtag(rnd(0, 7), 5), -1, rnd(64, 300)), 0, t);
+      frames++;
+      t += rnd(80, 320);
+    end
+    sent += frames;
+    max_cycles = t + 4 * cycle_ns * 2 / 25 + 100000;
+
+    // next list meanwhile, then wait for every frame
+    if (round + 1 < BoundRounds) next_cycle_ns = bound_list((round + 2) % NP, round + 1);
+    apb_sync();
+    drain(int'(t - cyc) + 4 * int'(cycle_ns) * 2 / 25 + 40000);
+    check(m_outstanding(q) == 0, $sformatf("round %0d: port %0d sent every frame before the next round", round, q));
+    if (m_errors() != errors) failed_rounds++;
+    span = tx_last_ptp[q] > t0_ns ? tx_last_ptp[q] - t0_ns : 1;
+    $display("tb_top: guard_open_bound round %0d: %0d frames, port busy %0d%% of the time up to its last one, %s",
+             round, frames, (tx_wire_bytes[q] - wire0) * 8 * 100 / span,
+             $sformatf("%0d judged, %0d model errors", m_head_checked() + m_head_order_judged() + m_lone_checked() -
+                       judged, m_errors() - errors));
+  end
+
+  $display("tb_top: guard_open_bound: %0d head frames judged, longest delay from fit to Start %0d ns", m_head_checked(),
+           m_head_delay_max());
+  $display("tb_top: guard_open_bound: %0d lone frames judged, longest delay from fit to Start %0d ns", m_lone_checked(),
+           m_lone_delay_max());
+  $display("tb_top: guard_open_bound: %0d lower-class Starts judged against a fitting head, latest %0d ns past its bound",
+           m_head_order_judged(), m_head_order_late_max());
+  $display("tb_top: guard_open_bound: %0d of %0d rounds failed", failed_rounds, BoundRounds);
+  m_lone_report();
+  sent_total = 0;
+  for (int q = 0; q < NP; q++) sent_total += tx_frames[q];
+  check(m_head_checked() > 0, "some head frames were judged");
+  // two classes seldom give a lower-class Start beside a fitting head
+  if (NC > 2) check(m_head_order_judged() > 0, "some lower-class Starts were judged against a fitting head");
+  check(failed_rounds == 0, $sformatf("%0d of %0d rounds broke a rule of the guard band", failed_rounds, BoundRounds));
+  check(sent_total == sent, $sformatf("%0d of %0d frames left", sent_total, sent));
 endtask

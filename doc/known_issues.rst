@@ -188,6 +188,19 @@ Targets missed
   frame of the class that opens first is picked without read-ahead (up to
   575 ns from pick to wire on this build). The gate status gives no time at
   which a shut gate opens. The 3- and 8-port builds pass.
+* In ``make top TEST=guard_open_bound`` a head frame that fits is held
+  while the guard bound of its class lags the list. A head of the highest
+  class holding a frame starts more than 400 ns after the first cycle in
+  which it fits, or a frame of a lower class is picked and started ahead
+  of it, and the higher class can then wait tens of microseconds for its
+  next window. No byte leaves under a closed gate. On the default build 5
+  of the 16 rounds fail with seed 1 and 6 with seed 3. The small build
+  passed its 48 rounds with seeds 1 and 2. With frames 0.75 to 3 us apart
+  it failed one round in one of two runs of 48 rounds, where a class that
+  opened at the swap to a list in which it never closes kept its head
+  queued for 2 ms, until the next list of the port. The bound of a class
+  that opens should be its true next close from the first cycle in which
+  the scheduler judges the class. The mend was not built.
 * In ``make top TEST=order_resend_ended_twice`` on the 8- and 16-port
   builds a frame ended early a second time leaves behind the younger frame
   of its class that was held meanwhile (finding RPC-02). When the younger

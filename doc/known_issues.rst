@@ -194,7 +194,8 @@ Targets missed
   which it fits, or a frame of a lower class is picked and started ahead
   of it, and the higher class can then wait tens of microseconds for its
   next window. No byte leaves under a closed gate. On the default build 5,
-  3 and 6 of the 16 rounds fail with seeds 1, 2 and 3. The small build
+  3 and 6 of the 16 rounds fail with seeds 1, 2 and 3 in the simulator,
+  and 8 in Verilator with seed 1 (``make top-vl``). The small build
   passed its 48 rounds with seeds 1, 2 and 3. With frames 0.75 to 3 us apart
   it failed one round in one of two runs of 48 rounds, where a class that
   opened at the swap to a list in which it never closes kept its head

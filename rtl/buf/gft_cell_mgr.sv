@@ -149,7 +149,6 @@ module gft_cell_mgr
   logic [NumClasses-1:0] class_under;
   logic pool_open;
   logic class_hold;
-  logic class_pass;
   logic charge_ok;
   logic class_add;
   logic [ClassIdxW-1:0] win_class;
@@ -190,36 +189,66 @@ module gft_cell_mgr
 
   assign alloc_ready = alloc_grant;
 
-  // Select the granted context by a loop, because the count of contexts is not a power of two
+  // Judge every request as if it won, so that the grant only picks a verdict.
+  // A charge passes below the class reserve, or for a green frame while the
+  // shared pool has room.
+  logic [NumCtx-1:0] class_pass;
+  logic [NumCtx-1:0] charge_pass;
+  logic [NumCtx-1:0] alloc_pass;
+  logic [NumCtx-1:0] add_pass;
+  logic [NumCtx-1:0] link_pass;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      class_pass[c] = class_under[ClassIdxW'(alloc_req[c].tc)]
+          || (!alloc_req[c].yellow && pool_open);
+      charge_pass[c] = alloc_req[c].charge && class_pass[c];
+      alloc_pass[c] = !alloc_req[c].charge && pf_valid && !limit_hit[c]
+          && (!alloc_req[c].charged || class_pass[c]);
+      add_pass[c] = charge_pass[c] || (alloc_pass[c] && alloc_req[c].charged);
+      link_pass[c] = alloc_pass[c] && !alloc_req[c].first;
+    end
+  end
+
+  // Select the granted context by a loop, because the count of contexts is
+  // not a power of two. Outside the contexts the verdicts are those of an
+  // empty request.
   logic alloc_limit;
+  logic charge_win;
+  logic alloc_win_ok;
+  logic add_win;
+  logic link_win;
 
   always_comb begin
     alloc_win = '0;
     alloc_limit = 1'b0;
+    charge_win = 1'b0;
+    alloc_win_ok = pf_valid;
+    add_win = 1'b0;
+    link_win = pf_valid;
     for (int unsigned c = 0; c < NumCtx; c++) begin
       if (32'(alloc_idx) == c) begin
         alloc_win = alloc_req[c];
         alloc_limit = limit_hit[c];
+        charge_win = charge_pass[c];
+        alloc_win_ok = alloc_pass[c];
+        add_win = add_pass[c];
+        link_win = link_pass[c];
       end
     end
   end
 
   assign win_class = ClassIdxW'(alloc_win.tc);
-
-  // Grant a class charge below the reserve, or for a green frame while
-  // the shared pool has room
-  assign class_pass = class_under[win_class] || (!alloc_win.yellow && pool_open);
-  assign charge_ok = alloc_any && alloc_win.charge && class_pass;
-  assign alloc_ok = alloc_any && !alloc_win.charge && pf_valid && !alloc_limit
-      && (!alloc_win.charged || class_pass);
-  assign class_add = charge_ok || (alloc_ok && alloc_win.charged);
+  assign charge_ok = alloc_any && charge_win;
+  assign alloc_ok = alloc_any && alloc_win_ok;
+  assign class_add = alloc_any && add_win;
   assign alloc_rsp.ok = alloc_win.charge ? charge_ok : alloc_ok;
   assign alloc_rsp.port_full = alloc_limit && !none_left;
   assign alloc_rsp.cell_id = pf_valid ? pf_cell : '0;
   assign pf_pop = alloc_ok;
 
   // Link the new cell behind the previous one of its frame
-  assign link_we = alloc_ok && !alloc_win.first;
+  assign link_we = alloc_any && link_win;
 
   // ---------------------------------------------------------------------
   // Next-pointer RAM: one write (link or free) and one read (refill or
@@ -356,14 +385,23 @@ module gft_cell_mgr
   logic refill_read;
   logic refill_last;
   logic list_empty_append;
+  logic last_alone;
+  logic [CountW-1:0] ram_len_kept;
+  logic [CountW-1:0] ram_len_freed;
 
   assign refill_fresh = pf_in_ready && (32'(fresh_next) < Cells);
   assign refill_read = pf_in_ready && !refill_fresh && !head_pending && (ram_len >= CountW'(2));
-  assign refill_last = pf_in_ready && !refill_fresh && !head_pending && (ram_len == CountW'(1))
-      && !free_fire;
+  assign last_alone = pf_in_ready && !refill_fresh && !head_pending && (ram_len == CountW'(1));
+  assign refill_last = last_alone && !free_fire;
   assign pf_push = refill_fresh || refill_read || refill_last;
   assign pf_in = refill_fresh ? CellW'(fresh_next) : free_head;
   assign list_empty_append = free_fire && (ram_len == '0);
+
+  // Make the list length with and without a returned chain, because the
+  // link write that holds back a return comes late in the cycle
+  assign ram_len_kept = ram_len - CountW'(refill_read || last_alone);
+  assign ram_len_freed = (ram_len == '0) ? CountW'(f2_entry.cells)
+      : ram_len - CountW'(refill_read) + CountW'(f2_entry.cells);
 
   // Reader next-pointer requests take the read port when the refill does not
   logic [NumEgr-1:0] nx_grant;
@@ -432,44 +470,93 @@ module gft_cell_mgr
 
       if (list_empty_append) begin
         free_head <= f2_frame;
-        free_tail <= f2_entry.tail;
-        ram_len   <= CountW'(f2_entry.cells);
-      end else begin
-        if (free_fire) begin
-          free_tail <= f2_entry.tail;
-        end
-        ram_len <= ram_len - CountW'(refill_read || refill_last)
-            + (free_fire ? CountW'(f2_entry.cells) : '0);
       end
+      if (free_fire) begin
+        free_tail <= f2_entry.tail;
+      end
+      ram_len <= free_fire ? ram_len_freed : ram_len_kept;
     end
   end
 
   // Judge the spare takes in context order, each with the counts after this
-  // cycle's grant, the kept cells and the takes before it
-  logic [NumEgr-1:0][CountW-1:0] held_keep;
-  logic [NumEgr-1:0][CountW-1:0] held_after;
+  // cycle's grant, the kept cells and the takes before it. The kept cells,
+  // the grant and the takes move a port's count by at most PortCtx cells
+  // down or PortCtx + 1 up, so every moved count and its compare with the
+  // limit are made from the registers ahead of the grant. The grant and the
+  // link write that holds back a free only pick among them at the end,
+  // because they come late in the cycle.
+  localparam int unsigned PortCtx = 2;
+  localparam int unsigned Shifts = 2 * PortCtx + 2;
+
+  logic [NumEgr-1:0][Shifts-1:0][CountW-1:0] held_shift;
+  logic [NumEgr-1:0][Shifts-1:0][CountW-1:0] freed_shift;
+  logic [NumEgr-1:0][Shifts-1:0] shift_under;
+  logic [1:0][NumCtx-1:0] spare_pass;
+  logic [1:0][NumEgr-1:0][CountW-1:0] held_pick;
+  logic [1:0][NumEgr-1:0][CountW-1:0] freed_pick;
+  logic [NumEgr-1:0] grant_here;
+  logic [NumEgr-1:0] free_here;
   logic [SpareW-1:0] spare_cells;
   logic [SpareW-1:0] keep_count;
   logic [SpareW-1:0] take_count;
 
+  // Move each count by every offset and compare it with the limit
+  always_comb begin
+    for (int unsigned p = 0; p < NumEgr; p++) begin
+      for (int unsigned k = 0; k < Shifts; k++) begin
+        held_shift[p][k] = held[p] + CountW'(k) - CountW'(PortCtx);
+        freed_shift[p][k] = held_shift[p][k] - CountW'(f2_entry.cells);
+        shift_under[p][k] = held_shift[p][k] < port_cfg[p].cell_limit;
+      end
+    end
+  end
+
+  // Walk the contexts without and with a grant on their port, the offset
+  // kept as a one-hot mark
+  always_comb begin
+    logic [NumEgr-1:0][Shifts-1:0] mark;
+    for (int unsigned g = 0; g < 2; g++) begin
+      for (int unsigned p = 0; p < NumEgr; p++) mark[p] = Shifts'(1) << (PortCtx + g);
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        for (int unsigned p = 0; p < NumEgr; p++) begin
+          if ((gft_ctx_port(CFG, c) == p) && spare_keep[c]) mark[p] = mark[p] >> 1;
+        end
+      end
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        spare_pass[g][c] = 1'b0;
+        for (int unsigned p = 0; p < NumEgr; p++) begin
+          if ((gft_ctx_port(CFG, c) == p) && spare_take[c]
+              && ((mark[p] & shift_under[p]) != '0)) begin
+            spare_pass[g][c] = 1'b1;
+            mark[p] = mark[p] << 1;
+          end
+        end
+      end
+      for (int unsigned p = 0; p < NumEgr; p++) begin
+        held_pick[g][p] = '0;
+        freed_pick[g][p] = '0;
+        for (int unsigned k = 0; k < Shifts; k++) begin
+          if (mark[p][k]) begin
+            held_pick[g][p] = held_shift[p][k];
+            freed_pick[g][p] = freed_shift[p][k];
+          end
+        end
+      end
+    end
+  end
+
+  // Pick by the grant and the free of this cycle
   always_comb begin
     keep_count = '0;
     take_count = '0;
     for (int unsigned p = 0; p < NumEgr; p++) begin
-      held_keep[p] = held[p];
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-        if ((gft_ctx_port(CFG, c) == p) && spare_keep[c]) held_keep[p] = held_keep[p] - 1'b1;
-      end
-      held_after[p] = held_keep[p] + CountW'(alloc_ok && (32'(alloc_win.port) == p));
+      grant_here[p] = alloc_ok && (32'(alloc_win.port) == p);
+      free_here[p] = f2_valid && (32'(f2_entry.port) == p);
     end
     for (int unsigned c = 0; c < NumCtx; c++) begin
       spare_ok[c] = 1'b0;
       for (int unsigned p = 0; p < NumEgr; p++) begin
-        if ((gft_ctx_port(CFG, c) == p) && spare_take[c]
-            && (held_after[p] < port_cfg[p].cell_limit)) begin
-          spare_ok[c] = 1'b1;
-          held_after[p] = held_after[p] + 1'b1;
-        end
+        if (gft_ctx_port(CFG, c) == p) spare_ok[c] = spare_pass[grant_here[p]][c];
       end
       keep_count = keep_count + SpareW'(spare_keep[c]);
       take_count = take_count + SpareW'(spare_ok[c]);
@@ -483,8 +570,8 @@ module gft_cell_mgr
       spare_cells <= '0;
     end else begin
       for (int unsigned p = 0; p < NumEgr; p++) begin
-        held[p] <= held_after[p]
-            - ((free_fire && (32'(f2_entry.port) == p)) ? CountW'(f2_entry.cells) : '0);
+        held[p] <= (free_here[p] && !link_we) ? freed_pick[grant_here[p]][p]
+            : held_pick[grant_here[p]][p];
       end
       spare_cells <= spare_cells + keep_count - take_count;
     end
@@ -493,33 +580,53 @@ module gft_cell_mgr
   assign port_cells = held;
   assign releasing = (fq_valid != '0) || f1_valid || f2_valid;
 
-  // Cells charged per class
+  // Cells charged per class. The counts with the added and with the freed
+  // cells are made ahead of the grant and the link write, which pick one.
+  logic [CountW-1:0] class_amount;
+  logic [NumClasses-1:0][CountW-1:0] class_freed;
+  logic [NumClasses-1:0][CountW-1:0] class_next;
+
+  assign class_amount = alloc_win.charge ? CountW'(alloc_win.held) : CountW'(1);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      class_freed[c] = class_cells[c] - CountW'(f2_entry.cells);
+      case ({class_add && (32'(win_class) == c),
+             free_fire && f2_entry.charged && (32'(f2_entry.tc) == c)})
+        2'b10:   class_next[c] = class_cells[c] + class_amount;
+        2'b01:   class_next[c] = class_freed[c];
+        2'b11:   class_next[c] = class_freed[c] + class_amount;
+        default: class_next[c] = class_cells[c];
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_cells <= '0;
       class_hold  <= 1'b0;
     end else begin
-      class_hold <= class_add;
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        class_cells[c] <= class_cells[c]
-            + ((class_add && (32'(win_class) == c)) ?
-               (alloc_win.charge ? CountW'(alloc_win.held) : CountW'(1)) : '0)
-            - ((free_fire && f2_entry.charged && (32'(f2_entry.tc) == c)) ?
-               CountW'(f2_entry.cells) : '0);
-      end
+      class_hold  <= class_add;
+      class_cells <= class_next;
     end
   end
 
   // Flag the classes below their reserve and a shared pool with room
+  logic [NumClasses-1:0][PoolW-1:0] pool_part;
   logic [PoolW-1:0] pool_used;
 
+  // Sum the cells above the reserve in a tree of pairs
   always_comb begin
-    pool_used = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (class_cells[c] > sw_cfg.class_reserve) begin
-        pool_used = pool_used + PoolW'(class_cells[c] - sw_cfg.class_reserve);
+      pool_part[c] = (class_cells[c] > sw_cfg.class_reserve) ?
+          PoolW'(class_cells[c] - sw_cfg.class_reserve) : '0;
+    end
+    for (int unsigned step = 1; step < NumClasses; step *= 2) begin
+      for (int unsigned c = 0; c + step < NumClasses; c += 2 * step) begin
+        pool_part[c] = pool_part[c] + pool_part[c+step];
       end
     end
+    pool_used = pool_part[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -727,11 +834,18 @@ module gft_cell_mgr
   assert property (@(posedge clk) disable iff (!rst_n) refill_read |-> (free_head != free_tail));
 
   // A kept cell is held by its port, and a frame starts only in a spare that was kept
+  logic [NumEgr-1:0][CountW-1:0] held_keep;
   logic keeps_held;
 
   always_comb begin
     keeps_held = 1'b1;
-    for (int unsigned p = 0; p < NumEgr; p++) if (held_keep[p] > held[p]) keeps_held = 1'b0;
+    for (int unsigned p = 0; p < NumEgr; p++) begin
+      held_keep[p] = held[p];
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if ((gft_ctx_port(CFG, c) == p) && spare_keep[c]) held_keep[p] = held_keep[p] - 1'b1;
+      end
+      if (held_keep[p] > held[p]) keeps_held = 1'b0;
+    end
   end
 
   spare_of_held_cell :

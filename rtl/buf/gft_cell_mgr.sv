@@ -140,7 +140,10 @@ module gft_cell_mgr
   logic [NumCtx-1:0] alloc_grant;
   logic [CtxIdxW-1:0] alloc_idx;
   logic alloc_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The yellow flag is judged on each request ahead of the pick
   alloc_req_t alloc_win;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic alloc_ok;
   logic link_we;
 

@@ -332,6 +332,14 @@ Verification gaps
   whose random draws differ. The coverage run of ``make ci`` builds only
   the default build in Verilator, so it does not run this case. The cause
   was not analysed.
+* ``make unit U=buf_path CFG=GftCfgSmall SEED=2`` fails one check, and
+  ``make test`` runs seed 1 alone. In the simulator the phase of bad tails
+  sends 10 of them where the test asks for more than 10, and in Verilator
+  (``make unit-vl``) the soft reset under traffic drops no copy where the
+  test asks for at least one. Both checks judge whether the random stimulus
+  reached its case, not a result of the design. Seeds 1 to 3 pass on the
+  default and large builds in the simulator, and seeds 1 and 2 in
+  Verilator.
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace

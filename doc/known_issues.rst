@@ -86,10 +86,7 @@ Targets missed
   of the 48-bit seconds), most of it in the guard band's per-class bounds and
   scanners and in the two trackers. The per-class bounds are still held in
   flops, and moving them into a RAM was not tried.
-* The unit layout of ``gft_cell_mgr`` at the small build misses the
-  12.5 ns clock at the slow corner by 0.03 ns on commit ``413c94c``, after
-  two layouts, since its spare cells (Timing, Routed units). The RTL was
-  not changed for it. ``gft_frer`` meets the clock with a setup margin of
+* ``gft_frer`` meets the clock with a setup margin of
   0.4 ns at 130,714 routed cells, from 94,732, because FRER's commits now
   name their stream and each record compares with every queued and in-lane
   commit of its context. The whole switch was not synthesized with this

@@ -818,9 +818,7 @@ check can give no answer within its budget (``gft_cell_mgr`` had given none
 after 11 minutes when it was stopped).
 
 Every layout in the table routes every net and ends with no router
-violation, and no hold slack is negative at either corner. No setup slack is
-negative either, except at the slow corner of ``gft_cell_mgr``, which
-misses the clock (below). Cells
+violation, and no setup or hold slack is negative at either corner. Cells
 counts the standard cells of the routed unit, with its buffers and clock
 tree but without fill and tap cells. Equal means that the equivalence check
 of the routed netlist exited with 0, in one step unless the column says
@@ -882,7 +880,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
 ``gft_gate_engine``   ``ce187f5``  56,486   0       0.97/4.77   0.23/0.18  two steps  same
-``gft_cell_mgr``      ``413c94c``  58,596   8       -0.03/4.51  0.38/0.17  two steps  same
+``gft_cell_mgr``      ``29d7af0``  60,642   8       0.38/4.62   0.32/0.17  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
 ``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
@@ -895,23 +893,24 @@ on the commits given, with the two-step check of ``scripts/pnr_units.sh``
 and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
 type of the package grew.
 
-``gft_cell_mgr`` misses the 12.5 ns clock at the slow corner on the RTL
-of commit ``413c94c``, after two layouts: by 0.03 ns with the usual setup
-margin of 0.05 ns and by 0.49 ns with a margin of 0.4 ns. The table gives
-the first. ``gft_frer`` missed by 0.66 ns with the usual margin and by
+``gft_cell_mgr`` works out its allocation, charge, link and spare verdicts
+for every request ahead of the grant, so the grant only selects among
+finished results, and its layout meets the clock. The routed netlist was
+proved equal to the RTL, and the RTL of commit ``29d7af0`` was proved
+equal to that of commit ``413c94c`` at all three builds. ``gft_frer`` missed by 0.66 ns with the usual margin and by
 0.09 ns with 0.4 ns on commit ``413c94c``, and meets the clock with 0.4 ns
 on the RTL of commit ``3c92272``, whose records have a wider wait timer, so
 ``syn/pnr/config.mk`` sets that margin for it. Its commit matching of this
 release compares each record with the queued and in-lane commits of its
-context, and the records grew with it. Both routed netlists were proved
-equal to their RTL.
+context, and the records grew with it. Its routed netlist was proved
+equal to its RTL.
 
 Six units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (93,987 cells on commit ``3c92272``),
 ``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
 (70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
 ``e526f2a``), ``gft_gate_engine`` (43,729 on commit ``ce187f5``) and
-``gft_cell_mgr`` (42,938 on commit ``413c94c``).
+``gft_cell_mgr`` (43,956 on commit ``29d7af0``).
 ``gft_fwd_pipe`` is laid out
 whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``

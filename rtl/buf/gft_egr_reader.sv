@@ -10,6 +10,7 @@ module gft_egr_reader
     parameter  type         word_t      = gft_word_t,
     parameter  type         edit_t      = gft_edit_t,
     parameter  type         port_cfg_t  = gft_port_cfg_t,
+    parameter  type         drop_ev_t   = gft_drop_ev_t,
     // Keep each frame's reference until the transmit path reports its end
     parameter  bit          KeepToEnd   = 1'b0,
     // Stop sending a frame that the MAC has already ended on the wire
@@ -84,7 +85,13 @@ module gft_egr_reader
     // resend picked again
     input  logic  [NumClasses-1:0] resend_free,
     output logic  [NumClasses-1:0] resend_classes,
-    output logic  [NumClasses-1:0] again_classes
+    output logic  [NumClasses-1:0] again_classes,
+
+    // Start of a frame of this context on the wire, and the copies that a
+    // soft reset drops
+    input  logic     start_valid,
+    output logic     drop_ev_valid,
+    output drop_ev_t drop_ev
 );
 
   localparam bit IsCpu = (Port == gft_cpu_port(CFG));
@@ -889,6 +896,62 @@ module gft_egr_reader
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Soft reset drops
+
+  // Every frame that a flush releases is a copy dropped in soft reset,
+  // except the frames ended whole that still wait to settle and the frame
+  // on the wire. The first releases of the flush stand for those, because
+  // only the number of drops matters and not which frame each one is.
+  logic [KeepW-1:0] whole_count;
+  logic on_wire;
+  logic flush_start;
+  logic [KeepW-1:0] spare;
+  logic [KeepW-1:0] spare_now;
+  logic flush_out;
+
+  assign spare_now = !flush_start ? spare :
+      (KeepToEnd ? whole_count + KeepW'(on_wire) : KeepW'(rec_count != '0 && out_sent != '0));
+  assign flush_out = flushing && rq_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_count   <= '0;
+      on_wire       <= 1'b0;
+      flush_start   <= 1'b0;
+      spare         <= '0;
+      drop_ev_valid <= 1'b0;
+    end else begin
+      // Count the whole ends not yet settled
+      if (flushing) begin
+        whole_count <= '0;
+      end else begin
+        whole_count <= whole_count + KeepW'(KeepToEnd && done_valid && !done_cut && !soft_reset) -
+            KeepW'(settle && !result_cut);
+      end
+
+      // Follow the oldest frame that has begun on the wire and not ended
+      if (flushing) begin
+        on_wire <= 1'b0;
+      end else begin
+        on_wire <= start_valid || (on_wire && !done_valid);
+      end
+
+      flush_start <= soft_reset && !flushing;
+
+      // Release the spared frames first and count the rest
+      if (!flushing) begin
+        spare <= '0;
+      end else begin
+        spare <= spare_now - KeepW'(flush_out && spare_now != '0);
+      end
+      drop_ev_valid <= flush_out && spare_now == '0;
+    end
+  end
+
+  assign drop_ev.port   = PortW'(Port);
+  assign drop_ev.reason = DropSoftReset;
+
   gft_fifo #(
       .T    (logic [CellW-1:0]),
       .Depth(2)
@@ -941,6 +1004,10 @@ module gft_egr_reader
 
   resend_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) resend_valid |-> offer_oldest);
+
+  // The frames spared from the count are among those the flush releases
+  spares_released :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(flushing) |-> spare == '0);
 
   data_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> (32'(data_count) < DataDepth));

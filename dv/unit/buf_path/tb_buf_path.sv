@@ -105,6 +105,8 @@ module tb_buf_path;
   logic que_dec_ready;
   logic [NumEgr-1:0] qdrop_valid;
   gft_drop_ev_t [NumEgr-1:0] qdrop;
+  logic [NumEgr-1:0] rdrop_valid;
+  gft_drop_ev_t [NumEgr-1:0] rdrop;
 
   logic [NumEgr-1:0] pick_valid;
   logic [NumEgr-1:0] pick_ready;
@@ -355,7 +357,10 @@ module tb_buf_path;
         .out_len        (out_len[e]),
         .ref_dec_valid  (egr_dec_valid[e]),
         .ref_dec_frame  (egr_dec_frame[e]),
-        .ref_dec_ready  (egr_dec_ready[e])
+        .ref_dec_ready  (egr_dec_ready[e]),
+        .start_valid    (1'b0),
+        .drop_ev_valid  (rdrop_valid[e]),
+        .drop_ev        (rdrop[e])
     );
   end
 
@@ -394,6 +399,8 @@ module tb_buf_path;
   int unsigned sent_count[NumCtx];
   logic next_slot[NumCtx];
   int unsigned copies_lost = 0;
+  int unsigned reader_drops = 0;
+  int unsigned reader_drops_due = 0;
   int unsigned soft_port = 1;
   logic soft_clear = 1'b0;
   logic soft_seen = 1'b0;
@@ -995,6 +1002,7 @@ module tb_buf_path;
         $display("tb_buf_path: soft reset drops %0d picked copies and %0d partial bytes",
                  frame_copy[soft_port].size(), got[soft_port].size());
         copies_lost += frame_copy[soft_port].size();
+        reader_drops_due += frame_copy[soft_port].size() - 32'(got[soft_port].size() != 0);
         frame_copy[soft_port].delete();
         expect_frame[soft_port].delete();
         got[soft_port].delete();
@@ -1006,6 +1014,16 @@ module tb_buf_path;
         end
       end
       soft_clear = port_cfg[soft_port].soft_reset && !soft_seen;
+
+      // Copies a reader releases in soft reset, all but the one being sent
+      for (int unsigned e = 0; e < NumEgr; e++) begin
+        if (rdrop_valid[e]) begin
+          reader_drops++;
+          check(e == soft_port && rdrop[e].port == PortW'(e) && rdrop[e].reason == DropSoftReset,
+                $sformatf("reader %0d drop at port %0d for %s", e, rdrop[e].port,
+                          rdrop[e].reason.name()));
+        end
+      end
       soft_seen  = port_cfg[soft_port].soft_reset;
     end
   end
@@ -1365,6 +1383,10 @@ module tb_buf_path;
     $display("tb_buf_path: %0d frames aborted by the soft reset", frames_dropped[DropSoftReset]);
     check(frames_dropped[DropSoftReset] != 0, "soft reset aborted frames in flight");
     check(copies_lost != 0, "soft reset dropped copies");
+    $display("tb_buf_path: %0d picked copies dropped by the reader, %0d due", reader_drops,
+             reader_drops_due);
+    check(reader_drops == reader_drops_due, $sformatf(
+          "reader reported %0d soft reset drops, %0d due", reader_drops, reader_drops_due));
 
     // Readers paced at 1 Gb/s with frames queued back to back
     $display("tb_buf_path: readers at line rate");

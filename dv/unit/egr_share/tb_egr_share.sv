@@ -28,14 +28,14 @@ module tb_egr_share;
     $fatal(1, "tb_egr_share: watchdog expired");
   end
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
       if (failed < 20) $display("tb_egr_share: error at cycle %0d: %s", cycle, what);
     end
-  endtask
+  endfunction
 
   // Byte k of a beat, a function of the cell and beat only
   function automatic byte unsigned pattern(int unsigned cell_index, int unsigned beat,
@@ -90,6 +90,9 @@ module tb_egr_share;
   gft_pick_t resend[2];
   logic [NumClasses-1:0] resend_free[2];
   logic [NumClasses-1:0] resend_classes[2];
+  logic [1:0] start_valid;
+  logic [1:0] drop_valid;
+  gft_drop_ev_t drop_ev[2];
 
   gft_frame_row_t ft_rd_row;
   logic [CellW-1:0] nx_rd_next;
@@ -160,7 +163,10 @@ module tb_egr_share;
         .resend         (resend[c]),
         .resend_free    (resend_free[c]),
         .resend_classes (resend_classes[c]),
-        .again_classes  ()
+        .again_classes  (),
+        .start_valid    (start_valid[c]),
+        .drop_ev_valid  (drop_valid[c]),
+        .drop_ev        (drop_ev[c])
     );
   end
 
@@ -401,12 +407,20 @@ module tb_egr_share;
   int unsigned again_passed[2] = '{0, 0};
   int unsigned free_taken[2] = '{0, 0};
   int unsigned order_checked[2] = '{0, 0};
+  // Soft reset drops: every frame a reader holds at the reset, or takes in
+  // it, counts except the one on the line
+  int unsigned drops_due[2] = '{0, 0};
+  int unsigned drops_seen[2] = '{0, 0};
+  int unsigned wire_spared = 0;
 
   for (genvar c = 0; c < 2; c++) begin : g_source
     int unsigned offset = 0;
     int unsigned early_target = 0;
     bit early_pending = 1'b0;
     int unsigned early_after = 0;
+    // The line model: the oldest frame not yet ended starts once its first
+    // word has left the reader, and leaves the line at its end
+    bit wire_busy = 1'b0;
 
     // Offer a pick only while the reader takes it, as the scheduler does,
     // with the held resends ahead of the queue. The choice is registered,
@@ -437,7 +451,7 @@ module tb_egr_share;
       int place;
       place = resend_q[c].size();
       if (again_of.exists(p.frame)) begin
-        foreach (resend_q[c][i]) begin
+        for (int i = 0; i < resend_q[c].size(); i++) begin
           if (place == resend_q[c].size() && resend_q[c][i].tc == p.tc &&
               !resent_again.exists(resend_q[c][i].frame))
             place = i;
@@ -458,12 +472,16 @@ module tb_egr_share;
       if (again_of.exists(p.frame)) again_of.delete(p.frame);
       cut_pending.delete(p.frame);
       if (order_on && seq_of.exists(p.frame)) begin
-        foreach (cut_pending[f]) begin
-          if (cut_pending[f] == k && seq_of.exists(f) && seq_of[f] < seq_of[p.frame]) begin
-            check(1'b0, $sformatf("context %0d frame %0d of class %0d ends whole ahead of frame %0d, still to be resent",
-                                  c, p.frame, k, f));
-            order_breaks[c]++;
-          end
+        // Walk the map by hand, which Verilator also builds inside a generate loop
+        int unsigned f;
+        if (cut_pending.first(f)) begin
+          do begin
+            if (cut_pending[f] == k && seq_of.exists(f) && seq_of[f] < seq_of[p.frame]) begin
+              check(1'b0, $sformatf("context %0d frame %0d of class %0d ends whole ahead of frame %0d, still to be resent",
+                                    c, p.frame, k, f));
+              order_breaks[c]++;
+            end
+          end while (cut_pending.next(f));
         end
         if (seq_of[p.frame] <= last_whole[k]) order_breaks[c]++;
         check(seq_of[p.frame] > last_whole[k], $sformatf(
@@ -476,8 +494,11 @@ module tb_egr_share;
     // A frame that reaches its end while an older one of its class is still
     // to be resent
     function automatic bit behind_resend(gft_pick_t p);
-      if (!order_on) return 1'b0;
-      foreach (cut_pending[f]) if (cut_pending[f] == int'(p.tc) && older(f, p.frame)) return 1'b1;
+      int unsigned f;
+      if (!order_on || !cut_pending.first(f)) return 1'b0;
+      do begin
+        if (cut_pending[f] == int'(p.tc) && older(f, p.frame)) return 1'b1;
+      end while (cut_pending.next(f));
       return 1'b0;
     endfunction
 
@@ -498,10 +519,12 @@ module tb_egr_share;
         if (taken) begin
           if (cand_handback) begin
             handed_back++;
+            drops_due[c]++;
           end else if (soft_reset) begin
             // A pick taken in soft reset is released unread by the flush
             good_pending[cand.frame]++;
             flushed++;
+            drops_due[c]++;
           end else begin
             // Check that no head is picked behind a resend of its class
             // reported by the pick's cycle
@@ -591,8 +614,10 @@ module tb_egr_share;
       if (!rst_n) begin
         done_valid[c]   <= 1'b0;
         resend_ready[c] <= 1'b0;
+        start_valid[c]  <= 1'b0;
       end else begin
         done_valid[c] <= 1'b0;
+        start_valid[c] <= 1'b0;
         if (early_on && !soft_reset && !early_pending && wait_end_q[c].size() == 0 &&
             sent_q[c].size() != 0 && early_target != 0 && offset >= early_target) begin
           // The MAC or the merge sublayer ends the frame being read, as at a
@@ -602,6 +627,7 @@ module tb_egr_share;
           push_resend(sent_q[c][0], cycle);
           cut_ends[c]++;
           early_reports[c]++;
+          wire_busy = 1'b0;
           if (hold_back && resend_q[c].size() + $countones(slot_valid) > 1) early_behind[c]++;
           early_pending = 1'b1;
           early_target = 0;
@@ -612,6 +638,7 @@ module tb_egr_share;
           bit cut;
           p = wait_end_q[c].pop_front();
           done_valid[c] <= 1'b1;
+          wire_busy = 1'b0;
           cut = $urandom_range(99) < ((six_wanted && hold_back && most_kept[c] < 6 &&
                                        int'(p.tc) >= NumClasses / 2) ? 100 : cut_pct);
           if (cut_all || behind_resend(p)) cut = 1'b1;
@@ -681,6 +708,22 @@ module tb_egr_share;
         end
         resend_ready[c] <= !soft_reset && !(resend_valid[c] && resend_ready[c]) &&
             $urandom_range(3) == 0;
+
+        // Start the oldest frame not yet ended on the line
+        if (!soft_reset && !wire_busy && (wait_end_q[c].size() != 0 ||
+            (sent_q[c].size() != 0 && offset != 0 && !early_pending))) begin
+          start_valid[c] <= 1'b1;
+          wire_busy = 1'b1;
+        end
+      end
+    end
+
+    // Count the drops each reader reports
+    always @(posedge clk) begin
+      if (rst_n && drop_valid[c]) begin
+        drops_seen[c]++;
+        check(drop_ev[c].port == '0 && drop_ev[c].reason == DropSoftReset, $sformatf(
+              "context %0d drop at port %0d for %s", c, drop_ev[c].port, drop_ev[c].reason.name()));
       end
     end
 
@@ -900,10 +943,82 @@ module tb_egr_share;
     end
   endtask
 
+  // Add the frames each reader holds at a soft reset to the drops due,
+  // all but the one on the line
+  function automatic void take_drops();
+    for (int c = 0; c < 2; c++) begin
+      int unsigned held;
+      bit on_line;
+      held = sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size();
+      on_line = (c == 0) ? g_source[0].wire_busy : g_source[1].wire_busy;
+      drops_due[c] += held - 32'(on_line);
+      wire_spared += 32'(on_line);
+      if (c == 0) g_source[0].wire_busy = 1'b0;
+      else g_source[1].wire_busy = 1'b0;
+    end
+  endfunction
+
+  // Compare the drops reported with the drops due
+  function automatic void check_drops(input string what);
+    $display("tb_egr_share: %s: %0d and %0d drops reported, %0d and %0d due", what, drops_seen[0],
+             drops_seen[1], drops_due[0], drops_due[1]);
+    for (int c = 0; c < 2; c++) begin
+      check(drops_seen[c] == drops_due[c], $sformatf("%s: context %0d reported %0d drops, %0d due",
+                                                     what, c, drops_seen[c], drops_due[c]));
+    end
+  endfunction
+
+  // Reset the port, hand back a held resend to each reader, and check that
+  // every frame is released and each drop reported
+  task automatic soft_reset_round(input int unsigned r, input string what);
+    soft_reset = 1'b1;
+    @(posedge clk);
+    #1;
+    // Every frame the readers took is now released by the flush
+    take_drops();
+    for (int c = 0; c < 2; c++) begin
+      foreach (sent_q[c][i]) good_pending[sent_q[c][i].frame]++;
+      foreach (wait_end_q[c][i]) good_pending[wait_end_q[c][i].frame]++;
+      foreach (resend_q[c][i]) good_pending[resend_q[c][i].frame]++;
+      flushed += sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size();
+      resends_flushed += resend_q[c].size();
+      sent_q[c].delete();
+      wait_end_q[c].delete();
+      resend_q[c].delete();
+      resend_at[c].delete();
+      pick_q[c].delete();
+    end
+    g_source[0].again_of.delete();
+    g_source[1].again_of.delete();
+    g_source[0].cut_pending.delete();
+    g_source[1].cut_pending.delete();
+    g_source[0].resent_again.delete();
+    g_source[1].resent_again.delete();
+    // A resend held by the scheduler comes back to each reader
+    for (int c = 0; c < 2; c++) begin
+      gft_pick_t p;
+      p.frame = CellW'(3 * r + c + 1);
+      p.len = LenW'(200);
+      p.tc = '0;
+      good_pending[p.frame]++;
+      handback_q[c].push_back(p);
+      handback_pushed++;
+    end
+    repeat (300) @(negedge clk);
+    soft_reset = 1'b0;
+    repeat (50) @(negedge clk);
+    begin
+      int unsigned waiting = 0;
+      foreach (good_pending[i]) waiting += good_pending[i];
+      check(waiting == 0, $sformatf("%0d frames not released after the soft reset", waiting));
+    end
+    check_drops(what);
+  endtask
+
   initial begin
     int unsigned expect_frames [2];
-    early_on = 1'b1;
     int unsigned release_total;
+    early_on = 1'b1;
     ft_rd_row   = '0;
     nx_rd_next  = '0;
     ft_rd_ready = 1'b0;
@@ -943,50 +1058,12 @@ module tb_egr_share;
     for (int r = 0; r < 5; r++) begin
       queue_picks(20);
       repeat ($urandom_range(2000, 6000)) @(negedge clk);
-      soft_reset = 1'b1;
-      @(posedge clk);
-      #1;
-      // Every frame the readers took is now released by the flush
-      for (int c = 0; c < 2; c++) begin
-        foreach (sent_q[c][i]) good_pending[sent_q[c][i].frame]++;
-        foreach (wait_end_q[c][i]) good_pending[wait_end_q[c][i].frame]++;
-        foreach (resend_q[c][i]) good_pending[resend_q[c][i].frame]++;
-        flushed += sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size();
-        resends_flushed += resend_q[c].size();
-        sent_q[c].delete();
-        wait_end_q[c].delete();
-        resend_q[c].delete();
-        resend_at[c].delete();
-        pick_q[c].delete();
-      end
-      g_source[0].again_of.delete();
-      g_source[1].again_of.delete();
-      g_source[0].cut_pending.delete();
-      g_source[1].cut_pending.delete();
-      g_source[0].resent_again.delete();
-      g_source[1].resent_again.delete();
-      // A resend held by the scheduler comes back to each reader
-      for (int c = 0; c < 2; c++) begin
-        gft_pick_t p;
-        p.frame = CellW'(3 * r + c + 1);
-        p.len = LenW'(200);
-        p.tc = '0;
-        good_pending[p.frame]++;
-        handback_q[c].push_back(p);
-        handback_pushed++;
-      end
-      repeat (300) @(negedge clk);
-      soft_reset = 1'b0;
-      repeat (50) @(negedge clk);
-      begin
-        int unsigned waiting = 0;
-        foreach (good_pending[i]) waiting += good_pending[i];
-        check(waiting == 0, $sformatf("%0d frames not released after the soft reset", waiting));
-      end
+      soft_reset_round(r, "soft reset with frames in flight");
     end
     check(flushed >= 10, $sformatf("frames flushed: %0d", flushed));
     check(handed_back == handback_pushed && handed_back >= 10, $sformatf(
           "resends handed back in soft reset: %0d of %0d", handed_back, handback_pushed));
+
     cut_pct = 15;
     early_on = 1'b1;
     queue_picks(20);
@@ -1163,6 +1240,44 @@ module tb_egr_share;
     wheel_on = 1'b0;
     repeat (200) @(posedge clk);
 
+    // A long frame on the line, the copies behind it picked, and the reset
+    // before the long frame ends
+    $display("tb_egr_share: soft reset with a long frame on the line and copies picked behind it");
+    early_on = 1'b0;
+    early_pct = 0;
+    cut_pct = 0;
+    for (int r = 0; r < 6; r++) begin
+      int unsigned behind;
+      int unsigned due_before[2];
+      int unsigned n;
+      wait_drained();
+      repeat (50) @(posedge clk);
+      ends_paused = 1'b1;
+      behind = 1 + r % 3;
+      for (int c = 0; c < 2; c++) begin
+        pick_q[c].push_back(long_pick());
+        for (int k = 0; k < 3; k++) pick_q[c].push_back(class_pick(0, $urandom_range(100, 64)));
+      end
+      for (n = 0; n < 20_000; n++) begin
+        @(negedge clk);
+        if (g_source[0].wire_busy && g_source[1].wire_busy &&
+            sent_q[0].size() + wait_end_q[0].size() > behind &&
+            sent_q[1].size() + wait_end_q[1].size() > behind)
+          break;
+      end
+      check(n < 20_000, $sformatf("round %0d: long frames on the line with %0d copies behind", r,
+                                  behind));
+      due_before = drops_due;
+      soft_reset_round(5 + r, "long frame on the line");
+      ends_paused = 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        // The copies behind the long frame and the resend handed back
+        check(drops_due[c] - due_before[c] >= behind + 1, $sformatf(
+              "round %0d: context %0d has %0d drops due", r, c, drops_due[c] - due_before[c]));
+      end
+    end
+    check(wire_spared >= 12, $sformatf("frames on the line at a soft reset: %0d", wire_spared));
+
     release_total = 0;
     foreach (released[i]) release_total += released[i];
     check(release_total == good_ends[0] + good_ends[1] + flushed + handed_back, $sformatf(
@@ -1188,6 +1303,7 @@ module tb_egr_share;
     check(early_short[0] >= 5, $sformatf("express frames closed early by the reader: %0d", early_short[0]));
     check(early_short[1] >= 5, $sformatf("preemptable frames closed early by the reader: %0d",
                                          early_short[1]));
+    check_drops("whole run");
     $display("tb_egr_share: %0d passed, %0d failed", passed, failed);
     $finish;
   end

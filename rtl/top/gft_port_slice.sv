@@ -82,6 +82,8 @@ module gft_port_slice
     input  logic              [1:0]            ref_dec_ing_ready,
     output logic              [1:0]            writer_drop_valid,
     output gft_drop_ev_t      [1:0]            writer_drop,
+    output logic              [1:0]            reader_drop_valid,
+    output gft_drop_ev_t      [1:0]            reader_drop,
     output logic              [1:0]            charge_valid,
     input  logic              [1:0]            charge_ready,
     output gft_meter_charge_t [1:0]            charge,
@@ -204,6 +206,8 @@ module gft_port_slice
 
   // Transmitter state for the scheduler
   logic port_tx_start;
+  logic stored_start;
+  logic pre_start;
   logic port_tx_withheld;
   logic port_tx_pre_start;
   logic port_withhold;
@@ -619,7 +623,10 @@ module gft_port_slice
           .resend         (ctx_resend[c]),
           .resend_free    (resend_room),
           .resend_classes (ctx_resend_classes[c]),
-          .again_classes  (ctx_again_classes[c])
+          .again_classes  (ctx_again_classes[c]),
+          .start_valid    ((c == 0) ? stored_start : pre_start),
+          .drop_ev_valid  (reader_drop_valid[c]),
+          .drop_ev        (reader_drop[c])
       );
     end
 
@@ -723,8 +730,14 @@ module gft_port_slice
         .resend         (one_resend),
         .resend_free    (resend_room),
         .resend_classes (resend_wait),
-        .again_classes  (resend_again)
+        .again_classes  (resend_again),
+        .start_valid    (stored_start),
+        .drop_ev_valid  (reader_drop_valid[0]),
+        .drop_ev        (reader_drop[0])
     );
+
+    assign reader_drop_valid[1] = 1'b0;
+    assign reader_drop[1] = '0;
   end
 
   // Transmit side
@@ -825,6 +838,7 @@ module gft_port_slice
   );
 
   assign port_exp_done = port_end_valid && source_valid && from_store;
+  assign stored_start = port_tx_start && source_valid && from_store;
 
   // Count each context's frames whole, ahead of the merge sublayer
   assign tx_tap_take[0] = edit_valid && edit_ready;
@@ -861,6 +875,12 @@ module gft_port_slice
     );
 
     assign tx_tap_take[1] = pre_valid && pre_ready;
+
+    // Mark a preemptable frame started once its first word reaches the MAC.
+    // The MAC's own Start can come after the frame's end, which the merge
+    // sublayer reports at its last word.
+    assign pre_start = mac_tx_valid && mac_tx_ready && mac_tx_word.sof &&
+        (mac_tx_delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3});
     assign tx_tap_word[1] = pre_word;
     assign tx_tap_tc[1] = pre_info.tc;
 
@@ -926,6 +946,7 @@ module gft_port_slice
     assign port_pre_end_cut = 1'b0;
     assign port_pre_begin = 1'b0;
     assign port_pre_sending = 1'b0;
+    assign pre_start = 1'b0;
     assign mm_hold_ev = 1'b0;
     assign mm_abandon_ev = 1'b0;
 

@@ -401,6 +401,8 @@ module gft_switch
   logic [ClassW-1:0] cpu_sent_tc;
   logic cpu_drop_valid;
   gft_drop_ev_t cpu_drop;
+  logic [2*NumPorts-1:0] reader_drop_valid;
+  gft_drop_ev_t [2*NumPorts-1:0] reader_drop;
 
   gft_cpu_port #(
       .CFG(CFG)
@@ -938,7 +940,13 @@ module gft_switch
       .resend         (cpu_one_resend),
       .resend_free    (cpu_resend_room),
       .resend_classes (cpu_resend_wait),
-      .again_classes  (cpu_resend_again)
+      .again_classes  (cpu_resend_again),
+      .start_valid    (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The CPU port counts its own soft reset drops
+      .drop_ev_valid  (),
+      .drop_ev        ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Port slices
@@ -980,6 +988,8 @@ module gft_switch
     logic [1:0] slice_ref_dec_ready;
     logic [1:0] slice_drop_valid;
     gft_drop_ev_t [1:0] slice_drop;
+    logic [1:0] slice_reader_drop_valid;
+    gft_drop_ev_t [1:0] slice_reader_drop;
     logic [1:0] slice_charge_valid;
     logic [1:0] slice_charge_ready;
     gft_meter_charge_t [1:0] slice_charge;
@@ -1049,6 +1059,8 @@ module gft_switch
         .ref_dec_ing_ready (slice_ref_dec_ready),
         .writer_drop_valid (slice_drop_valid),
         .writer_drop       (slice_drop),
+        .reader_drop_valid (slice_reader_drop_valid),
+        .reader_drop       (slice_reader_drop),
         .charge_valid      (slice_charge_valid),
         .charge_ready      (slice_charge_ready),
         .charge            (slice_charge),
@@ -1158,6 +1170,8 @@ module gft_switch
       assign slice_ref_dec_ready[k] = ref_dec_ing_ready[Ctx];
       assign writer_drop_valid[Ctx] = slice_drop_valid[k];
       assign writer_drop[Ctx] = slice_drop[k];
+      assign reader_drop_valid[2*p+k] = slice_reader_drop_valid[k];
+      assign reader_drop[2*p+k] = slice_reader_drop[k];
       assign charge_valid[Ctx] = slice_charge_valid[k];
       assign slice_charge_ready[k] = charge_ready[Ctx];
       assign charge[Ctx] = slice_charge[k];
@@ -1277,7 +1291,7 @@ module gft_switch
   end
 
   // Port counters, fed by taps on the context streams
-  localparam int unsigned NumDropSources = NumCtx + NumEgr + 1;
+  localparam int unsigned NumDropSources = NumCtx + NumEgr + 1 + 2 * NumPorts;
 
   logic [NumCtx-1:0] count_rx_valid;
   logic [NumCtx-1:0][LenW-1:0] count_rx_len;
@@ -1388,6 +1402,12 @@ module gft_switch
   // Count the frames the CPU port drops in soft reset
   assign count_drop_valid[NumCtx+NumEgr] = cpu_drop_valid;
   assign count_drop[NumCtx+NumEgr] = cpu_drop;
+
+  // Count the copies that the port readers drop in soft reset
+  for (genvar r = 0; r < 2 * NumPorts; r++) begin : g_count_reader
+    assign count_drop_valid[NumCtx+NumEgr+1+r] = reader_drop_valid[r];
+    assign count_drop[NumCtx+NumEgr+1+r] = reader_drop[r];
+  end
 
   gft_rmon #(
       .CFG           (CFG),

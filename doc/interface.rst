@@ -2623,7 +2623,10 @@ removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
 every copy queued for p is dropped (``DropSoftReset`` at p). The frame
-being sent is not counted as a drop, and not in ``TX_FRAMES``.
+being sent is not counted as a drop, and not in ``TX_FRAMES``. Copies
+already picked behind it, whether or not they have reached the transmit
+path, and frames held to be sent again after an early end count as queued
+copies.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
 queued for p or held by its transmit path, and every released cell is back

@@ -203,10 +203,6 @@ Targets missed
   also feed the register of the projection's Start check, and a cut report
   feeds the reader's ready and so the pick. None of these paths has been
   synthesized or timed.
-* A soft reset of a port 0 to N-1 releases the copy picked behind the frame
-  being sent, and the resends held in the reader, without a
-  ``DropSoftReset`` count, because the egress reader has no drop output.
-  Found by reasoning, with no test.
 * A head that expires under the maximum residence time in the cycle in
   which the scheduler picks it may be dequeued and dropped in that cycle,
   because the scheduler's ranking is a cycle older than the queue heads.

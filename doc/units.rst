@@ -445,6 +445,18 @@ Buffer
   While it flushes after a soft reset, the reader still takes a pick, which
   is then a resend handed back by the scheduler, and releases it without a
   read.
+  Each frame that the flush releases is reported once on ``drop_ev_valid``,
+  ``drop_ev`` as ``DropSoftReset`` at its port, one cycle after its release.
+  Frames ended whole that still wait to settle are not reported, and
+  neither is the frame being sent. A pulse on ``start_valid`` marks the
+  oldest frame not yet ended as being sent until its end is reported. The
+  port slice gives the express reader the MAC's Start of a stored frame,
+  and the preemptable reader the cycle in which a frame's first word
+  reaches the MAC, because the merge sublayer can report the end of a
+  short frame before the MAC starts it. Without ``KeepToEnd`` the frame
+  whose first word has left the reader is the one being sent. The CPU
+  port's reader never flushes, because ``gft_cpu_port`` counts that port's
+  drops.
   With ``EndEarly`` also set, a cut end reported while the frame is still
   being sent closes the frame at its next word with a bad last word of
   zeros (``eof`` with ``keep`` all ones and ``bad`` set). Ends come in frame

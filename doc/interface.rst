@@ -1492,8 +1492,9 @@ closes less than 250 ns later, unless the gate opens again before that
 word is taken.
 
 When the port is put in soft reset, the held resends and those waiting in
-the readers are released with the frame being sent, and like it they are
-not counted as drops. ``IN_RESET`` reads 1 only after they are released.
+the readers are released with the frame being sent. Unlike that frame,
+each is counted as ``DropSoftReset`` at the port (see Port soft reset).
+``IN_RESET`` reads 1 only after they are released.
 
 ==========================================  =========================
 Figure                                      Value, every build

@@ -242,8 +242,8 @@ module gft_egr_reader
   // classes the scheduler then holds back.
   // A held resend needs a place like any new frame, unless a younger resend
   // of its class waits here. Refusing it then could stop the reader for
-  // good, and the younger one goes to the scheduler into the place that the
-  // pick frees, so the reader keeps seven frames for a few cycles.
+  // good. The reader then keeps seven frames until the held resend has
+  // settled and the younger one has gone to the scheduler.
   assign given_pick = given[IndexW'(pick.tc)];
   assign cut_now = KeepToEnd && done_valid && done_cut && !soft_reset;
   assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2) &&
@@ -602,6 +602,7 @@ module gft_egr_reader
   logic [BackW-1:0] back_out;
   logic offer_valid;
   logic [KeepW-1:0] cut_count;
+  logic [NumClasses-1:0][KeepW-1:0] again_live;
   // Read only by assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_room;
@@ -732,6 +733,10 @@ module gft_egr_reader
   // A held resend picked again and cut again is older than every resend of
   // its class that ended while it was away, so those resends are offered
   // first, in the order they ended, and then the others.
+  // No resend of a class is offered while a held resend of that class picked
+  // again has not settled. Otherwise a younger resend would take the freed
+  // place in the scheduler and, if the older one is cut again, be picked
+  // ahead of it.
   always_comb begin
     back_classes = '0;
     again_back = '0;
@@ -763,7 +768,7 @@ module gft_egr_reader
     resend_classes = back_classes;
     for (int k = BackDepth - 1; k >= 0; k--) begin
       tc = IndexW'(back_entry[k].tc);
-      if (KeepW'(k) < back_count && resend_free[tc] && !given[tc] &&
+      if (KeepW'(k) < back_count && resend_free[tc] && !given[tc] && again_live[tc] == '0 &&
           (back_again[k] || !again_back[tc])) begin
         offer_valid = 1'b1;
         back_sel = BackW'(k);
@@ -825,6 +830,21 @@ module gft_egr_reader
   end
 
   assign cut_owed = (cut_count != '0);
+
+  // Count the held resends picked again and not yet settled, per class
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_live <= '0;
+    end else if (flushing) begin
+      again_live <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        again_live[c] <= again_live[c] +
+            KeepW'(rec_push && given_pick && IndexW'(pick.tc) == IndexW'(c)) -
+            KeepW'(settle && sent_again && IndexW'(sent_head.tc) == IndexW'(c));
+      end
+    end
+  end
 
   // Mark the classes whose resend the scheduler holds until it is picked
   // again. One picked in the other context frees its class's slot without

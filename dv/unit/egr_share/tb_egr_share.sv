@@ -432,9 +432,9 @@ module tb_egr_share;
     bit [NumClasses-1:0] slot_valid = '0;
     gft_pick_t slot_pick[NumClasses];
     int unsigned free_age[NumClasses];
-    // Held resends picked again and not yet settled, and the frames of each
-    // class cut and not yet ended whole, by frame
-    bit again_of[int unsigned];
+    // Held resends picked again and not yet settled with their class, and
+    // the frames of each class cut and not yet ended whole, by frame
+    int unsigned again_of[int unsigned];
     bit resent_again[int unsigned];
     int unsigned cut_pending[int unsigned];
     int unsigned last_whole[NumClasses];
@@ -544,7 +544,7 @@ module tb_egr_share;
             end
             sent_q[c].push_back(cand);
             if (cand_slot) begin
-              again_of[cand.frame] = 1'b1;
+              again_of[cand.frame] = int'(cand.tc);
               if (sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() -
                   32'(early_pending) == 6)
                 full_picks[c]++;
@@ -727,11 +727,18 @@ module tb_egr_share;
       end
     end
 
-    // A resend whose class has no held resend is taken within a bound of
-    // its end: the reader's close, its move to the resends and the offer
+    // A resend is taken within a bound of its end (the reader's close, its
+    // move to the resends and the offer) once its class has no held resend
+    // and no held resend picked again that has yet to settle
     always @(posedge clk) begin
+      bit [NumClasses-1:0] busy;
+      int unsigned f;
+      busy = slot_valid;
+      if (again_of.first(f)) begin
+        do busy[IndexW'(again_of[f])] = 1'b1; while (again_of.next(f));
+      end
       for (int k = 0; k < NumClasses; k++) begin
-        free_age[k] = slot_valid[k] ? 0 : free_age[k] + 1;
+        free_age[k] = busy[k] ? 0 : free_age[k] + 1;
       end
       if (rst_n && !soft_reset && class_order) begin
         foreach (resend_q[c][i]) begin
@@ -752,7 +759,8 @@ module tb_egr_share;
     // A reader keeps at most six frames from pick to settle, the frames
     // being read, those waiting for their end and those to be taken back,
     // and a seventh only from the pick of a held resend into a full reader
-    // until the scheduler takes the younger resend of its class. The
+    // until that resend settles and the scheduler takes the younger resend
+    // of its class. The
     // resends held by the scheduler are kept there.
     always @(posedge clk) begin
       if (rst_n && !soft_reset) begin

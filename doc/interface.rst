@@ -1447,8 +1447,9 @@ Each egress context keeps a frame from its pick until it settles. A frame
 that ends whole settles at its end on the wire, and a frame ended early,
 handed back or abandoned settles when the scheduler takes it back as a
 resend. The scheduler takes a resend as soon as it holds none of that
-class, one a cycle, the express context's first. A resend whose class
-already has one held waits in its reader, and the resends of other classes
+class and no held resend of that class picked again is still unsettled in
+the reader, one a cycle, the express context's first. A resend whose class
+is held this way waits in its reader, and the resends of other classes
 behind it are taken ahead of it. Of the resends of one class, the oldest is
 always taken first. A held resend that is picked again and then ended or
 handed back again is older than every resend of its class that was not
@@ -1462,8 +1463,9 @@ holds, one a class, are not counted, so a resend whose gate stays shut
 holds back only its own class. Every pick needs a free place, a held
 resend's too, except that a held resend is also picked into a full reader
 when a younger resend of its class waits there. The reader then keeps seven
-frames until the scheduler takes the younger resend into the freed place,
-and its queue of resends has room for seven. No end of a frame is therefore
+frames until the held resend has settled and the scheduler has taken the
+younger resend into the freed place, and its queue of resends has room for
+seven. No end of a frame is therefore
 lost, and no frame ever waits for room in the middle of being sent, so the
 transmitter never runs dry inside a frame. A context whose reader keeps six
 resends, each behind a held resend of its class, picks only those held

@@ -188,15 +188,6 @@ Targets missed
   frame of the class that opens first is picked without read-ahead (up to
   575 ns from pick to wire on this build). The gate status gives no time at
   which a shut gate opens. The 3- and 8-port builds pass.
-* In ``make top TEST=order_resend_ended_twice`` on the 8- and 16-port
-  builds a frame ended early a second time leaves behind the younger frame
-  of its class that was held meanwhile (finding RPC-02). When the younger
-  frame, held by the scheduler, is picked again, the older one is taken
-  into the freed hold, so the reader stops showing its class among the
-  resends picked again, and the younger frame is not handed back at its
-  Start. The reader should keep offering no resend picked again of a class
-  while a frame of that class picked again from the hold is still in it.
-  The mend was not built.
 * The handshake that gives the scheduler a reader's resend is combinational
   across the reader, the port slice and the scheduler (a priority choice
   over six entries and a class lookup). The classes that the readers show

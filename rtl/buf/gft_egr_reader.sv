@@ -187,6 +187,7 @@ module gft_egr_reader
   logic end_owed;
   logic cut_owed;
   logic [NumClasses-1:0] given;
+  logic [NumClasses-1:0] given_again;
   logic given_pick;
   logic [NumClasses-1:0] back_classes;
   logic cut_now;
@@ -242,8 +243,8 @@ module gft_egr_reader
   // classes the scheduler then holds back.
   // A held resend needs a place like any new frame, unless a younger resend
   // of its class waits here. Refusing it then could stop the reader for
-  // good. The reader then keeps seven frames until the held resend has
-  // settled and the younger one has gone to the scheduler.
+  // good, and the younger one goes to the scheduler into the place that the
+  // pick frees, so the reader keeps seven frames for a few cycles.
   assign given_pick = given[IndexW'(pick.tc)];
   assign cut_now = KeepToEnd && done_valid && done_cut && !soft_reset;
   assign pick_ready = (flushing || fetch_state == FetchIdle) && (rec_count < 2'd2) &&
@@ -601,8 +602,8 @@ module gft_egr_reader
   logic [BackW-1:0] back_sel;
   logic [BackW-1:0] back_out;
   logic offer_valid;
+  logic offer_again;
   logic [KeepW-1:0] cut_count;
-  logic [NumClasses-1:0][KeepW-1:0] again_live;
   // Read only by assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_room;
@@ -733,10 +734,6 @@ module gft_egr_reader
   // A held resend picked again and cut again is older than every resend of
   // its class that ended while it was away, so those resends are offered
   // first, in the order they ended, and then the others.
-  // No resend of a class is offered while a held resend of that class picked
-  // again has not settled. Otherwise a younger resend would take the freed
-  // place in the scheduler and, if the older one is cut again, be picked
-  // ahead of it.
   always_comb begin
     back_classes = '0;
     again_back = '0;
@@ -748,11 +745,11 @@ module gft_egr_reader
     end
   end
 
-  // Show the classes of those resends, and of a frame picked again that is
-  // cut on its way in, so that the scheduler hands back a younger resend of
-  // the class picked behind it
+  // Show the classes of those resends, of such a resend taken back by the
+  // scheduler and of a frame picked again that is cut on its way in, so that
+  // the scheduler hands back a younger resend of the class picked behind it
   always_comb begin
-    again_classes = again_back;
+    again_classes = again_back | (given & given_again);
     if (sent_valid && result_valid && result_cut && sent_again) begin
       again_classes[IndexW'(sent_head.tc)] = 1'b1;
     end
@@ -768,7 +765,7 @@ module gft_egr_reader
     resend_classes = back_classes;
     for (int k = BackDepth - 1; k >= 0; k--) begin
       tc = IndexW'(back_entry[k].tc);
-      if (KeepW'(k) < back_count && resend_free[tc] && !given[tc] && again_live[tc] == '0 &&
+      if (KeepW'(k) < back_count && resend_free[tc] && !given[tc] &&
           (back_again[k] || !again_back[tc])) begin
         offer_valid = 1'b1;
         back_sel = BackW'(k);
@@ -788,8 +785,12 @@ module gft_egr_reader
   assign resend_valid = offer_valid && !soft_reset && !flushing;
   always_comb begin
     resend = '0;
+    offer_again = 1'b0;
     for (int k = 0; k < BackDepth; k++) begin
-      if (back_sel == BackW'(k)) resend = back_entry[k];
+      if (back_sel == BackW'(k)) begin
+        resend = back_entry[k];
+        offer_again = back_again[k];
+      end
     end
   end
   assign back_out = back_flush ? '0 : back_sel;
@@ -811,7 +812,11 @@ module gft_egr_reader
       end
       if (settle && result_cut) begin
         back_entry[BackW'(back_count - KeepW'(back_pop))] <= sent_head;
-        back_again[BackW'(back_count - KeepW'(back_pop))] <= sent_again;
+        // A frame picked again is younger than a resend of its class cut
+        // again that waits here or in the scheduler, so it joins as any other
+        back_again[BackW'(back_count - KeepW'(back_pop))] <= sent_again &&
+            !again_back[IndexW'(sent_head.tc)] &&
+            !(given[IndexW'(sent_head.tc)] && given_again[IndexW'(sent_head.tc)]);
       end
       back_count <= back_count + KeepW'(settle && result_cut) - KeepW'(back_pop);
     end
@@ -831,39 +836,31 @@ module gft_egr_reader
 
   assign cut_owed = (cut_count != '0);
 
-  // Count the held resends picked again and not yet settled, per class
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      again_live <= '0;
-    end else if (flushing) begin
-      again_live <= '0;
-    end else begin
-      for (int c = 0; c < NumClasses; c++) begin
-        again_live[c] <= again_live[c] +
-            KeepW'(rec_push && given_pick && IndexW'(pick.tc) == IndexW'(c)) -
-            KeepW'(settle && sent_again && IndexW'(sent_head.tc) == IndexW'(c));
-      end
-    end
-  end
-
   // Mark the classes whose resend the scheduler holds until it is picked
   // again. One picked in the other context frees its class's slot without
-  // reaching this reader, so a free slot also ends it.
+  // reaching this reader, so a free slot also ends it. Note which of them
+  // was picked again and cut again.
   always_ff @(posedge clk or negedge rst_n) begin
     logic [NumClasses-1:0] next_given;
+    logic [NumClasses-1:0] next_again;
     if (!rst_n) begin
       given <= '0;
+      given_again <= '0;
     end else if (flushing) begin
       given <= '0;
+      given_again <= '0;
     end else begin
       next_given = given & ~resend_free;
       if (rec_push && given_pick) begin
         next_given[IndexW'(pick.tc)] = 1'b0;
       end
+      next_again = given_again;
       if (resend_valid && resend_ready) begin
         next_given[IndexW'(resend.tc)] = 1'b1;
+        next_again[IndexW'(resend.tc)] = offer_again;
       end
       given <= next_given;
+      given_again <= next_again & next_given;
     end
   end
 
@@ -942,11 +939,12 @@ module gft_egr_reader
       spare         <= '0;
       drop_ev_valid <= 1'b0;
     end else begin
-      // Count the whole ends not yet settled
+      // Count the whole ends not yet settled. An end in the first cycle of a
+      // soft reset is not kept, but its frame has still left whole.
       if (flushing) begin
         whole_count <= '0;
       end else begin
-        whole_count <= whole_count + KeepW'(KeepToEnd && done_valid && !done_cut && !soft_reset) -
+        whole_count <= whole_count + KeepW'(KeepToEnd && done_valid && !done_cut) -
             KeepW'(settle && !result_cut);
       end
 

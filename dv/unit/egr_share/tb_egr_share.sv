@@ -430,11 +430,12 @@ module tb_egr_share;
     bit cand_slot = 1'b0;
     bit cand_handback = 1'b0;
     bit [NumClasses-1:0] slot_valid = '0;
+    bit [NumClasses-1:0] slot_again = '0;
     gft_pick_t slot_pick[NumClasses];
     int unsigned free_age[NumClasses];
-    // Held resends picked again and not yet settled with their class, and
-    // the frames of each class cut and not yet ended whole, by frame
-    int unsigned again_of[int unsigned];
+    // Held resends picked again and not yet settled, and the frames of each
+    // class cut and not yet ended whole, by frame
+    bit again_of[int unsigned];
     bit resent_again[int unsigned];
     int unsigned cut_pending[int unsigned];
     int unsigned last_whole[NumClasses];
@@ -446,11 +447,20 @@ module tb_egr_share;
 
     // Queue a resend in the order it ended, a held resend cut again ahead of
     // the resends of its class that were not, which under the class rule
-    // are all younger
+    // are all younger. One cut again while an older one of its class cut
+    // again waits, here or held, is younger than that one and queues as the
+    // others do.
     function automatic void push_resend(gft_pick_t p, longint unsigned at);
       int place;
+      bit older_waits;
       place = resend_q[c].size();
-      if (again_of.exists(p.frame)) begin
+      older_waits = slot_valid[IndexW'(p.tc)] && slot_again[IndexW'(p.tc)];
+      foreach (resend_q[c][i]) begin
+        if (resend_q[c][i].tc == p.tc && resent_again.exists(resend_q[c][i].frame)) older_waits = 1'b1;
+      end
+      if (again_of.exists(p.frame) && older_waits) begin
+        again_of.delete(p.frame);
+      end else if (again_of.exists(p.frame)) begin
         for (int i = 0; i < resend_q[c].size(); i++) begin
           if (place == resend_q[c].size() && resend_q[c][i].tc == p.tc &&
               !resent_again.exists(resend_q[c][i].frame))
@@ -544,13 +554,16 @@ module tb_egr_share;
             end
             sent_q[c].push_back(cand);
             if (cand_slot) begin
-              again_of[cand.frame] = int'(cand.tc);
+              again_of[cand.frame] = 1'b1;
               if (sent_q[c].size() + wait_end_q[c].size() + resend_q[c].size() -
                   32'(early_pending) == 6)
                 full_picks[c]++;
             end
           end
-          if (cand_slot) slot_valid[IndexW'(cand.tc)] = 1'b0;
+          if (cand_slot) begin
+            slot_valid[IndexW'(cand.tc)] = 1'b0;
+            slot_again[IndexW'(cand.tc)] = 1'b0;
+          end
         end
         // The scheduler gives its held resends back in soft reset
         if (soft_reset) begin
@@ -697,6 +710,7 @@ module tb_egr_share;
                   ));
             if (found != 0) overtaken[c]++;
             if (hold_classes != '0 && !hold_classes[k]) free_taken[c]++;
+            slot_again[k] = resent_again.exists(resend_q[c][found].frame);
             resent_again.delete(resend_q[c][found].frame);
             resend_q[c].delete(found);
             resend_at[c].delete(found);
@@ -727,18 +741,11 @@ module tb_egr_share;
       end
     end
 
-    // A resend is taken within a bound of its end (the reader's close, its
-    // move to the resends and the offer) once its class has no held resend
-    // and no held resend picked again that has yet to settle
+    // A resend whose class has no held resend is taken within a bound of
+    // its end: the reader's close, its move to the resends and the offer
     always @(posedge clk) begin
-      bit [NumClasses-1:0] busy;
-      int unsigned f;
-      busy = slot_valid;
-      if (again_of.first(f)) begin
-        do busy[IndexW'(again_of[f])] = 1'b1; while (again_of.next(f));
-      end
       for (int k = 0; k < NumClasses; k++) begin
-        free_age[k] = busy[k] ? 0 : free_age[k] + 1;
+        free_age[k] = slot_valid[k] ? 0 : free_age[k] + 1;
       end
       if (rst_n && !soft_reset && class_order) begin
         foreach (resend_q[c][i]) begin
@@ -759,8 +766,7 @@ module tb_egr_share;
     // A reader keeps at most six frames from pick to settle, the frames
     // being read, those waiting for their end and those to be taken back,
     // and a seventh only from the pick of a held resend into a full reader
-    // until that resend settles and the scheduler takes the younger resend
-    // of its class. The
+    // until the scheduler takes the younger resend of its class. The
     // resends held by the scheduler are kept there.
     always @(posedge clk) begin
       if (rst_n && !soft_reset) begin

@@ -1249,19 +1249,19 @@ waits in the reader (Early end at a gate close).
        refilled by a younger resend. The older frame is then ended again at
        a second swap and joins the reader behind it, so the younger one
        leaves first.
-     - Fixed. A reader offers no resend of a class while a held resend of
-       that class picked again has not settled, so the held place is not
-       refilled behind it. A held resend picked again and cut again is
-       offered ahead of the resends of its class that were not picked
-       again, and the readers show its class to the scheduler, which hands
-       back at its Start a younger frame of the class picked behind it.
-       After an ``EXPRESS_MASK`` change the resends of one class in the two
+     - Fixed. A held resend picked again and cut again is offered ahead of
+       the resends of its class that were not picked again, and the readers
+       show its class to the scheduler while it waits in the reader and
+       while the scheduler holds it again. The scheduler hands back at its
+       Start a younger resend of the class picked again meanwhile, which
+       then joins the reader's resends as an ordinary one. After an ``EXPRESS_MASK`` change the resends of one class in the two
        readers are still taken express first, whatever their age.
      - ``egr_share`` unit test, phase of a resend cut a second time, which
        finds three whole ends out of class order in each context with the
        old reader, and the class order check of the phase of resends held
        per class. Top-level case ``order_resend_ended_twice`` on the 8- and
-       16-port builds, which failed while the held place was refilled.
+       16-port builds, which failed while a reader stopped showing the class
+       once the older resend was held again.
    * - RPC-03
      - Medium
      - Between a cut end and the frame joining the reader's resends, a

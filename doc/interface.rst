@@ -1447,14 +1447,15 @@ Each egress context keeps a frame from its pick until it settles. A frame
 that ends whole settles at its end on the wire, and a frame ended early,
 handed back or abandoned settles when the scheduler takes it back as a
 resend. The scheduler takes a resend as soon as it holds none of that
-class and no held resend of that class picked again is still unsettled in
-the reader, one a cycle, the express context's first. A resend whose class
-is held this way waits in its reader, and the resends of other classes
+class, one a cycle, the express context's first. A resend whose class
+already has one held waits in its reader, and the resends of other classes
 behind it are taken ahead of it. Of the resends of one class, the oldest is
 always taken first. A held resend that is picked again and then ended or
 handed back again is older than every resend of its class that was not
 picked again, so it is taken ahead of them, and such resends are taken in
-the order they ended.
+the order they ended. A held resend picked again that is ended or handed
+back while an older one of its class waits in its reader, or is held after
+being picked again and ended again, is taken as an ordinary resend.
 
 The reader of a context keeps at most six frames: the frames being read,
 the frames sent and waiting for their end, and the frames ended early
@@ -1463,9 +1464,8 @@ holds, one a class, are not counted, so a resend whose gate stays shut
 holds back only its own class. Every pick needs a free place, a held
 resend's too, except that a held resend is also picked into a full reader
 when a younger resend of its class waits there. The reader then keeps seven
-frames until the held resend has settled and the scheduler has taken the
-younger resend into the freed place, and its queue of resends has room for
-seven. No end of a frame is therefore
+frames until the scheduler takes the younger resend into the freed place,
+and its queue of resends has room for seven. No end of a frame is therefore
 lost, and no frame ever waits for room in the middle of being sent, so the
 transmitter never runs dry inside a frame. A context whose reader keeps six
 resends, each behind a held resend of its class, picks only those held
@@ -1480,8 +1480,9 @@ otherwise once the frames sent ahead of it have settled. An express frame
 is handed back at its Start, in the same way as one that no longer fits,
 while the scheduler holds a resend of its class or a reader shows one. A
 held resend picked again is handed back this way only while a resend of its
-class that was picked again before it waits to be resent, because the other
-resends of its class are younger. An express frame of the class already
+class that was picked again before it and ended again waits in a reader or
+is held by the scheduler, because the other resends of its class are
+younger. An express frame of the class already
 picked behind the ended one therefore leaves after the resend. Each resend
 is picked when its own gate next allows, whatever the gates of the other
 classes, and the frames of its class that were still queued at its end

@@ -430,7 +430,10 @@ Buffer
   other classes. An entry taken from the middle closes the gap behind it.
   ``resend_classes`` marks the classes of the resends in the queue and of
   a cut frame about to join it, and the scheduler picks no head of those
-  classes. ``pick_ready`` stays low from the cycle after a cut end is
+  classes. ``again_classes`` marks the classes of a held resend picked again
+  and cut again, while it waits in the queue, while the scheduler holds it
+  and while it is about to join the queue. A frame picked again and cut
+  while its class is marked joins the queue as an ordinary resend. ``pick_ready`` stays low from the cycle after a cut end is
   reported until that frame has joined the queue. The reader counts the
   resends it has given until they come back as picks, and a pick of a class
   it has given is that resend. A class slot that becomes free without such

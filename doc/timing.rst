@@ -859,7 +859,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_ct_egress``     ``413c94c``  4,741    0       5.22/6.99   0.39/0.19  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_egr_reader``    ``413c94c``  6,229    0       5.74/6.63   0.31/0.19  two steps  same
+``gft_egr_reader``    ``9e3c997``  6,372    0       5.30/6.65   0.30/0.20  two steps  same
 ``gft_frer_update``   ``40cc0fb``  6,720    0       1.08/4.68   1.12/0.91  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
 ``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same

@@ -678,7 +678,7 @@ module gft_port_slice
     assign sched_pre_pick_ready = 1'b0;
     assign pre_ahead_ready = 1'b0;
     assign unused_pre_pick = ^{sched_pre_pick_valid, sched_pre_pick, pre_ahead_valid,
-                               pre_ahead_frame};
+                               pre_ahead_frame, pre_start};
     assign resend.pre = 1'b0;
     assign resend.pick = one_resend;
 

@@ -319,6 +319,12 @@ Verification gaps
   whose random draws differ. The coverage run of ``make ci`` builds only
   the default build in Verilator, so it does not run this case. The cause
   was not analysed.
+* ``make unit-vl U=egr_share`` fails the coverage checks of the phase of
+  resends held back for thousands of cycles with seeds 1 to 3: a context
+  never picks a held resend into a full reader, and with seed 1 keeps at
+  most five frames. The simulator passes the test with seeds 1 to 4. The
+  draws of the two tools differ, and the cause was not analysed. The
+  checks of frame contents, order, releases and drops pass in both.
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace

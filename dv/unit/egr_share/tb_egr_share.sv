@@ -455,7 +455,7 @@ module tb_egr_share;
       bit older_waits;
       place = resend_q[c].size();
       older_waits = slot_valid[IndexW'(p.tc)] && slot_again[IndexW'(p.tc)];
-      foreach (resend_q[c][i]) begin
+      for (int i = 0; i < resend_q[c].size(); i++) begin
         if (resend_q[c][i].tc == p.tc && resent_again.exists(resend_q[c][i].frame)) older_waits = 1'b1;
       end
       if (again_of.exists(p.frame) && older_waits) begin

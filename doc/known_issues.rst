@@ -194,6 +194,12 @@ Targets missed
   also feed the register of the projection's Start check, and a cut report
   feeds the reader's ready and so the pick. None of these paths has been
   synthesized or timed.
+* At a soft reset of a port with preemption, a preemptable frame whose
+  first word has reached the MAC but whose Start is not yet on the wire is
+  taken as the frame being sent and is not counted as ``DropSoftReset``,
+  although it never leaves. The readers mark a preemptable frame at its
+  first word into the MAC, because the merge sublayer reports the end of a
+  short frame before the MAC starts it. Found by reasoning, with no test.
 * A head that expires under the maximum residence time in the cycle in
   which the scheduler picks it may be dequeued and dropped in that cycle,
   because the scheduler's ranking is a cycle older than the queue heads.

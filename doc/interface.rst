@@ -1464,7 +1464,9 @@ behind it are taken ahead of it. Of the resends of one class, the oldest is
 always taken first. A held resend that is picked again and then ended or
 handed back again is older than every resend of its class that was not
 picked again, so it is taken ahead of them, and such resends are taken in
-the order they ended.
+the order they ended. A held resend picked again that is ended or handed
+back while an older one of its class waits in its reader, or is held after
+being picked again and ended again, is taken as an ordinary resend.
 
 The reader of a context keeps at most six frames: the frames being read,
 the frames sent and waiting for their end, and the frames ended early
@@ -1489,8 +1491,9 @@ otherwise once the frames sent ahead of it have settled. An express frame
 is handed back at its Start, in the same way as one that no longer fits,
 while the scheduler holds a resend of its class or a reader shows one. A
 held resend picked again is handed back this way only while a resend of its
-class that was picked again before it waits to be resent, because the other
-resends of its class are younger. An express frame of the class already
+class that was picked again before it and ended again waits in a reader or
+is held by the scheduler, because the other resends of its class are
+younger. An express frame of the class already
 picked behind the ended one therefore leaves after the resend. Each resend
 is picked when its own gate next allows, whatever the gates of the other
 classes, and the frames of its class that were still queued at its end
@@ -1503,8 +1506,9 @@ closes less than 250 ns later, unless the gate opens again before that
 word is taken.
 
 When the port is put in soft reset, the held resends and those waiting in
-the readers are released with the frame being sent, and like it they are
-not counted as drops. ``IN_RESET`` reads 1 only after they are released.
+the readers are released with the frame being sent. Unlike that frame,
+each is counted as ``DropSoftReset`` at the port (see Port soft reset).
+``IN_RESET`` reads 1 only after they are released.
 
 ==========================================  =========================
 Figure                                      Value, every build
@@ -2639,7 +2643,10 @@ removed from every final mask and split mask. A frame being received on p
 ends with ``RxAbort`` and is dropped (``DropSoftReset``). A frame being sent
 on p ends in the next valid word, which holds Error in every lane, and
 every copy queued for p is dropped (``DropSoftReset`` at p). The frame
-being sent is not counted as a drop, and not in ``TX_FRAMES``.
+being sent is not counted as a drop, and not in ``TX_FRAMES``. Copies
+already picked behind it, whether or not they have reached the transmit
+path, and frames held to be sent again after an early end count as queued
+copies.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
 queued for p or held by its transmit path, and every released cell is back

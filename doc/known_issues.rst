@@ -224,30 +224,18 @@ Open faults
   queued for 2 ms, until the next list of the port. The bound of a class
   that opens should be its true next close from the first cycle in which
   the scheduler judges the class. The mend was not built.
-* In ``make top TEST=order_resend_ended_twice`` on the 8- and 16-port
-  builds a frame ended early a second time leaves behind the younger frame
-  of its class that was held meanwhile (finding RPC-02). When the younger
-  frame, held by the scheduler, is picked again, the older one is taken
-  into the freed hold, so the reader stops showing its class among the
-  resends picked again, and the younger frame is not handed back at its
-  Start. The reader should keep offering no resend picked again of a class
-  while a frame of that class picked again from the hold is still in it.
-  The mend was not built.
 * The handshake that gives the scheduler a reader's resend is combinational
   across the reader, the port slice and the scheduler (a priority choice
   over six entries and a class lookup). The classes that the readers show
   also feed the register of the projection's Start check, and a cut report
   feeds the reader's ready and so the pick. None of these paths has been
   synthesized or timed.
-* A soft reset of a port 0 to N-1 releases the copy picked behind the frame
-  being sent, and the resends held in the reader, without a
-  ``DropSoftReset`` count, because the egress reader has no drop output.
-  ``make top TEST=reset_drops_picked`` fails on the three builds. With
-  three copies queued behind a 1,500-byte frame, ``DropSoftReset`` of the
-  port moves by 2 when the frame's Error word comes 87 to 213 ns before its
-  end, and by 3 when it comes 725 to 1,300 ns before it, before the next
-  copy is picked. On the 16-port build a cut 525 ns before the end also
-  moved it by 2, because the pick comes earlier there.
+* At a soft reset of a port with preemption, a preemptable frame whose
+  first word has reached the MAC but whose Start is not yet on the wire is
+  taken as the frame being sent and is not counted as ``DropSoftReset``,
+  although it never leaves. The readers mark a preemptable frame at its
+  first word into the MAC, because the merge sublayer reports the end of a
+  short frame before the MAC starts it. Found by reasoning, with no test.
 * A head that expires under the maximum residence time in the cycle in
   which the scheduler picks it may be dequeued and dropped in that cycle,
   because the scheduler's ranking is a cycle older than the queue heads.
@@ -404,6 +392,12 @@ Verification gaps
   reached its case, not a result of the design. Seeds 1 to 3 pass on the
   default and large builds in the simulator, and seeds 1 and 2 in
   Verilator.
+* ``make unit-vl U=egr_share`` fails the coverage checks of the phase of
+  resends held back for thousands of cycles with seeds 1 to 3: a context
+  never picks a held resend into a full reader, and with seed 1 keeps at
+  most five frames. The simulator passes the test with seeds 1 to 4. The
+  draws of the two tools differ, and the cause was not analysed. The
+  checks of frame contents, order, releases and drops pass in both.
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace

@@ -10,6 +10,7 @@ module gft_egr_reader
     parameter  type         word_t      = gft_word_t,
     parameter  type         edit_t      = gft_edit_t,
     parameter  type         port_cfg_t  = gft_port_cfg_t,
+    parameter  type         drop_ev_t   = gft_drop_ev_t,
     // Keep each frame's reference until the transmit path reports its end
     parameter  bit          KeepToEnd   = 1'b0,
     // Stop sending a frame that the MAC has already ended on the wire
@@ -84,7 +85,13 @@ module gft_egr_reader
     // resend picked again
     input  logic  [NumClasses-1:0] resend_free,
     output logic  [NumClasses-1:0] resend_classes,
-    output logic  [NumClasses-1:0] again_classes
+    output logic  [NumClasses-1:0] again_classes,
+
+    // Start of a frame of this context on the wire, and the copies that a
+    // soft reset drops
+    input  logic     start_valid,
+    output logic     drop_ev_valid,
+    output drop_ev_t drop_ev
 );
 
   localparam bit IsCpu = (Port == gft_cpu_port(CFG));
@@ -180,6 +187,7 @@ module gft_egr_reader
   logic end_owed;
   logic cut_owed;
   logic [NumClasses-1:0] given;
+  logic [NumClasses-1:0] given_again;
   logic given_pick;
   logic [NumClasses-1:0] back_classes;
   logic cut_now;
@@ -594,6 +602,7 @@ module gft_egr_reader
   logic [BackW-1:0] back_sel;
   logic [BackW-1:0] back_out;
   logic offer_valid;
+  logic offer_again;
   logic [KeepW-1:0] cut_count;
   // Read only by assertions
   /* verilator lint_off UNUSEDSIGNAL */
@@ -736,11 +745,11 @@ module gft_egr_reader
     end
   end
 
-  // Show the classes of those resends, and of a frame picked again that is
-  // cut on its way in, so that the scheduler hands back a younger resend of
-  // the class picked behind it
+  // Show the classes of those resends, of such a resend taken back by the
+  // scheduler and of a frame picked again that is cut on its way in, so that
+  // the scheduler hands back a younger resend of the class picked behind it
   always_comb begin
-    again_classes = again_back;
+    again_classes = again_back | (given & given_again);
     if (sent_valid && result_valid && result_cut && sent_again) begin
       again_classes[IndexW'(sent_head.tc)] = 1'b1;
     end
@@ -776,8 +785,12 @@ module gft_egr_reader
   assign resend_valid = offer_valid && !soft_reset && !flushing;
   always_comb begin
     resend = '0;
+    offer_again = 1'b0;
     for (int k = 0; k < BackDepth; k++) begin
-      if (back_sel == BackW'(k)) resend = back_entry[k];
+      if (back_sel == BackW'(k)) begin
+        resend = back_entry[k];
+        offer_again = back_again[k];
+      end
     end
   end
   assign back_out = back_flush ? '0 : back_sel;
@@ -799,7 +812,11 @@ module gft_egr_reader
       end
       if (settle && result_cut) begin
         back_entry[BackW'(back_count - KeepW'(back_pop))] <= sent_head;
-        back_again[BackW'(back_count - KeepW'(back_pop))] <= sent_again;
+        // A frame picked again is younger than a resend of its class cut
+        // again that waits here or in the scheduler, so it joins as any other
+        back_again[BackW'(back_count - KeepW'(back_pop))] <= sent_again &&
+            !again_back[IndexW'(sent_head.tc)] &&
+            !(given[IndexW'(sent_head.tc)] && given_again[IndexW'(sent_head.tc)]);
       end
       back_count <= back_count + KeepW'(settle && result_cut) - KeepW'(back_pop);
     end
@@ -821,22 +838,29 @@ module gft_egr_reader
 
   // Mark the classes whose resend the scheduler holds until it is picked
   // again. One picked in the other context frees its class's slot without
-  // reaching this reader, so a free slot also ends it.
+  // reaching this reader, so a free slot also ends it. Note which of them
+  // was picked again and cut again.
   always_ff @(posedge clk or negedge rst_n) begin
     logic [NumClasses-1:0] next_given;
+    logic [NumClasses-1:0] next_again;
     if (!rst_n) begin
       given <= '0;
+      given_again <= '0;
     end else if (flushing) begin
       given <= '0;
+      given_again <= '0;
     end else begin
       next_given = given & ~resend_free;
       if (rec_push && given_pick) begin
         next_given[IndexW'(pick.tc)] = 1'b0;
       end
+      next_again = given_again;
       if (resend_valid && resend_ready) begin
         next_given[IndexW'(resend.tc)] = 1'b1;
+        next_again[IndexW'(resend.tc)] = offer_again;
       end
       given <= next_given;
+      given_again <= next_again & next_given;
     end
   end
 
@@ -888,6 +912,63 @@ module gft_egr_reader
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Soft reset drops
+
+  // Every frame that a flush releases is a copy dropped in soft reset,
+  // except the frames ended whole that still wait to settle and the frame
+  // on the wire. The first releases of the flush stand for those, because
+  // only the number of drops matters and not which frame each one is.
+  logic [KeepW-1:0] whole_count;
+  logic on_wire;
+  logic flush_start;
+  logic [KeepW-1:0] spare;
+  logic [KeepW-1:0] spare_now;
+  logic flush_out;
+
+  assign spare_now = !flush_start ? spare :
+      (KeepToEnd ? whole_count + KeepW'(on_wire) : KeepW'(rec_count != '0 && out_sent != '0));
+  assign flush_out = flushing && rq_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_count   <= '0;
+      on_wire       <= 1'b0;
+      flush_start   <= 1'b0;
+      spare         <= '0;
+      drop_ev_valid <= 1'b0;
+    end else begin
+      // Count the whole ends not yet settled. An end in the first cycle of a
+      // soft reset is not kept, but its frame has still left whole.
+      if (flushing) begin
+        whole_count <= '0;
+      end else begin
+        whole_count <= whole_count + KeepW'(KeepToEnd && done_valid && !done_cut) -
+            KeepW'(settle && !result_cut);
+      end
+
+      // Follow the oldest frame that has begun on the wire and not ended
+      if (flushing) begin
+        on_wire <= 1'b0;
+      end else begin
+        on_wire <= start_valid || (on_wire && !done_valid);
+      end
+
+      flush_start <= soft_reset && !flushing;
+
+      // Release the spared frames first and count the rest
+      if (!flushing) begin
+        spare <= '0;
+      end else begin
+        spare <= spare_now - KeepW'(flush_out && spare_now != '0);
+      end
+      drop_ev_valid <= flush_out && spare_now == '0;
+    end
+  end
+
+  assign drop_ev.port   = PortW'(Port);
+  assign drop_ev.reason = DropSoftReset;
 
   gft_fifo #(
       .T    (logic [CellW-1:0]),
@@ -941,6 +1022,10 @@ module gft_egr_reader
 
   resend_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) resend_valid |-> offer_oldest);
+
+  // The frames spared from the count are among those the flush releases
+  spares_released :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(flushing) |-> spare == '0);
 
   data_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> (32'(data_count) < DataDepth));

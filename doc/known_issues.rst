@@ -81,10 +81,11 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is still about 28,000 cells (27,743 on the default
-  build in synthesis of the unit alone, from 25,518 before the comparisons
-  of the 48-bit seconds), most of it in the guard band's per-class bounds and
-  scanners and in the two trackers. The per-class bounds are still held in
+* Each gate engine is about 40,000 cells (40,229 on the default build in
+  ``make synth-one SYNTH_TOP=gft_gate_engine`` on commit ``bcd7532``, from
+  27,743 before the guard band's queues of eight closes per class), most of
+  it in the guard band's per-class bounds, queues of closes and scanners
+  and in the two trackers. The per-class bounds and queues are held in
   flops, and moving them into a RAM was not tried.
 * ``gft_frer`` meets the clock with a setup margin of
   0.4 ns at 130,714 routed cells, from 94,732, because FRER's commits now

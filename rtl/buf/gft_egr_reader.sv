@@ -12,7 +12,7 @@ module gft_egr_reader
     parameter  type         port_cfg_t  = gft_port_cfg_t,
     parameter  type         drop_ev_t   = gft_drop_ev_t,
     // Keep each frame's reference until the transmit path reports its end
-    parameter  bit          KeepToEnd   = 1'b0,
+    parameter  bit          KeepToEnd   = 1'b1,
     // Stop sending a frame that the MAC has already ended on the wire
     parameter  bit          EndEarly    = 1'b1,
     localparam int unsigned BeatBits    = gft_beat_bits(CFG),

@@ -343,8 +343,9 @@ module tb_buf_path;
     assign reader_cfg = (e == CpuPort) ? '0 : port_cfg[e];
 
     gft_egr_reader #(
-        .CFG (CFG),
-        .Port(e)
+        .CFG      (CFG),
+        .Port     (e),
+        .KeepToEnd(1'b0)
     ) u_reader (
         .clk            (clk),
         .rst_n          (rst_n),

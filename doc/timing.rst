@@ -857,13 +857,13 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_ct_egress``     ``413c94c``  4,741    0       5.22/6.99   0.39/0.19  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_egr_reader``    ``9e3c997``  6,372    0       5.30/6.65   0.30/0.20  two steps  same
 ``gft_frer_update``   ``40cc0fb``  6,720    0       1.08/4.68   1.12/0.91  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
 ``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
 ``gft_mms_tx``        ``413c94c``  8,414    0       1.63/6.11   0.27/0.19  two steps  same
 ``gft_frame_editor``  ``c295473``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
 ``gft_gcl_commit``    ``413c94c``  9,252    0       1.99/6.52   0.23/0.18  two steps  same
+``gft_egr_reader``    ``0f53de9``  9,352    0       4.74/6.28   0.27/0.20  two steps  same
 ``gft_timebase``      ``413c94c``  9,402    0       1.95/6.47   0.24/0.18  two steps  same
 ``gft_ct_permit``     ``40cc0fb``  9,666    0       1.30/5.66   0.34/0.19  two steps  same
 ``gft_queue_mgr``     ``413c94c``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
@@ -891,7 +891,10 @@ Every layout in the table has its unit's RTL of this release. The units
 whose RTL changed after their first layouts were laid out and proved again
 on the commits given, with the two-step check of ``scripts/pnr_units.sh``
 and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
-type of the package grew.
+type of the package grew. Each unit is laid out with its default
+parameters, which are those of the ports, so ``gft_egr_reader`` holds the
+resend queue and the soft reset drops of a port's reader, and not the
+CPU port's reader, which keeps no frame to its end.
 
 ``gft_cell_mgr`` works out its allocation, charge, link and spare verdicts
 for every request ahead of the grant, so the grant only selects among

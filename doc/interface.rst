@@ -1132,7 +1132,27 @@ before it, but cells that return to the free list in the two cycles before
 a request may still be counted as held when it is judged.
 
 At its end a good frame is enqueued to every port of its final mask in one
-step. Each copy is admitted when its class queue holds fewer frames than
+step. The end stage of a frame starts once the frame has closed, its
+decision has arrived and the frames ahead of it in its context have left
+the end stage. A frame whose decision came after its close is first charged
+to its class through the cell requests (above). The stage then writes the
+frame's row, which takes at most 2N + 1 cycles, and asks for the enqueue.
+The requests of the contexts are granted round robin, and admission takes
+the 2 cycles after the grant. A request that shares a class queue with the
+one granted in the cycle before is held back for a cycle, and a later
+context can be granted in that cycle, so a request can wait for more than
+one grant of each other context. No latest time from a good frame's last
+word to its enqueue is therefore given. A FRER
+frame also waits until its end message is taken (End or done message wait
+of Lanes and waits) and then 4 cycles for its verdict, and the frames
+behind it in its context wait for its done message as well. A parked copy,
+and every frame behind it, waits until the outcome of the accepted copy of
+its number is final, which takes as long as that copy's own end stage after
+its last word on the other path. When a second frame behind the parked copy
+starts first, the parked copy is given up and the frames behind it go on
+(Copies and records).
+
+Each copy is admitted when its class queue holds fewer frames than
 ``QUEUE_LIMIT`` (at most 64), else it is dropped as ``DropQueueFull``. A
 frame with no admitted copy is freed. When ``MAX_RESIDENCE`` is not 0, a copy
 whose age at dequeue, (tick now - tick of its receive stamp) modulo 65,536,

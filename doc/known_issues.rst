@@ -141,20 +141,35 @@ Open faults
   editor or the egress FIFO of a copy can leave that gap was not analysed.
   The assertion ``start_within_bound`` of the top-level testbench held in
   every case run. Found by reasoning.
-* The specification gives no latest time from a frame's last word to its
-  enqueue (Buffer admission), and the ingress close bound is not one,
-  because the end stage follows the close. It takes the frame's decision,
-  the row write, for a FRER role the end message and its verdict, the
-  grant of the enqueue among the contexts and the two cycles of admission,
-  and it first waits for the end stages of the frames ahead in the
-  context. A parked FRER copy, and every frame behind it, waits until the
-  accepted copy of its number has ended on the other path, so no fixed
-  bound exists for those frames. In ``make top TEST=frer_recover_zero`` on
-  the 8-port build, frames reached their queues up to 297 cycles after
-  their last word. The top-level assertion ``enqueue_within_bound`` holds
-  every frame whose end stage meets no FRER message to the ingress close
-  bound, and no case broke it, but no bound was derived for them, because
-  the waits for the decision and for the grants were not bounded.
+* The specification gives no latest time from a good frame's last word to
+  its enqueue (Buffer admission), because the enqueue grant is not
+  bounded. The queue manager holds back for a cycle a request that shares
+  a class queue with the request granted in the cycle before, and its
+  round robin can grant a later context in that cycle and move past the
+  held one. A request can therefore wait for more than one grant of each
+  other context, for as long as the others keep asking, and how often they
+  can ask was not bounded. While each of the other 2N contexts asks at most
+  once, a request is granted within 4N + 1 cycles. The end charge of a
+  frame whose decision came after its close meets the same pattern among
+  the cell requests, where a class charge is held in the cycle after any
+  class charge. The wait for the decision, which for the shortest frames
+  can come after the last word, was not bounded either. The waits for the
+  frames ahead in the context follow from these, and so does the wait of a parked FRER copy and of the frames
+  behind it, which lasts until the accepted copy of its number has passed
+  its own end stage on the other path. The steps that are bounded are
+  checked by the top-level assertions ``row_write_bound`` (2N + 1 cycles)
+  and ``verdict_after_end`` (4 cycles), and FRER checks the wait of the end
+  message. ``enqueue_within_bound`` still holds every frame whose end stage
+  meets no FRER message to the ingress close bound, which is not a derived
+  figure for it. In the buffer, FRER, cut-through, preemption and
+  forwarding cases of ``make top``, such frames reached their queues at most
+  35 cycles after their last word on the 8-port build (``line_rate_b2b``),
+  and 18 and 57 in the fewer cases run on the 3- and 16-port builds, an
+  enqueue request
+  waited at most 8 cycles, and frames behind a FRER message reached their
+  queues up to 297 cycles after their last word (``frer_recover_zero``).
+  Found by reading the RTL, with no test that makes a request wait past
+  4N + 1 cycles.
 * Base and change times are judged by their 48-bit seconds against the
   time, up to 2^47 s either way (Commit and swap), and these findings of a
   review of that rule were not worked: a step after a load that left the

@@ -164,7 +164,7 @@ Open faults
   figure for it. In the buffer, FRER, cut-through, preemption and
   forwarding cases of ``make top``, such frames reached their queues at most
   35 cycles after their last word on the 8-port build (``line_rate_b2b``),
-  and 18 and 57 in the fewer cases run on the 3- and 16-port builds, an
+  and 18 and 73 in the fewer cases run on the 3- and 16-port builds, an
   enqueue request
   waited at most 8 cycles, and frames behind a FRER message reached their
   queues up to 297 cycles after their last word (``frer_recover_zero``).

@@ -213,20 +213,23 @@ Open faults
   frame of the class that opens first is picked without read-ahead (up to
   575 ns from pick to wire on this build). The gate status gives no time at
   which a shut gate opens. The 3- and 8-port builds pass.
-* In ``make top TEST=guard_open_bound`` a head frame that fits is held
-  while the guard bound of its class lags the list. A head of the highest
-  class holding a frame starts more than 400 ns after the first cycle in
-  which it fits, or a frame of a lower class is picked and started ahead
-  of it, and the higher class can then wait tens of microseconds for its
-  next window. No byte leaves under a closed gate. On the default build 5,
-  3 and 6 of the 16 rounds fail with seeds 1, 2 and 3 in the simulator,
-  and 8 in Verilator with seed 1 (``make top-vl``). The small build
-  passed its 48 rounds with seeds 1, 2 and 3. With frames 0.75 to 3 us apart
-  it failed one round in one of two runs of 48 rounds, where a class that
-  opened at the swap to a list in which it never closes kept its head
-  queued for 2 ms, until the next list of the port. The bound of a class
-  that opens should be its true next close from the first cycle in which
-  the scheduler judges the class. The mend was not built.
+* In ``make top TEST=guard_open_bound`` on the default build, a class that
+  opens behind a close lost from the guard band's queue (see the eight
+  closes per class below) gets its bound from the rescan, which reached the
+  true close 8 to 16 cycles after the opening in the rounds traced. In that
+  time a frame of a lower class that fits is picked and started ahead of the
+  class's head, or the head starts more than 400 ns after the first cycle in
+  which it fits. No byte leaves under a closed gate. With seeds 1, 2 and 3,
+  1, 2 and 3 of the 16 rounds fail in the simulator, and in each failing
+  round the class opened with the next close in its queue marked as lying
+  behind a lost one. A copy of the RTL with sixteen closes per class passed
+  the 16 rounds of each of these seeds. The Verilator run (``make top-vl``)
+  was not repeated on this RTL. The small build passes its 48 rounds with
+  seeds 1 and 2. Before the scanner's stop and the queue of closes, a
+  variant of the case with frames 0.75 to 3 us apart failed one round of 48
+  on the small build, where a class that opened at the swap to a list in
+  which it never closes kept its head queued for 2 ms, until the next list
+  of the port. That variant is not in the suite and was not run on this RTL.
 * In ``make top TEST=order_resend_ended_twice`` on the 8- and 16-port
   builds a frame ended early a second time leaves behind the younger frame
   of its class that was held meanwhile (finding RPC-02). When the younger
@@ -340,13 +343,19 @@ Open faults
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
-* The guard band keeps eight closes per class. When a class closes more
-  than eight times between the time and the end of the walker, which runs
-  20,480 ns ahead, a later opening of that class whose close may lie
-  behind a lost one is bounded by the rescan. Its bound reaches the true
-  close only as the rescan reads the entries in between, at about two
-  cycles an entry, so a head frame that fits by the true close can be held
-  for that time and a lower class picked first. Found by reasoning.
+* The guard band keeps eight closes per class. When a class closes more than
+  eight times between the time and the end of the walker, which runs
+  20,480 ns ahead, a later opening of that class whose close may lie behind
+  a lost one is bounded by the rescan. Its bound reaches the true close only
+  as the rescan reads the entries in between, at about two cycles an entry,
+  so a head frame that fits by the true close can be held for that time and
+  a lower class picked first, as ``guard_open_bound`` shows (above). With
+  entries of 100 ns a class can close every 200 ns, up to 102 times in the
+  walker's span, so only a queue that deep removes the fall-back. On a copy
+  of the RTL, sixteen closes per class took the guard band from 22,295 to
+  32,366 cells (3,216 to 5,336 registers, and 336,711 to 504,447 um²) in the
+  synthesis step of ``make pnr`` on the small build, run alone. The default
+  build has nine gate engines, each with its own guard band.
   ``make unit U=gate_engine`` checks the bound after an opening only on
   classes with at most eight closes in that span.
 
@@ -356,7 +365,8 @@ Verification gaps
 * The top-level testbench draws its stimulus with ``rnd``, whose generator
   starts from the same value whatever ``SEED`` is, so ``make top SEED=n``
   changes only the simulator's own random values and not the traffic.
-  Only ``reset_drops_picked`` adds a value drawn from the run's seed. Every
+  Only ``reset_drops_picked`` adds a value drawn from the run's seed, and
+  ``guard_open_bound`` draws its stimulus seed from it. Every other
   top-level result of this release comes from one stimulus per case.
 * ``time_load_pps`` places the cycle in which a load takes effect only
   within its ``TB_CTRL`` write, which takes 12 cycles at the ports, so a

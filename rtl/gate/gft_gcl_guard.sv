@@ -58,7 +58,7 @@ module gft_gcl_guard
   localparam int unsigned LookAheadNs = 20480;
   localparam gft_gcl_ns_t OpenEndedNs = 32'd1 << 30;
   // Closes held per class between the time and the walker
-  localparam int unsigned CloseDepth = 8;
+  localparam int unsigned CloseDepth = 16;
   localparam int unsigned CountW = $clog2(CloseDepth + 1);
 
   logic [31:0] bound_q[NumBound];

@@ -81,9 +81,9 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is about 40,000 cells (40,229 on the default build in
-  ``make synth-one SYNTH_TOP=gft_gate_engine`` on commit ``bcd7532``, from
-  27,743 before the guard band's queues of eight closes per class), most of
+* Each gate engine is about 51,000 cells (50,753 on the default build in
+  ``make synth-one SYNTH_TOP=gft_gate_engine`` on commit ``a1655ad``, from
+  27,743 before the guard band's queues of sixteen closes per class), most of
   it in the guard band's per-class bounds, queues of closes and scanners
   and in the two trackers. The per-class bounds and queues are held in
   flops, and moving them into a RAM was not tried.
@@ -226,23 +226,6 @@ Open faults
   frame of the class that opens first is picked without read-ahead (up to
   575 ns from pick to wire on this build). The gate status gives no time at
   which a shut gate opens. The 3- and 8-port builds pass.
-* In ``make top TEST=guard_open_bound`` on the default build, a class that
-  opens behind a close lost from the guard band's queue (see the eight
-  closes per class below) gets its bound from the rescan, which reached the
-  true close 8 to 16 cycles after the opening in the rounds traced. In that
-  time a frame of a lower class that fits is picked and started ahead of the
-  class's head, or the head starts more than 400 ns after the first cycle in
-  which it fits. No byte leaves under a closed gate. With seeds 1, 2 and 3,
-  1, 2 and 3 of the 16 rounds fail in the simulator, and in each failing
-  round the class opened with the next close in its queue marked as lying
-  behind a lost one. A copy of the RTL with sixteen closes per class passed
-  the 16 rounds of each of these seeds. The Verilator run (``make top-vl``)
-  was not repeated on this RTL. The small build passes its 48 rounds with
-  seeds 1 and 2. Before the scanner's stop and the queue of closes, a
-  variant of the case with frames 0.75 to 3 us apart failed one round of 48
-  on the small build, where a class that opened at the swap to a list in
-  which it never closes kept its head queued for 2 ms, until the next list
-  of the port. That variant is not in the suite and was not run on this RTL.
 * The handshake that gives the scheduler a reader's resend is combinational
   across the reader, the port slice and the scheduler (a priority choice
   over six entries and a class lookup). The classes that the readers show
@@ -344,21 +327,29 @@ Open faults
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
-* The guard band keeps eight closes per class. When a class closes more than
-  eight times between the time and the end of the walker, which runs
+* The guard band keeps sixteen closes per class. When a class closes more
+  than sixteen times between the time and the end of the walker, which runs
   20,480 ns ahead, a later opening of that class whose close may lie behind
   a lost one is bounded by the rescan. Its bound reaches the true close only
-  as the rescan reads the entries in between, at about two cycles an entry,
-  so a head frame that fits by the true close can be held for that time and
-  a lower class picked first, as ``guard_open_bound`` shows (above). With
-  entries of 100 ns a class can close every 200 ns, up to 102 times in the
-  walker's span, so only a queue that deep removes the fall-back. On a copy
-  of the RTL, sixteen closes per class took the guard band from 22,295 to
-  32,366 cells (3,216 to 5,336 registers, and 336,711 to 504,447 um²) in the
-  synthesis step of ``make pnr`` on the small build, run alone. The default
-  build has nine gate engines, each with its own guard band.
-  ``make unit U=gate_engine`` checks the bound after an opening only on
-  classes with at most eight closes in that span.
+  as the rescan reads the entries in between, at about two cycles an entry
+  (8 to 16 cycles in the rounds traced), so a head frame that fits by the
+  true close can be held for that time and a lower class picked first. No
+  byte leaves under a closed gate. With entries of 100 ns a class can close
+  every 200 ns, up to 102 times in the walker's span, so only a queue that
+  deep removes the fall-back. With eight closes per class,
+  ``make top TEST=guard_open_bound`` failed 1, 2 and 3 of its 16 rounds on
+  the default build with seeds 1, 2 and 3, and with sixteen it passes them.
+  Sixteen closes took the guard band from 22,295 to 32,366 cells in the
+  synthesis step of ``make pnr`` on the small build. The default build has
+  nine gate engines, each with its own guard band. ``make unit
+  U=gate_engine`` checks the bound after an opening only on classes with at
+  most eight closes in that span.
+* Before the scanner's stop and the queue of closes, a variant of
+  ``guard_open_bound`` with frames 0.75 to 3 us apart failed one round of
+  48 on the small build, where a class that opened at the swap to a list in
+  which it never closes kept its head queued for 2 ms, until the next list
+  of the port. That variant is not in the suite and was not run on the RTL
+  of this release.
 
 Verification gaps
 -----------------

@@ -874,14 +874,14 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_ing_writer``    ``413c94c``  19,741   0       3.53/5.94   0.28/0.19  two steps  same
 ``gft_egr_sched``     ``413c94c``  21,165   0       1.04/5.69   0.17/0.19  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
-``gft_gcl_guard``     ``ce187f5``  29,755   0       1.37/4.88   0.26/0.17  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
 ``gft_regs``          ``413c94c``  36,161   0       2.99/7.28   0.47/0.19  two steps  same
+``gft_gcl_guard``     ``a1655ad``  43,998   0       1.83/5.05   0.34/0.18  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
-``gft_gate_engine``   ``ce187f5``  56,486   0       0.97/4.77   0.23/0.18  two steps  same
 ``gft_cell_mgr``      ``29d7af0``  60,642   8       0.38/4.62   0.32/0.17  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
+``gft_gate_engine``   ``a1655ad``  70,617   0       1.02/4.69   0.28/0.18  two steps  same
 ``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
 ``gft_frer``          ``3c92272``  130,714  21      0.12/4.47   0.36/0.09  two steps  same
@@ -912,15 +912,15 @@ Six units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (93,987 cells on commit ``3c92272``),
 ``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
 (70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
-``e526f2a``), ``gft_gate_engine`` (43,729 on commit ``ce187f5``) and
+``e526f2a``), ``gft_gate_engine`` (54,073 on commit ``a1655ad``) and
 ``gft_cell_mgr`` (43,956 on commit ``29d7af0``).
 ``gft_fwd_pipe`` is laid out
 whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
 whole and as ``gft_frer_records`` and ``gft_frer_update``.
 ``gft_gate_engine`` is laid out whole and as its guard band
-(``gft_gcl_guard``), whose queues of eight closes per class took its
-routed cells from 13,427 to 29,755.
+(``gft_gcl_guard``), whose queues of sixteen closes per class took its
+routed cells from 13,427 to 43,998.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6

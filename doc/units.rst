@@ -798,7 +798,7 @@ Time and gates
   share the list RAM with the trackers, the admin port and the fetch of the
   pending list's entry 0. The walker runs up to 20,480 ns ahead of the time
   and extends the bound of every class that is open through it. For every
-  other class it keeps the next eight closes it has passed, and a class that
+  other class it keeps the next sixteen closes it has passed, and a class that
   opens takes its bound from them, or from the walker's end when it is
   open that far, so ``open_until`` holds the true close from the cycle
   after the gate opens. A close that finds the queue full is lost, and a

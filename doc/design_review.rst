@@ -1614,3 +1614,145 @@ slot and number.
        when its queues fill meanwhile.
      - Open, wording.
      - None.
+
+Guard band closes and soft reset drop review
+--------------------------------------------
+
+Two changes were reviewed from the interface specification and the
+descriptions of the changes alone, after their RTL was built. In the first,
+the guard band keeps the next sixteen closes that its walker has passed for
+every class it does not track, and a class that opens takes its bound from
+them, with a rescan only behind a lost close. In the second, an egress
+reader counts every copy it releases in a soft reset as ``DropSoftReset``,
+except the frame on the wire and frames already ended whole. The integrator
+checked GQC-01 to GQC-03 against the RTL of the guard band. The other
+findings were not checked and have no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - GQC-01
+     - High
+     - A step of -151 us, +2^32 ns or +3 s leaves bounds and queued closes
+       of the old timeline, so a bound can lie after the true close.
+     - No change. At the apply of a step the guard band takes every bound
+       from the new timeline and empties every queue of closes (read in
+       the RTL).
+     - None beyond the existing step cases.
+   * - GQC-02
+     - High
+     - A commit resolved 16.2 to 20.48 us before S0, after the walker has
+       passed S0 on the old list, leaves queued closes and bounds of the
+       old list beyond S0.
+     - No change. An arriving swap cuts every bound back to its change
+       time, and the walker's restart in the next cycle empties every
+       queue, with no opening judged from the queues in either cycle
+       (read in the RTL).
+     - None beyond the existing swap cases.
+   * - GQC-03
+     - High
+     - Closes lost while the queue was full, then the queue drains before
+       the class opens, so no queued close carries the mark and the
+       walker's end would be taken as the bound.
+     - No change. The lost state of a class stays set until a close is
+       queued again, and while it is set an opening never takes its bound
+       from the walker and falls back to the rescan (read in the RTL).
+     - None.
+   * - GQC-04
+     - High
+     - A read issued in the cycle a scanner is stopped returns a cycle
+       later and could be taken as the first row of the next scan.
+     - Open. Not checked against the RTL. Listed in the known issues.
+     - None.
+   * - GQC-05
+     - Medium
+     - Pops of passed closes and the fit compare across the wrap of the
+       32-bit list time.
+     - Open. Not checked against the RTL.
+     - None.
+   * - GQC-06
+     - Medium
+     - In the cycle a class opens its ``open_until`` still holds the old
+       bound, which after a near swap can lie far ahead.
+     - Open. Listed in the known issues as the one-cycle lag.
+     - None.
+   * - GQC-07
+     - Medium
+     - The rescan's handover could clear the lost state, so a later
+       opening takes a queued close beyond a lost one.
+     - Open. Not checked against the RTL.
+     - None.
+   * - GQC-08
+     - Medium
+     - No check that the bound is never later than the true close after a
+       lost close, a swap, a step or the wrap.
+     - Open. ``make unit U=gate_engine`` compares the bound with the list
+       only on classes with at most eight closes in the walker's span.
+     - None.
+   * - GQC-09
+     - Low
+     - The stream gate engine keeps closes for sixteen gates, which no fit
+       rule reads.
+     - Open.
+     - None.
+   * - GQC-10
+     - Low
+     - The area figures of the known issues use different builds and
+       targets.
+     - Open, wording.
+     - None.
+   * - SRD-01
+     - Medium
+     - A preemptable frame whose first word reached the MAC but whose Start
+       never leaves is counted nowhere.
+     - Open. Listed in the known issues.
+     - None.
+   * - SRD-02
+     - Medium
+     - A short preemptable frame whose end the merge sublayer reported
+       before the MAC started it is counted in ``TX_FRAMES`` though a soft
+       reset keeps it off the wire.
+     - Open. Not checked against the RTL.
+     - None.
+   * - SRD-03
+     - Medium
+     - A frame ended early whose cut end has not yet reached its reader is
+       taken as the frame being sent, so it is counted neither as sent nor
+       as a drop.
+     - Open. Not checked against the RTL.
+     - None.
+   * - SRD-04
+     - Medium
+     - A preemptable frame suspended by an express frame that is on the
+       wire at the reset, so two frames are taken as being sent.
+     - Open, wording. The specification names one frame being sent.
+     - None.
+   * - SRD-05
+     - Medium
+     - A cut-through copy claimed but not yet started at the reset.
+     - Open. Not checked against the RTL.
+     - None.
+   * - SRD-06
+     - Low
+     - No bound is given on the flush against a pick in flight or the
+       hand-back of held resends.
+     - Open.
+     - ``make top TEST=reset_drops_picked`` sweeps the reset over the pick
+       on one stimulus a build.
+   * - SRD-07
+     - Low
+     - A CPU port packet picked but not yet offered on ``m_tvalid``.
+     - Open, wording.
+     - ``make top TEST=cpu_soft_reset_drops``.
+   * - SRD-08
+     - Low
+     - A frame sent whole whose end reaches the statistics tap two or more
+       cycles after the reset is counted neither as sent nor as a drop.
+     - Open. Not checked against the RTL.
+     - None.

@@ -93,12 +93,12 @@ Targets missed
   commit of its context. The whole switch was not synthesized with this
   release's FRER, so its area and timing at the default and large builds
   are not known.
-* ``.ci/run`` took 2,059 s (34.3 minutes) on 8 cores on commit
-  ``0e1326d``, over its 30 minutes, with two unit layouts running beside it
-  for its first minutes, and its jobs used 13,288 s of processor time. On 2
-  cores that gives at least 111 minutes, over the 90 minutes of that
-  target. A 2-core run was not made. The processor time was 11,003 s on
-  commit ``ebad735`` and 8,320 s on commit ``9835d71``, and it grows with
+* ``.ci/run`` took 2,614 s (43.6 minutes) on 8 cores on commit
+  ``70f5cd8``, over its 30 minutes, and its jobs used 19,015 s of
+  processor time. On 2 cores that gives at least 158 minutes, over the 90
+  minutes of that target and over the two hours at which a landing's run
+  is cut. A 2-core run was not made. The processor time was 13,288 s on
+  commit ``0e1326d`` and 11,003 s on commit ``ebad735``, and it grows with
   the top-level tests of every release.
 
 Open faults
@@ -467,7 +467,7 @@ Verification gaps
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
 * ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
-  168 default-build top-level tests in Verilator, on commit ``0e1326d``).
+  171 default-build top-level tests in Verilator, on commit ``70f5cd8``).
   Not hit are:
 
   * a transmitted frame over 2,000 bytes, which no default-build test

@@ -1625,7 +1625,7 @@ every class it does not track, and a class that opens takes its bound from
 them, with a rescan only behind a lost close. In the second, an egress
 reader counts every copy it releases in a soft reset as ``DropSoftReset``,
 except the frame on the wire and frames already ended whole. The integrator
-checked GQC-01 to GQC-03 against the RTL of the guard band. The other
+checked GQC-01 to GQC-04 against the RTL of the guard band and its scanner. The other
 findings were not checked and have no test.
 
 .. list-table::
@@ -1668,8 +1668,10 @@ findings were not checked and have no test.
      - High
      - A read issued in the cycle a scanner is stopped returns a cycle
        later and could be taken as the first row of the next scan.
-     - Open. Not checked against the RTL. Listed in the known issues.
-     - None.
+     - No change. Every read carries the scanner's epoch, which a stop or
+       a load advances, so a row read before the stop is dropped whenever
+       it returns (read in the RTL).
+     - Assertion ``nothing_after_stop`` of the scanner.
    * - GQC-05
      - Medium
      - Pops of passed closes and the fit compare across the wrap of the

@@ -344,10 +344,9 @@ Open faults
   nine gate engines, each with its own guard band. ``make unit
   U=gate_engine`` checks the bound after an opening only on classes with at
   most eight closes in that span.
-* Findings GQC-04 to GQC-08 of the design review on the guard band's
-  closes (a scanner's read issued in the cycle of its stop, the wrap of the
-  32-bit list time, the opening cycle, the rescan's handover and the lost
-  state) and SRD-02 to SRD-08 on the soft reset counts of the egress
+* Findings GQC-05 to GQC-08 of the design review on the guard band's
+  closes (the wrap of the 32-bit list time, the opening cycle, the
+  rescan's handover and the lost state) and SRD-02 to SRD-08 on the soft reset counts of the egress
   readers were found by reasoning and were not checked against the RTL.
   No test covers them.
 * Before the scanner's stop and the queue of closes, a variant of

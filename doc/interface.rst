@@ -1660,7 +1660,16 @@ holds.
 The target for a copy with its gate open and its egress port idle is at
 most 1.0 us from the receive delimiter word to the transmit delimiter
 word, with the reset value of ``CT_DELAY``, on every build and with any
-edits. The README gives the measured figures.
+edits. The README gives the measured figures. The port counts as idle for
+the copy when its line is free at P, none of its class queues holds a
+frame of class c or of an eligible class above c, and no earlier frame of
+the copy's ingress context and class has a stored copy to it that has not
+been sent. A copy behind such a stored copy must leave after it
+(condition 6), so it cannot meet the target whatever its own path. Under
+a burst of one class at the shortest gap, a context whose copy to q was
+stored stores its next frames of that class to q as well, and the target
+applies again to the first copy decided after the stored copies have left
+q and its line is free.
 
 Whether a copy cuts through depends on the state of q in the cycle of the
 decision, which falls between the frame's header event and the cycle in

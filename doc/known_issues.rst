@@ -180,8 +180,13 @@ Open faults
   wait runs out, although no cut-through copy of it can commit (FCT-04), and
   the commit of a record from before a row write is taken against the new
   row, where with take-any set it can restart the window far from the new
-  stream's numbers (FCT-05). Found by review of the specification, with no
-  test.
+  stream's numbers (FCT-05). Found by review of the specification.
+  ``make top TEST=frer_over_sdu_parked`` fails in all four rounds: the other
+  path's copy is parked behind the kept record, the second frame behind it
+  gives it up, and the number is lost. ``make top
+  TEST=frer_row_write_commit`` fails in every round: the new stream's
+  numbers 0 to 4 are counted rogue, and none leaves. After the first round
+  the model's own errors follow from the copies that never left.
 * The six places aside of an express context hold every kept record only
   while the last words of the context's good frames are at least 53.76
   cycles apart (64-byte frames with a 12-byte gap). Receive accepts frames
@@ -190,7 +195,27 @@ Open faults
   ``aside_never_full`` fails and a later header of the context is
   discarded (finding FCT-01). A wait of 192 cycles would cover the shortest
   spacing but let a cut-through commit with ``CT_DELAY`` 64 come after the
-  wait. Found by review of the specification, with no test in the suite.
+  wait. Found by review of the specification. ``make top
+  TEST=frer_aside_shortest_gap`` sends such seven frames, and it passes on
+  the 8-port build, where the first record was released before the
+  seventh frame's end message was taken (the release waits at most 9
+  cycles there). A seventh place is needed only when the first release
+  waits close to its bound of 22 cycles on the 16-port build, and no test
+  loads the releases of other contexts at that moment.
+* Copies that cut through to one port in frames 51.2 cycles apart, each
+  truncated at a queue max SDU of 40 bytes, with ``CT_DELAY`` 64, stop
+  that port. A probe (``frer_aside_shortest_gap`` with every kept frame to
+  one port) saw the assertions ``copy_slot_free`` ("more than 2 copies
+  waiting"), ``arm_when_free`` and the copy FIFO's ``in_held`` fail, one
+  copy ended early after 16 bytes, and the port sent nothing more in the
+  run, also with a 12-byte gap. Lone copies pass. The wire time W of
+  condition 9 of Permission counts the limit, 8 bytes and the edits,
+  which is less than the wire time of a stomped copy padded to 64 bytes,
+  so later copies are permitted while an earlier one still holds the line.
+  With a queue max SDU of 59 bytes the probe saw the first copy of a
+  60-byte frame (without FCS) leave with a good FCS, where Contents and
+  errors asks for a stomped one. Found by a probe, which is not in the
+  suite.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -243,6 +268,13 @@ Open faults
   because the scheduler's ranking is a cycle older than the queue heads.
   The queue manager's assertion ``dequeue_of_presented_head`` would then
   fail. Found by reasoning, with no test.
+* ``make top TEST=ct_order_after_stored`` holds frame order and cuts
+  through the first frame after every pause within 1.0 us (738 to 751 ns on
+  the 8-port build and 838 to 850 ns on the 16-port build), judged by the
+  target for a port with nothing on its line, nothing queued for it and no
+  earlier stored copy of the copy's context and class still to be sent.
+  The frames of the bursts behind a stored copy were all stored, which that
+  rule leaves out.
 * Condition 6 of cut-through Permission holds back every copy of a class
   behind a stored copy of the same ingress context and class that is not yet
   enqueued. A context whose copy was stored behind a busy port therefore

@@ -1620,7 +1620,7 @@ static void rx_header(inflight_t *fi) {
   if (adm_on && !fi->drop) adm_header(fi);
 }
 
-static void ct_truncated(inflight_t *fi, frer_t *F);
+static void ct_refused(inflight_t *fi, frer_t *F, int first_cell);
 
 static int rx_error(const inflight_t *fi) {
   const frame_t *f = frames[fi->id];
@@ -1697,8 +1697,10 @@ static int rx_end_body(inflight_t *fi) {
     return 0;
   }
   if (!fi->mask && !opt) {
-    /* a frame whose copies all cut through stomped is still refused its later cells */
-    if (fi->ct_gone && !adm_on && frame_cells(f->len) > (int)(port[p].cell_limit & 0x7ff))
+    /* a frame whose copies all cut through stomped is still refused its first or later cells */
+    if (fi->ct_gone && !adm_on && (port[p].cell_limit & 0x7ff) == 0)
+      count_drop(p, GFT_DROP_PORT_CELLS);
+    else if (fi->ct_gone && !adm_on && frame_cells(f->len) > (int)(port[p].cell_limit & 0x7ff))
       count_drop(p, GFT_DROP_TRUNCATED);
     if (!fi->ct_gone) count_drop(p, GFT_DROP_NO_DEST);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
@@ -1729,6 +1731,7 @@ static int rx_end_body(inflight_t *fi) {
   /* admission: a port cell limit of 0 refuses every frame at its first cell */
   if (!adm_on && (port[p].cell_limit & 0x7ff) == 0) {
     count_drop(p, GFT_DROP_PORT_CELLS);
+    ct_refused(fi, F, 1);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
   }
@@ -1736,7 +1739,7 @@ static int rx_end_body(inflight_t *fi) {
   /* admission: a frame longer than its port's cell limit is truncated at a later cell */
   if (!adm_on && frame_cells(f->len) > (int)(port[p].cell_limit & 0x7ff)) {
     count_drop(p, GFT_DROP_TRUNCATED);
-    ct_truncated(fi, F);
+    ct_refused(fi, F, 0);
     if (fi->rec >= 0) recs[fi->rec].used = 0;
     return 0;
   }

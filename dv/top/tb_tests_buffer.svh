@@ -8,6 +8,7 @@ task automatic run_test_buffer(input string name, output bit found);
     "cpu_cell_limit": t_cpu_cell_limit();
     "tick_div_change": t_tick_div_change();
     "buf_runt_class": t_buf_runt_class();
+    "buf_end_queue_runts": t_buf_end_queue_runts();
     default: found = 1'b0;
   endcase
 endtask
@@ -297,4 +298,107 @@ task automatic t_tick_div_change();
   check(m_counter(Eg, GFT_CNT_DROP(GFT_DROP_RESIDENCE)) == 1, "the model drops the old copy");
   check(tx_frames[Eg] == 1, $sformatf("%0d of 1 young copy left", tx_frames[Eg]));
   read_drop_counters();
+endtask
+
+// ------------------------------------------------------------------
+// The end queue behind a FRER frame whose messages wait
+
+// Every port but Victim (port 0) carries its own RECOVER stream of 64-byte frames at line rate to
+// the next of those ports, so the good ends and commits of 2N - 2 contexts keep FRER's outcome lane busy.
+// In each round Victim sends, on that slot grid, a 64-byte frame G of its own RECOVER stream, then
+// three to six more of it at the shortest gap, then 5-byte runts every 12.8 cycles, then one more
+// frame of the stream. Every frame must leave once, as the model has it, and every runt must
+// count once as RX_RUNT and as DropRxError.
+task automatic t_buf_end_queue_runts();
+  localparam int Victim = 0;
+  localparam int Rounds = 4;
+  localparam int Runts = 40;
+  localparam int RoundSlots = 22;
+  localparam int Slots = 8 + Rounds * RoundSlots + 8;
+  localparam int First = 100;
+  int unsigned out_mask[NP];
+  longint dmac[NP];
+  longint sink, t0, runts0, errors0, runts1, errors1;
+  int numbers[NP];
+  int sent_runts, shown, bad;
+  fl_watch = 1'b1;
+  bring_up();
+  basic_setup();
+  ct_enable(1 << (NC - 1));
+  sink = mac('h0200, 'h0000_f900);
+  fdb_add(sink, 1, 0, 1'b1);
+  for (int p = 0; p < NP; p++) begin
+    int q;
+    q = p == Victim ? NP - 1 : p == NP - 1 ? 1 : p + 1;
+    out_mask[p] = 1 << q;
+    dmac[p] = mac('h0200, 'h0000_f910 + p);
+    fdb_add(dmac[p], 1, out_mask[p], 1'b1);
+    stream_add(FlStream + p, dmac[p], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, p % 2);
+    numbers[p] = 0;
+  end
+  apb_sync();
+  read_raw_counter(Victim, GFT_CNT_RX_RUNT, runts0);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors0);
+  rx_gap_words[Victim] = 1;
+
+  // the load on the slot grid
+  t0 = cyc + 400;
+  max_cycles = t0 + 60000;
+  for (int p = 0; p < NP; p++) begin
+    if (p == Victim) continue;
+    for (int i = 0; i < Slots; i++) begin
+      send(p, fl_frame(FlStream + p, First + i, dmac[p], mac('h0200, 'h0001_1000 + (p << 8)), vtag(7, 1), 64), 0,
+           t0 + longint'($floor(i * FlSlotCycles)) - 4);
+      numbers[p]++;
+    end
+  end
+
+  // Victim's rounds
+  sent_runts = 0;
+  for (int r = 0; r < Rounds; r++) begin
+    longint start;
+    start = t0 + longint'($floor((8 + r * RoundSlots) * FlSlotCycles)) - 4;
+    for (int k = 0; k < 4 + r; k++) begin
+      send(Victim, fl_frame(FlStream + Victim, First + numbers[Victim], dmac[Victim], mac('h0200, 'h0001_1000), vtag(7, 1),
+                            64), 0, start);
+      numbers[Victim]++;
+    end
+    for (int k = 0; k < Runts; k++) begin
+      int id;
+      id = m_frame_copy(frame(sink, mac('h0200, 'h0001_10ff), -1, -1, 64));
+      m_frame_set_len(id, 5);
+      send(Victim, id, 0, start);
+      sent_runts++;
+    end
+    send(Victim, fl_frame(FlStream + Victim, First + numbers[Victim], dmac[Victim], mac('h0200, 'h0001_1000), vtag(7, 1),
+                          64), 0, start);
+    numbers[Victim]++;
+  end
+  $display("tb_top: %s: %0d load frames a port from cycle %0d, %0d frames and %0d runts from port %0d", test_name,
+           Slots, t0, numbers[Victim], sent_runts, Victim);
+  while (cyc < t0 + longint'((Slots + 2) * FlSlotCycles)) begin
+    idle(2000);
+    $display("tb_top: %s: cycle %0d, %0d frames sent on port %0d", test_name, cyc, tx_frames[NP-1], NP - 1);
+    fl_stop_early();
+  end
+  drain(20000);
+
+  // every number once, the runts counted
+  shown = 0;
+  bad = 0;
+  for (int p = 0; p < NP; p++)
+    for (int i = 0; i < numbers[p]; i++) bad += fl_expect(FlStream + p, First + i, out_mask[p], 1, shown);
+  check(bad == 0, $sformatf("%0d counts of numbers on the egress ports differ from once", bad));
+  read_raw_counter(Victim, GFT_CNT_RX_RUNT, runts1);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors1);
+  $display("tb_top: %s: port %0d counted %0d runts and %0d DropRxError for %0d runts sent", test_name, Victim,
+           runts1 - runts0, errors1 - errors0, sent_runts);
+  check(runts1 - runts0 == sent_runts, $sformatf("RX_RUNT moved by %0d for %0d runts", runts1 - runts0, sent_runts));
+  check(errors1 - errors0 == sent_runts, $sformatf("DropRxError moved by %0d for %0d runts", errors1 - errors0,
+                                                   sent_runts));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_RX_RUNT));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_RX_ERROR)));
+  fl_frer_counts(FlStream + Victim, numbers[Victim]);
+  fl_frer_counts(FlStream + 1, numbers[1]);
+  apb_sync();
 endtask

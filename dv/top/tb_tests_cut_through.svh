@@ -18,6 +18,7 @@ task automatic run_test_cut_through(input string name, output bit found);
     "ct_delay_change_edge": t_ct_delay_change_edge();
     "ct_rxcode_end": t_ct_rxcode_end();
     "ct_every_class": t_ct_every_class();
+    "ct_order_after_stored": t_ct_order_after_stored();
     default: found = 1'b0;
   endcase
 endtask
@@ -774,4 +775,201 @@ task automatic t_ct_every_class();
   check(v == Rounds * NC, $sformatf("CT_SENT of port %0d reads %0d, %0d copies sent", CtOut, v, Rounds * NC));
   rd(GFT_STAT_BASE(CtOut) + GFT_STAT_LO(GFT_STAT_CT_STORED), v);
   check(v == 0, $sformatf("CT_STORED of port %0d reads %0d", CtOut, v));
+endtask
+
+// ------------------------------------------------------------------
+// Frame order behind a stored copy, and the latency once the port is idle
+
+// Unique id, delimiter time and delimiter cycle of every frame sent whole on CtOut while
+// co_watch is set
+bit co_watch = 1'b0;
+int co_uid[$];
+longint co_sfd_ptp[$];
+longint co_sfd_cyc[$];
+int co_state = 0;
+int co_count = 0;
+longint co_t, co_c;
+logic [7:0] co_head[40];
+
+always @(posedge clk) begin
+  if (!rst_n || !co_watch) co_state = 0;
+  else if (tx_valid[CtOut] === 1'b1) begin
+    logic [31:0] d;
+    logic [3:0] c;
+    d = tx_data[CtOut];
+    c = tx_ctrl[CtOut];
+    case (co_state)
+      0: if (c == 4'h1 && d == 32'h5555_55fb) co_state = 1;
+      1: begin
+        co_state = c == 4'h0 && d == 32'hd555_5555 ? 2 : 0;
+        co_count = 0;
+        co_t = longint'(ptp_ns);
+        co_c = cyc;
+      end
+      default:
+        for (int k = 0; k < 4; k++) begin
+          if (co_state != 2) continue;
+          if (!c[k]) begin
+            if (co_count < 40) co_head[co_count] = d[8*k+:8];
+            co_count++;
+          end else begin
+            if (d[8*k+:8] == 8'hfd) co_log_frame();
+            co_state = 0;
+          end
+        end
+    endcase
+  end
+end
+
+function automatic void co_log_frame();
+  int o;
+  o = 12;
+  if (co_head[o] == 8'h81 && co_head[o+1] == 8'h00) o += 4;
+  if (co_head[o] == 8'hf1 && co_head[o+1] == 8'hc1) o += 6;
+  if (co_count < o + 6) return;
+  co_uid.push_back({co_head[o+2], co_head[o+3], co_head[o+4], co_head[o+5]});
+  co_sfd_ptp.push_back(co_t);
+  co_sfd_cyc.push_back(co_c);
+endfunction
+
+// Delimiter time and first data cycle of every frame that CtIn receives while co_watch is set
+longint co_rx_sfd[$];
+longint co_rx_first[$];
+
+task automatic co_log_rx();
+  co_rx_sfd.delete();
+  co_rx_first.delete();
+  fork
+    begin
+      longint last;
+      last = rx_data_cyc[CtIn];
+      while (co_watch) begin
+        @(posedge clk);
+        if (rx_data_cyc[CtIn] != last) begin
+          last = rx_data_cyc[CtIn];
+          co_rx_first.push_back(rx_data_cyc[CtIn]);
+          co_rx_sfd.push_back(rx_last_ptp[CtIn]);
+        end
+      end
+    end
+  join_none
+endtask
+
+// Class NC - 2 is the cut-through class, and its frames come from CtIn to CtOut. In each round
+// CtOut is busy with 1,522-byte class 0 frames from another port when a 1,518-byte frame of
+// class NC - 2 arrives, which is stored, and 64-byte frames of the class follow at the shortest
+// gap. After a pause in which CtOut sends every copy and stays idle, three more frames come at
+// the shortest gap, and after another pause a lone frame. Every frame of CtIn must leave CtOut
+// once and in the order received. The first frame after each pause finds CtOut idle (nothing on
+// its line, nothing queued and no earlier stored copy of the class still to be sent), so it must
+// cut through, with its delimiter from S - 1 to S + 21 cycles (S = f + CT_DELAY + 3, the VLAN
+// tag removed) and at most 1,000 ns after the receive delimiter.
+task automatic t_ct_order_after_stored();
+  localparam int Rounds = 3;
+  localparam int More = 3;
+  localparam int Busy = NP > 3 ? 3 : 1;
+  int bursts[Rounds] = '{8, 24, 16};
+  int busy_frames[Rounds] = '{3, 1, 1};
+  int cls, pcp, delay, shown, order_bad, worst;
+  int unsigned fwd;
+  bit err;
+  longint dmac;
+  int uids[$];
+  int judged[$];
+  bit mine[int];
+  int out_uid[$];
+  longint out_ptp[$];
+  longint out_cyc[$];
+  bring_up();
+  basic_setup();
+  cls = NC - 2;
+  pcp = (cls * 8 + NC - 1) / NC;
+  dmac = mac('h0200, 'h0000_d700);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  ct_enable(1 << cls);
+  rd_raw(GFT_SW_FWD, fwd, err);
+  delay = (fwd & GFT_SW_FWD_CT_DELAY_MASK) >> GFT_SW_FWD_CT_DELAY_SHIFT;
+  if (delay > 64) delay = 64;
+  rx_gap_words[CtIn] = 1;
+  co_watch = 1'b1;
+  co_log_rx();
+
+  for (int r = 0; r < Rounds; r++) begin
+    longint sent0, stored0, sent1, stored1;
+    stat_raw(CtOut, GFT_STAT_CT_SENT, sent0);
+    stat_raw(CtOut, GFT_STAT_CT_STORED, stored0);
+
+    // the long frame behind the busy port, and the burst behind it
+    for (int i = 0; i < busy_frames[r]; i++) send(Busy, frame(dmac, mac('h0200, 'h0000_d7f0), vtag(0, 1), -1, 1522));
+    while (!tx_in_frame[CtOut]) @(posedge clk);
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d70f), vtag(pcp, 1), -1, 1518));
+    uids.push_back(uid - 1);
+    for (int i = 0; i < bursts[r]; i++) begin
+      send(CtIn, frame(dmac, mac('h0200, 'h0000_d70f), vtag(pcp, 1), -1, 64));
+      uids.push_back(uid - 1);
+    end
+    drain(60000);
+    stat_raw(CtOut, GFT_STAT_CT_SENT, sent1);
+    stat_raw(CtOut, GFT_STAT_CT_STORED, stored1);
+    $display("tb_top: %s round %0d: %0d busy frames, 1,518 bytes and %0d frames at the shortest gap, %0d cut through and %0d stored",
+             test_name, r, busy_frames[r], bursts[r], sent1 - sent0, stored1 - stored0);
+
+    // after a pause, three frames at the shortest gap, then a lone one
+    idle(300 * r);
+    judged.push_back(uids.size());
+    for (int i = 0; i < More; i++) begin
+      send(CtIn, frame(dmac, mac('h0200, 'h0000_d70f), vtag(pcp, 1), -1, 64));
+      uids.push_back(uid - 1);
+    end
+    drain(20000);
+    judged.push_back(uids.size());
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_d70f), vtag(pcp, 1), -1, 64));
+    uids.push_back(uid - 1);
+    drain(20000);
+  end
+  co_watch = 1'b0;
+
+  // the frames of CtIn among those that left, without the class 0 frames
+  foreach (uids[i]) mine[uids[i]] = 1'b1;
+  for (int i = 0; i < co_uid.size(); i++)
+    if (mine.exists(co_uid[i])) begin
+      out_uid.push_back(co_uid[i]);
+      out_ptp.push_back(co_sfd_ptp[i]);
+      out_cyc.push_back(co_sfd_cyc[i]);
+    end
+
+  // every frame once and in order
+  check(out_uid.size() == uids.size(), $sformatf("%0d frames of port %0d left port %0d whole, %0d expected",
+                                                 out_uid.size(), CtIn, CtOut, uids.size()));
+  check(co_rx_sfd.size() == uids.size(), $sformatf("port %0d took %0d frames, %0d sent", CtIn, co_rx_sfd.size(),
+                                                   uids.size()));
+  order_bad = 0;
+  shown = 0;
+  for (int i = 0; i < uids.size() && i < out_uid.size(); i++)
+    if (out_uid[i] != uids[i]) begin
+      order_bad++;
+      if (shown++ < 5) $display("tb_top: %s: frame %0d to leave port %0d has id %0d, id %0d expected", test_name, i,
+                                CtOut, out_uid[i], uids[i]);
+    end
+  check(order_bad == 0, $sformatf("%0d frames left port %0d out of their order", order_bad, CtOut));
+
+  // the first frame after each pause cuts through within the target
+  worst = 0;
+  foreach (judged[j]) begin
+    int i;
+    longint lat, s;
+    i = judged[j];
+    if (i >= out_uid.size() || i >= co_rx_sfd.size()) continue;
+    lat = out_ptp[i] - co_rx_sfd[i];
+    s = co_rx_first[i] + delay + 3;
+    $display("tb_top: %s: frame %0d after a pause: %0d ns from delimiter in to delimiter out, S + %0d cycles",
+             test_name, i, lat, out_cyc[i] - s);
+    check(out_cyc[i] >= s - 1 && out_cyc[i] <= s + 21, $sformatf(
+          "frame %0d on an idle port: delimiter out %0d cycles after S, so it did not cut through", i, out_cyc[i] - s));
+    check(lat <= 1000, $sformatf("frame %0d on an idle port: %0d ns from delimiter in to delimiter out, at most 1,000",
+                                 i, lat));
+    if (lat > worst) worst = lat;
+  end
+  $display("tb_top: %s: %0d frames in order, worst latency on an idle port %0d ns on the %0d-port build", test_name,
+           out_uid.size() - order_bad, worst, NP);
 endtask

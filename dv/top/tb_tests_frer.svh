@@ -34,6 +34,9 @@ task automatic run_test_frer(input string name, output bit found);
     "frer_split_tagged": t_frer_split_tagged();
     "frer_latent_bad_path": t_frer_latent_bad_path();
     "frer_latent_from_row": t_frer_latent_from_row();
+    "frer_aside_shortest_gap": t_frer_aside_shortest_gap();
+    "frer_over_sdu_parked": t_frer_over_sdu_parked();
+    "frer_row_write_commit": t_frer_row_write_commit();
     default: found = 1'b0;
   endcase
 endtask
@@ -1144,4 +1147,296 @@ task automatic t_frer_latent_from_row();
   rd_raw(GFT_IRQ_STATUS, v, err);
   check(!err && (v & VbIrqFrerLatent) != 0 && m_vb_latent_irq() != 0, $sformatf(
         "IRQ_STATUS %08h, FRER_LATENT expected set", v));
+endtask
+
+// ------------------------------------------------------------------
+// Kept records at the shortest receive gap, a frame over its max SDU and a row write
+
+// Last-word cycles and PTP times of the frames that port p receives from now on, in order
+longint fa_end_cyc[$];
+longint fa_end_ptp[$];
+
+task automatic fa_log_ends(input int p, input int count);
+  fa_end_cyc.delete();
+  fa_end_ptp.delete();
+  fork
+    begin
+      longint last;
+      last = rx_end_ptp[p];
+      while (fa_end_cyc.size() < count) begin
+        @(posedge clk);
+        if (rx_end_ptp[p] != last) begin
+          last = rx_end_ptp[p];
+          fa_end_cyc.push_back(cyc);
+          fa_end_ptp.push_back(rx_end_ptp[p]);
+        end
+      end
+    end
+  join_none
+endtask
+
+// Seven 64-byte frames S0 to S6 come on CtIn at the shortest gap, so their last words are 51.2
+// cycles apart. Each is of a RECOVER stream of its own to its own idle port, because copies that
+// close together cannot all cut through to one port. CtIn's PORT_CELL_LIMIT is 0, so every frame
+// is refused at its first cell, and a queue max SDU of 40 bytes on each port stomps every
+// cut-through copy, so with CT_DELAY 64 each record waits 292 cycles for a commit that never
+// comes. Twelve frames of a RECOVER stream of class 0, which do not cut through, follow at the
+// same gap. Once the queue max SDU of the ports of S5 and S6 is back at 1,518, the other path
+// brings S5 and S6 while their records wait, and S0 to S4 later. No header of CtIn may be
+// discarded, every number must leave once, and S5 and S6 must leave only after their waits.
+task automatic t_frer_aside_shortest_gap();
+  localparam int Kept = 7;
+  localparam int Probes = 12;
+  localparam int Stream = 40;
+  localparam int First = 800;
+  localparam longint WaitNs = 292 * 125 / 10;
+  longint dmac[Kept];
+  longint probe_dmac;
+  longint refused, duplicates, t_restore;
+  int other[Kept];
+  int logged[Kept];
+  bring_up();
+  basic_setup();
+
+  // a stream per kept frame to ports 1 to 7, and the class 0 stream
+  for (int k = 0; k < Kept; k++) begin
+    dmac[k] = mac('h0200, 'h0000_da00 + k);
+    fdb_add(dmac[k], 1, 1 << (k + 1), 1'b1);
+    stream_add(Stream + k, dmac[k], 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+    other[k] = k == 0 ? 2 : 1;
+  end
+  probe_dmac = mac('h0200, 'h0000_da20);
+  fdb_add(probe_dmac, 1, 1 << 1, 1'b1);
+  stream_add(Stream + 8, probe_dmac, 1, 0, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  for (int k = 0; k < Kept; k++) fl_queue_sdu(k + 1, NC - 1, 40);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 0);
+  rdc(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT);
+  apb_sync();
+  rx_gap_words[CtIn] = 1;
+  rx_gap_words[1] = 1;
+
+  // S0 to S6 and the frames behind them, back to back
+  fa_log_ends(CtIn, Kept + Probes);
+  for (int k = 0; k < Kept; k++)
+    send(CtIn, frame(dmac[k], mac('h0200, 'h0000_da0f), vtag(7, 1), First + k, 64), 0, cyc + 20);
+  for (int k = 0; k < Probes; k++)
+    send(CtIn, frame(probe_dmac, mac('h0200, 'h0000_da2f), vtag(7, 1), 600 + k, 64), 0, cyc + 20);
+  while (fa_end_cyc.size() < Kept) @(posedge clk);
+  $display("tb_top: %s: S0 to S6 ended from cycle %0d to %0d, %0d frames behind them", test_name, fa_end_cyc[0],
+           fa_end_cyc[Kept-1], Probes);
+  for (int k = 1; k < Kept; k++)
+    check(fa_end_cyc[k] - fa_end_cyc[k-1] <= 52, $sformatf("S%0d ended %0d cycles after S%0d, at most 52", k,
+                                                           fa_end_cyc[k] - fa_end_cyc[k-1], k - 1));
+
+  // the queue max SDU of S5's and S6's ports back once S6's stomped copy has left
+  while (cyc < fa_end_cyc[Kept-1] + 100) @(posedge clk);
+  for (int k = 0; k < Kept; k++) begin
+    check(tx_frames[k + 1] == 1, $sformatf("%0d stomped copies of S%0d left port %0d, one expected", tx_frames[k + 1],
+                                           k, k + 1));
+    logged[k] = tx_log_sfd[k + 1].size();
+  end
+  rx_past_writes = 1'b1;
+  for (int k = 5; k < Kept; k++) fl_queue_sdu(k + 1, NC - 1, 1518);
+  apb_sync();
+  t_restore = cyc;
+
+  // the other path: S5 and S6 during their waits, S0 to S4 after every wait
+  for (int k = 5; k < Kept; k++)
+    send(other[k], frame(dmac[k], mac('h0200, 'h0000_da0f), vtag(7, 1), First + k, 64), 0, cyc);
+  for (int k = 0; k < 5; k++) fl_queue_sdu(k + 1, NC - 1, 1518);
+  apb_sync();
+  rx_past_writes = 1'b0;
+  for (int k = 0; k < 5; k++)
+    send(other[k], frame(dmac[k], mac('h0200, 'h0000_da0f), vtag(7, 1), First + k, 64), 0,
+         fa_end_cyc[Kept-1] + 600);
+  $display("tb_top: %s: queue max SDU of S5's and S6's ports back %0d cycles after S6 ended", test_name,
+           t_restore - fa_end_cyc[Kept-1]);
+  drain(30000);
+
+  // every number once, S5 and S6 from the other path after their records' waits
+  for (int k = 0; k < Kept; k++) begin
+    check(tx_log_sfd[k + 1].size() == logged[k] + 1, $sformatf("%0d copies of S%0d from the other path left port %0d",
+                                                               tx_log_sfd[k + 1].size() - logged[k], k, k + 1));
+    check(m_frer_delivered(Stream + k, First + k) == 1, $sformatf("the model delivers S%0d %0d times, once expected",
+                                                                  k, m_frer_delivered(Stream + k, First + k)));
+  end
+  for (int k = 5; k < Kept; k++)
+    if (tx_log_sfd[k + 1].size() > logged[k]) begin
+      longint after;
+      after = tx_log_sfd[k + 1][logged[k]] - fa_end_ptp[k];
+      $display("tb_top: %s: the other path's S%0d left %0d ns after S%0d's last word, wait %0d ns", test_name, k,
+               after, k, WaitNs);
+      check(after > WaitNs, $sformatf("the parked S%0d left %0d ns after S%0d's last word, within its wait of %0d ns",
+                                      k, after, k, WaitNs));
+    end
+
+  // no header of CtIn discarded, every frame refused at its first cell
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE), duplicates);
+  read_raw_counter(CtIn, GFT_CNT_DROP(GFT_DROP_PORT_CELLS), refused);
+  $display("tb_top: %s: port %0d discarded %0d headers as duplicates and refused %0d frames at the first cell, model %0d and %0d",
+           test_name, CtIn, duplicates, refused, m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)),
+           m_counter(CtIn, GFT_CNT_DROP(GFT_DROP_PORT_CELLS)));
+  check(duplicates == 0, $sformatf("port %0d discarded %0d headers", CtIn, duplicates));
+  check(refused == Kept + Probes, $sformatf("port %0d refused %0d frames at the first cell, %0d expected", CtIn,
+                                            refused, Kept + Probes));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_PORT_CELLS)));
+  for (int k = 0; k < Kept; k++) fl_frer_counts(Stream + k, 1);
+  fl_frer_counts(Stream + 8, 0);
+  apb_sync();
+endtask
+
+// A 300-byte frame of a RECOVER stream with a max SDU of 200 bytes cuts through from CtIn to the
+// idle CtOut, stomped, and its stored frame is dropped (DropMaxSdu). The other path's 64-byte copy
+// of its number ends 10 to 180 cycles after it, parked in the first rounds, and two frames follow
+// it at the shortest gap. The record is released at the long frame's end, so the other path's
+// copy is judged at its own good end and passes. Were the record kept for the wait of 292 cycles,
+// the second frame behind the parked copy would give it up and the number would be lost.
+task automatic t_frer_over_sdu_parked();
+  localparam int Stream = 34;
+  localparam int PathOther = 1;
+  localparam int Behind = NP > 3 ? 3 : 2;
+  localparam int First = 900;
+  localparam int Long = 300;
+  // receive cycles from the Start of the long frame to its Terminate word, and of a 64-byte frame
+  localparam int LongCycles = (2 + Long / 4) * 64 / 25;
+  localparam int ShortCycles = 18 * 64 / 25;
+  int offsets[4] = '{10, 60, 120, 180};
+  longint dmac, sink;
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_db00);
+  sink = mac('h0200, 'h0000_db0e);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  fdb_add(sink, 1, 1 << Behind, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0, 200);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  rx_gap_words[PathOther] = 1;
+  foreach (offsets[r]) begin
+    int logged, frames_in;
+    longint a_start;
+    logged = tx_log_sfd[CtOut].size();
+    frames_in = rx_frames[CtIn];
+    apb_sync();
+
+    // the long frame, then the other path's copy timed from its Start
+    fa_log_ends(PathOther, 1);
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_db0f), vtag(7, 1), First + r, Long));
+    while (rx_frames[CtIn] == frames_in) @(posedge clk);
+    a_start = cyc;
+    send(PathOther, frame(dmac, mac('h0200, 'h0000_db0f), vtag(7, 1), First + r, 64), 0,
+         a_start + LongCycles - ShortCycles + offsets[r]);
+    for (int k = 0; k < 2; k++) send(PathOther, frame(sink, mac('h0200, 'h0000_db1f), vtag(0, 1), -1, 64), 0, a_start);
+    drain(30000);
+
+    begin
+      longint a_end;
+      a_end = rx_end_ptp[CtIn];
+      $display("tb_top: %s round %0d: the other path's copy ended %0d ns after the long frame, %0d copies left port %0d",
+               test_name, r, fa_end_ptp.size() > 0 ? fa_end_ptp[0] - a_end : -1, tx_log_sfd[CtOut].size() - logged,
+               CtOut);
+      if (tx_log_sfd[CtOut].size() == logged + 2)
+        $display("tb_top: %s round %0d: its copy left %0d ns after the long frame's last word", test_name, r,
+                 tx_log_sfd[CtOut][logged+1] - a_end);
+    end
+    check(tx_log_sfd[CtOut].size() == logged + 2, $sformatf(
+          "round %0d: %0d frames left port %0d, the stomped copy and the other path's copy expected", r,
+          tx_log_sfd[CtOut].size() - logged, CtOut));
+    check(m_frer_delivered(Stream, First + r) == 1, $sformatf("round %0d: the model delivers the number %0d times",
+                                                              r, m_frer_delivered(Stream, First + r)));
+  end
+  fl_frer_counts(Stream, $size(offsets));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_MAX_SDU)));
+  rdc(GFT_PORT_BASE(PathOther) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  apb_sync();
+endtask
+
+// A 1,000-byte frame of a RECOVER stream cuts through from CtIn to the idle CtOut with CT_DELAY
+// 64 while its stored frame is truncated by a port limit of 3 cells, so its copy commits about
+// 90 cycles after its last word. The stream's FRER row is written again, take-any set, right
+// after that word, before the commit. Five good numbers of the new stream from 0 on follow. The
+// old commit must not move the new window, so each new number passes once.
+task automatic t_frer_row_write_commit();
+  localparam int Stream = 35;
+  localparam int Rounds = 3;
+  localparam int Long = 1000;
+  localparam int Fresh = 5;
+  longint dmac;
+  longint counters[7];
+  bring_up();
+  basic_setup();
+  dmac = mac('h0200, 'h0000_dc00);
+  fdb_add(dmac, 1, 1 << CtOut, 1'b1);
+  stream_add(Stream, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  wr(GFT_PORT_BASE(CtIn) + GFT_PORT_CELL_LIMIT, 3);
+  ct_enable(1 << (NC - 1));
+  vf_ct_delay_64();
+  for (int round = 0; round < Rounds; round++) begin
+    int old, logged;
+    longint t_write, t_copy_end;
+    old = 1000 + 100 * round;
+    logged = tx_log_sfd[CtOut].size();
+
+    // an old number, then the row's data ahead of the long frame
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_dc0f), vtag(7, 1), old, 64));
+    drain(20000);
+    poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY);
+    wr(GFT_TBL_DATA(0), GFT_FRER_MODE_RECOVER | (CFG.frer_history << 19));
+    for (int i = 1; i < 6; i++) wr(GFT_TBL_DATA(i), 0);
+    apb_sync();
+
+    // the long frame, and the command at its last word
+    fa_log_ends(CtIn, 1);
+    send(CtIn, frame(dmac, mac('h0200, 'h0000_dc0f), vtag(7, 1), old + 1, Long));
+    while (fa_end_cyc.size() < 1) @(posedge clk);
+    wr(GFT_TBL_CMD, GFT_TBL_CMD_VALUE(GFT_TBL_FRER, GFT_OP_WRITE, Stream));
+    apb_sync();
+    t_write = longint'(ptp_ns);
+    poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY);
+    rdc(GFT_TBL_STATUS);
+    drain(20000);
+    t_copy_end = tx_last_ptp[CtOut];
+    $display("tb_top: %s round %0d: row written %0d ns after the long frame's last word, its copy ended %0d ns after that",
+             test_name, round, t_write - fa_end_ptp[0], t_copy_end - fa_end_ptp[0]);
+    check(t_copy_end > t_write, $sformatf("round %0d: the cut-through copy ended %0d ns before the row write", round,
+                                          t_write - t_copy_end));
+
+    // the new stream's numbers
+    for (int i = 0; i < Fresh; i++) send(CtIn, frame(dmac, mac('h0200, 'h0000_dc0f), vtag(7, 1), i, 64), 0,
+                                         cyc + 300 * i);
+    drain(20000);
+    $display("tb_top: %s round %0d: %0d frames left port %0d, %0d expected", test_name, round,
+             tx_log_sfd[CtOut].size() - logged, CtOut, Fresh + 2);
+    check(tx_log_sfd[CtOut].size() - logged == Fresh + 2, $sformatf("round %0d: %0d frames left port %0d, %0d expected",
+                                                                  round, tx_log_sfd[CtOut].size() - logged, CtOut,
+                                                                  Fresh + 2));
+    for (int i = 0; i < Fresh; i++)
+      check(m_frer_delivered(Stream, i) == 1, $sformatf("round %0d: the model delivers new number %0d %0d times",
+                                                        round, i, m_frer_delivered(Stream, i)));
+
+    // rogue and discarded against the model; passed depends on whether the old commit counts
+    for (int c = 0; c < 5; c++) begin
+      int unsigned lo, hi;
+      bit err;
+      tbl_cmd(GFT_TBL_FRER, GFT_OP_READ, GFT_FRER_COUNTER(Stream, c));
+      apb_sync();
+      rd_raw(GFT_TBL_DATA(0), lo, err);
+      rd_raw(GFT_TBL_DATA(1), hi, err);
+      counters[c] = {hi, lo};
+    end
+    $display("tb_top: %s round %0d: passed %0d, discarded %0d, out of order %0d, rogue %0d, lost %0d (model %0d %0d %0d %0d %0d)",
+             test_name, round, counters[0], counters[1], counters[2], counters[3], counters[4],
+             m_frer_counter(Stream, 0), m_frer_counter(Stream, 1), m_frer_counter(Stream, 2),
+             m_frer_counter(Stream, 3), m_frer_counter(Stream, 4));
+    check(counters[3] == 0 && m_frer_counter(Stream, 3) == 0, $sformatf("round %0d: %0d copies counted rogue", round,
+                                                                        counters[3]));
+    check(counters[1] == m_frer_counter(Stream, 1), $sformatf("round %0d: %0d copies counted discarded, model %0d",
+                                                              round, counters[1], m_frer_counter(Stream, 1)));
+  end
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_ROGUE)));
+  rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
+  apb_sync();
 endtask

@@ -202,6 +202,9 @@ module tb_top;
   // Lets frames start while APB writes are queued, for writes that no frame depends on
   bit rx_past_writes = 1'b0;
   bit rx_jitter[NP];
+  // Idle words after each frame of a port in place of the deficit rule (-1: the rule). One word
+  // is the shortest gap that the tests use, 8 bytes after a Terminate in lane 0.
+  int rx_gap_words[NP] = '{default: -1};
   // Receive words of a port taken from another port's transmit (-1: the port's own model)
   int rx_loop[NP] = '{default: -1};
   // Cycle in which the port takes the first word after the delimiter word of its latest frame
@@ -304,6 +307,7 @@ module tb_top;
               gap = 3;
               deficit = deficit + r - 4;
             end
+            if (rx_gap_words[gp] >= 0) gap = rx_gap_words[gp];
             rx_bytes[gp] += len;
             rx_end_ptp[gp] = longint'(ptp_ns);
           end
@@ -880,7 +884,6 @@ module tb_top;
   `include "tb_tests_gates.svh"
   `include "tb_tests_guard_band.svh"
   `include "tb_tests_resets.svh"
-  `include "tb_tests_buffer.svh"
   `include "tb_tests_shaper.svh"
   `include "tb_tests_meters.svh"
   `include "tb_tests_counters.svh"
@@ -888,6 +891,7 @@ module tb_top;
   `include "tb_tests_timestamps.svh"
   `include "tb_tests_coverage.svh"
   `include "tb_tests_frer_load.svh"
+  `include "tb_tests_buffer.svh"
   `include "tb_tests_egress_ends.svh"
   `include "tb_tests_class_order.svh"
   `include "tb_tests_frer_tags.svh"

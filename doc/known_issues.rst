@@ -301,6 +301,15 @@ Open faults
   the contexts (21, 51 and 99 cycles), so under the longest grant wait the 4
   cell slots or 5 closing ends of the 8- and 16-port builds can run out.
   Found by reasoning, with no test.
+* ``make top TEST=buf_end_queue_runts`` drives SPC-02 (frames that carry a
+  decision behind a FRER frame, then 5-byte runts every 12.8 cycles, under
+  line-rate RECOVER load on every other port). Every frame left once and
+  every runt counted once on the 8- and 16-port builds, but the longest
+  wait of a FRER end message was 3 and 15 cycles, far below the bound of
+  Lanes and waits, so the case did not reach the full end queue. On the
+  16-port build the scheduler's assertion ``pick_tail_is_latest`` failed
+  once on port 1 in that run, so the case fails there. Its cause was not
+  analysed.
 * Two findings of the review of the spare cell of a port context (Buffer
   admission) are open. Shed runts behind a frame that carries a decision
   can still fill the closing queue (SPC-02). The spare of a port that goes

@@ -1184,10 +1184,18 @@ waits in the reader (Early end at a gate close).
        of it is enqueued, so every later copy is stored, although the port
        is idle with its gate open. Cut-through latency then exceeds 1.0 us
        for as long as the burst lasts.
-     - Open. The hold is what keeps the order, and the target of Start
-       time is not qualified for it. Listed in the known issues.
-     - None. The FRER load tests show few copies cutting through at line
-       rate (known issues).
+     - Answered in the specification. The hold keeps the order, and a copy
+       behind an earlier stored copy of its context and class must leave
+       after it, so no design can give it the target. Start time now says
+       that the port counts as idle for a copy only when no such stored copy
+       is still to be sent, and that the target applies again to the first
+       copy decided after the stored copies have left. Listed in the known
+       issues as a limit of the target.
+     - ``make top TEST=ct_order_after_stored`` on the 8- and 16-port builds:
+       a 1,518-byte frame stored behind a busy port, bursts of 64-byte
+       frames of its context and class at the shortest gap, and pauses. The
+       order holds and the first frame after every pause cuts through within
+       1.0 us.
    * - CTO-02
      - Medium
      - A frame whose earlier frame of the same context and class is still

@@ -268,22 +268,15 @@ Open faults
   because the scheduler's ranking is a cycle older than the queue heads.
   The queue manager's assertion ``dequeue_of_presented_head`` would then
   fail. Found by reasoning, with no test.
-* ``make top TEST=ct_order_after_stored`` holds frame order and cuts
-  through the first frame after every pause within 1.0 us (738 to 751 ns on
-  the 8-port build and 838 to 850 ns on the 16-port build), judged by the
-  target for a port with nothing on its line, nothing queued for it and no
-  earlier stored copy of the copy's context and class still to be sent.
-  The frames of the bursts behind a stored copy were all stored, which that
-  rule leaves out.
-* Condition 6 of cut-through Permission holds back every copy of a class
-  behind a stored copy of the same ingress context and class that is not yet
-  enqueued. A context whose copy was stored behind a busy port therefore
-  stores its next frames of that class as well until a gap lets the stored
-  copies reach their queue, so an express frame can exceed the 1.0 us
-  cut-through latency of the requirements while its port is idle (finding
-  CTO-01). In ``make top TEST=frer_load_pairs`` at line rate only a few of
-  the copies cut through, but the test does not check how many should. Found
-  by reasoning.
+* The cut-through target of 1.0 us is met for a copy whose port is idle as
+  Start time of Cut-through defines it, which leaves out a port that still
+  has to send an earlier stored copy of the copy's ingress context and
+  class. A burst of one class at the shortest gap behind such a stored copy
+  is therefore stored frame by frame, each above 1.0 us, until a pause lets
+  the stored copies leave (finding CTO-01). ``make top
+  TEST=ct_order_after_stored`` keeps the frame order and cuts through the
+  first frame after every pause within 1.0 us (738 to 751 ns on the 8-port
+  build and 838 to 850 ns on the 16-port build).
 * Frame order is kept per class and ingress context. On a merge-capable port
   a frame of the express context can cut through ahead of a frame of the
   same class on the preemptable context that is still closing, or parked

@@ -1051,17 +1051,27 @@ the cycle after its grant. Its cell then becomes the spare and the next
 frame starts in it at once, so no second cell is granted and there is no
 surplus cell to release.
 
-A spare holds no frame, so the registers show it as free. ``SW_FREE_CELLS``
-counts it, ``PORT_CELLS_USED`` does not, and the port limit does not count
-it either. Free cells and the cells held by the ports therefore add up to
-the total in every cycle. A frame that starts in the spare is judged against
-its port's ``PORT_CELL_LIMIT`` like a request, with the counts after every
-grant of that cycle, and is dropped as ``DropPortCells`` when the limit
-refuses it. The spare then stays with the context. Only its own context can
-start a frame in a spare, so a request can be refused for want of a free
-cell (``DropClassCells``) while ``SW_FREE_CELLS`` still counts up to 2N
-spares. A soft reset of the port leaves its spares in place, still counted
-free, and ``rst_n`` empties them with the rest of the buffer.
+A spare holds no frame, so ``SW_FREE_CELLS`` counts it as free, while
+``PORT_CELLS_USED`` and the port limit do not count it. Free cells and the
+cells held by the ports therefore add up to the total in every cycle.
+``SW_SPARE_CELLS`` shows how many of the free cells are spares, at most 2N.
+Only its own context can start a frame in a spare, so a request can be
+refused for want of a free cell (``DropClassCells``) while ``SW_FREE_CELLS``
+is not zero, but never while it is above ``SW_SPARE_CELLS`` (apart from
+cells that returned in the two cycles before the request, below). A frame
+that starts in the spare is judged against its port's ``PORT_CELL_LIMIT``
+like a request, with the counts after every grant of that cycle, and is
+dropped as ``DropPortCells`` when the limit refuses it. The spare then stays
+with the context.
+
+A spare is given back to the free list when its context starts a frame in
+it, when its port is in soft reset, and at ``rst_n``. While ``SOFT_RESET``
+of the port is set, a context that holds a spare and has no first cell
+waiting gives the spare back, and a spare kept during the soft reset (for
+a frame that the reset aborts) is given back the same way. The cell is on
+the free list before ``PORT_STATUS.IN_RESET`` reads 1. It stays counted in
+``SW_FREE_CELLS`` throughout, and ``SW_SPARE_CELLS`` falls by one when it
+reaches the free list.
 
 The writer of a port context closes a frame, with its last beat written and
 every cell of it answered, within the ingress close bound after its last
@@ -1096,43 +1106,73 @@ beat entry, and one that ends bad in its first word takes no cell and no
 slot either. A frame whose header was shed and that ends bad within its
 first beat, such as a runt, leaves no closing end when it needs no cell, or
 when its only cell has been answered and every older frame has been
-captured, because the cell then becomes the spare at once. Its drop is
-counted directly. Any other shed frame that holds no cell once it has
-closed leaves the closing queue at its head without entering the end queue.
-The end queue holds 3 ended frames, including the one at the end stage.
+captured, because the cell then becomes the spare at once. Such a frame
+also leaves no closing end when the request for its first cell has not
+yet been presented to the cell manager. The request is given up, and the
+frame holds no cell and no slot from then on. A request is presented from
+the first cycle in which the writer asks the cell manager for it, and is
+kept until it is answered. Only a shed frame whose request was presented
+before its end therefore keeps a closing end and a cell slot until its
+cell is answered, and it is the only one of its context at a time, because
+the requests are presented in frame order. The drops of the shed frames
+that leave no closing end are counted directly. Any other shed frame that
+holds no cell once it has closed leaves the closing queue at its head
+without entering the end queue.
 
-Now take a good frame G whose FRER end message and then its done message
-each wait the full bound of Lanes and waits, followed by runts at the
-shortest gap, which end before their headers are taken. G holds the head of
-the end queue for its whole end stage. No runt behind it enters the end
-queue or the decision queue, so the end queue holds only G, however long G
-waits. A runt that ends in its first word takes nothing but its drop count.
-The first runt of 5 bytes or more behind G asks for a cell, because G
-started in the spare or none was kept, and it keeps a closing end until
-that cell is answered and the runt is captured. The cell then becomes the
-spare, and every later runt starts in it, is answered at once
-and leaves no closing end. Runts at the shortest gap therefore fill neither
-queue on any build, whatever the bound of Lanes and waits, as long as the
-first runt's cell is answered within 13 cycles. When that cell waits
-longer, each runt of 5 bytes or more that ends meanwhile keeps a closing
-end and a cell slot until it is answered, one for every 13 cycles of the
-wait, which is at most three rounds of the 2N + 1 contexts (above). Frames
-behind G that carry a decision still enter the end queue in order.
+Take a good frame G whose FRER end message and then its done message each
+wait the full bound of Lanes and waits, followed by runts at the shortest
+gap, which end before their headers are taken. G holds the head of the end
+queue for its whole end stage. No runt behind it enters the end queue or
+the decision queue. A runt that ends in its first word takes nothing but
+its drop count. The first runt of 5 bytes or more behind G asks for a cell,
+because G started in the spare or none was kept. When its request is
+presented before its end, it keeps a closing end until the cell is
+answered and the runt is captured. The cell then becomes the spare, and
+every later runt starts in it, is answered at once and leaves no closing
+end. Each runt that ends while the first one's request waits, up to three
+rounds of the 2N + 1 contexts (above), has a request that was not
+presented and leaves nothing. Runts therefore add at most one closing end
+and one cell slot to those of the frames that carry a decision, on every
+build and whatever the grant wait and the bounds of Lanes and waits.
+
+The end queue holds the frames that have closed, in frame order, up to the
+one at the end stage. It is sized for the frames that carry a decision and
+end behind G while G holds its head, because the frames behind G cannot
+start their end stages before G has left. These are good frames, at least
+53.76 cycles apart, and frames that end bad after their header was taken,
+at most one in 26 cycles a port (Lanes and waits), so they end at least 26
+cycles apart. G closes within the ingress close bound C after its last word
+and then holds the head for at most
+
+H = (2N + 1) + E + 4 + (4N + 1) + 2 + E + (2N + 1) + 8 = 8N + 2E + 17
+
+cycles. The terms are the row write, the end message wait E (End or done
+message wait of Lanes and waits), the verdict, the enqueue grant while each
+other context asks at most once, admission, the done message wait, the
+release grant, and one cycle for each of the eight steps. The frames that
+close before G leaves ended within C + H cycles after G, so the end queue
+holds 1 + floor((C + H) / 26) frames, G included. The CPU context waits for
+room and keeps 3. This figure does not count the wait for the decision of
+a frame that is decided after its last word, the end charge and the meter
+charge of the frame ahead, or an enqueue grant delayed by other contexts
+asking more than once, which the specification does not bound (see the
+end stage below).
 
 The decisions of a context are kept in the order they arrive, which is the
 order of the context's frames, and the frame at the head of the end queue
-takes the oldest. A decision waits at most for the 3 ended frames ahead of
+takes the oldest. A decision waits at most for the ended frames ahead of
 it in the end queue and for the closing frames and the open frame, which
-together hold at most 5 on a port context, so the writer keeps 8
-decisions (6 on the CPU context).
+together hold at most 5 on a port context, so the writer keeps 5 decisions
+more than its end queue holds (6 on the CPU context).
 
 =====================  =========  ==========  ==========
 Build                  3 ports    8 ports     16 ports
 =====================  =========  ==========  ==========
-Ingress close bound    41 cycles  87 cycles   167 cycles
+Ingress close bound C  41 cycles  87 cycles   167 cycles
+End stage hold H       105        177         337
 Closing ends held      5          5           5
-Ended frames held      3          3           3
-Decisions held         8          8           8
+Ended frames held      6          11          20
+Decisions held         11         16          25
 Spare cells a context  1          1           1
 =====================  =========  ==========  ==========
 
@@ -2148,6 +2188,8 @@ Offset  Name            Access  Reset       Fields
                                             ``ct_delay``); 16 LEARN_EN (reset 1)
 0x0060  SW_FREE_CELLS   RO      0x00000400  10:0 free cells
 0x0064  SW_LEARN_DROPS  RO      0x00000000  31:0 learning requests dropped, wraps
+0x0068  SW_SPARE_CELLS  RO      0x00000000  5:0 spare cells of the port contexts, counted
+                                            in SW_FREE_CELLS (Buffer admission)
 ======  ==============  ======  ==========  ==================================================
 
 =========  ============  ============
@@ -2632,10 +2674,9 @@ Reset            Effect                                                       Ke
 ``presetn``      Both halves of the APB bridge are held in reset.             Every register, table, counter
                                                                               and frame, and the time
 Soft reset of    Frames in flight on the port end as errors, its queued       The port's registers and
-port p           copies are dropped, and its MAC, contexts and timestamp      counters, the spare cells of
-                 FIFOs are then held in reset (see below).                    its contexts (Buffer
-                                                                              admission), the rest of the
-                                                                              switch
+port p           copies are dropped, the spare cells of its contexts return   counters, the rest of the
+                 to the free list (Buffer admission), and its MAC, contexts   switch
+                 and timestamp FIFOs are then held in reset (see below).
 ===============  ===========================================================  ==============================
 
 APB across resets
@@ -2670,8 +2711,8 @@ copies.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
 queued for p or held by its transmit path, and every released cell is back
-on the free list. Copies of p's received frames that are queued for other
-ports are not waited for. From then the port's MAC, contexts and timestamp
+on the free list, the spares of p's contexts among them. Copies of p's
+received frames that are queued for other ports are not waited for. From then the port's MAC, contexts and timestamp
 FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next

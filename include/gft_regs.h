@@ -65,6 +65,8 @@
 #define GFT_SW_FREE_CELLS             0x0060u
 #define GFT_SW_FREE_CELLS_MASK        0x000007FFu
 #define GFT_SW_LEARN_DROPS            0x0064u
+#define GFT_SW_SPARE_CELLS            0x0068u
+#define GFT_SW_SPARE_CELLS_MASK       0x0000003Fu
 
 /* Time base */
 #define GFT_TB_INCR_FRAC          0x0080u

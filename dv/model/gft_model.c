@@ -2597,6 +2597,7 @@ static int reg_kind(uint32_t a) {
       return 1;
     case GFT_SW_FREE_CELLS:
     case GFT_SW_LEARN_DROPS:
+    case GFT_SW_SPARE_CELLS:
       return 2;
     case GFT_TB_INCR_FRAC:
     case GFT_TB_INCR_NS:

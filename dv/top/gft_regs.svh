@@ -64,6 +64,8 @@ localparam int unsigned GFT_SW_FWD_LEARN_EN = 32'd1 << 16;
 localparam int unsigned GFT_SW_FREE_CELLS = 32'h0060;
 localparam int unsigned GFT_SW_FREE_CELLS_MASK = 32'h000007FF;
 localparam int unsigned GFT_SW_LEARN_DROPS = 32'h0064;
+localparam int unsigned GFT_SW_SPARE_CELLS = 32'h0068;
+localparam int unsigned GFT_SW_SPARE_CELLS_MASK = 32'h0000003F;
 
 // Time base
 localparam int unsigned GFT_TB_INCR_FRAC = 32'h0080;

@@ -68,6 +68,7 @@ module gft_cell_mgr
     output logic                             ref_dec_que_ready,
 
     output logic [CellW:0] free_cells,
+    output logic [5:0] spare_count,
     output logic [NumEgr-1:0][CellW:0] port_cells,
 
     // Frames on their way back to the free list
@@ -566,6 +567,12 @@ module gft_cell_mgr
     end
   end
 
+  // A spare given back comes as a one-cell frame of no port, and leaves the spares when it
+  // reaches the free list, so the free count does not move
+  logic spare_back;
+
+  assign spare_back = free_fire && (f2_entry.port == SparePort);
+
   // Cells held per ingress port, spares left out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -576,11 +583,12 @@ module gft_cell_mgr
         held[p] <= (free_here[p] && !link_we) ? freed_pick[grant_here[p]][p]
             : held_pick[grant_here[p]][p];
       end
-      spare_cells <= spare_cells + keep_count - take_count;
+      spare_cells <= spare_cells + keep_count - take_count - SpareW'(spare_back);
     end
   end
 
   assign port_cells = held;
+  assign spare_count = 6'(spare_cells);
   assign releasing = (fq_valid != '0) || f1_valid || f2_valid;
 
   // Cells charged per class. The counts with the added and with the freed
@@ -853,8 +861,12 @@ module gft_cell_mgr
 
   spare_of_held_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      keeps_held && (32'(spare_cells) + 32'(keep_count) >= 32'(take_count)))
-  else $error("gft_cell_mgr: spare kept with no cell held or taken with none kept");
+      keeps_held && (32'(spare_cells) + 32'(keep_count) >= 32'(take_count) + 32'(spare_back)))
+  else $error("gft_cell_mgr: spare kept with no cell held, or taken or given back with none kept");
+
+  spare_back_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_back |-> (f2_entry.cells == FrameCellsW'(1)) && !f2_entry.charged);
 
   spare_on_port_context :
   assert property (@(posedge clk) disable iff (!rst_n)

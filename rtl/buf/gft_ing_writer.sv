@@ -113,9 +113,6 @@ module gft_ing_writer
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned WordIdxW = $clog2(CellBytes / 4);
   localparam int unsigned CellCntW = LenW - 6;
-  // A parked FRER copy's held end and the two frames behind it
-  localparam int unsigned EndDepth = 3;
-  localparam int unsigned EndCountW = $clog2(EndDepth + 1);
   // A port context keeps three beat entries. At a frame end the last two
   // beats can wait up to a whole wheel (or two behind the express context
   // of the port) while the next frame starts after a 24-byte gap.
@@ -134,6 +131,15 @@ module gft_ing_writer
   localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
   localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
   localparam int unsigned CloseBound = WheelRound + GrantRound + 4;
+
+  // Hold ended frames for as long as the frame at the end stage can keep the head: its close,
+  // its row write, its FRER end and done messages at the bound of the outcome lane, its verdict,
+  // enqueue and release, and one cycle a step. Frames that carry a decision end at least 26
+  // cycles apart. The CPU context waits for room.
+  localparam int unsigned MessageWait = 16 * ((2 * CFG.num_ports + 2 + 5) / 6);
+  localparam int unsigned StageHold = 8 * CFG.num_ports + 2 * MessageWait + 17;
+  localparam int unsigned EndDepth = IsCpu ? 3 : 1 + (CloseBound + StageHold) / 26;
+  localparam int unsigned EndCountW = $clog2(EndDepth + 1);
 
   // A closing frame holds a cell slot until its last beat leaves, and only a frame whose capture
   // waits for its own class charge stays after that, because the charge also holds back every
@@ -175,7 +181,9 @@ module gft_ing_writer
     EndEnqueue,
     EndResponse,
     EndDone,
-    EndRelease
+    EndRelease,
+    EndSpareRow,
+    EndSpareRelease
   } end_state_e;
 
   // Ended frame waiting for its decision
@@ -576,13 +584,16 @@ module gft_ing_writer
 
   logic keep_ok;
   logic keep_fast;
+  logic spare_leaving;
+  logic spare_returns;
+  logic spare_released;
 
   assign keep_ok = as_has && (as_cells == CellCntW'(1)) && !as_charged && !spare_valid;
   assign keep_now = !IsCpu && keep_ok
       && ((capture && !cap_end.no_cell && cap_end.bad) || keep_fast);
   assign spare_avail = spare_valid || keep_now;
   assign spare_cell = spare_valid ? spare_id : as_frame;
-  assign spare_want = spare_avail && want_any && slot_first[alloc_slot];
+  assign spare_want = spare_avail && want_any && slot_first[alloc_slot] && !spare_leaving;
   assign cell_want = want_any && (slot_first[alloc_slot] || !as_trunc)
       && !spare_want;
   assign spare_take = spare_want && !charge_sel && (req_held != ReqCell);
@@ -688,10 +699,18 @@ module gft_ing_writer
   // becomes the spare at once. Its drop is counted without the end stage.
   logic fast_drop;
 
+  // Give up the first-cell request of such a frame while it has not been presented, because a
+  // request can wait three rounds of the contexts and runts come every 13 cycles
+  logic give_up;
+
+  assign give_up = !IsCpu && take && skip_beat && in_shed && !in.sof
+      && (slot_state[cur_slot] == SlotWant) && !((alloc_slot == cur_slot)
+      && ((req_held == ReqCell) || (req_kind == ReqCell) || spare_take));
+
   assign keep_fast = !IsCpu && take && skip_beat && in_shed && !no_cell && !cap_open
       && (as_num == close_num) && !charge_sel && keep_ok;
-  assign fast_drop = !IsCpu && take && skip_beat && in_shed
-      && (no_cell || (!cap_open && (as_num == close_num) && !charge_sel && (keep_ok || !as_has)));
+  assign fast_drop = give_up || (!IsCpu && take && skip_beat && in_shed
+      && (no_cell || (!cap_open && (as_num == close_num) && !charge_sel && (keep_ok || !as_has))));
   assign close_push = take && in.eof && !fast_drop;
   assign close_num = in.sof ? rx_num + 1'b1 : rx_num;
 
@@ -771,7 +790,7 @@ module gft_ing_writer
       spare_id      <= '0;
     end else begin
       // Keep the spare, or hand it to the frame that takes it
-      if (spare_take && spare_ok) begin
+      if ((spare_take && spare_ok) || spare_released) begin
         spare_valid <= 1'b0;
       end else if (keep_now) begin
         spare_valid <= 1'b1;
@@ -807,6 +826,8 @@ module gft_ing_writer
           // Give back the entry the frame opened, or free a slot already answered
           if (!in.sof) ent_state[ent_wr] <= EntFree;
           if (!new_cell && (slot_state[cur_slot] inside {SlotOk, SlotBad})) begin
+            slot_state[cur_slot] <= SlotFree;
+          end else if (give_up) begin
             slot_state[cur_slot] <= SlotFree;
           end else if (!no_cell) begin
             slot_empty[skip_slot] <= 1'b1;
@@ -866,13 +887,13 @@ module gft_ing_writer
         end
       end else if (alloc_skip) begin
         slot_state[alloc_slot] <= SlotBad;
-      end else if ((capture && !cap_end.no_cell) || (fast_drop && !no_cell)) begin
+      end else if ((capture && !cap_end.no_cell) || (fast_drop && !no_cell && !give_up)) begin
         as_live <= 1'b0;
       end
 
       // Keep the order of the slots that wait for a cell
       want_count <= want_count + (SlotW + 1)'(take && new_cell && !no_cell)
-          - (SlotW + 1)'(cell_answer || alloc_skip);
+          - (SlotW + 1)'(cell_answer || alloc_skip) - (SlotW + 1)'(give_up);
       if (cell_answer || alloc_skip) want_head <= want_head + 1'b1;
 
       // Free an answered slot that has no beat left
@@ -940,6 +961,12 @@ module gft_ing_writer
 
   assign start = (state == EndIdle) && ef_valid && (dec_ready || !ef.decided) && !charge_valid;
 
+  // Give the spare back through a row and a release while the port is in soft reset, unless a
+  // first cell is about to take it
+  assign spare_returns = !IsCpu && soft_reset && spare_valid && !spare_want;
+  assign spare_leaving = (state == EndSpareRow) || (state == EndSpareRelease);
+  assign spare_released = (state == EndSpareRelease) && ref_dec_ready;
+
   // A frame whose header was shed ended bad and has no decision. Its end takes this one.
   dec_entry_t shed_dec;
   dec_entry_t start_eff;
@@ -1003,6 +1030,8 @@ module gft_ing_writer
             end else begin
               state <= ef.has_cells ? EndRow : EndFrer;
             end
+          end else if (spare_returns) begin
+            state <= EndSpareRow;
           end
         end
         EndCharge: begin
@@ -1057,6 +1086,12 @@ module gft_ing_writer
         EndRelease: begin
           if (!ef.has_cells || ref_dec_ready) state <= EndIdle;
         end
+        EndSpareRow: begin
+          if (ft_ready) state <= EndSpareRelease;
+        end
+        EndSpareRelease: begin
+          if (ref_dec_ready) state <= EndIdle;
+        end
         default: state <= EndIdle;
       endcase
     end
@@ -1094,13 +1129,14 @@ module gft_ing_writer
   end
 
   // Row
-  assign ft_valid = (state == EndRow);
-  assign ft_wr.frame = ef.frame;
-  assign ft_wr.row.len = ef.len;
-  assign ft_wr.row.bad = ef.bad || ef.refused;
-  assign ft_wr.row.tail = ef.tail;
+  // The row of a spare names one cell that no port holds
+  assign ft_valid = (state == EndRow) || (state == EndSpareRow);
+  assign ft_wr.frame = spare_leaving ? spare_id : ef.frame;
+  assign ft_wr.row.len = spare_leaving ? LenW'(CellBytes) : ef.len;
+  assign ft_wr.row.bad = ef.bad || ef.refused || spare_leaving;
+  assign ft_wr.row.tail = spare_leaving ? spare_id : ef.tail;
   assign ft_wr.row.tick = ef.tick;
-  assign ft_wr.row.src_port = PortW'(Port);
+  assign ft_wr.row.src_port = spare_leaving ? SparePort : PortW'(Port);
   assign ft_wr.row.vlan_tagged = cur.in_tagged;
   assign ft_wr.row.vid = cur.vid;
   assign ft_wr.row.pcp = cur.pcp;
@@ -1110,7 +1146,7 @@ module gft_ing_writer
   assign ft_wr.row.trap = cur.trap;
   assign ft_wr.row.ts_req = cur.ts_req;
   assign ft_wr.row.stamp = ef.stamp;
-  assign ft_wr.charged = cur_charged;
+  assign ft_wr.charged = cur_charged && !spare_leaving;
   assign ft_wr.tc = cur.tc;
 
   // FRER messages
@@ -1176,8 +1212,8 @@ module gft_ing_writer
   assign enq_req.trap = cur.trap;
 
   // Release and drop event
-  assign ref_dec_valid = (state == EndRelease) && ef.has_cells;
-  assign ref_dec_frame = ef.frame;
+  assign ref_dec_valid = ((state == EndRelease) && ef.has_cells) || (state == EndSpareRelease);
+  assign ref_dec_frame = spare_leaving ? spare_id : ef.frame;
   // Count a drop once the frame is finished with. Register the event,
   // because the release that finishes the frame waits on the cell
   // manager's arbiter, and the counters would add a long path after it.
@@ -1218,7 +1254,7 @@ module gft_ing_writer
   // Report idle once every frame has released its cells and been counted
   always_comb begin
     idle = !rx_open && !close_busy && !ef_valid && (state == EndIdle) && !drop_done
-        && !charge_valid && (skip_rx == '0) && (skip_abort == '0);
+        && !charge_valid && (skip_rx == '0) && (skip_abort == '0) && !(soft_reset && spare_valid);
     for (int unsigned e = 0; e < Entries; e++) begin
       if (ent_state[e] != EntFree) idle = 1'b0;
     end

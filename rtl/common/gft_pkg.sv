@@ -27,6 +27,10 @@ package gft_pkg;
   localparam int unsigned TblDataW = 192;
   localparam int unsigned CntSelW = 7;
 
+  // Source port of the frame-table row that gives a spare cell back. No port holds the cell,
+  // so the cell manager takes it off the spares instead of off a port.
+  localparam logic [PortW-1:0] SparePort = '1;
+
   // Frame sizes in bytes, FCS included
   localparam int unsigned MinFrameBytes = 64;
   localparam int unsigned MaxFrameBytes = 2000;

@@ -59,6 +59,7 @@ module gft_regs
     input  logic           [    NumPorts:0]          port_in_reset,
     input  logic           [    NumPorts:0][CellW:0] cells_used,
     input  logic           [       CellW:0]          free_cells,
+    input  logic           [           5:0]          spare_cells,
     input  logic           [          31:0]          learn_drops,
     // Timestamp FIFOs, index 0 receive and 1 transmit
     input  ts_entry_t                                ts_head         [  NumPorts][2],
@@ -106,6 +107,7 @@ module gft_regs
   localparam logic [15:0] AddrSwFwd = 16'h0050;
   localparam logic [15:0] AddrSwFreeCells = 16'h0060;
   localparam logic [15:0] AddrSwLearnDrops = 16'h0064;
+  localparam logic [15:0] AddrSwSpareCells = 16'h0068;
   localparam logic [15:0] AddrTbIncrFrac = 16'h0080;
   localparam logic [15:0] AddrTbIncrNs = 16'h0084;
   localparam logic [15:0] AddrTbStepLo = 16'h0088;
@@ -363,6 +365,7 @@ module gft_regs
       AddrSwFwd: local_rdata = {15'd0, learn_en, ct_delay, ct_mask};
       AddrSwFreeCells: local_rdata = 32'(free_cells);
       AddrSwLearnDrops: local_rdata = learn_drops;
+      AddrSwSpareCells: local_rdata = 32'(spare_cells);
       AddrTbIncrFrac: local_rdata = incr_frac_stage;
       AddrTbIncrNs: local_rdata = {24'd0, incr[39:32]};
       AddrTbStepLo: local_rdata = step_ns[31:0];
@@ -407,7 +410,7 @@ module gft_regs
     end else if (req_q.write) begin
       unique case (req_q.addr)
         AddrId, AddrVersion, AddrBuild0, AddrBuild1, AddrBuild2, AddrBuild3, AddrSwFreeCells,
-            AddrSwLearnDrops, AddrTbStatus, AddrTbTimeNs, AddrTbTimeSecLo, AddrTbTimeSecHi,
+            AddrSwLearnDrops, AddrSwSpareCells, AddrTbStatus, AddrTbTimeNs, AddrTbTimeSecLo, AddrTbTimeSecHi,
             AddrIrqTs, AddrTblStatus:
         local_err = 1'b1;
         AddrTbIncrNs: local_err = !full_write;

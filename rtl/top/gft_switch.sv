@@ -205,6 +205,7 @@ module gft_switch
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  logic [5:0] spare_count;
   logic cells_releasing;
   logic [NumEgr-1:0] queue_port_busy;
   logic [NumCtx-1:0] writer_idle;
@@ -753,6 +754,7 @@ module gft_switch
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
       .free_cells       (free_cells),
+      .spare_count      (spare_count),
       .port_cells       (cells_used),
       .releasing        (cells_releasing)
   );
@@ -1475,6 +1477,7 @@ module gft_switch
       .port_in_reset   (port_in_reset),
       .cells_used      (cells_used),
       .free_cells      (free_cells),
+      .spare_cells     (spare_count),
       .learn_drops     (learn_drops),
       .ts_head         (ts_head),
       .ts_count        (ts_count),

@@ -147,6 +147,8 @@ module tb_buf_path;
   logic [NumEgr-1:0][CellW-1:0] egr_dec_frame;
   logic [NumEgr-1:0] egr_dec_ready;
   logic [CellW:0] free_cells;
+  logic [5:0] spare_count;
+  logic [NumCtx-1:0] spare_giving;
 
   // ---------------------------------------------------------------------
   // Design
@@ -211,14 +213,26 @@ module tb_buf_path;
           .idle         (writer_idle[c])
       );
 
-      // Spare held, and two first cells waiting for their answer
+      // Ended frames, and shed frames still closing
+      always_comb begin
+        ended_now[c] = (c == CpuCtx) ? 0 : 32'(u_writer.ef_count);
+        shed_closing_now[c] = 0;
+        for (int unsigned e = 0; e < u_writer.CloseDepth; e++) begin
+          if (c != CpuCtx && u_writer.u_order.cq_valid[e] && !u_writer.u_order.cq_end[e].decided)
+            shed_closing_now[c]++;
+        end
+      end
+
+      // Spare held or given back, and two first cells waiting for their answer
       assign writer_spare[c] = u_writer.spare_valid;
+      assign spare_giving[c] = u_writer.spare_released;
       assign first_request[c] = alloc_req[c].first;
       assign two_firsts[c] = (u_writer.want_count >= 2)
           && u_writer.slot_first[u_writer.want_slot[u_writer.want_head]]
           && u_writer.slot_first[u_writer.want_slot[u_writer.want_head+1'b1]];
     end else begin : g_off
       assign writer_spare[c] = 1'b0;
+      assign spare_giving[c] = 1'b0;
       assign first_request[c] = 1'b0;
       assign two_firsts[c] = 1'b0;
       assign in_ready[c] = 1'b0;
@@ -291,7 +305,8 @@ module tb_buf_path;
       .ref_dec_que_valid(que_dec_valid),
       .ref_dec_que_frame(que_dec_frame),
       .ref_dec_que_ready(que_dec_ready),
-      .free_cells       (free_cells)
+      .free_cells       (free_cells),
+      .spare_count      (spare_count)
   );
 
   gft_queue_mgr #(
@@ -539,6 +554,16 @@ module tb_buf_path;
   int unsigned other_sent = 0;
   int unsigned others_before = 0;
 
+  // Bursts behind FRER frames: every port context sends a good 64-byte FRER frame and then
+  // burst_len frames of 24 bytes that end bad after their decision, at the shortest gap
+  int unsigned burst_len = 0;
+  int unsigned burst_gap = 11;
+  int unsigned burst_frames = 0;
+  int unsigned burst_heads = 0;
+
+  // Only shed runts on the port contexts, each of which keeps its cell as the spare
+  logic runts_only = 1'b0;
+
   // Requests that reach the cell manager's arbiters
   int unsigned first_grants = 0;
   int unsigned row_writes = 0;
@@ -584,17 +609,23 @@ module tb_buf_path;
     end
   end
 
-  // Count the spares kept and taken, and check that the cell manager counts exactly the spares
-  // that the writers hold
+  // Count the spares kept, taken and given back, and check that the cell manager counts exactly
+  // the spares that the writers hold and those on their way back to the free list
+  int unsigned spares_returning = 0;
+  int unsigned spares_given = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       spare_keeps += $countones(spare_keep);
       spare_takes += $countones(spare_take & spare_ok);
       two_first_waits += $countones(two_firsts & ~two_firsts_before);
       two_firsts_before = two_firsts;
-      check(32'($countones(writer_spare)) == 32'(u_cell_mgr.spare_cells), $sformatf(
-            "writers hold %0d spares, cell manager counts %0d", $countones(writer_spare),
-            u_cell_mgr.spare_cells));
+      check(32'($countones(writer_spare)) + spares_returning == 32'(spare_count), $sformatf(
+            "writers hold %0d spares and %0d return, cell manager counts %0d",
+            $countones(writer_spare), spares_returning, spare_count));
+      spares_returning += $countones(spare_giving);
+      spares_given += $countones(spare_giving);
+      if (u_cell_mgr.spare_back) spares_returning--;
       // A context that holds a spare starts its next frame in it and never asks for a first cell
       check((alloc_valid & writer_spare & first_request) == '0, $sformatf(
             "first cell requested by contexts %b while they hold a spare",
@@ -608,6 +639,26 @@ module tb_buf_path;
         if (alloc_valid[c] && alloc_ready[c] && alloc_req[c].first) first_grants++;
         if (ft_valid[c] && ft_ready[c]) row_writes++;
         if (ing_dec_valid[c] && ing_dec_ready[c]) writer_releases++;
+      end
+    end
+  end
+
+  // Most ended frames held by a port context's writer, most shed frames that keep a closing end
+  // at once, and the longest run of cycles with two of them
+  int unsigned ended_most = 0;
+  int unsigned shed_closing_most = 0;
+  int unsigned ended_now[NumCtx];
+  int unsigned shed_closing_now[NumCtx];
+  int unsigned shed_pair_run[NumCtx];
+  int unsigned shed_pair_most = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (ended_now[c] > ended_most) ended_most = ended_now[c];
+        if (shed_closing_now[c] > shed_closing_most) shed_closing_most = shed_closing_now[c];
+        shed_pair_run[c] = (shed_closing_now[c] > 1) ? shed_pair_run[c] + 1 : 0;
+        if (shed_pair_run[c] > shed_pair_most) shed_pair_most = shed_pair_run[c];
       end
     end
   end
@@ -690,7 +741,11 @@ module tb_buf_path;
             f.ctx   = c;
             f.index = sent_count[c];
             sent_count[c]++;
-            if (tail != 0 && runt_run != 0) begin
+            if (runts_only && c != CpuCtx) begin
+              f.len = $urandom_range(runt_max, runt_min);
+            end else if (burst_len != 0 && c != CpuCtx) begin
+              f.len = (n % (burst_len + 1) == 0) ? 64 : 24;
+            end else if (tail != 0 && runt_run != 0) begin
               f.len = next_len;
             end else if (tail != 0) begin
               f.len = (tail == 1) ? $urandom_range(runt_max, runt_min) : 0;
@@ -704,8 +759,10 @@ module tb_buf_path;
             f.bytes = new[f.len];
             foreach (f.bytes[i]) f.bytes[i] = 8'($urandom);
             f.bad = (tail != 0) || ($urandom_range(99) < bad_rate);
+            if (burst_len != 0 && c != CpuCtx) f.bad = (n % (burst_len + 1) != 0);
+            if (runts_only && c != CpuCtx) f.bad = 1'b1;
             f.aborted = 1'b0;
-            f.shed = (tail != 0) && (runt_run != 0);
+            f.shed = ((tail != 0) && (runt_run != 0)) || (runts_only && c != CpuCtx);
             f.gone = 1'b0;
             if (f.shed) shed_sent++;
             else other_sent++;
@@ -722,6 +779,19 @@ module tb_buf_path;
             f.slot = next_slot[c];
             next_slot[c] = !next_slot[c];
             f.dec = random_decision(c, f.slot, f.len);
+            // Make the head of a burst a good FRER frame and the frames behind it plain
+            if (burst_len != 0 && c != CpuCtx) begin
+              if (n % (burst_len + 1) == 0) begin
+                f.dec.drop = 1'b0;
+                f.dec.max_sdu = '0;
+                f.dec.frer_role = FrerAccepted;
+                if (f.dec.dest == '0) f.dec.dest[0] = 1'b1;
+                burst_heads++;
+              end else begin
+                f.dec.frer_role = FrerNone;
+                burst_frames++;
+              end
+            end
             f.stamp = {$urandom, $urandom, $urandom};
             f.started = 1'b0;
             f.last_at = 0;
@@ -843,7 +913,7 @@ module tb_buf_path;
                 runts_sent += (tail == 1);
               end
               repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : (tail == 2) ?
-                      empty_gap : 16) @(negedge clk);
+                      empty_gap : (burst_len != 0) ? burst_gap : 16) @(negedge clk);
             end
           end
           phase_done[c] = 1'b1;
@@ -1658,6 +1728,107 @@ module tb_buf_path;
     check(two_first_waits >= active_contexts() - 1,
           "a runt started while the request of the one before waited");
     check(spare_takes > active_contexts(), "runts started in spares");
+
+    // Runts of 5 bytes at the shortest gap whose first-cell requests wait the whole three rounds
+    // of the contexts, so that many runts end while one request waits
+    hold_min = 3 * NumCtx;
+    hold_max = 3 * NumCtx;
+    runt_run = 8;
+    shed_min = 5;
+    shed_closing_most = 0;
+    shed_pair_most = 0;
+    $display("tb_buf_path: runs of %0d shed runts of 5 bytes at the shortest gap, first cells held %0d cycles",
+             runt_run, hold_max);
+    runts_before = shed_sent;
+    held_requests = 0;
+    run_phase(6 * (runt_run + 1));
+    runt_run = 0;
+    shed_min = 0;
+    hold_max = 0;
+    hold_min = 0;
+    drain("runt requests held three rounds");
+    $display("tb_buf_path: %0d runts, %0d requests held, at most %0d shed frames closing in a context, two for at most %0d cycles",
+             shed_sent - runts_before, held_requests, shed_closing_most, shed_pair_most);
+    check(held_requests >= active_contexts() - 1, "first-cell requests held three rounds");
+    // A runt that starts in the spare kept in its last cycle is captured in the next one
+    check(shed_closing_most <= 2 && shed_pair_most <= 1, $sformatf(
+          "one shed frame keeps a closing end, a second for a cycle: %0d seen, two for %0d cycles",
+          shed_closing_most, shed_pair_most));
+
+    // Frames that carry a decision at the shortest spacing behind a FRER frame whose end and done
+    // messages each wait the whole bound of the outcome lane
+    burst_len = (2 * FrerWait + 64 + 25) / 26;
+    $display("tb_buf_path: bursts of %0d decided frames behind FRER frames whose messages wait %0d cycles",
+             burst_len, FrerWait);
+    ended_most = 0;
+    burst_heads = 0;
+    burst_frames = 0;
+    frer_held_ends = 0;
+    frer_hold = FrerWait;
+    pass_rate = 100;
+    sdu_rate = 0;
+    dec_delay_min = 4;
+    dec_delay_max = 10;
+    run_phase(4 * (burst_len + 1));
+    burst_len = 0;
+    frer_hold = 0;
+    pass_rate = 70;
+    drain("bursts behind FRER frames");
+    $display("tb_buf_path: %0d FRER frames, %0d frames behind them, at most %0d ended frames held",
+             burst_heads, burst_frames, ended_most);
+    check(frer_held_ends >= burst_heads, "FRER ends of the burst heads held for the bound");
+    check(ended_most > 3, $sformatf("more than 3 ended frames held behind a FRER frame, %0d seen",
+                                    ended_most));
+
+    // A runt as the last frame of every port context leaves its cell as the spare, which shows in
+    // the spare count, and a soft reset of one port gives that port's spares back
+    $display("tb_buf_path: a runt on every context, then a soft reset of port %0d", soft_port);
+    runts_only = 1'b1;
+    runt_min = 5;
+    runt_max = 40;
+    run_phase(2);
+    runts_only = 1'b0;
+    runt_min = 1;
+    runt_max = 59;
+    drain("runts before a soft reset");
+    begin
+      logic [NumCtx-1:0] soft_ctx;
+      int unsigned kept;
+      int unsigned listed;
+      int unsigned given;
+      int unsigned waited;
+      soft_ctx = '0;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        soft_ctx[c] = gft_ctx_exists(CFG, c) && (c != CpuCtx) && (gft_ctx_port(CFG, c) == soft_port);
+      end
+      kept = $countones(writer_spare & soft_ctx);
+      listed = 32'(free_cells) - 32'(spare_count);
+      given = spares_given;
+      $display("tb_buf_path: %0d spares kept, %0d on port %0d, %0d cells on the free list",
+               spare_count, kept, soft_port, listed);
+      check(32'(spare_count) == $countones(writer_spare), "spare count shows every spare");
+      check(kept != 0, "the soft reset port keeps a spare");
+      @(posedge clk);
+      port_cfg[soft_port].soft_reset <= 1'b1;
+      repeat (2) @(posedge clk);
+      waited = 0;
+      while (((writer_idle & soft_ctx) != soft_ctx || cells_releasing) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (4) @(posedge clk);
+      $display("tb_buf_path: soft reset: %0d spares given back, %0d left, %0d cells on the free list",
+               spares_given - given, spare_count, 32'(free_cells) - 32'(spare_count));
+      check((writer_spare & soft_ctx) == '0, "spares of the port given back at its soft reset");
+      check(spares_given - given == kept, $sformatf("%0d spares given back, %0d kept",
+                                                    spares_given - given, kept));
+      check(32'(free_cells) - 32'(spare_count) == listed + kept, $sformatf(
+            "%0d cells on the free list after the soft reset, %0d before, %0d spares given",
+            32'(free_cells) - 32'(spare_count), listed, kept));
+      check(32'(free_cells) == Cells, $sformatf("%0d cells free of %0d", free_cells, Cells));
+      port_cfg[soft_port].soft_reset <= 1'b0;
+      repeat (4) @(posedge clk);
+    end
 
     $display("tb_buf_path: %0d FRER ends, %0d done messages", frer_ends, frer_dones);
     $display("tb_buf_path: %0d checks of held copies", held_checks);

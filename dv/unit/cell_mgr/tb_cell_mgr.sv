@@ -64,6 +64,7 @@ module tb_cell_mgr;
   logic [CellW-1:0] ref_dec_que_frame;
   logic ref_dec_que_ready;
   logic [CellW:0] free_cells;
+  logic [5:0] spare_count;
   logic [CFG.num_ports:0][CellW:0] port_cells;
   logic [NumCtx-1:0] spare_keep = '0;
   logic [NumCtx-1:0] spare_take = '0;
@@ -108,6 +109,7 @@ module tb_cell_mgr;
       .ref_dec_que_frame(ref_dec_que_frame),
       .ref_dec_que_ready(ref_dec_que_ready),
       .free_cells       (free_cells),
+      .spare_count      (spare_count),
       .port_cells       (port_cells)
   );
 
@@ -155,15 +157,18 @@ module tb_cell_mgr;
     model_allocated++;
   endfunction
 
-  // A frame returns all its cells once its count is zero
+  // A frame returns all its cells once its count is zero. A spare given back (port -1) was
+  // already counted free.
   int frame_chain[Cells][$];
   gft_frame_row_t rows[Cells];
 
   function automatic void model_release(int unsigned frame);
     for (int unsigned i = 0; i < frame_chain[frame].size(); i++) begin
       model_held[frame_chain[frame][i]] = 1'b0;
-      model_port_held[model_port_of[frame]]--;
-      model_allocated--;
+      if (model_port_of[frame] >= 0) begin
+        model_port_held[model_port_of[frame]]--;
+        model_allocated--;
+      end
     end
     if (model_charged[frame]) model_class[model_class_of[frame]] -= frame_chain[frame].size();
     model_charged[frame] = 1'b0;
@@ -726,6 +731,7 @@ module tb_cell_mgr;
       logic ok;
       logic [NumCtx-1:0] take_ok;
       logic [NumCtx-1:0] pair;
+      int unsigned listed;
       ctx_a = 1;
       ctx_b = NumPorts + 1;
       do_alloc(ctx_a, 1'b1, 0, ok, cell_a);
@@ -786,6 +792,34 @@ module tb_cell_mgr;
       end
       port_cfg[1].cell_limit = (CellW + 1)'(Cells);
       check(model_allocated == 0, "every spare frame returned");
+
+      // A spare given back by a row of no port leaves the spares for the free list, and no
+      // port count moves
+      do_alloc(ctx_a, 1'b1, 0, ok, cell_a);
+      check(ok, "first cell of the spare to give back granted");
+      do_spare(NumCtx'(1) << ctx_a, '0, take_ok);
+      model_keep(1);
+      settle_and_count("cell kept as a spare to give back");
+      check(spare_count == 6'd1, $sformatf("spare count %0d with one spare", spare_count));
+      listed = 32'(free_cells) - 32'(spare_count);
+      frame_chain[cell_a] = '{cell_a};
+      model_ref[cell_a] = 1;
+      model_port_of[cell_a] = -1;
+      model_charged[cell_a] = 1'b0;
+      rows[cell_a] = random_row();
+      rows[cell_a].len = LenW'(CellBytes);
+      rows[cell_a].tail = CellW'(cell_a);
+      rows[cell_a].src_port = SparePort;
+      do_ft_write(ctx_a, '{frame: CellW'(cell_a), row: rows[cell_a], charged: 1'b0, tc: '0});
+      do_ref_dec(0, ctx_a, cell_a);
+      settle_and_count("spare given back");
+      check(spare_count == 6'd0, $sformatf("spare count %0d after the spare was given back",
+                                           spare_count));
+      check(32'(free_cells) - 32'(spare_count) == listed + 1, $sformatf(
+            "%0d cells on the free list after the spare was given back, %0d before",
+            32'(free_cells) - 32'(spare_count), listed));
+      check(port_cells[1] == 0, $sformatf("port 1 shows %0d cells after the spare was given back",
+                                          port_cells[1]));
     end
 
     // The CPU port's limit holds for its injections like any other port's

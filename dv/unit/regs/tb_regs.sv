@@ -65,6 +65,7 @@ module tb_regs;
   logic [N:0] port_in_reset;
   logic [N:0][CellW:0] cells_used;
   logic [CellW:0] free_cells;
+  logic [5:0] spare_cells;
   logic [31:0] learn_drops;
   gft_ts_entry_t ts_head[N][2];
   logic [TsCountW-1:0] ts_count[N][2];
@@ -115,6 +116,7 @@ module tb_regs;
       .port_in_reset   (port_in_reset),
       .cells_used      (cells_used),
       .free_cells      (free_cells),
+      .spare_cells     (spare_cells),
       .learn_drops     (learn_drops),
       .ts_head         (ts_head),
       .ts_count        (ts_count),
@@ -611,6 +613,7 @@ module tb_regs;
     swap_time_request = '0;
     port_in_reset = '0;
     free_cells = 11'h400;
+    spare_cells = '0;
     learn_drops = '0;
     ts_lost = '0;
     drop_seen = '0;
@@ -644,6 +647,7 @@ module tb_regs;
     for (int b = 0; b < 4; b++) rd_expect(16'(8 + 4 * b), exp_build[b], "BUILD");
     rd_expect(16'h0060, 32'h00000400, "SW_FREE_CELLS");
     rd_expect(16'h0064, 32'h0, "SW_LEARN_DROPS");
+    rd_expect(16'h0068, 32'h0, "SW_SPARE_CELLS");
     rd_expect(16'h0084, 32'h0000000C, "TB_INCR_NS");
     rd_expect(16'h0098, 32'h0, "TB_LOAD_NS");
     rd_expect(16'h009C, 32'h0, "TB_SLEW");
@@ -712,6 +716,7 @@ module tb_regs;
           16'h0014,
           16'h0060,
           16'h0064,
+          16'h0068,
           16'h00A4,
           16'h00AC,
           16'h00B0,
@@ -742,7 +747,7 @@ module tb_regs;
           16'h003C,
           16'h0054,
           16'h005C,
-          16'h0068,
+          16'h006C,
           16'h00B4,
           16'h00E0,
           16'h0108,
@@ -1014,9 +1019,11 @@ module tb_regs;
       port_in_reset[p] = 1'($urandom);
     end
     free_cells  = 11'($urandom);
+    spare_cells = 6'($urandom);
     learn_drops = $urandom;
     @(negedge clk);
     rd_expect(16'h0060, 32'(free_cells), "SW_FREE_CELLS");
+    rd_expect(16'h0068, 32'(spare_cells), "SW_SPARE_CELLS");
     rd_expect(16'h0064, learn_drops, "SW_LEARN_DROPS");
     for (int unsigned p = 0; p <= N; p++) begin
       rd_expect(port_addr(p, 12'h01C), 32'(cells_used[p]), "PORT_CELLS_USED");

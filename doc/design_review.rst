@@ -1422,7 +1422,8 @@ frame-table row and no release. A shed frame with no cell leaves the
 closing queue without entering the end queue. The findings reached the
 integration after the RTL was built. SPC-01 and SPC-03 were later checked
 against the RTL with the tests named below and found not to be faults,
-SPC-05 was mended in the text, and the others are open.
+SPC-05 was mended in the text, SPC-02 and SPC-04 were mended in the
+specification and the RTL, and SPC-06 is open.
 
 .. list-table::
    :header-rows: 1
@@ -1457,8 +1458,26 @@ SPC-05 was mended in the text, and the others are open.
      - On the 16-port build three good frames fill the end queue behind a
        frame whose FRER messages wait their full bounds, and 5-byte runts
        every 13 cycles then fill the closing queue behind the third.
-     - Open. Listed in the known issues with the end queue entry.
-     - None.
+     - Mended. The end queue of a port context now holds every frame that
+       carries a decision and ends while the frame at the end stage waits,
+       with its FRER messages at their bounds: 1 + floor((C + H) / 26)
+       frames, 6, 11 and 20 on the three builds (Buffer admission). A shed
+       frame that ends in its first beat while its first-cell request has
+       not yet been presented gives the request up and leaves no closing
+       end, so runts add at most one closing end and one cell slot while a
+       request waits, and a second closing end for one cycle. The records
+       that FRER keeps for frames in flight were sized for an end queue of
+       3 and are listed in the known issues.
+     - ``buf_path`` unit test on the three builds: the phase of 24-byte
+       frames that end bad about 27 cycles apart behind FRER frames whose
+       end and done messages each wait their full bound held at most 4, 5
+       and 10 ended frames, and the phase of 5-byte runts at the shortest
+       gap whose first-cell requests wait three rounds of the contexts (21,
+       51 and 99 cycles) kept at most one closing end of a runt, two for
+       one cycle. On the RTL before the mend the first phase failed
+       ``end_queue_room`` on the three builds, and the second kept two
+       closing ends of runts for more than a cycle on the 3-port build and
+       lost words (``port_never_waits``) on the 16-port build.
    * - SPC-03
      - Medium
      - A runt whose cell request is still waiting when a second runt of
@@ -1481,16 +1500,27 @@ SPC-05 was mended in the text, and the others are open.
      - A port that receives one runt and then goes quiet keeps its spare
        until ``rst_n``, and no register shows spares, so a class can be
        refused while ``SW_FREE_CELLS`` is not zero.
-     - Open. No register shows spares, and none is added in this
-       release. Listed in the known issues.
-     - None.
+     - Mended. ``SW_SPARE_CELLS`` shows the spares, which
+       ``SW_FREE_CELLS`` still counts as free, so a request is refused for
+       want of a free cell only while ``SW_FREE_CELLS`` is at most
+       ``SW_SPARE_CELLS``. A soft reset of the port gives its contexts'
+       spares back to the free list before ``IN_RESET`` reads 1, and the
+       Resets table no longer lists them among what it keeps.
+     - ``buf_path`` unit test on the three builds, phase of a runt as the
+       last frame of every port context followed by a soft reset of port 1:
+       the spare count equals the spares the writers hold, and the soft
+       reset gives back the port's spares, whose cells reach the free list.
+       On the RTL before the mend the spares stayed. The ``cell_mgr`` unit
+       test gives a spare back by a row of ``SparePort`` and checks the
+       spare count and the free list, and the ``regs`` unit test reads
+       ``SW_SPARE_CELLS``.
    * - SPC-05
      - Medium
      - Port soft reset keeps spares, but the Resets table does not list
        them among what a soft reset keeps.
-     - Mended. The writer clears its spare only at ``rst_n``, and the
-       Resets table now lists the spare cells of the port's contexts among
-       what a soft reset keeps.
+     - Mended in the text at first, by listing the spare cells among what a
+       soft reset keeps. With SPC-04 a soft reset now gives them back, and
+       the Resets table says so.
      - None. Read from the RTL.
    * - SPC-06
      - Low

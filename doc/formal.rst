@@ -88,7 +88,10 @@ The cell manager is proved to a bounded depth of 10 cycles from reset
 (``cell_mgr_bmc``). That depth does not reach a refill from the free list:
 the cover job first reaches one at step 17 and a second use of a returned
 cell at step 18, so the bounded proof says nothing about cells that come
-back through the free list.
+back through the free list. The harness writes frame-table rows of real
+ports only, so a spare given back through a row whose source port is
+``SparePort`` (Buffer admission) lies outside its traces, and no proof
+covers that return. The ``cell_mgr`` and ``buf_path`` unit tests check it.
 
 The harness also carries invariants (``inv_*``) that tie the ghost model to
 the unit's storage:

@@ -1114,7 +1114,9 @@ the first cycle in which the writer asks the cell manager for it, and is
 kept until it is answered. Only a shed frame whose request was presented
 before its end therefore keeps a closing end and a cell slot until its
 cell is answered, and it is the only one of its context at a time, because
-the requests are presented in frame order. The drops of the shed frames
+the requests are presented in frame order. A shed frame that ends in the
+cycle in which that cell is answered starts in it as the spare and keeps a
+closing end for one more cycle. The drops of the shed frames
 that leave no closing end are counted directly. Any other shed frame that
 holds no cell once it has closed leaves the closing queue at its head
 without entering the end queue.
@@ -1132,8 +1134,9 @@ every later runt starts in it, is answered at once and leaves no closing
 end. Each runt that ends while the first one's request waits, up to three
 rounds of the 2N + 1 contexts (above), has a request that was not
 presented and leaves nothing. Runts therefore add at most one closing end
-and one cell slot to those of the frames that carry a decision, on every
-build and whatever the grant wait and the bounds of Lanes and waits.
+and one cell slot to those of the frames that carry a decision (and a
+second closing end for a cycle), on every build and whatever the grant
+wait and the bounds of Lanes and waits.
 
 The end queue holds the frames that have closed, in frame order, up to the
 one at the end stage. It is sized for the frames that carry a decision and

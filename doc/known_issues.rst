@@ -258,23 +258,24 @@ Open faults
   behind a FRER copy (finding CTO-05). ``make top TEST=order_contexts_ct``
   fails in those rounds on the 8- and 16-port builds. The specification
   orders only the frames of one ingress context.
-* Frames that carry a decision (good frames, and frames that end bad after
-  their header was taken, at most one in 26 cycles a port) still take the 3
-  entries of the end queue, so more than two of them behind a frame whose
-  FRER end or done message waits its full bound fill it (assertion
-  ``end_queue_room``). Found by reasoning, with no test.
-* The first runt of 5 bytes or more behind a good frame asks for a cell.
-  Until that cell is answered, each such runt that ends keeps a closing end
-  and a cell slot, one every 13 cycles. The wait is at most three rounds of
-  the contexts (21, 51 and 99 cycles), so under the longest grant wait the 4
-  cell slots or 5 closing ends of the 8- and 16-port builds can run out.
-  Found by reasoning, with no test.
-* Two findings of the review of the spare cell of a port context (Buffer
-  admission) are open. Shed runts behind a frame that carries a decision
-  can still fill the closing queue (SPC-02). The spare of a port that goes
-  quiet stays until ``rst_n``, a soft reset of the port included, and no
-  register shows spares (SPC-04), so a class can be refused while
-  ``SW_FREE_CELLS`` is not zero. Found by reasoning, with no test.
+* The end queue of a port context holds 6, 11 and 20 ended frames on the
+  3-, 8- and 16-port builds (Buffer admission), but FRER keeps records for
+  only 1 + 5 + 3 frames in flight on each port context (Copies and
+  records). While the frame at a port context's end stage waits long, a
+  header of a RECOVER stream with an R-tag that comes behind more than 3
+  ended frames can therefore find no free record and is discarded
+  (``DropFrerDuplicate``). The records of a port context would have to
+  grow to 1 + 5 + 20 on the 16-port build. Found by reasoning, with no
+  test.
+* The depth of the end queue (Buffer admission) leaves out the waits that
+  the specification does not bound: the decision of a frame decided after
+  its last word, the end charge and the meter charge, and an enqueue grant
+  while other contexts ask more than once. Such waits added to a long end
+  stage can still fill the end queue (assertion ``end_queue_room``). In
+  the phase of ``make unit U=buf_path`` whose FRER frames' end and done
+  messages each wait their full bound, with 24-byte frames that end bad
+  about 27 cycles apart behind them, at most 4, 5 and 10 ended frames were
+  held on the 3-, 8- and 16-port builds. Found by reasoning.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a

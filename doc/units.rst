@@ -348,7 +348,11 @@ Buffer
   ending or waiting to be counted. Output ``held_copies[c]`` (registered)
   has bit q set while a decision it holds, or the frame at its end stage up
   to the enqueue's answer, names a stored copy to port q in class c and
-  does not drop the frame.
+  does not drop the frame. It keeps the only cell of a frame that ended bad
+  uncharged as its spare (``spare_keep``, ``spare_take``, ``spare_ok``).
+  While ``port_cfg.soft_reset`` is set it gives the spare back with a frame
+  table row of one cell whose ``src_port`` is ``SparePort`` and a release,
+  and ``idle`` stays low until then.
 
 ``gft_ing_order`` (inside ``gft_ing_writer``)
   Holds the writer's frames that have ended and are still closing, and its
@@ -378,7 +382,10 @@ Buffer
   rule. ``alloc_rsp.port_full`` tells that the port limit refused the
   request. The frame table write carries ``charged`` and ``tc``, so that the
   free returns the class cells. Output ``releasing`` is high while frames
-  are on their way back to the free list.
+  are on their way back to the free list. Output ``spare_count`` gives the
+  spares that the writers keep, which ``free_cells`` counts as free. A
+  frame whose row has ``src_port`` ``SparePort`` is a spare given back, so
+  its free takes it off the spares and off no port.
 
 ``gft_cell_refs``
   The reference count of every frame, inside ``gft_cell_mgr``. The first

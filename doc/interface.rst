@@ -1064,11 +1064,11 @@ like a request, with the counts after every grant of that cycle, and is
 dropped as ``DropPortCells`` when the limit refuses it. The spare then stays
 with the context.
 
-A spare is given back to the free list when its context starts a frame in
-it, when its port is in soft reset, and at ``rst_n``. While ``SOFT_RESET``
-of the port is set, a context that holds a spare and has no first cell
-waiting gives the spare back, and a spare kept during the soft reset (for
-a frame that the reset aborts) is given back the same way. The cell is on
+A context keeps its spare until it starts a frame in it, until its port is
+in soft reset, or until ``rst_n``. While ``SOFT_RESET`` of the port is set,
+a context that holds a spare and has no first cell waiting gives the spare
+back to the free list, and a spare kept during the soft reset (for a frame
+that the reset aborts) is given back the same way. The cell is on
 the free list before ``PORT_STATUS.IN_RESET`` reads 1. It stays counted in
 ``SW_FREE_CELLS`` throughout, and ``SW_SPARE_CELLS`` falls by one when it
 reaches the free list.
@@ -1116,10 +1116,10 @@ before its end therefore keeps a closing end and a cell slot until its
 cell is answered, and it is the only one of its context at a time, because
 the requests are presented in frame order. A shed frame that ends in the
 cycle in which that cell is answered starts in it as the spare and keeps a
-closing end for one more cycle. The drops of the shed frames
-that leave no closing end are counted directly. Any other shed frame that
-holds no cell once it has closed leaves the closing queue at its head
-without entering the end queue.
+closing end for one more cycle. The drops of the shed frames that leave no
+closing end are counted directly. Any other shed frame that holds no cell
+once it has closed leaves the closing queue at its head without entering
+the end queue.
 
 Take a good frame G whose FRER end message and then its done message each
 wait the full bound of Lanes and waits, followed by runts at the shortest

@@ -716,8 +716,9 @@ only a commit changes R, the history or take-any.
 * With d <= -L, the window does not change. If the number was counted as
   lost while a copy of it was pending, the lost counter goes down by one,
   but never below 0. A number that fell behind the window because its
-  stream returned to take-any (a row write or the reset timer) was never
-  counted, so the counter stays.
+  stream returned to take-any by the reset timer was never counted, so the
+  counter stays. A copy from before a row write commits nothing (Copies
+  and records).
 
 A commit without take-any and with d other than 1 counts as out of order.
 
@@ -761,11 +762,11 @@ any other copy and is released at the copy's end, where the copy is counted
 ==========================================================  =================================
 Finding at the copy's end                                   Result
 ==========================================================  =================================
-Truncated, refused or over max SDU, accepted with           Not passed, record kept for a
-cut-through copies, s not committed, wait not run out       cut-through commit
+Truncated or refused, accepted with cut-through copies,     Not passed, record kept for a
+s not committed, wait not run out                           cut-through commit
 Discarded at its header, not ended bad                      Counted rogue or discarded as
                                                             its header found, record released
-Ended bad, truncated, refused or over max SDU otherwise     Not passed, record released
+Ended bad, over max SDU, truncated or refused otherwise     Not passed, record released
 Good, s committed by a cut-through copy of this frame       Passed, without a second commit
 Good, s now a duplicate                                     Discarded, counted discarded
 Good, s now behind the window (d <= -L)                     Discarded, counted rogue
@@ -779,9 +780,9 @@ Good otherwise                                              Passed
 
 A passed copy is enqueued. If at least one of its copies was admitted, s is
 committed and the record released, else the record is released without a
-commit, or kept for a cut-through commit when the copy is accepted and has
-cut-through copies. A copy that cut through is not enqueued and does not
-count as admitted. The following outcomes fall out of these rules and are the ones
+commit, or kept for a cut-through commit when the copy is accepted, has
+cut-through copies and its wait has not run out (FRER and cut-through). A
+copy that cut through is not enqueued and does not count as admitted. The following outcomes fall out of these rules and are the ones
 tests should aim at:
 
 * An accepted copy that ends bad, is over max SDU or has no copy admitted
@@ -813,6 +814,20 @@ the waiting parked copy starts, the parked copy is given up at once:
 * every frame behind it is decided, enqueued and committed as usual.
 
 A frame starts in the cycle its first word is received.
+
+A write of a stream's row (``TblWrite``) starts the stream afresh, and the
+records made before it belong to the old stream. This includes the record
+of a header taken in the cycle of the write, because that header was judged
+without it. Such a record is no partner of a record made after the write,
+so a later header of the same number is judged as if the old copy did not
+exist. The old copy's good end is judged against the new state as usual,
+so it is discarded and counted discarded when the new stream has already
+committed its number. Its done message and its cut-through copies commit
+nothing. They change neither R, the history nor take-any and count nothing,
+so a late commit from before the write never restarts the new window far
+from the new stream's numbers. An old record is not kept for a cut-through
+commit at its end or done message, and one already kept is released when
+its wait runs out.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at the end of each discarded copy, out of order and
@@ -849,7 +864,9 @@ Table command                               Outcome lane
 Visit of the sweep                          Outcome lane
 End of a copy that is not good (ended bad,  At once, beside the lanes
 truncated, refused or over max SDU)
-Done message that commits nothing           At once, beside the lanes
+Done message that commits nothing (not      At once, beside the lanes
+admitted, s committed, or from before a
+row write)
 Cut-through copy with nothing to commit     Dropped from the queue
 Wait for a cut-through commit run out       At once, beside the lanes
 ==========================================  ==================================
@@ -872,14 +889,14 @@ cut-through commit ran out first and then the contexts round robin. A
 message whose own frame has a commit in the outcome lane, issued in its
 cycle or on its way, waits until that commit is done, at most 4 cycles,
 and a frame has at most one commit in the lane. The waits of the records
-kept by one express context run out at least 53.76 cycles apart (FRER and
-cut-through), so the waits of at most N x (W / 53.76 + 1) records run out
+kept by one express context run out at least 41.92 cycles apart (FRER and
+cut-through), so the waits of at most N x (W / 41.92 + 1) records run out
 in any W cycles. Releases take every cycle of a run only while that many
-are due, so a release waits at most floor(N / (1 - N / 53.76)) cycles
+are due, so a release waits at most floor(N / (1 - N / 41.92)) cycles
 behind the others. A message of a context waits for the commit of its own
 frame and for at most two rounds of the other 2N contexts, one before and
 one after that commit, besides the releases, so it is taken within
-floor((5 + 2 x 2N + N) / (1 - N / 53.76)) cycles of the cycle it is
+floor((5 + 2 x 2N + N) / (1 - N / 41.92)) cycles of the cycle it is
 presented. The assertions ``expire_wait_bound`` and ``side_wait_bound``
 of FRER check these bounds.
 
@@ -940,8 +957,8 @@ End or done message wait             32         48          96
 Commit queue members, N              3          8           16
 Commit wait                          16         32          48
 Second commit of a context           32         64          96
-Release of a record after its wait   3          9           22
-Message beside the lanes wait        21         52          121
+Release of a record after its wait   3          9           25
+Message beside the lanes wait        21         55          137
 Owed verdict, 8 x (2N + 1)           56         136         264
 Sweep visits of one row, at most     8 x S      8 x S       8 x S
 apart (S the stream count)           (128)      (1,024)     (2,048)
@@ -1802,91 +1819,111 @@ no record left, because the record was released or the frame's done
 message committed the number, commits nothing.
 
 The stored frame usually ends before its cut-through copies leave. When it
-ends good but is truncated, refused or over max SDU, or none of its stored
-copies is admitted, and the number is not yet committed, its record is kept
-until 292 cycles after the frame's last word was received. The writer
-tells FRER in the end message how many cycles have passed since that word
-(the field ``elapsed``, 9 bits, which stops at 511), so the wait does not
-depend on how long the end took to reach FRER. FRER starts the wait when
-it takes the end, with the 292 cycles less the count, and a record whose
-wait has run out by the time its end or done message is executed is
-released there, like that of a frame without cut-through copies. A good
-cut-through copy of the frame reaches the commit queue within 92 of those
-cycles (below). The first good cut-through copy commits the number and
-releases the record. When no good copy comes, the record is released when
-the wait runs out, without a commit, and a parked copy of the number then
-passes at its good end. The release is held back only while a commit of
-the record's own frame waits in the queue, at its output or in the outcome
-lane, so a commit that arrived in time is never overtaken, and commits of
-other frames never hold it. A copy of the number from another path that
-arrives while the record is kept is parked and waits for that outcome. A
-frame that ends bad at ingress, for any error code, ends every cut-through
-copy with a stomped FCS (Cut-through, Contents and errors), so no commit can
-come, and its record is released at its end like that of a frame without
-cut-through copies. A soft reset of the ingress port does not touch FRER:
-the records of its contexts, kept or in flight, and its commits in the
-queue stay until their commit, end or expiry, because a cut-through copy
-that left the delay line before the reset can still commit.
+ends good but is truncated or refused, or none of its stored copies is
+admitted, and the number is not yet committed, its record is kept until 192
+cycles after the frame's last word was received. The writer tells FRER in
+the end message how many cycles have passed since that word (the field
+``elapsed``, 9 bits, which stops at 511), so the wait does not depend on how
+long the end took to reach FRER. FRER starts the wait when it takes the
+end, with the 192 cycles less the count, and a record whose wait has run out
+by the time its end or done message is executed is released there, like
+that of a frame without cut-through copies. The first good cut-through copy
+commits the number and releases the record. When no good copy comes, the
+record is released when the wait runs out, without a commit, and a parked
+copy of the number then passes at its good end. The release is held back
+only while a commit of the record's own frame waits in the queue, at its
+output or in the outcome lane, so a commit that arrived in time is never
+overtaken, and commits of other frames never hold it. A copy of the number
+from another path that arrives while the record is kept is parked and waits
+for that outcome.
+
+No cut-through copy can commit for two kinds of frame, and their records
+are released at their end like that of a frame without cut-through copies.
+A frame that ends bad at ingress, for any error code, ends every
+cut-through copy with a stomped FCS (Cut-through, Contents and errors). A
+frame longer than its stream's max SDU has every cut-through copy truncated
+with a stomped FCS, because the limit of every copy is at most that max
+SDU. The writer marks the end of such a frame with the bit ``over_sdu`` of
+the end message, and FRER gives its record no wait, so a parked copy of its
+number passes at its own good end without waiting. A soft reset of the
+ingress port does not touch FRER: the records of its contexts, kept or in
+flight, and its commits in the queue stay until their commit, end or
+expiry, because a cut-through copy that left the delay line before the
+reset can still commit.
 
 A kept record no longer counts as in flight, so the next headers of the
 context find records free. Only the express contexts of the ports cut
 through, and each of them has six records for kept copies beyond its nine
-in flight. A record is kept from the cycle its end or done message is
-executed, which is after the frame's last word, until its commit or its
-release. A commit of its own frame reaches the queue within 92 cycles of
-the last word, waits there at most 96 (the second commit of a context on
-the 16-port build, Lanes and waits) and executes 3 cycles after it is
-taken, 191 cycles in all, so it never holds a release back. The wait runs
-out 292 cycles after the last word, and the record asks for its release
-in that cycle. A release waits at most 22 cycles behind those of other
-records (Lanes and waits, the 16-port build) and executes 3 cycles after
-it is taken, so every kept record is gone 292 + 22 + 3 = 317 cycles after
-its frame's last word, however late its end or done message was taken.
-Only frames that end good are kept, a good frame is at least 64 bytes
-long, and the last words of two such frames of one context are at least
-53.76 cycles apart. Seven records kept at once would need seven last words
-within 317 cycles, and 6 x 53.76 = 322.56 cycles exceeds that, so six
-records are always enough, on every build, at any load and whatever the
-delay of the end messages. The assertion ``aside_never_full`` of FRER
-fails if a seventh is needed. Frames shorter than 64 bytes, which can come
-closer together, end bad and are never kept.
+in flight.
 
-The wait covers the longest path from the frame's last word to the commit
-queue, which the 16-port build gives with ``CT_DELAY`` at 64 and both tags
-removed.
+The wait must cover the longest path from the frame's last word to the
+commit queue. The count of ``elapsed`` starts in the cycle in which the
+last word enters the delay line, and the steps below follow from there.
+None of them depends on the load of the switch, and the path is the same on
+every build. The table then adds the commit's own wait in the queue and its
+execution, and the release of a record whose copies all failed.
 
-======================================  ======  ==============================================
-Step                                    Cycles  Bound
-======================================  ======  ==============================================
-Delay line                              64      The largest D
-Line to the egress FIFO                 1
-Egress FIFO                             24      A good copy has at most 8 words in its FIFO,
-                                                because it is stomped on an overrun, and the
-                                                transmitter takes one at least every 3 cycles
-                                                (25 words in 64 cycles). The start offset A of
-                                                removed tags only fills the FIFO
-Report to FRER                          3       Egress register, commit queue, its output
-Path to the commit queue                92
-Margin                                  200
-Wait                                    292
-======================================  ======  ==============================================
+=================================================  ======  ======  ======
+Step, in cycles after the last word                 3       8       16
+=================================================  ======  ======  ======
+Delay line, the largest D (``CT_DELAY`` 64)         64      64      64
+Egress FIFO, at most 8 words of a good copy, one    24      24      24
+taken at least every 3 cycles
+Tag pushed by the copy's edits, one transmit word   3       3       3
+that takes no word from the FIFO
+Egress register to the commit queue                 1       1       1
+Path to the commit queue                            92      92      92
+Second commit of a context in the queue (Lanes      32      64      96
+and waits)
+Taken to executed                                   3       3       3
+Commit executed                                     127     159     191
+Wait                                                192     192     192
+Release of a record after its wait (Lanes and       3       9       25
+waits)
+Taken to executed                                   3       3       3
+Record gone                                         198     204     220
+=================================================  ======  ======  ======
 
-None of these steps depends on the load of the switch. The margin is kept
-from an earlier derivation and only delays the release of a record whose
-copies all failed.
+A copy that removes tags starts later by its offset A (Start time), which
+only fills the egress FIFO, and its padding to 64 bytes follows its last
+word out of the FIFO, so neither lengthens the path. A good copy's commit
+therefore executes before its record's wait runs out on every build, and
+the hold of a release by a queued commit is only a backstop. The wait only
+delays the release of a record whose copies all failed, and the record asks
+for its release in the cycle the wait runs out.
+
+Only frames that end good are kept, and a good frame is at least 64 bytes
+long. Receive does not bound the gap between frames, so the spacing of
+their last words cannot rest on it. The Start of the next frame can be
+taken in the cycle after the last word of a frame, and its delimiter word
+in the cycle after that. The last word of a 64-byte frame comes at least 16
+words of its schedule after its delimiter word, which is 16 x 2.56 / 1.001
+- 1 = 39.92 cycles at 1,000 ppm and the one-cycle tolerance of Receive. The
+last words of two good frames of one context are therefore at least 41.92
+cycles apart, and seven of them span at least 6 x 41.92 = 251.52 cycles.
+Seven records kept at once would need seven last words within the 220
+cycles of one record's life on the 16-port build, so six records are always
+enough, on every build, at any load and whatever the delay of the end
+messages. The 31 cycles to spare cover the stages between the release of a
+place and the end that takes it. The assertion ``aside_never_full`` of FRER
+fails if a seventh is needed, and ``cut_within_wait`` fails if a good copy
+reaches the commit queue after the wait of its own frame's record has run
+out. Frames shorter than 64 bytes, which can come closer together, end bad
+and are never kept.
 
 The commit queue keeps the commits of each express context in frame order,
 two at a time, and never replaces one. Reports of one frame from several
 egress ports carry the same context, slot, number and stream, and a report
-that matches a waiting commit in all four is merged into it. The
-good copies of two frames of one context report at least 29.76 cycles
-apart (53.76 cycles between the frames less the 24 by which the egress FIFO
-can shorten the path), and the first of two commits is taken within 48
-cycles on the 16-port build, so a third report never finds two waiting.
-The assertion ``one_number_waits`` of the commit queue fails if a report
-finds no room. A commit whose record is released, committed, or has a
-commit in the outcome lane is dropped from the queue without taking an
-outcome cycle. The queue serves the contexts round robin.
+that matches a waiting commit in all four is merged into it. The good
+copies of three frames of one context report at least 2 x 41.92 - 27 =
+56.84 cycles apart from the first to the third (27 cycles are what the
+egress FIFO and a pushed tag can add to one path), and the first of two
+waiting commits is taken within 48 cycles on the 16-port build, so a third
+report does not find two waiting. The assertion ``one_number_waits`` of the
+commit queue fails if a report finds no room. A commit whose record is
+released, committed, or has a commit in the outcome lane, and a commit of a
+record from before a row write, is dropped from the queue without taking
+an outcome cycle. The queue serves the contexts round robin.
 
 Counts
 ~~~~~~

@@ -1119,6 +1119,7 @@ module gft_ing_writer
   assign end_msg.slot = ef.slot;
   assign end_msg.good = good;
   assign end_msg.ended_bad = ef.bad;
+  assign end_msg.over_sdu = (cur.max_sdu != '0) && (ef.len > cur.max_sdu);
 
   // Count the cycles since the last word of each decided frame, by its
   // decision number. FRER times the wait of a cut-through frame's record

@@ -469,12 +469,15 @@ package gft_pkg;
   } gft_edit_t;
 
   // FRER end of frame: the writer reports each copy that has a role, with
-  // the cycles since the frame's last word, which stop at 511
+  // the cycles since the frame's last word, which stop at 511. over_sdu
+  // marks a frame longer than its stream's max SDU, whose cut-through
+  // copies are all stomped.
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic            slot;
     logic            good;
     logic            ended_bad;
+    logic            over_sdu;
     logic [8:0]      elapsed;
   } gft_frer_end_t;
 

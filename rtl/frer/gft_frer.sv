@@ -463,7 +463,9 @@ module gft_frer
       done_ready[i] = (grant[i] && !lane_end[i]) || (side_grant[i] && !side_end[i]);
       end_take[i] = end_ready[i];
       end_slot[i] = end_msg[i].slot;
-      end_cut_wait[i] = (32'(end_msg[i].elapsed) >= FrerCutWait) ? '0 :
+      // Give a frame over its stream's max SDU no wait, because every
+      // cut-through copy of it is stomped
+      end_cut_wait[i] = (end_msg[i].over_sdu || (32'(end_msg[i].elapsed) >= FrerCutWait)) ? '0 :
           FrerCutWaitW'(FrerCutWait - 32'(end_msg[i].elapsed));
     end
   end
@@ -916,6 +918,7 @@ module gft_frer
       .self_valid       (h_busy),
       .self_state       (RecWait),
       .self_committed   (1'b0),
+      .self_stale       (1'b0),
       .self_parked      (1'b0),
       .self_lost_counted(1'b0),
       .self_discarded   (1'b0),
@@ -955,6 +958,7 @@ module gft_frer
       .self_valid       (self_rec.valid),
       .self_state       (self_rec.state),
       .self_committed   (self_rec.committed),
+      .self_stale       (self_rec.stale),
       .self_parked      (self_rec.role == FrerParked),
       .self_lost_counted(self_rec.lost_counted),
       .self_discarded   (self_rec.role == FrerDiscarded),
@@ -1036,9 +1040,9 @@ module gft_frer
   localparam int unsigned CommitWaitBound = 16 * ((NumPorts + 5) / 6);
   // Beside the lanes: 4 cycles of a commit of the message's own frame, two
   // rounds of the other contexts and the releases of the records, which
-  // take at most N(W / 53.76 + 1) of any W cycles
+  // take at most N(W / 41.92 + 1) of any W cycles
   localparam int unsigned SideWaitBound =
-      ((5 + 2 * (NumCtx - 1) + NumPorts) * 5376) / (5376 - 100 * NumPorts);
+      ((5 + 2 * (NumCtx - 1) + NumPorts) * 4192) / (4192 - 100 * NumPorts);
   // Every 8 cycles one has no verdict of the lane, and each owed context
   // takes one such cycle in turn
   localparam int unsigned OwedVerdictBound = 8 * NumCtx;
@@ -1120,7 +1124,8 @@ module gft_frer
     assert property (@(posedge clk) disable iff (!rst_n)
         (end_valid[i] && !end_ready[i]) |=> end_valid[i] &&
         (end_seen.ctx == end_last.ctx) && (end_seen.slot == end_last.slot) &&
-        (end_seen.good == end_last.good) && (end_seen.ended_bad == end_last.ended_bad))
+        (end_seen.good == end_last.good) && (end_seen.ended_bad == end_last.ended_bad) &&
+        (end_seen.over_sdu == end_last.over_sdu))
     else $error("gft_frer: end message of context %0d dropped or changed", i);
 
     end_elapsed_counts :

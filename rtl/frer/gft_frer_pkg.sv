@@ -80,7 +80,10 @@ package gft_frer_pkg;
   // Cycles from a stored frame's last word that its record waits for a good
   // cut-through copy when the stored frame failed. The end message counts
   // the cycles already gone, and a count of the wait or more leaves none.
-  localparam int unsigned FrerCutWait = 292;
+  // The wait covers the 92-cycle path to the commit queue and the second
+  // commit's 99 cycles to execute on 16 ports, and with its release it ends
+  // within six spacings of the shortest good frames.
+  localparam int unsigned FrerCutWait = 192;
   localparam int unsigned FrerCutWaitW = $clog2(FrerCutWait + 1);
 
   // Commits of one express context that can wait for FRER outside the
@@ -103,9 +106,11 @@ package gft_frer_pkg;
 
   // A copy discarded at its header keeps a record with role FrerDiscarded
   // until its end, so that only an end that is not bad is counted, in the
-  // rogue counter when rogue is set and as discarded otherwise
+  // rogue counter when rogue is set and as discarded otherwise. A record
+  // made before a write of its stream's row is stale and commits nothing.
   typedef struct packed {
     logic                valid;
+    logic                stale;
     logic [StreamW-1:0]  stream;
     logic [SeqW-1:0]     seq;
     logic                slot;

@@ -132,6 +132,7 @@ module gft_frer_records
 
   logic [NumRec-1:0] expired;
   logic [FrerRecPerCtx-1:0] dec_cut;
+  logic row_write;
 
   // The CPU context's ring is the last and the shortest
   function automatic int unsigned ring_size(int unsigned ctx);
@@ -218,7 +219,7 @@ module gft_frer_records
       end_discarded[i] = next_end.role == FrerDiscarded;
       end_rec[i] = rec_index(i, end_k[i]);
       done_rec[i] = rec_index(i, done_k[i]);
-      done_committed[i] = last_end.committed;
+      done_committed[i] = last_end.committed || last_end.stale;
       end_frame[i] = '0;
       end_frame[i].ctx = CtxW'(i);
       end_frame[i].slot = next_end.slot;
@@ -247,7 +248,8 @@ module gft_frer_records
         end
       end
       cut_places[k] = place.valid && place.cut && (place.role == FrerAccepted) &&
-          names_frame(cut_msg, place) && !place.committed && (place.state != RecLost);
+          names_frame(cut_msg, place) && !place.committed && !place.stale &&
+          (place.state != RecLost);
       if (cut_places[k]) cut_rec = cut_index(32'(cut_msg.ctx), 32'(k));
     end
     cut_hit = (cut_places != '0);
@@ -349,7 +351,7 @@ module gft_frer_records
         end
       end
       if (!c_cut_found && place.valid && place.cut && (place.role == FrerAccepted) &&
-          (place.stream == c_op.stream) && (place.seq == c_op.seq) &&
+          !place.stale && (place.stream == c_op.stream) && (place.seq == c_op.seq) &&
           (place.slot == c_op.slot)) begin
         c_cut_found = 1'b1;
         c_cut_rec = cut_index(32'(c_op.ctx), k);
@@ -402,6 +404,7 @@ module gft_frer_records
     side_keep = (((side_d_op.kind == OpEnd) && !side_d_op.ended_bad) ||
                  (side_d_op.kind == OpDone)) &&
         side_self.cut && (side_self.role == FrerAccepted) && !side_self.committed &&
+        !side_self.stale &&
         (side_self.state == ((side_d_op.kind == OpEnd) ? RecWait : RecPassed)) &&
         side_wait_left;
     side_aside = d_aside_at[0];
@@ -419,6 +422,7 @@ module gft_frer_records
     for (int unsigned i = 0; i < NumRec; i++) begin
       side_match[i] = side_release && (side_self.role == FrerAccepted) && records[i].valid &&
           (records[i].role != FrerDiscarded) && (RecW'(i) != side_d_op.rec) &&
+          (records[i].stale == side_self.stale) &&
           (records[i].stream == side_self.stream) && (records[i].seq == side_self.seq);
     end
   end
@@ -432,7 +436,7 @@ module gft_frer_records
     own = read_rec(records, h_d_rec);
     h_busy = own.valid && !(side_vacate && (side_d_op.rec == h_d_rec));
     for (int unsigned i = 0; i < NumRec; i++) begin
-      h_match[i] = records[i].valid && (records[i].role != FrerDiscarded) &&
+      h_match[i] = records[i].valid && (records[i].role != FrerDiscarded) && !records[i].stale &&
           (records[i].stream == h_d_op.req.stream) && (records[i].seq == h_d_op.req.seq) &&
           !(side_release && (RecW'(i) == side_d_op.rec));
     end
@@ -447,9 +451,13 @@ module gft_frer_records
   // Read the outcome lane's own record
   assign self_rec = read_rec(records, d_rec);
 
+  assign row_write = d_valid && (d_op.kind == OpTable) && d_op.tbl_write && !d_op.tbl_counter &&
+      !d_op.tbl_err;
+
   assign cut_live = (d_op.kind == OpCut) && d_op.flag && d_op.has_row && self_rec.valid &&
       (self_rec.stream == d_op.stream) && (self_rec.seq == d_op.seq) &&
-      (self_rec.role == FrerAccepted) && (self_rec.state != RecLost) && !self_rec.committed;
+      (self_rec.role == FrerAccepted) && (self_rec.state != RecLost) && !self_rec.committed &&
+      !self_rec.stale;
 
   // Find the partners of the outcome lane's operation, including the
   // record that this cycle's header makes, which comes first. A record
@@ -458,9 +466,10 @@ module gft_frer_records
     for (int unsigned i = 0; i < NumRec; i++) begin
       match[i] = records[i].valid && (records[i].role != FrerDiscarded) &&
           (records[i].stream == d_op.stream) && (records[i].seq == d_op.seq) &&
-          (RecW'(i) != d_rec) && !(side_release && (RecW'(i) == side_d_op.rec));
+          (records[i].stale == self_rec.stale) && (RecW'(i) != d_rec) &&
+          !(side_release && (RecW'(i) == side_d_op.rec));
     end
-    h_join = h_d_valid && h_alloc && (h_alloc_role != FrerDiscarded) &&
+    h_join = h_d_valid && h_alloc && (h_alloc_role != FrerDiscarded) && !self_rec.stale &&
         (h_d_op.req.stream == d_op.stream) && (h_d_op.req.seq == d_op.seq);
   end
 
@@ -534,6 +543,7 @@ module gft_frer_records
         // Header
         if (header) begin
           records[i].valid <= 1'b1;
+          records[i].stale <= 1'b0;
           records[i].stream <= h_d_op.req.stream;
           records[i].seq <= h_d_op.req.seq;
           records[i].slot <= h_d_op.req.slot;
@@ -563,8 +573,8 @@ module gft_frer_records
             OpDone: begin
               if (own) records[i].valid <= 1'b0;
               if (match[i] || (header && h_join)) begin
-                records[i].role  <= FrerAccepted;
-                records[i].state <= RecLost;
+                records[i].role <= FrerAccepted;
+                if (!self_rec.stale) records[i].state <= RecLost;
               end
             end
             // A good cut-through copy commits at once and makes its partners
@@ -586,6 +596,12 @@ module gft_frer_records
         end
 
         if (leaving[i] || (header && h_leaving)) records[i].lost_counted <= 1'b1;
+
+        // Mark the records of a rewritten row, the header of this cycle too
+        if (row_write && ((records[i].valid && (records[i].stream == d_op.stream)) ||
+                          (header && (h_d_op.req.stream == d_op.stream)))) begin
+          records[i].stale <= 1'b1;
+        end
       end
 
       for (int unsigned c = 0; c < NumCtx; c++) begin
@@ -657,10 +673,10 @@ module gft_frer_records
   else $error("gft_frer_records: commit of context %0d slot %0d number %0d stream %0d %s",
               cut_msg.ctx, cut_msg.slot, cut_msg.seq, cut_msg.stream, "names two records");
 
-  // The waits of one context run out at least 53.76 cycles apart, and one
+  // The waits of one context run out at least 41.92 cycles apart, and one
   // release is taken a cycle, so a release waits at most
-  // floor(N / (1 - N / 53.76)) cycles behind those of other contexts
-  localparam int unsigned ExpireWaitBound = (NumPorts * 5376) / (5376 - 100 * NumPorts);
+  // floor(N / (1 - N / 41.92)) cycles behind those of other contexts
+  localparam int unsigned ExpireWaitBound = (NumPorts * 4192) / (4192 - 100 * NumPorts);
 
   for (genvar i = 0; i < NumRec; i++) begin : g_expiries
     int unsigned expire_wait;
@@ -686,8 +702,9 @@ module gft_frer_records
       side_d_valid && (side_d_op.kind inside {OpEnd, OpDone}) && side_self.cut &&
       (side_self.role == FrerAccepted) && !side_self.committed && !side_wait_left);
 
-  // Only frames that end good wait, and they end at least 53.76 cycles
-  // apart, so a free place is always found
+  // Only frames that end good wait, their last words are at least 41.92
+  // cycles apart, and every kept record is gone 220 cycles after its last
+  // word, so a free place is always found
   aside_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) side_d_valid && side_keep |->
       side_aside_free)
@@ -730,9 +747,10 @@ module gft_frer_records
     else $error("gft_frer_records: end message of context %0d does not match its next record", i);
   end
 
-  // Remember the numbers released when their wait ran out
+  // Remember the frames released when their wait ran out. Frames of two
+  // streams can share a context, slot and number, so all three are kept.
   logic [NumRec-1:0] expired_once;
-  logic [SeqW-1:0] expired_seq[NumRec];
+  gft_frer_rec_t expired_frame[NumRec];
   logic late_cut;
   logic d_late_cut;
 
@@ -745,7 +763,7 @@ module gft_frer_records
       end
       if (side_release && (side_d_op.kind == OpExpire)) begin
         expired_once[RecIdxW'(side_d_op.rec)] <= 1'b1;
-        expired_seq[RecIdxW'(side_d_op.rec)]  <= side_self.seq;
+        expired_frame[RecIdxW'(side_d_op.rec)] <= side_self;
       end
     end
   end
@@ -756,11 +774,13 @@ module gft_frer_records
     for (int unsigned k = 0; k < CutPlaces; k++) begin
       if ((k < FrerRecPerCtx || has_places(32'(cut_msg.ctx))) &&
           expired_once[RecIdxW'(cut_index(32'(cut_msg.ctx), k))] &&
-          (expired_seq[RecIdxW'(cut_index(32'(cut_msg.ctx), k))] == cut_msg.seq))
+          names_frame(cut_msg, expired_frame[RecIdxW'(cut_index(32'(cut_msg.ctx), k))]))
         late_cut = 1'b1;
       if ((k < FrerRecPerCtx || has_places(32'(d_op.ctx))) &&
           expired_once[RecIdxW'(cut_index(32'(d_op.ctx), k))] &&
-          (expired_seq[RecIdxW'(cut_index(32'(d_op.ctx), k))] == d_op.seq))
+          (expired_frame[RecIdxW'(cut_index(32'(d_op.ctx), k))].seq == d_op.seq) &&
+          (expired_frame[RecIdxW'(cut_index(32'(d_op.ctx), k))].stream == d_op.stream) &&
+          (expired_frame[RecIdxW'(cut_index(32'(d_op.ctx), k))].slot == d_op.slot))
         d_late_cut = 1'b1;
     end
   end

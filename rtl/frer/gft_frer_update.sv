@@ -26,6 +26,7 @@ module gft_frer_update
     input  logic                            self_valid,
     input  gft_frer_rec_state_e             self_state,
     input  logic                            self_committed,
+    input  logic                            self_stale,
     input  logic                            self_parked,
     input  logic                            self_lost_counted,
     input  logic                            self_discarded,
@@ -88,6 +89,7 @@ module gft_frer_update
 
   // Behind the window, as a late copy can find its number
   logic behind_window;
+  logic stale_seen;
 
   // Rogue ahead of the window
   logic rogue_ahead;
@@ -167,6 +169,10 @@ module gft_frer_update
 
   assign behind_window = !ahead && !in_window;
 
+  // A copy from before a row write has no partners after it, so its number
+  // is checked against the new history at its end
+  assign stale_seen = self_stale && !self_committed && !row.take_any && seen;
+
   // A number the history length or more ahead is rogue under the rule of
   // IEEE 802.1CB. The restart rule takes it up to half the sequence space
   // less the history, so that no late copy of the old window looks ahead of
@@ -189,9 +195,10 @@ module gft_frer_update
         ((latent_time - row.latent_reset_at) >= {row.cfg.latent_reset_period, LatentUnitW'(0)});
   end
 
-  // A number that a cut-through copy committed is not committed again at done
-  assign commit = ((op.kind == OpDone) && op.flag && (self_state == RecPassed) && !self_committed) ||
-      ((op.kind == OpCut) && cut_commit);
+  // A number that a cut-through copy committed is not committed again at
+  // done, and a record from before a row write commits nothing
+  assign commit = ((op.kind == OpDone) && op.flag && (self_state == RecPassed) && !self_committed &&
+                   !self_stale) || ((op.kind == OpCut) && cut_commit);
 
   // Apply one operation
   always_comb begin
@@ -273,10 +280,10 @@ module gft_frer_update
             increment[CntDiscarded] = 1;
           end
         end else begin
-          pass = op.flag && (self_state == RecWait) && !self_parked &&
+          pass = op.flag && (self_state == RecWait) && !self_parked && !stale_seen &&
               (self_committed || row.take_any || !behind_window);
-          if (op.flag &&
-              ((self_state == RecLost) || (self_parked && (self_state == RecWait)))) begin
+          if (op.flag && ((self_state == RecLost) ||
+                          ((self_state == RecWait) && (self_parked || stale_seen)))) begin
             increment[CntDiscarded] = 1;
           end
           if (op.flag && (self_state == RecWait) && !self_parked && !self_committed &&

@@ -144,6 +144,7 @@ module tb_frer;
     int unsigned state;  // 0 wait, 1 passed, 2 lost
     bit lost_counted;
     int unsigned discard;  // 0 none, 1 duplicate, 2 rogue
+    bit stale;  // made before a write of its stream's row
   } model_rec_t;
 
   model_row_t rows[NumStreams];
@@ -240,7 +241,7 @@ module tb_frer;
     match_count  = 0;
     partner_lost = 0;
     foreach (recs[i]) begin
-      if (recs[i].valid && recs[i].discard == 0 && recs[i].stream == q.stream &&
+      if (recs[i].valid && recs[i].discard == 0 && !recs[i].stale && recs[i].stream == q.stream &&
           recs[i].seq == q.seq) begin
         match_count++;
         if (recs[i].state == 2) partner_lost = 1;
@@ -277,6 +278,7 @@ module tb_frer;
     recs[idx].parked = (a.role == FrerParked);
     recs[idx].state = 0;
     recs[idx].lost_counted = 0;
+    recs[idx].stale = 0;
     recs[idx].discard = (a.reason == DropFrerRogue) ? 2 : (a.reason == DropFrerDuplicate) ? 1 : 0;
     return a;
   endfunction
@@ -313,13 +315,19 @@ module tb_frer;
       bit [15:0] behind;
       bit [15:0] delta;
       bit behind_window;
+      bit stale_seen;
       r = rows[recs[idx].stream];
       delta = recs[idx].seq - r.recovery;
       behind = r.recovery - recs[idx].seq;
       behind_window = !r.take_any && !(delta != 0 && delta < 16'h8000) && behind >= r.hist_len;
-      pass = good && recs[idx].state == 0 && !behind_window;
+      // A copy from before a row write is a duplicate once the new stream
+      // committed its number
+      stale_seen = recs[idx].stale && !r.take_any && !(delta != 0 && delta < 16'h8000) &&
+          behind < r.hist_len && r.history[behind];
+      pass = good && recs[idx].state == 0 && !behind_window && !stale_seen;
       model_late_rogue = good && recs[idx].state == 0 && behind_window;
       if (model_late_rogue) rows[recs[idx].stream].counters[3]++;
+      if (good && recs[idx].state == 0 && stale_seen) rows[recs[idx].stream].counters[1]++;
     end
     if (good && recs[idx].state == 2) rows[recs[idx].stream].counters[1]++;
     if (pass) begin
@@ -328,7 +336,8 @@ module tb_frer;
       if (!recs[idx].parked) begin
         foreach (recs[i]) begin
           if (i != idx && recs[i].valid && recs[i].discard == 0 &&
-              recs[i].stream == recs[idx].stream && recs[i].seq == recs[idx].seq)
+              recs[i].stale == recs[idx].stale && recs[i].stream == recs[idx].stream &&
+              recs[i].seq == recs[idx].seq)
             recs[i].parked = 0;
         end
       end
@@ -345,12 +354,14 @@ module tb_frer;
       errors++;
       return;
     end
-    if (admitted) model_commit(recs[idx].stream, recs[idx].seq, recs[idx].lost_counted);
+    // A copy from before a write of its row commits nothing
+    if (admitted && !recs[idx].stale)
+      model_commit(recs[idx].stream, recs[idx].seq, recs[idx].lost_counted);
     foreach (recs[i]) begin
-      if (i != idx && recs[i].valid && recs[i].discard == 0 &&
+      if (i != idx && recs[i].valid && recs[i].discard == 0 && recs[i].stale == recs[idx].stale &&
           recs[i].stream == recs[idx].stream && recs[i].seq == recs[idx].seq) begin
         recs[i].parked = 0;
-        if (admitted) recs[i].state = 2;
+        if (admitted && !recs[idx].stale) recs[i].state = 2;
       end
     end
     recs[idx].valid = 0;
@@ -410,6 +421,7 @@ module tb_frer;
       rows[s].take_any = 1;
       rows[s].gen = 0;
       rows[s].last_pass = now.tick;
+      foreach (recs[i]) if (recs[i].valid && recs[i].stream == s) recs[i].stale = 1;
     end
     return a;
   endfunction
@@ -741,13 +753,14 @@ module tb_frer;
 
   // Present one end until it is taken
   task automatic offer_end(input int unsigned ctx, input bit slot, input bit good,
-                           input bit ended_bad);
+                           input bit ended_bad, input bit over_sdu = 1'b0);
     @(negedge clk);
     end_valid[ctx] = 1'b1;
     end_msg[ctx].ctx = CtxW'(ctx);
     end_msg[ctx].slot = slot;
     end_msg[ctx].good = good;
     end_msg[ctx].ended_bad = ended_bad;
+    end_msg[ctx].over_sdu = over_sdu;
     forever begin
       #1;
       if (end_ready[ctx]) break;
@@ -759,14 +772,14 @@ module tb_frer;
 
   // Offer an end message; returns once it was taken
   task automatic send_end(input int unsigned ctx, input bit slot, input bit good,
-                          input bit ended_bad = 1'b0);
+                          input bit ended_bad = 1'b0, input bit over_sdu = 1'b0);
     forever begin
       while (discard_first(ctx)) @(negedge clk);
       end_port[ctx].get(1);
       if (!discard_first(ctx)) break;
       end_port[ctx].put(1);
     end
-    offer_end(ctx, slot, good, ended_bad);
+    offer_end(ctx, slot, good, ended_bad, over_sdu);
     end_port[ctx].put(1);
   endtask
 
@@ -1373,15 +1386,16 @@ module tb_frer;
     settle();
   endtask
 
-  // A number passed before its stream returned to take-any and committed
-  // behind the new window drew no lost count, so none is taken back
+  // A number passed before its row was written again commits nothing when
+  // its done message comes after the write, so the new window and the lost
+  // count stay as the new stream left them
   task automatic case_take_any_commit(input int unsigned s);
     bit a;
     bit b;
     bit pass;
     longint unsigned lost_before;
     gft_tbl_rsp_t answer;
-    $display("tb_frer: late commit after a return to take-any");
+    $display("tb_frer: done message of a copy passed before its row was written");
     write_stream(s, 3, fit(4));
     clear_counters(s);
     a = next_slot(0);
@@ -1396,8 +1410,9 @@ module tb_frer;
     deliver(1, b, s, 16'd1200);
     send_done(0, a, 1);
     settle();
-    expect_counter(s, 4, 0, "1011 committed behind the window after take-any");
-    expect_counter(s, 0, 3, "1010, 1200 and 1011 passed");
+    expect_counter(s, 4, 0, "no number lost after the row write");
+    expect_counter(s, 0, 2, "1010 and 1200 passed, 1011 committed nothing");
+    expect_counter(s, 2, 0, "nothing out of order");
 
     // A number counted lost while pending still has its count taken back
     a = next_slot(0);
@@ -2227,43 +2242,203 @@ module tb_frer;
     settle();
   endtask
 
-  // Good frames truncated one after another at the port rate, each with a
-  // cut-through copy that fails, so every wait runs out. Frames of at least
-  // 64 bytes end at least 53.76 cycles apart, so the first place aside is
-  // free again before the seventh end.
-  task automatic case_cut_wait_spaced(input int unsigned s, input int unsigned waits);
+  // Good frames truncated one after another, each with a cut-through copy
+  // that fails, so every wait runs out. The last words come a given number
+  // of hundredths of a cycle apart: 5376 for 64-byte frames at a 12-byte
+  // gap, 4192 at the shortest spacing that Receive allows. Every frame must
+  // find a place aside, and the headers after them wrap the whole ring
+  // while the last records are still kept.
+  task automatic case_cut_wait_spaced(input int unsigned s, input int unsigned waits,
+                                      input int unsigned spacing, input bit [15:0] first);
     bit a;
     bit pass;
     bit slot;
+    int unsigned after;
     longint unsigned start;
-    $display("tb_frer: %0d truncated frames of one context at the port rate, no commits", waits);
+    $display("tb_frer: %0d truncated frames of one context %0d.%02d cycles apart, no commits",
+             waits, spacing / 100, spacing % 100);
     write_stream(s, 3, fit(8));
     clear_counters(s);
-    start = cycle;
+    after = gft_frer_pkg::FrerRecPerCtx + 1;
+    start = cycle + 20;
     for (int unsigned i = 0; i < waits; i++) begin
+      longint unsigned word_at;
       slot = next_slot(0);
-      header(0, slot, s, 16'(140 + i));
-      cut_decision(0, slot, 16'(140 + i));
-      while (cycle < start + (i * 5376 + 99) / 100) @(posedge clk);
+      header(0, slot, s, first + 16'(i));
+      cut_decision(0, slot, first + 16'(i));
+      word_at = start + (i * spacing) / 100;
+      check(cycle <= word_at, $sformatf("frame %0d ready by its last word", i));
+      while (cycle < word_at) @(posedge clk);
+      last_word[0] = word_at;
+      last_word_set[0] = 1'b1;
       send_end(0, slot, 0);
     end
-    for (int unsigned n = 140 + waits; n < 140 + waits + 4; n++) begin
+    for (int unsigned n = 0; n < after; n++) begin
       a = next_slot(0);
-      header(0, a, s, 16'(n));
-      expect_role(0, a, FrerAccepted, DropNone, $sformatf("%0d accepted after %0d waits", n, waits));
+      header(0, a, s, first + 16'(waits + n));
+      expect_role(0, a, FrerAccepted, DropNone,
+                  $sformatf("%0d accepted after %0d waits", first + 16'(waits + n), waits));
       if (rsp_got[a].role == FrerAccepted) begin
         finish(0, a, 1, 1, pass);
-        check(pass, $sformatf("%0d passes after %0d waits", n, waits));
+        check(pass, $sformatf("%0d passes after %0d waits", first + 16'(waits + n), waits));
       end
     end
     repeat (gft_frer_pkg::FrerCutWait + 40) @(posedge clk);
-    expect_counter(s, 0, 4, "only the numbers after the waits passed");
+    expect_counter(s, 0, after, "only the numbers after the waits passed");
     expect_counter(s, 1, 0, "no copy discarded");
     settle();
   endtask
 
+  // Frames over their stream's max SDU, each with a cut-through copy, which
+  // is stomped. Each record is released at its end, so the other path's
+  // parked copy of the first number passes without waiting for the commit
+  // wait, and seven such frames at the shortest spacing need no place aside.
+  task automatic case_cut_over_sdu(input int unsigned s, input int unsigned frames);
+    bit b;
+    bit pass;
+    bit parked_pass;
+    bit parked_done;
+    bit slot;
+    longint unsigned end_at;
+    longint unsigned verdict_at;
+    longint unsigned start;
+    $display("tb_frer: %0d frames over their max SDU with cut-through copies", frames);
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+
+    // Park the other path's copy of the first number, then end the first
+    // frame over its max SDU
+    slot = next_slot(0);
+    header(0, slot, s, 16'd1500);
+    expect_role(0, slot, FrerAccepted, DropNone, "1500 accepted");
+    cut_decision(0, slot, 16'd1500);
+    b = next_slot(1);
+    header(1, b, s, 16'd1500);
+    expect_role(1, b, FrerParked, DropNone, "other path's 1500 parked");
+    parked_done = 1'b0;
+    fork
+      begin
+        send_end(1, b, 1);
+        wait_verdict(1, b, parked_pass);
+        verdict_at = cycle;
+        if (parked_pass) send_done(1, b, 1);
+        parked_done = 1'b1;
+      end
+    join_none
+    end_at = cycle;
+    send_end(0, slot, 0, 0, 1);
+    wait (parked_done);
+    $display("tb_frer: parked 1500 judged %0d cycles after the end over max SDU",
+             verdict_at - end_at);
+    check(parked_pass, "parked 1500 passes after the end over max SDU");
+    check(verdict_at < end_at + MessageBound + 20,
+          $sformatf("parked 1500 judged %0d cycles after the end, want below %0d",
+                    verdict_at - end_at, MessageBound + 20));
+    settle();
+    expect_counter(s, 0, 1, "1500 passed once by the parked copy");
+
+    // Frames over their max SDU at the shortest spacing keep no record
+    start = cycle + 20;
+    for (int unsigned i = 0; i < frames; i++) begin
+      longint unsigned word_at;
+      slot = next_slot(0);
+      header(0, slot, s, 16'(1501 + i));
+      cut_decision(0, slot, 16'(1501 + i));
+      word_at = start + (i * 4192) / 100;
+      while (cycle < word_at) @(posedge clk);
+      last_word[0] = word_at;
+      last_word_set[0] = 1'b1;
+      send_end(0, slot, 0, 0, 1);
+    end
+    settle();
+    for (int unsigned i = 0; i < frames; i++) begin
+      b = next_slot(1);
+      header(1, b, s, 16'(1501 + i));
+      expect_role(1, b, FrerAccepted, DropNone,
+                  $sformatf("other path's %0d accepted after the end over max SDU", 1501 + i));
+      if (rsp_got[2+b].role == FrerAccepted) begin
+        finish(1, b, 1, 1, pass);
+        check(pass, $sformatf("other path's %0d passes", 1501 + i));
+      end
+    end
+    settle();
+    expect_counter(s, 0, frames + 1, "every number passed once");
+    expect_counter(s, 1, 0, "no copy discarded");
+  endtask
+
+  // Copies passed or kept before their stream's row is written again. Their
+  // done message and cut-through commit come after the write and commit
+  // nothing, so the new stream's first numbers are accepted and pass.
+  task automatic case_commit_after_write(input int unsigned s);
+    bit a;
+    bit kept;
+    bit pass;
+    $display("tb_frer: commits of copies from before a row write");
+    write_stream(s, 3, fit(8));
+    a = next_slot(0);
+    deliver(0, a, s, 16'd30000);
+
+    // A copy passed at its end, and a truncated one kept for its commit
+    a = next_slot(0);
+    header(0, a, s, 16'd30001);
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "30001 passed at its end");
+    kept = next_slot(1);
+    header(1, kept, s, 16'd30002);
+    expect_role(1, kept, FrerAccepted, DropNone, "30002 accepted");
+    cut_decision(1, kept, 16'd30002);
+    send_end(1, kept, 0);
+
+    // Write the row, then commit both
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    send_done(0, a, 1);
+    cut_good(1, kept, 16'd30002, s);
+    settle();
+    expect_counter(s, 0, 0, "nothing committed after the row write");
+
+    // The new stream's numbers from 0 on
+    for (int n = 0; n < 4; n++) begin
+      a = next_slot(0);
+      header(0, a, s, 16'(n));
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("new number %0d accepted", n));
+      if (rsp_got[a].role == FrerAccepted) begin
+        finish(0, a, 1, 1, pass);
+        check(pass, $sformatf("new number %0d passes", n));
+      end
+    end
+    settle();
+    expect_counter(s, 0, 4, "the four new numbers passed");
+    expect_counter(s, 2, 0, "nothing out of order");
+    expect_counter(s, 3, 0, "nothing rogue");
+
+    // A header of an old number after the write is judged afresh, not
+    // parked against a record from before it
+    kept = next_slot(1);
+    header(1, kept, s, 16'd30010);
+    expect_role(1, kept, FrerAccepted, DropNone, "30010 before the write accepted");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    a = next_slot(0);
+    header(0, a, s, 16'd30010);
+    expect_role(0, a, FrerAccepted, DropNone, "30010 after the write accepted");
+    if (rsp_got[a].role == FrerAccepted) begin
+      finish(0, a, 1, 1, pass);
+      check(pass, "30010 after the write passes");
+    end
+    send_end(1, kept, 1);
+    wait_verdict(1, kept, pass);
+    check(!pass, "30010 from before the write discarded at its end");
+    if (pass) send_done(1, kept, 1);
+    settle();
+    expect_counter(s, 0, 1, "30010 committed once, by the copy after the write");
+    expect_counter(s, 1, 1, "30010 from before the write counted discarded");
+    repeat (gft_frer_pkg::FrerCutWait + 40) @(posedge clk);
+  endtask
+
   // The same truncated frames, with the first end taken late. Its record
-  // is released 292 cycles after its last word all the same, so the
+  // is released 192 cycles after its last word all the same, so the
   // seventh frame finds a place aside, and the other path's parked copy of
   // the first number passes once that wait has run out.
   task automatic case_cut_wait_late(input int unsigned s, input int unsigned waits,
@@ -2727,12 +2902,12 @@ module tb_frer;
     settle();
   endtask
 
-  // Longest path to a cut-through commit after its stored frame's end, in
-  // cycles from the end's execute stage to the commit's issue: a delay line
-  // of 64, one into the egress FIFO, eight pops at most 3 cycles apart, 3 to
-  // report, and 200 for the commit queue on 16 ports, less the 3 stages from
-  // the end's issue to its execute stage
-  localparam int unsigned CutPathLongest = 64 + 1 + 8 * 3 + 3 + 200 - 3;
+  // Longest path to a cut-through commit after its stored frame's last
+  // word, which the end here is taken at, to the commit's issue: a delay
+  // line of 64, eight pops of the egress FIFO at most 3 cycles apart, 3 for
+  // an inserted tag, the egress register and 96 for the second commit of a
+  // context in the queue on 16 ports
+  localparam int unsigned CutPathLongest = 64 + 8 * 3 + 3 + 1 + 96;
 
   // A stored frame fails and its good cut-through copy takes the longest path
   task automatic case_cut_longest(input int unsigned s);
@@ -2771,12 +2946,15 @@ module tb_frer;
       send_end(1, b, 1);
     join_none
     // The queue's entry and output register come first
-    while (cycle < end_at + 3 + CutPathLongest - 3) @(negedge clk);
+    while (cycle < end_at + CutPathLongest - 3) @(negedge clk);
     check(!verdict_seen[2+b], "parked 110 held until the commit");
     cut_good(0, a, 16'd110);
     cut_at = cycle - 1;
-    check(cut_at == end_at + 3 + CutPathLongest, $sformatf(
-          "commit taken %0d cycles after the end's execute stage", cut_at - end_at - 3));
+    check(cut_at == end_at + CutPathLongest, $sformatf(
+          "commit taken %0d cycles after the end", cut_at - end_at));
+    check(cut_at + 3 <= end_at + gft_frer_pkg::FrerCutWait, $sformatf(
+          "commit executed %0d cycles after the end, within the wait of %0d",
+          cut_at + 3 - end_at, gft_frer_pkg::FrerCutWait));
     wait_verdict(1, b, pass);
     check(!pass, "parked 110 discarded after the late commit");
     settle();
@@ -3030,7 +3208,8 @@ module tb_frer;
     case_cut_wait_ring(NumStreams - 3);
     case_cut_wait_many(NumStreams - 6, 3);
     case_cut_wait_many(NumStreams - 7, gft_frer_pkg::FrerAsidePerCtx);
-    case_cut_wait_spaced(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1);
+    case_cut_wait_spaced(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1, 5376, 16'd140);
+    case_cut_wait_spaced(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1, 4192, 16'd400);
     case_cut_wait_late(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1, 40);
     case_cut_wait_late(NumStreams - 10, gft_frer_pkg::FrerAsidePerCtx + 1, 100);
     case_cut_bad_many(NumStreams - 11, gft_frer_pkg::FrerAsidePerCtx + 3);
@@ -3047,6 +3226,8 @@ module tb_frer;
     case_cut_same_number(NumStreams - 3, NumStreams - 4, NumStreams - 5);
     case_cut_streams_share(NumStreams - 3, NumStreams - 4, NumStreams - 5, NumStreams - 6);
     case_latent_sweep(NumStreams - 8);
+    case_cut_over_sdu(NumStreams - 9, gft_frer_pkg::FrerAsidePerCtx + 1);
+    case_commit_after_write(NumStreams - 11);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

@@ -1573,12 +1573,23 @@ slot and number.
        ending good but refused, keep seven records together, because six
        frame spacings (307 cycles) are shorter than the kept record's wait
        of 292 cycles plus its release (317 cycles).
-     - Open. A wait of 192 cycles was built and passed the FRER unit test,
-       but in the Verilator build of ``frer_slot_report_after_done`` a
-       cut-through copy sent with ``CT_DELAY`` 64 then committed after its
-       record's wait ran out (assertion ``cut_within_wait``), so the
-       292-cycle wait stays. Listed in the known issues.
-     - None in the suite.
+     - Fixed. The wait is 192 cycles. A trace of
+       ``frer_slot_report_after_done`` with that wait, in Verilator and in
+       the simulator, showed that the failure of ``cut_within_wait`` came
+       from the assertion: F3's copy reported 66 cycles after its last word
+       and found no record because F3's done message had committed it, and
+       the assertion matched the report to F1's expired record by number
+       alone, although F1 belongs to another stream. The assertion now
+       compares stream, slot and number. The path from the last word to the
+       commit queue is 92 cycles on every build (delay line 64, egress FIFO
+       24, a pushed tag 3, egress register 1), and a commit executes within
+       127, 159 and 191 cycles on the 3-, 8- and 16-port builds. A kept
+       record is gone within 198, 204 and 220 cycles, and six spacings of
+       the shortest good frames take 251.52 cycles. FRER and cut-through
+       gives the steps.
+     - ``frer`` unit test, phase of seven truncated frames 41.92 cycles
+       apart followed by a whole ring of headers (fails on the 292-cycle
+       wait).
    * - FCT-02
      - High
      - A parked copy of the same stream and number can share context and
@@ -1592,21 +1603,28 @@ slot and number.
      - Low
      - The rule of Copies and records leaves out that a record whose wait
        has run out is released.
-     - Open, wording.
+     - Mended in the text.
      - None.
    * - FCT-04
      - Low
      - A frame over its stream's max SDU is kept for its whole wait,
        although no cut-through copy of it can commit.
-     - Open. The release at the end needs a bit of the end message. Listed
-       in the known issues.
-     - None.
+     - Fixed. The writer sets ``over_sdu`` in the end message, and FRER
+       gives such a record no wait, so it is released at its end.
+     - ``frer`` unit test, phase of frames over max SDU with a parked copy
+       and seven such frames at the shortest spacing (fails before the
+       change).
    * - FCT-05
      - Medium
      - After a row write, the commit of a record from before it restarts
        the window of the new stream far from its numbers.
-     - Open. Not introduced by the change. Listed in the known issues.
-     - None.
+     - Fixed. A row write marks the records of its stream as belonging to
+       the old stream. They are no partners of later records, their done
+       messages and cut-through commits commit nothing, and a good end of
+       one is discarded when the new stream has committed its number
+       (Copies and records).
+     - ``frer`` unit test, phase of commits of copies from before a row
+       write, and the take-any phase (both fail before the change).
    * - FCT-06
      - Low
      - A truncated end can hold its context's end stage for 401 cycles on

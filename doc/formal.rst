@@ -338,12 +338,17 @@ leaves, and the stored copies of the same frame may still pass. The jobs
 ``frer_bmc`` and ``frer_cover`` keep three paths and tie the cut-through
 inputs off.
 
-The wait of a kept record for its commit runs for 292 cycles from the
+The wait of a kept record for its commit runs for 192 cycles from the
 frame's last word, so no trace of the bounded job reaches its end, and the release held while the
 record's own commit is queued is not proved here. The Murphi models cover
 the end of the wait and the held release with the cuts given in their own
 chapter, and the unit test of FRER drives the commit queue and the release
 rule.
+
+The harness keeps ``over_sdu`` of the end message clear and writes the
+stream's row only once, so the release of a frame over its max SDU at its
+end and the rule for records from before a row write are checked by the
+unit test of FRER only.
 
 Every port of the unit that the harness drives is wired in one block of
 the harness, so a change of the unit's ports is made there alone.

@@ -176,21 +176,14 @@ Open faults
   a pending base into one about 2^47 s ahead, and no register withdraws a
   pending commit (TBW-02), and an old cycle that starts while a commit is
   still being resolved can break the extension rule (TBW-07).
-* A frame over its stream's max SDU keeps its FRER record aside until its
-  wait runs out, although no cut-through copy of it can commit (FCT-04), and
-  the commit of a record from before a row write is taken against the new
-  row, where with take-any set it can restart the window far from the new
-  stream's numbers (FCT-05). Found by review of the specification, with no
-  test.
-* The six places aside of an express context hold every kept record only
-  while the last words of the context's good frames are at least 53.76
-  cycles apart (64-byte frames with a 12-byte gap). Receive accepts frames
-  closer together, and seven 64-byte frames at an 8-byte gap, each kept
-  for a commit that never comes, need a seventh place, so the assertion
-  ``aside_never_full`` fails and a later header of the context is
-  discarded (finding FCT-01). A wait of 192 cycles would cover the shortest
-  spacing but let a cut-through commit with ``CT_DELAY`` 64 come after the
-  wait. Found by review of the specification, with no test in the suite.
+* The commit queue holds two commits of each express context. Its depth
+  rests on the first of two waiting commits being taken within 48 cycles
+  on the 16-port build. While every context keeps the commit class busy, a
+  context's commits are taken up to 48 cycles apart, and a run of five or
+  more good cut-through frames of one context at the shortest spacing of
+  41.92 cycles (FRER and cut-through) then brings reports faster than
+  that, so a report could find two commits waiting (assertion
+  ``one_number_waits``). Found by reasoning, with no test.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -423,7 +416,7 @@ Verification gaps
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace
-  reaches the end of a kept record's 292-cycle wait. The harness gives each
+  reaches the end of a kept record's 192-cycle wait. The harness gives each
   end that does not pass an elapsed count of 0 or 511, so only a release at
   the end itself is reached. It runs two paths, and no more than one good
   cut-through copy per path is on its way at a time.

@@ -314,7 +314,9 @@ Header pipeline
 
 A copy with role ``FrerAccepted``, ``FrerParked`` or ``FrerDiscarded`` (a
 copy that FRER dropped at its header) sends one end message when its frame
-ends, good or bad. A frame that ended bad gets no verdict, and its writer
+ends, good or bad. The message carries ``over_sdu`` when the frame is
+longer than its stream's max SDU, and FRER then keeps no record of it for
+a cut-through commit. A frame that ended bad gets no verdict, and its writer
 moves on once the end is taken. FRER counts a ``FrerDiscarded`` copy when
 its end was not bad and answers it with a verdict that does not pass.
 After the verdict, a passed copy is enqueued and then sends one done

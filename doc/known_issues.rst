@@ -176,32 +176,6 @@ Open faults
   a pending base into one about 2^47 s ahead, and no register withdraws a
   pending commit (TBW-02), and an old cycle that starts while a commit is
   still being resolved can break the extension rule (TBW-07).
-* A frame over its stream's max SDU keeps its FRER record aside until its
-  wait runs out, although no cut-through copy of it can commit (FCT-04), and
-  the commit of a record from before a row write is taken against the new
-  row, where with take-any set it can restart the window far from the new
-  stream's numbers (FCT-05). Found by review of the specification.
-  ``make top TEST=frer_over_sdu_parked`` fails in all four rounds: the other
-  path's copy is parked behind the kept record, the second frame behind it
-  gives it up, and the number is lost. ``make top
-  TEST=frer_row_write_commit`` fails in every round: the new stream's
-  numbers 0 to 4 are counted rogue, and none leaves. After the first round
-  the model's own errors follow from the copies that never left.
-* The six places aside of an express context hold every kept record only
-  while the last words of the context's good frames are at least 53.76
-  cycles apart (64-byte frames with a 12-byte gap). Receive accepts frames
-  closer together, and seven 64-byte frames at an 8-byte gap, each kept
-  for a commit that never comes, need a seventh place, so the assertion
-  ``aside_never_full`` fails and a later header of the context is
-  discarded (finding FCT-01). A wait of 192 cycles would cover the shortest
-  spacing but let a cut-through commit with ``CT_DELAY`` 64 come after the
-  wait. Found by review of the specification. ``make top
-  TEST=frer_aside_shortest_gap`` sends such seven frames, and it passes on
-  the 8-port build, where the first record was released before the
-  seventh frame's end message was taken (the release waits at most 9
-  cycles there). A seventh place is needed only when the first release
-  waits close to its bound of 22 cycles on the 16-port build, and no test
-  loads the releases of other contexts at that moment.
 * Copies that cut through to one port in frames 51.2 cycles apart, each
   truncated at a queue max SDU of 40 bytes, with ``CT_DELAY`` 64, stop
   that port. A probe (``frer_aside_shortest_gap`` with every kept frame to
@@ -216,6 +190,14 @@ Open faults
   60-byte frame (without FCS) leave with a good FCS, where Contents and
   errors asks for a stomped one. Found by a probe, which is not in the
   suite.
+* The commit queue holds two commits of each express context. Its depth
+  rests on the first of two waiting commits being taken within 48 cycles
+  on the 16-port build. While every context keeps the commit class busy, a
+  context's commits are taken up to 48 cycles apart, and a run of five or
+  more good cut-through frames of one context at the shortest spacing of
+  41.92 cycles (FRER and cut-through) then brings reports faster than
+  that, so a report could find two commits waiting (assertion
+  ``one_number_waits``). Found by reasoning, with no test.
 * CPU extraction uses only the idle slots of the access wheel, so it can
   pause inside a frame while every port is busy.
 * A lost start that finds seven empty frames waiting passes no frame, and
@@ -458,7 +440,7 @@ Verification gaps
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace
-  reaches the end of a kept record's 292-cycle wait. The harness gives each
+  reaches the end of a kept record's 192-cycle wait. The harness gives each
   end that does not pass an elapsed count of 0 or 511, so only a release at
   the end itself is reached. It runs two paths, and no more than one good
   cut-through copy per path is on its way at a time.

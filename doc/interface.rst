@@ -1220,12 +1220,20 @@ next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
 
 While the express context of a port has nothing to read, its reader reads
-ahead the frame table row and first beat of one head frame, that of the
-highest express class that can go now (its gate open, its credit not
-negative and its head fitting before the close when read ahead) or else of
-the highest express class that has a frame. On the 8- and 16-port builds a
-pick of that frame reaches the wire within 15 cycles (187.5 ns), and its P
-is taken with that delay. The first beat of the 3-port build holds only 16 bytes, too few for
+ahead the frame table row and first beat of one head frame. It takes the
+head of the first of these that exists:
+
+* the highest express class that can go now (its gate open, its credit not
+  negative and its head fitting before the close when read ahead),
+* the highest express class that has a frame and whose gate opens at the
+  next change of the port's gate list, when that change is less than
+  16,328 ns (the longest span) ahead,
+* the highest express class that has a frame.
+
+A class that has just opened at that change keeps the read-ahead for one
+more cycle, until the scheduler shows it able to go. On the 8- and 16-port
+builds a pick of that frame reaches the wire within 15 cycles (187.5 ns),
+and its P is taken with that delay. The first beat of the 3-port build holds only 16 bytes, too few for
 the frame editor to start, so there P keeps the full delay from pick to
 wire (23 cycles, 287.5 ns). A port with ``PREEMPT_EN``
 set reads an express head ahead only while no preemptable frame is picked
@@ -1234,7 +1242,9 @@ or in progress.
 In the same way, while no preemptable frame is picked or in progress on a
 port with ``PREEMPT_EN`` set, its preemptable reader reads ahead the head
 frame of the highest preemptable class that can go now (as above, with the
-hold clear), or else of the highest preemptable class that has a frame. On
+hold clear), else of the highest preemptable class that has a frame and
+opens at the next change within 16,328 ns, or else of the highest
+preemptable class that has a frame. On
 the 8- and 16-port builds a pick of that frame reaches the wire within 17
 cycles (212.5 ns), and its P is taken with that delay. The 3-port build
 keeps the full delay for it, as for an express frame. A resend held by the

@@ -69,7 +69,12 @@ Targets missed
   one read ahead, and an express frame while a preemptable one is picked or
   in progress still get the longer projection. A resend held by the
   scheduler is read ahead in place of the head of its class, in either
-  context. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of the
+  context. While no class of a context can go, the head of the highest
+  class that opens at the next change of the list, within 16,328 ns, is
+  read ahead, so a class that opens first after an early end is picked
+  with the shorter projection. A class that the list opens two or more
+  changes ahead is still read ahead only when it is the highest with a
+  frame. In ``make top TEST=guard_tight CFG=GftCfgLarge`` every one of the
   256 lone frames now starts in the window in which it fits, within 175 ns
   of the first cycle in which it fits. With only the express head read
   ahead, 116 of 384 frames went to a later window, and the largest delay
@@ -219,13 +224,6 @@ Open faults
   its class, picks only those held resends until one of their gates opens
   (finding RPC-04). The class rule appears to keep a reader from reaching
   that state, but this rests on reasoning only.
-* In ``make top TEST=ends_resend_per_class CFG=GftCfgLarge`` six Starts
-  after an early end come 50 to 175 ns after the model's bound, and one
-  class 2 frame starts 452 ns after its class opens. While no class can go,
-  the read-ahead names the held resend of a class shut for 120 us, so the
-  frame of the class that opens first is picked without read-ahead (up to
-  575 ns from pick to wire on this build). The gate status gives no time at
-  which a shut gate opens. The 3- and 8-port builds pass.
 * The handshake that gives the scheduler a reader's resend is combinational
   across the reader, the port slice and the scheduler (a priority choice
   over six entries and a class lookup). The classes that the readers show

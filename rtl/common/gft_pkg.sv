@@ -535,11 +535,15 @@ package gft_pkg;
   } gft_commit_status_t;
 
   // Gate states and, per class, the low 32 bits of the linear time up to
-  // which the gate stays open
+  // which the gate stays open, and the gates of the list's next change with
+  // the low 32 bits of its time
   typedef struct packed {
     logic [MaxGates-1:0]         open;
     logic [MaxClasses-1:0][31:0] open_until;
     logic                        hold;
+    logic                        next_valid;
+    logic [MaxGates-1:0]         next_open;
+    logic [31:0]                 next_ns;
   } gft_gate_status_t;
 
   // Timestamp FIFO entry

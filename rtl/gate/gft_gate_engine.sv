@@ -182,6 +182,7 @@ module gft_gate_engine
   logic shadow_quiet;
   logic shadow_after_far;
   logic [2:0] ready_age;
+  logic swap_next;
 
   // Arbitrate the one RAM port, trackers first
   assign grant_main = main_req;
@@ -606,6 +607,17 @@ module gft_gate_engine
 
   assign gate.open = MaxGates'(main_gates[NumGates-1:0]);
   assign gate.hold = main_hold;
+
+  // Show the next change of the list for the readers' read-ahead. The
+  // pending swap comes first when there is no list yet or it holds the next
+  // entry back.
+  assign swap_next = main_state.pending && main_near && first.ready &&
+      (!main_state.active || main_blocked);
+  assign gate.next_valid = swap_next ||
+      (main_state.active && main_state.nxt_ready && !main_blocked);
+  assign gate.next_open = swap_next ? MaxGates'(first.gates[NumGates-1:0]) :
+      MaxGates'(main_state.nxt_gates[NumGates-1:0]);
+  assign gate.next_ns = swap_next ? pend.change : main_state.nxt_start;
 
 `ifndef SYNTHESIS
   write_held :

@@ -334,7 +334,8 @@ module gft_egr_proj
   // the check inputs feed only the checks
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{ct_claim, take_ahead, check_pre_busy, check_pre_free, gate.hold};
+  assign unused_inputs = ^{ct_claim, take_ahead, check_pre_busy, check_pre_free, gate.hold,
+                           gate.next_valid, gate.next_open, gate.next_ns};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

@@ -171,6 +171,9 @@ module gft_egr_sched
   logic [31:0] pre_ahead_first_q;
   logic [NumClasses-1:0] pre_ahead_q;
   logic [ClassW-1:0] pre_ahead_tc;
+  logic [NumClasses-1:0] opening;
+  logic [NumClasses-1:0] opening_q;
+  logic [NumClasses-1:0] opening_named;
   logic [IndexW-1:0] winner_x;
   logic [IndexW-1:0] winner_p;
   logic take_x;
@@ -376,18 +379,44 @@ module gft_egr_sched
     end
   end
 
+  // Find the classes whose gates open at the next change of the list, when
+  // that change is less than the longest span ahead. A change further off
+  // leaves time for frames of other classes to arrive first.
+  always_comb begin
+    opening = '0;
+    if (!IsCpu && gate.next_valid && $signed(gate.next_ns - now_ns) < $signed(LongestSpanNs)) begin
+      opening = gate.next_open[NumClasses-1:0] & ~gate.open[NumClasses-1:0];
+    end
+  end
+
+  // Keep a class that has just opened named for one more cycle, until the
+  // ranking shows it able to go, so that its read-ahead is not dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opening_q <= '0;
+    end else begin
+      opening_q <= opening;
+    end
+  end
+
+  assign opening_named = opening | opening_q;
+
   // Name the head for the reader to read ahead, the highest express class
-  // that can go now or else the highest with a frame, with a held resend
-  // standing for the head of its class. A class counts as
-  // able to go only when its head fits, because a head that waits for its
-  // next window would take the read-ahead from a class about to open. A
-  // port that preempts reads ahead only while its preemptable context is
-  // idle, because the extra read could take the preemptable reader's slot.
+  // that can go now, else the highest whose gate opens at the next change,
+  // else the highest with a frame, with a held resend standing for the head
+  // of its class. A class counts as able to go only when its head fits,
+  // because a head that waits for its next window would take the
+  // read-ahead from a class about to open. A port that preempts reads ahead
+  // only while its preemptable context is idle, because the extra read
+  // could take the preemptable reader's slot.
   always_ff @(posedge clk or negedge rst_n) begin
     logic any_now;
+    logic any_next;
     logic any_head;
     logic [ClassW-1:0] tc_now;
+    logic [ClassW-1:0] tc_next;
     logic [ClassW-1:0] tc_head;
+    logic [ClassW-1:0] tc_name;
     logic [CellW-1:0] frame_of[NumClasses];
     if (!rst_n) begin
       ahead_valid <= 1'b0;
@@ -395,8 +424,10 @@ module gft_egr_sched
       ahead_tc <= '0;
     end else begin
       any_now = 1'b0;
+      any_next = 1'b0;
       any_head = 1'b0;
       tc_now = '0;
+      tc_next = '0;
       tc_head = '0;
       for (int c = 0; c < NumClasses; c++) begin
         frame_of[c] = held_valid[c] ? held_frame[c] : qhead[c].entry.frame;
@@ -407,12 +438,17 @@ module gft_egr_sched
             any_now = 1'b1;
             tc_now  = ClassW'(c);
           end
+          if (opening_named[c]) begin
+            any_next = 1'b1;
+            tc_next  = ClassW'(c);
+          end
         end
       end
+      tc_name = any_now ? tc_now : any_next ? tc_next : tc_head;
       ahead_valid <= !IsCpu && !soft_reset && any_head &&
           (!pre_on || (pre_count == '0 && !pre_active_q && !take_p));
-      ahead_tc <= any_now ? tc_now : tc_head;
-      ahead_frame <= frame_of[IndexW'(any_now ? tc_now : tc_head)];
+      ahead_tc <= tc_name;
+      ahead_frame <= frame_of[IndexW'(tc_name)];
     end
   end
 
@@ -422,9 +458,12 @@ module gft_egr_sched
   // whose requests go first in the port's read share.
   always_ff @(posedge clk or negedge rst_n) begin
     logic any_now;
+    logic any_next;
     logic any_head;
     logic [ClassW-1:0] tc_now;
+    logic [ClassW-1:0] tc_next;
     logic [ClassW-1:0] tc_head;
+    logic [ClassW-1:0] tc_name;
     logic [CellW-1:0] frame_of[NumClasses];
     if (!rst_n) begin
       pre_ahead_valid <= 1'b0;
@@ -432,8 +471,10 @@ module gft_egr_sched
       pre_ahead_tc <= '0;
     end else begin
       any_now = 1'b0;
+      any_next = 1'b0;
       any_head = 1'b0;
       tc_now = '0;
+      tc_next = '0;
       tc_head = '0;
       for (int c = 0; c < NumClasses; c++) begin
         frame_of[c] = held_valid[c] ? held_frame[c] : qhead[c].entry.frame;
@@ -444,12 +485,17 @@ module gft_egr_sched
             any_now = 1'b1;
             tc_now  = ClassW'(c);
           end
+          if (opening_named[c]) begin
+            any_next = 1'b1;
+            tc_next  = ClassW'(c);
+          end
         end
       end
+      tc_name = any_now ? tc_now : any_next ? tc_next : tc_head;
       pre_ahead_valid <= !IsCpu && !soft_reset && pre_on && any_head && pre_count == '0 &&
           !pre_active_q && !take_p && !resend_take && !(|held_clear);
-      pre_ahead_tc <= any_now ? tc_now : tc_head;
-      pre_ahead_frame <= frame_of[IndexW'(any_now ? tc_now : tc_head)];
+      pre_ahead_tc <= tc_name;
+      pre_ahead_frame <= frame_of[IndexW'(tc_name)];
     end
   end
 
@@ -898,8 +944,8 @@ module gft_egr_sched
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{now.ptp, now.lin[63:32], now.tick, now.tick_pulse,
-                           gate.open[MaxGates-1:NumClasses], port_cfg, step.split,
-                           step.split_sec, step.split_ns};
+                           gate.open[MaxGates-1:NumClasses], gate.next_open[MaxGates-1:NumClasses],
+                           port_cfg, step.split, step.split_sec, step.split_ns};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

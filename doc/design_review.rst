@@ -1229,20 +1229,26 @@ waits in the reader (Early end at a gate close).
      - Two frames of one class are picked, the first is handed back at a
        swap, and the second, checked again at its Start, still fits and is
        sent before the first one's resend.
-     - Fixed for the express context. The scheduler hands an express
-       frame back at its Start while a resend of its class is held or a
-       reader shows one. A held resend picked again is handed back only
-       while one of its class picked again before it waits. A reader shows the class of a frame it still closes, and
-       refuses picks in the cycle in which a cut end is reported too. A
-       preemptable frame is still not held back, and the merge sublayer's
-       gate check at its first word refuses it unless the gate opens again
-       within the drop (known issues).
+     - Fixed for both contexts. The scheduler hands an express frame back
+       at its Start while a resend of its class is held or a reader shows
+       one. A held resend picked again is handed back only while one of its
+       class picked again before it waits. A reader shows the class of a
+       frame it still closes, and refuses picks in the cycle in which a cut
+       end is reported too. The scheduler names the same classes for the
+       next preemptable frame to enter the merge sublayer, taking that
+       frame's own pick to tell a held resend picked again, and the merge
+       sublayer refuses the frame at its first word as one whose gate is
+       shut.
      - ``egr_sched`` unit test, phase of a frame whose class has an older
-       frame to resend at its Start, which fails with the rule taken out.
-       ``egr_share`` unit test, class order check of the phase of resends
-       held per class, which now also flags a pick in the cycle of the
-       report. No top-level case drives the gate open again within the
-       drop.
+       frame to resend at its Start, which fails with the rule taken out,
+       and phase of preemptable frames picked behind an early end of their
+       class, which finds 19 first words out of class order with the
+       preemptable rule taken out. ``egr_share`` unit test, class order
+       check of the phase of resends held per class, which now also flags
+       a pick in the cycle of the report. Top-level case
+       ``ends_preemptable_order`` on the 8- and 16-port builds, in which
+       six of 16 rounds sent the second frame ahead of the first one's
+       resend on the 8-port build before the change.
    * - RPC-02
      - High
      - A resend of class 5 is picked again and the class's held place is

@@ -336,7 +336,9 @@ A swap can also pull in the close of a preemptable frame that has been
 picked but has not reached the merge sublayer. The merge sublayer checks
 the gate of the frame's class when it takes the frame's first word, and
 hands the frame back unsent when that gate is shut or closes less than
-250 ns later. No word of the frame is sent and it takes no frame number.
+250 ns later. It also hands back a frame that an older frame of its class
+waits to be sent ahead of (see Early end at a gate close). No word of the
+frame is sent and it takes no frame number.
 It is held and sent again like a frame ended early. A frame needs at least
 576 ns of wire time, so a frame that could end before its close is never
 handed back this way.
@@ -1529,11 +1531,14 @@ is picked when its own gate next allows, whatever the gates of the other
 classes, and the frames of its class that were still queued at its end
 leave after it.
 
-A preemptable frame is not held back this way. One picked behind a frame
-of its class that the merge sublayer refuses, abandons or ends by the gate
-rule is refused at its own first word, because the gate is then shut or
-closes less than 250 ns later, unless the gate opens again before that
-word is taken.
+A preemptable frame is held back by the same rule when the merge sublayer
+takes its first word. The merge sublayer then refuses it, as one whose gate
+is shut, while the scheduler holds a resend of its class or a reader shows
+one. A held resend picked again is refused only while a resend of its class
+that was picked again before it and ended again waits. A preemptable frame
+picked behind a frame of its class that the merge sublayer refuses,
+abandons or ends by the gate rule therefore leaves after that frame's
+resend, also when its gate opens again before its first word is taken.
 
 When the port is put in soft reset, the held resends and those waiting in
 the readers are released with the frame being sent. Unlike that frame,

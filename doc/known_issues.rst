@@ -210,16 +210,11 @@ Open faults
   10 bytes can then underrun and leave stomped. At the stated bound a model
   of the path keeps one cycle of margin. No test drives words off the
   schedule.
-* A preemptable frame picked behind a frame of its class that the merge
-  sublayer refuses, abandons or ends by the gate rule is not held back. It
-  is refused at its own first word only because its gate is then shut or
-  closes within 250 ns, so a gate that opens again before that word is
-  taken lets it leave ahead of the resend (finding RPC-01, open for the
-  preemptable context). Found by reasoning, with no test.
 * A reader shows the class of a cut frame that has already left it only
   once the frames ahead of it have settled, and an express frame of that
-  class whose Start check falls in that wait is not held back. No bound on
-  that wait is derived. Found by reasoning, with no test.
+  class whose Start check falls in that wait, or a preemptable frame whose
+  first word reaches the merge sublayer in it, is not held back. No bound
+  on that wait is derived. Found by reasoning, with no test.
 * A context whose reader keeps six resends, each behind a held resend of
   its class, picks only those held resends until one of their gates opens
   (finding RPC-04). The class rule appears to keep a reader from reaching

@@ -24,6 +24,7 @@ task automatic run_test_egress_ends(input string name, output bit known);
     "ends_held_express": t_ends_held_express();
     "ends_pick_behind_drop": t_ends_pick_behind_drop();
     "ends_resend_per_class": t_ends_resend_per_class();
+    "ends_preemptable_order": t_ends_preemptable_order();
     default: known = 1'b0;
   endcase
 endtask
@@ -566,4 +567,104 @@ task automatic t_ends_resend_per_class();
   end
   ends_report();
   check(m_ends_judged() > 0, "some Start after an end was judged against the bound of a queued frame");
+endtask
+
+// ------------------------------------------------------------------
+// Order of a preemptable class behind an early end
+
+// Lengths of the four class 0 frames of round r, as received, each used once in a run. The first
+// is long, so that it is on the wire when a swap ends it, and the second is picked behind it.
+function automatic int ends_pre_len(input int r, input int k);
+  int lens[4] = '{1522, 1000, 200, 120};
+  return lens[k] - 2 * r;
+endfunction
+
+// Class 0 is preemptable on port PeTx, which preempts with class NC - 1 express. In each round
+// four class 0 frames are queued behind shut gates and every gate opens, so the first frame A is
+// on the wire with the second frame B picked behind it. A late swap ends A near its end and
+// shuts class 0 for only a few tens of ns. An express frame picked around A's end keeps B's first
+// word out of the merge sublayer until its Start, so that class 0 is often open again when that
+// word is taken. B must then be refused, and every frame of the class must leave in the order of
+// its queue, A's resend first. The model checks that order for every frame, and the test checks
+// it from the log of the port.
+task automatic t_ends_preemptable_order();
+  localparam int Rounds = 16;
+  localparam longint Queue = 40000;
+  localparam longint After = 300000;
+  localparam int ExpressLen = 300;
+  longint shuts[4] = '{20, 40, 20, 60};
+  longint dmac;
+  gate_setup();
+  m_strict_gates(1);
+  dmac = mac('h0200, 'h0000_0667);
+  fdb_add(dmac, 1, 1 << PeTx, 1'b1);
+  preempt_cfg(PeTx, 1 << (NC - 1), 64);
+  mm_set_min_frag(PeTx, 64);
+  apb_sync();
+  max_cycles = 400000 + Rounds * 40000;
+  for (int r = 0; r < Rounds; r++) begin
+    longint s0, t_sfd, change, shut, express_end;
+    int logged, cuts0, ahead, lead;
+    int at[4];
+    ahead = 90 + 10 * (r % 3);
+    lead = 560 + 7 * r;
+    shut = shuts[r % 4];
+    logged = tx_log_len[PeTx].size();
+    cuts0 = int'(m_ends_seen(PeTx));
+
+    // queue the frames behind shut gates, then open every gate
+    ends_write_list(PeTx, '{0, ends_all()}, '{Queue, After});
+    gcl_commit(PeTx, 2, longint'(ptp_ns) + 3000, Queue + After, 0);
+    gcl_wait_swap(PeTx);
+    begin
+      int unsigned ns;
+      bit err;
+      rd_raw(GFT_GATE_BASE(PeTx) + GFT_GCL_SWAP_NS, ns, err);
+      s0 = ns;
+    end
+    for (int k = 0; k < 4; k++)
+      send(0, frame(dmac, mac('h0200, 'h0000_0f80 + 16 * r + k), vtag(0, 1), -1, ends_pre_len(r, k)));
+
+    // end the first frame near its end, with an express frame received 600 to 150 ns before the
+    // change, and open the class again soon after
+    ends_wait_start(PeTx, s0 + Queue - 100, 8000, t_sfd);
+    if (t_sfd < 0) continue;
+    change = t_sfd + 8 * (ends_pre_len(r, 0) - 4) - ahead;
+    express_end = change - 600 + 30 * r;
+    send(PeSrc, frame(dmac, mac('h0200, 'h0000_0fc0 + r), vtag(ends_pcp(NC - 1), 1), -1, ExpressLen + 2 * r), 0,
+         cyc + (express_end - 8 * (ExpressLen + 2 * r + 8) - longint'(ptp_ns)) * 10 / 125);
+    ends_write_list(PeTx, '{ends_all() & ~1, ends_all()}, '{shut, After});
+    $display("tb_top: %s round %0d: swap at %0d ns, %0d ns before the end of the frame on the wire, shuts class 0 for %0d ns, express frame received by %0d ns",
+             test_name, r, change, ahead, shut, express_end);
+    ends_commit(PeTx, 2, change, shut + After, lead);
+    drain(60000);
+
+    // one early end, and the order of the class
+    for (int i = logged; i < tx_log_len[PeTx].size(); i++)
+      $display("tb_top: %s round %0d: %0d bytes, delimiter at %0d ns", test_name, r, tx_log_len[PeTx][i],
+               tx_log_sfd[PeTx][i]);
+    check(int'(m_ends_seen(PeTx)) - cuts0 == 1, $sformatf("round %0d: %0d early ends by one late swap", r,
+                                                          int'(m_ends_seen(PeTx)) - cuts0));
+    for (int k = 0; k < 4; k++) begin
+      int copies;
+      // each frame leaves untagged, 4 bytes shorter
+      at[k] = -1;
+      copies = 0;
+      for (int i = logged; i < tx_log_len[PeTx].size(); i++)
+        if (tx_log_len[PeTx][i] == ends_pre_len(r, k) - 4) begin
+          if (at[k] < 0) at[k] = i;
+          copies++;
+        end
+      check(copies == 1, $sformatf("round %0d: the %0d-byte class 0 frame left whole %0d times, once expected", r,
+                                   ends_pre_len(r, k), copies));
+    end
+    for (int k = 1; k < 4; k++)
+      if (at[k] >= 0 && at[k-1] >= 0)
+        check(at[k] > at[k-1], $sformatf("round %0d: the %0d-byte class 0 frame left after the %0d-byte one ahead of it",
+                                         r, ends_pre_len(r, k), ends_pre_len(r, k - 1)));
+  end
+  check(m_ends_cut_resent(PeTx) == m_ends_cut_copies(PeTx), $sformatf("%0d of %0d copies cut were resent whole",
+                                                                      m_ends_cut_resent(PeTx),
+                                                                      m_ends_cut_copies(PeTx)));
+  check(mm_errors() == 0, "mPacket checks");
 endtask

@@ -217,6 +217,7 @@ module gft_port_slice
   logic port_pre_active;
   logic [31:0] port_pre_frag_end_ns;
   logic [31:0] port_pre_until_ns;
+  logic [MaxClasses-1:0] port_pre_withhold;
   logic [31:0] port_pre_fin_ns;
   logic port_pre_begin;
   logic port_pre_sending;
@@ -436,6 +437,7 @@ module gft_port_slice
   gft_pick_t sched_pre_pick;
   logic [1:0] sched_abort;
   logic [31:0] sched_pre_until_ns;
+  logic [NumClasses-1:0] sched_pre_withhold;
   logic pick_valid;
   logic pick_ready;
   gft_pick_t pick;
@@ -459,6 +461,7 @@ module gft_port_slice
   assign port_withhold = sched_withhold;
   assign port_abort = sched_abort;
   assign port_pre_until_ns = sched_pre_until_ns;
+  assign port_pre_withhold = MaxClasses'(sched_pre_withhold);
 
   gft_egr_sched #(
       .CFG (CFG),
@@ -504,6 +507,7 @@ module gft_port_slice
       .abort          (sched_abort),
       .withhold       (sched_withhold),
       .pre_until_ns   (sched_pre_until_ns),
+      .pre_withhold   (sched_pre_withhold),
       .step_ready     (sched_idle_for_step),
       .ct_state       (ct_state),
       .ct_hold        (ct_hold),
@@ -896,6 +900,7 @@ module gft_port_slice
         .abort          (port_abort),
         .line_free_ns   (port_tx_free_ns),
         .pre_until_ns   (port_pre_until_ns),
+        .pre_withhold   (port_pre_withhold),
         .exp_due        (port_exp_due),
         .tx_slot        (tx_valid),
         .exp_valid      (edit_valid),
@@ -938,7 +943,7 @@ module gft_port_slice
     assign mac_tx_abort = port_abort[0];
     assign unused_pre_abort = port_abort[1];
     assign unused_pre_until_ns = port_pre_until_ns;
-    assign unused_exp_due = ^{port_exp_due, port_pre_sending};
+    assign unused_exp_due = ^{port_exp_due, port_pre_sending, port_pre_withhold};
     assign port_pre_active = 1'b0;
     assign port_pre_frag_end_ns = port_tx_free_ns;
     assign port_pre_fin_ns = '0;

@@ -826,6 +826,7 @@ module gft_switch
   logic [NumClasses-1:0] cpu_resend_wait;
   logic [NumClasses-1:0] cpu_resend_again;
   logic [31:0] unused_cpu_pre_until_ns;
+  logic [NumClasses-1:0] unused_cpu_pre_withhold;
   logic unused_cpu_exp_due;
   /* verilator lint_off UNUSEDSIGNAL */
   gft_ct_sched_t unused_cpu_ct_state;
@@ -884,6 +885,7 @@ module gft_switch
       .abort          (unused_cpu_abort),
       .withhold       (unused_cpu_withhold),
       .pre_until_ns   (unused_cpu_pre_until_ns),
+      .pre_withhold   (unused_cpu_pre_withhold),
       .step_ready     (sched_step_ready[CpuPort]),
       .ct_state       (unused_cpu_ct_state),
       .ct_hold        (1'b0),

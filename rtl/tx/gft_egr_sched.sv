@@ -66,6 +66,7 @@ module gft_egr_sched
     output logic          [       1:0] abort,
     output logic                       withhold,
     output logic          [      31:0] pre_until_ns,
+    output logic          [NumClasses-1:0] pre_withhold,
     output logic                       step_ready,
     output ct_sched_t                  ct_state,
     input  logic                       ct_hold,
@@ -135,6 +136,8 @@ module gft_egr_sched
   logic [31:0] pre_end;
   logic [31:0] pre_first_q;
   logic [ClassW-1:0] pre_tc[MaxPrePending];
+  logic [MaxPrePending-1:0] pre_again;
+  logic pre_next;
   logic [1:0] pre_count;
   logic pre_done;
   logic pre_slot;
@@ -648,6 +651,7 @@ module gft_egr_sched
       hold_last <= 1'b0;
       hold_before <= 1'b0;
       pre_moved <= 1'b0;
+      pre_again <= '0;
       for (int k = 0; k < MaxPrePending; k++) begin
         pre_tc[k] <= '0;
       end
@@ -735,9 +739,11 @@ module gft_egr_sched
 
       if (pre_done && pre_count != '0) begin
         pre_tc[0] <= pre_tc[1];
+        pre_again[0] <= pre_again[1];
       end
       if (take_p) begin
         pre_tc[pre_slot] <= ClassW'(winner_p);
+        pre_again[pre_slot] <= from_held_q[winner_p];
       end
       pre_count <= pre_count - 2'(pre_done && pre_count != '0) + 2'(take_p);
 
@@ -812,6 +818,16 @@ module gft_egr_sched
       abort <= {abort_p && !soft_reset, abort_x && !soft_reset};
     end
   end
+
+  // Name the classes whose next preemptable frame is refused at its first
+  // word into the merge sublayer, those with an older frame still to be
+  // resent, as the express context hands one back at its Start. Until the
+  // frame in progress has left, the next to enter is the one picked behind
+  // it. Of a held resend picked again, only a resend picked again before it
+  // and cut again is older.
+  assign pre_next = pre_active_q;
+  assign pre_withhold = (!MergeCapable || pre_count <= 2'(pre_next)) ? '0 :
+      pre_again[pre_next] ? resend_again : (held_valid | resend_wait);
 
   // Close of the gate of the preemptable frame in progress, for its resume
   always_ff @(posedge clk or negedge rst_n) begin

@@ -16,6 +16,7 @@ module gft_mms_tx
     input  logic             [    31:0] line_free_ns,
     input  logic             [    31:0] pre_until_ns,
     input  logic                        exp_due,
+    input  logic             [MaxClasses-1:0] pre_withhold,
     input  logic                        tx_slot,
     input  logic                        exp_valid,
     output logic                        exp_ready,
@@ -181,9 +182,11 @@ module gft_mms_tx
   assign line_clear = !pre_out_valid && owner != OwnPreempt;
 
   // Refuse a frame at its first word when its gate is shut or closes before
-  // the scheduler's end could reach the MAC. The refusal ends the frame as
-  // an abort does while the word is still in the fragmenter, so the MAC
-  // drops it before its Start and the frame is reported cut for a resend.
+  // the scheduler's end could reach the MAC, or when the scheduler withholds
+  // it behind an older frame of its class still to be resent. The refusal
+  // ends the frame as an abort does while the word is still in the
+  // fragmenter, so the MAC drops it before its Start and the frame is
+  // reported cut for a resend.
   always_ff @(posedge clk or negedge rst_n) begin
     logic [31:0] close_ns;
     if (!rst_n) begin
@@ -191,7 +194,7 @@ module gft_mms_tx
     end else begin
       close_ns = gate.open_until[pre_edit.tc];
       refuse <= !soft_reset && pre_valid && pre_ready && pre.sof &&
-          (!gate.open[GateIdxW'(pre_edit.tc)] ||
+          (pre_withhold[pre_edit.tc] || !gate.open[GateIdxW'(pre_edit.tc)] ||
            $signed(close_ns - now.lin[31:0] - StartLeadNs) < 0);
     end
   end

@@ -19,7 +19,7 @@ module tb_egr_sched;
 
   // Cycle watchdog
   initial begin
-    repeat (4_500_000) @(posedge clk);
+    repeat (5_400_000) @(posedge clk);
     $fatal(1, "tb_egr_sched: watchdog expired");
   end
 
@@ -1176,6 +1176,15 @@ module tb_egr_sched;
   int unsigned ctx_seen[NumClasses];
   longint unsigned ctx_pre_seen_at[NumClasses];
   longint unsigned ctx_cfg_at = 0;
+  // Show the classes of the frames returned and not yet held as a reader
+  // does, refuse a preemptable frame that the scheduler withholds at its
+  // start, and check the order of each class at every preemptable start
+  bit ctx_order = 1'b0;
+  logic [NumClasses-1:0] ctx_wait_classes = '0;
+  logic [NumClasses-1:0] ctx_pre_withhold;
+  longint unsigned ctx_wait_at[NumClasses];
+  int unsigned ctx_withheld = 0;
+  int unsigned ctx_behind = 0;
 
   assign ctx_pre_end_ns = ctx_pre_busy ? 32'(ctx_pre_until) : now.lin[31:0];
 
@@ -1218,7 +1227,7 @@ module tb_egr_sched;
       .resend_ready   (ctx_resend_ready),
       .resend         ({ctx_resend_pre, ctx_resend_pick}),
       .resend_room    (),
-      .resend_wait    ('0),
+      .resend_wait    (ctx_order ? ctx_wait_classes : '0),
       .resend_again   ('0),
       .deq_valid      (ctx_deq_valid),
       .deq_tc         (ctx_deq_tc),
@@ -1236,6 +1245,7 @@ module tb_egr_sched;
       .pre_pick       (ctx_pre_pick),
       .abort          (ctx_abort),
       .withhold       (),
+      .pre_withhold   (ctx_pre_withhold),
       .step_ready     (ctx_step_ready),
       .ct_state       (),
       .ct_hold        (1'b0),
@@ -1285,7 +1295,8 @@ module tb_egr_sched;
       if (ctx_express(
               h
           ) == !pre && ctx_seen[h] >= 3 && now.lin + 64'd40_000 < ctx_close[h] &&
-              cycle > ctx_opened[h] + 3 && cycle > ctx_pre_seen_at[h] + 6 && cycle > ctx_cfg_at + 6)
+              cycle > ctx_opened[h] + 3 && cycle > ctx_pre_seen_at[h] + 6 && cycle > ctx_cfg_at + 6 &&
+              !(ctx_order && cycle <= ctx_wait_at[h] + 6))
         check(1'b0, $sformatf("class %0d picked over open class %0d", c, h));
     end
   endtask
@@ -1333,6 +1344,7 @@ module tb_egr_sched;
           r.cls = ctx_pre_pick.tc;
           r.edited = ctx_pre_pick.len;
           r.pre = 1'b1;
+          r.again = ctx_again;
           r.start = cycle + CtxPickToStart;
           ctx_pre_due.push_back(r);
           // The whole frame must fit before its gate closes, except for a
@@ -1372,6 +1384,7 @@ module tb_egr_sched;
         ctx_pre_wire  = ctx_pre_due.pop_front();
         ctx_pre_busy  = 1'b1;
         ctx_pre_until = now.lin + 64'(ctx_wire_ns(ctx_pre_wire.edited));
+        if (ctx_order) ctx_pre_first_word();
       end
       ctx_pre_active <= ctx_pre_busy && now.lin < ctx_pre_until;
 
@@ -1431,6 +1444,11 @@ module tb_egr_sched;
       if (ctx_resend_valid && ctx_resend_ready) begin
         ctx_held[ctx_resend_pick.tc].push_back(ctx_returns.pop_front());
       end
+      ctx_wait_classes <= '0;
+      foreach (ctx_returns[k]) begin
+        ctx_wait_classes[ctx_returns[k].cls] <= 1'b1;
+        ctx_wait_at[ctx_returns[k].cls] = cycle;
+      end
       ctx_resend_valid <= 1'b0;
       if (ctx_returns.size() != 0 && cycle >= ctx_returns[0].start &&
           !(ctx_resend_valid && ctx_resend_ready && ctx_returns.size() == 0)) begin
@@ -1470,6 +1488,30 @@ module tb_egr_sched;
       end
     end
   end
+
+  // Take the first word of a preemptable frame into the line model. A frame
+  // withheld by the scheduler is refused, and its line is busy for two
+  // cycles, as the merge sublayer drops its words. Any other frame that is
+  // not a held resend picked again must find no older frame of its class
+  // returned or held.
+  task automatic ctx_pre_first_word();
+    int unsigned older;
+    older = ctx_held[ctx_pre_wire.cls].size();
+    foreach (ctx_returns[k]) if (ctx_returns[k].cls == ctx_pre_wire.cls) older++;
+    if (ctx_pre_withhold[ctx_pre_wire.cls]) begin
+      ctx_rec_t r;
+      r = ctx_pre_wire;
+      r.start = cycle + 4;
+      ctx_returns.push_back(r);
+      ctx_pre_until = now.lin + 64'd25;
+      ctx_withheld++;
+      if (older != 0) ctx_behind++;
+    end else if (!ctx_pre_wire.again) begin
+      check(older == 0, $sformatf(
+            "preemptable class %0d frame %0d starts ahead of %0d older frames of its class still to be resent",
+            ctx_pre_wire.cls, ctx_pre_wire.id, older));
+    end
+  endtask
 
   // Writes of PORT_PREEMPT while the preemptable context holds frames:
   // PREEMPT_EN cleared, or a preemptable class added to EXPRESS_MASK. At
@@ -1619,6 +1661,18 @@ module tb_egr_sched;
         ctx_close[ctx_pre_wire.cls] = cut;
         ctx_pre_cut_id = (cut >= now.lin + 64'd400 && cut < ctx_pre_until) ? ctx_pre_wire.id : 0;
         ctx_cuts++;
+      end
+      // Close it more often while a frame of its class is picked behind it
+      if (cuts && ctx_order && ctx_pre_busy && u_ctx.pre_count == 2'd2 &&
+          u_ctx.pre_tc[1] == ClassW'(ctx_pre_wire.cls) && ctx_close[ctx_pre_wire.cls] >= ctx_pre_until &&
+          ctx_pre_until > now.lin + 64'd70 && $urandom_range(9) == 0) begin
+        longint unsigned cut;
+        cut = now.lin + 64'($urandom_range(int'(ctx_pre_until - now.lin) - 50, 20));
+        begin
+          ctx_close[ctx_pre_wire.cls] = cut;
+          ctx_pre_cut_id = (cut >= now.lin + 64'd400) ? ctx_pre_wire.id : 0;
+          ctx_cuts++;
+        end
       end
     end
     // Let every pick and resend reach the line before the model is cleared
@@ -2852,6 +2906,16 @@ module tb_egr_sched;
     ctx_run("closes pulled in under the frame on the wire", 800_000, 1'b1);
     check(ctx_aborts > 10 && ctx_pre_aborts > 5 && ctx_resent > 10, "early ends and resends seen");
     check(ctx_pre_early > 3, $sformatf("preemptable frames ended ahead of their close: %0d", ctx_pre_early));
+
+    // The same with the classes of the returned frames shown, so that a
+    // preemptable frame picked behind one of its class that ends early is
+    // refused and leaves after that frame's resend
+    ctx_order = 1'b1;
+    ctx_run("preemptable frames picked behind an early end of their class", 500_000, 1'b1);
+    ctx_order = 1'b0;
+    $display("tb_egr_sched: %0d preemptable frames withheld, %0d of them behind an older frame of their class",
+             ctx_withheld, ctx_behind);
+    check(ctx_behind > 3, $sformatf("preemptable frames withheld behind an early end: %0d", ctx_behind));
 
     // A resend held in each context when the port enters soft reset is
     // handed back to its reader at once, without a dequeue

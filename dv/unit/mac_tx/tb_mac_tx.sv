@@ -124,6 +124,7 @@ module tb_mac_tx;
       .line_free_ns   (free_ns_b),
       .pre_until_ns   ('0),
       .exp_due        (1'b0),
+      .pre_withhold   ('0),
       .tx_slot        (1'b0),
       .exp_valid      (in_valid),
       .exp_ready      (ready_b),

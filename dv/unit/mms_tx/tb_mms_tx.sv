@@ -149,6 +149,7 @@ module tb_mms_tx;
       .line_free_ns   (free_ns),
       .pre_until_ns   (pre_until_ns),
       .exp_due        (exp_due),
+      .pre_withhold   ('0),
       .tx_slot        (tx_valid),
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),

@@ -336,9 +336,9 @@ A swap can also pull in the close of a preemptable frame that has been
 picked but has not reached the merge sublayer. The merge sublayer checks
 the gate of the frame's class when it takes the frame's first word, and
 hands the frame back unsent when that gate is shut or closes less than
-250 ns later. It also hands back a frame that an older frame of its class
-waits to be sent ahead of (see Early end at a gate close). No word of the
-frame is sent and it takes no frame number.
+250 ns later. It also hands back a frame while an older frame of its class
+is still to be resent (see Early end at a gate close). No word of the frame
+is sent and it takes no frame number.
 It is held and sent again like a frame ended early. A frame needs at least
 576 ns of wire time, so a frame that could end before its close is never
 handed back this way.

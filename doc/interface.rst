@@ -336,7 +336,9 @@ A swap can also pull in the close of a preemptable frame that has been
 picked but has not reached the merge sublayer. The merge sublayer checks
 the gate of the frame's class when it takes the frame's first word, and
 hands the frame back unsent when that gate is shut or closes less than
-250 ns later. No word of the frame is sent and it takes no frame number.
+250 ns later. It also hands back a frame while an older frame of its class
+is still to be resent (see Early end at a gate close). No word of the frame
+is sent and it takes no frame number.
 It is held and sent again like a frame ended early. A frame needs at least
 576 ns of wire time, so a frame that could end before its close is never
 handed back this way.
@@ -1280,12 +1282,20 @@ next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
 
 While the express context of a port has nothing to read, its reader reads
-ahead the frame table row and first beat of one head frame, that of the
-highest express class that can go now (its gate open, its credit not
-negative and its head fitting before the close when read ahead) or else of
-the highest express class that has a frame. On the 8- and 16-port builds a
-pick of that frame reaches the wire within 15 cycles (187.5 ns), and its P
-is taken with that delay. The first beat of the 3-port build holds only 16 bytes, too few for
+ahead the frame table row and first beat of one head frame. It takes the
+head of the first of these that exists:
+
+* the highest express class that can go now (its gate open, its credit not
+  negative and its head fitting before the close when read ahead),
+* the highest express class that has a frame and whose gate opens at the
+  next change of the port's gate list, when that change is less than
+  16,328 ns (the longest span) ahead,
+* the highest express class that has a frame.
+
+A class that has just opened at that change keeps the read-ahead for one
+more cycle, until the scheduler shows it able to go. On the 8- and 16-port
+builds a pick of that frame reaches the wire within 15 cycles (187.5 ns),
+and its P is taken with that delay. The first beat of the 3-port build holds only 16 bytes, too few for
 the frame editor to start, so there P keeps the full delay from pick to
 wire (23 cycles, 287.5 ns). A port with ``PREEMPT_EN``
 set reads an express head ahead only while no preemptable frame is picked
@@ -1294,7 +1304,9 @@ or in progress.
 In the same way, while no preemptable frame is picked or in progress on a
 port with ``PREEMPT_EN`` set, its preemptable reader reads ahead the head
 frame of the highest preemptable class that can go now (as above, with the
-hold clear), or else of the highest preemptable class that has a frame. On
+hold clear), else of the highest preemptable class that has a frame and
+opens at the next change within 16,328 ns, or else of the highest
+preemptable class that has a frame. On
 the 8- and 16-port builds a pick of that frame reaches the wire within 17
 cycles (212.5 ns), and its P is taken with that delay. The 3-port build
 keeps the full delay for it, as for an express frame. A resend held by the
@@ -1579,11 +1591,14 @@ is picked when its own gate next allows, whatever the gates of the other
 classes, and the frames of its class that were still queued at its end
 leave after it.
 
-A preemptable frame is not held back this way. One picked behind a frame
-of its class that the merge sublayer refuses, abandons or ends by the gate
-rule is refused at its own first word, because the gate is then shut or
-closes less than 250 ns later, unless the gate opens again before that
-word is taken.
+A preemptable frame is held back by the same rule when the merge sublayer
+takes its first word. The merge sublayer then refuses it, as one whose gate
+is shut, while the scheduler holds a resend of its class or a reader shows
+one. A held resend picked again is refused only while a resend of its class
+that was picked again before it and ended again waits. A preemptable frame
+picked behind a frame of its class that the merge sublayer refuses,
+abandons or ends by the gate rule therefore leaves after that frame's
+resend, also when its gate opens again before its first word is taken.
 
 When the port is put in soft reset, the held resends and those waiting in
 the readers are released with the frame being sent. Unlike that frame,

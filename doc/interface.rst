@@ -1219,6 +1219,30 @@ either context. The
 next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
 
+The time a class's gate next closes is taken from its gate engine, which
+reports it for every open class as ``open_until``. From the cycle after a
+class opens, ``open_until`` is exactly the class's next close whenever that
+close lies within 16,800 ns of the time, and at least 16,800 ns ahead
+otherwise. The 16,800 ns cover 400 ns from pick to wire, the longest frame
+(16,328 ns) and the margin, so the fit of every head is judged against its
+true close. In the cycle in which the class opens, ``open_until`` still
+holds a time at or before the time, so the class is not eligible in that
+cycle. A list of 100 ns entries can close a class every 200 ns, which is
+102 closes in the 20,480 ns that the engine looks ahead, and the rule holds
+however often a class closes. The bound is never later than the true close.
+In the 20,480 ns after a swap's commit resolves or a step applies, the
+engine reads the list again from its next entry, and a bound can lie short
+of the 16,800 ns until it has read that far.
+
+=========================  =========  =========  ==========
+Build                      3 ports    8 ports    16 ports
+=========================  =========  =========  ==========
+Classes with a bound       2          8          4
+Closes queued per class    32         32         32
+Closes per class, at most  102        102        102
+in 20,480 ns
+=========================  =========  =========  ==========
+
 While the express context of a port has nothing to read, its reader reads
 ahead the frame table row and first beat of one head frame, that of the
 highest express class that can go now (its gate open, its credit not

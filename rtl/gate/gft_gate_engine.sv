@@ -105,6 +105,7 @@ module gft_gate_engine
   logic grant_read;
   logic grant_rescan;
   logic grant_walk;
+  logic rescan_turn;
 
   // Trackers
   gft_gcl_track_t main_state;
@@ -190,8 +191,23 @@ module gft_gate_engine
   assign gcl_wr_ready = !clearing && !main_req && !shadow_req && !first_req;
   assign grant_write = gcl_wr_ready && gcl_wr_valid;
   assign grant_read = gcl_wr_ready && !gcl_wr_valid && admin_rd_pending;
-  assign grant_rescan = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && rescan_req;
-  assign grant_walk = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && !rescan_req && walk_req;
+  assign grant_rescan = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && rescan_req &&
+      (!walk_req || rescan_turn);
+  assign grant_walk = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && walk_req &&
+      (!rescan_req || !rescan_turn);
+
+  // Alternate the walker and the rescan while both read
+  // The rescan also refills the queues of closes and can read for long
+  // stretches, and the walker must still keep its lead on the time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rescan_turn <= 1'b0;
+    end else if (grant_rescan) begin
+      rescan_turn <= 1'b0;
+    end else if (grant_walk) begin
+      rescan_turn <= 1'b1;
+    end
+  end
 
   assign admin_bank = !main_state.list.bank;
 

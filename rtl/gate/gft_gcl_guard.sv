@@ -58,8 +58,15 @@ module gft_gcl_guard
   localparam int unsigned LookAheadNs = 20480;
   localparam gft_gcl_ns_t OpenEndedNs = 32'd1 << 30;
   // Closes held per class between the time and the walker
-  localparam int unsigned CloseDepth = 16;
+  localparam int unsigned CloseDepth = 32;
   localparam int unsigned CountW = $clog2(CloseDepth + 1);
+  // A queued close lies less than 2^15 ns from the time, so its low 16 bits
+  // are kept and the rest is taken from the time
+  localparam int unsigned CloseW = 16;
+  // A lost class left out of the running refill restarts it with this many
+  // closes left, or with fewer while the refill carries an open class
+  localparam int unsigned RefillAt = 28;
+  localparam int unsigned RefillUrgent = 8;
 
   logic [31:0] bound_q[NumBound];
   logic [31:0] bound_d[NumBound];
@@ -107,14 +114,27 @@ module gft_gcl_guard
   logic quiet;
 
   // Closes ahead of the time, as the walker passed them
-  logic [31:0] close_q[NumBound][CloseDepth];
-  logic [31:0] close_d[NumBound][CloseDepth];
-  logic [CloseDepth-1:0] gap_q[NumBound];
-  logic [CloseDepth-1:0] gap_d[NumBound];
+  logic [CloseW-1:0] close_q[NumBound][CloseDepth];
+  logic [CloseW-1:0] close_d[NumBound][CloseDepth];
   logic [CountW-1:0] count_q[NumBound];
   logic [CountW-1:0] count_d[NumBound];
   logic [NumBound-1:0] lost_q;
   logic [NumBound-1:0] lost_d;
+  logic [31:0] tail_q[NumBound];
+  logic [31:0] tail_d[NumBound];
+  logic [NumBound-1:0] tail_valid_q;
+  logic [NumBound-1:0] tail_valid_d;
+  logic [NumBound-1:0] serve_q;
+  logic [NumBound-1:0] serve_d;
+  logic [NumBound-1:0] refill_open_q;
+  logic [NumBound-1:0] refill_open_d;
+  logic [NumBound-1:0] refill_close;
+  logic [NumBound-1:0] walk_after_tail;
+  logic [NumBound-1:0] refill_after_tail;
+  logic [NumBound-1:0] refill_push;
+  logic refill_due;
+  logic refill_met;
+  logic refill_load;
   logic [NumBound-1:0] walk_open_q;
   logic [NumBound-1:0] walk_open_d;
   gft_gcl_ns_t walked_end_q;
@@ -123,10 +143,11 @@ module gft_gcl_guard
   gft_gcl_ns_t walk_end_now;
   logic [NumBound-1:0] walk_open_now;
   logic [NumBound-1:0] walk_close;
+  logic signed [CloseW-1:0] head_ahead[NumBound];
+  logic signed [CloseW-1:0] second_ahead[NumBound];
   logic [NumBound-1:0] head_passed;
   logic [NumBound-1:0] second_passed;
   logic [NumBound-1:0] close_ahead;
-  logic [NumBound-1:0] close_gap;
   logic [NumBound-1:0] queue_clear;
   logic [31:0] close_next[NumBound];
 
@@ -204,8 +225,9 @@ module gft_gcl_guard
   // Rescan from the main tracker for classes that reopened behind the walker
   assign rescan_load = restart_q || rescan_start_q;
   assign rescan_pos_in = restart_q ? '0 : start_pos;
+  assign refill_met = gcl_reached32(rescan_position, walk_position);
   assign handover = rescan_active && !rescan_load &&
-      (gcl_reached32(rescan_position, walk_position) || (mask_q == '0));
+      (refill_met || ((mask_q == '0) && ((serve_q & lost_q) == '0)));
   assign rescan_stop = handover;
   assign rescan_busy = (rescan_active && !handover) || rescan_start_q;
 
@@ -269,18 +291,37 @@ module gft_gcl_guard
 
   always_comb begin
     for (int c = 0; c < NumBound; c++) begin
-      head_passed[c] = (count_q[c] != '0) && gcl_reached32(now_ns, close_q[c][0]);
-      second_passed[c] = (count_q[c] > CountW'(1)) && gcl_reached32(now_ns, close_q[c][1]);
+      head_ahead[c] = signed'(close_q[c][0] - now_ns[CloseW-1:0]);
+      second_ahead[c] = signed'(close_q[c][1] - now_ns[CloseW-1:0]);
+      head_passed[c] = (count_q[c] != '0) && (head_ahead[c] <= 0);
+      second_passed[c] = (count_q[c] > CountW'(1)) && (second_ahead[c] <= 0);
       close_ahead[c] = (count_q[c] != '0) &&
           (!head_passed[c] || ((count_q[c] > CountW'(1)) && !second_passed[c]));
-      close_next[c] = head_passed[c] ? close_q[c][1] : close_q[c][0];
-      close_gap[c] = head_passed[c] ? gap_q[c][1] : gap_q[c][0];
+      close_next[c] = now_ns + 32'(head_passed[c] ? second_ahead[c] : head_ahead[c]);
       queue_clear[c] = (count_q[c] == '0) || ((count_q[c] == CountW'(1)) && head_passed[c]) ||
           ((count_q[c] == CountW'(2)) && second_passed[c]);
       walk_open_now[c] = walk_step ? walk_out_gates[c] : walk_open_q[c];
       walk_close[c] = walk_step && walk_open_q[c] && !walk_out_gates[c];
+      refill_close[c] = rescan_out_valid && !quiet && refill_open_q[c] && !rescan_out_gates[c];
+      walk_after_tail[c] = !tail_valid_q[c] || gcl_before32(tail_q[c], walk_out_start);
+      refill_after_tail[c] = !tail_valid_q[c] || gcl_before32(tail_q[c], rescan_out_start);
+      refill_push[c] = refill_close[c] && lost_q[c] && serve_q[c] && refill_after_tail[c];
     end
   end
+
+  // Restart the refill for a lost class that it no longer serves
+  // A class left out waits until half its queue is free, so that a class
+  // that keeps its queue full does not restart the refill at every close.
+  always_comb begin
+    refill_due = 1'b0;
+    for (int c = 0; c < NumBound; c++) begin
+      if (lost_q[c] && !serve_q[c] && (count_q[c] <= CountW'(RefillAt)) &&
+          ((mask_q == '0) || (count_q[c] <= CountW'(RefillUrgent)))) begin
+        refill_due = 1'b1;
+      end
+    end
+  end
+  assign refill_load = rescan_start_q && !restart_q;
 
   // A class that reopens while the rescan runs waits for the next rescan,
   // because restarting the running one could keep it from ever finishing
@@ -314,37 +355,55 @@ module gft_gcl_guard
 
       // Drop a close once the time has reached it
       close_d[c] = close_q[c];
-      gap_d[c] = gap_q[c];
       count_d[c] = count_q[c];
       lost_d[c] = lost_q[c];
+      tail_d[c] = tail_q[c];
+      tail_valid_d[c] = tail_valid_q[c];
+      serve_d[c] = serve_q[c];
+      refill_open_d[c] = refill_open_q[c];
       walk_open_d[c] = walk_open_q[c];
       if (head_passed[c]) begin
         for (int k = 0; k < CloseDepth - 1; k++) begin
           close_d[c][k] = close_q[c][k+1];
-          gap_d[c][k] = gap_q[c][k+1];
         end
         count_d[c] = count_q[c] - 1'b1;
       end
 
       // Queue every close the walker passes while the class is not tracked
-      // A close that finds the queue full is lost, and the next close queued
-      // is marked, because closes before it are missing. A class whose next
-      // close is marked falls back to the rescan.
+      // A close that finds the queue full makes the class lost, and the
+      // walker queues none of its closes until the refill has caught up.
+      // Closes at or before the tail were queued by the refill already.
       if (walk_step) begin
         walk_open_d[c] = walk_out_gates[c];
-        if (walk_close[c] && !track_q[c]) begin
+        if (walk_close[c] && !track_q[c] && !lost_q[c] && walk_after_tail[c]) begin
           if (count_d[c] == CountW'(CloseDepth)) begin
-            lost_d[c] = 1'b1;
+            lost_d[c]  = 1'b1;
+            serve_d[c] = 1'b0;
           end else begin
             for (int k = 0; k < CloseDepth; k++) begin
-              if (count_d[c] == CountW'(k)) begin
-                close_d[c][k] = walk_out_start;
-                gap_d[c][k] = lost_q[c];
-              end
+              if (count_d[c] == CountW'(k)) close_d[c][k] = walk_out_start[CloseW-1:0];
             end
             count_d[c] = count_d[c] + 1'b1;
-            lost_d[c] = 1'b0;
+            tail_d[c] = walk_out_start;
+            tail_valid_d[c] = 1'b1;
           end
+        end
+      end
+
+      // Queue the closes of a lost class that the refill serves
+      // A close that finds the queue full leaves the class out for the rest
+      // of this refill, because the closes after it would leave a gap.
+      if (rescan_out_valid && !quiet) refill_open_d[c] = rescan_out_gates[c];
+      if (refill_push[c]) begin
+        if (count_d[c] == CountW'(CloseDepth)) begin
+          serve_d[c] = 1'b0;
+        end else begin
+          for (int k = 0; k < CloseDepth; k++) begin
+            if (count_d[c] == CountW'(k)) close_d[c][k] = rescan_out_start[CloseW-1:0];
+          end
+          count_d[c] = count_d[c] + 1'b1;
+          tail_d[c] = rescan_out_start;
+          tail_valid_d[c] = 1'b1;
         end
       end
 
@@ -384,11 +443,15 @@ module gft_gcl_guard
       end
 
       // Hand the rescanned classes back to the walker, start the waiting ones
+      // A lost class that the refill served up to the walker has every close
+      // before the walker queued, so the walker queues its closes again.
       if (handover) begin
         track_d[c] = track_d[c] || mask_d[c];
         mask_d[c]  = wait_d[c];
         wait_d[c]  = 1'b0;
         if (wait_q != '0) need_rescan = 1'b1;
+        if (refill_met && serve_d[c]) lost_d[c] = 1'b0;
+        serve_d[c] = 1'b0;
       end
 
       // Follow the engine's own transitions
@@ -401,13 +464,22 @@ module gft_gcl_guard
           bound_d[c] = event_at;
           if (!walk_active || event_walked) begin
             track_d[c] = 1'b1;
-          end else if (!quiet && close_ahead[c] && !close_gap[c]) begin
+          end else if (!quiet && close_ahead[c]) begin
             bound_d[c] = close_next[c];
           end else if (!quiet && !lost_q[c] && queue_clear[c] && walk_close[c]) begin
             bound_d[c] = walk_out_start;
           end else if (!quiet && !lost_q[c] && queue_clear[c] && walk_open_now[c]) begin
             bound_d[c] = walk_end_now;
             track_d[c] = 1'b1;
+          end else if (!quiet && lost_q[c] && queue_clear[c] && refill_push[c]) begin
+            bound_d[c] = rescan_out_start;
+          end else if (!quiet && lost_q[c] && serve_q[c] && queue_clear[c] && rescan_active &&
+                       gcl_before32(now_ns, rescan_position)) begin
+            // Every close of a served class up to the refill is queued, so
+            // the refill carries the class on from there
+            bound_d[c] = rescan_position;
+            if (handover) track_d[c] = 1'b1;
+            else mask_d[c] = 1'b1;
           end else if (rescan_busy || (handover && wait_q != '0)) begin
             wait_d[c] = 1'b1;
           end else begin
@@ -417,6 +489,22 @@ module gft_gcl_guard
         end
       end
 
+      // Serve every lost class from the tracker on, and the waiting classes
+      // The refill sees each class open before its first entry, so the first
+      // closed entry after a close already queued is queued too. That only
+      // takes a place in the queue, because the class cannot open before it.
+      if (refill_load) begin
+        serve_d[c] = lost_d[c];
+        mask_d[c]  = mask_d[c] || wait_d[c];
+        wait_d[c]  = 1'b0;
+        refill_open_d[c] = 1'b1;
+      end
+      if (!lost_d[c]) serve_d[c] = 1'b0;
+
+      // Forget the tail of an empty queue, so that it never ages past the
+      // 32-bit compare
+      if (count_d[c] == '0) tail_valid_d[c] = 1'b0;
+
       // Let the restarted walker carry every open class again
       if (restart_q) begin
         track_d[c] = gates_after[c];
@@ -424,6 +512,8 @@ module gft_gcl_guard
         wait_d[c] = 1'b0;
         count_d[c] = '0;
         lost_d[c] = 1'b0;
+        tail_valid_d[c] = 1'b0;
+        serve_d[c] = 1'b0;
         walk_open_d[c] = gates_after[c];
       end
 
@@ -435,9 +525,12 @@ module gft_gcl_guard
         wait_d[c] = 1'b0;
         count_d[c] = '0;
         lost_d[c] = 1'b0;
+        tail_valid_d[c] = 1'b0;
+        serve_d[c] = 1'b0;
         walk_open_d[c] = apply_gates[c];
       end
     end
+    if (refill_due && !rescan_start_q) need_rescan = 1'b1;
     if (restart_q || apply) need_rescan = 1'b0;
   end
 
@@ -472,10 +565,13 @@ module gft_gcl_guard
         for (int k = 0; k < CloseDepth; k++) begin
           close_q[c][k] <= '0;
         end
-        gap_q[c] <= '0;
         count_q[c] <= '0;
+        tail_q[c] <= '0;
       end
       lost_q <= '0;
+      tail_valid_q <= '0;
+      serve_q <= '0;
+      refill_open_q <= '0;
       walk_open_q <= '0;
       walked_end_q <= '0;
     end else begin
@@ -483,10 +579,13 @@ module gft_gcl_guard
         for (int k = 0; k < CloseDepth; k++) begin
           close_q[c][k] <= close_d[c][k];
         end
-        gap_q[c] <= gap_d[c];
         count_q[c] <= count_d[c];
+        tail_q[c] <= tail_d[c];
       end
       lost_q <= lost_d;
+      tail_valid_q <= tail_valid_d;
+      serve_q <= serve_d;
+      refill_open_q <= refill_open_d;
       walk_open_q <= walk_open_d;
       walked_end_q <= walked_end_d;
     end

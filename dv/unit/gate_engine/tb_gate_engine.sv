@@ -347,12 +347,13 @@ module tb_gate_engine;
 
   // Exact bounds of engine 0 from the cycle after a class opens. A close
   // further ahead than OpenLeadNs only needs a bound that far ahead.
-  localparam longint unsigned OpenLeadNs = 12_000;
+  localparam longint unsigned OpenLeadNs = 16_800;
   logic watch_open = 1'b0;
   logic [7:0] open_exempt = '0;
   logic [7:0] was_open = '0;
   int unsigned open_checks = 0;
   int unsigned handover_openings = 0;
+  int unsigned lost_cycles = 0;
 
 
   function automatic void invalidate(int e);
@@ -531,6 +532,11 @@ module tb_gate_engine;
     end
   end
 
+  // Count the cycles in which a class of engine 0 has closes left out of its queue
+  always @(negedge clk) begin
+    if (watch_open && g_engine[0].u_engine.u_guard.lost_q != '0) lost_cycles++;
+  end
+
   // Stimulus helpers
 
   task automatic write_entry(input int e, input int idx, input logic [15:0] g,
@@ -655,6 +661,94 @@ module tb_gate_engine;
       end
     end
 
+    for (int j = 0; j < n; j++) write_entry(e, j, {8'd0, g[j]}, interval[j], GateSet);
+  endtask
+
+  // Write a list of entries of 100 to 300 ns in which class 0 changes at
+  // every entry and class 1 after runs of one to four entries, so that both
+  // close 30 to 100 times in the walker's span. The other classes open and
+  // close at random points, for 1.5 to 7 us at a time. Kind 1 changes every
+  // class after runs of one to three entries of 100 to 120 ns. Kind 2 has
+  // class 0 change at 48 entries of 100 ns and then stay open for 15 to
+  // 16.5 us, again and again. Kind 3 does the same with every class, on
+  // entries of 100 to 120 ns, 40 entries at a time. Kind 4 has classes 0 and
+  // 1 change at every entry in bursts of 24 to 60 entries, between open runs
+  // of 1.5 to 4.5 us, and every other gate bit open with a chance of 0.6.
+  task automatic write_dense_list(input int e, input int n, input int kind);
+    longint unsigned at;
+    logic [7:0] g[];
+    longint unsigned interval[];
+    longint unsigned change_at[8];
+    int run_left[8];
+    int burst;
+    int burst_left[2];
+    longint open_left[2];
+    longint unsigned open_to;
+    g = new[n];
+    interval = new[n];
+    for (int c = 0; c < 8; c++) begin
+      change_at[c] = $urandom_range(3000);
+      run_left[c] = 1;
+    end
+    burst = 0;
+    open_to = 0;
+    burst_left = '{30, 10};
+    open_left = '{0, 0};
+    at = 0;
+    for (int j = 0; j < n; j++) begin
+      interval[j] = (kind == 1 || kind == 3) ? 100 + $urandom_range(20) : 100 + $urandom_range(200);
+      g[j] = (j == 0) ? 8'($urandom) : g[j-1];
+      for (int c = 0; c < 8; c++) begin
+        if (kind == 4) begin
+          if (c < 2 && burst_left[c] > 0) begin
+            g[j][c] = (burst_left[c] % 2) == 1;
+            burst_left[c]--;
+            if (burst_left[c] == 0) open_left[c] = 1500 + $urandom_range(3000);
+          end else if (c < 2 && open_left[c] > 0) begin
+            g[j][c] = 1'b1;
+            open_left[c] = (open_left[c] > interval[j]) ? open_left[c] - interval[j] : 0;
+            if (open_left[c] == 0) burst_left[c] = 24 + $urandom_range(36);
+          end else begin
+            g[j][c] = $urandom_range(9) < 6;
+          end
+        end else if (kind == 3) begin
+          if (at >= change_at[c] && run_left[c] < 40) begin
+            g[j][c] = (run_left[c] % 2) == 1;
+            run_left[c]++;
+          end else if (run_left[c] >= 40) begin
+            g[j][c] = 1'b1;
+            change_at[c] = at + 15_000 + $urandom_range(1500);
+            run_left[c] = 1;
+          end else begin
+            g[j][c] = 1'b1;
+          end
+        end else if (kind == 1 || c == 1) begin
+          run_left[c]--;
+          if (run_left[c] == 0) begin
+            g[j][c] = !g[j][c];
+            run_left[c] = 1 + $urandom_range((kind == 1) ? 2 : 3);
+          end
+        end else if (c == 0 && kind == 2) begin
+          if (at < open_to) begin
+            g[j][c] = 1'b1;
+          end else if (burst < 48) begin
+            interval[j] = 100;
+            g[j][c] = (burst % 2) == 1;
+            burst++;
+          end else begin
+            g[j][c] = 1'b1;
+            open_to = at + 15_000 + $urandom_range(1500);
+            burst = 0;
+          end
+        end else if (c == 0) begin
+          g[j][c] = (j % 2) == 1;
+        end else if (at >= change_at[c]) begin
+          g[j][c] = !g[j][c];
+          change_at[c] = at + (g[j][c] ? 2000 + $urandom_range(5000) : 1500 + $urandom_range(3000));
+        end
+      end
+      at += interval[j];
+    end
     for (int j = 0; j < n; j++) write_entry(e, j, {8'd0, g[j]}, interval[j], GateSet);
   endtask
 
@@ -1321,6 +1415,38 @@ module tb_gate_engine;
                open_checks, handover_openings);
     end
     check(open_checks > 50_000, $sformatf("%0d bound checks after an opening", open_checks));
+
+    // Classes that close more often than their queue holds. Every class is
+    // checked in every cycle after it opens, the busy ones included.
+    $display("tb_gate_engine: bounds as classes open on lists of 100 to 300 ns entries");
+    begin
+      int n;
+      int len;
+      int unsigned checks_before;
+      n = (Depth < 160) ? Depth : 160;
+      checks_before = open_checks;
+      lost_cycles = 0;
+      for (int r = 0; r < 6; r++) begin
+        int kind;
+        kind = (r < 2) ? r : r - 1;
+        len = (kind == 2 && Depth >= 320) ? 320 : n;
+        $display("tb_gate_engine: busy list %0d of kind %0d, %0d entries", r, kind, len);
+        write_dense_list(0, len, kind);
+        cycle_ns = list_sum(0, len) + ((r == 2) ? 150 : 0);
+        commit(0, len, boundary_after(0, lin + 40_000), cycle_ns, 0);
+        wait_swap(0);
+        run_ns(30_000);
+        open_exempt = 8'h00;
+        watch_open = 1'b1;
+        run_ns(600_000);
+        watch_open = 1'b0;
+      end
+      $display("tb_gate_engine: %0d bound checks after an opening, %0d cycles with closes out of a queue",
+               open_checks - checks_before, lost_cycles);
+      check(open_checks - checks_before > 50_000, $sformatf(
+            "%0d bound checks after an opening of the busy lists", open_checks - checks_before));
+      check(lost_cycles > 10_000, $sformatf("%0d cycles with closes out of a queue", lost_cycles));
+    end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
     check(readbacks > 3 * list_len, $sformatf("%0d admin read-backs", readbacks));

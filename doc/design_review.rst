@@ -1625,8 +1625,9 @@ every class it does not track, and a class that opens takes its bound from
 them, with a rescan only behind a lost close. In the second, an egress
 reader counts every copy it releases in a soft reset as ``DropSoftReset``,
 except the frame on the wire and frames already ended whole. The integrator
-checked GQC-01 to GQC-04 against the RTL of the guard band and its scanner. The other
-findings were not checked and have no test.
+checked GQC-01 to GQC-04 against the RTL of the guard band and its scanner,
+and GQC-05 to GQC-08 were answered from the RTL with the refill of the queues
+of closes. The other findings were not checked and have no test.
 
 .. list-table::
    :header-rows: 1
@@ -1676,27 +1677,48 @@ findings were not checked and have no test.
      - Medium
      - Pops of passed closes and the fit compare across the wrap of the
        32-bit list time.
-     - Open. Not checked against the RTL.
-     - None.
+     - No fault. The walker and the rescan read only entries that start
+       before the walker's end, at most 20,480 ns ahead, and a close leaves
+       its queue in the cycle after the time reaches it. Closes are now kept
+       as their low 16 bits and compared with those of the time, which is
+       exact within 32,768 ns either way. The last close queued, which the
+       refill compares, is forgotten when its queue empties, so it never
+       ages to 2^31 ns. An open class's bound lies at most 2^30 ns ahead
+       (no list) or an entry of up to 2^29 ns past the walker, within the
+       signed compare of the fit (read in the RTL).
+     - ``make unit U=gate_engine``, phases across the wrap of the seconds
+       and steps of 2^62 ns and more.
    * - GQC-06
      - Medium
      - In the cycle a class opens its ``open_until`` still holds the old
        bound, which after a near swap can lie far ahead.
-     - Open. Listed in the known issues as the one-cycle lag.
-     - None.
+     - No fault. A closed class keeps as its bound its last close, the
+       change time to which an arriving swap cut every later bound, or the
+       next event written at a step's apply, all at or before the event at
+       which it opens, so no head fits in the opening cycle (read in the
+       RTL). Guard band now states the cycle from which the bound holds.
+     - ``make unit U=gate_engine`` checks the bound from the cycle after
+       each opening.
    * - GQC-07
      - Medium
      - The rescan's handover could clear the lost state, so a later
        opening takes a queued close beyond a lost one.
-     - Open. Not checked against the RTL.
-     - None.
+     - No fault before this release: the handover left the lost state
+       alone (read in the RTL). The rescan now refills the queues, and its
+       handover clears the lost state only of a class that it served from
+       the tracker's next entry to the walker without finding its queue
+       full, so every close up to the walker is queued.
+     - Busy lists phase of ``make unit U=gate_engine``.
    * - GQC-08
      - Medium
      - No check that the bound is never later than the true close after a
        lost close, a swap, a step or the wrap.
-     - Open. ``make unit U=gate_engine`` compares the bound with the list
-       only on classes with at most eight closes in the walker's span.
-     - None.
+     - Done. ``make unit U=gate_engine`` compares every open class's bound
+       with the model's next close in every cycle of every phase, swaps,
+       steps and the wraps included, and a new phase checks the exact
+       bound from the cycle after each opening on lists whose busy classes
+       close 30 to 100 times in the walker's span.
+     - ``make unit U=gate_engine`` on the three builds.
    * - GQC-09
      - Low
      - The stream gate engine keeps closes for sixteen gates, which no fit

@@ -327,28 +327,30 @@ Open faults
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
-* The guard band keeps sixteen closes per class. When a class closes more
-  than sixteen times between the time and the end of the walker, which runs
-  20,480 ns ahead, a later opening of that class whose close may lie behind
-  a lost one is bounded by the rescan. Its bound reaches the true close only
-  as the rescan reads the entries in between, at about two cycles an entry
-  (8 to 16 cycles in the rounds traced), so a head frame that fits by the
-  true close can be held for that time and a lower class picked first. No
-  byte leaves under a closed gate. With entries of 100 ns a class can close
-  every 200 ns, up to 102 times in the walker's span, so only a queue that
-  deep removes the fall-back. With eight closes per class,
-  ``make top TEST=guard_open_bound`` failed 1, 2 and 3 of its 16 rounds on
-  the default build with seeds 1, 2 and 3, and with sixteen it passes them.
-  Sixteen closes took the guard band from 22,295 to 32,366 cells in the
-  synthesis step of ``make pnr`` on the small build. The default build has
-  nine gate engines, each with its own guard band. ``make unit
-  U=gate_engine`` checks the bound after an opening only on classes with at
-  most eight closes in that span.
-* Findings GQC-05 to GQC-08 of the design review on the guard band's
-  closes (the wrap of the 32-bit list time, the opening cycle, the
-  rescan's handover and the lost state) and SRD-02 to SRD-08 on the soft reset counts of the egress
-  readers were found by reasoning and were not checked against the RTL.
-  No test covers them.
+* A lost class can still see its bound lag when another class keeps the
+  refill busy. With class 0 changing at every entry of 100 to 120 ns
+  throughout a list and class 1 changing at 40 entries and then staying
+  open for 15 to 16.5 us, again and again, class 1's bound after it opened
+  was 9,336 ns ahead where its close lay 13,517 ns ahead, and it reached the
+  close only as the rescan read on. Class 0 restarts the rescan every few
+  closes, so the rescan is seldom far enough ahead when class 1's queue
+  runs dry. No byte leaves under a closed gate. Found with a probe list in
+  ``make unit U=gate_engine`` that is not part of the suite. A second
+  scanner for the refill, or a deeper queue, was not tried.
+* ``make top TEST=guard_dense_closes`` fails on the default build with
+  seed 1: 7 of its 8 rounds broke the head rule (42 failed checks), and
+  the RTL before the refill fails the same 7 rounds (44 failed checks), so
+  the case does not show the mend. The errors traced are all of one kind.
+  The head of a class that is not busy (class 4 of port 1 in round 0)
+  fits in a window of 1.7 us and is not picked. A probe read
+  ``open_until`` equal to the model's close from the cycle after the class
+  opened, and the scheduler's ``elig_x_q`` stayed clear for the whole
+  window with the head valid, the reader ready and no hold, so the guard
+  band is not the cause there. The other errors were not traced one by
+  one, and the cause in the scheduler was not analysed.
+* Findings SRD-02 to SRD-08 of the design review on the soft reset counts
+  of the egress readers were found by reasoning and were not checked
+  against the RTL. No test covers them.
 * Before the scanner's stop and the queue of closes, a variant of
   ``guard_open_bound`` with frames 0.75 to 3 us apart failed one round of
   48 on the small build, where a class that opened at the swap to a list in

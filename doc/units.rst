@@ -798,14 +798,22 @@ Time and gates
   share the list RAM with the trackers, the admin port and the fetch of the
   pending list's entry 0. The walker runs up to 20,480 ns ahead of the time
   and extends the bound of every class that is open through it. For every
-  other class it keeps the next sixteen closes it has passed, and a class that
-  opens takes its bound from them, or from the walker's end when it is
-  open that far, so ``open_until`` holds the true close from the cycle
-  after the gate opens. A close that finds the queue full is lost, and a
-  class whose next close may lie behind a lost one falls back to the
-  rescan, which reads the list from the tracker's next entry at about two
-  cycles an entry and hands the class to the walker when it catches up. A
-  scanner drops a row that returns in the cycle it is stopped.
+  other class it queues the closes it passes, up to 32 a class, each kept as
+  the low 16 bits of its time. A class that opens takes its bound from its
+  queue, or from the walker's end when it is open that far, so
+  ``open_until`` holds the true close from the cycle after the gate opens. A
+  close that finds its queue full makes the class lost, and the walker
+  queues none of its closes until the rescan has caught up. The rescan then
+  refills the queues: it reads the list from the tracker's next entry,
+  shares the RAM port with the walker turn about, and queues for every lost
+  class each close after the last one queued, as long as there is room. A
+  class whose queue fills during a pass is left out of it, and a lost class
+  left out restarts the rescan once only 28 closes are left in its queue (8
+  while the rescan carries an open class). When the rescan meets the walker,
+  every class it served to the end leaves the lost state. A lost class that
+  opens with its queue empty takes the rescan's position as its bound, which
+  the rescan carries on like the bound of a class opened behind the walker.
+  A scanner drops a row that returns in the cycle it is stopped.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

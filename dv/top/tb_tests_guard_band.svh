@@ -34,6 +34,7 @@ task automatic run_test_guard_band(input string name, output bit found);
     "pe_start_after_hold": t_pe_start_after_hold();
     "guard_open_head": t_guard_open_head();
     "guard_open_bound": t_guard_open_bound();
+    "guard_dense_closes": t_guard_dense_closes();
     default: found = 1'b0;
   endcase
 endtask
@@ -1522,5 +1523,141 @@ task automatic t_guard_open_bound();
   // two classes seldom give a lower-class Start beside a fitting head
   if (NC > 2) check(m_head_order_judged() > 0, "some lower-class Starts were judged against a fitting head");
   check(failed_rounds == 0, $sformatf("%0d of %0d rounds broke a rule of the guard band", failed_rounds, BoundRounds));
+  check(sent_total == sent, $sformatf("%0d of %0d frames left", sent_total, sent));
+endtask
+
+// ------------------------------------------------------------------
+// Head frames of classes that close more often than the guard band queues
+
+localparam int DenseRounds = NP > 3 ? 8 : 24;
+
+// Write a list for port q of 256 entries (the GCL depth if smaller) of 100 to 300 ns. The top
+// class, and class 1 with four classes or more, changes at every entry in bursts of 24 to 60
+// entries, between open runs of 1.5 to 4.5 us, so that each burst closes it 12 to 30 times.
+// The other gate bits are random, open with a chance of 0.6. On a list of fewer than 64 entries
+// a burst has 3 to n - 3 entries and the entries of an open run last 2 to 3 us instead. Returns
+// the cycle time, the sum of the intervals.
+function automatic longint dense_list(input int q, input int round);
+  int unsigned gates[$];
+  int unsigned intervals[$];
+  int busy[$];
+  int entries, bursts;
+  longint cycle_ns;
+  entries = CFG.gcl_depth < 256 ? CFG.gcl_depth : 256;
+  busy.push_back(NC - 1);
+  if (NC >= 4) busy.push_back(1);
+  for (int i = 0; i < entries; i++) begin
+    int unsigned g;
+    g = 0;
+    for (int c = 0; c < NC; c++) if (rnd(0, 9) < 6) g |= 1 << c;
+    gates.push_back(g);
+    intervals.push_back(rnd(100, 300));
+  end
+
+  // bursts and open runs of the busy classes, each from its own point
+  bursts = 0;
+  foreach (busy[b]) begin
+    int c, i;
+    c = busy[b];
+    i = rnd(0, entries / 4);
+    while (i < entries) begin
+      int len;
+      longint open_ns, run_ns;
+      len = entries < 64 ? rnd(3, entries - 3) : rnd(24, 60);
+      for (int j = 0; j < len && i < entries; j++, i++) begin
+        if (j % 2 == 0) gates[i] &= ~(1 << c);
+        else gates[i] |= 1 << c;
+      end
+      bursts++;
+      run_ns = rnd(1500, 4500);
+      open_ns = 0;
+      while (open_ns < run_ns && i < entries) begin
+        gates[i] |= 1 << c;
+        if (entries < 64) intervals[i] = rnd(2000, 3000);
+        open_ns += intervals[i];
+        i++;
+      end
+    end
+  end
+  cycle_ns = 0;
+  foreach (intervals[i]) cycle_ns += intervals[i];
+  foreach (gates[i]) gcl_write(q, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
+  $display("tb_top: guard_dense_closes round %0d: port %0d list of %0d entries, cycle %0d ns, %0d bursts", round, q,
+           entries, cycle_ns, bursts);
+  return cycle_ns;
+endfunction
+
+// Built like guard_open_bound, with the lists of dense_list: each round commits a new list on one
+// port, turning from port to port. Tagged frames of every class, 64 to 300 bytes, half of them of
+// the busy classes, come from the other ports 1 to 4 us apart for two cycles of the list and at
+// least 200 us, so heads of the busy classes wait through their bursts and go when their classes
+// open for a run. Strict gates, the head-frame rule and the class order of the model, and every
+// frame must leave within its round.
+task automatic t_guard_dense_closes();
+  int sent, sent_total, failed_rounds;
+  longint cycle_ns, next_cycle_ns;
+  bring_up();
+  basic_setup();
+  m_strict_gates(1);
+  m_head_rule(1);
+  m_head_order(1);
+  vlan_write(5, (1 << NP) - 1, 0);
+  for (int q = 0; q < NP; q++) fdb_add(bound_dmac(q), 5, 1 << q, 1'b1);
+  apb_sync();
+  rx_past_writes = 1'b1;
+
+  // stimulus follows the simulator's seed
+  seed = 6100 + int'($urandom() % 100000);
+  $display("tb_top: guard_dense_closes: stimulus seed %0d", seed);
+  next_cycle_ns = dense_list(1 % NP, 0);
+  apb_sync();
+  sent = 0;
+  failed_rounds = 0;
+  for (int round = 0; round < DenseRounds; round++) begin
+    int q, frames;
+    longint judged, errors, t, t_end;
+    q = (round + 1) % NP;
+    cycle_ns = next_cycle_ns;
+    judged = m_head_checked() + m_head_order_judged() + m_lone_checked();
+    errors = m_errors();
+    gcl_commit(q, CFG.gcl_depth < 256 ? CFG.gcl_depth : 256, longint'(ptp_ns) + 10000, int'(cycle_ns), 0);
+    gcl_wait_swap(q);
+
+    // frames of every class from the other ports, half of them of the busy classes
+    t = cyc + 100;
+    t_end = t + (cycle_ns > BoundTrafficNs / 2 ? 2 * cycle_ns : BoundTrafficNs) * 2 / 25;
+    frames = 0;
+    while (t < t_end) begin
+      int src, pcp;
+      src = (q + 1 + frames % (NP - 1)) % NP;
+      pcp = rnd(0, 7);
+      if (rnd(0, 1) == 1) pcp = class_pcp((NC >= 4 && rnd(0, 1) == 1) ? 1 : NC - 1);
+      send(src, frame(bound_dmac(q), mac('h0200, 'h0000_c980 + src), vtag(pcp, 5), -1, rnd(64, 300)), 0, t);
+      frames++;
+      t += rnd(80, 320);
+    end
+    sent += frames;
+    max_cycles = t + 4 * cycle_ns * 2 / 25 + 100000;
+
+    // next list meanwhile, then wait for every frame
+    if (round + 1 < DenseRounds) next_cycle_ns = dense_list((round + 2) % NP, round + 1);
+    apb_sync();
+    drain(int'(t - cyc) + 4 * int'(cycle_ns) * 2 / 25 + 40000);
+    check(m_outstanding(q) == 0, $sformatf("round %0d: port %0d sent every frame before the next round", round, q));
+    if (m_errors() != errors) failed_rounds++;
+    $display("tb_top: guard_dense_closes round %0d: %0d frames, %0d judged, %0d model errors", round, frames,
+             m_head_checked() + m_head_order_judged() + m_lone_checked() - judged, m_errors() - errors);
+  end
+
+  $display("tb_top: guard_dense_closes: %0d head frames judged, longest delay from fit to Start %0d ns",
+           m_head_checked(), m_head_delay_max());
+  $display("tb_top: guard_dense_closes: %0d lower-class Starts judged against a fitting head, latest %0d ns past its bound",
+           m_head_order_judged(), m_head_order_late_max());
+  $display("tb_top: guard_dense_closes: %0d of %0d rounds failed", failed_rounds, DenseRounds);
+  m_lone_report();
+  sent_total = 0;
+  for (int q = 0; q < NP; q++) sent_total += tx_frames[q];
+  check(m_head_checked() > 0, "some head frames were judged");
+  check(failed_rounds == 0, $sformatf("%0d of %0d rounds broke a rule of the guard band", failed_rounds, DenseRounds));
   check(sent_total == sent, $sformatf("%0d of %0d frames left", sent_total, sent));
 endtask

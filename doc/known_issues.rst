@@ -81,12 +81,14 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is about 51,000 cells (50,753 on the default build in
-  ``make synth-one SYNTH_TOP=gft_gate_engine`` on commit ``a1655ad``, from
-  27,743 before the guard band's queues of sixteen closes per class), most of
-  it in the guard band's per-class bounds, queues of closes and scanners
-  and in the two trackers. The per-class bounds and queues are held in
-  flops, and moving them into a RAM was not tried.
+* Each gate engine is about 55,000 cells (55,400 with 7,345 registers on
+  the default build in ``make synth-one SYNTH_TOP=gft_gate_engine`` on
+  commit ``01d0d51``, from 50,753 with queues of sixteen 32-bit closes per
+  class and 27,743 before the queues), most of it in the guard band's
+  per-class bounds, queues of closes and scanners and in the two trackers.
+  The refill of the queues, which now hold 32 closes of 16 bits a class,
+  added 4,647 cells. The per-class bounds and queues are held in flops, and
+  moving them into a RAM was not tried.
 * ``gft_frer`` meets the clock with a setup margin of
   0.4 ns at 130,714 routed cells, from 94,732, because FRER's commits now
   name their stream and each record compares with every queued and in-lane

@@ -1609,12 +1609,35 @@ decision:
    further express frame may be picked after a write of ``PREEMPT_EN``
    (see Frame preemption).
 9. The gate of class c is open, and P + W + 25 ns is at or before the time
-   it next closes. W is the wire time of the longest copy that the limits
-   allow: the smaller of the queue max SDU and the stream's max SDU (when
-   that is not 0), 8 bytes for the FCS and a truncated word, and the bytes
-   that the copy's edits add.
+   it next closes. W is the wire time, at 8 ns a byte, of the longest copy
+   that the limits allow, with its Start, preamble and delimiter (below).
 10. The decision reaches q before the frame's first word leaves its delay
     line, D cycles after it entered.
+
+The longest copy holds the smaller of the queue max SDU and the stream's
+max SDU (when that is not 0), up to 4 bytes more of the word that passes
+that limit, the bytes that the copy's edits add and the FCS. A copy of
+fewer than 64 bytes is padded to 64 (Contents and errors), and 8 bytes of
+Start, preamble and delimiter go ahead of it. In condition 8 an earlier
+cut-through copy ends at its own P + W until its last word has left for
+the frame editor. W does not depend on the number of ports, so the
+figures below hold on the 3-, 8- and 16-port builds:
+
+=========================  ==========  ===============  ========
+Smaller limit, in bytes    Edits add   Bytes of W       W in ns
+=========================  ==========  ===============  ========
+1 to 56                    0           72               576
+40                         6 (R-tag)   72               576
+59                         0           75               600
+1,518 (reset)              0           1,534            12,272
+1,518                      10          1,544            12,352
+=========================  ==========  ===============  ========
+
+A copy therefore cuts through behind an earlier copy to q only when its P
+is at least W and the gap after the earlier copy's P. Frames of 64 bytes at
+the shortest receive gap of 8 bytes come 640 ns apart, less than the
+shortest W of 576 ns and a gap of 96 ns, so such a frame is stored when the
+frame ahead of it cut through to the same port.
 
 While the copy to q is being judged, q picks no new stored express frame,
 so a stored frame never collides with a cut-through copy. A copy that fails
@@ -1747,9 +1770,11 @@ the following cases, and its receiver sees it as ``RxFcs``:
   without a Terminate (``RxCode``) ends the copy at the same byte, padded
   to 64 bytes as in Frame edits, with a stomped FCS.
 * The frame's received length without FCS is above the queue max SDU of c
-  on q or above the stream's max SDU (when that is not 0). The copy is
-  truncated no more than 8 bytes after the byte that passes the smaller
-  limit.
+  on q or above the stream's max SDU (when that is not 0). A frame exactly
+  at the limit is not truncated. The copy ends with the received word of
+  four bytes that holds the first byte past the smaller limit, so it
+  carries at most 3 bytes beyond that byte, and a copy that is then
+  shorter than 60 bytes is padded as in Frame edits.
 * The ingress port is put in soft reset while the frame is received. The
   abort passes down the delay line, so the copy ends no more than D + 32
   cycles after the setting write takes effect.

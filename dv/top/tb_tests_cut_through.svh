@@ -19,6 +19,7 @@ task automatic run_test_cut_through(input string name, output bit found);
     "ct_rxcode_end": t_ct_rxcode_end();
     "ct_every_class": t_ct_every_class();
     "ct_order_after_stored": t_ct_order_after_stored();
+    "ct_queue_sdu_stomp": t_ct_queue_sdu_stomp();
     default: found = 1'b0;
   endcase
 endtask
@@ -972,4 +973,119 @@ task automatic t_ct_order_after_stored();
   end
   $display("tb_top: %s: %0d frames in order, worst latency on an idle port %0d ns on the %0d-port build", test_name,
            out_uid.size() - order_bad, worst, NP);
+endtask
+
+// ------------------------------------------------------------------
+// Copies stomped at the queue max SDU
+
+// Seven 64-byte frames of RECOVER streams of their own come on CtIn, all to CtOut, whose queue
+// max SDU of 40 bytes for the class truncates every copy that cuts through. CT_DELAY is 64. The
+// frames come at an 8-byte gap and in a second round at a 12-byte gap, so a stomped copy, padded
+// to 64 bytes, still holds the line when the next frame is judged. Every frame must leave CtOut
+// once, cut through and stomped or stored and whole, with no Error word. Lone frames then check
+// the limit itself on an idle CtOut: a frame of 60 bytes without FCS is stomped at a limit of 59
+// and leaves whole at 60, and one of 62 bytes is stomped at 61. Last, a 296-byte frame exactly at
+// its limit cuts through from CtIn, and a 64-byte frame from port 1 starts 212 to 244 cycles after
+// it, so that its copy is decided while the first copy still leaves its delay line. Both must
+// leave whole. The model gives each copy.
+task automatic t_ct_queue_sdu_stomp();
+  localparam int Kept = 7;
+  localparam int Stream = 8;
+  localparam int First = 300;
+  int gaps[2] = '{1, 2};
+  int limits[3] = '{59, 60, 61};
+  int lengths[3] = '{64, 64, 66};
+  longint dmac[Kept];
+  longint lone;
+  int cls;
+  bring_up();
+  basic_setup();
+  cls = NC - 1;
+  for (int k = 0; k < Kept; k++) begin
+    dmac[k] = mac('h0200, 'h0000_dc00 + k);
+    fdb_add(dmac[k], 1, 1 << CtOut, 1'b1);
+    stream_add(Stream + k, dmac[k], 1, cls, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, 1'b0);
+  end
+  lone = mac('h0200, 'h0000_dc10);
+  vlan_write(5, (1 << NP) - 1, 0);
+  fdb_add(lone, 5, 1 << CtOut, 1'b1);
+  ct_enable(1 << cls);
+  vf_ct_delay_64();
+
+  // seven frames at each gap, every copy truncated at 40 bytes
+  fl_queue_sdu(CtOut, cls, 40);
+  apb_sync();
+  foreach (gaps[r]) begin
+    int sent, aborts;
+    longint stomped0, stomped1, stored0, stored1;
+    sent = tx_frames[CtOut];
+    aborts = tx_aborts[CtOut];
+    stat_raw(CtOut, GFT_STAT_CT_STOMPED, stomped0);
+    stat_raw(CtOut, GFT_STAT_CT_STORED, stored0);
+    rx_gap_words[CtIn] = gaps[r];
+    for (int k = 0; k < Kept; k++)
+      send(CtIn, frame(dmac[k], mac('h0200, 'h0000_dc0f), vtag(7, 1), First + Kept * r + k, 64), 0, cyc + 20);
+    drain(20000);
+    stat_raw(CtOut, GFT_STAT_CT_STOMPED, stomped1);
+    stat_raw(CtOut, GFT_STAT_CT_STORED, stored1);
+    $display("tb_top: %s: gap of %0d bytes, %0d frames left port %0d, %0d cut through stomped and %0d stored, %0d Error ends",
+             test_name, 4 + 4 * gaps[r], tx_frames[CtOut] - sent, CtOut, stomped1 - stomped0, stored1 - stored0,
+             tx_aborts[CtOut] - aborts);
+    check(tx_frames[CtOut] - sent == Kept, $sformatf("gap of %0d bytes: %0d frames left port %0d, %0d expected",
+                                                     4 + 4 * gaps[r], tx_frames[CtOut] - sent, CtOut, Kept));
+    check(tx_aborts[CtOut] == aborts, $sformatf("gap of %0d bytes: %0d copies ended early on port %0d",
+                                                4 + 4 * gaps[r], tx_aborts[CtOut] - aborts, CtOut));
+    check(stomped1 - stomped0 + stored1 - stored0 == Kept, $sformatf(
+          "gap of %0d bytes: %0d copies stomped and %0d stored, %0d frames sent", 4 + 4 * gaps[r],
+          stomped1 - stomped0, stored1 - stored0, Kept));
+    check(stomped1 > stomped0, $sformatf("gap of %0d bytes: no copy cut through", 4 + 4 * gaps[r]));
+  end
+  rx_gap_words[CtIn] = -1;
+
+  // lone frames at the limit on the idle port
+  foreach (limits[i]) begin
+    int sent;
+    longint stomped0, stomped1, model0, model1;
+    fl_queue_sdu(CtOut, cls, limits[i]);
+    apb_sync();
+    idle(200);
+    sent = tx_frames[CtOut];
+    stat_raw(CtOut, GFT_STAT_CT_STOMPED, stomped0);
+    model0 = m_vb_stat(CtOut, GFT_STAT_CT_STOMPED);
+    send(CtIn, frame(lone, mac('h0200, 'h0000_dc1f), vtag(7, 5), -1, lengths[i]));
+    drain(10000);
+    stat_raw(CtOut, GFT_STAT_CT_STOMPED, stomped1);
+    model1 = m_vb_stat(CtOut, GFT_STAT_CT_STOMPED);
+    $display("tb_top: %s: %0d bytes without FCS at a queue max SDU of %0d, %0d copies, %0d stomped, model %0d",
+             test_name, lengths[i] - 4, limits[i], tx_frames[CtOut] - sent, stomped1 - stomped0, model1 - model0);
+    check(tx_frames[CtOut] - sent == 1, $sformatf("%0d copies of the %0d-byte frame left port %0d",
+                                                  tx_frames[CtOut] - sent, lengths[i] - 4, CtOut));
+    check(stomped1 - stomped0 == model1 - model0, $sformatf(
+          "the %0d-byte frame at a queue max SDU of %0d: %0d copies stomped, model %0d", lengths[i] - 4, limits[i],
+          stomped1 - stomped0, model1 - model0));
+  end
+
+  // a copy at its limit and one decided while it still leaves its line
+  fl_queue_sdu(CtOut, cls, 296);
+  apb_sync();
+  for (int offset = 212; offset <= 244; offset += 4) begin
+    int sent, aborts;
+    longint start, sent0, sent1;
+    sent = tx_frames[CtOut];
+    aborts = tx_aborts[CtOut];
+    stat_raw(CtOut, GFT_STAT_CT_SENT, sent0);
+    start = cyc + 20;
+    send(CtIn, frame(lone, mac('h0200, 'h0000_dc2f), vtag(7, 5), -1, 300), 0, start);
+    send(1, frame(lone, mac('h0200, 'h0000_dc3f), vtag(7, 5), -1, 64), 0, start + offset);
+    drain(20000);
+    stat_raw(CtOut, GFT_STAT_CT_SENT, sent1);
+    $display("tb_top: %s: second frame %0d cycles behind, %0d frames left port %0d, %0d cut through, %0d Error ends",
+             test_name, offset, tx_frames[CtOut] - sent, CtOut, sent1 - sent0, tx_aborts[CtOut] - aborts);
+    check(tx_frames[CtOut] - sent == 2 && tx_aborts[CtOut] == aborts, $sformatf(
+          "second frame %0d cycles behind: %0d frames and %0d Error ends on port %0d", offset, tx_frames[CtOut] - sent,
+          tx_aborts[CtOut] - aborts, CtOut));
+    idle(300);
+  end
+  read_counters(CtOut);
+  apb_sync();
 endtask

@@ -43,6 +43,7 @@ module gft_ct_egress
   localparam int unsigned LineW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned CopyDepth = 2;
+  localparam int unsigned ArmDepth = 2;
   localparam int unsigned CountW = LenW + 1;
 
   typedef enum logic [2:0] {
@@ -107,6 +108,9 @@ module gft_ct_egress
   // Capture the copy's words from its delay line
   cap_state_e cap_state;
   copy_t cap;
+  logic cap_free;
+  logic cap_take;
+  copy_t cap_next;
   logic [CountW-1:0] cap_bytes;
   logic line_hit;
   logic line_live;
@@ -138,8 +142,8 @@ module gft_ct_egress
 
   assign line_hit = line_live && (line_in_slot == cap.slot);
   assign bytes_after = cap_bytes + CountW'(line_in.eof ? gft_keep_bytes(line_in.keep) : 3'd4);
-  // The limit has no FCS, so four more bytes are allowed before it is passed
-  assign over_limit = bytes_after > CountW'(cap.limit) + CountW'(4);
+  // The line carries no FCS, so the limit compares with the bytes as they are
+  assign over_limit = bytes_after > CountW'(cap.limit);
 
   always_comb begin
     push = 1'b0;
@@ -181,6 +185,41 @@ module gft_ct_egress
   end
 
   assign fifo_overrun = (cap_state == CapCopy) && line_hit && !fifo_ready;
+
+  // Queue the arms that come while a copy is still captured. A decision can come up to
+  // CT_DELAY cycles ahead of its copy's first word, so with a long delay the next copy to this
+  // port can be armed before the last words of the current one have left their line.
+  copy_t armed_queue[ArmDepth];
+  logic [$clog2(ArmDepth+1)-1:0] armed_count;
+  logic armed_full;
+  logic armed_pop;
+  logic armed_push;
+
+  assign cap_free = (cap_state == CapIdle) || (cap_state == CapSkip);
+  assign cap_take = cap_free && (arm || (armed_count != '0));
+  assign cap_next = (armed_count != '0) ? armed_queue[0] : armed;
+  assign armed_full = armed_count == ($clog2(ArmDepth+1))'(ArmDepth);
+  assign armed_pop = cap_take && (armed_count != '0);
+  assign armed_push = arm && !(cap_take && (armed_count == '0)) && (!armed_full || armed_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [$clog2(ArmDepth+1)-1:0] kept;
+    if (!rst_n) begin
+      armed_count <= '0;
+      for (int i = 0; i < ArmDepth; i++) armed_queue[i] <= '0;
+    end else if (soft_reset) begin
+      armed_count <= '0;
+    end else begin
+      kept = armed_count - ($clog2(ArmDepth+1))'(armed_pop);
+      if (armed_pop) begin
+        for (int i = 0; i < ArmDepth - 1; i++) armed_queue[i] <= armed_queue[i+1];
+      end
+      if (armed_push) begin
+        armed_queue[kept[$clog2(ArmDepth)-1:0]] <= armed;
+      end
+      armed_count <= kept + ($clog2(ArmDepth+1))'(armed_push);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,9 +265,9 @@ module gft_ct_egress
         end
         default: cap_state <= CapIdle;
       endcase
-      // A new copy starts after the last one has ended, so an arm always finds the capture free
-      if (arm) begin
-        cap <= armed;
+      // Start the next copy once the capture is free
+      if (cap_take) begin
+        cap <= cap_next;
         cap_state <= CapArmed;
       end
     end
@@ -379,10 +418,13 @@ module gft_ct_egress
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset) copy_push |-> copy_ready)
   else $error("gft_ct_egress %0d: more than %0d copies waiting", Port, CopyDepth);
 
-  arm_when_free :
+  arm_has_room :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
-      arm |-> (cap_state == CapIdle) || (cap_state == CapSkip))
-  else $error("gft_ct_egress %0d: copy armed while another is captured", Port);
+      arm |-> !armed_full || cap_take)
+  else $error("gft_ct_egress %0d: more than %0d copies armed behind the capture", Port, ArmDepth);
+
+  arm_waits_for_capture :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_reset) arm && !cap_free);
 
   one_copy_per_word :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)

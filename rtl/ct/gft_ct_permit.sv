@@ -122,6 +122,7 @@ module gft_ct_permit
       logic pop;
       logic push;
       logic [LenW-1:0] max_sdu;
+      logic [LenW-1:0] frame_bytes;
       logic [RelW-1:0] cycles;
       pop = in.in_tagged;
       push = !in.untag[q];
@@ -132,8 +133,11 @@ module gft_ct_permit
       // Round 12.5 ns per cycle up to whole ns
       rel_ns[q] = RelW'(({cycles, 4'd0} + (RelW + 4)'({cycles, 3'd0}) + (RelW + 4)'(cycles) +
           (RelW + 4)'(1)) >> 1);
-      // Preamble, the limit, FCS and a truncated word, then the edits
-      wire_bytes[q] = max_sdu + LenW'(16) + LenW'(gft_ct_growth(pop, push, in.rtag_op));
+      // Count the limit, the word that passes it, the edits and FCS, padded to the minimum frame,
+      // then the preamble
+      frame_bytes = max_sdu + LenW'(8) + LenW'(gft_ct_growth(pop, push, in.rtag_op));
+      if (frame_bytes < LenW'(MinFrameBytes)) frame_bytes = LenW'(MinFrameBytes);
+      wire_bytes[q] = frame_bytes + LenW'(8);
       wire_ns[q] = {wire_bytes[q], 3'd0} + WireW'(MarginNs);
     end
   end

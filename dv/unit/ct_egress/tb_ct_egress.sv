@@ -133,8 +133,8 @@ module tb_ct_egress;
     end
   endfunction
 
-  // Independent truncation rule: a copy ends with the first word that takes
-  // it more than four bytes past its limit
+  // Independent truncation rule: the line carries no FCS, and a copy ends with
+  // the first word that takes it past its limit
   function automatic void cut_copy(input gft_word_t words[$], input int unsigned limit,
                                    ref gft_word_t copy[$], ref logic truncated);
     int unsigned total;
@@ -145,7 +145,7 @@ module tb_ct_egress;
       gft_word_t w;
       w = words[i];
       total += w.eof ? $countones(w.keep) : 4;
-      if (total > limit + 4) begin
+      if (total > limit) begin
         truncated = 1'b1;
         w.eof = 1'b1;
         w.bad = 1'b1;
@@ -258,8 +258,10 @@ module tb_ct_egress;
     end
   end
 
-  // One cut-through copy: arm, then let the frame reach the line
-  task automatic cut_through(input int unsigned l);
+  // One cut-through copy: arm, then let the frame reach the line. A length and a
+  // limit, when given, replace the drawn ones.
+  task automatic cut_through(input int unsigned l, input int unsigned fixed_bytes = 0,
+                             input int unsigned fixed_limit = 0);
     gft_word_t words[$];
     gft_word_t other[$];
     frame_t f;
@@ -290,6 +292,11 @@ module tb_ct_egress;
     dec.stream = StreamW'({dec.pcp, dec.vid});
     dec.max_sdu = ($urandom_range(3) == 0) ? LenW'($urandom_range(300, 60)) : '0;
     port_cfg.ct_max_sdu[dec.tc] = ($urandom_range(3) == 0) ? LenW'($urandom_range(400, 60)) : LenW'(1518);
+    if (fixed_bytes != 0) begin
+      make_words(fixed_bytes, 1'b0, words);
+      dec.max_sdu = '0;
+      port_cfg.ct_max_sdu[dec.tc] = LenW'(fixed_limit);
+    end
 
     limit = port_cfg.ct_max_sdu[dec.tc];
     if (dec.max_sdu != 0 && dec.max_sdu < limit) limit = dec.max_sdu;
@@ -502,6 +509,82 @@ module tb_ct_egress;
     end
     drain();
     check(expected.size() == 0, "frames after the reset");
+
+    // A copy armed while the one ahead of it is still on its line waits for the capture
+    $display("tb_ct_egress: copies armed while the one ahead is captured");
+    for (int n = 0; n < 20; n++) begin
+      gft_word_t words[2][$];
+      int unsigned lines[2];
+      logic slots[2];
+      lines[0] = n % Ports;
+      lines[1] = (n + 1) % Ports;
+      make_words($urandom_range(300, 100), 1'b0, words[0]);
+      make_words($urandom_range(120, 64), 1'b0, words[1]);
+      for (int k = 0; k < 2; k++) begin
+        frame_t f;
+        slots[k] = 1'($urandom);
+        f.cut = 1'b1;
+        f.truncated = 1'b0;
+        f.words = words[k];
+        f.ctx = lines[k];
+        f.slot = slots[k];
+        f.wait_cycles = 0;
+        f.frer = 1'b0;
+        f.edit = '0;
+        f.edit.src_port = PortW'(lines[k]);
+        f.len = LenW'(MaxFrameBytes);
+        expected.push_back(f);
+        cut_good++;
+      end
+      for (int k = 0; k < 2; k++) begin
+        wait (line_queue[lines[k]].size() == 0);
+        @(posedge clk);
+        #1;
+        dec = '0;
+        dec.ctx = CtxW'(lines[k]);
+        dec.slot = slots[k];
+        dec.dest = MaskW'(1) << Port;
+        dec.ct_mask = dec.dest;
+        dec.untag = '1;
+        port_cfg.ct_max_sdu[0] = LenW'(1518);
+        dec_valid = 1'b1;
+        @(posedge clk);
+        #1;
+        dec_valid = 1'b0;
+        if (k == 0) begin
+          queue_frame(lines[0], slots[0], words[0]);
+          wait (line_queue[lines[0]].size() < 8);
+        end
+      end
+      wait (line_queue[lines[0]].size() == 0);
+      repeat (16) @(posedge clk);
+      #1;
+      queue_frame(lines[1], slots[1], words[1]);
+      drain();
+    end
+    check(expected.size() == 0, "copies armed early left");
+
+    // Copies of 57 to 68 bytes at a limit one below, at and one above their length
+    $display("tb_ct_egress: copies at their limit");
+    begin
+      int unsigned trunc_before;
+      int unsigned over;
+      trunc_before = seen_trunc;
+      over = 0;
+      for (int bytes = 57; bytes <= 68; bytes++) begin
+        for (int delta = -1; delta <= 1; delta++) begin
+          cut_through($urandom_range(Ports - 1), bytes, bytes + delta);
+          if (delta < 0) over++;
+        end
+      end
+      drain();
+      check(expected.size() == 0, "copies at their limit left");
+      repeat (10) @(posedge clk);
+      $display("tb_ct_egress: %0d of %0d copies at their limit truncated, %0d over it", seen_trunc - trunc_before,
+               3 * 12, over);
+      check(seen_trunc - trunc_before == over, $sformatf("%0d copies at their limit truncated, %0d are over it",
+                                                         seen_trunc - trunc_before, over));
+    end
     repeat (10) @(posedge clk);
 
     $display("tb_ct_egress: %0d frames out, copies good %0d, stomped %0d, truncated %0d, FRER commits %0d",

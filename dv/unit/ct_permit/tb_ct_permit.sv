@@ -133,6 +133,9 @@ module tb_ct_permit;
     if (recent.size() > 4) void'(recent.pop_front());
   endtask
 
+  // Limits at which the longest copy, with any edit, is padded by 8 bytes or more
+  localparam int ShortLimits[5] = '{1, 12, 24, 30, 36};
+
   // Start allowance after the copy's wait, in cycles
   localparam int StartSlack = 7;
 
@@ -141,6 +144,15 @@ module tb_ct_permit;
     int bytes;
     bytes = (tag_removed ? 4 : 0) + (rtag_removed ? 6 : 0);
     return (bytes * 8 * 10 + 124) / 125;
+  endfunction
+
+  // Bytes on the wire of the longest copy: preamble, the limit, the word that passes it, the
+  // edits and FCS, a short copy padded to 64 bytes
+  function automatic int wire_bytes_of(input int limit, input int growth);
+    int frame_bytes;
+    frame_bytes = limit + 4 + growth + 4;
+    if (frame_bytes < 64) frame_bytes = 64;
+    return 8 + frame_bytes;
   endfunction
 
   function automatic verdict_t judge(input gft_decision_t d, input logic [CtCycleW-1:0] judge_cycle,
@@ -175,7 +187,7 @@ module tb_ct_permit;
       if (d.max_sdu != 0 && d.max_sdu < limit) limit = d.max_sdu;
       if (limit > MaxFrameBytes) limit = MaxFrameBytes;
       rel = ((lead + StartSlack + wait_cycles) * 25 + 1) / 2;
-      wire_len = (limit + 16 + growth) * 8;
+      wire_len = wire_bytes_of(limit, growth) * 8;
       higher = 1'b0;
       for (int c = 0; c < MaxClasses; c++) if (c > d.tc && ct_state[q].elig[c]) higher = 1'b1;
       v.permit[q] = 1'b0;
@@ -195,7 +207,7 @@ module tb_ct_permit;
         v.claim[q].tc = d.tc;
         v.claim[q].start_ns = judge_ns + rel;
         v.claim[q].end_ns = judge_ns + rel + wire_len;
-        v.claim[q].wire_bytes = LenW'(limit + 16 + growth);
+        v.claim[q].wire_bytes = LenW'(wire_bytes_of(limit, growth));
       end
       v.stored[q] = ingress && !v.permit[q];
     end
@@ -490,6 +502,81 @@ module tb_ct_permit;
       #1;
       check(out_valid && out.ct_mask[q] && ct_claim_valid[q], $sformatf(
             "round %0d: the context cuts through to port %0d once nothing is held", n, q));
+      repeat (250) @(posedge clk);
+    end
+
+    // A copy cut short by a small limit is padded to 64 bytes, and a second copy to its port from
+    // another context is judged to start after the unpadded end but before the padded one
+    $display("tb_ct_permit: a short copy and the next copy to its port");
+    for (int n = 0; n < 40; n++) begin
+      gft_decision_t first;
+      gft_decision_t second;
+      verdict_t v;
+      int unsigned q;
+      int growth;
+      int lead;
+      int target;
+      int wait_cycles;
+      logic [31:0] short_end;
+      logic [31:0] padded_end;
+      logic [31:0] start_ns;
+      q = $urandom_range(Ports - 1);
+      #1;
+      set_idle_ports();
+      first = '0;
+      first.ctx = CtxW'(n % Ports);
+      first.slot = 1'($urandom);
+      first.dest = MaskW'(1) << q;
+      first.tc = ClassW'($urandom_range(Classes - 1));
+      first.in_tagged = 1'($urandom);
+      first.untag = MaskW'($urandom);
+      first.rtag_op = gft_rtag_op_e'($urandom_range(2));
+      first.frer_role = FrerNone;
+      first.trap = TrapNone;
+      port_cfg[q].ct_max_sdu[first.tc] = LenW'(ShortLimits[n % 5]);
+      second = first;
+      second.ctx = CtxW'((n + 1) % Ports);
+      second.slot = 1'($urandom);
+      sof_cycle[first.ctx][first.slot] = cycle + CtCycleW'(1 + 2) - CtCycleW'(line_delay[first.ctx]);
+      in = first;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      v = judge(first, cycle, now_ns);
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ct_mask[q] && ct_claim_valid[q] && v.permit[q] && ct_claim[q] == v.claim[q],
+            $sformatf("round %0d: the copy to port %0d at a limit of %0d cuts through with a claim of %0d bytes, %0d expected",
+                      n, q, ShortLimits[n % 5], ct_claim[q].wire_bytes, v.claim[q].wire_bytes));
+
+      claimed[q] = 1'b1;
+      claim_end[q] = v.claim[q].end_ns;
+
+      // Aim the second copy's start halfway between the unpadded and the padded end, gap included
+      growth = ((!first.untag[q] && !first.in_tagged) ? 4 : 0) + ((first.rtag_op == RtagInsert) ? 6 : 0);
+      wait_cycles = removed_wait(first.in_tagged && first.untag[q], first.rtag_op == RtagStrip);
+      short_end = v.claim[q].start_ns + 32'((ShortLimits[n % 5] + 16 + growth) * 8);
+      target = int'(short_end - now_ns) + 128 + int'(v.claim[q].end_ns - short_end) / 2 - 12;
+      lead = (target * 2) / 25 - StartSlack - wait_cycles;
+      sof_cycle[second.ctx][second.slot] = cycle + CtCycleW'(1 + lead) - CtCycleW'(line_delay[second.ctx]);
+      padded_end = v.claim[q].end_ns;
+      in = second;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      v = judge(second, cycle, now_ns);
+      start_ns = now_ns + 32'(((lead + StartSlack + wait_cycles) * 25 + 1) / 2);
+      check(lead >= 2 && lead <= 64 && $signed(start_ns - short_end - 32'd128) >= 0 &&
+            $signed(start_ns - padded_end - 32'd128) < 0, $sformatf(
+            "round %0d: the second copy starts %0d ns after the unpadded end and %0d ns after the padded one, lead %0d",
+            n, $signed(start_ns - short_end), $signed(start_ns - padded_end), lead));
+      @(posedge clk);
+      #1;
+      check(out_valid && !out.ct_mask[q] && ct_stored[q] && !v.permit[q], $sformatf(
+            "round %0d: the copy to port %0d behind a padded copy at a limit of %0d is stored", n, q, ShortLimits[n % 5]));
+      claimed[q] = 1'b0;
       repeat (250) @(posedge clk);
     end
 

@@ -183,20 +183,6 @@ Open faults
   a pending base into one about 2^47 s ahead, and no register withdraws a
   pending commit (TBW-02), and an old cycle that starts while a commit is
   still being resolved can break the extension rule (TBW-07).
-* Copies that cut through to one port in frames 51.2 cycles apart, each
-  truncated at a queue max SDU of 40 bytes, with ``CT_DELAY`` 64, stop
-  that port. A probe (``frer_aside_shortest_gap`` with every kept frame to
-  one port) saw the assertions ``copy_slot_free`` ("more than 2 copies
-  waiting"), ``arm_when_free`` and the copy FIFO's ``in_held`` fail, one
-  copy ended early after 16 bytes, and the port sent nothing more in the
-  run, also with a 12-byte gap. Lone copies pass. The wire time W of
-  condition 9 of Permission counts the limit, 8 bytes and the edits,
-  which is less than the wire time of a stomped copy padded to 64 bytes,
-  so later copies are permitted while an earlier one still holds the line.
-  With a queue max SDU of 59 bytes the probe saw the first copy of a
-  60-byte frame (without FCS) leave with a good FCS, where Contents and
-  errors asks for a stomped one. Found by a probe, which is not in the
-  suite.
 * The commit queue holds two commits of each express context. Its depth
   rests on the first of two waiting commits being taken within 48 cycles
   on the 16-port build. While every context keeps the commit class busy, a
@@ -287,6 +273,17 @@ Open faults
   messages each wait their full bound, with 24-byte frames that end bad
   about 27 cycles apart behind them, at most 4, 5 and 10 ended frames were
   held on the 3-, 8- and 16-port builds. Found by reasoning.
+* The scheduler's assertion ``pick_tail_is_latest`` also failed on port 6
+  of the 8-port build in a variant of ``ct_queue_sdu_stomp``, with
+  ``CT_DELAY`` 64 and a queue max SDU of 296 bytes. A 296-byte frame from
+  port 0 cut through, a 64-byte frame from port 1 started 200, 204 or 208
+  cycles later, and its copy was stored. Every frame left whole and as the
+  model has it. The stored frame is picked close to the cycle in which the
+  copy leaves the egress FIFO, and the line end set at that release can lie
+  later than the claimed end of a copy at its limit. This reading was not
+  checked in the scheduler's RTL. The committed case starts the second
+  frame 212 to 244 cycles later, where the assertion held, so no listed
+  case shows the failure.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a

@@ -11,6 +11,11 @@ task automatic run_test_resets(input string name, output bit found);
     "reset_from_zero": t_reset_from_zero();
     "reset_power_on": t_reset_power_on();
     "reset_drops_picked": t_reset_drops_picked();
+    "reset_sweep_pe_start": t_reset_sweep_pe_start();
+    "reset_sweep_suspended": t_reset_sweep_suspended();
+    "reset_sweep_ct_claim": t_reset_sweep_ct_claim();
+    "reset_sweep_gate_end": t_reset_sweep_gate_end();
+    "reset_sweep_frame_end": t_reset_sweep_frame_end();
     default: found = 1'b0;
   endcase
 endtask
@@ -492,4 +497,470 @@ task automatic t_reset_drops_picked();
       picked_round(victims[i], round, lead, late);
       round++;
     end
+endtask
+
+// ------------------------------------------------------------------
+// Soft reset swept over one moment of a frame's way to the wire
+
+localparam int SweepHalf = 20;
+
+// Wire events of the swept port
+localparam int EvExpress = 0;
+localparam int EvFirst = 1;
+localparam int EvContinuation = 2;
+localparam int EvTerminate = 3;
+localparam int EvExpressCut = 4;
+localparam int EvPreemptableCut = 5;
+localparam int EvDelimiterCut = 6;
+
+int sweep_port = -1;
+int sweep_state = 0;
+int sweep_kind = 0;
+int sweep_event_kind[$];
+longint sweep_event_cyc[$];
+
+// Cycles from the first cycle of a SOFT_RESET write to its Error word on the wire
+longint sweep_latencies[$];
+longint sweep_latency_min = 0;
+longint sweep_latency_max = 0;
+longint sweep_latency_mean = 0;
+
+// Counts of the step in progress, read before its frames
+longint sweep_tx_before;
+longint sweep_drops_before[16];
+longint sweep_no_dest_before[$];
+int sweep_sources[$];
+int sweep_monitor_before;
+longint sweep_model_tx_before;
+longint sweep_write_cyc;
+
+function automatic string sweep_event_name(input int kind);
+  case (kind)
+    EvExpress: return "E";
+    EvFirst: return "S";
+    EvContinuation: return "C";
+    EvTerminate: return "T";
+    EvExpressCut: return "e";
+    EvPreemptableCut: return "s";
+    default: return "d";
+  endcase
+endfunction
+
+function automatic void sweep_note(input int kind);
+  sweep_event_kind.push_back(kind);
+  sweep_event_cyc.push_back(cyc);
+endfunction
+
+// Decode the swept port's words on their own, so that a step sees every Start, delimiter and end
+always @(posedge clk) begin
+  if (sweep_port >= 0 && rst_n && tx_valid[sweep_port] === 1'b1) begin
+    logic [31:0] d;
+    logic [3:0] c;
+    int f;
+    d = tx_data[sweep_port];
+    c = tx_ctrl[sweep_port];
+    case (sweep_state)
+      0: if (c == 4'h1 && d == 32'h5555_55fb) sweep_state = 1;
+      1: begin
+        if (c == 4'hf && d == 32'hfefe_fefe) begin
+          sweep_note(EvDelimiterCut);
+          sweep_state = 0;
+        end else if (c == 4'h0) begin
+          if (d[31:24] == 8'hd5) sweep_kind = EvExpress;
+          else if (mm_smd_kind(d[31:24], f) == 2) sweep_kind = EvFirst;
+          else sweep_kind = EvContinuation;
+          sweep_note(sweep_kind);
+          sweep_state = 2;
+        end else sweep_state = 0;
+      end
+      default: begin
+        if (c == 4'hf && d == 32'hfefe_fefe) begin
+          sweep_note(sweep_kind == EvExpress ? EvExpressCut : EvPreemptableCut);
+          sweep_state = 0;
+        end else
+          for (int k = 0; k < 4; k++)
+            if (c[k] && d[8*k+:8] == 8'hfd) begin
+              sweep_note(EvTerminate);
+              sweep_state = 0;
+            end
+      end
+    endcase
+  end
+end
+
+// First cycle of the kind of event, the n-th one counted from 0, at or after cycle from (-1: none)
+function automatic longint sweep_find(input int kind, input longint from = 0, input int n = 0);
+  foreach (sweep_event_kind[i])
+    if (sweep_event_kind[i] == kind && sweep_event_cyc[i] >= from) begin
+      if (n == 0) return sweep_event_cyc[i];
+      n--;
+    end
+  return -1;
+endfunction
+
+// A cycle a multiple of 64 cycles ahead, so that every receive model is at the same pacing phase
+function automatic longint sweep_base();
+  return ((cyc + 300) / 64 + 1) * 64;
+endfunction
+
+// Write SOFT_RESET of p so that its first cycle is at cycle at, and note the cycle it began
+task automatic sweep_fire(input int p, input longint at);
+  check(at > cyc + 1, $sformatf("port %0d: the reset write at cycle %0d can still be placed", p, at));
+  while (cyc < at - 1) @(posedge clk);
+  tx_reset_window[p] = 1'b1;
+  wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+  apb_sync();
+  sweep_write_cyc = apb_c0;
+endtask
+
+// Wait for IN_RESET, then release the port and let any stray copy show
+task automatic sweep_release(input int p);
+  int unsigned v;
+  bit err;
+  for (int i = 0; i < 2000; i++) begin
+    rd_raw(GFT_PORT_BASE(p) + GFT_PORT_STATUS, v, err);
+    if (!err && v[0]) break;
+  end
+  check(!err && v[0], $sformatf("port %0d reports IN_RESET", p));
+  if (CFG.merge_mask[p]) mm_port_restart(p);
+  m_inflight_optional();
+
+  // Release at one phase of the 64-cycle pacing pattern, where pclk has one phase too, because
+  // the transmit pacing of p restarts at the release and moves the start of the next frames.
+  while (cyc % 64 != 63) @(posedge clk);
+  wr(GFT_PORT_BASE(p) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+  apb_sync();
+  idle(600);
+  tx_reset_window[p] = 1'b0;
+endtask
+
+// Measure the delay from a SOFT_RESET write to its Error word, with a 1,000-byte express frame on
+// the wire
+task automatic sweep_measure(input int p, input int src, input longint dmac, input string name);
+  longint total;
+  sweep_port = p;
+  for (int i = 0; i < 6; i++) begin
+    longint c_cut;
+    sweep_event_kind.delete();
+    sweep_event_cyc.delete();
+    send(src, frame(dmac, mac('h0200, 'h0000_e700 + i), vtag(7, 1), -1, 1000));
+    wait_on_wire(p);
+    idle(60 + 5 * i);
+    sweep_fire(p, cyc + 3);
+    idle(200);
+    c_cut = sweep_find(EvExpressCut, sweep_write_cyc);
+    check(c_cut > 0, $sformatf("%s: the frame on the wire of port %0d ends with an Error word", name, p));
+    if (c_cut > 0) sweep_latencies.push_back(c_cut - sweep_write_cyc);
+    sweep_release(p);
+  end
+  sweep_latency_min = 1 << 30;
+  sweep_latency_max = 0;
+  total = 0;
+  foreach (sweep_latencies[i]) begin
+    total += sweep_latencies[i];
+    if (sweep_latencies[i] < sweep_latency_min) sweep_latency_min = sweep_latencies[i];
+    if (sweep_latencies[i] > sweep_latency_max) sweep_latency_max = sweep_latencies[i];
+  end
+  sweep_latency_mean = sweep_latencies.size() > 0 ? total / sweep_latencies.size() : 12;
+  $display("tb_top: %s: write to Error word %0d to %0d cycles, mean %0d", name, sweep_latency_min, sweep_latency_max,
+           sweep_latency_mean);
+endtask
+
+// Read the counts that a step compares
+task automatic sweep_read(input int p, output longint tx, output longint drops[16], output longint no_dest[$]);
+  read_raw_counter(p, GFT_CNT_TX_FRAMES, tx);
+  read_drops(p, drops);
+  no_dest.delete();
+  foreach (sweep_sources[i]) begin
+    longint v;
+    read_raw_counter(sweep_sources[i], GFT_CNT_DROP(GFT_DROP_NO_DEST), v);
+    no_dest.push_back(v);
+  end
+endtask
+
+// Open a step on p: clear the events and read the counts
+task automatic sweep_open(input int p, input int sources[$]);
+  sweep_port = p;
+  sweep_sources = sources;
+  sweep_read(p, sweep_tx_before, sweep_drops_before, sweep_no_dest_before);
+  sweep_event_kind.delete();
+  sweep_event_cyc.delete();
+  sweep_state = 0;
+  sweep_monitor_before = tx_frames[p];
+  sweep_model_tx_before = m_counter(p, GFT_CNT_TX_FRAMES);
+  rx_past_writes = 1'b1;
+endtask
+
+// Close a step whose reset was written at sweep_write_cyc, with n frames sent to p. Every frame
+// must have left whole once and be counted in TX_FRAMES, or be the frame being sent at the reset
+// (cut on the wire, or a preemptable frame left suspended) and be counted nowhere, or be counted
+// once as a drop. With gate_cuts set, an express frame may also have been ended early by its gate
+// before the reset, and is then held and must count as DropSoftReset.
+task automatic sweep_close(input int p, input string name, input int step, input int n, input bit gate_cuts,
+                           input longint dmac, input int src);
+  longint tx, drops[16], no_dest[$], c_release, first, last;
+  int whole_express, express_cut, gate_held, ambiguous, first_mpackets, delimiter_cuts, whole, whole_late;
+  int preemptable_whole, open_preemptable, x_low, x_high, dropped, other_drops;
+  string seen;
+
+  // let every frame of the set end its reception inside the reset
+  while (1) begin
+    bit busy;
+    busy = 1'b0;
+    foreach (sweep_sources[i]) busy |= rx_busy[sweep_sources[i]];
+    if (!busy) break;
+    @(posedge clk);
+  end
+  idle(300);
+  sweep_release(p);
+  c_release = cyc;
+  whole = tx_frames[p] - sweep_monitor_before;
+
+  // sort the events of the step
+  whole_express = 0;
+  express_cut = 0;
+  gate_held = 0;
+  ambiguous = 0;
+  first_mpackets = 0;
+  delimiter_cuts = 0;
+  whole_late = 0;
+  seen = "";
+  first = sweep_write_cyc + sweep_latency_min - 2;
+  last = sweep_write_cyc + sweep_latency_max + 2;
+  foreach (sweep_event_kind[i]) begin
+    longint c;
+    c = sweep_event_cyc[i];
+    seen = {seen, $sformatf(" %s@%0d", sweep_event_name(sweep_event_kind[i]), c - sweep_write_cyc)};
+    if (sweep_event_kind[i] <= EvContinuation && c > last + 8) whole_late++;
+    case (sweep_event_kind[i])
+      EvFirst: first_mpackets++;
+      EvTerminate: if (i > 0 && sweep_event_kind[i-1] == EvExpress) whole_express++;
+      EvExpressCut:
+      if (c < first && gate_cuts) gate_held++;
+      else if (c <= last && gate_cuts) ambiguous++;
+      else begin
+        express_cut++;
+        check(c >= first, $sformatf("%s step %0d: an express frame on port %0d was cut %0d cycles before the reset",
+                                    name, step, p, first - c));
+      end
+      EvDelimiterCut: delimiter_cuts++;
+      default: ;
+    endcase
+  end
+  preemptable_whole = whole - whole_express;
+  open_preemptable = first_mpackets - preemptable_whole;
+  check(preemptable_whole >= 0 && open_preemptable >= 0, $sformatf(
+        "%s step %0d: %0d whole frames on port %0d against %0d express and %0d first mPackets", name, step, whole, p,
+        whole_express, first_mpackets));
+
+  // frames being sent at the reset, counted nowhere
+  // An Error word in place of a delimiter may end a continuation of a frame already counted here.
+  x_low = express_cut + open_preemptable;
+  x_high = x_low + delimiter_cuts + ambiguous;
+
+  // read the counts
+  sweep_read(p, tx, drops, no_dest);
+  dropped = 0;
+  other_drops = 0;
+  for (int r = 1; r <= 15; r++) begin
+    if (r == GFT_DROP_SOFT_RESET) dropped += drops[r] - sweep_drops_before[r];
+    else other_drops += drops[r] - sweep_drops_before[r];
+  end
+  foreach (no_dest[i]) dropped += no_dest[i] - sweep_no_dest_before[i];
+  $display("tb_top: %s: step %0d: write at cycle %0d, whole %0d, being sent %0d to %0d, drops %0d (DropSoftReset %0d), TX_FRAMES +%0d, events%s",
+           name, step, sweep_write_cyc, whole, x_low, x_high, dropped,
+           drops[GFT_DROP_SOFT_RESET] - sweep_drops_before[GFT_DROP_SOFT_RESET], tx - sweep_tx_before, seen);
+
+  // every frame once
+  check(whole_late == 0, $sformatf("%s step %0d: %0d mPackets or frames started on port %0d after the reset", name,
+                                   step, whole_late, p));
+  check(tx - sweep_tx_before == whole, $sformatf("%s step %0d: TX_FRAMES of port %0d moved by %0d, %0d frames left whole",
+                                                 name, step, p, tx - sweep_tx_before, whole));
+  check(dropped >= n - whole - x_high && dropped <= n - whole - x_low, $sformatf(
+        "%s step %0d: %0d drops for %0d frames to port %0d, %0d left whole and %0d to %0d were being sent, so %0d to %0d expected",
+        name, step, dropped, n, p, whole, x_low, x_high, n - whole - x_high, n - whole - x_low));
+  check(other_drops == 0, $sformatf("%s step %0d: %0d drops of other reasons at port %0d", name, step, other_drops, p));
+  check(tx - sweep_tx_before == m_counter(p, GFT_CNT_TX_FRAMES) - sweep_model_tx_before, $sformatf(
+        "%s step %0d: TX_FRAMES of port %0d moved by %0d, the model's by %0d", name, step, p, tx - sweep_tx_before,
+        m_counter(p, GFT_CNT_TX_FRAMES) - sweep_model_tx_before));
+  m_drop_add(p, GFT_DROP_SOFT_RESET, int'(drops[GFT_DROP_SOFT_RESET] - sweep_drops_before[GFT_DROP_SOFT_RESET]));
+  apb_sync();
+
+  // a new frame through the port
+  whole = tx_frames[p];
+  send(src, frame(dmac, mac('h0200, 'h0000_e800 + step), -1, -1, 64));
+  for (int i = 0; i < 4000 && tx_frames[p] == whole; i++) @(posedge clk);
+  check(tx_frames[p] == whole + 1, $sformatf("%s step %0d: a new frame leaves port %0d after the release", name, step,
+                                             p));
+  idle(200);
+  rx_past_writes = 1'b0;
+endtask
+
+// Send the frame set of a sweep from base and return how many frames go to p
+task automatic sweep_send(input string name, input int p, input longint base, input longint dmac, output int n);
+  int s1, s2, s3;
+  s1 = (p + 1) % NP;
+  s2 = (p + 2) % NP;
+  s3 = (p + 3) % NP;
+  n = 2;
+  case (name)
+    "reset_sweep_pe_start": begin
+      send(s3, frame(dmac, mac('h0200, 'h0000_e900), vtag(7, 1), -1, 64), 0, base);
+      send(s1, frame(dmac, mac('h0200, 'h0000_e901), -1, -1, 64), 0, base + 40);
+      send(s2, frame(dmac, mac('h0200, 'h0000_e902), -1, -1, 100), 0, base + 150);
+      n = 3;
+    end
+    "reset_sweep_suspended": begin
+      longint from;
+      send(s1, frame(dmac, mac('h0200, 'h0000_e911), -1, -1, 1500), 0, base);
+      for (int i = 0; i < 6000 && sweep_find(EvFirst, base) < 0; i++) @(posedge clk);
+      check(sweep_find(EvFirst, base) > 0, $sformatf("%s: the long frame starts on port %0d", name, p));
+
+      // the express frame and a frame queued behind, once the long frame is on the wire
+      from = (cyc / 64 + 2) * 64;
+      send(s2, frame(dmac, mac('h0200, 'h0000_e912), vtag(7, 1), -1, 100), 0, from);
+      send(s3, frame(dmac, mac('h0200, 'h0000_e913), -1, -1, 100), 0, from + 64);
+      n = 3;
+    end
+    "reset_sweep_ct_claim": begin
+      send(s1, frame(dmac, mac('h0200, 'h0000_e921), vtag(7, 1), -1, 300), 0, base);
+      send(s2, frame(dmac, mac('h0200, 'h0000_e922), vtag(7, 1), -1, 100), 0, base + 200);
+    end
+    "reset_sweep_gate_end": begin
+      longint sfd, close;
+      sfd = tx_sfd_cyc[p];
+      send(s1, frame(dmac, mac('h0200, 'h0000_e931), -1, -1, 1522), 0, base);
+      send(s2, frame(dmac, mac('h0200, 'h0000_e932), -1, -1, 200), 0, base + 1100);
+      for (int i = 0; i < 4000 && tx_sfd_cyc[p] == sfd; i++) @(posedge clk);
+      check(tx_sfd_cyc[p] != sfd, $sformatf("%s: the long frame starts on port %0d", name, p));
+
+      // close class 0 for 3 us from 5 us after the delimiter
+      close = tx_sfd_ptp[p] + 5000;
+      gcl_write(p, 0, 'hfe, 3000, OpSet);
+      gcl_write(p, -1, 'hff, 100000000, OpSet);
+      gcl_commit(p, 2, close, 100003000, 0);
+      apb_sync();
+    end
+    default: begin
+      send(s1, frame(dmac, mac('h0200, 'h0000_e941), -1, -1, 200), 0, base);
+      send(s2, frame(dmac, mac('h0200, 'h0000_e942), -1, -1, 100), 0, base + 180);
+    end
+  endcase
+endtask
+
+// Sweep the first cycle of the reset's Error word over the moment of the n-th event of the kind,
+// from 20 cycles before it to 20 after. The write is aimed from the measured delay of the write
+// and from an earlier event of the same step (the base of the step when reference is -1).
+task automatic sweep_run(input string name, input int p, input int kind, input int nth, input int reference,
+                         input int reference_nth, input bit gate_cuts);
+  longint dmac, base, at, from;
+  int sources[$], n;
+  dmac = mac('h0200, 'h0000_e600 + p);
+  sources = '{(p + 1) % NP, (p + 2) % NP, (p + 3) % NP};
+  fdb_add(dmac, 1, 1 << p, 1'b1);
+  apb_sync();
+  max_cycles = cyc + 60000 + (2 * SweepHalf + 1) * 8000;
+  sweep_measure(p, sources[0], dmac, name);
+
+  // find the moment with the frame set alone
+  sweep_open(p, sources);
+  base = sweep_base();
+  sweep_send(name, p, base, dmac, n);
+  for (int i = 0; i < 6000 && sweep_find(kind, base, nth) < 0; i++) @(posedge clk);
+  at = sweep_find(kind, base, nth);
+  from = reference < 0 ? base : sweep_find(reference, base, reference_nth);
+  check(at > 0 && from > 0, $sformatf("%s: the events of the sweep happen on port %0d without a reset", name, p));
+  at -= from;
+  $display("tb_top: %s: event %0d cycles after its reference, first data word in at %0d, events from the base with no reset:",
+           name, at, rx_data_cyc[sources[0]] - base);
+  foreach (sweep_event_kind[i])
+    $display("tb_top: %s:   %s at %0d", name, sweep_event_name(sweep_event_kind[i]), sweep_event_cyc[i] - base);
+  if (gate_cuts) gcl_wait_swap(p);
+  drain(40000);
+  rx_past_writes = 1'b0;
+
+  // one frame set a step
+  for (int k = -SweepHalf; k <= SweepHalf; k++) begin
+    sweep_open(p, sources);
+    base = sweep_base();
+    sweep_send(name, p, base, dmac, n);
+    from = base;
+    if (reference >= 0) begin
+      for (int i = 0; i < 6000 && sweep_find(reference, base, reference_nth) < 0; i++) @(posedge clk);
+      from = sweep_find(reference, base, reference_nth);
+      check(from > 0, $sformatf("%s step %0d: the reference event happens on port %0d", name, k, p));
+    end
+    sweep_fire(p, from + at + k - sweep_latency_mean);
+    idle(100);
+    if (gate_cuts) gcl_wait_swap(p);
+    sweep_close(p, name, k, n, gate_cuts, dmac, sources[0]);
+  end
+  sweep_port = -1;
+endtask
+
+// A short preemptable frame on an idle merge-capable port, reset from 20 cycles before its
+// delimiter to 20 after, so across its first word reaching the MAC (the frame has no Start yet)
+// and its end reported by the merge sublayer before the MAC starts it. A second preemptable frame
+// is queued behind it.
+task automatic t_reset_sweep_pe_start();
+  int p;
+  bring_up();
+  basic_setup();
+  p = 1;
+  check(CFG.merge_mask[p], "the swept port is merge capable");
+  preempt_cfg(p, 1 << (NC - 1), 64);
+  mm_set_min_frag(p, 64);
+  sweep_run("reset_sweep_pe_start", p, EvFirst, 0, EvExpress, 0, 1'b0);
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A 1,500-byte preemptable frame split by a 100-byte express frame, reset from 20 cycles before
+// the express delimiter to 20 after, with a preemptable frame queued. The suspended frame is
+// released with the express frame without a drop count (Ending a frame early), so both count as
+// being sent.
+task automatic t_reset_sweep_suspended();
+  int p;
+  bring_up();
+  basic_setup();
+  p = 1;
+  check(CFG.merge_mask[p], "the swept port is merge capable");
+  preempt_cfg(p, 1 << (NC - 1), 64);
+  mm_set_min_frag(p, 64);
+  sweep_run("reset_sweep_suspended", p, EvExpress, 0, EvFirst, 0, 1'b0);
+  check(mm_errors() == 0, "mPacket checks");
+endtask
+
+// A 300-byte frame of a cut-through class to an idle port, reset from 20 cycles before the copy's
+// delimiter to 20 after, with a second frame of the class stored behind it. A reset that reaches
+// the classification first leaves the frame no destination, and the specification then counts it
+// as DropNoDest at its ingress, which the step accepts in place of DropSoftReset.
+task automatic t_reset_sweep_ct_claim();
+  bring_up();
+  basic_setup();
+  ct_enable(1 << (NC - 1));
+  sweep_run("reset_sweep_ct_claim", Eg, EvExpress, 0, -1, 0, 1'b0);
+endtask
+
+// A 1,522-byte class 0 frame ended early by a late swap that closes class 0 for 3 us, reset from
+// 20 cycles before the gate's Error word to 20 after, with a class 0 frame queued. A frame ended
+// by its gate is held for its resend and must count as DropSoftReset. The specification does not
+// order a close and a reset that take effect within the spread of the write's delay, so an
+// Error word inside that spread may end either the frame being sent or a frame held.
+task automatic t_reset_sweep_gate_end();
+  bring_up();
+  basic_setup();
+  gcl_write(Eg, 0, 'hff, 50000, OpSet);
+  apb_sync();
+  gcl_commit(Eg, 1, longint'(ptp_ns) + 8000, 50000, 0);
+  gcl_wait_swap(Eg);
+  sweep_run("reset_sweep_gate_end", Eg, EvExpressCut, 0, EvExpress, 0, 1'b1);
+endtask
+
+// A 200-byte frame with a 100-byte frame queued behind it, reset from 20 cycles before its
+// Terminate to 20 after. A Terminate that leaves before the Error word is a frame sent whole,
+// however late its end reaches the statistics.
+task automatic t_reset_sweep_frame_end();
+  bring_up();
+  basic_setup();
+  sweep_run("reset_sweep_frame_end", 1, EvTerminate, 0, EvExpress, 0, 1'b0);
 endtask

@@ -533,6 +533,8 @@ int sweep_sources[$];
 int sweep_monitor_before;
 longint sweep_model_tx_before;
 longint sweep_write_cyc;
+// Cycle at which the gate's Error word is due, from the step's reference
+longint sweep_gate_cut_cyc;
 
 function automatic string sweep_event_name(input int kind);
   case (kind)
@@ -666,16 +668,17 @@ task automatic sweep_measure(input int p, input int src, input longint dmac, inp
            sweep_latency_mean);
 endtask
 
-// Read the counts that a step compares
+// Read the counts that a step compares: TX_FRAMES and the drops of p, and the drops of the sources
 task automatic sweep_read(input int p, output longint tx, output longint drops[16], output longint no_dest[$]);
   read_raw_counter(p, GFT_CNT_TX_FRAMES, tx);
   read_drops(p, drops);
   no_dest.delete();
-  foreach (sweep_sources[i]) begin
-    longint v;
-    read_raw_counter(sweep_sources[i], GFT_CNT_DROP(GFT_DROP_NO_DEST), v);
-    no_dest.push_back(v);
-  end
+  foreach (sweep_sources[i])
+    for (int r = 1; r <= 15; r++) begin
+      longint v;
+      read_raw_counter(sweep_sources[i], GFT_CNT_DROP(r), v);
+      no_dest.push_back(v);
+    end
 endtask
 
 // Open a step on p: clear the events and read the counts
@@ -695,7 +698,8 @@ endtask
 // must have left whole once and be counted in TX_FRAMES, or be the frame being sent at the reset
 // (cut on the wire, or a preemptable frame left suspended) and be counted nowhere, or be counted
 // once as a drop. With gate_cuts set, an express frame may also have been ended early by its gate
-// before the reset, and is then held and must count as DropSoftReset.
+// before the reset, and is then held and must count as DropSoftReset. An Error word within the
+// spread of the write's delay that is not ahead of the gate's may come from either.
 task automatic sweep_close(input int p, input string name, input int step, input int n, input bit gate_cuts,
                            input longint dmac, input int src);
   longint tx, drops[16], no_dest[$], c_release, first, last;
@@ -736,8 +740,8 @@ task automatic sweep_close(input int p, input string name, input int step, input
       EvFirst: first_mpackets++;
       EvTerminate: if (i > 0 && sweep_event_kind[i-1] == EvExpress) whole_express++;
       EvExpressCut:
-      if (c < first && gate_cuts) gate_held++;
-      else if (c <= last && gate_cuts) ambiguous++;
+      if (gate_cuts && c < first) gate_held++;
+      else if (gate_cuts && c <= last && c >= sweep_gate_cut_cyc - 2) ambiguous++;
       else begin
         express_cut++;
         check(c >= first, $sformatf("%s step %0d: an express frame on port %0d was cut %0d cycles before the reset",
@@ -856,7 +860,7 @@ task automatic sweep_run(input string name, input int p, input int kind, input i
   longint dmac, base, at, from;
   int sources[$], n;
   dmac = mac('h0200, 'h0000_e600 + p);
-  sources = '{(p + 1) % NP, (p + 2) % NP, (p + 3) % NP};
+  for (int i = 1; i <= 3 && i < NP; i++) sources.push_back((p + i) % NP);
   fdb_add(dmac, 1, 1 << p, 1'b1);
   apb_sync();
   max_cycles = cyc + 60000 + (2 * SweepHalf + 1) * 8000;
@@ -890,6 +894,7 @@ task automatic sweep_run(input string name, input int p, input int kind, input i
       from = sweep_find(reference, base, reference_nth);
       check(from > 0, $sformatf("%s step %0d: the reference event happens on port %0d", name, k, p));
     end
+    sweep_gate_cut_cyc = from + at;
     sweep_fire(p, from + at + k - sweep_latency_mean);
     idle(100);
     if (gate_cuts) gcl_wait_swap(p);

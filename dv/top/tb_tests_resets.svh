@@ -11,7 +11,8 @@ task automatic run_test_resets(input string name, output bit found);
     "reset_from_zero": t_reset_from_zero();
     "reset_power_on": t_reset_power_on();
     "reset_drops_picked": t_reset_drops_picked();
-    "reset_sweep_pe_start": t_reset_sweep_pe_start();
+    "reset_sweep_pe_start": t_reset_sweep_pe_start(1'b0);
+    "reset_sweep_pe_behind": t_reset_sweep_pe_start(1'b1);
     "reset_sweep_suspended": t_reset_sweep_suspended();
     "reset_sweep_ct_claim": t_reset_sweep_ct_claim();
     "reset_sweep_gate_end": t_reset_sweep_gate_end();
@@ -770,7 +771,13 @@ task automatic sweep_close(input int p, input string name, input int step, input
     if (r == GFT_DROP_SOFT_RESET) dropped += drops[r] - sweep_drops_before[r];
     else other_drops += drops[r] - sweep_drops_before[r];
   end
-  foreach (no_dest[i]) dropped += no_dest[i] - sweep_no_dest_before[i];
+  foreach (no_dest[i])
+    if (no_dest[i] != sweep_no_dest_before[i]) begin
+      dropped += no_dest[i] - sweep_no_dest_before[i];
+      seen = {seen, $sformatf(" (reason %0d +%0d at port %0d)", i % 15 + 1, no_dest[i] - sweep_no_dest_before[i],
+                              sweep_sources[i/15])};
+    end
+  if (gate_cuts) seen = {seen, $sformatf(" (gate's Error word due at %0d)", sweep_gate_cut_cyc - sweep_write_cyc)};
   $display("tb_top: %s: step %0d: write at cycle %0d, whole %0d, being sent %0d to %0d, drops %0d (DropSoftReset %0d), TX_FRAMES +%0d, events%s",
            name, step, sweep_write_cyc, whole, x_low, x_high, dropped,
            drops[GFT_DROP_SOFT_RESET] - sweep_drops_before[GFT_DROP_SOFT_RESET], tx - sweep_tx_before, seen);
@@ -809,6 +816,10 @@ task automatic sweep_send(input string name, input int p, input longint base, in
   n = 2;
   case (name)
     "reset_sweep_pe_start": begin
+      send(s1, frame(dmac, mac('h0200, 'h0000_e901), -1, -1, 64), 0, base);
+      send(s2, frame(dmac, mac('h0200, 'h0000_e902), -1, -1, 100), 0, base + 150);
+    end
+    "reset_sweep_pe_behind": begin
       send(s3, frame(dmac, mac('h0200, 'h0000_e900), vtag(7, 1), -1, 64), 0, base);
       send(s1, frame(dmac, mac('h0200, 'h0000_e901), -1, -1, 64), 0, base + 40);
       send(s2, frame(dmac, mac('h0200, 'h0000_e902), -1, -1, 100), 0, base + 150);
@@ -903,11 +914,12 @@ task automatic sweep_run(input string name, input int p, input int kind, input i
   sweep_port = -1;
 endtask
 
-// A short preemptable frame on an idle merge-capable port, reset from 20 cycles before its
+// A 64-byte preemptable frame on an idle merge-capable port, reset from 20 cycles before its
 // delimiter to 20 after, so across its first word reaching the MAC (the frame has no Start yet)
 // and its end reported by the merge sublayer before the MAC starts it. A second preemptable frame
-// is queued behind it.
-task automatic t_reset_sweep_pe_start();
+// is queued behind it. With behind set, the frame follows a 64-byte express frame at the
+// minimum gap, and the sweep is aimed from the express delimiter.
+task automatic t_reset_sweep_pe_start(input bit behind);
   int p;
   bring_up();
   basic_setup();
@@ -915,7 +927,8 @@ task automatic t_reset_sweep_pe_start();
   check(CFG.merge_mask[p], "the swept port is merge capable");
   preempt_cfg(p, 1 << (NC - 1), 64);
   mm_set_min_frag(p, 64);
-  sweep_run("reset_sweep_pe_start", p, EvFirst, 0, EvExpress, 0, 1'b0);
+  if (behind) sweep_run("reset_sweep_pe_behind", p, EvFirst, 0, EvExpress, 0, 1'b0);
+  else sweep_run("reset_sweep_pe_start", p, EvFirst, 0, -1, 0, 1'b0);
   check(mm_errors() == 0, "mPacket checks");
 endtask
 

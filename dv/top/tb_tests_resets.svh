@@ -529,7 +529,7 @@ longint sweep_latency_mean = 0;
 // Counts of the step in progress, read before its frames
 longint sweep_tx_before;
 longint sweep_drops_before[16];
-longint sweep_no_dest_before[$];
+longint sweep_source_drops_before[$];
 int sweep_sources[$];
 int sweep_monitor_before;
 longint sweep_model_tx_before;
@@ -670,15 +670,16 @@ task automatic sweep_measure(input int p, input int src, input longint dmac, inp
 endtask
 
 // Read the counts that a step compares: TX_FRAMES and the drops of p, and the drops of the sources
-task automatic sweep_read(input int p, output longint tx, output longint drops[16], output longint no_dest[$]);
+task automatic sweep_read(input int p, output longint tx, output longint drops[16],
+                          output longint source_drops[$]);
   read_raw_counter(p, GFT_CNT_TX_FRAMES, tx);
   read_drops(p, drops);
-  no_dest.delete();
+  source_drops.delete();
   foreach (sweep_sources[i])
     for (int r = 1; r <= 15; r++) begin
       longint v;
       read_raw_counter(sweep_sources[i], GFT_CNT_DROP(r), v);
-      no_dest.push_back(v);
+      source_drops.push_back(v);
     end
 endtask
 
@@ -686,7 +687,7 @@ endtask
 task automatic sweep_open(input int p, input int sources[$]);
   sweep_port = p;
   sweep_sources = sources;
-  sweep_read(p, sweep_tx_before, sweep_drops_before, sweep_no_dest_before);
+  sweep_read(p, sweep_tx_before, sweep_drops_before, sweep_source_drops_before);
   sweep_event_kind.delete();
   sweep_event_cyc.delete();
   sweep_state = 0;
@@ -703,7 +704,7 @@ endtask
 // spread of the write's delay that is not ahead of the gate's may come from either.
 task automatic sweep_close(input int p, input string name, input int step, input int n, input bit gate_cuts,
                            input longint dmac, input int src);
-  longint tx, drops[16], no_dest[$], c_release, first, last;
+  longint tx, drops[16], source_drops[$], first, last;
   int whole_express, express_cut, gate_held, ambiguous, first_mpackets, delimiter_cuts, whole, whole_late;
   int preemptable_whole, open_preemptable, x_low, x_high, dropped, other_drops;
   string seen;
@@ -718,7 +719,6 @@ task automatic sweep_close(input int p, input string name, input int step, input
   end
   idle(300);
   sweep_release(p);
-  c_release = cyc;
   whole = tx_frames[p] - sweep_monitor_before;
 
   // sort the events of the step
@@ -764,20 +764,22 @@ task automatic sweep_close(input int p, input string name, input int step, input
   x_high = x_low + delimiter_cuts + ambiguous;
 
   // read the counts
-  sweep_read(p, tx, drops, no_dest);
+  sweep_read(p, tx, drops, source_drops);
   dropped = 0;
   other_drops = 0;
   for (int r = 1; r <= 15; r++) begin
     if (r == GFT_DROP_SOFT_RESET) dropped += drops[r] - sweep_drops_before[r];
     else other_drops += drops[r] - sweep_drops_before[r];
   end
-  foreach (no_dest[i])
-    if (no_dest[i] != sweep_no_dest_before[i]) begin
-      dropped += no_dest[i] - sweep_no_dest_before[i];
-      seen = {seen, $sformatf(" (reason %0d +%0d at port %0d)", i % 15 + 1, no_dest[i] - sweep_no_dest_before[i],
+  foreach (source_drops[i])
+    if (source_drops[i] != sweep_source_drops_before[i]) begin
+      dropped += source_drops[i] - sweep_source_drops_before[i];
+      seen = {seen, $sformatf(" (reason %0d +%0d at port %0d)", i % 15 + 1, source_drops[i] - sweep_source_drops_before[i],
                               sweep_sources[i/15])};
     end
-  if (gate_cuts) seen = {seen, $sformatf(" (gate's Error word due at %0d)", sweep_gate_cut_cyc - sweep_write_cyc)};
+  if (gate_cuts)
+    seen = {seen, $sformatf(" (gate's Error word due at %0d, %0d held)", sweep_gate_cut_cyc - sweep_write_cyc,
+                            gate_held)};
   $display("tb_top: %s: step %0d: write at cycle %0d, whole %0d, being sent %0d to %0d, drops %0d (DropSoftReset %0d), TX_FRAMES +%0d, events%s",
            name, step, sweep_write_cyc, whole, x_low, x_high, dropped,
            drops[GFT_DROP_SOFT_RESET] - sweep_drops_before[GFT_DROP_SOFT_RESET], tx - sweep_tx_before, seen);

@@ -1625,7 +1625,12 @@ every class it does not track, and a class that opens takes its bound from
 them, with a rescan only behind a lost close. In the second, an egress
 reader counts every copy it releases in a soft reset as ``DropSoftReset``,
 except the frame on the wire and frames already ended whole. The integrator
-checked GQC-01 to GQC-04 against the RTL of the guard band and its scanner. The other
+checked GQC-01 to GQC-04 against the RTL of the guard band and its scanner.
+SRD-01 to SRD-05 and SRD-08 were run, without reading the RTL, as top-level
+sweeps of a port's soft reset over the moment of each finding, 41 steps a
+cycle apart with one frame set a step. Each step checks that every frame
+for the port left whole once and is counted in ``TX_FRAMES``, or was being
+sent and is counted nowhere, or is counted once as a drop. The other
 findings were not checked and have no test.
 
 .. list-table::
@@ -1714,32 +1719,52 @@ findings were not checked and have no test.
      - A preemptable frame whose first word reached the MAC but whose Start
        never leaves is counted nowhere.
      - Open. Listed in the known issues.
-     - None.
+     - ``make top TEST=reset_sweep_pe_start`` (a 64-byte preemptable
+       frame alone) and ``reset_sweep_pe_behind`` (the same frame behind a
+       64-byte express frame) sweep the reset over the frame's delimiter.
+       Every such frame whose Start never left was counted once as
+       ``DropSoftReset``, so the finding was not seen. Behind the express
+       frame, one whose SMD-S had left 2 to 4 cycles ahead of the reset's
+       Error word was counted as ``DropSoftReset`` although it was the
+       frame being sent (known issue).
    * - SRD-02
      - Medium
      - A short preemptable frame whose end the merge sublayer reported
        before the MAC started it is counted in ``TX_FRAMES`` though a soft
        reset keeps it off the wire.
      - Open. Not checked against the RTL.
-     - None.
+     - The sweeps of SRD-01. ``TX_FRAMES`` moved only for preemptable
+       frames that left whole, so the finding was not seen for 64-byte
+       frames. The express frame ahead of the preemptable one was counted
+       in ``TX_FRAMES`` when the reset's Error word took the place of its
+       Terminate, as in SRD-08.
    * - SRD-03
      - Medium
      - A frame ended early whose cut end has not yet reached its reader is
        taken as the frame being sent, so it is counted neither as sent nor
        as a drop.
      - Open. Not checked against the RTL.
-     - None.
+     - ``make top TEST=reset_sweep_gate_end`` passes. A 1,522-byte frame
+       ended by a late swap was counted once as ``DropSoftReset`` when the
+       gate's Error word came first, and nowhere when the reset's came
+       first. The finding was not seen.
    * - SRD-04
      - Medium
      - A preemptable frame suspended by an express frame that is on the
        wire at the reset, so two frames are taken as being sent.
      - Open, wording. The specification names one frame being sent.
-     - None.
+     - ``make top TEST=reset_sweep_suspended`` passes. Whenever the
+       express frame that split a 1,500-byte preemptable frame was on the
+       wire at the reset, both frames were counted nowhere and the queued
+       frame once as ``DropSoftReset``, as Ending a frame early states.
    * - SRD-05
      - Medium
      - A cut-through copy claimed but not yet started at the reset.
      - Open. Not checked against the RTL.
-     - None.
+     - ``make top TEST=reset_sweep_ct_claim`` fails. A copy of a lone
+       300-byte frame whose delimiter was due 2 to 20 cycles after the
+       reset's Error word was counted nowhere, in 19 of 41 steps (known
+       issue).
    * - SRD-06
      - Low
      - No bound is given on the flush against a pick in flight or the
@@ -1757,4 +1782,8 @@ findings were not checked and have no test.
      - A frame sent whole whose end reaches the statistics tap two or more
        cycles after the reset is counted neither as sent nor as a drop.
      - Open. Not checked against the RTL.
-     - None.
+     - ``make top TEST=reset_sweep_frame_end`` on all three builds. Every
+       200-byte frame whose Terminate left before the reset's Error word
+       was counted once in ``TX_FRAMES``, so the finding was not seen. A
+       frame whose Terminate the Error word replaced was also counted in
+       ``TX_FRAMES``, in 3 or 4 steps of 41 (known issue).

@@ -1724,8 +1724,8 @@ findings were not checked and have no test.
        64-byte express frame) sweep the reset over the frame's delimiter.
        Every such frame whose Start never left was counted once as
        ``DropSoftReset``, so the finding was not seen. Behind the express
-       frame, one whose SMD-S had left 2 to 4 cycles ahead of the reset's
-       Error word was counted as ``DropSoftReset`` although it was the
+       frame, one whose SMD-S had left 3 cycles ahead of the reset's Error
+       word was counted as ``DropSoftReset`` although it was the
        frame being sent (known issue).
    * - SRD-02
      - Medium

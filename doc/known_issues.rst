@@ -259,7 +259,7 @@ Open faults
   default and large builds and in steps -2 to 0 on the small build, and in
   ``reset_sweep_pe_behind`` to the 64-byte express frame in four steps. A
   frame whose Terminate left before the Error word was counted once in
-  every step, also 1 cycle before the write's effect.
+  every step.
 * A cut-through copy that has been decided but has not sent its Start when
   its egress port is put in soft reset is counted nowhere: not as
   ``DropSoftReset`` at the port and not as a drop at its ingress. In ``make

@@ -130,7 +130,7 @@ fi
 for name in "${tests[@]}"; do
   mkdir -p "$out_dir/out/$name"
   add_job "coverage/$name" 1 "$build_job" "$sim_cpu_limit" "$sim_wall_limit" "$out_dir/logs/$name.log" \
-    "$obj/tb +verilator+seed+${SEED:-1} +test=$name +outdir=$out_dir/out/$name +verilator+coverage+file+$out_dir/data/$name.dat"
+    "$obj/tb +verilator+seed+${SEED:-1} +seed=${SEED:-1} +test=$name +outdir=$out_dir/out/$name +verilator+coverage+file+$out_dir/data/$name.dat"
 done
 if [[ ${#tests[@]} -gt 0 ]]; then
   add_job merge/coverage 1 "~coverage/*" 1800 3600 "$out_dir/merge.out" "bash scripts/coverage.sh merge"

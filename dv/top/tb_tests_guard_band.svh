@@ -1178,7 +1178,7 @@ task automatic t_pe_start_after_hold();
   tx = 0;
   src = 1;
   ex_src = 2;
-  seed = 4400;
+  seed = seed_start(4400);
   bring_up();
   basic_setup();
   m_strict_gates(1);
@@ -1318,7 +1318,7 @@ task automatic t_guard_open_head();
   int unsigned intervals[$];
   longint dmac, cycle_ns, t;
   q = 1;
-  seed = 4800;
+  seed = seed_start(4800);
   bring_up();
   basic_setup();
   m_strict_gates(1);
@@ -1462,8 +1462,8 @@ task automatic t_guard_open_bound();
   apb_sync();
   rx_past_writes = 1'b1;
 
-  // stimulus follows the simulator's seed
-  seed = 5200 + int'($urandom() % 100000);
+  // Mix in a draw from the simulator's seed, kept so that seed 1 draws as before
+  seed = seed_start(5200) + int'($urandom() % 100000);
   $display("tb_top: guard_open_bound: stimulus seed %0d", seed);
   next_cycle_ns = bound_list(1 % NP, 0);
   apb_sync();

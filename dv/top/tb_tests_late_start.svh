@@ -87,7 +87,7 @@ task automatic t_pe_late_start(input bit with_list);
   longint lat_ex, lat_pre, s0;
   int late, held, judged, sent_pre, sent_ex;
   int unsigned all;
-  seed = with_list ? 4620 : 4610;
+  seed = seed_start(with_list ? 4620 : 4610);
   bring_up();
   basic_setup();
   m_strict_gates(1);

@@ -471,7 +471,7 @@ task automatic t_reset_drops_picked();
   bring_up();
   basic_setup();
 
-  // Draw the lengths, classes and aims from the run's seed, which rnd alone does not follow
+  // Mix in a draw from the simulator's seed, kept so that seed 1 draws as before
   seed += int'($urandom_range(0, 9999));
   $display("tb_top: reset_drops_picked: stimulus seed %0d", seed);
   victims[0] = 1;

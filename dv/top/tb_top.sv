@@ -195,6 +195,20 @@ module tb_top;
     int model_id;
   } rx_req_t;
 
+  // Seed of the run
+  function automatic int run_seed();
+    int value;
+    if (!$value$plusargs("seed=%d", value)) value = 1;
+    return value;
+  endfunction
+
+  // Start of a draw counter for the run's seed. Seed 1 keeps every counter at its old start, so
+  // make test and continuous integration draw the same stimulus as before. The stride is the
+  // 32-bit golden ratio, which keeps the counters of nearby seeds far apart.
+  function automatic int seed_start(input int start);
+    return start + (run_seed() - 1) * 32'h9e37_79b9;
+  endfunction
+
   rx_req_t rx_queue[NP][$];
   bit rx_busy[NP];
   // Holds every receive model between frames
@@ -256,7 +270,7 @@ module tb_top;
 
     initial begin
       acc = (gp * 23) % 64;
-      seed = 1000 + gp;
+      seed = seed_start(1000 + gp);
       rx_valid[gp] = 1'b0;
       rx_data[gp] = 32'h0707_0707;
       rx_ctrl[gp] = 4'hf;
@@ -599,7 +613,7 @@ module tb_top;
   // ------------------------------------------------------------------
   // CPU port: AXI-Stream injection and extraction
 
-  int axi_seed = 77;
+  int axi_seed = seed_start(77);
   int inject_gap_pct = 0;
   // Long tvalid pauses: every so many words, and before the first and the last data word
   int inject_pause_cycles = 0;
@@ -865,7 +879,7 @@ module tb_top;
   localparam int PathA = 1;
   localparam int PathB = NP > 3 ? 2 : 0;
 
-  int seed = 1;
+  int seed = seed_start(1);
 
   function automatic int rnd(input int lo, input int hi);
     return lo + int'($urandom(seed++) % (hi - lo + 1));
@@ -989,7 +1003,7 @@ module tb_top;
       for (int p = 0; p < NP; p++) rx_jitter[p] = jitter_mask[p];
     m_init(NP, NC, CFG.frer_history, CFG.num_streams, CFG.gcl_depth, int'(CFG.merge_mask), int'(CFG.ct_delay), verb);
     m_ts_depth(CFG.ts_fifo_depth);
-    $display("tb_top: test %s, %0d ports, %0d classes", test_name, NP, NC);
+    $display("tb_top: test %s, %0d ports, %0d classes, seed %0d", test_name, NP, NC, run_seed());
     check_header_mirror();
     run_test(test_name);
     finish_run();

@@ -59,7 +59,7 @@ fi
 
 echo "gls: $test_name on $netlist ($build), seed $seed, log $run/$test_name.log"
 poppy sim -f "$run/files.f" -sv_lib "$run/gft_model" --top tb_top --seed "$seed" -nospecify \
-  +define+GFT_BUILD="$build" +test="$test_name" >"$run/$test_name.log" 2>&1
+  +define+GFT_BUILD="$build" +test="$test_name" +seed="$seed" >"$run/$test_name.log" 2>&1
 status=$?
 grep -E '^(gls:|tb_top:)' "$run/$test_name.log" | grep -v 'frer_stats' | tail -n 12
 

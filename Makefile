@@ -46,11 +46,13 @@ $(MODEL_LIB): $(TOP_FILES) $(MODEL_C) $(wildcard $(foreach dir,$(sort $(dir $(MO
 	@mkdir -p $(@D)
 	@cc -shared -fPIC -O2 -o $@.$$$$ $(MODEL_C) $(ZLIB_A) && mv -f $@.$$$$ $@
 
-# One top-level test in the simulator
+# One top-level test in the simulator. The captures go to a folder of the build and seed, because
+# make test runs a case on several builds at once and a case can run with two seeds side by side.
 top: $(MODEL_LIB)
 	@test -n "$(TEST)" || { echo "usage: make top TEST=<test>"; exit 2; }
 	@echo "== top $(TEST) seed $(SEED) build $(CFG)"
 	@$(call SIM_MODEL_RUN,$(TOP_FILES),tb_top,$(SEED),+define+GFT_BUILD=$(CFG) +test=$(TEST) +seed=$(SEED) \
+	  +outdir=$(BUILD_DIR)/verif/out/$(CFG).seed$(SEED) \
 	  $(if $(filter random_%,$(TEST)),$(call RANDOM_START,$(SEED))),$(MODEL_LIB))
 
 # One top-level test in Verilator
@@ -59,7 +61,8 @@ top-vl:
 	@mkdir -p $(BUILD_DIR)/vl/top.$(CFG)
 	verilator --binary --assert --timing -j 4 -Wno-fatal -Wno-lint -Wno-style -DGFT_BUILD=$(CFG) \
 	  -LDFLAGS $(ZLIB_A) -Mdir $(BUILD_DIR)/vl/top.$(CFG) -f $(TOP_FILES) --top-module tb_top -o tb >/dev/null
-	$(BUILD_DIR)/vl/top.$(CFG)/tb +verilator+seed+$(SEED) +seed=$(SEED) +test=$(TEST)
+	$(BUILD_DIR)/vl/top.$(CFG)/tb +verilator+seed+$(SEED) +seed=$(SEED) +test=$(TEST) \
+	  +outdir=$(BUILD_DIR)/vl/out/$(CFG).seed$(SEED)
 
 test:
 	@bash scripts/run_tests.sh $(UNITS)

@@ -45,6 +45,7 @@ if [[ ${#names[@]} -eq 0 ]]; then
 fi
 
 mkdir -p "$out_dir"
+smtbmc=$(pwd)/scripts/smtbmc_witness.sh
 
 # Processes of one job: a prove task of smtbmc runs its base case and induction side by side
 job_slots() {
@@ -65,7 +66,7 @@ for i in "${!names[@]}"; do
   name=${names[$i]}
   rm -f "$out_dir/$name.result"
   add_job "formal/$name" "$(job_slots "${files[$i]}" "${tasks[$i]}")" - "$cpu_limit" "$job_timeout" "$out_dir/$name.log" \
-    "TMPDIR=/tmp sby -f -d $out_dir/$name ${files[$i]} ${tasks[$i]}"
+    "TMPDIR=/tmp sby -f --smtbmc $smtbmc -d $out_dir/$name ${files[$i]} ${tasks[$i]}"
 done
 echo "formal: ${#names[@]} jobs, $cpu_limit s of processor time for each process and $job_timeout s in all for each job"
 schedule

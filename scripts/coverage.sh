@@ -42,10 +42,23 @@ verilate_testbench() {
   echo "coverage: translating tb_top for $build"
   rm -rf "$obj"
 
+  # Count no lines or branches of the testbench, whose cover groups are still counted. The
+  # report reads only the lines and branches of the RTL, and the 11,000 points of the
+  # testbench lengthened the build and every run.
+  cat >"$out_dir/testbench.vlt" <<'VLT'
+`verilator_config
+coverage_off -file "*dv/top/tb_top.sv"
+coverage_off -file "*dv/top/tb_tests_*.svh"
+coverage_off -file "*dv/top/tb_drivers.svh"
+coverage_off -file "*dv/top/tb_dpi*.svh"
+coverage_off -file "*dv/top/tb_bounds.svh"
+coverage_off -file "*dv/top/gft_regs.svh"
+VLT
+
   # Split the functions of the design at 3,000 statements, because -Os takes minutes on the
   # largest of them whole and seconds on their parts
   if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --coverage-line --coverage-user --output-split-cfuncs 3000 -DGFT_BUILD="$build" -Mdir "$obj" -f dv/top/files.f \
+    --coverage-line --coverage-user --output-split-cfuncs 3000 -DGFT_BUILD="$build" -Mdir "$obj" "$out_dir/testbench.vlt" -f dv/top/files.f \
     -LDFLAGS "$(cc -print-file-name=libz.a)" \
     --top-module tb_top -o tb >"$out_dir/build.log" 2>&1; then
     tail -n 20 "$out_dir/build.log"

@@ -2,8 +2,8 @@
 # smtbmc without the testbench and constraints dumps
 
 # Drop the Verilog testbench and the constraints file of every trace. smtbmc reads each signal
-# of each step back from the solver to write them, which in the FRER covers took about half as
-# long as the search, and no check reads them. The witness and the trace file are kept.
+# of each step back from the solver to write them, about a minute a trace in the FRER covers,
+# and no check reads them. The witness and the trace file are kept.
 args=()
 while (($# > 0)); do
   case $1 in

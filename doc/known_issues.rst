@@ -99,7 +99,17 @@ Targets missed
   minutes of that target and over the two hours at which a landing's run
   is cut. A 2-core run was not made. The processor time was 13,288 s on
   commit ``0e1326d`` and 11,003 s on commit ``ebad735``, and it grows with
-  the top-level tests of every release.
+  the top-level tests of every release. Leaving out the testbench and
+  constraints files of smtbmc's traces and the line counters of the
+  testbench took 185 s off the three covers that simulate their traces
+  (``make formal`` on commit ``6b7be71``) and 31 s off 366 s of seven
+  coverage tests (``make coverage`` on commit ``90874f1``), which over every
+  coverage test gives about 360 s. That is about 3% of the whole, against
+  the third that the 2-core target needs, and the figures were measured on
+  a machine with a load average of 40 to 85 (Greenfield-TSN, Building and testing).
+  The rest of the time is in simulating the top-level tests, in running the
+  171 default-build cases a second time for coverage, and in the two
+  bounded FRER proofs, for which every other engine tried was slower.
 
 Open faults
 -----------

@@ -215,6 +215,8 @@ typedef struct {
 } frer_t;
 
 static frer_t *frer[MAX_STREAMS];
+/* Row writes of each stream, since a written row starts a new stream */
+static int frer_epoch[MAX_STREAMS];
 
 /* Records of copies awaiting their outcome: seq -> up to two */
 typedef struct {
@@ -230,6 +232,8 @@ static frec_t recs[MAX_RECS];
 /* Expected egress */
 typedef struct exp_s {
   int port, cls, len, optional, done, stream, seq, ingress, trap;
+  /* Row writes of the stream before the copy was expected */
+  int stream_epoch;
   int capture, crec, held;
   int ct_stomp;
   /* A stomped copy of an RxCode end: its length, and the bytes of the frame it carries (0: any) */
@@ -1278,6 +1282,7 @@ static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int 
   e->len = edit_copy(fi, d, e->b, rtag_op, rseq);
   e->optional = optional;
   e->stream = fi->stream;
+  e->stream_epoch = fi->stream >= 0 ? frer_epoch[fi->stream] : 0;
   e->seq = fi->has_rtag ? fi->seq : (rtag_op == 1 ? rseq : -1);
   e->ingress = fi->port;
   e->enq_cyc = fi->end_cyc;
@@ -2237,7 +2242,8 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     int dupn = 0;
     for (int i = 0; i < nexp[p]; i++) {
       exp_t *o = expq[p][i];
-      if (o != e && o->done && o->stream == e->stream && o->seq == e->seq) dupn++;
+      if (o != e && o->done && o->stream == e->stream && o->stream_epoch == e->stream_epoch && o->seq == e->seq)
+        dupn++;
     }
     if (dupn) {
       fail("port %d stream %d: sequence number %d delivered twice", p, e->stream, e->seq);
@@ -2772,6 +2778,7 @@ static void tbl_execute(void) {
         }
         if (!frer[index]) frer[index] = (frer_t *)calloc(1, sizeof(frer_t));
         frer_t *F = frer[index];
+        frer_epoch[index]++;
         uint64_t keepc[7];
         memcpy(keepc, F->cnt, sizeof(keepc));
         memset(F, 0, sizeof(*F));

@@ -1871,3 +1871,243 @@ findings were not checked and have no test.
        was counted once in ``TX_FRAMES``, so the finding was not seen. A
        frame whose Terminate the Error word replaced was also counted in
        ``TX_FRAMES``, in 3 or 4 steps of 41 (known issue).
+
+Guard band refill, read-ahead, FRER wait, end queue and cut-through limit review
+--------------------------------------------------------------------------------
+
+Five changes were reviewed from the interface specification as it stands
+and its difference from the last release, and nothing else. No RTL or
+testbench was read and nothing was run, so every finding is reasoned from
+the text with the specification's own figures. The changes are the refill
+of the guard band's queues of closes from the rescan, the read-ahead of
+the class that opens at the next change of the list together with the
+hold of a preemptable frame behind a resend of its class, the kept FRER
+record's wait of 192 cycles with the release of a record over max SDU and
+the void commits of records from before a row write, the end queue sized
+per build with given-up runt requests and ``SW_SPARE_CELLS``, and the
+cut-through limit, padding and idle port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - NCR-01
+     - High
+     - Copies and records still gives a port context 1 + 5 + 3 = 9
+       records in flight, sized on the old end queue of 3 frames. On the
+       16-port build G holds the end queue's head for up to H = 337
+       cycles while RECOVER frames with an R-tag, good or ended bad after
+       their header, keep arriving behind it. Each makes a record at its
+       header, so 20 ended frames, 5 closing frames and the open frame
+       need 26 records. The tenth header finds none and a new number is
+       discarded as ``DropFrerDuplicate`` and counted nowhere, although
+       the writer is within its queues. The records in flight need to
+       follow the end queue (12, 17 and 26 a port context).
+     - Open.
+     - None.
+   * - NCR-02
+     - High
+     - The end queue is sized on frames that end bad after their header
+       at most once in 26 cycles, a figure that Latency budget derives
+       with a 12-byte gap. FRER and cut-through now states that Receive
+       does not bound the gap. Frames of 25 bytes with a bad FCS, each
+       Start in the word after the previous Terminate and words on the
+       25-in-64 schedule, take 9 words (23.04 cycles) each, and byte 17 is
+       two words before the end, so the header is taken. The end queue
+       then needs 1 + floor((C + H) / 23.04) = 7, 12 and 22 frames against
+       6, 11 and 20, and fewer cycles still when the words of a frame that
+       does not cut through come faster than the schedule. Buffer
+       admission also keeps 53.76 cycles between good frames where FRER
+       uses 41.92, and Permission speaks of a shortest receive gap of 8
+       bytes. The specification needs one rule for the receive gap.
+     - Open.
+     - None.
+   * - NCR-03
+     - High
+     - Accepted copy A and parked copy B of s = 100, both made before a
+       row write. A ends good and passes against the new state, and its
+       done message commits nothing. B is then judged again, finds s not
+       committed and passes too, so s leaves the switch twice. Before the
+       change A's commit made B a duplicate. When the new stream has
+       committed a number below 100 between the write and these ends,
+       take-any is already clear, and the promise of Recovery state that
+       each number passes at most once while take-any is clear is broken.
+       A parked partner of an old record that passed needs to be
+       discarded.
+     - Open.
+     - None.
+   * - NCR-04
+     - Medium
+     - The stream filter row of S is written from a max SDU of 1,500 to
+       200 while a 1,000-byte accepted copy of s = 40 is received on an
+       express context. Its cut-through copy took the old limit at its
+       decision, is not truncated and leaves with a good FCS. If the end
+       check reads the new limit, the writer marks ``over_sdu``, the
+       record is released at the end without a wait, the commit reaching
+       the queue up to 92 cycles after the last word finds no record, and a parked copy of 40
+       passes at its own good end. The number leaves twice and is counted
+       passed once. The specification does not say which max SDU the end
+       check and the copy's limit read, and the release without a wait is
+       safe only when both read the value of the header.
+     - Open.
+     - None.
+   * - NCR-05
+     - Medium
+     - A soft reset of port 1 mid-burst, with G at the head of the
+       express context's end queue waiting for its done message and ten
+       ended RECOVER frames behind it. Port soft reset waits only for the
+       frame being received, and FRER keeps the records of the port's
+       contexts until their commit, end or expiry. If the contexts are
+       held in reset before those frames reach their end stage, no end
+       message comes, a parked copy on port 2 waits until it is given up,
+       and the records stay taken after the release. The specification
+       should say whether the end queue drains before ``IN_RESET`` reads
+       1 and how its records end. The deeper queue makes the case likely.
+     - Open.
+     - None.
+   * - NCR-06
+     - Medium
+     - A row write flips one generation bit. Two writes of a SPLIT row
+       with no header between leave the header lane's generation equal to
+       the row's, so the next header continues the old numbers instead of
+       drawing 0, against the SPLIT mode. For RECOVER the specification
+       names no other mark of a record from before a write. A parked copy
+       waiting on a 1,522-byte accepted copy lives over 1,000 cycles, far
+       longer than two table commands take, and if its record holds the
+       same bit it counts as current after the second write and its done
+       message commits. The mark and its width need to be stated.
+     - Open.
+     - None.
+   * - NCR-07
+     - Medium
+     - A preemptable 1,500-byte frame of class 2 is picked 13 us before
+       its close, an express burst delays its Start until it no longer
+       fits and it is ended early. A swap then gives class 2 windows of
+       10 us. The resend needs about 12.1 us and never fits, and
+       ``MAX_RESIDENCE`` does not apply to it because it is picked without
+       a dequeue. Frames of class 2 already picked behind it are now
+       refused at their first word, where they used to leave when the gate
+       reopened, and the class is held until a soft reset. Express classes
+       already behaved this way. The specification should state the limit
+       or give the resend a way out.
+     - Open.
+     - None.
+   * - NCR-08
+     - Medium
+     - Class 3 is open for the next 1 ms on an idle port. A commit whose
+       S0 lies 10 s ahead resolves, and 200 ns later a 1,500-byte frame of
+       class 3 arrives. It needs a bound about 12.5 us ahead, but Guard
+       band lets the bound lie short for up to 20,480 ns after the commit
+       (or after a step, which applies only on idle lines), so the frame
+       can wait far beyond the 400 ns of the second check of Guard band.
+       Either the check excludes that window or the lag is bounded by a
+       stated read rate.
+     - Open.
+     - The second check of Guard band would fail. No test is named.
+   * - NCR-09
+     - Medium
+     - The figure of at most 102 closes a class in 20,480 ns is wrong. A
+       list with a cycle time of 113 ns, entry 0 opening class 2 for 100 ns
+       and entry 1 closing it for 100 ns, truncates entry 1 to 13 ns, which
+       always spans a clock edge and is shown (Running a list). Class 2
+       then closes every 113 ns, about 181 times in the reach, and the GCL
+       line of RAM access budget (0.125 at 100 ns intervals) rises to 0.22
+       a cycle each for the engine and the walker. The specification gives
+       no rate for the rescan that refills the queues, so the claim that
+       the bound is exact however often a class closes has no figure to
+       test against. The change's description speaks of sixteen closes a
+       queue where the table gives 32.
+     - Open.
+     - None.
+   * - NCR-10
+     - Medium
+     - On the 16-port build every port's list alternates 100 ns entries
+       that open class 3 and class 2, both with 1,500-byte frames queued
+       that fit no window. No class can go, and the class that opens at
+       the next change alternates every 8 cycles, so every express reader
+       changes its read-ahead every 8 cycles, 2 frame table reads a cycle
+       in all. RAM access budget gives that RAM one read port and counts
+       only one read per copy sent, and the first beat waits up to a
+       32-cycle wheel for the port's read slot, longer than the window. A
+       pick's row read delayed behind read-aheads would start the frame
+       after its P. The read-ahead needs a bound on its changes and a line
+       in RAM access budget.
+     - Open.
+     - None.
+   * - NCR-11
+     - Low
+     - "Keeps the read-ahead for one more cycle, until the scheduler shows
+       it able to go" reads both as one cycle and as until able to go. A
+       class opened for 100 ns whose head never fits would keep the
+       reader on it under the second reading, after it has closed again.
+     - Open, wording.
+     - None.
+   * - NCR-12
+     - Low
+     - ``elapsed`` counts from the last word's entry into the delay line,
+       which Latency budget puts two receive words and one or two
+       registers after the word was taken (6 to 8 cycles). The last
+       words of two good frames can then enter 39.92 cycles apart, and so
+       can their expiries. On the 16-port build floor(16 / (1 - 16 /
+       39.92)) = 26 cycles, one above the 25 of Lanes and waits, and the
+       message wait becomes 141 against 137. The spacing should be taken
+       at the delay line or the entry delay stated as fixed.
+     - Open.
+     - Assertions ``expire_wait_bound`` and ``side_wait_bound`` of FRER.
+   * - NCR-13
+     - Low
+     - The first row of the table of findings at a copy's end does not
+       leave out frames over max SDU. An accepted 1,900-byte frame with
+       cut-through copies, over its stream's max SDU of 1,500, whose later
+       cell is refused is truncated and over max SDU. It matches the first
+       row and keeps a 192-cycle wait that FRER and cut-through says it
+       does not get.
+     - Open, wording.
+     - None.
+   * - NCR-14
+     - Low
+     - With L = 4 and R = 10, s = 11 is accepted on path A in a 1,522-byte
+       frame, path B passes 12 to 16 and 11 counts as lost, and the reset
+       timer fires before A's end. A's commit with take-any sets R = 11
+       and the lost count stays. B's 17 then has d = 6 and restarts the
+       window, counting 12 to 16 as lost a second time. Records from
+       before a row write now commit nothing, but records from before the
+       timer still pull R back. This needs a reset time shorter than the
+       skew of one frame.
+     - Open.
+     - None.
+   * - NCR-15
+     - Low
+     - The accepted copy A of s is refused and kept aside for 192 cycles,
+       and its cut-through copies fail. The parked copy B ended good, but
+       at the shortest gap a second frame behind B starts about 84 cycles
+       after B's last word, so B is given up, s is lost and B is counted
+       discarded. Under a burst on B's path the rules prefer a cut-through
+       commit that may not come over a good stored copy in hand.
+     - Open.
+     - None.
+   * - NCR-16
+     - Low
+     - ``SW_FREE_CELLS`` and ``SW_SPARE_CELLS`` are two reads. During a
+       soft reset a spare can reach the free list between them, so
+       software cannot check that no request is refused while free cells
+       exceed spares. The give-back is also tied to ``SOFT_RESET`` being
+       set, and nothing says what happens to a spare still kept when
+       software clears it before ``IN_RESET`` reads 1.
+     - Open, wording.
+     - None.
+   * - NCR-17
+     - Low
+     - The idle port of the cut-through target needs that no earlier
+       frame of the context and class has a stored copy to q "that has not
+       been sent". A stored copy dropped as ``DropQueueFull`` or
+       ``DropResidence`` is never sent, so read literally the port never
+       counts as idle again for that context and class. The wording
+       should be a copy that is still to be sent.
+     - Open, wording.
+     - None.

@@ -1657,7 +1657,9 @@ slot and number.
        gives such a record no wait, so it is released at its end.
      - ``frer`` unit test, phase of frames over max SDU with a parked copy
        and seven such frames at the shortest spacing (fails before the
-       change).
+       change). Top-level case ``frer_over_sdu_parked``, written from the
+       specification, which failed in all four rounds before the change
+       and passes after.
    * - FCT-05
      - Medium
      - After a row write, the commit of a record from before it restarts
@@ -1669,6 +1671,9 @@ slot and number.
        (Copies and records).
      - ``frer`` unit test, phase of commits of copies from before a row
        write, and the take-any phase (both fail before the change).
+       Top-level case ``frer_row_write_commit``, written from the
+       specification, which failed in every round before the change and
+       passes after.
    * - FCT-06
      - Low
      - A truncated end can hold its context's end stage for 401 cycles on

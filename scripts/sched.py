@@ -175,6 +175,41 @@ def kill_group(pid, number):
         pass
 
 
+def descendants(pid):
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, ValueError, IndexError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found = []
+    queue = [pid]
+    while queue:
+        for child in children.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
+def kill_tree(pid, number):
+    """Signal a job's group and every process below it.
+
+    sby starts each solver in a process group of its own, so a solver outlived a job stopped by
+    its group alone and went on taking a core.
+    """
+    below = descendants(pid)
+    kill_group(pid, number)
+    for other in below:
+        try:
+            os.kill(other, number)
+        except (ProcessLookupError, PermissionError):
+            pass
+
+
 def hit_cpu_limit(job):
     try:
         with open(job.log, errors="replace") as handle:
@@ -218,7 +253,7 @@ def main():
 
     def stop_all(signum, frame):
         for job in running.values():
-            kill_group(job.pid, signal.SIGTERM)
+            kill_tree(job.pid, signal.SIGTERM)
         sys.exit(f"sched: stopped by signal {signum}")
 
     signal.signal(signal.SIGTERM, stop_all)
@@ -267,7 +302,7 @@ def main():
                     print(f"sched: {job.name} passed its wall-clock limit of {job.wall_limit} s, stopping it",
                           flush=True)
                     job.killed = True
-                    kill_group(job.pid, signal.SIGKILL)
+                    kill_tree(job.pid, signal.SIGKILL)
             time.sleep(0.2)
             continue
         job = running.pop(pid, None)

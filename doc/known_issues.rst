@@ -109,7 +109,10 @@ Targets missed
   a machine with a load average of 40 to 85 (Greenfield-TSN, Building and testing).
   The rest of the time is in simulating the top-level tests, in running the
   171 default-build cases a second time for coverage, and in the two
-  bounded FRER proofs, for which every other engine tried was slower.
+  bounded FRER proofs, for which every other engine tried was slower. On
+  that loaded machine, ``frer_bmc`` and ``frer_cut_bmc`` reached their
+  wall-clock limit of 3,600 s without a verdict, so ``make formal`` failed
+  there on commit ``6b7be71``.
 
 Open faults
 -----------

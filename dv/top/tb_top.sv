@@ -202,9 +202,9 @@ module tb_top;
     return value;
   endfunction
 
-  // Start of a draw counter for the run's seed. Seed 1 keeps every counter at its old start, so
-  // make test and continuous integration draw the same stimulus as before. The stride is the
-  // 32-bit golden ratio, which keeps the counters of nearby seeds far apart.
+  // Start of a draw counter for the run's seed. Seed 1 leaves each counter at its fixed start,
+  // which gives the stimulus of make test and continuous integration. The stride is the 32-bit
+  // golden ratio, which keeps the counters of nearby seeds far apart.
   function automatic int seed_start(input int start);
     return start + (run_seed() - 1) * 32'h9e37_79b9;
   endfunction

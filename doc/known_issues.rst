@@ -362,33 +362,34 @@ Verification gaps
 * The top-level stimulus follows ``SEED`` (Top-level testbench, Running a
   test), but ``make test`` and continuous integration run seed 1 alone,
   which draws the stimulus of the recorded results. Seeds 2 and 3 were run
-  once each with ``make top`` on the default build, on 41 of the 54 cases of
+  once each with ``make top`` on the default build, on 43 of the 54 cases of
   that build that draw random values: ``cov_cpu_stall``, ``counters_mm_ct``,
   ``cpu_inject_gaps``, ``cpu_soft_reset``, ``ct_busy``, ``ct_line_rate``,
-  ``ct_multicast``, ``fwd_flood``, ``fwd_unicast``, ``frer_recover_skew``,
-  ``frer_recover_zero``, ``frer_split``, ``frer_wrap``, ``gate_adjust``,
-  ``gate_close_pick``, ``gate_commit_boundary``, ``gate_commit_future``,
-  ``gate_commit_near``, ``gate_commit_past``, ``gate_entry_short``,
-  ``gate_ext_at_cycle``, ``gate_ext_below_cycle``, ``gate_list_long``,
-  ``gate_list_short``, ``gate_remainder``, ``gate_step``,
-  ``gate_write_running``, ``gcl_ext_at_cycle``, ``gcl_ext_below_cycle``,
-  ``line_rate``, ``line_rate_b2b``, ``pe_disable_suspended``,
-  ``pe_line_rate``, ``pe_starvation``, ``random_init``, ``reset_apb``,
-  ``reset_core``, ``reset_drops_picked``, ``reset_port``, ``residence`` and
+  ``ct_multicast``, ``fwd_flood``, ``fwd_unicast``, ``frer_load_pairs``,
+  ``frer_load_single``, ``frer_recover_skew``, ``frer_recover_zero``,
+  ``frer_split``, ``frer_wrap``, ``gate_adjust``, ``gate_close_pick``,
+  ``gate_commit_boundary``, ``gate_commit_future``, ``gate_commit_near``,
+  ``gate_commit_past``, ``gate_entry_short``, ``gate_ext_at_cycle``,
+  ``gate_ext_below_cycle``, ``gate_list_long``, ``gate_list_short``,
+  ``gate_remainder``, ``gate_step``, ``gate_write_running``,
+  ``gcl_ext_at_cycle``, ``gcl_ext_below_cycle``, ``line_rate``,
+  ``line_rate_b2b``, ``pe_disable_suspended``, ``pe_line_rate``,
+  ``pe_starvation``, ``random_init``, ``reset_apb``, ``reset_core``,
+  ``reset_drops_picked``, ``reset_port``, ``residence`` and
   ``stream_gate_step``. Every one of them passed with both seeds.
   ``frer_split`` first failed its two tag checks with seed 3, because its
   run beside the seed 2 run wrote the same capture files. Each build and
   seed of ``make top`` now has its own capture folder, and the case then
-  passed with seeds 1 and 3. The other 13 were not run with another seed for
+  passed with seeds 1 and 3. The other 11 were not run with another seed for
   lack of time: ``buf_runt_class``, ``cpu_soft_reset_drops``,
-  ``fdb_age_full``, ``frer_load_pairs``, ``frer_load_single``,
-  ``frer_stray_ahead``, ``guard_open_bound``, ``guard_open_head``,
-  ``guard_tight``, ``pe_late_start``, ``pe_late_start_list``,
-  ``pe_start_after_hold`` and ``pe_underrun_read_ahead``. The shaper and
-  meter cases and the other cases of the default build call none of the
-  draws of the testbench, as read from its source, so every seed gives them
-  the same stimulus. No case of the small or large build was run with
-  another seed, nor any case in Verilator (``make top-vl``).
+  ``fdb_age_full``, ``frer_stray_ahead``, ``guard_open_bound``,
+  ``guard_open_head``, ``guard_tight``, ``pe_late_start``,
+  ``pe_late_start_list``, ``pe_start_after_hold`` and
+  ``pe_underrun_read_ahead``. The shaper and meter cases and the other cases
+  of the default build call none of the draws of the testbench, as read from
+  its source, so every seed gives them the same stimulus. No case of the
+  small or large build was run with another seed, nor any case in Verilator
+  (``make top-vl``).
 * ``time_load_pps`` places the cycle in which a load takes effect only
   within its ``TB_CTRL`` write, which takes 12 cycles at the ports, so a
   carry ``pps`` up to about 5 cycles off the true change of the seconds

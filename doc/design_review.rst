@@ -1722,8 +1722,11 @@ findings were not checked and have no test.
      - ``make top TEST=reset_sweep_pe_start`` (a 64-byte preemptable
        frame alone) and ``reset_sweep_pe_behind`` (the same frame behind a
        64-byte express frame) sweep the reset over the frame's delimiter.
-       Every such frame whose Start never left was counted once as
-       ``DropSoftReset``, so the finding was not seen. Behind the express
+       In ``reset_sweep_pe_behind`` every such frame whose Start never
+       left was counted once as ``DropSoftReset``, so the finding was not
+       seen there. The run of ``reset_sweep_pe_start`` was not completed:
+       the simulator restarted it twice after an internal fault, and only
+       steps -20 to -18 were reached, which passed. Behind the express
        frame, one whose SMD-S had left 3 cycles ahead of the reset's Error
        word was counted as ``DropSoftReset`` although it was the
        frame being sent (known issue).

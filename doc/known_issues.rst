@@ -238,9 +238,12 @@ Open faults
   ``DropSoftReset``, although it never leaves. The readers mark a
   preemptable frame at its first word into the MAC, because the merge
   sublayer reports the end of a short frame before the MAC starts it. This
-  was found by reasoning. The sweeps ``reset_sweep_pe_start`` and
-  ``reset_sweep_pe_behind`` did not show it: every 64-byte preemptable
-  frame whose Start never left was counted once as ``DropSoftReset``.
+  was found by reasoning. The sweep ``reset_sweep_pe_behind`` did not
+  show it: every 64-byte preemptable frame whose Start never left was
+  counted once as ``DropSoftReset``. The run of ``reset_sweep_pe_start``,
+  with the frame alone on the port, was not completed, because the
+  simulator restarted it after an internal fault. It reached steps -20 to
+  -18 of 41, which passed.
 * A preemptable frame whose Start and SMD-S have left when a soft reset of
   its port cuts it is counted as ``DropSoftReset``, although it is the
   frame being sent and Port soft reset counts that frame nowhere. In

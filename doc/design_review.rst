@@ -1726,7 +1726,7 @@ findings were not checked and have no test.
        left was counted once as ``DropSoftReset``, so the finding was not
        seen there. The run of ``reset_sweep_pe_start`` was not completed:
        the simulator restarted it twice after an internal fault, and only
-       steps -20 to -18 were reached, which passed. Behind the express
+       steps -20 to -6 were reached, which passed. Behind the express
        frame, one whose SMD-S had left 3 cycles ahead of the reset's Error
        word was counted as ``DropSoftReset`` although it was the
        frame being sent (known issue).

@@ -243,7 +243,7 @@ Open faults
   counted once as ``DropSoftReset``. The run of ``reset_sweep_pe_start``,
   with the frame alone on the port, was not completed, because the
   simulator restarted it after an internal fault. It reached steps -20 to
-  -18 of 41, which passed.
+  -6 of 41, which passed.
 * A preemptable frame whose Start and SMD-S have left when a soft reset of
   its port cuts it is counted as ``DropSoftReset``, although it is the
   frame being sent and Port soft reset counts that frame nowhere. In

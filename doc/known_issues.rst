@@ -241,9 +241,9 @@ Open faults
   was found by reasoning. The sweep ``reset_sweep_pe_behind`` did not
   show it: every 64-byte preemptable frame whose Start never left was
   counted once as ``DropSoftReset``. The run of ``reset_sweep_pe_start``,
-  with the frame alone on the port, was not completed, because the
-  simulator restarted it after an internal fault. It reached steps -20 to
-  -6 of 41, which passed.
+  with the frame alone on the port, was not completed. In both runs the
+  simulator restarted after an internal fault and then ran slowly, and the
+  second run was stopped after steps -20 to -6 of 41, which passed.
 * A preemptable frame whose Start and SMD-S have left when a soft reset of
   its port cuts it is counted as ``DropSoftReset``, although it is the
   frame being sent and Port soft reset counts that frame nowhere. In

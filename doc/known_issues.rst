@@ -241,10 +241,8 @@ Open faults
   sublayer reports the end of a short frame before the MAC starts it. This
   was found by reasoning. The sweep ``reset_sweep_pe_behind`` did not
   show it: every 64-byte preemptable frame whose Start never left was
-  counted once as ``DropSoftReset``. The run of ``reset_sweep_pe_start``,
-  with the frame alone on the port, was not completed. In both runs the
-  simulator restarted after an internal fault and then ran slowly, and the
-  second run was stopped after steps -20 to -6 of 41, which passed.
+  counted once as ``DropSoftReset``, and so was every such frame alone on
+  the port in ``reset_sweep_pe_start``.
 * A preemptable frame whose Start and SMD-S have left when a soft reset of
   its port cuts it is counted as ``DropSoftReset``, although it is the
   frame being sent and Port soft reset counts that frame nowhere. In
@@ -253,7 +251,8 @@ Open faults
   where its SMD-S left 6 to 7 cycles after the reset's write began and its
   Error word came 9 to 10 cycles after it (steps 2 to 4 of 41). From 4
   cycles after the write and earlier the frame was counted nowhere, as the
-  specification asks.
+  specification asks. ``make top TEST=reset_sweep_pe_start``, with the
+  frame alone on the port, fails the same way in steps 2 to 4 of 41.
 * A frame whose FCS has left when a soft reset replaces its Terminate with
   the Error word is counted in ``TX_FRAMES``, although the wire shows it
   ended by Error (``RxCode`` at the far end) and Port soft reset counts the

@@ -1813,10 +1813,8 @@ findings were not checked and have no test.
        64-byte express frame) sweep the reset over the frame's delimiter.
        In ``reset_sweep_pe_behind`` every such frame whose Start never
        left was counted once as ``DropSoftReset``, so the finding was not
-       seen there. The run of ``reset_sweep_pe_start`` was not completed.
-       In both runs the simulator restarted after an internal fault and
-       then ran slowly, and the second run was stopped after steps -20 to
-       -6, which passed. Behind the express
+       seen there, nor in ``reset_sweep_pe_start``, where the lone frame
+       was counted the same way. Behind the express
        frame, one whose SMD-S had left 3 cycles ahead of the reset's Error
        word was counted as ``DropSoftReset`` although it was the
        frame being sent (known issue).

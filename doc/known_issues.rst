@@ -351,9 +351,9 @@ Open faults
   band is not the cause there. The other errors were not traced one by
   one, and the cause in the scheduler was not analysed. On the small build
   the case fails 8 of its 24 rounds with seed 1 in the same way, heads of
-  class 1 that fit are not picked, and 11 frames never leave. Its top
-  class closes fewer than 16 times in 20 us there, so the refill is not
-  used.
+  class 1 that fit are not picked, and 11 frames never leave, with the
+  same 430 failed checks on the RTL before the refill. Its top class
+  closes fewer than 16 times in 20 us there, so the refill is not used.
 * Findings SRD-02 to SRD-08 of the design review on the soft reset counts
   of the egress readers were found by reasoning and were not checked
   against the RTL. No test covers them.

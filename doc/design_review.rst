@@ -1893,6 +1893,8 @@ record's wait of 192 cycles with the release of a record over max SDU and
 the void commits of records from before a row write, the end queue sized
 per build with given-up runt requests and ``SW_SPARE_CELLS``, and the
 cut-through limit, padding and idle port.
+The wording of NCR-17 was mended. The other findings were not checked
+against the RTL, have no test and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -2116,5 +2118,6 @@ cut-through limit, padding and idle port.
        ``DropResidence`` is never sent, so read literally the port never
        counts as idle again for that context and class. The wording
        should be a copy that is still to be sent.
-     - Open, wording.
+     - Mended, wording. Start time now says a stored copy that is still
+       to be sent.
      - None.

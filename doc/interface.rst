@@ -1785,8 +1785,8 @@ word, with the reset value of ``CT_DELAY``, on every build and with any
 edits. The README gives the measured figures. The port counts as idle for
 the copy when its line is free at P, none of its class queues holds a
 frame of class c or of an eligible class above c, and no earlier frame of
-the copy's ingress context and class has a stored copy to it that has not
-been sent. A copy behind such a stored copy must leave after it
+the copy's ingress context and class has a stored copy to it that is still
+to be sent. A copy behind such a stored copy must leave after it
 (condition 6), so it cannot meet the target whatever its own path. Under
 a burst of one class at the shortest gap, a context whose copy to q was
 stored stores its next frames of that class to q as well, and the target

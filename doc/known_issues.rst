@@ -417,6 +417,22 @@ Open faults
   of the port. That variant is not in the suite and was not run on the RTL
   of this release.
 
+* Findings NCR-01 to NCR-16 of the design review of this release's guard
+  band refill, read-ahead at the next change, FRER wait, end queue depth
+  and cut-through limit were found from the specification alone and are
+  open, with no test. Three are High. FRER keeps 9 records in flight a
+  port context, fewer than the deeper end queue can hold ahead of a
+  header, so a good number can be discarded while the writer is within
+  its queues (NCR-01). The end queue is sized on bad frames at least 26
+  cycles apart, and frames of 25 bytes can end 23.04 cycles apart
+  (NCR-02). An accepted copy and its parked partner made before a row
+  write can both pass (NCR-03). The Medium ones are a max SDU rewritten
+  mid-frame (NCR-04), a soft reset with a full end queue (NCR-05), the
+  one-bit mark of a row write (NCR-06), a resend that never fits again
+  (NCR-07), the bound's lag after a commit or step (NCR-08), the rate of
+  closes and of the refill (NCR-09) and the frame table reads of a
+  read-ahead that follows the next change (NCR-10).
+
 Verification gaps
 -----------------
 

@@ -867,12 +867,12 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_timebase``      ``413c94c``  9,402    0       1.95/6.47   0.24/0.18  two steps  same
 ``gft_ct_permit``     ``21803c7``  9,706    0       1.56/5.61   0.26/0.20  two steps  same
 ``gft_queue_mgr``     ``413c94c``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
-``gft_egr_proj``      ``413c94c``  11,618   0       1.56/5.37   0.23/0.19  two steps  same
+``gft_egr_proj``      ``467d6e0``  11,609   0       1.31/5.12   0.21/0.18  two steps  same
 ``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
 ``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
-``gft_ing_writer``    ``413c94c``  19,741   0       3.53/5.94   0.28/0.19  two steps  same
 ``gft_egr_sched``     ``40831d9``  21,335   0       1.47/5.89   0.23/0.16  two steps  same
+``gft_ing_writer``    ``467d6e0``  24,834   0       3.59/5.93   0.20/0.19  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
 ``gft_regs``          ``3802933``  35,522   0       2.90/7.47   0.33/0.18  two steps  same
@@ -881,7 +881,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_gcl_guard``     ``01d0d51``  49,501   0       1.56/5.04   0.32/0.19  two steps  same
 ``gft_cell_mgr``      ``3802933``  60,246   8       0.92/4.75   0.17/0.20  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
-``gft_gate_engine``   ``a1655ad``  70,617   0       1.02/4.69   0.28/0.18  two steps  same
+``gft_gate_engine``   ``467d6e0``  75,460   0       1.30/4.79   0.25/0.15  two steps  same
 ``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
 ``gft_frer``          ``3c92272``  130,714  21      0.12/4.47   0.36/0.09  two steps  same
@@ -912,15 +912,15 @@ Six units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (93,987 cells on commit ``3c92272``),
 ``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
 (70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
-``e526f2a``), ``gft_gate_engine`` (54,073 on commit ``a1655ad``) and
-``gft_cell_mgr`` (43,956 on commit ``29d7af0``).
+``e526f2a``), ``gft_gate_engine`` (58,916 on commit ``467d6e0``) and
+``gft_cell_mgr`` (43,383 on commit ``3802933``).
 ``gft_fwd_pipe`` is laid out
 whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
 whole and as ``gft_frer_records`` and ``gft_frer_update``.
 ``gft_gate_engine`` is laid out whole and as its guard band
-(``gft_gcl_guard``), whose queues of sixteen closes per class took its
-routed cells from 13,427 to 43,998.
+(``gft_gcl_guard``), whose queues of 32 closes per class and their refill
+took its routed cells from 13,427 to 49,501.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6

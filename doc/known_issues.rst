@@ -14,9 +14,14 @@ Features not complete
   of ``make pnr``. Only the router's own violation count is judged.
 * The netlist runs of ``make gls`` and the whole-switch synthesis of
   ``make synth`` were made from earlier RTL of this release, as the
-  Whole switch and Netlist checks sections of Timing give. Every unit
-  layout of ``make pnr`` and its equivalence proof has the RTL of this
-  release.
+  Whole switch and Netlist checks sections of Timing give.
+* Four unit layouts of ``make pnr`` were not made again on the RTL of
+  this release: ``gft_frer``, ``gft_frer_records`` and ``gft_frer_update``,
+  whose kept-record wait, release over max SDU and stale records changed,
+  and ``gft_fwd_pipe``, which holds the changed cut-through permission
+  (laid out alone on this release's RTL). Their rows in Routed units give
+  the commit of the RTL they were laid out from. Every other unit layout
+  and its equivalence proof has the RTL of this release.
 
 Targets missed
 --------------

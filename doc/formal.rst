@@ -593,7 +593,7 @@ Known issues
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no
-  trace reaches the end of a kept record's wait of 289 cycles. It runs two
+  trace reaches the end of a kept record's wait of 192 cycles. It runs two
   paths, one good cut-through copy per frame and one such copy on its way
   per path, and it checks only the last commit taken for its release.
 * The FRER harness holds at most three frames per path, and

@@ -176,6 +176,12 @@ Open faults
   a pending base into one about 2^47 s ahead, and no register withdraws a
   pending commit (TBW-02), and an old cycle that starts while a commit is
   still being resolved can break the extension rule (TBW-07).
+* The bounded proofs ``frer_bmc`` and ``frer_cut_bmc`` did not finish on
+  the RTL that keeps records from before a row write apart and releases
+  frames over max SDU at their end. Both reached their last step (18 and
+  15) without a failure, and the solver was stopped there at the limit of
+  1,800 s of processor time on a loaded machine, so those steps are
+  undecided. ``frer_cover`` and ``frer_cut_cover`` passed.
 * The commit queue holds two commits of each express context. Its depth
   rests on the first of two waiting commits being taken within 48 cycles
   on the 16-port build. While every context keeps the commit class busy, a

@@ -15,13 +15,13 @@ Features not complete
 * The netlist runs of ``make gls`` and the whole-switch synthesis of
   ``make synth`` were made from earlier RTL of this release, as the
   Whole switch and Netlist checks sections of Timing give.
-* Four unit layouts of ``make pnr`` were not made again on the RTL of
-  this release: ``gft_frer``, ``gft_frer_records`` and ``gft_frer_update``,
-  whose kept-record wait, release over max SDU and stale records changed,
-  and ``gft_fwd_pipe``, which holds the changed cut-through permission
-  (laid out alone on this release's RTL). Their rows in Routed units give
-  the commit of the RTL they were laid out from. Every other unit layout
-  and its equivalence proof has the RTL of this release.
+* Two unit layouts of ``make pnr`` were not made again on the RTL of this
+  release: ``gft_frer_records``, whose stale records and release over max
+  SDU changed (the whole ``gft_frer`` was laid out again), and
+  ``gft_fwd_pipe``, which holds the changed cut-through permission (laid
+  out alone on this release's RTL). Their rows in Routed units give the
+  commit of the RTL they were laid out from. Every other unit layout and
+  its equivalence proof has the RTL of this release.
 
 Targets missed
 --------------
@@ -99,8 +99,9 @@ Targets missed
   The refill of the queues, which now hold 32 closes of 16 bits a class,
   added 4,647 cells. The per-class bounds and queues are held in flops, and
   moving them into a RAM was not tried.
-* ``gft_frer`` meets the clock with a setup margin of
-  0.4 ns at 130,714 routed cells, from 94,732, because FRER's commits now
+* ``gft_frer`` meets the clock only with a setup margin of 0.4 ns set for
+  its layout, with 0.10 ns of slack at the slow corner and 132,159 routed
+  cells on commit ``959b81a``, from 94,732 before, because FRER's commits now
   name their stream and each record compares with every queued and in-lane
   commit of its context. The whole switch was not synthesized with this
   release's FRER, so its area and timing at the default and large builds
@@ -201,12 +202,6 @@ Open faults
   a pending base into one about 2^47 s ahead, and no register withdraws a
   pending commit (TBW-02), and an old cycle that starts while a commit is
   still being resolved can break the extension rule (TBW-07).
-* The bounded proofs ``frer_bmc`` and ``frer_cut_bmc`` did not finish on
-  the RTL that keeps records from before a row write apart and releases
-  frames over max SDU at their end. Both reached their last step (18 and
-  15) without a failure, and the solver was stopped there at the limit of
-  1,800 s of processor time on a loaded machine, so those steps are
-  undecided. ``frer_cover`` and ``frer_cut_cover`` passed.
 * The commit queue holds two commits of each express context. Its depth
   rests on the first of two waiting commits being taken within 48 cycles
   on the 16-port build. While every context keeps the commit class busy, a

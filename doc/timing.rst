@@ -857,7 +857,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_ct_egress``     ``21803c7``  5,618    0       5.54/7.05   0.25/0.20  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_frer_update``   ``40cc0fb``  6,720    0       1.08/4.68   1.12/0.91  two steps  same
+``gft_frer_update``   ``959b81a``  6,866    0       1.18/4.73   1.11/0.90  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
 ``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
 ``gft_mms_tx``        ``40831d9``  8,472    0       1.94/6.10   0.24/0.20  two steps  same
@@ -884,7 +884,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_gate_engine``   ``467d6e0``  75,460   0       1.30/4.79   0.25/0.15  two steps  same
 ``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
 ``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
-``gft_frer``          ``3c92272``  130,714  21      0.12/4.47   0.36/0.09  two steps  same
+``gft_frer``          ``959b81a``  132,159  21      0.10/4.44   0.41/0.10  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
 Every layout in the table has its unit's RTL of this release. The units
@@ -902,14 +902,14 @@ finished results, and its layout meets the clock. The routed netlist was
 proved equal to the RTL, and the RTL of commit ``29d7af0`` was proved
 equal to that of commit ``413c94c`` at all three builds. ``gft_frer`` missed by 0.66 ns with the usual margin and by
 0.09 ns with 0.4 ns on commit ``413c94c``, and meets the clock with 0.4 ns
-on the RTL of commit ``3c92272``, whose records have a wider wait timer, so
-``syn/pnr/config.mk`` sets that margin for it. Its commit matching of this
+on the RTL of commits ``3c92272`` and ``959b81a`` (0.10 ns of slack at the
+slow corner on the latter), so ``syn/pnr/config.mk`` sets that margin for it. Its commit matching of this
 release compares each record with the queued and in-lane commits of its
 context, and the records grew with it. Its routed netlist was proved
 equal to its RTL.
 
 Six units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_frer`` (93,987 cells on commit ``3c92272``),
+small build: ``gft_frer`` (95,762 cells on commit ``959b81a``),
 ``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
 (70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
 ``e526f2a``), ``gft_gate_engine`` (58,916 on commit ``467d6e0``) and

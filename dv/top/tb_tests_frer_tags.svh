@@ -174,7 +174,7 @@ task automatic t_frer_slot_report_after_done();
     $display("tb_top: %s round %0d: number %0d of streams %0d and %0d in F1 and F3, F3 of %0d bytes", test_name, r, seq,
              FtStream + 20, FtStream + 22, len_f3);
 
-    // the other path once F1's wait of 292 cycles from its last word has run out, in 64-byte
+    // the other path once F1's wait of 192 cycles from its last word has run out, in 64-byte
     // copies that pass the queue max SDU of CtOut
     for (int k = 0; k < 3; k++)
       send(FtOther, fl_frame(FtStream + 20 + k, seq, dmac[k], mac('h0200, 'h0000_f34e), vtag(7, 1), 64), 0,

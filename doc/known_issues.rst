@@ -324,16 +324,15 @@ Open faults
   about 27 cycles apart behind them, at most 4, 5 and 10 ended frames were
   held on the 3-, 8- and 16-port builds. Found by reasoning.
 * The scheduler's assertion ``pick_tail_is_latest`` also failed on port 6
-  of the 8-port build in a variant of ``ct_queue_sdu_stomp``, with
+  of the 8-port build in ``make top TEST=ct_queue_sdu_stomp``, with
   ``CT_DELAY`` 64 and a queue max SDU of 296 bytes. A 296-byte frame from
   port 0 cut through, a 64-byte frame from port 1 started 200, 204 or 208
   cycles later, and its copy was stored. Every frame left whole and as the
   model has it. The stored frame is picked close to the cycle in which the
   copy leaves the egress FIFO, and the line end set at that release can lie
   later than the claimed end of a copy at its limit. This reading was not
-  checked in the scheduler's RTL. The committed case starts the second
-  frame 212 to 244 cycles later, where the assertion held, so no listed
-  case shows the failure.
+  checked in the scheduler's RTL. The case fails on the 8-port build for
+  that reason alone, and passes on the 16-port build.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a

@@ -985,7 +985,7 @@ endtask
 // once, cut through and stomped or stored and whole, with no Error word. Lone frames then check
 // the limit itself on an idle CtOut: a frame of 60 bytes without FCS is stomped at a limit of 59
 // and leaves whole at 60, and one of 62 bytes is stomped at 61. Last, a 296-byte frame exactly at
-// its limit cuts through from CtIn, and a 64-byte frame from port 1 starts 212 to 244 cycles after
+// its limit cuts through from CtIn, and a 64-byte frame from port 1 starts 200 to 244 cycles after
 // it, so that its copy is decided while the first copy still leaves its delay line. Both must
 // leave whole. The model gives each copy.
 task automatic t_ct_queue_sdu_stomp();
@@ -1068,7 +1068,7 @@ task automatic t_ct_queue_sdu_stomp();
   // a copy at its limit and one decided while it still leaves its line
   fl_queue_sdu(CtOut, cls, 296);
   apb_sync();
-  for (int offset = 212; offset <= 244; offset += 4) begin
+  for (int offset = 200; offset <= 244; offset += 4) begin
     int sent, aborts;
     longint start, sent0, sent1;
     sent = tx_frames[CtOut];

@@ -532,6 +532,21 @@ module tb_gate_engine;
     end
   end
 
+  // A class whose bound waits for the rescan has a rescan running or starting,
+  // or its bound would stay where its opening left it
+  int unsigned rescan_checks = 0;
+  for (genvar g = 0; g < NumEngines; g++) begin : g_rescan_check
+    always @(negedge clk) begin
+      if (rst_n && g_engine[g].u_engine.u_guard.mask_q != '0) begin
+        check(g_engine[g].u_engine.u_guard.rescan_active || g_engine[g].u_engine.u_guard.rescan_start_q ||
+              g_engine[g].u_engine.u_guard.restart_q, $sformatf(
+              "engine %0d classes %b wait for a rescan that is not running", g,
+              g_engine[g].u_engine.u_guard.mask_q));
+        rescan_checks++;
+      end
+    end
+  end
+
   // Count the cycles in which a class of engine 0 has closes left out of its queue
   always @(negedge clk) begin
     if (watch_open && g_engine[0].u_engine.u_guard.lost_q != '0) lost_cycles++;
@@ -1449,6 +1464,7 @@ module tb_gate_engine;
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
+    check(rescan_checks > 100, $sformatf("%0d checks of classes waiting for a rescan", rescan_checks));
     check(readbacks > 3 * list_len, $sformatf("%0d admin read-backs", readbacks));
     $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_gate_engine: failed");

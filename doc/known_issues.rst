@@ -106,26 +106,18 @@ Targets missed
   commit of its context. The whole switch was not synthesized with this
   release's FRER, so its area and timing at the default and large builds
   are not known.
-* ``.ci/run`` took 2,614 s (43.6 minutes) on 8 cores on commit
-  ``70f5cd8``, over its 30 minutes, and its jobs used 19,015 s of
-  processor time. On 2 cores that gives at least 158 minutes, over the 90
-  minutes of that target and over the two hours at which a landing's run
-  is cut. A 2-core run was not made. The processor time was 13,288 s on
-  commit ``0e1326d`` and 11,003 s on commit ``ebad735``, and it grows with
-  the top-level tests of every release. Leaving out the testbench and
-  constraints files of smtbmc's traces and the line counters of the
-  testbench took 185 s off the three covers that simulate their traces
-  (``make formal`` on commit ``6b7be71``) and 31 s off 366 s of seven
-  coverage tests (``make coverage`` on commit ``90874f1``), which over every
-  coverage test gives about 360 s. That is about 3% of the whole, against
-  the third that the 2-core target needs, and the figures were measured on
-  a machine with a load average of 40 to 85 (Greenfield-TSN, Building and testing).
-  The rest of the time is in simulating the top-level tests, in running the
-  171 default-build cases a second time for coverage, and in the two
-  bounded FRER proofs, for which every other engine tried was slower. On
-  that loaded machine, ``frer_bmc`` and ``frer_cut_bmc`` reached their
-  wall-clock limit of 3,600 s without a verdict, so ``make formal`` failed
-  there on commit ``6b7be71``.
+* ``.ci/run`` took 4,686 s (78 minutes) on 8 cores on commit ``467d6e0``,
+  on a machine loaded by other work, and 2,614 s on commit ``70f5cd8`` on a
+  quieter one, both over the 30 minutes of the target. The jobs used
+  22,096 s of processor time on ``467d6e0`` (19,015 s on ``70f5cd8``,
+  13,288 s on ``0e1326d``), which on 2 cores gives at least 184 minutes,
+  over the 90 minutes of that target and over the two hours at which a
+  landing's run is cut. A 2-core run was not made. The time grows with the
+  top-level tests of every release. It goes into simulating the top-level
+  tests, into running the default-build cases a second time in Verilator
+  for coverage, and into the two bounded FRER proofs, for which every other
+  engine tried was slower. Leaving out the testbench and constraints files
+  of smtbmc's traces and the line counters of the testbench saved about 3%.
 
 Open faults
 -----------

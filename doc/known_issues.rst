@@ -565,7 +565,7 @@ Verification gaps
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
 * ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
-  171 default-build top-level tests in Verilator, on commit ``70f5cd8``).
+  185 default-build top-level tests in Verilator, on commit ``467d6e0``).
   Not hit are:
 
   * a transmitted frame over 2,000 bytes, which no default-build test

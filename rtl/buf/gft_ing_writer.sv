@@ -2,6 +2,8 @@
 
 module gft_ing_writer
   import gft_pkg::*;
+  import gft_frer_pkg::gft_close_bound;
+  import gft_frer_pkg::gft_end_depth;
 #(
     parameter  gft_cfg_t    CFG            = GftCfgBuild,
     parameter  int unsigned Ctx            = 0,
@@ -123,22 +125,8 @@ module gft_ing_writer
   // Drops of frames that leave the closing queue without an end record
   localparam int unsigned SkipW = 4;
 
-  // A port context closes a frame within this many cycles of taking its last word. The last
-  // cell waits behind at most the held request, the end charge and the class charge, each
-  // granted within one round of the contexts. A last beat that opens that cell can only wait
-  // for its bank's slot after the answer, at most two wheels when the express context of the
-  // port takes the slot first, so the two waits add up.
-  localparam int unsigned WheelRound = 2 * gft_wheel_slots(CFG);
-  localparam int unsigned GrantRound = 3 * gft_num_ctx(CFG);
-  localparam int unsigned CloseBound = WheelRound + GrantRound + 4;
-
-  // Hold ended frames for as long as the frame at the end stage can keep the head: its close,
-  // its row write, its FRER end and done messages at the bound of the outcome lane, its verdict,
-  // enqueue and release, and one cycle a step. Frames that carry a decision end at least 26
-  // cycles apart. The CPU context waits for room.
-  localparam int unsigned MessageWait = 16 * ((2 * CFG.num_ports + 2 + 5) / 6);
-  localparam int unsigned StageHold = 8 * CFG.num_ports + 2 * MessageWait + 17;
-  localparam int unsigned EndDepth = IsCpu ? 3 : 1 + (CloseBound + StageHold) / 26;
+  localparam int unsigned CloseBound = gft_close_bound(CFG);
+  localparam int unsigned EndDepth = IsCpu ? 3 : gft_end_depth(CFG);
   localparam int unsigned EndCountW = $clog2(EndDepth + 1);
 
   // A closing frame holds a cell slot until its last beat leaves, and only a frame whose capture

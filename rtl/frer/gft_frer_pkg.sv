@@ -62,6 +62,27 @@ package gft_frer_pkg;
     logic [SeqW-1:0] seq;
   } gft_frer_split_t;
 
+  // A port context closes a frame within this many cycles of taking its last word. The last
+  // cell waits behind at most the held request, the end charge and the class charge, each
+  // granted within one round of the contexts. A last beat that opens that cell can only wait
+  // for its bank's slot after the answer, at most two wheels when the express context of the
+  // port takes the slot first, so the two waits add up.
+  function automatic int unsigned gft_close_bound(gft_cfg_t cfg);
+    return 2 * gft_wheel_slots(cfg) + 3 * gft_num_ctx(cfg) + 4;
+  endfunction
+
+  // Ended frames a port context's writer holds for as long as the frame at the end stage can
+  // keep the head: its close, its row write, its FRER end and done messages at the bound of the
+  // outcome lane, its verdict, enqueue and release, and one cycle a step. Frames that carry a
+  // decision end at least 26 cycles apart.
+  function automatic int unsigned gft_end_depth(gft_cfg_t cfg);
+    int unsigned message_wait;
+    int unsigned stage_hold;
+    message_wait = 16 * ((2 * cfg.num_ports + 2 + 5) / 6);
+    stage_hold = 8 * cfg.num_ports + 2 * message_wait + 17;
+    return 1 + (gft_close_bound(cfg) + stage_hold) / 26;
+  endfunction
+
   // Records per context: a ring for every frame that the context's writer
   // can hold (the open frame, 5 closing and 3 ended on a port context, 2
   // closing on the CPU context). Only the express contexts of the ports cut

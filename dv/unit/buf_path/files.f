@@ -1,4 +1,5 @@
 rtl/common/gft_pkg.sv
+rtl/frer/gft_frer_pkg.sv
 rtl/mem/gft_sram_1p_tile.sv
 rtl/mem/gft_sram_2p_tile.sv
 rtl/mem/gft_ram_1p.sv

@@ -1268,6 +1268,15 @@ fits before the gate closes. The eligible class with the highest number is
 sent first. A class whose head does not fit does not block a lower class
 that fits. The CPU port has no gates.
 
+A head that fits in no window of its class's list stays at the head, and
+every later frame of its class waits behind it. It can leave once a new
+list gives it a window, and a soft reset of the port drops it with the
+rest of the queue. While it waits, the queue of its class can fill, and
+further copies of the class for the port are then refused
+(``DropQueueFull``). On an idle port, a window that stays open for
+400 ns + W + 25 ns from the cycle after the class opens is long enough for
+a head of wire time W (second check of Guard band).
+
 Guard band
 ~~~~~~~~~~
 

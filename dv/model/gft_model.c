@@ -221,6 +221,8 @@ static int frer_epoch[MAX_STREAMS];
 /* Records of copies awaiting their outcome: seq -> up to two */
 typedef struct {
   int stream, seq, frame, used;
+  /* row writes of the stream before the record was made */
+  int epoch;
   int passed_waiting;
   /* the number was counted lost while this copy was pending */
   int lost;
@@ -228,6 +230,16 @@ typedef struct {
 
 #define MAX_RECS 256
 static frec_t recs[MAX_RECS];
+
+/*
+ * Numbers passed by old records, by stream and row write. A parked partner of
+ * an old copy that passed is discarded, because the old copy commits nothing.
+ */
+#define OLD_PASSED 64
+static struct {
+  int stream, epoch, seq;
+} old_passed[OLD_PASSED];
+static int old_passed_next;
 
 /* Expected egress */
 typedef struct exp_s {
@@ -562,6 +574,7 @@ DPI void m_reset_core(long long cyc) {
     frer[s] = 0;
   }
   memset(recs, 0, sizeof(recs));
+  for (int i = 0; i < OLD_PASSED; i++) old_passed[i].stream = -1;
   ninfl = 0;
   clear_expected();
   adm_reset();
@@ -1283,6 +1296,8 @@ static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int 
   e->optional = optional;
   e->stream = fi->stream;
   e->stream_epoch = fi->stream >= 0 ? frer_epoch[fi->stream] : 0;
+  /* a copy from before a row write belongs to the old stream */
+  if (fi->rec >= 0) e->stream_epoch = recs[fi->rec].epoch;
   e->seq = fi->has_rtag ? fi->seq : (rtag_op == 1 ? rseq : -1);
   e->ingress = fi->port;
   e->enq_cyc = fi->end_cyc;
@@ -1448,8 +1463,26 @@ static void frer_timer_poll(int64_t cyc) {
 static int rec_count(int stream, int seq) {
   int n = 0;
   for (int i = 0; i < MAX_RECS; i++)
-    if (recs[i].used && recs[i].stream == stream && recs[i].seq == seq) n++;
+    if (recs[i].used && recs[i].stream == stream && recs[i].seq == seq && recs[i].epoch == frer_epoch[stream]) n++;
   return n;
+}
+
+/* A record made before the latest write of its stream's row */
+static int rec_old(int rec) { return rec >= 0 && recs[rec].epoch != frer_epoch[recs[rec].stream]; }
+
+static void old_passed_add(int rec) {
+  old_passed[old_passed_next].stream = recs[rec].stream;
+  old_passed[old_passed_next].epoch = recs[rec].epoch;
+  old_passed[old_passed_next].seq = recs[rec].seq;
+  old_passed_next = (old_passed_next + 1) % OLD_PASSED;
+}
+
+static int old_partner_passed(int rec) {
+  for (int i = 0; i < OLD_PASSED; i++)
+    if (old_passed[i].stream == recs[rec].stream && old_passed[i].epoch == recs[rec].epoch &&
+        old_passed[i].seq == recs[rec].seq)
+      return 1;
+  return 0;
 }
 
 static int rec_new(int stream, int seq, int frame) {
@@ -1459,6 +1492,7 @@ static int rec_new(int stream, int seq, int frame) {
       recs[i].stream = stream;
       recs[i].seq = seq;
       recs[i].frame = frame;
+      recs[i].epoch = frer_epoch[stream];
       recs[i].lost = 0;
       return i;
     }
@@ -1648,7 +1682,7 @@ static inflight_t *accepted_in_flight(const inflight_t *fi) {
   for (int i = 0; i < ninfl; i++) {
     inflight_t *o = &infl[i];
     if (o != fi && o->hdr_done && o->rec >= 0 && o->frer_role == 1 && o->stream == fi->stream && o->seq == fi->seq &&
-        o->hdr_cyc + HDR_ORDER_CYC < fi->hdr_cyc)
+        recs[o->rec].epoch == recs[fi->rec].epoch && o->hdr_cyc + HDR_ORDER_CYC < fi->hdr_cyc)
       return o;
   }
   return 0;
@@ -1752,6 +1786,7 @@ static int rx_end_body(inflight_t *fi) {
   /* recovery at the end */
   if (fi->rec >= 0 && F) {
     int c = fi->given_up ? 1 : frer_class(F, fi->seq);
+    if (c == 0 && rec_old(fi->rec) && old_partner_passed(fi->rec)) c = 1;
     if (c == 1) {
       F->cnt[1]++;
       count_drop(p, GFT_DROP_FRER_DUPLICATE);
@@ -1779,7 +1814,10 @@ static int rx_end_body(inflight_t *fi) {
       else
         expect_copy(fi, d, rtag_op, rseq, opt);
     }
-    if (fi->rec >= 0 && F) {
+    if (fi->rec >= 0 && F && rec_old(fi->rec)) {
+      note("stream %d seq %d passes from before the row write and commits nothing", fi->stream, fi->seq);
+      old_passed_add(fi->rec);
+    } else if (fi->rec >= 0 && F) {
       frer_commit(F, fi->seq, fi->rec);
       F->delivered[fi->seq]++;
     }

@@ -9,6 +9,8 @@ task automatic run_test_buffer(input string name, output bit found);
     "tick_div_change": t_tick_div_change();
     "buf_runt_class": t_buf_runt_class();
     "buf_end_queue_runts": t_buf_end_queue_runts();
+    "buf_end_queue_gap": t_buf_end_queue_gap();
+    "buf_reset_end_queue": t_buf_reset_end_queue();
     default: found = 1'b0;
   endcase
 endtask
@@ -400,5 +402,254 @@ task automatic t_buf_end_queue_runts();
   rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_RX_ERROR)));
   fl_frer_counts(FlStream + Victim, numbers[Victim]);
   fl_frer_counts(FlStream + 1, numbers[1]);
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Load on a ring of ports
+
+// Every port outside skip carries its own RECOVER stream of 64-byte frames at line rate to the
+// next such port, in a cut-through class, so that the good ends and commits of their contexts keep
+// FRER's outcome lane busy. A port in skip neither sends nor receives the load.
+function automatic void eq_load_setup(input int unsigned skip);
+  int ring[$];
+  for (int p = 0; p < NP; p++) if (!skip[p]) ring.push_back(p);
+  foreach (ring[i]) begin
+    longint dmac;
+    dmac = mac('h0200, 'h0000_f910 + ring[i]);
+    fdb_add(dmac, 1, 1 << ring[(i + 1) % ring.size()], 1'b1);
+    stream_add(FlStream + ring[i], dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history, 0, 0, ring[i] % 2);
+  end
+endfunction
+
+task automatic eq_load_send(input int unsigned skip, input longint t0, input int slots, input int first);
+  for (int p = 0; p < NP; p++) begin
+    if (skip[p]) continue;
+    for (int i = 0; i < slots; i++)
+      send(p, fl_frame(FlStream + p, first + i, mac('h0200, 'h0000_f910 + p), mac('h0200, 'h0001_1000 + (p << 8)),
+                       vtag(7, 1), 64), 0, t0 + longint'($floor(i * FlSlotCycles)) - 4);
+  end
+endtask
+
+// Mismatches of the load's numbers, each expected once at the next port of the ring
+function automatic int eq_load_check(input int unsigned skip, input int slots, input int first, inout int shown);
+  int ring[$];
+  int bad;
+  bad = 0;
+  for (int p = 0; p < NP; p++) if (!skip[p]) ring.push_back(p);
+  foreach (ring[i])
+    for (int k = 0; k < slots; k++)
+      bad += fl_expect(FlStream + ring[i], first + k, 1 << ring[(i + 1) % ring.size()], 1, shown);
+  return bad;
+endfunction
+
+// ------------------------------------------------------------------
+// Bad frames at the shortest gap behind a long end stage
+
+// The ports of eq_load and table commands in the background keep FRER's outcome lane busy, with
+// cut-through off so that every done message commits there. In each round Victim sends a 64-byte frame G
+// of its own RECOVER stream, K frames of 25 bytes with a bad FCS and no R-tag to an address with
+// no destination, and three more 64-byte frames of the stream, each Start in the word after the
+// previous Terminate. A bad frame takes 9 words, 23.04 cycles, and its header at byte 17 is taken
+// two words before its end, so each carries a decision into the end queue behind G. Every good
+// number must leave Out once, and every bad frame must count once as RX_RUNT and as DropRxError,
+// because a length below 64 bytes is the first reason that matches.
+task automatic t_buf_end_queue_gap();
+  localparam int Victim = 0;
+  localparam int Out = NP - 1;
+  localparam int Good = 3;
+  localparam int RoundSlots = 24;
+  localparam int First = 100;
+  int bad_frames[6] = '{4, 8, 12, 16, 20, 24};
+  int slots, numbers, sent_bad, shown, bad;
+  longint dmac, sink, t0, runts0, errors0, runts1, errors1;
+  fl_watch = 1'b1;
+  bring_up();
+  basic_setup();
+  eq_load_setup((1 << Victim) | (1 << Out));
+  sink = mac('h0200, 'h0000_f900);
+  fdb_add(sink, 1, 0, 1'b1);
+  dmac = mac('h0200, 'h0000_f910 + Victim);
+  fdb_add(dmac, 1, 1 << Out, 1'b1);
+  stream_add(FlStream + Victim, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  apb_sync();
+  read_raw_counter(Victim, GFT_CNT_RX_RUNT, runts0);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors0);
+  rx_gap_words[Victim] = 0;
+
+  // load, then Victim's rounds on its slot grid
+  slots = 8 + $size(bad_frames) * RoundSlots + 8;
+  t0 = cyc + 400;
+  max_cycles = t0 + 80000;
+  eq_load_send((1 << Victim) | (1 << Out), t0, slots, First);
+  numbers = 0;
+  sent_bad = 0;
+  foreach (bad_frames[r]) begin
+    longint start;
+    start = t0 + longint'($floor((8 + r * RoundSlots) * FlSlotCycles)) - 4;
+    send(Victim, fl_frame(FlStream + Victim, First + numbers, dmac, mac('h0200, 'h0001_3000), vtag(7, 1), 64), 0,
+         start);
+    numbers++;
+    for (int k = 0; k < bad_frames[r]; k++) begin
+      int id;
+      id = frame(sink, mac('h0200, 'h0001_30ff), -1, -1, 25);
+      m_frame_bad_fcs(id);
+      send(Victim, id, 0, start);
+      sent_bad++;
+    end
+    for (int k = 0; k < Good; k++) begin
+      send(Victim, fl_frame(FlStream + Victim, First + numbers, dmac, mac('h0200, 'h0001_3000), vtag(7, 1), 64), 0,
+           start);
+      numbers++;
+    end
+  end
+  $display("tb_top: %s: %0d load frames a port from cycle %0d, %0d good and %0d bad frames from port %0d", test_name,
+           slots, t0, numbers, sent_bad, Victim);
+  fl_tables_start();
+  while (cyc < t0 + longint'((slots + 2) * FlSlotCycles)) begin
+    idle(2000);
+    $display("tb_top: %s: cycle %0d, %0d frames sent on port %0d", test_name, cyc, tx_frames[Out], Out);
+    fl_stop_early();
+  end
+  fl_tables_stop();
+  drain(20000);
+
+  // every good number once, every bad frame counted once
+  shown = 0;
+  bad = eq_load_check((1 << Victim) | (1 << Out), slots, First, shown);
+  for (int i = 0; i < numbers; i++) bad += fl_expect(FlStream + Victim, First + i, 1 << Out, 1, shown);
+  check(bad == 0, $sformatf("%0d counts of numbers on the egress ports differ from once", bad));
+  read_raw_counter(Victim, GFT_CNT_RX_RUNT, runts1);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors1);
+  $display("tb_top: %s: port %0d counted %0d RX_RUNT and %0d DropRxError for %0d bad frames", test_name, Victim,
+           runts1 - runts0, errors1 - errors0, sent_bad);
+  check(runts1 - runts0 == sent_bad, $sformatf("RX_RUNT moved by %0d for %0d bad frames", runts1 - runts0, sent_bad));
+  check(errors1 - errors0 == sent_bad, $sformatf("DropRxError moved by %0d for %0d bad frames", errors1 - errors0,
+                                                 sent_bad));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_RX_FRAMES));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_RX_RUNT));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_RX_ERROR)));
+  fl_frer_counts(FlStream + Victim, numbers);
+  apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Soft reset with ended frames in the end queue
+
+// The ports of eq_load keep FRER's outcome lane busy. In each round Victim sends a 64-byte frame G
+// of its RECOVER stream and six more behind it at the shortest gap, and Partner sends its copies
+// of the same numbers 60 cycles behind. SOFT_RESET of Victim is written from 0 to 120 cycles after
+// Victim's last word, while G's messages can still wait, and cleared once IN_RESET reads 1. No
+// frame is being received on Victim at the write and none is queued for it, so every ended frame
+// must come out as if no reset came: each number leaves Out once, Victim counts every frame in
+// RX_FRAMES and none as DropSoftReset, and Partner's copies are judged as in the model. Fresh
+// numbers after the last release must each pass once.
+task automatic t_buf_reset_end_queue();
+  localparam int Victim = 0;
+  localparam int Partner = 1;
+  localparam int Out = NP - 1;
+  localparam int Burst = 7;
+  localparam int RoundSlots = 30;
+  localparam int First = 100;
+  localparam int unsigned Skip = (1 << Victim) | (1 << Partner) | (1 << Out);
+  int delays[5] = '{0, 10, 30, 60, 120};
+  int slots, numbers, shown, bad;
+  longint dmac, t0, soft_drops, rx_before, rx_after;
+  fl_watch = 1'b1;
+  bring_up();
+  basic_setup();
+  ct_enable(1 << (NC - 1));
+  eq_load_setup(Skip);
+  dmac = mac('h0200, 'h0000_f910 + Victim);
+  fdb_add(dmac, 1, 1 << Out, 1'b1);
+  stream_add(FlStream + Victim, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  apb_sync();
+  read_raw_counter(Victim, GFT_CNT_RX_FRAMES, rx_before);
+  rx_gap_words[Victim] = 0;
+  rx_gap_words[Partner] = 0;
+  rx_past_writes = 1'b1;
+  // nothing is sent on Victim, whose pacing count restarts at each release
+  tx_reset_window[Victim] = 1'b1;
+
+  slots = 8 + ($size(delays) + 1) * RoundSlots + 8;
+  t0 = cyc + 400;
+  max_cycles = t0 + 100000;
+  eq_load_send(Skip, t0, slots, First);
+  numbers = 0;
+  foreach (delays[r]) begin
+    longint start, write_cyc, in_reset_cyc;
+    int unsigned v;
+    bit err;
+    start = t0 + longint'($floor((8 + r * RoundSlots) * FlSlotCycles)) - 4;
+    while (cyc < start - 10) @(posedge clk);
+
+    // the burst on both paths
+    for (int k = 0; k < Burst; k++) begin
+      int id;
+      id = fl_frame(FlStream + Victim, First + numbers + k, dmac, mac('h0200, 'h0001_4000), vtag(7, 1), 64);
+      send(Victim, id, 0, start);
+      send(Partner, id, 0, start + 60);
+    end
+    numbers += Burst;
+    while (cyc < start + 2 || rx_busy[Victim]) @(posedge clk);
+
+    // the reset after Victim's last word, and its release
+    idle(delays[r]);
+    write_cyc = cyc;
+    wr(GFT_PORT_BASE(Victim) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
+    apb_sync();
+    in_reset_cyc = -1;
+    for (int i = 0; i < 2000; i++) begin
+      rd_raw(GFT_PORT_BASE(Victim) + GFT_PORT_STATUS, v, err);
+      if (!err && v[0]) begin
+        in_reset_cyc = cyc;
+        break;
+      end
+    end
+    $display("tb_top: %s round %0d: SOFT_RESET written %0d cycles after port %0d's last word, IN_RESET read 1 %0d cycles later",
+             test_name, r, delays[r], Victim, in_reset_cyc < 0 ? -1 : in_reset_cyc - write_cyc);
+    check(in_reset_cyc >= 0, $sformatf("round %0d: port %0d reports IN_RESET", r, Victim));
+    wr(GFT_PORT_BASE(Victim) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE);
+    apb_sync();
+  end
+
+  // fresh numbers on both paths after the last release
+  begin
+    longint start;
+    start = cyc + 200;
+    for (int k = 0; k < Burst; k++) begin
+      int id;
+      id = fl_frame(FlStream + Victim, First + numbers + k, dmac, mac('h0200, 'h0001_4000), vtag(7, 1), 64);
+      send(Victim, id, 0, start);
+      send(Partner, id, 0, start + 60);
+    end
+    numbers += Burst;
+  end
+  $display("tb_top: %s: %0d load frames a port from cycle %0d, %0d numbers on ports %0d and %0d", test_name, slots, t0,
+           numbers, Victim, Partner);
+  while (cyc < t0 + longint'((slots + 2) * FlSlotCycles)) begin
+    idle(2000);
+    $display("tb_top: %s: cycle %0d, %0d frames sent on port %0d", test_name, cyc, tx_frames[Out], Out);
+    fl_stop_early();
+  end
+  rx_past_writes = 1'b0;
+  drain(20000);
+  tx_reset_window[Victim] = 1'b0;
+
+  // every number once, every frame of Victim counted once
+  shown = 0;
+  bad = eq_load_check(Skip, slots, First, shown);
+  for (int i = 0; i < numbers; i++) bad += fl_expect(FlStream + Victim, First + i, 1 << Out, 1, shown);
+  check(bad == 0, $sformatf("%0d counts of numbers on the egress ports differ from once", bad));
+  read_raw_counter(Victim, GFT_CNT_RX_FRAMES, rx_after);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_SOFT_RESET), soft_drops);
+  $display("tb_top: %s: port %0d counted %0d of %0d frames in RX_FRAMES and %0d as DropSoftReset", test_name, Victim,
+           rx_after - rx_before, numbers, soft_drops);
+  check(rx_after - rx_before == numbers, $sformatf("RX_FRAMES of port %0d moved by %0d for %0d frames", Victim,
+                                                   rx_after - rx_before, numbers));
+  check(soft_drops == 0, $sformatf("port %0d counted %0d frames as DropSoftReset", Victim, soft_drops));
+  rdc(GFT_PORT_BASE(Partner) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(Partner) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_ROGUE)));
+  fl_frer_counts(FlStream + Victim, numbers);
   apb_sync();
 endtask

@@ -37,6 +37,9 @@ task automatic run_test_frer(input string name, output bit found);
     "frer_aside_shortest_gap": t_frer_aside_shortest_gap();
     "frer_over_sdu_parked": t_frer_over_sdu_parked();
     "frer_row_write_commit": t_frer_row_write_commit();
+    "frer_old_partner": t_frer_old_partner();
+    "frer_split_rewrites": t_frer_split_rewrites();
+    "frer_parked_rewrites": t_frer_parked_rewrites();
     default: found = 1'b0;
   endcase
 endtask
@@ -1439,4 +1442,210 @@ task automatic t_frer_row_write_commit();
   rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_ROGUE)));
   rdc(GFT_PORT_BASE(CtIn) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_TRUNCATED)));
   apb_sync();
+endtask
+
+// ------------------------------------------------------------------
+// Records from before a row write
+
+localparam int OwStream = 36;
+localparam int OwHistory = 8;
+// Label of the frames sent after a row write, in the egress counts of fl_frame
+localparam int OwFresh = OwStream | 'h80;
+
+longint ow_dmac = 0;
+
+task automatic ow_setup(input int mode, input int unsigned split_mask = 0);
+  fl_watch_start();
+  bring_up();
+  basic_setup();
+  ow_dmac = mac('h0200, 'h0000_dd00);
+  fdb_add(ow_dmac, 1, 1 << Eg, 1'b1);
+  stream_add(OwStream, ow_dmac, 1, NC - 1, mode, OwHistory, 0, split_mask);
+  apb_sync();
+endtask
+
+// Load the data of the stream's FRER row ahead, so that the command alone can be timed
+function automatic void ow_row_data(input int mode, input int unsigned split_mask = 0);
+  poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY);
+  wr(GFT_TBL_DATA(0), mode | (split_mask << 2) | (OwHistory << 19));
+  for (int i = 1; i < 6; i++) wr(GFT_TBL_DATA(i), 0);
+endfunction
+
+function automatic void ow_row_cmd();
+  wr(GFT_TBL_CMD, GFT_TBL_CMD_VALUE(GFT_TBL_FRER, GFT_OP_WRITE, OwStream));
+  poll_clear(GFT_TBL_STATUS, GFT_TBL_STATUS_BUSY);
+  rdc(GFT_TBL_STATUS);
+endfunction
+
+function automatic int ow_frame(input int label, input int seq, input int p, input int len);
+  return fl_frame(label, seq, ow_dmac, mac('h0200, 'h0000_dd10 + p), -1, len);
+endfunction
+
+// Send a long copy A of number s on PathA and wait for its Start; returns the cycle of the Start
+task automatic ow_send_long(input int s, input int len, input bit bad, output longint start);
+  int id, frames_in;
+  frames_in = rx_frames[PathA];
+  id = ow_frame(OwStream, s, PathA, len);
+  if (bad) m_frame_bad_fcs(id);
+  send(PathA, id);
+  while (rx_frames[PathA] == frames_in) @(posedge clk);
+  start = cyc;
+endtask
+
+// An accepted copy A (1,000 bytes on PathA) and a parked copy B (on PathB, its header over 100
+// cycles after A's) of one number s of a RECOVER stream are both received before the stream's row
+// is written again. A then ends good and passes against the new state. B waits for A's outcome
+// and must then be discarded, so s leaves once. B ends before the write in round 0 and after A in
+// round 1. In round 2 a new copy of s - 50 from a third port passes after the write, before A ends,
+// so take-any is already clear when A and B are judged. Copies of one number of the old stream
+// are checked apart from those of the new stream.
+task automatic t_frer_old_partner();
+  localparam int Long = 1000;
+  localparam int LongCycles = (2 + Long / 4 + 1) * 64 / 25;
+  int third, s;
+  longint a_start, t_write;
+  ow_setup(GFT_FRER_MODE_RECOVER);
+  third = NP > 3 ? 3 : 0;
+  rx_past_writes = 1'b1;
+  for (int round = 0; round < 3; round++) begin
+    int b_at, b_len, write_at;
+    s = 100 * (round + 1);
+    b_at = round == 1 ? 500 : 100;
+    b_len = round == 1 ? 300 : 64;
+    write_at = round == 1 ? 560 : 300;
+    $display("tb_top: %s round %0d: number %0d, B of %0d bytes %0d cycles after A, row written at %0d", test_name,
+             round, s, b_len, b_at, write_at);
+
+    // a fresh stream, and the data of the row written during the round
+    ow_row_data(GFT_FRER_MODE_RECOVER);
+    ow_row_cmd();
+    ow_row_data(GFT_FRER_MODE_RECOVER);
+    apb_sync();
+    idle(100);
+
+    // A, B, the write and in round 2 a new number of the new stream
+    ow_send_long(s, Long, 1'b0, a_start);
+    send(PathB, ow_frame(OwStream, s, PathB, b_len), 0, a_start + b_at);
+    while (cyc < a_start + write_at) @(posedge clk);
+    ow_row_cmd();
+    apb_sync();
+    t_write = cyc;
+    if (round == 2) send(third, ow_frame(OwFresh, s - 50, third, 64));
+    drain(20000);
+
+    $display("tb_top: %s round %0d: row written %0d cycles after A's Start, A ended about %0d, number %0d left %0d times",
+             test_name, round, t_write - a_start, LongCycles, s, fl_count(Eg, OwStream, s));
+    check(t_write < a_start + LongCycles - 20, $sformatf("round %0d: the row write came %0d cycles after A's Start",
+                                                          round, t_write - a_start));
+    check(fl_count(Eg, OwStream, s) == 1, $sformatf("round %0d: number %0d of the old stream left %0d times, once expected",
+                                                    round, s, fl_count(Eg, OwStream, s)));
+    if (round == 2)
+      check(fl_count(Eg, OwFresh, s - 50) == 1, $sformatf("round %0d: new number %0d left %0d times", round, s - 50,
+                                                          fl_count(Eg, OwFresh, s - 50)));
+    rec_counters_of(OwStream);
+  end
+  rx_past_writes = 1'b0;
+endtask
+
+// Read the recovery counters and both paths' FRER drops; the model checks the drops
+task automatic rec_counters_of(input int stream);
+  longint counters[7];
+  frer_stats(stream, counters);
+  rdc(GFT_PORT_BASE(PathA) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(PathB) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_ROGUE)));
+  apb_sync();
+endtask
+
+// A SPLIT stream draws numbers for five frames, then its row is written once or several times with
+// no header between, and four frames follow. After every write the numbers must restart at 0, so
+// both split ports see 0 to 3 after each set of writes.
+task automatic t_frer_split_rewrites();
+  int writes[5] = '{2, 1, 2, 3, 4};
+  int e2, frames_sent;
+  int unsigned split;
+  e2 = NP > 4 ? 4 : 1;
+  split = (1 << Eg) | (1 << e2);
+  ow_setup(GFT_FRER_MODE_SPLIT, split);
+  for (int k = 0; k < 5; k++) send(0, frame(ow_dmac, mac('h0200, 'h0000_dd20), -1, -1, 64));
+  drain(20000);
+  frames_sent = 5;
+  foreach (writes[r]) begin
+    int first[2];
+    ow_row_data(GFT_FRER_MODE_SPLIT, split);
+    for (int w = 0; w < writes[r]; w++) ow_row_cmd();
+    apb_sync();
+    idle(50);
+    first[0] = fl_rtag_count(Eg);
+    first[1] = fl_rtag_count(e2);
+    for (int k = 0; k < 4; k++) send(0, frame(ow_dmac, mac('h0200, 'h0000_dd20), -1, -1, 64));
+    frames_sent += 4;
+    drain(20000);
+    for (int j = 0; j < 2; j++) begin
+      int p;
+      string seen;
+      p = j == 0 ? Eg : e2;
+      seen = "";
+      for (int i = first[j]; i < fl_rtag_count(p); i++) seen = {seen, $sformatf(" %0d", fl_rtag(p, i))};
+      $display("tb_top: %s round %0d: %0d writes, port %0d sent R-tag numbers%s", test_name, r, writes[r], p, seen);
+      check(fl_rtag_count(p) - first[j] == 4, $sformatf("round %0d: port %0d sent %0d of 4 frames", r, p,
+                                                         fl_rtag_count(p) - first[j]));
+      for (int i = 0; i < 4 && first[j] + i < fl_rtag_count(p); i++)
+        check(fl_rtag(p, first[j] + i) == i, $sformatf("round %0d: after %0d writes frame %0d on port %0d has number %0d",
+                                                       r, writes[r], i, p, fl_rtag(p, first[j] + i)));
+    end
+  end
+  check(tx_frames[Eg] == frames_sent && tx_frames[e2] == frames_sent, $sformatf(
+        "%0d and %0d of %0d split copies left", tx_frames[Eg], tx_frames[e2], frames_sent));
+endtask
+
+// A 1,522-byte accepted copy A of number s on PathA ends bad, and a 64-byte parked copy B of s on
+// PathB, its header over 100 cycles after A's, waits for A's outcome. The stream's row is written
+// once, twice or three times between B's header and A's end. B then passes at its own good end
+// against the new state, and its number must not commit there. A copy of s of the new stream sent
+// afterwards on PathA must therefore pass, and so must the number after it.
+task automatic t_frer_parked_rewrites();
+  localparam int Long = 1522;
+  localparam int LongCycles = (2 + Long / 4 + 1) * 64 / 25;
+  int writes[4] = '{2, 1, 2, 3};
+  ow_setup(GFT_FRER_MODE_RECOVER);
+  rx_past_writes = 1'b1;
+  foreach (writes[r]) begin
+    int s;
+    longint a_start, t_write;
+    s = 100 * (r + 1);
+
+    // a fresh stream, and the data of the rows written during the round
+    ow_row_data(GFT_FRER_MODE_RECOVER);
+    ow_row_cmd();
+    ow_row_data(GFT_FRER_MODE_RECOVER);
+    apb_sync();
+    idle(100);
+
+    // A, B and the writes
+    ow_send_long(s, Long, 1'b1, a_start);
+    send(PathB, ow_frame(OwStream, s, PathB, 64), 0, a_start + 100);
+    while (cyc < a_start + 300) @(posedge clk);
+    for (int w = 0; w < writes[r]; w++) ow_row_cmd();
+    apb_sync();
+    t_write = cyc;
+    drain(20000);
+
+    // the new stream's copies of s and s + 1
+    send(PathA, ow_frame(OwFresh, s, PathA, 64));
+    send(PathA, ow_frame(OwFresh, s + 1, PathA, 64), 0, cyc + 200);
+    drain(20000);
+    $display("tb_top: %s round %0d: %0d writes done %0d cycles after A's Start (A ends about %0d), B left %0d times, the new stream's %0d and %0d left %0d and %0d times",
+             test_name, r, writes[r], t_write - a_start, LongCycles, fl_count(Eg, OwStream, s), s, s + 1,
+             fl_count(Eg, OwFresh, s), fl_count(Eg, OwFresh, s + 1));
+    check(t_write < a_start + LongCycles - 20, $sformatf("round %0d: the writes ended %0d cycles after A's Start", r,
+                                                          t_write - a_start));
+    check(fl_count(Eg, OwStream, s) == 1, $sformatf("round %0d: B left %0d times", r, fl_count(Eg, OwStream, s)));
+    check(fl_count(Eg, OwFresh, s) == 1, $sformatf("round %0d: the new stream's copy of %0d left %0d times", r, s,
+                                                   fl_count(Eg, OwFresh, s)));
+    check(fl_count(Eg, OwFresh, s + 1) == 1, $sformatf("round %0d: the new stream's copy of %0d left %0d times", r,
+                                                       s + 1, fl_count(Eg, OwFresh, s + 1)));
+    rec_counters_of(OwStream);
+  end
+  rx_past_writes = 1'b0;
 endtask

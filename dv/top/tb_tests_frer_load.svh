@@ -11,6 +11,7 @@ task automatic run_test_frer_load(input string name, output bit known);
     "frer_commits_wait": t_frer_commits_wait();
     "frer_stray_ahead": t_frer_stray_ahead();
     "frer_aside_load": t_frer_aside_load();
+    "frer_records_end_queue": t_frer_records_end_queue();
     default: known = 1'b0;
   endcase
 endtask
@@ -28,6 +29,8 @@ int fl_key_of_uid[int];
 int fl_seen[int];
 int fl_stomped = 0;
 bit fl_watch = 1'b0;
+// R-tag numbers of the good frames seen on each port while watching
+int fl_rtags[NP][$];
 bit fl_tables_on = 1'b0;
 bit fl_tables_done = 1'b1;
 
@@ -89,12 +92,30 @@ function automatic void fl_frame_seen(input int p, input logic [7:0] head[40], i
   int o, id;
   o = 12;
   if (head[o] == 8'h81 && head[o+1] == 8'h00) o += 4;
-  if (head[o] == 8'hf1 && head[o+1] == 8'hc1) o += 6;
+  if (head[o] == 8'hf1 && head[o+1] == 8'hc1) begin
+    if (good) fl_rtags[p].push_back({head[o+4], head[o+5]});
+    o += 6;
+  end
   if (count < o + 6) return;
   id = {head[o+2], head[o+3], head[o+4], head[o+5]};
   if (!fl_key_of_uid.exists(id)) return;
   if (!good) fl_stomped++;
   else fl_seen[(p<<24)|fl_key_of_uid[id]]++;
+endfunction
+
+// Count from now the frames built with fl_frame, for tests in files included before this one
+function automatic void fl_watch_start();
+  fl_watch = 1'b1;
+  fl_seen.delete();
+  foreach (fl_rtags[p]) fl_rtags[p].delete();
+endfunction
+
+function automatic int fl_rtag_count(input int p);
+  return fl_rtags[p].size();
+endfunction
+
+function automatic int fl_rtag(input int p, input int i);
+  return fl_rtags[p][i];
 endfunction
 
 function automatic int fl_count(input int p, input int stream, input int seq);
@@ -761,4 +782,95 @@ task automatic t_frer_aside_load();
   check(bad == 0, $sformatf("%0d numbers of CtIn's streams left a wrong number of times", bad));
   check(fl_stomped == Kept, $sformatf("%0d more copies left stomped", fl_stomped - Kept));
   for (int k = 0; k < Kept + 3; k++) fl_frer_counts(FlStream + 40 + k, 1);
+endtask
+
+// ------------------------------------------------------------------
+// Records in flight behind a long end stage
+
+// The ports of eq_load and table commands in the background keep FRER's outcome lane busy, with
+// cut-through off so that every done message commits there, and the end and done messages of a
+// frame of Victim wait in the lane. In each round Victim sends a 64-byte frame G of its own RECOVER
+// stream, K runts of 25 bytes with R-tags of the stream and a bad FCS, and M more 64-byte frames,
+// each Start in the word after the previous Terminate. The runts carry numbers behind the window.
+// Each takes a record at its header and, ending bad behind G, holds it until its end is taken. The
+// good frames come 48.64 cycles apart, faster than two waits in the lane, so the ended frames pile
+// up behind G. Every good number must leave Out once, as the model has it, and none may be
+// discarded for want of a record.
+task automatic t_frer_records_end_queue();
+  localparam int Victim = 0;
+  localparam int Out = NP - 1;
+  localparam int RoundSlots = 32;
+  localparam int First = 100;
+  int runts[6] = '{0, 4, 8, 16, 0, 8};
+  int good[6] = '{8, 6, 6, 6, 24, 24};
+  int slots, numbers, sent_runts, shown, bad;
+  longint dmac, t0, runts0, errors0, runts1, errors1, duplicates, rogues;
+  fl_watch = 1'b1;
+  bring_up();
+  basic_setup();
+  eq_load_setup((1 << Victim) | (1 << Out));
+  dmac = mac('h0200, 'h0000_f910 + Victim);
+  fdb_add(dmac, 1, 1 << Out, 1'b1);
+  stream_add(FlStream + Victim, dmac, 1, NC - 1, GFT_FRER_MODE_RECOVER, CFG.frer_history);
+  apb_sync();
+  read_raw_counter(Victim, GFT_CNT_RX_RUNT, runts0);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors0);
+  rx_gap_words[Victim] = 0;
+
+  // load, then Victim's rounds on its slot grid
+  slots = 8 + $size(runts) * RoundSlots + 8;
+  t0 = cyc + 400;
+  max_cycles = t0 + 80000;
+  eq_load_send((1 << Victim) | (1 << Out), t0, slots, First);
+  numbers = 0;
+  sent_runts = 0;
+  foreach (runts[r]) begin
+    longint start;
+    start = t0 + longint'($floor((8 + r * RoundSlots) * FlSlotCycles)) - 4;
+    send(Victim, fl_frame(FlStream + Victim, First + numbers, dmac, mac('h0200, 'h0001_2000), vtag(7, 1), 64), 0,
+         start);
+    numbers++;
+    for (int k = 0; k < runts[r]; k++) begin
+      int id;
+      id = frame(dmac, mac('h0200, 'h0001_20ff), -1, (First + numbers - 200 + k) & 'hffff, 25);
+      m_frame_bad_fcs(id);
+      send(Victim, id, 0, start);
+      sent_runts++;
+    end
+    for (int k = 0; k < good[r]; k++) begin
+      send(Victim, fl_frame(FlStream + Victim, First + numbers, dmac, mac('h0200, 'h0001_2000), vtag(7, 1), 64), 0,
+           start);
+      numbers++;
+    end
+  end
+  $display("tb_top: %s: %0d load frames a port from cycle %0d, %0d good frames and %0d runts from port %0d", test_name,
+           slots, t0, numbers, sent_runts, Victim);
+  fl_tables_start();
+  while (cyc < t0 + longint'((slots + 2) * FlSlotCycles)) begin
+    idle(2000);
+    $display("tb_top: %s: cycle %0d, %0d frames sent on port %0d", test_name, cyc, tx_frames[Out], Out);
+    fl_stop_early();
+  end
+  fl_tables_stop();
+  drain(20000);
+
+  // every good number once, no new number discarded, the runts counted
+  shown = 0;
+  bad = eq_load_check((1 << Victim) | (1 << Out), slots, First, shown);
+  for (int i = 0; i < numbers; i++) bad += fl_expect(FlStream + Victim, First + i, 1 << Out, 1, shown);
+  check(bad == 0, $sformatf("%0d counts of numbers on the egress ports differ from once", bad));
+  read_raw_counter(Victim, GFT_CNT_RX_RUNT, runts1);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors1);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE), duplicates);
+  read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_FRER_ROGUE), rogues);
+  $display("tb_top: %s: port %0d counted %0d runts, %0d DropRxError, %0d DropFrerDuplicate and %0d DropFrerRogue",
+           test_name, Victim, runts1 - runts0, errors1 - errors0, duplicates, rogues);
+  check(runts1 - runts0 == sent_runts, $sformatf("RX_RUNT moved by %0d for %0d runts", runts1 - runts0, sent_runts));
+  check(errors1 - errors0 == sent_runts, $sformatf("DropRxError moved by %0d for %0d runts", errors1 - errors0,
+                                                   sent_runts));
+  check(duplicates == 0, $sformatf("%0d good frames of port %0d discarded as DropFrerDuplicate", duplicates, Victim));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_DUPLICATE)));
+  rdc(GFT_PORT_BASE(Victim) + GFT_COUNTER_LO(GFT_CNT_DROP(GFT_DROP_FRER_ROGUE)));
+  fl_frer_counts(FlStream + Victim, numbers);
+  apb_sync();
 endtask

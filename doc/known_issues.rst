@@ -443,7 +443,8 @@ Open faults
   to 7). ``frer_parked_rewrites``, the RECOVER part of NCR-06, passes: with
   the accepted copy ending bad and one to three writes, the parked copy
   passed without a commit and the new stream's copies of its number and
-  the next passed once.
+  the next passed once, and so they did after a lone accepted copy that
+  ended good across one and two writes.
 * ``frer_records_end_queue`` (NCR-01) and ``buf_end_queue_gap`` (NCR-02)
   pass on the default and large builds, and ``buf_reset_end_queue``
   (NCR-05) passes on the default build, but they do not show that the

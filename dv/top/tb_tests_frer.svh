@@ -1603,11 +1603,14 @@ endtask
 // PathB, its header over 100 cycles after A's, waits for A's outcome. The stream's row is written
 // once, twice or three times between B's header and A's end. B then passes at its own good end
 // against the new state, and its number must not commit there. A copy of s of the new stream sent
-// afterwards on PathA must therefore pass, and so must the number after it.
+// afterwards on PathA must therefore pass, and so must the number after it. In the last two
+// rounds A ends good with no parked copy, so A passes without a commit, and the new stream's copies
+// must pass as well.
 task automatic t_frer_parked_rewrites();
   localparam int Long = 1522;
   localparam int LongCycles = (2 + Long / 4 + 1) * 64 / 25;
-  int writes[4] = '{2, 1, 2, 3};
+  int writes[6] = '{2, 1, 2, 3, 2, 1};
+  bit lone[6] = '{0, 0, 0, 0, 1, 1};
   ow_setup(GFT_FRER_MODE_RECOVER);
   rx_past_writes = 1'b1;
   foreach (writes[r]) begin
@@ -1623,8 +1626,8 @@ task automatic t_frer_parked_rewrites();
     idle(100);
 
     // A, B and the writes
-    ow_send_long(s, Long, 1'b1, a_start);
-    send(PathB, ow_frame(OwStream, s, PathB, 64), 0, a_start + 100);
+    ow_send_long(s, Long, !lone[r], a_start);
+    if (!lone[r]) send(PathB, ow_frame(OwStream, s, PathB, 64), 0, a_start + 100);
     while (cyc < a_start + 300) @(posedge clk);
     for (int w = 0; w < writes[r]; w++) ow_row_cmd();
     apb_sync();
@@ -1635,12 +1638,13 @@ task automatic t_frer_parked_rewrites();
     send(PathA, ow_frame(OwFresh, s, PathA, 64));
     send(PathA, ow_frame(OwFresh, s + 1, PathA, 64), 0, cyc + 200);
     drain(20000);
-    $display("tb_top: %s round %0d: %0d writes done %0d cycles after A's Start (A ends about %0d), B left %0d times, the new stream's %0d and %0d left %0d and %0d times",
-             test_name, r, writes[r], t_write - a_start, LongCycles, fl_count(Eg, OwStream, s), s, s + 1,
+    $display("tb_top: %s round %0d: %0d writes done %0d cycles after A's Start (A ends about %0d), the old %0d left %0d times, the new stream's %0d and %0d left %0d and %0d times",
+             test_name, r, writes[r], t_write - a_start, LongCycles, s, fl_count(Eg, OwStream, s), s, s + 1,
              fl_count(Eg, OwFresh, s), fl_count(Eg, OwFresh, s + 1));
     check(t_write < a_start + LongCycles - 20, $sformatf("round %0d: the writes ended %0d cycles after A's Start", r,
                                                           t_write - a_start));
-    check(fl_count(Eg, OwStream, s) == 1, $sformatf("round %0d: B left %0d times", r, fl_count(Eg, OwStream, s)));
+    check(fl_count(Eg, OwStream, s) == 1, $sformatf("round %0d: the old stream's %0d left %0d times", r, s,
+                                                    fl_count(Eg, OwStream, s)));
     check(fl_count(Eg, OwFresh, s) == 1, $sformatf("round %0d: the new stream's copy of %0d left %0d times", r, s,
                                                    fl_count(Eg, OwFresh, s)));
     check(fl_count(Eg, OwFresh, s + 1) == 1, $sformatf("round %0d: the new stream's copy of %0d left %0d times", r,

@@ -477,7 +477,7 @@ task automatic t_buf_end_queue_gap();
   read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors0);
   rx_gap_words[Victim] = 0;
 
-  // load, then Victim's rounds on its slot grid
+  // Queue the load, then Victim's rounds on its slot grid
   slots = 8 + $size(bad_frames) * RoundSlots + 8;
   t0 = cyc + 400;
   max_cycles = t0 + 80000;
@@ -514,7 +514,7 @@ task automatic t_buf_end_queue_gap();
   fl_tables_stop();
   drain(20000);
 
-  // every good number once, every bad frame counted once
+  // Check every good number once and every bad frame counted once
   shown = 0;
   bad = eq_load_check((1 << Victim) | (1 << Out), slots, First, shown);
   for (int i = 0; i < numbers; i++) bad += fl_expect(FlStream + Victim, First + i, 1 << Out, 1, shown);
@@ -568,7 +568,7 @@ task automatic t_buf_reset_end_queue();
   rx_gap_words[Victim] = 0;
   rx_gap_words[Partner] = 0;
   rx_past_writes = 1'b1;
-  // nothing is sent on Victim, whose pacing count restarts at each release
+  // Let Victim's transmit pacing restart at each release, because nothing is sent on it
   tx_reset_window[Victim] = 1'b1;
 
   slots = 8 + ($size(delays) + 1) * RoundSlots + 8;
@@ -583,7 +583,7 @@ task automatic t_buf_reset_end_queue();
     start = t0 + longint'($floor((8 + r * RoundSlots) * FlSlotCycles)) - 4;
     while (cyc < start - 10) @(posedge clk);
 
-    // the burst on both paths
+    // Send the burst on both paths
     for (int k = 0; k < Burst; k++) begin
       int id;
       id = fl_frame(FlStream + Victim, First + numbers + k, dmac, mac('h0200, 'h0001_4000), vtag(7, 1), 64);
@@ -593,7 +593,7 @@ task automatic t_buf_reset_end_queue();
     numbers += Burst;
     while (cyc < start + 2 || rx_busy[Victim]) @(posedge clk);
 
-    // the reset after Victim's last word, and its release
+    // Reset Victim after its last word, and release it
     idle(delays[r]);
     write_cyc = cyc;
     wr(GFT_PORT_BASE(Victim) + GFT_PORT_CTRL, GFT_PORT_CTRL_ENABLE | GFT_PORT_CTRL_SOFT_RESET);
@@ -613,7 +613,7 @@ task automatic t_buf_reset_end_queue();
     apb_sync();
   end
 
-  // fresh numbers on both paths after the last release
+  // Send fresh numbers on both paths after the last release
   begin
     longint start;
     start = cyc + 200;
@@ -636,7 +636,7 @@ task automatic t_buf_reset_end_queue();
   drain(20000);
   tx_reset_window[Victim] = 1'b0;
 
-  // every number once, every frame of Victim counted once
+  // Check every number once and every frame of Victim counted once
   shown = 0;
   bad = eq_load_check(Skip, slots, First, shown);
   for (int i = 0; i < numbers; i++) bad += fl_expect(FlStream + Victim, First + i, 1 << Out, 1, shown);

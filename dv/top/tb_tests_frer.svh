@@ -1516,14 +1516,14 @@ task automatic t_frer_old_partner();
     $display("tb_top: %s round %0d: number %0d, B of %0d bytes %0d cycles after A, row written at %0d", test_name,
              round, s, b_len, b_at, write_at);
 
-    // a fresh stream, and the data of the row written during the round
+    // Start a fresh stream, and load the data of the row written during the round
     ow_row_data(GFT_FRER_MODE_RECOVER);
     ow_row_cmd();
     ow_row_data(GFT_FRER_MODE_RECOVER);
     apb_sync();
     idle(100);
 
-    // A, B, the write and in round 2 a new number of the new stream
+    // Send A and B, write the row, and in round 2 send a number of the new stream
     ow_send_long(s, Long, 1'b0, a_start);
     send(PathB, ow_frame(OwStream, s, PathB, b_len), 0, a_start + b_at);
     while (cyc < a_start + write_at) @(posedge clk);
@@ -1618,14 +1618,14 @@ task automatic t_frer_parked_rewrites();
     longint a_start, t_write;
     s = 100 * (r + 1);
 
-    // a fresh stream, and the data of the rows written during the round
+    // Start a fresh stream, and load the data of the rows written during the round
     ow_row_data(GFT_FRER_MODE_RECOVER);
     ow_row_cmd();
     ow_row_data(GFT_FRER_MODE_RECOVER);
     apb_sync();
     idle(100);
 
-    // A, B and the writes
+    // Send A and B, and write the row
     ow_send_long(s, Long, !lone[r], a_start);
     if (!lone[r]) send(PathB, ow_frame(OwStream, s, PathB, 64), 0, a_start + 100);
     while (cyc < a_start + 300) @(posedge clk);
@@ -1634,7 +1634,7 @@ task automatic t_frer_parked_rewrites();
     t_write = cyc;
     drain(20000);
 
-    // the new stream's copies of s and s + 1
+    // Send the new stream's copies of s and s + 1
     send(PathA, ow_frame(OwFresh, s, PathA, 64));
     send(PathA, ow_frame(OwFresh, s + 1, PathA, 64), 0, cyc + 200);
     drain(20000);

@@ -817,7 +817,7 @@ task automatic t_frer_records_end_queue();
   read_raw_counter(Victim, GFT_CNT_DROP(GFT_DROP_RX_ERROR), errors0);
   rx_gap_words[Victim] = 0;
 
-  // load, then Victim's rounds on its slot grid
+  // Queue the load, then Victim's rounds on its slot grid
   slots = 8 + $size(runts) * RoundSlots + 8;
   t0 = cyc + 400;
   max_cycles = t0 + 80000;
@@ -854,7 +854,7 @@ task automatic t_frer_records_end_queue();
   fl_tables_stop();
   drain(20000);
 
-  // every good number once, no new number discarded, the runts counted
+  // Check every good number once, no new number discarded and every runt counted
   shown = 0;
   bad = eq_load_check((1 << Victim) | (1 << Out), slots, First, shown);
   for (int i = 0; i < numbers; i++) bad += fl_expect(FlStream + Victim, First + i, 1 << Out, 1, shown);

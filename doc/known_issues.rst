@@ -460,7 +460,10 @@ Open faults
   before ``IN_RESET`` reads 1. ``frer_records_end_queue`` also fails on the
   large build, through the scheduler's assertion ``pick_tail_is_latest``
   on port 6, as ``buf_end_queue_runts`` does there, although every number
-  leaves once. The cause was not analysed.
+  leaves once. The cause was not analysed. The six cases of the default
+  build were also run once in Verilator (``make top-vl``) with the same
+  results and figures, ``frer_parked_rewrites`` before its two rounds of a
+  lone accepted copy were added. The large build was not run in Verilator.
 
 Verification gaps
 -----------------

@@ -131,15 +131,18 @@ fragment format (see Frame preemption).
 Receive
 ~~~~~~~
 
-Receive words arrive at most one per cycle, with ``rx_valid`` high, and at
-31.25 Mwords/s on average at 1 Gb/s. Cycles without ``rx_valid`` carry
-nothing and do not count. Cut-through assumes that every word of a frame is
-taken within one cycle of a 25-in-64 schedule that starts with the frame's
-delimiter word, at a rate within 1,000 ppm of the transmit rate (see
-Contents and errors). Outside a frame, every word other than one with a
-Start in lane 0 is ignored. The preamble bytes are not checked. The frame
-length is the number of bytes between the delimiter and the Terminate, FCS
-included. A frame ends bad when any of the following holds, and the first
+Receive words arrive at most one per cycle, with ``rx_valid`` high. Cycles
+without ``rx_valid`` carry nothing and do not count. The port must deliver
+the words of a 1 Gb/s line, Idle words included, at 31.25 Mwords/s: two
+receive words of a port that are n words apart are taken at least
+n x 2.56 / 1.001 - 1 cycles apart. This is a 25-in-64 schedule at a rate
+within 1,000 ppm of the transmit rate, with a word up to one cycle late.
+Cut-through also assumes that every word of a frame is taken within one
+cycle of a 25-in-64 schedule that starts with the frame's delimiter word
+(see Contents and errors). Outside a frame, every word other than one with
+a Start in lane 0 is ignored. The preamble bytes are not checked. The
+frame length is the number of bytes between the delimiter and the
+Terminate, FCS included. A frame ends bad when any of the following holds, and the first
 matching reason in this order is its error code:
 
 ==============  ===============================================================
@@ -164,6 +167,36 @@ as ``DropRxError``.
 
 The receive stamp of a frame is the PTP time of the cycle in which its
 delimiter word was received, less the port's ``RX_LATENCY_NS``.
+
+The receiver needs no gap between frames. The Start of the next frame can
+be the word after the last word of a frame, so the gap can be only the
+lanes from the Terminate on (1 to 4 bytes), and a Start in lane 0 ends a
+frame and begins the next in the same word. The bounds of the buffer and of
+FRER rest instead on the spacing of the frames whose header is taken
+(Latency budget), good or bad. The receiver passes on a frame's bytes
+without the FCS when a Terminate ends it, and every byte otherwise. A
+header can be taken before the frame's end only when its byte 17 is passed
+on in a word ahead of the frame's last word, which needs 21 bytes passed on
+and therefore six data words besides the Start and the delimiter word. Such
+a frame takes at least 8 receive words, from its Start to the Start of the
+next frame, as with 21 bytes and an Error in lane 1 of the sixth data word,
+or 24 bytes ended by the next Start. The receiver passes on the last word of
+a frame one or two cycles after the receive word that ends it, which adds
+one cycle to the tolerance of the schedule. The k-th frame whose header is
+taken after any frame of the port therefore ends at least
+k x 20.46 - 2 cycles after it, where 20.46 = 8 x 2.56 / 1.001.
+
+==================================================  ==========================
+Receive rule                                        Shortest
+==================================================  ==========================
+Gap after the last word of a frame                  None, Start in the next
+                                                    word
+Receive words of a frame whose header is taken      8
+End of the k-th such frame after a frame's end      k x 20.46 - 2 cycles
+==================================================  ==========================
+
+Good frames are at least 64 bytes long, so they take at least 19 receive
+words and end further apart than this.
 
 Transmit
 ~~~~~~~~
@@ -918,8 +951,8 @@ The header lane takes what the header pipeline issues, at most one header
 a cycle (Latency budget). A frame that ends bad before its header is
 taken sheds the header in its parser, so runts reach neither the header
 pipeline nor FRER, and frames that end bad after their header was taken
-come at most once every 26 cycles a port (0.62 headers a cycle on 16
-ports).
+come at most once in 20.46 cycles a port (Receive), 0.78 headers a cycle
+on 16 ports.
 
 Within a cycle the changes are applied as if in this order: the messages
 taken beside the lanes, then the header, then the outcome lane's
@@ -1106,9 +1139,9 @@ frame is not written, and a run of runts takes no slot on the access wheel.
 FRER's waits do not enter this bound, and no FRER bound depends on it,
 because the wait of a kept record counts from the frame's last word.
 
-The receiver can end a frame 13 cycles after the end of the frame before
-it, when a runt of 5 bytes follows at the shortest gap, and it can do so
-again and again. Frames that end within their first four bytes or on
+The receiver can end a frame 4 receive words after the end of the frame
+before it, when a runt of 5 bytes follows with no gap (Receive), and it can
+do so again and again. Frames that end within their first four bytes or on
 their Start or preamble word end sooner, down to one in every receive
 word. The writer keeps the ends of its closing frames in a queue, in frame
 order. Each frame holds one of the writer's four cell slots from its first
@@ -1160,11 +1193,10 @@ wait and the bounds of Lanes and waits.
 The end queue holds the frames that have closed, in frame order, up to the
 one at the end stage. It is sized for the frames that carry a decision and
 end behind G while G holds its head, because the frames behind G cannot
-start their end stages before G has left. These are good frames, at least
-53.76 cycles apart, and frames that end bad after their header was taken,
-at most one in 26 cycles a port (Lanes and waits), so they end at least 26
-cycles apart. G closes within the ingress close bound C after its last word
-and then holds the head for at most
+start their end stages before G has left. These are the frames whose header
+was taken, good or bad, and the k-th of them ends at least k x 20.46 - 2
+cycles after G (Receive). G closes within the ingress close bound C after
+its last word and then holds the head for at most
 
 H = (2N + 1) + E + 4 + (4N + 1) + 2 + E + (2N + 1) + 8 = 8N + 2E + 17
 
@@ -1173,7 +1205,8 @@ message wait of Lanes and waits), the verdict, the enqueue grant while each
 other context asks at most once, admission, the done message wait, the
 release grant, and one cycle for each of the eight steps. The frames that
 close before G leaves ended within C + H cycles after G, so the end queue
-holds 1 + floor((C + H) / 26) frames, G included. The CPU context waits for
+holds 1 + floor((C + H + 2) / 20.46) frames, G included, with 20.46
+standing for 8 x 2.56 / 1.001. The CPU context waits for
 room and keeps 3. This figure does not count the wait for the decision of
 a frame that is decided after its last word, the end charge and the meter
 charge of the frame ahead, or an enqueue grant delayed by other contexts
@@ -1193,8 +1226,8 @@ Build                  3 ports    8 ports     16 ports
 Ingress close bound C  41 cycles  87 cycles   167 cycles
 End stage hold H       105        177         337
 Closing ends held      5          5           5
-Ended frames held      6          11          20
-Decisions held         11         16          25
+Ended frames held      8          14          25
+Decisions held         13         19          30
 Spare cells a context  1          1           1
 =====================  =========  ==========  ==========
 
@@ -1733,8 +1766,8 @@ Smaller limit, in bytes    Edits add   Bytes of W       W in ns
 =========================  ==========  ===============  ========
 
 A copy therefore cuts through behind an earlier copy to q only when its P
-is at least W and the gap after the earlier copy's P. Frames of 64 bytes at
-the shortest receive gap of 8 bytes come 640 ns apart, less than the
+is at least W and the gap after the earlier copy's P. Frames of 64 bytes
+with no gap (Receive) come 19 receive words (608 ns) apart, less than the
 shortest W of 576 ns and a gap of 96 ns, so such a frame is stored when the
 frame ahead of it cut through to the same port.
 
@@ -1818,9 +1851,9 @@ nor the stream filter or FRER, the frame is not learned and gets no
 decision, and its writer drops it at its end as ``DropRxError`` (or
 ``DropSoftReset``). A frame that ends bad before byte 17 therefore never
 takes a cycle of the header pipeline. A frame that ends bad later takes one
-only if its header is taken before its end, which on a port can happen at
-most once in 26 cycles (17 bytes, the FCS, the preamble and the gap at 25
-in 64), 0.62 headers a cycle on 16 ports. The header of a frame that ends
+only if its header is taken before its end. Frames whose header is taken,
+good or bad, come at most once in 8 receive words a port (20.46 cycles,
+Receive), 0.78 headers a cycle on 16 ports. The header of a frame that ends
 good is kept until it is taken. The reset value of ``CT_DELAY`` is
 the sum of the header path below, counted from the cycle in which the
 frame's first word enters its delay line, with the N express-capable
@@ -2009,11 +2042,11 @@ delays the release of a record whose copies all failed, and the record asks
 for its release in the cycle the wait runs out.
 
 Only frames that end good are kept, and a good frame is at least 64 bytes
-long. Receive does not bound the gap between frames, so the spacing of
-their last words cannot rest on it. The Start of the next frame can be
-taken in the cycle after the last word of a frame, and its delimiter word
-in the cycle after that. The last word of a 64-byte frame comes at least 16
-words of its schedule after its delimiter word, which is 16 x 2.56 / 1.001
+long. Receive lets the Start of the next frame follow in the receive word
+after the last word of a frame. The figures below assume less of the line,
+that the Start can be taken in the cycle after the last word of a frame
+and its delimiter word in the cycle after that. The last word of a 64-byte
+frame comes at least 16 words of its schedule after its delimiter word, which is 16 x 2.56 / 1.001
 - 1 = 39.92 cycles at 1,000 ppm and the one-cycle tolerance of Receive. The
 last words of two good frames of one context are therefore at least 41.92
 cycles apart, and seven of them span at least 6 x 41.92 = 251.52 cycles.
@@ -2786,9 +2819,10 @@ Reset            Effect                                                       Ke
                  1 until the last table is clear (at most 5,000 cycles).
 ``presetn``      Both halves of the APB bridge are held in reset.             Every register, table, counter
                                                                               and frame, and the time
-Soft reset of    Frames in flight on the port end as errors, its queued       The port's registers and
-port p           copies are dropped, the spare cells of its contexts return   counters, the rest of the
-                 to the free list (Buffer admission), and its MAC, contexts   switch
+Soft reset of    The frame being received on the port ends as an error,       The port's registers and
+port p           frames that have ended finish their end stage, its queued    counters, the rest of the
+                 copies are dropped, the spare cells of its contexts return   switch
+                 to the free list (Buffer admission), and its MAC, contexts
                  and timestamp FIFOs are then held in reset (see below).
 ===============  ===========================================================  ==============================
 
@@ -2823,10 +2857,11 @@ path, and frames held to be sent again after an early end count as queued
 copies.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
-queued for p or held by its transmit path, and every released cell is back
-on the free list, the spares of p's contexts among them. Copies of p's
-received frames that are queued for other ports are not waited for. From then the port's MAC, contexts and timestamp
-FIFOs are held in reset. Clearing
+queued for p or held by its transmit path, the closing and end queues of
+p's contexts have drained (below), and every released cell is back on the
+free list, the spares of p's contexts among them. Copies of p's received
+frames that are queued for other ports are not waited for. From then the
+port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
@@ -2835,6 +2870,18 @@ is sent unchanged, and the word after it carries ``tlast``. The frames
 picked ahead of that packet count as queued copies, so each is dropped as
 ``DropSoftReset`` at port N. The rest of an
 injected packet cut by the reset is dropped up to its ``tlast``.
+
+Only the frame being received is aborted. Every frame of p that ended
+before the reset, good or bad, and still waits in a closing or end queue of
+p's contexts goes through its end stage as it would without the reset
+(Buffer admission). It waits for its decision if it has one, the end
+message of a FRER frame is taken and answered with its verdict and its done
+message is taken, and the frame is enqueued to its final mask or dropped,
+and counted once. FRER therefore
+ends the records of these frames with their own end and done messages, and
+a parked copy of their number on another port is judged against that
+outcome. ``IN_RESET`` can thus read 1 as late as the end queue takes to
+drain, which the end stage bounds only as far as Buffer admission does.
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes
 the port from final masks. Copies already queued are still sent. Every

@@ -133,17 +133,18 @@ Receive
 
 Receive words arrive at most one per cycle, with ``rx_valid`` high. Cycles
 without ``rx_valid`` carry nothing and do not count. The port must deliver
-the words of a 1 Gb/s line, Idle words included, at 31.25 Mwords/s: two
-receive words of a port that are n words apart are taken at least
-n x 2.56 / 1.001 - 1 cycles apart. This is a 25-in-64 schedule at a rate
-within 1,000 ppm of the transmit rate, with a word up to one cycle late.
-Cut-through also assumes that every word of a frame is taken within one
-cycle of a 25-in-64 schedule that starts with the frame's delimiter word
-(see Contents and errors). Outside a frame, every word other than one with
-a Start in lane 0 is ignored. The preamble bytes are not checked. The
-frame length is the number of bytes between the delimiter and the
-Terminate, FCS included. A frame ends bad when any of the following holds, and the first
-matching reason in this order is its error code:
+the words of a 1 Gb/s line, Idle words included, at 31.25 Mwords/s. The
+rule is that two receive words of a port that are n words apart are taken
+at least n x 2.56 / 1.001 - 2 cycles apart. A 25-in-64 schedule in whole
+cycles at a rate within 1,000 ppm of the transmit rate meets it when no
+word is taken more than one cycle late. Cut-through also assumes that
+every word of a frame is taken within one cycle of a 25-in-64 schedule that
+starts with the frame's delimiter word (see Contents and errors). Outside
+a frame, every word other than one with a Start in lane 0 is ignored. The
+preamble bytes are not checked. The frame length is the number of bytes
+between the delimiter and the Terminate, FCS included. A frame ends bad
+when any of the following holds, and the first matching reason in this
+order is its error code:
 
 ==============  ===============================================================
 Error code      Cause
@@ -180,11 +181,14 @@ on in a word ahead of the frame's last word, which needs 21 bytes passed on
 and therefore six data words besides the Start and the delimiter word. Such
 a frame takes at least 8 receive words, from its Start to the Start of the
 next frame, as with 21 bytes and an Error in lane 1 of the sixth data word,
-or 24 bytes ended by the next Start. The receiver passes on the last word of
-a frame one or two cycles after the receive word that ends it, which adds
-one cycle to the tolerance of the schedule. The k-th frame whose header is
-taken after any frame of the port therefore ends at least
-k x 20.46 - 2 cycles after it, where 20.46 = 8 x 2.56 / 1.001.
+or 24 bytes ended by the next Start. A frame ended by the next Start shares
+that word with the next frame, so the k-th frame whose header is taken
+after a frame ends at least 8k - 1 receive words after that frame's last
+word. The receiver passes on the last word of a frame one or two cycles
+after the receive word that ends it, which adds one cycle to the tolerance
+of the rule. The k-th frame whose header is taken after any frame of the
+port therefore ends at least (8k - 1) x 2.56 / 1.001 - 3 cycles after it,
+which is k x 20.46 - 5.56 cycles.
 
 ==================================================  ==========================
 Receive rule                                        Shortest
@@ -192,7 +196,8 @@ Receive rule                                        Shortest
 Gap after the last word of a frame                  None, Start in the next
                                                     word
 Receive words of a frame whose header is taken      8
-End of the k-th such frame after a frame's end      k x 20.46 - 2 cycles
+End of the k-th such frame after a frame's end      k x 20.46 - 5.56 cycles
+Average spacing of such frames                      20.46 cycles
 ==================================================  ==========================
 
 Good frames are at least 64 bytes long, so they take at least 19 receive
@@ -951,8 +956,8 @@ The header lane takes what the header pipeline issues, at most one header
 a cycle (Latency budget). A frame that ends bad before its header is
 taken sheds the header in its parser, so runts reach neither the header
 pipeline nor FRER, and frames that end bad after their header was taken
-come at most once in 20.46 cycles a port (Receive), 0.78 headers a cycle
-on 16 ports.
+come at most once in 20.46 cycles a port on average (Receive), 0.78
+headers a cycle on 16 ports.
 
 Within a cycle the changes are applied as if in this order: the messages
 taken beside the lanes, then the header, then the outcome lane's
@@ -1000,12 +1005,13 @@ apart (S the stream count)           (128)      (1,024)     (2,048)
 ===================================  =========  ==========  ==========
 
 At the worst legal load of the 16-port build, back-to-back 64-byte frames
-of RECOVER streams with an R-tag on every port (0.298 frames a cycle) and
-5 million frames a second from the CPU (0.0625 a cycle), each copy takes at
+of RECOVER streams with an R-tag on every port, 19 receive words apart
+(Receive), which is 0.329 frames a cycle, and 5 million frames a second
+from the CPU (0.0625 a cycle), each copy takes at
 most one outcome cycle for its good end and one for its commit, so the
-outcome lane is busy for at most 0.72 of the cycles, and the sweep takes at
-least 0.125 of them when it must. The 8-port build needs 0.42. Runts and
-frames that end bad take no outcome cycle. The header lane takes 0.36
+outcome lane is busy for at most 0.78 of the cycles, and the sweep takes at
+least 0.125 of them when it must. The 8-port build needs 0.45. Runts and
+frames that end bad take no outcome cycle. The header lane takes 0.39
 headers a cycle at this load.
 
 Latent error test
@@ -1194,9 +1200,9 @@ The end queue holds the frames that have closed, in frame order, up to the
 one at the end stage. It is sized for the frames that carry a decision and
 end behind G while G holds its head, because the frames behind G cannot
 start their end stages before G has left. These are the frames whose header
-was taken, good or bad, and the k-th of them ends at least k x 20.46 - 2
-cycles after G (Receive). G closes within the ingress close bound C after
-its last word and then holds the head for at most
+was taken, good or bad, and the k-th of them ends at least
+k x 20.46 - 5.56 cycles after G (Receive). G closes within the ingress
+close bound C after its last word and then holds the head for at most
 
 H = (2N + 1) + E + 4 + (4N + 1) + 2 + E + (2N + 1) + 8 = 8N + 2E + 17
 
@@ -1205,7 +1211,7 @@ message wait of Lanes and waits), the verdict, the enqueue grant while each
 other context asks at most once, admission, the done message wait, the
 release grant, and one cycle for each of the eight steps. The frames that
 close before G leaves ended within C + H cycles after G, so the end queue
-holds 1 + floor((C + H + 2) / 20.46) frames, G included, with 20.46
+holds 1 + floor((C + H + 5.56) / 20.46) frames, G included, with 20.46
 standing for 8 x 2.56 / 1.001. The CPU context waits for
 room and keeps 3. This figure does not count the wait for the decision of
 a frame that is decided after its last word, the end charge and the meter
@@ -1852,9 +1858,9 @@ decision, and its writer drops it at its end as ``DropRxError`` (or
 ``DropSoftReset``). A frame that ends bad before byte 17 therefore never
 takes a cycle of the header pipeline. A frame that ends bad later takes one
 only if its header is taken before its end. Frames whose header is taken,
-good or bad, come at most once in 8 receive words a port (20.46 cycles,
-Receive), 0.78 headers a cycle on 16 ports. The header of a frame that ends
-good is kept until it is taken. The reset value of ``CT_DELAY`` is
+good or bad, take at least 8 receive words each on a port, 20.46 cycles on
+average (Receive), and 0.78 headers a cycle on 16 ports. The header of a
+frame that ends good is kept until it is taken. The reset value of ``CT_DELAY`` is
 the sum of the header path below, counted from the cycle in which the
 frame's first word enters its delay line, with the N express-capable
 contexts of the build each sending a header in the same cycle:
@@ -2819,7 +2825,7 @@ Reset            Effect                                                       Ke
                  1 until the last table is clear (at most 5,000 cycles).
 ``presetn``      Both halves of the APB bridge are held in reset.             Every register, table, counter
                                                                               and frame, and the time
-Soft reset of    The frame being received on the port ends as an error,       The port's registers and
+Soft reset of    The frames being received on the port end as errors,         The port's registers and
 port p           frames that have ended finish their end stage, its queued    counters, the rest of the
                  copies are dropped, the spare cells of its contexts return   switch
                  to the free list (Buffer admission), and its MAC, contexts
@@ -2871,17 +2877,33 @@ picked ahead of that packet count as queued copies, so each is dropped as
 ``DropSoftReset`` at port N. The rest of an
 injected packet cut by the reset is dropped up to its ``tlast``.
 
-Only the frame being received is aborted. Every frame of p that ended
-before the reset, good or bad, and still waits in a closing or end queue of
-p's contexts goes through its end stage as it would without the reset
-(Buffer admission). It waits for its decision if it has one, the end
-message of a FRER frame is taken and answered with its verdict and its done
-message is taken, and the frame is enqueued to its final mask or dropped,
-and counted once. FRER therefore
-ends the records of these frames with their own end and done messages, and
-a parked copy of their number on another port is judged against that
-outcome. ``IN_RESET`` can thus read 1 as late as the end queue takes to
-drain, which the end stage bounds only as far as Buffer admission does.
+From the setting write the receiver of p ignores every word, as with
+``ENABLE`` at 0, so no frame starts on p until the release. Only the frames
+still being received are aborted, which are the express frame and a
+reassembly open on a merge-capable port (Frame preemption). Every frame of p
+that ended before the write, good or bad, and still waits in a closing or
+end queue of p's contexts goes through its end stage as it would without
+the reset (Buffer admission). It waits for its decision if it has one, the
+end message of a FRER frame is taken and answered with its verdict and its
+done message is taken, and the frame is enqueued to its final mask or
+dropped, and counted once. FRER therefore ends the records of these frames
+with their own end and done messages, and a parked copy of their number on
+another port is judged against that outcome.
+
+The one exception is a parked copy of p that waits for the outcome of its
+accepted copy. Its end is taken at once while ``SOFT_RESET`` is set, and it
+is given up as when a second frame starts behind it (Copies and records).
+It is discarded (``DropFrerDuplicate``), counted discarded if it ended
+good, and the accepted copy keeps its role. The drain of p therefore never
+waits for a frame on another port.
+
+The drain takes at most the close of the last frame and one end stage for
+each frame held, (D + 5) x H + C cycles, where D is the end queue depth, 5
+the closing ends, and H and C are those of Buffer admission. This comes to
+1,406, 3,450 and 10,277 cycles on the 3-, 8- and 16-port builds. The
+figure does not count the waits that Buffer admission leaves unbounded (a
+decision after the frame's last word, the end charge and the meter charge,
+and an enqueue grant delayed by contexts that ask more than once).
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes
 the port from final masks. Copies already queued are still sent. Every
@@ -2974,9 +2996,11 @@ RAM access budget
 -----------------
 
 Each RAM is checked against its busiest use at 16 ports, with 64-byte
-frames on every port (0.30 frames per cycle) and 5 million frames per
-second from the CPU (0.06 per cycle), 0.36 headers per cycle in all. The
-ingress rate is at most 25 bytes, or 0.20 cells, per cycle.
+frames received on every port 19 receive words apart (0.33 frames per
+cycle, Receive) and 5 million frames per second from the CPU (0.06 per
+cycle), 0.39 headers per cycle in all. The ingress rate is at most 25
+bytes, or 0.20 cells, per cycle. Frames leave at the transmit gap, so the
+egress side sees at most 0.36 frames per cycle.
 
 =======================  ==========  ==================================================  ==========
 RAM                      Ports       Accesses per cycle at 16 ports                      Capacity
@@ -2985,25 +3009,25 @@ Packet memory            2 x 1 port  Wheel of 32 cycles: each port direction get
                                      access per bank, 0.0625 beats per cycle against a
                                      need of 0.035 (69-byte frames, 64-byte beats). A
                                      head read ahead uses its port's own read slot
-Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Writes:      1 + 1
+Cell next pointers       1R 1W       Reads: allocation 0.39, traversal 0.26. Writes:      1 + 1
                                      link 0.20, free 0.36
-Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1
+Frame table              1R 1W       One write per frame 0.39, one read per copy sent     1 + 1
                                      0.36
 Queue RAM, per port      1R 1W       Writes at most one enqueue per cycle, reads 0.02     1 + 1
-FDB                      1 port      Lookup 0.36 in any cycle. Cycles without a lookup:   1
+FDB                      1 port      Lookup 0.39 in any cycle. Cycles without a lookup:   1
                                      learning (two accesses each), aging (two per
                                      bucket), CPU
-VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
-Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
-Stream filter            1 port      Lookup 0.36, CPU in the rest                         1
-Meter state              1R 1W       Reads: color 0.36, charge 0.36, refresh sweep and    1 + 1
-                                     row writes in the rest. Writes: charge 0.36,
+VLAN table               1 port      Lookup 0.39, CPU in the rest                         1
+Stream hash banks        2 x 1 port  Lookup 0.39 in both, CPU in the rest                 1 each
+Stream filter            1 port      Lookup 0.39, CPU in the rest                         1
+Meter state              1R 1W       Reads: color 0.39, charge 0.39, refresh sweep and    1 + 1
+                                     row writes in the rest. Writes: charge 0.39,
                                      refresh sweep, row writes
-FRER row                 1R 1W       Outcome lane: good ends 0.36 read, commits 0.36      1 + 1
+FRER row                 1R 1W       Outcome lane: good ends 0.39 read, commits 0.39      1 + 1
                                      read and write, sweep and table in the rest
-FRER state copy          1R 1W       Header lane read 0.36 (1 under runts), written       1 + 1
+FRER state copy          1R 1W       Header lane read 0.39 (1 under runts), written       1 + 1
                                      with every write of the row
-FRER header counts and   2 x 1R 1W   Header lane read and write 0.36 (1 under runts),     1 + 1
+FRER header counts and   2 x 1R 1W   Header lane read and write 0.39 (1 under runts),     1 + 1
 sequence numbers                     outcome lane read of the second copy                 each
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
                                      walker 0.125 on average, rescan and CPU writes in

@@ -90,6 +90,7 @@ module tb_buf_path;
   logic [NumCtx-1:0] end_valid;
   gft_frer_end_t [NumCtx-1:0] end_msg;
   logic [NumCtx-1:0] end_ready;
+  logic [NumCtx-1:0] end_urgent;
   logic verdict_valid;
   gft_frer_verdict_t verdict;
   logic [NumCtx-1:0] done_valid;
@@ -197,6 +198,7 @@ module tb_buf_path;
           .end_valid    (end_valid[c]),
           .end_msg      (end_msg[c]),
           .end_ready    (end_ready[c]),
+          .end_urgent   (end_urgent[c]),
           .verdict_valid(verdict_valid),
           .verdict      (verdict),
           .done_valid   (done_valid[c]),
@@ -220,6 +222,22 @@ module tb_buf_path;
         for (int unsigned e = 0; e < u_writer.CloseDepth; e++) begin
           if (c != CpuCtx && u_writer.u_order.cq_valid[e] && !u_writer.u_order.cq_end[e].decided)
             shed_closing_now[c]++;
+        end
+      end
+
+      // Count the ends presented in a soft reset that do not ask to be taken at once
+      always @(posedge clk) begin
+        if (rst_n && c != CpuCtx && port_cfg[gft_ctx_port(CFG, c)].soft_reset && end_valid[c]
+            && !end_urgent[c]) begin
+          reset_ends_held++;
+        end
+      end
+
+      // Count the closes that found the end queue full
+      always @(posedge clk) begin
+        if (rst_n && c != CpuCtx && u_writer.head_closed && !u_writer.close_skip
+            && !u_writer.ef_in_ready) begin
+          end_full_hits++;
         end
       end
 
@@ -429,6 +447,7 @@ module tb_buf_path;
     logic slot;
     logic shed;
     logic gone;
+    logic head;
     int unsigned last_at;
   } frame_t;
 
@@ -561,6 +580,25 @@ module tb_buf_path;
   int unsigned burst_frames = 0;
   int unsigned burst_heads = 0;
 
+  // Burst variants: the length of the frames behind the head, a gap of gap_slots receive words
+  // (the next Start and delimiter) on the line's schedule instead of burst_gap cycles, the heads
+  // of every context started together, FRER roles behind the head, and FRER holds kept to the
+  // heads' own messages
+  int unsigned burst_short = 24;
+  int unsigned head_len = 64;
+  int unsigned gap_slots = 0;
+  logic head_align = 1'b0;
+  logic burst_frer = 1'b0;
+  logic hold_heads_only = 1'b0;
+
+  // Heads that closed while their end queue was full, and the longest time from a burst head's
+  // last word to its done message
+  int unsigned end_full_hits = 0;
+  int unsigned head_done_most = 0;
+
+  // Cycles in which a port context in soft reset presented an end without marking it urgent
+  int unsigned reset_ends_held = 0;
+
   // Only shed runts on the port contexts, each of which keeps its cell as the spare
   logic runts_only = 1'b0;
 
@@ -577,9 +615,16 @@ module tb_buf_path;
   int unsigned runt_min = 1;
   int unsigned runt_max = 59;
   logic dec_after_end = 1'b0;
+
+  // Word of a port context's frame at which its header is taken and its decision timed, as the
+  // parser does once byte 17 has passed (0 times it from the first word). A frame that the soft
+  // reset ends before that word has its header shed.
+  int unsigned dec_word = 0;
   int unsigned late_runt_decisions = 0;
 
-  // First-cell requests of the port contexts held from hold_min to hold_max cycles (0 for none)
+  // First-cell requests of the port contexts held from hold_min to hold_max cycles (0 for none),
+  // or with hold_later every other request instead (later cells and class charges)
+  logic hold_later = 1'b0;
   int unsigned hold_min = 0;
   int unsigned hold_max = 0;
   int unsigned hold_wait[NumCtx];
@@ -592,7 +637,8 @@ module tb_buf_path;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      grant_hold[c] = (hold_max != 0) && (c != CpuCtx) && alloc_valid[c] && alloc_req[c].first
+      grant_hold[c] = (hold_max != 0) && (c != CpuCtx) && alloc_valid[c]
+          && (hold_later ? !alloc_req[c].first : alloc_req[c].first)
           && (hold_wait[c] < hold_due[c]);
     end
   end
@@ -744,7 +790,7 @@ module tb_buf_path;
             if (runts_only && c != CpuCtx) begin
               f.len = $urandom_range(runt_max, runt_min);
             end else if (burst_len != 0 && c != CpuCtx) begin
-              f.len = (n % (burst_len + 1) == 0) ? 64 : 24;
+              f.len = (n % (burst_len + 1) == 0) ? head_len : burst_short;
             end else if (tail != 0 && runt_run != 0) begin
               f.len = next_len;
             end else if (tail != 0) begin
@@ -764,6 +810,7 @@ module tb_buf_path;
             f.aborted = 1'b0;
             f.shed = ((tail != 0) && (runt_run != 0)) || (runts_only && c != CpuCtx);
             f.gone = 1'b0;
+            f.head = (burst_len != 0) && (c != CpuCtx) && (n % (burst_len + 1) == 0);
             if (f.shed) shed_sent++;
             else other_sent++;
 
@@ -788,7 +835,7 @@ module tb_buf_path;
                 if (f.dec.dest == '0) f.dec.dest[0] = 1'b1;
                 burst_heads++;
               end else begin
-                f.dec.frer_role = FrerNone;
+                f.dec.frer_role = burst_frer ? FrerAccepted : FrerNone;
                 burst_frames++;
               end
             end
@@ -802,7 +849,7 @@ module tb_buf_path;
             words = (f.len == 0) ? 1 : (f.len + 3) / 4;
 
             // Start together with the other contexts in lockstep runs
-            if (lockstep) begin
+            if (lockstep || (head_align && f.head)) begin
               while (cycle % 64 != 0) @(negedge clk);
             end
             sent[c].push_back(f);
@@ -842,6 +889,12 @@ module tb_buf_path;
                 // The receiver ends a frame at once when its port goes into
                 // soft reset
                 if (w != 0 && port_cfg[gft_ctx_port(CFG, c)].soft_reset) begin
+                  if (!f.shed && !dec_after_end && w <= dec_word && w < words) begin
+                    f.shed = 1'b1;
+                    sent[c][sent[c].size()-1].shed = 1'b1;
+                    shed_sent++;
+                    other_sent--;
+                  end
                   word.sof = 1'b0;
                   word.eof = 1'b1;
                   word.keep = '0;
@@ -863,6 +916,10 @@ module tb_buf_path;
                   pace += CFG.merge_mask[gft_ctx_port(CFG, c)] ? 12 : 25;
                 end while (pace < 64);
                 pace -= 64;
+                // Hold a Start that would come in the soft reset, which the receiver ignores
+                if (w == 0) begin
+                  while (port_cfg[gft_ctx_port(CFG, c)].soft_reset) @(negedge clk);
+                end
                 in_valid[c] = 1'b1;
                 in_word[c]  = word;
                 in_shed[c]  = word.eof && f.shed;
@@ -871,7 +928,8 @@ module tb_buf_path;
                   sent[c][sent[c].size()-1].tick = now.tick;
                 end
                 if (w == words - 1) sent[c][sent[c].size()-1].last_at = cycle;
-                if (!f.shed && (dec_after_end ? (w == words - 1) : (w == 0))) begin
+                if (!f.shed && (dec_after_end ? (w == words - 1)
+                                : (w == ((dec_word < words) ? dec_word : words - 1)))) begin
                   dec_queue[c].push_back('{c, cycle + $urandom_range(dec_delay_max, dec_delay_min),
                                          f.dec, f.index});
                 end
@@ -912,8 +970,22 @@ module tb_buf_path;
                 tails_sent++;
                 runts_sent += (tail == 1);
               end
-              repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : (tail == 2) ?
-                      empty_gap : (burst_len != 0) ? burst_gap : 16) @(negedge clk);
+              if (c != CpuCtx && tail == 0 && gap_slots != 0) begin
+                int unsigned step;
+                // Count the cycle just gone, then pass gap_slots receive words of the schedule
+                step = CFG.merge_mask[gft_ctx_port(CFG, c)] ? 12 : 25;
+                pace += step;
+                for (int unsigned k = 0; k < gap_slots; k++) begin
+                  while (pace < 64) begin
+                    @(negedge clk);
+                    pace += step;
+                  end
+                  pace -= 64;
+                end
+              end else begin
+                repeat (c == CpuCtx ? $urandom_range(3) : (tail == 1) ? runt_gap : (tail == 2) ?
+                        empty_gap : (burst_len != 0) ? burst_gap : 16) @(negedge clk);
+              end
             end
           end
           phase_done[c] = 1'b1;
@@ -975,7 +1047,12 @@ module tb_buf_path;
   // When frer_hold is set, every end and done message waits that many cycles, the bound of
   // a message in FRER's outcome lane
   localparam int unsigned FrerWait = 16 * ((2 * NumPorts + 2 + 5) / 6);
+
+  // Ended frames behind the head at which the soft reset of a full end queue is written
+  localparam int unsigned ResetHeld = (2 * FrerWait / 24 > 3) ? 2 * FrerWait / 24 : 3;
   int unsigned frer_hold = 0;
+  int unsigned verdict_min = 0;
+  int unsigned verdict_max = 12;
   int unsigned end_waited[NumCtx];
   int unsigned done_waited[NumCtx];
   int unsigned frer_held_ends = 0;
@@ -984,13 +1061,23 @@ module tb_buf_path;
     for (int unsigned c = 0; c < NumCtx; c++) begin
       end_waited[c]  <= (end_valid[c] && !end_ready[c]) ? end_waited[c] + 1 : 0;
       done_waited[c] <= (done_valid[c] && !done_ready[c]) ? done_waited[c] + 1 : 0;
-      if (frer_hold != 0 && end_valid[c] && end_ready[c]) frer_held_ends++;
+      if (frer_hold != 0 && end_valid[c] && end_ready[c] && end_waited[c] + 1 >= frer_hold) begin
+        frer_held_ends++;
+      end
     end
   end
 
   always @(negedge clk) begin
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      if (frer_hold != 0) begin
+      if (frer_hold != 0 && hold_heads_only) begin
+        int unsigned i;
+        logic end_of_head;
+        i = oldest_open(c, 1'b0);
+        end_of_head = (i < sent[c].size()) && sent[c][i].head;
+        end_ready[c] <= end_valid[c] && (!end_of_head || end_waited[c] + 1 >= frer_hold);
+        done_ready[c] <= done_valid[c]
+            && (!sent[c][pending_enq_index[c]].head || done_waited[c] + 1 >= frer_hold);
+      end else if (frer_hold != 0) begin
         end_ready[c]  <= end_valid[c] && (end_waited[c] + 1 >= frer_hold);
         done_ready[c] <= done_valid[c] && (done_waited[c] + 1 >= frer_hold);
       end else begin
@@ -1031,7 +1118,7 @@ module tb_buf_path;
             sent[c][i].pass = ($urandom_range(99) < pass_rate);
             sent[c][i].verdict_known = 1'b1;
             if (!end_msg[c].good) sent[c][i].good = 1'b0;
-            verdicts.push_back('{cycle + 1 + $urandom_range(12),
+            verdicts.push_back('{cycle + 1 + $urandom_range(verdict_max, verdict_min),
                                '{ctx: CtxW'(c), slot: end_msg[c].slot, pass: sent[c][i].pass, rogue: 1'b0}});
           end
         end
@@ -1123,6 +1210,10 @@ module tb_buf_path;
         // Done message after the admission result
         if (done_valid[c] && done_ready[c]) begin
           frer_dones++;
+          if (sent[c][pending_enq_index[c]].head
+              && cycle - sent[c][pending_enq_index[c]].last_at > head_done_most) begin
+            head_done_most = cycle - sent[c][pending_enq_index[c]].last_at;
+          end
           check(done_msg[c].slot == sent[c][pending_enq_index[c]].slot, $sformatf(
                 "ctx %0d done slot", c));
           check(done_msg[c].admitted == admitted_seen[c], $sformatf("ctx %0d done admitted", c));
@@ -1779,6 +1870,165 @@ module tb_buf_path;
     check(frer_held_ends >= burst_heads, "FRER ends of the burst heads held for the bound");
     check(ended_most > 3, $sformatf("more than 3 ended frames held behind a FRER frame, %0d seen",
                                     ended_most));
+
+    // Frames whose header was taken that end bad at the shortest spacing the line allows, 21 bytes
+    // in every 8 receive words, behind FRER frames whose end and done messages each wait the
+    // whole bound. The heads of all contexts start together, so their rows and enqueues meet.
+    // Each decision comes 14 to 20 cycles after byte 17 as through the header path, so a short
+    // frame has ended before it and takes no class charge.
+    burst_len = (2 * FrerWait + 8 * NumPorts + 200) / 20;
+    $display("tb_buf_path: bursts of %0d bad 21-byte frames 8 receive words apart behind FRER frames whose messages wait %0d cycles",
+             burst_len, FrerWait);
+    ended_most = 0;
+    burst_heads = 0;
+    burst_frames = 0;
+    frer_held_ends = 0;
+    end_full_hits = 0;
+    burst_short = 21;
+    head_len = CellBytes + 4;
+    hold_later = 1'b1;
+    hold_min = NumCtx;
+    hold_max = NumCtx;
+    gap_slots = 2;
+    head_align = 1'b1;
+    hold_heads_only = 1'b1;
+    frer_hold = FrerWait;
+    verdict_min = 3;
+    verdict_max = 3;
+    pass_rate = 100;
+    sdu_rate = 0;
+    dec_word = 4;
+    dec_delay_min = 14;
+    dec_delay_max = 20;
+    head_done_most = 0;
+    run_phase(4 * (burst_len + 1));
+    drain("shortest spacing behind FRER frames");
+    $display("tb_buf_path: %0d FRER frames, %0d frames behind them, at most %0d ended frames held, %0d closes into a full end queue",
+             burst_heads, burst_frames, ended_most, end_full_hits);
+    $display("tb_buf_path: done message of a FRER frame at most %0d cycles after its last word",
+             head_done_most);
+    check(frer_held_ends >= burst_heads, "FRER ends of the burst heads held for the bound");
+    check(ended_most > 3, $sformatf("more than 3 ended frames held behind a FRER frame, %0d seen",
+                                    ended_most));
+    check(end_full_hits == 0, $sformatf("%0d closes found the end queue full", end_full_hits));
+
+    // The stimulus above keeps the end stage well inside its bound, so check the depth itself
+    // against the sizing of Buffer admission, worked out here from the build's port count
+    begin
+      int unsigned wheel;
+      int unsigned message_wait;
+      int unsigned close_bound;
+      int unsigned stage_hold;
+      real word_cycles;
+      int unsigned depth_due;
+      wheel = 1;
+      while (wheel < 2 * NumPorts) wheel *= 2;
+      message_wait = 16 * ((2 * NumPorts + 2 + 5) / 6);
+      close_bound = 2 * wheel + 3 * (2 * NumPorts + 1) + 4;
+      stage_hold = 8 * NumPorts + 2 * message_wait + 17;
+      word_cycles = 2.56 / 1.001;
+      depth_due = 1 + int'($floor((real'(close_bound + stage_hold) + 3.0 + word_cycles)
+                                  / (8.0 * word_cycles)));
+      $display("tb_buf_path: end queue of %0d frames, %0d due for C = %0d and H = %0d",
+               g_writer[0].g_on.u_writer.EndDepth, depth_due, close_bound, stage_hold);
+      check(g_writer[0].g_on.u_writer.EndDepth == depth_due, $sformatf(
+            "end queue of %0d frames, %0d due", g_writer[0].g_on.u_writer.EndDepth, depth_due));
+    end
+
+    // Soft reset of a port while its express context's end queue holds ended RECOVER frames
+    // behind a FRER frame that waits for its messages. The writers may report idle only once
+    // every frame ended before the reset has been through its end stage and counted. The last
+    // port has no merge sublayer, so its express context receives at the full rate.
+    soft_port = NumPorts - 1;
+    $display("tb_buf_path: soft reset of port %0d with ended RECOVER frames in its end queue",
+             soft_port);
+    burst_frer = 1'b1;
+    drop_rate = 0;
+    burst_heads = 0;
+    burst_frames = 0;
+    end_full_hits = 0;
+    frames_per_ctx = 3 * (burst_len + 1);
+    for (int unsigned c = 0; c < NumCtx; c++) phase_done[c] = !gft_ctx_exists(CFG, c);
+    phase++;
+    begin
+      logic [NumCtx-1:0] soft_ctx;
+      int unsigned waited;
+      int unsigned held_at_reset;
+      int unsigned ends_before;
+      int unsigned dones_before;
+      soft_ctx = '0;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        soft_ctx[c] = gft_ctx_exists(CFG, c) && (c != CpuCtx) && (gft_ctx_port(CFG, c) == soft_port);
+      end
+
+      // Wait for a long stretch of the express context's end queue behind its head
+      waited = 0;
+      while (ended_now[soft_port] < ResetHeld && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      held_at_reset = ended_now[soft_port];
+      ends_before = frer_ends;
+      dones_before = frer_dones;
+      reset_ends_held = 0;
+      port_cfg[soft_port].soft_reset <= 1'b1;
+      $display("tb_buf_path: soft reset with %0d ended frames held by context %0d", held_at_reset,
+               soft_port);
+      check(held_at_reset >= ResetHeld, $sformatf(
+            "end queue held %0d ended frames at the soft reset", held_at_reset));
+      repeat (2) @(posedge clk);
+
+      // Check the first cycle in which the port's writers report idle
+      waited = 0;
+      while ((writer_idle & soft_ctx) != soft_ctx && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check((writer_idle & soft_ctx) == soft_ctx, "writers of the port idle in the soft reset");
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (soft_ctx[c]) begin
+          check(ended_now[c] == 0, $sformatf("ctx %0d idle with %0d ended frames", c, ended_now[c]));
+        end
+      end
+      repeat (2) @(posedge clk);
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (soft_ctx[c]) begin
+          check(resolved[c] == sent[c].size(), $sformatf(
+                "ctx %0d idle in the soft reset with %0d of %0d frames counted", c, resolved[c],
+                sent[c].size()));
+        end
+      end
+      $display("tb_buf_path: writers idle %0d cycles after the soft reset, %0d FRER ends and %0d done messages taken meanwhile",
+               waited + 2, frer_ends - ends_before, frer_dones - dones_before);
+      check(frer_ends - ends_before >= held_at_reset - 1, $sformatf(
+            "%0d FRER ends taken for %0d ended frames", frer_ends - ends_before, held_at_reset));
+      // A parked copy must not hold the drain, so every end in the reset asks to be taken at once
+      check(reset_ends_held == 0, $sformatf(
+            "ends presented without urgency in the soft reset in %0d cycles", reset_ends_held));
+      port_cfg[soft_port].soft_reset <= 1'b0;
+    end
+    wait (&phase_done);
+    soft_port = 1;
+    burst_len = 0;
+    burst_short = 24;
+    head_len = 64;
+    hold_later = 1'b0;
+    hold_min = 0;
+    hold_max = 0;
+    burst_frer = 1'b0;
+    gap_slots = 0;
+    head_align = 1'b0;
+    hold_heads_only = 1'b0;
+    frer_hold = 0;
+    verdict_min = 0;
+    verdict_max = 12;
+    pass_rate = 70;
+    drop_rate = 8;
+    dec_word = 0;
+    dec_delay_min = 4;
+    dec_delay_max = 10;
+    drain("soft reset with ended frames");
+    check(end_full_hits == 0, $sformatf("%0d closes found the end queue full", end_full_hits));
 
     // A runt as the last frame of every port context leaves its cell as the spare, which shows in
     // the spare count, and a soft reset of one port gives that port's spares back

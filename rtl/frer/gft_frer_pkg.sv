@@ -73,14 +73,15 @@ package gft_frer_pkg;
 
   // Ended frames a port context's writer holds for as long as the frame at the end stage can
   // keep the head: its close, its row write, its FRER end and done messages at the bound of the
-  // outcome lane, its verdict, enqueue and release, and one cycle a step. Frames that carry a
-  // decision end at least 26 cycles apart.
+  // outcome lane, its verdict, enqueue and release, and one cycle a step. Frames whose header
+  // was taken take 8 receive words each, so the k-th ends (8k - 1) x 2.56 / 1.001 - 3 cycles
+  // after the head at the earliest. The sum is scaled by 1001 / 20480 to stay in whole numbers.
   function automatic int unsigned gft_end_depth(gft_cfg_t cfg);
     int unsigned message_wait;
     int unsigned stage_hold;
     message_wait = 16 * ((2 * cfg.num_ports + 2 + 5) / 6);
     stage_hold = 8 * cfg.num_ports + 2 * message_wait + 17;
-    return 1 + (gft_close_bound(cfg) + stage_hold) / 26;
+    return 1 + ((gft_close_bound(cfg) + stage_hold + 3) * 1001 + 2560) / 20480;
   endfunction
 
   // Records per context: a ring for every frame that the context's writer

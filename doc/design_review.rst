@@ -1934,8 +1934,22 @@ against the RTL, have no test and are listed in the known issues.
        admission also keeps 53.76 cycles between good frames where FRER
        uses 41.92, and Permission speaks of a shortest receive gap of 8
        bytes. The specification needs one rule for the receive gap.
-     - Open.
-     - None.
+     - Mended. Receive now gives the one rule: words n apart at least
+       n x 2.56 / 1.001 - 2 cycles apart, Idle words included, and no gap
+       needed. A frame whose header is taken then takes at least 8
+       receive words (21 bytes passed on), and the k-th such frame ends at
+       least k x 20.46 - 5.56 cycles after any frame of its port. Buffer
+       admission sizes the end queue on that, 1 + floor((C + H + 5.56) /
+       20.46) = 8, 14 and 25 frames, and ``gft_end_depth`` follows it.
+       Latency budget, Lanes and waits, Permission, FRER and cut-through
+       and RAM access budget cite the rule.
+     - ``make unit U=buf_path``, phase of bad 21-byte frames 8 receive
+       words apart behind FRER frames whose end and done messages wait
+       their bound, on the three builds: no close into a full end queue,
+       every frame counted once, and the depth checked against the sizing
+       of Buffer admission. Only the depth check failed on the earlier
+       RTL, because the unit test's end stage stays well inside its bound
+       (known issue).
    * - NCR-03
      - High
      - Accepted copy A and parked copy B of s = 100, both made before a
@@ -1977,8 +1991,21 @@ against the RTL, have no test and are listed in the known issues.
        and the records stay taken after the release. The specification
        should say whether the end queue drains before ``IN_RESET`` reads
        1 and how its records end. The deeper queue makes the case likely.
-     - Open.
-     - None.
+     - Mended. Port soft reset now says that the receiver ignores every
+       word from the setting write, that every frame that ended before it
+       goes through its end stage with its end and done messages and its
+       verdict, and that ``IN_RESET`` reads 1 only once the closing and end
+       queues have drained, within (D + 5) x H + C cycles besides the
+       waits Buffer admission leaves unbounded. A parked copy waiting at
+       the reset is given up, so the drain never waits for another port.
+       The writers already waited for the drain. The writer now also marks
+       every end urgent while its port is in soft reset.
+     - ``make unit U=buf_path``, phase of a soft reset with 3, 4 and 8
+       ended RECOVER frames queued behind a FRER frame, on the three
+       builds: the writers report idle only with the queues empty and
+       every frame counted once, and every end in the reset is urgent. The
+       urgency check failed on the earlier RTL. No top-level case was
+       run.
    * - NCR-06
      - Medium
      - A row write flips one generation bit. Two writes of a SPLIT row

@@ -297,14 +297,14 @@ Open faults
   16-port build the scheduler's assertion ``pick_tail_is_latest`` failed
   once on port 1 in that run, so the case fails there. Its cause was not
   analysed.
-* The end queue of a port context holds 6, 11 and 20 ended frames on the
+* The end queue of a port context holds 8, 14 and 25 ended frames on the
   3-, 8- and 16-port builds (Buffer admission), but FRER keeps records for
   only 1 + 5 + 3 frames in flight on each port context (Copies and
   records). While the frame at a port context's end stage waits long, a
   header of a RECOVER stream with an R-tag that comes behind more than 3
   ended frames can therefore find no free record and is discarded
   (``DropFrerDuplicate``). The records of a port context would have to
-  grow to 1 + 5 + 20 on the 16-port build. Found by reasoning, with no
+  grow to 1 + 5 + 25 on the 16-port build. Found by reasoning, with no
   test.
 * The depth of the end queue (Buffer admission) leaves out the waits that
   the specification does not bound: the decision of a frame decided after
@@ -312,9 +312,40 @@ Open faults
   while other contexts ask more than once. Such waits added to a long end
   stage can still fill the end queue (assertion ``end_queue_room``). In
   the phase of ``make unit U=buf_path`` whose FRER frames' end and done
-  messages each wait their full bound, with 24-byte frames that end bad
-  about 27 cycles apart behind them, at most 4, 5 and 10 ended frames were
-  held on the 3-, 8- and 16-port builds. Found by reasoning.
+  messages each wait their full bound, with 21-byte frames that end bad 8
+  receive words apart behind them (the shortest spacing of Receive), at
+  most 5, 7 and 13 ended frames were held on the 3-, 8- and 16-port
+  builds. Found by reasoning.
+* That phase of ``make unit U=buf_path`` does not fill the end queue at
+  its earlier depth of 6, 11 and 20 either. The FRER frame's done message
+  came at most 94, 163 and 299 cycles after its last word on the 3-, 8- and
+  16-port builds, well inside the close bound and end stage hold of Buffer
+  admission (146, 264 and 504 cycles), because the close, row write and
+  enqueue grant of the unit test stay far below their bounds. The phase
+  therefore also checks the depth against the sizing of Buffer admission,
+  worked out in the test, and on the RTL before the depth was raised only
+  that check failed. No simulation has shown the end queue full at either
+  depth, and none rules it out at the new one.
+* A probe of the same phase with every decision one cycle after byte 17,
+  faster than the header path allows, overflowed the closing queues of
+  ports 14 and 15 of the 16-port build and lost words. Each bad frame then
+  took a first-cell grant and a class charge, about 1.5 grants a cycle
+  against the cell manager's single grant a cycle, of which at most every
+  second may charge a class. In the suite the decisions come 14 to 20
+  cycles after byte 17, the short bad frames end before them, take no class
+  charge and start in the spare, and the phase passes. The grant rate needed
+  by frames that end bad after their decision, at the spacing that Receive
+  now allows, was not derived against the cell manager's. The probe is not
+  in the suite.
+* The writer of the CPU context takes no soft reset, so a parked copy
+  injected from the CPU port is not given up at a soft reset of port N,
+  and that port's drain can still wait for the accepted copy on another
+  port (Port soft reset). Found by reading the RTL, with no test.
+* The ``buf_path`` phase of a soft reset with ended RECOVER frames queued
+  checks the writers, not ``PORT_STATUS.IN_RESET`` itself or FRER: its
+  FRER stand-in does not park copies, so the giving up of a parked copy at
+  the reset is checked only as the urgent mark of every end presented in
+  the reset. No top-level case of it was run on this change.
 * The scheduler's assertion ``pick_tail_is_latest`` also failed on port 6
   of the 8-port build in ``make top TEST=ct_queue_sdu_stomp``, with
   ``CT_DELAY`` 64 and a queue max SDU of 296 bytes. A 296-byte frame from
@@ -414,17 +445,15 @@ Open faults
   of the port. That variant is not in the suite and was not run on the RTL
   of this release.
 
-* Findings NCR-01 to NCR-16 of the design review of this release's guard
-  band refill, read-ahead at the next change, FRER wait, end queue depth
-  and cut-through limit were found from the specification alone and are
-  open, with no test. Three are High. FRER keeps 9 records in flight a
-  port context, fewer than the deeper end queue can hold ahead of a
-  header, so a good number can be discarded while the writer is within
-  its queues (NCR-01). The end queue is sized on bad frames at least 26
-  cycles apart, and frames of 25 bytes can end 23.04 cycles apart
-  (NCR-02). An accepted copy and its parked partner made before a row
-  write can both pass (NCR-03). The Medium ones are a max SDU rewritten
-  mid-frame (NCR-04), a soft reset with a full end queue (NCR-05), the
+* Findings NCR-01, NCR-03, NCR-04 and NCR-06 to NCR-16 of the design
+  review of this release's guard band refill, read-ahead at the next
+  change, FRER wait, end queue depth and cut-through limit were found from
+  the specification alone and are open, with no test. Two are High. FRER
+  keeps 9 records in flight a port context, fewer than the deeper end queue
+  can hold ahead of a header, so a good number can be discarded while the
+  writer is within its queues (NCR-01). An accepted copy and its parked
+  partner made before a row write can both pass (NCR-03). The Medium ones
+  are a max SDU rewritten mid-frame (NCR-04), the
   one-bit mark of a row write (NCR-06), a resend that never fits again
   (NCR-07), the bound's lag after a commit or step (NCR-08), the rate of
   closes and of the refill (NCR-09) and the frame table reads of a

@@ -337,10 +337,10 @@ Open faults
   by frames that end bad after their decision, at the spacing that Receive
   now allows, was not derived against the cell manager's. The probe is not
   in the suite.
-* The writer of the CPU context takes no soft reset, so a parked copy
-  injected from the CPU port is not given up at a soft reset of port N,
-  and that port's drain can still wait for the accepted copy on another
-  port (Port soft reset). Found by reading the RTL, with no test.
+* The writer of the CPU context also marks its ends urgent while port N is
+  in soft reset, so that a parked copy injected from the CPU is given up
+  there too (Port soft reset), but no test drives a soft reset of port N
+  with a parked copy waiting.
 * The ``buf_path`` phase of a soft reset with ended RECOVER frames queued
   checks the writers, not ``PORT_STATUS.IN_RESET`` itself or FRER: its
   FRER stand-in does not park copies, so the giving up of a parked copy at

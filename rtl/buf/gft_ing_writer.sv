@@ -1179,12 +1179,13 @@ module gft_ing_writer
 
   // Ask FRER to take a waiting end at once when the second frame behind it
   // starts. A parked copy's end is then no longer held, so that the third
-  // frame's decision and end still find room. Do the same in a soft reset,
-  // so that the port's drain never waits for a frame on another port.
+  // frame's decision and end still find room. Do the same in a soft reset of
+  // the port, the CPU port included, so that its drain never waits for a
+  // frame on another port.
   int unsigned frames_behind;
 
   assign frames_behind = 32'(ef_count) - 1 + 32'(close_count) + 32'(rx_open);
-  assign end_urgent = end_valid && ((frames_behind >= 2) || soft_reset);
+  assign end_urgent = end_valid && ((frames_behind >= 2) || port_cfg.soft_reset);
 
   // Enqueue
   assign enq_valid = (state == EndEnqueue);

@@ -341,7 +341,8 @@ Buffer
   frames that get a decision and finds each frame's decision by that
   number. The ``slot`` of a decision is only checked against the frame's
   own. Its output ``end_urgent`` is high while its end message
-  waits and at least two frames have started behind it. It asks for the
+  waits and at least two frames have started behind it, or while its port
+  is in soft reset. It asks for the
   class charge on the allocation port as soon as the decision of the frame
   being received is in, or at the frame's end when the decision came later.
   At the end of a frame whose decision has ``metered`` set and does not drop

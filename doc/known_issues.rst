@@ -534,14 +534,16 @@ Verification gaps
   whose random draws differ. The coverage run of ``make ci`` builds only
   the default build in Verilator, so it does not run this case. The cause
   was not analysed.
-* ``make unit U=buf_path CFG=GftCfgSmall SEED=2`` fails one check, and
-  ``make test`` runs seed 1 alone. In the simulator the phase of bad tails
-  sends 10 of them where the test asks for more than 10, and in Verilator
-  (``make unit-vl``) the soft reset under traffic drops no copy where the
-  test asks for at least one. Both checks judge whether the random stimulus
-  reached its case, not a result of the design. Seeds 1 to 3 pass on the
-  default and large builds in the simulator, and seeds 1 and 2 in
-  Verilator.
+* ``make unit-vl U=buf_path CFG=GftCfgSmall SEED=2`` failed one check, and
+  ``make test`` runs seed 1 alone. In Verilator the soft reset under
+  traffic dropped no copy where the test asks for at least one. The check
+  judges whether the random stimulus reached its case, not a result of the
+  design. In the simulator the phase of bad tails once sent 10 of them where
+  the test asks for more than 10 with that seed, but on the RTL that sizes
+  the end queue on the receive rule seed 2 passed on the 3- and 8-port
+  builds. Verilator was not run again. Seeds 1 to 3 passed on the default
+  and large builds in the simulator before that change, and seeds 1 and 2
+  in Verilator.
 * ``make unit-vl U=egr_share`` fails the coverage checks of the phase of
   resends held back for thousands of cycles with seeds 1 to 3: a context
   never picks a held resend into a full reader, and with seed 1 keeps at

@@ -131,16 +131,20 @@ fragment format (see Frame preemption).
 Receive
 ~~~~~~~
 
-Receive words arrive at most one per cycle, with ``rx_valid`` high, and at
-31.25 Mwords/s on average at 1 Gb/s. Cycles without ``rx_valid`` carry
-nothing and do not count. Cut-through assumes that every word of a frame is
-taken within one cycle of a 25-in-64 schedule that starts with the frame's
-delimiter word, at a rate within 1,000 ppm of the transmit rate (see
-Contents and errors). Outside a frame, every word other than one with a
-Start in lane 0 is ignored. The preamble bytes are not checked. The frame
-length is the number of bytes between the delimiter and the Terminate, FCS
-included. A frame ends bad when any of the following holds, and the first
-matching reason in this order is its error code:
+Receive words arrive at most one per cycle, with ``rx_valid`` high. Cycles
+without ``rx_valid`` carry nothing and do not count. The port must deliver
+the words of a 1 Gb/s line, Idle words included, at 31.25 Mwords/s. The
+rule is that two receive words of a port that are n words apart are taken
+at least n x 2.56 / 1.001 - 2 cycles apart. A 25-in-64 schedule in whole
+cycles at a rate within 1,000 ppm of the transmit rate meets it when no
+word is taken more than one cycle late. Cut-through also assumes that
+every word of a frame is taken within one cycle of a 25-in-64 schedule that
+starts with the frame's delimiter word (see Contents and errors). Outside
+a frame, every word other than one with a Start in lane 0 is ignored. The
+preamble bytes are not checked. The frame length is the number of bytes
+between the delimiter and the Terminate, FCS included. A frame ends bad
+when any of the following holds, and the first matching reason in this
+order is its error code:
 
 ==============  ===============================================================
 Error code      Cause
@@ -164,6 +168,40 @@ as ``DropRxError``.
 
 The receive stamp of a frame is the PTP time of the cycle in which its
 delimiter word was received, less the port's ``RX_LATENCY_NS``.
+
+The receiver needs no gap between frames. The Start of the next frame can
+be the word after the last word of a frame, so the gap can be only the
+lanes from the Terminate on (1 to 4 bytes), and a Start in lane 0 ends a
+frame and begins the next in the same word. The bounds of the buffer and of
+FRER rest instead on the spacing of the frames whose header is taken
+(Latency budget), good or bad. The receiver passes on a frame's bytes
+without the FCS when a Terminate ends it, and every byte otherwise. A
+header can be taken before the frame's end only when its byte 17 is passed
+on in a word ahead of the frame's last word, which needs 21 bytes passed on
+and therefore six data words besides the Start and the delimiter word. Such
+a frame takes at least 8 receive words, from its Start to the Start of the
+next frame, as with 21 bytes and an Error in lane 1 of the sixth data word,
+or 24 bytes ended by the next Start. A frame ended by the next Start shares
+that word with the next frame, so the k-th frame whose header is taken
+after a frame ends at least 8k - 1 receive words after that frame's last
+word. The receiver passes on the last word of a frame one or two cycles
+after the receive word that ends it, which adds one cycle to the tolerance
+of the rule. The k-th frame whose header is taken after any frame of the
+port therefore ends at least (8k - 1) x 2.56 / 1.001 - 3 cycles after it,
+which is k x 20.46 - 5.56 cycles.
+
+==================================================  ==========================
+Receive rule                                        Shortest
+==================================================  ==========================
+Gap after the last word of a frame                  None, Start in the next
+                                                    word
+Receive words of a frame whose header is taken      8
+End of the k-th such frame after a frame's end      k x 20.46 - 5.56 cycles
+Average spacing of such frames                      20.46 cycles
+==================================================  ==========================
+
+Good frames are at least 64 bytes long, so they take at least 19 receive
+words and end further apart than this.
 
 Transmit
 ~~~~~~~~
@@ -918,8 +956,8 @@ The header lane takes what the header pipeline issues, at most one header
 a cycle (Latency budget). A frame that ends bad before its header is
 taken sheds the header in its parser, so runts reach neither the header
 pipeline nor FRER, and frames that end bad after their header was taken
-come at most once every 26 cycles a port (0.62 headers a cycle on 16
-ports).
+come at most once in 20.46 cycles a port on average (Receive), 0.78
+headers a cycle on 16 ports.
 
 Within a cycle the changes are applied as if in this order: the messages
 taken beside the lanes, then the header, then the outcome lane's
@@ -967,12 +1005,13 @@ apart (S the stream count)           (128)      (1,024)     (2,048)
 ===================================  =========  ==========  ==========
 
 At the worst legal load of the 16-port build, back-to-back 64-byte frames
-of RECOVER streams with an R-tag on every port (0.298 frames a cycle) and
-5 million frames a second from the CPU (0.0625 a cycle), each copy takes at
+of RECOVER streams with an R-tag on every port, 19 receive words apart
+(Receive), which is 0.329 frames a cycle, and 5 million frames a second
+from the CPU (0.0625 a cycle), each copy takes at
 most one outcome cycle for its good end and one for its commit, so the
-outcome lane is busy for at most 0.72 of the cycles, and the sweep takes at
-least 0.125 of them when it must. The 8-port build needs 0.42. Runts and
-frames that end bad take no outcome cycle. The header lane takes 0.36
+outcome lane is busy for at most 0.78 of the cycles, and the sweep takes at
+least 0.125 of them when it must. The 8-port build needs 0.45. Runts and
+frames that end bad take no outcome cycle. The header lane takes 0.39
 headers a cycle at this load.
 
 Latent error test
@@ -1106,9 +1145,9 @@ frame is not written, and a run of runts takes no slot on the access wheel.
 FRER's waits do not enter this bound, and no FRER bound depends on it,
 because the wait of a kept record counts from the frame's last word.
 
-The receiver can end a frame 13 cycles after the end of the frame before
-it, when a runt of 5 bytes follows at the shortest gap, and it can do so
-again and again. Frames that end within their first four bytes or on
+The receiver can end a frame 4 receive words after the end of the frame
+before it, when a runt of 5 bytes follows with no gap (Receive), and it can
+do so again and again. Frames that end within their first four bytes or on
 their Start or preamble word end sooner, down to one in every receive
 word. The writer keeps the ends of its closing frames in a queue, in frame
 order. Each frame holds one of the writer's four cell slots from its first
@@ -1160,11 +1199,10 @@ wait and the bounds of Lanes and waits.
 The end queue holds the frames that have closed, in frame order, up to the
 one at the end stage. It is sized for the frames that carry a decision and
 end behind G while G holds its head, because the frames behind G cannot
-start their end stages before G has left. These are good frames, at least
-53.76 cycles apart, and frames that end bad after their header was taken,
-at most one in 26 cycles a port (Lanes and waits), so they end at least 26
-cycles apart. G closes within the ingress close bound C after its last word
-and then holds the head for at most
+start their end stages before G has left. These are the frames whose header
+was taken, good or bad, and the k-th of them ends at least
+k x 20.46 - 5.56 cycles after G (Receive). G closes within the ingress
+close bound C after its last word and then holds the head for at most
 
 H = (2N + 1) + E + 4 + (4N + 1) + 2 + E + (2N + 1) + 8 = 8N + 2E + 17
 
@@ -1173,7 +1211,8 @@ message wait of Lanes and waits), the verdict, the enqueue grant while each
 other context asks at most once, admission, the done message wait, the
 release grant, and one cycle for each of the eight steps. The frames that
 close before G leaves ended within C + H cycles after G, so the end queue
-holds 1 + floor((C + H) / 26) frames, G included. The CPU context waits for
+holds 1 + floor((C + H + 5.56) / 20.46) frames, G included, with 20.46
+standing for 8 x 2.56 / 1.001. The CPU context waits for
 room and keeps 3. This figure does not count the wait for the decision of
 a frame that is decided after its last word, the end charge and the meter
 charge of the frame ahead, or an enqueue grant delayed by other contexts
@@ -1193,8 +1232,8 @@ Build                  3 ports    8 ports     16 ports
 Ingress close bound C  41 cycles  87 cycles   167 cycles
 End stage hold H       105        177         337
 Closing ends held      5          5           5
-Ended frames held      6          11          20
-Decisions held         11         16          25
+Ended frames held      8          14          25
+Decisions held         13         19          30
 Spare cells a context  1          1           1
 =====================  =========  ==========  ==========
 
@@ -1742,8 +1781,8 @@ Smaller limit, in bytes    Edits add   Bytes of W       W in ns
 =========================  ==========  ===============  ========
 
 A copy therefore cuts through behind an earlier copy to q only when its P
-is at least W and the gap after the earlier copy's P. Frames of 64 bytes at
-the shortest receive gap of 8 bytes come 640 ns apart, less than the
+is at least W and the gap after the earlier copy's P. Frames of 64 bytes
+with no gap (Receive) come 19 receive words (608 ns) apart, less than the
 shortest W of 576 ns and a gap of 96 ns, so such a frame is stored when the
 frame ahead of it cut through to the same port.
 
@@ -1827,10 +1866,10 @@ nor the stream filter or FRER, the frame is not learned and gets no
 decision, and its writer drops it at its end as ``DropRxError`` (or
 ``DropSoftReset``). A frame that ends bad before byte 17 therefore never
 takes a cycle of the header pipeline. A frame that ends bad later takes one
-only if its header is taken before its end, which on a port can happen at
-most once in 26 cycles (17 bytes, the FCS, the preamble and the gap at 25
-in 64), 0.62 headers a cycle on 16 ports. The header of a frame that ends
-good is kept until it is taken. The reset value of ``CT_DELAY`` is
+only if its header is taken before its end. Frames whose header is taken,
+good or bad, take at least 8 receive words each on a port, 20.46 cycles on
+average (Receive), and 0.78 headers a cycle on 16 ports. The header of a
+frame that ends good is kept until it is taken. The reset value of ``CT_DELAY`` is
 the sum of the header path below, counted from the cycle in which the
 frame's first word enters its delay line, with the N express-capable
 contexts of the build each sending a header in the same cycle:
@@ -2018,11 +2057,11 @@ delays the release of a record whose copies all failed, and the record asks
 for its release in the cycle the wait runs out.
 
 Only frames that end good are kept, and a good frame is at least 64 bytes
-long. Receive does not bound the gap between frames, so the spacing of
-their last words cannot rest on it. The Start of the next frame can be
-taken in the cycle after the last word of a frame, and its delimiter word
-in the cycle after that. The last word of a 64-byte frame comes at least 16
-words of its schedule after its delimiter word, which is 16 x 2.56 / 1.001
+long. Receive lets the Start of the next frame follow in the receive word
+after the last word of a frame. The figures below assume less of the line,
+that the Start can be taken in the cycle after the last word of a frame
+and its delimiter word in the cycle after that. The last word of a 64-byte
+frame comes at least 16 words of its schedule after its delimiter word, which is 16 x 2.56 / 1.001
 - 1 = 39.92 cycles at 1,000 ppm and the one-cycle tolerance of Receive. The
 last words of two good frames of one context are therefore at least 41.92
 cycles apart, and seven of them span at least 6 x 41.92 = 251.52 cycles.
@@ -2795,9 +2834,10 @@ Reset            Effect                                                       Ke
                  1 until the last table is clear (at most 5,000 cycles).
 ``presetn``      Both halves of the APB bridge are held in reset.             Every register, table, counter
                                                                               and frame, and the time
-Soft reset of    Frames in flight on the port end as errors, its queued       The port's registers and
-port p           copies are dropped, the spare cells of its contexts return   counters, the rest of the
-                 to the free list (Buffer admission), and its MAC, contexts   switch
+Soft reset of    The frames being received on the port end as errors,         The port's registers and
+port p           frames that have ended finish their end stage, its queued    counters, the rest of the
+                 copies are dropped, the spare cells of its contexts return   switch
+                 to the free list (Buffer admission), and its MAC, contexts
                  and timestamp FIFOs are then held in reset (see below).
 ===============  ===========================================================  ==============================
 
@@ -2832,10 +2872,11 @@ path, and frames held to be sent again after an early end count as queued
 copies.
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
-queued for p or held by its transmit path, and every released cell is back
-on the free list, the spares of p's contexts among them. Copies of p's
-received frames that are queued for other ports are not waited for. From then the port's MAC, contexts and timestamp
-FIFOs are held in reset. Clearing
+queued for p or held by its transmit path, the closing and end queues of
+p's contexts have drained (below), and every released cell is back on the
+free list, the spares of p's contexts among them. Copies of p's received
+frames that are queued for other ports are not waited for. From then the
+port's MAC, contexts and timestamp FIFOs are held in reset. Clearing
 ``SOFT_RESET`` releases them. ``IN_RESET`` then reads 0, the pacing count
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
@@ -2844,6 +2885,34 @@ is sent unchanged, and the word after it carries ``tlast``. The frames
 picked ahead of that packet count as queued copies, so each is dropped as
 ``DropSoftReset`` at port N. The rest of an
 injected packet cut by the reset is dropped up to its ``tlast``.
+
+From the setting write the receiver of p ignores every word, as with
+``ENABLE`` at 0, so no frame starts on p until the release. Only the frames
+still being received are aborted, which are the express frame and a
+reassembly open on a merge-capable port (Frame preemption). Every frame of p
+that ended before the write, good or bad, and still waits in a closing or
+end queue of p's contexts goes through its end stage as it would without
+the reset (Buffer admission). It waits for its decision if it has one, the
+end message of a FRER frame is taken and answered with its verdict and its
+done message is taken, and the frame is enqueued to its final mask or
+dropped, and counted once. FRER therefore ends the records of these frames
+with their own end and done messages, and a parked copy of their number on
+another port is judged against that outcome.
+
+The one exception is a parked copy of p that waits for the outcome of its
+accepted copy. Its end is taken at once while ``SOFT_RESET`` is set, and it
+is given up as when a second frame starts behind it (Copies and records).
+It is discarded (``DropFrerDuplicate``), counted discarded if it ended
+good, and the accepted copy keeps its role. The drain of p therefore never
+waits for a frame on another port.
+
+The drain takes at most the close of the last frame and one end stage for
+each frame held, (D + 5) x H + C cycles, where D is the end queue depth, 5
+the closing ends, and H and C are those of Buffer admission. This comes to
+1,406, 3,450 and 10,277 cycles on the 3-, 8- and 16-port builds. The
+figure does not count the waits that Buffer admission leaves unbounded (a
+decision after the frame's last word, the end charge and the meter charge,
+and an enqueue grant delayed by contexts that ask more than once).
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes
 the port from final masks. Copies already queued are still sent. Every
@@ -2936,9 +3005,11 @@ RAM access budget
 -----------------
 
 Each RAM is checked against its busiest use at 16 ports, with 64-byte
-frames on every port (0.30 frames per cycle) and 5 million frames per
-second from the CPU (0.06 per cycle), 0.36 headers per cycle in all. The
-ingress rate is at most 25 bytes, or 0.20 cells, per cycle.
+frames received on every port 19 receive words apart (0.33 frames per
+cycle, Receive) and 5 million frames per second from the CPU (0.06 per
+cycle), 0.39 headers per cycle in all. The ingress rate is at most 25
+bytes, or 0.20 cells, per cycle. Frames leave at the transmit gap, so the
+egress side sees at most 0.36 frames per cycle.
 
 =======================  ==========  ==================================================  ==========
 RAM                      Ports       Accesses per cycle at 16 ports                      Capacity
@@ -2947,25 +3018,25 @@ Packet memory            2 x 1 port  Wheel of 32 cycles: each port direction get
                                      access per bank, 0.0625 beats per cycle against a
                                      need of 0.035 (69-byte frames, 64-byte beats). A
                                      head read ahead uses its port's own read slot
-Cell next pointers       1R 1W       Reads: allocation 0.36, traversal 0.26. Writes:      1 + 1
+Cell next pointers       1R 1W       Reads: allocation 0.39, traversal 0.26. Writes:      1 + 1
                                      link 0.20, free 0.36
-Frame table              1R 1W       One write per frame 0.36, one read per copy sent     1 + 1
+Frame table              1R 1W       One write per frame 0.39, one read per copy sent     1 + 1
                                      0.36
 Queue RAM, per port      1R 1W       Writes at most one enqueue per cycle, reads 0.02     1 + 1
-FDB                      1 port      Lookup 0.36 in any cycle. Cycles without a lookup:   1
+FDB                      1 port      Lookup 0.39 in any cycle. Cycles without a lookup:   1
                                      learning (two accesses each), aging (two per
                                      bucket), CPU
-VLAN table               1 port      Lookup 0.36, CPU in the rest                         1
-Stream hash banks        2 x 1 port  Lookup 0.36 in both, CPU in the rest                 1 each
-Stream filter            1 port      Lookup 0.36, CPU in the rest                         1
-Meter state              1R 1W       Reads: color 0.36, charge 0.36, refresh sweep and    1 + 1
-                                     row writes in the rest. Writes: charge 0.36,
+VLAN table               1 port      Lookup 0.39, CPU in the rest                         1
+Stream hash banks        2 x 1 port  Lookup 0.39 in both, CPU in the rest                 1 each
+Stream filter            1 port      Lookup 0.39, CPU in the rest                         1
+Meter state              1R 1W       Reads: color 0.39, charge 0.39, refresh sweep and    1 + 1
+                                     row writes in the rest. Writes: charge 0.39,
                                      refresh sweep, row writes
-FRER row                 1R 1W       Outcome lane: good ends 0.36 read, commits 0.36      1 + 1
+FRER row                 1R 1W       Outcome lane: good ends 0.39 read, commits 0.39      1 + 1
                                      read and write, sweep and table in the rest
-FRER state copy          1R 1W       Header lane read 0.36 (1 under runts), written       1 + 1
+FRER state copy          1R 1W       Header lane read 0.39 (1 under runts), written       1 + 1
                                      with every write of the row
-FRER header counts and   2 x 1R 1W   Header lane read and write 0.36 (1 under runts),     1 + 1
+FRER header counts and   2 x 1R 1W   Header lane read and write 0.39 (1 under runts),     1 + 1
 sequence numbers                     outcome lane read of the second copy                 each
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
                                      walker 0.125 on average, rescan and CPU writes in

@@ -147,7 +147,7 @@ typedef struct {
   uint32_t adm_gates[MAX_GCL], adm_iv[MAX_GCL];
   uint8_t adm_op[MAX_GCL], oper_op[MAX_GCL];
   uint32_t len, base_lo, base_hi, base_ns, cycle, ext;
-  int pending;
+  int pending, resolved;
   int64_t commit_t0, commit_t1, commit_cyc;
   uint32_t pend_len, pend_base_lo, pend_base_hi, pend_base_ns, pend_cycle, pend_ext;
   glist_t *hist[MAX_LISTS];
@@ -155,6 +155,13 @@ typedef struct {
 } engine_t;
 
 static engine_t eng[MAX_ENGINES];
+
+/* Lists installed at their commit when its change time is exact, switched on by a test */
+static int swap_at_commit;
+
+/* Copies held behind a head that fits no window, and the deepest class queue of each port */
+static int64_t held_copies;
+static int queue_depth_max[MAX_PORTS];
 static int64_t step_cyc[64];
 static int64_t step_ptp[64];
 /* time on the new timeline when the testbench saw each step done */
@@ -235,6 +242,8 @@ typedef struct exp_s {
   /* Row writes of the stream before the copy was expected */
   int stream_epoch;
   int capture, crec, held;
+  /* optional as expected, apart from a hold */
+  int optional_given;
   int ct_stomp;
   /* A stomped copy of an RxCode end: its length, and the bytes of the frame it carries (0: any) */
   int stomp_len, stomp_keep;
@@ -550,6 +559,8 @@ DPI void m_reset_core(long long cyc) {
   learn_drops = 0;
   free_lists();
   nsteps = 0;
+  held_copies = 0;
+  memset(queue_depth_max, 0, sizeof(queue_depth_max));
   memset(fdb, 0, sizeof(fdb));
   memset(vlan_member, 0, sizeof(vlan_member));
   memset(vlan_untag, 0, sizeof(vlan_untag));
@@ -1275,6 +1286,57 @@ static int edit_copy(const inflight_t *fi, int d, uint8_t *out, int rtag_op, int
   return n + 4;
 }
 
+/* Whether an earlier copy of class c on port d waits as a held head */
+static int held_ahead(int d, int c) {
+  for (int i = 0; i < nexp[d]; i++)
+    if (!expq[d][i]->done && expq[d][i]->held && expq[d][i]->cls == c) return 1;
+  return 0;
+}
+
+/*
+ * A head that cannot fit in two cycles of its port's list from `from` stays
+ * queued, and the later copies of its class wait behind it. Returns 1 when held.
+ */
+static int hold_if_unfit(exp_t *e, int64_t from) {
+  int d = e->port;
+  if (d >= np || eng[d].nlists == 0) return 0;
+  const glist_t *L = eng[d].hist[eng[d].nlists - 1];
+  if (fits_within(d, e->cls, from, from + 2 * L->cycle + LONGEST_FRAME_NS, wire_ns(e->len))) return 0;
+  e->optional = 1;
+  e->held = 1;
+  held_copies++;
+  note("port %d class %d: copy of %d bytes never fits its gate and stays queued", d, e->cls, e->len);
+  return 1;
+}
+
+/* Deepest queue of class c on port d so far, counting copies still on the wire */
+static void queue_depth_note(int d, int c) {
+  int n = 0;
+  for (int i = 0; i < nexp[d]; i++)
+    if (!expq[d][i]->done && expq[d][i]->cls == c) n++;
+  if (n > queue_depth_max[d]) queue_depth_max[d] = n;
+}
+
+/*
+ * A held head left at t: the copies behind it are heads in turn, each
+ * released when it fits a window from t, until one that fits none holds
+ * the rest
+ */
+static void release_held(int p, int c, int64_t t) {
+  for (int i = 0; i < nexp[p]; i++) {
+    exp_t *o = expq[p][i];
+    if (o->done || o->cls != c || !o->held) continue;
+    o->held = 0;
+    o->optional = o->optional_given;
+    if (hold_if_unfit(o, t)) return;
+    note("port %d class %d: copy of %d bytes from port %d released by its head", p, c, o->len, o->ingress);
+  }
+}
+
+DPI long long m_held_copies(void) { return held_copies; }
+
+DPI int m_queue_depth_max(int p) { return queue_depth_max[p]; }
+
 static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int optional) {
   exp_t *e = (exp_t *)calloc(1, sizeof(exp_t));
   e->port = d;
@@ -1290,26 +1352,28 @@ static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int 
   e->sfd_ptp = fi->sfd_ptp;
   e->trap = 0;
   e->capture = fi->capture;
+  e->optional_given = optional;
   if (adm_queue(fi, d, e)) {
     free(e);
     return;
   }
-  if (!optional && residence_expired(fi, d, e->len)) {
+
+  /* wait behind a held head of the class */
+  if (d < np && held_ahead(d, e->cls)) {
+    e->optional = 1;
+    e->held = 1;
+    held_copies++;
+    note("port %d class %d: copy of %d bytes waits behind a head that fits no window", d, e->cls, e->len);
+  }
+  if (!e->optional && residence_expired(fi, d, e->len)) {
     adm_copy_gone(e);
     count_drop(d, GFT_DROP_RESIDENCE);
     free(e);
     return;
   }
-  /* a copy that cannot fit in two cycles of its port's list stays queued */
-  if (d < np && eng[d].nlists > 0) {
-    const glist_t *L = eng[d].hist[eng[d].nlists - 1];
-    if (!fits_within(d, e->cls, e->ready_ptp, e->ready_ptp + 2 * L->cycle + LONGEST_FRAME_NS, wire_ns(e->len))) {
-      e->optional = 1;
-      e->held = 1;
-      note("port %d class %d: copy of %d bytes never fits its gate and stays queued", d, e->cls, e->len);
-    }
-  }
+  if (!e->held) hold_if_unfit(e, e->ready_ptp);
   push_expected(d, e);
+  if (d < np) queue_depth_note(d, e->cls);
   note("expect port %d class %d len %d from port %d%s", d, e->cls, e->len, fi->port, optional ? " (optional)" : "");
 }
 
@@ -2017,7 +2081,10 @@ DPI void m_inject_end(long long cyc, long long ptp) {
 
 /* Mark every expected copy for port p optional (soft reset, reset) */
 DPI void m_port_optional(int p) {
-  for (int i = 0; i < nexp[p]; i++) expq[p][i]->optional = 1;
+  for (int i = 0; i < nexp[p]; i++) {
+    expq[p][i]->optional = 1;
+    expq[p][i]->held = 0;
+  }
 }
 
 /* Frames received across a soft reset write of their port end aborted, when a test asks for it */
@@ -2171,16 +2238,17 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   e->done = 1;
   adm_copy_gone(e);
   ends_left_whole(p, e);
+  if (e->held && p < np) release_held(p, e->cls, t_end);
   if (e->capture && p < np) {
     int msg = 0, seq = 0;
     if (!ptp_fields(obs, obs_len, &msg, &seq)) msg = seq = 0;
     ts_push(1, p, t_sfd + (int64_t)((port[p].latency >> 16) & 0xffff), seq, msg);
   }
 
-  /* order within the class */
+  /* order within the class, a held head included */
   for (int i = 0; i < found; i++) {
     exp_t *o = expq[p][i];
-    if (o->done || o->cls != e->cls || o->optional) continue;
+    if (o->done || o->cls != e->cls || (o->optional && !o->held)) continue;
     if (o->enq_cyc + ORDER_TOL_CYC < e->enq_cyc) {
       fail("port %d class %d: frame from port %d enqueued at cycle %lld left before one from port %d enqueued at "
            "cycle %lld",
@@ -2232,7 +2300,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     int others = 0;
     for (int i = 0; i < nexp[p]; i++)
       if (!expq[p][i]->done && !expq[p][i]->optional) others++;
-    if (!others && last_end_ptp[p] + 200 < e->ready_ptp) rc = gb_lone_check(p, e, t_start, c_start);
+    if (!others && !e->held && last_end_ptp[p] + 200 < e->ready_ptp) rc = gb_lone_check(p, e, t_start, c_start);
     else if (gb_head_check(p, e, t_start, c_start)) rc = 1;
     if (gb_order_check(p, e, t_start, c_start)) rc = 1;
     if (wc_check(p, e, t_start, last_end_ptp[p])) rc = 1;
@@ -2420,6 +2488,43 @@ static int64_t ptp_of(uint32_t sec_lo, uint32_t sec_hi, uint32_t ns) {
 /* Slack between a step's cycle and the testbench seeing STEP_DONE */
 #define STEP_SWAP_NS 250
 
+/* The pending list of engine e with change time s0 */
+static glist_t *gcl_pending_list(int e, int64_t s0) {
+  engine_t *E = &eng[e];
+  glist_t *L = (glist_t *)calloc(1, sizeof(glist_t));
+  L->n = (int)E->pend_len;
+  memcpy(L->gates, E->adm_gates, sizeof(L->gates));
+  memcpy(L->iv, E->adm_iv, sizeof(L->iv));
+  L->s0 = s0;
+  L->cycle = E->pend_cycle;
+  L->ext = E->pend_ext;
+  L->commit_end_ns = E->commit_t1;
+  return L;
+}
+
+/*
+ * A base at or after the end of the commit access plus 1 us is the change
+ * time as it stands, so the list runs from it before the testbench reads the
+ * swap. Other bases wait for the swap time read back.
+ */
+static void gcl_resolve_at_commit(int e) {
+  engine_t *E = &eng[e];
+  int64_t base = ptp_of(E->pend_base_lo, E->pend_base_hi, E->pend_base_ns);
+  E->resolved = 0;
+  if (!swap_at_commit || base < E->commit_t1 + 1000) return;
+  if (E->nlists == MAX_LISTS) {
+    fail("engine %d: too many lists", e);
+    return;
+  }
+  E->hist[E->nlists++] = gcl_pending_list(e, base);
+  E->resolved = 1;
+  note("engine %d change time %lld ns resolved at the commit", e, (long long)base);
+}
+
+DPI void m_swap_at_commit(int on) { swap_at_commit = on; }
+
+DPI int m_gcl_resolved(int e) { return eng[e].resolved; }
+
 /* The swap time read back: check it against the rules, then run the list from it */
 DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
   engine_t *E = &eng[e];
@@ -2488,17 +2593,19 @@ DPI int m_gcl_swapped(int e, int sec_lo, int sec_hi, int ns) {
     }
   }
   if (stepped) s0 = base;
-  glist_t *L = (glist_t *)calloc(1, sizeof(glist_t));
-  L->n = (int)E->pend_len;
-  memcpy(L->gates, E->adm_gates, sizeof(L->gates));
-  memcpy(L->iv, E->adm_iv, sizeof(L->iv));
-  L->s0 = s0;
-  L->cycle = T;
-  L->ext = E->pend_ext;
-  L->commit_end_ns = E->commit_t1;
-  if (E->nlists == MAX_LISTS) {
-    fail("engine %d: too many lists", e);
-    return 1;
+
+  /* a list resolved at its commit already runs from the base, which the checks above hold the read to */
+  glist_t *L = NULL;
+  if (E->resolved) {
+    E->nlists--;
+    L = E->hist[E->nlists];
+    E->resolved = 0;
+  } else {
+    if (E->nlists == MAX_LISTS) {
+      fail("engine %d: too many lists", e);
+      return 1;
+    }
+    L = gcl_pending_list(e, s0);
   }
   /* the admin bank then holds the old operational list */
   {
@@ -2981,6 +3088,7 @@ DPI int m_apb_write(int addr, int data, int strb, int err, long long t0, long lo
           E->pend_base_ns = E->base_ns;
           E->pend_cycle = E->cycle;
           E->pend_ext = E->ext;
+          gcl_resolve_at_commit(e);
         }
         break;
     }

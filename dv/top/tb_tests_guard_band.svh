@@ -12,6 +12,10 @@ import "DPI-C" function longint m_head_delay_max();
 import "DPI-C" function void m_head_order(input int on);
 import "DPI-C" function longint m_head_order_judged();
 import "DPI-C" function longint m_head_order_late_max();
+import "DPI-C" function longint m_held_copies();
+import "DPI-C" function int m_queue_depth_max(input int p);
+import "DPI-C" function void m_swap_at_commit(input int on);
+import "DPI-C" function int m_gcl_resolved(input int e);
 
 task automatic run_test_guard_band(input string name, output bit found);
   found = 1'b1;
@@ -1530,13 +1534,31 @@ endtask
 // Head frames of classes that close more often than the guard band queues
 
 localparam int DenseRounds = NP > 3 ? 8 : 24;
+localparam int DenseLongest = 300;
+localparam int DenseLongRunNs = 3000;
+localparam int DenseQueueLimit = 64;
+
+// Longest time for which class c stays open over consecutive entries of a list
+function automatic longint dense_longest_open(input int unsigned gates[$], input int unsigned intervals[$],
+                                              input int c);
+  longint run_ns, best_ns;
+  run_ns = 0;
+  best_ns = 0;
+  foreach (gates[i]) begin
+    run_ns = ((gates[i] >> c) & 1) != 0 ? run_ns + intervals[i] : 0;
+    if (run_ns > best_ns) best_ns = run_ns;
+  end
+  return best_ns;
+endfunction
 
 // Write a list for port q of 256 entries (the GCL depth if smaller) of 100 to 300 ns. The top
 // class, and class 1 with four classes or more, changes at every entry in bursts of 24 to 60
-// entries, between open runs of 1.5 to 4.5 us, so that each burst closes it 12 to 30 times.
-// The other gate bits are random, open with a chance of 0.6. On a list of fewer than 64 entries
-// a burst has 3 to n - 3 entries and the entries of an open run last 2 to 3 us instead. Returns
-// the cycle time, the sum of the intervals.
+// entries, between open runs of 1.5 to 4.5 us, so that each burst closes it 12 to 30 times. The
+// first open run of a busy class lasts at least 3 us. The other gate bits are random, open with a
+// chance of 0.6, and every other class is open for at least 3 us in one run from a random entry.
+// On a list of fewer than 64 entries a burst has 3 to n - 3 entries, the first one ends at least
+// two entries before the list does, and the entries of an open run last 2 to 3 us instead.
+// Returns the cycle time, the sum of the intervals.
 function automatic longint dense_list(input int q, input int round);
   int unsigned gates[$];
   int unsigned intervals[$];
@@ -1558,27 +1580,52 @@ function automatic longint dense_list(input int q, input int round);
   bursts = 0;
   foreach (busy[b]) begin
     int c, i;
+    bit first;
     c = busy[b];
     i = rnd(0, entries / 4);
+    first = 1'b1;
     while (i < entries) begin
       int len;
       longint open_ns, run_ns;
-      len = entries < 64 ? rnd(3, entries - 3) : rnd(24, 60);
+      len = entries < 64 ? rnd(3, first ? entries - i - 2 : entries - 3) : rnd(24, 60);
       for (int j = 0; j < len && i < entries; j++, i++) begin
         if (j % 2 == 0) gates[i] &= ~(1 << c);
         else gates[i] |= 1 << c;
       end
       bursts++;
-      run_ns = rnd(1500, 4500);
+      run_ns = rnd(first ? DenseLongRunNs : 1500, 4500);
+      first = 1'b0;
       open_ns = 0;
       while (open_ns < run_ns && i < entries) begin
         gates[i] |= 1 << c;
-        if (entries < 64) intervals[i] = rnd(2000, 3000);
+        if (entries < 64 && intervals[i] < 2000) intervals[i] = rnd(2000, 3000);
         open_ns += intervals[i];
         i++;
       end
     end
   end
+
+  // one long run of every other class, back from the end of the list when it gets there
+  for (int c = 0; c < NC; c++) begin
+    int at;
+    longint open_ns;
+    if (c == NC - 1 || (NC >= 4 && c == 1)) continue;
+    at = rnd(0, entries - 1);
+    open_ns = 0;
+    for (int j = at; j < entries && open_ns < DenseLongRunNs; j++) begin
+      gates[j] |= 1 << c;
+      open_ns += intervals[j];
+    end
+    for (int j = at - 1; j >= 0 && open_ns < DenseLongRunNs; j--) begin
+      gates[j] |= 1 << c;
+      open_ns += intervals[j];
+    end
+  end
+
+  // check that the longest frame of every class fits a window in each cycle
+  for (int c = 0; c < NC; c++)
+    check(dense_longest_open(gates, intervals, c) >= DenseLongRunNs,
+          $sformatf("round %0d: class %0d open for %0d ns in one run", round, c, dense_longest_open(gates, intervals, c)));
   cycle_ns = 0;
   foreach (intervals[i]) cycle_ns += intervals[i];
   foreach (gates[i]) gcl_write(q, i == 0 ? 0 : -1, gates[i], intervals[i], OpSet);
@@ -1591,8 +1638,12 @@ endfunction
 // port, turning from port to port. Tagged frames of every class, 64 to 300 bytes, half of them of
 // the busy classes, come from the other ports 1 to 4 us apart for two cycles of the list and at
 // least 200 us, so heads of the busy classes wait through their bursts and go when their classes
-// open for a run. Strict gates, the head-frame rule and the class order of the model, and every
-// frame must leave within its round.
+// open for a run. A 300-byte frame needs 400 + 2,464 + 25 ns of its window on an idle port, so
+// the run of at least 3 us that every class has in each cycle lets every head go, and no copy is
+// held behind a head that fits no window. At most 64 frames of a class are sent in a round, so no
+// class queue reaches QUEUE_LIMIT and no copy is refused. Strict gates, the head-frame rule and
+// the class order of the model, with each list run from its change time as resolved at the
+// commit, and every frame must leave within its round.
 task automatic t_guard_dense_closes();
   int sent, sent_total, failed_rounds;
   longint cycle_ns, next_cycle_ns;
@@ -1601,6 +1652,7 @@ task automatic t_guard_dense_closes();
   m_strict_gates(1);
   m_head_rule(1);
   m_head_order(1);
+  m_swap_at_commit(1);
   vlan_write(5, (1 << NP) - 1, 0);
   for (int q = 0; q < NP; q++) fdb_add(bound_dmac(q), 5, 1 << q, 1'b1);
   apb_sync();
@@ -1615,24 +1667,32 @@ task automatic t_guard_dense_closes();
   failed_rounds = 0;
   for (int round = 0; round < DenseRounds; round++) begin
     int q, frames;
-    longint judged, errors, t, t_end;
+    int class_frames[];
+    longint judged, errors, held, t, t_end;
     q = (round + 1) % NP;
     cycle_ns = next_cycle_ns;
     judged = m_head_checked() + m_head_order_judged() + m_lone_checked();
     errors = m_errors();
+    held = m_held_copies();
     gcl_commit(q, CFG.gcl_depth < 256 ? CFG.gcl_depth : 256, longint'(ptp_ns) + 10000, int'(cycle_ns), 0);
+    apb_sync();
+    check(m_gcl_resolved(q) == 1, $sformatf("round %0d: change time of port %0d resolved at the commit", round, q));
     gcl_wait_swap(q);
 
     // frames of every class from the other ports, half of them of the busy classes
     t = cyc + 100;
     t_end = t + (cycle_ns > BoundTrafficNs / 2 ? 2 * cycle_ns : BoundTrafficNs) * 2 / 25;
     frames = 0;
-    while (t < t_end) begin
+    class_frames = new[NC];
+    while (t < t_end && frames < NC * DenseQueueLimit) begin
       int src, pcp;
       src = (q + 1 + frames % (NP - 1)) % NP;
       pcp = rnd(0, 7);
       if (rnd(0, 1) == 1) pcp = class_pcp((NC >= 4 && rnd(0, 1) == 1) ? 1 : NC - 1);
-      send(src, frame(bound_dmac(q), mac('h0200, 'h0000_c980 + src), vtag(pcp, 5), -1, rnd(64, 300)), 0, t);
+      // draw again for a class that has its queue's worth of frames in this round
+      while (class_frames[pcp * NC / 8] >= DenseQueueLimit) pcp = rnd(0, 7);
+      class_frames[pcp * NC / 8]++;
+      send(src, frame(bound_dmac(q), mac('h0200, 'h0000_c980 + src), vtag(pcp, 5), -1, rnd(64, DenseLongest)), 0, t);
       frames++;
       t += rnd(80, 320);
     end
@@ -1644,9 +1704,14 @@ task automatic t_guard_dense_closes();
     apb_sync();
     drain(int'(t - cyc) + 4 * int'(cycle_ns) * 2 / 25 + 40000);
     check(m_outstanding(q) == 0, $sformatf("round %0d: port %0d sent every frame before the next round", round, q));
+    check(m_held_copies() == held, $sformatf("round %0d: %0d copies held behind a head that fits no window", round,
+                                             m_held_copies() - held));
+    check(m_queue_depth_max(q) <= DenseQueueLimit, $sformatf("round %0d: port %0d queued at most %0d copies of a class",
+                                                             round, q, m_queue_depth_max(q)));
     if (m_errors() != errors) failed_rounds++;
-    $display("tb_top: guard_dense_closes round %0d: %0d frames, %0d judged, %0d model errors", round, frames,
-             m_head_checked() + m_head_order_judged() + m_lone_checked() - judged, m_errors() - errors);
+    $display("tb_top: guard_dense_closes round %0d: %0d frames, %0d judged, %0d model errors, deepest class queue %0d",
+             round, frames, m_head_checked() + m_head_order_judged() + m_lone_checked() - judged, m_errors() - errors,
+             m_queue_depth_max(q));
   end
 
   $display("tb_top: guard_dense_closes: %0d head frames judged, longest delay from fit to Start %0d ns",

@@ -449,37 +449,17 @@ Verification gaps
   its source, so every seed gives them the same stimulus. No case of the
   small or large build was run with another seed, nor any case in Verilator
   (``make top-vl``).
-* ``make top TEST=guard_dense_closes`` fails through its reference model,
-  not the scheduler. On the default build with seed 1, 6 of its 8 rounds
-  break the head rule or the class order (50 failed checks) and 46 frames
-  never leave. Round 0 was traced with a probe of the scheduler. The head
-  of class 5 on port 1 is a 249-byte copy, and the 179-byte frame that the
-  model judged as the head was queued behind it. In the window of 2,030 ns
-  that the model names, the copy needs 2,469 ns from its pick with P at
-  now plus 388 ns, so ``elig_x_q`` stays clear through the fit check
-  alone. The model finds that the copy fits no window in two cycles of its
-  list with its first byte 400 ns ahead and marks it as optional. It then
-  judges the frame behind it as the head of the class, against the FIFO
-  order of Egress scheduling, and the case asks every frame to leave. A
-  scratch copy of the model, which was not committed, also holds every
-  copy queued behind such a copy. With it no round fails with seeds 1 to 3
-  on the default and small builds, except the one of the small build
-  below, and the case fails only its count of frames that left (503 of
-  661 with seed 1 on the default build). The other rounds were not traced
-  one by one.
-* The same case on the small build with seed 1 fails 5 of its 24 rounds (173
-  failed checks) and 25 frames never leave. Besides the head rule as above,
-  class 1 of port 2 waits behind such a copy for several rounds, its queue
-  fills to ``QUEUE_LIMIT``, and a probe of the queue manager counted 25
-  copies of it refused as ``DropQueueFull``. The case runs the model without
-  admission, so the model expects them and finds the later frames out of
-  order. With the scratch model and seed 1, one round fails in another way.
-  A 69-byte class 0 copy of port 1 that had waited under the old list starts
-  188 ns after the swap to a list that opens its class, and the model judges
-  it under the old list, because it takes up a new list only when the
-  testbench reads the swap. A probe of the gate engine showed the swap at
-  4,966,212 ns, before the Start, with class 0 open in the new list's first
-  entries. The testbench was not changed.
+* ``guard_dense_closes`` rarely meets the case that its class-order check
+  judges, a lower-class Start while the head of a higher class fits. With
+  seeds 1 to 3, ``make top TEST=guard_dense_closes`` judged 1, 1 and 0 such
+  Starts on the default build and 3, 14 and 5 on the small build, and the
+  case asks for none. Its head-frame rule judged 133 to 185 heads a run.
+* The model keeps a copy that fits no window of its class, and the copies
+  behind it, optional until that copy leaves. A later list that gives it a
+  window does not make it, or them, expected, so a head that should leave
+  under a new list and never does is not found. ``guard_dense_closes``
+  fails when the model holds such a copy, and the other cases do not check
+  for one.
 * ``time_load_pps`` places the cycle in which a load takes effect only
   within its ``TB_CTRL`` write, which takes 12 cycles at the ports, so a
   carry ``pps`` up to about 5 cycles off the true change of the seconds

@@ -446,9 +446,11 @@ Verification gaps
   ``pe_late_start_list``, ``pe_start_after_hold`` and
   ``pe_underrun_read_ahead``. The shaper and meter cases and the other cases
   of the default build call none of the draws of the testbench, as read from
-  its source, so every seed gives them the same stimulus. No case of the
-  small or large build was run with another seed, nor any case in Verilator
-  (``make top-vl``).
+  its source, so every seed gives them the same stimulus.
+  ``guard_dense_closes`` passed with seeds 1 to 3 on the default and small
+  builds, and with seed 1 in Verilator (``make top-vl``) on the default
+  build. No other case of the small or large build was run with another
+  seed, nor any other case in Verilator.
 * ``guard_dense_closes`` rarely meets the case that its class-order check
   judges, a lower-class Start while the head of a higher class fits. With
   seeds 1 to 3, ``make top TEST=guard_dense_closes`` judged 1, 1 and 0 such

@@ -1281,6 +1281,17 @@ either context. The
 next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
 
+A frame picked but not yet started counts from its own P, and the end of
+the line behind it is its P plus its wire time and gap, even while the
+idle line could take a Start later than that P. Between two picks the end
+of the line never moves later, except by a cut-through claim, during which
+no express frame is picked (Cut-through). The P of each pick therefore
+stays at or after the end of every frame picked before it, on every
+build. A second frame can be picked before the first one starts only
+where the scheduler picks further ahead of the end of the line than the
+shortest span of 760 ns. That is the 16-port build, which picks up to
+875 ns ahead, and not the 3- and 8-port builds (575 and 675 ns).
+
 The time a class's gate next closes is taken from its gate engine, which
 reports it for every open class as ``open_until``. From the cycle after a
 class opens, ``open_until`` is exactly the class's next close whenever that
@@ -1719,8 +1730,12 @@ that limit, the bytes that the copy's edits add and the FCS. A copy of
 fewer than 64 bytes is padded to 64 (Contents and errors), and 8 bytes of
 Start, preamble and delimiter go ahead of it. In condition 8 an earlier
 cut-through copy ends at its own P + W until its last word has left for
-the frame editor. W does not depend on the number of ports, so the
-figures below hold on the 3-, 8- and 16-port builds:
+the frame editor. After that it ends at the earlier of P + W and 384 ns
+after its last word left, so the release of a copy never moves its end
+later. A copy exactly at its limit can leave its last word less than
+384 ns before P + W, and it then keeps P + W. W does not depend on the
+number of ports, so the figures below hold on the 3-, 8- and 16-port
+builds:
 
 =========================  ==========  ===============  ========
 Smaller limit, in bytes    Edits add   Bytes of W       W in ns

@@ -244,8 +244,10 @@ module gft_ct_permit
           claim_live[q] <= 1'b1;
           claim_end[q] <= start_ns[q] + 32'(s2.wire_ns[q]) - MarginNs;
         end else if (ct_release[q] && claim_live[q]) begin
-          // A copy that has left the mux ends far earlier than its bound
-          claim_end[q] <= now_ns + ReleaseTailNs;
+          // A copy at its limit can end before the tail of a released copy
+          if ($signed(now_ns + ReleaseTailNs - claim_end[q]) < 0) begin
+            claim_end[q] <= now_ns + ReleaseTailNs;
+          end
         end else if ($signed(now_ns - claim_end[q]) > 0) begin
           // Forget a claim once it has ended, before its time can wrap
           claim_live[q] <= 1'b0;

@@ -69,6 +69,7 @@ module gft_egr_proj
   // Line state of the MAC, registered at the input
   logic free_valid_q;
   logic [31:0] free_ns_q;
+  logic [31:0] line_end;
 
   // Picks that have not started, oldest first
   logic [31:0] pend_start[MaxPending];
@@ -108,6 +109,10 @@ module gft_egr_proj
     return $signed(a - b) < 0;
   endfunction
 
+  function automatic logic [31:0] earlier(logic [31:0] a, logic [31:0] b);
+    return ($signed(a - b) < 0) ? a : b;
+  endfunction
+
   // The later of two times moved by the step, with the two adds beside the
   // compare rather than behind the select
   function automatic logic [31:0] later_moved(logic [31:0] a, logic [31:0] b, logic [31:0] shift);
@@ -135,6 +140,13 @@ module gft_egr_proj
       free_ns_q <= tx_free_ns + shift_ns;
     end
   end
+
+  // End the line at the MAC's figure once it is free, else at the frame on
+  // the wire. A free MAC quotes its Start slack from now, which can pass the
+  // P of a pick in the last cycles before its Start, so take such a pick to
+  // begin by its own P, as start_by_projection holds it to.
+  assign line_end = !free_valid_q ? cur_end :
+      (pend_count != '0) ? earlier(free_ns_q, pend_start[0]) : free_ns_q;
 
   // Chain the picked frames that have not started onto the end of the
   // current one. The MAC's figure is exact once its last word is in, and
@@ -174,7 +186,7 @@ module gft_egr_proj
       // step changes no wait
       proj_pair[0] <= take ? take_tail : later_moved(tail[0], tail[1], shift_ns);
       proj_pair[1] <= later_moved(tail[2], ct_end, shift_ns);
-      proj_line <= (free_valid_q ? free_ns_q : cur_end) + pend_total + shift_ns;
+      proj_line <= line_end + pend_total + shift_ns;
       proj_tails <= take ? take_tail : later_moved(proj_pair[0], proj_pair[1], shift_ns);
       proj_line_next <= proj_line + shift_ns;
       proj_free <= take ? take_tail : later_moved(proj_tails, proj_line_next, shift_ns);
@@ -211,7 +223,7 @@ module gft_egr_proj
       if (ct_copy_start) begin
         cur_end <= ct_end + shift_ns;
       end else if (ct_release) begin
-        cur_end <= now_ns + PickToWireNs + GapNs + shift_ns;
+        cur_end <= earlier(cur_end, now_ns + PickToWireNs + GapNs) + shift_ns;
       end else if (tx_start) begin
         cur_end <= now_ns + shift_ns + ((pend_count != '0) ? pend_span[0] : LongestSpanNs);
       end else if (tx_withheld) begin
@@ -317,7 +329,7 @@ module gft_egr_proj
         ct_due   <= 1'b1;
         ct_ahead <= pend_count - PendW'(pend_pop);
       end else if (ct_release) begin
-        ct_end <= now_ns + PickToWireNs + GapNs + shift_ns;
+        ct_end <= earlier(ct_end, now_ns + PickToWireNs + GapNs) + shift_ns;
       end
       if (!ct_claim_valid && ct_due) begin
         // A copy that has not started well after its start time never will
@@ -371,7 +383,7 @@ module gft_egr_proj
   // Walk the pending picks in order, as the registered tails stand in for
   logic [31:0] check_chain;
   always_comb begin
-    check_chain = free_valid_q ? free_ns_q : cur_end;
+    check_chain = line_end;
     for (int k = 0; k < MaxPending; k++) begin
       if (PendW'(k) < pend_count) check_chain = later(check_chain, pend_start[k]) + pend_span[k];
     end

@@ -345,7 +345,7 @@ module tb_ct_permit;
       for (int q = 0; q < Ports; q++) begin
         if (want.permit[q] && $urandom_range(1) == 0) begin
           ct_release[q] = 1'b1;
-          claim_end[q] = now_ns + 32'd384;
+          if ($signed(now_ns + 32'd384 - claim_end[q]) < 0) claim_end[q] = now_ns + 32'd384;
           releases++;
         end
       end
@@ -578,6 +578,84 @@ module tb_ct_permit;
             "round %0d: the copy to port %0d behind a padded copy at a limit of %0d is stored", n, q, ShortLimits[n % 5]));
       claimed[q] = 1'b0;
       repeat (250) @(posedge clk);
+    end
+
+    // A copy at a limit of 296 bytes whose last word leaves for the editor 200 ns before its
+    // claimed end. A second copy to its port starts after the claimed end and its gap but before
+    // the release tail and its gap, and cuts through, because the earlier copy holds the port
+    // until the sooner of the two.
+    $display("tb_ct_permit: a copy at its limit released late and the next copy to its port");
+    for (int n = 0; n < 20; n++) begin
+      gft_decision_t first;
+      gft_decision_t second;
+      verdict_t v;
+      int unsigned q;
+      int lead;
+      int target;
+      logic [31:0] release_ns;
+      logic [31:0] start_ns;
+      q = $urandom_range(Ports - 1);
+      #1;
+      set_idle_ports();
+      first = '0;
+      first.ctx = CtxW'(n % Ports);
+      first.slot = 1'($urandom);
+      first.dest = MaskW'(1) << q;
+      first.tc = ClassW'($urandom_range(Classes - 1));
+      first.untag = MaskW'(1) << q;
+      first.frer_role = FrerNone;
+      first.trap = TrapNone;
+      port_cfg[q].ct_max_sdu[first.tc] = LenW'(296);
+      second = first;
+      second.ctx = CtxW'((n + 1) % Ports);
+      second.slot = 1'($urandom);
+      sof_cycle[first.ctx][first.slot] = cycle + CtCycleW'(1 + 2) - CtCycleW'(line_delay[first.ctx]);
+      in = first;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      v = judge(first, cycle, now_ns);
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ct_mask[q] && ct_claim_valid[q] && v.permit[q] && ct_claim[q] == v.claim[q] &&
+            ct_claim[q].wire_bytes == LenW'(312), $sformatf(
+            "round %0d: the copy to port %0d at its limit cuts through with a claim of %0d bytes", n, q,
+            ct_claim[q].wire_bytes));
+      claimed[q] = 1'b1;
+      claim_end[q] = v.claim[q].end_ns;
+
+      // Release the copy 200 ns before its claimed end
+      while ($signed(claim_end[q] - now_ns) > 200) @(posedge clk);
+      #1;
+      release_ns = now_ns;
+      ct_release[q] = 1'b1;
+      if ($signed(now_ns + 32'd384 - claim_end[q]) < 0) claim_end[q] = now_ns + 32'd384;
+      @(posedge clk);
+      #1;
+      ct_release = '0;
+
+      // Aim the second copy's start halfway between the claimed end and the release tail, gaps included
+      target = int'(v.claim[q].end_ns - now_ns) + 128 + int'(release_ns + 32'd384 - v.claim[q].end_ns) / 2;
+      lead = (target * 2) / 25 - StartSlack;
+      sof_cycle[second.ctx][second.slot] = cycle + CtCycleW'(1 + lead) - CtCycleW'(line_delay[second.ctx]);
+      in = second;
+      in_valid = 1'b1;
+      @(posedge clk);
+      #1;
+      in_valid = 1'b0;
+      v = judge(second, cycle, now_ns);
+      start_ns = now_ns + 32'(((lead + StartSlack) * 25 + 1) / 2);
+      check(lead >= 2 && lead <= 64 && $signed(start_ns - claim_end[q] - 32'd128) >= 0 &&
+            $signed(start_ns - release_ns - 32'd384 - 32'd128) < 0, $sformatf(
+            "round %0d: the second copy starts %0d ns after the claimed end and %0d ns after the release, lead %0d",
+            n, $signed(start_ns - claim_end[q]), $signed(start_ns - release_ns), lead));
+      @(posedge clk);
+      #1;
+      check(out_valid && out.ct_mask[q] && ct_claim_valid[q] && v.permit[q] && ct_claim[q] == v.claim[q], $sformatf(
+            "round %0d: the copy to port %0d behind a copy at its limit released late cuts through", n, q));
+      claimed[q] = 1'b0;
+      repeat (400) @(posedge clk);
     end
 
     foreach (reasons[r]) $display("tb_ct_permit: %0d copies %s", reasons[r], r);

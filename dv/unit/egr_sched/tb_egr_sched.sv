@@ -1963,6 +1963,133 @@ module tb_egr_sched;
     ct_cfg.soft_reset = 1'b0;
   endtask
 
+  function automatic longint unsigned later_lin(longint unsigned a, longint unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Watch the free time offered to cut-through for a jump after a pick
+  task automatic ct_free_steady(input string what, input int unsigned picks_before);
+    logic [31:0] settled;
+    for (int n = 0; n < 10 && ct_picks == picks_before; n++) @(negedge clk);
+    check(ct_picks == picks_before + 1, $sformatf("%s: stored frame picked", what));
+    repeat (2) @(negedge clk);
+    settled = ct_state.free_ns;
+    for (int n = 0; n < 6; n++) begin
+      @(negedge clk);
+      check(ct_state.free_ns == settled, $sformatf(
+            "%s: free time moved from %0d to %0d ns %0d cycles after the pick", what, settled,
+            ct_state.free_ns, n + 3));
+    end
+  endtask
+
+  // A copy at its limit whose last word leaves for the editor 100 ns before
+  // its claimed end, and a stored frame picked in the cycles behind that
+  task automatic ct_release_tests();
+    longint unsigned claim_end;
+    longint unsigned release_lin;
+    longint unsigned free_bound;
+    int unsigned picks_before;
+    $display("tb_egr_sched: cut-through copy at its limit released, stored frame picked behind it");
+    for (int c = 0; c < NumClasses; c++) begin
+      ct_head[c]  = '0;
+      ct_close[c] = now.lin + 64'd100_000_000;
+    end
+    repeat (20) @(negedge clk);
+    ct_hold = 1'b1;
+    @(negedge clk);
+    ct_claim.tc = ClassW'(NumClasses - 1);
+    ct_claim.start_ns = now.lin[31:0] + 32'd300;
+    ct_claim.end_ns = now.lin[31:0] + 32'd300 + 32'd2_496;
+    ct_claim.wire_bytes = LenW'(312);
+    claim_end = now.lin + 64'd2_796;
+    ct_claim_valid = 1'b1;
+    @(negedge clk);
+    ct_claim_valid = 1'b0;
+    ct_hold = 1'b0;
+
+    // Start the copy on time
+    while (now.lin < claim_end - 64'd2_496) @(negedge clk);
+    ct_free_valid = 1'b0;
+    ct_start = 1'b1;
+    @(negedge clk);
+    ct_start = 1'b0;
+
+    // Release it and queue the stored frame in the same cycle
+    while (now.lin < claim_end - 64'd100) @(negedge clk);
+    picks_before = ct_picks;
+    release_lin = now.lin;
+    ct_release = 1'b1;
+    ct_put(0, 60);
+    ct_release = 1'b0;
+    ct_free_steady("release", picks_before);
+    // The stored frame's P is the later of its reach and the copy's claimed end with its gap
+    free_bound = later_lin(claim_end + 64'(u_ct.GapNs), ct_pick_lin + 64'(u_ct.PickToWireNs)) +
+        64'((64 + 8) * 8) + 64'(u_ct.GapNs);
+    check($signed(ct_state.free_ns - 32'(free_bound)) <= 0, $sformatf(
+          "release: free time %0d ns after the stored frame's projected end",
+          $signed(ct_state.free_ns - 32'(free_bound))));
+    $display("tb_egr_sched: release %0d ns before the claimed end, stored frame picked %0d ns after it",
+             claim_end - release_lin, ct_pick_lin - release_lin);
+    check(ct_pick_lin <= release_lin + 64'd50, "release: stored frame picked within 4 cycles of the release");
+    while (now.lin < claim_end) @(negedge clk);
+    ct_free_valid = 1'b1;
+    @(negedge clk);
+    ct_start = 1'b1;
+    @(negedge clk);
+    ct_start = 1'b0;
+    repeat (5) @(negedge clk);
+    check(u_ct.pend_count == 0, "release: stored frame started after the copy");
+    repeat (100) @(negedge clk);
+
+    // A frame picked while the MAC is free, whose Start comes a cycle before
+    // its P, and a second frame picked while the MAC's free time from now
+    // passes that P. The second pick lands only where the pick window is
+    // longer than the span of the first frame and the cycles to its P.
+    $display("tb_egr_sched: frame picked while the free MAC's time passes the P of a frame not yet started");
+    if (u_ct.WindowNs < 32'd760 + 32'd60) begin
+      $display("tb_egr_sched: not run on this build, the pick window of %0d ns is shorter than 820 ns",
+               u_ct.WindowNs);
+    end else begin
+      longint unsigned first_at;
+      picks_before = ct_picks;
+      ct_put(0, 60);
+      for (int n = 0; n < 20 && ct_picks == picks_before; n++) @(negedge clk);
+      check(ct_picks == picks_before + 1, "free MAC: first frame picked");
+      first_at = now.lin + 64'($signed(u_ct.u_proj.pend_start[0] - now.lin[31:0]));
+      while (now.lin + 64'd60 < first_at) @(negedge clk);
+      picks_before = ct_picks;
+      fork
+        begin
+          // Start the first frame a cycle before its P
+          while (now.lin + 64'd13 < first_at) @(negedge clk);
+          ct_free_valid = 1'b0;
+          ct_start = 1'b1;
+          @(negedge clk);
+          ct_start = 1'b0;
+        end
+        begin
+          ct_put(1 % NumClasses, 60);
+          ct_free_steady("free MAC", picks_before);
+        end
+      join
+      $display("tb_egr_sched: second frame picked %0d ns ahead of the first frame's P",
+               longint'(first_at) - longint'(ct_pick_lin));
+      check(ct_pick_lin < first_at, "free MAC: second frame picked before the first one started");
+      repeat (20) @(negedge clk);
+      ct_free_valid = 1'b1;
+      ct_start = 1'b1;
+      @(negedge clk);
+      ct_start = 1'b0;
+      repeat (5) @(negedge clk);
+      check(u_ct.pend_count == 0, "free MAC: both frames started");
+    end
+    for (int c = 0; c < NumClasses; c++) ct_head[c] = '0;
+    @(negedge clk);
+    ct_cfg.soft_reset = 1'b1;
+    repeat (5) @(negedge clk);
+    ct_cfg.soft_reset = 1'b0;
+  endtask
+
   // Preemptable frames behind a hold on one scheduler. The line model sends
   // one preemptable frame at a time, without boundaries, stops it while the
   // hold lasts and sends a waiting express frame between two preemptable
@@ -3085,6 +3212,8 @@ module tb_egr_sched;
     end
 
     ct_tests();
+
+    ct_release_tests();
 
     hold_tests();
 

@@ -2014,7 +2014,7 @@ module tb_egr_sched;
     @(negedge clk);
     ct_start = 1'b0;
 
-    // Release it and queue the stored frame in the same cycle
+    // Release it and queue the stored frame a cycle later
     while (now.lin < claim_end - 64'd100) @(negedge clk);
     picks_before = ct_picks;
     release_lin = now.lin;
@@ -2051,6 +2051,7 @@ module tb_egr_sched;
                u_ct.WindowNs);
     end else begin
       longint unsigned first_at;
+      longint unsigned start_lin;
       picks_before = ct_picks;
       ct_put(0, 60);
       for (int n = 0; n < 20 && ct_picks == picks_before; n++) @(negedge clk);
@@ -2062,6 +2063,7 @@ module tb_egr_sched;
         begin
           // Start the first frame a cycle before its P
           while (now.lin + 64'd13 < first_at) @(negedge clk);
+          start_lin = now.lin;
           ct_free_valid = 1'b0;
           ct_start = 1'b1;
           @(negedge clk);
@@ -2074,7 +2076,7 @@ module tb_egr_sched;
       join
       $display("tb_egr_sched: second frame picked %0d ns ahead of the first frame's P",
                longint'(first_at) - longint'(ct_pick_lin));
-      check(ct_pick_lin < first_at, "free MAC: second frame picked before the first one started");
+      check(ct_pick_lin < start_lin, "free MAC: second frame picked before the first one started");
       repeat (20) @(negedge clk);
       ct_free_valid = 1'b1;
       ct_start = 1'b1;

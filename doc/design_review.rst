@@ -451,6 +451,39 @@ row names the test that covers it.
      - ``egr_share`` unit test, phase of held resends, on the three builds,
        which fails on the earlier reader with ``end_has_frame`` and more
        than three words after an early end.
+   * - 14
+     - A 296-byte frame cuts through at a queue max SDU of 296 bytes, and a
+       64-byte frame from another port 200 to 208 cycles later is stored
+       (``CT_DELAY`` 64, 8-port build). The copy's last word leaves for the
+       frame editor about 200 ns before its P + W, and the scheduler then set
+       the end of the line to the release tail, 584 ns on, which lay past
+       P + W and its gap. The stored frame, picked within the three cycles
+       that the projection takes, got a P before that end, and the assertion
+       ``pick_tail_is_latest`` failed. The permission also moved the port's
+       claimed end out to its own release tail of 384 ns.
+     - Fixed. A release ends the copy at the earlier of its claimed end and
+       the release tail, in the scheduler and in the permission
+       (Permission).
+     - ``make top TEST=ct_queue_sdu_stomp`` on the 8-port build, the
+       ``egr_sched`` unit test's phase of a copy at its limit released
+       100 ns before its claimed end, and the ``ct_permit`` unit test's
+       phase of a copy at its limit released late, which fail on the
+       earlier RTL.
+   * - 15
+     - Under the line-rate RECOVER load of ``buf_end_queue_runts`` on the
+       16-port build, a 64-byte frame was picked while an earlier pick had
+       not yet started and the MAC was idle. The MAC's free time, the time
+       now plus its 64 ns of Start slack, had passed the earlier pick's P
+       in the last cycles before its Start, so the end of the line moved
+       later between the two picks and ``pick_tail_is_latest`` failed on
+       port 1. The earlier frame started before its P.
+     - Fixed. A pick not yet started counts from its own P while the MAC
+       is free (Guard band). Only the 16-port build picks far enough ahead
+       for a second pick to land there.
+     - ``make top TEST=buf_end_queue_runts`` on the 16-port build, and the
+       ``egr_sched`` unit test's phase of a frame picked while the free
+       MAC's time passes the P of a frame not yet started, which runs on
+       the 16-port build only and fails there on the earlier RTL.
 
 Cut-through path review
 -----------------------

@@ -293,10 +293,7 @@ Open faults
   line-rate RECOVER load on every other port). Every frame left once and
   every runt counted once on the 8- and 16-port builds, but the longest
   wait of a FRER end message was 3 and 15 cycles, far below the bound of
-  Lanes and waits, so the case did not reach the full end queue. On the
-  16-port build the scheduler's assertion ``pick_tail_is_latest`` failed
-  once on port 1 in that run, so the case fails there. Its cause was not
-  analysed.
+  Lanes and waits, so the case did not reach the full end queue.
 * The end queue of a port context holds 6, 11 and 20 ended frames on the
   3-, 8- and 16-port builds (Buffer admission), but FRER keeps records for
   only 1 + 5 + 3 frames in flight on each port context (Copies and
@@ -315,16 +312,16 @@ Open faults
   messages each wait their full bound, with 24-byte frames that end bad
   about 27 cycles apart behind them, at most 4, 5 and 10 ended frames were
   held on the 3-, 8- and 16-port builds. Found by reasoning.
-* The scheduler's assertion ``pick_tail_is_latest`` also failed on port 6
-  of the 8-port build in ``make top TEST=ct_queue_sdu_stomp``, with
-  ``CT_DELAY`` 64 and a queue max SDU of 296 bytes. A 296-byte frame from
-  port 0 cut through, a 64-byte frame from port 1 started 200, 204 or 208
-  cycles later, and its copy was stored. Every frame left whole and as the
-  model has it. The stored frame is picked close to the cycle in which the
-  copy leaves the egress FIFO, and the line end set at that release can lie
-  later than the claimed end of a copy at its limit. This reading was not
-  checked in the scheduler's RTL. The case fails on the 8-port build for
-  that reason alone, and passes on the 16-port build.
+* The scheduler keeps the state of one cut-through claim a port (its end,
+  and whether its copy has started), and the permission keeps one claimed
+  end a port. A later copy to a port can be claimed while the earlier one
+  is still to start or still leaves its delay line, when ``CT_DELAY``
+  leaves a lead of about 25 cycles or more. The earlier copy's Start is
+  then taken for the later copy's, and the earlier copy's release pulls
+  the end of the express line, and the claimed end held against the next
+  decision, in to its own release tail, before the later copy's end. A
+  stored frame picked after that release can be projected to start before
+  the later copy ends. Found by reasoning, with no test.
 * The ingress close bound of Buffer admission is now derived as the sum of
   the wheel wait and the grant rounds, 2W + 3 (2N + 1) + 4 cycles (41, 87
   and 167 cycles), because the last beat of a frame whose last word opens a

@@ -609,7 +609,12 @@ Transmit path
   (``abort_now``) and the hand-back (``withhold``). The projection takes
   three cycles, and a pick writes its own tail into every stage at once, so
   it is exact from the cycle after the pick. Between picks it lags the
-  line by three cycles, which leaves it later than the line. Its checks
+  line by three cycles, which leaves it later than the line, because
+  outside a cut-through claim the line's end never moves later between
+  picks. A released copy ends at the
+  earlier of its claimed end and the release tail, and while the MAC is
+  free a pick not yet started counts from its own first byte rather than
+  from the MAC's Start slack. Its checks
   compare the projection with a walk of the picks in order, hold every
   Start to its projection, with the preemptable mPacket on the line, and
   bound the MAC's drop after a hand-back. The scheduler's own check
@@ -728,7 +733,8 @@ below as ``cycle``.
   class c has a stored copy to q not yet enqueued. The writers show a
   decision there from the second cycle after its ``dec_valid``, and the
   permission samples them a cycle ahead of its judgement, so it adds the
-  stored copies of its own last three decisions itself.
+  stored copies of its own last three decisions itself. A ``ct_release[q]``
+  ends the port's claim at the earlier of its claimed end and 384 ns on.
 
 ``gft_ct_egress`` (one per port)
   Arms on a decision with its port in ``dec.ct_mask``, takes the copy's words

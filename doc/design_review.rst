@@ -456,7 +456,7 @@ row names the test that covers it.
        64-byte frame from another port 200 to 208 cycles later is stored
        (``CT_DELAY`` 64, 8-port build). The copy's last word leaves for the
        frame editor about 200 ns before its P + W, and the scheduler then set
-       the end of the line to the release tail, 584 ns on, which lay past
+       the end of the line to the release tail, 572 ns on, which lay past
        P + W and its gap. The stored frame, picked within the three cycles
        that the projection takes, got a P before that end, and the assertion
        ``pick_tail_is_latest`` failed. The permission also moved the port's

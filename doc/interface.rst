@@ -1289,21 +1289,52 @@ otherwise. The 16,800 ns cover 400 ns from pick to wire, the longest frame
 (16,328 ns) and the margin, so the fit of every head is judged against its
 true close. In the cycle in which the class opens, ``open_until`` still
 holds a time at or before the time, so the class is not eligible in that
-cycle. A list of 100 ns entries can close a class every 200 ns, which is
-102 closes in the 20,480 ns that the engine looks ahead, and the rule holds
-however often a class closes. The bound is never later than the true close.
-In the 20,480 ns after a swap's commit resolves or a step applies, the
-engine reads the list again from its next entry, and a bound can lie short
-of the 16,800 ns until it has read that far.
+cycle. The bound is never later than the true close.
+
+The engine reads its list ahead of the time with a walker that stays
+20,480 ns ahead, and it keeps for every class the windows that the walker
+has passed. A window is kept when it lasts 601 ns or more, because no frame
+fits a shorter one (the shortest W of 576 ns and the margin). A class that
+opens in a kept window takes its close from there, and a class whose window
+is still open at the walker is carried on by the walker. The rule above
+therefore holds in every list, however often a class closes. In a window
+shorter than 601 ns, ``open_until`` is at least the end of the entry in
+which the class opened (or the change time of a swap, when that comes
+first), and it is exact when the window is that one entry.
+
+A class can close once in every 101 ns, with a cycle time of 101 ns, an
+entry of 100 ns that opens it and a last entry truncated to 1 ns. That is
+203 closes in the 20,480 ns, which no queue of closes can hold, so the
+engine keeps windows instead. At most 37 windows of 601 ns or more lie
+between the time and the walker: the window at the time, 34 in the
+20,480 ns, and 2 passed by the walker's reads that are still in flight when
+it reaches the 20,480 ns. Each class keeps 37, so no window is dropped.
 
 =========================  =========  =========  ==========
 Build                      3 ports    8 ports    16 ports
 =========================  =========  =========  ==========
 Classes with a bound       2          8          4
-Closes queued per class    32         32         32
-Closes per class, at most  102        102        102
+Windows kept per class     37         37         37
+Closes per class, at most  203        203        203
 in 20,480 ns
 =========================  =========  =========  ==========
+
+The walker reads one entry in every cycle in which the list RAM is not
+taken by the engine's trackers or by a write or read of the admin list. At
+the end of each cycle of the list it drops the rows read ahead and needs
+two more cycles before it reads entry 0 again. While it is 20,480 ns ahead
+it only keeps pace with the time. After a swap's commit resolves or a step
+applies, the walker starts again from the engine's next entry, and until it
+has read 16,800 ns ahead the bound of a class that is open lies at the end
+of the entries it has read, short of the 16,800 ns but never after the
+close. The walker gains the list time it reads less the time that passes.
+On a list of 100 ns entries it reads seven entries in every eight cycles
+and is 16,800 ns ahead after about 2.8 us. On a list of two entries with a
+cycle time of 101 ns it needs up to six cycles (75 ns) for each cycle of
+the list, and it is 16,800 ns ahead only after about 48 us. In that window
+the second check of Guard band is not met, because the head of a class
+that is open can wait beyond 400 ns when its fit needs a close further
+ahead than the walker has read. This is listed on the Known issues page.
 
 While the express context of a port has nothing to read, its reader reads
 ahead the frame table row and first beat of one head frame. It takes the
@@ -1347,6 +1378,9 @@ head never delays an express pick. For verification this gives two checks:
   before a preemptable head has begun in the merge sublayer, that head
   starts by its bound of Preemption contexts instead, which that express
   frame or copy moves.
+  The check is not met while the gate engine's walker has yet to read
+  16,800 ns ahead after a swap's commit resolves or a step applies (see
+  Guard band).
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -2958,9 +2992,9 @@ FRER state copy          1R 1W       Header lane read 0.36 (1 under runts), writ
                                      with every write of the row
 FRER header counts and   2 x 1R 1W   Header lane read and write 0.36 (1 under runts),     1 + 1
 sequence numbers                     outcome lane read of the second copy                 each
-GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
-                                     walker 0.125 on average, rescan and CPU writes in
-                                     the rest
+GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, 0.25 at cycles     1
+                                     of 101 ns, look-ahead walker as much and more
+                                     after a restart, CPU writes in the rest
 Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
                                      per cycle (read and write), software reads in
                                      place of a flush read

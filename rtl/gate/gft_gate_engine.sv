@@ -56,7 +56,6 @@ module gft_gate_engine
     OwnShadow,
     OwnFirst,
     OwnAdmin,
-    OwnRescan,
     OwnWalk
   } owner_e;
 
@@ -81,7 +80,6 @@ module gft_gate_engine
   logic [GclIdxW-1:0] main_idx;
   logic [GclIdxW-1:0] shadow_idx;
   logic [GclIdxW-1:0] admin_rd_idx;
-  logic [GclIdxW-1:0] rescan_idx;
   logic [GclIdxW-1:0] walk_idx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic main_req;
@@ -92,9 +90,6 @@ module gft_gate_engine
   gft_gcl_epoch_t shadow_epoch;
   logic first_req;
   logic admin_rd_pending;
-  logic rescan_req;
-  logic rescan_bank;
-  gft_gcl_epoch_t rescan_epoch;
   logic walk_req;
   logic walk_bank;
   gft_gcl_epoch_t walk_epoch;
@@ -103,9 +98,7 @@ module gft_gate_engine
   logic grant_first;
   logic grant_write;
   logic grant_read;
-  logic grant_rescan;
   logic grant_walk;
-  logic rescan_turn;
 
   // Trackers
   gft_gcl_track_t main_state;
@@ -192,23 +185,7 @@ module gft_gate_engine
   assign gcl_wr_ready = !clearing && !main_req && !shadow_req && !first_req;
   assign grant_write = gcl_wr_ready && gcl_wr_valid;
   assign grant_read = gcl_wr_ready && !gcl_wr_valid && admin_rd_pending;
-  assign grant_rescan = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && rescan_req &&
-      (!walk_req || rescan_turn);
-  assign grant_walk = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && walk_req &&
-      (!rescan_req || !rescan_turn);
-
-  // Alternate the walker and the rescan while both read
-  // The rescan also refills the queues of closes and can read for long
-  // stretches, and the walker must still keep its lead on the time.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rescan_turn <= 1'b0;
-    end else if (grant_rescan) begin
-      rescan_turn <= 1'b0;
-    end else if (grant_walk) begin
-      rescan_turn <= 1'b1;
-    end
-  end
+  assign grant_walk = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && walk_req;
 
   assign admin_bank = !main_state.list.bank;
 
@@ -227,8 +204,6 @@ module gft_gate_engine
       ram_addr = {admin_bank, gcl_wr.idx[IdxW-1:0]};
     end else if (grant_read) begin
       ram_addr = {admin_bank, admin_rd_idx[IdxW-1:0]};
-    end else if (grant_rescan) begin
-      ram_addr = {rescan_bank, rescan_idx[IdxW-1:0]};
     end else if (grant_walk) begin
       ram_addr = {walk_bank, walk_idx[IdxW-1:0]};
     end else if (clearing) begin
@@ -284,12 +259,11 @@ module gft_gate_engine
     end else begin
       s1_valid <= ram_req && !ram_we;
       s1_epoch <= grant_main ? main_epoch : grant_shadow ? shadow_epoch :
-          grant_first ? first_epoch : grant_rescan ? rescan_epoch : walk_epoch;
+          grant_first ? first_epoch : walk_epoch;
       if (grant_main) s1_owner <= OwnMain;
       else if (grant_shadow) s1_owner <= OwnShadow;
       else if (grant_first) s1_owner <= OwnFirst;
       else if (grant_read) s1_owner <= OwnAdmin;
-      else if (grant_rescan) s1_owner <= OwnRescan;
       else s1_owner <= OwnWalk;
       s2_valid <= s1_valid;
       s2_owner <= s1_owner;
@@ -581,13 +555,6 @@ module gft_gate_engine
       .walk_grant      (grant_walk),
       .walk_valid      (s2_valid && (s2_owner == OwnWalk)),
       .walk_tag_epoch  (s2_epoch),
-      .rescan_req      (rescan_req),
-      .rescan_bank     (rescan_bank),
-      .rescan_idx      (rescan_idx),
-      .rescan_epoch    (rescan_epoch),
-      .rescan_grant    (grant_rescan),
-      .rescan_valid    (s2_valid && (s2_owner == OwnRescan)),
-      .rescan_tag_epoch(s2_epoch),
       .rd_row          (row),
       .open_until      (gate.open_until)
   );
@@ -667,7 +634,7 @@ module gft_gate_engine
 
   one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {grant_main, grant_shadow, grant_first, grant_write, grant_read, grant_rescan, grant_walk}
+      {grant_main, grant_shadow, grant_first, grant_write, grant_read, grant_walk}
   ));
 
 

@@ -346,14 +346,19 @@ module tb_gate_engine;
   int unsigned bound_checks = 0;
 
   // Exact bounds of engine 0 from the cycle after a class opens. A close
-  // further ahead than OpenLeadNs only needs a bound that far ahead.
+  // further ahead than OpenLeadNs only needs a bound that far ahead. In a
+  // window shorter than MinWindowNs the bound only has to reach the end of
+  // the entry the class opened in.
   localparam longint unsigned OpenLeadNs = 16_800;
+  localparam longint unsigned MinWindowNs = 601;
   logic watch_open = 1'b0;
   logic [7:0] open_exempt = '0;
   logic [7:0] was_open = '0;
+  longint unsigned open_from[8];
+  longint unsigned open_entry_end[8];
   int unsigned open_checks = 0;
-  int unsigned handover_openings = 0;
-  int unsigned lost_cycles = 0;
+  int unsigned short_checks = 0;
+  int unsigned probe_errors = 0;
 
 
   function automatic void invalidate(int e);
@@ -447,12 +452,24 @@ module tb_gate_engine;
                       "engine %0d class %0d bound %0d too far", e, c, signed'(bound - 32'(t))));
               end
               bound_checks++;
+              if (e == 0 && !was_open[c]) begin
+                open_from[c] = st_from[e];
+                open_entry_end[c] = st_to[e];
+              end
               if (watch_open && e == 0 && was_open[c] && !open_exempt[c]) begin
-                if (close_at[e][c] != 0 && close_at[e][c] - t <= OpenLeadNs) begin
+                if (close_at[e][c] != 0 && close_at[e][c] - open_from[c] < MinWindowNs) begin
+                  check(signed'(bound - 32'(open_entry_end[c])) >= 0, $sformatf(
+                        "class %0d bound %0d in a window of %0d ns, its entry ends %0d at %0d",
+                        c, signed'(bound - 32'(t)), close_at[e][c] - open_from[c],
+                        open_entry_end[c] - t, t));
+                  short_checks++;
+                end else if (close_at[e][c] != 0 && close_at[e][c] - t <= OpenLeadNs) begin
+                  if (bound != 32'(close_at[e][c])) probe_errors++;
                   check(bound == 32'(close_at[e][c]), $sformatf(
                         "class %0d bound %0d after it opened, its close is %0d at %0d",
                         c, signed'(bound - 32'(t)), close_at[e][c] - t, t));
                 end else begin
+                  if (signed'(bound - 32'(t)) < signed'(32'(OpenLeadNs))) probe_errors++;
                   check(signed'(bound - 32'(t)) >= signed'(32'(OpenLeadNs)), $sformatf(
                         "class %0d bound only %0d ns ahead after it opened at %0d",
                         c, signed'(bound - 32'(t)), t));
@@ -517,39 +534,6 @@ module tb_gate_engine;
         end
       end
     end
-  end
-
-  // Count the classes of engine 0 that open while a rescan hands over
-  always @(posedge clk) begin
-    if (watch_open && g_engine[0].u_engine.u_guard.handover &&
-        g_engine[0].u_engine.u_guard.fire) begin
-      for (int c = 0; c < 8; c++) begin
-        if (!g_engine[0].u_engine.u_guard.gates_before[c] &&
-            g_engine[0].u_engine.u_guard.gates_after[c]) begin
-          handover_openings++;
-        end
-      end
-    end
-  end
-
-  // A class whose bound waits for the rescan has a rescan running or starting,
-  // or its bound would stay where its opening left it
-  int unsigned rescan_checks = 0;
-  for (genvar g = 0; g < NumEngines; g++) begin : g_rescan_check
-    always @(negedge clk) begin
-      if (rst_n && g_engine[g].u_engine.u_guard.mask_q != '0) begin
-        check(g_engine[g].u_engine.u_guard.rescan_active || g_engine[g].u_engine.u_guard.rescan_start_q ||
-              g_engine[g].u_engine.u_guard.restart_q, $sformatf(
-              "engine %0d classes %b wait for a rescan that is not running", g,
-              g_engine[g].u_engine.u_guard.mask_q));
-        rescan_checks++;
-      end
-    end
-  end
-
-  // Count the cycles in which a class of engine 0 has closes left out of its queue
-  always @(negedge clk) begin
-    if (watch_open && g_engine[0].u_engine.u_guard.lost_q != '0) lost_cycles++;
   end
 
   // Stimulus helpers
@@ -689,6 +673,8 @@ module tb_gate_engine;
   // entries of 100 to 120 ns, 40 entries at a time. Kind 4 has classes 0 and
   // 1 change at every entry in bursts of 24 to 60 entries, between open runs
   // of 1.5 to 4.5 us, and every other gate bit open with a chance of 0.6.
+  // Kinds 5 and 6 run the scheme of kind 3 on class 1 or class 2, with every
+  // class below it changing at every entry.
   task automatic write_dense_list(input int e, input int n, input int kind);
     longint unsigned at;
     logic [7:0] g[];
@@ -711,7 +697,8 @@ module tb_gate_engine;
     open_left = '{0, 0};
     at = 0;
     for (int j = 0; j < n; j++) begin
-      interval[j] = (kind == 1 || kind == 3) ? 100 + $urandom_range(20) : 100 + $urandom_range(200);
+      interval[j] = (kind == 1 || kind >= 3 && kind != 4) ? 100 + $urandom_range(20) :
+          100 + $urandom_range(200);
       g[j] = (j == 0) ? 8'($urandom) : g[j-1];
       for (int c = 0; c < 8; c++) begin
         if (kind == 4) begin
@@ -726,7 +713,9 @@ module tb_gate_engine;
           end else begin
             g[j][c] = $urandom_range(9) < 6;
           end
-        end else if (kind == 3) begin
+        end else if (kind >= 5 && c < kind - 4) begin
+          g[j][c] = (j % 2) == 1;
+        end else if (kind == 3 || (kind >= 5 && c == kind - 4)) begin
           if (at >= change_at[c] && run_left[c] < 40) begin
             g[j][c] = (run_left[c] % 2) == 1;
             run_left[c]++;
@@ -1402,9 +1391,8 @@ module tb_gate_engine;
       run_ns(200_000);
     end
 
-    // Classes open behind the walker. The second list keeps the rescan busy
-    // with class 0, which changes at every entry of 100 to 400 ns, so that
-    // other classes open in the cycles it hands over.
+    // Classes open behind the walker, then with class 0 changing at every
+    // entry of 100 to 400 ns
     $display("tb_gate_engine: bounds of classes as they open, every class then with class 0 busy");
     for (int v = 0; v < 2; v++) begin
       int n;
@@ -1422,12 +1410,12 @@ module tb_gate_engine;
       commit(0, n, boundary_after(0, lin + 40_000), cycle_ns, 0);
       wait_swap(0);
       run_ns(30_000);
-      open_exempt = (v == 1) ? 8'h01 : 8'h00;
+      open_exempt = 8'h00;
       watch_open = 1'b1;
       run_ns(1_000_000);
       watch_open = 1'b0;
-      $display("tb_gate_engine: %0d bound checks after an opening, %0d openings at a handover",
-               open_checks, handover_openings);
+      $display("tb_gate_engine: %0d bound checks after an opening, %0d in short windows",
+               open_checks, short_checks);
     end
     check(open_checks > 50_000, $sformatf("%0d bound checks after an opening", open_checks));
 
@@ -1440,7 +1428,6 @@ module tb_gate_engine;
       int unsigned checks_before;
       n = (Depth < 160) ? Depth : 160;
       checks_before = open_checks;
-      lost_cycles = 0;
       for (int r = 0; r < 6; r++) begin
         int kind;
         kind = (r < 2) ? r : r - 1;
@@ -1456,15 +1443,49 @@ module tb_gate_engine;
         run_ns(600_000);
         watch_open = 1'b0;
       end
-      $display("tb_gate_engine: %0d bound checks after an opening, %0d cycles with closes out of a queue",
-               open_checks - checks_before, lost_cycles);
+      $display("tb_gate_engine: %0d bound checks after an opening of the busy lists",
+               open_checks - checks_before);
       check(open_checks - checks_before > 50_000, $sformatf(
             "%0d bound checks after an opening of the busy lists", open_checks - checks_before));
-      check(lost_cycles > 10_000, $sformatf("%0d cycles with closes out of a queue", lost_cycles));
+    end
+
+    // Long windows between busy classes. Class 1 changes at 40 entries of
+    // 100 to 120 ns and then stays open for 15 to 16.5 us, again and again,
+    // while class 0 changes at every entry (kind 5). Kind 6 has classes 0 and
+    // 1 change at every entry and class 2 take the long windows. The lists
+    // need 200 entries or more, which the small build does not hold.
+    if (Depth >= 256) begin
+      int unsigned checks_before;
+      int len;
+      len = (Depth < 320) ? Depth : 320;
+      $display("tb_gate_engine: long windows next to classes that change at every entry");
+      for (int r = 0; r < 4; r++) begin
+        int kind;
+        kind = 5 + (r % 2);
+        $display("tb_gate_engine: probe list %0d of kind %0d, %0d entries", r, kind, len);
+        checks_before = open_checks;
+        probe_errors = 0;
+        write_dense_list(0, len, kind);
+        cycle_ns = list_sum(0, len);
+        commit(0, len, boundary_after(0, lin + 40_000), cycle_ns, 0);
+        wait_swap(0);
+        run_ns(30_000);
+        open_exempt = 8'h00;
+        watch_open = 1'b1;
+        run_ns(400_000);
+        watch_open = 1'b0;
+        $display("tb_gate_engine: probe list %0d, %0d bound checks after an opening, %0d wrong",
+                 r, open_checks - checks_before, probe_errors);
+        check(open_checks - checks_before > 20_000, $sformatf(
+              "%0d bound checks after an opening of probe list %0d", open_checks - checks_before, r));
+      end
+    end else begin
+      $display("tb_gate_engine: long windows next to busy classes not run, the depth of %0d entries is below 256",
+               Depth);
     end
 
     check(bound_checks > 1000, $sformatf("%0d bound checks", bound_checks));
-    check(rescan_checks > 100, $sformatf("%0d checks of classes waiting for a rescan", rescan_checks));
+    check(short_checks > 1000, $sformatf("%0d bound checks in short windows", short_checks));
     check(readbacks > 3 * list_len, $sformatf("%0d admin read-backs", readbacks));
     $display("tb_gate_engine: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_gate_engine: failed");

@@ -2016,8 +2016,12 @@ against the RTL, have no test and are listed in the known issues.
        can wait far beyond the 400 ns of the second check of Guard band.
        Either the check excludes that window or the lag is bounded by a
        stated read rate.
-     - Open.
-     - The second check of Guard band would fail. No test is named.
+     - Answered in the specification. Guard band now gives the walker's
+       read rate and derives the lag from it: about 2.8 us on a list of
+       100 ns entries and up to about 48 us on cycles of 101 ns with two
+       entries. The second check of Guard band is not met in that window,
+       which is written there and listed as a target missed.
+     - None. The figures are derived, not measured.
    * - NCR-09
      - Medium
      - The figure of at most 102 closes a class in 20,480 ns is wrong. A
@@ -2031,8 +2035,16 @@ against the RTL, have no test and are listed in the known issues.
        the bound is exact however often a class closes has no figure to
        test against. The change's description speaks of sixteen closes a
        queue where the table gives 32.
-     - Open.
-     - None.
+     - Mended. The true figure is one close in 101 ns, 203 in the
+       20,480 ns (a cycle of 101 ns with a last entry truncated to 1 ns),
+       which no queue of 32 holds. The queues of closes and the refill
+       are gone. Each class keeps the windows of 601 ns or more that the
+       walker passed, at most 37, and Guard band gives the walker's read
+       rate and the RAM budget of 0.25 a cycle at cycles of 101 ns. The
+       bound is exact from the cycle after every opening in a window of
+       601 ns or more, and no frame fits a shorter one.
+     - ``make unit U=gate_engine``, phase of long windows next to classes
+       that change at every entry, on the 8- and 16-port builds.
    * - NCR-10
      - Medium
      - On the 16-port build every port's list alternates 100 ns entries

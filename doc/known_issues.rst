@@ -91,14 +91,20 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is about 55,000 cells (55,400 with 7,345 registers on
-  the default build in ``make synth-one SYNTH_TOP=gft_gate_engine`` on
-  commit ``01d0d51``, from 50,753 with queues of sixteen 32-bit closes per
-  class and 27,743 before the queues), most of it in the guard band's
-  per-class bounds, queues of closes and scanners and in the two trackers.
-  The refill of the queues, which now hold 32 closes of 16 bits a class,
-  added 4,647 cells. The per-class bounds and queues are held in flops, and
-  moving them into a RAM was not tried.
+* Each gate engine is about 78,000 cells (78,249 with 12,337 registers on
+  the default build in ``make synth-one SYNTH_TOP=gft_gate_engine``, from
+  55,679 with 7,345 registers with the queues of 32 closes and their
+  refill). Most of it lies in the guard band's windows, 37 a class of two
+  16-bit times each, and in the two trackers. The windows are held in
+  flops, and moving them into a RAM was not tried.
+* After a swap's commit resolves or a step applies, the second check of
+  Guard band (a head that fits starts within 400 ns on an idle port) is
+  not met until the gate engine's walker has read 16,800 ns ahead, because
+  the bound of an open class lies at the end of what the walker has read.
+  By the read rate stated in Guard band this takes about 2.8 us on a list
+  of 100 ns entries and up to about 48 us on a list of two entries with a
+  cycle time of 101 ns. These figures are derived from the read rate and
+  were not measured, and no test checks the second check in that window.
 * ``gft_frer`` meets the clock only with a setup margin of 0.4 ns set for
   its layout, with 0.10 ns of slack at the slow corner and 132,159 routed
   cells on commit ``959b81a``, from 94,732 before, because FRER's commits now
@@ -377,16 +383,6 @@ Open faults
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
-* A lost class can still see its bound lag when another class keeps the
-  refill busy. With class 0 changing at every entry of 100 to 120 ns
-  throughout a list and class 1 changing at 40 entries and then staying
-  open for 15 to 16.5 us, again and again, class 1's bound after it opened
-  was 9,336 ns ahead where its close lay 13,517 ns ahead, and it reached the
-  close only as the rescan read on. Class 0 restarts the rescan every few
-  closes, so the rescan is seldom far enough ahead when class 1's queue
-  runs dry. No byte leaves under a closed gate. Found with a probe list in
-  ``make unit U=gate_engine`` that is not part of the suite. A second
-  scanner for the refill, or a deeper queue, was not tried.
 * ``make top TEST=guard_dense_closes`` fails on the default build with
   seed 1: 7 of its 8 rounds broke the head rule (42 failed checks), and
   the RTL before the refill fails the same 7 rounds (44 failed checks), so
@@ -416,8 +412,8 @@ Open faults
 
 * Findings NCR-01 to NCR-16 of the design review of this release's guard
   band refill, read-ahead at the next change, FRER wait, end queue depth
-  and cut-through limit were found from the specification alone and are
-  open, with no test. Three are High. FRER keeps 9 records in flight a
+  and cut-through limit were found from the specification alone. Apart
+  from NCR-08 and NCR-09 they are open, with no test. Three are High. FRER keeps 9 records in flight a
   port context, fewer than the deeper end queue can hold ahead of a
   header, so a good number can be discarded while the writer is within
   its queues (NCR-01). The end queue is sized on bad frames at least 26
@@ -426,9 +422,9 @@ Open faults
   write can both pass (NCR-03). The Medium ones are a max SDU rewritten
   mid-frame (NCR-04), a soft reset with a full end queue (NCR-05), the
   one-bit mark of a row write (NCR-06), a resend that never fits again
-  (NCR-07), the bound's lag after a commit or step (NCR-08), the rate of
-  closes and of the refill (NCR-09) and the frame table reads of a
-  read-ahead that follows the next change (NCR-10).
+  (NCR-07) and the frame table reads of a read-ahead that follows the
+  next change (NCR-10). NCR-08 and NCR-09 are answered in Guard band, and
+  the lag of NCR-08 is listed above as a target missed.
 
 Verification gaps
 -----------------

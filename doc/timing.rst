@@ -919,8 +919,7 @@ whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
 whole and as ``gft_frer_records`` and ``gft_frer_update``.
 ``gft_gate_engine`` is laid out whole and as its guard band
-(``gft_gcl_guard``), whose queues of 32 closes per class and their refill
-took its routed cells from 13,427 to 49,501.
+(``gft_gcl_guard``), which holds most of its cells in per-class queues.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6

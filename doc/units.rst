@@ -803,26 +803,19 @@ Time and gates
   Inside, one tracker (``gft_gcl_tracker``) follows the list on the time
   and a second one on the stepped time while a step is pending, placed
   there by ``gft_gcl_step``. The guard band (``gft_gcl_guard``) keeps the
-  bound of each class with a walker and a rescan (``gft_gcl_scan``), which
-  share the list RAM with the trackers, the admin port and the fetch of the
-  pending list's entry 0. The walker runs up to 20,480 ns ahead of the time
-  and extends the bound of every class that is open through it. For every
-  other class it queues the closes it passes, up to 32 a class, each kept as
-  the low 16 bits of its time. A class that opens takes its bound from its
-  queue, or from the walker's end when it is open that far, so
-  ``open_until`` holds the true close from the cycle after the gate opens. A
-  close that finds its queue full makes the class lost, and the walker
-  queues none of its closes until the rescan has caught up. The rescan then
-  refills the queues: it reads the list from the tracker's next entry,
-  shares the RAM port with the walker turn about, and queues for every lost
-  class each close after the last one queued, as long as there is room. A
-  class whose queue fills during a pass is left out of it, and a lost class
-  left out restarts the rescan once only 28 closes are left in its queue (8
-  while the rescan carries an open class). When the rescan meets the walker,
-  every class it served to the end leaves the lost state. A lost class that
-  opens with its queue empty takes the rescan's position as its bound, which
-  the rescan carries on like the bound of a class opened behind the walker.
-  A scanner drops a row that returns in the cycle it is stopped.
+  bound of each class with a walker (``gft_gcl_scan``), which shares the
+  list RAM with the trackers, the admin port and the fetch of the pending
+  list's entry 0, and reads in every cycle that none of them takes. The
+  walker runs up to 20,480 ns ahead of the time and extends the bound of
+  every class that is open through it. For every other class it queues
+  each window of 601 ns or more that it passes, up to 37 a class, as the
+  low 16 bits of its start and of its close. A class that opens takes its
+  bound from the queued window that holds the time, or from the walker's
+  end when its stretch at the walker began at or before the time, so
+  ``open_until`` holds the true close from the cycle after the gate opens.
+  A class that opens in a shorter window keeps the end of the entry it
+  opened in. A window start more than 32,767 ns before the walker is moved
+  up to that distance, so that both times stay within the 16-bit compare.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

@@ -58,9 +58,15 @@ module gft_gcl_guard
   localparam int unsigned CountW = $clog2(WindowDepth + 1);
   // A queued close lies less than 2^15 ns from the time, so its low 16 bits
   // are kept and the rest is taken from the time. The start of a window is
-  // kept no further than SpanNs before its close for the same reason.
+  // queued no further than SpanNs before its close for the same reason.
   localparam int unsigned CloseW = 16;
   localparam gft_gcl_ns_t SpanNs = 32'd32767;
+  // A window that closes further ahead than NearNs waits in its own register
+  // until it comes this near. Only the rows in flight after an entry that
+  // ends past the horizon pass such a close, and the walker reads on only
+  // once the horizon has come within 20,480 ns of it, so a class has at most
+  // one such window and it enters the queue before any later one.
+  localparam gft_gcl_ns_t NearNs = 32'd30000;
 
   logic [31:0] bound_q[NumBound];
   logic [31:0] bound_d[NumBound];
@@ -119,6 +125,17 @@ module gft_gcl_guard
   logic [NumBound-1:0] head_passed;
   logic [NumBound-1:0] window_now;
   logic [31:0] window_close[NumBound];
+  logic [NumBound-1:0] far_q;
+  logic [NumBound-1:0] far_d;
+  gft_gcl_ns_t far_from_q[NumBound];
+  gft_gcl_ns_t far_from_d[NumBound];
+  gft_gcl_ns_t far_close_q[NumBound];
+  gft_gcl_ns_t far_close_d[NumBound];
+  logic walk_near;
+  logic [NumBound-1:0] far_near;
+  logic [NumBound-1:0] far_now;
+  logic [CloseW-1:0] walk_from_short[NumBound];
+  logic [CloseW-1:0] far_from_short[NumBound];
 
   // Start the walker at the main tracker's next event
   always_comb begin
@@ -237,6 +254,19 @@ module gft_gcl_guard
     end
   end
 
+  // Find the far window that holds the time, or has come near
+  assign walk_near = gcl_before32(walk_out_start, now_ns + NearNs);
+
+  always_comb begin
+    for (int c = 0; c < NumBound; c++) begin
+      far_near[c] = far_q[c] && gcl_before32(far_close_q[c], now_ns + NearNs);
+      far_now[c] = far_q[c] && !gcl_before32(now_ns, far_from_q[c]) &&
+          gcl_before32(now_ns, far_close_q[c]);
+      far_from_short[c] = (far_close_q[c] - far_from_q[c] > SpanNs) ?
+          CloseW'(far_close_q[c] - SpanNs) : far_from_q[c][CloseW-1:0];
+    end
+  end
+
   // Follow the open stretch of each class at the walker
   // A stretch that started before the time and has not closed at the walker
   // is the window the class is in, so the walker carries its bound.
@@ -247,6 +277,8 @@ module gft_gcl_guard
       walk_close[c] = walk_step && walk_open_q[c] && !walk_out_gates[c];
       walk_long[c] = (walk_out_start - walk_from_q[c]) >= 32'(MinWindowNs);
       walk_push[c] = walk_close[c] && walk_long[c] && !track_q[c];
+      walk_from_short[c] = (walk_out_start - walk_from_q[c] > SpanNs) ?
+          CloseW'(walk_out_start - SpanNs) : walk_from_q[c][CloseW-1:0];
       walk_close_holds[c] = !gcl_before32(now_ns, walk_from_q[c]);
       walk_open_holds[c] = !gcl_before32(now_ns, walk_from_now[c]);
     end
@@ -283,6 +315,9 @@ module gft_gcl_guard
       count_d[c] = count_q[c];
       walk_open_d[c] = walk_open_q[c];
       walk_from_d[c] = walk_from_q[c];
+      far_d[c] = far_q[c];
+      far_from_d[c] = far_from_q[c];
+      far_close_d[c] = far_close_q[c];
       if (head_passed[c]) begin
         for (int k = 0; k < WindowDepth - 1; k++) begin
           from_d[c][k]  = from_q[c][k+1];
@@ -296,22 +331,27 @@ module gft_gcl_guard
       if (walk_step) begin
         walk_open_d[c] = walk_out_gates[c];
         walk_from_d[c] = walk_from_now[c];
-        if (walk_out_gates[c] && (walk_out_end - walk_from_now[c] > SpanNs)) begin
-          walk_from_d[c] = walk_out_end - SpanNs;
-        end
-        if (walk_push[c] && (count_d[c] != CountW'(WindowDepth))) begin
-          for (int k = 0; k < WindowDepth; k++) begin
-            if (count_d[c] == CountW'(k)) begin
-              from_d[c][k]  = walk_from_q[c][CloseW-1:0];
-              close_d[c][k] = walk_out_start[CloseW-1:0];
-            end
+      end
+      if (walk_push[c] && !walk_near) begin
+        far_d[c] = 1'b1;
+        far_from_d[c] = walk_from_q[c];
+        far_close_d[c] = walk_out_start;
+      end else if ((walk_push[c] || far_near[c]) && (count_d[c] != CountW'(WindowDepth))) begin
+        for (int k = 0; k < WindowDepth; k++) begin
+          if (count_d[c] == CountW'(k)) begin
+            from_d[c][k]  = far_near[c] ? far_from_short[c] : walk_from_short[c];
+            close_d[c][k] = far_near[c] ? far_close_q[c][CloseW-1:0] : walk_out_start[CloseW-1:0];
           end
-          count_d[c] = count_d[c] + 1'b1;
         end
+        count_d[c] = count_d[c] + 1'b1;
+        far_d[c] = 1'b0;
       end
 
       // Forget the windows behind a tracked class, which all lie in the past
-      if (track_q[c]) count_d[c] = '0;
+      if (track_q[c]) begin
+        count_d[c] = '0;
+        far_d[c] = 1'b0;
+      end
 
       // Carry a class open at the restart up to the walker's first entry
       // The restarted walker skips the held end of a stretched cycle, and a
@@ -339,6 +379,8 @@ module gft_gcl_guard
             track_d[c] = 1'b1;
           end else if (!quiet && window_now[c]) begin
             bound_d[c] = window_close[c];
+          end else if (!quiet && far_now[c]) begin
+            bound_d[c] = far_close_q[c];
           end else if (!quiet && walk_close[c] && walk_close_holds[c]) begin
             bound_d[c] = walk_out_start;
           end else if (!quiet && walk_open_now[c] && walk_open_holds[c]) begin
@@ -352,6 +394,7 @@ module gft_gcl_guard
       if (restart_q) begin
         track_d[c] = gates_after[c];
         count_d[c] = '0;
+        far_d[c] = 1'b0;
         walk_open_d[c] = gates_after[c];
         walk_from_d[c] = start_pos.start;
       end
@@ -361,6 +404,7 @@ module gft_gcl_guard
         bound_d[c] = apply_event;
         track_d[c] = apply_gates[c];
         count_d[c] = '0;
+        far_d[c] = 1'b0;
         walk_open_d[c] = apply_gates[c];
         walk_from_d[c] = apply_event;
       end
@@ -397,7 +441,10 @@ module gft_gcl_guard
         end
         count_q[c] <= '0;
         walk_from_q[c] <= '0;
+        far_from_q[c] <= '0;
+        far_close_q[c] <= '0;
       end
+      far_q <= '0;
       walk_open_q <= '0;
       walked_end_q <= '0;
     end else begin
@@ -408,7 +455,10 @@ module gft_gcl_guard
         end
         count_q[c] <= count_d[c];
         walk_from_q[c] <= walk_from_d[c];
+        far_from_q[c] <= far_from_d[c];
+        far_close_q[c] <= far_close_d[c];
       end
+      far_q <= far_d;
       walk_open_q <= walk_open_d;
       walked_end_q <= walked_end_d;
     end
@@ -427,8 +477,12 @@ module gft_gcl_guard
   else $error("gft_gcl_guard: a closed class is still tracked");
 
   for (genvar c = 0; c < NumBound; c++) begin : g_window_room
+    one_far_window :
+    assert property (@(posedge clk) disable iff (!rst_n) !(walk_push[c] && far_q[c] && !restart_q && !apply && !track_q[c]))
+    else $error("gft_gcl_guard: class %0d passes a window with a far one waiting", c);
+
     window_queue_has_room :
-    assert property (@(posedge clk) disable iff (!rst_n) walk_step && walk_push[c] |-> count_q[c] < CountW'(WindowDepth) || head_passed[c])
+    assert property (@(posedge clk) disable iff (!rst_n) (walk_push[c] && walk_near) || far_near[c] |-> count_q[c] < CountW'(WindowDepth) || head_passed[c])
     else $error("gft_gcl_guard: window of class %0d dropped with its queue full", c);
   end
 `endif

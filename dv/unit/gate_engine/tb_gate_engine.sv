@@ -26,7 +26,7 @@ module tb_gate_engine;
 
   // Cycle watchdog
   initial begin
-    repeat (1500000) @(posedge clk);
+    repeat (2000000) @(posedge clk);
     $fatal(1, "tb_gate_engine: watchdog expired");
   end
 
@@ -359,6 +359,12 @@ module tb_gate_engine;
   int unsigned open_checks = 0;
   int unsigned short_checks = 0;
   int unsigned probe_errors = 0;
+  int unsigned far_cycles = 0;
+
+  // Count the cycles in which engine 0 holds a window that closes far ahead
+  always @(negedge clk) begin
+    if (watch_open && g_engine[0].u_engine.u_guard.far_q != '0) far_cycles++;
+  end
 
 
   function automatic void invalidate(int e);
@@ -1447,6 +1453,34 @@ module tb_gate_engine;
                open_checks - checks_before);
       check(open_checks - checks_before > 50_000, $sformatf(
             "%0d bound checks after an opening of the busy lists", open_checks - checks_before));
+    end
+
+    // Windows that close more than 2^15 ns ahead. The walker passes them
+    // with the rows still in flight when it takes an entry of 35 us or more.
+    $display("tb_gate_engine: long entries between short ones");
+    for (int r = 0; r < 2; r++) begin
+      int n;
+      int unsigned checks_before;
+      n = (Depth < 12) ? Depth : 12;
+      for (int j = 0; j < n; j++) begin
+        write_entry(0, j, 16'($urandom),
+                    ((j % 3) == 1) ? 35_000 + $urandom_range(150_000) : 150 + $urandom_range(2500),
+                    GateSet);
+      end
+      cycle_ns = list_sum(0, n);
+      commit(0, n, boundary_after(0, lin + 40_000), cycle_ns, 0);
+      wait_swap(0);
+      run_ns(30_000);
+      checks_before = open_checks;
+      probe_errors = 0;
+      far_cycles = 0;
+      open_exempt = 8'h00;
+      watch_open = 1'b1;
+      run_ns(2 * cycle_ns);
+      watch_open = 1'b0;
+      $display("tb_gate_engine: long entry list %0d, %0d bound checks after an opening, %0d wrong, %0d cycles with a far window",
+               r, open_checks - checks_before, probe_errors, far_cycles);
+      check(far_cycles > 100, $sformatf("%0d cycles with a far window in long entry list %0d", far_cycles, r));
     end
 
     // Long windows between busy classes. Class 1 changes at 40 entries of

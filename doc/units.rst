@@ -814,8 +814,12 @@ Time and gates
   end when its stretch at the walker began at or before the time, so
   ``open_until`` holds the true close from the cycle after the gate opens.
   A class that opens in a shorter window keeps the end of the entry it
-  opened in. A window start more than 32,767 ns before the walker is moved
-  up to that distance, so that both times stay within the 16-bit compare.
+  opened in. A window start more than 32,767 ns before its close is queued
+  as that distance, so that both times stay within the 16-bit compare. A
+  window that closes more than 30,000 ns ahead, which only the rows in
+  flight after a long entry can pass, waits with its full times in a
+  register of its class until it comes that near, and a class that opens
+  in it takes its close from there.
 
 ``gft_ts_fifo``
   ``push_valid``, ``push`` (``gft_ts_entry_t``), ``pop``, ``head``,

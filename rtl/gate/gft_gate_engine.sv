@@ -99,6 +99,9 @@ module gft_gate_engine
   logic grant_write;
   logic grant_read;
   logic grant_walk;
+  logic ram_free;
+  logic [2:0] admin_wait;
+  logic admin_turn;
 
   // Trackers
   gft_gcl_track_t main_state;
@@ -182,10 +185,26 @@ module gft_gate_engine
   assign grant_main = main_req;
   assign grant_shadow = !grant_main && shadow_req;
   assign grant_first = !grant_main && !shadow_req && first_req;
-  assign gcl_wr_ready = !clearing && !main_req && !shadow_req && !first_req;
+  // The walker goes ahead of the admin port, so that software writing its
+  // next list cannot hold the look-ahead back. An admin access that has
+  // waited seven cycles for the walker goes first.
+  assign ram_free = !clearing && !main_req && !shadow_req && !first_req;
+  assign admin_turn = (admin_wait == 3'd7);
+  assign gcl_wr_ready = ram_free && (!walk_req || admin_turn);
   assign grant_write = gcl_wr_ready && gcl_wr_valid;
   assign grant_read = gcl_wr_ready && !gcl_wr_valid && admin_rd_pending;
-  assign grant_walk = gcl_wr_ready && !gcl_wr_valid && !admin_rd_pending && walk_req;
+  assign grant_walk = ram_free && walk_req && !grant_write && !grant_read;
+
+  // Count the cycles an admin access waits for the walker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_wait <= '0;
+    end else if (grant_write || grant_read || !(gcl_wr_valid || admin_rd_pending)) begin
+      admin_wait <= '0;
+    end else if (grant_walk) begin
+      admin_wait <= admin_wait + 1'b1;
+    end
+  end
 
   assign admin_bank = !main_state.list.bank;
 

@@ -1282,33 +1282,45 @@ next frame is picked while the current one is still being sent, so back to
 back frames run at line rate.
 
 The time a class's gate next closes is taken from its gate engine, which
-reports it for every open class as ``open_until``. From the cycle after a
-class opens, ``open_until`` is exactly the class's next close whenever that
-close lies within 16,800 ns of the time, and at least 16,800 ns ahead
-otherwise. The 16,800 ns cover 400 ns from pick to wire, the longest frame
-(16,328 ns) and the margin, so the fit of every head is judged against its
-true close. In the cycle in which the class opens, ``open_until`` still
-holds a time at or before the time, so the class is not eligible in that
-cycle. The bound is never later than the true close.
+reports it for every open class as ``open_until``. A window is a stretch of
+time in which a class stays open, on the timeline that the gates follow,
+so it runs on across a cycle end and across the change time of a swap
+when the class stays open there. From the cycle after a class opens in a
+window of 601 ns or more, ``open_until`` is exactly the class's next close
+whenever that close lies within 16,800 ns of the time, and at least
+16,800 ns ahead otherwise. The 16,800 ns cover 400 ns from pick to wire,
+the longest frame (16,328 ns) and the margin, so the fit of every head is
+judged against its true close. In a window shorter than 601 ns, in which
+no frame fits (the shortest W of 576 ns and the margin), ``open_until`` is
+at least the end of the entry in which the class opened, or the change
+time of a swap when that comes first, and it is exact when the window is
+that one entry. In the cycle in which the class opens, ``open_until``
+still holds a time at or before the time, so the class is not eligible in
+that cycle. The bound is never later than the true close.
 
-The engine reads its list ahead of the time with a walker that stays
-20,480 ns ahead, and it keeps for every class the windows that the walker
-has passed. A window is kept when it lasts 601 ns or more, because no frame
-fits a shorter one (the shortest W of 576 ns and the margin). A class that
-opens in a kept window takes its close from there, and a class whose window
-is still open at the walker is carried on by the walker. The rule above
-therefore holds in every list, however often a class closes. In a window
-shorter than 601 ns, ``open_until`` is at least the end of the entry in
-which the class opened (or the change time of a swap, when that comes
-first), and it is exact when the window is that one entry.
+The engine reads its list ahead of the time with a walker. The walker
+issues no read once the start of its next entry is 20,480 ns or more
+ahead of the time, and it still takes the rows of the two reads that can
+be in flight then. For every class the engine keeps the windows of 601 ns
+or more that the walker has passed. A class that opens in a kept window
+takes its close from there, and a class whose window is still open at the
+walker is carried on by the walker. The rule above therefore holds in
+every list, however often a class closes. When a swap's commit resolves
+or a step applies, the engine drops every kept window and starts the
+walker again from its next entry, which then carries every open class.
+A bound that reaches past the change time of the resolved swap is first
+cut back to it, and a step sets every bound to the engine's next event
+on the new timeline.
 
 A class can close once in every 101 ns, with a cycle time of 101 ns, an
 entry of 100 ns that opens it and a last entry truncated to 1 ns. That is
 203 closes in the 20,480 ns, which no queue of closes can hold, so the
-engine keeps windows instead. At most 37 windows of 601 ns or more lie
-between the time and the walker: the window at the time, 34 in the
-20,480 ns, and 2 passed by the walker's reads that are still in flight when
-it reaches the 20,480 ns. Each class keeps 37, so no window is dropped.
+engine keeps windows instead. At most 37 kept windows of a class lie
+ahead of the time. This is an upper bound, counted as the window open at
+the time, at most 34 more that close within the 20,480 ns (601 ns each
+with at least 1 ns closed before it), and at most 2 that close beyond it
+at the starts of the two rows in flight. Each class keeps 37, so no
+window is dropped.
 
 =========================  =========  =========  ==========
 Build                      3 ports    8 ports    16 ports
@@ -1320,21 +1332,24 @@ in 20,480 ns
 =========================  =========  =========  ==========
 
 The walker reads one entry in every cycle in which the list RAM is not
-taken by the engine's trackers or by a write or read of the admin list. At
-the end of each cycle of the list it drops the rows read ahead and needs
-two more cycles before it reads entry 0 again. While it is 20,480 ns ahead
-it only keeps pace with the time. After a swap's commit resolves or a step
-applies, the walker starts again from the engine's next entry, and until it
-has read 16,800 ns ahead the bound of a class that is open lies at the end
-of the entries it has read, short of the 16,800 ns but never after the
-close. The walker gains the list time it reads less the time that passes.
-On a list of 100 ns entries it reads seven entries in every eight cycles
-and is 16,800 ns ahead after about 2.8 us. On a list of two entries with a
-cycle time of 101 ns it needs up to six cycles (75 ns) for each cycle of
-the list, and it is 16,800 ns ahead only after about 48 us. In that window
-the second check of Guard band is not met, because the head of a class
-that is open can wait beyond 400 ns when its fit needs a close further
-ahead than the walker has read. This is listed on the Known issues page.
+taken by the engine's trackers. It goes ahead of writes and reads of the
+admin list, except that an admin access that has waited seven cycles for
+it goes first. At the end of each cycle of the list it drops the rows
+read ahead, and the row of entry 0 returns three cycles after the row of
+the last entry. While it is 20,480 ns ahead it only keeps pace with the
+time. After a swap's commit resolves or a step applies, the bound of a
+class that is open lies at the end of the entries that the walker has
+read until the walker is 16,800 ns ahead, short of the 16,800 ns but
+never after the close. The walker gains the list time it reads less the
+time that passes. On a list of 100 ns entries it reads seven entries in
+every eight cycles and is 16,800 ns ahead after about 2.8 us. On a list of
+two entries with a cycle time of 101 ns it needs four cycles for each
+cycle of the list, and up to seven (87.5 ns) when the trackers take two
+and software writes the admin list as fast as it can, so it is 16,800 ns
+ahead at most about 110 us after the resolution or the step. For up to
+110 us after a swap's commit resolves or a step applies, the second check
+of Guard band is therefore not required to hold. This is listed on the
+Known issues page.
 
 While the express context of a port has nothing to read, its reader reads
 ahead the frame table row and first beat of one head frame. It takes the
@@ -1378,9 +1393,9 @@ head never delays an express pick. For verification this gives two checks:
   before a preemptable head has begun in the merge sublayer, that head
   starts by its bound of Preemption contexts instead, which that express
   frame or copy moves.
-  The check is not met while the gate engine's walker has yet to read
-  16,800 ns ahead after a swap's commit resolves or a step applies (see
-  Guard band).
+  The check is not required to hold in the 111 us after the end of a
+  ``GCL_COMMIT`` access (1 us to its resolution and 110 us for the
+  engine's walker) or in the 110 us after a step applies (see Guard band).
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -2259,7 +2274,8 @@ in each of the following cases:
 An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
 cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
-cycles while its engine serves its own reads, and a ``GCL_READ`` up to
+cycles while its engine serves its own reads (its walker for at most seven
+cycles of them), and a ``GCL_READ`` up to
 4,096 further ``clk`` cycles while a step is pending. After ``rst_n`` a
 ``GCL_WRITE``, ``GCL_READ`` or ``GCL_COMMIT`` can also be held until its
 engine has cleared its lists, at most 2 x GCL depth ``clk`` cycles after the
@@ -2993,8 +3009,9 @@ FRER state copy          1R 1W       Header lane read 0.36 (1 under runts), writ
 FRER header counts and   2 x 1R 1W   Header lane read and write 0.36 (1 under runts),     1 + 1
 sequence numbers                     outcome lane read of the second copy                 each
 GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, 0.25 at cycles     1
-                                     of 101 ns, look-ahead walker as much and more
-                                     after a restart, CPU writes in the rest
+                                     of 101 ns. Look-ahead walker as much, and all
+                                     free cycles after a restart, ahead of CPU writes
+                                     that have waited less than seven cycles
 Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
                                      per cycle (read and write), software reads in
                                      place of a flush read

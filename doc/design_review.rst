@@ -2017,9 +2017,11 @@ against the RTL, have no test and are listed in the known issues.
        Either the check excludes that window or the lag is bounded by a
        stated read rate.
      - Answered in the specification. Guard band now gives the walker's
-       read rate and derives the lag from it: about 2.8 us on a list of
-       100 ns entries and up to about 48 us on cycles of 101 ns with two
-       entries. The second check of Guard band is not met in that window,
+       read rate, with the walker ahead of admin accesses that have waited
+       less than seven cycles, and derives the lag from it. It is about
+       2.8 us on a list of 100 ns entries and up to about 110 us on cycles
+       of 101 ns with two entries while software writes the admin list. The
+       second check of Guard band is not required to hold in those 110 us,
        which is written there and listed as a target missed.
      - None. The figures are derived, not measured.
    * - NCR-09

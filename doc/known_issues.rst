@@ -97,14 +97,16 @@ Targets missed
   refill). Most of it lies in the guard band's windows, 37 a class of two
   16-bit times each, and in the two trackers. The windows are held in
   flops, and moving them into a RAM was not tried.
-* After a swap's commit resolves or a step applies, the second check of
-  Guard band (a head that fits starts within 400 ns on an idle port) is
-  not met until the gate engine's walker has read 16,800 ns ahead, because
-  the bound of an open class lies at the end of what the walker has read.
-  By the read rate stated in Guard band this takes about 2.8 us on a list
-  of 100 ns entries and up to about 48 us on a list of two entries with a
-  cycle time of 101 ns. These figures are derived from the read rate and
-  were not measured, and no test checks the second check in that window.
+* For up to 110 us after a swap's commit resolves or a step applies, the
+  second check of Guard band (a head that fits starts within 400 ns on an
+  idle port) is not required to hold. In that time the gate engine's walker
+  reads the list again from the next entry, and the bound of an open class
+  lies at the end of what it has read until it is 16,800 ns ahead. By the
+  read rate stated in Guard band this takes about 2.8 us on a list of
+  100 ns entries and up to about 110 us on a list of two entries with a
+  cycle time of 101 ns while software writes the admin list as fast as it
+  can. These figures are derived from the read rate and were not measured,
+  and no test checks the second check in that time.
 * ``gft_frer`` meets the clock only with a setup margin of 0.4 ns set for
   its layout, with 0.10 ns of slack at the slow corner and 132,159 routed
   cells on commit ``959b81a``, from 94,732 before, because FRER's commits now

@@ -805,7 +805,10 @@ Time and gates
   there by ``gft_gcl_step``. The guard band (``gft_gcl_guard``) keeps the
   bound of each class with a walker (``gft_gcl_scan``), which shares the
   list RAM with the trackers, the admin port and the fetch of the pending
-  list's entry 0, and reads in every cycle that none of them takes. The
+  list's entry 0. It reads in every cycle that the trackers and the fetch
+  leave free, ahead of the admin port, except that an admin access that
+  has waited seven cycles for it goes first, which also lowers
+  ``gcl_wr_ready`` while the walker reads. The
   walker runs up to 20,480 ns ahead of the time and extends the bound of
   every class that is open through it. For every other class it queues
   each window of 601 ns or more that it passes, up to 37 a class, as the

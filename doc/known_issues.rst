@@ -91,12 +91,13 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is about 78,000 cells (78,249 with 12,337 registers on
-  the default build in ``make synth-one SYNTH_TOP=gft_gate_engine``, from
-  55,679 with 7,345 registers with the queues of 32 closes and their
-  refill). Most of it lies in the guard band's windows, 37 a class of two
-  16-bit times each, and in the two trackers. The windows are held in
-  flops, and moving them into a RAM was not tried.
+* Each gate engine is about 84,000 cells (83,571 with 12,860 registers and
+  an area of 1,408,304 on the default build in ``make synth-one
+  SYNTH_TOP=gft_gate_engine``, from 55,679 with 7,345 registers and
+  955,610 with the queues of 32 closes and their refill). Most of it lies
+  in the guard band's windows, 37 a class of two 16-bit times each, and in
+  the two trackers. The windows are held in flops, and moving them into a
+  RAM was not tried.
 * For up to 110 us after a swap's commit resolves or a step applies, the
   second check of Guard band (a head that fits starts within 400 ns on an
   idle port) is not required to hold. In that time the gate engine's walker

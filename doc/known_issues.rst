@@ -399,8 +399,11 @@ Open faults
   one, and the cause in the scheduler was not analysed. On the small build
   the case fails 8 of its 24 rounds with seed 1 in the same way, heads of
   class 1 that fit are not picked, and 11 frames never leave, with the
-  same 430 failed checks on the RTL before the refill. Its top class
-  closes fewer than 16 times in 20 us there, so the refill is not used.
+  same 430 failed checks on the RTL before the refill. With seed 1 the
+  guard band's windows give the same results as the queues of closes
+  before them (on the default build 7 rounds, 50 failed checks and 46
+  frames that never leave, and on the small build 8 rounds, 173 failed
+  checks and 25 frames), so the windows neither mend nor worsen the case.
 * Findings SRD-06 and SRD-07 of the design review on the soft reset counts
   of the egress readers were found by reasoning and were not checked
   against the RTL. SRD-01 to SRD-05 and SRD-08 were run as top-level sweeps

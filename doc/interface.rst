@@ -1341,28 +1341,74 @@ shortest span of 760 ns. That is the 16-port build, which picks up to
 875 ns ahead, and not the 3- and 8-port builds (575 and 675 ns).
 
 The time a class's gate next closes is taken from its gate engine, which
-reports it for every open class as ``open_until``. From the cycle after a
-class opens, ``open_until`` is exactly the class's next close whenever that
-close lies within 16,800 ns of the time, and at least 16,800 ns ahead
-otherwise. The 16,800 ns cover 400 ns from pick to wire, the longest frame
-(16,328 ns) and the margin, so the fit of every head is judged against its
-true close. In the cycle in which the class opens, ``open_until`` still
-holds a time at or before the time, so the class is not eligible in that
-cycle. A list of 100 ns entries can close a class every 200 ns, which is
-102 closes in the 20,480 ns that the engine looks ahead, and the rule holds
-however often a class closes. The bound is never later than the true close.
-In the 20,480 ns after a swap's commit resolves or a step applies, the
-engine reads the list again from its next entry, and a bound can lie short
-of the 16,800 ns until it has read that far.
+reports it for every open class as ``open_until``. A window is a stretch of
+time in which a class stays open, on the timeline that the gates follow,
+so it runs on across a cycle end and across the change time of a swap
+when the class stays open there. From the cycle after a class opens in a
+window of 601 ns or more, ``open_until`` is exactly the class's next close
+whenever that close lies within 16,800 ns of the time, and at least
+16,800 ns ahead otherwise. The 16,800 ns cover 400 ns from pick to wire,
+the longest frame (16,328 ns) and the margin, so the fit of every head is
+judged against its true close. In a window shorter than 601 ns, in which
+no frame fits (the shortest W of 576 ns and the margin), ``open_until`` is
+at least the end of the entry in which the class opened, or the change
+time of a swap when that comes first, and it is exact when the window is
+that one entry. In the cycle in which the class opens, ``open_until``
+still holds a time at or before the time, so the class is not eligible in
+that cycle. The bound is never later than the true close.
+
+The engine reads its list ahead of the time with a walker. The walker
+issues no read once the start of its next entry is 20,480 ns or more
+ahead of the time, and it still takes the rows of the two reads that can
+be in flight then. For every class the engine keeps the windows of 601 ns
+or more that the walker has passed. A class that opens in a kept window
+takes its close from there, and a class whose window is still open at the
+walker is carried on by the walker. The rule above therefore holds in
+every list, however often a class closes. When a swap's commit resolves
+or a step applies, the engine drops every kept window and starts the
+walker again from its next entry, which then carries every open class.
+A bound that reaches past the change time of the resolved swap is first
+cut back to it, and a step sets every bound to the engine's next event
+on the new timeline.
+
+A class can close once in every 101 ns, with a cycle time of 101 ns, an
+entry of 100 ns that opens it and a last entry truncated to 1 ns. That is
+203 closes in the 20,480 ns, which no queue of closes can hold, so the
+engine keeps windows instead. At most 37 kept windows of a class lie
+ahead of the time. This is an upper bound, counted as the window open at
+the time, at most 34 more that close within the 20,480 ns (601 ns each
+with at least 1 ns closed before it), and at most 2 that close beyond it
+at the starts of the two rows in flight. Each class keeps 37, so no
+window is dropped.
 
 =========================  =========  =========  ==========
 Build                      3 ports    8 ports    16 ports
 =========================  =========  =========  ==========
 Classes with a bound       2          8          4
-Closes queued per class    32         32         32
-Closes per class, at most  102        102        102
+Windows kept per class     37         37         37
+Closes per class, at most  203        203        203
 in 20,480 ns
 =========================  =========  =========  ==========
+
+The walker reads one entry in every cycle in which the list RAM is not
+taken by the engine's trackers. It goes ahead of writes and reads of the
+admin list, except that an admin access that has waited seven cycles for
+it goes first. At the end of each cycle of the list it drops the rows
+read ahead, and the row of entry 0 returns three cycles after the row of
+the last entry. While it is 20,480 ns ahead it only keeps pace with the
+time. After a swap's commit resolves or a step applies, the bound of a
+class that is open lies at the end of the entries that the walker has
+read until the walker is 16,800 ns ahead, short of the 16,800 ns but
+never after the close. The walker gains the list time it reads less the
+time that passes. On a list of 100 ns entries it reads seven entries in
+every eight cycles and is 16,800 ns ahead after about 2.8 us. On a list of
+two entries with a cycle time of 101 ns it needs four cycles for each
+cycle of the list, and up to seven (87.5 ns) when the trackers take two
+and software writes the admin list as fast as it can, so it is 16,800 ns
+ahead at most about 110 us after the resolution or the step. For up to
+110 us after a swap's commit resolves or a step applies, the second check
+of Guard band is therefore not required to hold. This is listed on the
+Known issues page.
 
 While the express context of a port has nothing to read, its reader reads
 ahead the frame table row and first beat of one head frame. It takes the
@@ -1406,6 +1452,9 @@ head never delays an express pick. For verification this gives two checks:
   before a preemptable head has begun in the merge sublayer, that head
   starts by its bound of Preemption contexts instead, which that express
   frame or copy moves.
+  The check is not required to hold in the 111 us after the end of a
+  ``GCL_COMMIT`` access (1 us to its resolution and 110 us for the
+  engine's walker) or in the 110 us after a step applies (see Guard band).
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -2288,7 +2337,8 @@ in each of the following cases:
 An access can be held with ``pready`` low while it crosses into the core
 and back. No access is held longer than 64 ``pclk`` cycles plus 64 ``clk``
 cycles, except that a ``GCL_WRITE`` can wait up to 2,048 further ``clk``
-cycles while its engine serves its own reads, and a ``GCL_READ`` up to
+cycles while its engine serves its own reads (its walker for at most seven
+cycles of them), and a ``GCL_READ`` up to
 4,096 further ``clk`` cycles while a step is pending. After ``rst_n`` a
 ``GCL_WRITE``, ``GCL_READ`` or ``GCL_COMMIT`` can also be held until its
 engine has cleared its lists, at most 2 x GCL depth ``clk`` cycles after the
@@ -3053,9 +3103,10 @@ FRER state copy          1R 1W       Header lane read 0.39 (1 under runts), writ
                                      with every write of the row
 FRER header counts and   2 x 1R 1W   Header lane read and write 0.39 (1 under runts),     1 + 1
 sequence numbers                     outcome lane read of the second copy                 each
-GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, look-ahead         1
-                                     walker 0.125 on average, rescan and CPU writes in
-                                     the rest
+GCL, per engine          1 port      Engine 0.125 at 100 ns intervals, 0.25 at cycles     1
+                                     of 101 ns. Look-ahead walker as much, and all
+                                     free cycles after a restart, ahead of CPU writes
+                                     that have waited less than seven cycles
 Counters                 1R 1W       Round-robin flush of flop accumulators, one row      1 + 1
                                      per cycle (read and write), software reads in
                                      place of a flush read

@@ -91,14 +91,23 @@ Targets missed
   builds this rests on the tests that ran, not on a proof. The scheduler's
   assertion ``pre_start_by_projection`` compares the Start of every
   preemptable frame's first mPacket with its projection in those tests.
-* Each gate engine is about 55,000 cells (55,400 with 7,345 registers on
-  the default build in ``make synth-one SYNTH_TOP=gft_gate_engine`` on
-  commit ``01d0d51``, from 50,753 with queues of sixteen 32-bit closes per
-  class and 27,743 before the queues), most of it in the guard band's
-  per-class bounds, queues of closes and scanners and in the two trackers.
-  The refill of the queues, which now hold 32 closes of 16 bits a class,
-  added 4,647 cells. The per-class bounds and queues are held in flops, and
-  moving them into a RAM was not tried.
+* Each gate engine is about 84,000 cells (83,571 with 12,860 registers and
+  an area of 1,408,304 on the default build in ``make synth-one
+  SYNTH_TOP=gft_gate_engine``, from 55,679 with 7,345 registers and
+  955,610 with the queues of 32 closes and their refill). Most of it lies
+  in the guard band's windows, 37 a class of two 16-bit times each, and in
+  the two trackers. The windows are held in flops, and moving them into a
+  RAM was not tried.
+* For up to 110 us after a swap's commit resolves or a step applies, the
+  second check of Guard band (a head that fits starts within 400 ns on an
+  idle port) is not required to hold. In that time the gate engine's walker
+  reads the list again from the next entry, and the bound of an open class
+  lies at the end of what it has read until it is 16,800 ns ahead. By the
+  read rate stated in Guard band this takes about 2.8 us on a list of
+  100 ns entries and up to about 110 us on a list of two entries with a
+  cycle time of 101 ns while software writes the admin list as fast as it
+  can. These figures are derived from the read rate and were not measured,
+  and no test checks the second check in that time.
 * ``gft_frer`` meets the clock only with a setup margin of 0.4 ns set for
   its layout, with 0.10 ns of slack at the slow corner and 132,159 routed
   cells on commit ``959b81a``, from 94,732 before, because FRER's commits now
@@ -405,16 +414,6 @@ Open faults
 * The read-ahead names its class one cycle after the class state it is
   chosen from. Found by reasoning, with no test.
 
-* A lost class can still see its bound lag when another class keeps the
-  refill busy. With class 0 changing at every entry of 100 to 120 ns
-  throughout a list and class 1 changing at 40 entries and then staying
-  open for 15 to 16.5 us, again and again, class 1's bound after it opened
-  was 9,336 ns ahead where its close lay 13,517 ns ahead, and it reached the
-  close only as the rescan read on. Class 0 restarts the rescan every few
-  closes, so the rescan is seldom far enough ahead when class 1's queue
-  runs dry. No byte leaves under a closed gate. Found with a probe list in
-  ``make unit U=gate_engine`` that is not part of the suite. A second
-  scanner for the refill, or a deeper queue, was not tried.
 * Findings SRD-06 and SRD-07 of the design review on the soft reset counts
   of the egress readers were found by reasoning and were not checked
   against the RTL. SRD-01 to SRD-05 and SRD-08 were run as top-level sweeps

@@ -732,14 +732,28 @@ is in flight from its header until its end is taken, or for a passed copy
 until its done message is taken, and each record in flight belongs to a
 frame that the context's writer still holds: the open frame, a closing
 frame, or an ended frame at or waiting for the end stage. A port context
-holds at most 1 + 5 + 3 = 9 such frames and the CPU context 1 + 2 + 3 = 6
-(Buffer admission), so each context has that many records for copies in
-flight, and a header never lacks one while its writer keeps within its
-queues. Two paths can therefore hold different pending numbers of one
-stream at the same time. The express context of a port has six more
-records for the copies that wait for a cut-through commit after their end
-(see FRER and cut-through), 15 in all. A record kept for a commit stays
-where it is and no longer counts as in flight. A header of a RECOVER
+holds at most 1 + 5 + E such frames, where E is the number of ended frames
+its end queue holds (Buffer admission), and the CPU context 1 + 2 + 3.
+Each context has one record in flight for every frame its writer can hold,
+so a header never lacks one while its writer keeps within its queues. Two
+paths can therefore hold different pending numbers of one stream at the
+same time. The express context of a port has six more records for the
+copies that wait for a cut-through commit after their end (see FRER and
+cut-through). A record kept for a commit stays where it is and no longer
+counts as in flight.
+
+======================================================  =======  =======  ========
+Records                                                 3 ports  8 ports  16 ports
+======================================================  =======  =======  ========
+Ended frames held by a port context, E                  6        11       20
+In flight, a port context, 1 + 5 + E                    12       17       26
+In flight, the CPU context, 1 + 2 + 3                   6        6        6
+Kept for a commit, an express context                   6        6        6
+All records, 2N (1 + 5 + E) + 6 + 6N                    96       326      934
+======================================================  =======  =======  ========
+
+The records follow E, so a build whose end queue holds more ended frames
+has as many more records on each port context. A header of a RECOVER
 stream with an R-tag that finds no free record of its context is discarded
 (``DropFrerDuplicate``) and not counted in the FRER counters. Otherwise, at
 header time the copy is checked against the committed state and then
@@ -820,16 +834,54 @@ A frame starts in the cycle its first word is received.
 A write of a stream's row (``TblWrite``) starts the stream afresh, and the
 records made before it belong to the old stream. This includes the record
 of a header taken in the cycle of the write, because that header was judged
-without it. Such a record is no partner of a record made after the write,
-so a later header of the same number is judged as if the old copy did not
-exist. The old copy's good end is judged against the new state as usual,
-so it is discarded and counted discarded when the new stream has already
-committed its number. Its done message and its cut-through copies commit
-nothing. They change neither R, the history nor take-any and count nothing,
-so a late commit from before the write never restarts the new window far
-from the new stream's numbers. An old record is not kept for a cut-through
-commit at its end or done message, and one already kept is released when
-its wait runs out.
+without it. Every record carries a mark of the writes of its stream's row
+since its header, 2 bits wide:
+
+====  ===================  =====================================================
+Mark  Writes since header  Record
+====  ===================  =====================================================
+0     none                 Current. Its done message and a good cut-through
+                           copy commit as described above.
+1     one                  Old. Partner only of records with mark 1.
+2     two or more          Old, and the partner of no record. The mark stays at
+                           2 for any number of further writes.
+====  ===================  =====================================================
+
+Every write moves the mark of every record of its stream up by one, so two
+records with the same mark below 2 were made between the same two writes,
+and partners always come from one stream start. An old record is no
+partner of a record made after the write, so a later header of the same
+number is judged as if the old copy did not exist. The old copy's good end
+is judged against the new state as usual, so it is discarded and counted
+discarded when the new stream has already committed its number. Its done
+message and its cut-through copies commit nothing. They change neither R,
+the history nor take-any and count nothing, so a late commit from before
+the write never restarts the new window far from the new stream's numbers.
+An old record is not kept for a cut-through commit at its end or done
+message, and one already kept is released when its wait runs out.
+
+Each number still passes at most once among the copies of one stream
+start. When the done message of an old passed copy tells that at least one
+of its copies was admitted, its partner loses the number as if it had been
+committed: a parked partner is discarded at its good end and counted
+discarded, and its end no longer waits. When none was admitted, the
+partner takes the accepted role as after any failed copy. A parked copy
+whose mark reaches 2 loses its number in the same way at that write,
+because the accepted copy's outcome can no longer reach it. Its number
+then passes by the accepted copy or is lost.
+
+The mark does not count writes, because many of them fit in one record's
+life. A parked copy waits for as long as its accepted copy takes to end. An
+accepted copy in a 1,522-byte frame has its header near the start of the
+frame, and its last word comes about 381 words of 2.56 cycles later (975
+cycles). Its end and done message come later still, so the record of a
+parked copy waiting on it lives over 1,000 cycles. Two writes of one row
+are at least 4 cycles apart, because the second ``TBL_CMD`` write is
+refused until ``BUSY`` has cleared and its APB access alone takes two
+``pclk`` cycles (40 ns at 50 MHz). More than 240 writes can therefore fall
+within the life of a parked copy's record, and a count of writes would
+need 8 bits a record, where the saturating mark needs 2 bits on every
+build.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at the end of each discarded copy, out of order and
@@ -844,10 +896,10 @@ Lanes and waits
 FRER works in two lanes. The header lane takes the header of every frame in
 the cycle it arrives, at most one a cycle, and answers ``FrerLatency``
 cycles later. It reads the recovery state and the records, makes the
-records, and writes only the sequence numbers of SPLIT streams. Every other
-change of a stream's row is made by the outcome lane, which takes one
-operation a cycle. Headers therefore never take a cycle from the outcome
-lane, however close together they come.
+records, and writes only the sequence numbers and restart bits of SPLIT
+streams. Every other change of a stream's row is made by the outcome lane,
+which takes one operation a cycle. Headers therefore never take a cycle
+from the outcome lane, however close together they come.
 
 ==========================================  ==================================
 Message or event                            Taken by
@@ -876,10 +928,12 @@ Wait for a cut-through commit run out       At once, beside the lanes
 A context presents one message at a time: the end of its oldest frame,
 then, once that copy is passed, its done message, and the next frame's end
 only after the done message is taken. A message taken beside the lanes
-changes only its own record and the roles of that record's partners. The
-writer of a frame that ended bad moves on once its end is taken. The end
-of a frame that is truncated, refused or over max SDU gets a verdict that
-does not pass in a cycle in which the outcome lane sends no verdict,
+changes only its own record and the roles of that record's partners, and
+the done message of an old passed copy also makes its partner lose the
+number (Copies and records). The writer of a frame that ended bad moves on
+once its end is taken. The end of a frame that is truncated, refused or
+over max SDU gets a verdict that does not pass in a cycle in which the
+outcome lane sends no verdict,
 because the writer waits for a verdict of every end that did not end bad.
 When several contexts are owed such a verdict, they are served round robin.
 The sweep takes at least one issue cycle in every 8, and its visit sends
@@ -908,11 +962,13 @@ ends bad is counted in no FRER counter, whatever its header found, so a
 path that delivers only bad frames moves the balance of the latent error
 test like a path that loses every number.
 
-The header lane keeps each stream's SPLIT number with the generation of
-the row it last saw. A row write flips the generation in the recovery
-state, and the first header that sees the new generation draws sequence
-number 0, including a header already in the header lane when the write's
-cycle came.
+The header lane keeps each stream's SPLIT number and a restart bit for
+each stream. A row write sets the stream's restart bit, and the first
+header that sees it set draws sequence number 0 and clears it. This
+includes a header already in the header lane when the write's cycle came,
+but not a header taken in that cycle. The bit is set rather than flipped,
+so any number of writes with no header between them restart the numbers
+exactly once, and the next header draws 0.
 
 The header lane takes what the header pipeline issues, at most one header
 a cycle (Latency budget). A frame that ends bad before its header is
@@ -1969,8 +2025,8 @@ reset can still commit.
 
 A kept record no longer counts as in flight, so the next headers of the
 context find records free. Only the express contexts of the ports cut
-through, and each of them has six records for kept copies beyond its nine
-in flight.
+through, and each of them has six records for kept copies beyond its
+records in flight (Copies and records).
 
 The wait must cover the longest path from the frame's last word to the
 commit queue. The count of ``elapsed`` starts in the cycle in which the

@@ -186,6 +186,8 @@ module gft_frer
   gft_frer_split_t h_split;
   gft_frer_split_t h_split_next;
   logic h_split_reset;
+  logic [NumStreams-1:0] split_restart;
+  logic row_write;
   logic s_from_e;
   logic s_from_w1;
   logic s_from_w2;
@@ -452,6 +454,7 @@ module gft_frer
           side_op.ctx = CtxW'(i);
           side_op.rec = side_end[i] ? end_rec[i] : done_rec[i];
           side_op.ended_bad = end_msg[i].ended_bad;
+          side_op.flag = !side_end[i] && done_msg[i].admitted;
         end
       end
     end
@@ -780,8 +783,8 @@ module gft_frer
     h_row = {h_head, (RowW - HeadW)'(0)};
   end
 
-  // Draw SPLIT numbers. A stream whose row generation changed since its
-  // last number starts again at 0.
+  // Draw SPLIT numbers. A stream whose row was written since its last
+  // number starts again at 0.
   assign split_re = h_b_valid && h_b_op.has_row && !(s_write && (s_stream == h_b_op.stream));
 
   gft_ram_2p #(
@@ -809,13 +812,33 @@ module gft_frer
     end
   end
 
-  assign h_split_reset = (h_split.generation != h_head[0]);
+  assign h_split_reset = split_restart[RowIdxW'(h_d_op.stream)];
 
   always_comb begin
     h_split_next = h_split;
     if (h_rsp.rtag_op == RtagInsert) begin
-      h_split_next.generation = h_head[0];
       h_split_next.seq = (h_split_reset ? '0 : h_split.seq) + 1'b1;
+    end
+  end
+
+  // Mark a written row's stream to restart its numbers. A write sets the
+  // mark rather than flipping it, so that two writes with no header between
+  // them still restart. The write comes after this cycle's header.
+  assign row_write = d_valid && (d_op.kind == OpTable) && d_op.tbl_write && !d_op.tbl_counter &&
+      !d_op.tbl_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_restart <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        if (row_write && (32'(d_op.stream) == s)) begin
+          split_restart[s] <= 1'b1;
+        end else if (h_d_valid && h_d_op.has_row && (h_rsp.rtag_op == RtagInsert) &&
+                     (32'(h_d_op.stream) == s)) begin
+          split_restart[s] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -45,10 +45,10 @@ package gft_frer_pkg;
   localparam int unsigned FrerCfgW = $bits(gft_frer_cfg_t);
 
   // Stream row width for a history vector of hist bits. The header lane
-  // keeps a copy of the leading part, the recovery state and the row's
-  // generation.
+  // keeps a copy of the leading part, the configuration and the recovery
+  // state.
   function automatic int unsigned gft_frer_head_bits(int unsigned hist);
-    return FrerCfgW + SeqW + hist + 1 + 1;
+    return FrerCfgW + SeqW + hist + 1;
   endfunction
 
   function automatic int unsigned gft_frer_row_bits(int unsigned hist);
@@ -56,9 +56,8 @@ package gft_frer_pkg;
         FrerCounters * FrerCounterW;
   endfunction
 
-  // SPLIT number of a stream and the row generation it was drawn under
+  // Next SPLIT number of a stream
   typedef struct packed {
-    logic            generation;
     logic [SeqW-1:0] seq;
   } gft_frer_split_t;
 
@@ -84,18 +83,20 @@ package gft_frer_pkg;
   endfunction
 
   // Records per context: a ring for every frame that the context's writer
-  // can hold (the open frame, 5 closing and 3 ended on a port context, 2
-  // closing on the CPU context). Only the express contexts of the ports cut
-  // through, and each of them also has places aside for waits for a
-  // cut-through commit.
-  localparam int unsigned FrerRecPerCtx = 1 + 5 + 3;
+  // can hold (the open frame, 5 closing and the end queue on a port context,
+  // 2 closing and 3 ended on the CPU context). Only the express contexts of
+  // the ports cut through, and each of them also has places aside for waits
+  // for a cut-through commit.
+  function automatic int unsigned gft_frer_rec_per_ctx(gft_cfg_t cfg);
+    return 1 + 5 + gft_end_depth(cfg);
+  endfunction
+
   localparam int unsigned FrerRecCpu = 1 + 2 + 3;
   localparam int unsigned FrerAsidePerCtx = 6;
-  localparam int unsigned FrerRecKW = $clog2(FrerRecPerCtx);
 
   // Record index wide enough for every record of the largest build
-  localparam int unsigned FrerMaxRecords = FrerRecPerCtx * 2 * MaxPorts + FrerRecCpu +
-      FrerAsidePerCtx * MaxPorts;
+  localparam int unsigned FrerMaxRecords = gft_frer_rec_per_ctx(GftCfgLarge) * 2 * MaxPorts +
+      FrerRecCpu + FrerAsidePerCtx * MaxPorts;
   localparam int unsigned FrerRecIdxW = $clog2(FrerMaxRecords);
 
   // Cycles from a stored frame's last word that its record waits for a good
@@ -128,10 +129,12 @@ package gft_frer_pkg;
   // A copy discarded at its header keeps a record with role FrerDiscarded
   // until its end, so that only an end that is not bad is counted, in the
   // rogue counter when rogue is set and as discarded otherwise. A record
-  // made before a write of its stream's row is stale and commits nothing.
+  // made before a write of its stream's row is stale and commits nothing,
+  // and one made before two writes is orphan as well and has no partners.
   typedef struct packed {
     logic                valid;
     logic                stale;
+    logic                orphan;
     logic [StreamW-1:0]  stream;
     logic [SeqW-1:0]     seq;
     logic                slot;

@@ -81,9 +81,11 @@ module gft_frer_records
 
   localparam int unsigned NumPorts = CFG.num_ports;
   localparam int unsigned CpuCtx = gft_cpu_ctx(CFG);
-  localparam int unsigned NumRing = FrerRecPerCtx * CpuCtx + FrerRecCpu;
+  localparam int unsigned RecPerCtx = gft_frer_rec_per_ctx(CFG);
+  localparam int unsigned RecKW = $clog2(RecPerCtx);
+  localparam int unsigned NumRing = RecPerCtx * CpuCtx + FrerRecCpu;
   localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
-  localparam int unsigned CutPlaces = FrerRecPerCtx + FrerAsidePerCtx;
+  localparam int unsigned CutPlaces = RecPerCtx + FrerAsidePerCtx;
   localparam int unsigned RecIdxW = $clog2(NumRec);
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
@@ -95,9 +97,9 @@ module gft_frer_records
   logic [NumRec-1:0] expiring;
 
   // Record of the next header, the next end and the last end of each context
-  logic [FrerRecKW-1:0] alloc_k[NumCtx];
-  logic [FrerRecKW-1:0] end_k[NumCtx];
-  logic [FrerRecKW-1:0] done_k[NumCtx];
+  logic [RecKW-1:0] alloc_k[NumCtx];
+  logic [RecKW-1:0] end_k[NumCtx];
+  logic [RecKW-1:0] done_k[NumCtx];
 
   // Header lane
   logic [RecW-1:0] h_c_rec;
@@ -129,18 +131,22 @@ module gft_frer_records
   logic side_release;
   logic side_vacate;
   logic [NumRec-1:0] side_match;
+  logic side_lose;
+  logic [NumRec-1:0] moved_in;
+  logic [NumRec-1:0] marked;
+  gft_frer_rec_t before_write[NumRec];
 
   logic [NumRec-1:0] expired;
-  logic [FrerRecPerCtx-1:0] dec_cut;
+  logic [RecPerCtx-1:0] dec_cut;
   logic row_write;
 
   // The CPU context's ring is the last and the shortest
   function automatic int unsigned ring_size(int unsigned ctx);
-    return (ctx == CpuCtx) ? FrerRecCpu : FrerRecPerCtx;
+    return (ctx == CpuCtx) ? FrerRecCpu : RecPerCtx;
   endfunction
 
-  function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [FrerRecKW-1:0] k);
-    return RecW'(FrerRecPerCtx * ctx + 32'(k));
+  function automatic logic [RecW-1:0] rec_index(int unsigned ctx, logic [RecKW-1:0] k);
+    return RecW'(RecPerCtx * ctx + 32'(k));
   endfunction
 
   // The places aside of the express contexts follow every ring. Any other
@@ -155,11 +161,11 @@ module gft_frer_records
 
   // Records a cut-through commit can name: the ring, then the places aside
   function automatic logic [RecW-1:0] cut_index(int unsigned ctx, int unsigned k);
-    return (k >= FrerRecPerCtx) ? aside_index(ctx, k - FrerRecPerCtx) :
-        rec_index(ctx, FrerRecKW'(k));
+    return (k >= RecPerCtx) ? aside_index(ctx, k - RecPerCtx) :
+        rec_index(ctx, RecKW'(k));
   endfunction
 
-  function automatic logic [FrerRecKW-1:0] next_k(int unsigned ctx, logic [FrerRecKW-1:0] k);
+  function automatic logic [RecKW-1:0] next_k(int unsigned ctx, logic [RecKW-1:0] k);
     return (32'(k) == ring_size(ctx) - 1) ? '0 : k + 1'b1;
   endfunction
 
@@ -195,9 +201,22 @@ module gft_frer_records
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Count the bits set, up to 3, by a tree of pairs, which is shallower
+  // than a borrow across every record
+  function automatic logic [1:0] count_to_three(logic [NumRec-1:0] bits);
+    logic [1:0] count[NumRec];
+    for (int unsigned i = 0; i < NumRec; i++) count[i] = {1'b0, bits[i]};
+    for (int unsigned step = 1; step < NumRec; step = 2 * step) begin
+      for (int unsigned j = 0; j + step < NumRec; j = j + 2 * step) begin
+        count[j] = ((3'(count[j]) + 3'(count[j+step])) > 3'd3) ? 2'd3 : count[j] + count[j+step];
+      end
+    end
+    return count[0];
+  endfunction
+
   // Context of each record, fixed by its index
   function automatic int unsigned rec_ctx(int unsigned i);
-    return (i < NumRing) ? i / FrerRecPerCtx : (i - NumRing) / FrerAsidePerCtx;
+    return (i < NumRing) ? i / RecPerCtx : (i - NumRing) / FrerAsidePerCtx;
   endfunction
 
   // Name each context's next end and last end
@@ -210,9 +229,9 @@ module gft_frer_records
       next_end = '0;
       last_end = '0;
       for (int unsigned k = 0; k < ring_size(i); k++) begin
-        next_end = next_end | masked(records[RecIdxW'(rec_index(i, FrerRecKW'(k)))],
+        next_end = next_end | masked(records[RecIdxW'(rec_index(i, RecKW'(k)))],
                                      32'(end_k[i]) == k);
-        last_end = last_end | masked(records[RecIdxW'(rec_index(i, FrerRecKW'(k)))],
+        last_end = last_end | masked(records[RecIdxW'(rec_index(i, RecKW'(k)))],
                                      32'(done_k[i]) == k);
       end
       end_hold[i] = next_end.valid && (next_end.role == FrerParked) && (next_end.state != RecLost);
@@ -243,7 +262,7 @@ module gft_frer_records
       gft_frer_rec_t place;
       place = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if ((32'(k) < ring_size(c)) || ((32'(k) >= FrerRecPerCtx) && has_places(c))) begin
+        if ((32'(k) < ring_size(c)) || ((32'(k) >= RecPerCtx) && has_places(c))) begin
           place = place | masked(records[RecIdxW'(cut_index(c, 32'(k)))], 32'(cut_msg.ctx) == c);
         end
       end
@@ -318,10 +337,10 @@ module gft_frer_records
   // Give a header its context's next record, as it stands after the header
   // now at execute
   always_comb begin
-    logic [FrerRecKW-1:0] alloc_at;
+    logic [RecKW-1:0] alloc_at;
     alloc_at = '0;
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      alloc_at = alloc_at | (alloc_k[c] & {FrerRecKW{32'(h_c_op.ctx) == c}});
+      alloc_at = alloc_at | (alloc_k[c] & {RecKW{32'(h_c_op.ctx) == c}});
     end
     if (h_d_valid && h_alloc && (h_d_op.ctx == h_c_op.ctx)) begin
       alloc_at = next_k(32'(h_c_op.ctx), alloc_at);
@@ -346,7 +365,7 @@ module gft_frer_records
       gft_frer_rec_t place;
       place = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        if ((k < ring_size(c)) || ((k >= FrerRecPerCtx) && has_places(c))) begin
+        if ((k < ring_size(c)) || ((k >= RecPerCtx) && has_places(c))) begin
           place = place | masked(records[RecIdxW'(cut_index(c, k))], 32'(c_op.ctx) == c);
         end
       end
@@ -422,30 +441,51 @@ module gft_frer_records
     for (int unsigned i = 0; i < NumRec; i++) begin
       side_match[i] = side_release && (side_self.role == FrerAccepted) && records[i].valid &&
           (records[i].role != FrerDiscarded) && (RecW'(i) != side_d_op.rec) &&
-          (records[i].stale == side_self.stale) &&
+          (records[i].stale == side_self.stale) && !records[i].orphan && !side_self.orphan &&
           (records[i].stream == side_self.stream) && (records[i].seq == side_self.seq);
     end
   end
 
+  // A stale copy that passed and was admitted has left the switch, though
+  // its done message commits nothing, so its partner loses the number
+  assign side_lose = (side_d_op.kind == OpDone) && side_d_op.flag &&
+      (side_self.state == RecPassed);
+
   // Judge a header against the records as they stand after the messages
-  // beside the lanes of its cycle. A record moved aside still counts.
+  // beside the lanes of its cycle. A record moved aside still counts. The
+  // record released beside the lanes is taken off the counts at the end,
+  // so that its late release does not lead the whole search.
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     gft_frer_rec_t own;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [NumRec-1:0] lost;
+    logic [1:0] match_count;
+    logic [1:0] lost_count;
+    logic released;
+    logic released_lost;
     own = read_rec(records, h_d_rec);
     h_busy = own.valid && !(side_vacate && (side_d_op.rec == h_d_rec));
+    released = 1'b0;
+    released_lost = 1'b0;
     for (int unsigned i = 0; i < NumRec; i++) begin
       h_match[i] = records[i].valid && (records[i].role != FrerDiscarded) && !records[i].stale &&
-          (records[i].stream == h_d_op.req.stream) && (records[i].seq == h_d_op.req.seq) &&
-          !(side_release && (RecW'(i) == side_d_op.rec));
+          (records[i].stream == h_d_op.req.stream) && (records[i].seq == h_d_op.req.seq);
+      lost[i] = h_match[i] && (records[i].state == RecLost);
+      released = released || (h_match[i] && (RecW'(i) == side_d_op.rec));
+      released_lost = released_lost || (lost[i] && (RecW'(i) == side_d_op.rec));
     end
-    h_match_any = (h_match != '0);
-    h_match_multi = ((h_match & (h_match - 1'b1)) != '0);
-    h_partner_lost = 1'b0;
-    for (int unsigned i = 0; i < NumRec; i++) begin
-      h_partner_lost = h_partner_lost || (h_match[i] && (records[i].state == RecLost));
+    match_count = count_to_three(h_match);
+    lost_count = count_to_three(lost);
+    if (side_release && released) begin
+      h_match_any = (match_count >= 2'd2);
+      h_match_multi = (match_count == 2'd3);
+    end else begin
+      h_match_any = (match_count != 2'd0);
+      h_match_multi = (match_count >= 2'd2);
     end
+    h_partner_lost = (side_release && released_lost) ? (lost_count >= 2'd2) :
+        (lost_count != 2'd0);
   end
 
   // Read the outcome lane's own record
@@ -466,23 +506,43 @@ module gft_frer_records
     for (int unsigned i = 0; i < NumRec; i++) begin
       match[i] = records[i].valid && (records[i].role != FrerDiscarded) &&
           (records[i].stream == d_op.stream) && (records[i].seq == d_op.seq) &&
-          (records[i].stale == self_rec.stale) && (RecW'(i) != d_rec) &&
+          (records[i].stale == self_rec.stale) && !records[i].orphan && !self_rec.orphan &&
+          (RecW'(i) != d_rec) &&
           !(side_release && (RecW'(i) == side_d_op.rec));
     end
     h_join = h_d_valid && h_alloc && (h_alloc_role != FrerDiscarded) && !self_rec.stale &&
         (h_d_op.req.stream == d_op.stream) && (h_d_op.req.seq == d_op.seq);
   end
 
+  // Find the records a row write marks, as they stand after the message
+  // beside the lanes and the header of its cycle
+  always_comb begin
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      logic header;
+      header = (RecW'(i) == h_d_rec) && h_d_valid && h_alloc;
+      moved_in[i] = side_set_aside && (RecW'(i) == side_aside);
+      before_write[i] = moved_in[i] ? side_self : records[i];
+      if (side_match[i]) before_write[i].role = FrerAccepted;
+      if (header) begin
+        before_write[i] = '0;
+        marked[i] = row_write && (h_d_op.req.stream == d_op.stream);
+      end else begin
+        marked[i] = row_write && (records[i].valid || moved_in[i]) &&
+            (before_write[i].stream == d_op.stream);
+      end
+    end
+  end
+
   // Mark the records of frames that cut through
   always_comb begin
-    for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
+    for (int unsigned k = 0; k < RecPerCtx; k++) begin
       /* verilator lint_off UNUSEDSIGNAL */
       gft_frer_rec_t ring;
       /* verilator lint_on UNUSEDSIGNAL */
       ring = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
         if (k < ring_size(c)) begin
-          ring = ring | masked(records[RecIdxW'(rec_index(c, FrerRecKW'(k)))], 32'(dec.ctx) == c);
+          ring = ring | masked(records[RecIdxW'(rec_index(c, RecKW'(k)))], 32'(dec.ctx) == c);
         end
       end
       dec_cut[k] = dec_valid && (32'(dec.ctx) < NumCtx) && (dec.frer_role == FrerAccepted) &&
@@ -538,12 +598,16 @@ module gft_frer_records
           records[i] <= side_self;
           records[i].state <= RecCut;
         end
-        if (side_match[i]) records[i].role <= FrerAccepted;
+        if (side_match[i]) begin
+          records[i].role <= FrerAccepted;
+          if (side_lose) records[i].state <= RecLost;
+        end
 
         // Header
         if (header) begin
           records[i].valid <= 1'b1;
           records[i].stale <= 1'b0;
+          records[i].orphan <= 1'b0;
           records[i].stream <= h_d_op.req.stream;
           records[i].seq <= h_d_op.req.seq;
           records[i].slot <= h_d_op.req.slot;
@@ -570,11 +634,14 @@ module gft_frer_records
                 end
               end
             end
+            // A done message in the lane says a copy was admitted, so the
+            // partners lose the number also when the record went stale on
+            // the way and commits nothing
             OpDone: begin
               if (own) records[i].valid <= 1'b0;
               if (match[i] || (header && h_join)) begin
-                records[i].role <= FrerAccepted;
-                if (!self_rec.stale) records[i].state <= RecLost;
+                records[i].role  <= FrerAccepted;
+                records[i].state <= RecLost;
               end
             end
             // A good cut-through copy commits at once and makes its partners
@@ -597,17 +664,23 @@ module gft_frer_records
 
         if (leaving[i] || (header && h_leaving)) records[i].lost_counted <= 1'b1;
 
-        // Mark the records of a rewritten row, the header of this cycle too
-        if (row_write && ((records[i].valid && (records[i].stream == d_op.stream)) ||
-                          (header && (h_d_op.req.stream == d_op.stream)))) begin
+        // Mark the records of a rewritten row, the header of this cycle and a
+        // record moved aside in it too. A record stale before is orphaned,
+        // and a parked one then loses its number, since no outcome of its
+        // accepted copy reaches it any more.
+        if (marked[i]) begin
           records[i].stale <= 1'b1;
+          if (before_write[i].stale) begin
+            records[i].orphan <= 1'b1;
+            if (before_write[i].role == FrerParked) records[i].state <= RecLost;
+          end
         end
       end
 
       for (int unsigned c = 0; c < NumCtx; c++) begin
         for (int unsigned k = 0; k < ring_size(c); k++) begin
           if ((32'(dec.ctx) == c) && dec_cut[k]) begin
-            records[RecIdxW'(rec_index(c, FrerRecKW'(k)))].cut <= 1'b1;
+            records[RecIdxW'(rec_index(c, RecKW'(k)))].cut <= 1'b1;
           end
         end
       end
@@ -620,9 +693,9 @@ module gft_frer_records
     end_load = '0;
     for (int unsigned i = 0; i < NumRec; i++) end_load_wait[i] = '0;
     for (int unsigned c = 0; c < NumPorts; c++) begin
-      for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-        end_load[RecIdxW'(rec_index(c, FrerRecKW'(k)))] = end_take[c] && (32'(end_k[c]) == k);
-        end_load_wait[RecIdxW'(rec_index(c, FrerRecKW'(k)))] = end_wait[c];
+      for (int unsigned k = 0; k < RecPerCtx; k++) begin
+        end_load[RecIdxW'(rec_index(c, RecKW'(k)))] = end_take[c] && (32'(end_k[c]) == k);
+        end_load_wait[RecIdxW'(rec_index(c, RecKW'(k)))] = end_wait[c];
       end
     end
   end
@@ -772,11 +845,11 @@ module gft_frer_records
     late_cut = 1'b0;
     d_late_cut = 1'b0;
     for (int unsigned k = 0; k < CutPlaces; k++) begin
-      if ((k < FrerRecPerCtx || has_places(32'(cut_msg.ctx))) &&
+      if ((k < RecPerCtx || has_places(32'(cut_msg.ctx))) &&
           expired_once[RecIdxW'(cut_index(32'(cut_msg.ctx), k))] &&
           names_frame(cut_msg, expired_frame[RecIdxW'(cut_index(32'(cut_msg.ctx), k))]))
         late_cut = 1'b1;
-      if ((k < FrerRecPerCtx || has_places(32'(d_op.ctx))) &&
+      if ((k < RecPerCtx || has_places(32'(d_op.ctx))) &&
           expired_once[RecIdxW'(cut_index(32'(d_op.ctx), k))] &&
           (expired_frame[RecIdxW'(cut_index(32'(d_op.ctx), k))].seq == d_op.seq) &&
           (expired_frame[RecIdxW'(cut_index(32'(d_op.ctx), k))].stream == d_op.stream) &&

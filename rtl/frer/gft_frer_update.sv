@@ -55,7 +55,6 @@ module gft_frer_update
     logic [SeqW-1:0]                           recovery;
     logic [HistW-1:0]                          history;
     logic                                      take_any;
-    logic                                      generation;
     logic [TickW-1:0]                          last_pass;
     logic [31:0]                               latent_base;
     logic [LatentTimeW-1:0]                    latent_test_at;
@@ -334,7 +333,6 @@ module gft_frer_update
               next.recovery = '0;
               next.history = '0;
               next.take_any = 1'b1;
-              next.generation = !row.generation;
               next.last_pass = tick;
               next.latent_base = balance;
               next.latent_test_at = latent_time;

@@ -126,7 +126,8 @@ module gft_frer_formal
   );
 
   // Records of the unit, the rings (the CPU context's last and shortest) and then the places aside
-  localparam int unsigned NumRing = FrerRecPerCtx * (NumCtx - 1) + FrerRecCpu;
+  localparam int unsigned RecPerCtx = gft_frer_rec_per_ctx(CFG);
+  localparam int unsigned NumRing = RecPerCtx * (NumCtx - 1) + FrerRecCpu;
   localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;
 
   gft_frer_rec_t unit_rec[NumRec];
@@ -137,7 +138,7 @@ module gft_frer_formal
 
   // Context of a record, fixed by its index
   function automatic int unsigned rec_ctx(int unsigned i);
-    return (i < NumRing) ? i / FrerRecPerCtx : (i - NumRing) / FrerAsidePerCtx;
+    return (i < NumRing) ? i / RecPerCtx : (i - NumRing) / FrerAsidePerCtx;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -802,9 +803,9 @@ module gft_frer_formal
           if ((slot_state[p][e] != SlotFree) && (slot_bit[p][e] == 1'(s))) slot_free[p][s] = 1'b0;
         end
         record_valid[p][s] = 1'b0;
-        for (int unsigned k = 0; k < FrerRecPerCtx; k++) begin
-          if (unit_rec[FrerRecPerCtx*p+k].valid && (unit_rec[FrerRecPerCtx*p+k].slot == 1'(s)) &&
-              (unit_rec[FrerRecPerCtx*p+k].state != RecCut))
+        for (int unsigned k = 0; k < RecPerCtx; k++) begin
+          if (unit_rec[RecPerCtx*p+k].valid && (unit_rec[RecPerCtx*p+k].slot == 1'(s)) &&
+              (unit_rec[RecPerCtx*p+k].state != RecCut))
             record_valid[p][s] = 1'b1;
         end
       end
@@ -899,12 +900,12 @@ module gft_frer_formal
     records_released = 1'b1;
     // Records are taken in header order, so each one names its path's slot
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      for (int unsigned k = 0; k < ((c == NumCtx - 1) ? FrerRecCpu : FrerRecPerCtx); k++) begin
-        if (unit_rec[FrerRecPerCtx*c+k].valid && (unit_rec[FrerRecPerCtx*c+k].state != RecCut)) begin
+      for (int unsigned k = 0; k < ((c == NumCtx - 1) ? FrerRecCpu : RecPerCtx); k++) begin
+        if (unit_rec[RecPerCtx*c+k].valid && (unit_rec[RecPerCtx*c+k].state != RecCut)) begin
           if (c >= NumPaths) begin
             records_owned = 1'b0;
-          end else if (slot_free[c][unit_rec[FrerRecPerCtx*c+k].slot] &&
-                       release_wait[c][unit_rec[FrerRecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
+          end else if (slot_free[c][unit_rec[RecPerCtx*c+k].slot] &&
+                       release_wait[c][unit_rec[RecPerCtx*c+k].slot] >= 3'(ReleaseBound)) begin
             records_released = 1'b0;
           end
         end

@@ -144,8 +144,15 @@ module tb_frer;
     int unsigned state;  // 0 wait, 1 passed, 2 lost
     bit lost_counted;
     int unsigned discard;  // 0 none, 1 duplicate, 2 rogue
-    bit stale;  // made before a write of its stream's row
+    int unsigned writes;  // writes of its stream's row since its header
   } model_rec_t;
+
+  // Records are partners only when made between the same two row writes,
+  // and a record that has seen two writes or more has none
+  function automatic bit model_partners(model_rec_t a, model_rec_t b);
+    return a.valid && b.valid && a.discard == 0 && b.discard == 0 && a.stream == b.stream &&
+        a.seq == b.seq && a.writes == b.writes && a.writes < 2;
+  endfunction
 
   model_row_t rows[NumStreams];
   bit model_late_rogue;
@@ -241,8 +248,8 @@ module tb_frer;
     match_count  = 0;
     partner_lost = 0;
     foreach (recs[i]) begin
-      if (recs[i].valid && recs[i].discard == 0 && !recs[i].stale && recs[i].stream == q.stream &&
-          recs[i].seq == q.seq) begin
+      if (recs[i].valid && recs[i].discard == 0 && recs[i].writes == 0 &&
+          recs[i].stream == q.stream && recs[i].seq == q.seq) begin
         match_count++;
         if (recs[i].state == 2) partner_lost = 1;
       end
@@ -278,7 +285,7 @@ module tb_frer;
     recs[idx].parked = (a.role == FrerParked);
     recs[idx].state = 0;
     recs[idx].lost_counted = 0;
-    recs[idx].stale = 0;
+    recs[idx].writes = 0;
     recs[idx].discard = (a.reason == DropFrerRogue) ? 2 : (a.reason == DropFrerDuplicate) ? 1 : 0;
     return a;
   endfunction
@@ -322,7 +329,7 @@ module tb_frer;
       behind_window = !r.take_any && !(delta != 0 && delta < 16'h8000) && behind >= r.hist_len;
       // A copy from before a row write is a duplicate once the new stream
       // committed its number
-      stale_seen = recs[idx].stale && !r.take_any && !(delta != 0 && delta < 16'h8000) &&
+      stale_seen = recs[idx].writes != 0 && !r.take_any && !(delta != 0 && delta < 16'h8000) &&
           behind < r.hist_len && r.history[behind];
       pass = good && recs[idx].state == 0 && !behind_window && !stale_seen;
       model_late_rogue = good && recs[idx].state == 0 && behind_window;
@@ -335,10 +342,7 @@ module tb_frer;
     end else begin
       if (!recs[idx].parked) begin
         foreach (recs[i]) begin
-          if (i != idx && recs[i].valid && recs[i].discard == 0 &&
-              recs[i].stale == recs[idx].stale && recs[i].stream == recs[idx].stream &&
-              recs[i].seq == recs[idx].seq)
-            recs[i].parked = 0;
+          if (i != idx && model_partners(recs[i], recs[idx])) recs[i].parked = 0;
         end
       end
       recs[idx].valid = 0;
@@ -354,14 +358,14 @@ module tb_frer;
       errors++;
       return;
     end
-    // A copy from before a write of its row commits nothing
-    if (admitted && !recs[idx].stale)
+    // A copy from before a write of its row commits nothing, but once
+    // admitted it has left, and its partner loses the number all the same
+    if (admitted && recs[idx].writes == 0)
       model_commit(recs[idx].stream, recs[idx].seq, recs[idx].lost_counted);
     foreach (recs[i]) begin
-      if (i != idx && recs[i].valid && recs[i].discard == 0 && recs[i].stale == recs[idx].stale &&
-          recs[i].stream == recs[idx].stream && recs[i].seq == recs[idx].seq) begin
+      if (i != idx && model_partners(recs[i], recs[idx])) begin
         recs[i].parked = 0;
-        if (admitted && !recs[idx].stale) recs[i].state = 2;
+        if (admitted) recs[i].state = 2;
       end
     end
     recs[idx].valid = 0;
@@ -421,7 +425,13 @@ module tb_frer;
       rows[s].take_any = 1;
       rows[s].gen = 0;
       rows[s].last_pass = now.tick;
-      foreach (recs[i]) if (recs[i].valid && recs[i].stream == s) recs[i].stale = 1;
+      // A parked copy cut off from its accepted copy by a second write loses its number
+      foreach (recs[i]) begin
+        if (recs[i].valid && recs[i].stream == s) begin
+          recs[i].writes++;
+          if (recs[i].writes == 2 && recs[i].parked && recs[i].discard == 0) recs[i].state = 2;
+        end
+      end
     end
     return a;
   endfunction
@@ -2259,7 +2269,7 @@ module tb_frer;
              waits, spacing / 100, spacing % 100);
     write_stream(s, 3, fit(8));
     clear_counters(s);
-    after = gft_frer_pkg::FrerRecPerCtx + 1;
+    after = 1 + 5 + gft_frer_pkg::gft_end_depth(CFG) + 1;
     start = cycle + 20;
     for (int unsigned i = 0; i < waits; i++) begin
       longint unsigned word_at;
@@ -2364,6 +2374,170 @@ module tb_frer;
     settle();
     expect_counter(s, 0, frames + 1, "every number passed once");
     expect_counter(s, 1, 0, "no copy discarded");
+  endtask
+
+  // A parked copy at the end stage of one context holds its end queue
+  // while the accepted copy on another context is still arriving. Every
+  // frame the writer can hold behind it, the closing ones and a full end
+  // queue, brings a new number, and none of them may be discarded.
+  task automatic case_end_stage_held(input int unsigned s, input int unsigned ctx,
+                                     input int unsigned other);
+    int unsigned behind;
+    bit a;
+    bit g;
+    bit slot[$];
+    bit pass;
+    behind = 5 + gft_frer_pkg::gft_end_depth(CFG);
+    $display("tb_frer: %0d new numbers behind a held end stage of context %0d", behind, ctx);
+    write_stream(s, 3, fit(32));
+    clear_counters(s);
+
+    // Park the copy at the end stage against an accepted copy still arriving
+    a = next_slot(other);
+    header(other, a, s, 16'd900);
+    expect_role(other, a, FrerAccepted, DropNone, "accepted copy of 900");
+    g = next_slot(ctx);
+    header(ctx, g, s, 16'd900);
+    expect_role(ctx, g, FrerParked, DropNone, "parked copy of 900");
+    fork
+      send_end(ctx, g, 1);
+    join_none
+
+    // Send the frames behind it, each with a new number
+    for (int unsigned i = 0; i < behind; i++) begin
+      slot.push_back(next_slot(ctx));
+      header(ctx, slot[i], s, 16'(901 + i));
+      expect_role(ctx, slot[i], FrerAccepted, DropNone, $sformatf(
+                  "number %0d, frame %0d of %0d behind the held end stage, accepted", 901 + i,
+                  i + 1, behind));
+    end
+
+    // Let the accepted copy pass, so the parked one is discarded and the rest follow
+    verdict_seen[2*ctx+g] = 0;
+    finish(other, a, 1, 1, pass);
+    check(pass, "accepted copy of 900 passes");
+    wait_verdict(ctx, g, pass);
+    check(!pass, "parked copy of 900 discarded");
+    for (int unsigned i = 0; i < behind; i++) begin
+      verdict_seen[2*ctx+slot[i]] = 0;
+      send_end(ctx, slot[i], 1);
+      wait_verdict(ctx, slot[i], pass);
+      check(pass, $sformatf("number %0d passes", 901 + i));
+      if (pass) send_done(ctx, slot[i], 1);
+    end
+    settle();
+    expect_counter(s, 0, behind + 1, "every number passed once");
+    expect_counter(s, 1, 1, "only the parked copy counted discarded");
+  endtask
+
+  // An accepted and a parked copy of one number, both made before a row
+  // write. The accepted copy passes against the new state. When one of its
+  // copies is admitted the number has left, so the parked copy must be
+  // discarded; when none is, the parked copy takes over and passes.
+  task automatic case_old_partner(input int unsigned s);
+    bit a;
+    bit b;
+    bit c;
+    bit pass;
+    $display("tb_frer: parked partner of a copy from before a row write");
+    write_stream(s, 3, fit(8));
+    for (int admitted = 1; admitted >= 0; admitted--) begin
+      bit [15:0] n;
+      n = (admitted != 0) ? 16'd100 : 16'd110;
+      clear_counters(s);
+      a = next_slot(0);
+      header(0, a, s, n);
+      expect_role(0, a, FrerAccepted, DropNone, $sformatf("accepted copy of %0d", n));
+      b = next_slot(1);
+      header(1, b, s, n);
+      expect_role(1, b, FrerParked, DropNone, $sformatf("parked copy of %0d", n));
+      write_stream(s, 3, fit(8));
+      clear_counters(s);
+
+      // The new stream commits a lower number, so take-any is clear
+      c = next_slot(2);
+      deliver(2, c, s, n - 16'd10);
+
+      send_end(0, a, 1);
+      wait_verdict(0, a, pass);
+      check(pass, $sformatf("old accepted copy of %0d passes against the new state", n));
+      if (pass) send_done(0, a, 1'(admitted));
+      send_end(1, b, 1);
+      wait_verdict(1, b, pass);
+      if (admitted != 0) begin
+        check(!pass, $sformatf("old parked copy of %0d discarded after its partner left", n));
+      end else begin
+        check(pass, $sformatf("old parked copy of %0d passes when its partner was not admitted",
+                              n));
+      end
+      if (pass) send_done(1, b, 1);
+      settle();
+      expect_counter(s, 0, 1, "only the new stream's number counted passed");
+      expect_counter(s, 1, admitted, "a discarded old parked copy counted discarded");
+    end
+  endtask
+
+  // Two row writes with no header between. A SPLIT stream draws 0 again,
+  // and RECOVER records from before both writes are no partners of those
+  // made between them.
+  task automatic case_two_writes(input int unsigned split, input int unsigned s);
+    bit a;
+    bit b;
+    bit c;
+    bit d;
+    bit pass;
+    $display("tb_frer: two row writes with no header between");
+    write_stream(split, 2, 2, 17'h00006);
+    for (int n = 0; n < 3; n++) begin
+      a = next_slot(0);
+      header(0, a, split, 16'h5555, 0);
+      check(rsp_got[a].rtag_op == RtagInsert && rsp_got[a].seq == 16'(n),
+            $sformatf("split number %0d before the writes, drew %0d", n, rsp_got[a].seq));
+    end
+    write_stream(split, 2, 2, 17'h00006);
+    write_stream(split, 2, 2, 17'h00006);
+    for (int n = 0; n < 2; n++) begin
+      a = next_slot(0);
+      header(0, a, split, 16'h5555, 0);
+      check(rsp_got[a].rtag_op == RtagInsert && rsp_got[a].seq == 16'(n),
+            $sformatf("split number %0d after two writes, drew %0d", n, rsp_got[a].seq));
+    end
+
+    // Old pair of 200, a copy between the writes, and one after both
+    write_stream(s, 3, fit(8));
+    a = next_slot(0);
+    header(0, a, s, 16'd200);
+    expect_role(0, a, FrerAccepted, DropNone, "first copy of 200 accepted");
+    b = next_slot(1);
+    header(1, b, s, 16'd200);
+    expect_role(1, b, FrerParked, DropNone, "second copy of 200 parked");
+    write_stream(s, 3, fit(8));
+    c = next_slot(2);
+    header(2, c, s, 16'd200);
+    expect_role(2, c, FrerAccepted, DropNone, "200 after one write accepted");
+    write_stream(s, 3, fit(8));
+    clear_counters(s);
+    d = next_slot(3);
+    header(3, d, s, 16'd200);
+    expect_role(3, d, FrerAccepted, DropNone, "200 after two writes accepted");
+
+    // The oldest copies first: their done messages reach nothing newer
+    send_end(0, a, 1);
+    wait_verdict(0, a, pass);
+    check(pass, "copy of 200 from before both writes passes");
+    if (pass) send_done(0, a, 1);
+    send_end(1, b, 1);
+    wait_verdict(1, b, pass);
+    check(!pass, "parked copy from before both writes discarded");
+    if (pass) send_done(1, b, 1);
+    finish(2, c, 1, 1, pass);
+    check(pass, "copy of 200 from between the writes passes");
+    finish(3, d, 1, 1, pass);
+    check(pass, "copy of 200 after both writes passes");
+    settle();
+    expect_counter(s, 0, 1, "200 committed once, by the copy after both writes");
+    expect_counter(s, 1, 1, "the old parked copy counted discarded");
+    expect_counter(s, 2, 0, "nothing out of order");
   endtask
 
   // Copies passed or kept before their stream's row is written again. Their
@@ -3218,7 +3392,7 @@ module tb_frer;
     case_cut_given_up(NumStreams - 9);
     case_commits_wait_burst(NumStreams - 12);
     case_outcomes_under_headers(NumStreams - 14);
-    case_ring_depth(NumStreams - 15, 1, gft_frer_pkg::FrerRecPerCtx);
+    case_ring_depth(NumStreams - 15, 1, 1 + 5 + gft_frer_pkg::gft_end_depth(CFG));
     case_ring_depth(NumStreams - 15, gft_cpu_ctx(CFG), gft_frer_pkg::FrerRecCpu);
     case_release_beside_commits(NumStreams - 13);
     case_release_meets_commit(NumStreams - 2);
@@ -3228,6 +3402,9 @@ module tb_frer;
     case_latent_sweep(NumStreams - 8);
     case_cut_over_sdu(NumStreams - 9, gft_frer_pkg::FrerAsidePerCtx + 1);
     case_commit_after_write(NumStreams - 11);
+    case_end_stage_held(NumStreams - 12, 1, 2);
+    case_old_partner(NumStreams - 13);
+    case_two_writes(NumStreams - 14, NumStreams - 15);
 
     $display("tb_frer: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_frer: failed");

@@ -1893,8 +1893,10 @@ record's wait of 192 cycles with the release of a record over max SDU and
 the void commits of records from before a row write, the end queue sized
 per build with given-up runt requests and ``SW_SPARE_CELLS``, and the
 cut-through limit, padding and idle port.
-The wording of NCR-17 was mended. The other findings were not checked
-against the RTL, have no test and are listed in the known issues.
+The wording of NCR-17 was mended, and NCR-01, NCR-03 and NCR-06 were
+mended in the specification and the RTL, each with a unit test that failed
+before. The other findings were not checked against the RTL, have no test
+and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1917,8 +1919,14 @@ against the RTL, have no test and are listed in the known issues.
        discarded as ``DropFrerDuplicate`` and counted nowhere, although
        the writer is within its queues. The records in flight need to
        follow the end queue (12, 17 and 26 a port context).
-     - Open.
-     - None.
+     - Mended. Copies and records sizes a port context's ring as
+       1 + 5 + E, with E the ended frames of Buffer admission, and the
+       RTL takes it from the end queue's own depth function (12, 17 and
+       26 records today). The CPU context keeps 6.
+     - ``make unit U=frer`` on the three builds: a parked copy held at
+       the end stage with 5 + E new numbers behind it, and the ring depth
+       case at 1 + 5 + E. Both discarded the tenth header before the
+       mend.
    * - NCR-02
      - High
      - The end queue is sized on frames that end bad after their header
@@ -1948,8 +1956,13 @@ against the RTL, have no test and are listed in the known issues.
        each number passes at most once while take-any is clear is broken.
        A parked partner of an old record that passed needs to be
        discarded.
-     - Open.
-     - None.
+     - Mended. Copies and records now has the partner of an old copy
+       that passed and was admitted lose the number, so it is discarded
+       and counted discarded. When no copy was admitted, it takes the
+       accepted role and can pass.
+     - ``make unit U=frer`` on the three builds, both cases with a lower
+       number committed by the new stream first. Before the mend the
+       parked copy passed.
    * - NCR-04
      - Medium
      - The stream filter row of S is written from a max SDU of 1,500 to
@@ -1990,8 +2003,16 @@ against the RTL, have no test and are listed in the known issues.
        longer than two table commands take, and if its record holds the
        same bit it counts as current after the second write and its done
        message commits. The mark and its width need to be stated.
-     - Open.
-     - None.
+     - Mended. A row write sets a restart bit of its stream, so the next
+       SPLIT header draws 0 after any number of writes. A record's mark
+       is 2 bits that count the writes since its header up to 2, and a
+       record at 2 has no partners, a parked one losing its number.
+       Copies and records derives the life of over 1,000 cycles and the
+       more than 240 writes it can hold.
+     - ``make unit U=frer`` on the three builds: two writes with no
+       header between, on a SPLIT stream and between the headers and done
+       messages of a RECOVER pair. Before the mend the SPLIT numbers went
+       on and the assertion ``one_partner`` failed.
    * - NCR-07
      - Medium
      - A preemptable 1,500-byte frame of class 2 is picked 13 us before

@@ -297,15 +297,6 @@ Open faults
   16-port build the scheduler's assertion ``pick_tail_is_latest`` failed
   once on port 1 in that run, so the case fails there. Its cause was not
   analysed.
-* The end queue of a port context holds 6, 11 and 20 ended frames on the
-  3-, 8- and 16-port builds (Buffer admission), but FRER keeps records for
-  only 1 + 5 + 3 frames in flight on each port context (Copies and
-  records). While the frame at a port context's end stage waits long, a
-  header of a RECOVER stream with an R-tag that comes behind more than 3
-  ended frames can therefore find no free record and is discarded
-  (``DropFrerDuplicate``). The records of a port context would have to
-  grow to 1 + 5 + 20 on the 16-port build. Found by reasoning, with no
-  test.
 * The depth of the end queue (Buffer admission) leaves out the waits that
   the specification does not bound: the decision of a frame decided after
   its last word, the end charge and the meter charge, and an enqueue grant
@@ -414,21 +405,17 @@ Open faults
   of the port. That variant is not in the suite and was not run on the RTL
   of this release.
 
-* Findings NCR-01 to NCR-16 of the design review of this release's guard
-  band refill, read-ahead at the next change, FRER wait, end queue depth
-  and cut-through limit were found from the specification alone and are
-  open, with no test. Three are High. FRER keeps 9 records in flight a
-  port context, fewer than the deeper end queue can hold ahead of a
-  header, so a good number can be discarded while the writer is within
-  its queues (NCR-01). The end queue is sized on bad frames at least 26
-  cycles apart, and frames of 25 bytes can end 23.04 cycles apart
-  (NCR-02). An accepted copy and its parked partner made before a row
-  write can both pass (NCR-03). The Medium ones are a max SDU rewritten
-  mid-frame (NCR-04), a soft reset with a full end queue (NCR-05), the
-  one-bit mark of a row write (NCR-06), a resend that never fits again
-  (NCR-07), the bound's lag after a commit or step (NCR-08), the rate of
-  closes and of the refill (NCR-09) and the frame table reads of a
-  read-ahead that follows the next change (NCR-10).
+* Findings NCR-02, NCR-04, NCR-05 and NCR-07 to NCR-16 of the design
+  review of this release's guard band refill, read-ahead at the next
+  change, FRER wait, end queue depth and cut-through limit were found from
+  the specification alone and are open, with no test. NCR-02 is High: the
+  end queue is sized on bad frames at least 26 cycles apart, and frames of
+  25 bytes can end 23.04 cycles apart. The Medium ones are a max SDU
+  rewritten mid-frame (NCR-04), a soft reset with a full end queue
+  (NCR-05), a resend that never fits again (NCR-07), the bound's lag after
+  a commit or step (NCR-08), the rate of closes and of the refill (NCR-09)
+  and the frame table reads of a read-ahead that follows the next change
+  (NCR-10). NCR-01, NCR-03 and NCR-06 are mended (Design review).
 
 Verification gaps
 -----------------

@@ -212,10 +212,10 @@ Header pipeline
   data, execute), followed by a write stage. The header lane
   (``h_a_op`` to ``h_d_op``) takes every header. It reads a copy of the
   leading part of each stream row (``u_head_rows``: configuration,
-  recovery number, history, take-any and the row's generation), which is
-  written together with the row RAM (``u_rows``), and the SPLIT numbers
-  (``u_split``), which only the header lane writes. The outcome lane
-  (``a_op`` to ``d_op``) takes one operation a cycle: the forced sweep,
+  recovery number, history and take-any), which is written together with
+  the row RAM (``u_rows``), and the SPLIT numbers (``u_split``), which only
+  the header lane writes. The outcome lane (``a_op`` to ``d_op``) takes
+  one operation a cycle: the forced sweep,
   then the messages (good ends, ends of discarded copies that did not end
   bad, committing done messages and the table port, round robin over
   ``NumCtx`` + 1 members) and the commits, each class going first in
@@ -234,9 +234,11 @@ Header pipeline
   executes with it. The SPLIT numbers have the same bypass from the
   header lane's own writes (``s_from_e``, ``s_from_w1``,
   ``s_from_w2``), so two headers of one stream in consecutive cycles draw
-  consecutive numbers. A row write flips the generation, and a header
-  that finds its stream's SPLIT number drawn under the other generation
-  draws 0. The reset sweep clears the SPLIT numbers with the rows.
+  consecutive numbers. A row write sets its stream's bit of
+  ``split_restart``, one flop a stream, and the next header that draws a
+  number for the stream draws 0 and clears the bit. The write is applied
+  after the header of its own cycle, so that header still draws from the
+  old numbers. The reset sweep clears the SPLIT numbers with the rows.
 
   The end of a copy that is not good and did not end bad, and that was
   not discarded at its header, gets a verdict that does not pass from
@@ -257,9 +259,10 @@ Header pipeline
   waits longer than the message bound.
 
 ``gft_frer_records`` (inside ``gft_frer``)
-  Holds the pending records of every context, a ring of 9 on a port
-  context and 6 on the CPU context with 6 places aside on each express
-  context, the wait timers of the records kept for a cut-through commit,
+  Holds the pending records of every context, a ring of
+  ``gft_frer_rec_per_ctx(CFG)`` on a port context (1 + 5 + the depth of
+  the writer's end queue, ``gft_end_depth``) and 6 on the CPU context with
+  6 places aside on each express context, the wait timers of the records kept for a cut-through commit,
   and each context's next header, end and done record. To the issue stage it names the record of a context's next
   end (``end_rec``, ``end_hold`` while that end is a parked copy's that must
   wait, ``end_discarded`` for a copy discarded at its header), of its last
@@ -279,7 +282,9 @@ Header pipeline
   context's next record and one more when the header at execute takes one
   of the same context. The header at execute is judged against the
   records as they stand at the start of the cycle, less the record that
-  the message beside the lanes releases in the same cycle. A record that
+  the message beside the lanes releases in the same cycle. The matches are
+  counted up to three by a tree (``count_to_three``) before that record is
+  taken off, because the release is known late in the cycle. A record that
   message moves aside still counts, and the place it leaves in the ring is
   free for the header. The second of two headers of one stream in
   consecutive cycles sees the first one's record, which is written at the
@@ -291,6 +296,15 @@ Header pipeline
   discarded, and a release makes it accepted. The lost count that a
   commit notes on the pending records of numbers leaving the window is
   noted on the header's new record in the same way (``h_leaving``).
+
+  A row write sets ``stale`` on every record of its stream, and ``orphan``
+  as well on one that was stale already. The two bits are the mark of the
+  interface specification (Copies and records). Partners must have equal
+  ``stale``, and neither may be orphan. A parked record orphaned by the write is made lost in the same
+  cycle, and so is the partner of a stale record whose done message beside
+  the lanes carries ``admitted`` (``side_lose``). The write also marks a
+  record that the message beside the lanes moves aside in its cycle, as
+  that record stood before the move.
 
   The record of a copy discarded at its header keeps the counter that its
   end goes to and matches no other copy. A message beside the lanes moves

@@ -698,12 +698,16 @@ With the standard's rule a short history stops the stream after a single
 number lost on both paths: at L = 2, once R + 1 is lost, every later number
 is rogue until the reset timer sets take-any. The restart rule avoids that,
 at the cost of the stray number above. With either rule, while take-any is
-clear, recovery passes each number at most once, because R only moves
-forward, a committed number keeps its history bit until it leaves the
-window, every number behind the window is rogue, and a restart never puts
-a number of the old window ahead of the new one. This holds as long as no
-copy arrives 32,768 - L or more numbers after the window has passed it,
-which is far beyond any skew that the history can bridge.
+clear, recovery passes each number at most once among the copies judged
+between the same two writes of the row, because R only moves forward, a
+committed number keeps its history bit until it leaves the window, every
+number behind the window is rogue, and a restart never puts a number of
+the old window ahead of the new one. This holds as long as no copy arrives
+32,768 - L or more numbers after the window has passed it, which is far
+beyond any skew that the history can bridge. A copy judged before a write
+of the row and passed after it commits nothing, so its number can pass
+once more among the copies judged after the write, at most once for each
+such old copy (Copies and records).
 
 Committing s passes one copy of s and updates the state as follows, and
 only a commit changes R, the history or take-any.
@@ -732,32 +736,32 @@ is in flight from its header until its end is taken, or for a passed copy
 until its done message is taken, and each record in flight belongs to a
 frame that the context's writer still holds: the open frame, a closing
 frame, or an ended frame at or waiting for the end stage. A port context
-holds at most 1 + 5 + E such frames, where E is the number of ended frames
-its end queue holds (Buffer admission), and the CPU context 1 + 2 + 3.
-Each context has one record in flight for every frame its writer can hold,
-so a header never lacks one while its writer keeps within its queues. Two
-paths can therefore hold different pending numbers of one stream at the
-same time. The express context of a port has six more records for the
-copies that wait for a cut-through commit after their end (see FRER and
-cut-through). A record kept for a commit stays where it is and no longer
-counts as in flight.
+holds at most 1 + 5 + Q such frames, where Q is the number of ended frames
+its end queue holds (the row Ended frames held of Buffer admission), and
+the CPU context 1 + 2 + 3. Each context has one record in flight for every
+frame its writer can hold, so a header never lacks one while its writer
+keeps within its queues. Two paths can therefore hold different pending
+numbers of one stream at the same time. The express context of a port has
+six more records for the copies that wait for a cut-through commit after
+their end (see FRER and cut-through). A record kept for a commit stays
+where it is and no longer counts as in flight.
 
-======================================================  =======  =======  ========
-Records                                                 3 ports  8 ports  16 ports
-======================================================  =======  =======  ========
-Ended frames held by a port context, E                  6        11       20
-In flight, a port context, 1 + 5 + E                    12       17       26
-In flight, the CPU context, 1 + 2 + 3                   6        6        6
-Kept for a commit, an express context                   6        6        6
-All records, 2N (1 + 5 + E) + 6 + 6N                    96       326      934
-======================================================  =======  =======  ========
+=====================================  ==================================
+Records                                Count
+=====================================  ==================================
+In flight, a port context              1 + 5 + Q
+In flight, the CPU context             1 + 2 + 3 = 6
+Kept for a commit, an express context  6
+All records on N ports                 2N (1 + 5 + Q) + 6 + 6N
+=====================================  ==================================
 
-The records follow E, so a build whose end queue holds more ended frames
-has as many more records on each port context. A header of a RECOVER
-stream with an R-tag that finds no free record of its context is discarded
-(``DropFrerDuplicate``) and not counted in the FRER counters. Otherwise, at
-header time the copy is checked against the committed state and then
-against the records of every context for the same stream and number.
+The records follow Q on every build, so an end queue that holds more ended
+frames brings as many more records to each port context. A header of a
+RECOVER stream with an R-tag that finds no free record of its context is
+discarded (``DropFrerDuplicate``) and not counted in the FRER counters.
+Otherwise, at header time the copy is checked against the committed state
+and then against the records of every context for the same stream and
+number.
 
 =========================================  =========================================
 Finding at header time                     Result
@@ -832,10 +836,13 @@ the waiting parked copy starts, the parked copy is given up at once:
 A frame starts in the cycle its first word is received.
 
 A write of a stream's row (``TblWrite``) starts the stream afresh, and the
-records made before it belong to the old stream. This includes the record
-of a header taken in the cycle of the write, because that header was judged
-without it. Every record carries a mark of the writes of its stream's row
-since its header, 2 bits wide:
+records made before it belong to the old stream. A header belongs to the
+new stream when the header lane judges it in a later cycle than the one in
+which the outcome lane executes the write. The record of a header judged
+in the write's own cycle is old, because that header was judged without
+the write, and SPLIT numbers follow the same cut (Lanes and waits). Every
+record carries a mark of the writes of its stream's row since its header,
+2 bits wide:
 
 ====  ===================  =====================================================
 Mark  Writes since header  Record
@@ -861,14 +868,15 @@ An old record is not kept for a cut-through commit at its end or done
 message, and one already kept is released when its wait runs out.
 
 Each number still passes at most once among the copies of one stream
-start. When the done message of an old passed copy tells that at least one
-of its copies was admitted, its partner loses the number as if it had been
-committed: a parked partner is discarded at its good end and counted
-discarded, and its end no longer waits. When none was admitted, the
-partner takes the accepted role as after any failed copy. A parked copy
-whose mark reaches 2 loses its number in the same way at that write,
-because the accepted copy's outcome can no longer reach it. Its number
-then passes by the accepted copy or is lost.
+start, while an old copy that passes can bring its number once more to the
+new stream's copies. When the done message of an old passed copy tells
+that at least one of its copies was admitted, its partner loses the number
+as if it had been committed: a parked partner is discarded at its good end
+and counted discarded, and its end no longer waits. When none was
+admitted, the partner takes the accepted role as after any failed copy. A
+parked copy whose mark reaches 2 loses its number in the same way at that
+write, because the accepted copy's outcome can no longer reach it. Its
+number then passes by the accepted copy or is lost.
 
 The mark does not count writes, because many of them fit in one record's
 life. A parked copy waits for as long as its accepted copy takes to end. An
@@ -876,19 +884,21 @@ accepted copy in a 1,522-byte frame has its header near the start of the
 frame, and its last word comes about 381 words of 2.56 cycles later (975
 cycles). Its end and done message come later still, so the record of a
 parked copy waiting on it lives over 1,000 cycles. Two writes of one row
-are at least 4 cycles apart, because the second ``TBL_CMD`` write is
-refused until ``BUSY`` has cleared and its APB access alone takes two
-``pclk`` cycles (40 ns at 50 MHz). More than 240 writes can therefore fall
-within the life of a parked copy's record, and a count of writes would
-need 8 bits a record, where the saturating mark needs 2 bits on every
-build.
+are at least one APB access apart, two ``pclk`` cycles or 3.2 cycles at
+50 MHz, because the second ``TBL_CMD`` write is refused until ``BUSY`` has
+cleared. About 300 writes can therefore fall within the life of a parked
+copy's record, and a count of writes would need 9 bits a record, where the
+saturating mark needs 2 bits on every build.
 
 The counters move only when an outcome is final: passed at each commit,
 discarded and rogue at the end of each discarded copy, out of order and
 lost at commits.
 Counter 5 counts the resets of the reset timer: a RECOVER stream with a
-non-zero reset time that passes nothing for that many ticks returns to
-take-any. Counter 6 counts latent errors (below).
+non-zero reset time and take-any clear that commits nothing for that many
+ticks returns to take-any. A row write restarts the timer, and the pass of
+a copy from before the write commits nothing, so it does not restart the
+timer. While take-any is set, no reset takes place and none is counted.
+Counter 6 counts latent errors (below).
 
 Lanes and waits
 ~~~~~~~~~~~~~~~
@@ -963,12 +973,14 @@ path that delivers only bad frames moves the balance of the latent error
 test like a path that loses every number.
 
 The header lane keeps each stream's SPLIT number and a restart bit for
-each stream. A row write sets the stream's restart bit, and the first
-header that sees it set draws sequence number 0 and clears it. This
-includes a header already in the header lane when the write's cycle came,
-but not a header taken in that cycle. The bit is set rather than flipped,
-so any number of writes with no header between them restart the numbers
-exactly once, and the next header draws 0.
+each stream. Headers draw their numbers in the order the header lane takes
+them. A row write sets the stream's restart bit, and the first header
+judged in a later cycle than the write draws sequence number 0 and clears
+the bit, also when it was already in the header lane as the write
+executed. A header judged in the write's own cycle draws the old stream's
+next number. The bit is set rather than flipped, so any number of writes
+with no header between them restart the numbers exactly once, and the
+next header draws 0.
 
 The header lane takes what the header pipeline issues, at most one header
 a cycle (Latency budget). A frame that ends bad before its header is
@@ -1069,9 +1081,12 @@ period counts from then. The reset timer is checked at the same visits.
 The unit of 1,024 ticks is 1.024 ms at the reset ``TICK_DIV`` of 80.
 
 Note that the counts move at each copy's end, so frames in flight at a
-test can shift the balance by a few counts. A ``DIFFERENCE`` of a few frames
-avoids false alarms, while a broken path moves the balance by one for every
-number it loses.
+test can shift the balance by a few counts. Copies from before a row write
+shift it as well, because such a copy that passes is counted nowhere while
+its discarded partner is counted discarded (Copies and records), so with a
+``DIFFERENCE`` of 0 the first test after a write can count a latent error.
+A ``DIFFERENCE`` of a few frames avoids false alarms, while a broken path
+moves the balance by one for every number it loses.
 
 Buffer admission
 ----------------

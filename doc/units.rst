@@ -306,6 +306,23 @@ Header pipeline
   record that the message beside the lanes moves aside in its cycle, as
   that record stood before the move.
 
+  The records are flops, and their number grows with the end queue. With
+  rings of 1 + 5 + ``gft_end_depth`` in place of 9, ``make synth-one
+  SYNTH_TOP=gft_frer_records`` gave the cells below.
+
+  =============  ========================  ========================
+  Build          Rings of 9                Rings of 1 + 5 + E
+  =============  ========================  ========================
+  8 ports        186,414 (8,757 flops)     305,473 (13,680 flops)
+  16 ports       370,901 (17,208 flops)    850,109 (38,820 flops)
+  =============  ========================  ========================
+
+  On the 16-port build that is 934 records, and the unit's estimated
+  period misses the 12.5 ns clock by 0.18 ns (by 2.48 ns with rings of 9,
+  before the matches were counted by a tree). Keeping the records in a
+  RAM would need the header's search over every record to be done
+  another way.
+
   The record of a copy discarded at its header keeps the counter that its
   end goes to and matches no other copy. A message beside the lanes moves
   a record that starts its wait for a cut-through commit to a free place

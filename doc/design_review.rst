@@ -1920,12 +1920,12 @@ and are listed in the known issues.
        the writer is within its queues. The records in flight need to
        follow the end queue (12, 17 and 26 a port context).
      - Mended. Copies and records sizes a port context's ring as
-       1 + 5 + E, with E the ended frames of Buffer admission, and the
-       RTL takes it from the end queue's own depth function (12, 17 and
-       26 records today). The CPU context keeps 6.
+       1 + 5 + Q, with Q the ended frames held of Buffer admission, and
+       the RTL takes Q from the end queue's own depth function. The CPU
+       context keeps 6.
      - ``make unit U=frer`` on the three builds: a parked copy held at
-       the end stage with 5 + E new numbers behind it, and the ring depth
-       case at 1 + 5 + E. Both discarded the tenth header before the
+       the end stage with 5 + Q new numbers behind it, and the ring depth
+       case at 1 + 5 + Q. Both discarded the tenth header before the
        mend.
    * - NCR-02
      - High
@@ -2008,7 +2008,7 @@ and are listed in the known issues.
        is 2 bits that count the writes since its header up to 2, and a
        record at 2 has no partners, a parked one losing its number.
        Copies and records derives the life of over 1,000 cycles and the
-       more than 240 writes it can hold.
+       about 300 writes it can hold.
      - ``make unit U=frer`` on the three builds: two writes with no
        header between, on a SPLIT stream and between the headers and done
        messages of a RECOVER pair. Before the mend the SPLIT numbers went

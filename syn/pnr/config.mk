@@ -60,9 +60,10 @@ export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 
 # Repair setup harder on FRER, whose layout missed the slow corner by
-# 0.66 ns with the usual margin. The cell manager keeps the usual margin,
-# with which it missed by less than with this one.
-ifeq ($(DESIGN_NAME),gft_frer)
+# 0.66 ns with the usual margin, and on its records, which missed by
+# 0.57 ns once their rings followed the end queue. The cell manager keeps
+# the usual margin, with which it missed by less than with this one.
+ifneq ($(filter $(DESIGN_NAME),gft_frer gft_frer_records),)
 export SETUP_SLACK_MARGIN = 0.4
 endif
 

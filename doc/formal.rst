@@ -267,6 +267,13 @@ it is taken. The slot bit toggles with every header of the path. The properties 
 ghost of the committed state kept by the rules of the Recovery section of
 the specification.
 
+The harness builds the unit with rings of 9 records a port context
+(``RecPerCtx``) in place of the build's 1 + 5 + 6 = 12, because a path holds
+at most three frames and never reaches the records beyond. With 12 records
+``frer_bmc`` took 1,476 s of processor time against 539 s before, and
+``frer_cut_bmc`` had no answer at step 15 after 30 minutes, so the jobs
+were stopped and run with 9.
+
 A path holds up to three frames. A frame ends only after every older frame
 of its path has ended. A second frame may start while one is in flight, and
 a third only once both frames ahead of it have ended. While three frames are

@@ -15,6 +15,8 @@ module gft_frer
     parameter type tbl_req_t = gft_tbl_req_t,
     parameter type tbl_rsp_t = gft_tbl_rsp_t,
     parameter type now_t = gft_now_t,
+    // Records in flight a port context; only proofs with few frames set it lower
+    parameter int unsigned RecPerCtx = gft_frer_rec_per_ctx(CFG),
     localparam int unsigned NumCtx = gft_num_ctx(CFG),
     localparam int unsigned NumPorts = CFG.num_ports
 ) (
@@ -864,9 +866,10 @@ module gft_frer
   end
 
   gft_frer_records #(
-      .CFG  (CFG),
-      .dec_t(dec_t),
-      .cut_t(cut_t)
+      .CFG      (CFG),
+      .dec_t    (dec_t),
+      .cut_t    (cut_t),
+      .RecPerCtx(RecPerCtx)
   ) u_records (
       .clk           (clk),
       .rst_n         (rst_n),

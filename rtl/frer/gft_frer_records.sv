@@ -7,6 +7,7 @@ module gft_frer_records
     parameter gft_cfg_t CFG = GftCfgBuild,
     parameter type dec_t = gft_decision_t,
     parameter type cut_t = gft_ct_frer_t,
+    parameter int unsigned RecPerCtx = gft_frer_rec_per_ctx(CFG),
     localparam int unsigned NumCtx = gft_num_ctx(CFG),
     localparam int unsigned RecW = FrerRecIdxW
 ) (
@@ -81,7 +82,6 @@ module gft_frer_records
 
   localparam int unsigned NumPorts = CFG.num_ports;
   localparam int unsigned CpuCtx = gft_cpu_ctx(CFG);
-  localparam int unsigned RecPerCtx = gft_frer_rec_per_ctx(CFG);
   localparam int unsigned RecKW = $clog2(RecPerCtx);
   localparam int unsigned NumRing = RecPerCtx * CpuCtx + FrerRecCpu;
   localparam int unsigned NumRec = NumRing + FrerAsidePerCtx * NumPorts;

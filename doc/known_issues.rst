@@ -16,12 +16,13 @@ Features not complete
   ``make synth`` were made from earlier RTL of this release, as the
   Whole switch and Netlist checks sections of Timing give.
 * Two unit layouts of ``make pnr`` were not made again on the RTL of this
-  release: ``gft_frer_records``, whose stale records and release over max
-  SDU changed (the whole ``gft_frer`` was laid out again), and
-  ``gft_fwd_pipe``, which holds the changed cut-through permission (laid
-  out alone on this release's RTL). Their rows in Routed units give the
-  commit of the RTL they were laid out from. Every other unit layout and
-  its equivalence proof has the RTL of this release.
+  release: ``gft_frer``, whose records now follow the end queue (its
+  ``gft_frer_records`` and ``gft_frer_update`` were laid out on this
+  release's RTL), and ``gft_fwd_pipe``, which holds the changed
+  cut-through permission (laid out alone on this release's RTL). Their
+  rows in Routed units give the commit of the RTL they were laid out from.
+  Every other unit layout and its equivalence proof has the RTL of this
+  release.
 
 Targets missed
 --------------

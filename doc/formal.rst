@@ -269,10 +269,13 @@ the specification.
 
 The harness builds the unit with rings of 9 records a port context
 (``RecPerCtx``) in place of the build's 1 + 5 + 6 = 12, because a path holds
-at most three frames and never reaches the records beyond. With 12 records
-``frer_bmc`` took 1,476 s of processor time against 539 s before, and
-``frer_cut_bmc`` had no answer at step 15 after 30 minutes, so the jobs
-were stopped and run with 9.
+at most three frames and never reaches the records beyond. On the RTL whose
+rings follow the end queue, ``make formal`` with only the FRER jobs and two
+slots gave ``frer_bmc`` a pass in 1,476 s of processor time with 12 records
+and in 1,226 s with 9. ``frer_cut_bmc`` had no answer at step 15 after 30
+minutes with 12 and was stopped, and passed with 9 in 1,812 s, close to the
+limit of 1,800 s a process. Both took far longer than the times in the
+table below, on a machine shared with other runs.
 
 A path holds up to three frames. A frame ends only after every older frame
 of its path has ended. A second frame may start while one is in flight, and

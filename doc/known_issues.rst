@@ -16,12 +16,13 @@ Features not complete
   ``make synth`` were made from earlier RTL of this release, as the
   Whole switch and Netlist checks sections of Timing give.
 * Two unit layouts of ``make pnr`` were not made again on the RTL of this
-  release: ``gft_frer_records``, whose stale records and release over max
-  SDU changed (the whole ``gft_frer`` was laid out again), and
-  ``gft_fwd_pipe``, which holds the changed cut-through permission (laid
-  out alone on this release's RTL). Their rows in Routed units give the
-  commit of the RTL they were laid out from. Every other unit layout and
-  its equivalence proof has the RTL of this release.
+  release: ``gft_frer``, whose records now follow the end queue (its
+  ``gft_frer_records`` and ``gft_frer_update`` were laid out on this
+  release's RTL), and ``gft_fwd_pipe``, which holds the changed
+  cut-through permission (laid out alone on this release's RTL). Their
+  rows in Routed units give the commit of the RTL they were laid out from.
+  Every other unit layout and its equivalence proof has the RTL of this
+  release.
 
 Targets missed
 --------------
@@ -303,15 +304,6 @@ Open faults
   every runt counted once on the 8- and 16-port builds, but the longest
   wait of a FRER end message was 3 and 15 cycles, far below the bound of
   Lanes and waits, so the case did not reach the full end queue.
-* The end queue of a port context holds 8, 14 and 25 ended frames on the
-  3-, 8- and 16-port builds (Buffer admission), but FRER keeps records for
-  only 1 + 5 + 3 frames in flight on each port context (Copies and
-  records). While the frame at a port context's end stage waits long, a
-  header of a RECOVER stream with an R-tag that comes behind more than 3
-  ended frames can therefore find no free record and is discarded
-  (``DropFrerDuplicate``). The records of a port context would have to
-  grow to 1 + 5 + 25 on the 16-port build. Found by reasoning, with no
-  test.
 * The depth of the end queue (Buffer admission) leaves out the waits that
   the specification does not bound: the decision of a frame decided after
   its last word, the end charge and the meter charge, and an enqueue grant
@@ -578,6 +570,11 @@ Verification gaps
   most five frames. The simulator passes the test with seeds 1 to 4. The
   draws of the two tools differ, and the cause was not analysed. The
   checks of frame contents, order, releases and drops pass in both.
+* The FRER proofs ``frer_bmc`` and ``frer_cut_bmc`` took 1,226 s and
+  1,812 s of processor time on the RTL whose rings follow the end queue,
+  on a shared machine, where the limit is 1,800 s a process. A slower run
+  can time out, which fails ``make formal``. Whether the RTL change or the
+  load of the machine made them slower was not measured.
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace

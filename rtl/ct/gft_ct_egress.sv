@@ -9,6 +9,7 @@ module gft_ct_egress
     parameter type edit_t = gft_edit_t,
     parameter type dec_t = gft_decision_t,
     parameter type ct_frer_t = gft_ct_frer_t,
+    parameter type drop_ev_t = gft_drop_ev_t,
     localparam int unsigned NumPorts = CFG.num_ports
 ) (
     input  logic          clk,
@@ -37,7 +38,11 @@ module gft_ct_egress
     output logic          ct_stomp,
     output logic          ct_truncated,
     output logic          frer_valid,
-    output ct_frer_t      frer
+    output ct_frer_t      frer,
+    input  logic          copy_gone,
+    output logic          drops_owed,
+    output logic          drop_ev_valid,
+    output drop_ev_t      drop_ev
 );
 
   localparam int unsigned LineW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -405,7 +410,45 @@ module gft_ct_egress
     end
   end
 
+  // Soft reset drops
+
+  // Follow every copy decided for this port until its Start leaves the wire
+  // or the MAC withdraws it. A soft reset drops the rest wherever they are,
+  // from the arm queue to the MAC, and each counts once as DropSoftReset.
+  localparam int unsigned OwedW = 4;
+  logic [OwedW-1:0] owed;
+  logic [OwedW-1:0] owed_now;
+  logic [OwedW-1:0] drops_left;
+
+  assign owed_now = owed + OwedW'(arm) - OwedW'(copy_gone);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+      drops_left <= '0;
+      drop_ev_valid <= 1'b0;
+    end else begin
+      if (soft_reset) begin
+        owed <= '0;
+        drops_left <= drops_left + owed_now - OwedW'(drops_left != '0);
+      end else begin
+        owed <= owed_now;
+        drops_left <= drops_left - OwedW'(drops_left != '0);
+      end
+      drop_ev_valid <= drops_left != '0;
+    end
+  end
+
+  assign drops_owed = (drops_left != '0) || drop_ev_valid || (soft_reset && owed != '0);
+  assign drop_ev.port = PortW'(Port);
+  assign drop_ev.reason = DropSoftReset;
+
 `ifndef SYNTHESIS
+  copies_followed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(copy_gone && !arm && owed == '0) && !(arm && !copy_gone && (&owed)))
+  else $error("gft_ct_egress %0d: copy count out of range", Port);
+
   // A copy meets a full FIFO only when a stored frame holds the mux against the claim
   overrun_closed :
   cover property (@(posedge clk) disable iff (!rst_n || soft_reset) fifo_overrun);

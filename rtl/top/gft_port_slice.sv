@@ -130,6 +130,9 @@ module gft_port_slice
     output logic          ct_truncated,
     output logic          ct_good_frer_valid,
     output gft_ct_frer_t  ct_good_frer,
+    output logic          ct_drops_owed,
+    output logic          ct_drop_valid,
+    output gft_drop_ev_t  ct_drop,
 
     // Transmit events for the counters
     output logic                  tx_tap_take[2],
@@ -763,6 +766,8 @@ module gft_port_slice
   gft_edit_t ct_out_edit;
   logic [LenW-1:0] ct_out_len;
   logic ct_out_cut;
+  logic ct_copy_gone;
+  logic mac_term_sent;
 
   // Cut-through copies join the stored stream ahead of the editor
   gft_ct_egress #(
@@ -792,7 +797,11 @@ module gft_port_slice
       .ct_stomp    (ct_stomp),
       .ct_truncated(ct_truncated),
       .frer_valid  (ct_good_frer_valid),
-      .frer        (ct_good_frer)
+      .frer        (ct_good_frer),
+      .copy_gone   (ct_copy_gone),
+      .drops_owed  (ct_drops_owed),
+      .drop_ev_valid(ct_drop_valid),
+      .drop_ev     (ct_drop)
   );
 
   gft_frame_editor #(
@@ -843,6 +852,7 @@ module gft_port_slice
 
   assign port_exp_done = port_end_valid && source_valid && from_store;
   assign stored_start = port_tx_start && source_valid && from_store;
+  assign ct_copy_gone = (port_tx_start || port_tx_withheld) && source_valid && !from_store;
 
   // Count each context's frames whole, ahead of the merge sublayer
   assign tx_tap_take[0] = edit_valid && edit_ready;
@@ -880,11 +890,10 @@ module gft_port_slice
 
     assign tx_tap_take[1] = pre_valid && pre_ready;
 
-    // Mark a preemptable frame started once its first word reaches the MAC.
-    // The MAC's own Start can come after the frame's end, which the merge
-    // sublayer reports at its last word.
-    assign pre_start = mac_tx_valid && mac_tx_ready && mac_tx_word.sof &&
-        (mac_tx_delim inside {DelimStart0, DelimStart1, DelimStart2, DelimStart3});
+    // Mark a preemptable frame started once the Start of its first mPacket
+    // is on the wire. The MAC takes a first word without a Start when it
+    // drops the mPacket of an ended frame.
+    assign pre_start = port_tx_pre_start;
     assign tx_tap_word[1] = pre_word;
     assign tx_tap_tc[1] = pre_info.tc;
 
@@ -903,6 +912,7 @@ module gft_port_slice
         .pre_withhold   (port_pre_withhold),
         .exp_due        (port_exp_due),
         .tx_slot        (tx_valid),
+        .term_sent      (mac_term_sent),
         .exp_valid      (edit_valid),
         .exp_ready      (edit_ready),
         .exp            (edit_word),
@@ -943,7 +953,7 @@ module gft_port_slice
     assign mac_tx_abort = port_abort[0];
     assign unused_pre_abort = port_abort[1];
     assign unused_pre_until_ns = port_pre_until_ns;
-    assign unused_exp_due = ^{port_exp_due, port_pre_sending, port_pre_withhold};
+    assign unused_exp_due = ^{port_exp_due, port_pre_sending, port_pre_withhold, mac_term_sent};
     assign port_pre_active = 1'b0;
     assign port_pre_frag_end_ns = port_tx_free_ns;
     assign port_pre_fin_ns = '0;
@@ -999,6 +1009,7 @@ module gft_port_slice
       .tx_free_ns   (port_tx_free_ns),
       .exp_end_valid(port_end_valid),
       .exp_end_cut  (port_end_cut),
+      .term_sent    (mac_term_sent),
       .cont_sent    (mm_frag_ev)
   );
 

@@ -578,6 +578,9 @@ module gft_switch
   logic [NumPorts-1:0] mm_abandon_ev;
   logic [NumPorts-1:0] ct_good_frer_valid;
   gft_ct_frer_t ct_good_frer[NumPorts];
+  logic [NumPorts-1:0] ct_drops_owed;
+  logic [NumPorts-1:0] ct_drop_valid;
+  gft_drop_ev_t [NumPorts-1:0] ct_drop;
   logic ct_frer_valid;
   logic ct_frer_ready;
   logic ct_frer_waiting_valid[NumPorts][gft_frer_pkg::FrerCutQueued];
@@ -1105,6 +1108,9 @@ module gft_switch
         .ct_truncated      (ct_truncated[p]),
         .ct_good_frer_valid(ct_good_frer_valid[p]),
         .ct_good_frer      (ct_good_frer[p]),
+        .ct_drops_owed     (ct_drops_owed[p]),
+        .ct_drop_valid     (ct_drop_valid[p]),
+        .ct_drop           (ct_drop[p]),
         .tx_tap_take       (slice_tap_take),
         .tx_tap_word       (slice_tap_word),
         .tx_tap_tc         (slice_tap_tc),
@@ -1275,8 +1281,17 @@ module gft_switch
       end
     end
 
+    // Wait for the drops of the port's cut-through copies to be counted
+    logic ct_quiet;
+    if (p < NumPorts) begin : g_ct_quiet
+      assign ct_quiet = !ct_drops_owed[p];
+    end else begin : g_cpu_quiet
+      assign ct_quiet = 1'b1;
+    end
+
     assign port_quiet = writer_idle[ExpressCtx] && writer_idle[PreemptCtx]
-        && !queue_port_busy[p] && (reader_copies == '0) && !deq_valid[p] && !cells_releasing;
+        && !queue_port_busy[p] && (reader_copies == '0) && !deq_valid[p] && !cells_releasing
+        && ct_quiet;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -1295,7 +1310,7 @@ module gft_switch
   end
 
   // Port counters, fed by taps on the context streams
-  localparam int unsigned NumDropSources = NumCtx + NumEgr + 1 + 2 * NumPorts;
+  localparam int unsigned NumDropSources = NumCtx + NumEgr + 1 + 3 * NumPorts;
 
   logic [NumCtx-1:0] count_rx_valid;
   logic [NumCtx-1:0][LenW-1:0] count_rx_len;
@@ -1411,6 +1426,12 @@ module gft_switch
   for (genvar r = 0; r < 2 * NumPorts; r++) begin : g_count_reader
     assign count_drop_valid[NumCtx+NumEgr+1+r] = reader_drop_valid[r];
     assign count_drop[NumCtx+NumEgr+1+r] = reader_drop[r];
+  end
+
+  // Count the cut-through copies that a soft reset drops before their Start
+  for (genvar p = 0; p < NumPorts; p++) begin : g_count_ct
+    assign count_drop_valid[NumCtx+NumEgr+1+2*NumPorts+p] = ct_drop_valid[p];
+    assign count_drop[NumCtx+NumEgr+1+2*NumPorts+p] = ct_drop[p];
   end
 
   gft_rmon #(

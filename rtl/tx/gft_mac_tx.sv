@@ -31,6 +31,7 @@ module gft_mac_tx
     output logic          [31:0] tx_free_ns,
     output logic                 exp_end_valid,
     output logic                 exp_end_cut,
+    output logic                 term_sent,
     output logic                 cont_sent
 );
 
@@ -406,8 +407,10 @@ module gft_mac_tx
     end
   end
 
-  // Report the end of each express frame, whole at its last data word or
-  // cut by an Error word, for the reader that keeps its cells
+  // Report the end of each express frame, whole at its Terminate or cut by
+  // an Error word, for the reader that keeps its cells. A frame whose last
+  // word is full is whole only once its own Terminate word has left,
+  // because a soft reset in between puts an Error word in its place.
   always_ff @(posedge clk or negedge rst_n) begin
     logic on_wire;
     logic express;
@@ -415,20 +418,26 @@ module gft_mac_tx
       exp_end_valid <= 1'b0;
       exp_end_cut   <= 1'b0;
     end else begin
-      on_wire = state == EncPreamble || state == EncData;
+      on_wire = state == EncPreamble || state == EncData || state == EncTerminate;
       express = frame_side.delim == DelimExpress;
       exp_end_valid <= withdraw;
       exp_end_cut   <= withdraw;
       if (slot && !discard && on_wire && express && !soft_reset) begin
-        if (abort_q || (state == EncData && (!a_valid || cut))) begin
+        if (state == EncTerminate) begin
+          exp_end_valid <= 1'b1;
+        end else if (abort_q || (state == EncData && (!a_valid || cut))) begin
           exp_end_valid <= 1'b1;
           exp_end_cut   <= 1'b1;
-        end else if (state == EncData && enc_last) begin
+        end else if (state == EncData && enc_last && a_word.keep != 4'b1111) begin
           exp_end_valid <= 1'b1;
         end
       end
     end
   end
+
+  // Terminate of a frame or mPacket on the wire in this slot
+  assign term_sent = slot && !discard && !soft_reset &&
+      (state == EncTerminate || (enc_last && a_word.keep != 4'b1111));
 
   // Count a continuation once its Terminate is on the wire
   always_ff @(posedge clk or negedge rst_n) begin

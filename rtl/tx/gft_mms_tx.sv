@@ -18,6 +18,7 @@ module gft_mms_tx
     input  logic                        exp_due,
     input  logic             [MaxClasses-1:0] pre_withhold,
     input  logic                        tx_slot,
+    input  logic                        term_sent,
     input  logic                        exp_valid,
     output logic                        exp_ready,
     input  gft_word_t                   exp,
@@ -516,13 +517,41 @@ module gft_mms_tx
   assign final_done = frame_end_pop && !pre_drop;
   assign tail_done  = frame_end_pop && pre_drop;
 
+  // A frame whose last word is full has left whole only once the MAC has
+  // sent its Terminate in the next slot, because a soft reset puts an Error
+  // word there. Its end waits for that slot, and the end of a next frame
+  // cut meanwhile waits behind it.
+  logic end_now;
+  logic end_waits;
+  logic whole_owed;
+  logic cut_owed;
+
+  assign end_now = !soft_reset && (final_done || tail_done || frag_abandon || frag_cut);
+  assign end_waits = final_done && pre_out.keep == 4'b1111;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pre_end_valid <= 1'b0;
       pre_end_cut   <= 1'b0;
+      whole_owed    <= 1'b0;
+      cut_owed      <= 1'b0;
+    end else if (soft_reset) begin
+      pre_end_valid <= 1'b0;
+      whole_owed    <= 1'b0;
+      cut_owed      <= 1'b0;
+    end else if (whole_owed) begin
+      pre_end_valid <= term_sent;
+      pre_end_cut   <= 1'b0;
+      whole_owed    <= !term_sent;
+      cut_owed      <= cut_owed || end_now;
+    end else if (cut_owed) begin
+      pre_end_valid <= 1'b1;
+      pre_end_cut   <= 1'b1;
+      cut_owed      <= end_now;
     end else begin
-      pre_end_valid <= !soft_reset && (final_done || tail_done || frag_abandon || frag_cut);
+      pre_end_valid <= end_now && !end_waits;
       pre_end_cut   <= !final_done;
+      whole_owed    <= end_now && end_waits;
     end
   end
 
@@ -560,6 +589,11 @@ module gft_mms_tx
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  // At most one end waits behind a Terminate
+  end_owed_once :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
+      (whole_owed || cut_owed) && end_now |-> !cut_owed && !final_done);
+
   final_fits :
   assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
       frag_valid && frag_ready && frag_word.eof |-> final_room);

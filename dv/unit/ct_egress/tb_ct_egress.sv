@@ -51,6 +51,10 @@ module tb_ct_egress;
   logic ct_truncated;
   logic frer_valid;
   gft_ct_frer_t frer;
+  logic copy_gone;
+  logic drops_owed;
+  logic drop_ev_valid;
+  gft_drop_ev_t drop_ev;
 
   gft_ct_egress #(
       .CFG (CFG),
@@ -79,13 +83,55 @@ module tb_ct_egress;
       .ct_stomp    (ct_stomp),
       .ct_truncated(ct_truncated),
       .frer_valid  (frer_valid),
-      .frer        (frer)
+      .frer        (frer),
+      .copy_gone   (copy_gone),
+      .drops_owed  (drops_owed),
+      .drop_ev_valid(drop_ev_valid),
+      .drop_ev     (drop_ev)
   );
 
   longint unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
   gft_ct_frer_t frer_log[$];
+
+  // MAC model: a copy's Start leaves 2 to 7 cycles after its first word is
+  // taken, unless a soft reset comes first
+  longint unsigned start_due[$];
+  int unsigned arms = 0;
+  int unsigned starts = 0;
+  int unsigned drops = 0;
+
+  always @(posedge clk) begin
+    copy_gone <= 1'b0;
+    if (port_cfg.soft_reset) begin
+      start_due.delete();
+    end else begin
+      if (out_valid && out_ready && out.sof && out_cut) begin
+        longint unsigned due;
+        due = cycle + $urandom_range(7, 2);
+        if (start_due.size() > 0 && due <= start_due[$]) due = start_due[$] + 1;
+        start_due.push_back(due);
+      end
+      if (start_due.size() > 0 && start_due[0] <= cycle + 1) begin
+        copy_gone <= 1'b1;
+        void'(start_due.pop_front());
+      end
+    end
+  end
+
+  // Count arms, Starts and drop events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      arms += (dec_valid && dec.ct_mask[Port]);
+      starts += copy_gone;
+      if (drop_ev_valid) begin
+        drops++;
+        check(drop_ev.port == PortW'(Port) && drop_ev.reason == DropSoftReset, "drop event of the port");
+        check(port_cfg.soft_reset, "drop event inside the soft reset");
+      end
+    end
+  end
 
   // Expected output frames, in order
   typedef struct {
@@ -564,6 +610,81 @@ module tb_ct_egress;
     end
     check(expected.size() == 0, "copies armed early left");
 
+    // Soft reset over copies armed, captured, waiting and on their way to the
+    // MAC: every copy whose Start has not left counts once as a drop
+    $display("tb_ct_egress: soft reset over copies on their way");
+    begin
+      int unsigned rounds_dropped;
+      int unsigned rounds_started;
+      rounds_dropped = 0;
+      rounds_started = 0;
+      for (int n = 0; n < 80; n++) begin
+        int unsigned arms_before;
+        int unsigned starts_before;
+        int unsigned drops_before;
+        int unsigned copies;
+        gft_word_t words[2][$];
+        int unsigned lines[2];
+        logic slots[2];
+
+        // wait for quiet lines
+        checking = 1'b0;
+        for (int l = 0; l < Ports; l++) wait (line_queue[l].size() == 0);
+        repeat (20) @(posedge clk);
+        #1;
+        arms_before = arms;
+        starts_before = starts;
+        drops_before = drops;
+
+        // arm one or two copies, the second behind the first
+        copies = $urandom_range(2, 1);
+        for (int k = 0; k < copies; k++) begin
+          lines[k] = (n + k) % Ports;
+          slots[k] = 1'($urandom);
+          make_words($urandom_range(200, 64), 1'b0, words[k]);
+          dec = '0;
+          dec.ctx = CtxW'(lines[k]);
+          dec.slot = slots[k];
+          dec.dest = MaskW'(1) << Port;
+          dec.ct_mask = dec.dest;
+          dec.untag = '1;
+          port_cfg.ct_max_sdu[0] = LenW'(1518);
+          dec_valid = 1'b1;
+          @(posedge clk);
+          #1;
+          dec_valid = 1'b0;
+          queue_frame(lines[k], slots[k], words[k]);
+          repeat ($urandom_range(20, 1)) @(posedge clk);
+          #1;
+        end
+
+        // reset at a random point of their way
+        repeat ($urandom_range(120, 0)) @(posedge clk);
+        #1;
+        port_cfg.soft_reset = 1'b1;
+        repeat (20) @(posedge clk);
+        #1;
+        check(!drops_owed, "drops counted within 20 cycles of the reset");
+        check(drops - drops_before == (arms - arms_before) - (starts - starts_before), $sformatf(
+              "round %0d: %0d drops for %0d copies armed, %0d started", n, drops - drops_before,
+              arms - arms_before, starts - starts_before));
+        if (drops != drops_before) rounds_dropped++;
+        if (starts != starts_before) rounds_started++;
+
+        // release and let the lines run dry
+        port_cfg.soft_reset = 1'b0;
+        for (int l = 0; l < Ports; l++) wait (line_queue[l].size() == 0);
+        repeat (20) @(posedge clk);
+        #1;
+        expected.delete();
+        out_index = 0;
+        checking = 1'b1;
+      end
+      $display("tb_ct_egress: %0d of 80 resets dropped copies, %0d came after a Start", rounds_dropped,
+               rounds_started);
+      check(rounds_dropped > 10 && rounds_started > 10, "resets both before and after a copy's Start");
+    end
+
     // Copies of 57 to 68 bytes at a limit one below, at and one above their length
     $display("tb_ct_egress: copies at their limit");
     begin
@@ -592,6 +713,8 @@ module tb_ct_egress;
     check(seen_good >= cut_good && seen_stomp >= cut_stomp && seen_trunc == cut_trunc,
           "copy events counted");
     check(seen_frer == frer_want, "one FRER commit per good accepted copy");
+    $display("tb_ct_egress: %0d copies armed, %0d started, %0d dropped in soft reset", arms, starts, drops);
+    check(arms == starts + drops, "every armed copy started or dropped");
     check(cut_trunc > 10 && cut_stomp > 10 && cut_good > 100, "every kind of copy was sent");
     $display("tb_ct_egress: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "tb_ct_egress: failed");

@@ -94,7 +94,9 @@ module tb_mac_tx;
       .tx_free_valid(free_valid_a),
       .tx_free_ns   (free_ns_a),
       .exp_end_valid(end_valid_a),
-      .exp_end_cut  (end_cut_a)
+      .exp_end_cut  (end_cut_a),
+      .term_sent    (),
+      .cont_sent    ()
   );
 
   logic mms_valid;
@@ -112,6 +114,7 @@ module tb_mac_tx;
   logic abandon;
   logic pre_end_valid;
   logic pre_end_cut;
+  logic term_b;
 
   gft_mms_tx u_mms (
       .clk            (clk),
@@ -126,6 +129,7 @@ module tb_mac_tx;
       .exp_due        (1'b0),
       .pre_withhold   ('0),
       .tx_slot        (1'b0),
+      .term_sent      (term_b),
       .exp_valid      (in_valid),
       .exp_ready      (ready_b),
       .exp            (in_word),
@@ -176,6 +180,7 @@ module tb_mac_tx;
       .tx_free_ns   (free_ns_b),
       .exp_end_valid(end_valid_b),
       .exp_end_cut  (end_cut_b),
+      .term_sent    (term_b),
       .cont_sent    (frag_sent)
   );
 

@@ -137,6 +137,7 @@ module tb_mms_tx;
   logic [31:0] free_ns;
   logic exp_end_valid;
   logic exp_end_cut;
+  logic term_sent;
 
   gft_mms_tx dut (
       .clk            (clk),
@@ -151,6 +152,7 @@ module tb_mms_tx;
       .exp_due        (exp_due),
       .pre_withhold   ('0),
       .tx_slot        (tx_valid),
+      .term_sent      (term_sent),
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),
       .exp            (exp_word),
@@ -204,6 +206,7 @@ module tb_mms_tx;
       .tx_free_ns   (free_ns),
       .exp_end_valid(exp_end_valid),
       .exp_end_cut  (exp_end_cut),
+      .term_sent    (term_sent),
       .cont_sent    (frag_sent)
   );
 
@@ -1747,13 +1750,13 @@ module tb_mms_tx;
           express_seen,
           express_aborts
           ));
-    // A frame whose Terminate a soft reset replaced had already left whole
-    check(pre_good_ends == preempt_whole + reset_at_terminate &&
-              pre_cut_ends == model_cuts + model_abandons, $sformatf(
+    // A frame whose Terminate a soft reset replaced is the frame being sent,
+    // so no end is reported for it
+    check(pre_good_ends == preempt_whole && pre_cut_ends == model_cuts + model_abandons, $sformatf(
           "merge sublayer reports %0d whole and %0d cut preemptable frames, expected %0d and %0d",
           pre_good_ends,
           pre_cut_ends,
-          preempt_whole + reset_at_terminate,
+          preempt_whole,
           model_cuts + model_abandons
           ));
     check(reset_at_terminate == 4, $sformatf("soft resets at a Terminate: %0d", reset_at_terminate));

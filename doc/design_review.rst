@@ -1698,8 +1698,10 @@ of closes. SRD-01 to SRD-05 and SRD-08 were run, without reading the RTL, as
 top-level sweeps of a port's soft reset over the moment of each finding, 41
 steps a cycle apart with one frame set a step. Each step checks that every
 frame for the port left whole once and is counted in ``TX_FRAMES``, or was
-being sent and is counted nowhere, or is counted once as a drop. The other
-findings were not checked and have no test.
+being sent and is counted nowhere, or is counted once as a drop. SRD-01,
+SRD-05 to SRD-08 and the failures of the sweeps were later checked against
+the RTL of the readers, the merge sublayer, the MAC, cut-through egress and
+the CPU port, and the faults found were mended.
 
 .. list-table::
    :header-rows: 1
@@ -1807,17 +1809,20 @@ findings were not checked and have no test.
      - Medium
      - A preemptable frame whose first word reached the MAC but whose Start
        never leaves is counted nowhere.
-     - Open. Listed in the known issues.
+     - Done. Port soft reset now says that the frame being sent is the
+       frame whose Start has left, for a preemptable frame the Start of
+       its first mPacket. The reader took a preemptable frame as on the
+       wire when the MAC took its first word, which the MAC also does when
+       it drops the first mPacket of an ended frame, and it missed a frame
+       whose SMD-S had left but whose first data word the reset's Error
+       word replaced. It now follows the MAC's Start of the first mPacket.
      - ``make top TEST=reset_sweep_pe_start`` (a 64-byte preemptable
        frame alone) and ``reset_sweep_pe_behind`` (the same frame behind a
        64-byte express frame) sweep the reset over the frame's delimiter.
-       In ``reset_sweep_pe_behind`` every such frame whose Start never
-       left was counted once as ``DropSoftReset``, so the finding was not
-       seen there, nor in ``reset_sweep_pe_start``, where the lone frame
-       was counted the same way. Behind the express
-       frame, one whose SMD-S had left 3 cycles ahead of the reset's Error
-       word was counted as ``DropSoftReset`` although it was the
-       frame being sent (known issue).
+       Both failed in steps 2 to 4 of 41 before the change, where the frame
+       whose SMD-S had left was counted as ``DropSoftReset``, and both
+       pass after it. A frame whose first word reached the MAC without its
+       Start was not seen in these sweeps.
    * - SRD-02
      - Medium
      - A short preemptable frame whose end the merge sublayer reported
@@ -1828,7 +1833,8 @@ findings were not checked and have no test.
        frames that left whole, so the finding was not seen for 64-byte
        frames. The express frame ahead of the preemptable one was counted
        in ``TX_FRAMES`` when the reset's Error word took the place of its
-       Terminate, as in SRD-08.
+       Terminate, as in SRD-08, and is counted nowhere since that was
+       mended.
    * - SRD-03
      - Medium
      - A frame ended early whose cut end has not yet reached its reader is
@@ -1851,33 +1857,65 @@ findings were not checked and have no test.
    * - SRD-05
      - Medium
      - A cut-through copy claimed but not yet started at the reset.
-     - Open. Not checked against the RTL.
-     - ``make top TEST=reset_sweep_ct_claim`` fails. A copy of a lone
-       300-byte frame whose delimiter was due 2 to 20 cycles after the
-       reset's Error word was counted nowhere, in 19 of 41 steps (known
-       issue).
+     - Done. Cut-through egress dropped such a copy wherever it was, from
+       its arm queue to the MAC, and counted it nowhere. It now follows
+       every copy decided for its port until the copy's Start leaves the
+       wire or the MAC withdraws it, and counts each copy left at a soft
+       reset as ``DropSoftReset`` at the port, one a cycle. ``IN_RESET``
+       waits for those counts. The CPU port has no cut-through egress, and
+       a cut-through copy is never held as a resend, because it holds no
+       cells, so neither has this path.
+     - ``make top TEST=reset_sweep_ct_claim`` failed in 19 of 41 steps
+       before the change (a copy whose delimiter was due 2 to 20 cycles
+       after the reset's Error word was counted nowhere) and passes after
+       it. The phase "soft reset over copies on their way" of ``make unit
+       U=ct_egress`` resets 80 times over one or two copies and checks the
+       drops against the copies armed and started.
    * - SRD-06
      - Low
      - No bound is given on the flush against a pick in flight or the
        hand-back of held resends.
-     - Open.
+     - No fault in the counts, open for a time bound. Read in the RTL: the
+       scheduler makes no pick in a cycle of the reset, so a pick in flight
+       was taken by the reader before it and is released and counted by
+       the reader's flush. Held resends are handed back one a cycle and
+       released and counted there too, and ``IN_RESET`` waits for them
+       through the copies that the port's reader holds. Port soft reset
+       now states this order. No bound in cycles is given, because the
+       releases share the cell manager's release path with the other
+       ports.
      - ``make top TEST=reset_drops_picked`` sweeps the reset over the pick
-       on one stimulus a build.
+       on one stimulus a build, and ``reset_sweep_gate_end`` resets over a
+       held resend. Both pass.
    * - SRD-07
      - Low
      - A CPU port packet picked but not yet offered on ``m_tvalid``.
-     - Open, wording.
-     - ``make top TEST=cpu_soft_reset_drops``.
+     - Done, wording. Read in the RTL: a packet whose first word has not
+       been loaded onto ``m_tdata`` when the reset begins is dropped whole
+       on its way from the reader and counted once as ``DropSoftReset`` at
+       port N, and a packet whose first word was offered is cut with
+       ``tlast``. Port soft reset now says so in place of "the frames
+       picked ahead of that packet".
+     - ``make top TEST=cpu_soft_reset_drops`` passes.
    * - SRD-08
      - Low
      - A frame sent whole whose end reaches the statistics tap two or more
        cycles after the reset is counted neither as sent nor as a drop.
-     - Open. Not checked against the RTL.
+     - No fault found for a frame sent whole. The tap of a port's transmit
+       frames empties its queues one cycle after the reset begins, and the
+       MAC reports the end of a whole frame in the cycle after its
+       Terminate, so the end is paired before that. A frame whose
+       Terminate the Error word replaced was reported whole at its last
+       data word and counted in ``TX_FRAMES``. The MAC and the merge
+       sublayer now report such a frame whole only once its Terminate has
+       left, so it is counted nowhere.
      - ``make top TEST=reset_sweep_frame_end`` on all three builds. Every
        200-byte frame whose Terminate left before the reset's Error word
-       was counted once in ``TX_FRAMES``, so the finding was not seen. A
-       frame whose Terminate the Error word replaced was also counted in
-       ``TX_FRAMES``, in 3 or 4 steps of 41 (known issue).
+       was counted once in ``TX_FRAMES``. One whose Terminate the Error
+       word replaced was counted in ``TX_FRAMES`` in 3 or 4 steps of 41
+       before the change, and nowhere after it. The phase "soft reset at a
+       continuation's Terminate" of ``make unit U=mms_tx`` checks that no
+       end is reported for a preemptable frame cut there.
 
 Guard band refill, read-ahead, FRER wait, end queue and cut-through limit review
 --------------------------------------------------------------------------------

@@ -1235,7 +1235,8 @@ Drop reasons
 ~~~~~~~~~~~~
 
 Every dropped frame or copy is counted once, at the port named below, in
-``DROP_r`` and in ``IRQ_DROP``. A frame that ends bad is counted as
+``DROP_r`` and in ``IRQ_DROP``. This includes a cut-through copy, which
+holds no cells, when a soft reset of its egress port drops it. A frame that ends bad is counted as
 ``DropRxError`` whatever its header decided, unless its cause is
 ``DropSoftReset`` or ``DropShort``.
 
@@ -1899,7 +1900,8 @@ only is stored to its other ports as usual. Every cell of the frame is
 released when its last stored copy has been sent or dropped.
 
 A cut-through copy takes no part in buffer admission, is not counted in
-the class queues and cannot be dropped at egress. Its wire time is charged
+the class queues and is dropped at egress only by a soft reset of its port
+(see Port soft reset). Its wire time is charged
 to the shaper of its class like that of a stored frame.
 
 Queue max SDU
@@ -2820,10 +2822,28 @@ every copy queued for p is dropped (``DropSoftReset`` at p). The frame
 being sent is not counted as a drop, and not in ``TX_FRAMES``. Copies
 already picked behind it, whether or not they have reached the transmit
 path, and frames held to be sent again after an early end count as queued
-copies.
+copies. So does a cut-through copy decided for p whose Start has not left
+the wire, wherever it is between the decision and the MAC.
+
+The frame being sent is the frame whose Start word has left the wire and
+whose Terminate has not. For a preemptable frame this is the Start of its
+first mPacket, the one with SMD-S, and the frame stays the frame being sent
+while it is suspended. A frame whose first word has reached the MAC but
+whose Start has not left is a queued copy. A frame whose last data word has
+left but whose Terminate, in a word of its own, is replaced by the Error
+word is the frame being sent, so it is counted nowhere. The rule is the
+same on the 3-, 8- and 16-port builds.
+
+The scheduler makes no pick in a cycle of the reset. A pick made before it
+is in the transmit path and counts as a queued copy. Each resend that the
+scheduler holds is handed back to its reader, one a cycle, and dropped
+there. The drops of cut-through copies are counted one a cycle from the
+second cycle of the reset.
+
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is
-queued for p or held by its transmit path, and every released cell is back
+queued for p or held by its transmit path, the dropped cut-through copies
+have been counted, and every released cell is back
 on the free list, the spares of p's contexts among them. Copies of p's
 received frames that are queued for other ports are not waited for. From then the port's MAC, contexts and timestamp
 FIFOs are held in reset. Clearing
@@ -2831,9 +2851,10 @@ FIFOs are held in reset. Clearing
 and the deficit count restart at 0, and the receiver waits for the next
 Start. The same applies to the CPU port, whose packet in extraction ends
 with ``tlast`` on its next word. A word already offered with ``m_tvalid``
-is sent unchanged, and the word after it carries ``tlast``. The frames
-picked ahead of that packet count as queued copies, so each is dropped as
-``DropSoftReset`` at port N. The rest of an
+is sent unchanged, and the word after it carries ``tlast``. A packet whose
+first word has not been offered on ``m_tvalid`` when the reset begins is a
+queued copy, even when it has been picked, so each such packet is dropped
+as ``DropSoftReset`` at port N. The rest of an
 injected packet cut by the reset is dropped up to its ``tlast``.
 
 Setting ``ENABLE`` to 0 makes the receiver ignore every word and removes

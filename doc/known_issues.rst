@@ -231,43 +231,6 @@ Open faults
   also feed the register of the projection's Start check, and a cut report
   feeds the reader's ready and so the pick. None of these paths has been
   synthesized or timed.
-* At a soft reset of a port with preemption, a preemptable frame whose
-  first word has reached the MAC but whose Start is not yet on the wire
-  could be taken as the frame being sent and not counted as
-  ``DropSoftReset``, although it never leaves. The readers mark a
-  preemptable frame at its first word into the MAC, because the merge
-  sublayer reports the end of a short frame before the MAC starts it. This
-  was found by reasoning. The sweep ``reset_sweep_pe_behind`` did not
-  show it: every 64-byte preemptable frame whose Start never left was
-  counted once as ``DropSoftReset``, and so was every such frame alone on
-  the port in ``reset_sweep_pe_start``.
-* A preemptable frame whose Start and SMD-S have left when a soft reset of
-  its port cuts it is counted as ``DropSoftReset``, although it is the
-  frame being sent and Port soft reset counts that frame nowhere. In
-  ``make top TEST=reset_sweep_pe_behind`` a 64-byte preemptable frame
-  behind a 64-byte express frame on port 1 was counted so in the steps
-  where its SMD-S left 6 to 7 cycles after the reset's write began and its
-  Error word came 9 to 10 cycles after it (steps 2 to 4 of 41). From 4
-  cycles after the write and earlier the frame was counted nowhere, as the
-  specification asks. ``make top TEST=reset_sweep_pe_start``, with the
-  frame alone on the port, fails the same way in steps 2 to 4 of 41.
-* A frame whose FCS has left when a soft reset replaces its Terminate with
-  the Error word is counted in ``TX_FRAMES``, although the wire shows it
-  ended by Error (``RxCode`` at the far end) and Port soft reset counts the
-  frame being sent in neither ``TX_FRAMES`` nor the drops. In ``make top
-  TEST=reset_sweep_frame_end`` this happened to a 200-byte frame (a length
-  whose Terminate takes a word of its own) in steps -2 to 1 of 41 on the
-  default and large builds and in steps -2 to 0 on the small build, and in
-  ``reset_sweep_pe_behind`` to the 64-byte express frame in four steps. A
-  frame whose Terminate left before the Error word was counted once in
-  every step.
-* A cut-through copy that has been decided but has not sent its Start when
-  its egress port is put in soft reset is counted nowhere: not as
-  ``DropSoftReset`` at the port and not as a drop at its ingress. In ``make
-  top TEST=reset_sweep_ct_claim`` a lone 300-byte frame of a cut-through
-  class to idle port 6 was counted so in every step whose reset came 2 to
-  20 cycles ahead of the copy's delimiter (19 of 41 steps). Drop reasons
-  asks that every dropped copy be counted once.
 * A head that expires under the maximum residence time in the cycle in
   which the scheduler picks it may be dequeued and dropped in that cycle,
   because the scheduler's ranking is a cycle older than the queue heads.
@@ -402,11 +365,15 @@ Open faults
   class 1 that fit are not picked, and 11 frames never leave, with the
   same 430 failed checks on the RTL before the refill. Its top class
   closes fewer than 16 times in 20 us there, so the refill is not used.
-* Findings SRD-06 and SRD-07 of the design review on the soft reset counts
-  of the egress readers were found by reasoning and were not checked
-  against the RTL. SRD-01 to SRD-05 and SRD-08 were run as top-level sweeps
-  of the soft reset (the ``reset_sweep_`` tests), whose failures are listed
-  above. Their RTL was not read.
+* The specification gives no bound in cycles from a soft reset to
+  ``IN_RESET`` for a pick in flight or the hand-back of held resends
+  (finding SRD-06). The RTL counts each of them once as ``DropSoftReset``,
+  but the releases share the cell manager's release path with the other
+  ports, and no bound was derived.
+* A preemptable frame whose first word has reached the MAC but whose Start
+  never leaves is counted as ``DropSoftReset`` (finding SRD-01), because
+  the readers follow the Start of its first mPacket. This rests on reading
+  the RTL. No sweep has produced such a frame, so no test shows the count.
 * Before the scanner's stop and the queue of closes, a variant of
   ``guard_open_bound`` with frames 0.75 to 3 us apart failed one round of
   48 on the small build, where a class that opened at the swap to a list in

@@ -463,9 +463,8 @@ Buffer
   neither is the frame being sent. A pulse on ``start_valid`` marks the
   oldest frame not yet ended as being sent until its end is reported. The
   port slice gives the express reader the MAC's Start of a stored frame,
-  and the preemptable reader the cycle in which a frame's first word
-  reaches the MAC, because the merge sublayer can report the end of a
-  short frame before the MAC starts it. Without ``KeepToEnd`` the frame
+  and the preemptable reader the MAC's Start of a frame's first mPacket
+  (``tx_pre_start``). Without ``KeepToEnd`` the frame
   whose first word has left the reader is the one being sent. The CPU
   port's reader never flushes, because ``gft_cpu_port`` counts that port's
   drops.
@@ -675,7 +674,10 @@ Transmit path
   next cycle as a preemptable abort, while the first word is still in the
   fragmenter, so the MAC drops the frame before its Start and the frame is
   reported cut. The scheduler's own abort cannot reach the MAC sooner than
-  four cycles after that take.
+  four cycles after that take. A frame whose last word is full is
+  reported whole on ``pre_end_valid`` only after the MAC's ``term_sent``
+  for its Terminate, and not at all when a soft reset comes first. An end
+  of the next frame reported meanwhile waits behind it.
 
 ``gft_mac_tx``
   Drives ``tx_data``, ``tx_ctrl``, ``tx_valid``, reports transmit
@@ -689,10 +691,12 @@ Transmit path
   with the count of SMD-S delimiters sent so far, and an SMD-C delimiter
   with the number of the last one. A continuation mPacket is never
   stamped. ``exp_end_valid`` pulses once for each express frame when its
-  last data word is sent, or with ``exp_end_cut`` when an Error word ends
-  it, outside soft reset. The express reader of the port takes these as
-  its ``done`` inputs. ``cont_sent`` pulses once for each continuation
-  mPacket whose Terminate is sent.
+  Terminate is sent, or with ``exp_end_cut`` when an Error word ends it,
+  outside soft reset. A Terminate that shares the last data word counts as
+  sent with that word. The express reader of the port takes these as its
+  ``done`` inputs. ``term_sent`` is high in the slot of every Terminate
+  sent, for the merge sublayer, and ``cont_sent`` pulses once for each
+  continuation mPacket whose Terminate is sent.
 
 Cut-through
 -----------
@@ -739,7 +743,12 @@ below as ``cycle``.
   the output, and a copy goes ahead of a stored frame that has not started.
   It pulses ``ct_good``, ``ct_stomp`` and ``ct_truncated`` as each copy
   leaves, and ``frer_valid``, ``frer`` (``gft_ct_frer_t``) for a good copy of
-  an accepted FRER frame.
+  an accepted FRER frame. It follows every copy armed for its port until
+  ``copy_gone``, which the port slice raises at the MAC's Start of a copy
+  or its withdrawal. At a soft reset it reports each copy left, wherever
+  it is, on ``drop_ev_valid``, ``drop_ev`` as ``DropSoftReset`` at the
+  port, one a cycle from the reset's second cycle, and holds
+  ``drops_owed`` until the last one, which ``IN_RESET`` waits for.
 
 ``gft_ct_frer``
   Collects the good-copy reports of every port, with the number each copy

@@ -2837,8 +2837,8 @@ same on the 3-, 8- and 16-port builds.
 The scheduler makes no pick in a cycle of the reset. A pick made before it
 is in the transmit path and counts as a queued copy. Each resend that the
 scheduler holds is handed back to its reader, one a cycle, and dropped
-there. The drops of cut-through copies are counted one a cycle from the
-second cycle of the reset.
+there. The drops of cut-through copies are counted one a cycle, the first
+two cycles after the reset begins.
 
 ``PORT_STATUS.IN_RESET`` reads 1 once the frames of p have released their
 cells: the frame being received has ended and been counted, no copy is

@@ -747,7 +747,7 @@ below as ``cycle``.
   ``copy_gone``, which the port slice raises at the MAC's Start of a copy
   or its withdrawal. At a soft reset it reports each copy left, wherever
   it is, on ``drop_ev_valid``, ``drop_ev`` as ``DropSoftReset`` at the
-  port, one a cycle from the reset's second cycle, and holds
+  port, one a cycle from two cycles after the reset begins, and holds
   ``drops_owed`` until the last one, which ``IN_RESET`` waits for.
 
 ``gft_ct_frer``

@@ -1534,6 +1534,9 @@ static int rec_count(int stream, int seq) {
 /* A record made before the latest write of its stream's row */
 static int rec_old(int rec) { return rec >= 0 && recs[rec].epoch != frer_epoch[recs[rec].stream]; }
 
+/* A record two or more row writes old partners no record, so a parked one loses its number */
+static int rec_orphan(int rec) { return rec >= 0 && frer_epoch[recs[rec].stream] - recs[rec].epoch >= 2; }
+
 static void old_passed_add(int rec) {
   old_passed[old_passed_next].stream = recs[rec].stream;
   old_passed[old_passed_next].epoch = recs[rec].epoch;
@@ -1756,7 +1759,8 @@ static int rx_end_body(inflight_t *fi) {
   const frame_t *f = frames[fi->id];
   int p = fi->port, opt = (fi->flags & RXF_OPTIONAL) != 0;
   int err = rx_error(fi);
-  inflight_t *acc = fi->rec >= 0 && fi->frer_role == 2 && !err && !fi->given_up ? accepted_in_flight(fi) : 0;
+  inflight_t *acc = fi->rec >= 0 && fi->frer_role == 2 && !err && !fi->given_up && !rec_orphan(fi->rec)
+                        ? accepted_in_flight(fi) : 0;
   if (acc) {
     note("port %d parked copy of stream %d seq %d waits for the copy from port %d", p, fi->stream, fi->seq, acc->port);
     fi->waiting = 1;
@@ -1851,6 +1855,7 @@ static int rx_end_body(inflight_t *fi) {
   if (fi->rec >= 0 && F) {
     int c = fi->given_up ? 1 : frer_class(F, fi->seq);
     if (c == 0 && rec_old(fi->rec) && old_partner_passed(fi->rec)) c = 1;
+    if (c == 0 && fi->frer_role == 2 && rec_orphan(fi->rec)) c = 1;
     if (c == 1) {
       F->cnt[1]++;
       count_drop(p, GFT_DROP_FRER_DUPLICATE);

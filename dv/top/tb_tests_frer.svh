@@ -1601,11 +1601,12 @@ endtask
 
 // A 1,522-byte accepted copy A of number s on PathA ends bad, and a 64-byte parked copy B of s on
 // PathB, its header over 100 cycles after A's, waits for A's outcome. The stream's row is written
-// once, twice or three times between B's header and A's end. B then passes at its own good end
-// against the new state, and its number must not commit there. A copy of s of the new stream sent
-// afterwards on PathA must therefore pass, and so must the number after it. In the last two
-// rounds A ends good with no parked copy, so A passes without a commit, and the new stream's copies
-// must pass as well.
+// once, twice or three times between B's header and A's end. After one write B passes at its own
+// good end against the new state, and its number must not commit there. A second write leaves B's
+// record the partner of no record, so B loses its number at that write and s, with A failed, is
+// lost. Either way a copy of s of the new stream sent afterwards on PathA must pass, and so must the
+// number after it. In the last two rounds A ends good with no parked copy, so A passes without a
+// commit, and the new stream's copies must pass as well.
 task automatic t_frer_parked_rewrites();
   localparam int Long = 1522;
   localparam int LongCycles = (2 + Long / 4 + 1) * 64 / 25;
@@ -1614,7 +1615,7 @@ task automatic t_frer_parked_rewrites();
   ow_setup(GFT_FRER_MODE_RECOVER);
   rx_past_writes = 1'b1;
   foreach (writes[r]) begin
-    int s;
+    int s, old_left;
     longint a_start, t_write;
     s = 100 * (r + 1);
 
@@ -1643,8 +1644,9 @@ task automatic t_frer_parked_rewrites();
              fl_count(Eg, OwFresh, s), fl_count(Eg, OwFresh, s + 1));
     check(t_write < a_start + LongCycles - 20, $sformatf("round %0d: the writes ended %0d cycles after A's Start", r,
                                                           t_write - a_start));
-    check(fl_count(Eg, OwStream, s) == 1, $sformatf("round %0d: the old stream's %0d left %0d times", r, s,
-                                                    fl_count(Eg, OwStream, s)));
+    old_left = (!lone[r] && writes[r] >= 2) ? 0 : 1;
+    check(fl_count(Eg, OwStream, s) == old_left, $sformatf("round %0d: the old stream's %0d left %0d times, not %0d",
+                                                           r, s, fl_count(Eg, OwStream, s), old_left));
     check(fl_count(Eg, OwFresh, s) == 1, $sformatf("round %0d: the new stream's copy of %0d left %0d times", r, s,
                                                    fl_count(Eg, OwFresh, s)));
     check(fl_count(Eg, OwFresh, s + 1) == 1, $sformatf("round %0d: the new stream's copy of %0d left %0d times", r,

@@ -1964,10 +1964,11 @@ record's wait of 192 cycles with the release of a record over max SDU and
 the void commits of records from before a row write, the end queue sized
 per build with given-up runt requests and ``SW_SPARE_CELLS``, and the
 cut-through limit, padding and idle port.
-The wording of NCR-17 was mended, and NCR-01, NCR-03 and NCR-06 were
-mended in the specification and the RTL, each with a unit test that failed
-before. The other findings were not checked against the RTL, have no test
-and are listed in the known issues.
+The wording of NCR-17 was mended. NCR-01, NCR-02, NCR-03, NCR-05, NCR-06
+and NCR-09 were mended in the specification and the RTL, each with a unit
+test that failed before, and NCR-08 is answered in the specification with a
+listed miss. The other findings were not checked against the RTL, have no
+test and are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -2253,4 +2254,219 @@ and are listed in the known issues.
        should be a copy that is still to be sent.
      - Mended, wording. Start time now says a stored copy that is still
        to be sent.
+     - None.
+
+Records, receive rule and guard band windows review
+---------------------------------------------------
+
+Three changes of this release were reviewed from the interface
+specification and their difference from it, before their RTL: FRER records
+in flight that follow the ingress end queue with a two-bit mark of row
+writes, one receive rule with the end queue sized on it and drained at a
+port soft reset, and the guard band's windows of 601 ns or more in place of
+its closes. No RTL or testbench was read and nothing was run by the
+review. The designers answered each finding in the specification or the
+RTL before their changes were merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 30 30 25
+
+   * - Id
+     - Severity
+     - Failing case
+     - Answer
+     - Test or run
+   * - NRV-01
+     - High
+     - Copies and records fixed the ended frames of a port context's end
+       queue at 6, 11 and 20, while Buffer admission now makes them 8, 14
+       and 25. On the 16-port build a context can then hold 1 + 5 + 25 =
+       31 frames with a header taken against 26 records, and the 27th
+       RECOVER header behind a frame that holds the end stage for 337
+       cycles finds no record and is discarded.
+     - Mended. Copies and records takes the ended frames held from the row
+       of Buffer admission by name, so a port context has 14, 20 and 31
+       records, and the RTL sizes its ring from the end queue's own depth
+       function.
+     - ``make unit U=frer`` on the three builds, the ring depth case at
+       1 + 5 + Q.
+   * - NRV-02
+     - Medium
+     - E stood both for the ended frames held (Copies and records) and for
+       the wait of an end or done message in H = 8N + 2E + 17 (Buffer
+       admission). Taking E from Buffer admission would give 102 records a
+       16-port context.
+     - Mended, wording. Buffer admission keeps E for the message wait, Port
+       soft reset names the depth D, and Copies and records names the row
+       it takes.
+     - None.
+   * - NRV-03
+     - Medium
+     - Recovery state promised that each number passes at most once while
+       take-any is clear, which the change keeps only within one stream
+       start. An accepted copy A of 100 in flight across a row write, a
+       new copy of 50 that commits, and a new copy C of 100 that finds no
+       partner: A passes without a commit and C passes too.
+     - Answered in the specification. Recovery state now promises at most
+       once among the copies judged between the same two writes of the
+       row, and says that a copy judged before a write and passed after it
+       can bring its number once more to the new stream.
+     - None.
+   * - NRV-04
+     - Medium
+     - An old accepted copy that passes counts nothing while its parked
+       partner is counted discarded, and the write also resets the latent
+       error base, so with P = 2 and ``DIFFERENCE`` 0 a single old pair
+       gives one false latent error.
+     - Answered in the specification. Latent error detection now says that
+       copies from before a row write shift the balance, and that a
+       ``DIFFERENCE`` of a few frames avoids the false alarm.
+     - None.
+   * - NRV-05
+     - Medium
+     - A header taken in the cycle of a row write is not placed on either
+       side of the write. With H1 two cycles before the write and H2 in
+       its cycle, a SPLIT stream could send 0, n + 1, 1, 2.
+     - Mended, wording. A header belongs to the new stream when the header
+       lane judges it in a later cycle than the one in which the outcome
+       lane executes the write, and SPLIT numbers follow the same cut.
+     - None.
+   * - NRV-06
+     - Medium
+     - It was not stated whether the pass of an old copy after a write
+       restarts the reset timer, or whether counter 5 counts a reset while
+       take-any is already set.
+     - Mended, wording. A row write restarts the timer, an old copy's pass
+       commits nothing and does not restart it, and no reset takes place or
+       is counted while take-any is set.
+     - None.
+   * - NRV-07
+     - Low
+     - Two writes of one row 4 cycles apart does not follow from two
+       ``pclk`` cycles at 50 MHz, which are 3.2 cycles of the core clock.
+     - Mended, wording. The figure is 3.2 cycles, because the second
+       ``TBL_CMD`` write is refused until ``BUSY`` has cleared, and the
+       mark does not depend on it.
+     - None.
+   * - NRV-08
+     - High
+     - Port soft reset did not say that the receiver stops taking frames
+       when ``SOFT_RESET`` is set. With back-to-back frames on p the
+       closing and end queues would keep filling and ``IN_RESET`` would
+       never read 1.
+     - Mended, wording. Port soft reset now says that the receiver ignores
+       every word from the write that sets ``SOFT_RESET``. The RTL already
+       did so.
+     - None.
+   * - NRV-09
+     - High
+     - A parked copy at the head of p's end queue, waiting for a
+       1,522-byte accepted copy on q, is given up only when a second frame
+       starts behind it, and none starts during the reset. If q's line
+       stops mid-frame, ``IN_RESET`` of p never reads 1, and even in the
+       normal case p's reset waits on another port's frame.
+     - Mended. The writers mark every end urgent while their port is in
+       soft reset, so a waiting parked copy is given up at once and the
+       drain never waits for another port.
+     - ``make unit U=buf_path``, phase of a soft reset with ended RECOVER
+       frames queued, whose urgency check failed on the earlier RTL.
+   * - NRV-10
+     - Medium
+     - "Only the frame being received is aborted" leaves out the reassembly
+       that Frame preemption also drops with ``RxAbort``, so two frames can
+       be in reception at the reset.
+     - Mended, wording. The express frame and an open reassembly are
+       aborted.
+     - None.
+   * - NRV-11
+     - Medium
+     - The inequality n x 2.56 / 1.001 - 1 asks 19.46 cycles for 8 words,
+       while its gloss (a word up to one cycle late) allows 19.
+     - Mended, wording. Receive gives one rule with a tolerance of 2,
+       n x 2.56 / 1.001 - 2 cycles, and the depths stay 8, 14 and 25.
+     - None.
+   * - NRV-12
+     - Medium
+     - A frame ended by the next Start ends 7 words after it, so the rule
+       k x 20.46 - 2 fails for the frame after F (15.9 cycles against
+       18.46).
+     - Mended. The k-th frame ends at least k x 20.46 - 5.56 cycles after
+       any frame of its port, which keeps the depths.
+     - None.
+   * - NRV-13
+     - Medium
+     - Lanes and waits kept 64-byte frames 21 words apart. With no gap
+       they come 19 words apart, so the outcome lane is busy 0.78 of the
+       cycles on 16 ports (not 0.72), 0.45 on 8 ports, and the header lane
+       takes 0.39 headers a cycle.
+     - Mended, wording. Lanes and waits and RAM access budget give the
+       figures for 19-word frames.
+     - None.
+   * - NRV-14
+     - Medium
+     - The drain of the end queue at a soft reset had no bound for software
+       to poll ``IN_RESET`` against (25 frames of 337 cycles on 16 ports
+       are 8,425 cycles).
+     - Mended, wording. Port soft reset bounds the drain at (D + 5) x H + C
+       cycles, 1,406, 3,450 and 10,277, besides the waits that Buffer
+       admission leaves unbounded.
+     - None.
+   * - NRV-15
+     - Low
+     - Frames with a header taken come at most once in 20.46 cycles only
+       on average, since two of them can end 18.46 cycles apart.
+     - Mended, wording. Lanes and waits and Latency budget say on
+       average.
+     - None.
+   * - NRV-16
+     - Medium
+     - The change did not say that kept windows are dropped when a commit
+       resolves or a step applies, so a window kept from the old list
+       could let a frame run past a close of the new list.
+     - Mended, wording. A resolving commit or a step drops every kept
+       window and the far window. The RTL already did so.
+     - None.
+   * - NRV-17
+     - Medium
+     - A window was not defined across S0 or a cycle end, so a class open
+       for 5 us before S0 and 10 us after it could be cut at S0 and a
+       1,500-byte frame wait about 4 us.
+     - Mended, wording. A window lies on the timeline the gates follow and
+       is joined across a cycle end and across S0, as the walker already
+       read it.
+     - None.
+   * - NRV-18
+     - Medium
+     - The walker gave way to every admin access of the list RAM, so with
+       one ``GCL_WRITE`` in 3.2 cycles it needed about 109 ns for each
+       101 ns of list and never caught up.
+     - Mended. The walker now goes ahead of an admin access that has waited
+       less than seven cycles, and Guard band gives the lag with admin
+       writes, about 110 us at worst after a commit or step.
+     - ``make unit U=gate_engine`` on the three builds. No test drives
+       admin writes at that rate.
+   * - NRV-19
+     - Medium
+     - The exclusion from the second check of Guard band depended on the
+       walker's position, which a testbench cannot see.
+     - Mended, wording. The exclusion is a time: 111 us after the end of
+       the ``GCL_COMMIT`` access, or 110 us after a step applies. It is
+       listed as a target missed.
+     - None.
+   * - NRV-20
+     - Low
+     - The parts of the count of 37 windows do not follow: with 601 ns
+       windows and a cycle of 602 ns, 35 begin and 33 end within the
+       20,480 ns.
+     - Mended, wording. 37 is given as an upper bound, with the point at
+       which the walker stops issuing reads.
+     - None.
+   * - NRV-21
+     - Low
+     - The first paragraph of Guard band still said ``open_until`` is
+       exactly the next close within 16,800 ns, which a window shorter than
+       601 ns does not give.
+     - Mended, wording. The first paragraph states the short-window
+       exception.
      - None.

@@ -385,53 +385,33 @@ Open faults
   of the port. That variant is not in the suite and was not run on the RTL
   of this release.
 
-* Findings NCR-01, NCR-03, NCR-04 and NCR-06 to NCR-16 of the design
-  review of this release's guard band refill, read-ahead at the next
-  change, FRER wait, end queue depth and cut-through limit were found from
-  the specification alone and are open, with no test. Two are High. FRER
-  keeps 9 records in flight a port context, fewer than the deeper end queue
-  can hold ahead of a header, so a good number can be discarded while the
-  writer is within its queues (NCR-01). An accepted copy and its parked
-  partner made before a row write can both pass (NCR-03). The Medium ones
-  are a max SDU rewritten mid-frame (NCR-04), the
-  one-bit mark of a row write (NCR-06), a resend that never fits again
-  (NCR-07), the bound's lag after a commit or step (NCR-08), the rate of
-  closes and of the refill (NCR-09) and the frame table reads of a
-  read-ahead that follows the next change (NCR-10).
-* The top-level cases of findings NCR-01, NCR-02, NCR-03, NCR-05 and
-  NCR-06 were run on the RTL of this release. ``frer_old_partner`` fails on
-  the default build (NCR-03). In each of its three rounds the number of an
-  accepted copy and its parked partner, both received before a write of
-  the stream's FRER row, leaves twice, and FRER counter 1 and
-  ``DropFrerDuplicate`` of the parked path stay 0. The case expects the
-  parked copy to be discarded, which is the rule the finding asks for.
-  ``frer_split_rewrites`` fails (NCR-06). After one or three writes of a
-  SPLIT row with no header between, the next numbers start at 0, but after
-  two or four writes they go on from before the writes (5 to 8, then 4
-  to 7). ``frer_parked_rewrites``, the RECOVER part of NCR-06, passes: with
-  the accepted copy ending bad and one to three writes, the parked copy
-  passed without a commit and the new stream's copies of its number and
-  the next passed once, and so they did after a lone accepted copy that
-  ended good across one and two writes.
-* ``frer_records_end_queue`` (NCR-01) and ``buf_end_queue_gap`` (NCR-02)
-  pass on the default and large builds, and ``buf_reset_end_queue``
-  (NCR-05) passes on the default build, but they do not show that the
-  finding's condition was reached. A case cannot see how many frames wait
-  behind the one at the end stage, and the testbench's bound figures show
-  short waits under their load. The longest FRER end message took 12
-  cycles and the longest enqueue behind a FRER message 77 cycles after its
-  last word on the large build (5 and 35 on the default build), where the
-  end stage hold H of Buffer admission is 337 and 177 cycles. These
-  findings therefore stay open. ``buf_reset_end_queue`` checks that every
-  ended frame comes out as if no reset came, a rule taken for the case
-  because Port soft reset does not yet say whether the end queue drains
-  before ``IN_RESET`` reads 1. ``frer_records_end_queue`` also fails on the
-  large build, through the scheduler's assertion ``pick_tail_is_latest``
-  on port 6, as ``buf_end_queue_runts`` does there, although every number
-  leaves once. The cause was not analysed. The six cases of the default
-  build were also run once in Verilator (``make top-vl``) with the same
-  results and figures, ``frer_parked_rewrites`` before its two rounds of a
-  lone accepted copy were added. The large build was not run in Verilator.
+* Findings NCR-04, NCR-07 and NCR-10 to NCR-16 of the design review of
+  this release's guard band refill, read-ahead at the next change, FRER
+  wait, end queue depth and cut-through limit were found from the
+  specification alone and are open, with no test. The Medium ones are a max
+  SDU rewritten mid-frame (NCR-04), a resend that never fits again (NCR-07)
+  and the frame table reads of a read-ahead that follows the next change
+  (NCR-10). The others are Low.
+* The top-level cases ``frer_old_partner`` (NCR-03) and
+  ``frer_split_rewrites`` (NCR-06) were written from the specification and
+  failed on the RTL before the mends: the number of an accepted copy and
+  its parked partner, both received before a row write, left twice, and
+  after two or four writes of a SPLIT row the numbers went on from before
+  the writes. Both pass on the default build. ``frer_parked_rewrites``, the
+  RECOVER part of NCR-06, passes with the rule that a parked copy whose
+  record is two writes old loses its number at the second write.
+* ``frer_records_end_queue`` (NCR-01), ``buf_end_queue_gap`` (NCR-02) and
+  ``buf_reset_end_queue`` (NCR-05) pass, but they do not show that the
+  finding's condition was reached, and they passed on the RTL before the
+  mends too. A case cannot see how many frames wait behind the one at the
+  end stage, and the testbench's bound figures show short waits under
+  their load: the longest FRER end message took 12 cycles and the longest
+  enqueue behind a FRER message 77 cycles after its last word on the large
+  build (5 and 35 on the default build), where the end stage hold H of
+  Buffer admission is 337 and 177 cycles. The mends of these findings are
+  shown by the unit tests that the design review names. The cases of the
+  default build were run once in Verilator (``make top-vl``), before the
+  mends. The large build was not run in Verilator.
 
 Verification gaps
 -----------------

@@ -850,40 +850,40 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_hdr_arb``       ``40cc0fb``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
 ``gft_gcl_scan``      ``cae8db5``  3,035    0       1.58/6.39   0.23/0.20  two steps  same
 ``gft_mac_rx``        ``274af10``  3,498    0       3.13/7.01   0.25/0.20  two steps  same
-``gft_mac_tx``        ``c295473``  3,873    0       1.97/5.05   0.21/0.20  two steps  same
+``gft_mac_tx``        ``37c57ed``  3,850    0       2.34/5.18   0.19/0.20  two steps  same
 ``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
 ``gft_regs_table``    ``e526f2a``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
 ``gft_cpu_port``      ``413c94c``  4,699    0       5.31/6.56   0.30/0.20  two steps  same
-``gft_ct_egress``     ``21803c7``  5,618    0       5.54/7.05   0.25/0.20  two steps  same
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
+``gft_ct_egress``     ``37c57ed``  5,648    0       5.81/6.90   0.28/0.18  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
 ``gft_frer_update``   ``959b81a``  6,866    0       1.18/4.73   1.11/0.90  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
 ``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
-``gft_mms_tx``        ``40831d9``  8,472    0       1.94/6.10   0.24/0.20  two steps  same
+``gft_mms_tx``        ``37c57ed``  8,443    0       2.43/6.17   0.22/0.17  two steps  same
 ``gft_frame_editor``  ``c295473``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
 ``gft_gcl_commit``    ``413c94c``  9,252    0       1.99/6.52   0.23/0.18  two steps  same
 ``gft_egr_reader``    ``0f53de9``  9,352    0       4.74/6.28   0.27/0.20  two steps  same
 ``gft_timebase``      ``413c94c``  9,402    0       1.95/6.47   0.24/0.18  two steps  same
-``gft_ct_permit``     ``21803c7``  9,706    0       1.56/5.61   0.26/0.20  two steps  same
+``gft_ct_permit``     ``281fee1``  9,823    0       1.49/5.67   0.22/0.20  two steps  same
 ``gft_queue_mgr``     ``413c94c``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
-``gft_egr_proj``      ``467d6e0``  11,609   0       1.31/5.12   0.21/0.18  two steps  same
 ``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
+``gft_egr_proj``      ``281fee1``  12,143   0       1.28/5.07   0.21/0.20  two steps  same
 ``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
 ``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
 ``gft_egr_sched``     ``40831d9``  21,335   0       1.47/5.89   0.23/0.16  two steps  same
-``gft_ing_writer``    ``467d6e0``  24,834   0       3.59/5.93   0.20/0.19  two steps  same
+``gft_ing_writer``    ``cc068b2``  27,247   0       3.60/5.91   0.31/0.18  two steps  same
 ``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
 ``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
 ``gft_regs``          ``3802933``  35,522   0       2.90/7.47   0.33/0.18  two steps  same
 ``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
 ``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
-``gft_gcl_guard``     ``01d0d51``  49,501   0       1.56/5.04   0.32/0.19  two steps  same
 ``gft_cell_mgr``      ``3802933``  60,246   8       0.92/4.75   0.17/0.20  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
-``gft_gate_engine``   ``467d6e0``  75,460   0       1.30/4.79   0.25/0.15  two steps  same
+``gft_gcl_guard``     ``d5ddfd1``  85,237   0       0.98/4.84   0.34/0.18  two steps  same
 ``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
-``gft_fwd_pipe``      ``40cc0fb``  100,688  7       1.27/5.24   0.14/0.04  two steps  same
+``gft_fwd_pipe``      ``5219d0b``  101,817  7       1.24/5.10   0.37/0.08  two steps  same
+``gft_gate_engine``   ``d5ddfd1``  113,669  0       0.54/4.62   0.50/0.14  two steps  same
 ``gft_frer``          ``959b81a``  132,159  21      0.10/4.44   0.41/0.10  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 

@@ -385,6 +385,17 @@ Open faults
   of the port. That variant is not in the suite and was not run on the RTL
   of this release.
 
+* FRER and cut-through and Lanes and waits take the last words of two good
+  frames of one context at least 41.92 cycles apart, from the one-cycle
+  tolerance that Receive gave before its rule was stated once. Receive now
+  allows two cycles and adds one for the receiver's pass-on, which gives
+  39.92 cycles. Six places aside (6 x 39.92 = 239.52 cycles against the
+  220 of a record's life) and the commit queue's two commits (2 x 39.92 -
+  27 = 52.84 cycles against 48) still hold, but the release wait and the
+  wait beside the lanes of Lanes and waits, and FRER's assertion
+  ``side_wait_bound``, are derived from 41.92. On the 16-port build the
+  release wait becomes floor(16 / (1 - 16 / 39.92)) = 26 cycles against
+  25 (finding NCR-12). Found by reasoning, not simulated.
 * Findings NCR-04, NCR-07 and NCR-10 to NCR-16 of the design review of
   this release's guard band refill, read-ahead at the next change, FRER
   wait, end queue depth and cut-through limit were found from the

@@ -908,18 +908,20 @@ release compares each record with the queued and in-lane commits of its
 context, and the records grew with it. Its routed netlist was proved
 equal to its RTL.
 
-Six units exceed 40,000 cells in the synthesis of ``make pnr`` at the
+Seven units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (95,762 cells on commit ``959b81a``),
 ``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
-(70,000 on commit ``40cc0fb``), ``gft_classifier`` (45,695 on commit
-``e526f2a``), ``gft_gate_engine`` (58,916 on commit ``467d6e0``) and
-``gft_cell_mgr`` (43,383 on commit ``3802933``).
+(70,435 on commit ``5219d0b``), ``gft_gate_engine`` (86,333 on commit
+``d5ddfd1``), its guard band ``gft_gcl_guard`` (62,171 on the same commit),
+``gft_classifier`` (45,695 on commit ``e526f2a``) and ``gft_cell_mgr``
+(43,383 on commit ``3802933``).
 ``gft_fwd_pipe`` is laid out
 whole and also as its submodules ``gft_hdr_arb``, ``gft_vlan_table``,
 ``gft_fdb``, ``gft_classifier`` and ``gft_ct_permit``, and ``gft_frer``
 whole and as ``gft_frer_records`` and ``gft_frer_update``.
 ``gft_gate_engine`` is laid out whole and as its guard band
-(``gft_gcl_guard``), which holds most of its cells in per-class queues.
+(``gft_gcl_guard``), which holds most of its cells in the per-class queues
+of windows.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
 their submodules. The FRER records doubled with the rings of 9 and 6

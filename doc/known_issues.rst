@@ -528,11 +528,13 @@ Verification gaps
   most five frames. The simulator passes the test with seeds 1 to 4. The
   draws of the two tools differ, and the cause was not analysed. The
   checks of frame contents, order, releases and drops pass in both.
-* The FRER proofs ``frer_bmc`` and ``frer_cut_bmc`` took 1,226 s and
-  1,812 s of processor time on the RTL whose rings follow the end queue,
-  on a shared machine, where the limit is 1,800 s a process. A slower run
-  can time out, which fails ``make formal``. Whether the RTL change or the
-  load of the machine made them slower was not measured.
+* The FRER proofs ``frer_bmc`` and ``frer_cut_bmc`` took 1,151 s and
+  1,686 s of processor time in ``.ci/run`` on commit ``319e6cc``, against
+  539 s and 462 s on the RTL before the rings followed the end queue and
+  the row-write mark grew to two bits (1,226 s and 1,812 s in a run on a
+  busier machine). The limit of a proof's process was raised from 1,800 s
+  to 2,700 s for them. Which part of the change made them slower was not
+  measured.
 * The FRER proof with cut-through (``frer_cut_bmc``) is bounded at 16
   cycles, so the release of a kept record after its commit
   (``frer_kept_released``, first due at step 18) is not proved, and no trace

@@ -9,7 +9,7 @@ job_list=${1:-${FORMAL_LIST:-dv/formal/jobs.txt}}
 known_file=dv/formal/known_issues.txt
 out_dir=${BUILD_DIR:-build}/formal
 job_timeout=${FORMAL_TIMEOUT:-3600}
-cpu_limit=${FORMAL_CPU_LIMIT:-1800}
+cpu_limit=${FORMAL_CPU_LIMIT:-2700}
 
 # Refuse to run without the tools every job needs
 for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do

@@ -15,14 +15,13 @@ Features not complete
 * The netlist runs of ``make gls`` and the whole-switch synthesis of
   ``make synth`` were made from earlier RTL of this release, as the
   Whole switch and Netlist checks sections of Timing give.
-* Two unit layouts of ``make pnr`` were not made again on the RTL of this
-  release: ``gft_frer``, whose records now follow the end queue (its
-  ``gft_frer_records`` and ``gft_frer_update`` were laid out on this
-  release's RTL), and ``gft_fwd_pipe``, which holds the changed
-  cut-through permission (laid out alone on this release's RTL). Their
-  rows in Routed units give the commit of the RTL they were laid out from.
-  Every other unit layout and its equivalence proof has the RTL of this
-  release.
+* The layout of ``gft_frer`` was not made on the final RTL of this
+  release. Its row in Routed units is from commit ``2cc7ec9``, where the
+  small build's rings held 1 + 5 + 6 = 12 records a port context, before
+  the end queue grew to 8 frames (14 records) and the record index to 11
+  bits. A layout on the final RTL was started and had not finished when
+  this release was made. Every other unit layout and its equivalence proof
+  has the RTL of this release.
 
 Targets missed
 --------------
@@ -109,21 +108,32 @@ Targets missed
   cycle time of 101 ns while software writes the admin list as fast as it
   can. These figures are derived from the read rate and were not measured,
   and no test checks the second check in that time.
-* ``gft_frer`` meets the clock only with a setup margin of 0.4 ns set for
-  its layout, with 0.10 ns of slack at the slow corner and 132,159 routed
-  cells on commit ``959b81a``, from 94,732 before, because FRER's commits now
-  name their stream and each record compares with every queued and in-lane
-  commit of its context. The whole switch was not synthesized with this
-  release's FRER, so its area and timing at the default and large builds
-  are not known.
-* ``.ci/run`` took 4,686 s (78 minutes) on 8 cores on commit ``467d6e0``,
-  on a machine loaded by other work, and 2,614 s on commit ``70f5cd8`` on a
-  quieter one, both over the 30 minutes of the target. The jobs used
-  22,096 s of processor time on ``467d6e0`` (19,015 s on ``70f5cd8``,
-  13,288 s on ``0e1326d``), which on 2 cores gives at least 184 minutes,
-  over the 90 minutes of that target and over the two hours at which a
-  landing's run is cut. A 2-core run was not made. The time grows with the
-  top-level tests of every release. It goes into simulating the top-level
+* ``gft_frer_records`` and ``gft_frer`` miss the clock at the slow corner
+  with the setup margin of 0.4 ns set for their layouts. On the final RTL
+  ``gft_frer_records`` misses by 0.45 ns with 140,103 routed cells (commit
+  ``793e19d``). On commit ``2cc7ec9``, with rings of 12 records a port
+  context on the small build, it met the clock with 0.13 ns after missing
+  by 0.57 ns with the usual margin, and the whole ``gft_frer`` missed by
+  0.11 ns with 159,754 cells (0.10 ns of slack and 132,159 cells on commit
+  ``959b81a`` of the last release). A second ``gft_frer`` layout with a
+  margin of 0.6 ns missed by 1.32 ns. The rings of every port context now
+  follow the end queue (1 + 5 + Q records), and each record compares with
+  every queued and in-lane commit of its context, so the records grow with
+  the end queue. On commit ``2cc7ec9``, with rings of 17 and 26 records,
+  ``make synth-one SYNTH_TOP=gft_frer_records`` gave 305,473 cells on the
+  default build and 850,109 cells with 38,820 flops on the large build,
+  which missed by 0.18 ns, against 186,414 and 370,901 cells with rings of
+  9. The final rings of 20 and 31 records were not synthesized. Moving the records into RAM would need another
+  way to search every record at a header, and was not tried. The whole
+  switch was not synthesized with this release's FRER, so its area and
+  timing at the default and large builds are not known.
+* ``.ci/run`` took 4,190 s (70 minutes) on 8 cores on commit ``319e6cc``,
+  on a machine that also ran two unit layouts, over the 30 minutes of the
+  target. The jobs used 28,829 s of processor time on ``319e6cc`` (22,096 s
+  on ``467d6e0``, 13,288 s on ``0e1326d``), which on 2 cores gives at least
+  240 minutes, over the 90 minutes of that target and over the two hours
+  at which a landing's run is cut. A 2-core run was not made. The time
+  grows with the top-level tests of every release. It goes into simulating the top-level
   tests, into running the default-build cases a second time in Verilator
   for coverage, and into the two bounded FRER proofs, for which every other
   engine tried was slower. Leaving out the testbench and constraints files
@@ -581,7 +591,7 @@ Verification gaps
   both, and ``make top TEST=pe_swap_suspended`` checks one cut
   continuation and its whole resend in the simulator.
 * ``make coverage`` hits 185 of the 189 cover bins of the test plan (the
-  185 default-build top-level tests in Verilator, on commit ``467d6e0``).
+  191 default-build top-level tests in Verilator, on commit ``319e6cc``).
   Not hit are:
 
   * a transmitted frame over 2,000 bytes, which no default-build test

@@ -857,7 +857,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_ct_egress``     ``37c57ed``  5,648    0       5.81/6.90   0.28/0.18  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_frer_update``   ``959b81a``  6,866    0       1.18/4.73   1.11/0.90  two steps  same
+``gft_frer_update``   ``2cc7ec9``  6,740    0       1.04/4.66   1.11/0.90  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
 ``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
 ``gft_mms_tx``        ``37c57ed``  8,443    0       2.43/6.17   0.22/0.17  two steps  same
@@ -881,14 +881,14 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_cell_mgr``      ``3802933``  60,246   8       0.92/4.75   0.17/0.20  two steps  same
 ``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
 ``gft_gcl_guard``     ``d5ddfd1``  85,237   0       0.98/4.84   0.34/0.18  two steps  same
-``gft_frer_records``  ``3c92272``  89,724   0       0.40/4.48   0.32/0.19  two steps  same
 ``gft_fwd_pipe``      ``5219d0b``  101,817  7       1.24/5.10   0.37/0.08  two steps  same
 ``gft_gate_engine``   ``d5ddfd1``  113,669  0       0.54/4.62   0.50/0.14  two steps  same
-``gft_frer``          ``959b81a``  132,159  21      0.10/4.44   0.41/0.10  two steps  same
+``gft_frer_records``  ``793e19d``  140,103  0       -0.45/4.29  0.47/0.19  two steps  same
+``gft_frer``          ``2cc7ec9``  159,754  21      -0.11/4.41  0.36/0.08  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
-Every layout in the table has its unit's RTL of this release. The units
-whose RTL changed after their first layouts were laid out and proved again
+Every layout in the table but that of ``gft_frer`` has its unit's RTL of
+this release (Known issues). The units whose RTL changed after their first layouts were laid out and proved again
 on the commits given, with the two-step check of ``scripts/pnr_units.sh``
 and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
 type of the package grew. Each unit is laid out with its default
@@ -900,17 +900,17 @@ CPU port's reader, which keeps no frame to its end.
 for every request ahead of the grant, so the grant only selects among
 finished results, and its layout meets the clock. The routed netlist was
 proved equal to the RTL, and the RTL of commit ``29d7af0`` was proved
-equal to that of commit ``413c94c`` at all three builds. ``gft_frer`` missed by 0.66 ns with the usual margin and by
-0.09 ns with 0.4 ns on commit ``413c94c``, and meets the clock with 0.4 ns
-on the RTL of commits ``3c92272`` and ``959b81a`` (0.10 ns of slack at the
-slow corner on the latter), so ``syn/pnr/config.mk`` sets that margin for it. Its commit matching of this
-release compares each record with the queued and in-lane commits of its
-context, and the records grew with it. Its routed netlist was proved
-equal to its RTL.
+equal to that of commit ``413c94c`` at all three builds. ``gft_frer`` and
+``gft_frer_records`` are laid out with a setup margin of 0.4 ns
+(``syn/pnr/config.mk``), and both miss the clock at the slow corner with
+it, by 0.45 ns for ``gft_frer_records`` on the final RTL and by 0.11 ns
+for ``gft_frer`` on commit ``2cc7ec9``, because their rings of records now
+follow the end queue (Known issues). Their routed netlists were proved
+equal to their RTL.
 
 Seven units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_frer`` (95,762 cells on commit ``959b81a``),
-``gft_frer_records`` (72,745 on commit ``3c92272``), ``gft_fwd_pipe``
+small build: ``gft_frer`` (114,137 cells on commit ``2cc7ec9``),
+``gft_frer_records`` (105,836 on commit ``793e19d``), ``gft_fwd_pipe``
 (70,435 on commit ``5219d0b``), ``gft_gate_engine`` (86,333 on commit
 ``d5ddfd1``), its guard band ``gft_gcl_guard`` (62,171 on the same commit),
 ``gft_classifier`` (45,695 on commit ``e526f2a``) and ``gft_cell_mgr``
@@ -924,8 +924,8 @@ whole and as ``gft_frer_records`` and ``gft_frer_update``.
 of windows.
 ``gft_classifier`` and ``gft_cell_mgr`` are laid out whole, because the
 small build is already the smallest and most of their logic lies outside
-their submodules. The FRER records doubled with the rings of 9 and 6
-records (25,733 routed cells before, 62,918 now).
+their submodules. The FRER records grew with rings that follow the end
+queue (89,724 routed cells on commit ``3c92272``, 140,103 now).
 
 The hold slack of ``gft_pkt_mem`` at the slow corner is 0.016 ns, and that
 of the whole ``gft_fwd_pipe`` at the fast corner 0.08 ns. The hold repair

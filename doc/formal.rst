@@ -490,25 +490,24 @@ cycles and proves them in the next. The processor time is the one that sby
 reports. On an idle machine with a core for every job, ``make formal`` takes
 about as long as the processor time of its longest job.
 
-The rows of the FRER jobs come from one run of the four jobs two at a time
-(``JOBS=2 bash scripts/formal.sh`` with a list of those jobs), on a machine
-whose load average was 2 to 6 on 8 cores, and took 1,313 s of processor
-time together. The cell manager's rows come from runs one job at a time on
+The rows of the FRER jobs come from ``.ci/run`` on commit ``319e6cc``, on
+a machine whose load average was 9 to 12 on 8 cores, where the four jobs
+took 4,019 s of processor time together. The cell manager's rows come from runs one job at a time on
 a machine whose load average was 40 to 110, and the gate engine's rows
 from an earlier run of ``JOBS=2 make formal`` at a load average of 45 to
 70, so their wall-clock times are several times those of an idle machine.
-``frer_bmc`` is the longest job, at 30% of the limit of 1,800 s.
+``frer_cut_bmc`` is the longest job, at 62% of the limit of 2,700 s.
 
 =======================  ===================  ===================================  =========  ==========
 Job                      Engine               Result                               Processor  Wall clock
 =======================  ===================  ===================================  =========  ==========
-``frer_bmc``             smtbmc bitwuzla      bounded, no failure to depth 19      539 s      541 s
-``frer_cut_bmc``         smtbmc bitwuzla      bounded, no failure to depth 16      462 s      464 s
+``frer_bmc``             smtbmc bitwuzla      bounded, no failure to depth 19      1,151 s    1,213 s
+``frer_cut_bmc``         smtbmc bitwuzla      bounded, no failure to depth 16      1,686 s    1,811 s
 ``cell_mgr_cover``       smtbmc yices         list refill at 17, reuse at 18       138 s      328 s
-``frer_cut_cover``       smtbmc bitwuzla      record aside at 14, second commit    175 s      175 s
+``frer_cut_cover``       smtbmc bitwuzla      record aside at 14, second commit    610 s      627 s
                                               at 16, given-up and parked copies
                                               at 17
-``frer_cover``           smtbmc bitwuzla      back-to-back headers at 2, given-up  137 s      137 s
+``frer_cover``           smtbmc bitwuzla      back-to-back headers at 2, given-up  572 s      587 s
                                               parked copy, parked pass and second
                                               commit at 17
 ``cell_mgr_step_props``  abc bmc3             passed, properties follow from the   92 s       213 s

@@ -857,7 +857,7 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
 ``gft_ct_egress``     ``37c57ed``  5,648    0       5.81/6.90   0.28/0.18  two steps  same
 ``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_frer_update``   ``2cc7ec9``  6,740    0       1.04/4.66   1.11/0.90  two steps  same
+``gft_frer_update``   ``793e19d``  6,734    0       1.12/4.71   1.12/0.91  two steps  same
 ``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
 ``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
 ``gft_mms_tx``        ``37c57ed``  8,443    0       2.43/6.17   0.22/0.17  two steps  same

@@ -15,13 +15,6 @@ Features not complete
 * The netlist runs of ``make gls`` and the whole-switch synthesis of
   ``make synth`` were made from earlier RTL of this release, as the
   Whole switch and Netlist checks sections of Timing give.
-* The layout of ``gft_frer`` was not made on the final RTL of this
-  release. Its row in Routed units is from commit ``2cc7ec9``, where the
-  small build's rings held 1 + 5 + 6 = 12 records a port context, before
-  the end queue grew to 8 frames (14 records) and the record index to 11
-  bits. A layout on the final RTL was started and had not finished when
-  this release was made. Every other unit layout and its equivalence proof
-  has the RTL of this release.
 
 Targets missed
 --------------
@@ -110,12 +103,13 @@ Targets missed
   and no test checks the second check in that time.
 * ``gft_frer_records`` and ``gft_frer`` miss the clock at the slow corner
   with the setup margin of 0.4 ns set for their layouts. On the final RTL
-  ``gft_frer_records`` misses by 0.45 ns with 140,103 routed cells (commit
-  ``793e19d``). On commit ``2cc7ec9``, with rings of 12 records a port
-  context on the small build, it met the clock with 0.13 ns after missing
-  by 0.57 ns with the usual margin, and the whole ``gft_frer`` missed by
-  0.11 ns with 159,754 cells (0.10 ns of slack and 132,159 cells on commit
-  ``959b81a`` of the last release). A second ``gft_frer`` layout with a
+  (commit ``793e19d``) ``gft_frer_records`` misses by 0.45 ns with 140,103
+  routed cells and ``gft_frer`` by 0.29 ns with 185,884 cells. Their best
+  figures came on commit ``2cc7ec9``, with rings of 12 records a port
+  context on the small build: ``gft_frer_records`` met the clock with
+  0.13 ns after missing by 0.57 ns with the usual margin, and ``gft_frer``
+  missed by 0.11 ns with 159,754 cells (0.10 ns of slack and 132,159 cells
+  on commit ``959b81a`` of the last release). A ``gft_frer`` layout with a
   margin of 0.6 ns missed by 1.32 ns. The rings of every port context now
   follow the end queue (1 + 5 + Q records), and each record compares with
   every queued and in-lane commit of its context, so the records grow with

@@ -884,11 +884,11 @@ Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof
 ``gft_fwd_pipe``      ``5219d0b``  101,817  7       1.24/5.10   0.37/0.08  two steps  same
 ``gft_gate_engine``   ``d5ddfd1``  113,669  0       0.54/4.62   0.50/0.14  two steps  same
 ``gft_frer_records``  ``793e19d``  140,103  0       -0.45/4.29  0.47/0.19  two steps  same
-``gft_frer``          ``2cc7ec9``  159,754  21      -0.11/4.41  0.36/0.08  two steps  same
+``gft_frer``          ``793e19d``  185,884  21      -0.29/4.38  0.45/0.10  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
-Every layout in the table but that of ``gft_frer`` has its unit's RTL of
-this release (Known issues). The units whose RTL changed after their first layouts were laid out and proved again
+Every layout in the table has its unit's RTL of this release. The units
+whose RTL changed after their first layouts were laid out and proved again
 on the commits given, with the two-step check of ``scripts/pnr_units.sh``
 and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
 type of the package grew. Each unit is laid out with its default
@@ -903,13 +903,13 @@ proved equal to the RTL, and the RTL of commit ``29d7af0`` was proved
 equal to that of commit ``413c94c`` at all three builds. ``gft_frer`` and
 ``gft_frer_records`` are laid out with a setup margin of 0.4 ns
 (``syn/pnr/config.mk``), and both miss the clock at the slow corner with
-it, by 0.45 ns for ``gft_frer_records`` on the final RTL and by 0.11 ns
-for ``gft_frer`` on commit ``2cc7ec9``, because their rings of records now
-follow the end queue (Known issues). Their routed netlists were proved
+it, by 0.45 ns for ``gft_frer_records`` and by 0.29 ns for the whole
+``gft_frer``, because their rings of records now follow the end queue
+(Known issues). Their routed netlists were proved
 equal to their RTL.
 
 Seven units exceed 40,000 cells in the synthesis of ``make pnr`` at the
-small build: ``gft_frer`` (114,137 cells on commit ``2cc7ec9``),
+small build: ``gft_frer`` (129,733 cells on commit ``793e19d``),
 ``gft_frer_records`` (105,836 on commit ``793e19d``), ``gft_fwd_pipe``
 (70,435 on commit ``5219d0b``), ``gft_gate_engine`` (86,333 on commit
 ``d5ddfd1``), its guard band ``gft_gcl_guard`` (62,171 on the same commit),

@@ -1,8 +1,10 @@
-# Place and route of one unit, included by the Makefile
+# Place and route of the units, included by the Makefile
 
 FLOW_HOME ?= /opt/orfs/flow
 PNR_CFG ?= GftCfgSmall
 PNR_CORES ?= 2
+PNR_UNITS ?= $(shell grep -vE '^\s*(#|$$)' $(ROOT)/syn/pnr/units.txt)
+PNR_JOBS ?= $(shell n=$$(( $$(nproc) / $(PNR_CORES) )); echo $$(( n > 0 ? n : 1 )))
 PNR_DIR = $(BUILD_DIR)/pnr/$(U)
 PNR_CONFIG := $(ROOT)/syn/pnr/config.mk
 PNR_SDC := $(ROOT)/syn/pnr/pnr.sdc
@@ -15,8 +17,12 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLO
   OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr pnr-report
+ifeq ($(U),)
+# Every unit of the list, PNR_JOBS at once, each proved equal to its RTL
 pnr:
-	@test -n "$(U)" || { echo "usage: make pnr U=<unit> [PNR_CFG=<build>]"; exit 2; }
+	@PNR_EQUIV=1 PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) bash scripts/pnr_units.sh $(PNR_UNITS)
+else
+pnr:
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/in
 	@grep -v '^#' $(RTL_F) | grep -v '^$$' | grep -v '_stubs.sv' | sed 's#^#$(ROOT)/#' >$(PNR_DIR)/design.f
@@ -38,6 +44,7 @@ pnr:
 	      >$(PNR_DIR)/summary.log 2>&1 || status=$$?; \
 	  fi; \
 	  bash tools/pnr_report.sh $(U) $(PNR_DIR) $$status
+endif
 
 # Summarize a finished layout again
 pnr-report:

@@ -20,7 +20,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLO
 ifeq ($(U),)
 # Every unit of the list, PNR_JOBS at once, each proved equal to its RTL
 pnr:
-	@PNR_EQUIV=1 PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) bash scripts/pnr_units.sh $(PNR_UNITS)
+	@PNR_EQUIV=1 PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) PNR_CFG=$(PNR_CFG) bash scripts/pnr_units.sh $(PNR_UNITS)
 else
 pnr:
 	@rm -rf $(PNR_DIR)

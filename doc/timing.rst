@@ -729,9 +729,9 @@ Place and route
 ---------------
 
 The whole switch is far beyond 40,000 cells, so it is laid out unit by
-unit. Each unit of ``rtl/gft.f`` is laid out on its own at the small build
-(``GftCfgSmall``), which sets the size of every unit whose size depends on
-the build, from one layout configuration (``syn/pnr/config.mk``) and one
+unit. Each unit of ``syn/pnr/units.txt`` is laid out on its own at the
+small build (``GftCfgSmall``), which sets the size of every unit whose size
+depends on the build, from one layout configuration (``syn/pnr/config.mk``) and one
 set of constraints (``syn/pnr/pnr.sdc``). To lay out a unit, run from the
 repository root::
 
@@ -750,10 +750,14 @@ violation after its last pass, or when the worst setup or hold slack of
 either corner is negative. Logs, reports and the layout are kept in
 ``build/pnr/<module>``, and the routed netlist is copied to
 ``build/pnr/<module>/final/<module>.v``. A run uses two threads, which you
-can change with ``PNR_CORES``. To lay out several units one after another
-and collect their summary lines in ``build/pnr/results.txt``, run::
+can change with ``PNR_CORES``.
 
-    scripts/pnr_units.sh <module> <module> ...
+To lay out every unit of ``syn/pnr/units.txt``, run ``make pnr`` without
+a unit. It runs ``PNR_JOBS`` layouts at once (as many as fit into the
+cores at ``PNR_CORES`` threads each, unless set), proves each routed
+netlist equal to its RTL in two steps (Routed units), adds one line a unit
+to ``build/pnr/results.txt``, and fails when any unit misses or any proof
+fails. ``PNR_UNITS`` replaces the list, to run part of it.
 
 The constraints follow ``syn/unit.sdc``. They add a virtual clock for a
 unit without a clock port, the APB clock, its ports and the exceptions of
@@ -809,8 +813,7 @@ build with the equivalence check, in two steps::
 The synthesized netlist that the layout started from is proved equal to
 the RTL, and the routed netlist is then proved equal to that netlist
 register by register. Both proofs must pass. Without ``EQ_VIA`` the command
-makes the check in one step, and ``scripts/pnr_units.sh`` with
-``PNR_EQUIV=1`` makes it in two. The flow keeps every register of the
+makes the check in one step, and ``make pnr`` makes it in two. The flow keeps every register of the
 synthesized netlist, with its cell and its name, and adds buffers and the
 hold repair's delay cells around them, so the second step pairs the
 registers by name. Use the two steps on a large unit, because a one-step

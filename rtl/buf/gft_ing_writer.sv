@@ -1095,16 +1095,17 @@ module gft_ing_writer
   assign cur_held = !drop_q && (state inside {EndCharge, EndRow, EndFrer, EndVerdict, EndEnqueue,
                                               EndResponse});
 
+  // Gather each class as one OR of its entries, so that the terms form a tree and not a
+  // chain of selects by class
   always_comb begin
-    held_next = '0;
-    for (int unsigned e = 0; e < DecDepth; e++) begin
-      if (dec_live[e] && !dec_list[e].drop) begin
-        held_next[dec_list[e].tc] = held_next[dec_list[e].tc]
-            | dec_list[e].dest[CFG.num_ports-1:0];
+    for (int unsigned c = 0; c < MaxClasses; c++) begin
+      held_next[c] = '0;
+      for (int unsigned e = 0; e < DecDepth; e++) begin
+        held_next[c] = held_next[c] | ({CFG.num_ports{dec_live[e] && !dec_list[e].drop &&
+            (32'(dec_list[e].tc) == c)}} & dec_list[e].dest[CFG.num_ports-1:0]);
       end
-    end
-    if (cur_held) begin
-      held_next[cur.tc] = held_next[cur.tc] | cur.dest[CFG.num_ports-1:0];
+      held_next[c] = held_next[c] | ({CFG.num_ports{cur_held && (32'(cur.tc) == c)}} &
+          cur.dest[CFG.num_ports-1:0]);
     end
   end
 

@@ -73,6 +73,10 @@ SYNTH_FULL_SDC ?= syn/gft.sdc
 SYNTH_THREADS ?= 4
 SYNTH_LOG = build/syn/gft_switch.$(CFG).log
 
+# Have synthesis buffer every net to 16 or more register data pins. Left to layout, such nets (the
+# time base's bits to the time registers among them) are timed as if they were already buffered.
+SYNTH_FIGURES := pin_trees 16
+
 .PHONY: synth
 synth:
 	@mkdir -p build/syn build/elab
@@ -80,7 +84,7 @@ synth:
 	@echo "synth: gft_switch in $(CFG), log $(SYNTH_LOG)"
 	@$(SYNTH) --top gft_switch --lib $(STD_SLOW) $(addprefix --lib ,$(SRAM_SLOW)) \
 	  $(addprefix --lef ,$(IHP_LEFS)) --sdc $(SYNTH_FULL_SDC) --same-polarity --threads $(SYNTH_THREADS) \
-	  -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) --stat build/syn/gft_switch.$(CFG).stat \
+	  --figures '$(SYNTH_FIGURES)' -DGFT_SRAM_MACROS -DGFT_BUILD=$(CFG) --stat build/syn/gft_switch.$(CFG).stat \
 	  -o build/syn/gft_switch.$(CFG).v -f build/elab/design.f >$(SYNTH_LOG) 2>&1; \
 	  bash tools/synth_report.sh $(SYNTH_LOG) $$?
 

@@ -32,6 +32,9 @@ set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc syn/gft.sdc
 
+# Buffer high fan-out nets to register data pins here, as make synth does
+set_layout_estimate -figures {pin_trees 16}
+
 synthesize
 
 # Report the result, the paths behind it and the cells

@@ -282,9 +282,15 @@ Header pipeline
   context's next record and one more when the header at execute takes one
   of the same context. The header at execute is judged against the
   records as they stand at the start of the cycle, less the record that
-  the message beside the lanes releases in the same cycle. The matches are
-  counted up to three by a tree (``count_to_three``) before that record is
-  taken off, because the release is known late in the cycle. A record that
+  the message beside the lanes releases in the same cycle. Each record's
+  stream and number are compared with the header a stage ahead
+  (``h_c_key``), as the record will stand after the header and the move
+  aside of that cycle, so that only registered matches enter the execute
+  stage. The matches are counted up to three by a tree (``count_to_three``)
+  that carries whether one, two or three are set, before that record is
+  taken off, because the release is known late in the cycle. The record
+  of the message beside the lanes is likewise decoded a stage ahead
+  (``side_d_at``), one select flop next to every record. A record that
   message moves aside still counts, and the place it leaves in the ring is
   free for the header. The second of two headers of one stream in
   consecutive cycles sees the first one's record, which is written at the

@@ -104,6 +104,8 @@ module gft_frer_records
   // Header lane
   logic [RecW-1:0] h_c_rec;
   logic [RecW-1:0] h_d_rec;
+  logic [NumRec-1:0] h_c_key;
+  logic [NumRec-1:0] h_d_key;
   logic [NumRec-1:0] h_match;
   logic h_join;
   logic h_leaving;
@@ -117,6 +119,8 @@ module gft_frer_records
   logic [NumRec-1:0] leaving;
 
   // Messages beside the lanes
+  logic [NumRec-1:0] side_d_at;
+  logic [NumRec-1:0] wait_left;
   logic [RecW-1:0] c_aside[FrerAsidePerCtx];
   logic [FrerAsidePerCtx-1:0] c_aside_free;
   logic [RecW-1:0] d_aside_at[FrerAsidePerCtx];
@@ -184,12 +188,21 @@ module gft_frer_records
     return found;
   endfunction
 
-  function automatic logic [FrerCutWaitW-1:0] read_timer(logic [FrerCutWaitW-1:0] timers[NumRec],
-                                                         logic [RecW-1:0] at);
+  function automatic gft_frer_rec_t pick_rec(gft_frer_rec_t recs[NumRec], logic [NumRec-1:0] at);
+    gft_frer_rec_t found;
+    found = '0;
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      found = found | masked(recs[i], at[i]);
+    end
+    return found;
+  endfunction
+
+  function automatic logic [FrerCutWaitW-1:0] pick_timer(logic [FrerCutWaitW-1:0] timers[NumRec],
+                                                         logic [NumRec-1:0] at);
     logic [FrerCutWaitW-1:0] found;
     found = '0;
     for (int unsigned i = 0; i < NumRec; i++) begin
-      found = found | (timers[i] & {FrerCutWaitW{RecW'(i) == at}});
+      found = found | (timers[i] & {FrerCutWaitW{at[i]}});
     end
     return found;
   endfunction
@@ -201,17 +214,42 @@ module gft_frer_records
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Count the bits set, up to 3, by a tree of pairs, which is shallower
-  // than a borrow across every record
-  function automatic logic [1:0] count_to_three(logic [NumRec-1:0] bits);
-    logic [1:0] count[NumRec];
-    for (int unsigned i = 0; i < NumRec; i++) count[i] = {1'b0, bits[i]};
+  // Tell whether at least one, two or three bits are set, by a tree of
+  // pairs. Each node carries the three answers rather than a sum, so a level
+  // costs one gate and the tree stays shallow over every record.
+  function automatic logic [2:0] count_to_three(logic [NumRec-1:0] bits);
+    logic [2:0] at_least[NumRec];
+    for (int unsigned i = 0; i < NumRec; i++) at_least[i] = {2'b00, bits[i]};
     for (int unsigned step = 1; step < NumRec; step = 2 * step) begin
       for (int unsigned j = 0; j + step < NumRec; j = j + 2 * step) begin
-        count[j] = ((3'(count[j]) + 3'(count[j+step])) > 3'd3) ? 2'd3 : count[j] + count[j+step];
+        logic [2:0] left;
+        logic [2:0] right;
+        left = at_least[j];
+        right = at_least[j+step];
+        at_least[j] = {left[2] || right[2] || (left[1] && right[0]) || (left[0] && right[1]),
+                       left[1] || right[1] || (left[0] && right[0]),
+                       left[0] || right[0]};
       end
     end
-    return count[0];
+    return at_least[0];
+  endfunction
+
+  // Name the lowest bit set, 0 when none is, by a tree of pairs rather than
+  // a chain of priority over every record
+  function automatic logic [RecW-1:0] lowest_set(logic [NumRec-1:0] bits);
+    logic [NumRec-1:0] any;
+    logic [RecW-1:0] at[NumRec];
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      any[i] = bits[i];
+      at[i] = bits[i] ? RecW'(i) : '0;
+    end
+    for (int unsigned step = 1; step < NumRec; step = 2 * step) begin
+      for (int unsigned j = 0; j + step < NumRec; j = j + 2 * step) begin
+        at[j] = at[j] | (at[j+step] & {RecW{!any[j]}});
+        any[j] = any[j] || any[j+step];
+      end
+    end
+    return at[0];
   endfunction
 
   // Context of each record, fixed by its index
@@ -292,18 +330,18 @@ module gft_frer_records
       expiring[i] =
           (side_b_valid && (side_b_op.kind == OpExpire) && (side_b_op.rec == RecW'(i))) ||
           (side_c_valid && (side_c_op.kind == OpExpire) && (side_c_op.rec == RecW'(i))) ||
-          (side_d_valid && (side_d_op.kind == OpExpire) && (side_d_op.rec == RecW'(i)));
+          (side_d_valid && (side_d_op.kind == OpExpire) && side_d_at[i]);
     end
   end
 
-  // Release one record a cycle whose wait for a cut-through copy ran out
+  // Release one record a cycle whose wait for a cut-through copy ran out,
+  // the lowest first
   always_comb begin
-    expire_rec = '0;
-    for (int i = NumRec - 1; i >= 0; i--) begin
+    for (int unsigned i = 0; i < NumRec; i++) begin
       expired[i] = records[i].valid && (records[i].state == RecCut) && (cut_timer[i] == '0) &&
           !held[i] && !expiring[i];
-      if (expired[i]) expire_rec = RecW'(i);
     end
+    expire_rec = lowest_set(expired);
     expire_any = (expired != '0);
   end
 
@@ -391,6 +429,18 @@ module gft_frer_records
     end
   end
 
+  // Decode the record of the next message beside the lanes a stage ahead,
+  // so that each record holds its own select
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_d_at <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumRec; i++) begin
+        side_d_at[i] <= (side_c_op.rec == RecW'(i));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_rec <= '0;
@@ -417,9 +467,12 @@ module gft_frer_records
   // waits for its cut-through copies in a free place aside, so that its
   // place in the ring serves the next headers.
   always_comb begin
-    side_self = read_rec(records, side_d_op.rec);
-    side_timer = read_timer(cut_timer, side_d_op.rec);
-    side_wait_left = (side_timer != '0) || ((held & (NumRec'(1) << side_d_op.rec)) != '0);
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      wait_left[i] = (cut_timer[i] != '0) || held[i];
+    end
+    side_self = pick_rec(records, side_d_at);
+    side_timer = pick_timer(cut_timer, side_d_at);
+    side_wait_left = (wait_left & side_d_at) != '0;
     side_keep = (((side_d_op.kind == OpEnd) && !side_d_op.ended_bad) ||
                  (side_d_op.kind == OpDone)) &&
         side_self.cut && (side_self.role == FrerAccepted) && !side_self.committed &&
@@ -440,7 +493,7 @@ module gft_frer_records
     side_vacate = side_release || side_set_aside;
     for (int unsigned i = 0; i < NumRec; i++) begin
       side_match[i] = side_release && (side_self.role == FrerAccepted) && records[i].valid &&
-          (records[i].role != FrerDiscarded) && (RecW'(i) != side_d_op.rec) &&
+          (records[i].role != FrerDiscarded) && !side_d_at[i] &&
           (records[i].stale == side_self.stale) && !records[i].orphan && !side_self.orphan &&
           (records[i].stream == side_self.stream) && (records[i].seq == side_self.seq);
     end
@@ -451,6 +504,35 @@ module gft_frer_records
   assign side_lose = (side_d_op.kind == OpDone) && side_d_op.flag &&
       (side_self.state == RecPassed);
 
+  // Compare the next header's stream and number with every record a stage
+  // ahead, as the records will stand when it executes. Only a header and a
+  // move aside write a record's stream and number, and this cycle's header
+  // wins over the move, as in the update below.
+  always_comb begin
+    logic [NumRec-1:0] key_now;
+    logic header_key;
+    logic moved_key;
+    header_key = (h_d_op.req.stream == h_c_op.req.stream) && (h_d_op.req.seq == h_c_op.req.seq);
+    moved_key = 1'b0;
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      key_now[i] = (records[i].stream == h_c_op.req.stream) && (records[i].seq == h_c_op.req.seq);
+      moved_key = moved_key || (key_now[i] && side_d_at[i]);
+    end
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      h_c_key[i] = key_now[i];
+      if (side_set_aside && (RecW'(i) == side_aside)) h_c_key[i] = moved_key;
+      if ((RecW'(i) == h_d_rec) && h_d_valid && h_alloc) h_c_key[i] = header_key;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_d_key <= '0;
+    end else begin
+      h_d_key <= h_c_key;
+    end
+  end
+
   // Judge a header against the records as they stand after the messages
   // beside the lanes of its cycle. A record moved aside still counts. The
   // record released beside the lanes is taken off the counts at the end,
@@ -458,34 +540,38 @@ module gft_frer_records
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     gft_frer_rec_t own;
+    logic [2:0] lost_count;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [NumRec-1:0] lost;
-    logic [1:0] match_count;
-    logic [1:0] lost_count;
+    logic [2:0] match_count;
     logic released;
     logic released_lost;
+    logic side_on_header;
     own = read_rec(records, h_d_rec);
-    h_busy = own.valid && !(side_vacate && (side_d_op.rec == h_d_rec));
+    side_on_header = 1'b0;
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      side_on_header = side_on_header || (side_d_at[i] && (RecW'(i) == h_d_rec));
+    end
+    h_busy = own.valid && !(side_vacate && side_on_header);
     released = 1'b0;
     released_lost = 1'b0;
     for (int unsigned i = 0; i < NumRec; i++) begin
       h_match[i] = records[i].valid && (records[i].role != FrerDiscarded) && !records[i].stale &&
-          (records[i].stream == h_d_op.req.stream) && (records[i].seq == h_d_op.req.seq);
+          h_d_key[i];
       lost[i] = h_match[i] && (records[i].state == RecLost);
-      released = released || (h_match[i] && (RecW'(i) == side_d_op.rec));
-      released_lost = released_lost || (lost[i] && (RecW'(i) == side_d_op.rec));
+      released = released || (h_match[i] && side_d_at[i]);
+      released_lost = released_lost || (lost[i] && side_d_at[i]);
     end
     match_count = count_to_three(h_match);
     lost_count = count_to_three(lost);
     if (side_release && released) begin
-      h_match_any = (match_count >= 2'd2);
-      h_match_multi = (match_count == 2'd3);
+      h_match_any = match_count[1];
+      h_match_multi = match_count[2];
     end else begin
-      h_match_any = (match_count != 2'd0);
-      h_match_multi = (match_count >= 2'd2);
+      h_match_any = match_count[0];
+      h_match_multi = match_count[1];
     end
-    h_partner_lost = (side_release && released_lost) ? (lost_count >= 2'd2) :
-        (lost_count != 2'd0);
+    h_partner_lost = (side_release && released_lost) ? lost_count[1] : lost_count[0];
   end
 
   // Read the outcome lane's own record
@@ -508,7 +594,7 @@ module gft_frer_records
           (records[i].stream == d_op.stream) && (records[i].seq == d_op.seq) &&
           (records[i].stale == self_rec.stale) && !records[i].orphan && !self_rec.orphan &&
           (RecW'(i) != d_rec) &&
-          !(side_release && (RecW'(i) == side_d_op.rec));
+          !(side_release && side_d_at[i]);
     end
     h_join = h_d_valid && h_alloc && (h_alloc_role != FrerDiscarded) && !self_rec.stale &&
         (h_d_op.req.stream == d_op.stream) && (h_d_op.req.seq == d_op.seq);
@@ -590,7 +676,7 @@ module gft_frer_records
         header = (RecW'(i) == h_d_rec) && h_d_valid && h_alloc;
 
         // Message beside the lanes
-        if (side_d_valid && (RecW'(i) == side_d_op.rec)) begin
+        if (side_d_valid && side_d_at[i]) begin
           if (side_vacate) records[i].valid <= 1'b0;
           if (side_keep && !side_aside_free) records[i].state <= RecCut;
         end
@@ -739,6 +825,28 @@ module gft_frer_records
     else $error("gft_frer_records: place aside %0d of context %0d taken as free", j,
                 side_d_op.ctx);
   end
+
+  // The select decoded a stage ahead names the message's own record
+  side_select :
+  assert property (@(posedge clk) disable iff (!rst_n) side_d_valid |->
+      (side_d_at == (NumRec'(1) << side_d_op.rec)))
+  else $error("gft_frer_records: message beside the lanes on record %0d selects another",
+              side_d_op.rec);
+
+  // Streams and numbers compared a stage ahead agree with the records
+  logic [NumRec-1:0] header_key_agrees;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumRec; i++) begin
+      header_key_agrees[i] = !records[i].valid || (h_d_key[i] ==
+          ((records[i].stream == h_d_op.req.stream) && (records[i].seq == h_d_op.req.seq)));
+    end
+  end
+
+  header_keys :
+  assert property (@(posedge clk) disable iff (!rst_n) h_d_valid |-> &header_key_agrees)
+  else $error("gft_frer_records: header of stream %0d number %0d compared with stale records",
+              h_d_op.req.stream, h_d_op.req.seq);
 
   // A commit names at most one frame
   cut_names_one :

@@ -83,6 +83,10 @@ module gft_frer_update
   logic [CountW-1:0] kept;
   logic [HistW-1:0] shifted;
 
+  // Lost count of a commit ahead
+  logic count_lost;
+  logic [FrerCounterW-1:0] lost_up;
+
   // Reset timer
   logic [TickW-1:0] idle_ticks;
 
@@ -96,7 +100,7 @@ module gft_frer_update
   // Latent error test
   logic [31:0] balance;
   logic [31:0] balance_change;
-  logic [31:0] limit;
+  logic [15:0] limit;
   logic over_limit;
   logic test_due;
   logic reset_due;
@@ -111,18 +115,17 @@ module gft_frer_update
   logic discard;
   logic discard_rogue;
 
-  // Add a step of at most SeqW bits to a counter. The upper part is
-  // incremented from the row alone and only selected by the late carry, to
-  // keep the 64-bit carry out of the cycle.
-  function automatic logic [FrerCounterW-1:0] count_up(logic [FrerCounterW-1:0] value,
-                                                       logic [SeqW-1:0] step);
-    logic [SeqW:0] low;
-    logic [FrerCounterW-SeqW-1:0] high;
-    logic [FrerCounterW-SeqW-1:0] high_next;
-    low = {1'b0, value[SeqW-1:0]} + {1'b0, step};
-    high = value[FrerCounterW-1:SeqW];
-    high_next = high + 1'b1;
-    return {low[SeqW] ? high_next : high, low[SeqW-1:0]};
+  // Add one to a counter by a tree of carries, each bit flipping when all
+  // bits below it are set, rather than by a chain over its 64 bits
+  function automatic logic [FrerCounterW-1:0] plus_one(logic [FrerCounterW-1:0] value);
+    logic [FrerCounterW-1:0] all_set;
+    all_set = value;
+    for (int unsigned step = 1; step < FrerCounterW; step = 2 * step) begin
+      for (int unsigned k = FrerCounterW - 1; k >= step; k--) begin
+        all_set[k] = all_set[k] && all_set[k-step];
+      end
+    end
+    return value ^ {all_set[FrerCounterW-2:0], 1'b1};
   endfunction
 
   function automatic logic [CountW-1:0] ones(logic [HistW-1:0] bits);
@@ -156,11 +159,30 @@ module gft_frer_update
   always_comb begin
     far_ahead = (delta >= SeqW'(hist_len));
     shift = far_ahead ? hist_len : FrerHistLenW'(delta);
+    // Count the bits set that leave the history, every one for a number far
+    // ahead and else those that the difference shifts out. Both counts start
+    // from the low bits of the difference and only far_ahead selects.
     for (int unsigned i = 0; i < HistW; i++) begin
-      leave_mask[i] = len_mask[i] && ((i + 32'(shift)) >= 32'(hist_len));
+      leave_mask[i] = len_mask[i] && ((i + 32'(delta[FrerHistLenW-1:0])) >= 32'(hist_len));
     end
-    kept = ones(row.history & leave_mask);
+    kept = far_ahead ? ones(row.history & len_mask) : ones(row.history & leave_mask);
     shifted = far_ahead ? '0 : (row.history << shift);
+  end
+
+  // Add the numbers a commit ahead passes, less those kept in the history
+  always_comb begin
+    logic [SeqW:0] passed_over;
+    logic [SeqW-1:0] low;
+    logic [FrerCounterW-SeqW-1:0] high;
+    logic carry;
+    passed_over = {1'b0, row.counters[CntLost][SeqW-1:0]} + {1'b0, delta};
+    low = passed_over[SeqW-1:0] - SeqW'(kept);
+    high = row.counters[CntLost][FrerCounterW-1:SeqW];
+    // Carry into the upper part when the sum less the kept bits still
+    // overflows, which needs only the low bits of the sum against them
+    carry = passed_over[SeqW] && ((passed_over[SeqW-1:CountW] != '0) ||
+                                  (passed_over[CountW-1:0] >= kept));
+    lost_up = {carry ? high + 1'b1 : high, low};
   end
 
   assign idle_ticks = tick - row.last_pass;
@@ -179,15 +201,30 @@ module gft_frer_update
   assign rogue_ahead = ahead && (row.cfg.rogue_ahead ? far_ahead :
       (delta >= SeqW'(32'h8000 - 32'(hist_len))));
 
-  // Balance of passed and discarded copies over the paths
+  // Balance of passed and discarded copies over the paths. Weigh the passed
+  // copies by P - 1 as shifted rows, so that the change of the balance is
+  // one sum of rows rather than a product followed by two differences. A
+  // paths field of 0 weighs by -1 in 32 bits, which is 7 less 8.
   always_comb begin
-    balance = row.counters[CntPassed][31:0] * 32'(row.cfg.latent_paths - 3'd1) -
-        row.counters[CntDiscarded][31:0];
-    balance_change = balance - row.latent_base;
-    // Compare against both signs at once rather than negate first
-    limit = 32'(row.cfg.latent_difference);
-    over_limit = balance_change[31] ? ($signed(balance_change) < -$signed(limit)) :
-        (balance_change > limit);
+    logic [2:0] weight;
+    logic [31:0] passed;
+    logic [31:0] weighed[3];
+    logic [31:0] wrapped;
+    weight = row.cfg.latent_paths - 3'd1;
+    passed = row.counters[CntPassed][31:0];
+    for (int unsigned b = 0; b < 3; b++) begin
+      weighed[b] = (passed << b) & {32{weight[b]}};
+    end
+    wrapped = (passed << 3) & {32{row.cfg.latent_paths == 3'd0}};
+    balance = weighed[0] + weighed[1] + weighed[2] - wrapped - row.counters[CntDiscarded][31:0];
+    balance_change = weighed[0] + weighed[1] + weighed[2] - wrapped -
+        row.counters[CntDiscarded][31:0] - row.latent_base;
+    // Compare the magnitude without negating the change first. A negative
+    // change is below -limit exactly when its complement is limit or more.
+    limit = row.cfg.latent_difference;
+    over_limit = balance_change[31] ?
+        ((~balance_change[30:16] != '0) || (~balance_change[15:0] >= limit)) :
+        ((balance_change[30:16] != '0) || (balance_change[15:0] > limit));
     test_due = (row.cfg.latent_period != '0) &&
         ((latent_time - row.latent_test_at) >= {row.cfg.latent_period, LatentUnitW'(0)});
     reset_due = (row.cfg.latent_reset_period != '0) &&
@@ -214,6 +251,7 @@ module gft_frer_update
     discard = 1'b0;
     discard_rogue = 1'b0;
     pass = 1'b0;
+    count_lost = 1'b0;
     late_rogue = 1'b0;
     latent_error = 1'b0;
     tbl_rsp = '0;
@@ -306,7 +344,7 @@ module gft_frer_update
               increment[CntOutOfOrder] = 1;
             end
             if (ahead) begin
-              increment[CntLost] = delta - SeqW'(kept);
+              count_lost = 1'b1;
               next.recovery = seq;
               next.history = (shifted & len_mask) | HistW'(1);
             end else if (in_window) begin
@@ -368,9 +406,16 @@ module gft_frer_update
       default: ;
     endcase
 
-    // Count final outcomes
+    // Count final outcomes. A counter that moves is still the row's, so each
+    // sum is taken from the row and only selected by the late decision. The
+    // lost count adds the numbers passed to the counter first and takes the
+    // bits kept in the history off last, because they are known last.
     for (int unsigned c = 0; c < FrerCounters; c++) begin
-      next.counters[c] = count_up(next.counters[c], increment[c]);
+      if (c == CntLost) begin
+        if (count_lost) next.counters[c] = lost_up;
+      end else if (increment[c][0]) begin
+        next.counters[c] = plus_one(row.counters[c]);
+      end
     end
 
     // Take back the lost count of a number committed behind the window, but

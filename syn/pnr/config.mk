@@ -29,6 +29,13 @@ endif
 
 # Floorplan
 export PLACE_DENSITY = 0.60
+
+# Spread the FRER records more thinly, because their broadcasts to every
+# record were routed around congestion and lost about 0.8 ns of setup
+# slack between global and detailed routing
+ifeq ($(DESIGN_NAME),gft_frer_records)
+export PLACE_DENSITY = 0.50
+endif
 CELL_COUNT := $(shell grep -cE '^\s*sg13g2_\w+\s' $(SYNTH_NETLIST_FILES))
 PIN_COUNT := $(shell perl -ne '$$n += /^\s*(?:input|output|inout)\s+\[(\d+):(\d+)\]/ ? abs($$1 - $$2) + 1 : /^\s*(?:input|output|inout)\s/ ? 1 : 0; last if /^endmodule/; END { print $$n + 0 }' $(SYNTH_NETLIST_FILES))
 

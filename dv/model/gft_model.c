@@ -262,6 +262,8 @@ typedef struct exp_s {
   /* A stomped copy truncated at a max SDU: the bytes known to lead it (0: the whole copy) */
   int stomp_prefix;
   int64_t enq_cyc, ready_ptp, sfd_ptp;
+  /* header cycle of a copy that may have cut through, which takes its place in the class then (0: none) */
+  int64_t ct_cyc;
   uint8_t b[MAX_FRAME + 16];
 } exp_t;
 
@@ -294,6 +296,8 @@ typedef struct {
   uint32_t ct_sure, ct_maybe, ct_gone, ct_stomp_pushed;
   /* cut-through copies that leave good, as judged at the frame's end */
   uint32_t ct_good_sure, ct_good_maybe;
+  /* good cut-through copies seen on the wire before the frame's end was taken */
+  uint32_t ct_early;
   /* meter color, and whether the end still owes the meter its charge */
   int meter_color, meter_live;
   /* FRER counter of a discard at the header (-1 none), counted only if the frame ends good */
@@ -1363,6 +1367,8 @@ static void expect_copy(const inflight_t *fi, int d, int rtag_op, int rseq, int 
   e->seq = fi->has_rtag ? fi->seq : (rtag_op == 1 ? rseq : -1);
   e->ingress = fi->port;
   e->enq_cyc = fi->end_cyc;
+  if (d < np && (((fi->ct_good_sure | fi->ct_good_maybe | fi->ct_sure | fi->ct_maybe) >> d) & 1))
+    e->ct_cyc = fi->hdr_cyc;
   e->ready_ptp = fi->sfd_ptp + (int64_t)(frames[fi->id]->len) * 8;
   e->sfd_ptp = fi->sfd_ptp;
   e->trap = 0;
@@ -1875,7 +1881,7 @@ static int rx_end_body(inflight_t *fi) {
     } else if (F && F->mode == 3 && fi->has_rtag && !F->keep) {
       rtag_op = 2;
     }
-    uint32_t send_mask = opt ? (fi->mask | fi->mask_sr) : fi->mask;
+    uint32_t send_mask = (opt ? (fi->mask | fi->mask_sr) : fi->mask) & ~fi->ct_early;
     for (int d = 0; d <= np; d++) {
       if (!((send_mask >> d) & 1)) continue;
       if (d == np)
@@ -2257,6 +2263,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
     found = i;
     break;
   }
+  if (found < 0 && !stomped) found = ct_early_expect(p, obs, obs_len);
   if (found < 0) {
     int dup = 0;
     if (stomped) {
@@ -2292,7 +2299,7 @@ DPI int m_tx_frame(int p, long long t_start, long long t_end, long long c_start,
   for (int i = 0; i < found; i++) {
     exp_t *o = expq[p][i];
     if (o->done || o->cls != e->cls || (o->optional && !o->held)) continue;
-    if (o->enq_cyc + ORDER_TOL_CYC < e->enq_cyc) {
+    if (o->enq_cyc + ORDER_TOL_CYC < (e->ct_cyc && e->ct_cyc < e->enq_cyc ? e->ct_cyc : e->enq_cyc)) {
       fail("port %d class %d: frame from port %d enqueued at cycle %lld left before one from port %d enqueued at "
            "cycle %lld",
            p, e->cls, e->ingress, (long long)e->enq_cyc, o->ingress, (long long)o->enq_cyc);

@@ -910,6 +910,7 @@ module tb_top;
   `include "tb_tests_class_order.svh"
   `include "tb_tests_frer_tags.svh"
   `include "tb_tests_late_start.svh"
+  `include "tb_tests_frer_timing.svh"
 
   // Offer the name to each file's dispatch in turn
   task automatic run_test(input string name);
@@ -936,6 +937,7 @@ module tb_top;
     if (!found) run_test_class_order(name, found);
     if (!found) run_test_frer_tags(name, found);
     if (!found) run_test_late_start(name, found);
+    if (!found) run_test_frer_timing(name, found);
     check(found, $sformatf("unknown test %s", name));
   endtask
 

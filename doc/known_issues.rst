@@ -670,3 +670,13 @@ Verification gaps
   ``PORT_CELL_LIMIT`` leave the close bound after a truncated frame
   (``frer_ct_wait_end``, which before did not and saw a parked copy refused
   there, so FRER counted it not discarded).
+* A FRER stream whose copies are parked behind a cut-through commit and
+  sent to the CPU port gave extracted packets that matched no copy that the
+  reference model expected, on the default and small builds, in a variant
+  of ``frer_meet_ct_end`` that was run once outside the suite. Whether the
+  design or the model is at fault was not found. The committed tests send
+  that stream to an Ethernet port.
+* No test makes a reset of a FRER record by the reset timer meet a
+  cut-through commit within a cycle or two. The reset happens at the
+  sweep's visit, which the model times only to within one tick, so the reset
+  and out-of-order counts near that edge cannot be predicted.

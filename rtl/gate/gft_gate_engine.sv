@@ -176,6 +176,9 @@ module gft_gate_engine
   logic step_swap;
   logic step_swap_q;
   gft_gcl_ns_t shadow_event;
+  logic event_is_change;
+  logic quiet_change;
+  logic quiet_start;
   logic shadow_quiet;
   logic shadow_after_far;
   logic [2:0] ready_age;
@@ -517,8 +520,12 @@ module gft_gate_engine
   assign swap_soon = main_state.pending && main_near &&
       (signed'(pend.change - now.lin[31:0]) < signed'(SwapGuardNs));
 
-  // Report ready only while the shadow's next event is beyond the lead
-  assign shadow_quiet = gcl_before_sum32(shadow_time, shadow_event, -StepLeadNs);
+  // Report ready only while the shadow's next event is beyond the lead. The
+  // time is compared with both candidate events at once, and the result is
+  // chosen after, so that the choice of the event stays off the sum.
+  assign quiet_change = gcl_before_sum32(shadow_time, pend.change, -StepLeadNs);
+  assign quiet_start = gcl_before_sum32(shadow_time, shadow_state.nxt_start, -StepLeadNs);
+  assign shadow_quiet = event_is_change ? quiet_change : quiet_start;
 
   // Let the entry after the next one be read again after the apply
   assign shadow_after_far = gcl_before_sum32(shadow_time, shadow_state.nxt_end, -AfterNextNs);
@@ -534,9 +541,9 @@ module gft_gate_engine
   // The event is taken from the shadow's registered state. A shadow entry
   // that fires in the step's own cycle leaves it in the past, which only
   // holds the bounds back until the restarted walker lifts them.
-  assign shadow_event = (shadow_state.pending && shadow_near &&
-      gcl_before32(pend.change, shadow_state.nxt_start)) ? pend.change :
-      shadow_state.nxt_start;
+  assign event_is_change = shadow_state.pending && shadow_near &&
+      gcl_before32(pend.change, shadow_state.nxt_start);
+  assign shadow_event = event_is_change ? pend.change : shadow_state.nxt_start;
   // A class that closes and reopens within one clock cycle counts as reopened
   assign gates_before = ((main_state.active && main_state.cur_valid) ? main_state.cur_gates : '1) &
       main_skipped;

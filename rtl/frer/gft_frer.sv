@@ -86,8 +86,8 @@ module gft_frer
   logic [NumCtx-1:0] end_cut_near;
   logic [NumCtx-1:0] done_cut_near;
   logic [RecW-1:0] issue_rec;
-  logic [StreamW-1:0] issue_stream;
-  logic [SeqW-1:0] issue_seq;
+  logic [StreamW-1:0] grant_stream;
+  logic [SeqW-1:0] grant_seq;
 
   // Messages sorted by the lane that takes them
   logic to_lane[NumCtx];
@@ -584,11 +584,19 @@ module gft_frer
     table_op.has_row = !table_op.tbl_err;
   end
 
-  // Name the record of the granted message or commit
+  // Name the record of the granted message or commit. The stream and number
+  // of a granted message are taken from its context's ring, which is far
+  // shallower than a read of the record among every record.
   always_comb begin
     issue_rec = cut_rec;
+    grant_stream = '0;
+    grant_seq = '0;
     for (int unsigned i = 0; i < NumCtx; i++) begin
-      if (grant[i]) issue_rec = lane_end[i] ? end_rec[i] : done_rec[i];
+      if (grant[i]) begin
+        issue_rec = lane_end[i] ? end_rec[i] : done_rec[i];
+        grant_stream = lane_end[i] ? end_frame[i].stream : done_frame[i].stream;
+        grant_seq = lane_end[i] ? end_frame[i].seq : done_frame[i].seq;
+      end
     end
   end
 
@@ -611,8 +619,8 @@ module gft_frer
       a_op.ctx = CtxW'(grant_index);
       a_op.rec = issue_rec;
       a_op.flag = grant_end ? grant_good : 1'b1;
-      a_op.stream = issue_stream;
-      a_op.seq = issue_seq;
+      a_op.stream = grant_stream;
+      a_op.seq = grant_seq;
       a_op.has_row = 1'b1;
     end else begin
       a_op.kind = OpSweep;
@@ -893,9 +901,6 @@ module gft_frer
       .cut_queued    (cut_waiting),
       .lane_cut_valid(lane_cut_valid),
       .lane_cut      (lane_cut),
-      .issue_rec     (issue_rec),
-      .issue_stream  (issue_stream),
-      .issue_seq     (issue_seq),
       .h_c_op        (h_c_op),
       .h_d_valid     (h_d_valid),
       .h_d_op        (h_d_op),

@@ -36,9 +36,6 @@ module gft_frer_records
     input  cut_t                                 cut_queued      [CFG.num_ports][FrerCutQueued],
     input  logic                                 lane_cut_valid  [FrerLaneCuts],
     input  cut_t                                 lane_cut        [FrerLaneCuts],
-    input  logic                 [     RecW-1:0] issue_rec,
-    output logic                 [  StreamW-1:0] issue_stream,
-    output logic                 [     SeqW-1:0] issue_seq,
     // Header lane, a stage ahead of execute and at execute
     /* verilator lint_off UNUSEDSIGNAL */
     input  gft_frer_op_t                         h_c_op,
@@ -343,16 +340,6 @@ module gft_frer_records
     end
     expire_rec = lowest_set(expired);
     expire_any = (expired != '0);
-  end
-
-  // Read the stream and number of the record an issued operation names
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    gft_frer_rec_t named;
-    /* verilator lint_on UNUSEDSIGNAL */
-    named = read_rec(records, issue_rec);
-    issue_stream = named.stream;
-    issue_seq = named.seq;
   end
 
   // Ends and done messages of a context come in header order

@@ -268,9 +268,9 @@ Header pipeline
   wait, ``end_discarded`` for a copy discarded at its header), of its last
   end (``done_rec``, ``done_committed``), of a cut-through commit that
   still has a number to commit (``cut_hit``, ``cut_rec``) and of a wait
-  that ran out (``expire_any``, ``expire_rec``), and reads the stream and
-  number of the record an issued operation names (``issue_rec``,
-  ``issue_stream``, ``issue_seq``). It gives the header lane's execute
+  that ran out (``expire_any``, ``expire_rec``), with the frame of each
+  context's next and last end (``end_frame``, ``done_frame``), from which the
+  issue stage takes the stream and number of a granted message. It gives the header lane's execute
   stage the header's record (``h_busy``) and its matches
   (``h_match_any``, ``h_match_multi``, ``h_partner_lost``), the outcome
   lane's execute stage the operation's own record (``self_rec``), and

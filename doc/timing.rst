@@ -522,6 +522,11 @@ synthesis and also writes the estimate behind the slack
 (``gft_switch.<build>.estimate.txt``), the 200 latest endpoints
 (``.ends.txt``) and the latest path in full (``.path.txt``).
 
+Synthesis buffers every net that drives 16 or more register data pins
+itself (``pin_trees 16`` in ``tools/flow.mk``), so that the estimate times
+the buffer trees of the time registers and the resets as built rather than
+leaving them to the layout.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 18 10 44
@@ -530,42 +535,53 @@ synthesis and also writes the estimate behind the slack
      - Cells (registers)
      - Slack (ns)
      - Latest path
-   * - ``make synth CFG=GftCfgDefault SYNTH_THREADS=2``
-     - 1,352,412 (207,865)
-     - -1.89
-     - Time register of the slice of port 1 (seconds, bit 0) to the
-       seconds of the transmit SFD time (bit 47) in the MAC of port 1
-   * - ``make synth CFG=GftCfgDefault``
-     - 1,343,613 (203,790)
-     - -1.99
-     - Pending pick count (bit 1) to the finish time of the projection
-       (bit 31) in the scheduler of port 2
+   * - ``make synth CFG=GftCfgDefault SYNTH_THREADS=3``
+     - 2,445,401 (352,571)
+     - 0.03
+     - ``rst_n`` to ``s_tready``, from a port to a port
    * - ``make synth CFG=GftCfgLarge SYNTH_THREADS=3``
      - 2,680,166 (448,564)
      - -2.80
      - State of the time base (bit 0) to the projected free time (bit 31)
        in the scheduler of port 0
 
-The first run was made on commit ``d70363e``, with the registered time
-distribution (Time distribution). The other two were made on commit
-``9293e18`` and gave the same cells, slack and latest path again on commit
-``e526f2a``, whose RTL is the same. Every run misses the clock, which is a
-listed miss of this release (Known issues). On commit ``d70363e`` the
-latest path no longer starts at the time base. It runs inside the MAC from
-the slice's time register through the 48-bit increment of the seconds of
-the transmit timestamp, a carry that synthesis builds as a ripple, and
-synthesis notes 64 nets that drive many register inputs, among them the
-bits of the time registers of the slices, whose buffers it leaves to the
-layout. The run took 42 minutes with ``SYNTH_THREADS=2`` on a machine
-loaded about six times over, and the large build was not synthesized
-again. Between commits ``9293e18`` and ``d70363e`` the ingress writer's
-queues moved into ``gft_ing_order``, the cell manager's reference counts
-into ``gft_cell_refs``, and ``gft_mms_tx``, ``gft_egr_sched``,
-``gft_egr_proj``, ``gft_frer`` and ``gft_frer_records`` changed, so the
-difference between the two default runs is not that of the time
-distribution alone. On a less loaded machine the default run of commit
-``9293e18`` took 7.5 minutes with ``SYNTH_THREADS=4`` and at most 3.4 GB of memory, and the
-large run 18.5 minutes with ``SYNTH_THREADS=3`` and at most 7.8 GB.
+The default build meets the clock on commit ``d07e81b``, and ``make synth``
+passes. The slack is the lower of the estimate and of a timing of the
+netlist without wires, which here gives the path from the core reset to
+the ready output of the CPU port's injection stream. The latest path
+between registers runs from a slice's time register to the end time that
+its scheduler works out for a pick (``u_sched.pre_end``), with 0.10 ns to
+spare in ``make synth-paths`` on commit ``d7fd225``, whose RTL differs
+only in FRER's issue stage. The run took about 9 minutes with
+``SYNTH_THREADS=3`` on a shared machine, and the same synthesis of an
+earlier commit took at most 8.8 GB of memory.
+
+On commit ``a8064ed`` the default build missed by 15.51 ns with 2,442,448
+cells. Synthesis found the clock out of reach there, and then aims only at
+what is in reach, so every other path was built for area and missed as
+well. Four paths were mended in the RTL:
+
+* FRER picked the record whose cut-through wait ran out by a chain of
+  priority over every record, and read the record of the message beside
+  the lanes by its index among every record. A tree now picks the record,
+  and the select of the message's record is decoded a stage ahead.
+* The ingress writer gathered the copies that later frames must not
+  overtake by a select by class for every decision entry. In the flat
+  netlist this became a chain of about 150 cells. Each class is now one OR
+  of its entries.
+* The gate engine's step ready, which goes to the time base in the same
+  cycle, compared the stepped time with an event that was itself chosen
+  by a compare. Both candidate compares now run at once, and the result is
+  chosen after.
+* FRER's issue stage read the stream and number of a granted message from
+  the record among every record, which the FRER layout missed on (Place and
+  route). They now come from the context's ring.
+
+With the first two mended, the default build missed by 0.59 ns on commit
+``9e16db5`` (``make synth-paths``), on the gate engine's path. The large
+build was not synthesized on this release's RTL, so its figure is that of
+commit ``9293e18``, before the registered time distribution and FRER's
+records, and is a listed miss (Known issues).
 
 Synthesis builds and sizes every unit against an estimate of its own
 wires. In the default runs of ``make synth-paths`` on commits ``378cd65``

@@ -19,33 +19,20 @@ Features not complete
 Targets missed
 --------------
 
-* The whole switch synthesized in one piece misses the 12.5 ns clock at the
-  slow corner (``make synth``). On commit ``9293e18`` the default build
-  misses by 1.99 ns (1,343,613 cells), on a path in the scheduler of port 2
-  from its pending pick count to the finish time of its projection, and the
-  large build by 2.80 ns (2,680,166 cells), from the time base's state to
-  the projected free time of the scheduler of port 0. Two rounds of changes
-  aimed at the latest paths: the stream filter's meter was pipelined, and
-  then the scheduler's projection, fit checks and shaper credit, the merge
-  sublayer transmitter's fragment end time, the gate engine's near flags
-  and tracker fetch and FRER's update stage. Each unit then meets the clock
-  alone, but the final timing of the whole flat netlist draws wires from
-  the whole area, so deep paths of any unit lose 2 ns or more and the
-  latest path moves between units from run to run (the stream filter's
-  meter, the scheduler's shaper, the merge sublayer transmitter, the
-  scheduler's projection and the commit unit of the gate lists in the last
-  seven runs). The time and the step are now
-  registered at the input of every port slice and shared unit, with the
-  time base one cycle ahead, and on commit ``d70363e`` the default build
-  misses by 1.89 ns (1,352,412 cells) on a path inside the MAC of port 1,
-  from the slice's time register through the 48-bit increment of the
-  seconds of the transmit timestamp. The large build was not synthesized
-  again. The step-free time frame of the schedulers, which would take the
-  adders of the step out of their time registers, has not been built. The
-  clock is therefore a listed miss of this release, with 1.89 ns on the
-  default build and 1.22 ns on the large build (commit ``9237a4d``, which
-  had the cut-through changes of this release but not the others) as its
-  best figures. The runs and paths are in ``doc/timing.rst``.
+* The large build of the whole switch was not synthesized on this
+  release's RTL. Its last run, on commit ``9293e18`` before the registered
+  time distribution and FRER's records, missed the 12.5 ns clock by 2.80 ns
+  (2,680,166 cells), from the time base's state to the projected free time
+  of the scheduler of port 0 (Timing, Whole switch). The default build
+  meets the clock with 0.03 ns (``make synth`` on commit ``d07e81b``).
+* ``gft_frer`` synthesized alone at the default build misses the clock by
+  0.18 ns (``make synth-one SYNTH_TOP=gft_frer CFG=GftCfgDefault`` on
+  commit ``8464b28``, 385,087 cells), on the path from its cut-through
+  commit input ``cut_msg`` to its ready outputs (``done_ready``,
+  ``end_ready``), which enters and leaves the unit without a register and
+  so has 7.25 ns of the cycle in a unit run. In the whole switch that path
+  runs from the commit register of a slice's cut-through egress to the
+  ingress writers, and the whole switch meets the clock.
 * The ingress writer's queue of closing ends and its decisions kept in
   frame order, which fixed the loss of a frame end behind a runt, added
   about 90,000 cells to the default build (1,253,225 cells on commit
@@ -101,26 +88,20 @@ Targets missed
   cycle time of 101 ns while software writes the admin list as fast as it
   can. These figures are derived from the read rate and were not measured,
   and no test checks the second check in that time.
-* ``gft_frer_records`` and ``gft_frer`` miss the clock at the slow corner
-  with the setup margin of 0.4 ns set for their layouts. On the final RTL
-  (commit ``793e19d``) ``gft_frer_records`` misses by 0.45 ns with 140,103
-  routed cells and ``gft_frer`` by 0.29 ns with 185,884 cells. Their best
-  figures came on commit ``2cc7ec9``, with rings of 12 records a port
-  context on the small build: ``gft_frer_records`` met the clock with
-  0.13 ns after missing by 0.57 ns with the usual margin, and ``gft_frer``
-  missed by 0.11 ns with 159,754 cells (0.10 ns of slack and 132,159 cells
-  on commit ``959b81a`` of the last release). A ``gft_frer`` layout with a
-  margin of 0.6 ns missed by 1.32 ns. The rings of every port context now
-  follow the end queue (1 + 5 + Q records), and each record compares with
-  every queued and in-lane commit of its context, so the records grow with
-  the end queue. On commit ``2cc7ec9``, with rings of 17 and 26 records,
-  ``make synth-one SYNTH_TOP=gft_frer_records`` gave 305,473 cells on the
-  default build and 850,109 cells with 38,820 flops on the large build,
-  which missed by 0.18 ns, against 186,414 and 370,901 cells with rings of
-  9. The final rings of 20 and 31 records were not synthesized. Moving the records into RAM would need another
-  way to search every record at a header, and was not tried. The whole
-  switch was not synthesized with this release's FRER, so its area and
-  timing at the default and large builds are not known.
+* The layout of ``gft_frer`` at the small build misses the clock at the
+  slow corner with the setup margin of 0.4 ns set for it, by 0.91 ns with
+  182,382 routed cells on commit ``7cdb969`` (``make pnr``), whose RTL is
+  that of this release, and so ``make pnr`` fails. The best figure of this
+  RTL's line is a miss of 0.57 ns on commit ``9e16db5``. A re-pipelined
+  issue stage that registers the cut-through commit before the records are
+  searched met the clock with 0.30 ns in one layout, but it lets a commit
+  wait one more cycle, was not tested against the whole suite, and is not
+  in this release. ``gft_frer_records`` now meets the clock (0.27 ns).
+* ``make gls`` does not build on this release, because the bounds checks of
+  the top-level testbench (``dv/top/tb_bounds.svh``) read signals inside
+  the port slices, which the netlist wrapper does not have. The netlist of
+  ``make synth`` on commit ``d07e81b`` was therefore not simulated, and the
+  netlist figures of Timing are those of earlier RTL.
 * ``.ci/run`` took 4,190 s (70 minutes) on 8 cores on commit ``319e6cc``,
   on a machine that also ran two unit layouts, over the 30 minutes of the
   target. The jobs used 28,829 s of processor time on ``319e6cc`` (22,096 s

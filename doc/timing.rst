@@ -836,8 +836,9 @@ registers by name. Use the two steps on a large unit, because a one-step
 check can give no answer within its budget (``gft_cell_mgr`` had given none
 after 11 minutes when it was stopped).
 
-Every layout in the table routes every net and ends with no router
-violation, and no setup or hold slack is negative at either corner. Cells
+Every layout in the table but ``gft_frer`` routes every net and ends with
+no router violation, and no setup or hold slack is negative at either
+corner. Cells
 counts the standard cells of the routed unit, with its buffers and clock
 tree but without fill and tap cells. Equal means that the equivalence check
 of the routed netlist exited with 0, in one step unless the column says
@@ -848,84 +849,82 @@ a copy of that commit.
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 Unit                  Commit       Cells    Macros  Setup (ns)  Hold (ns)  Proof      RTL since
 ====================  ===========  =======  ======  ==========  =========  =========  =========
-``gft_buf_arb``       ``cdc4873``  42       0       6.02/6.74   0.55/0.21  one step   same
-``gft_rmon_tap``      ``c295473``  270      0       6.26/8.30   0.26/0.21  two steps  same
-``gft_egr_share``     ``9b9fd76``  494      0       5.46/6.50   0.26/0.21  two steps  same
-``gft_irq_ctrl``      ``cdc4873``  533      0       7.73/8.92   0.22/0.22  one step   same
-``gft_crc32``         ``cdc4873``  553      0       1.32/4.77   1.23/0.95  one step   same
-``gft_step_reg``      ``413c94c``  600      0       8.86/9.38   0.26/0.26  two steps  same
-``gft_time_reg``      ``274af10``  638      0       8.89/9.39   0.22/0.24  two steps  same
-``gft_ing_order``     ``413c94c``  750      0       5.43/6.49   0.28/0.20  two steps  same
-``gft_seq_divider``   ``cdc4873``  1,017    0       4.77/7.67   0.30/0.21  one step   same
-``gft_ct_delay``      ``e526f2a``  1,095    2       6.35/8.68   0.19/0.21  two steps  same
-``gft_apb_bridge``    ``d172576``  1,096    0       3.20/3.52   0.30/0.20  two steps  same
-``gft_egr_shaper``    ``e526f2a``  1,504    0       1.89/6.55   0.23/0.19  two steps  same
-``gft_vlan_table``    ``e526f2a``  1,646    2       2.86/8.49   0.19/0.21  two steps  same
-``gft_mms_frag``      ``40cc0fb``  1,808    0       3.60/5.75   0.24/0.20  two steps  same
-``gft_tbl_port``      ``cdc4873``  1,848    0       6.79/7.06   0.40/0.21  one step   same
+``gft_buf_arb``       ``603a0cc``  42       0       6.02/6.74   0.55/0.21  two steps  same
+``gft_rmon_tap``      ``603a0cc``  270      0       6.26/8.30   0.26/0.21  two steps  same
+``gft_egr_share``     ``603a0cc``  494      0       5.46/6.50   0.26/0.21  two steps  same
+``gft_irq_ctrl``      ``603a0cc``  533      0       7.73/8.92   0.22/0.22  two steps  same
+``gft_crc32``         ``603a0cc``  553      0       1.32/4.77   1.23/0.95  two steps  same
+``gft_step_reg``      ``603a0cc``  600      0       8.86/9.38   0.26/0.26  two steps  same
+``gft_time_reg``      ``603a0cc``  638      0       8.89/9.39   0.22/0.24  two steps  same
+``gft_ing_order``     ``603a0cc``  750      0       5.43/6.49   0.28/0.20  two steps  same
+``gft_seq_divider``   ``603a0cc``  1,017    0       4.77/7.67   0.30/0.21  two steps  same
+``gft_ct_delay``      ``603a0cc``  1,095    2       6.35/8.68   0.19/0.21  two steps  same
+``gft_apb_bridge``    ``603a0cc``  1,096    0       3.20/3.52   0.30/0.20  two steps  same
+``gft_egr_shaper``    ``603a0cc``  1,504    0       1.89/6.55   0.23/0.19  two steps  same
+``gft_vlan_table``    ``603a0cc``  1,646    2       2.86/8.49   0.19/0.21  two steps  same
+``gft_mms_frag``      ``603a0cc``  1,808    0       3.60/5.75   0.24/0.20  two steps  same
+``gft_tbl_port``      ``603a0cc``  1,848    0       6.79/7.06   0.40/0.21  two steps  same
 ``gft_ct_frer``       ``413c94c``  1,905    0       4.40/6.12   0.48/0.21  two steps  same
-``gft_tx_fcs``        ``cdc4873``  2,147    0       2.77/6.84   0.26/0.20  one step   same
-``gft_ts_fifo``       ``274af10``  2,473    0       7.09/8.64   0.25/0.21  two steps  same
-``gft_hdr_arb``       ``40cc0fb``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
-``gft_gcl_scan``      ``cae8db5``  3,035    0       1.58/6.39   0.23/0.20  two steps  same
-``gft_mac_rx``        ``274af10``  3,498    0       3.13/7.01   0.25/0.20  two steps  same
-``gft_mac_tx``        ``37c57ed``  3,850    0       2.34/5.18   0.19/0.20  two steps  same
-``gft_mms_rx``        ``e526f2a``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
-``gft_regs_table``    ``e526f2a``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
-``gft_cpu_port``      ``413c94c``  4,699    0       5.31/6.56   0.30/0.20  two steps  same
-``gft_gcl_tracker``   ``e526f2a``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
-``gft_ct_egress``     ``37c57ed``  5,648    0       5.81/6.90   0.28/0.18  two steps  same
-``gft_parser``        ``40cc0fb``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
-``gft_frer_update``   ``793e19d``  6,734    0       1.12/4.71   1.12/0.91  two steps  same
-``gft_pkt_mem``       ``ee6d437``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
-``gft_gcl_step``      ``413c94c``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
-``gft_mms_tx``        ``37c57ed``  8,443    0       2.43/6.17   0.22/0.17  two steps  same
-``gft_frame_editor``  ``c295473``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
-``gft_gcl_commit``    ``413c94c``  9,252    0       1.99/6.52   0.23/0.18  two steps  same
-``gft_egr_reader``    ``0f53de9``  9,352    0       4.74/6.28   0.27/0.20  two steps  same
-``gft_timebase``      ``413c94c``  9,402    0       1.95/6.47   0.24/0.18  two steps  same
-``gft_ct_permit``     ``281fee1``  9,823    0       1.49/5.67   0.22/0.20  two steps  same
-``gft_queue_mgr``     ``413c94c``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
-``gft_regs_port``     ``274af10``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
-``gft_egr_proj``      ``281fee1``  12,143   0       1.28/5.07   0.21/0.20  two steps  same
-``gft_regs_gcl``      ``274af10``  13,826   0       4.54/7.00   0.24/0.17  two steps  same
-``gft_fdb``           ``ee6d437``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
-``gft_egr_sched``     ``40831d9``  21,335   0       1.47/5.89   0.23/0.16  two steps  same
-``gft_ing_writer``    ``cc068b2``  27,247   0       3.60/5.91   0.31/0.18  two steps  same
-``gft_rmon``          ``ee6d437``  29,509   2       3.75/7.33   0.19/0.10  two steps  same
-``gft_psfp_meter``    ``e526f2a``  33,386   0       2.65/5.34   0.18/0.18  both       same
-``gft_regs``          ``3802933``  35,522   0       2.90/7.47   0.33/0.18  two steps  same
-``gft_cell_refs``     ``b868570``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
-``gft_psfp``          ``c295473``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
-``gft_cell_mgr``      ``3802933``  60,246   8       0.92/4.75   0.17/0.20  two steps  same
-``gft_classifier``    ``ee6d437``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
-``gft_gcl_guard``     ``d5ddfd1``  85,237   0       0.98/4.84   0.34/0.18  two steps  same
-``gft_fwd_pipe``      ``5219d0b``  101,817  7       1.24/5.10   0.37/0.08  two steps  same
-``gft_gate_engine``   ``d5ddfd1``  113,669  0       0.54/4.62   0.50/0.14  two steps  same
-``gft_frer_records``  ``793e19d``  140,103  0       -0.45/4.29  0.47/0.19  two steps  same
-``gft_frer``          ``793e19d``  185,884  21      -0.29/4.38  0.45/0.10  two steps  same
+``gft_tx_fcs``        ``603a0cc``  2,147    0       2.77/6.84   0.26/0.20  two steps  same
+``gft_ts_fifo``       ``603a0cc``  2,473    0       7.09/8.64   0.25/0.21  two steps  same
+``gft_hdr_arb``       ``603a0cc``  2,743    0       3.24/5.58   0.58/0.22  two steps  same
+``gft_gcl_scan``      ``603a0cc``  3,035    0       1.58/6.39   0.23/0.20  two steps  same
+``gft_mac_rx``        ``603a0cc``  3,498    0       3.13/7.01   0.25/0.20  two steps  same
+``gft_mac_tx``        ``603a0cc``  3,850    0       2.34/5.18   0.19/0.20  two steps  same
+``gft_mms_rx``        ``603a0cc``  4,074    0       3.88/7.31   0.26/0.20  two steps  same
+``gft_regs_table``    ``603a0cc``  4,285    0       6.25/6.84   0.28/0.21  two steps  same
+``gft_cpu_port``      ``603a0cc``  4,699    0       5.31/6.56   0.30/0.20  two steps  same
+``gft_gcl_tracker``   ``603a0cc``  5,627    0       1.37/4.78   0.23/0.19  two steps  same
+``gft_ct_egress``     ``603a0cc``  5,648    0       5.81/6.90   0.28/0.18  two steps  same
+``gft_parser``        ``603a0cc``  6,024    0       3.42/5.67   0.23/0.20  two steps  same
+``gft_frer_update``   ``7cdb969``  7,014    0       0.89/4.60   1.12/0.90  two steps  same
+``gft_pkt_mem``       ``603a0cc``  7,010    8       1.76/6.26   0.02/0.17  two steps  same
+``gft_gcl_step``      ``603a0cc``  7,086    0       1.90/5.76   0.27/0.18  two steps  same
+``gft_mms_tx``        ``603a0cc``  8,443    0       2.43/6.17   0.22/0.17  two steps  same
+``gft_frame_editor``  ``603a0cc``  8,629    0       5.22/6.96   0.23/0.20  two steps  same
+``gft_gcl_commit``    ``603a0cc``  9,252    0       1.99/6.52   0.23/0.18  two steps  same
+``gft_egr_reader``    ``603a0cc``  9,352    0       4.74/6.28   0.27/0.20  two steps  same
+``gft_timebase``      ``603a0cc``  9,402    0       1.95/6.47   0.24/0.18  two steps  same
+``gft_ct_permit``     ``603a0cc``  9,823    0       1.49/5.67   0.22/0.20  two steps  same
+``gft_queue_mgr``     ``603a0cc``  10,643   8       2.06/5.10   0.30/0.13  two steps  same
+``gft_regs_port``     ``603a0cc``  11,810   0       4.65/7.79   0.25/0.19  two steps  same
+``gft_egr_proj``      ``603a0cc``  12,143   0       1.28/5.07   0.21/0.20  two steps  same
+``gft_regs_gcl``      ``603a0cc``  13,787   0       4.67/6.68   0.25/0.19  two steps  same
+``gft_fdb``           ``603a0cc``  18,814   5       2.11/6.61   0.23/0.13  two steps  same
+``gft_egr_sched``     ``603a0cc``  21,882   0       1.25/6.04   0.18/0.19  two steps  same
+``gft_ing_writer``    ``23316d7``  27,247   0       3.60/5.91   0.31/0.18  two steps  same
+``gft_rmon``          ``603a0cc``  29,509   2       3.75/7.33   0.18/0.10  two steps  same
+``gft_psfp_meter``    ``603a0cc``  33,386   0       2.65/5.34   0.18/0.18  two steps  same
+``gft_regs``          ``603a0cc``  35,860   0       3.25/7.25   0.46/0.18  two steps  same
+``gft_cell_refs``     ``603a0cc``  44,085   0       1.13/4.73   0.42/0.19  two steps  same
+``gft_psfp``          ``603a0cc``  46,528   0       2.99/5.50   0.34/0.14  two steps  same
+``gft_cell_mgr``      ``603a0cc``  60,246   8       0.92/4.75   0.17/0.20  two steps  same
+``gft_classifier``    ``603a0cc``  63,906   0       3.61/7.24   0.24/0.14  two steps  same
+``gft_gcl_guard``     ``603a0cc``  85,237   0       0.98/4.84   0.34/0.18  two steps  same
+``gft_fwd_pipe``      ``603a0cc``  101,817  7       1.24/5.10   0.37/0.08  two steps  same
+``gft_gate_engine``   ``7cdb969``  115,095  0       0.58/4.58   0.43/0.17  two steps  same
+``gft_frer_records``  ``7cdb969``  132,103  0       0.27/4.41   0.54/0.18  two steps  same
+``gft_frer``          ``7cdb969``  182,382  21      -0.91/4.35  0.18/0.03  two steps  same
 ====================  ===========  =======  ======  ==========  =========  =========  =========
 
-Every layout in the table has its unit's RTL of this release. The units
-whose RTL changed after their first layouts were laid out and proved again
-on the commits given, with the two-step check of ``scripts/pnr_units.sh``
-and ``PNR_EQUIV=1``. ``gft_step_reg`` was laid out again because the step
-type of the package grew. Each unit is laid out with its default
-parameters, which are those of the ports, so ``gft_egr_reader`` holds the
-resend queue and the soft reset drops of a port's reader, and not the
-CPU port's reader, which keeps no frame to its end.
+Every layout in the table has its unit's RTL of this release. Fifty-two
+units were laid out and proved by one ``make pnr`` run with ``PNR_UNITS``
+set to every unit but the four of FRER, on commit ``603a0cc``, and the units
+whose RTL changed after it were laid out and proved again by ``make pnr``
+on the commits given: ``gft_ing_writer`` on ``23316d7``, and
+``gft_gate_engine``, ``gft_frer``, ``gft_frer_records`` and
+``gft_frer_update`` on ``7cdb969``. ``gft_ct_frer`` was not laid out again,
+and its RTL is the same as on its commit. No unit was laid out again after
+commit ``7cdb969``, whose RTL is that of this release.
 
-``gft_cell_mgr`` works out its allocation, charge, link and spare verdicts
-for every request ahead of the grant, so the grant only selects among
-finished results, and its layout meets the clock. The routed netlist was
-proved equal to the RTL, and the RTL of commit ``29d7af0`` was proved
-equal to that of commit ``413c94c`` at all three builds. ``gft_frer`` and
-``gft_frer_records`` are laid out with a setup margin of 0.4 ns
-(``syn/pnr/config.mk``), and both miss the clock at the slow corner with
-it, by 0.45 ns for ``gft_frer_records`` and by 0.29 ns for the whole
-``gft_frer``, because their rings of records now follow the end queue
-(Known issues). Their routed netlists were proved
-equal to their RTL.
+``gft_frer`` misses the clock at the slow corner by 0.91 ns with the setup
+margin of 0.4 ns of ``syn/pnr/config.mk`` (Known issues). On commit
+``9e16db5`` it missed by 0.57 ns, on a path from a record through the read
+of the granted message's stream among every record into the outcome lane's
+operation. Commit ``7cdb969`` takes that stream from the context's ring,
+and the layout then missed by more on other paths, which were not
+analysed. ``gft_frer_records`` meets the clock at a placement density of
+0.50, set for it in ``syn/pnr/config.mk``.
 
 Seven units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (129,733 cells on commit ``793e19d``),

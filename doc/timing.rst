@@ -926,6 +926,15 @@ and the layout then missed by more on other paths, which were not
 analysed. ``gft_frer_records`` meets the clock at a placement density of
 0.50, set for it in ``syn/pnr/config.mk``.
 
+Each unit is laid out with its default parameters, which are those of the
+ports, so ``gft_egr_reader`` holds the resend queue and the soft reset
+drops of a port's reader, and not the CPU port's reader, which keeps no
+frame to its end. ``gft_cell_mgr`` works out its allocation, charge, link
+and spare verdicts for every request ahead of the grant, so the grant only
+selects among finished results, and its layout meets the clock. The RTL of
+commit ``29d7af0`` was proved equal to that of commit ``413c94c`` at all
+three builds.
+
 Seven units exceed 40,000 cells in the synthesis of ``make pnr`` at the
 small build: ``gft_frer`` (129,733 cells on commit ``793e19d``),
 ``gft_frer_records`` (105,836 on commit ``793e19d``), ``gft_fwd_pipe``
